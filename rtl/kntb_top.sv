@@ -1,0 +1,421 @@
+module kntb_top
+  import kntb_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // controller receive
+  input logic [NUM_PORTS-1:0] ctl_ntb_rx_valid,
+  input kntb_beat_t [NUM_PORTS-1:0] ctl_ntb_rx_data,
+  input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] ctl_ntb_rx_sop,
+  input kntb_tlp_hdr_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] ctl_ntb_rx_hdr,
+  input kntb_bar_hit_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] ctl_ntb_rx_bar_hit,
+  output kntb_credit_inc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] ntb_ctl_rx_credit,
+
+  // controller transmit
+  output logic [NUM_PORTS-1:0] ntb_ctl_tx_valid,
+  output kntb_beat_t [NUM_PORTS-1:0] ntb_ctl_tx_data,
+  output logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] ntb_ctl_tx_sop,
+  output kntb_tlp_hdr_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] ntb_ctl_tx_hdr,
+  input logic [NUM_PORTS-1:0] ctl_ntb_tx_ready,
+  input kntb_credit_inc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] ctl_ntb_tx_credit,
+  input kntb_credit_infinite_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite,
+
+  // controller configuration and port events
+  input kntb_port_cfg_t [NUM_PORTS-1:0] ctl_ntb_port_cfg,
+  input logic [NUM_PORTS-1:0] ctl_ntb_link_up,
+  input logic [NUM_PORTS-1:0] ctl_ntb_hot_reset,
+  input logic [NUM_PORTS-1:0] ctl_ntb_flr,
+  output logic [NUM_PORTS-1:0] ntb_ctl_flr_done,
+
+  // management
+  input logic mgmt_ntb_awvalid,
+  output logic ntb_mgmt_awready,
+  input logic [AXIL_ADDR_W-1:0] mgmt_ntb_awaddr,
+  input logic [2:0] mgmt_ntb_awprot,
+  input logic mgmt_ntb_wvalid,
+  output logic ntb_mgmt_wready,
+  input logic [AXIL_DATA_W-1:0] mgmt_ntb_wdata,
+  input logic [AXIL_DATA_W/8-1:0] mgmt_ntb_wstrb,
+  output logic ntb_mgmt_bvalid,
+  input logic mgmt_ntb_bready,
+  output logic [1:0] ntb_mgmt_bresp,
+  input logic mgmt_ntb_arvalid,
+  output logic ntb_mgmt_arready,
+  input logic [AXIL_ADDR_W-1:0] mgmt_ntb_araddr,
+  input logic [2:0] mgmt_ntb_arprot,
+  output logic ntb_mgmt_rvalid,
+  input logic mgmt_ntb_rready,
+  output logic [AXIL_DATA_W-1:0] ntb_mgmt_rdata,
+  output logic [1:0] ntb_mgmt_rresp,
+  output logic ntb_mgmt_irq
+);
+
+  logic rst_sync_n;
+
+  // ingress to cell buffer
+  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid;
+  kntb_beat_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_cell_wr_data;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_arrival_valid;
+  kntb_class_e [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_arrival_class;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits;
+  logic [NUM_PORTS-1:0] ing_cbuf_enq_valid;
+  logic [NUM_PORTS-1:0] cbuf_ing_enq_ready;
+  kntb_port_t [NUM_PORTS-1:0] ing_cbuf_enq_dest;
+  kntb_class_e [NUM_PORTS-1:0] ing_cbuf_enq_class;
+  kntb_desc_t [NUM_PORTS-1:0] ing_cbuf_enq_desc;
+  logic [NUM_PORTS-1:0] ing_cbuf_drop_valid;
+  logic [NUM_PORTS-1:0] cbuf_ing_drop_ready;
+  logic [NUM_PORTS-1:0][MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells;
+  logic [NUM_PORTS-1:0] ing_cbuf_drop_cells_only;
+
+  // cell buffer clients, indexed [buffer][client]; client equal to buffer is the local unit
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_rd_req;
+  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_rd_class;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc_valid;
+  kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class;
+  kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_egr_desc_idx;
+  kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_cell_rd_req;
+  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag;
+  kntb_beat_t [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_data;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_free_idx;
+
+  // the same client signals seen from the client side, indexed [client][buffer]
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] egr_voq_nonempty;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_rd_req;
+  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_rd_class;
+  logic [NUM_PORTS-1:0] local_desc_rd_req;
+  kntb_class_e [NUM_PORTS-1:0] local_desc_rd_class;
+  logic [NUM_PORTS-1:0] local_desc_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0] local_desc_free_idx;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_rd_gnt;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_valid;
+  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_class;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_idx;
+  kntb_desc_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_rd_req;
+  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_rd_ptr;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cell_rd_tag;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_rd_gnt;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cell_tag;
+  kntb_beat_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_data;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_uncorrectable;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_free_idx;
+
+  // posted sequence counters, indexed [source][destination] and transposed
+  kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_egr_posted_enq_seq;
+  kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_posted_enq_seq;
+
+  // tracker
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_avail;
+  kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_free_tag;
+  logic [NUM_PORTS-1:0] egr_trk_alloc_valid;
+  kntb_trk_entry_t [NUM_PORTS-1:0] egr_trk_alloc_entry;
+  logic [NUM_PORTS-1:0] ing_trk_lookup_valid;
+  logic [NUM_PORTS-1:0] trk_ing_lookup_ready;
+  kntb_tlp_hdr_t [NUM_PORTS-1:0] ing_trk_lookup_hdr;
+  logic [NUM_PORTS-1:0] trk_ing_result_valid;
+  kntb_trk_result_t [NUM_PORTS-1:0] trk_ing_result;
+
+  // internal source
+  logic [NUM_PORTS-1:0] local_egr_valid;
+  kntb_internal_tlp_t [NUM_PORTS-1:0] local_egr_tlp;
+  logic [NUM_PORTS-1:0] egr_local_pop;
+
+  // register file
+  kntb_cfg_t regs_cfg;
+  kntb_fw_entry_t [NUM_PORTS-1:0][FW_ENTRIES-1:0] regs_ing_fw_table;
+  kntb_table_wr_t [NUM_PORTS-1:0] regs_ing_seg_wr;
+  logic [NUM_PORTS-1:0] regs_ing_seg_rd_req;
+  logic [NUM_PORTS-1:0][SEG_W-1:0] regs_ing_seg_rd_index;
+  logic [NUM_PORTS-1:0] ing_regs_seg_rd_valid;
+  logic [NUM_PORTS-1:0][63:0] ing_regs_seg_rd_data;
+  logic [NUM_PORTS-1:0] regs_ing_lookup_commit;
+  logic [NUM_PORTS-1:0] local_regs_req_valid;
+  logic [NUM_PORTS-1:0] regs_local_req_ready;
+  kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req;
+  logic [NUM_PORTS-1:0] regs_local_rsp_valid;
+  kntb_bar0_rsp_t [NUM_PORTS-1:0] regs_local_rsp;
+  kntb_err_event_t [NUM_PORTS-1:0] ing_regs_err;
+  kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
+  kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
+  kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
+
+  kntb_reset_sync u_reset_sync (
+    .clk        (clk),
+    .rst_async_n(rst_n),
+    .rst_sync_n (rst_sync_n)
+  );
+
+  // client view of the buffers
+  always_comb begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      for (int buffer = 0; buffer < NUM_PORTS; buffer++) begin
+        egr_voq_nonempty[client][buffer] = cbuf_egr_voq_nonempty[buffer][client];
+        egr_cbuf_desc_rd_req[buffer][client] = (client == buffer) ? local_desc_rd_req[client] :
+            egr_desc_rd_req[client][buffer];
+        egr_cbuf_desc_rd_class[buffer][client] = (client == buffer) ? local_desc_rd_class[client] :
+            egr_desc_rd_class[client][buffer];
+        egr_desc_rd_gnt[client][buffer] = cbuf_egr_desc_rd_gnt[buffer][client];
+        egr_desc_valid[client][buffer] = cbuf_egr_desc_valid[buffer][client];
+        egr_desc_class[client][buffer] = cbuf_egr_desc_class[buffer];
+        egr_desc_idx[client][buffer] = cbuf_egr_desc_idx[buffer];
+        egr_desc[client][buffer] = cbuf_egr_desc[buffer];
+        egr_cbuf_cell_rd_req[buffer][client] = (client != buffer) && egr_cell_rd_req[client][buffer];
+        egr_cbuf_cell_rd_ptr[buffer][client] = egr_cell_rd_ptr[client][buffer];
+        egr_cbuf_cell_rd_tag[buffer][client] = egr_cell_rd_tag[client][buffer];
+        egr_cell_rd_gnt[client][buffer] = cbuf_egr_cell_rd_gnt[buffer][client];
+        egr_cell_valid[client][buffer] = cbuf_egr_cell_valid[buffer][client];
+        egr_cell_tag[client][buffer] = cbuf_egr_cell_tag[buffer][client];
+        egr_cell_data[client][buffer] = cbuf_egr_cell_data[buffer][client];
+        egr_cell_uncorrectable[client][buffer] = cbuf_egr_cell_uncorrectable[buffer][client];
+        egr_cbuf_desc_free_valid[buffer][client] = (client == buffer) ? local_desc_free_valid[client] :
+            egr_desc_free_valid[client][buffer];
+        egr_cbuf_desc_free_idx[buffer][client] = (client == buffer) ? local_desc_free_idx[client] :
+            egr_desc_free_idx[client][buffer];
+        egr_posted_enq_seq[client][buffer] = ing_egr_posted_enq_seq[buffer][client];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+
+    kntb_ingress #(
+      .PORT(port)
+    ) u_ingress (
+      .clk                          (clk),
+      .rst_n                        (rst_sync_n),
+      .ctl_ntb_rx_valid             (ctl_ntb_rx_valid[port]),
+      .ctl_ntb_rx_data              (ctl_ntb_rx_data[port]),
+      .ctl_ntb_rx_sop               (ctl_ntb_rx_sop[port]),
+      .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr[port]),
+      .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit[port]),
+      .ctl_ing_port_cfg             (ctl_ntb_port_cfg),
+      .regs_ing_cfg                 (regs_cfg),
+      .regs_ing_fw_table            (regs_ing_fw_table[port]),
+      .regs_ing_seg_wr              (regs_ing_seg_wr[port]),
+      .regs_ing_seg_rd_req          (regs_ing_seg_rd_req[port]),
+      .regs_ing_seg_rd_index        (regs_ing_seg_rd_index[port]),
+      .ing_regs_seg_rd_valid        (ing_regs_seg_rd_valid[port]),
+      .ing_regs_seg_rd_data         (ing_regs_seg_rd_data[port]),
+      .regs_ing_lookup_commit       (regs_ing_lookup_commit[port]),
+      .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
+      .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
+      .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
+      .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data[port]),
+      .ing_cbuf_arrival_valid       (ing_cbuf_arrival_valid[port]),
+      .ing_cbuf_arrival_class       (ing_cbuf_arrival_class[port]),
+      .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits[port]),
+      .ing_cbuf_enq_valid           (ing_cbuf_enq_valid[port]),
+      .cbuf_ing_enq_ready           (cbuf_ing_enq_ready[port]),
+      .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
+      .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
+      .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
+      .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
+      .cbuf_ing_drop_ready          (cbuf_ing_drop_ready[port]),
+      .ing_cbuf_drop_cells          (ing_cbuf_drop_cells[port]),
+      .ing_cbuf_drop_num_cells      (ing_cbuf_drop_num_cells[port]),
+      .ing_cbuf_drop_cells_only     (ing_cbuf_drop_cells_only[port]),
+      .ing_trk_lookup_valid         (ing_trk_lookup_valid[port]),
+      .trk_ing_lookup_ready         (trk_ing_lookup_ready[port]),
+      .ing_trk_lookup_hdr           (ing_trk_lookup_hdr[port]),
+      .trk_ing_result_valid         (trk_ing_result_valid[port]),
+      .trk_ing_result               (trk_ing_result[port]),
+      .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
+      .ing_regs_err                 (ing_regs_err[port])
+    );
+
+    kntb_cellbuf #(
+      .PORT(port)
+    ) u_cellbuf (
+      .clk                          (clk),
+      .rst_n                        (rst_sync_n),
+      .regs_cbuf_cfg                (regs_cfg),
+      .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
+      .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
+      .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
+      .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data[port]),
+      .ing_cbuf_arrival_valid       (ing_cbuf_arrival_valid[port]),
+      .ing_cbuf_arrival_class       (ing_cbuf_arrival_class[port]),
+      .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits[port]),
+      .ing_cbuf_enq_valid           (ing_cbuf_enq_valid[port]),
+      .cbuf_ing_enq_ready           (cbuf_ing_enq_ready[port]),
+      .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
+      .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
+      .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
+      .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
+      .cbuf_ing_drop_ready          (cbuf_ing_drop_ready[port]),
+      .ing_cbuf_drop_cells          (ing_cbuf_drop_cells[port]),
+      .ing_cbuf_drop_num_cells      (ing_cbuf_drop_num_cells[port]),
+      .ing_cbuf_drop_cells_only     (ing_cbuf_drop_cells_only[port]),
+      .cbuf_egr_voq_nonempty        (cbuf_egr_voq_nonempty[port]),
+      .egr_cbuf_desc_rd_req         (egr_cbuf_desc_rd_req[port]),
+      .egr_cbuf_desc_rd_class       (egr_cbuf_desc_rd_class[port]),
+      .cbuf_egr_desc_rd_gnt         (cbuf_egr_desc_rd_gnt[port]),
+      .cbuf_egr_desc_valid          (cbuf_egr_desc_valid[port]),
+      .cbuf_egr_desc_class          (cbuf_egr_desc_class[port]),
+      .cbuf_egr_desc_idx            (cbuf_egr_desc_idx[port]),
+      .cbuf_egr_desc                (cbuf_egr_desc[port]),
+      .egr_cbuf_cell_rd_req         (egr_cbuf_cell_rd_req[port]),
+      .egr_cbuf_cell_rd_ptr         (egr_cbuf_cell_rd_ptr[port]),
+      .egr_cbuf_cell_rd_tag         (egr_cbuf_cell_rd_tag[port]),
+      .cbuf_egr_cell_rd_gnt         (cbuf_egr_cell_rd_gnt[port]),
+      .cbuf_egr_cell_valid          (cbuf_egr_cell_valid[port]),
+      .cbuf_egr_cell_tag            (cbuf_egr_cell_tag[port]),
+      .cbuf_egr_cell_data           (cbuf_egr_cell_data[port]),
+      .cbuf_egr_cell_uncorrectable  (cbuf_egr_cell_uncorrectable[port]),
+      .egr_cbuf_desc_free_valid     (egr_cbuf_desc_free_valid[port]),
+      .egr_cbuf_desc_free_idx       (egr_cbuf_desc_free_idx[port]),
+      .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
+      .cbuf_regs_err                (cbuf_regs_err[port])
+    );
+
+    kntb_egress #(
+      .PORT(port)
+    ) u_egress (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .ctl_egr_port_cfg           (ctl_ntb_port_cfg[port]),
+      .regs_egr_cfg               (regs_cfg),
+      .cbuf_egr_voq_nonempty      (egr_voq_nonempty[port]),
+      .egr_cbuf_desc_rd_req       (egr_desc_rd_req[port]),
+      .egr_cbuf_desc_rd_class     (egr_desc_rd_class[port]),
+      .cbuf_egr_desc_rd_gnt       (egr_desc_rd_gnt[port]),
+      .cbuf_egr_desc_valid        (egr_desc_valid[port]),
+      .cbuf_egr_desc_class        (egr_desc_class[port]),
+      .cbuf_egr_desc_idx          (egr_desc_idx[port]),
+      .cbuf_egr_desc              (egr_desc[port]),
+      .egr_cbuf_cell_rd_req       (egr_cell_rd_req[port]),
+      .egr_cbuf_cell_rd_ptr       (egr_cell_rd_ptr[port]),
+      .egr_cbuf_cell_rd_tag       (egr_cell_rd_tag[port]),
+      .cbuf_egr_cell_rd_gnt       (egr_cell_rd_gnt[port]),
+      .cbuf_egr_cell_valid        (egr_cell_valid[port]),
+      .cbuf_egr_cell_tag          (egr_cell_tag[port]),
+      .cbuf_egr_cell_data         (egr_cell_data[port]),
+      .cbuf_egr_cell_uncorrectable(egr_cell_uncorrectable[port]),
+      .egr_cbuf_desc_free_valid   (egr_desc_free_valid[port]),
+      .egr_cbuf_desc_free_idx     (egr_desc_free_idx[port]),
+      .ing_egr_posted_enq_seq     (egr_posted_enq_seq[port]),
+      .local_egr_valid            (local_egr_valid[port]),
+      .local_egr_tlp              (local_egr_tlp[port]),
+      .egr_local_pop              (egr_local_pop[port]),
+      .trk_egr_avail              (trk_egr_avail[port]),
+      .trk_egr_free_tag           (trk_egr_free_tag[port]),
+      .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
+      .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
+      .ntb_ctl_tx_valid           (ntb_ctl_tx_valid[port]),
+      .ntb_ctl_tx_data            (ntb_ctl_tx_data[port]),
+      .ntb_ctl_tx_sop             (ntb_ctl_tx_sop[port]),
+      .ntb_ctl_tx_hdr             (ntb_ctl_tx_hdr[port]),
+      .ctl_ntb_tx_ready           (ctl_ntb_tx_ready[port]),
+      .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
+      .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
+      .egr_regs_err               (egr_regs_err[port])
+    );
+
+    kntb_tracker #(
+      .PORT(port)
+    ) u_tracker (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .regs_trk_cfg        (regs_cfg),
+      .trk_egr_avail       (trk_egr_avail[port]),
+      .trk_egr_free_tag    (trk_egr_free_tag[port]),
+      .egr_trk_alloc_valid (egr_trk_alloc_valid[port]),
+      .egr_trk_alloc_entry (egr_trk_alloc_entry[port]),
+      .ing_trk_lookup_valid(ing_trk_lookup_valid[port]),
+      .trk_ing_lookup_ready(trk_ing_lookup_ready[port]),
+      .ing_trk_lookup_hdr  (ing_trk_lookup_hdr[port]),
+      .trk_ing_result_valid(trk_ing_result_valid[port]),
+      .trk_ing_result      (trk_ing_result[port]),
+      .trk_regs_err        (trk_regs_err[port])
+    );
+
+    kntb_local #(
+      .PORT(port)
+    ) u_local (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .ctl_local_port_cfg        (ctl_ntb_port_cfg[port]),
+      .cbuf_local_voq_nonempty   (egr_voq_nonempty[port][port]),
+      .local_cbuf_desc_rd_req    (local_desc_rd_req[port]),
+      .local_cbuf_desc_rd_class  (local_desc_rd_class[port]),
+      .cbuf_local_desc_rd_gnt    (egr_desc_rd_gnt[port][port]),
+      .cbuf_local_desc_valid     (egr_desc_valid[port][port]),
+      .cbuf_local_desc_idx       (egr_desc_idx[port][port]),
+      .cbuf_local_desc           (egr_desc[port][port]),
+      .local_cbuf_desc_free_valid(local_desc_free_valid[port]),
+      .local_cbuf_desc_free_idx  (local_desc_free_idx[port]),
+      .ing_local_posted_enq_seq  (egr_posted_enq_seq[port]),
+      .local_regs_req_valid      (local_regs_req_valid[port]),
+      .regs_local_req_ready      (regs_local_req_ready[port]),
+      .local_regs_req            (local_regs_req[port]),
+      .regs_local_rsp_valid      (regs_local_rsp_valid[port]),
+      .regs_local_rsp            (regs_local_rsp[port]),
+      .local_egr_valid           (local_egr_valid[port]),
+      .local_egr_tlp             (local_egr_tlp[port]),
+      .egr_local_pop             (egr_local_pop[port])
+    );
+
+  end : g_port
+
+  kntb_regs u_regs (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .mgmt_ntb_awvalid      (mgmt_ntb_awvalid),
+    .ntb_mgmt_awready      (ntb_mgmt_awready),
+    .mgmt_ntb_awaddr       (mgmt_ntb_awaddr),
+    .mgmt_ntb_awprot       (mgmt_ntb_awprot),
+    .mgmt_ntb_wvalid       (mgmt_ntb_wvalid),
+    .ntb_mgmt_wready       (ntb_mgmt_wready),
+    .mgmt_ntb_wdata        (mgmt_ntb_wdata),
+    .mgmt_ntb_wstrb        (mgmt_ntb_wstrb),
+    .ntb_mgmt_bvalid       (ntb_mgmt_bvalid),
+    .mgmt_ntb_bready       (mgmt_ntb_bready),
+    .ntb_mgmt_bresp        (ntb_mgmt_bresp),
+    .mgmt_ntb_arvalid      (mgmt_ntb_arvalid),
+    .ntb_mgmt_arready      (ntb_mgmt_arready),
+    .mgmt_ntb_araddr       (mgmt_ntb_araddr),
+    .mgmt_ntb_arprot       (mgmt_ntb_arprot),
+    .ntb_mgmt_rvalid       (ntb_mgmt_rvalid),
+    .mgmt_ntb_rready       (mgmt_ntb_rready),
+    .ntb_mgmt_rdata        (ntb_mgmt_rdata),
+    .ntb_mgmt_rresp        (ntb_mgmt_rresp),
+    .ntb_mgmt_irq          (ntb_mgmt_irq),
+    .regs_cfg              (regs_cfg),
+    .regs_ing_fw_table     (regs_ing_fw_table),
+    .regs_ing_seg_wr       (regs_ing_seg_wr),
+    .regs_ing_seg_rd_req   (regs_ing_seg_rd_req),
+    .regs_ing_seg_rd_index (regs_ing_seg_rd_index),
+    .ing_regs_seg_rd_valid (ing_regs_seg_rd_valid),
+    .ing_regs_seg_rd_data  (ing_regs_seg_rd_data),
+    .regs_ing_lookup_commit(regs_ing_lookup_commit),
+    .local_regs_req_valid  (local_regs_req_valid),
+    .regs_local_req_ready  (regs_local_req_ready),
+    .local_regs_req        (local_regs_req),
+    .regs_local_rsp_valid  (regs_local_rsp_valid),
+    .regs_local_rsp        (regs_local_rsp),
+    .ing_regs_err          (ing_regs_err),
+    .cbuf_regs_err         (cbuf_regs_err),
+    .egr_regs_err          (egr_regs_err),
+    .trk_regs_err          (trk_regs_err)
+  );
+
+  // port events reach containment, which is not part of this build
+  assign ntb_ctl_flr_done = '0;
+
+endmodule
