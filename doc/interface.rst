@@ -1,0 +1,312 @@
+Kaveh-NTB interface specification
+=================================
+
+Kaveh-NTB joins four hosts. Each host sits behind a PCIe 5.0 x8 endpoint controller whose transaction-layer user
+interface connects to one port of the bridge. A memory request that host ``s`` sends into BAR2 or BAR4 of its
+bridge function is translated, checked and sent out of port ``d`` to host ``d`` with the bridge as requester.
+Completions that host ``d`` returns are sent back to host ``s`` with the original requester ID and tag. BAR0 of
+every port holds that host's registers. A management processor programs the bridge through an AXI4-Lite port.
+
+Everything runs on one clock, ``clk``, at 575 MHz. Types and widths are those of the package ``kntb_pkg``.
+
+Ports
+-----
+
+Every per-port signal is an array indexed by port number 0 to 3. Directions are seen from the bridge.
+
+.. list-table:: Clock, reset and management
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 575 MHz clock of all logic and of every interface
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset, released synchronously inside the bridge
+   * - ``mgmt_ntb_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - 
+     - AXI4-Lite, 20-bit address, 32-bit data
+     - Management port. ``awprot`` and ``arprot`` are ignored.
+   * - ``ntb_mgmt_irq``
+     - out
+     - 1
+     - Management interrupt, level, OR of the enabled interrupt status bits
+
+.. list-table:: Receive side of port p (controller to bridge)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``ctl_ntb_rx_valid[p]``
+     - in
+     - 1
+     - The beat carries payload or a TLP start
+   * - ``ctl_ntb_rx_data[p]``
+     - in
+     - 512
+     - Beat, byte i in bits 8i+7 to 8i
+   * - ``ctl_ntb_rx_sop[p]``
+     - in
+     - 2
+     - Bit 0: a TLP starts at byte 0. Bit 1: a TLP starts at byte 32.
+   * - ``ctl_ntb_rx_hdr[p]``
+     - in
+     - 2 x ``kntb_tlp_hdr_t``
+     - Decoded header of the TLP starting in slot 0 and slot 1
+   * - ``ctl_ntb_rx_bar_hit[p]``
+     - in
+     - 2 x ``kntb_bar_hit_t``
+     - BAR0, BAR2 or BAR4 hit of a memory request in that slot, none for other TLPs
+   * - ``ntb_ctl_rx_credit[p]``
+     - out
+     - 3 x ``kntb_credit_inc_t``
+     - Header and data credits returned for posted, non-posted and completion TLPs
+
+.. list-table:: Transmit side of port p (bridge to controller)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``ntb_ctl_tx_valid[p]``
+     - out
+     - 1
+     - Beat valid
+   * - ``ntb_ctl_tx_data[p]``, ``ntb_ctl_tx_sop[p]``, ``ntb_ctl_tx_hdr[p]``
+     - out
+     - as on receive
+     - Beat, starts and headers in the receive format
+   * - ``ctl_ntb_tx_ready[p]``
+     - in
+     - 1
+     - The controller takes the beat when valid and ready are both high
+   * - ``ctl_ntb_tx_credit[p]``
+     - in
+     - 3 x ``kntb_credit_inc_t``
+     - Credits the controller grants, as increments
+   * - ``ctl_ntb_tx_credit_infinite[p]``
+     - in
+     - 3 x ``kntb_credit_infinite_t``
+     - Header or data credits of that class are infinite. Static while out of reset.
+
+.. list-table:: Configuration and port events of port p
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``ctl_ntb_port_cfg[p]``
+     - in
+     - ``kntb_port_cfg_t``
+     - Configuration header state of the bridge function on port p
+   * - ``ctl_ntb_link_up[p]``
+     - in
+     - 1
+     - Data link up. A falling edge is a link-down event.
+   * - ``ctl_ntb_hot_reset[p]``
+     - in
+     - 1
+     - Hot reset in progress. A rising edge is a hot-reset event.
+   * - ``ctl_ntb_flr[p]``
+     - in
+     - 1
+     - One-cycle pulse, function-level reset of the bridge function on port p
+   * - ``ntb_ctl_flr_done[p]``
+     - out
+     - 1
+     - One-cycle pulse when the function-level reset is complete
+
+Beats
+-----
+
+A TLP with data carries ``length`` x 4 payload bytes (``length`` 0 means 1,024 DWs) contiguously from its start
+byte, over as many beats as it needs. Its first payload byte belongs to address ``addr`` with the two low bits
+cleared, and the byte enables say which bytes of the first and last DW count. A TLP without data occupies the
+32-byte half of its start beat and nothing else. A TLP starts at byte 32 only when no payload of an earlier TLP
+lies at or above byte 32 of that beat, so at most two TLPs start per beat, slot 0 first. A beat with ``valid`` low
+carries nothing and its other fields are ignored.
+
+The receive side has no ready signal. The controller sends a TLP only when it holds the header credit and the data
+credits of its class, and the bridge accepts every beat it is given. The transmit side uses ``ctl_ntb_tx_ready``
+and the same format. The bridge never lets payload of a TLP run past its length, and fills unused bytes with zero.
+
+The header struct carries the TLP type (``kntb_tlp_type_e``), a 64-bit address (a 32-bit address has its upper
+half zero), requester ID, 10-bit tag, length, byte enables, attributes (relaxed ordering, ID-based ordering, no
+snoop), traffic class, poisoned bit, completer ID, completion status, byte count and lower address. Fields that
+PCIe does not define for a type are ignored on receive and are zero on transmit.
+
+Credits
+-------
+
+A header credit covers one TLP and a data credit 16 payload bytes. Credit signals carry increments: in every cycle
+the receiving side adds ``hdr`` and ``data`` of each class to what it may send. Both sides start at zero after
+reset. The bridge returns its initial receive credits within 1,024 cycles after ``rst_n`` is released and never
+before, and the controller model grants the bridge its transmit credits the same way. Receive credits come back as
+the bridge frees descriptors and cells, so a destination that stops taking TLPs eventually stops the credits of its
+source's class (per-destination caps, see the architecture). The bridge never sends a TLP without the credits for
+it unless the credit type is infinite.
+
+Port configuration
+------------------
+
+``kntb_port_cfg_t`` comes from the configuration header model of the controller:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``bdf``
+     - ID of the bridge function on this port. Requests that the bridge sends to this host carry it as requester
+       ID. Completions that the bridge sends to this host carry it as completer ID.
+   * - ``max_payload``
+     - 0, 1, 2 for 128, 256, 512 bytes. Larger codes act as 512.
+   * - ``max_read_request``
+     - 0 to 5 for 128 to 4,096 bytes
+   * - ``rcb_128``
+     - Read completion boundary of this host, 128 bytes when set and 64 bytes when clear
+   * - ``ro_enable``, ``ido_enable``
+     - The bridge may set relaxed ordering or ID-based ordering on requests to this host. Attributes of forwarded
+       TLPs are passed unchanged.
+   * - ``tag10_enable``
+     - This host accepts 10-bit tags from the bridge. When clear, the bridge sends 8-bit tags.
+   * - ``msix_enable``, ``msix_function_mask``
+     - MSI-X control of this function
+
+Address windows
+---------------
+
+Each port's BAR0 is 64 KB and holds the registers of ``doc/registers.rst`` as seen by that host. Only bits 15:0 of
+the address select a register.
+
+BAR2 is divided into four slots of 2^``bar2_slot_log2`` bytes (1 MB to 64 GB). The offset within BAR2 is the
+address modulo four slots. Slot ``k`` leads to host ``k`` when ``k`` is not the port itself and window ``k`` is
+enabled, and the translated address is the slot's window base, with its bits below the slot size cleared, ORed with
+the offset within the slot.
+
+BAR4 is divided into 256 segments of 2^``bar4_segment_log2`` bytes (4 KB to 256 MB). Segment ``i`` of port ``s``
+uses entry ``i`` of port ``s``'s segment table. A valid entry names a peer other than ``s`` and a base, and the
+translated address is the base, with its bits below the segment size cleared, ORed with the offset within the
+segment. Entries are invalid after reset.
+
+A request whose last byte lies in another slot or segment than its first byte is a translation miss. A translated
+request is then checked, in this order: the partition matrix must allow source ``s`` to reach destination ``d``;
+the whole request must lie inside ``d``'s aperture (``aperture_base`` <= address bits 63:12 of its first and last
+byte <= ``aperture_limit``); and when ``s``'s firewall is enabled its requester ID must match an entry of ``s``'s
+firewall table (an ID entry matches one requester ID, a bus entry matches every ID whose bus number lies between
+the entry's bus and ``bus_last``). The first failing check names the error.
+
+A translation, window or firewall entry rewrite applies to every TLP whose header reaches the bridge after the
+write has completed: after the AXI4-Lite write response, or for a host's own BAR0 write, after that write TLP. A
+TLP received before that may see the old or the new entry, and the order is free. A TLP is translated once, at its
+header, so no TLP is split between two entries.
+
+Outcome of every received TLP
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - TLP received at port s
+     - Outcome
+   * - MRd or MWr hitting BAR0, length 1 or 2 DWs
+     - Register access. A read is answered with a CplD of the register data, or a Cpl with status CA if the
+       register file returns an error.
+   * - MRd hitting BAR0 with another length
+     - Cpl with status CA. Logged as a BAR0 access error.
+   * - MWr hitting BAR0 with another length
+     - Dropped. Logged as a BAR0 access error.
+   * - MRd or MWr hitting BAR2 or BAR4 that passes translation and every check
+     - Sent to host d at the translated address (see below)
+   * - MRd or MWr hitting BAR2 or BAR4 that fails
+     - MRd: Cpl with status UR. MWr: dropped. Logged with the failing check.
+   * - Memory request with no BAR hit, I/O, configuration, locked read or atomic request
+     - Non-posted: Cpl with status UR. Posted: dropped. Logged as unsupported.
+   * - Message
+     - Dropped and counted as unsupported
+   * - Cpl or CplD whose tag matches a read the bridge sent to host s, with the byte count still expected
+     - Sent to the original requester (see below)
+   * - Any other Cpl or CplD
+     - Dropped. Logged as an unexpected completion.
+
+Completions that the bridge itself builds (register reads, UR and CA) carry the request's requester ID, tag and
+traffic class, completer ID = ``bdf`` of port s, and the byte count and lower address of the request as the PCIe
+base specification defines them for a memory read.
+
+Forwarded TLPs
+--------------
+
+A posted write from host s leaves port d as one or more MWr TLPs with requester ID ``bdf`` of port d, tag 0, the
+translated address, the traffic class, attributes and poisoned bit of the original, and the same payload. A write
+larger than host d's Max Payload Size is split at payload offsets that are multiples of it, each piece with its
+own address, the first piece keeping the first byte enable, the last the last byte enable and the others all ones.
+
+A read from host s leaves port d as one MRd with requester ID ``bdf`` of port d and a tag chosen by the bridge
+(``{generation, index}`` with a generation of 01, 10 or 11, or the 8-bit index when ``tag10_enable`` of port d is
+clear), the translated address and the original length, byte enables, traffic class and attributes.
+
+Completions returned by host d leave port s with the original requester ID and tag, completer ID ``bdf`` of port s,
+and status, byte count, lower address, poisoned bit and payload as host d sent them. A completion whose data
+arrived with an uncorrectable memory error inside the bridge leaves with the poisoned bit set, and so does a posted
+write.
+
+Ordering
+--------
+
+For one source and destination pair the bridge keeps the PCIe ordering rules:
+
+* posted writes leave in the order they arrived;
+* a read or a completion never passes a posted write that arrived before it, unless the completion has relaxed
+  ordering set, or ID-based ordering is set and the write came from another requester (for a completion, the
+  completer ID is compared);
+* a posted write may pass reads and completions, and never waits for them;
+* reads and completions of different requests may pass each other;
+* completions of one request leave in the order they arrived, which is address order.
+
+Between different sources the order at a destination is free. Two hosts writing the same address of host d see
+their writes applied in any order, and the scheduler's weights decide the share, not the order.
+
+A completion that the bridge builds for host s (a register read, UR or CA) is sent only after every posted write
+that any peer had sent toward host s before the completion was built. A host that reads a doorbell or scratchpad
+register therefore sees, in its memory, all data that peers wrote before they wrote that register.
+
+Register accesses execute one per cycle in round-robin order among management and the four hosts. Two writers of
+one register at the same time leave the value of whichever executes last, and the order is free. A host's own
+register accesses execute in the order it sent them.
+
+Errors and logging
+------------------
+
+Every error named above is reported with its code and the whole received header. The register file keeps, per
+port, the first error since it was last cleared with its header, a counter per error code, and an interrupt
+status bit per error class. ``ntb_mgmt_irq`` is high while any enabled status bit is set.
+
+Reset
+-----
+
+While ``rst_n`` is low, and until the bridge has initialized its free lists, the bridge returns no receive credits,
+holds ``ntb_ctl_tx_valid`` low and holds every AXI4-Lite ready low. Every register returns to its reset value. The
+first receive credits appear within 1,024 cycles after release, and from then on every port accepts TLPs. The
+management port accepts an access from the third cycle after release.
+
+Link down, hot reset and function-level reset of port x are functional events that start the containment of port
+x. No other port stops. The containment sequence (fence, purge, error completions, tag reclaim, management
+release) is given in the architecture section on containment, with the rules below:
+
+* every request that targets x and has not been answered gets exactly one completion with status CA, within 2,048
+  cycles while the requesters return completion credits;
+* a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
+  not delivered as a success: a completion becomes one CA completion for its read, and an interrupt write is
+  cancelled;
+* every cell and tag belonging to x is free within 2,048 cycles;
+* port x takes no TLP and returns no credits until management releases it.
