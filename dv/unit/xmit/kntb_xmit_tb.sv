@@ -1,0 +1,623 @@
+module kntb_xmit_tb;
+  import kntb_pkg::*;
+
+  localparam int unsigned PORT = 0;
+  localparam int unsigned PAYLOAD_W = MAX_PAYLOAD_BYTES * 8;
+  localparam int unsigned RANDOM_PIECES = 4000;
+  localparam int unsigned BULK_PIECES = 128;
+  localparam int unsigned STALL_LIMIT = 5000;
+  localparam int unsigned ERROR_LIMIT = 20;
+
+  typedef enum int {
+    MODE_RANDOM,
+    MODE_BULK_ONE,
+    MODE_BULK_ROTATE
+  } traffic_mode_e;
+
+  typedef struct packed {
+    kntb_tlp_hdr_t hdr;
+    logic [PAYLOAD_W-1:0] payload;
+    logic ecc;
+  } expect_tlp_t;
+
+  typedef struct packed {
+    int id;
+    kntb_desc_idx_t desc_idx;
+  } expect_free_t;
+
+  typedef struct packed {
+    longint unsigned due;
+    logic [CELL_RD_TAG_W-1:0] tag;
+    kntb_beat_t data;
+    logic uncorrectable;
+  } cell_return_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic sched_xmit_valid;
+  kntb_piece_t sched_xmit_piece;
+  logic xmit_sched_ready;
+  logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req;
+  kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag;
+  logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt;
+  logic [NUM_PORTS-1:0] cbuf_egr_cell_valid;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag;
+  kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data;
+  logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable;
+  logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx;
+  logic ntb_ctl_tx_valid;
+  kntb_beat_t ntb_ctl_tx_data;
+  logic [NUM_SLOTS-1:0] ntb_ctl_tx_sop;
+  kntb_tlp_hdr_t [NUM_SLOTS-1:0] ntb_ctl_tx_hdr;
+  logic ctl_ntb_tx_ready;
+  kntb_err_event_t xmit_regs_err;
+
+  logic [NUM_PORTS-1:0] grant_allow;
+
+  kntb_egress_xmit #(
+      .PORT(PORT)
+  ) u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sched_xmit_valid           (sched_xmit_valid),
+      .sched_xmit_piece           (sched_xmit_piece),
+      .xmit_sched_ready           (xmit_sched_ready),
+      .egr_cbuf_cell_rd_req       (egr_cbuf_cell_rd_req),
+      .egr_cbuf_cell_rd_ptr       (egr_cbuf_cell_rd_ptr),
+      .egr_cbuf_cell_rd_tag       (egr_cbuf_cell_rd_tag),
+      .cbuf_egr_cell_rd_gnt       (cbuf_egr_cell_rd_gnt),
+      .cbuf_egr_cell_valid        (cbuf_egr_cell_valid),
+      .cbuf_egr_cell_tag          (cbuf_egr_cell_tag),
+      .cbuf_egr_cell_data         (cbuf_egr_cell_data),
+      .cbuf_egr_cell_uncorrectable(cbuf_egr_cell_uncorrectable),
+      .egr_cbuf_desc_free_valid   (egr_cbuf_desc_free_valid),
+      .egr_cbuf_desc_free_idx     (egr_cbuf_desc_free_idx),
+      .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
+      .ntb_ctl_tx_data            (ntb_ctl_tx_data),
+      .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
+      .ntb_ctl_tx_hdr             (ntb_ctl_tx_hdr),
+      .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
+      .xmit_regs_err              (xmit_regs_err)
+  );
+
+  assign cbuf_egr_cell_rd_gnt = egr_cbuf_cell_rd_req & grant_allow;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // knobs of the current phase
+  traffic_mode_e mode;
+  int unsigned pieces_left;
+  int unsigned ready_percent;
+  int unsigned grant_percent;
+  int unsigned valid_percent;
+  int unsigned latency_min;
+  int unsigned latency_max;
+  int unsigned uncorrectable_permille;
+  int unsigned bulk_latency;
+
+  // behavioural cell buffers
+  kntb_beat_t cell_mem[NUM_PORTS][NUM_CELLS];
+  bit cell_written[NUM_PORTS][NUM_CELLS];
+  bit cell_bad[NUM_PORTS][NUM_CELLS];
+  int cell_piece[NUM_PORTS][NUM_CELLS];
+  cell_return_t return_queue[NUM_PORTS][$];
+  longint unsigned return_last[NUM_PORTS];
+
+  // scoreboard
+  expect_tlp_t expect_queue[$];
+  expect_free_t free_queue[NUM_PORTS][$];
+  kntb_tlp_hdr_t error_queue[$];
+  int piece_cells_needed[int];
+  int piece_cells_granted[int];
+  int next_piece_id;
+  int rotate_source;
+  int error_count;
+  bit test_passed;
+
+  // reassembly
+  bit rx_active;
+  kntb_tlp_hdr_t rx_hdr;
+  logic [PAYLOAD_W-1:0] rx_payload;
+  int rx_bytes;
+  int rx_got;
+  int unsigned tlps_received;
+  int unsigned upper_starts;
+  int unsigned ecc_events;
+  int unsigned held_beats;
+
+  // measurement
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  bit measure;
+  longint unsigned measure_first;
+  longint unsigned measure_last;
+  longint unsigned measure_beats;
+
+  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic void fail(input string message);
+    error_count++;
+    if (error_count <= ERROR_LIMIT) begin
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int payload_bytes(input kntb_tlp_hdr_t hdr);
+    if (!tlp_has_data(hdr.tlp_type)) begin
+      return 0;
+    end
+    return (hdr.length == '0) ? 4096 : 4 * int'(hdr.length);
+  endfunction
+
+  function automatic kntb_tlp_hdr_t random_hdr(input kntb_tlp_type_e tlp_type,
+                                               input int unsigned length);
+    kntb_tlp_hdr_t hdr;
+    hdr.tlp_type = tlp_type;
+    hdr.addr = {$urandom, $urandom};
+    hdr.requester_id = ID_W'($urandom);
+    hdr.tag = TAG_W'($urandom);
+    hdr.length = LEN_W'(length);
+    hdr.first_be = BE_W'($urandom);
+    hdr.last_be = BE_W'($urandom);
+    hdr.attr = kntb_attr_t'($urandom);
+    hdr.tc = TC_W'($urandom);
+    hdr.poisoned = chance(3);
+    hdr.completer_id = ID_W'($urandom);
+    hdr.cpl_status = chance(50) ? CPL_SC : CPL_UR;
+    hdr.byte_count = BC_W'($urandom);
+    hdr.lower_addr = LA_W'($urandom);
+    return hdr;
+  endfunction
+
+  // fill fresh cells in the source buffer and build the piece that reads them
+  function automatic void make_piece(output kntb_piece_t piece, output expect_tlp_t expected);
+    int unsigned kind;
+    int unsigned length;
+    int unsigned cells;
+    int unsigned source;
+    kntb_tlp_type_e tlp_type;
+    bit internal;
+
+    piece = '0;
+    expected = '0;
+    internal = 1'b0;
+    source = pick(1, NUM_PORTS - 1);
+    tlp_type = TLP_MWR;
+    length = 128;
+
+    if (mode == MODE_BULK_ONE) begin
+      source = 1;
+    end else if (mode == MODE_BULK_ROTATE) begin
+      source = 1 + (rotate_source % (NUM_PORTS - 1));
+      rotate_source++;
+    end else begin
+      kind = $urandom % 100;
+      if (kind < 20) begin
+        length   = pick(1, 16);
+        tlp_type = chance(50) ? TLP_MWR : TLP_CPLD;
+      end else if (kind < 30) begin
+        length   = pick(1, 8);
+        tlp_type = TLP_CPLD;
+      end else if (kind < 50) begin
+        length   = pick(17, 128);
+        tlp_type = chance(70) ? TLP_MWR : TLP_CPLD;
+      end else if (kind < 60) begin
+        length = 128;
+      end else if (kind < 80) begin
+        length   = pick(0, 1023);
+        tlp_type = chance(60) ? TLP_MRD : TLP_CPL;
+      end else begin
+        internal = 1'b1;
+        source   = PORT;
+        length   = pick(1, 2);
+        tlp_type = chance(70) ? TLP_CPLD : TLP_CPL;
+      end
+    end
+
+    piece.source = PORT_W'(source);
+    piece.internal = internal;
+    piece.tlp_class = tlp_class(tlp_type);
+    piece.desc_idx = DESC_W'($urandom);
+    piece.hdr = random_hdr(tlp_type, length);
+    piece.last_piece = (mode == MODE_RANDOM) ? chance(70) : 1'b1;
+    expected.hdr = piece.hdr;
+
+    if (internal) begin
+      piece.inline_data = {$urandom, $urandom};
+      expected.payload[63:0] = piece.inline_data;
+    end else if (tlp_has_data(tlp_type)) begin
+      cells = (length + 15) / 16;
+      piece.num_cells = TLP_CELL_CNT_W'(cells);
+      for (int index = 0; index < int'(cells); index++) begin
+        int unsigned pointer;
+        kntb_beat_t  data;
+        do begin
+          pointer = $urandom % NUM_CELLS;
+        end while (cell_written[source][pointer]);
+        for (int word = 0; word < BEAT_DWS; word++) begin
+          data[32*word+:32] = $urandom;
+        end
+        cell_mem[source][pointer] = data;
+        cell_written[source][pointer] = 1'b1;
+        cell_bad[source][pointer] = ($urandom % 1000) < uncorrectable_permille;
+        cell_piece[source][pointer] = next_piece_id;
+        piece.cells[index] = CELL_W'(pointer);
+        expected.payload[DATA_W*index+:DATA_W] = data;
+        expected.ecc = expected.ecc || cell_bad[source][pointer];
+      end
+    end
+    expected.hdr.poisoned = piece.hdr.poisoned || expected.ecc;
+  endfunction
+
+  // compare one reassembled tlp with the oldest expected one
+  function automatic void check_tlp();
+    expect_tlp_t expected;
+    tlps_received++;
+    if (expect_queue.size() == 0) begin
+      fail("tlp sent that was never handed in");
+      return;
+    end
+    expected = expect_queue.pop_front();
+    if (rx_hdr !== expected.hdr) begin
+      fail($sformatf("header mismatch: got %h expected %h", rx_hdr, expected.hdr));
+    end
+    for (int index = 0; index < rx_bytes; index++) begin
+      if (rx_payload[8*index+:8] !== expected.payload[8*index+:8]) begin
+        fail($sformatf(
+             "payload byte %0d of %0d differs: got %h expected %h",
+             index,
+             rx_bytes,
+             rx_payload[8*index+:8],
+             expected.payload[8*index+:8]
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  // take one beat apart by the beat format rules
+  function automatic void receive_beat();
+    int used_end;
+    int take;
+    used_end = 0;
+
+    if (rx_active) begin
+      if (ntb_ctl_tx_sop[0]) begin
+        fail("start at byte 0 while a tlp is in progress");
+      end
+      take = (rx_bytes - rx_got < BEAT_BYTES) ? rx_bytes - rx_got : BEAT_BYTES;
+      for (int index = 0; index < take; index++) begin
+        rx_payload[8*(rx_got+index)+:8] = ntb_ctl_tx_data[8*index+:8];
+      end
+      rx_got += take;
+      used_end = take;
+      if (rx_got == rx_bytes) begin
+        rx_active = 1'b0;
+        check_tlp();
+      end
+    end else if (ntb_ctl_tx_sop[0]) begin
+      rx_hdr = ntb_ctl_tx_hdr[0];
+      rx_bytes = payload_bytes(rx_hdr);
+      rx_payload = '0;
+      take = (rx_bytes < BEAT_BYTES) ? rx_bytes : BEAT_BYTES;
+      for (int index = 0; index < take; index++) begin
+        rx_payload[8*index+:8] = ntb_ctl_tx_data[8*index+:8];
+      end
+      rx_got   = take;
+      used_end = (rx_bytes == 0) ? SLOT_BYTES : take;
+      if (rx_got == rx_bytes) begin
+        check_tlp();
+      end else begin
+        rx_active = 1'b1;
+      end
+    end else if (!ntb_ctl_tx_sop[1]) begin
+      fail("valid beat carries nothing");
+    end
+
+    if (ntb_ctl_tx_sop[1]) begin
+      if (used_end > SLOT_BYTES || rx_active) begin
+        fail("start at byte 32 over payload of an earlier tlp");
+      end
+      rx_hdr = ntb_ctl_tx_hdr[1];
+      rx_bytes = payload_bytes(rx_hdr);
+      rx_payload = '0;
+      take = (rx_bytes < SLOT_BYTES) ? rx_bytes : SLOT_BYTES;
+      for (int index = 0; index < take; index++) begin
+        rx_payload[8*index+:8] = ntb_ctl_tx_data[8*(SLOT_BYTES+index)+:8];
+      end
+      rx_got = take;
+      if (rx_got == rx_bytes) begin
+        check_tlp();
+      end else begin
+        rx_active = 1'b1;
+      end
+    end
+  endfunction
+
+  // the whole environment advances on the rising edge
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      // cell reads
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (cbuf_egr_cell_rd_gnt[source]) begin
+          int unsigned  pointer;
+          cell_return_t ret;
+          pointer = int'(egr_cbuf_cell_rd_ptr[source]);
+          if (source == PORT) begin
+            fail("cell read from the own buffer");
+          end else if (!cell_written[source][pointer]) begin
+            fail($sformatf("cell %0d of buffer %0d read but not held", pointer, source));
+          end else begin
+            cell_written[source][pointer] = 1'b0;
+            piece_cells_granted[cell_piece[source][pointer]]++;
+          end
+          ret.due = cycle + longint'(pick(latency_min, latency_max));
+          if (ret.due <= return_last[source]) begin
+            ret.due = return_last[source] + 1;
+          end
+          return_last[source] = ret.due;
+          ret.tag = egr_cbuf_cell_rd_tag[source];
+          ret.data = cell_mem[source][pointer];
+          ret.uncorrectable = cell_bad[source][pointer];
+          return_queue[source].push_back(ret);
+        end
+      end
+
+      // cell returns
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (return_queue[source].size() != 0 && return_queue[source][0].due <= cycle) begin
+          cell_return_t ret;
+          ret = return_queue[source].pop_front();
+          cbuf_egr_cell_valid[source] <= 1'b1;
+          cbuf_egr_cell_tag[source] <= ret.tag;
+          cbuf_egr_cell_data[source] <= ret.data;
+          cbuf_egr_cell_uncorrectable[source] <= ret.uncorrectable;
+        end else begin
+          cbuf_egr_cell_valid[source] <= 1'b0;
+          cbuf_egr_cell_data[source]  <= 'x;
+        end
+      end
+
+      // descriptor frees
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (egr_cbuf_desc_free_valid[source]) begin
+          expect_free_t free;
+          last_progress = cycle;
+          if (free_queue[source].size() == 0) begin
+            fail($sformatf("unexpected descriptor free on buffer %0d", source));
+          end else begin
+            free = free_queue[source].pop_front();
+            if (egr_cbuf_desc_free_idx[source] !== free.desc_idx) begin
+              fail($sformatf(
+                   "freed descriptor %0d, expected %0d",
+                   egr_cbuf_desc_free_idx[source],
+                   free.desc_idx
+                   ));
+            end
+            if (piece_cells_granted[free.id] != piece_cells_needed[free.id]) begin
+              fail("descriptor freed before all its cells were granted");
+            end
+          end
+        end
+      end
+
+      // error events
+      if (xmit_regs_err.valid) begin
+        ecc_events++;
+        if (error_queue.size() == 0) begin
+          fail("unexpected error event");
+        end else begin
+          kntb_tlp_hdr_t hdr;
+          hdr = error_queue.pop_front();
+          if (xmit_regs_err.code != ERR_ECC_UNCORR || xmit_regs_err.hdr !== hdr) begin
+            fail("error event does not match the poisoned piece");
+          end
+        end
+      end
+
+      // transmit side
+      if (ntb_ctl_tx_valid && ctl_ntb_tx_ready) begin
+        last_progress = cycle;
+        receive_beat();
+        upper_starts += ntb_ctl_tx_sop[1];
+        if (measure) begin
+          if (measure_beats == 0) begin
+            measure_first = cycle;
+          end
+          measure_last = cycle;
+          measure_beats++;
+        end
+      end
+      if (ntb_ctl_tx_valid && !ctl_ntb_tx_ready) begin
+        held_beats++;
+      end
+      ctl_ntb_tx_ready <= chance(ready_percent);
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        grant_allow[source] <= chance(grant_percent);
+      end
+
+      // piece driver
+      if (sched_xmit_valid && xmit_sched_ready) begin
+        expect_tlp_t expected;
+        last_progress = cycle;
+        expected = expect_queue[$];
+        if (!sched_xmit_piece.internal && sched_xmit_piece.last_piece) begin
+          free_queue[sched_xmit_piece.source].push_back('{id: next_piece_id - 1,
+                                                        desc_idx: sched_xmit_piece.desc_idx});
+        end
+      end
+      if (!sched_xmit_valid || xmit_sched_ready) begin
+        if (pieces_left != 0 && chance(valid_percent)) begin
+          kntb_piece_t piece;
+          expect_tlp_t expected;
+          make_piece(piece, expected);
+          piece_cells_needed[next_piece_id]  = int'(piece.num_cells);
+          piece_cells_granted[next_piece_id] = 0;
+          next_piece_id++;
+          expect_queue.push_back(expected);
+          if (expected.ecc) begin
+            error_queue.push_back(expected.hdr);
+          end
+          pieces_left--;
+          sched_xmit_valid <= 1'b1;
+          sched_xmit_piece <= piece;
+        end else begin
+          sched_xmit_valid <= 1'b0;
+        end
+      end
+
+      if (cycle - last_progress > longint'(STALL_LIMIT)) begin
+        fail("no progress");
+        $display("TEST FAILED");
+        $fatal(1, "stalled");
+      end
+    end
+  end
+
+  function automatic bit drained();
+    bit idle;
+    idle = pieces_left == 0 && !sched_xmit_valid && expect_queue.size() == 0 &&
+        error_queue.size() == 0 && !ntb_ctl_tx_valid;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      idle = idle && free_queue[source].size() == 0 && return_queue[source].size() == 0;
+    end
+    return idle;
+  endfunction
+
+  task automatic run_phase(input traffic_mode_e phase_mode, input int unsigned count);
+    mode = phase_mode;
+    pieces_left = count;
+    do begin
+      @(posedge clk);
+    end while (!drained());
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_bulk(input traffic_mode_e phase_mode, input string name);
+    real utilisation;
+    ready_percent = 100;
+    grant_percent = 100;
+    valid_percent = 100;
+    latency_min = bulk_latency;
+    latency_max = bulk_latency;
+    uncorrectable_permille = 0;
+    measure = 1'b1;
+    measure_beats = 0;
+    run_phase(phase_mode, BULK_PIECES);
+    measure = 1'b0;
+    utilisation = real'(measure_beats) / real'(measure_last - measure_first + 1);
+    $display("utilisation %s: %0d beats in %0d cycles, %.4f", name, measure_beats,
+             measure_last - measure_first + 1, utilisation);
+    if (measure_beats != BULK_PIECES * MAX_TLP_CELLS) begin
+      fail("wrong number of beats in the bulk phase");
+    end
+    if (utilisation < 0.99) begin
+      fail($sformatf("%s does not sustain one beat per cycle", name));
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("bulk_latency=%d", bulk_latency)) begin
+      bulk_latency = 4;
+    end
+    void'($urandom(seed));
+
+    rst_n = 1'b0;
+    sched_xmit_valid = 1'b0;
+    sched_xmit_piece = '0;
+    ctl_ntb_tx_ready = 1'b0;
+    grant_allow = '0;
+    cbuf_egr_cell_valid = '0;
+    cbuf_egr_cell_tag = '0;
+    cbuf_egr_cell_data = '0;
+    cbuf_egr_cell_uncorrectable = '0;
+    pieces_left = 0;
+    cycle = 0;
+    last_progress = 0;
+    measure = 1'b0;
+    rotate_source = 0;
+    next_piece_id = 0;
+    error_count = 0;
+    test_passed = 1'b0;
+    rx_active = 1'b0;
+    tlps_received = 0;
+    upper_starts = 0;
+    ecc_events = 0;
+    held_beats = 0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      return_last[source] = 0;
+      for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
+        cell_written[source][pointer] = 1'b0;
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // random mix with backpressure, random grants and ecc errors
+    ready_percent = 70;
+    grant_percent = 70;
+    valid_percent = 80;
+    latency_min = 1;
+    latency_max = 8;
+    uncorrectable_permille = 20;
+    run_phase(MODE_RANDOM, RANDOM_PIECES / 2);
+    ready_percent = 95;
+    grant_percent = 95;
+    valid_percent = 100;
+    latency_min   = 2;
+    latency_max   = 6;
+    run_phase(MODE_RANDOM, RANDOM_PIECES / 2);
+
+    run_bulk(MODE_BULK_ONE, "512-byte writes from one source");
+    run_bulk(MODE_BULK_ROTATE, "512-byte writes from three sources");
+
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
+        if (cell_written[source][pointer]) begin
+          fail($sformatf("cell %0d of buffer %0d never read", pointer, source));
+        end
+      end
+    end
+    if (tlps_received != RANDOM_PIECES + 2 * BULK_PIECES) begin
+      fail($sformatf("received %0d tlps", tlps_received));
+    end
+
+    $display("%0d tlps checked, %0d started at byte 32, %0d poisoned by ecc, %0d beats held",
+             tlps_received, upper_starts, ecc_events, held_beats);
+    $display("%0d errors", error_count);
+    if (error_count == 0) begin
+      test_passed = 1'b1;
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", error_count);
+    end
+  end
+
+  final begin
+    if (!test_passed && error_count == 0) begin
+      $display("TEST FAILED");
+    end
+  end
+
+endmodule

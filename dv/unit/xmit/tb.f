@@ -1,0 +1,7 @@
+rtl/kntb_pkg.sv
+rtl/kntb_egress_xmit_pkg.sv
+rtl/kntb_egress_xmit_reader.sv
+rtl/kntb_txpack.sv
+rtl/kntb_egress_xmit.sv
+rtl/kntb_egress_xmit_checker.sv
+dv/unit/xmit/kntb_xmit_tb.sv

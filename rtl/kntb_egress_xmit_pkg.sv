@@ -1,0 +1,44 @@
+package kntb_egress_xmit_pkg;
+  import kntb_pkg::*;
+
+  // staging buffer
+  localparam int unsigned STAGE_CELLS = 2 * MAX_TLP_CELLS;
+  localparam int unsigned STAGE_W = 4;
+  localparam int unsigned HALF_W = DATA_W / 2;
+  localparam int unsigned HALF_CNT_W = 5;
+
+  // cell sequence numbers run over four staging buffers so that the
+  // reservation distance below stays unambiguous
+  localparam int unsigned CELL_SEQ_W = STAGE_W + 2;
+  localparam int unsigned RESERVE_LIMIT = 2 * STAGE_CELLS;
+
+  // piece queue and read jobs
+  localparam int unsigned PIECE_DEPTH = 16;
+  localparam int unsigned PIECE_W = 4;
+  localparam int unsigned JOB_DEPTH = 8;
+  localparam int unsigned JOB_W = 3;
+
+  typedef logic [CELL_SEQ_W-1:0] kntb_cell_seq_t;
+  typedef logic [PIECE_W-1:0] kntb_piece_idx_t;
+
+  // cell reads of one piece toward one source buffer
+  typedef struct packed {
+    logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
+    logic [TLP_CELL_CNT_W-1:0] num_cells;
+    kntb_cell_seq_t base;
+    kntb_piece_idx_t piece;
+    logic free_desc;
+    kntb_desc_idx_t desc_idx;
+  } kntb_read_job_t;
+
+  // a piece waiting for transmission
+  typedef struct packed {
+    kntb_tlp_hdr_t hdr;
+    logic internal;
+    logic [63:0] inline_data;
+    logic [HALF_CNT_W-1:0] halves;
+    kntb_cell_seq_t base;
+    kntb_cell_seq_t limit;
+  } kntb_staged_piece_t;
+
+endpackage
