@@ -1,0 +1,442 @@
+Kaveh-NTB registers
+===================
+
+The register file has two faces. Each host sees a 64 KB BAR0 of its own port. The management processor sees a
+1 MB AXI4-Lite space that holds the global registers and a copy of every port's BAR0. All registers are 32 bits
+wide and little endian. Reserved bits read as 0 and ignore writes. Names and offsets are those of the C header
+``include/kntb_regs.h``.
+
+Register accesses execute one per cycle, in round-robin order among management and the four hosts. A host access
+of two DWs covers the register at its offset and the one at offset + 4, in that order, as two consecutive register
+accesses of the same requester. Writes honour byte enables (AXI4-Lite ``wstrb``) on every register. Reads return
+whole DWs whatever their byte enables, and no read has a side effect.
+
+Address map
+-----------
+
+.. list-table:: Management AXI4-Lite space
+   :header-rows: 1
+
+   * - Address
+     - Contents
+   * - ``0x00000``-``0x0FFFF``
+     - Global management registers
+   * - ``0x10000 * (p + 1)``, p = 0..3
+     - BAR0 of port p, with exactly the layout a host sees, not subject to lock bits
+   * - ``0x50000``-``0xFFFFF``
+     - Unmapped
+
+Address bits 1:0 are ignored. An AXI4-Lite read or write of an unmapped address, including every gap inside the
+global registers and inside a BAR0 copy, returns SLVERR. A write with SLVERR changes nothing. ``awprot`` and
+``arprot`` are ignored.
+
+.. list-table:: BAR0 of one port
+   :header-rows: 1
+
+   * - Offset
+     - Page
+     - Access
+   * - ``0x0000``-``0x0FFF``
+     - Port identity and status
+     - read only
+   * - ``0x1000``-``0x1FFF``
+     - Lookup page: BAR4 segment table, BAR2 windows, firewall
+     - read and write, locked by ``LOCK.LOOKUP``
+   * - ``0x2000``-``0x2FFF``
+     - Scheduling of the traffic toward this host
+     - read and write, locked by ``LOCK.SCHED``
+   * - ``0x3000``-``0x3FFF``
+     - MSI-X table and pending bits (not yet implemented)
+     - reads return 0, writes are ignored
+   * - ``0x4000``-``0x4FFF``
+     - Doorbells, scratchpads and messages (not yet implemented)
+     - reads return 0, writes are ignored
+   * - ``0x5000``-``0xFFFF``
+     - Unmapped
+     - reads return 0, writes are ignored, logged
+
+A host never receives an error for a BAR0 access. A host read of an unmapped offset, including a gap inside pages
+0 to 2, returns 0, and a host write there is ignored. Both log ``ERR_BAR0_ACCESS`` (code 11) for the host's own
+port. A write to a read-only register of page 0 is ignored and not logged. A host write into a page whose lock
+bit is set is ignored and logged as ``ERR_BAR0_ACCESS``. A two-DW access that hits an unmapped or locked DW logs
+one error for the access, and its other DW executes normally.
+
+The logged header of a BAR0 access error is built by the register file: type MRd or MWr, address = BAR0 offset of
+the first DW, length 1 or 2, and the first and last byte enables of the access. Every other header field is 0.
+
+BAR0 page 0: identity and status
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x0000``
+     - ``BAR0_ID``
+     - 31:0
+     - ``0x4B4E5442``
+     - Identity
+   * - ``0x0004``
+     - ``BAR0_PORT_INFO``
+     - 3:0 ``PORT``, 7:4 ``NUM_PORTS``, 15:8 ``FW_ENTRIES``, 31:16 ``SEGMENTS``
+     - port number, 4, 32, 256
+     - Own port number and capabilities
+   * - ``0x0008``
+     - ``BAR0_PORT_STATUS``
+     - 0 ``LOOKUP_LOCKED``, 1 ``SCHED_LOCKED``, 8 ``ERR_VALID``, 15:12 ``ERR_CODE``
+     - 0
+     - Lock bits and first-error status of the port (copies of ``LOCK`` and ``ERR_STATUS``)
+   * - ``0x000C``
+     - ``BAR0_ERR_ID``
+     - 15:0 ``REQUESTER_ID``, 25:16 ``TAG``
+     - 0
+     - Requester ID and tag of the captured first error
+
+BAR0 page 1: lookup page
+------------------------
+
+Every register the ingress lookup of the port reads is placed in this page. A write here by the port's own host
+holds that port's lookup stage until the new value is visible to it, so the host's next TLP is translated and
+checked with the new value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x1000 + 8*i``, i = 0..255
+     - ``SEG_LO(i)``
+     - 0 ``VALID``, 5:4 ``PEER``, 31:12 ``BASE[31:12]``
+     - 0
+     - BAR4 segment entry i, low word (staged)
+   * - ``0x1004 + 8*i``
+     - ``SEG_HI(i)``
+     - 31:0 ``BASE[63:32]``
+     - 0
+     - BAR4 segment entry i, high word (commits the entry)
+   * - ``0x1800 + 8*k``, k = 0..3
+     - ``BAR2_BASE_LO(k)``
+     - 31:20 ``BASE[31:20]``
+     - 0
+     - BAR2 window base of slot k, low word (staged)
+   * - ``0x1804 + 8*k``
+     - ``BAR2_BASE_HI(k)``
+     - 31:0 ``BASE[63:32]``
+     - 0
+     - BAR2 window base of slot k, high word (commits the base)
+   * - ``0x1820``
+     - ``BAR2_SLOT_LOG2``
+     - 5:0
+     - 20
+     - log2 of the BAR2 slot size, 20 to 36
+   * - ``0x1824``
+     - ``BAR2_WINDOW_ENABLE``
+     - 3:0, bit k for slot k
+     - 0
+     - BAR2 window enables. The bit of the own port is stored and has no effect.
+   * - ``0x1828``
+     - ``BAR4_SEG_LOG2``
+     - 4:0
+     - 12
+     - log2 of the BAR4 segment size, 12 to 28
+   * - ``0x1830``
+     - ``FW_ENABLE``
+     - 0
+     - 0
+     - Requester-ID firewall enable of the port
+   * - ``0x1900 + 4*i``, i = 0..31
+     - ``FW_ENTRY(i)``
+     - 15:0 ``ID``, 23:16 ``BUS_LAST``, 25:24 ``MODE``
+     - 0
+     - Firewall entry i. ``MODE`` 0 off, 1 matches requester ID ``ID``, 2 matches every ID whose bus lies
+       between ``ID[15:8]`` and ``BUS_LAST``, 3 is treated as off.
+
+A value of ``BAR2_SLOT_LOG2`` below 20 is stored as 20 and one above 36 as 36. Likewise ``BAR4_SEG_LOG2`` is held
+between 12 and 28. Reads return the stored value.
+
+Segment entries and BAR2 bases are 64 bits wide and change as a whole. Each requester (each host and management)
+has its own 64-bit staging register. A write of a low word merges into the low half of the requester's staging
+register. A write of a high word merges into its high half and then commits the whole staging register to the
+entry addressed by the high word, whichever entry the low word was written for. Software must therefore write the
+low word of an entry and then its high word, or both as one two-DW write at the low offset. Byte enables merge
+into the staging register, not into the entry. Management has one staging register for all four BAR0 copies.
+Reads return the committed entry, never the staging register. The staging registers are reset to 0 and are not
+readable.
+
+Segment entries live in the ingress translation RAM. A read of a segment word takes a few cycles longer than other
+reads, and the register file holds every later access until it has the data.
+
+A committed entry applies to every TLP whose header reaches the port after the commit. For management this means
+every TLP whose header arrives after the AXI4-Lite write response of the high word (or of ``FW_ENTRY``,
+``FW_ENABLE``, ``BAR2_SLOT_LOG2``, ``BAR2_WINDOW_ENABLE``, ``BAR4_SEG_LOG2``). For a host it means every TLP
+that follows its BAR0 write.
+
+BAR0 page 2: scheduling
+-----------------------
+
+These registers shape the traffic that egress p sends toward host p. Source s is the port whose buffer holds
+the TLP. The entry for s = p has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x2000 + 4*s``, s = 0..3
+     - ``SCHED_WEIGHT(s)``
+     - 3:0
+     - 1
+     - Weighted deficit round robin weight of source s, 1 to 15. Quantum = weight * 512 bytes. A write of 0 is
+       stored as 1.
+   * - ``0x2010 + 4*s``
+     - ``SCHED_RATE(s)``
+     - 7:0
+     - 0
+     - Token bucket rate of source s in quarter bytes per cycle. 0 disables the cap.
+   * - ``0x2020 + 4*s``
+     - ``SCHED_DEPTH(s)``
+     - 15:0
+     - 4,096
+     - Token bucket depth of source s in bytes
+
+Global management registers
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x00000``
+     - ``MGMT_ID``
+     - 31:0
+     - ``0x4B4E5442``
+     - Identity
+   * - ``0x00004``
+     - ``MGMT_VERSION``
+     - 15:0 minor, 31:16 major
+     - ``0x00010000``
+     - Register map version 1.0
+   * - ``0x00008``
+     - ``MGMT_CAPS``
+     - 3:0 ``NUM_PORTS``, 15:8 ``FW_ENTRIES``, 31:16 ``SEGMENTS``
+     - 4, 32, 256
+     - Capabilities
+   * - ``0x00010 + 4*s``, s = 0..3
+     - ``PARTITION(s)``
+     - 3:0, bit d
+     - 0
+     - Source s may reach destination d when bit d is set. Nothing is allowed after reset.
+   * - ``0x00020``
+     - ``IRQ_STATUS``
+     - bit 8*p + k
+     - 0
+     - Interrupt status of port p, class k (table below). Write 1 to clear.
+   * - ``0x00024``
+     - ``IRQ_ENABLE``
+     - bit 8*p + k
+     - 0
+     - Interrupt enable mask. ``ntb_mgmt_irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
+
+Per-port management registers
+-----------------------------
+
+The block of port p starts at ``0x00100 + 0x80*p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x00``
+     - ``APERTURE_BASE_LO``
+     - 31:12 address bits 31:12
+     - 0
+     - Lowest address that peers may reach in host p
+   * - ``0x04``
+     - ``APERTURE_BASE_HI``
+     - 31:0 address bits 63:32
+     - 0
+     -
+   * - ``0x08``
+     - ``APERTURE_LIMIT_LO``
+     - 31:12 address bits 31:12, 11:0 read as ``0xFFF``
+     - ``0xFFFFFFFF``
+     - Highest address that peers may reach in host p (last byte of the last 4 KB page)
+   * - ``0x0C``
+     - ``APERTURE_LIMIT_HI``
+     - 31:0 address bits 63:32
+     - ``0xFFFFFFFF``
+     -
+   * - ``0x10 + 4*d``, d = 0..3
+     - ``DEST_CAP(d)``
+     - 9:0
+     - 256
+     - Cells that TLPs toward destination d may hold in buffer p
+   * - ``0x20 + 4*c``, c = 0..2
+     - ``CELL_RESERVE(c)``
+     - 9:0
+     - 32
+     - Cells of buffer p reserved for class c (0 posted, 1 non-posted, 2 completion)
+   * - ``0x2C``
+     - ``SPLIT_POOL``
+     - 9:0
+     - 0
+     - Cells of buffer p set apart for completions of later sub-requests
+   * - ``0x30 + 4*c``, c = 0..2
+     - ``DESC_RESERVE(c)``
+     - 8:0
+     - 16
+     - Descriptors of buffer p reserved for class c
+   * - ``0x3C``
+     - ``STALL_WEIGHT``
+     - 7:0
+     - 8
+     - Amount by which the stall score of host p falls per beat sent
+   * - ``0x40``
+     - ``STALL_THRESHOLD``
+     - 15:0
+     - 4,096
+     - Stall score above which host p is blocked
+   * - ``0x44``
+     - ``TIMEOUT_SEL``
+     - 3:0
+     - 0
+     - Completion timeout select of tracker p
+   * - ``0x48``
+     - ``LOCK``
+     - 0 ``LOOKUP``, 1 ``SCHED``
+     - 0
+     - When set, host p cannot write BAR0 page 1 or page 2 of port p
+   * - ``0x50``
+     - ``ERR_STATUS``
+     - 0 ``VALID``, 7:4 ``CODE``
+     - 0
+     - First error of port p since the last clear. Write 1 to ``VALID`` to clear it and rearm the capture.
+   * - ``0x54``
+     - ``ERR_HDR0``
+     - 3:0 type, 13:4 length, 17:14 first BE, 21:18 last BE, 24:22 TC, 25 NS, 26 RO, 27 IDO, 28 poisoned,
+       31:29 completion status
+     - 0
+     - Header log of the first error
+   * - ``0x58``
+     - ``ERR_HDR1``
+     - 15:0 requester ID, 25:16 tag
+     - 0
+     -
+   * - ``0x5C``
+     - ``ERR_HDR2``
+     - 31:0 address bits 31:0
+     - 0
+     -
+   * - ``0x60``
+     - ``ERR_HDR3``
+     - 31:0 address bits 63:32
+     - 0
+     -
+   * - ``0x64``
+     - ``ERR_HDR4``
+     - 15:0 completer ID
+     - 0
+     -
+   * - ``0x68``
+     - ``ERR_HDR5``
+     - 12:0 byte count, 22:16 lower address
+     - 0
+     -
+
+Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kntb_cpl_status_e``.
+
+.. list-table:: Error counters
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x01000 + 0x40*p + 4*e``, e = 1..12
+     - ``ERR_COUNT(p, e)``
+     - 15:0
+     - 0
+     - Errors of code e reported for port p, saturating at ``0xFFFF``. Any write clears the counter.
+
+Error codes and interrupts
+--------------------------
+
+Each unit reports at most one error per port per cycle, and so does the register file itself. Every report
+increments the counter of its port and code. When ``ERR_STATUS.VALID`` of the port is clear, the first report is
+captured with its header and ``VALID`` is set. Of reports arriving in the same cycle the ingress wins, then the
+cell buffer, the egress, the tracker and the register file. A clear and a report in the same cycle leave the
+report captured. A report whose code has an interrupt class sets its status bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Interrupt class k
+   * - 1
+     - ``ERR_XLATE_MISS``
+     - 0
+   * - 2
+     - ``ERR_PARTITION``
+     - 1
+   * - 3
+     - ``ERR_APERTURE``
+     - 2
+   * - 4
+     - ``ERR_FIREWALL``
+     - 3
+   * - 5
+     - ``ERR_UNEXPECTED``
+     - 4
+   * - 6
+     - ``ERR_UNSUPPORTED``
+     - none
+   * - 7
+     - ``ERR_MALFORMED``
+     - none
+   * - 8
+     - ``ERR_ECC_CORR``
+     - none
+   * - 9
+     - ``ERR_ECC_UNCORR``
+     - 5
+   * - 10
+     - ``ERR_TIMEOUT``
+     - 6
+   * - 11
+     - ``ERR_BAR0_ACCESS``
+     - none
+   * - 12
+     - ``ERR_RX_OVERFLOW``
+     - none
+
+Bit 7 of each port's interrupt byte is reserved. A status bit that is set in the same cycle as a write of 1
+clears it stays set.
+
+Programming after reset
+-----------------------
+
+The reset values let traffic run once management has written the partition matrix and the translation (BAR2
+window bases and enables, or BAR4 segment entries). Every source has weight 1 and no rate cap, every destination
+may hold 256 cells of each buffer, each class keeps 32 cells and 16 descriptors in reserve, the split-read pool is
+empty, BAR2 slots are 1 MB, BAR4 segments are 4 KB and the firewall is off. Management must program the split-read
+pool before reads larger than a host's Max Read Request Size can use more than their first sub-request.

@@ -1,0 +1,922 @@
+module kntb_regs_tb;
+  import kntb_pkg::*;
+
+  localparam int MGMT = 4;
+  localparam int CONCURRENT_ACCESSES = 150;
+  localparam int RANDOM_AXI_ACCESSES = 400;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int errors;
+
+  logic mgmt_ntb_awvalid;
+  logic ntb_mgmt_awready;
+  logic [AXIL_ADDR_W-1:0] mgmt_ntb_awaddr;
+  logic [2:0] mgmt_ntb_awprot;
+  logic mgmt_ntb_wvalid;
+  logic ntb_mgmt_wready;
+  logic [AXIL_DATA_W-1:0] mgmt_ntb_wdata;
+  logic [AXIL_DATA_W/8-1:0] mgmt_ntb_wstrb;
+  logic ntb_mgmt_bvalid;
+  logic mgmt_ntb_bready;
+  logic [1:0] ntb_mgmt_bresp;
+  logic mgmt_ntb_arvalid;
+  logic ntb_mgmt_arready;
+  logic [AXIL_ADDR_W-1:0] mgmt_ntb_araddr;
+  logic [2:0] mgmt_ntb_arprot;
+  logic ntb_mgmt_rvalid;
+  logic mgmt_ntb_rready;
+  logic [AXIL_DATA_W-1:0] ntb_mgmt_rdata;
+  logic [1:0] ntb_mgmt_rresp;
+  logic ntb_mgmt_irq;
+  kntb_cfg_t regs_cfg;
+  kntb_fw_entry_t [NUM_PORTS-1:0][FW_ENTRIES-1:0] regs_ing_fw_table;
+  kntb_table_wr_t [NUM_PORTS-1:0] regs_ing_seg_wr;
+  logic [NUM_PORTS-1:0] regs_ing_seg_rd_req;
+  logic [NUM_PORTS-1:0][SEG_W-1:0] regs_ing_seg_rd_index;
+  logic [NUM_PORTS-1:0] ing_regs_seg_rd_valid;
+  logic [NUM_PORTS-1:0][63:0] ing_regs_seg_rd_data;
+  logic [NUM_PORTS-1:0] regs_ing_lookup_commit;
+  logic [NUM_PORTS-1:0] local_regs_req_valid;
+  logic [NUM_PORTS-1:0] regs_local_req_ready;
+  kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req;
+  logic [NUM_PORTS-1:0] regs_local_rsp_valid;
+  kntb_bar0_rsp_t [NUM_PORTS-1:0] regs_local_rsp;
+  kntb_err_event_t [NUM_PORTS-1:0] ing_regs_err;
+  kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
+  kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
+  kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
+
+  kntb_regs u_dut (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .mgmt_ntb_awvalid      (mgmt_ntb_awvalid),
+    .ntb_mgmt_awready      (ntb_mgmt_awready),
+    .mgmt_ntb_awaddr       (mgmt_ntb_awaddr),
+    .mgmt_ntb_awprot       (mgmt_ntb_awprot),
+    .mgmt_ntb_wvalid       (mgmt_ntb_wvalid),
+    .ntb_mgmt_wready       (ntb_mgmt_wready),
+    .mgmt_ntb_wdata        (mgmt_ntb_wdata),
+    .mgmt_ntb_wstrb        (mgmt_ntb_wstrb),
+    .ntb_mgmt_bvalid       (ntb_mgmt_bvalid),
+    .mgmt_ntb_bready       (mgmt_ntb_bready),
+    .ntb_mgmt_bresp        (ntb_mgmt_bresp),
+    .mgmt_ntb_arvalid      (mgmt_ntb_arvalid),
+    .ntb_mgmt_arready      (ntb_mgmt_arready),
+    .mgmt_ntb_araddr       (mgmt_ntb_araddr),
+    .mgmt_ntb_arprot       (mgmt_ntb_arprot),
+    .ntb_mgmt_rvalid       (ntb_mgmt_rvalid),
+    .mgmt_ntb_rready       (mgmt_ntb_rready),
+    .ntb_mgmt_rdata        (ntb_mgmt_rdata),
+    .ntb_mgmt_rresp        (ntb_mgmt_rresp),
+    .ntb_mgmt_irq          (ntb_mgmt_irq),
+    .regs_cfg              (regs_cfg),
+    .regs_ing_fw_table     (regs_ing_fw_table),
+    .regs_ing_seg_wr       (regs_ing_seg_wr),
+    .regs_ing_seg_rd_req   (regs_ing_seg_rd_req),
+    .regs_ing_seg_rd_index (regs_ing_seg_rd_index),
+    .ing_regs_seg_rd_valid (ing_regs_seg_rd_valid),
+    .ing_regs_seg_rd_data  (ing_regs_seg_rd_data),
+    .regs_ing_lookup_commit(regs_ing_lookup_commit),
+    .local_regs_req_valid  (local_regs_req_valid),
+    .regs_local_req_ready  (regs_local_req_ready),
+    .local_regs_req        (local_regs_req),
+    .regs_local_rsp_valid  (regs_local_rsp_valid),
+    .regs_local_rsp        (regs_local_rsp),
+    .ing_regs_err          (ing_regs_err),
+    .cbuf_regs_err         (cbuf_regs_err),
+    .egr_regs_err          (egr_regs_err),
+    .trk_regs_err          (trk_regs_err)
+  );
+
+  initial clk = 1'b0;
+  always #1ns clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, message);
+  endtask
+
+  // register model, written from the register manual
+
+  bit [31:0] m_partition[NUM_PORTS];
+  bit [31:0] m_irq_enable;
+  bit [31:0] m_irq_status;
+  bit [1:0] m_lock[NUM_PORTS];
+  bit [63:0] m_stage[NUM_PORTS+1];
+  bit [31:0] m_seg_lo[NUM_PORTS][BAR4_SEGMENTS];
+  bit [31:0] m_seg_hi[NUM_PORTS][BAR4_SEGMENTS];
+  bit [31:0] m_bar2_lo[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_bar2_hi[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_slot[NUM_PORTS];
+  bit [31:0] m_window[NUM_PORTS];
+  bit [31:0] m_seg_log2[NUM_PORTS];
+  bit [31:0] m_fw_enable[NUM_PORTS];
+  bit [31:0] m_fw[NUM_PORTS][FW_ENTRIES];
+  bit [31:0] m_weight[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_rate[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_depth[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_block[NUM_PORTS][32];
+  bit m_err_valid[NUM_PORTS];
+  kntb_err_event_t m_err_log[NUM_PORTS];
+  int m_count[NUM_PORTS][16];
+
+  // per-port block words, by offset / 4, with their writable masks
+  function automatic bit [31:0] block_mask(int word);
+    case (word)
+      0, 2: return 32'hFFFF_F000;
+      1, 3: return 32'hFFFF_FFFF;
+      4, 5, 6, 7, 8, 9, 10, 11: return 32'h0000_03FF;
+      12, 13, 14: return 32'h0000_01FF;
+      15: return 32'h0000_00FF;
+      16: return 32'h0000_FFFF;
+      17: return 32'h0000_000F;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic void model_reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      m_partition[p] = 0;
+      m_lock[p] = 0;
+      m_slot[p] = 20;
+      m_window[p] = 0;
+      m_seg_log2[p] = 12;
+      m_fw_enable[p] = 0;
+      m_err_valid[p] = 0;
+      m_err_log[p] = '0;
+      for (int i = 0; i < BAR4_SEGMENTS; i++) begin
+        m_seg_lo[p][i] = 0;
+        m_seg_hi[p][i] = 0;
+      end
+      for (int i = 0; i < FW_ENTRIES; i++) m_fw[p][i] = 0;
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        m_bar2_lo[p][s] = 0;
+        m_bar2_hi[p][s] = 0;
+        m_weight[p][s] = 1;
+        m_rate[p][s] = 0;
+        m_depth[p][s] = 4096;
+      end
+      for (int w = 0; w < 32; w++) m_block[p][w] = 0;
+      m_block[p][2] = 32'hFFFF_FFFF;
+      m_block[p][3] = 32'hFFFF_FFFF;
+      for (int d = 0; d < 4; d++) m_block[p][4+d] = 256;
+      for (int c = 0; c < 3; c++) m_block[p][8+c] = 32;
+      for (int c = 0; c < 3; c++) m_block[p][12+c] = 16;
+      m_block[p][15] = 8;
+      m_block[p][16] = 4096;
+      for (int e = 0; e < 16; e++) m_count[p][e] = 0;
+    end
+    for (int r = 0; r <= NUM_PORTS; r++) m_stage[r] = 0;
+    m_irq_enable = 0;
+    m_irq_status = 0;
+  endfunction
+
+  function automatic bit [31:0] merge(bit [31:0] old_value, bit [31:0] new_value, bit [3:0] be);
+    bit [31:0] result;
+    for (int b = 0; b < 4; b++) result[b*8+:8] = be[b] ? new_value[b*8+:8] : old_value[b*8+:8];
+    return result;
+  endfunction
+
+  function automatic int irq_class(int code);
+    case (code)
+      1: return 0;
+      2: return 1;
+      3: return 2;
+      4: return 3;
+      5: return 4;
+      9: return 5;
+      10: return 6;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic void model_report(int p, kntb_err_event_t event_in);
+    if (!m_err_valid[p]) begin
+      m_err_valid[p] = 1;
+      m_err_log[p]   = event_in;
+    end
+    if (m_count[p][event_in.code] < 16'hFFFF) m_count[p][event_in.code]++;
+    if (irq_class(event_in.code) >= 0) m_irq_status[8*p+irq_class(event_in.code)] = 1'b1;
+  endfunction
+
+  function automatic bit [31:0] header_word(kntb_tlp_hdr_t hdr, int word);
+    case (word)
+      0:
+      return {
+        hdr.cpl_status,
+        hdr.poisoned,
+        hdr.attr.ido,
+        hdr.attr.ro,
+        hdr.attr.ns,
+        hdr.tc,
+        hdr.last_be,
+        hdr.first_be,
+        hdr.length,
+        hdr.tlp_type
+      };
+      1: return {6'd0, hdr.tag, hdr.requester_id};
+      2: return hdr.addr[31:0];
+      3: return hdr.addr[63:32];
+      4: return {16'd0, hdr.completer_id};
+      default: return {9'd0, hdr.lower_addr, 3'd0, hdr.byte_count};
+    endcase
+  endfunction
+
+  // bar0 of port p, mapped = 0 for an unmapped offset
+  function automatic void model_bar0(input int requester, input int p, input bit [15:0] off,
+                                     input bit write, input bit [31:0] data, input bit [3:0] be,
+                                     output bit [31:0] rdata, output bit mapped, output bit locked);
+    int page = off[15:12];
+    int low = off[11:0];
+    bit host = requester != MGMT;
+    rdata  = 0;
+    mapped = 1;
+    locked = host && write && ((page == 1 && m_lock[p][0]) || (page == 2 && m_lock[p][1]));
+    if (page == 0) begin
+      case (low)
+        12'h000: rdata = 32'h4B4E5442;
+        12'h004: rdata = {16'd256, 8'd32, 4'd4, 4'(p)};
+        12'h008:
+        rdata = {
+          16'd0, 4'(m_err_log[p].code), 3'd0, m_err_valid[p], 6'd0, m_lock[p][1], m_lock[p][0]
+        };
+        12'h00C: rdata = {6'd0, m_err_log[p].hdr.tag, m_err_log[p].hdr.requester_id};
+        default: mapped = 0;
+      endcase
+    end else if (page == 1) begin
+      if (low < 12'h800) begin
+        int i = low / 8;
+        if (!off[2]) begin
+          rdata = m_seg_lo[p][i];
+          if (write && !locked)
+            m_stage[requester][31:0] = merge(m_stage[requester][31:0], data, be);
+        end else begin
+          rdata = m_seg_hi[p][i];
+          if (write && !locked) begin
+            m_stage[requester][63:32] = merge(m_stage[requester][63:32], data, be);
+            m_seg_lo[p][i] = m_stage[requester][31:0] & 32'hFFFF_F031;
+            m_seg_hi[p][i] = m_stage[requester][63:32];
+          end
+        end
+      end else if (low < 12'h820) begin
+        int k = (low - 12'h800) / 8;
+        if (!off[2]) begin
+          rdata = m_bar2_lo[p][k];
+          if (write && !locked)
+            m_stage[requester][31:0] = merge(m_stage[requester][31:0], data, be);
+        end else begin
+          rdata = m_bar2_hi[p][k];
+          if (write && !locked) begin
+            m_stage[requester][63:32] = merge(m_stage[requester][63:32], data, be);
+            m_bar2_lo[p][k] = m_stage[requester][31:0] & 32'hFFF0_0000;
+            m_bar2_hi[p][k] = m_stage[requester][63:32];
+          end
+        end
+      end else if (low == 12'h820) begin
+        rdata = m_slot[p];
+        if (write && !locked) begin
+          bit [31:0] v = merge(m_slot[p], data, be) & 32'h3F;
+          m_slot[p] = v < 20 ? 20 : v > 36 ? 36 : v;
+        end
+      end else if (low == 12'h824) begin
+        rdata = m_window[p];
+        if (write && !locked) m_window[p] = merge(m_window[p], data, be) & 32'hF;
+      end else if (low == 12'h828) begin
+        rdata = m_seg_log2[p];
+        if (write && !locked) begin
+          bit [31:0] v = merge(m_seg_log2[p], data, be) & 32'h1F;
+          m_seg_log2[p] = v < 12 ? 12 : v > 28 ? 28 : v;
+        end
+      end else if (low == 12'h830) begin
+        rdata = m_fw_enable[p];
+        if (write && !locked) m_fw_enable[p] = merge(m_fw_enable[p], data, be) & 32'h1;
+      end else if (low >= 12'h900 && low < 12'h980) begin
+        int i = (low - 12'h900) / 4;
+        rdata = m_fw[p][i];
+        if (write && !locked) m_fw[p][i] = merge(m_fw[p][i], data, be) & 32'h03FF_FFFF;
+      end else begin
+        mapped = 0;
+      end
+    end else if (page == 2) begin
+      int s = low[3:2];
+      if (low < 12'h010) begin
+        rdata = m_weight[p][s];
+        if (write && !locked) begin
+          bit [31:0] v = merge(m_weight[p][s], data, be) & 32'hF;
+          m_weight[p][s] = v == 0 ? 1 : v;
+        end
+      end else if (low < 12'h020) begin
+        rdata = m_rate[p][s];
+        if (write && !locked) m_rate[p][s] = merge(m_rate[p][s], data, be) & 32'hFF;
+      end else if (low < 12'h030) begin
+        rdata = m_depth[p][s];
+        if (write && !locked) m_depth[p][s] = merge(m_depth[p][s], data, be) & 32'hFFFF;
+      end else begin
+        mapped = 0;
+      end
+    end else if (page == 3 || page == 4) begin
+      rdata = 0;
+    end else begin
+      mapped = 0;
+    end
+    if (!mapped) rdata = 0;
+  endfunction
+
+  // management address space; returns 1 for SLVERR
+  function automatic bit model_mgmt(input bit [19:0] addr, input bit write, input bit [31:0] data,
+                                    input bit [3:0] be, output bit [31:0] rdata);
+    bit mapped = 1;
+    bit locked;
+    bit [15:0] off = {addr[15:2], 2'b00};
+    rdata = 0;
+    if (addr[19:16] >= 1 && addr[19:16] <= 4) begin
+      model_bar0(MGMT, addr[19:16] - 1, off, write, data, be, rdata, mapped, locked);
+    end else if (addr[19:16] != 0) begin
+      mapped = 0;
+    end else if (off < 16'h0100) begin
+      case (off)
+        16'h000: rdata = 32'h4B4E5442;
+        16'h004: rdata = 32'h0001_0000;
+        16'h008: rdata = {16'd256, 8'd32, 8'd4};
+        16'h010, 16'h014, 16'h018, 16'h01C: begin
+          int s = off[3:2];
+          rdata = m_partition[s];
+          if (write) m_partition[s] = merge(m_partition[s], data, be) & 32'hF;
+        end
+        16'h020: begin
+          rdata = m_irq_status;
+          if (write) m_irq_status &= ~merge(32'h0, data, be);
+        end
+        16'h024: begin
+          rdata = m_irq_enable;
+          if (write) m_irq_enable = merge(m_irq_enable, data, be);
+        end
+        default: mapped = 0;
+      endcase
+    end else if (off < 16'h0300) begin
+      int p = (off - 16'h100) / 16'h80;
+      int word = (off - 16'h100 - 16'h80 * p) / 4;
+      if (word <= 17) begin
+        rdata = m_block[p][word];
+        if (word == 2) rdata |= 32'hFFF;
+        if (write) m_block[p][word] = merge(m_block[p][word], data, be) & block_mask(word);
+      end else if (word == 18) begin
+        rdata = {30'd0, m_lock[p]};
+        if (write) m_lock[p] = 2'(merge({30'd0, m_lock[p]}, data, be));
+      end else if (word == 20) begin
+        rdata = {24'd0, 4'(m_err_log[p].code), 3'd0, m_err_valid[p]};
+        if (write && be[0] && data[0]) m_err_valid[p] = 0;
+      end else if (word >= 21 && word <= 26) begin
+        rdata = header_word(m_err_log[p].hdr, word - 21);
+      end else begin
+        mapped = 0;
+      end
+    end else if (off[15:8] == 8'h10 && off[5:2] >= 1 && off[5:2] <= 12) begin
+      rdata = m_count[off[7:6]][off[5:2]];
+      if (write) m_count[off[7:6]][off[5:2]] = 0;
+    end else begin
+      mapped = 0;
+    end
+    if (!mapped) rdata = 0;
+    return !mapped;
+  endfunction
+
+  // ingress segment ram stand-in
+
+  bit [63:0] seg_ram[NUM_PORTS][BAR4_SEGMENTS];
+  longint unsigned last_seg_wr_cycle[NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && regs_ing_seg_wr[p].valid) begin
+        seg_ram[p][regs_ing_seg_wr[p].index] = regs_ing_seg_wr[p].entry;
+        last_seg_wr_cycle[p] = cycle;
+      end
+    end
+  end
+
+  for (genvar gp = 0; gp < NUM_PORTS; gp++) begin : g_seg_rd
+    initial begin
+      ing_regs_seg_rd_valid[gp] = 1'b0;
+      ing_regs_seg_rd_data[gp]  = '0;
+      forever begin
+        @(posedge clk);
+        if (rst_n && regs_ing_seg_rd_req[gp]) begin
+          automatic bit [SEG_W-1:0] index = regs_ing_seg_rd_index[gp];
+          repeat ($urandom_range(2, 0)) @(posedge clk);
+          ing_regs_seg_rd_valid[gp] <= 1'b1;
+          ing_regs_seg_rd_data[gp]  <= seg_ram[gp][index];
+          @(posedge clk);
+          ing_regs_seg_rd_valid[gp] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // expected segment entry from register images
+  function automatic bit [63:0] segment_entry(int p, int i);
+    kntb_segment_t entry;
+    entry.valid = m_seg_lo[p][i][0];
+    entry.peer = m_seg_lo[p][i][5:4];
+    entry.base = {m_seg_hi[p][i], m_seg_lo[p][i][31:12]};
+    entry.reserved = '0;
+    return entry;
+  endfunction
+
+  function automatic kntb_fw_entry_t fw_entry(int p, int i);
+    kntb_fw_entry_t entry;
+    entry.mode = kntb_fw_mode_e'(m_fw[p][i][25:24]);
+    entry.id = m_fw[p][i][15:0];
+    entry.bus_last = m_fw[p][i][23:16];
+    entry.reserved = '0;
+    return entry;
+  endfunction
+
+  // whole programmed state against the model
+  task automatic check_cfg(string where);
+    kntb_cfg_t expected;
+    for (int s = 0; s < NUM_PORTS; s++) expected.partition[s] = m_partition[s][3:0];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expected.port[p].bar2_slot_log2 = m_slot[p][5:0];
+      expected.port[p].bar2_window_enable = m_window[p][3:0];
+      for (int k = 0; k < NUM_PORTS; k++)
+      expected.port[p].bar2_window_base[k] = {m_bar2_hi[p][k], m_bar2_lo[p][k][31:20]};
+      expected.port[p].bar4_segment_log2 = m_seg_log2[p][4:0];
+      expected.port[p].aperture_base = {m_block[p][1], m_block[p][0][31:12]};
+      expected.port[p].aperture_limit = {m_block[p][3], m_block[p][2][31:12]};
+      expected.port[p].firewall_enable = m_fw_enable[p][0];
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        expected.port[p].weight[s] = m_weight[p][s][3:0];
+        expected.port[p].bucket_rate[s] = m_rate[p][s][7:0];
+        expected.port[p].bucket_depth[s] = m_depth[p][s][15:0];
+        expected.port[p].dest_cap[s] = m_block[p][4+s][9:0];
+      end
+      for (int c = 0; c < 3; c++) begin
+        expected.port[p].cell_reserve[c] = m_block[p][8+c][9:0];
+        expected.port[p].desc_reserve[c] = m_block[p][12+c][8:0];
+      end
+      expected.port[p].split_pool = m_block[p][11][9:0];
+      expected.port[p].stall_weight = m_block[p][15][7:0];
+      expected.port[p].stall_threshold = m_block[p][16][15:0];
+      expected.port[p].timeout_sel = m_block[p][17][3:0];
+      for (int i = 0; i < FW_ENTRIES; i++) begin
+        if (regs_ing_fw_table[p][i] !== fw_entry(p, i))
+          fail($sformatf("%s: fw table %0d/%0d", where, p, i));
+      end
+      for (int i = 0; i < BAR4_SEGMENTS; i++) begin
+        if (seg_ram[p][i] !== segment_entry(p, i))
+          fail($sformatf("%s: segment %0d/%0d", where, p, i));
+      end
+    end
+    if (regs_cfg !== expected) fail($sformatf("%s: regs_cfg differs from the model", where));
+  endtask
+
+  // management master
+
+  task automatic axi_write(input bit [19:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                           output bit [1:0] resp);
+    int order = $urandom_range(2, 0);
+    @(posedge clk);
+    if (order != 2) begin
+      mgmt_ntb_awvalid <= 1'b1;
+      mgmt_ntb_awaddr  <= addr;
+      mgmt_ntb_awprot  <= 3'($urandom);
+    end
+    if (order != 1) begin
+      mgmt_ntb_wvalid <= 1'b1;
+      mgmt_ntb_wdata  <= data;
+      mgmt_ntb_wstrb  <= strb;
+    end
+    fork
+      begin
+        if (order == 2) begin
+          repeat ($urandom_range(3, 1)) @(posedge clk);
+          mgmt_ntb_awvalid <= 1'b1;
+          mgmt_ntb_awaddr  <= addr;
+        end
+        do @(posedge clk); while (!ntb_mgmt_awready);
+        mgmt_ntb_awvalid <= 1'b0;
+      end
+      begin
+        if (order == 1) begin
+          repeat ($urandom_range(3, 1)) @(posedge clk);
+          mgmt_ntb_wvalid <= 1'b1;
+          mgmt_ntb_wdata  <= data;
+          mgmt_ntb_wstrb  <= strb;
+        end
+        do @(posedge clk); while (!ntb_mgmt_wready);
+        mgmt_ntb_wvalid <= 1'b0;
+      end
+    join
+    mgmt_ntb_bready <= ($urandom_range(1, 0) == 1);
+    do begin
+      @(posedge clk);
+      if (!(ntb_mgmt_bvalid && mgmt_ntb_bready)) mgmt_ntb_bready <= ($urandom_range(2, 0) != 0);
+    end while (!(ntb_mgmt_bvalid && mgmt_ntb_bready));
+    resp = ntb_mgmt_bresp;
+    mgmt_ntb_bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input bit [19:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    @(posedge clk);
+    mgmt_ntb_arvalid <= 1'b1;
+    mgmt_ntb_araddr  <= addr;
+    mgmt_ntb_arprot  <= 3'($urandom);
+    do @(posedge clk); while (!ntb_mgmt_arready);
+    mgmt_ntb_arvalid <= 1'b0;
+    mgmt_ntb_rready  <= ($urandom_range(1, 0) == 1);
+    do begin
+      @(posedge clk);
+      if (!(ntb_mgmt_rvalid && mgmt_ntb_rready)) mgmt_ntb_rready <= ($urandom_range(2, 0) != 0);
+    end while (!(ntb_mgmt_rvalid && mgmt_ntb_rready));
+    data = ntb_mgmt_rdata;
+    resp = ntb_mgmt_rresp;
+    mgmt_ntb_rready <= 1'b0;
+  endtask
+
+  // write with checks of commit and response against the model
+  task automatic mgmt_write(input bit [19:0] addr, input bit [31:0] data, input bit [3:0] strb);
+    bit [1:0] resp;
+    bit [31:0] unused;
+    bit expected_error;
+    bit [15:0] off = {addr[15:2], 2'b00};
+    bit port_view = addr[19:16] >= 1 && addr[19:16] <= 4;
+    int p = addr[19:16] - 1;
+    expected_error = model_mgmt(addr, 1'b1, data, strb, unused);
+    axi_write(addr, data, strb, resp);
+    if (resp !== (expected_error ? 2'b10 : 2'b00))
+      fail($sformatf("write %05h: bresp %0d", addr, resp));
+    if (port_view && off[15:12] == 1 && off[11:0] < 12'h800 && off[2]) begin
+      int i = off[11:3];
+      if (last_seg_wr_cycle[p] >= cycle)
+        fail($sformatf("write %05h: response before segment commit", addr));
+      if (seg_ram[p][i] !== segment_entry(p, i))
+        fail($sformatf("write %05h: segment not committed", addr));
+    end
+    if (port_view && off[15:12] == 1 && off[11:0] >= 12'h900 && off[11:0] < 12'h980) begin
+      int i = (off[11:0] - 12'h900) / 4;
+      if (regs_ing_fw_table[p][i] !== fw_entry(p, i))
+        fail($sformatf("write %05h: firewall entry not visible", addr));
+    end
+  endtask
+
+  task automatic mgmt_check_read(input bit [19:0] addr);
+    bit [1:0] resp;
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit expected_error;
+    expected_error = model_mgmt(addr, 1'b0, 32'h0, 4'h0, expected);
+    axi_read(addr, data, resp);
+    if (resp !== (expected_error ? 2'b10 : 2'b00))
+      fail($sformatf("read %05h: rresp %0d", addr, resp));
+    if (data !== expected) fail($sformatf("read %05h: %08h, expected %08h", addr, data, expected));
+  endtask
+
+  // host bar0 access of one or two dws
+  task automatic host_access(input int p, input bit write, input bit [15:0] off, input bit two_dw,
+                             input bit [3:0] first_be, input bit [3:0] last_be,
+                             input bit [63:0] data);
+    kntb_bar0_req_t request;
+    bit [31:0] expected[2];
+    bit mapped[2];
+    bit locked[2];
+    bit lookup;
+    int commit_seen;
+    request.write = write;
+    request.offset = off[15:2];
+    request.two_dw = two_dw;
+    request.first_be = first_be;
+    request.last_be = two_dw ? last_be : 4'h0;
+    request.data = data;
+    @(posedge clk);
+    local_regs_req_valid[p] <= 1'b1;
+    local_regs_req[p] <= request;
+    do @(posedge clk); while (!regs_local_req_ready[p]);
+    local_regs_req_valid[p] <= 1'b0;
+    lookup = 0;
+    for (int dw = 0; dw <= int'(two_dw); dw++) begin
+      bit [15:0] dw_off = off + 16'(4 * dw);
+      model_bar0(p, p, dw_off, write, data[32*dw+:32], dw == 0 ? first_be : last_be, expected[dw],
+                 mapped[dw], locked[dw]);
+      if (dw_off[15:12] == 1) lookup = 1;
+    end
+    if (!mapped[0] || locked[0] || (two_dw && (!mapped[1] || locked[1]))) begin
+      kntb_err_event_t report;
+      report = '0;
+      report.valid = 1'b1;
+      report.code = ERR_BAR0_ACCESS;
+      report.hdr.tlp_type = write ? TLP_MWR : TLP_MRD;
+      report.hdr.addr = 64'(off);
+      report.hdr.length = two_dw ? 10'd2 : 10'd1;
+      report.hdr.first_be = first_be;
+      report.hdr.last_be = two_dw ? last_be : 4'h0;
+      model_report(p, report);
+    end
+    if (write) begin
+      // the commit pulse must come with the new value
+      commit_seen = 0;
+      repeat (6) begin
+        @(posedge clk);
+        if (regs_ing_lookup_commit[p]) begin
+          commit_seen++;
+          for (int dw = 0; dw <= int'(two_dw); dw++) begin
+            bit [15:0] dw_off = off + 16'(4 * dw);
+            if (dw_off[15:12] == 1 && dw_off[11:0] < 12'h800 && dw_off[2] && !locked[dw]) begin
+              int i = dw_off[11:3];
+              if (dw == int'(two_dw)) begin
+                if (!regs_ing_seg_wr[p].valid || regs_ing_seg_wr[p].index != 8'(i)
+                    || regs_ing_seg_wr[p].entry !== segment_entry(
+                        p, i
+                    ))
+                  fail($sformatf("port %0d write %04h: segment write not with the commit", p, dw_off
+                       ));
+              end else if (seg_ram[p][i] !== segment_entry(p, i)) begin
+                fail($sformatf(
+                     "port %0d write %04h: segment not written before the commit", p, dw_off));
+              end
+            end
+            if (dw_off[15:12] == 1 && dw_off[11:0] >= 12'h900 && dw_off[11:0] < 12'h980) begin
+              int i = (dw_off[11:0] - 12'h900) / 4;
+              if (regs_ing_fw_table[p][i] !== fw_entry(p, i))
+                fail($sformatf(
+                     "port %0d write %04h: firewall entry not visible at commit", p, dw_off));
+            end
+            if (dw_off[11:0] == 12'h824 && dw_off[15:12] == 1 && regs_cfg.port[p].bar2_window_enable !== m_window[p][3:0])
+              fail($sformatf("port %0d: window enable not visible at commit", p));
+          end
+        end
+      end
+      if (commit_seen != int'(lookup))
+        fail($sformatf("port %0d write %04h: %0d commit pulses", p, off, commit_seen));
+    end else begin
+      bit [63:0] expected_data = {two_dw ? expected[1] : 32'h0, expected[0]};
+      do @(posedge clk); while (!regs_local_rsp_valid[p]);
+      if (regs_local_rsp[p].error !== 1'b0 || regs_local_rsp[p].data !== expected_data)
+        fail($sformatf(
+             "port %0d read %04h: %016h, expected %016h",
+             p,
+             off,
+             regs_local_rsp[p].data,
+             expected_data
+             ));
+    end
+  endtask
+
+  // address lists
+
+  function automatic bit [15:0] random_bar0_offset(bit include_unmapped);
+    int pick = $urandom_range(include_unmapped ? 9 : 7, 0);
+    case (pick)
+      0: return 16'h0000 + 16'(4 * $urandom_range(3, 0));
+      1: return 16'h1000 + 16'(4 * $urandom_range(511, 0));
+      2: return 16'h1800 + 16'(4 * $urandom_range(7, 0));
+      3: return 16'h1820 + 16'(4 * $urandom_range(4, 0));
+      4: return 16'h1900 + 16'(4 * $urandom_range(31, 0));
+      5: return 16'h2000 + 16'(4 * $urandom_range(11, 0));
+      6: return 16'h1000 + 16'(8 * $urandom_range(3, 0));
+      7: return 16'h3000 + 16'(4 * $urandom_range(2047, 0));
+      8: return 16'h5000 + 16'(4 * $urandom_range(16'h2FFF, 0));
+      default: return 16'h0010 + 16'(4 * $urandom_range(1000, 0));
+    endcase
+  endfunction
+
+  function automatic bit [19:0] random_mgmt_addr(bit concurrent);
+    int pick = $urandom_range(concurrent ? 3 : 7, 0);
+    case (pick)
+      0: return 20'h00000 + 20'(4 * $urandom_range(9, 0));
+      1: return 20'h00100 + 20'(4 * $urandom_range(127, 0));
+      2: return 20'h00100 + 20'(4 * $urandom_range(17, 0)) + 20'(128 * $urandom_range(3, 0));
+      3: return 20'h00028 + 20'(4 * $urandom_range(40, 0));
+      4: return 20'h01000 + 20'(4 * $urandom_range(63, 0));
+      5: return 20'(20'h10000 * $urandom_range(4, 1)) + 20'(random_bar0_offset(1));
+      6: return 20'(20'h10000 * $urandom_range(15, 5)) + 20'(4 * $urandom_range(16'h3FFF, 0));
+      default: return 20'(20'h10000 * $urandom_range(4, 1)) + 20'(random_bar0_offset(0));
+    endcase
+  endfunction
+
+  // error reports from the units
+  task automatic inject_errors(int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      kntb_err_event_t reports[4][NUM_PORTS];
+      for (int source = 0; source < 4; source++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          reports[source][p] = '0;
+          if ($urandom_range(3, 0) == 0) begin
+            reports[source][p].valid = 1'b1;
+            reports[source][p].code  = kntb_err_code_e'($urandom_range(12, 1));
+            reports[source][p].hdr   = {$urandom, $urandom, $urandom, $urandom, $urandom};
+          end
+        end
+      end
+      @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        ing_regs_err[p]  <= reports[0][p];
+        cbuf_regs_err[p] <= reports[1][p];
+        egr_regs_err[p]  <= reports[2][p];
+        trk_regs_err[p]  <= reports[3][p];
+        for (int source = 0; source < 4; source++) begin
+          if (reports[source][p].valid) model_report(p, reports[source][p]);
+        end
+      end
+    end
+    @(posedge clk);
+    ing_regs_err  <= '0;
+    cbuf_regs_err <= '0;
+    egr_regs_err  <= '0;
+    trk_regs_err  <= '0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic check_error_state();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mgmt_check_read(20'h00150 + 20'(128 * p));
+      for (int word = 0; word < 6; word++)
+      mgmt_check_read(20'h00154 + 20'(128 * p) + 20'(4 * word));
+      for (int e = 1; e <= 12; e++) mgmt_check_read(20'h01000 + 20'(64 * p) + 20'(4 * e));
+      mgmt_check_read(20'h10008 * (p + 1) - 20'(p * 0));
+    end
+    mgmt_check_read(20'h00020);
+  endtask
+
+  initial begin
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    errors = 0;
+    rst_n = 1'b0;
+    mgmt_ntb_awvalid = 1'b0;
+    mgmt_ntb_awaddr = '0;
+    mgmt_ntb_awprot = '0;
+    mgmt_ntb_wvalid = 1'b0;
+    mgmt_ntb_wdata = '0;
+    mgmt_ntb_wstrb = '0;
+    mgmt_ntb_bready = 1'b0;
+    mgmt_ntb_arvalid = 1'b0;
+    mgmt_ntb_araddr = '0;
+    mgmt_ntb_arprot = '0;
+    mgmt_ntb_rready = 1'b0;
+    local_regs_req_valid = '0;
+    local_regs_req = '0;
+    ing_regs_err = '0;
+    cbuf_regs_err = '0;
+    egr_regs_err = '0;
+    trk_regs_err = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      last_seg_wr_cycle[p] = 0;
+      for (int i = 0; i < BAR4_SEGMENTS; i++) seg_ram[p][i] = '0;
+    end
+    model_reset();
+
+    // requests wait while in reset
+    mgmt_ntb_arvalid = 1'b1;
+    local_regs_req_valid = '1;
+    repeat (5) @(posedge clk);
+    if (ntb_mgmt_awready || ntb_mgmt_wready || ntb_mgmt_arready || regs_local_req_ready != '0)
+      fail("ready while in reset");
+    mgmt_ntb_arvalid = 1'b0;
+    local_regs_req_valid = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // reset values
+    for (int a = 0; a < 16'h30; a += 4) mgmt_check_read(20'(a));
+    for (int a = 16'h100; a < 16'h300; a += 4) mgmt_check_read(20'(a));
+    for (int e = 0; e < 16; e++) mgmt_check_read(20'h01000 + 20'(4 * e));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int base = 20'h10000 * (p + 1);
+      for (int a = 0; a < 16'h10; a += 4) mgmt_check_read(20'(base + a));
+      for (int a = 16'h1800; a < 16'h1840; a += 4) mgmt_check_read(20'(base + a));
+      for (int a = 16'h2000; a < 16'h2030; a += 4) mgmt_check_read(20'(base + a));
+      mgmt_check_read(20'(base + 16'h1000 + 8 * $urandom_range(255, 0)));
+      mgmt_check_read(20'(base + 16'h1900 + 4 * $urandom_range(31, 0)));
+    end
+    check_cfg("reset");
+    $display("reset values checked");
+
+    // random management accesses
+    for (int n = 0; n < RANDOM_AXI_ACCESSES; n++) begin
+      automatic bit [19:0] addr = random_mgmt_addr(0);
+      if ($urandom_range(1, 0) == 0) begin
+        automatic bit [ 3:0] strb = $urandom_range(3, 0) == 0 ? 4'($urandom) : 4'hF;
+        automatic bit [31:0] value = $urandom_range(3, 0) == 0 ? $urandom_range(40, 0) : $urandom;
+        mgmt_write(addr, value, strb);
+      end
+      mgmt_check_read(addr);
+    end
+    check_cfg("random management");
+    $display("random management accesses checked");
+
+    // segment entries through a port view, both halves
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int i = $urandom_range(255, 0);
+      mgmt_write(20'h10000 * (p + 1) + 20'h1000 + 20'(8 * i), $urandom, 4'hF);
+      mgmt_write(20'h10000 * (p + 1) + 20'h1004 + 20'(8 * i), $urandom, 4'hF);
+      mgmt_check_read(20'h10000 * (p + 1) + 20'h1000 + 20'(8 * i));
+      mgmt_check_read(20'h10000 * (p + 1) + 20'h1004 + 20'(8 * i));
+    end
+
+    // clear errors logged so far
+    for (int p = 0; p < NUM_PORTS; p++) mgmt_write(20'h00150 + 20'(128 * p), 32'h1, 4'hF);
+    mgmt_write(20'h00020, 32'hFFFF_FFFF, 4'hF);
+
+    // host accesses, one port at a time
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < 60; n++) begin
+        automatic bit [15:0] off = random_bar0_offset(1);
+        automatic bit two_dw = $urandom_range(1, 0);
+        host_access(p, $urandom_range(1, 0), off, two_dw, 4'($urandom_range(15, 1)),
+                    4'($urandom_range(15, 1)), {$urandom, $urandom});
+      end
+      // two-dw segment write at the low offset commits at once
+      host_access(p, 1'b1, 16'h1000 + 16'(8 * $urandom_range(255, 0)), 1'b1, 4'hF, 4'hF, {
+                  $urandom, $urandom});
+    end
+    check_cfg("host accesses");
+    check_error_state();
+    $display("host accesses checked");
+
+    // lock bits
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mgmt_write(20'h00148 + 20'(128 * p), 32'h3, 4'hF);
+      host_access(p, 1'b1, 16'h1900 + 16'(4 * $urandom_range(31, 0)), 1'b0, 4'hF, 4'h0, {
+                  32'h0, $urandom});
+      host_access(p, 1'b1, 16'h2000 + 16'(4 * $urandom_range(3, 0)), 1'b0, 4'hF, 4'h0, {
+                  32'h0, $urandom});
+      host_access(p, 1'b1, 16'h1000 + 16'(8 * $urandom_range(255, 0)), 1'b1, 4'hF, 4'hF, {
+                  $urandom, $urandom});
+      host_access(p, 1'b0, 16'h0008, 1'b0, 4'hF, 4'h0, 64'h0);
+      mgmt_write(20'h10000 * (p + 1) + 20'h1904, $urandom, 4'hF);
+      mgmt_check_read(20'h10000 * (p + 1) + 20'h1904);
+      mgmt_write(20'h00148 + 20'(128 * p), 32'h0, 4'hF);
+      host_access(p, 1'b1, 16'h1904, 1'b0, 4'hF, 4'h0, {32'h0, $urandom});
+      host_access(p, 1'b0, 16'h1904, 1'b0, 4'hF, 4'h0, 64'h0);
+    end
+    check_cfg("lock bits");
+    check_error_state();
+    $display("lock bits checked");
+
+    // all five requesters at once, each on its own registers
+    fork
+      for (int n = 0; n < CONCURRENT_ACCESSES; n++) begin
+        automatic bit [19:0] addr = random_mgmt_addr(1);
+        if (addr[15:0] >= 16'h100 && ((addr[15:0] - 16'h100) % 128) >= 16'h48) addr = 20'h00010;
+        if (addr[15:0] == 16'h20) addr = 20'h00024;
+        if ($urandom_range(1, 0) == 0) mgmt_write(addr, $urandom, 4'hF);
+        mgmt_check_read(addr);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        automatic int port = p;
+        fork
+          for (int n = 0; n < CONCURRENT_ACCESSES; n++) begin
+            host_access(port, $urandom_range(1, 0), random_bar0_offset(1), $urandom_range(1, 0),
+                        4'($urandom_range(15, 1)), 4'($urandom_range(15, 1)), {$urandom, $urandom});
+          end
+        join_none
+      end
+    join
+    wait fork;
+    check_cfg("concurrent");
+    check_error_state();
+    $display("concurrent accesses checked");
+
+    // error reports, capture, counters and interrupts
+    for (int p = 0; p < NUM_PORTS; p++) mgmt_write(20'h00150 + 20'(128 * p), 32'h1, 4'hF);
+    mgmt_write(20'h00020, 32'hFFFF_FFFF, 4'hF);
+    mgmt_write(20'h00024, 32'h0, 4'hF);
+    inject_errors(50);
+    check_error_state();
+    if (ntb_mgmt_irq !== 1'b0) fail("interrupt with nothing enabled");
+    mgmt_write(20'h00024, 32'h0000_4000, 4'hF);
+    repeat (3) @(posedge clk);
+    if (ntb_mgmt_irq !== m_irq_status[14]) fail("interrupt does not follow the enabled status");
+    mgmt_write(20'h00020, 32'h0000_4000, 4'hF);
+    repeat (3) @(posedge clk);
+    if (ntb_mgmt_irq !== 1'b0) fail("interrupt after its status was cleared");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mgmt_write(20'h00150 + 20'(128 * p), 32'h1, 4'hF);
+      mgmt_write(20'h01000 + 20'(64 * p) + 20'(4 * $urandom_range(12, 1)), 32'h0, 4'h0);
+    end
+    inject_errors(5);
+    check_error_state();
+    $display("error capture checked");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $display("TEST FAILED (timeout)");
+    $fatal(1);
+  end
+
+endmodule

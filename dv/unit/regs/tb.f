@@ -1,0 +1,8 @@
+rtl/kntb_pkg.sv
+rtl/kntb_regs_pkg.sv
+rtl/kntb_regs_axil.sv
+rtl/kntb_regs_read.sv
+rtl/kntb_regs_err.sv
+rtl/kntb_regs.sv
+rtl/kntb_regs_checker.sv
+dv/unit/regs/kntb_regs_tb.sv
