@@ -1,0 +1,121 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS += --no-builtin-rules
+
+BUILD := build
+JOBS ?= $(shell nproc)
+COVERAGE ?= 0
+
+TOP := kntb_top
+TOP_LIST := rtl/kntb_top.f
+MACRO_LIST := rtl/kntb_macros_sim.f
+TB_LIST := dv/kntb_tb.f
+TESTLIST := dv/tests/testlist.txt
+KNOWN_FAILURES := dv/tests/known_failures.txt
+WAIVERS := rtl/lint/verilator.vlt
+MACRO_MODELS := $(shell cat $(MACRO_LIST))
+MUTANTS_SCRIPT := tools/run_mutants
+COVERAGE_GOAL := 90
+
+# RAM wrapper configurations checked on their own (module-DEPTH-WIDTH)
+RAM_CONFIGS := kntb_ram_sp-128-576 kntb_ram_sp-384-100 kntb_ram_sp-48-72 \
+	kntb_ram_1r1w-256-256 kntb_ram_1r1w-256-64 kntb_ram_1r1w-96-46 kntb_ram_1r1w-64-40
+
+VERILATOR_LINT := verilator --lint-only --quiet -Wall $(WAIVERS)
+# a width cast that some parameter values need is a no-op for others
+SLANG := slang -q -Wextra -Wno-useless-cast -Werror
+
+ram_module = $(word 1,$(subst -, ,$(1)))
+ram_depth = $(word 2,$(subst -, ,$(1)))
+ram_width = $(word 3,$(subst -, ,$(1)))
+
+# fail with one line when an input is missing
+require = test -e $(1) || { echo "$@: $(1) does not exist yet, $(2)"; exit 1; }
+
+.PHONY: ci lint lint-units lint-top test elab elab-units elab-top model coverage formal \
+	mutants synth pnr clean
+
+ci: lint test elab
+
+lint: lint-units lint-top
+
+define RAM_LINT
+lint-units: lint-$(1)
+.PHONY: lint-$(1)
+lint-$(1):
+	$(VERILATOR_LINT) -f $(MACRO_LIST) rtl/$(call ram_module,$(1)).sv \
+		--top-module $(call ram_module,$(1)) -GDEPTH=$(call ram_depth,$(1)) -GWIDTH=$(call ram_width,$(1))
+	$(SLANG) -f $(MACRO_LIST) rtl/$(call ram_module,$(1)).sv \
+		--top $(call ram_module,$(1)) -GDEPTH=$(call ram_depth,$(1)) -GWIDTH=$(call ram_width,$(1))
+endef
+$(foreach config,$(RAM_CONFIGS),$(eval $(call RAM_LINT,$(config))))
+
+lint-units: lint-kntb_reset_sync
+.PHONY: lint-kntb_reset_sync
+lint-kntb_reset_sync:
+	$(VERILATOR_LINT) rtl/kntb_reset_sync.sv --top-module kntb_reset_sync
+	$(SLANG) rtl/kntb_reset_sync.sv --top kntb_reset_sync
+
+lint-top:
+	@$(call require,$(TOP_LIST),so the shipped build cannot be linted)
+	$(VERILATOR_LINT) -f $(MACRO_LIST) -f $(TOP_LIST) --top-module $(TOP)
+	$(SLANG) -f $(MACRO_LIST) -f $(TOP_LIST) --top $(TOP)
+
+# test, elab, synth and pnr are in the tool include
+include tools/flow.mk
+
+coverage:
+	@$(call require,$(TB_LIST),so there is no top-level testbench to measure)
+	rm -rf $(BUILD)/coverage
+	python3 tools/run_tests.py --testlist $(TESTLIST) --known-failures $(KNOWN_FAILURES) \
+		--build $(BUILD)/coverage --jobs $(JOBS) --simulator verilator --coverage
+	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/coverage/*.dat
+	@for kind in line branch; do \
+	  verilator_coverage --filter-type $$kind --annotate $(BUILD)/coverage/$$kind \
+	    $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/$$kind.txt; \
+	  awk -v kind=$$kind -v goal=$(COVERAGE_GOAL) ' \
+	    $$1 == kind && $$2 == ":" { found = 1; line = $$0; percent = $$3 + 0 } \
+	    END { \
+	      if (!found) { print "coverage: no " kind " summary"; exit 1 } \
+	      sub(/^ +/, "", line); \
+	      printf "coverage: %s, goal %d%%\n", line, goal; \
+	      exit percent < goal }' $(BUILD)/coverage/$$kind.txt; \
+	done
+
+# the proofs name their files relative to formal/
+formal:
+	@ls formal/*.sby >/dev/null 2>&1 || { echo "$@: no formal/*.sby yet"; exit 1; }
+	mkdir -p $(BUILD)/formal
+	status=0; \
+	for proof in formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  (cd formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) || status=1; \
+	done; \
+	exit $$status
+
+model:
+	@ls model/*.m >/dev/null 2>&1 || { echo "$@: no model/*.m yet"; exit 1; }
+	@command -v rumur >/dev/null || { echo "$@: rumur is not installed (apt-get install rumur)"; exit 1; }
+	mkdir -p $(BUILD)/model
+	status=0; \
+	for source in model/*.m; do \
+	  name=$$(basename $$source .m); \
+	  if rumur --output $(BUILD)/model/$$name.c $$source && \
+	     cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
+	     timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; then \
+	    echo "model: $$name passed"; \
+	  else \
+	    status=1; \
+	    tail -n 20 $(BUILD)/model/$$name.log 2>/dev/null || true; \
+	    echo "model: $$name failed (log $(BUILD)/model/$$name.log)"; \
+	  fi; \
+	done; \
+	exit $$status
+
+mutants:
+	@test -x $(MUTANTS_SCRIPT) || { echo "$@: $(MUTANTS_SCRIPT) does not exist yet"; exit 1; }
+	$(MUTANTS_SCRIPT)
+
+clean:
+	rm -rf $(addprefix $(BUILD)/,tests elab coverage formal model synth pnr mutants)
