@@ -1,0 +1,56 @@
+# recipes that run the simulator (poppy), synthesis and its lint (gatesyn),
+# the router (laypnr) and the equivalence checker (eqcheck)
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+# the first library sets the time unit, so the macros come last
+MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
+DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+
+SYNTH_TOP ?= $(TOP)
+SYNTH_LIST ?= $(TOP_LIST)
+SYNTH_DIR := $(BUILD)/synth
+
+# macro models are trusted and kept as black boxes
+GATESYN_LINT := gatesyn lint --rules chip --no-latches \
+	$(foreach name,$(MACRO_NAMES),--ours rtl/macros/$(name).sv --blackbox $(name))
+
+test:
+	python3 tools/run_tests.py --testlist $(TESTLIST) --known-failures $(KNOWN_FAILURES) \
+		--build $(BUILD)/tests --jobs $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
+
+elab: elab-units elab-top
+
+define RAM_ELAB
+elab-units: elab-$(1)
+.PHONY: elab-$(1)
+elab-$(1):
+	tools/elab_check.sh $(BUILD)/elab/$(1).log $(GATESYN_LINT) --top $(call ram_module,$(1)) \
+		-G DEPTH=$(call ram_depth,$(1)) -G WIDTH=$(call ram_width,$(1)) rtl/$(call ram_module,$(1)).sv
+endef
+$(foreach config,$(RAM_CONFIGS),$(eval $(call RAM_ELAB,$(config))))
+
+elab-units: elab-kntb_reset_sync
+.PHONY: elab-kntb_reset_sync
+elab-kntb_reset_sync:
+	tools/elab_check.sh $(BUILD)/elab/kntb_reset_sync.log $(GATESYN_LINT) --top kntb_reset_sync \
+		rtl/kntb_reset_sync.sv
+
+elab-top:
+	@$(call require,$(TOP_LIST),so the shipped build cannot be elaborated)
+	tools/elab_check.sh $(BUILD)/elab/$(TOP).log $(GATESYN_LINT) --top $(TOP) -f $(TOP_LIST)
+
+synth:
+	@$(call require,$(SYNTH_LIST),so synthesis is not built yet)
+	mkdir -p $(SYNTH_DIR)
+	gatesyn --top $(SYNTH_TOP) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+		--sdc syn/kntb.sdc $(addprefix --dont-use ,$(DONT_USE)) --same-polarity \
+		--threads $(JOBS) --stat $(SYNTH_DIR)/$(SYNTH_TOP).stat -o $(SYNTH_DIR)/$(SYNTH_TOP).v \
+		-f $(SYNTH_LIST) 2>&1 | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
+
+pnr:
+	@echo "pnr: layout is not built yet"; exit 1
