@@ -16,3 +16,6 @@ set_input_delay -clock clk -max $input_delay_max $data_inputs
 set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# the reset net is unbuffered until placement, so its timing is left to the layout
+set_false_path -from [get_ports rst_n]
