@@ -13,6 +13,7 @@ DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 
 SYNTH_TOP ?= $(TOP)
 SYNTH_LIST ?= $(TOP_LIST)
+SYNTH_PARAMS ?=
 SYNTH_DIR := $(BUILD)/synth
 
 # macro models are trusted and kept as black boxes
@@ -44,13 +45,14 @@ elab-top:
 	@$(call require,$(TOP_LIST),so the shipped build cannot be elaborated)
 	tools/elab_check.sh $(BUILD)/elab/$(TOP).log $(GATESYN_LINT) --top $(TOP) -f $(TOP_LIST)
 
+# the log goes through tee, so pipefail carries the tool's exit status
 synth:
 	@$(call require,$(SYNTH_LIST),so synthesis is not built yet)
 	mkdir -p $(SYNTH_DIR)
-	gatesyn --top $(SYNTH_TOP) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
-		--sdc syn/kntb.sdc $(addprefix --dont-use ,$(DONT_USE)) --same-polarity \
-		--threads $(JOBS) --stat $(SYNTH_DIR)/$(SYNTH_TOP).stat -o $(SYNTH_DIR)/$(SYNTH_TOP).v \
-		-f $(SYNTH_LIST) 2>&1 | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
+	gatesyn tools/synth.tcl -top $(SYNTH_TOP) -list $(SYNTH_LIST) -sdc syn/kntb.sdc -out $(SYNTH_DIR) \
+		-threads $(JOBS) $(addprefix -param ,$(SYNTH_PARAMS)) $(addprefix -dont_use ,$(DONT_USE)) \
+		$(addprefix -lib ,$(SLOW_LIBS) $(MACRO_LIBS)) 2>&1 | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
+	tools/synth_check.sh $(SYNTH_DIR)/$(SYNTH_TOP).log
 
 pnr:
 	@echo "pnr: layout is not built yet"; exit 1
