@@ -53,4 +53,287 @@ module kntb_egress
 
   output kntb_err_event_t egr_regs_err
 );
+
+  import kntb_sched_pkg::*;
+
+  kntb_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_desc;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_idx;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_load;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid_next;
+  kntb_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_desc_next;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_W-1:0] head_stamp_next;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free_next;
+  kntb_reseg_piece_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_piece;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][DATA_NEED_W-1:0] head_data_need;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COST_W-1:0] head_cost;
+  kntb_read_span_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_read_span;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_pop;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_advance;
+  kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
+  kntb_sched_cand_t [NUM_CLASSES-1:0] internal_cand;
+
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_met;
+  logic order_local_met;
+  logic [NUM_PORTS-1:0] retire;
+
+  logic [NUM_PORTS-1:0][WEIGHT_W-1:0] sched_weight;
+  logic [NUM_PORTS-1:0][TB_RATE_W-1:0] sched_bucket_rate;
+  logic [NUM_PORTS-1:0][TB_DEPTH_W-1:0] sched_bucket_depth;
+  logic grant_valid;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
+  kntb_port_t grant_source;
+  kntb_class_e grant_class;
+  logic grant_internal;
+
+  kntb_desc_t grant_desc;
+  kntb_desc_idx_t grant_idx;
+  kntb_reseg_piece_t grant_piece;
+  kntb_read_span_t grant_read_span;
+  logic issue_ready;
+  logic issue_valid;
+  kntb_piece_t issue_piece;
+  logic xmit_ready;
+
+  // peer sources
+  for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
+    if (source != PORT) begin : g_peer
+      kntb_egress_prefetch u_prefetch (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty[source]),
+        .egr_cbuf_desc_rd_req    (egr_cbuf_desc_rd_req[source]),
+        .egr_cbuf_desc_rd_class  (egr_cbuf_desc_rd_class[source]),
+        .cbuf_egr_desc_rd_gnt    (cbuf_egr_desc_rd_gnt[source]),
+        .cbuf_egr_desc_valid     (cbuf_egr_desc_valid[source]),
+        .cbuf_egr_desc_class     (cbuf_egr_desc_class[source]),
+        .cbuf_egr_desc_idx       (cbuf_egr_desc_idx[source]),
+        .cbuf_egr_desc           (cbuf_egr_desc[source]),
+        .sched_prefetch_pop      (head_pop[source]),
+        .prefetch_head_valid     (head_valid[source]),
+        .prefetch_head_desc      (head_desc[source]),
+        .prefetch_head_idx       (head_idx[source]),
+        .prefetch_head_load      (head_load[source]),
+        .prefetch_head_valid_next(head_valid_next[source]),
+        .prefetch_head_desc_next (head_desc_next[source])
+      );
+
+      for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+        kntb_reseg_piece #(
+          .SPLIT(cls == int'(CLS_P))
+        ) u_piece (
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .ctl_reseg_max_payload(ctl_egr_port_cfg.max_payload),
+          .prefetch_reseg_load  (head_load[source][cls]),
+          .prefetch_reseg_desc  (head_desc_next[source][cls]),
+          .sched_reseg_advance  (head_advance[source][cls]),
+          .reseg_piece          (head_piece[source][cls]),
+          .reseg_data_need      (head_data_need[source][cls]),
+          .reseg_cost           (head_cost[source][cls]),
+          .reseg_read_span      (head_read_span[source][cls])
+        );
+      end
+    end else begin : g_internal
+      assign egr_cbuf_desc_rd_req[source] = 1'b0;
+      assign egr_cbuf_desc_rd_class[source] = CLS_P;
+      assign head_valid[source] = '0;
+      assign head_desc[source] = '0;
+      assign head_idx[source] = '0;
+      assign head_load[source] = '0;
+      assign head_valid_next[source] = '0;
+      assign head_desc_next[source] = '0;
+      assign head_piece[source] = '0;
+      assign head_data_need[source] = '0;
+      assign head_cost[source] = '0;
+      assign head_read_span[source] = '0;
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        head_stamp_next[source][cls] = head_desc_next[source][cls].stamp;
+        head_order_free_next[source][cls] = head_desc_next[source][cls].order_free;
+      end
+    end
+  end
+
+  // internal source
+  kntb_egress_prefetch_internal u_prefetch_internal (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .local_egr_valid    (local_egr_valid),
+    .local_egr_tlp      (local_egr_tlp),
+    .sched_prefetch_pop (egr_local_pop),
+    .order_prefetch_met (order_local_met),
+    .prefetch_sched_cand(internal_cand)
+  );
+
+  // ordering
+  kntb_order #(
+    .PORT(PORT)
+  ) u_order (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ing_order_enq_seq    (ing_egr_posted_enq_seq),
+    .sched_order_retire   (retire),
+    .head_order_valid_next(head_valid_next),
+    .head_order_stamp_next(head_stamp_next),
+    .head_order_free_next (head_order_free_next),
+    .local_order_valid    (local_egr_valid),
+    .local_order_stamp    (local_egr_tlp.stamp),
+    .sched_order_local_pop(egr_local_pop),
+    .order_sched_met      (order_met),
+    .order_sched_local_met(order_local_met)
+  );
+
+  // candidates
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (source == PORT) begin
+          head_cand[source][cls] = internal_cand[cls];
+        end else begin
+          head_cand[source][cls].valid = head_valid[source][cls];
+          head_cand[source][cls].met = order_met[source][cls];
+          head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
+          head_cand[source][cls].data_need = head_data_need[source][cls];
+          head_cand[source][cls].cost = head_cost[source][cls];
+        end
+      end
+    end
+  end
+
+  // scheduler
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      sched_weight[source] = regs_egr_cfg.port[PORT].weight[source];
+      sched_bucket_rate[source] = regs_egr_cfg.port[PORT].bucket_rate[source];
+      sched_bucket_depth[source] = regs_egr_cfg.port[PORT].bucket_depth[source];
+    end
+  end
+
+  kntb_sched u_sched (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .regs_sched_weight        (sched_weight),
+    .regs_sched_bucket_rate   (sched_bucket_rate),
+    .regs_sched_bucket_depth  (sched_bucket_depth),
+    .head_sched_cand          (head_cand),
+    .trk_sched_avail          (trk_egr_avail),
+    .issue_sched_ready        (issue_ready),
+    .ctl_sched_credit         (ctl_ntb_tx_credit),
+    .ctl_sched_credit_infinite(ctl_ntb_tx_credit_infinite),
+    .sched_grant_valid        (grant_valid),
+    .sched_grant              (grant),
+    .sched_grant_source       (grant_source),
+    .sched_grant_class        (grant_class)
+  );
+
+  // winning head
+  assign grant_internal = grant_valid && (grant_source == kntb_port_t'(PORT));
+
+  always_comb begin
+    grant_desc = '0;
+    grant_idx = '0;
+    grant_piece = '0;
+    grant_read_span = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (grant[source][cls]) begin
+          grant_desc = grant_desc | head_desc[source][cls];
+          grant_idx = grant_idx | head_idx[source][cls];
+          grant_piece = grant_piece | head_piece[source][cls];
+          grant_read_span = grant_read_span | head_read_span[source][cls];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        head_pop[source][cls] = grant[source][cls] && head_piece[source][cls].last;
+        head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last;
+      end
+      retire[source] = (source != PORT) && head_pop[source][CLS_P];
+    end
+  end
+
+  assign egr_local_pop = grant_internal;
+
+  // own-port entries and fields other units use
+  logic unused_inputs;
+  assign unused_inputs = ^{regs_egr_cfg,
+                           cbuf_egr_voq_nonempty[PORT],
+                           cbuf_egr_desc_rd_gnt[PORT],
+                           cbuf_egr_desc_valid[PORT],
+                           cbuf_egr_desc_class[PORT],
+                           cbuf_egr_desc_idx[PORT],
+                           cbuf_egr_desc[PORT],
+                           head_load[PORT],
+                           head_advance[PORT]};
+
+  // tracker entry of a read
+  assign egr_trk_alloc_valid = grant_valid && !grant_internal && (grant_class == CLS_NP);
+
+  always_comb begin
+    egr_trk_alloc_entry = '0;
+    egr_trk_alloc_entry.source = grant_source;
+    egr_trk_alloc_entry.requester_id = grant_desc.requester_id;
+    egr_trk_alloc_entry.tag = grant_desc.tag;
+    egr_trk_alloc_entry.lower_addr = grant_read_span.lower_addr;
+    egr_trk_alloc_entry.byte_count = grant_read_span.byte_count;
+    egr_trk_alloc_entry.attr = grant_desc.attr;
+    egr_trk_alloc_entry.tc = grant_desc.tc;
+  end
+
+  // final header
+  kntb_reseg_issue u_issue (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctl_issue_port_cfg  (ctl_egr_port_cfg),
+    .sched_issue_valid   (grant_valid),
+    .sched_issue_source  (grant_source),
+    .sched_issue_class   (grant_class),
+    .sched_issue_internal(grant_internal),
+    .head_issue_desc     (grant_desc),
+    .head_issue_idx      (grant_idx),
+    .head_issue_piece    (grant_piece),
+    .local_issue_tlp     (local_egr_tlp),
+    .trk_issue_tag       (trk_egr_free_tag),
+    .issue_sched_ready   (issue_ready),
+    .issue_xmit_valid    (issue_valid),
+    .issue_xmit_piece    (issue_piece),
+    .xmit_issue_ready    (xmit_ready)
+  );
+
+  // data side
+  kntb_egress_xmit #(
+    .PORT(PORT)
+  ) u_xmit (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .sched_xmit_valid           (issue_valid),
+    .sched_xmit_piece           (issue_piece),
+    .xmit_sched_ready           (xmit_ready),
+    .egr_cbuf_cell_rd_req       (egr_cbuf_cell_rd_req),
+    .egr_cbuf_cell_rd_ptr       (egr_cbuf_cell_rd_ptr),
+    .egr_cbuf_cell_rd_tag       (egr_cbuf_cell_rd_tag),
+    .cbuf_egr_cell_rd_gnt       (cbuf_egr_cell_rd_gnt),
+    .cbuf_egr_cell_valid        (cbuf_egr_cell_valid),
+    .cbuf_egr_cell_tag          (cbuf_egr_cell_tag),
+    .cbuf_egr_cell_data         (cbuf_egr_cell_data),
+    .cbuf_egr_cell_uncorrectable(cbuf_egr_cell_uncorrectable),
+    .egr_cbuf_desc_free_valid   (egr_cbuf_desc_free_valid),
+    .egr_cbuf_desc_free_idx     (egr_cbuf_desc_free_idx),
+    .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
+    .ntb_ctl_tx_data            (ntb_ctl_tx_data),
+    .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
+    .ntb_ctl_tx_hdr             (ntb_ctl_tx_hdr),
+    .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
+    .xmit_regs_err              (egr_regs_err)
+  );
+
 endmodule

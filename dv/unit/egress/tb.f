@@ -1,0 +1,19 @@
+rtl/kntb_pkg.sv
+rtl/kntb_sched_pkg.sv
+rtl/kntb_egress_xmit_pkg.sv
+rtl/kntb_order.sv
+rtl/kntb_egress_prefetch.sv
+rtl/kntb_egress_prefetch_internal.sv
+rtl/kntb_reseg_piece.sv
+rtl/kntb_reseg_issue.sv
+rtl/kntb_sched.sv
+rtl/kntb_egress_xmit_reader.sv
+rtl/kntb_txpack.sv
+rtl/kntb_egress_xmit.sv
+rtl/kntb_egress.sv
+rtl/kntb_order_checker.sv
+rtl/kntb_egress_prefetch_checker.sv
+rtl/kntb_reseg_checker.sv
+rtl/kntb_sched_checker.sv
+rtl/kntb_egress_xmit_checker.sv
+dv/unit/egress/kntb_egress_tb.sv

@@ -1,0 +1,107 @@
+module kntb_reseg_issue
+  import kntb_pkg::*;
+  import kntb_sched_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input kntb_port_cfg_t ctl_issue_port_cfg,
+
+  // winning head
+  input logic sched_issue_valid,
+  input kntb_port_t sched_issue_source,
+  input kntb_class_e sched_issue_class,
+  input logic sched_issue_internal,
+  input kntb_desc_t head_issue_desc,
+  input kntb_desc_idx_t head_issue_idx,
+  input kntb_reseg_piece_t head_issue_piece,
+  input kntb_internal_tlp_t local_issue_tlp,
+  input kntb_trk_tag_t trk_issue_tag,
+  output logic issue_sched_ready,
+
+  // transmit side
+  output logic issue_xmit_valid,
+  output kntb_piece_t issue_xmit_piece,
+  input logic xmit_issue_ready
+);
+
+  kntb_piece_t piece_d;
+  kntb_piece_t piece_q;
+  logic valid_q;
+  logic load;
+
+  always_comb begin
+    piece_d = '0;
+    piece_d.source = sched_issue_source;
+    piece_d.internal = sched_issue_internal;
+    piece_d.tlp_class = sched_issue_class;
+    piece_d.desc_idx = head_issue_idx;
+
+    if (sched_issue_internal) begin
+      piece_d.hdr = local_issue_tlp.hdr;
+      if (tlp_class(local_issue_tlp.hdr.tlp_type) == CLS_CPL) begin
+        piece_d.hdr.completer_id = ctl_issue_port_cfg.bdf;
+      end else begin
+        piece_d.hdr.requester_id = ctl_issue_port_cfg.bdf;
+      end
+      piece_d.inline_data = local_issue_tlp.data;
+      piece_d.desc_idx = '0;
+      piece_d.last_piece = 1'b1;
+    end else begin
+      piece_d.hdr.tlp_type = head_issue_desc.tlp_type;
+      piece_d.hdr.addr = {head_issue_piece.addr, 2'b00};
+      piece_d.hdr.length = LEN_W'(head_issue_piece.dws);
+      piece_d.hdr.first_be = head_issue_piece.first_be;
+      piece_d.hdr.last_be = head_issue_piece.last_be;
+      piece_d.hdr.attr = head_issue_desc.attr;
+      piece_d.hdr.tc = head_issue_desc.tc;
+      piece_d.hdr.poisoned = head_issue_desc.poisoned;
+      piece_d.cells = head_issue_piece.cells;
+      piece_d.num_cells = head_issue_piece.num_cells;
+      piece_d.last_piece = head_issue_piece.last;
+
+      case (sched_issue_class)
+        CLS_NP: begin
+          piece_d.hdr.requester_id = ctl_issue_port_cfg.bdf;
+          piece_d.hdr.tag = ctl_issue_port_cfg.tag10_enable ? trk_issue_tag :
+              TAG_W'(trk_issue_tag.index);
+        end
+        CLS_CPL: begin
+          piece_d.hdr.requester_id = head_issue_desc.requester_id;
+          piece_d.hdr.tag = head_issue_desc.tag;
+          piece_d.hdr.completer_id = ctl_issue_port_cfg.bdf;
+          piece_d.hdr.cpl_status = head_issue_desc.cpl_status;
+          piece_d.hdr.byte_count = head_issue_desc.byte_count;
+          piece_d.hdr.lower_addr = head_issue_desc.lower_addr;
+        end
+        default: begin
+          piece_d.hdr.requester_id = ctl_issue_port_cfg.bdf;
+        end
+      endcase
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{ctl_issue_port_cfg, head_issue_desc, local_issue_tlp};
+
+  // one stage, refilled in the cycle it drains
+  assign issue_sched_ready = !valid_q || xmit_issue_ready;
+  assign load = sched_issue_valid && issue_sched_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else if (issue_sched_ready) begin
+      valid_q <= sched_issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      piece_q <= piece_d;
+    end
+  end
+
+  assign issue_xmit_valid = valid_q;
+  assign issue_xmit_piece = piece_q;
+
+endmodule

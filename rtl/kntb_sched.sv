@@ -1,0 +1,258 @@
+module kntb_sched
+  import kntb_pkg::*;
+  import kntb_sched_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // programmed shares and caps, indexed by source
+  input logic [NUM_PORTS-1:0][  WEIGHT_W-1:0] regs_sched_weight,
+  input logic [NUM_PORTS-1:0][ TB_RATE_W-1:0] regs_sched_bucket_rate,
+  input logic [NUM_PORTS-1:0][TB_DEPTH_W-1:0] regs_sched_bucket_depth,
+
+  // heads, the internal source in its own port's row
+  input kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_sched_cand,
+  input logic [NUM_PORTS-1:0] trk_sched_avail,
+  input logic issue_sched_ready,
+
+  // destination credits
+  input kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_sched_credit,
+  input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_sched_credit_infinite,
+
+  output logic sched_grant_valid,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_grant,
+  output kntb_port_t sched_grant_source,
+  output kntb_class_e sched_grant_class
+);
+
+  localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
+
+  typedef logic signed [CREDIT_W:0] credit_diff_t;
+  typedef logic signed [DEFICIT_W:0] deficit_diff_t;
+  typedef logic signed [TOKEN_W-1:0] token_t;
+
+  // registered state
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_hdr_q;
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_data_q;
+  kntb_credit_inc_t [NUM_CLASSES-1:0] credit_pending_q;
+  token_t [NUM_PORTS-1:0] tokens_q;
+  logic [NUM_PORTS-1:0][TB_RATE_W-1:0] refill_q;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_q;
+  kntb_port_t source_ptr_q;
+  logic [NUM_PORTS-1:0][CLASS_IDX_W-1:0] class_ptr_q;
+
+  // precomputed per candidate
+  credit_diff_t [NUM_CLASSES-1:0] hdr_left;
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] hdr_sum;
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] data_sum;
+  credit_diff_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] data_left;
+  deficit_diff_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] deficit_left;
+  deficit_diff_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] deficit_fresh;
+  token_t [NUM_PORTS-1:0] token_sum;
+  token_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] token_left;
+  logic [NUM_PORTS-1:0] token_ok;
+  logic [NUM_PORTS-1:0] capped;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] eligible;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] fits;
+  logic [NUM_PORTS-1:0] source_eligible;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_choice;
+  logic [NUM_PORTS-1:0] source_fits;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] quantum;
+
+  // decision
+  logic stay;
+  logic [NUM_PORTS-1:0] move_pick;
+  logic [NUM_PORTS-1:0] source_pick;
+  logic [NUM_CLASSES-1:0] class_pick;
+  logic grant_valid;
+  kntb_port_t grant_source;
+  kntb_class_e grant_class;
+
+  function automatic logic [NUM_CLASSES-1:0] pick_class(input logic [NUM_CLASSES-1:0] request,
+                                                        input logic [CLASS_IDX_W-1:0] pointer);
+    logic [NUM_CLASSES-1:0] pick;
+    pick = '0;
+    for (int step = NUM_CLASSES - 1; step >= 0; step--) begin
+      logic [CLASS_IDX_W-1:0] cls;
+      cls = CLASS_IDX_W'((int'(pointer) + step) % NUM_CLASSES);
+      if (request[cls]) begin
+        pick = '0;
+        pick[cls] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // candidate results in parallel
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_sum[cls] = credit_hdr_q[cls] + CREDIT_W'(credit_pending_q[cls].hdr);
+      data_sum[cls] = credit_data_q[cls] + CREDIT_W'(credit_pending_q[cls].data);
+      hdr_left[cls] = credit_diff_t'({1'b0, credit_hdr_q[cls]}) +
+          credit_diff_t'(credit_pending_q[cls].hdr) - credit_diff_t'(1);
+    end
+
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      quantum[source] = weight_quantum(regs_sched_weight[source]);
+      capped[source] = regs_sched_bucket_rate[source] != '0;
+      token_ok[source] = !capped[source] || !tokens_q[source][TOKEN_W-1];
+      token_sum[source] = tokens_q[source] + token_t'(refill_q[source]);
+
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        kntb_sched_cand_t cand;
+        logic credit_ok;
+        cand = head_sched_cand[source][cls];
+
+        data_left[source][cls] = credit_diff_t'({1'b0, credit_data_q[cls]}) +
+            credit_diff_t'(credit_pending_q[cls].data) - credit_diff_t'(cand.data_need);
+        deficit_left[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) -
+            deficit_diff_t'(cand.cost);
+        deficit_fresh[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) +
+            deficit_diff_t'({1'b0, quantum[source]}) - deficit_diff_t'(cand.cost);
+        token_left[source][cls] = tokens_q[source] + token_t'(refill_q[source]) -
+            token_t'({cand.cost, 2'b00});
+
+        credit_ok = (ctl_sched_credit_infinite[cls].hdr || !hdr_left[cls][CREDIT_W]) &&
+            (ctl_sched_credit_infinite[cls].data || !data_left[source][cls][CREDIT_W]);
+        eligible[source][cls] = cand.valid && cand.met && credit_ok && token_ok[source] &&
+            (!cand.needs_tag || trk_sched_avail[source]) && issue_sched_ready;
+        fits[source][cls] = eligible[source][cls] && !deficit_left[source][cls][DEFICIT_W];
+      end
+
+      source_eligible[source] = |eligible[source];
+      class_choice[source] = pick_class(eligible[source], class_ptr_q[source]);
+      source_fits[source] = |(class_choice[source] & fits[source]);
+    end
+  end
+
+  // deficit round robin between sources
+  // Each source offers the head of its next class in round robin order. The
+  // current source keeps the grant while that head fits its deficit. Otherwise
+  // the next eligible source in ring order takes a fresh quantum, which always
+  // covers one head because a quantum is at least the largest piece. Offering
+  // only the class in turn keeps a large head from being skipped forever by
+  // smaller heads of its own source.
+  always_comb begin
+    stay = source_fits[source_ptr_q];
+
+    move_pick = '0;
+    for (int step = NUM_PORTS; step >= 1; step--) begin
+      kntb_port_t source;
+      source = source_ptr_q + kntb_port_t'(step);
+      if (source_eligible[source]) begin
+        move_pick = '0;
+        move_pick[source] = 1'b1;
+      end
+    end
+
+    source_pick  = '0;
+    class_pick   = '0;
+    grant_source = source_ptr_q;
+    if (stay) begin
+      source_pick[source_ptr_q] = 1'b1;
+      class_pick = class_choice[source_ptr_q];
+    end else begin
+      source_pick = move_pick;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (move_pick[source]) begin
+          grant_source = kntb_port_t'(source);
+          class_pick   = class_choice[source];
+        end
+      end
+    end
+
+    grant_valid = |source_pick;
+    grant_class = CLS_P;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (class_pick[cls]) begin
+        grant_class = kntb_class_e'(cls);
+      end
+    end
+
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      sched_grant[source] = source_pick[source] ? class_pick : '0;
+    end
+  end
+
+  assign sched_grant_valid  = grant_valid;
+  assign sched_grant_source = grant_source;
+  assign sched_grant_class  = grant_class;
+
+  // pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_ptr_q <= '0;
+      class_ptr_q  <= '0;
+    end else if (grant_valid) begin
+      source_ptr_q <= grant_source;
+      class_ptr_q[grant_source] <= (grant_class == kntb_class_e'(NUM_CLASSES - 1)) ? '0 :
+          CLASS_IDX_W'(grant_class) + CLASS_IDX_W'(1);
+    end
+  end
+
+  // deficits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_q <= '0;
+    end else if (grant_valid) begin
+      if (stay) begin
+        deficit_q[grant_source] <= DEFICIT_W'(deficit_left[grant_source][grant_class]);
+      end else begin
+        if ((grant_source != source_ptr_q) && !source_eligible[source_ptr_q]) begin
+          deficit_q[source_ptr_q] <= '0;
+        end
+        deficit_q[grant_source] <= DEFICIT_W'(deficit_fresh[grant_source][grant_class]);
+      end
+    end
+  end
+
+  // credits, returns entering one cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_pending_q <= '0;
+      credit_hdr_q <= '0;
+      credit_data_q <= '0;
+    end else begin
+      credit_pending_q <= ctl_sched_credit;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (ctl_sched_credit_infinite[cls].hdr) begin
+          credit_hdr_q[cls] <= '0;
+        end else if (grant_valid && (grant_class == kntb_class_e'(cls))) begin
+          credit_hdr_q[cls] <= CREDIT_W'(hdr_left[cls]);
+        end else begin
+          credit_hdr_q[cls] <= hdr_sum[cls];
+        end
+
+        if (ctl_sched_credit_infinite[cls].data) begin
+          credit_data_q[cls] <= '0;
+        end else if (grant_valid && (grant_class == kntb_class_e'(cls))) begin
+          credit_data_q[cls] <= CREDIT_W'(data_left[grant_source][cls]);
+        end else begin
+          credit_data_q[cls] <= data_sum[cls];
+        end
+      end
+    end
+  end
+
+  // token buckets in quarter bytes, refills entering one cycle late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tokens_q <= '0;
+      refill_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        refill_q[source] <= (capped[source] &&
+            (tokens_q[source] < token_t'({regs_sched_bucket_depth[source], 2'b00}))) ?
+            regs_sched_bucket_rate[source] : '0;
+        if (!capped[source]) begin
+          tokens_q[source] <= '0;
+        end else if (grant_valid && (grant_source == kntb_port_t'(source))) begin
+          tokens_q[source] <= token_left[source][grant_class];
+        end else begin
+          tokens_q[source] <= token_sum[source];
+        end
+      end
+    end
+  end
+
+endmodule

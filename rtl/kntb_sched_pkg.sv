@@ -1,0 +1,105 @@
+package kntb_sched_pkg;
+
+  import kntb_pkg::*;
+
+  // widths
+  localparam int unsigned PIECE_DW_W = LEN_W + 1;
+  localparam int unsigned COST_W = 13;
+  localparam int unsigned DEFICIT_W = 14;
+  localparam int unsigned TOKEN_W = 21;
+  localparam int unsigned CREDIT_W = CREDIT_CNT_W + 2;
+  localparam int unsigned DATA_NEED_W = 8;
+  localparam int unsigned PREFETCH_DEPTH = 2;
+  localparam int unsigned PREFETCH_CNT_W = 2;
+
+  // a tlp without payload costs the half beat its header occupies
+  localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
+
+  // head of one source and class as the scheduler sees it
+  typedef struct packed {
+    logic valid;
+    logic met;
+    logic needs_tag;
+    logic [DATA_NEED_W-1:0] data_need;
+    logic [COST_W-1:0] cost;
+  } kntb_sched_cand_t;
+
+  // current piece of a head, kept ahead of the grant
+  typedef struct packed {
+    logic [ADDR_W-1:2] addr;
+    logic [PIECE_DW_W-1:0] dws;
+    logic [BE_W-1:0] first_be;
+    logic [BE_W-1:0] last_be;
+    logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
+    logic [TLP_CELL_CNT_W-1:0] num_cells;
+    logic last;
+  } kntb_reseg_piece_t;
+
+  // tracker fields of a read, computed when it becomes a head
+  typedef struct packed {
+    logic [LA_W-1:0] lower_addr;
+    logic [BC_W-1:0] byte_count;
+  } kntb_read_span_t;
+
+  // payload dws of a tlp, length zero meaning 1024
+  function automatic logic [PIECE_DW_W-1:0] length_dws(input logic [LEN_W-1:0] length);
+    return (length == '0) ? PIECE_DW_W'(1024) : {1'b0, length};
+  endfunction
+
+  function automatic logic [TLP_CELL_CNT_W-1:0] dws_cells(input logic [PIECE_DW_W-1:0] dws);
+    logic [PIECE_DW_W-1:0] rounded;
+    rounded = dws + PIECE_DW_W'(BEAT_DWS - 1);
+    return TLP_CELL_CNT_W'(rounded >> 4);
+  endfunction
+
+  // byte count and lower address of a memory read per the pcie base specification
+  function automatic kntb_read_span_t read_span(
+      input logic [LA_W-1:2] addr, input logic [LEN_W-1:0] length, input logic [BE_W-1:0] first_be,
+      input logic [BE_W-1:0] last_be);
+    kntb_read_span_t span;
+    logic [BC_W-1:0] total;
+    logic [1:0] first_skip;
+    logic [1:0] last_skip;
+
+    casez (first_be)
+      4'b???1: first_skip = 2'd0;
+      4'b??10: first_skip = 2'd1;
+      4'b?100: first_skip = 2'd2;
+      4'b1000: first_skip = 2'd3;
+      default: first_skip = 2'd0;
+    endcase
+
+    casez (last_be)
+      4'b1???: last_skip = 2'd0;
+      4'b01??: last_skip = 2'd1;
+      4'b001?: last_skip = 2'd2;
+      default: last_skip = 2'd3;
+    endcase
+
+    if (length == LEN_W'(1)) begin
+      casez (first_be)
+        4'b1??1: total = BC_W'(4);
+        4'b01?1: total = BC_W'(3);
+        4'b1?10: total = BC_W'(3);
+        4'b0011: total = BC_W'(2);
+        4'b0110: total = BC_W'(2);
+        4'b1100: total = BC_W'(2);
+        default: total = BC_W'(1);
+      endcase
+    end else begin
+      total = BC_W'({length_dws(length), 2'b00}) - BC_W'(first_skip) - BC_W'(last_skip);
+    end
+
+    span.byte_count = total;
+    span.lower_addr = {addr[LA_W-1:2], first_skip};
+    return span;
+  endfunction
+
+  // quantum of a source in bytes, weight zero acting as one
+  function automatic logic [DEFICIT_W-1:0] weight_quantum(input logic [WEIGHT_W-1:0] weight);
+    logic [WEIGHT_W-1:0] effective;
+    effective = (weight == '0) ? WEIGHT_W'(1) : weight;
+    return DEFICIT_W'(effective) << $clog2(QUANTUM_BYTES);
+  endfunction
+
+endpackage
