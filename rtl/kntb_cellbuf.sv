@@ -1,53 +1,280 @@
 module kntb_cellbuf
   import kntb_pkg::*;
 #(
-  parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0
 ) (
-  input logic clk,
-  input logic rst_n,
-  input kntb_cfg_t regs_cbuf_cfg,
+    input logic clk,
+    input logic rst_n,
+    input kntb_cfg_t regs_cbuf_cfg,
 
-  // ingress
-  output kntb_cell_ptr_t [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr,
-  output logic [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid,
-  input logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
-  input kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
-  input logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
-  input kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
-  input logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
-  input logic ing_cbuf_enq_valid,
-  output logic cbuf_ing_enq_ready,
-  input kntb_port_t ing_cbuf_enq_dest,
-  input kntb_class_e ing_cbuf_enq_class,
-  input kntb_desc_t ing_cbuf_enq_desc,
-  input logic ing_cbuf_drop_valid,
-  output logic cbuf_ing_drop_ready,
-  input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
-  input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
-  input logic ing_cbuf_drop_cells_only,
+    // ingress
+    output kntb_cell_ptr_t [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr,
+    output logic [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid,
+    input logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
+    input kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
+    input logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
+    input kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
+    input logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
+    input logic ing_cbuf_enq_valid,
+    output logic cbuf_ing_enq_ready,
+    input kntb_port_t ing_cbuf_enq_dest,
+    input kntb_class_e ing_cbuf_enq_class,
+    input kntb_desc_t ing_cbuf_enq_desc,
+    input logic ing_cbuf_drop_valid,
+    output logic cbuf_ing_drop_ready,
+    input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
+    input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
+    input logic ing_cbuf_drop_cells_only,
 
-  // clients, one per destination port; the own-port client is the local unit
-  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
-  input logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
-  input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
-  output logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
-  output logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
-  output kntb_class_e cbuf_egr_desc_class,
-  output kntb_desc_idx_t cbuf_egr_desc_idx,
-  output kntb_desc_t cbuf_egr_desc,
-  input logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
-  input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
-  input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
-  output logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
-  output logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
-  output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
-  output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
-  output logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
-  input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
-  input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
+    // clients, one per destination port; the own-port client is the local unit
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
+    input logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
+    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
+    output logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
+    output logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
+    output kntb_class_e cbuf_egr_desc_class,
+    output kntb_desc_idx_t cbuf_egr_desc_idx,
+    output kntb_desc_t cbuf_egr_desc,
+    input logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
+    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
+    output logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
+    output logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
+    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
+    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
+    output logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
+    input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
 
-  // receive credits and errors
-  output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
-  output kntb_err_event_t cbuf_regs_err
+    // receive credits and errors
+    output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
+    output kntb_err_event_t cbuf_regs_err
 );
+
+  localparam int unsigned WQ_DEPTH = 8;
+  localparam int unsigned COUNT_W = 12;
+  localparam int unsigned ERR_COUNT_W = 16;
+
+  logic cells_ready;
+  logic descs_ready;
+  logic fatal_q;
+
+  // cell allocation
+  logic [NUM_BANKS-1:0] read_free_valid;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] read_free_row;
+  logic drop_free_valid;
+  kntb_cell_ptr_t drop_free_ptr;
+  logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count;
+
+  kntb_cellbuf_alloc u_alloc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (cells_ready),
+      .alloc_ptr      (cbuf_ing_cell_alloc_ptr),
+      .alloc_valid    (cbuf_ing_cell_alloc_valid),
+      .alloc_use      (ing_cbuf_cell_wr_valid),
+      .read_free_valid(read_free_valid),
+      .read_free_row  (read_free_row),
+      .drop_free_valid(drop_free_valid),
+      .drop_free_ptr  (drop_free_ptr),
+      .bank_free_count(bank_free_count)
+  );
+
+  // cell banks
+  logic [WQ_DEPTH-1:0] wq_valid_next;
+  logic [WQ_DEPTH-1:0] wq_pop;
+  // read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(WQ_DEPTH):0] wq_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] cell_corrected;
+  logic [NUM_PORTS-1:0] cell_uncorrectable;
+
+  kntb_cellbuf_cells #(
+      .PORT    (PORT),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_cells (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ing_cbuf_cell_wr_valid     (ing_cbuf_cell_wr_valid),
+      .ing_cbuf_cell_wr_data      (ing_cbuf_cell_wr_data),
+      .cell_wr_ptr                (cbuf_ing_cell_alloc_ptr),
+      .wq_valid_next              (wq_valid_next),
+      .wq_pop                     (wq_pop),
+      .wq_count                   (wq_count),
+      .egr_cbuf_cell_rd_req       (egr_cbuf_cell_rd_req),
+      .egr_cbuf_cell_rd_ptr       (egr_cbuf_cell_rd_ptr),
+      .egr_cbuf_cell_rd_tag       (egr_cbuf_cell_rd_tag),
+      .cbuf_egr_cell_rd_gnt       (cbuf_egr_cell_rd_gnt),
+      .cbuf_egr_cell_valid        (cbuf_egr_cell_valid),
+      .cbuf_egr_cell_tag          (cbuf_egr_cell_tag),
+      .cbuf_egr_cell_data         (cbuf_egr_cell_data),
+      .cbuf_egr_cell_uncorrectable(cbuf_egr_cell_uncorrectable),
+      .read_free_valid            (read_free_valid),
+      .read_free_row              (read_free_row),
+      .ecc_corrected              (cell_corrected),
+      .ecc_uncorrectable          (cell_uncorrectable)
+  );
+
+  // descriptors and queues
+  logic [NUM_PORTS-1:0] release_valid;
+  kntb_class_e [NUM_PORTS-1:0] release_credit_class;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells;
+  kntb_port_t [NUM_PORTS-1:0] release_dest;
+  kntb_class_e [NUM_PORTS-1:0] release_queue_class;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [DESC_CNT_W-1:0] desc_free_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic desc_corrected;
+  logic desc_uncorrectable;
+
+  kntb_cellbuf_queues #(
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_queues (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .init_done               (descs_ready),
+      .ing_cbuf_enq_valid      (ing_cbuf_enq_valid),
+      .cbuf_ing_enq_ready      (cbuf_ing_enq_ready),
+      .ing_cbuf_enq_dest       (ing_cbuf_enq_dest),
+      .ing_cbuf_enq_class      (ing_cbuf_enq_class),
+      .ing_cbuf_enq_desc       (ing_cbuf_enq_desc),
+      .wq_valid_next           (wq_valid_next),
+      .wq_pop                  (wq_pop),
+      .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty),
+      .egr_cbuf_desc_rd_req    (egr_cbuf_desc_rd_req),
+      .egr_cbuf_desc_rd_class  (egr_cbuf_desc_rd_class),
+      .cbuf_egr_desc_rd_gnt    (cbuf_egr_desc_rd_gnt),
+      .cbuf_egr_desc_valid     (cbuf_egr_desc_valid),
+      .cbuf_egr_desc_class     (cbuf_egr_desc_class),
+      .cbuf_egr_desc_idx       (cbuf_egr_desc_idx),
+      .cbuf_egr_desc           (cbuf_egr_desc),
+      .egr_cbuf_desc_free_valid(egr_cbuf_desc_free_valid),
+      .egr_cbuf_desc_free_idx  (egr_cbuf_desc_free_idx),
+      .release_valid           (release_valid),
+      .release_credit_class    (release_credit_class),
+      .release_cells           (release_cells),
+      .release_dest            (release_dest),
+      .release_queue_class     (release_queue_class),
+      .desc_free_count         (desc_free_count),
+      .desc_corrected          (desc_corrected),
+      .desc_uncorrectable      (desc_uncorrectable)
+  );
+
+  // drops free their cells one per cycle
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells_q;
+  logic [TLP_CELL_CNT_W-1:0] drop_left_q;
+  logic [TLP_CELL_CNT_W-1:0] drop_next_q;
+  logic drop_fire;
+  logic drop_last;
+
+  assign drop_free_valid = drop_left_q != '0;
+  assign drop_free_ptr = drop_cells_q[drop_next_q[2:0]];
+  assign drop_last = drop_left_q <= TLP_CELL_CNT_W'(1);
+  assign cbuf_ing_drop_ready = cells_ready && drop_last;
+  assign drop_fire = ing_cbuf_drop_valid && cbuf_ing_drop_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_left_q <= '0;
+      drop_next_q <= '0;
+    end else if (drop_fire) begin
+      drop_left_q <= ing_cbuf_drop_num_cells;
+      drop_next_q <= '0;
+    end else if (drop_free_valid) begin
+      drop_left_q <= drop_left_q - TLP_CELL_CNT_W'(1);
+      drop_next_q <= drop_next_q + TLP_CELL_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drop_fire) begin
+      drop_cells_q <= ing_cbuf_drop_cells;
+    end
+  end
+
+  // receive credits; the accounting view is read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [COUNT_W-1:0] committed_cells;
+  logic signed [COUNT_W-1:0] committed_headers;
+  logic [COUNT_W-1:0] headers_in_flight;
+  logic pool_overcommitted;
+  // verilator lint_on UNUSEDSIGNAL
+
+  kntb_cellbuf_credit #(
+      .PORT    (PORT),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_credit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_dest_cap        (regs_cbuf_cfg.port[PORT].dest_cap),
+      .cfg_cell_reserve    (regs_cbuf_cfg.port[PORT].cell_reserve),
+      .cfg_desc_reserve    (regs_cbuf_cfg.port[PORT].desc_reserve),
+      .cfg_split_pool      (regs_cbuf_cfg.port[PORT].split_pool),
+      .enable              (cells_ready && descs_ready && !fatal_q),
+      .arrival_valid       (ing_cbuf_arrival_valid),
+      .arrival_class       (ing_cbuf_arrival_class),
+      .arrival_data_credits(ing_cbuf_arrival_data_credits),
+      .cell_write          (ing_cbuf_cell_wr_valid),
+      .enq_fire            (ing_cbuf_enq_valid && cbuf_ing_enq_ready),
+      .enq_dest            (ing_cbuf_enq_dest),
+      .enq_queue_class     (ing_cbuf_enq_class),
+      .enq_tlp_type        (ing_cbuf_enq_desc.tlp_type),
+      .enq_length          (ing_cbuf_enq_desc.length),
+      .header_drop_fire    (drop_fire && !ing_cbuf_drop_cells_only),
+      .release_valid       (release_valid),
+      .release_credit_class(release_credit_class),
+      .release_cells       (release_cells),
+      .release_dest        (release_dest),
+      .release_queue_class (release_queue_class),
+      .bank_free_count     (bank_free_count),
+      .ntb_ctl_rx_credit   (ntb_ctl_rx_credit),
+      .committed_cells     (committed_cells),
+      .committed_headers   (committed_headers),
+      .headers_in_flight   (headers_in_flight),
+      .pool_overcommitted  (pool_overcommitted)
+  );
+
+  // the partition matrix is not used by the cell buffer
+  logic unused_partition;
+  assign unused_partition = ^regs_cbuf_cfg.partition;
+
+  // ecc counters and error events; a descriptor or link error stops the credits
+  logic [ERR_COUNT_W-1:0] ecc_corrected_count_q;
+  logic [ERR_COUNT_W-1:0] ecc_uncorrectable_count_q;
+  logic [2:0] corrected_events;
+  logic [2:0] uncorrectable_events;
+
+  always_comb begin
+    corrected_events = 3'(desc_corrected);
+    uncorrectable_events = 3'(desc_uncorrectable);
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      corrected_events = corrected_events + 3'(cell_corrected[client]);
+      uncorrectable_events = uncorrectable_events + 3'(cell_uncorrectable[client]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corrected_count_q <= '0;
+      ecc_uncorrectable_count_q <= '0;
+      fatal_q <= 1'b0;
+      cbuf_regs_err <= '0;
+    end else begin
+      if (ecc_corrected_count_q <= ERR_COUNT_W'((1 << ERR_COUNT_W) - 1 - NUM_PORTS - 1)) begin
+        ecc_corrected_count_q <= ecc_corrected_count_q + ERR_COUNT_W'(corrected_events);
+      end
+      if (ecc_uncorrectable_count_q <= ERR_COUNT_W'((1 << ERR_COUNT_W) - 1 - NUM_PORTS - 1)) begin
+        ecc_uncorrectable_count_q <= ecc_uncorrectable_count_q + ERR_COUNT_W'(uncorrectable_events);
+      end
+      if (desc_uncorrectable) begin
+        fatal_q <= 1'b1;
+      end
+      cbuf_regs_err.valid <= corrected_events != '0 || uncorrectable_events != '0;
+      cbuf_regs_err.code <= (uncorrectable_events != '0) ? ERR_ECC_UNCORR
+          : (corrected_events != '0) ? ERR_ECC_CORR : ERR_NONE;
+      cbuf_regs_err.hdr <= '0;
+    end
+  end
+
 endmodule

@@ -1,0 +1,1150 @@
+module kntb_cellbuf_tb;
+  import kntb_pkg::*;
+
+  localparam int unsigned PORT = 0;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned QUIET_CYCLES = 300;
+  localparam int unsigned ERR_COUNT_W = 16;
+
+  typedef enum int {
+    END_ENQ,
+    END_DROP,
+    END_BAR0
+  } end_kind_e;
+
+  typedef struct {
+    int id;
+    kntb_class_e tlp_class;
+    kntb_port_t dest;
+    kntb_class_e queue_class;
+    int num_cells;
+    int written;
+    kntb_cell_ptr_t cells[MAX_TLP_CELLS];
+    bit cell_read[MAX_TLP_CELLS];
+    kntb_desc_t desc;
+    end_kind_e end_kind;
+  } tlp_t;
+
+  typedef struct {
+    kntb_cell_ptr_t ptr;
+    int tag;
+    int flips;
+  } read_t;
+
+  logic clk;
+  logic rst_n;
+  kntb_cfg_t cfg;
+
+  kntb_cell_ptr_t [NUM_SLOTS-1:0] alloc_ptr;
+  logic [NUM_SLOTS-1:0] alloc_valid;
+  logic [NUM_SLOTS-1:0] wr_valid;
+  kntb_beat_t [NUM_SLOTS-1:0] wr_data;
+  logic [NUM_SLOTS-1:0] arrival_valid;
+  kntb_class_e [NUM_SLOTS-1:0] arrival_class;
+  logic [NUM_SLOTS-1:0][7:0] arrival_credits;
+  logic enq_valid;
+  logic enq_ready;
+  kntb_port_t enq_dest;
+  kntb_class_e enq_class;
+  kntb_desc_t enq_desc;
+  logic drop_valid;
+  logic drop_ready;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells;
+  logic [TLP_CELL_CNT_W-1:0] drop_num_cells;
+  logic drop_cells_only;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] voq_nonempty;
+  logic [NUM_PORTS-1:0] desc_rd_req;
+  kntb_class_e [NUM_PORTS-1:0] desc_rd_class;
+  logic [NUM_PORTS-1:0] desc_rd_gnt;
+  logic [NUM_PORTS-1:0] desc_valid;
+  kntb_class_e desc_class;
+  kntb_desc_idx_t desc_idx;
+  kntb_desc_t desc_data;
+  logic [NUM_PORTS-1:0] cell_rd_req;
+  kntb_cell_ptr_t [NUM_PORTS-1:0] cell_rd_ptr;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_rd_tag;
+  logic [NUM_PORTS-1:0] cell_rd_gnt;
+  logic [NUM_PORTS-1:0] cell_valid;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_tag;
+  kntb_beat_t [NUM_PORTS-1:0] cell_data;
+  logic [NUM_PORTS-1:0] cell_uncorrectable;
+  logic [NUM_PORTS-1:0] desc_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0] desc_free_idx;
+  kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
+  kntb_err_event_t err_event;
+
+  kntb_cellbuf #(
+      .PORT(PORT)
+  ) dut (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .regs_cbuf_cfg                (cfg),
+      .cbuf_ing_cell_alloc_ptr      (alloc_ptr),
+      .cbuf_ing_cell_alloc_valid    (alloc_valid),
+      .ing_cbuf_cell_wr_valid       (wr_valid),
+      .ing_cbuf_cell_wr_data        (wr_data),
+      .ing_cbuf_arrival_valid       (arrival_valid),
+      .ing_cbuf_arrival_class       (arrival_class),
+      .ing_cbuf_arrival_data_credits(arrival_credits),
+      .ing_cbuf_enq_valid           (enq_valid),
+      .cbuf_ing_enq_ready           (enq_ready),
+      .ing_cbuf_enq_dest            (enq_dest),
+      .ing_cbuf_enq_class           (enq_class),
+      .ing_cbuf_enq_desc            (enq_desc),
+      .ing_cbuf_drop_valid          (drop_valid),
+      .cbuf_ing_drop_ready          (drop_ready),
+      .ing_cbuf_drop_cells          (drop_cells),
+      .ing_cbuf_drop_num_cells      (drop_num_cells),
+      .ing_cbuf_drop_cells_only     (drop_cells_only),
+      .cbuf_egr_voq_nonempty        (voq_nonempty),
+      .egr_cbuf_desc_rd_req         (desc_rd_req),
+      .egr_cbuf_desc_rd_class       (desc_rd_class),
+      .cbuf_egr_desc_rd_gnt         (desc_rd_gnt),
+      .cbuf_egr_desc_valid          (desc_valid),
+      .cbuf_egr_desc_class          (desc_class),
+      .cbuf_egr_desc_idx            (desc_idx),
+      .cbuf_egr_desc                (desc_data),
+      .egr_cbuf_cell_rd_req         (cell_rd_req),
+      .egr_cbuf_cell_rd_ptr         (cell_rd_ptr),
+      .egr_cbuf_cell_rd_tag         (cell_rd_tag),
+      .cbuf_egr_cell_rd_gnt         (cell_rd_gnt),
+      .cbuf_egr_cell_valid          (cell_valid),
+      .cbuf_egr_cell_tag            (cell_tag),
+      .cbuf_egr_cell_data           (cell_data),
+      .cbuf_egr_cell_uncorrectable  (cell_uncorrectable),
+      .egr_cbuf_desc_free_valid     (desc_free_valid),
+      .egr_cbuf_desc_free_idx       (desc_free_idx),
+      .ntb_ctl_rx_credit            (rx_credit),
+      .cbuf_regs_err                (err_event)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // reference state
+  int errors;
+  int cycle;
+  int hdr_balance[NUM_CLASSES];
+  int data_balance[NUM_CLASSES];
+  int last_credit_cycle[NUM_CLASSES];
+  kntb_beat_t cell_memory[int];
+  int cell_flips[int];
+  int cells_held;
+  int cells_owed;
+  int descs_held;
+  int headers_in_flight;
+  int next_id;
+  tlp_t arriving[$];
+  tlp_t ending[$];
+  tlp_t cells_only_drops[$];
+  tlp_t voq[NUM_PORTS][NUM_CLASSES][$];
+  tlp_t popped[NUM_PORTS][$];
+  tlp_t returned[NUM_PORTS][$];
+  kntb_desc_idx_t returned_idx[NUM_PORTS][$];
+  int returned_ready_cycle[NUM_PORTS][$];
+  int returned_cells_left[NUM_PORTS][$];
+  read_t reads_in_flight[NUM_PORTS][$];
+  int descs_at_client[NUM_PORTS];
+  int next_tag[NUM_PORTS];
+  kntb_desc_idx_t free_pending[NUM_PORTS][$];
+  int free_ready_cycle[NUM_PORTS][$];
+  int expected_corrected;
+  int expected_uncorrectable;
+  int seen_corrected;
+  int seen_uncorrectable;
+  int same_bank_pairs;
+  int write_queue_peak;
+  bit bursting;
+  int tlps_done;
+
+  // traffic controls
+  bit send_enable;
+  int send_percent;
+  bit class_enable[NUM_CLASSES];
+  bit dest_enable[NUM_PORTS];
+  int min_length;
+  int max_length;
+  bit one_dw_pairs;
+  int drop_percent;
+  int local_percent;
+  int inject_percent;
+  bit client_enable[NUM_PORTS];
+  int read_bank_only[NUM_PORTS];
+  int read_limit[NUM_PORTS];
+  int descs_per_client;
+  int np_data_percent;
+
+  // ecc injection into the bank and descriptor macro models
+  event inject_event;
+  logic inject_valid[2];
+  logic inject_next[2];
+  int inject_bank[2];
+  int inject_row[2];
+  int inject_bit[2];
+  logic desc_inject_valid;
+  bit desc_double_injected;
+  int desc_inject_bit;
+
+  // both channels always name the same cell, so one mask per macro word
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_inject_bank
+    for (genvar column = 0; column < 9; column++) begin : gen_inject_column
+      always @(inject_event) begin
+        logic [63:0] mask;
+        mask = '0;
+        for (int channel = 0; channel < 2; channel++) begin
+          if (inject_valid[channel] && inject_bank[channel] == bank
+              && inject_bit[channel] / 64 == column) begin
+            mask[inject_bit[channel]%64] = 1'b1;
+          end
+        end
+        if (mask != '0) begin
+          dut.u_cells.gen_bank[bank].u_ram.gen_macro.gen_row[0].gen_column[column]
+              .gen_fakeram7_128x64.u_macro.memory[inject_row[0]] =
+              dut.u_cells.gen_bank[bank].u_ram.gen_macro.gen_row[0].gen_column[column]
+              .gen_fakeram7_128x64.u_macro.memory[inject_row[0]] ^ mask;
+        end
+      end
+    end
+  end
+
+  for (genvar row = 0; row < 2; row++) begin : gen_inject_desc_row
+    for (genvar column = 0; column < 4; column++) begin : gen_inject_desc_column
+      always @(inject_event) begin
+        if (desc_inject_valid && desc_inject_bit / 64 == column) begin
+          for (int entry = 0; entry < 128; entry++) begin
+            dut.u_queues.u_store.gen_macro.gen_row[row].gen_column[column]
+                .gen_fakeregfile_128x64.u_macro.memory[entry][desc_inject_bit%64] ^= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int tlp_cells(input int length);
+    return (length + 15) / 16;
+  endfunction
+
+  function automatic kntb_beat_t random_beat();
+    kntb_beat_t beat;
+    for (int word = 0; word < 16; word++) begin
+      beat[32*word+:32] = $urandom;
+    end
+    return beat;
+  endfunction
+
+  function automatic void reset_model();
+    expected_corrected = 0;
+    expected_uncorrectable = 0;
+    seen_corrected = 0;
+    seen_uncorrectable = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_balance[cls] = 0;
+      data_balance[cls] = 0;
+      last_credit_cycle[cls] = cycle;
+    end
+    cell_memory.delete();
+    cell_flips.delete();
+    cells_held = 0;
+    cells_owed = 0;
+    descs_held = 0;
+    headers_in_flight = 0;
+    arriving.delete();
+    ending.delete();
+    cells_only_drops.delete();
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        voq[client][cls].delete();
+      end
+      popped[client].delete();
+      returned[client].delete();
+      returned_idx[client].delete();
+      returned_ready_cycle[client].delete();
+      returned_cells_left[client].delete();
+      reads_in_flight[client].delete();
+      free_pending[client].delete();
+      free_ready_cycle[client].delete();
+      descs_at_client[client] = 0;
+      next_tag[client] = 0;
+    end
+  endfunction
+
+  // ingress side: a new tlp within the credits held
+  function automatic bit make_tlp(output tlp_t tlp);
+    kntb_class_e cls;
+    int length;
+    int credits;
+    bit has_data;
+    int dests[$];
+    int classes[$];
+    for (int candidate = 0; candidate < NUM_CLASSES; candidate++) begin
+      if (class_enable[candidate] && hdr_balance[candidate] > 0
+          && (!one_dw_pairs || data_balance[candidate] > 0)) begin
+        classes.push_back(candidate);
+      end
+    end
+    if (classes.size() == 0) begin
+      return 1'b0;
+    end
+    cls = kntb_class_e'(classes[$urandom_range(classes.size()-1)]);
+    has_data = (cls == CLS_P) || (cls == CLS_CPL && (one_dw_pairs || $urandom_range(9) != 0)) ||
+        (cls == CLS_NP && $urandom_range(99) < np_data_percent);
+    length = (one_dw_pairs || (cls == CLS_NP && has_data)) ? 1 :
+        $urandom_range(max_length, min_length);
+    if ($urandom_range(3) == 0 && !one_dw_pairs) begin
+      length = max_length;
+    end
+    credits = has_data ? int'(data_credits(LEN_W'(length))) : 0;
+    if (data_balance[cls] < credits) begin
+      return 1'b0;
+    end
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (dest != PORT && dest_enable[dest]) begin
+        dests.push_back(dest);
+      end
+    end
+    if (dests.size() == 0) begin
+      return 1'b0;
+    end
+    tlp.id = next_id++;
+    tlp.tlp_class = cls;
+    tlp.dest = kntb_port_t'(dests[$urandom_range(dests.size()-1)]);
+    tlp.queue_class = cls;
+    tlp.num_cells = has_data ? tlp_cells(length) : 0;
+    tlp.written = 0;
+    tlp.cell_read = '{default: 1'b0};
+    tlp.end_kind = END_ENQ;
+    tlp.desc = '0;
+    tlp.desc.tlp_type = (cls == CLS_P) ? TLP_MWR : (cls == CLS_NP) ? (has_data ? TLP_IOWR : TLP_MRD)
+        : has_data ? TLP_CPLD : TLP_CPL;
+    tlp.desc.addr = {$urandom, $urandom};
+    tlp.desc.requester_id = ID_W'($urandom);
+    tlp.desc.tag = TAG_W'($urandom);
+    tlp.desc.length = LEN_W'(length);
+    tlp.desc.first_be = 4'hf;
+    tlp.desc.last_be = (length > 1) ? 4'hf : 4'h0;
+    tlp.desc.stamp = SEQ_W'($urandom);
+    tlp.desc.byte_count = BC_W'($urandom);
+    if ($urandom_range(99) < drop_percent) begin
+      tlp.end_kind = END_DROP;
+    end else if ($urandom_range(99) < local_percent) begin
+      tlp.dest = PORT;
+      tlp.queue_class = LOCAL_QUEUE_CLASS;
+      tlp.desc.local_kind = (cls == CLS_P && has_data && length <= 2) ? LOCAL_BAR0
+          : LOCAL_REJECT_UR;
+      if (has_data) begin
+        tlp.end_kind = END_BAR0;
+      end
+    end
+    hdr_balance[cls] -= 1;
+    data_balance[cls] -= credits;
+    cells_owed += tlp.num_cells;
+    headers_in_flight++;
+    return 1'b1;
+  endfunction
+
+  // credit accounting against the reference state
+  function automatic void check_credits();
+    int worst_cells;
+    int headers;
+    worst_cells = cells_owed;
+    headers = headers_in_flight;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (hdr_balance[cls] < 0 || data_balance[cls] < 0) begin
+        fail($sformatf("negative credit balance class %0d", cls));
+      end
+      // at most min(headers, data) tlps carry data
+      begin
+        int with_data;
+        with_data = (hdr_balance[cls] < data_balance[cls]) ? hdr_balance[cls] : data_balance[cls];
+        if (with_data > 0) begin
+          int spread;
+          spread = with_data + (data_balance[cls] - with_data) / 4;
+          // no tlp is longer than MAX_TLP_CELLS cells
+          worst_cells += (spread < MAX_TLP_CELLS * with_data) ? spread : MAX_TLP_CELLS * with_data;
+        end
+      end
+      headers += hdr_balance[cls];
+    end
+    if (worst_cells > NUM_CELLS - cells_held) begin
+      fail($sformatf(
+           "cells over-granted: %0d committed, %0d free", worst_cells, NUM_CELLS - cells_held));
+    end
+    if (headers > HDR_QUEUE_DEPTH) begin
+      fail($sformatf("headers over-granted: %0d", headers));
+    end
+    if (headers + descs_held > NUM_DESCS) begin
+      fail($sformatf("descriptors over-granted: %0d in flight, %0d held", headers, descs_held));
+    end
+  endfunction
+
+  int pending_read_desc[NUM_PORTS];
+  int pending_read_pick[NUM_PORTS];
+
+  // one clock of the testbench: check what happened, then drive the next cycle
+  task automatic step();
+    logic [NUM_SLOTS-1:0] next_wr_valid;
+    kntb_beat_t [NUM_SLOTS-1:0] next_wr_data;
+    logic [NUM_SLOTS-1:0] next_arrival_valid;
+    kntb_class_e [NUM_SLOTS-1:0] next_arrival_class;
+    logic [NUM_SLOTS-1:0][7:0] next_arrival_credits;
+    logic [NUM_PORTS-1:0] next_desc_rd_req;
+    kntb_class_e [NUM_PORTS-1:0] next_desc_rd_class;
+    logic [NUM_PORTS-1:0] next_cell_rd_req;
+    kntb_cell_ptr_t [NUM_PORTS-1:0] next_cell_rd_ptr;
+    logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] next_cell_rd_tag;
+    int read_pick[NUM_PORTS];
+    int read_desc[NUM_PORTS];
+    logic [NUM_PORTS-1:0] next_free_valid;
+    kntb_desc_idx_t [NUM_PORTS-1:0] next_free_idx;
+    kntb_cell_ptr_t written_ptr[NUM_SLOTS];
+    bit pair_ready;
+
+    @(posedge clk);
+    cycle++;
+    inject_next = '{default: 1'b0};
+
+    // receive credits
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (rx_credit[cls].hdr != '0 || rx_credit[cls].data != '0) begin
+        last_credit_cycle[cls] = cycle;
+      end
+      hdr_balance[cls] += int'(rx_credit[cls].hdr);
+      data_balance[cls] += int'(rx_credit[cls].data);
+    end
+
+    // cell writes of the cycle that ends now
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      written_ptr[slot] = alloc_ptr[slot];
+      if (wr_valid[slot]) begin
+        if (!alloc_valid[slot]) begin
+          fail("cell write without an allocated pointer");
+        end
+        if (cell_memory.exists(int'(alloc_ptr[slot]))) begin
+          fail($sformatf("cell %0d allocated while held", alloc_ptr[slot]));
+        end
+        cell_memory[int'(alloc_ptr[slot])] = wr_data[slot];
+        cells_held++;
+        cells_owed--;
+      end
+    end
+    if (wr_valid[1] && alloc_ptr[0][CELL_W-1-:BANK_W] == alloc_ptr[1][CELL_W-1-:BANK_W]) begin
+      same_bank_pairs++;
+    end
+    if (int'(dut.wq_count) > write_queue_peak) begin
+      write_queue_peak = int'(dut.wq_count);
+    end
+
+    // header ends
+    if (enq_valid && enq_ready) begin
+      tlp_t tlp;
+      tlp = ending.pop_front();
+      voq[tlp.dest][tlp.queue_class].push_back(tlp);
+      descs_held++;
+      headers_in_flight--;
+      if (tlp.end_kind == END_BAR0) begin
+        cells_only_drops.push_back(tlp);
+      end
+    end
+    if (drop_valid && drop_ready) begin
+      tlp_t tlp;
+      if (drop_cells_only) begin
+        tlp = cells_only_drops.pop_front();
+      end else begin
+        tlp = ending.pop_front();
+        headers_in_flight--;
+        tlps_done++;
+      end
+      for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+        cell_memory.delete(int'(tlp.cells[cell_num]));
+        cells_held--;
+      end
+    end
+
+    // descriptor pops and returns
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (desc_rd_req[client] && desc_rd_gnt[client]) begin
+        if (voq[client][desc_rd_class[client]].size() == 0) begin
+          fail($sformatf("pop granted on empty queue %0d/%0d", client, desc_rd_class[client]));
+        end else begin
+          popped[client].push_back(voq[client][desc_rd_class[client]].pop_front());
+        end
+      end
+      if (desc_valid[client]) begin
+        tlp_t tlp;
+        if (popped[client].size() == 0) begin
+          fail($sformatf("descriptor return without pop, client %0d", client));
+        end else begin
+          tlp = popped[client].pop_front();
+          if (!desc_double_injected && (desc_data !== tlp.desc || desc_class !== tlp.queue_class)) begin
+            fail($sformatf("descriptor mismatch client %0d tlp %0d", client, tlp.id));
+          end
+          if (client != PORT) begin
+            // single and double bit errors in one of its cells
+            if (tlp.num_cells > 0 && $urandom_range(99) < inject_percent) begin
+              int cell_num;
+              int flips;
+              int first_bit;
+              cell_num = $urandom_range(tlp.num_cells - 1);
+              flips = $urandom_range(2, 1);
+              first_bit = $urandom_range(BANK_WORD_W - 1);
+              for (int channel = 0; channel < flips; channel++) begin
+                inject_next[channel] = 1'b1;
+                inject_bank[channel] = int'(tlp.cells[cell_num][CELL_W-1-:BANK_W]);
+                inject_row[channel] = int'(tlp.cells[cell_num][ROW_W-1:0]);
+                inject_bit[channel] = (channel == 0) ? first_bit
+                    : (first_bit / ECC_WORD_W) * ECC_WORD_W
+                      + (first_bit % ECC_WORD_W + 1 + $urandom_range(ECC_WORD_W - 2)) % ECC_WORD_W;
+              end
+              cell_flips[int'(tlp.cells[cell_num])] = flips;
+            end
+            returned[client].push_back(tlp);
+            returned_idx[client].push_back(desc_idx);
+            returned_ready_cycle[client].push_back(cycle + 3);
+            returned_cells_left[client].push_back(tlp.num_cells);
+            if (tlp.num_cells == 0) begin
+              free_pending[client].push_back(desc_idx);
+              free_ready_cycle[client].push_back(cycle + $urandom_range(4));
+              void'(returned[client].pop_back());
+              void'(returned_idx[client].pop_back());
+              void'(returned_ready_cycle[client].pop_back());
+              void'(returned_cells_left[client].pop_back());
+            end
+          end else begin
+            free_pending[client].push_back(desc_idx);
+            free_ready_cycle[client].push_back(cycle + $urandom_range(6));
+          end
+        end
+      end
+    end
+
+    // cell reads and returns
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (cell_rd_req[client] && cell_rd_gnt[client]) begin
+        read_t read;
+        int index;
+        index = pending_read_desc[client];
+        returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
+        returned_cells_left[client][index]--;
+        next_tag[client] = (next_tag[client] + 1) % (1 << CELL_RD_TAG_W);
+        if (read_limit[client] > 0) begin
+          read_limit[client]--;
+        end
+        if (returned_cells_left[client][index] == 0) begin
+          free_pending[client].push_back(returned_idx[client][index]);
+          free_ready_cycle[client].push_back(cycle + 2 + $urandom_range(5));
+          returned[client].delete(index);
+          returned_idx[client].delete(index);
+          returned_ready_cycle[client].delete(index);
+          returned_cells_left[client].delete(index);
+        end
+        read.ptr   = cell_rd_ptr[client];
+        read.tag   = int'(cell_rd_tag[client]);
+        read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
+        reads_in_flight[client].push_back(read);
+      end
+      if (cell_valid[client]) begin
+        read_t read;
+        if (reads_in_flight[client].size() == 0) begin
+          fail($sformatf("cell return without read, client %0d", client));
+        end else begin
+          read = reads_in_flight[client].pop_front();
+          if (int'(cell_tag[client]) != read.tag) begin
+            fail($sformatf("cell tag %0d, expected %0d", cell_tag[client], read.tag));
+          end
+          if (read.flips == 2) begin
+            expected_uncorrectable++;
+            if (!cell_uncorrectable[client]) begin
+              fail("double-bit error not flagged");
+            end
+          end else begin
+            if (read.flips == 1) begin
+              expected_corrected++;
+            end
+            if (cell_uncorrectable[client]) begin
+              fail("cell flagged uncorrectable");
+            end
+            if (cell_data[client] !== cell_memory[int'(read.ptr)]) begin
+              fail($sformatf("cell %0d data mismatch (flips %0d)", read.ptr, read.flips));
+            end
+          end
+          cell_memory.delete(int'(read.ptr));
+          cell_flips.delete(int'(read.ptr));
+          cells_held--;
+        end
+      end
+    end
+
+    // errors reported by the buffer
+    if (err_event.valid) begin
+      if (err_event.code == ERR_ECC_CORR) begin
+        seen_corrected++;
+      end else if (err_event.code == ERR_ECC_UNCORR) begin
+        seen_uncorrectable++;
+      end else begin
+        fail("unexpected error code");
+      end
+    end
+
+    // descriptor frees of the cycle that ends now
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (desc_free_valid[client]) begin
+        descs_held--;
+        tlps_done++;
+      end
+    end
+
+    if (rst_n) begin
+      check_credits();
+    end
+
+    // drive the next cycle from the state after the edge; error injection
+    // happens here, away from the clock edge at which the macros write
+    @(negedge clk);
+    inject_valid = inject_next;
+    ->inject_event;
+    #0;
+    desc_inject_valid = 1'b0;
+
+    // next cycle: arrivals and cell writes
+    next_arrival_valid = '0;
+    next_arrival_class = '{default: CLS_P};
+    next_arrival_credits = '0;
+    next_wr_valid = '0;
+    next_wr_data = '0;
+    begin
+      int slot;
+      slot = 0;
+      while (slot < NUM_SLOTS && arriving.size() > 0) begin
+        if (arriving[0].written == arriving[0].num_cells) begin
+          ending.push_back(arriving.pop_front());
+        end else if (!alloc_valid[slot]) begin
+          fail("no allocated pointer for a credited cell");
+          break;
+        end else begin
+          next_wr_valid[slot] = 1'b1;
+          next_wr_data[slot] = random_beat();
+          arriving[0].cells[arriving[0].written] = alloc_ptr[slot];
+          arriving[0].written++;
+          if (!one_dw_pairs && $urandom_range(3) == 0) begin
+            break;
+          end
+          slot++;
+        end
+      end
+      while (arriving.size() > 0 && arriving[0].written == arriving[0].num_cells
+             && arriving[0].num_cells == 0) begin
+        ending.push_back(arriving.pop_front());
+      end
+    end
+    // new headers after the cell writes, so a header never ends in its arrival cycle
+    // one-dw pairs go out only two at a time, so every beat completes two cells
+    begin
+      int pairs;
+      pairs = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (class_enable[cls]) begin
+          pairs += (hdr_balance[cls] < data_balance[cls]) ? hdr_balance[cls] : data_balance[cls];
+        end
+      end
+      // credits are hoarded until the buffer stops granting, then sent in one
+      // burst of pairs; a lone credit goes out alone
+      begin
+        int newest;
+        newest = 0;
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          newest = (last_credit_cycle[cls] > newest) ? last_credit_cycle[cls] : newest;
+        end
+        if (pairs >= 2 && cycle - newest > 40) begin
+          bursting = 1'b1;
+        end
+        if (pairs < 2) begin
+          bursting = 1'b0;
+        end
+        pair_ready = bursting || (pairs == 1 && cycle - newest > 40);
+      end
+    end
+    if (rst_n && send_enable && (!one_dw_pairs || pair_ready)) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        tlp_t tlp;
+        if ((one_dw_pairs || $urandom_range(99) < send_percent) && make_tlp(tlp)) begin
+          next_arrival_valid[slot]   = 1'b1;
+          next_arrival_class[slot]   = tlp.tlp_class;
+          next_arrival_credits[slot] = (tlp.num_cells > 0) ? data_credits(tlp.desc.length) : 8'd0;
+          arriving.push_back(tlp);
+        end
+      end
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (next_wr_valid[slot] && !next_wr_valid[0]) begin
+        fail("testbench wrote slot 1 alone");
+      end
+    end
+
+    // next cycle: header end, in arrival order
+    begin
+      bit hold_enq;
+      bit hold_drop;
+      bit drop_used;
+      hold_enq  = enq_valid && !enq_ready;
+      hold_drop = drop_valid && !drop_ready;
+      drop_used = hold_drop;
+      if (!hold_enq) begin
+        enq_valid = 1'b0;
+      end
+      if (!hold_drop) begin
+        drop_valid = 1'b0;
+      end
+      if (!hold_enq && !hold_drop && ending.size() > 0 && $urandom_range(3) != 0) begin
+        if (ending[0].end_kind == END_DROP) begin
+          drop_used = 1'b1;
+          drop_valid = 1'b1;
+          drop_cells_only = 1'b0;
+          drop_num_cells = TLP_CELL_CNT_W'(ending[0].num_cells);
+          for (int cell_num = 0; cell_num < MAX_TLP_CELLS; cell_num++) begin
+            drop_cells[cell_num] = ending[0].cells[cell_num];
+          end
+        end else begin
+          kntb_desc_t desc;
+          desc = ending[0].desc;
+          if (ending[0].dest != PORT) begin
+            for (int cell_num = 0; cell_num < MAX_TLP_CELLS; cell_num++) begin
+              desc.cells[cell_num] = (cell_num < ending[0].num_cells) ? ending[0].cells[cell_num]
+                  : CELL_W'($urandom);
+            end
+          end else begin
+            desc.cells = {$urandom, $urandom};
+          end
+          ending[0].desc = desc;
+          enq_valid = 1'b1;
+          enq_dest = ending[0].dest;
+          enq_class = ending[0].queue_class;
+          enq_desc = desc;
+        end
+      end
+      if (!drop_used && cells_only_drops.size() > 0) begin
+        drop_valid = 1'b1;
+        drop_cells_only = 1'b1;
+        drop_num_cells = TLP_CELL_CNT_W'(cells_only_drops[0].num_cells);
+        for (int cell_num = 0; cell_num < MAX_TLP_CELLS; cell_num++) begin
+          drop_cells[cell_num] = cells_only_drops[0].cells[cell_num];
+        end
+      end
+    end
+
+    // next cycle: clients
+    next_desc_rd_req = '0;
+    next_desc_rd_class = '{default: CLS_P};
+    next_cell_rd_req = '0;
+    next_cell_rd_ptr = '0;
+    next_cell_rd_tag = '0;
+    next_free_valid = '0;
+    next_free_idx = '0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      int cls;
+      read_pick[client] = -1;
+      read_desc[client] = -1;
+      if (!rst_n || !client_enable[client]) begin
+        continue;
+      end
+      cls = $urandom_range(NUM_CLASSES - 1);
+      if (voq_nonempty[client][cls] && returned[client].size() < descs_per_client && $urandom_range(
+              3
+          ) != 0) begin
+        next_desc_rd_req[client]   = 1'b1;
+        next_desc_rd_class[client] = kntb_class_e'(cls);
+      end
+      if (client != PORT && reads_in_flight[client].size() < 8 && $urandom_range(4) != 0) begin
+        for (int index = 0; index < returned[client].size() && read_pick[client] < 0; index++) begin
+          if (returned_ready_cycle[client][index] <= cycle) begin
+            for (int cell_num = 0; cell_num < returned[client][index].num_cells; cell_num++) begin
+              kntb_cell_ptr_t ptr;
+              ptr = returned[client][index].cells[cell_num];
+              if (!returned[client][index].cell_read[cell_num] && (read_bank_only[client] < 0
+                  || int'(ptr[CELL_W-1-:BANK_W]) == read_bank_only[client])
+                  && read_limit[client] != 0) begin
+                read_pick[client] = cell_num;
+                read_desc[client] = index;
+                break;
+              end
+            end
+          end
+        end
+        if (read_pick[client] >= 0) begin
+          next_cell_rd_req[client] = 1'b1;
+          next_cell_rd_ptr[client] = returned[client][read_desc[client]].cells[read_pick[client]];
+          next_cell_rd_tag[client] = CELL_RD_TAG_W'(next_tag[client]);
+        end
+      end
+      if (free_pending[client].size() > 0 && free_ready_cycle[client][0] <= cycle) begin
+        next_free_valid[client] = 1'b1;
+        next_free_idx[client]   = free_pending[client].pop_front();
+        void'(free_ready_cycle[client].pop_front());
+      end
+    end
+
+    cell_rd_req = next_cell_rd_req;
+    cell_rd_ptr = next_cell_rd_ptr;
+    cell_rd_tag = next_cell_rd_tag;
+    pending_read_desc = read_desc;
+    pending_read_pick = read_pick;
+    desc_rd_req = next_desc_rd_req;
+    desc_rd_class = next_desc_rd_class;
+    desc_free_valid = next_free_valid;
+    desc_free_idx = next_free_idx;
+    wr_valid = next_wr_valid;
+    wr_data = next_wr_data;
+    arrival_valid = next_arrival_valid;
+    arrival_class = next_arrival_class;
+    arrival_credits = next_arrival_credits;
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) begin
+      step();
+    end
+  endtask
+
+  // run until no class has been granted credits for QUIET_CYCLES
+  task automatic run_until_quiet(input int limit);
+    int start;
+    start = cycle;
+    forever begin
+      int newest;
+      step();
+      newest = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        newest = (last_credit_cycle[cls] > newest) ? last_credit_cycle[cls] : newest;
+      end
+      if (newest < start) begin
+        newest = start;
+      end
+      if (cycle - newest > QUIET_CYCLES && arriving.size() == 0 && ending.size() == 0) begin
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail("credits never settled");
+        break;
+      end
+    end
+  endtask
+
+  // run until every queue, read and free has drained
+  task automatic drain(input int limit);
+    int start;
+    start = cycle;
+    forever begin
+      bit busy;
+      step();
+      busy = arriving.size() > 0 || ending.size() > 0 || cells_only_drops.size() > 0
+          || descs_held > 0 || cells_held > 0;
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        busy |= reads_in_flight[client].size() > 0 || free_pending[client].size() > 0;
+      end
+      if (!busy) begin
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf("no drain: %0d cells, %0d descriptors held", cells_held, descs_held));
+        break;
+      end
+    end
+  endtask
+
+  task automatic set_traffic(input bit enable, input int percent, input int min_len,
+                             input int max_len);
+    send_enable  = enable;
+    send_percent = percent;
+    min_length   = min_len;
+    max_length   = max_len;
+  endtask
+
+  task automatic all_clients(input bit enable);
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      client_enable[client] = enable;
+      read_bank_only[client] = -1;
+      read_limit[client] = -1;
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    wr_valid <= '0;
+    arrival_valid <= '0;
+    enq_valid <= 1'b0;
+    drop_valid <= 1'b0;
+    desc_rd_req <= '0;
+    cell_rd_req <= '0;
+    desc_free_valid <= '0;
+    repeat (4) @(posedge clk);
+    reset_model();
+    rst_n <= 1'b1;
+  endtask
+
+  // credits appear only after the free lists are built, and within 1,024 cycles
+  task automatic check_initial_credits();
+    int start;
+    start = cycle;
+    while (hdr_balance[CLS_P] == 0 && cycle - start < 1100) begin
+      step();
+    end
+    if (cycle - start < NUM_DESCS || cycle - start > 1024) begin
+      fail($sformatf("first credits %0d cycles after reset", cycle - start));
+    end
+  endtask
+
+  int p_credits_before;
+  int np_before;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    next_id = 0;
+    tlps_done = 0;
+    expected_corrected = 0;
+    expected_uncorrectable = 0;
+    seen_corrected = 0;
+    seen_uncorrectable = 0;
+    same_bank_pairs = 0;
+    cfg = '0;
+    inject_valid = '{default: 1'b0};
+    desc_inject_valid = 1'b0;
+    desc_double_injected = 1'b0;
+    enq_valid = 1'b0;
+    drop_valid = 1'b0;
+    drop_cells_only = 1'b0;
+    desc_rd_req = '0;
+    cell_rd_req = '0;
+    desc_free_valid = '0;
+    wr_valid = '0;
+    arrival_valid = '0;
+    pending_read_desc = '{default: -1};
+    np_data_percent = 20;
+    descs_per_client = 6;
+    pending_read_pick = '{default: -1};
+    class_enable = '{default: 1'b1};
+    dest_enable = '{default: 1'b1};
+    one_dw_pairs = 1'b0;
+    np_data_percent = 20;
+    drop_percent = 5;
+    descs_per_client = 6;
+    local_percent = 5;
+    inject_percent = 3;
+    all_clients(1'b1);
+    set_traffic(1'b0, 0, 1, 128);
+    rst_n = 1'b0;
+    reset_model();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    check_initial_credits();
+
+    // random traffic with every client reading
+    $display("phase: random traffic");
+    set_traffic(1'b1, 60, 1, 128);
+    run(20000);
+    set_traffic(1'b0, 0, 1, 128);
+    drain(20000);
+
+    // reset under traffic, then traffic from the first cycle after it
+    $display("phase: reset under traffic");
+    set_traffic(1'b1, 60, 1, 128);
+    run(3000);
+    apply_reset();
+    check_initial_credits();
+    run(3000);
+    set_traffic(1'b0, 0, 1, 128);
+    drain(20000);
+
+    // full pool: every reader stopped, posted writes only; the reserves keep
+    // credits for the other classes
+    $display("phase: full pool and reserves");
+    inject_percent = 0;
+    all_clients(1'b0);
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 80, 32, 128);
+    run_until_quiet(40000);
+    // the other classes keep their reserve or their credit window, posted its own window
+    if (cells_held < NUM_CELLS - 32 - (32 + 16) - (32 + 16)) begin
+      fail($sformatf("posted writes filled only %0d cells", cells_held));
+    end
+    if (hdr_balance[CLS_NP] == 0 || hdr_balance[CLS_CPL] == 0 || data_balance[CLS_CPL] < 4) begin
+      fail("reserve gave no credits to non-posted or completion");
+    end
+    set_traffic(1'b0, 0, 1, 128);
+    all_clients(1'b1);
+    class_enable = '{default: 1'b1};
+    drain(40000);
+
+    // destination cap: a stalled peer stops posted credits, other classes go on
+    $display("phase: destination cap");
+    cfg.port[PORT].dest_cap[1] = CELL_CNT_W'(64);
+    all_clients(1'b1);
+    client_enable[1] = 1'b0;
+    dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 80, 16, 64);
+    run_until_quiet(40000);
+    if (cells_held > 64 + 64 + 16) begin
+      fail($sformatf("capped destination holds %0d cells", cells_held));
+    end
+    if (cells_held < 64) begin
+      fail($sformatf("capped destination filled only %0d cells", cells_held));
+    end
+    np_before = hdr_balance[CLS_NP];
+    class_enable = '{1'b0, 1'b1, 1'b0};
+    dest_enable = '{1'b0, 1'b0, 1'b1, 1'b1};
+    set_traffic(1'b1, 50, 1, 16);
+    run(2000);
+    if (tlps_done == 0 || last_credit_cycle[CLS_NP] < cycle - 100) begin
+      fail("non-posted credits stopped by the posted cap");
+    end
+    set_traffic(1'b0, 0, 1, 128);
+    all_clients(1'b1);
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    cfg.port[PORT].dest_cap[1] = '0;
+    drain(40000);
+
+    // one bank with free cells: the other banks are full of cells for a
+    // stalled peer and a host writes one-dw posted writes two per beat
+    $display("phase: single free bank");
+    cfg.port[PORT].cell_reserve = {CELL_CNT_W'(1), CELL_CNT_W'(1), CELL_CNT_W'(1)};
+    cfg.port[PORT].desc_reserve = {DESC_CNT_W'(1), DESC_CNT_W'(1), DESC_CNT_W'(1)};
+    cfg.port[PORT].dest_cap = {
+      CELL_CNT_W'(400), CELL_CNT_W'(80), CELL_CNT_W'(200), CELL_CNT_W'(400)
+    };
+    run(20);
+    all_clients(1'b0);
+    drop_percent = 0;
+    local_percent = 0;
+    np_data_percent = 100;
+    // completions for the stalled peer, one-cell non-posted writes for a second
+    // peer, then posted writes for a third until the buffer is full
+    class_enable = '{1'b0, 1'b0, 1'b1};
+    dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 90, 64, 64);
+    run_until_quiet(40000);
+    class_enable = '{1'b0, 1'b1, 1'b0};
+    dest_enable  = '{1'b0, 1'b0, 1'b1, 1'b0};
+    run_until_quiet(40000);
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    dest_enable  = '{1'b0, 1'b0, 1'b0, 1'b1};
+    run_until_quiet(40000);
+    $display("  filled %0d cells", cells_held);
+    // the third peer takes only its cells in bank 3
+    set_traffic(1'b0, 0, 1, 1);
+    client_enable[2] = 1'b1;
+    read_bank_only[2] = 3;
+    read_limit[2] = 48;
+    descs_per_client = NUM_DESCS;
+    run(1500);
+    client_enable[2] = 1'b0;
+    descs_per_client = 6;
+    $display("  free cells per bank %0d %0d %0d %0d", dut.bank_free_count[0],
+             dut.bank_free_count[1], dut.bank_free_count[2], dut.bank_free_count[3]);
+    same_bank_pairs = 0;
+    write_queue_peak = 0;
+    class_enable = '{default: 1'b1};
+    np_data_percent = 100;
+    set_traffic(1'b1, 90, 1, 1);
+    one_dw_pairs = 1'b1;
+    run_until_quiet(40000);
+    $display("  same-bank write pairs %0d, write queue peak %0d, cells held %0d", same_bank_pairs,
+             write_queue_peak, cells_held);
+    if (same_bank_pairs == 0) begin
+      fail("the single-bank case was not reached");
+    end
+    one_dw_pairs = 1'b0;
+    set_traffic(1'b0, 0, 1, 128);
+    all_clients(1'b1);
+    dest_enable   = '{default: 1'b1};
+    class_enable  = '{default: 1'b1};
+    drop_percent  = 5;
+    local_percent = 5;
+    drain(60000);
+    cfg.port[PORT].cell_reserve = '0;
+    cfg.port[PORT].desc_reserve = '0;
+    cfg.port[PORT].dest_cap = '0;
+
+    // descriptor errors: one bit is corrected, two bits stop the credits
+    $display("phase: descriptor ecc");
+    all_clients(1'b0);
+    set_traffic(1'b1, 40, 1, 16);
+    run(400);
+    set_traffic(1'b0, 0, 1, 128);
+    run(50);
+    desc_inject_valid <= 1'b1;
+    desc_inject_bit   <= $urandom_range(200);
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        expected_corrected += voq[dest][cls].size();
+      end
+    end
+    run(3);
+    client_enable[1] = 1'b1;
+    client_enable[2] = 1'b1;
+    client_enable[3] = 1'b1;
+    client_enable[PORT] = 1'b1;
+    drain(20000);
+    all_clients(1'b0);
+    set_traffic(1'b1, 40, 1, 16);
+    run(200);
+    set_traffic(1'b0, 0, 1, 128);
+    run(50);
+    desc_inject_valid <= 1'b1;
+    desc_inject_bit   <= 10;
+    run(1);
+    desc_inject_valid <= 1'b1;
+    desc_inject_bit   <= 11;
+    desc_double_injected = 1'b1;
+    run(3);
+    all_clients(1'b1);
+    read_limit = '{default: 0};
+    run(200);
+    if (dut.ecc_uncorrectable_count_q == ERR_COUNT_W'(expected_uncorrectable)) begin
+      fail("uncorrectable descriptor error not counted");
+    end
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (cycle - last_credit_cycle[cls] < 150) begin
+        fail("credits granted after a fatal descriptor error");
+      end
+    end
+    expected_uncorrectable = int'(dut.ecc_uncorrectable_count_q);
+
+    if (dut.ecc_corrected_count_q != ERR_COUNT_W'(expected_corrected)
+        || dut.ecc_uncorrectable_count_q != ERR_COUNT_W'(expected_uncorrectable)) begin
+      fail($sformatf(
+           "ecc counts %0d/%0d, expected %0d/%0d",
+           dut.ecc_corrected_count_q,
+           dut.ecc_uncorrectable_count_q,
+           expected_corrected,
+           expected_uncorrectable
+           ));
+    end
+    if (seen_corrected == 0 || seen_uncorrectable == 0) begin
+      fail("no ecc error events reported");
+    end
+    $display("tlps %0d, corrected %0d, uncorrectable %0d", tlps_done, seen_corrected,
+             seen_uncorrectable);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("ERROR watchdog expired at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+`verilator_config
+// the bound checker samples rst_n in disable iff, which the design resets asynchronously
+lint_off -rule SYNCASYNCNET -file "*rtl/kntb_cellbuf.sv"

@@ -1,0 +1,246 @@
+module kntb_cellbuf_alloc
+  import kntb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    output logic init_done,
+
+    // pre-allocated pointers
+    output kntb_cell_ptr_t [NUM_SLOTS-1:0] alloc_ptr,
+    output logic [NUM_SLOTS-1:0] alloc_valid,
+    input logic [NUM_SLOTS-1:0] alloc_use,
+
+    // frees, at most one read free per bank and one drop free
+    input logic [NUM_BANKS-1:0] read_free_valid,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] read_free_row,
+    input logic drop_free_valid,
+    input kntb_cell_ptr_t drop_free_ptr,
+
+    // free cells per bank, pre-allocated pointers included
+    output logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count
+);
+
+  localparam int unsigned BANK_CNT_W = ROW_W + 1;
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  row_t free_row_q[NUM_BANKS][BANK_CELLS];
+  row_t head_q[NUM_BANKS];
+  row_t tail_q[NUM_BANKS];
+  logic [BANK_CNT_W-1:0] count_q[NUM_BANKS];
+  row_t init_row_q;
+  logic init_done_q;
+
+  kntb_cell_ptr_t [NUM_SLOTS-1:0] ptr_q;
+  logic [NUM_SLOTS-1:0] ptr_valid_q;
+
+  // bank ranking by free-list count
+  logic [NUM_BANKS-1:0] bank_nonempty;
+  logic [NUM_BANKS-1:0] bank_multiple;
+  bank_t first_bank;
+  bank_t second_bank;
+  logic first_found;
+  logic second_found;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_nonempty[bank] = count_q[bank] != '0;
+      bank_multiple[bank] = count_q[bank] > BANK_CNT_W'(1);
+    end
+  end
+
+  // kept pointer after this cycle's use
+  logic keep_valid;
+  kntb_cell_ptr_t keep_ptr;
+  bank_t keep_bank;
+  logic [NUM_SLOTS-1:0] slot_kept;
+
+  assign slot_kept  = ptr_valid_q & ~alloc_use;
+  assign keep_valid = slot_kept[0] ^ slot_kept[1];
+  assign keep_ptr   = slot_kept[0] ? ptr_q[0] : ptr_q[1];
+  assign keep_bank  = keep_ptr[CELL_W-1-:BANK_W];
+
+  // the most-free bank goes first, so single writes draw down the bank that has the most cells
+  always_comb begin
+    first_bank   = '0;
+    first_found  = 1'b0;
+    second_bank  = '0;
+    second_found = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (bank_nonempty[bank] && !(keep_valid && keep_bank == bank_t'(bank))) begin
+        if (!first_found || count_q[bank] > count_q[first_bank]) begin
+          if (first_found) begin
+            second_bank  = first_bank;
+            second_found = 1'b1;
+          end
+          first_bank  = bank_t'(bank);
+          first_found = 1'b1;
+        end else if (!second_found || count_q[bank] > count_q[second_bank]) begin
+          second_bank  = bank_t'(bank);
+          second_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  // refill
+  logic [NUM_SLOTS-1:0] new_valid;
+  bank_t [NUM_SLOTS-1:0] new_bank;
+  logic [NUM_SLOTS-1:0] new_second_row;
+  logic [NUM_BANKS-1:0][1:0] pop_count;
+  logic need_two;
+
+  assign need_two = !slot_kept[0] && !slot_kept[1];
+
+  always_comb begin
+    new_valid = '0;
+    new_bank = '0;
+    new_second_row = '0;
+    if (init_done_q && !(slot_kept[0] && slot_kept[1])) begin
+      new_valid[0] = first_found;
+      new_bank[0]  = first_bank;
+      if (keep_valid && !first_found) begin
+        new_valid[0] = bank_nonempty[keep_bank];
+        new_bank[0]  = keep_bank;
+      end
+      if (need_two) begin
+        if (second_found) begin
+          new_valid[1] = 1'b1;
+          new_bank[1]  = second_bank;
+        end else if (first_found && bank_multiple[first_bank]) begin
+          new_valid[1] = 1'b1;
+          new_bank[1] = first_bank;
+          new_second_row[1] = 1'b1;
+        end
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      pop_count[bank] = 2'(new_valid[0] && new_bank[0] == bank_t'(bank))
+          + 2'(new_valid[1] && new_bank[1] == bank_t'(bank));
+    end
+  end
+
+  kntb_cell_ptr_t [NUM_SLOTS-1:0] new_ptr;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      new_ptr[slot] = {
+        new_bank[slot],
+        new_second_row[slot] ? free_row_q[new_bank[slot]][head_q[new_bank[slot]]+ROW_W'(1)]
+                             : free_row_q[new_bank[slot]][head_q[new_bank[slot]]]
+      };
+    end
+  end
+
+  // slot order: the pointer in the fuller bank goes to slot 0
+  kntb_cell_ptr_t [NUM_SLOTS-1:0] ptr_d;
+  logic [NUM_SLOTS-1:0] ptr_valid_d;
+  logic keep_first;
+
+  assign keep_first = !new_valid[0] || count_q[keep_bank] >= count_q[new_bank[0]];
+
+  always_comb begin
+    ptr_d = ptr_q;
+    ptr_valid_d = ptr_valid_q;
+    if (slot_kept[0] && slot_kept[1]) begin
+      ptr_d = ptr_q;
+      ptr_valid_d = ptr_valid_q;
+    end else if (keep_valid) begin
+      if (keep_first) begin
+        ptr_d = {new_ptr[0], keep_ptr};
+        ptr_valid_d = {new_valid[0], 1'b1};
+      end else begin
+        ptr_d = {keep_ptr, new_ptr[0]};
+        ptr_valid_d = 2'b11;
+      end
+    end else begin
+      ptr_d = new_ptr;
+      ptr_valid_d = new_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptr_valid_q <= '0;
+    end else begin
+      ptr_valid_q <= ptr_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (ptr_valid_d[slot]) begin
+        ptr_q[slot] <= ptr_d[slot];
+      end
+    end
+  end
+
+  // free lists
+  logic [NUM_BANKS-1:0] drop_hit;
+  logic [NUM_BANKS-1:0][1:0] push_count;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      drop_hit[bank]   = drop_free_valid && drop_free_ptr[CELL_W-1-:BANK_W] == bank_t'(bank);
+      push_count[bank] = 2'(read_free_valid[bank]) + 2'(drop_hit[bank]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row_q  <= '0;
+      init_done_q <= 1'b0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        head_q[bank]  <= '0;
+        tail_q[bank]  <= '0;
+        count_q[bank] <= '0;
+      end
+    end else if (!init_done_q) begin
+      init_row_q <= init_row_q + ROW_W'(1);
+      if (init_row_q == ROW_W'(BANK_CELLS - 1)) begin
+        init_done_q <= 1'b1;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          count_q[bank] <= BANK_CNT_W'(BANK_CELLS);
+        end
+      end
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        head_q[bank] <= head_q[bank] + ROW_W'(pop_count[bank]);
+        tail_q[bank] <= tail_q[bank] + ROW_W'(push_count[bank]);
+        count_q[bank] <= count_q[bank] + BANK_CNT_W'(push_count[bank])
+            - BANK_CNT_W'(pop_count[bank]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!init_done_q) begin
+        free_row_q[bank][init_row_q] <= init_row_q;
+      end else begin
+        if (read_free_valid[bank]) begin
+          free_row_q[bank][tail_q[bank]] <= read_free_row[bank];
+        end
+        if (drop_hit[bank]) begin
+          free_row_q[bank][tail_q[bank]+ROW_W'(read_free_valid[bank])] <= drop_free_ptr[ROW_W-1:0];
+        end
+      end
+    end
+  end
+
+  // outputs
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_free_count[bank] = CELL_CNT_W'(count_q[bank])
+          + CELL_CNT_W'(ptr_valid_q[0] && ptr_q[0][CELL_W-1-:BANK_W] == bank_t'(bank))
+          + CELL_CNT_W'(ptr_valid_q[1] && ptr_q[1][CELL_W-1-:BANK_W] == bank_t'(bank));
+    end
+  end
+
+  assign init_done   = init_done_q;
+  assign alloc_ptr   = ptr_q;
+  assign alloc_valid = ptr_valid_q;
+
+endmodule

@@ -1,0 +1,325 @@
+module kntb_cellbuf_cells
+  import kntb_pkg::*;
+#(
+    parameter int unsigned PORT = 0,
+    parameter int unsigned WQ_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // cell writes, on the pointers allocated for this cycle
+    input logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
+    input kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
+    input kntb_cell_ptr_t [NUM_SLOTS-1:0] cell_wr_ptr,
+
+    // write queue state for the enqueue wait
+    output logic [WQ_DEPTH-1:0] wq_valid_next,
+    output logic [WQ_DEPTH-1:0] wq_pop,
+    output logic [$clog2(WQ_DEPTH):0] wq_count,
+
+    // cell reads
+    input logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
+    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
+    output logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
+    output logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
+    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
+    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
+    output logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
+
+    // cells freed by granted reads
+    output logic [NUM_BANKS-1:0] read_free_valid,
+    output logic [NUM_BANKS-1:0][ROW_W-1:0] read_free_row,
+
+    // per-cell ecc results of this cycle's returns
+    output logic [NUM_PORTS-1:0] ecc_corrected,
+    output logic [NUM_PORTS-1:0] ecc_uncorrectable
+);
+
+  localparam int unsigned WQ_IDX_W = $clog2(WQ_DEPTH);
+  localparam int unsigned WQ_CNT_W = WQ_IDX_W + 1;
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [BANK_WORD_W-1:0] bank_word_t;
+
+  // write stage
+  logic [NUM_SLOTS-1:0] wr_valid_w1;
+  kntb_cell_ptr_t [NUM_SLOTS-1:0] wr_ptr_w1;
+  kntb_beat_t [NUM_SLOTS-1:0] wr_data_w1;
+  bank_word_t [NUM_SLOTS-1:0] wr_word_w1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_w1 <= '0;
+    end else begin
+      wr_valid_w1 <= ing_cbuf_cell_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (ing_cbuf_cell_wr_valid[slot]) begin
+        wr_ptr_w1[slot]  <= cell_wr_ptr[slot];
+        wr_data_w1[slot] <= ing_cbuf_cell_wr_data[slot];
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_encode
+    for (genvar word = 0; word < ECC_WORDS; word++) begin : gen_word
+      kntb_secded_enc #(
+          .DATA_W(64)
+      ) u_enc (
+          .data    (wr_data_w1[slot][64*word+:64]),
+          .codeword(wr_word_w1[slot][ECC_WORD_W*word+:ECC_WORD_W])
+      );
+    end
+  end
+
+  // write queue, absorbing two writes to one bank in a cycle
+  kntb_cell_ptr_t wq_ptr_q[WQ_DEPTH];
+  bank_word_t wq_word_q[WQ_DEPTH];
+  logic [WQ_DEPTH-1:0] wq_valid_q;
+  logic [WQ_IDX_W-1:0] wq_head_q;
+  logic [WQ_IDX_W-1:0] wq_tail_q;
+  logic [WQ_CNT_W-1:0] wq_count_q;
+
+  logic head_write;
+  bank_t head_bank;
+  logic [NUM_SLOTS-1:0] direct_write;
+  logic [NUM_SLOTS-1:0] queue_push;
+
+  assign head_write = wq_count_q != '0;
+  assign head_bank  = wq_ptr_q[wq_head_q][CELL_W-1-:BANK_W];
+
+  always_comb begin
+    direct_write[0] = wr_valid_w1[0] && !(head_write && head_bank == wr_ptr_w1[0][CELL_W-1-:BANK_W]);
+    direct_write[1] = wr_valid_w1[1] && !(head_write && head_bank == wr_ptr_w1[1][CELL_W-1-:BANK_W])
+        && !(direct_write[0] && wr_ptr_w1[0][CELL_W-1-:BANK_W] == wr_ptr_w1[1][CELL_W-1-:BANK_W]);
+    queue_push = wr_valid_w1 & ~direct_write;
+  end
+
+  logic [WQ_IDX_W-1:0] push_index_0;
+  logic [WQ_IDX_W-1:0] push_index_1;
+  logic [1:0] push_count;
+
+  assign push_index_0 = wq_tail_q;
+  assign push_index_1 = wq_tail_q + WQ_IDX_W'(queue_push[0]);
+  assign push_count   = 2'(queue_push[0]) + 2'(queue_push[1]);
+
+  always_comb begin
+    wq_pop = '0;
+    wq_pop[wq_head_q] = head_write;
+    wq_valid_next = wq_valid_q & ~wq_pop;
+    if (queue_push[0]) begin
+      wq_valid_next[push_index_0] = 1'b1;
+    end
+    if (queue_push[1]) begin
+      wq_valid_next[push_index_1] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_valid_q <= '0;
+      wq_head_q  <= '0;
+      wq_tail_q  <= '0;
+      wq_count_q <= '0;
+    end else begin
+      wq_valid_q <= wq_valid_next;
+      wq_head_q  <= wq_head_q + WQ_IDX_W'(head_write);
+      wq_tail_q  <= wq_tail_q + WQ_IDX_W'(push_count);
+      wq_count_q <= wq_count_q + WQ_CNT_W'(push_count) - WQ_CNT_W'(head_write);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push[0]) begin
+      wq_ptr_q[push_index_0]  <= wr_ptr_w1[0];
+      wq_word_q[push_index_0] <= wr_word_w1[0];
+    end
+    if (queue_push[1]) begin
+      wq_ptr_q[push_index_1]  <= wr_ptr_w1[1];
+      wq_word_q[push_index_1] <= wr_word_w1[1];
+    end
+  end
+
+  assign wq_count = wq_count_q;
+
+  // bank writes
+  logic [NUM_BANKS-1:0] bank_write;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bank_write_row;
+  bank_word_t [NUM_BANKS-1:0] bank_write_word;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_write[bank] = 1'b0;
+      bank_write_row[bank] = '0;
+      bank_write_word[bank] = '0;
+      if (head_write && head_bank == bank_t'(bank)) begin
+        bank_write[bank] = 1'b1;
+        bank_write_row[bank] = wq_ptr_q[wq_head_q][ROW_W-1:0];
+        bank_write_word[bank] = wq_word_q[wq_head_q];
+      end else if (direct_write[0] && wr_ptr_w1[0][CELL_W-1-:BANK_W] == bank_t'(bank)) begin
+        bank_write[bank] = 1'b1;
+        bank_write_row[bank] = wr_ptr_w1[0][ROW_W-1:0];
+        bank_write_word[bank] = wr_word_w1[0];
+      end else if (direct_write[1] && wr_ptr_w1[1][CELL_W-1-:BANK_W] == bank_t'(bank)) begin
+        bank_write[bank] = 1'b1;
+        bank_write_row[bank] = wr_ptr_w1[1][ROW_W-1:0];
+        bank_write_word[bank] = wr_word_w1[1];
+      end
+    end
+  end
+
+  // read arbitration: reads yield to writes, and a client yields to every
+  // client ahead of it in the rotating order that wants the same bank
+  logic [PORT_W-1:0] read_first_q;
+  logic [NUM_PORTS-1:0] read_request;
+  bank_t [NUM_PORTS-1:0] read_bank;
+
+  always_comb begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      read_request[client] = egr_cbuf_cell_rd_req[client] && client != PORT;
+      read_bank[client] = egr_cbuf_cell_rd_ptr[client][CELL_W-1-:BANK_W];
+    end
+  end
+
+  always_comb begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      logic blocked;
+      blocked = bank_write[read_bank[client]];
+      for (int ahead = 1; ahead < NUM_PORTS; ahead++) begin
+        logic [PORT_W-1:0] other;
+        logic [PORT_W-1:0] rank;
+        other = PORT_W'(client + NUM_PORTS - ahead);
+        rank  = PORT_W'(client) - read_first_q;
+        if (PORT_W'(ahead) <= rank && read_request[other] && read_bank[other] == read_bank[client])
+        begin
+          blocked = 1'b1;
+        end
+      end
+      cbuf_egr_cell_rd_gnt[client] = read_request[client] && !blocked;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_first_q <= '0;
+    end else begin
+      read_first_q <= read_first_q + PORT_W'(1);
+    end
+  end
+
+  logic [NUM_BANKS-1:0] bank_read;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bank_read_row;
+
+  always_comb begin
+    bank_read = '0;
+    bank_read_row = '0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (cbuf_egr_cell_rd_gnt[client]) begin
+        bank_read[read_bank[client]] = 1'b1;
+        bank_read_row[read_bank[client]] = egr_cbuf_cell_rd_ptr[client][ROW_W-1:0];
+      end
+    end
+  end
+
+  assign read_free_valid = bank_read;
+  assign read_free_row   = bank_read_row;
+
+  // banks
+  bank_word_t [NUM_BANKS-1:0] bank_rdata;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+    kntb_ram_sp #(
+        .DEPTH(BANK_CELLS),
+        .WIDTH(BANK_WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (bank_write[bank] || bank_read[bank]),
+        .we   (bank_write[bank]),
+        .addr (bank_write[bank] ? bank_write_row[bank] : bank_read_row[bank]),
+        .wdata(bank_write_word[bank]),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  // read return: decode in the cycle after the bank read
+  logic [NUM_PORTS-1:0] read_valid_r1;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag_r1;
+  bank_t [NUM_PORTS-1:0] read_bank_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_r1 <= '0;
+    end else begin
+      read_valid_r1 <= cbuf_egr_cell_rd_gnt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (cbuf_egr_cell_rd_gnt[client]) begin
+        read_tag_r1[client]  <= egr_cbuf_cell_rd_tag[client];
+        read_bank_r1[client] <= read_bank[client];
+      end
+    end
+  end
+
+  kntb_beat_t [NUM_BANKS-1:0] bank_data_r1;
+  logic [NUM_BANKS-1:0][ECC_WORDS-1:0] word_corrected_r1;
+  logic [NUM_BANKS-1:0][ECC_WORDS-1:0] word_uncorrectable_r1;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_decode
+    for (genvar word = 0; word < ECC_WORDS; word++) begin : gen_word
+      kntb_secded_dec #(
+          .DATA_W(64)
+      ) u_dec (
+          .codeword     (bank_rdata[bank][ECC_WORD_W*word+:ECC_WORD_W]),
+          .data         (bank_data_r1[bank][64*word+:64]),
+          .corrected    (word_corrected_r1[bank][word]),
+          .uncorrectable(word_uncorrectable_r1[bank][word])
+      );
+    end
+  end
+
+  logic [NUM_PORTS-1:0] read_valid_r2;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag_r2;
+  kntb_beat_t [NUM_PORTS-1:0] read_data_r2;
+  logic [NUM_PORTS-1:0] read_corrected_r2;
+  logic [NUM_PORTS-1:0] read_uncorrectable_r2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_r2 <= '0;
+      read_corrected_r2 <= '0;
+      read_uncorrectable_r2 <= '0;
+    end else begin
+      read_valid_r2 <= read_valid_r1;
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        read_corrected_r2[client] <= read_valid_r1[client]
+            && |word_corrected_r1[read_bank_r1[client]];
+        read_uncorrectable_r2[client] <= read_valid_r1[client]
+            && |word_uncorrectable_r1[read_bank_r1[client]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (read_valid_r1[client]) begin
+        read_tag_r2[client]  <= read_tag_r1[client];
+        read_data_r2[client] <= bank_data_r1[read_bank_r1[client]];
+      end
+    end
+  end
+
+  assign cbuf_egr_cell_valid = read_valid_r2;
+  assign cbuf_egr_cell_tag = read_tag_r2;
+  assign cbuf_egr_cell_data = read_data_r2;
+  assign cbuf_egr_cell_uncorrectable = read_uncorrectable_r2;
+  assign ecc_corrected = read_corrected_r2 & ~read_uncorrectable_r2;
+  assign ecc_uncorrectable = read_uncorrectable_r2;
+
+endmodule

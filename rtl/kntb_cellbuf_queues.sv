@@ -1,0 +1,401 @@
+module kntb_cellbuf_queues
+  import kntb_pkg::*;
+#(
+    parameter int unsigned WQ_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic init_done,
+
+    // enqueue from the ingress
+    input logic ing_cbuf_enq_valid,
+    output logic cbuf_ing_enq_ready,
+    input kntb_port_t ing_cbuf_enq_dest,
+    input kntb_class_e ing_cbuf_enq_class,
+    input kntb_desc_t ing_cbuf_enq_desc,
+
+    // cell writes still in the write queue
+    input logic [WQ_DEPTH-1:0] wq_valid_next,
+    input logic [WQ_DEPTH-1:0] wq_pop,
+
+    // pops and frees by the clients
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
+    input logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
+    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
+    output logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
+    output logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
+    output kntb_class_e cbuf_egr_desc_class,
+    output kntb_desc_idx_t cbuf_egr_desc_idx,
+    output kntb_desc_t cbuf_egr_desc,
+    input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
+
+    // charges released by descriptor frees, one cycle after the free
+    output logic [NUM_PORTS-1:0] release_valid,
+    output kntb_class_e [NUM_PORTS-1:0] release_credit_class,
+    output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells,
+    output kntb_port_t [NUM_PORTS-1:0] release_dest,
+    output kntb_class_e [NUM_PORTS-1:0] release_queue_class,
+
+    output logic [DESC_CNT_W-1:0] desc_free_count,
+    output logic desc_corrected,
+    output logic desc_uncorrectable
+);
+
+  localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
+  localparam int unsigned DESC_BITS = $bits(kntb_desc_t);
+  localparam int unsigned DESC_CODE_W = DESC_BITS + kntb_secded_pkg::secded_hamming_w(
+      DESC_BITS
+  ) + 1;
+
+  typedef logic [QUEUE_W-1:0] queue_t;
+
+  typedef struct packed {
+    kntb_class_e credit_class;
+    logic [TLP_CELL_CNT_W-1:0] cells;
+    kntb_port_t dest;
+    kntb_class_e queue_class;
+  } desc_meta_t;
+
+  function automatic queue_t queue_of(input kntb_port_t dest, input kntb_class_e queue_class);
+    return queue_t'(int'(dest) * NUM_CLASSES + int'(queue_class));
+  endfunction
+
+  // cells a descriptor is charged for, from its own header
+  function automatic logic [TLP_CELL_CNT_W-1:0] desc_cells(input kntb_tlp_type_e tlp_type,
+                                                           input logic [LEN_W-1:0] length);
+    logic [7:0] credits;
+    credits = data_credits(length);
+    return tlp_has_data(tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
+  endfunction
+
+  // descriptor free list
+  kntb_desc_idx_t free_idx_q[NUM_DESCS];
+  kntb_desc_idx_t free_head_q;
+  kntb_desc_idx_t free_tail_q;
+  logic [DESC_CNT_W-1:0] free_count_q;
+  logic init_done_q;
+  kntb_desc_idx_t init_idx_q;
+
+  logic enq_fire;
+  kntb_desc_idx_t free_push_index[NUM_PORTS];
+  logic [2:0] free_push_count;
+
+  always_comb begin
+    logic [2:0] offset;
+    offset = '0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      free_push_index[client] = free_tail_q + DESC_W'(offset);
+      offset = offset + 3'(egr_cbuf_desc_free_valid[client]);
+    end
+    free_push_count = offset;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_head_q  <= '0;
+      free_tail_q  <= '0;
+      free_count_q <= '0;
+      init_done_q  <= 1'b0;
+      init_idx_q   <= '0;
+    end else if (!init_done_q) begin
+      init_idx_q <= init_idx_q + DESC_W'(1);
+      if (init_idx_q == DESC_W'(NUM_DESCS - 1)) begin
+        init_done_q  <= 1'b1;
+        free_count_q <= DESC_CNT_W'(NUM_DESCS);
+      end
+    end else begin
+      free_head_q  <= free_head_q + DESC_W'(enq_fire);
+      free_tail_q  <= free_tail_q + DESC_W'(free_push_count);
+      free_count_q <= free_count_q + DESC_CNT_W'(free_push_count) - DESC_CNT_W'(enq_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!init_done_q) begin
+      free_idx_q[init_idx_q] <= init_idx_q;
+    end else begin
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (egr_cbuf_desc_free_valid[client]) begin
+          free_idx_q[free_push_index[client]] <= egr_cbuf_desc_free_idx[client];
+        end
+      end
+    end
+  end
+
+  // enqueue stages: e1 takes a descriptor index, e2 waits for older cell writes
+  logic e1_valid;
+  kntb_port_t e1_dest;
+  kntb_class_e e1_class;
+  kntb_desc_t e1_desc;
+  kntb_desc_idx_t e1_idx;
+  logic e1_advance;
+
+  logic e2_valid;
+  kntb_port_t e2_dest;
+  kntb_class_e e2_class;
+  kntb_desc_t e2_desc;
+  kntb_desc_idx_t e2_idx;
+  logic [WQ_DEPTH-1:0] e2_wait_mask;
+  logic e2_advance;
+
+  assign e2_advance = e2_valid && (e2_wait_mask & ~wq_pop) == '0;
+  assign e1_advance = e1_valid && (!e2_valid || e2_advance);
+  assign cbuf_ing_enq_ready = init_done_q && free_count_q != '0 && (!e1_valid || e1_advance);
+  assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e1_valid <= 1'b0;
+      e2_valid <= 1'b0;
+      e2_wait_mask <= '0;
+    end else begin
+      if (enq_fire) begin
+        e1_valid <= 1'b1;
+      end else if (e1_advance) begin
+        e1_valid <= 1'b0;
+      end
+      if (e1_advance) begin
+        e2_valid <= 1'b1;
+        e2_wait_mask <= wq_valid_next;
+      end else begin
+        if (e2_advance) begin
+          e2_valid <= 1'b0;
+        end
+        e2_wait_mask <= e2_wait_mask & ~wq_pop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_fire) begin
+      e1_dest  <= ing_cbuf_enq_dest;
+      e1_class <= ing_cbuf_enq_class;
+      e1_desc  <= ing_cbuf_enq_desc;
+      e1_idx   <= free_idx_q[free_head_q];
+    end
+    if (e1_advance) begin
+      e2_dest  <= e1_dest;
+      e2_class <= e1_class;
+      e2_desc  <= e1_desc;
+      e2_idx   <= e1_idx;
+    end
+  end
+
+  // descriptor metadata
+  desc_meta_t meta_q[NUM_DESCS];
+
+  always_ff @(posedge clk) begin
+    if (e1_advance) begin
+      meta_q[e1_idx] <= '{
+          credit_class: tlp_class(e1_desc.tlp_type),
+          cells: desc_cells(e1_desc.tlp_type, e1_desc.length),
+          dest: e1_dest,
+          queue_class: e1_class
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid <= '0;
+    end else begin
+      release_valid <= egr_cbuf_desc_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (egr_cbuf_desc_free_valid[client]) begin
+        release_credit_class[client] <= meta_q[egr_cbuf_desc_free_idx[client]].credit_class;
+        release_cells[client] <= meta_q[egr_cbuf_desc_free_idx[client]].cells;
+        release_dest[client] <= meta_q[egr_cbuf_desc_free_idx[client]].dest;
+        release_queue_class[client] <= meta_q[egr_cbuf_desc_free_idx[client]].queue_class;
+      end
+    end
+  end
+
+  // pop arbitration, round robin over the clients
+  logic [NUM_QUEUES-1:0] nonempty_q;
+  logic [PORT_W-1:0] pop_first_q;
+  logic [NUM_PORTS-1:0] pop_eligible;
+  logic pop_valid;
+  kntb_port_t pop_client;
+
+  always_comb begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      pop_eligible[client] = egr_cbuf_desc_rd_req[client] &&
+          nonempty_q[queue_of(kntb_port_t'(client), egr_cbuf_desc_rd_class[client])];
+    end
+    pop_valid  = 1'b0;
+    pop_client = '0;
+    for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
+      if (pop_eligible[PORT_W'(pop_first_q+PORT_W'(offset))]) begin
+        pop_valid  = 1'b1;
+        pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
+      end
+    end
+    cbuf_egr_desc_rd_gnt = '0;
+    cbuf_egr_desc_rd_gnt[pop_client] = pop_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_first_q <= '0;
+    end else if (pop_valid) begin
+      pop_first_q <= pop_client + PORT_W'(1);
+    end
+  end
+
+  // linked lists; every link carries a parity bit
+  kntb_desc_idx_t head_q[NUM_QUEUES];
+  kntb_desc_idx_t tail_q[NUM_QUEUES];
+  kntb_desc_idx_t next_q[NUM_DESCS];
+  logic next_parity_q[NUM_DESCS];
+
+  queue_t pop_queue;
+  kntb_desc_idx_t pop_idx;
+  logic pop_last;
+  queue_t link_queue;
+  logic link_append;
+
+  assign pop_queue = queue_of(pop_client, egr_cbuf_desc_rd_class[pop_client]);
+  assign pop_idx = head_q[pop_queue];
+  assign pop_last = head_q[pop_queue] == tail_q[pop_queue];
+  assign link_queue = queue_of(e2_dest, e2_class);
+  assign link_append = nonempty_q[link_queue] && !(pop_valid && pop_last && pop_queue == link_queue);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty_q <= '0;
+    end else begin
+      if (pop_valid && pop_last) begin
+        nonempty_q[pop_queue] <= 1'b0;
+      end
+      if (e2_advance) begin
+        nonempty_q[link_queue] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid && !pop_last) begin
+      head_q[pop_queue] <= next_q[pop_idx];
+    end
+    if (e2_advance) begin
+      tail_q[link_queue] <= e2_idx;
+      if (link_append) begin
+        next_q[tail_q[link_queue]] <= e2_idx;
+        next_parity_q[tail_q[link_queue]] <= ^e2_idx;
+      end else begin
+        head_q[link_queue] <= e2_idx;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        cbuf_egr_voq_nonempty[dest][cls] = nonempty_q[dest*NUM_CLASSES+cls];
+      end
+    end
+  end
+
+  // descriptor store
+  logic [DESC_CODE_W-1:0] store_wr_code;
+  logic [ DESC_RAM_W-1:0] store_rd_data;
+
+  kntb_secded_enc #(
+      .DATA_W(DESC_BITS)
+  ) u_desc_enc (
+      .data    (e2_desc),
+      .codeword(store_wr_code)
+  );
+
+  kntb_ram_1r1w #(
+      .DEPTH(NUM_DESCS),
+      .WIDTH(DESC_RAM_W)
+  ) u_store (
+      .clk    (clk),
+      .rd_en  (pop_valid),
+      .rd_addr(pop_idx),
+      .rd_data(store_rd_data),
+      .wr_en  (e2_advance),
+      .wr_addr(e2_idx),
+      .wr_data(DESC_RAM_W'(store_wr_code))
+  );
+
+  // return pipeline
+  logic p1_valid;
+  kntb_port_t p1_client;
+  kntb_class_e p1_class;
+  kntb_desc_idx_t p1_idx;
+  logic p1_link_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p1_link_error <= 1'b0;
+    end else begin
+      p1_valid <= pop_valid;
+      p1_link_error <= pop_valid && !pop_last && (^next_q[pop_idx] != next_parity_q[pop_idx]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop_valid) begin
+      p1_client <= pop_client;
+      p1_class <= egr_cbuf_desc_rd_class[pop_client];
+      p1_idx <= pop_idx;
+    end
+  end
+
+  kntb_desc_t p1_desc;
+  logic p1_corrected;
+  logic p1_uncorrectable;
+
+  kntb_secded_dec #(
+      .DATA_W(DESC_BITS)
+  ) u_desc_dec (
+      .codeword     (store_rd_data[DESC_CODE_W-1:0]),
+      .data         (p1_desc),
+      .corrected    (p1_corrected),
+      .uncorrectable(p1_uncorrectable)
+  );
+
+  logic [NUM_PORTS-1:0] p2_valid;
+  logic p2_corrected;
+  logic p2_uncorrectable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid <= '0;
+      p2_corrected <= 1'b0;
+      p2_uncorrectable <= 1'b0;
+    end else begin
+      p2_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
+      p2_corrected <= p1_valid && p1_corrected;
+      p2_uncorrectable <= p1_valid && p1_uncorrectable || p1_link_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid) begin
+      cbuf_egr_desc_class <= p1_class;
+      cbuf_egr_desc_idx <= p1_idx;
+      cbuf_egr_desc <= p1_desc;
+    end
+  end
+
+  assign cbuf_egr_desc_valid = p2_valid;
+  assign desc_corrected = p2_corrected;
+  assign desc_uncorrectable = p2_uncorrectable;
+  assign desc_free_count = free_count_q;
+  assign init_done = init_done_q;
+
+  logic unused_store_pad;
+  assign unused_store_pad = ^store_rd_data[DESC_RAM_W-1:DESC_CODE_W];
+
+endmodule
