@@ -115,7 +115,8 @@ model:
 
 mutants:
 	@test -x $(MUTANTS_SCRIPT) || { echo "$@: $(MUTANTS_SCRIPT) does not exist yet"; exit 1; }
-	$(MUTANTS_SCRIPT)
+	$(MUTANTS_SCRIPT) --table dv/mutants/table.rst --testlist $(TESTLIST) --build $(BUILD)/mutants \
+		--jobs $(JOBS)
 
 clean:
 	rm -rf $(addprefix $(BUILD)/,tests elab coverage formal model synth pnr mutants)
