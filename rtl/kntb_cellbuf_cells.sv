@@ -76,13 +76,23 @@ module kntb_cellbuf_cells
     end
   end
 
-  // write queue, absorbing two writes to one bank in a cycle
+  // write queue, absorbing two writes to one bank in a cycle. The words are
+  // split by index parity to keep each flop array under the synthesis limit;
+  // the two pushes of a cycle have consecutive indexes, so each half takes at
+  // most one. The head entry is copied into flops so the bank write does not
+  // wait for the queue read.
+  localparam int unsigned WQ_HALF = WQ_DEPTH / 2;
+  localparam int unsigned WQ_ROW_W = WQ_IDX_W - 1;
+
   kntb_cell_ptr_t wq_ptr_q[WQ_DEPTH];
-  bank_word_t wq_word_q[WQ_DEPTH];
+  bank_word_t wq_word_even_q[WQ_HALF];
+  bank_word_t wq_word_odd_q[WQ_HALF];
   logic [WQ_DEPTH-1:0] wq_valid_q;
   logic [WQ_IDX_W-1:0] wq_head_q;
   logic [WQ_IDX_W-1:0] wq_tail_q;
   logic [WQ_CNT_W-1:0] wq_count_q;
+  kntb_cell_ptr_t wq_head_ptr_q;
+  bank_word_t wq_head_word_q;
 
   logic head_write;
   bank_t head_bank;
@@ -90,7 +100,7 @@ module kntb_cellbuf_cells
   logic [NUM_SLOTS-1:0] queue_push;
 
   assign head_write = wq_count_q != '0;
-  assign head_bank  = wq_ptr_q[wq_head_q][CELL_W-1-:BANK_W];
+  assign head_bank  = wq_head_ptr_q[CELL_W-1-:BANK_W];
 
   always_comb begin
     direct_write[0] = wr_valid_w1[0] && !(head_write && head_bank == wr_ptr_w1[0][CELL_W-1-:BANK_W]);
@@ -133,14 +143,80 @@ module kntb_cellbuf_cells
     end
   end
 
+  // push into the half that owns each index
+  logic [NUM_SLOTS-1:0][WQ_IDX_W-1:0] push_index;
+  logic even_push;
+  logic odd_push;
+  logic [WQ_ROW_W-1:0] even_row;
+  logic [WQ_ROW_W-1:0] odd_row;
+  bank_word_t even_word;
+  bank_word_t odd_word;
+
+  assign push_index = {push_index_1, push_index_0};
+
+  always_comb begin
+    even_push = 1'b0;
+    odd_push  = 1'b0;
+    even_row  = '0;
+    odd_row   = '0;
+    even_word = wr_word_w1[0];
+    odd_word  = wr_word_w1[0];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (queue_push[slot] && !push_index[slot][0]) begin
+        even_push = 1'b1;
+        even_row  = push_index[slot][WQ_IDX_W-1:1];
+        even_word = wr_word_w1[slot];
+      end
+      if (queue_push[slot] && push_index[slot][0]) begin
+        odd_push = 1'b1;
+        odd_row  = push_index[slot][WQ_IDX_W-1:1];
+        odd_word = wr_word_w1[slot];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (queue_push[0]) begin
-      wq_ptr_q[push_index_0]  <= wr_ptr_w1[0];
-      wq_word_q[push_index_0] <= wr_word_w1[0];
+      wq_ptr_q[push_index_0] <= wr_ptr_w1[0];
     end
     if (queue_push[1]) begin
-      wq_ptr_q[push_index_1]  <= wr_ptr_w1[1];
-      wq_word_q[push_index_1] <= wr_word_w1[1];
+      wq_ptr_q[push_index_1] <= wr_ptr_w1[1];
+    end
+    if (even_push) begin
+      wq_word_even_q[even_row] <= even_word;
+    end
+    if (odd_push) begin
+      wq_word_odd_q[odd_row] <= odd_word;
+    end
+  end
+
+  // head copy, loaded with the entry that is head in the next cycle
+  logic [WQ_IDX_W-1:0] head_index_next;
+  logic head_load;
+  kntb_cell_ptr_t head_ptr_next;
+  bank_word_t head_word_next;
+
+  assign head_index_next = wq_head_q + WQ_IDX_W'(head_write);
+  assign head_load = head_write || queue_push != '0;
+
+  always_comb begin
+    if (queue_push[0] && push_index_0 == head_index_next) begin
+      head_ptr_next  = wr_ptr_w1[0];
+      head_word_next = wr_word_w1[0];
+    end else if (queue_push[1] && push_index_1 == head_index_next) begin
+      head_ptr_next  = wr_ptr_w1[1];
+      head_word_next = wr_word_w1[1];
+    end else begin
+      head_ptr_next = wq_ptr_q[head_index_next];
+      head_word_next = head_index_next[0] ? wq_word_odd_q[head_index_next[WQ_IDX_W-1:1]]
+          : wq_word_even_q[head_index_next[WQ_IDX_W-1:1]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      wq_head_ptr_q  <= head_ptr_next;
+      wq_head_word_q <= head_word_next;
     end
   end
 
@@ -158,8 +234,8 @@ module kntb_cellbuf_cells
       bank_write_word[bank] = '0;
       if (head_write && head_bank == bank_t'(bank)) begin
         bank_write[bank] = 1'b1;
-        bank_write_row[bank] = wq_ptr_q[wq_head_q][ROW_W-1:0];
-        bank_write_word[bank] = wq_word_q[wq_head_q];
+        bank_write_row[bank] = wq_head_ptr_q[ROW_W-1:0];
+        bank_write_word[bank] = wq_head_word_q;
       end else if (direct_write[0] && wr_ptr_w1[0][CELL_W-1-:BANK_W] == bank_t'(bank)) begin
         bank_write[bank] = 1'b1;
         bank_write_row[bank] = wr_ptr_w1[0][ROW_W-1:0];

@@ -45,14 +45,16 @@ module kntb_cellbuf_credit
     output logic pool_overcommitted
 );
 
-  localparam int unsigned GRANT_PERIOD = 10;
-  localparam int unsigned GRANT_PERIOD_W = $clog2(GRANT_PERIOD);
   localparam int unsigned TLP_CELLS_LOG2 = $clog2(MAX_TLP_CELLS);
   localparam int unsigned HDR_STEP = 8;
   localparam int unsigned DATA_STEP = 64;
-  localparam int unsigned OUT_HDR_MAX = 16;
-  localparam int unsigned OUT_CELL_MAX = 32;
+  localparam int unsigned OUT_HDR_MAX = 24;
+  localparam int unsigned OUT_HDR_MAX_NP = 12;
+  localparam int unsigned OUT_CELL_MAX = 96;
   localparam int unsigned OUT_CELL_MAX_NP = 4;
+  // registered stages between the accounting state and the grant decision
+  localparam int unsigned GRANT_STAGES = 8;
+  localparam int unsigned WINDOW_W = $clog2(GRANT_STAGES + 2);
   localparam int unsigned EXCESS_MAX = WQ_DEPTH - 2;
   localparam int unsigned DEFAULT_CELL_RESERVE = 32;
   localparam int unsigned DEFAULT_DESC_RESERVE = 16;
@@ -100,6 +102,47 @@ module kntb_cellbuf_credit
     cell_pool = COUNT_W'(NUM_CELLS) - COUNT_W'(cfg_split_pool);
   end
 
+  // arrivals and header ends are registered once; the ends keep their order
+  // behind the arrivals because both take the same delay
+  logic [NUM_SLOTS-1:0] arrival_valid_q;
+  kntb_class_e [NUM_SLOTS-1:0] arrival_class_q;
+  logic [NUM_SLOTS-1:0][7:0] arrival_credits_q;
+  cells_t [NUM_SLOTS-1:0] arrival_cells_q;
+  logic enq_fire_q;
+  kntb_port_t enq_dest_q;
+  kntb_class_e enq_queue_class_q;
+  kntb_class_e enq_credit_class_q;
+  cells_t enq_cells_q;
+  logic header_drop_fire_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_valid_q <= '0;
+      enq_fire_q <= 1'b0;
+      header_drop_fire_q <= 1'b0;
+    end else begin
+      arrival_valid_q <= arrival_valid;
+      enq_fire_q <= enq_fire;
+      header_drop_fire_q <= header_drop_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (arrival_valid[slot]) begin
+        arrival_class_q[slot]   <= arrival_class[slot];
+        arrival_credits_q[slot] <= arrival_data_credits[slot];
+        arrival_cells_q[slot]   <= charge_cells(arrival_data_credits[slot]);
+      end
+    end
+    if (enq_fire) begin
+      enq_dest_q <= enq_dest;
+      enq_queue_class_q <= enq_queue_class;
+      enq_credit_class_q <= tlp_class(enq_tlp_type);
+      enq_cells_q <= tlp_has_data(enq_tlp_type) ? charge_cells(data_credits(enq_length)) : '0;
+    end
+  end
+
   // header charges in arrival order, returned when the header ends
   header_charge_t charge_fifo_q[HDR_FIFO_DEPTH];
   logic [HDR_FIFO_W-1:0] charge_head_q;
@@ -107,7 +150,7 @@ module kntb_cellbuf_credit
   logic [1:0] charge_pop_count;
   header_charge_t [1:0] charge_pop;
 
-  assign charge_pop_count = 2'(enq_fire) + 2'(header_drop_fire);
+  assign charge_pop_count = 2'(enq_fire_q) + 2'(header_drop_fire_q);
   assign charge_pop[0] = charge_fifo_q[charge_head_q];
   assign charge_pop[1] = charge_fifo_q[charge_head_q+HDR_FIFO_W'(1)];
 
@@ -117,18 +160,18 @@ module kntb_cellbuf_credit
       charge_tail_q <= '0;
     end else begin
       charge_head_q <= charge_head_q + HDR_FIFO_W'(charge_pop_count);
-      charge_tail_q <= charge_tail_q + HDR_FIFO_W'(2'(arrival_valid[0]) + 2'(arrival_valid[1]));
+      charge_tail_q <= charge_tail_q + HDR_FIFO_W'(2'(arrival_valid_q[0]) + 2'(arrival_valid_q[1]));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arrival_valid[0]) begin
-      charge_fifo_q[charge_tail_q] <= '{arrival_class[0], charge_cells(arrival_data_credits[0])};
+    if (arrival_valid_q[0]) begin
+      charge_fifo_q[charge_tail_q] <= '{arrival_class_q[0], arrival_cells_q[0]};
     end
-    if (arrival_valid[1]) begin
-      charge_fifo_q[charge_tail_q+HDR_FIFO_W'(arrival_valid[0])] <= '{
-          arrival_class[1],
-          charge_cells(arrival_data_credits[1])
+    if (arrival_valid_q[1]) begin
+      charge_fifo_q[charge_tail_q+HDR_FIFO_W'(arrival_valid_q[0])] <= '{
+          arrival_class_q[1],
+          arrival_cells_q[1]
       };
     end
   end
@@ -145,11 +188,7 @@ module kntb_cellbuf_credit
   count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] dest_descs_q;
 
   kntb_credit_inc_t [NUM_CLASSES-1:0] grant_q;
-  kntb_class_e enq_credit_class;
-  cells_t enq_cells;
-
-  assign enq_credit_class = tlp_class(enq_tlp_type);
-  assign enq_cells = tlp_has_data(enq_tlp_type) ? charge_cells(data_credits(enq_length)) : '0;
+  kntb_credit_inc_t [NUM_CLASSES-1:0] grant_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,8 +206,8 @@ module kntb_cellbuf_credit
       owed = owed_cells_q;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         owed = owed - COUNT_W'(cell_write[slot]);
-        if (arrival_valid[slot]) begin
-          owed = owed + COUNT_W'(charge_cells(arrival_data_credits[slot]));
+        if (arrival_valid_q[slot]) begin
+          owed = owed + COUNT_W'(arrival_cells_q[slot]);
         end
       end
       owed_cells_q <= owed;
@@ -184,14 +223,14 @@ module kntb_cellbuf_credit
         flight_headers = flight_headers_q[cls];
         queued_cells = queued_cells_q[cls];
         queued_descs = queued_descs_q[cls];
-        out_headers = out_headers_q[cls] + COUNT_W'(grant_q[cls].hdr);
-        out_data = out_data_q[cls] + COUNT_W'(grant_q[cls].data);
+        out_headers = out_headers_q[cls] + COUNT_W'(grant_d[cls].hdr);
+        out_data = out_data_q[cls] + COUNT_W'(grant_d[cls].data);
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          if (arrival_valid[slot] && arrival_class[slot] == kntb_class_e'(cls)) begin
-            flight_cells = flight_cells + COUNT_W'(charge_cells(arrival_data_credits[slot]));
+          if (arrival_valid_q[slot] && arrival_class_q[slot] == kntb_class_e'(cls)) begin
+            flight_cells = flight_cells + COUNT_W'(arrival_cells_q[slot]);
             flight_headers = flight_headers + COUNT_W'(1);
             out_headers = out_headers - COUNT_W'(1);
-            out_data = out_data - COUNT_W'(arrival_data_credits[slot]);
+            out_data = out_data - COUNT_W'(arrival_credits_q[slot]);
           end
         end
         for (int pop = 0; pop < 2; pop++) begin
@@ -200,8 +239,8 @@ module kntb_cellbuf_credit
             flight_headers = flight_headers - COUNT_W'(1);
           end
         end
-        if (enq_fire && enq_credit_class == kntb_class_e'(cls)) begin
-          queued_cells = queued_cells + COUNT_W'(enq_cells);
+        if (enq_fire_q && enq_credit_class_q == kntb_class_e'(cls)) begin
+          queued_cells = queued_cells + COUNT_W'(enq_cells_q);
           queued_descs = queued_descs + COUNT_W'(1);
         end
         for (int client = 0; client < NUM_PORTS; client++) begin
@@ -221,8 +260,8 @@ module kntb_cellbuf_credit
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         count_t dest_cells;
         dest_cells = dest_cells_q[dest];
-        if (enq_fire && enq_dest == kntb_port_t'(dest)) begin
-          dest_cells = dest_cells + COUNT_W'(enq_cells);
+        if (enq_fire_q && enq_dest_q == kntb_port_t'(dest)) begin
+          dest_cells = dest_cells + COUNT_W'(enq_cells_q);
         end
         for (int client = 0; client < NUM_PORTS; client++) begin
           if (release_valid[client] && release_dest[client] == kntb_port_t'(dest)) begin
@@ -233,8 +272,8 @@ module kntb_cellbuf_credit
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           count_t dest_descs;
           dest_descs = dest_descs_q[dest][cls];
-          if (enq_fire && enq_dest == kntb_port_t'(dest)
-              && enq_queue_class == kntb_class_e'(cls)) begin
+          if (enq_fire_q && enq_dest_q == kntb_port_t'(dest)
+              && enq_queue_class_q == kntb_class_e'(cls)) begin
             dest_descs = dest_descs + COUNT_W'(1);
           end
           for (int client = 0; client < NUM_PORTS; client++) begin
@@ -249,8 +288,9 @@ module kntb_cellbuf_credit
     end
   end
 
-  // grant pipeline, one stage per add; a grant waits GRANT_PERIOD cycles so that
-  // every stage sees the previous one
+  // grant pipeline, one stage per add. It works on state that is GRANT_STAGES
+  // decisions old, so the decision takes off what was granted since, and a class
+  // is granted again only once its own last grant is in that state.
 
   count_t [NUM_CLASSES-1:0] cell_use_s1;
   count_t [NUM_CLASSES-1:0] desc_use_s1;
@@ -407,7 +447,8 @@ module kntb_cellbuf_credit
             - out_data_cells_s2[cls];
         unlock_s3[cls] <= out_data_cells_s2[cls];
         out_headers_s3[cls] <= out_headers_s2[cls];
-        header_cap_s3[cls] <= COUNT_W'(OUT_HDR_MAX) - out_headers_s2[cls];
+        header_cap_s3[cls] <= COUNT_W'((cls == int'(CLS_NP)) ? OUT_HDR_MAX_NP : OUT_HDR_MAX)
+            - out_headers_s2[cls];
       end
       cell_slack_s3 <= cell_pool - cell_charge;
       desc_slack_s3 <= COUNT_W'(NUM_DESCS) - desc_charge;
@@ -457,6 +498,7 @@ module kntb_cellbuf_credit
   count_t [NUM_CLASSES-1:0] data_cells_s5;
   logic   [NUM_CLASSES-1:0] no_headers_s5;
   count_t [NUM_CLASSES-1:0] data_cap_s5;
+  count_t [NUM_CLASSES-1:0] header_room_s5;
   logic   [NUM_CLASSES-1:0] capped_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -466,6 +508,7 @@ module kntb_cellbuf_credit
       data_cells_s5 <= '0;
       no_headers_s5 <= '0;
       data_cap_s5 <= '0;
+      header_room_s5 <= '0;
       capped_s5 <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -485,6 +528,7 @@ module kntb_cellbuf_credit
         data_cells_s5[cls] <= unlock_s4[cls];
         no_headers_s5[cls] <= out_headers_s4[cls] == '0;
         data_cap_s5[cls] <= data_cap_s4[cls];
+        header_room_s5[cls] <= header_room_s4[cls];
       end
       capped_s5 <= capped_s4;
     end
@@ -494,12 +538,20 @@ module kntb_cellbuf_credit
   // and none without one
   count_t [NUM_CLASSES-1:0] header_grant_s6;
   count_t [NUM_CLASSES-1:0] data_grant_s6;
+  count_t [NUM_CLASSES-1:0] header_cost_s6;
+  logic   [NUM_CLASSES-1:0] free_data_s6;
+  count_t [NUM_CLASSES-1:0] room_s6;
+  count_t [NUM_CLASSES-1:0] header_room_s6;
   logic   [NUM_CLASSES-1:0] capped_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_grant_s6 <= '0;
       data_grant_s6 <= '0;
+      header_cost_s6 <= '0;
+      free_data_s6 <= '0;
+      room_s6 <= '0;
+      header_room_s6 <= '0;
       capped_s6 <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -512,47 +564,145 @@ module kntb_cellbuf_credit
             : max_count(
             min_count(room_s5[cls] - header_cost, data_limit), '0
         );
+        header_cost_s6[cls] <= (no_headers_s5[cls] && headers_s5[cls] == '0) ? '0 : header_cost;
+        free_data_s6[cls] <= no_headers_s5[cls] && headers_s5[cls] == '0;
+        room_s6[cls] <= room_s5[cls];
+        header_room_s6[cls] <= header_room_s5[cls];
       end
       capped_s6 <= capped_s5;
     end
   end
 
-  // class choice, round robin
-  logic [GRANT_PERIOD_W-1:0] period_q;
-  logic [NUM_CLASSES-1:0] class_wants;
+  // stage 7: worst-case cells of the grant. Data credits granted while the
+  // class holds no header cost nothing, because the header that later uses
+  // them is charged for them.
+  count_t [NUM_CLASSES-1:0] header_grant_s7;
+  count_t [NUM_CLASSES-1:0] data_grant_s7;
+  count_t [NUM_CLASSES-1:0] cost_s7;
+  count_t [NUM_CLASSES-1:0] room_s7;
+  count_t [NUM_CLASSES-1:0] header_room_s7;
+  logic   [NUM_CLASSES-1:0] wants_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_grant_s7 <= '0;
+      data_grant_s7 <= '0;
+      cost_s7 <= '0;
+      room_s7 <= '0;
+      header_room_s7 <= '0;
+      wants_s7 <= '0;
+    end else begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        header_grant_s7[cls] <= header_grant_s6[cls];
+        data_grant_s7[cls] <= data_grant_s6[cls];
+        cost_s7[cls] <= header_cost_s6[cls] + (free_data_s6[cls] ? '0 : data_grant_s6[cls]);
+        room_s7[cls] <= room_s6[cls];
+        header_room_s7[cls] <= header_room_s6[cls];
+        wants_s7[cls] <= !capped_s6[cls]
+            && (header_grant_s6[cls] != '0 || data_grant_s6[cls] != '0);
+      end
+    end
+  end
+
+  // stage 8: room left once the grant is taken
+  count_t [NUM_CLASSES-1:0] header_grant_s8;
+  count_t [NUM_CLASSES-1:0] data_grant_s8;
+  count_t [NUM_CLASSES-1:0] cost_s8;
+  count_t [NUM_CLASSES-1:0] cell_margin_s8;
+  count_t [NUM_CLASSES-1:0] header_margin_s8;
+  logic   [NUM_CLASSES-1:0] wants_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_grant_s8 <= '0;
+      data_grant_s8 <= '0;
+      cost_s8 <= '0;
+      cell_margin_s8 <= '0;
+      header_margin_s8 <= '0;
+      wants_s8 <= '0;
+    end else begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        header_grant_s8[cls] <= header_grant_s7[cls];
+        data_grant_s8[cls] <= data_grant_s7[cls];
+        cost_s8[cls] <= cost_s7[cls];
+        cell_margin_s8[cls] <= room_s7[cls] - cost_s7[cls];
+        header_margin_s8[cls] <= header_room_s7[cls] - header_grant_s7[cls];
+        wants_s8[cls] <= wants_s7[cls];
+      end
+    end
+  end
+
+  // grants of the last GRANT_STAGES decisions, which the stages have not seen.
+  // Reserves are not split out of the window, so a grant of one class briefly
+  // holds back the others even when it fits in its own reserve.
+  count_t [GRANT_STAGES-1:0] window_cells_q;
+  count_t [GRANT_STAGES-1:0] window_headers_q;
+  count_t window_cells_sum_q;
+  count_t window_headers_sum_q;
+  logic [NUM_CLASSES-1:0][WINDOW_W-1:0] hold_q;
+
+  // class choice, round robin over the classes that fit
+  logic [NUM_CLASSES-1:0] class_fits;
   kntb_class_e grant_class;
   logic grant_found;
   logic [1:0] next_class_q;
+  count_t grant_cost;
+  count_t grant_headers;
 
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      class_wants[cls] = !capped_s6[cls]
-          && (header_grant_s6[cls] != '0 || data_grant_s6[cls] != '0);
+      class_fits[cls] = wants_s8[cls] && hold_q[cls] == '0
+          && window_cells_sum_q <= cell_margin_s8[cls]
+          && window_headers_sum_q <= header_margin_s8[cls];
     end
     grant_found = 1'b0;
     grant_class = CLS_P;
     for (int offset = NUM_CLASSES - 1; offset >= 0; offset--) begin
       logic [1:0] candidate;
       candidate = 2'((int'(next_class_q) + offset) % NUM_CLASSES);
-      if (class_wants[candidate]) begin
+      if (class_fits[candidate]) begin
         grant_found = 1'b1;
         grant_class = kntb_class_e'(candidate);
+      end
+    end
+    grant_found = grant_found && enable;
+    grant_d = '0;
+    grant_cost = '0;
+    grant_headers = '0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (grant_found && grant_class == kntb_class_e'(cls)) begin
+        grant_d[cls].hdr = HDR_CREDIT_INC_W'(header_grant_s8[cls]);
+        grant_d[cls].data = DATA_CREDIT_INC_W'(data_grant_s8[cls]);
+        grant_cost = cost_s8[cls];
+        grant_headers = header_grant_s8[cls];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_q <= '0;
       next_class_q <= '0;
       grant_q <= '0;
+      window_cells_q <= '0;
+      window_headers_q <= '0;
+      window_cells_sum_q <= '0;
+      window_headers_sum_q <= '0;
+      hold_q <= '0;
     end else begin
-      period_q <= (period_q == GRANT_PERIOD_W'(GRANT_PERIOD - 1)) ? '0
-          : period_q + GRANT_PERIOD_W'(1);
-      grant_q <= '0;
-      if (enable && period_q == GRANT_PERIOD_W'(GRANT_PERIOD - 1) && grant_found) begin
-        grant_q[grant_class].hdr <= HDR_CREDIT_INC_W'(header_grant_s6[grant_class]);
-        grant_q[grant_class].data <= DATA_CREDIT_INC_W'(data_grant_s6[grant_class]);
+      grant_q <= grant_d;
+      window_cells_q <= {window_cells_q[GRANT_STAGES-2:0], grant_cost};
+      window_headers_q <= {window_headers_q[GRANT_STAGES-2:0], grant_headers};
+      window_cells_sum_q <= window_cells_sum_q + grant_cost - window_cells_q[GRANT_STAGES-1];
+      window_headers_sum_q <= window_headers_sum_q + grant_headers
+          - window_headers_q[GRANT_STAGES-1];
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (grant_found && grant_class == kntb_class_e'(cls)) begin
+          hold_q[cls] <= WINDOW_W'(GRANT_STAGES);
+        end else if (hold_q[cls] != '0) begin
+          hold_q[cls] <= hold_q[cls] - WINDOW_W'(1);
+        end
+      end
+      if (grant_found) begin
         next_class_q <= (grant_class == CLS_CPL) ? 2'd0 : 2'(grant_class) + 2'd1;
       end
     end
@@ -591,7 +741,8 @@ module kntb_cellbuf_credit
   always_comb begin
     committed_cells   = owed_cells_q;
     committed_headers = '0;
-    headers_in_flight = '0;
+    // a header enqueued in the last cycle holds its descriptor already
+    headers_in_flight = -COUNT_W'(enq_fire_q);
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       committed_cells   = committed_cells + out_worst_cells[cls];
       committed_headers = committed_headers + out_headers_q[cls];

@@ -249,27 +249,47 @@ module kntb_cellbuf_queues
     end
   end
 
-  // linked lists; every link carries a parity bit
+  // linked lists; every link carries a parity bit. The link after the head is
+  // kept in flops and refilled in the cycle after a pop, so a pop reads no
+  // link. A second pop of the same queue in that cycle takes the refill value.
   kntb_desc_idx_t head_q[NUM_QUEUES];
+  kntb_desc_idx_t head_next_q[NUM_QUEUES];
   kntb_desc_idx_t tail_q[NUM_QUEUES];
   kntb_desc_idx_t next_q[NUM_DESCS];
   logic next_parity_q[NUM_DESCS];
 
+  logic refill_valid_q;
+  queue_t refill_queue_q;
+  kntb_desc_idx_t refill_idx_q;
+  kntb_desc_idx_t refill_link;
+  logic refill_write;
+
   queue_t pop_queue;
   kntb_desc_idx_t pop_idx;
+  kntb_desc_idx_t pop_new_head;
   logic pop_last;
   queue_t link_queue;
   logic link_append;
+  logic link_second;
+
+  assign refill_link = next_q[refill_idx_q];
+  assign refill_write = refill_valid_q && refill_idx_q != tail_q[refill_queue_q];
 
   assign pop_queue = queue_of(pop_client, egr_cbuf_desc_rd_class[pop_client]);
   assign pop_idx = head_q[pop_queue];
   assign pop_last = head_q[pop_queue] == tail_q[pop_queue];
+  assign pop_new_head = (refill_valid_q && refill_queue_q == pop_queue) ? refill_link
+      : head_next_q[pop_queue];
   assign link_queue = queue_of(e2_dest, e2_class);
   assign link_append = nonempty_q[link_queue] && !(pop_valid && pop_last && pop_queue == link_queue);
+  // the appended entry becomes the link after the head
+  assign link_second = link_append && head_q[link_queue] == tail_q[link_queue]
+      && !(pop_valid && pop_queue == link_queue);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty_q <= '0;
+      refill_valid_q <= 1'b0;
     end else begin
       if (pop_valid && pop_last) begin
         nonempty_q[pop_queue] <= 1'b0;
@@ -277,18 +297,29 @@ module kntb_cellbuf_queues
       if (e2_advance) begin
         nonempty_q[link_queue] <= 1'b1;
       end
+      refill_valid_q <= pop_valid && !pop_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop_valid && !pop_last) begin
-      head_q[pop_queue] <= next_q[pop_idx];
+      refill_queue_q <= pop_queue;
+      refill_idx_q   <= pop_new_head;
+    end
+    if (refill_write) begin
+      head_next_q[refill_queue_q] <= refill_link;
+    end
+    if (pop_valid && !pop_last) begin
+      head_q[pop_queue] <= pop_new_head;
     end
     if (e2_advance) begin
       tail_q[link_queue] <= e2_idx;
       if (link_append) begin
         next_q[tail_q[link_queue]] <= e2_idx;
         next_parity_q[tail_q[link_queue]] <= ^e2_idx;
+        if (link_second) begin
+          head_next_q[link_queue] <= e2_idx;
+        end
       end else begin
         head_q[link_queue] <= e2_idx;
       end
@@ -340,7 +371,7 @@ module kntb_cellbuf_queues
       p1_link_error <= 1'b0;
     end else begin
       p1_valid <= pop_valid;
-      p1_link_error <= pop_valid && !pop_last && (^next_q[pop_idx] != next_parity_q[pop_idx]);
+      p1_link_error <= refill_write && (^refill_link != next_parity_q[refill_idx_q]);
     end
   end
 

@@ -5,6 +5,15 @@ module kntb_cellbuf_tb;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned QUIET_CYCLES = 300;
   localparam int unsigned ERR_COUNT_W = 16;
+  localparam int DEFAULT_CELL_RESERVE = 32;
+  // the last posted write of up to MAX_TLP_CELLS cells may not fit
+  localparam int FULL_POOL_SLACK = 2 * MAX_TLP_CELLS;
+  localparam int CONTROLLER_DELAY = 64;
+  // cycles from a destination reaching its cap until its class gets no credits
+  localparam int CAP_LAG_CYCLES = 12;
+  localparam int RATE_WARMUP_CYCLES = 1000;
+  localparam int RATE_CYCLES = 4000;
+  localparam int RATE_PERCENT = 95;
 
   typedef enum int {
     END_ENQ,
@@ -30,6 +39,13 @@ module kntb_cellbuf_tb;
     int tag;
     int flips;
   } read_t;
+
+  typedef struct {
+    int ready_cycle;
+    int tlp_class;
+    int hdr;
+    int data;
+  } delayed_credit_t;
 
   logic clk;
   logic rst_n;
@@ -158,6 +174,22 @@ module kntb_cellbuf_tb;
   int write_queue_peak;
   bit bursting;
   int tlps_done;
+  int cells_written;
+  int empty_tlps;
+
+  // credits pass the controller model after credit_delay cycles; until then
+  // they are held but cannot be used
+  int credit_delay;
+  delayed_credit_t delayed_credits[$];
+  int delayed_hdr[NUM_CLASSES];
+  int delayed_data[NUM_CLASSES];
+  bit beat_rate;
+
+  // destination cap: what the credits held could still bring while the
+  // buffer may not yet see the cap
+  int cap_watch;
+  int cap_below_cycle;
+  int cap_reach;
 
   // traffic controls
   bit send_enable;
@@ -247,8 +279,11 @@ module kntb_cellbuf_tb;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       hdr_balance[cls] = 0;
       data_balance[cls] = 0;
+      delayed_hdr[cls] = 0;
+      delayed_data[cls] = 0;
       last_credit_cycle[cls] = cycle;
     end
+    delayed_credits.delete();
     cell_memory.delete();
     cell_flips.delete();
     cells_held = 0;
@@ -284,7 +319,7 @@ module kntb_cellbuf_tb;
     int dests[$];
     int classes[$];
     for (int candidate = 0; candidate < NUM_CLASSES; candidate++) begin
-      if (class_enable[candidate] && hdr_balance[candidate] > 0
+      if (class_enable[candidate] && hdr_balance[candidate] - delayed_hdr[candidate] > 0
           && (!one_dw_pairs || data_balance[candidate] > 0)) begin
         classes.push_back(candidate);
       end
@@ -301,7 +336,7 @@ module kntb_cellbuf_tb;
       length = max_length;
     end
     credits = has_data ? int'(data_credits(LEN_W'(length))) : 0;
-    if (data_balance[cls] < credits) begin
+    if (data_balance[cls] - delayed_data[cls] < credits) begin
       return 1'b0;
     end
     for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -344,9 +379,26 @@ module kntb_cellbuf_tb;
     end
     hdr_balance[cls] -= 1;
     data_balance[cls] -= credits;
+    if (tlp.num_cells == 0) begin
+      empty_tlps++;
+    end
     cells_owed += tlp.num_cells;
     headers_in_flight++;
     return 1'b1;
+  endfunction
+
+  // worst-case cells the credits held for one class can bring
+  function automatic int credit_cells(input int cls);
+    int with_data;
+    int spread;
+    // at most min(headers, data) tlps carry data
+    with_data = (hdr_balance[cls] < data_balance[cls]) ? hdr_balance[cls] : data_balance[cls];
+    if (with_data <= 0) begin
+      return 0;
+    end
+    spread = with_data + (data_balance[cls] - with_data) / 4;
+    // no tlp is longer than MAX_TLP_CELLS cells
+    return (spread < MAX_TLP_CELLS * with_data) ? spread : MAX_TLP_CELLS * with_data;
   endfunction
 
   // credit accounting against the reference state
@@ -359,17 +411,7 @@ module kntb_cellbuf_tb;
       if (hdr_balance[cls] < 0 || data_balance[cls] < 0) begin
         fail($sformatf("negative credit balance class %0d", cls));
       end
-      // at most min(headers, data) tlps carry data
-      begin
-        int with_data;
-        with_data = (hdr_balance[cls] < data_balance[cls]) ? hdr_balance[cls] : data_balance[cls];
-        if (with_data > 0) begin
-          int spread;
-          spread = with_data + (data_balance[cls] - with_data) / 4;
-          // no tlp is longer than MAX_TLP_CELLS cells
-          worst_cells += (spread < MAX_TLP_CELLS * with_data) ? spread : MAX_TLP_CELLS * with_data;
-        end
-      end
+      worst_cells += credit_cells(cls);
       headers += hdr_balance[cls];
     end
     if (worst_cells > NUM_CELLS - cells_held) begin
@@ -417,6 +459,17 @@ module kntb_cellbuf_tb;
       end
       hdr_balance[cls] += int'(rx_credit[cls].hdr);
       data_balance[cls] += int'(rx_credit[cls].data);
+      if (credit_delay > 0 && (rx_credit[cls].hdr != '0 || rx_credit[cls].data != '0)) begin
+        delayed_credits.push_back('{cycle + credit_delay, cls, int'(rx_credit[cls].hdr),
+                                  int'(rx_credit[cls].data)});
+        delayed_hdr[cls] += int'(rx_credit[cls].hdr);
+        delayed_data[cls] += int'(rx_credit[cls].data);
+      end
+    end
+    while (delayed_credits.size() > 0 && delayed_credits[0].ready_cycle <= cycle) begin
+      delayed_hdr[delayed_credits[0].tlp_class] -= delayed_credits[0].hdr;
+      delayed_data[delayed_credits[0].tlp_class] -= delayed_credits[0].data;
+      void'(delayed_credits.pop_front());
     end
 
     // cell writes of the cycle that ends now
@@ -430,6 +483,7 @@ module kntb_cellbuf_tb;
           fail($sformatf("cell %0d allocated while held", alloc_ptr[slot]));
         end
         cell_memory[int'(alloc_ptr[slot])] = wr_data[slot];
+        cells_written++;
         cells_held++;
         cells_owed--;
       end
@@ -603,6 +657,16 @@ module kntb_cellbuf_tb;
     if (rst_n) begin
       check_credits();
     end
+    if (cap_watch > 0) begin
+      if (cells_held < cap_watch) begin
+        cap_below_cycle = cycle;
+      end
+      if (cycle - cap_below_cycle <= CAP_LAG_CYCLES) begin
+        int reach;
+        reach = cells_held + cells_owed + credit_cells(CLS_P);
+        cap_reach = (reach > cap_reach) ? reach : cap_reach;
+      end
+    end
 
     // drive the next cycle from the state after the edge; error injection
     // happens here, away from the clock edge at which the macros write
@@ -632,7 +696,8 @@ module kntb_cellbuf_tb;
           next_wr_data[slot] = random_beat();
           arriving[0].cells[arriving[0].written] = alloc_ptr[slot];
           arriving[0].written++;
-          if (!one_dw_pairs && $urandom_range(3) == 0) begin
+          // one 64-byte beat per cycle at the full beat rate
+          if (beat_rate || (!one_dw_pairs && $urandom_range(3) == 0)) begin
             break;
           end
           slot++;
@@ -673,6 +738,18 @@ module kntb_cellbuf_tb;
     if (rst_n && send_enable && (!one_dw_pairs || pair_ready)) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         tlp_t tlp;
+        // a header starts with its first beat, right after the last beat of the
+        // tlp before it
+        if (beat_rate) begin
+          int unwritten;
+          unwritten = 0;
+          for (int index = 0; index < arriving.size(); index++) begin
+            unwritten += arriving[index].num_cells - arriving[index].written;
+          end
+          if (slot > 0 || unwritten > 0) begin
+            break;
+          end
+        end
         if ((one_dw_pairs || $urandom_range(99) < send_percent) && make_tlp(tlp)) begin
           next_arrival_valid[slot]   = 1'b1;
           next_arrival_class[slot]   = tlp.tlp_class;
@@ -899,6 +976,43 @@ module kntb_cellbuf_tb;
     end
   endtask
 
+  // sustained receive rate of one class at the full beat rate, with every
+  // client reading as soon as it can and the credits delayed by the controller
+  task automatic measure_rate(input kntb_class_e cls, input int length);
+    int start_beats;
+    int beats;
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    descs_per_client = 16;
+    all_clients(1'b1);
+    class_enable = '{default: 1'b0};
+    class_enable[cls] = 1'b1;
+    dest_enable = '{default: 1'b1};
+    credit_delay = CONTROLLER_DELAY;
+    beat_rate = 1'b1;
+    set_traffic(1'b1, 100, length, length);
+    run(RATE_WARMUP_CYCLES);
+    start_beats = cells_written + empty_tlps;
+    run(RATE_CYCLES);
+    beats = cells_written + empty_tlps - start_beats;
+    $display("  class %0d, %0d-byte tlps: %0d beats in %0d cycles", cls, 4 * length, beats,
+             RATE_CYCLES);
+    if (beats * 100 < RATE_PERCENT * RATE_CYCLES) begin
+      fail($sformatf(
+           "receive rate %0d beats in %0d cycles, under %0d%%", beats, RATE_CYCLES, RATE_PERCENT));
+    end
+    set_traffic(1'b0, 0, 1, 128);
+    beat_rate = 1'b0;
+    credit_delay = 0;
+    class_enable = '{default: 1'b1};
+    drain(20000);
+    drop_percent = 5;
+    local_percent = 5;
+    inject_percent = 3;
+    descs_per_client = 6;
+  endtask
+
   int p_credits_before;
   int np_before;
 
@@ -912,6 +1026,11 @@ module kntb_cellbuf_tb;
     seen_corrected = 0;
     seen_uncorrectable = 0;
     same_bank_pairs = 0;
+    cells_written = 0;
+    empty_tlps = 0;
+    credit_delay = 0;
+    beat_rate = 1'b0;
+    cap_watch = 0;
     cfg = '0;
     inject_valid = '{default: 1'b0};
     desc_inject_valid = 1'b0;
@@ -969,9 +1088,29 @@ module kntb_cellbuf_tb;
     class_enable = '{1'b1, 1'b0, 1'b0};
     set_traffic(1'b1, 80, 32, 128);
     run_until_quiet(40000);
-    // the other classes keep their reserve or their credit window, posted its own window
-    if (cells_held < NUM_CELLS - 32 - (32 + 16) - (32 + 16)) begin
-      fail($sformatf("posted writes filled only %0d cells", cells_held));
+    // the pool is used up to what the credits held can still bring, with the
+    // other classes charged at least their reserve
+    begin
+      int accounted;
+      accounted = cells_held + credit_cells(CLS_P);
+      // a local descriptor stays charged for the payload cell it returned
+      for (int index = 0; index < voq[PORT][LOCAL_QUEUE_CLASS].size(); index++) begin
+        if (voq[PORT][LOCAL_QUEUE_CLASS][index].end_kind == END_BAR0) begin
+          accounted += voq[PORT][LOCAL_QUEUE_CLASS][index].num_cells;
+        end
+      end
+      for (int index = 0; index < cells_only_drops.size(); index++) begin
+        accounted -= cells_only_drops[index].num_cells;
+      end
+      for (int cls = CLS_NP; cls <= CLS_CPL; cls++) begin
+        accounted += (credit_cells(cls) > DEFAULT_CELL_RESERVE) ? credit_cells(cls) :
+            DEFAULT_CELL_RESERVE;
+      end
+      $display("  cells held %0d, accounted %0d", cells_held, accounted);
+      if (accounted < NUM_CELLS - FULL_POOL_SLACK) begin
+        fail($sformatf("posted writes filled only %0d cells, %0d accounted", cells_held, accounted
+             ));
+      end
     end
     if (hdr_balance[CLS_NP] == 0 || hdr_balance[CLS_CPL] == 0 || data_balance[CLS_CPL] < 4) begin
       fail("reserve gave no credits to non-posted or completion");
@@ -989,9 +1128,14 @@ module kntb_cellbuf_tb;
     dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
     class_enable = '{1'b1, 1'b0, 1'b0};
     set_traffic(1'b1, 80, 16, 64);
+    cap_watch = 64;
+    cap_reach = 0;
+    cap_below_cycle = cycle;
     run_until_quiet(40000);
-    if (cells_held > 64 + 64 + 16) begin
-      fail($sformatf("capped destination holds %0d cells", cells_held));
+    cap_watch = 0;
+    $display("  capped destination holds %0d cells, bound %0d", cells_held, cap_reach);
+    if (cells_held > cap_reach) begin
+      fail($sformatf("capped destination holds %0d cells, over %0d", cells_held, cap_reach));
     end
     if (cells_held < 64) begin
       fail($sformatf("capped destination filled only %0d cells", cells_held));
@@ -1010,6 +1154,11 @@ module kntb_cellbuf_tb;
     class_enable = '{default: 1'b1};
     cfg.port[PORT].dest_cap[1] = '0;
     drain(40000);
+
+    $display("phase: receive rate");
+    measure_rate(CLS_P, 64);
+    measure_rate(CLS_P, 128);
+    measure_rate(CLS_CPL, 128);
 
     // one bank with free cells: the other banks are full of cells for a
     // stalled peer and a host writes one-dw posted writes two per beat
