@@ -61,9 +61,14 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_load;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid_next;
-  kntb_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_desc_next;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_W-1:0] head_stamp_next;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free_next;
+  kntb_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_next;
+  kntb_head_select_e [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_select;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_W-1:0] head_stamp;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_W-1:0] second_stamp;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_order_free;
+  logic [NUM_PORTS-1:0][SEQ_W-1:0] return_stamp;
+  logic [NUM_PORTS-1:0] return_order_free;
   kntb_reseg_piece_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_piece;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][DATA_NEED_W-1:0] head_data_need;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COST_W-1:0] head_cost;
@@ -77,9 +82,11 @@ module kntb_egress
   logic order_local_met;
   logic [NUM_PORTS-1:0] retire;
 
-  logic [NUM_PORTS-1:0][WEIGHT_W-1:0] sched_weight;
-  logic [NUM_PORTS-1:0][TB_RATE_W-1:0] sched_bucket_rate;
-  logic [NUM_PORTS-1:0][TB_DEPTH_W-1:0] sched_bucket_depth;
+  logic [2:0] max_payload_q;
+  logic [NUM_PORTS-1:0][WEIGHT_W-1:0] sched_weight_q;
+  logic [NUM_PORTS-1:0][TB_RATE_W-1:0] sched_bucket_rate_q;
+  logic [NUM_PORTS-1:0][TB_DEPTH_W-1:0] sched_bucket_depth_q;
+  kntb_credit_infinite_t [NUM_CLASSES-1:0] credit_infinite_q;
   logic grant_valid;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
   kntb_port_t grant_source;
@@ -95,12 +102,33 @@ module kntb_egress
   kntb_piece_t issue_piece;
   logic xmit_ready;
 
+  // configuration and static credit flags, registered at the boundary so no
+  // grant path starts at a port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_payload_q <= '0;
+      sched_weight_q <= '0;
+      sched_bucket_rate_q <= '0;
+      sched_bucket_depth_q <= '0;
+      credit_infinite_q <= '0;
+    end else begin
+      max_payload_q <= ctl_egr_port_cfg.max_payload;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        sched_weight_q[source] <= regs_egr_cfg.port[PORT].weight[source];
+        sched_bucket_rate_q[source] <= regs_egr_cfg.port[PORT].bucket_rate[source];
+        sched_bucket_depth_q[source] <= regs_egr_cfg.port[PORT].bucket_depth[source];
+      end
+      credit_infinite_q <= ctl_ntb_tx_credit_infinite;
+    end
+  end
+
   // peer sources
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
     if (source != PORT) begin : g_peer
       kntb_egress_prefetch u_prefetch (
         .clk                     (clk),
         .rst_n                   (rst_n),
+        .ctl_prefetch_max_payload(max_payload_q),
         .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty[source]),
         .egr_cbuf_desc_rd_req    (egr_cbuf_desc_rd_req[source]),
         .egr_cbuf_desc_rd_class  (egr_cbuf_desc_rd_class[source]),
@@ -115,18 +143,26 @@ module kntb_egress
         .prefetch_head_idx       (head_idx[source]),
         .prefetch_head_load      (head_load[source]),
         .prefetch_head_valid_next(head_valid_next[source]),
-        .prefetch_head_desc_next (head_desc_next[source])
+        .prefetch_head_next      (head_next[source]),
+        .prefetch_head_select    (head_select[source]),
+        .prefetch_head_stamp     (head_stamp[source]),
+        .prefetch_head_free      (head_order_free[source]),
+        .prefetch_second_stamp   (second_stamp[source]),
+        .prefetch_second_free    (second_order_free[source]),
+        .prefetch_return_stamp   (return_stamp[source]),
+        .prefetch_return_free    (return_order_free[source])
       );
 
       for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
         kntb_reseg_piece #(
-          .SPLIT(cls == int'(CLS_P))
+            .SPLIT(cls == int'(CLS_P)),
+            .READ (cls == int'(CLS_NP))
         ) u_piece (
           .clk                  (clk),
           .rst_n                (rst_n),
-          .ctl_reseg_max_payload(ctl_egr_port_cfg.max_payload),
+          .ctl_reseg_max_payload(max_payload_q),
           .prefetch_reseg_load  (head_load[source][cls]),
-          .prefetch_reseg_desc  (head_desc_next[source][cls]),
+          .prefetch_reseg_head  (head_next[source][cls]),
           .sched_reseg_advance  (head_advance[source][cls]),
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
@@ -142,20 +178,18 @@ module kntb_egress
       assign head_idx[source] = '0;
       assign head_load[source] = '0;
       assign head_valid_next[source] = '0;
-      assign head_desc_next[source] = '0;
+      assign head_next[source] = '0;
+      assign head_select[source] = {NUM_CLASSES{HEAD_KEEP}};
+      assign head_stamp[source] = '0;
+      assign head_order_free[source] = '0;
+      assign second_stamp[source] = '0;
+      assign second_order_free[source] = '0;
+      assign return_stamp[source] = '0;
+      assign return_order_free[source] = '0;
       assign head_piece[source] = '0;
       assign head_data_need[source] = '0;
       assign head_cost[source] = '0;
       assign head_read_span[source] = '0;
-    end
-  end
-
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        head_stamp_next[source][cls] = head_desc_next[source][cls].stamp;
-        head_order_free_next[source][cls] = head_desc_next[source][cls].order_free;
-      end
     end
   end
 
@@ -172,15 +206,20 @@ module kntb_egress
 
   // ordering
   kntb_order #(
-    .PORT(PORT)
+      .PORT(PORT)
   ) u_order (
     .clk                  (clk),
     .rst_n                (rst_n),
     .ing_order_enq_seq    (ing_egr_posted_enq_seq),
     .sched_order_retire   (retire),
     .head_order_valid_next(head_valid_next),
-    .head_order_stamp_next(head_stamp_next),
-    .head_order_free_next (head_order_free_next),
+    .head_order_select    (head_select),
+    .head_order_stamp     (head_stamp),
+    .head_order_free      (head_order_free),
+    .second_order_stamp   (second_stamp),
+    .second_order_free    (second_order_free),
+    .return_order_stamp   (return_stamp),
+    .return_order_free    (return_order_free),
     .local_order_valid    (local_egr_valid),
     .local_order_stamp    (local_egr_tlp.stamp),
     .sched_order_local_pop(egr_local_pop),
@@ -206,25 +245,17 @@ module kntb_egress
   end
 
   // scheduler
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      sched_weight[source] = regs_egr_cfg.port[PORT].weight[source];
-      sched_bucket_rate[source] = regs_egr_cfg.port[PORT].bucket_rate[source];
-      sched_bucket_depth[source] = regs_egr_cfg.port[PORT].bucket_depth[source];
-    end
-  end
-
   kntb_sched u_sched (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .regs_sched_weight        (sched_weight),
-    .regs_sched_bucket_rate   (sched_bucket_rate),
-    .regs_sched_bucket_depth  (sched_bucket_depth),
+    .regs_sched_weight        (sched_weight_q),
+    .regs_sched_bucket_rate   (sched_bucket_rate_q),
+    .regs_sched_bucket_depth  (sched_bucket_depth_q),
     .head_sched_cand          (head_cand),
     .trk_sched_avail          (trk_egr_avail),
     .issue_sched_ready        (issue_ready),
     .ctl_sched_credit         (ctl_ntb_tx_credit),
-    .ctl_sched_credit_infinite(ctl_ntb_tx_credit_infinite),
+    .ctl_sched_credit_infinite(credit_infinite_q),
     .sched_grant_valid        (grant_valid),
     .sched_grant              (grant),
     .sched_grant_source       (grant_source),
@@ -273,6 +304,7 @@ module kntb_egress
                            cbuf_egr_desc_idx[PORT],
                            cbuf_egr_desc[PORT],
                            head_load[PORT],
+                           head_next[PORT],
                            head_advance[PORT]};
 
   // tracker entry of a read
@@ -311,7 +343,7 @@ module kntb_egress
 
   // data side
   kntb_egress_xmit #(
-    .PORT(PORT)
+      .PORT(PORT)
   ) u_xmit (
     .clk                        (clk),
     .rst_n                      (rst_n),

@@ -15,7 +15,8 @@ module kntb_egress_prefetch_internal
 
   // The candidate is built from the tlp one cycle after it appears and is
   // dropped for the cycle after a pop, so the scheduler only ever compares
-  // registered fields. The tlp must stay stable until popped.
+  // registered fields. The local unit holds valid and the tlp stable until
+  // popped, so a registered valid is enough.
   logic seen_q;
   kntb_class_e class_q;
   logic [DATA_NEED_W-1:0] data_need_q;
@@ -47,7 +48,7 @@ module kntb_egress_prefetch_internal
     prefetch_sched_cand = '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       if (class_q == kntb_class_e'(cls)) begin
-        prefetch_sched_cand[cls].valid = seen_q && local_egr_valid;
+        prefetch_sched_cand[cls].valid = seen_q;
         prefetch_sched_cand[cls].met = order_prefetch_met;
         prefetch_sched_cand[cls].needs_tag = 1'b0;
         prefetch_sched_cand[cls].data_need = data_need_q;

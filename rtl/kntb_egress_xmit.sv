@@ -57,6 +57,9 @@ module kntb_egress_xmit
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LEN_W:0] piece_halves_wide;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic piece_has_payload;
+  logic [2:0] piece_tail_dws;
+  logic [HALF_DWS-1:0] piece_last_keep;
   logic piece_free_desc;
   logic piece_read;
   kntb_staged_piece_t piece_entry;
@@ -89,6 +92,12 @@ module kntb_egress_xmit
       sched_xmit_piece.hdr.tlp_type
   ) && !piece_internal) ? (piece_dws + (LEN_W + 1)'(7)) >> 3 : (LEN_W + 1)'(1);
   assign piece_free_desc = sched_xmit_piece.last_piece && !piece_internal;
+
+  // payload dws in the last half, zero meaning all eight
+  assign piece_has_payload = tlp_has_data(sched_xmit_piece.hdr.tlp_type);
+  assign piece_tail_dws = piece_dws[2:0];
+  assign piece_last_keep = !piece_has_payload ? '0 :
+      (piece_tail_dws == '0) ? '1 : HALF_DWS'((HALF_DWS'(1) << piece_tail_dws) - 1'b1);
   assign piece_read = !piece_internal && ((piece_cells != '0) || sched_xmit_piece.last_piece);
 
   always_comb begin
@@ -96,6 +105,7 @@ module kntb_egress_xmit
     piece_entry.internal = piece_internal;
     piece_entry.inline_data = sched_xmit_piece.inline_data;
     piece_entry.halves = HALF_CNT_W'(piece_halves_wide);
+    piece_entry.last_keep = piece_last_keep;
     piece_entry.base = alloc_seq;
     piece_entry.limit = alloc_seq + CELL_SEQ_W'(piece_cells);
 

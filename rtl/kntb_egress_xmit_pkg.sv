@@ -6,6 +6,7 @@ package kntb_egress_xmit_pkg;
   localparam int unsigned STAGE_W = 4;
   localparam int unsigned HALF_W = DATA_W / 2;
   localparam int unsigned HALF_CNT_W = 5;
+  localparam int unsigned HALF_DWS = HALF_W / 32;
 
   // cell sequence numbers run over four staging buffers so that the
   // reservation distance below stays unambiguous
@@ -37,6 +38,7 @@ package kntb_egress_xmit_pkg;
     logic internal;
     logic [63:0] inline_data;
     logic [HALF_CNT_W-1:0] halves;
+    logic [HALF_DWS-1:0] last_keep;
     kntb_cell_seq_t base;
     kntb_cell_seq_t limit;
   } kntb_staged_piece_t;

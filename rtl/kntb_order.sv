@@ -13,10 +13,16 @@ module kntb_order
   // posted writes whose last piece was granted
   input logic [NUM_PORTS-1:0] sched_order_retire,
 
-  // peer heads as they will be in the next cycle
+  // peer heads, the entries behind them and the return buses, with the
+  // choice of the next head made by the pops
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_valid_next,
-  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] head_order_stamp_next,
-  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free_next,
+  input kntb_sched_pkg::kntb_head_select_e [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_select,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] head_order_stamp,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] second_order_stamp,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_order_free,
+  input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] return_order_stamp,
+  input logic [NUM_PORTS-1:0] return_order_free,
 
   // internal source
   input logic local_order_valid,
@@ -30,6 +36,9 @@ module kntb_order
   logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] met_d;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] met_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] keep_met;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_met;
+  logic [NUM_PORTS-1:0] return_met;
   logic [NUM_PORTS-1:0] local_peer_met;
   logic local_met_d;
   logic local_met_q;
@@ -58,19 +67,31 @@ module kntb_order
   end
 
   // peer heads
-  // The check uses this cycle's retire count for next cycle's head. A retirement
-  // in this cycle is seen one cycle later, which can only delay a head.
+  // Every possible next head is checked in parallel against this cycle's retire
+  // count, and the pops only pick one result. A retirement in this cycle is
+  // seen one cycle later, which can only delay a head.
   always_comb begin
     met_d = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
+      return_met[source] = return_order_free[source] ||
+          window_met(return_order_stamp[source], retired_q[source], ing_order_enq_seq[source]);
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        keep_met[source][cls] = head_order_free[source][cls] ||
+            window_met(head_order_stamp[source][cls], retired_q[source], ing_order_enq_seq[source]);
+        second_met[source][cls] = second_order_free[source][cls] || window_met(
+            second_order_stamp[source][cls], retired_q[source], ing_order_enq_seq[source]);
         if (cls == int'(CLS_P)) begin
           met_d[source][cls] = head_order_valid_next[source][cls];
         end else begin
+          // and-or rather than a case, so that synthesis does not share one
+          // window check behind the select
           met_d[source][cls] = head_order_valid_next[source][cls] &&
-              (head_order_free_next[source][cls] ||
-               window_met(head_order_stamp_next[source][cls], retired_q[source],
-                          ing_order_enq_seq[source]));
+              ((head_order_select[source][cls] == kntb_sched_pkg::HEAD_SECOND &&
+                second_met[source][cls]) ||
+               (head_order_select[source][cls] == kntb_sched_pkg::HEAD_RETURN &&
+                return_met[source]) ||
+               (head_order_select[source][cls] == kntb_sched_pkg::HEAD_KEEP &&
+                keep_met[source][cls]));
         end
       end
     end

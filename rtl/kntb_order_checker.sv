@@ -11,14 +11,43 @@ module kntb_order_checker
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] ing_order_enq_seq,
   input logic [NUM_PORTS-1:0] sched_order_retire,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_valid_next,
-  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] head_order_stamp_next,
-  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free_next,
+  input kntb_sched_pkg::kntb_head_select_e [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_select,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] head_order_stamp,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] second_order_stamp,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_order_free,
+  input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] return_order_stamp,
+  input logic [NUM_PORTS-1:0] return_order_free,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_sched_met,
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_q
 );
 
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] stamp_next;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] free_next;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] stamp_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] free_q;
+
+  // stamp of the next head, as chosen by the pops
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        case (head_order_select[source][cls])
+          kntb_sched_pkg::HEAD_SECOND: begin
+            stamp_next[source][cls] = second_order_stamp[source][cls];
+            free_next[source][cls]  = second_order_free[source][cls];
+          end
+          kntb_sched_pkg::HEAD_RETURN: begin
+            stamp_next[source][cls] = return_order_stamp[source];
+            free_next[source][cls]  = return_order_free[source];
+          end
+          default: begin
+            stamp_next[source][cls] = head_order_stamp[source][cls];
+            free_next[source][cls]  = head_order_free[source][cls];
+          end
+        endcase
+      end
+    end
+  end
 
   // unmet while inside the outstanding window
   function automatic logic in_window(input logic [SEQ_BITS-1:0] stamp,
@@ -28,8 +57,8 @@ module kntb_order_checker
   endfunction
 
   always_ff @(posedge clk) begin
-    stamp_q <= head_order_stamp_next;
-    free_q  <= head_order_free_next;
+    stamp_q <= stamp_next;
+    free_q  <= free_next;
   end
 
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
@@ -60,16 +89,21 @@ module kntb_order_checker
 endmodule
 
 bind kntb_order kntb_order_checker #(
-  .PORT    (PORT),
-  .SEQ_BITS(SEQ_BITS)
+    .PORT    (PORT),
+    .SEQ_BITS(SEQ_BITS)
 ) u_order_checker (
   .clk                  (clk),
   .rst_n                (rst_n),
   .ing_order_enq_seq    (ing_order_enq_seq),
   .sched_order_retire   (sched_order_retire),
   .head_order_valid_next(head_order_valid_next),
-  .head_order_stamp_next(head_order_stamp_next),
-  .head_order_free_next (head_order_free_next),
+  .head_order_select    (head_order_select),
+  .head_order_stamp     (head_order_stamp),
+  .head_order_free      (head_order_free),
+  .second_order_stamp   (second_order_stamp),
+  .second_order_free    (second_order_free),
+  .return_order_stamp   (return_order_stamp),
+  .return_order_free    (return_order_free),
   .order_sched_met      (order_sched_met),
   .retired_q            (retired_q)
 );

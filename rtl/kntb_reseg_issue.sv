@@ -24,10 +24,22 @@ module kntb_reseg_issue
   input logic xmit_issue_ready
 );
 
+  localparam int unsigned ISSUE_DEPTH = 2;
+  localparam int unsigned ISSUE_CNT_W = 2;
+
   kntb_piece_t piece_d;
   kntb_piece_t piece_q;
-  logic valid_q;
+  kntb_piece_t skid_q;
+  logic [ISSUE_DEPTH-1:0] valid_q;
+  logic [ISSUE_DEPTH-1:0] valid_d;
+  logic [ISSUE_CNT_W-1:0] count_q;
+  logic [ISSUE_CNT_W-1:0] count_d;
+  logic ready_q;
   logic load;
+  logic xmit_pop;
+  logic out_load;
+  logic out_from_skid;
+  logic skid_load;
 
   always_comb begin
     piece_d = '0;
@@ -83,25 +95,61 @@ module kntb_reseg_issue
   logic unused_fields;
   assign unused_fields = ^{ctl_issue_port_cfg, head_issue_desc, local_issue_tlp};
 
-  // one stage, refilled in the cycle it drains
-  assign issue_sched_ready = !valid_q || xmit_issue_ready;
+  // two entries, so the ready toward the scheduler is a flop and the data
+  // side's ready never reaches the grant
+  assign xmit_pop = valid_q[0] && xmit_issue_ready;
   assign load = sched_issue_valid && issue_sched_ready;
+  assign count_d = count_q + ISSUE_CNT_W'(load) - ISSUE_CNT_W'(xmit_pop);
+
+  always_comb begin
+    valid_d = valid_q;
+    out_load = 1'b0;
+    out_from_skid = 1'b0;
+    skid_load = 1'b0;
+    if (xmit_pop) begin
+      if (valid_q[1]) begin
+        out_load = 1'b1;
+        out_from_skid = 1'b1;
+        valid_d[1] = load;
+        skid_load = load;
+      end else begin
+        out_load   = load;
+        valid_d[0] = load;
+      end
+    end else if (load) begin
+      if (valid_q[0]) begin
+        skid_load  = 1'b1;
+        valid_d[1] = 1'b1;
+      end else begin
+        out_load   = 1'b1;
+        valid_d[0] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= 1'b0;
-    end else if (issue_sched_ready) begin
-      valid_q <= sched_issue_valid;
+      valid_q <= '0;
+      count_q <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      valid_q <= valid_d;
+      count_q <= count_d;
+      ready_q <= count_d < ISSUE_CNT_W'(ISSUE_DEPTH);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      piece_q <= piece_d;
+    if (out_load) begin
+      piece_q <= out_from_skid ? skid_q : piece_d;
+    end
+    if (skid_load) begin
+      skid_q <= piece_d;
     end
   end
 
-  assign issue_xmit_valid = valid_q;
-  assign issue_xmit_piece = piece_q;
+  assign issue_sched_ready = ready_q;
+  assign issue_xmit_valid  = valid_q[0];
+  assign issue_xmit_piece  = piece_q;
 
 endmodule

@@ -2,14 +2,15 @@ module kntb_reseg_piece
   import kntb_pkg::*;
   import kntb_sched_pkg::*;
 #(
-  parameter bit SPLIT = 1'b0
+  parameter bit SPLIT = 1'b0,
+  parameter bit READ  = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
   input logic [2:0] ctl_reseg_max_payload,
 
   input logic prefetch_reseg_load,
-  input kntb_desc_t prefetch_reseg_desc,
+  input kntb_head_t prefetch_reseg_head,
   input logic sched_reseg_advance,
 
   output kntb_reseg_piece_t reseg_piece,
@@ -18,101 +19,118 @@ module kntb_reseg_piece
   output kntb_read_span_t reseg_read_span
 );
 
-  logic [PIECE_DW_W-1:0] payload_dws;
+  localparam int unsigned LIMIT_CELLS_W = $clog2(MAX_TLP_CELLS + 1);
+
+  // addresses below 4 KB are added, because no piece crosses a 4 KB boundary
+  localparam int unsigned PAGE_DW_W = PAGE_LOG2 - 2;
+
   logic [PIECE_DW_W-1:0] piece_limit_dws;
-  logic [PIECE_DW_W-1:0] load_rest_dws;
-  logic [$clog2(MAX_TLP_CELLS+1)-1:0] piece_limit_cells;
-  logic has_data;
-  kntb_reseg_piece_t piece_d;
+  logic [LIMIT_CELLS_W-1:0] piece_limit_cells;
   kntb_reseg_piece_t piece_q;
-  logic [PIECE_DW_W-1:0] rest_d;
+  kntb_reseg_piece_t load_piece;
+  kntb_reseg_piece_t advance_piece;
+  kntb_reseg_piece_t piece_d;
   logic [PIECE_DW_W-1:0] rest_q;
-  logic has_data_d;
-  logic has_data_q;
+  logic [PIECE_DW_W-1:0] advance_rest;
+  logic [PIECE_DW_W-1:0] rest_d;
+  logic [BE_W-1:0] last_be_q;
   logic piece_en;
+  logic [DATA_NEED_W-1:0] advance_data_need;
+  logic [COST_W-1:0] advance_cost;
   logic [DATA_NEED_W-1:0] data_need_d;
   logic [COST_W-1:0] cost_d;
 
-  // pieces are max payload sized and start on cell boundaries
+  assign piece_limit_dws   = PIECE_DW_W'(max_payload_bytes(ctl_reseg_max_payload) >> 2);
+  assign piece_limit_cells = LIMIT_CELLS_W'(max_payload_bytes(ctl_reseg_max_payload) >> 6);
+
+  // first piece, worked out when the descriptor returned
   always_comb begin
-    piece_limit_dws = PIECE_DW_W'(max_payload_bytes(ctl_reseg_max_payload) >> 2);
-    piece_limit_cells = ($clog2(MAX_TLP_CELLS + 1))'(max_payload_bytes(ctl_reseg_max_payload) >> 6);
-    payload_dws = length_dws(prefetch_reseg_desc.length);
-    has_data = tlp_has_data(prefetch_reseg_desc.tlp_type);
-    load_rest_dws = (SPLIT && (payload_dws > piece_limit_dws)) ? payload_dws - piece_limit_dws : '0;
+    load_piece.addr = prefetch_reseg_head.desc.addr;
+    load_piece.dws = prefetch_reseg_head.first_dws;
+    load_piece.first_be = prefetch_reseg_head.desc.first_be;
+    load_piece.last_be = prefetch_reseg_head.first_last_be;
+    load_piece.cells = prefetch_reseg_head.desc.cells;
+    load_piece.num_cells = prefetch_reseg_head.first_cells;
+    load_piece.last = prefetch_reseg_head.first_last;
   end
 
+  // following piece, from registered state alone
   always_comb begin
-    piece_d = piece_q;
-    rest_d = rest_q;
-    has_data_d = has_data_q;
-
-    if (prefetch_reseg_load) begin
-      has_data_d = has_data;
-      rest_d = load_rest_dws;
-      piece_d.addr = prefetch_reseg_desc.addr;
-      piece_d.dws = (load_rest_dws != '0) ? piece_limit_dws : payload_dws;
-      piece_d.first_be = prefetch_reseg_desc.first_be;
-      piece_d.last_be = (load_rest_dws != '0) ? 4'hf : prefetch_reseg_desc.last_be;
-      piece_d.cells = prefetch_reseg_desc.cells;
-      piece_d.num_cells = has_data ? dws_cells(piece_d.dws) : '0;
-      piece_d.last = (load_rest_dws == '0);
-    end else if (sched_reseg_advance) begin
-      rest_d = (rest_q > piece_limit_dws) ? rest_q - piece_limit_dws : '0;
-      piece_d.addr = piece_q.addr + (ADDR_W - 2)'(piece_limit_dws);
-      piece_d.dws = (rest_q > piece_limit_dws) ? piece_limit_dws : rest_q;
-      piece_d.last = (rest_q <= piece_limit_dws);
-      piece_d.num_cells = dws_cells(piece_d.dws);
-      piece_d.cells = piece_q.cells >> (CELL_W * piece_limit_cells);
+    advance_piece = piece_q;
+    advance_rest = '0;
+    advance_data_need = '0;
+    advance_cost = '0;
+    if (SPLIT) begin
+      advance_rest = (rest_q > piece_limit_dws) ? rest_q - piece_limit_dws : '0;
+      advance_piece.addr[PAGE_LOG2-1:2] = piece_q.addr[PAGE_LOG2-1:2] + PAGE_DW_W'(piece_limit_dws);
+      advance_piece.dws = (rest_q > piece_limit_dws) ? piece_limit_dws : rest_q;
+      advance_piece.last = (rest_q <= piece_limit_dws);
+      advance_piece.num_cells = dws_cells(advance_piece.dws);
+      advance_piece.cells = piece_q.cells >> (CELL_W * piece_limit_cells);
 
       // a one-dw last piece carries the original last enables in first_be
-      if (piece_d.last && (piece_d.dws == PIECE_DW_W'(1))) begin
-        piece_d.first_be = prefetch_reseg_desc.last_be;
-        piece_d.last_be  = 4'h0;
+      if (advance_piece.last && (advance_piece.dws == PIECE_DW_W'(1))) begin
+        advance_piece.first_be = last_be_q;
+        advance_piece.last_be  = 4'h0;
       end else begin
-        piece_d.first_be = 4'hf;
-        piece_d.last_be  = piece_d.last ? prefetch_reseg_desc.last_be : 4'hf;
+        advance_piece.first_be = 4'hf;
+        advance_piece.last_be  = advance_piece.last ? last_be_q : 4'hf;
       end
+
+      // later pieces of a posted write always carry data
+      advance_data_need = data_credits(LEN_W'(advance_piece.dws));
+      advance_cost = COST_W'({advance_piece.dws, 2'b00});
     end
   end
 
-  assign piece_en = prefetch_reseg_load || sched_reseg_advance;
+  always_comb begin
+    if (prefetch_reseg_load) begin
+      piece_d = load_piece;
+      rest_d = prefetch_reseg_head.rest_dws;
+      data_need_d = prefetch_reseg_head.data_need;
+      cost_d = prefetch_reseg_head.cost;
+    end else begin
+      piece_d = advance_piece;
+      rest_d = advance_rest;
+      data_need_d = advance_data_need;
+      cost_d = advance_cost;
+    end
+  end
 
-  logic unused_desc_fields;
-  assign unused_desc_fields = ^prefetch_reseg_desc;
+  assign piece_en = prefetch_reseg_load || (SPLIT && sched_reseg_advance);
 
-  // credit need and cost are registered so the grant loop only subtracts
-  assign data_need_d = has_data_d ? data_credits(LEN_W'(piece_d.dws)) : '0;
-  assign cost_d = has_data_d ? COST_W'({piece_d.dws, 2'b00}) : HEADER_ONLY_COST;
+  logic unused_head_fields;
+  assign unused_head_fields = ^{prefetch_reseg_head, sched_reseg_advance};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       piece_q <= '0;
       rest_q <= '0;
-      has_data_q <= 1'b0;
+      last_be_q <= '0;
       reseg_data_need <= '0;
       reseg_cost <= '0;
     end else if (piece_en) begin
       piece_q <= piece_d;
       rest_q <= rest_d;
-      has_data_q <= has_data_d;
       reseg_data_need <= data_need_d;
       reseg_cost <= cost_d;
+      if (prefetch_reseg_load) begin
+        last_be_q <= prefetch_reseg_head.desc.last_be;
+      end
     end
   end
 
   // read span is only used for non-posted heads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reseg_read_span <= '0;
-    end else if (prefetch_reseg_load) begin
-      reseg_read_span <= read_span(
-          prefetch_reseg_desc.addr[LA_W-1:2],
-          prefetch_reseg_desc.length,
-          prefetch_reseg_desc.first_be,
-          prefetch_reseg_desc.last_be
-      );
+  if (READ) begin : g_read
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reseg_read_span <= '0;
+      end else if (prefetch_reseg_load) begin
+        reseg_read_span <= prefetch_reseg_head.read_span;
+      end
     end
+  end else begin : g_no_read
+    assign reseg_read_span = '0;
   end
 
   assign reseg_piece = piece_q;

@@ -67,6 +67,9 @@ module kntb_sched
   logic grant_valid;
   kntb_port_t grant_source;
   kntb_class_e grant_class;
+  logic [DEFICIT_W-1:0] deficit_granted;
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] data_granted;
+  token_t [NUM_PORTS-1:0] token_granted;
 
   function automatic logic [NUM_CLASSES-1:0] pick_class(input logic [NUM_CLASSES-1:0] request,
                                                         input logic [CLASS_IDX_W-1:0] pointer);
@@ -178,6 +181,25 @@ module kntb_sched
   assign sched_grant_source = grant_source;
   assign sched_grant_class  = grant_class;
 
+  // Results of the winner are picked with and-or on the one-hot grant rather
+  // than by index, so that synthesis does not share one subtract behind the
+  // grant mux.
+  always_comb begin
+    deficit_granted = '0;
+    data_granted = '0;
+    token_granted = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (sched_grant[source][cls]) begin
+          deficit_granted = deficit_granted | (stay ? DEFICIT_W'(deficit_left[source][cls]) :
+              DEFICIT_W'(deficit_fresh[source][cls]));
+          data_granted[cls] = data_granted[cls] | CREDIT_W'(data_left[source][cls]);
+          token_granted[source] = token_granted[source] | token_left[source][cls];
+        end
+      end
+    end
+  end
+
   // pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,14 +217,10 @@ module kntb_sched
     if (!rst_n) begin
       deficit_q <= '0;
     end else if (grant_valid) begin
-      if (stay) begin
-        deficit_q[grant_source] <= DEFICIT_W'(deficit_left[grant_source][grant_class]);
-      end else begin
-        if ((grant_source != source_ptr_q) && !source_eligible[source_ptr_q]) begin
-          deficit_q[source_ptr_q] <= '0;
-        end
-        deficit_q[grant_source] <= DEFICIT_W'(deficit_fresh[grant_source][grant_class]);
+      if (!stay && (grant_source != source_ptr_q) && !source_eligible[source_ptr_q]) begin
+        deficit_q[source_ptr_q] <= '0;
       end
+      deficit_q[grant_source] <= deficit_granted;
     end
   end
 
@@ -226,7 +244,7 @@ module kntb_sched
         if (ctl_sched_credit_infinite[cls].data) begin
           credit_data_q[cls] <= '0;
         end else if (grant_valid && (grant_class == kntb_class_e'(cls))) begin
-          credit_data_q[cls] <= CREDIT_W'(data_left[grant_source][cls]);
+          credit_data_q[cls] <= data_granted[cls];
         end else begin
           credit_data_q[cls] <= data_sum[cls];
         end
@@ -247,7 +265,7 @@ module kntb_sched
         if (!capped[source]) begin
           tokens_q[source] <= '0;
         end else if (grant_valid && (grant_source == kntb_port_t'(source))) begin
-          tokens_q[source] <= token_left[source][grant_class];
+          tokens_q[source] <= token_granted[source];
         end else begin
           tokens_q[source] <= token_sum[source];
         end

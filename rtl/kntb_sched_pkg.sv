@@ -9,8 +9,8 @@ package kntb_sched_pkg;
   localparam int unsigned TOKEN_W = 21;
   localparam int unsigned CREDIT_W = CREDIT_CNT_W + 2;
   localparam int unsigned DATA_NEED_W = 8;
-  localparam int unsigned PREFETCH_DEPTH = 2;
-  localparam int unsigned PREFETCH_CNT_W = 2;
+  localparam int unsigned PREFETCH_DEPTH = 6;
+  localparam int unsigned PREFETCH_CNT_W = 3;
 
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
@@ -40,6 +40,28 @@ package kntb_sched_pkg;
     logic [LA_W-1:0] lower_addr;
     logic [BC_W-1:0] byte_count;
   } kntb_read_span_t;
+
+  // a descriptor with the fields of its first piece, worked out as it returns
+  typedef struct packed {
+    kntb_desc_idx_t idx;
+    kntb_desc_t desc;
+    logic [PIECE_DW_W-1:0] first_dws;
+    logic [BE_W-1:0] first_last_be;
+    logic [TLP_CELL_CNT_W-1:0] first_cells;
+    logic first_last;
+    logic [PIECE_DW_W-1:0] rest_dws;
+    logic has_data;
+    logic [DATA_NEED_W-1:0] data_need;
+    logic [COST_W-1:0] cost;
+    kntb_read_span_t read_span;
+  } kntb_head_t;
+
+  // where the head of a queue comes from in the next cycle
+  typedef enum logic [1:0] {
+    HEAD_KEEP   = 2'd0,
+    HEAD_SECOND = 2'd1,
+    HEAD_RETURN = 2'd2
+  } kntb_head_select_e;
 
   // payload dws of a tlp, length zero meaning 1024
   function automatic logic [PIECE_DW_W-1:0] length_dws(input logic [LEN_W-1:0] length);
@@ -93,6 +115,32 @@ package kntb_sched_pkg;
     span.byte_count = total;
     span.lower_addr = {addr[LA_W-1:2], first_skip};
     return span;
+  endfunction
+
+  // first piece of a descriptor; only posted writes are split
+  function automatic kntb_head_t head_info(input kntb_desc_idx_t idx, input kntb_desc_t desc,
+                                           input logic [2:0] max_payload, input logic split);
+    kntb_head_t head;
+    logic [PIECE_DW_W-1:0] payload_dws;
+    logic [PIECE_DW_W-1:0] limit_dws;
+    logic several;
+
+    payload_dws = length_dws(desc.length);
+    limit_dws = PIECE_DW_W'(max_payload_bytes(max_payload) >> 2);
+    several = split && (payload_dws > limit_dws);
+
+    head.idx = idx;
+    head.desc = desc;
+    head.has_data = tlp_has_data(desc.tlp_type);
+    head.first_dws = several ? limit_dws : payload_dws;
+    head.first_last_be = several ? 4'hf : desc.last_be;
+    head.first_cells = head.has_data ? dws_cells(head.first_dws) : '0;
+    head.first_last = !several;
+    head.rest_dws = several ? payload_dws - limit_dws : '0;
+    head.data_need = head.has_data ? data_credits(LEN_W'(head.first_dws)) : '0;
+    head.cost = head.has_data ? COST_W'({head.first_dws, 2'b00}) : HEADER_ONLY_COST;
+    head.read_span = read_span(desc.addr[LA_W-1:2], desc.length, desc.first_be, desc.last_be);
+    return head;
   endfunction
 
   // quantum of a source in bytes, weight zero acting as one

@@ -46,6 +46,8 @@ module kntb_txpack
   logic next_error;
   logic [HALF_W-1:0] slot_low_data;
   logic [HALF_W-1:0] slot_high_data;
+  logic [HALF_DWS-1:0] slot_low_keep;
+  logic [HALF_DWS-1:0] slot_high_keep;
   logic [HALF_CNT_W-1:0] head_half_next;
   kntb_cell_seq_t free_seq_next;
   kntb_cell_seq_t head_cell_done;
@@ -61,6 +63,15 @@ module kntb_txpack
       return HALF_W'(inline_data);
     end
     return half[0] ? stage_high[slot] : stage_low[slot];
+  endfunction
+
+  function automatic logic [HALF_W-1:0] keep_dws(input logic [HALF_W-1:0] data,
+                                                 input logic [HALF_DWS-1:0] keep);
+    logic [HALF_W-1:0] kept;
+    for (int dw = 0; dw < HALF_DWS; dw++) begin
+      kept[32*dw+:32] = keep[dw] ? data[32*dw+:32] : '0;
+    end
+    return kept;
   endfunction
 
   // slot decisions
@@ -129,6 +140,18 @@ module kntb_txpack
       xmit_pack_stage_high
   );
 
+  // bytes outside every payload go out as zero, so no stale data of another tlp leaks
+  always_comb begin
+    slot_low_keep = head_end_low ? xmit_pack_head.last_keep : '1;
+    if (head_end_low) begin
+      slot_high_keep = !next_go ? '0 : next_end_high ? xmit_pack_next.last_keep : '1;
+    end else if (head_end_high) begin
+      slot_high_keep = xmit_pack_head.last_keep;
+    end else begin
+      slot_high_keep = '1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_half_sent <= '0;
@@ -155,8 +178,11 @@ module kntb_txpack
 
   always_ff @(posedge clk) begin
     if (beat_advance && head_go) begin
-      ntb_ctl_tx_data <= {slot_high_data, slot_low_data};
-      ntb_ctl_tx_hdr <= {xmit_pack_next.hdr, xmit_pack_head.hdr};
+      ntb_ctl_tx_data <= {
+        keep_dws(slot_high_data, slot_high_keep), keep_dws(slot_low_data, slot_low_keep)
+      };
+      ntb_ctl_tx_hdr[0] <= head_start ? xmit_pack_head.hdr : '0;
+      ntb_ctl_tx_hdr[1] <= next_go ? xmit_pack_next.hdr : '0;
       error_hdr <= head_error ? xmit_pack_head.hdr : xmit_pack_next.hdr;
     end
   end

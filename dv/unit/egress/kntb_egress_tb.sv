@@ -13,6 +13,8 @@ module kntb_egress_tb;
   localparam int unsigned MIXED_PER_SOURCE = 400;
   localparam int unsigned MIXED_INTERNAL = 60;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
+  localparam int unsigned BURST_TLPS = 128;
+  localparam real BURST_RATE_MIN = 0.95;
 
   logic clk;
   logic rst_n;
@@ -56,7 +58,7 @@ module kntb_egress_tb;
   kntb_err_event_t egr_regs_err;
 
   kntb_egress #(
-    .PORT(PORT)
+      .PORT(PORT)
   ) u_dut (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -147,6 +149,11 @@ module kntb_egress_tb;
   int gnt_percent;
   int ready_percent;
   int avail_percent;
+  int cell_gnt_percent;
+  logic burst_active;
+  int burst_count;
+  int burst_first;
+  int burst_last;
 
   // reference state at the transmit port
   int write_piece[int];
@@ -532,6 +539,11 @@ module kntb_egress_tb;
       if (ntb_ctl_tx_valid && ctl_ntb_tx_ready) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           if (ntb_ctl_tx_sop[slot]) check_header(ntb_ctl_tx_hdr[slot]);
+          if (ntb_ctl_tx_sop[slot] && burst_active) begin
+            if (burst_count == 0) burst_first = cycle;
+            burst_last = cycle;
+            burst_count++;
+          end
         end
       end
 
@@ -604,7 +616,7 @@ module kntb_egress_tb;
 
       for (int q = 0; q < NUM_PORTS; q++) begin
         desc_gnt_allow[q] <= ($urandom_range(0, 99) < gnt_percent);
-        cell_gnt_allow[q] <= ($urandom_range(0, 99) < 90);
+        cell_gnt_allow[q] <= ($urandom_range(0, 99) < cell_gnt_percent);
       end
       tracker_step();
       controller_step();
@@ -639,6 +651,11 @@ module kntb_egress_tb;
     gnt_percent = 100;
     ready_percent = 100;
     avail_percent = 100;
+    cell_gnt_percent = 90;
+    burst_active = 1'b0;
+    burst_count = 0;
+    burst_first = 0;
+    burst_last = 0;
     credit_limit_hdr = 32;
     credit_limit_data = 512;
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -738,6 +755,30 @@ module kntb_egress_tb;
       repeat ($urandom_range(0, 6)) @(posedge clk);
     end
     wait_drain(TIMEOUT_CYCLES);
+
+    // back-to-back one-dw tlps of one source and class
+    credit_limit_hdr = 64;
+    credit_limit_data = 512;
+    gnt_percent = 100;
+    ready_percent = 100;
+    avail_percent = 100;
+    cell_gnt_percent = 100;
+    repeat (64) @(posedge clk);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      real rate;
+      @(posedge clk);
+      #0.1;
+      burst_count  = 0;
+      burst_active = 1'b1;
+      for (int n = 0; n < BURST_TLPS; n++) enqueue(1, kntb_class_e'(c), 1, 1'b0);
+      wait_drain(20000);
+      burst_active = 1'b0;
+      rate = real'(burst_count) / real'(burst_last - burst_first + 1);
+      $display("class %0d: %0d tlps of one source in %0d cycles, %.3f per cycle", c, burst_count,
+               burst_last - burst_first + 1, rate);
+      if (burst_count != BURST_TLPS || rate < BURST_RATE_MIN)
+        fail($sformatf("class %0d does not send one tlp per cycle from one source", c));
+    end
 
     $display("tlps %0d pieces %0d split writes %0d", tlps_sent, pieces_sent, split_writes);
     if (split_writes == 0) fail("no posted write was split");

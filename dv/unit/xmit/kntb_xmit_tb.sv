@@ -291,7 +291,9 @@ module kntb_xmit_tb;
   function automatic void receive_beat();
     int used_end;
     int take;
+    bit [BEAT_BYTES-1:0] payload_byte;
     used_end = 0;
+    payload_byte = '0;
 
     if (rx_active) begin
       if (ntb_ctl_tx_sop[0]) begin
@@ -300,6 +302,7 @@ module kntb_xmit_tb;
       take = (rx_bytes - rx_got < BEAT_BYTES) ? rx_bytes - rx_got : BEAT_BYTES;
       for (int index = 0; index < take; index++) begin
         rx_payload[8*(rx_got+index)+:8] = ntb_ctl_tx_data[8*index+:8];
+        payload_byte[index] = 1'b1;
       end
       rx_got += take;
       used_end = take;
@@ -314,6 +317,7 @@ module kntb_xmit_tb;
       take = (rx_bytes < BEAT_BYTES) ? rx_bytes : BEAT_BYTES;
       for (int index = 0; index < take; index++) begin
         rx_payload[8*index+:8] = ntb_ctl_tx_data[8*index+:8];
+        payload_byte[index] = 1'b1;
       end
       rx_got   = take;
       used_end = (rx_bytes == 0) ? SLOT_BYTES : take;
@@ -336,12 +340,21 @@ module kntb_xmit_tb;
       take = (rx_bytes < SLOT_BYTES) ? rx_bytes : SLOT_BYTES;
       for (int index = 0; index < take; index++) begin
         rx_payload[8*index+:8] = ntb_ctl_tx_data[8*(SLOT_BYTES+index)+:8];
+        payload_byte[SLOT_BYTES+index] = 1'b1;
       end
       rx_got = take;
       if (rx_got == rx_bytes) begin
         check_tlp();
       end else begin
         rx_active = 1'b1;
+      end
+    end
+
+    // every byte outside a payload is zero
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      if (!payload_byte[index] && ntb_ctl_tx_data[8*index+:8] !== 8'h00) begin
+        fail($sformatf("unused byte %0d is %h", index, ntb_ctl_tx_data[8*index+:8]));
+        break;
       end
     end
   endfunction
