@@ -294,10 +294,13 @@ status bit per error class. ``ntb_mgmt_irq`` is high while any enabled status bi
 Reset
 -----
 
-While ``rst_n`` is low, and until the bridge has initialized its free lists, the bridge returns no receive credits,
-holds ``ntb_ctl_tx_valid`` low and holds every AXI4-Lite ready low. Every register returns to its reset value. The
-first receive credits appear within 1,024 cycles after release, and from then on every port accepts TLPs. The
-management port accepts an access from the third cycle after release.
+The release of ``rst_n`` reaches the logic through a two-flop synchronizer, so the logic leaves reset on the
+second rising edge of ``clk`` after ``rst_n`` rises. Until then, and until the bridge has initialized its free
+lists, the bridge returns no receive credits, holds ``ntb_ctl_tx_valid`` low and holds every AXI4-Lite ready low.
+Every input presented before the logic leaves reset is ignored: transmit credit increments given then are lost and
+must be given again, and an AXI4-Lite transfer simply waits for its ready. Every register returns to its reset
+value. The first receive credits appear within 1,024 cycles after release, and from then on every port accepts
+TLPs.
 
 Link down, hot reset and function-level reset of port x are functional events that start the containment of port
 x. No other port stops. The containment sequence (fence, purge, error completions, tag reclaim, management
