@@ -268,16 +268,12 @@ module kntb_tracker
   // result
   logic result_valid_q;
   kntb_trk_result_t result_q;
-  logic err_valid_q;
-  kntb_tlp_hdr_t err_hdr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
-      err_valid_q <= 1'b0;
     end else begin
       result_valid_q <= lookup_valid_l1;
-      err_valid_q <= lookup_valid_l1 && !hit_l1;
     end
   end
 
@@ -291,15 +287,13 @@ module kntb_tracker
       result_q.byte_count <= lookup_hdr_l1.byte_count;
       result_q.lower_addr <= lookup_hdr_l1.lower_addr;
       result_q.last <= hit_l1 && last_l1;
-      err_hdr_q <= lookup_hdr_l1;
     end
   end
 
   assign trk_ing_result_valid = result_valid_q;
   assign trk_ing_result = result_q;
-  assign trk_regs_err.valid = err_valid_q;
-  assign trk_regs_err.code = err_valid_q ? ERR_UNEXPECTED : ERR_NONE;
-  assign trk_regs_err.hdr = err_hdr_q;
+  // a miss is logged once, by the ingress that drops the completion; timeouts will use this port
+  assign trk_regs_err = '0;
 
   // Static lower address, byte count, attributes and traffic class, and the age and successor
   // fields, serve the timeout and split-read paths and are not read yet.

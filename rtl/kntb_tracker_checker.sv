@@ -146,9 +146,9 @@ module kntb_tracker_checker
       ing_trk_lookup_valid && trk_ing_lookup_ready, 2
   ));
 
-  a_error_is_miss :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid == (trk_ing_result_valid && !result_hit));
+  // misses are logged by the ingress
+  a_no_error_event :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_valid);
 
   a_last_only_on_hit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -322,15 +322,13 @@ module kntb_tracker_tb;
           error($sformatf("tag %h result %p, expected %p", item.hdr.tag, trk_ing_result, item.result
                 ));
         end
-        if (trk_regs_err.valid !== !item.hit) begin
-          error($sformatf("tag %h error event %b", item.hdr.tag, trk_regs_err.valid));
-        end else if (!item.hit && (trk_regs_err.code !== ERR_UNEXPECTED ||
-                                   trk_regs_err.hdr !== item.hdr)) begin
-          error($sformatf("tag %h error event %p", item.hdr.tag, trk_regs_err));
+        if (trk_regs_err.valid) begin
+          error($sformatf("tag %h error event from the tracker, misses are logged by the ingress",
+                          item.hdr.tag));
         end
       end
     end else if (rst_n && trk_regs_err.valid) begin
-      error("error event without a result");
+      error("error event from the tracker");
     end
   end
 
