@@ -54,4 +54,92 @@ module kntb_ingress
   output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
   output kntb_err_event_t ing_regs_err
 );
+
+  import kntb_ingress_pkg::*;
+
+  logic [NUM_SLOTS-1:0] rx_hq_push_valid;
+  kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry;
+  logic hq_lookup_valid;
+  kntb_hq_entry_t hq_lookup_entry;
+  logic lookup_hq_advance;
+
+  // observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HQ_IDX_W:0] hq_occupancy;
+  logic lookup_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the port configuration and the allocation flags are watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  kntb_port_cfg_t [NUM_PORTS-1:0] port_cfg_unused;
+  logic [NUM_SLOTS-1:0] alloc_valid_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign port_cfg_unused = ctl_ing_port_cfg;
+  assign alloc_valid_unused = cbuf_ing_cell_alloc_valid;
+
+  kntb_ingress_rx u_rx (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .ctl_ntb_rx_valid             (ctl_ntb_rx_valid),
+    .ctl_ntb_rx_data              (ctl_ntb_rx_data),
+    .ctl_ntb_rx_sop               (ctl_ntb_rx_sop),
+    .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr),
+    .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit),
+    .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr),
+    .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid),
+    .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data),
+    .ing_cbuf_arrival_valid       (ing_cbuf_arrival_valid),
+    .ing_cbuf_arrival_class       (ing_cbuf_arrival_class),
+    .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits),
+    .rx_hq_push_valid             (rx_hq_push_valid),
+    .rx_hq_push_entry             (rx_hq_push_entry)
+  );
+
+  kntb_ingress_hdrq u_hdrq (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rx_hq_push_valid (rx_hq_push_valid),
+    .rx_hq_push_entry (rx_hq_push_entry),
+    .hq_lookup_valid  (hq_lookup_valid),
+    .hq_lookup_entry  (hq_lookup_entry),
+    .lookup_hq_advance(lookup_hq_advance),
+    .hq_occupancy     (hq_occupancy)
+  );
+
+  kntb_ingress_lookup #(
+    .PORT(PORT)
+  ) u_lookup (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .hq_lookup_valid         (hq_lookup_valid),
+    .hq_lookup_entry         (hq_lookup_entry),
+    .lookup_hq_advance       (lookup_hq_advance),
+    .regs_ing_cfg            (regs_ing_cfg),
+    .regs_ing_fw_table       (regs_ing_fw_table),
+    .regs_ing_seg_wr         (regs_ing_seg_wr),
+    .regs_ing_seg_rd_req     (regs_ing_seg_rd_req),
+    .regs_ing_seg_rd_index   (regs_ing_seg_rd_index),
+    .ing_regs_seg_rd_valid   (ing_regs_seg_rd_valid),
+    .ing_regs_seg_rd_data    (ing_regs_seg_rd_data),
+    .regs_ing_lookup_commit  (regs_ing_lookup_commit),
+    .ing_cbuf_enq_valid      (ing_cbuf_enq_valid),
+    .cbuf_ing_enq_ready      (cbuf_ing_enq_ready),
+    .ing_cbuf_enq_dest       (ing_cbuf_enq_dest),
+    .ing_cbuf_enq_class      (ing_cbuf_enq_class),
+    .ing_cbuf_enq_desc       (ing_cbuf_enq_desc),
+    .ing_cbuf_drop_valid     (ing_cbuf_drop_valid),
+    .cbuf_ing_drop_ready     (cbuf_ing_drop_ready),
+    .ing_cbuf_drop_cells     (ing_cbuf_drop_cells),
+    .ing_cbuf_drop_num_cells (ing_cbuf_drop_num_cells),
+    .ing_cbuf_drop_cells_only(ing_cbuf_drop_cells_only),
+    .ing_trk_lookup_valid    (ing_trk_lookup_valid),
+    .trk_ing_lookup_ready    (trk_ing_lookup_ready),
+    .ing_trk_lookup_hdr      (ing_trk_lookup_hdr),
+    .trk_ing_result_valid    (trk_ing_result_valid),
+    .trk_ing_result          (trk_ing_result),
+    .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),
+    .ing_regs_err            (ing_regs_err),
+    .lookup_hold             (lookup_hold)
+  );
+
 endmodule

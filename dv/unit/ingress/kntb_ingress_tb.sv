@@ -1,0 +1,880 @@
+module kntb_ingress_tb;
+  import kntb_pkg::*;
+
+  localparam int unsigned PORT = 1;
+  localparam int unsigned RANDOM_TLPS = 400;
+  localparam int unsigned MAX_IN_FLIGHT = 56;
+  localparam int unsigned COMMIT_DELAY = 20;
+  localparam logic [63:0] BAR0_ADDR = 64'h0000_0000_fe00_0000;
+  localparam logic [63:0] BAR2_ADDR = 64'h0000_0040_0000_0000;
+  localparam logic [63:0] BAR4_ADDR = 64'h0000_0080_0000_0000;
+  localparam int unsigned SLOT_LOG2 = 20;
+  localparam int unsigned SEG_LOG2 = 12;
+  localparam logic [15:0] GOOD_ID_0 = 16'h0100;
+  localparam logic [15:0] GOOD_ID_1 = 16'h2308;
+  localparam logic [15:0] GOOD_ID_2 = 16'h2a10;
+  localparam logic [15:0] BAD_ID = 16'h4000;
+
+  class tlp_c;
+    kntb_tlp_hdr_t hdr;
+    kntb_bar_hit_t bar_hit;
+    byte unsigned payload[];
+    bit force_upper;
+    int id;
+  endclass
+
+  typedef struct {
+    bit enq;
+    kntb_port_t dest;
+    kntb_class_e cls;
+    kntb_local_kind_e local_kind;
+    logic [63:0] addr;
+    logic [15:0] requester_id;
+    logic [TAG_W-1:0] tag;
+    logic [BC_W-1:0] byte_count;
+    logic [LA_W-1:0] lower_addr;
+    bit order_free;
+    bit check_stamp;
+    kntb_seq_t stamp;
+    bit drop;
+    bit cells_only;
+    int num_cells;
+    kntb_err_code_e err;
+  } expect_t;
+
+  typedef struct {
+    bit hit;
+    kntb_port_t source;
+    logic [15:0] requester_id;
+    logic [TAG_W-1:0] tag;
+    logic [BC_W-1:0] byte_count;
+    logic [LA_W-1:0] lower_addr;
+  } trk_entry_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic rx_valid;
+  kntb_beat_t rx_data;
+  logic [NUM_SLOTS-1:0] rx_sop;
+  kntb_tlp_hdr_t [NUM_SLOTS-1:0] rx_hdr;
+  kntb_bar_hit_t [NUM_SLOTS-1:0] rx_bar_hit;
+  kntb_port_cfg_t [NUM_PORTS-1:0] port_cfg;
+  kntb_cfg_t cfg;
+  kntb_fw_entry_t [FW_ENTRIES-1:0] fw_table;
+  kntb_table_wr_t seg_wr;
+  kntb_table_wr_t seg_wr_setup;
+  kntb_table_wr_t seg_wr_commit;
+  logic seg_rd_req;
+  logic [SEG_W-1:0] seg_rd_index;
+  logic seg_rd_valid;
+  logic [63:0] seg_rd_data;
+  logic lookup_commit;
+  kntb_cell_ptr_t [NUM_SLOTS-1:0] alloc_ptr;
+  logic [NUM_SLOTS-1:0] alloc_valid;
+  logic [NUM_SLOTS-1:0] cell_wr_valid;
+  kntb_beat_t [NUM_SLOTS-1:0] cell_wr_data;
+  logic [NUM_SLOTS-1:0] arrival_valid;
+  kntb_class_e [NUM_SLOTS-1:0] arrival_class;
+  logic [NUM_SLOTS-1:0][7:0] arrival_data_credits;
+  logic enq_valid;
+  logic enq_ready;
+  kntb_port_t enq_dest;
+  kntb_class_e enq_class;
+  kntb_desc_t enq_desc;
+  logic drop_valid;
+  logic drop_ready;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells;
+  logic [TLP_CELL_CNT_W-1:0] drop_num_cells;
+  logic drop_cells_only;
+  logic trk_lookup_valid;
+  logic trk_lookup_ready;
+  kntb_tlp_hdr_t trk_lookup_hdr;
+  logic trk_result_valid;
+  kntb_trk_result_t trk_result;
+  kntb_seq_t [NUM_PORTS-1:0] posted_enq_seq;
+  kntb_err_event_t err;
+
+  kntb_ingress #(
+    .PORT(PORT)
+  ) dut (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .ctl_ntb_rx_valid             (rx_valid),
+    .ctl_ntb_rx_data              (rx_data),
+    .ctl_ntb_rx_sop               (rx_sop),
+    .ctl_ntb_rx_hdr               (rx_hdr),
+    .ctl_ntb_rx_bar_hit           (rx_bar_hit),
+    .ctl_ing_port_cfg             (port_cfg),
+    .regs_ing_cfg                 (cfg),
+    .regs_ing_fw_table            (fw_table),
+    .regs_ing_seg_wr              (seg_wr),
+    .regs_ing_seg_rd_req          (seg_rd_req),
+    .regs_ing_seg_rd_index        (seg_rd_index),
+    .ing_regs_seg_rd_valid        (seg_rd_valid),
+    .ing_regs_seg_rd_data         (seg_rd_data),
+    .regs_ing_lookup_commit       (lookup_commit),
+    .cbuf_ing_cell_alloc_ptr      (alloc_ptr),
+    .cbuf_ing_cell_alloc_valid    (alloc_valid),
+    .ing_cbuf_cell_wr_valid       (cell_wr_valid),
+    .ing_cbuf_cell_wr_data        (cell_wr_data),
+    .ing_cbuf_arrival_valid       (arrival_valid),
+    .ing_cbuf_arrival_class       (arrival_class),
+    .ing_cbuf_arrival_data_credits(arrival_data_credits),
+    .ing_cbuf_enq_valid           (enq_valid),
+    .cbuf_ing_enq_ready           (enq_ready),
+    .ing_cbuf_enq_dest            (enq_dest),
+    .ing_cbuf_enq_class           (enq_class),
+    .ing_cbuf_enq_desc            (enq_desc),
+    .ing_cbuf_drop_valid          (drop_valid),
+    .cbuf_ing_drop_ready          (drop_ready),
+    .ing_cbuf_drop_cells          (drop_cells),
+    .ing_cbuf_drop_num_cells      (drop_num_cells),
+    .ing_cbuf_drop_cells_only     (drop_cells_only),
+    .ing_trk_lookup_valid         (trk_lookup_valid),
+    .trk_ing_lookup_ready         (trk_lookup_ready),
+    .ing_trk_lookup_hdr           (trk_lookup_hdr),
+    .trk_ing_result_valid         (trk_result_valid),
+    .trk_ing_result               (trk_result),
+    .ing_egr_posted_enq_seq       (posted_enq_seq),
+    .ing_regs_err                 (err)
+  );
+
+  assign seg_wr = seg_wr_commit.valid ? seg_wr_commit : seg_wr_setup;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int errors = 0;
+  int checks = 0;
+  int enq_count = 0;
+  int drop_count = 0;
+
+  // reference state
+  tlp_c sent[$];
+  tlp_c pending[$];
+  expect_t current_expect;
+  bit current_valid = 0;
+  bit current_enq_seen;
+  bit current_drop_seen;
+  tlp_c current_tlp;
+  int arrival_index = 0;
+  kntb_err_code_e expected_errors[$];
+  kntb_err_code_e observed_errors[$];
+  logic [63:0] segment_model[BAR4_SEGMENTS];
+  trk_entry_t trk_table[int];
+  kntb_seq_t model_seq[NUM_PORTS];
+  kntb_seq_t model_last[NUM_PORTS][int];
+  kntb_beat_t cell_store[NUM_CELLS];
+  bit cell_live[NUM_CELLS];
+  int free_cells[$];
+  int in_flight = 0;
+  int hold_tlp_id = -1;
+  bit hold_window = 0;
+  int commit_countdown = -1;
+  int commit_segment = -1;
+  logic [63:0] commit_entry;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR %0t: %s", $time, msg);
+  endtask
+
+  task automatic check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
+
+  // independent translation model
+  function automatic expect_t predict(tlp_c t);
+    expect_t e;
+    kntb_tlp_hdr_t h;
+    kntb_class_e cls;
+    longint unsigned span;
+    longint unsigned last;
+    bit is_mem;
+    h = t.hdr;
+    e = '{default: 0};
+    e.err = ERR_NONE;
+    e.dest = PORT;
+    e.cls = LOCAL_QUEUE_CLASS;
+    e.local_kind = LOCAL_NONE;
+    e.addr = h.addr;
+    e.requester_id = h.requester_id;
+    e.tag = h.tag;
+    e.byte_count = h.byte_count;
+    e.lower_addr = h.lower_addr;
+    e.num_cells = (t.payload.size() + 63) / 64;
+    cls = tlp_class(h.tlp_type);
+    is_mem = h.tlp_type == TLP_MRD || h.tlp_type == TLP_MWR;
+    span = ((h.length == 0) ? 1024 : h.length) * 4;
+    last = (h.addr & ~64'd3) + span - 1;
+
+    if (h.tlp_type == TLP_CPL || h.tlp_type == TLP_CPLD) begin
+      if (trk_table.exists(int'(h.tag)) && trk_table[int'(h.tag)].hit) begin
+        trk_entry_t te;
+        te = trk_table[int'(h.tag)];
+        e.enq = 1;
+        e.dest = te.source;
+        e.cls = CLS_CPL;
+        e.requester_id = te.requester_id;
+        e.tag = te.tag;
+        e.byte_count = te.byte_count;
+        e.lower_addr = te.lower_addr;
+        e.order_free = h.attr.ro;
+        e.check_stamp = !h.attr.ro;
+        if (h.attr.ido) begin
+          e.stamp = model_last[te.source].exists(int'(h.completer_id)) ?
+              model_last[te.source][int'(h.completer_id)] : '0;
+        end else begin
+          e.stamp = model_seq[te.source];
+        end
+      end else begin
+        e.drop = 1;
+        e.err = ERR_UNEXPECTED;
+      end
+      return e;
+    end
+
+    if (is_mem && t.bar_hit.bar0) begin
+      if (h.length == 1 || h.length == 2) begin
+        e.enq = 1;
+        e.local_kind = LOCAL_BAR0;
+        if (h.tlp_type == TLP_MWR) begin
+          e.drop = 1;
+          e.cells_only = 1;
+        end
+      end else begin
+        e.err = ERR_BAR0_ACCESS;
+        if (h.tlp_type == TLP_MRD) begin
+          e.enq = 1;
+          e.local_kind = LOCAL_REJECT_CA;
+        end else begin
+          e.drop = 1;
+        end
+      end
+      return e;
+    end
+
+    if (is_mem && (t.bar_hit.bar2 || t.bar_hit.bar4)) begin
+      bit hit;
+      int peer;
+      logic [63:0] translated;
+      if (t.bar_hit.bar2) begin
+        longint unsigned slot_size;
+        int slot;
+        slot_size = 64'd1 << SLOT_LOG2;
+        slot = int'((h.addr % (4 * slot_size)) / slot_size);
+        peer = slot;
+        hit = cfg.port[PORT].bar2_window_enable[slot] && slot != PORT &&
+            (last / slot_size == h.addr / slot_size);
+        translated = ({cfg.port[PORT].bar2_window_base[slot], 20'd0} / slot_size) * slot_size +
+            (h.addr % slot_size);
+      end else begin
+        longint unsigned seg_size;
+        kntb_segment_t s;
+        seg_size = 64'd1 << SEG_LOG2;
+        s = segment_model[(h.addr / seg_size) % 256];
+        peer = s.peer;
+        hit = s.valid && s.peer != PORT && (last / seg_size == h.addr / seg_size);
+        translated = ({s.base, 12'd0} / seg_size) * seg_size + (h.addr % seg_size);
+      end
+      if (!hit) begin
+        e.err = ERR_XLATE_MISS;
+      end else if (!cfg.partition[PORT][peer]) begin
+        e.err = ERR_PARTITION;
+      end else if (translated[63:12] < cfg.port[peer].aperture_base ||
+          ((translated + span - 1) >> 12) > cfg.port[peer].aperture_limit) begin
+        e.err = ERR_APERTURE;
+      end else if (!firewall_pass(h.requester_id)) begin
+        e.err = ERR_FIREWALL;
+      end
+      if (e.err == ERR_NONE) begin
+        e.enq = 1;
+        e.dest = peer;
+        e.cls = cls;
+        e.addr = translated;
+        e.check_stamp = 1;
+        if (h.tlp_type == TLP_MWR) begin
+          e.stamp = model_seq[peer] + 1'b1;
+        end else if (h.attr.ido) begin
+          e.stamp = model_last[peer].exists(int'(h.requester_id)) ?
+              model_last[peer][int'(h.requester_id)] : '0;
+        end else begin
+          e.stamp = model_seq[peer];
+        end
+      end else if (cls == CLS_NP) begin
+        e.enq = 1;
+        e.local_kind = LOCAL_REJECT_UR;
+      end else begin
+        e.drop = 1;
+      end
+      return e;
+    end
+
+    e.err = ERR_UNSUPPORTED;
+    if (cls == CLS_NP) begin
+      e.enq = 1;
+      e.local_kind = LOCAL_REJECT_UR;
+      e.drop = e.num_cells != 0;
+      e.cells_only = 1;
+    end else begin
+      e.drop = 1;
+    end
+    return e;
+  endfunction
+
+  function automatic bit firewall_pass(logic [15:0] id);
+    if (!cfg.port[PORT].firewall_enable) return 1;
+    foreach (fw_table[i]) begin
+      if (fw_table[i].mode == FW_ID && fw_table[i].id == id) return 1;
+      if (fw_table[i].mode == FW_BUS && id[15:8] >= fw_table[i].id[15:8] &&
+          id[15:8] <= fw_table[i].bus_last)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // compares the payload of the cells of one tlp
+  task automatic check_cells(tlp_c t, logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells, int count,
+                             string what);
+    check(count == (t.payload.size() + 63) / 64, $sformatf("%s tlp %0d cell count %0d", what,
+                                                           t.id, count));
+    for (int c = 0; c < count && c < MAX_TLP_CELLS; c++) begin
+      int ptr;
+      ptr = int'(cells[c]);
+      check(cell_live[ptr], $sformatf("%s tlp %0d cell %0d pointer %0d not written", what, t.id,
+                                      c, ptr));
+      for (int b = 0; b < 64 && c * 64 + b < t.payload.size(); b++) begin
+        if (cell_store[ptr][8*b+:8] != t.payload[c*64+b]) begin
+          fail($sformatf("%s tlp %0d cell %0d byte %0d", what, t.id, c, b));
+          break;
+        end
+      end
+      cell_live[ptr] = 0;
+      free_cells.push_back(ptr);
+    end
+  endtask
+
+  task automatic start_header();
+    if (!current_valid) begin
+      check(pending.size() != 0, "event without a pending header");
+      current_tlp = pending.pop_front();
+      current_expect = predict(current_tlp);
+      current_valid = 1;
+      current_enq_seen = 0;
+      current_drop_seen = 0;
+      if (current_expect.err != ERR_NONE) expected_errors.push_back(current_expect.err);
+      if (hold_window) fail($sformatf("tlp %0d left the lookup before the commit", current_tlp.id));
+    end
+  endtask
+
+  task automatic finish_header();
+    if (current_enq_seen == current_expect.enq && current_drop_seen == current_expect.drop) begin
+      expect_t e;
+      e = current_expect;
+      // ordering model
+      if (e.enq && e.local_kind == LOCAL_NONE && current_tlp.hdr.tlp_type == TLP_MWR) begin
+        model_seq[e.dest] = model_seq[e.dest] + 1'b1;
+        model_last[e.dest][int'(current_tlp.hdr.requester_id)] = model_seq[e.dest];
+      end
+      if (e.enq && e.local_kind == LOCAL_BAR0 && current_tlp.hdr.tlp_type == TLP_MWR &&
+          current_tlp.hdr.addr[15:12] == BAR0_LOOKUP_PAGE) begin
+        hold_window = 1;
+        commit_countdown = COMMIT_DELAY;
+      end
+      current_valid = 0;
+      in_flight--;
+    end
+  endtask
+
+  // cell buffer, tracker and register models
+  kntb_trk_result_t trk_pipe[$];
+  int trk_delay[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // cell writes
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (cell_wr_valid[slot]) begin
+          int ptr;
+          ptr = int'(alloc_ptr[slot]);
+          check(!cell_live[ptr], $sformatf("cell %0d written twice", ptr));
+          cell_store[ptr] = cell_wr_data[slot];
+          cell_live[ptr] = 1;
+        end
+      end
+      void'(free_cells.size());
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (cell_wr_valid[slot]) void'(free_cells.pop_front());
+      end
+
+      // arrivals
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (arrival_valid[slot]) begin
+          tlp_c t;
+          t = sent[arrival_index];
+          arrival_index++;
+          check(arrival_class[slot] == tlp_class(t.hdr.tlp_type), $sformatf(
+                "arrival class of tlp %0d", t.id));
+          check(arrival_data_credits[slot] == 8'((t.payload.size() + 15) / 16), $sformatf(
+                "arrival credits of tlp %0d", t.id));
+        end
+      end
+
+      // header outcomes
+      if (enq_valid && enq_ready) begin
+        expect_t e;
+        start_header();
+        e = current_expect;
+        enq_count++;
+        check(e.enq && !current_enq_seen, $sformatf("unexpected enqueue of tlp %0d", current_tlp.id));
+        current_enq_seen = 1;
+        check(enq_dest == e.dest && enq_class == e.cls, $sformatf(
+              "tlp %0d queue %0d/%0d, expected %0d/%0d", current_tlp.id, enq_dest, enq_class,
+              e.dest, e.cls));
+        check(enq_desc.local_kind == e.local_kind, $sformatf("tlp %0d local kind %0d, expected %0d",
+                                                             current_tlp.id, enq_desc.local_kind,
+                                                             e.local_kind));
+        check(enq_desc.tlp_type == current_tlp.hdr.tlp_type, "descriptor type");
+        check({enq_desc.addr, 2'b00} == (e.addr & ~64'd3), $sformatf(
+              "tlp %0d address %h, expected %h", current_tlp.id, {enq_desc.addr, 2'b00}, e.addr));
+        check(enq_desc.requester_id == e.requester_id && enq_desc.tag == e.tag, $sformatf(
+              "tlp %0d requester %h tag %h", current_tlp.id, enq_desc.requester_id, enq_desc.tag));
+        check(enq_desc.length == current_tlp.hdr.length &&
+              enq_desc.first_be == current_tlp.hdr.first_be &&
+              enq_desc.last_be == current_tlp.hdr.last_be && enq_desc.attr == current_tlp.hdr.attr,
+              "descriptor length, byte enables or attributes");
+        if (e.cls == CLS_CPL) begin
+          check(enq_desc.byte_count == e.byte_count && enq_desc.lower_addr == e.lower_addr,
+                $sformatf("tlp %0d byte count or lower address", current_tlp.id));
+        end
+        check(enq_desc.order_free == e.order_free, $sformatf("tlp %0d order free", current_tlp.id));
+        if (e.check_stamp) begin
+          check(enq_desc.stamp == e.stamp, $sformatf("tlp %0d stamp %0d, expected %0d",
+                                                     current_tlp.id, enq_desc.stamp, e.stamp));
+        end
+        if (e.local_kind == LOCAL_NONE) begin
+          check_cells(current_tlp, enq_desc.cells, e.num_cells, "enqueue");
+        end else if (e.local_kind == LOCAL_BAR0 && current_tlp.hdr.tlp_type == TLP_MWR) begin
+          for (int b = 0; b < 4 * current_tlp.hdr.length; b++) begin
+            check(enq_desc.cells[8*b+:8] == current_tlp.payload[b], $sformatf(
+                  "tlp %0d bar0 data byte %0d", current_tlp.id, b));
+          end
+        end
+        finish_header();
+      end
+      if (drop_valid && drop_ready) begin
+        expect_t e;
+        start_header();
+        e = current_expect;
+        drop_count++;
+        check(e.drop && !current_drop_seen, $sformatf("unexpected drop of tlp %0d", current_tlp.id));
+        check(drop_cells_only == e.cells_only, $sformatf("tlp %0d cells-only flag",
+                                                          current_tlp.id));
+        current_drop_seen = 1;
+        check_cells(current_tlp, drop_cells, int'(drop_num_cells), "drop");
+        finish_header();
+      end
+      if (err.valid) begin
+        observed_errors.push_back(err.code);
+      end
+
+      // tracker: results in order after a short delay
+      if (trk_lookup_valid && trk_lookup_ready) begin
+        kntb_trk_result_t r;
+        r = '0;
+        if (trk_table.exists(int'(trk_lookup_hdr.tag)) && trk_table[int'(trk_lookup_hdr.tag)].hit)
+        begin
+          trk_entry_t te;
+          te = trk_table[int'(trk_lookup_hdr.tag)];
+          r.hit = 1;
+          r.source = te.source;
+          r.requester_id = te.requester_id;
+          r.tag = te.tag;
+          r.byte_count = te.byte_count;
+          r.lower_addr = te.lower_addr;
+          r.last = 1;
+        end
+        trk_pipe.push_back(r);
+        trk_delay.push_back(1 + $urandom_range(0, 3));
+      end
+      foreach (trk_delay[i]) trk_delay[i]--;
+      if (commit_countdown > 0) commit_countdown--;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      enq_ready <= ($urandom_range(0, 3) != 0);
+      drop_ready <= ($urandom_range(0, 3) != 0);
+      trk_lookup_ready <= ($urandom_range(0, 2) != 0);
+      alloc_valid <= 2'b11;
+      alloc_ptr[0] <= kntb_cell_ptr_t'(free_cells[0]);
+      alloc_ptr[1] <= kntb_cell_ptr_t'(free_cells[1]);
+      trk_result_valid <= 1'b0;
+      if (trk_delay.size() != 0 && trk_delay[0] <= 0) begin
+        trk_result_valid <= 1'b1;
+        trk_result <= trk_pipe.pop_front();
+        void'(trk_delay.pop_front());
+      end
+      lookup_commit <= 1'b0;
+      seg_wr_commit <= '0;
+      if (commit_countdown == 0) begin
+        commit_countdown = -1;
+        lookup_commit <= 1'b1;
+        hold_window = 0;
+        if (commit_segment >= 0) begin
+          seg_wr_commit <= '{valid: 1'b1, index: SEG_W'(commit_segment), entry: commit_entry};
+          segment_model[commit_segment] = commit_entry;
+          commit_segment = -1;
+        end
+      end
+    end
+  end
+
+  // receive driver: packs tlps into beats with up to two starts per beat
+  kntb_beat_t beat_data;
+  logic [NUM_SLOTS-1:0] beat_sop;
+  kntb_tlp_hdr_t [NUM_SLOTS-1:0] beat_hdr;
+  kntb_bar_hit_t [NUM_SLOTS-1:0] beat_bar_hit;
+  int beat_fill;
+
+  task automatic flush_beat();
+    if (beat_fill > 0) begin
+      rx_valid <= 1'b1;
+      rx_data <= beat_data;
+      rx_sop <= beat_sop;
+      rx_hdr <= beat_hdr;
+      rx_bar_hit <= beat_bar_hit;
+      @(negedge clk);
+      rx_valid <= 1'b0;
+      rx_sop <= '0;
+      if ($urandom_range(0, 7) == 0) @(negedge clk);
+    end
+    beat_data = '0;
+    beat_sop = '0;
+    beat_hdr = '0;
+    beat_bar_hit = '0;
+    beat_fill = 0;
+  endtask
+
+  task automatic send(tlp_c t);
+    int pos;
+    int slot;
+    while (in_flight >= MAX_IN_FLIGHT || free_cells.size() < 24) @(negedge clk);
+    t.id = sent.size();
+    sent.push_back(t);
+    pending.push_back(t);
+    in_flight++;
+    if (beat_fill > 32 || (beat_fill > 0 && $urandom_range(0, 3) == 0 && !t.force_upper)) begin
+      flush_beat();
+    end
+    if (t.force_upper && beat_fill == 0) beat_fill = 32;
+    slot = (beat_fill == 0) ? 0 : 1;
+    beat_sop[slot] = 1'b1;
+    beat_hdr[slot] = t.hdr;
+    beat_bar_hit[slot] = t.bar_hit;
+    pos = slot * 32;
+    if (t.payload.size() == 0) begin
+      beat_fill = pos + 32;
+    end
+    foreach (t.payload[i]) begin
+      if (pos == 64) begin
+        beat_fill = 64;
+        flush_beat();
+        pos = 0;
+      end
+      beat_data[8*pos+:8] = t.payload[i];
+      pos++;
+      beat_fill = pos;
+    end
+  endtask
+
+  function automatic tlp_c make_tlp(kntb_tlp_type_e tlp_type, logic [63:0] addr, int dws,
+                                    logic [15:0] requester_id, kntb_bar_hit_t bar_hit);
+    tlp_c t;
+    t = new();
+    t.hdr = '0;
+    t.hdr.tlp_type = tlp_type;
+    t.hdr.addr = addr;
+    t.hdr.length = LEN_W'(dws);
+    t.hdr.first_be = 4'hf;
+    t.hdr.last_be = (dws > 1) ? 4'hf : 4'h0;
+    t.hdr.requester_id = requester_id;
+    t.hdr.tag = TAG_W'($urandom);
+    t.hdr.tc = 3'($urandom);
+    t.bar_hit = bar_hit;
+    if (tlp_has_data(tlp_type)) begin
+      t.payload = new[dws * 4];
+      foreach (t.payload[i]) t.payload[i] = 8'($urandom);
+    end
+    return t;
+  endfunction
+
+  function automatic tlp_c make_cpl(bit with_data, logic [TAG_W-1:0] tag, int dws);
+    tlp_c t;
+    t = make_tlp(with_data ? TLP_CPLD : TLP_CPL, '0, with_data ? dws : 0, 16'h0, '0);
+    t.hdr.tag = tag;
+    t.hdr.completer_id = 16'h0300;
+    t.hdr.byte_count = BC_W'(dws * 4);
+    return t;
+  endfunction
+
+  localparam kntb_bar_hit_t HIT_BAR0 = '{bar4: 1'b0, bar2: 1'b0, bar0: 1'b1};
+  localparam kntb_bar_hit_t HIT_BAR2 = '{bar4: 1'b0, bar2: 1'b1, bar0: 1'b0};
+  localparam kntb_bar_hit_t HIT_BAR4 = '{bar4: 1'b1, bar2: 1'b0, bar0: 1'b0};
+  localparam kntb_bar_hit_t HIT_NONE = '0;
+
+  function automatic logic [63:0] slot_addr(int slot, longint unsigned offset);
+    return BAR2_ADDR + (longint'(slot) << SLOT_LOG2) + offset;
+  endfunction
+
+  function automatic logic [63:0] seg_addr(int segment, longint unsigned offset);
+    return BAR4_ADDR + (longint'(segment) << SEG_LOG2) + offset;
+  endfunction
+
+  task automatic write_segment(int index, bit valid, int peer, logic [63:0] base);
+    kntb_segment_t s;
+    s = '0;
+    s.valid = valid;
+    s.peer = PORT_W'(peer);
+    s.base = base[63:12];
+    segment_model[index] = s;
+    @(negedge clk);
+    seg_wr_setup <= '{valid: 1'b1, index: SEG_W'(index), entry: s};
+    @(negedge clk);
+    seg_wr_setup <= '0;
+  endtask
+
+  task automatic random_tlp();
+    tlp_c t;
+    int pick;
+    int dws;
+    logic [15:0] id;
+    logic [63:0] addr;
+    pick = $urandom_range(0, 99);
+    dws = $urandom_range(1, 128);
+    case ($urandom_range(0, 4))
+      0: id = GOOD_ID_0;
+      1: id = GOOD_ID_1;
+      2: id = GOOD_ID_2;
+      3: id = BAD_ID;
+      default: id = GOOD_ID_0;
+    endcase
+    if (pick < 35) begin
+      addr = slot_addr($urandom_range(0, 3), 64'($urandom_range(0, 255)) * 4096 +
+                       64'($urandom_range(0, 1023)) * 4);
+      t = make_tlp($urandom_range(0, 1) ? TLP_MWR : TLP_MRD, addr, dws, id, HIT_BAR2);
+    end else if (pick < 70) begin
+      addr = seg_addr($urandom_range(0, 7), 64'($urandom_range(0, 1023)) * 4);
+      t = make_tlp($urandom_range(0, 1) ? TLP_MWR : TLP_MRD, addr, dws, id, HIT_BAR4);
+    end else if (pick < 80) begin
+      t = make_tlp($urandom_range(0, 1) ? TLP_MWR : TLP_MRD,
+                   BAR0_ADDR + 64'($urandom_range(0, 16383)) * 4, $urandom_range(1, 3), id,
+                   HIT_BAR0);
+    end else if (pick < 92) begin
+      t = make_cpl($urandom_range(0, 1), TAG_W'($urandom_range(0, 15)), $urandom_range(1, 32));
+      t.hdr.attr.ro = $urandom_range(0, 1);
+    end else begin
+      case ($urandom_range(0, 3))
+        0: t = make_tlp(TLP_MSG, '0, 0, id, HIT_NONE);
+        1: t = make_tlp(TLP_MSGD, '0, $urandom_range(1, 16), id, HIT_NONE);
+        2: t = make_tlp(TLP_CFGWR, '0, 1, id, HIT_NONE);
+        default: t = make_tlp(TLP_MWR, 64'h1234_0000, dws, id, HIT_NONE);
+      endcase
+    end
+    t.hdr.attr.ido = ($urandom_range(0, 3) == 0);
+    send(t);
+  endtask
+
+  initial begin
+    tlp_c t;
+    rst_n = 1'b0;
+    rx_valid = 1'b0;
+    rx_sop = '0;
+    rx_data = '0;
+    rx_hdr = '0;
+    rx_bar_hit = '0;
+    port_cfg = '0;
+    seg_wr_setup = '0;
+    seg_wr_commit = '0;
+    seg_rd_req = 1'b0;
+    seg_rd_index = '0;
+    lookup_commit = 1'b0;
+    enq_ready = 1'b0;
+    drop_ready = 1'b0;
+    trk_lookup_ready = 1'b0;
+    trk_result_valid = 1'b0;
+    trk_result = '0;
+    alloc_valid = '0;
+    alloc_ptr = '0;
+    beat_fill = 0;
+    beat_data = '0;
+    beat_sop = '0;
+    beat_hdr = '0;
+    beat_bar_hit = '0;
+    for (int i = 0; i < NUM_CELLS; i++) free_cells.push_back(i);
+    for (int i = 0; i < BAR4_SEGMENTS; i++) segment_model[i] = '0;
+    foreach (model_seq[i]) model_seq[i] = '0;
+
+    // configuration of port 1 and its peers
+    cfg = '0;
+    cfg.partition[PORT] = 4'b0101;
+    cfg.port[PORT].bar2_slot_log2 = 6'(SLOT_LOG2);
+    cfg.port[PORT].bar2_window_enable = 4'b1101;
+    cfg.port[PORT].bar2_window_base[0] = 44'h0000_1000_0;
+    cfg.port[PORT].bar2_window_base[2] = 44'h0000_2000_0;
+    cfg.port[PORT].bar2_window_base[3] = 44'h0000_3000_0;
+    cfg.port[PORT].bar4_segment_log2 = 5'(SEG_LOG2);
+    cfg.port[PORT].firewall_enable = 1'b1;
+    cfg.port[0].aperture_base = '0;
+    cfg.port[0].aperture_limit = '1;
+    cfg.port[2].aperture_base = 52'h0000_2000_0;
+    cfg.port[2].aperture_limit = 52'h0000_2008_0;
+    cfg.port[3].aperture_base = '0;
+    cfg.port[3].aperture_limit = '1;
+    fw_table = '0;
+    fw_table[0] = '{mode: FW_ID, id: GOOD_ID_0, bus_last: 8'd0, reserved: '0};
+    fw_table[7] = '{mode: FW_BUS, id: 16'h2000, bus_last: 8'h2f, reserved: '0};
+
+    // tracker entries: even tags hit
+    for (int tag = 0; tag < 16; tag += 2) begin
+      trk_table[tag] = '{hit: 1, source: PORT_W'((tag / 2) % 2 == 0 ? 0 : 2),
+                         requester_id: 16'h0500 + 16'(tag), tag: TAG_W'(tag + 100),
+                         byte_count: BC_W'(tag * 8), lower_addr: LA_W'(tag * 4)};
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    write_segment(0, 1, 0, 64'h0000_0005_0000_0000);
+    write_segment(1, 1, 2, 64'h0000_0002_0000_3000);
+    write_segment(2, 0, 0, 64'h0);
+    write_segment(3, 1, PORT, 64'h0000_0006_0000_0000);
+    write_segment(4, 1, 3, 64'h0000_0007_0000_0000);
+    write_segment(5, 1, 0, 64'h0000_0008_1234_5000);
+    write_segment(6, 1, 2, 64'h0000_0002_0004_0000);
+    write_segment(7, 1, 0, 64'h0000_0009_0000_0000);
+
+    // segment read-back
+    @(negedge clk);
+    seg_rd_req <= 1'b1;
+    seg_rd_index <= 8'd5;
+    @(negedge clk);
+    seg_rd_req <= 1'b0;
+    fork
+      begin
+        while (!seg_rd_valid) @(posedge clk);
+        check(seg_rd_data == segment_model[5], "segment read-back");
+      end
+      begin
+        repeat (20) @(posedge clk);
+        fail("segment read-back timed out");
+      end
+    join_any
+    disable fork;
+
+    // straddled beats: two short writes, then a 96-byte write at byte 32
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'h100), 2, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'h200), 2, GOOD_ID_0, HIT_BAR2));
+    flush_beat();
+    send(make_tlp(TLP_MRD, seg_addr(1, 64'h40), 4, GOOD_ID_1, HIT_BAR4));
+    t = make_tlp(TLP_MWR, seg_addr(0, 64'h80), 24, GOOD_ID_0, HIT_BAR4);
+    t.force_upper = 1;
+    send(t);
+    t = make_tlp(TLP_MWR, slot_addr(3, 64'h300), 24, GOOD_ID_2, HIT_BAR2);
+    t.force_upper = 1;
+    send(t);
+    for (int i = 0; i < 6; i++) begin
+      send(make_tlp(TLP_MWR, seg_addr(7, 64'(i * 8)), 2, GOOD_ID_0, HIT_BAR4));
+    end
+
+    // misses and rejections
+    send(make_tlp(TLP_MRD, seg_addr(2, 0), 1, GOOD_ID_0, HIT_BAR4));
+    send(make_tlp(TLP_MWR, seg_addr(3, 0), 4, GOOD_ID_0, HIT_BAR4));
+    send(make_tlp(TLP_MWR, seg_addr(4, 0), 4, GOOD_ID_0, HIT_BAR4));
+    send(make_tlp(TLP_MWR, slot_addr(2, 64'h9_0000), 4, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MRD, slot_addr(0, 64'h1000), 4, BAD_ID, HIT_BAR2));
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'hf_fff0), 8, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MRD, slot_addr(1, 0), 1, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MWR, 64'h1234_0000, 4, GOOD_ID_0, HIT_NONE));
+    send(make_tlp(TLP_CFGRD, '0, 1, GOOD_ID_0, HIT_NONE));
+    send(make_tlp(TLP_IOWR, '0, 1, GOOD_ID_0, HIT_NONE));
+    send(make_tlp(TLP_MSG, '0, 0, GOOD_ID_0, HIT_NONE));
+
+    // bar0
+    send(make_tlp(TLP_MRD, BAR0_ADDR + 64'h2000, 1, GOOD_ID_0, HIT_BAR0));
+    send(make_tlp(TLP_MWR, BAR0_ADDR + 64'h3008, 2, GOOD_ID_0, HIT_BAR0));
+    send(make_tlp(TLP_MRD, BAR0_ADDR + 64'h2000, 4, GOOD_ID_0, HIT_BAR0));
+    send(make_tlp(TLP_MWR, BAR0_ADDR + 64'h2000, 3, GOOD_ID_0, HIT_BAR0));
+
+    // completions
+    send(make_cpl(1, 10'd2, 8));
+    send(make_cpl(0, 10'd4, 0));
+    send(make_cpl(1, 10'd3, 4));
+    t = make_cpl(1, 10'd6, 2);
+    t.hdr.attr.ro = 1;
+    send(t);
+
+    // id-based ordering after writes from the same requester
+    send(make_tlp(TLP_MWR, seg_addr(5, 0), 2, GOOD_ID_1, HIT_BAR4));
+    send(make_tlp(TLP_MWR, seg_addr(5, 64'h10), 2, GOOD_ID_0, HIT_BAR4));
+    t = make_tlp(TLP_MRD, seg_addr(5, 64'h20), 2, GOOD_ID_1, HIT_BAR4);
+    t.hdr.attr.ido = 1;
+    send(t);
+
+    // segment rewrite through bar0, then a read of that segment in the next beat
+    commit_segment = 1;
+    commit_entry = kntb_segment_t'{valid: 1'b1, peer: 2'd0, base: 52'h0000_000a_bcde_0, reserved: '0};
+    send(make_tlp(TLP_MWR, BAR0_ADDR + 64'h1008, 2, GOOD_ID_0, HIT_BAR0));
+    send(make_tlp(TLP_MRD, seg_addr(1, 64'h40), 4, GOOD_ID_1, HIT_BAR4));
+    send(make_tlp(TLP_MWR, seg_addr(1, 64'h80), 4, GOOD_ID_1, HIT_BAR4));
+    flush_beat();
+
+    for (int i = 0; i < RANDOM_TLPS; i++) begin
+      random_tlp();
+      if (i == RANDOM_TLPS / 2) begin
+        seg_rd_req <= 1'b1;
+        seg_rd_index <= 8'd6;
+        @(negedge clk);
+        seg_rd_req <= 1'b0;
+      end
+    end
+    flush_beat();
+
+    fork
+      begin
+        while (pending.size() != 0 || current_valid) @(negedge clk);
+      end
+      begin
+        repeat (20000) @(negedge clk);
+        fail("timeout waiting for the lookup to drain");
+      end
+    join_any
+    disable fork;
+    repeat (10) @(negedge clk);
+
+    check(arrival_index == sent.size(), "arrival count");
+    check(observed_errors.size() == expected_errors.size(), $sformatf(
+          "error events %0d, expected %0d", observed_errors.size(), expected_errors.size()));
+    for (int i = 0; i < observed_errors.size() && i < expected_errors.size(); i++) begin
+      check(observed_errors[i] == expected_errors[i], $sformatf(
+            "error %0d code %0d, expected %0d", i, observed_errors[i], expected_errors[i]));
+    end
+    foreach (model_seq[d]) begin
+      check(posted_enq_seq[d] == model_seq[d], $sformatf("posted counter %0d", d));
+    end
+    for (int i = 0; i < NUM_CELLS; i++) begin
+      check(!cell_live[i], $sformatf("cell %0d never freed", i));
+    end
+
+    $display("tlps %0d enqueues %0d drops %0d checks %0d errors %0d", sent.size(), enq_count,
+             drop_count, checks, errors);
+    if (errors == 0 && sent.size() > 0 && checks > 1000) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

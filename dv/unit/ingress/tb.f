@@ -1,0 +1,13 @@
+-f rtl/kntb_macros_sim.f
+rtl/kntb_pkg.sv
+rtl/kntb_ingress_pkg.sv
+rtl/kntb_ram_1r1w.sv
+rtl/kntb_ingress_rx.sv
+rtl/kntb_ingress_hdrq.sv
+rtl/kntb_firewall.sv
+rtl/kntb_xlate.sv
+rtl/kntb_ingress_order.sv
+rtl/kntb_ingress_lookup.sv
+rtl/kntb_ingress.sv
+rtl/kntb_ingress_checker.sv
+dv/unit/ingress/kntb_ingress_tb.sv

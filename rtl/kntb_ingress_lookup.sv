@@ -1,0 +1,528 @@
+module kntb_ingress_lookup
+  import kntb_pkg::*;
+  import kntb_ingress_pkg::*;
+#(
+  parameter int unsigned PORT = 0
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // header queue head
+  input logic hq_lookup_valid,
+  input kntb_hq_entry_t hq_lookup_entry,
+  output logic lookup_hq_advance,
+
+  // configuration
+  input kntb_cfg_t regs_ing_cfg,
+  input kntb_fw_entry_t [FW_ENTRIES-1:0] regs_ing_fw_table,
+  input kntb_table_wr_t regs_ing_seg_wr,
+  input logic regs_ing_seg_rd_req,
+  input logic [SEG_W-1:0] regs_ing_seg_rd_index,
+  output logic ing_regs_seg_rd_valid,
+  output logic [63:0] ing_regs_seg_rd_data,
+  input logic regs_ing_lookup_commit,
+
+  // cell buffer
+  output logic ing_cbuf_enq_valid,
+  input logic cbuf_ing_enq_ready,
+  output kntb_port_t ing_cbuf_enq_dest,
+  output kntb_class_e ing_cbuf_enq_class,
+  output kntb_desc_t ing_cbuf_enq_desc,
+  output logic ing_cbuf_drop_valid,
+  input logic cbuf_ing_drop_ready,
+  output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
+  output logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
+  output logic ing_cbuf_drop_cells_only,
+
+  // tracker
+  output logic ing_trk_lookup_valid,
+  input logic trk_ing_lookup_ready,
+  output kntb_tlp_hdr_t ing_trk_lookup_hdr,
+  input logic trk_ing_result_valid,
+  input kntb_trk_result_t trk_ing_result,
+
+  // ordering and errors
+  output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+  output kntb_err_event_t ing_regs_err,
+
+  output logic lookup_hold
+);
+
+  localparam int unsigned TRK_IDX_W = TRK_RESULT_DEPTH_W;
+
+  // headers in flight between the lookup stages
+  typedef struct packed {
+    kntb_hq_entry_t entry;
+    kntb_route_e route;
+    logic page_cross;
+    logic firewall_pass;
+    logic bar2;
+    logic [SEG_W-1:0] segment;
+  } kntb_stage2_t;
+
+  typedef struct packed {
+    kntb_stage2_t base;
+    logic xlate_hit;
+    kntb_port_t peer;
+    logic [ADDR_W-1:0] addr;
+    logic partition_pass;
+  } kntb_stage3_t;
+
+  typedef struct packed {
+    kntb_stage3_t base;
+    logic aperture_pass;
+  } kntb_stage4_t;
+
+  kntb_port_regs_t own_regs;
+  assign own_regs = regs_ing_cfg.port[PORT];
+
+  logic [LOOKUP_WRITES_W-1:0] lookup_writes;
+
+  logic stage1_valid;
+  logic stage2_valid;
+  logic stage3_valid;
+  logic stage4_valid;
+  logic stage1_advance;
+  logic stage2_advance;
+  logic stage3_advance;
+  logic stage4_advance;
+  logic stage1_trk_sent;
+  logic stage1_trk_ok;
+  logic stage5_free;
+
+  kntb_stage2_t stage1_next;
+  kntb_stage2_t stage2;
+  kntb_stage3_t stage2_next;
+  kntb_stage3_t stage3;
+  kntb_stage4_t stage3_next;
+  kntb_stage4_t stage4;
+
+  logic xlate_steal;
+  logic [SEG_W-1:0] stage1_segment;
+  logic stage1_firewall_pass;
+  logic stage1_lookup_write;
+  logic xlate_hit;
+  kntb_port_t xlate_peer;
+  logic [ADDR_W-1:0] xlate_addr;
+
+  logic [TRK_RESULT_DEPTH-1:0][$bits(kntb_trk_result_t)-1:0] trk_fifo;
+  logic [TRK_IDX_W:0] trk_fifo_write;
+  logic [TRK_IDX_W:0] trk_fifo_read;
+  logic trk_fifo_empty;
+  // the tracker's last flag is its own business
+  /* verilator lint_off UNUSEDSIGNAL */
+  kntb_trk_result_t trk_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic stage4_needs_trk;
+
+  kntb_seq_t order_stamp;
+  logic order_valid;
+  kntb_port_t order_dest;
+  logic order_posted;
+  logic order_use_id;
+  logic [ID_W-1:0] order_id;
+
+  logic decide_enq;
+  kntb_port_t decide_dest;
+  kntb_class_e decide_class;
+  kntb_desc_t decide_desc;
+  logic decide_drop;
+  logic decide_cells_only;
+  kntb_err_code_e decide_err;
+  logic decide_peer_order;
+
+  logic err_valid;
+  kntb_err_code_e err_code;
+  kntb_tlp_hdr_t err_hdr;
+
+  // stage 1: classify, firewall, segment read, tracker lookup
+  always_comb begin
+    // only some header fields matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    kntb_tlp_hdr_t hdr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [LEN_W:0] length_dws;
+    logic memory_request;
+
+    hdr = hq_lookup_entry.hdr;
+    memory_request = hdr.tlp_type inside {TLP_MRD, TLP_MWR};
+    length_dws = (hdr.length == '0) ? (LEN_W + 1)'(1024) : {1'b0, hdr.length};
+
+    stage1_next = '0;
+    stage1_next.entry = hq_lookup_entry;
+    stage1_next.firewall_pass = stage1_firewall_pass;
+    stage1_next.segment = stage1_segment;
+    stage1_next.bar2 = hq_lookup_entry.bar_hit.bar2;
+    stage1_next.page_cross = ({1'b0, hdr.addr[PAGE_LOG2-1:2]} + length_dws) > (LEN_W + 1)'(1024);
+
+    if (hq_lookup_entry.malformed) begin
+      stage1_next.route = ROUTE_MALFORMED;
+    end else if (hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) begin
+      stage1_next.route = ROUTE_CPL;
+    end else if (memory_request && hq_lookup_entry.bar_hit.bar0) begin
+      stage1_next.route = (hdr.length inside {LEN_W'(1), LEN_W'(2)}) ? ROUTE_BAR0 : ROUTE_BAR0_BAD;
+    end else if (memory_request &&
+        (hq_lookup_entry.bar_hit.bar2 || hq_lookup_entry.bar_hit.bar4)) begin
+      stage1_next.route = ROUTE_PEER_REQ;
+    end else begin
+      stage1_next.route = ROUTE_UNSUPPORTED;
+    end
+
+    stage1_lookup_write = (stage1_next.route == ROUTE_BAR0) && (hdr.tlp_type == TLP_MWR) &&
+        (hdr.addr[BAR0_LOG2-1:PAGE_LOG2] == BAR0_LOOKUP_PAGE);
+  end
+
+  kntb_firewall u_firewall (
+    .regs_fw_enable        (own_regs.firewall_enable),
+    .regs_fw_table         (regs_ing_fw_table),
+    .lookup_fw_requester_id(hq_lookup_entry.hdr.requester_id),
+    .fw_lookup_pass        (stage1_firewall_pass)
+  );
+
+  // a bar0 write to lookup state holds every later header until it has committed
+  assign lookup_hold = lookup_writes != '0;
+
+  assign ing_trk_lookup_valid = stage1_valid && (stage1_next.route == ROUTE_CPL) &&
+      !stage1_trk_sent;
+  assign ing_trk_lookup_hdr = hq_lookup_entry.hdr;
+  assign stage1_trk_ok = (stage1_next.route != ROUTE_CPL) || stage1_trk_sent ||
+      trk_ing_lookup_ready;
+
+  assign stage1_valid = hq_lookup_valid;
+  assign stage1_advance = stage1_valid && (!stage2_valid || stage2_advance) && !lookup_hold &&
+      !xlate_steal && stage1_trk_ok;
+  assign lookup_hq_advance = stage1_advance;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_trk_sent <= 1'b0;
+      lookup_writes <= '0;
+    end else begin
+      if (stage1_advance) begin
+        stage1_trk_sent <= 1'b0;
+      end else if (ing_trk_lookup_valid && trk_ing_lookup_ready) begin
+        stage1_trk_sent <= 1'b1;
+      end
+      lookup_writes <= lookup_writes + LOOKUP_WRITES_W'(stage1_advance && stage1_lookup_write) -
+          LOOKUP_WRITES_W'(regs_ing_lookup_commit && (lookup_writes != '0));
+    end
+  end
+
+  // stage 2: translation and partition
+  kntb_xlate #(
+    .PORT(PORT)
+  ) u_xlate (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_xlate_port            (own_regs),
+    .regs_ing_seg_wr            (regs_ing_seg_wr),
+    .regs_ing_seg_rd_req        (regs_ing_seg_rd_req),
+    .regs_ing_seg_rd_index      (regs_ing_seg_rd_index),
+    .ing_regs_seg_rd_valid      (ing_regs_seg_rd_valid),
+    .ing_regs_seg_rd_data       (ing_regs_seg_rd_data),
+    .lookup_xlate_first_addr    (hq_lookup_entry.hdr.addr),
+    .xlate_lookup_first_segment (stage1_segment),
+    .lookup_xlate_first_read    (stage1_advance && (stage1_next.route == ROUTE_PEER_REQ) &&
+                                 !stage1_next.bar2),
+    .xlate_lookup_steal         (xlate_steal),
+    .lookup_xlate_second_hold   (stage2_valid && !stage2_advance &&
+                                 (stage2.route == ROUTE_PEER_REQ) && !stage2.bar2),
+    .lookup_xlate_second_segment(stage2.segment),
+    .lookup_xlate_second_addr   (stage2.entry.hdr.addr),
+    .lookup_xlate_second_bar2   (stage2.bar2),
+    .lookup_xlate_second_cross  (stage2.page_cross),
+    .xlate_lookup_hit           (xlate_hit),
+    .xlate_lookup_peer          (xlate_peer),
+    .xlate_lookup_addr          (xlate_addr)
+  );
+
+  always_comb begin
+    stage2_next.base = stage2;
+    stage2_next.xlate_hit = xlate_hit;
+    stage2_next.peer = xlate_peer;
+    stage2_next.addr = xlate_addr;
+    stage2_next.partition_pass = regs_ing_cfg.partition[PORT][xlate_peer];
+  end
+
+  // stage 3: destination aperture
+  always_comb begin
+    logic [PAGE_W-1:0] page;
+    // only the aperture of the peer is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    kntb_port_regs_t peer_regs;
+    /* verilator lint_on UNUSEDSIGNAL */
+    page = stage3.addr[ADDR_W-1:PAGE_LOG2];
+    peer_regs = regs_ing_cfg.port[stage3.peer];
+    stage3_next.base = stage3;
+    stage3_next.aperture_pass = (page >= peer_regs.aperture_base) &&
+        (stage3.base.page_cross ? (page < peer_regs.aperture_limit) :
+                             (page <= peer_regs.aperture_limit));
+  end
+
+  // stage 4: outcome, ordering stamp and tracker result
+  assign stage4_needs_trk = stage4.base.base.route == ROUTE_CPL;
+  assign trk_fifo_empty = trk_fifo_write == trk_fifo_read;
+  assign trk_head = trk_fifo[trk_fifo_read[TRK_IDX_W-1:0]];
+
+  always_comb begin
+    // stage fields used by earlier stages only
+    /* verilator lint_off UNUSEDSIGNAL */
+    kntb_stage2_t info;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // only some header fields matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    kntb_tlp_hdr_t hdr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    kntb_class_e own_class;
+    logic rejected;
+
+    info = stage4.base.base;
+    hdr = info.entry.hdr;
+    own_class = tlp_class(hdr.tlp_type);
+
+    decide_desc = '0;
+    decide_desc.tlp_type = hdr.tlp_type;
+    decide_desc.addr = hdr.addr[ADDR_W-1:2];
+    decide_desc.requester_id = hdr.requester_id;
+    decide_desc.tag = hdr.tag;
+    decide_desc.length = hdr.length;
+    decide_desc.first_be = hdr.first_be;
+    decide_desc.last_be = hdr.last_be;
+    decide_desc.attr = hdr.attr;
+    decide_desc.tc = hdr.tc;
+    decide_desc.poisoned = hdr.poisoned;
+    decide_desc.cpl_status = hdr.cpl_status;
+    decide_desc.byte_count = hdr.byte_count;
+    decide_desc.lower_addr = hdr.lower_addr;
+    decide_desc.local_kind = LOCAL_NONE;
+    decide_desc.cells = info.entry.cells;
+
+    decide_enq = 1'b0;
+    decide_dest = PORT_W'(PORT);
+    decide_class = LOCAL_QUEUE_CLASS;
+    decide_drop = 1'b0;
+    decide_cells_only = 1'b0;
+    decide_err = ERR_NONE;
+    decide_peer_order = 1'b0;
+    rejected = 1'b0;
+
+
+    case (info.route)
+      ROUTE_PEER_REQ: begin
+        if (!stage4.base.xlate_hit) begin
+          decide_err = ERR_XLATE_MISS;
+        end else if (!stage4.base.partition_pass) begin
+          decide_err = ERR_PARTITION;
+        end else if (!stage4.aperture_pass) begin
+          decide_err = ERR_APERTURE;
+        end else if (!info.firewall_pass) begin
+          decide_err = ERR_FIREWALL;
+        end
+        if (decide_err == ERR_NONE) begin
+          decide_enq = 1'b1;
+          decide_dest = stage4.base.peer;
+          decide_class = own_class;
+          decide_desc.addr = stage4.base.addr[ADDR_W-1:2];
+          decide_peer_order = 1'b1;
+        end else begin
+          rejected = 1'b1;
+          decide_desc.local_kind = LOCAL_REJECT_UR;
+        end
+      end
+      ROUTE_BAR0: begin
+        decide_enq = 1'b1;
+        decide_desc.local_kind = LOCAL_BAR0;
+        decide_desc.cells = '0;
+        if (hdr.tlp_type == TLP_MWR) begin
+          decide_desc.cells = {8'd0, info.entry.first_data};
+          decide_drop = 1'b1;
+          decide_cells_only = 1'b1;
+        end
+      end
+      ROUTE_BAR0_BAD: begin
+        decide_err = ERR_BAR0_ACCESS;
+        rejected = 1'b1;
+        decide_desc.local_kind = LOCAL_REJECT_CA;
+      end
+      ROUTE_CPL: begin
+        if (trk_head.hit) begin
+          decide_enq = 1'b1;
+          decide_dest = trk_head.source;
+          decide_class = CLS_CPL;
+          decide_desc.requester_id = trk_head.requester_id;
+          decide_desc.tag = trk_head.tag;
+          decide_desc.byte_count = trk_head.byte_count;
+          decide_desc.lower_addr = trk_head.lower_addr;
+          decide_desc.order_free = hdr.attr.ro;
+          decide_peer_order = 1'b1;
+        end else begin
+          decide_drop = 1'b1;
+          decide_err = ERR_UNEXPECTED;
+        end
+      end
+      ROUTE_UNSUPPORTED: begin
+        decide_err = ERR_UNSUPPORTED;
+        rejected = 1'b1;
+        decide_desc.local_kind = LOCAL_REJECT_UR;
+      end
+      default: begin
+        decide_drop = 1'b1;
+        decide_err = ERR_MALFORMED;
+      end
+    endcase
+
+    // rejected requests: non-posted ones wait in the local queue for their
+    // completion, posted ones end here
+    if (rejected) begin
+      if (own_class == CLS_NP) begin
+        decide_enq = 1'b1;
+        decide_desc.cells = '0;
+        decide_drop = info.entry.num_cells != '0;
+        decide_cells_only = 1'b1;
+      end else begin
+        decide_drop = 1'b1;
+      end
+    end
+  end
+
+  // ordering key of the tlp in stage 4
+  always_comb begin
+    // only some header fields matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    kntb_tlp_hdr_t hdr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    hdr = stage4.base.base.entry.hdr;
+    order_posted = hdr.tlp_type == TLP_MWR;
+    order_use_id = hdr.attr.ido;
+    if (stage4.base.base.route == ROUTE_CPL) begin
+      order_dest = trk_head.source;
+      order_id = hdr.completer_id;
+    end else begin
+      order_dest = stage4.base.peer;
+      order_id = hdr.requester_id;
+    end
+  end
+
+  assign order_valid = stage4_advance && decide_peer_order;
+
+  kntb_ingress_order u_order (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .lookup_order_valid    (order_valid),
+    .lookup_order_dest     (order_dest),
+    .lookup_order_posted   (order_posted),
+    .lookup_order_use_id   (order_use_id),
+    .lookup_order_id       (order_id),
+    .order_lookup_stamp    (order_stamp),
+    .lookup_order_enq_posted(ing_cbuf_enq_valid && cbuf_ing_enq_ready &&
+                             (ing_cbuf_enq_class == CLS_P) &&
+                             (ing_cbuf_enq_desc.local_kind == LOCAL_NONE)),
+    .lookup_order_enq_dest (ing_cbuf_enq_dest),
+    .ing_egr_posted_enq_seq(ing_egr_posted_enq_seq)
+  );
+
+  // stage advance, from the output backwards
+  assign stage5_free = (!ing_cbuf_enq_valid || cbuf_ing_enq_ready) &&
+      (!ing_cbuf_drop_valid || cbuf_ing_drop_ready);
+  assign stage4_advance = stage4_valid && stage5_free && (!stage4_needs_trk || !trk_fifo_empty);
+  assign stage3_advance = stage3_valid && (!stage4_valid || stage4_advance);
+  assign stage2_advance = stage2_valid && (!stage3_valid || stage3_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage2_valid <= 1'b0;
+      stage3_valid <= 1'b0;
+      stage4_valid <= 1'b0;
+    end else begin
+      if (stage1_advance) begin
+        stage2_valid <= 1'b1;
+      end else if (stage2_advance) begin
+        stage2_valid <= 1'b0;
+      end
+      if (stage2_advance) begin
+        stage3_valid <= 1'b1;
+      end else if (stage3_advance) begin
+        stage3_valid <= 1'b0;
+      end
+      if (stage3_advance) begin
+        stage4_valid <= 1'b1;
+      end else if (stage4_advance) begin
+        stage4_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage1_advance) begin
+      stage2 <= stage1_next;
+    end
+    if (stage2_advance) begin
+      stage3 <= stage2_next;
+    end
+    if (stage3_advance) begin
+      stage4 <= stage3_next;
+    end
+  end
+
+  // tracker results, in lookup order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_fifo_write <= '0;
+      trk_fifo_read <= '0;
+    end else begin
+      if (trk_ing_result_valid) begin
+        trk_fifo_write <= trk_fifo_write + 1'b1;
+      end
+      if (stage4_advance && stage4_needs_trk) begin
+        trk_fifo_read <= trk_fifo_read + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_ing_result_valid) begin
+      trk_fifo[trk_fifo_write[TRK_IDX_W-1:0]] <= trk_ing_result;
+    end
+  end
+
+  // stage 5: cell buffer requests and error event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_cbuf_enq_valid <= 1'b0;
+      ing_cbuf_drop_valid <= 1'b0;
+      err_valid <= 1'b0;
+    end else begin
+      if (stage4_advance) begin
+        ing_cbuf_enq_valid <= decide_enq;
+        ing_cbuf_drop_valid <= decide_drop;
+      end else begin
+        if (cbuf_ing_enq_ready) begin
+          ing_cbuf_enq_valid <= 1'b0;
+        end
+        if (cbuf_ing_drop_ready) begin
+          ing_cbuf_drop_valid <= 1'b0;
+        end
+      end
+      err_valid <= stage4_advance && (decide_err != ERR_NONE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage4_advance) begin
+      ing_cbuf_enq_dest <= decide_dest;
+      ing_cbuf_enq_class <= decide_class;
+      ing_cbuf_enq_desc <= decide_desc;
+      if (decide_peer_order) begin
+        ing_cbuf_enq_desc.stamp <= order_stamp;
+      end
+      ing_cbuf_drop_cells <= stage4.base.base.entry.cells;
+      ing_cbuf_drop_num_cells <= stage4.base.base.entry.num_cells;
+      ing_cbuf_drop_cells_only <= decide_cells_only;
+      err_code <= decide_err;
+      err_hdr <= stage4.base.base.entry.hdr;
+    end
+  end
+
+  assign ing_regs_err = '{valid: err_valid, code: err_code, hdr: err_hdr};
+
+endmodule

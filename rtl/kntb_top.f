@@ -1,0 +1,43 @@
+rtl/kntb_pkg.sv
+rtl/kntb_secded_pkg.sv
+rtl/kntb_ingress_pkg.sv
+rtl/kntb_sched_pkg.sv
+rtl/kntb_egress_xmit_pkg.sv
+rtl/kntb_tracker_pkg.sv
+rtl/kntb_local_pkg.sv
+rtl/kntb_regs_pkg.sv
+rtl/kntb_reset_sync.sv
+rtl/kntb_ram_sp.sv
+rtl/kntb_ram_1r1w.sv
+rtl/kntb_secded_enc.sv
+rtl/kntb_secded_dec.sv
+rtl/kntb_ingress_rx.sv
+rtl/kntb_ingress_hdrq.sv
+rtl/kntb_ingress_order.sv
+rtl/kntb_ingress_lookup.sv
+rtl/kntb_xlate.sv
+rtl/kntb_firewall.sv
+rtl/kntb_ingress.sv
+rtl/kntb_cellbuf_alloc.sv
+rtl/kntb_cellbuf_cells.sv
+rtl/kntb_cellbuf_queues.sv
+rtl/kntb_cellbuf_credit.sv
+rtl/kntb_cellbuf.sv
+rtl/kntb_egress_prefetch_internal.sv
+rtl/kntb_egress_prefetch.sv
+rtl/kntb_order.sv
+rtl/kntb_sched.sv
+rtl/kntb_reseg_piece.sv
+rtl/kntb_reseg_issue.sv
+rtl/kntb_egress_xmit_reader.sv
+rtl/kntb_txpack.sv
+rtl/kntb_egress_xmit.sv
+rtl/kntb_egress.sv
+rtl/kntb_tracker.sv
+rtl/kntb_local_fifo.sv
+rtl/kntb_local.sv
+rtl/kntb_regs_axil.sv
+rtl/kntb_regs_read.sv
+rtl/kntb_regs_err.sv
+rtl/kntb_regs.sv
+rtl/kntb_top.sv
