@@ -53,6 +53,9 @@ module kntb_xlate
   logic collide_q;
   logic [63:0] bypass_data_q;
   kntb_segment_t segment_entry;
+  logic [BAR4_SEGMENTS-1:0] segment_valid_q;
+  logic segment_valid_rd_q;
+  kntb_segment_t segment_written;
 
   // window sizes, clamped to the legal range
   always_comb begin
@@ -116,7 +119,27 @@ module kntb_xlate
     end
   end
 
-  assign segment_entry = collide_q ? bypass_data_q : ram_rd_data;
+  assign segment_written = regs_ing_seg_wr.entry;
+
+  // The table RAM is not reset, so the valid bits live in flops and overrule the RAM copy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_valid_q <= '0;
+      segment_valid_rd_q <= 1'b0;
+    end else begin
+      if (regs_ing_seg_wr.valid) begin
+        segment_valid_q[regs_ing_seg_wr.index] <= segment_written.valid;
+      end
+      if (ram_rd_en) begin
+        segment_valid_rd_q <= segment_valid_q[ram_rd_addr];
+      end
+    end
+  end
+
+  always_comb begin
+    segment_entry = collide_q ? bypass_data_q : ram_rd_data;
+    segment_entry.valid = collide_q ? segment_entry.valid : segment_valid_rd_q;
+  end
 
   // read-back
   always_ff @(posedge clk or negedge rst_n) begin
