@@ -11,12 +11,12 @@ prep -top kntb_tracker_formal
 async2sync
 
 [files]
-rtl/kntb_pkg.sv
-rtl/kntb_tracker_pkg.sv
-rtl/kntb_ram_1r1w.sv
-rtl/macros/fakeregfile_128x64.sv
-rtl/macros/fakeregfile_64x64.sv
-rtl/macros/fakeregfile_32x46.sv
-rtl/kntb_tracker.sv
-formal/kntb_tracker_props.sv
-formal/kntb_tracker_formal.sv
+../rtl/kntb_pkg.sv
+../rtl/kntb_tracker_pkg.sv
+../rtl/kntb_ram_1r1w.sv
+../rtl/macros/fakeregfile_128x64.sv
+../rtl/macros/fakeregfile_64x64.sv
+../rtl/macros/fakeregfile_32x46.sv
+../rtl/kntb_tracker.sv
+kntb_tracker_props.sv
+kntb_tracker_formal.sv
