@@ -19,7 +19,6 @@ package kntb_pkg;
   localparam int unsigned TC_W = 3;
   localparam int unsigned BE_W = 4;
   localparam int unsigned MAX_PAYLOAD_BYTES = 512;
-  localparam int unsigned MAX_READ_BYTES = 4096;
 
   // cell buffer
   localparam int unsigned NUM_BANKS = 4;
@@ -47,7 +46,6 @@ package kntb_pkg;
   // tracker
   localparam int unsigned TRK_ENTRIES = 256;
   localparam int unsigned TRK_W = 8;
-  localparam int unsigned TRK_CNT_W = 9;
   localparam int unsigned TRK_GEN_W = 2;
   localparam int unsigned TRK_RESERVED_PER_SOURCE = 32;
 
@@ -348,7 +346,7 @@ package kntb_pkg;
   function automatic logic [7:0] data_credits(input logic [LEN_W-1:0] length);
     logic [LEN_W:0] dws;
     dws = (length == '0) ? (LEN_W + 1)'(1024) : {1'b0, length};
-    return 8'((dws + (LEN_W + 1)'(3)) >> 2);
+    return 8'((dws + (LEN_W + 1)'(FC_UNIT_BYTES / 4 - 1)) >> $clog2(FC_UNIT_BYTES / 4));
   endfunction
 
   function automatic logic tlp_has_data(input kntb_tlp_type_e tlp_type);

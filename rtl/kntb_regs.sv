@@ -117,6 +117,10 @@ module kntb_regs
   kntb_lock_t [NUM_PORTS-1:0] lock_d;
   logic lock_en;
   logic [NUM_REQUESTERS-1:0][63:0] stage_q;
+  logic [(1 << REQUESTER_W)-1:0] arb_request_padded;
+  logic [(1 << REQUESTER_W)-1:0][63:0] stage_padded;
+  logic [3:0][CELL_CNT_W-1:0] cell_reserve_padded;
+  logic [3:0][DESC_CNT_W-1:0] desc_reserve_padded;
   logic [NUM_REQUESTERS-1:0][63:0] stage_d;
   logic stage_en;
   logic [IRQ_W-1:0] irq_enable_q;
@@ -215,6 +219,14 @@ module kntb_regs
 
   // round robin over the four hosts and management
   assign arb_request = {axil_engine_req_valid, local_regs_req_valid};
+
+  // padded to a power of two, so an index never reads past the end
+  assign arb_request_padded = {{(1 << REQUESTER_W) - NUM_REQUESTERS{1'b0}}, arb_request};
+  assign stage_padded = {{((1 << REQUESTER_W) - NUM_REQUESTERS) * 64{1'b0}}, stage_q};
+  assign cell_reserve_padded = {{(4 - NUM_CLASSES) * CELL_CNT_W{1'b0}},
+                                cfg_q.port[dw_sel.port].cell_reserve};
+  assign desc_reserve_padded = {{(4 - NUM_CLASSES) * DESC_CNT_W{1'b0}},
+                                cfg_q.port[dw_sel.port].desc_reserve};
   assign arb_accept  = running_q && (!access_q.valid || access_done);
 
   always_comb begin
@@ -225,7 +237,7 @@ module kntb_regs
       if (candidate >= (REQUESTER_W + 1)'(NUM_REQUESTERS)) begin
         candidate = candidate - (REQUESTER_W + 1)'(NUM_REQUESTERS);
       end
-      if (arb_request[candidate[REQUESTER_W-1:0]]) begin
+      if (arb_request_padded[candidate[REQUESTER_W-1:0]]) begin
         arb_grant = '0;
         arb_grant[candidate[REQUESTER_W-1:0]] = 1'b1;
       end
@@ -334,7 +346,7 @@ module kntb_regs
     err_count_clear_port = dw_sel.port;
     err_count_clear_code = kntb_err_code_e'(dw_sel.index[3:0]);
     err_irq_clear = '0;
-    staged = stage_q[dw_requester];
+    staged = stage_padded[dw_requester];
     merged = '0;
     if (dw_write) begin
       case (dw_sel.kind)
@@ -440,7 +452,7 @@ module kntb_regs
           cfg_d.port[dw_sel.port].dest_cap[dw_sel.index[1:0]] = merged[CELL_CNT_W-1:0];
         end
         REG_CELL_RESERVE: begin
-          merged = merge({22'd0, cfg_q.port[dw_sel.port].cell_reserve[dw_sel.index[1:0]]}, dw_wdata,
+          merged = merge({22'd0, cell_reserve_padded[dw_sel.index[1:0]]}, dw_wdata,
                          dw_be);
           cfg_d.port[dw_sel.port].cell_reserve[dw_sel.index[1:0]] = merged[CELL_CNT_W-1:0];
         end
@@ -449,7 +461,7 @@ module kntb_regs
           cfg_d.port[dw_sel.port].split_pool = merged[CELL_CNT_W-1:0];
         end
         REG_DESC_RESERVE: begin
-          merged = merge({23'd0, cfg_q.port[dw_sel.port].desc_reserve[dw_sel.index[1:0]]}, dw_wdata,
+          merged = merge({23'd0, desc_reserve_padded[dw_sel.index[1:0]]}, dw_wdata,
                          dw_be);
           cfg_d.port[dw_sel.port].desc_reserve[dw_sel.index[1:0]] = merged[DESC_CNT_W-1:0];
         end

@@ -103,7 +103,10 @@ module kntb_tracker
 
   // lookup stage 1
   logic lookup_valid_l1;
+  // the tag, byte count, length, lower address and status are read
+  /* verilator lint_off UNUSEDSIGNAL */
   kntb_tlp_hdr_t lookup_hdr_l1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic lookup_usable_l1;
 
   always_ff @(posedge clk or negedge rst_n) begin

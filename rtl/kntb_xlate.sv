@@ -55,7 +55,10 @@ module kntb_xlate
   kntb_segment_t segment_entry;
   logic [BAR4_SEGMENTS-1:0] segment_valid_q;
   logic segment_valid_rd_q;
+  // only the valid bit of a written entry is kept in flops
+  /* verilator lint_off UNUSEDSIGNAL */
   kntb_segment_t segment_written;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // window sizes, clamped to the legal range
   always_comb begin

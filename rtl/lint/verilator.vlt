@@ -1,2 +1,7 @@
 `verilator_config
 
+
+// the port events feed containment, which is not part of this build
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_link_up*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_hot_reset*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_flr*"
