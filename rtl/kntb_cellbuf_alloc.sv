@@ -36,130 +36,170 @@ module kntb_cellbuf_alloc
   kntb_cell_ptr_t [NUM_SLOTS-1:0] ptr_q;
   logic [NUM_SLOTS-1:0] ptr_valid_q;
 
-  // bank ranking by free-list count
   logic [NUM_BANKS-1:0] bank_nonempty;
   logic [NUM_BANKS-1:0] bank_multiple;
-  bank_t first_bank;
-  bank_t second_bank;
-  logic first_found;
-  logic second_found;
+  row_t [NUM_BANKS-1:0] bank_head_row;
+  row_t [NUM_BANKS-1:0] bank_second_row;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_nonempty[bank] = count_q[bank] != '0;
-      bank_multiple[bank] = count_q[bank] > BANK_CNT_W'(1);
+      bank_nonempty[bank]   = count_q[bank] != '0;
+      bank_multiple[bank]   = count_q[bank] > BANK_CNT_W'(1);
+      bank_head_row[bank]   = free_row_q[bank][head_q[bank]];
+      bank_second_row[bank] = free_row_q[bank][head_q[bank]+ROW_W'(1)];
     end
   end
 
-  // kept pointer after this cycle's use
-  logic keep_valid;
-  kntb_cell_ptr_t keep_ptr;
-  bank_t keep_bank;
-  logic [NUM_SLOTS-1:0] slot_kept;
+  // pairwise bank order: more free cells first, the lower bank on a tie
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] bank_more;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] bank_before;
 
-  assign slot_kept  = ptr_valid_q & ~alloc_use;
-  assign keep_valid = slot_kept[0] ^ slot_kept[1];
-  assign keep_ptr   = slot_kept[0] ? ptr_q[0] : ptr_q[1];
-  assign keep_bank  = keep_ptr[CELL_W-1-:BANK_W];
-
-  // the most-free bank goes first, so single writes draw down the bank that has the most cells
   always_comb begin
-    first_bank   = '0;
-    first_found  = 1'b0;
-    second_bank  = '0;
-    second_found = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (bank_nonempty[bank] && !(keep_valid && keep_bank == bank_t'(bank))) begin
-        if (!first_found || count_q[bank] > count_q[first_bank]) begin
-          if (first_found) begin
-            second_bank  = first_bank;
-            second_found = 1'b1;
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        bank_more[bank][other] = count_q[bank] > count_q[other];
+      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        bank_before[bank][other] = bank_more[bank][other]
+            || (bank < other && !bank_more[other][bank]);
+      end
+    end
+  end
+
+  // the refill is computed for every way the ingress can use the two slots, so
+  // the write valids of this cycle only select among registered choices
+  localparam int unsigned NUM_USES = 1 << NUM_SLOTS;
+
+  kntb_cell_ptr_t [NUM_USES-1:0][NUM_SLOTS-1:0] use_ptr_d;
+  logic [NUM_USES-1:0][NUM_SLOTS-1:0] use_ptr_valid_d;
+  logic [NUM_USES-1:0][NUM_BANKS-1:0][1:0] use_pop_count;
+
+  for (genvar use_case = 0; use_case < NUM_USES; use_case++) begin : gen_use
+    // kept pointer after this use
+    logic [NUM_SLOTS-1:0] slot_kept;
+    logic keep_valid;
+    kntb_cell_ptr_t keep_ptr;
+    bank_t keep_bank;
+
+    assign slot_kept  = ptr_valid_q & ~NUM_SLOTS'(use_case);
+    assign keep_valid = slot_kept[0] ^ slot_kept[1];
+    assign keep_ptr   = slot_kept[0] ? ptr_q[0] : ptr_q[1];
+    assign keep_bank  = keep_ptr[CELL_W-1-:BANK_W];
+
+    // the most-free bank goes first, so single writes draw down the bank that
+    // has the most cells; banks are ranked from the shared pairwise compares
+    logic [NUM_BANKS-1:0] eligible;
+    logic [NUM_BANKS-1:0] rank_first;
+    logic [NUM_BANKS-1:0] rank_second;
+    bank_t first_bank;
+    bank_t second_bank;
+    logic first_found;
+    logic second_found;
+
+    always_comb begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        eligible[bank] = bank_nonempty[bank] && !(keep_valid && keep_bank == bank_t'(bank));
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        logic [2:0] ahead;
+        ahead = '0;
+        for (int other = 0; other < NUM_BANKS; other++) begin
+          if (other != bank) begin
+            ahead = ahead + 3'(eligible[other] && bank_before[other][bank]);
           end
-          first_bank  = bank_t'(bank);
-          first_found = 1'b1;
-        end else if (!second_found || count_q[bank] > count_q[second_bank]) begin
-          second_bank  = bank_t'(bank);
-          second_found = 1'b1;
+        end
+        rank_first[bank]  = eligible[bank] && ahead == 3'd0;
+        rank_second[bank] = eligible[bank] && ahead == 3'd1;
+      end
+      first_bank   = '0;
+      second_bank  = '0;
+      first_found  = rank_first != '0;
+      second_found = rank_second != '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (rank_first[bank]) begin
+          first_bank = bank_t'(bank);
+        end
+        if (rank_second[bank]) begin
+          second_bank = bank_t'(bank);
         end
       end
     end
-  end
 
-  // refill
-  logic [NUM_SLOTS-1:0] new_valid;
-  bank_t [NUM_SLOTS-1:0] new_bank;
-  logic [NUM_SLOTS-1:0] new_second_row;
-  logic [NUM_BANKS-1:0][1:0] pop_count;
-  logic need_two;
+    // refill
+    logic [NUM_SLOTS-1:0] new_valid;
+    bank_t [NUM_SLOTS-1:0] new_bank;
+    logic [NUM_SLOTS-1:0] new_second_row;
+    kntb_cell_ptr_t [NUM_SLOTS-1:0] new_ptr;
+    logic need_two;
+    logic keep_first;
 
-  assign need_two = !slot_kept[0] && !slot_kept[1];
+    assign need_two = !slot_kept[0] && !slot_kept[1];
 
-  always_comb begin
-    new_valid = '0;
-    new_bank = '0;
-    new_second_row = '0;
-    if (init_done_q && !(slot_kept[0] && slot_kept[1])) begin
-      new_valid[0] = first_found;
-      new_bank[0]  = first_bank;
-      if (keep_valid && !first_found) begin
-        new_valid[0] = bank_nonempty[keep_bank];
-        new_bank[0]  = keep_bank;
-      end
-      if (need_two) begin
-        if (second_found) begin
-          new_valid[1] = 1'b1;
-          new_bank[1]  = second_bank;
-        end else if (first_found && bank_multiple[first_bank]) begin
-          new_valid[1] = 1'b1;
-          new_bank[1] = first_bank;
-          new_second_row[1] = 1'b1;
+    always_comb begin
+      new_valid = '0;
+      new_bank = '0;
+      new_second_row = '0;
+      if (init_done_q && !(slot_kept[0] && slot_kept[1])) begin
+        new_valid[0] = first_found;
+        new_bank[0]  = first_bank;
+        if (keep_valid && !first_found) begin
+          new_valid[0] = bank_nonempty[keep_bank];
+          new_bank[0]  = keep_bank;
+        end
+        if (need_two) begin
+          if (second_found) begin
+            new_valid[1] = 1'b1;
+            new_bank[1]  = second_bank;
+          end else if (first_found && bank_multiple[first_bank]) begin
+            new_valid[1] = 1'b1;
+            new_bank[1] = first_bank;
+            new_second_row[1] = 1'b1;
+          end
         end
       end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        use_pop_count[use_case][bank] = 2'(new_valid[0] && new_bank[0] == bank_t'(bank))
+            + 2'(new_valid[1] && new_bank[1] == bank_t'(bank));
+      end
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        new_ptr[slot] = {
+          new_bank[slot],
+          new_second_row[slot] ? bank_second_row[new_bank[slot]] : bank_head_row[new_bank[slot]]
+        };
+      end
     end
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      pop_count[bank] = 2'(new_valid[0] && new_bank[0] == bank_t'(bank))
-          + 2'(new_valid[1] && new_bank[1] == bank_t'(bank));
+
+    // slot order: the pointer in the fuller bank goes to slot 0
+    assign keep_first = !new_valid[0] || !bank_more[new_bank[0]][keep_bank];
+
+    always_comb begin
+      if (slot_kept[0] && slot_kept[1]) begin
+        use_ptr_d[use_case] = ptr_q;
+        use_ptr_valid_d[use_case] = ptr_valid_q;
+      end else if (keep_valid) begin
+        if (keep_first) begin
+          use_ptr_d[use_case] = {new_ptr[0], keep_ptr};
+          use_ptr_valid_d[use_case] = {new_valid[0], 1'b1};
+        end else begin
+          use_ptr_d[use_case] = {keep_ptr, new_ptr[0]};
+          use_ptr_valid_d[use_case] = 2'b11;
+        end
+      end else begin
+        use_ptr_d[use_case] = new_ptr;
+        use_ptr_valid_d[use_case] = new_valid;
+      end
     end
   end
 
-  kntb_cell_ptr_t [NUM_SLOTS-1:0] new_ptr;
-
-  always_comb begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      new_ptr[slot] = {
-        new_bank[slot],
-        new_second_row[slot] ? free_row_q[new_bank[slot]][head_q[new_bank[slot]]+ROW_W'(1)]
-                             : free_row_q[new_bank[slot]][head_q[new_bank[slot]]]
-      };
-    end
-  end
-
-  // slot order: the pointer in the fuller bank goes to slot 0
   kntb_cell_ptr_t [NUM_SLOTS-1:0] ptr_d;
   logic [NUM_SLOTS-1:0] ptr_valid_d;
-  logic keep_first;
+  logic [NUM_BANKS-1:0][1:0] pop_count;
 
-  assign keep_first = !new_valid[0] || count_q[keep_bank] >= count_q[new_bank[0]];
-
-  always_comb begin
-    ptr_d = ptr_q;
-    ptr_valid_d = ptr_valid_q;
-    if (slot_kept[0] && slot_kept[1]) begin
-      ptr_d = ptr_q;
-      ptr_valid_d = ptr_valid_q;
-    end else if (keep_valid) begin
-      if (keep_first) begin
-        ptr_d = {new_ptr[0], keep_ptr};
-        ptr_valid_d = {new_valid[0], 1'b1};
-      end else begin
-        ptr_d = {keep_ptr, new_ptr[0]};
-        ptr_valid_d = 2'b11;
-      end
-    end else begin
-      ptr_d = new_ptr;
-      ptr_valid_d = new_valid;
-    end
-  end
+  assign ptr_d = use_ptr_d[alloc_use];
+  assign ptr_valid_d = use_ptr_valid_d[alloc_use];
+  assign pop_count = use_pop_count[alloc_use];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,14 +217,33 @@ module kntb_cellbuf_alloc
     end
   end
 
-  // free lists
+  // free lists; read frees come from the read arbiter late in the cycle and
+  // are pushed one cycle later
+  logic [NUM_BANKS-1:0] read_free_valid_q;
+  row_t [NUM_BANKS-1:0] read_free_row_q;
   logic [NUM_BANKS-1:0] drop_hit;
   logic [NUM_BANKS-1:0][1:0] push_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_free_valid_q <= '0;
+    end else begin
+      read_free_valid_q <= read_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (read_free_valid[bank]) begin
+        read_free_row_q[bank] <= read_free_row[bank];
+      end
+    end
+  end
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       drop_hit[bank]   = drop_free_valid && drop_free_ptr[CELL_W-1-:BANK_W] == bank_t'(bank);
-      push_count[bank] = 2'(read_free_valid[bank]) + 2'(drop_hit[bank]);
+      push_count[bank] = 2'(read_free_valid_q[bank]) + 2'(drop_hit[bank]);
     end
   end
 
@@ -220,17 +279,17 @@ module kntb_cellbuf_alloc
       if (!init_done_q) begin
         free_row_q[bank][init_row_q] <= init_row_q;
       end else begin
-        if (read_free_valid[bank]) begin
-          free_row_q[bank][tail_q[bank]] <= read_free_row[bank];
+        if (read_free_valid_q[bank]) begin
+          free_row_q[bank][tail_q[bank]] <= read_free_row_q[bank];
         end
         if (drop_hit[bank]) begin
-          free_row_q[bank][tail_q[bank]+ROW_W'(read_free_valid[bank])] <= drop_free_ptr[ROW_W-1:0];
+          free_row_q[bank][tail_q[bank]+ROW_W'(read_free_valid_q[bank])] <= drop_free_ptr[ROW_W-1:0];
         end
       end
     end
   end
 
-  // outputs
+  // outputs; a read free counts from the cycle it is pushed, one after its grant
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_free_count[bank] = CELL_CNT_W'(count_q[bank])

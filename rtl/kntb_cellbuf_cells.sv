@@ -261,10 +261,14 @@ module kntb_cellbuf_cells
     end
   end
 
+  // the winner of each bank is found without the bank writes, so the read
+  // address does not wait for the write decision
+  logic [NUM_PORTS-1:0] read_win;
+
   always_comb begin
     for (int client = 0; client < NUM_PORTS; client++) begin
       logic blocked;
-      blocked = bank_write[read_bank[client]];
+      blocked = 1'b0;
       for (int ahead = 1; ahead < NUM_PORTS; ahead++) begin
         logic [PORT_W-1:0] other;
         logic [PORT_W-1:0] rank;
@@ -275,7 +279,8 @@ module kntb_cellbuf_cells
           blocked = 1'b1;
         end
       end
-      cbuf_egr_cell_rd_gnt[client] = read_request[client] && !blocked;
+      read_win[client] = read_request[client] && !blocked;
+      cbuf_egr_cell_rd_gnt[client] = read_win[client] && !bank_write[read_bank[client]];
     end
   end
 
@@ -287,18 +292,20 @@ module kntb_cellbuf_cells
     end
   end
 
+  logic [NUM_BANKS-1:0] bank_read_win;
   logic [NUM_BANKS-1:0] bank_read;
   logic [NUM_BANKS-1:0][ROW_W-1:0] bank_read_row;
 
   always_comb begin
-    bank_read = '0;
+    bank_read_win = '0;
     bank_read_row = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (cbuf_egr_cell_rd_gnt[client]) begin
-        bank_read[read_bank[client]] = 1'b1;
+      if (read_win[client]) begin
+        bank_read_win[read_bank[client]] = 1'b1;
         bank_read_row[read_bank[client]] = egr_cbuf_cell_rd_ptr[client][ROW_W-1:0];
       end
     end
+    bank_read = bank_read_win & ~bank_write;
   end
 
   assign read_free_valid = bank_read;
@@ -313,7 +320,7 @@ module kntb_cellbuf_cells
         .WIDTH(BANK_WORD_W)
     ) u_ram (
         .clk  (clk),
-        .en   (bank_write[bank] || bank_read[bank]),
+        .en   (bank_write[bank] || bank_read_win[bank]),
         .we   (bank_write[bank]),
         .addr (bank_write[bank] ? bank_write_row[bank] : bank_read_row[bank]),
         .wdata(bank_write_word[bank]),

@@ -63,6 +63,7 @@ module kntb_cellbuf_checker
   logic free_of_unheld;
   logic [CELL_CNT_W:0] held_count;
   logic [CELL_CNT_W:0] free_total;
+  logic [CELL_CNT_W:0] reads_pending;
 
   always_comb begin
     cell_held_d = cell_held_q;
@@ -91,6 +92,11 @@ module kntb_cellbuf_checker
     free_total = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       free_total = free_total + (CELL_CNT_W + 1)'(bank_free_count[bank]);
+    end
+    // cells read in the last cycle are on their way to the free lists
+    reads_pending = '0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      reads_pending = reads_pending + (CELL_CNT_W + 1)'(cell_rd_gnt_q[client]);
     end
   end
 
@@ -147,7 +153,7 @@ module kntb_cellbuf_checker
 
   a_free_count_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cells_ready |-> held_count + free_total == (CELL_CNT_W + 1)'(NUM_CELLS));
+      cells_ready |-> held_count + free_total + reads_pending == (CELL_CNT_W + 1)'(NUM_CELLS));
 
   a_write_on_allocated_pointer :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_valid_q & ~alloc_valid_q) == '0);

@@ -31,7 +31,7 @@ module kntb_cellbuf_queues
     input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
 
-    // charges released by descriptor frees, one cycle after the free
+    // charges released by descriptor frees, two cycles after the free
     output logic [NUM_PORTS-1:0] release_valid,
     output kntb_class_e [NUM_PORTS-1:0] release_credit_class,
     output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells,
@@ -45,6 +45,9 @@ module kntb_cellbuf_queues
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
+  // queue-indexed state is sized to a power of two, so a computed index never
+  // reads past the end; the slots above NUM_QUEUES are never used
+  localparam int unsigned QUEUE_SLOTS = 1 << QUEUE_W;
   localparam int unsigned DESC_BITS = $bits(kntb_desc_t);
   localparam int unsigned DESC_CODE_W = DESC_BITS + kntb_secded_pkg::secded_hamming_w(
       DESC_BITS
@@ -83,12 +86,32 @@ module kntb_cellbuf_queues
   kntb_desc_idx_t free_push_index[NUM_PORTS];
   logic [2:0] free_push_count;
 
+  // frees are registered on entry and pushed one cycle later
+  logic [NUM_PORTS-1:0] free_valid_f1;
+  kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_f1 <= '0;
+    end else begin
+      free_valid_f1 <= egr_cbuf_desc_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (egr_cbuf_desc_free_valid[client]) begin
+        free_idx_f1[client] <= egr_cbuf_desc_free_idx[client];
+      end
+    end
+  end
+
   always_comb begin
     logic [2:0] offset;
     offset = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       free_push_index[client] = free_tail_q + DESC_W'(offset);
-      offset = offset + 3'(egr_cbuf_desc_free_valid[client]);
+      offset = offset + 3'(free_valid_f1[client]);
     end
     free_push_count = offset;
   end
@@ -118,8 +141,8 @@ module kntb_cellbuf_queues
       free_idx_q[init_idx_q] <= init_idx_q;
     end else begin
       for (int client = 0; client < NUM_PORTS; client++) begin
-        if (egr_cbuf_desc_free_valid[client]) begin
-          free_idx_q[free_push_index[client]] <= egr_cbuf_desc_free_idx[client];
+        if (free_valid_f1[client]) begin
+          free_idx_q[free_push_index[client]] <= free_idx_f1[client];
         end
       end
     end
@@ -132,14 +155,23 @@ module kntb_cellbuf_queues
   kntb_desc_t e1_desc;
   kntb_desc_idx_t e1_idx;
   logic e1_advance;
+  logic [DESC_CODE_W-1:0] e1_code;
 
   logic e2_valid;
   kntb_port_t e2_dest;
   kntb_class_e e2_class;
-  kntb_desc_t e2_desc;
+  logic [DESC_CODE_W-1:0] e2_code;
   kntb_desc_idx_t e2_idx;
   logic [WQ_DEPTH-1:0] e2_wait_mask;
   logic e2_advance;
+
+  // the descriptor is encoded between the two stages
+  kntb_secded_enc #(
+      .DATA_W(DESC_BITS)
+  ) u_desc_enc (
+      .data    (e1_desc),
+      .codeword(e1_code)
+  );
 
   assign e2_advance = e2_valid && (e2_wait_mask & ~wq_pop) == '0;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
@@ -179,7 +211,7 @@ module kntb_cellbuf_queues
     if (e1_advance) begin
       e2_dest  <= e1_dest;
       e2_class <= e1_class;
-      e2_desc  <= e1_desc;
+      e2_code  <= e1_code;
       e2_idx   <= e1_idx;
     end
   end
@@ -202,27 +234,63 @@ module kntb_cellbuf_queues
     if (!rst_n) begin
       release_valid <= '0;
     end else begin
-      release_valid <= egr_cbuf_desc_free_valid;
+      release_valid <= free_valid_f1;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (egr_cbuf_desc_free_valid[client]) begin
-        release_credit_class[client] <= meta_q[egr_cbuf_desc_free_idx[client]].credit_class;
-        release_cells[client] <= meta_q[egr_cbuf_desc_free_idx[client]].cells;
-        release_dest[client] <= meta_q[egr_cbuf_desc_free_idx[client]].dest;
-        release_queue_class[client] <= meta_q[egr_cbuf_desc_free_idx[client]].queue_class;
+      if (free_valid_f1[client]) begin
+        release_credit_class[client] <= meta_q[free_idx_f1[client]].credit_class;
+        release_cells[client] <= meta_q[free_idx_f1[client]].cells;
+        release_dest[client] <= meta_q[free_idx_f1[client]].dest;
+        release_queue_class[client] <= meta_q[free_idx_f1[client]].queue_class;
       end
     end
   end
 
+  // linked lists; every link carries a parity bit. The link after the head is
+  // kept in flops and refilled in the cycle after a pop, so a pop reads no
+  // link. A second pop of the same queue in that cycle takes the refill value.
+  logic [QUEUE_SLOTS-1:0] nonempty_q;
+  kntb_desc_idx_t head_q[QUEUE_SLOTS];
+  kntb_desc_idx_t head_next_q[QUEUE_SLOTS];
+  kntb_desc_idx_t tail_q[QUEUE_SLOTS];
+  kntb_desc_idx_t next_q[NUM_DESCS];
+  logic next_parity_q[NUM_DESCS];
+
+  logic refill_valid_q;
+  queue_t refill_queue_q;
+  kntb_desc_idx_t refill_idx_q;
+  kntb_desc_idx_t refill_link;
+  logic refill_write;
+
+  assign refill_link  = next_q[refill_idx_q];
+  assign refill_write = refill_valid_q && refill_idx_q != tail_q[refill_queue_q];
+
+  // what a pop of each queue would do, from registered state only, so the
+  // request and class of the clients only select
+  kntb_desc_idx_t queue_new_head[QUEUE_SLOTS];
+  logic [QUEUE_SLOTS-1:0] queue_last;
+
+  always_comb begin
+    for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+      queue_new_head[queue] = (refill_valid_q && refill_queue_q == queue_t'(queue)) ? refill_link
+          : head_next_q[queue];
+      queue_last[queue] = head_q[queue] == tail_q[queue];
+    end
+  end
+
   // pop arbitration, round robin over the clients
-  logic [NUM_QUEUES-1:0] nonempty_q;
   logic [PORT_W-1:0] pop_first_q;
   logic [NUM_PORTS-1:0] pop_eligible;
   logic pop_valid;
   kntb_port_t pop_client;
+  logic [QUEUE_SLOTS-1:0] pop_hit;
+  queue_t pop_queue;
+  kntb_desc_idx_t pop_idx;
+  kntb_desc_idx_t pop_new_head;
+  logic pop_last;
 
   always_comb begin
     for (int client = 0; client < NUM_PORTS; client++) begin
@@ -241,6 +309,28 @@ module kntb_cellbuf_queues
     cbuf_egr_desc_rd_gnt[pop_client] = pop_valid;
   end
 
+  always_comb begin
+    pop_queue = '0;
+    pop_idx = '0;
+    pop_new_head = '0;
+    pop_last = 1'b0;
+    pop_hit = '0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        pop_hit[client*NUM_CLASSES+cls] = cbuf_egr_desc_rd_gnt[client]
+            && egr_cbuf_desc_rd_class[client] == kntb_class_e'(cls);
+      end
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (pop_hit[queue]) begin
+        pop_queue = queue_t'(queue);
+        pop_idx = head_q[queue];
+        pop_new_head = queue_new_head[queue];
+        pop_last = queue_last[queue];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_first_q <= '0;
@@ -249,50 +339,26 @@ module kntb_cellbuf_queues
     end
   end
 
-  // linked lists; every link carries a parity bit. The link after the head is
-  // kept in flops and refilled in the cycle after a pop, so a pop reads no
-  // link. A second pop of the same queue in that cycle takes the refill value.
-  kntb_desc_idx_t head_q[NUM_QUEUES];
-  kntb_desc_idx_t head_next_q[NUM_QUEUES];
-  kntb_desc_idx_t tail_q[NUM_QUEUES];
-  kntb_desc_idx_t next_q[NUM_DESCS];
-  logic next_parity_q[NUM_DESCS];
-
-  logic refill_valid_q;
-  queue_t refill_queue_q;
-  kntb_desc_idx_t refill_idx_q;
-  kntb_desc_idx_t refill_link;
-  logic refill_write;
-
-  queue_t pop_queue;
-  kntb_desc_idx_t pop_idx;
-  kntb_desc_idx_t pop_new_head;
-  logic pop_last;
+  // appends; a link written behind a tail that is popped in the same cycle
+  // is never read, so the link write does not wait for the pop
   queue_t link_queue;
-  logic link_append;
-  logic link_second;
+  logic   link_append;
+  logic   link_second;
 
-  assign refill_link = next_q[refill_idx_q];
-  assign refill_write = refill_valid_q && refill_idx_q != tail_q[refill_queue_q];
-
-  assign pop_queue = queue_of(pop_client, egr_cbuf_desc_rd_class[pop_client]);
-  assign pop_idx = head_q[pop_queue];
-  assign pop_last = head_q[pop_queue] == tail_q[pop_queue];
-  assign pop_new_head = (refill_valid_q && refill_queue_q == pop_queue) ? refill_link
-      : head_next_q[pop_queue];
-  assign link_queue = queue_of(e2_dest, e2_class);
-  assign link_append = nonempty_q[link_queue] && !(pop_valid && pop_last && pop_queue == link_queue);
+  assign link_queue  = queue_of(e2_dest, e2_class);
+  assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
-  assign link_second = link_append && head_q[link_queue] == tail_q[link_queue]
-      && !(pop_valid && pop_queue == link_queue);
+  assign link_second = link_append && queue_last[link_queue] && !pop_hit[link_queue];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty_q <= '0;
       refill_valid_q <= 1'b0;
     end else begin
-      if (pop_valid && pop_last) begin
-        nonempty_q[pop_queue] <= 1'b0;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (pop_hit[queue] && queue_last[queue]) begin
+          nonempty_q[queue] <= 1'b0;
+        end
       end
       if (e2_advance) begin
         nonempty_q[link_queue] <= 1'b1;
@@ -309,18 +375,21 @@ module kntb_cellbuf_queues
     if (refill_write) begin
       head_next_q[refill_queue_q] <= refill_link;
     end
-    if (pop_valid && !pop_last) begin
-      head_q[pop_queue] <= pop_new_head;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (pop_hit[queue] && !queue_last[queue]) begin
+        head_q[queue] <= queue_new_head[queue];
+      end
     end
     if (e2_advance) begin
       tail_q[link_queue] <= e2_idx;
-      if (link_append) begin
+      if (nonempty_q[link_queue]) begin
         next_q[tail_q[link_queue]] <= e2_idx;
         next_parity_q[tail_q[link_queue]] <= ^e2_idx;
-        if (link_second) begin
-          head_next_q[link_queue] <= e2_idx;
-        end
-      end else begin
+      end
+      if (link_second) begin
+        head_next_q[link_queue] <= e2_idx;
+      end
+      if (!link_append) begin
         head_q[link_queue] <= e2_idx;
       end
     end
@@ -335,15 +404,7 @@ module kntb_cellbuf_queues
   end
 
   // descriptor store
-  logic [DESC_CODE_W-1:0] store_wr_code;
-  logic [ DESC_RAM_W-1:0] store_rd_data;
-
-  kntb_secded_enc #(
-      .DATA_W(DESC_BITS)
-  ) u_desc_enc (
-      .data    (e2_desc),
-      .codeword(store_wr_code)
-  );
+  logic [DESC_RAM_W-1:0] store_rd_data;
 
   kntb_ram_1r1w #(
       .DEPTH(NUM_DESCS),
@@ -355,7 +416,7 @@ module kntb_cellbuf_queues
       .rd_data(store_rd_data),
       .wr_en  (e2_advance),
       .wr_addr(e2_idx),
-      .wr_data(DESC_RAM_W'(store_wr_code))
+      .wr_data(DESC_RAM_W'(e2_code))
   );
 
   // return pipeline

@@ -14,6 +14,15 @@ module kntb_cellbuf_tb;
   localparam int RATE_WARMUP_CYCLES = 1000;
   localparam int RATE_CYCLES = 4000;
   localparam int RATE_PERCENT = 95;
+  localparam int WRITE_QUEUE_DEPTH = 8;
+  localparam int STORE_SETTLE_CYCLES = 16;
+  // single free bank case: cells written by the first and the second peer, and
+  // what must be free before the burst for the case to need the bank balance limit
+  localparam int SINGLE_BANK = 3;
+  localparam int SINGLE_BANK_FIRST_CELLS = 408;
+  localparam int SINGLE_BANK_SECOND_CELLS = 88;
+  localparam int SINGLE_BANK_FREE_MIN = 64;
+  localparam int SINGLE_BANK_OTHERS_MAX = 8;
 
   typedef enum int {
     END_ENQ,
@@ -32,6 +41,7 @@ module kntb_cellbuf_tb;
     bit cell_read[MAX_TLP_CELLS];
     kntb_desc_t desc;
     end_kind_e end_kind;
+    int desc_flips;
   } tlp_t;
 
   typedef struct {
@@ -216,7 +226,6 @@ module kntb_cellbuf_tb;
   int inject_row[2];
   int inject_bit[2];
   logic desc_inject_valid;
-  bit desc_double_injected;
   int desc_inject_bit;
 
   // both channels always name the same cell, so one mask per macro word
@@ -355,6 +364,7 @@ module kntb_cellbuf_tb;
     tlp.written = 0;
     tlp.cell_read = '{default: 1'b0};
     tlp.end_kind = END_ENQ;
+    tlp.desc_flips = 0;
     tlp.desc = '0;
     tlp.desc.tlp_type = (cls == CLS_P) ? TLP_MWR : (cls == CLS_NP) ? (has_data ? TLP_IOWR : TLP_MRD)
         : has_data ? TLP_CPLD : TLP_CPL;
@@ -536,7 +546,12 @@ module kntb_cellbuf_tb;
           fail($sformatf("descriptor return without pop, client %0d", client));
         end else begin
           tlp = popped[client].pop_front();
-          if (!desc_double_injected && (desc_data !== tlp.desc || desc_class !== tlp.queue_class)) begin
+          if (tlp.desc_flips == 1) begin
+            expected_corrected++;
+          end else if (tlp.desc_flips >= 2) begin
+            expected_uncorrectable++;
+          end
+          if (tlp.desc_flips < 2 && (desc_data !== tlp.desc || desc_class !== tlp.queue_class)) begin
             fail($sformatf("descriptor mismatch client %0d tlp %0d", client, tlp.id));
           end
           if (client != PORT) begin
@@ -672,6 +687,15 @@ module kntb_cellbuf_tb;
     // happens here, away from the clock edge at which the macros write
     @(negedge clk);
     inject_valid = inject_next;
+    if (desc_inject_valid) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          foreach (voq[dest][cls][index]) begin
+            voq[dest][cls][index].desc_flips++;
+          end
+        end
+      end
+    end
     ->inject_event;
     #0;
     desc_inject_valid = 1'b0;
@@ -934,6 +958,38 @@ module kntb_cellbuf_tb;
     end
   endtask
 
+  // run until every header has ended, then long enough for the last enqueue to
+  // reach the descriptor store, so an injected error hits every queued descriptor
+  task automatic settle_ingress(input int limit);
+    int start;
+    start = cycle;
+    while (arriving.size() > 0 || ending.size() > 0) begin
+      step();
+      if (cycle - start > limit) begin
+        fail("ingress never settled");
+        break;
+      end
+    end
+    run(STORE_SETTLE_CYCLES);
+  endtask
+
+  // run until the credited cells reach a count or the credits stop
+  task automatic fill_cells(input int target);
+    int start;
+    start = cycle;
+    while (cells_held + cells_owed < target) begin
+      int newest;
+      step();
+      newest = start;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        newest = (last_credit_cycle[cls] > newest) ? last_credit_cycle[cls] : newest;
+      end
+      if (cycle - newest > QUIET_CYCLES) begin
+        break;
+      end
+    end
+  endtask
+
   task automatic set_traffic(input bit enable, input int percent, input int min_len,
                              input int max_len);
     send_enable  = enable;
@@ -1034,7 +1090,6 @@ module kntb_cellbuf_tb;
     cfg = '0;
     inject_valid = '{default: 1'b0};
     desc_inject_valid = 1'b0;
-    desc_double_injected = 1'b0;
     enq_valid = 1'b0;
     drop_valid = 1'b0;
     drop_cells_only = 1'b0;
@@ -1160,43 +1215,74 @@ module kntb_cellbuf_tb;
     measure_rate(CLS_P, 128);
     measure_rate(CLS_CPL, 128);
 
-    // one bank with free cells: the other banks are full of cells for a
-    // stalled peer and a host writes one-dw posted writes two per beat
+    // one bank with free cells and a full pool. The pool is filled in steps so
+    // that the descriptors of one peer hold cells of bank 3 alone: a first peer
+    // fills the banks and gives up its bank 3 cells, a second peer then gets all
+    // its cells from bank 3, the first peer is drained and a third peer fills
+    // the pool. Reading the second peer frees bank 3 and its credits, and the
+    // host answers with one-dw writes two per beat on every credit it holds.
     $display("phase: single free bank");
     cfg.port[PORT].cell_reserve = {CELL_CNT_W'(1), CELL_CNT_W'(1), CELL_CNT_W'(1)};
     cfg.port[PORT].desc_reserve = {DESC_CNT_W'(1), DESC_CNT_W'(1), DESC_CNT_W'(1)};
     cfg.port[PORT].dest_cap = {
-      CELL_CNT_W'(400), CELL_CNT_W'(80), CELL_CNT_W'(200), CELL_CNT_W'(400)
+      CELL_CNT_W'(500), CELL_CNT_W'(500), CELL_CNT_W'(500), CELL_CNT_W'(500)
     };
     run(20);
     all_clients(1'b0);
+    descs_per_client = NUM_DESCS;
     drop_percent = 0;
     local_percent = 0;
+    inject_percent = 0;
     np_data_percent = 100;
-    // completions for the stalled peer, one-cell non-posted writes for a second
-    // peer, then posted writes for a third until the buffer is full
-    class_enable = '{1'b0, 1'b0, 1'b1};
+    class_enable = '{default: 1'b1};
     dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
-    set_traffic(1'b1, 90, 64, 64);
-    run_until_quiet(40000);
-    class_enable = '{1'b0, 1'b1, 1'b0};
-    dest_enable  = '{1'b0, 1'b0, 1'b1, 1'b0};
-    run_until_quiet(40000);
-    class_enable = '{1'b1, 1'b0, 1'b0};
-    dest_enable  = '{1'b0, 1'b0, 1'b0, 1'b1};
-    run_until_quiet(40000);
-    $display("  filled %0d cells", cells_held);
-    // the third peer takes only its cells in bank 3
+    set_traffic(1'b1, 90, 128, 128);
+    fill_cells(SINGLE_BANK_FIRST_CELLS);
+    set_traffic(1'b0, 0, 128, 128);
+    settle_ingress(2000);
+    client_enable[1]  = 1'b1;
+    read_bank_only[1] = SINGLE_BANK;
+    run(1500);
+    client_enable[1] = 1'b0;
+    dest_enable = '{1'b0, 1'b0, 1'b1, 1'b0};
+    beat_rate = 1'b1;
+    set_traffic(1'b1, 90, 128, 128);
+    fill_cells(cells_held + cells_owed + SINGLE_BANK_SECOND_CELLS);
     set_traffic(1'b0, 0, 1, 1);
+    settle_ingress(2000);
+    beat_rate = 1'b0;
+    client_enable[1] = 1'b1;
+    read_bank_only[1] = -1;
+    run(2000);
+    client_enable[1] = 1'b0;
+    dest_enable = '{1'b0, 1'b0, 1'b0, 1'b1};
+    set_traffic(1'b1, 90, 128, 128);
+    run_until_quiet(40000);
+    set_traffic(1'b1, 90, 16, 16);
+    run_until_quiet(40000);
+    set_traffic(1'b1, 90, 1, 1);
+    run_until_quiet(40000);
+    set_traffic(1'b0, 0, 1, 1);
+    $display("  filled %0d cells", cells_held);
     client_enable[2] = 1'b1;
-    read_bank_only[2] = 3;
-    read_limit[2] = 48;
-    descs_per_client = NUM_DESCS;
     run(1500);
     client_enable[2] = 1'b0;
     descs_per_client = 6;
-    $display("  free cells per bank %0d %0d %0d %0d", dut.bank_free_count[0],
-             dut.bank_free_count[1], dut.bank_free_count[2], dut.bank_free_count[3]);
+    begin
+      int others;
+      others = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank != SINGLE_BANK) begin
+          others += int'(dut.bank_free_count[bank]);
+        end
+      end
+      $display("  free cells per bank %0d %0d %0d %0d", dut.bank_free_count[0],
+               dut.bank_free_count[1], dut.bank_free_count[2], dut.bank_free_count[3]);
+      if (int'(dut.bank_free_count[SINGLE_BANK]) < SINGLE_BANK_FREE_MIN
+          || others > SINGLE_BANK_OTHERS_MAX) begin
+        fail("the single free bank was not set up");
+      end
+    end
     same_bank_pairs = 0;
     write_queue_peak = 0;
     class_enable = '{default: 1'b1};
@@ -1206,16 +1292,20 @@ module kntb_cellbuf_tb;
     run_until_quiet(40000);
     $display("  same-bank write pairs %0d, write queue peak %0d, cells held %0d", same_bank_pairs,
              write_queue_peak, cells_held);
+    if (write_queue_peak > WRITE_QUEUE_DEPTH) begin
+      fail($sformatf("write queue reached %0d entries", write_queue_peak));
+    end
     if (same_bank_pairs == 0) begin
       fail("the single-bank case was not reached");
     end
     one_dw_pairs = 1'b0;
     set_traffic(1'b0, 0, 1, 128);
     all_clients(1'b1);
-    dest_enable   = '{default: 1'b1};
-    class_enable  = '{default: 1'b1};
-    drop_percent  = 5;
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    drop_percent = 5;
     local_percent = 5;
+    np_data_percent = 20;
     drain(60000);
     cfg.port[PORT].cell_reserve = '0;
     cfg.port[PORT].desc_reserve = '0;
@@ -1227,14 +1317,9 @@ module kntb_cellbuf_tb;
     set_traffic(1'b1, 40, 1, 16);
     run(400);
     set_traffic(1'b0, 0, 1, 128);
-    run(50);
+    settle_ingress(2000);
     desc_inject_valid <= 1'b1;
     desc_inject_bit   <= $urandom_range(200);
-    for (int dest = 0; dest < NUM_PORTS; dest++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        expected_corrected += voq[dest][cls].size();
-      end
-    end
     run(3);
     client_enable[1] = 1'b1;
     client_enable[2] = 1'b1;
@@ -1245,26 +1330,24 @@ module kntb_cellbuf_tb;
     set_traffic(1'b1, 40, 1, 16);
     run(200);
     set_traffic(1'b0, 0, 1, 128);
-    run(50);
+    settle_ingress(2000);
     desc_inject_valid <= 1'b1;
     desc_inject_bit   <= 10;
     run(1);
     desc_inject_valid <= 1'b1;
     desc_inject_bit   <= 11;
-    desc_double_injected = 1'b1;
     run(3);
     all_clients(1'b1);
     read_limit = '{default: 0};
     run(200);
-    if (dut.ecc_uncorrectable_count_q == ERR_COUNT_W'(expected_uncorrectable)) begin
-      fail("uncorrectable descriptor error not counted");
+    if (expected_uncorrectable == 0) begin
+      fail("no descriptor with a double-bit error was popped");
     end
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       if (cycle - last_credit_cycle[cls] < 150) begin
         fail("credits granted after a fatal descriptor error");
       end
     end
-    expected_uncorrectable = int'(dut.ecc_uncorrectable_count_q);
 
     if (dut.ecc_corrected_count_q != ERR_COUNT_W'(expected_corrected)
         || dut.ecc_uncorrectable_count_q != ERR_COUNT_W'(expected_uncorrectable)) begin

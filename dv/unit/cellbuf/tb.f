@@ -1,3 +1,4 @@
+// dut: kntb_cellbuf
 rtl/kntb_pkg.sv
 rtl/kntb_secded_pkg.sv
 rtl/kntb_secded_enc.sv

@@ -1,3 +1,4 @@
+// dut: kntb_egress
 rtl/kntb_pkg.sv
 rtl/kntb_sched_pkg.sv
 rtl/kntb_egress_xmit_pkg.sv

@@ -1,3 +1,4 @@
+// dut: kntb_local
 rtl/kntb_pkg.sv
 rtl/kntb_local_pkg.sv
 rtl/kntb_local_fifo.sv

@@ -1,3 +1,4 @@
+// dut: kntb_regs
 rtl/kntb_pkg.sv
 rtl/kntb_regs_pkg.sv
 rtl/kntb_regs_axil.sv

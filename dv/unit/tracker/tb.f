@@ -1,3 +1,4 @@
+// dut: kntb_tracker
 rtl/kntb_pkg.sv
 rtl/kntb_tracker_pkg.sv
 rtl/macros/fakeregfile_128x64.sv

@@ -1,3 +1,4 @@
+// dut: kntb_egress_xmit
 rtl/kntb_pkg.sv
 rtl/kntb_egress_xmit_pkg.sv
 rtl/kntb_egress_xmit_reader.sv
