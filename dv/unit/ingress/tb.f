@@ -1,3 +1,4 @@
+// dut: kntb_ingress
 -f rtl/kntb_macros_sim.f
 rtl/kntb_pkg.sv
 rtl/kntb_ingress_pkg.sv

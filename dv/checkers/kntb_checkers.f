@@ -1,0 +1,2 @@
+dv/checkers/kntb_stream_checker.sv
+dv/checkers/kntb_top_checker.sv

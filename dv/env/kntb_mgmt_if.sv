@@ -1,0 +1,27 @@
+interface kntb_mgmt_if
+  import kntb_pkg::*;
+(
+  input logic clk,
+  input logic rst_n
+);
+  logic awvalid;
+  logic awready;
+  logic [AXIL_ADDR_W-1:0] awaddr;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready;
+  logic [AXIL_DATA_W-1:0] wdata;
+  logic [AXIL_DATA_W/8-1:0] wstrb;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [AXIL_ADDR_W-1:0] araddr;
+  logic [2:0] arprot;
+  logic rvalid;
+  logic rready;
+  logic [AXIL_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic irq;
+endinterface

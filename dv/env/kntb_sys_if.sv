@@ -1,0 +1,4 @@
+interface kntb_sys_if;
+  logic clk;
+  logic rst_n;
+endinterface

@@ -1,0 +1,1340 @@
+// host memory is checked at final_check through host[] when the handles are set, and on demand through
+// check_memory. The testbench calls set_cycle every cycle, port_event on a link down, hot reset or
+// function-level reset, and port_release when management readmits the port.
+class kntb_ref_model;
+  localparam int unsigned TAG_GENERATION_LSB = 8;
+  localparam int unsigned HISTORY_LIMIT = 256;
+  localparam int unsigned RECENT_LIMIT = 4096;
+  localparam int unsigned ERROR_CODES = 16;
+  localparam int unsigned FORBIDDEN_KEPT = 64;
+
+  kntb_host_if host[NUM_PORTS];
+  kntb_port_cfg_t cfg[NUM_PORTS];
+  kntb_model_regs regs;
+  kntb_model_memory memory;
+
+  // cycles from the execution of a management write to the reg_write call
+  longint lookup_write_window;
+  // cycles by which a peer's write must precede a request to order the bridge's own completion
+  longint internal_order_margin;
+  // a completer abort for a read sent to a host is accepted after this many cycles, three quarters of
+  // the shortest completion timeout (50 us), because the timeout tick is a quarter of the period
+  longint timeout_floor_cycles;
+  // record failures in failures[] instead of reporting them, for the self-test
+  bit count_failures;
+  string failures[$];
+  int unsigned failure_count;
+
+  longint now;
+  int unsigned next_serial;
+
+  kntb_model_regs history[$];
+  longint history_cycle[$];
+  kntb_model_item recent[$];
+
+  kntb_model_item posted[NUM_PORTS][NUM_PORTS][$];
+  kntb_model_item reads[NUM_PORTS][$];
+  kntb_model_item requests[NUM_PORTS][$];
+  kntb_model_item returns[NUM_PORTS][$];
+  kntb_model_item tags[NUM_PORTS][int unsigned];
+  int unsigned delivered[NUM_PORTS][NUM_PORTS];
+  kntb_model_outcome forbidden[NUM_PORTS][$];
+  int forbidden_source[NUM_PORTS][$];
+  bit contained[NUM_PORTS];
+  longint contained_cycle[NUM_PORTS];
+
+  int unsigned received_count;
+  int unsigned sent_count;
+  int unsigned matched_count;
+  int unsigned dropped_count;
+  int unsigned register_count;
+  int unsigned errors_low[NUM_PORTS][ERROR_CODES];
+  int unsigned errors_high[NUM_PORTS][ERROR_CODES];
+
+  function new();
+    regs = new();
+    memory = new();
+    lookup_write_window = 64;
+    internal_order_margin = 0;
+    timeout_floor_cycles = 21562;
+    count_failures = 1'b0;
+    failure_count = 0;
+    now = 0;
+    next_serial = 1;
+    received_count = 0;
+    sent_count = 0;
+    matched_count = 0;
+    dropped_count = 0;
+    register_count = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      host[port] = null;
+      cfg[port] = '0;
+      contained[port] = 1'b0;
+      contained_cycle[port] = 0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        delivered[port][source] = 0;
+      end
+      for (int code = 0; code < ERROR_CODES; code++) begin
+        errors_low[port][code] = 0;
+        errors_high[port][code] = 0;
+      end
+    end
+  endfunction
+
+  function void fail(string text);
+    failure_count++;
+    if (count_failures) begin
+      failures.push_back(text);
+    end else begin
+      $error("model: %s", text);
+    end
+  endfunction
+
+  function void set_cycle(longint cycle);
+    if (cycle > now) begin
+      now = cycle;
+    end
+  endfunction
+
+  function void port_cfg(int port, kntb_port_cfg_t cfg);
+    this.cfg[port] = cfg;
+  endfunction
+
+  // register writes
+  function void reg_write(int view, int unsigned offset, int unsigned data, bit [3:0] be);
+    kntb_model_regs previous;
+    previous = regs.copy();
+    if (view < 0) begin
+      void'(regs.mgmt_write(offset, data, be));
+    end else begin
+      void'(regs.bar0_write(view, kntb_model_regs::MANAGEMENT, offset, data, be));
+    end
+    if (regs.same_as(previous)) begin
+      return;
+    end
+    history.push_back(previous);
+    history_cycle.push_back(now);
+    while (history.size() > HISTORY_LIMIT || (history.size() > 0 && history_cycle[0] + 4 * lookup_write_window < now)) begin
+      void'(history.pop_front());
+      void'(history_cycle.pop_front());
+    end
+    revisit_recent();
+  endfunction
+
+  // expected value, defined bits and response (0 okay, 2 slverr, -1 either) of a management read now
+  function int predict_mgmt_read(int unsigned address, output bit [31:0] value, output bit [31:0] defined);
+    int response;
+    regs.mgmt_read(address, value, defined, response);
+    return response;
+  endfunction
+
+  // a tlp whose header came shortly before the write may have seen it already
+  function void revisit_recent();
+    kntb_model_outcome outcome;
+    foreach (recent[index]) begin
+      if (recent[index].tlp.start_cycle + lookup_write_window < now || recent[index].chosen != null ||
+          recent[index].answered) begin
+        continue;
+      end
+      if (recent[index].tlp.bar_hit.bar0) begin
+        if (recent[index].tlp.hdr.tlp_type == TLP_MRD) begin
+          add_register_choice(recent[index], regs);
+        end
+        continue;
+      end
+      if (!(recent[index].tlp.hdr.tlp_type inside {TLP_MRD, TLP_MWR})) begin
+        continue;
+      end
+      outcome = decide(recent[index], regs);
+      add_candidate(recent[index], outcome);
+    end
+  endfunction
+
+  // states the lookup of a tlp with this header cycle may have used
+  function void states_for(longint start_cycle, ref kntb_model_regs states[$]);
+    states.delete();
+    states.push_back(regs);
+    foreach (history[index]) begin
+      if (history_cycle[index] >= start_cycle) begin
+        states.push_back(history[index]);
+      end
+    end
+  endfunction
+
+  // outcome building
+  static function int unsigned dws_of(kntb_tlp_hdr_t hdr);
+    return (hdr.length == 0) ? 1024 : int'(hdr.length);
+  endfunction
+
+  function kntb_tlp local_completion(kntb_tlp request, kntb_cpl_status_e status);
+    kntb_tlp tlp;
+    tlp = new();
+    tlp.port = request.port;
+    tlp.hdr.tlp_type = TLP_CPL;
+    tlp.hdr.requester_id = request.hdr.requester_id;
+    tlp.hdr.tag = request.hdr.tag;
+    tlp.hdr.tc = request.hdr.tc;
+    tlp.hdr.completer_id = cfg[request.port].bdf;
+    tlp.hdr.cpl_status = status;
+    tlp.hdr.byte_count = BC_W'(request.byte_count());
+    tlp.hdr.lower_addr = LA_W'(request.first_byte_addr());
+    return tlp;
+  endfunction
+
+  function kntb_model_outcome local_outcome(kntb_tlp request, kntb_cpl_status_e status, kntb_err_code_e error);
+    kntb_model_outcome outcome;
+    kntb_model_expect wanted;
+    outcome = new(ACTION_LOCAL, request.port, error);
+    wanted = new(local_completion(request, status));
+    wanted.any_attr = 1'b1;
+    wanted.any_count = !(request.hdr.tlp_type inside {TLP_MRD, TLP_MRDLK});
+    outcome.pieces.push_back(wanted);
+    return outcome;
+  endfunction
+
+  function kntb_model_outcome posted_outcome(kntb_tlp request, int dest, bit [63:0] translated);
+    kntb_model_outcome outcome;
+    kntb_model_expect wanted;
+    kntb_tlp piece;
+    int unsigned total;
+    int unsigned piece_bytes;
+    int unsigned size;
+
+    outcome = new(ACTION_POSTED, dest, ERR_NONE);
+    outcome.translated = translated;
+    size = max_payload_bytes(cfg[dest].max_payload);
+    total = dws_of(request.hdr) * 4;
+    for (int unsigned offset = 0; offset < total; offset += size) begin
+      piece_bytes = (total - offset < size) ? total - offset : size;
+      piece = new();
+      piece.port = dest;
+      piece.hdr.tlp_type = TLP_MWR;
+      piece.hdr.addr = (offset == 0) ? translated : {translated[63:2], 2'b00} + offset;
+      piece.hdr.requester_id = cfg[dest].bdf;
+      piece.hdr.length = piece_bytes / 4;
+      piece.hdr.first_be = (offset == 0) ? request.hdr.first_be : 4'hF;
+      piece.hdr.last_be = (offset + piece_bytes == total) ? request.hdr.last_be : 4'hF;
+      if (piece_bytes == 4 && offset != 0) begin
+        // a one-dw piece carries its enables in first_be
+        piece.hdr.first_be = request.hdr.last_be;
+        piece.hdr.last_be = 4'h0;
+      end
+      piece.hdr.attr = request.hdr.attr;
+      piece.hdr.tc = request.hdr.tc;
+      piece.hdr.poisoned = request.hdr.poisoned;
+      for (int unsigned index = 0; index < piece_bytes; index++) begin
+        piece.payload.push_back(request.payload[offset+index]);
+      end
+      wanted = new(piece);
+      outcome.pieces.push_back(wanted);
+    end
+    return outcome;
+  endfunction
+
+  function kntb_model_outcome read_outcome(kntb_tlp request, int dest, bit [63:0] translated);
+    kntb_model_outcome outcome;
+    kntb_model_expect wanted;
+    kntb_tlp tlp;
+
+    outcome = new(ACTION_READ, dest, ERR_NONE);
+    outcome.translated = translated;
+    tlp = new();
+    tlp.port = dest;
+    tlp.hdr.tlp_type = TLP_MRD;
+    tlp.hdr.addr = translated;
+    tlp.hdr.requester_id = cfg[dest].bdf;
+    tlp.hdr.length = request.hdr.length;
+    tlp.hdr.first_be = request.hdr.first_be;
+    tlp.hdr.last_be = request.hdr.last_be;
+    tlp.hdr.attr = request.hdr.attr;
+    tlp.hdr.tc = request.hdr.tc;
+    tlp.hdr.poisoned = request.hdr.poisoned;
+    wanted = new(tlp);
+    wanted.any_tag = 1'b1;
+    outcome.pieces.push_back(wanted);
+    return outcome;
+  endfunction
+
+  // the outcome of a request outside bar0 under one register state
+  function kntb_model_outcome decide(kntb_model_item item, kntb_model_regs state);
+    kntb_tlp tlp;
+    bit posted_request;
+    int dest;
+    bit [63:0] translated;
+    kntb_err_code_e error;
+    kntb_model_outcome drop;
+    int target;
+
+    tlp = item.tlp;
+    posted_request = tlp_class(tlp.hdr.tlp_type) == CLS_P;
+    if (tlp.hdr.tlp_type inside {TLP_MRD, TLP_MWR} && (tlp.bar_hit.bar2 || tlp.bar_hit.bar4)) begin
+      state.lookup(item.source, !tlp.bar_hit.bar2, tlp.hdr.addr, dws_of(tlp.hdr), tlp.hdr.requester_id, dest,
+                   translated, error, target);
+      if (error == ERR_NONE && contained[dest]) begin
+        if (posted_request) begin
+          drop = new(ACTION_DROP, -1, ERR_NONE);
+          return drop;
+        end
+        return local_outcome(tlp, CPL_CA, ERR_NONE);
+      end
+      if (error == ERR_NONE) begin
+        return posted_request ? posted_outcome(tlp, dest, translated) : read_outcome(tlp, dest, translated);
+      end
+      if (error == ERR_PARTITION) begin
+        remember_forbidden(item, posted_request ? posted_outcome(tlp, target, translated) :
+                                                  read_outcome(tlp, target, translated));
+      end
+    end else begin
+      error = ERR_UNSUPPORTED;
+    end
+    if (posted_request) begin
+      drop = new(ACTION_DROP, -1, error);
+      return drop;
+    end
+    return local_outcome(tlp, CPL_UR, error);
+  endfunction
+
+  // requests the partition matrix turned away, to name them if they arrive anyway
+  function void remember_forbidden(kntb_model_item item, kntb_model_outcome outcome);
+    forbidden[outcome.dest].push_back(outcome);
+    forbidden_source[outcome.dest].push_back(item.source);
+    if (forbidden[outcome.dest].size() > FORBIDDEN_KEPT) begin
+      void'(forbidden[outcome.dest].pop_front());
+      void'(forbidden_source[outcome.dest].pop_front());
+    end
+  endfunction
+
+  function void check_forbidden(kntb_tlp t);
+    kntb_model_outcome outcome;
+    for (int index = 0; index < forbidden[t.port].size(); index++) begin
+      outcome = forbidden[t.port][index];
+      foreach (outcome.pieces[piece]) begin
+        if (outcome.pieces[piece].fits(t)) begin
+          fail($sformatf("request from port %0d reached port %0d, which the partition matrix forbids for it: %s",
+                         forbidden_source[t.port][index], t.port, t.sprint()));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // list upkeep
+  static function void insert_sorted(ref kntb_model_item list[$], input kntb_model_item item);
+    int position;
+    foreach (list[index]) begin
+      if (list[index] == item) begin
+        return;
+      end
+    end
+    position = list.size();
+    while (position > 0 && list[position-1].serial > item.serial) begin
+      position--;
+    end
+    list.insert(position, item);
+  endfunction
+
+  static function void remove_item(ref kntb_model_item list[$], input kntb_model_item item);
+    foreach (list[index]) begin
+      if (list[index] == item) begin
+        list.delete(index);
+        return;
+      end
+    end
+  endfunction
+
+  function void link(kntb_model_item item, kntb_model_outcome outcome);
+    if (outcome.action == ACTION_POSTED) begin
+      insert_sorted(posted[item.source][outcome.dest], item);
+    end else if (outcome.action == ACTION_READ) begin
+      insert_sorted(reads[outcome.dest], item);
+    end
+  endfunction
+
+  function void unlink(kntb_model_item item);
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      remove_item(posted[item.source][dest], item);
+      remove_item(reads[dest], item);
+    end
+  endfunction
+
+  function void add_candidate(kntb_model_item item, kntb_model_outcome outcome);
+    foreach (item.candidates[index]) begin
+      if (item.candidates[index].same_as(outcome)) begin
+        return;
+      end
+    end
+    foreach (item.candidates[index]) begin
+      if (item.candidates[index].action == ACTION_POSTED) begin
+        remember_write(item, item.candidates[index], 1'b0);
+      end
+    end
+    item.candidates.push_back(outcome);
+    link(item, outcome);
+    if (outcome.action == ACTION_POSTED) begin
+      remember_write(item, outcome, 1'b0);
+    end
+  endfunction
+
+  function void choose(kntb_model_item item, kntb_model_outcome outcome);
+    if (item.chosen == outcome) begin
+      return;
+    end
+    item.choose(outcome);
+    unlink(item);
+    if (!outcome.done()) begin
+      link(item, outcome);
+    end
+  endfunction
+
+  function void count_error(int port, kntb_model_item item);
+    bit seen[ERROR_CODES];
+    bit same;
+    foreach (seen[code]) begin
+      seen[code] = 1'b0;
+    end
+    same = 1'b1;
+    foreach (item.candidates[index]) begin
+      seen[item.candidates[index].error] = 1'b1;
+      if (item.candidates[index].error != item.candidates[0].error) begin
+        same = 1'b0;
+      end
+    end
+    for (int code = 1; code < ERROR_CODES; code++) begin
+      if (seen[code]) begin
+        errors_high[port][code]++;
+        if (same) begin
+          errors_low[port][code]++;
+        end
+      end
+    end
+  endfunction
+
+  // bounds on the errors of one code counted for port since reset
+  function void expected_errors(int port, kntb_err_code_e code, output int unsigned low, output int unsigned high);
+    low = errors_low[port][code];
+    high = errors_high[port][code];
+  endfunction
+
+  // host memory
+  function void remember_write(kntb_model_item item, kntb_model_outcome outcome, bit certain);
+    int unsigned total;
+    int unsigned dws;
+    int unsigned dw;
+    bit [3:0] enables;
+    bit [63:0] base;
+
+    dws = dws_of(item.tlp.hdr);
+    total = dws * 4;
+    base = {outcome.translated[63:2], 2'b00};
+    for (int unsigned index = 0; index < total; index++) begin
+      dw = index / 4;
+      enables = (dw == 0) ? item.tlp.hdr.first_be : (dw == dws - 1) ? item.tlp.hdr.last_be : 4'hF;
+      if (!enables[index%4]) begin
+        continue;
+      end
+      memory.write_byte(outcome.dest, item.source, item.serial, base + index, item.tlp.payload[index],
+                        certain && !item.tlp.hdr.poisoned, delivered[outcome.dest]);
+    end
+  endfunction
+
+  function void check_memory(int port, longint unsigned addr, byte unsigned data[]);
+    string expected;
+    foreach (data[index]) begin
+      if (memory.check_byte(port, addr + index, data[index], expected) < 0) begin
+        fail($sformatf("host %0d memory at %h holds %02h, expected%s", port, addr + index, data[index], expected));
+      end
+    end
+  endfunction
+
+  function void check_host_memories();
+    string expected;
+    longint unsigned address;
+    longint unsigned number;
+    int unsigned mismatches;
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (host[port] == null) begin
+        continue;
+      end
+      mismatches = 0;
+      if (memory.pages[port].first(number)) do begin
+        for (int unsigned index = 0; index < kntb_model_page::BYTES; index++) begin
+          address = (number << PAGE_LOG2) + index;
+          if (!memory.tracked(port, address)) begin
+            continue;
+          end
+          if (!host[port].memory_written(address)) begin
+            mismatches++;
+            if (mismatches <= 4) begin
+              fail($sformatf("host %0d memory at %h was never written, a forwarded write was due", port, address));
+            end
+            continue;
+          end
+          if (memory.check_byte(port, address, host[port].memory_byte(address), expected) < 0) begin
+            mismatches++;
+            if (mismatches <= 4) begin
+              fail($sformatf("host %0d memory at %h holds %02h, expected%s", port, address,
+                             host[port].memory_byte(address), expected));
+            end
+          end
+        end
+      end while (memory.pages[port].next(number));
+      if (mismatches > 4) begin
+        fail($sformatf("host %0d memory: %0d bytes differ in all", port, mismatches));
+      end
+    end
+  endfunction
+
+  // containment of port x: reads toward x end in their data or in one completer abort, writes toward x
+  // and everything host x had sent may be purged, and nothing more reaches host x until it is released
+  function void port_event(int port);
+    kntb_model_item item;
+    kntb_model_outcome drop;
+
+    contained[port] = 1'b1;
+    contained_cycle[port] = now;
+    memory.forget(port);
+
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int index = 0; index < requests[source].size(); index++) begin
+        item = requests[source][index];
+        if (source == port || item.answered) begin
+          continue;
+        end
+        if (item.issued && item.dest == port) begin
+          item.may_abort = 1'b1;
+        end else if (!item.issued && item.may_go_to(port, ACTION_READ)) begin
+          add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
+        end
+      end
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (source != port && dest != port) begin
+          continue;
+        end
+        for (int index = 0; index < posted[source][dest].size(); index++) begin
+          item = posted[source][dest][index];
+          if (!item.has_drop()) begin
+            drop = new(ACTION_DROP, -1, ERR_NONE);
+            add_candidate(item, drop);
+          end
+        end
+      end
+    end
+
+    // requests of host x need no answer now
+    while (requests[port].size() > 0) begin
+      item = requests[port].pop_front();
+      item.answered = 1'b1;
+      unlink(item);
+    end
+    tags[port].delete();
+  endfunction
+
+  function void port_release(int port);
+    contained[port] = 1'b0;
+  endfunction
+
+  // received tlps
+  function void observe_rx(kntb_tlp t);
+    kntb_model_item item;
+
+    set_cycle(t.cycle);
+    received_count++;
+    item = new(next_serial++, t.copy());
+    recent.push_back(item);
+    while (recent.size() > RECENT_LIMIT ||
+           (recent.size() > 0 && recent[0].tlp.start_cycle + lookup_write_window < now)) begin
+      void'(recent.pop_front());
+    end
+
+    if (contained[t.port]) begin
+      dropped_count++;
+    end else if (t.hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) begin
+      receive_completion(item);
+    end else if (t.hdr.tlp_type inside {TLP_MRD, TLP_MWR} && t.bar_hit.bar0) begin
+      receive_register_access(item);
+    end else begin
+      receive_request(item);
+    end
+  endfunction
+
+  function void receive_request(kntb_model_item item);
+    kntb_model_regs states[$];
+    kntb_model_outcome outcome;
+
+    states_for(item.tlp.start_cycle, states);
+    if (item.tlp.hdr.tlp_type == TLP_OTHER) begin
+      outcome = new(ACTION_DROP, -1, ERR_UNSUPPORTED);
+      item.candidates.push_back(outcome);
+      item.candidates.push_back(local_outcome(item.tlp, CPL_UR, ERR_UNSUPPORTED));
+    end else begin
+      foreach (states[index]) begin
+        outcome = decide(item, states[index]);
+        if (index == 0) begin
+          item.candidates.push_back(outcome);
+          link(item, outcome);
+        end else begin
+          add_candidate(item, outcome);
+        end
+      end
+    end
+    count_error(item.source, item);
+
+    if (item.candidates.size() == 1 && item.candidates[0].action == ACTION_POSTED) begin
+      remember_write(item, item.candidates[0], 1'b1);
+    end else begin
+      foreach (item.candidates[index]) begin
+        if (item.candidates[index].action == ACTION_POSTED) begin
+          remember_write(item, item.candidates[index], 1'b0);
+        end
+      end
+    end
+
+    if (tlp_class(item.tlp.hdr.tlp_type) != CLS_P) begin
+      item.request = 1'b1;
+      item.bytes_requested = item.tlp.byte_count();
+      requests[item.source].push_back(item);
+    end else if (item.candidates.size() == 1 && !item.candidates[0].sends()) begin
+      dropped_count++;
+    end
+  endfunction
+
+  function void add_register_choice(kntb_model_item item, kntb_model_regs state);
+    kntb_tlp choice;
+    kntb_model_expect wanted;
+    bit [31:0] value;
+    bit [31:0] defined;
+    bit mapped;
+
+    if (item.candidates.size() == 0 || item.candidates[0].action != ACTION_LOCAL ||
+        item.candidates[0].pieces[0].first().hdr.tlp_type != TLP_CPLD) begin
+      return;
+    end
+    wanted = item.candidates[0].pieces[0];
+    choice = wanted.first().copy();
+    for (int dw = 0; dw < dws_of(item.tlp.hdr); dw++) begin
+      state.bar0_read(item.source, item.tlp.hdr.addr[15:0] + 4 * dw, value, defined, mapped);
+      for (int lane = 0; lane < 4; lane++) begin
+        choice.payload[4*dw+lane] = value[8*lane+:8];
+      end
+    end
+    foreach (wanted.choices[index]) begin
+      if (wanted.field_diff(wanted.choices[index], choice) == "") begin
+        return;
+      end
+    end
+    wanted.choices.push_back(choice);
+  endfunction
+
+  function void receive_register_access(kntb_model_item item);
+    kntb_model_regs states[$];
+    kntb_model_outcome outcome;
+    kntb_model_expect wanted;
+    kntb_tlp reply;
+    int unsigned dws;
+    bit [31:0] value;
+    bit [31:0] defined;
+    bit [31:0] data;
+    bit [3:0] be;
+    bit mapped;
+    kntb_err_code_e error;
+    kntb_err_code_e word_error;
+
+    dws = dws_of(item.tlp.hdr);
+    error = ERR_NONE;
+    register_count++;
+
+    if (item.tlp.hdr.tlp_type == TLP_MWR) begin
+      item.retired = 1'b1;
+      if (dws > 2) begin
+        outcome = new(ACTION_DROP, -1, ERR_BAR0_ACCESS);
+      end else begin
+        for (int dw = 0; dw < dws; dw++) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            data[8*lane+:8] = item.tlp.payload[4*dw+lane];
+          end
+          be = (dw == 0) ? item.tlp.hdr.first_be : item.tlp.hdr.last_be;
+          word_error = regs.bar0_write(item.source, item.source, item.tlp.hdr.addr[15:0] + 4 * dw, data, be);
+          foreach (history[index]) begin
+            void'(history[index].bar0_write(item.source, item.source, item.tlp.hdr.addr[15:0] + 4 * dw, data, be));
+          end
+          if (word_error != ERR_NONE) begin
+            error = word_error;
+          end
+        end
+        outcome = new(ACTION_REGISTER, -1, error);
+      end
+      item.choose(outcome);
+      count_error(item.source, item);
+      return;
+    end
+
+    item.request = 1'b1;
+    item.bytes_requested = item.tlp.byte_count();
+    requests[item.source].push_back(item);
+    if (dws > 2) begin
+      item.candidates.push_back(local_outcome(item.tlp, CPL_CA, ERR_BAR0_ACCESS));
+      count_error(item.source, item);
+      return;
+    end
+
+    reply = local_completion(item.tlp, CPL_SC);
+    reply.hdr.tlp_type = TLP_CPLD;
+    reply.hdr.length = dws;
+    wanted = new(reply);
+    wanted.any_attr = 1'b1;
+    for (int dw = 0; dw < dws; dw++) begin
+      regs.bar0_read(item.source, item.tlp.hdr.addr[15:0] + 4 * dw, value, defined, mapped);
+      if (!mapped) begin
+        error = ERR_BAR0_ACCESS;
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        reply.payload.push_back(value[8*lane+:8]);
+      end
+      wanted.payload_defined.push_back(defined);
+    end
+    outcome = new(ACTION_LOCAL, item.source, error);
+    outcome.pieces.push_back(wanted);
+    item.candidates.push_back(outcome);
+    count_error(item.source, item);
+
+    states_for(item.tlp.start_cycle, states);
+    foreach (states[index]) begin
+      if (index > 0) begin
+        add_register_choice(item, states[index]);
+      end
+    end
+  endfunction
+
+  // a completion the bridge forwards to the requester of read
+  function kntb_model_outcome return_outcome(kntb_model_item completion, kntb_model_item read);
+    kntb_model_outcome outcome;
+    kntb_model_expect wanted;
+    kntb_tlp tlp;
+    kntb_tlp other;
+
+    outcome = new(ACTION_COMPLETION, read.source, ERR_NONE);
+    tlp = completion.tlp.copy();
+    tlp.port = read.source;
+    tlp.hdr.addr = '0;
+    tlp.hdr.first_be = '0;
+    tlp.hdr.last_be = '0;
+    tlp.hdr.requester_id = read.tlp.hdr.requester_id;
+    tlp.hdr.tag = read.tlp.hdr.tag;
+    tlp.hdr.completer_id = cfg[read.source].bdf;
+    wanted = new(tlp);
+    if (tlp.hdr.tc != read.tlp.hdr.tc || tlp.hdr.attr != read.tlp.hdr.attr) begin
+      other = tlp.copy();
+      other.hdr.tc = read.tlp.hdr.tc;
+      other.hdr.attr = read.tlp.hdr.attr;
+      wanted.choices.push_back(other);
+    end
+    outcome.pieces.push_back(wanted);
+    return outcome;
+  endfunction
+
+  static function int unsigned completion_bytes(kntb_tlp_hdr_t hdr);
+    int unsigned room;
+    if (hdr.tlp_type != TLP_CPLD) begin
+      return 0;
+    end
+    room = dws_of(hdr) * 4 - hdr.lower_addr[1:0];
+    return (hdr.byte_count < room) ? hdr.byte_count : room;
+  endfunction
+
+  function void receive_completion(kntb_model_item item);
+    kntb_model_item read;
+    kntb_model_outcome outcome;
+    int unsigned tag;
+    int unsigned bytes;
+    bit certain;
+
+    tag = item.tlp.hdr.tag;
+    if (!tags[item.source].exists(tag)) begin
+      outcome = new(ACTION_DROP, -1, ERR_UNEXPECTED);
+      item.choose(outcome);
+      item.retired = 1'b1;
+      count_error(item.source, item);
+      dropped_count++;
+      return;
+    end
+
+    read = tags[item.source][tag];
+    if (read.timed_out || read.answered) begin
+      if (item.tlp.hdr.cpl_status != CPL_SC || completion_bytes(item.tlp.hdr) >= item.tlp.hdr.byte_count) begin
+        tags[item.source].delete(tag);
+      end
+      outcome = new(ACTION_DROP, -1, ERR_UNEXPECTED);
+      item.choose(outcome);
+      item.retired = 1'b1;
+      count_error(item.source, item);
+      dropped_count++;
+      return;
+    end
+    certain = 1'b1;
+    if (item.tlp.hdr.cpl_status != CPL_SC) begin
+      read.host_done = 1'b1;
+    end else if (item.tlp.hdr.byte_count != read.host_remaining) begin
+      certain = 1'b0;
+    end else begin
+      bytes = completion_bytes(item.tlp.hdr);
+      read.host_remaining -= bytes;
+      read.host_done = read.host_remaining == 0;
+    end
+    if (read.host_done) begin
+      tags[item.source].delete(tag);
+    end
+
+    item.parent = read;
+    item.candidates.push_back(return_outcome(item, read));
+    if (!certain) begin
+      outcome = new(ACTION_DROP, -1, ERR_UNEXPECTED);
+      item.candidates.push_back(outcome);
+    end
+    read.completions.push_back(item);
+    count_error(item.source, item);
+  endfunction
+
+  // transmitted tlps
+  function void observe_tx(kntb_tlp t);
+    set_cycle(t.cycle);
+    sent_count++;
+    check_tlp_rules(t);
+    if (contained[t.port] && t.start_cycle > contained_cycle[t.port]) begin
+      fail($sformatf("tlp started toward port %0d after its containment at cycle %0d: %s", t.port,
+                     contained_cycle[t.port], t.sprint()));
+      return;
+    end
+    case (t.hdr.tlp_type)
+      TLP_MWR: match_posted(t);
+      TLP_MRD: match_read(t);
+      TLP_CPL, TLP_CPLD: match_completion(t);
+      default: fail($sformatf("unexpected type sent: %s", t.sprint()));
+    endcase
+  endfunction
+
+  function void check_tlp_rules(kntb_tlp t);
+    int unsigned bytes;
+    bytes = t.wire_bytes();
+    if (t.has_data() && t.payload.size() != bytes) begin
+      fail($sformatf("payload of %0d bytes for length %0d: %s", t.payload.size(), t.hdr.length, t.sprint()));
+    end
+    if (t.has_data() && bytes > max_payload_bytes(cfg[t.port].max_payload)) begin
+      fail($sformatf("payload of %0d bytes over the max payload size %0d of port %0d: %s", bytes,
+                     max_payload_bytes(cfg[t.port].max_payload), t.port, t.sprint()));
+    end
+    if (t.hdr.tlp_type inside {TLP_MRD, TLP_MWR} && (t.hdr.addr % 4096) + dws_of(t.hdr) * 4 > 4096) begin
+      fail($sformatf("request crosses a 4 KB boundary: %s", t.sprint()));
+    end
+    if (t.hdr.tlp_type == TLP_MRD) begin
+      if (cfg[t.port].tag10_enable && t.hdr.tag[TAG_W-1:TAG_GENERATION_LSB] == 0) begin
+        fail($sformatf("10-bit tag with generation 00: %s", t.sprint()));
+      end
+      if (!cfg[t.port].tag10_enable && t.hdr.tag[TAG_W-1:TAG_GENERATION_LSB] != 0) begin
+        fail($sformatf("10-bit tag to a host without 10-bit tags: %s", t.sprint()));
+      end
+    end
+  endfunction
+
+  // a request sent to port that no state of the partition matrix allows
+  function void check_partition(kntb_tlp t);
+    kntb_model_regs states[$];
+    states_for(t.start_cycle - 2 * lookup_write_window, states);
+    foreach (states[index]) begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (source != t.port && states[index].partition[source][t.port]) begin
+          return;
+        end
+      end
+    end
+    fail($sformatf("request reached port %0d, which the partition matrix closes to every source: %s", t.port,
+                   t.sprint()));
+  endfunction
+
+  function void check_posted_ahead(int source, int dest, kntb_model_item later, kntb_tlp sent, bit relaxed,
+                                   bit id_based, bit [15:0] id);
+    if (relaxed) begin
+      return;
+    end
+    for (int index = 0; index < posted[source][dest].size(); index++) begin
+      kntb_model_item write;
+      write = posted[source][dest][index];
+      if (write.serial >= later.serial) begin
+        break;
+      end
+      if (!write.surely_to(dest) || (id_based && write.tlp.hdr.requester_id != id)) begin
+        continue;
+      end
+      fail($sformatf("%s passed posted write #%0d of pair %0d->%0d still due: sent %s, write %s",
+                     sent.hdr.tlp_type.name(), write.serial, source, dest, sent.sprint(), write.tlp.sprint()));
+      return;
+    end
+  endfunction
+
+  function void check_local_order(kntb_model_item request, kntb_tlp sent);
+    for (int peer = 0; peer < NUM_PORTS; peer++) begin
+      if (peer == request.source) begin
+        continue;
+      end
+      for (int index = 0; index < posted[peer][request.source].size(); index++) begin
+        kntb_model_item write;
+        write = posted[peer][request.source][index];
+        if (write.tlp.cycle + internal_order_margin >= request.tlp.cycle) begin
+          break;
+        end
+        if (write.surely_to(request.source)) begin
+          fail($sformatf("bridge completion passed posted write #%0d from port %0d sent before the request: sent %s, write %s",
+                         write.serial, peer, sent.sprint(), write.tlp.sprint()));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // difference between seen and the next tlp of the first candidate of item that sends it to dest
+  static function string closest_diff(kntb_model_item item, kntb_model_action_e action, int dest, kntb_tlp seen);
+    foreach (item.candidates[index]) begin
+      if (item.candidates[index].action == action && item.candidates[index].dest == dest &&
+          !item.candidates[index].done()) begin
+        return item.candidates[index].pieces[item.candidates[index].next_piece].diff(seen);
+      end
+    end
+    return " (nothing of this kind due)";
+  endfunction
+
+  function void match_posted(kntb_tlp t);
+    kntb_model_item found;
+    kntb_model_outcome found_outcome;
+    kntb_model_item blocker;
+    kntb_model_item nearest;
+    bit found_blocked;
+    int dest;
+
+    dest = t.port;
+    found = null;
+    found_outcome = null;
+    blocker = null;
+    nearest = null;
+    found_blocked = 1'b0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      kntb_model_item source_blocker;
+      source_blocker = null;
+      for (int index = 0; index < posted[source][dest].size(); index++) begin
+        kntb_model_item write;
+        kntb_model_outcome hit;
+        write = posted[source][dest][index];
+        hit = null;
+        if (nearest == null) begin
+          nearest = write;
+        end
+        foreach (write.candidates[choice]) begin
+          kntb_model_outcome outcome;
+          outcome = write.candidates[choice];
+          if (outcome.action == ACTION_POSTED && outcome.dest == dest && !outcome.done() &&
+              outcome.pieces[outcome.next_piece].fits(t)) begin
+            hit = outcome;
+            break;
+          end
+        end
+        if (hit != null) begin
+          if (found == null || (found_blocked && source_blocker == null) ||
+              (found_blocked == (source_blocker != null) && write.serial < found.serial)) begin
+            found = write;
+            found_outcome = hit;
+            found_blocked = source_blocker != null;
+            if (found_blocked) begin
+              blocker = source_blocker;
+            end
+          end
+          break;
+        end
+        if (source_blocker == null && (write.surely_to(dest) || write.chosen != null)) begin
+          source_blocker = write;
+        end
+      end
+    end
+
+    if (found == null) begin
+      check_partition(t);
+      check_forbidden(t);
+      if (nearest != null) begin
+        fail($sformatf("unexpected write at port %0d: %s, first due is #%0d with diff (want/got)%s", dest,
+                       t.sprint(), nearest.serial, closest_diff(nearest, ACTION_POSTED, dest, t)));
+      end else begin
+        fail($sformatf("unexpected write at port %0d, none due: %s", dest, t.sprint()));
+      end
+      return;
+    end
+    if (found_blocked) begin
+      fail($sformatf("posted write reordered at port %0d: sent #%0d %s while earlier #%0d of the pair is due: %s",
+                     dest, found.serial, t.sprint(), blocker.serial, blocker.tlp.sprint()));
+    end
+
+    choose(found, found_outcome);
+    found_outcome.pieces[found_outcome.next_piece].matched = 1'b1;
+    found_outcome.next_piece++;
+    matched_count++;
+    if (found_outcome.done()) begin
+      found.retired = 1'b1;
+      remove_item(posted[found.source][dest], found);
+      if (found.serial > delivered[dest][found.source]) begin
+        delivered[dest][found.source] = found.serial;
+      end
+    end
+  endfunction
+
+  function void match_read(kntb_tlp t);
+    kntb_model_item found;
+    kntb_model_outcome found_outcome;
+    int dest;
+
+    dest = t.port;
+    found = null;
+    found_outcome = null;
+    for (int index = 0; index < reads[dest].size(); index++) begin
+      kntb_model_item read;
+      read = reads[dest][index];
+      foreach (read.candidates[choice]) begin
+        if (read.candidates[choice].action == ACTION_READ && read.candidates[choice].dest == dest &&
+            read.candidates[choice].pieces[0].fits(t)) begin
+          found_outcome = read.candidates[choice];
+          break;
+        end
+      end
+      if (found_outcome != null) begin
+        found = read;
+        break;
+      end
+    end
+
+    if (found == null) begin
+      check_partition(t);
+      check_forbidden(t);
+      if (reads[dest].size() > 0) begin
+        fail($sformatf("unexpected read at port %0d: %s, oldest due is #%0d with diff (want/got)%s", dest,
+                       t.sprint(), reads[dest][0].serial, closest_diff(reads[dest][0], ACTION_READ, dest, t)));
+      end else begin
+        fail($sformatf("unexpected read at port %0d, none due: %s", dest, t.sprint()));
+      end
+      return;
+    end
+
+    choose(found, found_outcome);
+    found_outcome.pieces[0].matched = 1'b1;
+    found_outcome.next_piece = 1;
+    matched_count++;
+    remove_item(reads[dest], found);
+    check_posted_ahead(found.source, dest, found, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
+
+    if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].timed_out && !tags[dest][t.hdr.tag].answered) begin
+      fail($sformatf("tag %h reused at port %0d while #%0d is outstanding: %s", t.hdr.tag, dest,
+                     tags[dest][t.hdr.tag].serial, t.sprint()));
+    end
+    found.dest = dest;
+    found.issued = 1'b1;
+    found.issue_cycle = now;
+    found.dest_tag = t.hdr.tag;
+    found.issued_hdr = t.hdr;
+    found.issued_hdr.tag = '0;
+    found.host_remaining = found.bytes_requested;
+    tags[dest][t.hdr.tag] = found;
+  endfunction
+
+  // the first completion of a read that has not been sent
+  static function kntb_model_item next_return(kntb_model_item read, output int position);
+    foreach (read.completions[index]) begin
+      if (!read.completions[index].retired) begin
+        position = index;
+        return read.completions[index];
+      end
+    end
+    position = -1;
+    return null;
+  endfunction
+
+  // completions of two reads that went out with the same header may belong to either
+  function bit swap_reads(kntb_tlp t, kntb_model_item first);
+    kntb_model_item second;
+    kntb_model_item pending;
+    int position;
+
+    if (!first.issued || first.bytes_answered != 0) begin
+      return 1'b0;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int index = 0; index < requests[port].size(); index++) begin
+        second = requests[port][index];
+        if (second == first || !second.issued || second.dest != first.dest ||
+            second.issued_hdr != first.issued_hdr || second.bytes_answered != 0) begin
+          continue;
+        end
+        pending = next_return(second, position);
+        if (pending == null || position != 0) begin
+          continue;
+        end
+        swap_pair(first, second);
+        pending = next_return(first, position);
+        if (pending != null && pending.candidates[0].pieces[0].fits(t)) begin
+          return 1'b1;
+        end
+        swap_pair(first, second);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void swap_pair(kntb_model_item first, kntb_model_item second);
+    kntb_model_item completions[$];
+    bit [TAG_W-1:0] tag;
+    int unsigned remaining;
+    bit done;
+
+    tag = first.dest_tag;
+    first.dest_tag = second.dest_tag;
+    second.dest_tag = tag;
+    remaining = first.host_remaining;
+    first.host_remaining = second.host_remaining;
+    second.host_remaining = remaining;
+    done = first.host_done;
+    first.host_done = second.host_done;
+    second.host_done = done;
+    completions = first.completions;
+    first.completions = second.completions;
+    second.completions = completions;
+    if (!first.host_done) begin
+      tags[first.dest][first.dest_tag] = first;
+    end
+    if (!second.host_done) begin
+      tags[second.dest][second.dest_tag] = second;
+    end
+    rebuild_returns(first);
+    rebuild_returns(second);
+  endfunction
+
+  function void rebuild_returns(kntb_model_item read);
+    bit uncertain;
+    kntb_model_outcome drop;
+    foreach (read.completions[index]) begin
+      uncertain = read.completions[index].has_drop();
+      read.completions[index].parent = read;
+      read.completions[index].candidates.delete();
+      read.completions[index].candidates.push_back(return_outcome(read.completions[index], read));
+      if (uncertain) begin
+        drop = new(ACTION_DROP, -1, ERR_UNEXPECTED);
+        read.completions[index].candidates.push_back(drop);
+      end
+    end
+  endfunction
+
+  function void match_completion(kntb_tlp t);
+    kntb_model_item request;
+    kntb_model_item pending;
+    kntb_model_outcome hit;
+    int position;
+    int port;
+    bit any_request;
+
+    port = t.port;
+    any_request = 1'b0;
+    for (int index = 0; index < requests[port].size(); index++) begin
+      request = requests[port][index];
+      if (request.tlp.hdr.requester_id != t.hdr.requester_id || request.tlp.hdr.tag != t.hdr.tag) begin
+        continue;
+      end
+      any_request = 1'b1;
+
+      // the bridge's own answer
+      foreach (request.candidates[choice]) begin
+        if (request.candidates[choice].action == ACTION_LOCAL && !request.candidates[choice].done() &&
+            request.candidates[choice].pieces[0].fits(t)) begin
+          hit = request.candidates[choice];
+          choose(request, hit);
+          hit.pieces[0].matched = 1'b1;
+          hit.next_piece = 1;
+          matched_count++;
+          check_local_order(request, t);
+          answer(request, t);
+          return;
+        end
+      end
+
+      // a completion the destination returned
+      pending = next_return(request, position);
+      if (pending == null && swap_reads(t, request)) begin
+        pending = next_return(request, position);
+      end
+      if (timeout_answer(request, t, pending)) begin
+        return;
+      end
+      if (pending == null) begin
+        continue;
+      end
+      if (!pending.candidates[0].pieces[0].fits(t)) begin
+        for (int later = position + 1; later < request.completions.size(); later++) begin
+          if (request.completions[later].candidates[0].pieces[0].fits(t)) begin
+            fail($sformatf("completions of #%0d reordered at port %0d: sent %s ahead of %s", request.serial, port,
+                           t.sprint(), pending.tlp.sprint()));
+            pending = request.completions[later];
+            break;
+          end
+        end
+      end
+      if (pending.candidates[0].pieces[0].fits(t) || swap_reads(t, request)) begin
+        pending = next_return(request, position);
+        hit = pending.candidates[0];
+        choose(pending, hit);
+        hit.pieces[0].matched = 1'b1;
+        hit.next_piece = 1;
+        pending.retired = 1'b1;
+        matched_count++;
+        check_posted_ahead(pending.source, port, pending, t, pending.tlp.hdr.attr.ro, pending.tlp.hdr.attr.ido,
+                           pending.tlp.hdr.completer_id);
+        answer(request, t);
+        return;
+      end
+      fail($sformatf("wrong completion for #%0d at port %0d (want/got)%s: %s", request.serial, port,
+                     pending.candidates[0].pieces[0].diff(t), t.sprint()));
+      pending.retired = 1'b1;
+      answer(request, t);
+      return;
+    end
+
+    if (any_request) begin
+      for (int index = 0; index < requests[port].size(); index++) begin
+        request = requests[port][index];
+        if (request.tlp.hdr.requester_id != t.hdr.requester_id || request.tlp.hdr.tag != t.hdr.tag) begin
+          continue;
+        end
+        foreach (request.candidates[choice]) begin
+          if (request.candidates[choice].action == ACTION_LOCAL) begin
+            fail($sformatf("wrong completion for #%0d at port %0d (want/got)%s: %s", request.serial, port,
+                           request.candidates[choice].pieces[0].diff(t), t.sprint()));
+            choose(request, request.candidates[choice]);
+            request.candidates[choice].next_piece = 1;
+            answer(request, t);
+            return;
+          end
+        end
+      end
+      fail($sformatf("completion at port %0d that no answer was due for: %s", port, t.sprint()));
+    end else begin
+      fail($sformatf("completion at port %0d for no outstanding request: %s", port, t.sprint()));
+    end
+  endfunction
+
+  // a read the destination did not answer in time ends with one completer abort for the bytes still due,
+  // and what the destination returns after it is discarded
+  function bit timeout_answer(kntb_model_item request, kntb_tlp t, kntb_model_item pending);
+    int unsigned remaining;
+    if (!request.issued || (request.host_done && !request.may_abort) || t.hdr.tlp_type != TLP_CPL ||
+        t.hdr.cpl_status != CPL_CA || (now - request.issue_cycle < timeout_floor_cycles && !request.may_abort)) begin
+      return 1'b0;
+    end
+    if (pending != null && pending.candidates[0].pieces[0].fits(t)) begin
+      return 1'b0;
+    end
+    remaining = request.bytes_requested - request.bytes_answered;
+    if (t.hdr.byte_count != remaining || t.hdr.completer_id != cfg[request.source].bdf ||
+        t.hdr.tc != request.tlp.hdr.tc) begin
+      fail($sformatf("completer abort after a timeout of #%0d with bc %0d (due %0d), cid %h, tc %0d: %s", request.serial,
+                     t.hdr.byte_count, remaining, t.hdr.completer_id, t.hdr.tc, t.sprint()));
+    end
+    foreach (request.completions[index]) begin
+      if (!request.completions[index].retired) begin
+        request.completions[index].retired = 1'b1;
+        dropped_count++;
+      end
+    end
+    request.timed_out = 1'b1;
+    matched_count++;
+    answer(request, t);
+    return 1'b1;
+  endfunction
+
+  // every request ends in exactly its byte count of good completions or one error completion
+  function void answer(kntb_model_item request, kntb_tlp t);
+    int unsigned bytes;
+    int unsigned remaining;
+
+    remaining = request.bytes_requested - request.bytes_answered;
+    if (t.hdr.cpl_status != CPL_SC) begin
+      request.error_answers++;
+      request.answered = 1'b1;
+    end else if (t.hdr.tlp_type != TLP_CPLD) begin
+      fail($sformatf("successful completion without data for #%0d: %s", request.serial, t.sprint()));
+      request.answered = 1'b1;
+    end else begin
+      if (t.hdr.byte_count != remaining) begin
+        fail($sformatf("byte count %0d with %0d bytes still due for #%0d: %s", t.hdr.byte_count, remaining,
+                       request.serial, t.sprint()));
+      end
+      bytes = completion_bytes(t.hdr);
+      if (bytes > remaining) begin
+        fail($sformatf("completion of %0d bytes with %0d due for #%0d: %s", bytes, remaining, request.serial,
+                       t.sprint()));
+        bytes = remaining;
+      end
+      request.bytes_answered += bytes;
+      request.answered = request.bytes_answered == request.bytes_requested;
+    end
+    if (request.answered) begin
+      remove_item(requests[request.source], request);
+      unlink(request);
+    end
+  endfunction
+
+  // end of test
+  function int unsigned outstanding(bit report);
+    bit counted[int unsigned];
+    kntb_model_item item;
+    int unsigned count;
+
+    count = 0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        for (int index = 0; index < posted[source][dest].size(); index++) begin
+          item = posted[source][dest][index];
+          if (item.has_drop() || counted.exists(item.serial)) begin
+            continue;
+          end
+          counted[item.serial] = 1'b1;
+          count++;
+          if (report) begin
+            fail($sformatf("posted write never sent: %s", item.describe()));
+          end
+        end
+      end
+      for (int index = 0; index < requests[source].size(); index++) begin
+        item = requests[source][index];
+        if (item.has_drop() && item.chosen == null) begin
+          continue;
+        end
+        count++;
+        if (!report) begin
+          continue;
+        end
+        if (item.issued) begin
+          fail($sformatf("request not answered (%0d of %0d bytes, sent to port %0d as tag %h, host owes %0d): %s",
+                         item.bytes_answered, item.bytes_requested, item.dest, item.dest_tag,
+                         item.host_remaining, item.describe()));
+        end else begin
+          fail($sformatf("request not answered: %s", item.describe()));
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function bit idle();
+    return outstanding(1'b0) == 0;
+  endfunction
+
+  function void final_check();
+    int unsigned left;
+    left = outstanding(1'b1);
+    check_host_memories();
+    $display("model: %0d received, %0d sent, %0d predicted, %0d matched, %0d outstanding, %0d dropped, %0d register accesses",
+             received_count, sent_count, matched_count + left, matched_count, left, dropped_count, register_count);
+    $display("model: %0d bytes of host memory checked, %0d failures", memory.bytes_checked, failure_count);
+  endfunction
+endclass

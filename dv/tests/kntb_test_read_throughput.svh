@@ -1,0 +1,82 @@
+class kntb_test_read_throughput extends kntb_test;
+  localparam int REQUESTER = 0;
+  localparam int COMPLETER = 1;
+  localparam int unsigned READ_BYTES = 512;
+  localparam int unsigned REGION_BYTES = 'h20000;
+  localparam real TARGET = 0.90;
+
+  int unsigned piece_bytes;
+  longint unsigned warmup_cycles;
+  longint unsigned window_cycles;
+  bit reading;
+
+  function new();
+    super.new();
+    piece_bytes = 512;
+    warmup_cycles = 3000;
+    window_cycles = 12000;
+  endfunction
+
+  virtual function void configure();
+    watchdog_cycles = warmup_cycles + window_cycles + 40000;
+    env.host[COMPLETER].set_latency(FIXED_LATENCY_1US5, FIXED_LATENCY_1US5);
+    env.host[COMPLETER].cpl_piece_max = piece_bytes;
+    env.host[COMPLETER].split_percent = 0;
+    env.host[COMPLETER].cpl_queue_limit = 4;
+    env.host[COMPLETER].cpl_interleave_window = 1;
+    env.controller[COMPLETER].tx_hdr_capacity[CLS_NP] = 128;
+    env.controller[REQUESTER].tx_hdr_infinite[CLS_CPL] = 1'b1;
+    env.controller[REQUESTER].tx_data_infinite[CLS_CPL] = 1'b1;
+  endfunction
+
+  task automatic reader();
+    kntb_read entry;
+    longint unsigned offset;
+    offset = 0;
+    while (reading) begin
+      throttle(REQUESTER, 4);
+      read(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, offset), READ_BYTES, entry);
+      offset = (offset + READ_BYTES) % REGION_BYTES;
+    end
+  endtask
+
+  virtual task body();
+    real fraction;
+    longint unsigned beats;
+
+    env.program_default();
+    wait_credits();
+    reading = 1'b1;
+    fork
+      reader();
+      begin
+        wait_cycles(warmup_cycles);
+        env.controller[REQUESTER].clear_measurement();
+        env.controller[REQUESTER].measuring = 1'b1;
+        wait_cycles(window_cycles);
+        env.controller[REQUESTER].measuring = 1'b0;
+        reading = 1'b0;
+      end
+    join
+
+    beats = env.controller[REQUESTER].measure_bytes[CLS_CPL] / BEAT_BYTES;
+    fraction = real'(beats) / real'(window_cycles);
+    $display("read throughput: %0d completion beats in %0d cycles, %.4f of the completion path, pieces of %0d bytes",
+             beats, window_cycles, fraction, piece_bytes);
+    if (fraction < TARGET) begin
+      kntb_error($sformatf("completion beat rate %.4f is below %.2f", fraction, TARGET));
+    end
+  endtask
+endclass
+
+class kntb_test_read_throughput_64b extends kntb_test_read_throughput;
+  function new();
+    super.new();
+    piece_bytes = 64;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.host[COMPLETER].cpl_queue_limit = 16;
+  endfunction
+endclass
