@@ -1,6 +1,7 @@
 // dut: kntb_top
 -f rtl/kntb_top.f
 -f rtl/kntb_macros_sim.f
+-f rtl/kntb_checkers.f
 -f dv/checkers/kntb_checkers.f
 +incdir+dv/env
 +incdir+dv/model

@@ -76,7 +76,9 @@ module kntb_order
       return_met[source] = return_order_free[source] ||
           window_met(return_order_stamp[source], retired_q[source], ing_order_enq_seq[source]);
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        keep_met[source][cls] = head_order_free[source][cls] ||
+        // A head that was met stays met. Once enough later posted writes have retired, its stamp
+        // can wrap back into the outstanding window, which must not hold it again.
+        keep_met[source][cls] = head_order_free[source][cls] || met_q[source][cls] ||
             window_met(head_order_stamp[source][cls], retired_q[source], ing_order_enq_seq[source]);
         second_met[source][cls] = second_order_free[source][cls] || window_met(
             second_order_stamp[source][cls], retired_q[source], ing_order_enq_seq[source]);

@@ -26,6 +26,7 @@ module kntb_order_checker
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] free_next;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] stamp_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] free_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] kept_q;
 
   // stamp of the next head, as chosen by the pops
   always_comb begin
@@ -59,6 +60,11 @@ module kntb_order_checker
   always_ff @(posedge clk) begin
     stamp_q <= stamp_next;
     free_q  <= free_next;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        kept_q[source][cls] <= head_order_select[source][cls] == kntb_sched_pkg::HEAD_KEEP;
+      end
+    end
   end
 
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
@@ -67,12 +73,14 @@ module kntb_order_checker
         sched_order_retire[source] |-> ing_order_enq_seq[source] != retired_q[source]);
 
     for (genvar cls = 1; cls < NUM_CLASSES; cls++) begin : g_class
-      // a head reported met is outside the current window
+      // a head that becomes met was outside the window of the cycle it was judged in; a head that
+      // stays met may wrap back into the window later, after all its own writes retired
       a_met_outside_window :
       assert property (@(posedge clk) disable iff (!rst_n)
-          order_sched_met[source][cls] && !free_q[source][cls] |->
+          order_sched_met[source][cls] && !free_q[source][cls] &&
+          !(kept_q[source][cls] && $past(order_sched_met[source][cls])) |->
           !in_window(
-          stamp_q[source][cls], retired_q[source], ing_order_enq_seq[source]
+          stamp_q[source][cls], $past(retired_q[source]), $past(ing_order_enq_seq[source])
       ));
 
       // with nothing outstanding every stamp is met, whatever its value

@@ -81,11 +81,12 @@ module kntb_regs_checker
     end
   end
 
-  // ready low in reset
+  // ready low in reset, from the second edge of reset on, because flops that start from random
+  // values without a falling reset edge are cleared by the first one
   // the property samples rst_n on the clock on purpose, which the flops never do
   // verilator lint_off SYNCASYNCNET
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ntb_mgmt_awready && !ntb_mgmt_wready && !ntb_mgmt_arready
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !ntb_mgmt_awready && !ntb_mgmt_wready && !ntb_mgmt_arready
                    && regs_local_req_ready == '0);
   // verilator lint_on SYNCASYNCNET
 
