@@ -1,10 +1,10 @@
 module kntb_firewall
   import kntb_pkg::*;
 (
-  input logic regs_fw_enable,
-  input kntb_fw_entry_t [FW_ENTRIES-1:0] regs_fw_table,
-  input logic [ID_W-1:0] lookup_fw_requester_id,
-  output logic fw_lookup_pass
+    input logic regs_fw_enable,
+    input kntb_fw_entry_t [FW_ENTRIES-1:0] regs_fw_table,
+    input logic [ID_W-1:0] lookup_fw_requester_id,
+    output logic fw_lookup_pass
 );
 
   logic [FW_ENTRIES-1:0] entry_match;

@@ -1,58 +1,58 @@
 module kntb_ingress
   import kntb_pkg::*;
 #(
-  parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // controller receive
-  input logic ctl_ntb_rx_valid,
-  input kntb_beat_t ctl_ntb_rx_data,
-  input logic [NUM_SLOTS-1:0] ctl_ntb_rx_sop,
-  input kntb_tlp_hdr_t [NUM_SLOTS-1:0] ctl_ntb_rx_hdr,
-  input kntb_bar_hit_t [NUM_SLOTS-1:0] ctl_ntb_rx_bar_hit,
+    // controller receive
+    input logic ctl_ntb_rx_valid,
+    input kntb_beat_t ctl_ntb_rx_data,
+    input logic [NUM_SLOTS-1:0] ctl_ntb_rx_sop,
+    input kntb_tlp_hdr_t [NUM_SLOTS-1:0] ctl_ntb_rx_hdr,
+    input kntb_bar_hit_t [NUM_SLOTS-1:0] ctl_ntb_rx_bar_hit,
 
-  // configuration
-  input kntb_port_cfg_t [NUM_PORTS-1:0] ctl_ing_port_cfg,
-  input kntb_cfg_t regs_ing_cfg,
-  input kntb_fw_entry_t [FW_ENTRIES-1:0] regs_ing_fw_table,
-  input kntb_table_wr_t regs_ing_seg_wr,
-  input logic regs_ing_seg_rd_req,
-  input logic [SEG_W-1:0] regs_ing_seg_rd_index,
-  output logic ing_regs_seg_rd_valid,
-  output logic [63:0] ing_regs_seg_rd_data,
-  input logic regs_ing_lookup_commit,
+    // configuration
+    input kntb_port_cfg_t [NUM_PORTS-1:0] ctl_ing_port_cfg,
+    input kntb_cfg_t regs_ing_cfg,
+    input kntb_fw_entry_t [FW_ENTRIES-1:0] regs_ing_fw_table,
+    input kntb_table_wr_t regs_ing_seg_wr,
+    input logic regs_ing_seg_rd_req,
+    input logic [SEG_W-1:0] regs_ing_seg_rd_index,
+    output logic ing_regs_seg_rd_valid,
+    output logic [63:0] ing_regs_seg_rd_data,
+    input logic regs_ing_lookup_commit,
 
-  // cell buffer
-  input kntb_cell_ptr_t [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr,
-  input logic [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid,
-  output logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
-  output kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
-  output logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
-  output kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
-  output logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
-  output logic ing_cbuf_enq_valid,
-  input logic cbuf_ing_enq_ready,
-  output kntb_port_t ing_cbuf_enq_dest,
-  output kntb_class_e ing_cbuf_enq_class,
-  output kntb_desc_t ing_cbuf_enq_desc,
-  output logic ing_cbuf_drop_valid,
-  input logic cbuf_ing_drop_ready,
-  output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
-  output logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
-  output logic ing_cbuf_drop_cells_only,
+    // cell buffer
+    input kntb_cell_ptr_t [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr,
+    input logic [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid,
+    output logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
+    output kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
+    output logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
+    output kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
+    output logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
+    output logic ing_cbuf_enq_valid,
+    input logic cbuf_ing_enq_ready,
+    output kntb_port_t ing_cbuf_enq_dest,
+    output kntb_class_e ing_cbuf_enq_class,
+    output kntb_desc_t ing_cbuf_enq_desc,
+    output logic ing_cbuf_drop_valid,
+    input logic cbuf_ing_drop_ready,
+    output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
+    output logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
+    output logic ing_cbuf_drop_cells_only,
 
-  // tracker of the same port
-  output logic ing_trk_lookup_valid,
-  input logic trk_ing_lookup_ready,
-  output kntb_tlp_hdr_t ing_trk_lookup_hdr,
-  input logic trk_ing_result_valid,
-  input kntb_trk_result_t trk_ing_result,
+    // tracker of the same port
+    output logic ing_trk_lookup_valid,
+    input logic trk_ing_lookup_ready,
+    output kntb_tlp_hdr_t ing_trk_lookup_hdr,
+    input logic trk_ing_result_valid,
+    input kntb_trk_result_t trk_ing_result,
 
-  // ordering and errors
-  output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
-  output kntb_err_event_t ing_regs_err
+    // ordering and errors
+    output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+    output kntb_err_event_t ing_regs_err
 );
 
   import kntb_ingress_pkg::*;
@@ -78,68 +78,68 @@ module kntb_ingress
   assign alloc_valid_unused = cbuf_ing_cell_alloc_valid;
 
   kntb_ingress_rx u_rx (
-    .clk                          (clk),
-    .rst_n                        (rst_n),
-    .ctl_ntb_rx_valid             (ctl_ntb_rx_valid),
-    .ctl_ntb_rx_data              (ctl_ntb_rx_data),
-    .ctl_ntb_rx_sop               (ctl_ntb_rx_sop),
-    .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr),
-    .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit),
-    .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr),
-    .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid),
-    .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data),
-    .ing_cbuf_arrival_valid       (ing_cbuf_arrival_valid),
-    .ing_cbuf_arrival_class       (ing_cbuf_arrival_class),
-    .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits),
-    .rx_hq_push_valid             (rx_hq_push_valid),
-    .rx_hq_push_entry             (rx_hq_push_entry)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .ctl_ntb_rx_valid             (ctl_ntb_rx_valid),
+      .ctl_ntb_rx_data              (ctl_ntb_rx_data),
+      .ctl_ntb_rx_sop               (ctl_ntb_rx_sop),
+      .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr),
+      .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit),
+      .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr),
+      .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid),
+      .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data),
+      .ing_cbuf_arrival_valid       (ing_cbuf_arrival_valid),
+      .ing_cbuf_arrival_class       (ing_cbuf_arrival_class),
+      .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits),
+      .rx_hq_push_valid             (rx_hq_push_valid),
+      .rx_hq_push_entry             (rx_hq_push_entry)
   );
 
   kntb_ingress_hdrq u_hdrq (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .rx_hq_push_valid (rx_hq_push_valid),
-    .rx_hq_push_entry (rx_hq_push_entry),
-    .hq_lookup_valid  (hq_lookup_valid),
-    .hq_lookup_entry  (hq_lookup_entry),
-    .lookup_hq_advance(lookup_hq_advance),
-    .hq_occupancy     (hq_occupancy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rx_hq_push_valid (rx_hq_push_valid),
+      .rx_hq_push_entry (rx_hq_push_entry),
+      .hq_lookup_valid  (hq_lookup_valid),
+      .hq_lookup_entry  (hq_lookup_entry),
+      .lookup_hq_advance(lookup_hq_advance),
+      .hq_occupancy     (hq_occupancy)
   );
 
   kntb_ingress_lookup #(
-    .PORT(PORT)
+      .PORT(PORT)
   ) u_lookup (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .hq_lookup_valid         (hq_lookup_valid),
-    .hq_lookup_entry         (hq_lookup_entry),
-    .lookup_hq_advance       (lookup_hq_advance),
-    .regs_ing_cfg            (regs_ing_cfg),
-    .regs_ing_fw_table       (regs_ing_fw_table),
-    .regs_ing_seg_wr         (regs_ing_seg_wr),
-    .regs_ing_seg_rd_req     (regs_ing_seg_rd_req),
-    .regs_ing_seg_rd_index   (regs_ing_seg_rd_index),
-    .ing_regs_seg_rd_valid   (ing_regs_seg_rd_valid),
-    .ing_regs_seg_rd_data    (ing_regs_seg_rd_data),
-    .regs_ing_lookup_commit  (regs_ing_lookup_commit),
-    .ing_cbuf_enq_valid      (ing_cbuf_enq_valid),
-    .cbuf_ing_enq_ready      (cbuf_ing_enq_ready),
-    .ing_cbuf_enq_dest       (ing_cbuf_enq_dest),
-    .ing_cbuf_enq_class      (ing_cbuf_enq_class),
-    .ing_cbuf_enq_desc       (ing_cbuf_enq_desc),
-    .ing_cbuf_drop_valid     (ing_cbuf_drop_valid),
-    .cbuf_ing_drop_ready     (cbuf_ing_drop_ready),
-    .ing_cbuf_drop_cells     (ing_cbuf_drop_cells),
-    .ing_cbuf_drop_num_cells (ing_cbuf_drop_num_cells),
-    .ing_cbuf_drop_cells_only(ing_cbuf_drop_cells_only),
-    .ing_trk_lookup_valid    (ing_trk_lookup_valid),
-    .trk_ing_lookup_ready    (trk_ing_lookup_ready),
-    .ing_trk_lookup_hdr      (ing_trk_lookup_hdr),
-    .trk_ing_result_valid    (trk_ing_result_valid),
-    .trk_ing_result          (trk_ing_result),
-    .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),
-    .ing_regs_err            (ing_regs_err),
-    .lookup_hold             (lookup_hold)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .hq_lookup_valid         (hq_lookup_valid),
+      .hq_lookup_entry         (hq_lookup_entry),
+      .lookup_hq_advance       (lookup_hq_advance),
+      .regs_ing_cfg            (regs_ing_cfg),
+      .regs_ing_fw_table       (regs_ing_fw_table),
+      .regs_ing_seg_wr         (regs_ing_seg_wr),
+      .regs_ing_seg_rd_req     (regs_ing_seg_rd_req),
+      .regs_ing_seg_rd_index   (regs_ing_seg_rd_index),
+      .ing_regs_seg_rd_valid   (ing_regs_seg_rd_valid),
+      .ing_regs_seg_rd_data    (ing_regs_seg_rd_data),
+      .regs_ing_lookup_commit  (regs_ing_lookup_commit),
+      .ing_cbuf_enq_valid      (ing_cbuf_enq_valid),
+      .cbuf_ing_enq_ready      (cbuf_ing_enq_ready),
+      .ing_cbuf_enq_dest       (ing_cbuf_enq_dest),
+      .ing_cbuf_enq_class      (ing_cbuf_enq_class),
+      .ing_cbuf_enq_desc       (ing_cbuf_enq_desc),
+      .ing_cbuf_drop_valid     (ing_cbuf_drop_valid),
+      .cbuf_ing_drop_ready     (cbuf_ing_drop_ready),
+      .ing_cbuf_drop_cells     (ing_cbuf_drop_cells),
+      .ing_cbuf_drop_num_cells (ing_cbuf_drop_num_cells),
+      .ing_cbuf_drop_cells_only(ing_cbuf_drop_cells_only),
+      .ing_trk_lookup_valid    (ing_trk_lookup_valid),
+      .trk_ing_lookup_ready    (trk_ing_lookup_ready),
+      .ing_trk_lookup_hdr      (ing_trk_lookup_hdr),
+      .trk_ing_result_valid    (trk_ing_result_valid),
+      .trk_ing_result          (trk_ing_result),
+      .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),
+      .ing_regs_err            (ing_regs_err),
+      .lookup_hold             (lookup_hold)
   );
 
 endmodule

@@ -2,36 +2,37 @@ module kntb_ingress_checker
   import kntb_pkg::*;
   import kntb_ingress_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid,
-  input logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
-  input logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
-  input logic ing_cbuf_enq_valid,
-  input logic cbuf_ing_enq_ready,
-  input kntb_desc_t ing_cbuf_enq_desc,
-  input kntb_port_t ing_cbuf_enq_dest,
-  input kntb_class_e ing_cbuf_enq_class,
-  input logic ing_cbuf_drop_valid,
-  input logic cbuf_ing_drop_ready,
-  input logic ing_cbuf_drop_cells_only,
-  input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
-  input logic ing_trk_lookup_valid,
-  input logic trk_ing_lookup_ready,
-  input kntb_tlp_hdr_t ing_trk_lookup_hdr,
-  input kntb_err_event_t ing_regs_err,
+    input logic [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid,
+    input logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
+    input logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
+    input logic ing_cbuf_enq_valid,
+    input logic cbuf_ing_enq_ready,
+    input kntb_desc_t ing_cbuf_enq_desc,
+    input kntb_port_t ing_cbuf_enq_dest,
+    input kntb_class_e ing_cbuf_enq_class,
+    input logic ing_cbuf_drop_valid,
+    input logic cbuf_ing_drop_ready,
+    input logic ing_cbuf_drop_cells_only,
+    input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
+    input logic ing_trk_lookup_valid,
+    input logic trk_ing_lookup_ready,
+    input kntb_tlp_hdr_t ing_trk_lookup_hdr,
+    input logic ing_regs_err_valid,
+    input kntb_err_code_e ing_regs_err_code,
 
-  input logic [NUM_SLOTS-1:0] rx_hq_push_valid,
-  input logic [HQ_IDX_W:0] hq_occupancy,
-  input logic lookup_hq_advance,
-  input logic lookup_hold,
-  input logic regs_ing_lookup_commit,
-  input logic stage4_advance,
-  input logic decide_enq,
-  input logic decide_drop,
-  input logic decide_cells_only,
-  input logic [TRK_RESULT_DEPTH_W:0] trk_fifo_count
+    input logic [NUM_SLOTS-1:0] rx_hq_push_valid,
+    input logic [HQ_IDX_W:0] hq_occupancy,
+    input logic lookup_hq_advance,
+    input logic lookup_hold,
+    input logic regs_ing_lookup_commit,
+    input logic stage4_advance,
+    input logic decide_enq,
+    input logic decide_drop,
+    input logic decide_cells_only,
+    input logic [TRK_RESULT_DEPTH_W:0] trk_fifo_count
 );
 
   localparam int unsigned FLIGHT_W = HQ_IDX_W + 2;
@@ -70,8 +71,7 @@ module kntb_ingress_checker
     stage4_advance && decide_drop && decide_cells_only |-> decide_enq);
 
   header_end_after_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    header_end |-> headers_in_flight != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) header_end |-> headers_in_flight != '0);
 
   headers_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,19 +105,29 @@ module kntb_ingress_checker
   enq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_cbuf_enq_valid && !cbuf_ing_enq_ready |=>
-      ing_cbuf_enq_valid && $stable(ing_cbuf_enq_desc) && $stable(ing_cbuf_enq_dest) &&
-      $stable(ing_cbuf_enq_class));
+      ing_cbuf_enq_valid && $stable(
+      ing_cbuf_enq_desc
+  ) && $stable(
+      ing_cbuf_enq_dest
+  ) && $stable(
+      ing_cbuf_enq_class
+  ));
 
   drop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_cbuf_drop_valid && !cbuf_ing_drop_ready |=>
-      ing_cbuf_drop_valid && $stable(ing_cbuf_drop_num_cells) &&
-      $stable(ing_cbuf_drop_cells_only));
+      ing_cbuf_drop_valid && $stable(
+      ing_cbuf_drop_num_cells
+  ) && $stable(
+      ing_cbuf_drop_cells_only
+  ));
 
   trk_lookup_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_trk_lookup_valid && !trk_ing_lookup_ready |=>
-      ing_trk_lookup_valid && $stable(ing_trk_lookup_hdr));
+      ing_trk_lookup_valid && $stable(
+      ing_trk_lookup_hdr
+  ));
 
   trk_results_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,37 +135,38 @@ module kntb_ingress_checker
 
   error_has_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_regs_err.valid |-> ing_regs_err.code != ERR_NONE);
+    ing_regs_err_valid |-> ing_regs_err_code != ERR_NONE);
 
 endmodule
 
 bind kntb_ingress kntb_ingress_checker u_ingress_checker (
-  .clk                      (clk),
-  .rst_n                    (rst_n),
-  .cbuf_ing_cell_alloc_valid(cbuf_ing_cell_alloc_valid),
-  .ing_cbuf_cell_wr_valid   (ing_cbuf_cell_wr_valid),
-  .ing_cbuf_arrival_valid   (ing_cbuf_arrival_valid),
-  .ing_cbuf_enq_valid       (ing_cbuf_enq_valid),
-  .cbuf_ing_enq_ready       (cbuf_ing_enq_ready),
-  .ing_cbuf_enq_desc        (ing_cbuf_enq_desc),
-  .ing_cbuf_enq_dest        (ing_cbuf_enq_dest),
-  .ing_cbuf_enq_class       (ing_cbuf_enq_class),
-  .ing_cbuf_drop_valid      (ing_cbuf_drop_valid),
-  .cbuf_ing_drop_ready      (cbuf_ing_drop_ready),
-  .ing_cbuf_drop_cells_only (ing_cbuf_drop_cells_only),
-  .ing_cbuf_drop_num_cells  (ing_cbuf_drop_num_cells),
-  .ing_trk_lookup_valid     (ing_trk_lookup_valid),
-  .trk_ing_lookup_ready     (trk_ing_lookup_ready),
-  .ing_trk_lookup_hdr       (ing_trk_lookup_hdr),
-  .ing_regs_err             (ing_regs_err),
-  .rx_hq_push_valid         (rx_hq_push_valid),
-  .hq_occupancy             (hq_occupancy),
-  .lookup_hq_advance        (lookup_hq_advance),
-  .lookup_hold              (lookup_hold),
-  .regs_ing_lookup_commit   (regs_ing_lookup_commit),
-  .stage4_advance           (u_lookup.stage4_advance),
-  .decide_enq               (u_lookup.decide_enq),
-  .decide_drop              (u_lookup.decide_drop),
-  .decide_cells_only        (u_lookup.decide_cells_only),
-  .trk_fifo_count           (u_lookup.trk_fifo_write - u_lookup.trk_fifo_read)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .cbuf_ing_cell_alloc_valid(cbuf_ing_cell_alloc_valid),
+    .ing_cbuf_cell_wr_valid   (ing_cbuf_cell_wr_valid),
+    .ing_cbuf_arrival_valid   (ing_cbuf_arrival_valid),
+    .ing_cbuf_enq_valid       (ing_cbuf_enq_valid),
+    .cbuf_ing_enq_ready       (cbuf_ing_enq_ready),
+    .ing_cbuf_enq_desc        (ing_cbuf_enq_desc),
+    .ing_cbuf_enq_dest        (ing_cbuf_enq_dest),
+    .ing_cbuf_enq_class       (ing_cbuf_enq_class),
+    .ing_cbuf_drop_valid      (ing_cbuf_drop_valid),
+    .cbuf_ing_drop_ready      (cbuf_ing_drop_ready),
+    .ing_cbuf_drop_cells_only (ing_cbuf_drop_cells_only),
+    .ing_cbuf_drop_num_cells  (ing_cbuf_drop_num_cells),
+    .ing_trk_lookup_valid     (ing_trk_lookup_valid),
+    .trk_ing_lookup_ready     (trk_ing_lookup_ready),
+    .ing_trk_lookup_hdr       (ing_trk_lookup_hdr),
+    .ing_regs_err_valid       (ing_regs_err.valid),
+    .ing_regs_err_code        (ing_regs_err.code),
+    .rx_hq_push_valid         (rx_hq_push_valid),
+    .hq_occupancy             (hq_occupancy),
+    .lookup_hq_advance        (lookup_hq_advance),
+    .lookup_hold              (lookup_hold),
+    .regs_ing_lookup_commit   (regs_ing_lookup_commit),
+    .stage4_advance           (u_lookup.stage4_advance),
+    .decide_enq               (u_lookup.decide_enq),
+    .decide_drop              (u_lookup.decide_drop),
+    .decide_cells_only        (u_lookup.decide_cells_only),
+    .trk_fifo_count           (u_lookup.trk_fifo_write - u_lookup.trk_fifo_read)
 );

@@ -2,19 +2,19 @@ module kntb_ingress_hdrq
   import kntb_pkg::*;
   import kntb_ingress_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // completed tlps, slot 0 first
-  input logic [NUM_SLOTS-1:0] rx_hq_push_valid,
-  input kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry,
+    // completed tlps, slot 0 first
+    input logic [NUM_SLOTS-1:0] rx_hq_push_valid,
+    input kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry,
 
-  // head entry, held until advanced
-  output logic hq_lookup_valid,
-  output kntb_hq_entry_t hq_lookup_entry,
-  input logic lookup_hq_advance,
+    // head entry, held until advanced
+    output logic hq_lookup_valid,
+    output kntb_hq_entry_t hq_lookup_entry,
+    input logic lookup_hq_advance,
 
-  output logic [HQ_IDX_W:0] hq_occupancy
+    output logic [HQ_IDX_W:0] hq_occupancy
 );
 
   logic [HQ_IDX_W:0] write_ptr;
@@ -40,17 +40,17 @@ module kntb_ingress_hdrq
   // writes: two pushes always land in different banks
   always_comb begin
     logic [HQ_IDX_W-1:0] second_idx;
-    bank_wr_en = '0;
+    bank_wr_en   = '0;
     bank_wr_addr = '0;
     bank_wr_data = '0;
-    second_idx = write_ptr[HQ_IDX_W-1:0] + 1'b1;
+    second_idx   = write_ptr[HQ_IDX_W-1:0] + 1'b1;
     if (rx_hq_push_valid[0]) begin
-      bank_wr_en[write_ptr[0]] = 1'b1;
+      bank_wr_en[write_ptr[0]]   = 1'b1;
       bank_wr_addr[write_ptr[0]] = write_ptr[HQ_IDX_W-1:1];
       bank_wr_data[write_ptr[0]] = rx_hq_push_entry[0];
     end
     if (rx_hq_push_valid[1]) begin
-      bank_wr_en[second_idx[0]] = 1'b1;
+      bank_wr_en[second_idx[0]]   = 1'b1;
       bank_wr_addr[second_idx[0]] = second_idx[HQ_IDX_W-1:1];
       bank_wr_data[second_idx[0]] = rx_hq_push_entry[1];
     end
@@ -68,9 +68,9 @@ module kntb_ingress_hdrq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr <= '0;
-      head_idx <= '0;
+      write_ptr  <= '0;
+      read_ptr   <= '0;
+      head_idx   <= '0;
       head_valid <= 1'b0;
     end else begin
       write_ptr <= write_ptr + (HQ_IDX_W + 1)'(rx_hq_push_valid[0]) +
@@ -89,16 +89,16 @@ module kntb_ingress_hdrq
 
   for (genvar bank = 0; bank < HQ_BANKS; bank++) begin : g_bank
     kntb_ram_1r1w #(
-      .DEPTH(HQ_BANK_DEPTH),
-      .WIDTH(HQ_ENTRY_W)
+        .DEPTH(HQ_BANK_DEPTH),
+        .WIDTH(HQ_ENTRY_W)
     ) u_ram (
-      .clk    (clk),
-      .rd_en  (bank_rd_en[bank]),
-      .rd_addr(bank_rd_addr[bank]),
-      .rd_data(bank_rd_data[bank]),
-      .wr_en  (bank_wr_en[bank]),
-      .wr_addr(bank_wr_addr[bank]),
-      .wr_data(bank_wr_data[bank])
+        .clk    (clk),
+        .rd_en  (bank_rd_en[bank]),
+        .rd_addr(bank_rd_addr[bank]),
+        .rd_data(bank_rd_data[bank]),
+        .wr_en  (bank_wr_en[bank]),
+        .wr_addr(bank_wr_addr[bank]),
+        .wr_data(bank_wr_data[bank])
     );
   end : g_bank
 

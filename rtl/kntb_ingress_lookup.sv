@@ -2,50 +2,50 @@ module kntb_ingress_lookup
   import kntb_pkg::*;
   import kntb_ingress_pkg::*;
 #(
-  parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // header queue head
-  input logic hq_lookup_valid,
-  input kntb_hq_entry_t hq_lookup_entry,
-  output logic lookup_hq_advance,
+    // header queue head
+    input logic hq_lookup_valid,
+    input kntb_hq_entry_t hq_lookup_entry,
+    output logic lookup_hq_advance,
 
-  // configuration
-  input kntb_cfg_t regs_ing_cfg,
-  input kntb_fw_entry_t [FW_ENTRIES-1:0] regs_ing_fw_table,
-  input kntb_table_wr_t regs_ing_seg_wr,
-  input logic regs_ing_seg_rd_req,
-  input logic [SEG_W-1:0] regs_ing_seg_rd_index,
-  output logic ing_regs_seg_rd_valid,
-  output logic [63:0] ing_regs_seg_rd_data,
-  input logic regs_ing_lookup_commit,
+    // configuration
+    input kntb_cfg_t regs_ing_cfg,
+    input kntb_fw_entry_t [FW_ENTRIES-1:0] regs_ing_fw_table,
+    input kntb_table_wr_t regs_ing_seg_wr,
+    input logic regs_ing_seg_rd_req,
+    input logic [SEG_W-1:0] regs_ing_seg_rd_index,
+    output logic ing_regs_seg_rd_valid,
+    output logic [63:0] ing_regs_seg_rd_data,
+    input logic regs_ing_lookup_commit,
 
-  // cell buffer
-  output logic ing_cbuf_enq_valid,
-  input logic cbuf_ing_enq_ready,
-  output kntb_port_t ing_cbuf_enq_dest,
-  output kntb_class_e ing_cbuf_enq_class,
-  output kntb_desc_t ing_cbuf_enq_desc,
-  output logic ing_cbuf_drop_valid,
-  input logic cbuf_ing_drop_ready,
-  output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
-  output logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
-  output logic ing_cbuf_drop_cells_only,
+    // cell buffer
+    output logic ing_cbuf_enq_valid,
+    input logic cbuf_ing_enq_ready,
+    output kntb_port_t ing_cbuf_enq_dest,
+    output kntb_class_e ing_cbuf_enq_class,
+    output kntb_desc_t ing_cbuf_enq_desc,
+    output logic ing_cbuf_drop_valid,
+    input logic cbuf_ing_drop_ready,
+    output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
+    output logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
+    output logic ing_cbuf_drop_cells_only,
 
-  // tracker
-  output logic ing_trk_lookup_valid,
-  input logic trk_ing_lookup_ready,
-  output kntb_tlp_hdr_t ing_trk_lookup_hdr,
-  input logic trk_ing_result_valid,
-  input kntb_trk_result_t trk_ing_result,
+    // tracker
+    output logic ing_trk_lookup_valid,
+    input logic trk_ing_lookup_ready,
+    output kntb_tlp_hdr_t ing_trk_lookup_hdr,
+    input logic trk_ing_result_valid,
+    input kntb_trk_result_t trk_ing_result,
 
-  // ordering and errors
-  output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
-  output kntb_err_event_t ing_regs_err,
+    // ordering and errors
+    output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+    output kntb_err_event_t ing_regs_err,
 
-  output logic lookup_hold
+    output logic lookup_hold
 );
 
   localparam int unsigned TRK_IDX_W = TRK_RESULT_DEPTH_W;
@@ -173,10 +173,10 @@ module kntb_ingress_lookup
   end
 
   kntb_firewall u_firewall (
-    .regs_fw_enable        (own_regs.firewall_enable),
-    .regs_fw_table         (regs_ing_fw_table),
-    .lookup_fw_requester_id(hq_lookup_entry.hdr.requester_id),
-    .fw_lookup_pass        (stage1_firewall_pass)
+      .regs_fw_enable        (own_regs.firewall_enable),
+      .regs_fw_table         (regs_ing_fw_table),
+      .lookup_fw_requester_id(hq_lookup_entry.hdr.requester_id),
+      .fw_lookup_pass        (stage1_firewall_pass)
   );
 
   // a bar0 write to lookup state holds every later header until it has committed
@@ -196,7 +196,7 @@ module kntb_ingress_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage1_trk_sent <= 1'b0;
-      lookup_writes <= '0;
+      lookup_writes   <= '0;
     end else begin
       if (stage1_advance) begin
         stage1_trk_sent <= 1'b0;
@@ -210,30 +210,30 @@ module kntb_ingress_lookup
 
   // stage 2: translation and partition
   kntb_xlate #(
-    .PORT(PORT)
+      .PORT(PORT)
   ) u_xlate (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .regs_xlate_port            (own_regs),
-    .regs_ing_seg_wr            (regs_ing_seg_wr),
-    .regs_ing_seg_rd_req        (regs_ing_seg_rd_req),
-    .regs_ing_seg_rd_index      (regs_ing_seg_rd_index),
-    .ing_regs_seg_rd_valid      (ing_regs_seg_rd_valid),
-    .ing_regs_seg_rd_data       (ing_regs_seg_rd_data),
-    .lookup_xlate_first_addr    (hq_lookup_entry.hdr.addr),
-    .xlate_lookup_first_segment (stage1_segment),
-    .lookup_xlate_first_read    (stage1_advance && (stage1_next.route == ROUTE_PEER_REQ) &&
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_xlate_port(own_regs),
+      .regs_ing_seg_wr(regs_ing_seg_wr),
+      .regs_ing_seg_rd_req(regs_ing_seg_rd_req),
+      .regs_ing_seg_rd_index(regs_ing_seg_rd_index),
+      .ing_regs_seg_rd_valid(ing_regs_seg_rd_valid),
+      .ing_regs_seg_rd_data(ing_regs_seg_rd_data),
+      .lookup_xlate_first_addr(hq_lookup_entry.hdr.addr),
+      .xlate_lookup_first_segment(stage1_segment),
+      .lookup_xlate_first_read    (stage1_advance && (stage1_next.route == ROUTE_PEER_REQ) &&
                                  !stage1_next.bar2),
-    .xlate_lookup_steal         (xlate_steal),
-    .lookup_xlate_second_hold   (stage2_valid && !stage2_advance &&
+      .xlate_lookup_steal(xlate_steal),
+      .lookup_xlate_second_hold   (stage2_valid && !stage2_advance &&
                                  (stage2.route == ROUTE_PEER_REQ) && !stage2.bar2),
-    .lookup_xlate_second_segment(stage2.segment),
-    .lookup_xlate_second_addr   (stage2.entry.hdr.addr),
-    .lookup_xlate_second_bar2   (stage2.bar2),
-    .lookup_xlate_second_cross  (stage2.page_cross),
-    .xlate_lookup_hit           (xlate_hit),
-    .xlate_lookup_peer          (xlate_peer),
-    .xlate_lookup_addr          (xlate_addr)
+      .lookup_xlate_second_segment(stage2.segment),
+      .lookup_xlate_second_addr(stage2.entry.hdr.addr),
+      .lookup_xlate_second_bar2(stage2.bar2),
+      .lookup_xlate_second_cross(stage2.page_cross),
+      .xlate_lookup_hit(xlate_hit),
+      .xlate_lookup_peer(xlate_peer),
+      .xlate_lookup_addr(xlate_addr)
   );
 
   always_comb begin
@@ -357,7 +357,7 @@ module kntb_ingress_lookup
           decide_peer_order = 1'b1;
         end else begin
           decide_drop = 1'b1;
-          decide_err = ERR_UNEXPECTED;
+          decide_err  = ERR_UNEXPECTED;
         end
       end
       ROUTE_UNSUPPORTED: begin
@@ -367,7 +367,7 @@ module kntb_ingress_lookup
       end
       default: begin
         decide_drop = 1'b1;
-        decide_err = ERR_MALFORMED;
+        decide_err  = ERR_MALFORMED;
       end
     endcase
 
@@ -396,29 +396,29 @@ module kntb_ingress_lookup
     order_use_id = hdr.attr.ido;
     if (stage4.base.base.route == ROUTE_CPL) begin
       order_dest = trk_head.source;
-      order_id = hdr.completer_id;
+      order_id   = hdr.completer_id;
     end else begin
       order_dest = stage4.base.peer;
-      order_id = hdr.requester_id;
+      order_id   = hdr.requester_id;
     end
   end
 
   assign order_valid = stage4_advance && decide_peer_order;
 
   kntb_ingress_order u_order (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .lookup_order_valid    (order_valid),
-    .lookup_order_dest     (order_dest),
-    .lookup_order_posted   (order_posted),
-    .lookup_order_use_id   (order_use_id),
-    .lookup_order_id       (order_id),
-    .order_lookup_stamp    (order_stamp),
-    .lookup_order_enq_posted(ing_cbuf_enq_valid && cbuf_ing_enq_ready &&
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_order_valid(order_valid),
+      .lookup_order_dest(order_dest),
+      .lookup_order_posted(order_posted),
+      .lookup_order_use_id(order_use_id),
+      .lookup_order_id(order_id),
+      .order_lookup_stamp(order_stamp),
+      .lookup_order_enq_posted(ing_cbuf_enq_valid && cbuf_ing_enq_ready &&
                              (ing_cbuf_enq_class == CLS_P) &&
                              (ing_cbuf_enq_desc.local_kind == LOCAL_NONE)),
-    .lookup_order_enq_dest (ing_cbuf_enq_dest),
-    .ing_egr_posted_enq_seq(ing_egr_posted_enq_seq)
+      .lookup_order_enq_dest(ing_cbuf_enq_dest),
+      .ing_egr_posted_enq_seq(ing_egr_posted_enq_seq)
   );
 
   // stage advance, from the output backwards
@@ -468,7 +468,7 @@ module kntb_ingress_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_fifo_write <= '0;
-      trk_fifo_read <= '0;
+      trk_fifo_read  <= '0;
     end else begin
       if (trk_ing_result_valid) begin
         trk_fifo_write <= trk_fifo_write + 1'b1;
@@ -493,7 +493,7 @@ module kntb_ingress_lookup
       err_valid <= 1'b0;
     end else begin
       if (stage4_advance) begin
-        ing_cbuf_enq_valid <= decide_enq;
+        ing_cbuf_enq_valid  <= decide_enq;
         ing_cbuf_drop_valid <= decide_drop;
       end else begin
         if (cbuf_ing_enq_ready) begin
@@ -509,9 +509,9 @@ module kntb_ingress_lookup
 
   always_ff @(posedge clk) begin
     if (stage4_advance) begin
-      ing_cbuf_enq_dest <= decide_dest;
+      ing_cbuf_enq_dest  <= decide_dest;
       ing_cbuf_enq_class <= decide_class;
-      ing_cbuf_enq_desc <= decide_desc;
+      ing_cbuf_enq_desc  <= decide_desc;
       if (decide_peer_order) begin
         ing_cbuf_enq_desc.stamp <= order_stamp;
       end

@@ -2,21 +2,21 @@ module kntb_ingress_order
   import kntb_pkg::*;
   import kntb_ingress_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // tlp toward a peer leaving the lookup
-  input logic lookup_order_valid,
-  input kntb_port_t lookup_order_dest,
-  input logic lookup_order_posted,
-  input logic lookup_order_use_id,
-  input logic [ID_W-1:0] lookup_order_id,
-  output kntb_seq_t order_lookup_stamp,
+    // tlp toward a peer leaving the lookup
+    input logic lookup_order_valid,
+    input kntb_port_t lookup_order_dest,
+    input logic lookup_order_posted,
+    input logic lookup_order_use_id,
+    input logic [ID_W-1:0] lookup_order_id,
+    output kntb_seq_t order_lookup_stamp,
 
-  // posted write accepted by the cell buffer
-  input logic lookup_order_enq_posted,
-  input kntb_port_t lookup_order_enq_dest,
-  output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq
+    // posted write accepted by the cell buffer
+    input logic lookup_order_enq_posted,
+    input kntb_port_t lookup_order_enq_dest,
+    output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq
 );
 
   typedef struct packed {

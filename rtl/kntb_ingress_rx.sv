@@ -2,27 +2,27 @@ module kntb_ingress_rx
   import kntb_pkg::*;
   import kntb_ingress_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // controller receive
-  input logic ctl_ntb_rx_valid,
-  input kntb_beat_t ctl_ntb_rx_data,
-  input logic [NUM_SLOTS-1:0] ctl_ntb_rx_sop,
-  input kntb_tlp_hdr_t [NUM_SLOTS-1:0] ctl_ntb_rx_hdr,
-  input kntb_bar_hit_t [NUM_SLOTS-1:0] ctl_ntb_rx_bar_hit,
+    // controller receive
+    input logic ctl_ntb_rx_valid,
+    input kntb_beat_t ctl_ntb_rx_data,
+    input logic [NUM_SLOTS-1:0] ctl_ntb_rx_sop,
+    input kntb_tlp_hdr_t [NUM_SLOTS-1:0] ctl_ntb_rx_hdr,
+    input kntb_bar_hit_t [NUM_SLOTS-1:0] ctl_ntb_rx_bar_hit,
 
-  // cell buffer
-  input kntb_cell_ptr_t [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr,
-  output logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
-  output kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
-  output logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
-  output kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
-  output logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
+    // cell buffer
+    input kntb_cell_ptr_t [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr,
+    output logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
+    output kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
+    output logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
+    output kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
+    output logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
 
-  // completed tlps toward the header queue, slot 0 first
-  output logic [NUM_SLOTS-1:0] rx_hq_push_valid,
-  output kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry
+    // completed tlps toward the header queue, slot 0 first
+    output logic [NUM_SLOTS-1:0] rx_hq_push_valid,
+    output kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry
 );
 
   localparam int unsigned HALF_W = DATA_W / 2;
@@ -91,10 +91,10 @@ module kntb_ingress_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_valid_a <= 1'b0;
-      rx_sop_a <= '0;
+      rx_sop_a   <= '0;
     end else begin
       rx_valid_a <= ctl_ntb_rx_valid;
-      rx_sop_a <= ctl_ntb_rx_valid ? ctl_ntb_rx_sop : '0;
+      rx_sop_a   <= ctl_ntb_rx_valid ? ctl_ntb_rx_sop : '0;
     end
   end
 
@@ -168,7 +168,7 @@ module kntb_ingress_rx
 
     if (rx_valid_a && rx_sop_a[1]) begin
       plan_a.second_valid = 1'b1;
-      plan_a.second_ends = second_bytes <= PAYLOAD_BYTES_W'(SLOT_BYTES);
+      plan_a.second_ends  = second_bytes <= PAYLOAD_BYTES_W'(SLOT_BYTES);
       plan_a.second_cells = (second_bytes != '0) && plan_a.second_ends;
       if (!plan_a.second_ends) begin
         open_active_next = 1'b1;
@@ -237,7 +237,7 @@ module kntb_ingress_rx
 
   // cell writes and cell lists
   assign ing_cbuf_cell_wr_valid = cell_valid_b;
-  assign ing_cbuf_cell_wr_data = cell_data_b;
+  assign ing_cbuf_cell_wr_data  = cell_data_b;
 
   always_comb begin
     first_entry_b = (plan_b.first_kind == FIRST_CONTINUED) ? open_entry_b : start_entry_b[0];
@@ -250,7 +250,7 @@ module kntb_ingress_rx
 
     second_entry_b = start_entry_b[1];
     if (plan_b.second_cells) begin
-      second_entry_b.cells[0] = cbuf_ing_cell_alloc_ptr[plan_b.first_cells[0]];
+      second_entry_b.cells[0]  = cbuf_ing_cell_alloc_ptr[plan_b.first_cells[0]];
       second_entry_b.num_cells = TLP_CELL_CNT_W'(1);
     end
 

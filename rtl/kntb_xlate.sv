@@ -2,38 +2,38 @@ module kntb_xlate
   import kntb_pkg::*;
   import kntb_ingress_pkg::*;
 #(
-  parameter int unsigned PORT = 0
+    parameter int unsigned PORT = 0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // only the window fields are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input kntb_port_regs_t regs_xlate_port,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // only the window fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kntb_port_regs_t regs_xlate_port,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // segment table access from the register file
-  input kntb_table_wr_t regs_ing_seg_wr,
-  input logic regs_ing_seg_rd_req,
-  input logic [SEG_W-1:0] regs_ing_seg_rd_index,
-  output logic ing_regs_seg_rd_valid,
-  output logic [63:0] ing_regs_seg_rd_data,
+    // segment table access from the register file
+    input kntb_table_wr_t regs_ing_seg_wr,
+    input logic regs_ing_seg_rd_req,
+    input logic [SEG_W-1:0] regs_ing_seg_rd_index,
+    output logic ing_regs_seg_rd_valid,
+    output logic [63:0] ing_regs_seg_rd_data,
 
-  // first lookup stage: segment read of a header entering the second stage
-  input logic [ADDR_W-1:0] lookup_xlate_first_addr,
-  output logic [SEG_W-1:0] xlate_lookup_first_segment,
-  input logic lookup_xlate_first_read,
-  output logic xlate_lookup_steal,
+    // first lookup stage: segment read of a header entering the second stage
+    input logic [ADDR_W-1:0] lookup_xlate_first_addr,
+    output logic [SEG_W-1:0] xlate_lookup_first_segment,
+    input logic lookup_xlate_first_read,
+    output logic xlate_lookup_steal,
 
-  // second lookup stage
-  input logic lookup_xlate_second_hold,
-  input logic [SEG_W-1:0] lookup_xlate_second_segment,
-  input logic [ADDR_W-1:0] lookup_xlate_second_addr,
-  input logic lookup_xlate_second_bar2,
-  input logic lookup_xlate_second_cross,
-  output logic xlate_lookup_hit,
-  output kntb_port_t xlate_lookup_peer,
-  output logic [ADDR_W-1:0] xlate_lookup_addr
+    // second lookup stage
+    input logic lookup_xlate_second_hold,
+    input logic [SEG_W-1:0] lookup_xlate_second_segment,
+    input logic [ADDR_W-1:0] lookup_xlate_second_addr,
+    input logic lookup_xlate_second_bar2,
+    input logic lookup_xlate_second_cross,
+    output logic xlate_lookup_hit,
+    output kntb_port_t xlate_lookup_peer,
+    output logic [ADDR_W-1:0] xlate_lookup_addr
 );
 
   logic [5:0] slot_log2;
@@ -77,8 +77,7 @@ module kntb_xlate
   // read port: a held header first, then a new header, then the read-back
   assign xlate_lookup_steal = readback_pending &&
       (readback_wait >= READBACK_WAIT_W'(READBACK_WAIT_MAX)) && !lookup_xlate_second_hold;
-  assign readback_grant = readback_pending && !lookup_xlate_second_hold &&
-      !lookup_xlate_first_read;
+  assign readback_grant = readback_pending && !lookup_xlate_second_hold && !lookup_xlate_first_read;
 
   always_comb begin
     ram_rd_en = 1'b1;
@@ -89,22 +88,22 @@ module kntb_xlate
     end else if (readback_pending) begin
       ram_rd_addr = readback_index;
     end else begin
-      ram_rd_en = 1'b0;
+      ram_rd_en   = 1'b0;
       ram_rd_addr = xlate_lookup_first_segment;
     end
   end
 
   kntb_ram_1r1w #(
-    .DEPTH(BAR4_SEGMENTS),
-    .WIDTH(64)
+      .DEPTH(BAR4_SEGMENTS),
+      .WIDTH(64)
   ) u_segment_ram (
-    .clk    (clk),
-    .rd_en  (ram_rd_en),
-    .rd_addr(ram_rd_addr),
-    .rd_data(ram_rd_data),
-    .wr_en  (regs_ing_seg_wr.valid),
-    .wr_addr(regs_ing_seg_wr.index),
-    .wr_data(regs_ing_seg_wr.entry)
+      .clk    (clk),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data),
+      .wr_en  (regs_ing_seg_wr.valid),
+      .wr_addr(regs_ing_seg_wr.index),
+      .wr_data(regs_ing_seg_wr.entry)
   );
 
   // a read of the entry written in the same cycle returns the new entry
@@ -166,7 +165,7 @@ module kntb_xlate
   end
 
   assign ing_regs_seg_rd_valid = readback_grant_q;
-  assign ing_regs_seg_rd_data = segment_entry;
+  assign ing_regs_seg_rd_data  = segment_entry;
 
   // translation
   always_comb begin

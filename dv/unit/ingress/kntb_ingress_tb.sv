@@ -96,48 +96,48 @@ module kntb_ingress_tb;
   kntb_err_event_t err;
 
   kntb_ingress #(
-    .PORT(PORT)
+      .PORT(PORT)
   ) dut (
-    .clk                          (clk),
-    .rst_n                        (rst_n),
-    .ctl_ntb_rx_valid             (rx_valid),
-    .ctl_ntb_rx_data              (rx_data),
-    .ctl_ntb_rx_sop               (rx_sop),
-    .ctl_ntb_rx_hdr               (rx_hdr),
-    .ctl_ntb_rx_bar_hit           (rx_bar_hit),
-    .ctl_ing_port_cfg             (port_cfg),
-    .regs_ing_cfg                 (cfg),
-    .regs_ing_fw_table            (fw_table),
-    .regs_ing_seg_wr              (seg_wr),
-    .regs_ing_seg_rd_req          (seg_rd_req),
-    .regs_ing_seg_rd_index        (seg_rd_index),
-    .ing_regs_seg_rd_valid        (seg_rd_valid),
-    .ing_regs_seg_rd_data         (seg_rd_data),
-    .regs_ing_lookup_commit       (lookup_commit),
-    .cbuf_ing_cell_alloc_ptr      (alloc_ptr),
-    .cbuf_ing_cell_alloc_valid    (alloc_valid),
-    .ing_cbuf_cell_wr_valid       (cell_wr_valid),
-    .ing_cbuf_cell_wr_data        (cell_wr_data),
-    .ing_cbuf_arrival_valid       (arrival_valid),
-    .ing_cbuf_arrival_class       (arrival_class),
-    .ing_cbuf_arrival_data_credits(arrival_data_credits),
-    .ing_cbuf_enq_valid           (enq_valid),
-    .cbuf_ing_enq_ready           (enq_ready),
-    .ing_cbuf_enq_dest            (enq_dest),
-    .ing_cbuf_enq_class           (enq_class),
-    .ing_cbuf_enq_desc            (enq_desc),
-    .ing_cbuf_drop_valid          (drop_valid),
-    .cbuf_ing_drop_ready          (drop_ready),
-    .ing_cbuf_drop_cells          (drop_cells),
-    .ing_cbuf_drop_num_cells      (drop_num_cells),
-    .ing_cbuf_drop_cells_only     (drop_cells_only),
-    .ing_trk_lookup_valid         (trk_lookup_valid),
-    .trk_ing_lookup_ready         (trk_lookup_ready),
-    .ing_trk_lookup_hdr           (trk_lookup_hdr),
-    .trk_ing_result_valid         (trk_result_valid),
-    .trk_ing_result               (trk_result),
-    .ing_egr_posted_enq_seq       (posted_enq_seq),
-    .ing_regs_err                 (err)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .ctl_ntb_rx_valid             (rx_valid),
+      .ctl_ntb_rx_data              (rx_data),
+      .ctl_ntb_rx_sop               (rx_sop),
+      .ctl_ntb_rx_hdr               (rx_hdr),
+      .ctl_ntb_rx_bar_hit           (rx_bar_hit),
+      .ctl_ing_port_cfg             (port_cfg),
+      .regs_ing_cfg                 (cfg),
+      .regs_ing_fw_table            (fw_table),
+      .regs_ing_seg_wr              (seg_wr),
+      .regs_ing_seg_rd_req          (seg_rd_req),
+      .regs_ing_seg_rd_index        (seg_rd_index),
+      .ing_regs_seg_rd_valid        (seg_rd_valid),
+      .ing_regs_seg_rd_data         (seg_rd_data),
+      .regs_ing_lookup_commit       (lookup_commit),
+      .cbuf_ing_cell_alloc_ptr      (alloc_ptr),
+      .cbuf_ing_cell_alloc_valid    (alloc_valid),
+      .ing_cbuf_cell_wr_valid       (cell_wr_valid),
+      .ing_cbuf_cell_wr_data        (cell_wr_data),
+      .ing_cbuf_arrival_valid       (arrival_valid),
+      .ing_cbuf_arrival_class       (arrival_class),
+      .ing_cbuf_arrival_data_credits(arrival_data_credits),
+      .ing_cbuf_enq_valid           (enq_valid),
+      .cbuf_ing_enq_ready           (enq_ready),
+      .ing_cbuf_enq_dest            (enq_dest),
+      .ing_cbuf_enq_class           (enq_class),
+      .ing_cbuf_enq_desc            (enq_desc),
+      .ing_cbuf_drop_valid          (drop_valid),
+      .cbuf_ing_drop_ready          (drop_ready),
+      .ing_cbuf_drop_cells          (drop_cells),
+      .ing_cbuf_drop_num_cells      (drop_num_cells),
+      .ing_cbuf_drop_cells_only     (drop_cells_only),
+      .ing_trk_lookup_valid         (trk_lookup_valid),
+      .trk_ing_lookup_ready         (trk_lookup_ready),
+      .ing_trk_lookup_hdr           (trk_lookup_hdr),
+      .trk_ing_result_valid         (trk_result_valid),
+      .trk_ing_result               (trk_result),
+      .ing_egr_posted_enq_seq       (posted_enq_seq),
+      .ing_regs_err                 (err)
   );
 
   assign seg_wr = seg_wr_commit.valid ? seg_wr_commit : seg_wr_setup;
@@ -194,8 +194,24 @@ module kntb_ingress_tb;
     longint unsigned last;
     bit is_mem;
     h = t.hdr;
-    e = '{default: 0};
-    e.err = ERR_NONE;
+    e = '{
+        enq: 0,
+        dest: '0,
+        cls: CLS_P,
+        local_kind: LOCAL_NONE,
+        addr: '0,
+        requester_id: '0,
+        tag: '0,
+        byte_count: '0,
+        lower_addr: '0,
+        order_free: 0,
+        check_stamp: 0,
+        stamp: '0,
+        drop: 0,
+        cells_only: 0,
+        num_cells: 0,
+        err: ERR_NONE
+    };
     e.dest = PORT;
     e.cls = LOCAL_QUEUE_CLASS;
     e.local_kind = LOCAL_NONE;
@@ -231,7 +247,7 @@ module kntb_ingress_tb;
         end
       end else begin
         e.drop = 1;
-        e.err = ERR_UNEXPECTED;
+        e.err  = ERR_UNEXPECTED;
       end
       return e;
     end
@@ -272,9 +288,9 @@ module kntb_ingress_tb;
             (h.addr % slot_size);
       end else begin
         longint unsigned seg_size;
-        kntb_segment_t s;
+        kntb_segment_t   s;
         seg_size = 64'd1 << SEG_LOG2;
-        s = segment_model[(h.addr / seg_size) % 256];
+        s = segment_model[(h.addr/seg_size)%256];
         peer = s.peer;
         hit = s.valid && s.peer != PORT && (last / seg_size == h.addr / seg_size);
         translated = ({s.base, 12'd0} / seg_size) * seg_size + (h.addr % seg_size);
@@ -338,13 +354,13 @@ module kntb_ingress_tb;
   // compares the payload of the cells of one tlp
   task automatic check_cells(tlp_c t, logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells, int count,
                              string what);
-    check(count == (t.payload.size() + 63) / 64, $sformatf("%s tlp %0d cell count %0d", what,
-                                                           t.id, count));
+    check(count == (t.payload.size() + 63) / 64, $sformatf(
+          "%s tlp %0d cell count %0d", what, t.id, count));
     for (int c = 0; c < count && c < MAX_TLP_CELLS; c++) begin
       int ptr;
       ptr = int'(cells[c]);
-      check(cell_live[ptr], $sformatf("%s tlp %0d cell %0d pointer %0d not written", what, t.id,
-                                      c, ptr));
+      check(cell_live[ptr], $sformatf(
+            "%s tlp %0d cell %0d pointer %0d not written", what, t.id, c, ptr));
       for (int b = 0; b < 64 && c * 64 + b < t.payload.size(); b++) begin
         if (cell_store[ptr][8*b+:8] != t.payload[c*64+b]) begin
           fail($sformatf("%s tlp %0d cell %0d byte %0d", what, t.id, c, b));
@@ -401,7 +417,7 @@ module kntb_ingress_tb;
           ptr = int'(alloc_ptr[slot]);
           check(!cell_live[ptr], $sformatf("cell %0d written twice", ptr));
           cell_store[ptr] = cell_wr_data[slot];
-          cell_live[ptr] = 1;
+          cell_live[ptr]  = 1;
         end
       end
       void'(free_cells.size());
@@ -428,37 +444,49 @@ module kntb_ingress_tb;
         start_header();
         e = current_expect;
         enq_count++;
-        check(e.enq && !current_enq_seen, $sformatf("unexpected enqueue of tlp %0d", current_tlp.id));
+        check(e.enq && !current_enq_seen, $sformatf("unexpected enqueue of tlp %0d", current_tlp.id
+              ));
         current_enq_seen = 1;
         check(enq_dest == e.dest && enq_class == e.cls, $sformatf(
-              "tlp %0d queue %0d/%0d, expected %0d/%0d", current_tlp.id, enq_dest, enq_class,
-              e.dest, e.cls));
-        check(enq_desc.local_kind == e.local_kind, $sformatf("tlp %0d local kind %0d, expected %0d",
-                                                             current_tlp.id, enq_desc.local_kind,
-                                                             e.local_kind));
+              "tlp %0d queue %0d/%0d, expected %0d/%0d",
+              current_tlp.id,
+              enq_dest,
+              enq_class,
+              e.dest,
+              e.cls
+              ));
+        check(enq_desc.local_kind == e.local_kind, $sformatf(
+              "tlp %0d local kind %0d, expected %0d",
+              current_tlp.id,
+              enq_desc.local_kind,
+              e.local_kind
+              ));
         check(enq_desc.tlp_type == current_tlp.hdr.tlp_type, "descriptor type");
         check({enq_desc.addr, 2'b00} == (e.addr & ~64'd3), $sformatf(
               "tlp %0d address %h, expected %h", current_tlp.id, {enq_desc.addr, 2'b00}, e.addr));
         check(enq_desc.requester_id == e.requester_id && enq_desc.tag == e.tag, $sformatf(
               "tlp %0d requester %h tag %h", current_tlp.id, enq_desc.requester_id, enq_desc.tag));
-        check(enq_desc.length == current_tlp.hdr.length &&
+        check(
+            enq_desc.length == current_tlp.hdr.length &&
               enq_desc.first_be == current_tlp.hdr.first_be &&
               enq_desc.last_be == current_tlp.hdr.last_be && enq_desc.attr == current_tlp.hdr.attr,
-              "descriptor length, byte enables or attributes");
+            "descriptor length, byte enables or attributes");
         if (e.cls == CLS_CPL) begin
           check(enq_desc.byte_count == e.byte_count && enq_desc.lower_addr == e.lower_addr,
                 $sformatf("tlp %0d byte count or lower address", current_tlp.id));
         end
         check(enq_desc.order_free == e.order_free, $sformatf("tlp %0d order free", current_tlp.id));
         if (e.check_stamp) begin
-          check(enq_desc.stamp == e.stamp, $sformatf("tlp %0d stamp %0d, expected %0d",
-                                                     current_tlp.id, enq_desc.stamp, e.stamp));
+          check(enq_desc.stamp == e.stamp, $sformatf(
+                "tlp %0d stamp %0d, expected %0d", current_tlp.id, enq_desc.stamp, e.stamp));
         end
         if (e.local_kind == LOCAL_NONE) begin
           check_cells(current_tlp, enq_desc.cells, e.num_cells, "enqueue");
         end else if (e.local_kind == LOCAL_BAR0 && current_tlp.hdr.tlp_type == TLP_MWR) begin
+          logic [MAX_TLP_CELLS*CELL_W-1:0] flat;
+          flat = enq_desc.cells;
           for (int b = 0; b < 4 * current_tlp.hdr.length; b++) begin
-            check(enq_desc.cells[8*b+:8] == current_tlp.payload[b], $sformatf(
+            check(flat[8*b+:8] == current_tlp.payload[b], $sformatf(
                   "tlp %0d bar0 data byte %0d", current_tlp.id, b));
           end
         end
@@ -469,9 +497,10 @@ module kntb_ingress_tb;
         start_header();
         e = current_expect;
         drop_count++;
-        check(e.drop && !current_drop_seen, $sformatf("unexpected drop of tlp %0d", current_tlp.id));
-        check(drop_cells_only == e.cells_only, $sformatf("tlp %0d cells-only flag",
-                                                          current_tlp.id));
+        check(e.drop && !current_drop_seen, $sformatf("unexpected drop of tlp %0d", current_tlp.id
+              ));
+        check(drop_cells_only == e.cells_only, $sformatf("tlp %0d cells-only flag", current_tlp.id
+              ));
         current_drop_seen = 1;
         check_cells(current_tlp, drop_cells, int'(drop_num_cells), "drop");
         finish_header();
@@ -484,8 +513,9 @@ module kntb_ingress_tb;
       if (trk_lookup_valid && trk_lookup_ready) begin
         kntb_trk_result_t r;
         r = '0;
-        if (trk_table.exists(int'(trk_lookup_hdr.tag)) && trk_table[int'(trk_lookup_hdr.tag)].hit)
-        begin
+        if (trk_table.exists(
+                int'(trk_lookup_hdr.tag)
+            ) && trk_table[int'(trk_lookup_hdr.tag)].hit) begin
           trk_entry_t te;
           te = trk_table[int'(trk_lookup_hdr.tag)];
           r.hit = 1;
@@ -540,17 +570,36 @@ module kntb_ingress_tb;
   kntb_bar_hit_t [NUM_SLOTS-1:0] beat_bar_hit;
   int beat_fill;
 
+  typedef struct {
+    kntb_beat_t data;
+    logic [NUM_SLOTS-1:0] sop;
+    kntb_tlp_hdr_t [NUM_SLOTS-1:0] hdr;
+    kntb_bar_hit_t [NUM_SLOTS-1:0] bar_hit;
+  } beat_t;
+
+  beat_t beat_queue[$];
+
+  // one process drives the receive port, with an idle beat now and then
+  always @(negedge clk) begin
+    if (beat_queue.size() != 0 && $urandom_range(0, 7) != 0) begin
+      beat_t b;
+      b = beat_queue.pop_front();
+      rx_valid <= 1'b1;
+      rx_data <= b.data;
+      rx_sop <= b.sop;
+      rx_hdr <= b.hdr;
+      rx_bar_hit <= b.bar_hit;
+    end else begin
+      rx_valid <= 1'b0;
+      rx_sop   <= '0;
+    end
+  end
+
   task automatic flush_beat();
     if (beat_fill > 0) begin
-      rx_valid <= 1'b1;
-      rx_data <= beat_data;
-      rx_sop <= beat_sop;
-      rx_hdr <= beat_hdr;
-      rx_bar_hit <= beat_bar_hit;
-      @(negedge clk);
-      rx_valid <= 1'b0;
-      rx_sop <= '0;
-      if ($urandom_range(0, 7) == 0) @(negedge clk);
+      beat_queue.push_back('{data: beat_data, sop: beat_sop, hdr: beat_hdr,
+                           bar_hit: beat_bar_hit});
+      while (beat_queue.size() > 1) @(negedge clk);
     end
     beat_data = '0;
     beat_sop = '0;
@@ -654,8 +703,10 @@ module kntb_ingress_tb;
     logic [15:0] id;
     logic [63:0] addr;
     pick = $urandom_range(0, 99);
-    dws = $urandom_range(1, 128);
-    case ($urandom_range(0, 4))
+    dws  = $urandom_range(1, 128);
+    case ($urandom_range(
+        0, 4
+    ))
       0: id = GOOD_ID_0;
       1: id = GOOD_ID_1;
       2: id = GOOD_ID_2;
@@ -663,21 +714,40 @@ module kntb_ingress_tb;
       default: id = GOOD_ID_0;
     endcase
     if (pick < 35) begin
-      addr = slot_addr($urandom_range(0, 3), 64'($urandom_range(0, 255)) * 4096 +
-                       64'($urandom_range(0, 1023)) * 4);
+      addr = slot_addr(
+          $urandom_range(
+              0, 3
+          ),
+          64'($urandom_range(
+              0, 255
+          )) * 4096 + 64'($urandom_range(
+              0, 1023)) * 4
+      );
       t = make_tlp($urandom_range(0, 1) ? TLP_MWR : TLP_MRD, addr, dws, id, HIT_BAR2);
     end else if (pick < 70) begin
       addr = seg_addr($urandom_range(0, 7), 64'($urandom_range(0, 1023)) * 4);
       t = make_tlp($urandom_range(0, 1) ? TLP_MWR : TLP_MRD, addr, dws, id, HIT_BAR4);
     end else if (pick < 80) begin
-      t = make_tlp($urandom_range(0, 1) ? TLP_MWR : TLP_MRD,
-                   BAR0_ADDR + 64'($urandom_range(0, 16383)) * 4, $urandom_range(1, 3), id,
-                   HIT_BAR0);
+      t = make_tlp(
+          $urandom_range(
+              0, 1
+          ) ? TLP_MWR : TLP_MRD,
+          BAR0_ADDR + 64'($urandom_range(
+              0, 16383
+          )) * 4,
+          $urandom_range(
+              1, 3
+          ),
+          id,
+          HIT_BAR0
+      );
     end else if (pick < 92) begin
       t = make_cpl($urandom_range(0, 1), TAG_W'($urandom_range(0, 15)), $urandom_range(1, 32));
       t.hdr.attr.ro = $urandom_range(0, 1);
     end else begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: t = make_tlp(TLP_MSG, '0, 0, id, HIT_NONE);
         1: t = make_tlp(TLP_MSGD, '0, $urandom_range(1, 16), id, HIT_NONE);
         2: t = make_tlp(TLP_CFGWR, '0, 1, id, HIT_NONE);
@@ -687,6 +757,15 @@ module kntb_ingress_tb;
     t.hdr.attr.ido = ($urandom_range(0, 3) == 0);
     send(t);
   endtask
+
+  localparam int unsigned WATCHDOG_CYCLES = 50000;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(negedge clk);
+    $display("ERROR watchdog expired with %0d headers pending", pending.size());
+    $display("TEST FAILED");
+    $fatal(1);
+  end
 
   initial begin
     tlp_c t;
@@ -730,8 +809,8 @@ module kntb_ingress_tb;
     cfg.port[PORT].firewall_enable = 1'b1;
     cfg.port[0].aperture_base = '0;
     cfg.port[0].aperture_limit = '1;
-    cfg.port[2].aperture_base = 52'h0000_2000_0;
-    cfg.port[2].aperture_limit = 52'h0000_2008_0;
+    cfg.port[2].aperture_base = 52'h0_0000_0200_0000;
+    cfg.port[2].aperture_limit = 52'h0_0000_0200_0080;
     cfg.port[3].aperture_base = '0;
     cfg.port[3].aperture_limit = '1;
     fw_table = '0;
@@ -740,9 +819,14 @@ module kntb_ingress_tb;
 
     // tracker entries: even tags hit
     for (int tag = 0; tag < 16; tag += 2) begin
-      trk_table[tag] = '{hit: 1, source: PORT_W'((tag / 2) % 2 == 0 ? 0 : 2),
-                         requester_id: 16'h0500 + 16'(tag), tag: TAG_W'(tag + 100),
-                         byte_count: BC_W'(tag * 8), lower_addr: LA_W'(tag * 4)};
+      trk_table[tag] = '{
+          hit: 1,
+          source: PORT_W'((tag / 2) % 2 == 0 ? 0 : 2),
+          requester_id: 16'h0500 + 16'(tag),
+          tag: TAG_W'(tag + 100),
+          byte_count: BC_W'(tag * 8),
+          lower_addr: LA_W'(tag * 4)
+      };
     end
 
     repeat (5) @(negedge clk);
@@ -750,17 +834,17 @@ module kntb_ingress_tb;
     repeat (3) @(negedge clk);
 
     write_segment(0, 1, 0, 64'h0000_0005_0000_0000);
-    write_segment(1, 1, 2, 64'h0000_0002_0000_3000);
+    write_segment(1, 1, 2, 64'h0000_0020_0000_3000);
     write_segment(2, 0, 0, 64'h0);
     write_segment(3, 1, PORT, 64'h0000_0006_0000_0000);
     write_segment(4, 1, 3, 64'h0000_0007_0000_0000);
     write_segment(5, 1, 0, 64'h0000_0008_1234_5000);
-    write_segment(6, 1, 2, 64'h0000_0002_0004_0000);
+    write_segment(6, 1, 2, 64'h0000_0020_0004_0000);
     write_segment(7, 1, 0, 64'h0000_0009_0000_0000);
 
     // segment read-back
     @(negedge clk);
-    seg_rd_req <= 1'b1;
+    seg_rd_req   <= 1'b1;
     seg_rd_index <= 8'd5;
     @(negedge clk);
     seg_rd_req <= 1'b0;
@@ -775,6 +859,7 @@ module kntb_ingress_tb;
       end
     join_any
     disable fork;
+    @(negedge clk);
 
     // straddled beats: two short writes, then a 96-byte write at byte 32
     send(make_tlp(TLP_MWR, slot_addr(0, 64'h100), 2, GOOD_ID_0, HIT_BAR2));
@@ -798,6 +883,11 @@ module kntb_ingress_tb;
     send(make_tlp(TLP_MWR, slot_addr(2, 64'h9_0000), 4, GOOD_ID_0, HIT_BAR2));
     send(make_tlp(TLP_MRD, slot_addr(0, 64'h1000), 4, BAD_ID, HIT_BAR2));
     send(make_tlp(TLP_MWR, slot_addr(0, 64'hf_fff0), 8, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MWR, slot_addr(2, 64'h8_0f00), 4, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MWR, slot_addr(2, 64'h8_0ff0), 8, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MRD, slot_addr(2, 64'h0_0ff0), 8, 16'h2f00, HIT_BAR2));
+    send(make_tlp(TLP_MRD, slot_addr(2, 64'h0_0ff0), 8, 16'h3000, HIT_BAR2));
+    send(make_tlp(TLP_MRD, slot_addr(2, 64'h0_0ff0), 8, 16'h1fff, HIT_BAR2));
     send(make_tlp(TLP_MRD, slot_addr(1, 0), 1, GOOD_ID_0, HIT_BAR2));
     send(make_tlp(TLP_MWR, 64'h1234_0000, 4, GOOD_ID_0, HIT_NONE));
     send(make_tlp(TLP_CFGRD, '0, 1, GOOD_ID_0, HIT_NONE));
@@ -827,7 +917,12 @@ module kntb_ingress_tb;
 
     // segment rewrite through bar0, then a read of that segment in the next beat
     commit_segment = 1;
-    commit_entry = kntb_segment_t'{valid: 1'b1, peer: 2'd0, base: 52'h0000_000a_bcde_0, reserved: '0};
+    commit_entry = kntb_segment_t'{
+        valid: 1'b1,
+        peer: 2'd0,
+        base: 52'h0000_000a_bcde_0,
+        reserved: '0
+    };
     send(make_tlp(TLP_MWR, BAR0_ADDR + 64'h1008, 2, GOOD_ID_0, HIT_BAR0));
     send(make_tlp(TLP_MRD, seg_addr(1, 64'h40), 4, GOOD_ID_1, HIT_BAR4));
     send(make_tlp(TLP_MWR, seg_addr(1, 64'h80), 4, GOOD_ID_1, HIT_BAR4));
@@ -836,7 +931,7 @@ module kntb_ingress_tb;
     for (int i = 0; i < RANDOM_TLPS; i++) begin
       random_tlp();
       if (i == RANDOM_TLPS / 2) begin
-        seg_rd_req <= 1'b1;
+        seg_rd_req   <= 1'b1;
         seg_rd_index <= 8'd6;
         @(negedge clk);
         seg_rd_req <= 1'b0;
@@ -870,11 +965,15 @@ module kntb_ingress_tb;
       check(!cell_live[i], $sformatf("cell %0d never freed", i));
     end
 
-    $display("tlps %0d enqueues %0d drops %0d checks %0d errors %0d", sent.size(), enq_count,
-             drop_count, checks, errors);
-    if (errors == 0 && sent.size() > 0 && checks > 1000) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    $display("cycles %0d tlps %0d enqueues %0d drops %0d checks %0d errors %0d", $time / 2,
+             sent.size(), enq_count, drop_count, checks, errors);
+    if (errors == 0 && sent.size() > 0 && checks > 1000) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
   end
 
 endmodule
