@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan, and again later
 by a second reading of the plan. Each row below is a fault shown with a concrete case, the fix taken into the
-architecture, and the test or run that covers it. A covering test marked "not built" is planned and does not exist
-yet, because the unit it needs has not landed. The known-issues list of the README carries the same gaps.
+architecture, and the test or run that covers it. A covering test marked "fails" exists and fails because the
+part it needs is not built yet. It stays in the suite and in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -40,59 +40,61 @@ yet, because the unit it needs has not landed. The known-issues list of the READ
      - high
      - A stall score rises only on cycles held by the destination's credits alone and falls by a weight per beat
        sent. The host is blocked above a threshold.
-     - ``stall_isolation``, not built (containment)
+     - ``stall_isolation`` and ``stall_isolation_np`` (fail: stall blocking not built)
    * - 5
      - Parked completions of later sub-requests count against the requester's cap, so the ingress withholds
        completion credits and the first sub-request's completion can never arrive.
      - high
      - Parked cells are charged to a split-read reservation pool, outside the cap and the credit pool.
-     - ``split_read_park``, not built (read splitting)
+     - ``split_read_park`` (fails: read splitting not built)
    * - 6
      - A split read with some sub-requests issued is answered twice at containment, or its parked data leaves
        around a timeout error completion.
      - high
      - Once the first sub-request is issued the tracker owns the answer. A timeout or containment gives one CA
        completion for every byte not yet queued and discards parked data.
-     - ``containment_split_read``, ``timeout_middle``, not built
+     - ``containment_split_read``, ``timeout_middle`` (fail: containment, read splitting and timeouts not built)
    * - 7
      - A two-bit generation wraps (and 00 is not a legal 10-bit tag prefix). An entry released by a timeout is
        reused three times before the late completion arrives, which then delivers one host's data to another
        host's read.
      - high
      - Generations cycle 01, 10, 11. Entries released by a timeout or requester containment stay in quarantine.
-     - Formal proof of tag allocation and release (``make formal``). ``late_completion``, not built (timeouts).
+     - Formal proof of tag allocation and release (``make formal``, ``tracker``). ``late_completion`` (fails: timeouts not built).
    * - 8
      - Stamps compared as "retired has reached the stamp" hang a read when posted writes retire past the counter
        width while it waits.
      - high
      - A stamp is unmet only while it lies inside the outstanding window of the pair.
-     - Formal proof of the ordering rule (``make formal``), ordering model (``make model``), ``ordering_wrap``
-       (top level)
+     - Formal proof of the ordering rule (``make formal``, ``order_window``), ordering model (``make model``),
+       ``ordering_wrap`` (top level)
    * - 9
      - Single-port SRAM for descriptors and tracker tables caps reads at 0.5 to 0.89 of the beat rate.
      - high
      - One-read one-write register-file macros for descriptors, BAR4 segments and tracker fields.
-     - ``read_throughput`` and ``read_throughput_64b`` (top level), synthesis with the macros mapped (not run)
+     - ``read_throughput`` (passes) and ``read_throughput_64b`` (fails at 88.9%), synthesis with the macros mapped
+       (``make synth``)
    * - 10
      - The scheduler loop had two adds in series, about 2,500 ps against 1,739 ps.
      - high
      - Comparisons are precomputed from registered values, the grant only selects, and credit returns and refills
        enter one cycle later.
-     - ``two_start_beats`` (back-to-back one-beat TLPs). Synthesis timing of the egress, not run.
+     - ``two_start_beats`` (back-to-back one-beat TLPs), bounded-service proof ``sched_service``, and synthesis
+       (``make synth``), whose remaining timing misses are in the README's known issues.
    * - 11
      - While a host is blocked for a stall, completions toward it still fill the other buffers up to its cap, so
        other hosts' reads hang.
      - high
      - While blocked, completions toward the host are discarded, its tracker entries elsewhere go to quarantine,
        and its new non-posted requests are dropped.
-     - ``stall_isolation``, not built (containment)
+     - ``stall_isolation`` (fails: stall blocking not built)
    * - 12
      - An error completion for one sub-request of a split read does not end the read, so the later sub-request's
        data arrives under a tag the requester has already reused. A timeout leaves the same hole.
      - high
      - An error status or timeout on any sub-request ends the original read with one error completion, discards
        its parked data, quarantines its outstanding entries and cancels its unissued sub-requests.
-     - ``split_read_error``, not built (read splitting)
+     - ``split_read_error`` (fails: read splitting not built)
    * - 13
      - Containment frees host x's queued posted writes and counts them retired, which releases a completion from x
        stamped behind them. The requester reads stale memory with a success status. An interrupt write behind a
@@ -100,14 +102,14 @@ yet, because the unit it needs has not landed. The known-issues list of the READ
      - high
      - A completion stamped behind a purged posted write becomes one CA completion for its read. An internal
        interrupt write whose stamp covers a purged write is cancelled.
-     - Ordering model (``make model``). ``containment_stale_completion``, not built (containment)
+     - Ordering model (``make model``). ``containment_stale_completion`` (fails: containment not built)
    * - 14
      - Cells are credited against the total free count, but each bank has its own free list. With three banks
        full and one bank free, two cells per beat need two banks, one bank takes one write per cycle, and
        credited data is lost.
      - high
      - See the cell buffer section of the architecture for the write queue and the credit rule that bounds it.
-     - ``cellbuf`` unit test, single-free-bank case
+     - ``cellbuf_unit``, single-free-bank phase, which fails when the credit rule is removed
    * - 15
      - A host that withholds only non-posted (or only completion) credits while taking posted writes never raises
        the stall score, because posted beats keep lowering it. Reads toward it fill the source's non-posted
@@ -115,7 +117,7 @@ yet, because the unit it needs has not landed. The known-issues list of the READ
      - high
      - The stall score is kept per class toward each host, lowered only by beats of that class. Any class above
        the threshold blocks the host.
-     - ``stall_isolation_np``, not built (containment)
+     - ``stall_isolation_np`` (fails: stall blocking not built)
    * - 16
      - Blocking a stalled host frees a partly issued split read's descriptor, expecting the host's own tracker
        chain to answer, but that tracker is not walked for a blocked host. The first sub-request completes, the
@@ -123,7 +125,7 @@ yet, because the unit it needs has not landed. The known-issues list of the READ
      - high
      - Blocking host x also ends every read in tracker x that has unissued sub-requests with one CA completion,
        and quarantines its outstanding entries, because x can still answer.
-     - ``stall_split_read``, not built (containment, read splitting)
+     - ``stall_split_read`` (fails: stall blocking and read splitting not built)
    * - 17
      - Sub-requests cut by size alone end off the read completion boundary (a 1,024-byte read at 0x020 split at
        512 gives a sub-request ending at 0x220), and a completer with a 64-byte boundary may return 64 bytes first
@@ -132,4 +134,4 @@ yet, because the unit it needs has not landed. The known-issues list of the READ
      - high
      - Every sub-request but the last ends at an address aligned to the Max Read Request Size, and an off-boundary
        completion tail is joined to the next completion of the same read.
-     - ``completion_rcb``, not built (completion re-split)
+     - ``completion_rcb`` (fails: completion re-split not built)

@@ -251,12 +251,21 @@ translated address, the traffic class, attributes and poisoned bit of the origin
 larger than host d's Max Payload Size is split at payload offsets that are multiples of it, each piece with its
 own address, the first piece keeping the first byte enable, the last the last byte enable and the others all ones.
 
-A read from host s leaves port d as one MRd with requester ID ``bdf`` of port d and a tag chosen by the bridge
+A read from host s leaves port d with requester ID ``bdf`` of port d and a tag chosen by the bridge
 (``{generation, index}`` with a generation of 01, 10 or 11, or the 8-bit index when ``tag10_enable`` of port d is
-clear), the translated address and the original length, byte enables, traffic class and attributes.
+clear), the translated address and the original traffic class and attributes. A read no larger than host d's Max
+Read Request Size leaves as one MRd with the original length and byte enables. A larger read leaves as
+sub-requests, each with its own tag: every sub-request but the last ends at an address aligned to the Max Read
+Request Size, the first keeps the first byte enable, the last keeps the last byte enable, and the others use all
+ones. A later sub-request may leave before the earlier ones are answered.
 
 Completions returned by host d leave port s with the original requester ID and tag, completer ID ``bdf`` of port s,
-and status, byte count, lower address, poisoned bit and payload as host d sent them. A completion whose data
+and the status, poisoned bit and payload host d sent. Their byte count and lower address are those of the
+original read, counted over all its sub-requests. A completion larger than host s's Max Payload Size is split so
+that every piece but the last of the read ends on host s's read completion boundary, and a completion tail that
+ends off that boundary is joined to the next completion of the same read. Completions of one read leave in
+address order. An error status or a timeout on any sub-request ends the read with exactly one completion with
+that error status (CA for a timeout), covering every byte not yet sent, and nothing of that read follows it. A completion whose data
 arrived with an uncorrectable memory error inside the bridge leaves with the poisoned bit set, and so does a posted
 write.
 
