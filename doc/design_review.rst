@@ -72,7 +72,7 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - Single-port SRAM for descriptors and tracker tables caps reads at 0.5 to 0.89 of the beat rate.
      - high
      - One-read one-write register-file macros for descriptors, BAR4 segments and tracker fields.
-     - ``read_throughput`` (passes) and ``read_throughput_64b`` (fails at 88.9%), synthesis with the macros mapped
+     - ``read_throughput`` and ``read_throughput_64b`` (top level), synthesis with the macros mapped
        (``make synth``)
    * - 10
      - The scheduler loop had two adds in series, about 2,500 ps against 1,739 ps.

@@ -46,7 +46,7 @@ module kntb_cellbuf_credit
 );
 
   localparam int unsigned TLP_CELLS_LOG2 = $clog2(MAX_TLP_CELLS);
-  localparam int unsigned HDR_STEP = 8;
+  localparam int unsigned HDR_STEP = 12;
   localparam int unsigned DATA_STEP = 64;
   localparam int unsigned OUT_HDR_MAX = 24;
   localparam int unsigned OUT_HDR_MAX_NP = 12;

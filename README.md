@@ -58,7 +58,7 @@ Working in this build, each exercised by the tests named:
 | Fair sharing, 256-byte writes from three hosts at weights 4:2:1, 200,000 cycles | each share within 5% of its weight | 0.5714, 0.2857, 0.1429 (weights give 0.5714, 0.2857, 0.1429) | `make test` (`fair_share`) |
 | Destination utilisation on cycles with credits | at least 95% | 99.99% | `make test` (`fair_share`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
-| Read throughput with 64-byte completions | at least 90% | 88.9% (missed) | `make test` (`read_throughput_64b`) |
+| Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
 | Stall isolation | at most 5% loss | not measured, containment not built | `make test` (`stall_isolation`, known failing) |
 | Reset containment | every request answered and every cell and tag free within 2,048 cycles | not measured, containment not built | `make test` (`reset_containment`, known failing) |
 
@@ -100,20 +100,17 @@ they run in every CI pass without failing it.
    and ignore writes (`doorbell_msix`).
 6. The per-partition statistics counters (bytes, TLPs and credit-stall cycles per pair) are not built. Error
    counters and first-error capture are built.
-7. Read throughput with 64-byte completions reaches 88.9% of the completion beat rate against the 90% target
-   (`read_throughput_64b`). The completer waits for completion receive credits, so the cell buffer's credit return
-   for one-cell TLPs is the likely limit.
-8. Timing is not closed. Synthesis of the full design (`make synth`) reports a worst setup slack of -312.7 ps with
+7. Timing is not closed. Synthesis of the full design (`make synth`) reports a worst setup slack of -312.7 ps with
    ideal clocks before repair, and its own layout estimate meets the 1,739 ps clock with 74 ps to spare. Unit runs
    still show failing register-to-register paths in the cell buffer's credit pipeline (-128 ps) and the egress
    cell return path (-184 ps from a port with a 30% input delay). Layout, the fast corner and hold were not run.
-9. `make pnr` (layout, equivalence checking of the routed netlist, and the gate-level test from unknown values) is
+8. `make pnr` (layout, equivalence checking of the routed netlist, and the gate-level test from unknown values) is
    not built, so `make pnr` fails.
-10. `make coverage` is not part of CI and has not been run on the full test list.
-11. The tracker's tag allocation proof runs at 4 entries, because the proof at 8 entries did not finish in five
+9. `make coverage` is not part of CI and has not been run on the full test list.
+10. The tracker's tag allocation proof runs at 4 entries, because the proof at 8 entries did not finish in five
     minutes.
-12. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
+11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected. Its error events carry no header.
-13. Management writes to an aperture take effect one 32-bit half at a time, so a TLP translated in between sees a
+12. Management writes to an aperture take effect one 32-bit half at a time, so a TLP translated in between sees a
     half-updated aperture.
-14. The internal source of a port sends at most one TLP every two cycles.
+13. The internal source of a port sends at most one TLP every two cycles.
