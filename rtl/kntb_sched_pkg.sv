@@ -79,41 +79,8 @@ package kntb_sched_pkg;
       input logic [LA_W-1:2] addr, input logic [LEN_W-1:0] length, input logic [BE_W-1:0] first_be,
       input logic [BE_W-1:0] last_be);
     kntb_read_span_t span;
-    logic [BC_W-1:0] total;
-    logic [1:0] first_skip;
-    logic [1:0] last_skip;
-
-    casez (first_be)
-      4'b???1: first_skip = 2'd0;
-      4'b??10: first_skip = 2'd1;
-      4'b?100: first_skip = 2'd2;
-      4'b1000: first_skip = 2'd3;
-      default: first_skip = 2'd0;
-    endcase
-
-    casez (last_be)
-      4'b1???: last_skip = 2'd0;
-      4'b01??: last_skip = 2'd1;
-      4'b001?: last_skip = 2'd2;
-      default: last_skip = 2'd3;
-    endcase
-
-    if (length == LEN_W'(1)) begin
-      casez (first_be)
-        4'b1??1: total = BC_W'(4);
-        4'b01?1: total = BC_W'(3);
-        4'b1?10: total = BC_W'(3);
-        4'b0011: total = BC_W'(2);
-        4'b0110: total = BC_W'(2);
-        4'b1100: total = BC_W'(2);
-        default: total = BC_W'(1);
-      endcase
-    end else begin
-      total = BC_W'({length_dws(length), 2'b00}) - BC_W'(first_skip) - BC_W'(last_skip);
-    end
-
-    span.byte_count = total;
-    span.lower_addr = {addr[LA_W-1:2], first_skip};
+    span.byte_count = read_byte_count(length, first_be, last_be);
+    span.lower_addr = {addr[LA_W-1:2], first_byte_offset(first_be)};
     return span;
   endfunction
 
