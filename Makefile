@@ -96,22 +96,7 @@ formal:
 
 model:
 	@ls model/*.m >/dev/null 2>&1 || { echo "$@: no model/*.m yet"; exit 1; }
-	@command -v rumur >/dev/null || { echo "$@: rumur is not installed (apt-get install rumur)"; exit 1; }
-	mkdir -p $(BUILD)/model
-	status=0; \
-	for source in model/*.m; do \
-	  name=$$(basename $$source .m); \
-	  if rumur --output $(BUILD)/model/$$name.c $$source && \
-	     cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread && \
-	     timeout 300 $(BUILD)/model/$$name > $(BUILD)/model/$$name.log 2>&1; then \
-	    echo "model: $$name passed"; \
-	  else \
-	    status=1; \
-	    tail -n 20 $(BUILD)/model/$$name.log 2>/dev/null || true; \
-	    echo "model: $$name failed (log $(BUILD)/model/$$name.log)"; \
-	  fi; \
-	done; \
-	exit $$status
+	MODEL_BUILD=$(CURDIR)/$(BUILD)/model bash model/check.sh all
 
 mutants:
 	@test -x $(MUTANTS_SCRIPT) || { echo "$@: $(MUTANTS_SCRIPT) does not exist yet"; exit 1; }
