@@ -106,6 +106,10 @@ The egress of ``d`` keeps, per source ``q``, the count of posted writes retired.
 met however long it waited. An internal TLP carries one stamp per peer, taken when it was built, and waits until
 each is met.
 
+The ordering rules for purges, split reads, the internal source and the counter width were model checked
+before this RTL was written. They are given, with the cases that the models found, in "Ordering and
+containment rules".
+
 Containment
 -----------
 

@@ -28,7 +28,8 @@ from the others.
 
 The specification is in `doc/interface.rst` (ports, formats and the outcome of every TLP), `doc/registers.rst`
 (register map, with the C header `include/kntb_regs.h`) and `doc/architecture.rst` (units, pipelines and
-storage). `doc/design_review.rst` lists the faults found in the plan and what covers each. The tool flow is
+storage). `doc/ordering_model.rst` gives the ordering and containment rules that the Murphi models in `model/`
+checked, and `doc/design_review.rst` lists the faults found in the plan and what covers each. The tool flow is
 described in `tools/README.rst`.
 
 ## Features
