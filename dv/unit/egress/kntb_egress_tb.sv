@@ -15,6 +15,7 @@ module kntb_egress_tb;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
   localparam int unsigned BURST_TLPS = 128;
   localparam real BURST_RATE_MIN = 0.95;
+  localparam int unsigned WATCHDOG_CYCLES = 1000000;
 
   logic clk;
   logic rst_n;
@@ -141,7 +142,6 @@ module kntb_egress_tb;
   int writes_sent[NUM_PORTS];
   int serial_next;
   int cell_next;
-  int errors;
   int cycle;
   int outstanding;
   longint fair_bytes[NUM_PORTS];
@@ -314,9 +314,11 @@ module kntb_egress_tb;
     internal_queue.push_back(tlp);
   endtask
 
+  // the first error ends the run, so a broken design cannot flood the log
   task automatic fail(input string message);
-    errors++;
-    if (errors < 20) $error("cycle %0d: %s", cycle, message);
+    $error("cycle %0d: %s", cycle, message);
+    $display("TEST FAILED");
+    $fatal(1);
   endtask
 
   // header seen on the link against the reference model
@@ -636,10 +638,14 @@ module kntb_egress_tb;
   endtask
 
   initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    fail($sformatf("watchdog expired with %0d tlps outstanding", outstanding));
+  end
+
+  initial begin
     int share_errors;
     longint total;
 
-    errors = 0;
     cycle = 0;
     serial_next = 1;
     cell_next = 0;
@@ -780,10 +786,10 @@ module kntb_egress_tb;
         fail($sformatf("class %0d does not send one tlp per cycle from one source", c));
     end
 
-    $display("tlps %0d pieces %0d split writes %0d", tlps_sent, pieces_sent, split_writes);
+    $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
+             split_writes);
     if (split_writes == 0) fail("no posted write was split");
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED (%0d errors)", errors);
+    $display("TEST PASSED");
     $finish;
   end
 

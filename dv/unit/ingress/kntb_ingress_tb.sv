@@ -226,6 +226,14 @@ module kntb_ingress_tb;
     span = ((h.length == 0) ? 1024 : h.length) * 4;
     last = (h.addr & ~64'd3) + span - 1;
 
+    // oversized payload: the first cells are kept and freed by the drop
+    if (t.payload.size() > MAX_PAYLOAD_BYTES) begin
+      e.drop = 1;
+      e.num_cells = MAX_TLP_CELLS;
+      e.err = ERR_MALFORMED;
+      return e;
+    end
+
     if (h.tlp_type == TLP_CPL || h.tlp_type == TLP_CPLD) begin
       if (trk_table.exists(int'(h.tag)) && trk_table[int'(h.tag)].hit) begin
         trk_entry_t te;
@@ -354,8 +362,11 @@ module kntb_ingress_tb;
   // compares the payload of the cells of one tlp
   task automatic check_cells(tlp_c t, logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells, int count,
                              string what);
-    check(count == (t.payload.size() + 63) / 64, $sformatf(
-          "%s tlp %0d cell count %0d", what, t.id, count));
+    int want;
+    want = (t.payload.size() + 63) / 64;
+    if (want > MAX_TLP_CELLS) want = MAX_TLP_CELLS;
+    check(count == want, $sformatf("%s tlp %0d cell count %0d, expected %0d", what, t.id, count,
+                                   want));
     for (int c = 0; c < count && c < MAX_TLP_CELLS; c++) begin
       int ptr;
       ptr = int'(cells[c]);
@@ -907,6 +918,20 @@ module kntb_ingress_tb;
     t = make_cpl(1, 10'd6, 2);
     t.hdr.attr.ro = 1;
     send(t);
+
+    // payloads above and at the largest size, starting in either half of a beat
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'h4000), 129, GOOD_ID_0, HIT_BAR2));
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'h5000), 128, GOOD_ID_0, HIT_BAR2));
+    t = make_tlp(TLP_MWR, seg_addr(0, 64'h0), 200, GOOD_ID_0, HIT_BAR4);
+    t.force_upper = 1;
+    send(t);
+    t = make_tlp(TLP_MWR, seg_addr(0, 64'h400), 128, GOOD_ID_0, HIT_BAR4);
+    t.force_upper = 1;
+    send(t);
+    t = make_tlp(TLP_MWR, slot_addr(0, 64'h6000), 130, GOOD_ID_0, HIT_BAR2);
+    t.force_upper = 1;
+    send(t);
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'h7000), 256, GOOD_ID_0, HIT_BAR2));
 
     // id-based ordering after writes from the same requester
     send(make_tlp(TLP_MWR, seg_addr(5, 0), 2, GOOD_ID_1, HIT_BAR4));

@@ -77,6 +77,7 @@ module kntb_tracker_tb;
   bit stop_lookups;
   bit stop_allocs;
   int alloc_only_source;
+  int lookup_only_index;
 
   function automatic bit [1:0] next_generation(bit [1:0] generation);
     return generation == 2'b11 ? 2'b01 : generation + 2'b01;
@@ -360,7 +361,9 @@ module kntb_tracker_tb;
       if (trk_egr_avail[source]) drive_alloc(source);
     end
     if (!stop_lookups && trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
-      if ($urandom_range(0, 9) == 0) begin
+      if (lookup_only_index >= 0) begin
+        if (model[lookup_only_index].active) drive_piece(lookup_only_index);
+      end else if ($urandom_range(0, 9) == 0) begin
         drive_unexpected($urandom_range(0, ENTRIES - 1));
       end else begin
         index = (last_index >= 0 && model[last_index].active && $urandom_range(0, 2) == 0) ?
@@ -393,6 +396,7 @@ module kntb_tracker_tb;
     stop_lookups = 1'b0;
     stop_allocs = 1'b0;
     alloc_only_source = -1;
+    lookup_only_index = -1;
     regs_trk_cfg = '0;
     egr_trk_alloc_valid = 1'b0;
     egr_trk_alloc_entry = '0;
@@ -433,6 +437,20 @@ module kntb_tracker_tb;
     source_total = used[0] + used[2] + used[3];
     if (source_total != ENTRIES)
       error($sformatf("%0d entries allocated at exhaustion", source_total));
+
+    // source 2 gives back one reserved entry while source 0 holds the whole shared pool
+    stop_allocs  = 1'b1;
+    stop_lookups = 1'b0;
+    for (int i = 0; i < ENTRIES && lookup_only_index < 0; i++) begin
+      if (model[i].active && model[i].source == 2) lookup_only_index = i;
+    end
+    while (model[lookup_only_index].active) cycle();
+    lookup_only_index = -1;
+    stop_lookups = 1'b1;
+    repeat (4) cycle();
+    if (used[0] != RESERVED + SHARED || used[2] != RESERVED - 1) begin
+      error($sformatf("source 0 holds %0d and source 2 %0d after one release", used[0], used[2]));
+    end
 
     // drain from full with random pieces
     stop_allocs  = 1'b1;
