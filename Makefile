@@ -36,7 +36,7 @@ require = test -e $(1) || { echo "$@: $(1) does not exist yet, $(2)"; exit 1; }
 .PHONY: ci lint lint-units lint-top test elab elab-units elab-top model coverage formal \
 	mutants synth pnr clean
 
-ci: lint test elab
+ci: lint test elab formal mutants
 
 lint: lint-units lint-top
 

@@ -65,16 +65,17 @@ Working in this build, each exercised by the tests named:
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `test` and `elab`. CI calls it through `.ci/run`.
+The test command is `make ci`, which runs `lint`, `test`, `elab`, `formal` and `mutants`. CI calls it through
+`.ci/run`.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build and the RAM wrapper configurations |
 | `make test` | every test of `dv/tests/testlist.txt` in the simulator, then the same testbench in Verilator |
 | `make elab` | the synthesis tool's lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | the SymbiYosys proofs in `formal/` |
-| `make model` | the Murphi ordering models in `model/` (outside CI) |
-| `make mutants` | the mutant table of `dv/mutants/` |
+| `make formal` | the SymbiYosys proofs in `formal/`: `order_window` and `sched_service` (abc pdr, unbounded) and `tracker` (k-induction at 4 entries) |
+| `make model` | the Murphi ordering models in `model/` (outside CI; needs the Debian package rumur) |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/table.rst`, each run on a copy against its test: 29 killed, 1 waived as proved equivalent |
 | `make coverage` | Verilator line and branch coverage of the test list |
 | `make synth` | synthesis of the full design at 575 MHz on ASAP7 |
 | `make pnr` | layout, not built yet |
