@@ -60,6 +60,7 @@ Working in this build, each exercised by the tests named:
 | Destination utilisation on cycles with credits | at least 95% | 99.99% | `make test` (`fair_share`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
+| Line and branch coverage of the RTL, Verilator, whole test list | 90% each | 95.7% of lines, 94.8% of branches | `make coverage` |
 | Stall isolation | at most 5% loss | not measured, containment not built | `make test` (`stall_isolation`, known failing) |
 | Reset containment | every request answered and every cell and tag free within 2,048 cycles | not measured, containment not built | `make test` (`reset_containment`, known failing) |
 
@@ -108,7 +109,7 @@ they run in every CI pass without failing it.
    cell return path (-184 ps from a port with a 30% input delay). Layout, the fast corner and hold were not run.
 8. `make pnr` (layout, equivalence checking of the routed netlist, and the gate-level test from unknown values) is
    not built, so `make pnr` fails.
-9. `make coverage` is not part of CI and has not been run on the full test list.
+9. `make coverage` is not part of CI, and the test plan has no cover points (covergroups) yet.
 10. The tracker's tag allocation proof runs at 4 entries, because the proof at 8 entries did not finish in five
     minutes.
 11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
