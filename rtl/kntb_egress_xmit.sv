@@ -86,8 +86,8 @@ module kntb_egress_xmit
 
   assign piece_internal = sched_xmit_piece.internal;
   assign piece_cells = piece_internal ? '0 : sched_xmit_piece.num_cells;
-  assign piece_dws = (sched_xmit_piece.hdr.length == '0) ? (LEN_W + 1)'(1024) :
-      {1'b0, sched_xmit_piece.hdr.length};
+  assign piece_dws = length_dws(
+      sched_xmit_piece.hdr.length);
   assign piece_halves_wide = (tlp_has_data(
       sched_xmit_piece.hdr.tlp_type
   ) && !piece_internal) ? (piece_dws + (LEN_W + 1)'(7)) >> 3 : (LEN_W + 1)'(1);

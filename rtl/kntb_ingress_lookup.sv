@@ -141,19 +141,19 @@ module kntb_ingress_lookup
     /* verilator lint_off UNUSEDSIGNAL */
     kntb_tlp_hdr_t hdr;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [LEN_W:0] length_dws;
+    logic [LEN_W:0] request_dws;
     logic memory_request;
 
     hdr = hq_lookup_entry.hdr;
     memory_request = hdr.tlp_type inside {TLP_MRD, TLP_MWR};
-    length_dws = (hdr.length == '0) ? (LEN_W + 1)'(1024) : {1'b0, hdr.length};
+    request_dws = length_dws(hdr.length);
 
     stage1_next = '0;
     stage1_next.entry = hq_lookup_entry;
     stage1_next.firewall_pass = stage1_firewall_pass;
     stage1_next.segment = stage1_segment;
     stage1_next.bar2 = hq_lookup_entry.bar_hit.bar2;
-    stage1_next.page_cross = ({1'b0, hdr.addr[PAGE_LOG2-1:2]} + length_dws) > (LEN_W + 1)'(1024);
+    stage1_next.page_cross = ({1'b0, hdr.addr[PAGE_LOG2-1:2]} + request_dws) > (LEN_W + 1)'(1024);
 
     if (hq_lookup_entry.malformed) begin
       stage1_next.route = ROUTE_MALFORMED;

@@ -36,8 +36,7 @@ package kntb_ingress_pkg;
   function automatic logic [PAYLOAD_BYTES_W-1:0] payload_bytes(input kntb_tlp_type_e tlp_type,
                                                                input logic [LEN_W-1:0] length);
     if (!tlp_has_data(tlp_type)) return '0;
-    if (length == '0) return PAYLOAD_BYTES_W'(4096);
-    return {1'b0, length, 2'b00};
+    return PAYLOAD_BYTES_W'({length_dws(length), 2'b00});
   endfunction
 
   // mask of the address bits below 2^log2

@@ -342,11 +342,15 @@ package kntb_pkg;
     kntb_port_regs_t [NUM_PORTS-1:0] port;
   } kntb_cfg_t;
 
+  // payload dws of a tlp, length zero meaning 1024
+  function automatic logic [LEN_W:0] length_dws(input logic [LEN_W-1:0] length);
+    return (length == '0) ? (LEN_W + 1)'(1024) : {1'b0, length};
+  endfunction
+
   // credit size of a tlp payload in flow control units
   function automatic logic [7:0] data_credits(input logic [LEN_W-1:0] length);
-    logic [LEN_W:0] dws;
-    dws = (length == '0) ? (LEN_W + 1)'(1024) : {1'b0, length};
-    return 8'((dws + (LEN_W + 1)'(FC_UNIT_BYTES / 4 - 1)) >> $clog2(FC_UNIT_BYTES / 4));
+    return 8'((length_dws(length) + (LEN_W + 1)'(FC_UNIT_BYTES / 4 - 1)) >>
+              $clog2(FC_UNIT_BYTES / 4));
   endfunction
 
   function automatic logic tlp_has_data(input kntb_tlp_type_e tlp_type);
@@ -412,7 +416,7 @@ package kntb_pkg;
         default: return BC_W'(1);
       endcase
     end
-    bytes = (length == '0) ? BC_W'(4096) : BC_W'({length, 2'b00});
+    bytes = BC_W'({length_dws(length), 2'b00});
     return bytes - BC_W'(first_byte_offset(first_be)) - BC_W'(last_byte_skip(last_be));
   endfunction
 

@@ -63,11 +63,6 @@ package kntb_sched_pkg;
     HEAD_RETURN = 2'd2
   } kntb_head_select_e;
 
-  // payload dws of a tlp, length zero meaning 1024
-  function automatic logic [PIECE_DW_W-1:0] length_dws(input logic [LEN_W-1:0] length);
-    return (length == '0) ? PIECE_DW_W'(1024) : {1'b0, length};
-  endfunction
-
   function automatic logic [TLP_CELL_CNT_W-1:0] dws_cells(input logic [PIECE_DW_W-1:0] dws);
     logic [PIECE_DW_W-1:0] rounded;
     rounded = dws + PIECE_DW_W'(BEAT_DWS - 1);

@@ -35,7 +35,7 @@ package kntb_tracker_pkg;
   function automatic logic [BC_W-1:0] trk_payload_span(input logic [LEN_W-1:0] length,
                                                        input logic [1:0] lower_addr_byte);
     logic [BC_W-1:0] bytes;
-    bytes = (length == '0) ? BC_W'(4096) : BC_W'({length, 2'b00});
+    bytes = BC_W'({length_dws(length), 2'b00});
     return bytes - BC_W'(lower_addr_byte);
   endfunction
 
