@@ -315,10 +315,10 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - 4,096
      - Stall score above which host p is blocked
    * - ``0x44``
-     - ``TIMEOUT_SEL``
-     - 3:0
-     - 0
-     - Completion timeout select of tracker p
+     - ``TIMEOUT``
+     - 25:0
+     - 28,750,000
+     - Completion timeout of tracker p in cycles of ``clk``. The range is 28,750 (50 us) to 36,800,000 (64 ms).
    * - ``0x48``
      - ``LOCK``
      - 0 ``LOOKUP``, 1 ``SCHED``

@@ -87,7 +87,7 @@
 #define KNTB_DESC_RESERVE(p, c) (KNTB_PORT_BLOCK(p) + 0x30u + 4u * (uint32_t)(c))
 #define KNTB_STALL_WEIGHT(p) (KNTB_PORT_BLOCK(p) + 0x3Cu)
 #define KNTB_STALL_THRESHOLD(p) (KNTB_PORT_BLOCK(p) + 0x40u)
-#define KNTB_TIMEOUT_SEL(p) (KNTB_PORT_BLOCK(p) + 0x44u)
+#define KNTB_TIMEOUT(p) (KNTB_PORT_BLOCK(p) + 0x44u)
 #define KNTB_LOCK(p) (KNTB_PORT_BLOCK(p) + 0x48u)
 #define KNTB_LOCK_LOOKUP (1u << 0)
 #define KNTB_LOCK_SCHED (1u << 1)

@@ -83,7 +83,7 @@ package kntb_pkg;
   // containment
   localparam int unsigned STALL_SCORE_W = 16;
   localparam int unsigned STALL_WEIGHT_W = 8;
-  localparam int unsigned TIMEOUT_SEL_W = 4;
+  localparam int unsigned TIMEOUT_W = 26;
 
   typedef logic [PORT_W-1:0] kntb_port_t;
   typedef logic [CELL_W-1:0] kntb_cell_ptr_t;
@@ -334,7 +334,7 @@ package kntb_pkg;
     logic [CELL_CNT_W-1:0] split_pool;
     logic [STALL_WEIGHT_W-1:0] stall_weight;
     logic [STALL_SCORE_W-1:0] stall_threshold;
-    logic [TIMEOUT_SEL_W-1:0] timeout_sel;
+    logic [TIMEOUT_W-1:0] timeout_cycles;
   } kntb_port_regs_t;
 
   typedef struct packed {

@@ -58,6 +58,8 @@ module kntb_regs
   localparam logic [DESC_CNT_W-1:0] DESC_RESERVE_RESET = DESC_CNT_W'(16);
   localparam logic [STALL_WEIGHT_W-1:0] STALL_WEIGHT_RESET = STALL_WEIGHT_W'(8);
   localparam logic [STALL_SCORE_W-1:0] STALL_THRESHOLD_RESET = STALL_SCORE_W'(4096);
+  // 50 ms
+  localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = TIMEOUT_W'(28_750_000);
 
   // one access as granted, each dw decoded separately
   typedef struct packed {
@@ -473,9 +475,9 @@ module kntb_regs
           merged = merge({16'd0, cfg_q.port[dw_sel.port].stall_threshold}, dw_wdata, dw_be);
           cfg_d.port[dw_sel.port].stall_threshold = merged[STALL_SCORE_W-1:0];
         end
-        REG_TIMEOUT_SEL: begin
-          merged = merge({28'd0, cfg_q.port[dw_sel.port].timeout_sel}, dw_wdata, dw_be);
-          cfg_d.port[dw_sel.port].timeout_sel = merged[TIMEOUT_SEL_W-1:0];
+        REG_TIMEOUT: begin
+          merged = merge({6'd0, cfg_q.port[dw_sel.port].timeout_cycles}, dw_wdata, dw_be);
+          cfg_d.port[dw_sel.port].timeout_cycles = merged[TIMEOUT_W-1:0];
         end
         REG_LOCK: begin
           merged = merge({30'd0, lock_q[dw_sel.port].sched, lock_q[dw_sel.port].lookup}, dw_wdata,
@@ -499,7 +501,7 @@ module kntb_regs
       REG_BAR2_HI, REG_BAR2_SLOT, REG_BAR2_ENABLE, REG_BAR4_SEG, REG_FW_ENABLE, REG_WEIGHT,
       REG_RATE, REG_DEPTH, REG_PARTITION, REG_APERTURE_BASE_LO, REG_APERTURE_BASE_HI,
       REG_APERTURE_LIMIT_LO, REG_APERTURE_LIMIT_HI, REG_DEST_CAP, REG_CELL_RESERVE,
-      REG_SPLIT_POOL, REG_DESC_RESERVE, REG_STALL_WEIGHT, REG_STALL_THRESHOLD, REG_TIMEOUT_SEL};
+      REG_SPLIT_POOL, REG_DESC_RESERVE, REG_STALL_WEIGHT, REG_STALL_THRESHOLD, REG_TIMEOUT};
   assign fw_en = dw_write && dw_sel.kind == REG_FW_ENTRY;
   assign lock_en = dw_write && dw_sel.kind == REG_LOCK;
   assign stage_en = dw_write && dw_sel.kind inside {REG_SEG_LO, REG_SEG_HI, REG_BAR2_LO, REG_BAR2_HI};
@@ -525,7 +527,7 @@ module kntb_regs
         cfg_q.port[port].split_pool <= '0;
         cfg_q.port[port].stall_weight <= STALL_WEIGHT_RESET;
         cfg_q.port[port].stall_threshold <= STALL_THRESHOLD_RESET;
-        cfg_q.port[port].timeout_sel <= '0;
+        cfg_q.port[port].timeout_cycles <= TIMEOUT_RESET;
       end
     end else if (cfg_en) begin
       cfg_q <= cfg_d;

@@ -49,7 +49,7 @@ package kntb_regs_pkg;
     REG_DESC_RESERVE,
     REG_STALL_WEIGHT,
     REG_STALL_THRESHOLD,
-    REG_TIMEOUT_SEL,
+    REG_TIMEOUT,
     REG_LOCK,
     REG_ERR_STATUS,
     REG_ERR_HDR,
@@ -179,7 +179,7 @@ package kntb_regs_pkg;
         7'h30, 7'h34, 7'h38: sel.kind = REG_DESC_RESERVE;
         7'h3C: sel.kind = REG_STALL_WEIGHT;
         7'h40: sel.kind = REG_STALL_THRESHOLD;
-        7'h44: sel.kind = REG_TIMEOUT_SEL;
+        7'h44: sel.kind = REG_TIMEOUT;
         7'h48: sel.kind = REG_LOCK;
         7'h50: sel.kind = REG_ERR_STATUS;
         7'h54, 7'h58, 7'h5C, 7'h60, 7'h64, 7'h68: begin

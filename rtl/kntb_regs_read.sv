@@ -104,7 +104,7 @@ module kntb_regs_read
       REG_DESC_RESERVE: read_engine_data = 32'(desc_reserve_padded[index[1:0]]);
       REG_STALL_WEIGHT: read_engine_data = 32'(port_regs.stall_weight);
       REG_STALL_THRESHOLD: read_engine_data = 32'(port_regs.stall_threshold);
-      REG_TIMEOUT_SEL: read_engine_data = 32'(port_regs.timeout_sel);
+      REG_TIMEOUT: read_engine_data = 32'(port_regs.timeout_cycles);
       REG_LOCK: begin
         read_engine_data = {
           30'd0,

@@ -279,7 +279,7 @@ class kntb_mgmt;
     write(AXIL_ADDR_W'(port_block(port) + 32'h40), value);
   endtask
 
-  task automatic timeout_select(int port, int unsigned value);
+  task automatic timeout_cycles(int port, int unsigned value);
     write(AXIL_ADDR_W'(port_block(port) + 32'h44), value);
   endtask
 

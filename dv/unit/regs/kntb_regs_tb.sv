@@ -134,7 +134,7 @@ module kntb_regs_tb;
       12, 13, 14: return 32'h0000_01FF;
       15: return 32'h0000_00FF;
       16: return 32'h0000_FFFF;
-      17: return 32'h0000_000F;
+      17: return 32'h03FF_FFFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -169,6 +169,7 @@ module kntb_regs_tb;
       for (int c = 0; c < 3; c++) m_block[p][12+c] = 16;
       m_block[p][15] = 8;
       m_block[p][16] = 4096;
+      m_block[p][17] = 28_750_000;
       for (int e = 0; e < 16; e++) m_count[p][e] = 0;
     end
     for (int r = 0; r <= NUM_PORTS; r++) m_stage[r] = 0;
@@ -463,7 +464,7 @@ module kntb_regs_tb;
       expected.port[p].split_pool = m_block[p][11][9:0];
       expected.port[p].stall_weight = m_block[p][15][7:0];
       expected.port[p].stall_threshold = m_block[p][16][15:0];
-      expected.port[p].timeout_sel = m_block[p][17][3:0];
+      expected.port[p].timeout_cycles = m_block[p][17][25:0];
       for (int i = 0; i < FW_ENTRIES; i++) begin
         if (regs_ing_fw_table[p][i] !== fw_entry(p, i))
           fail($sformatf("%s: fw table %0d/%0d", where, p, i));
