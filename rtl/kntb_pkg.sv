@@ -38,6 +38,8 @@ package kntb_pkg;
   localparam int unsigned DESC_CNT_W = 9;
   localparam int unsigned DESC_RAM_W = 256;
   localparam int unsigned CELL_RD_TAG_W = 5;
+  localparam int unsigned CBUF_POP_SLOTS = 4;
+  localparam int unsigned CBUF_RD_SLOTS = 8;
 
   // ordering
   localparam int unsigned SEQ_W = 10;
@@ -220,6 +222,9 @@ package kntb_pkg;
     logic [BC_W-1:0] byte_count;
     kntb_attr_t attr;
     logic [TC_W-1:0] tc;
+    logic chain_first;
+    logic chain_last;
+    logic [BC_W-1:0] sub_bytes;
   } kntb_trk_entry_t;
 
   typedef struct packed {
@@ -243,7 +248,21 @@ package kntb_pkg;
     logic [TLP_CELL_CNT_W-1:0] num_cells;
     logic [63:0] inline_data;
     logic last_piece;
+    logic [3:0] first_dw;
+    logic [TLP_CELL_CNT_W-1:0] join_cells;
+    logic [4:0] join_dws;
+    kntb_desc_idx_t join_desc_idx;
+    logic join_free;
   } kntb_piece_t;
+
+  // operations of the ingress on its own buffer, in lookup order
+  typedef enum logic [2:0] {
+    ENQ_QUEUE   = 3'd0,
+    ENQ_PARK    = 3'd1,
+    ENQ_SPLICE  = 3'd2,
+    ENQ_DISCARD = 3'd3,
+    ENQ_SYNTH   = 3'd4
+  } kntb_enq_op_e;
 
   // tlp of the internal source of one port
   typedef struct packed {
