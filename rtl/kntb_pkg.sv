@@ -257,11 +257,11 @@ package kntb_pkg;
 
   // operations of the ingress on its own buffer, in lookup order
   typedef enum logic [2:0] {
-    ENQ_QUEUE   = 3'd0,
-    ENQ_PARK    = 3'd1,
-    ENQ_SPLICE  = 3'd2,
-    ENQ_DISCARD = 3'd3,
-    ENQ_SYNTH   = 3'd4
+    ENQ_QUEUE = 3'd0,
+    ENQ_HOLD  = 3'd1,
+    ENQ_LINK  = 3'd2,
+    ENQ_FREE  = 3'd3,
+    ENQ_SYNTH = 3'd4
   } kntb_enq_op_e;
 
   // tlp of the internal source of one port
