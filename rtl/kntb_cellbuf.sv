@@ -26,25 +26,28 @@ module kntb_cellbuf
     input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
     input logic ing_cbuf_drop_cells_only,
 
-    // clients, one per destination port; the own-port client is the local unit
-    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
-    input logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
-    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
-    output logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
+    // client link, one client per destination port; the own-port client is
+    // the local unit
+    input logic [NUM_PORTS-1:0] egr_cbuf_pop_valid,
+    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
+    output logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
     output logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
-    output kntb_class_e cbuf_egr_desc_class,
-    output kntb_desc_idx_t cbuf_egr_desc_idx,
-    output kntb_desc_t cbuf_egr_desc,
-    input logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
-    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
-    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
-    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
-    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
-    input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
-    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
+    output logic [NUM_PORTS-1:0] cbuf_egr_desc_empty,
+    output kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
+    output kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_egr_desc_idx,
+    output kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc,
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
+    input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
+    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
+    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
+    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_rd_data,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
 
     // receive credits and errors
     output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
@@ -89,6 +92,16 @@ module kntb_cellbuf
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] cell_corrected;
   logic [NUM_PORTS-1:0] cell_uncorrectable;
+  // read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0][$clog2(CBUF_RD_SLOTS+1)-1:0] read_held;
+  logic [NUM_PORTS-1:0] read_grant;
+  kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr;
+  logic [NUM_PORTS-1:0][$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held;
+  logic [NUM_PORTS-1:0] pop_grant;
+  logic pop_on_nonempty;
+  logic relink_fire;
+  // verilator lint_on UNUSEDSIGNAL
 
   kntb_cellbuf_cells #(
       .PORT    (PORT),
@@ -102,14 +115,17 @@ module kntb_cellbuf
       .wq_valid_next              (wq_valid_next),
       .wq_pop                     (wq_pop),
       .wq_count                   (wq_count),
-      .egr_cbuf_cell_rd_req       (egr_cbuf_cell_rd_req),
-      .egr_cbuf_cell_rd_ptr       (egr_cbuf_cell_rd_ptr),
-      .egr_cbuf_cell_rd_tag       (egr_cbuf_cell_rd_tag),
-      .cbuf_egr_cell_rd_gnt       (cbuf_egr_cell_rd_gnt),
-      .cbuf_egr_cell_valid        (cbuf_egr_cell_valid),
-      .cbuf_egr_cell_tag          (cbuf_egr_cell_tag),
-      .cbuf_egr_cell_data         (cbuf_egr_cell_data),
-      .cbuf_egr_cell_uncorrectable(cbuf_egr_cell_uncorrectable),
+      .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
+      .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
+      .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
+      .cbuf_egr_rd_credit         (cbuf_egr_rd_credit),
+      .cbuf_egr_rd_valid          (cbuf_egr_rd_valid),
+      .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
+      .cbuf_egr_rd_data           (cbuf_egr_rd_data),
+      .cbuf_egr_rd_uncorrectable  (cbuf_egr_rd_uncorrectable),
+      .read_held                  (read_held),
+      .read_grant                 (read_grant),
+      .read_grant_ptr             (read_grant_ptr),
       .read_free_valid            (read_free_valid),
       .read_free_row              (read_free_row),
       .ecc_corrected              (cell_corrected),
@@ -129,6 +145,7 @@ module kntb_cellbuf
   logic desc_uncorrectable;
 
   kntb_cellbuf_queues #(
+      .PORT    (PORT),
       .WQ_DEPTH(WQ_DEPTH)
   ) u_queues (
       .clk                     (clk),
@@ -141,21 +158,27 @@ module kntb_cellbuf
       .ing_cbuf_enq_desc       (ing_cbuf_enq_desc),
       .wq_valid_next           (wq_valid_next),
       .wq_pop                  (wq_pop),
-      .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty),
-      .egr_cbuf_desc_rd_req    (egr_cbuf_desc_rd_req),
-      .egr_cbuf_desc_rd_class  (egr_cbuf_desc_rd_class),
-      .cbuf_egr_desc_rd_gnt    (cbuf_egr_desc_rd_gnt),
+      .egr_cbuf_pop_valid      (egr_cbuf_pop_valid),
+      .egr_cbuf_pop_class      (egr_cbuf_pop_class),
+      .cbuf_egr_pop_credit     (cbuf_egr_pop_credit),
       .cbuf_egr_desc_valid     (cbuf_egr_desc_valid),
+      .cbuf_egr_desc_empty     (cbuf_egr_desc_empty),
       .cbuf_egr_desc_class     (cbuf_egr_desc_class),
       .cbuf_egr_desc_idx       (cbuf_egr_desc_idx),
       .cbuf_egr_desc           (cbuf_egr_desc),
-      .egr_cbuf_desc_free_valid(egr_cbuf_desc_free_valid),
-      .egr_cbuf_desc_free_idx  (egr_cbuf_desc_free_idx),
+      .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty),
+      .egr_cbuf_free_valid     (egr_cbuf_free_valid),
+      .egr_cbuf_free_idx       (egr_cbuf_free_idx),
+      .egr_cbuf_free_answer    (egr_cbuf_free_answer),
       .release_valid           (release_valid),
       .release_credit_class    (release_credit_class),
       .release_cells           (release_cells),
       .release_dest            (release_dest),
       .release_queue_class     (release_queue_class),
+      .pop_held                (pop_held),
+      .pop_grant               (pop_grant),
+      .pop_on_nonempty         (pop_on_nonempty),
+      .relink_fire             (relink_fire),
       .desc_free_count         (desc_free_count),
       .desc_corrected          (desc_corrected),
       .desc_uncorrectable      (desc_uncorrectable)

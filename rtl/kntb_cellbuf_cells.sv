@@ -2,7 +2,8 @@ module kntb_cellbuf_cells
   import kntb_pkg::*;
 #(
     parameter int unsigned PORT = 0,
-    parameter int unsigned WQ_DEPTH = 8
+    parameter int unsigned WQ_DEPTH = 8,
+    localparam int unsigned RD_COUNT_W = $clog2(CBUF_RD_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,15 +18,20 @@ module kntb_cellbuf_cells
     output logic [WQ_DEPTH-1:0] wq_pop,
     output logic [$clog2(WQ_DEPTH):0] wq_count,
 
-    // cell reads
-    input logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
-    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
-    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
-    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
-    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
+    // client link: cell reads
+    input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
+    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
+    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
+    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_rd_data,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable,
+
+    // view for the bound checker
+    output logic [NUM_PORTS-1:0][RD_COUNT_W-1:0] read_held,
+    output logic [NUM_PORTS-1:0] read_grant,
+    output kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr,
 
     // cells freed by granted reads
     output logic [NUM_BANKS-1:0] read_free_valid,
@@ -248,17 +254,42 @@ module kntb_cellbuf_cells
     end
   end
 
-  // read arbitration: reads yield to writes, and a client yields to every
-  // client ahead of it in the rotating order that wants the same bank
+  // read requests, one queue per client; the own-port client reads no cells
   logic [PORT_W-1:0] read_first_q;
   logic [NUM_PORTS-1:0] read_request;
   bank_t [NUM_PORTS-1:0] read_bank;
+  kntb_cell_ptr_t [NUM_PORTS-1:0] read_ptr;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag;
 
-  always_comb begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      read_request[client] = egr_cbuf_cell_rd_req[client] && client != PORT;
-      read_bank[client] = egr_cbuf_cell_rd_ptr[client][CELL_W-1-:BANK_W];
+  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_read_queue
+    if (client == PORT) begin : gen_own
+      assign read_request[client] = 1'b0;
+      assign read_ptr[client] = '0;
+      assign read_tag[client] = '0;
+      assign cbuf_egr_rd_credit[client] = 1'b0;
+      assign read_held[client] = '0;
+
+      logic unused_own_read;
+      assign unused_own_read = ^{
+        egr_cbuf_rd_valid[client], egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client], read_tag[client]
+      };
+    end else begin : gen_peer
+      kntb_cellbuf_request_queue #(
+          .WIDTH(CELL_W + CELL_RD_TAG_W),
+          .DEPTH(CBUF_RD_SLOTS)
+      ) u_read_queue (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .request_valid(egr_cbuf_rd_valid[client]),
+          .request_data ({egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client]}),
+          .head_valid   (read_request[client]),
+          .head_data    ({read_ptr[client], read_tag[client]}),
+          .head_take    (read_grant[client]),
+          .slot_credit  (cbuf_egr_rd_credit[client]),
+          .held_count   (read_held[client])
+      );
     end
+    assign read_bank[client] = read_ptr[client][CELL_W-1-:BANK_W];
   end
 
   // the winner of each bank is found without the bank writes, so the read
@@ -280,7 +311,7 @@ module kntb_cellbuf_cells
         end
       end
       read_win[client] = read_request[client] && !blocked;
-      cbuf_egr_cell_rd_gnt[client] = read_win[client] && !bank_write[read_bank[client]];
+      read_grant[client] = read_win[client] && !bank_write[read_bank[client]];
     end
   end
 
@@ -302,7 +333,7 @@ module kntb_cellbuf_cells
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (read_win[client]) begin
         bank_read_win[read_bank[client]] = 1'b1;
-        bank_read_row[read_bank[client]] = egr_cbuf_cell_rd_ptr[client][ROW_W-1:0];
+        bank_read_row[read_bank[client]] = read_ptr[client][ROW_W-1:0];
       end
     end
     bank_read = bank_read_win & ~bank_write;
@@ -310,6 +341,7 @@ module kntb_cellbuf_cells
 
   assign read_free_valid = bank_read;
   assign read_free_row   = bank_read_row;
+  assign read_grant_ptr  = read_ptr;
 
   // banks
   bank_word_t [NUM_BANKS-1:0] bank_rdata;
@@ -328,28 +360,7 @@ module kntb_cellbuf_cells
     );
   end
 
-  // read return: decode in the cycle after the bank read
-  logic [NUM_PORTS-1:0] read_valid_r1;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag_r1;
-  bank_t [NUM_PORTS-1:0] read_bank_r1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_r1 <= '0;
-    end else begin
-      read_valid_r1 <= cbuf_egr_cell_rd_gnt;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (cbuf_egr_cell_rd_gnt[client]) begin
-        read_tag_r1[client]  <= egr_cbuf_cell_rd_tag[client];
-        read_bank_r1[client] <= read_bank[client];
-      end
-    end
-  end
-
+  // bank decode in the cycle after the bank read
   kntb_beat_t [NUM_BANKS-1:0] bank_data_r1;
   logic [NUM_BANKS-1:0][ECC_WORDS-1:0] word_corrected_r1;
   logic [NUM_BANKS-1:0][ECC_WORDS-1:0] word_uncorrectable_r1;
@@ -367,42 +378,57 @@ module kntb_cellbuf_cells
     end
   end
 
-  logic [NUM_PORTS-1:0] read_valid_r2;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag_r2;
-  kntb_beat_t [NUM_PORTS-1:0] read_data_r2;
-  logic [NUM_PORTS-1:0] read_corrected_r2;
-  logic [NUM_PORTS-1:0] read_uncorrectable_r2;
+  // cell returns, two cycles after the grant and so in request order
+  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_return
+    if (client == PORT) begin : gen_own
+      assign cbuf_egr_rd_valid[client] = 1'b0;
+      assign cbuf_egr_rd_tag[client] = '0;
+      assign cbuf_egr_rd_data[client] = '0;
+      assign cbuf_egr_rd_uncorrectable[client] = 1'b0;
+      assign ecc_corrected[client] = 1'b0;
+      assign ecc_uncorrectable[client] = 1'b0;
+    end else begin : gen_peer
+      logic valid_r1;
+      logic [CELL_RD_TAG_W-1:0] tag_r1;
+      bank_t bank_r1;
+      logic valid_r2;
+      logic [CELL_RD_TAG_W-1:0] tag_r2;
+      kntb_beat_t data_r2;
+      logic corrected_r2;
+      logic uncorrectable_r2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_r2 <= '0;
-      read_corrected_r2 <= '0;
-      read_uncorrectable_r2 <= '0;
-    end else begin
-      read_valid_r2 <= read_valid_r1;
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        read_corrected_r2[client] <= read_valid_r1[client]
-            && |word_corrected_r1[read_bank_r1[client]];
-        read_uncorrectable_r2[client] <= read_valid_r1[client]
-            && |word_uncorrectable_r1[read_bank_r1[client]];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_r1 <= 1'b0;
+          valid_r2 <= 1'b0;
+          corrected_r2 <= 1'b0;
+          uncorrectable_r2 <= 1'b0;
+        end else begin
+          valid_r1 <= read_grant[client];
+          valid_r2 <= valid_r1;
+          corrected_r2 <= valid_r1 && |word_corrected_r1[bank_r1];
+          uncorrectable_r2 <= valid_r1 && |word_uncorrectable_r1[bank_r1];
+        end
       end
+
+      always_ff @(posedge clk) begin
+        if (read_grant[client]) begin
+          tag_r1  <= read_tag[client];
+          bank_r1 <= read_bank[client];
+        end
+        if (valid_r1) begin
+          tag_r2  <= tag_r1;
+          data_r2 <= bank_data_r1[bank_r1];
+        end
+      end
+
+      assign cbuf_egr_rd_valid[client] = valid_r2;
+      assign cbuf_egr_rd_tag[client] = tag_r2;
+      assign cbuf_egr_rd_data[client] = data_r2;
+      assign cbuf_egr_rd_uncorrectable[client] = uncorrectable_r2;
+      assign ecc_corrected[client] = corrected_r2 && !uncorrectable_r2;
+      assign ecc_uncorrectable[client] = uncorrectable_r2;
     end
   end
-
-  always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (read_valid_r1[client]) begin
-        read_tag_r2[client]  <= read_tag_r1[client];
-        read_data_r2[client] <= bank_data_r1[read_bank_r1[client]];
-      end
-    end
-  end
-
-  assign cbuf_egr_cell_valid = read_valid_r2;
-  assign cbuf_egr_cell_tag = read_tag_r2;
-  assign cbuf_egr_cell_data = read_data_r2;
-  assign cbuf_egr_cell_uncorrectable = read_uncorrectable_r2;
-  assign ecc_corrected = read_corrected_r2 & ~read_uncorrectable_r2;
-  assign ecc_uncorrectable = read_uncorrectable_r2;
 
 endmodule

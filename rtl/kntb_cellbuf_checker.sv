@@ -13,17 +13,21 @@ module kntb_cellbuf_checker
     input logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
     input logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
     input logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
-    input logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
-    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
-    input logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
+    input logic [NUM_PORTS-1:0] egr_cbuf_pop_valid,
+    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
+    input logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
     input logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
-    input logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
-    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
-    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
-    input logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
-    input logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
-    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
+    input kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
+    input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    input logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
+    input logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
+    input logic [NUM_PORTS-1:0][$clog2(CBUF_RD_SLOTS+1)-1:0] read_held,
+    input logic [NUM_PORTS-1:0] read_grant,
+    input kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr,
+    input logic [NUM_PORTS-1:0][$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held,
+    input logic [NUM_PORTS-1:0] pop_grant,
     input logic drop_free_valid,
     input kntb_cell_ptr_t drop_free_ptr,
     input logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count,
@@ -36,6 +40,11 @@ module kntb_cellbuf_checker
 );
 
   localparam logic signed [11:0] HEADER_LIMIT = 12'(HDR_QUEUE_DEPTH);
+  // requests a client can have in the link and the return pipeline together
+  localparam int unsigned TRACK_DEPTH = 16;
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+  // a pop request waits for at most every other client's slots and the pipeline
+  localparam int unsigned POP_AGE_MAX = NUM_PORTS * CBUF_POP_SLOTS + 8;
 
   // the handshake inputs can change between clock edges, so every property
   // below reads copies taken at the edge
@@ -45,16 +54,9 @@ module kntb_cellbuf_checker
   logic [NUM_SLOTS-1:0] alloc_valid_q;
   logic [NUM_SLOTS-1:0] arrival_valid_q;
   logic [NUM_SLOTS-1:0][7:0] arrival_credits_q;
-  logic [NUM_PORTS-1:0] desc_rd_req_q;
-  logic [NUM_PORTS-1:0] desc_rd_gnt_q;
-  logic [NUM_PORTS-1:0] desc_gnt_nonempty_q;
-  logic [NUM_PORTS-1:0] cell_rd_req_q;
-  logic [NUM_PORTS-1:0] cell_rd_gnt_q;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_rd_tag_q;
-  logic [NUM_PORTS-1:0][BANK_W-1:0] cell_rd_bank_q;
-  logic [NUM_PORTS-1:0] desc_valid_q;
-  logic [NUM_PORTS-1:0] cell_valid_q;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_tag_q;
+  logic [NUM_PORTS-1:0] pop_grant_q;
+  logic [NUM_PORTS-1:0] read_grant_q;
+  logic [NUM_PORTS-1:0][BANK_W-1:0] read_grant_bank_q;
 
   // cells written and not yet freed
   logic [NUM_CELLS-1:0] cell_held_q;
@@ -70,9 +72,9 @@ module kntb_cellbuf_checker
     double_allocation = 1'b0;
     free_of_unheld = 1'b0;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (cbuf_egr_cell_rd_gnt[client]) begin
-        free_of_unheld |= !cell_held_d[egr_cbuf_cell_rd_ptr[client]];
-        cell_held_d[egr_cbuf_cell_rd_ptr[client]] = 1'b0;
+      if (read_grant[client]) begin
+        free_of_unheld |= !cell_held_d[read_grant_ptr[client]];
+        cell_held_d[read_grant_ptr[client]] = 1'b0;
       end
     end
     if (drop_free_valid) begin
@@ -96,7 +98,7 @@ module kntb_cellbuf_checker
     // cells read in the last cycle are on their way to the free lists
     reads_pending = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      reads_pending = reads_pending + (CELL_CNT_W + 1)'(cell_rd_gnt_q[client]);
+      reads_pending = reads_pending + (CELL_CNT_W + 1)'(read_grant_q[client]);
     end
   end
 
@@ -108,13 +110,8 @@ module kntb_cellbuf_checker
       wr_valid_q <= '0;
       alloc_valid_q <= '0;
       arrival_valid_q <= '0;
-      desc_rd_req_q <= '0;
-      desc_rd_gnt_q <= '0;
-      desc_gnt_nonempty_q <= '0;
-      cell_rd_req_q <= '0;
-      cell_rd_gnt_q <= '0;
-      desc_valid_q <= '0;
-      cell_valid_q <= '0;
+      pop_grant_q <= '0;
+      read_grant_q <= '0;
     end else begin
       cell_held_q <= cell_held_d;
       double_allocation_q <= double_allocation;
@@ -122,25 +119,15 @@ module kntb_cellbuf_checker
       wr_valid_q <= ing_cbuf_cell_wr_valid;
       alloc_valid_q <= cbuf_ing_cell_alloc_valid;
       arrival_valid_q <= ing_cbuf_arrival_valid;
-      desc_rd_req_q <= egr_cbuf_desc_rd_req;
-      desc_rd_gnt_q <= cbuf_egr_desc_rd_gnt;
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        desc_gnt_nonempty_q[client] <=
-            cbuf_egr_voq_nonempty[client][egr_cbuf_desc_rd_class[client]];
-      end
-      cell_rd_req_q <= egr_cbuf_cell_rd_req;
-      cell_rd_gnt_q <= cbuf_egr_cell_rd_gnt;
-      desc_valid_q  <= cbuf_egr_desc_valid;
-      cell_valid_q  <= cbuf_egr_cell_valid;
+      pop_grant_q <= pop_grant;
+      read_grant_q <= read_grant;
     end
   end
 
   always_ff @(posedge clk) begin
     arrival_credits_q <= ing_cbuf_arrival_data_credits;
-    cell_rd_tag_q <= egr_cbuf_cell_rd_tag;
-    cell_tag_q <= cbuf_egr_cell_tag;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      cell_rd_bank_q[client] <= egr_cbuf_cell_rd_ptr[client][CELL_W-1-:BANK_W];
+      read_grant_bank_q[client] <= read_grant_ptr[client][CELL_W-1-:BANK_W];
     end
   end
 
@@ -194,47 +181,136 @@ module kntb_cellbuf_checker
       {3'b0, desc_free_count}
   ));
 
-  // descriptor pops and cell_index reads
+  // pops and cell reads inside the buffer
   a_pop_one_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(desc_rd_gnt_q));
-
-  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_client
-    a_pop_on_nonempty :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        desc_rd_gnt_q[client] |-> desc_rd_req_q[client] && desc_gnt_nonempty_q[client]);
-
-    a_pop_returns_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        desc_rd_gnt_q[client] |-> ##2 desc_valid_q[client]);
-
-    a_pop_return_granted :
-    assert property (@(posedge clk) disable iff (!rst_n) desc_valid_q[client] |-> $past(
-        desc_rd_gnt_q[client], 2
-    ));
-
-    a_read_granted_on_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cell_rd_gnt_q[client] |-> cell_rd_req_q[client] && client != PORT);
-
-    a_read_returns_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cell_rd_gnt_q[client]
-        |-> ##2 cell_valid_q[client] && cell_tag_q[client] == $past(
-        cell_rd_tag_q[client], 2
-    ));
-
-    a_read_return_granted :
-    assert property (@(posedge clk) disable iff (!rst_n) cell_valid_q[client] |-> $past(
-        cell_rd_gnt_q[client], 2
-    ));
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop_grant_q));
 
   for (genvar first = 0; first < NUM_PORTS; first++) begin : gen_bank_pair
     for (genvar second = first + 1; second < NUM_PORTS; second++) begin : gen_second
       a_one_read_per_bank :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cell_rd_gnt_q[first] && cell_rd_gnt_q[second]
-          |-> cell_rd_bank_q[first] != cell_rd_bank_q[second]);
+          read_grant_q[first] && read_grant_q[second]
+          |-> read_grant_bank_q[first] != read_grant_bank_q[second]);
+    end
+  end
+
+  // client link: every request is answered exactly once and in request order,
+  // and the request queues never hold more than the slots
+  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_link
+    kntb_class_e pop_class_q[TRACK_DEPTH];
+    logic [TRACK_W-1:0] pop_head_q;
+    logic [TRACK_W-1:0] pop_tail_q;
+    logic [TRACK_W:0] pop_open_q;
+    logic [7:0] pop_age_q;
+    logic pop_unasked_q;
+    logic pop_wrong_class_q;
+    logic [CELL_RD_TAG_W-1:0] read_tag_q[TRACK_DEPTH];
+    logic [TRACK_W-1:0] read_head_q;
+    logic [TRACK_W-1:0] read_tail_q;
+    logic [TRACK_W:0] read_open_q;
+    logic read_unasked_q;
+    logic read_wrong_tag_q;
+    logic [$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held_q;
+    logic [$clog2(CBUF_RD_SLOTS+1)-1:0] read_held_q;
+    logic read_credit_q;
+    logic read_request_q;
+    logic [TRACK_W:0] pop_spent_q;
+    logic [TRACK_W:0] read_spent_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pop_head_q <= '0;
+        pop_tail_q <= '0;
+        pop_open_q <= '0;
+        pop_age_q <= '0;
+        pop_unasked_q <= 1'b0;
+        pop_wrong_class_q <= 1'b0;
+        read_head_q <= '0;
+        read_tail_q <= '0;
+        read_open_q <= '0;
+        read_unasked_q <= 1'b0;
+        read_wrong_tag_q <= 1'b0;
+        pop_held_q <= '0;
+        read_held_q <= '0;
+        read_credit_q <= 1'b0;
+        read_request_q <= 1'b0;
+        pop_spent_q <= '0;
+        read_spent_q <= '0;
+      end else begin
+        pop_head_q <= pop_head_q + TRACK_W'(cbuf_egr_desc_valid[client]);
+        pop_tail_q <= pop_tail_q + TRACK_W'(egr_cbuf_pop_valid[client]);
+        pop_open_q <= pop_open_q + (TRACK_W + 1)'(egr_cbuf_pop_valid[client])
+            - (TRACK_W + 1)'(cbuf_egr_desc_valid[client]);
+        pop_unasked_q <= cbuf_egr_desc_valid[client] && pop_open_q == '0;
+        pop_wrong_class_q <= cbuf_egr_desc_valid[client]
+            && cbuf_egr_desc_class[client] != pop_class_q[pop_head_q];
+        if (cbuf_egr_desc_valid[client] || pop_open_q == '0) begin
+          pop_age_q <= '0;
+        end else if (pop_age_q != '1) begin
+          pop_age_q <= pop_age_q + 8'd1;
+        end
+        read_head_q <= read_head_q + TRACK_W'(cbuf_egr_rd_valid[client]);
+        read_tail_q <= read_tail_q + TRACK_W'(egr_cbuf_rd_valid[client]);
+        read_open_q <= read_open_q + (TRACK_W + 1)'(egr_cbuf_rd_valid[client])
+            - (TRACK_W + 1)'(cbuf_egr_rd_valid[client]);
+        read_unasked_q <= cbuf_egr_rd_valid[client] && read_open_q == '0;
+        read_wrong_tag_q <= cbuf_egr_rd_valid[client]
+            && cbuf_egr_rd_tag[client] != read_tag_q[read_head_q];
+        pop_held_q <= pop_held[client];
+        read_held_q <= read_held[client];
+        read_credit_q <= cbuf_egr_rd_credit[client];
+        read_request_q <= egr_cbuf_rd_valid[client];
+        // slots the client has spent and not had back
+        pop_spent_q <= pop_spent_q + (TRACK_W + 1)'(egr_cbuf_pop_valid[client])
+            - (TRACK_W + 1)'(cbuf_egr_pop_credit[client]);
+        read_spent_q <= read_spent_q + (TRACK_W + 1)'(egr_cbuf_rd_valid[client])
+            - (TRACK_W + 1)'(cbuf_egr_rd_credit[client]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (egr_cbuf_pop_valid[client]) begin
+        pop_class_q[pop_tail_q] <= egr_cbuf_pop_class[client];
+      end
+      if (egr_cbuf_rd_valid[client]) begin
+        read_tag_q[read_tail_q] <= egr_cbuf_rd_tag[client];
+      end
+    end
+
+    a_pop_answered_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !pop_unasked_q);
+
+    a_pop_answered_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !pop_wrong_class_q);
+
+    a_pop_answered_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) pop_age_q <= 8'(POP_AGE_MAX));
+
+    a_pop_slots_respected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_spent_q <= (TRACK_W + 1)'(CBUF_POP_SLOTS));
+
+    a_pop_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_held_q <= ($clog2(CBUF_POP_SLOTS + 1))'(CBUF_POP_SLOTS));
+
+    a_read_answered_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !read_unasked_q);
+
+    a_read_answered_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !read_wrong_tag_q);
+
+    a_read_slots_respected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_spent_q <= (TRACK_W + 1)'(CBUF_RD_SLOTS));
+
+    a_read_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_held_q <= ($clog2(CBUF_RD_SLOTS + 1))'(CBUF_RD_SLOTS));
+
+    if (client == PORT) begin : gen_own
+      a_no_own_read :
+      assert property (@(posedge clk) disable iff (!rst_n) !read_request_q && !read_credit_q);
     end
   end
 

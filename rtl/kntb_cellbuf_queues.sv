@@ -1,7 +1,9 @@
 module kntb_cellbuf_queues
   import kntb_pkg::*;
 #(
-    parameter int unsigned WQ_DEPTH = 8
+    parameter int unsigned PORT = 0,
+    parameter int unsigned WQ_DEPTH = 8,
+    localparam int unsigned POP_COUNT_W = $clog2(CBUF_POP_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,17 +21,19 @@ module kntb_cellbuf_queues
     input logic [WQ_DEPTH-1:0] wq_valid_next,
     input logic [WQ_DEPTH-1:0] wq_pop,
 
-    // pops and frees by the clients
-    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
-    input logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
-    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
-    output logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
+    // client link: pops, descriptor returns and frees
+    input logic [NUM_PORTS-1:0] egr_cbuf_pop_valid,
+    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
+    output logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
     output logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
-    output kntb_class_e cbuf_egr_desc_class,
-    output kntb_desc_idx_t cbuf_egr_desc_idx,
-    output kntb_desc_t cbuf_egr_desc,
-    input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
-    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
+    output logic [NUM_PORTS-1:0] cbuf_egr_desc_empty,
+    output kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
+    output kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_egr_desc_idx,
+    output kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc,
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
 
     // charges released by descriptor frees, two cycles after the free
     output logic [NUM_PORTS-1:0] release_valid,
@@ -37,6 +41,12 @@ module kntb_cellbuf_queues
     output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells,
     output kntb_port_t [NUM_PORTS-1:0] release_dest,
     output kntb_class_e [NUM_PORTS-1:0] release_queue_class,
+
+    // view for the bound checker
+    output logic [NUM_PORTS-1:0][POP_COUNT_W-1:0] pop_held,
+    output logic [NUM_PORTS-1:0] pop_grant,
+    output logic pop_on_nonempty,
+    output logic relink_fire,
 
     output logic [DESC_CNT_W-1:0] desc_free_count,
     output logic desc_corrected,
@@ -52,6 +62,10 @@ module kntb_cellbuf_queues
   localparam int unsigned DESC_CODE_W = DESC_BITS + kntb_secded_pkg::secded_hamming_w(
       DESC_BITS
   ) + 1;
+  localparam int unsigned ANSWER_GROUPS = 16;
+  localparam int unsigned ANSWER_GROUP_SIZE = NUM_DESCS / ANSWER_GROUPS;
+  localparam int unsigned ANSWER_GROUP_W = $clog2(ANSWER_GROUPS);
+  localparam int unsigned ANSWER_MEMBER_W = $clog2(ANSWER_GROUP_SIZE);
 
   typedef logic [QUEUE_W-1:0] queue_t;
 
@@ -74,6 +88,8 @@ module kntb_cellbuf_queues
     return tlp_has_data(tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
   endfunction
 
+  localparam queue_t LOCAL_QUEUE = queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS));
+
   // descriptor free list
   kntb_desc_idx_t free_idx_q[NUM_DESCS];
   kntb_desc_idx_t free_head_q;
@@ -86,32 +102,39 @@ module kntb_cellbuf_queues
   kntb_desc_idx_t free_push_index[NUM_PORTS];
   logic [2:0] free_push_count;
 
-  // frees are registered on entry and pushed one cycle later
+  // frees are registered on entry and pushed one cycle later; a free with
+  // answer set is not pushed but linked into the local queue
   logic [NUM_PORTS-1:0] free_valid_f1;
+  logic [NUM_PORTS-1:0] free_answer_f1;
   kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1;
+  logic [NUM_PORTS-1:0] free_push_f1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_valid_f1 <= '0;
+      free_valid_f1  <= '0;
+      free_answer_f1 <= '0;
     end else begin
-      free_valid_f1 <= egr_cbuf_desc_free_valid;
+      free_valid_f1  <= egr_cbuf_free_valid;
+      free_answer_f1 <= egr_cbuf_free_valid & egr_cbuf_free_answer;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (egr_cbuf_desc_free_valid[client]) begin
-        free_idx_f1[client] <= egr_cbuf_desc_free_idx[client];
+      if (egr_cbuf_free_valid[client]) begin
+        free_idx_f1[client] <= egr_cbuf_free_idx[client];
       end
     end
   end
+
+  assign free_push_f1 = free_valid_f1 & ~free_answer_f1;
 
   always_comb begin
     logic [2:0] offset;
     offset = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       free_push_index[client] = free_tail_q + DESC_W'(offset);
-      offset = offset + 3'(free_valid_f1[client]);
+      offset = offset + 3'(free_push_f1[client]);
     end
     free_push_count = offset;
   end
@@ -141,10 +164,79 @@ module kntb_cellbuf_queues
       free_idx_q[init_idx_q] <= init_idx_q;
     end else begin
       for (int client = 0; client < NUM_PORTS; client++) begin
-        if (free_valid_f1[client]) begin
+        if (free_push_f1[client]) begin
           free_idx_q[free_push_index[client]] <= free_idx_f1[client];
         end
       end
+    end
+  end
+
+  // answered descriptors wait here until the link port is free
+  logic [NUM_DESCS-1:0] answer_pending_q;
+  logic [NUM_DESCS-1:0] reject_q;
+  logic relink_valid_q;
+  kntb_desc_idx_t relink_idx_q;
+  logic relink_load;
+  logic answer_found;
+  kntb_desc_idx_t answer_idx;
+
+  // first pending answer, found by group and then within the group
+  always_comb begin
+    logic [ANSWER_GROUPS-1:0] group_any;
+    logic [ANSWER_GROUP_W-1:0] group;
+    logic [ANSWER_MEMBER_W-1:0] member;
+    logic [ANSWER_GROUP_SIZE-1:0] group_bits;
+    for (int index = 0; index < ANSWER_GROUPS; index++) begin
+      group_any[index] = |answer_pending_q[index*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
+    end
+    group = '0;
+    for (int index = ANSWER_GROUPS - 1; index >= 0; index--) begin
+      if (group_any[index]) begin
+        group = ANSWER_GROUP_W'(index);
+      end
+    end
+    group_bits = answer_pending_q[group*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
+    member = '0;
+    for (int index = ANSWER_GROUP_SIZE - 1; index >= 0; index--) begin
+      if (group_bits[index]) begin
+        member = ANSWER_MEMBER_W'(index);
+      end
+    end
+    answer_found = |group_any;
+    answer_idx = {group, member};
+  end
+
+  assign relink_load = answer_found && (!relink_valid_q || relink_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_pending_q <= '0;
+      reject_q <= '0;
+      relink_valid_q <= 1'b0;
+    end else begin
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (free_answer_f1[client]) begin
+          answer_pending_q[free_idx_f1[client]] <= 1'b1;
+          reject_q[free_idx_f1[client]] <= 1'b1;
+        end
+      end
+      if (relink_load) begin
+        answer_pending_q[answer_idx] <= 1'b0;
+      end
+      if (enq_fire) begin
+        reject_q[free_idx_q[free_head_q]] <= 1'b0;
+      end
+      if (relink_load) begin
+        relink_valid_q <= 1'b1;
+      end else if (relink_fire) begin
+        relink_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (relink_load) begin
+      relink_idx_q <= answer_idx;
     end
   end
 
@@ -163,6 +255,7 @@ module kntb_cellbuf_queues
   logic [DESC_CODE_W-1:0] e2_code;
   kntb_desc_idx_t e2_idx;
   logic [WQ_DEPTH-1:0] e2_wait_mask;
+  logic e2_cells_written;
   logic e2_advance;
 
   // the descriptor is encoded between the two stages
@@ -173,7 +266,10 @@ module kntb_cellbuf_queues
       .codeword(e1_code)
   );
 
-  assign e2_advance = e2_valid && (e2_wait_mask & ~wq_pop) == '0;
+  // a relink takes the link port ahead of the enqueue
+  assign relink_fire = relink_valid_q;
+  assign e2_cells_written = (e2_wait_mask & ~wq_pop) == '0;
+  assign e2_advance = e2_valid && e2_cells_written && !relink_fire;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
   assign cbuf_ing_enq_ready = init_done_q && free_count_q != '0 && (!e1_valid || e1_advance);
   assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
@@ -216,7 +312,8 @@ module kntb_cellbuf_queues
     end
   end
 
-  // descriptor metadata
+  // descriptor metadata; an answered descriptor keeps the destination and
+  // class it was charged to until it is freed
   desc_meta_t meta_q[NUM_DESCS];
 
   always_ff @(posedge clk) begin
@@ -234,19 +331,44 @@ module kntb_cellbuf_queues
     if (!rst_n) begin
       release_valid <= '0;
     end else begin
-      release_valid <= free_valid_f1;
+      release_valid <= free_push_f1;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (free_valid_f1[client]) begin
+      if (free_push_f1[client]) begin
         release_credit_class[client] <= meta_q[free_idx_f1[client]].credit_class;
         release_cells[client] <= meta_q[free_idx_f1[client]].cells;
         release_dest[client] <= meta_q[free_idx_f1[client]].dest;
         release_queue_class[client] <= meta_q[free_idx_f1[client]].queue_class;
       end
     end
+  end
+
+  // pop requests, one queue per client
+  logic [NUM_PORTS-1:0] pop_head_valid;
+  kntb_class_e [NUM_PORTS-1:0] pop_head_class;
+
+  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_pop_queue
+    logic [1:0] head_class;
+
+    kntb_cellbuf_request_queue #(
+        .WIDTH(2),
+        .DEPTH(CBUF_POP_SLOTS)
+    ) u_pop_queue (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .request_valid(egr_cbuf_pop_valid[client]),
+        .request_data (egr_cbuf_pop_class[client]),
+        .head_valid   (pop_head_valid[client]),
+        .head_data    (head_class),
+        .head_take    (pop_grant[client]),
+        .slot_credit  (cbuf_egr_pop_credit[client]),
+        .held_count   (pop_held[client])
+    );
+
+    assign pop_head_class[client] = kntb_class_e'(head_class);
   end
 
   // linked lists; every link carries a parity bit. The link after the head is
@@ -269,7 +391,7 @@ module kntb_cellbuf_queues
   assign refill_write = refill_valid_q && refill_idx_q != tail_q[refill_queue_q];
 
   // what a pop of each queue would do, from registered state only, so the
-  // request and class of the clients only select
+  // arbiter only selects
   kntb_desc_idx_t queue_new_head[QUEUE_SLOTS];
   logic [QUEUE_SLOTS-1:0] queue_last;
 
@@ -281,55 +403,41 @@ module kntb_cellbuf_queues
     end
   end
 
-  // pop arbitration, round robin over the clients
+  // pop arbitration, round robin over the clients with a request; a request
+  // for an empty queue is answered empty
   logic [PORT_W-1:0] pop_first_q;
-  logic [NUM_PORTS-1:0] pop_eligible;
   logic pop_valid;
   kntb_port_t pop_client;
-  logic [QUEUE_SLOTS-1:0] pop_hit;
+  kntb_class_e pop_class;
   queue_t pop_queue;
+  logic pop_read;
+  logic [QUEUE_SLOTS-1:0] pop_hit;
   kntb_desc_idx_t pop_idx;
   kntb_desc_idx_t pop_new_head;
   logic pop_last;
 
   always_comb begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      pop_eligible[client] = egr_cbuf_desc_rd_req[client] &&
-          nonempty_q[queue_of(kntb_port_t'(client), egr_cbuf_desc_rd_class[client])];
-    end
     pop_valid  = 1'b0;
     pop_client = '0;
     for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
-      if (pop_eligible[PORT_W'(pop_first_q+PORT_W'(offset))]) begin
+      if (pop_head_valid[PORT_W'(pop_first_q+PORT_W'(offset))]) begin
         pop_valid  = 1'b1;
         pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
       end
     end
-    cbuf_egr_desc_rd_gnt = '0;
-    cbuf_egr_desc_rd_gnt[pop_client] = pop_valid;
+    pop_grant = '0;
+    pop_grant[pop_client] = pop_valid;
+    pop_class = pop_head_class[pop_client];
+    pop_queue = queue_of(pop_client, pop_class);
+    pop_read = pop_valid && nonempty_q[pop_queue];
+    pop_hit = '0;
+    pop_hit[pop_queue] = pop_read;
+    pop_idx = head_q[pop_queue];
+    pop_new_head = queue_new_head[pop_queue];
+    pop_last = queue_last[pop_queue];
   end
 
-  always_comb begin
-    pop_queue = '0;
-    pop_idx = '0;
-    pop_new_head = '0;
-    pop_last = 1'b0;
-    pop_hit = '0;
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        pop_hit[client*NUM_CLASSES+cls] = cbuf_egr_desc_rd_gnt[client]
-            && egr_cbuf_desc_rd_class[client] == kntb_class_e'(cls);
-      end
-    end
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (pop_hit[queue]) begin
-        pop_queue = queue_t'(queue);
-        pop_idx = head_q[queue];
-        pop_new_head = queue_new_head[queue];
-        pop_last = queue_last[queue];
-      end
-    end
-  end
+  assign pop_on_nonempty = pop_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,11 +449,15 @@ module kntb_cellbuf_queues
 
   // appends; a link written behind a tail that is popped in the same cycle
   // is never read, so the link write does not wait for the pop
+  logic link_valid;
   queue_t link_queue;
-  logic   link_append;
-  logic   link_second;
+  kntb_desc_idx_t link_idx;
+  logic link_append;
+  logic link_second;
 
-  assign link_queue  = queue_of(e2_dest, e2_class);
+  assign link_valid = relink_fire || e2_advance;
+  assign link_queue = relink_fire ? LOCAL_QUEUE : queue_of(e2_dest, e2_class);
+  assign link_idx = relink_fire ? relink_idx_q : e2_idx;
   assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
   assign link_second = link_append && queue_last[link_queue] && !pop_hit[link_queue];
@@ -355,50 +467,50 @@ module kntb_cellbuf_queues
       nonempty_q <= '0;
       refill_valid_q <= 1'b0;
     end else begin
-      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (pop_hit[queue] && queue_last[queue]) begin
-          nonempty_q[queue] <= 1'b0;
-        end
+      if (pop_read && pop_last) begin
+        nonempty_q[pop_queue] <= 1'b0;
       end
-      if (e2_advance) begin
+      if (link_valid) begin
         nonempty_q[link_queue] <= 1'b1;
       end
-      refill_valid_q <= pop_valid && !pop_last;
+      refill_valid_q <= pop_read && !pop_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_valid && !pop_last) begin
+    if (pop_read && !pop_last) begin
       refill_queue_q <= pop_queue;
       refill_idx_q   <= pop_new_head;
     end
     if (refill_write) begin
       head_next_q[refill_queue_q] <= refill_link;
     end
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (pop_hit[queue] && !queue_last[queue]) begin
-        head_q[queue] <= queue_new_head[queue];
-      end
+    if (pop_read && !pop_last) begin
+      head_q[pop_queue] <= pop_new_head;
     end
-    if (e2_advance) begin
-      tail_q[link_queue] <= e2_idx;
+    if (link_valid) begin
+      tail_q[link_queue] <= link_idx;
       if (nonempty_q[link_queue]) begin
-        next_q[tail_q[link_queue]] <= e2_idx;
-        next_parity_q[tail_q[link_queue]] <= ^e2_idx;
+        next_q[tail_q[link_queue]] <= link_idx;
+        next_parity_q[tail_q[link_queue]] <= ^link_idx;
       end
       if (link_second) begin
-        head_next_q[link_queue] <= e2_idx;
+        head_next_q[link_queue] <= link_idx;
       end
       if (!link_append) begin
-        head_q[link_queue] <= e2_idx;
+        head_q[link_queue] <= link_idx;
       end
     end
   end
 
-  always_comb begin
-    for (int dest = 0; dest < NUM_PORTS; dest++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        cbuf_egr_voq_nonempty[dest][cls] = nonempty_q[dest*NUM_CLASSES+cls];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbuf_egr_voq_nonempty <= '0;
+    end else begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          cbuf_egr_voq_nonempty[dest][cls] <= nonempty_q[dest*NUM_CLASSES+cls];
+        end
       end
     end
   end
@@ -411,7 +523,7 @@ module kntb_cellbuf_queues
       .WIDTH(DESC_RAM_W)
   ) u_store (
       .clk    (clk),
-      .rd_en  (pop_valid),
+      .rd_en  (pop_read),
       .rd_addr(pop_idx),
       .rd_data(store_rd_data),
       .wr_en  (e2_advance),
@@ -421,17 +533,21 @@ module kntb_cellbuf_queues
 
   // return pipeline
   logic p1_valid;
+  logic p1_read;
   kntb_port_t p1_client;
   kntb_class_e p1_class;
   kntb_desc_idx_t p1_idx;
+  logic p1_reject;
   logic p1_link_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
+      p1_read <= 1'b0;
       p1_link_error <= 1'b0;
     end else begin
       p1_valid <= pop_valid;
+      p1_read <= pop_read;
       p1_link_error <= refill_write && (^refill_link != next_parity_q[refill_idx_q]);
     end
   end
@@ -439,12 +555,14 @@ module kntb_cellbuf_queues
   always_ff @(posedge clk) begin
     if (pop_valid) begin
       p1_client <= pop_client;
-      p1_class <= egr_cbuf_desc_rd_class[pop_client];
-      p1_idx <= pop_idx;
+      p1_class  <= pop_class;
+      p1_idx    <= pop_idx;
+      p1_reject <= reject_q[pop_idx];
     end
   end
 
   kntb_desc_t p1_desc;
+  kntb_desc_t p1_answer;
   logic p1_corrected;
   logic p1_uncorrectable;
 
@@ -457,31 +575,40 @@ module kntb_cellbuf_queues
       .uncorrectable(p1_uncorrectable)
   );
 
-  logic [NUM_PORTS-1:0] p2_valid;
+  always_comb begin
+    p1_answer = p1_desc;
+    if (p1_reject) begin
+      p1_answer.local_kind = LOCAL_REJECT_CA;
+    end
+  end
+
   logic p2_corrected;
   logic p2_uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_valid <= '0;
+      cbuf_egr_desc_valid <= '0;
       p2_corrected <= 1'b0;
       p2_uncorrectable <= 1'b0;
     end else begin
-      p2_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
-      p2_corrected <= p1_valid && p1_corrected;
-      p2_uncorrectable <= p1_valid && p1_uncorrectable || p1_link_error;
+      cbuf_egr_desc_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
+      p2_corrected <= p1_read && p1_corrected;
+      p2_uncorrectable <= p1_read && p1_uncorrectable || p1_link_error;
     end
   end
 
+  // one return bus per client
   always_ff @(posedge clk) begin
-    if (p1_valid) begin
-      cbuf_egr_desc_class <= p1_class;
-      cbuf_egr_desc_idx <= p1_idx;
-      cbuf_egr_desc <= p1_desc;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (p1_valid && p1_client == kntb_port_t'(client)) begin
+        cbuf_egr_desc_empty[client] <= !p1_read;
+        cbuf_egr_desc_class[client] <= p1_class;
+        cbuf_egr_desc_idx[client] <= p1_idx;
+        cbuf_egr_desc[client] <= p1_answer;
+      end
     end
   end
 
-  assign cbuf_egr_desc_valid = p2_valid;
   assign desc_corrected = p2_corrected;
   assign desc_uncorrectable = p2_uncorrectable;
   assign desc_free_count = free_count_q;

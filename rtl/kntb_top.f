@@ -19,6 +19,7 @@ rtl/kntb_xlate.sv
 rtl/kntb_firewall.sv
 rtl/kntb_ingress.sv
 rtl/kntb_cellbuf_alloc.sv
+rtl/kntb_cellbuf_request_queue.sv
 rtl/kntb_cellbuf_cells.sv
 rtl/kntb_cellbuf_queues.sv
 rtl/kntb_cellbuf_credit.sv

@@ -16,6 +16,9 @@ module kntb_cellbuf_tb;
   localparam int RATE_PERCENT = 95;
   localparam int WRITE_QUEUE_DEPTH = 8;
   localparam int STORE_SETTLE_CYCLES = 16;
+  // a pop may find its queue empty while an enqueue younger than this is
+  // still on its way to the links
+  localparam int LINK_LAG_CYCLES = 64;
   // single free bank case: cells written by the first and the second peer, and
   // what must be free before the burst for the case to need the bank balance limit
   localparam int SINGLE_BANK = 3;
@@ -42,12 +45,16 @@ module kntb_cellbuf_tb;
     kntb_desc_t desc;
     end_kind_e end_kind;
     int desc_flips;
+    int enq_cycle;
+    kntb_desc_idx_t idx;
   } tlp_t;
 
   typedef struct {
     kntb_cell_ptr_t ptr;
     int tag;
     int flips;
+    bit last;
+    tlp_t tlp;
   } read_t;
 
   typedef struct {
@@ -79,23 +86,25 @@ module kntb_cellbuf_tb;
   logic [TLP_CELL_CNT_W-1:0] drop_num_cells;
   logic drop_cells_only;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] voq_nonempty;
-  logic [NUM_PORTS-1:0] desc_rd_req;
-  kntb_class_e [NUM_PORTS-1:0] desc_rd_class;
-  logic [NUM_PORTS-1:0] desc_rd_gnt;
+  logic [NUM_PORTS-1:0] pop_valid;
+  kntb_class_e [NUM_PORTS-1:0] pop_class;
+  logic [NUM_PORTS-1:0] pop_credit;
   logic [NUM_PORTS-1:0] desc_valid;
-  kntb_class_e desc_class;
-  kntb_desc_idx_t desc_idx;
-  kntb_desc_t desc_data;
-  logic [NUM_PORTS-1:0] cell_rd_req;
+  logic [NUM_PORTS-1:0] desc_empty;
+  kntb_class_e [NUM_PORTS-1:0] desc_class;
+  kntb_desc_idx_t [NUM_PORTS-1:0] desc_idx;
+  kntb_desc_t [NUM_PORTS-1:0] desc_data;
+  logic [NUM_PORTS-1:0] cell_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0] cell_rd_ptr;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_rd_tag;
-  logic [NUM_PORTS-1:0] cell_rd_gnt;
+  logic [NUM_PORTS-1:0] cell_rd_credit;
   logic [NUM_PORTS-1:0] cell_valid;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_tag;
   kntb_beat_t [NUM_PORTS-1:0] cell_data;
   logic [NUM_PORTS-1:0] cell_uncorrectable;
   logic [NUM_PORTS-1:0] desc_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] desc_free_idx;
+  logic [NUM_PORTS-1:0] desc_free_answer;
   kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
   kntb_err_event_t err_event;
 
@@ -122,24 +131,26 @@ module kntb_cellbuf_tb;
       .ing_cbuf_drop_cells          (drop_cells),
       .ing_cbuf_drop_num_cells      (drop_num_cells),
       .ing_cbuf_drop_cells_only     (drop_cells_only),
-      .cbuf_egr_voq_nonempty        (voq_nonempty),
-      .egr_cbuf_desc_rd_req         (desc_rd_req),
-      .egr_cbuf_desc_rd_class       (desc_rd_class),
-      .cbuf_egr_desc_rd_gnt         (desc_rd_gnt),
+      .egr_cbuf_pop_valid           (pop_valid),
+      .egr_cbuf_pop_class           (pop_class),
+      .cbuf_egr_pop_credit          (pop_credit),
       .cbuf_egr_desc_valid          (desc_valid),
+      .cbuf_egr_desc_empty          (desc_empty),
       .cbuf_egr_desc_class          (desc_class),
       .cbuf_egr_desc_idx            (desc_idx),
       .cbuf_egr_desc                (desc_data),
-      .egr_cbuf_cell_rd_req         (cell_rd_req),
-      .egr_cbuf_cell_rd_ptr         (cell_rd_ptr),
-      .egr_cbuf_cell_rd_tag         (cell_rd_tag),
-      .cbuf_egr_cell_rd_gnt         (cell_rd_gnt),
-      .cbuf_egr_cell_valid          (cell_valid),
-      .cbuf_egr_cell_tag            (cell_tag),
-      .cbuf_egr_cell_data           (cell_data),
-      .cbuf_egr_cell_uncorrectable  (cell_uncorrectable),
-      .egr_cbuf_desc_free_valid     (desc_free_valid),
-      .egr_cbuf_desc_free_idx       (desc_free_idx),
+      .cbuf_egr_voq_nonempty        (voq_nonempty),
+      .egr_cbuf_rd_valid            (cell_rd_valid),
+      .egr_cbuf_rd_ptr              (cell_rd_ptr),
+      .egr_cbuf_rd_tag              (cell_rd_tag),
+      .cbuf_egr_rd_credit           (cell_rd_credit),
+      .cbuf_egr_rd_valid            (cell_valid),
+      .cbuf_egr_rd_tag              (cell_tag),
+      .cbuf_egr_rd_data             (cell_data),
+      .cbuf_egr_rd_uncorrectable    (cell_uncorrectable),
+      .egr_cbuf_free_valid          (desc_free_valid),
+      .egr_cbuf_free_idx            (desc_free_idx),
+      .egr_cbuf_free_answer         (desc_free_answer),
       .ntb_ctl_rx_credit            (rx_credit),
       .cbuf_regs_err                (err_event)
   );
@@ -176,6 +187,18 @@ module kntb_cellbuf_tb;
   int next_tag[NUM_PORTS];
   kntb_desc_idx_t free_pending[NUM_PORTS][$];
   int free_ready_cycle[NUM_PORTS][$];
+  tlp_t free_tlp[NUM_PORTS][$];
+  // client link state: slots held and pops waiting for their answer
+  int pop_slots[NUM_PORTS];
+  int read_slots[NUM_PORTS];
+  kntb_class_e pops_sent[NUM_PORTS][$];
+  int pops_sent_cycle[NUM_PORTS][$];
+  // descriptors answered by a free with answer, waiting in the local queue
+  tlp_t answered[$];
+  int answer_percent;
+  int answers_sent;
+  int answers_returned;
+  int empty_answers;
   int expected_corrected;
   int expected_uncorrectable;
   int seen_corrected;
@@ -302,6 +325,7 @@ module kntb_cellbuf_tb;
     arriving.delete();
     ending.delete();
     cells_only_drops.delete();
+    answered.delete();
     for (int client = 0; client < NUM_PORTS; client++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         voq[client][cls].delete();
@@ -314,6 +338,11 @@ module kntb_cellbuf_tb;
       reads_in_flight[client].delete();
       free_pending[client].delete();
       free_ready_cycle[client].delete();
+      free_tlp[client].delete();
+      pops_sent[client].delete();
+      pops_sent_cycle[client].delete();
+      pop_slots[client] = CBUF_POP_SLOTS;
+      read_slots[client] = CBUF_RD_SLOTS;
       descs_at_client[client] = 0;
       next_tag[client] = 0;
     end
@@ -438,6 +467,7 @@ module kntb_cellbuf_tb;
 
   int pending_read_desc[NUM_PORTS];
   int pending_read_pick[NUM_PORTS];
+  tlp_t sent_free_tlp[NUM_PORTS];
 
   // one clock of the testbench: check what happened, then drive the next cycle
   task automatic step();
@@ -446,15 +476,16 @@ module kntb_cellbuf_tb;
     logic [NUM_SLOTS-1:0] next_arrival_valid;
     kntb_class_e [NUM_SLOTS-1:0] next_arrival_class;
     logic [NUM_SLOTS-1:0][7:0] next_arrival_credits;
-    logic [NUM_PORTS-1:0] next_desc_rd_req;
-    kntb_class_e [NUM_PORTS-1:0] next_desc_rd_class;
-    logic [NUM_PORTS-1:0] next_cell_rd_req;
+    logic [NUM_PORTS-1:0] next_pop_valid;
+    kntb_class_e [NUM_PORTS-1:0] next_pop_class;
+    logic [NUM_PORTS-1:0] next_cell_rd_valid;
     kntb_cell_ptr_t [NUM_PORTS-1:0] next_cell_rd_ptr;
     logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] next_cell_rd_tag;
     int read_pick[NUM_PORTS];
     int read_desc[NUM_PORTS];
     logic [NUM_PORTS-1:0] next_free_valid;
     kntb_desc_idx_t [NUM_PORTS-1:0] next_free_idx;
+    logic [NUM_PORTS-1:0] next_free_answer;
     kntb_cell_ptr_t written_ptr[NUM_SLOTS];
     bit pair_ready;
 
@@ -509,6 +540,7 @@ module kntb_cellbuf_tb;
     if (enq_valid && enq_ready) begin
       tlp_t tlp;
       tlp = ending.pop_front();
+      tlp.enq_cycle = cycle;
       voq[tlp.dest][tlp.queue_class].push_back(tlp);
       descs_held++;
       headers_in_flight--;
@@ -531,91 +563,142 @@ module kntb_cellbuf_tb;
       end
     end
 
-    // descriptor pops and returns
+    // slots given back by the buffer
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (desc_rd_req[client] && desc_rd_gnt[client]) begin
-        if (voq[client][desc_rd_class[client]].size() == 0) begin
-          fail($sformatf("pop granted on empty queue %0d/%0d", client, desc_rd_class[client]));
-        end else begin
-          popped[client].push_back(voq[client][desc_rd_class[client]].pop_front());
-        end
+      pop_slots[client] += int'(pop_credit[client]);
+      read_slots[client] += int'(cell_rd_credit[client]);
+      if (pop_slots[client] > CBUF_POP_SLOTS || read_slots[client] > CBUF_RD_SLOTS) begin
+        fail($sformatf("client %0d got back more slots than it spent", client));
       end
+    end
+
+    // descriptor returns, in pop order per client
+    for (int client = 0; client < NUM_PORTS; client++) begin
       if (desc_valid[client]) begin
         tlp_t tlp;
-        if (popped[client].size() == 0) begin
+        kntb_class_e cls;
+        bit found;
+        found = 1'b0;
+        if (pops_sent[client].size() == 0) begin
           fail($sformatf("descriptor return without pop, client %0d", client));
-        end else begin
-          tlp = popped[client].pop_front();
-          if (tlp.desc_flips == 1) begin
-            expected_corrected++;
-          end else if (tlp.desc_flips >= 2) begin
-            expected_uncorrectable++;
+          continue;
+        end
+        cls = pops_sent[client].pop_front();
+        void'(pops_sent_cycle[client].pop_front());
+        if (desc_class[client] !== cls) begin
+          fail($sformatf("client %0d pop of class %0d answered for class %0d", client, cls,
+                         desc_class[client]));
+        end
+        if (desc_empty[client]) begin
+          bit late;
+          empty_answers++;
+          // legal only while the model queue is empty or its oldest entry is
+          // still on its way to the links
+          late = voq[client][cls].size() > 0
+              && cycle - voq[client][cls][0].enq_cycle > LINK_LAG_CYCLES;
+          if (client == PORT && cls == LOCAL_QUEUE_CLASS && answered.size() > 0
+              && cycle - answered[0].enq_cycle > LINK_LAG_CYCLES) begin
+            late = 1'b1;
           end
-          if (tlp.desc_flips < 2 && (desc_data !== tlp.desc || desc_class !== tlp.queue_class)) begin
-            fail($sformatf("descriptor mismatch client %0d tlp %0d", client, tlp.id));
+          if (late) begin
+            fail($sformatf("client %0d class %0d answered empty with a queued descriptor",
+                           client, cls));
           end
-          if (client != PORT) begin
-            // single and double bit errors in one of its cells
-            if (tlp.num_cells > 0 && $urandom_range(99) < inject_percent) begin
-              int cell_num;
-              int flips;
-              int first_bit;
-              cell_num = $urandom_range(tlp.num_cells - 1);
-              flips = $urandom_range(2, 1);
-              first_bit = $urandom_range(BANK_WORD_W - 1);
-              for (int channel = 0; channel < flips; channel++) begin
-                inject_next[channel] = 1'b1;
-                inject_bank[channel] = int'(tlp.cells[cell_num][CELL_W-1-:BANK_W]);
-                inject_row[channel] = int'(tlp.cells[cell_num][ROW_W-1:0]);
-                inject_bit[channel] = (channel == 0) ? first_bit
-                    : (first_bit / ECC_WORD_W) * ECC_WORD_W
-                      + (first_bit % ECC_WORD_W + 1 + $urandom_range(ECC_WORD_W - 2)) % ECC_WORD_W;
-              end
-              cell_flips[int'(tlp.cells[cell_num])] = flips;
+          continue;
+        end
+        // answered descriptors may reach the local queue between enqueues
+        if (client == PORT && cls == LOCAL_QUEUE_CLASS
+            && desc_data[client].local_kind == LOCAL_REJECT_CA) begin
+          foreach (answered[index]) begin
+            if (answered[index].idx == desc_idx[client]) begin
+              tlp = answered[index];
+              answered.delete(index);
+              answers_returned++;
+              found = 1'b1;
+              break;
             end
+          end
+        end
+        if (!found) begin
+          if (voq[client][cls].size() == 0) begin
+            fail($sformatf("descriptor returned for empty queue %0d/%0d", client, cls));
+            continue;
+          end
+          tlp = voq[client][cls].pop_front();
+        end
+        tlp.idx = desc_idx[client];
+        if (tlp.desc_flips == 1) begin
+          expected_corrected++;
+        end else if (tlp.desc_flips >= 2) begin
+          expected_uncorrectable++;
+        end
+        if (tlp.desc_flips < 2
+            && (desc_data[client] !== tlp.desc || desc_class[client] !== tlp.queue_class)) begin
+          fail($sformatf("descriptor mismatch client %0d tlp %0d: kind %0d/%0d type %0d/%0d length %0d/%0d", client, tlp.id, desc_data[client].local_kind, tlp.desc.local_kind, desc_data[client].tlp_type, tlp.desc.tlp_type, desc_data[client].length, tlp.desc.length));
+        end
+        if (client != PORT) begin
+          // single and double bit errors in one of its cells
+          if (tlp.num_cells > 0 && $urandom_range(99) < inject_percent) begin
+            int cell_num;
+            int flips;
+            int first_bit;
+            cell_num = $urandom_range(tlp.num_cells - 1);
+            flips = $urandom_range(2, 1);
+            first_bit = $urandom_range(BANK_WORD_W - 1);
+            for (int channel = 0; channel < flips; channel++) begin
+              inject_next[channel] = 1'b1;
+              inject_bank[channel] = int'(tlp.cells[cell_num][CELL_W-1-:BANK_W]);
+              inject_row[channel] = int'(tlp.cells[cell_num][ROW_W-1:0]);
+              inject_bit[channel] = (channel == 0) ? first_bit
+                  : (first_bit / ECC_WORD_W) * ECC_WORD_W
+                    + (first_bit % ECC_WORD_W + 1 + $urandom_range(ECC_WORD_W - 2)) % ECC_WORD_W;
+            end
+            cell_flips[int'(tlp.cells[cell_num])] = flips;
+          end
+          if (tlp.num_cells == 0) begin
+            free_pending[client].push_back(desc_idx[client]);
+            free_ready_cycle[client].push_back(cycle + $urandom_range(4));
+            free_tlp[client].push_back(tlp);
+          end else begin
             returned[client].push_back(tlp);
-            returned_idx[client].push_back(desc_idx);
+            returned_idx[client].push_back(desc_idx[client]);
             returned_ready_cycle[client].push_back(cycle + 3);
             returned_cells_left[client].push_back(tlp.num_cells);
-            if (tlp.num_cells == 0) begin
-              free_pending[client].push_back(desc_idx);
-              free_ready_cycle[client].push_back(cycle + $urandom_range(4));
-              void'(returned[client].pop_back());
-              void'(returned_idx[client].pop_back());
-              void'(returned_ready_cycle[client].pop_back());
-              void'(returned_cells_left[client].pop_back());
-            end
-          end else begin
-            free_pending[client].push_back(desc_idx);
-            free_ready_cycle[client].push_back(cycle + $urandom_range(6));
           end
+        end else begin
+          free_pending[client].push_back(desc_idx[client]);
+          free_ready_cycle[client].push_back(cycle + $urandom_range(6));
+          free_tlp[client].push_back(tlp);
         end
       end
     end
 
-    // cell reads and returns
+    // cell reads and returns; a descriptor is freed only once the data of
+    // its last cell has returned
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (cell_rd_req[client] && cell_rd_gnt[client]) begin
+      if (cell_rd_valid[client]) begin
         read_t read;
         int index;
         index = pending_read_desc[client];
         returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
         returned_cells_left[client][index]--;
         next_tag[client] = (next_tag[client] + 1) % (1 << CELL_RD_TAG_W);
+        read_slots[client]--;
         if (read_limit[client] > 0) begin
           read_limit[client]--;
         end
-        if (returned_cells_left[client][index] == 0) begin
-          free_pending[client].push_back(returned_idx[client][index]);
-          free_ready_cycle[client].push_back(cycle + 2 + $urandom_range(5));
+        read.ptr   = cell_rd_ptr[client];
+        read.tag   = int'(cell_rd_tag[client]);
+        read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
+        read.last  = returned_cells_left[client][index] == 0;
+        read.tlp   = returned[client][index];
+        read.tlp.idx = returned_idx[client][index];
+        if (read.last) begin
           returned[client].delete(index);
           returned_idx[client].delete(index);
           returned_ready_cycle[client].delete(index);
           returned_cells_left[client].delete(index);
         end
-        read.ptr   = cell_rd_ptr[client];
-        read.tag   = int'(cell_rd_tag[client]);
-        read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
         reads_in_flight[client].push_back(read);
       end
       if (cell_valid[client]) begin
@@ -646,6 +729,11 @@ module kntb_cellbuf_tb;
           cell_memory.delete(int'(read.ptr));
           cell_flips.delete(int'(read.ptr));
           cells_held--;
+          if (read.last) begin
+            free_pending[client].push_back(read.tlp.idx);
+            free_ready_cycle[client].push_back(cycle + $urandom_range(5));
+            free_tlp[client].push_back(read.tlp);
+          end
         end
       end
     end
@@ -661,11 +749,23 @@ module kntb_cellbuf_tb;
       end
     end
 
-    // descriptor frees of the cycle that ends now
+    // descriptor frees of the cycle that ends now; an answered descriptor
+    // moves to the local queue as a Completer Abort request
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (desc_free_valid[client]) begin
-        descs_held--;
-        tlps_done++;
+        tlp_t tlp;
+        tlp = sent_free_tlp[client];
+        if (desc_free_answer[client]) begin
+          tlp.desc.local_kind = LOCAL_REJECT_CA;
+          tlp.dest = PORT;
+          tlp.queue_class = LOCAL_QUEUE_CLASS;
+          tlp.enq_cycle = cycle;
+          answered.push_back(tlp);
+          answers_sent++;
+        end else begin
+          descs_held--;
+          tlps_done++;
+        end
       end
     end
 
@@ -840,13 +940,14 @@ module kntb_cellbuf_tb;
     end
 
     // next cycle: clients
-    next_desc_rd_req = '0;
-    next_desc_rd_class = '{default: CLS_P};
-    next_cell_rd_req = '0;
+    next_pop_valid = '0;
+    next_pop_class = '{default: CLS_P};
+    next_cell_rd_valid = '0;
     next_cell_rd_ptr = '0;
     next_cell_rd_tag = '0;
     next_free_valid = '0;
     next_free_idx = '0;
+    next_free_answer = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       int cls;
       read_pick[client] = -1;
@@ -854,14 +955,18 @@ module kntb_cellbuf_tb;
       if (!rst_n || !client_enable[client]) begin
         continue;
       end
+      // mostly on the nonempty hint, sometimes on any class
       cls = $urandom_range(NUM_CLASSES - 1);
-      if (voq_nonempty[client][cls] && returned[client].size() < descs_per_client && $urandom_range(
-              3
-          ) != 0) begin
-        next_desc_rd_req[client]   = 1'b1;
-        next_desc_rd_class[client] = kntb_class_e'(cls);
+      if (pop_slots[client] > 0
+          && returned[client].size() + pops_sent[client].size() < descs_per_client
+          && (voq_nonempty[client][cls] || $urandom_range(9) == 0) && $urandom_range(3) != 0) begin
+        next_pop_valid[client] = 1'b1;
+        next_pop_class[client] = kntb_class_e'(cls);
+        pop_slots[client]--;
+        pops_sent[client].push_back(kntb_class_e'(cls));
+        pops_sent_cycle[client].push_back(cycle);
       end
-      if (client != PORT && reads_in_flight[client].size() < 8 && $urandom_range(4) != 0) begin
+      if (client != PORT && read_slots[client] > 0 && $urandom_range(4) != 0) begin
         for (int index = 0; index < returned[client].size() && read_pick[client] < 0; index++) begin
           if (returned_ready_cycle[client][index] <= cycle) begin
             for (int cell_num = 0; cell_num < returned[client][index].num_cells; cell_num++) begin
@@ -878,7 +983,7 @@ module kntb_cellbuf_tb;
           end
         end
         if (read_pick[client] >= 0) begin
-          next_cell_rd_req[client] = 1'b1;
+          next_cell_rd_valid[client] = 1'b1;
           next_cell_rd_ptr[client] = returned[client][read_desc[client]].cells[read_pick[client]];
           next_cell_rd_tag[client] = CELL_RD_TAG_W'(next_tag[client]);
         end
@@ -887,18 +992,23 @@ module kntb_cellbuf_tb;
         next_free_valid[client] = 1'b1;
         next_free_idx[client]   = free_pending[client].pop_front();
         void'(free_ready_cycle[client].pop_front());
+        sent_free_tlp[client] = free_tlp[client].pop_front();
+        // a read toward a contained port is answered by the local unit
+        next_free_answer[client] = client != PORT && sent_free_tlp[client].tlp_class == CLS_NP
+            && sent_free_tlp[client].num_cells == 0 && $urandom_range(99) < answer_percent;
       end
     end
 
-    cell_rd_req = next_cell_rd_req;
+    cell_rd_valid = next_cell_rd_valid;
     cell_rd_ptr = next_cell_rd_ptr;
     cell_rd_tag = next_cell_rd_tag;
     pending_read_desc = read_desc;
     pending_read_pick = read_pick;
-    desc_rd_req = next_desc_rd_req;
-    desc_rd_class = next_desc_rd_class;
+    pop_valid = next_pop_valid;
+    pop_class = next_pop_class;
     desc_free_valid = next_free_valid;
     desc_free_idx = next_free_idx;
+    desc_free_answer = next_free_answer;
     wr_valid = next_wr_valid;
     wr_data = next_wr_data;
     arrival_valid = next_arrival_valid;
@@ -946,7 +1056,8 @@ module kntb_cellbuf_tb;
       busy = arriving.size() > 0 || ending.size() > 0 || cells_only_drops.size() > 0
           || descs_held > 0 || cells_held > 0;
       for (int client = 0; client < NUM_PORTS; client++) begin
-        busy |= reads_in_flight[client].size() > 0 || free_pending[client].size() > 0;
+        busy |= reads_in_flight[client].size() > 0 || free_pending[client].size() > 0
+            || pops_sent[client].size() > 0;
       end
       if (!busy) begin
         break;
@@ -1012,8 +1123,8 @@ module kntb_cellbuf_tb;
     arrival_valid <= '0;
     enq_valid <= 1'b0;
     drop_valid <= 1'b0;
-    desc_rd_req <= '0;
-    cell_rd_req <= '0;
+    pop_valid <= '0;
+    cell_rd_valid <= '0;
     desc_free_valid <= '0;
     repeat (4) @(posedge clk);
     reset_model();
@@ -1093,9 +1204,14 @@ module kntb_cellbuf_tb;
     enq_valid = 1'b0;
     drop_valid = 1'b0;
     drop_cells_only = 1'b0;
-    desc_rd_req = '0;
-    cell_rd_req = '0;
+    pop_valid = '0;
+    cell_rd_valid = '0;
     desc_free_valid = '0;
+    desc_free_answer = '0;
+    answer_percent = 0;
+    answers_sent = 0;
+    answers_returned = 0;
+    empty_answers = 0;
     wr_valid = '0;
     arrival_valid = '0;
     pending_read_desc = '{default: -1};
@@ -1120,10 +1236,20 @@ module kntb_cellbuf_tb;
 
     // random traffic with every client reading
     $display("phase: random traffic");
+    answer_percent = 20;
     set_traffic(1'b1, 60, 1, 128);
     run(20000);
     set_traffic(1'b0, 0, 1, 128);
     drain(20000);
+    answer_percent = 0;
+    $display("  %0d answered reads relinked, %0d returned, %0d empty pop answers", answers_sent,
+             answers_returned, empty_answers);
+    if (answers_sent == 0 || answers_returned != answers_sent || answered.size() != 0) begin
+      fail("answered reads did not all reach the local queue");
+    end
+    if (empty_answers == 0) begin
+      fail("no pop was answered empty");
+    end
 
     // reset under traffic, then traffic from the first cycle after it
     $display("phase: reset under traffic");

@@ -7,6 +7,7 @@ rtl/kntb_ram_sp.sv
 rtl/kntb_ram_1r1w.sv
 -f rtl/kntb_macros_sim.f
 rtl/kntb_cellbuf_alloc.sv
+rtl/kntb_cellbuf_request_queue.sv
 rtl/kntb_cellbuf_cells.sv
 rtl/kntb_cellbuf_queues.sv
 rtl/kntb_cellbuf_credit.sv
