@@ -44,9 +44,9 @@ define RAM_LINT
 lint-units: lint-$(1)
 .PHONY: lint-$(1)
 lint-$(1):
-	$(VERILATOR_LINT) -f $(MACRO_LIST) rtl/$(call ram_module,$(1)).sv \
+	$(VERILATOR_LINT) -f $(MACRO_LIST) rtl/kntb_ram_macro_pkg.sv rtl/$(call ram_module,$(1)).sv \
 		--top-module $(call ram_module,$(1)) -GDEPTH=$(call ram_depth,$(1)) -GWIDTH=$(call ram_width,$(1))
-	$(SLANG) -f $(MACRO_LIST) rtl/$(call ram_module,$(1)).sv \
+	$(SLANG) -f $(MACRO_LIST) rtl/kntb_ram_macro_pkg.sv rtl/$(call ram_module,$(1)).sv \
 		--top $(call ram_module,$(1)) -GDEPTH=$(call ram_depth,$(1)) -GWIDTH=$(call ram_width,$(1))
 endef
 $(foreach config,$(RAM_CONFIGS),$(eval $(call RAM_LINT,$(config))))

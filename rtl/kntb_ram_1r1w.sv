@@ -13,59 +13,10 @@ module kntb_ram_1r1w #(
     input  logic [     WIDTH-1:0] wr_data
 );
 
-  localparam int FLOP_MAX_BITS = 4096;
-  localparam int MACRO_COUNT = 3;
-  localparam int NO_MACRO = -1;
-
-  // macro catalog, evaluated only during elaboration
-  // verilator coverage_off
-  function automatic int macro_depth(input int macro);
-    case (macro)
-      0: return 128;
-      1: return 64;
-      2: return 32;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int macro_width(input int macro);
-    case (macro)
-      0: return 64;
-      1: return 64;
-      2: return 46;
-      default: return 1;
-    endcase
-  endfunction
-
-  // the macro whose depth divides DEPTH with the fewest padded bits, then the fewest tiles
-  function automatic int select_macro();
-    int best;
-    int best_bits;
-    int best_tiles;
-    int columns;
-    int bits;
-    int tiles;
-    best = NO_MACRO;
-    best_bits = 0;
-    best_tiles = 0;
-    for (int macro = 0; macro < MACRO_COUNT; macro++) begin
-      if (DEPTH % macro_depth(macro) == 0) begin
-        columns = (WIDTH + macro_width(macro) - 1) / macro_width(macro);
-        bits = columns * macro_width(macro);
-        tiles = columns * (DEPTH / macro_depth(macro));
-        if (best == NO_MACRO || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
-          best = macro;
-          best_bits = bits;
-          best_tiles = tiles;
-        end
-      end
-    end
-    return best;
-  endfunction
-  // verilator coverage_on
+  import kntb_ram_macro_pkg::*;
 
   localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_MAX_BITS;
-  localparam int MACRO = USE_FLOPS ? NO_MACRO : select_macro();
+  localparam int MACRO = select_macro(MACRO_ONE_READ_ONE_WRITE, DEPTH, WIDTH);
 
   // parameter checks
   if (DEPTH < 2) begin : gen_depth_error
@@ -109,8 +60,8 @@ module kntb_ram_1r1w #(
 
   end else if (MACRO != NO_MACRO) begin : gen_macro
 
-    localparam int MACRO_DEPTH = macro_depth(MACRO);
-    localparam int MACRO_WIDTH = macro_width(MACRO);
+    localparam int MACRO_DEPTH = macro_depth(MACRO_ONE_READ_ONE_WRITE, MACRO);
+    localparam int MACRO_WIDTH = macro_width(MACRO_ONE_READ_ONE_WRITE, MACRO);
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int ROWS = DEPTH / MACRO_DEPTH;
     localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

@@ -12,83 +12,10 @@ module kntb_ram_sp #(
     output logic [     WIDTH-1:0] rdata
 );
 
-  localparam int FLOP_MAX_BITS = 4096;
-  localparam int MACRO_COUNT = 15;
-  localparam int NO_MACRO = -1;
-
-  // macro catalog, evaluated only during elaboration
-  // verilator coverage_off
-  function automatic int macro_depth(input int macro);
-    case (macro)
-      0: return 128;
-      1: return 256;
-      2: return 256;
-      3: return 256;
-      4: return 64;
-      5: return 64;
-      6: return 64;
-      7: return 64;
-      8: return 2048;
-      9: return 256;
-      10: return 256;
-      11: return 512;
-      12: return 32;
-      13: return 64;
-      14: return 64;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int macro_width(input int macro);
-    case (macro)
-      0: return 64;
-      1: return 32;
-      2: return 34;
-      3: return 256;
-      4: return 256;
-      5: return 21;
-      6: return 25;
-      7: return 28;
-      8: return 39;
-      9: return 64;
-      10: return 128;
-      11: return 8;
-      12: return 46;
-      13: return 20;
-      14: return 22;
-      default: return 1;
-    endcase
-  endfunction
-
-  // the macro whose depth divides DEPTH with the fewest padded bits, then the fewest tiles
-  function automatic int select_macro();
-    int best;
-    int best_bits;
-    int best_tiles;
-    int columns;
-    int bits;
-    int tiles;
-    best = NO_MACRO;
-    best_bits = 0;
-    best_tiles = 0;
-    for (int macro = 0; macro < MACRO_COUNT; macro++) begin
-      if (DEPTH % macro_depth(macro) == 0) begin
-        columns = (WIDTH + macro_width(macro) - 1) / macro_width(macro);
-        bits = columns * macro_width(macro);
-        tiles = columns * (DEPTH / macro_depth(macro));
-        if (best == NO_MACRO || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
-          best = macro;
-          best_bits = bits;
-          best_tiles = tiles;
-        end
-      end
-    end
-    return best;
-  endfunction
-  // verilator coverage_on
+  import kntb_ram_macro_pkg::*;
 
   localparam bit USE_FLOPS = DEPTH * WIDTH <= FLOP_MAX_BITS;
-  localparam int MACRO = USE_FLOPS ? NO_MACRO : select_macro();
+  localparam int MACRO = select_macro(MACRO_SINGLE_PORT, DEPTH, WIDTH);
 
   // parameter checks
   if (DEPTH < 2) begin : gen_depth_error
@@ -132,8 +59,8 @@ module kntb_ram_sp #(
 
   end else if (MACRO != NO_MACRO) begin : gen_macro
 
-    localparam int MACRO_DEPTH = macro_depth(MACRO);
-    localparam int MACRO_WIDTH = macro_width(MACRO);
+    localparam int MACRO_DEPTH = macro_depth(MACRO_SINGLE_PORT, MACRO);
+    localparam int MACRO_WIDTH = macro_width(MACRO_SINGLE_PORT, MACRO);
     localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int ROWS = DEPTH / MACRO_DEPTH;
     localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

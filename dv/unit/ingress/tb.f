@@ -2,6 +2,7 @@
 -f rtl/kntb_macros_sim.f
 rtl/kntb_pkg.sv
 rtl/kntb_ingress_pkg.sv
+rtl/kntb_ram_macro_pkg.sv
 rtl/kntb_ram_1r1w.sv
 rtl/kntb_ingress_rx.sv
 rtl/kntb_ingress_hdrq.sv

@@ -1,5 +1,6 @@
 // dut: kntb_ram_sp kntb_ram_1r1w kntb_reset_sync
 -f rtl/kntb_macros_sim.f
+rtl/kntb_ram_macro_pkg.sv
 rtl/kntb_ram_sp.sv
 rtl/kntb_ram_1r1w.sv
 rtl/kntb_reset_sync.sv

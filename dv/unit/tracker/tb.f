@@ -4,6 +4,7 @@ rtl/kntb_tracker_pkg.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
+rtl/kntb_ram_macro_pkg.sv
 rtl/kntb_ram_1r1w.sv
 rtl/kntb_tracker.sv
 rtl/kntb_tracker_checker.sv
