@@ -429,12 +429,28 @@ module kntb_cellbuf_queues
     pop_grant[pop_client] = pop_valid;
     pop_class = pop_head_class[pop_client];
     pop_queue = queue_of(pop_client, pop_class);
-    pop_read = pop_valid && nonempty_q[pop_queue];
+  end
+
+  // the popped queue as a one-hot vector, so the queue state is updated
+  // without a decode of the arbiter result
+  always_comb begin
     pop_hit = '0;
-    pop_hit[pop_queue] = pop_read;
-    pop_idx = head_q[pop_queue];
-    pop_new_head = queue_new_head[pop_queue];
-    pop_last = queue_last[pop_queue];
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        pop_hit[client*NUM_CLASSES+cls] = pop_grant[client]
+            && pop_head_class[client] == kntb_class_e'(cls)
+            && nonempty_q[client*NUM_CLASSES+cls];
+      end
+    end
+    pop_read = pop_hit != '0;
+    pop_idx = '0;
+    pop_new_head = '0;
+    pop_last = 1'b0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      pop_idx = pop_idx | (head_q[queue] & {DESC_W{pop_hit[queue]}});
+      pop_new_head = pop_new_head | (queue_new_head[queue] & {DESC_W{pop_hit[queue]}});
+      pop_last = pop_last | (queue_last[queue] && pop_hit[queue]);
+    end
   end
 
   assign pop_on_nonempty = pop_read;
@@ -467,8 +483,10 @@ module kntb_cellbuf_queues
       nonempty_q <= '0;
       refill_valid_q <= 1'b0;
     end else begin
-      if (pop_read && pop_last) begin
-        nonempty_q[pop_queue] <= 1'b0;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (pop_hit[queue] && queue_last[queue]) begin
+          nonempty_q[queue] <= 1'b0;
+        end
       end
       if (link_valid) begin
         nonempty_q[link_queue] <= 1'b1;
@@ -485,8 +503,10 @@ module kntb_cellbuf_queues
     if (refill_write) begin
       head_next_q[refill_queue_q] <= refill_link;
     end
-    if (pop_read && !pop_last) begin
-      head_q[pop_queue] <= pop_new_head;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (pop_hit[queue] && !queue_last[queue]) begin
+        head_q[queue] <= queue_new_head[queue];
+      end
     end
     if (link_valid) begin
       tail_q[link_queue] <= link_idx;
@@ -537,7 +557,6 @@ module kntb_cellbuf_queues
   kntb_port_t p1_client;
   kntb_class_e p1_class;
   kntb_desc_idx_t p1_idx;
-  logic p1_reject;
   logic p1_link_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -557,7 +576,6 @@ module kntb_cellbuf_queues
       p1_client <= pop_client;
       p1_class  <= pop_class;
       p1_idx    <= pop_idx;
-      p1_reject <= reject_q[pop_idx];
     end
   end
 
@@ -575,9 +593,11 @@ module kntb_cellbuf_queues
       .uncorrectable(p1_uncorrectable)
   );
 
+  // the flag is read after the pop, because a popped descriptor is neither
+  // answered nor enqueued in that cycle
   always_comb begin
     p1_answer = p1_desc;
-    if (p1_reject) begin
+    if (reject_q[p1_idx]) begin
       p1_answer.local_kind = LOCAL_REJECT_CA;
     end
   end

@@ -30,8 +30,8 @@ module kntb_cellbuf_request_queue #(
   logic [INDEX_W-1:0] read_index_q;
   logic [INDEX_W-1:0] write_index_q;
   logic [COUNT_W-1:0] stored_q;
-
-  logic stored_empty;
+  logic [COUNT_W-1:0] stored_next;
+  logic stored_empty_q;
   logic push;
   logic pop;
 
@@ -50,22 +50,26 @@ module kntb_cellbuf_request_queue #(
   end
 
   // the input register is the head while nothing is stored, so a request can
-  // be taken in the cycle after it arrives
-  assign stored_empty = stored_q == '0;
-  assign head_valid = !stored_empty || input_valid_q;
-  assign head_data = stored_empty ? input_data_q : entry_q[read_index_q];
-  assign push = input_valid_q && !(stored_empty && head_take);
-  assign pop = head_take && !stored_empty;
+  // be taken in the cycle after it arrives. It is stored in every case, and a
+  // take of it moves the read index past it, so the entry write does not wait
+  // for the arbiter.
+  assign head_valid = !stored_empty_q || input_valid_q;
+  assign head_data = stored_empty_q ? input_data_q : entry_q[read_index_q];
+  assign push = input_valid_q;
+  assign pop = head_take;
 
   function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
     return (index == INDEX_W'(DEPTH - 1)) ? '0 : index + INDEX_W'(1);
   endfunction
+
+  assign stored_next = stored_q + COUNT_W'(push) - COUNT_W'(pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_index_q <= '0;
       write_index_q <= '0;
       stored_q <= '0;
+      stored_empty_q <= 1'b1;
       slot_credit <= 1'b0;
     end else begin
       if (push) begin
@@ -74,7 +78,8 @@ module kntb_cellbuf_request_queue #(
       if (pop) begin
         read_index_q <= next_index(read_index_q);
       end
-      stored_q <= stored_q + COUNT_W'(push) - COUNT_W'(pop);
+      stored_q <= stored_next;
+      stored_empty_q <= stored_next == '0;
       slot_credit <= head_take;
     end
   end

@@ -7,6 +7,7 @@ rtl/kntb_tracker_pkg.sv
 rtl/kntb_local_pkg.sv
 rtl/kntb_regs_pkg.sv
 rtl/kntb_reset_sync.sv
+rtl/kntb_ram_macro_pkg.sv
 rtl/kntb_ram_sp.sv
 rtl/kntb_ram_1r1w.sv
 rtl/kntb_secded_enc.sv
@@ -18,10 +19,14 @@ rtl/kntb_ingress_lookup.sv
 rtl/kntb_xlate.sv
 rtl/kntb_firewall.sv
 rtl/kntb_ingress.sv
+rtl/kntb_cellbuf_pkg.sv
 rtl/kntb_cellbuf_alloc.sv
 rtl/kntb_cellbuf_request_queue.sv
 rtl/kntb_cellbuf_cells.sv
 rtl/kntb_cellbuf_queues.sv
+rtl/kntb_cellbuf_credit_account.sv
+rtl/kntb_cellbuf_credit_room.sv
+rtl/kntb_cellbuf_credit_grant.sv
 rtl/kntb_cellbuf_credit.sv
 rtl/kntb_cellbuf.sv
 rtl/kntb_egress_prefetch_internal.sv

@@ -10,7 +10,7 @@ module kntb_cellbuf_tb;
   localparam int FULL_POOL_SLACK = 2 * MAX_TLP_CELLS;
   localparam int CONTROLLER_DELAY = 64;
   // cycles from a destination reaching its cap until its class gets no credits
-  localparam int CAP_LAG_CYCLES = 12;
+  localparam int CAP_LAG_CYCLES = 13;
   localparam int RATE_WARMUP_CYCLES = 1000;
   localparam int RATE_CYCLES = 4000;
   localparam int RATE_PERCENT = 95;
