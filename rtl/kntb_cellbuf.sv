@@ -1,5 +1,6 @@
 module kntb_cellbuf
   import kntb_pkg::*;
+  import kntb_cellbuf_pkg::*;
 #(
     parameter int unsigned PORT = 0
 ) (
@@ -17,9 +18,13 @@ module kntb_cellbuf
     input logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
     input logic ing_cbuf_enq_valid,
     output logic cbuf_ing_enq_ready,
+    input kntb_enq_op_e ing_cbuf_enq_op,
     input kntb_port_t ing_cbuf_enq_dest,
     input kntb_class_e ing_cbuf_enq_class,
     input kntb_desc_t ing_cbuf_enq_desc,
+    input kntb_desc_idx_t ing_cbuf_enq_link_idx,
+    output kntb_desc_idx_t cbuf_ing_enq_idx,
+    output logic cbuf_ing_synth_ready,
     input logic ing_cbuf_drop_valid,
     output logic cbuf_ing_drop_ready,
     input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
@@ -49,14 +54,29 @@ module kntb_cellbuf
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
 
+    // split-read reservation pool, taken by the egress and returned by the
+    // tracker of this port
+    output logic [CELL_CNT_W-1:0] cbuf_egr_split_room,
+    input logic egr_cbuf_split_take_valid,
+    input logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells,
+    input logic trk_cbuf_split_return_valid,
+    input logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
+
+    // containment
+    input logic ctn_fenced,
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    output logic cbuf_ctn_purge_done,
+    output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
+
     // receive credits and errors
     output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
     output kntb_err_event_t cbuf_regs_err
 );
 
   localparam int unsigned WQ_DEPTH = 8;
-  localparam int unsigned COUNT_W = 12;
   localparam int unsigned ERR_COUNT_W = 16;
+  localparam int unsigned SPLIT_W = CELL_CNT_W + 1;
 
   logic cells_ready;
   logic descs_ready;
@@ -89,11 +109,6 @@ module kntb_cellbuf
   // read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(WQ_DEPTH):0] wq_count;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [NUM_PORTS-1:0] cell_corrected;
-  logic [NUM_PORTS-1:0] cell_uncorrectable;
-  // read by the bound checker only
-  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0][$clog2(CBUF_RD_SLOTS+1)-1:0] read_held;
   logic [NUM_PORTS-1:0] read_grant;
   kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr;
@@ -101,43 +116,55 @@ module kntb_cellbuf
   logic [NUM_PORTS-1:0] pop_grant;
   logic pop_on_nonempty;
   logic relink_fire;
+  logic purge_busy;
+  logic [$clog2(SYNTH_DESCS+1)-1:0] synth_held;
   // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] cell_corrected;
+  logic [NUM_PORTS-1:0] cell_uncorrectable;
 
   kntb_cellbuf_cells #(
       .PORT    (PORT),
       .WQ_DEPTH(WQ_DEPTH)
   ) u_cells (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .ing_cbuf_cell_wr_valid     (ing_cbuf_cell_wr_valid),
-      .ing_cbuf_cell_wr_data      (ing_cbuf_cell_wr_data),
-      .cell_wr_ptr                (cbuf_ing_cell_alloc_ptr),
-      .wq_valid_next              (wq_valid_next),
-      .wq_pop                     (wq_pop),
-      .wq_count                   (wq_count),
-      .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
-      .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
-      .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
-      .cbuf_egr_rd_credit         (cbuf_egr_rd_credit),
-      .cbuf_egr_rd_valid          (cbuf_egr_rd_valid),
-      .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
-      .cbuf_egr_rd_data           (cbuf_egr_rd_data),
-      .cbuf_egr_rd_uncorrectable  (cbuf_egr_rd_uncorrectable),
-      .read_held                  (read_held),
-      .read_grant                 (read_grant),
-      .read_grant_ptr             (read_grant_ptr),
-      .read_free_valid            (read_free_valid),
-      .read_free_row              (read_free_row),
-      .ecc_corrected              (cell_corrected),
-      .ecc_uncorrectable          (cell_uncorrectable)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ing_cbuf_cell_wr_valid   (ing_cbuf_cell_wr_valid),
+      .ing_cbuf_cell_wr_data    (ing_cbuf_cell_wr_data),
+      .cell_wr_ptr              (cbuf_ing_cell_alloc_ptr),
+      .wq_valid_next            (wq_valid_next),
+      .wq_pop                   (wq_pop),
+      .wq_count                 (wq_count),
+      .egr_cbuf_rd_valid        (egr_cbuf_rd_valid),
+      .egr_cbuf_rd_ptr          (egr_cbuf_rd_ptr),
+      .egr_cbuf_rd_tag          (egr_cbuf_rd_tag),
+      .cbuf_egr_rd_credit       (cbuf_egr_rd_credit),
+      .cbuf_egr_rd_valid        (cbuf_egr_rd_valid),
+      .cbuf_egr_rd_tag          (cbuf_egr_rd_tag),
+      .cbuf_egr_rd_data         (cbuf_egr_rd_data),
+      .cbuf_egr_rd_uncorrectable(cbuf_egr_rd_uncorrectable),
+      .read_held                (read_held),
+      .read_grant               (read_grant),
+      .read_grant_ptr           (read_grant_ptr),
+      .read_free_valid          (read_free_valid),
+      .read_free_row            (read_free_row),
+      .ecc_corrected            (cell_corrected),
+      .ecc_uncorrectable        (cell_uncorrectable)
   );
 
   // descriptors and queues
-  logic [NUM_PORTS-1:0] release_valid;
-  kntb_class_e [NUM_PORTS-1:0] release_credit_class;
-  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells;
-  kntb_port_t [NUM_PORTS-1:0] release_dest;
-  kntb_class_e [NUM_PORTS-1:0] release_queue_class;
+  logic list_valid;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells;
+  logic [TLP_CELL_CNT_W-1:0] list_num_cells;
+  logic list_free;
+  logic list_busy;
+  logic header_end;
+  logic header_queued;
+  logic [FREE_SOURCES-1:0] release_valid;
+  kntb_class_e [FREE_SOURCES-1:0] release_credit_class;
+  logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells;
+  kntb_port_t [FREE_SOURCES-1:0] release_dest;
+  kntb_class_e [FREE_SOURCES-1:0] release_queue_class;
+  logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells;
   // verilator lint_off UNUSEDSIGNAL
   logic [DESC_CNT_W-1:0] desc_free_count;
   // verilator lint_on UNUSEDSIGNAL
@@ -148,78 +175,175 @@ module kntb_cellbuf
       .PORT    (PORT),
       .WQ_DEPTH(WQ_DEPTH)
   ) u_queues (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .init_done               (descs_ready),
-      .ing_cbuf_enq_valid      (ing_cbuf_enq_valid),
-      .cbuf_ing_enq_ready      (cbuf_ing_enq_ready),
-      .ing_cbuf_enq_dest       (ing_cbuf_enq_dest),
-      .ing_cbuf_enq_class      (ing_cbuf_enq_class),
-      .ing_cbuf_enq_desc       (ing_cbuf_enq_desc),
-      .wq_valid_next           (wq_valid_next),
-      .wq_pop                  (wq_pop),
-      .egr_cbuf_pop_valid      (egr_cbuf_pop_valid),
-      .egr_cbuf_pop_class      (egr_cbuf_pop_class),
-      .cbuf_egr_pop_credit     (cbuf_egr_pop_credit),
-      .cbuf_egr_desc_valid     (cbuf_egr_desc_valid),
-      .cbuf_egr_desc_empty     (cbuf_egr_desc_empty),
-      .cbuf_egr_desc_class     (cbuf_egr_desc_class),
-      .cbuf_egr_desc_idx       (cbuf_egr_desc_idx),
-      .cbuf_egr_desc           (cbuf_egr_desc),
-      .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty),
-      .egr_cbuf_free_valid     (egr_cbuf_free_valid),
-      .egr_cbuf_free_idx       (egr_cbuf_free_idx),
-      .egr_cbuf_free_answer    (egr_cbuf_free_answer),
-      .release_valid           (release_valid),
-      .release_credit_class    (release_credit_class),
-      .release_cells           (release_cells),
-      .release_dest            (release_dest),
-      .release_queue_class     (release_queue_class),
-      .pop_held                (pop_held),
-      .pop_grant               (pop_grant),
-      .pop_on_nonempty         (pop_on_nonempty),
-      .relink_fire             (relink_fire),
-      .desc_free_count         (desc_free_count),
-      .desc_corrected          (desc_corrected),
-      .desc_uncorrectable      (desc_uncorrectable)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (descs_ready),
+      .ing_cbuf_enq_valid    (ing_cbuf_enq_valid),
+      .cbuf_ing_enq_ready    (cbuf_ing_enq_ready),
+      .ing_cbuf_enq_op       (ing_cbuf_enq_op),
+      .ing_cbuf_enq_dest     (ing_cbuf_enq_dest),
+      .ing_cbuf_enq_class    (ing_cbuf_enq_class),
+      .ing_cbuf_enq_desc     (ing_cbuf_enq_desc),
+      .ing_cbuf_enq_link_idx (ing_cbuf_enq_link_idx),
+      .cbuf_ing_enq_idx      (cbuf_ing_enq_idx),
+      .cbuf_ing_synth_ready  (cbuf_ing_synth_ready),
+      .wq_valid_next         (wq_valid_next),
+      .wq_pop                (wq_pop),
+      .egr_cbuf_pop_valid    (egr_cbuf_pop_valid),
+      .egr_cbuf_pop_class    (egr_cbuf_pop_class),
+      .cbuf_egr_pop_credit   (cbuf_egr_pop_credit),
+      .cbuf_egr_desc_valid   (cbuf_egr_desc_valid),
+      .cbuf_egr_desc_empty   (cbuf_egr_desc_empty),
+      .cbuf_egr_desc_class   (cbuf_egr_desc_class),
+      .cbuf_egr_desc_idx     (cbuf_egr_desc_idx),
+      .cbuf_egr_desc         (cbuf_egr_desc),
+      .cbuf_egr_voq_nonempty (cbuf_egr_voq_nonempty),
+      .egr_cbuf_free_valid   (egr_cbuf_free_valid),
+      .egr_cbuf_free_idx     (egr_cbuf_free_idx),
+      .egr_cbuf_free_answer  (egr_cbuf_free_answer),
+      .ctn_purge             (ctn_purge),
+      .ctn_purge_fence       (ctn_purge_fence),
+      .cbuf_ctn_purge_done   (cbuf_ctn_purge_done),
+      .cbuf_egr_purged_posted(cbuf_egr_purged_posted),
+      .list_valid            (list_valid),
+      .list_cells            (list_cells),
+      .list_num_cells        (list_num_cells),
+      .list_free             (list_free),
+      .list_busy             (list_busy),
+      .header_end            (header_end),
+      .header_queued         (header_queued),
+      .release_valid         (release_valid),
+      .release_credit_class  (release_credit_class),
+      .release_cells         (release_cells),
+      .release_dest          (release_dest),
+      .release_queue_class   (release_queue_class),
+      .split_release_cells   (split_release_cells),
+      .pop_held              (pop_held),
+      .pop_grant             (pop_grant),
+      .pop_on_nonempty       (pop_on_nonempty),
+      .relink_fire           (relink_fire),
+      .purge_busy            (purge_busy),
+      .synth_held            (synth_held),
+      .desc_free_count       (desc_free_count),
+      .desc_corrected        (desc_corrected),
+      .desc_uncorrectable    (desc_uncorrectable)
   );
 
-  // drops free their cells one per cycle
+  // cells of drops and of descriptors freed inside the buffer are freed one
+  // per cycle; the two sources take turns
+  logic internal_list_valid_q;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_list_cells_q;
+  logic [TLP_CELL_CNT_W-1:0] internal_list_num_q;
+  logic prefer_internal_q;
+  logic freeing_internal_q;
+
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells_q;
   logic [TLP_CELL_CNT_W-1:0] drop_left_q;
   logic [TLP_CELL_CNT_W-1:0] drop_next_q;
   logic drop_fire;
   logic drop_last;
+  logic take_internal;
 
   assign drop_free_valid = drop_left_q != '0;
   assign drop_free_ptr = drop_cells_q[drop_next_q[2:0]];
   assign drop_last = drop_left_q <= TLP_CELL_CNT_W'(1);
-  assign cbuf_ing_drop_ready = cells_ready && drop_last;
+  assign cbuf_ing_drop_ready = cells_ready && drop_last
+      && !(internal_list_valid_q && prefer_internal_q);
   assign drop_fire = ing_cbuf_drop_valid && cbuf_ing_drop_ready;
+  assign take_internal = drop_last && internal_list_valid_q
+      && (prefer_internal_q || !ing_cbuf_drop_valid);
+  assign list_free = !internal_list_valid_q;
+  assign list_busy = internal_list_valid_q || (freeing_internal_q && drop_free_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_left_q <= '0;
       drop_next_q <= '0;
-    end else if (drop_fire) begin
-      drop_left_q <= ing_cbuf_drop_num_cells;
-      drop_next_q <= '0;
-    end else if (drop_free_valid) begin
-      drop_left_q <= drop_left_q - TLP_CELL_CNT_W'(1);
-      drop_next_q <= drop_next_q + TLP_CELL_CNT_W'(1);
+      internal_list_valid_q <= 1'b0;
+      prefer_internal_q <= 1'b0;
+      freeing_internal_q <= 1'b0;
+    end else begin
+      if (drop_fire) begin
+        drop_left_q <= ing_cbuf_drop_num_cells;
+        drop_next_q <= '0;
+        prefer_internal_q <= 1'b1;
+        freeing_internal_q <= 1'b0;
+      end else if (take_internal) begin
+        drop_left_q <= internal_list_num_q;
+        drop_next_q <= '0;
+        prefer_internal_q <= 1'b0;
+        freeing_internal_q <= 1'b1;
+      end else if (drop_free_valid) begin
+        drop_left_q <= drop_left_q - TLP_CELL_CNT_W'(1);
+        drop_next_q <= drop_next_q + TLP_CELL_CNT_W'(1);
+      end
+      if (list_valid) begin
+        internal_list_valid_q <= 1'b1;
+      end else if (take_internal) begin
+        internal_list_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (drop_fire) begin
       drop_cells_q <= ing_cbuf_drop_cells;
+    end else if (take_internal) begin
+      drop_cells_q <= internal_list_cells_q;
+    end
+    if (list_valid) begin
+      internal_list_cells_q <= list_cells;
+      internal_list_num_q <= list_num_cells;
+    end
+  end
+
+  // split-read reservation pool
+  logic [SPLIT_W-1:0] split_used_q;
+  logic [SPLIT_W-1:0] split_used_next;
+
+  always_comb begin
+    split_used_next = split_used_q;
+    if (egr_cbuf_split_take_valid) begin
+      split_used_next = split_used_next + SPLIT_W'(egr_cbuf_split_take_cells);
+    end
+    if (trk_cbuf_split_return_valid) begin
+      split_used_next = split_used_next - SPLIT_W'(trk_cbuf_split_return_cells);
+    end
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      split_used_next = split_used_next - SPLIT_W'(split_release_cells[source]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_used_q <= '0;
+      cbuf_egr_split_room <= '0;
+    end else begin
+      split_used_q <= split_used_next;
+      cbuf_egr_split_room <= (SPLIT_W'(regs_cbuf_cfg.port[PORT].split_pool) > split_used_next)
+          ? CELL_CNT_W'(SPLIT_W'(regs_cbuf_cfg.port[PORT].split_pool) - split_used_next) : '0;
+    end
+  end
+
+  // no credits while the port is fenced; the credits outstanding are void
+  // once it is released
+  logic fenced_q;
+  logic fenced_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced_q <= 1'b0;
+      fenced_prev_q <= 1'b0;
+    end else begin
+      fenced_q <= ctn_fenced;
+      fenced_prev_q <= fenced_q;
     end
   end
 
   // receive credits; the accounting view is read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [COUNT_W-1:0] committed_cells;
-  logic signed [COUNT_W-1:0] committed_headers;
+  count_t committed_cells;
+  count_t committed_headers;
   logic [COUNT_W-1:0] headers_in_flight;
   logic pool_overcommitted;
   // verilator lint_on UNUSEDSIGNAL
@@ -234,12 +358,14 @@ module kntb_cellbuf
       .cfg_cell_reserve    (regs_cbuf_cfg.port[PORT].cell_reserve),
       .cfg_desc_reserve    (regs_cbuf_cfg.port[PORT].desc_reserve),
       .cfg_split_pool      (regs_cbuf_cfg.port[PORT].split_pool),
-      .enable              (cells_ready && descs_ready && !fatal_q),
+      .enable              (cells_ready && descs_ready && !fatal_q && !fenced_q),
+      .restart             (fenced_prev_q && !fenced_q),
       .arrival_valid       (ing_cbuf_arrival_valid),
       .arrival_class       (ing_cbuf_arrival_class),
       .arrival_data_credits(ing_cbuf_arrival_data_credits),
       .cell_write          (ing_cbuf_cell_wr_valid),
-      .enq_fire            (ing_cbuf_enq_valid && cbuf_ing_enq_ready),
+      .enq_fire            (header_end),
+      .enq_queued          (header_queued),
       .enq_dest            (ing_cbuf_enq_dest),
       .enq_queue_class     (ing_cbuf_enq_class),
       .enq_tlp_type        (ing_cbuf_enq_desc.tlp_type),

@@ -36,7 +36,16 @@ module kntb_cellbuf_checker
     input logic signed [11:0] committed_cells,
     input logic signed [11:0] committed_headers,
     input logic [11:0] headers_in_flight,
-    input logic pool_overcommitted
+    input logic pool_overcommitted,
+    input logic list_valid,
+    input logic internal_list_valid_q,
+    input logic take_internal,
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic purge_busy,
+    input logic [$clog2(kntb_cellbuf_pkg::SYNTH_DESCS+1)-1:0] synth_held,
+    input logic egr_cbuf_split_take_valid,
+    input logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells,
+    input logic [CELL_CNT_W-1:0] cbuf_egr_split_room
 );
 
   localparam logic signed [11:0] HEADER_LIMIT = 12'(HDR_QUEUE_DEPTH);
@@ -180,6 +189,40 @@ module kntb_cellbuf_checker
   ) <= $signed(
       {3'b0, desc_free_count}
   ));
+
+  // cells of internal frees, purge and split pool
+  logic list_overwrite_q;
+  logic purge_overlap_q;
+  logic split_overdrawn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_overwrite_q <= 1'b0;
+      purge_overlap_q <= 1'b0;
+      split_overdrawn_q <= 1'b0;
+    end else begin
+      list_overwrite_q <= list_valid && internal_list_valid_q && !take_internal;
+      purge_overlap_q <= ctn_purge != '0 && purge_busy;
+      split_overdrawn_q <= egr_cbuf_split_take_valid
+          && egr_cbuf_split_take_cells > cbuf_egr_split_room;
+    end
+  end
+
+  a_cell_list_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_overwrite_q);
+
+  a_purge_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !purge_overlap_q);
+
+  a_purge_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctn_purge));
+
+  a_split_take_within_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !split_overdrawn_q);
+
+  a_synth_within_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      synth_held <= ($clog2(kntb_cellbuf_pkg::SYNTH_DESCS + 1))'(kntb_cellbuf_pkg::SYNTH_DESCS));
 
   // pops and cell reads inside the buffer
   a_pop_one_per_cycle :

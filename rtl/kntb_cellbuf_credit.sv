@@ -12,6 +12,7 @@ module kntb_cellbuf_credit
     input logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] cfg_desc_reserve,
     input logic [CELL_CNT_W-1:0] cfg_split_pool,
     input logic enable,
+    input logic restart,
 
     // header arrivals and cell writes
     input logic [NUM_SLOTS-1:0] arrival_valid,
@@ -19,8 +20,9 @@ module kntb_cellbuf_credit
     input logic [NUM_SLOTS-1:0][7:0] arrival_data_credits,
     input logic [NUM_SLOTS-1:0] cell_write,
 
-    // header ends
+    // header ends; a queued one is charged to its class and destination
     input logic enq_fire,
+    input logic enq_queued,
     input kntb_port_t enq_dest,
     input kntb_class_e enq_queue_class,
     input kntb_tlp_type_e enq_tlp_type,
@@ -28,11 +30,11 @@ module kntb_cellbuf_credit
     input logic header_drop_fire,
 
     // descriptor frees
-    input logic [NUM_PORTS-1:0] release_valid,
-    input kntb_class_e [NUM_PORTS-1:0] release_credit_class,
-    input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells,
-    input kntb_port_t [NUM_PORTS-1:0] release_dest,
-    input kntb_class_e [NUM_PORTS-1:0] release_queue_class,
+    input logic [FREE_SOURCES-1:0] release_valid,
+    input kntb_class_e [FREE_SOURCES-1:0] release_credit_class,
+    input logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells,
+    input kntb_port_t [FREE_SOURCES-1:0] release_dest,
+    input kntb_class_e [FREE_SOURCES-1:0] release_queue_class,
 
     input logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count,
 
@@ -68,6 +70,7 @@ module kntb_cellbuf_credit
   count_t [NUM_CLASSES-1:0] desc_reserve;
   count_t [NUM_PORTS-1:0] dest_cap;
   count_t cell_pool;
+  count_t desc_pool;
 
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -80,7 +83,10 @@ module kntb_cellbuf_credit
       dest_cap[dest] = (cfg_dest_cap[dest] == '0)
           ? COUNT_W'(DEFAULT_DEST_CAP) : COUNT_W'(cfg_dest_cap[dest]);
     end
+    // the split-read pool keeps a descriptor for each of its cells, because
+    // every held completion brings at least one cell
     cell_pool = COUNT_W'(NUM_CELLS) - COUNT_W'(cfg_split_pool);
+    desc_pool = COUNT_W'(NUM_DESCS) - COUNT_W'(SYNTH_DESCS) - COUNT_W'(cfg_split_pool);
   end
 
   // accounting
@@ -104,6 +110,7 @@ module kntb_cellbuf_credit
       .arrival_data_credits(arrival_data_credits),
       .cell_write          (cell_write),
       .enq_fire            (enq_fire),
+      .enq_queued          (enq_queued),
       .enq_dest            (enq_dest),
       .enq_queue_class     (enq_queue_class),
       .enq_tlp_type        (enq_tlp_type),
@@ -115,6 +122,7 @@ module kntb_cellbuf_credit
       .release_dest        (release_dest),
       .release_queue_class (release_queue_class),
       .grant               (grant),
+      .credit_restart      (restart),
       .flight_cells        (flight_cells),
       .flight_headers      (flight_headers),
       .queued_cells        (queued_cells),
@@ -145,6 +153,7 @@ module kntb_cellbuf_credit
       .desc_reserve   (desc_reserve),
       .dest_cap       (dest_cap),
       .cell_pool      (cell_pool),
+      .desc_pool      (desc_pool),
       .flight_cells   (flight_cells),
       .flight_headers (flight_headers),
       .queued_cells   (queued_cells),
@@ -208,7 +217,7 @@ module kntb_cellbuf_credit
       desc_charge = desc_charge + max_count(
           flight_headers[cls] + queued_descs[cls] + out_headers_all[cls], desc_reserve[cls]);
     end
-    pool_overcommitted = cell_charge > cell_pool || desc_charge > COUNT_W'(NUM_DESCS);
+    pool_overcommitted = cell_charge > cell_pool || desc_charge > desc_pool;
   end
 
   always_comb begin

@@ -11,8 +11,9 @@ module kntb_cellbuf_credit_account
     input logic [NUM_SLOTS-1:0][7:0] arrival_data_credits,
     input logic [NUM_SLOTS-1:0] cell_write,
 
-    // header ends
+    // header ends; a queued one is charged to its class and destination
     input logic enq_fire,
+    input logic enq_queued,
     input kntb_port_t enq_dest,
     input kntb_class_e enq_queue_class,
     input kntb_tlp_type_e enq_tlp_type,
@@ -20,14 +21,16 @@ module kntb_cellbuf_credit_account
     input logic header_drop_fire,
 
     // descriptor frees
-    input logic [NUM_PORTS-1:0] release_valid,
-    input kntb_class_e [NUM_PORTS-1:0] release_credit_class,
-    input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells,
-    input kntb_port_t [NUM_PORTS-1:0] release_dest,
-    input kntb_class_e [NUM_PORTS-1:0] release_queue_class,
+    input logic [FREE_SOURCES-1:0] release_valid,
+    input kntb_class_e [FREE_SOURCES-1:0] release_credit_class,
+    input logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells,
+    input kntb_port_t [FREE_SOURCES-1:0] release_dest,
+    input kntb_class_e [FREE_SOURCES-1:0] release_queue_class,
 
-    // credits granted, registered
+    // credits granted, registered, and a restart of the link that voids the
+    // credits outstanding
     input kntb_credit_inc_t [NUM_CLASSES-1:0] grant,
+    input logic credit_restart,
 
     output count_t [NUM_CLASSES-1:0] flight_cells,
     output count_t [NUM_CLASSES-1:0] flight_headers,
@@ -64,6 +67,7 @@ module kntb_cellbuf_credit_account
   logic [NUM_SLOTS-1:0][7:0] arrival_credits_q;
   cells_t [NUM_SLOTS-1:0] arrival_cells_q;
   logic enq_fire_q;
+  logic enq_queued_q;
   kntb_port_t enq_dest_q;
   kntb_class_e enq_queue_class_q;
   kntb_class_e enq_credit_class_q;
@@ -91,6 +95,7 @@ module kntb_cellbuf_credit_account
       end
     end
     if (enq_fire) begin
+      enq_queued_q <= enq_queued;
       enq_dest_q <= enq_dest;
       enq_queue_class_q <= enq_queue_class;
       enq_credit_class_q <= tlp_class(enq_tlp_type);
@@ -136,6 +141,7 @@ module kntb_cellbuf_credit_account
   end
 
   logic enq_fire_release_q;
+  logic enq_queued_release_q;
   kntb_class_e enq_credit_class_release_q;
   cells_t enq_cells_release_q;
 
@@ -149,6 +155,7 @@ module kntb_cellbuf_credit_account
 
   always_ff @(posedge clk) begin
     if (enq_fire_q) begin
+      enq_queued_release_q <= enq_queued_q;
       enq_credit_class_release_q <= enq_credit_class_q;
       enq_cells_release_q <= enq_cells_q;
     end
@@ -217,15 +224,20 @@ module kntb_cellbuf_credit_account
             flight_headers_next = flight_headers_next - COUNT_W'(1);
           end
         end
-        if (enq_fire_release_q && enq_credit_class_release_q == kntb_class_e'(cls)) begin
+        if (enq_fire_release_q && enq_queued_release_q
+            && enq_credit_class_release_q == kntb_class_e'(cls)) begin
           queued_cells_next = queued_cells_next + COUNT_W'(enq_cells_release_q);
           queued_descs_next = queued_descs_next + COUNT_W'(1);
         end
-        for (int client = 0; client < NUM_PORTS; client++) begin
-          if (release_valid[client] && release_credit_class[client] == kntb_class_e'(cls)) begin
-            queued_cells_next = queued_cells_next - COUNT_W'(release_cells[client]);
+        for (int source = 0; source < FREE_SOURCES; source++) begin
+          if (release_valid[source] && release_credit_class[source] == kntb_class_e'(cls)) begin
+            queued_cells_next = queued_cells_next - COUNT_W'(release_cells[source]);
             queued_descs_next = queued_descs_next - COUNT_W'(1);
           end
+        end
+        if (credit_restart) begin
+          out_headers_next = '0;
+          out_data_next = '0;
         end
         flight_cells_q[cls] <= flight_cells_next;
         flight_headers_q[cls] <= flight_headers_next;
@@ -238,25 +250,25 @@ module kntb_cellbuf_credit_account
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         count_t dest_cells_next;
         dest_cells_next = dest_cells_q[dest];
-        if (enq_fire_q && enq_dest_q == kntb_port_t'(dest)) begin
+        if (enq_fire_q && enq_queued_q && enq_dest_q == kntb_port_t'(dest)) begin
           dest_cells_next = dest_cells_next + COUNT_W'(enq_cells_q);
         end
-        for (int client = 0; client < NUM_PORTS; client++) begin
-          if (release_valid[client] && release_dest[client] == kntb_port_t'(dest)) begin
-            dest_cells_next = dest_cells_next - COUNT_W'(release_cells[client]);
+        for (int source = 0; source < FREE_SOURCES; source++) begin
+          if (release_valid[source] && release_dest[source] == kntb_port_t'(dest)) begin
+            dest_cells_next = dest_cells_next - COUNT_W'(release_cells[source]);
           end
         end
         dest_cells_q[dest] <= dest_cells_next;
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           count_t dest_descs_next;
           dest_descs_next = dest_descs_q[dest][cls];
-          if (enq_fire_q && enq_dest_q == kntb_port_t'(dest)
+          if (enq_fire_q && enq_queued_q && enq_dest_q == kntb_port_t'(dest)
               && enq_queue_class_q == kntb_class_e'(cls)) begin
             dest_descs_next = dest_descs_next + COUNT_W'(1);
           end
-          for (int client = 0; client < NUM_PORTS; client++) begin
-            if (release_valid[client] && release_dest[client] == kntb_port_t'(dest)
-                && release_queue_class[client] == kntb_class_e'(cls)) begin
+          for (int source = 0; source < FREE_SOURCES; source++) begin
+            if (release_valid[source] && release_dest[source] == kntb_port_t'(dest)
+                && release_queue_class[source] == kntb_class_e'(cls)) begin
               dest_descs_next = dest_descs_next - COUNT_W'(1);
             end
           end

@@ -13,6 +13,7 @@ module kntb_cellbuf_credit_room
     input count_t [NUM_CLASSES-1:0] desc_reserve,
     input count_t [NUM_PORTS-1:0] dest_cap,
     input count_t cell_pool,
+    input count_t desc_pool,
 
     // accounting state
     input count_t [NUM_CLASSES-1:0] flight_cells,
@@ -252,7 +253,7 @@ module kntb_cellbuf_credit_room
             - out_headers_s3[cls];
       end
       cell_slack_s4 <= cell_pool - cell_charge;
-      desc_slack_s4 <= COUNT_W'(NUM_DESCS) - desc_charge;
+      desc_slack_s4 <= desc_pool - desc_charge;
       // cells of the fullest bank beyond what the others can pair with count up to EXCESS_MAX
       bank_usable_s4 <= (bank_excess_s3 <= '0) ? bank_total_s3 : (bank_rest_s3 <<< 1) + min_count(
           bank_excess_s3, COUNT_W'(EXCESS_MAX)

@@ -1,5 +1,6 @@
 module kntb_cellbuf_queues
   import kntb_pkg::*;
+  import kntb_cellbuf_pkg::*;
 #(
     parameter int unsigned PORT = 0,
     parameter int unsigned WQ_DEPTH = 8,
@@ -10,12 +11,16 @@ module kntb_cellbuf_queues
 
     output logic init_done,
 
-    // enqueue from the ingress
+    // enqueue operations from the ingress, in lookup order
     input logic ing_cbuf_enq_valid,
     output logic cbuf_ing_enq_ready,
+    input kntb_enq_op_e ing_cbuf_enq_op,
     input kntb_port_t ing_cbuf_enq_dest,
     input kntb_class_e ing_cbuf_enq_class,
     input kntb_desc_t ing_cbuf_enq_desc,
+    input kntb_desc_idx_t ing_cbuf_enq_link_idx,
+    output kntb_desc_idx_t cbuf_ing_enq_idx,
+    output logic cbuf_ing_synth_ready,
 
     // cell writes still in the write queue
     input logic [WQ_DEPTH-1:0] wq_valid_next,
@@ -35,18 +40,38 @@ module kntb_cellbuf_queues
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
 
+    // purge
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    output logic cbuf_ctn_purge_done,
+    output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
+
+    // cells of descriptors freed inside the buffer, one list at a time
+    output logic list_valid,
+    output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
+    output logic [TLP_CELL_CNT_W-1:0] list_num_cells,
+    input logic list_free,
+    input logic list_busy,
+
+    // header ends for the credit accounting
+    output logic header_end,
+    output logic header_queued,
+
     // charges released by descriptor frees, two cycles after the free
-    output logic [NUM_PORTS-1:0] release_valid,
-    output kntb_class_e [NUM_PORTS-1:0] release_credit_class,
-    output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells,
-    output kntb_port_t [NUM_PORTS-1:0] release_dest,
-    output kntb_class_e [NUM_PORTS-1:0] release_queue_class,
+    output logic [FREE_SOURCES-1:0] release_valid,
+    output kntb_class_e [FREE_SOURCES-1:0] release_credit_class,
+    output logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells,
+    output kntb_port_t [FREE_SOURCES-1:0] release_dest,
+    output kntb_class_e [FREE_SOURCES-1:0] release_queue_class,
+    output logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells,
 
     // view for the bound checker
     output logic [NUM_PORTS-1:0][POP_COUNT_W-1:0] pop_held,
     output logic [NUM_PORTS-1:0] pop_grant,
     output logic pop_on_nonempty,
     output logic relink_fire,
+    output logic purge_busy,
+    output logic [$clog2(SYNTH_DESCS+1)-1:0] synth_held,
 
     output logic [DESC_CNT_W-1:0] desc_free_count,
     output logic desc_corrected,
@@ -66,10 +91,13 @@ module kntb_cellbuf_queues
   localparam int unsigned ANSWER_GROUP_SIZE = NUM_DESCS / ANSWER_GROUPS;
   localparam int unsigned ANSWER_GROUP_W = $clog2(ANSWER_GROUPS);
   localparam int unsigned ANSWER_MEMBER_W = $clog2(ANSWER_GROUP_SIZE);
+  localparam int unsigned SYNTH_W = $clog2(SYNTH_DESCS + 1);
+  localparam int unsigned FREE_CNT_W = $clog2(FREE_SOURCES + 1);
 
   typedef logic [QUEUE_W-1:0] queue_t;
 
   typedef struct packed {
+    charge_e charge;
     kntb_class_e credit_class;
     logic [TLP_CELL_CNT_W-1:0] cells;
     kntb_port_t dest;
@@ -90,24 +118,31 @@ module kntb_cellbuf_queues
 
   localparam queue_t LOCAL_QUEUE = queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS));
 
-  // descriptor free list
-  kntb_desc_idx_t free_idx_q[NUM_DESCS];
-  kntb_desc_idx_t free_head_q;
-  kntb_desc_idx_t free_tail_q;
-  logic [DESC_CNT_W-1:0] free_count_q;
-  logic init_done_q;
-  kntb_desc_idx_t init_idx_q;
+  // descriptor indexes
+  logic take;
+  kntb_desc_idx_t take_idx;
+  logic [DESC_CNT_W-1:0] free_count;
+  logic [FREE_SOURCES-1:0] free_push;
+  kntb_desc_idx_t [FREE_SOURCES-1:0] free_push_idx;
 
-  logic enq_fire;
-  kntb_desc_idx_t free_push_index[NUM_PORTS];
-  logic [2:0] free_push_count;
+  kntb_cellbuf_desc_free u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .take      (take),
+      .head_idx  (take_idx),
+      .push_valid(free_push),
+      .push_idx  (free_push_idx),
+      .free_count(free_count)
+  );
 
-  // frees are registered on entry and pushed one cycle later; a free with
-  // answer set is not pushed but linked into the local queue
+  // client frees are registered on entry and pushed one cycle later; a free
+  // with answer set is not pushed but linked into the local queue
   logic [NUM_PORTS-1:0] free_valid_f1;
   logic [NUM_PORTS-1:0] free_answer_f1;
   kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1;
-  logic [NUM_PORTS-1:0] free_push_f1;
+  logic internal_free;
+  kntb_desc_idx_t internal_free_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,46 +162,184 @@ module kntb_cellbuf_queues
     end
   end
 
-  assign free_push_f1 = free_valid_f1 & ~free_answer_f1;
+  always_comb begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      free_push[client] = free_valid_f1[client] && !free_answer_f1[client];
+      free_push_idx[client] = free_idx_f1[client];
+    end
+    free_push[INTERNAL_FREE] = internal_free;
+    free_push_idx[INTERNAL_FREE] = internal_free_idx;
+  end
+
+  // enqueue stage 1 takes a descriptor index, stage 2 waits for older cell
+  // writes and then writes the store, links, or reads the cells to free
+  logic e1_valid;
+  kntb_enq_op_e e1_op;
+  kntb_port_t e1_dest;
+  kntb_class_e e1_class;
+  kntb_desc_t e1_desc;
+  kntb_desc_idx_t e1_idx;
+  logic e1_advance;
+  logic [DESC_CODE_W-1:0] e1_code;
+
+  logic e2_valid;
+  kntb_enq_op_e e2_op;
+  kntb_port_t e2_dest;
+  kntb_class_e e2_class;
+  logic [DESC_CODE_W-1:0] e2_code;
+  kntb_desc_idx_t e2_idx;
+  logic [WQ_DEPTH-1:0] e2_wait_mask;
+  logic e2_cells_written;
+  logic e2_links;
+  logic e2_writes;
+  logic e2_reads;
+  logic e2_port_free;
+  logic e2_advance;
+
+  logic enq_fire;
+  logic enq_takes;
+  logic synth_ready_q;
+  logic side_read;
+  logic walk_valid;
+  logic list_path_free;
+  desc_meta_t meta_q[NUM_DESCS];
+
+  kntb_secded_enc #(
+      .DATA_W(DESC_BITS)
+  ) u_desc_enc (
+      .data    (e1_desc),
+      .codeword(e1_code)
+  );
+
+  assign enq_takes = ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
+  assign e2_cells_written = (e2_wait_mask & ~wq_pop) == '0;
+  assign e2_links = e2_op inside {ENQ_QUEUE, ENQ_LINK, ENQ_SYNTH};
+  assign e2_writes = e2_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
+  assign e2_reads = e2_op == ENQ_FREE;
+  // a relink takes the link port and the purge walk takes the read port first
+  assign e2_port_free = e2_links ? !relink_fire
+      : e2_reads ? !walk_valid && (meta_q[e2_idx].cells == '0 || list_path_free) : 1'b1;
+  assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
+  assign side_read = e2_advance && e2_reads;
+  assign e1_advance = e1_valid && (!e2_valid || e2_advance);
+  assign cbuf_ing_enq_ready = init_done && (!e1_valid || e1_advance)
+      && (!enq_takes || free_count != '0)
+      && (ing_cbuf_enq_op != ENQ_SYNTH || synth_ready_q);
+  assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
+  assign take = enq_fire && enq_takes;
+  assign cbuf_ing_enq_idx = take_idx;
+  assign header_end = enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD};
+  assign header_queued = ing_cbuf_enq_op == ENQ_QUEUE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e1_valid <= 1'b0;
+      e2_valid <= 1'b0;
+      e2_wait_mask <= '0;
+    end else begin
+      if (enq_fire) begin
+        e1_valid <= 1'b1;
+      end else if (e1_advance) begin
+        e1_valid <= 1'b0;
+      end
+      if (e1_advance) begin
+        e2_valid <= 1'b1;
+        e2_wait_mask <= wq_valid_next;
+      end else begin
+        if (e2_advance) begin
+          e2_valid <= 1'b0;
+        end
+        e2_wait_mask <= e2_wait_mask & ~wq_pop;
+      end
+    end
+  end
+
+  // held descriptors are linked and freed by the index the ingress names
+  always_ff @(posedge clk) begin
+    if (enq_fire) begin
+      e1_op    <= ing_cbuf_enq_op;
+      e1_dest  <= ing_cbuf_enq_dest;
+      e1_class <= ing_cbuf_enq_class;
+      e1_desc  <= ing_cbuf_enq_desc;
+      e1_idx   <= enq_takes ? take_idx : ing_cbuf_enq_link_idx;
+    end
+    if (e1_advance) begin
+      e2_op    <= e1_op;
+      e2_dest  <= e1_dest;
+      e2_class <= e1_class;
+      e2_code  <= e1_code;
+      e2_idx   <= e1_idx;
+    end
+  end
+
+  // descriptors for built completions, kept apart from the credited ones
+  logic [SYNTH_W-1:0] synth_held_q;
+  logic [SYNTH_W-1:0] synth_held_next;
+  logic [FREE_CNT_W-1:0] synth_released;
+  logic [FREE_SOURCES-1:0] synth_release_q;
 
   always_comb begin
-    logic [2:0] offset;
-    offset = '0;
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      free_push_index[client] = free_tail_q + DESC_W'(offset);
-      offset = offset + 3'(free_push_f1[client]);
+    synth_released = '0;
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      synth_released = synth_released + FREE_CNT_W'(synth_release_q[source]);
     end
-    free_push_count = offset;
+    synth_held_next = synth_held_q + SYNTH_W'(take && ing_cbuf_enq_op == ENQ_SYNTH)
+        - SYNTH_W'(synth_released);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_head_q  <= '0;
-      free_tail_q  <= '0;
-      free_count_q <= '0;
-      init_done_q  <= 1'b0;
-      init_idx_q   <= '0;
-    end else if (!init_done_q) begin
-      init_idx_q <= init_idx_q + DESC_W'(1);
-      if (init_idx_q == DESC_W'(NUM_DESCS - 1)) begin
-        init_done_q  <= 1'b1;
-        free_count_q <= DESC_CNT_W'(NUM_DESCS);
-      end
+      synth_held_q  <= '0;
+      synth_ready_q <= 1'b0;
     end else begin
-      free_head_q  <= free_head_q + DESC_W'(enq_fire);
-      free_tail_q  <= free_tail_q + DESC_W'(free_push_count);
-      free_count_q <= free_count_q + DESC_CNT_W'(free_push_count) - DESC_CNT_W'(enq_fire);
+      synth_held_q  <= synth_held_next;
+      synth_ready_q <= init_done && synth_held_next < SYNTH_W'(SYNTH_DESCS);
+    end
+  end
+
+  assign cbuf_ing_synth_ready = synth_ready_q;
+  assign synth_held = synth_held_q;
+
+  // descriptor metadata; an answered descriptor keeps the destination and
+  // class it was charged to until it is freed
+  always_ff @(posedge clk) begin
+    if (e1_advance && e1_op != ENQ_LINK && e1_op != ENQ_FREE) begin
+      meta_q[e1_idx] <= '{
+          charge: (e1_op == ENQ_HOLD) ? CHARGE_SPLIT : (e1_op == ENQ_SYNTH) ? CHARGE_SYNTH
+              : CHARGE_CLASS,
+          credit_class: tlp_class(e1_desc.tlp_type),
+          cells: desc_cells(e1_desc.tlp_type, e1_desc.length),
+          dest: e1_dest,
+          queue_class: e1_class
+      };
+    end
+  end
+
+  // charges released one cycle after the push
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid <= '0;
+      synth_release_q <= '0;
+    end else begin
+      for (int source = 0; source < FREE_SOURCES; source++) begin
+        release_valid[source] <= free_push[source]
+            && meta_q[free_push_idx[source]].charge == CHARGE_CLASS;
+        synth_release_q[source] <= free_push[source]
+            && meta_q[free_push_idx[source]].charge == CHARGE_SYNTH;
+        split_release_cells[source] <= (free_push[source]
+            && meta_q[free_push_idx[source]].charge == CHARGE_SPLIT)
+            ? meta_q[free_push_idx[source]].cells : '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!init_done_q) begin
-      free_idx_q[init_idx_q] <= init_idx_q;
-    end else begin
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        if (free_push_f1[client]) begin
-          free_idx_q[free_push_index[client]] <= free_idx_f1[client];
-        end
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      if (free_push[source]) begin
+        release_credit_class[source] <= meta_q[free_push_idx[source]].credit_class;
+        release_cells[source] <= meta_q[free_push_idx[source]].cells;
+        release_dest[source] <= meta_q[free_push_idx[source]].dest;
+        release_queue_class[source] <= meta_q[free_push_idx[source]].queue_class;
       end
     end
   end
@@ -179,6 +352,8 @@ module kntb_cellbuf_queues
   logic relink_load;
   logic answer_found;
   kntb_desc_idx_t answer_idx;
+  logic walk_answer;
+  kntb_desc_idx_t walk_answer_idx;
 
   // first pending answer, found by group and then within the group
   always_comb begin
@@ -220,11 +395,15 @@ module kntb_cellbuf_queues
           reject_q[free_idx_f1[client]] <= 1'b1;
         end
       end
+      if (walk_answer) begin
+        answer_pending_q[walk_answer_idx] <= 1'b1;
+        reject_q[walk_answer_idx] <= 1'b1;
+      end
       if (relink_load) begin
         answer_pending_q[answer_idx] <= 1'b0;
       end
-      if (enq_fire) begin
-        reject_q[free_idx_q[free_head_q]] <= 1'b0;
+      if (take) begin
+        reject_q[take_idx] <= 1'b0;
       end
       if (relink_load) begin
         relink_valid_q <= 1'b1;
@@ -240,111 +419,7 @@ module kntb_cellbuf_queues
     end
   end
 
-  // enqueue stages: e1 takes a descriptor index, e2 waits for older cell writes
-  logic e1_valid;
-  kntb_port_t e1_dest;
-  kntb_class_e e1_class;
-  kntb_desc_t e1_desc;
-  kntb_desc_idx_t e1_idx;
-  logic e1_advance;
-  logic [DESC_CODE_W-1:0] e1_code;
-
-  logic e2_valid;
-  kntb_port_t e2_dest;
-  kntb_class_e e2_class;
-  logic [DESC_CODE_W-1:0] e2_code;
-  kntb_desc_idx_t e2_idx;
-  logic [WQ_DEPTH-1:0] e2_wait_mask;
-  logic e2_cells_written;
-  logic e2_advance;
-
-  // the descriptor is encoded between the two stages
-  kntb_secded_enc #(
-      .DATA_W(DESC_BITS)
-  ) u_desc_enc (
-      .data    (e1_desc),
-      .codeword(e1_code)
-  );
-
-  // a relink takes the link port ahead of the enqueue
   assign relink_fire = relink_valid_q;
-  assign e2_cells_written = (e2_wait_mask & ~wq_pop) == '0;
-  assign e2_advance = e2_valid && e2_cells_written && !relink_fire;
-  assign e1_advance = e1_valid && (!e2_valid || e2_advance);
-  assign cbuf_ing_enq_ready = init_done_q && free_count_q != '0 && (!e1_valid || e1_advance);
-  assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e1_valid <= 1'b0;
-      e2_valid <= 1'b0;
-      e2_wait_mask <= '0;
-    end else begin
-      if (enq_fire) begin
-        e1_valid <= 1'b1;
-      end else if (e1_advance) begin
-        e1_valid <= 1'b0;
-      end
-      if (e1_advance) begin
-        e2_valid <= 1'b1;
-        e2_wait_mask <= wq_valid_next;
-      end else begin
-        if (e2_advance) begin
-          e2_valid <= 1'b0;
-        end
-        e2_wait_mask <= e2_wait_mask & ~wq_pop;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (enq_fire) begin
-      e1_dest  <= ing_cbuf_enq_dest;
-      e1_class <= ing_cbuf_enq_class;
-      e1_desc  <= ing_cbuf_enq_desc;
-      e1_idx   <= free_idx_q[free_head_q];
-    end
-    if (e1_advance) begin
-      e2_dest  <= e1_dest;
-      e2_class <= e1_class;
-      e2_code  <= e1_code;
-      e2_idx   <= e1_idx;
-    end
-  end
-
-  // descriptor metadata; an answered descriptor keeps the destination and
-  // class it was charged to until it is freed
-  desc_meta_t meta_q[NUM_DESCS];
-
-  always_ff @(posedge clk) begin
-    if (e1_advance) begin
-      meta_q[e1_idx] <= '{
-          credit_class: tlp_class(e1_desc.tlp_type),
-          cells: desc_cells(e1_desc.tlp_type, e1_desc.length),
-          dest: e1_dest,
-          queue_class: e1_class
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid <= '0;
-    end else begin
-      release_valid <= free_push_f1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (free_push_f1[client]) begin
-        release_credit_class[client] <= meta_q[free_idx_f1[client]].credit_class;
-        release_cells[client] <= meta_q[free_idx_f1[client]].cells;
-        release_dest[client] <= meta_q[free_idx_f1[client]].dest;
-        release_queue_class[client] <= meta_q[free_idx_f1[client]].queue_class;
-      end
-    end
-  end
 
   // pop requests, one queue per client
   logic [NUM_PORTS-1:0] pop_head_valid;
@@ -394,24 +469,55 @@ module kntb_cellbuf_queues
   // arbiter only selects
   kntb_desc_idx_t queue_new_head[QUEUE_SLOTS];
   logic [QUEUE_SLOTS-1:0] queue_last;
+  logic [QUEUE_SLOTS-1:0] queue_head_cells;
 
   always_comb begin
     for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
       queue_new_head[queue] = (refill_valid_q && refill_queue_q == queue_t'(queue)) ? refill_link
           : head_next_q[queue];
       queue_last[queue] = head_q[queue] == tail_q[queue];
+      queue_head_cells[queue] = meta_q[head_q[queue]].cells != '0;
     end
   end
 
-  // pop arbitration, round robin over the clients with a request; a request
-  // for an empty queue is answered empty
+  // purge walk
+  logic walk_answer_reads;
+  queue_t walk_queue;
+  logic internal_busy;
+  logic p1_walk;
+  logic p1_side;
+
+  assign internal_busy = p1_walk || p1_side || list_busy || answer_found || relink_valid_q;
+
+  kntb_cellbuf_purge #(
+      .PORT       (PORT),
+      .QUEUE_SLOTS(QUEUE_SLOTS)
+  ) u_purge (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctn_purge          (ctn_purge),
+      .ctn_purge_fence    (ctn_purge_fence),
+      .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
+      .queue_nonempty     (nonempty_q),
+      .queue_head_cells   (queue_head_cells),
+      .list_free          (list_path_free),
+      .internal_busy      (internal_busy),
+      .walk_valid         (walk_valid),
+      .walk_queue         (walk_queue),
+      .walk_answer_reads  (walk_answer_reads),
+      .busy               (purge_busy)
+  );
+
+  // pop arbitration: the walk first, then a cell read for a free, then the
+  // clients round robin. A request for an empty queue is answered empty.
   logic [PORT_W-1:0] pop_first_q;
   logic pop_valid;
   kntb_port_t pop_client;
   kntb_class_e pop_class;
-  queue_t pop_queue;
   logic pop_read;
+  logic client_read;
   logic [QUEUE_SLOTS-1:0] pop_hit;
+  queue_t pop_queue;
   kntb_desc_idx_t pop_idx;
   kntb_desc_idx_t pop_new_head;
   logic pop_last;
@@ -425,10 +531,10 @@ module kntb_cellbuf_queues
         pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
       end
     end
+    pop_valid = pop_valid && !walk_valid && !side_read;
     pop_grant = '0;
     pop_grant[pop_client] = pop_valid;
     pop_class = pop_head_class[pop_client];
-    pop_queue = queue_of(pop_client, pop_class);
   end
 
   // the popped queue as a one-hot vector, so the queue state is updated
@@ -442,18 +548,24 @@ module kntb_cellbuf_queues
             && nonempty_q[client*NUM_CLASSES+cls];
       end
     end
+    client_read = pop_hit != '0;
+    if (walk_valid) begin
+      pop_hit[walk_queue] = 1'b1;
+    end
     pop_read = pop_hit != '0;
+    pop_queue = '0;
     pop_idx = '0;
     pop_new_head = '0;
     pop_last = 1'b0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      pop_queue = pop_queue | (queue_t'(queue) & {QUEUE_W{pop_hit[queue]}});
       pop_idx = pop_idx | (head_q[queue] & {DESC_W{pop_hit[queue]}});
       pop_new_head = pop_new_head | (queue_new_head[queue] & {DESC_W{pop_hit[queue]}});
       pop_last = pop_last | (queue_last[queue] && pop_hit[queue]);
     end
   end
 
-  assign pop_on_nonempty = pop_read;
+  assign pop_on_nonempty = client_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,8 +583,9 @@ module kntb_cellbuf_queues
   logic link_append;
   logic link_second;
 
-  assign link_valid = relink_fire || e2_advance;
-  assign link_queue = relink_fire ? LOCAL_QUEUE : queue_of(e2_dest, e2_class);
+  assign link_valid = relink_fire || (e2_advance && e2_links);
+  assign link_queue = relink_fire ? LOCAL_QUEUE
+      : queue_of(e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL);
   assign link_idx = relink_fire ? relink_idx_q : e2_idx;
   assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
@@ -543,10 +656,10 @@ module kntb_cellbuf_queues
       .WIDTH(DESC_RAM_W)
   ) u_store (
       .clk    (clk),
-      .rd_en  (pop_read),
-      .rd_addr(pop_idx),
+      .rd_en  (pop_read || side_read),
+      .rd_addr(side_read ? e2_idx : pop_idx),
       .rd_data(store_rd_data),
-      .wr_en  (e2_advance),
+      .wr_en  (e2_advance && e2_writes),
       .wr_addr(e2_idx),
       .wr_data(DESC_RAM_W'(e2_code))
   );
@@ -556,17 +669,23 @@ module kntb_cellbuf_queues
   logic p1_read;
   kntb_port_t p1_client;
   kntb_class_e p1_class;
+  queue_t p1_queue;
   kntb_desc_idx_t p1_idx;
+  logic p1_answer_reads;
   logic p1_link_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
       p1_read <= 1'b0;
+      p1_walk <= 1'b0;
+      p1_side <= 1'b0;
       p1_link_error <= 1'b0;
     end else begin
       p1_valid <= pop_valid;
-      p1_read <= pop_read;
+      p1_read <= client_read;
+      p1_walk <= walk_valid;
+      p1_side <= side_read;
       p1_link_error <= refill_write && (^refill_link != next_parity_q[refill_idx_q]);
     end
   end
@@ -575,7 +694,11 @@ module kntb_cellbuf_queues
     if (pop_valid) begin
       p1_client <= pop_client;
       p1_class  <= pop_class;
-      p1_idx    <= pop_idx;
+    end
+    if (pop_read || side_read) begin
+      p1_queue <= pop_queue;
+      p1_idx <= side_read ? e2_idx : pop_idx;
+      p1_answer_reads <= walk_answer_reads;
     end
   end
 
@@ -602,6 +725,49 @@ module kntb_cellbuf_queues
     end
   end
 
+  // walked and freed descriptors; a read in another port's queue is answered
+  // from the local queue, every other descriptor is freed with its cells
+  logic p1_queue_read;
+  logic p1_queue_posted;
+  kntb_port_t p1_queue_dest;
+  logic p1_frees;
+  logic p1_cells;
+
+  always_comb begin
+    p1_queue_dest = '0;
+    p1_queue_read = 1'b0;
+    p1_queue_posted = 1'b0;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (p1_queue == queue_t'(dest * NUM_CLASSES + cls)) begin
+          p1_queue_dest = kntb_port_t'(dest);
+          p1_queue_read = cls == int'(CLS_NP);
+          p1_queue_posted = cls == int'(CLS_P) && dest != PORT;
+        end
+      end
+    end
+    walk_answer = p1_walk && p1_queue_read && p1_answer_reads;
+    walk_answer_idx = p1_idx;
+    p1_frees = p1_side || (p1_walk && !walk_answer);
+    p1_cells = p1_frees && meta_q[p1_idx].cells != '0;
+    internal_free = p1_frees;
+    internal_free_idx = p1_idx;
+  end
+
+  assign list_valid = p1_cells;
+  assign list_cells = p1_desc.cells;
+  assign list_num_cells = meta_q[p1_idx].cells;
+  assign list_path_free = list_free && !p1_cells;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbuf_egr_purged_posted <= '0;
+    end else begin
+      cbuf_egr_purged_posted <= (p1_walk && p1_queue_posted) ? NUM_PORTS'(1) << p1_queue_dest
+          : '0;
+    end
+  end
+
   logic p2_corrected;
   logic p2_uncorrectable;
 
@@ -612,8 +778,8 @@ module kntb_cellbuf_queues
       p2_uncorrectable <= 1'b0;
     end else begin
       cbuf_egr_desc_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
-      p2_corrected <= p1_read && p1_corrected;
-      p2_uncorrectable <= p1_read && p1_uncorrectable || p1_link_error;
+      p2_corrected <= (p1_read || p1_walk || p1_side) && p1_corrected;
+      p2_uncorrectable <= (p1_read || p1_walk || p1_side) && p1_uncorrectable || p1_link_error;
     end
   end
 
@@ -631,8 +797,7 @@ module kntb_cellbuf_queues
 
   assign desc_corrected = p2_corrected;
   assign desc_uncorrectable = p2_uncorrectable;
-  assign desc_free_count = free_count_q;
-  assign init_done = init_done_q;
+  assign desc_free_count = free_count;
 
   logic unused_store_pad;
   assign unused_store_pad = ^store_rd_data[DESC_RAM_W-1:DESC_CODE_W];

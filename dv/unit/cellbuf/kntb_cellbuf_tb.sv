@@ -77,6 +77,10 @@ module kntb_cellbuf_tb;
   logic [NUM_SLOTS-1:0][7:0] arrival_credits;
   logic enq_valid;
   logic enq_ready;
+  kntb_enq_op_e enq_op;
+  kntb_desc_idx_t enq_link_idx;
+  kntb_desc_idx_t enq_idx;
+  logic synth_ready;
   kntb_port_t enq_dest;
   kntb_class_e enq_class;
   kntb_desc_t enq_desc;
@@ -107,6 +111,16 @@ module kntb_cellbuf_tb;
   logic [NUM_PORTS-1:0] desc_free_answer;
   kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
   kntb_err_event_t err_event;
+  logic [CELL_CNT_W-1:0] split_room;
+  logic split_take_valid;
+  logic [CELL_CNT_W-1:0] split_take_cells;
+  logic split_return_valid;
+  logic [CELL_CNT_W-1:0] split_return_cells;
+  logic fenced;
+  logic [NUM_PORTS-1:0] purge;
+  logic purge_fence;
+  logic purge_done;
+  logic [NUM_PORTS-1:0] purged_posted;
 
   kntb_cellbuf #(
       .PORT(PORT)
@@ -123,6 +137,10 @@ module kntb_cellbuf_tb;
       .ing_cbuf_arrival_data_credits(arrival_credits),
       .ing_cbuf_enq_valid           (enq_valid),
       .cbuf_ing_enq_ready           (enq_ready),
+      .ing_cbuf_enq_op              (enq_op),
+      .ing_cbuf_enq_link_idx        (enq_link_idx),
+      .cbuf_ing_enq_idx             (enq_idx),
+      .cbuf_ing_synth_ready         (synth_ready),
       .ing_cbuf_enq_dest            (enq_dest),
       .ing_cbuf_enq_class           (enq_class),
       .ing_cbuf_enq_desc            (enq_desc),
@@ -151,6 +169,16 @@ module kntb_cellbuf_tb;
       .egr_cbuf_free_valid          (desc_free_valid),
       .egr_cbuf_free_idx            (desc_free_idx),
       .egr_cbuf_free_answer         (desc_free_answer),
+      .cbuf_egr_split_room          (split_room),
+      .egr_cbuf_split_take_valid    (split_take_valid),
+      .egr_cbuf_split_take_cells    (split_take_cells),
+      .trk_cbuf_split_return_valid  (split_return_valid),
+      .trk_cbuf_split_return_cells  (split_return_cells),
+      .ctn_fenced                   (fenced),
+      .ctn_purge                    (purge),
+      .ctn_purge_fence              (purge_fence),
+      .cbuf_ctn_purge_done          (purge_done),
+      .cbuf_egr_purged_posted       (purged_posted),
       .ntb_ctl_rx_credit            (rx_credit),
       .cbuf_regs_err                (err_event)
   );
@@ -1202,6 +1230,15 @@ module kntb_cellbuf_tb;
     inject_valid = '{default: 1'b0};
     desc_inject_valid = 1'b0;
     enq_valid = 1'b0;
+    enq_op = ENQ_QUEUE;
+    enq_link_idx = '0;
+    split_take_valid = 1'b0;
+    split_take_cells = '0;
+    split_return_valid = 1'b0;
+    split_return_cells = '0;
+    fenced = 1'b0;
+    purge = '0;
+    purge_fence = 1'b0;
     drop_valid = 1'b0;
     drop_cells_only = 1'b0;
     pop_valid = '0;

@@ -1,0 +1,80 @@
+module kntb_cellbuf_desc_free
+  import kntb_pkg::*;
+  import kntb_cellbuf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    output logic init_done,
+
+    // one index taken per cycle
+    input logic take,
+    output kntb_desc_idx_t head_idx,
+
+    // up to one index given back per source and cycle
+    input logic [FREE_SOURCES-1:0] push_valid,
+    input kntb_desc_idx_t [FREE_SOURCES-1:0] push_idx,
+
+    output logic [DESC_CNT_W-1:0] free_count
+);
+
+  localparam int unsigned PUSH_CNT_W = $clog2(FREE_SOURCES + 1);
+
+  kntb_desc_idx_t entry_q[NUM_DESCS];
+  kntb_desc_idx_t head_q;
+  kntb_desc_idx_t tail_q;
+  logic [DESC_CNT_W-1:0] count_q;
+  logic init_done_q;
+  kntb_desc_idx_t init_idx_q;
+
+  kntb_desc_idx_t push_index[FREE_SOURCES];
+  logic [PUSH_CNT_W-1:0] push_count;
+
+  always_comb begin
+    logic [PUSH_CNT_W-1:0] offset;
+    offset = '0;
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      push_index[source] = tail_q + DESC_W'(offset);
+      offset = offset + PUSH_CNT_W'(push_valid[source]);
+    end
+    push_count = offset;
+  end
+
+  // after reset every index is written once, in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      init_done_q <= 1'b0;
+      init_idx_q <= '0;
+    end else if (!init_done_q) begin
+      init_idx_q <= init_idx_q + DESC_W'(1);
+      if (init_idx_q == DESC_W'(NUM_DESCS - 1)) begin
+        init_done_q <= 1'b1;
+        count_q <= DESC_CNT_W'(NUM_DESCS);
+      end
+    end else begin
+      head_q  <= head_q + DESC_W'(take);
+      tail_q  <= tail_q + DESC_W'(push_count);
+      count_q <= count_q + DESC_CNT_W'(push_count) - DESC_CNT_W'(take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!init_done_q) begin
+      entry_q[init_idx_q] <= init_idx_q;
+    end else begin
+      for (int source = 0; source < FREE_SOURCES; source++) begin
+        if (push_valid[source]) begin
+          entry_q[push_index[source]] <= push_idx[source];
+        end
+      end
+    end
+  end
+
+  assign head_idx = entry_q[head_q];
+  assign free_count = count_q;
+  assign init_done = init_done_q;
+
+endmodule
