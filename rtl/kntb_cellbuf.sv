@@ -293,7 +293,7 @@ module kntb_cellbuf
     end
     if (list_valid) begin
       internal_list_cells_q <= list_cells;
-      internal_list_num_q <= list_num_cells;
+      internal_list_num_q   <= list_num_cells;
     end
   end
 

@@ -310,7 +310,7 @@ module kntb_cellbuf_cells
           blocked = 1'b1;
         end
       end
-      read_win[client] = read_request[client] && !blocked;
+      read_win[client]   = read_request[client] && !blocked;
       read_grant[client] = read_win[client] && !bank_write[read_bank[client]];
     end
   end

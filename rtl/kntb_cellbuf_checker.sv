@@ -197,8 +197,8 @@ module kntb_cellbuf_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_overwrite_q <= 1'b0;
-      purge_overlap_q <= 1'b0;
+      list_overwrite_q  <= 1'b0;
+      purge_overlap_q   <= 1'b0;
       split_overdrawn_q <= 1'b0;
     end else begin
       list_overwrite_q <= list_valid && internal_list_valid_q && !take_internal;
@@ -221,8 +221,9 @@ module kntb_cellbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n) !split_overdrawn_q);
 
   a_synth_within_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      synth_held <= ($clog2(kntb_cellbuf_pkg::SYNTH_DESCS + 1))'(kntb_cellbuf_pkg::SYNTH_DESCS));
+  assert property (@(posedge clk) disable iff (!rst_n) synth_held <= ($clog2(
+      kntb_cellbuf_pkg::SYNTH_DESCS + 1
+  ))'(kntb_cellbuf_pkg::SYNTH_DESCS));
 
   // pops and cell reads inside the buffer
   a_pop_one_per_cycle :
@@ -334,8 +335,9 @@ module kntb_cellbuf_checker
         pop_spent_q <= (TRACK_W + 1)'(CBUF_POP_SLOTS));
 
     a_pop_queue_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pop_held_q <= ($clog2(CBUF_POP_SLOTS + 1))'(CBUF_POP_SLOTS));
+    assert property (@(posedge clk) disable iff (!rst_n) pop_held_q <= ($clog2(
+        CBUF_POP_SLOTS + 1
+    ))'(CBUF_POP_SLOTS));
 
     a_read_answered_once :
     assert property (@(posedge clk) disable iff (!rst_n) !read_unasked_q);
@@ -348,8 +350,9 @@ module kntb_cellbuf_checker
         read_spent_q <= (TRACK_W + 1)'(CBUF_RD_SLOTS));
 
     a_read_queue_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        read_held_q <= ($clog2(CBUF_RD_SLOTS + 1))'(CBUF_RD_SLOTS));
+    assert property (@(posedge clk) disable iff (!rst_n) read_held_q <= ($clog2(
+        CBUF_RD_SLOTS + 1
+    ))'(CBUF_RD_SLOTS));
 
     if (client == PORT) begin : gen_own
       a_no_own_read :

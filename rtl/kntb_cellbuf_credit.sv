@@ -141,7 +141,7 @@ module kntb_cellbuf_credit
   count_t [NUM_CLASSES-1:0] grant_cost;
   count_t [NUM_CLASSES-1:0] cell_margin;
   count_t [NUM_CLASSES-1:0] header_margin;
-  logic [NUM_CLASSES-1:0] grant_wanted;
+  logic   [NUM_CLASSES-1:0] grant_wanted;
 
   kntb_cellbuf_credit_room #(
       .PORT    (PORT),
@@ -200,8 +200,10 @@ module kntb_cellbuf_credit
       out_headers_all[cls] = out_headers[cls] + COUNT_W'(grant[cls].hdr);
       out_data_all[cls] = out_data[cls] + COUNT_W'(grant[cls].data);
       out_worst_cells[cls] = min_count(
-          min_count(out_headers_all[cls] + (out_data_all[cls] >>> 2), out_data_all[cls]),
-          out_headers_all[cls] <<< TLP_CELLS_LOG2
+        min_count(
+          out_headers_all[cls] + (out_data_all[cls] >>> 2), out_data_all[cls]
+        ),
+        out_headers_all[cls] <<< TLP_CELLS_LOG2
       );
     end
   end

@@ -14,7 +14,7 @@ module kntb_cellbuf_credit_grant
     input count_t [NUM_CLASSES-1:0] grant_cost,
     input count_t [NUM_CLASSES-1:0] cell_margin,
     input count_t [NUM_CLASSES-1:0] header_margin,
-    input logic [NUM_CLASSES-1:0] grant_wanted,
+    input logic   [NUM_CLASSES-1:0] grant_wanted,
 
     output kntb_credit_inc_t [NUM_CLASSES-1:0] grant
 );

@@ -33,7 +33,7 @@ module kntb_cellbuf_credit_room
     output count_t [NUM_CLASSES-1:0] grant_cost,
     output count_t [NUM_CLASSES-1:0] cell_margin,
     output count_t [NUM_CLASSES-1:0] header_margin,
-    output logic [NUM_CLASSES-1:0] grant_wanted
+    output logic   [NUM_CLASSES-1:0] grant_wanted
 );
 
   localparam int unsigned TLP_CELLS_LOG2 = $clog2(MAX_TLP_CELLS);
@@ -141,7 +141,7 @@ module kntb_cellbuf_credit_room
         count_t out_cells;
         out_cells = min_count(out_spread_s1[cls], out_bound_s1[cls]);
         out_cells_s2[cls] <= out_cells;
-        cell_use_s2[cls] <= held_cells_s1[cls] + out_cells;
+        cell_use_s2[cls]  <= held_cells_s1[cls] + out_cells;
       end
       desc_use_s2 <= desc_use_s1;
       out_data_cells_s2 <= out_data_cells_s1;
@@ -359,7 +359,9 @@ module kntb_cellbuf_credit_room
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         headers_s7[cls] <= max_count(
             min_count(
-                max_count(room_s6[cls] >>> TLP_CELLS_LOG2, room_less_data_s6[cls]),
+                max_count(
+                    room_s6[cls] >>> TLP_CELLS_LOG2, room_less_data_s6[cls]
+                ),
                 header_step_s6[cls]
             ),
             '0
@@ -443,7 +445,7 @@ module kntb_cellbuf_credit_room
         count_t data;
         after = room_after_headers_s8[cls];
         limit = data_limit_s8[cls];
-        data = free_data_s8[cls] ? limit : max_count(min_count(after, limit), '0);
+        data  = free_data_s8[cls] ? limit : max_count(min_count(after, limit), '0);
         header_grant_s9[cls] <= headers_s8[cls];
         data_grant_s9[cls] <= data;
         cost_s9[cls] <= header_cost_s8[cls] + (free_data_s8[cls] ? '0 : data);

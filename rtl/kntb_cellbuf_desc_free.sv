@@ -73,8 +73,8 @@ module kntb_cellbuf_desc_free
     end
   end
 
-  assign head_idx = entry_q[head_q];
+  assign head_idx   = entry_q[head_q];
   assign free_count = count_q;
-  assign init_done = init_done_q;
+  assign init_done  = init_done_q;
 
 endmodule

@@ -121,7 +121,7 @@ module kntb_cellbuf_purge
         PURGE_DRAIN: begin
           if (!internal_busy) begin
             state_q <= PURGE_IDLE;
-            done_q <= 1'b1;
+            done_q  <= 1'b1;
           end
         end
         default: state_q <= PURGE_IDLE;

@@ -104,6 +104,13 @@ module kntb_cellbuf_queues
     kntb_class_e queue_class;
   } desc_meta_t;
 
+  // a descriptor of the local queue gave its payload cells back when it was
+  // enqueued, though it stays charged for them
+  function automatic logic holds_cells(input logic [TLP_CELL_CNT_W-1:0] cells,
+                                       input kntb_port_t dest);
+    return cells != '0 && dest != kntb_port_t'(PORT);
+  endfunction
+
   function automatic queue_t queue_of(input kntb_port_t dest, input kntb_class_e queue_class);
     return queue_t'(int'(dest) * NUM_CLASSES + int'(queue_class));
   endfunction
@@ -217,8 +224,9 @@ module kntb_cellbuf_queues
   assign e2_writes = e2_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
   assign e2_reads = e2_op == ENQ_FREE;
   // a relink takes the link port and the purge walk takes the read port first
-  assign e2_port_free = e2_links ? !relink_fire
-      : e2_reads ? !walk_valid && (meta_q[e2_idx].cells == '0 || list_path_free) : 1'b1;
+  assign e2_port_free = e2_links ? !relink_fire : e2_reads ? !walk_valid && (!holds_cells(
+      meta_q[e2_idx].cells, meta_q[e2_idx].dest
+  ) || list_path_free) : 1'b1;
   assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
   assign side_read = e2_advance && e2_reads;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
@@ -305,8 +313,17 @@ module kntb_cellbuf_queues
   always_ff @(posedge clk) begin
     if (e1_advance && e1_op != ENQ_LINK && e1_op != ENQ_FREE) begin
       meta_q[e1_idx] <= '{
-          charge: (e1_op == ENQ_HOLD) ? CHARGE_SPLIT : (e1_op == ENQ_SYNTH) ? CHARGE_SYNTH
-              : CHARGE_CLASS,
+          charge:
+          (
+          e1_op == ENQ_HOLD
+          ) ?
+          CHARGE_SPLIT
+          : (
+          e1_op == ENQ_SYNTH
+          ) ?
+          CHARGE_SYNTH
+          :
+          CHARGE_CLASS,
           credit_class: tlp_class(e1_desc.tlp_type),
           cells: desc_cells(e1_desc.tlp_type, e1_desc.length),
           dest: e1_dest,
@@ -318,7 +335,7 @@ module kntb_cellbuf_queues
   // charges released one cycle after the push
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid <= '0;
+      release_valid   <= '0;
       synth_release_q <= '0;
     end else begin
       for (int source = 0; source < FREE_SOURCES; source++) begin
@@ -378,7 +395,7 @@ module kntb_cellbuf_queues
       end
     end
     answer_found = |group_any;
-    answer_idx = {group, member};
+    answer_idx   = {group, member};
   end
 
   assign relink_load = answer_found && (!relink_valid_q || relink_fire);
@@ -476,16 +493,17 @@ module kntb_cellbuf_queues
       queue_new_head[queue] = (refill_valid_q && refill_queue_q == queue_t'(queue)) ? refill_link
           : head_next_q[queue];
       queue_last[queue] = head_q[queue] == tail_q[queue];
-      queue_head_cells[queue] = meta_q[head_q[queue]].cells != '0;
+      queue_head_cells[queue] =
+          holds_cells(meta_q[head_q[queue]].cells, meta_q[head_q[queue]].dest);
     end
   end
 
   // purge walk
-  logic walk_answer_reads;
+  logic   walk_answer_reads;
   queue_t walk_queue;
-  logic internal_busy;
-  logic p1_walk;
-  logic p1_side;
+  logic   internal_busy;
+  logic   p1_walk;
+  logic   p1_side;
 
   assign internal_busy = p1_walk || p1_side || list_busy || answer_found || relink_valid_q;
 
@@ -584,8 +602,9 @@ module kntb_cellbuf_queues
   logic link_second;
 
   assign link_valid = relink_fire || (e2_advance && e2_links);
-  assign link_queue = relink_fire ? LOCAL_QUEUE
-      : queue_of(e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL);
+  assign link_queue = relink_fire ? LOCAL_QUEUE : queue_of(
+      e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL
+  );
   assign link_idx = relink_fire ? relink_idx_q : e2_idx;
   assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
@@ -734,14 +753,14 @@ module kntb_cellbuf_queues
   logic p1_cells;
 
   always_comb begin
-    p1_queue_dest = '0;
-    p1_queue_read = 1'b0;
+    p1_queue_dest   = '0;
+    p1_queue_read   = 1'b0;
     p1_queue_posted = 1'b0;
     for (int dest = 0; dest < NUM_PORTS; dest++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (p1_queue == queue_t'(dest * NUM_CLASSES + cls)) begin
-          p1_queue_dest = kntb_port_t'(dest);
-          p1_queue_read = cls == int'(CLS_NP);
+          p1_queue_dest   = kntb_port_t'(dest);
+          p1_queue_read   = cls == int'(CLS_NP);
           p1_queue_posted = cls == int'(CLS_P) && dest != PORT;
         end
       end
@@ -749,7 +768,7 @@ module kntb_cellbuf_queues
     walk_answer = p1_walk && p1_queue_read && p1_answer_reads;
     walk_answer_idx = p1_idx;
     p1_frees = p1_side || (p1_walk && !walk_answer);
-    p1_cells = p1_frees && meta_q[p1_idx].cells != '0;
+    p1_cells = p1_frees && holds_cells(meta_q[p1_idx].cells, meta_q[p1_idx].dest);
     internal_free = p1_frees;
     internal_free_idx = p1_idx;
   end
@@ -763,8 +782,7 @@ module kntb_cellbuf_queues
     if (!rst_n) begin
       cbuf_egr_purged_posted <= '0;
     end else begin
-      cbuf_egr_purged_posted <= (p1_walk && p1_queue_posted) ? NUM_PORTS'(1) << p1_queue_dest
-          : '0;
+      cbuf_egr_purged_posted <= (p1_walk && p1_queue_posted) ? NUM_PORTS'(1) << p1_queue_dest : '0;
     end
   end
 

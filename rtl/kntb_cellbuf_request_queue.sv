@@ -1,6 +1,6 @@
 module kntb_cellbuf_request_queue #(
-    parameter int unsigned WIDTH = 2,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH   = 2,
+    parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,

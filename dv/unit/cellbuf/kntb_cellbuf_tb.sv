@@ -26,11 +26,20 @@ module kntb_cellbuf_tb;
   localparam int SINGLE_BANK_SECOND_CELLS = 88;
   localparam int SINGLE_BANK_FREE_MIN = 64;
   localparam int SINGLE_BANK_OTHERS_MAX = 8;
+  // split-read pool case: pool, reservation taken, cells held, and the
+  // completion credits that must remain
+  localparam int SPLIT_POOL_CELLS = 64;
+  localparam int SPLIT_TAKE_CELLS = 56;
+  localparam int SPLIT_HELD_CELLS = 40;
+  localparam int SPLIT_CREDIT_MIN_CELLS = 16;
+  localparam int SYNTH_DESCS = 16;
+  localparam int PURGE_CYCLES_MAX = 2048;
 
   typedef enum int {
     END_ENQ,
     END_DROP,
-    END_BAR0
+    END_BAR0,
+    END_HOLD
   } end_kind_e;
 
   typedef struct {
@@ -56,6 +65,11 @@ module kntb_cellbuf_tb;
     bit last;
     tlp_t tlp;
   } read_t;
+
+  typedef struct {
+    kntb_enq_op_e op;
+    tlp_t tlp;
+  } side_op_t;
 
   typedef struct {
     int ready_cycle;
@@ -221,6 +235,12 @@ module kntb_cellbuf_tb;
   int read_slots[NUM_PORTS];
   kntb_class_e pops_sent[NUM_PORTS][$];
   int pops_sent_cycle[NUM_PORTS][$];
+  // enqueue operations on held descriptors and built completions
+  side_op_t side_ops[$];
+  tlp_t held[$];
+  int hold_budget;
+  bit hold_only;
+  int synth_accepted;
   // descriptors answered by a free with answer, waiting in the local queue
   tlp_t answered[$];
   int answer_percent;
@@ -354,6 +374,8 @@ module kntb_cellbuf_tb;
     ending.delete();
     cells_only_drops.delete();
     answered.delete();
+    side_ops.delete();
+    held.delete();
     for (int client = 0; client < NUM_PORTS; client++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         voq[client][cls].delete();
@@ -443,6 +465,13 @@ module kntb_cellbuf_tb;
       if (has_data) begin
         tlp.end_kind = END_BAR0;
       end
+    end
+    if (hold_only && (cls != CLS_CPL || !has_data || tlp.num_cells > hold_budget)) begin
+      return 1'b0;
+    end
+    if (cls == CLS_CPL && has_data && tlp.num_cells <= hold_budget && tlp.end_kind == END_ENQ) begin
+      tlp.end_kind = END_HOLD;
+      hold_budget -= tlp.num_cells;
     end
     hdr_balance[cls] -= 1;
     data_balance[cls] -= credits;
@@ -564,17 +593,46 @@ module kntb_cellbuf_tb;
       write_queue_peak = int'(dut.wq_count);
     end
 
-    // header ends
+    // header ends and operations on held descriptors
     if (enq_valid && enq_ready) begin
       tlp_t tlp;
-      tlp = ending.pop_front();
-      tlp.enq_cycle = cycle;
-      voq[tlp.dest][tlp.queue_class].push_back(tlp);
-      descs_held++;
-      headers_in_flight--;
-      if (tlp.end_kind == END_BAR0) begin
-        cells_only_drops.push_back(tlp);
+      if (enq_op inside {ENQ_QUEUE, ENQ_HOLD}) begin
+        tlp = ending.pop_front();
+        headers_in_flight--;
+        descs_held++;
+      end else begin
+        tlp = side_ops.pop_front().tlp;
       end
+      tlp.enq_cycle = cycle;
+      case (enq_op)
+        ENQ_QUEUE: begin
+          voq[tlp.dest][tlp.queue_class].push_back(tlp);
+          if (tlp.end_kind == END_BAR0) begin
+            cells_only_drops.push_back(tlp);
+          end
+        end
+        ENQ_HOLD: begin
+          tlp.idx = enq_idx;
+          held.push_back(tlp);
+        end
+        ENQ_LINK: begin
+          tlp.queue_class = CLS_CPL;
+          voq[tlp.dest][CLS_CPL].push_back(tlp);
+        end
+        ENQ_FREE: begin
+          for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+            cell_memory.delete(int'(tlp.cells[cell_num]));
+            cells_held--;
+          end
+          descs_held--;
+          tlps_done++;
+        end
+        default: begin
+          voq[tlp.dest][CLS_CPL].push_back(tlp);
+          descs_held++;
+          synth_accepted++;
+        end
+      endcase
     end
     if (drop_valid && drop_ready) begin
       tlp_t tlp;
@@ -614,8 +672,9 @@ module kntb_cellbuf_tb;
         cls = pops_sent[client].pop_front();
         void'(pops_sent_cycle[client].pop_front());
         if (desc_class[client] !== cls) begin
-          fail($sformatf("client %0d pop of class %0d answered for class %0d", client, cls,
-                         desc_class[client]));
+          fail($sformatf(
+               "client %0d pop of class %0d answered for class %0d", client, cls, desc_class[client]
+               ));
         end
         if (desc_empty[client]) begin
           bit late;
@@ -629,8 +688,8 @@ module kntb_cellbuf_tb;
             late = 1'b1;
           end
           if (late) begin
-            fail($sformatf("client %0d class %0d answered empty with a queued descriptor",
-                           client, cls));
+            fail($sformatf(
+                 "client %0d class %0d answered empty with a queued descriptor", client, cls));
           end
           continue;
         end
@@ -638,7 +697,7 @@ module kntb_cellbuf_tb;
         if (client == PORT && cls == LOCAL_QUEUE_CLASS
             && desc_data[client].local_kind == LOCAL_REJECT_CA) begin
           foreach (answered[index]) begin
-            if (answered[index].idx == desc_idx[client]) begin
+            if (answered[index].desc === desc_data[client]) begin
               tlp = answered[index];
               answered.delete(index);
               answers_returned++;
@@ -662,7 +721,17 @@ module kntb_cellbuf_tb;
         end
         if (tlp.desc_flips < 2
             && (desc_data[client] !== tlp.desc || desc_class[client] !== tlp.queue_class)) begin
-          fail($sformatf("descriptor mismatch client %0d tlp %0d: kind %0d/%0d type %0d/%0d length %0d/%0d", client, tlp.id, desc_data[client].local_kind, tlp.desc.local_kind, desc_data[client].tlp_type, tlp.desc.tlp_type, desc_data[client].length, tlp.desc.length));
+          fail($sformatf(
+               "descriptor mismatch client %0d tlp %0d: kind %0d/%0d type %0d/%0d length %0d/%0d",
+               client,
+               tlp.id,
+               desc_data[client].local_kind,
+               tlp.desc.local_kind,
+               desc_data[client].tlp_type,
+               tlp.desc.tlp_type,
+               desc_data[client].length,
+               tlp.desc.length
+               ));
         end
         if (client != PORT) begin
           // single and double bit errors in one of its cells
@@ -715,11 +784,11 @@ module kntb_cellbuf_tb;
         if (read_limit[client] > 0) begin
           read_limit[client]--;
         end
-        read.ptr   = cell_rd_ptr[client];
-        read.tag   = int'(cell_rd_tag[client]);
+        read.ptr = cell_rd_ptr[client];
+        read.tag = int'(cell_rd_tag[client]);
         read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
-        read.last  = returned_cells_left[client][index] == 0;
-        read.tlp   = returned[client][index];
+        read.last = returned_cells_left[client][index] == 0;
+        read.tlp = returned[client][index];
         read.tlp.idx = returned_idx[client][index];
         if (read.last) begin
           returned[client].delete(index);
@@ -930,7 +999,16 @@ module kntb_cellbuf_tb;
       if (!hold_drop) begin
         drop_valid = 1'b0;
       end
-      if (!hold_enq && !hold_drop && ending.size() > 0 && $urandom_range(3) != 0) begin
+      if (!hold_enq && side_ops.size() > 0 && (ending.size() == 0 || $urandom_range(
+              1
+          ) == 0) && (side_ops[0].op != ENQ_SYNTH || synth_ready)) begin
+        enq_valid = 1'b1;
+        enq_op = side_ops[0].op;
+        enq_dest = side_ops[0].tlp.dest;
+        enq_class = CLS_CPL;
+        enq_desc = side_ops[0].tlp.desc;
+        enq_link_idx = side_ops[0].tlp.idx;
+      end else if (!hold_enq && !hold_drop && ending.size() > 0 && $urandom_range(3) != 0) begin
         if (ending[0].end_kind == END_DROP) begin
           drop_used = 1'b1;
           drop_valid = 1'b1;
@@ -952,6 +1030,7 @@ module kntb_cellbuf_tb;
           end
           ending[0].desc = desc;
           enq_valid = 1'b1;
+          enq_op = (ending[0].end_kind == END_HOLD) ? ENQ_HOLD : ENQ_QUEUE;
           enq_dest = ending[0].dest;
           enq_class = ending[0].queue_class;
           enq_desc = desc;
@@ -987,7 +1066,11 @@ module kntb_cellbuf_tb;
       cls = $urandom_range(NUM_CLASSES - 1);
       if (pop_slots[client] > 0
           && returned[client].size() + pops_sent[client].size() < descs_per_client
-          && (voq_nonempty[client][cls] || $urandom_range(9) == 0) && $urandom_range(3) != 0) begin
+          && (voq_nonempty[client][cls] || $urandom_range(
+              9
+          ) == 0) && $urandom_range(
+              3
+          ) != 0) begin
         next_pop_valid[client] = 1'b1;
         next_pop_class[client] = kntb_class_e'(cls);
         pop_slots[client]--;
@@ -1012,8 +1095,8 @@ module kntb_cellbuf_tb;
         end
         if (read_pick[client] >= 0) begin
           next_cell_rd_valid[client] = 1'b1;
-          next_cell_rd_ptr[client] = returned[client][read_desc[client]].cells[read_pick[client]];
-          next_cell_rd_tag[client] = CELL_RD_TAG_W'(next_tag[client]);
+          next_cell_rd_ptr[client]   = returned[client][read_desc[client]].cells[read_pick[client]];
+          next_cell_rd_tag[client]   = CELL_RD_TAG_W'(next_tag[client]);
         end
       end
       if (free_pending[client].size() > 0 && free_ready_cycle[client][0] <= cycle) begin
@@ -1085,7 +1168,7 @@ module kntb_cellbuf_tb;
           || descs_held > 0 || cells_held > 0;
       for (int client = 0; client < NUM_PORTS; client++) begin
         busy |= reads_in_flight[client].size() > 0 || free_pending[client].size() > 0
-            || pops_sent[client].size() > 0;
+            || pops_sent[client].size() > 0 || side_ops.size() > 0;
       end
       if (!busy) begin
         break;
@@ -1208,6 +1291,281 @@ module kntb_cellbuf_tb;
     descs_per_client = 6;
   endtask
 
+
+  // one-cycle pulses on the split pool ports, driven between two steps
+  task automatic split_take(input int cells);
+    split_take_valid = 1'b1;
+    split_take_cells = CELL_CNT_W'(cells);
+    step();
+    split_take_valid = 1'b0;
+  endtask
+
+  task automatic split_return(input int cells);
+    split_return_valid = 1'b1;
+    split_return_cells = CELL_CNT_W'(cells);
+    step();
+    split_return_valid = 1'b0;
+  endtask
+
+  task automatic check_split_room(input int expected);
+    run(4);
+    if (int'(split_room) != expected) begin
+      fail($sformatf("split pool room %0d, expected %0d", split_room, expected));
+    end
+  endtask
+
+  // completions of later sub-requests are held, then linked or freed
+  task automatic split_read_phase();
+    int credits_before;
+    int linked;
+    $display("phase: held completions and the split-read pool");
+    cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
+    cfg.port[PORT].cell_reserve = {CELL_CNT_W'(0), CELL_CNT_W'(1), CELL_CNT_W'(1)};
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    check_split_room(SPLIT_POOL_CELLS);
+    split_take(SPLIT_TAKE_CELLS);
+    check_split_room(SPLIT_POOL_CELLS - SPLIT_TAKE_CELLS);
+    // posted writes for a stalled peer fill the credit pool first
+    all_clients(1'b0);
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    dest_enable  = '{1'b0, 1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 80, 16, 16);
+    run_until_quiet(40000);
+    // then completions are held up to the reservation; charged to the class
+    // they would use up its reserve and stop its credits
+    class_enable = '{1'b0, 1'b0, 1'b1};
+    dest_enable = '{1'b0, 1'b0, 1'b1, 1'b1};
+    hold_budget = SPLIT_HELD_CELLS;
+    hold_only = 1'b1;
+    set_traffic(1'b1, 80, 16, 16);
+    run_until_quiet(40000);
+    hold_only = 1'b0;
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+    run(QUIET_CYCLES);
+    $display("  %0d completions held, %0d cells, completion credits for %0d cells", held.size(),
+             SPLIT_HELD_CELLS - hold_budget, credit_cells(CLS_CPL));
+    if (hold_budget != 0) begin
+      fail("not every planned completion was held");
+    end
+    if (credit_cells(CLS_CPL) < SPLIT_CREDIT_MIN_CELLS) begin
+      fail($sformatf(
+           "held completions took the completion credits: %0d cells left", credit_cells(CLS_CPL)));
+    end
+    // link every other held descriptor in order and free the rest
+    linked = 0;
+    foreach (held[index]) begin
+      side_ops.push_back('{(index % 2 == 0) ? ENQ_LINK : ENQ_FREE, held[index]});
+      linked += (index % 2 == 0) ? 1 : 0;
+    end
+    held.delete();
+    run(200);
+    split_return(SPLIT_TAKE_CELLS - SPLIT_HELD_CELLS);
+    all_clients(1'b1);
+    dest_enable  = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    drain(40000);
+    $display("  %0d linked", linked);
+    check_split_room(SPLIT_POOL_CELLS);
+
+    // completions built by the bridge take only the descriptors kept for them
+    all_clients(1'b0);
+    synth_accepted = 0;
+    for (int index = 0; index < 2 * SYNTH_DESCS; index++) begin
+      tlp_t tlp;
+      tlp = '{default: 0};
+      tlp.id = next_id++;
+      tlp.tlp_class = CLS_CPL;
+      tlp.dest = kntb_port_t'(1 + index % 3);
+      tlp.queue_class = CLS_CPL;
+      tlp.end_kind = END_ENQ;
+      tlp.desc.tlp_type = TLP_CPL;
+      tlp.desc.cpl_status = CPL_CA;
+      tlp.desc.requester_id = ID_W'($urandom);
+      tlp.desc.tag = TAG_W'(index);
+      tlp.desc.byte_count = BC_W'($urandom);
+      side_ops.push_back('{ENQ_SYNTH, tlp});
+    end
+    run(300);
+    $display("  %0d built completions accepted while no client reads", synth_accepted);
+    if (synth_accepted != SYNTH_DESCS || synth_ready) begin
+      fail($sformatf(
+           "%0d built completions accepted, %0d descriptors kept for them",
+           synth_accepted,
+           SYNTH_DESCS
+           ));
+    end
+    all_clients(1'b1);
+    drain(20000);
+    if (synth_accepted != 2 * SYNTH_DESCS) begin
+      fail("built completions were not accepted again after their descriptors were freed");
+    end
+    cfg.port[PORT].split_pool = '0;
+    cfg.port[PORT].cell_reserve = '0;
+    drop_percent = 5;
+    local_percent = 5;
+    inject_percent = 3;
+  endtask
+
+  // fill every queue with no client reading
+  task automatic fill_queues();
+    all_clients(1'b0);
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    drop_percent = 0;
+    inject_percent = 0;
+    local_percent = 10;
+    np_data_percent = 0;
+    set_traffic(1'b1, 60, 1, 64);
+    run(1500);
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+  endtask
+
+  // purge of one port in this buffer; the model predicts what is freed, what
+  // is answered from the local queue and the posted writes reported
+  task automatic purge_port(input int target, input bit with_fence);
+    int expected_posted[NUM_PORTS];
+    int seen_posted[NUM_PORTS];
+    int done_count;
+    int start;
+    int total_free;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      expected_posted[dest] = 0;
+      seen_posted[dest] = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        bit freed;
+        bit answered_read;
+        answered_read = target != PORT && dest == target && cls == CLS_NP;
+        if (target != PORT) begin
+          freed = dest == target && !answered_read;
+        end else begin
+          freed = with_fence && ((dest != PORT && cls != CLS_CPL)
+              || (dest == PORT && cls == LOCAL_QUEUE_CLASS));
+        end
+        while (voq[dest][cls].size() > 0 && (freed || answered_read)) begin
+          tlp_t tlp;
+          tlp = voq[dest][cls].pop_front();
+          if (answered_read) begin
+            tlp.desc.local_kind = LOCAL_REJECT_CA;
+            tlp.dest = PORT;
+            tlp.queue_class = LOCAL_QUEUE_CLASS;
+            tlp.enq_cycle = cycle;
+            answered.push_back(tlp);
+            continue;
+          end
+          if (cls == CLS_P && dest != PORT) begin
+            expected_posted[dest]++;
+          end
+          // local descriptors gave their cells back at the enqueue
+          for (int cell_num = 0; cell_num < tlp.num_cells && dest != PORT; cell_num++) begin
+            cell_memory.delete(int'(tlp.cells[cell_num]));
+            cells_held--;
+          end
+          descs_held--;
+          tlps_done++;
+        end
+      end
+    end
+    if (target == PORT && with_fence) begin
+      answered.delete();
+    end
+    purge = NUM_PORTS'(1) << target;
+    purge_fence = with_fence;
+    step();
+    purge = '0;
+    start = cycle;
+    done_count = 0;
+    while (cycle - start < PURGE_CYCLES_MAX) begin
+      step();
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        seen_posted[dest] += int'(purged_posted[dest]);
+      end
+      done_count += int'(purge_done);
+      if (done_count > 0 && cycle - start > 16) begin
+        break;
+      end
+    end
+    $display("  purge of port %0d%s done after %0d cycles", target,
+             with_fence ? " with fence" : "", cycle - start);
+    if (done_count != 1) begin
+      fail($sformatf("purge of port %0d ended with %0d done pulses", target, done_count));
+    end
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (seen_posted[dest] != expected_posted[dest]) begin
+        fail($sformatf(
+             "purge reported %0d posted writes toward %0d, expected %0d",
+             seen_posted[dest],
+             dest,
+             expected_posted[dest]
+             ));
+      end
+    end
+    total_free = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      total_free += int'(dut.bank_free_count[bank]);
+    end
+    if (total_free != NUM_CELLS - cells_held) begin
+      fail($sformatf(
+           "%0d cells free after the purge, expected %0d", total_free, NUM_CELLS - cells_held));
+    end
+  endtask
+
+  task automatic purge_phase();
+    $display("phase: purge");
+    fill_queues();
+    purge_port(1, 1'b1);
+    all_clients(1'b0);
+    client_enable[PORT] = 1'b1;
+    run(300);
+    if (answered.size() != 0) begin
+      fail("answered reads did not reach the local queue");
+    end
+    fill_queues();
+    // the own port is fenced: no credits, its posted and non-posted queues and
+    // the local queue are freed, its completions stay
+    fenced = 1'b1;
+    run(4);
+    begin
+      int granted;
+      int start;
+      granted = 0;
+      start   = cycle;
+      purge_port(PORT, 1'b1);
+      while (cycle - start < 200) begin
+        step();
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          granted += int'(rx_credit[cls].hdr) + int'(rx_credit[cls].data);
+        end
+      end
+      if (granted != 0) begin
+        fail("credits granted while the port was fenced");
+      end
+    end
+    purge_port(PORT, 1'b0);
+    // the host starts from zero credits after release
+    fenced = 1'b0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_balance[cls]  = 0;
+      data_balance[cls] = 0;
+      delayed_hdr[cls]  = 0;
+      delayed_data[cls] = 0;
+    end
+    delayed_credits.delete();
+    run(100);
+    if (hdr_balance[CLS_P] == 0 || hdr_balance[CLS_NP] == 0 || hdr_balance[CLS_CPL] == 0) begin
+      fail("credits did not restart after release");
+    end
+    all_clients(1'b1);
+    drain(40000);
+    drop_percent = 5;
+    local_percent = 5;
+    inject_percent = 3;
+    np_data_percent = 20;
+  endtask
+
   int p_credits_before;
   int np_before;
 
@@ -1246,6 +1604,9 @@ module kntb_cellbuf_tb;
     desc_free_valid = '0;
     desc_free_answer = '0;
     answer_percent = 0;
+    hold_budget = 0;
+    hold_only = 1'b0;
+    synth_accepted = 0;
     answers_sent = 0;
     answers_returned = 0;
     empty_answers = 0;
@@ -1473,6 +1834,9 @@ module kntb_cellbuf_tb;
     cfg.port[PORT].cell_reserve = '0;
     cfg.port[PORT].desc_reserve = '0;
     cfg.port[PORT].dest_cap = '0;
+
+    split_read_phase();
+    purge_phase();
 
     // descriptor errors: one bit is corrected, two bits stop the credits
     $display("phase: descriptor ecc");
