@@ -6,46 +6,78 @@ module kntb_egress_prefetch_checker
 (
   input logic clk,
   input logic rst_n,
-  input logic egr_cbuf_desc_rd_req,
-  input logic cbuf_egr_desc_rd_gnt,
+  input logic egr_cbuf_pop_valid,
+  input logic credit_q,
+  input logic [$clog2(CBUF_POP_SLOTS+1)-1:0] slots_q,
   input logic [NUM_CLASSES-1:0] sched_prefetch_pop,
-  input logic [NUM_CLASSES-1:0][PREFETCH_DEPTH-1:0] valid_q,
-  input logic [NUM_CLASSES-1:0] class_return,
-  input logic [NUM_CLASSES-1:0][PREFETCH_CNT_W-1:0] occupancy_q
+  input logic [NUM_CLASSES-1:0][PREFETCH_FLOPS-1:0] valid_q,
+  input logic [NUM_CLASSES-1:0] class_answer,
+  input logic [NUM_CLASSES-1:0] class_feed,
+  input logic [NUM_CLASSES-1:0][PREFETCH_CNT_W-1:0] occupancy_q,
+  input logic [NUM_CLASSES-1:0][PREFETCH_CNT_W-1:0] pending_q,
+  input logic [NUM_CLASSES-1:0][$clog2(PREFETCH_TAIL+1)-1:0] tail_count_q,
+  input logic out_valid_q,
+  input kntb_class_e out_class_q,
+  input logic tail_write,
+  input kntb_class_e answer_class_q
 );
 
-  function automatic int held(input logic [PREFETCH_DEPTH-1:0] valid);
+  function automatic int held(input logic [PREFETCH_FLOPS-1:0] valid);
     int count;
     count = 0;
-    for (int slot = 0; slot < PREFETCH_DEPTH; slot++) begin
+    for (int slot = 0; slot < PREFETCH_FLOPS; slot++) begin
       count += int'(valid[slot]);
     end
     return count;
   endfunction
 
-  a_grant_requested :
+  // pop slots at the buffer
+  a_slots_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbuf_egr_desc_rd_gnt |-> egr_cbuf_desc_rd_req);
+      int'(slots_q) <= CBUF_POP_SLOTS);
+
+  a_slots_credit_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_q |-> int'(slots_q) < CBUF_POP_SLOTS);
+
+  a_pop_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_cbuf_pop_valid |-> $past(slots_q) != '0 || $past(credit_q));
+
+  // the tail output always finds room
+  a_out_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_q |-> !valid_q[out_class_q][PREFETCH_FLOPS-1] || sched_prefetch_pop[out_class_q]);
+
+  a_tail_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_write |-> int'(tail_count_q[answer_class_q]) < PREFETCH_TAIL);
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     a_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_prefetch_pop[cls] |-> valid_q[cls][0]);
 
-    a_return_expected :
+    a_answer_expected :
     assert property (@(posedge clk) disable iff (!rst_n)
-        class_return[cls] |-> int'(occupancy_q[cls]) > held(
-        valid_q[cls]
-    ));
+        class_answer[cls] |-> pending_q[cls] != '0);
+
+    a_feed_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        class_feed[cls] |-> !valid_q[cls][PREFETCH_FLOPS-1]);
 
     a_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        int'(occupancy_q[cls]) <= PREFETCH_DEPTH && held(
-        valid_q[cls]
-    ) <= int'(occupancy_q[cls]));
+        int'(occupancy_q[cls]) <= PREFETCH_DEPTH &&
+        held(valid_q[cls]) + int'(tail_count_q[cls]) + int'(out_valid_q && out_class_q == cls) +
+        int'(pending_q[cls]) == int'(occupancy_q[cls]));
+
+    a_tail_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(tail_count_q[cls]) <= PREFETCH_TAIL);
 
     // entries fill from the head without gaps
-    for (genvar slot = 1; slot < PREFETCH_DEPTH; slot++) begin : g_slot
+    for (genvar slot = 1; slot < PREFETCH_FLOPS; slot++) begin : g_slot
       a_no_gap :
       assert property (@(posedge clk) disable iff (!rst_n)
           valid_q[cls][slot] |-> valid_q[cls][slot-1]);
@@ -55,12 +87,20 @@ module kntb_egress_prefetch_checker
 endmodule
 
 bind kntb_egress_prefetch kntb_egress_prefetch_checker u_prefetch_checker (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .egr_cbuf_desc_rd_req(egr_cbuf_desc_rd_req),
-  .cbuf_egr_desc_rd_gnt(cbuf_egr_desc_rd_gnt),
-  .sched_prefetch_pop  (sched_prefetch_pop),
-  .valid_q             (valid_q),
-  .class_return        (class_return),
-  .occupancy_q         (occupancy_q)
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .egr_cbuf_pop_valid(egr_cbuf_pop_valid),
+  .credit_q          (credit_q),
+  .slots_q           (slots_q),
+  .sched_prefetch_pop(sched_prefetch_pop),
+  .valid_q           (valid_q),
+  .class_answer      (class_answer),
+  .class_feed        (class_feed),
+  .occupancy_q       (occupancy_q),
+  .pending_q         (pending_q),
+  .tail_count_q      (tail_count_q),
+  .out_valid_q       (out_valid_q),
+  .out_class_q       (out_class_q),
+  .tail_write        (tail_write),
+  .answer_class_q    (answer_class_q)
 );

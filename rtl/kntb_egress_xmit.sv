@@ -14,16 +14,17 @@ module kntb_egress_xmit
     /* verilator lint_on UNUSEDSIGNAL */
     output logic xmit_sched_ready,
 
-    output logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
-    output kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
-    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
-    input logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
-    input logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
-    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
-    input kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
-    input logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
-    output logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
-    output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
+    output logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
+    output kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
+    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    input logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
+    input logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
+    input kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_rd_data,
+    input logic [NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable,
+    output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+    output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
+    output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
 
     output logic ntb_ctl_tx_valid,
     output kntb_beat_t ntb_ctl_tx_data,
@@ -67,6 +68,10 @@ module kntb_egress_xmit
   kntb_cell_seq_t reserve_distance;
   logic [NUM_PORTS-1:0] reader_full;
   kntb_piece_idx_t [NUM_PORTS-1:0] reader_piece;
+  logic [NUM_PORTS-1:0] return_valid;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] return_tag;
+  kntb_beat_t [NUM_PORTS-1:0] return_data;
+  logic [NUM_PORTS-1:0] return_uncorrectable;
   logic [STAGE_W-1:0] return_slot[NUM_PORTS];
   kntb_piece_idx_t return_piece[NUM_PORTS];
   logic [PIECE_DEPTH-1:0] piece_return;
@@ -128,30 +133,51 @@ module kntb_egress_xmit
     if (source == PORT) begin : g_own
       assign reader_full[source] = 1'b0;
       assign reader_piece[source] = '0;
-      assign egr_cbuf_cell_rd_req[source] = 1'b0;
-      assign egr_cbuf_cell_rd_ptr[source] = '0;
-      assign egr_cbuf_cell_rd_tag[source] = '0;
-      assign egr_cbuf_desc_free_valid[source] = 1'b0;
-      assign egr_cbuf_desc_free_idx[source] = '0;
+      assign egr_cbuf_rd_valid[source] = 1'b0;
+      assign egr_cbuf_rd_ptr[source] = '0;
+      assign egr_cbuf_rd_tag[source] = '0;
+      assign egr_cbuf_free_valid[source] = 1'b0;
+      assign egr_cbuf_free_idx[source] = '0;
+      assign egr_cbuf_free_answer[source] = 1'b0;
+      assign return_valid[source] = 1'b0;
+      assign return_tag[source] = '0;
+      assign return_data[source] = '0;
+      assign return_uncorrectable[source] = 1'b0;
+
+      logic unused_own;
+      assign unused_own = ^{cbuf_egr_rd_credit[source],
+                            cbuf_egr_rd_valid[source],
+                            cbuf_egr_rd_tag[source],
+                            cbuf_egr_rd_data[source],
+                            cbuf_egr_rd_uncorrectable[source]};
     end else begin : g_peer
       logic reader_push;
 
       assign reader_push = piece_accept && piece_read && (sched_xmit_piece.source == PORT_W'(source));
 
       kntb_egress_xmit_reader u_reader (
-          .clk                        (clk),
-          .rst_n                      (rst_n),
-          .xmit_reader_push_valid     (reader_push),
-          .xmit_reader_push_job       (piece_job),
-          .reader_xmit_full           (reader_full[source]),
-          .pack_reader_free_seq       (pack_free_seq),
-          .reader_cbuf_rd_req         (egr_cbuf_cell_rd_req[source]),
-          .reader_cbuf_rd_ptr         (egr_cbuf_cell_rd_ptr[source]),
-          .reader_cbuf_rd_tag         (egr_cbuf_cell_rd_tag[source]),
-          .cbuf_reader_rd_gnt         (cbuf_egr_cell_rd_gnt[source]),
-          .reader_xmit_rd_piece       (reader_piece[source]),
-          .reader_cbuf_desc_free_valid(egr_cbuf_desc_free_valid[source]),
-          .reader_cbuf_desc_free_idx  (egr_cbuf_desc_free_idx[source])
+          .clk                          (clk),
+          .rst_n                        (rst_n),
+          .xmit_reader_push_valid       (reader_push),
+          .xmit_reader_push_job         (piece_job),
+          .reader_xmit_full             (reader_full[source]),
+          .pack_reader_free_seq         (pack_free_seq),
+          .egr_cbuf_rd_valid            (egr_cbuf_rd_valid[source]),
+          .egr_cbuf_rd_ptr              (egr_cbuf_rd_ptr[source]),
+          .egr_cbuf_rd_tag              (egr_cbuf_rd_tag[source]),
+          .reader_xmit_rd_piece         (reader_piece[source]),
+          .cbuf_egr_rd_credit           (cbuf_egr_rd_credit[source]),
+          .cbuf_egr_rd_valid            (cbuf_egr_rd_valid[source]),
+          .cbuf_egr_rd_tag              (cbuf_egr_rd_tag[source]),
+          .cbuf_egr_rd_data             (cbuf_egr_rd_data[source]),
+          .cbuf_egr_rd_uncorrectable    (cbuf_egr_rd_uncorrectable[source]),
+          .reader_xmit_ret_valid        (return_valid[source]),
+          .reader_xmit_ret_tag          (return_tag[source]),
+          .reader_xmit_ret_data         (return_data[source]),
+          .reader_xmit_ret_uncorrectable(return_uncorrectable[source]),
+          .egr_cbuf_free_valid          (egr_cbuf_free_valid[source]),
+          .egr_cbuf_free_idx            (egr_cbuf_free_idx[source]),
+          .egr_cbuf_free_answer         (egr_cbuf_free_answer[source])
       );
     end
   end
@@ -161,20 +187,20 @@ module kntb_egress_xmit
     piece_return = '0;
     piece_return_ecc = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
-      return_slot[source]  = cbuf_egr_cell_tag[source][STAGE_W-1:0];
+      return_slot[source]  = return_tag[source][STAGE_W-1:0];
       return_piece[source] = stage_owner[return_slot[source]];
-      if (cbuf_egr_cell_valid[source] && (source != PORT)) begin
+      if (return_valid[source]) begin
         piece_return[return_piece[source]] = 1'b1;
-        piece_return_ecc[return_piece[source]] = cbuf_egr_cell_uncorrectable[source];
+        piece_return_ecc[return_piece[source]] = return_uncorrectable[source];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      if (cbuf_egr_cell_valid[source] && (source != PORT)) begin
-        stage_low[return_slot[source]]  <= cbuf_egr_cell_data[source][HALF_W-1:0];
-        stage_high[return_slot[source]] <= cbuf_egr_cell_data[source][DATA_W-1:HALF_W];
+      if (return_valid[source]) begin
+        stage_low[return_slot[source]]  <= return_data[source][HALF_W-1:0];
+        stage_high[return_slot[source]] <= return_data[source][DATA_W-1:HALF_W];
       end
     end
   end
@@ -184,8 +210,8 @@ module kntb_egress_xmit
       stage_owner <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (cbuf_egr_cell_rd_gnt[source] && egr_cbuf_cell_rd_req[source]) begin
-          stage_owner[egr_cbuf_cell_rd_tag[source][STAGE_W-1:0]] <= reader_piece[source];
+        if (egr_cbuf_rd_valid[source]) begin
+          stage_owner[egr_cbuf_rd_tag[source][STAGE_W-1:0]] <= reader_piece[source];
         end
       end
     end

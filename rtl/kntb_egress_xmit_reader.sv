@@ -10,24 +10,41 @@ module kntb_egress_xmit_reader
     output logic reader_xmit_full,
     input kntb_cell_seq_t pack_reader_free_seq,
 
-    output logic reader_cbuf_rd_req,
-    output kntb_cell_ptr_t reader_cbuf_rd_ptr,
-    output logic [CELL_RD_TAG_W-1:0] reader_cbuf_rd_tag,
-    input logic cbuf_reader_rd_gnt,
+    // cell reads
+    output logic egr_cbuf_rd_valid,
+    output kntb_cell_ptr_t egr_cbuf_rd_ptr,
+    output logic [CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
     output kntb_piece_idx_t reader_xmit_rd_piece,
+    input logic cbuf_egr_rd_credit,
 
-    output logic reader_cbuf_desc_free_valid,
-    output kntb_desc_idx_t reader_cbuf_desc_free_idx
+    // cell returns, registered toward the staging buffer
+    input logic cbuf_egr_rd_valid,
+    input logic [CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
+    input kntb_beat_t cbuf_egr_rd_data,
+    input logic cbuf_egr_rd_uncorrectable,
+    output logic reader_xmit_ret_valid,
+    output logic [CELL_RD_TAG_W-1:0] reader_xmit_ret_tag,
+    output kntb_beat_t reader_xmit_ret_data,
+    output logic reader_xmit_ret_uncorrectable,
+
+    // descriptor frees
+    output logic egr_cbuf_free_valid,
+    output kntb_desc_idx_t egr_cbuf_free_idx,
+    output logic egr_cbuf_free_answer
 );
 
-  // one cell read
+  localparam int unsigned SLOT_CNT_W = $clog2(CBUF_RD_SLOTS + 1);
+  localparam int unsigned READ_CNT_W = 6;
+  localparam int unsigned FREE_DEPTH = 8;
+  localparam int unsigned FREE_PTR_W = $clog2(FREE_DEPTH);
+
+  typedef logic [READ_CNT_W-1:0] read_count_t;
+
+  // a descriptor free waits until the read of its last cell has been taken
   typedef struct packed {
-    kntb_cell_ptr_t ptr;
-    logic [CELL_RD_TAG_W-1:0] tag;
-    kntb_piece_idx_t piece;
-    logic free_desc;
-    kntb_desc_idx_t desc_idx;
-  } read_slot_t;
+    kntb_desc_idx_t idx;
+    read_count_t after;
+  } free_entry_t;
 
   kntb_read_job_t job_mem[JOB_DEPTH];
   logic [JOB_W-1:0] job_wr_ptr;
@@ -43,17 +60,25 @@ module kntb_egress_xmit_reader
   logic cell_slot_free;
   logic cell_last;
   logic job_pop;
-  read_slot_t next_slot;
-  logic next_ready;
-  read_slot_t out_q;
-  logic out_valid_q;
-  logic out_done;
-  logic out_load;
-  logic out_free;
+  logic issue;
   logic bare_pop;
-  logic bare_free;
-  logic pending_valid_q;
-  kntb_desc_idx_t pending_idx_q;
+  logic free_push;
+  kntb_desc_idx_t free_push_idx;
+
+  logic [SLOT_CNT_W-1:0] slots_q;
+  logic slot_free;
+  logic credit_q;
+  read_count_t issued_q;
+  read_count_t taken_q;
+
+  free_entry_t free_mem[FREE_DEPTH];
+  logic [FREE_PTR_W-1:0] free_wr_ptr;
+  logic [FREE_PTR_W-1:0] free_rd_ptr;
+  logic [FREE_PTR_W:0] free_count;
+  logic free_full;
+  free_entry_t free_head;
+  read_count_t free_lag;
+  logic free_release;
 
   // head job
   assign head_job = job_mem[job_rd_ptr];
@@ -67,45 +92,48 @@ module kntb_egress_xmit_reader
   assign cell_slot_free = cell_distance < CELL_SEQ_W'(STAGE_CELLS);
   assign cell_last = {1'b0, cell_index} == head_job.num_cells - 1'b1;
 
-  always_comb begin
-    next_slot.ptr = head_job.cells[cell_index];
-    next_slot.tag = CELL_RD_TAG_W'(cell_seq[STAGE_W-1:0]);
-    next_slot.piece = head_job.piece;
-    next_slot.free_desc = head_job.free_desc && cell_last;
-    next_slot.desc_idx = head_job.desc_idx;
-  end
+  // read slots held at the buffer
+  assign slot_free = (slots_q != '0) || credit_q;
+  assign free_full = free_count == (FREE_PTR_W + 1)'(FREE_DEPTH);
 
-  assign next_ready = !job_empty && !job_no_cells && cell_slot_free;
-
-  // The request leaves from a register so that the buffer's bank steering
-  // starts at flops. A grant empties it and the next cell moves in at once.
-  // A job without cells frees its descriptor from the head once the cell
-  // ahead of it that frees one is granted. When both free in one cycle the
-  // later one waits in a pending register, so frees stay in order.
-  assign out_done = out_valid_q && cbuf_reader_rd_gnt;
-  assign out_load = next_ready && (!out_valid_q || out_done);
-  assign out_free = out_done && out_q.free_desc;
-  assign bare_pop = !job_empty && job_no_cells &&
-      !(out_valid_q && out_q.free_desc && !cbuf_reader_rd_gnt) && !(pending_valid_q && out_free);
-  assign bare_free = bare_pop && head_job.free_desc;
-  assign job_pop = (out_load && cell_last) || bare_pop;
+  // The last cell of a job that frees its descriptor, and a job without
+  // cells, need room in the free queue.
+  assign issue = !job_empty && !job_no_cells && cell_slot_free && slot_free &&
+      !(cell_last && head_job.free_desc && free_full);
+  assign bare_pop = !job_empty && job_no_cells && !(head_job.free_desc && free_full);
+  assign job_pop = (issue && cell_last) || bare_pop;
+  assign free_push = (issue && cell_last && head_job.free_desc) || (bare_pop && head_job.free_desc);
+  assign free_push_idx = head_job.desc_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_q <= '0;
-    end else if (out_load || out_done) begin
-      out_valid_q <= out_load;
-      if (out_load) begin
-        out_q <= next_slot;
+      egr_cbuf_rd_valid <= 1'b0;
+      credit_q <= 1'b0;
+      slots_q <= SLOT_CNT_W'(CBUF_RD_SLOTS);
+      issued_q <= '0;
+      taken_q <= '0;
+    end else begin
+      egr_cbuf_rd_valid <= issue;
+      credit_q <= cbuf_egr_rd_credit;
+      if (issue != credit_q) begin
+        slots_q <= issue ? slots_q - 1'b1 : slots_q + 1'b1;
+      end
+      if (issue) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      if (credit_q) begin
+        taken_q <= taken_q + 1'b1;
       end
     end
   end
 
-  assign reader_cbuf_rd_req   = out_valid_q;
-  assign reader_cbuf_rd_ptr   = out_q.ptr;
-  assign reader_cbuf_rd_tag   = out_q.tag;
-  assign reader_xmit_rd_piece = out_q.piece;
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      egr_cbuf_rd_ptr <= head_job.cells[cell_index];
+      egr_cbuf_rd_tag <= CELL_RD_TAG_W'(cell_seq[STAGE_W-1:0]);
+      reader_xmit_rd_piece <= head_job.piece;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (xmit_reader_push_valid) begin
@@ -131,34 +159,70 @@ module kntb_egress_xmit_reader
       end
       if (job_pop) begin
         cell_index <= '0;
-      end else if (out_load) begin
+      end else if (issue) begin
         cell_index <= cell_index + 1'b1;
       end
     end
   end
 
-  // descriptor free, after the last cell of the piece is granted, oldest first
+  // descriptor frees in job order
+  // Each free records the read count after the last cell of its job and
+  // leaves once the buffer has given back that many read slots, so the
+  // buffer never sees a free ahead of the reads of the same descriptor.
+  assign free_head = free_mem[free_rd_ptr];
+  assign free_lag = free_head.after - taken_q;
+  assign free_release = (free_count != '0) && ((free_lag == '0) || free_lag[READ_CNT_W-1]);
+
+  always_ff @(posedge clk) begin
+    if (free_push) begin
+      free_mem[free_wr_ptr].idx <= free_push_idx;
+      free_mem[free_wr_ptr].after <= issue ? issued_q + 1'b1 : issued_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reader_cbuf_desc_free_valid <= 1'b0;
-      pending_valid_q <= 1'b0;
-      pending_idx_q <= '0;
+      free_wr_ptr <= '0;
+      free_rd_ptr <= '0;
+      free_count <= '0;
+      egr_cbuf_free_valid <= 1'b0;
+      egr_cbuf_free_idx <= '0;
     end else begin
-      reader_cbuf_desc_free_valid <= pending_valid_q || out_free || bare_free;
-      if (pending_valid_q) begin
-        reader_cbuf_desc_free_idx <= pending_idx_q;
-      end else if (out_free) begin
-        reader_cbuf_desc_free_idx <= out_q.desc_idx;
-      end else if (bare_free) begin
-        reader_cbuf_desc_free_idx <= head_job.desc_idx;
+      if (free_push) begin
+        free_wr_ptr <= free_wr_ptr + 1'b1;
       end
+      if (free_release) begin
+        free_rd_ptr <= free_rd_ptr + 1'b1;
+      end
+      if (free_push != free_release) begin
+        free_count <= free_push ? free_count + 1'b1 : free_count - 1'b1;
+      end
+      egr_cbuf_free_valid <= free_release;
+      if (free_release) begin
+        egr_cbuf_free_idx <= free_head.idx;
+      end
+    end
+  end
 
-      pending_valid_q <= pending_valid_q ? (out_free || bare_free) : (out_free && bare_free);
-      if (pending_valid_q && out_free) begin
-        pending_idx_q <= out_q.desc_idx;
-      end else if (bare_free) begin
-        pending_idx_q <= head_job.desc_idx;
-      end
+  // descriptors read out are always freed, never answered
+  assign egr_cbuf_free_answer = 1'b0;
+
+  // cell returns
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_xmit_ret_valid <= 1'b0;
+      reader_xmit_ret_tag <= '0;
+      reader_xmit_ret_uncorrectable <= 1'b0;
+    end else begin
+      reader_xmit_ret_valid <= cbuf_egr_rd_valid;
+      reader_xmit_ret_tag <= cbuf_egr_rd_tag;
+      reader_xmit_ret_uncorrectable <= cbuf_egr_rd_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cbuf_egr_rd_valid) begin
+      reader_xmit_ret_data <= cbuf_egr_rd_data;
     end
   end
 

@@ -9,15 +9,17 @@ module kntb_local
     input kntb_port_cfg_t ctl_local_port_cfg,
 
     // local queue of the own buffer
+    output logic local_cbuf_pop_valid,
+    output kntb_class_e local_cbuf_pop_class,
+    input logic cbuf_local_pop_credit,
     input logic [NUM_CLASSES-1:0] cbuf_local_voq_nonempty,
-    output logic local_cbuf_desc_rd_req,
-    output kntb_class_e local_cbuf_desc_rd_class,
-    input logic cbuf_local_desc_rd_gnt,
     input logic cbuf_local_desc_valid,
+    input logic cbuf_local_desc_empty,
     input kntb_desc_idx_t cbuf_local_desc_idx,
     input kntb_desc_t cbuf_local_desc,
-    output logic local_cbuf_desc_free_valid,
-    output kntb_desc_idx_t local_cbuf_desc_free_idx,
+    output logic local_cbuf_free_valid,
+    output kntb_desc_idx_t local_cbuf_free_idx,
+    output logic local_cbuf_free_answer,
 
     // posted enqueue counts of every source toward this port
     input kntb_seq_t [NUM_PORTS-1:0] ing_local_posted_enq_seq,
@@ -47,63 +49,117 @@ module kntb_local
     $error("kntb_local: PORT %0d out of range", PORT);
   end
 
-  // Every descriptor counts as in flight from its grant until its free leaves this unit. With
-  // that count capped at the depth of every queue below, no queue can overflow, including the
-  // response queue, which has no ready.
-  logic active_q;
-  inflight_t inflight_q;
-  logic pop_grant;
-  logic free_fire;
+  localparam int unsigned SLOT_CNT_W = $clog2(CBUF_POP_SLOTS + 1);
 
-  assign local_cbuf_desc_rd_req = active_q && cbuf_local_voq_nonempty[LOCAL_QUEUE_CLASS] &&
-      inflight_q < inflight_t'(LOCAL_INFLIGHT);
-  assign local_cbuf_desc_rd_class = LOCAL_QUEUE_CLASS;
-  assign pop_grant = local_cbuf_desc_rd_req && cbuf_local_desc_rd_gnt;
+  // link inputs
+  logic credit_q;
+  logic nonempty_q;
+  logic desc_valid_q;
+  logic desc_empty_q;
+  kntb_desc_idx_t desc_idx_q;
+  kntb_desc_t desc_q;
+  logic desc_item;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q   <= 1'b0;
+      credit_q <= 1'b0;
+      nonempty_q <= 1'b0;
+      desc_valid_q <= 1'b0;
+      desc_empty_q <= 1'b0;
+    end else begin
+      credit_q <= cbuf_local_pop_credit;
+      nonempty_q <= cbuf_local_voq_nonempty[LOCAL_QUEUE_CLASS];
+      desc_valid_q <= cbuf_local_desc_valid;
+      desc_empty_q <= cbuf_local_desc_empty;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cbuf_local_desc_valid) begin
+      desc_idx_q <= cbuf_local_desc_idx;
+      desc_q <= cbuf_local_desc;
+    end
+  end
+
+  assign desc_item = desc_valid_q && !desc_empty_q;
+
+  // Every descriptor counts as in flight from its pop until its free leaves this unit, or until
+  // the buffer answers the pop as empty. With that count capped at the depth of every queue
+  // below, no queue can overflow, including the response queue, which has no ready.
+  logic active_q;
+  inflight_t inflight_q;
+  logic [SLOT_CNT_W-1:0] slots_q;
+  logic [SLOT_CNT_W-1:0] pending_q;
+  logic probe_q;
+  logic pop_issue;
+  logic free_fire;
+  logic empty_answer;
+
+  // A pop after an empty answer waits for the answers before it until the hint
+  // falls, so a stale hint wastes at most one pop per round trip.
+  assign pop_issue = active_q && nonempty_q && inflight_q < inflight_t'(LOCAL_INFLIGHT) &&
+      ((slots_q != '0) || credit_q) && (!probe_q || pending_q == '0);
+  assign empty_answer = desc_valid_q && desc_empty_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
       inflight_q <= '0;
+      slots_q <= SLOT_CNT_W'(CBUF_POP_SLOTS);
+      pending_q <= '0;
+      probe_q <= 1'b0;
+      local_cbuf_pop_valid <= 1'b0;
     end else begin
       active_q <= 1'b1;
-      if (pop_grant && !free_fire) begin
-        inflight_q <= inflight_q + 1'b1;
-      end else if (free_fire && !pop_grant) begin
-        inflight_q <= inflight_q - 1'b1;
+      local_cbuf_pop_valid <= pop_issue;
+      inflight_q <= inflight_q + inflight_t'(pop_issue) - inflight_t'(free_fire) -
+          inflight_t'(empty_answer);
+      if (pop_issue != credit_q) begin
+        slots_q <= pop_issue ? slots_q - 1'b1 : slots_q + 1'b1;
+      end
+      if (pop_issue != desc_valid_q) begin
+        pending_q <= pop_issue ? pending_q + 1'b1 : pending_q - 1'b1;
+      end
+      if (desc_valid_q) begin
+        probe_q <= desc_empty_q;
+      end else if (!nonempty_q) begin
+        probe_q <= 1'b0;
       end
     end
   end
+
+  assign local_cbuf_pop_class = LOCAL_QUEUE_CLASS;
 
   // descriptor decode
   kntb_local_req_t return_req;
   logic memory_read;
 
-  assign memory_read = cbuf_local_desc.tlp_type inside {TLP_MRD, TLP_MRDLK};
+  assign memory_read = desc_q.tlp_type inside {TLP_MRD, TLP_MRDLK};
 
   always_comb begin
-    return_req.desc_idx = cbuf_local_desc_idx;
-    return_req.kind = cbuf_local_desc.local_kind;
+    return_req.desc_idx = desc_idx_q;
+    return_req.kind = desc_q.local_kind;
 
-    return_req.bar0.write = cbuf_local_desc.tlp_type == TLP_MWR;
-    return_req.bar0.offset = cbuf_local_desc.addr[BAR0_LOG2-1:2];
-    return_req.bar0.two_dw = cbuf_local_desc.length == LEN_W'(2);
-    return_req.bar0.first_be = cbuf_local_desc.first_be;
-    return_req.bar0.last_be = cbuf_local_desc.last_be;
-    return_req.bar0.data = 64'(cbuf_local_desc.cells);
+    return_req.bar0.write = desc_q.tlp_type == TLP_MWR;
+    return_req.bar0.offset = desc_q.addr[BAR0_LOG2-1:2];
+    return_req.bar0.two_dw = desc_q.length == LEN_W'(2);
+    return_req.bar0.first_be = desc_q.first_be;
+    return_req.bar0.last_be = desc_q.last_be;
+    return_req.bar0.data = 64'(desc_q.cells);
 
-    return_req.cpl.requester_id = cbuf_local_desc.requester_id;
-    return_req.cpl.tag = cbuf_local_desc.tag;
-    return_req.cpl.length = cbuf_local_desc.length;
-    return_req.cpl.attr = cbuf_local_desc.attr;
-    return_req.cpl.tc = cbuf_local_desc.tc;
-    return_req.cpl.status = cbuf_local_desc.local_kind == LOCAL_REJECT_CA ? CPL_CA : CPL_UR;
+    return_req.cpl.requester_id = desc_q.requester_id;
+    return_req.cpl.tag = desc_q.tag;
+    return_req.cpl.length = desc_q.length;
+    return_req.cpl.attr = desc_q.attr;
+    return_req.cpl.tc = desc_q.tc;
+    return_req.cpl.status = desc_q.local_kind == LOCAL_REJECT_CA ? CPL_CA : CPL_UR;
 
     // non-memory requests complete with byte count 4 at lower address 0
     if (memory_read) begin
-      return_req.cpl.byte_count = read_byte_count(cbuf_local_desc.length, cbuf_local_desc.first_be,
-                                                  cbuf_local_desc.last_be);
+      return_req.cpl.byte_count = read_byte_count(desc_q.length, desc_q.first_be,
+                                                  desc_q.last_be);
       return_req.cpl.lower_addr = {
-        cbuf_local_desc.addr[LA_W-1:2], first_byte_offset(cbuf_local_desc.first_be)
+        desc_q.addr[LA_W-1:2], first_byte_offset(desc_q.first_be)
       };
     end else begin
       return_req.cpl.byte_count = BC_W'(4);
@@ -123,7 +179,7 @@ module kntb_local
   ) u_req_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(cbuf_local_desc_valid),
+      .push_valid(desc_item),
       .push_data (return_req),
       .pop       (req_pop),
       .head_valid(req_head_valid),
@@ -266,10 +322,23 @@ module kntb_local
   );
 
   assign free_fire = answer_free_valid || write_free_valid;
-  assign local_cbuf_desc_free_valid = free_fire;
-  assign local_cbuf_desc_free_idx = answer_free_valid ? answer_free_idx : write_free_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_cbuf_free_valid <= 1'b0;
+      local_cbuf_free_idx <= '0;
+    end else begin
+      local_cbuf_free_valid <= free_fire;
+      if (free_fire) begin
+        local_cbuf_free_idx <= answer_free_valid ? answer_free_idx : write_free_idx;
+      end
+    end
+  end
+
+  // the local unit frees every descriptor it pops
+  assign local_cbuf_free_answer = 1'b0;
 
   logic unused_fields;
-  assign unused_fields = ^{cbuf_local_voq_nonempty, cbuf_local_desc, ctl_local_port_cfg};
+  assign unused_fields = ^{cbuf_local_voq_nonempty, desc_q, ctl_local_port_cfg};
 
 endmodule

@@ -6,10 +6,13 @@ module kntb_local_checker
 (
     input logic clk,
     input logic rst_n,
-    input logic local_cbuf_desc_rd_req,
-    input logic cbuf_local_desc_rd_gnt,
-    input logic cbuf_local_desc_valid,
-    input logic local_cbuf_desc_free_valid,
+    input logic local_cbuf_pop_valid,
+    input logic pop_issue,
+    input logic credit_q,
+    input logic [$clog2(CBUF_POP_SLOTS+1)-1:0] slots_q,
+    input logic desc_valid_q,
+    input logic free_fire,
+    input logic local_cbuf_free_valid,
     input logic local_regs_req_valid,
     input logic regs_local_req_ready,
     input kntb_bar0_req_t local_regs_req,
@@ -20,7 +23,7 @@ module kntb_local_checker
     input logic [LOCAL_INFLIGHT_W-1:0] inflight_q
 );
 
-  // descriptors granted and not yet returned, reads sent and not yet answered
+  // pops sent and not yet answered, reads sent and not yet answered
   int returns_owed_q;
   int reads_owed_q;
 
@@ -29,8 +32,7 @@ module kntb_local_checker
       returns_owed_q <= 0;
       reads_owed_q   <= 0;
     end else begin
-      returns_owed_q <= returns_owed_q + int'(local_cbuf_desc_rd_req && cbuf_local_desc_rd_gnt) -
-          int'(cbuf_local_desc_valid);
+      returns_owed_q <= returns_owed_q + int'(pop_issue) - int'(desc_valid_q);
       reads_owed_q <= reads_owed_q +
           int'(local_regs_req_valid && regs_local_req_ready && !local_regs_req.write) -
           int'(regs_local_rsp_valid);
@@ -42,18 +44,33 @@ module kntb_local_checker
 
   a_no_pop_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      local_cbuf_desc_rd_req |-> int'(inflight_q) < int'(LOCAL_INFLIGHT));
+      pop_issue |-> int'(inflight_q) < int'(LOCAL_INFLIGHT));
 
-  a_return_was_granted :
+  a_pop_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_issue |=> local_cbuf_pop_valid);
+
+  // pop slots at the buffer
+  a_slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(slots_q) <= CBUF_POP_SLOTS);
+
+  a_slots_credit_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbuf_local_desc_valid |-> returns_owed_q > 0);
+      credit_q |-> int'(slots_q) < CBUF_POP_SLOTS);
+
+  a_pop_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_issue |-> slots_q != '0 || credit_q);
+
+  a_return_was_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid_q |-> returns_owed_q > 0);
 
   a_response_was_requested :
   assert property (@(posedge clk) disable iff (!rst_n) regs_local_rsp_valid |-> reads_owed_q > 0);
 
   a_free_was_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      local_cbuf_desc_free_valid |-> inflight_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) free_fire |-> inflight_q != '0);
+
+  a_free_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) free_fire |=> local_cbuf_free_valid);
 
   // handshakes
   a_regs_req_stable :
@@ -77,10 +94,13 @@ endmodule
 bind kntb_local kntb_local_checker u_local_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
-    .local_cbuf_desc_rd_req    (local_cbuf_desc_rd_req),
-    .cbuf_local_desc_rd_gnt    (cbuf_local_desc_rd_gnt),
-    .cbuf_local_desc_valid     (cbuf_local_desc_valid),
-    .local_cbuf_desc_free_valid(local_cbuf_desc_free_valid),
+    .local_cbuf_pop_valid      (local_cbuf_pop_valid),
+    .pop_issue                 (pop_issue),
+    .credit_q                  (credit_q),
+    .slots_q                   (slots_q),
+    .desc_valid_q              (desc_valid_q),
+    .free_fire                 (free_fire),
+    .local_cbuf_free_valid     (local_cbuf_free_valid),
     .local_regs_req_valid      (local_regs_req_valid),
     .regs_local_req_ready      (regs_local_req_ready),
     .local_regs_req            (local_regs_req),

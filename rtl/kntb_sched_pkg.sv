@@ -9,8 +9,10 @@ package kntb_sched_pkg;
   localparam int unsigned TOKEN_W = 21;
   localparam int unsigned CREDIT_W = CREDIT_CNT_W + 2;
   localparam int unsigned DATA_NEED_W = 8;
-  localparam int unsigned PREFETCH_DEPTH = 6;
-  localparam int unsigned PREFETCH_CNT_W = 3;
+  localparam int unsigned PREFETCH_DEPTH = 12;
+  localparam int unsigned PREFETCH_CNT_W = 4;
+  localparam int unsigned PREFETCH_FLOPS = 3;
+  localparam int unsigned PREFETCH_TAIL = 16;
 
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);

@@ -72,49 +72,62 @@ module kntb_top
   logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells;
   logic [NUM_PORTS-1:0] ing_cbuf_drop_cells_only;
 
+  // buffer parts that this build leaves idle: enqueue operations other than
+  // queueing, the split-read pool and containment
+  kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_ing_enq_idx;
+  logic [NUM_PORTS-1:0] cbuf_ing_synth_ready;
+  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] cbuf_egr_split_room;
+  logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
+
   // cell buffer clients, indexed [buffer][client]; client equal to buffer is the local unit
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_rd_req;
-  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_rd_class;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_pop_valid;
+  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_pop_class;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_pop_credit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc_valid;
-  kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class;
-  kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_egr_desc_idx;
-  kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_cell_rd_req;
-  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_valid;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag;
-  kntb_beat_t [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_data;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_free_valid;
-  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_desc_free_idx;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc_empty;
+  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc_class;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc_idx;
+  kntb_desc_t [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_desc;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_rd_valid;
+  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_rd_ptr;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_rd_credit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_rd_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag;
+  kntb_beat_t [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_rd_data;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_free_idx;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_free_answer;
 
   // the same client signals seen from the client side, indexed [client][buffer]
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] egr_voq_nonempty;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_rd_req;
-  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_rd_class;
-  logic [NUM_PORTS-1:0] local_desc_rd_req;
-  kntb_class_e [NUM_PORTS-1:0] local_desc_rd_class;
-  logic [NUM_PORTS-1:0] local_desc_free_valid;
-  kntb_desc_idx_t [NUM_PORTS-1:0] local_desc_free_idx;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_rd_gnt;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_pop_valid;
+  kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_pop_class;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_pop_credit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_empty;
   kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_class;
   kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_idx;
   kntb_desc_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_rd_req;
-  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_rd_ptr;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cell_rd_tag;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_rd_gnt;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_valid;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cell_tag;
-  kntb_beat_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_data;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cell_uncorrectable;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_free_valid;
-  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_desc_free_idx;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] egr_voq_nonempty;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_rd_valid;
+  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_rd_ptr;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_rd_tag;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_rd_credit;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ret_valid;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_ret_tag;
+  kntb_beat_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ret_data;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ret_uncorrectable;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_free_idx;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_free_answer;
+  logic [NUM_PORTS-1:0] local_pop_valid;
+  kntb_class_e [NUM_PORTS-1:0] local_pop_class;
+  logic [NUM_PORTS-1:0] local_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0] local_free_idx;
+  logic [NUM_PORTS-1:0] local_free_answer;
 
   // posted sequence counters, indexed [source][destination] and transposed
   kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_egr_posted_enq_seq;
@@ -165,28 +178,31 @@ module kntb_top
   always_comb begin
     for (int client = 0; client < NUM_PORTS; client++) begin
       for (int buffer = 0; buffer < NUM_PORTS; buffer++) begin
-        egr_voq_nonempty[client][buffer] = cbuf_egr_voq_nonempty[buffer][client];
-        egr_cbuf_desc_rd_req[buffer][client] = (client == buffer) ? local_desc_rd_req[client] :
-            egr_desc_rd_req[client][buffer];
-        egr_cbuf_desc_rd_class[buffer][client] = (client == buffer) ? local_desc_rd_class[client] :
-            egr_desc_rd_class[client][buffer];
-        egr_desc_rd_gnt[client][buffer] = cbuf_egr_desc_rd_gnt[buffer][client];
+        egr_cbuf_pop_valid[buffer][client] = (client == buffer) ? local_pop_valid[client] :
+            egr_pop_valid[client][buffer];
+        egr_cbuf_pop_class[buffer][client] = (client == buffer) ? local_pop_class[client] :
+            egr_pop_class[client][buffer];
+        egr_pop_credit[client][buffer] = cbuf_egr_pop_credit[buffer][client];
         egr_desc_valid[client][buffer] = cbuf_egr_desc_valid[buffer][client];
-        egr_desc_class[client][buffer] = cbuf_egr_desc_class[buffer];
-        egr_desc_idx[client][buffer] = cbuf_egr_desc_idx[buffer];
-        egr_desc[client][buffer] = cbuf_egr_desc[buffer];
-        egr_cbuf_cell_rd_req[buffer][client] = (client != buffer) && egr_cell_rd_req[client][buffer];
-        egr_cbuf_cell_rd_ptr[buffer][client] = egr_cell_rd_ptr[client][buffer];
-        egr_cbuf_cell_rd_tag[buffer][client] = egr_cell_rd_tag[client][buffer];
-        egr_cell_rd_gnt[client][buffer] = cbuf_egr_cell_rd_gnt[buffer][client];
-        egr_cell_valid[client][buffer] = cbuf_egr_cell_valid[buffer][client];
-        egr_cell_tag[client][buffer] = cbuf_egr_cell_tag[buffer][client];
-        egr_cell_data[client][buffer] = cbuf_egr_cell_data[buffer][client];
-        egr_cell_uncorrectable[client][buffer] = cbuf_egr_cell_uncorrectable[buffer][client];
-        egr_cbuf_desc_free_valid[buffer][client] = (client == buffer) ? local_desc_free_valid[client] :
-            egr_desc_free_valid[client][buffer];
-        egr_cbuf_desc_free_idx[buffer][client] = (client == buffer) ? local_desc_free_idx[client] :
-            egr_desc_free_idx[client][buffer];
+        egr_desc_empty[client][buffer] = cbuf_egr_desc_empty[buffer][client];
+        egr_desc_class[client][buffer] = cbuf_egr_desc_class[buffer][client];
+        egr_desc_idx[client][buffer] = cbuf_egr_desc_idx[buffer][client];
+        egr_desc[client][buffer] = cbuf_egr_desc[buffer][client];
+        egr_voq_nonempty[client][buffer] = cbuf_egr_voq_nonempty[buffer][client];
+        egr_cbuf_rd_valid[buffer][client] = (client != buffer) && egr_rd_valid[client][buffer];
+        egr_cbuf_rd_ptr[buffer][client] = egr_rd_ptr[client][buffer];
+        egr_cbuf_rd_tag[buffer][client] = egr_rd_tag[client][buffer];
+        egr_rd_credit[client][buffer] = cbuf_egr_rd_credit[buffer][client];
+        egr_ret_valid[client][buffer] = cbuf_egr_rd_valid[buffer][client];
+        egr_ret_tag[client][buffer] = cbuf_egr_rd_tag[buffer][client];
+        egr_ret_data[client][buffer] = cbuf_egr_rd_data[buffer][client];
+        egr_ret_uncorrectable[client][buffer] = cbuf_egr_rd_uncorrectable[buffer][client];
+        egr_cbuf_free_valid[buffer][client] = (client == buffer) ? local_free_valid[client] :
+            egr_free_valid[client][buffer];
+        egr_cbuf_free_idx[buffer][client] = (client == buffer) ? local_free_idx[client] :
+            egr_free_idx[client][buffer];
+        egr_cbuf_free_answer[buffer][client] = (client == buffer) ? local_free_answer[client] :
+            egr_free_answer[client][buffer];
         egr_posted_enq_seq[client][buffer] = ing_egr_posted_enq_seq[buffer][client];
       end
     end
@@ -254,32 +270,48 @@ module kntb_top
       .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits[port]),
       .ing_cbuf_enq_valid           (ing_cbuf_enq_valid[port]),
       .cbuf_ing_enq_ready           (cbuf_ing_enq_ready[port]),
+      .ing_cbuf_enq_op              (ENQ_QUEUE),
       .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
       .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
       .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
+      .ing_cbuf_enq_link_idx        ('0),
+      .cbuf_ing_enq_idx             (cbuf_ing_enq_idx[port]),
+      .cbuf_ing_synth_ready         (cbuf_ing_synth_ready[port]),
       .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
       .cbuf_ing_drop_ready          (cbuf_ing_drop_ready[port]),
       .ing_cbuf_drop_cells          (ing_cbuf_drop_cells[port]),
       .ing_cbuf_drop_num_cells      (ing_cbuf_drop_num_cells[port]),
       .ing_cbuf_drop_cells_only     (ing_cbuf_drop_cells_only[port]),
-      .cbuf_egr_voq_nonempty        (cbuf_egr_voq_nonempty[port]),
-      .egr_cbuf_desc_rd_req         (egr_cbuf_desc_rd_req[port]),
-      .egr_cbuf_desc_rd_class       (egr_cbuf_desc_rd_class[port]),
-      .cbuf_egr_desc_rd_gnt         (cbuf_egr_desc_rd_gnt[port]),
+      .egr_cbuf_pop_valid           (egr_cbuf_pop_valid[port]),
+      .egr_cbuf_pop_class           (egr_cbuf_pop_class[port]),
+      .cbuf_egr_pop_credit          (cbuf_egr_pop_credit[port]),
       .cbuf_egr_desc_valid          (cbuf_egr_desc_valid[port]),
+      .cbuf_egr_desc_empty          (cbuf_egr_desc_empty[port]),
       .cbuf_egr_desc_class          (cbuf_egr_desc_class[port]),
       .cbuf_egr_desc_idx            (cbuf_egr_desc_idx[port]),
       .cbuf_egr_desc                (cbuf_egr_desc[port]),
-      .egr_cbuf_cell_rd_req         (egr_cbuf_cell_rd_req[port]),
-      .egr_cbuf_cell_rd_ptr         (egr_cbuf_cell_rd_ptr[port]),
-      .egr_cbuf_cell_rd_tag         (egr_cbuf_cell_rd_tag[port]),
-      .cbuf_egr_cell_rd_gnt         (cbuf_egr_cell_rd_gnt[port]),
-      .cbuf_egr_cell_valid          (cbuf_egr_cell_valid[port]),
-      .cbuf_egr_cell_tag            (cbuf_egr_cell_tag[port]),
-      .cbuf_egr_cell_data           (cbuf_egr_cell_data[port]),
-      .cbuf_egr_cell_uncorrectable  (cbuf_egr_cell_uncorrectable[port]),
-      .egr_cbuf_desc_free_valid     (egr_cbuf_desc_free_valid[port]),
-      .egr_cbuf_desc_free_idx       (egr_cbuf_desc_free_idx[port]),
+      .cbuf_egr_voq_nonempty        (cbuf_egr_voq_nonempty[port]),
+      .egr_cbuf_rd_valid            (egr_cbuf_rd_valid[port]),
+      .egr_cbuf_rd_ptr              (egr_cbuf_rd_ptr[port]),
+      .egr_cbuf_rd_tag              (egr_cbuf_rd_tag[port]),
+      .cbuf_egr_rd_credit           (cbuf_egr_rd_credit[port]),
+      .cbuf_egr_rd_valid            (cbuf_egr_rd_valid[port]),
+      .cbuf_egr_rd_tag              (cbuf_egr_rd_tag[port]),
+      .cbuf_egr_rd_data             (cbuf_egr_rd_data[port]),
+      .cbuf_egr_rd_uncorrectable    (cbuf_egr_rd_uncorrectable[port]),
+      .egr_cbuf_free_valid          (egr_cbuf_free_valid[port]),
+      .egr_cbuf_free_idx            (egr_cbuf_free_idx[port]),
+      .egr_cbuf_free_answer         (egr_cbuf_free_answer[port]),
+      .cbuf_egr_split_room          (cbuf_egr_split_room[port]),
+      .egr_cbuf_split_take_valid    (1'b0),
+      .egr_cbuf_split_take_cells    ('0),
+      .trk_cbuf_split_return_valid  (1'b0),
+      .trk_cbuf_split_return_cells  ('0),
+      .ctn_fenced                   (1'b0),
+      .ctn_purge                    ('0),
+      .ctn_purge_fence              (1'b0),
+      .cbuf_ctn_purge_done          (cbuf_ctn_purge_done[port]),
+      .cbuf_egr_purged_posted       (cbuf_egr_purged_posted[port]),
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
       .cbuf_regs_err                (cbuf_regs_err[port])
     );
@@ -292,23 +324,25 @@ module kntb_top
       .ctl_egr_port_cfg           (ctl_ntb_port_cfg[port]),
       .regs_egr_cfg               (regs_cfg),
       .cbuf_egr_voq_nonempty      (egr_voq_nonempty[port]),
-      .egr_cbuf_desc_rd_req       (egr_desc_rd_req[port]),
-      .egr_cbuf_desc_rd_class     (egr_desc_rd_class[port]),
-      .cbuf_egr_desc_rd_gnt       (egr_desc_rd_gnt[port]),
+      .egr_cbuf_pop_valid         (egr_pop_valid[port]),
+      .egr_cbuf_pop_class         (egr_pop_class[port]),
+      .cbuf_egr_pop_credit        (egr_pop_credit[port]),
       .cbuf_egr_desc_valid        (egr_desc_valid[port]),
+      .cbuf_egr_desc_empty        (egr_desc_empty[port]),
       .cbuf_egr_desc_class        (egr_desc_class[port]),
       .cbuf_egr_desc_idx          (egr_desc_idx[port]),
       .cbuf_egr_desc              (egr_desc[port]),
-      .egr_cbuf_cell_rd_req       (egr_cell_rd_req[port]),
-      .egr_cbuf_cell_rd_ptr       (egr_cell_rd_ptr[port]),
-      .egr_cbuf_cell_rd_tag       (egr_cell_rd_tag[port]),
-      .cbuf_egr_cell_rd_gnt       (egr_cell_rd_gnt[port]),
-      .cbuf_egr_cell_valid        (egr_cell_valid[port]),
-      .cbuf_egr_cell_tag          (egr_cell_tag[port]),
-      .cbuf_egr_cell_data         (egr_cell_data[port]),
-      .cbuf_egr_cell_uncorrectable(egr_cell_uncorrectable[port]),
-      .egr_cbuf_desc_free_valid   (egr_desc_free_valid[port]),
-      .egr_cbuf_desc_free_idx     (egr_desc_free_idx[port]),
+      .egr_cbuf_rd_valid          (egr_rd_valid[port]),
+      .egr_cbuf_rd_ptr            (egr_rd_ptr[port]),
+      .egr_cbuf_rd_tag            (egr_rd_tag[port]),
+      .cbuf_egr_rd_credit         (egr_rd_credit[port]),
+      .cbuf_egr_rd_valid          (egr_ret_valid[port]),
+      .cbuf_egr_rd_tag            (egr_ret_tag[port]),
+      .cbuf_egr_rd_data           (egr_ret_data[port]),
+      .cbuf_egr_rd_uncorrectable  (egr_ret_uncorrectable[port]),
+      .egr_cbuf_free_valid        (egr_free_valid[port]),
+      .egr_cbuf_free_idx          (egr_free_idx[port]),
+      .egr_cbuf_free_answer       (egr_free_answer[port]),
       .ing_egr_posted_enq_seq     (egr_posted_enq_seq[port]),
       .local_egr_valid            (local_egr_valid[port]),
       .local_egr_tlp              (local_egr_tlp[port]),
@@ -351,15 +385,17 @@ module kntb_top
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
       .ctl_local_port_cfg        (ctl_ntb_port_cfg[port]),
+      .local_cbuf_pop_valid      (local_pop_valid[port]),
+      .local_cbuf_pop_class      (local_pop_class[port]),
+      .cbuf_local_pop_credit     (egr_pop_credit[port][port]),
       .cbuf_local_voq_nonempty   (egr_voq_nonempty[port][port]),
-      .local_cbuf_desc_rd_req    (local_desc_rd_req[port]),
-      .local_cbuf_desc_rd_class  (local_desc_rd_class[port]),
-      .cbuf_local_desc_rd_gnt    (egr_desc_rd_gnt[port][port]),
       .cbuf_local_desc_valid     (egr_desc_valid[port][port]),
+      .cbuf_local_desc_empty     (egr_desc_empty[port][port]),
       .cbuf_local_desc_idx       (egr_desc_idx[port][port]),
       .cbuf_local_desc           (egr_desc[port][port]),
-      .local_cbuf_desc_free_valid(local_desc_free_valid[port]),
-      .local_cbuf_desc_free_idx  (local_desc_free_idx[port]),
+      .local_cbuf_free_valid     (local_free_valid[port]),
+      .local_cbuf_free_idx       (local_free_idx[port]),
+      .local_cbuf_free_answer    (local_free_answer[port]),
       .ing_local_posted_enq_seq  (egr_posted_enq_seq[port]),
       .local_regs_req_valid      (local_regs_req_valid[port]),
       .regs_local_req_ready      (regs_local_req_ready[port]),
@@ -417,5 +453,17 @@ module kntb_top
 
   // port events reach containment, which is not part of this build
   assign ntb_ctl_flr_done = '0;
+
+  logic unused_cbuf_outputs;
+  assign unused_cbuf_outputs = ^{cbuf_ing_enq_idx,
+                                 cbuf_ing_synth_ready,
+                                 cbuf_egr_split_room,
+                                 cbuf_ctn_purge_done,
+                                 cbuf_egr_purged_posted,
+                                 egr_desc_class,
+                                 egr_ret_valid,
+                                 egr_ret_tag,
+                                 egr_ret_data,
+                                 egr_ret_uncorrectable};
 
 endmodule

@@ -24,23 +24,25 @@ module kntb_egress_tb;
   kntb_port_cfg_t ctl_egr_port_cfg;
   kntb_cfg_t regs_egr_cfg;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty;
-  logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req;
-  kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class;
-  logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt;
+  logic [NUM_PORTS-1:0] egr_cbuf_pop_valid;
+  kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class;
+  logic [NUM_PORTS-1:0] cbuf_egr_pop_credit;
   logic [NUM_PORTS-1:0] cbuf_egr_desc_valid;
+  logic [NUM_PORTS-1:0] cbuf_egr_desc_empty;
   kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class;
   kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_egr_desc_idx;
   kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc;
-  logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req;
-  kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag;
-  logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt;
-  logic [NUM_PORTS-1:0] cbuf_egr_cell_valid;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag;
-  kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data;
-  logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable;
-  logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid;
-  kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx;
+  logic [NUM_PORTS-1:0] egr_cbuf_rd_valid;
+  kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag;
+  logic [NUM_PORTS-1:0] cbuf_egr_rd_credit;
+  logic [NUM_PORTS-1:0] cbuf_egr_rd_valid;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag;
+  kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_rd_data;
+  logic [NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable;
+  logic [NUM_PORTS-1:0] egr_cbuf_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx;
+  logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
@@ -66,23 +68,25 @@ module kntb_egress_tb;
     .ctl_egr_port_cfg           (ctl_egr_port_cfg),
     .regs_egr_cfg               (regs_egr_cfg),
     .cbuf_egr_voq_nonempty      (cbuf_egr_voq_nonempty),
-    .egr_cbuf_desc_rd_req       (egr_cbuf_desc_rd_req),
-    .egr_cbuf_desc_rd_class     (egr_cbuf_desc_rd_class),
-    .cbuf_egr_desc_rd_gnt       (cbuf_egr_desc_rd_gnt),
+    .egr_cbuf_pop_valid         (egr_cbuf_pop_valid),
+    .egr_cbuf_pop_class         (egr_cbuf_pop_class),
+    .cbuf_egr_pop_credit        (cbuf_egr_pop_credit),
     .cbuf_egr_desc_valid        (cbuf_egr_desc_valid),
+    .cbuf_egr_desc_empty        (cbuf_egr_desc_empty),
     .cbuf_egr_desc_class        (cbuf_egr_desc_class),
     .cbuf_egr_desc_idx          (cbuf_egr_desc_idx),
     .cbuf_egr_desc              (cbuf_egr_desc),
-    .egr_cbuf_cell_rd_req       (egr_cbuf_cell_rd_req),
-    .egr_cbuf_cell_rd_ptr       (egr_cbuf_cell_rd_ptr),
-    .egr_cbuf_cell_rd_tag       (egr_cbuf_cell_rd_tag),
-    .cbuf_egr_cell_rd_gnt       (cbuf_egr_cell_rd_gnt),
-    .cbuf_egr_cell_valid        (cbuf_egr_cell_valid),
-    .cbuf_egr_cell_tag          (cbuf_egr_cell_tag),
-    .cbuf_egr_cell_data         (cbuf_egr_cell_data),
-    .cbuf_egr_cell_uncorrectable(cbuf_egr_cell_uncorrectable),
-    .egr_cbuf_desc_free_valid   (egr_cbuf_desc_free_valid),
-    .egr_cbuf_desc_free_idx     (egr_cbuf_desc_free_idx),
+    .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
+    .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
+    .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
+    .cbuf_egr_rd_credit         (cbuf_egr_rd_credit),
+    .cbuf_egr_rd_valid          (cbuf_egr_rd_valid),
+    .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
+    .cbuf_egr_rd_data           (cbuf_egr_rd_data),
+    .cbuf_egr_rd_uncorrectable  (cbuf_egr_rd_uncorrectable),
+    .egr_cbuf_free_valid        (egr_cbuf_free_valid),
+    .egr_cbuf_free_idx          (egr_cbuf_free_idx),
+    .egr_cbuf_free_answer       (egr_cbuf_free_answer),
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
     .local_egr_valid            (local_egr_valid),
     .local_egr_tlp              (local_egr_tlp),
@@ -117,6 +121,7 @@ module kntb_egress_tb;
 
   typedef struct {
     kntb_class_e tlp_class;
+    logic empty;
     kntb_desc_idx_t idx;
     kntb_desc_t desc;
     int delay;
@@ -132,6 +137,12 @@ module kntb_egress_tb;
   kntb_desc_t voq[NUM_PORTS][NUM_CLASSES][$];
   kntb_desc_idx_t voq_idx[NUM_PORTS][NUM_CLASSES][$];
   tb_return_t desc_pipe[NUM_PORTS][$];
+  kntb_class_e pop_queue[NUM_PORTS][$];
+  tb_cell_return_t read_queue[NUM_PORTS][$];
+  int cells_left[NUM_PORTS][NUM_DESCS];
+  int cell_owner[NUM_PORTS][NUM_CELLS];
+  logic cell_busy[NUM_PORTS][NUM_CELLS];
+  int empty_answers;
   tb_cell_return_t cell_pipe[NUM_PORTS][$];
   kntb_desc_idx_t free_idx[NUM_PORTS][$];
   logic idx_busy[NUM_PORTS][NUM_DESCS];
@@ -259,6 +270,14 @@ module kntb_egress_tb;
 
     cells = tlp_has_data(desc.tlp_type) ? (int'(dws) * 4 + 63) / 64 : 0;
     for (int i = 0; i < cells; i++) begin
+      for (int tries = 0; cell_busy[source][cell_next]; tries++) begin
+        cell_next = (cell_next + 1) % NUM_CELLS;
+        if (tries % NUM_CELLS == NUM_CELLS - 1) begin
+          @(posedge clk);
+          #0.1;
+        end
+      end
+      cell_busy[source][cell_next] = 1'b1;
       desc.cells[i] = CELL_W'(cell_next);
       cell_next = (cell_next + 1) % NUM_CELLS;
     end
@@ -480,17 +499,10 @@ module kntb_egress_tb;
     end
   endtask
 
-  // source buffers: pops are granted in the same cycle
+  // source buffers: requests enter an input register and wait in the
+  // buffer's slots, one pop and one cell read granted per cycle at most
   logic [NUM_PORTS-1:0] desc_gnt_allow;
   logic [NUM_PORTS-1:0] cell_gnt_allow;
-
-  always_comb begin
-    for (int q = 0; q < NUM_PORTS; q++) begin
-      cbuf_egr_desc_rd_gnt[q] = egr_cbuf_desc_rd_req[q] &&
-          cbuf_egr_voq_nonempty[q][egr_cbuf_desc_rd_class[q]] && (q != PORT) && desc_gnt_allow[q];
-      cbuf_egr_cell_rd_gnt[q] = egr_cbuf_cell_rd_req[q] && cell_gnt_allow[q];
-    end
-  end
 
   // tracker: one allocation per cycle, generations 1 to 3
   task automatic tracker_step();
@@ -549,61 +561,100 @@ module kntb_egress_tb;
         end
       end
 
-      // descriptor pops and returns
+      // descriptor pops and answers
       for (int q = 0; q < NUM_PORTS; q++) begin
         cbuf_egr_desc_valid[q] <= 1'b0;
+        cbuf_egr_desc_empty[q] <= 1'b0;
         if (desc_pipe[q].size() > 0 && desc_pipe[q][0].delay == 0) begin
           tb_return_t ret;
           ret = desc_pipe[q].pop_front();
           cbuf_egr_desc_valid[q] <= 1'b1;
+          cbuf_egr_desc_empty[q] <= ret.empty;
           cbuf_egr_desc_class[q] <= ret.tlp_class;
-          cbuf_egr_desc_idx[q] <= ret.idx;
-          cbuf_egr_desc[q] <= ret.desc;
+          cbuf_egr_desc_idx[q] <= ret.empty ? kntb_desc_idx_t'($urandom) : ret.idx;
+          cbuf_egr_desc[q] <= ret.empty ? kntb_desc_t'({8{$urandom}}) : ret.desc;
         end
         for (int i = 0; i < desc_pipe[q].size(); i++)
         if (desc_pipe[q][i].delay > 0) desc_pipe[q][i].delay--;
-        if (cbuf_egr_desc_rd_gnt[q]) begin
+
+        cbuf_egr_pop_credit[q] <= 1'b0;
+        if (pop_queue[q].size() > 0 && desc_gnt_allow[q]) begin
           tb_return_t ret;
-          ret.tlp_class = egr_cbuf_desc_rd_class[q];
-          ret.desc = voq[q][ret.tlp_class].pop_front();
-          ret.idx = voq_idx[q][ret.tlp_class].pop_front();
+          ret.tlp_class = pop_queue[q].pop_front();
+          ret.empty = voq[q][ret.tlp_class].size() == 0;
+          ret.desc = '0;
+          ret.idx = '0;
+          if (ret.empty) begin
+            empty_answers++;
+          end else begin
+            ret.desc = voq[q][ret.tlp_class].pop_front();
+            ret.idx = voq_idx[q][ret.tlp_class].pop_front();
+            idx_busy[q][ret.idx] = 1'b1;
+            cells_left[q][ret.idx] = tlp_has_data(ret.desc.tlp_type) ?
+                (int'(length_dws(ret.desc.length)) * 4 + 63) / 64 : 0;
+            for (int i = 0; i < cells_left[q][ret.idx]; i++)
+            cell_owner[q][ret.desc.cells[i]] = int'(ret.idx);
+          end
           ret.delay = DESC_LATENCY - 1 + $urandom_range(0, 1);
           if (desc_pipe[q].size() > 0 && desc_pipe[q][$].delay > ret.delay)
             ret.delay = desc_pipe[q][$].delay;
-          idx_busy[q][ret.idx] = 1'b1;
           desc_pipe[q].push_back(ret);
+          cbuf_egr_pop_credit[q] <= 1'b1;
+        end
+        if (egr_cbuf_pop_valid[q]) begin
+          if (q == PORT) fail("descriptor pop from the own buffer");
+          if (pop_queue[q].size() >= CBUF_POP_SLOTS)
+            fail($sformatf("pop slots of source %0d overrun", q));
+          pop_queue[q].push_back(egr_cbuf_pop_class[q]);
         end
         for (int c = 0; c < NUM_CLASSES; c++)
-        cbuf_egr_voq_nonempty[q][c] <= (voq[q][c].size() > 0) &&
-              !(cbuf_egr_desc_rd_gnt[q] && egr_cbuf_desc_rd_class[q] == kntb_class_e'(c) &&
-                voq[q][c].size() == 0);
+        cbuf_egr_voq_nonempty[q][c] <= voq[q][c].size() > 0;
 
         // descriptor frees
-        if (egr_cbuf_desc_free_valid[q]) begin
-          if (!idx_busy[q][egr_cbuf_desc_free_idx[q]])
-            fail($sformatf("descriptor %0d of source %0d freed twice", egr_cbuf_desc_free_idx[q], q
-                 ));
-          idx_busy[q][egr_cbuf_desc_free_idx[q]] = 1'b0;
-          free_idx[q].push_back(egr_cbuf_desc_free_idx[q]);
+        if (egr_cbuf_free_valid[q]) begin
+          if (egr_cbuf_free_answer[q]) fail("descriptor answered instead of freed");
+          if (!idx_busy[q][egr_cbuf_free_idx[q]])
+            fail($sformatf("descriptor %0d of source %0d freed twice", egr_cbuf_free_idx[q], q));
+          if (cells_left[q][egr_cbuf_free_idx[q]] != 0)
+            fail($sformatf("descriptor %0d of source %0d freed with %0d cells unread",
+                           egr_cbuf_free_idx[q], q, cells_left[q][egr_cbuf_free_idx[q]]));
+          idx_busy[q][egr_cbuf_free_idx[q]] = 1'b0;
+          free_idx[q].push_back(egr_cbuf_free_idx[q]);
         end
 
         // cell reads
-        cbuf_egr_cell_valid[q] <= 1'b0;
+        cbuf_egr_rd_valid[q] <= 1'b0;
         if (cell_pipe[q].size() > 0 && cell_pipe[q][0].delay == 0) begin
           tb_cell_return_t ret;
           ret = cell_pipe[q].pop_front();
-          cbuf_egr_cell_valid[q] <= 1'b1;
-          cbuf_egr_cell_tag[q]   <= ret.tag;
-          cbuf_egr_cell_data[q]  <= {16{23'(q), ret.ptr}};
+          cbuf_egr_rd_valid[q] <= 1'b1;
+          cbuf_egr_rd_tag[q]   <= ret.tag;
+          cbuf_egr_rd_data[q]  <= {16{23'(q), ret.ptr}};
         end
         for (int i = 0; i < cell_pipe[q].size(); i++)
         if (cell_pipe[q][i].delay > 0) cell_pipe[q][i].delay--;
-        if (cbuf_egr_cell_rd_gnt[q]) begin
+
+        cbuf_egr_rd_credit[q] <= 1'b0;
+        if (read_queue[q].size() > 0 && cell_gnt_allow[q]) begin
           tb_cell_return_t ret;
-          ret.ptr   = egr_cbuf_cell_rd_ptr[q];
-          ret.tag   = egr_cbuf_cell_rd_tag[q];
+          ret = read_queue[q].pop_front();
           ret.delay = CELL_LATENCY - 1;
+          if (!cell_busy[q][ret.ptr] || cells_left[q][cell_owner[q][ret.ptr]] == 0)
+            fail($sformatf("cell %0d of source %0d read twice", ret.ptr, q));
+          cell_busy[q][ret.ptr] = 1'b0;
+          cells_left[q][cell_owner[q][ret.ptr]]--;
           cell_pipe[q].push_back(ret);
+          cbuf_egr_rd_credit[q] <= 1'b1;
+        end
+        if (egr_cbuf_rd_valid[q]) begin
+          tb_cell_return_t ret;
+          if (q == PORT) fail("cell read from the own buffer");
+          if (read_queue[q].size() >= CBUF_RD_SLOTS)
+            fail($sformatf("read slots of source %0d overrun", q));
+          ret.ptr = egr_cbuf_rd_ptr[q];
+          ret.tag = egr_cbuf_rd_tag[q];
+          ret.delay = 0;
+          read_queue[q].push_back(ret);
         end
       end
 
@@ -672,6 +723,7 @@ module kntb_egress_tb;
         free_idx[q].push_back(kntb_desc_idx_t'(i));
         idx_busy[q][i] = 1'b0;
       end
+      for (int i = 0; i < NUM_CELLS; i++) cell_busy[q][i] = 1'b0;
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       credit_given_hdr[c]  = 0;
@@ -690,14 +742,18 @@ module kntb_egress_tb;
     regs_egr_cfg.port[PORT].weight[2] = 4'd2;
     regs_egr_cfg.port[PORT].weight[3] = 4'd1;
     cbuf_egr_voq_nonempty = '0;
+    cbuf_egr_pop_credit = '0;
     cbuf_egr_desc_valid = '0;
+    cbuf_egr_desc_empty = '0;
     cbuf_egr_desc_class = '{default: CLS_P};
     cbuf_egr_desc_idx = '0;
     cbuf_egr_desc = '0;
-    cbuf_egr_cell_valid = '0;
-    cbuf_egr_cell_tag = '0;
-    cbuf_egr_cell_data = '0;
-    cbuf_egr_cell_uncorrectable = '0;
+    cbuf_egr_rd_credit = '0;
+    cbuf_egr_rd_valid = '0;
+    cbuf_egr_rd_tag = '0;
+    cbuf_egr_rd_data = '0;
+    cbuf_egr_rd_uncorrectable = '0;
+    empty_answers = 0;
     ing_egr_posted_enq_seq = '0;
     local_egr_valid = 1'b0;
     local_egr_tlp = '0;

@@ -2,6 +2,10 @@
 rtl/kntb_pkg.sv
 rtl/kntb_sched_pkg.sv
 rtl/kntb_egress_xmit_pkg.sv
+rtl/kntb_ram_macro_pkg.sv
+rtl/kntb_ram_1r1w.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/macros/fakeregfile_64x64.sv
 rtl/kntb_order.sv
 rtl/kntb_egress_prefetch.sv
 rtl/kntb_egress_prefetch_internal.sv

@@ -9,14 +9,16 @@ module kntb_local_tb;
   logic rst_n;
   kntb_port_cfg_t ctl_local_port_cfg;
   logic [NUM_CLASSES-1:0] cbuf_local_voq_nonempty;
-  logic local_cbuf_desc_rd_req;
-  kntb_class_e local_cbuf_desc_rd_class;
-  logic cbuf_local_desc_rd_gnt;
+  logic local_cbuf_pop_valid;
+  kntb_class_e local_cbuf_pop_class;
+  logic cbuf_local_pop_credit;
   logic cbuf_local_desc_valid;
+  logic cbuf_local_desc_empty;
   kntb_desc_idx_t cbuf_local_desc_idx;
   kntb_desc_t cbuf_local_desc;
-  logic local_cbuf_desc_free_valid;
-  kntb_desc_idx_t local_cbuf_desc_free_idx;
+  logic local_cbuf_free_valid;
+  kntb_desc_idx_t local_cbuf_free_idx;
+  logic local_cbuf_free_answer;
   kntb_seq_t [NUM_PORTS-1:0] ing_local_posted_enq_seq;
   logic local_regs_req_valid;
   logic regs_local_req_ready;
@@ -33,15 +35,17 @@ module kntb_local_tb;
       .clk                       (clk),
       .rst_n                     (rst_n),
       .ctl_local_port_cfg        (ctl_local_port_cfg),
+      .local_cbuf_pop_valid      (local_cbuf_pop_valid),
+      .local_cbuf_pop_class      (local_cbuf_pop_class),
+      .cbuf_local_pop_credit     (cbuf_local_pop_credit),
       .cbuf_local_voq_nonempty   (cbuf_local_voq_nonempty),
-      .local_cbuf_desc_rd_req    (local_cbuf_desc_rd_req),
-      .local_cbuf_desc_rd_class  (local_cbuf_desc_rd_class),
-      .cbuf_local_desc_rd_gnt    (cbuf_local_desc_rd_gnt),
       .cbuf_local_desc_valid     (cbuf_local_desc_valid),
+      .cbuf_local_desc_empty     (cbuf_local_desc_empty),
       .cbuf_local_desc_idx       (cbuf_local_desc_idx),
       .cbuf_local_desc           (cbuf_local_desc),
-      .local_cbuf_desc_free_valid(local_cbuf_desc_free_valid),
-      .local_cbuf_desc_free_idx  (local_cbuf_desc_free_idx),
+      .local_cbuf_free_valid     (local_cbuf_free_valid),
+      .local_cbuf_free_idx       (local_cbuf_free_idx),
+      .local_cbuf_free_answer    (local_cbuf_free_answer),
       .ing_local_posted_enq_seq  (ing_local_posted_enq_seq),
       .local_regs_req_valid      (local_regs_req_valid),
       .regs_local_req_ready      (regs_local_req_ready),
@@ -69,6 +73,7 @@ module kntb_local_tb;
     kntb_desc_idx_t idx;
     kntb_desc_t desc;
     int due;
+    bit empty;
   } queued_t;
 
   typedef struct {
@@ -104,6 +109,10 @@ module kntb_local_tb;
   int pending_write_free[$];
   int popped_answers[$];
   int free_allowed[$];
+  int pop_slots_used;
+  bit credit_due;
+  bit hint_history[$];
+  int empty_answers;
 
   function automatic void error(string message);
     errors++;
@@ -220,6 +229,7 @@ module kntb_local_tb;
     item.idx   = kntb_desc_idx_t'(idx);
     item.desc  = random_desc();
     item.due   = 0;
+    item.empty = 1'b0;
     local_queue.push_back(item);
     created++;
   endtask
@@ -227,16 +237,22 @@ module kntb_local_tb;
   task automatic cycle();
     @(negedge clk);
     cbuf_local_desc_valid = 1'b0;
+    cbuf_local_desc_empty = 1'b0;
     regs_local_rsp_valid  = 1'b0;
+    cbuf_local_pop_credit = credit_due;
+    credit_due = 1'b0;
 
-    // descriptor returns, in grant order
+    // descriptor answers, in pop order
     if (returns.size() > 0 && returns[0].due <= cycle_count) begin
       queued_t item;
       item = returns.pop_front();
       cbuf_local_desc_valid = 1'b1;
+      cbuf_local_desc_empty = item.empty;
       cbuf_local_desc_idx = item.idx;
       cbuf_local_desc = item.desc;
-      if (item.desc.local_kind == LOCAL_BAR0) begin
+      if (item.empty) begin
+        empty_answers++;
+      end else if (item.desc.local_kind == LOCAL_BAR0) begin
         bar0_expected.push_back(item.desc);
         bar0_expected_idx.push_back(item.idx);
         if (item.desc.tlp_type == TLP_MRD) begin
@@ -279,10 +295,12 @@ module kntb_local_tb;
       end
     end
 
+    // the hint trails the queue by a few cycles, so some pops find it empty
+    hint_history.push_back(local_queue.size() > 0);
+    if (hint_history.size() > 3) void'(hint_history.pop_front());
     cbuf_local_voq_nonempty = '0;
-    cbuf_local_voq_nonempty[LOCAL_QUEUE_CLASS] = local_queue.size() > 0;
+    cbuf_local_voq_nonempty[LOCAL_QUEUE_CLASS] = hint_history[0];
     cbuf_local_voq_nonempty[CLS_CPL] = 1'($urandom);
-    cbuf_local_desc_rd_gnt = local_queue.size() > 0 && $urandom_range(0, 9) < 7;
     regs_local_req_ready = $urandom_range(0, 9) < 6;
     egr_local_pop = local_egr_valid && $urandom_range(0, 9) < 5;
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -294,16 +312,29 @@ module kntb_local_tb;
     @(posedge clk);
     #0;
 
-    // pop handshake
-    if (local_cbuf_desc_rd_req && cbuf_local_desc_rd_gnt) begin
+    // pops wait in the buffer's slots and are granted one per cycle at most;
+    // a request arriving now is granted from the next cycle on
+    if (pop_slots_used > 0 && $urandom_range(0, 9) < 7) begin
       queued_t item;
-      if (local_cbuf_desc_rd_class != LOCAL_QUEUE_CLASS) error("pop of another class");
-      item = local_queue.pop_front();
-      last_return_due = cycle_count + $urandom_range(1, 4) > last_return_due ?
-          cycle_count + $urandom_range(1, 4) : last_return_due;
+      pop_slots_used--;
+      credit_due = 1'b1;
+      if (local_queue.size() > 0) begin
+        item = local_queue.pop_front();
+        owner[item.idx] = OWN_POPPED;
+      end else begin
+        item.idx = kntb_desc_idx_t'($urandom);
+        item.desc = kntb_desc_t'({8{$urandom}});
+        item.empty = 1'b1;
+      end
+      last_return_due = cycle_count + $urandom_range(2, 4) > last_return_due ?
+          cycle_count + $urandom_range(2, 4) : last_return_due;
       item.due = last_return_due;
-      owner[item.idx] = OWN_POPPED;
       returns.push_back(item);
+    end
+    if (local_cbuf_pop_valid) begin
+      if (local_cbuf_pop_class != LOCAL_QUEUE_CLASS) error("pop of another class");
+      if (pop_slots_used == CBUF_POP_SLOTS) error("pop slots overrun");
+      pop_slots_used++;
     end
 
     // register accesses
@@ -364,10 +395,11 @@ module kntb_local_tb;
     end
 
     // frees
-    if (local_cbuf_desc_free_valid) begin
+    if (local_cbuf_free_valid) begin
       int idx;
       int found;
-      idx   = int'(local_cbuf_desc_free_idx);
+      if (local_cbuf_free_answer) error("descriptor answered instead of freed");
+      idx   = int'(local_cbuf_free_idx);
       found = -1;
       foreach (free_allowed[i]) if (free_allowed[i] == idx) found = i;
       if (found < 0) begin
@@ -398,7 +430,11 @@ module kntb_local_tb;
     ctl_local_port_cfg = '0;
     ctl_local_port_cfg.bdf = 16'h5a10;
     cbuf_local_voq_nonempty = '0;
-    cbuf_local_desc_rd_gnt = 1'b0;
+    cbuf_local_pop_credit = 1'b0;
+    cbuf_local_desc_empty = 1'b0;
+    pop_slots_used = 0;
+    credit_due = 1'b0;
+    empty_answers = 0;
     cbuf_local_desc_valid = 1'b0;
     cbuf_local_desc_idx = '0;
     cbuf_local_desc = '0;
@@ -423,9 +459,11 @@ module kntb_local_tb;
     if (answers.size() != 0 || bar0_expected.size() != 0 || local_egr_valid) begin
       error("work left after the drain");
     end
-    $display("descriptors %0d, register writes %0d, reads %0d, rejects %0d", created, reg_writes,
-             reg_reads, rejects);
-    if (errors == 0 && reg_writes > 500 && reg_reads > 500 && rejects > 500) begin
+    $display("descriptors %0d, register writes %0d, reads %0d, rejects %0d, empty answers %0d",
+             created, reg_writes, reg_reads, rejects, empty_answers);
+    if (pop_slots_used != 0 || returns.size() != 0) error("pops left unanswered");
+    if (errors == 0 && reg_writes > 500 && reg_reads > 500 && rejects > 500 && empty_answers > 0)
+    begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);

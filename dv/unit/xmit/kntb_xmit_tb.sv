@@ -38,16 +38,17 @@ module kntb_xmit_tb;
   logic sched_xmit_valid;
   kntb_piece_t sched_xmit_piece;
   logic xmit_sched_ready;
-  logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req;
-  kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag;
-  logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt;
-  logic [NUM_PORTS-1:0] cbuf_egr_cell_valid;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag;
-  kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data;
-  logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable;
-  logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid;
-  kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx;
+  logic [NUM_PORTS-1:0] egr_cbuf_rd_valid;
+  kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag;
+  logic [NUM_PORTS-1:0] cbuf_egr_rd_credit;
+  logic [NUM_PORTS-1:0] cbuf_egr_rd_valid;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag;
+  kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_rd_data;
+  logic [NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable;
+  logic [NUM_PORTS-1:0] egr_cbuf_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx;
+  logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
   logic ntb_ctl_tx_valid;
   kntb_beat_t ntb_ctl_tx_data;
   logic [NUM_SLOTS-1:0] ntb_ctl_tx_sop;
@@ -65,16 +66,17 @@ module kntb_xmit_tb;
       .sched_xmit_valid           (sched_xmit_valid),
       .sched_xmit_piece           (sched_xmit_piece),
       .xmit_sched_ready           (xmit_sched_ready),
-      .egr_cbuf_cell_rd_req       (egr_cbuf_cell_rd_req),
-      .egr_cbuf_cell_rd_ptr       (egr_cbuf_cell_rd_ptr),
-      .egr_cbuf_cell_rd_tag       (egr_cbuf_cell_rd_tag),
-      .cbuf_egr_cell_rd_gnt       (cbuf_egr_cell_rd_gnt),
-      .cbuf_egr_cell_valid        (cbuf_egr_cell_valid),
-      .cbuf_egr_cell_tag          (cbuf_egr_cell_tag),
-      .cbuf_egr_cell_data         (cbuf_egr_cell_data),
-      .cbuf_egr_cell_uncorrectable(cbuf_egr_cell_uncorrectable),
-      .egr_cbuf_desc_free_valid   (egr_cbuf_desc_free_valid),
-      .egr_cbuf_desc_free_idx     (egr_cbuf_desc_free_idx),
+      .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
+      .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
+      .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
+      .cbuf_egr_rd_credit         (cbuf_egr_rd_credit),
+      .cbuf_egr_rd_valid          (cbuf_egr_rd_valid),
+      .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
+      .cbuf_egr_rd_data           (cbuf_egr_rd_data),
+      .cbuf_egr_rd_uncorrectable  (cbuf_egr_rd_uncorrectable),
+      .egr_cbuf_free_valid        (egr_cbuf_free_valid),
+      .egr_cbuf_free_idx          (egr_cbuf_free_idx),
+      .egr_cbuf_free_answer       (egr_cbuf_free_answer),
       .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
       .ntb_ctl_tx_data            (ntb_ctl_tx_data),
       .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
@@ -83,7 +85,6 @@ module kntb_xmit_tb;
       .xmit_regs_err              (xmit_regs_err)
   );
 
-  assign cbuf_egr_cell_rd_gnt = egr_cbuf_cell_rd_req & grant_allow;
 
   initial begin
     clk = 1'b0;
@@ -107,6 +108,8 @@ module kntb_xmit_tb;
   bit cell_bad[NUM_PORTS][NUM_CELLS];
   int cell_piece[NUM_PORTS][NUM_CELLS];
   cell_return_t return_queue[NUM_PORTS][$];
+  kntb_cell_ptr_t read_ptr_queue[NUM_PORTS][$];
+  logic [CELL_RD_TAG_W-1:0] read_tag_queue[NUM_PORTS][$];
   longint unsigned return_last[NUM_PORTS];
 
   // scoreboard
@@ -363,15 +366,17 @@ module kntb_xmit_tb;
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
-      // cell reads
+      // cell reads: a request enters the buffer's input register and waits
+      // in one of its read slots, one grant per cycle at most
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (cbuf_egr_cell_rd_gnt[source]) begin
+        cbuf_egr_rd_credit[source] <= 1'b0;
+        if (read_ptr_queue[source].size() != 0 && grant_allow[source]) begin
           int unsigned  pointer;
           cell_return_t ret;
-          pointer = int'(egr_cbuf_cell_rd_ptr[source]);
-          if (source == PORT) begin
-            fail("cell read from the own buffer");
-          end else if (!cell_written[source][pointer]) begin
+          pointer = int'(read_ptr_queue[source].pop_front());
+          ret.tag = read_tag_queue[source].pop_front();
+          cbuf_egr_rd_credit[source] <= 1'b1;
+          if (!cell_written[source][pointer]) begin
             fail($sformatf("cell %0d of buffer %0d read but not held", pointer, source));
           end else begin
             cell_written[source][pointer] = 1'b0;
@@ -382,10 +387,19 @@ module kntb_xmit_tb;
             ret.due = return_last[source] + 1;
           end
           return_last[source] = ret.due;
-          ret.tag = egr_cbuf_cell_rd_tag[source];
           ret.data = cell_mem[source][pointer];
           ret.uncorrectable = cell_bad[source][pointer];
           return_queue[source].push_back(ret);
+        end
+        if (egr_cbuf_rd_valid[source]) begin
+          if (source == PORT) begin
+            fail("cell read from the own buffer");
+          end
+          if (read_ptr_queue[source].size() >= CBUF_RD_SLOTS) begin
+            fail($sformatf("read slots of buffer %0d overrun", source));
+          end
+          read_ptr_queue[source].push_back(egr_cbuf_rd_ptr[source]);
+          read_tag_queue[source].push_back(egr_cbuf_rd_tag[source]);
         end
       end
 
@@ -394,29 +408,32 @@ module kntb_xmit_tb;
         if (return_queue[source].size() != 0 && return_queue[source][0].due <= cycle) begin
           cell_return_t ret;
           ret = return_queue[source].pop_front();
-          cbuf_egr_cell_valid[source] <= 1'b1;
-          cbuf_egr_cell_tag[source] <= ret.tag;
-          cbuf_egr_cell_data[source] <= ret.data;
-          cbuf_egr_cell_uncorrectable[source] <= ret.uncorrectable;
+          cbuf_egr_rd_valid[source] <= 1'b1;
+          cbuf_egr_rd_tag[source] <= ret.tag;
+          cbuf_egr_rd_data[source] <= ret.data;
+          cbuf_egr_rd_uncorrectable[source] <= ret.uncorrectable;
         end else begin
-          cbuf_egr_cell_valid[source] <= 1'b0;
-          cbuf_egr_cell_data[source]  <= 'x;
+          cbuf_egr_rd_valid[source] <= 1'b0;
+          cbuf_egr_rd_data[source]  <= 'x;
         end
       end
 
       // descriptor frees
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (egr_cbuf_desc_free_valid[source]) begin
+        if (egr_cbuf_free_valid[source]) begin
           expect_free_t free;
+          if (egr_cbuf_free_answer[source]) begin
+            fail("descriptor answered instead of freed");
+          end
           last_progress = cycle;
           if (free_queue[source].size() == 0) begin
             fail($sformatf("unexpected descriptor free on buffer %0d", source));
           end else begin
             free = free_queue[source].pop_front();
-            if (egr_cbuf_desc_free_idx[source] !== free.desc_idx) begin
+            if (egr_cbuf_free_idx[source] !== free.desc_idx) begin
               fail($sformatf(
                    "freed descriptor %0d, expected %0d",
-                   egr_cbuf_desc_free_idx[source],
+                   egr_cbuf_free_idx[source],
                    free.desc_idx
                    ));
             end
@@ -505,7 +522,8 @@ module kntb_xmit_tb;
     idle = pieces_left == 0 && !sched_xmit_valid && expect_queue.size() == 0 &&
         error_queue.size() == 0 && !ntb_ctl_tx_valid;
     for (int source = 0; source < NUM_PORTS; source++) begin
-      idle = idle && free_queue[source].size() == 0 && return_queue[source].size() == 0;
+      idle = idle && free_queue[source].size() == 0 && return_queue[source].size() == 0 &&
+          read_ptr_queue[source].size() == 0;
     end
     return idle;
   endfunction
@@ -547,8 +565,10 @@ module kntb_xmit_tb;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    // grant to data, one cycle more than the buffer takes; the registers on
+    // both ends of the link add two more
     if (!$value$plusargs("bulk_latency=%d", bulk_latency)) begin
-      bulk_latency = 4;
+      bulk_latency = 3;
     end
     void'($urandom(seed));
 
@@ -557,10 +577,11 @@ module kntb_xmit_tb;
     sched_xmit_piece = '0;
     ctl_ntb_tx_ready = 1'b0;
     grant_allow = '0;
-    cbuf_egr_cell_valid = '0;
-    cbuf_egr_cell_tag = '0;
-    cbuf_egr_cell_data = '0;
-    cbuf_egr_cell_uncorrectable = '0;
+    cbuf_egr_rd_credit = '0;
+    cbuf_egr_rd_valid = '0;
+    cbuf_egr_rd_tag = '0;
+    cbuf_egr_rd_data = '0;
+    cbuf_egr_rd_uncorrectable = '0;
     pieces_left = 0;
     cycle = 0;
     last_progress = 0;
