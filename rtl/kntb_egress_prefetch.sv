@@ -56,6 +56,15 @@ module kntb_egress_prefetch
     $error("kntb_egress_prefetch: depth %0d does not fit the tail or the count", PREFETCH_DEPTH);
   end
 
+  // class a number of steps after the first, without a divide
+  function automatic logic [CLASS_IDX_W-1:0] rotate(input logic [CLASS_IDX_W-1:0] first,
+                                                    input logic [CLASS_IDX_W-1:0] step);
+    logic [CLASS_IDX_W:0] sum;
+    sum = {1'b0, first} + {1'b0, step};
+    return (sum >= (CLASS_IDX_W + 1)'(NUM_CLASSES)) ? CLASS_IDX_W'(sum - (CLASS_IDX_W + 1)'(NUM_CLASSES)) :
+        CLASS_IDX_W'(sum);
+  endfunction
+
   // link inputs
   logic credit_q;
   logic [NUM_CLASSES-1:0] nonempty_q;
@@ -106,6 +115,8 @@ module kntb_egress_prefetch
   logic [NUM_CLASSES-1:0] flops_room;
   logic link_direct;
   logic tail_write;
+  logic [TAIL_PTR_W-1:0] tail_wr_ptr;
+  logic [TAIL_PTR_W-1:0] tail_rd_ptr;
   logic feed_valid;
   kntb_class_e feed_class;
   tail_word_t feed_word;
@@ -133,8 +144,17 @@ module kntb_egress_prefetch
     end
   end
 
-  assign link_direct = answer_item && !out_valid_q && !behind[answer_class_q] &&
-      flops_room[answer_class_q];
+  always_comb begin
+    link_direct = 1'b0;
+    tail_wr_ptr = '0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (answer_class_q == kntb_class_e'(cls)) begin
+        link_direct = answer_item && !out_valid_q && !behind[cls] && flops_room[cls];
+        tail_wr_ptr = tail_wr_ptr_q[cls];
+      end
+    end
+  end
+
   assign tail_write = answer_item && !link_direct;
 
   // feed: the tail memory output or a direct answer, never both
@@ -251,11 +271,18 @@ module kntb_egress_prefetch
     tail_read = 1'b0;
     tail_read_class = '0;
     for (int step = NUM_CLASSES - 1; step >= 0; step--) begin
-      logic [CLASS_IDX_W-1:0] cls;
-      cls = CLASS_IDX_W'((int'(tail_ptr_q) + step) % NUM_CLASSES);
-      if (tail_read_want[cls]) begin
-        tail_read = 1'b1;
-        tail_read_class = cls;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (rotate(tail_ptr_q, CLASS_IDX_W'(step)) == CLASS_IDX_W'(cls) && tail_read_want[cls]) begin
+          tail_read = 1'b1;
+          tail_read_class = CLASS_IDX_W'(cls);
+        end
+      end
+    end
+
+    tail_rd_ptr = '0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (tail_read_class == CLASS_IDX_W'(cls)) begin
+        tail_rd_ptr = tail_rd_ptr_q[cls];
       end
     end
   end
@@ -299,10 +326,10 @@ module kntb_egress_prefetch
   ) u_tail (
       .clk    (clk),
       .rd_en  (tail_read),
-      .rd_addr({tail_read_class, tail_rd_ptr_q[tail_read_class]}),
+      .rd_addr({tail_read_class, tail_rd_ptr}),
       .rd_data(out_word),
       .wr_en  (tail_write),
-      .wr_addr({answer_class_q, tail_wr_ptr_q[answer_class_q]}),
+      .wr_addr({answer_class_q, tail_wr_ptr}),
       .wr_data(answer_q)
   );
 
@@ -333,16 +360,17 @@ module kntb_egress_prefetch
     issue = 1'b0;
     issue_class = '0;
     for (int step = NUM_CLASSES - 1; step >= 0; step--) begin
-      logic [CLASS_IDX_W-1:0] cls;
-      cls = CLASS_IDX_W'((int'(class_ptr_q) + step) % NUM_CLASSES);
-      if (class_request[cls] && slot_free) begin
-        issue = 1'b1;
-        issue_class = cls;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (rotate(class_ptr_q, CLASS_IDX_W'(step)) == CLASS_IDX_W'(cls) && class_request[cls] && slot_free) begin
+          issue = 1'b1;
+          issue_class = CLASS_IDX_W'(cls);
+        end
       end
     end
 
-    class_issue = '0;
-    class_issue[issue_class] = issue;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      class_issue[cls] = issue && (issue_class == CLASS_IDX_W'(cls));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

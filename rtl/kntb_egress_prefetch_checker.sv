@@ -44,14 +44,12 @@ module kntb_egress_prefetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       egr_cbuf_pop_valid |-> $past(slots_q) != '0 || $past(credit_q));
 
-  // the tail output always finds room
-  a_out_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid_q |-> !valid_q[out_class_q][PREFETCH_FLOPS-1] || sched_prefetch_pop[out_class_q]);
+  a_out_class_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q |-> int'(out_class_q) < NUM_CLASSES);
 
-  a_tail_write_room :
+  a_write_class_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tail_write |-> int'(tail_count_q[answer_class_q]) < PREFETCH_TAIL);
+      tail_write |-> int'(answer_class_q) < NUM_CLASSES);
 
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     a_pop_valid :
@@ -69,8 +67,18 @@ module kntb_egress_prefetch_checker
     a_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(occupancy_q[cls]) <= PREFETCH_DEPTH &&
-        held(valid_q[cls]) + int'(tail_count_q[cls]) + int'(out_valid_q && out_class_q == cls) +
+        held(valid_q[cls]) + int'(tail_count_q[cls]) + int'(out_valid_q && out_class_q == kntb_class_e'(cls)) +
         int'(pending_q[cls]) == int'(occupancy_q[cls]));
+
+    // the tail output always finds room
+    a_out_has_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid_q && out_class_q == kntb_class_e'(cls) |->
+        !valid_q[cls][PREFETCH_FLOPS-1] || sched_prefetch_pop[cls]);
+
+    a_tail_write_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tail_write && answer_class_q == kntb_class_e'(cls) |-> int'(tail_count_q[cls]) < PREFETCH_TAIL);
 
     a_tail_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
