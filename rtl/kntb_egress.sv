@@ -37,6 +37,9 @@ module kntb_egress
   input logic local_egr_valid,
   input kntb_internal_tlp_t local_egr_tlp,
   output logic egr_local_pop,
+  input logic msix_egr_valid,
+  input kntb_internal_tlp_t msix_egr_tlp,
+  output logic egr_msix_pop,
 
   // tracker
   input logic [NUM_PORTS-1:0] trk_egr_avail,
@@ -79,6 +82,8 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_advance;
   kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
   kntb_sched_cand_t [NUM_CLASSES-1:0] internal_cand;
+  logic internal_valid;
+  kntb_internal_tlp_t internal_tlp;
 
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_met;
   logic order_local_met;
@@ -198,13 +203,19 @@ module kntb_egress
 
   // internal source
   kntb_egress_prefetch_internal u_prefetch_internal (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .local_egr_valid    (local_egr_valid),
-    .local_egr_tlp      (local_egr_tlp),
-    .sched_prefetch_pop (egr_local_pop),
-    .order_prefetch_met (order_local_met),
-    .prefetch_sched_cand(internal_cand)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .local_egr_valid        (local_egr_valid),
+    .local_egr_tlp          (local_egr_tlp),
+    .egr_local_pop          (egr_local_pop),
+    .msix_egr_valid         (msix_egr_valid),
+    .msix_egr_tlp           (msix_egr_tlp),
+    .egr_msix_pop           (egr_msix_pop),
+    .prefetch_internal_valid(internal_valid),
+    .prefetch_internal_tlp  (internal_tlp),
+    .sched_prefetch_pop     (grant_internal),
+    .order_prefetch_met     (order_local_met),
+    .prefetch_sched_cand    (internal_cand)
   );
 
   // ordering
@@ -223,9 +234,9 @@ module kntb_egress
     .second_order_free    (second_order_free),
     .return_order_stamp   (return_stamp),
     .return_order_free    (return_order_free),
-    .local_order_valid    (local_egr_valid),
-    .local_order_stamp    (local_egr_tlp.stamp),
-    .sched_order_local_pop(egr_local_pop),
+    .local_order_valid    (internal_valid),
+    .local_order_stamp    (internal_tlp.stamp),
+    .sched_order_local_pop(grant_internal),
     .order_sched_met      (order_met),
     .order_sched_local_met(order_local_met)
   );
@@ -295,8 +306,6 @@ module kntb_egress
     end
   end
 
-  assign egr_local_pop = grant_internal;
-
   // own-port entries and fields other units use
   logic unused_inputs;
   assign unused_inputs = ^{regs_egr_cfg,
@@ -337,7 +346,7 @@ module kntb_egress
     .head_issue_desc     (grant_desc),
     .head_issue_idx      (grant_idx),
     .head_issue_piece    (grant_piece),
-    .local_issue_tlp     (local_egr_tlp),
+    .local_issue_tlp     (internal_tlp),
     .trk_issue_tag       (trk_egr_free_tag),
     .issue_sched_ready   (issue_ready),
     .issue_xmit_valid    (issue_valid),

@@ -5,28 +5,56 @@ module kntb_egress_prefetch_internal
   input logic clk,
   input logic rst_n,
 
+  // completion queue of the local unit
   input logic local_egr_valid,
   input kntb_internal_tlp_t local_egr_tlp,
+  output logic egr_local_pop,
+
+  // posted queue, msi-x writes
+  input logic msix_egr_valid,
+  input kntb_internal_tlp_t msix_egr_tlp,
+  output logic egr_msix_pop,
+
+  // the one internal tlp offered to ordering, scheduling and issue
+  output logic prefetch_internal_valid,
+  output kntb_internal_tlp_t prefetch_internal_tlp,
   input logic sched_prefetch_pop,
   input logic order_prefetch_met,
 
   output kntb_sched_cand_t [NUM_CLASSES-1:0] prefetch_sched_cand
 );
 
-  // The candidate is built from the tlp one cycle after it appears and is
-  // dropped for the cycle after a pop, so the scheduler only ever compares
-  // registered fields. The local unit holds valid and the tlp stable until
-  // popped, so a registered valid is enough.
+  // offered queue
+  // An msi-x write is offered whenever one waits, and it takes the place of
+  // an offered completion that has not been granted, so a completion held by
+  // credits never blocks posted traffic. A completion is offered only while
+  // no msi-x write waits, so it never passes one queued before it.
+  logic offer_msix_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_msix_q <= 1'b0;
+    end else begin
+      offer_msix_q <= msix_egr_valid;
+    end
+  end
+
+  assign prefetch_internal_valid = offer_msix_q ? msix_egr_valid : local_egr_valid && !msix_egr_valid;
+  assign prefetch_internal_tlp = offer_msix_q ? msix_egr_tlp : local_egr_tlp;
+  assign egr_msix_pop = sched_prefetch_pop && offer_msix_q;
+  assign egr_local_pop = sched_prefetch_pop && !offer_msix_q;
+
+  // The candidate is built from the offered tlp one cycle after it appears
+  // and is dropped for the cycle after a pop or a change of the offer, so the
+  // scheduler only ever compares registered fields. Both queues hold valid
+  // and the tlp stable until popped, so a registered valid is enough.
   logic seen_q;
   kntb_class_e class_q;
   logic [DATA_NEED_W-1:0] data_need_q;
   logic [COST_W-1:0] cost_q;
   logic has_data;
 
-  assign has_data = tlp_has_data(local_egr_tlp.hdr.tlp_type);
-
-  logic unused_tlp_fields;
-  assign unused_tlp_fields = ^local_egr_tlp;
+  assign has_data = tlp_has_data(prefetch_internal_tlp.hdr.tlp_type);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -35,11 +63,11 @@ module kntb_egress_prefetch_internal
       data_need_q <= '0;
       cost_q <= '0;
     end else begin
-      seen_q <= local_egr_valid && !sched_prefetch_pop;
-      class_q <= tlp_class(local_egr_tlp.hdr.tlp_type);
-      data_need_q <= has_data ? data_credits(local_egr_tlp.hdr.length) : '0;
+      seen_q <= prefetch_internal_valid && !sched_prefetch_pop && (msix_egr_valid == offer_msix_q);
+      class_q <= tlp_class(prefetch_internal_tlp.hdr.tlp_type);
+      data_need_q <= has_data ? data_credits(prefetch_internal_tlp.hdr.length) : '0;
       cost_q <= has_data ? COST_W'({length_dws(
-          local_egr_tlp.hdr.length
+          prefetch_internal_tlp.hdr.length
       ), 2'b00}) : HEADER_ONLY_COST;
     end
   end

@@ -149,6 +149,9 @@ module kntb_top
   kntb_internal_tlp_t [NUM_PORTS-1:0] local_egr_tlp;
   logic [NUM_PORTS-1:0] egr_local_pop;
 
+  // msi-x writes toward each egress, idle until the msi-x unit is built
+  logic [NUM_PORTS-1:0] egr_msix_pop;
+
   // register file
   kntb_cfg_t regs_cfg;
   kntb_fw_entry_t [NUM_PORTS-1:0][FW_ENTRIES-1:0] regs_ing_fw_table;
@@ -347,6 +350,9 @@ module kntb_top
       .local_egr_valid            (local_egr_valid[port]),
       .local_egr_tlp              (local_egr_tlp[port]),
       .egr_local_pop              (egr_local_pop[port]),
+      .msix_egr_valid             (1'b0),
+      .msix_egr_tlp               ('0),
+      .egr_msix_pop               (egr_msix_pop[port]),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
@@ -454,8 +460,9 @@ module kntb_top
   // port events reach containment, which is not part of this build
   assign ntb_ctl_flr_done = '0;
 
-  logic unused_cbuf_outputs;
-  assign unused_cbuf_outputs = ^{cbuf_ing_enq_idx,
+  logic unused_outputs;
+  assign unused_outputs = ^{egr_msix_pop,
+                                 cbuf_ing_enq_idx,
                                  cbuf_ing_synth_ready,
                                  cbuf_egr_split_room,
                                  cbuf_ctn_purge_done,

@@ -46,6 +46,9 @@ module kntb_egress_tb;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
+  logic msix_egr_valid;
+  kntb_internal_tlp_t msix_egr_tlp;
+  logic egr_msix_pop;
   logic egr_local_pop;
   logic [NUM_PORTS-1:0] trk_egr_avail;
   kntb_trk_tag_t trk_egr_free_tag;
@@ -90,6 +93,9 @@ module kntb_egress_tb;
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
     .local_egr_valid            (local_egr_valid),
     .local_egr_tlp              (local_egr_tlp),
+    .msix_egr_valid             (msix_egr_valid),
+    .msix_egr_tlp               (msix_egr_tlp),
+    .egr_msix_pop               (egr_msix_pop),
     .egr_local_pop              (egr_local_pop),
     .trk_egr_avail              (trk_egr_avail),
     .trk_egr_free_tag           (trk_egr_free_tag),
@@ -148,6 +154,7 @@ module kntb_egress_tb;
   logic idx_busy[NUM_PORTS][NUM_DESCS];
   tb_tlp_t by_id[int];
   kntb_internal_tlp_t internal_queue[$];
+  kntb_internal_tlp_t msix_queue[$];
   int internal_ids[$];
   int writes_enqueued[NUM_PORTS];
   int writes_sent[NUM_PORTS];
@@ -327,10 +334,17 @@ module kntb_egress_tb;
     model.desc = '0;
     model.internal = 1'b1;
     model.internal_hdr = tlp.hdr;
+    // msi-x writes of the own port count as its posted writes, so an internal
+    // completion is checked against every msi-x write queued before it
     for (int q = 0; q < NUM_PORTS; q++) model.writes_before[q] = writes_enqueued[q];
     by_id[id_of(PORT, serial)] = model;
     outstanding++;
-    internal_queue.push_back(tlp);
+    if (msix) begin
+      writes_enqueued[PORT]++;
+      msix_queue.push_back(tlp);
+    end else begin
+      internal_queue.push_back(tlp);
+    end
   endtask
 
   // the first error ends the run, so a broken design cannot flood the log
@@ -398,6 +412,8 @@ module kntb_egress_tb;
       if (cls == CLS_CPL) want.completer_id = BRIDGE_BDF;
       else want.requester_id = BRIDGE_BDF;
       if (hdr != want) fail($sformatf("internal header mismatch %0d", serial));
+      if (cls == CLS_P && tlp.writes_before[PORT] != writes_sent[PORT])
+        fail($sformatf("msi-x write %0d out of order", serial));
       if (cls == CLS_P) writes_sent[PORT]++;
       by_id.delete(key);
       outstanding--;
@@ -667,6 +683,13 @@ module kntb_egress_tb;
       local_egr_valid <= internal_queue.size() > 0;
       if (internal_queue.size() > 0) local_egr_tlp <= internal_queue[0];
 
+      if (egr_msix_pop) begin
+        if (msix_queue.size() == 0) fail("msi-x queue popped while empty");
+        else void'(msix_queue.pop_front());
+      end
+      msix_egr_valid <= msix_queue.size() > 0;
+      if (msix_queue.size() > 0) msix_egr_tlp <= msix_queue[0];
+
       for (int q = 0; q < NUM_PORTS; q++) begin
         desc_gnt_allow[q] <= ($urandom_range(0, 99) < gnt_percent);
         cell_gnt_allow[q] <= ($urandom_range(0, 99) < cell_gnt_percent);
@@ -757,6 +780,8 @@ module kntb_egress_tb;
     ing_egr_posted_enq_seq = '0;
     local_egr_valid = 1'b0;
     local_egr_tlp = '0;
+    msix_egr_valid = 1'b0;
+    msix_egr_tlp = '0;
     trk_egr_avail = '1;
     trk_egr_free_tag = '{generation: 2'd1, index: '0};
     ctl_ntb_tx_ready = 1'b1;
