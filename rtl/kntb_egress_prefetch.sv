@@ -50,9 +50,8 @@ module kntb_egress_prefetch
 
   localparam int unsigned TAIL_WORD_W = $bits(tail_word_t);
 
-  // the tail must hold every descriptor a class may own, and the count must
-  // hold the depth
-  if (PREFETCH_TAIL < PREFETCH_DEPTH || PREFETCH_DEPTH >= 2 ** PREFETCH_CNT_W) begin : g_depth_check
+  // the counts must hold the depth
+  if (PREFETCH_TAIL > PREFETCH_DEPTH || PREFETCH_DEPTH >= 2 ** PREFETCH_CNT_W) begin : g_depth_check
     $error("kntb_egress_prefetch: depth %0d does not fit the tail or the count", PREFETCH_DEPTH);
   end
 
@@ -351,10 +350,12 @@ module kntb_egress_prefetch
 
   // A class whose last answer was empty probes with one pop at a time until
   // its hint falls, so a stale hint costs at most one wasted pop per round
-  // trip.
+  // trip. A pop also needs room in the tail for every answer still due, so
+  // the tail holds fewer entries than the depth.
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      class_request[cls] = nonempty_q[cls] && room_q[cls] && (!probe_q[cls] || pending_q[cls] == '0);
+      class_request[cls] = nonempty_q[cls] && room_q[cls] && (!probe_q[cls] || pending_q[cls] == '0)
+          && (PREFETCH_CNT_W'(tail_count_q[cls]) + pending_q[cls] < PREFETCH_CNT_W'(PREFETCH_TAIL));
     end
 
     issue = 1'b0;

@@ -12,7 +12,7 @@ package kntb_sched_pkg;
   localparam int unsigned PREFETCH_DEPTH = 12;
   localparam int unsigned PREFETCH_CNT_W = 4;
   localparam int unsigned PREFETCH_FLOPS = 3;
-  localparam int unsigned PREFETCH_TAIL = 16;
+  localparam int unsigned PREFETCH_TAIL = 8;
 
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
