@@ -103,7 +103,8 @@ module kntb_egress_xmit
   assign piece_tail_dws = piece_dws[2:0];
   assign piece_last_keep = !piece_has_payload ? '0 :
       (piece_tail_dws == '0) ? '1 : HALF_DWS'((HALF_DWS'(1) << piece_tail_dws) - 1'b1);
-  assign piece_read = !piece_internal && ((piece_cells != '0) || sched_xmit_piece.last_piece);
+  assign piece_read = !piece_internal && ((piece_cells != '0) || sched_xmit_piece.last_piece ||
+      sched_xmit_piece.join_free);
 
   always_comb begin
     piece_entry.hdr = sched_xmit_piece.hdr;
@@ -120,6 +121,8 @@ module kntb_egress_xmit
     piece_job.piece = piece_wr_ptr;
     piece_job.free_desc = piece_free_desc;
     piece_job.desc_idx = sched_xmit_piece.desc_idx;
+    piece_job.join_free = sched_xmit_piece.join_free && !piece_internal;
+    piece_job.join_desc_idx = sched_xmit_piece.join_desc_idx;
   end
 
   always_ff @(posedge clk) begin

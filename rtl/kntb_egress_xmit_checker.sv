@@ -208,6 +208,8 @@ module kntb_egress_xmit_checker
       end else begin
         frees_expected[source] <= frees_expected[source] + 16'(piece_accept &&
             sched_xmit_piece.last_piece && !sched_xmit_piece.internal &&
+            (sched_xmit_piece.source == PORT_W'(source))) + 16'(piece_accept &&
+            sched_xmit_piece.join_free && !sched_xmit_piece.internal &&
             (sched_xmit_piece.source == PORT_W'(source)));
         frees_seen[source] <= frees_seen[source] + 16'(egr_cbuf_desc_free_valid[source]);
       end

@@ -30,6 +30,8 @@ package kntb_egress_xmit_pkg;
     kntb_piece_idx_t piece;
     logic free_desc;
     kntb_desc_idx_t desc_idx;
+    logic join_free;
+    kntb_desc_idx_t join_desc_idx;
   } kntb_read_job_t;
 
   // a piece waiting for transmission

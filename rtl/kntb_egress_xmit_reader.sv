@@ -62,8 +62,12 @@ module kntb_egress_xmit_reader
   logic job_pop;
   logic issue;
   logic bare_pop;
-  logic free_push;
-  kntb_desc_idx_t free_push_idx;
+  logic job_done;
+  logic [1:0] free_push;
+  kntb_desc_idx_t [1:0] free_push_idx;
+  logic [FREE_PTR_W:0] free_need;
+  logic [FREE_PTR_W:0] free_push_count;
+  read_count_t free_push_after;
 
   logic [SLOT_CNT_W-1:0] slots_q;
   logic slot_free;
@@ -75,7 +79,7 @@ module kntb_egress_xmit_reader
   logic [FREE_PTR_W-1:0] free_wr_ptr;
   logic [FREE_PTR_W-1:0] free_rd_ptr;
   logic [FREE_PTR_W:0] free_count;
-  logic free_full;
+  logic free_short;
   free_entry_t free_head;
   read_count_t free_lag;
   logic free_release;
@@ -94,16 +98,36 @@ module kntb_egress_xmit_reader
 
   // read slots held at the buffer
   assign slot_free = (slots_q != '0) || credit_q;
-  assign free_full = free_count == (FREE_PTR_W + 1)'(FREE_DEPTH);
 
-  // The last cell of a job that frees its descriptor, and a job without
-  // cells, need room in the free queue.
+  // The last cell of a job, or a job without cells, needs room in the free
+  // queue for the tail descriptor it joins and for its own descriptor.
+  assign free_need = (FREE_PTR_W + 1)'(head_job.free_desc) + (FREE_PTR_W + 1)'(head_job.join_free);
+  assign free_short = free_count + free_need > (FREE_PTR_W + 1)'(FREE_DEPTH);
   assign issue = !job_empty && !job_no_cells && cell_slot_free && slot_free &&
-      !(cell_last && head_job.free_desc && free_full);
-  assign bare_pop = !job_empty && job_no_cells && !(head_job.free_desc && free_full);
+      !(cell_last && free_short);
+  assign bare_pop = !job_empty && job_no_cells && !free_short;
   assign job_pop = (issue && cell_last) || bare_pop;
-  assign free_push = (issue && cell_last && head_job.free_desc) || (bare_pop && head_job.free_desc);
-  assign free_push_idx = head_job.desc_idx;
+  assign job_done = job_pop;
+
+  // the joined tail is older than the piece's own descriptor, so it goes first
+  always_comb begin
+    free_push = '0;
+    free_push_idx = '0;
+    if (job_done && head_job.join_free) begin
+      free_push[0] = 1'b1;
+      free_push_idx[0] = head_job.join_desc_idx;
+      if (head_job.free_desc) begin
+        free_push[1] = 1'b1;
+        free_push_idx[1] = head_job.desc_idx;
+      end
+    end else if (job_done && head_job.free_desc) begin
+      free_push[0] = 1'b1;
+      free_push_idx[0] = head_job.desc_idx;
+    end
+  end
+
+  assign free_push_count = (FREE_PTR_W + 1)'(free_push[0]) + (FREE_PTR_W + 1)'(free_push[1]);
+  assign free_push_after = issue ? issued_q + 1'b1 : issued_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,9 +198,13 @@ module kntb_egress_xmit_reader
   assign free_release = (free_count != '0) && ((free_lag == '0) || free_lag[READ_CNT_W-1]);
 
   always_ff @(posedge clk) begin
-    if (free_push) begin
-      free_mem[free_wr_ptr].idx <= free_push_idx;
-      free_mem[free_wr_ptr].after <= issue ? issued_q + 1'b1 : issued_q;
+    if (free_push[0]) begin
+      free_mem[free_wr_ptr].idx <= free_push_idx[0];
+      free_mem[free_wr_ptr].after <= free_push_after;
+    end
+    if (free_push[1]) begin
+      free_mem[free_wr_ptr+1'b1].idx <= free_push_idx[1];
+      free_mem[free_wr_ptr+1'b1].after <= free_push_after;
     end
   end
 
@@ -188,15 +216,11 @@ module kntb_egress_xmit_reader
       egr_cbuf_free_valid <= 1'b0;
       egr_cbuf_free_idx <= '0;
     end else begin
-      if (free_push) begin
-        free_wr_ptr <= free_wr_ptr + 1'b1;
-      end
+      free_wr_ptr <= free_wr_ptr + FREE_PTR_W'(free_push_count);
       if (free_release) begin
         free_rd_ptr <= free_rd_ptr + 1'b1;
       end
-      if (free_push != free_release) begin
-        free_count <= free_push ? free_count + 1'b1 : free_count - 1'b1;
-      end
+      free_count <= free_count + free_push_count - (FREE_PTR_W + 1)'(free_release);
       egr_cbuf_free_valid <= free_release;
       if (free_release) begin
         egr_cbuf_free_idx <= free_head.idx;

@@ -119,6 +119,7 @@ module kntb_xmit_tb;
   int piece_cells_needed[int];
   int piece_cells_granted[int];
   int next_piece_id;
+  int join_frees;
   int rotate_source;
   int error_count;
   bit test_passed;
@@ -235,6 +236,9 @@ module kntb_xmit_tb;
     piece.desc_idx = DESC_W'($urandom);
     piece.hdr = random_hdr(tlp_type, length);
     piece.last_piece = (mode == MODE_RANDOM) ? chance(70) : 1'b1;
+    // a completion piece may free the tail descriptor it joins
+    piece.join_free = !internal && piece.tlp_class == CLS_CPL && chance(25);
+    piece.join_desc_idx = DESC_W'($urandom);
     expected.hdr = piece.hdr;
 
     if (internal) begin
@@ -484,6 +488,11 @@ module kntb_xmit_tb;
         expect_tlp_t expected;
         last_progress = cycle;
         expected = expect_queue[$];
+        if (!sched_xmit_piece.internal && sched_xmit_piece.join_free) begin
+          free_queue[sched_xmit_piece.source].push_back('{id: next_piece_id - 1,
+                                                        desc_idx: sched_xmit_piece.join_desc_idx});
+          join_frees++;
+        end
         if (!sched_xmit_piece.internal && sched_xmit_piece.last_piece) begin
           free_queue[sched_xmit_piece.source].push_back('{id: next_piece_id - 1,
                                                         desc_idx: sched_xmit_piece.desc_idx});
@@ -588,6 +597,7 @@ module kntb_xmit_tb;
     measure = 1'b0;
     rotate_source = 0;
     next_piece_id = 0;
+    join_frees = 0;
     error_count = 0;
     test_passed = 1'b0;
     rx_active = 1'b0;
@@ -637,6 +647,10 @@ module kntb_xmit_tb;
 
     $display("%0d tlps checked, %0d started at byte 32, %0d poisoned by ecc, %0d beats held",
              tlps_received, upper_starts, ecc_events, held_beats);
+    $display("%0d tail descriptors freed with joining pieces", join_frees);
+    if (join_frees == 0) begin
+      fail("no piece freed a joined tail");
+    end
     $display("%0d errors", error_count);
     if (error_count == 0) begin
       test_passed = 1'b1;
