@@ -1,6 +1,7 @@
 rtl/kntb_cellbuf_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_egress_xmit_checker.sv
+rtl/kntb_egress_xmit_reader_checker.sv
 rtl/kntb_ingress_checker.sv
 rtl/kntb_local_checker.sv
 rtl/kntb_local_fifo_checker.sv

@@ -21,4 +21,5 @@ rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv
 rtl/kntb_egress_xmit_checker.sv
+rtl/kntb_egress_xmit_reader_checker.sv
 dv/unit/egress/kntb_egress_tb.sv
