@@ -120,9 +120,22 @@ class kntb_model_regs;
   endfunction
 
   // lookup and read state only, so staging registers are left out
+  // compared word by word, because a whole-array compare expands into one huge expression in
+  // the C++ of some simulators and takes minutes to compile
   function bit same_as(kntb_model_regs other);
-    return lookup_page == other.lookup_page && sched_page == other.sched_page &&
-        port_block == other.port_block && partition == other.partition && irq_enable == other.irq_enable;
+    foreach (lookup_page[port, word]) begin
+      if (lookup_page[port][word] != other.lookup_page[port][word]) return 0;
+    end
+    foreach (sched_page[port, word]) begin
+      if (sched_page[port][word] != other.sched_page[port][word]) return 0;
+    end
+    foreach (port_block[port, word]) begin
+      if (port_block[port][word] != other.port_block[port][word]) return 0;
+    end
+    foreach (partition[port]) begin
+      if (partition[port] != other.partition[port]) return 0;
+    end
+    return irq_enable == other.irq_enable;
   endfunction
 
   static function int unsigned word_of(int unsigned offset);
