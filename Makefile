@@ -57,6 +57,13 @@ lint-kntb_reset_sync:
 	$(VERILATOR_LINT) rtl/kntb_reset_sync.sv --top-module kntb_reset_sync
 	$(SLANG) rtl/kntb_reset_sync.sv --top kntb_reset_sync
 
+# the package holds the constants of every unit, and this unit uses few of them
+lint-units: lint-kntb_stats
+.PHONY: lint-kntb_stats
+lint-kntb_stats:
+	$(VERILATOR_LINT) -Wno-UNUSEDPARAM rtl/kntb_pkg.sv rtl/kntb_stats.sv --top-module kntb_stats
+	$(SLANG) rtl/kntb_pkg.sv rtl/kntb_stats.sv --top kntb_stats
+
 lint-top:
 	@$(call require,$(TOP_LIST),so the shipped build cannot be linted)
 	$(VERILATOR_LINT) -f $(MACRO_LIST) -f $(TOP_LIST) --top-module $(TOP)

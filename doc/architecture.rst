@@ -829,6 +829,88 @@ Checker
 
 ``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
 
+Statistics
+----------
+
+The statistics unit (``kntb_stats``) is shared by the four slices. For every source and destination pair it keeps
+three 48-bit counters: payload bytes sent, TLPs sent, and credit-stall cycles. Source ``d`` toward destination
+``d`` counts the TLPs of the internal source of port ``d``. The counters are reset to zero by ``rst_n`` only. They
+wrap at 2^48, which takes more than five days of bytes at the full beat rate, so software takes differences.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``egr_stats_valid[d]``
+     - in
+     - 1
+     - Egress ``d`` granted a piece in the previous cycle
+   * - ``egr_stats_source[d]``
+     - in
+     - ``kntb_port_t``
+     - Source of that piece (``d`` for the internal source)
+   * - ``egr_stats_bytes[d]``
+     - in
+     - ``STATS_BYTES_W``
+     - Payload bytes of that piece, zero for a TLP without data
+   * - ``egr_stats_stall[d]``
+     - in
+     - ``NUM_PORTS``
+     - Bit ``s``: the head of source ``s`` waited for the credits of ``d`` alone in the previous cycle
+   * - ``regs_stats_rd_valid``
+     - in
+     - 1
+     - Read request
+   * - ``regs_stats_rd_req``
+     - in
+     - ``kntb_stats_rd_req_t``
+     - Reader (hosts 0 to 3, management 4), pair, counter and word of the read
+   * - ``stats_regs_rd_valid``
+     - out
+     - 1
+     - Answer, exactly ``STATS_RD_LATENCY`` (3) cycles after the request
+   * - ``stats_regs_rd_data``
+     - out
+     - 32
+     - Counter word
+
+Every input is registered on entry, and every output leaves a flop. The unit takes one request in every cycle and
+has no ready signal. Each egress output is driven from a flop of its own slice, so a piece is counted two cycles
+after its grant.
+
+A counter is kept as two 24-bit halves, because a 48-bit add does not fit in one cycle. The lower half adds the
+increment and registers its carry, and the upper half adds that carry one cycle later. The value of a counter is
+therefore the upper half plus the pending carry, followed by the lower half, and a read adds the carry in its own
+pipeline stage.
+
+.. list-table:: Read pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - ``regs_stats_rd_valid`` and the request, registered at the end of the cycle
+   * - t + 1
+     - The counter is selected and its halves and pending carry are registered
+   * - t + 2
+     - The upper half and the carry are added. A read of the low word returns bits 31:0 and latches bits 47:32 for
+       its reader. A read of the high word returns the latch of its reader.
+   * - t + 3
+     - ``stats_regs_rd_valid`` and ``stats_regs_rd_data``
+
+A reader that reads the low word and then the high word of one counter gets one coherent 48-bit value, whatever
+other readers do in between, because each reader has its own latch. The high word sits in bits 15:0 of the
+answer, and bits 31:16 are zero. A read of the high word without an earlier read of the low word returns the
+latch as it stands, which is zero after reset. Counting and reading never stall each other, and a read sees every
+increment that was registered before its cycle t + 1.
+
+The unit testbench (``dv/unit/stats``) drives random grants, byte counts and stall bits from four destinations
+with random reads from all five readers, and compares every answer with counters that the testbench keeps itself,
+including a long run of 512-byte pieces on one pair that carries into the upper half.
+
 Non-posted tracker
 ------------------
 

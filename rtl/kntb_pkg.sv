@@ -87,6 +87,13 @@ package kntb_pkg;
   localparam int unsigned STALL_WEIGHT_W = 8;
   localparam int unsigned TIMEOUT_W = 26;
 
+  // statistics
+  localparam int unsigned STATS_BYTES_W = 10;
+  localparam int unsigned STATS_CNT_W = 48;
+  localparam int unsigned STATS_READERS = NUM_PORTS + 1;
+  localparam int unsigned STATS_READER_W = 3;
+  localparam int unsigned STATS_RD_LATENCY = 3;
+
   typedef logic [PORT_W-1:0] kntb_port_t;
   typedef logic [CELL_W-1:0] kntb_cell_ptr_t;
   typedef logic [DESC_W-1:0] kntb_desc_idx_t;
@@ -360,6 +367,21 @@ package kntb_pkg;
     logic [NUM_PORTS-1:0][NUM_PORTS-1:0] partition;
     kntb_port_regs_t [NUM_PORTS-1:0] port;
   } kntb_cfg_t;
+
+  typedef enum logic [1:0] {
+    STATS_BYTES  = 2'd0,
+    STATS_TLPS   = 2'd1,
+    STATS_STALLS = 2'd2
+  } kntb_stats_counter_e;
+
+  // one 32-bit read of a pair counter
+  typedef struct packed {
+    logic [STATS_READER_W-1:0] reader;
+    kntb_port_t source;
+    kntb_port_t dest;
+    kntb_stats_counter_e counter;
+    logic high;
+  } kntb_stats_rd_req_t;
 
   // payload dws of a tlp, length zero meaning 1024
   function automatic logic [LEN_W:0] length_dws(input logic [LEN_W-1:0] length);
