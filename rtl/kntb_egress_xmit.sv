@@ -47,6 +47,8 @@ module kntb_egress_xmit
   logic [STAGE_CELLS-1:0][HALF_W-1:0] stage_low;
   logic [STAGE_CELLS-1:0][HALF_W-1:0] stage_high;
   logic [STAGE_CELLS-1:0][PIECE_W-1:0] stage_owner;
+  kntb_cell_place_t [STAGE_CELLS-1:0] stage_place;
+  kntb_piece_shape_t [PIECE_DEPTH-1:0] piece_shape;
 
   logic piece_accept;
   logic piece_internal;
@@ -67,8 +69,16 @@ module kntb_egress_xmit
   kntb_cell_seq_t reserve_distance;
   logic [NUM_PORTS-1:0] reader_full;
   kntb_piece_idx_t [NUM_PORTS-1:0] reader_piece;
-  logic [STAGE_W-1:0] return_slot[NUM_PORTS];
-  kntb_piece_idx_t return_piece[NUM_PORTS];
+  kntb_piece_shape_t piece_shape_entry;
+  logic [NUM_PORTS-1:0] read_granted;
+  kntb_cell_place_t [NUM_PORTS-1:0] read_place;
+  logic [NUM_PORTS-1:0] return_valid_q;
+  kntb_beat_t [NUM_PORTS-1:0] return_data_q;
+  logic [NUM_PORTS-1:0] return_ecc_q;
+  kntb_piece_idx_t [NUM_PORTS-1:0] return_piece_q;
+  kntb_cell_place_t [NUM_PORTS-1:0] return_place_q;
+  kntb_beat_t [NUM_PORTS-1:0] return_rotated;
+  logic [NUM_PORTS-1:0][STAGE_CELLS-1:0][CELL_DWS-1:0] return_write;
   logic [PIECE_DEPTH-1:0] piece_return;
   logic [PIECE_DEPTH-1:0] piece_return_ecc;
 
@@ -78,6 +88,70 @@ module kntb_egress_xmit
   kntb_staged_piece_t pack_head;
   kntb_staged_piece_t pack_next;
 
+  // staging place of one cell: the payload offset of its first dw decides
+  // the rotation and the one or two slots it is written to. Dws before the
+  // payload are dropped, because they would land in the slot of the piece
+  // before. Dws after a joined tail are written and later overwritten by the
+  // next cell, which always returns later.
+  function automatic kntb_cell_place_t cell_place(input logic [STAGE_W-1:0] slot,
+                                                  input kntb_piece_shape_t shape);
+    logic [STAGE_W-1:0] index;
+    logic joined;
+    logic [SHIFT_W-1:0] shift;
+    logic [SHIFT_W-1:0] payload_dw;
+    logic dw_valid;
+    logic [DW_POS_W:0] position;
+    kntb_cell_place_t place;
+
+    index  = slot - shape.base;
+    joined = index < shape.join_cells;
+    if ((shape.join_cells == '0) || joined) begin
+      shift = SHIFT_W'({index, 4'b0000}) - SHIFT_W'(shape.first_dw);
+    end else begin
+      shift = SHIFT_W'(shape.join_dws) + SHIFT_W'({index - STAGE_W'(shape.join_cells), 4'b0000});
+    end
+
+    place.rotate = shift[DW_POS_W-1:0];
+    place.target = shape.base + shift[DW_POS_W+:STAGE_W];
+    place.write_first = '0;
+    place.write_next = '0;
+    for (int dw = 0; dw < CELL_DWS; dw++) begin
+      payload_dw = shift + SHIFT_W'(dw);
+      dw_valid   = !payload_dw[SHIFT_W-1];
+      position   = (DW_POS_W + 1)'(dw) + (DW_POS_W + 1)'(place.rotate);
+      if (position[DW_POS_W]) begin
+        place.write_next[position[DW_POS_W-1:0]] = dw_valid;
+      end else begin
+        place.write_first[position[DW_POS_W-1:0]] = dw_valid;
+      end
+    end
+    return place;
+  endfunction
+
+  // dw rotation toward higher positions, two levels of 4:1 selection
+  function automatic kntb_beat_t rotate_dws(input kntb_beat_t data,
+                                            input logic [DW_POS_W-1:0] amount);
+    kntb_beat_t fine;
+    kntb_beat_t coarse;
+    for (int dw = 0; dw < CELL_DWS; dw++) begin
+      case (amount[1:0])
+        2'd0: fine[32*dw+:32] = data[32*dw+:32];
+        2'd1: fine[32*dw+:32] = data[32*((dw+15)%16)+:32];
+        2'd2: fine[32*dw+:32] = data[32*((dw+14)%16)+:32];
+        default: fine[32*dw+:32] = data[32*((dw+13)%16)+:32];
+      endcase
+    end
+    for (int dw = 0; dw < CELL_DWS; dw++) begin
+      case (amount[3:2])
+        2'd0: coarse[32*dw+:32] = fine[32*dw+:32];
+        2'd1: coarse[32*dw+:32] = fine[32*((dw+12)%16)+:32];
+        2'd2: coarse[32*dw+:32] = fine[32*((dw+8)%16)+:32];
+        default: coarse[32*dw+:32] = fine[32*((dw+4)%16)+:32];
+      endcase
+    end
+    return coarse;
+  endfunction
+
   // acceptance
   assign reserve_distance = alloc_seq - pack_free_seq;
   assign xmit_sched_ready = (piece_count != (PIECE_W + 1)'(PIECE_DEPTH)) &&
@@ -86,8 +160,7 @@ module kntb_egress_xmit
 
   assign piece_internal = sched_xmit_piece.internal;
   assign piece_cells = piece_internal ? '0 : sched_xmit_piece.num_cells;
-  assign piece_dws = length_dws(
-      sched_xmit_piece.hdr.length);
+  assign piece_dws = length_dws(sched_xmit_piece.hdr.length);
   assign piece_halves_wide = (tlp_has_data(
       sched_xmit_piece.hdr.tlp_type
   ) && !piece_internal) ? (piece_dws + (LEN_W + 1)'(7)) >> 3 : (LEN_W + 1)'(1);
@@ -109,6 +182,11 @@ module kntb_egress_xmit
     piece_entry.base = alloc_seq;
     piece_entry.limit = alloc_seq + CELL_SEQ_W'(piece_cells);
 
+    piece_shape_entry.base = alloc_seq[STAGE_W-1:0];
+    piece_shape_entry.first_dw = sched_xmit_piece.first_dw;
+    piece_shape_entry.join_cells = sched_xmit_piece.join_cells;
+    piece_shape_entry.join_dws = sched_xmit_piece.join_dws;
+
     piece_job.cells = sched_xmit_piece.cells;
     piece_job.num_cells = piece_cells;
     piece_job.base = alloc_seq;
@@ -119,7 +197,8 @@ module kntb_egress_xmit
 
   always_ff @(posedge clk) begin
     if (piece_accept) begin
-      piece_mem[piece_wr_ptr] <= piece_entry;
+      piece_mem[piece_wr_ptr]   <= piece_entry;
+      piece_shape[piece_wr_ptr] <= piece_shape_entry;
     end
   end
 
@@ -156,36 +235,89 @@ module kntb_egress_xmit
     end
   end
 
-  // cell returns
-  always_comb begin
-    piece_return = '0;
-    piece_return_ecc = '0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      return_slot[source]  = cbuf_egr_cell_tag[source][STAGE_W-1:0];
-      return_piece[source] = stage_owner[return_slot[source]];
-      if (cbuf_egr_cell_valid[source] && (source != PORT)) begin
-        piece_return[return_piece[source]] = 1'b1;
-        piece_return_ecc[return_piece[source]] = cbuf_egr_cell_uncorrectable[source];
+  // placement of every granted read, kept by staging slot until its data returns
+  for (genvar source = 0; source < NUM_PORTS; source++) begin : g_place
+    assign read_granted[source] = cbuf_egr_cell_rd_gnt[source] && egr_cbuf_cell_rd_req[source] &&
+        (source != PORT);
+    assign read_place[source] = cell_place(
+        egr_cbuf_cell_rd_tag[source][STAGE_W-1:0], piece_shape[reader_piece[source]]
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_owner <= '0;
+      stage_place <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (read_granted[source]) begin
+          stage_owner[egr_cbuf_cell_rd_tag[source][STAGE_W-1:0]] <= reader_piece[source];
+          stage_place[egr_cbuf_cell_rd_tag[source][STAGE_W-1:0]] <= read_place[source];
+        end
+      end
+    end
+  end
+
+  // cell returns are registered with their owner and place, then rotated
+  // and written in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid_q <= '0;
+      return_ecc_q   <= '0;
+      return_piece_q <= '0;
+      return_place_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        return_valid_q[source] <= cbuf_egr_cell_valid[source] && (source != PORT);
+        if (cbuf_egr_cell_valid[source]) begin
+          return_ecc_q[source]   <= cbuf_egr_cell_uncorrectable[source];
+          return_piece_q[source] <= stage_owner[cbuf_egr_cell_tag[source][STAGE_W-1:0]];
+          return_place_q[source] <= stage_place[cbuf_egr_cell_tag[source][STAGE_W-1:0]];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      if (cbuf_egr_cell_valid[source] && (source != PORT)) begin
-        stage_low[return_slot[source]]  <= cbuf_egr_cell_data[source][HALF_W-1:0];
-        stage_high[return_slot[source]] <= cbuf_egr_cell_data[source][DATA_W-1:HALF_W];
+      if (cbuf_egr_cell_valid[source]) begin
+        return_data_q[source] <= cbuf_egr_cell_data[source];
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_owner <= '0;
-    end else begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        if (cbuf_egr_cell_rd_gnt[source] && egr_cbuf_cell_rd_req[source]) begin
-          stage_owner[egr_cbuf_cell_rd_tag[source][STAGE_W-1:0]] <= reader_piece[source];
+  always_comb begin
+    piece_return = '0;
+    piece_return_ecc = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      return_rotated[source] = rotate_dws(return_data_q[source], return_place_q[source].rotate);
+      for (int slot = 0; slot < STAGE_CELLS; slot++) begin
+        return_write[source][slot] = '0;
+        if (return_valid_q[source]) begin
+          if (return_place_q[source].target == STAGE_W'(slot)) begin
+            return_write[source][slot] = return_place_q[source].write_first;
+          end else if (return_place_q[source].target + 1'b1 == STAGE_W'(slot)) begin
+            return_write[source][slot] = return_place_q[source].write_next;
+          end
+        end
+      end
+      if (return_valid_q[source]) begin
+        piece_return[return_piece_q[source]] = 1'b1;
+        piece_return_ecc[return_piece_q[source]] = return_ecc_q[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int slot = 0; slot < STAGE_CELLS; slot++) begin
+        for (int dw = 0; dw < CELL_DWS / 2; dw++) begin
+          if (return_write[source][slot][dw]) begin
+            stage_low[slot][32*dw+:32] <= return_rotated[source][32*dw+:32];
+          end
+          if (return_write[source][slot][CELL_DWS/2+dw]) begin
+            stage_high[slot][32*dw+:32] <= return_rotated[source][HALF_W+32*dw+:32];
+          end
         end
       end
     end

@@ -56,6 +56,9 @@ module kntb_egress_xmit_checker
   logic [HALF_CNT_W-1:0] tx_left_after_high;
   kntb_tlp_hdr_t order_low_hdr;
   kntb_tlp_hdr_t order_high_hdr;
+  logic [LEN_W:0] shape_dws;
+  logic [LEN_W+1:0] shape_tail_end;
+  logic [LEN_W+1:0] shape_cells_needed;
 
   assign piece_accept = sched_xmit_valid && xmit_sched_ready;
   assign beat_taken   = ntb_ctl_tx_valid && ctl_ntb_tx_ready;
@@ -101,12 +104,39 @@ module kntb_egress_xmit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     piece_accept && !sched_xmit_piece.internal |-> sched_xmit_piece.source != PORT_W'(PORT));
 
+  // cells of a piece: the payload from first_dw on, or the joined tail in
+  // join_cells cells followed by the rest from dw 0 of the next cell
+  assign shape_dws = length_dws(sched_xmit_piece.hdr.length);
+  assign shape_tail_end = (LEN_W + 2)'(sched_xmit_piece.first_dw) +
+      (LEN_W + 2)'(sched_xmit_piece.join_dws);
+  assign shape_cells_needed = (sched_xmit_piece.join_cells == '0) ?
+      ((LEN_W + 2)'(sched_xmit_piece.first_dw) + (LEN_W + 2)'(shape_dws) + (LEN_W + 2)'(15)) >> 4 :
+      (LEN_W + 2)'(sched_xmit_piece.join_cells) +
+      (((LEN_W + 2)'(shape_dws) - (LEN_W + 2)'(sched_xmit_piece.join_dws) + (LEN_W + 2)'(15)) >> 4);
+
   a_cells_cover_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
     piece_accept && !sched_xmit_piece.internal && tlp_has_data(
       sched_xmit_piece.hdr.tlp_type
-  ) |-> piece_halves_wide <= (LEN_W + 1)'(2 * piece_cells) &&
-      piece_halves_wide + (LEN_W + 1)'(2) > (LEN_W + 1)'(2 * piece_cells));
+  ) |-> (LEN_W + 2)'(piece_cells) == shape_cells_needed && piece_halves_wide != '0);
+
+  a_join_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    piece_accept && (sched_xmit_piece.join_cells != '0) |->
+      sched_xmit_piece.join_dws != '0 &&
+      (LEN_W + 1)'(sched_xmit_piece.join_dws) <= shape_dws &&
+      shape_tail_end <= (LEN_W + 2)'({sched_xmit_piece.join_cells, 4'b0000}) &&
+      shape_tail_end + (LEN_W + 2)'(16) > (LEN_W + 2)'({sched_xmit_piece.join_cells, 4'b0000}));
+
+  a_aligned_without_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    piece_accept && (sched_xmit_piece.internal || !tlp_has_data(
+      sched_xmit_piece.hdr.tlp_type
+  )) |-> sched_xmit_piece.first_dw == '0 && sched_xmit_piece.join_cells == '0);
+
+  a_piece_cells_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    piece_accept |-> piece_cells <= TLP_CELL_CNT_W'(MAX_TLP_CELLS));
 
   a_no_data_no_cells :
   assert property (@(posedge clk) disable iff (!rst_n) piece_accept && !tlp_has_data(

@@ -19,6 +19,12 @@ package kntb_egress_xmit_pkg;
   localparam int unsigned JOB_DEPTH = 8;
   localparam int unsigned JOB_W = 3;
 
+  // dw placement of returned cells
+  localparam int unsigned CELL_DWS = BEAT_DWS;
+  localparam int unsigned DW_POS_W = 4;
+  localparam int unsigned JOIN_DWS_W = 5;
+  localparam int unsigned SHIFT_W = 9;
+
   typedef logic [CELL_SEQ_W-1:0] kntb_cell_seq_t;
   typedef logic [PIECE_W-1:0] kntb_piece_idx_t;
 
@@ -31,6 +37,24 @@ package kntb_egress_xmit_pkg;
     logic free_desc;
     kntb_desc_idx_t desc_idx;
   } kntb_read_job_t;
+
+  // where the payload of a piece lies in its source cells
+  typedef struct packed {
+    logic [STAGE_W-1:0] base;
+    logic [DW_POS_W-1:0] first_dw;
+    logic [TLP_CELL_CNT_W-1:0] join_cells;
+    logic [JOIN_DWS_W-1:0] join_dws;
+  } kntb_piece_shape_t;
+
+  // where the dws of one returned cell land, after a rotation by rotate:
+  // positions of write_first go to slot target, those of write_next to
+  // slot target + 1
+  typedef struct packed {
+    logic [STAGE_W-1:0]  target;
+    logic [DW_POS_W-1:0] rotate;
+    logic [CELL_DWS-1:0] write_first;
+    logic [CELL_DWS-1:0] write_next;
+  } kntb_cell_place_t;
 
   // a piece waiting for transmission
   typedef struct packed {

@@ -11,7 +11,8 @@ module kntb_xmit_tb;
   typedef enum int {
     MODE_RANDOM,
     MODE_BULK_ONE,
-    MODE_BULK_ROTATE
+    MODE_BULK_ROTATE,
+    MODE_BULK_SHIFTED
   } traffic_mode_e;
 
   typedef struct packed {
@@ -116,6 +117,8 @@ module kntb_xmit_tb;
   int piece_cells_needed[int];
   int piece_cells_granted[int];
   int next_piece_id;
+  int unsigned shifted_pieces;
+  int unsigned joined_pieces;
   int rotate_source;
   int error_count;
   bit test_passed;
@@ -199,6 +202,9 @@ module kntb_xmit_tb;
 
     if (mode == MODE_BULK_ONE) begin
       source = 1;
+    end else if (mode == MODE_BULK_SHIFTED) begin
+      source   = 2;
+      tlp_type = TLP_CPLD;
     end else if (mode == MODE_BULK_ROTATE) begin
       source = 1 + (rotate_source % (NUM_PORTS - 1));
       rotate_source++;
@@ -238,7 +244,58 @@ module kntb_xmit_tb;
       piece.inline_data = {$urandom, $urandom};
       expected.payload[63:0] = piece.inline_data;
     end else if (tlp_has_data(tlp_type)) begin
-      cells = (length + 15) / 16;
+      int unsigned first_dw;
+      int unsigned join_cells;
+      int unsigned join_dws;
+      int unsigned shape;
+      int unsigned position;
+      logic [31:0] payload_dw[$];
+      int unsigned dw_cell[$];
+      int unsigned dw_slot[$];
+
+      // payload layout in the source cells, aligned, shifted or joined
+      first_dw = 0;
+      join_cells = 0;
+      join_dws = 0;
+      shape = $urandom % 100;
+      if (mode == MODE_BULK_SHIFTED) begin
+        first_dw = pick(0, 7);
+        length   = MAX_TLP_CELLS * BEAT_DWS - first_dw;
+      end else if (mode == MODE_RANDOM && shape < 30) begin
+        first_dw = pick(1, BEAT_DWS - 1);
+        if (first_dw + length > MAX_TLP_CELLS * BEAT_DWS) begin
+          length = MAX_TLP_CELLS * BEAT_DWS - first_dw;
+        end
+      end else if (mode == MODE_RANDOM && shape < 55) begin
+        first_dw   = pick(0, BEAT_DWS - 1);
+        join_dws   = pick(1, (length < 31) ? length : 31);
+        join_cells = (first_dw + join_dws + BEAT_DWS - 1) / BEAT_DWS;
+        if (length - join_dws > (MAX_TLP_CELLS - join_cells) * BEAT_DWS) begin
+          length = join_dws + (MAX_TLP_CELLS - join_cells) * BEAT_DWS;
+        end
+      end
+      piece.hdr.length = LEN_W'(length);
+      piece.first_dw = 4'(first_dw);
+      piece.join_cells = TLP_CELL_CNT_W'(join_cells);
+      piece.join_dws = 5'(join_dws);
+      piece.join_desc_idx = DESC_W'($urandom);
+      expected.hdr = piece.hdr;
+      shifted_pieces += (first_dw != 0);
+      joined_pieces += (join_cells != 0);
+
+      for (int dw = 0; dw < int'(length); dw++) begin
+        if (join_cells == 0 || dw < int'(join_dws)) begin
+          position = first_dw + dw;
+        end else begin
+          position = BEAT_DWS * join_cells + dw - join_dws;
+        end
+        payload_dw.push_back($urandom);
+        dw_cell.push_back(position / BEAT_DWS);
+        dw_slot.push_back(position % BEAT_DWS);
+        expected.payload[32*dw+:32] = payload_dw[dw];
+      end
+      cells = dw_cell[length-1] + 1;
+
       piece.num_cells = TLP_CELL_CNT_W'(cells);
       for (int index = 0; index < int'(cells); index++) begin
         int unsigned pointer;
@@ -249,12 +306,16 @@ module kntb_xmit_tb;
         for (int word = 0; word < BEAT_DWS; word++) begin
           data[32*word+:32] = $urandom;
         end
+        for (int dw = 0; dw < int'(length); dw++) begin
+          if (dw_cell[dw] == index) begin
+            data[32*dw_slot[dw]+:32] = payload_dw[dw];
+          end
+        end
         cell_mem[source][pointer] = data;
         cell_written[source][pointer] = 1'b1;
         cell_bad[source][pointer] = ($urandom % 1000) < uncorrectable_permille;
         cell_piece[source][pointer] = next_piece_id;
         piece.cells[index] = CELL_W'(pointer);
-        expected.payload[DATA_W*index+:DATA_W] = data;
         expected.ecc = expected.ecc || cell_bad[source][pointer];
       end
     end
@@ -567,6 +628,8 @@ module kntb_xmit_tb;
     measure = 1'b0;
     rotate_source = 0;
     next_piece_id = 0;
+    shifted_pieces = 0;
+    joined_pieces = 0;
     error_count = 0;
     test_passed = 1'b0;
     rx_active = 1'b0;
@@ -602,6 +665,7 @@ module kntb_xmit_tb;
 
     run_bulk(MODE_BULK_ONE, "512-byte writes from one source");
     run_bulk(MODE_BULK_ROTATE, "512-byte writes from three sources");
+    run_bulk(MODE_BULK_SHIFTED, "eight-cell completions at dw offsets 0 to 7");
 
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
@@ -610,12 +674,16 @@ module kntb_xmit_tb;
         end
       end
     end
-    if (tlps_received != RANDOM_PIECES + 2 * BULK_PIECES) begin
+    if (tlps_received != RANDOM_PIECES + 3 * BULK_PIECES) begin
       fail($sformatf("received %0d tlps", tlps_received));
     end
 
     $display("%0d tlps checked, %0d started at byte 32, %0d poisoned by ecc, %0d beats held",
              tlps_received, upper_starts, ecc_events, held_beats);
+    $display("%0d pieces at a dw offset, %0d with a joined tail", shifted_pieces, joined_pieces);
+    if (shifted_pieces == 0 || joined_pieces == 0) begin
+      fail("no shifted or joined pieces were sent");
+    end
     $display("%0d errors", error_count);
     if (error_count == 0) begin
       test_passed = 1'b1;
