@@ -760,23 +760,52 @@ The tracker allocation is still driven combinationally from the grant.
 Egress data side
 ----------------
 
-The data side of each egress port (``kntb_egress_xmit``) takes the pieces granted by the scheduler, reads their cells from the source buffers, stages them and packs them into transmit beats. Pieces leave in exactly the order they were accepted. The unit contains a piece queue, one cell reader for each peer buffer, a staging buffer of 16 cells and the transmit packer (``kntb_txpack``).
+The data side of each egress port (``kntb_egress_xmit``) takes the pieces granted by the scheduler, reads their cells from the source buffers, stages them with the payload aligned to DW 0 and packs them into transmit beats. Pieces leave in exactly the order they were accepted. The unit contains a piece queue, one cell reader for each peer buffer, a return stage that rotates cells into place, a staging buffer of 16 cells and the transmit packer (``kntb_txpack``).
 
 Piece queue and staging
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a running cell sequence, which numbers the staging slots modulo 64. A cell with sequence number *n* is staged in slot *n* mod 16. The reservation pointer advances by the number of cells of each accepted piece, and the release pointer advances as the packer sends the last half of each cell.
+Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a running cell sequence, which numbers the staging slots modulo 64. A cell with sequence number *n* is read into slot *n* mod 16. The reservation pointer advances by the number of cells of each accepted piece, and the release pointer advances as the packer sends the last half of each cell.
 
 ``xmit_sched_ready`` depends on registered state only. It is asserted when the piece queue has a free entry, no cell reader job queue is full, and no more than 24 cells are reserved and not yet sent. A piece of up to eight cells can therefore always be taken, and the reservation never exceeds 32 cells.
 
-The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for the upper half of every cell. Each array stays within the 4,096-bit limit for flop arrays. Cell returns are written by tag, so returns from different buffers can arrive in any order.
+The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for the upper half of every cell. Each array stays within the 4,096-bit limit for flop arrays. Every DW has its own write enable.
 
 Cell reads
 ~~~~~~~~~~
 
 Every peer buffer has its own reader with an eight-entry job queue. A piece is handed to the reader of its source when it has cells, or when it is the last piece of a peer descriptor. The reader issues one request per cycle for the head job, in cell order, with the staging slot as tag, and drives the request, pointer and tag from a register. A request is only raised once its staging slot has been released by the packer, so a read never overwrites data that has not been sent. Readers of different buffers work in parallel.
 
-Returned data is written to its slot, and the arrival count of the owning piece is decremented. A return flagged uncorrectable marks the piece for poisoning. A piece is ready for transmission when every cell has arrived.
+When a read is granted, the owning piece and the placement of the cell (below) are stored by staging slot. Returned data, tag and uncorrectable flag are registered on entry together with the owner and placement of their slot. In the following cycle the cell is rotated and written, the arrival count of the owning piece is decremented, and an uncorrectable flag marks the piece for poisoning. A piece is ready for transmission when every cell has been written.
+
+DW realignment
+~~~~~~~~~~~~~~
+
+The payload of a piece starts at DW ``first_dw`` of its first cell. A completion piece that joins the tail of the previous completion of the same read holds that tail in its first ``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and the rest of its payload from DW 0 of the next cell. Posted writes and internal pieces have ``first_dw`` and ``join_cells`` zero. The number of cells must be exactly what the payload needs, and a piece never holds more than eight.
+
+The data side stages every piece so that payload DW *i* lies in DW *i* mod 16 of staging slot base + *i* / 16. Every DW of one cell moves by the same distance, so a returned cell is rotated toward higher DW positions and written into at most two adjacent slots of its own piece.
+
+.. list-table:: Placement of cell *k* of a piece, with slot *s* = base + *k*
+   :header-rows: 1
+
+   * - Cell
+     - Rotation
+     - Upper DWs of the rotated cell
+     - Lower DWs of the rotated cell
+   * - Leading cell (*k* < ``join_cells``, or every cell without a join), ``first_dw`` = 0
+     - 0
+     - slot *s*, all 16 DWs
+     - none
+   * - Leading cell, ``first_dw`` = *f* > 0
+     - 16 − *f*
+     - slot *s* − 1, from DW 16 − *f* on (dropped for *k* = 0)
+     - slot *s*, DWs 0 to 15 − *f*
+   * - Cell after a joined tail of *J* DWs
+     - *J* mod 16
+     - slot *s* − ``join_cells`` + *J* / 16, from DW *J* mod 16 on
+     - the slot after it, below DW *J* mod 16
+
+Each piece keeps both rotations and slot offsets, computed at acceptance, so the grant of a read only compares the cell index with ``join_cells`` and adds an offset to the slot. The rotation is two levels of 4:1 selection on each bit and stands alone in the cycle after the return register, so it never meets the packer's own selection. The DWs that follow a joined tail in its last cell are written into the slots of the rest of the payload, and are overwritten there by the next cell. That cell always returns later, because a piece reads all its cells from one buffer and every buffer answers in request order. DWs that follow the end of the payload land in slots of the same piece and are never sent.
 
 Descriptor free
 ~~~~~~~~~~~~~~~
@@ -786,7 +815,7 @@ The reader frees the descriptor on ``egr_cbuf_desc_free_valid`` of the source bu
 Transmit packer
 ~~~~~~~~~~~~~~~
 
-The packer looks at the oldest two pieces of the queue and builds one beat per cycle from two 32-byte halves. A TLP occupies one half for every 32 bytes of payload, and one half when it has no payload. An internal piece carries its inline data in the first eight bytes of its half.
+The packer looks at the oldest two pieces of the queue and builds one beat per cycle from two 32-byte halves. A TLP occupies one half for every 32 bytes of payload, and one half when it has no payload. An internal piece carries its inline data in the first eight bytes of its half. Because every piece is staged from DW 0, the packer selects whole halves and never shifts.
 
 The lower half continues the current TLP, or starts the oldest piece with ``sop[0]`` when all its cells are present. When the TLP in the lower half ends there, the next piece starts in the upper half with ``sop[1]`` if it is ready. Otherwise the upper half stays empty. Every data word outside a TLP's payload is sent as zero, so no stale data of an earlier TLP leaves in a beat, and a header slot without a start is zero. Each queued piece carries the mask of the data words its last half uses. The output registers hold the beat while ``ctl_ntb_tx_ready`` is low.
 
@@ -795,39 +824,53 @@ The header of a piece with an uncorrectable cell is sent with ``poisoned`` set, 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A piece without cells reaches the transmit registers two cycles after it is accepted. A piece with cells needs two cycles after its last cell has returned. The packer sends one beat per cycle as long as the next piece is ready when the current one ends. For 512-byte pieces read at one cell per cycle, this holds for a cell return latency of up to five cycles (the registered read request takes one of the six the staging allows), because the reads of the piece after next start as soon as the cells of the current piece are sent. The cell buffer returns data two cycles after the grant.
+A piece without cells reaches the transmit registers two cycles after it is accepted. A piece with cells needs three cycles after its last cell has returned: one in the return register, one to write the staging buffer, and one to build the beat. The packer sends one beat per cycle as long as the next piece is ready when the current one ends. For 512-byte pieces read at one cell per cycle, this holds for a cell return latency of up to four cycles, because the reads of the piece after next start as soon as the cells of the current piece are sent. The cell buffer returns data two cycles after the grant.
 
-.. list-table:: Measured utilisation (unit testbench, return latency 4 cycles, grants and transmit ready always high)
+.. list-table:: Measured utilisation (unit testbench, grants and transmit ready always high)
    :header-rows: 1
 
    * - Traffic
+     - Return latency
      - Beats
      - Cycles
      - Utilisation
    * - 128 posted writes of 512 bytes from one source
+     - 4
      - 1,024
      - 1,024
      - 1.000
    * - 128 posted writes of 512 bytes, sources in rotation
+     - 4
      - 1,024
      - 1,024
      - 1.000
-   * - 128 posted writes of 512 bytes from one source, return latency 6 cycles
+   * - 128 completions of eight cells at DW offsets 0 to 7, one source
+     - 4
+     - 1,024
+     - 1,024
+     - 1.000
+   * - 128 posted writes of 512 bytes from one source
+     - 5
      - 1,024
      - 1,087
      - 0.942
+   * - 128 posted writes of 512 bytes from one source
+     - 6
+     - 1,024
+     - 1,150
+     - 0.890
 
 Limits
 ~~~~~~
 
-Every piece starts at byte 0 of its first cell. Completion pieces that start inside a cell are not shifted.
-
-A piece holds at most 512 bytes of payload. Longer lengths are flagged by the checker.
+A piece holds at most 512 bytes of payload and at most eight cells, so a piece that starts inside a cell carries less than 512 bytes. Longer pieces are flagged by the checker. The free of a joined tail's descriptor (``join_free``, ``join_desc_idx``) is left to the cell reader.
 
 Checker
 ~~~~~~~
 
-``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
+``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
+
+The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The bulk phases measure the table above.
 
 Statistics
 ----------

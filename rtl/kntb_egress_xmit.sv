@@ -88,43 +88,20 @@ module kntb_egress_xmit
   kntb_staged_piece_t pack_head;
   kntb_staged_piece_t pack_next;
 
-  // staging place of one cell: the payload offset of its first dw decides
-  // the rotation and the one or two slots it is written to. Dws before the
-  // payload are dropped, because they would land in the slot of the piece
-  // before. Dws after a joined tail are written and later overwritten by the
-  // next cell, which always returns later.
+  // cell index within the piece picks the leading or the rest placement
   function automatic kntb_cell_place_t cell_place(input logic [STAGE_W-1:0] slot,
                                                   input kntb_piece_shape_t shape);
     logic [STAGE_W-1:0] index;
-    logic joined;
-    logic [SHIFT_W-1:0] shift;
-    logic [SHIFT_W-1:0] payload_dw;
-    logic dw_valid;
-    logic [DW_POS_W:0] position;
     kntb_cell_place_t place;
-
-    index  = slot - shape.base;
-    joined = index < shape.join_cells;
-    if ((shape.join_cells == '0) || joined) begin
-      shift = SHIFT_W'({index, 4'b0000}) - SHIFT_W'(shape.first_dw);
+    index = slot - shape.base;
+    if ((shape.join_cells == '0) || (index < shape.join_cells)) begin
+      place.rotate = shape.lead_rotate;
+      place.target = slot + shape.lead_offset;
     end else begin
-      shift = SHIFT_W'(shape.join_dws) + SHIFT_W'({index - STAGE_W'(shape.join_cells), 4'b0000});
+      place.rotate = shape.rest_rotate;
+      place.target = slot + shape.rest_offset;
     end
-
-    place.rotate = shift[DW_POS_W-1:0];
-    place.target = shape.base + shift[DW_POS_W+:STAGE_W];
-    place.write_first = '0;
-    place.write_next = '0;
-    for (int dw = 0; dw < CELL_DWS; dw++) begin
-      payload_dw = shift + SHIFT_W'(dw);
-      dw_valid   = !payload_dw[SHIFT_W-1];
-      position   = (DW_POS_W + 1)'(dw) + (DW_POS_W + 1)'(place.rotate);
-      if (position[DW_POS_W]) begin
-        place.write_next[position[DW_POS_W-1:0]] = dw_valid;
-      end else begin
-        place.write_first[position[DW_POS_W-1:0]] = dw_valid;
-      end
-    end
+    place.drop_first = (index == '0) && shape.drop_first;
     return place;
   endfunction
 
@@ -150,6 +127,11 @@ module kntb_egress_xmit
       endcase
     end
     return coarse;
+  endfunction
+
+  // dw positions at or above the rotation
+  function automatic logic [CELL_DWS-1:0] rotate_mask(input logic [DW_POS_W-1:0] amount);
+    return ~((CELL_DWS'(1) << amount) - 1'b1);
   endfunction
 
   // acceptance
@@ -183,9 +165,13 @@ module kntb_egress_xmit
     piece_entry.limit = alloc_seq + CELL_SEQ_W'(piece_cells);
 
     piece_shape_entry.base = alloc_seq[STAGE_W-1:0];
-    piece_shape_entry.first_dw = sched_xmit_piece.first_dw;
     piece_shape_entry.join_cells = sched_xmit_piece.join_cells;
-    piece_shape_entry.join_dws = sched_xmit_piece.join_dws;
+    piece_shape_entry.drop_first = sched_xmit_piece.first_dw != '0;
+    piece_shape_entry.lead_rotate = DW_POS_W'(-sched_xmit_piece.first_dw);
+    piece_shape_entry.lead_offset = (sched_xmit_piece.first_dw != '0) ? '1 : '0;
+    piece_shape_entry.rest_rotate = sched_xmit_piece.join_dws[DW_POS_W-1:0];
+    piece_shape_entry.rest_offset = STAGE_W'(sched_xmit_piece.join_dws[DW_POS_W]) -
+        STAGE_W'(sched_xmit_piece.join_cells);
 
     piece_job.cells = sched_xmit_piece.cells;
     piece_job.num_cells = piece_cells;
@@ -295,9 +281,10 @@ module kntb_egress_xmit
         return_write[source][slot] = '0;
         if (return_valid_q[source]) begin
           if (return_place_q[source].target == STAGE_W'(slot)) begin
-            return_write[source][slot] = return_place_q[source].write_first;
+            return_write[source][slot] = return_place_q[source].drop_first ? '0 :
+                rotate_mask(return_place_q[source].rotate);
           end else if (return_place_q[source].target + 1'b1 == STAGE_W'(slot)) begin
-            return_write[source][slot] = return_place_q[source].write_next;
+            return_write[source][slot] = ~rotate_mask(return_place_q[source].rotate);
           end
         end
       end

@@ -22,8 +22,6 @@ package kntb_egress_xmit_pkg;
   // dw placement of returned cells
   localparam int unsigned CELL_DWS = BEAT_DWS;
   localparam int unsigned DW_POS_W = 4;
-  localparam int unsigned JOIN_DWS_W = 5;
-  localparam int unsigned SHIFT_W = 9;
 
   typedef logic [CELL_SEQ_W-1:0] kntb_cell_seq_t;
   typedef logic [PIECE_W-1:0] kntb_piece_idx_t;
@@ -38,22 +36,26 @@ package kntb_egress_xmit_pkg;
     kntb_desc_idx_t desc_idx;
   } kntb_read_job_t;
 
-  // where the payload of a piece lies in its source cells
+  // rotation and slot offset of the leading cells (the joined tail, or
+  // every cell without a join) and of the cells after a joined tail
   typedef struct packed {
     logic [STAGE_W-1:0] base;
-    logic [DW_POS_W-1:0] first_dw;
     logic [TLP_CELL_CNT_W-1:0] join_cells;
-    logic [JOIN_DWS_W-1:0] join_dws;
+    logic drop_first;
+    logic [DW_POS_W-1:0] lead_rotate;
+    logic [STAGE_W-1:0] lead_offset;
+    logic [DW_POS_W-1:0] rest_rotate;
+    logic [STAGE_W-1:0] rest_offset;
   } kntb_piece_shape_t;
 
-  // where the dws of one returned cell land, after a rotation by rotate:
-  // positions of write_first go to slot target, those of write_next to
-  // slot target + 1
+  // a returned cell is rotated toward higher dw positions and written to
+  // slot target from position rotate on and to slot target + 1 below it.
+  // drop_first drops the part for slot target, which holds the dws before
+  // the payload of the first cell.
   typedef struct packed {
-    logic [STAGE_W-1:0]  target;
+    logic [STAGE_W-1:0] target;
     logic [DW_POS_W-1:0] rotate;
-    logic [CELL_DWS-1:0] write_first;
-    logic [CELL_DWS-1:0] write_next;
+    logic drop_first;
   } kntb_cell_place_t;
 
   // a piece waiting for transmission
