@@ -769,6 +769,8 @@ Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a
 
 ``xmit_sched_ready`` depends on registered state only. It is asserted when the piece queue has a free entry, no cell reader job queue is full, and no more than 24 cells are reserved and not yet sent. A piece of up to eight cells can therefore always be taken, and the reservation never exceeds 32 cells.
 
+The oldest two pieces of the queue are also held in registers, with their arrival and poison flags, so the packer starts from flops. When pieces leave, these registers load from the third and fourth entries or from the piece being written. The entry at the write pointer holds nothing until a piece is accepted, so it is written whenever a piece is offered and the queue is not full. The ready of the controller and the acceptance of a piece then reach only the queue pointers and the last selection of those registers.
+
 The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for the upper half of every cell. Each array stays within the 4,096-bit limit for flop arrays. Every DW has its own write enable.
 
 Cell reads

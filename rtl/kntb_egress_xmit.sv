@@ -38,6 +38,13 @@ module kntb_egress_xmit
   kntb_staged_piece_t piece_mem[PIECE_DEPTH];
   logic [PIECE_DEPTH-1:0][TLP_CELL_CNT_W-1:0] piece_pending;
   logic [PIECE_DEPTH-1:0] piece_ecc;
+  logic [PIECE_DEPTH-1:0][TLP_CELL_CNT_W-1:0] pending_next;
+  logic [PIECE_DEPTH-1:0] ecc_next;
+  logic [PIECE_DEPTH-1:0] ready_next;
+  logic head_ready_q;
+  logic head_ecc_q;
+  logic next_ready_q;
+  logic next_ecc_q;
   kntb_piece_idx_t piece_wr_ptr;
   kntb_piece_idx_t piece_rd_ptr;
   logic [PIECE_W:0] piece_count;
@@ -51,6 +58,7 @@ module kntb_egress_xmit
   kntb_piece_shape_t [PIECE_DEPTH-1:0] piece_shape;
 
   logic piece_accept;
+  logic piece_offer;
   logic piece_internal;
   logic [TLP_CELL_CNT_W-1:0] piece_cells;
   logic [LEN_W:0] piece_dws;
@@ -83,8 +91,19 @@ module kntb_egress_xmit
   logic [PIECE_DEPTH-1:0] piece_return_ecc;
 
   logic [1:0] pack_pop;
+  logic [1:0] pack_pop_sent;
+  logic pack_advance;
+  kntb_staged_piece_t head_hold;
+  kntb_staged_piece_t head_move;
+  kntb_staged_piece_t next_hold;
+  kntb_staged_piece_t next_move;
+  kntb_piece_idx_t piece_move_rd_ptr;
   kntb_cell_seq_t pack_free_seq;
-  kntb_piece_idx_t piece_next_ptr;
+  kntb_piece_idx_t piece_new_rd_ptr;
+  kntb_staged_piece_t piece_third;
+  kntb_staged_piece_t piece_fourth;
+  kntb_staged_piece_t head_q;
+  kntb_staged_piece_t next_q;
   kntb_staged_piece_t pack_head;
   kntb_staged_piece_t pack_next;
 
@@ -140,6 +159,11 @@ module kntb_egress_xmit
       (reserve_distance <= CELL_SEQ_W'(RESERVE_LIMIT - MAX_TLP_CELLS)) && !(|reader_full);
   assign piece_accept = sched_xmit_valid && xmit_sched_ready;
 
+  // The entry at the write pointer holds nothing until a piece is accepted,
+  // so it and the registers that mirror it are written whenever a piece is
+  // offered. Only the pointers then wait for the ready.
+  assign piece_offer = sched_xmit_valid && (piece_count != (PIECE_W + 1)'(PIECE_DEPTH));
+
   assign piece_internal = sched_xmit_piece.internal;
   assign piece_cells = piece_internal ? '0 : sched_xmit_piece.num_cells;
   assign piece_dws = length_dws(sched_xmit_piece.hdr.length);
@@ -182,7 +206,7 @@ module kntb_egress_xmit
   end
 
   always_ff @(posedge clk) begin
-    if (piece_accept) begin
+    if (piece_offer) begin
       piece_mem[piece_wr_ptr]   <= piece_entry;
       piece_shape[piece_wr_ptr] <= piece_shape_entry;
     end
@@ -311,20 +335,28 @@ module kntb_egress_xmit
   end
 
   // arrival count and poison of every queued piece
+  always_comb begin
+    pending_next = piece_pending;
+    ecc_next = piece_ecc;
+    for (int entry = 0; entry < PIECE_DEPTH; entry++) begin
+      if (piece_offer && (piece_wr_ptr == PIECE_W'(entry))) begin
+        pending_next[entry] = piece_cells;
+        ecc_next[entry] = 1'b0;
+      end else if (piece_return[entry]) begin
+        pending_next[entry] = piece_pending[entry] - 1'b1;
+        ecc_next[entry] = piece_ecc[entry] || piece_return_ecc[entry];
+      end
+      ready_next[entry] = pending_next[entry] == '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       piece_pending <= '0;
       piece_ecc <= '0;
     end else begin
-      for (int entry = 0; entry < PIECE_DEPTH; entry++) begin
-        if (piece_accept && (piece_wr_ptr == PIECE_W'(entry))) begin
-          piece_pending[entry] <= piece_cells;
-          piece_ecc[entry] <= 1'b0;
-        end else if (piece_return[entry]) begin
-          piece_pending[entry] <= piece_pending[entry] - 1'b1;
-          piece_ecc[entry] <= piece_ecc[entry] || piece_return_ecc[entry];
-        end
-      end
+      piece_pending <= pending_next;
+      piece_ecc <= ecc_next;
     end
   end
 
@@ -345,28 +377,71 @@ module kntb_egress_xmit
     end
   end
 
-  // oldest two pieces, with the poison of their cells merged in
-  assign piece_next_ptr = piece_rd_ptr + 1'b1;
+  // The oldest two pieces are kept in registers so that the packer starts
+  // from flops. They load from the third and fourth entries or, when the
+  // entry is written in the same cycle, from the accepted piece.
+  assign pack_pop = pack_advance ? pack_pop_sent : 2'd0;
+  assign piece_new_rd_ptr = piece_rd_ptr + PIECE_W'(pack_pop);
+  assign piece_move_rd_ptr = piece_rd_ptr + PIECE_W'(pack_pop_sent);
+  assign piece_third = piece_mem[piece_rd_ptr+PIECE_W'(2)];
+  assign piece_fourth = piece_mem[piece_rd_ptr+PIECE_W'(3)];
 
   always_comb begin
-    pack_head = piece_mem[piece_rd_ptr];
-    pack_head.hdr.poisoned = pack_head.hdr.poisoned || piece_ecc[piece_rd_ptr];
-    pack_next = piece_mem[piece_next_ptr];
-    pack_next.hdr.poisoned = pack_next.hdr.poisoned || piece_ecc[piece_next_ptr];
+    head_hold = (piece_offer && (piece_wr_ptr == piece_rd_ptr)) ? piece_entry : head_q;
+    next_hold = (piece_offer && (piece_wr_ptr == piece_rd_ptr + 1'b1)) ? piece_entry : next_q;
+    head_move = head_hold;
+    next_move = next_hold;
+    if (pack_pop_sent == 2'd1) begin
+      head_move = next_hold;
+      next_move = (piece_offer && (piece_wr_ptr == piece_move_rd_ptr + 1'b1)) ?
+          piece_entry : piece_third;
+    end else if (pack_pop_sent == 2'd2) begin
+      head_move = (piece_offer && (piece_wr_ptr == piece_move_rd_ptr)) ? piece_entry : piece_third;
+      next_move = (piece_offer && (piece_wr_ptr == piece_move_rd_ptr + 1'b1)) ?
+          piece_entry : piece_fourth;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_q <= pack_advance ? head_move : head_hold;
+    next_q <= pack_advance ? next_move : next_hold;
+  end
+
+  // their arrival and poison flags follow the same way
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ready_q <= 1'b0;
+      head_ecc_q   <= 1'b0;
+      next_ready_q <= 1'b0;
+      next_ecc_q   <= 1'b0;
+    end else begin
+      head_ready_q <= ready_next[piece_new_rd_ptr];
+      head_ecc_q   <= ecc_next[piece_new_rd_ptr];
+      next_ready_q <= ready_next[piece_new_rd_ptr+1'b1];
+      next_ecc_q   <= ecc_next[piece_new_rd_ptr+1'b1];
+    end
+  end
+
+  always_comb begin
+    pack_head = head_q;
+    pack_head.hdr.poisoned = head_q.hdr.poisoned || head_ecc_q;
+    pack_next = next_q;
+    pack_next.hdr.poisoned = next_q.hdr.poisoned || next_ecc_q;
   end
 
   kntb_txpack u_txpack (
       .clk                 (clk),
       .rst_n               (rst_n),
       .xmit_pack_head_valid(piece_count != '0),
-      .xmit_pack_head_ready(piece_pending[piece_rd_ptr] == '0),
-      .xmit_pack_head_ecc  (piece_ecc[piece_rd_ptr]),
+      .xmit_pack_head_ready(head_ready_q),
+      .xmit_pack_head_ecc  (head_ecc_q),
       .xmit_pack_head      (pack_head),
       .xmit_pack_next_valid(piece_count > (PIECE_W + 1)'(1)),
-      .xmit_pack_next_ready(piece_pending[piece_next_ptr] == '0),
-      .xmit_pack_next_ecc  (piece_ecc[piece_next_ptr]),
+      .xmit_pack_next_ready(next_ready_q),
+      .xmit_pack_next_ecc  (next_ecc_q),
       .xmit_pack_next      (pack_next),
-      .pack_xmit_pop       (pack_pop),
+      .pack_xmit_pop       (pack_pop_sent),
+      .pack_xmit_advance   (pack_advance),
       .pack_xmit_free_seq  (pack_free_seq),
       .xmit_pack_stage_low (stage_low),
       .xmit_pack_stage_high(stage_high),

@@ -15,6 +15,7 @@ module kntb_txpack
     input logic xmit_pack_next_ecc,
     input kntb_staged_piece_t xmit_pack_next,
     output logic [1:0] pack_xmit_pop,
+    output logic pack_xmit_advance,
     output kntb_cell_seq_t pack_xmit_free_seq,
 
     // staging buffer, lower and upper halves of every cell
@@ -31,13 +32,14 @@ module kntb_txpack
 );
 
   logic [HALF_CNT_W-1:0] head_half_sent;
+  logic [HALF_CNT_W-1:0] head_half_plus_one;
+  logic [HALF_CNT_W-1:0] head_half_plus_two;
   logic error_valid;
   kntb_tlp_hdr_t error_hdr;
 
   logic beat_advance;
   logic head_start;
   logic head_go;
-  logic [HALF_CNT_W-1:0] head_half_left;
   logic head_end_low;
   logic head_end_high;
   logic next_go;
@@ -78,9 +80,10 @@ module kntb_txpack
   assign beat_advance = !ntb_ctl_tx_valid || ctl_ntb_tx_ready;
   assign head_start = head_half_sent == '0;
   assign head_go = xmit_pack_head_valid && (!head_start || xmit_pack_head_ready);
-  assign head_half_left = xmit_pack_head.halves - head_half_sent;
-  assign head_end_low = head_half_left == HALF_CNT_W'(1);
-  assign head_end_high = head_half_left == HALF_CNT_W'(2);
+  // the half count is compared with registered sums, so no subtract sits
+  // in front of the half selection
+  assign head_end_low = xmit_pack_head.halves == head_half_plus_one;
+  assign head_end_high = xmit_pack_head.halves == head_half_plus_two;
   assign head_error = head_start && xmit_pack_head_ecc;
   assign next_error = xmit_pack_next_ecc;
 
@@ -90,12 +93,16 @@ module kntb_txpack
       !(head_error && next_error);
   assign next_end_high = xmit_pack_next.halves == HALF_CNT_W'(1);
 
+  // pieces that leave if the beat advances, so that the transmit ready only
+  // enters at the last selection of the queue registers
+  assign pack_xmit_advance = beat_advance;
+
   always_comb begin
     pack_xmit_pop  = 2'd0;
     head_half_next = head_half_sent;
     head_cell_done = xmit_pack_head.base + CELL_SEQ_W'(head_half_sent[HALF_CNT_W-1:1]) + 1'b1;
     free_seq_next  = pack_xmit_free_seq;
-    if (beat_advance && head_go) begin
+    if (head_go) begin
       if (head_end_low && next_go && next_end_high) begin
         pack_xmit_pop  = 2'd2;
         head_half_next = '0;
@@ -155,13 +162,17 @@ module kntb_txpack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_half_sent <= '0;
+      head_half_plus_one <= HALF_CNT_W'(1);
+      head_half_plus_two <= HALF_CNT_W'(2);
       pack_xmit_free_seq <= '0;
       ntb_ctl_tx_valid <= 1'b0;
       error_valid <= 1'b0;
     end else begin
-      head_half_sent <= head_half_next;
-      pack_xmit_free_seq <= free_seq_next;
       if (beat_advance) begin
+        head_half_sent <= head_half_next;
+        head_half_plus_one <= head_half_next + HALF_CNT_W'(1);
+        head_half_plus_two <= head_half_next + HALF_CNT_W'(2);
+        pack_xmit_free_seq <= free_seq_next;
         ntb_ctl_tx_valid <= head_go;
       end
       error_valid <= beat_advance && head_go && (head_error || (next_go && next_error));
