@@ -45,6 +45,9 @@ module kntb_stats_tb;
   // knobs of the current phase
   bit in_reset;
   int unsigned reset_cycles;
+  bit first_cycle;
+  longint unsigned preset_cycle;
+  logic [STATS_CNT_W/2-1:0] preset_upper[NUM_PORTS][NUM_PORTS][3];
   bit carry_phase;
   int unsigned grant_percent;
   int unsigned stall_percent;
@@ -140,14 +143,35 @@ module kntb_stats_tb;
       rst_n <= 1'b0;
       clear_model();
     end else begin
+      if (in_reset) begin
+        preset_cycle = cycle + 1;
+      end
       in_reset = 1'b0;
       rst_n <= 1'b1;
+    end
+
+    // a read sees the counter as it stands one cycle after the request, so
+    // the model takes the preset one cycle before the counters do
+    if (cycle == preset_cycle) begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          for (int counter = 0; counter < 3; counter++) begin
+            preset_upper[source][dest][counter] =
+                (source == 1 && dest == 2 && counter == STATS_BYTES) ?
+                24'h00ffff : (STATS_CNT_W / 2)'($urandom);
+            model_count[source][dest][counter] +=
+                longint'(preset_upper[source][dest][counter]) << (STATS_CNT_W / 2);
+          end
+        end
+      end
     end
 
     // reads see the counts of earlier cycles only
     regs_stats_rd_valid <= 1'b0;
     regs_stats_rd_req   <= kntb_stats_rd_req_t'($urandom);
-    if (chance(read_percent)) begin
+    // the first cycle after a reset always carries a read and a grant
+    first_cycle = cycle + 1 == preset_cycle;
+    if (chance(read_percent) || first_cycle) begin
       kntb_stats_rd_req_t req;
       expect_read_t expected;
       req.reader = STATS_READER_W'(pick(0, STATS_READERS - 1));
@@ -177,7 +201,7 @@ module kntb_stats_tb;
       logic [STATS_BYTES_W-1:0] bytes;
       logic [NUM_PORTS-1:0] stall;
 
-      valid  = chance(grant_percent);
+      valid  = chance(grant_percent) || first_cycle;
       source = PORT_W'($urandom);
       bytes  = chance(30) ? '0 : STATS_BYTES_W'(pick(4, MAX_PAYLOAD_BYTES));
       for (int other = 0; other < NUM_PORTS; other++) begin
@@ -212,32 +236,28 @@ module kntb_stats_tb;
     end
   end
 
-  task automatic run_cycles(input int unsigned count);
-    repeat (count) @(posedge clk);
-  endtask
-
-  // upper halves preset by the testbench while every counter is still zero,
-  // so that reads of the high word see nonzero values
-  task automatic preset_upper_halves();
-    @(negedge clk);
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      for (int dest = 0; dest < NUM_PORTS; dest++) begin
-        for (int counter = 0; counter < 3; counter++) begin
-          logic [STATS_CNT_W/2-1:0] upper;
-          upper = (source == 1 && dest == 2 && counter == STATS_BYTES) ?
-              24'h00ffff : (STATS_CNT_W / 2)'($urandom);
-          u_dut.count_q[source][dest][counter].high = upper;
-          model_count[source][dest][counter] += longint'(upper) << (STATS_CNT_W / 2);
+  // upper halves preset while they are still zero after a reset, so that
+  // reads of the high word see nonzero values
+  always @(negedge clk) begin
+    if (cycle == preset_cycle + 1) begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int dest = 0; dest < NUM_PORTS; dest++) begin
+          for (int counter = 0; counter < 3; counter++) begin
+            u_dut.count_q[source][dest][counter].high = preset_upper[source][dest][counter];
+          end
         end
       end
     end
+  end
+
+  task automatic run_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
   endtask
 
   task automatic reset_under_traffic();
     reset_cycles = 3;
     wait (in_reset);
     wait (!in_reset);
-    preset_upper_halves();
   endtask
 
   initial begin
@@ -250,6 +270,7 @@ module kntb_stats_tb;
     rst_n = 1'b0;
     in_reset = 1'b1;
     reset_cycles = 4;
+    preset_cycle = '1;
     carry_phase = 1'b0;
     grant_percent = 0;
     stall_percent = 0;
@@ -273,7 +294,6 @@ module kntb_stats_tb;
     stall_percent = 20;
     read_percent  = 50;
     wait (!in_reset);
-    preset_upper_halves();
 
     run_cycles(RANDOM_CYCLES / 2);
     reset_under_traffic();
