@@ -30,7 +30,12 @@ module kntb_egress_xmit_checker
     input kntb_cell_seq_t alloc_seq,
     input kntb_cell_seq_t pack_free_seq,
     input logic [LEN_W:0] piece_halves_wide,
-    input logic [TLP_CELL_CNT_W-1:0] piece_cells
+    input logic [TLP_CELL_CNT_W-1:0] piece_cells,
+
+    input logic [NUM_PORTS-1:0] return_valid_q,
+    input kntb_piece_idx_t [NUM_PORTS-1:0] return_piece_q,
+    input logic [NUM_PORTS-1:0][STAGE_CELLS-1:0][CELL_DWS-1:0] return_write,
+    input logic [STAGE_CELLS-1:0][PIECE_W-1:0] stage_owner
 );
 
   localparam int unsigned ORDER_DEPTH = 32;
@@ -199,6 +204,14 @@ module kntb_egress_xmit_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       cbuf_egr_cell_rd_gnt[source] |-> !slot_held[egr_cbuf_cell_rd_tag[source][STAGE_W-1:0]]);
 
+    // a rotated cell only writes slots read for its own piece
+    for (genvar slot = 0; slot < STAGE_CELLS; slot++) begin : g_slot
+      a_write_own_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        return_write[source][slot] != '0 |->
+          return_valid_q[source] && stage_owner[slot] == return_piece_q[source]);
+    end
+
     a_return_expected :
     assert property (@(posedge clk) disable iff (!rst_n)
       cbuf_egr_cell_valid[source] |-> slot_waiting[cbuf_egr_cell_tag[source][STAGE_W-1:0]]);
@@ -362,5 +375,9 @@ bind kntb_egress_xmit kntb_egress_xmit_checker #(
     .alloc_seq               (alloc_seq),
     .pack_free_seq           (pack_free_seq),
     .piece_halves_wide       (piece_halves_wide),
-    .piece_cells             (piece_cells)
+    .piece_cells             (piece_cells),
+    .return_valid_q          (return_valid_q),
+    .return_piece_q          (return_piece_q),
+    .return_write            (return_write),
+    .stage_owner             (stage_owner)
 );

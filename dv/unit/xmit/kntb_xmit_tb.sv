@@ -117,6 +117,8 @@ module kntb_xmit_tb;
   int piece_cells_needed[int];
   int piece_cells_granted[int];
   int next_piece_id;
+  int unsigned pieces_cleared;
+  int unsigned resets_done;
   int unsigned shifted_pieces;
   int unsigned joined_pieces;
   int rotate_source;
@@ -420,6 +422,51 @@ module kntb_xmit_tb;
     end
   endfunction
 
+  task automatic offer_piece();
+    kntb_piece_t piece;
+    expect_tlp_t expected;
+    make_piece(piece, expected);
+    piece_cells_needed[next_piece_id]  = int'(piece.num_cells);
+    piece_cells_granted[next_piece_id] = 0;
+    next_piece_id++;
+    expect_queue.push_back(expected);
+    if (expected.ecc) begin
+      error_queue.push_back(expected.hdr);
+    end
+    pieces_left--;
+    sched_xmit_valid <= 1'b1;
+    sched_xmit_piece <= piece;
+  endtask
+
+  // Reset in mid-traffic. The source buffers are reset with the unit, so
+  // every piece, read and free in flight is forgotten. A piece is offered
+  // in the first cycle after release.
+  task automatic reset_mid_traffic(input int unsigned delay);
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    pieces_cleared += expect_queue.size();
+    expect_queue.delete();
+    error_queue.delete();
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      free_queue[source].delete();
+      return_queue[source].delete();
+      for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
+        cell_written[source][pointer] = 1'b0;
+      end
+    end
+    cbuf_egr_cell_valid = '0;
+    sched_xmit_valid = 1'b0;
+    rx_active = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    last_progress = cycle;
+    resets_done++;
+    if (pieces_left != 0) begin
+      offer_piece();
+    end
+  endtask
+
   // the whole environment advances on the rising edge
   always @(posedge clk) begin
     cycle++;
@@ -535,19 +582,7 @@ module kntb_xmit_tb;
       end
       if (!sched_xmit_valid || xmit_sched_ready) begin
         if (pieces_left != 0 && chance(valid_percent)) begin
-          kntb_piece_t piece;
-          expect_tlp_t expected;
-          make_piece(piece, expected);
-          piece_cells_needed[next_piece_id]  = int'(piece.num_cells);
-          piece_cells_granted[next_piece_id] = 0;
-          next_piece_id++;
-          expect_queue.push_back(expected);
-          if (expected.ecc) begin
-            error_queue.push_back(expected.hdr);
-          end
-          pieces_left--;
-          sched_xmit_valid <= 1'b1;
-          sched_xmit_piece <= piece;
+          offer_piece();
         end else begin
           sched_xmit_valid <= 1'b0;
         end
@@ -628,6 +663,8 @@ module kntb_xmit_tb;
     measure = 1'b0;
     rotate_source = 0;
     next_piece_id = 0;
+    pieces_cleared = 0;
+    resets_done = 0;
     shifted_pieces = 0;
     joined_pieces = 0;
     error_count = 0;
@@ -655,7 +692,10 @@ module kntb_xmit_tb;
     latency_min = 1;
     latency_max = 8;
     uncorrectable_permille = 20;
-    run_phase(MODE_RANDOM, RANDOM_PIECES / 2);
+    fork
+      run_phase(MODE_RANDOM, RANDOM_PIECES / 2);
+      reset_mid_traffic(2000);
+    join
     ready_percent = 95;
     grant_percent = 95;
     valid_percent = 100;
@@ -674,13 +714,17 @@ module kntb_xmit_tb;
         end
       end
     end
-    if (tlps_received != RANDOM_PIECES + 3 * BULK_PIECES) begin
-      fail($sformatf("received %0d tlps", tlps_received));
+    if (tlps_received + pieces_cleared != RANDOM_PIECES + 3 * BULK_PIECES) begin
+      fail($sformatf("received %0d tlps and cleared %0d", tlps_received, pieces_cleared));
+    end
+    if (resets_done != 1 || pieces_cleared == 0) begin
+      fail("the reset in mid-traffic did not hit pieces in flight");
     end
 
     $display("%0d tlps checked, %0d started at byte 32, %0d poisoned by ecc, %0d beats held",
              tlps_received, upper_starts, ecc_events, held_beats);
-    $display("%0d pieces at a dw offset, %0d with a joined tail", shifted_pieces, joined_pieces);
+    $display("%0d pieces at a dw offset, %0d with a joined tail, %0d dropped by the reset",
+             shifted_pieces, joined_pieces, pieces_cleared);
     if (shifted_pieces == 0 || joined_pieces == 0) begin
       fail("no shifted or joined pieces were sent");
     end
