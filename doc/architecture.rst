@@ -872,7 +872,7 @@ Checker
 
 ``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
 
-The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The bulk phases measure the table above.
+The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The unit is reset once in mid-traffic, with a piece offered in the first cycle after release. The bulk phases measure the table above, with the return latency set by the plusarg ``bulk_latency`` (4 by default).
 
 Statistics
 ----------
@@ -953,8 +953,10 @@ latch as it stands, which is zero after reset. Counting and reading never stall 
 increment that was registered before its cycle t + 1.
 
 The unit testbench (``dv/unit/stats``) drives random grants, byte counts and stall bits from four destinations
-with random reads from all five readers, and compares every answer with counters that the testbench keeps itself,
-including a long run of 512-byte pieces on one pair that carries into the upper half.
+with random reads from all five readers, and compares every answer with counters and latches that the testbench
+keeps itself. After each reset it presets the upper halves through the hierarchy, so that high-word reads see
+nonzero values. The unit is reset once under traffic, with a read and a grant in the first cycle after release, and
+a final run of 512-byte pieces on one pair carries the lower half into the upper half and bit 31 into the high word.
 
 Non-posted tracker
 ------------------
