@@ -41,6 +41,13 @@ elab-kntb_reset_sync:
 	tools/elab_check.sh $(BUILD)/elab/kntb_reset_sync.log $(GATESYN_LINT) --top kntb_reset_sync \
 		rtl/kntb_reset_sync.sv
 
+# the statistics unit is checked on its own until the top level instantiates it
+elab-units: elab-kntb_stats
+.PHONY: elab-kntb_stats
+elab-kntb_stats:
+	tools/elab_check.sh $(BUILD)/elab/kntb_stats.log $(GATESYN_LINT) --top kntb_stats \
+		rtl/kntb_pkg.sv rtl/kntb_stats.sv
+
 elab-top:
 	@$(call require,$(TOP_LIST),so the shipped build cannot be elaborated)
 	tools/elab_check.sh $(BUILD)/elab/$(TOP).log $(GATESYN_LINT) --top $(TOP) -f $(TOP_LIST)
