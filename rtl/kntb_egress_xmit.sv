@@ -8,7 +8,8 @@ module kntb_egress_xmit
     input logic rst_n,
 
     input logic sched_xmit_valid,
-    // the class is for the scheduler side only
+    // the class is for the scheduler side, and the free of a joined tail is
+    // not passed to the cell readers yet
     /* verilator lint_off UNUSEDSIGNAL */
     input kntb_piece_t sched_xmit_piece,
     /* verilator lint_on UNUSEDSIGNAL */
