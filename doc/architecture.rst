@@ -851,6 +851,11 @@ A piece without cells reaches the transmit registers two cycles after it is acce
      - 1,024
      - 1,024
      - 1.000
+   * - 128 completions of eight cells with a joined tail of 25 to 31 DWs in two cells, one source
+     - 4
+     - 1,024
+     - 1,024
+     - 1.000
    * - 128 posted writes of 512 bytes from one source
      - 5
      - 1,024

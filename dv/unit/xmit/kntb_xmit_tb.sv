@@ -12,7 +12,8 @@ module kntb_xmit_tb;
     MODE_RANDOM,
     MODE_BULK_ONE,
     MODE_BULK_ROTATE,
-    MODE_BULK_SHIFTED
+    MODE_BULK_SHIFTED,
+    MODE_BULK_JOINED
   } traffic_mode_e;
 
   typedef struct packed {
@@ -204,7 +205,7 @@ module kntb_xmit_tb;
 
     if (mode == MODE_BULK_ONE) begin
       source = 1;
-    end else if (mode == MODE_BULK_SHIFTED) begin
+    end else if (mode == MODE_BULK_SHIFTED || mode == MODE_BULK_JOINED) begin
       source   = 2;
       tlp_type = TLP_CPLD;
     end else if (mode == MODE_BULK_ROTATE) begin
@@ -263,6 +264,11 @@ module kntb_xmit_tb;
       if (mode == MODE_BULK_SHIFTED) begin
         first_dw = pick(0, 7);
         length   = MAX_TLP_CELLS * BEAT_DWS - first_dw;
+      end else if (mode == MODE_BULK_JOINED) begin
+        join_dws = pick(25, 31);
+        first_dw = pick(0, 2 * BEAT_DWS - join_dws);
+        join_cells = 2;
+        length = join_dws + (MAX_TLP_CELLS - join_cells) * BEAT_DWS;
       end else if (mode == MODE_RANDOM && shape < 30) begin
         first_dw = pick(1, BEAT_DWS - 1);
         if (first_dw + length > MAX_TLP_CELLS * BEAT_DWS) begin
@@ -706,6 +712,7 @@ module kntb_xmit_tb;
     run_bulk(MODE_BULK_ONE, "512-byte writes from one source");
     run_bulk(MODE_BULK_ROTATE, "512-byte writes from three sources");
     run_bulk(MODE_BULK_SHIFTED, "eight-cell completions at dw offsets 0 to 7");
+    run_bulk(MODE_BULK_JOINED, "eight-cell completions with a two-cell joined tail");
 
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
@@ -714,7 +721,7 @@ module kntb_xmit_tb;
         end
       end
     end
-    if (tlps_received + pieces_cleared != RANDOM_PIECES + 3 * BULK_PIECES) begin
+    if (tlps_received + pieces_cleared != RANDOM_PIECES + 4 * BULK_PIECES) begin
       fail($sformatf("received %0d tlps and cleared %0d", tlps_received, pieces_cleared));
     end
     if (resets_done != 1 || pieces_cleared == 0) begin
