@@ -17,16 +17,6 @@ module kntb_egress_xmit_reader
     output kntb_piece_idx_t reader_xmit_rd_piece,
     input logic cbuf_egr_rd_credit,
 
-    // cell returns, registered toward the staging buffer
-    input logic cbuf_egr_rd_valid,
-    input logic [CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
-    input kntb_beat_t cbuf_egr_rd_data,
-    input logic cbuf_egr_rd_uncorrectable,
-    output logic reader_xmit_ret_valid,
-    output logic [CELL_RD_TAG_W-1:0] reader_xmit_ret_tag,
-    output kntb_beat_t reader_xmit_ret_data,
-    output logic reader_xmit_ret_uncorrectable,
-
     // descriptor frees
     output logic egr_cbuf_free_valid,
     output kntb_desc_idx_t egr_cbuf_free_idx,
@@ -230,24 +220,5 @@ module kntb_egress_xmit_reader
 
   // descriptors read out are always freed, never answered
   assign egr_cbuf_free_answer = 1'b0;
-
-  // cell returns
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reader_xmit_ret_valid <= 1'b0;
-      reader_xmit_ret_tag <= '0;
-      reader_xmit_ret_uncorrectable <= 1'b0;
-    end else begin
-      reader_xmit_ret_valid <= cbuf_egr_rd_valid;
-      reader_xmit_ret_tag <= cbuf_egr_rd_tag;
-      reader_xmit_ret_uncorrectable <= cbuf_egr_rd_uncorrectable;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cbuf_egr_rd_valid) begin
-      reader_xmit_ret_data <= cbuf_egr_rd_data;
-    end
-  end
 
 endmodule
