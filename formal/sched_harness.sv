@@ -24,6 +24,7 @@ module sched_harness
   kntb_credit_infinite_t [NUM_CLASSES-1:0] credit_infinite;
   logic [NUM_PORTS-1:0][WEIGHT_W-1:0] weight;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][WAIT_W-1:0] wait_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_stall;
 
   always_ff @(posedge clk) begin
     if (reset_count != 2'd3) reset_count <= reset_count + 2'd1;
@@ -40,6 +41,7 @@ module sched_harness
         cand[source][cls].needs_tag = (cls == int'(CLS_NP));
         cand[source][cls].data_need = '0;
         cand[source][cls].cost = cand_long[source][cls] ? COST_W'(512) : COST_W'(256);
+        cand[source][cls].reserve_cells = '0;
         eligible[source][cls] = cand_valid[source][cls] && cand_met[source][cls] &&
             ((cls != int'(CLS_NP)) || trk_avail[source]);
       end
@@ -58,13 +60,15 @@ module sched_harness
     .regs_sched_bucket_depth  ('0),
     .head_sched_cand          (cand),
     .trk_sched_avail          (trk_avail),
+    .cbuf_sched_split_room    ('0),
     .issue_sched_ready        (1'b1),
     .ctl_sched_credit         (credit),
     .ctl_sched_credit_infinite(credit_infinite),
     .sched_grant_valid        (grant_valid),
     .sched_grant              (grant),
     .sched_grant_source       (grant_source),
-    .sched_grant_class        (grant_class)
+    .sched_grant_class        (grant_class),
+    .sched_credit_stall       (credit_stall)
   );
 
   // cycles each head has stayed eligible without a grant

@@ -42,6 +42,11 @@ module kntb_egress
   output logic egr_trk_alloc_valid,
   output kntb_trk_entry_t egr_trk_alloc_entry,
 
+  // split-read reservation pool of the own buffer
+  input logic [CELL_CNT_W-1:0] cbuf_egr_split_room,
+  output logic egr_cbuf_split_take_valid,
+  output logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells,
+
   // controller transmit
   output logic ntb_ctl_tx_valid,
   output kntb_beat_t ntb_ctl_tx_data,
@@ -50,6 +55,13 @@ module kntb_egress
   input logic ctl_ntb_tx_ready,
   input kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit,
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite,
+
+  // containment and statistics
+  output logic egr_ctn_stall,
+  output logic egr_stats_valid,
+  output kntb_port_t egr_stats_source,
+  output logic [BC_W-1:0] egr_stats_bytes,
+  output logic [NUM_PORTS-1:0] egr_stats_stall,
 
   output kntb_err_event_t egr_regs_err
 );
@@ -83,6 +95,10 @@ module kntb_egress
   logic [NUM_PORTS-1:0] retire;
 
   logic [2:0] max_payload_q;
+  logic [2:0] max_read_q;
+  logic rcb_128_q;
+  logic [STALL_WEIGHT_W-1:0] stall_weight_q;
+  logic [STALL_SCORE_W-1:0] stall_threshold_q;
   logic [NUM_PORTS-1:0][WEIGHT_W-1:0] sched_weight_q;
   logic [NUM_PORTS-1:0][TB_RATE_W-1:0] sched_bucket_rate_q;
   logic [NUM_PORTS-1:0][TB_DEPTH_W-1:0] sched_bucket_depth_q;
@@ -101,18 +117,30 @@ module kntb_egress
   logic issue_valid;
   kntb_piece_t issue_piece;
   logic xmit_ready;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_stall;
+  logic [NUM_CLASSES-1:0] class_stall;
+  kntb_tlp_type_e grant_type;
+  logic [PIECE_DW_W-1:0] grant_dws;
 
   // configuration and static credit flags, registered at the boundary so no
   // grant path starts at a port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       max_payload_q <= '0;
+      max_read_q <= '0;
+      rcb_128_q <= 1'b0;
+      stall_weight_q <= '0;
+      stall_threshold_q <= '0;
       sched_weight_q <= '0;
       sched_bucket_rate_q <= '0;
       sched_bucket_depth_q <= '0;
       credit_infinite_q <= '0;
     end else begin
       max_payload_q <= ctl_egr_port_cfg.max_payload;
+      max_read_q <= ctl_egr_port_cfg.max_read_request;
+      rcb_128_q <= ctl_egr_port_cfg.rcb_128;
+      stall_weight_q <= regs_egr_cfg.port[PORT].stall_weight;
+      stall_threshold_q <= regs_egr_cfg.port[PORT].stall_threshold;
       for (int source = 0; source < NUM_PORTS; source++) begin
         sched_weight_q[source] <= regs_egr_cfg.port[PORT].weight[source];
         sched_bucket_rate_q[source] <= regs_egr_cfg.port[PORT].bucket_rate[source];
@@ -155,12 +183,13 @@ module kntb_egress
 
       for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
         kntb_reseg_piece #(
-            .SPLIT(cls == int'(CLS_P)),
-            .READ (cls == int'(CLS_NP))
+            .CLASS(kntb_class_e'(cls))
         ) u_piece (
           .clk                  (clk),
           .rst_n                (rst_n),
           .ctl_reseg_max_payload(max_payload_q),
+          .ctl_reseg_max_read   (max_read_q),
+          .ctl_reseg_rcb_128    (rcb_128_q),
           .prefetch_reseg_load  (head_load[source][cls]),
           .prefetch_reseg_head  (head_next[source][cls]),
           .sched_reseg_advance  (head_advance[source][cls]),
@@ -239,6 +268,7 @@ module kntb_egress
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
           head_cand[source][cls].cost = head_cost[source][cls];
+          head_cand[source][cls].reserve_cells = head_piece[source][cls].reserve_cells;
         end
       end
     end
@@ -253,13 +283,15 @@ module kntb_egress
     .regs_sched_bucket_depth  (sched_bucket_depth_q),
     .head_sched_cand          (head_cand),
     .trk_sched_avail          (trk_egr_avail),
+    .cbuf_sched_split_room    (cbuf_egr_split_room),
     .issue_sched_ready        (issue_ready),
     .ctl_sched_credit         (ctl_ntb_tx_credit),
     .ctl_sched_credit_infinite(credit_infinite_q),
     .sched_grant_valid        (grant_valid),
     .sched_grant              (grant),
     .sched_grant_source       (grant_source),
-    .sched_grant_class        (grant_class)
+    .sched_grant_class        (grant_class),
+    .sched_credit_stall       (credit_stall)
   );
 
   // winning head
@@ -319,6 +351,57 @@ module kntb_egress
     egr_trk_alloc_entry.byte_count = grant_read_span.byte_count;
     egr_trk_alloc_entry.attr = grant_desc.attr;
     egr_trk_alloc_entry.tc = grant_desc.tc;
+    egr_trk_alloc_entry.chain_first = grant_piece.chain_first;
+    egr_trk_alloc_entry.chain_last = grant_piece.last;
+    egr_trk_alloc_entry.sub_bytes = grant_piece.sub_bytes;
+  end
+
+  // reservation for the completions of a later sub-request
+  assign egr_cbuf_split_take_valid = egr_trk_alloc_valid && (grant_piece.reserve_cells != '0);
+  assign egr_cbuf_split_take_cells = grant_piece.reserve_cells;
+
+  // stall score per class
+  always_comb begin
+    class_stall = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      class_stall = class_stall | credit_stall[source];
+    end
+  end
+
+  kntb_sched_stall u_stall (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_stall_weight   (stall_weight_q),
+    .regs_stall_threshold(stall_threshold_q),
+    .sched_stall_held    (class_stall),
+    .ntb_ctl_tx_valid    (ntb_ctl_tx_valid),
+    .ctl_ntb_tx_ready    (ctl_ntb_tx_ready),
+    .ntb_ctl_tx_sop      (ntb_ctl_tx_sop),
+    .ntb_ctl_tx_hdr      (ntb_ctl_tx_hdr),
+    .egr_ctn_stall       (egr_ctn_stall)
+  );
+
+  // statistics of the granted piece
+  assign grant_type = grant_internal ? local_egr_tlp.hdr.tlp_type : grant_desc.tlp_type;
+  assign grant_dws = grant_internal ? length_dws(local_egr_tlp.hdr.length) : grant_piece.dws;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_stats_valid  <= 1'b0;
+      egr_stats_source <= '0;
+      egr_stats_bytes  <= '0;
+      egr_stats_stall  <= '0;
+    end else begin
+      egr_stats_valid  <= grant_valid;
+      egr_stats_source <= grant_source;
+      egr_stats_bytes  <= '0;
+      if (grant_valid && tlp_has_data(grant_type)) begin
+        egr_stats_bytes <= BC_W'({grant_dws, 2'b00});
+      end
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        egr_stats_stall[source] <= |credit_stall[source];
+      end
+    end
   end
 
   // final header

@@ -82,8 +82,9 @@ module kntb_reseg_issue
           piece_d.hdr.tag = head_issue_desc.tag;
           piece_d.hdr.completer_id = ctl_issue_port_cfg.bdf;
           piece_d.hdr.cpl_status = head_issue_desc.cpl_status;
-          piece_d.hdr.byte_count = head_issue_desc.byte_count;
-          piece_d.hdr.lower_addr = head_issue_desc.lower_addr;
+          piece_d.hdr.byte_count = head_issue_piece.byte_count;
+          piece_d.hdr.lower_addr = head_issue_piece.lower_addr;
+          piece_d.first_dw = head_issue_piece.first_dw;
         end
         default: begin
           piece_d.hdr.requester_id = ctl_issue_port_cfg.bdf;
@@ -93,7 +94,7 @@ module kntb_reseg_issue
   end
 
   logic unused_fields;
-  assign unused_fields = ^{ctl_issue_port_cfg, head_issue_desc, local_issue_tlp};
+  assign unused_fields = ^{ctl_issue_port_cfg, head_issue_desc, head_issue_piece, local_issue_tlp};
 
   // two entries, so the ready toward the scheduler is a flop and the data
   // side's ready never reaches the grant

@@ -2,12 +2,13 @@ module kntb_reseg_piece
   import kntb_pkg::*;
   import kntb_sched_pkg::*;
 #(
-  parameter bit SPLIT = 1'b0,
-  parameter bit READ  = 1'b0
+  parameter kntb_class_e CLASS = CLS_P
 ) (
   input logic clk,
   input logic rst_n,
   input logic [2:0] ctl_reseg_max_payload,
+  input logic [2:0] ctl_reseg_max_read,
+  input logic ctl_reseg_rcb_128,
 
   input logic prefetch_reseg_load,
   input kntb_head_t prefetch_reseg_head,
@@ -20,9 +21,7 @@ module kntb_reseg_piece
 );
 
   localparam int unsigned LIMIT_CELLS_W = $clog2(MAX_TLP_CELLS + 1);
-
-  // addresses below 4 KB are added, because no piece crosses a 4 KB boundary
-  localparam int unsigned PAGE_DW_W = PAGE_LOG2 - 2;
+  localparam int unsigned CPL_CELL_IDX_W = $clog2(MAX_TLP_CELLS);
 
   logic [PIECE_DW_W-1:0] piece_limit_dws;
   logic [LIMIT_CELLS_W-1:0] piece_limit_cells;
@@ -30,39 +29,45 @@ module kntb_reseg_piece
   kntb_reseg_piece_t load_piece;
   kntb_reseg_piece_t advance_piece;
   kntb_reseg_piece_t piece_d;
-  logic [PIECE_DW_W-1:0] rest_q;
-  logic [PIECE_DW_W-1:0] advance_rest;
-  logic [PIECE_DW_W-1:0] rest_d;
-  logic [BE_W-1:0] last_be_q;
-  logic piece_en;
+  logic [DATA_NEED_W-1:0] load_data_need;
+  logic [COST_W-1:0] load_cost;
   logic [DATA_NEED_W-1:0] advance_data_need;
   logic [COST_W-1:0] advance_cost;
   logic [DATA_NEED_W-1:0] data_need_d;
   logic [COST_W-1:0] cost_d;
+  logic piece_en;
 
   assign piece_limit_dws   = PIECE_DW_W'(max_payload_bytes(ctl_reseg_max_payload) >> 2);
   assign piece_limit_cells = LIMIT_CELLS_W'(max_payload_bytes(ctl_reseg_max_payload) >> 6);
 
-  // first piece, worked out when the descriptor returned
-  always_comb begin
-    load_piece.addr = prefetch_reseg_head.desc.addr;
-    load_piece.dws = prefetch_reseg_head.first_dws;
-    load_piece.first_be = prefetch_reseg_head.desc.first_be;
-    load_piece.last_be = prefetch_reseg_head.first_last_be;
-    load_piece.cells = prefetch_reseg_head.desc.cells;
-    load_piece.num_cells = prefetch_reseg_head.first_cells;
-    load_piece.last = prefetch_reseg_head.first_last;
-  end
+  // Every following piece is worked out from registered state alone, and the
+  // first piece of a new head only from bit masks and one increment, because
+  // the load is selected by the grant of the same cycle.
+  if (CLASS == CLS_P) begin : g_posted
+    // addresses below 4 KB are added, because no piece crosses a 4 KB boundary
+    logic [PIECE_DW_W-1:0] rest_q;
+    logic [PIECE_DW_W-1:0] rest_d;
+    logic [BE_W-1:0] last_be_q;
 
-  // following piece, from registered state alone
-  always_comb begin
-    advance_piece = piece_q;
-    advance_rest = '0;
-    advance_data_need = '0;
-    advance_cost = '0;
-    if (SPLIT) begin
+    always_comb begin
+      load_piece = '0;
+      load_piece.addr = prefetch_reseg_head.desc.addr;
+      load_piece.dws = prefetch_reseg_head.first_dws;
+      load_piece.first_be = prefetch_reseg_head.desc.first_be;
+      load_piece.last_be = prefetch_reseg_head.first_last_be;
+      load_piece.cells = prefetch_reseg_head.desc.cells;
+      load_piece.num_cells = prefetch_reseg_head.first_cells;
+      load_piece.last = prefetch_reseg_head.first_last;
+      load_data_need = prefetch_reseg_head.data_need;
+      load_cost = prefetch_reseg_head.cost;
+    end
+
+    always_comb begin
+      logic [PIECE_DW_W-1:0] advance_rest;
+      advance_piece = piece_q;
       advance_rest = (rest_q > piece_limit_dws) ? rest_q - piece_limit_dws : '0;
-      advance_piece.addr[PAGE_LOG2-1:2] = piece_q.addr[PAGE_LOG2-1:2] + PAGE_DW_W'(piece_limit_dws);
+      advance_piece.addr[PAGE_LOG2-1:2] = piece_q.addr[PAGE_LOG2-1:2] +
+          PAGE_DW_W'(piece_limit_dws);
       advance_piece.dws = (rest_q > piece_limit_dws) ? piece_limit_dws : rest_q;
       advance_piece.last = (rest_q <= piece_limit_dws);
       advance_piece.num_cells = dws_cells(advance_piece.dws);
@@ -80,57 +85,251 @@ module kntb_reseg_piece
       // later pieces of a posted write always carry data
       advance_data_need = data_credits(LEN_W'(advance_piece.dws));
       advance_cost = COST_W'({advance_piece.dws, 2'b00});
+      rest_d = prefetch_reseg_load ? prefetch_reseg_head.rest_dws : advance_rest;
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rest_q <= '0;
+        last_be_q <= '0;
+      end else if (piece_en) begin
+        rest_q <= rest_d;
+        if (prefetch_reseg_load) begin
+          last_be_q <= prefetch_reseg_head.desc.last_be;
+        end
+      end
+    end
+
+    assign reseg_read_span = '0;
+
+    logic unused_posted;
+    assign unused_posted = ^{ctl_reseg_max_read, ctl_reseg_rcb_128};
+
+  end else if (CLASS == CLS_NP) begin : g_read
+    // A read above the max read request size is cut so that every sub-request
+    // but the last ends on an address aligned to that size. Only the last dw
+    // of the read is kept, so the end of every sub-request is a mask of its
+    // address and no count is subtracted. The size is a power of two, so the
+    // length compare is a mask as well.
+    logic [PAGE_DW_W-1:0] read_mask;
+    logic [PAGE_DW_W-1:0] end_dw_q;
+    logic [BE_W-1:0] last_be_q;
+
+    logic [PIECE_DW_W-1:0] read_top;
+
+    assign read_mask = PAGE_DW_W'((max_read_bytes(ctl_reseg_max_read) >> 2) - 13'd1);
+    assign read_top  = {read_mask, 1'b1} & ~{1'b0, read_mask};
+
+    // first sub-request
+    always_comb begin
+      logic [PAGE_DW_W-1:0] start_dw;
+      logic [PAGE_DW_W-1:0] to_boundary;
+      logic several;
+      logic single_dw;
+      logic [PIECE_DW_W-1:0] payload_dws;
+      payload_dws = prefetch_reseg_head.first_dws;
+      start_dw = prefetch_reseg_head.desc.addr[PAGE_LOG2-1:2];
+      to_boundary = ~start_dw & read_mask;
+      several = |(payload_dws & ~{read_mask, 1'b1}) ||
+          (|(payload_dws & read_top) && |(payload_dws & PIECE_DW_W'(read_mask)));
+      single_dw = several && (to_boundary == '0);
+
+      load_piece = '0;
+      load_piece.addr = prefetch_reseg_head.desc.addr;
+      load_piece.first_be = prefetch_reseg_head.desc.first_be;
+      load_piece.chain_first = 1'b1;
+      if (several) begin
+        load_piece.dws = PIECE_DW_W'(to_boundary) + PIECE_DW_W'(1);
+        load_piece.last_be = single_dw ? 4'h0 : 4'hf;
+        load_piece.sub_bytes = BC_W'({
+          to_boundary, ~first_byte_offset(prefetch_reseg_head.desc.first_be)
+        }) + BC_W'(1);
+        load_piece.last = 1'b0;
+      end else begin
+        load_piece.dws = prefetch_reseg_head.first_dws;
+        load_piece.last_be = prefetch_reseg_head.desc.last_be;
+        load_piece.sub_bytes = prefetch_reseg_head.read_span.byte_count;
+        load_piece.last = 1'b1;
+      end
+      load_data_need = '0;
+      load_cost = HEADER_ONLY_COST;
+    end
+
+    // later sub-requests start on the next aligned block
+    always_comb begin
+      logic [PAGE_DW_W-1:0] start_dw;
+      logic [PAGE_DW_W-1:0] tail_dw;
+      logic last;
+      logic single_dw;
+      start_dw = (piece_q.addr[PAGE_LOG2-1:2] | read_mask) + PAGE_DW_W'(1);
+      tail_dw = end_dw_q & read_mask;
+      last = ((start_dw ^ end_dw_q) & ~read_mask) == '0;
+      single_dw = last && (tail_dw == '0);
+
+      advance_piece = piece_q;
+      advance_piece.addr[PAGE_LOG2-1:2] = start_dw;
+      advance_piece.chain_first = 1'b0;
+      advance_piece.last = last;
+      if (last) begin
+        advance_piece.dws = PIECE_DW_W'(tail_dw) + PIECE_DW_W'(1);
+        advance_piece.first_be = single_dw ? last_be_q : 4'hf;
+        advance_piece.last_be = single_dw ? 4'h0 : last_be_q;
+        advance_piece.sub_bytes = BC_W'({tail_dw, ~last_byte_skip(last_be_q)}) + BC_W'(1);
+        advance_piece.reserve_cells = CELL_CNT_W'(tail_dw >> 4) + CELL_CNT_W'(1);
+      end else begin
+        advance_piece.dws = PIECE_DW_W'(read_mask) + PIECE_DW_W'(1);
+        advance_piece.first_be = 4'hf;
+        advance_piece.last_be = 4'hf;
+        advance_piece.sub_bytes = BC_W'({read_mask, 2'b11}) + BC_W'(1);
+        advance_piece.reserve_cells = CELL_CNT_W'(read_mask >> 4) + CELL_CNT_W'(1);
+      end
+      advance_data_need = '0;
+      advance_cost = HEADER_ONLY_COST;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_dw_q <= '0;
+        last_be_q <= '0;
+        reseg_read_span <= '0;
+      end else if (prefetch_reseg_load) begin
+        end_dw_q <= prefetch_reseg_head.end_dw;
+        last_be_q <= prefetch_reseg_head.desc.last_be;
+        reseg_read_span <= prefetch_reseg_head.read_span;
+      end
+    end
+
+    logic unused_read;
+    assign unused_read = ^{ctl_reseg_rcb_128, piece_limit_dws, piece_limit_cells};
+
+  end else begin : g_completion
+    // A completion above the max payload size is cut so that every piece but
+    // the last ends on the read completion boundary. Pieces after the first
+    // start inside a cell, at a dw offset of the completion payload.
+    logic [CPL_DW_W-1:0] total_q;
+    logic [CPL_DW_W-1:0] next_start_q;
+    logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells_q;
+    logic [CPL_DW_W-1:0] limit_dws;
+    logic [4:0] rcb_mask;
+    logic [CPL_DW_W-1:0] first_dws;
+
+    assign limit_dws = CPL_DW_W'(piece_limit_dws);
+    assign rcb_mask  = ctl_reseg_rcb_128 ? 5'h1f : 5'h0f;
+
+    // first piece ends on the last boundary within the max payload size
+    always_comb begin
+      logic [CPL_DW_W-1:0] into_boundary;
+      logic [CPL_DW_W-1:0] to_limit;
+      logic several;
+      into_boundary = CPL_DW_W'(prefetch_reseg_head.desc.lower_addr[LA_W-1:2] & rcb_mask);
+      to_limit = ~into_boundary & (limit_dws - CPL_DW_W'(1));
+      several = prefetch_reseg_head.over_payload;
+      first_dws = to_limit + CPL_DW_W'(1);
+
+      load_piece = '0;
+      load_piece.addr = prefetch_reseg_head.desc.addr;
+      load_piece.cells = prefetch_reseg_head.desc.cells;
+      load_piece.byte_count = prefetch_reseg_head.desc.byte_count;
+      load_piece.lower_addr = prefetch_reseg_head.desc.lower_addr;
+      load_piece.first_dw = '0;
+      load_piece.last = !several;
+      if (several) begin
+        load_piece.dws = PIECE_DW_W'(first_dws);
+        load_piece.num_cells = TLP_CELL_CNT_W'(to_limit >> 4) + TLP_CELL_CNT_W'(1);
+        load_data_need = DATA_NEED_W'(~(into_boundary >> 2) & ((limit_dws >> 2) - CPL_DW_W'(1)))
+            + DATA_NEED_W'(1);
+        load_cost = COST_W'({first_dws, 2'b00});
+      end else begin
+        load_piece.dws = prefetch_reseg_head.first_dws;
+        load_piece.num_cells = prefetch_reseg_head.first_cells;
+        load_data_need = prefetch_reseg_head.data_need;
+        load_cost = prefetch_reseg_head.cost;
+      end
+    end
+
+    // following pieces are max payload size long and start on a boundary
+    always_comb begin
+      logic [CPL_DW_W-1:0] rest;
+      logic [CPL_DW_W-1:0] dws;
+      logic [CPL_CELL_IDX_W-1:0] start_cell;
+      logic [CPL_CELL_IDX_W-1:0] end_cell;
+      logic last;
+      rest = total_q - next_start_q;
+      last = rest <= limit_dws;
+      dws = last ? rest : limit_dws;
+      start_cell = next_start_q[CPL_CELL_IDX_W+3:4];
+      end_cell = CPL_CELL_IDX_W'((total_q - CPL_DW_W'(1)) >> 4);
+
+      advance_piece = piece_q;
+      advance_piece.dws = PIECE_DW_W'(dws);
+      advance_piece.last = last;
+      advance_piece.first_dw = next_start_q[3:0];
+      advance_piece.cells = cells_q >> (CELL_W * start_cell);
+      if (last) begin
+        advance_piece.num_cells = TLP_CELL_CNT_W'(end_cell - start_cell) + TLP_CELL_CNT_W'(1);
+        advance_data_need = DATA_NEED_W'((rest + CPL_DW_W'(3)) >> 2);
+      end else begin
+        advance_piece.num_cells = TLP_CELL_CNT_W'(limit_dws >> 4) +
+            TLP_CELL_CNT_W'(next_start_q[3:0] != '0);
+        advance_data_need = DATA_NEED_W'(limit_dws >> 2);
+      end
+      advance_cost = COST_W'({dws, 2'b00});
+      advance_piece.byte_count = piece_q.byte_count - BC_W'({piece_q.dws, 2'b00}) +
+          BC_W'(piece_q.lower_addr[1:0]);
+      advance_piece.lower_addr = {piece_q.lower_addr[LA_W-1:2] + piece_q.dws[LA_W-3:0], 2'b00};
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        total_q <= '0;
+        next_start_q <= '0;
+      end else if (prefetch_reseg_load) begin
+        total_q <= CPL_DW_W'(prefetch_reseg_head.first_dws);
+        next_start_q <= first_dws;
+      end else if (sched_reseg_advance) begin
+        next_start_q <= next_start_q + limit_dws;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (prefetch_reseg_load) begin
+        cells_q <= prefetch_reseg_head.desc.cells;
+      end
+    end
+
+    assign reseg_read_span = '0;
+
+    logic unused_completion;
+    assign unused_completion = ^{ctl_reseg_max_read, piece_limit_dws, piece_limit_cells};
   end
 
   always_comb begin
     if (prefetch_reseg_load) begin
       piece_d = load_piece;
-      rest_d = prefetch_reseg_head.rest_dws;
-      data_need_d = prefetch_reseg_head.data_need;
-      cost_d = prefetch_reseg_head.cost;
+      data_need_d = load_data_need;
+      cost_d = load_cost;
     end else begin
       piece_d = advance_piece;
-      rest_d = advance_rest;
       data_need_d = advance_data_need;
       cost_d = advance_cost;
     end
   end
 
-  assign piece_en = prefetch_reseg_load || (SPLIT && sched_reseg_advance);
+  assign piece_en = prefetch_reseg_load || sched_reseg_advance;
 
   logic unused_head_fields;
-  assign unused_head_fields = ^{prefetch_reseg_head, sched_reseg_advance};
+  assign unused_head_fields = ^prefetch_reseg_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       piece_q <= '0;
-      rest_q <= '0;
-      last_be_q <= '0;
       reseg_data_need <= '0;
       reseg_cost <= '0;
     end else if (piece_en) begin
       piece_q <= piece_d;
-      rest_q <= rest_d;
       reseg_data_need <= data_need_d;
       reseg_cost <= cost_d;
-      if (prefetch_reseg_load) begin
-        last_be_q <= prefetch_reseg_head.desc.last_be;
-      end
     end
-  end
-
-  // read span is only used for non-posted heads
-  if (READ) begin : g_read
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        reseg_read_span <= '0;
-      end else if (prefetch_reseg_load) begin
-        reseg_read_span <= prefetch_reseg_head.read_span;
-      end
-    end
-  end else begin : g_no_read
-    assign reseg_read_span = '0;
   end
 
   assign reseg_piece = piece_q;

@@ -13,6 +13,7 @@ module kntb_sched
   // heads, the internal source in its own port's row
   input kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_sched_cand,
   input logic [NUM_PORTS-1:0] trk_sched_avail,
+  input logic [CELL_CNT_W-1:0] cbuf_sched_split_room,
   input logic issue_sched_ready,
 
   // destination credits
@@ -22,7 +23,10 @@ module kntb_sched
   output logic sched_grant_valid,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_grant,
   output kntb_port_t sched_grant_source,
-  output kntb_class_e sched_grant_class
+  output kntb_class_e sched_grant_class,
+
+  // heads held by the destination's credits alone
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_credit_stall
 );
 
   localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
@@ -30,6 +34,7 @@ module kntb_sched
   typedef logic signed [CREDIT_W:0] credit_diff_t;
   typedef logic signed [DEFICIT_W:0] deficit_diff_t;
   typedef logic signed [TOKEN_W-1:0] token_t;
+  typedef logic signed [CELL_CNT_W:0] room_diff_t;
 
   // registered state
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_hdr_q;
@@ -104,6 +109,8 @@ module kntb_sched
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         kntb_sched_cand_t cand;
         logic credit_ok;
+        logic room_ok;
+        room_diff_t room_left;
         cand = head_sched_cand[source][cls];
 
         data_left[source][cls] = credit_diff_t'({1'b0, credit_data_q[cls]}) +
@@ -117,8 +124,13 @@ module kntb_sched
 
         credit_ok = (ctl_sched_credit_infinite[cls].hdr || !hdr_left[cls][CREDIT_W]) &&
             (ctl_sched_credit_infinite[cls].data || !data_left[source][cls][CREDIT_W]);
+        room_left = room_diff_t'({1'b0, cbuf_sched_split_room}) -
+            room_diff_t'({1'b0, cand.reserve_cells});
+        room_ok = !room_left[CELL_CNT_W];
         eligible[source][cls] = cand.valid && cand.met && credit_ok && token_ok[source] &&
-            (!cand.needs_tag || trk_sched_avail[source]) && issue_sched_ready;
+            (!cand.needs_tag || trk_sched_avail[source]) && room_ok && issue_sched_ready;
+        sched_credit_stall[source][cls] = cand.valid && cand.met && !credit_ok &&
+            token_ok[source] && (!cand.needs_tag || trk_sched_avail[source]) && room_ok;
         fits[source][cls] = eligible[source][cls] && !deficit_left[source][cls][DEFICIT_W];
       end
 

@@ -11,6 +11,8 @@ package kntb_sched_pkg;
   localparam int unsigned DATA_NEED_W = 8;
   localparam int unsigned PREFETCH_DEPTH = 6;
   localparam int unsigned PREFETCH_CNT_W = 3;
+  localparam int unsigned PAGE_DW_W = PAGE_LOG2 - 2;
+  localparam int unsigned CPL_DW_W = 8;
 
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
@@ -22,6 +24,7 @@ package kntb_sched_pkg;
     logic needs_tag;
     logic [DATA_NEED_W-1:0] data_need;
     logic [COST_W-1:0] cost;
+    logic [CELL_CNT_W-1:0] reserve_cells;
   } kntb_sched_cand_t;
 
   // current piece of a head, kept ahead of the grant
@@ -33,6 +36,12 @@ package kntb_sched_pkg;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
     logic [TLP_CELL_CNT_W-1:0] num_cells;
     logic last;
+    logic chain_first;
+    logic [BC_W-1:0] sub_bytes;
+    logic [CELL_CNT_W-1:0] reserve_cells;
+    logic [BC_W-1:0] byte_count;
+    logic [LA_W-1:0] lower_addr;
+    logic [3:0] first_dw;
   } kntb_reseg_piece_t;
 
   // tracker fields of a read, computed when it becomes a head
@@ -54,6 +63,8 @@ package kntb_sched_pkg;
     logic [DATA_NEED_W-1:0] data_need;
     logic [COST_W-1:0] cost;
     kntb_read_span_t read_span;
+    logic over_payload;
+    logic [PAGE_DW_W-1:0] end_dw;
   } kntb_head_t;
 
   // where the head of a queue comes from in the next cycle
@@ -79,7 +90,8 @@ package kntb_sched_pkg;
     return span;
   endfunction
 
-  // first piece of a descriptor; only posted writes are split
+  // first piece of a descriptor; posted writes are cut here, reads and
+  // completions when they become the head
   function automatic kntb_head_t head_info(input kntb_desc_idx_t idx, input kntb_desc_t desc,
                                            input logic [2:0] max_payload, input logic split);
     kntb_head_t head;
@@ -102,6 +114,8 @@ package kntb_sched_pkg;
     head.data_need = head.has_data ? data_credits(LEN_W'(head.first_dws)) : '0;
     head.cost = head.has_data ? COST_W'({head.first_dws, 2'b00}) : HEADER_ONLY_COST;
     head.read_span = read_span(desc.addr[LA_W-1:2], desc.length, desc.first_be, desc.last_be);
+    head.over_payload = payload_dws > limit_dws;
+    head.end_dw = desc.addr[PAGE_LOG2-1:2] + PAGE_DW_W'(payload_dws - PIECE_DW_W'(1));
     return head;
   endfunction
 

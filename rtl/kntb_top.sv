@@ -125,6 +125,16 @@ module kntb_top
   kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_free_tag;
   logic [NUM_PORTS-1:0] egr_trk_alloc_valid;
   kntb_trk_entry_t [NUM_PORTS-1:0] egr_trk_alloc_entry;
+
+  // split-read pool, stall flags and statistics of each egress
+  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] cbuf_egr_split_room;
+  logic [NUM_PORTS-1:0] egr_cbuf_split_take_valid;
+  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
+  logic [NUM_PORTS-1:0] egr_ctn_stall;
+  logic [NUM_PORTS-1:0] egr_stats_valid;
+  kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
+  logic [NUM_PORTS-1:0][BC_W-1:0] egr_stats_bytes;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_stats_stall;
   logic [NUM_PORTS-1:0] ing_trk_lookup_valid;
   logic [NUM_PORTS-1:0] trk_ing_lookup_ready;
   kntb_tlp_hdr_t [NUM_PORTS-1:0] ing_trk_lookup_hdr;
@@ -284,6 +294,9 @@ module kntb_top
       .cbuf_regs_err                (cbuf_regs_err[port])
     );
 
+    // the split-read pool of the buffer is not built, so it never runs short
+    assign cbuf_egr_split_room[port] = '1;
+
     kntb_egress #(
       .PORT(port)
     ) u_egress (
@@ -317,6 +330,9 @@ module kntb_top
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
+      .cbuf_egr_split_room        (cbuf_egr_split_room[port]),
+      .egr_cbuf_split_take_valid  (egr_cbuf_split_take_valid[port]),
+      .egr_cbuf_split_take_cells  (egr_cbuf_split_take_cells[port]),
       .ntb_ctl_tx_valid           (ntb_ctl_tx_valid[port]),
       .ntb_ctl_tx_data            (ntb_ctl_tx_data[port]),
       .ntb_ctl_tx_sop             (ntb_ctl_tx_sop[port]),
@@ -324,6 +340,11 @@ module kntb_top
       .ctl_ntb_tx_ready           (ctl_ntb_tx_ready[port]),
       .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
+      .egr_ctn_stall              (egr_ctn_stall[port]),
+      .egr_stats_valid            (egr_stats_valid[port]),
+      .egr_stats_source           (egr_stats_source[port]),
+      .egr_stats_bytes            (egr_stats_bytes[port]),
+      .egr_stats_stall            (egr_stats_stall[port]),
       .egr_regs_err               (egr_regs_err[port])
     );
 

@@ -57,6 +57,14 @@ module kntb_egress_tb;
   kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit;
   kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite;
   kntb_err_event_t egr_regs_err;
+  logic [CELL_CNT_W-1:0] cbuf_egr_split_room;
+  logic egr_cbuf_split_take_valid;
+  logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
+  logic egr_ctn_stall;
+  logic egr_stats_valid;
+  kntb_port_t egr_stats_source;
+  logic [BC_W-1:0] egr_stats_bytes;
+  logic [NUM_PORTS-1:0] egr_stats_stall;
 
   kntb_egress #(
       .PORT(PORT)
@@ -91,6 +99,9 @@ module kntb_egress_tb;
     .trk_egr_free_tag           (trk_egr_free_tag),
     .egr_trk_alloc_valid        (egr_trk_alloc_valid),
     .egr_trk_alloc_entry        (egr_trk_alloc_entry),
+    .cbuf_egr_split_room        (cbuf_egr_split_room),
+    .egr_cbuf_split_take_valid  (egr_cbuf_split_take_valid),
+    .egr_cbuf_split_take_cells  (egr_cbuf_split_take_cells),
     .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
     .ntb_ctl_tx_data            (ntb_ctl_tx_data),
     .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
@@ -98,6 +109,11 @@ module kntb_egress_tb;
     .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
     .ctl_ntb_tx_credit          (ctl_ntb_tx_credit),
     .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite),
+    .egr_ctn_stall              (egr_ctn_stall),
+    .egr_stats_valid            (egr_stats_valid),
+    .egr_stats_source           (egr_stats_source),
+    .egr_stats_bytes            (egr_stats_bytes),
+    .egr_stats_stall            (egr_stats_stall),
     .egr_regs_err               (egr_regs_err)
   );
 
@@ -121,6 +137,29 @@ module kntb_egress_tb;
     kntb_desc_t desc;
     int delay;
   } tb_return_t;
+
+  // a sub-request of a read as the model cuts it
+  typedef struct {
+    logic [ADDR_W-1:2] addr;
+    int dws;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    int sub_bytes;
+    int reserve_cells;
+    logic chain_first;
+    logic chain_last;
+  } tb_sub_t;
+
+  // a completion piece as the model cuts it
+  typedef struct {
+    int dws;
+    int byte_count;
+    int lower_addr;
+    int first_dw;
+    int first_cell;
+    int num_cells;
+    logic last;
+  } tb_cpl_piece_t;
 
   typedef struct {
     kntb_cell_ptr_t ptr;
@@ -151,6 +190,7 @@ module kntb_egress_tb;
   int avail_percent;
   int cell_gnt_percent;
   logic burst_active;
+  logic stall_expected;
   int burst_count;
   int burst_first;
   int burst_last;
@@ -169,6 +209,28 @@ module kntb_egress_tb;
   int tlps_sent;
   int pieces_sent;
   int split_writes;
+
+  // split reads, completion pieces, the reservation pool and statistics
+  int read_sub[int];
+  int alloc_sub[int];
+  int cpl_piece[int];
+  int cpl_issue_piece[int];
+  int chain_open[NUM_PORTS];
+  int split_reads;
+  int sub_requests;
+  int split_completions;
+  int shifted_pieces;
+  int zero_length_reads;
+  int pool_cells;
+  int pool_room;
+  int pool_takes;
+  int pool_short_cycles;
+  longint model_bytes[NUM_PORTS];
+  longint stats_bytes[NUM_PORTS];
+  int stats_pieces;
+  int stats_stall_cycles[NUM_PORTS];
+  logic credit_hold[NUM_CLASSES];
+  int last_np_beat;
 
   function automatic int id_of(input int source, input int serial);
     return source * 65536 + serial;
@@ -206,6 +268,100 @@ module kntb_egress_tb;
     endcase
   endfunction
 
+  function automatic int mrrs_bytes();
+    return 128 << ((ctl_egr_port_cfg.max_read_request > 3'd5) ? 5 :
+        int'(ctl_egr_port_cfg.max_read_request));
+  endfunction
+
+  function automatic int rcb_bytes();
+    return ctl_egr_port_cfg.rcb_128 ? 128 : 64;
+  endfunction
+
+  function automatic int dws_of(input logic [LEN_W-1:0] length);
+    return (length == '0) ? 1024 : int'(length);
+  endfunction
+
+  // sub-requests of a read above the max read request size, cut at its
+  // multiples
+  function automatic void cut_read(input kntb_desc_t desc, ref tb_sub_t subs[$]);
+    int size;
+    int start;
+    int stop;
+    int cursor;
+    int count;
+    size = mrrs_bytes();
+    start = int'(desc.addr[PAGE_LOG2-1:2]) * 4;
+    stop = start + dws_of(desc.length) * 4;
+    subs.delete();
+    cursor = start;
+    while (cursor < stop) begin
+      tb_sub_t sub;
+      int next;
+      next = (cursor / size + 1) * size;
+      if (next > stop || stop - start <= size) next = stop;
+      sub = '{default: 0};
+      sub.addr = {desc.addr[ADDR_W-1:PAGE_LOG2], 10'(cursor / 4)};
+      sub.dws = (next - cursor) / 4;
+      subs.push_back(sub);
+      cursor = next;
+    end
+    count = subs.size();
+    foreach (subs[i]) begin
+      subs[i].chain_first = (i == 0);
+      subs[i].chain_last = (i == count - 1);
+      if (count == 1) begin
+        subs[i].first_be = desc.first_be;
+        subs[i].last_be  = desc.last_be;
+      end else if (i == 0) begin
+        subs[i].first_be = desc.first_be;
+        subs[i].last_be  = (subs[i].dws == 1) ? 4'h0 : 4'hf;
+      end else if (i == count - 1) begin
+        subs[i].first_be = (subs[i].dws == 1) ? desc.last_be : 4'hf;
+        subs[i].last_be  = (subs[i].dws == 1) ? 4'h0 : desc.last_be;
+      end else begin
+        subs[i].first_be = 4'hf;
+        subs[i].last_be  = 4'hf;
+      end
+      subs[i].sub_bytes = expected_byte_count(subs[i].dws, subs[i].first_be, subs[i].last_be);
+      subs[i].reserve_cells = (i == 0) ? 0 : (subs[i].dws + 15) / 16;
+    end
+  endfunction
+
+  // pieces of a completion toward a requester: above the max payload size,
+  // every piece but the last ends on the read completion boundary
+  function automatic void cut_completion(input kntb_desc_t desc, ref tb_cpl_piece_t pieces[$]);
+    int base;
+    int stop;
+    int cursor;
+    pieces.delete();
+    if (desc.tlp_type != TLP_CPLD) begin
+      pieces.push_back('{dws: dws_of(desc.length), byte_count: int'(desc.byte_count),
+                         lower_addr: int'(desc.lower_addr), first_dw: 0, first_cell: 0,
+                         num_cells: 0, last: 1'b1});
+      return;
+    end
+    base = int'(desc.lower_addr) & ~3;
+    stop = base + dws_of(desc.length) * 4;
+    cursor = base;
+    while (cursor < stop) begin
+      tb_cpl_piece_t piece;
+      int next;
+      int first_byte;
+      next = (stop - cursor > mps_bytes()) ? ((cursor + mps_bytes()) / rcb_bytes()) * rcb_bytes() :
+          stop;
+      first_byte = (cursor == base) ? int'(desc.lower_addr) : cursor;
+      piece.dws = (next - cursor) / 4;
+      piece.byte_count = int'(desc.byte_count) - (first_byte - int'(desc.lower_addr));
+      piece.lower_addr = first_byte % 128;
+      piece.first_dw = ((cursor - base) / 4) % 16;
+      piece.first_cell = (cursor - base) / 64;
+      piece.num_cells = (piece.first_dw + piece.dws + 15) / 16;
+      piece.last = (next == stop);
+      pieces.push_back(piece);
+      cursor = next;
+    end
+  endfunction
+
   // build and enqueue one tlp of a peer source
   task automatic enqueue(input int source, input kntb_class_e cls, input int dws,
                          input logic order_free);
@@ -222,7 +378,13 @@ module kntb_egress_tb;
     desc = '0;
     first_be = 4'($urandom_range(1, 15));
     last_be = (dws == 1) ? 4'h0 : 4'($urandom_range(1, 15));
-    byte_addr = {8'(source), 16'(serial), 28'h0, 12'($urandom_range(0, 4096 - dws * 4 - 1))};
+    if (cls == CLS_NP && dws == 1 && $urandom_range(0, 3) == 0) first_be = 4'h0;
+    if (cls == CLS_NP && dws > 1) begin
+      // multi-dw reads carry contiguous enables
+      first_be = 4'hf << $urandom_range(0, 3);
+      last_be  = 4'hf >> $urandom_range(0, 3);
+    end
+    byte_addr = {8'(source), 16'(serial), 28'h0, 12'($urandom_range(0, 4096 - dws * 4))};
     byte_addr[1:0] = 2'b00;
 
     desc.addr = byte_addr[ADDR_W-1:2];
@@ -250,10 +412,18 @@ module kntb_egress_tb;
         desc.stamp = kntb_seq_t'(writes_enqueued[source]);
         desc.order_free = order_free;
         desc.attr.ro = order_free;
-        desc.byte_count = BC_W'($urandom_range(1, 4096));
         desc.lower_addr = LA_W'($urandom_range(0, 127));
+        // The data side does not shift pieces that start inside a cell, so a
+        // completion that will be cut starts on the boundary here. The piece
+        // testbench covers every start.
+        if (dws * 4 > mps_bytes()) desc.lower_addr = LA_W'($urandom_range(0, 1) * rcb_bytes() % 128);
         desc.cpl_status = CPL_SC;
         if (desc.tlp_type == TLP_CPL) desc.length = LEN_W'(1);
+        // the byte count covers this completion and sometimes later ones
+        desc.byte_count = BC_W'(dws * 4 - int'(desc.lower_addr[1:0]));
+        if ($urandom_range(0, 1) == 0)
+          desc.byte_count = desc.byte_count + BC_W'($urandom_range(1, 4096 - int'(desc.byte_count)));
+        if (desc.tlp_type == TLP_CPL) desc.byte_count = BC_W'($urandom_range(1, 4096));
       end
     endcase
 
@@ -446,6 +616,12 @@ module kntb_egress_tb;
       end
     end else if (cls == CLS_NP) begin
       kntb_trk_entry_t entry;
+      tb_sub_t subs[$];
+      tb_sub_t sub;
+      int index;
+      cut_read(tlp.desc, subs);
+      index = read_sub.exists(key) ? read_sub[key] : 0;
+      sub = subs[index];
       if (!alloc_by_tag.exists(int'(hdr.tag))) begin
         fail($sformatf("read %0d sent with tag %h that was never allocated", serial, hdr.tag));
       end else begin
@@ -454,30 +630,126 @@ module kntb_egress_tb;
         if (entry.source != kntb_port_t'(source) || entry.requester_id != tlp.desc.requester_id ||
             entry.tag != tlp.desc.tag || entry.tc != tlp.desc.tc || entry.attr != tlp.desc.attr ||
             int'(entry.byte_count) != expected_byte_count(
-                int'(tlp.desc.length), tlp.desc.first_be, tlp.desc.last_be
+                dws_of(tlp.desc.length), tlp.desc.first_be, tlp.desc.last_be
             ) || entry.lower_addr != {tlp.desc.addr[6:2], 2'(lowest_set(
                 tlp.desc.first_be
             ))})
           fail($sformatf("tracker entry of read %0d wrong (bc %0d)", serial, entry.byte_count));
+        if (entry.chain_first != sub.chain_first || entry.chain_last != sub.chain_last ||
+            int'(entry.sub_bytes) != sub.sub_bytes)
+          fail($sformatf(
+               "read %0d sub-request %0d: chain %0d%0d bytes %0d, want %0d%0d %0d",
+               serial,
+               index,
+               entry.chain_first,
+               entry.chain_last,
+               entry.sub_bytes,
+               sub.chain_first,
+               sub.chain_last,
+               sub.sub_bytes
+               ));
       end
-      if (hdr.requester_id != BRIDGE_BDF || hdr.addr[ADDR_W-1:2] != tlp.desc.addr ||
-          hdr.length != tlp.desc.length || hdr.first_be != tlp.desc.first_be ||
-          hdr.last_be != tlp.desc.last_be)
-        fail($sformatf("read %0d header wrong", serial));
-      by_id.delete(key);
-      outstanding--;
-      tlps_sent++;
+      if (hdr.requester_id != BRIDGE_BDF || hdr.addr[ADDR_W-1:2] != sub.addr ||
+          dws != sub.dws || hdr.first_be != sub.first_be || hdr.last_be != sub.last_be ||
+          (4 * dws > mrrs_bytes()))
+        fail($sformatf(
+             "read %0d sub-request %0d: addr %h len %0d be %h/%h, want %h %0d %h/%h",
+             serial,
+             index,
+             hdr.addr,
+             dws,
+             hdr.first_be,
+             hdr.last_be,
+             {
+               sub.addr, 2'b00
+             },
+             sub.dws,
+             sub.first_be,
+             sub.last_be
+             ));
       pieces_sent++;
+      sub_requests++;
+      if (sub.chain_last) begin
+        if (subs.size() > 1) split_reads++;
+        if (tlp.desc.first_be == 4'h0) zero_length_reads++;
+        read_sub.delete(key);
+        by_id.delete(key);
+        outstanding--;
+        tlps_sent++;
+      end else begin
+        read_sub[key] = index + 1;
+      end
     end else begin
+      tb_cpl_piece_t pieces[$];
+      tb_cpl_piece_t piece;
+      int index;
+      cut_completion(tlp.desc, pieces);
+      index = cpl_piece.exists(key) ? cpl_piece[key] : 0;
+      piece = pieces[index];
       if (hdr.completer_id != BRIDGE_BDF || hdr.tag != tlp.desc.tag ||
-          hdr.byte_count != tlp.desc.byte_count || hdr.lower_addr != tlp.desc.lower_addr ||
-          hdr.length != tlp.desc.length || hdr.tlp_type != tlp.desc.tlp_type)
-        fail($sformatf("completion %0d header wrong", serial));
-      by_id.delete(key);
-      outstanding--;
-      tlps_sent++;
+          int'(hdr.byte_count) != piece.byte_count || int'(hdr.lower_addr) != piece.lower_addr ||
+          dws != piece.dws || hdr.tlp_type != tlp.desc.tlp_type ||
+          (hdr.tlp_type == TLP_CPLD && 4 * dws > mps_bytes()))
+        fail($sformatf(
+             "completion %0d piece %0d: len %0d bc %0d la %h, want %0d %0d %h",
+             serial,
+             index,
+             dws,
+             hdr.byte_count,
+             hdr.lower_addr,
+             piece.dws,
+             piece.byte_count,
+             piece.lower_addr
+             ));
       pieces_sent++;
+      if (piece.last) begin
+        if (pieces.size() > 1) split_completions++;
+        cpl_piece.delete(key);
+        cpl_issue_piece.delete(key);
+        by_id.delete(key);
+        outstanding--;
+        tlps_sent++;
+      end else begin
+        cpl_piece[key] = index + 1;
+      end
     end
+    if (tlp_has_data(hdr.tlp_type)) model_bytes[source] += dws * 4;
+  endtask
+
+  // cells of every completion piece as handed to the data side
+  task automatic check_issue(input kntb_piece_t piece);
+    int key;
+    tb_tlp_t tlp;
+    tb_cpl_piece_t pieces[$];
+    tb_cpl_piece_t want;
+    int index;
+    if (piece.internal || piece.tlp_class != CLS_CPL) return;
+    key = id_of(int'(piece.hdr.requester_id[15:14]), int'(piece.hdr.requester_id[13:0]));
+    if (!by_id.exists(key)) begin
+      fail($sformatf("completion piece of unknown requester %h", piece.hdr.requester_id));
+      return;
+    end
+    tlp = by_id[key];
+    cut_completion(tlp.desc, pieces);
+    index = cpl_issue_piece.exists(key) ? cpl_issue_piece[key] : 0;
+    want = pieces[index];
+    cpl_issue_piece[key] = index + 1;
+    if (want.first_dw != 0) shifted_pieces++;
+    if (tlp.desc.tlp_type != TLP_CPLD) return;
+    if (int'(piece.first_dw) != want.first_dw || int'(piece.num_cells) != want.num_cells ||
+        piece.join_cells != '0 || piece.last_piece != want.last)
+      fail($sformatf(
+           "completion piece %0d: first dw %0d cells %0d, want %0d %0d",
+           index,
+           piece.first_dw,
+           piece.num_cells,
+           want.first_dw,
+           want.num_cells
+           ));
+    for (int c = 0; c < want.num_cells; c++)
+    if (piece.cells[c] != tlp.desc.cells[want.first_cell+c])
+      fail($sformatf("completion piece %0d cell %0d is %0d, want %0d", index, c, piece.cells[c],
+                     tlp.desc.cells[want.first_cell+c]));
   endtask
 
   // source buffers: pops are granted in the same cycle
@@ -494,7 +766,36 @@ module kntb_egress_tb;
 
   // tracker: one allocation per cycle, generations 1 to 3
   task automatic tracker_step();
+    if (egr_cbuf_split_take_valid && !egr_trk_alloc_valid) fail("reservation taken without a read");
     if (egr_trk_alloc_valid) begin
+      int key;
+      int index;
+      int source;
+      tb_sub_t subs[$];
+      source = int'(egr_trk_alloc_entry.source);
+      key = id_of(source, int'(egr_trk_alloc_entry.requester_id[13:0]));
+      if (!by_id.exists(key)) begin
+        fail("tracker allocation for an unknown read");
+        return;
+      end
+      cut_read(by_id[key].desc, subs);
+      index = alloc_sub.exists(key) ? alloc_sub[key] : 0;
+      if (chain_open[source] != 0 && chain_open[source] != key)
+        fail($sformatf("source %0d allocated for another read inside a split read", source));
+      chain_open[source] = subs[index].chain_last ? 0 : key;
+      if (subs[index].chain_last) alloc_sub.delete(key);
+      else alloc_sub[key] = index + 1;
+      if (egr_cbuf_split_take_valid != (subs[index].reserve_cells != 0) ||
+          (egr_cbuf_split_take_valid && int'(egr_cbuf_split_take_cells) != subs[index].reserve_cells))
+        fail($sformatf("sub-request %0d took %0d reserved cells, want %0d", index,
+                       egr_cbuf_split_take_valid ? int'(egr_cbuf_split_take_cells) : 0,
+                       subs[index].reserve_cells));
+      if (egr_cbuf_split_take_valid) begin
+        if (int'(egr_cbuf_split_take_cells) > int'(cbuf_egr_split_room))
+          fail("reservation taken beyond the room of the pool");
+        pool_room -= int'(egr_cbuf_split_take_cells);
+        pool_takes++;
+      end
       if (!trk_egr_avail[egr_trk_alloc_entry.source])
         fail("tracker allocation without an available entry");
       alloc_by_tag[int'(ctl_egr_port_cfg.tag10_enable ? trk_egr_free_tag :
@@ -506,6 +807,12 @@ module kntb_egress_tb;
       trk_egr_free_tag.index <= trk_egr_free_tag.index + 1'b1;
     end
     for (int q = 0; q < NUM_PORTS; q++) trk_egr_avail[q] <= ($urandom_range(0, 99) < avail_percent);
+
+    // the tracker gives reservations back as sub-requests finish
+    if (pool_room < pool_cells && $urandom_range(0, 7) == 0)
+      pool_room += $urandom_range(1, pool_cells - pool_room);
+    if (pool_room < 8) pool_short_cycles++;
+    cbuf_egr_split_room <= CELL_CNT_W'(pool_room);
   endtask
 
   // controller: credits come back some cycles after each tlp
@@ -521,7 +828,7 @@ module kntb_egress_tb;
       if (credit_given_data[c] - credit_used_data[c] < credit_limit_data)
         data_inc = (credit_limit_data - (credit_given_data[c] - credit_used_data[c]) > 255) ? 255 :
             credit_limit_data - (credit_given_data[c] - credit_used_data[c]);
-      if ($urandom_range(0, 3) != 0) begin
+      if ($urandom_range(0, 3) != 0 || credit_hold[c]) begin
         hdr_inc  = 0;
         data_inc = 0;
       end
@@ -537,9 +844,12 @@ module kntb_egress_tb;
     if (rst_n) begin
       cycle++;
 
-      // transmit monitor
+      // pieces toward the data side, then the transmit port
+      if (u_dut.issue_valid && u_dut.xmit_ready) check_issue(u_dut.issue_piece);
       if (ntb_ctl_tx_valid && ctl_ntb_tx_ready) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (ntb_ctl_tx_sop[slot] && tlp_class(ntb_ctl_tx_hdr[slot].tlp_type) == CLS_NP)
+            last_np_beat = cycle;
           if (ntb_ctl_tx_sop[slot]) check_header(ntb_ctl_tx_hdr[slot]);
           if (ntb_ctl_tx_sop[slot] && burst_active) begin
             if (burst_count == 0) burst_first = cycle;
@@ -607,6 +917,15 @@ module kntb_egress_tb;
         end
       end
 
+      // statistics and the stall flag
+      if (egr_stats_valid) begin
+        stats_pieces++;
+        stats_bytes[egr_stats_source] += longint'(egr_stats_bytes);
+      end
+      for (int q = 0; q < NUM_PORTS; q++) if (egr_stats_stall[q]) stats_stall_cycles[q]++;
+      if (egr_ctn_stall && !stall_expected)
+        fail("stall flag raised while the destination returned credits");
+
       // internal source
       if (egr_local_pop) begin
         if (internal_queue.size() == 0) fail("internal source popped while empty");
@@ -637,6 +956,93 @@ module kntb_egress_tb;
       enqueue(source, CLS_P, bytes / 4, 1'b0);
   endtask
 
+  task automatic mixed_phase(input int read_max_dws);
+    for (int n = 0; n < MIXED_PER_SOURCE; n++) begin
+      for (int q = 1; q < NUM_PORTS; q++) begin
+        int pick;
+        pick = $urandom_range(0, 9);
+        while (free_idx[q].size() < 16) @(posedge clk);
+        #0.1;
+        if (pick < 5) enqueue(q, CLS_P, $urandom_range(1, 128), 1'b0);
+        else if (pick < 7)
+          enqueue(q, CLS_NP, ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(2, read_max_dws),
+                  1'b0);
+        else enqueue(q, CLS_CPL, $urandom_range(1, 128), pick == 9);
+      end
+      if (n % (MIXED_PER_SOURCE / MIXED_INTERNAL) == 0) enqueue_internal($urandom_range(0, 1));
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+    end
+    wait_drain(TIMEOUT_CYCLES);
+  endtask
+
+  // statistics outputs against the pieces seen at the transmit port
+  task automatic check_stats();
+    repeat (4) @(posedge clk);
+    if (stats_pieces != pieces_sent)
+      fail($sformatf("statistics counted %0d pieces, %0d were sent", stats_pieces, pieces_sent));
+    for (int q = 0; q < NUM_PORTS; q++)
+    if (stats_bytes[q] != model_bytes[q])
+      fail($sformatf("statistics counted %0d bytes of source %0d, %0d were sent", stats_bytes[q], q,
+                     model_bytes[q]));
+  endtask
+
+  // A read that waits for tags never raises the stall flag. A read held by
+  // withheld non-posted credits raises it after the threshold, posted writes
+  // keep flowing meanwhile, and the flag falls once the reads have left.
+  task automatic stall_phases();
+    int start;
+    int rise;
+    int writes_before;
+    localparam int unsigned THRESHOLD = 200;
+
+    credit_limit_hdr = 32;
+    credit_limit_data = 512;
+    gnt_percent = 100;
+    ready_percent = 100;
+    cell_gnt_percent = 100;
+    regs_egr_cfg.port[PORT].stall_threshold = 16'(THRESHOLD);
+    regs_egr_cfg.port[PORT].bucket_rate = '0;
+    pool_cells = 64;
+    pool_room = 64;
+
+    avail_percent = 0;
+    repeat (4) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 8; n++) enqueue(1, CLS_NP, 1, 1'b0);
+    repeat (4 * THRESHOLD) @(posedge clk);
+    avail_percent = 100;
+    wait_drain(20000);
+
+    credit_hold[CLS_NP] = 1'b1;
+    stall_expected = 1'b1;
+    start = stats_stall_cycles[1];
+    #0.1;
+    for (int n = 0; n < 40; n++) enqueue(1, CLS_NP, 1, 1'b0);
+    writes_before = writes_sent[2];
+    for (int n = 0; n < 20; n++) enqueue(2, CLS_P, 64, 1'b0);
+    rise = 0;
+    for (int n = 0; n < 20 * THRESHOLD && rise == 0; n++) begin
+      @(posedge clk);
+      if (egr_ctn_stall) rise = cycle;
+    end
+    if (rise == 0) fail("stall flag never raised while non-posted credits were withheld");
+    $display("stall flag raised %0d cycles after the last read left", rise - last_np_beat);
+    if (rise - last_np_beat < int'(THRESHOLD) - 16 || rise - last_np_beat > int'(THRESHOLD) + 16)
+      fail($sformatf("stall flag raised %0d cycles after the last read, threshold %0d",
+                     rise - last_np_beat, THRESHOLD));
+    if (writes_sent[2] - writes_before != 20)
+      fail("posted writes were held behind reads without credits");
+    if (stats_stall_cycles[1] - start < int'(THRESHOLD))
+      fail("credit stall of source 1 not reported to the statistics");
+
+    credit_hold[CLS_NP] = 1'b0;
+    wait_drain(20000);
+    repeat (8) @(posedge clk);
+    if (egr_ctn_stall) fail("stall flag still raised after the reads left");
+    stall_expected = 1'b0;
+    regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
+  endtask
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     fail($sformatf("watchdog expired with %0d tlps outstanding", outstanding));
@@ -664,7 +1070,23 @@ module kntb_egress_tb;
     burst_last = 0;
     credit_limit_hdr = 32;
     credit_limit_data = 512;
+    split_reads = 0;
+    sub_requests = 0;
+    split_completions = 0;
+    shifted_pieces = 0;
+    zero_length_reads = 0;
+    pool_cells = 32;
+    pool_room = 32;
+    pool_takes = 0;
+    pool_short_cycles = 0;
+    stats_pieces = 0;
+    stall_expected = 1'b0;
+    last_np_beat = 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
+      chain_open[q] = 0;
+      model_bytes[q] = 0;
+      stats_bytes[q] = 0;
+      stats_stall_cycles[q] = 0;
       writes_enqueued[q] = 0;
       writes_sent[q] = 0;
       fair_bytes[q] = 0;
@@ -678,6 +1100,7 @@ module kntb_egress_tb;
       credit_given_data[c] = 0;
       credit_used_hdr[c]   = 0;
       credit_used_data[c]  = 0;
+      credit_hold[c] = 1'b0;
     end
 
     rst_n = 1'b0;
@@ -689,6 +1112,9 @@ module kntb_egress_tb;
     regs_egr_cfg.port[PORT].weight[1] = 4'd4;
     regs_egr_cfg.port[PORT].weight[2] = 4'd2;
     regs_egr_cfg.port[PORT].weight[3] = 4'd1;
+    regs_egr_cfg.port[PORT].stall_weight = 8'd8;
+    regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
+    cbuf_egr_split_room = CELL_CNT_W'(pool_room);
     cbuf_egr_voq_nonempty = '0;
     cbuf_egr_desc_valid = '0;
     cbuf_egr_desc_class = '{default: CLS_P};
@@ -735,9 +1161,12 @@ module kntb_egress_tb;
     if (real'(total) < 0.9 * real'(FAIR_CYCLES) * 64.0)
       fail($sformatf("link utilization too low: %0d bytes in %0d cycles", total, FAIR_CYCLES));
 
-    // mixed traffic, max payload 128, tight credits and backpressure
+    // mixed traffic, max payload 128, tight credits and backpressure, reads
+    // cut at 128 bytes and completions on a 64-byte boundary
     @(posedge clk);
     ctl_egr_port_cfg.max_payload = 3'd0;
+    ctl_egr_port_cfg.max_read_request = 3'd0;
+    ctl_egr_port_cfg.rcb_128 = 1'b0;
     regs_egr_cfg.port[PORT].weight = '0;
     regs_egr_cfg.port[PORT].bucket_rate[2] = 8'd64;
     regs_egr_cfg.port[PORT].bucket_depth[2] = 16'd1024;
@@ -746,21 +1175,24 @@ module kntb_egress_tb;
     gnt_percent = 70;
     ready_percent = 75;
     avail_percent = 80;
-    for (int n = 0; n < MIXED_PER_SOURCE; n++) begin
-      for (int q = 1; q < NUM_PORTS; q++) begin
-        int pick;
-        pick = $urandom_range(0, 9);
-        while (free_idx[q].size() < 16) @(posedge clk);
-        #0.1;
-        if (pick < 5) enqueue(q, CLS_P, $urandom_range(1, 128), 1'b0);
-        else if (pick < 7)
-          enqueue(q, CLS_NP, ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(2, 128), 1'b0);
-        else enqueue(q, CLS_CPL, $urandom_range(1, 32), pick == 9);
-      end
-      if (n % (MIXED_PER_SOURCE / MIXED_INTERNAL) == 0) enqueue_internal($urandom_range(0, 1));
-      repeat ($urandom_range(0, 6)) @(posedge clk);
-    end
-    wait_drain(TIMEOUT_CYCLES);
+    mixed_phase(128);
+    check_stats();
+
+    // reads up to 4 KB cut at 512 bytes against a pool that holds one
+    // sub-request, completions at max payload 256 on a 128-byte boundary
+    @(posedge clk);
+    ctl_egr_port_cfg.max_payload = 3'd1;
+    ctl_egr_port_cfg.max_read_request = 3'd2;
+    ctl_egr_port_cfg.rcb_128 = 1'b1;
+    pool_cells = 12;
+    pool_room = 12;
+    mixed_phase(1024);
+    check_stats();
+    if (split_reads == 0 || split_completions == 0 || pool_takes == 0 || zero_length_reads == 0)
+      fail("mixed traffic did not split reads and completions");
+
+    stall_phases();
+    check_stats();
 
     // back-to-back one-dw tlps of one source and class
     credit_limit_hdr = 64;
@@ -786,8 +1218,13 @@ module kntb_egress_tb;
         fail($sformatf("class %0d does not send one tlp per cycle from one source", c));
     end
 
+    check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
+    $display("split reads %0d sub-requests %0d zero-length reads %0d reservations %0d", split_reads,
+             sub_requests, zero_length_reads, pool_takes);
+    $display("split completions %0d pieces starting inside a cell %0d", split_completions,
+             shifted_pieces);
     if (split_writes == 0) fail("no posted write was split");
     $display("TEST PASSED");
     $finish;
