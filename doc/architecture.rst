@@ -44,9 +44,9 @@ Units
      - ``kntb_cellbuf`` with ``kntb_cellbuf_alloc``, ``kntb_cellbuf_cells``, ``kntb_cellbuf_queues``,
        ``kntb_cellbuf_credit``, ``kntb_secded_enc``, ``kntb_secded_dec``
      - 4
-   * - Egress scheduler, ordering engine, posted re-segmentation
-     - ``kntb_egress`` with ``kntb_egress_prefetch``, ``kntb_order``, ``kntb_sched``, ``kntb_reseg_piece``,
-       ``kntb_reseg_issue``
+   * - Egress scheduler, ordering engine, re-segmentation
+     - ``kntb_egress`` with ``kntb_egress_prefetch``, ``kntb_order``, ``kntb_sched``, ``kntb_sched_stall``,
+       ``kntb_reseg_piece``, ``kntb_reseg_issue``
      - 4
    * - Egress data side and transmit packer
      - ``kntb_egress_xmit``
@@ -137,13 +137,14 @@ Re-segmentation
 ---------------
 
 Posted writes above the destination's Max Payload Size are split at payload offsets that are multiples of it, so
-every piece starts on a cell boundary. This build sends reads and completions whole. Read splitting to the
-destination's Max Read Request Size and completion re-splitting to the requester's Max Payload Size are specified
-as follows and not built: every sub-request but the last ends at an address aligned to the Max Read Request Size,
-a completion for a later sub-request is parked until the earlier ones have finished, an error status or timeout on
-any sub-request ends the original read with one error completion covering every byte not yet sent and cancels the
-rest, and an off-boundary completion tail is joined to the next completion of the same read so that every
-completion piece but the last ends on the requester's read completion boundary.
+every piece starts on a cell boundary. Reads above the destination's Max Read Request Size leave as sub-requests,
+and every sub-request but the last ends at an address aligned to that size. Completions above the requester's Max
+Payload Size are cut so that every piece but the last ends on the requester's read completion boundary. The egress
+does this as described in "Egress scheduler, ordering and re-segmentation". A completion for a later sub-request is
+parked until the earlier ones have finished, an error status or timeout on any sub-request ends the original read
+with one error completion covering every byte not yet sent and cancels the rest, and an off-boundary completion
+tail is joined to the next completion of the same read. Parking, the error rule and the join are not part of this
+build.
 
 Port ingress
 ------------
@@ -595,8 +596,8 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
      - 1 to 3
      - passed, receive rate 100% in all three cases
 
-Egress scheduler, ordering and posted re-segmentation
------------------------------------------------------
+Egress scheduler, ordering and re-segmentation
+----------------------------------------------
 
 The egress of port d is split into a scheduler side (kntb_egress and the units below) and a data side
 (kntb_egress_xmit). The scheduler side chooses one piece per cycle among four sources, the three peer
@@ -613,7 +614,8 @@ reads the cells, transmits the piece and frees the descriptor.
    kntb_order                     retire counters and the stamp window check
    kntb_reseg_piece               current piece of one head, kept ahead of the grant
    kntb_sched                     credits, token buckets and deficit round robin
-   kntb_reseg_issue               final header and the one-entry stage toward the data side
+   kntb_sched_stall               stall score per class and the stall flag
+   kntb_reseg_issue               final header and the two-entry stage toward the data side
    ============================== ==========================================================
 
 Prefetch
@@ -654,9 +656,9 @@ Scheduling
 
 A candidate (source, class) is eligible when it is valid and met, header and data credits of its
 class cover its current piece (unless that type is infinite), the tracker can allocate for its
-source if it is a read, the source's tokens are not negative, and the issue stage can take a piece.
-Every eligibility term is a sign bit of an add computed from registered values, so the grant only
-selects.
+source if it is a read, the split-read pool covers the cells the piece reserves, the source's tokens
+are not negative, and the issue stage can take a piece. Every eligibility term is a sign bit of an
+add computed from registered values, so the grant only selects.
 
 .. table:: Scheduler state and the values precomputed per candidate
 
@@ -666,6 +668,7 @@ selects.
    credits[class]        credits + pending returns − need (header and data)
    deficit[source]       deficit − cost, and deficit + quantum − cost
    tokens[source]        tokens + pending refill − 4 × cost (quarter bytes)
+   split room            room − reserved cells of the piece
    ===================== ==========================================================================
 
 The cost of a piece is its payload in bytes, or 32 bytes for a TLP without data. The quantum is the
@@ -680,40 +683,101 @@ Credits are debited at the grant of each piece. Returns from the controller and 
 registered and enter the counters one cycle later. A token bucket with rate 0 is disabled. Refill
 stops while tokens reach the programmed depth, so tokens can exceed the depth by at most two refills.
 
-Re-segmentation of posted writes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Re-segmentation
+~~~~~~~~~~~~~~~
 
-A posted write longer than the destination's Max Payload Size is sent as pieces at payload offsets
-that are multiples of it, so every piece starts on a cell boundary and its cells are a slice of the
-descriptor's cell list. Each piece is granted on its own, and other sources may interleave.
+Every head has a piece register (kntb_reseg_piece, one per source and class) that holds the piece
+the scheduler offers next. The first piece is loaded when the head changes, and each following piece
+is worked out from the register alone, so the grant only chooses between the loaded and the following
+piece. Because the load is selected by the grant of the same cycle, the first piece of a read or
+completion is found with bit masks and one increment. The head descriptor carries the DW index of its
+last byte within the 4 KB page, added when the descriptor returned, so no length is subtracted after
+the grant. A head is popped, and a posted write counted as retired, when its last piece is granted.
+Pieces of different heads and sources may interleave.
 
-.. table:: Byte enables of a piece
+.. table:: Byte enables of a posted piece or a read sub-request
 
    ====================== ===================== ====================
    Piece                  first_be              last_be
    ====================== ===================== ====================
    only piece             original first_be     original last_be
-   first of several       original first_be     1111
+   first of several       original first_be     1111 (0000 if one DW)
    middle                 1111                  1111
    last, two DWs or more  1111                  original last_be
    last, one DW           original last_be      0000
    ====================== ===================== ====================
 
-The address, length, byte enables and cells of the next piece are registered ahead of the grant, so
-the issue stage only selects. The write is retired and the head popped when its last piece is
-granted. Reads and completions are sent whole. Splitting reads to the Max Read Request Size and
-re-splitting completions to the requester's Max Payload Size are not yet implemented.
+A posted write longer than the destination's Max Payload Size is sent as pieces at payload offsets
+that are multiples of it, so every piece starts on a cell boundary and its cells are a slice of the
+descriptor's cell list.
+
+A read longer than the destination's Max Read Request Size (M) is sent as sub-requests. The first
+ends at the next multiple of M, every further one covers M bytes, and the last ends with the read.
+A read of M bytes or less leaves whole, so zero-length reads and reads with sparse byte enables keep
+their meaning. Each sub-request allocates its own tracker entry in its grant cycle with these fields:
+
+.. table:: Tracker entry of a sub-request
+
+   ============================ =============================================================
+   Field                        Value
+   ============================ =============================================================
+   source, requester_id, tag    source port, original requester ID and tag
+   attr, tc                     those of the read
+   byte_count, lower_addr       those of the whole read, as for a completion carrying it all
+   chain_first, chain_last      first and last sub-request of the read (both set if whole)
+   sub_bytes                    byte count of a completion carrying this whole sub-request
+   ============================ =============================================================
+
+The sub-requests of a read are granted in address order, and the next read of the same source
+becomes the head only after the last one, so the allocations of one source are never interleaved
+between reads. The first sub-request needs only a tag. Every later one also reserves its completion
+data in the split-read pool of the egress's own buffer: it is eligible only while
+``cbuf_egr_split_room`` covers ceil(length / 16) cells, and it takes them with
+``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. Later
+sub-requests start on a multiple of M (128 bytes or more), so every completion of one but its last is
+a whole number of cells and this count covers them. The scheduler registers the room and subtracts
+the take of its previous grant, so the buffer's room must reflect a take from the cycle after it.
+
+A completion whose payload exceeds the requester's Max Payload Size (P) is cut. Its first piece ends
+on the last read completion boundary (R, 64 or 128 bytes from ``rcb_128``) at or below P bytes from
+the start of its first DW, and every further piece is P bytes long except the last. P is a multiple
+of R, so every piece but the last ends on R. A completion of P bytes or less leaves whole. Each piece
+carries the byte count and lower address of its first byte, which the piece register keeps as
+
+* byte count of the next piece = byte count − 4 × length + lower address[1:0],
+* lower address of the next piece = (lower address[6:2] + length[4:0]) × 4.
+
+The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``. That cell also
+holds the end of the piece before, and ``num_cells`` counts every cell the piece touches, so the data
+side reads a shared cell once and shifts the payload by whole DWs. ``join_cells`` is zero. No original
+read and no translated address crosses 4 KB, so no piece does either.
 
 Issue
 ~~~~~
 
-Requests carry requester ID = bdf of the port. A read carries trk_egr_free_tag ({generation, index},
-or the index alone when tag10_enable is clear) and writes its tracker entry in the grant cycle:
-source, original requester ID and tag, attributes, traffic class, and lower address and byte count
-computed from the read's address, length and byte enables. Completions keep the restored requester ID
-and tag and carry completer ID = bdf. The internal source's header is taken as built, with the
-completer ID (completions) or requester ID (requests) set to bdf. Nothing is granted while the issue
-stage is full and the data side is not ready.
+Requests carry requester ID = bdf of the port. A read sub-request carries trk_egr_free_tag
+({generation, index}, or the index alone when tag10_enable is clear) and writes its tracker entry in
+the grant cycle. Completions keep the restored requester ID and tag, carry completer ID = bdf and the
+byte count and lower address of their piece. The internal source's header is taken as built, with
+the completer ID (completions) or requester ID (requests) set to bdf. Nothing is granted while the
+issue stage is full and the data side is not ready.
+
+Stall score and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A candidate is held by credits alone when it is valid and met, its tag and reservation are available
+and its source's tokens are not negative, but the header or data credits of its class do not cover
+it. kntb_sched_stall keeps a 16-bit score per class. In every cycle the score of a class rises by one
+when some candidate of that class was held by credits alone, and falls by ``stall_weight`` when a
+transmit beat carried that class, never below zero and saturating at its maximum. A beat carries the
+class of every TLP that starts in it and, when its lower half starts none, the class of the TLP still
+open. ``egr_ctn_stall`` is set while any score is above ``stall_threshold``. The candidate state and
+the beats are registered first, so the flag follows two cycles after the cycle it counts.
+
+``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle
+after its grant, with its payload bytes (length × 4, 0 for a piece without data).
+``egr_stats_stall[source]`` is set for every cycle in which some head of that source was held by
+credits alone.
 
 Verification
 ~~~~~~~~~~~~
@@ -721,7 +785,10 @@ Verification
 The bound checkers (kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker,
 kntb_reseg_checker) hold the handshake, queue and invariant assertions, including bounded service
 (SERVICE_BOUND cycles, 32,768 by default, which covers the full-size worst case of 4-byte heads at
-weight 15) and the window rule.
+weight 15), the window rule, that a granted piece never reserves more cells than the room, that a
+read never exceeds the Max Read Request Size and every sub-request but the last ends on a multiple of
+it, and that every completion piece fits the Max Payload Size and every piece of a cut completion but
+the last ends on the read completion boundary.
 
 .. table:: Formal proofs (formal/, abc pdr, unbounded)
 
@@ -741,21 +808,38 @@ sched_service runs with infinite credits, no caps and free valid, met, tracker a
 proves that a head eligible for 24 consecutive cycles has been granted, that only eligible heads are
 granted, and that a grant is made in every cycle with an eligible head.
 
-The unit testbench (dv/unit/egress) drives behavioral source buffers, a tracker, an internal source
-and a controller, and uses the real data side. It checks shares at weights 4:2:1 with 256-byte writes
-over 40,000 cycles, then random mixed traffic at Max Payload Size 128 with tight credits, random
-backpressure and one capped source. Every header is checked against the testbench's own model,
-including the piece split, posted order per pair, credits never exceeded and the tracker entry of
-every read.
+The unit testbench (dv/unit/egress, kntb_egress_tb) drives behavioral source buffers, a tracker, a
+split-read pool, an internal source and a controller, and uses the real data side. It checks shares
+at weights 4:2:1 with 256-byte writes over 40,000 cycles, then two runs of random mixed traffic with
+tight credits, random backpressure and one capped source: Max Payload Size 128, Max Read Request Size
+128 and a 64-byte boundary, then 256, 512 (reads up to 4 KB) and 128 bytes against a pool that holds
+one sub-request. Every header is checked against the testbench's own model, including the posted
+split, the read sub-requests with their tracker entries and reservations, the completion pieces with
+their cells, posted order per pair, credits never exceeded and the statistics outputs. A stall run
+checks that reads waiting for tags never raise the stall flag, that reads held by withheld
+non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, and
+that it falls once the reads leave. Completions that will be cut start on a boundary in this
+testbench, because the data side does not shift pieces yet.
+
+kntb_reseg_tb drives the read and completion piece registers alone with 4,000 random heads each, at
+every Max Read Request Size, Max Payload Size and boundary, with random gaps between grants, and
+checks every sub-request and piece, including those that start inside a cell, against its own model.
 
 Limitations
 ~~~~~~~~~~~
 
-The purge walk of containment, the stall score and the statistics hooks are not yet implemented.
-The internal source sends at most one TLP every two cycles. The credit inputs, the infinite flags,
-the Max Payload Size and the weights and bucket settings are registered at the egress boundary, and
-the issue stage holds two pieces so that the data side's ready reaches the scheduler from a flop.
-The tracker allocation is still driven combinationally from the grant.
+The purge rows of containment are not yet implemented. The completion tail join is not built, so a
+completion that is not the last of its read and ends off the requester's read completion boundary
+(a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
+end, and only the pieces cut by the egress are guaranteed to end on the boundary. The data side
+does not yet shift pieces that start inside a cell, which only a completion above the requester's
+Max Payload Size produces. The internal source sends at most one TLP every two cycles.
+
+The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
+stall settings are registered at the egress boundary, and the issue stage holds two pieces so that
+the data side's ready reaches the scheduler from a flop. The tracker allocation and the split-pool
+take are still driven combinationally from the grant, and the tracker availability enters the grant
+without a register of its own.
 
 Egress data side
 ----------------

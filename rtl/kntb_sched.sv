@@ -34,7 +34,7 @@ module kntb_sched
   typedef logic signed [CREDIT_W:0] credit_diff_t;
   typedef logic signed [DEFICIT_W:0] deficit_diff_t;
   typedef logic signed [TOKEN_W-1:0] token_t;
-  typedef logic signed [CELL_CNT_W:0] room_diff_t;
+  typedef logic signed [CELL_CNT_W+1:0] room_diff_t;
 
   // registered state
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_hdr_q;
@@ -45,6 +45,8 @@ module kntb_sched
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_q;
   kntb_port_t source_ptr_q;
   logic [NUM_PORTS-1:0][CLASS_IDX_W-1:0] class_ptr_q;
+  logic [CELL_CNT_W-1:0] room_q;
+  logic [CELL_CNT_W-1:0] taken_q;
 
   // precomputed per candidate
   credit_diff_t [NUM_CLASSES-1:0] hdr_left;
@@ -75,6 +77,7 @@ module kntb_sched
   logic [DEFICIT_W-1:0] deficit_granted;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] data_granted;
   token_t [NUM_PORTS-1:0] token_granted;
+  logic [CELL_CNT_W-1:0] room_granted;
 
   function automatic logic [NUM_CLASSES-1:0] pick_class(input logic [NUM_CLASSES-1:0] request,
                                                         input logic [CLASS_IDX_W-1:0] pointer);
@@ -124,9 +127,9 @@ module kntb_sched
 
         credit_ok = (ctl_sched_credit_infinite[cls].hdr || !hdr_left[cls][CREDIT_W]) &&
             (ctl_sched_credit_infinite[cls].data || !data_left[source][cls][CREDIT_W]);
-        room_left = room_diff_t'({1'b0, cbuf_sched_split_room}) -
+        room_left = room_diff_t'({1'b0, room_q}) - room_diff_t'({1'b0, taken_q}) -
             room_diff_t'({1'b0, cand.reserve_cells});
-        room_ok = !room_left[CELL_CNT_W];
+        room_ok = !room_left[CELL_CNT_W+1];
         eligible[source][cls] = cand.valid && cand.met && credit_ok && token_ok[source] &&
             (!cand.needs_tag || trk_sched_avail[source]) && room_ok && issue_sched_ready;
         sched_credit_stall[source][cls] = cand.valid && cand.met && !credit_ok &&
@@ -200,6 +203,7 @@ module kntb_sched
     deficit_granted = '0;
     data_granted = '0;
     token_granted = '0;
+    room_granted = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (sched_grant[source][cls]) begin
@@ -207,8 +211,22 @@ module kntb_sched
               DEFICIT_W'(deficit_fresh[source][cls]));
           data_granted[cls] = data_granted[cls] | CREDIT_W'(data_left[source][cls]);
           token_granted[source] = token_granted[source] | token_left[source][cls];
+          room_granted = room_granted | head_sched_cand[source][cls].reserve_cells;
         end
       end
+    end
+  end
+
+  // The pool room is registered here, so it is one cycle older than the
+  // buffer's count and misses the take of the previous grant, which is
+  // subtracted again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q  <= '0;
+      taken_q <= '0;
+    end else begin
+      room_q  <= cbuf_sched_split_room;
+      taken_q <= room_granted;
     end
   end
 

@@ -16,7 +16,9 @@ module kntb_sched_checker
   input logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_q,
   input kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_sched_cand,
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_sched_credit_infinite,
-  input kntb_credit_inc_t [NUM_CLASSES-1:0] credit_pending_q
+  input kntb_credit_inc_t [NUM_CLASSES-1:0] credit_pending_q,
+  input logic [CELL_CNT_W-1:0] cbuf_sched_split_room,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_credit_stall
 );
 
   localparam int unsigned WAIT_W = $clog2(SERVICE_BOUND + 1);
@@ -50,6 +52,16 @@ module kntb_sched_checker
       a_bounded_service :
       assert property (@(posedge clk) disable iff (!rst_n)
           wait_q[source][cls] < WAIT_W'(SERVICE_BOUND));
+
+      // holds while the buffer's room reflects a take from the next cycle
+      a_split_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sched_grant[source][cls] |->
+          head_sched_cand[source][cls].reserve_cells <= cbuf_sched_split_room);
+
+      a_stall_not_eligible :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sched_credit_stall[source][cls] |-> !eligible[source][cls]);
 
       a_data_credit :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,5 +112,7 @@ bind kntb_sched kntb_sched_checker u_sched_checker (
   .deficit_q                (deficit_q),
   .head_sched_cand          (head_sched_cand),
   .ctl_sched_credit_infinite(ctl_sched_credit_infinite),
-  .credit_pending_q         (credit_pending_q)
+  .credit_pending_q         (credit_pending_q),
+  .cbuf_sched_split_room    (cbuf_sched_split_room),
+  .sched_credit_stall       (sched_credit_stall)
 );
