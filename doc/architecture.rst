@@ -637,8 +637,10 @@ local unit must hold the TLP stable until it is popped.
 Ordering
 ~~~~~~~~
 
-retired[q] counts posted writes of source q whose last piece has been granted. Pieces are transmitted
-in grant order, so a grant is enough. A read or completion head with stamp s is met when
+retired[q] counts posted writes of source q whose last piece has been granted, and the posted writes
+of source q toward this port that a containment purge freed in buffer q, reported one per pulse of
+``cbuf_egr_purged_posted[q]``. Both can count in one cycle. Pieces are transmitted in grant order, so
+a grant is enough. A read or completion head with stamp s is met when
 s − retired[q] is zero or larger than enq[q] − retired[q], modulo 2^SEQ_W. A completion with
 order_free set is always met. Posted writes do not check stamps, because they sit in their own
 queue and leave in order.
@@ -747,10 +749,13 @@ carries the byte count and lower address of its first byte, which the piece regi
 * byte count of the next piece = byte count − 4 × length + lower address[1:0],
 * lower address of the next piece = (lower address[6:2] + length[4:0]) × 4.
 
-The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``. That cell also
-holds the end of the piece before, and ``num_cells`` counts every cell the piece touches, so the data
-side reads a shared cell once and shifts the payload by whole DWs. ``join_cells`` is zero. No original
-read and no translated address crosses 4 KB, so no piece does either.
+The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``, and ``num_cells``
+counts every cell the piece touches. When ``first_dw`` is not zero, ``cells[0]`` also holds the end of
+the piece before, which has already read it, and a cell read frees the cell. The data side must
+therefore keep that cell from the piece before and shift the payload by whole DWs. A source offers
+one completion head at a time, so no other completion piece of the same source is granted between
+two pieces of one completion, and one kept cell per source is enough. ``join_cells`` is zero. No
+original read and no translated address crosses 4 KB, so no piece does either.
 
 Issue
 ~~~~~
@@ -828,7 +833,9 @@ checks every sub-request and piece, including those that start inside a cell, ag
 Limitations
 ~~~~~~~~~~~
 
-The purge rows of containment are not yet implemented. The completion tail join is not built, so a
+While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises,
+and pieces already granted are still sent. The purge of prefetched heads, the marking of completions
+of a contained source and ``egr_ctn_purge_done`` are not yet implemented. The completion tail join is not built, so a
 completion that is not the last of its read and ends off the requester's read completion boundary
 (a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
 end, and only the pieces cut by the egress are guaranteed to end on the boundary. The data side

@@ -169,6 +169,7 @@ module order_harness
     .rst_n                (rst_n),
     .ing_order_enq_seq    (enq_seq),
     .sched_order_retire   (retire_vec),
+    .cbuf_order_purged    ('0),
     .head_order_valid_next(valid_next),
     .head_order_select    (select_vec),
     .head_order_stamp     (head_stamp_vec),

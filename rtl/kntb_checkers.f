@@ -8,4 +8,5 @@ rtl/kntb_order_checker.sv
 rtl/kntb_regs_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv
+rtl/kntb_sched_stall_checker.sv
 rtl/kntb_tracker_checker.sv

@@ -28,8 +28,10 @@ module kntb_egress
   output logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
   output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
 
-  // posted enqueue counts of every source toward this port
+  // posted enqueue counts of every source toward this port, and posted
+  // writes toward it that a purge freed in the source buffers
   input kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+  input logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
 
   // internal source
   input logic local_egr_valid,
@@ -57,6 +59,7 @@ module kntb_egress
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite,
 
   // containment and statistics
+  input logic ctn_egr_fenced,
   output logic egr_ctn_stall,
   output logic egr_stats_valid,
   output kntb_port_t egr_stats_source,
@@ -93,6 +96,8 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_met;
   logic order_local_met;
   logic [NUM_PORTS-1:0] retire;
+  logic [NUM_PORTS-1:0] purged_q;
+  logic fenced_q;
 
   logic [2:0] max_payload_q;
   logic [2:0] max_read_q;
@@ -135,6 +140,8 @@ module kntb_egress
       sched_bucket_rate_q <= '0;
       sched_bucket_depth_q <= '0;
       credit_infinite_q <= '0;
+      purged_q <= '0;
+      fenced_q <= 1'b0;
     end else begin
       max_payload_q <= ctl_egr_port_cfg.max_payload;
       max_read_q <= ctl_egr_port_cfg.max_read_request;
@@ -147,6 +154,8 @@ module kntb_egress
         sched_bucket_depth_q[source] <= regs_egr_cfg.port[PORT].bucket_depth[source];
       end
       credit_infinite_q <= ctl_ntb_tx_credit_infinite;
+      purged_q <= cbuf_egr_purged_posted;
+      fenced_q <= ctn_egr_fenced;
     end
   end
 
@@ -241,6 +250,7 @@ module kntb_egress
     .rst_n                (rst_n),
     .ing_order_enq_seq    (ing_egr_posted_enq_seq),
     .sched_order_retire   (retire),
+    .cbuf_order_purged    (purged_q),
     .head_order_valid_next(head_valid_next),
     .head_order_select    (head_select),
     .head_order_stamp     (head_stamp),
@@ -284,7 +294,7 @@ module kntb_egress
     .head_sched_cand          (head_cand),
     .trk_sched_avail          (trk_egr_avail),
     .cbuf_sched_split_room    (cbuf_egr_split_room),
-    .issue_sched_ready        (issue_ready),
+    .issue_sched_ready        (issue_ready && !fenced_q),
     .ctl_sched_credit         (ctl_ntb_tx_credit),
     .ctl_sched_credit_infinite(credit_infinite_q),
     .sched_grant_valid        (grant_valid),

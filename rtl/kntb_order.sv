@@ -10,8 +10,9 @@ module kntb_order
   // posted enqueue counts of every source toward this port
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] ing_order_enq_seq,
 
-  // posted writes whose last piece was granted
+  // posted writes whose last piece was granted, and posted writes purged
   input logic [NUM_PORTS-1:0] sched_order_retire,
+  input logic [NUM_PORTS-1:0] cbuf_order_purged,
 
   // peer heads, the entries behind them and the return buses, with the
   // choice of the next head made by the pops
@@ -59,8 +60,9 @@ module kntb_order
       retired_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (sched_order_retire[source]) begin
-          retired_q[source] <= retired_q[source] + SEQ_BITS'(1);
+        if (sched_order_retire[source] || cbuf_order_purged[source]) begin
+          retired_q[source] <= retired_q[source] + SEQ_BITS'(sched_order_retire[source]) +
+              SEQ_BITS'(cbuf_order_purged[source]);
         end
       end
     end

@@ -17,12 +17,12 @@ module kntb_reseg_checker
 );
 
   logic [PAGE_LOG2:0] piece_end;
-  logic [LA_W:0] piece_end_low;
+  logic [LA_W-1:0] piece_end_low;
 
   assign piece_end = {1'b0, issue_xmit_piece.hdr.addr[PAGE_LOG2-1:0]} +
       (PAGE_LOG2 + 1)'({length_dws(issue_xmit_piece.hdr.length), 2'b00});
-  assign piece_end_low = {1'b0, issue_xmit_piece.hdr.lower_addr[LA_W-1:2], 2'b00} +
-      (LA_W + 1)'({issue_xmit_piece.hdr.length[LA_W-3:0], 2'b00});
+  assign piece_end_low = {issue_xmit_piece.hdr.lower_addr[LA_W-1:2], 2'b00} +
+      {issue_xmit_piece.hdr.length[LA_W-3:0], 2'b00};
 
   a_grant_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sched_issue_valid |-> issue_sched_ready);

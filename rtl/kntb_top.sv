@@ -131,6 +131,8 @@ module kntb_top
   logic [NUM_PORTS-1:0] egr_cbuf_split_take_valid;
   logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
   logic [NUM_PORTS-1:0] egr_ctn_stall;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
+  logic [NUM_PORTS-1:0] ctn_egr_fenced;
   logic [NUM_PORTS-1:0] egr_stats_valid;
   kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
   logic [NUM_PORTS-1:0][BC_W-1:0] egr_stats_bytes;
@@ -294,8 +296,11 @@ module kntb_top
       .cbuf_regs_err                (cbuf_regs_err[port])
     );
 
-    // the split-read pool of the buffer is not built, so it never runs short
+    // the split-read pool of the buffer is not built, so it never runs short,
+    // and containment neither fences an egress nor reports purged writes yet
     assign cbuf_egr_split_room[port] = '1;
+    assign cbuf_egr_purged_posted[port] = '0;
+    assign ctn_egr_fenced[port] = 1'b0;
 
     kntb_egress #(
       .PORT(port)
@@ -323,6 +328,7 @@ module kntb_top
       .egr_cbuf_desc_free_valid   (egr_desc_free_valid[port]),
       .egr_cbuf_desc_free_idx     (egr_desc_free_idx[port]),
       .ing_egr_posted_enq_seq     (egr_posted_enq_seq[port]),
+      .cbuf_egr_purged_posted     (cbuf_egr_purged_posted[port]),
       .local_egr_valid            (local_egr_valid[port]),
       .local_egr_tlp              (local_egr_tlp[port]),
       .egr_local_pop              (egr_local_pop[port]),
@@ -340,6 +346,7 @@ module kntb_top
       .ctl_ntb_tx_ready           (ctl_ntb_tx_ready[port]),
       .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
+      .ctn_egr_fenced             (ctn_egr_fenced[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
       .egr_stats_valid            (egr_stats_valid[port]),
       .egr_stats_source           (egr_stats_source[port]),

@@ -61,6 +61,8 @@ module kntb_egress_tb;
   logic egr_cbuf_split_take_valid;
   logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
   logic egr_ctn_stall;
+  logic [NUM_PORTS-1:0] cbuf_egr_purged_posted;
+  logic ctn_egr_fenced;
   logic egr_stats_valid;
   kntb_port_t egr_stats_source;
   logic [BC_W-1:0] egr_stats_bytes;
@@ -92,6 +94,7 @@ module kntb_egress_tb;
     .egr_cbuf_desc_free_valid   (egr_cbuf_desc_free_valid),
     .egr_cbuf_desc_free_idx     (egr_cbuf_desc_free_idx),
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
+    .cbuf_egr_purged_posted     (cbuf_egr_purged_posted),
     .local_egr_valid            (local_egr_valid),
     .local_egr_tlp              (local_egr_tlp),
     .egr_local_pop              (egr_local_pop),
@@ -109,6 +112,7 @@ module kntb_egress_tb;
     .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
     .ctl_ntb_tx_credit          (ctl_ntb_tx_credit),
     .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite),
+    .ctn_egr_fenced             (ctn_egr_fenced),
     .egr_ctn_stall              (egr_ctn_stall),
     .egr_stats_valid            (egr_stats_valid),
     .egr_stats_source           (egr_stats_source),
@@ -230,6 +234,9 @@ module kntb_egress_tb;
   int stats_pieces;
   int stats_stall_cycles[NUM_PORTS];
   logic credit_hold[NUM_CLASSES];
+  logic [NUM_PORTS-1:0] pop_block;
+  int fence_cycle;
+  int purged_writes;
   int last_np_beat;
 
   function automatic int id_of(input int source, input int serial);
@@ -759,7 +766,8 @@ module kntb_egress_tb;
   always_comb begin
     for (int q = 0; q < NUM_PORTS; q++) begin
       cbuf_egr_desc_rd_gnt[q] = egr_cbuf_desc_rd_req[q] &&
-          cbuf_egr_voq_nonempty[q][egr_cbuf_desc_rd_class[q]] && (q != PORT) && desc_gnt_allow[q];
+          cbuf_egr_voq_nonempty[q][egr_cbuf_desc_rd_class[q]] && (q != PORT) && desc_gnt_allow[q] &&
+          !pop_block[q];
       cbuf_egr_cell_rd_gnt[q] = egr_cbuf_cell_rd_req[q] && cell_gnt_allow[q];
     end
   end
@@ -923,6 +931,8 @@ module kntb_egress_tb;
         stats_bytes[egr_stats_source] += longint'(egr_stats_bytes);
       end
       for (int q = 0; q < NUM_PORTS; q++) if (egr_stats_stall[q]) stats_stall_cycles[q]++;
+      if (ctn_egr_fenced && cycle > fence_cycle + 2 && u_dut.grant_valid)
+        fail("piece granted while the port is fenced");
       if (egr_ctn_stall && !stall_expected)
         fail("stall flag raised while the destination returned credits");
 
@@ -1043,6 +1053,55 @@ module kntb_egress_tb;
     regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
   endtask
 
+  // Posted writes purged from a source buffer count as retired, so a read and
+  // a completion stamped behind them leave without them.
+  task automatic purge_phase();
+    int purged;
+    pop_block[3] = 1'b1;
+    repeat (8) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 5; n++) enqueue(3, CLS_P, 16, 1'b0);
+    enqueue(3, CLS_NP, 8, 1'b0);
+    enqueue(3, CLS_CPL, 4, 1'b0);
+    purged = 0;
+    while (voq[3][CLS_P].size() > 0) begin
+      kntb_desc_t desc;
+      @(posedge clk);
+      #0.1;
+      desc = voq[3][CLS_P].pop_front();
+      free_idx[3].push_back(voq_idx[3][CLS_P].pop_front());
+      by_id.delete(id_of(3, int'(desc.addr[55:40])));
+      outstanding--;
+      writes_sent[3]++;
+      purged++;
+      cbuf_egr_purged_posted[3] = 1'b1;
+      @(posedge clk);
+      #0.1;
+      cbuf_egr_purged_posted[3] = 1'b0;
+    end
+    purged_writes += purged;
+    pop_block[3] = 1'b0;
+    wait_drain(2000);
+  endtask
+
+  // A fenced port grants nothing after the fence, and resumes on release.
+  task automatic fence_phase();
+    #0.1;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      for (int n = 0; n < 12; n++) begin
+        enqueue(q, CLS_P, $urandom_range(1, 128), 1'b0);
+        enqueue(q, CLS_NP, $urandom_range(1, 256), 1'b0);
+      end
+    end
+    repeat (40) @(posedge clk);
+    fence_cycle = cycle;
+    ctn_egr_fenced = 1'b1;
+    repeat (300) @(posedge clk);
+    if (outstanding == 0) fail("everything left before the fence");
+    ctn_egr_fenced = 1'b0;
+    wait_drain(20000);
+  endtask
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     fail($sformatf("watchdog expired with %0d tlps outstanding", outstanding));
@@ -1082,6 +1141,11 @@ module kntb_egress_tb;
     stats_pieces = 0;
     stall_expected = 1'b0;
     last_np_beat = 0;
+    pop_block = '0;
+    fence_cycle = 0;
+    purged_writes = 0;
+    cbuf_egr_purged_posted = '0;
+    ctn_egr_fenced = 1'b0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       chain_open[q] = 0;
       model_bytes[q] = 0;
@@ -1193,6 +1257,10 @@ module kntb_egress_tb;
 
     stall_phases();
     check_stats();
+    purge_phase();
+    fence_phase();
+    check_stats();
+    if (purged_writes == 0) fail("no posted write was purged");
 
     // back-to-back one-dw tlps of one source and class
     credit_limit_hdr = 64;

@@ -17,5 +17,6 @@ rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv
+rtl/kntb_sched_stall_checker.sv
 rtl/kntb_egress_xmit_checker.sv
 dv/unit/egress/kntb_egress_tb.sv
