@@ -98,6 +98,7 @@ module kntb_egress
   logic [NUM_PORTS-1:0] retire;
   logic [NUM_PORTS-1:0] purged_q;
   logic fenced_q;
+  logic sched_ready;
 
   logic [2:0] max_payload_q;
   logic [2:0] max_read_q;
@@ -284,7 +285,9 @@ module kntb_egress
     end
   end
 
-  // scheduler
+  // scheduler, held while the port is fenced
+  assign sched_ready = issue_ready && !fenced_q;
+
   kntb_sched u_sched (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -294,7 +297,7 @@ module kntb_egress
     .head_sched_cand          (head_cand),
     .trk_sched_avail          (trk_egr_avail),
     .cbuf_sched_split_room    (cbuf_egr_split_room),
-    .issue_sched_ready        (issue_ready && !fenced_q),
+    .issue_sched_ready        (sched_ready),
     .ctl_sched_credit         (ctl_ntb_tx_credit),
     .ctl_sched_credit_infinite(credit_infinite_q),
     .sched_grant_valid        (grant_valid),
