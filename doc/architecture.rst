@@ -692,8 +692,8 @@ Every head has a piece register (kntb_reseg_piece, one per source and class) tha
 the scheduler offers next. The first piece is loaded when the head changes, and each following piece
 is worked out from the register alone, so the grant only chooses between the loaded and the following
 piece. Because the load is selected by the grant of the same cycle, the first piece of a read or
-completion is found with bit masks and one increment. The head descriptor carries the DW index of its
-last byte within the 4 KB page, added when the descriptor returned, so no length is subtracted after
+completion is found with bit masks and one increment. The head descriptor carries the index of its
+last DW within the 4 KB page, added when the descriptor returned, so no length is subtracted after
 the grant. A head is popped, and a posted write counted as retired, when its last piece is granted.
 Pieces of different heads and sources may interleave.
 
