@@ -822,8 +822,8 @@ one sub-request. Every header is checked against the testbench's own model, incl
 split, the read sub-requests with their tracker entries and reservations, the completion pieces with
 their cells, posted order per pair, credits never exceeded and the statistics outputs. A stall run
 checks that reads waiting for tags never raise the stall flag, that reads held by withheld
-non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, and
-that it falls once the reads leave. Completions that will be cut start on a boundary in this
+non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
+one header credit every 50 cycles still raises it, and that it falls once the reads leave. Completions that will be cut start on a boundary in this
 testbench, because the data side does not shift pieces yet.
 
 kntb_reseg_tb drives the read and completion piece registers alone with 4,000 random heads each, at

@@ -234,6 +234,7 @@ module kntb_egress_tb;
   int stats_pieces;
   int stats_stall_cycles[NUM_PORTS];
   logic credit_hold[NUM_CLASSES];
+  int credit_trickle[NUM_CLASSES];
   logic [NUM_PORTS-1:0] pop_block;
   int fence_cycle;
   int purged_writes;
@@ -840,6 +841,10 @@ module kntb_egress_tb;
         hdr_inc  = 0;
         data_inc = 0;
       end
+      if (credit_trickle[c] != 0) begin
+        hdr_inc  = (cycle % credit_trickle[c] == 0) ? 1 : 0;
+        data_inc = 0;
+      end
       credit_given_hdr[c] += hdr_inc;
       credit_given_data[c] += data_inc;
       ctl_ntb_tx_credit[c].hdr  <= HDR_CREDIT_INC_W'(hdr_inc);
@@ -998,12 +1003,14 @@ module kntb_egress_tb;
 
   // A read that waits for tags never raises the stall flag. A read held by
   // withheld non-posted credits raises it after the threshold, posted writes
-  // keep flowing meanwhile, and the flag falls once the reads have left.
+  // keep flowing meanwhile, and the flag falls once the reads have left. A
+  // trickle of credits raises it as well.
   task automatic stall_phases();
     int start;
     int rise;
     int writes_before;
     localparam int unsigned THRESHOLD = 200;
+    localparam int TRICKLE_PERIOD = 50;
 
     credit_limit_hdr = 32;
     credit_limit_data = 512;
@@ -1049,6 +1056,26 @@ module kntb_egress_tb;
     wait_drain(20000);
     repeat (8) @(posedge clk);
     if (egr_ctn_stall) fail("stall flag still raised after the reads left");
+
+    // one header credit every 50 cycles: 49 held cycles against one beat of
+    // weight 8 per credit, so the score still passes the threshold
+    credit_trickle[CLS_NP] = TRICKLE_PERIOD;
+    #0.1;
+    for (int n = 0; n < 40; n++) enqueue(1, CLS_NP, 1, 1'b0);
+    start = cycle;
+    rise = 0;
+    for (int n = 0; n < 20 * THRESHOLD && rise == 0; n++) begin
+      @(posedge clk);
+      if (egr_ctn_stall) rise = cycle;
+    end
+    $display("stall flag raised %0d cycles into a trickle of credits", rise - start);
+    if (rise == 0 || rise - start < int'(THRESHOLD) ||
+        rise - start > int'(THRESHOLD) * TRICKLE_PERIOD / (TRICKLE_PERIOD - 9) + 2 * TRICKLE_PERIOD)
+      fail("stall flag not raised in time by a trickle of credits");
+    credit_trickle[CLS_NP] = 0;
+    wait_drain(20000);
+    repeat (8) @(posedge clk);
+    if (egr_ctn_stall) fail("stall flag still raised after the trickled reads left");
     stall_expected = 1'b0;
     regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
   endtask
@@ -1165,6 +1192,7 @@ module kntb_egress_tb;
       credit_used_hdr[c]   = 0;
       credit_used_data[c]  = 0;
       credit_hold[c] = 1'b0;
+      credit_trickle[c] = 0;
     end
 
     rst_n = 1'b0;
