@@ -823,8 +823,11 @@ split, the read sub-requests with their tracker entries and reservations, the co
 their cells, posted order per pair, credits never exceeded and the statistics outputs. A stall run
 checks that reads waiting for tags never raise the stall flag, that reads held by withheld
 non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
-one header credit every 50 cycles still raises it, and that it falls once the reads leave. Completions that will be cut start on a boundary in this
-testbench, because the data side does not shift pieces yet.
+one header credit every 50 cycles still raises it, and that it falls once the reads leave. Further
+runs purge queued posted writes under a waiting read and completion, and fence the port in
+mid-traffic. The buffer model fails a read of a cell that an earlier read has freed. Completions
+that will be cut start on a boundary in this test, so their pieces share no cell. The test
+egress_shifted runs the same testbench with cut completions at every start.
 
 kntb_reseg_tb drives the read and completion piece registers alone with 4,000 random heads each, at
 every Max Read Request Size, Max Payload Size and boundary, with random gaps between grants, and
@@ -839,8 +842,9 @@ of a contained source and ``egr_ctn_purge_done`` are not yet implemented. The co
 completion that is not the last of its read and ends off the requester's read completion boundary
 (a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
 end, and only the pieces cut by the egress are guaranteed to end on the boundary. The data side
-does not yet shift pieces that start inside a cell, which only a completion above the requester's
-Max Payload Size produces. The internal source sends at most one TLP every two cycles.
+reads ``cells[0]`` of a piece that starts inside a cell although the piece before has read and
+freed it, so egress_shifted fails. Only a completion above the requester's Max Payload Size
+produces such pieces. The internal source sends at most one TLP every two cycles.
 
 The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
 stall settings are registered at the egress boundary, and the issue stage holds two pieces so that

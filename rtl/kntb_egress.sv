@@ -63,7 +63,7 @@ module kntb_egress
   output logic egr_ctn_stall,
   output logic egr_stats_valid,
   output kntb_port_t egr_stats_source,
-  output logic [BC_W-1:0] egr_stats_bytes,
+  output logic [STATS_BYTES_W-1:0] egr_stats_bytes,
   output logic [NUM_PORTS-1:0] egr_stats_stall,
 
   output kntb_err_event_t egr_regs_err
@@ -409,7 +409,7 @@ module kntb_egress
       egr_stats_source <= grant_source;
       egr_stats_bytes  <= '0;
       if (grant_valid && tlp_has_data(grant_type)) begin
-        egr_stats_bytes <= BC_W'({grant_dws, 2'b00});
+        egr_stats_bytes <= STATS_BYTES_W'({grant_dws, 2'b00});
       end
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_stats_stall[source] <= |credit_stall[source];

@@ -135,7 +135,7 @@ module kntb_top
   logic [NUM_PORTS-1:0] ctn_egr_fenced;
   logic [NUM_PORTS-1:0] egr_stats_valid;
   kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
-  logic [NUM_PORTS-1:0][BC_W-1:0] egr_stats_bytes;
+  logic [NUM_PORTS-1:0][STATS_BYTES_W-1:0] egr_stats_bytes;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_stats_stall;
   logic [NUM_PORTS-1:0] ing_trk_lookup_valid;
   logic [NUM_PORTS-1:0] trk_ing_lookup_ready;

@@ -65,7 +65,7 @@ module kntb_egress_tb;
   logic ctn_egr_fenced;
   logic egr_stats_valid;
   kntb_port_t egr_stats_source;
-  logic [BC_W-1:0] egr_stats_bytes;
+  logic [STATS_BYTES_W-1:0] egr_stats_bytes;
   logic [NUM_PORTS-1:0] egr_stats_stall;
 
   kntb_egress #(
@@ -236,6 +236,8 @@ module kntb_egress_tb;
   logic credit_hold[NUM_CLASSES];
   int credit_trickle[NUM_CLASSES];
   logic [NUM_PORTS-1:0] pop_block;
+  logic shifted_completions;
+  int cell_live[NUM_PORTS][NUM_CELLS];
   int fence_cycle;
   int purged_writes;
   int last_np_beat;
@@ -421,10 +423,10 @@ module kntb_egress_tb;
         desc.order_free = order_free;
         desc.attr.ro = order_free;
         desc.lower_addr = LA_W'($urandom_range(0, 127));
-        // The data side does not shift pieces that start inside a cell, so a
-        // completion that will be cut starts on the boundary here. The piece
-        // testbench covers every start.
-        if (dws * 4 > mps_bytes()) desc.lower_addr = LA_W'($urandom_range(0, 1) * rcb_bytes() % 128);
+        // Without the plusarg, a completion that will be cut starts on the
+        // boundary, so its pieces share no cell.
+        if (dws * 4 > mps_bytes() && !shifted_completions)
+          desc.lower_addr = LA_W'($urandom_range(0, 1) * rcb_bytes() % 128);
         desc.cpl_status = CPL_SC;
         if (desc.tlp_type == TLP_CPL) desc.length = LEN_W'(1);
         // the byte count covers this completion and sometimes later ones
@@ -437,6 +439,7 @@ module kntb_egress_tb;
 
     cells = tlp_has_data(desc.tlp_type) ? (int'(dws) * 4 + 63) / 64 : 0;
     for (int i = 0; i < cells; i++) begin
+      cell_live[source][cell_next]++;
       desc.cells[i] = CELL_W'(cell_next);
       cell_next = (cell_next + 1) % NUM_CELLS;
     end
@@ -923,6 +926,11 @@ module kntb_egress_tb;
         if (cell_pipe[q][i].delay > 0) cell_pipe[q][i].delay--;
         if (cbuf_egr_cell_rd_gnt[q]) begin
           tb_cell_return_t ret;
+          // a read frees its cell in the buffer
+          if (cell_live[q][egr_cbuf_cell_rd_ptr[q]] == 0)
+            fail($sformatf("cell %0d of source %0d read after it was freed", egr_cbuf_cell_rd_ptr[q],
+                           q));
+          else cell_live[q][egr_cbuf_cell_rd_ptr[q]]--;
           ret.ptr   = egr_cbuf_cell_rd_ptr[q];
           ret.tag   = egr_cbuf_cell_rd_tag[q];
           ret.delay = CELL_LATENCY - 1;
@@ -1169,6 +1177,8 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
     last_np_beat = 0;
     pop_block = '0;
+    shifted_completions = $test$plusargs("shifted_completions");
+    for (int q = 0; q < NUM_PORTS; q++) for (int c = 0; c < NUM_CELLS; c++) cell_live[q][c] = 0;
     fence_cycle = 0;
     purged_writes = 0;
     cbuf_egr_purged_posted = '0;
