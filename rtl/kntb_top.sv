@@ -73,12 +73,10 @@ module kntb_top
   logic [NUM_PORTS-1:0] ing_cbuf_drop_cells_only;
 
   // buffer parts that this build leaves idle: enqueue operations other than
-  // queueing, the split-read pool and containment
+  // queueing, and containment
   kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_ing_enq_idx;
   logic [NUM_PORTS-1:0] cbuf_ing_synth_ready;
-  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] cbuf_egr_split_room;
   logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
 
   // cell buffer clients, indexed [buffer][client]; client equal to buffer is the local unit
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_pop_valid;
@@ -128,6 +126,7 @@ module kntb_top
   logic [NUM_PORTS-1:0] local_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] local_free_idx;
   logic [NUM_PORTS-1:0] local_free_answer;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_purged_posted;
 
   // posted sequence counters, indexed [source][destination] and transposed
   kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_egr_posted_enq_seq;
@@ -138,6 +137,18 @@ module kntb_top
   kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_free_tag;
   logic [NUM_PORTS-1:0] egr_trk_alloc_valid;
   kntb_trk_entry_t [NUM_PORTS-1:0] egr_trk_alloc_entry;
+
+  // split-read pool, stall flags and statistics of each egress
+  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] cbuf_egr_split_room;
+  logic [NUM_PORTS-1:0] egr_cbuf_split_take_valid;
+  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
+  logic [NUM_PORTS-1:0] egr_ctn_stall;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
+  logic [NUM_PORTS-1:0] ctn_egr_fenced;
+  logic [NUM_PORTS-1:0] egr_stats_valid;
+  kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
+  logic [NUM_PORTS-1:0][STATS_BYTES_W-1:0] egr_stats_bytes;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_stats_stall;
   logic [NUM_PORTS-1:0] ing_trk_lookup_valid;
   logic [NUM_PORTS-1:0] trk_ing_lookup_ready;
   kntb_tlp_hdr_t [NUM_PORTS-1:0] ing_trk_lookup_hdr;
@@ -207,6 +218,7 @@ module kntb_top
         egr_cbuf_free_answer[buffer][client] = (client == buffer) ? local_free_answer[client] :
             egr_free_answer[client][buffer];
         egr_posted_enq_seq[client][buffer] = ing_egr_posted_enq_seq[buffer][client];
+        egr_purged_posted[client][buffer] = cbuf_egr_purged_posted[buffer][client];
       end
     end
   end
@@ -306,8 +318,8 @@ module kntb_top
       .egr_cbuf_free_idx            (egr_cbuf_free_idx[port]),
       .egr_cbuf_free_answer         (egr_cbuf_free_answer[port]),
       .cbuf_egr_split_room          (cbuf_egr_split_room[port]),
-      .egr_cbuf_split_take_valid    (1'b0),
-      .egr_cbuf_split_take_cells    ('0),
+      .egr_cbuf_split_take_valid    (egr_cbuf_split_take_valid[port]),
+      .egr_cbuf_split_take_cells    (egr_cbuf_split_take_cells[port]),
       .trk_cbuf_split_return_valid  (1'b0),
       .trk_cbuf_split_return_cells  ('0),
       .ctn_fenced                   (1'b0),
@@ -318,6 +330,9 @@ module kntb_top
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
       .cbuf_regs_err                (cbuf_regs_err[port])
     );
+
+    // containment does not fence an egress yet
+    assign ctn_egr_fenced[port] = 1'b0;
 
     kntb_egress #(
       .PORT(port)
@@ -347,6 +362,7 @@ module kntb_top
       .egr_cbuf_free_idx          (egr_free_idx[port]),
       .egr_cbuf_free_answer       (egr_free_answer[port]),
       .ing_egr_posted_enq_seq     (egr_posted_enq_seq[port]),
+      .cbuf_egr_purged_posted     (egr_purged_posted[port]),
       .local_egr_valid            (local_egr_valid[port]),
       .local_egr_tlp              (local_egr_tlp[port]),
       .egr_local_pop              (egr_local_pop[port]),
@@ -357,6 +373,9 @@ module kntb_top
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
+      .cbuf_egr_split_room        (cbuf_egr_split_room[port]),
+      .egr_cbuf_split_take_valid  (egr_cbuf_split_take_valid[port]),
+      .egr_cbuf_split_take_cells  (egr_cbuf_split_take_cells[port]),
       .ntb_ctl_tx_valid           (ntb_ctl_tx_valid[port]),
       .ntb_ctl_tx_data            (ntb_ctl_tx_data[port]),
       .ntb_ctl_tx_sop             (ntb_ctl_tx_sop[port]),
@@ -364,6 +383,12 @@ module kntb_top
       .ctl_ntb_tx_ready           (ctl_ntb_tx_ready[port]),
       .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
+      .ctn_egr_fenced             (ctn_egr_fenced[port]),
+      .egr_ctn_stall              (egr_ctn_stall[port]),
+      .egr_stats_valid            (egr_stats_valid[port]),
+      .egr_stats_source           (egr_stats_source[port]),
+      .egr_stats_bytes            (egr_stats_bytes[port]),
+      .egr_stats_stall            (egr_stats_stall[port]),
       .egr_regs_err               (egr_regs_err[port])
     );
 
@@ -464,9 +489,7 @@ module kntb_top
   assign unused_outputs = ^{egr_msix_pop,
                                  cbuf_ing_enq_idx,
                                  cbuf_ing_synth_ready,
-                                 cbuf_egr_split_room,
                                  cbuf_ctn_purge_done,
-                                 cbuf_egr_purged_posted,
                                  egr_desc_class,
                                  egr_ret_valid,
                                  egr_ret_tag,

@@ -12,6 +12,7 @@ rtl/kntb_egress_prefetch_internal.sv
 rtl/kntb_reseg_piece.sv
 rtl/kntb_reseg_issue.sv
 rtl/kntb_sched.sv
+rtl/kntb_sched_stall.sv
 rtl/kntb_egress_xmit_reader.sv
 rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
@@ -20,6 +21,7 @@ rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv
+rtl/kntb_sched_stall_checker.sv
 rtl/kntb_egress_xmit_checker.sv
 rtl/kntb_egress_xmit_reader_checker.sv
 dv/unit/egress/kntb_egress_tb.sv
