@@ -75,10 +75,15 @@ descriptor, and its payload cells are returned by a separate cells-only drop. Th
 flight (credited or arrived, not yet enqueued or dropped) and never lets them exceed the header queue depth of 64.
 
 Each buffer has a client port per destination. Client ``d`` of buffer ``q`` is egress ``d``, and client ``q`` of
-buffer ``q`` is local unit ``q``. A client pops the head descriptor of one of its queues with a request that is
-granted in the same cycle (one grant per buffer per cycle) and receives the descriptor later, in grant order. It
-reads cells with requests that are also granted in the same cycle. Data returns in grant order with an
-uncorrectable flag, and a granted read frees its cell. The client frees the descriptor when it is done with it.
+buffer ``q`` is local unit ``q``. Every signal of the port leaves a register on one side and enters a register on
+the other, and no request waits for an answer in the cycle it is made. A client pops the head descriptor of one of
+its queues with a request that takes one of ``CBUF_POP_SLOTS`` slots the buffer keeps for it, and gets the slot
+back as a one-cycle credit when the buffer takes the request. Every pop is answered once, in request order, with
+the descriptor or with an empty flag when the queue had nothing, so the nonempty hint only saves pops. Cell reads
+use ``CBUF_RD_SLOTS`` slots in the same way and return their data in request order with the tag of the request
+and an uncorrectable flag. A read frees its cell. The client frees the descriptor when it is done with it, with no
+handshake, and may instead hand a non-posted descriptor back with ``answer`` set so that the local unit of that
+port answers it.
 
 Cells are allocated before they arrive. The buffer offers two pointers per cycle, in two different banks whenever
 two banks have free cells, and the ingress takes them in order. A descriptor is linked into its queue only after all
@@ -609,8 +614,8 @@ reads the cells, transmits the piece and frees the descriptor.
    ============================== ==========================================================
    Module                         Function
    ============================== ==========================================================
-   kntb_egress_prefetch           head descriptors of one peer source, six per class
-   kntb_egress_prefetch_internal  registered candidate for the internal source
+   kntb_egress_prefetch           head descriptors of one peer source, twelve per class
+   kntb_egress_prefetch_internal  internal candidate, from the completion or the MSI-X queue
    kntb_order                     retire counters and the stamp window check
    kntb_reseg_piece               current piece of one head, kept ahead of the grant
    kntb_sched                     credits, token buckets and deficit round robin
@@ -621,18 +626,44 @@ reads the cells, transmits the piece and frees the descriptor.
 Prefetch
 ~~~~~~~~
 
-For every peer source and class a queue of six descriptors holds the head and those behind it.
-A class may request a pop while its held and in-flight descriptors number fewer than six, so a
-returned descriptor always finds room and one source and class can send one short TLP per cycle
-while descriptors return two cycles after their pop. The pop request is driven from a registered
-room flag. The classes of one source take turns on the buffer's single
-descriptor pop, and the turn moves only on a grant. The head register is written from the second
-entry or the return bus, and its next value is given to the ordering check so that a new head carries
-a valid met bit in its first cycle.
+For every peer source and class the prefetch holds up to twelve descriptors, counting those it has
+requested and not yet received. Only the first three of a class are kept in flops, as the scheduler
+and the ordering engine compare the head and the entry behind it in every cycle. The others wait in a
+ring of eight entries per class in a one-read one-write register file (32 rows of 233 bits, six
+``fakeregfile_32x46`` macros per source).
 
-The internal source is presented by the local unit with valid and pop. Its class, credit need and cost
-are registered one cycle after the TLP appears, and it is not eligible in the cycle after a pop. The
-local unit must hold the TLP stable until it is popped.
+The classes of one source take turns on the pop port, one request per cycle, sent from a register while
+the source holds a pop slot at the buffer. A class requests while its hint is set, it holds fewer than
+twelve descriptors, and its ring has room for every answer still due. After an empty answer a class
+sends one pop at a time until its hint falls, so a stale hint wastes at most one pop per round trip.
+
+Answers are registered on entry. A descriptor goes straight to the flops of its class, through the
+feed, when nothing of that class waits in the ring or the ring's output register and the third flop
+entry is free. Otherwise it is written to the ring. The ring is read for a class whose flops will hold
+at most two entries after this cycle, so its output always finds room in the next cycle and one blocked
+class never holds up another. The output takes the feed in that cycle, and an answer that wanted the
+feed then goes to the ring. All of these choices are made from registered state, so neither the
+register file nor the feed waits for the scheduler. The feed is worked out into its first piece in the
+cycle it is used, and the head is written from the second entry or the feed, with its next value given
+to the ordering check so that a new head carries a valid met bit in its first cycle.
+
+A descriptor requested because of a pop reaches the head flops nine cycles after that pop: the room
+register, the pop request register, the buffer's input register and grant, two cycles to the buffer's
+answer register, the prefetch input register, the feed, and the head. One class therefore needs nine
+descriptors held or requested to send a one-beat TLP in every cycle. The depth of twelve leaves three
+cycles for requests that wait at the buffer's pop port, which serves four clients and the purge walk.
+In the unit testbench, with answers two or three cycles after the grant, a depth of eight sent 0.90
+one-beat TLPs per cycle from one class and a depth of nine 0.99.
+
+The internal source has two queues: the completion queue of the local unit (``local_egr_*``) and the
+MSI-X queue of the port (``msix_egr_*``, posted). Each presents its head with valid and pop and holds it
+stable until it is popped. The internal source offers one of them to the ordering engine and the
+scheduler. It offers an MSI-X write whenever one waits, also in place of a completion that has not been
+granted, so a completion held by credits never blocks an MSI-X write. A completion is offered only while
+no MSI-X write waits, so it never passes one queued before it, provided the MSI-X queue shows a write
+within two cycles of queueing it (the local unit needs more than that to build a completion). The class,
+credit need and cost of the offered TLP are registered one cycle after it appears, and it is not
+eligible in the cycle after a pop or a change of the offer.
 
 Ordering
 ~~~~~~~~
@@ -825,7 +856,11 @@ checks that reads waiting for tags never raise the stall flag, that reads held b
 non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
 one header credit every 50 cycles still raises it, and that it falls once the reads leave. Further
 runs purge queued posted writes under a waiting read and completion, and fence the port in
-mid-traffic. The buffer model fails a read of a cell that an earlier read has freed. Completions
+mid-traffic. The buffer model registers every request, keeps the pop and read slots, takes one pop
+and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
+read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
+their own queue and checks that no internal completion passes an MSI-X write queued before it. A
+burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. Completions
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
 egress_shifted runs the same testbench with cut completions at every start.
 
@@ -871,7 +906,7 @@ The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the 
 Cell reads
 ~~~~~~~~~~
 
-Every peer buffer has its own reader with an eight-entry job queue. A piece is handed to the reader of its source when it has cells, or when it is the last piece of a peer descriptor. The reader issues one request per cycle for the head job, in cell order, with the staging slot as tag, and drives the request, pointer and tag from a register. A request is only raised once its staging slot has been released by the packer, so a read never overwrites data that has not been sent. Readers of different buffers work in parallel.
+Every peer buffer has its own reader with an eight-entry job queue. A piece is handed to the reader of its source when it has cells, when it is the last piece of a peer descriptor, or when it frees a joined tail. The reader issues one request per cycle for the head job, in cell order, with the staging slot as tag, and drives the request, pointer and tag from a register. A request is only raised once its staging slot has been released by the packer, so a read never overwrites data that has not been sent, and only while the reader holds one of the eight read slots of the buffer. The buffer gives a slot back in the cycle after it takes a read, so eight slots cover the four-cycle loop from a request to the credit that follows it. Readers of different buffers work in parallel.
 
 When a read is granted, the owning piece and the placement of the cell (below) are stored by staging slot. Returned data, tag and uncorrectable flag are registered on entry together with the owner and placement of their slot. In the following cycle the cell is rotated and written, the arrival count of the owning piece is decremented, and an uncorrectable flag marks the piece for poisoning. A piece is ready for transmission when every cell has been written.
 
@@ -907,7 +942,7 @@ Each piece keeps both rotations and slot offsets, computed at acceptance, so the
 Descriptor free
 ~~~~~~~~~~~~~~~
 
-The reader frees the descriptor on ``egr_cbuf_desc_free_valid`` of the source buffer one cycle after the grant of the last cell of a piece with ``last_piece`` set. A last piece without cells is freed when its job reaches the head of the reader queue, which is after the reads of earlier pieces from the same buffer. Internal pieces never free a descriptor.
+A piece with ``last_piece`` set frees its descriptor, and a piece with ``join_free`` set frees the tail descriptor ``join_desc_idx`` first. The frees enter an eight-entry free queue when the job's last cell is requested, or when a job without cells reaches the head of the reader queue, each with the number of reads requested so far. A free leaves on ``egr_cbuf_free_valid`` once the buffer has given back the slots of that many reads, so the buffer never sees a free ahead of a read of the same descriptor. Frees leave one per cycle, in job order, with ``egr_cbuf_free_answer`` low. A job that needs more room in the free queue than is left waits. Internal pieces never free a descriptor.
 
 Transmit packer
 ~~~~~~~~~~~~~~~
@@ -970,7 +1005,7 @@ A piece holds at most 512 bytes of payload and at most eight cells, so a piece t
 Checker
 ~~~~~~~
 
-``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
+``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP. ``kntb_egress_xmit_reader_checker`` is bound to every reader and checks that its read slots never number more than eight and match the reads the buffer has not yet taken, that a read is sent only with a slot, and that a free leaves only after the reads before it were taken.
 
 The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The unit is reset once in mid-traffic, with a piece offered in the first cycle after release. The bulk phases measure the table above, with the return latency set by the plusarg ``bulk_latency`` (4 by default).
 
@@ -1230,10 +1265,13 @@ completions that the egress of the same port sends as internal TLPs.
 Flow
 ~~~~
 
-The unit pops the local queue (class ``LOCAL_QUEUE_CLASS``) while it is not empty and fewer than
-eight descriptors are in flight. A descriptor is in flight from its grant until its free has
-left the unit. Every queue inside the unit has eight entries, so none can overflow, including the
-queue of register responses, which has no ready.
+The unit pops the local queue (class ``LOCAL_QUEUE_CLASS``) while its registered hint says the
+queue is not empty, it holds a pop slot and fewer than eight descriptors are in flight. A
+descriptor is in flight from its pop request until its free has left the unit, or until the buffer
+answers the pop as empty. After an empty answer the unit sends one pop at a time until the hint
+falls. Every queue inside the unit has eight entries, so none can overflow, including the queue of
+register responses, which has no ready. Answers and the hint are registered on entry, and pop
+requests and frees leave from registers.
 
 .. list-table::
    :header-rows: 1
@@ -1289,27 +1327,29 @@ carrying the whole request, as the PCIe base specification gives them from the a
 and byte enables. For any other request they are 4 and 0.
 
 Every internal TLP is stamped, in the cycle it is built, with ``ing_local_posted_enq_seq`` of
-every port. MSI-X writes will be a second writer of the internal queue at that point, stamped the
-same way and counted in the same in-flight limit.
+every port. MSI-X writes reach the egress through their own queue and are not counted here.
 
 A BAR0 write descriptor is freed after the register file accepts the write, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
-appears on ``local_cbuf_desc_free_valid`` one or more cycles after the event. Answered requests
+appears on ``local_cbuf_free_valid`` two or more cycles after the event. Answered requests
 are freed ahead of writes when both are waiting.
 
 Verification
 ~~~~~~~~~~~~
 
-The checker ``kntb_local_checker`` checks the in-flight limit, that descriptor returns and
+The checker ``kntb_local_checker`` checks the in-flight limit, that the pop slots never number
+more than ``CBUF_POP_SLOTS`` and a pop is sent only with a slot, that descriptor answers and
 register responses were requested, that requests and internal TLPs stay stable until taken, and
 that the egress pops only a valid TLP. ``kntb_local_fifo_checker`` checks every internal queue
 for overflow and underflow.
 
 The unit testbench ``kntb_local_tb`` sends 4,000 random descriptors (BAR0 writes and reads of one
 or two DWs, rejects of memory, I/O, configuration and locked reads) through models of the cell
-buffer, register file and egress with random grants, latencies and backpressure. It checks every
-register access, every internal TLP and its stamp, and that each descriptor is freed exactly once
-and only after it is done.
+buffer, register file and egress with random grants, latencies and backpressure. The buffer model
+keeps the pop slots and answers a pop empty when its queue is empty, with a hint that trails the
+queue by three cycles. The testbench checks every register access, every internal TLP and its
+stamp, that each descriptor is freed exactly once and only after it is done, and that some pops
+were answered empty.
 
 Register file and partition manager
 -----------------------------------
