@@ -242,7 +242,6 @@ module kntb_local
   assign rsp_pop = pending_pop && pending_head.read;
 
   // completion build
-  // MSI-X writes will join here as a second writer of the internal queue, stamped the same way.
   kntb_local_out_t built;
   logic with_data;
 
