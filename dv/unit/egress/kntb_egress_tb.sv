@@ -213,6 +213,7 @@ module kntb_egress_tb;
   int burst_count;
   int burst_first;
   int burst_last;
+  int msix_before;
 
   // reference state at the transmit port
   int write_piece[int];
@@ -1379,6 +1380,26 @@ module kntb_egress_tb;
       if (burst_count != BURST_TLPS || rate < BURST_RATE_MIN)
         fail($sformatf("class %0d does not send one tlp per cycle from one source", c));
     end
+
+    // msi-x writes pass internal completions held by their credits
+    credit_hold[CLS_CPL] = 1'b1;
+    stall_expected = 1'b1;
+    #0.1;
+    msix_before = writes_sent[PORT];
+    for (int n = 0; n < 80; n++) enqueue_internal(1'b0);
+    repeat (400) @(posedge clk);
+    if (internal_queue.size() == 0) fail("internal completions were not held by their credits");
+    #0.1;
+    for (int n = 0; n < 4; n++) enqueue_internal(1'b1);
+    repeat (100) @(posedge clk);
+    $display("%0d msi-x writes passed %0d held internal completions", writes_sent[PORT] - msix_before,
+             internal_queue.size());
+    if (writes_sent[PORT] - msix_before != 4 || internal_queue.size() == 0)
+      fail("msi-x writes waited behind completions held by their credits");
+    credit_hold[CLS_CPL] = 1'b0;
+    wait_drain(20000);
+    repeat (8) @(posedge clk);
+    stall_expected = 1'b0;
 
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
