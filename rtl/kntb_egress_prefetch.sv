@@ -50,9 +50,8 @@ module kntb_egress_prefetch
 
   localparam int unsigned TAIL_WORD_W = $bits(tail_word_t);
 
-  // the counts must hold the depth
-  if (PREFETCH_TAIL > PREFETCH_DEPTH || PREFETCH_DEPTH >= 2 ** PREFETCH_CNT_W) begin : g_depth_check
-    $error("kntb_egress_prefetch: depth %0d does not fit the tail or the count", PREFETCH_DEPTH);
+  if (PREFETCH_DEPTH >= 2 ** PREFETCH_CNT_W || PREFETCH_FLOPS < 2) begin : g_depth_check
+    $error("kntb_egress_prefetch: depth %0d does not fit its count", PREFETCH_DEPTH);
   end
 
   // class a number of steps after the first, without a divide
