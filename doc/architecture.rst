@@ -322,11 +322,114 @@ Cell buffer
 
 Each port has one cell buffer (``kntb_cellbuf``). It stores the payload of every TLP its
 ingress receives in 64-byte cells, keeps one descriptor per TLP in linked-list queues per
-destination and class, and returns receive credits to its controller as cells and descriptors
-free. The unit is split into the cell allocator (``kntb_cellbuf_alloc``), the banks with their
-write queue and read arbiter (``kntb_cellbuf_cells``), the descriptor store and queues
-(``kntb_cellbuf_queues``) and the credit accounting (``kntb_cellbuf_credit``). SECDED coding
-uses the generic Hamming encoder and decoder ``kntb_secded_enc`` and ``kntb_secded_dec``.
+destination and class, serves its clients over a registered link, and returns receive credits
+to its controller as cells and descriptors free. Its modules are listed below. SECDED coding
+uses the generic Hamming encoder and decoder ``kntb_secded_enc`` and ``kntb_secded_dec``, and
+the constants and types of the unit are in ``kntb_cellbuf_pkg``.
+
+.. list-table:: Cell buffer modules
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``kntb_cellbuf_alloc``
+     - free lists of the four banks and the two pre-allocated pointers
+   * - ``kntb_cellbuf_cells``
+     - banks, write queue, cell read queues and read arbiter
+   * - ``kntb_cellbuf_request_queue``
+     - input register and queue of the requests of one client
+   * - ``kntb_cellbuf_queues``
+     - enqueue stages, descriptor store, linked lists, pops, frees and relinks
+   * - ``kntb_cellbuf_desc_free``
+     - free list of descriptor indexes
+   * - ``kntb_cellbuf_purge``
+     - purge walk of a contained port
+   * - ``kntb_cellbuf_credit``
+     - receive credits, split into ``kntb_cellbuf_credit_account`` (charges),
+       ``kntb_cellbuf_credit_room`` (room per class) and ``kntb_cellbuf_credit_grant``
+       (decision)
+
+Ports
+~~~~~
+
+The ingress, cell write and drop ports are described under the port ingress. The ports below
+serve the clients, the split-read pool and containment. Arrays indexed by client have one
+entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and local unit
+``q`` for ``c == q``.
+
+.. list-table:: Client link (every signal leaves a flop and enters a flop)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``egr_cbuf_pop_valid[c]``, ``egr_cbuf_pop_class[c]``
+     - in
+     - Pop request for the head of queue ``[c][class]``. Spends one pop slot.
+   * - ``cbuf_egr_pop_credit[c]``
+     - out
+     - One-cycle pulse, one pop slot given back
+   * - ``cbuf_egr_desc_valid[c]``, ``cbuf_egr_desc_empty[c]``, ``cbuf_egr_desc_class[c]``,
+       ``cbuf_egr_desc_idx[c]``, ``cbuf_egr_desc[c]``
+     - out
+     - Answer to the oldest pop of client ``c``. With ``empty`` set the queue had no
+       descriptor and the other fields are meaningless.
+   * - ``cbuf_egr_voq_nonempty[c][class]``
+     - out
+     - Queue ``[c][class]`` held a descriptor one cycle earlier. A hint only.
+   * - ``egr_cbuf_rd_valid[c]``, ``egr_cbuf_rd_ptr[c]``, ``egr_cbuf_rd_tag[c]``
+     - in
+     - Cell read. Spends one read slot. Ignored for the own-port client.
+   * - ``cbuf_egr_rd_credit[c]``
+     - out
+     - One-cycle pulse, one read slot given back
+   * - ``cbuf_egr_rd_valid[c]``, ``cbuf_egr_rd_tag[c]``, ``cbuf_egr_rd_data[c]``,
+       ``cbuf_egr_rd_uncorrectable[c]``
+     - out
+     - Answer to the oldest read of client ``c``, corrected
+   * - ``egr_cbuf_free_valid[c]``, ``egr_cbuf_free_idx[c]``, ``egr_cbuf_free_answer[c]``
+     - in
+     - Descriptor free, one per client and cycle, no handshake. With ``answer`` set the
+       descriptor is relinked into the local queue instead.
+
+.. list-table:: Enqueue, split-read pool and containment
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``ing_cbuf_enq_op``, ``ing_cbuf_enq_link_idx``
+     - in
+     - Operation of the enqueue port (``kntb_enq_op_e``) and the held descriptor that
+       ``ENQ_LINK`` and ``ENQ_FREE`` name
+   * - ``cbuf_ing_enq_idx``
+     - out
+     - Descriptor index taken by the operation accepted in this cycle
+   * - ``cbuf_ing_synth_ready``
+     - out
+     - Registered. A descriptor is kept for one more ``ENQ_SYNTH``.
+   * - ``cbuf_egr_split_room``
+     - out
+     - Registered. Cells free in the split-read pool.
+   * - ``egr_cbuf_split_take_valid``, ``egr_cbuf_split_take_cells``
+     - in
+     - Egress of this port takes cells from the pool. Never more than the room.
+   * - ``trk_cbuf_split_return_valid``, ``trk_cbuf_split_return_cells``
+     - in
+     - Tracker of this port gives back the part of a reservation that held descriptors did
+       not use
+   * - ``ctn_fenced``
+     - in
+     - Level. The port is contained by an event.
+   * - ``ctn_purge[x]``, ``ctn_purge_fence``
+     - in
+     - One-cycle pulse that starts the purge of port ``x``, with the fence flag of the event
+   * - ``cbuf_ctn_purge_done``
+     - out
+     - One-cycle pulse when the purge is complete
+   * - ``cbuf_egr_purged_posted[d]``
+     - out
+     - One-cycle pulse for every posted write toward ``d`` that the purge freed
 
 Cells
 ~~~~~
@@ -348,19 +451,56 @@ from six pairwise compares made once per cycle, with the lower bank first on a t
 
 Writes are registered, encoded and then written in the following cycle. A write goes straight
 to its bank unless the bank is already written in that cycle, in which case it enters the
-write queue (eight entries, in flops). The queue head is written first in every cycle, ahead
+write queue (eight entries, in flops). Which bank is written from which source is decided one
+cycle ahead, from the write queue state that the cycle leaves and the pointers the ingress
+writes, so the bank controls and the cancellation of read grants come from flops. The queue head is written first in every cycle, ahead
 of new writes to the same bank. The queue words are held in two arrays of four entries split
 by index parity, because one array of eight 576-bit words is over the 4,096-bit limit for flop
 arrays. The head entry is also copied into a register, so the bank write does not wait for
-the queue read. Reads yield to every write. Up to three reads per cycle are
-granted in the cycle they are requested, one per bank that is not written. Among clients that
+the queue read.
+
+Reads yield to every write. The head of every client's read queue competes for its bank, and
+up to three reads are granted per cycle, one per bank that is not written. Among clients that
 want the same bank the one nearest a rotating first position wins, and the position advances
 every cycle, so every client is first once in four cycles. The winner of each bank is chosen
 without looking at the bank writes, and a write only cancels its grant, so the bank address
 does not wait for the write decision. A granted read frees its cell, which reaches the free
-list of its bank one cycle later and is counted as free from that cycle. Data returns two cycles after the grant, corrected, with ``cbuf_egr_cell_uncorrectable``
-set when any of the eight words had an uncorrectable error. Returns per client are therefore in
-grant order.
+list of its bank one cycle later and is counted as free from that cycle. Data is decoded in
+the cycle after the bank read and registered per client, with ``cbuf_egr_rd_uncorrectable``
+set when any of the eight words had an uncorrectable error.
+
+Client link
+~~~~~~~~~~~
+
+Every client request enters an input register and then a queue of its own, ``CBUF_POP_SLOTS``
+(4) pop requests or ``CBUF_RD_SLOTS`` (8) cell reads per client. The client starts with that
+many slots after reset, spends one per request and gets one back with every credit pulse. A
+slot is given back when its request is granted, so the queue can never overflow. While a
+queue is empty its input register is its head, and a request can be granted in the cycle
+after it was sent. Its credit pulse is asserted in the cycle after the grant and its answer two
+cycles after the grant, so a request that meets no other is answered three cycles after it was
+sent. Requests of one client are granted in order, and every
+answer has a fixed delay after its grant, so every request is answered exactly once and in
+request order. All arbitration is inside the buffer.
+
+A pop of an empty queue is answered with ``cbuf_egr_desc_empty`` set, so a client may pop on
+the registered nonempty hint and correctness never depends on it. One pop is granted per
+cycle, so every egress can take one descriptor per cycle only while the others are idle, and
+the three egress ports share one descriptor per cycle. A read is granted in every cycle in
+which its bank is neither written nor won by another client, so every egress can take one
+cell per cycle.
+
+Frees are registered on entry. A freed index is pushed to the free list one cycle after the
+free, and its charges are released one cycle after that. A free with ``answer`` set does not
+free the descriptor. It marks it answered and queues it for a relink into the local queue,
+where its next pop returns it with ``local_kind`` set to ``LOCAL_REJECT_CA``, so that the local
+unit answers it with a Completer Abort. Relinks wait in a vector of one bit per descriptor
+and are linked one per cycle, ahead of the enqueues. An answered descriptor stays charged to
+the destination and class it was queued for until the local unit frees it. Only non-posted
+requests without data may be answered this way, because the local queue holds no cells.
+
+A client must free a descriptor only after the data of its last cell read has returned. Its
+charges are then released no earlier than its cells, which the credit rules below rely on.
 
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -370,43 +510,135 @@ The 256 descriptors are stored in a one-read one-write RAM of 256 x 256 bits. Th
 queues ``[destination][class]``, the link after each head, the next links and the nonempty
 flags are flops. A pop takes the new head from the stored link after the head, so it reads no
 link. That link is read again in the cycle after the pop, and a second pop of the same queue in
-that cycle takes the value of this read directly. Every link
-carries a parity bit. Descriptor indexes come from a free FIFO that takes one pop and up to
-four pushes per cycle. Frees are registered on entry, so a freed index is pushed one cycle
-after the free and its charges are released one cycle after that.
+that cycle takes the value of this read directly. Every link carries a parity bit. Descriptor
+indexes come from a free FIFO that takes one pop and up to five pushes per cycle, one per
+client and one from the buffer itself.
 
-An enqueue takes a descriptor index in the cycle it is accepted. The descriptor is encoded
-between the first and the second enqueue stage, so the store write takes a registered code
-word. One cycle later the
-descriptor records which write queue entries exist, and it is linked only when all of those
-entries have been written, so its cells are in the banks before the egress can see it. In
-normal operation the write queue is empty and the wait costs nothing, so one enqueue per cycle
-is accepted. Descriptors are linked in enqueue order.
+The store read port serves, in this order of priority, the purge walk, the cell read of an
+``ENQ_FREE`` and the client pops. The client pops are granted round robin over the clients with
+a request, one per cycle. The new head and the last-entry flag of every queue are computed from
+registered state, and the popped queue is a one-hot vector, so the grant only selects. The
+descriptor is read in the grant cycle, decoded in the next one and registered on the return
+bus of its client in the cycle after that. A corrected descriptor error is counted. The parity
+of every link is checked when the link is read after a pop. An uncorrectable descriptor error
+or a link parity error is fatal: the buffer stops granting credits until the global reset and
+reports ``ERR_ECC_UNCORR``.
 
-One pop per cycle is granted, round robin over the four clients, and only on a queue whose
-nonempty flag is set. The new head and the last-entry flag of every queue are computed from
-registered state before the requests are seen, so the grant only selects them. The descriptor is read in the grant cycle, decoded in the next one and
-returned on the shared bus in the cycle after that, so returns are in grant order. A corrected
-descriptor error is counted. The parity of every link is checked when the link is read after a pop.
-An uncorrectable descriptor error or a link parity error is fatal:
-the buffer stops granting credits until the global reset and reports ``ERR_ECC_UNCORR``.
+Drops and the descriptors that the buffer frees itself hand their cells to one cell release
+that frees one cell per cycle. The two sources take turns when both wait, so
+``cbuf_ing_drop_ready`` can stay low for up to 15 cycles. A descriptor of the local queue has
+returned its payload cells with a cells-only drop, so the buffer never frees cells for it.
 
-Drops free their cells one per cycle, so ``cbuf_ing_drop_ready`` is low for up to seven cycles
-after a drop of eight cells.
+Enqueue operations
+~~~~~~~~~~~~~~~~~~
+
+The enqueue port takes one operation per cycle, in lookup order. Every operation passes the
+same two stages. The first takes a descriptor index where the operation needs one, and the
+second waits until every cell write that was in the write queue when the operation entered it
+has reached its bank, then writes the store, links the descriptor or reads it for a free.
+Operations therefore take effect in the order they were accepted.
+
+.. list-table:: Enqueue operations
+   :header-rows: 1
+
+   * - Operation
+     - Index
+     - Header end
+     - Result
+     - Charged to
+   * - ``ENQ_QUEUE``
+     - taken
+     - yes
+     - stored and linked into ``[dest][class]``
+     - its class and destination
+   * - ``ENQ_HOLD``
+     - taken, given on ``cbuf_ing_enq_idx``
+     - yes
+     - stored, linked into no queue
+     - split-read pool
+   * - ``ENQ_LINK``
+     - named
+     - no
+     - the held descriptor is linked at the tail of ``[dest][CLS_CPL]``
+     - unchanged
+   * - ``ENQ_FREE``
+     - named
+     - no
+     - the held descriptor is freed with its cells
+     - released
+   * - ``ENQ_SYNTH``
+     - taken
+     - no
+     - stored and linked at the tail of ``[dest][CLS_CPL]``
+     - descriptors kept for built completions
+
+A header end releases the arrival charge of the TLP, so the credits of a held completion come
+back as if it had been dropped. ``cbuf_ing_enq_idx`` is valid in the accept cycle. Sixteen
+descriptors (``SYNTH_DESCS``) are kept for built completions and are not offered as receive
+credits. ``cbuf_ing_synth_ready`` is set while fewer than sixteen are in use, counting one
+accepted in the same cycle, and ``ENQ_SYNTH`` is accepted only while it is set. A built
+completion must carry no data.
+
+The split-read pool (``split_pool`` cells) is set apart from the credit pool. The egress takes
+cells from it for a sub-request and must not take more than ``cbuf_egr_split_room``, which
+already counts a take of the cycle before. The tracker gives back what held descriptors did
+not use once the sub-request is finished. The cells of a held descriptor stay taken until the
+descriptor is freed, by ``ENQ_FREE`` or, after ``ENQ_LINK``, by the client that sends it. A
+held descriptor counts neither against its class nor against the destination cap. Every held
+completion carries at least one cell, so the pool also keeps one descriptor for each of its
+cells out of the receive credits. The pool size should therefore stay well below 240.
+
+Purge
+~~~~~
+
+A purge pulse of port ``x`` starts a walk of the queues below, one descriptor per cycle, ahead
+of every client pop. The containment sequencer must not start a purge before the last one is
+done, and the queues walked must receive no enqueues during the walk, which the
+unavailability of ``x`` and the fence of its ingress ensure.
+
+.. list-table:: Queues walked by the purge of port x
+   :header-rows: 1
+
+   * - Buffer
+     - Queues freed
+     - Queues answered
+   * - ``q != x``
+     - ``[x][P]``, ``[x][CPL]``
+     - ``[x][NP]``, relinked into the local queue as ``LOCAL_REJECT_CA``
+   * - ``x``, with fence
+     - ``[d][P]`` and ``[d][NP]`` of every ``d != x``, and the local queue
+     - none
+   * - ``x``, without fence
+     - none
+     - none
+
+A descriptor is freed like a client free, and its cells go to the cell release. The walk pops
+a descriptor only while the release holds no list waiting and no walked descriptor is still
+being read, without looking at the cells, so a purge takes two cycles per descriptor without
+cells and three per descriptor with cells or one per cell, whichever is more. A full buffer is
+purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
+one cycle after it is freed. ``cbuf_ctn_purge_done`` pulses once every walked descriptor is
+freed or relinked and every cell has been released.
+
+While ``ctn_fenced`` is set the buffer grants no credits. When it falls, the credits that were
+outstanding are void, because the controller starts again from zero, so the outstanding
+counts are cleared and the credits are granted again from the state the buffer holds.
 
 Receive credits
 ~~~~~~~~~~~~~~~
 
 The buffer tracks, per class, the header and data credits it has granted that have not yet
-been consumed by an arrival (counted from the grant decision), the headers that have arrived and not yet ended, and the cells and
+been consumed by an arrival, the headers that have arrived and not yet ended, and the cells and
 descriptors held by queued descriptors. A class is charged for its cells and descriptor at
-arrival and released when the header is dropped or its descriptor is freed. The classes of
-dropped headers come from a FIFO of arrival charges. Arrivals and header ends are registered
-once before they are counted, both with the same delay.
+arrival. The charge moves to the queued descriptor when it is enqueued, and is released when
+the header is dropped or held or its descriptor is freed. The classes of ended headers come
+from a FIFO of arrival charges, which is read one cycle before the release. Arrivals and
+header ends are registered once before they are counted, both with the same delay, and a
+grant is counted from its output register.
 
 The accounting relies on the following rules of the ingress:
 
-* enqueues and header-ending drops come in arrival order;
+* enqueues, holds and header-ending drops come in arrival order;
 * a header never ends in its arrival cycle;
 * the ingress writes exactly ``ceil(data_credits/4)`` cells for every TLP;
 * ``ing_cbuf_cell_wr_valid[1]`` is only asserted together with ``ing_cbuf_cell_wr_valid[0]``.
@@ -420,23 +652,52 @@ Grants are sized from these limits, so the bound never grows past the room that 
 Credits of a class are granted only while all of the following hold after the grant:
 
 * the sum over the classes of the larger of their use and their reserve stays within the cell
-  pool (512 cells less the split-read pool) and within the 256 descriptors;
+  pool (512 cells less the split-read pool) and within the descriptor pool (256 descriptors
+  less the 16 kept for built completions and one for every cell of the split-read pool);
 * headers in flight plus outstanding header credits stay within ``HDR_QUEUE_DEPTH`` (64);
 * the cells the outstanding credits can still bring stay within the bank balance limit below;
 * no destination that has TLPs of the class queued holds more cells than its cap.
 
-The grant is computed by a pipeline of eight registered stages with one add or compare level
-each, and a decision can be made in every cycle. It grants one class per cycle, round robin
-over the classes whose grant fits, at most eight headers and 64 data credits at a time. The
-stages work on accounting state that is eight decisions old. The decision therefore keeps the
-worst-case cells and the headers of its last eight grants in a shift register with a running
-sum, and grants a class only when that sum fits in the room the stages left after the grant.
-A class that was granted is not granted again for eight cycles, until its own grant is part of
-the state the stages see, so its outstanding limits are never checked on stale counts. The
-window is charged against every class, so a grant of one class can hold back another class
-for up to eight cycles even when it fits in its own reserve. Arrivals and frees only lower the
-use, so stale stages are conservative. A destination over its cap stops the credits of the
-class after at most 12 cycles.
+The room of every class is computed by a pipeline of nine registered stages with at most two
+add or compare levels each, and a decision can be made in every cycle.
+
+.. list-table:: Room pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - 1
+     - both bounds on the cells of outstanding credits, held cells, descriptors in use, headers
+       in flight, registered bank free counts, capped classes
+   * - 2
+     - cells in use per class, free cells of all banks and of the fullest one
+   * - 3
+     - charges against the reserves, header queue slack, cells owed and outstanding
+   * - 4
+     - slack of the cell and descriptor pools, the bank balance limit
+   * - 5
+     - cell and header room per class, data credit limit
+   * - 6
+     - room within the bank limit, with and without the data credits already held
+   * - 7
+     - header grant
+   * - 8
+     - worst-case cells of the header grant and the room it leaves
+   * - 9
+     - data grant, its cost, the cell and header margins left after the grant
+
+The decision grants one class per cycle, round robin over the classes whose grant fits, at most
+12 headers and 64 data credits at a time. A grant reaches the accounting state one cycle after
+its decision, so the stages work on state that is ten decisions old. The decision therefore
+keeps the worst-case cells and the headers of its last ten grants in a shift register with a
+running sum, and grants a class only when that sum fits in the margins of its candidate. The
+sums less their oldest entry are kept as well, so the next sums of every outcome are ready
+before the decision selects one. A class that was granted is not granted again for ten
+cycles, until its own grant is part of the state the stages see, so its outstanding limits are
+never checked on stale counts. The window is charged against every class, so a grant of one
+class can hold back another class for up to ten cycles even when it fits in its own reserve.
+Arrivals and frees only lower the use, so stale stages are conservative. A destination over its
+cap stops the credits of the class after at most 13 cycles.
 
 .. list-table:: Outstanding credit limits per class
    :header-rows: 1
@@ -457,7 +718,8 @@ class after at most 12 cycles.
 The limits let one class receive one 64-byte beat per cycle of 256-byte and 512-byte TLPs
 when credits take up to 64 cycles to reach the controller and be used. The header limits add
 up to 60, which leaves four headers of the header queue for TLPs in flight. No credits are
-granted before both free lists are built (256 cycles after reset) or after a fatal error.
+granted before both free lists are built (256 cycles after reset), after a fatal error or while
+the port is fenced.
 
 .. list-table:: Defaults for configuration fields left at zero
    :header-rows: 1
@@ -526,34 +788,49 @@ asserts the properties below.
      - No cell is written while held or freed while free.
    * - ``a_free_count_consistent``
      - Free cells, held cells and the cells read in the last cycle add up to 512.
-   * - ``a_write_on_allocated_pointer``, ``a_pointers_distinct``
-     - Writes use valid pre-allocated pointers, which are distinct.
-   * - ``a_write_queue_bound``
-     - The write queue never exceeds its eight entries.
+   * - ``a_write_on_allocated_pointer``, ``a_pointers_distinct``, ``a_write_slot_order``
+     - Writes use valid pre-allocated pointers, which are distinct, slot 0 first.
+   * - ``a_write_queue_bound``, ``a_write_plan_consistent``
+     - The write queue never exceeds its eight entries, and the bank write plan made in the
+       cycle before agrees with the write queue.
    * - ``a_no_cell_overgrant``, ``a_pools_within_size``, ``a_no_header_overgrant``
      - The worst case of granted credits fits the free cells, the pools, the descriptors and
        the header limit.
-   * - ``a_pop_on_nonempty``, ``a_pop_one_per_cycle``
-     - A pop is granted only on a nonempty queue, at most one per cycle.
-   * - ``a_pop_returns_in_order``, ``a_read_returns_in_order``
-     - Descriptors and cells return two cycles after their grant, with the requested tag.
-   * - ``a_one_read_per_bank``
-     - Two reads granted in one cycle are in different banks.
-
-The grant to a pop and to a cell read is given in the cycle of the request, as before. The
-descriptor returns two cycles after its pop and the cell data two cycles after its read. A
-link parity error is reported one cycle after the link is read, which is one cycle after the
-pop that made its source the head.
+   * - ``a_pop_one_per_cycle``, ``a_one_read_per_bank``
+     - At most one pop per cycle, and reads granted in one cycle are in different banks.
+   * - ``a_pop_answered_once``, ``a_read_answered_once``
+     - No answer comes without an open request.
+   * - ``a_pop_answered_in_order``, ``a_read_answered_in_order``
+     - Every answer carries the class or tag of the oldest open request of its client.
+   * - ``a_pop_answered_in_time``
+     - The oldest open pop is answered within 24 cycles in which the store serves pops.
+   * - ``a_pop_slots_respected``, ``a_read_slots_respected``
+     - A client never has more requests open than its slots.
+   * - ``a_pop_queue_bound``, ``a_read_queue_bound``
+     - The request queues never hold more than the slots.
+   * - ``a_no_own_read``
+     - The own-port client sends no cell read and gets no read credit.
+   * - ``a_cell_list_kept``
+     - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
+   * - ``a_purge_after_done``, ``a_purge_one_port``
+     - A purge starts only when the last one is done, for one port.
+   * - ``a_split_take_within_room``, ``a_synth_within_reserve``
+     - The egress takes no more than the pool room, and built completions stay within their
+       descriptors.
 
 The testbench ``kntb_cellbuf_tb`` drives the buffer with a host and ingress model and four
-client models, and predicts every descriptor and cell from its own record of what was written
-and queued. It checks in every cycle that the credits it holds can never bring more cells than
-are free, more headers than 64 in flight or more than the free descriptors. It runs random
-traffic with drops, local descriptors and single and double bit flips injected into the bank
-macro models, a reset under traffic, a full pool with reserves, a destination cap, the receive
-rate, the single free bank case (banks 0 to 2 full of cells for stalled peers, 27 free cells
-in bank 3 and its credits free, described below), and descriptor errors, first a corrected one
-and then a fatal one.
+client models that follow the link rules: slots, credits, pops on the hint and sometimes on an
+empty queue, reads of the cells of returned descriptors, and frees after the last cell has
+returned. It predicts every descriptor and cell from its own record of what was written and
+queued, and accepts an empty answer only while the queue is empty in its model or its oldest
+entry was enqueued less than 64 cycles before. It checks in every cycle that the credits it
+holds can never bring more cells than are free, more headers than 64 in flight or more than the
+free descriptors. It runs random traffic with drops, local descriptors, answered reads and
+single and double bit flips injected into the bank macro models, a reset under traffic, a full
+pool with reserves, a destination cap, the receive rate, the single free bank case (banks 0 to
+2 full of cells for stalled peers, all free cells in bank 3 and its credits free, described
+below), held completions and the split-read pool, built completions, purges, and descriptor
+errors, first a corrected one and then a fatal one.
 
 The single free bank case needs the pool full and every free cell in one bank. A first peer is
 given 408 cells and then reads only its cells in bank 3, which leaves bank 3 empty and the
@@ -564,6 +841,21 @@ most 8 in the other banks) and their credits are released. The host then holds i
 until the buffer stops granting and sends one-DW writes two per beat. The case fails if the
 write queue passes eight entries or any cell is read back wrong.
 
+The held completion case fills the credit pool with posted writes for a stalled peer, takes 56
+cells of a 64-cell split-read pool and holds 40 one-cell completions. The completion credits
+the host still holds must cover at least 16 cells, which fails when held completions are
+charged to their class. Half of them are then linked and half freed, the tracker gives back 16
+cells, and after the clients drain the queues the room must be 64 again. With no client
+reading, exactly 16 of 32 built completions must be accepted, and the rest after the clients
+free them.
+
+The purge case fills every queue with no client reading and purges port 1, then port 0 with
+its fence set, then port 0 without fence. The model predicts the descriptors freed, the reads
+answered from the local queue and the posted writes reported per destination, and after each
+purge the free cells of the banks must equal the cells the model holds. No credit may be
+granted while the port is fenced, and every class must get credits within 100 cycles of its
+release.
+
 The descriptor error counts are predicted by the testbench. Every descriptor queued when a bit
 of the descriptor store is flipped is marked, and its return counts as corrected after one
 flip and as uncorrectable after two. The injection waits until every header has ended and the
@@ -573,7 +865,7 @@ The full pool case expects the cells held plus the worst case of the credits hel
 the reserve for the non-posted and completion classes, and the payload cells still charged to
 local descriptors) to reach 512 cells less 16. The cap case expects the capped destination to
 hold no more cells than it held, plus the cells owed and the worst case of the posted credits
-held, at any cycle up to 12 cycles after it reached the cap.
+held, at any cycle up to 13 cycles after it reached the cap.
 
 The receive rate case sends one class at a time with every reader taking cells as soon as it
 can. Credits are usable by the host model 64 cycles after the buffer returns them, and a TLP
@@ -588,12 +880,10 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
      - Seeds
      - Result
    * - Poppy
-     - 1 to 6
-     - passed, receive rate 100% in all three cases, 33 to 39 same-bank write pairs and a write
-       queue peak of 3 in the single free bank case
-   * - Verilator 5.052 with assertions
-     - 1 to 3
-     - passed, receive rate 100% in all three cases
+     - 1 to 4
+     - passed, receive rate 100% in all three cases, 33 to 40 same-bank write pairs and a
+       write queue peak of 3 in the single free bank case, purges of 201 to 223, 334 to 343
+       and 17 cycles
 
 Egress scheduler, ordering and posted re-segmentation
 -----------------------------------------------------

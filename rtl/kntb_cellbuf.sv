@@ -109,12 +109,14 @@ module kntb_cellbuf
   // read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(WQ_DEPTH):0] wq_count;
+  logic write_plan_error;
   logic [NUM_PORTS-1:0][$clog2(CBUF_RD_SLOTS+1)-1:0] read_held;
   logic [NUM_PORTS-1:0] read_grant;
   kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr;
   logic [NUM_PORTS-1:0][$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held;
   logic [NUM_PORTS-1:0] pop_grant;
   logic pop_on_nonempty;
+  logic pop_stalled;
   logic relink_fire;
   logic purge_busy;
   logic [$clog2(SYNTH_DESCS+1)-1:0] synth_held;
@@ -134,6 +136,7 @@ module kntb_cellbuf
       .wq_valid_next            (wq_valid_next),
       .wq_pop                   (wq_pop),
       .wq_count                 (wq_count),
+      .write_plan_error         (write_plan_error),
       .egr_cbuf_rd_valid        (egr_cbuf_rd_valid),
       .egr_cbuf_rd_ptr          (egr_cbuf_rd_ptr),
       .egr_cbuf_rd_tag          (egr_cbuf_rd_tag),
@@ -221,6 +224,7 @@ module kntb_cellbuf
       .pop_held              (pop_held),
       .pop_grant             (pop_grant),
       .pop_on_nonempty       (pop_on_nonempty),
+      .pop_stalled           (pop_stalled),
       .relink_fire           (relink_fire),
       .purge_busy            (purge_busy),
       .synth_held            (synth_held),

@@ -17,6 +17,7 @@ module kntb_cellbuf_cells
     output logic [WQ_DEPTH-1:0] wq_valid_next,
     output logic [WQ_DEPTH-1:0] wq_pop,
     output logic [$clog2(WQ_DEPTH):0] wq_count,
+    output logic write_plan_error,
 
     // client link: cell reads
     input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
@@ -100,20 +101,21 @@ module kntb_cellbuf_cells
   kntb_cell_ptr_t wq_head_ptr_q;
   bank_word_t wq_head_word_q;
 
+  // the bank writes of a cycle are planned in the cycle before from the state
+  // that cycle leaves, so the bank controls and the read grants start at flops
+  logic head_write_q;
+  logic [NUM_SLOTS-1:0] direct_write_q;
+  logic [NUM_BANKS-1:0] bank_write_q;
+  logic [NUM_BANKS-1:0] bank_from_head_q;
+  logic [NUM_BANKS-1:0][NUM_SLOTS-1:0] bank_from_slot_q;
+
   logic head_write;
   bank_t head_bank;
-  logic [NUM_SLOTS-1:0] direct_write;
   logic [NUM_SLOTS-1:0] queue_push;
 
-  assign head_write = wq_count_q != '0;
-  assign head_bank  = wq_head_ptr_q[CELL_W-1-:BANK_W];
-
-  always_comb begin
-    direct_write[0] = wr_valid_w1[0] && !(head_write && head_bank == wr_ptr_w1[0][CELL_W-1-:BANK_W]);
-    direct_write[1] = wr_valid_w1[1] && !(head_write && head_bank == wr_ptr_w1[1][CELL_W-1-:BANK_W])
-        && !(direct_write[0] && wr_ptr_w1[0][CELL_W-1-:BANK_W] == wr_ptr_w1[1][CELL_W-1-:BANK_W]);
-    queue_push = wr_valid_w1 & ~direct_write;
-  end
+  assign head_write = head_write_q;
+  assign head_bank = wq_head_ptr_q[CELL_W-1-:BANK_W];
+  assign queue_push = wr_valid_w1 & ~direct_write_q;
 
   logic [WQ_IDX_W-1:0] push_index_0;
   logic [WQ_IDX_W-1:0] push_index_1;
@@ -227,6 +229,53 @@ module kntb_cellbuf_cells
   end
 
   assign wq_count = wq_count_q;
+  assign write_plan_error = head_write_q != (wq_count_q != '0);
+
+  // plan of the next cycle: the queue head first, then each new write to a
+  // bank that nothing before it writes
+  logic [WQ_CNT_W-1:0] wq_count_next;
+  logic head_write_next;
+  bank_t head_bank_next;
+  bank_t [NUM_SLOTS-1:0] slot_bank_next;
+  logic [NUM_SLOTS-1:0] direct_write_next;
+
+  always_comb begin
+    wq_count_next   = wq_count_q + WQ_CNT_W'(push_count) - WQ_CNT_W'(head_write);
+    head_write_next = wq_count_next != '0;
+    head_bank_next  = head_load ? head_ptr_next[CELL_W-1-:BANK_W] : head_bank;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_bank_next[slot] = cell_wr_ptr[slot][CELL_W-1-:BANK_W];
+    end
+    direct_write_next[0] = ing_cbuf_cell_wr_valid[0]
+        && !(head_write_next && head_bank_next == slot_bank_next[0]);
+    direct_write_next[1] = ing_cbuf_cell_wr_valid[1]
+        && !(head_write_next && head_bank_next == slot_bank_next[1])
+        && !(direct_write_next[0] && slot_bank_next[0] == slot_bank_next[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_write_q <= 1'b0;
+      direct_write_q <= '0;
+      bank_write_q <= '0;
+      bank_from_head_q <= '0;
+      bank_from_slot_q <= '0;
+    end else begin
+      head_write_q   <= head_write_next;
+      direct_write_q <= direct_write_next;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        logic from_head;
+        logic from_slot_0;
+        logic from_slot_1;
+        from_head   = head_write_next && head_bank_next == bank_t'(bank);
+        from_slot_0 = direct_write_next[0] && slot_bank_next[0] == bank_t'(bank);
+        from_slot_1 = direct_write_next[1] && slot_bank_next[1] == bank_t'(bank);
+        bank_write_q[bank] <= from_head || from_slot_0 || from_slot_1;
+        bank_from_head_q[bank] <= from_head;
+        bank_from_slot_q[bank] <= {from_slot_1, from_slot_0};
+      end
+    end
+  end
 
   // bank writes
   logic [NUM_BANKS-1:0] bank_write;
@@ -235,22 +284,13 @@ module kntb_cellbuf_cells
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_write[bank] = 1'b0;
-      bank_write_row[bank] = '0;
-      bank_write_word[bank] = '0;
-      if (head_write && head_bank == bank_t'(bank)) begin
-        bank_write[bank] = 1'b1;
-        bank_write_row[bank] = wq_head_ptr_q[ROW_W-1:0];
-        bank_write_word[bank] = wq_head_word_q;
-      end else if (direct_write[0] && wr_ptr_w1[0][CELL_W-1-:BANK_W] == bank_t'(bank)) begin
-        bank_write[bank] = 1'b1;
-        bank_write_row[bank] = wr_ptr_w1[0][ROW_W-1:0];
-        bank_write_word[bank] = wr_word_w1[0];
-      end else if (direct_write[1] && wr_ptr_w1[1][CELL_W-1-:BANK_W] == bank_t'(bank)) begin
-        bank_write[bank] = 1'b1;
-        bank_write_row[bank] = wr_ptr_w1[1][ROW_W-1:0];
-        bank_write_word[bank] = wr_word_w1[1];
-      end
+      bank_write[bank] = bank_write_q[bank];
+      bank_write_row[bank] = (wq_head_ptr_q[ROW_W-1:0] & {ROW_W{bank_from_head_q[bank]}})
+          | (wr_ptr_w1[0][ROW_W-1:0] & {ROW_W{bank_from_slot_q[bank][0]}})
+          | (wr_ptr_w1[1][ROW_W-1:0] & {ROW_W{bank_from_slot_q[bank][1]}});
+      bank_write_word[bank] = (wq_head_word_q & {BANK_WORD_W{bank_from_head_q[bank]}})
+          | (wr_word_w1[0] & {BANK_WORD_W{bank_from_slot_q[bank][0]}})
+          | (wr_word_w1[1] & {BANK_WORD_W{bank_from_slot_q[bank][1]}});
     end
   end
 

@@ -28,10 +28,12 @@ module kntb_cellbuf_checker
     input kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr,
     input logic [NUM_PORTS-1:0][$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held,
     input logic [NUM_PORTS-1:0] pop_grant,
+    input logic pop_stalled,
     input logic drop_free_valid,
     input kntb_cell_ptr_t drop_free_ptr,
     input logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count,
     input logic [$clog2(WQ_DEPTH):0] wq_count,
+    input logic write_plan_error,
     input logic [DESC_CNT_W-1:0] desc_free_count,
     input logic signed [11:0] committed_cells,
     input logic signed [11:0] committed_headers,
@@ -52,7 +54,9 @@ module kntb_cellbuf_checker
   // requests a client can have in the link and the return pipeline together
   localparam int unsigned TRACK_DEPTH = 16;
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
-  // a pop request waits for at most every other client's slots and the pipeline
+  // a pop request waits for at most every other client's slots and the
+  // pipeline, not counting the cycles that the purge walk and the cell reads
+  // of held descriptors take the store
   localparam int unsigned POP_AGE_MAX = NUM_PORTS * CBUF_POP_SLOTS + 8;
 
   // the handshake inputs can change between clock edges, so every property
@@ -166,6 +170,9 @@ module kntb_cellbuf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         arrival_valid_q[slot] |-> arrival_credits_q[slot] <= 8'(MAX_TLP_CELLS * 4));
   end
+
+  a_write_plan_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_plan_error);
 
   a_write_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wq_count <= ($clog2(
@@ -290,7 +297,7 @@ module kntb_cellbuf_checker
             && cbuf_egr_desc_class[client] != pop_class_q[pop_head_q];
         if (cbuf_egr_desc_valid[client] || pop_open_q == '0) begin
           pop_age_q <= '0;
-        end else if (pop_age_q != '1) begin
+        end else if (pop_age_q != '1 && !pop_stalled) begin
           pop_age_q <= pop_age_q + 8'd1;
         end
         read_head_q <= read_head_q + TRACK_W'(cbuf_egr_rd_valid[client]);

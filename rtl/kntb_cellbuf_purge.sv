@@ -15,7 +15,6 @@ module kntb_cellbuf_purge
 
     // queue state
     input logic [QUEUE_SLOTS-1:0] queue_nonempty,
-    input logic [QUEUE_SLOTS-1:0] queue_head_cells,
     input logic list_free,
     input logic internal_busy,
 
@@ -86,8 +85,7 @@ module kntb_cellbuf_purge
 
   assign cursor_live = target_q[cursor_q] && queue_nonempty[cursor_q];
   assign cursor_last = cursor_q == QUEUE_W'(NUM_QUEUES - 1);
-  assign walk_valid = state_q == PURGE_WALK && cursor_live
-      && (!queue_head_cells[cursor_q] || list_free);
+  assign walk_valid = state_q == PURGE_WALK && cursor_live && list_free;
   assign walk_queue = cursor_q;
   assign walk_answer_reads = answer_reads_q;
 

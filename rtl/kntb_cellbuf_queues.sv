@@ -69,6 +69,7 @@ module kntb_cellbuf_queues
     output logic [NUM_PORTS-1:0][POP_COUNT_W-1:0] pop_held,
     output logic [NUM_PORTS-1:0] pop_grant,
     output logic pop_on_nonempty,
+    output logic pop_stalled,
     output logic relink_fire,
     output logic purge_busy,
     output logic [$clog2(SYNTH_DESCS+1)-1:0] synth_held,
@@ -224,9 +225,7 @@ module kntb_cellbuf_queues
   assign e2_writes = e2_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
   assign e2_reads = e2_op == ENQ_FREE;
   // a relink takes the link port and the purge walk takes the read port first
-  assign e2_port_free = e2_links ? !relink_fire : e2_reads ? !walk_valid && (!holds_cells(
-      meta_q[e2_idx].cells, meta_q[e2_idx].dest
-  ) || list_path_free) : 1'b1;
+  assign e2_port_free = e2_links ? !relink_fire : e2_reads ? !walk_valid && list_path_free : 1'b1;
   assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
   assign side_read = e2_advance && e2_reads;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
@@ -486,15 +485,12 @@ module kntb_cellbuf_queues
   // arbiter only selects
   kntb_desc_idx_t queue_new_head[QUEUE_SLOTS];
   logic [QUEUE_SLOTS-1:0] queue_last;
-  logic [QUEUE_SLOTS-1:0] queue_head_cells;
 
   always_comb begin
     for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
       queue_new_head[queue] = (refill_valid_q && refill_queue_q == queue_t'(queue)) ? refill_link
           : head_next_q[queue];
       queue_last[queue] = head_q[queue] == tail_q[queue];
-      queue_head_cells[queue] =
-          holds_cells(meta_q[head_q[queue]].cells, meta_q[head_q[queue]].dest);
     end
   end
 
@@ -517,7 +513,6 @@ module kntb_cellbuf_queues
       .ctn_purge_fence    (ctn_purge_fence),
       .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
       .queue_nonempty     (nonempty_q),
-      .queue_head_cells   (queue_head_cells),
       .list_free          (list_path_free),
       .internal_busy      (internal_busy),
       .walk_valid         (walk_valid),
@@ -584,6 +579,7 @@ module kntb_cellbuf_queues
   end
 
   assign pop_on_nonempty = client_read;
+  assign pop_stalled = walk_valid || side_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -776,7 +772,9 @@ module kntb_cellbuf_queues
   assign list_valid = p1_cells;
   assign list_cells = p1_desc.cells;
   assign list_num_cells = meta_q[p1_idx].cells;
-  assign list_path_free = list_free && !p1_cells;
+  // a read that may free cells waits until the list of the one before is
+  // taken, without looking at the cells of either
+  assign list_path_free = list_free && !p1_walk && !p1_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

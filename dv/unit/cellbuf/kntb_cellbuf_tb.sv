@@ -1375,8 +1375,15 @@ module kntb_cellbuf_tb;
     synth_accepted = 0;
     for (int index = 0; index < 2 * SYNTH_DESCS; index++) begin
       tlp_t tlp;
-      tlp = '{default: 0};
       tlp.id = next_id++;
+      tlp.num_cells = 0;
+      tlp.written = 0;
+      tlp.cells = '{default: '0};
+      tlp.cell_read = '{default: 1'b0};
+      tlp.desc = '0;
+      tlp.desc_flips = 0;
+      tlp.enq_cycle = 0;
+      tlp.idx = '0;
       tlp.tlp_class = CLS_CPL;
       tlp.dest = kntb_port_t'(1 + index % 3);
       tlp.queue_class = CLS_CPL;
