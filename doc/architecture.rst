@@ -447,7 +447,8 @@ banks whenever two banks have free cells. A slot used by the ingress is refilled
 cycle from the fullest bank other than the bank of the slot that was kept. The refill is
 computed from registered state for each of the four ways the two slots can be used, and the
 write valids of the cycle only select one of them. Banks are ranked by their free-list counts
-from six pairwise compares made once per cycle, with the lower bank first on a tie.
+from six pairwise compares, with the lower bank first on a tie. The compares are made on the
+counts of the next cycle and registered, so the refill starts at flops.
 
 Writes are registered, encoded and then written in the following cycle. A write goes straight
 to its bank unless the bank is already written in that cycle, in which case it enters the
@@ -490,8 +491,8 @@ the three egress ports share one descriptor per cycle. A read is granted in ever
 which its bank is neither written nor won by another client, so every egress can take one
 cell per cycle.
 
-Frees are registered on entry. A freed index is pushed to the free list one cycle after the
-free, and its charges are released one cycle after that. A free with ``answer`` set does not
+Frees are registered on entry. A freed index is back in the free list, and its charges are
+released, in the third cycle after the free. A free with ``answer`` set does not
 free the descriptor. It marks it answered and queues it for a relink into the local queue,
 where its next pop returns it with ``local_kind`` set to ``LOCAL_REJECT_CA``, so that the local
 unit answers it with a Completer Abort. Relinks wait in a vector of one bit per descriptor

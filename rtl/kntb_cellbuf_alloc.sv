@@ -36,34 +36,29 @@ module kntb_cellbuf_alloc
   kntb_cell_ptr_t [NUM_SLOTS-1:0] ptr_q;
   logic [NUM_SLOTS-1:0] ptr_valid_q;
 
-  logic [NUM_BANKS-1:0] bank_nonempty;
-  logic [NUM_BANKS-1:0] bank_multiple;
+  logic [NUM_BANKS-1:0] bank_nonempty_q;
+  logic [NUM_BANKS-1:0] bank_multiple_q;
   row_t [NUM_BANKS-1:0] bank_head_row;
   row_t [NUM_BANKS-1:0] bank_second_row;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_nonempty[bank]   = count_q[bank] != '0;
-      bank_multiple[bank]   = count_q[bank] > BANK_CNT_W'(1);
       bank_head_row[bank]   = free_row_q[bank][head_q[bank]];
       bank_second_row[bank] = free_row_q[bank][head_q[bank]+ROW_W'(1)];
     end
   end
 
-  // pairwise bank order: more free cells first, the lower bank on a tie
-  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] bank_more;
+  // pairwise bank order: more free cells first, the lower bank on a tie. The
+  // compares are made on the counts of the next cycle and registered, so the
+  // refill only combines flops.
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] bank_more_q;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] bank_before;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int other = 0; other < NUM_BANKS; other++) begin
-        bank_more[bank][other] = count_q[bank] > count_q[other];
-      end
-    end
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int other = 0; other < NUM_BANKS; other++) begin
-        bank_before[bank][other] = bank_more[bank][other]
-            || (bank < other && !bank_more[other][bank]);
+        bank_before[bank][other] = bank_more_q[bank][other]
+            || (bank < other && !bank_more_q[other][bank]);
       end
     end
   end
@@ -100,7 +95,7 @@ module kntb_cellbuf_alloc
 
     always_comb begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        eligible[bank] = bank_nonempty[bank] && !(keep_valid && keep_bank == bank_t'(bank));
+        eligible[bank] = bank_nonempty_q[bank] && !(keep_valid && keep_bank == bank_t'(bank));
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         logic [2:0] ahead;
@@ -145,14 +140,14 @@ module kntb_cellbuf_alloc
         new_valid[0] = first_found;
         new_bank[0]  = first_bank;
         if (keep_valid && !first_found) begin
-          new_valid[0] = bank_nonempty[keep_bank];
+          new_valid[0] = bank_nonempty_q[keep_bank];
           new_bank[0]  = keep_bank;
         end
         if (need_two) begin
           if (second_found) begin
             new_valid[1] = 1'b1;
             new_bank[1]  = second_bank;
-          end else if (first_found && bank_multiple[first_bank]) begin
+          end else if (first_found && bank_multiple_q[first_bank]) begin
             new_valid[1] = 1'b1;
             new_bank[1] = first_bank;
             new_second_row[1] = 1'b1;
@@ -172,7 +167,7 @@ module kntb_cellbuf_alloc
     end
 
     // slot order: the pointer in the fuller bank goes to slot 0
-    assign keep_first = !new_valid[0] || !bank_more[new_bank[0]][keep_bank];
+    assign keep_first = !new_valid[0] || !bank_more_q[new_bank[0]][keep_bank];
 
     always_comb begin
       if (slot_kept[0] && slot_kept[1]) begin
@@ -247,29 +242,51 @@ module kntb_cellbuf_alloc
     end
   end
 
+  logic [NUM_BANKS-1:0][BANK_CNT_W-1:0] count_next;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!init_done_q) begin
+        count_next[bank] = (init_row_q == ROW_W'(BANK_CELLS - 1)) ? BANK_CNT_W'(BANK_CELLS)
+            : count_q[bank];
+      end else begin
+        count_next[bank] = count_q[bank] + BANK_CNT_W'(push_count[bank])
+            - BANK_CNT_W'(pop_count[bank]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_row_q  <= '0;
+      init_row_q <= '0;
       init_done_q <= 1'b0;
+      bank_nonempty_q <= '0;
+      bank_multiple_q <= '0;
+      bank_more_q <= '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         head_q[bank]  <= '0;
         tail_q[bank]  <= '0;
         count_q[bank] <= '0;
       end
-    end else if (!init_done_q) begin
-      init_row_q <= init_row_q + ROW_W'(1);
-      if (init_row_q == ROW_W'(BANK_CELLS - 1)) begin
-        init_done_q <= 1'b1;
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          count_q[bank] <= BANK_CNT_W'(BANK_CELLS);
-        end
-      end
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        head_q[bank] <= head_q[bank] + ROW_W'(pop_count[bank]);
-        tail_q[bank] <= tail_q[bank] + ROW_W'(push_count[bank]);
-        count_q[bank] <= count_q[bank] + BANK_CNT_W'(push_count[bank])
-            - BANK_CNT_W'(pop_count[bank]);
+        count_q[bank] <= count_next[bank];
+        bank_nonempty_q[bank] <= count_next[bank] != '0;
+        bank_multiple_q[bank] <= count_next[bank] > BANK_CNT_W'(1);
+        for (int other = 0; other < NUM_BANKS; other++) begin
+          bank_more_q[bank][other] <= count_next[bank] > count_next[other];
+        end
+      end
+      if (!init_done_q) begin
+        init_row_q <= init_row_q + ROW_W'(1);
+        if (init_row_q == ROW_W'(BANK_CELLS - 1)) begin
+          init_done_q <= 1'b1;
+        end
+      end else begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          head_q[bank] <= head_q[bank] + ROW_W'(pop_count[bank]);
+          tail_q[bank] <= tail_q[bank] + ROW_W'(push_count[bank]);
+        end
       end
     end
   end

@@ -382,6 +382,7 @@ module kntb_cellbuf_credit_room
   // nothing, because the header that later uses them is charged for them.
   per_class_t headers_s8;
   per_class_t header_cost_s8;
+  per_class_t header_cost_limit_s8;
   per_class_t room_after_headers_s8;
   per_class_t room_s8;
   per_class_t header_room_s8;
@@ -393,6 +394,7 @@ module kntb_cellbuf_credit_room
     if (!rst_n) begin
       headers_s8 <= '0;
       header_cost_s8 <= '0;
+      header_cost_limit_s8 <= '0;
       room_after_headers_s8 <= '0;
       room_s8 <= '0;
       header_room_s8 <= '0;
@@ -406,6 +408,10 @@ module kntb_cellbuf_credit_room
         free_data_s8[cls] <= free_data;
         header_cost_s8[cls] <= free_data ? '0 : min_count(
             headers_s7[cls] <<< TLP_CELLS_LOG2, headers_s7[cls] + unlock_s7[cls]
+        );
+        header_cost_limit_s8[cls] <= min_count(
+            (headers_s7[cls] <<< TLP_CELLS_LOG2) + data_limit_s7[cls],
+            headers_s7[cls] + unlock_s7[cls] + data_limit_s7[cls]
         );
         // room less min(8h, h + unlock), with room less unlock taken from stage 6
         room_after_headers_s8[cls] <= max_count(
@@ -448,7 +454,11 @@ module kntb_cellbuf_credit_room
         data  = free_data_s8[cls] ? limit : max_count(min_count(after, limit), '0);
         header_grant_s9[cls] <= headers_s8[cls];
         data_grant_s9[cls] <= data;
-        cost_s9[cls] <= header_cost_s8[cls] + (free_data_s8[cls] ? '0 : data);
+        // the header cost plus the data grant, with room less the header cost
+        // clamped to the data limit, written without an add after the clamp
+        cost_s9[cls] <= free_data_s8[cls] ? '0 : min_count(
+            max_count(room_s8[cls], header_cost_s8[cls]), header_cost_limit_s8[cls]
+        );
         cell_margin_s9[cls] <= free_data_s8[cls] ? room_s8[cls] : max_count(
             after - limit, min_count(after, '0)
         );

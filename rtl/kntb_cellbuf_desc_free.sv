@@ -30,12 +30,32 @@ module kntb_cellbuf_desc_free
   kntb_desc_idx_t push_index[FREE_SOURCES];
   logic [PUSH_CNT_W-1:0] push_count;
 
+  // pushes are registered first, so the entry writes start at flops
+  logic [FREE_SOURCES-1:0] push_valid_q;
+  kntb_desc_idx_t [FREE_SOURCES-1:0] push_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= '0;
+    end else begin
+      push_valid_q <= push_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      if (push_valid[source]) begin
+        push_idx_q[source] <= push_idx[source];
+      end
+    end
+  end
+
   always_comb begin
     logic [PUSH_CNT_W-1:0] offset;
     offset = '0;
     for (int source = 0; source < FREE_SOURCES; source++) begin
       push_index[source] = tail_q + DESC_W'(offset);
-      offset = offset + PUSH_CNT_W'(push_valid[source]);
+      offset = offset + PUSH_CNT_W'(push_valid_q[source]);
     end
     push_count = offset;
   end
@@ -66,8 +86,8 @@ module kntb_cellbuf_desc_free
       entry_q[init_idx_q] <= init_idx_q;
     end else begin
       for (int source = 0; source < FREE_SOURCES; source++) begin
-        if (push_valid[source]) begin
-          entry_q[push_index[source]] <= push_idx[source];
+        if (push_valid_q[source]) begin
+          entry_q[push_index[source]] <= push_idx_q[source];
         end
       end
     end

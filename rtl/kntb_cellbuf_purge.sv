@@ -2,8 +2,7 @@ module kntb_cellbuf_purge
   import kntb_pkg::*;
 #(
     parameter int unsigned PORT = 0,
-    parameter int unsigned QUEUE_SLOTS = 16,
-    localparam int unsigned QUEUE_W = $clog2(QUEUE_SLOTS)
+    parameter int unsigned QUEUE_SLOTS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +19,7 @@ module kntb_cellbuf_purge
 
     // one descriptor per cycle, ahead of every client pop
     output logic walk_valid,
-    output logic [QUEUE_W-1:0] walk_queue,
+    output logic [QUEUE_SLOTS-1:0] walk_hit,
     // a walked read toward another port is answered, every other descriptor freed
     output logic walk_answer_reads,
 
@@ -28,6 +27,7 @@ module kntb_cellbuf_purge
 );
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam logic [QUEUE_SLOTS-1:0] FIRST_QUEUE = QUEUE_SLOTS'(1);
 
   typedef enum logic [1:0] {
     PURGE_IDLE,
@@ -39,7 +39,8 @@ module kntb_cellbuf_purge
   logic [NUM_PORTS-1:0] purge_q;
   logic fence_q;
   logic [QUEUE_SLOTS-1:0] target_q;
-  logic [QUEUE_W-1:0] cursor_q;
+  // one-hot, so the walked queue is found without a decode
+  logic [QUEUE_SLOTS-1:0] cursor_q;
   logic answer_reads_q;
   logic done_q;
 
@@ -83,17 +84,17 @@ module kntb_cellbuf_purge
     end
   end
 
-  assign cursor_live = target_q[cursor_q] && queue_nonempty[cursor_q];
-  assign cursor_last = cursor_q == QUEUE_W'(NUM_QUEUES - 1);
+  assign cursor_live = (cursor_q & target_q & queue_nonempty) != '0;
+  assign cursor_last = cursor_q[NUM_QUEUES-1];
   assign walk_valid = state_q == PURGE_WALK && cursor_live && list_free;
-  assign walk_queue = cursor_q;
+  assign walk_hit = walk_valid ? cursor_q : '0;
   assign walk_answer_reads = answer_reads_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= PURGE_IDLE;
       target_q <= '0;
-      cursor_q <= '0;
+      cursor_q <= FIRST_QUEUE;
       answer_reads_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
@@ -103,7 +104,7 @@ module kntb_cellbuf_purge
           if (start) begin
             state_q <= PURGE_WALK;
             target_q <= start_target;
-            cursor_q <= '0;
+            cursor_q <= FIRST_QUEUE;
             answer_reads_q <= start_port != kntb_port_t'(PORT);
           end
         end
@@ -112,7 +113,7 @@ module kntb_cellbuf_purge
             if (cursor_last) begin
               state_q <= PURGE_DRAIN;
             end else begin
-              cursor_q <= cursor_q + QUEUE_W'(1);
+              cursor_q <= cursor_q << 1;
             end
           end
         end

@@ -495,11 +495,11 @@ module kntb_cellbuf_queues
   end
 
   // purge walk
-  logic   walk_answer_reads;
-  queue_t walk_queue;
-  logic   internal_busy;
-  logic   p1_walk;
-  logic   p1_side;
+  logic walk_answer_reads;
+  logic [QUEUE_SLOTS-1:0] walk_hit;
+  logic internal_busy;
+  logic p1_walk;
+  logic p1_side;
 
   assign internal_busy = p1_walk || p1_side || list_busy || answer_found || relink_valid_q;
 
@@ -516,7 +516,7 @@ module kntb_cellbuf_queues
       .list_free          (list_path_free),
       .internal_busy      (internal_busy),
       .walk_valid         (walk_valid),
-      .walk_queue         (walk_queue),
+      .walk_hit           (walk_hit),
       .walk_answer_reads  (walk_answer_reads),
       .busy               (purge_busy)
   );
@@ -562,9 +562,7 @@ module kntb_cellbuf_queues
       end
     end
     client_read = pop_hit != '0;
-    if (walk_valid) begin
-      pop_hit[walk_queue] = 1'b1;
-    end
+    pop_hit = pop_hit | walk_hit;
     pop_read = pop_hit != '0;
     pop_queue = '0;
     pop_idx = '0;
