@@ -689,13 +689,12 @@ add or compare levels each, and a decision can be made in every cycle.
 
 The decision grants one class per cycle, round robin over the classes whose grant fits, at most
 12 headers and 64 data credits at a time. A grant reaches the accounting state one cycle after
-its decision, so the stages work on state that is ten decisions old. The decision therefore
-keeps the worst-case cells and the headers of its last ten grants in a shift register with a
-running sum, and grants a class only when that sum fits in the margins of its candidate. The
-sums less their oldest entry are kept as well, so the next sums of every outcome are ready
-before the decision selects one. A class that was granted is not granted again for ten
-cycles, until its own grant is part of the state the stages see, so its outstanding limits are
-never checked on stale counts. The window is charged against every class, so a grant of one
+its decision, so the stages work on state that is ten decisions old. A class that was granted
+is not granted again for ten cycles, until its own grant is part of the state the stages see,
+so its outstanding limits are never checked on stale counts. The last ten decisions therefore
+hold at most one grant of each class. The decision keeps the worst-case cells and the headers
+of the last grant of every class while its hold runs, and grants a class only when the sums
+over the held grants fit in the margins of its candidate. No add follows the decision. The window is charged against every class, so a grant of one
 class can hold back another class for up to ten cycles even when it fits in its own reserve.
 Arrivals and frees only lower the use, so stale stages are conservative. A destination over its
 cap stops the credits of the class after at most 13 cycles.

@@ -1495,7 +1495,7 @@ module kntb_cellbuf_tb;
         break;
       end
     end
-    $display("  purge of port %0d%s done after %0d cycles", target,
+    $display("  purge of port %0d%0s done after %0d cycles", target,
              with_fence ? " with fence" : "", cycle - start);
     if (done_count != 1) begin
       fail($sformatf("purge of port %0d ended with %0d done pulses", target, done_count));
