@@ -10,23 +10,25 @@ module kntb_egress
 
   // source buffers, indexed by source port; the own-port entries are unused
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
-  output logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
-  output kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
-  input logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
+  output logic [NUM_PORTS-1:0] egr_cbuf_pop_valid,
+  output kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
+  input logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
   input logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
+  input logic [NUM_PORTS-1:0] cbuf_egr_desc_empty,
   input kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
   input kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_egr_desc_idx,
   input kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc,
-  output logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
-  output kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
-  output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
-  input logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
-  input logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
-  input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
-  input kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
-  input logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
-  output logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
-  output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
+  output logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
+  output kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
+  output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+  input logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
+  input logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
+  input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
+  input kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_rd_data,
+  input logic [NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+  output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
 
   // posted enqueue counts of every source toward this port
   input kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
@@ -35,6 +37,9 @@ module kntb_egress
   input logic local_egr_valid,
   input kntb_internal_tlp_t local_egr_tlp,
   output logic egr_local_pop,
+  input logic msix_egr_valid,
+  input kntb_internal_tlp_t msix_egr_tlp,
+  output logic egr_msix_pop,
 
   // tracker
   input logic [NUM_PORTS-1:0] trk_egr_avail,
@@ -77,6 +82,8 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_advance;
   kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
   kntb_sched_cand_t [NUM_CLASSES-1:0] internal_cand;
+  logic internal_valid;
+  kntb_internal_tlp_t internal_tlp;
 
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_met;
   logic order_local_met;
@@ -129,11 +136,12 @@ module kntb_egress
         .clk                     (clk),
         .rst_n                   (rst_n),
         .ctl_prefetch_max_payload(max_payload_q),
+        .egr_cbuf_pop_valid      (egr_cbuf_pop_valid[source]),
+        .egr_cbuf_pop_class      (egr_cbuf_pop_class[source]),
+        .cbuf_egr_pop_credit     (cbuf_egr_pop_credit[source]),
         .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty[source]),
-        .egr_cbuf_desc_rd_req    (egr_cbuf_desc_rd_req[source]),
-        .egr_cbuf_desc_rd_class  (egr_cbuf_desc_rd_class[source]),
-        .cbuf_egr_desc_rd_gnt    (cbuf_egr_desc_rd_gnt[source]),
         .cbuf_egr_desc_valid     (cbuf_egr_desc_valid[source]),
+        .cbuf_egr_desc_empty     (cbuf_egr_desc_empty[source]),
         .cbuf_egr_desc_class     (cbuf_egr_desc_class[source]),
         .cbuf_egr_desc_idx       (cbuf_egr_desc_idx[source]),
         .cbuf_egr_desc           (cbuf_egr_desc[source]),
@@ -171,8 +179,8 @@ module kntb_egress
         );
       end
     end else begin : g_internal
-      assign egr_cbuf_desc_rd_req[source] = 1'b0;
-      assign egr_cbuf_desc_rd_class[source] = CLS_P;
+      assign egr_cbuf_pop_valid[source] = 1'b0;
+      assign egr_cbuf_pop_class[source] = CLS_P;
       assign head_valid[source] = '0;
       assign head_desc[source] = '0;
       assign head_idx[source] = '0;
@@ -195,13 +203,19 @@ module kntb_egress
 
   // internal source
   kntb_egress_prefetch_internal u_prefetch_internal (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .local_egr_valid    (local_egr_valid),
-    .local_egr_tlp      (local_egr_tlp),
-    .sched_prefetch_pop (egr_local_pop),
-    .order_prefetch_met (order_local_met),
-    .prefetch_sched_cand(internal_cand)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .local_egr_valid        (local_egr_valid),
+    .local_egr_tlp          (local_egr_tlp),
+    .egr_local_pop          (egr_local_pop),
+    .msix_egr_valid         (msix_egr_valid),
+    .msix_egr_tlp           (msix_egr_tlp),
+    .egr_msix_pop           (egr_msix_pop),
+    .prefetch_internal_valid(internal_valid),
+    .prefetch_internal_tlp  (internal_tlp),
+    .sched_prefetch_pop     (grant_internal),
+    .order_prefetch_met     (order_local_met),
+    .prefetch_sched_cand    (internal_cand)
   );
 
   // ordering
@@ -220,9 +234,9 @@ module kntb_egress
     .second_order_free    (second_order_free),
     .return_order_stamp   (return_stamp),
     .return_order_free    (return_order_free),
-    .local_order_valid    (local_egr_valid),
-    .local_order_stamp    (local_egr_tlp.stamp),
-    .sched_order_local_pop(egr_local_pop),
+    .local_order_valid    (internal_valid),
+    .local_order_stamp    (internal_tlp.stamp),
+    .sched_order_local_pop(grant_internal),
     .order_sched_met      (order_met),
     .order_sched_local_met(order_local_met)
   );
@@ -292,14 +306,13 @@ module kntb_egress
     end
   end
 
-  assign egr_local_pop = grant_internal;
-
   // own-port entries and fields other units use
   logic unused_inputs;
   assign unused_inputs = ^{regs_egr_cfg,
                            cbuf_egr_voq_nonempty[PORT],
-                           cbuf_egr_desc_rd_gnt[PORT],
+                           cbuf_egr_pop_credit[PORT],
                            cbuf_egr_desc_valid[PORT],
+                           cbuf_egr_desc_empty[PORT],
                            cbuf_egr_desc_class[PORT],
                            cbuf_egr_desc_idx[PORT],
                            cbuf_egr_desc[PORT],
@@ -333,7 +346,7 @@ module kntb_egress
     .head_issue_desc     (grant_desc),
     .head_issue_idx      (grant_idx),
     .head_issue_piece    (grant_piece),
-    .local_issue_tlp     (local_egr_tlp),
+    .local_issue_tlp     (internal_tlp),
     .trk_issue_tag       (trk_egr_free_tag),
     .issue_sched_ready   (issue_ready),
     .issue_xmit_valid    (issue_valid),
@@ -350,16 +363,17 @@ module kntb_egress
     .sched_xmit_valid           (issue_valid),
     .sched_xmit_piece           (issue_piece),
     .xmit_sched_ready           (xmit_ready),
-    .egr_cbuf_cell_rd_req       (egr_cbuf_cell_rd_req),
-    .egr_cbuf_cell_rd_ptr       (egr_cbuf_cell_rd_ptr),
-    .egr_cbuf_cell_rd_tag       (egr_cbuf_cell_rd_tag),
-    .cbuf_egr_cell_rd_gnt       (cbuf_egr_cell_rd_gnt),
-    .cbuf_egr_cell_valid        (cbuf_egr_cell_valid),
-    .cbuf_egr_cell_tag          (cbuf_egr_cell_tag),
-    .cbuf_egr_cell_data         (cbuf_egr_cell_data),
-    .cbuf_egr_cell_uncorrectable(cbuf_egr_cell_uncorrectable),
-    .egr_cbuf_desc_free_valid   (egr_cbuf_desc_free_valid),
-    .egr_cbuf_desc_free_idx     (egr_cbuf_desc_free_idx),
+    .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
+    .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
+    .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
+    .cbuf_egr_rd_credit         (cbuf_egr_rd_credit),
+    .cbuf_egr_rd_valid          (cbuf_egr_rd_valid),
+    .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
+    .cbuf_egr_rd_data           (cbuf_egr_rd_data),
+    .cbuf_egr_rd_uncorrectable  (cbuf_egr_rd_uncorrectable),
+    .egr_cbuf_free_valid        (egr_cbuf_free_valid),
+    .egr_cbuf_free_idx          (egr_cbuf_free_idx),
+    .egr_cbuf_free_answer       (egr_cbuf_free_answer),
     .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
     .ntb_ctl_tx_data            (ntb_ctl_tx_data),
     .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
