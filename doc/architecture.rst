@@ -453,8 +453,15 @@ counts of the next cycle and registered, so the refill starts at flops.
 Writes are registered, encoded and then written in the following cycle. A write goes straight
 to its bank unless the bank is already written in that cycle, in which case it enters the
 write queue (eight entries, in flops). Which bank is written from which source is decided one
-cycle ahead, from the write queue state that the cycle leaves and the pointers the ingress
-writes, so the bank controls and the cancellation of read grants come from flops. The queue head is written first in every cycle, ahead
+cycle ahead, from the write queue state that the cycle leaves, the pointers the ingress writes
+and the read queue heads of the next cycle, so the bank controls and the cancellation of read
+grants come from flops.
+
+While the write queue holds fewer than two entries, a new write whose bank a read head wants in
+the same cycle goes to the write queue instead, and the queue head gives way to such a read
+once before it is written. Without this a read loses its bank to a write in every cycle in
+which the allocation follows the reads. With one egress reading 64-byte cells as fast as the
+ingress writes them, that happened in about one read cycle in six. The queue head is written first in every cycle, ahead
 of new writes to the same bank. The queue words are held in two arrays of four entries split
 by index parity, because one array of eight 576-bit words is over the 4,096-bit limit for flop
 arrays. The head entry is also copied into a register, so the bank write does not wait for
@@ -476,11 +483,13 @@ Client link
 Every client request enters an input register and then a queue of its own, ``CBUF_POP_SLOTS``
 (4) pop requests or ``CBUF_RD_SLOTS`` (8) cell reads per client. The client starts with that
 many slots after reset, spends one per request and gets one back with every credit pulse. A
-slot is given back when its request is granted, so the queue can never overflow. While a
-queue is empty its input register is its head, and a request can be granted in the cycle
-after it was sent. Its credit pulse is asserted in the cycle after the grant and its answer two
-cycles after the grant, so a request that meets no other is answered three cycles after it was
-sent. Requests of one client are granted in order, and every
+slot is given back when its request is granted, so the queue can never overflow. While a pop
+queue is empty its input register is its head, and a pop can be granted in the cycle after it
+was sent. A read queue keeps its head in a register of its own, so that the bank writes can be
+planned around the reads, and a read is granted two cycles after it was sent at the earliest.
+The credit pulse is asserted in the cycle after the grant and the answer two cycles after the
+grant, so a pop that meets no other is answered three cycles after it was sent and a read four
+cycles after. Requests of one client are granted in order, and every
 answer has a fixed delay after its grant, so every request is answered exactly once and in
 request order. All arbitration is inside the buffer.
 
@@ -500,8 +509,9 @@ and are linked one per cycle, ahead of the enqueues. An answered descriptor stay
 the destination and class it was queued for until the local unit frees it. Only non-posted
 requests without data may be answered this way, because the local queue holds no cells.
 
-A client must free a descriptor only after the data of its last cell read has returned. Its
-charges are then released no earlier than its cells, which the credit rules below rely on.
+A client must free a descriptor only after the read credit of its last cell read has come
+back. The cell is then free, and the charges of the descriptor are released after it, which
+the credit rules below rely on.
 
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -709,15 +719,17 @@ cap stops the credits of the class after at most 13 cycles.
      - 24
      - 384 (96 cells)
    * - Non-posted
-     - 12
+     - 8
      - 16 (4 cells)
    * - Completion
-     - 24
+     - 28
      - 384 (96 cells)
 
 The limits let one class receive one 64-byte beat per cycle of 256-byte and 512-byte TLPs
-when credits take up to 64 cycles to reach the controller and be used. The header limits add
-up to 60, which leaves four headers of the header queue for TLPs in flight. No credits are
+when credits take up to 64 cycles to reach the controller and be used. Completions get the
+most headers, because 64-byte completions need one header per cycle and the credit loop takes
+more than 24 cycles in the top-level test. The header limits add up to 60, which leaves four
+headers of the header queue for TLPs in flight. No credits are
 granted before both free lists are built (256 cycles after reset), after a fatal error or while
 the port is fenced.
 
@@ -750,13 +762,15 @@ the cells that outstanding credits can bring must stay within ``T = M + R`` when
 and within ``2R + min(M - R, 6)`` otherwise. Cells of the fullest bank beyond what the other
 banks can pair with therefore count as usable only up to six.
 
-The queue grows by one exactly in a cycle whose two writes are in the same bank, and that
-happens only after the other banks have no free cells left. Because slot 0 is always the
+Apart from a write that gives way to a read, which adds at most two entries to a queue that
+held fewer than two, the queue grows by one exactly in a cycle whose two writes are in the same
+bank, and that happens only after the other banks have no free cells left. Because slot 0 is always the
 fullest bank, the first ``2R`` cells of any sequence of writes pair the fullest bank with
 another one and leave the queue alone. After that at most six cells remain credited, which is
-at most three same-bank cycles and three queue entries. The queue drains one entry in every
-cycle in which its bank is not otherwise written. Eight entries leave five entries of margin
-for pointers that were allocated before a free changed which bank is fullest. A checker
+at most three same-bank cycles and three queue entries, five with the writes that gave way to
+reads. The queue head is written in every cycle but one in which it gave way, so the queue
+drains. Eight entries leave three entries of margin for pointers that were allocated before a
+free changed which bank is fullest. A checker
 property asserts the bound in every cycle. The single free bank case of the unit test
 measured a peak of three entries. With the limit replaced by the plain total of free cells,
 the same case fills the queue past its eight entries on every seed, and the checker and the
@@ -791,8 +805,8 @@ asserts the properties below.
    * - ``a_write_on_allocated_pointer``, ``a_pointers_distinct``, ``a_write_slot_order``
      - Writes use valid pre-allocated pointers, which are distinct, slot 0 first.
    * - ``a_write_queue_bound``, ``a_write_plan_consistent``
-     - The write queue never exceeds its eight entries, and the bank write plan made in the
-       cycle before agrees with the write queue.
+     - The write queue never exceeds its eight entries, and a write of the queue head is
+       planned only while the queue holds an entry.
    * - ``a_no_cell_overgrant``, ``a_pools_within_size``, ``a_no_header_overgrant``
      - The worst case of granted credits fits the free cells, the pools, the descriptors and
        the header limit.

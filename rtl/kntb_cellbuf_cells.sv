@@ -114,7 +114,7 @@ module kntb_cellbuf_cells
   logic [NUM_SLOTS-1:0] queue_push;
 
   assign head_write = head_write_q;
-  assign head_bank = wq_head_ptr_q[CELL_W-1-:BANK_W];
+  assign head_bank  = wq_head_ptr_q[CELL_W-1-:BANK_W];
   assign queue_push = wr_valid_w1 & ~direct_write_q;
 
   logic [WQ_IDX_W-1:0] push_index_0;
@@ -229,39 +229,69 @@ module kntb_cellbuf_cells
   end
 
   assign wq_count = wq_count_q;
-  assign write_plan_error = head_write_q != (wq_count_q != '0);
+  assign write_plan_error = head_write_q && wq_count_q == '0;
 
   // plan of the next cycle: the queue head first, then each new write to a
-  // bank that nothing before it writes
+  // bank that nothing before it writes. While the queue holds fewer than
+  // YIELD_LIMIT entries, a write gives its bank to a read head of the next
+  // cycle and waits in the queue, and the queue head does so at most once in
+  // a row. A read would otherwise lose its bank to a write in every cycle in
+  // which the allocation follows the reads, as it does in steady traffic.
+  localparam int unsigned YIELD_LIMIT = 2;
+
   logic [WQ_CNT_W-1:0] wq_count_next;
+  logic queue_next;
+  logic head_yield_next;
+  logic head_yielded_q;
   logic head_write_next;
   bank_t head_bank_next;
   bank_t [NUM_SLOTS-1:0] slot_bank_next;
+  logic [NUM_BANKS-1:0] read_wanted_next;
+  logic [NUM_SLOTS-1:0] planned_write;
+  logic [NUM_SLOTS-1:0] yielded_write;
   logic [NUM_SLOTS-1:0] direct_write_next;
+  logic [NUM_PORTS-1:0] next_read_valid;
+  bank_t [NUM_PORTS-1:0] next_read_bank;
 
   always_comb begin
-    wq_count_next   = wq_count_q + WQ_CNT_W'(push_count) - WQ_CNT_W'(head_write);
-    head_write_next = wq_count_next != '0;
-    head_bank_next  = head_load ? head_ptr_next[CELL_W-1-:BANK_W] : head_bank;
+    wq_count_next = wq_count_q + WQ_CNT_W'(push_count) - WQ_CNT_W'(head_write);
+    queue_next = wq_count_next != '0;
+    head_bank_next = head_load ? head_ptr_next[CELL_W-1-:BANK_W] : head_bank;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_bank_next[slot] = cell_wr_ptr[slot][CELL_W-1-:BANK_W];
     end
-    direct_write_next[0] = ing_cbuf_cell_wr_valid[0]
+    read_wanted_next = '0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (next_read_valid[client]) begin
+        read_wanted_next[next_read_bank[client]] = 1'b1;
+      end
+    end
+    head_yield_next = queue_next && read_wanted_next[head_bank_next] && !head_yielded_q
+        && wq_count_next < WQ_CNT_W'(YIELD_LIMIT);
+    head_write_next = queue_next && !head_yield_next;
+    planned_write[0] = ing_cbuf_cell_wr_valid[0]
         && !(head_write_next && head_bank_next == slot_bank_next[0]);
-    direct_write_next[1] = ing_cbuf_cell_wr_valid[1]
+    planned_write[1] = ing_cbuf_cell_wr_valid[1]
         && !(head_write_next && head_bank_next == slot_bank_next[1])
-        && !(direct_write_next[0] && slot_bank_next[0] == slot_bank_next[1]);
+        && !(planned_write[0] && slot_bank_next[0] == slot_bank_next[1]);
+    yielded_write[0] = planned_write[0] && read_wanted_next[slot_bank_next[0]]
+        && wq_count_next < WQ_CNT_W'(YIELD_LIMIT);
+    yielded_write[1] = planned_write[1] && read_wanted_next[slot_bank_next[1]]
+        && wq_count_next + WQ_CNT_W'(yielded_write[0]) < WQ_CNT_W'(YIELD_LIMIT);
+    direct_write_next = planned_write & ~yielded_write;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_write_q <= 1'b0;
+      head_yielded_q <= 1'b0;
       direct_write_q <= '0;
       bank_write_q <= '0;
       bank_from_head_q <= '0;
       bank_from_slot_q <= '0;
     end else begin
       head_write_q   <= head_write_next;
+      head_yielded_q <= head_yield_next;
       direct_write_q <= direct_write_next;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         logic from_head;
@@ -304,6 +334,8 @@ module kntb_cellbuf_cells
   for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_read_queue
     if (client == PORT) begin : gen_own
       assign read_request[client] = 1'b0;
+      assign next_read_valid[client] = 1'b0;
+      assign next_read_bank[client] = '0;
       assign read_ptr[client] = '0;
       assign read_tag[client] = '0;
       assign cbuf_egr_rd_credit[client] = 1'b0;
@@ -314,20 +346,31 @@ module kntb_cellbuf_cells
         egr_cbuf_rd_valid[client], egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client], read_tag[client]
       };
     end else begin : gen_peer
+      kntb_cell_ptr_t next_ptr;
+      logic [CELL_RD_TAG_W-1:0] next_tag;
+
       kntb_cellbuf_request_queue #(
-          .WIDTH(CELL_W + CELL_RD_TAG_W),
-          .DEPTH(CBUF_RD_SLOTS)
+          .WIDTH        (CELL_W + CELL_RD_TAG_W),
+          .DEPTH        (CBUF_RD_SLOTS),
+          .HEAD_REGISTER(1'b1)
       ) u_read_queue (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .request_valid(egr_cbuf_rd_valid[client]),
-          .request_data ({egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client]}),
-          .head_valid   (read_request[client]),
-          .head_data    ({read_ptr[client], read_tag[client]}),
-          .head_take    (read_grant[client]),
-          .slot_credit  (cbuf_egr_rd_credit[client]),
-          .held_count   (read_held[client])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .request_valid  (egr_cbuf_rd_valid[client]),
+          .request_data   ({egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client]}),
+          .head_valid     (read_request[client]),
+          .head_data      ({read_ptr[client], read_tag[client]}),
+          .head_take      (read_grant[client]),
+          .next_head_valid(next_read_valid[client]),
+          .next_head_data ({next_ptr, next_tag}),
+          .slot_credit    (cbuf_egr_rd_credit[client]),
+          .held_count     (read_held[client])
       );
+
+      assign next_read_bank[client] = next_ptr[CELL_W-1-:BANK_W];
+
+      logic unused_next_read;
+      assign unused_next_read = ^{next_ptr[ROW_W-1:0], next_tag};
     end
     assign read_bank[client] = read_ptr[client][CELL_W-1-:BANK_W];
   end

@@ -39,8 +39,12 @@ module kntb_cellbuf_credit_room
   localparam int unsigned TLP_CELLS_LOG2 = $clog2(MAX_TLP_CELLS);
   localparam int unsigned HDR_STEP = 12;
   localparam int unsigned DATA_STEP = 64;
-  localparam int unsigned OUT_HDR_MAX = 24;
-  localparam int unsigned OUT_HDR_MAX_NP = 12;
+  // completions of 64 bytes need one header per cycle, so they get the most
+  // outstanding headers; the three limits add up to 60 of the 64 headers of
+  // the header queue
+  localparam int unsigned OUT_HDR_MAX_P = 24;
+  localparam int unsigned OUT_HDR_MAX_NP = 8;
+  localparam int unsigned OUT_HDR_MAX_CPL = 28;
   localparam int unsigned OUT_CELL_MAX = 96;
   localparam int unsigned OUT_CELL_MAX_NP = 4;
   localparam int unsigned EXCESS_MAX = WQ_DEPTH - 2;
@@ -249,7 +253,8 @@ module kntb_cellbuf_credit_room
             - out_data_cells_s3[cls];
         unlock_s4[cls] <= out_data_cells_s3[cls];
         out_headers_s4[cls] <= out_headers_s3[cls];
-        header_cap_s4[cls] <= COUNT_W'((cls == int'(CLS_NP)) ? OUT_HDR_MAX_NP : OUT_HDR_MAX)
+        header_cap_s4[cls] <= COUNT_W'((cls == int'(CLS_NP)) ? OUT_HDR_MAX_NP
+            : (cls == int'(CLS_CPL)) ? OUT_HDR_MAX_CPL : OUT_HDR_MAX_P)
             - out_headers_s3[cls];
       end
       cell_slack_s4 <= cell_pool - cell_charge;

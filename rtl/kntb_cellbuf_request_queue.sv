@@ -1,6 +1,9 @@
 module kntb_cellbuf_request_queue #(
-    parameter  int unsigned WIDTH   = 2,
-    parameter  int unsigned DEPTH   = 4,
+    parameter int unsigned WIDTH = 2,
+    parameter int unsigned DEPTH = 4,
+    // the head is a register of its own and known one cycle ahead, instead of
+    // the input register while the queue is empty
+    parameter bit HEAD_REGISTER = 1'b0,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -14,6 +17,10 @@ module kntb_cellbuf_request_queue #(
     output logic head_valid,
     output logic [WIDTH-1:0] head_data,
     input logic head_take,
+
+    // head of the next cycle, with the head register only
+    output logic next_head_valid,
+    output logic [WIDTH-1:0] next_head_data,
 
     // one slot given back per request taken
     output logic slot_credit,
@@ -49,18 +56,60 @@ module kntb_cellbuf_request_queue #(
     end
   end
 
-  // the input register is the head while nothing is stored, so a request can
-  // be taken in the cycle after it arrives. It is stored in every case, and a
-  // take of it moves the read index past it, so the entry write does not wait
-  // for the arbiter.
-  assign head_valid = !stored_empty_q || input_valid_q;
-  assign head_data = stored_empty_q ? input_data_q : entry_q[read_index_q];
-  assign push = input_valid_q;
-  assign pop = head_take;
-
   function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
     return (index == INDEX_W'(DEPTH - 1)) ? '0 : index + INDEX_W'(1);
   endfunction
+
+  if (HEAD_REGISTER) begin : gen_head_register
+
+    // the head register is loaded from the store, or from the input register
+    // while the store is empty
+    logic head_valid_q;
+    logic [WIDTH-1:0] head_data_q;
+    logic head_open;
+    logic from_input;
+
+    assign head_open = !head_valid_q || head_take;
+    assign from_input = head_open && stored_empty_q && input_valid_q;
+    assign push = input_valid_q && !from_input;
+    assign pop = head_open && !stored_empty_q;
+    assign next_head_valid = !head_open || !stored_empty_q || input_valid_q;
+    assign next_head_data = !head_open ? head_data_q
+        : !stored_empty_q ? entry_q[read_index_q] : input_data_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q <= 1'b0;
+      end else begin
+        head_valid_q <= next_head_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_open) begin
+        head_data_q <= next_head_data;
+      end
+    end
+
+    assign head_valid = head_valid_q;
+    assign head_data  = head_data_q;
+    assign held_count = stored_q + COUNT_W'(input_valid_q) + COUNT_W'(head_valid_q);
+
+  end else begin : gen_head_bypass
+
+    // the input register is the head while nothing is stored, so a request
+    // can be taken in the cycle after it arrives. It is stored in every case,
+    // and a take of it moves the read index past it, so the entry write does
+    // not wait for the arbiter.
+    assign head_valid = !stored_empty_q || input_valid_q;
+    assign head_data = stored_empty_q ? input_data_q : entry_q[read_index_q];
+    assign push = input_valid_q;
+    assign pop = head_take;
+    assign next_head_valid = 1'b0;
+    assign next_head_data = '0;
+    assign held_count = stored_q + COUNT_W'(input_valid_q);
+
+  end
 
   assign stored_next = stored_q + COUNT_W'(push) - COUNT_W'(pop);
 
@@ -89,7 +138,5 @@ module kntb_cellbuf_request_queue #(
       entry_q[write_index_q] <= input_data_q;
     end
   end
-
-  assign held_count = stored_q + COUNT_W'(input_valid_q);
 
 endmodule
