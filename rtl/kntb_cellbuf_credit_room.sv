@@ -39,8 +39,12 @@ module kntb_cellbuf_credit_room
   localparam int unsigned TLP_CELLS_LOG2 = $clog2(MAX_TLP_CELLS);
   localparam int unsigned HDR_STEP = 12;
   localparam int unsigned DATA_STEP = 64;
-  localparam int unsigned OUT_HDR_MAX = 24;
-  localparam int unsigned OUT_HDR_MAX_NP = 12;
+  // completions of 64 bytes need one header per cycle, so they get the most
+  // outstanding headers; the three limits add up to 60 of the 64 headers of
+  // the header queue
+  localparam int unsigned OUT_HDR_MAX_P = 24;
+  localparam int unsigned OUT_HDR_MAX_NP = 8;
+  localparam int unsigned OUT_HDR_MAX_CPL = 28;
   localparam int unsigned OUT_CELL_MAX = 96;
   localparam int unsigned OUT_CELL_MAX_NP = 4;
   localparam int unsigned EXCESS_MAX = WQ_DEPTH - 2;
@@ -249,7 +253,8 @@ module kntb_cellbuf_credit_room
             - out_data_cells_s3[cls];
         unlock_s4[cls] <= out_data_cells_s3[cls];
         out_headers_s4[cls] <= out_headers_s3[cls];
-        header_cap_s4[cls] <= COUNT_W'((cls == int'(CLS_NP)) ? OUT_HDR_MAX_NP : OUT_HDR_MAX)
+        header_cap_s4[cls] <= COUNT_W'((cls == int'(CLS_NP)) ? OUT_HDR_MAX_NP
+            : (cls == int'(CLS_CPL)) ? OUT_HDR_MAX_CPL : OUT_HDR_MAX_P)
             - out_headers_s3[cls];
       end
       cell_slack_s4 <= cell_pool - cell_charge;
@@ -382,6 +387,7 @@ module kntb_cellbuf_credit_room
   // nothing, because the header that later uses them is charged for them.
   per_class_t headers_s8;
   per_class_t header_cost_s8;
+  per_class_t header_cost_limit_s8;
   per_class_t room_after_headers_s8;
   per_class_t room_s8;
   per_class_t header_room_s8;
@@ -393,6 +399,7 @@ module kntb_cellbuf_credit_room
     if (!rst_n) begin
       headers_s8 <= '0;
       header_cost_s8 <= '0;
+      header_cost_limit_s8 <= '0;
       room_after_headers_s8 <= '0;
       room_s8 <= '0;
       header_room_s8 <= '0;
@@ -406,6 +413,10 @@ module kntb_cellbuf_credit_room
         free_data_s8[cls] <= free_data;
         header_cost_s8[cls] <= free_data ? '0 : min_count(
             headers_s7[cls] <<< TLP_CELLS_LOG2, headers_s7[cls] + unlock_s7[cls]
+        );
+        header_cost_limit_s8[cls] <= min_count(
+            (headers_s7[cls] <<< TLP_CELLS_LOG2) + data_limit_s7[cls],
+            headers_s7[cls] + unlock_s7[cls] + data_limit_s7[cls]
         );
         // room less min(8h, h + unlock), with room less unlock taken from stage 6
         room_after_headers_s8[cls] <= max_count(
@@ -448,7 +459,11 @@ module kntb_cellbuf_credit_room
         data  = free_data_s8[cls] ? limit : max_count(min_count(after, limit), '0);
         header_grant_s9[cls] <= headers_s8[cls];
         data_grant_s9[cls] <= data;
-        cost_s9[cls] <= header_cost_s8[cls] + (free_data_s8[cls] ? '0 : data);
+        // the header cost plus the data grant, with room less the header cost
+        // clamped to the data limit, written without an add after the clamp
+        cost_s9[cls] <= free_data_s8[cls] ? '0 : min_count(
+            max_count(room_s8[cls], header_cost_s8[cls]), header_cost_limit_s8[cls]
+        );
         cell_margin_s9[cls] <= free_data_s8[cls] ? room_s8[cls] : max_count(
             after - limit, min_count(after, '0)
         );

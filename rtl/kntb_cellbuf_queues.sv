@@ -69,6 +69,7 @@ module kntb_cellbuf_queues
     output logic [NUM_PORTS-1:0][POP_COUNT_W-1:0] pop_held,
     output logic [NUM_PORTS-1:0] pop_grant,
     output logic pop_on_nonempty,
+    output logic pop_stalled,
     output logic relink_fire,
     output logic purge_busy,
     output logic [$clog2(SYNTH_DESCS+1)-1:0] synth_held,
@@ -224,9 +225,7 @@ module kntb_cellbuf_queues
   assign e2_writes = e2_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
   assign e2_reads = e2_op == ENQ_FREE;
   // a relink takes the link port and the purge walk takes the read port first
-  assign e2_port_free = e2_links ? !relink_fire : e2_reads ? !walk_valid && (!holds_cells(
-      meta_q[e2_idx].cells, meta_q[e2_idx].dest
-  ) || list_path_free) : 1'b1;
+  assign e2_port_free = e2_links ? !relink_fire : e2_reads ? !walk_valid && list_path_free : 1'b1;
   assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
   assign side_read = e2_advance && e2_reads;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
@@ -444,20 +443,25 @@ module kntb_cellbuf_queues
 
   for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_pop_queue
     logic [1:0] head_class;
+    // the pop queues keep the input register as their head
+    logic unused_next_valid;
+    logic [1:0] unused_next_class;
 
     kntb_cellbuf_request_queue #(
         .WIDTH(2),
         .DEPTH(CBUF_POP_SLOTS)
     ) u_pop_queue (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .request_valid(egr_cbuf_pop_valid[client]),
-        .request_data (egr_cbuf_pop_class[client]),
-        .head_valid   (pop_head_valid[client]),
-        .head_data    (head_class),
-        .head_take    (pop_grant[client]),
-        .slot_credit  (cbuf_egr_pop_credit[client]),
-        .held_count   (pop_held[client])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .request_valid  (egr_cbuf_pop_valid[client]),
+        .request_data   (egr_cbuf_pop_class[client]),
+        .head_valid     (pop_head_valid[client]),
+        .head_data      (head_class),
+        .head_take      (pop_grant[client]),
+        .next_head_valid(unused_next_valid),
+        .next_head_data (unused_next_class),
+        .slot_credit    (cbuf_egr_pop_credit[client]),
+        .held_count     (pop_held[client])
     );
 
     assign pop_head_class[client] = kntb_class_e'(head_class);
@@ -486,24 +490,21 @@ module kntb_cellbuf_queues
   // arbiter only selects
   kntb_desc_idx_t queue_new_head[QUEUE_SLOTS];
   logic [QUEUE_SLOTS-1:0] queue_last;
-  logic [QUEUE_SLOTS-1:0] queue_head_cells;
 
   always_comb begin
     for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
       queue_new_head[queue] = (refill_valid_q && refill_queue_q == queue_t'(queue)) ? refill_link
           : head_next_q[queue];
       queue_last[queue] = head_q[queue] == tail_q[queue];
-      queue_head_cells[queue] =
-          holds_cells(meta_q[head_q[queue]].cells, meta_q[head_q[queue]].dest);
     end
   end
 
   // purge walk
-  logic   walk_answer_reads;
-  queue_t walk_queue;
-  logic   internal_busy;
-  logic   p1_walk;
-  logic   p1_side;
+  logic walk_answer_reads;
+  logic [QUEUE_SLOTS-1:0] walk_hit;
+  logic internal_busy;
+  logic p1_walk;
+  logic p1_side;
 
   assign internal_busy = p1_walk || p1_side || list_busy || answer_found || relink_valid_q;
 
@@ -517,11 +518,10 @@ module kntb_cellbuf_queues
       .ctn_purge_fence    (ctn_purge_fence),
       .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
       .queue_nonempty     (nonempty_q),
-      .queue_head_cells   (queue_head_cells),
       .list_free          (list_path_free),
       .internal_busy      (internal_busy),
       .walk_valid         (walk_valid),
-      .walk_queue         (walk_queue),
+      .walk_hit           (walk_hit),
       .walk_answer_reads  (walk_answer_reads),
       .busy               (purge_busy)
   );
@@ -567,9 +567,7 @@ module kntb_cellbuf_queues
       end
     end
     client_read = pop_hit != '0;
-    if (walk_valid) begin
-      pop_hit[walk_queue] = 1'b1;
-    end
+    pop_hit = pop_hit | walk_hit;
     pop_read = pop_hit != '0;
     pop_queue = '0;
     pop_idx = '0;
@@ -584,6 +582,7 @@ module kntb_cellbuf_queues
   end
 
   assign pop_on_nonempty = client_read;
+  assign pop_stalled = walk_valid || side_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -776,7 +775,9 @@ module kntb_cellbuf_queues
   assign list_valid = p1_cells;
   assign list_cells = p1_desc.cells;
   assign list_num_cells = meta_q[p1_idx].cells;
-  assign list_path_free = list_free && !p1_cells;
+  // a read that may free cells waits until the list of the one before is
+  // taken, without looking at the cells of either
+  assign list_path_free = list_free && !p1_walk && !p1_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
