@@ -326,7 +326,8 @@ package kntb_pkg;
     ERR_ECC_UNCORR    = 4'd9,
     ERR_TIMEOUT       = 4'd10,
     ERR_BAR0_ACCESS   = 4'd11,
-    ERR_RX_OVERFLOW   = 4'd12
+    ERR_RX_OVERFLOW   = 4'd12,
+    ERR_UNAVAILABLE   = 4'd13
   } kntb_err_code_e;
 
   typedef struct packed {
@@ -360,6 +361,27 @@ package kntb_pkg;
     logic [NUM_PORTS-1:0][NUM_PORTS-1:0] partition;
     kntb_port_regs_t [NUM_PORTS-1:0] port;
   } kntb_cfg_t;
+
+  // containment status of one port, toward the register file
+  typedef struct packed {
+    logic link_down;
+    logic hot_reset;
+    logic flr;
+    logic stall;
+  } kntb_ctn_cause_t;
+
+  typedef struct packed {
+    logic fenced;
+    logic blocked;
+    logic purge_done;
+    kntb_ctn_cause_t cause;
+  } kntb_ctn_status_t;
+
+  // tlps an ingress discarded for containment in one cycle
+  typedef struct packed {
+    logic [1:0] fenced;
+    logic blocked;
+  } kntb_ing_drops_t;
 
   // payload dws of a tlp, length zero meaning 1024
   function automatic logic [LEN_W:0] length_dws(input logic [LEN_W-1:0] length);

@@ -1,0 +1,160 @@
+// the reset is sampled by disable iff here and used asynchronously in the design
+/* verilator lint_off SYNCASYNCNET */
+module kntb_contain_checker
+  import kntb_pkg::*;
+#(
+    parameter int unsigned SETTLE_CYCLES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_PORTS-1:0] ntb_ctl_flr_done,
+    input logic [NUM_PORTS-1:0] regs_ctn_release,
+    input logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] egr_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] trk_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] local_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ctn_fenced,
+    input logic [NUM_PORTS-1:0] ctn_unavail,
+    input logic [NUM_PORTS-1:0] ctn_blocked,
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    input kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
+    input logic [NUM_PORTS-1:0] ctn_regs_event
+);
+
+  localparam int unsigned DONE_W = 4 * NUM_PORTS;
+  localparam int unsigned AGE_W = $clog2(SETTLE_CYCLES + 1);
+
+  logic [DONE_W-1:0] done_in;
+  logic [DONE_W-1:0] seen_q;
+  logic purge_open_q;
+  kntb_port_t purge_port_q;
+  logic [NUM_PORTS-1:0][AGE_W-1:0] unavail_age_q;
+  logic [NUM_PORTS-1:0] done_rise;
+  logic [NUM_PORTS-1:0] purge_done_prev_q;
+
+  assign done_in = {local_ctn_purge_done, trk_ctn_purge_done, egr_ctn_purge_done, cbuf_ctn_purge_done};
+
+  // done pulses seen since the last purge, independent of the design's own mask
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+      purge_open_q <= 1'b0;
+      purge_port_q <= '0;
+    end else begin
+      if (ctn_purge != '0) begin
+        seen_q <= '0;
+        purge_open_q <= 1'b1;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (ctn_purge[port]) begin
+            purge_port_q <= PORT_W'(port);
+          end
+        end
+      end else begin
+        seen_q <= seen_q | done_in;
+        if (done_rise != '0) begin
+          purge_open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unavail_age_q <= '0;
+      purge_done_prev_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        purge_done_prev_q[port] <= ctn_regs_status[port].purge_done;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!ctn_unavail[port]) begin
+          unavail_age_q[port] <= '0;
+        end else if (unavail_age_q[port] != AGE_W'(SETTLE_CYCLES)) begin
+          unavail_age_q[port] <= unavail_age_q[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assign done_rise[port] = ctn_regs_status[port].purge_done && !purge_done_prev_q[port];
+
+    // containment ends only after every unit answered its purge
+    contained_after_every_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_rise[port] |-> purge_open_q && purge_port_q == PORT_W'(port) && (&seen_q));
+
+    purge_after_settle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctn_purge[port] |-> ctn_unavail[port] && unavail_age_q[port] == AGE_W'(SETTLE_CYCLES));
+
+    fenced_is_unavailable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (ctn_fenced[port] || ctn_blocked[port]) |-> ctn_unavail[port]);
+
+    fenced_or_blocked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(ctn_fenced[port] && ctn_blocked[port]));
+
+    status_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctn_regs_status[port].fenced == ctn_fenced[port] &&
+        ctn_regs_status[port].blocked == ctn_blocked[port]);
+
+    flr_done_when_contained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ntb_ctl_flr_done[port] |-> ctn_fenced[port] && ctn_regs_status[port].purge_done);
+
+    event_when_contained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctn_regs_event[port] |-> ctn_regs_status[port].purge_done);
+
+    // only a release readmits a port
+    unavailable_until_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(ctn_unavail[port]) |->
+        $past(regs_ctn_release[port], 2) && $past(ctn_regs_status[port].purge_done));
+  end : g_port
+
+  one_purge_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(ctn_purge));
+
+  purge_after_previous_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctn_purge != '0 |-> !purge_open_q || (&seen_q));
+
+  done_only_in_purge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_in != '0 |-> purge_open_q && ctn_purge == '0);
+
+  done_once_per_purge :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_in & seen_q) == '0);
+
+  purge_fence_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    purge_open_q && ctn_purge == '0 |-> $stable(ctn_purge_fence));
+
+endmodule
+
+bind kntb_contain kntb_contain_checker #(
+    .SETTLE_CYCLES(SETTLE_CYCLES)
+) u_contain_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ntb_ctl_flr_done    (ntb_ctl_flr_done),
+    .regs_ctn_release    (regs_ctn_release),
+    .cbuf_ctn_purge_done (cbuf_ctn_purge_done),
+    .egr_ctn_purge_done  (egr_ctn_purge_done),
+    .trk_ctn_purge_done  (trk_ctn_purge_done),
+    .local_ctn_purge_done(local_ctn_purge_done),
+    .ctn_fenced          (ctn_fenced),
+    .ctn_unavail         (ctn_unavail),
+    .ctn_blocked         (ctn_blocked),
+    .ctn_purge           (ctn_purge),
+    .ctn_purge_fence     (ctn_purge_fence),
+    .ctn_regs_status     (ctn_regs_status),
+    .ctn_regs_event      (ctn_regs_event)
+);

@@ -1,0 +1,220 @@
+module kntb_contain_seq
+  import kntb_pkg::*;
+#(
+    parameter int unsigned SETTLE_CYCLES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // port events and management, registered by the shared unit
+    input logic event_link_down,
+    input logic event_hot_reset,
+    input logic event_flr,
+    input logic stall,
+    input logic release_request,
+
+    // purge arbiter
+    output logic purge_request,
+    input logic purge_grant,
+    input logic purge_complete,
+
+    output logic fenced,
+    output logic blocked,
+    output logic unavail,
+    output kntb_ctn_status_t status,
+    output logic contained_event,
+    output logic flr_done
+);
+
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
+
+  typedef enum logic [2:0] {
+    CTN_IDLE,
+    CTN_SETTLE,
+    CTN_REQUEST,
+    CTN_PURGE,
+    CTN_DONE
+  } kntb_ctn_state_e;
+
+  kntb_ctn_state_e state_q;
+  kntb_ctn_state_e state_d;
+  logic [SETTLE_W-1:0] settle_q;
+  logic [SETTLE_W-1:0] settle_d;
+  logic fenced_q;
+  logic fenced_d;
+  logic blocked_q;
+  logic blocked_d;
+  logic unavail_q;
+  logic purge_done_q;
+  logic purge_done_d;
+  kntb_ctn_cause_t cause_q;
+  kntb_ctn_cause_t cause_d;
+  logic flr_pending_q;
+  logic flr_pending_d;
+  logic rerun_q;
+  logic rerun_d;
+  logic event_pulse_d;
+  logic flr_done_d;
+
+  logic any_event;
+  logic escalate;
+  kntb_ctn_cause_t event_cause;
+
+  assign event_cause = '{
+          link_down: event_link_down,
+          hot_reset: event_hot_reset,
+          flr: event_flr,
+          stall: 1'b0
+      };
+  assign any_event = event_link_down || event_hot_reset || event_flr;
+
+  // an event on a port that is only blocked turns the block into a fence
+  assign escalate = any_event && !fenced_q;
+
+  always_comb begin
+    state_d = state_q;
+    settle_d = settle_q;
+    fenced_d = fenced_q;
+    blocked_d = blocked_q;
+    purge_done_d = purge_done_q;
+    cause_d = cause_q;
+    flr_pending_d = flr_pending_q;
+    rerun_d = rerun_q;
+    event_pulse_d = 1'b0;
+    flr_done_d = 1'b0;
+
+    if (state_q != CTN_IDLE) begin
+      cause_d = cause_q | event_cause;
+    end
+
+    case (state_q)
+      CTN_IDLE: begin
+        if (any_event) begin
+          state_d = CTN_SETTLE;
+          settle_d = '0;
+          fenced_d = 1'b1;
+          cause_d = event_cause;
+          flr_pending_d = event_flr;
+        end else if (stall) begin
+          state_d = CTN_SETTLE;
+          settle_d = '0;
+          blocked_d = 1'b1;
+          cause_d = '{link_down: 1'b0, hot_reset: 1'b0, flr: 1'b0, stall: 1'b1};
+        end
+      end
+
+      CTN_SETTLE: begin
+        flr_pending_d = flr_pending_q || event_flr;
+        if (escalate) begin
+          fenced_d = 1'b1;
+          blocked_d = 1'b0;
+          settle_d = '0;
+        end else if (settle_q == SETTLE_W'(SETTLE_CYCLES - 1)) begin
+          state_d = CTN_REQUEST;
+        end else begin
+          settle_d = settle_q + 1'b1;
+        end
+      end
+
+      // a grant in the cycle of an escalation has already taken the block purge, so a
+      // fence purge follows it
+      CTN_REQUEST: begin
+        flr_pending_d = flr_pending_q || event_flr;
+        if (purge_grant) begin
+          state_d = CTN_PURGE;
+          if (escalate) begin
+            fenced_d = 1'b1;
+            blocked_d = 1'b0;
+            rerun_d = 1'b1;
+          end
+        end else if (escalate) begin
+          state_d = CTN_SETTLE;
+          settle_d = '0;
+          fenced_d = 1'b1;
+          blocked_d = 1'b0;
+        end
+      end
+
+      CTN_PURGE: begin
+        flr_pending_d = flr_pending_q || event_flr;
+        if (escalate) begin
+          fenced_d = 1'b1;
+          blocked_d = 1'b0;
+          rerun_d = 1'b1;
+        end
+        if (purge_complete) begin
+          if (rerun_d) begin
+            state_d = CTN_SETTLE;
+            settle_d = '0;
+            rerun_d = 1'b0;
+          end else begin
+            state_d = CTN_DONE;
+            purge_done_d = 1'b1;
+            event_pulse_d = 1'b1;
+            flr_done_d = flr_pending_d;
+            flr_pending_d = 1'b0;
+          end
+        end
+      end
+
+      // an event in the cycle of a release wins, and the release is ignored
+      CTN_DONE: begin
+        if (escalate) begin
+          state_d = CTN_SETTLE;
+          settle_d = '0;
+          fenced_d = 1'b1;
+          blocked_d = 1'b0;
+          purge_done_d = 1'b0;
+          flr_pending_d = event_flr;
+        end else if (any_event) begin
+          flr_done_d = event_flr;
+        end else if (release_request) begin
+          state_d = CTN_IDLE;
+          fenced_d = 1'b0;
+          blocked_d = 1'b0;
+          purge_done_d = 1'b0;
+          cause_d = '0;
+        end
+      end
+
+      default: begin
+        state_d = CTN_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CTN_IDLE;
+      settle_q <= '0;
+      fenced_q <= 1'b0;
+      blocked_q <= 1'b0;
+      unavail_q <= 1'b0;
+      purge_done_q <= 1'b0;
+      cause_q <= '0;
+      flr_pending_q <= 1'b0;
+      rerun_q <= 1'b0;
+      contained_event <= 1'b0;
+      flr_done <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      settle_q <= settle_d;
+      fenced_q <= fenced_d;
+      blocked_q <= blocked_d;
+      unavail_q <= state_d != CTN_IDLE;
+      purge_done_q <= purge_done_d;
+      cause_q <= cause_d;
+      flr_pending_q <= flr_pending_d;
+      rerun_q <= rerun_d;
+      contained_event <= event_pulse_d;
+      flr_done <= flr_done_d;
+    end
+  end
+
+  assign purge_request = state_q == CTN_REQUEST;
+  assign fenced = fenced_q;
+  assign blocked = blocked_q;
+  assign unavail = unavail_q;
+  assign status = '{fenced: fenced_q, blocked: blocked_q, purge_done: purge_done_q, cause: cause_q};
+
+endmodule
