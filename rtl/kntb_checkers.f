@@ -1,4 +1,5 @@
 rtl/kntb_cellbuf_checker.sv
+rtl/kntb_contain_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_egress_xmit_checker.sv
 rtl/kntb_ingress_checker.sv

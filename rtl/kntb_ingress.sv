@@ -50,6 +50,12 @@ module kntb_ingress
     input logic trk_ing_result_valid,
     input kntb_trk_result_t trk_ing_result,
 
+    // containment
+    input logic ctn_ing_fenced,
+    input logic [NUM_PORTS-1:0] ctn_ing_unavail,
+    input logic ctn_ing_blocked,
+    output kntb_ing_drops_t ing_regs_drops,
+
     // ordering and errors
     output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
     output kntb_err_event_t ing_regs_err
@@ -62,6 +68,12 @@ module kntb_ingress
   logic hq_lookup_valid;
   kntb_hq_entry_t hq_lookup_entry;
   logic lookup_hq_advance;
+  logic fenced_q;
+  logic [NUM_PORTS-1:0] unavail_q;
+  logic blocked_q;
+  logic lookup_fence_drop;
+  logic lookup_block_drop;
+  logic [1:0] rx_fence_drops;
 
   // observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -77,6 +89,25 @@ module kntb_ingress
   assign port_cfg_unused = ctl_ing_port_cfg;
   assign alloc_valid_unused = cbuf_ing_cell_alloc_valid;
 
+  // containment inputs and drop counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced_q <= 1'b0;
+      unavail_q <= '0;
+      blocked_q <= 1'b0;
+      ing_regs_drops <= '0;
+    end else begin
+      fenced_q <= ctn_ing_fenced;
+      unavail_q <= ctn_ing_unavail;
+      blocked_q <= ctn_ing_blocked;
+      ing_regs_drops.fenced <= rx_fence_drops + 2'(lookup_fence_drop);
+      ing_regs_drops.blocked <= lookup_block_drop;
+    end
+  end
+
+  assign rx_fence_drops = (ctl_ntb_rx_valid && fenced_q) ?
+      2'(ctl_ntb_rx_sop[0]) + 2'(ctl_ntb_rx_sop[1]) : 2'd0;
+
   kntb_ingress_rx u_rx (
       .clk                          (clk),
       .rst_n                        (rst_n),
@@ -85,6 +116,7 @@ module kntb_ingress
       .ctl_ntb_rx_sop               (ctl_ntb_rx_sop),
       .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr),
       .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit),
+      .ctn_rx_fenced                (fenced_q),
       .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr),
       .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid),
       .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data),
@@ -137,6 +169,11 @@ module kntb_ingress
       .ing_trk_lookup_hdr      (ing_trk_lookup_hdr),
       .trk_ing_result_valid    (trk_ing_result_valid),
       .trk_ing_result          (trk_ing_result),
+      .ctn_lookup_fenced       (fenced_q),
+      .ctn_lookup_unavail      (unavail_q),
+      .ctn_lookup_blocked      (blocked_q),
+      .lookup_fence_drop       (lookup_fence_drop),
+      .lookup_block_drop       (lookup_block_drop),
       .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),
       .ing_regs_err            (ing_regs_err),
       .lookup_hold             (lookup_hold)

@@ -1,3 +1,5 @@
+// the reset is sampled by disable iff here and used asynchronously in the design
+/* verilator lint_off SYNCASYNCNET */
 module kntb_ingress_checker
   import kntb_pkg::*;
   import kntb_ingress_pkg::*;
@@ -32,7 +34,17 @@ module kntb_ingress_checker
     input logic decide_enq,
     input logic decide_drop,
     input logic decide_cells_only,
-    input logic [TRK_RESULT_DEPTH_W:0] trk_fifo_count
+    input logic [TRK_RESULT_DEPTH_W:0] trk_fifo_count,
+
+    input logic fenced_q,
+    input logic [NUM_PORTS-1:0] unavail_q,
+    input logic blocked_q,
+    input logic rx_hq_push_discard,
+    input kntb_route_e stage4_route,
+    input logic stage4_discard,
+    input kntb_tlp_type_e stage4_type,
+    input kntb_port_t decide_dest,
+    input kntb_local_kind_e decide_local_kind
 );
 
   localparam int unsigned FLIGHT_W = HQ_IDX_W + 2;
@@ -133,6 +145,34 @@ module kntb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     trk_fifo_count <= (TRK_RESULT_DEPTH_W + 1)'(TRK_RESULT_DEPTH));
 
+  // containment: nothing of a fenced port enters a queue, except the completions it had
+  // received before the fence, and nothing is queued toward an unavailable port
+  no_arrival_while_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> ing_cbuf_arrival_valid == '0);
+
+  no_cell_write_while_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fenced_q && $past(fenced_q) && $past(fenced_q, 2) |-> ing_cbuf_cell_wr_valid == '0);
+
+  only_discards_while_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fenced_q && $past(fenced_q) && $past(fenced_q, 2) && rx_hq_push_valid[0] |->
+      rx_hq_push_discard && !rx_hq_push_valid[1]);
+
+  no_enqueue_while_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage4_advance && (stage4_discard || (fenced_q && stage4_route != ROUTE_CPL)) |->
+      !decide_enq);
+
+  no_request_while_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage4_advance && blocked_q && stage4_route != ROUTE_CPL &&
+      tlp_class(stage4_type) == CLS_NP |-> !decide_enq);
+
+  nothing_toward_unavailable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage4_advance && decide_enq && decide_local_kind == LOCAL_NONE |-> !unavail_q[decide_dest]);
+
   error_has_code :
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_regs_err_valid |-> ing_regs_err_code != ERR_NONE);
@@ -168,5 +208,14 @@ bind kntb_ingress kntb_ingress_checker u_ingress_checker (
     .decide_enq               (u_lookup.decide_enq),
     .decide_drop              (u_lookup.decide_drop),
     .decide_cells_only        (u_lookup.decide_cells_only),
-    .trk_fifo_count           (u_lookup.trk_fifo_write - u_lookup.trk_fifo_read)
+    .trk_fifo_count           (u_lookup.trk_fifo_write - u_lookup.trk_fifo_read),
+    .fenced_q                 (fenced_q),
+    .unavail_q                (unavail_q),
+    .blocked_q                (blocked_q),
+    .rx_hq_push_discard       (rx_hq_push_entry[0].discard),
+    .stage4_route             (u_lookup.stage4.base.base.route),
+    .stage4_discard           (u_lookup.stage4.base.base.entry.discard),
+    .stage4_type              (u_lookup.stage4.base.base.entry.hdr.tlp_type),
+    .decide_dest              (u_lookup.decide_dest),
+    .decide_local_kind        (u_lookup.decide_desc.local_kind)
 );

@@ -41,6 +41,13 @@ module kntb_ingress_lookup
     input logic trk_ing_result_valid,
     input kntb_trk_result_t trk_ing_result,
 
+    // containment, already registered
+    input logic ctn_lookup_fenced,
+    input logic [NUM_PORTS-1:0] ctn_lookup_unavail,
+    input logic ctn_lookup_blocked,
+    output logic lookup_fence_drop,
+    output logic lookup_block_drop,
+
     // ordering and errors
     output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
     output kntb_err_event_t ing_regs_err,
@@ -130,6 +137,8 @@ module kntb_ingress_lookup
   logic decide_cells_only;
   kntb_err_code_e decide_err;
   logic decide_peer_order;
+  logic decide_fence_drop;
+  logic decide_block_drop;
 
   logic err_valid;
   kntb_err_code_e err_code;
@@ -383,7 +392,46 @@ module kntb_ingress_lookup
         decide_drop = 1'b1;
       end
     end
+
+    // containment: a fenced port keeps only the completions it had received, a blocked
+    // host loses its non-posted requests, and nothing is queued toward an unavailable port
+    decide_fence_drop = 1'b0;
+    decide_block_drop = 1'b0;
+    if (info.entry.discard || (ctn_lookup_fenced && info.route != ROUTE_CPL)) begin
+      decide_fence_drop = 1'b1;
+    end else if (ctn_lookup_fenced && decide_err == ERR_UNEXPECTED) begin
+      // the tracker purge released the entry, so this is not a fault of the host
+      decide_fence_drop = 1'b1;
+    end else if (ctn_lookup_blocked && own_class == CLS_NP && info.route != ROUTE_CPL) begin
+      decide_block_drop = 1'b1;
+    end else if (decide_peer_order && ctn_lookup_unavail[decide_dest]) begin
+      decide_err = ERR_UNAVAILABLE;
+      decide_peer_order = 1'b0;
+      if (own_class == CLS_NP) begin
+        decide_dest = PORT_W'(PORT);
+        decide_class = LOCAL_QUEUE_CLASS;
+        decide_desc.addr = hdr.addr[ADDR_W-1:2];
+        decide_desc.local_kind = LOCAL_REJECT_CA;
+        decide_desc.cells = '0;
+        decide_drop = info.entry.num_cells != '0;
+        decide_cells_only = 1'b1;
+      end else begin
+        decide_enq = 1'b0;
+        decide_drop = 1'b1;
+        decide_cells_only = 1'b0;
+      end
+    end
+    if (decide_fence_drop || decide_block_drop) begin
+      decide_enq = 1'b0;
+      decide_drop = 1'b1;
+      decide_cells_only = 1'b0;
+      decide_err = ERR_NONE;
+      decide_peer_order = 1'b0;
+    end
   end
+
+  assign lookup_fence_drop = stage4_advance && decide_fence_drop;
+  assign lookup_block_drop = stage4_advance && decide_block_drop;
 
   // ordering key of the tlp in stage 4
   always_comb begin

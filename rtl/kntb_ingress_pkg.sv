@@ -17,6 +17,7 @@ package kntb_ingress_pkg;
     kntb_tlp_hdr_t hdr;
     kntb_bar_hit_t bar_hit;
     logic malformed;
+    logic discard;
     logic [TLP_CELL_CNT_W-1:0] num_cells;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
     logic [63:0] first_data;

@@ -12,6 +12,9 @@ module kntb_ingress_rx
     input kntb_tlp_hdr_t [NUM_SLOTS-1:0] ctl_ntb_rx_hdr,
     input kntb_bar_hit_t [NUM_SLOTS-1:0] ctl_ntb_rx_bar_hit,
 
+    // containment fence, already registered
+    input logic ctn_rx_fenced,
+
     // cell buffer
     input kntb_cell_ptr_t [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr,
     output logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
@@ -41,12 +44,15 @@ module kntb_ingress_rx
     kntb_rx_first_e first_kind;
     logic [1:0] first_cells;
     logic first_ends;
+    logic discard;
     logic second_valid;
     logic second_cells;
     logic second_ends;
   } kntb_rx_plan_t;
 
+  logic rx_accept;
   logic rx_valid_a;
+  logic fenced_a;
   kntb_beat_t rx_data_a;
   logic [NUM_SLOTS-1:0] rx_sop_a;
   kntb_tlp_hdr_t [NUM_SLOTS-1:0] rx_hdr_a;
@@ -77,10 +83,13 @@ module kntb_ingress_rx
   kntb_hq_entry_t first_entry_b;
   kntb_hq_entry_t second_entry_b;
 
+  // beats that arrive while the port is fenced are ignored
+  assign rx_accept = ctl_ntb_rx_valid && !ctn_rx_fenced;
+
   // arrival report
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      ing_cbuf_arrival_valid[slot] = ctl_ntb_rx_valid && ctl_ntb_rx_sop[slot];
+      ing_cbuf_arrival_valid[slot] = rx_accept && ctl_ntb_rx_sop[slot];
       ing_cbuf_arrival_class[slot] = tlp_class(ctl_ntb_rx_hdr[slot].tlp_type);
       ing_cbuf_arrival_data_credits[slot] = tlp_has_data(ctl_ntb_rx_hdr[slot].tlp_type) ?
           data_credits(ctl_ntb_rx_hdr[slot].length) : 8'd0;
@@ -92,14 +101,16 @@ module kntb_ingress_rx
     if (!rst_n) begin
       rx_valid_a <= 1'b0;
       rx_sop_a   <= '0;
+      fenced_a   <= 1'b0;
     end else begin
-      rx_valid_a <= ctl_ntb_rx_valid;
-      rx_sop_a   <= ctl_ntb_rx_valid ? ctl_ntb_rx_sop : '0;
+      rx_valid_a <= rx_accept;
+      rx_sop_a   <= rx_accept ? ctl_ntb_rx_sop : '0;
+      fenced_a   <= ctn_rx_fenced;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ctl_ntb_rx_valid) begin
+    if (rx_accept) begin
       rx_data_a <= ctl_ntb_rx_data;
       rx_hdr_a <= ctl_ntb_rx_hdr;
       rx_bar_hit_a <= ctl_ntb_rx_bar_hit;
@@ -150,6 +161,12 @@ module kntb_ingress_rx
       open_shifted_next = 1'b0;
       open_remaining_next = first_bytes - PAYLOAD_BYTES_W'(BEAT_BYTES);
       open_cells_next = '0;
+    end else if (fenced_a && open_active_a) begin
+      // the fence closes a partly received tlp with the cells it has, for the lookup to drop
+      plan_a.first_kind = FIRST_CONTINUED;
+      plan_a.first_ends = 1'b1;
+      plan_a.discard = 1'b1;
+      open_active_next = 1'b0;
     end
 
     // cells past the largest payload are discarded, the tlp is then malformed
@@ -241,6 +258,7 @@ module kntb_ingress_rx
 
   always_comb begin
     first_entry_b = (plan_b.first_kind == FIRST_CONTINUED) ? open_entry_b : start_entry_b[0];
+    first_entry_b.discard = plan_b.discard;
     for (int index = 0; index < 2; index++) begin
       if (2'(index) < plan_b.first_cells) begin
         first_entry_b.cells[first_entry_b.num_cells[CELL_W_IDX-1:0]] = cbuf_ing_cell_alloc_ptr[index];

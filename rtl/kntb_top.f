@@ -40,4 +40,6 @@ rtl/kntb_regs_axil.sv
 rtl/kntb_regs_read.sv
 rtl/kntb_regs_err.sv
 rtl/kntb_regs.sv
+rtl/kntb_contain_seq.sv
+rtl/kntb_contain.sv
 rtl/kntb_top.sv

@@ -155,6 +155,22 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
 
+  // containment
+  logic [NUM_PORTS-1:0] ctn_fenced;
+  logic [NUM_PORTS-1:0] ctn_unavail;
+  logic [NUM_PORTS-1:0] ctn_blocked;
+  logic [NUM_PORTS-1:0] ctn_purge;
+  logic ctn_purge_fence;
+  kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
+  logic [NUM_PORTS-1:0] ctn_regs_event;
+  logic [NUM_PORTS-1:0] egr_ctn_stall;
+  logic [NUM_PORTS-1:0] regs_ctn_release;
+  logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0] local_ctn_purge_done;
+  kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
+
   kntb_reset_sync u_reset_sync (
     .clk        (clk),
     .rst_async_n(rst_n),
@@ -235,6 +251,10 @@ module kntb_top
       .ing_trk_lookup_hdr           (ing_trk_lookup_hdr[port]),
       .trk_ing_result_valid         (trk_ing_result_valid[port]),
       .trk_ing_result               (trk_ing_result[port]),
+      .ctn_ing_fenced               (ctn_fenced[port]),
+      .ctn_ing_unavail              (ctn_unavail),
+      .ctn_ing_blocked              (ctn_blocked[port]),
+      .ing_regs_drops               (ing_regs_drops[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
       .ing_regs_err                 (ing_regs_err[port])
     );
@@ -415,7 +435,36 @@ module kntb_top
     .trk_regs_err          (trk_regs_err)
   );
 
-  // port events reach containment, which is not part of this build
-  assign ntb_ctl_flr_done = '0;
+  kntb_contain u_contain (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .ctl_ntb_link_up     (ctl_ntb_link_up),
+    .ctl_ntb_hot_reset   (ctl_ntb_hot_reset),
+    .ctl_ntb_flr         (ctl_ntb_flr),
+    .ntb_ctl_flr_done    (ntb_ctl_flr_done),
+    .egr_ctn_stall       (egr_ctn_stall),
+    .regs_ctn_release    (regs_ctn_release),
+    .cbuf_ctn_purge_done (cbuf_ctn_purge_done),
+    .egr_ctn_purge_done  (egr_ctn_purge_done),
+    .trk_ctn_purge_done  (trk_ctn_purge_done),
+    .local_ctn_purge_done(local_ctn_purge_done),
+    .ctn_fenced          (ctn_fenced),
+    .ctn_unavail         (ctn_unavail),
+    .ctn_blocked         (ctn_blocked),
+    .ctn_purge           (ctn_purge),
+    .ctn_purge_fence     (ctn_purge_fence),
+    .ctn_regs_status     (ctn_regs_status),
+    .ctn_regs_event      (ctn_regs_event)
+  );
+
+  // Containment inputs whose source units have no purge logic, stall score or release
+  // register yet are tied low. With the done pulses low no purge completes, so a contained
+  // port stays fenced, never reports contained and never pulses ntb_ctl_flr_done.
+  assign egr_ctn_stall = '0;
+  assign regs_ctn_release = '0;
+  assign cbuf_ctn_purge_done = '0;
+  assign egr_ctn_purge_done = '0;
+  assign trk_ctn_purge_done = '0;
+  assign local_ctn_purge_done = '0;
 
 endmodule

@@ -1,7 +1,9 @@
 `verilator_config
 
 
-// the port events feed containment, which is not part of this build
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_link_up*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_hot_reset*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_flr*"
+// the purge, status and drop counts of containment have no consumer in the buffer, egress,
+// tracker, local unit or register file yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_purge*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_status*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_event*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_regs_drops*"

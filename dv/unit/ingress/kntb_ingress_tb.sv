@@ -20,6 +20,8 @@ module kntb_ingress_tb;
     kntb_bar_hit_t bar_hit;
     byte unsigned payload[];
     bit force_upper;
+    bit fence_queued;
+    bit partial;
     int id;
   endclass
 
@@ -39,6 +41,7 @@ module kntb_ingress_tb;
     bit drop;
     bit cells_only;
     int num_cells;
+    bit partial;
     kntb_err_code_e err;
   } expect_t;
 
@@ -94,6 +97,10 @@ module kntb_ingress_tb;
   kntb_trk_result_t trk_result;
   kntb_seq_t [NUM_PORTS-1:0] posted_enq_seq;
   kntb_err_event_t err;
+  logic fenced;
+  logic [NUM_PORTS-1:0] unavail;
+  logic blocked;
+  kntb_ing_drops_t drops;
 
   kntb_ingress #(
       .PORT(PORT)
@@ -136,6 +143,10 @@ module kntb_ingress_tb;
       .ing_trk_lookup_hdr           (trk_lookup_hdr),
       .trk_ing_result_valid         (trk_result_valid),
       .trk_ing_result               (trk_result),
+      .ctn_ing_fenced               (fenced),
+      .ctn_ing_unavail              (unavail),
+      .ctn_ing_blocked              (blocked),
+      .ing_regs_drops               (drops),
       .ing_egr_posted_enq_seq       (posted_enq_seq),
       .ing_regs_err                 (err)
   );
@@ -149,6 +160,15 @@ module kntb_ingress_tb;
   int checks = 0;
   int enq_count = 0;
   int drop_count = 0;
+
+  // containment state as the model sees it, changed only while the lookup is empty
+  logic [NUM_PORTS-1:0] model_unavail = '0;
+  bit model_blocked = 0;
+  int expected_fence_drops = 0;
+  int expected_block_drops = 0;
+  int observed_fence_drops = 0;
+  int observed_block_drops = 0;
+  bit hold_ready = 0;
 
   // reference state
   tlp_c sent[$];
@@ -185,8 +205,50 @@ module kntb_ingress_tb;
     if (!ok) fail(msg);
   endtask
 
-  // independent translation model
+  // containment outcome on top of the translation model
   function automatic expect_t predict(tlp_c t);
+    expect_t e;
+    kntb_class_e cls;
+    bit completion;
+    e = predict_lookup(t);
+    cls = tlp_class(t.hdr.tlp_type);
+    completion = (t.hdr.tlp_type == TLP_CPL || t.hdr.tlp_type == TLP_CPLD) &&
+        t.payload.size() <= MAX_PAYLOAD_BYTES;
+    if (t.partial || (t.fence_queued && (!completion || e.err == ERR_UNEXPECTED))) begin
+      e.enq = 0;
+      e.drop = 1;
+      e.cells_only = 0;
+      e.err = ERR_NONE;
+      e.partial = t.partial;
+      expected_fence_drops++;
+    end else if (model_blocked && cls == CLS_NP && !completion) begin
+      e.enq = 0;
+      e.drop = 1;
+      e.cells_only = 0;
+      e.err = ERR_NONE;
+      expected_block_drops++;
+    end else if (e.enq && e.local_kind == LOCAL_NONE && model_unavail[e.dest]) begin
+      e.err = ERR_UNAVAILABLE;
+      e.check_stamp = 0;
+      e.order_free = 0;
+      if (cls == CLS_NP) begin
+        e.dest = PORT;
+        e.cls = LOCAL_QUEUE_CLASS;
+        e.local_kind = LOCAL_REJECT_CA;
+        e.addr = t.hdr.addr;
+        e.drop = e.num_cells != 0;
+        e.cells_only = 1;
+      end else begin
+        e.enq = 0;
+        e.drop = 1;
+        e.cells_only = 0;
+      end
+    end
+    return e;
+  endfunction
+
+  // independent translation model
+  function automatic expect_t predict_lookup(tlp_c t);
     expect_t e;
     kntb_tlp_hdr_t h;
     kntb_class_e cls;
@@ -210,6 +272,7 @@ module kntb_ingress_tb;
         drop: 0,
         cells_only: 0,
         num_cells: 0,
+        partial: 0,
         err: ERR_NONE
     };
     e.dest = PORT;
@@ -365,8 +428,13 @@ module kntb_ingress_tb;
     int want;
     want = (t.payload.size() + 63) / 64;
     if (want > MAX_TLP_CELLS) want = MAX_TLP_CELLS;
-    check(count == want, $sformatf("%s tlp %0d cell count %0d, expected %0d", what, t.id, count,
-                                   want));
+    // a tlp cut by the fence keeps the cells it had received
+    if (t.partial) begin
+      check(count < want, $sformatf("%s tlp %0d cut by the fence has %0d cells", what, t.id, count));
+    end else begin
+      check(count == want, $sformatf("%s tlp %0d cell count %0d, expected %0d", what, t.id, count,
+                                     want));
+    end
     for (int c = 0; c < count && c < MAX_TLP_CELLS; c++) begin
       int ptr;
       ptr = int'(cells[c]);
@@ -519,6 +587,8 @@ module kntb_ingress_tb;
       if (err.valid) begin
         observed_errors.push_back(err.code);
       end
+      observed_fence_drops += int'(drops.fenced);
+      observed_block_drops += int'(drops.blocked);
 
       // tracker: results in order after a short delay
       if (trk_lookup_valid && trk_lookup_ready) begin
@@ -547,8 +617,8 @@ module kntb_ingress_tb;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      enq_ready <= ($urandom_range(0, 3) != 0);
-      drop_ready <= ($urandom_range(0, 3) != 0);
+      enq_ready <= !hold_ready && ($urandom_range(0, 3) != 0);
+      drop_ready <= !hold_ready && ($urandom_range(0, 3) != 0);
       trk_lookup_ready <= ($urandom_range(0, 2) != 0);
       alloc_valid <= 2'b11;
       alloc_ptr[0] <= kntb_cell_ptr_t'(free_cells[0]);
@@ -589,12 +659,14 @@ module kntb_ingress_tb;
   } beat_t;
 
   beat_t beat_queue[$];
+  int beats_driven = 0;
 
   // one process drives the receive port, with an idle beat now and then
   always @(negedge clk) begin
     if (beat_queue.size() != 0 && $urandom_range(0, 7) != 0) begin
       beat_t b;
       b = beat_queue.pop_front();
+      beats_driven++;
       rx_valid <= 1'b1;
       rx_data <= b.data;
       rx_sop <= b.sop;
@@ -619,14 +691,20 @@ module kntb_ingress_tb;
     beat_fill = 0;
   endtask
 
-  task automatic send(tlp_c t);
+  // a tlp sent while the port is fenced never reaches the ingress, so it is not recorded
+  task automatic send(tlp_c t, bit ignored = 0);
     int pos;
     int slot;
     while (in_flight >= MAX_IN_FLIGHT || free_cells.size() < 24) @(negedge clk);
-    t.id = sent.size();
-    sent.push_back(t);
-    pending.push_back(t);
-    in_flight++;
+    if (ignored) begin
+      t.id = -1;
+      expected_fence_drops++;
+    end else begin
+      t.id = sent.size();
+      sent.push_back(t);
+      pending.push_back(t);
+      in_flight++;
+    end
     if (beat_fill > 32 || (beat_fill > 0 && $urandom_range(0, 3) == 0 && !t.force_upper)) begin
       flush_beat();
     end
@@ -769,7 +847,135 @@ module kntb_ingress_tb;
     send(t);
   endtask
 
-  localparam int unsigned WATCHDOG_CYCLES = 50000;
+  function automatic int unavailable_errors();
+    int count;
+    count = 0;
+    foreach (observed_errors[i]) count += int'(observed_errors[i] == ERR_UNAVAILABLE);
+    return count;
+  endfunction
+
+  task automatic wait_drained();
+    flush_beat();
+    while (beat_queue.size() != 0 || pending.size() != 0 || current_valid) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic set_containment(bit fence, logic [NUM_PORTS-1:0] unavailable, bit block);
+    @(negedge clk);
+    fenced = fence;
+    unavail = unavailable;
+    blocked = block;
+    model_unavail = unavailable;
+    model_blocked = block;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic containment_phase();
+    tlp_c t;
+    int start;
+    int sent_before;
+
+    // toward an unavailable port 0: reads get a completer abort from the local queue,
+    // writes and completions are dropped, and port 2 is served as before
+    wait_drained();
+    set_containment(0, 4'b0001, 0);
+    for (int i = 0; i < 60; i++) begin
+      case (i % 6)
+        0: send(make_tlp(TLP_MWR, slot_addr(0, 64'(i) * 64), 4, GOOD_ID_0, HIT_BAR2));
+        1: send(make_tlp(TLP_MRD, slot_addr(0, 64'(i) * 64), 8, GOOD_ID_0, HIT_BAR2));
+        2: send(make_cpl(1, TAG_W'(4 * (i % 4)), 4));
+        3: send(make_cpl(0, TAG_W'(2 + 4 * (i % 4)), 0));
+        4: send(make_tlp(TLP_MRD, seg_addr(6, 64'(i) * 8), 2, GOOD_ID_1, HIT_BAR4));
+        default: begin
+          send(make_tlp(TLP_MWR, seg_addr(6, 64'(i) * 8), 2, GOOD_ID_1, HIT_BAR4));
+          send(make_tlp(TLP_MWR, seg_addr(0, 64'(i) * 8), 2, GOOD_ID_1, HIT_BAR4));
+        end
+      endcase
+    end
+    for (int i = 0; i < 100; i++) random_tlp();
+    wait_drained();
+
+    // a blocked host loses its own non-posted requests, and nothing else
+    set_containment(0, 4'b0000, 1);
+    for (int i = 0; i < 40; i++) begin
+      case (i % 5)
+        0: send(make_tlp(TLP_MRD, slot_addr(0, 64'(i) * 64), 8, GOOD_ID_0, HIT_BAR2));
+        1: send(make_tlp(TLP_MRD, BAR0_ADDR + 64'h2000, 1, GOOD_ID_0, HIT_BAR0));
+        2: send(make_tlp(TLP_CFGRD, '0, 1, GOOD_ID_0, HIT_NONE));
+        3: send(make_tlp(TLP_MRD, seg_addr(2, 0), 1, GOOD_ID_0, HIT_BAR4));
+        default: send(make_cpl(1, TAG_W'(2 * (i % 8)), 2));
+      endcase
+    end
+    for (int i = 0; i < 100; i++) random_tlp();
+    wait_drained();
+
+    // headers already received when the fence rises: the one in the output register goes on,
+    // completions go on, everything else is dropped without an error
+    set_containment(0, 4'b0000, 0);
+    hold_ready = 1;
+    repeat (2) @(negedge clk);
+    for (int i = 0; i < 12; i++) begin
+      case (i % 4)
+        0: send(make_tlp(TLP_MWR, slot_addr(0, 64'(i) * 64), 20, GOOD_ID_0, HIT_BAR2));
+        1: send(make_tlp(TLP_MRD, seg_addr(6, 64'(i) * 8), 2, GOOD_ID_1, HIT_BAR4));
+        2: send(make_cpl(1, TAG_W'(2 * (i % 8)), 4));
+        default: send(make_cpl(1, TAG_W'(1 + 2 * (i % 8)), 4));
+      endcase
+    end
+    flush_beat();
+    while (beat_queue.size() != 0) @(negedge clk);
+    repeat (16) @(negedge clk);
+    begin
+      int first_behind;
+      first_behind = ((enq_valid || drop_valid) && !current_valid) ? 1 : 0;
+      for (int i = first_behind; i < pending.size(); i++) pending[i].fence_queued = 1;
+    end
+    set_containment(1, 4'b0000, 0);
+    repeat (2) @(negedge clk);
+    hold_ready = 0;
+
+    // tlps sent while fenced are ignored
+    flush_beat();
+    for (int i = 0; i < 10; i++) begin
+      send(make_tlp(i % 2 ? TLP_MWR : TLP_MRD, slot_addr(0, 64'(i) * 64), 1 + i * 9, GOOD_ID_0,
+                    HIT_BAR2), 1);
+    end
+    wait_drained();
+
+    // a tlp cut by the fence is dropped with the cells it had received
+    set_containment(0, 4'b0000, 0);
+    t = make_tlp(TLP_MWR, slot_addr(0, 64'h8000), 128, GOOD_ID_0, HIT_BAR2);
+    t.partial = 1;
+    start = beats_driven;
+    fork
+      begin
+        while (beats_driven < start + 3) @(negedge clk);
+        fenced = 1'b1;
+      end
+    join_none
+    send(t);
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'h9000), 4, GOOD_ID_0, HIT_BAR2), 1);
+    wait_drained();
+
+    // after release the rest of a tlp that began while fenced is ignored, and the next
+    // tlp is taken
+    flush_beat();
+    start = beats_driven;
+    fork
+      begin
+        while (beats_driven < start + 3) @(negedge clk);
+        fenced = 1'b0;
+      end
+    join_none
+    send(make_tlp(TLP_MWR, slot_addr(0, 64'ha000), 128, GOOD_ID_0, HIT_BAR2), 1);
+    flush_beat();
+    sent_before = sent.size();
+    for (int i = 0; i < 60; i++) random_tlp();
+    wait_drained();
+    check(sent.size() > sent_before, "no tlp after the release");
+  endtask
+
+  localparam int unsigned WATCHDOG_CYCLES = 80000;
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(negedge clk);
@@ -792,6 +998,9 @@ module kntb_ingress_tb;
     seg_rd_req = 1'b0;
     seg_rd_index = '0;
     lookup_commit = 1'b0;
+    fenced = 1'b0;
+    unavail = '0;
+    blocked = 1'b0;
     enq_ready = 1'b0;
     drop_ready = 1'b0;
     trk_lookup_ready = 1'b0;
@@ -976,7 +1185,13 @@ module kntb_ingress_tb;
     disable fork;
     repeat (10) @(negedge clk);
 
+    containment_phase();
+
     check(arrival_index == sent.size(), "arrival count");
+    check(observed_fence_drops == expected_fence_drops, $sformatf(
+          "fence drops %0d, expected %0d", observed_fence_drops, expected_fence_drops));
+    check(observed_block_drops == expected_block_drops, $sformatf(
+          "blocked drops %0d, expected %0d", observed_block_drops, expected_block_drops));
     check(observed_errors.size() == expected_errors.size(), $sformatf(
           "error events %0d, expected %0d", observed_errors.size(), expected_errors.size()));
     for (int i = 0; i < observed_errors.size() && i < expected_errors.size(); i++) begin
@@ -992,6 +1207,8 @@ module kntb_ingress_tb;
 
     $display("cycles %0d tlps %0d enqueues %0d drops %0d checks %0d errors %0d", $time / 2,
              sent.size(), enq_count, drop_count, checks, errors);
+    $display("fence drops %0d blocked drops %0d unavailable %0d", observed_fence_drops,
+             observed_block_drops, unavailable_errors());
     if (errors == 0 && sent.size() > 0 && checks > 1000) begin
       $display("TEST PASSED");
       $finish;
