@@ -57,12 +57,15 @@ Units
    * - Local unit (BAR0 queue, internal source)
      - ``kntb_local``
      - 4
+   * - Containment and reset
+     - ``kntb_contain`` with ``kntb_contain_seq``
+     - 1
    * - Register file and partition manager
      - ``kntb_regs``
      - 1
 
-The containment sequencer, doorbells and messages, MSI-X and statistics units are specified below and in the
-interface specification, and are not part of this build.
+The doorbells and messages, MSI-X and statistics units are specified below and in the interface specification,
+and are not part of this build.
 
 Unit boundaries
 ---------------
@@ -113,8 +116,6 @@ containment rules".
 Containment
 -----------
 
-Containment is specified here and is not part of this build.
-
 Link down, hot reset or function-level reset of port ``x`` fences ingress ``x`` (a partly received TLP is
 discarded and no credits are returned), lets egress ``x`` finish the TLP it is sending, and marks ``x`` unavailable
 in every slice. Every queue is then purged of ``x``'s TLPs by a walk of one descriptor per cycle per buffer.
@@ -132,6 +133,85 @@ below zero. When any class's score passes the stall threshold (reset value 4,096
 toward it are answered with CA, posted writes and completions toward it are dropped, its entries in other trackers
 go to quarantine, its new non-posted requests are dropped, and every read in its own tracker that still has
 unissued sub-requests is ended with one CA completion while its issued entries go to quarantine.
+
+Containment unit
+~~~~~~~~~~~~~~~~
+
+``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and one purge arbiter. It
+registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the sixteen purge done
+pulses) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals again, so a
+change reaches the logic of a slice two cycles after the sequencer decides it.
+
+A falling edge of ``ctl_ntb_link_up``, a rising edge of ``ctl_ntb_hot_reset`` or a pulse of ``ctl_ntb_flr``
+is an event. The edges are taken between two registered samples, and both samples reset to the inactive level
+(link down, hot reset high), so a level that is already present when ``rst_n`` is released is not an event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs of port x
+     - Leaves when
+   * - Idle
+     - none
+     - An event (fenced) or ``egr_ctn_stall[x]`` (blocked) arrives
+   * - Settle
+     - ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or ``ctn_blocked[x]``
+     - 16 cycles have passed, so every lookup in flight has seen ``ctn_unavail[x]``
+   * - Request
+     - as above
+     - The arbiter grants the purge
+   * - Purge
+     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence``, then as above
+     - Every unit has returned its done pulse
+   * - Contained
+     - as above, ``purge_done`` in the status, one ``ctn_regs_event[x]`` pulse, ``ntb_ctl_flr_done[x]`` when an
+       FLR is part of the cause
+     - ``regs_ctn_release[x]``
+
+The done pulses (``cbuf_ctn_purge_done``, ``egr_ctn_purge_done``, ``trk_ctn_purge_done``,
+``local_ctn_purge_done``) do not name the port purged, so the arbiter runs one purge at a time. It grants
+waiting ports in round-robin order, clears a mask of sixteen done bits at the grant, and signals completion to
+the sequencer of the granted port when the mask is full. ``ctn_purge_fence`` keeps its value until the next
+grant. A unit therefore never sees a second purge before it has answered the first, and every unit answers
+every purge once, also when it has nothing to free. Events on two ports at once fence both ports in the same
+cycle and purge them one after the other, so the second port's containment can take up to the first one's
+purge time longer than the 2,048 cycles of one.
+
+The outcome of events that overlap, as the interface specification gives it, is decided in the sequencer:
+
+- A further event on a fenced port adds its cause and starts nothing new. An FLR that arrives before the
+  containment completes is answered by the one ``ntb_ctl_flr_done`` pulse at completion, and one that arrives
+  after it is answered in the next cycle.
+- An event on a blocked port fences it at once and clears ``ctn_blocked``. If the block purge has not been
+  granted yet, the settle time starts again and a single purge with the fence follows. If it has been granted,
+  a second purge with the fence follows the first, and the port reports contained only after the second.
+- A stall on a port that is already unavailable is ignored. A stall that is still present when a blocked port
+  is released blocks it again, so the egress is expected to clear its stall score while its host is
+  unavailable.
+- A release is taken only in the contained state. A release that arrives earlier is ignored, and one that
+  arrives in the same cycle as an event is ignored and the event is handled.
+
+``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record of the done pulses since the
+last purge and checks that a port reports contained only after all sixteen units answered the purge of that
+port, that a purge comes at least 16 cycles after the port became unavailable, that at most one purge is in
+progress and a unit answers it once, that ``ctn_purge_fence`` is stable during a purge, that fenced and blocked
+are exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
+``purge_done``, and that a port becomes available again only after a release.
+
+In this build the cell buffer, egress, tracker and local unit have no purge logic, the egress has no stall
+score and the register file has no release register. ``kntb_top`` ties ``egr_ctn_stall``,
+``regs_ctn_release`` and all done pulses low. An event therefore fences the port and marks it unavailable in
+every ingress, and its purge is issued but never completes, so the port never reports contained, never pulses
+``ntb_ctl_flr_done`` and stays fenced until the global reset. No stand-in completes a purge.
+
+The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
+answering a purge once after a random delay, and keeps a reference model of every port's state, cause, purges
+and pulses. It covers each event alone on every port with its release, events on two ports in one cycle, a
+second and third event during settle and purge, an FLR on a contained port, a release during the purge with one
+unit answering 400 cycles late, an event in the cycle of a release and in the cycle after one, a stall block
+with its release, a stall still present at release, an event during the settle time, the purge and the
+contained state of a block, and 300 rounds of random events, stalls and releases.
 
 Re-segmentation
 ---------------
@@ -173,6 +253,12 @@ sop beat was registered when it carries no data. Up to two TLPs are pushed per c
 
 A TLP whose payload is larger than 512 bytes is malformed. Only its first eight cells are written, and
 its later beats are absorbed without writes. It is dropped with ``ERR_MALFORMED``.
+
+While ``ctn_ing_fenced`` (registered at the ingress input) is high, every beat is ignored: no arrival is
+reported, no cell is written and no header is pushed. A TLP that was partly received when the fence rose is
+pushed once, with the cells it has and its ``discard`` flag set, so that the lookup frees them. After the fence
+falls the receive stage has no open TLP, so the rest of a TLP that began during the fence is ignored and the
+first TLP to start after the release is taken.
 
 Header queue
 ~~~~~~~~~~~~
@@ -245,6 +331,22 @@ the previous one were accepted.
 
 A malformed TLP is dropped with ``ERR_MALFORMED`` and gets no completion, even when it is non-posted.
 
+Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_blocked`` and
+``ctn_ing_fenced`` registered at the ingress input. The rules are applied in this order:
+
+- A header with the discard flag, and while fenced every header other than a completion, is dropped with its
+  cells and no error event. A completion the port had received before the fence is looked up and queued as
+  usual, because the tracker purge accounts for the bytes it queues. One whose entry the purge has already
+  released is dropped without an error event.
+- While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
+- A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes
+  to the local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped
+  with its cells. Neither stage 4's posted counter nor ``ing_egr_posted_enq_seq`` counts a dropped write.
+
+``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts
+ignored at the receive side plus the header dropped by stage 4, at most three) and the request dropped because
+the host is blocked.
+
 Error events
 ~~~~~~~~~~~~
 
@@ -304,6 +406,10 @@ Assertions
 - no header leaves stage 1 while the lookup is held, and a commit comes only while it is held
 - the enqueue, drop and tracker lookup requests stay stable until accepted
 - at most four tracker results wait, and an error event carries a code
+- while fenced no arrival is reported, and after two cycles of fence no cell is written and only a
+  discarded TLP is pushed
+- no header dropped by the fence, and no non-posted request of a blocked host, is enqueued
+- nothing is queued toward a port that is unavailable
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -314,8 +420,13 @@ translation, firewall and ordering model. It covers two starts per beat, 96-byte
 short writes back to back, BAR0, BAR2 and BAR4 requests, translation misses, partition, aperture and
 firewall rejections at their boundaries, unsupported types, expected and unexpected completions,
 ID-based ordering, a segment rewrite through BAR0 followed in the next beat by a request to that
-segment, and segment read-back. Backpressure is random on the enqueue, drop and tracker ports. It
-prints ``TEST PASSED`` or ``TEST FAILED``.
+segment, and segment read-back. Backpressure is random on the enqueue, drop and tracker ports. A
+containment phase follows: reads, writes and completions toward an unavailable port mixed with traffic to an
+available one, the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
+while fenced, a TLP cut by the fence, and a TLP whose first beats arrive before the release and whose rest
+arrives after it. The testbench counts the drops it expects from its own model and compares them with
+``ing_regs_drops``, and checks that the posted counters did not count dropped writes. It prints
+``TEST PASSED`` or ``TEST FAILED``.
 
 Cell buffer
 -----------

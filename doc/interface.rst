@@ -238,6 +238,17 @@ Outcome of every received TLP
      - Sent to the original requester (see below)
    * - Any other Cpl or CplD
      - Dropped. Logged as an unexpected completion.
+   * - MRd that passes every check toward a host d that is contained or blocked
+     - Cpl with status CA. Logged as ``ERR_UNAVAILABLE``.
+   * - MWr that passes every check toward a host d that is contained or blocked, or a Cpl or CplD whose
+       original requester is contained or blocked
+     - Dropped. Logged as ``ERR_UNAVAILABLE``. A dropped write does not count toward the ordering of later
+       TLPs of the pair.
+   * - Non-posted request from host s while s is blocked
+     - Dropped without a completion and without an error, counted
+   * - Any TLP that starts while port s is contained, and every TLP other than a completion still waiting in
+       the bridge when the containment starts
+     - Dropped without an error, counted. Completions received before the containment are forwarded.
 
 Completions that the bridge itself builds (register reads, UR and CA) carry the request's requester ID, tag and
 traffic class, completer ID = ``bdf`` of port s, and the byte count and lower address of the request as the PCIe
@@ -322,3 +333,82 @@ release) is given in the architecture section on containment, with the rules bel
   cancelled;
 * every cell and tag belonging to x is free within 2,048 cycles;
 * port x takes no TLP and returns no credits until management releases it.
+
+Containment
+-----------
+
+An event on port x is seen by the bridge two cycles after it appears on the pins. From the third cycle on,
+port x ignores every receive beat, and a TLP that it had partly received is discarded. Port x is then
+unavailable to the other ports, with the outcomes given in the table of received TLPs. At least 16 cycles
+later the bridge purges x's TLPs from every queue. When every unit has finished its purge, port x reports
+contained: ``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when the
+cause includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until
+management writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a
+TLP whose first beats arrived before the release is ignored.
+
+A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
+are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
+contained and waits for the release in the same way.
+
+.. list-table:: Overlapping events
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A second event on x while x is contained or being contained by an event
+     - Its cause is added to ``CONTAIN_STATUS``. There is no second purge, interrupt or release.
+   * - Function-level resets of x while x is being contained
+     - One ``ntb_ctl_flr_done[x]`` pulse when the containment completes, however many arrived
+   * - A function-level reset of x after x reports contained
+     - ``ntb_ctl_flr_done[x]`` pulses two cycles later
+   * - An event on x while x is blocked
+     - x is fenced at once and is no longer blocked. If the block purge had already begun, a second purge
+       with the fence follows it. x reports contained once, after the last purge.
+   * - A stall of x while x is unavailable
+     - Ignored
+   * - Events on two ports at once
+     - Both are fenced in the same cycle and purged one after the other in port order from a rotating start.
+       Each reports contained when its own purge ends.
+   * - ``CONTAIN_RELEASE`` of x before x reports contained
+     - Ignored. Management must write it again once ``PURGE_DONE`` is set.
+   * - An event on x in the cycle in which the release of x takes effect
+     - The release is ignored and the event is handled as an event on a contained port
+   * - An event on x in any later cycle
+     - A new containment of x
+   * - A stall of x still reported when x is released from a block
+     - x is blocked again
+
+.. list-table:: Containment registers, in the per-port management block of port p
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x70``
+     - ``CONTAIN_STATUS``
+     - 0 ``FENCED``, 1 ``BLOCKED``, 2 ``PURGE_DONE``, 8 ``LINK_DOWN``, 9 ``HOT_RESET``, 10 ``FLR``,
+       11 ``STALL``
+     - 0
+     - Read only. Containment state of port p and every cause seen since the containment began.
+   * - ``0x74``
+     - ``CONTAIN_RELEASE``
+     - 0 ``RELEASE``
+     - 0
+     - Write 1 to readmit port p. Reads return 0.
+   * - ``0x78``
+     - ``FENCE_DROPS``
+     - 15:0
+     - 0
+     - TLPs of host p dropped while p was contained, saturating. Any write clears it.
+   * - ``0x7C``
+     - ``BLOCK_DROPS``
+     - 15:0
+     - 0
+     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
+
+Interrupt class 7 of port p is set when p reports contained. ``ERR_UNAVAILABLE`` is error code 13, with no
+interrupt class, and is counted in ``ERR_COUNT(p, 13)`` of the port that received the TLP. In this build the
+register file does not yet hold these registers, and the cell buffer, egress, tracker and local unit do not
+yet purge, so a contained port never reports contained (see the architecture, section Containment unit).
