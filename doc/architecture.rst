@@ -377,7 +377,9 @@ stage 1 or stage 2, and keeps its translation however long it waits afterwards.
 
 A BAR0 write of length one or two DWs into page ``BAR0_LOOKUP_PAGE`` is counted when it leaves stage 1.
 While the count is not zero, no header leaves stage 1. Each pulse of ``regs_ing_lookup_commit`` lowers
-the count by one. The next TLP of the host therefore sees the new entry. The register file must pulse
+the count by one. While the port is fenced the count is held at zero, because a counted write may
+be dropped by the fence or freed by the purge of the local queue and would then never commit. A commit
+that arrives after that finds the count at zero and is ignored. The next TLP of the host therefore sees the new entry. The register file must pulse
 the commit once for every such write that it receives, also for a write that a lock bit ignores, or
 the port stays held.
 

@@ -111,7 +111,8 @@ module kntb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n) lookup_hold |-> !lookup_hq_advance);
 
   lookup_commit_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_ing_lookup_commit |-> lookup_hold);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_ing_lookup_commit |-> lookup_hold || fenced_q);
 
   // handshakes
   enq_stable :

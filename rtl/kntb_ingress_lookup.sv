@@ -212,8 +212,14 @@ module kntb_ingress_lookup
       end else if (ing_trk_lookup_valid && trk_ing_lookup_ready) begin
         stage1_trk_sent <= 1'b1;
       end
-      lookup_writes <= lookup_writes + LOOKUP_WRITES_W'(stage1_advance && stage1_lookup_write) -
-          LOOKUP_WRITES_W'(regs_ing_lookup_commit && (lookup_writes != '0));
+      // a fenced port may lose a counted write to the fence or to the purge of its local
+      // queue, so the count is cleared and a late commit finds it zero
+      if (ctn_lookup_fenced) begin
+        lookup_writes <= '0;
+      end else begin
+        lookup_writes <= lookup_writes + LOOKUP_WRITES_W'(stage1_advance && stage1_lookup_write) -
+            LOOKUP_WRITES_W'(regs_ing_lookup_commit && (lookup_writes != '0));
+      end
     end
   end
 

@@ -915,6 +915,9 @@ module kntb_ingress_tb;
     hold_ready = 1;
     repeat (2) @(negedge clk);
     for (int i = 0; i < 12; i++) begin
+      // a write to the lookup page holds the lookup until its commit, which never comes
+      // once the fence drops it
+      if (i == 1) send(make_tlp(TLP_MWR, BAR0_ADDR + 64'h1010, 2, GOOD_ID_0, HIT_BAR0));
       case (i % 4)
         0: send(make_tlp(TLP_MWR, slot_addr(0, 64'(i) * 64), 20, GOOD_ID_0, HIT_BAR2));
         1: send(make_tlp(TLP_MRD, seg_addr(6, 64'(i) * 8), 2, GOOD_ID_1, HIT_BAR4));
