@@ -7,9 +7,9 @@ module kntb_contain
     input logic rst_n,
 
     // port events
-    input logic [NUM_PORTS-1:0] ctl_ntb_link_up,
-    input logic [NUM_PORTS-1:0] ctl_ntb_hot_reset,
-    input logic [NUM_PORTS-1:0] ctl_ntb_flr,
+    input  logic [NUM_PORTS-1:0] ctl_ntb_link_up,
+    input  logic [NUM_PORTS-1:0] ctl_ntb_hot_reset,
+    input  logic [NUM_PORTS-1:0] ctl_ntb_flr,
     output logic [NUM_PORTS-1:0] ntb_ctl_flr_done,
 
     // stall blocks and management release

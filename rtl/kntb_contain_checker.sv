@@ -34,7 +34,9 @@ module kntb_contain_checker
   logic [NUM_PORTS-1:0] done_rise;
   logic [NUM_PORTS-1:0] purge_done_prev_q;
 
-  assign done_in = {local_ctn_purge_done, trk_ctn_purge_done, egr_ctn_purge_done, cbuf_ctn_purge_done};
+  assign done_in = {
+    local_ctn_purge_done, trk_ctn_purge_done, egr_ctn_purge_done, cbuf_ctn_purge_done
+  };
 
   // done pulses seen since the last purge, independent of the design's own mask
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,8 +97,7 @@ module kntb_contain_checker
       (ctn_fenced[port] || ctn_blocked[port]) |-> ctn_unavail[port]);
 
     fenced_or_blocked :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(ctn_fenced[port] && ctn_blocked[port]));
+    assert property (@(posedge clk) disable iff (!rst_n) !(ctn_fenced[port] && ctn_blocked[port]));
 
     status_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,14 +114,17 @@ module kntb_contain_checker
 
     // only a release readmits a port
     unavailable_until_release :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(ctn_unavail[port]) |->
-        $past(regs_ctn_release[port], 2) && $past(ctn_regs_status[port].purge_done));
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        ctn_unavail[port]
+    ) |-> $past(
+        regs_ctn_release[port], 2
+    ) && $past(
+        ctn_regs_status[port].purge_done
+    ));
   end : g_port
 
   one_purge_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(ctn_purge));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctn_purge));
 
   purge_after_previous_done :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,8 +138,9 @@ module kntb_contain_checker
   assert property (@(posedge clk) disable iff (!rst_n) (done_in & seen_q) == '0);
 
   purge_fence_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    purge_open_q && ctn_purge == '0 |-> $stable(ctn_purge_fence));
+  assert property (@(posedge clk) disable iff (!rst_n) purge_open_q && ctn_purge == '0 |-> $stable(
+      ctn_purge_fence
+  ));
 
 endmodule
 

@@ -15,8 +15,8 @@ module kntb_contain_seq
 
     // purge arbiter
     output logic purge_request,
-    input logic purge_grant,
-    input logic purge_complete,
+    input  logic purge_grant,
+    input  logic purge_complete,
 
     output logic fenced,
     output logic blocked,
@@ -96,19 +96,19 @@ module kntb_contain_seq
           cause_d = event_cause;
           flr_pending_d = event_flr;
         end else if (stall) begin
-          state_d = CTN_SETTLE;
-          settle_d = '0;
+          state_d   = CTN_SETTLE;
+          settle_d  = '0;
           blocked_d = 1'b1;
-          cause_d = '{link_down: 1'b0, hot_reset: 1'b0, flr: 1'b0, stall: 1'b1};
+          cause_d   = '{link_down: 1'b0, hot_reset: 1'b0, flr: 1'b0, stall: 1'b1};
         end
       end
 
       CTN_SETTLE: begin
         flr_pending_d = flr_pending_q || event_flr;
         if (escalate) begin
-          fenced_d = 1'b1;
+          fenced_d  = 1'b1;
           blocked_d = 1'b0;
-          settle_d = '0;
+          settle_d  = '0;
         end else if (settle_q == SETTLE_W'(SETTLE_CYCLES - 1)) begin
           state_d = CTN_REQUEST;
         end else begin
@@ -123,14 +123,14 @@ module kntb_contain_seq
         if (purge_grant) begin
           state_d = CTN_PURGE;
           if (escalate) begin
-            fenced_d = 1'b1;
+            fenced_d  = 1'b1;
             blocked_d = 1'b0;
-            rerun_d = 1'b1;
+            rerun_d   = 1'b1;
           end
         end else if (escalate) begin
-          state_d = CTN_SETTLE;
-          settle_d = '0;
-          fenced_d = 1'b1;
+          state_d   = CTN_SETTLE;
+          settle_d  = '0;
+          fenced_d  = 1'b1;
           blocked_d = 1'b0;
         end
       end
@@ -138,15 +138,15 @@ module kntb_contain_seq
       CTN_PURGE: begin
         flr_pending_d = flr_pending_q || event_flr;
         if (escalate) begin
-          fenced_d = 1'b1;
+          fenced_d  = 1'b1;
           blocked_d = 1'b0;
-          rerun_d = 1'b1;
+          rerun_d   = 1'b1;
         end
         if (purge_complete) begin
           if (rerun_d) begin
-            state_d = CTN_SETTLE;
+            state_d  = CTN_SETTLE;
             settle_d = '0;
-            rerun_d = 1'b0;
+            rerun_d  = 1'b0;
           end else begin
             state_d = CTN_DONE;
             purge_done_d = 1'b1;
@@ -215,6 +215,11 @@ module kntb_contain_seq
   assign fenced = fenced_q;
   assign blocked = blocked_q;
   assign unavail = unavail_q;
-  assign status = '{fenced: fenced_q, blocked: blocked_q, purge_done: purge_done_q, cause: cause_q};
+  assign status = '{
+          fenced: fenced_q,
+          blocked: blocked_q,
+          purge_done: purge_done_q,
+          cause: cause_q
+      };
 
 endmodule

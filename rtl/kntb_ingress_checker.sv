@@ -152,13 +152,18 @@ module kntb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> ing_cbuf_arrival_valid == '0);
 
   no_cell_write_while_fenced :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fenced_q && $past(fenced_q) && $past(fenced_q, 2) |-> ing_cbuf_cell_wr_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) fenced_q && $past(
+      fenced_q
+  ) && $past(
+      fenced_q, 2
+  ) |-> ing_cbuf_cell_wr_valid == '0);
 
   only_discards_while_fenced :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fenced_q && $past(fenced_q) && $past(fenced_q, 2) && rx_hq_push_valid[0] |->
-      rx_hq_push_discard && !rx_hq_push_valid[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) fenced_q && $past(
+      fenced_q
+  ) && $past(
+      fenced_q, 2
+  ) && rx_hq_push_valid[0] |-> rx_hq_push_discard && !rx_hq_push_valid[1]);
 
   no_enqueue_while_fenced :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,7 +173,9 @@ module kntb_ingress_checker
   no_request_while_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage4_advance && blocked_q && stage4_route != ROUTE_CPL &&
-      tlp_class(stage4_type) == CLS_NP |-> !decide_enq);
+      tlp_class(
+      stage4_type
+  ) == CLS_NP |-> !decide_enq);
 
   nothing_toward_unavailable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -135,8 +135,10 @@ module kntb_contain_tb;
         check($onehot(purge), "two purge pulses in one cycle");
         check(!purge_open, "purge while another is open");
         check(unavail_since[port] >= 0 && cycle - unavail_since[port] >= SETTLE_CYCLES, $sformatf(
-              "purge of port %0d only %0d cycles after it became unavailable", port,
-              cycle - unavail_since[port]));
+              "purge of port %0d only %0d cycles after it became unavailable",
+              port,
+              cycle - unavail_since[port]
+              ));
         purges_seen.push_back('{port: port, fence: purge_fence, cycle: cycle});
         if (!purge_fence) model[port].block_purged = 1;
         purge_open = 1;
@@ -183,8 +185,10 @@ module kntb_contain_tb;
           check(!purge_open && purges_seen.size() != 0 && purges_seen[$].port == port, $sformatf(
                 "port %0d reported contained with units still purging", port));
           check(cycle > last_done_cycle && cycle - last_done_cycle <= DONE_LATENCY, $sformatf(
-                "port %0d reported contained %0d cycles after the last done", port,
-                cycle - last_done_cycle));
+                "port %0d reported contained %0d cycles after the last done",
+                port,
+                cycle - last_done_cycle
+                ));
         end
       end
     end
@@ -201,15 +205,15 @@ module kntb_contain_tb;
     endcase
     if (!model[port].unavail) begin
       model[port].unavail = 1;
-      model[port].fenced = 1;
-      model[port].cause = cause;
+      model[port].fenced  = 1;
+      model[port].cause   = cause;
       model[port].purges++;
       model[port].purge_fence.push_back(1);
       model[port].flr_pending = cause.flr;
-      model[port].purge_done = 0;
+      model[port].purge_done  = 0;
     end else if (!model[port].fenced) begin
       // a blocked port is fenced, and purged again when its block purge has started
-      model[port].fenced = 1;
+      model[port].fenced  = 1;
       model[port].blocked = 0;
       model[port].cause |= cause;
       if (model[port].block_purged) begin
@@ -302,37 +306,65 @@ module kntb_contain_tb;
 
   task automatic compare(string what);
     int seen_purges[NUM_PORTS];
-    bit seen_fence[NUM_PORTS][$];
+    bit seen_fence [NUM_PORTS] [$];
     foreach (seen_purges[p]) seen_purges[p] = 0;
     foreach (purges_seen[i]) begin
       seen_purges[purges_seen[i].port]++;
       seen_fence[purges_seen[i].port].push_back(purges_seen[i].fence);
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      check(unavail[port] == model[port].unavail && fenced[port] == model[port].fenced &&
-              blocked[port] == model[port].blocked, $sformatf(
-            "%s: port %0d unavailable %0b fenced %0b blocked %0b, expected %0b %0b %0b", what, port,
-            unavail[port], fenced[port], blocked[port], model[port].unavail, model[port].fenced,
-            model[port].blocked));
-      check(status[port].fenced == model[port].fenced &&
+      check(
+          unavail[port] == model[port].unavail && fenced[port] == model[port].fenced &&
+              blocked[port] == model[port].blocked,
+          $sformatf(
+          "%s: port %0d unavailable %0b fenced %0b blocked %0b, expected %0b %0b %0b",
+          what,
+          port,
+          unavail[port],
+          fenced[port],
+          blocked[port],
+          model[port].unavail,
+          model[port].fenced,
+          model[port].blocked
+          ));
+      check(
+          status[port].fenced == model[port].fenced &&
               status[port].blocked == model[port].blocked &&
               status[port].purge_done == model[port].purge_done &&
-              status[port].cause == model[port].cause, $sformatf(
-            "%s: port %0d status %b, expected done %0b cause %b", what, port, status[port],
-            model[port].purge_done, model[port].cause));
+              status[port].cause == model[port].cause,
+          $sformatf(
+          "%s: port %0d status %b, expected done %0b cause %b",
+          what,
+          port,
+          status[port],
+          model[port].purge_done,
+          model[port].cause
+          ));
       check(seen_purges[port] == model[port].purges, $sformatf(
-            "%s: port %0d purged %0d times, expected %0d", what, port, seen_purges[port],
-            model[port].purges));
+            "%s: port %0d purged %0d times, expected %0d",
+            what,
+            port,
+            seen_purges[port],
+            model[port].purges
+            ));
       for (int i = 0; i < seen_fence[port].size() && i < model[port].purge_fence.size(); i++) begin
         check(seen_fence[port][i] == model[port].purge_fence[i], $sformatf(
               "%s: port %0d purge %0d fence %0b", what, port, i, seen_fence[port][i]));
       end
       check(events_seen[port] == model[port].events, $sformatf(
-            "%s: port %0d %0d contained events, expected %0d", what, port, events_seen[port],
-            model[port].events));
+            "%s: port %0d %0d contained events, expected %0d",
+            what,
+            port,
+            events_seen[port],
+            model[port].events
+            ));
       check(flr_done_seen[port] == model[port].flr_done, $sformatf(
-            "%s: port %0d %0d flr done pulses, expected %0d", what, port, flr_done_seen[port],
-            model[port].flr_done));
+            "%s: port %0d %0d flr done pulses, expected %0d",
+            what,
+            port,
+            flr_done_seen[port],
+            model[port].flr_done
+            ));
     end
   endtask
 
@@ -344,8 +376,8 @@ module kntb_contain_tb;
       @(posedge clk);
       waited++;
     end
-    check(fenced[port] && unavail[port], $sformatf("%s: port %0d not fenced after %0d cycles", what,
-                                                   port, waited));
+    check(fenced[port] && unavail[port], $sformatf(
+          "%s: port %0d not fenced after %0d cycles", what, port, waited));
   endtask
 
   task automatic wait_purge_of(int port);
@@ -448,7 +480,7 @@ module kntb_contain_tb;
 
     // a release before the purge is done is ignored
     pin_release(2);
-    slow_unit = 5;
+    slow_unit  = 5;
     slow_delay = 400;
     pin_event(0, KIND_HOT_RESET);
     wait_purge_of(0);
@@ -553,13 +585,15 @@ module kntb_contain_tb;
     for (int round = 0; round < 300; round++) begin
       int port;
       port = $urandom_range(0, NUM_PORTS - 1);
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         // a function-level reset counts once per completed containment, and the moment of
         // completion is not known here, so only an idle port gets one
         // whether a block purge has started is known only once the port is quiet
         0, 1: begin
           if (model[port].blocked) wait_quiet();
-          pin_event(port, KINDS[$urandom_range(0, model[port].unavail ? 1 : 2)]);
+          pin_event(port, KINDS[$urandom_range(0, model[port].unavail?1 : 2)]);
           pin_restore(port);
         end
         2: begin

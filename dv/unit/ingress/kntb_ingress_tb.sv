@@ -430,10 +430,11 @@ module kntb_ingress_tb;
     if (want > MAX_TLP_CELLS) want = MAX_TLP_CELLS;
     // a tlp cut by the fence keeps the cells it had received
     if (t.partial) begin
-      check(count < want, $sformatf("%s tlp %0d cut by the fence has %0d cells", what, t.id, count));
+      check(count < want, $sformatf("%s tlp %0d cut by the fence has %0d cells", what, t.id, count
+            ));
     end else begin
-      check(count == want, $sformatf("%s tlp %0d cell count %0d, expected %0d", what, t.id, count,
-                                     want));
+      check(count == want, $sformatf(
+            "%s tlp %0d cell count %0d, expected %0d", what, t.id, count, want));
     end
     for (int c = 0; c < count && c < MAX_TLP_CELLS; c++) begin
       int ptr;
@@ -872,8 +873,8 @@ module kntb_ingress_tb;
 
   task automatic containment_phase();
     tlp_c t;
-    int start;
-    int sent_before;
+    int   start;
+    int   sent_before;
 
     // toward an unavailable port 0: reads get a completer abort from the local queue,
     // writes and completions are dropped, and port 2 is served as before
@@ -940,8 +941,9 @@ module kntb_ingress_tb;
     // tlps sent while fenced are ignored
     flush_beat();
     for (int i = 0; i < 10; i++) begin
-      send(make_tlp(i % 2 ? TLP_MWR : TLP_MRD, slot_addr(0, 64'(i) * 64), 1 + i * 9, GOOD_ID_0,
-                    HIT_BAR2), 1);
+      send(make_tlp(
+           i % 2 ? TLP_MWR : TLP_MRD, slot_addr(0, 64'(i) * 64), 1 + i * 9, GOOD_ID_0, HIT_BAR2),
+           1);
     end
     wait_drained();
 
