@@ -286,9 +286,10 @@ The lookup takes one header per cycle through four stages and an output register
    * - 2
      - Segment RAM output. Translated address, peer and translation check, partition check.
    * - 3
-     - Destination aperture compare.
+     - Destination aperture compare, in an upper and a lower half of the page number.
    * - 4
-     - Outcome, descriptor, ordering stamp, tracker result of a completion.
+     - Aperture result from the two halves, outcome, descriptor, ordering stamp, tracker result of a
+       completion.
    * - 5
      - Enqueue and drop requests to the cell buffer, error event.
 

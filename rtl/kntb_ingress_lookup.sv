@@ -56,6 +56,7 @@ module kntb_ingress_lookup
 );
 
   localparam int unsigned TRK_IDX_W = TRK_RESULT_DEPTH_W;
+  localparam int unsigned PAGE_HALF_W = PAGE_W / 2;
 
   // headers in flight between the lookup stages
   typedef struct packed {
@@ -77,7 +78,13 @@ module kntb_ingress_lookup
 
   typedef struct packed {
     kntb_stage3_t base;
-    logic aperture_pass;
+    logic base_high_above;
+    logic base_high_equal;
+    logic base_low_reached;
+    logic limit_high_below;
+    logic limit_high_equal;
+    logic limit_low_below;
+    logic limit_low_equal;
   } kntb_stage4_t;
 
   kntb_port_regs_t own_regs;
@@ -103,6 +110,7 @@ module kntb_ingress_lookup
   kntb_stage3_t stage3;
   kntb_stage4_t stage3_next;
   kntb_stage4_t stage4;
+  logic aperture_pass;
 
   logic xlate_steal;
   logic [SEG_W-1:0] stage1_segment;
@@ -137,6 +145,7 @@ module kntb_ingress_lookup
   logic decide_cells_only;
   kntb_err_code_e decide_err;
   logic decide_peer_order;
+  logic decide_peer_lookup;
   logic decide_fence_drop;
   logic decide_block_drop;
 
@@ -260,19 +269,35 @@ module kntb_ingress_lookup
   end
 
   // stage 3: destination aperture
+  // The page is compared in two halves here and the halves are joined in stage 4, which
+  // keeps a compare of the full page off the path from the register values.
   always_comb begin
     logic [PAGE_W-1:0] page;
     // only the aperture of the peer is read
     /* verilator lint_off UNUSEDSIGNAL */
     kntb_port_regs_t peer_regs;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [PAGE_W-1:0] base;
+    logic [PAGE_W-1:0] limit;
     page = stage3.addr[ADDR_W-1:PAGE_LOG2];
     peer_regs = regs_ing_cfg.port[stage3.peer];
+    base = peer_regs.aperture_base;
+    limit = peer_regs.aperture_limit;
     stage3_next.base = stage3;
-    stage3_next.aperture_pass = (page >= peer_regs.aperture_base) &&
-        (stage3.base.page_cross ? (page < peer_regs.aperture_limit) :
-                             (page <= peer_regs.aperture_limit));
+    stage3_next.base_high_above = page[PAGE_W-1:PAGE_HALF_W] > base[PAGE_W-1:PAGE_HALF_W];
+    stage3_next.base_high_equal = page[PAGE_W-1:PAGE_HALF_W] == base[PAGE_W-1:PAGE_HALF_W];
+    stage3_next.base_low_reached = page[PAGE_HALF_W-1:0] >= base[PAGE_HALF_W-1:0];
+    stage3_next.limit_high_below = page[PAGE_W-1:PAGE_HALF_W] < limit[PAGE_W-1:PAGE_HALF_W];
+    stage3_next.limit_high_equal = page[PAGE_W-1:PAGE_HALF_W] == limit[PAGE_W-1:PAGE_HALF_W];
+    stage3_next.limit_low_below = page[PAGE_HALF_W-1:0] < limit[PAGE_HALF_W-1:0];
+    stage3_next.limit_low_equal = page[PAGE_HALF_W-1:0] == limit[PAGE_HALF_W-1:0];
   end
+
+  // a request that crosses into the next page must start below the limit page
+  assign aperture_pass = (stage4.base_high_above ||
+      (stage4.base_high_equal && stage4.base_low_reached)) &&
+      (stage4.limit_high_below || (stage4.limit_high_equal &&
+      (stage4.limit_low_below || (!stage4.base.base.page_cross && stage4.limit_low_equal))));
 
   // stage 4: outcome, ordering stamp and tracker result
   assign stage4_needs_trk = stage4.base.base.route == ROUTE_CPL;
@@ -328,7 +353,7 @@ module kntb_ingress_lookup
           decide_err = ERR_XLATE_MISS;
         end else if (!stage4.base.partition_pass) begin
           decide_err = ERR_PARTITION;
-        end else if (!stage4.aperture_pass) begin
+        end else if (!aperture_pass) begin
           decide_err = ERR_APERTURE;
         end else if (!info.firewall_pass) begin
           decide_err = ERR_FIREWALL;
@@ -401,8 +426,9 @@ module kntb_ingress_lookup
 
     // containment: a fenced port keeps only the completions it had received, a blocked
     // host loses its non-posted requests, and nothing is queued toward an unavailable port
-    decide_fence_drop = 1'b0;
-    decide_block_drop = 1'b0;
+    decide_peer_lookup = decide_peer_order;
+    decide_fence_drop  = 1'b0;
+    decide_block_drop  = 1'b0;
     if (info.entry.discard || (ctn_lookup_fenced && info.route != ROUTE_CPL)) begin
       decide_fence_drop = 1'b1;
     end else if (ctn_lookup_fenced && decide_err == ERR_UNEXPECTED) begin
@@ -457,7 +483,10 @@ module kntb_ingress_lookup
     end
   end
 
-  assign order_valid = stage4_advance && decide_peer_order;
+  // Only posted writes move the counters, and they always go to the translated peer, so the
+  // containment terms are taken from that peer directly and not from the completion path.
+  assign order_valid = stage4_advance && decide_peer_lookup && !ctn_lookup_fenced &&
+      !stage4.base.base.entry.discard && !ctn_lookup_unavail[stage4.base.peer];
 
   kntb_ingress_order u_order (
       .clk(clk),

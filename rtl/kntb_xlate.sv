@@ -55,6 +55,10 @@ module kntb_xlate
   kntb_segment_t segment_entry;
   logic [BAR4_SEGMENTS-1:0] segment_valid_q;
   logic segment_valid_rd_q;
+  logic valid_second;
+  logic valid_first;
+  logic valid_readback;
+  logic valid_rd_next;
   // only the valid bit of a written entry is kept in flops
   /* verilator lint_off UNUSEDSIGNAL */
   kntb_segment_t segment_written;
@@ -124,6 +128,23 @@ module kntb_xlate
   assign segment_written = regs_ing_seg_wr.entry;
 
   // The table RAM is not reset, so the valid bits live in flops and overrule the RAM copy.
+  // The bit is read at all three candidate addresses and selected last, because the
+  // choice of address depends on the stage advance that arrives late in the cycle.
+  always_comb begin
+    valid_second = segment_valid_q[lookup_xlate_second_segment];
+    valid_first = segment_valid_q[xlate_lookup_first_segment];
+    valid_readback = segment_valid_q[readback_index];
+    if (lookup_xlate_second_hold) begin
+      valid_rd_next = valid_second;
+    end else if (lookup_xlate_first_read) begin
+      valid_rd_next = valid_first;
+    end else if (readback_pending) begin
+      valid_rd_next = valid_readback;
+    end else begin
+      valid_rd_next = segment_valid_rd_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       segment_valid_q <= '0;
@@ -132,9 +153,7 @@ module kntb_xlate
       if (regs_ing_seg_wr.valid) begin
         segment_valid_q[regs_ing_seg_wr.index] <= segment_written.valid;
       end
-      if (ram_rd_en) begin
-        segment_valid_rd_q <= segment_valid_q[ram_rd_addr];
-      end
+      segment_valid_rd_q <= valid_rd_next;
     end
   end
 
