@@ -269,7 +269,7 @@ module kntb_ingress_lookup
   end
 
   // stage 3: destination aperture
-  // The page is compared in two halves here and the halves are joined in stage 4, which
+  // the page is compared in two halves here and the halves are joined in stage 4, which
   // keeps a compare of the full page off the path from the register values.
   always_comb begin
     logic [PAGE_W-1:0] page;
@@ -483,7 +483,7 @@ module kntb_ingress_lookup
     end
   end
 
-  // Only posted writes move the counters, and they always go to the translated peer, so the
+  // only posted writes move the counters, and they always go to the translated peer, so the
   // containment terms are taken from that peer directly and not from the completion path.
   assign order_valid = stage4_advance && decide_peer_lookup && !ctn_lookup_fenced &&
       !stage4.base.base.entry.discard && !ctn_lookup_unavail[stage4.base.peer];

@@ -457,9 +457,8 @@ module kntb_top
     .ctn_regs_event      (ctn_regs_event)
   );
 
-  // Containment inputs whose source units have no purge logic, stall score or release
-  // register yet are tied low. With the done pulses low no purge completes, so a contained
-  // port stays fenced, never reports contained and never pulses ntb_ctl_flr_done.
+  // tied low until the buffer, egress, tracker, local unit and register file drive them, so
+  // no purge completes and a contained port stays fenced without reporting contained
   assign egr_ctn_stall = '0;
   assign regs_ctn_release = '0;
   assign cbuf_ctn_purge_done = '0;

@@ -128,7 +128,7 @@ module kntb_xlate
   assign segment_written = regs_ing_seg_wr.entry;
 
   // The table RAM is not reset, so the valid bits live in flops and overrule the RAM copy.
-  // The bit is read at all three candidate addresses and selected last, because the
+  // the bit is read at all three candidate addresses and selected last, because the
   // choice of address depends on the stage advance that arrives late in the cycle.
   always_comb begin
     valid_second = segment_valid_q[lookup_xlate_second_segment];
