@@ -76,7 +76,6 @@ module kntb_top
   // queueing, and containment
   kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_ing_enq_idx;
   logic [NUM_PORTS-1:0] cbuf_ing_synth_ready;
-  logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
 
   // cell buffer clients, indexed [buffer][client]; client equal to buffer is the local unit
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_pop_valid;
@@ -142,7 +141,6 @@ module kntb_top
   logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] cbuf_egr_split_room;
   logic [NUM_PORTS-1:0] egr_cbuf_split_take_valid;
   logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
-  logic [NUM_PORTS-1:0] egr_ctn_stall;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
   logic [NUM_PORTS-1:0] ctn_egr_fenced;
   logic [NUM_PORTS-1:0] egr_stats_valid;
@@ -181,6 +179,22 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
+
+  // containment
+  logic [NUM_PORTS-1:0] ctn_fenced;
+  logic [NUM_PORTS-1:0] ctn_unavail;
+  logic [NUM_PORTS-1:0] ctn_blocked;
+  logic [NUM_PORTS-1:0] ctn_purge;
+  logic ctn_purge_fence;
+  kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
+  logic [NUM_PORTS-1:0] ctn_regs_event;
+  logic [NUM_PORTS-1:0] egr_ctn_stall;
+  logic [NUM_PORTS-1:0] regs_ctn_release;
+  logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0] local_ctn_purge_done;
+  kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
 
   kntb_reset_sync u_reset_sync (
     .clk        (clk),
@@ -266,6 +280,10 @@ module kntb_top
       .ing_trk_lookup_hdr           (ing_trk_lookup_hdr[port]),
       .trk_ing_result_valid         (trk_ing_result_valid[port]),
       .trk_ing_result               (trk_ing_result[port]),
+      .ctn_ing_fenced               (ctn_fenced[port]),
+      .ctn_ing_unavail              (ctn_unavail),
+      .ctn_ing_blocked              (ctn_blocked[port]),
+      .ing_regs_drops               (ing_regs_drops[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
       .ing_regs_err                 (ing_regs_err[port])
     );
@@ -482,18 +500,43 @@ module kntb_top
     .trk_regs_err          (trk_regs_err)
   );
 
-  // port events reach containment, which is not part of this build
-  assign ntb_ctl_flr_done = '0;
+  kntb_contain u_contain (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .ctl_ntb_link_up     (ctl_ntb_link_up),
+    .ctl_ntb_hot_reset   (ctl_ntb_hot_reset),
+    .ctl_ntb_flr         (ctl_ntb_flr),
+    .ntb_ctl_flr_done    (ntb_ctl_flr_done),
+    .egr_ctn_stall       (egr_ctn_stall),
+    .regs_ctn_release    (regs_ctn_release),
+    .cbuf_ctn_purge_done (cbuf_ctn_purge_done),
+    .egr_ctn_purge_done  (egr_ctn_purge_done),
+    .trk_ctn_purge_done  (trk_ctn_purge_done),
+    .local_ctn_purge_done(local_ctn_purge_done),
+    .ctn_fenced          (ctn_fenced),
+    .ctn_unavail         (ctn_unavail),
+    .ctn_blocked         (ctn_blocked),
+    .ctn_purge           (ctn_purge),
+    .ctn_purge_fence     (ctn_purge_fence),
+    .ctn_regs_status     (ctn_regs_status),
+    .ctn_regs_event      (ctn_regs_event)
+  );
+
+  // tied low until the egress, tracker, local unit and register file drive them, so no
+  // purge completes and a contained port stays fenced without reporting contained
+  assign regs_ctn_release = '0;
+  assign egr_ctn_purge_done = '0;
+  assign trk_ctn_purge_done = '0;
+  assign local_ctn_purge_done = '0;
 
   logic unused_outputs;
   assign unused_outputs = ^{egr_msix_pop,
-                                 cbuf_ing_enq_idx,
-                                 cbuf_ing_synth_ready,
-                                 cbuf_ctn_purge_done,
-                                 egr_desc_class,
-                                 egr_ret_valid,
-                                 egr_ret_tag,
-                                 egr_ret_data,
-                                 egr_ret_uncorrectable};
+                            cbuf_ing_enq_idx,
+                            cbuf_ing_synth_ready,
+                            egr_desc_class,
+                            egr_ret_valid,
+                            egr_ret_tag,
+                            egr_ret_data,
+                            egr_ret_uncorrectable};
 
 endmodule
