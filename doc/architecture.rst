@@ -780,7 +780,9 @@ open. ``egr_ctn_stall`` is set while any score is above ``stall_threshold``. The
 the beats are registered first, so the flag follows two cycles after the cycle it counts.
 
 ``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle
-after its grant, with its payload bytes (length × 4, 0 for a piece without data).
+after the data side takes it from the issue stage, in grant order, with its payload bytes (length × 4,
+0 for a piece without data). Taking them from the issue stage keeps one source of truth for the
+header of internal TLPs.
 ``egr_stats_stall[source]`` is set for every cycle in which some head of that source was held by
 credits alone.
 

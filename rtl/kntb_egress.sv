@@ -125,8 +125,7 @@ module kntb_egress
   logic xmit_ready;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_stall;
   logic [NUM_CLASSES-1:0] class_stall;
-  kntb_tlp_type_e grant_type;
-  logic [PIECE_DW_W-1:0] grant_dws;
+  logic piece_taken;
 
   // configuration and static credit flags, registered at the boundary so no
   // grant path starts at a port
@@ -394,9 +393,8 @@ module kntb_egress
     .egr_ctn_stall       (egr_ctn_stall)
   );
 
-  // statistics of the granted piece
-  assign grant_type = grant_internal ? local_egr_tlp.hdr.tlp_type : grant_desc.tlp_type;
-  assign grant_dws = grant_internal ? length_dws(local_egr_tlp.hdr.length) : grant_piece.dws;
+  // statistics of every piece as the data side takes it, in grant order
+  assign piece_taken = issue_valid && xmit_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,11 +403,11 @@ module kntb_egress
       egr_stats_bytes  <= '0;
       egr_stats_stall  <= '0;
     end else begin
-      egr_stats_valid  <= grant_valid;
-      egr_stats_source <= grant_source;
+      egr_stats_valid  <= piece_taken;
+      egr_stats_source <= issue_piece.source;
       egr_stats_bytes  <= '0;
-      if (grant_valid && tlp_has_data(grant_type)) begin
-        egr_stats_bytes <= STATS_BYTES_W'({grant_dws, 2'b00});
+      if (piece_taken && tlp_has_data(issue_piece.hdr.tlp_type)) begin
+        egr_stats_bytes <= STATS_BYTES_W'({length_dws(issue_piece.hdr.length), 2'b00});
       end
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_stats_stall[source] <= |credit_stall[source];
