@@ -39,6 +39,7 @@ module kntb_egress
   input logic local_egr_valid,
   input kntb_internal_tlp_t local_egr_tlp,
   output logic egr_local_pop,
+  output kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
   input logic msix_egr_valid,
   input kntb_internal_tlp_t msix_egr_tlp,
   output logic egr_msix_pop,
@@ -277,7 +278,8 @@ module kntb_egress
     .local_order_stamp    (internal_tlp.stamp),
     .sched_order_local_pop(grant_internal),
     .order_sched_met      (order_met),
-    .order_sched_local_met(order_local_met)
+    .order_sched_local_met(order_local_met),
+    .order_local_retired  (egr_local_retired_seq)
   );
 
   // candidates

@@ -34,13 +34,17 @@ module kntb_local
     // internal source toward the egress of this port
     output logic local_egr_valid,
     output kntb_internal_tlp_t local_egr_tlp,
-    input logic egr_local_pop
+    input logic egr_local_pop,
+
+    // purge of a contained or blocked port, with the posted writes the egress has retired
+    input logic [NUM_PORTS-1:0] ctn_local_purge,
+    input kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
+    output logic local_ctn_purge_done
 );
 
   localparam int unsigned REQ_W = $bits(kntb_local_req_t);
   localparam int unsigned PENDING_W = $bits(kntb_local_pending_t);
   localparam int unsigned RSP_W = $bits(kntb_bar0_rsp_t);
-  localparam int unsigned OUT_W = $bits(kntb_local_out_t);
   localparam int unsigned IDX_W = $bits(kntb_desc_idx_t);
 
   typedef logic [LOCAL_INFLIGHT_W-1:0] inflight_t;
@@ -269,24 +273,104 @@ module kntb_local
   end
 
   // internal queue
+  // The queue is kept as a ring with a valid and a mark bit per entry, so a
+  // purge can mark every queued completion in one cycle.
+  localparam int unsigned OUT_PTR_W = $clog2(LOCAL_INFLIGHT);
+
+  kntb_local_out_t out_mem[LOCAL_INFLIGHT];
+  logic [LOCAL_INFLIGHT-1:0] out_valid_q;
+  logic [LOCAL_INFLIGHT-1:0] out_mark_q;
+  logic [OUT_PTR_W-1:0] out_wr_ptr_q;
+  logic [OUT_PTR_W-1:0] out_rd_ptr_q;
   logic out_head_valid;
   kntb_local_out_t out_head;
+  logic out_head_mark;
 
-  kntb_local_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(LOCAL_INFLIGHT)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(pending_pop),
-      .push_data (built),
-      .pop       (egr_local_pop),
-      .head_valid(out_head_valid),
-      .head_data (out_head)
-  );
+  // purge marks
+  // A completion queued while a purge of port x arrives is marked when its
+  // stamp for x lies in the outstanding window of x, which is exactly when
+  // the egress holds it unmet in the next cycle, so a marked completion is
+  // never granted before its mark shows.
+  logic [NUM_PORTS-1:0] purge_q;
+  logic [LOCAL_INFLIGHT-1:0] entry_hit;
+  logic built_hit;
+
+  function automatic logic stamp_unmet(input kntb_seq_t stamp, input kntb_seq_t retired,
+                                       input kntb_seq_t enqueued);
+    kntb_seq_t ahead;
+    kntb_seq_t window;
+    ahead  = stamp - retired;
+    window = enqueued - retired;
+    return (ahead != '0) && (ahead <= window);
+  endfunction
+
+  function automatic logic purge_hit(input logic [NUM_PORTS-1:0] purge,
+                                     input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp,
+                                     input kntb_seq_t [NUM_PORTS-1:0] retired,
+                                     input kntb_seq_t [NUM_PORTS-1:0] enqueued);
+    logic hit;
+    hit = 1'b0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      hit = hit || (purge[source] && stamp_unmet(stamp[source], retired[source], enqueued[source]));
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    for (int entry = 0; entry < LOCAL_INFLIGHT; entry++) begin
+      entry_hit[entry] = out_valid_q[entry] && purge_hit(
+          purge_q, out_mem[entry].tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
+      );
+    end
+    built_hit = purge_hit(purge_q, built.tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_q <= '0;
+      local_ctn_purge_done <= 1'b0;
+      out_valid_q <= '0;
+      out_mark_q <= '0;
+      out_wr_ptr_q <= '0;
+      out_rd_ptr_q <= '0;
+    end else begin
+      purge_q <= ctn_local_purge;
+      local_ctn_purge_done <= |purge_q;
+      out_mark_q <= out_mark_q | entry_hit;
+      if (egr_local_pop) begin
+        out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
+        out_valid_q[out_rd_ptr_q] <= 1'b0;
+      end
+      if (pending_pop) begin
+        out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
+        out_valid_q[out_wr_ptr_q] <= 1'b1;
+        out_mark_q[out_wr_ptr_q] <= built_hit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_pop) begin
+      out_mem[out_wr_ptr_q] <= built;
+    end
+  end
+
+  assign out_head = out_mem[out_rd_ptr_q];
+  assign out_head_valid = out_valid_q[out_rd_ptr_q];
+  assign out_head_mark = out_mark_q[out_rd_ptr_q];
+
+  // a marked register-read completion leaves as a completer abort without data
+  always_comb begin
+    local_egr_tlp = out_head.tlp;
+    if (out_head_mark && out_head.tlp.hdr.tlp_type == TLP_CPLD) begin
+      local_egr_tlp.hdr.tlp_type = TLP_CPL;
+      local_egr_tlp.hdr.length = '0;
+      local_egr_tlp.hdr.cpl_status = CPL_CA;
+      local_egr_tlp.data = '0;
+    end
+  end
 
   assign local_egr_valid = out_head_valid;
-  assign local_egr_tlp   = out_head.tlp;
 
   // descriptor frees, answered requests first
   logic answer_free_valid;

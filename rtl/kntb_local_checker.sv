@@ -20,6 +20,10 @@ module kntb_local_checker
     input logic local_egr_valid,
     input kntb_internal_tlp_t local_egr_tlp,
     input logic egr_local_pop,
+    input logic out_head_mark,
+    input logic head_hit,
+    input logic out_push,
+    input logic out_slot_busy,
     input logic [LOCAL_INFLIGHT_W-1:0] inflight_q
 );
 
@@ -82,9 +86,18 @@ module kntb_local_checker
 
   a_internal_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      local_egr_valid && !egr_local_pop |=> local_egr_valid && $stable(
+      local_egr_valid && !egr_local_pop |=> local_egr_valid && ($stable(
       local_egr_tlp
-  ));
+  ) || $rose(
+      out_head_mark
+  )));
+
+  // a completion is marked only while its stamp keeps the egress from taking it
+  a_no_pop_when_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_local_pop |-> !head_hit);
+
+  a_out_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> !out_slot_busy);
 
   a_pop_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) egr_local_pop |-> local_egr_valid);
@@ -108,5 +121,9 @@ bind kntb_local kntb_local_checker u_local_checker (
     .local_egr_valid           (local_egr_valid),
     .local_egr_tlp             (local_egr_tlp),
     .egr_local_pop             (egr_local_pop),
+    .out_head_mark             (out_head_mark),
+    .head_hit                  (entry_hit[out_rd_ptr_q]),
+    .out_push                  (pending_pop),
+    .out_slot_busy             (out_valid_q[out_wr_ptr_q]),
     .inflight_q                (inflight_q)
 );

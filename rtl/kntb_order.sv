@@ -31,7 +31,10 @@ module kntb_order
   input logic sched_order_local_pop,
 
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_sched_met,
-  output logic order_sched_local_met
+  output logic order_sched_local_met,
+
+  // retire counts for the purge marks of the local unit
+  output logic [NUM_PORTS-1:0][SEQ_BITS-1:0] order_local_retired
 );
 
   logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_q;
@@ -128,5 +131,6 @@ module kntb_order
 
   assign order_sched_met = met_q;
   assign order_sched_local_met = local_met_q;
+  assign order_local_retired = retired_q;
 
 endmodule

@@ -160,6 +160,7 @@ module kntb_top
 
   // msi-x writes toward each egress, idle until the msi-x unit is built
   logic [NUM_PORTS-1:0] egr_msix_pop;
+  kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_local_retired_seq;
 
   // register file
   kntb_cfg_t regs_cfg;
@@ -384,6 +385,7 @@ module kntb_top
       .local_egr_valid            (local_egr_valid[port]),
       .local_egr_tlp              (local_egr_tlp[port]),
       .egr_local_pop              (egr_local_pop[port]),
+      .egr_local_retired_seq      (egr_local_retired_seq[port]),
       .msix_egr_valid             (1'b0),
       .msix_egr_tlp               ('0),
       .egr_msix_pop               (egr_msix_pop[port]),
@@ -453,7 +455,10 @@ module kntb_top
       .regs_local_rsp            (regs_local_rsp[port]),
       .local_egr_valid           (local_egr_valid[port]),
       .local_egr_tlp             (local_egr_tlp[port]),
-      .egr_local_pop             (egr_local_pop[port])
+      .egr_local_pop             (egr_local_pop[port]),
+      .ctn_local_purge           (ctn_purge),
+      .egr_local_retired_seq     (egr_local_retired_seq[port]),
+      .local_ctn_purge_done      (local_ctn_purge_done[port])
     );
 
   end : g_port
@@ -522,12 +527,11 @@ module kntb_top
     .ctn_regs_event      (ctn_regs_event)
   );
 
-  // tied low until the egress, tracker, local unit and register file drive them, so no
-  // purge completes and a contained port stays fenced without reporting contained
+  // tied low until the egress, tracker and register file drive them, so no purge
+  // completes and a contained port stays fenced without reporting contained
   assign regs_ctn_release = '0;
   assign egr_ctn_purge_done = '0;
   assign trk_ctn_purge_done = '0;
-  assign local_ctn_purge_done = '0;
 
   logic unused_outputs;
   assign unused_outputs = ^{egr_msix_pop,

@@ -28,6 +28,9 @@ module kntb_local_tb;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
   logic egr_local_pop;
+  logic [NUM_PORTS-1:0] ctn_local_purge;
+  kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq;
+  logic local_ctn_purge_done;
 
   kntb_local #(
       .PORT(PORT)
@@ -54,7 +57,10 @@ module kntb_local_tb;
       .regs_local_rsp            (regs_local_rsp),
       .local_egr_valid           (local_egr_valid),
       .local_egr_tlp             (local_egr_tlp),
-      .egr_local_pop             (egr_local_pop)
+      .egr_local_pop             (egr_local_pop),
+      .ctn_local_purge           (ctn_local_purge),
+      .egr_local_retired_seq     (egr_local_retired_seq),
+      .local_ctn_purge_done      (local_ctn_purge_done)
   );
 
   initial begin
@@ -88,6 +94,14 @@ module kntb_local_tb;
     int due;
   } rsp_t;
 
+  // a purge as the unit sees it, with the window of its port in that cycle
+  typedef struct {
+    int cycle;
+    int port;
+    kntb_seq_t retired;
+    kntb_seq_t enqueued;
+  } purge_t;
+
   own_e owner[256];
   queued_t local_queue[$];
   queued_t returns[$];
@@ -113,6 +127,12 @@ module kntb_local_tb;
   bit credit_due;
   bit hint_history[$];
   int empty_answers;
+  purge_t purges[$];
+  int purge_pending;
+  int purges_sent;
+  int purge_dones;
+  int marked_answers;
+  bit purging;
 
   function automatic void error(string message);
     errors++;
@@ -214,6 +234,29 @@ module kntb_local_tb;
     return desc;
   endfunction
 
+  function automatic bit window_unmet(input kntb_seq_t stamp, input kntb_seq_t retired,
+                                      input kntb_seq_t enqueued);
+    kntb_seq_t ahead;
+    ahead = stamp - retired;
+    return ahead != 0 && ahead <= kntb_seq_t'(enqueued - retired);
+  endfunction
+
+  function automatic bit all_met(input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp);
+    for (int q = 0; q < NUM_PORTS; q++)
+    if (window_unmet(stamp[q], egr_local_retired_seq[q], ing_local_posted_enq_seq[q])) return 0;
+    return 1;
+  endfunction
+
+  // a purge at or after the build cycle that found the stamp of its port unmet
+  function automatic bit marked_after(input int built, input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp);
+    foreach (purges[i]) begin
+      if (purges[i].cycle >= built &&
+          window_unmet(stamp[purges[i].port], purges[i].retired, purges[i].enqueued))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // host side: new local descriptors
   task automatic create_desc();
     int idx;
@@ -302,12 +345,33 @@ module kntb_local_tb;
     cbuf_local_voq_nonempty[LOCAL_QUEUE_CLASS] = hint_history[0];
     cbuf_local_voq_nonempty[CLS_CPL] = 1'($urandom);
     regs_local_req_ready = $urandom_range(0, 9) < 6;
-    egr_local_pop = local_egr_valid && $urandom_range(0, 9) < 5;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if ($urandom_range(0, 9) == 0)
         ing_local_posted_enq_seq[q] = ing_local_posted_enq_seq[q] + 1'b1;
+      if (egr_local_retired_seq[q] != ing_local_posted_enq_seq[q] && $urandom_range(0, 5) == 0)
+        egr_local_retired_seq[q] = egr_local_retired_seq[q] + 1'b1;
     end
     seq_history.push_back(ing_local_posted_enq_seq);
+
+    // the egress takes only a tlp whose stamps are all met in this cycle
+    egr_local_pop = local_egr_valid && $urandom_range(0, 9) < 5 && all_met(local_egr_tlp.stamp);
+
+    // a purge reaches the unit's register in the cycle after it is driven
+    if (purge_pending >= 0) begin
+      purge_t purge;
+      purge.cycle = cycle_count;
+      purge.port = purge_pending;
+      purge.retired = egr_local_retired_seq[purge_pending];
+      purge.enqueued = ing_local_posted_enq_seq[purge_pending];
+      purges.push_back(purge);
+      purge_pending = -1;
+    end
+    ctn_local_purge = '0;
+    if (purging && $urandom_range(0, 29) == 0) begin
+      purge_pending = $urandom_range(0, NUM_PORTS - 1);
+      ctn_local_purge[purge_pending] = 1'b1;
+      purges_sent++;
+    end
 
     @(posedge clk);
     #0;
@@ -378,10 +442,36 @@ module kntb_local_tb;
       end else begin
         answer_t answer;
         bit stamp_seen;
+        int marks;
+        int builds;
         answer = answers.pop_front();
-        if (local_egr_tlp.hdr !== answer.hdr)
+
+        // a register-read completion built before a purge that found its stamp
+        // unmet leaves as a completer abort without data; where the build cycle
+        // is not known exactly, both outcomes are taken
+        marks  = 0;
+        builds = 0;
+        for (int t = answer.ready_cycle; t <= cycle_count; t++) begin
+          if (seq_history[t] == local_egr_tlp.stamp) begin
+            builds++;
+            marks += int'(marked_after(t, local_egr_tlp.stamp));
+          end
+        end
+        if (answer.hdr.tlp_type == TLP_CPLD && marks != 0) begin
+          kntb_tlp_hdr_t aborted;
+          aborted = answer.hdr;
+          aborted.tlp_type = TLP_CPL;
+          aborted.length = '0;
+          aborted.cpl_status = CPL_CA;
+          if (local_egr_tlp.hdr === aborted && local_egr_tlp.data === '0) begin
+            marked_answers++;
+          end else if (marks == builds || local_egr_tlp.hdr !== answer.hdr) begin
+            error($sformatf("internal header %p, expected the abort %p", local_egr_tlp.hdr, aborted));
+          end
+        end else if (local_egr_tlp.hdr !== answer.hdr) begin
           error($sformatf("internal header %p, expected %p", local_egr_tlp.hdr, answer.hdr));
-        if (answer.hdr.tlp_type == TLP_CPLD && local_egr_tlp.data !== answer.data) begin
+        end
+        if (local_egr_tlp.hdr.tlp_type == TLP_CPLD && local_egr_tlp.data !== answer.data) begin
           error("internal data mismatch");
         end
         stamp_seen = 1'b0;
@@ -393,6 +483,8 @@ module kntb_local_tb;
         popped_answers.push_back(int'(answer.idx));
       end
     end
+
+    if (local_ctn_purge_done) purge_dones++;
 
     // frees
     if (local_cbuf_free_valid) begin
@@ -443,6 +535,13 @@ module kntb_local_tb;
     regs_local_rsp_valid = 1'b0;
     regs_local_rsp = '0;
     egr_local_pop = 1'b0;
+    ctn_local_purge = '0;
+    egr_local_retired_seq = '0;
+    purge_pending = -1;
+    purges_sent = 0;
+    purge_dones = 0;
+    marked_answers = 0;
+    purging = 1'b1;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -453,6 +552,7 @@ module kntb_local_tb;
       cycle();
     end
     while (freed < created && cycle_count < MAX_CYCLES) cycle();
+    purging = 1'b0;
     repeat (10) cycle();
 
     if (freed != created) error($sformatf("%0d descriptors created, %0d freed", created, freed));
@@ -462,6 +562,10 @@ module kntb_local_tb;
     $display("descriptors %0d, register writes %0d, reads %0d, rejects %0d, empty answers %0d",
              created, reg_writes, reg_reads, rejects, empty_answers);
     if (pop_slots_used != 0 || returns.size() != 0) error("pops left unanswered");
+    $display("purges %0d, done pulses %0d, register reads aborted by a purge %0d", purges_sent,
+             purge_dones, marked_answers);
+    if (purge_dones != purges_sent) error("a purge was not answered with one done pulse");
+    if (marked_answers == 0) error("no register-read completion was aborted by a purge");
     if (errors == 0 && reg_writes > 500 && reg_reads > 500 && rejects > 500 && empty_answers > 0)
     begin
       $display("TEST PASSED");
