@@ -1705,7 +1705,7 @@ requests and frees leave from registers.
    * - response
      - register read responses, in order
    * - internal
-     - built internal TLPs with their descriptor index
+     - built internal TLPs with their descriptor index and purge mark
    * - free
      - descriptor indices to free, one queue for answered requests and one for writes
 
@@ -1749,6 +1749,17 @@ and byte enables. For any other request they are 4 and 0.
 Every internal TLP is stamped, in the cycle it is built, with ``ing_local_posted_enq_seq`` of
 every port. MSI-X writes reach the egress through their own queue and are not counted here.
 
+The internal queue is a ring with a valid and a mark bit per entry. When a purge of port ``x``
+reaches the unit (``ctn_local_purge``, registered on entry), every queued completion, and the one
+built in that cycle, whose stamp for ``x`` lies in the outstanding window of ``x`` (against the
+retire counts ``egr_local_retired_seq`` of the egress of the same port) is marked, and
+``local_ctn_purge_done`` pulses in the next cycle. A marked register-read completion with data is
+presented as a Cpl with status CA, length 0 and no data, keeping its byte count and lower address.
+Error completions stay unchanged. The mark is set exactly when the egress holds the completion
+unmet in the next cycle, so a completion is never taken in the cycle its content changes, and its
+class and cost are registered again before its stamp can be met. Completions built after the purge
+are not marked.
+
 A BAR0 write descriptor is freed after the register file accepts the write, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
 appears on ``local_cbuf_free_valid`` two or more cycles after the event. Answered requests
@@ -1760,8 +1771,8 @@ Verification
 The checker ``kntb_local_checker`` checks the in-flight limit, that the pop slots never number
 more than ``CBUF_POP_SLOTS`` and a pop is sent only with a slot, that descriptor answers and
 register responses were requested, that requests and internal TLPs stay stable until taken, and
-that the egress pops only a valid TLP. ``kntb_local_fifo_checker`` checks every internal queue
-for overflow and underflow.
+that the egress pops only a valid TLP and never one its purge marks in that cycle.
+``kntb_local_fifo_checker`` checks the other queues for overflow and underflow.
 
 The unit testbench ``kntb_local_tb`` sends 4,000 random descriptors (BAR0 writes and reads of one
 or two DWs, rejects of memory, I/O, configuration and locked reads) through models of the cell
@@ -1769,7 +1780,11 @@ buffer, register file and egress with random grants, latencies and backpressure.
 keeps the pop slots and answers a pop empty when its queue is empty, with a hint that trails the
 queue by three cycles. The testbench checks every register access, every internal TLP and its
 stamp, that each descriptor is freed exactly once and only after it is done, and that some pops
-were answered empty.
+were answered empty. It drives a purge of a random port about once in 30 cycles with retire counts
+that trail the posted counts, takes an internal TLP only when all its stamps are met, and expects a
+register-read completion to leave as a CA without data when a purge at or after its build cycle
+found its stamp unmet. Where the build cycle is not known exactly, both outcomes are accepted. It
+also checks one done pulse per purge.
 
 Register file and partition manager
 -----------------------------------
