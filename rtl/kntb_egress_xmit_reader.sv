@@ -52,7 +52,6 @@ module kntb_egress_xmit_reader
   logic job_pop;
   logic issue;
   logic bare_pop;
-  logic job_done;
   logic [1:0] free_push;
   kntb_desc_idx_t [1:0] free_push_idx;
   logic [FREE_PTR_W:0] free_need;
@@ -97,20 +96,19 @@ module kntb_egress_xmit_reader
       !(cell_last && free_short);
   assign bare_pop = !job_empty && job_no_cells && !free_short;
   assign job_pop = (issue && cell_last) || bare_pop;
-  assign job_done = job_pop;
 
   // the joined tail is older than the piece's own descriptor, so it goes first
   always_comb begin
     free_push = '0;
     free_push_idx = '0;
-    if (job_done && head_job.join_free) begin
+    if (job_pop && head_job.join_free) begin
       free_push[0] = 1'b1;
       free_push_idx[0] = head_job.join_desc_idx;
       if (head_job.free_desc) begin
         free_push[1] = 1'b1;
         free_push_idx[1] = head_job.desc_idx;
       end
-    end else if (job_done && head_job.free_desc) begin
+    end else if (job_pop && head_job.free_desc) begin
       free_push[0] = 1'b1;
       free_push_idx[0] = head_job.desc_idx;
     end

@@ -93,7 +93,7 @@ module kntb_local
   logic active_q;
   inflight_t inflight_q;
   logic [SLOT_CNT_W-1:0] slots_q;
-  logic [SLOT_CNT_W-1:0] pending_q;
+  inflight_t pending_q;
   logic probe_q;
   logic pop_issue;
   logic free_fire;
