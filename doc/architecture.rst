@@ -895,8 +895,8 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
      - Result
    * - Poppy
      - 1 to 4
-     - passed, receive rate 100% in all three cases, 33 to 40 same-bank write pairs and a
-       write queue peak of 3 in the single free bank case, purges of 201 to 223, 334 to 343
+     - passed, receive rate 100% in all three cases, 30 to 39 same-bank write pairs and a
+       write queue peak of 3 in the single free bank case, purges of 222 to 264, 398 to 412
        and 17 cycles
 
 Egress scheduler, ordering and posted re-segmentation

@@ -250,8 +250,10 @@ module kntb_cellbuf_cells
   logic [NUM_SLOTS-1:0] planned_write;
   logic [NUM_SLOTS-1:0] yielded_write;
   logic [NUM_SLOTS-1:0] direct_write_next;
-  logic [NUM_PORTS-1:0] next_read_valid;
-  bank_t [NUM_PORTS-1:0] next_read_bank;
+  logic [NUM_PORTS-1:0] read_request;
+  bank_t [NUM_PORTS-1:0] read_bank;
+  logic [NUM_PORTS-1:0] follow_read_valid;
+  bank_t [NUM_PORTS-1:0] follow_read_bank;
 
   always_comb begin
     wq_count_next = wq_count_q + WQ_CNT_W'(push_count) - WQ_CNT_W'(head_write);
@@ -260,10 +262,15 @@ module kntb_cellbuf_cells
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_bank_next[slot] = cell_wr_ptr[slot][CELL_W-1-:BANK_W];
     end
+    // the head of the next cycle is taken to be the request behind this head,
+    // or this head when nothing is behind it, so the plan does not wait for
+    // the read grants; a head that is not granted is missed for one cycle
     read_wanted_next = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (next_read_valid[client]) begin
-        read_wanted_next[next_read_bank[client]] = 1'b1;
+      if (follow_read_valid[client]) begin
+        read_wanted_next[follow_read_bank[client]] = 1'b1;
+      end else if (read_request[client]) begin
+        read_wanted_next[read_bank[client]] = 1'b1;
       end
     end
     head_yield_next = queue_next && read_wanted_next[head_bank_next] && !head_yielded_q
@@ -326,16 +333,14 @@ module kntb_cellbuf_cells
 
   // read requests, one queue per client; the own-port client reads no cells
   logic [PORT_W-1:0] read_first_q;
-  logic [NUM_PORTS-1:0] read_request;
-  bank_t [NUM_PORTS-1:0] read_bank;
   kntb_cell_ptr_t [NUM_PORTS-1:0] read_ptr;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag;
 
   for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_read_queue
     if (client == PORT) begin : gen_own
       assign read_request[client] = 1'b0;
-      assign next_read_valid[client] = 1'b0;
-      assign next_read_bank[client] = '0;
+      assign follow_read_valid[client] = 1'b0;
+      assign follow_read_bank[client] = '0;
       assign read_ptr[client] = '0;
       assign read_tag[client] = '0;
       assign cbuf_egr_rd_credit[client] = 1'b0;
@@ -346,31 +351,31 @@ module kntb_cellbuf_cells
         egr_cbuf_rd_valid[client], egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client], read_tag[client]
       };
     end else begin : gen_peer
-      kntb_cell_ptr_t next_ptr;
-      logic [CELL_RD_TAG_W-1:0] next_tag;
+      kntb_cell_ptr_t follow_ptr;
+      logic [CELL_RD_TAG_W-1:0] follow_tag;
 
       kntb_cellbuf_request_queue #(
           .WIDTH        (CELL_W + CELL_RD_TAG_W),
           .DEPTH        (CBUF_RD_SLOTS),
           .HEAD_REGISTER(1'b1)
       ) u_read_queue (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .request_valid  (egr_cbuf_rd_valid[client]),
-          .request_data   ({egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client]}),
-          .head_valid     (read_request[client]),
-          .head_data      ({read_ptr[client], read_tag[client]}),
-          .head_take      (read_grant[client]),
-          .next_head_valid(next_read_valid[client]),
-          .next_head_data ({next_ptr, next_tag}),
-          .slot_credit    (cbuf_egr_rd_credit[client]),
-          .held_count     (read_held[client])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .request_valid(egr_cbuf_rd_valid[client]),
+          .request_data ({egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client]}),
+          .head_valid   (read_request[client]),
+          .head_data    ({read_ptr[client], read_tag[client]}),
+          .head_take    (read_grant[client]),
+          .follow_valid (follow_read_valid[client]),
+          .follow_data  ({follow_ptr, follow_tag}),
+          .slot_credit  (cbuf_egr_rd_credit[client]),
+          .held_count   (read_held[client])
       );
 
-      assign next_read_bank[client] = next_ptr[CELL_W-1-:BANK_W];
+      assign follow_read_bank[client] = follow_ptr[CELL_W-1-:BANK_W];
 
-      logic unused_next_read;
-      assign unused_next_read = ^{next_ptr[ROW_W-1:0], next_tag};
+      logic unused_follow_read;
+      assign unused_follow_read = ^{follow_ptr[ROW_W-1:0], follow_tag};
     end
     assign read_bank[client] = read_ptr[client][CELL_W-1-:BANK_W];
   end

@@ -444,24 +444,24 @@ module kntb_cellbuf_queues
   for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_pop_queue
     logic [1:0] head_class;
     // the pop queues keep the input register as their head
-    logic unused_next_valid;
-    logic [1:0] unused_next_class;
+    logic unused_follow_valid;
+    logic [1:0] unused_follow_class;
 
     kntb_cellbuf_request_queue #(
         .WIDTH(2),
         .DEPTH(CBUF_POP_SLOTS)
     ) u_pop_queue (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .request_valid  (egr_cbuf_pop_valid[client]),
-        .request_data   (egr_cbuf_pop_class[client]),
-        .head_valid     (pop_head_valid[client]),
-        .head_data      (head_class),
-        .head_take      (pop_grant[client]),
-        .next_head_valid(unused_next_valid),
-        .next_head_data (unused_next_class),
-        .slot_credit    (cbuf_egr_pop_credit[client]),
-        .held_count     (pop_held[client])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .request_valid(egr_cbuf_pop_valid[client]),
+        .request_data (egr_cbuf_pop_class[client]),
+        .head_valid   (pop_head_valid[client]),
+        .head_data    (head_class),
+        .head_take    (pop_grant[client]),
+        .follow_valid (unused_follow_valid),
+        .follow_data  (unused_follow_class),
+        .slot_credit  (cbuf_egr_pop_credit[client]),
+        .held_count   (pop_held[client])
     );
 
     assign pop_head_class[client] = kntb_class_e'(head_class);

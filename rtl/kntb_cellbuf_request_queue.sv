@@ -18,9 +18,10 @@ module kntb_cellbuf_request_queue #(
     output logic [WIDTH-1:0] head_data,
     input logic head_take,
 
-    // head of the next cycle, with the head register only
-    output logic next_head_valid,
-    output logic [WIDTH-1:0] next_head_data,
+    // request that becomes the head after a take, with the head register
+    // only, found without the take
+    output logic follow_valid,
+    output logic [WIDTH-1:0] follow_data,
 
     // one slot given back per request taken
     output logic slot_credit,
@@ -68,14 +69,17 @@ module kntb_cellbuf_request_queue #(
     logic [WIDTH-1:0] head_data_q;
     logic head_open;
     logic from_input;
+    logic next_head_valid;
+    logic [WIDTH-1:0] next_head_data;
 
     assign head_open = !head_valid_q || head_take;
     assign from_input = head_open && stored_empty_q && input_valid_q;
     assign push = input_valid_q && !from_input;
     assign pop = head_open && !stored_empty_q;
-    assign next_head_valid = !head_open || !stored_empty_q || input_valid_q;
-    assign next_head_data = !head_open ? head_data_q
-        : !stored_empty_q ? entry_q[read_index_q] : input_data_q;
+    assign follow_valid = !stored_empty_q || input_valid_q;
+    assign follow_data = !stored_empty_q ? entry_q[read_index_q] : input_data_q;
+    assign next_head_valid = !head_open || follow_valid;
+    assign next_head_data = !head_open ? head_data_q : follow_data;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -105,8 +109,8 @@ module kntb_cellbuf_request_queue #(
     assign head_data = stored_empty_q ? input_data_q : entry_q[read_index_q];
     assign push = input_valid_q;
     assign pop = head_take;
-    assign next_head_valid = 1'b0;
-    assign next_head_data = '0;
+    assign follow_valid = 1'b0;
+    assign follow_data = '0;
     assign held_count = stored_q + COUNT_W'(input_valid_q);
 
   end
