@@ -454,8 +454,10 @@ Writes are registered, encoded and then written in the following cycle. A write 
 to its bank unless the bank is already written in that cycle, in which case it enters the
 write queue (eight entries, in flops). Which bank is written from which source is decided one
 cycle ahead, from the write queue state that the cycle leaves, the pointers the ingress writes
-and the read queue heads of the next cycle, so the bank controls and the cancellation of read
-grants come from flops.
+and the reads expected in the next cycle, so the bank controls and the cancellation of read
+grants come from flops. The read expected from a client is the request behind its read queue
+head, or the head itself when nothing is behind it, so the plan does not wait for the read
+grants of the cycle.
 
 While the write queue holds fewer than two entries, a new write whose bank a read head wants in
 the same cycle goes to the write queue instead, and the queue head gives way to such a read
