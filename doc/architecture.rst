@@ -75,10 +75,12 @@ descriptor, and its payload cells are returned by a separate cells-only drop. Th
 flight (credited or arrived, not yet enqueued or dropped) and never lets them exceed the header queue depth of 64.
 
 Each buffer has a client port per destination. Client ``d`` of buffer ``q`` is egress ``d``, and client ``q`` of
-buffer ``q`` is local unit ``q``. A client pops the head descriptor of one of its queues with a request that is
-granted in the same cycle (one grant per buffer per cycle) and receives the descriptor later, in grant order. It
-reads cells with requests that are also granted in the same cycle. Data returns in grant order with an
-uncorrectable flag, and a granted read frees its cell. The client frees the descriptor when it is done with it.
+buffer ``q`` is local unit ``q``. The link between them is registered at both ends and nothing on it is granted in
+the cycle of the request. A client spends a slot for every pop or cell read it sends and gets the slot back with a
+credit pulse when the buffer grants the request. Every request is answered exactly once, in request order per
+client: a pop with a descriptor or an empty answer, a read with its data and an uncorrectable flag. A granted read
+frees its cell. The client frees the descriptor when it is done with it, and may ask for it to be answered from the
+local queue instead.
 
 Cells are allocated before they arrive. The buffer offers two pointers per cycle, in two different banks whenever
 two banks have free cells, and the ingress takes them in order. A descriptor is linked into its queue only after all
@@ -897,8 +899,8 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
      - Result
    * - Poppy
      - 1 to 4
-     - passed, receive rate 100% in all three cases, 30 to 39 same-bank write pairs and a
-       write queue peak of 3 in the single free bank case, purges of 222 to 264, 398 to 412
+     - passed, receive rate 100% in all three cases, 35 to 37 same-bank write pairs and a
+       write queue peak of 3 in the single free bank case, purges of 199 to 237, 385 to 399
        and 17 cycles
 
 Egress scheduler, ordering and posted re-segmentation
