@@ -31,7 +31,8 @@ elab-units: elab-$(1)
 .PHONY: elab-$(1)
 elab-$(1):
 	tools/elab_check.sh $(BUILD)/elab/$(1).log $(GATESYN_LINT) --top $(call ram_module,$(1)) \
-		-G DEPTH=$(call ram_depth,$(1)) -G WIDTH=$(call ram_width,$(1)) rtl/$(call ram_module,$(1)).sv
+		-G DEPTH=$(call ram_depth,$(1)) -G WIDTH=$(call ram_width,$(1)) rtl/kntb_ram_macro_pkg.sv \
+		rtl/$(call ram_module,$(1)).sv
 endef
 $(foreach config,$(RAM_CONFIGS),$(eval $(call RAM_ELAB,$(config))))
 
