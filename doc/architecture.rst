@@ -832,6 +832,8 @@ asserts the properties below.
      - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
    * - ``a_purge_after_done``, ``a_purge_one_port``
      - A purge starts only when the last one is done, for one port.
+   * - ``a_link_names_held``, ``a_hold_takes_free_index``
+     - ``ENQ_LINK`` and ``ENQ_FREE`` name a held descriptor, and ``ENQ_HOLD`` never takes one.
    * - ``a_split_take_within_room``, ``a_synth_within_reserve``
      - The egress takes no more than the pool room, and built completions stay within their
        descriptors.
@@ -902,6 +904,10 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
      - passed, receive rate 100% in all three cases, 35 to 37 same-bank write pairs and a
        write queue peak of 3 in the single free bank case, purges of 199 to 237, 385 to 399
        and 17 cycles
+   * - Verilator 5.052 with assertions
+     - 1
+     - passed, receive rate 100% in all three cases, 33 same-bank write pairs and a write
+       queue peak of 3, purges of 249, 423 and 17 cycles
 
 Egress scheduler, ordering and posted re-segmentation
 -----------------------------------------------------

@@ -39,6 +39,11 @@ module kntb_cellbuf_checker
     input logic signed [11:0] committed_headers,
     input logic [11:0] headers_in_flight,
     input logic pool_overcommitted,
+    input logic ing_cbuf_enq_valid,
+    input logic cbuf_ing_enq_ready,
+    input kntb_enq_op_e ing_cbuf_enq_op,
+    input kntb_desc_idx_t ing_cbuf_enq_link_idx,
+    input kntb_desc_idx_t cbuf_ing_enq_idx,
     input logic list_valid,
     input logic internal_list_valid_q,
     input logic take_internal,
@@ -214,6 +219,39 @@ module kntb_cellbuf_checker
           && egr_cbuf_split_take_cells > cbuf_egr_split_room;
     end
   end
+
+  // held descriptors: a link or free names one that is held, and a hold
+  // never takes one that is
+  logic [NUM_DESCS-1:0] held_q;
+  logic link_of_unheld_q;
+  logic hold_of_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      link_of_unheld_q <= 1'b0;
+      hold_of_held_q <= 1'b0;
+    end else begin
+      link_of_unheld_q <= 1'b0;
+      hold_of_held_q   <= 1'b0;
+      if (ing_cbuf_enq_valid && cbuf_ing_enq_ready) begin
+        if (ing_cbuf_enq_op == ENQ_HOLD) begin
+          hold_of_held_q <= held_q[cbuf_ing_enq_idx];
+          held_q[cbuf_ing_enq_idx] <= 1'b1;
+        end
+        if (ing_cbuf_enq_op inside {ENQ_LINK, ENQ_FREE}) begin
+          link_of_unheld_q <= !held_q[ing_cbuf_enq_link_idx];
+          held_q[ing_cbuf_enq_link_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_link_names_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_of_unheld_q);
+
+  a_hold_takes_free_index :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_of_held_q);
 
   a_cell_list_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !list_overwrite_q);
