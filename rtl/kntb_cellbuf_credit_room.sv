@@ -260,7 +260,8 @@ module kntb_cellbuf_credit_room
       cell_slack_s4 <= cell_pool - cell_charge;
       desc_slack_s4 <= desc_pool - desc_charge;
       // cells of the fullest bank beyond what the others can pair with count up to EXCESS_MAX
-      bank_usable_s4 <= (bank_excess_s3 <= '0) ? bank_total_s3 : (bank_rest_s3 <<< 1) + min_count(
+      bank_usable_s4 <= (bank_excess_s3 <= count_t'(0)) ? bank_total_s3
+          : (bank_rest_s3 <<< 1) + min_count(
           bank_excess_s3, COUNT_W'(EXCESS_MAX)
       );
       pending_cells_s4 <= pending_cells_s3;
