@@ -574,8 +574,10 @@ Writes are registered, encoded and then written in the following cycle. A write 
 to its bank unless the bank is already written in that cycle, in which case it enters the
 write queue (eight entries, in flops). Which bank is written from which source is decided one
 cycle ahead, from the write queue state that the cycle leaves, the pointers the ingress writes
-and the read queue heads of the next cycle, so the bank controls and the cancellation of read
-grants come from flops.
+and the reads expected in the next cycle, so the bank controls and the cancellation of read
+grants come from flops. The read expected from a client is the request behind its read queue
+head, or the head itself when nothing is behind it, so the plan does not wait for the read
+grants of the cycle.
 
 While the write queue holds fewer than two entries, a new write whose bank a read head wants in
 the same cycle goes to the write queue instead, and the queue head gives way to such a read
@@ -948,6 +950,8 @@ asserts the properties below.
      - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
    * - ``a_purge_after_done``, ``a_purge_one_port``
      - A purge starts only when the last one is done, for one port.
+   * - ``a_link_names_held``, ``a_hold_takes_free_index``
+     - ``ENQ_LINK`` and ``ENQ_FREE`` name a held descriptor, and ``ENQ_HOLD`` never takes one.
    * - ``a_split_take_within_room``, ``a_synth_within_reserve``
      - The egress takes no more than the pool room, and built completions stay within their
        descriptors.
@@ -1015,9 +1019,13 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
      - Result
    * - Poppy
      - 1 to 4
-     - passed, receive rate 100% in all three cases, 33 to 40 same-bank write pairs and a
-       write queue peak of 3 in the single free bank case, purges of 201 to 223, 334 to 343
+     - passed, receive rate 100% in all three cases, 35 to 37 same-bank write pairs and a
+       write queue peak of 3 in the single free bank case, purges of 199 to 237, 385 to 399
        and 17 cycles
+   * - Verilator 5.052 with assertions
+     - 1
+     - passed, receive rate 100% in all three cases, 33 same-bank write pairs and a write
+       queue peak of 3, purges of 249, 423 and 17 cycles
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
