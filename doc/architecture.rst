@@ -804,6 +804,7 @@ the last ends on the read completion boundary.
    ============== =============================================== ========================
    order_window   SEQ_W 3, one pair, one read head                about 10 s
    sched_service  weights 1, heads of 256 or 512 bytes            about 75 s
+   sched_split    one read piece register, every size, any read   about 4 min
    ============== =============================================== ========================
 
 order_window proves that no read or completion is granted while an earlier posted write of its pair
@@ -814,6 +815,15 @@ writes outstanding, as the descriptor count does in the design.
 sched_service runs with infinite credits, no caps and free valid, met, tracker and cost inputs. It
 proves that a head eligible for 24 consecutive cycles has been granted, that only eligible heads are
 granted, and that a grant is made in every cycle with an eligible head.
+
+sched_split drives the read piece register with any read inside one 4 KB page, any byte enables,
+any Max Read Request Size held while the read is in the register, and any pattern of grants and
+pops. It proves that the sub-requests follow each other without gap or overlap, that none exceeds the
+size, that a read above the size is never sent whole and one at or below it always is, that every
+sub-request but the last ends on a multiple of the size and the last ends with the read, that only
+the first has chain_first set, and that every later one reserves ceil(length / 16) cells. The byte
+counts of the sub-requests are checked in simulation only, because the proof with their sum did not
+finish in 15 minutes.
 
 The unit testbench (dv/unit/egress, kntb_egress_tb) drives behavioral source buffers, a tracker, a
 split-read pool, an internal source and a controller, and uses the real data side. It checks shares
