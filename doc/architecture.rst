@@ -804,7 +804,7 @@ the last ends on the read completion boundary.
    ============== =============================================== ========================
    order_window   SEQ_W 3, one pair, one read head                about 10 s
    sched_service  weights 1, heads of 256 or 512 bytes            about 75 s
-   sched_split    one read piece register, every size, any read   about 4 min
+   sched_split    one read piece register, every size, any read   about 3 min
    ============== =============================================== ========================
 
 order_window proves that no read or completion is granted while an earlier posted write of its pair
@@ -841,9 +841,10 @@ mid-traffic. The buffer model fails a read of a cell that an earlier read has fr
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
 egress_shifted runs the same testbench with cut completions at every start.
 
-kntb_reseg_tb drives the read and completion piece registers alone with 4,000 random heads each, at
-every Max Read Request Size, Max Payload Size and boundary, with random gaps between grants, and
-checks every sub-request and piece, including those that start inside a cell, against its own model.
+kntb_reseg_tb drives the read and completion piece registers alone, with random gaps between grants.
+It sends 4,000 random reads at random Max Read Request Sizes, and every completion of 1 to 128 DWs at
+every lower address, Max Payload Size and boundary. Every sub-request and piece, including those that
+start inside a cell, is checked against the testbench's own model.
 
 Limitations
 ~~~~~~~~~~~

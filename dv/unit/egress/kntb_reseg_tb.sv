@@ -225,22 +225,21 @@ module kntb_reseg_tb;
     end
   endtask
 
-  task automatic run_completion();
+  task automatic run_completion(input logic [2:0] payload_code, input logic boundary_128,
+                                input int dws, input int lower_addr);
     kntb_desc_t desc;
     tb_cpl_piece_t pieces[$];
-    int dws;
     int mps;
     int rcb;
 
-    max_payload = 3'($urandom_range(0, 2));
-    rcb_128 = 1'($urandom_range(0, 1));
+    max_payload = payload_code;
+    rcb_128 = boundary_128;
     mps = 128 << int'(max_payload);
     rcb = rcb_128 ? 128 : 64;
-    dws = $urandom_range(1, 128);
     desc = '0;
     desc.tlp_type = TLP_CPLD;
     desc.length = LEN_W'(dws);
-    desc.lower_addr = LA_W'($urandom_range(0, 127));
+    desc.lower_addr = LA_W'(lower_addr);
     desc.byte_count = BC_W'(dws * 4 - int'(desc.lower_addr[1:0]) + $urandom_range(0, 2) * 512);
     for (int c = 0; c < MAX_TLP_CELLS; c++) desc.cells[c] = CELL_W'($urandom);
     cut_completion(desc, mps, rcb, pieces);
@@ -309,16 +308,20 @@ module kntb_reseg_tb;
     head = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    for (int n = 0; n < HEADS; n++) begin
-      fork
-        run_read();
-        run_completion();
-      join
-    end
+    // random reads, and every completion start, length, payload size and
+    // boundary
+    fork
+      for (int n = 0; n < HEADS; n++) run_read();
+      for (int code = 0; code < 3; code++)
+      for (int boundary = 0; boundary < 2; boundary++)
+      for (int dws = 1; dws <= MAX_PAYLOAD_BYTES / 4; dws++)
+      for (int lower_addr = 0; lower_addr < 128; lower_addr++)
+      run_completion(3'(code), 1'(boundary), dws, lower_addr);
+    join
     $display("sub-requests %0d of %0d split reads, completion pieces %0d of %0d split completions",
              checked_subs, split_reads, checked_pieces, split_completions);
     $display("pieces starting inside a cell %0d", shifted_pieces);
-    if (split_reads < HEADS / 4 || split_completions < HEADS / 4 || shifted_pieces == 0)
+    if (split_reads < HEADS / 4 || split_completions == 0 || shifted_pieces == 0)
       fail("too few cut heads");
     $display("TEST PASSED");
     $finish;
