@@ -692,9 +692,11 @@ Every head has a piece register (kntb_reseg_piece, one per source and class) tha
 the scheduler offers next. The first piece is loaded when the head changes, and each following piece
 is worked out from the register alone, so the grant only chooses between the loaded and the following
 piece. Because the load is selected by the grant of the same cycle, the first piece of a read or
-completion is found with bit masks and one increment. The head descriptor carries the index of its
-last DW within the 4 KB page, added when the descriptor returned, so no length is subtracted after
-the grant. A head is popped, and a posted write counted as retired, when its last piece is granted.
+completion is found with bit masks alone. The head descriptor carries the index of its last DW within
+the 4 KB page and its length compared with every Max Read Request Size, both worked out when the
+descriptor returned. A head that is cut is loaded with its length, byte count, cell count, credit
+need and cost less one unit, and these are corrected in the next cycle, in which the head is not
+offered. A cut head therefore waits one cycle after it becomes the head, and every other head none. A head is popped, and a posted write counted as retired, when its last piece is granted.
 Pieces of different heads and sources may interleave.
 
 .. table:: Byte enables of a posted piece or a read sub-request
@@ -804,7 +806,7 @@ the last ends on the read completion boundary.
    ============== =============================================== ========================
    order_window   SEQ_W 3, one pair, one read head                about 10 s
    sched_service  weights 1, heads of 256 or 512 bytes            about 75 s
-   sched_split    one read piece register, every size, any read   about 3 min
+   sched_split    one read piece register, every size, any read   about 5 min
    ============== =============================================== ========================
 
 order_window proves that no read or completion is granted while an earlier posted write of its pair

@@ -33,6 +33,7 @@ module sched_split_harness
   logic [DATA_NEED_W-1:0] data_need;
   logic [COST_W-1:0] cost;
   kntb_read_span_t read_span;
+  logic hold;
 
   always_ff @(posedge clk) begin
     if (reset_count != 2'd3) reset_count <= reset_count + 2'd1;
@@ -44,7 +45,7 @@ module sched_split_harness
   assign read_dws = length_dws(length);
   assign legal = (max_read <= 3'd5) && ({1'b0, start_dw} + read_dws <= PIECE_DW_W'(1024));
   assign load = rst_n && load_req && legal && !active_q;
-  assign advance = rst_n && advance_req && active_q && !piece.last;
+  assign advance = rst_n && advance_req && active_q && !hold && !piece.last;
   assign max_read_now = load ? max_read : max_read_q;
   assign size_dws = PIECE_DW_W'(max_read_bytes(max_read_q) >> 2);
 
@@ -72,7 +73,8 @@ module sched_split_harness
     .reseg_piece          (piece),
     .reseg_data_need      (data_need),
     .reseg_cost           (cost),
-    .reseg_read_span      (read_span)
+    .reseg_read_span      (read_span),
+    .reseg_hold           (hold)
   );
 
   // where the next sub-request must start
@@ -91,7 +93,7 @@ module sched_split_harness
       max_read_q <= max_read;
     end else if (advance) begin
       cursor_q <= cursor_q + piece.dws;
-    end else if (active_q && pop_req && piece.last) begin
+    end else if (active_q && !hold && pop_req && piece.last) begin
       active_q <= 1'b0;
     end
   end
@@ -102,7 +104,7 @@ module sched_split_harness
   // size, every one but the last ends on a multiple of it, the last ends with
   // the read, and only later ones reserve cells for their completions.
   always_comb begin
-    if (rst_n && active_q) begin
+    if (rst_n && active_q && !hold) begin
       assert ({1'b0, piece.addr[PAGE_LOG2-1:2]} == cursor_q);
       assert (piece.dws != '0);
       assert (piece.dws <= size_dws);

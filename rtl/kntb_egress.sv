@@ -88,6 +88,7 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][DATA_NEED_W-1:0] head_data_need;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][COST_W-1:0] head_cost;
   kntb_read_span_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_read_span;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_advance;
   kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
@@ -205,7 +206,8 @@ module kntb_egress
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
           .reseg_cost           (head_cost[source][cls]),
-          .reseg_read_span      (head_read_span[source][cls])
+          .reseg_read_span      (head_read_span[source][cls]),
+          .reseg_hold           (head_hold[source][cls])
         );
       end
     end else begin : g_internal
@@ -228,6 +230,7 @@ module kntb_egress
       assign head_data_need[source] = '0;
       assign head_cost[source] = '0;
       assign head_read_span[source] = '0;
+      assign head_hold[source] = '0;
     end
   end
 
@@ -273,7 +276,7 @@ module kntb_egress
         if (source == PORT) begin
           head_cand[source][cls] = internal_cand[cls];
         end else begin
-          head_cand[source][cls].valid = head_valid[source][cls];
+          head_cand[source][cls].valid = head_valid[source][cls] && !head_hold[source][cls];
           head_cand[source][cls].met = order_met[source][cls];
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];

@@ -17,7 +17,8 @@ module kntb_reseg_piece
   output kntb_reseg_piece_t reseg_piece,
   output logic [DATA_NEED_W-1:0] reseg_data_need,
   output logic [COST_W-1:0] reseg_cost,
-  output kntb_read_span_t reseg_read_span
+  output kntb_read_span_t reseg_read_span,
+  output logic reseg_hold
 );
 
   localparam int unsigned LIMIT_CELLS_W = $clog2(MAX_TLP_CELLS + 1);
@@ -36,6 +37,11 @@ module kntb_reseg_piece
   logic [DATA_NEED_W-1:0] data_need_d;
   logic [COST_W-1:0] cost_d;
   logic piece_en;
+  logic fix_d;
+  logic fix_q;
+  kntb_reseg_piece_t fix_piece;
+  logic [DATA_NEED_W-1:0] fix_data_need;
+  logic [COST_W-1:0] fix_cost;
 
   assign piece_limit_dws   = PIECE_DW_W'(max_payload_bytes(ctl_reseg_max_payload) >> 2);
   assign piece_limit_cells = LIMIT_CELLS_W'(max_payload_bytes(ctl_reseg_max_payload) >> 6);
@@ -44,6 +50,11 @@ module kntb_reseg_piece
   // first piece of a new head only from bit masks and one increment, because
   // the load is selected by the grant of the same cycle.
   if (CLASS == CLS_P) begin : g_posted
+    assign fix_d = 1'b0;
+    assign fix_piece = piece_q;
+    assign fix_data_need = reseg_data_need;
+    assign fix_cost = reseg_cost;
+
     // addresses below 4 KB are added, because no piece crosses a 4 KB boundary
     logic [PIECE_DW_W-1:0] rest_q;
     logic [PIECE_DW_W-1:0] rest_d;
@@ -109,16 +120,21 @@ module kntb_reseg_piece
     // A read above the max read request size is cut so that every sub-request
     // but the last ends on an address aligned to that size. Only the last dw
     // of the read is kept, so the end of every sub-request is a mask of its
-    // address and no count is subtracted. The size is a power of two, so the
-    // length compare is a mask as well.
+    // address and no count is subtracted. The length is compared with every
+    // size when the descriptor returns.
     logic [PAGE_DW_W-1:0] read_mask;
     logic [PAGE_DW_W-1:0] end_dw_q;
     logic [BE_W-1:0] last_be_q;
-
-    logic [PIECE_DW_W-1:0] read_top;
+    logic [READ_SIZES-1:0] read_size;
 
     assign read_mask = PAGE_DW_W'((max_read_bytes(ctl_reseg_max_read) >> 2) - 13'd1);
-    assign read_top  = {read_mask, 1'b1} & ~{1'b0, read_mask};
+
+    // one bit per size below 4 KB, against the length compares of the head
+    always_comb begin
+      for (int size = 0; size < READ_SIZES; size++) begin
+        read_size[size] = ctl_reseg_max_read == 3'(size);
+      end
+    end
 
     // first sub-request
     always_comb begin
@@ -126,24 +142,22 @@ module kntb_reseg_piece
       logic [PAGE_DW_W-1:0] to_boundary;
       logic several;
       logic single_dw;
-      logic [PIECE_DW_W-1:0] payload_dws;
-      payload_dws = prefetch_reseg_head.first_dws;
       start_dw = prefetch_reseg_head.desc.addr[PAGE_LOG2-1:2];
       to_boundary = ~start_dw & read_mask;
-      several = |(payload_dws & ~{read_mask, 1'b1}) ||
-          (|(payload_dws & read_top) && |(payload_dws & PIECE_DW_W'(read_mask)));
+      several = |(prefetch_reseg_head.over_read & read_size);
       single_dw = several && (to_boundary == '0);
 
       load_piece = '0;
       load_piece.addr = prefetch_reseg_head.desc.addr;
       load_piece.first_be = prefetch_reseg_head.desc.first_be;
       load_piece.chain_first = 1'b1;
+      fix_d = several;
       if (several) begin
-        load_piece.dws = PIECE_DW_W'(to_boundary) + PIECE_DW_W'(1);
+        load_piece.dws = PIECE_DW_W'(to_boundary);
         load_piece.last_be = single_dw ? 4'h0 : 4'hf;
         load_piece.sub_bytes = BC_W'({
           to_boundary, ~first_byte_offset(prefetch_reseg_head.desc.first_be)
-        }) + BC_W'(1);
+        });
         load_piece.last = 1'b0;
       end else begin
         load_piece.dws = prefetch_reseg_head.first_dws;
@@ -154,6 +168,18 @@ module kntb_reseg_piece
       load_data_need = '0;
       load_cost = HEADER_ONLY_COST;
     end
+
+    // The first sub-request of a cut read is loaded with its length and byte
+    // count less one, and both are incremented in the next cycle, in which the
+    // head is held, so that no carry chain follows the grant.
+    always_comb begin
+      fix_piece = piece_q;
+      fix_piece.dws = piece_q.dws + PIECE_DW_W'(1);
+      fix_piece.sub_bytes = piece_q.sub_bytes + BC_W'(1);
+    end
+
+    assign fix_data_need = reseg_data_need;
+    assign fix_cost = reseg_cost;
 
     // later sub-requests start on the next aligned block
     always_comb begin
@@ -205,13 +231,15 @@ module kntb_reseg_piece
   end else begin : g_completion
     // A completion above the max payload size is cut so that every piece but
     // the last ends on the read completion boundary. Pieces after the first
-    // start inside a cell, at a dw offset of the completion payload.
+    // start inside a cell, at a dw offset of the completion payload. As for
+    // reads, the first piece of a cut completion is loaded with its counts
+    // less one and fixed in the next cycle.
     logic [CPL_DW_W-1:0] total_q;
     logic [CPL_DW_W-1:0] next_start_q;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells_q;
     logic [CPL_DW_W-1:0] limit_dws;
     logic [4:0] rcb_mask;
-    logic [CPL_DW_W-1:0] first_dws;
+    logic [CPL_DW_W-1:0] to_limit;
 
     assign limit_dws = CPL_DW_W'(piece_limit_dws);
     assign rcb_mask  = ctl_reseg_rcb_128 ? 5'h1f : 5'h0f;
@@ -219,12 +247,11 @@ module kntb_reseg_piece
     // first piece ends on the last boundary within the max payload size
     always_comb begin
       logic [CPL_DW_W-1:0] into_boundary;
-      logic [CPL_DW_W-1:0] to_limit;
       logic several;
       into_boundary = CPL_DW_W'(prefetch_reseg_head.desc.lower_addr[LA_W-1:2] & rcb_mask);
       to_limit = ~into_boundary & (limit_dws - CPL_DW_W'(1));
       several = prefetch_reseg_head.over_payload;
-      first_dws = to_limit + CPL_DW_W'(1);
+      fix_d = several;
 
       load_piece = '0;
       load_piece.addr = prefetch_reseg_head.desc.addr;
@@ -234,11 +261,10 @@ module kntb_reseg_piece
       load_piece.first_dw = '0;
       load_piece.last = !several;
       if (several) begin
-        load_piece.dws = PIECE_DW_W'(first_dws);
-        load_piece.num_cells = TLP_CELL_CNT_W'(to_limit >> 4) + TLP_CELL_CNT_W'(1);
-        load_data_need = DATA_NEED_W'(~(into_boundary >> 2) & ((limit_dws >> 2) - CPL_DW_W'(1)))
-            + DATA_NEED_W'(1);
-        load_cost = COST_W'({first_dws, 2'b00});
+        load_piece.dws = PIECE_DW_W'(to_limit);
+        load_piece.num_cells = TLP_CELL_CNT_W'(to_limit >> 4);
+        load_data_need = DATA_NEED_W'(~(into_boundary >> 2) & ((limit_dws >> 2) - CPL_DW_W'(1)));
+        load_cost = COST_W'({to_limit, 2'b00});
       end else begin
         load_piece.dws = prefetch_reseg_head.first_dws;
         load_piece.num_cells = prefetch_reseg_head.first_cells;
@@ -246,6 +272,15 @@ module kntb_reseg_piece
         load_cost = prefetch_reseg_head.cost;
       end
     end
+
+    always_comb begin
+      fix_piece = piece_q;
+      fix_piece.dws = piece_q.dws + PIECE_DW_W'(1);
+      fix_piece.num_cells = piece_q.num_cells + TLP_CELL_CNT_W'(1);
+    end
+
+    assign fix_data_need = reseg_data_need + DATA_NEED_W'(1);
+    assign fix_cost = reseg_cost + COST_W'(4);
 
     // following pieces are max payload size long and start on a boundary
     always_comb begin
@@ -285,7 +320,9 @@ module kntb_reseg_piece
         next_start_q <= '0;
       end else if (prefetch_reseg_load) begin
         total_q <= CPL_DW_W'(prefetch_reseg_head.first_dws);
-        next_start_q <= first_dws;
+        next_start_q <= to_limit;
+      end else if (fix_q) begin
+        next_start_q <= next_start_q + CPL_DW_W'(1);
       end else if (sched_reseg_advance) begin
         next_start_q <= next_start_q + limit_dws;
       end
@@ -308,6 +345,10 @@ module kntb_reseg_piece
       piece_d = load_piece;
       data_need_d = load_data_need;
       cost_d = load_cost;
+    end else if (fix_q) begin
+      piece_d = fix_piece;
+      data_need_d = fix_data_need;
+      cost_d = fix_cost;
     end else begin
       piece_d = advance_piece;
       data_need_d = advance_data_need;
@@ -315,10 +356,20 @@ module kntb_reseg_piece
     end
   end
 
-  assign piece_en = prefetch_reseg_load || sched_reseg_advance;
+  assign piece_en = prefetch_reseg_load || fix_q || sched_reseg_advance;
 
   logic unused_head_fields;
   assign unused_head_fields = ^prefetch_reseg_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_q <= 1'b0;
+    end else begin
+      fix_q <= prefetch_reseg_load && fix_d;
+    end
+  end
+
+  assign reseg_hold = fix_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

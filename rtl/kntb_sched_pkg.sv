@@ -13,6 +13,7 @@ package kntb_sched_pkg;
   localparam int unsigned PREFETCH_CNT_W = 3;
   localparam int unsigned PAGE_DW_W = PAGE_LOG2 - 2;
   localparam int unsigned CPL_DW_W = 8;
+  localparam int unsigned READ_SIZES = 5;
 
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
@@ -64,6 +65,7 @@ package kntb_sched_pkg;
     logic [COST_W-1:0] cost;
     kntb_read_span_t read_span;
     logic over_payload;
+    logic [READ_SIZES-1:0] over_read;
     logic [PAGE_DW_W-1:0] end_dw;
   } kntb_head_t;
 
@@ -115,6 +117,9 @@ package kntb_sched_pkg;
     head.cost = head.has_data ? COST_W'({head.first_dws, 2'b00}) : HEADER_ONLY_COST;
     head.read_span = read_span(desc.addr[LA_W-1:2], desc.length, desc.first_be, desc.last_be);
     head.over_payload = payload_dws > limit_dws;
+    for (int size = 0; size < READ_SIZES; size++) begin
+      head.over_read[size] = payload_dws > (PIECE_DW_W'(32) << size);
+    end
     head.end_dw = desc.addr[PAGE_LOG2-1:2] + PAGE_DW_W'(payload_dws - PIECE_DW_W'(1));
     return head;
   endfunction

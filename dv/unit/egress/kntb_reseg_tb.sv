@@ -19,6 +19,7 @@ module kntb_reseg_tb;
   logic [NUM_CLASSES-1:0][DATA_NEED_W-1:0] data_need;
   logic [NUM_CLASSES-1:0][COST_W-1:0] cost;
   kntb_read_span_t [NUM_CLASSES-1:0] read_span;
+  logic [NUM_CLASSES-1:0] hold;
 
   for (genvar cls = int'(CLS_NP); cls <= int'(CLS_CPL); cls++) begin : g_piece
     kntb_reseg_piece #(
@@ -35,7 +36,8 @@ module kntb_reseg_tb;
       .reseg_piece          (piece[cls]),
       .reseg_data_need      (data_need[cls]),
       .reseg_cost           (cost[cls]),
-      .reseg_read_span      (read_span[cls])
+      .reseg_read_span      (read_span[cls]),
+      .reseg_hold           (hold[cls])
     );
   end
 
@@ -187,6 +189,12 @@ module kntb_reseg_tb;
     foreach (subs[i]) begin
       kntb_reseg_piece_t got;
       @(negedge clk);
+      // a cut head is held for one cycle after it is loaded
+      if (i == 0 && subs.size() > 1) begin
+        if (!hold[CLS_NP]) fail("cut read not held after its load");
+        @(negedge clk);
+      end
+      if (hold[CLS_NP]) fail("read held without a cut");
       got = piece[CLS_NP];
       if (int'(got.addr[PAGE_LOG2-1:2]) * 4 != subs[i].addr || int'(got.dws) != subs[i].dws ||
           got.first_be != subs[i].first_be || got.last_be != subs[i].last_be ||
@@ -254,6 +262,11 @@ module kntb_reseg_tb;
       kntb_reseg_piece_t got;
       logic cells_ok;
       @(negedge clk);
+      if (i == 0 && pieces.size() > 1) begin
+        if (!hold[CLS_CPL]) fail("cut completion not held after its load");
+        @(negedge clk);
+      end
+      if (hold[CLS_CPL]) fail("completion held without a cut");
       got = piece[CLS_CPL];
       cells_ok = 1'b1;
       for (int c = 0; c < pieces[i].num_cells; c++)
