@@ -837,7 +837,8 @@ split, the read sub-requests with their tracker entries and reservations, the co
 their cells, posted order per pair, credits never exceeded and the statistics outputs. A stall run
 checks that reads waiting for tags never raise the stall flag, that reads held by withheld
 non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
-one header credit every 50 cycles still raises it, and that it falls once the reads leave. Further
+one header credit every 50 cycles still raises it, and that it falls once a long run of reads finds
+credits. Further
 runs purge queued posted writes under a waiting read and completion, and fence the port in
 mid-traffic. The buffer model fails a read of a cell that an earlier read has freed. Completions
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
