@@ -27,7 +27,7 @@ module kntb_sched_stall
   kntb_class_e open_class_q;
   logic [NUM_CLASSES-1:0] beat_class;
   logic [NUM_CLASSES-1:0][STALL_SCORE_W-1:0] score_q;
-  logic [NUM_CLASSES-1:0] over_q;
+  logic stall_q;
 
   // inputs registered, scores follow one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,7 +79,7 @@ module kntb_sched_stall
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       score_q <= '0;
-      over_q  <= '0;
+      stall_q <= 1'b0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         score_diff_t lowered;
@@ -90,12 +90,13 @@ module kntb_sched_stall
         end else if (held_q[cls] && (score_q[cls] != '1)) begin
           score_q[cls] <= score_q[cls] + STALL_SCORE_W'(1);
         end
-        over_q[cls] <= score_q[cls] > regs_stall_threshold;
       end
+      stall_q <= (score_q[0] > regs_stall_threshold) || (score_q[1] > regs_stall_threshold) ||
+          (score_q[2] > regs_stall_threshold);
     end
   end
 
-  assign egr_ctn_stall = |over_q;
+  assign egr_ctn_stall = stall_q;
 
   logic unused_hdr;
   assign unused_hdr = ^ntb_ctl_tx_hdr;

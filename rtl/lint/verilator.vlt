@@ -1,13 +1,14 @@
 `verilator_config
 
 
-// the port events feed containment, which is not part of this build
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_link_up*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_hot_reset*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_flr*"
+// the purge, status and drop counts of containment have no consumer in the buffer, egress,
+// tracker, local unit or register file yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_purge*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_status*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_event*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_regs_drops*"
 
-// split-read takes, stall flags and statistics of the egress feed the buffer pool, containment and
-// statistics units, which are not part of this build
+// split-read takes and statistics of the egress feed the buffer pool and the statistics unit,
+// which are not connected in this build
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*egr_cbuf_split_take_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*egr_ctn_stall*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*egr_stats_*"
