@@ -1149,9 +1149,11 @@ Every head has a piece register (kntb_reseg_piece, one per source and class) tha
 the scheduler offers next. The first piece is loaded when the head changes, and each following piece
 is worked out from the register alone, so the grant only chooses between the loaded and the following
 piece. Because the load is selected by the grant of the same cycle, the first piece of a read or
-completion is found with bit masks and one increment. The head descriptor carries the index of its
-last DW within the 4 KB page, added when the descriptor returned, so no length is subtracted after
-the grant. A head is popped, and a posted write counted as retired, when its last piece is granted.
+completion is found with bit masks alone. The head descriptor carries the index of its last DW within
+the 4 KB page and its length compared with every Max Read Request Size, both worked out when the
+descriptor returned. A head that is cut is loaded with its length, byte count, cell count, credit
+need and cost less one unit, and these are corrected in the next cycle, in which the head is not
+offered. A cut head therefore waits one cycle after it becomes the head, and every other head none. A head is popped, and a posted write counted as retired, when its last piece is granted.
 Pieces of different heads and sources may interleave.
 
 .. table:: Byte enables of a posted piece or a read sub-request
@@ -1261,6 +1263,7 @@ the last ends on the read completion boundary.
    ============== =============================================== ========================
    order_window   SEQ_W 3, one pair, one read head                about 10 s
    sched_service  weights 1, heads of 256 or 512 bytes            about 75 s
+   sched_split    one read piece register, every size, any read   about 5 min
    ============== =============================================== ========================
 
 order_window proves that no read or completion is granted while an earlier posted write of its pair
@@ -1272,6 +1275,15 @@ sched_service runs with infinite credits, no caps and free valid, met, tracker a
 proves that a head eligible for 24 consecutive cycles has been granted, that only eligible heads are
 granted, and that a grant is made in every cycle with an eligible head.
 
+sched_split drives the read piece register with any read inside one 4 KB page, any byte enables,
+any Max Read Request Size held while the read is in the register, and any pattern of grants and
+pops. It proves that the sub-requests follow each other without gap or overlap, that none exceeds the
+size, that a read above the size is never sent whole and one at or below it always is, that every
+sub-request but the last ends on a multiple of the size and the last ends with the read, that only
+the first has chain_first set, and that every later one reserves ceil(length / 16) cells. The byte
+counts of the sub-requests are checked in simulation only, because the proof with their sum did not
+finish in 15 minutes.
+
 The unit testbench (dv/unit/egress, kntb_egress_tb) drives behavioral source buffers, a tracker, a
 split-read pool, an internal source and a controller, and uses the real data side. It checks shares
 at weights 4:2:1 with 256-byte writes over 40,000 cycles, then two runs of random mixed traffic with
@@ -1282,7 +1294,8 @@ split, the read sub-requests with their tracker entries and reservations, the co
 their cells, posted order per pair, credits never exceeded and the statistics outputs. A stall run
 checks that reads waiting for tags never raise the stall flag, that reads held by withheld
 non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
-one header credit every 50 cycles still raises it, and that it falls once the reads leave. Further
+one header credit every 50 cycles still raises it, and that it falls once a long run of reads finds
+credits. Further
 runs purge queued posted writes under a waiting read and completion, and fence the port in
 mid-traffic. The buffer model registers every request, keeps the pop and read slots, takes one pop
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
@@ -1292,9 +1305,10 @@ burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs p
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
 egress_shifted runs the same testbench with cut completions at every start.
 
-kntb_reseg_tb drives the read and completion piece registers alone with 4,000 random heads each, at
-every Max Read Request Size, Max Payload Size and boundary, with random gaps between grants, and
-checks every sub-request and piece, including those that start inside a cell, against its own model.
+kntb_reseg_tb drives the read and completion piece registers alone, with random gaps between grants.
+It sends 4,000 random reads at random Max Read Request Sizes, and every completion of 1 to 128 DWs at
+every lower address, Max Payload Size and boundary. Every sub-request and piece, including those that
+start inside a cell, is checked against the testbench's own model.
 
 Limitations
 ~~~~~~~~~~~

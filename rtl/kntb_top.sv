@@ -142,7 +142,6 @@ module kntb_top
   logic [NUM_PORTS-1:0] egr_cbuf_split_take_valid;
   logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
-  logic [NUM_PORTS-1:0] ctn_egr_fenced;
   logic [NUM_PORTS-1:0] egr_stats_valid;
   kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
   logic [NUM_PORTS-1:0][STATS_BYTES_W-1:0] egr_stats_bytes;
@@ -341,17 +340,15 @@ module kntb_top
       .egr_cbuf_split_take_cells    (egr_cbuf_split_take_cells[port]),
       .trk_cbuf_split_return_valid  (1'b0),
       .trk_cbuf_split_return_cells  ('0),
-      .ctn_fenced                   (1'b0),
-      .ctn_purge                    ('0),
-      .ctn_purge_fence              (1'b0),
+      .ctn_fenced                   (ctn_fenced[port]),
+      .ctn_purge                    (ctn_purge),
+      .ctn_purge_fence              (ctn_purge_fence),
       .cbuf_ctn_purge_done          (cbuf_ctn_purge_done[port]),
       .cbuf_egr_purged_posted       (cbuf_egr_purged_posted[port]),
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
       .cbuf_regs_err                (cbuf_regs_err[port])
     );
 
-    // containment does not fence an egress yet
-    assign ctn_egr_fenced[port] = 1'b0;
 
     kntb_egress #(
       .PORT(port)
@@ -403,7 +400,7 @@ module kntb_top
       .ctl_ntb_tx_ready           (ctl_ntb_tx_ready[port]),
       .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
-      .ctn_egr_fenced             (ctn_egr_fenced[port]),
+      .ctn_egr_fenced             (ctn_fenced[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
       .egr_stats_valid            (egr_stats_valid[port]),
       .egr_stats_source           (egr_stats_source[port]),
