@@ -832,11 +832,15 @@ Checker
 Non-posted tracker
 ------------------
 
-Each egress port has one tracker (``kntb_tracker``) that holds the reads sent out of that port
-and matches the completions its ingress receives for them. The tracker has 256 entries. The
-static fields of an entry (``kntb_trk_entry_t``) are written once, at allocation, into a
-256 x 54 one-read one-write register file. The dynamic state of every entry is held in flops,
-so a completion lookup reads it without a RAM access and without a search.
+Each egress port has one tracker (``kntb_tracker``) that holds the reads sent out of that port,
+matches the completions its ingress receives for them, and decides for each completion whether
+it is queued toward the requester, held until the earlier part of its read has been queued, or
+dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
+fields of an entry (``kntb_trk_static_t``) are written once, one cycle after allocation, into a
+256 x 52 one-read one-write register file. The dynamic state of every entry is held in flops, so a
+completion lookup reads it without a RAM access and without a search. The lists of held
+completions are kept in ``kntb_tracker_park``, and a sequencer (the engine) links and frees held
+completions, ends reads and ages entries.
 
 Entry state
 ~~~~~~~~~~~
@@ -849,27 +853,39 @@ Entry state
      - Use
    * - ``state``
      - 2
-     - free, active, or quarantine (reserved for timeouts and containment)
+     - free, active or quarantine
    * - ``generation``
      - 2
      - generation of the tag the entry was issued with (01, 10 or 11)
    * - ``source``
      - 2
-     - peer port charged for the entry
+     - peer port of the original read
    * - ``remaining``
      - 13
-     - bytes still expected
+     - bytes of this sub-request still expected
    * - ``age``
      - 2
-     - timeout age, advanced by the shared tick (not yet used)
+     - timeout age, advanced by the sweep
+   * - ``head``
+     - 1
+     - the oldest unfinished sub-request of its read
+   * - ``chain_last``
+     - 1
+     - the last sub-request of its read
+   * - ``errored``
+     - 1
+     - an error completion is held at the end of the entry's list
    * - ``has_successor``, ``successor``
      - 1 + 8
-     - next sub-request of a split read (not yet used)
+     - next sub-request of the same read
+   * - ``held``
+     - 7
+     - completions held for this entry and not yet linked or freed
 
-The static fields are the source, the original requester ID and tag, the lower address and byte
-count of the original request, its attributes and traffic class. Only the source, requester ID
-and tag are read today. The lower address and byte count are kept for split reads, whose
-completions are renumbered relative to the original request.
+The static fields are the original requester ID and tag, the attributes and traffic class,
+``bytes_after`` (the bytes of the original read that follow this sub-request) and
+``end_lower_addr`` (the low seven bits of the address after the last byte of the original
+read).
 
 Allocation
 ~~~~~~~~~~
@@ -878,24 +894,34 @@ Free entries wait in a free FIFO of 256 tags held in flops. Each FIFO word carri
 index and the generation that the entry will be issued with, so ``trk_egr_free_tag`` is the FIFO
 head as it stands. After reset the FIFO holds every index with generation 01.
 
-The egress allocates by raising ``egr_trk_alloc_valid`` with the static fields. The head entry
-becomes active with ``remaining`` set to the byte count of the request, and its static fields
-are written to the RAM in the same cycle.
+The egress allocates by raising ``egr_trk_alloc_valid`` with ``kntb_trk_entry_t``. A read that
+is not split is allocated once with ``chain_first`` and ``chain_last`` set and ``sub_bytes``
+equal to its byte count. A split read is allocated once per sub-request, in address order, with
+``chain_first`` on the first and ``chain_last`` on the last. ``byte_count`` and ``lower_addr``
+are those of the original read on every sub-request, and ``sub_bytes`` is the byte count of the
+sub-request. The allocations of one source never interleave two reads, so the tracker links the
+sub-requests through one open-chain register per source, which holds the last entry allocated
+and the running byte offset. The first sub-request of a read is its head. A later one becomes
+the head when all the sub-requests before it have finished, and one allocated after that starts
+as the head.
 
-Each peer source owns 32 entries. The other 160 are shared. The tracker counts the entries held
-by each source and the shared entries in use (the sum over sources of the count above 32).
-``trk_egr_avail[s]`` is registered and is high when source ``s`` is a peer and it holds fewer
-than 32 entries or fewer than 160 shared entries are in use. It is computed from the counts
-after the allocation and release of the previous cycle, so an allocation made while it is high
-always finds a free entry. ``trk_egr_avail`` is low during reset and in the first cycle after it.
-The own port never allocates.
+Each peer source owns 32 entries. The other 160 are shared. The tracker counts the active entries
+of each source and the shared entries in use (the sum over sources of the count above 32).
+``trk_egr_avail[s]`` is registered and is high when source ``s`` is a peer, the free FIFO is not
+empty, and the source holds fewer than 32 entries or fewer than 160 shared entries are in use. It
+is computed from the counts after the allocation and release of the previous cycle, so an
+allocation made while it is high always finds a free entry. ``trk_egr_avail`` is low during
+reset and in the first cycle after it. The own port never allocates. Entries in quarantine are
+charged to no source.
 
 Completion lookup
 ~~~~~~~~~~~~~~~~~
 
 The ingress presents every received completion header on ``ing_trk_lookup_valid``. The tracker
-accepts one lookup per cycle (``trk_ing_lookup_ready`` is high from the second cycle after reset)
-and returns one result per lookup, in order, two cycles after acceptance, with no ready.
+accepts at most one lookup per cycle and returns one result per lookup, in order, two cycles
+after acceptance, with no ready. ``trk_ing_lookup_ready`` is registered. It is low in the first
+cycle after reset, while the engine queue is nearly full, and in every other cycle while the
+engine waits for a cycle without a lookup.
 
 .. list-table::
    :header-rows: 1
@@ -905,90 +931,169 @@ and returns one result per lookup, in order, two cycles after acceptance, with n
    * - 0
      - accept, read the static fields at the tag's index
    * - 1
-     - read the entry state, match, update ``remaining`` or release the entry
+     - read the entry state, match, decide, update the entry
    * - 2
-     - ``trk_ing_result_valid`` and ``trk_regs_err``
+     - ``trk_ing_result_valid`` with ``lookup`` set
 
-The entry state is written at the end of cycle 1, and the next lookup reads it in its own
-cycle 1, so completions of one tag can arrive back to back.
+A completion matches when all of the following hold:
 
-A completion is matched when all of the following hold:
-
-- the tag's index bits select an entry, and that entry is active;
+- the tag's index bits select an entry that is active or in quarantine;
 - the tag's generation bits are 00 or equal the entry's generation (a host with 10-bit tags
   disabled returns the 8-bit index, which is matched by index alone);
 - the completion is a CplD, or a Cpl with a status other than SC;
 - its byte count equals the entry's ``remaining``;
-- the entry was not allocated in the cycle the lookup was accepted, because the static fields
-  are then undefined.
+- the entry was not allocated in the cycle the lookup was accepted or in the cycle before,
+  because the static fields are then not yet written. A completion cannot return that soon.
 
 A matched completion delivers min(byte count, length x 4 - lower address[1:0]) bytes, where a
-length of 0 stands for 1,024 DW. It is the last for its entry (``last`` = 1) when it delivers the
-whole byte count or its status is not SC. The entry is then released, its generation advances
-(01, 10, 11, 01) and it is written to the tail of the free FIFO. A generation of 00 is never
-issued. Poisoned completions are matched and counted like any other.
+length of 0 stands for 1,024 DW. It is the last of its sub-request when it delivers the whole
+byte count or its status is not SC. Poisoned completions are matched and counted like any
+other.
 
 .. list-table::
    :header-rows: 1
 
-   * - Result field
-     - Hit
-     - Miss
-   * - ``hit``
-     - 1
-     - 0
-   * - ``source``, ``requester_id``, ``tag``
-     - from the entry
-     - 0
-   * - ``byte_count``, ``lower_addr``
-     - as received
-     - as received
-   * - ``last``
-     - entry released
-     - 0
+   * - Entry and completion
+     - Action
+   * - active, head, nothing held, not being spliced
+     - ``TRK_DO_QUEUE``
+   * - active, any other case
+     - ``TRK_DO_HOLD`` on the entry
+   * - in quarantine, or no match
+     - ``TRK_DO_DROP``
 
-A miss also raises ``trk_regs_err`` in the same cycle with ``ERR_UNEXPECTED`` and the received
-header. Because reads are not split yet, the byte count and lower address of a completion are
-already relative to the original request and are passed on unchanged.
+A queued or held completion carries the original requester ID and tag, and the byte count
+``byte count + bytes_after``, which is the byte count relative to the original read. Its lower
+address is passed unchanged, because a translated address keeps the low 12 bits of the original
+and every sub-request starts where the one before it ended. A dropped completion is logged by the
+ingress as ``ERR_UNEXPECTED`` with its header.
 
-Later work
-~~~~~~~~~~
+When the last completion of the head is queued, the entry is released, its generation advances
+(01, 10, 11, 01) and its tag is written to the tail of the free FIFO. Its successor becomes the
+head, and when the successor holds completions, a splice job is queued for the engine.
 
-Timeouts will use one tick shared by all entries, with a period of a quarter of the programmed
-timeout, and advance ``age`` of every active entry on the tick. An entry whose age reaches four
-times out. The walk that answers timed-out entries takes the RAM read port for one cycle per
-entry, and ``trk_ing_lookup_ready`` falls in those cycles so the ingress header queue absorbs
-the delay.
+An error completion (UR or CA) of the head is queued at once with the byte count of every byte
+not yet queued. The head is released, and an end job quarantines the rest of the read. An error
+completion of a later sub-request is held like data and marks its entry ``errored``. It is
+linked when that sub-request becomes the head, so the requester receives the data before it and
+then the error completion, which covers every byte not yet queued. Nothing of the read follows
+it.
 
-A split read will link its sub-requests through ``successor``. A completion for a sub-request
-that is not the oldest of its chain is parked on its entry and released into the queue when the
-earlier sub-requests finish.
+Held completions and operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Entries released by a timeout or by containment of their requester move to the quarantine state
-instead of the free FIFO. They are charged to no source, and return to the free FIFO once their
-expected bytes have arrived or one more timeout period has passed.
+The ingress turns ``TRK_DO_HOLD`` into an ``ENQ_HOLD`` operation on its cell buffer. The buffer
+returns the descriptor index in the cycle it accepts the operation, and the ingress reports it one
+cycle later on ``ing_trk_held_valid`` with the entry (``ing_trk_held_entry``,
+``ing_trk_held_desc``). ``kntb_tracker_park`` appends the index to the entry's list. The lists
+are linked lists over descriptor indices, with a head and a tail per entry and a next pointer per
+descriptor, all in flops. ``held`` counts a completion from its lookup, so an entry whose index
+has not come back yet is never taken as empty.
+
+The engine emits its operations on the same result port as the lookup results, with ``lookup``
+low, in the cycles that carry no lookup result. The ingress executes results in the order they
+arrive, so an operation and a lookup result never pass each other between the tracker and the
+buffer. The engine holds four operation credits and gets one back on every
+``ing_trk_op_credit`` pulse. The ingress keeps room for four lookup results and four operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Fields
+     - Buffer operation
+   * - ``TRK_DO_LINK``
+     - ``source``, ``desc_idx``
+     - ``ENQ_LINK`` into queue [source][CPL]
+   * - ``TRK_DO_FREE``
+     - ``source``, ``desc_idx``
+     - ``ENQ_FREE``
+   * - ``TRK_DO_SYNTH``
+     - ``source``, requester ID, tag, byte count, lower address, status, attributes, traffic class
+     - ``ENQ_SYNTH`` of a Cpl without data, stamped like a completion toward ``source``
+
+A splice job links the held completions of a new head one per cycle, oldest first. While it
+runs, completions of that entry are held behind them. When the list is empty the entry queues
+its completions at once, or, when all its bytes have arrived, it is released and the splice
+moves on to its successor. When the linked list ends in an error completion, the read ends as
+above.
+
+An end job walks the rest of a read from the entry it names, one entry per step. Each entry is
+put in quarantine (charged to no source, age 0), its held completions are freed, and it is
+released at once when it expects no more bytes. When the walk reaches the last allocated
+sub-request and that is not the last of the read, the egress is told to stop the read.
+
+.. list-table:: Cancel toward the egress
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``trk_egr_cancel_valid``
+     - One-cycle pulse, registered. The read named below has ended and its unissued sub-requests
+       must not be issued.
+   * - ``trk_egr_cancel_source``
+     - Source port of the read
+   * - ``trk_egr_cancel_index``
+     - Entry index of the first sub-request of the read
+
+The egress stops the read it is splitting for that source if its first sub-request took that
+index, and frees the read's descriptor. A sub-request allocated after the read ended, whether
+before or after the cancel arrives, is put in quarantine at allocation.
+
+Timeouts
+~~~~~~~~
+
+A tick counter runs at a quarter of ``timeout_cycles`` (the programmed value shifted right by
+two). Each tick starts a sweep that visits one entry per cycle. The sweep advances the age of
+every active or quarantined entry, up to 3. An active head with bytes outstanding, nothing held
+and age 3 times out. An entry in quarantine with age 3 is released. A tick that comes during a
+sweep starts the next sweep as soon as it ends. Engine jobs take priority over the sweep, which
+resumes where it stopped. A read therefore times out between three and four ticks after its head
+was allocated, plus the sweep latency, so between 0.75 and about 1.0 times the programmed
+timeout. Only heads time out, because every later sub-request was allocated after the head.
+
+A timeout reads the head's static fields in a cycle without a lookup, emits ``TRK_DO_SYNTH``
+with status CA, byte count ``remaining + bytes_after`` and lower address ``end_lower_addr`` minus
+that byte count, raises ``trk_regs_err`` with ``ERR_TIMEOUT`` and a memory read header holding the
+original requester ID, tag, attributes, traffic class, byte count and lower address, puts the head
+in quarantine and starts an end job at its successor.
+
+An entry in quarantine is released when the bytes it expected have arrived (late completions are
+matched by index, generation and byte count, and dropped), or at the sweep after its age reaches
+3, which is between three and four ticks after it entered quarantine. Because of this a late
+completion can never match a reused entry whose generation has come round again.
 
 Verification
 ~~~~~~~~~~~~
 
 The checker ``kntb_tracker_checker`` is bound to every tracker. It checks that an allocation is
-made only while ``trk_egr_avail`` allows it and takes a free entry, that every entry is either
-in the free FIFO exactly once or held, that the source and shared counts match the held
-entries, that ``trk_egr_avail`` follows the reservation rule, that no generation 00 is held or
-issued, and that each lookup gets its result two cycles later.
+made only while ``trk_egr_avail`` allows it and takes a free entry, that every entry is either in
+the free FIFO exactly once or held, that no free entry holds completions, that the successor of an
+active entry is alive and not a head, that no quarantined entry is a head, that the source and
+shared counts match the active entries, that ``trk_egr_avail`` follows the reservation rule, that
+no generation 00 is held or issued, that each lookup gets its result two cycles later and every
+other result is an operation within the credits, and that every error event is a timeout.
 
-The formal proof (SymbiYosys, ``formal/tracker.sby``) runs the tracker with 4 entries and one
-reserved per peer, so one entry is shared, and proves the same properties, written as immediate
-assertions, for any sequence of allocations within ``trk_egr_avail`` and any completion headers.
-The proof is unbounded (k-induction with a depth of 3). The static-field RAM does not affect
-these properties.
+The formal proof (SymbiYosys, ``formal/tracker.sby``) runs the tracker with 4 entries, one
+reserved per peer (so one shared), 4 descriptors and a timeout below 16 cycles, against any
+sequence of split reads within ``trk_egr_avail``, any completion headers, and any timing of the
+credits and held reports the ingress owes. It proves the checker's entry, generation,
+reservation and chain properties, written as immediate assertions in ``kntb_tracker_props``.
 
-The unit testbench ``kntb_tracker_tb`` runs 20,000 cycles of random allocations from the three
-peers with interleaved completions split on 64- and 128-byte boundaries, back-to-back pieces of
-one tag, error completions, 8-bit tags, and unexpected completions (free index, wrong
-generation, wrong byte count, SC without data). It then exhausts the shared pool from one
-source, checks that the other sources still get their reserved entries, and drains the tracker.
-Expected results and ``trk_egr_avail`` come from a model in the testbench.
+The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
+egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
+after its end until the cancel arrives. The completers answer any issued sub-request in pieces
+cut at 64- and 128-byte boundaries, later sub-requests often first, with 8-bit tags, poisoned
+pieces, error status on 8% of sub-requests, and completions that no entry expects (free index,
+wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
+cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
+returns held indices and credits after random delays. The testbench keeps, per original read, the
+bytes queued in stream order, and checks every queued or linked completion against it (requester
+ID, tag, byte count and lower address relative to the original read), that nothing follows an
+error completion, that held completions are linked or freed exactly once, that timeouts come no
+earlier than three ticks after the head was issued, that no entry is reused while its
+sub-request is outstanding or before its quarantine ends, and that generations advance 01, 10,
+11. It then exhausts the shared pool from one source and checks the reserves of the others.
 
 Local unit
 ----------

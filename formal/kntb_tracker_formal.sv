@@ -3,38 +3,63 @@ module kntb_tracker_formal
 (
     input logic clk,
     input logic rst_n,
-    input kntb_cfg_t regs_trk_cfg,
+    input logic [TIMEOUT_W-1:0] timeout_cycles,
     input logic egr_trk_alloc_valid,
     input kntb_trk_entry_t egr_trk_alloc_entry,
     input logic ing_trk_lookup_valid,
-    input kntb_tlp_hdr_t ing_trk_lookup_hdr
+    input kntb_tlp_hdr_t ing_trk_lookup_hdr,
+    input logic ing_trk_op_credit,
+    input logic ing_trk_held_valid,
+    input logic [TRK_W-1:0] ing_trk_held_entry,
+    input kntb_desc_idx_t ing_trk_held_desc
 );
 
+  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned DESCS = 4;
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+
+  kntb_cfg_t regs_trk_cfg;
   logic [NUM_PORTS-1:0] trk_egr_avail;
   kntb_trk_tag_t trk_egr_free_tag;
+  logic trk_egr_cancel_valid;
+  kntb_port_t trk_egr_cancel_source;
+  logic [TRK_W-1:0] trk_egr_cancel_index;
   logic trk_ing_lookup_ready;
   logic trk_ing_result_valid;
   kntb_trk_result_t trk_ing_result;
   kntb_err_event_t trk_regs_err;
 
+  always_comb begin
+    regs_trk_cfg = '0;
+    regs_trk_cfg.port[1].timeout_cycles = timeout_cycles;
+  end
+
   kntb_tracker #(
       .PORT    (1),
-      .ENTRIES (4),
-      .RESERVED(1)
+      .ENTRIES (ENTRIES),
+      .RESERVED(1),
+      .DESCS   (DESCS)
   ) u_tracker (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_trk_cfg        (regs_trk_cfg),
-      .trk_egr_avail       (trk_egr_avail),
-      .trk_egr_free_tag    (trk_egr_free_tag),
-      .egr_trk_alloc_valid (egr_trk_alloc_valid),
-      .egr_trk_alloc_entry (egr_trk_alloc_entry),
-      .ing_trk_lookup_valid(ing_trk_lookup_valid),
-      .trk_ing_lookup_ready(trk_ing_lookup_ready),
-      .ing_trk_lookup_hdr  (ing_trk_lookup_hdr),
-      .trk_ing_result_valid(trk_ing_result_valid),
-      .trk_ing_result      (trk_ing_result),
-      .trk_regs_err        (trk_regs_err)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_trk_cfg         (regs_trk_cfg),
+      .trk_egr_avail        (trk_egr_avail),
+      .trk_egr_free_tag     (trk_egr_free_tag),
+      .egr_trk_alloc_valid  (egr_trk_alloc_valid),
+      .egr_trk_alloc_entry  (egr_trk_alloc_entry),
+      .trk_egr_cancel_valid (trk_egr_cancel_valid),
+      .trk_egr_cancel_source(trk_egr_cancel_source),
+      .trk_egr_cancel_index (trk_egr_cancel_index),
+      .ing_trk_lookup_valid (ing_trk_lookup_valid),
+      .trk_ing_lookup_ready (trk_ing_lookup_ready),
+      .ing_trk_lookup_hdr   (ing_trk_lookup_hdr),
+      .trk_ing_result_valid (trk_ing_result_valid),
+      .trk_ing_result       (trk_ing_result),
+      .ing_trk_op_credit    (ing_trk_op_credit),
+      .ing_trk_held_valid   (ing_trk_held_valid),
+      .ing_trk_held_entry   (ing_trk_held_entry),
+      .ing_trk_held_desc    (ing_trk_held_desc),
+      .trk_regs_err         (trk_regs_err)
   );
 
   // reset in the first cycle only
@@ -48,11 +73,57 @@ module kntb_tracker_formal
     assume (rst_n == started_q);
   end
 
-  // the egress allocates only where avail allows
+  // the egress: one read at a time per source, sub-requests of it until its last
+  logic [NUM_PORTS-1:0] open_q;
+  logic [2:0] ops_owed_q;
+  logic [ENTRIES-1:0][2:0] holds_owed_q;
+  logic hold_result;
+  logic [INDEX_W-1:0] hold_entry;
+
+  assign hold_result = trk_ing_result_valid && trk_ing_result.action == TRK_DO_HOLD;
+  assign hold_entry = trk_ing_result.entry[INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      ops_owed_q <= '0;
+      holds_owed_q <= '0;
+    end else begin
+      if (egr_trk_alloc_valid) begin
+        open_q[egr_trk_alloc_entry.source] <= !egr_trk_alloc_entry.chain_last;
+      end
+      ops_owed_q <= ops_owed_q + 3'(trk_ing_result_valid && !trk_ing_result.lookup) -
+          3'(ing_trk_op_credit);
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        holds_owed_q[entry] <= holds_owed_q[entry] +
+            3'(hold_result && hold_entry == INDEX_W'(entry)) -
+            3'(ing_trk_held_valid && ing_trk_held_entry[INDEX_W-1:0] == INDEX_W'(entry));
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n && egr_trk_alloc_valid) begin
       assume (trk_egr_avail[egr_trk_alloc_entry.source]);
+      assume (egr_trk_alloc_entry.chain_first == !open_q[egr_trk_alloc_entry.source]);
+      assume (egr_trk_alloc_entry.sub_bytes != '0);
     end
+    // the ingress returns a credit per operation and reports each hold once, after it
+    if (rst_n && ing_trk_op_credit) begin
+      assume (ops_owed_q != '0);
+    end
+    if (rst_n && ing_trk_held_valid) begin
+      assume (ing_trk_held_entry[TRK_W-1:INDEX_W] == '0);
+      assume (holds_owed_q[ing_trk_held_entry[INDEX_W-1:0]] != '0);
+      assume (ing_trk_held_desc < kntb_desc_idx_t'(DESCS));
+    end
+    // a short timeout, so that ticks come within the depth
+    assume (timeout_cycles < TIMEOUT_W'(16));
+    assume (ing_trk_lookup_hdr.tag[TRK_W-1:INDEX_W] == '0);
   end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{trk_egr_cancel_valid, trk_egr_cancel_source, trk_egr_cancel_index,
+                            trk_ing_lookup_ready, trk_regs_err, trk_ing_result};
 
 endmodule

@@ -6,20 +6,24 @@ module kntb_tracker_props
     parameter int unsigned ENTRIES = TRK_ENTRIES,
     parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE,
     localparam int unsigned INDEX_W = $clog2(ENTRIES),
-    localparam int unsigned COUNT_W = $clog2(ENTRIES + 1)
+    localparam int unsigned COUNT_W = $clog2(ENTRIES + 1),
+    localparam int unsigned JOB_W = $clog2(TRK_JOB_DEPTH),
+    localparam int unsigned CREDIT_W = $clog2(TRK_OP_CREDITS + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic [NUM_PORTS-1:0] trk_egr_avail,
     input kntb_trk_tag_t trk_egr_free_tag,
     input logic egr_trk_alloc_valid,
-    input logic trk_ing_lookup_ready,
     input kntb_trk_status_t status_q[ENTRIES],
     input kntb_trk_tag_t free_fifo_q[ENTRIES],
     input logic [INDEX_W:0] free_rd_ptr_q,
     input logic [INDEX_W:0] free_wr_ptr_q,
     input logic [COUNT_W-1:0] source_used_q[NUM_PORTS],
-    input logic [COUNT_W-1:0] shared_used_q
+    input logic [COUNT_W-1:0] shared_used_q,
+    input logic [JOB_W:0] job_count,
+    input logic [CREDIT_W-1:0] op_credits_q,
+    input logic engine_emit
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -32,11 +36,12 @@ module kntb_tracker_props
   count_t free_count;
   count_t held_count;
   count_t expected_shared;
-  count_t held_by[NUM_PORTS];
+  count_t active_by[NUM_PORTS];
   count_t listed[ENTRIES];
   index_t slot_index;
   logic free_generations_ok;
   logic held_generations_ok;
+  logic settled_q;
 
   always_comb begin
     free_span = free_wr_ptr_q - free_rd_ptr_q;
@@ -46,7 +51,7 @@ module kntb_tracker_props
     slot_index = '0;
     free_generations_ok = 1'b1;
     held_generations_ok = 1'b1;
-    for (int source = 0; source < NUM_PORTS; source++) held_by[source] = '0;
+    for (int source = 0; source < NUM_PORTS; source++) active_by[source] = '0;
     for (int entry = 0; entry < ENTRIES; entry++) listed[entry] = '0;
     for (int slot = 0; slot < ENTRIES; slot++) begin
       slot_index = free_rd_ptr_q[INDEX_W-1:0] + index_t'(slot);
@@ -60,20 +65,30 @@ module kntb_tracker_props
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (status_q[entry].state != TRK_FREE) begin
         held_count += 1'b1;
-        held_by[status_q[entry].source] += 1'b1;
         if (status_q[entry].generation == '0) held_generations_ok = 1'b0;
+      end
+      if (status_q[entry].state == TRK_ACTIVE) begin
+        active_by[status_q[entry].source] += 1'b1;
       end
     end
     for (int source = 0; source < NUM_PORTS; source++) begin
-      if (held_by[source] > count_t'(RESERVED)) begin
-        expected_shared += held_by[source] - count_t'(RESERVED);
+      if (active_by[source] > count_t'(RESERVED)) begin
+        expected_shared += active_by[source] - count_t'(RESERVED);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      // no entry allocated twice
+      // no entry allocated twice, none offered while the free list is empty
       if (egr_trk_alloc_valid) begin
         assert (status_q[trk_egr_free_tag.index[INDEX_W-1:0]].state == TRK_FREE);
       end
@@ -81,10 +96,21 @@ module kntb_tracker_props
         assert (free_count != '0);
       end
 
-      // no entry lost or listed twice
+      // no entry lost or listed twice, whether active, quarantined or free
       for (int entry = 0; entry < ENTRIES; entry++) begin
         assert (listed[entry] + count_t'(status_q[entry].state != TRK_FREE) == count_t'(1));
-        assert (status_q[entry].state inside {TRK_FREE, TRK_ACTIVE});
+        assert (status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE});
+        if (status_q[entry].state == TRK_FREE) begin
+          assert (status_q[entry].held == '0);
+        end
+        if (status_q[entry].state == TRK_QUARANTINE) begin
+          assert (!status_q[entry].head);
+        end
+        // a later sub-request stays alive and is never a head while an earlier one is active
+        if (status_q[entry].state == TRK_ACTIVE && status_q[entry].has_successor) begin
+          assert (status_q[status_q[entry].successor[INDEX_W-1:0]].state != TRK_FREE);
+          assert (!status_q[status_q[entry].successor[INDEX_W-1:0]].head);
+        end
       end
       assert (free_count + held_count == count_t'(ENTRIES));
 
@@ -94,23 +120,26 @@ module kntb_tracker_props
         assert (trk_egr_free_tag.generation != '0);
       end
 
-      // reservations
+      // reservations count active entries, quarantine is charged to no source
       for (int source = 0; source < NUM_PORTS; source++) begin
-        assert (source_used_q[source] == held_by[source]);
-        // avail is first computed in the cycle that lookups open
-        if (!trk_ing_lookup_ready) begin
-          assert (!trk_egr_avail[source]);
-        end else begin
-          assert (trk_egr_avail[source] == (source != PORT &&
+        assert (source_used_q[source] == active_by[source]);
+        if (settled_q) begin
+          assert (trk_egr_avail[source] == (source != PORT && free_count != '0 &&
               (source_used_q[source] < count_t'(RESERVED) ||
                shared_used_q < count_t'(SHARED))));
-          if (source != PORT && source_used_q[source] < count_t'(RESERVED)) begin
-            assert (trk_egr_avail[source]);
-          end
+        end else begin
+          assert (!trk_egr_avail[source]);
         end
       end
-      assert (held_by[PORT] == '0);
+      assert (active_by[PORT] == '0);
       assert (shared_used_q == expected_shared && expected_shared <= count_t'(SHARED));
+
+      // operations within their credits, jobs within their queue
+      if (engine_emit) begin
+        assert (op_credits_q != '0);
+      end
+      assert (op_credits_q <= CREDIT_W'(TRK_OP_CREDITS));
+      assert (job_count <= (JOB_W + 1)'(TRK_JOB_DEPTH));
     end
   end
 
@@ -121,16 +150,18 @@ bind kntb_tracker kntb_tracker_props #(
     .ENTRIES (ENTRIES),
     .RESERVED(RESERVED)
 ) u_tracker_props (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .trk_egr_avail       (trk_egr_avail),
-    .trk_egr_free_tag    (trk_egr_free_tag),
-    .egr_trk_alloc_valid (egr_trk_alloc_valid),
-    .trk_ing_lookup_ready(trk_ing_lookup_ready),
-    .status_q            (status_q),
-    .free_fifo_q         (free_fifo_q),
-    .free_rd_ptr_q       (free_rd_ptr_q),
-    .free_wr_ptr_q       (free_wr_ptr_q),
-    .source_used_q       (source_used_q),
-    .shared_used_q       (shared_used_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .trk_egr_avail      (trk_egr_avail),
+    .trk_egr_free_tag   (trk_egr_free_tag),
+    .egr_trk_alloc_valid(egr_trk_alloc_valid),
+    .status_q           (status_q),
+    .free_fifo_q        (free_fifo_q),
+    .free_rd_ptr_q      (free_rd_ptr_q),
+    .free_wr_ptr_q      (free_wr_ptr_q),
+    .source_used_q      (source_used_q),
+    .shared_used_q      (shared_used_q),
+    .job_count          (job_count),
+    .op_credits_q       (op_credits_q),
+    .engine_emit        (engine_emit)
 );

@@ -319,6 +319,9 @@ module kntb_egress
     egr_trk_alloc_entry.byte_count = grant_read_span.byte_count;
     egr_trk_alloc_entry.attr = grant_desc.attr;
     egr_trk_alloc_entry.tc = grant_desc.tc;
+    egr_trk_alloc_entry.chain_first = 1'b1;
+    egr_trk_alloc_entry.chain_last = 1'b1;
+    egr_trk_alloc_entry.sub_bytes = grant_read_span.byte_count;
   end
 
   // final header

@@ -13,6 +13,7 @@ module kntb_ingress_checker
     input kntb_desc_t ing_cbuf_enq_desc,
     input kntb_port_t ing_cbuf_enq_dest,
     input kntb_class_e ing_cbuf_enq_class,
+    input kntb_enq_op_e ing_cbuf_enq_op,
     input logic ing_cbuf_drop_valid,
     input logic cbuf_ing_drop_ready,
     input logic ing_cbuf_drop_cells_only,
@@ -40,7 +41,9 @@ module kntb_ingress_checker
   logic [FLIGHT_W-1:0] headers_in_flight;
   logic header_end;
 
-  assign header_end = (ing_cbuf_enq_valid && cbuf_ing_enq_ready) ||
+  // links, frees and error completions of the tracker end no received header
+  assign header_end = (ing_cbuf_enq_valid && cbuf_ing_enq_ready &&
+                       ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD}) ||
       (ing_cbuf_drop_valid && cbuf_ing_drop_ready && !ing_cbuf_drop_cells_only);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,6 +150,7 @@ bind kntb_ingress kntb_ingress_checker u_ingress_checker (
     .ing_cbuf_arrival_valid   (ing_cbuf_arrival_valid),
     .ing_cbuf_enq_valid       (ing_cbuf_enq_valid),
     .cbuf_ing_enq_ready       (cbuf_ing_enq_ready),
+    .ing_cbuf_enq_op          (ing_cbuf_enq_op),
     .ing_cbuf_enq_desc        (ing_cbuf_enq_desc),
     .ing_cbuf_enq_dest        (ing_cbuf_enq_dest),
     .ing_cbuf_enq_class       (ing_cbuf_enq_class),

@@ -28,6 +28,10 @@ module kntb_ingress_lookup
     output kntb_port_t ing_cbuf_enq_dest,
     output kntb_class_e ing_cbuf_enq_class,
     output kntb_desc_t ing_cbuf_enq_desc,
+    output kntb_enq_op_e ing_cbuf_enq_op,
+    output kntb_desc_idx_t ing_cbuf_enq_link_idx,
+    input kntb_desc_idx_t cbuf_ing_enq_idx,
+    input logic cbuf_ing_synth_ready,
     output logic ing_cbuf_drop_valid,
     input logic cbuf_ing_drop_ready,
     output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
@@ -40,6 +44,10 @@ module kntb_ingress_lookup
     output kntb_tlp_hdr_t ing_trk_lookup_hdr,
     input logic trk_ing_result_valid,
     input kntb_trk_result_t trk_ing_result,
+    output logic ing_trk_op_credit,
+    output logic ing_trk_held_valid,
+    output logic [TRK_W-1:0] ing_trk_held_entry,
+    output kntb_desc_idx_t ing_trk_held_desc,
 
     // ordering and errors
     output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
@@ -109,11 +117,18 @@ module kntb_ingress_lookup
   logic [TRK_IDX_W:0] trk_fifo_write;
   logic [TRK_IDX_W:0] trk_fifo_read;
   logic trk_fifo_empty;
-  // the tracker's last flag is its own business
-  /* verilator lint_off UNUSEDSIGNAL */
   kntb_trk_result_t trk_head;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic stage4_needs_trk;
+  logic trk_op_head;
+  logic trk_op_take;
+  logic synth_ok;
+  logic synth_recent_q;
+  kntb_desc_t op_desc;
+  logic [TRK_W-1:0] hold_entry_q;
+  logic held_valid_q;
+  logic [TRK_W-1:0] held_entry_q;
+  kntb_desc_idx_t held_desc_q;
+  logic op_credit_q;
 
   kntb_seq_t order_stamp;
   logic order_valid;
@@ -345,7 +360,7 @@ module kntb_ingress_lookup
         decide_desc.local_kind = LOCAL_REJECT_CA;
       end
       ROUTE_CPL: begin
-        if (trk_head.hit) begin
+        if (trk_head.action inside {TRK_DO_QUEUE, TRK_DO_HOLD}) begin
           decide_enq = 1'b1;
           decide_dest = trk_head.source;
           decide_class = CLS_CPL;
@@ -394,7 +409,12 @@ module kntb_ingress_lookup
     hdr = stage4.base.base.entry.hdr;
     order_posted = hdr.tlp_type == TLP_MWR;
     order_use_id = hdr.attr.ido;
-    if (stage4.base.base.route == ROUTE_CPL) begin
+    if (trk_op_head) begin
+      order_posted = 1'b0;
+      order_use_id = 1'b0;
+      order_dest   = trk_head.source;
+      order_id     = '0;
+    end else if (stage4.base.base.route == ROUTE_CPL) begin
       order_dest = trk_head.source;
       order_id   = hdr.completer_id;
     end else begin
@@ -424,7 +444,8 @@ module kntb_ingress_lookup
   // stage advance, from the output backwards
   assign stage5_free = (!ing_cbuf_enq_valid || cbuf_ing_enq_ready) &&
       (!ing_cbuf_drop_valid || cbuf_ing_drop_ready);
-  assign stage4_advance = stage4_valid && stage5_free && (!stage4_needs_trk || !trk_fifo_empty);
+  assign stage4_advance = stage4_valid && stage5_free && !trk_op_head &&
+      (!stage4_needs_trk || !trk_fifo_empty);
   assign stage3_advance = stage3_valid && (!stage4_valid || stage4_advance);
   assign stage2_advance = stage2_valid && (!stage3_valid || stage3_advance);
 
@@ -473,7 +494,7 @@ module kntb_ingress_lookup
       if (trk_ing_result_valid) begin
         trk_fifo_write <= trk_fifo_write + 1'b1;
       end
-      if (stage4_advance && stage4_needs_trk) begin
+      if ((stage4_advance && stage4_needs_trk) || trk_op_take) begin
         trk_fifo_read <= trk_fifo_read + 1'b1;
       end
     end
@@ -492,7 +513,10 @@ module kntb_ingress_lookup
       ing_cbuf_drop_valid <= 1'b0;
       err_valid <= 1'b0;
     end else begin
-      if (stage4_advance) begin
+      if (trk_op_take) begin
+        ing_cbuf_enq_valid  <= 1'b1;
+        ing_cbuf_drop_valid <= 1'b0;
+      end else if (stage4_advance) begin
         ing_cbuf_enq_valid  <= decide_enq;
         ing_cbuf_drop_valid <= decide_drop;
       end else begin
@@ -508,10 +532,18 @@ module kntb_ingress_lookup
   end
 
   always_ff @(posedge clk) begin
-    if (stage4_advance) begin
+    if (trk_op_take) begin
+      ing_cbuf_enq_dest <= trk_head.source;
+      ing_cbuf_enq_class <= CLS_CPL;
+      ing_cbuf_enq_desc <= op_desc;
+      ing_cbuf_enq_op <= trk_op_code(trk_head.action);
+      ing_cbuf_enq_link_idx <= trk_head.desc_idx;
+    end else if (stage4_advance) begin
       ing_cbuf_enq_dest  <= decide_dest;
       ing_cbuf_enq_class <= decide_class;
       ing_cbuf_enq_desc  <= decide_desc;
+      ing_cbuf_enq_op <= (stage4_needs_trk && trk_head.action == TRK_DO_HOLD) ? ENQ_HOLD : ENQ_QUEUE;
+      hold_entry_q <= trk_head.entry;
       if (decide_peer_order) begin
         ing_cbuf_enq_desc.stamp <= order_stamp;
       end
@@ -524,5 +556,51 @@ module kntb_ingress_lookup
   end
 
   assign ing_regs_err = '{valid: err_valid, code: err_code, hdr: err_hdr};
+
+  // tracker operations: link or free a held completion, or queue an error completion
+  assign trk_op_head = !trk_fifo_empty && !trk_head.lookup;
+  assign synth_ok = cbuf_ing_synth_ready && !synth_recent_q &&
+      !(ing_cbuf_enq_valid && ing_cbuf_enq_op == ENQ_SYNTH);
+  assign trk_op_take = trk_op_head && stage5_free &&
+      (trk_head.action != TRK_DO_SYNTH || synth_ok);
+
+  always_comb begin
+    op_desc = '0;
+    op_desc.tlp_type = TLP_CPL;
+    op_desc.requester_id = trk_head.requester_id;
+    op_desc.tag = trk_head.tag;
+    op_desc.attr = trk_head.attr;
+    op_desc.tc = trk_head.tc;
+    op_desc.cpl_status = trk_head.cpl_status;
+    op_desc.byte_count = trk_head.byte_count;
+    op_desc.lower_addr = trk_head.lower_addr;
+    op_desc.stamp = order_stamp;
+    op_desc.local_kind = LOCAL_NONE;
+  end
+
+  // held descriptors go back to the tracker with their entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      op_credit_q <= 1'b0;
+      synth_recent_q <= 1'b0;
+    end else begin
+      held_valid_q <= ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_HOLD;
+      op_credit_q <= trk_op_take;
+      synth_recent_q <= ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_SYNTH;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_HOLD) begin
+      held_entry_q <= hold_entry_q;
+      held_desc_q  <= cbuf_ing_enq_idx;
+    end
+  end
+
+  assign ing_trk_held_valid = held_valid_q;
+  assign ing_trk_held_entry = held_entry_q;
+  assign ing_trk_held_desc = held_desc_q;
+  assign ing_trk_op_credit = op_credit_q;
 
 endmodule

@@ -6,7 +6,8 @@ package kntb_ingress_pkg;
   localparam int unsigned HQ_BANK_DEPTH = HDR_QUEUE_DEPTH / HQ_BANKS;
   localparam int unsigned PAYLOAD_BYTES_W = 13;
   localparam int unsigned PAGE_W = ADDR_W - PAGE_LOG2;
-  localparam int unsigned TRK_RESULT_DEPTH = 4;
+  // four lookups in flight and four tracker operations
+  localparam int unsigned TRK_RESULT_DEPTH = 8;
   localparam int unsigned TRK_RESULT_DEPTH_W = $clog2(TRK_RESULT_DEPTH);
   localparam int unsigned READBACK_WAIT_MAX = 8;
   localparam int unsigned READBACK_WAIT_W = 4;
@@ -46,6 +47,16 @@ package kntb_ingress_pkg;
       mask[bit_index] = 6'(bit_index) < log2;
     end
     return mask;
+  endfunction
+
+  function automatic kntb_enq_op_e trk_op_code(input kntb_trk_action_e action);
+    case (action)
+      TRK_DO_LINK:  return ENQ_LINK;
+      TRK_DO_FREE:  return ENQ_FREE;
+      TRK_DO_SYNTH: return ENQ_SYNTH;
+      TRK_DO_HOLD:  return ENQ_HOLD;
+      default:      return ENQ_QUEUE;
+    endcase
   endfunction
 
 endpackage

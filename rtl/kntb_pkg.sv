@@ -227,14 +227,29 @@ package kntb_pkg;
     logic [BC_W-1:0] sub_bytes;
   } kntb_trk_entry_t;
 
+  // what the ingress does with a completion, or an operation of the tracker itself
+  typedef enum logic [2:0] {
+    TRK_DO_DROP  = 3'd0,
+    TRK_DO_QUEUE = 3'd1,
+    TRK_DO_HOLD  = 3'd2,
+    TRK_DO_LINK  = 3'd3,
+    TRK_DO_FREE  = 3'd4,
+    TRK_DO_SYNTH = 3'd5
+  } kntb_trk_action_e;
+
   typedef struct packed {
-    logic hit;
+    logic lookup;
+    kntb_trk_action_e action;
     kntb_port_t source;
+    logic [TRK_W-1:0] entry;
+    kntb_desc_idx_t desc_idx;
     logic [ID_W-1:0] requester_id;
     logic [TAG_W-1:0] tag;
     logic [BC_W-1:0] byte_count;
     logic [LA_W-1:0] lower_addr;
-    logic last;
+    kntb_cpl_status_e cpl_status;
+    kntb_attr_t attr;
+    logic [TC_W-1:0] tc;
   } kntb_trk_result_t;
 
   // one transmit piece, as granted by the scheduler

@@ -33,6 +33,7 @@ rtl/kntb_egress_xmit_reader.sv
 rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
 rtl/kntb_egress.sv
+rtl/kntb_tracker_park.sv
 rtl/kntb_tracker.sv
 rtl/kntb_local_fifo.sv
 rtl/kntb_local.sv

@@ -66,6 +66,10 @@ module kntb_top
   kntb_port_t [NUM_PORTS-1:0] ing_cbuf_enq_dest;
   kntb_class_e [NUM_PORTS-1:0] ing_cbuf_enq_class;
   kntb_desc_t [NUM_PORTS-1:0] ing_cbuf_enq_desc;
+  kntb_enq_op_e [NUM_PORTS-1:0] ing_cbuf_enq_op;
+  kntb_desc_idx_t [NUM_PORTS-1:0] ing_cbuf_enq_link_idx;
+  kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_ing_enq_idx;
+  logic [NUM_PORTS-1:0] cbuf_ing_synth_ready;
   logic [NUM_PORTS-1:0] ing_cbuf_drop_valid;
   logic [NUM_PORTS-1:0] cbuf_ing_drop_ready;
   logic [NUM_PORTS-1:0][MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells;
@@ -130,6 +134,13 @@ module kntb_top
   kntb_tlp_hdr_t [NUM_PORTS-1:0] ing_trk_lookup_hdr;
   logic [NUM_PORTS-1:0] trk_ing_result_valid;
   kntb_trk_result_t [NUM_PORTS-1:0] trk_ing_result;
+  logic [NUM_PORTS-1:0] ing_trk_op_credit;
+  logic [NUM_PORTS-1:0] ing_trk_held_valid;
+  logic [NUM_PORTS-1:0][TRK_W-1:0] ing_trk_held_entry;
+  kntb_desc_idx_t [NUM_PORTS-1:0] ing_trk_held_desc;
+  logic [NUM_PORTS-1:0] trk_egr_cancel_valid;
+  kntb_port_t [NUM_PORTS-1:0] trk_egr_cancel_source;
+  logic [NUM_PORTS-1:0][TRK_W-1:0] trk_egr_cancel_index;
 
   // internal source
   logic [NUM_PORTS-1:0] local_egr_valid;
@@ -225,6 +236,10 @@ module kntb_top
       .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
       .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
       .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
+      .ing_cbuf_enq_op              (ing_cbuf_enq_op[port]),
+      .ing_cbuf_enq_link_idx        (ing_cbuf_enq_link_idx[port]),
+      .cbuf_ing_enq_idx             (cbuf_ing_enq_idx[port]),
+      .cbuf_ing_synth_ready         (cbuf_ing_synth_ready[port]),
       .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
       .cbuf_ing_drop_ready          (cbuf_ing_drop_ready[port]),
       .ing_cbuf_drop_cells          (ing_cbuf_drop_cells[port]),
@@ -235,6 +250,10 @@ module kntb_top
       .ing_trk_lookup_hdr           (ing_trk_lookup_hdr[port]),
       .trk_ing_result_valid         (trk_ing_result_valid[port]),
       .trk_ing_result               (trk_ing_result[port]),
+      .ing_trk_op_credit            (ing_trk_op_credit[port]),
+      .ing_trk_held_valid           (ing_trk_held_valid[port]),
+      .ing_trk_held_entry           (ing_trk_held_entry[port]),
+      .ing_trk_held_desc            (ing_trk_held_desc[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
       .ing_regs_err                 (ing_regs_err[port])
     );
@@ -327,6 +346,11 @@ module kntb_top
       .egr_regs_err               (egr_regs_err[port])
     );
 
+    // the buffer takes every enqueue as a queue operation and offers no descriptor for an
+    // error completion of the tracker until it decodes the enqueue operations
+    assign cbuf_ing_enq_idx[port] = '0;
+    assign cbuf_ing_synth_ready[port] = 1'b0;
+
     kntb_tracker #(
       .PORT(port)
     ) u_tracker (
@@ -336,13 +360,20 @@ module kntb_top
       .trk_egr_avail       (trk_egr_avail[port]),
       .trk_egr_free_tag    (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid (egr_trk_alloc_valid[port]),
-      .egr_trk_alloc_entry (egr_trk_alloc_entry[port]),
-      .ing_trk_lookup_valid(ing_trk_lookup_valid[port]),
-      .trk_ing_lookup_ready(trk_ing_lookup_ready[port]),
-      .ing_trk_lookup_hdr  (ing_trk_lookup_hdr[port]),
-      .trk_ing_result_valid(trk_ing_result_valid[port]),
-      .trk_ing_result      (trk_ing_result[port]),
-      .trk_regs_err        (trk_regs_err[port])
+      .egr_trk_alloc_entry  (egr_trk_alloc_entry[port]),
+      .trk_egr_cancel_valid (trk_egr_cancel_valid[port]),
+      .trk_egr_cancel_source(trk_egr_cancel_source[port]),
+      .trk_egr_cancel_index (trk_egr_cancel_index[port]),
+      .ing_trk_lookup_valid (ing_trk_lookup_valid[port]),
+      .trk_ing_lookup_ready (trk_ing_lookup_ready[port]),
+      .ing_trk_lookup_hdr   (ing_trk_lookup_hdr[port]),
+      .trk_ing_result_valid (trk_ing_result_valid[port]),
+      .trk_ing_result       (trk_ing_result[port]),
+      .ing_trk_op_credit    (ing_trk_op_credit[port]),
+      .ing_trk_held_valid   (ing_trk_held_valid[port]),
+      .ing_trk_held_entry   (ing_trk_held_entry[port]),
+      .ing_trk_held_desc    (ing_trk_held_desc[port]),
+      .trk_regs_err         (trk_regs_err[port])
     );
 
     kntb_local #(

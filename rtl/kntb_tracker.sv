@@ -4,7 +4,8 @@ module kntb_tracker
 #(
     parameter int unsigned PORT = 0,
     parameter int unsigned ENTRIES = TRK_ENTRIES,
-    parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE
+    parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE,
+    parameter int unsigned DESCS = NUM_DESCS
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,13 +16,20 @@ module kntb_tracker
     output kntb_trk_tag_t trk_egr_free_tag,
     input logic egr_trk_alloc_valid,
     input kntb_trk_entry_t egr_trk_alloc_entry,
+    output logic trk_egr_cancel_valid,
+    output kntb_port_t trk_egr_cancel_source,
+    output logic [TRK_W-1:0] trk_egr_cancel_index,
 
-    // ingress completion lookup
+    // ingress completion lookup and operations
     input logic ing_trk_lookup_valid,
     output logic trk_ing_lookup_ready,
     input kntb_tlp_hdr_t ing_trk_lookup_hdr,
     output logic trk_ing_result_valid,
     output kntb_trk_result_t trk_ing_result,
+    input logic ing_trk_op_credit,
+    input logic ing_trk_held_valid,
+    input logic [TRK_W-1:0] ing_trk_held_entry,
+    input kntb_desc_idx_t ing_trk_held_desc,
 
     output kntb_err_event_t trk_regs_err
 );
@@ -31,7 +39,9 @@ module kntb_tracker
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned SOURCES = NUM_PORTS - 1;
   localparam int unsigned SHARED = ENTRIES - SOURCES * RESERVED;
-  localparam int unsigned ENTRY_W = $bits(kntb_trk_entry_t);
+  localparam int unsigned STATIC_W = $bits(kntb_trk_static_t);
+  localparam int unsigned JOB_W = $clog2(TRK_JOB_DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(TRK_OP_CREDITS + 1);
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [PTR_W-1:0] pointer_t;
@@ -56,19 +66,90 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] avail_q;
   logic lookup_ready_q;
 
+  // chain being issued by each source
+  logic [NUM_PORTS-1:0] open_head_next_q;
+  logic [NUM_PORTS-1:0] open_cancelled_q;
+  index_t open_tail_q[NUM_PORTS];
+  index_t open_first_q[NUM_PORTS];
+  logic [BC_W-1:0] open_offset_q[NUM_PORTS];
+
+  // engine state
+  kntb_trk_engine_e engine_q;
+  index_t engine_entry_q;
+
+  // events of the cycle, from the lookup or the engine, never both
+  logic release_valid;
+  index_t release_index;
+  logic uncharge_valid;
+  kntb_port_t uncharge_source;
+  logic [NUM_PORTS-1:0] finish_open;
+  logic [NUM_PORTS-1:0] cancel_open;
+  logic promote_valid;
+  index_t promote_index;
+
   // allocation
   kntb_trk_tag_t alloc_tag;
   index_t alloc_index;
   logic alloc_fire;
   kntb_port_t alloc_source;
+  logic alloc_continues;
+  logic alloc_cancelled;
+  logic alloc_head;
+  logic alloc_links;
+  logic charge_valid;
+  logic [BC_W-1:0] alloc_offset;
 
   assign alloc_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
   assign alloc_index = alloc_tag.index[INDEX_W-1:0];
   assign alloc_fire = egr_trk_alloc_valid;
   assign alloc_source = egr_trk_alloc_entry.source;
+  assign alloc_continues = !egr_trk_alloc_entry.chain_first;
+
+  // a later sub-request of an ended read is issued already, so it waits out its completions
+  assign alloc_cancelled = alloc_continues &&
+      (open_cancelled_q[alloc_source] || cancel_open[alloc_source]);
+  assign alloc_head = !alloc_continues ||
+      open_head_next_q[alloc_source] || finish_open[alloc_source];
+  assign alloc_links = alloc_fire && !alloc_cancelled && !alloc_head;
+  assign charge_valid = alloc_fire && !alloc_cancelled;
+  assign alloc_offset = alloc_continues ? open_offset_q[alloc_source] : '0;
 
   assign trk_egr_avail = avail_q;
   assign trk_egr_free_tag = alloc_tag;
+
+  // static fields, written one cycle after the allocation
+  logic static_write_q;
+  index_t static_index_q;
+  kntb_trk_entry_t static_entry_q;
+  logic [BC_W-1:0] static_offset_q;
+  kntb_trk_static_t static_write_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      static_write_q <= 1'b0;
+    end else begin
+      static_write_q <= alloc_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      static_index_q  <= alloc_index;
+      static_entry_q  <= egr_trk_alloc_entry;
+      static_offset_q <= alloc_offset;
+    end
+  end
+
+  always_comb begin
+    static_write_data.requester_id = static_entry_q.requester_id;
+    static_write_data.tag = static_entry_q.tag;
+    static_write_data.end_lower_addr = static_entry_q.lower_addr +
+        static_entry_q.byte_count[LA_W-1:0];
+    static_write_data.bytes_after = static_entry_q.byte_count - static_offset_q -
+        static_entry_q.sub_bytes;
+    static_write_data.attr = static_entry_q.attr;
+    static_write_data.tc = static_entry_q.tc;
+  end
 
   // lookup accept
   logic   lookup_fire;
@@ -85,25 +166,27 @@ module kntb_tracker
     assign lookup_in_range = 1'b1;
   end
 
-  // static fields
-  kntb_trk_entry_t ram_entry_l1;
+  // the engine reads the register file only in a cycle without a lookup
+  logic engine_ram_read;
+  index_t engine_index;
+  kntb_trk_static_t ram_static;
 
   kntb_ram_1r1w #(
       .DEPTH(ENTRIES),
-      .WIDTH(ENTRY_W)
-  ) u_entry_ram (
+      .WIDTH(STATIC_W)
+  ) u_static_ram (
       .clk    (clk),
-      .rd_en  (lookup_fire),
-      .rd_addr(lookup_index),
-      .rd_data(ram_entry_l1),
-      .wr_en  (alloc_fire),
-      .wr_addr(alloc_index),
-      .wr_data(egr_trk_alloc_entry)
+      .rd_en  (lookup_fire || engine_ram_read),
+      .rd_addr(lookup_fire ? lookup_index : engine_index),
+      .rd_data(ram_static),
+      .wr_en  (static_write_q),
+      .wr_addr(static_index_q),
+      .wr_data(static_write_data)
   );
 
   // lookup stage 1
   logic lookup_valid_l1;
-  // the tag, byte count, length, lower address and status are read
+  // the tag, byte count, length, lower address, status and type are read
   /* verilator lint_off UNUSEDSIGNAL */
   kntb_tlp_hdr_t lookup_hdr_l1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -117,28 +200,40 @@ module kntb_tracker
     end
   end
 
-  // a read of an entry written in the same cycle returns undefined data, so such a lookup misses
+  // a read of an entry written or allocated in the same cycle is undefined, so such a lookup misses
   always_ff @(posedge clk) begin
     if (lookup_fire) begin
       lookup_hdr_l1 <= ing_trk_lookup_hdr;
-      lookup_usable_l1 <= lookup_in_range && !(alloc_fire && alloc_index == lookup_index);
+      lookup_usable_l1 <= lookup_in_range &&
+          !(static_write_q && static_index_q == lookup_index) &&
+          !(alloc_fire && alloc_index == lookup_index);
     end
   end
 
   // match
   index_t index_l1;
   kntb_trk_status_t status_l1;
+  kntb_trk_status_t successor_l1;
   logic [TRK_GEN_W-1:0] tag_generation_l1;
   logic [BC_W-1:0] span_l1;
   logic completion_ok_l1;
   logic generation_ok_l1;
-  logic hit_l1;
+  logic match_l1;
+  logic error_l1;
   logic last_l1;
-  logic release_l1;
+  logic direct_l1;
+  logic active_hit_l1;
+  logic late_hit_l1;
+  logic queue_l1;
+  logic hold_l1;
+  logic done_l1;
+  logic owned_l1;
+  logic late_release_l1;
   logic [BC_W-1:0] remaining_next_l1;
 
   assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];
   assign status_l1 = status_q[index_l1];
+  assign successor_l1 = status_q[status_l1.successor[INDEX_W-1:0]];
   assign tag_generation_l1 = lookup_hdr_l1.tag[TAG_W-1:TRK_W];
   assign span_l1 = trk_payload_span(lookup_hdr_l1.length, lookup_hdr_l1.lower_addr[1:0]);
 
@@ -147,11 +242,358 @@ module kntb_tracker
   assign completion_ok_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD ||
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
-  assign hit_l1 = lookup_valid_l1 && lookup_usable_l1 && status_l1.state == TRK_ACTIVE &&
-      generation_ok_l1 && completion_ok_l1 && lookup_hdr_l1.byte_count == status_l1.remaining;
-  assign last_l1 = lookup_hdr_l1.cpl_status != CPL_SC || lookup_hdr_l1.byte_count <= span_l1;
-  assign release_l1 = hit_l1 && last_l1;
-  assign remaining_next_l1 = lookup_hdr_l1.byte_count - span_l1;
+  assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
+      lookup_hdr_l1.byte_count == status_l1.remaining;
+  assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
+  assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
+  assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
+
+  // The head of a read queues at once unless earlier held completions still wait to be linked.
+  // An entry that the engine is splicing or ending is released only by the engine, so a
+  // completion for it is held and a late one does not release it.
+  assign owned_l1 = (engine_q == ENG_SPLICE || engine_q == ENG_END) && engine_entry_q == index_l1;
+  assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1;
+  assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored;
+  assign late_hit_l1 = match_l1 && status_l1.state == TRK_QUARANTINE;
+  assign queue_l1 = active_hit_l1 && direct_l1;
+  assign hold_l1 = active_hit_l1 && !direct_l1;
+  assign done_l1 = queue_l1 && last_l1;
+  assign late_release_l1 = late_hit_l1 && last_l1 && !owned_l1;
+
+  // engine
+  index_t sweep_index_q;
+  logic sweep_active_q;
+  logic sweep_again_q;
+  logic [CREDIT_W-1:0] op_credits_q;
+  logic [TRK_GEN_W-1:0] timeout_generation_q;
+  kntb_trk_status_t engine_status;
+  kntb_trk_status_t sweep_status;
+  logic engine_slot;
+  logic credit_ok;
+  logic park_valid;
+  kntb_desc_idx_t park_desc;
+  logic park_pop;
+  logic engine_wants_slot;
+  logic engine_emit;
+  kntb_trk_result_t engine_op;
+  logic engine_status_write;
+  kntb_trk_status_t engine_status_next;
+  logic age_write;
+  logic [TRK_AGE_W-1:0] age_next;
+  kntb_trk_engine_e engine_next;
+  index_t engine_entry_next;
+  logic sweep_advance;
+  logic sweep_release;
+  logic job_pop;
+  logic timeout_event;
+  logic [BC_W-1:0] timeout_bytes;
+  logic [LA_W-1:0] timeout_lower_addr;
+
+  // jobs
+  kntb_trk_job_t job_fifo_q[TRK_JOB_DEPTH];
+  logic [JOB_W:0] job_rd_ptr_q;
+  logic [JOB_W:0] job_wr_ptr_q;
+  logic [JOB_W:0] job_count;
+  logic [JOB_W:0] job_count_next;
+  logic job_push;
+  kntb_trk_job_t job_push_data;
+  kntb_trk_job_t job_head;
+
+  assign job_count = job_wr_ptr_q - job_rd_ptr_q;
+  assign job_head = job_fifo_q[job_rd_ptr_q[JOB_W-1:0]];
+  assign job_count_next = job_count + (JOB_W + 1)'(job_push) - (JOB_W + 1)'(job_pop);
+
+  assign engine_index = engine_entry_q;
+  assign engine_status = status_q[engine_entry_q];
+  assign sweep_status = status_q[sweep_index_q];
+  assign engine_slot = !lookup_valid_l1;
+  assign credit_ok = op_credits_q != '0;
+
+  kntb_tracker_park #(
+      .ENTRIES(ENTRIES),
+      .DESCS  (DESCS)
+  ) u_park (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .append_valid(ing_trk_held_valid),
+      .append_entry(ing_trk_held_entry[INDEX_W-1:0]),
+      .append_desc (ing_trk_held_desc),
+      .head_entry  (engine_entry_q),
+      .head_valid  (park_valid),
+      .head_desc   (park_desc),
+      .pop         (park_pop)
+  );
+
+  // timeout tick, a quarter of the programmed timeout
+  logic [TRK_TICK_W-1:0] tick_period_q;
+  logic [TRK_TICK_W-1:0] tick_count_q;
+  logic tick;
+
+  assign tick = tick_count_q >= tick_period_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_period_q <= '1;
+      tick_count_q  <= '0;
+    end else begin
+      tick_period_q <= regs_trk_cfg.port[PORT].timeout_cycles[TIMEOUT_W-1:2] - 1'b1;
+      tick_count_q  <= tick ? '0 : tick_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    engine_next = engine_q;
+    engine_entry_next = engine_entry_q;
+    engine_wants_slot = 1'b0;
+    engine_emit = 1'b0;
+    engine_op = '0;
+    engine_op.source = engine_status.source;
+    engine_op.entry = TRK_W'(engine_entry_q);
+    engine_op.desc_idx = park_desc;
+    engine_status_write = 1'b0;
+    engine_status_next = engine_status;
+    engine_ram_read = 1'b0;
+    park_pop = 1'b0;
+    age_write = 1'b0;
+    age_next = sweep_status.age + 1'b1;
+    sweep_advance = 1'b0;
+    sweep_release = 1'b0;
+    job_pop = 1'b0;
+    timeout_event = 1'b0;
+    timeout_bytes = engine_status.remaining + ram_static.bytes_after;
+    timeout_lower_addr = ram_static.end_lower_addr - timeout_bytes[LA_W-1:0];
+
+    release_valid = 1'b0;
+    release_index = index_l1;
+    uncharge_valid = 1'b0;
+    uncharge_source = status_l1.source;
+    finish_open = '0;
+    cancel_open = '0;
+    promote_valid = 1'b0;
+    promote_index = status_l1.successor[INDEX_W-1:0];
+    job_push = 1'b0;
+    job_push_data = '{kind: JOB_SPLICE, entry: status_l1.successor};
+
+    // lookup side
+    if (done_l1) begin
+      release_valid = 1'b1;
+      uncharge_valid = 1'b1;
+      if (status_l1.has_successor) begin
+        job_push = error_l1 || successor_l1.held != '0;
+        job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
+        promote_valid = !error_l1;
+      end else if (!status_l1.chain_last) begin
+        finish_open[status_l1.source] = !error_l1;
+        cancel_open[status_l1.source] = error_l1;
+      end
+    end else if (late_release_l1) begin
+      release_valid = 1'b1;
+    end
+
+    // engine side, only in cycles without a lookup result
+    case (engine_q)
+      ENG_IDLE: begin
+        if (job_count != '0) begin
+          job_pop = 1'b1;
+          engine_entry_next = job_head.entry[INDEX_W-1:0];
+          engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
+        end else if (sweep_active_q) begin
+          engine_next = ENG_SWEEP;
+        end
+      end
+
+      // link the held completions of a new head in arrival order
+      ENG_SPLICE: begin
+        if (engine_status.held != '0) begin
+          engine_wants_slot = park_valid && credit_ok;
+          if (engine_slot && park_valid && credit_ok) begin
+            engine_emit = 1'b1;
+            engine_op.action = TRK_DO_LINK;
+            park_pop = 1'b1;
+            engine_status_write = 1'b1;
+            engine_status_next.held = engine_status.held - 1'b1;
+          end
+        end else begin
+          engine_wants_slot = 1'b1;
+          if (engine_slot) begin
+            engine_next = ENG_IDLE;
+            if (engine_status.errored || engine_status.remaining == '0) begin
+              engine_status_write = 1'b1;
+              engine_status_next.state = TRK_FREE;
+              release_valid = 1'b1;
+              release_index = engine_entry_q;
+              uncharge_valid = 1'b1;
+              uncharge_source = engine_status.source;
+              if (engine_status.has_successor) begin
+                engine_entry_next = engine_status.successor[INDEX_W-1:0];
+                engine_next = engine_status.errored ? ENG_END : ENG_SPLICE;
+                promote_valid = !engine_status.errored;
+                promote_index = engine_status.successor[INDEX_W-1:0];
+              end else if (!engine_status.chain_last) begin
+                finish_open[engine_status.source] = !engine_status.errored;
+                cancel_open[engine_status.source] = engine_status.errored;
+              end
+            end
+          end
+        end
+      end
+
+      // quarantine the rest of an ended read and free its held completions
+      ENG_END: begin
+        if (engine_status.state == TRK_ACTIVE) begin
+          engine_wants_slot = 1'b1;
+          if (engine_slot) begin
+            engine_status_write = 1'b1;
+            engine_status_next.state = TRK_QUARANTINE;
+            engine_status_next.head = 1'b0;
+            engine_status_next.age = '0;
+            uncharge_valid = 1'b1;
+            uncharge_source = engine_status.source;
+          end
+        end else if (engine_status.held != '0) begin
+          engine_wants_slot = park_valid && credit_ok;
+          if (engine_slot && park_valid && credit_ok) begin
+            engine_emit = 1'b1;
+            engine_op.action = TRK_DO_FREE;
+            park_pop = 1'b1;
+            engine_status_write = 1'b1;
+            engine_status_next.held = engine_status.held - 1'b1;
+          end
+        end else begin
+          engine_wants_slot = 1'b1;
+          if (engine_slot) begin
+            engine_next = ENG_IDLE;
+            if (engine_status.remaining == '0) begin
+              engine_status_write = 1'b1;
+              engine_status_next.state = TRK_FREE;
+              release_valid = 1'b1;
+              release_index = engine_entry_q;
+            end
+            if (engine_status.has_successor) begin
+              engine_entry_next = engine_status.successor[INDEX_W-1:0];
+              engine_next = ENG_END;
+            end else if (!engine_status.chain_last) begin
+              cancel_open[engine_status.source] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // one entry per cycle: age it, time out a head, or return a quarantined entry
+      ENG_SWEEP: begin
+        if (job_count != '0) begin
+          engine_next = ENG_IDLE;
+        end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
+                     sweep_status.remaining != '0 && sweep_status.held == '0 &&
+                     sweep_status.age == TRK_AGE_LIMIT) begin
+          engine_entry_next = sweep_index_q;
+          engine_next = ENG_TIMEOUT_READ;
+          sweep_advance = 1'b1;
+        end else if (sweep_status.state == TRK_QUARANTINE && sweep_status.age == TRK_AGE_LIMIT) begin
+          engine_wants_slot = 1'b1;
+          if (engine_slot) begin
+            release_valid = 1'b1;
+            release_index = sweep_index_q;
+            sweep_release = 1'b1;
+            sweep_advance = 1'b1;
+          end
+        end else begin
+          age_write = sweep_status.state != TRK_FREE && sweep_status.age != TRK_AGE_LIMIT;
+          sweep_advance = 1'b1;
+        end
+      end
+
+      // the static fields are read in a cycle that accepts no lookup
+      ENG_TIMEOUT_READ: begin
+        engine_wants_slot = credit_ok;
+        if (credit_ok && !lookup_fire) begin
+          engine_ram_read = 1'b1;
+          engine_next = ENG_TIMEOUT;
+        end
+      end
+
+      // no lookup was accepted in the cycle before, so this cycle has no lookup result
+      ENG_TIMEOUT: begin
+        engine_next = ENG_IDLE;
+        if (engine_status.state == TRK_ACTIVE && engine_status.head &&
+            engine_status.remaining != '0 && engine_status.held == '0 &&
+            engine_status.generation == timeout_generation_q) begin
+          engine_emit = 1'b1;
+          engine_op.action = TRK_DO_SYNTH;
+          engine_op.requester_id = ram_static.requester_id;
+          engine_op.tag = ram_static.tag;
+          engine_op.byte_count = timeout_bytes;
+          engine_op.lower_addr = timeout_lower_addr;
+          engine_op.cpl_status = CPL_CA;
+          engine_op.attr = ram_static.attr;
+          engine_op.tc = ram_static.tc;
+          timeout_event = 1'b1;
+          engine_status_write = 1'b1;
+          engine_status_next.state = TRK_QUARANTINE;
+          engine_status_next.head = 1'b0;
+          engine_status_next.age = '0;
+          uncharge_valid = 1'b1;
+          uncharge_source = engine_status.source;
+          if (engine_status.has_successor) begin
+            engine_entry_next = engine_status.successor[INDEX_W-1:0];
+            engine_next = ENG_END;
+          end else if (!engine_status.chain_last) begin
+            cancel_open[engine_status.source] = 1'b1;
+          end
+        end
+      end
+
+      default: engine_next = ENG_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_q <= ENG_IDLE;
+      engine_entry_q <= '0;
+      timeout_generation_q <= '0;
+      sweep_index_q <= '0;
+      sweep_active_q <= 1'b0;
+      sweep_again_q <= 1'b0;
+      op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
+    end else begin
+      engine_q <= engine_next;
+      engine_entry_q <= engine_entry_next;
+      if (engine_q == ENG_SWEEP) begin
+        timeout_generation_q <= sweep_status.generation;
+      end
+      // a tick during a sweep starts the next sweep right after it
+      if (sweep_advance) begin
+        sweep_index_q  <= sweep_index_q + 1'b1;
+        sweep_active_q <= sweep_index_q != index_t'(ENTRIES - 1) || sweep_again_q || tick;
+        sweep_again_q  <= sweep_index_q != index_t'(ENTRIES - 1) && (sweep_again_q || tick);
+        if (engine_next == ENG_SWEEP && sweep_index_q == index_t'(ENTRIES - 1)) begin
+          engine_q <= ENG_IDLE;
+        end
+      end else if (tick) begin
+        sweep_active_q <= 1'b1;
+        sweep_again_q  <= sweep_active_q;
+      end
+      op_credits_q <= op_credits_q - CREDIT_W'(engine_emit) + CREDIT_W'(ing_trk_op_credit);
+    end
+  end
+
+  // jobs from the lookup
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_rd_ptr_q <= '0;
+      job_wr_ptr_q <= '0;
+    end else begin
+      job_rd_ptr_q <= job_rd_ptr_q + (JOB_W + 1)'(job_pop);
+      job_wr_ptr_q <= job_wr_ptr_q + (JOB_W + 1)'(job_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_push) begin
+      job_fifo_q[job_wr_ptr_q[JOB_W-1:0]] <= job_push_data;
+    end
+  end
 
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,22 +604,113 @@ module kntb_tracker
     end else begin
       if (alloc_fire) begin
         status_q[alloc_index] <= '{
-            state: TRK_ACTIVE,
+            state: alloc_cancelled ? TRK_QUARANTINE : TRK_ACTIVE,
             generation: alloc_tag.generation,
             source: alloc_source,
-            remaining: egr_trk_alloc_entry.byte_count,
+            remaining: egr_trk_alloc_entry.sub_bytes,
+            head: alloc_head && !alloc_cancelled,
+            chain_last: egr_trk_alloc_entry.chain_last,
             default: '0
         };
       end
-      if (hit_l1) begin
-        if (last_l1) begin
-          status_q[index_l1].state <= TRK_FREE;
+      if (alloc_links) begin
+        status_q[open_tail_q[alloc_source]].has_successor <= 1'b1;
+        status_q[open_tail_q[alloc_source]].successor <= TRK_W'(alloc_index);
+      end
+      if (active_hit_l1 || late_hit_l1) begin
+        status_q[index_l1].remaining <= remaining_next_l1;
+      end
+      if (hold_l1) begin
+        status_q[index_l1].held <= status_l1.held + 1'b1;
+        status_q[index_l1].errored <= error_l1;
+      end
+      if (done_l1 || late_release_l1) begin
+        status_q[index_l1].state <= TRK_FREE;
+      end
+      // the successor fields may take an allocation link in the same cycle
+      if (engine_status_write) begin
+        status_q[engine_entry_q].state <= engine_status_next.state;
+        status_q[engine_entry_q].head <= engine_status_next.head;
+        status_q[engine_entry_q].age <= engine_status_next.age;
+        status_q[engine_entry_q].held <= engine_status_next.held;
+      end
+      if (sweep_release) begin
+        status_q[sweep_index_q].state <= TRK_FREE;
+      end
+      if (promote_valid) begin
+        status_q[promote_index].head <= 1'b1;
+      end
+      if (age_write) begin
+        status_q[sweep_index_q].age <= age_next;
+      end
+    end
+  end
+
+  // chains being issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_head_next_q <= '0;
+      open_cancelled_q <= '0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        open_tail_q[source]   <= '0;
+        open_first_q[source]  <= '0;
+        open_offset_q[source] <= '0;
+      end
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (alloc_fire && alloc_source == kntb_port_t'(source)) begin
+          open_tail_q[source] <= alloc_index;
+          open_offset_q[source] <= alloc_offset + egr_trk_alloc_entry.sub_bytes;
+          open_head_next_q[source] <= 1'b0;
+          if (alloc_continues) begin
+            open_cancelled_q[source] <= alloc_cancelled;
+          end else begin
+            open_first_q[source] <= alloc_index;
+            open_cancelled_q[source] <= 1'b0;
+          end
         end else begin
-          status_q[index_l1].remaining <= remaining_next_l1;
+          if (finish_open[source]) begin
+            open_head_next_q[source] <= 1'b1;
+          end
+          if (cancel_open[source]) begin
+            open_cancelled_q[source] <= 1'b1;
+          end
         end
       end
     end
   end
+
+  // cancel toward the egress
+  logic cancel_valid_q;
+  kntb_port_t cancel_source_q;
+  index_t cancel_index_q;
+  kntb_port_t cancel_source;
+
+  always_comb begin
+    cancel_source = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (cancel_open[source]) cancel_source = kntb_port_t'(source);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+    end else begin
+      cancel_valid_q <= |cancel_open;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|cancel_open) begin
+      cancel_source_q <= cancel_source;
+      cancel_index_q  <= open_first_q[cancel_source];
+    end
+  end
+
+  assign trk_egr_cancel_valid = cancel_valid_q;
+  assign trk_egr_cancel_source = cancel_source_q;
+  assign trk_egr_cancel_index = TRK_W'(cancel_index_q);
 
   // free fifo
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,10 +724,10 @@ module kntb_tracker
       if (alloc_fire) begin
         free_rd_ptr_q <= free_rd_ptr_q + 1'b1;
       end
-      if (release_l1) begin
+      if (release_valid) begin
         free_fifo_q[free_wr_ptr_q[INDEX_W-1:0]] <= '{
-            generation: trk_next_generation(status_l1.generation),
-            index: TRK_W'(index_l1)
+            generation: trk_next_generation(status_q[release_index].generation),
+            index: TRK_W'(release_index)
         };
         free_wr_ptr_q <= free_wr_ptr_q + 1'b1;
       end
@@ -212,13 +745,18 @@ module kntb_tracker
   logic shared_inc;
   logic shared_dec;
   logic shared_below_next;
+  pointer_t free_count;
+  logic free_nonempty_next;
+
+  assign free_count = free_wr_ptr_q - free_rd_ptr_q;
+  assign free_nonempty_next = release_valid || free_count > pointer_t'(alloc_fire);
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      source_inc[source] = alloc_fire && alloc_source == kntb_port_t'(source) &&
-          !(release_l1 && status_l1.source == kntb_port_t'(source));
-      source_dec[source] = release_l1 && status_l1.source == kntb_port_t'(source) &&
-          !(alloc_fire && alloc_source == kntb_port_t'(source));
+      source_inc[source] = charge_valid && alloc_source == kntb_port_t'(source) &&
+          !(uncharge_valid && uncharge_source == kntb_port_t'(source));
+      source_dec[source] = uncharge_valid && uncharge_source == kntb_port_t'(source) &&
+          !(charge_valid && alloc_source == kntb_port_t'(source));
       source_above[source] = source_used_q[source] > count_t'(RESERVED);
       source_at_or_above[source] = source_used_q[source] >= count_t'(RESERVED);
       if (source_inc[source]) begin
@@ -257,52 +795,92 @@ module kntb_tracker
         end else if (source_dec[source]) begin
           source_used_q[source] <= source_used_q[source] - 1'b1;
         end
-        avail_q[source] <= source != PORT && (source_below_next[source] || shared_below_next);
+        avail_q[source] <= source != PORT && free_nonempty_next &&
+            (source_below_next[source] || shared_below_next);
       end
       if (shared_inc && !shared_dec) begin
         shared_used_q <= shared_used_q + 1'b1;
       end else if (shared_dec && !shared_inc) begin
         shared_used_q <= shared_used_q - 1'b1;
       end
-      lookup_ready_q <= 1'b1;
+      // every other cycle is left free of lookups while the engine waits for one
+      lookup_ready_q <= job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) &&
+          !(engine_wants_slot && lookup_ready_q);
     end
   end
 
   // result
   logic result_valid_q;
   kntb_trk_result_t result_q;
+  kntb_trk_result_t lookup_result;
+
+  // restored fields are zeroed on a miss, because the static read may be undefined then
+  always_comb begin
+    lookup_result = '0;
+    lookup_result.lookup = 1'b1;
+    lookup_result.action = queue_l1 ? TRK_DO_QUEUE : (hold_l1 ? TRK_DO_HOLD : TRK_DO_DROP);
+    lookup_result.entry = TRK_W'(index_l1);
+    lookup_result.byte_count = lookup_hdr_l1.byte_count;
+    lookup_result.lower_addr = lookup_hdr_l1.lower_addr;
+    lookup_result.cpl_status = lookup_hdr_l1.cpl_status;
+    if (active_hit_l1) begin
+      lookup_result.source = status_l1.source;
+      lookup_result.requester_id = ram_static.requester_id;
+      lookup_result.tag = ram_static.tag;
+      lookup_result.byte_count = lookup_hdr_l1.byte_count + ram_static.bytes_after;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= lookup_valid_l1;
+      result_valid_q <= lookup_valid_l1 || engine_emit;
     end
   end
 
-  // restored fields are zeroed on a miss, because the static read may be undefined then
   always_ff @(posedge clk) begin
     if (lookup_valid_l1) begin
-      result_q.hit <= hit_l1;
-      result_q.source <= hit_l1 ? ram_entry_l1.source : '0;
-      result_q.requester_id <= hit_l1 ? ram_entry_l1.requester_id : '0;
-      result_q.tag <= hit_l1 ? ram_entry_l1.tag : '0;
-      result_q.byte_count <= lookup_hdr_l1.byte_count;
-      result_q.lower_addr <= lookup_hdr_l1.lower_addr;
-      result_q.last <= hit_l1 && last_l1;
+      result_q <= lookup_result;
+    end else if (engine_emit) begin
+      result_q <= engine_op;
     end
   end
 
   assign trk_ing_result_valid = result_valid_q;
   assign trk_ing_result = result_q;
-  // a miss is logged once, by the ingress that drops the completion; timeouts will use this port
-  assign trk_regs_err = '0;
 
-  // Static lower address, byte count, attributes and traffic class, and the age and successor
-  // fields, serve the timeout and split-read paths and are not read yet.
+  // timeout error event with the header of the read
+  logic err_valid_q;
+  kntb_tlp_hdr_t err_hdr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= timeout_event;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (timeout_event) begin
+      err_hdr_q <= '0;
+      err_hdr_q.tlp_type <= TLP_MRD;
+      err_hdr_q.requester_id <= ram_static.requester_id;
+      err_hdr_q.tag <= ram_static.tag;
+      err_hdr_q.attr <= ram_static.attr;
+      err_hdr_q.tc <= ram_static.tc;
+      err_hdr_q.byte_count <= timeout_bytes;
+      err_hdr_q.lower_addr <= timeout_lower_addr;
+    end
+  end
+
+  assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};
+
+  // whole status words are read where only some fields matter
   logic unused_fields;
-  assign unused_fields = ^{regs_trk_cfg, ram_entry_l1.lower_addr, ram_entry_l1.byte_count,
-                           ram_entry_l1.attr, ram_entry_l1.tc, status_l1.age,
-                           status_l1.has_successor, status_l1.successor};
+  assign unused_fields = ^{regs_trk_cfg, static_entry_q.source, static_entry_q.chain_first,
+                           static_entry_q.chain_last, status_l1.age, successor_l1,
+                           sweep_status, engine_status_next};
 
 endmodule

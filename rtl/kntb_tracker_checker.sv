@@ -8,7 +8,9 @@ module kntb_tracker_checker
     parameter int unsigned ENTRIES = TRK_ENTRIES,
     parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE,
     localparam int unsigned INDEX_W = $clog2(ENTRIES),
-    localparam int unsigned COUNT_W = $clog2(ENTRIES + 1)
+    localparam int unsigned COUNT_W = $clog2(ENTRIES + 1),
+    localparam int unsigned JOB_W = $clog2(TRK_JOB_DEPTH),
+    localparam int unsigned CREDIT_W = $clog2(TRK_OP_CREDITS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,15 +21,20 @@ module kntb_tracker_checker
     input logic ing_trk_lookup_valid,
     input logic trk_ing_lookup_ready,
     input logic trk_ing_result_valid,
-    input logic result_hit,
-    input logic result_last,
+    input logic result_lookup,
+    input kntb_trk_action_e result_action,
+    input logic ing_trk_op_credit,
     input logic err_valid,
+    input kntb_err_code_e err_code,
     input kntb_trk_status_t status_q[ENTRIES],
     input kntb_trk_tag_t free_fifo_q[ENTRIES],
     input logic [INDEX_W:0] free_rd_ptr_q,
     input logic [INDEX_W:0] free_wr_ptr_q,
     input logic [COUNT_W-1:0] source_used_q[NUM_PORTS],
-    input logic [COUNT_W-1:0] shared_used_q
+    input logic [COUNT_W-1:0] shared_used_q,
+    input logic [JOB_W:0] job_count,
+    input logic [CREDIT_W-1:0] op_credits_q,
+    input logic engine_emit
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -37,10 +44,14 @@ module kntb_tracker_checker
   int free_count;
   int held_count;
   int expected_shared;
-  int held_by[NUM_PORTS];
+  int active_by[NUM_PORTS];
   int listed[ENTRIES];
   logic free_generations_ok;
   logic held_generations_ok;
+  logic chains_ok;
+  logic quarantine_ok;
+  logic free_entries_clean;
+  logic settled_q;
 
   always_comb begin
     free_span = free_wr_ptr_q - free_rd_ptr_q;
@@ -49,7 +60,10 @@ module kntb_tracker_checker
     expected_shared = 0;
     free_generations_ok = 1'b1;
     held_generations_ok = 1'b1;
-    for (int source = 0; source < NUM_PORTS; source++) held_by[source] = 0;
+    chains_ok = 1'b1;
+    quarantine_ok = 1'b1;
+    free_entries_clean = 1'b1;
+    for (int source = 0; source < NUM_PORTS; source++) active_by[source] = 0;
     for (int entry = 0; entry < ENTRIES; entry++) listed[entry] = 0;
     for (int slot = 0; slot < ENTRIES; slot++) begin
       if (slot < free_count) begin
@@ -62,12 +76,31 @@ module kntb_tracker_checker
     for (int entry = 0; entry < ENTRIES; entry++) begin
       if (status_q[entry].state != TRK_FREE) begin
         held_count++;
-        held_by[status_q[entry].source]++;
         if (status_q[entry].generation == '0) held_generations_ok = 1'b0;
+      end else if (status_q[entry].held != '0) begin
+        free_entries_clean = 1'b0;
       end
+      if (status_q[entry].state == TRK_ACTIVE) begin
+        active_by[status_q[entry].source]++;
+        // a later sub-request is alive and never a head while an earlier one is
+        if (status_q[entry].has_successor &&
+            (status_q[status_q[entry].successor[INDEX_W-1:0]].state == TRK_FREE ||
+             status_q[status_q[entry].successor[INDEX_W-1:0]].head)) begin
+          chains_ok = 1'b0;
+        end
+      end
+      if (status_q[entry].state == TRK_QUARANTINE && status_q[entry].head) quarantine_ok = 1'b0;
     end
     for (int source = 0; source < NUM_PORTS; source++) begin
-      if (held_by[source] > int'(RESERVED)) expected_shared += held_by[source] - int'(RESERVED);
+      if (active_by[source] > int'(RESERVED)) expected_shared += active_by[source] - int'(RESERVED);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
     end
   end
 
@@ -88,17 +121,17 @@ module kntb_tracker_checker
     a_free_or_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         listed[entry] + int'(status_q[entry].state != TRK_FREE) == 1);
-  end
 
-  // quarantine is not entered yet
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_state
     a_state_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-        status_q[entry].state inside {TRK_FREE, TRK_ACTIVE});
+        status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE});
   end
 
   a_count_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) free_count + held_count == int'(ENTRIES));
+
+  a_free_entries_hold_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) free_entries_clean);
 
   // generation 00 never appears in a 10-bit tag
   a_generation_nonzero :
@@ -108,51 +141,75 @@ module kntb_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       free_count > 0 |-> trk_egr_free_tag.generation != '0);
 
-  // reservations
+  // chains
+  a_chain_links_live :
+  assert property (@(posedge clk) disable iff (!rst_n) chains_ok);
+
+  a_quarantine_never_head :
+  assert property (@(posedge clk) disable iff (!rst_n) quarantine_ok);
+
+  // reservations, quarantine charged to no source
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
     a_used_matches_entries :
     assert property (@(posedge clk) disable iff (!rst_n)
-        int'(source_used_q[source]) == held_by[source]);
-
-    a_avail_closed_in_startup :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !trk_ing_lookup_ready |-> !trk_egr_avail[source]);
+        int'(source_used_q[source]) == active_by[source]);
 
     a_avail_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_ing_lookup_ready |-> trk_egr_avail[source] == (source != PORT &&
+        settled_q |-> trk_egr_avail[source] == (source != PORT && free_count > 0 &&
             (int'(source_used_q[source]) < int'(RESERVED) || int'(shared_used_q) < int'(SHARED))));
-
-    a_reserve_respected :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        trk_ing_lookup_ready && source != PORT && int'(source_used_q[source]) < int'(RESERVED) |->
-            trk_egr_avail[source]);
   end
 
+  a_avail_closed_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !settled_q |-> trk_egr_avail == '0);
+
   a_own_port_holds_none :
-  assert property (@(posedge clk) disable iff (!rst_n) held_by[PORT] == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) active_by[PORT] == 0);
 
   a_shared_matches_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(shared_used_q) == expected_shared && expected_shared <= int'(SHARED));
 
-  // lookup results two cycles after acceptance
+  // lookup results two cycles after acceptance, operations in the other cycles
   a_result_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_trk_lookup_valid && trk_ing_lookup_ready |-> ##2 trk_ing_result_valid);
+      ing_trk_lookup_valid && trk_ing_lookup_ready |-> ##2
+      trk_ing_result_valid && result_lookup);
 
   a_result_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_ing_result_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_ing_result_valid && result_lookup |-> $past(
       ing_trk_lookup_valid && trk_ing_lookup_ready, 2
   ));
 
-  // misses are logged by the ingress
-  a_no_error_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !err_valid);
-
-  a_last_only_on_hit :
+  a_lookup_action :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_ing_result_valid && result_last |-> result_hit);
+      trk_ing_result_valid && result_lookup |->
+      result_action inside {TRK_DO_DROP, TRK_DO_QUEUE, TRK_DO_HOLD});
+
+  a_operation_action :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_ing_result_valid && !result_lookup |->
+      result_action inside {TRK_DO_LINK, TRK_DO_FREE, TRK_DO_SYNTH});
+
+  // operation credits
+  a_operation_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_emit |-> op_credits_q != '0);
+
+  a_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(op_credits_q) <= int'(TRK_OP_CREDITS));
+
+  a_credit_return_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_trk_op_credit |-> int'(op_credits_q) < int'(TRK_OP_CREDITS));
+
+  a_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(job_count) <= int'(TRK_JOB_DEPTH));
+
+  a_error_is_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid |-> err_code == ERR_TIMEOUT);
 
 endmodule
 
@@ -170,13 +227,18 @@ bind kntb_tracker kntb_tracker_checker #(
     .ing_trk_lookup_valid(ing_trk_lookup_valid),
     .trk_ing_lookup_ready(trk_ing_lookup_ready),
     .trk_ing_result_valid(trk_ing_result_valid),
-    .result_hit          (trk_ing_result.hit),
-    .result_last         (trk_ing_result.last),
+    .result_lookup       (trk_ing_result.lookup),
+    .result_action       (trk_ing_result.action),
+    .ing_trk_op_credit   (ing_trk_op_credit),
     .err_valid           (trk_regs_err.valid),
+    .err_code            (trk_regs_err.code),
     .status_q            (status_q),
     .free_fifo_q         (free_fifo_q),
     .free_rd_ptr_q       (free_rd_ptr_q),
     .free_wr_ptr_q       (free_wr_ptr_q),
     .source_used_q       (source_used_q),
-    .shared_used_q       (shared_used_q)
+    .shared_used_q       (shared_used_q),
+    .job_count           (job_count),
+    .op_credits_q        (op_credits_q),
+    .engine_emit         (engine_emit)
 );

@@ -2,7 +2,12 @@ package kntb_tracker_pkg;
   import kntb_pkg::*;
 
   localparam int unsigned TRK_AGE_W = 2;
+  localparam logic [TRK_AGE_W-1:0] TRK_AGE_LIMIT = 2'd3;
   localparam logic [TRK_GEN_W-1:0] TRK_GEN_FIRST = 2'b01;
+  localparam int unsigned TRK_HELD_W = 7;
+  localparam int unsigned TRK_TICK_W = TIMEOUT_W - 2;
+  localparam int unsigned TRK_OP_CREDITS = 4;
+  localparam int unsigned TRK_JOB_DEPTH = 8;
 
   typedef enum logic [1:0] {
     TRK_FREE       = 2'd0,
@@ -17,9 +22,42 @@ package kntb_tracker_pkg;
     kntb_port_t source;
     logic [BC_W-1:0] remaining;
     logic [TRK_AGE_W-1:0] age;
+    logic head;
+    logic chain_last;
+    logic errored;
     logic has_successor;
     logic [TRK_W-1:0] successor;
+    logic [TRK_HELD_W-1:0] held;
   } kntb_trk_status_t;
+
+  // static part of a tracker entry, in the register file
+  typedef struct packed {
+    logic [ID_W-1:0] requester_id;
+    logic [TAG_W-1:0] tag;
+    logic [LA_W-1:0] end_lower_addr;
+    logic [BC_W-1:0] bytes_after;
+    kntb_attr_t attr;
+    logic [TC_W-1:0] tc;
+  } kntb_trk_static_t;
+
+  typedef enum logic [1:0] {
+    JOB_SPLICE = 2'd0,
+    JOB_END    = 2'd1
+  } kntb_trk_job_e;
+
+  typedef struct packed {
+    kntb_trk_job_e kind;
+    logic [TRK_W-1:0] entry;
+  } kntb_trk_job_t;
+
+  typedef enum logic [2:0] {
+    ENG_IDLE         = 3'd0,
+    ENG_SPLICE       = 3'd1,
+    ENG_END          = 3'd2,
+    ENG_SWEEP        = 3'd3,
+    ENG_TIMEOUT_READ = 3'd4,
+    ENG_TIMEOUT      = 3'd5
+  } kntb_trk_engine_e;
 
   // 01, 10, 11, 01: a 10-bit tag never carries 00 above its index
   function automatic logic [TRK_GEN_W-1:0] trk_next_generation(

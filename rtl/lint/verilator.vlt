@@ -5,3 +5,8 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_link_up*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_hot_reset*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctl_ntb_flr*"
+
+// the buffer does not decode the enqueue operations yet, and the egress takes no cancel yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_cbuf_enq_op*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_cbuf_enq_link_idx*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*trk_egr_cancel_*"

@@ -40,10 +40,24 @@ module kntb_ingress_tb;
     bit cells_only;
     int num_cells;
     kntb_err_code_e err;
+    bit hold;
+    bit completion;
   } expect_t;
+
+  // a tracker operation put into the result stream
+  typedef struct {
+    kntb_trk_result_t result;
+    int lookups_before;
+  } trk_op_t;
+
+  typedef struct {
+    logic [TRK_W-1:0] entry;
+    kntb_desc_idx_t desc;
+  } held_report_t;
 
   typedef struct {
     bit hit;
+    bit hold;
     kntb_port_t source;
     logic [15:0] requester_id;
     logic [TAG_W-1:0] tag;
@@ -92,6 +106,14 @@ module kntb_ingress_tb;
   kntb_tlp_hdr_t trk_lookup_hdr;
   logic trk_result_valid;
   kntb_trk_result_t trk_result;
+  kntb_enq_op_e enq_op;
+  kntb_desc_idx_t enq_link_idx;
+  kntb_desc_idx_t enq_idx;
+  logic synth_ready;
+  logic trk_op_credit;
+  logic trk_held_valid;
+  logic [TRK_W-1:0] trk_held_entry;
+  kntb_desc_idx_t trk_held_desc;
   kntb_seq_t [NUM_PORTS-1:0] posted_enq_seq;
   kntb_err_event_t err;
 
@@ -126,6 +148,10 @@ module kntb_ingress_tb;
       .ing_cbuf_enq_dest            (enq_dest),
       .ing_cbuf_enq_class           (enq_class),
       .ing_cbuf_enq_desc            (enq_desc),
+      .ing_cbuf_enq_op              (enq_op),
+      .ing_cbuf_enq_link_idx        (enq_link_idx),
+      .cbuf_ing_enq_idx             (enq_idx),
+      .cbuf_ing_synth_ready         (synth_ready),
       .ing_cbuf_drop_valid          (drop_valid),
       .cbuf_ing_drop_ready          (drop_ready),
       .ing_cbuf_drop_cells          (drop_cells),
@@ -136,6 +162,10 @@ module kntb_ingress_tb;
       .ing_trk_lookup_hdr           (trk_lookup_hdr),
       .trk_ing_result_valid         (trk_result_valid),
       .trk_ing_result               (trk_result),
+      .ing_trk_op_credit            (trk_op_credit),
+      .ing_trk_held_valid           (trk_held_valid),
+      .ing_trk_held_entry           (trk_held_entry),
+      .ing_trk_held_desc            (trk_held_desc),
       .ing_egr_posted_enq_seq       (posted_enq_seq),
       .ing_regs_err                 (err)
   );
@@ -151,6 +181,17 @@ module kntb_ingress_tb;
   int drop_count = 0;
 
   // reference state
+  trk_op_t ops_expected[$];
+  int ops_before_lookup[$];
+  held_report_t held_expected[$];
+  int trk_credits = 4;
+  int trk_ops_injected = 0;
+  int trk_ops_done = 0;
+  int lookups_pushed = 0;
+  int lookups_finished = 0;
+  int synth_ops = 0;
+  int hold_ops = 0;
+  bit inject_ops = 1;
   tlp_c sent[$];
   tlp_c pending[$];
   expect_t current_expect;
@@ -247,6 +288,8 @@ module kntb_ingress_tb;
         e.lower_addr = te.lower_addr;
         e.order_free = h.attr.ro;
         e.check_stamp = !h.attr.ro;
+        e.hold = te.hold;
+        e.completion = 1;
         if (h.attr.ido) begin
           e.stamp = model_last[te.source].exists(int'(h.completer_id)) ?
               model_last[te.source][int'(h.completer_id)] : '0;
@@ -256,6 +299,7 @@ module kntb_ingress_tb;
       end else begin
         e.drop = 1;
         e.err  = ERR_UNEXPECTED;
+        e.completion = 1;
       end
       return e;
     end
@@ -410,6 +454,12 @@ module kntb_ingress_tb;
         hold_window = 1;
         commit_countdown = COMMIT_DELAY;
       end
+      if (e.completion) begin
+        check(ops_before_lookup.size() != 0, "completion without a tracker result");
+        check(trk_ops_done >= ops_before_lookup.pop_front(), $sformatf(
+              "tlp %0d left ahead of a tracker operation queued before its result", current_tlp.id));
+        lookups_finished++;
+      end
       current_valid = 0;
       in_flight--;
     end
@@ -449,8 +499,29 @@ module kntb_ingress_tb;
         end
       end
 
-      // header outcomes
-      if (enq_valid && enq_ready) begin
+      // tracker operations leave in stream order
+      if (enq_valid && enq_ready && enq_op inside {ENQ_LINK, ENQ_FREE, ENQ_SYNTH}) begin
+        trk_op_t op;
+        check(ops_expected.size() != 0, "tracker operation with none outstanding");
+        op = ops_expected.pop_front();
+        trk_ops_done++;
+        check(enq_op == kntb_ingress_pkg::trk_op_code(op.result.action) && enq_dest == op.result.source &&
+              enq_class == CLS_CPL, $sformatf("tracker operation %s toward %0d",
+                                               enq_op.name(), enq_dest));
+        check(lookups_finished >= op.lookups_before, "tracker operation ahead of an earlier result");
+        if (enq_op == ENQ_SYNTH) begin
+          synth_ops++;
+          check(enq_desc.tlp_type == TLP_CPL && enq_desc.requester_id == op.result.requester_id &&
+                enq_desc.tag == op.result.tag && enq_desc.byte_count == op.result.byte_count &&
+                enq_desc.lower_addr == op.result.lower_addr &&
+                enq_desc.cpl_status == op.result.cpl_status && enq_desc.attr == op.result.attr &&
+                enq_desc.tc == op.result.tc && enq_desc.length == '0 &&
+                enq_desc.local_kind == LOCAL_NONE && !enq_desc.order_free &&
+                enq_desc.stamp == model_seq[op.result.source], "error completion descriptor");
+        end else begin
+          check(enq_link_idx == op.result.desc_idx, "held descriptor index");
+        end
+      end else if (enq_valid && enq_ready) begin
         expect_t e;
         start_header();
         e = current_expect;
@@ -487,6 +558,12 @@ module kntb_ingress_tb;
                 $sformatf("tlp %0d byte count or lower address", current_tlp.id));
         end
         check(enq_desc.order_free == e.order_free, $sformatf("tlp %0d order free", current_tlp.id));
+        check(enq_op == (e.hold ? ENQ_HOLD : ENQ_QUEUE), $sformatf(
+              "tlp %0d enqueue operation %s", current_tlp.id, enq_op.name()));
+        if (enq_op == ENQ_HOLD) begin
+          held_expected.push_back('{entry: TRK_W'(current_tlp.hdr.tag / 2), desc: enq_idx});
+          hold_ops++;
+        end
         if (e.check_stamp) begin
           check(enq_desc.stamp == e.stamp, $sformatf(
                 "tlp %0d stamp %0d, expected %0d", current_tlp.id, enq_desc.stamp, e.stamp));
@@ -519,6 +596,17 @@ module kntb_ingress_tb;
       if (err.valid) begin
         observed_errors.push_back(err.code);
       end
+      if (trk_held_valid) begin
+        held_report_t report;
+        check(held_expected.size() != 0, "held descriptor reported without a hold");
+        report = held_expected.pop_front();
+        check(trk_held_entry == report.entry && trk_held_desc == report.desc, $sformatf(
+              "held report entry %0d descriptor %0d", trk_held_entry, trk_held_desc));
+      end
+      if (trk_op_credit) begin
+        trk_credits++;
+        check(trk_credits <= 4, "tracker operation credit returned twice");
+      end
 
       // tracker: results in order after a short delay
       if (trk_lookup_valid && trk_lookup_ready) begin
@@ -529,16 +617,19 @@ module kntb_ingress_tb;
             ) && trk_table[int'(trk_lookup_hdr.tag)].hit) begin
           trk_entry_t te;
           te = trk_table[int'(trk_lookup_hdr.tag)];
-          r.hit = 1;
+          r.action = te.hold ? TRK_DO_HOLD : TRK_DO_QUEUE;
           r.source = te.source;
+          r.entry = TRK_W'(trk_lookup_hdr.tag / 2);
           r.requester_id = te.requester_id;
           r.tag = te.tag;
           r.byte_count = te.byte_count;
           r.lower_addr = te.lower_addr;
-          r.last = 1;
         end
+        r.lookup = 1;
         trk_pipe.push_back(r);
         trk_delay.push_back(1 + $urandom_range(0, 3));
+        ops_before_lookup.push_back(trk_ops_injected);
+        lookups_pushed++;
       end
       foreach (trk_delay[i]) trk_delay[i]--;
       if (commit_countdown > 0) commit_countdown--;
@@ -553,6 +644,35 @@ module kntb_ingress_tb;
       alloc_valid <= 2'b11;
       alloc_ptr[0] <= kntb_cell_ptr_t'(free_cells[0]);
       alloc_ptr[1] <= kntb_cell_ptr_t'(free_cells[1]);
+      enq_idx <= kntb_desc_idx_t'($urandom);
+      synth_ready <= $urandom_range(0, 3) != 0;
+      // the tracker puts its own operations between lookup results, within its credits
+      if (inject_ops && trk_credits > 0 && $urandom_range(0, 11) == 0) begin
+        trk_op_t op;
+        op.result = '0;
+        op.result.source = kntb_port_t'($urandom_range(0, NUM_PORTS - 1));
+        op.result.desc_idx = kntb_desc_idx_t'($urandom);
+        case ($urandom_range(0, 2))
+          0: op.result.action = TRK_DO_LINK;
+          1: op.result.action = TRK_DO_FREE;
+          default: begin
+            op.result.action = TRK_DO_SYNTH;
+            op.result.requester_id = 16'($urandom);
+            op.result.tag = TAG_W'($urandom);
+            op.result.byte_count = BC_W'($urandom_range(1, 4096));
+            op.result.lower_addr = LA_W'($urandom);
+            op.result.cpl_status = ($urandom_range(0, 1) == 1) ? CPL_CA : CPL_UR;
+            op.result.attr = kntb_attr_t'($urandom);
+            op.result.tc = TC_W'($urandom);
+          end
+        endcase
+        op.lookups_before = lookups_pushed;
+        ops_expected.push_back(op);
+        trk_ops_injected++;
+        trk_credits--;
+        trk_pipe.push_back(op.result);
+        trk_delay.push_back(1 + $urandom_range(0, 3));
+      end
       trk_result_valid <= 1'b0;
       if (trk_delay.size() != 0 && trk_delay[0] <= 0) begin
         trk_result_valid <= 1'b1;
@@ -797,6 +917,8 @@ module kntb_ingress_tb;
     trk_lookup_ready = 1'b0;
     trk_result_valid = 1'b0;
     trk_result = '0;
+    enq_idx = '0;
+    synth_ready = 1'b0;
     alloc_valid = '0;
     alloc_ptr = '0;
     beat_fill = 0;
@@ -828,10 +950,11 @@ module kntb_ingress_tb;
     fw_table[0] = '{mode: FW_ID, id: GOOD_ID_0, bus_last: 8'd0, reserved: '0};
     fw_table[7] = '{mode: FW_BUS, id: 16'h2000, bus_last: 8'h2f, reserved: '0};
 
-    // tracker entries: even tags hit
+    // tracker entries: even tags hit, and every other hit is held for a later link
     for (int tag = 0; tag < 16; tag += 2) begin
       trk_table[tag] = '{
           hit: 1,
+          hold: tag % 4 == 2,
           source: PORT_W'((tag / 2) % 2 == 0 ? 0 : 2),
           requester_id: 16'h0500 + 16'(tag),
           tag: TAG_W'(tag + 100),
@@ -967,6 +1090,8 @@ module kntb_ingress_tb;
     fork
       begin
         while (pending.size() != 0 || current_valid) @(negedge clk);
+        inject_ops = 0;
+        while (ops_expected.size() != 0) @(negedge clk);
       end
       begin
         repeat (20000) @(negedge clk);
@@ -989,6 +1114,11 @@ module kntb_ingress_tb;
     for (int i = 0; i < NUM_CELLS; i++) begin
       check(!cell_live[i], $sformatf("cell %0d never freed", i));
     end
+    check(ops_expected.size() == 0 && trk_credits == 4, "tracker operations outstanding");
+    check(held_expected.size() == 0, "held descriptors not reported to the tracker");
+    check(synth_ops > 5 && hold_ops > 5 && trk_ops_done > 20, $sformatf(
+          "too few tracker operations: %0d error completions, %0d holds, %0d in all", synth_ops,
+          hold_ops, trk_ops_done));
 
     $display("cycles %0d tlps %0d enqueues %0d drops %0d checks %0d errors %0d", $time / 2,
              sent.size(), enq_count, drop_count, checks, errors);

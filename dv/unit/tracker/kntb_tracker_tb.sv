@@ -5,7 +5,9 @@ module kntb_tracker_tb;
   localparam int unsigned ENTRIES = TRK_ENTRIES;
   localparam int unsigned RESERVED = TRK_RESERVED_PER_SOURCE;
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
-  localparam int unsigned RANDOM_CYCLES = 20000;
+  localparam int unsigned TIMEOUT_LONG = (1 << TIMEOUT_W) - 1;
+  localparam int unsigned TIMEOUT_SHORT = 4096;
+  localparam int unsigned DESCS = NUM_DESCS;
 
   logic clk;
   logic rst_n;
@@ -14,29 +16,43 @@ module kntb_tracker_tb;
   kntb_trk_tag_t trk_egr_free_tag;
   logic egr_trk_alloc_valid;
   kntb_trk_entry_t egr_trk_alloc_entry;
+  logic trk_egr_cancel_valid;
+  kntb_port_t trk_egr_cancel_source;
+  logic [TRK_W-1:0] trk_egr_cancel_index;
   logic ing_trk_lookup_valid;
   logic trk_ing_lookup_ready;
   kntb_tlp_hdr_t ing_trk_lookup_hdr;
   logic trk_ing_result_valid;
   kntb_trk_result_t trk_ing_result;
+  logic ing_trk_op_credit;
+  logic ing_trk_held_valid;
+  logic [TRK_W-1:0] ing_trk_held_entry;
+  kntb_desc_idx_t ing_trk_held_desc;
   kntb_err_event_t trk_regs_err;
 
   kntb_tracker #(
       .PORT(PORT)
   ) u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_trk_cfg        (regs_trk_cfg),
-      .trk_egr_avail       (trk_egr_avail),
-      .trk_egr_free_tag    (trk_egr_free_tag),
-      .egr_trk_alloc_valid (egr_trk_alloc_valid),
-      .egr_trk_alloc_entry (egr_trk_alloc_entry),
-      .ing_trk_lookup_valid(ing_trk_lookup_valid),
-      .trk_ing_lookup_ready(trk_ing_lookup_ready),
-      .ing_trk_lookup_hdr  (ing_trk_lookup_hdr),
-      .trk_ing_result_valid(trk_ing_result_valid),
-      .trk_ing_result      (trk_ing_result),
-      .trk_regs_err        (trk_regs_err)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_trk_cfg         (regs_trk_cfg),
+      .trk_egr_avail        (trk_egr_avail),
+      .trk_egr_free_tag     (trk_egr_free_tag),
+      .egr_trk_alloc_valid  (egr_trk_alloc_valid),
+      .egr_trk_alloc_entry  (egr_trk_alloc_entry),
+      .trk_egr_cancel_valid (trk_egr_cancel_valid),
+      .trk_egr_cancel_source(trk_egr_cancel_source),
+      .trk_egr_cancel_index (trk_egr_cancel_index),
+      .ing_trk_lookup_valid (ing_trk_lookup_valid),
+      .trk_ing_lookup_ready (trk_ing_lookup_ready),
+      .ing_trk_lookup_hdr   (ing_trk_lookup_hdr),
+      .trk_ing_result_valid (trk_ing_result_valid),
+      .trk_ing_result       (trk_ing_result),
+      .ing_trk_op_credit    (ing_trk_op_credit),
+      .ing_trk_held_valid   (ing_trk_held_valid),
+      .ing_trk_held_entry   (ing_trk_held_entry),
+      .ing_trk_held_desc    (ing_trk_held_desc),
+      .trk_regs_err         (trk_regs_err)
   );
 
   initial begin
@@ -44,427 +60,770 @@ module kntb_tracker_tb;
     forever #1 clk = ~clk;
   end
 
-  // reference model of the entries
-  typedef struct {
-    bit active;
-    bit [1:0] generation;
-    bit short_tag;
+  // one original read and its sub-requests, as the egress issues them
+  class read_c;
+    int id;
     int source;
     bit [15:0] requester_id;
     bit [9:0] tag;
-    int next_byte;
-    int remaining;
-    int end_byte;
-    int rcb;
-  } model_entry_t;
+    int addr;
+    int bytes;
+    int subs;
+    int sub_start[$];
+    int sub_bytes[$];
+    int sub_entry[$];
+    bit [1:0] sub_generation[$];
+    bit sub_short[$];
+    longint sub_alloc_time[$];
+    int sub_sent[$];
+    bit sub_lost[$];
+    bit sub_answered[$];
+    kntb_cpl_status_e sub_error[$];
+    int issued;
+    int queued;
+    bit ended;
+    bit complete;
+    bit any_lost;
+    bit any_error;
+    longint end_time;
+    longint quarantine_until;
+    bit cancel_due;
+    bit cancelled;
+    bit cancel_missing_reported;
+  endclass
+
+  typedef enum int {
+    ENTRY_UNUSED,
+    ENTRY_LIVE
+  } entry_use_e;
 
   typedef struct {
-    bit hit;
+    bit expected;
+    int read_id;
+    int sub;
+    kntb_tlp_hdr_t hdr;
+  } lookup_item_t;
+
+  typedef struct {
+    int read_id;
+    int entry;
     kntb_trk_result_t result;
     kntb_tlp_hdr_t hdr;
-  } expect_t;
+  } held_item_t;
 
-  model_entry_t model[ENTRIES];
-  int used[NUM_PORTS];
-  expect_t expected[$];
-  int release_now[$];
-  int release_next[$];
+  read_c reads[$];
+  int open_read[NUM_PORTS];
+  int entry_read[ENTRIES];
+  int entry_sub[ENTRIES];
+  bit [1:0] entry_generation[ENTRIES];
+  lookup_item_t lookups[$];
+  held_item_t held[int];
+  int desc_free[$];
+  int held_return_desc[$];
+  int held_return_entry[$];
+  longint held_return_time[$];
+  longint credit_return_time[$];
+  int pending_read[$];
+  int pending_sub[$];
+  longint pending_time[$];
+  int read_by_key[int];
+  int late_reads[$];
+  int last_ended_first[NUM_PORTS];
+  int live_reads;
+
+  longint now;
   int errors;
-  int hits;
-  int misses;
-  int allocs;
-  int last_index;
-  bit stop_lookups;
-  bit stop_allocs;
-  int alloc_only_source;
-  int lookup_only_index;
+  int lookups_sent;
+  int unexpected_sent;
+  int queued_results;
+  int held_results;
+  int links;
+  int frees;
+  int synths;
+  int cancels;
+  int error_ends;
+  int reads_done;
+  int late_sent;
+  int max_outstanding;
+  int error_percent;
+  int lost_percent;
+  int max_subs;
+  int tick_period;
+  bit allocs_on;
+  bit new_reads_on;
+  bit answers_on;
+  bit late_on;
+
+  function automatic void error(string message);
+    errors++;
+    if (errors < 30) $display("ERROR %0t: %s", $time, message);
+  endfunction
 
   function automatic bit [1:0] next_generation(bit [1:0] generation);
     return generation == 2'b11 ? 2'b01 : generation + 2'b01;
   endfunction
 
-  function automatic bit model_avail(int source);
-    int shared_used;
-    shared_used = 0;
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      if (used[s] > RESERVED) shared_used += used[s] - RESERVED;
-    end
-    if (source == PORT) return 1'b0;
-    return used[source] < RESERVED || shared_used < SHARED;
+  function automatic int key(int source, bit [15:0] requester_id, bit [9:0] tag);
+    return (source << 26) | (int'(requester_id) << 10) | int'(tag);
   endfunction
 
-  // byte count and first byte of a read, from its length and byte enables
-  function automatic void read_extent(input int length, input bit [3:0] first_be,
-                                      input bit [3:0] last_be, output int first_skip,
-                                      output int byte_count);
-    int low;
-    int high;
-    if (length == 1) begin
-      if (first_be == 4'b0000) begin
-        first_skip = 0;
-        byte_count = 1;
-        return;
-      end
-      low = 0;
-      while (!first_be[low]) low++;
-      high = 3;
-      while (!first_be[high]) high--;
-      first_skip = low;
-      byte_count = high - low + 1;
-      return;
-    end
-    low = 0;
-    while (!first_be[low]) low++;
-    high = 3;
-    while (!last_be[high]) high--;
-    first_skip = low;
-    byte_count = length * 4 - low - (3 - high);
+  function automatic int span(kntb_tlp_hdr_t hdr);
+    int dws;
+    dws = (hdr.length == 0) ? 1024 : int'(hdr.length);
+    return dws * 4 - int'(hdr.lower_addr[1:0]);
   endfunction
 
-  function automatic void error(string message);
-    errors++;
-    if (errors < 20) $display("ERROR %0t: %s", $time, message);
-  endfunction
 
-  // egress side: one new read
-  task automatic drive_alloc(int source);
-    int length;
-    int dw_addr;
-    bit [3:0] first_be;
-    bit [3:0] last_be;
-    int first_skip;
-    int byte_count;
-    kntb_trk_entry_t entry;
-    case ($urandom_range(
-        0, 19
-    ))
-      0, 1, 2, 3, 4: length = 1;
-      5: length = 1024;
-      default: length = $urandom_range(2, 128);
+  // egress side: a new read split at a max read request size, or the next sub-request
+  function automatic read_c new_read(int source);
+    read_c r;
+    int mrrs;
+    int offset;
+    int size;
+    r = new();
+    r.id = reads.size();
+    r.source = source;
+    r.requester_id = 16'($urandom);
+    r.tag = 10'($urandom);
+    while (read_by_key.exists(key(source, r.requester_id, r.tag))) r.tag = 10'($urandom);
+    case ($urandom_range(0, 2))
+      0: mrrs = 128;
+      1: mrrs = 256;
+      default: mrrs = 512;
     endcase
-    dw_addr  = $urandom_range(0, 1024 - length);
-    first_be = (length == 1) ? 4'($urandom) : 4'($urandom_range(1, 15));
-    last_be  = (length == 1) ? 4'b0000 : 4'($urandom_range(1, 15));
-    if (length == 1 && ($urandom_range(0, 1) == 1)) first_be = 4'b1111;
-    if (length > 1 && ($urandom_range(0, 1) == 1)) begin
-      first_be = 4'b1111;
-      last_be  = 4'b1111;
+    r.bytes = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 64) : $urandom_range(1, mrrs * max_subs);
+    r.addr = $urandom_range(0, 4096 - r.bytes);
+    offset = 0;
+    while (offset < r.bytes) begin
+      size = mrrs - ((r.addr + offset) % mrrs);
+      if (size > r.bytes - offset) size = r.bytes - offset;
+      r.sub_start.push_back(offset);
+      r.sub_bytes.push_back(size);
+      r.sub_entry.push_back(-1);
+      r.sub_generation.push_back(2'b00);
+      r.sub_short.push_back($urandom_range(0, 4) == 0);
+      r.sub_alloc_time.push_back(0);
+      r.sub_sent.push_back(0);
+      r.sub_lost.push_back($urandom_range(0, 99) < lost_percent);
+      r.sub_answered.push_back(1'b0);
+      r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ?
+                            (($urandom_range(0, 1) == 1) ? CPL_UR : CPL_CA) : CPL_SC);
+      offset += size;
     end
-    read_extent(length, first_be, last_be, first_skip, byte_count);
+    r.subs = r.sub_start.size();
+    foreach (r.sub_lost[k]) r.any_lost |= r.sub_lost[k];
+    foreach (r.sub_error[k]) r.any_error |= r.sub_error[k] != CPL_SC;
+    read_by_key[key(source, r.requester_id, r.tag)] = r.id;
+    reads.push_back(r);
+    live_reads++;
+    return r;
+  endfunction
+
+  task automatic drive_alloc();
+    int source;
+    read_c r;
+    int k;
+    kntb_trk_entry_t entry;
+    source = $urandom_range(0, NUM_PORTS - 1);
+    if (!trk_egr_avail[source]) return;
+    if (open_read[source] >= 0) begin
+      r = reads[open_read[source]];
+      if ($urandom_range(0, 3) != 0) return;
+    end else begin
+      if (!new_reads_on || live_reads >= max_outstanding) return;
+      r = new_read(source);
+      open_read[source] = r.id;
+    end
+    k = r.issued;
+    entry = '0;
     entry.source = kntb_port_t'(source);
-    entry.requester_id = 16'($urandom);
-    entry.tag = 10'($urandom);
-    entry.lower_addr = 7'(dw_addr * 4 + first_skip);
-    entry.byte_count = 13'(byte_count);
-    entry.attr = 3'($urandom);
-    entry.tc = 3'($urandom);
+    entry.requester_id = r.requester_id;
+    entry.tag = r.tag;
+    entry.lower_addr = 7'(r.addr);
+    entry.byte_count = 13'(r.bytes);
+    entry.attr = 3'(r.id);
+    entry.tc = 3'(r.id >> 3);
+    entry.chain_first = k == 0;
+    entry.chain_last = k == r.subs - 1;
+    entry.sub_bytes = 13'(r.sub_bytes[k]);
     egr_trk_alloc_valid = 1'b1;
     egr_trk_alloc_entry = entry;
   endtask
 
+  // the tag offered is taken: check that its entry is no longer in use
   task automatic record_alloc();
     int index;
-    int first_skip;
-    int byte_count;
+    int source;
+    read_c r;
+    read_c old;
+    int k;
     index = int'(trk_egr_free_tag.index);
-    if (model[index].active) error($sformatf("free tag %0d is active", index));
-    if (trk_egr_free_tag.generation != model[index].generation) begin
-      error($sformatf(
-            "free tag %0d generation %0d, model %0d",
-            index,
-            trk_egr_free_tag.generation,
-            model[index].generation
-            ));
+    source = int'(egr_trk_alloc_entry.source);
+    r = reads[open_read[source]];
+    k = r.issued;
+    if (trk_egr_free_tag.generation != next_generation(entry_generation[index])) begin
+      error($sformatf("entry %0d offered with generation %b after %b", index,
+                      trk_egr_free_tag.generation, entry_generation[index]));
     end
-    if (trk_egr_free_tag.generation == 2'b00) error("generation 00 offered");
-    model[index].active = 1'b1;
-    model[index].short_tag = $urandom_range(0, 3) == 0;
-    model[index].source = int'(egr_trk_alloc_entry.source);
-    model[index].requester_id = egr_trk_alloc_entry.requester_id;
-    model[index].tag = egr_trk_alloc_entry.tag;
-    model[index].remaining = int'(egr_trk_alloc_entry.byte_count);
-    model[index].next_byte = int'(egr_trk_alloc_entry.lower_addr);
-    model[index].end_byte = model[index].next_byte + model[index].remaining;
-    model[index].rcb = ($urandom_range(0, 1) == 1) ? 128 : 64;
-    used[model[index].source]++;
-    allocs++;
+    if (entry_read[index] >= 0) begin
+      old = reads[entry_read[index]];
+      if (!old.ended && !old.complete &&
+          old.queued < old.sub_start[entry_sub[index]] + old.sub_bytes[entry_sub[index]]) begin
+        error($sformatf("entry %0d reused while read %0d is outstanding (sub %0d of %0d, issued %0d, queued %0d of %0d, status %s, sent %0d of %0d)",
+                        index, old.id, entry_sub[index], old.subs, old.issued, old.queued, old.bytes,
+                        old.sub_error[entry_sub[index]].name(), old.sub_sent[entry_sub[index]],
+                        old.sub_bytes[entry_sub[index]]));
+      end else if (old.ended && !old.sub_answered[entry_sub[index]] &&
+                   now < old.quarantine_until) begin
+        error($sformatf("entry %0d reused %0d cycles after read %0d ended, quarantine too short (sub %0d of %0d issued %0d, lost %b, sent %0d of %0d)",
+                        index, now - old.end_time, old.id, entry_sub[index], old.subs, old.issued,
+                        old.sub_lost[entry_sub[index]], old.sub_sent[entry_sub[index]],
+                        old.sub_bytes[entry_sub[index]]));
+      end
+    end
+    entry_read[index] = r.id;
+    entry_sub[index] = k;
+    entry_generation[index] = trk_egr_free_tag.generation;
+    r.sub_entry[k] = index;
+    r.sub_generation[k] = trk_egr_free_tag.generation;
+    r.sub_alloc_time[k] = now;
+    r.issued++;
+    if (r.issued == r.subs) open_read[source] = -1;
+    // a sub-request issued after its read ended is never answered
+    if (!r.ended && !r.sub_lost[k]) begin
+      pending_read.push_back(r.id);
+      pending_sub.push_back(k);
+      pending_time.push_back(now + 3);
+    end
   endtask
 
-  function automatic bit [9:0] wire_tag(int index);
-    if (model[index].short_tag) return 10'(index);
-    return {model[index].generation, 8'(index)};
+  function automatic bit [9:0] wire_tag(read_c r, int k);
+    if (r.sub_short[k]) return 10'(r.sub_entry[k]);
+    return {r.sub_generation[k], 8'(r.sub_entry[k])};
   endfunction
 
-  // ingress side: the next piece of an outstanding read, split at rcb boundaries
-  task automatic drive_piece(int index);
+  // completer side: the next piece of a sub-request, split at a read completion boundary
+  function automatic kntb_tlp_hdr_t piece(read_c r, int k, output bit last);
     kntb_tlp_hdr_t hdr;
-    expect_t item;
+    int address;
+    int remaining;
+    int rcb;
     int boundary;
     int piece_end;
-    int dw_first;
-    int dw_end;
-    int delivered;
+    address = r.addr + r.sub_start[k] + r.sub_sent[k];
+    remaining = r.sub_bytes[k] - r.sub_sent[k];
+    rcb = ($urandom_range(0, 1) == 1) ? 128 : 64;
     hdr = '0;
     hdr.tlp_type = TLP_CPLD;
-    hdr.tag = wire_tag(index);
+    hdr.tag = wire_tag(r, k);
     hdr.requester_id = 16'($urandom);
     hdr.completer_id = 16'($urandom);
     hdr.poisoned = $urandom_range(0, 15) == 0;
-    hdr.byte_count = 13'(model[index].remaining);
-    hdr.lower_addr = 7'(model[index].next_byte);
+    hdr.byte_count = 13'(remaining);
+    hdr.lower_addr = 7'(address);
     hdr.cpl_status = CPL_SC;
-    boundary = (model[index].next_byte / model[index].rcb + 1 + $urandom_range(0, 2)) *
-        model[index].rcb;
-    if (boundary < model[index].end_byte && $urandom_range(0, 3) != 0) begin
+    boundary = (address / rcb + 1 + $urandom_range(0, 2)) * rcb;
+    if (boundary < address + remaining && $urandom_range(0, 3) != 0) begin
       piece_end = boundary;
     end else begin
-      piece_end = ((model[index].end_byte + 3) / 4) * 4;
+      piece_end = address + remaining;
     end
-    dw_first = model[index].next_byte / 4;
-    dw_end = (piece_end + 3) / 4;
-    hdr.length = 10'(dw_end - dw_first);
-    item.hit = 1'b1;
-    if ($urandom_range(0, 40) == 0) begin
+    hdr.length = 10'((piece_end + 3) / 4 - address / 4);
+    last = piece_end == address + remaining;
+    if (r.sub_error[k] != CPL_SC && (last || $urandom_range(0, 2) == 0)) begin
       hdr.tlp_type = TLP_CPL;
       hdr.length = '0;
-      hdr.cpl_status = ($urandom_range(0, 1) == 1) ? CPL_UR : CPL_CA;
-      delivered = model[index].remaining;
+      hdr.cpl_status = r.sub_error[k];
+      last = 1'b1;
+      r.sub_sent[k] = r.sub_bytes[k];
     end else begin
-      delivered = dw_end * 4 - model[index].next_byte;
-      if (delivered > model[index].remaining) delivered = model[index].remaining;
+      r.sub_sent[k] += piece_end - address;
     end
-    item.result.hit = 1'b1;
-    item.result.source = kntb_port_t'(model[index].source);
-    item.result.requester_id = model[index].requester_id;
-    item.result.tag = model[index].tag;
-    item.result.byte_count = hdr.byte_count;
-    item.result.lower_addr = hdr.lower_addr;
-    model[index].remaining -= delivered;
-    model[index].next_byte += delivered;
-    item.result.last = model[index].remaining == 0 || hdr.cpl_status != CPL_SC;
-    item.hdr = hdr;
-    if (item.result.last) begin
-      model[index].active = 1'b0;
-      release_now.push_back(index);
-    end
-    expected.push_back(item);
-    ing_trk_lookup_valid = 1'b1;
-    ing_trk_lookup_hdr   = hdr;
-    hits++;
-  endtask
-
-  // ingress side: a completion no entry expects
-  task automatic drive_unexpected(int index);
-    kntb_tlp_hdr_t hdr;
-    expect_t item;
-    hdr = '0;
-    hdr.tlp_type = TLP_CPLD;
-    hdr.length = 10'($urandom_range(1, 32));
-    hdr.byte_count = 13'($urandom_range(1, 4096));
-    hdr.lower_addr = 7'($urandom);
-    hdr.cpl_status = CPL_SC;
-    hdr.tag = {2'($urandom_range(1, 3)), 8'(index)};
-    if (model[index].active) begin
-      case ($urandom_range(
-          0, 2
-      ))
-        0: begin
-          hdr.tag = {
-            model[index].generation == 2'b11 ? 2'b01 : model[index].generation + 2'b01, 8'(index)
-          };
-          hdr.byte_count = 13'(model[index].remaining);
-        end
-        1: begin
-          hdr.tag = wire_tag(index);
-          hdr.byte_count = 13'(model[index].remaining + $urandom_range(1, 8));
-        end
-        default: begin
-          hdr.tag = wire_tag(index);
-          hdr.byte_count = 13'(model[index].remaining);
-          hdr.tlp_type = TLP_CPL;
-          hdr.length = '0;
-        end
-      endcase
-    end else if (($urandom_range(0, 1) == 1)) begin
-      hdr.tag = 10'(index);
-    end
-    item.hit = 1'b0;
-    item.result = '0;
-    item.result.byte_count = hdr.byte_count;
-    item.result.lower_addr = hdr.lower_addr;
-    item.hdr = hdr;
-    expected.push_back(item);
-    ing_trk_lookup_valid = 1'b1;
-    ing_trk_lookup_hdr   = hdr;
-    misses++;
-  endtask
-
-  function automatic int pick_active();
-    int start;
-    start = $urandom_range(0, ENTRIES - 1);
-    for (int offset = 0; offset < ENTRIES; offset++) begin
-      if (model[(start+offset)%ENTRIES].active) return (start + offset) % ENTRIES;
-    end
-    return -1;
+    return hdr;
   endfunction
 
-  // result checks, in order
-  always @(posedge clk) begin
-    if (rst_n && trk_ing_result_valid) begin
-      if (expected.size() == 0) begin
-        error("result with no lookup outstanding");
+  task automatic drive_answer();
+    int pick;
+    read_c r;
+    int k;
+    bit last;
+    lookup_item_t item;
+    if (pending_read.size() == 0) return;
+    pick = ($urandom_range(0, 1) == 1) ? 0 : $urandom_range(0, pending_read.size() - 1);
+    // a request takes longer than this to leave and come back
+    if (pending_time[pick] > now) return;
+    r = reads[pending_read[pick]];
+    k = pending_sub[pick];
+    item.expected = 1'b1;
+    item.read_id = r.id;
+    item.sub = k;
+    item.hdr = piece(r, k, last);
+    if (last) begin
+      r.sub_answered[k] = 1'b1;
+      pending_read.delete(pick);
+      pending_sub.delete(pick);
+      pending_time.delete(pick);
+    end
+    lookups.push_back(item);
+    ing_trk_lookup_valid = 1'b1;
+    ing_trk_lookup_hdr = item.hdr;
+    lookups_sent++;
+  endtask
+
+  // completions that no entry expects: never matched, whatever the entry holds
+  task automatic drive_unexpected();
+    lookup_item_t item;
+    read_c r;
+    int pick;
+    item.expected = 1'b0;
+    item.read_id = -1;
+    item.sub = 0;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.length = 10'($urandom_range(1, 32));
+    item.hdr.byte_count = 13'($urandom_range(4097, 8191));
+    item.hdr.lower_addr = 7'($urandom);
+    item.hdr.tag = {2'($urandom_range(0, 3)), 8'($urandom)};
+    if (pending_read.size() != 0 && $urandom_range(0, 1) == 1) begin
+      pick = $urandom_range(0, pending_read.size() - 1);
+      r = reads[pending_read[pick]];
+      item.hdr.byte_count = 13'(r.sub_bytes[pending_sub[pick]] - r.sub_sent[pending_sub[pick]]);
+      if ($urandom_range(0, 1) == 1 || r.sub_short[pending_sub[pick]]) begin
+        item.hdr.tag = wire_tag(r, pending_sub[pick]);
+        item.hdr.tlp_type = TLP_CPL;
+        item.hdr.length = '0;
       end else begin
-        expect_t item;
-        item = expected.pop_front();
-        if (trk_ing_result.hit !== item.hit) begin
-          error($sformatf("tag %h hit %b, expected %b", item.hdr.tag, trk_ing_result.hit, item.hit
-                ));
-        end else if (item.hit && trk_ing_result !== item.result) begin
-          error($sformatf("tag %h result %p, expected %p", item.hdr.tag, trk_ing_result, item.result
-                ));
+        item.hdr.tag = {next_generation(r.sub_generation[pending_sub[pick]]),
+                        8'(r.sub_entry[pending_sub[pick]])};
+      end
+    end
+    lookups.push_back(item);
+    ing_trk_lookup_valid = 1'b1;
+    ing_trk_lookup_hdr = item.hdr;
+    unexpected_sent++;
+  endtask
+
+  // completions of lost sub-requests, sent after their read timed out
+  task automatic drive_late();
+    lookup_item_t item;
+    read_c r;
+    bit last;
+    if (late_reads.size() == 0) return;
+    r = reads[late_reads[0]];
+    for (int k = 0; k < r.issued; k++) begin
+      if (r.sub_lost[k] && !r.sub_answered[k]) begin
+        item.expected = 1'b1;
+        item.read_id = r.id;
+        item.sub = k;
+        item.hdr = piece(r, k, last);
+        if (last) r.sub_answered[k] = 1'b1;
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr = item.hdr;
+        late_sent++;
+        return;
+      end
+    end
+    void'(late_reads.pop_front());
+  endtask
+
+  // a completion reaches the requester's queue
+  task automatic deliver(read_c r, kntb_trk_result_t result, kntb_tlp_hdr_t hdr, string how);
+    int delivered;
+    if (r.ended || r.complete) begin
+      error($sformatf("read %0d: %s completion after its end", r.id, how));
+      return;
+    end
+    if (result.lower_addr != 7'(r.addr + r.queued) || result.byte_count != 13'(r.bytes - r.queued))
+        begin
+      error($sformatf("read %0d: %s completion with byte count %0d and lower address %h, expected %0d and %h",
+                      r.id, how, result.byte_count, result.lower_addr, r.bytes - r.queued,
+                      7'(r.addr + r.queued)));
+    end
+    if (hdr.cpl_status != CPL_SC) begin
+      r.ended = 1'b1;
+      r.end_time = now;
+      r.quarantine_until = now + 3 * tick_period - 600;
+      last_ended_first[r.source] = r.sub_entry[0];
+      r.cancel_due = r.issued < r.subs;
+      error_ends++;
+      live_reads--;
+      if (r.any_lost) late_reads.push_back(r.id);
+      return;
+    end
+    delivered = span(hdr);
+    if (delivered > int'(hdr.byte_count)) delivered = int'(hdr.byte_count);
+    r.queued += delivered;
+    if (r.queued == r.bytes) begin
+      r.complete = 1'b1;
+      reads_done++;
+      live_reads--;
+    end
+  endtask
+
+  function automatic int oldest_open_sub(read_c r);
+    int offset;
+    offset = 0;
+    for (int k = 0; k < r.subs; k++) begin
+      if (r.queued < offset + r.sub_bytes[k]) return k;
+      offset += r.sub_bytes[k];
+    end
+    return r.subs - 1;
+  endfunction
+
+  task automatic check_lookup_result();
+    lookup_item_t item;
+    read_c r;
+    int desc;
+    held_item_t hold;
+    if (lookups.size() == 0) begin
+      error("lookup result with no lookup outstanding");
+      return;
+    end
+    item = lookups.pop_front();
+    if (!item.expected) begin
+      if (trk_ing_result.action != TRK_DO_DROP) begin
+        error($sformatf("unexpected completion tag %h taken as %s", item.hdr.tag,
+                        trk_ing_result.action.name()));
+      end
+      return;
+    end
+    r = reads[item.read_id];
+    if (trk_ing_result.action == TRK_DO_DROP) begin
+      if (!r.ended) error($sformatf("read %0d sub %0d: completion dropped", r.id, item.sub));
+      return;
+    end
+    if (int'(trk_ing_result.source) != r.source || trk_ing_result.requester_id != r.requester_id ||
+        trk_ing_result.tag != r.tag) begin
+      error($sformatf("read %0d: restored source %0d id %h tag %h", r.id, trk_ing_result.source,
+                      trk_ing_result.requester_id, trk_ing_result.tag));
+    end
+    if (trk_ing_result.byte_count != item.hdr.byte_count + 13'(r.bytes - r.sub_start[item.sub] -
+        r.sub_bytes[item.sub])) begin
+      error($sformatf("read %0d sub %0d: restored byte count %0d from %0d", r.id, item.sub,
+                      trk_ing_result.byte_count, item.hdr.byte_count));
+    end
+    case (trk_ing_result.action)
+      TRK_DO_QUEUE: begin
+        queued_results++;
+        deliver(r, trk_ing_result, item.hdr, "queued");
+      end
+      TRK_DO_HOLD: begin
+        held_results++;
+        if (r.subs == 1) error($sformatf("read %0d of one sub-request held", r.id));
+        if (int'(trk_ing_result.entry) != r.sub_entry[item.sub]) begin
+          error($sformatf("read %0d sub %0d held on entry %0d", r.id, item.sub,
+                          trk_ing_result.entry));
         end
-        if (trk_regs_err.valid) begin
-          error($sformatf("tag %h error event from the tracker, misses are logged by the ingress",
-                          item.hdr.tag));
+        desc = desc_free.pop_front();
+        hold.read_id = r.id;
+        hold.entry = r.sub_entry[item.sub];
+        hold.result = trk_ing_result;
+        hold.hdr = item.hdr;
+        held[desc] = hold;
+        held_return_desc.push_back(desc);
+        held_return_entry.push_back(hold.entry);
+        held_return_time.push_back(now + $urandom_range(1, 6));
+      end
+      default: error($sformatf("lookup answered with %s", trk_ing_result.action.name()));
+    endcase
+  endtask
+
+  task automatic check_operation();
+    read_c r;
+    held_item_t hold;
+    int desc;
+    int sub;
+    kntb_tlp_hdr_t abort_hdr;
+    credit_return_time.push_back(now + $urandom_range(1, 8));
+    case (trk_ing_result.action)
+      TRK_DO_LINK, TRK_DO_FREE: begin
+        desc = int'(trk_ing_result.desc_idx);
+        if (!held.exists(desc)) begin
+          error($sformatf("%s of descriptor %0d that is not held", trk_ing_result.action.name(),
+                          desc));
+          return;
+        end
+        hold = held[desc];
+        held.delete(desc);
+        desc_free.push_back(desc);
+        r = reads[hold.read_id];
+        if (int'(trk_ing_result.source) != r.source) begin
+          error($sformatf("read %0d: descriptor %0d linked toward %0d", r.id, desc,
+                          trk_ing_result.source));
+        end
+        if (trk_ing_result.action == TRK_DO_LINK) begin
+          links++;
+          deliver(r, hold.result, hold.hdr, "linked");
+        end else begin
+          frees++;
+          if (!r.ended) error($sformatf("read %0d: held descriptor freed before its end", r.id));
         end
       end
-    end else if (rst_n && trk_regs_err.valid) begin
-      error("error event from the tracker");
+      TRK_DO_SYNTH: begin
+        synths++;
+        if (!read_by_key.exists(key(
+                int'(trk_ing_result.source), trk_ing_result.requester_id, trk_ing_result.tag
+            ))) begin
+          error($sformatf("error completion for unknown id %h tag %h",
+                          trk_ing_result.requester_id, trk_ing_result.tag));
+          return;
+        end
+        r = reads[read_by_key[key(
+            int'(trk_ing_result.source), trk_ing_result.requester_id, trk_ing_result.tag
+        )]];
+        if (!r.any_lost) error($sformatf("read %0d timed out although every sub-request was answered",
+                                         r.id));
+        if (trk_ing_result.cpl_status != CPL_CA) error("timeout completion status is not CA");
+        sub = oldest_open_sub(r);
+        if (now - r.sub_alloc_time[sub] < 3 * tick_period - 600 ||
+            now - r.sub_alloc_time[sub] > 5 * tick_period + 2000) begin
+          error($sformatf("read %0d sub %0d timed out %0d cycles after issue, tick %0d", r.id, sub,
+                          now - r.sub_alloc_time[sub], tick_period));
+        end
+        if (!trk_regs_err.valid || trk_regs_err.code != ERR_TIMEOUT ||
+            trk_regs_err.hdr.requester_id != r.requester_id || trk_regs_err.hdr.tag != r.tag ||
+            trk_regs_err.hdr.byte_count != trk_ing_result.byte_count) begin
+          error($sformatf("read %0d: no timeout error event with its header", r.id));
+        end
+        abort_hdr = '0;
+        abort_hdr.cpl_status = CPL_CA;
+        deliver(r, trk_ing_result, abort_hdr, "timeout");
+      end
+      default: error($sformatf("operation %s", trk_ing_result.action.name()));
+    endcase
+  endtask
+
+  // the egress stops the read it is issuing when the cancel names its first sub-request
+  task automatic check_cancel();
+    int source;
+    read_c r;
+    source = int'(trk_egr_cancel_source);
+    cancels++;
+    if (open_read[source] >= 0 &&
+        reads[open_read[source]].sub_entry[0] == int'(trk_egr_cancel_index)) begin
+      r = reads[open_read[source]];
+      if (!r.ended) error($sformatf("read %0d cancelled before its end", r.id));
+      r.cancelled = 1'b1;
+      open_read[source] = -1;
+    end else if (last_ended_first[source] != int'(trk_egr_cancel_index)) begin
+      error($sformatf("cancel of source %0d index %0d matches no ended read", source,
+                      trk_egr_cancel_index));
+    end
+  endtask
+
+  // outputs of the edge, then the inputs it took
+  always @(posedge clk) begin
+    if (rst_n) begin
+      now++;
+      if (trk_ing_result_valid) begin
+        if (trk_ing_result.lookup) check_lookup_result();
+        else check_operation();
+      end else if (trk_regs_err.valid) begin
+        error("error event without an error completion");
+      end
+      if (egr_trk_alloc_valid) record_alloc();
+      if (trk_egr_cancel_valid) check_cancel();
+      if (ing_trk_lookup_valid && !trk_ing_lookup_ready) error("lookup driven while not ready");
+      foreach (open_read[s]) begin
+        if (open_read[s] >= 0) begin
+          if (reads[open_read[s]].cancel_due && now - reads[open_read[s]].end_time > 4000 &&
+              !reads[open_read[s]].cancel_missing_reported) begin
+            reads[open_read[s]].cancel_missing_reported = 1'b1;
+            error($sformatf("read %0d ended without a cancel of its unissued sub-requests",
+                            open_read[s]));
+          end
+        end
+      end
     end
   end
 
-  // one cycle: check the registered avail, drive, then apply the cycle to the model
   task automatic cycle();
-    int index;
-    int source;
     @(negedge clk);
-    for (int s = 0; s < NUM_PORTS; s++) begin
-      if (trk_egr_avail[s] !== model_avail(s)) begin
-        error($sformatf(
-              "avail[%0d] %b, model %b (used %0d %0d %0d %0d)",
-              s,
-              trk_egr_avail[s],
-              model_avail(
-                  s
-              ),
-              used[0],
-              used[1],
-              used[2],
-              used[3]
-              ));
-      end
-    end
-    egr_trk_alloc_valid  = 1'b0;
+    egr_trk_alloc_valid = 1'b0;
     ing_trk_lookup_valid = 1'b0;
-    if (!stop_allocs && $urandom_range(0, 2) != 0) begin
-      source = alloc_only_source >= 0 ? alloc_only_source : $urandom_range(0, NUM_PORTS - 1);
-      if (trk_egr_avail[source]) drive_alloc(source);
+    ing_trk_op_credit = 1'b0;
+    ing_trk_held_valid = 1'b0;
+    if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
+    if (trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
+      if ($urandom_range(0, 9) == 0) drive_unexpected();
+      else if (late_on && $urandom_range(0, 7) == 0) drive_late();
+      else if (answers_on) drive_answer();
     end
-    if (!stop_lookups && trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
-      if (lookup_only_index >= 0) begin
-        if (model[lookup_only_index].active) drive_piece(lookup_only_index);
-      end else if ($urandom_range(0, 9) == 0) begin
-        drive_unexpected($urandom_range(0, ENTRIES - 1));
-      end else begin
-        index = (last_index >= 0 && model[last_index].active && $urandom_range(0, 2) == 0) ?
-            last_index : pick_active();
-        if (index >= 0) begin
-          drive_piece(index);
-          last_index = index;
-        end
-      end
+    if (credit_return_time.size() != 0 && credit_return_time[0] <= now) begin
+      void'(credit_return_time.pop_front());
+      ing_trk_op_credit = 1'b1;
     end
-    @(posedge clk);
-    #0;
-    foreach (release_next[i]) begin
-      used[model[release_next[i]].source]--;
-      model[release_next[i]].generation = next_generation(model[release_next[i]].generation);
+    if (held_return_time.size() != 0 && held_return_time[0] <= now) begin
+      void'(held_return_time.pop_front());
+      ing_trk_held_valid = 1'b1;
+      ing_trk_held_entry = TRK_W'(held_return_entry.pop_front());
+      ing_trk_held_desc = DESC_W'(held_return_desc.pop_front());
     end
-    release_next = release_now;
-    release_now  = {};
-    if (egr_trk_alloc_valid) record_alloc();
   endtask
 
-  int source_total;
+  // a shorter timeout also shortens the quarantine of entries already in it
+  task automatic set_timeout(int unsigned cycles);
+    regs_trk_cfg.port[PORT].timeout_cycles = TIMEOUT_W'(cycles);
+    tick_period = int'(cycles / 4);
+    foreach (reads[i]) begin
+      if (reads[i].quarantine_until > now + 3 * tick_period - 600) begin
+        reads[i].quarantine_until = now + 3 * tick_period - 600;
+      end
+    end
+  endtask
+
+  function automatic bit all_settled();
+    return live_reads == 0 && held.size() == 0 && lookups.size() == 0;
+  endfunction
+
+  int used[NUM_PORTS];
+  int stall;
 
   initial begin
     errors = 0;
-    hits = 0;
-    misses = 0;
-    allocs = 0;
-    last_index = -1;
-    stop_lookups = 1'b0;
-    stop_allocs = 1'b0;
-    alloc_only_source = -1;
-    lookup_only_index = -1;
+    now = 0;
+    live_reads = 0;
+    max_outstanding = 200;
+    error_percent = 0;
+    lost_percent = 0;
+    max_subs = 8;
+    allocs_on = 1'b1;
+    new_reads_on = 1'b1;
+    answers_on = 1'b1;
+    late_on = 1'b0;
     regs_trk_cfg = '0;
+    set_timeout(TIMEOUT_LONG);
     egr_trk_alloc_valid = 1'b0;
     egr_trk_alloc_entry = '0;
     ing_trk_lookup_valid = 1'b0;
     ing_trk_lookup_hdr = '0;
+    ing_trk_op_credit = 1'b0;
+    ing_trk_held_valid = 1'b0;
+    ing_trk_held_entry = '0;
+    ing_trk_held_desc = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      model[i].active = 1'b0;
-      model[i].generation = 2'b01;
+      entry_read[i] = -1;
+      entry_generation[i] = 2'b11;
     end
-    for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
+    for (int i = 0; i < DESCS; i++) desc_free.push_back(i);
+    for (int s = 0; s < NUM_PORTS; s++) open_read[s] = -1;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
 
-    // random allocation with interleaved split completions
-    repeat (RANDOM_CYCLES) cycle();
+    // split reads answered in interleaved pieces, later sub-requests often first
+    repeat (15000) cycle();
 
-    // drain, then exhaust the shared pool from one source
-    stop_allocs = 1'b1;
-    while (pick_active() >= 0) cycle();
-    repeat (4) cycle();
-    stop_allocs = 1'b0;
-    stop_lookups = 1'b1;
-    alloc_only_source = 0;
-    while (trk_egr_avail[0] || used[0] == 0) cycle();
-    if (used[0] != RESERVED + SHARED) begin
-      error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
-    end
-    if (!trk_egr_avail[2] || !trk_egr_avail[3]) error("reserved sources refused after exhaustion");
-    alloc_only_source = 2;
-    repeat (3 * RESERVED) cycle();
-    if (used[2] != RESERVED) error($sformatf("source 2 took %0d entries", used[2]));
-    alloc_only_source = 3;
-    repeat (3 * RESERVED) cycle();
-    if (used[3] != RESERVED) error($sformatf("source 3 took %0d entries", used[3]));
-    source_total = used[0] + used[2] + used[3];
-    if (source_total != ENTRIES)
-      error($sformatf("%0d entries allocated at exhaustion", source_total));
+    // error status on any sub-request
+    error_percent = 8;
+    repeat (10000) cycle();
 
-    // source 2 gives back one reserved entry while source 0 holds the whole shared pool
-    stop_allocs  = 1'b1;
-    stop_lookups = 1'b0;
-    for (int i = 0; i < ENTRIES && lookup_only_index < 0; i++) begin
-      if (model[i].active && model[i].source == 2) lookup_only_index = i;
-    end
-    while (model[lookup_only_index].active) cycle();
-    lookup_only_index = -1;
-    stop_lookups = 1'b1;
-    repeat (4) cycle();
-    if (used[0] != RESERVED + SHARED || used[2] != RESERVED - 1) begin
-      error($sformatf("source 0 holds %0d and source 2 %0d after one release", used[0], used[2]));
-    end
+    // lost sub-requests time out, and their late completions are dropped
+    error_percent = 3;
+    lost_percent = 6;
+    max_outstanding = 24;
+    max_subs = 4;
+    set_timeout(TIMEOUT_SHORT);
+    late_on = 1'b1;
+    repeat (40000) cycle();
 
-    // drain from full with random pieces
-    stop_allocs  = 1'b1;
-    stop_lookups = 1'b0;
-    while (pick_active() >= 0) cycle();
-    stop_lookups = 1'b1;
-    repeat (6) cycle();
-    if (expected.size() != 0) error($sformatf("%0d results missing", expected.size()));
+    // drain, let the quarantine run out, and check that every entry is free again
+    new_reads_on = 1'b0;
+    stall = 0;
+    while (!all_settled() && stall < 40000) begin
+      cycle();
+      stall++;
+    end
+    if (!all_settled()) begin
+      error("reads still outstanding after the drain");
+      foreach (reads[i]) begin
+        if (!reads[i].ended && !reads[i].complete && errors < 40) begin
+          $display("read %0d source %0d subs %0d issued %0d queued %0d of %0d lost %b error %b cancelled %b",
+                   i, reads[i].source, reads[i].subs, reads[i].issued, reads[i].queued, reads[i].bytes,
+                   reads[i].any_lost, reads[i].any_error, reads[i].cancelled);
+          for (int k = 0; k < reads[i].issued; k++) begin
+            $display("  sub %0d entry %0d bytes %0d sent %0d lost %b status %s dut %p", k,
+                     reads[i].sub_entry[k], reads[i].sub_bytes[k], reads[i].sub_sent[k],
+                     reads[i].sub_lost[k], reads[i].sub_error[k].name(),
+                     u_dut.status_q[reads[i].sub_entry[k]]);
+          end
+        end
+      end
+      $display("engine %s entry %0d jobs %0d credits %0d held %0d", u_dut.engine_q.name(),
+               u_dut.engine_entry_q, u_dut.job_count, u_dut.op_credits_q, held.size());
+    end
+    late_on = 1'b0;
+    repeat (6 * TIMEOUT_SHORT / 4 + 2000) cycle();
+    set_timeout(TIMEOUT_LONG);
+    allocs_on = 1'b0;
+    repeat (16) cycle();
+
+    // exhaust the shared pool from one source, then the reserves of the others
+    answers_on = 1'b0;
+    max_outstanding = ENTRIES;
+    max_subs = 1;
+    error_percent = 0;
+    lost_percent = 0;
+    for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
     for (int s = 0; s < NUM_PORTS; s++) begin
-      if (used[s] != 0) error($sformatf("source %0d still holds %0d", s, used[s]));
+      if (s == PORT) continue;
+      for (int n = 0; n < 400 && trk_egr_avail[s]; n++) begin
+        @(negedge clk);
+        egr_trk_alloc_valid = 1'b0;
+        ing_trk_lookup_valid = 1'b0;
+        if (trk_egr_avail[s] && open_read[s] < 0) begin
+          void'(new_read(s));
+          open_read[s] = reads.size() - 1;
+          reads[open_read[s]].subs = 1;
+          reads[open_read[s]].bytes = reads[open_read[s]].sub_bytes[0];
+          egr_trk_alloc_valid = 1'b1;
+          egr_trk_alloc_entry = '0;
+          egr_trk_alloc_entry.source = kntb_port_t'(s);
+          egr_trk_alloc_entry.requester_id = reads[open_read[s]].requester_id;
+          egr_trk_alloc_entry.tag = reads[open_read[s]].tag;
+          egr_trk_alloc_entry.lower_addr = 7'(reads[open_read[s]].addr);
+          egr_trk_alloc_entry.byte_count = 13'(reads[open_read[s]].bytes);
+          egr_trk_alloc_entry.chain_first = 1'b1;
+          egr_trk_alloc_entry.chain_last = 1'b1;
+          egr_trk_alloc_entry.sub_bytes = 13'(reads[open_read[s]].bytes);
+          used[s]++;
+        end
+      end
+      @(negedge clk);
+      egr_trk_alloc_valid = 1'b0;
+      repeat (3) @(negedge clk);
+      if (s == 0 && used[0] != int'(RESERVED + SHARED)) begin
+        error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
+      end
+      if (s != 0 && used[s] != int'(RESERVED)) begin
+        error($sformatf("source %0d took %0d entries after exhaustion, expected %0d", s, used[s],
+                        RESERVED));
+      end
     end
+    if (trk_egr_avail != '0) error("entries offered with the table full");
 
-    $display("allocations %0d, matched pieces %0d, unexpected %0d", allocs, hits, misses);
-    if (errors == 0 && allocs > 1000 && misses > 100) begin
+    // answer everything and drain again
+    answers_on = 1'b1;
+    stall = 0;
+    while (!all_settled() && stall < 20000) begin
+      cycle();
+      stall++;
+    end
+    if (!all_settled()) error("reads still outstanding after the last drain");
+    repeat (20) cycle();
+    if (held.size() != 0) error($sformatf("%0d held descriptors never linked or freed", held.size()));
+    if (credit_return_time.size() != 0) error("operation credits still owed");
+
+    $display("reads %0d, completed %0d, ended by error %0d, lookups %0d, unexpected %0d, late %0d",
+             reads.size(), reads_done, error_ends, lookups_sent, unexpected_sent, late_sent);
+    $display("queued %0d, held %0d, linked %0d, freed %0d, timeouts %0d, cancels %0d",
+             queued_results, held_results, links, frees, synths, cancels);
+    if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
+        synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
+        late_sent > 10) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
