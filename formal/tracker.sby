@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
+read_slang kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
 prep -top kntb_tracker_formal
 async2sync
 
@@ -18,6 +18,7 @@ async2sync
 ../rtl/macros/fakeregfile_64x64.sv
 ../rtl/macros/fakeregfile_32x46.sv
 ../rtl/kntb_tracker_park.sv
+../rtl/kntb_tracker_engine.sv
 ../rtl/kntb_tracker.sv
 kntb_tracker_props.sv
 kntb_tracker_formal.sv

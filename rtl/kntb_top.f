@@ -34,6 +34,7 @@ rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
+rtl/kntb_tracker_engine.sv
 rtl/kntb_tracker.sv
 rtl/kntb_local_fifo.sv
 rtl/kntb_local.sv

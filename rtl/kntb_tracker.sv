@@ -262,14 +262,9 @@ module kntb_tracker
 
   // engine
   index_t sweep_index_q;
-  logic sweep_active_q;
-  logic sweep_again_q;
   logic [CREDIT_W-1:0] op_credits_q;
-  logic [TRK_GEN_W-1:0] timeout_generation_q;
   kntb_trk_status_t engine_status;
   kntb_trk_status_t sweep_status;
-  logic engine_slot;
-  logic credit_ok;
   logic park_valid;
   kntb_desc_idx_t park_desc;
   logic park_pop;
@@ -280,14 +275,21 @@ module kntb_tracker
   kntb_trk_status_t engine_status_next;
   logic age_write;
   logic [TRK_AGE_W-1:0] age_next;
-  kntb_trk_engine_e engine_next;
-  index_t engine_entry_next;
-  logic sweep_advance;
   logic sweep_release;
   logic job_pop;
-  logic timeout_event;
-  logic [BC_W-1:0] timeout_bytes;
-  logic [LA_W-1:0] timeout_lower_addr;
+  logic engine_release_valid;
+  index_t engine_release_index;
+  logic engine_uncharge_valid;
+  kntb_port_t engine_uncharge_source;
+  logic [NUM_PORTS-1:0] engine_finish_open;
+  logic [NUM_PORTS-1:0] engine_cancel_open;
+  logic engine_promote_valid;
+  index_t engine_promote_index;
+  logic l1_release_valid;
+  logic l1_uncharge_valid;
+  logic [NUM_PORTS-1:0] l1_finish_open;
+  logic [NUM_PORTS-1:0] l1_cancel_open;
+  logic l1_promote_valid;
 
   // jobs
   kntb_trk_job_t job_fifo_q[TRK_JOB_DEPTH];
@@ -306,8 +308,6 @@ module kntb_tracker
   assign engine_index = engine_entry_q;
   assign engine_status = status_q[engine_entry_q];
   assign sweep_status = status_q[sweep_index_q];
-  assign engine_slot = !lookup_valid_l1;
-  assign credit_ok = op_credits_q != '0;
 
   kntb_tracker_park #(
       .ENTRIES(ENTRIES),
@@ -324,259 +324,84 @@ module kntb_tracker
       .pop         (park_pop)
   );
 
-  // timeout tick, a quarter of the programmed timeout
-  logic [TRK_TICK_W-1:0] tick_period_q;
-  logic [TRK_TICK_W-1:0] tick_count_q;
-  logic tick;
-
-  assign tick = tick_count_q >= tick_period_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_period_q <= '1;
-      tick_count_q  <= '0;
-    end else begin
-      tick_period_q <= regs_trk_cfg.port[PORT].timeout_cycles[TIMEOUT_W-1:2] - 1'b1;
-      tick_count_q  <= tick ? '0 : tick_count_q + 1'b1;
-    end
-  end
-
+  // events of the lookup
   always_comb begin
-    engine_next = engine_q;
-    engine_entry_next = engine_entry_q;
-    engine_wants_slot = 1'b0;
-    engine_emit = 1'b0;
-    engine_op = '0;
-    engine_op.source = engine_status.source;
-    engine_op.entry = TRK_W'(engine_entry_q);
-    engine_op.desc_idx = park_desc;
-    engine_status_write = 1'b0;
-    engine_status_next = engine_status;
-    engine_ram_read = 1'b0;
-    park_pop = 1'b0;
-    age_write = 1'b0;
-    age_next = sweep_status.age + 1'b1;
-    sweep_advance = 1'b0;
-    sweep_release = 1'b0;
-    job_pop = 1'b0;
-    timeout_event = 1'b0;
-    timeout_bytes = engine_status.remaining + ram_static.bytes_after;
-    timeout_lower_addr = ram_static.end_lower_addr - timeout_bytes[LA_W-1:0];
-
-    release_valid = 1'b0;
-    release_index = index_l1;
-    uncharge_valid = 1'b0;
-    uncharge_source = status_l1.source;
-    finish_open = '0;
-    cancel_open = '0;
-    promote_valid = 1'b0;
-    promote_index = status_l1.successor[INDEX_W-1:0];
+    l1_release_valid = 1'b0;
+    l1_uncharge_valid = 1'b0;
+    l1_finish_open = '0;
+    l1_cancel_open = '0;
+    l1_promote_valid = 1'b0;
     job_push = 1'b0;
     job_push_data = '{kind: JOB_SPLICE, entry: status_l1.successor};
 
-    // lookup side
     if (done_l1) begin
-      release_valid = 1'b1;
-      uncharge_valid = 1'b1;
+      l1_release_valid = 1'b1;
+      l1_uncharge_valid = 1'b1;
       if (status_l1.has_successor) begin
         job_push = error_l1 || successor_l1.held != '0;
         job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
-        promote_valid = !error_l1;
+        l1_promote_valid = !error_l1;
       end else if (!status_l1.chain_last) begin
-        finish_open[status_l1.source] = !error_l1;
-        cancel_open[status_l1.source] = error_l1;
+        l1_finish_open[status_l1.source] = !error_l1;
+        l1_cancel_open[status_l1.source] = error_l1;
       end
     end else if (late_release_l1) begin
-      release_valid = 1'b1;
-    end
-
-    // engine side, only in cycles without a lookup result
-    case (engine_q)
-      ENG_IDLE: begin
-        if (job_count != '0) begin
-          job_pop = 1'b1;
-          engine_entry_next = job_head.entry[INDEX_W-1:0];
-          engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
-        end else if (sweep_active_q) begin
-          engine_next = ENG_SWEEP;
-        end
-      end
-
-      // link the held completions of a new head in arrival order
-      ENG_SPLICE: begin
-        if (engine_status.held != '0) begin
-          engine_wants_slot = park_valid && credit_ok;
-          if (engine_slot && park_valid && credit_ok) begin
-            engine_emit = 1'b1;
-            engine_op.action = TRK_DO_LINK;
-            park_pop = 1'b1;
-            engine_status_write = 1'b1;
-            engine_status_next.held = engine_status.held - 1'b1;
-          end
-        end else begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
-            engine_next = ENG_IDLE;
-            if (engine_status.errored || engine_status.remaining == '0) begin
-              engine_status_write = 1'b1;
-              engine_status_next.state = TRK_FREE;
-              release_valid = 1'b1;
-              release_index = engine_entry_q;
-              uncharge_valid = 1'b1;
-              uncharge_source = engine_status.source;
-              if (engine_status.has_successor) begin
-                engine_entry_next = engine_status.successor[INDEX_W-1:0];
-                engine_next = engine_status.errored ? ENG_END : ENG_SPLICE;
-                promote_valid = !engine_status.errored;
-                promote_index = engine_status.successor[INDEX_W-1:0];
-              end else if (!engine_status.chain_last) begin
-                finish_open[engine_status.source] = !engine_status.errored;
-                cancel_open[engine_status.source] = engine_status.errored;
-              end
-            end
-          end
-        end
-      end
-
-      // quarantine the rest of an ended read and free its held completions
-      ENG_END: begin
-        if (engine_status.state == TRK_ACTIVE) begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
-            engine_status_write = 1'b1;
-            engine_status_next.state = TRK_QUARANTINE;
-            engine_status_next.head = 1'b0;
-            engine_status_next.age = '0;
-            uncharge_valid = 1'b1;
-            uncharge_source = engine_status.source;
-          end
-        end else if (engine_status.held != '0) begin
-          engine_wants_slot = park_valid && credit_ok;
-          if (engine_slot && park_valid && credit_ok) begin
-            engine_emit = 1'b1;
-            engine_op.action = TRK_DO_FREE;
-            park_pop = 1'b1;
-            engine_status_write = 1'b1;
-            engine_status_next.held = engine_status.held - 1'b1;
-          end
-        end else begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
-            engine_next = ENG_IDLE;
-            if (engine_status.remaining == '0) begin
-              engine_status_write = 1'b1;
-              engine_status_next.state = TRK_FREE;
-              release_valid = 1'b1;
-              release_index = engine_entry_q;
-            end
-            if (engine_status.has_successor) begin
-              engine_entry_next = engine_status.successor[INDEX_W-1:0];
-              engine_next = ENG_END;
-            end else if (!engine_status.chain_last) begin
-              cancel_open[engine_status.source] = 1'b1;
-            end
-          end
-        end
-      end
-
-      // one entry per cycle: age it, time out a head, or return a quarantined entry
-      ENG_SWEEP: begin
-        if (job_count != '0) begin
-          engine_next = ENG_IDLE;
-        end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
-                     sweep_status.remaining != '0 && sweep_status.held == '0 &&
-                     sweep_status.age == TRK_AGE_LIMIT) begin
-          engine_entry_next = sweep_index_q;
-          engine_next = ENG_TIMEOUT_READ;
-          sweep_advance = 1'b1;
-        end else if (sweep_status.state == TRK_QUARANTINE && sweep_status.age == TRK_AGE_LIMIT) begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
-            release_valid = 1'b1;
-            release_index = sweep_index_q;
-            sweep_release = 1'b1;
-            sweep_advance = 1'b1;
-          end
-        end else begin
-          age_write = sweep_status.state != TRK_FREE && sweep_status.age != TRK_AGE_LIMIT;
-          sweep_advance = 1'b1;
-        end
-      end
-
-      // the static fields are read in a cycle that accepts no lookup
-      ENG_TIMEOUT_READ: begin
-        engine_wants_slot = credit_ok;
-        if (credit_ok && !lookup_fire) begin
-          engine_ram_read = 1'b1;
-          engine_next = ENG_TIMEOUT;
-        end
-      end
-
-      // no lookup was accepted in the cycle before, so this cycle has no lookup result
-      ENG_TIMEOUT: begin
-        engine_next = ENG_IDLE;
-        if (engine_status.state == TRK_ACTIVE && engine_status.head &&
-            engine_status.remaining != '0 && engine_status.held == '0 &&
-            engine_status.generation == timeout_generation_q) begin
-          engine_emit = 1'b1;
-          engine_op.action = TRK_DO_SYNTH;
-          engine_op.requester_id = ram_static.requester_id;
-          engine_op.tag = ram_static.tag;
-          engine_op.byte_count = timeout_bytes;
-          engine_op.lower_addr = timeout_lower_addr;
-          engine_op.cpl_status = CPL_CA;
-          engine_op.attr = ram_static.attr;
-          engine_op.tc = ram_static.tc;
-          timeout_event = 1'b1;
-          engine_status_write = 1'b1;
-          engine_status_next.state = TRK_QUARANTINE;
-          engine_status_next.head = 1'b0;
-          engine_status_next.age = '0;
-          uncharge_valid = 1'b1;
-          uncharge_source = engine_status.source;
-          if (engine_status.has_successor) begin
-            engine_entry_next = engine_status.successor[INDEX_W-1:0];
-            engine_next = ENG_END;
-          end else if (!engine_status.chain_last) begin
-            cancel_open[engine_status.source] = 1'b1;
-          end
-        end
-      end
-
-      default: engine_next = ENG_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      engine_q <= ENG_IDLE;
-      engine_entry_q <= '0;
-      timeout_generation_q <= '0;
-      sweep_index_q <= '0;
-      sweep_active_q <= 1'b0;
-      sweep_again_q <= 1'b0;
-      op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
-    end else begin
-      engine_q <= engine_next;
-      engine_entry_q <= engine_entry_next;
-      if (engine_q == ENG_SWEEP) begin
-        timeout_generation_q <= sweep_status.generation;
-      end
-      // a tick during a sweep starts the next sweep right after it
-      if (sweep_advance) begin
-        sweep_index_q  <= sweep_index_q + 1'b1;
-        sweep_active_q <= sweep_index_q != index_t'(ENTRIES - 1) || sweep_again_q || tick;
-        sweep_again_q  <= sweep_index_q != index_t'(ENTRIES - 1) && (sweep_again_q || tick);
-        if (engine_next == ENG_SWEEP && sweep_index_q == index_t'(ENTRIES - 1)) begin
-          engine_q <= ENG_IDLE;
-        end
-      end else if (tick) begin
-        sweep_active_q <= 1'b1;
-        sweep_again_q  <= sweep_active_q;
-      end
-      op_credits_q <= op_credits_q - CREDIT_W'(engine_emit) + CREDIT_W'(ing_trk_op_credit);
+      l1_release_valid = 1'b1;
     end
   end
+
+  // the engine acts only in cycles without a lookup in stage 1, so the two never collide
+  assign release_valid = l1_release_valid || engine_release_valid;
+  assign release_index = engine_release_valid ? engine_release_index : index_l1;
+  assign uncharge_valid = l1_uncharge_valid || engine_uncharge_valid;
+  assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
+  assign finish_open = l1_finish_open | engine_finish_open;
+  assign cancel_open = l1_cancel_open | engine_cancel_open;
+  assign promote_valid = l1_promote_valid || engine_promote_valid;
+  assign promote_index = engine_promote_valid ? engine_promote_index :
+      status_l1.successor[INDEX_W-1:0];
+
+  kntb_tracker_engine #(
+      .ENTRIES(ENTRIES)
+  ) u_engine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_timeout_cycles(regs_trk_cfg.port[PORT].timeout_cycles),
+      .engine_q           (engine_q),
+      .engine_entry_q     (engine_entry_q),
+      .sweep_index_q      (sweep_index_q),
+      .engine_status      (engine_status),
+      .sweep_status       (sweep_status),
+      .engine_status_write(engine_status_write),
+      .engine_status_next (engine_status_next),
+      .age_write          (age_write),
+      .age_next           (age_next),
+      .sweep_release      (sweep_release),
+      .release_valid      (engine_release_valid),
+      .release_index      (engine_release_index),
+      .uncharge_valid     (engine_uncharge_valid),
+      .uncharge_source    (engine_uncharge_source),
+      .finish_open        (engine_finish_open),
+      .cancel_open        (engine_cancel_open),
+      .promote_valid      (engine_promote_valid),
+      .promote_index      (engine_promote_index),
+      .job_valid          (job_count != '0),
+      .job_head           (job_head),
+      .job_pop            (job_pop),
+      .park_valid         (park_valid),
+      .park_desc          (park_desc),
+      .park_pop           (park_pop),
+      .lookup_fire        (lookup_fire),
+      .lookup_valid_l1    (lookup_valid_l1),
+      .engine_ram_read    (engine_ram_read),
+      .ram_static         (ram_static),
+      .engine_wants_slot  (engine_wants_slot),
+      .engine_emit        (engine_emit),
+      .engine_op          (engine_op),
+      .ing_trk_op_credit  (ing_trk_op_credit),
+      .op_credits_q       (op_credits_q),
+      .trk_regs_err       (trk_regs_err)
+  );
 
   // jobs from the lookup
   always_ff @(posedge clk or negedge rst_n) begin
@@ -850,37 +675,10 @@ module kntb_tracker
   assign trk_ing_result_valid = result_valid_q;
   assign trk_ing_result = result_q;
 
-  // timeout error event with the header of the read
-  logic err_valid_q;
-  kntb_tlp_hdr_t err_hdr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_valid_q <= 1'b0;
-    end else begin
-      err_valid_q <= timeout_event;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (timeout_event) begin
-      err_hdr_q <= '0;
-      err_hdr_q.tlp_type <= TLP_MRD;
-      err_hdr_q.requester_id <= ram_static.requester_id;
-      err_hdr_q.tag <= ram_static.tag;
-      err_hdr_q.attr <= ram_static.attr;
-      err_hdr_q.tc <= ram_static.tc;
-      err_hdr_q.byte_count <= timeout_bytes;
-      err_hdr_q.lower_addr <= timeout_lower_addr;
-    end
-  end
-
-  assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};
-
-  // whole status words are read where only some fields matter
+  // whole status words are read where only some fields matter, and the checker reads the credits
   logic unused_fields;
   assign unused_fields = ^{regs_trk_cfg, static_entry_q.source, static_entry_q.chain_first,
                            static_entry_q.chain_last, status_l1.age, successor_l1,
-                           sweep_status, engine_status_next};
+                           engine_status_next, op_credits_q};
 
 endmodule

@@ -251,7 +251,9 @@ module kntb_ingress_tb;
         drop: 0,
         cells_only: 0,
         num_cells: 0,
-        err: ERR_NONE
+        err: ERR_NONE,
+        hold: 0,
+        completion: 0
     };
     e.dest = PORT;
     e.cls = LOCAL_QUEUE_CLASS;

@@ -6,6 +6,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/kntb_ram_1r1w.sv
 rtl/kntb_tracker_park.sv
+rtl/kntb_tracker_engine.sv
 rtl/kntb_tracker.sv
 rtl/kntb_tracker_checker.sv
 dv/unit/tracker/kntb_tracker_tb.sv
