@@ -2,7 +2,8 @@ module kntb_cellbuf_cells
   import kntb_pkg::*;
 #(
     parameter int unsigned PORT = 0,
-    parameter int unsigned WQ_DEPTH = 8
+    parameter int unsigned WQ_DEPTH = 8,
+    localparam int unsigned RD_COUNT_W = $clog2(CBUF_RD_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,16 +17,22 @@ module kntb_cellbuf_cells
     output logic [WQ_DEPTH-1:0] wq_valid_next,
     output logic [WQ_DEPTH-1:0] wq_pop,
     output logic [$clog2(WQ_DEPTH):0] wq_count,
+    output logic write_plan_error,
 
-    // cell reads
-    input logic [NUM_PORTS-1:0] egr_cbuf_cell_rd_req,
-    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_cell_rd_ptr,
-    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_cell_rd_tag,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_rd_gnt,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
-    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
-    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_cell_data,
-    output logic [NUM_PORTS-1:0] cbuf_egr_cell_uncorrectable,
+    // client link: cell reads
+    input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
+    input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
+    input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
+    output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
+    output kntb_beat_t [NUM_PORTS-1:0] cbuf_egr_rd_data,
+    output logic [NUM_PORTS-1:0] cbuf_egr_rd_uncorrectable,
+
+    // view for the bound checker
+    output logic [NUM_PORTS-1:0][RD_COUNT_W-1:0] read_held,
+    output logic [NUM_PORTS-1:0] read_grant,
+    output kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr,
 
     // cells freed by granted reads
     output logic [NUM_BANKS-1:0] read_free_valid,
@@ -94,20 +101,21 @@ module kntb_cellbuf_cells
   kntb_cell_ptr_t wq_head_ptr_q;
   bank_word_t wq_head_word_q;
 
+  // the bank writes of a cycle are planned in the cycle before from the state
+  // that cycle leaves, so the bank controls and the read grants start at flops
+  logic head_write_q;
+  logic [NUM_SLOTS-1:0] direct_write_q;
+  logic [NUM_BANKS-1:0] bank_write_q;
+  logic [NUM_BANKS-1:0] bank_from_head_q;
+  logic [NUM_BANKS-1:0][NUM_SLOTS-1:0] bank_from_slot_q;
+
   logic head_write;
   bank_t head_bank;
-  logic [NUM_SLOTS-1:0] direct_write;
   logic [NUM_SLOTS-1:0] queue_push;
 
-  assign head_write = wq_count_q != '0;
-  assign head_bank  = wq_head_ptr_q[CELL_W-1-:BANK_W];
-
-  always_comb begin
-    direct_write[0] = wr_valid_w1[0] && !(head_write && head_bank == wr_ptr_w1[0][CELL_W-1-:BANK_W]);
-    direct_write[1] = wr_valid_w1[1] && !(head_write && head_bank == wr_ptr_w1[1][CELL_W-1-:BANK_W])
-        && !(direct_write[0] && wr_ptr_w1[0][CELL_W-1-:BANK_W] == wr_ptr_w1[1][CELL_W-1-:BANK_W]);
-    queue_push = wr_valid_w1 & ~direct_write;
-  end
+  assign head_write = head_write_q;
+  assign head_bank = wq_head_ptr_q[CELL_W-1-:BANK_W];
+  assign queue_push = wr_valid_w1 & ~direct_write_q;
 
   logic [WQ_IDX_W-1:0] push_index_0;
   logic [WQ_IDX_W-1:0] push_index_1;
@@ -221,6 +229,53 @@ module kntb_cellbuf_cells
   end
 
   assign wq_count = wq_count_q;
+  assign write_plan_error = head_write_q != (wq_count_q != '0);
+
+  // plan of the next cycle: the queue head first, then each new write to a
+  // bank that nothing before it writes
+  logic [WQ_CNT_W-1:0] wq_count_next;
+  logic head_write_next;
+  bank_t head_bank_next;
+  bank_t [NUM_SLOTS-1:0] slot_bank_next;
+  logic [NUM_SLOTS-1:0] direct_write_next;
+
+  always_comb begin
+    wq_count_next   = wq_count_q + WQ_CNT_W'(push_count) - WQ_CNT_W'(head_write);
+    head_write_next = wq_count_next != '0;
+    head_bank_next  = head_load ? head_ptr_next[CELL_W-1-:BANK_W] : head_bank;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_bank_next[slot] = cell_wr_ptr[slot][CELL_W-1-:BANK_W];
+    end
+    direct_write_next[0] = ing_cbuf_cell_wr_valid[0]
+        && !(head_write_next && head_bank_next == slot_bank_next[0]);
+    direct_write_next[1] = ing_cbuf_cell_wr_valid[1]
+        && !(head_write_next && head_bank_next == slot_bank_next[1])
+        && !(direct_write_next[0] && slot_bank_next[0] == slot_bank_next[1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_write_q <= 1'b0;
+      direct_write_q <= '0;
+      bank_write_q <= '0;
+      bank_from_head_q <= '0;
+      bank_from_slot_q <= '0;
+    end else begin
+      head_write_q   <= head_write_next;
+      direct_write_q <= direct_write_next;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        logic from_head;
+        logic from_slot_0;
+        logic from_slot_1;
+        from_head   = head_write_next && head_bank_next == bank_t'(bank);
+        from_slot_0 = direct_write_next[0] && slot_bank_next[0] == bank_t'(bank);
+        from_slot_1 = direct_write_next[1] && slot_bank_next[1] == bank_t'(bank);
+        bank_write_q[bank] <= from_head || from_slot_0 || from_slot_1;
+        bank_from_head_q[bank] <= from_head;
+        bank_from_slot_q[bank] <= {from_slot_1, from_slot_0};
+      end
+    end
+  end
 
   // bank writes
   logic [NUM_BANKS-1:0] bank_write;
@@ -229,36 +284,52 @@ module kntb_cellbuf_cells
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_write[bank] = 1'b0;
-      bank_write_row[bank] = '0;
-      bank_write_word[bank] = '0;
-      if (head_write && head_bank == bank_t'(bank)) begin
-        bank_write[bank] = 1'b1;
-        bank_write_row[bank] = wq_head_ptr_q[ROW_W-1:0];
-        bank_write_word[bank] = wq_head_word_q;
-      end else if (direct_write[0] && wr_ptr_w1[0][CELL_W-1-:BANK_W] == bank_t'(bank)) begin
-        bank_write[bank] = 1'b1;
-        bank_write_row[bank] = wr_ptr_w1[0][ROW_W-1:0];
-        bank_write_word[bank] = wr_word_w1[0];
-      end else if (direct_write[1] && wr_ptr_w1[1][CELL_W-1-:BANK_W] == bank_t'(bank)) begin
-        bank_write[bank] = 1'b1;
-        bank_write_row[bank] = wr_ptr_w1[1][ROW_W-1:0];
-        bank_write_word[bank] = wr_word_w1[1];
-      end
+      bank_write[bank] = bank_write_q[bank];
+      bank_write_row[bank] = (wq_head_ptr_q[ROW_W-1:0] & {ROW_W{bank_from_head_q[bank]}})
+          | (wr_ptr_w1[0][ROW_W-1:0] & {ROW_W{bank_from_slot_q[bank][0]}})
+          | (wr_ptr_w1[1][ROW_W-1:0] & {ROW_W{bank_from_slot_q[bank][1]}});
+      bank_write_word[bank] = (wq_head_word_q & {BANK_WORD_W{bank_from_head_q[bank]}})
+          | (wr_word_w1[0] & {BANK_WORD_W{bank_from_slot_q[bank][0]}})
+          | (wr_word_w1[1] & {BANK_WORD_W{bank_from_slot_q[bank][1]}});
     end
   end
 
-  // read arbitration: reads yield to writes, and a client yields to every
-  // client ahead of it in the rotating order that wants the same bank
+  // read requests, one queue per client; the own-port client reads no cells
   logic [PORT_W-1:0] read_first_q;
   logic [NUM_PORTS-1:0] read_request;
   bank_t [NUM_PORTS-1:0] read_bank;
+  kntb_cell_ptr_t [NUM_PORTS-1:0] read_ptr;
+  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag;
 
-  always_comb begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      read_request[client] = egr_cbuf_cell_rd_req[client] && client != PORT;
-      read_bank[client] = egr_cbuf_cell_rd_ptr[client][CELL_W-1-:BANK_W];
+  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_read_queue
+    if (client == PORT) begin : gen_own
+      assign read_request[client] = 1'b0;
+      assign read_ptr[client] = '0;
+      assign read_tag[client] = '0;
+      assign cbuf_egr_rd_credit[client] = 1'b0;
+      assign read_held[client] = '0;
+
+      logic unused_own_read;
+      assign unused_own_read = ^{
+        egr_cbuf_rd_valid[client], egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client], read_tag[client]
+      };
+    end else begin : gen_peer
+      kntb_cellbuf_request_queue #(
+          .WIDTH(CELL_W + CELL_RD_TAG_W),
+          .DEPTH(CBUF_RD_SLOTS)
+      ) u_read_queue (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .request_valid(egr_cbuf_rd_valid[client]),
+          .request_data ({egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client]}),
+          .head_valid   (read_request[client]),
+          .head_data    ({read_ptr[client], read_tag[client]}),
+          .head_take    (read_grant[client]),
+          .slot_credit  (cbuf_egr_rd_credit[client]),
+          .held_count   (read_held[client])
+      );
     end
+    assign read_bank[client] = read_ptr[client][CELL_W-1-:BANK_W];
   end
 
   // the winner of each bank is found without the bank writes, so the read
@@ -279,8 +350,8 @@ module kntb_cellbuf_cells
           blocked = 1'b1;
         end
       end
-      read_win[client] = read_request[client] && !blocked;
-      cbuf_egr_cell_rd_gnt[client] = read_win[client] && !bank_write[read_bank[client]];
+      read_win[client]   = read_request[client] && !blocked;
+      read_grant[client] = read_win[client] && !bank_write[read_bank[client]];
     end
   end
 
@@ -302,7 +373,7 @@ module kntb_cellbuf_cells
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (read_win[client]) begin
         bank_read_win[read_bank[client]] = 1'b1;
-        bank_read_row[read_bank[client]] = egr_cbuf_cell_rd_ptr[client][ROW_W-1:0];
+        bank_read_row[read_bank[client]] = read_ptr[client][ROW_W-1:0];
       end
     end
     bank_read = bank_read_win & ~bank_write;
@@ -310,6 +381,7 @@ module kntb_cellbuf_cells
 
   assign read_free_valid = bank_read;
   assign read_free_row   = bank_read_row;
+  assign read_grant_ptr  = read_ptr;
 
   // banks
   bank_word_t [NUM_BANKS-1:0] bank_rdata;
@@ -328,28 +400,7 @@ module kntb_cellbuf_cells
     );
   end
 
-  // read return: decode in the cycle after the bank read
-  logic [NUM_PORTS-1:0] read_valid_r1;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag_r1;
-  bank_t [NUM_PORTS-1:0] read_bank_r1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_r1 <= '0;
-    end else begin
-      read_valid_r1 <= cbuf_egr_cell_rd_gnt;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (cbuf_egr_cell_rd_gnt[client]) begin
-        read_tag_r1[client]  <= egr_cbuf_cell_rd_tag[client];
-        read_bank_r1[client] <= read_bank[client];
-      end
-    end
-  end
-
+  // bank decode in the cycle after the bank read
   kntb_beat_t [NUM_BANKS-1:0] bank_data_r1;
   logic [NUM_BANKS-1:0][ECC_WORDS-1:0] word_corrected_r1;
   logic [NUM_BANKS-1:0][ECC_WORDS-1:0] word_uncorrectable_r1;
@@ -367,42 +418,57 @@ module kntb_cellbuf_cells
     end
   end
 
-  logic [NUM_PORTS-1:0] read_valid_r2;
-  logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag_r2;
-  kntb_beat_t [NUM_PORTS-1:0] read_data_r2;
-  logic [NUM_PORTS-1:0] read_corrected_r2;
-  logic [NUM_PORTS-1:0] read_uncorrectable_r2;
+  // cell returns, two cycles after the grant and so in request order
+  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_return
+    if (client == PORT) begin : gen_own
+      assign cbuf_egr_rd_valid[client] = 1'b0;
+      assign cbuf_egr_rd_tag[client] = '0;
+      assign cbuf_egr_rd_data[client] = '0;
+      assign cbuf_egr_rd_uncorrectable[client] = 1'b0;
+      assign ecc_corrected[client] = 1'b0;
+      assign ecc_uncorrectable[client] = 1'b0;
+    end else begin : gen_peer
+      logic valid_r1;
+      logic [CELL_RD_TAG_W-1:0] tag_r1;
+      bank_t bank_r1;
+      logic valid_r2;
+      logic [CELL_RD_TAG_W-1:0] tag_r2;
+      kntb_beat_t data_r2;
+      logic corrected_r2;
+      logic uncorrectable_r2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_r2 <= '0;
-      read_corrected_r2 <= '0;
-      read_uncorrectable_r2 <= '0;
-    end else begin
-      read_valid_r2 <= read_valid_r1;
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        read_corrected_r2[client] <= read_valid_r1[client]
-            && |word_corrected_r1[read_bank_r1[client]];
-        read_uncorrectable_r2[client] <= read_valid_r1[client]
-            && |word_uncorrectable_r1[read_bank_r1[client]];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_r1 <= 1'b0;
+          valid_r2 <= 1'b0;
+          corrected_r2 <= 1'b0;
+          uncorrectable_r2 <= 1'b0;
+        end else begin
+          valid_r1 <= read_grant[client];
+          valid_r2 <= valid_r1;
+          corrected_r2 <= valid_r1 && |word_corrected_r1[bank_r1];
+          uncorrectable_r2 <= valid_r1 && |word_uncorrectable_r1[bank_r1];
+        end
       end
+
+      always_ff @(posedge clk) begin
+        if (read_grant[client]) begin
+          tag_r1  <= read_tag[client];
+          bank_r1 <= read_bank[client];
+        end
+        if (valid_r1) begin
+          tag_r2  <= tag_r1;
+          data_r2 <= bank_data_r1[bank_r1];
+        end
+      end
+
+      assign cbuf_egr_rd_valid[client] = valid_r2;
+      assign cbuf_egr_rd_tag[client] = tag_r2;
+      assign cbuf_egr_rd_data[client] = data_r2;
+      assign cbuf_egr_rd_uncorrectable[client] = uncorrectable_r2;
+      assign ecc_corrected[client] = corrected_r2 && !uncorrectable_r2;
+      assign ecc_uncorrectable[client] = uncorrectable_r2;
     end
   end
-
-  always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (read_valid_r1[client]) begin
-        read_tag_r2[client]  <= read_tag_r1[client];
-        read_data_r2[client] <= bank_data_r1[read_bank_r1[client]];
-      end
-    end
-  end
-
-  assign cbuf_egr_cell_valid = read_valid_r2;
-  assign cbuf_egr_cell_tag = read_tag_r2;
-  assign cbuf_egr_cell_data = read_data_r2;
-  assign cbuf_egr_cell_uncorrectable = read_uncorrectable_r2;
-  assign ecc_corrected = read_corrected_r2 & ~read_uncorrectable_r2;
-  assign ecc_uncorrectable = read_uncorrectable_r2;
 
 endmodule

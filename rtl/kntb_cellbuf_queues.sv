@@ -1,42 +1,78 @@
 module kntb_cellbuf_queues
   import kntb_pkg::*;
+  import kntb_cellbuf_pkg::*;
 #(
-    parameter int unsigned WQ_DEPTH = 8
+    parameter int unsigned PORT = 0,
+    parameter int unsigned WQ_DEPTH = 8,
+    localparam int unsigned POP_COUNT_W = $clog2(CBUF_POP_SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     output logic init_done,
 
-    // enqueue from the ingress
+    // enqueue operations from the ingress, in lookup order
     input logic ing_cbuf_enq_valid,
     output logic cbuf_ing_enq_ready,
+    input kntb_enq_op_e ing_cbuf_enq_op,
     input kntb_port_t ing_cbuf_enq_dest,
     input kntb_class_e ing_cbuf_enq_class,
     input kntb_desc_t ing_cbuf_enq_desc,
+    input kntb_desc_idx_t ing_cbuf_enq_link_idx,
+    output kntb_desc_idx_t cbuf_ing_enq_idx,
+    output logic cbuf_ing_synth_ready,
 
     // cell writes still in the write queue
     input logic [WQ_DEPTH-1:0] wq_valid_next,
     input logic [WQ_DEPTH-1:0] wq_pop,
 
-    // pops and frees by the clients
-    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
-    input logic [NUM_PORTS-1:0] egr_cbuf_desc_rd_req,
-    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_desc_rd_class,
-    output logic [NUM_PORTS-1:0] cbuf_egr_desc_rd_gnt,
+    // client link: pops, descriptor returns and frees
+    input logic [NUM_PORTS-1:0] egr_cbuf_pop_valid,
+    input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
+    output logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
     output logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
-    output kntb_class_e cbuf_egr_desc_class,
-    output kntb_desc_idx_t cbuf_egr_desc_idx,
-    output kntb_desc_t cbuf_egr_desc,
-    input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
-    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_desc_free_idx,
+    output logic [NUM_PORTS-1:0] cbuf_egr_desc_empty,
+    output kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
+    output kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_egr_desc_idx,
+    output kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc,
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+
+    // purge
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    output logic cbuf_ctn_purge_done,
+    output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
+
+    // cells of descriptors freed inside the buffer, one list at a time
+    output logic list_valid,
+    output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
+    output logic [TLP_CELL_CNT_W-1:0] list_num_cells,
+    input logic list_free,
+    input logic list_busy,
+
+    // header ends for the credit accounting
+    output logic header_end,
+    output logic header_queued,
 
     // charges released by descriptor frees, two cycles after the free
-    output logic [NUM_PORTS-1:0] release_valid,
-    output kntb_class_e [NUM_PORTS-1:0] release_credit_class,
-    output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] release_cells,
-    output kntb_port_t [NUM_PORTS-1:0] release_dest,
-    output kntb_class_e [NUM_PORTS-1:0] release_queue_class,
+    output logic [FREE_SOURCES-1:0] release_valid,
+    output kntb_class_e [FREE_SOURCES-1:0] release_credit_class,
+    output logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells,
+    output kntb_port_t [FREE_SOURCES-1:0] release_dest,
+    output kntb_class_e [FREE_SOURCES-1:0] release_queue_class,
+    output logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells,
+
+    // view for the bound checker
+    output logic [NUM_PORTS-1:0][POP_COUNT_W-1:0] pop_held,
+    output logic [NUM_PORTS-1:0] pop_grant,
+    output logic pop_on_nonempty,
+    output logic pop_stalled,
+    output logic relink_fire,
+    output logic purge_busy,
+    output logic [$clog2(SYNTH_DESCS+1)-1:0] synth_held,
 
     output logic [DESC_CNT_W-1:0] desc_free_count,
     output logic desc_corrected,
@@ -52,15 +88,29 @@ module kntb_cellbuf_queues
   localparam int unsigned DESC_CODE_W = DESC_BITS + kntb_secded_pkg::secded_hamming_w(
       DESC_BITS
   ) + 1;
+  localparam int unsigned ANSWER_GROUPS = 16;
+  localparam int unsigned ANSWER_GROUP_SIZE = NUM_DESCS / ANSWER_GROUPS;
+  localparam int unsigned ANSWER_GROUP_W = $clog2(ANSWER_GROUPS);
+  localparam int unsigned ANSWER_MEMBER_W = $clog2(ANSWER_GROUP_SIZE);
+  localparam int unsigned SYNTH_W = $clog2(SYNTH_DESCS + 1);
+  localparam int unsigned FREE_CNT_W = $clog2(FREE_SOURCES + 1);
 
   typedef logic [QUEUE_W-1:0] queue_t;
 
   typedef struct packed {
+    charge_e charge;
     kntb_class_e credit_class;
     logic [TLP_CELL_CNT_W-1:0] cells;
     kntb_port_t dest;
     kntb_class_e queue_class;
   } desc_meta_t;
+
+  // a descriptor of the local queue gave its payload cells back when it was
+  // enqueued, though it stays charged for them
+  function automatic logic holds_cells(input logic [TLP_CELL_CNT_W-1:0] cells,
+                                       input kntb_port_t dest);
+    return cells != '0 && dest != kntb_port_t'(PORT);
+  endfunction
 
   function automatic queue_t queue_of(input kntb_port_t dest, input kntb_class_e queue_class);
     return queue_t'(int'(dest) * NUM_CLASSES + int'(queue_class));
@@ -74,82 +124,65 @@ module kntb_cellbuf_queues
     return tlp_has_data(tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
   endfunction
 
-  // descriptor free list
-  kntb_desc_idx_t free_idx_q[NUM_DESCS];
-  kntb_desc_idx_t free_head_q;
-  kntb_desc_idx_t free_tail_q;
-  logic [DESC_CNT_W-1:0] free_count_q;
-  logic init_done_q;
-  kntb_desc_idx_t init_idx_q;
+  localparam queue_t LOCAL_QUEUE = queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS));
 
-  logic enq_fire;
-  kntb_desc_idx_t free_push_index[NUM_PORTS];
-  logic [2:0] free_push_count;
+  // descriptor indexes
+  logic take;
+  kntb_desc_idx_t take_idx;
+  logic [DESC_CNT_W-1:0] free_count;
+  logic [FREE_SOURCES-1:0] free_push;
+  kntb_desc_idx_t [FREE_SOURCES-1:0] free_push_idx;
 
-  // frees are registered on entry and pushed one cycle later
+  kntb_cellbuf_desc_free u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .take      (take),
+      .head_idx  (take_idx),
+      .push_valid(free_push),
+      .push_idx  (free_push_idx),
+      .free_count(free_count)
+  );
+
+  // client frees are registered on entry and pushed one cycle later; a free
+  // with answer set is not pushed but linked into the local queue
   logic [NUM_PORTS-1:0] free_valid_f1;
+  logic [NUM_PORTS-1:0] free_answer_f1;
   kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1;
+  logic internal_free;
+  kntb_desc_idx_t internal_free_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_valid_f1 <= '0;
+      free_valid_f1  <= '0;
+      free_answer_f1 <= '0;
     end else begin
-      free_valid_f1 <= egr_cbuf_desc_free_valid;
+      free_valid_f1  <= egr_cbuf_free_valid;
+      free_answer_f1 <= egr_cbuf_free_valid & egr_cbuf_free_answer;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (egr_cbuf_desc_free_valid[client]) begin
-        free_idx_f1[client] <= egr_cbuf_desc_free_idx[client];
+      if (egr_cbuf_free_valid[client]) begin
+        free_idx_f1[client] <= egr_cbuf_free_idx[client];
       end
     end
   end
 
   always_comb begin
-    logic [2:0] offset;
-    offset = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      free_push_index[client] = free_tail_q + DESC_W'(offset);
-      offset = offset + 3'(free_valid_f1[client]);
+      free_push[client] = free_valid_f1[client] && !free_answer_f1[client];
+      free_push_idx[client] = free_idx_f1[client];
     end
-    free_push_count = offset;
+    free_push[INTERNAL_FREE] = internal_free;
+    free_push_idx[INTERNAL_FREE] = internal_free_idx;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_head_q  <= '0;
-      free_tail_q  <= '0;
-      free_count_q <= '0;
-      init_done_q  <= 1'b0;
-      init_idx_q   <= '0;
-    end else if (!init_done_q) begin
-      init_idx_q <= init_idx_q + DESC_W'(1);
-      if (init_idx_q == DESC_W'(NUM_DESCS - 1)) begin
-        init_done_q  <= 1'b1;
-        free_count_q <= DESC_CNT_W'(NUM_DESCS);
-      end
-    end else begin
-      free_head_q  <= free_head_q + DESC_W'(enq_fire);
-      free_tail_q  <= free_tail_q + DESC_W'(free_push_count);
-      free_count_q <= free_count_q + DESC_CNT_W'(free_push_count) - DESC_CNT_W'(enq_fire);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!init_done_q) begin
-      free_idx_q[init_idx_q] <= init_idx_q;
-    end else begin
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        if (free_valid_f1[client]) begin
-          free_idx_q[free_push_index[client]] <= free_idx_f1[client];
-        end
-      end
-    end
-  end
-
-  // enqueue stages: e1 takes a descriptor index, e2 waits for older cell writes
+  // enqueue stage 1 takes a descriptor index, stage 2 waits for older cell
+  // writes and then writes the store, links, or reads the cells to free
   logic e1_valid;
+  kntb_enq_op_e e1_op;
   kntb_port_t e1_dest;
   kntb_class_e e1_class;
   kntb_desc_t e1_desc;
@@ -158,14 +191,27 @@ module kntb_cellbuf_queues
   logic [DESC_CODE_W-1:0] e1_code;
 
   logic e2_valid;
+  kntb_enq_op_e e2_op;
   kntb_port_t e2_dest;
   kntb_class_e e2_class;
   logic [DESC_CODE_W-1:0] e2_code;
   kntb_desc_idx_t e2_idx;
   logic [WQ_DEPTH-1:0] e2_wait_mask;
+  logic e2_cells_written;
+  logic e2_links;
+  logic e2_writes;
+  logic e2_reads;
+  logic e2_port_free;
   logic e2_advance;
 
-  // the descriptor is encoded between the two stages
+  logic enq_fire;
+  logic enq_takes;
+  logic synth_ready_q;
+  logic side_read;
+  logic walk_valid;
+  logic list_path_free;
+  desc_meta_t meta_q[NUM_DESCS];
+
   kntb_secded_enc #(
       .DATA_W(DESC_BITS)
   ) u_desc_enc (
@@ -173,10 +219,24 @@ module kntb_cellbuf_queues
       .codeword(e1_code)
   );
 
-  assign e2_advance = e2_valid && (e2_wait_mask & ~wq_pop) == '0;
+  assign enq_takes = ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
+  assign e2_cells_written = (e2_wait_mask & ~wq_pop) == '0;
+  assign e2_links = e2_op inside {ENQ_QUEUE, ENQ_LINK, ENQ_SYNTH};
+  assign e2_writes = e2_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
+  assign e2_reads = e2_op == ENQ_FREE;
+  // a relink takes the link port and the purge walk takes the read port first
+  assign e2_port_free = e2_links ? !relink_fire : e2_reads ? !walk_valid && list_path_free : 1'b1;
+  assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
+  assign side_read = e2_advance && e2_reads;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
-  assign cbuf_ing_enq_ready = init_done_q && free_count_q != '0 && (!e1_valid || e1_advance);
+  assign cbuf_ing_enq_ready = init_done && (!e1_valid || e1_advance)
+      && (!enq_takes || free_count != '0)
+      && (ing_cbuf_enq_op != ENQ_SYNTH || synth_ready_q);
   assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
+  assign take = enq_fire && enq_takes;
+  assign cbuf_ing_enq_idx = take_idx;
+  assign header_end = enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD};
+  assign header_queued = ing_cbuf_enq_op == ENQ_QUEUE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,14 +261,17 @@ module kntb_cellbuf_queues
     end
   end
 
+  // held descriptors are linked and freed by the index the ingress names
   always_ff @(posedge clk) begin
     if (enq_fire) begin
+      e1_op    <= ing_cbuf_enq_op;
       e1_dest  <= ing_cbuf_enq_dest;
       e1_class <= ing_cbuf_enq_class;
       e1_desc  <= ing_cbuf_enq_desc;
-      e1_idx   <= free_idx_q[free_head_q];
+      e1_idx   <= enq_takes ? take_idx : ing_cbuf_enq_link_idx;
     end
     if (e1_advance) begin
+      e2_op    <= e1_op;
       e2_dest  <= e1_dest;
       e2_class <= e1_class;
       e2_code  <= e1_code;
@@ -216,12 +279,50 @@ module kntb_cellbuf_queues
     end
   end
 
-  // descriptor metadata
-  desc_meta_t meta_q[NUM_DESCS];
+  // descriptors for built completions, kept apart from the credited ones
+  logic [SYNTH_W-1:0] synth_held_q;
+  logic [SYNTH_W-1:0] synth_held_next;
+  logic [FREE_CNT_W-1:0] synth_released;
+  logic [FREE_SOURCES-1:0] synth_release_q;
 
+  always_comb begin
+    synth_released = '0;
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      synth_released = synth_released + FREE_CNT_W'(synth_release_q[source]);
+    end
+    synth_held_next = synth_held_q + SYNTH_W'(take && ing_cbuf_enq_op == ENQ_SYNTH)
+        - SYNTH_W'(synth_released);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synth_held_q  <= '0;
+      synth_ready_q <= 1'b0;
+    end else begin
+      synth_held_q  <= synth_held_next;
+      synth_ready_q <= init_done && synth_held_next < SYNTH_W'(SYNTH_DESCS);
+    end
+  end
+
+  assign cbuf_ing_synth_ready = synth_ready_q;
+  assign synth_held = synth_held_q;
+
+  // descriptor metadata; an answered descriptor keeps the destination and
+  // class it was charged to until it is freed
   always_ff @(posedge clk) begin
-    if (e1_advance) begin
+    if (e1_advance && e1_op != ENQ_LINK && e1_op != ENQ_FREE) begin
       meta_q[e1_idx] <= '{
+          charge:
+          (
+          e1_op == ENQ_HOLD
+          ) ?
+          CHARGE_SPLIT
+          : (
+          e1_op == ENQ_SYNTH
+          ) ?
+          CHARGE_SYNTH
+          :
+          CHARGE_CLASS,
           credit_class: tlp_class(e1_desc.tlp_type),
           cells: desc_cells(e1_desc.tlp_type, e1_desc.length),
           dest: e1_dest,
@@ -230,23 +331,135 @@ module kntb_cellbuf_queues
     end
   end
 
+  // charges released one cycle after the push
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid <= '0;
+      release_valid   <= '0;
+      synth_release_q <= '0;
     end else begin
-      release_valid <= free_valid_f1;
+      for (int source = 0; source < FREE_SOURCES; source++) begin
+        release_valid[source] <= free_push[source]
+            && meta_q[free_push_idx[source]].charge == CHARGE_CLASS;
+        synth_release_q[source] <= free_push[source]
+            && meta_q[free_push_idx[source]].charge == CHARGE_SYNTH;
+        split_release_cells[source] <= (free_push[source]
+            && meta_q[free_push_idx[source]].charge == CHARGE_SPLIT)
+            ? meta_q[free_push_idx[source]].cells : '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (free_valid_f1[client]) begin
-        release_credit_class[client] <= meta_q[free_idx_f1[client]].credit_class;
-        release_cells[client] <= meta_q[free_idx_f1[client]].cells;
-        release_dest[client] <= meta_q[free_idx_f1[client]].dest;
-        release_queue_class[client] <= meta_q[free_idx_f1[client]].queue_class;
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      if (free_push[source]) begin
+        release_credit_class[source] <= meta_q[free_push_idx[source]].credit_class;
+        release_cells[source] <= meta_q[free_push_idx[source]].cells;
+        release_dest[source] <= meta_q[free_push_idx[source]].dest;
+        release_queue_class[source] <= meta_q[free_push_idx[source]].queue_class;
       end
     end
+  end
+
+  // answered descriptors wait here until the link port is free
+  logic [NUM_DESCS-1:0] answer_pending_q;
+  logic [NUM_DESCS-1:0] reject_q;
+  logic relink_valid_q;
+  kntb_desc_idx_t relink_idx_q;
+  logic relink_load;
+  logic answer_found;
+  kntb_desc_idx_t answer_idx;
+  logic walk_answer;
+  kntb_desc_idx_t walk_answer_idx;
+
+  // first pending answer, found by group and then within the group
+  always_comb begin
+    logic [ANSWER_GROUPS-1:0] group_any;
+    logic [ANSWER_GROUP_W-1:0] group;
+    logic [ANSWER_MEMBER_W-1:0] member;
+    logic [ANSWER_GROUP_SIZE-1:0] group_bits;
+    for (int index = 0; index < ANSWER_GROUPS; index++) begin
+      group_any[index] = |answer_pending_q[index*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
+    end
+    group = '0;
+    for (int index = ANSWER_GROUPS - 1; index >= 0; index--) begin
+      if (group_any[index]) begin
+        group = ANSWER_GROUP_W'(index);
+      end
+    end
+    group_bits = answer_pending_q[group*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
+    member = '0;
+    for (int index = ANSWER_GROUP_SIZE - 1; index >= 0; index--) begin
+      if (group_bits[index]) begin
+        member = ANSWER_MEMBER_W'(index);
+      end
+    end
+    answer_found = |group_any;
+    answer_idx   = {group, member};
+  end
+
+  assign relink_load = answer_found && (!relink_valid_q || relink_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_pending_q <= '0;
+      reject_q <= '0;
+      relink_valid_q <= 1'b0;
+    end else begin
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (free_answer_f1[client]) begin
+          answer_pending_q[free_idx_f1[client]] <= 1'b1;
+          reject_q[free_idx_f1[client]] <= 1'b1;
+        end
+      end
+      if (walk_answer) begin
+        answer_pending_q[walk_answer_idx] <= 1'b1;
+        reject_q[walk_answer_idx] <= 1'b1;
+      end
+      if (relink_load) begin
+        answer_pending_q[answer_idx] <= 1'b0;
+      end
+      if (take) begin
+        reject_q[take_idx] <= 1'b0;
+      end
+      if (relink_load) begin
+        relink_valid_q <= 1'b1;
+      end else if (relink_fire) begin
+        relink_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (relink_load) begin
+      relink_idx_q <= answer_idx;
+    end
+  end
+
+  assign relink_fire = relink_valid_q;
+
+  // pop requests, one queue per client
+  logic [NUM_PORTS-1:0] pop_head_valid;
+  kntb_class_e [NUM_PORTS-1:0] pop_head_class;
+
+  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_pop_queue
+    logic [1:0] head_class;
+
+    kntb_cellbuf_request_queue #(
+        .WIDTH(2),
+        .DEPTH(CBUF_POP_SLOTS)
+    ) u_pop_queue (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .request_valid(egr_cbuf_pop_valid[client]),
+        .request_data (egr_cbuf_pop_class[client]),
+        .head_valid   (pop_head_valid[client]),
+        .head_data    (head_class),
+        .head_take    (pop_grant[client]),
+        .slot_credit  (cbuf_egr_pop_credit[client]),
+        .held_count   (pop_held[client])
+    );
+
+    assign pop_head_class[client] = kntb_class_e'(head_class);
   end
 
   // linked lists; every link carries a parity bit. The link after the head is
@@ -269,7 +482,7 @@ module kntb_cellbuf_queues
   assign refill_write = refill_valid_q && refill_idx_q != tail_q[refill_queue_q];
 
   // what a pop of each queue would do, from registered state only, so the
-  // request and class of the clients only select
+  // arbiter only selects
   kntb_desc_idx_t queue_new_head[QUEUE_SLOTS];
   logic [QUEUE_SLOTS-1:0] queue_last;
 
@@ -281,11 +494,41 @@ module kntb_cellbuf_queues
     end
   end
 
-  // pop arbitration, round robin over the clients
+  // purge walk
+  logic walk_answer_reads;
+  logic [QUEUE_SLOTS-1:0] walk_hit;
+  logic internal_busy;
+  logic p1_walk;
+  logic p1_side;
+
+  assign internal_busy = p1_walk || p1_side || list_busy || answer_found || relink_valid_q;
+
+  kntb_cellbuf_purge #(
+      .PORT       (PORT),
+      .QUEUE_SLOTS(QUEUE_SLOTS)
+  ) u_purge (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctn_purge          (ctn_purge),
+      .ctn_purge_fence    (ctn_purge_fence),
+      .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
+      .queue_nonempty     (nonempty_q),
+      .list_free          (list_path_free),
+      .internal_busy      (internal_busy),
+      .walk_valid         (walk_valid),
+      .walk_hit           (walk_hit),
+      .walk_answer_reads  (walk_answer_reads),
+      .busy               (purge_busy)
+  );
+
+  // pop arbitration: the walk first, then a cell read for a free, then the
+  // clients round robin. A request for an empty queue is answered empty.
   logic [PORT_W-1:0] pop_first_q;
-  logic [NUM_PORTS-1:0] pop_eligible;
   logic pop_valid;
   kntb_port_t pop_client;
+  kntb_class_e pop_class;
+  logic pop_read;
+  logic client_read;
   logic [QUEUE_SLOTS-1:0] pop_hit;
   queue_t pop_queue;
   kntb_desc_idx_t pop_idx;
@@ -293,43 +536,48 @@ module kntb_cellbuf_queues
   logic pop_last;
 
   always_comb begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      pop_eligible[client] = egr_cbuf_desc_rd_req[client] &&
-          nonempty_q[queue_of(kntb_port_t'(client), egr_cbuf_desc_rd_class[client])];
-    end
     pop_valid  = 1'b0;
     pop_client = '0;
     for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
-      if (pop_eligible[PORT_W'(pop_first_q+PORT_W'(offset))]) begin
+      if (pop_head_valid[PORT_W'(pop_first_q+PORT_W'(offset))]) begin
         pop_valid  = 1'b1;
         pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
       end
     end
-    cbuf_egr_desc_rd_gnt = '0;
-    cbuf_egr_desc_rd_gnt[pop_client] = pop_valid;
+    pop_valid = pop_valid && !walk_valid && !side_read;
+    pop_grant = '0;
+    pop_grant[pop_client] = pop_valid;
+    pop_class = pop_head_class[pop_client];
   end
 
+  // the popped queue as a one-hot vector, so the queue state is updated
+  // without a decode of the arbiter result
   always_comb begin
+    pop_hit = '0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        pop_hit[client*NUM_CLASSES+cls] = pop_grant[client]
+            && pop_head_class[client] == kntb_class_e'(cls)
+            && nonempty_q[client*NUM_CLASSES+cls];
+      end
+    end
+    client_read = pop_hit != '0;
+    pop_hit = pop_hit | walk_hit;
+    pop_read = pop_hit != '0;
     pop_queue = '0;
     pop_idx = '0;
     pop_new_head = '0;
     pop_last = 1'b0;
-    pop_hit = '0;
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        pop_hit[client*NUM_CLASSES+cls] = cbuf_egr_desc_rd_gnt[client]
-            && egr_cbuf_desc_rd_class[client] == kntb_class_e'(cls);
-      end
-    end
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (pop_hit[queue]) begin
-        pop_queue = queue_t'(queue);
-        pop_idx = head_q[queue];
-        pop_new_head = queue_new_head[queue];
-        pop_last = queue_last[queue];
-      end
+      pop_queue = pop_queue | (queue_t'(queue) & {QUEUE_W{pop_hit[queue]}});
+      pop_idx = pop_idx | (head_q[queue] & {DESC_W{pop_hit[queue]}});
+      pop_new_head = pop_new_head | (queue_new_head[queue] & {DESC_W{pop_hit[queue]}});
+      pop_last = pop_last | (queue_last[queue] && pop_hit[queue]);
     end
   end
+
+  assign pop_on_nonempty = client_read;
+  assign pop_stalled = walk_valid || side_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,11 +589,17 @@ module kntb_cellbuf_queues
 
   // appends; a link written behind a tail that is popped in the same cycle
   // is never read, so the link write does not wait for the pop
+  logic link_valid;
   queue_t link_queue;
-  logic   link_append;
-  logic   link_second;
+  kntb_desc_idx_t link_idx;
+  logic link_append;
+  logic link_second;
 
-  assign link_queue  = queue_of(e2_dest, e2_class);
+  assign link_valid = relink_fire || (e2_advance && e2_links);
+  assign link_queue = relink_fire ? LOCAL_QUEUE : queue_of(
+      e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL
+  );
+  assign link_idx = relink_fire ? relink_idx_q : e2_idx;
   assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
   assign link_second = link_append && queue_last[link_queue] && !pop_hit[link_queue];
@@ -360,15 +614,15 @@ module kntb_cellbuf_queues
           nonempty_q[queue] <= 1'b0;
         end
       end
-      if (e2_advance) begin
+      if (link_valid) begin
         nonempty_q[link_queue] <= 1'b1;
       end
-      refill_valid_q <= pop_valid && !pop_last;
+      refill_valid_q <= pop_read && !pop_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_valid && !pop_last) begin
+    if (pop_read && !pop_last) begin
       refill_queue_q <= pop_queue;
       refill_idx_q   <= pop_new_head;
     end
@@ -380,25 +634,29 @@ module kntb_cellbuf_queues
         head_q[queue] <= queue_new_head[queue];
       end
     end
-    if (e2_advance) begin
-      tail_q[link_queue] <= e2_idx;
+    if (link_valid) begin
+      tail_q[link_queue] <= link_idx;
       if (nonempty_q[link_queue]) begin
-        next_q[tail_q[link_queue]] <= e2_idx;
-        next_parity_q[tail_q[link_queue]] <= ^e2_idx;
+        next_q[tail_q[link_queue]] <= link_idx;
+        next_parity_q[tail_q[link_queue]] <= ^link_idx;
       end
       if (link_second) begin
-        head_next_q[link_queue] <= e2_idx;
+        head_next_q[link_queue] <= link_idx;
       end
       if (!link_append) begin
-        head_q[link_queue] <= e2_idx;
+        head_q[link_queue] <= link_idx;
       end
     end
   end
 
-  always_comb begin
-    for (int dest = 0; dest < NUM_PORTS; dest++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        cbuf_egr_voq_nonempty[dest][cls] = nonempty_q[dest*NUM_CLASSES+cls];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbuf_egr_voq_nonempty <= '0;
+    end else begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          cbuf_egr_voq_nonempty[dest][cls] <= nonempty_q[dest*NUM_CLASSES+cls];
+        end
       end
     end
   end
@@ -411,27 +669,36 @@ module kntb_cellbuf_queues
       .WIDTH(DESC_RAM_W)
   ) u_store (
       .clk    (clk),
-      .rd_en  (pop_valid),
-      .rd_addr(pop_idx),
+      .rd_en  (pop_read || side_read),
+      .rd_addr(side_read ? e2_idx : pop_idx),
       .rd_data(store_rd_data),
-      .wr_en  (e2_advance),
+      .wr_en  (e2_advance && e2_writes),
       .wr_addr(e2_idx),
       .wr_data(DESC_RAM_W'(e2_code))
   );
 
   // return pipeline
   logic p1_valid;
+  logic p1_read;
   kntb_port_t p1_client;
   kntb_class_e p1_class;
+  queue_t p1_queue;
   kntb_desc_idx_t p1_idx;
+  logic p1_answer_reads;
   logic p1_link_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
+      p1_read <= 1'b0;
+      p1_walk <= 1'b0;
+      p1_side <= 1'b0;
       p1_link_error <= 1'b0;
     end else begin
       p1_valid <= pop_valid;
+      p1_read <= client_read;
+      p1_walk <= walk_valid;
+      p1_side <= side_read;
       p1_link_error <= refill_write && (^refill_link != next_parity_q[refill_idx_q]);
     end
   end
@@ -439,12 +706,17 @@ module kntb_cellbuf_queues
   always_ff @(posedge clk) begin
     if (pop_valid) begin
       p1_client <= pop_client;
-      p1_class <= egr_cbuf_desc_rd_class[pop_client];
-      p1_idx <= pop_idx;
+      p1_class  <= pop_class;
+    end
+    if (pop_read || side_read) begin
+      p1_queue <= pop_queue;
+      p1_idx <= side_read ? e2_idx : pop_idx;
+      p1_answer_reads <= walk_answer_reads;
     end
   end
 
   kntb_desc_t p1_desc;
+  kntb_desc_t p1_answer;
   logic p1_corrected;
   logic p1_uncorrectable;
 
@@ -457,35 +729,89 @@ module kntb_cellbuf_queues
       .uncorrectable(p1_uncorrectable)
   );
 
-  logic [NUM_PORTS-1:0] p2_valid;
+  // the flag is read after the pop, because a popped descriptor is neither
+  // answered nor enqueued in that cycle
+  always_comb begin
+    p1_answer = p1_desc;
+    if (reject_q[p1_idx]) begin
+      p1_answer.local_kind = LOCAL_REJECT_CA;
+    end
+  end
+
+  // walked and freed descriptors; a read in another port's queue is answered
+  // from the local queue, every other descriptor is freed with its cells
+  logic p1_queue_read;
+  logic p1_queue_posted;
+  kntb_port_t p1_queue_dest;
+  logic p1_frees;
+  logic p1_cells;
+
+  always_comb begin
+    p1_queue_dest   = '0;
+    p1_queue_read   = 1'b0;
+    p1_queue_posted = 1'b0;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (p1_queue == queue_t'(dest * NUM_CLASSES + cls)) begin
+          p1_queue_dest   = kntb_port_t'(dest);
+          p1_queue_read   = cls == int'(CLS_NP);
+          p1_queue_posted = cls == int'(CLS_P) && dest != PORT;
+        end
+      end
+    end
+    walk_answer = p1_walk && p1_queue_read && p1_answer_reads;
+    walk_answer_idx = p1_idx;
+    p1_frees = p1_side || (p1_walk && !walk_answer);
+    p1_cells = p1_frees && holds_cells(meta_q[p1_idx].cells, meta_q[p1_idx].dest);
+    internal_free = p1_frees;
+    internal_free_idx = p1_idx;
+  end
+
+  assign list_valid = p1_cells;
+  assign list_cells = p1_desc.cells;
+  assign list_num_cells = meta_q[p1_idx].cells;
+  // a read that may free cells waits until the list of the one before is
+  // taken, without looking at the cells of either
+  assign list_path_free = list_free && !p1_walk && !p1_side;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbuf_egr_purged_posted <= '0;
+    end else begin
+      cbuf_egr_purged_posted <= (p1_walk && p1_queue_posted) ? NUM_PORTS'(1) << p1_queue_dest : '0;
+    end
+  end
+
   logic p2_corrected;
   logic p2_uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_valid <= '0;
+      cbuf_egr_desc_valid <= '0;
       p2_corrected <= 1'b0;
       p2_uncorrectable <= 1'b0;
     end else begin
-      p2_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
-      p2_corrected <= p1_valid && p1_corrected;
-      p2_uncorrectable <= p1_valid && p1_uncorrectable || p1_link_error;
+      cbuf_egr_desc_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
+      p2_corrected <= (p1_read || p1_walk || p1_side) && p1_corrected;
+      p2_uncorrectable <= (p1_read || p1_walk || p1_side) && p1_uncorrectable || p1_link_error;
     end
   end
 
+  // one return bus per client
   always_ff @(posedge clk) begin
-    if (p1_valid) begin
-      cbuf_egr_desc_class <= p1_class;
-      cbuf_egr_desc_idx <= p1_idx;
-      cbuf_egr_desc <= p1_desc;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (p1_valid && p1_client == kntb_port_t'(client)) begin
+        cbuf_egr_desc_empty[client] <= !p1_read;
+        cbuf_egr_desc_class[client] <= p1_class;
+        cbuf_egr_desc_idx[client] <= p1_idx;
+        cbuf_egr_desc[client] <= p1_answer;
+      end
     end
   end
 
-  assign cbuf_egr_desc_valid = p2_valid;
   assign desc_corrected = p2_corrected;
   assign desc_uncorrectable = p2_uncorrectable;
-  assign desc_free_count = free_count_q;
-  assign init_done = init_done_q;
+  assign desc_free_count = free_count;
 
   logic unused_store_pad;
   assign unused_store_pad = ^store_rd_data[DESC_RAM_W-1:DESC_CODE_W];

@@ -10,12 +10,15 @@ module kntb_cellbuf_tb;
   localparam int FULL_POOL_SLACK = 2 * MAX_TLP_CELLS;
   localparam int CONTROLLER_DELAY = 64;
   // cycles from a destination reaching its cap until its class gets no credits
-  localparam int CAP_LAG_CYCLES = 12;
+  localparam int CAP_LAG_CYCLES = 13;
   localparam int RATE_WARMUP_CYCLES = 1000;
   localparam int RATE_CYCLES = 4000;
   localparam int RATE_PERCENT = 95;
   localparam int WRITE_QUEUE_DEPTH = 8;
   localparam int STORE_SETTLE_CYCLES = 16;
+  // a pop may find its queue empty while an enqueue younger than this is
+  // still on its way to the links
+  localparam int LINK_LAG_CYCLES = 64;
   // single free bank case: cells written by the first and the second peer, and
   // what must be free before the burst for the case to need the bank balance limit
   localparam int SINGLE_BANK = 3;
@@ -23,11 +26,20 @@ module kntb_cellbuf_tb;
   localparam int SINGLE_BANK_SECOND_CELLS = 88;
   localparam int SINGLE_BANK_FREE_MIN = 64;
   localparam int SINGLE_BANK_OTHERS_MAX = 8;
+  // split-read pool case: pool, reservation taken, cells held, and the
+  // completion credits that must remain
+  localparam int SPLIT_POOL_CELLS = 64;
+  localparam int SPLIT_TAKE_CELLS = 56;
+  localparam int SPLIT_HELD_CELLS = 40;
+  localparam int SPLIT_CREDIT_MIN_CELLS = 16;
+  localparam int SYNTH_DESCS = 16;
+  localparam int PURGE_CYCLES_MAX = 2048;
 
   typedef enum int {
     END_ENQ,
     END_DROP,
-    END_BAR0
+    END_BAR0,
+    END_HOLD
   } end_kind_e;
 
   typedef struct {
@@ -42,13 +54,22 @@ module kntb_cellbuf_tb;
     kntb_desc_t desc;
     end_kind_e end_kind;
     int desc_flips;
+    int enq_cycle;
+    kntb_desc_idx_t idx;
   } tlp_t;
 
   typedef struct {
     kntb_cell_ptr_t ptr;
     int tag;
     int flips;
+    bit last;
+    tlp_t tlp;
   } read_t;
+
+  typedef struct {
+    kntb_enq_op_e op;
+    tlp_t tlp;
+  } side_op_t;
 
   typedef struct {
     int ready_cycle;
@@ -70,6 +91,10 @@ module kntb_cellbuf_tb;
   logic [NUM_SLOTS-1:0][7:0] arrival_credits;
   logic enq_valid;
   logic enq_ready;
+  kntb_enq_op_e enq_op;
+  kntb_desc_idx_t enq_link_idx;
+  kntb_desc_idx_t enq_idx;
+  logic synth_ready;
   kntb_port_t enq_dest;
   kntb_class_e enq_class;
   kntb_desc_t enq_desc;
@@ -79,25 +104,37 @@ module kntb_cellbuf_tb;
   logic [TLP_CELL_CNT_W-1:0] drop_num_cells;
   logic drop_cells_only;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] voq_nonempty;
-  logic [NUM_PORTS-1:0] desc_rd_req;
-  kntb_class_e [NUM_PORTS-1:0] desc_rd_class;
-  logic [NUM_PORTS-1:0] desc_rd_gnt;
+  logic [NUM_PORTS-1:0] pop_valid;
+  kntb_class_e [NUM_PORTS-1:0] pop_class;
+  logic [NUM_PORTS-1:0] pop_credit;
   logic [NUM_PORTS-1:0] desc_valid;
-  kntb_class_e desc_class;
-  kntb_desc_idx_t desc_idx;
-  kntb_desc_t desc_data;
-  logic [NUM_PORTS-1:0] cell_rd_req;
+  logic [NUM_PORTS-1:0] desc_empty;
+  kntb_class_e [NUM_PORTS-1:0] desc_class;
+  kntb_desc_idx_t [NUM_PORTS-1:0] desc_idx;
+  kntb_desc_t [NUM_PORTS-1:0] desc_data;
+  logic [NUM_PORTS-1:0] cell_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0] cell_rd_ptr;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_rd_tag;
-  logic [NUM_PORTS-1:0] cell_rd_gnt;
+  logic [NUM_PORTS-1:0] cell_rd_credit;
   logic [NUM_PORTS-1:0] cell_valid;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_tag;
   kntb_beat_t [NUM_PORTS-1:0] cell_data;
   logic [NUM_PORTS-1:0] cell_uncorrectable;
   logic [NUM_PORTS-1:0] desc_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] desc_free_idx;
+  logic [NUM_PORTS-1:0] desc_free_answer;
   kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
   kntb_err_event_t err_event;
+  logic [CELL_CNT_W-1:0] split_room;
+  logic split_take_valid;
+  logic [CELL_CNT_W-1:0] split_take_cells;
+  logic split_return_valid;
+  logic [CELL_CNT_W-1:0] split_return_cells;
+  logic fenced;
+  logic [NUM_PORTS-1:0] purge;
+  logic purge_fence;
+  logic purge_done;
+  logic [NUM_PORTS-1:0] purged_posted;
 
   kntb_cellbuf #(
       .PORT(PORT)
@@ -114,6 +151,10 @@ module kntb_cellbuf_tb;
       .ing_cbuf_arrival_data_credits(arrival_credits),
       .ing_cbuf_enq_valid           (enq_valid),
       .cbuf_ing_enq_ready           (enq_ready),
+      .ing_cbuf_enq_op              (enq_op),
+      .ing_cbuf_enq_link_idx        (enq_link_idx),
+      .cbuf_ing_enq_idx             (enq_idx),
+      .cbuf_ing_synth_ready         (synth_ready),
       .ing_cbuf_enq_dest            (enq_dest),
       .ing_cbuf_enq_class           (enq_class),
       .ing_cbuf_enq_desc            (enq_desc),
@@ -122,24 +163,36 @@ module kntb_cellbuf_tb;
       .ing_cbuf_drop_cells          (drop_cells),
       .ing_cbuf_drop_num_cells      (drop_num_cells),
       .ing_cbuf_drop_cells_only     (drop_cells_only),
-      .cbuf_egr_voq_nonempty        (voq_nonempty),
-      .egr_cbuf_desc_rd_req         (desc_rd_req),
-      .egr_cbuf_desc_rd_class       (desc_rd_class),
-      .cbuf_egr_desc_rd_gnt         (desc_rd_gnt),
+      .egr_cbuf_pop_valid           (pop_valid),
+      .egr_cbuf_pop_class           (pop_class),
+      .cbuf_egr_pop_credit          (pop_credit),
       .cbuf_egr_desc_valid          (desc_valid),
+      .cbuf_egr_desc_empty          (desc_empty),
       .cbuf_egr_desc_class          (desc_class),
       .cbuf_egr_desc_idx            (desc_idx),
       .cbuf_egr_desc                (desc_data),
-      .egr_cbuf_cell_rd_req         (cell_rd_req),
-      .egr_cbuf_cell_rd_ptr         (cell_rd_ptr),
-      .egr_cbuf_cell_rd_tag         (cell_rd_tag),
-      .cbuf_egr_cell_rd_gnt         (cell_rd_gnt),
-      .cbuf_egr_cell_valid          (cell_valid),
-      .cbuf_egr_cell_tag            (cell_tag),
-      .cbuf_egr_cell_data           (cell_data),
-      .cbuf_egr_cell_uncorrectable  (cell_uncorrectable),
-      .egr_cbuf_desc_free_valid     (desc_free_valid),
-      .egr_cbuf_desc_free_idx       (desc_free_idx),
+      .cbuf_egr_voq_nonempty        (voq_nonempty),
+      .egr_cbuf_rd_valid            (cell_rd_valid),
+      .egr_cbuf_rd_ptr              (cell_rd_ptr),
+      .egr_cbuf_rd_tag              (cell_rd_tag),
+      .cbuf_egr_rd_credit           (cell_rd_credit),
+      .cbuf_egr_rd_valid            (cell_valid),
+      .cbuf_egr_rd_tag              (cell_tag),
+      .cbuf_egr_rd_data             (cell_data),
+      .cbuf_egr_rd_uncorrectable    (cell_uncorrectable),
+      .egr_cbuf_free_valid          (desc_free_valid),
+      .egr_cbuf_free_idx            (desc_free_idx),
+      .egr_cbuf_free_answer         (desc_free_answer),
+      .cbuf_egr_split_room          (split_room),
+      .egr_cbuf_split_take_valid    (split_take_valid),
+      .egr_cbuf_split_take_cells    (split_take_cells),
+      .trk_cbuf_split_return_valid  (split_return_valid),
+      .trk_cbuf_split_return_cells  (split_return_cells),
+      .ctn_fenced                   (fenced),
+      .ctn_purge                    (purge),
+      .ctn_purge_fence              (purge_fence),
+      .cbuf_ctn_purge_done          (purge_done),
+      .cbuf_egr_purged_posted       (purged_posted),
       .ntb_ctl_rx_credit            (rx_credit),
       .cbuf_regs_err                (err_event)
   );
@@ -176,6 +229,24 @@ module kntb_cellbuf_tb;
   int next_tag[NUM_PORTS];
   kntb_desc_idx_t free_pending[NUM_PORTS][$];
   int free_ready_cycle[NUM_PORTS][$];
+  tlp_t free_tlp[NUM_PORTS][$];
+  // client link state: slots held and pops waiting for their answer
+  int pop_slots[NUM_PORTS];
+  int read_slots[NUM_PORTS];
+  kntb_class_e pops_sent[NUM_PORTS][$];
+  int pops_sent_cycle[NUM_PORTS][$];
+  // enqueue operations on held descriptors and built completions
+  side_op_t side_ops[$];
+  tlp_t held[$];
+  int hold_budget;
+  bit hold_only;
+  int synth_accepted;
+  // descriptors answered by a free with answer, waiting in the local queue
+  tlp_t answered[$];
+  int answer_percent;
+  int answers_sent;
+  int answers_returned;
+  int empty_answers;
   int expected_corrected;
   int expected_uncorrectable;
   int seen_corrected;
@@ -302,6 +373,9 @@ module kntb_cellbuf_tb;
     arriving.delete();
     ending.delete();
     cells_only_drops.delete();
+    answered.delete();
+    side_ops.delete();
+    held.delete();
     for (int client = 0; client < NUM_PORTS; client++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         voq[client][cls].delete();
@@ -314,6 +388,11 @@ module kntb_cellbuf_tb;
       reads_in_flight[client].delete();
       free_pending[client].delete();
       free_ready_cycle[client].delete();
+      free_tlp[client].delete();
+      pops_sent[client].delete();
+      pops_sent_cycle[client].delete();
+      pop_slots[client] = CBUF_POP_SLOTS;
+      read_slots[client] = CBUF_RD_SLOTS;
       descs_at_client[client] = 0;
       next_tag[client] = 0;
     end
@@ -387,6 +466,13 @@ module kntb_cellbuf_tb;
         tlp.end_kind = END_BAR0;
       end
     end
+    if (hold_only && (cls != CLS_CPL || !has_data || tlp.num_cells > hold_budget)) begin
+      return 1'b0;
+    end
+    if (cls == CLS_CPL && has_data && tlp.num_cells <= hold_budget && tlp.end_kind == END_ENQ) begin
+      tlp.end_kind = END_HOLD;
+      hold_budget -= tlp.num_cells;
+    end
     hdr_balance[cls] -= 1;
     data_balance[cls] -= credits;
     if (tlp.num_cells == 0) begin
@@ -438,6 +524,7 @@ module kntb_cellbuf_tb;
 
   int pending_read_desc[NUM_PORTS];
   int pending_read_pick[NUM_PORTS];
+  tlp_t sent_free_tlp[NUM_PORTS];
 
   // one clock of the testbench: check what happened, then drive the next cycle
   task automatic step();
@@ -446,15 +533,16 @@ module kntb_cellbuf_tb;
     logic [NUM_SLOTS-1:0] next_arrival_valid;
     kntb_class_e [NUM_SLOTS-1:0] next_arrival_class;
     logic [NUM_SLOTS-1:0][7:0] next_arrival_credits;
-    logic [NUM_PORTS-1:0] next_desc_rd_req;
-    kntb_class_e [NUM_PORTS-1:0] next_desc_rd_class;
-    logic [NUM_PORTS-1:0] next_cell_rd_req;
+    logic [NUM_PORTS-1:0] next_pop_valid;
+    kntb_class_e [NUM_PORTS-1:0] next_pop_class;
+    logic [NUM_PORTS-1:0] next_cell_rd_valid;
     kntb_cell_ptr_t [NUM_PORTS-1:0] next_cell_rd_ptr;
     logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] next_cell_rd_tag;
     int read_pick[NUM_PORTS];
     int read_desc[NUM_PORTS];
     logic [NUM_PORTS-1:0] next_free_valid;
     kntb_desc_idx_t [NUM_PORTS-1:0] next_free_idx;
+    logic [NUM_PORTS-1:0] next_free_answer;
     kntb_cell_ptr_t written_ptr[NUM_SLOTS];
     bit pair_ready;
 
@@ -505,16 +593,46 @@ module kntb_cellbuf_tb;
       write_queue_peak = int'(dut.wq_count);
     end
 
-    // header ends
+    // header ends and operations on held descriptors
     if (enq_valid && enq_ready) begin
       tlp_t tlp;
-      tlp = ending.pop_front();
-      voq[tlp.dest][tlp.queue_class].push_back(tlp);
-      descs_held++;
-      headers_in_flight--;
-      if (tlp.end_kind == END_BAR0) begin
-        cells_only_drops.push_back(tlp);
+      if (enq_op inside {ENQ_QUEUE, ENQ_HOLD}) begin
+        tlp = ending.pop_front();
+        headers_in_flight--;
+        descs_held++;
+      end else begin
+        tlp = side_ops.pop_front().tlp;
       end
+      tlp.enq_cycle = cycle;
+      case (enq_op)
+        ENQ_QUEUE: begin
+          voq[tlp.dest][tlp.queue_class].push_back(tlp);
+          if (tlp.end_kind == END_BAR0) begin
+            cells_only_drops.push_back(tlp);
+          end
+        end
+        ENQ_HOLD: begin
+          tlp.idx = enq_idx;
+          held.push_back(tlp);
+        end
+        ENQ_LINK: begin
+          tlp.queue_class = CLS_CPL;
+          voq[tlp.dest][CLS_CPL].push_back(tlp);
+        end
+        ENQ_FREE: begin
+          for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+            cell_memory.delete(int'(tlp.cells[cell_num]));
+            cells_held--;
+          end
+          descs_held--;
+          tlps_done++;
+        end
+        default: begin
+          voq[tlp.dest][CLS_CPL].push_back(tlp);
+          descs_held++;
+          synth_accepted++;
+        end
+      endcase
     end
     if (drop_valid && drop_ready) begin
       tlp_t tlp;
@@ -531,91 +649,153 @@ module kntb_cellbuf_tb;
       end
     end
 
-    // descriptor pops and returns
+    // slots given back by the buffer
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (desc_rd_req[client] && desc_rd_gnt[client]) begin
-        if (voq[client][desc_rd_class[client]].size() == 0) begin
-          fail($sformatf("pop granted on empty queue %0d/%0d", client, desc_rd_class[client]));
-        end else begin
-          popped[client].push_back(voq[client][desc_rd_class[client]].pop_front());
-        end
+      pop_slots[client] += int'(pop_credit[client]);
+      read_slots[client] += int'(cell_rd_credit[client]);
+      if (pop_slots[client] > CBUF_POP_SLOTS || read_slots[client] > CBUF_RD_SLOTS) begin
+        fail($sformatf("client %0d got back more slots than it spent", client));
       end
+    end
+
+    // descriptor returns, in pop order per client
+    for (int client = 0; client < NUM_PORTS; client++) begin
       if (desc_valid[client]) begin
         tlp_t tlp;
-        if (popped[client].size() == 0) begin
+        kntb_class_e cls;
+        bit found;
+        found = 1'b0;
+        if (pops_sent[client].size() == 0) begin
           fail($sformatf("descriptor return without pop, client %0d", client));
-        end else begin
-          tlp = popped[client].pop_front();
-          if (tlp.desc_flips == 1) begin
-            expected_corrected++;
-          end else if (tlp.desc_flips >= 2) begin
-            expected_uncorrectable++;
+          continue;
+        end
+        cls = pops_sent[client].pop_front();
+        void'(pops_sent_cycle[client].pop_front());
+        if (desc_class[client] !== cls) begin
+          fail($sformatf(
+               "client %0d pop of class %0d answered for class %0d", client, cls, desc_class[client]
+               ));
+        end
+        if (desc_empty[client]) begin
+          bit late;
+          empty_answers++;
+          // legal only while the model queue is empty or its oldest entry is
+          // still on its way to the links
+          late = voq[client][cls].size() > 0
+              && cycle - voq[client][cls][0].enq_cycle > LINK_LAG_CYCLES;
+          if (client == PORT && cls == LOCAL_QUEUE_CLASS && answered.size() > 0
+              && cycle - answered[0].enq_cycle > LINK_LAG_CYCLES) begin
+            late = 1'b1;
           end
-          if (tlp.desc_flips < 2 && (desc_data !== tlp.desc || desc_class !== tlp.queue_class)) begin
-            fail($sformatf("descriptor mismatch client %0d tlp %0d", client, tlp.id));
+          if (late) begin
+            fail($sformatf(
+                 "client %0d class %0d answered empty with a queued descriptor", client, cls));
           end
-          if (client != PORT) begin
-            // single and double bit errors in one of its cells
-            if (tlp.num_cells > 0 && $urandom_range(99) < inject_percent) begin
-              int cell_num;
-              int flips;
-              int first_bit;
-              cell_num = $urandom_range(tlp.num_cells - 1);
-              flips = $urandom_range(2, 1);
-              first_bit = $urandom_range(BANK_WORD_W - 1);
-              for (int channel = 0; channel < flips; channel++) begin
-                inject_next[channel] = 1'b1;
-                inject_bank[channel] = int'(tlp.cells[cell_num][CELL_W-1-:BANK_W]);
-                inject_row[channel] = int'(tlp.cells[cell_num][ROW_W-1:0]);
-                inject_bit[channel] = (channel == 0) ? first_bit
-                    : (first_bit / ECC_WORD_W) * ECC_WORD_W
-                      + (first_bit % ECC_WORD_W + 1 + $urandom_range(ECC_WORD_W - 2)) % ECC_WORD_W;
-              end
-              cell_flips[int'(tlp.cells[cell_num])] = flips;
+          continue;
+        end
+        // answered descriptors may reach the local queue between enqueues
+        if (client == PORT && cls == LOCAL_QUEUE_CLASS
+            && desc_data[client].local_kind == LOCAL_REJECT_CA) begin
+          foreach (answered[index]) begin
+            if (answered[index].desc === desc_data[client]) begin
+              tlp = answered[index];
+              answered.delete(index);
+              answers_returned++;
+              found = 1'b1;
+              break;
             end
+          end
+        end
+        if (!found) begin
+          if (voq[client][cls].size() == 0) begin
+            fail($sformatf("descriptor returned for empty queue %0d/%0d", client, cls));
+            continue;
+          end
+          tlp = voq[client][cls].pop_front();
+        end
+        tlp.idx = desc_idx[client];
+        if (tlp.desc_flips == 1) begin
+          expected_corrected++;
+        end else if (tlp.desc_flips >= 2) begin
+          expected_uncorrectable++;
+        end
+        if (tlp.desc_flips < 2
+            && (desc_data[client] !== tlp.desc || desc_class[client] !== tlp.queue_class)) begin
+          fail($sformatf(
+               "descriptor mismatch client %0d tlp %0d: kind %0d/%0d type %0d/%0d length %0d/%0d",
+               client,
+               tlp.id,
+               desc_data[client].local_kind,
+               tlp.desc.local_kind,
+               desc_data[client].tlp_type,
+               tlp.desc.tlp_type,
+               desc_data[client].length,
+               tlp.desc.length
+               ));
+        end
+        if (client != PORT) begin
+          // single and double bit errors in one of its cells
+          if (tlp.num_cells > 0 && $urandom_range(99) < inject_percent) begin
+            int cell_num;
+            int flips;
+            int first_bit;
+            cell_num = $urandom_range(tlp.num_cells - 1);
+            flips = $urandom_range(2, 1);
+            first_bit = $urandom_range(BANK_WORD_W - 1);
+            for (int channel = 0; channel < flips; channel++) begin
+              inject_next[channel] = 1'b1;
+              inject_bank[channel] = int'(tlp.cells[cell_num][CELL_W-1-:BANK_W]);
+              inject_row[channel] = int'(tlp.cells[cell_num][ROW_W-1:0]);
+              inject_bit[channel] = (channel == 0) ? first_bit
+                  : (first_bit / ECC_WORD_W) * ECC_WORD_W
+                    + (first_bit % ECC_WORD_W + 1 + $urandom_range(ECC_WORD_W - 2)) % ECC_WORD_W;
+            end
+            cell_flips[int'(tlp.cells[cell_num])] = flips;
+          end
+          if (tlp.num_cells == 0) begin
+            free_pending[client].push_back(desc_idx[client]);
+            free_ready_cycle[client].push_back(cycle + $urandom_range(4));
+            free_tlp[client].push_back(tlp);
+          end else begin
             returned[client].push_back(tlp);
-            returned_idx[client].push_back(desc_idx);
+            returned_idx[client].push_back(desc_idx[client]);
             returned_ready_cycle[client].push_back(cycle + 3);
             returned_cells_left[client].push_back(tlp.num_cells);
-            if (tlp.num_cells == 0) begin
-              free_pending[client].push_back(desc_idx);
-              free_ready_cycle[client].push_back(cycle + $urandom_range(4));
-              void'(returned[client].pop_back());
-              void'(returned_idx[client].pop_back());
-              void'(returned_ready_cycle[client].pop_back());
-              void'(returned_cells_left[client].pop_back());
-            end
-          end else begin
-            free_pending[client].push_back(desc_idx);
-            free_ready_cycle[client].push_back(cycle + $urandom_range(6));
           end
+        end else begin
+          free_pending[client].push_back(desc_idx[client]);
+          free_ready_cycle[client].push_back(cycle + $urandom_range(6));
+          free_tlp[client].push_back(tlp);
         end
       end
     end
 
-    // cell reads and returns
+    // cell reads and returns; a descriptor is freed only once the data of
+    // its last cell has returned
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (cell_rd_req[client] && cell_rd_gnt[client]) begin
+      if (cell_rd_valid[client]) begin
         read_t read;
         int index;
         index = pending_read_desc[client];
         returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
         returned_cells_left[client][index]--;
         next_tag[client] = (next_tag[client] + 1) % (1 << CELL_RD_TAG_W);
+        read_slots[client]--;
         if (read_limit[client] > 0) begin
           read_limit[client]--;
         end
-        if (returned_cells_left[client][index] == 0) begin
-          free_pending[client].push_back(returned_idx[client][index]);
-          free_ready_cycle[client].push_back(cycle + 2 + $urandom_range(5));
+        read.ptr = cell_rd_ptr[client];
+        read.tag = int'(cell_rd_tag[client]);
+        read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
+        read.last = returned_cells_left[client][index] == 0;
+        read.tlp = returned[client][index];
+        read.tlp.idx = returned_idx[client][index];
+        if (read.last) begin
           returned[client].delete(index);
           returned_idx[client].delete(index);
           returned_ready_cycle[client].delete(index);
           returned_cells_left[client].delete(index);
         end
-        read.ptr   = cell_rd_ptr[client];
-        read.tag   = int'(cell_rd_tag[client]);
-        read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
         reads_in_flight[client].push_back(read);
       end
       if (cell_valid[client]) begin
@@ -646,6 +826,11 @@ module kntb_cellbuf_tb;
           cell_memory.delete(int'(read.ptr));
           cell_flips.delete(int'(read.ptr));
           cells_held--;
+          if (read.last) begin
+            free_pending[client].push_back(read.tlp.idx);
+            free_ready_cycle[client].push_back(cycle + $urandom_range(5));
+            free_tlp[client].push_back(read.tlp);
+          end
         end
       end
     end
@@ -661,11 +846,23 @@ module kntb_cellbuf_tb;
       end
     end
 
-    // descriptor frees of the cycle that ends now
+    // descriptor frees of the cycle that ends now; an answered descriptor
+    // moves to the local queue as a Completer Abort request
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (desc_free_valid[client]) begin
-        descs_held--;
-        tlps_done++;
+        tlp_t tlp;
+        tlp = sent_free_tlp[client];
+        if (desc_free_answer[client]) begin
+          tlp.desc.local_kind = LOCAL_REJECT_CA;
+          tlp.dest = PORT;
+          tlp.queue_class = LOCAL_QUEUE_CLASS;
+          tlp.enq_cycle = cycle;
+          answered.push_back(tlp);
+          answers_sent++;
+        end else begin
+          descs_held--;
+          tlps_done++;
+        end
       end
     end
 
@@ -802,7 +999,16 @@ module kntb_cellbuf_tb;
       if (!hold_drop) begin
         drop_valid = 1'b0;
       end
-      if (!hold_enq && !hold_drop && ending.size() > 0 && $urandom_range(3) != 0) begin
+      if (!hold_enq && side_ops.size() > 0 && (ending.size() == 0 || $urandom_range(
+              1
+          ) == 0) && (side_ops[0].op != ENQ_SYNTH || synth_ready)) begin
+        enq_valid = 1'b1;
+        enq_op = side_ops[0].op;
+        enq_dest = side_ops[0].tlp.dest;
+        enq_class = CLS_CPL;
+        enq_desc = side_ops[0].tlp.desc;
+        enq_link_idx = side_ops[0].tlp.idx;
+      end else if (!hold_enq && !hold_drop && ending.size() > 0 && $urandom_range(3) != 0) begin
         if (ending[0].end_kind == END_DROP) begin
           drop_used = 1'b1;
           drop_valid = 1'b1;
@@ -824,6 +1030,7 @@ module kntb_cellbuf_tb;
           end
           ending[0].desc = desc;
           enq_valid = 1'b1;
+          enq_op = (ending[0].end_kind == END_HOLD) ? ENQ_HOLD : ENQ_QUEUE;
           enq_dest = ending[0].dest;
           enq_class = ending[0].queue_class;
           enq_desc = desc;
@@ -840,13 +1047,14 @@ module kntb_cellbuf_tb;
     end
 
     // next cycle: clients
-    next_desc_rd_req = '0;
-    next_desc_rd_class = '{default: CLS_P};
-    next_cell_rd_req = '0;
+    next_pop_valid = '0;
+    next_pop_class = '{default: CLS_P};
+    next_cell_rd_valid = '0;
     next_cell_rd_ptr = '0;
     next_cell_rd_tag = '0;
     next_free_valid = '0;
     next_free_idx = '0;
+    next_free_answer = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       int cls;
       read_pick[client] = -1;
@@ -854,14 +1062,22 @@ module kntb_cellbuf_tb;
       if (!rst_n || !client_enable[client]) begin
         continue;
       end
+      // mostly on the nonempty hint, sometimes on any class
       cls = $urandom_range(NUM_CLASSES - 1);
-      if (voq_nonempty[client][cls] && returned[client].size() < descs_per_client && $urandom_range(
+      if (pop_slots[client] > 0
+          && returned[client].size() + pops_sent[client].size() < descs_per_client
+          && (voq_nonempty[client][cls] || $urandom_range(
+              9
+          ) == 0) && $urandom_range(
               3
           ) != 0) begin
-        next_desc_rd_req[client]   = 1'b1;
-        next_desc_rd_class[client] = kntb_class_e'(cls);
+        next_pop_valid[client] = 1'b1;
+        next_pop_class[client] = kntb_class_e'(cls);
+        pop_slots[client]--;
+        pops_sent[client].push_back(kntb_class_e'(cls));
+        pops_sent_cycle[client].push_back(cycle);
       end
-      if (client != PORT && reads_in_flight[client].size() < 8 && $urandom_range(4) != 0) begin
+      if (client != PORT && read_slots[client] > 0 && $urandom_range(4) != 0) begin
         for (int index = 0; index < returned[client].size() && read_pick[client] < 0; index++) begin
           if (returned_ready_cycle[client][index] <= cycle) begin
             for (int cell_num = 0; cell_num < returned[client][index].num_cells; cell_num++) begin
@@ -878,27 +1094,32 @@ module kntb_cellbuf_tb;
           end
         end
         if (read_pick[client] >= 0) begin
-          next_cell_rd_req[client] = 1'b1;
-          next_cell_rd_ptr[client] = returned[client][read_desc[client]].cells[read_pick[client]];
-          next_cell_rd_tag[client] = CELL_RD_TAG_W'(next_tag[client]);
+          next_cell_rd_valid[client] = 1'b1;
+          next_cell_rd_ptr[client]   = returned[client][read_desc[client]].cells[read_pick[client]];
+          next_cell_rd_tag[client]   = CELL_RD_TAG_W'(next_tag[client]);
         end
       end
       if (free_pending[client].size() > 0 && free_ready_cycle[client][0] <= cycle) begin
         next_free_valid[client] = 1'b1;
         next_free_idx[client]   = free_pending[client].pop_front();
         void'(free_ready_cycle[client].pop_front());
+        sent_free_tlp[client] = free_tlp[client].pop_front();
+        // a read toward a contained port is answered by the local unit
+        next_free_answer[client] = client != PORT && sent_free_tlp[client].tlp_class == CLS_NP
+            && sent_free_tlp[client].num_cells == 0 && $urandom_range(99) < answer_percent;
       end
     end
 
-    cell_rd_req = next_cell_rd_req;
+    cell_rd_valid = next_cell_rd_valid;
     cell_rd_ptr = next_cell_rd_ptr;
     cell_rd_tag = next_cell_rd_tag;
     pending_read_desc = read_desc;
     pending_read_pick = read_pick;
-    desc_rd_req = next_desc_rd_req;
-    desc_rd_class = next_desc_rd_class;
+    pop_valid = next_pop_valid;
+    pop_class = next_pop_class;
     desc_free_valid = next_free_valid;
     desc_free_idx = next_free_idx;
+    desc_free_answer = next_free_answer;
     wr_valid = next_wr_valid;
     wr_data = next_wr_data;
     arrival_valid = next_arrival_valid;
@@ -946,7 +1167,8 @@ module kntb_cellbuf_tb;
       busy = arriving.size() > 0 || ending.size() > 0 || cells_only_drops.size() > 0
           || descs_held > 0 || cells_held > 0;
       for (int client = 0; client < NUM_PORTS; client++) begin
-        busy |= reads_in_flight[client].size() > 0 || free_pending[client].size() > 0;
+        busy |= reads_in_flight[client].size() > 0 || free_pending[client].size() > 0
+            || pops_sent[client].size() > 0 || side_ops.size() > 0;
       end
       if (!busy) begin
         break;
@@ -1012,8 +1234,8 @@ module kntb_cellbuf_tb;
     arrival_valid <= '0;
     enq_valid <= 1'b0;
     drop_valid <= 1'b0;
-    desc_rd_req <= '0;
-    cell_rd_req <= '0;
+    pop_valid <= '0;
+    cell_rd_valid <= '0;
     desc_free_valid <= '0;
     repeat (4) @(posedge clk);
     reset_model();
@@ -1069,6 +1291,288 @@ module kntb_cellbuf_tb;
     descs_per_client = 6;
   endtask
 
+
+  // one-cycle pulses on the split pool ports, driven between two steps
+  task automatic split_take(input int cells);
+    split_take_valid = 1'b1;
+    split_take_cells = CELL_CNT_W'(cells);
+    step();
+    split_take_valid = 1'b0;
+  endtask
+
+  task automatic split_return(input int cells);
+    split_return_valid = 1'b1;
+    split_return_cells = CELL_CNT_W'(cells);
+    step();
+    split_return_valid = 1'b0;
+  endtask
+
+  task automatic check_split_room(input int expected);
+    run(4);
+    if (int'(split_room) != expected) begin
+      fail($sformatf("split pool room %0d, expected %0d", split_room, expected));
+    end
+  endtask
+
+  // completions of later sub-requests are held, then linked or freed
+  task automatic split_read_phase();
+    int credits_before;
+    int linked;
+    $display("phase: held completions and the split-read pool");
+    cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
+    cfg.port[PORT].cell_reserve = {CELL_CNT_W'(0), CELL_CNT_W'(1), CELL_CNT_W'(1)};
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    check_split_room(SPLIT_POOL_CELLS);
+    split_take(SPLIT_TAKE_CELLS);
+    check_split_room(SPLIT_POOL_CELLS - SPLIT_TAKE_CELLS);
+    // posted writes for a stalled peer fill the credit pool first
+    all_clients(1'b0);
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    dest_enable  = '{1'b0, 1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 80, 16, 16);
+    run_until_quiet(40000);
+    // then completions are held up to the reservation; charged to the class
+    // they would use up its reserve and stop its credits
+    class_enable = '{1'b0, 1'b0, 1'b1};
+    dest_enable = '{1'b0, 1'b0, 1'b1, 1'b1};
+    hold_budget = SPLIT_HELD_CELLS;
+    hold_only = 1'b1;
+    set_traffic(1'b1, 80, 16, 16);
+    run_until_quiet(40000);
+    hold_only = 1'b0;
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+    run(QUIET_CYCLES);
+    $display("  %0d completions held, %0d cells, completion credits for %0d cells", held.size(),
+             SPLIT_HELD_CELLS - hold_budget, credit_cells(CLS_CPL));
+    if (hold_budget != 0) begin
+      fail("not every planned completion was held");
+    end
+    if (credit_cells(CLS_CPL) < SPLIT_CREDIT_MIN_CELLS) begin
+      fail($sformatf(
+           "held completions took the completion credits: %0d cells left", credit_cells(CLS_CPL)));
+    end
+    // link every other held descriptor in order and free the rest
+    linked = 0;
+    foreach (held[index]) begin
+      side_ops.push_back('{(index % 2 == 0) ? ENQ_LINK : ENQ_FREE, held[index]});
+      linked += (index % 2 == 0) ? 1 : 0;
+    end
+    held.delete();
+    run(200);
+    split_return(SPLIT_TAKE_CELLS - SPLIT_HELD_CELLS);
+    all_clients(1'b1);
+    dest_enable  = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    drain(40000);
+    $display("  %0d linked", linked);
+    check_split_room(SPLIT_POOL_CELLS);
+
+    // completions built by the bridge take only the descriptors kept for them
+    all_clients(1'b0);
+    synth_accepted = 0;
+    for (int index = 0; index < 2 * SYNTH_DESCS; index++) begin
+      tlp_t tlp;
+      tlp.id = next_id++;
+      tlp.num_cells = 0;
+      tlp.written = 0;
+      tlp.cells = '{default: '0};
+      tlp.cell_read = '{default: 1'b0};
+      tlp.desc = '0;
+      tlp.desc_flips = 0;
+      tlp.enq_cycle = 0;
+      tlp.idx = '0;
+      tlp.tlp_class = CLS_CPL;
+      tlp.dest = kntb_port_t'(1 + index % 3);
+      tlp.queue_class = CLS_CPL;
+      tlp.end_kind = END_ENQ;
+      tlp.desc.tlp_type = TLP_CPL;
+      tlp.desc.cpl_status = CPL_CA;
+      tlp.desc.requester_id = ID_W'($urandom);
+      tlp.desc.tag = TAG_W'(index);
+      tlp.desc.byte_count = BC_W'($urandom);
+      side_ops.push_back('{ENQ_SYNTH, tlp});
+    end
+    run(300);
+    $display("  %0d built completions accepted while no client reads", synth_accepted);
+    if (synth_accepted != SYNTH_DESCS || synth_ready) begin
+      fail($sformatf(
+           "%0d built completions accepted, %0d descriptors kept for them",
+           synth_accepted,
+           SYNTH_DESCS
+           ));
+    end
+    all_clients(1'b1);
+    drain(20000);
+    if (synth_accepted != 2 * SYNTH_DESCS) begin
+      fail("built completions were not accepted again after their descriptors were freed");
+    end
+    cfg.port[PORT].split_pool = '0;
+    cfg.port[PORT].cell_reserve = '0;
+    drop_percent = 5;
+    local_percent = 5;
+    inject_percent = 3;
+  endtask
+
+  // fill every queue with no client reading
+  task automatic fill_queues();
+    all_clients(1'b0);
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    drop_percent = 0;
+    inject_percent = 0;
+    local_percent = 10;
+    np_data_percent = 0;
+    set_traffic(1'b1, 60, 1, 64);
+    run(1500);
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+  endtask
+
+  // purge of one port in this buffer; the model predicts what is freed, what
+  // is answered from the local queue and the posted writes reported
+  task automatic purge_port(input int target, input bit with_fence);
+    int expected_posted[NUM_PORTS];
+    int seen_posted[NUM_PORTS];
+    int done_count;
+    int start;
+    int total_free;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      expected_posted[dest] = 0;
+      seen_posted[dest] = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        bit freed;
+        bit answered_read;
+        answered_read = target != PORT && dest == target && cls == CLS_NP;
+        if (target != PORT) begin
+          freed = dest == target && !answered_read;
+        end else begin
+          freed = with_fence && ((dest != PORT && cls != CLS_CPL)
+              || (dest == PORT && cls == LOCAL_QUEUE_CLASS));
+        end
+        while (voq[dest][cls].size() > 0 && (freed || answered_read)) begin
+          tlp_t tlp;
+          tlp = voq[dest][cls].pop_front();
+          if (answered_read) begin
+            tlp.desc.local_kind = LOCAL_REJECT_CA;
+            tlp.dest = PORT;
+            tlp.queue_class = LOCAL_QUEUE_CLASS;
+            tlp.enq_cycle = cycle;
+            answered.push_back(tlp);
+            continue;
+          end
+          if (cls == CLS_P && dest != PORT) begin
+            expected_posted[dest]++;
+          end
+          // local descriptors gave their cells back at the enqueue
+          for (int cell_num = 0; cell_num < tlp.num_cells && dest != PORT; cell_num++) begin
+            cell_memory.delete(int'(tlp.cells[cell_num]));
+            cells_held--;
+          end
+          descs_held--;
+          tlps_done++;
+        end
+      end
+    end
+    if (target == PORT && with_fence) begin
+      answered.delete();
+    end
+    purge = NUM_PORTS'(1) << target;
+    purge_fence = with_fence;
+    step();
+    purge = '0;
+    start = cycle;
+    done_count = 0;
+    while (cycle - start < PURGE_CYCLES_MAX) begin
+      step();
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        seen_posted[dest] += int'(purged_posted[dest]);
+      end
+      done_count += int'(purge_done);
+      if (done_count > 0 && cycle - start > 16) begin
+        break;
+      end
+    end
+    $display("  purge of port %0d%0s done after %0d cycles", target,
+             with_fence ? " with fence" : "", cycle - start);
+    if (done_count != 1) begin
+      fail($sformatf("purge of port %0d ended with %0d done pulses", target, done_count));
+    end
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (seen_posted[dest] != expected_posted[dest]) begin
+        fail($sformatf(
+             "purge reported %0d posted writes toward %0d, expected %0d",
+             seen_posted[dest],
+             dest,
+             expected_posted[dest]
+             ));
+      end
+    end
+    total_free = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      total_free += int'(dut.bank_free_count[bank]);
+    end
+    if (total_free != NUM_CELLS - cells_held) begin
+      fail($sformatf(
+           "%0d cells free after the purge, expected %0d", total_free, NUM_CELLS - cells_held));
+    end
+  endtask
+
+  task automatic purge_phase();
+    $display("phase: purge");
+    fill_queues();
+    purge_port(1, 1'b1);
+    all_clients(1'b0);
+    client_enable[PORT] = 1'b1;
+    run(300);
+    if (answered.size() != 0) begin
+      fail("answered reads did not reach the local queue");
+    end
+    fill_queues();
+    // the own port is fenced: no credits, its posted and non-posted queues and
+    // the local queue are freed, its completions stay
+    fenced = 1'b1;
+    run(4);
+    begin
+      int granted;
+      int start;
+      granted = 0;
+      start   = cycle;
+      purge_port(PORT, 1'b1);
+      while (cycle - start < 200) begin
+        step();
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          granted += int'(rx_credit[cls].hdr) + int'(rx_credit[cls].data);
+        end
+      end
+      if (granted != 0) begin
+        fail("credits granted while the port was fenced");
+      end
+    end
+    purge_port(PORT, 1'b0);
+    // the host starts from zero credits after release
+    fenced = 1'b0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_balance[cls]  = 0;
+      data_balance[cls] = 0;
+      delayed_hdr[cls]  = 0;
+      delayed_data[cls] = 0;
+    end
+    delayed_credits.delete();
+    run(100);
+    if (hdr_balance[CLS_P] == 0 || hdr_balance[CLS_NP] == 0 || hdr_balance[CLS_CPL] == 0) begin
+      fail("credits did not restart after release");
+    end
+    all_clients(1'b1);
+    drain(40000);
+    drop_percent = 5;
+    local_percent = 5;
+    inject_percent = 3;
+    np_data_percent = 20;
+  endtask
+
   int p_credits_before;
   int np_before;
 
@@ -1091,11 +1595,28 @@ module kntb_cellbuf_tb;
     inject_valid = '{default: 1'b0};
     desc_inject_valid = 1'b0;
     enq_valid = 1'b0;
+    enq_op = ENQ_QUEUE;
+    enq_link_idx = '0;
+    split_take_valid = 1'b0;
+    split_take_cells = '0;
+    split_return_valid = 1'b0;
+    split_return_cells = '0;
+    fenced = 1'b0;
+    purge = '0;
+    purge_fence = 1'b0;
     drop_valid = 1'b0;
     drop_cells_only = 1'b0;
-    desc_rd_req = '0;
-    cell_rd_req = '0;
+    pop_valid = '0;
+    cell_rd_valid = '0;
     desc_free_valid = '0;
+    desc_free_answer = '0;
+    answer_percent = 0;
+    hold_budget = 0;
+    hold_only = 1'b0;
+    synth_accepted = 0;
+    answers_sent = 0;
+    answers_returned = 0;
+    empty_answers = 0;
     wr_valid = '0;
     arrival_valid = '0;
     pending_read_desc = '{default: -1};
@@ -1120,10 +1641,20 @@ module kntb_cellbuf_tb;
 
     // random traffic with every client reading
     $display("phase: random traffic");
+    answer_percent = 20;
     set_traffic(1'b1, 60, 1, 128);
     run(20000);
     set_traffic(1'b0, 0, 1, 128);
     drain(20000);
+    answer_percent = 0;
+    $display("  %0d answered reads relinked, %0d returned, %0d empty pop answers", answers_sent,
+             answers_returned, empty_answers);
+    if (answers_sent == 0 || answers_returned != answers_sent || answered.size() != 0) begin
+      fail("answered reads did not all reach the local queue");
+    end
+    if (empty_answers == 0) begin
+      fail("no pop was answered empty");
+    end
 
     // reset under traffic, then traffic from the first cycle after it
     $display("phase: reset under traffic");
@@ -1310,6 +1841,9 @@ module kntb_cellbuf_tb;
     cfg.port[PORT].cell_reserve = '0;
     cfg.port[PORT].desc_reserve = '0;
     cfg.port[PORT].dest_cap = '0;
+
+    split_read_phase();
+    purge_phase();
 
     // descriptor errors: one bit is corrected, two bits stop the credits
     $display("phase: descriptor ecc");
