@@ -1171,6 +1171,9 @@ Entry state
    * - ``held``
      - 7
      - completions held for this entry and not yet linked or freed
+   * - ``reserve_left``
+     - 7
+     - cells of the split-read pool taken for this sub-request and not used by held completions
 
 The static fields are the original requester ID and tag, the attributes and traffic class,
 ``bytes_after`` (the bytes of the original read that follow this sub-request) and
@@ -1330,6 +1333,19 @@ The egress stops the read it is splitting for that source if its first sub-reque
 index, and frees the read's descriptor. A sub-request allocated after the read ended, whether
 before or after the cancel arrives, is put in quarantine at allocation.
 
+Split-read pool
+~~~~~~~~~~~~~~~
+
+The egress takes cells from the split-read pool of the buffer for every sub-request after the
+first, one cell per 64 bytes, because such a sub-request starts on an aligned address and its
+completions are cut on read completion boundaries. The entry keeps ``reserve_left`` (7 bits),
+which starts at that count and falls by the cells of every completion held for the entry. When
+the entry stops being active (it is released, or put in quarantine by an end job or a timeout),
+``reserve_left`` is given back on ``trk_cbuf_split_return_valid`` and
+``trk_cbuf_split_return_cells``, registered. A sub-request put in quarantine at allocation gives
+back its whole reservation in the same way. The cells of held completions stay charged to the
+pool until the buffer frees their descriptors.
+
 Timeouts
 ~~~~~~~~
 
@@ -1377,7 +1393,8 @@ cut at 64- and 128-byte boundaries, later sub-requests often first, with 8-bit t
 pieces, error status on 8% of sub-requests, and completions that no entry expects (free index,
 wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
 cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
-returns held indices and credits after random delays. The testbench keeps, per original read, the
+returns held indices and credits after random delays, and counts the cells reserved, held and
+given back to the split-read pool, which must balance at the end. The testbench keeps, per original read, the
 bytes queued in stream order, and checks every queued or linked completion against it (requester
 ID, tag, byte count and lower address relative to the original read), that nothing follows an
 error completion, that held completions are linked or freed exactly once, that timeouts come no

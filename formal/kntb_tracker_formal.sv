@@ -28,6 +28,8 @@ module kntb_tracker_formal
   logic trk_ing_result_valid;
   kntb_trk_result_t trk_ing_result;
   kntb_err_event_t trk_regs_err;
+  logic trk_cbuf_split_return_valid;
+  logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
 
   always_comb begin
     regs_trk_cfg = '0;
@@ -59,6 +61,8 @@ module kntb_tracker_formal
       .ing_trk_held_valid   (ing_trk_held_valid),
       .ing_trk_held_entry   (ing_trk_held_entry),
       .ing_trk_held_desc    (ing_trk_held_desc),
+      .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
+      .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
       .trk_regs_err         (trk_regs_err)
   );
 
@@ -124,6 +128,7 @@ module kntb_tracker_formal
 
   logic unused_outputs;
   assign unused_outputs = ^{trk_egr_cancel_valid, trk_egr_cancel_source, trk_egr_cancel_index,
-                            trk_ing_lookup_ready, trk_regs_err, trk_ing_result};
+                            trk_ing_lookup_ready, trk_regs_err, trk_ing_result,
+                            trk_cbuf_split_return_valid, trk_cbuf_split_return_cells};
 
 endmodule

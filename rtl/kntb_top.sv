@@ -151,6 +151,8 @@ module kntb_top
   logic [NUM_PORTS-1:0] trk_egr_cancel_valid;
   kntb_port_t [NUM_PORTS-1:0] trk_egr_cancel_source;
   logic [NUM_PORTS-1:0][TRK_W-1:0] trk_egr_cancel_index;
+  logic [NUM_PORTS-1:0] trk_cbuf_split_return_valid;
+  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
 
   // internal source
   logic [NUM_PORTS-1:0] local_egr_valid;
@@ -324,8 +326,8 @@ module kntb_top
       .cbuf_egr_split_room          (cbuf_egr_split_room[port]),
       .egr_cbuf_split_take_valid    (1'b0),
       .egr_cbuf_split_take_cells    ('0),
-      .trk_cbuf_split_return_valid  (1'b0),
-      .trk_cbuf_split_return_cells  ('0),
+      .trk_cbuf_split_return_valid  (trk_cbuf_split_return_valid[port]),
+      .trk_cbuf_split_return_cells  (trk_cbuf_split_return_cells[port]),
       .ctn_fenced                   (1'b0),
       .ctn_purge                    ('0),
       .ctn_purge_fence              (1'b0),
@@ -386,26 +388,28 @@ module kntb_top
     kntb_tracker #(
       .PORT(port)
     ) u_tracker (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .regs_trk_cfg        (regs_cfg),
-      .trk_egr_avail       (trk_egr_avail[port]),
-      .trk_egr_free_tag    (trk_egr_free_tag[port]),
-      .egr_trk_alloc_valid (egr_trk_alloc_valid[port]),
-      .egr_trk_alloc_entry  (egr_trk_alloc_entry[port]),
-      .trk_egr_cancel_valid (trk_egr_cancel_valid[port]),
-      .trk_egr_cancel_source(trk_egr_cancel_source[port]),
-      .trk_egr_cancel_index (trk_egr_cancel_index[port]),
-      .ing_trk_lookup_valid (ing_trk_lookup_valid[port]),
-      .trk_ing_lookup_ready (trk_ing_lookup_ready[port]),
-      .ing_trk_lookup_hdr   (ing_trk_lookup_hdr[port]),
-      .trk_ing_result_valid (trk_ing_result_valid[port]),
-      .trk_ing_result       (trk_ing_result[port]),
-      .ing_trk_op_credit    (ing_trk_op_credit[port]),
-      .ing_trk_held_valid   (ing_trk_held_valid[port]),
-      .ing_trk_held_entry   (ing_trk_held_entry[port]),
-      .ing_trk_held_desc    (ing_trk_held_desc[port]),
-      .trk_regs_err         (trk_regs_err[port])
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .regs_trk_cfg               (regs_cfg),
+      .trk_egr_avail              (trk_egr_avail[port]),
+      .trk_egr_free_tag           (trk_egr_free_tag[port]),
+      .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
+      .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
+      .trk_egr_cancel_valid       (trk_egr_cancel_valid[port]),
+      .trk_egr_cancel_source      (trk_egr_cancel_source[port]),
+      .trk_egr_cancel_index       (trk_egr_cancel_index[port]),
+      .ing_trk_lookup_valid       (ing_trk_lookup_valid[port]),
+      .trk_ing_lookup_ready       (trk_ing_lookup_ready[port]),
+      .ing_trk_lookup_hdr         (ing_trk_lookup_hdr[port]),
+      .trk_ing_result_valid       (trk_ing_result_valid[port]),
+      .trk_ing_result             (trk_ing_result[port]),
+      .ing_trk_op_credit          (ing_trk_op_credit[port]),
+      .ing_trk_held_valid         (ing_trk_held_valid[port]),
+      .ing_trk_held_entry         (ing_trk_held_entry[port]),
+      .ing_trk_held_desc          (ing_trk_held_desc[port]),
+      .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
+      .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
+      .trk_regs_err               (trk_regs_err[port])
     );
 
     kntb_local #(

@@ -31,6 +31,10 @@ module kntb_tracker
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
 
+    // split-read pool of the buffer
+    output logic trk_cbuf_split_return_valid,
+    output logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
+
     output kntb_err_event_t trk_regs_err
 );
 
@@ -98,6 +102,7 @@ module kntb_tracker
   logic alloc_links;
   logic charge_valid;
   logic [BC_W-1:0] alloc_offset;
+  logic [TRK_RESERVE_W-1:0] alloc_reserve;
 
   assign alloc_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
   assign alloc_index = alloc_tag.index[INDEX_W-1:0];
@@ -112,6 +117,7 @@ module kntb_tracker
       open_head_next_q[alloc_source] || finish_open[alloc_source];
   assign alloc_links = alloc_fire && !alloc_cancelled && !alloc_head;
   assign charge_valid = alloc_fire && !alloc_cancelled;
+  assign alloc_reserve = alloc_continues ? trk_reserve_cells(egr_trk_alloc_entry.sub_bytes) : '0;
   assign alloc_offset = alloc_continues ? open_offset_q[alloc_source] : '0;
 
   assign trk_egr_avail = avail_q;
@@ -229,6 +235,8 @@ module kntb_tracker
   logic done_l1;
   logic owned_l1;
   logic late_release_l1;
+  logic [TRK_RESERVE_W-1:0] piece_cells_l1;
+  logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
   logic [BC_W-1:0] remaining_next_l1;
 
   assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];
@@ -259,6 +267,11 @@ module kntb_tracker
   assign hold_l1 = active_hit_l1 && !direct_l1;
   assign done_l1 = queue_l1 && last_l1;
   assign late_release_l1 = late_hit_l1 && last_l1 && !owned_l1;
+
+  // a held piece stays charged to the split-read pool until its descriptor is freed
+  assign piece_cells_l1 = trk_piece_cells(lookup_hdr_l1.tlp_type, lookup_hdr_l1.length);
+  assign reserve_after_hold_l1 = (status_l1.reserve_left > piece_cells_l1) ?
+      status_l1.reserve_left - piece_cells_l1 : '0;
 
   // engine
   index_t sweep_index_q;
@@ -433,6 +446,7 @@ module kntb_tracker
             generation: alloc_tag.generation,
             source: alloc_source,
             remaining: egr_trk_alloc_entry.sub_bytes,
+            reserve_left: alloc_reserve,
             head: alloc_head && !alloc_cancelled,
             chain_last: egr_trk_alloc_entry.chain_last,
             default: '0
@@ -447,6 +461,7 @@ module kntb_tracker
       end
       if (hold_l1) begin
         status_q[index_l1].held <= status_l1.held + 1'b1;
+        status_q[index_l1].reserve_left <= reserve_after_hold_l1;
         status_q[index_l1].errored <= error_l1;
       end
       if (done_l1 || late_release_l1) begin
@@ -633,6 +648,30 @@ module kntb_tracker
           !(engine_wants_slot && lookup_ready_q);
     end
   end
+
+  // split-read pool: a sub-request gives back what its held pieces did not use when it stops
+  // being active, and one quarantined at allocation gives back all of it
+  logic [TRK_RESERVE_W-1:0] return_uncharged;
+  logic [TRK_RESERVE_W-1:0] return_cancelled;
+  logic split_return_valid_q;
+  logic [CELL_CNT_W-1:0] split_return_cells_q;
+
+  assign return_uncharged = !uncharge_valid ? '0 :
+      (engine_uncharge_valid ? engine_status.reserve_left : status_l1.reserve_left);
+  assign return_cancelled = (alloc_fire && alloc_cancelled) ? alloc_reserve : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_return_valid_q <= 1'b0;
+      split_return_cells_q <= '0;
+    end else begin
+      split_return_valid_q <= (return_uncharged | return_cancelled) != '0;
+      split_return_cells_q <= CELL_CNT_W'(return_uncharged) + CELL_CNT_W'(return_cancelled);
+    end
+  end
+
+  assign trk_cbuf_split_return_valid = split_return_valid_q;
+  assign trk_cbuf_split_return_cells = split_return_cells_q;
 
   // result
   logic result_valid_q;

@@ -5,6 +5,7 @@ package kntb_tracker_pkg;
   localparam logic [TRK_AGE_W-1:0] TRK_AGE_LIMIT = 2'd3;
   localparam logic [TRK_GEN_W-1:0] TRK_GEN_FIRST = 2'b01;
   localparam int unsigned TRK_HELD_W = 7;
+  localparam int unsigned TRK_RESERVE_W = 7;
   localparam int unsigned TRK_TICK_W = TIMEOUT_W - 2;
   localparam int unsigned TRK_OP_CREDITS = 4;
   localparam int unsigned TRK_JOB_DEPTH = 8;
@@ -28,6 +29,7 @@ package kntb_tracker_pkg;
     logic has_successor;
     logic [TRK_W-1:0] successor;
     logic [TRK_HELD_W-1:0] held;
+    logic [TRK_RESERVE_W-1:0] reserve_left;
   } kntb_trk_status_t;
 
   // static part of a tracker entry, in the register file
@@ -75,6 +77,17 @@ package kntb_tracker_pkg;
     logic [BC_W-1:0] bytes;
     bytes = BC_W'({length_dws(length), 2'b00});
     return bytes - BC_W'(lower_addr_byte);
+  endfunction
+
+  // cells of the split-read pool that a later sub-request takes, and those a held piece uses
+  function automatic logic [TRK_RESERVE_W-1:0] trk_reserve_cells(input logic [BC_W-1:0] bytes);
+    return TRK_RESERVE_W'((bytes + BC_W'(BEAT_BYTES - 1)) >> $clog2(BEAT_BYTES));
+  endfunction
+
+  function automatic logic [TRK_RESERVE_W-1:0] trk_piece_cells(input kntb_tlp_type_e tlp_type,
+                                                               input logic [LEN_W-1:0] length);
+    if (tlp_type != TLP_CPLD) return '0;
+    return TRK_RESERVE_W'((length_dws(length) + (LEN_W + 1)'(BEAT_DWS - 1)) >> $clog2(BEAT_DWS));
   endfunction
 
 endpackage

@@ -28,6 +28,8 @@ module kntb_tracker_tb;
   logic ing_trk_held_valid;
   logic [TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t ing_trk_held_desc;
+  logic trk_cbuf_split_return_valid;
+  logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
   kntb_err_event_t trk_regs_err;
 
   kntb_tracker #(
@@ -52,6 +54,8 @@ module kntb_tracker_tb;
       .ing_trk_held_valid   (ing_trk_held_valid),
       .ing_trk_held_entry   (ing_trk_held_entry),
       .ing_trk_held_desc    (ing_trk_held_desc),
+      .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
+      .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
       .trk_regs_err         (trk_regs_err)
   );
 
@@ -76,6 +80,7 @@ module kntb_tracker_tb;
     bit sub_short[$];
     longint sub_alloc_time[$];
     int sub_sent[$];
+    int sub_held_cells[$];
     bit sub_lost[$];
     bit sub_answered[$];
     kntb_cpl_status_e sub_error[$];
@@ -128,6 +133,9 @@ module kntb_tracker_tb;
   longint pending_time[$];
   int read_by_key[int];
   int late_reads[$];
+  int pool_reserved;
+  int pool_held;
+  int pool_returned;
   int last_ended_first[NUM_PORTS];
   int live_reads;
 
@@ -204,6 +212,7 @@ module kntb_tracker_tb;
       r.sub_short.push_back($urandom_range(0, 4) == 0);
       r.sub_alloc_time.push_back(0);
       r.sub_sent.push_back(0);
+      r.sub_held_cells.push_back(0);
       r.sub_lost.push_back($urandom_range(0, 99) < lost_percent);
       r.sub_answered.push_back(1'b0);
       r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ?
@@ -287,6 +296,8 @@ module kntb_tracker_tb;
     r.sub_entry[k] = index;
     r.sub_generation[k] = trk_egr_free_tag.generation;
     r.sub_alloc_time[k] = now;
+    // a later sub-request starts aligned and reserves a cell per 64 bytes of the split-read pool
+    if (k != 0) pool_reserved += (r.sub_bytes[k] + 63) / 64;
     r.issued++;
     if (r.issued == r.subs) open_read[source] = -1;
     // a sub-request issued after its read ended is never answered
@@ -515,6 +526,13 @@ module kntb_tracker_tb;
           error($sformatf("read %0d sub %0d held on entry %0d", r.id, item.sub,
                           trk_ing_result.entry));
         end
+        if (item.hdr.tlp_type == TLP_CPLD) begin
+          r.sub_held_cells[item.sub] += (int'(item.hdr.length) + 15) / 16;
+          pool_held += (int'(item.hdr.length) + 15) / 16;
+        end
+        if (item.sub == 0 || r.sub_held_cells[item.sub] > (r.sub_bytes[item.sub] + 63) / 64) begin
+          error($sformatf("read %0d sub %0d: held cells outside its reservation", r.id, item.sub));
+        end
         desc = desc_free.pop_front();
         hold.read_id = r.id;
         hold.entry = r.sub_entry[item.sub];
@@ -624,6 +642,14 @@ module kntb_tracker_tb;
       end
       if (egr_trk_alloc_valid) record_alloc();
       if (trk_egr_cancel_valid) check_cancel();
+      if (trk_cbuf_split_return_valid) begin
+        pool_returned += int'(trk_cbuf_split_return_cells);
+        if (trk_cbuf_split_return_cells == '0) error("split-read return of no cells");
+      end
+      if (pool_returned + pool_held > pool_reserved) begin
+        error($sformatf("split-read pool: %0d returned and %0d held of %0d reserved", pool_returned,
+                        pool_held, pool_reserved));
+      end
       if (ing_trk_lookup_valid && !trk_ing_lookup_ready) error("lookup driven while not ready");
       foreach (open_read[s]) begin
         if (open_read[s] >= 0) begin
@@ -682,6 +708,9 @@ module kntb_tracker_tb;
 
   initial begin
     errors = 0;
+    pool_reserved = 0;
+    pool_held = 0;
+    pool_returned = 0;
     now = 0;
     live_reads = 0;
     max_outstanding = 200;
@@ -815,12 +844,18 @@ module kntb_tracker_tb;
     if (!all_settled()) error("reads still outstanding after the last drain");
     repeat (20) cycle();
     if (held.size() != 0) error($sformatf("%0d held descriptors never linked or freed", held.size()));
+    if (pool_returned + pool_held != pool_reserved) begin
+      error($sformatf("split-read pool: %0d returned and %0d held of %0d reserved at the end",
+                      pool_returned, pool_held, pool_reserved));
+    end
     if (credit_return_time.size() != 0) error("operation credits still owed");
 
     $display("reads %0d, completed %0d, ended by error %0d, lookups %0d, unexpected %0d, late %0d",
              reads.size(), reads_done, error_ends, lookups_sent, unexpected_sent, late_sent);
     $display("queued %0d, held %0d, linked %0d, freed %0d, timeouts %0d, cancels %0d",
              queued_results, held_results, links, frees, synths, cancels);
+    $display("split-read pool: %0d cells reserved, %0d held, %0d returned", pool_reserved,
+             pool_held, pool_returned);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         late_sent > 10) begin
