@@ -1281,7 +1281,11 @@ cycle later on ``ing_trk_held_valid`` with the entry (``ing_trk_held_entry``,
 ``ing_trk_held_desc``). ``kntb_tracker_park`` appends the index to the entry's list. The lists
 are linked lists over descriptor indices, with a head and a tail per entry and a next pointer per
 descriptor, all in flops. ``held`` counts a completion from its lookup, so an entry whose index
-has not come back yet is never taken as empty.
+has not come back yet is never taken as empty. A completion that the tracker held but that the
+outcome decision of the ingress dropped (toward a contained requester, for example) is reported
+with ``ing_trk_held_dropped`` and its cell count (``ing_trk_held_cells``). The entry's count falls
+without a list entry, and the cells go back to the split-read pool at once. A head whose bytes
+have all arrived in such a way is finished by a splice job like any other.
 
 The engine emits its operations on the same result port as the lookup results, with ``lookup``
 low, in the cycles that carry no lookup result. The ingress executes results in the order they
@@ -1390,7 +1394,8 @@ The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
 after its end until the cancel arrives. The completers answer any issued sub-request in pieces
 cut at 64- and 128-byte boundaries, later sub-requests often first, with 8-bit tags, poisoned
-pieces, error status on 8% of sub-requests, and completions that no entry expects (free index,
+pieces, error status on 8% of sub-requests, held completions of some reads dropped by the
+ingress model, and completions that no entry expects (free index,
 wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
 cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
 returns held indices and credits after random delays, and counts the cells reserved, held and

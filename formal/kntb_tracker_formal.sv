@@ -10,6 +10,8 @@ module kntb_tracker_formal
     input kntb_tlp_hdr_t ing_trk_lookup_hdr,
     input logic ing_trk_op_credit,
     input logic ing_trk_held_valid,
+    input logic ing_trk_held_dropped,
+    input logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc
 );
@@ -59,6 +61,8 @@ module kntb_tracker_formal
       .trk_ing_result       (trk_ing_result),
       .ing_trk_op_credit    (ing_trk_op_credit),
       .ing_trk_held_valid   (ing_trk_held_valid),
+      .ing_trk_held_dropped (ing_trk_held_dropped),
+      .ing_trk_held_cells   (ing_trk_held_cells),
       .ing_trk_held_entry   (ing_trk_held_entry),
       .ing_trk_held_desc    (ing_trk_held_desc),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),

@@ -55,6 +55,8 @@ module kntb_ingress
     input kntb_trk_result_t trk_ing_result,
     output logic ing_trk_op_credit,
     output logic ing_trk_held_valid,
+    output logic ing_trk_held_dropped,
+    output logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     output logic [TRK_W-1:0] ing_trk_held_entry,
     output kntb_desc_idx_t ing_trk_held_desc,
 
@@ -151,6 +153,8 @@ module kntb_ingress
       .trk_ing_result          (trk_ing_result),
       .ing_trk_op_credit       (ing_trk_op_credit),
       .ing_trk_held_valid      (ing_trk_held_valid),
+      .ing_trk_held_dropped    (ing_trk_held_dropped),
+      .ing_trk_held_cells      (ing_trk_held_cells),
       .ing_trk_held_entry      (ing_trk_held_entry),
       .ing_trk_held_desc       (ing_trk_held_desc),
       .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),

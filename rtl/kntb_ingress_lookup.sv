@@ -46,6 +46,8 @@ module kntb_ingress_lookup
     input kntb_trk_result_t trk_ing_result,
     output logic ing_trk_op_credit,
     output logic ing_trk_held_valid,
+    output logic ing_trk_held_dropped,
+    output logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     output logic [TRK_W-1:0] ing_trk_held_entry,
     output kntb_desc_idx_t ing_trk_held_desc,
 
@@ -126,6 +128,11 @@ module kntb_ingress_lookup
   kntb_desc_t op_desc;
   logic [TRK_W-1:0] hold_entry_q;
   logic held_valid_q;
+  logic held_dropped_q;
+  logic [TLP_CELL_CNT_W-1:0] held_cells_q;
+  logic hold_pending_q;
+  logic hold_end;
+  logic hold_drop_end;
   logic [TRK_W-1:0] held_entry_q;
   kntb_desc_idx_t held_desc_q;
   logic op_credit_q;
@@ -511,14 +518,17 @@ module kntb_ingress_lookup
     if (!rst_n) begin
       ing_cbuf_enq_valid <= 1'b0;
       ing_cbuf_drop_valid <= 1'b0;
+      hold_pending_q <= 1'b0;
       err_valid <= 1'b0;
     end else begin
       if (trk_op_take) begin
         ing_cbuf_enq_valid  <= 1'b1;
         ing_cbuf_drop_valid <= 1'b0;
+        hold_pending_q <= 1'b0;
       end else if (stage4_advance) begin
         ing_cbuf_enq_valid  <= decide_enq;
         ing_cbuf_drop_valid <= decide_drop;
+        hold_pending_q <= stage4_needs_trk && trk_head.action == TRK_DO_HOLD;
       end else begin
         if (cbuf_ing_enq_ready) begin
           ing_cbuf_enq_valid <= 1'b0;
@@ -578,27 +588,37 @@ module kntb_ingress_lookup
     op_desc.local_kind = LOCAL_NONE;
   end
 
-  // held descriptors go back to the tracker with their entry
+  // held descriptors go back to the tracker with their entry, and so does a completion the
+  // tracker held that the outcome decision dropped, so that the entry stops waiting for it
+  assign hold_end = ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_HOLD;
+  assign hold_drop_end = ing_cbuf_drop_valid && cbuf_ing_drop_ready && !ing_cbuf_drop_cells_only &&
+      hold_pending_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid_q <= 1'b0;
+      held_dropped_q <= 1'b0;
       op_credit_q <= 1'b0;
       synth_recent_q <= 1'b0;
     end else begin
-      held_valid_q <= ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_HOLD;
+      held_valid_q <= hold_end || hold_drop_end;
+      held_dropped_q <= hold_drop_end;
       op_credit_q <= trk_op_take;
       synth_recent_q <= ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_SYNTH;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_HOLD) begin
+    if (hold_end || hold_drop_end) begin
       held_entry_q <= hold_entry_q;
       held_desc_q  <= cbuf_ing_enq_idx;
+      held_cells_q <= hold_drop_end ? ing_cbuf_drop_num_cells : '0;
     end
   end
 
   assign ing_trk_held_valid = held_valid_q;
+  assign ing_trk_held_dropped = held_dropped_q;
+  assign ing_trk_held_cells = held_cells_q;
   assign ing_trk_held_entry = held_entry_q;
   assign ing_trk_held_desc = held_desc_q;
   assign ing_trk_op_credit = op_credit_q;

@@ -146,6 +146,8 @@ module kntb_top
   kntb_trk_result_t [NUM_PORTS-1:0] trk_ing_result;
   logic [NUM_PORTS-1:0] ing_trk_op_credit;
   logic [NUM_PORTS-1:0] ing_trk_held_valid;
+  logic [NUM_PORTS-1:0] ing_trk_held_dropped;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
   logic [NUM_PORTS-1:0][TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t [NUM_PORTS-1:0] ing_trk_held_desc;
   logic [NUM_PORTS-1:0] trk_egr_cancel_valid;
@@ -270,6 +272,8 @@ module kntb_top
       .trk_ing_result               (trk_ing_result[port]),
       .ing_trk_op_credit            (ing_trk_op_credit[port]),
       .ing_trk_held_valid           (ing_trk_held_valid[port]),
+      .ing_trk_held_dropped         (ing_trk_held_dropped[port]),
+      .ing_trk_held_cells           (ing_trk_held_cells[port]),
       .ing_trk_held_entry           (ing_trk_held_entry[port]),
       .ing_trk_held_desc            (ing_trk_held_desc[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
@@ -405,6 +409,8 @@ module kntb_top
       .trk_ing_result             (trk_ing_result[port]),
       .ing_trk_op_credit          (ing_trk_op_credit[port]),
       .ing_trk_held_valid         (ing_trk_held_valid[port]),
+      .ing_trk_held_dropped       (ing_trk_held_dropped[port]),
+      .ing_trk_held_cells         (ing_trk_held_cells[port]),
       .ing_trk_held_entry         (ing_trk_held_entry[port]),
       .ing_trk_held_desc          (ing_trk_held_desc[port]),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),

@@ -28,6 +28,8 @@ module kntb_tracker
     output kntb_trk_result_t trk_ing_result,
     input logic ing_trk_op_credit,
     input logic ing_trk_held_valid,
+    input logic ing_trk_held_dropped,
+    input logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
 
@@ -328,7 +330,7 @@ module kntb_tracker
   ) u_park (
       .clk         (clk),
       .rst_n       (rst_n),
-      .append_valid(ing_trk_held_valid),
+      .append_valid(ing_trk_held_valid && !ing_trk_held_dropped),
       .append_entry(ing_trk_held_entry[INDEX_W-1:0]),
       .append_desc (ing_trk_held_desc),
       .head_entry  (engine_entry_q),
@@ -336,6 +338,22 @@ module kntb_tracker
       .head_desc   (park_desc),
       .pop         (park_pop)
   );
+
+  // a held completion that the ingress dropped is taken off its entry's count on top of the
+  // other updates of the cycle
+  index_t dropped_index;
+  logic [TRK_HELD_W-1:0] dropped_held_base;
+
+  assign dropped_index = ing_trk_held_entry[INDEX_W-1:0];
+
+  always_comb begin
+    dropped_held_base = status_q[dropped_index].held;
+    if (hold_l1 && index_l1 == dropped_index) begin
+      dropped_held_base = status_l1.held + 1'b1;
+    end else if (engine_status_write && engine_entry_q == dropped_index) begin
+      dropped_held_base = engine_status_next.held;
+    end
+  end
 
   // events of the lookup
   always_comb begin
@@ -351,7 +369,9 @@ module kntb_tracker
       l1_release_valid = 1'b1;
       l1_uncharge_valid = 1'b1;
       if (status_l1.has_successor) begin
-        job_push = error_l1 || successor_l1.held != '0;
+        // a successor that holds completions, or has all its bytes because the ingress dropped
+        // what was held for it, is finished by a splice job
+        job_push = error_l1 || successor_l1.held != '0 || successor_l1.remaining == '0;
         job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
         l1_promote_valid = !error_l1;
       end else if (!status_l1.chain_last) begin
@@ -476,6 +496,9 @@ module kntb_tracker
       end
       if (sweep_release) begin
         status_q[sweep_index_q].state <= TRK_FREE;
+      end
+      if (ing_trk_held_valid && ing_trk_held_dropped) begin
+        status_q[dropped_index].held <= dropped_held_base - 1'b1;
       end
       if (promote_valid) begin
         status_q[promote_index].head <= 1'b1;
@@ -650,23 +673,28 @@ module kntb_tracker
   end
 
   // split-read pool: a sub-request gives back what its held pieces did not use when it stops
-  // being active, and one quarantined at allocation gives back all of it
+  // being active, one quarantined at allocation gives back all of it, and the cells of a held
+  // piece that the ingress dropped go back at once
   logic [TRK_RESERVE_W-1:0] return_uncharged;
   logic [TRK_RESERVE_W-1:0] return_cancelled;
+  logic [TLP_CELL_CNT_W-1:0] return_dropped;
   logic split_return_valid_q;
   logic [CELL_CNT_W-1:0] split_return_cells_q;
 
   assign return_uncharged = !uncharge_valid ? '0 :
       (engine_uncharge_valid ? engine_status.reserve_left : status_l1.reserve_left);
   assign return_cancelled = (alloc_fire && alloc_cancelled) ? alloc_reserve : '0;
+  assign return_dropped = (ing_trk_held_valid && ing_trk_held_dropped) ? ing_trk_held_cells : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_return_valid_q <= 1'b0;
       split_return_cells_q <= '0;
     end else begin
-      split_return_valid_q <= (return_uncharged | return_cancelled) != '0;
-      split_return_cells_q <= CELL_CNT_W'(return_uncharged) + CELL_CNT_W'(return_cancelled);
+      split_return_valid_q <= (return_uncharged | return_cancelled | TRK_RESERVE_W'(return_dropped)) !=
+          '0;
+      split_return_cells_q <= CELL_CNT_W'(return_uncharged) + CELL_CNT_W'(return_cancelled) +
+          CELL_CNT_W'(return_dropped);
     end
   end
 

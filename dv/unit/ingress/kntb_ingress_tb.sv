@@ -112,6 +112,8 @@ module kntb_ingress_tb;
   logic synth_ready;
   logic trk_op_credit;
   logic trk_held_valid;
+  logic trk_held_dropped;
+  logic [TLP_CELL_CNT_W-1:0] trk_held_cells;
   logic [TRK_W-1:0] trk_held_entry;
   kntb_desc_idx_t trk_held_desc;
   kntb_seq_t [NUM_PORTS-1:0] posted_enq_seq;
@@ -164,6 +166,8 @@ module kntb_ingress_tb;
       .trk_ing_result               (trk_result),
       .ing_trk_op_credit            (trk_op_credit),
       .ing_trk_held_valid           (trk_held_valid),
+      .ing_trk_held_dropped         (trk_held_dropped),
+      .ing_trk_held_cells           (trk_held_cells),
       .ing_trk_held_entry           (trk_held_entry),
       .ing_trk_held_desc            (trk_held_desc),
       .ing_egr_posted_enq_seq       (posted_enq_seq),
@@ -602,6 +606,7 @@ module kntb_ingress_tb;
         held_report_t report;
         check(held_expected.size() != 0, "held descriptor reported without a hold");
         report = held_expected.pop_front();
+        check(!trk_held_dropped, "held completion reported dropped");
         check(trk_held_entry == report.entry && trk_held_desc == report.desc, $sformatf(
               "held report entry %0d descriptor %0d", trk_held_entry, trk_held_desc));
       end

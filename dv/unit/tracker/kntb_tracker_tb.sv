@@ -26,6 +26,8 @@ module kntb_tracker_tb;
   kntb_trk_result_t trk_ing_result;
   logic ing_trk_op_credit;
   logic ing_trk_held_valid;
+  logic ing_trk_held_dropped;
+  logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
   logic [TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t ing_trk_held_desc;
   logic trk_cbuf_split_return_valid;
@@ -52,6 +54,8 @@ module kntb_tracker_tb;
       .trk_ing_result       (trk_ing_result),
       .ing_trk_op_credit    (ing_trk_op_credit),
       .ing_trk_held_valid   (ing_trk_held_valid),
+      .ing_trk_held_dropped (ing_trk_held_dropped),
+      .ing_trk_held_cells   (ing_trk_held_cells),
       .ing_trk_held_entry   (ing_trk_held_entry),
       .ing_trk_held_desc    (ing_trk_held_desc),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
@@ -95,6 +99,8 @@ module kntb_tracker_tb;
     bit cancel_due;
     bit cancelled;
     bit cancel_missing_reported;
+    bit abandon;
+    bit abandoned;
   endclass
 
   typedef enum int {
@@ -125,6 +131,8 @@ module kntb_tracker_tb;
   held_item_t held[int];
   int desc_free[$];
   int held_return_desc[$];
+  bit held_return_dropped[$];
+  int held_return_cells[$];
   int held_return_entry[$];
   longint held_return_time[$];
   longint credit_return_time[$];
@@ -153,6 +161,8 @@ module kntb_tracker_tb;
   int reads_done;
   int late_sent;
   int max_outstanding;
+  int abandon_percent;
+  int abandoned_reads;
   int error_percent;
   int lost_percent;
   int max_subs;
@@ -173,6 +183,11 @@ module kntb_tracker_tb;
 
   function automatic int key(int source, bit [15:0] requester_id, bit [9:0] tag);
     return (source << 26) | (int'(requester_id) << 10) | int'(tag);
+  endfunction
+
+  function automatic int held_piece_cells(kntb_tlp_hdr_t hdr);
+    if (hdr.tlp_type != TLP_CPLD) return 0;
+    return ((hdr.length == 0 ? 1024 : int'(hdr.length)) + 15) / 16;
   endfunction
 
   function automatic int span(kntb_tlp_hdr_t hdr);
@@ -222,6 +237,7 @@ module kntb_tracker_tb;
     r.subs = r.sub_start.size();
     foreach (r.sub_lost[k]) r.any_lost |= r.sub_lost[k];
     foreach (r.sub_error[k]) r.any_error |= r.sub_error[k] != CPL_SC;
+    r.abandon = $urandom_range(0, 99) < abandon_percent;
     read_by_key[key(source, r.requester_id, r.tag)] = r.id;
     reads.push_back(r);
     live_reads++;
@@ -274,7 +290,7 @@ module kntb_tracker_tb;
       error($sformatf("entry %0d offered with generation %b after %b", index,
                       trk_egr_free_tag.generation, entry_generation[index]));
     end
-    if (entry_read[index] >= 0) begin
+    if (entry_read[index] >= 0 && !reads[entry_read[index]].abandoned) begin
       old = reads[entry_read[index]];
       if (!old.ended && !old.complete &&
           old.queued < old.sub_start[entry_sub[index]] + old.sub_bytes[entry_sub[index]]) begin
@@ -441,6 +457,7 @@ module kntb_tracker_tb;
   // a completion reaches the requester's queue
   task automatic deliver(read_c r, kntb_trk_result_t result, kntb_tlp_hdr_t hdr, string how);
     int delivered;
+    if (r.abandoned) return;
     if (r.ended || r.complete) begin
       error($sformatf("read %0d: %s completion after its end", r.id, how));
       return;
@@ -500,6 +517,16 @@ module kntb_tracker_tb;
       return;
     end
     r = reads[item.read_id];
+    if (r.abandoned) begin
+      if (trk_ing_result.action == TRK_DO_HOLD) begin
+        held_return_desc.push_back(0);
+        held_return_dropped.push_back(1'b1);
+        held_return_cells.push_back(held_piece_cells(item.hdr));
+        held_return_entry.push_back(r.sub_entry[item.sub]);
+        held_return_time.push_back(now + $urandom_range(1, 6));
+      end
+      return;
+    end
     if (trk_ing_result.action == TRK_DO_DROP) begin
       if (!r.ended) error($sformatf("read %0d sub %0d: completion dropped", r.id, item.sub));
       return;
@@ -521,6 +548,21 @@ module kntb_tracker_tb;
       end
       TRK_DO_HOLD: begin
         held_results++;
+        // the ingress drops a held completion toward a requester it may no longer reach
+        if (r.abandon) begin
+          if (!r.abandoned) begin
+            r.abandoned = 1'b1;
+            abandoned_reads++;
+            last_ended_first[r.source] = r.sub_entry[0];
+            if (!r.ended && !r.complete) live_reads--;
+          end
+          held_return_desc.push_back(0);
+          held_return_dropped.push_back(1'b1);
+          held_return_cells.push_back(held_piece_cells(item.hdr));
+          held_return_entry.push_back(r.sub_entry[item.sub]);
+          held_return_time.push_back(now + $urandom_range(1, 6));
+          return;
+        end
         if (r.subs == 1) error($sformatf("read %0d of one sub-request held", r.id));
         if (int'(trk_ing_result.entry) != r.sub_entry[item.sub]) begin
           error($sformatf("read %0d sub %0d held on entry %0d", r.id, item.sub,
@@ -540,6 +582,8 @@ module kntb_tracker_tb;
         hold.hdr = item.hdr;
         held[desc] = hold;
         held_return_desc.push_back(desc);
+        held_return_dropped.push_back(1'b0);
+        held_return_cells.push_back(0);
         held_return_entry.push_back(hold.entry);
         held_return_time.push_back(now + $urandom_range(1, 6));
       end
@@ -590,6 +634,7 @@ module kntb_tracker_tb;
         r = reads[read_by_key[key(
             int'(trk_ing_result.source), trk_ing_result.requester_id, trk_ing_result.tag
         )]];
+        if (r.abandoned) return;
         if (!r.any_lost) error($sformatf("read %0d timed out although every sub-request was answered",
                                          r.id));
         if (trk_ing_result.cpl_status != CPL_CA) error("timeout completion status is not CA");
@@ -621,7 +666,7 @@ module kntb_tracker_tb;
     if (open_read[source] >= 0 &&
         reads[open_read[source]].sub_entry[0] == int'(trk_egr_cancel_index)) begin
       r = reads[open_read[source]];
-      if (!r.ended) error($sformatf("read %0d cancelled before its end", r.id));
+      if (!r.ended && !r.abandoned) error($sformatf("read %0d cancelled before its end", r.id));
       r.cancelled = 1'b1;
       open_read[source] = -1;
     end else if (last_ended_first[source] != int'(trk_egr_cancel_index)) begin
@@ -683,6 +728,8 @@ module kntb_tracker_tb;
     if (held_return_time.size() != 0 && held_return_time[0] <= now) begin
       void'(held_return_time.pop_front());
       ing_trk_held_valid = 1'b1;
+      ing_trk_held_dropped = held_return_dropped.pop_front();
+      ing_trk_held_cells = TLP_CELL_CNT_W'(held_return_cells.pop_front());
       ing_trk_held_entry = TRK_W'(held_return_entry.pop_front());
       ing_trk_held_desc = DESC_W'(held_return_desc.pop_front());
     end
@@ -708,6 +755,8 @@ module kntb_tracker_tb;
 
   initial begin
     errors = 0;
+    abandon_percent = 0;
+    abandoned_reads = 0;
     pool_reserved = 0;
     pool_held = 0;
     pool_returned = 0;
@@ -729,6 +778,8 @@ module kntb_tracker_tb;
     ing_trk_lookup_hdr = '0;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
+    ing_trk_held_dropped = 1'b0;
+    ing_trk_held_cells = '0;
     ing_trk_held_entry = '0;
     ing_trk_held_desc = '0;
     for (int i = 0; i < ENTRIES; i++) begin
@@ -746,11 +797,13 @@ module kntb_tracker_tb;
     // split reads answered in interleaved pieces, later sub-requests often first
     repeat (15000) cycle();
 
-    // error status on any sub-request
+    // error status on any sub-request, and some held completions dropped by the ingress
     error_percent = 8;
+    abandon_percent = 15;
     repeat (10000) cycle();
 
     // lost sub-requests time out, and their late completions are dropped
+    abandon_percent = 0;
     error_percent = 3;
     lost_percent = 6;
     max_outstanding = 24;
@@ -856,8 +909,10 @@ module kntb_tracker_tb;
              queued_results, held_results, links, frees, synths, cancels);
     $display("split-read pool: %0d cells reserved, %0d held, %0d returned", pool_reserved,
              pool_held, pool_returned);
+    $display("reads abandoned by dropped held completions %0d", abandoned_reads);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
+        abandoned_reads > 5 &&
         late_sent > 10) begin
       $display("TEST PASSED");
     end else begin
