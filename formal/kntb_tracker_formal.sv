@@ -39,35 +39,36 @@ module kntb_tracker_formal
   end
 
   kntb_tracker #(
-      .PORT    (1),
-      .ENTRIES (ENTRIES),
-      .RESERVED(1),
-      .DESCS   (DESCS)
+      .PORT     (1),
+      .ENTRIES  (ENTRIES),
+      .RESERVED (1),
+      .DESCS    (DESCS),
+      .AGE_LIMIT(2'd1)
   ) u_tracker (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_trk_cfg         (regs_trk_cfg),
-      .trk_egr_avail        (trk_egr_avail),
-      .trk_egr_free_tag     (trk_egr_free_tag),
-      .egr_trk_alloc_valid  (egr_trk_alloc_valid),
-      .egr_trk_alloc_entry  (egr_trk_alloc_entry),
-      .trk_egr_cancel_valid (trk_egr_cancel_valid),
-      .trk_egr_cancel_source(trk_egr_cancel_source),
-      .trk_egr_cancel_index (trk_egr_cancel_index),
-      .ing_trk_lookup_valid (ing_trk_lookup_valid),
-      .trk_ing_lookup_ready (trk_ing_lookup_ready),
-      .ing_trk_lookup_hdr   (ing_trk_lookup_hdr),
-      .trk_ing_result_valid (trk_ing_result_valid),
-      .trk_ing_result       (trk_ing_result),
-      .ing_trk_op_credit    (ing_trk_op_credit),
-      .ing_trk_held_valid   (ing_trk_held_valid),
-      .ing_trk_held_dropped (ing_trk_held_dropped),
-      .ing_trk_held_cells   (ing_trk_held_cells),
-      .ing_trk_held_entry   (ing_trk_held_entry),
-      .ing_trk_held_desc    (ing_trk_held_desc),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_trk_cfg               (regs_trk_cfg),
+      .trk_egr_avail              (trk_egr_avail),
+      .trk_egr_free_tag           (trk_egr_free_tag),
+      .egr_trk_alloc_valid        (egr_trk_alloc_valid),
+      .egr_trk_alloc_entry        (egr_trk_alloc_entry),
+      .trk_egr_cancel_valid       (trk_egr_cancel_valid),
+      .trk_egr_cancel_source      (trk_egr_cancel_source),
+      .trk_egr_cancel_index       (trk_egr_cancel_index),
+      .ing_trk_lookup_valid       (ing_trk_lookup_valid),
+      .trk_ing_lookup_ready       (trk_ing_lookup_ready),
+      .ing_trk_lookup_hdr         (ing_trk_lookup_hdr),
+      .trk_ing_result_valid       (trk_ing_result_valid),
+      .trk_ing_result             (trk_ing_result),
+      .ing_trk_op_credit          (ing_trk_op_credit),
+      .ing_trk_held_valid         (ing_trk_held_valid),
+      .ing_trk_held_dropped       (ing_trk_held_dropped),
+      .ing_trk_held_cells         (ing_trk_held_cells),
+      .ing_trk_held_entry         (ing_trk_held_entry),
+      .ing_trk_held_desc          (ing_trk_held_desc),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
-      .trk_regs_err         (trk_regs_err)
+      .trk_regs_err               (trk_regs_err)
   );
 
   // reset in the first cycle only
@@ -89,7 +90,7 @@ module kntb_tracker_formal
   logic [INDEX_W-1:0] hold_entry;
 
   assign hold_result = trk_ing_result_valid && trk_ing_result.action == TRK_DO_HOLD;
-  assign hold_entry = trk_ing_result.entry[INDEX_W-1:0];
+  assign hold_entry  = trk_ing_result.entry[INDEX_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

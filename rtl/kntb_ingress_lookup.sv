@@ -522,11 +522,11 @@ module kntb_ingress_lookup
       err_valid <= 1'b0;
     end else begin
       if (trk_op_take) begin
-        ing_cbuf_enq_valid  <= 1'b1;
+        ing_cbuf_enq_valid <= 1'b1;
         ing_cbuf_drop_valid <= 1'b0;
         hold_pending_q <= 1'b0;
       end else if (stage4_advance) begin
-        ing_cbuf_enq_valid  <= decide_enq;
+        ing_cbuf_enq_valid <= decide_enq;
         ing_cbuf_drop_valid <= decide_drop;
         hold_pending_q <= stage4_needs_trk && trk_head.action == TRK_DO_HOLD;
       end else begin
@@ -549,9 +549,9 @@ module kntb_ingress_lookup
       ing_cbuf_enq_op <= trk_op_code(trk_head.action);
       ing_cbuf_enq_link_idx <= trk_head.desc_idx;
     end else if (stage4_advance) begin
-      ing_cbuf_enq_dest  <= decide_dest;
+      ing_cbuf_enq_dest <= decide_dest;
       ing_cbuf_enq_class <= decide_class;
-      ing_cbuf_enq_desc  <= decide_desc;
+      ing_cbuf_enq_desc <= decide_desc;
       ing_cbuf_enq_op <= (stage4_needs_trk && trk_head.action == TRK_DO_HOLD) ? ENQ_HOLD : ENQ_QUEUE;
       hold_entry_q <= trk_head.entry;
       if (decide_peer_order) begin
@@ -571,8 +571,7 @@ module kntb_ingress_lookup
   assign trk_op_head = !trk_fifo_empty && !trk_head.lookup;
   assign synth_ok = cbuf_ing_synth_ready && !synth_recent_q &&
       !(ing_cbuf_enq_valid && ing_cbuf_enq_op == ENQ_SYNTH);
-  assign trk_op_take = trk_op_head && stage5_free &&
-      (trk_head.action != TRK_DO_SYNTH || synth_ok);
+  assign trk_op_take = trk_op_head && stage5_free && (trk_head.action != TRK_DO_SYNTH || synth_ok);
 
   always_comb begin
     op_desc = '0;

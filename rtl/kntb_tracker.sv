@@ -5,7 +5,8 @@ module kntb_tracker
     parameter int unsigned PORT = 0,
     parameter int unsigned ENTRIES = TRK_ENTRIES,
     parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE,
-    parameter int unsigned DESCS = NUM_DESCS
+    parameter int unsigned DESCS = NUM_DESCS,
+    parameter logic [TRK_AGE_W-1:0] AGE_LIMIT = TRK_AGE_LIMIT
 ) (
     input logic clk,
     input logic rst_n,
@@ -253,7 +254,7 @@ module kntb_tracker
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
-      lookup_hdr_l1.byte_count == status_l1.remaining;
+      lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0;
   assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
   assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
   assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
@@ -363,10 +364,14 @@ module kntb_tracker
     l1_cancel_open = '0;
     l1_promote_valid = 1'b0;
     job_push = 1'b0;
-    job_push_data = '{kind: JOB_SPLICE, entry: status_l1.successor};
+    job_push_data = '{
+        kind: JOB_SPLICE,
+        entry: status_l1.successor,
+        generation: successor_l1.generation
+    };
 
     if (done_l1) begin
-      l1_release_valid = 1'b1;
+      l1_release_valid  = 1'b1;
       l1_uncharge_valid = 1'b1;
       if (status_l1.has_successor) begin
         // a successor that holds completions, or has all its bytes because the ingress dropped
@@ -395,7 +400,8 @@ module kntb_tracker
       status_l1.successor[INDEX_W-1:0];
 
   kntb_tracker_engine #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES  (ENTRIES),
+      .AGE_LIMIT(AGE_LIMIT)
   ) u_engine (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -490,9 +496,9 @@ module kntb_tracker
       // the successor fields may take an allocation link in the same cycle
       if (engine_status_write) begin
         status_q[engine_entry_q].state <= engine_status_next.state;
-        status_q[engine_entry_q].head <= engine_status_next.head;
-        status_q[engine_entry_q].age <= engine_status_next.age;
-        status_q[engine_entry_q].held <= engine_status_next.held;
+        status_q[engine_entry_q].head  <= engine_status_next.head;
+        status_q[engine_entry_q].age   <= engine_status_next.age;
+        status_q[engine_entry_q].held  <= engine_status_next.held;
       end
       if (sweep_release) begin
         status_q[sweep_index_q].state <= TRK_FREE;
@@ -571,9 +577,9 @@ module kntb_tracker
     end
   end
 
-  assign trk_egr_cancel_valid = cancel_valid_q;
+  assign trk_egr_cancel_valid  = cancel_valid_q;
   assign trk_egr_cancel_source = cancel_source_q;
-  assign trk_egr_cancel_index = TRK_W'(cancel_index_q);
+  assign trk_egr_cancel_index  = TRK_W'(cancel_index_q);
 
   // free fifo
   always_ff @(posedge clk or negedge rst_n) begin

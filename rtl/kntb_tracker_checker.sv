@@ -197,8 +197,7 @@ module kntb_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) engine_emit |-> op_credits_q != '0);
 
   a_credits_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(op_credits_q) <= int'(TRK_OP_CREDITS));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(op_credits_q) <= int'(TRK_OP_CREDITS));
 
   a_credit_return_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,8 +207,7 @@ module kntb_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n) int'(job_count) <= int'(TRK_JOB_DEPTH));
 
   a_error_is_timeout :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid |-> err_code == ERR_TIMEOUT);
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code == ERR_TIMEOUT);
 
 endmodule
 

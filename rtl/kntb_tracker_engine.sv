@@ -2,7 +2,8 @@ module kntb_tracker_engine
   import kntb_pkg::*;
   import kntb_tracker_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = TRK_ENTRIES,
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    parameter logic [TRK_AGE_W-1:0] AGE_LIMIT = TRK_AGE_LIMIT,
     localparam int unsigned INDEX_W = $clog2(ENTRIES),
     localparam int unsigned CREDIT_W = $clog2(TRK_OP_CREDITS + 1)
 ) (
@@ -62,6 +63,9 @@ module kntb_tracker_engine
   logic sweep_again_q;
   logic [TRK_GEN_W-1:0] timeout_generation_q;
   logic engine_slot;
+  logic job_fresh_q;
+  logic [TRK_GEN_W-1:0] job_generation_q;
+  logic job_stale;
   logic credit_ok;
   kntb_trk_engine_e engine_next;
   index_t engine_entry_next;
@@ -71,6 +75,8 @@ module kntb_tracker_engine
   logic [LA_W-1:0] timeout_lower_addr;
 
   assign engine_slot = !lookup_valid_l1;
+  assign job_stale = job_fresh_q && !(engine_status.state == TRK_ACTIVE &&
+      engine_status.generation == job_generation_q);
   assign credit_ok = op_credits_q != '0;
 
   // timeout tick, a quarter of the programmed timeout
@@ -123,84 +129,154 @@ module kntb_tracker_engine
     promote_index = engine_status.successor[INDEX_W-1:0];
 
     // engine side, only in cycles without a lookup result
-    case (engine_q)
-      ENG_IDLE: begin
-        if (job_valid) begin
-          job_pop = 1'b1;
-          engine_entry_next = job_head.entry[INDEX_W-1:0];
-          engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
-        end else if (sweep_active_q) begin
-          engine_next = ENG_SWEEP;
-        end
-      end
-
-      // link the held completions of a new head in arrival order
-      ENG_SPLICE: begin
-        if (engine_status.held != '0) begin
-          engine_wants_slot = park_valid && credit_ok;
-          if (engine_slot && park_valid && credit_ok) begin
-            engine_emit = 1'b1;
-            engine_op.action = TRK_DO_LINK;
-            park_pop = 1'b1;
-            engine_status_write = 1'b1;
-            engine_status_next.held = engine_status.held - 1'b1;
+    // A job is checked in the cycle after it is taken, because the lookup may have finished or
+    // released its entry in the cycle it was taken, before the engine owned it.
+    if (job_stale) begin
+      engine_next = ENG_IDLE;
+    end else begin
+      case (engine_q)
+        ENG_IDLE: begin
+          if (job_valid) begin
+            job_pop = 1'b1;
+            engine_entry_next = job_head.entry[INDEX_W-1:0];
+            engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
+          end else if (sweep_active_q) begin
+            engine_next = ENG_SWEEP;
           end
-        end else begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
-            engine_next = ENG_IDLE;
-            if (engine_status.errored || engine_status.remaining == '0) begin
+        end
+
+        // link the held completions of a new head in arrival order
+        ENG_SPLICE: begin
+          if (engine_status.held != '0) begin
+            engine_wants_slot = park_valid && credit_ok;
+            if (engine_slot && park_valid && credit_ok) begin
+              engine_emit = 1'b1;
+              engine_op.action = TRK_DO_LINK;
+              park_pop = 1'b1;
               engine_status_write = 1'b1;
-              engine_status_next.state = TRK_FREE;
-              release_valid = 1'b1;
-              release_index = engine_entry_q;
-              uncharge_valid = 1'b1;
-              uncharge_source = engine_status.source;
-              if (engine_status.has_successor) begin
-                engine_entry_next = engine_status.successor[INDEX_W-1:0];
-                engine_next = engine_status.errored ? ENG_END : ENG_SPLICE;
-                promote_valid = !engine_status.errored;
-                promote_index = engine_status.successor[INDEX_W-1:0];
-              end else if (!engine_status.chain_last) begin
-                finish_open[engine_status.source] = !engine_status.errored;
-                cancel_open[engine_status.source] = engine_status.errored;
+              engine_status_next.held = engine_status.held - 1'b1;
+            end
+          end else begin
+            engine_wants_slot = 1'b1;
+            if (engine_slot) begin
+              engine_next = ENG_IDLE;
+              if (engine_status.errored || engine_status.remaining == '0) begin
+                engine_status_write = 1'b1;
+                engine_status_next.state = TRK_FREE;
+                release_valid = 1'b1;
+                release_index = engine_entry_q;
+                uncharge_valid = 1'b1;
+                uncharge_source = engine_status.source;
+                if (engine_status.has_successor) begin
+                  engine_entry_next = engine_status.successor[INDEX_W-1:0];
+                  engine_next = engine_status.errored ? ENG_END : ENG_SPLICE;
+                  promote_valid = !engine_status.errored;
+                  promote_index = engine_status.successor[INDEX_W-1:0];
+                end else if (!engine_status.chain_last) begin
+                  finish_open[engine_status.source] = !engine_status.errored;
+                  cancel_open[engine_status.source] = engine_status.errored;
+                end
               end
             end
           end
         end
-      end
 
-      // quarantine the rest of an ended read and free its held completions
-      ENG_END: begin
-        if (engine_status.state == TRK_ACTIVE) begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
+        // quarantine the rest of an ended read and free its held completions
+        ENG_END: begin
+          if (engine_status.state == TRK_ACTIVE) begin
+            engine_wants_slot = 1'b1;
+            if (engine_slot) begin
+              engine_status_write = 1'b1;
+              engine_status_next.state = TRK_QUARANTINE;
+              engine_status_next.head = 1'b0;
+              engine_status_next.age = '0;
+              uncharge_valid = 1'b1;
+              uncharge_source = engine_status.source;
+            end
+          end else if (engine_status.held != '0) begin
+            engine_wants_slot = park_valid && credit_ok;
+            if (engine_slot && park_valid && credit_ok) begin
+              engine_emit = 1'b1;
+              engine_op.action = TRK_DO_FREE;
+              park_pop = 1'b1;
+              engine_status_write = 1'b1;
+              engine_status_next.held = engine_status.held - 1'b1;
+            end
+          end else begin
+            engine_wants_slot = 1'b1;
+            if (engine_slot) begin
+              engine_next = ENG_IDLE;
+              if (engine_status.remaining == '0) begin
+                engine_status_write = 1'b1;
+                engine_status_next.state = TRK_FREE;
+                release_valid = 1'b1;
+                release_index = engine_entry_q;
+              end
+              if (engine_status.has_successor) begin
+                engine_entry_next = engine_status.successor[INDEX_W-1:0];
+                engine_next = ENG_END;
+              end else if (!engine_status.chain_last) begin
+                cancel_open[engine_status.source] = 1'b1;
+              end
+            end
+          end
+        end
+
+        // one entry per cycle: age it, time out a head, or return a quarantined entry
+        ENG_SWEEP: begin
+          if (job_valid) begin
+            engine_next = ENG_IDLE;
+          end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
+                     sweep_status.remaining != '0 && sweep_status.held == '0 &&
+                     sweep_status.age == AGE_LIMIT) begin
+            engine_entry_next = sweep_index_q;
+            engine_next = ENG_TIMEOUT_READ;
+            sweep_advance = 1'b1;
+          end else if (sweep_status.state == TRK_QUARANTINE && sweep_status.age == AGE_LIMIT) begin
+            engine_wants_slot = 1'b1;
+            if (engine_slot) begin
+              release_valid = 1'b1;
+              release_index = sweep_index_q;
+              sweep_release = 1'b1;
+              sweep_advance = 1'b1;
+            end
+          end else begin
+            age_write = sweep_status.state != TRK_FREE && sweep_status.age != AGE_LIMIT;
+            sweep_advance = 1'b1;
+          end
+        end
+
+        // the static fields are read in a cycle that accepts no lookup
+        ENG_TIMEOUT_READ: begin
+          engine_wants_slot = credit_ok;
+          if (credit_ok && !lookup_fire) begin
+            engine_ram_read = 1'b1;
+            engine_next = ENG_TIMEOUT;
+          end
+        end
+
+        // no lookup was accepted in the cycle before, so this cycle has no lookup result
+        ENG_TIMEOUT: begin
+          engine_next = ENG_IDLE;
+          if (engine_status.state == TRK_ACTIVE && engine_status.head &&
+            engine_status.remaining != '0 && engine_status.held == '0 &&
+            engine_status.generation == timeout_generation_q) begin
+            engine_emit = 1'b1;
+            engine_op.action = TRK_DO_SYNTH;
+            engine_op.requester_id = ram_static.requester_id;
+            engine_op.tag = ram_static.tag;
+            engine_op.byte_count = timeout_bytes;
+            engine_op.lower_addr = timeout_lower_addr;
+            engine_op.cpl_status = CPL_CA;
+            engine_op.attr = ram_static.attr;
+            engine_op.tc = ram_static.tc;
+            timeout_event = 1'b1;
             engine_status_write = 1'b1;
             engine_status_next.state = TRK_QUARANTINE;
             engine_status_next.head = 1'b0;
             engine_status_next.age = '0;
             uncharge_valid = 1'b1;
             uncharge_source = engine_status.source;
-          end
-        end else if (engine_status.held != '0) begin
-          engine_wants_slot = park_valid && credit_ok;
-          if (engine_slot && park_valid && credit_ok) begin
-            engine_emit = 1'b1;
-            engine_op.action = TRK_DO_FREE;
-            park_pop = 1'b1;
-            engine_status_write = 1'b1;
-            engine_status_next.held = engine_status.held - 1'b1;
-          end
-        end else begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
-            engine_next = ENG_IDLE;
-            if (engine_status.remaining == '0) begin
-              engine_status_write = 1'b1;
-              engine_status_next.state = TRK_FREE;
-              release_valid = 1'b1;
-              release_index = engine_entry_q;
-            end
             if (engine_status.has_successor) begin
               engine_entry_next = engine_status.successor[INDEX_W-1:0];
               engine_next = ENG_END;
@@ -209,74 +285,10 @@ module kntb_tracker_engine
             end
           end
         end
-      end
 
-      // one entry per cycle: age it, time out a head, or return a quarantined entry
-      ENG_SWEEP: begin
-        if (job_valid) begin
-          engine_next = ENG_IDLE;
-        end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
-                     sweep_status.remaining != '0 && sweep_status.held == '0 &&
-                     sweep_status.age == TRK_AGE_LIMIT) begin
-          engine_entry_next = sweep_index_q;
-          engine_next = ENG_TIMEOUT_READ;
-          sweep_advance = 1'b1;
-        end else if (sweep_status.state == TRK_QUARANTINE && sweep_status.age == TRK_AGE_LIMIT) begin
-          engine_wants_slot = 1'b1;
-          if (engine_slot) begin
-            release_valid = 1'b1;
-            release_index = sweep_index_q;
-            sweep_release = 1'b1;
-            sweep_advance = 1'b1;
-          end
-        end else begin
-          age_write = sweep_status.state != TRK_FREE && sweep_status.age != TRK_AGE_LIMIT;
-          sweep_advance = 1'b1;
-        end
-      end
-
-      // the static fields are read in a cycle that accepts no lookup
-      ENG_TIMEOUT_READ: begin
-        engine_wants_slot = credit_ok;
-        if (credit_ok && !lookup_fire) begin
-          engine_ram_read = 1'b1;
-          engine_next = ENG_TIMEOUT;
-        end
-      end
-
-      // no lookup was accepted in the cycle before, so this cycle has no lookup result
-      ENG_TIMEOUT: begin
-        engine_next = ENG_IDLE;
-        if (engine_status.state == TRK_ACTIVE && engine_status.head &&
-            engine_status.remaining != '0 && engine_status.held == '0 &&
-            engine_status.generation == timeout_generation_q) begin
-          engine_emit = 1'b1;
-          engine_op.action = TRK_DO_SYNTH;
-          engine_op.requester_id = ram_static.requester_id;
-          engine_op.tag = ram_static.tag;
-          engine_op.byte_count = timeout_bytes;
-          engine_op.lower_addr = timeout_lower_addr;
-          engine_op.cpl_status = CPL_CA;
-          engine_op.attr = ram_static.attr;
-          engine_op.tc = ram_static.tc;
-          timeout_event = 1'b1;
-          engine_status_write = 1'b1;
-          engine_status_next.state = TRK_QUARANTINE;
-          engine_status_next.head = 1'b0;
-          engine_status_next.age = '0;
-          uncharge_valid = 1'b1;
-          uncharge_source = engine_status.source;
-          if (engine_status.has_successor) begin
-            engine_entry_next = engine_status.successor[INDEX_W-1:0];
-            engine_next = ENG_END;
-          end else if (!engine_status.chain_last) begin
-            cancel_open[engine_status.source] = 1'b1;
-          end
-        end
-      end
-
-      default: engine_next = ENG_IDLE;
-    endcase
+        default: engine_next = ENG_IDLE;
+      endcase
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,10 +299,16 @@ module kntb_tracker_engine
       sweep_index_q <= '0;
       sweep_active_q <= 1'b0;
       sweep_again_q <= 1'b0;
+      job_fresh_q <= 1'b0;
+      job_generation_q <= '0;
       op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
     end else begin
       engine_q <= engine_next;
       engine_entry_q <= engine_entry_next;
+      job_fresh_q <= job_pop;
+      if (job_pop) begin
+        job_generation_q <= job_head.generation;
+      end
       if (engine_q == ENG_SWEEP) begin
         timeout_generation_q <= sweep_status.generation;
       end

@@ -2,7 +2,7 @@ module kntb_tracker_park
   import kntb_pkg::*;
 #(
     parameter  int unsigned ENTRIES = TRK_ENTRIES,
-    parameter  int unsigned DESCS = NUM_DESCS,
+    parameter  int unsigned DESCS   = NUM_DESCS,
     localparam int unsigned INDEX_W = $clog2(ENTRIES)
 ) (
     input logic clk,

@@ -50,6 +50,7 @@ package kntb_tracker_pkg;
   typedef struct packed {
     kntb_trk_job_e kind;
     logic [TRK_W-1:0] entry;
+    logic [TRK_GEN_W-1:0] generation;
   } kntb_trk_job_t;
 
   typedef enum logic [2:0] {

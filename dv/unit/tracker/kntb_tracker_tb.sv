@@ -37,30 +37,30 @@ module kntb_tracker_tb;
   kntb_tracker #(
       .PORT(PORT)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_trk_cfg         (regs_trk_cfg),
-      .trk_egr_avail        (trk_egr_avail),
-      .trk_egr_free_tag     (trk_egr_free_tag),
-      .egr_trk_alloc_valid  (egr_trk_alloc_valid),
-      .egr_trk_alloc_entry  (egr_trk_alloc_entry),
-      .trk_egr_cancel_valid (trk_egr_cancel_valid),
-      .trk_egr_cancel_source(trk_egr_cancel_source),
-      .trk_egr_cancel_index (trk_egr_cancel_index),
-      .ing_trk_lookup_valid (ing_trk_lookup_valid),
-      .trk_ing_lookup_ready (trk_ing_lookup_ready),
-      .ing_trk_lookup_hdr   (ing_trk_lookup_hdr),
-      .trk_ing_result_valid (trk_ing_result_valid),
-      .trk_ing_result       (trk_ing_result),
-      .ing_trk_op_credit    (ing_trk_op_credit),
-      .ing_trk_held_valid   (ing_trk_held_valid),
-      .ing_trk_held_dropped (ing_trk_held_dropped),
-      .ing_trk_held_cells   (ing_trk_held_cells),
-      .ing_trk_held_entry   (ing_trk_held_entry),
-      .ing_trk_held_desc    (ing_trk_held_desc),
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_trk_cfg               (regs_trk_cfg),
+      .trk_egr_avail              (trk_egr_avail),
+      .trk_egr_free_tag           (trk_egr_free_tag),
+      .egr_trk_alloc_valid        (egr_trk_alloc_valid),
+      .egr_trk_alloc_entry        (egr_trk_alloc_entry),
+      .trk_egr_cancel_valid       (trk_egr_cancel_valid),
+      .trk_egr_cancel_source      (trk_egr_cancel_source),
+      .trk_egr_cancel_index       (trk_egr_cancel_index),
+      .ing_trk_lookup_valid       (ing_trk_lookup_valid),
+      .trk_ing_lookup_ready       (trk_ing_lookup_ready),
+      .ing_trk_lookup_hdr         (ing_trk_lookup_hdr),
+      .trk_ing_result_valid       (trk_ing_result_valid),
+      .trk_ing_result             (trk_ing_result),
+      .ing_trk_op_credit          (ing_trk_op_credit),
+      .ing_trk_held_valid         (ing_trk_held_valid),
+      .ing_trk_held_dropped       (ing_trk_held_dropped),
+      .ing_trk_held_cells         (ing_trk_held_cells),
+      .ing_trk_held_entry         (ing_trk_held_entry),
+      .ing_trk_held_desc          (ing_trk_held_desc),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
-      .trk_regs_err         (trk_regs_err)
+      .trk_regs_err               (trk_regs_err)
   );
 
   initial begin
@@ -209,12 +209,15 @@ module kntb_tracker_tb;
     r.requester_id = 16'($urandom);
     r.tag = 10'($urandom);
     while (read_by_key.exists(key(source, r.requester_id, r.tag))) r.tag = 10'($urandom);
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0: mrrs = 128;
       1: mrrs = 256;
       default: mrrs = 512;
     endcase
-    r.bytes = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 64) : $urandom_range(1, mrrs * max_subs);
+    r.bytes = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 64) :
+        $urandom_range(1, mrrs * max_subs);
     r.addr = $urandom_range(0, 4096 - r.bytes);
     offset = 0;
     while (offset < r.bytes) begin
@@ -230,8 +233,8 @@ module kntb_tracker_tb;
       r.sub_held_cells.push_back(0);
       r.sub_lost.push_back($urandom_range(0, 99) < lost_percent);
       r.sub_answered.push_back(1'b0);
-      r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ?
-                            (($urandom_range(0, 1) == 1) ? CPL_UR : CPL_CA) : CPL_SC);
+      r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ? (($urandom_range(0, 1
+                            ) == 1) ? CPL_UR : CPL_CA) : CPL_SC);
       offset += size;
     end
     r.subs = r.sub_start.size();
@@ -287,23 +290,44 @@ module kntb_tracker_tb;
     r = reads[open_read[source]];
     k = r.issued;
     if (trk_egr_free_tag.generation != next_generation(entry_generation[index])) begin
-      error($sformatf("entry %0d offered with generation %b after %b", index,
-                      trk_egr_free_tag.generation, entry_generation[index]));
+      error($sformatf(
+            "entry %0d offered with generation %b after %b",
+            index,
+            trk_egr_free_tag.generation,
+            entry_generation[index]
+            ));
     end
     if (entry_read[index] >= 0 && !reads[entry_read[index]].abandoned) begin
       old = reads[entry_read[index]];
       if (!old.ended && !old.complete &&
           old.queued < old.sub_start[entry_sub[index]] + old.sub_bytes[entry_sub[index]]) begin
-        error($sformatf("entry %0d reused while read %0d is outstanding (sub %0d of %0d, issued %0d, queued %0d of %0d, status %s, sent %0d of %0d)",
-                        index, old.id, entry_sub[index], old.subs, old.issued, old.queued, old.bytes,
-                        old.sub_error[entry_sub[index]].name(), old.sub_sent[entry_sub[index]],
-                        old.sub_bytes[entry_sub[index]]));
+        error($sformatf(
+              "entry %0d reused while read %0d is outstanding (sub %0d of %0d, issued %0d, queued %0d of %0d, status %s, sent %0d of %0d)",
+              index,
+              old.id,
+              entry_sub[index],
+              old.subs,
+              old.issued,
+              old.queued,
+              old.bytes,
+              old.sub_error[entry_sub[index]].name(),
+              old.sub_sent[entry_sub[index]],
+              old.sub_bytes[entry_sub[index]]
+              ));
       end else if (old.ended && !old.sub_answered[entry_sub[index]] &&
                    now < old.quarantine_until) begin
-        error($sformatf("entry %0d reused %0d cycles after read %0d ended, quarantine too short (sub %0d of %0d issued %0d, lost %b, sent %0d of %0d)",
-                        index, now - old.end_time, old.id, entry_sub[index], old.subs, old.issued,
-                        old.sub_lost[entry_sub[index]], old.sub_sent[entry_sub[index]],
-                        old.sub_bytes[entry_sub[index]]));
+        error($sformatf(
+              "entry %0d reused %0d cycles after read %0d ended, quarantine too short (sub %0d of %0d issued %0d, lost %b, sent %0d of %0d)",
+              index,
+              now - old.end_time,
+              old.id,
+              entry_sub[index],
+              old.subs,
+              old.issued,
+              old.sub_lost[entry_sub[index]],
+              old.sub_sent[entry_sub[index]],
+              old.sub_bytes[entry_sub[index]]
+              ));
       end
     end
     entry_read[index] = r.id;
@@ -393,7 +417,7 @@ module kntb_tracker_tb;
     end
     lookups.push_back(item);
     ing_trk_lookup_valid = 1'b1;
-    ing_trk_lookup_hdr = item.hdr;
+    ing_trk_lookup_hdr   = item.hdr;
     lookups_sent++;
   endtask
 
@@ -420,13 +444,14 @@ module kntb_tracker_tb;
         item.hdr.tlp_type = TLP_CPL;
         item.hdr.length = '0;
       end else begin
-        item.hdr.tag = {next_generation(r.sub_generation[pending_sub[pick]]),
-                        8'(r.sub_entry[pending_sub[pick]])};
+        item.hdr.tag = {
+          next_generation(r.sub_generation[pending_sub[pick]]), 8'(r.sub_entry[pending_sub[pick]])
+        };
       end
     end
     lookups.push_back(item);
     ing_trk_lookup_valid = 1'b1;
-    ing_trk_lookup_hdr = item.hdr;
+    ing_trk_lookup_hdr   = item.hdr;
     unexpected_sent++;
   endtask
 
@@ -446,7 +471,7 @@ module kntb_tracker_tb;
         if (last) r.sub_answered[k] = 1'b1;
         lookups.push_back(item);
         ing_trk_lookup_valid = 1'b1;
-        ing_trk_lookup_hdr = item.hdr;
+        ing_trk_lookup_hdr   = item.hdr;
         late_sent++;
         return;
       end
@@ -464,9 +489,15 @@ module kntb_tracker_tb;
     end
     if (result.lower_addr != 7'(r.addr + r.queued) || result.byte_count != 13'(r.bytes - r.queued))
         begin
-      error($sformatf("read %0d: %s completion with byte count %0d and lower address %h, expected %0d and %h",
-                      r.id, how, result.byte_count, result.lower_addr, r.bytes - r.queued,
-                      7'(r.addr + r.queued)));
+      error($sformatf(
+            "read %0d: %s completion with byte count %0d and lower address %h, expected %0d and %h",
+            r.id,
+            how,
+            result.byte_count,
+            result.lower_addr,
+            r.bytes - r.queued,
+            7'(r.addr + r.queued)
+            ));
     end
     if (hdr.cpl_status != CPL_SC) begin
       r.ended = 1'b1;
@@ -511,8 +542,9 @@ module kntb_tracker_tb;
     item = lookups.pop_front();
     if (!item.expected) begin
       if (trk_ing_result.action != TRK_DO_DROP) begin
-        error($sformatf("unexpected completion tag %h taken as %s", item.hdr.tag,
-                        trk_ing_result.action.name()));
+        error($sformatf(
+              "unexpected completion tag %h taken as %s", item.hdr.tag, trk_ing_result.action.name()
+              ));
       end
       return;
     end
@@ -533,13 +565,23 @@ module kntb_tracker_tb;
     end
     if (int'(trk_ing_result.source) != r.source || trk_ing_result.requester_id != r.requester_id ||
         trk_ing_result.tag != r.tag) begin
-      error($sformatf("read %0d: restored source %0d id %h tag %h", r.id, trk_ing_result.source,
-                      trk_ing_result.requester_id, trk_ing_result.tag));
+      error($sformatf(
+            "read %0d: restored source %0d id %h tag %h",
+            r.id,
+            trk_ing_result.source,
+            trk_ing_result.requester_id,
+            trk_ing_result.tag
+            ));
     end
     if (trk_ing_result.byte_count != item.hdr.byte_count + 13'(r.bytes - r.sub_start[item.sub] -
         r.sub_bytes[item.sub])) begin
-      error($sformatf("read %0d sub %0d: restored byte count %0d from %0d", r.id, item.sub,
-                      trk_ing_result.byte_count, item.hdr.byte_count));
+      error($sformatf(
+            "read %0d sub %0d: restored byte count %0d from %0d",
+            r.id,
+            item.sub,
+            trk_ing_result.byte_count,
+            item.hdr.byte_count
+            ));
     end
     case (trk_ing_result.action)
       TRK_DO_QUEUE: begin
@@ -565,8 +607,8 @@ module kntb_tracker_tb;
         end
         if (r.subs == 1) error($sformatf("read %0d of one sub-request held", r.id));
         if (int'(trk_ing_result.entry) != r.sub_entry[item.sub]) begin
-          error($sformatf("read %0d sub %0d held on entry %0d", r.id, item.sub,
-                          trk_ing_result.entry));
+          error($sformatf("read %0d sub %0d held on entry %0d", r.id, item.sub, trk_ing_result.entry
+                ));
         end
         if (item.hdr.tlp_type == TLP_CPLD) begin
           r.sub_held_cells[item.sub] += (int'(item.hdr.length) + 15) / 16;
@@ -602,8 +644,8 @@ module kntb_tracker_tb;
       TRK_DO_LINK, TRK_DO_FREE: begin
         desc = int'(trk_ing_result.desc_idx);
         if (!held.exists(desc)) begin
-          error($sformatf("%s of descriptor %0d that is not held", trk_ing_result.action.name(),
-                          desc));
+          error($sformatf(
+                "%s of descriptor %0d that is not held", trk_ing_result.action.name(), desc));
           return;
         end
         hold = held[desc];
@@ -611,8 +653,8 @@ module kntb_tracker_tb;
         desc_free.push_back(desc);
         r = reads[hold.read_id];
         if (int'(trk_ing_result.source) != r.source) begin
-          error($sformatf("read %0d: descriptor %0d linked toward %0d", r.id, desc,
-                          trk_ing_result.source));
+          error($sformatf(
+                "read %0d: descriptor %0d linked toward %0d", r.id, desc, trk_ing_result.source));
         end
         if (trk_ing_result.action == TRK_DO_LINK) begin
           links++;
@@ -624,25 +666,32 @@ module kntb_tracker_tb;
       end
       TRK_DO_SYNTH: begin
         synths++;
-        if (!read_by_key.exists(key(
-                int'(trk_ing_result.source), trk_ing_result.requester_id, trk_ing_result.tag
-            ))) begin
-          error($sformatf("error completion for unknown id %h tag %h",
-                          trk_ing_result.requester_id, trk_ing_result.tag));
+        if (!read_by_key.exists(
+                key(int'(trk_ing_result.source), trk_ing_result.requester_id, trk_ing_result.tag)
+            )) begin
+          error($sformatf(
+                "error completion for unknown id %h tag %h",
+                trk_ing_result.requester_id,
+                trk_ing_result.tag
+                ));
           return;
         end
-        r = reads[read_by_key[key(
-            int'(trk_ing_result.source), trk_ing_result.requester_id, trk_ing_result.tag
-        )]];
+        r = reads[read_by_key[key(int'(trk_ing_result.source), trk_ing_result.requester_id,
+                                  trk_ing_result.tag)]];
         if (r.abandoned) return;
-        if (!r.any_lost) error($sformatf("read %0d timed out although every sub-request was answered",
-                                         r.id));
+        if (!r.any_lost)
+          error($sformatf("read %0d timed out although every sub-request was answered", r.id));
         if (trk_ing_result.cpl_status != CPL_CA) error("timeout completion status is not CA");
         sub = oldest_open_sub(r);
         if (now - r.sub_alloc_time[sub] < 3 * tick_period - 600 ||
             now - r.sub_alloc_time[sub] > 5 * tick_period + 2000) begin
-          error($sformatf("read %0d sub %0d timed out %0d cycles after issue, tick %0d", r.id, sub,
-                          now - r.sub_alloc_time[sub], tick_period));
+          error($sformatf(
+                "read %0d sub %0d timed out %0d cycles after issue, tick %0d",
+                r.id,
+                sub,
+                now - r.sub_alloc_time[sub],
+                tick_period
+                ));
         end
         if (!trk_regs_err.valid || trk_regs_err.code != ERR_TIMEOUT ||
             trk_regs_err.hdr.requester_id != r.requester_id || trk_regs_err.hdr.tag != r.tag ||
@@ -670,8 +719,8 @@ module kntb_tracker_tb;
       r.cancelled = 1'b1;
       open_read[source] = -1;
     end else if (last_ended_first[source] != int'(trk_egr_cancel_index)) begin
-      error($sformatf("cancel of source %0d index %0d matches no ended read", source,
-                      trk_egr_cancel_index));
+      error($sformatf(
+            "cancel of source %0d index %0d matches no ended read", source, trk_egr_cancel_index));
     end
   endtask
 
@@ -692,8 +741,12 @@ module kntb_tracker_tb;
         if (trk_cbuf_split_return_cells == '0) error("split-read return of no cells");
       end
       if (pool_returned + pool_held > pool_reserved) begin
-        error($sformatf("split-read pool: %0d returned and %0d held of %0d reserved", pool_returned,
-                        pool_held, pool_reserved));
+        error($sformatf(
+              "split-read pool: %0d returned and %0d held of %0d reserved",
+              pool_returned,
+              pool_held,
+              pool_reserved
+              ));
       end
       if (ing_trk_lookup_valid && !trk_ing_lookup_ready) error("lookup driven while not ready");
       foreach (open_read[s]) begin
@@ -701,8 +754,8 @@ module kntb_tracker_tb;
           if (reads[open_read[s]].cancel_due && now - reads[open_read[s]].end_time > 4000 &&
               !reads[open_read[s]].cancel_missing_reported) begin
             reads[open_read[s]].cancel_missing_reported = 1'b1;
-            error($sformatf("read %0d ended without a cancel of its unissued sub-requests",
-                            open_read[s]));
+            error($sformatf(
+                  "read %0d ended without a cancel of its unissued sub-requests", open_read[s]));
           end
         end
       end
@@ -750,7 +803,7 @@ module kntb_tracker_tb;
     return live_reads == 0 && held.size() == 0 && lookups.size() == 0;
   endfunction
 
-  int used[NUM_PORTS];
+  int used  [NUM_PORTS];
   int stall;
 
   initial begin
@@ -798,7 +851,7 @@ module kntb_tracker_tb;
     repeat (15000) cycle();
 
     // error status on any sub-request, and some held completions dropped by the ingress
-    error_percent = 8;
+    error_percent   = 8;
     abandon_percent = 15;
     repeat (10000) cycle();
 
@@ -823,9 +876,10 @@ module kntb_tracker_tb;
       error("reads still outstanding after the drain");
       foreach (reads[i]) begin
         if (!reads[i].ended && !reads[i].complete && errors < 40) begin
-          $display("read %0d source %0d subs %0d issued %0d queued %0d of %0d lost %b error %b cancelled %b",
-                   i, reads[i].source, reads[i].subs, reads[i].issued, reads[i].queued, reads[i].bytes,
-                   reads[i].any_lost, reads[i].any_error, reads[i].cancelled);
+          $display(
+              "read %0d source %0d subs %0d issued %0d queued %0d of %0d lost %b error %b cancelled %b",
+              i, reads[i].source, reads[i].subs, reads[i].issued, reads[i].queued, reads[i].bytes,
+              reads[i].any_lost, reads[i].any_error, reads[i].cancelled);
           for (int k = 0; k < reads[i].issued; k++) begin
             $display("  sub %0d entry %0d bytes %0d sent %0d lost %b status %s dut %p", k,
                      reads[i].sub_entry[k], reads[i].sub_bytes[k], reads[i].sub_sent[k],
@@ -854,7 +908,7 @@ module kntb_tracker_tb;
       if (s == PORT) continue;
       for (int n = 0; n < 400 && trk_egr_avail[s]; n++) begin
         @(negedge clk);
-        egr_trk_alloc_valid = 1'b0;
+        egr_trk_alloc_valid  = 1'b0;
         ing_trk_lookup_valid = 1'b0;
         if (trk_egr_avail[s] && open_read[s] < 0) begin
           void'(new_read(s));
@@ -881,8 +935,8 @@ module kntb_tracker_tb;
         error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
       end
       if (s != 0 && used[s] != int'(RESERVED)) begin
-        error($sformatf("source %0d took %0d entries after exhaustion, expected %0d", s, used[s],
-                        RESERVED));
+        error($sformatf(
+              "source %0d took %0d entries after exhaustion, expected %0d", s, used[s], RESERVED));
       end
     end
     if (trk_egr_avail != '0) error("entries offered with the table full");
@@ -896,10 +950,15 @@ module kntb_tracker_tb;
     end
     if (!all_settled()) error("reads still outstanding after the last drain");
     repeat (20) cycle();
-    if (held.size() != 0) error($sformatf("%0d held descriptors never linked or freed", held.size()));
+    if (held.size() != 0)
+      error($sformatf("%0d held descriptors never linked or freed", held.size()));
     if (pool_returned + pool_held != pool_reserved) begin
-      error($sformatf("split-read pool: %0d returned and %0d held of %0d reserved at the end",
-                      pool_returned, pool_held, pool_reserved));
+      error($sformatf(
+            "split-read pool: %0d returned and %0d held of %0d reserved at the end",
+            pool_returned,
+            pool_held,
+            pool_reserved
+            ));
     end
     if (credit_return_time.size() != 0) error("operation credits still owed");
 
