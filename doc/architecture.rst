@@ -1373,6 +1373,40 @@ matched by index, generation and byte count, and dropped), or at the sweep after
 3, which is between three and four ticks after it entered quarantine. Because of this a late
 completion can never match a reused entry whose generation has come round again.
 
+Containment
+~~~~~~~~~~~
+
+The tracker registers ``ctn_purge`` (one bit per port, a one-cycle pulse) and
+``ctn_purge_fence``, and answers every purge with one ``trk_ctn_purge_done`` pulse. The engine
+takes a purge before any job. While it runs, the lookup matches no entry in its scope, so no read
+of that scope moves on and the walk sees a fixed set of reads. The walk visits the entries in
+index order and takes each read at its head, following the successors to the last sub-request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Purge
+     - Work
+   * - Another port ``x``
+     - Every read whose source is ``x`` is ended as after an error, without an error completion:
+       its entries go to quarantine (charged to no source), their held completions are freed,
+       and the read that ``x`` is issuing is cancelled.
+   * - The own port, ``ctn_purge_fence`` set
+     - Every read gets its answer. The head's held completions are linked, then one CA
+       completion covers the bytes not yet queued. Every other entry has its held completions
+       freed. Every entry is released with its generation advanced, without quarantine, because
+       the ingress of the port drops everything until the port is readmitted. A read being
+       issued with no sub-request left in flight is answered from the fields of its last
+       sub-request, which the tracker keeps per source. Every read being issued is cancelled.
+   * - The own port, ``ctn_purge_fence`` clear (stall block)
+     - Only the reads being issued with no sub-request left in flight are answered, and every
+       read being issued is cancelled. Reads with a sub-request in flight are answered by their
+       timeout.
+
+The walk of 256 entries takes one step per entry and one step per held completion and per error
+completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
+take.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -1384,11 +1418,15 @@ shared counts match the active entries, that ``trk_egr_avail`` follows the reser
 no generation 00 is held or issued, that each lookup gets its result two cycles later and every
 other result is an operation within the credits, and that every error event is a timeout.
 
-The formal proof (SymbiYosys, ``formal/tracker.sby``) runs the tracker with 4 entries, one
-reserved per peer (so one shared), 4 descriptors and a timeout below 16 cycles, against any
-sequence of split reads within ``trk_egr_avail``, any completion headers, and any timing of the
-credits and held reports the ingress owes. It proves the checker's entry, generation,
-reservation and chain properties, written as immediate assertions in ``kntb_tracker_props``.
+The formal check (SymbiYosys, ``formal/tracker.sby``) runs the tracker with 4 entries, one
+reserved per peer (so one shared), 4 descriptors, an age limit of 1 and a timeout below 16
+cycles, against any sequence of split reads within ``trk_egr_avail``, any completion headers, any
+timing of the credits and held reports the ingress owes (dropped or not), and purges of any port
+one at a time. It checks the entry, generation, reservation, chain, credit and job properties of
+the checker, written as immediate assertions in ``kntb_tracker_props``. The check is bounded at
+a depth of 14 cycles (``abc bmc3``), which reaches splices, error ends, purges and the first
+timeouts but not the end of a quarantine. Unbounded k-induction at depth 3 fails on states that
+cannot be reached, and the property-directed engine had not finished after 20 minutes.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
@@ -1405,7 +1443,10 @@ ID, tag, byte count and lower address relative to the original read), that nothi
 error completion, that held completions are linked or freed exactly once, that timeouts come no
 earlier than three ticks after the head was issued, that no entry is reused while its
 sub-request is outstanding or before its quarantine ends, and that generations advance 01, 10,
-11. It then exhausts the shared pool from one source and checks the reserves of the others.
+11. It then purges a requester with six reads in flight, checking that the purge is done within
+2,048 cycles and that no completion of those reads is taken after it, and purges the own port,
+checking that every read in flight gets its answer and nothing stays held. Finally it exhausts
+the shared pool from one source and checks the reserves of the others.
 
 Local unit
 ----------

@@ -13,7 +13,9 @@ module kntb_tracker_formal
     input logic ing_trk_held_dropped,
     input logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     input logic [TRK_W-1:0] ing_trk_held_entry,
-    input kntb_desc_idx_t ing_trk_held_desc
+    input kntb_desc_idx_t ing_trk_held_desc,
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence
 );
 
   localparam int unsigned ENTRIES = 4;
@@ -30,6 +32,7 @@ module kntb_tracker_formal
   logic trk_ing_result_valid;
   kntb_trk_result_t trk_ing_result;
   kntb_err_event_t trk_regs_err;
+  logic trk_ctn_purge_done;
   logic trk_cbuf_split_return_valid;
   logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
 
@@ -66,6 +69,9 @@ module kntb_tracker_formal
       .ing_trk_held_cells         (ing_trk_held_cells),
       .ing_trk_held_entry         (ing_trk_held_entry),
       .ing_trk_held_desc          (ing_trk_held_desc),
+      .ctn_purge                  (ctn_purge),
+      .ctn_purge_fence            (ctn_purge_fence),
+      .trk_ctn_purge_done         (trk_ctn_purge_done),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
       .trk_regs_err               (trk_regs_err)
@@ -84,6 +90,7 @@ module kntb_tracker_formal
 
   // the egress: one read at a time per source, sub-requests of it until its last
   logic [NUM_PORTS-1:0] open_q;
+  logic purging_q;
   logic [2:0] ops_owed_q;
   logic [ENTRIES-1:0][2:0] holds_owed_q;
   logic hold_result;
@@ -95,11 +102,17 @@ module kntb_tracker_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q <= '0;
+      purging_q <= 1'b0;
       ops_owed_q <= '0;
       holds_owed_q <= '0;
     end else begin
       if (egr_trk_alloc_valid) begin
         open_q[egr_trk_alloc_entry.source] <= !egr_trk_alloc_entry.chain_last;
+      end
+      if (ctn_purge != '0) begin
+        purging_q <= 1'b1;
+      end else if (trk_ctn_purge_done) begin
+        purging_q <= 1'b0;
       end
       ops_owed_q <= ops_owed_q + 3'(trk_ing_result_valid && !trk_ing_result.lookup) -
           3'(ing_trk_op_credit);
@@ -128,12 +141,18 @@ module kntb_tracker_formal
     end
     // a short timeout, so that ticks come within the depth
     assume (timeout_cycles < TIMEOUT_W'(16));
+    // containment purges one port at a time and waits for every unit's done
+    assume ($onehot0(ctn_purge));
+    if (purging_q) begin
+      assume (ctn_purge == '0);
+    end
     assume (ing_trk_lookup_hdr.tag[TRK_W-1:INDEX_W] == '0);
   end
 
   logic unused_outputs;
   assign unused_outputs = ^{trk_egr_cancel_valid, trk_egr_cancel_source, trk_egr_cancel_index,
                             trk_ing_lookup_ready, trk_regs_err, trk_ing_result,
-                            trk_cbuf_split_return_valid, trk_cbuf_split_return_cells};
+                            trk_cbuf_split_return_valid, trk_cbuf_split_return_cells,
+                            trk_ctn_purge_done};
 
 endmodule

@@ -79,6 +79,7 @@ module kntb_top
   // buffer parts that this build leaves idle: the split-read pool and containment
   logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] cbuf_egr_split_room;
   logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
 
   // cell buffer clients, indexed [buffer][client]; client equal to buffer is the local unit
@@ -413,6 +414,9 @@ module kntb_top
       .ing_trk_held_cells         (ing_trk_held_cells[port]),
       .ing_trk_held_entry         (ing_trk_held_entry[port]),
       .ing_trk_held_desc          (ing_trk_held_desc[port]),
+      .ctn_purge                  ('0),
+      .ctn_purge_fence            (1'b0),
+      .trk_ctn_purge_done         (trk_ctn_purge_done[port]),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
       .trk_regs_err               (trk_regs_err[port])
@@ -497,6 +501,7 @@ module kntb_top
   assign unused_outputs = ^{egr_msix_pop,
                                  cbuf_egr_split_room,
                                  cbuf_ctn_purge_done,
+                                 trk_ctn_purge_done,
                                  cbuf_egr_purged_posted,
                                  egr_desc_class,
                                  egr_ret_valid,

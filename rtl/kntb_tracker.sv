@@ -34,6 +34,11 @@ module kntb_tracker
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
 
+    // containment
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    output logic trk_ctn_purge_done,
+
     // split-read pool of the buffer
     output logic trk_cbuf_split_return_valid,
     output logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
@@ -73,7 +78,9 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] avail_q;
   logic lookup_ready_q;
 
-  // chain being issued by each source
+  // chain being issued by each source, with the static fields of its last sub-request
+  logic [NUM_PORTS-1:0] open_valid_q;
+  kntb_trk_static_t open_static_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] open_head_next_q;
   logic [NUM_PORTS-1:0] open_cancelled_q;
   index_t open_tail_q[NUM_PORTS];
@@ -142,6 +149,9 @@ module kntb_tracker
   end
 
   always_ff @(posedge clk) begin
+    if (static_write_q) begin
+      open_static_q[static_entry_q.source] <= static_write_data;
+    end
     if (alloc_fire) begin
       static_index_q  <= alloc_index;
       static_entry_q  <= egr_trk_alloc_entry;
@@ -237,6 +247,10 @@ module kntb_tracker
   logic hold_l1;
   logic done_l1;
   logic owned_l1;
+  logic purged_l1;
+  logic purge_active;
+  kntb_port_t purge_port_active;
+  logic purge_own_active;
   logic late_release_l1;
   logic [TRK_RESERVE_W-1:0] piece_cells_l1;
   logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
@@ -253,8 +267,10 @@ module kntb_tracker
   assign completion_ok_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD ||
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
+  // a purge owns every entry in its scope until it is done, so their completions are dropped
+  assign purged_l1 = purge_active && (purge_own_active || status_l1.source == purge_port_active);
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
-      lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0;
+      lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
   assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
   assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
   assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
@@ -262,7 +278,8 @@ module kntb_tracker
   // The head of a read queues at once unless earlier held completions still wait to be linked.
   // An entry that the engine is splicing or ending is released only by the engine, so a
   // completion for it is held and a late one does not release it.
-  assign owned_l1 = (engine_q == ENG_SPLICE || engine_q == ENG_END) && engine_entry_q == index_l1;
+  assign owned_l1 = engine_q inside {ENG_SPLICE, ENG_END, ENG_PURGE_LINK, ENG_PURGE_READ,
+                                     ENG_PURGE_SYNTH} && engine_entry_q == index_l1;
   assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1;
   assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored;
   assign late_hit_l1 = match_l1 && status_l1.state == TRK_QUARANTINE;
@@ -399,6 +416,31 @@ module kntb_tracker
   assign promote_index = engine_promote_valid ? engine_promote_index :
       status_l1.successor[INDEX_W-1:0];
 
+  // containment requests, registered on entry
+  logic [NUM_PORTS-1:0] purge_q;
+  logic purge_fence_q;
+  logic purge_start;
+  kntb_port_t purge_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_q <= '0;
+      purge_fence_q <= 1'b0;
+    end else begin
+      purge_q <= ctn_purge;
+      purge_fence_q <= ctn_purge_fence;
+    end
+  end
+
+  assign purge_start = purge_q != '0;
+
+  always_comb begin
+    purge_port = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (purge_q[port]) purge_port = kntb_port_t'(port);
+    end
+  end
+
   kntb_tracker_engine #(
       .ENTRIES  (ENTRIES),
       .AGE_LIMIT(AGE_LIMIT)
@@ -439,6 +481,17 @@ module kntb_tracker
       .engine_op          (engine_op),
       .ing_trk_op_credit  (ing_trk_op_credit),
       .op_credits_q       (op_credits_q),
+      .purge_start        (purge_start),
+      .purge_port         (purge_port),
+      .purge_own          (purge_q[PORT]),
+      .purge_fence        (purge_fence_q),
+      .open_chain         (open_valid_q & ~open_cancelled_q),
+      .open_head_next     (open_head_next_q),
+      .open_static        (open_static_q),
+      .purge_done         (trk_ctn_purge_done),
+      .purge_active       (purge_active),
+      .purge_port_active  (purge_port_active),
+      .purge_own_active   (purge_own_active),
       .trk_regs_err       (trk_regs_err)
   );
 
@@ -520,6 +573,7 @@ module kntb_tracker
     if (!rst_n) begin
       open_head_next_q <= '0;
       open_cancelled_q <= '0;
+      open_valid_q <= '0;
       for (int source = 0; source < NUM_PORTS; source++) begin
         open_tail_q[source]   <= '0;
         open_first_q[source]  <= '0;
@@ -529,6 +583,7 @@ module kntb_tracker
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (alloc_fire && alloc_source == kntb_port_t'(source)) begin
           open_tail_q[source] <= alloc_index;
+          open_valid_q[source] <= !egr_trk_alloc_entry.chain_last;
           open_offset_q[source] <= alloc_offset + egr_trk_alloc_entry.sub_bytes;
           open_head_next_q[source] <= 1'b0;
           if (alloc_continues) begin

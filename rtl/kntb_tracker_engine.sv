@@ -54,6 +54,19 @@ module kntb_tracker_engine
     input logic ing_trk_op_credit,
     output logic [CREDIT_W-1:0] op_credits_q,
 
+    // containment purge of one port
+    input logic purge_start,
+    input kntb_port_t purge_port,
+    input logic purge_own,
+    input logic purge_fence,
+    input logic [NUM_PORTS-1:0] open_chain,
+    input logic [NUM_PORTS-1:0] open_head_next,
+    input kntb_trk_static_t open_static[NUM_PORTS],
+    output logic purge_done,
+    output logic purge_active,
+    output kntb_port_t purge_port_active,
+    output logic purge_own_active,
+
     output kntb_err_event_t trk_regs_err
 );
 
@@ -66,6 +79,21 @@ module kntb_tracker_engine
   logic job_fresh_q;
   logic [TRK_GEN_W-1:0] job_generation_q;
   logic job_stale;
+  logic purge_pending_q;
+  kntb_port_t purge_port_q;
+  logic purge_own_q;
+  logic purge_fence_q;
+  logic purge_walk_q;
+  index_t purge_index_q;
+  kntb_port_t purge_source_q;
+  logic purge_last;
+  logic purge_exit;
+  logic purge_done_next;
+  logic purge_source_advance;
+  logic purge_done_q;
+  logic [BC_W-1:0] open_bytes;
+  logic [LA_W-1:0] open_lower_addr;
+  kntb_trk_static_t open_fields;
   logic credit_ok;
   kntb_trk_engine_e engine_next;
   index_t engine_entry_next;
@@ -117,6 +145,12 @@ module kntb_tracker_engine
     timeout_event = 1'b0;
     timeout_bytes = engine_status.remaining + ram_static.bytes_after;
     timeout_lower_addr = ram_static.end_lower_addr - timeout_bytes[LA_W-1:0];
+    open_fields = open_static[purge_source_q];
+    open_bytes = open_fields.bytes_after;
+    open_lower_addr = open_fields.end_lower_addr - open_bytes[LA_W-1:0];
+    purge_exit = 1'b0;
+    purge_done_next = 1'b0;
+    purge_source_advance = 1'b0;
 
 
     release_valid = 1'b0;
@@ -136,7 +170,10 @@ module kntb_tracker_engine
     end else begin
       case (engine_q)
         ENG_IDLE: begin
-          if (job_valid) begin
+          if (purge_pending_q) begin
+            engine_entry_next = '0;
+            engine_next = ENG_PURGE;
+          end else if (job_valid) begin
             job_pop = 1'b1;
             engine_entry_next = job_head.entry[INDEX_W-1:0];
             engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
@@ -206,7 +243,8 @@ module kntb_tracker_engine
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               engine_next = ENG_IDLE;
-              if (engine_status.remaining == '0) begin
+              // the purge of the own port releases every entry, since nothing more is looked up
+              if (engine_status.remaining == '0 || (purge_walk_q && purge_own_q)) begin
                 engine_status_write = 1'b1;
                 engine_status_next.state = TRK_FREE;
                 release_valid = 1'b1;
@@ -215,6 +253,8 @@ module kntb_tracker_engine
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
+              end else if (purge_walk_q) begin
+                purge_exit = 1'b1;
               end else if (!engine_status.chain_last) begin
                 cancel_open[engine_status.source] = 1'b1;
               end
@@ -286,10 +326,124 @@ module kntb_tracker_engine
           end
         end
 
+        // containment: one entry per step, then the reads still being issued
+        // the entry is taken in a cycle without a lookup, and owned from the next one
+        // Reads are taken from their heads and walked to their last sub-request, so that no
+        // chain is left with an active entry behind a released one. The lookup does not touch
+        // the entries in the purge's scope while it runs.
+        ENG_PURGE: begin
+          if (!purge_walk_q) begin
+            engine_next = ENG_PURGE_OPEN;
+          end else if (purge_own_q && engine_status.state == TRK_QUARANTINE) begin
+            engine_wants_slot = 1'b1;
+            if (engine_slot) begin
+              engine_status_write = 1'b1;
+              engine_status_next.state = TRK_FREE;
+              release_valid = 1'b1;
+              purge_exit = 1'b1;
+            end
+          end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
+                       (purge_own_q || engine_status.source == purge_port_q)) begin
+            engine_next = purge_own_q ? ENG_PURGE_LINK : ENG_END;
+          end else begin
+            purge_exit = 1'b1;
+          end
+        end
+
+        // the head keeps its held data, then one error completion covers the rest of the read
+        ENG_PURGE_LINK: begin
+          if (engine_status.held != '0) begin
+            engine_wants_slot = park_valid && credit_ok;
+            if (engine_slot && park_valid && credit_ok) begin
+              engine_emit = 1'b1;
+              engine_op.action = TRK_DO_LINK;
+              park_pop = 1'b1;
+              engine_status_write = 1'b1;
+              engine_status_next.held = engine_status.held - 1'b1;
+            end
+          end else begin
+            engine_next = ENG_PURGE_READ;
+          end
+        end
+
+        ENG_PURGE_READ: begin
+          engine_wants_slot = credit_ok;
+          if (credit_ok && !lookup_fire) begin
+            engine_ram_read = 1'b1;
+            engine_next = ENG_PURGE_SYNTH;
+          end
+        end
+
+        ENG_PURGE_SYNTH: begin
+          if (engine_status.held != '0) begin
+            engine_next = ENG_PURGE_LINK;
+          end else begin
+            engine_emit = timeout_bytes != '0;
+            engine_op.action = TRK_DO_SYNTH;
+            engine_op.requester_id = ram_static.requester_id;
+            engine_op.tag = ram_static.tag;
+            engine_op.byte_count = timeout_bytes;
+            engine_op.lower_addr = timeout_lower_addr;
+            engine_op.cpl_status = CPL_CA;
+            engine_op.attr = ram_static.attr;
+            engine_op.tc = ram_static.tc;
+            engine_status_write = 1'b1;
+            engine_status_next.state = TRK_FREE;
+            release_valid = 1'b1;
+            release_index = engine_entry_q;
+            uncharge_valid = 1'b1;
+            uncharge_source = engine_status.source;
+            if (engine_status.has_successor) begin
+              engine_entry_next = engine_status.successor[INDEX_W-1:0];
+              engine_next = ENG_END;
+            end else begin
+              purge_exit = 1'b1;
+            end
+          end
+        end
+
+        // a read of the own port with no sub-request left in flight is answered from the
+        // fields of its last sub-request, and every read still being issued is stopped
+        ENG_PURGE_OPEN: begin
+          if (purge_own_q && open_head_next[purge_source_q] && open_chain[purge_source_q]) begin
+            engine_wants_slot = credit_ok;
+            if (engine_slot && credit_ok) begin
+              engine_emit = open_bytes != '0;
+              engine_op.action = TRK_DO_SYNTH;
+              engine_op.source = purge_source_q;
+              engine_op.requester_id = open_fields.requester_id;
+              engine_op.tag = open_fields.tag;
+              engine_op.byte_count = open_bytes;
+              engine_op.lower_addr = open_lower_addr;
+              engine_op.cpl_status = CPL_CA;
+              engine_op.attr = open_fields.attr;
+              engine_op.tc = open_fields.tc;
+              cancel_open[purge_source_q] = 1'b1;
+              purge_source_advance = 1'b1;
+            end
+          end else begin
+            cancel_open[purge_source_q] = open_chain[purge_source_q] &&
+                (purge_own_q || purge_source_q == purge_port_q);
+            purge_source_advance = 1'b1;
+          end
+          purge_done_next = purge_source_advance && purge_source_q == kntb_port_t'(NUM_PORTS - 1);
+          if (purge_done_next) begin
+            engine_next = ENG_IDLE;
+          end
+        end
+
         default: engine_next = ENG_IDLE;
       endcase
     end
+
+    if (purge_exit) begin
+      engine_entry_next = purge_index_q + 1'b1;
+      engine_next = purge_last ? ENG_PURGE_OPEN : ENG_PURGE;
+    end
   end
+
+  assign purge_last   = purge_index_q == index_t'(ENTRIES - 1);
+  assign purge_active = purge_pending_q || purge_walk_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,11 +455,42 @@ module kntb_tracker_engine
       sweep_again_q <= 1'b0;
       job_fresh_q <= 1'b0;
       job_generation_q <= '0;
+      purge_pending_q <= 1'b0;
+      purge_port_q <= '0;
+      purge_own_q <= 1'b0;
+      purge_fence_q <= 1'b0;
+      purge_walk_q <= 1'b0;
+      purge_source_q <= '0;
+      purge_index_q <= '0;
+      purge_done_q <= 1'b0;
       op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
     end else begin
       engine_q <= engine_next;
       engine_entry_q <= engine_entry_next;
-      job_fresh_q <= job_pop;
+
+      // purge request, taken by the engine when it is idle
+      if (purge_start) begin
+        purge_pending_q <= 1'b1;
+        purge_port_q <= purge_port;
+        purge_own_q <= purge_own;
+        purge_fence_q <= purge_fence;
+      end else if (engine_q == ENG_IDLE && purge_pending_q) begin
+        purge_pending_q <= 1'b0;
+        purge_walk_q <= !purge_own_q || purge_fence_q;
+        purge_source_q <= '0;
+        purge_index_q <= '0;
+      end
+      if (purge_exit) begin
+        purge_index_q <= purge_index_q + 1'b1;
+      end
+      if (purge_source_advance) begin
+        purge_source_q <= purge_source_q + 1'b1;
+      end
+      if (purge_done_next) begin
+        purge_walk_q <= 1'b0;
+      end
+      purge_done_q <= purge_done_next;
+      job_fresh_q  <= job_pop;
       if (job_pop) begin
         job_generation_q <= job_head.generation;
       end
@@ -352,6 +537,10 @@ module kntb_tracker_engine
       err_hdr_q.lower_addr <= timeout_lower_addr;
     end
   end
+
+  assign purge_done = purge_done_q;
+  assign purge_port_active = purge_port_q;
+  assign purge_own_active = purge_own_q;
 
   assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};
 

@@ -53,13 +53,18 @@ package kntb_tracker_pkg;
     logic [TRK_GEN_W-1:0] generation;
   } kntb_trk_job_t;
 
-  typedef enum logic [2:0] {
-    ENG_IDLE         = 3'd0,
-    ENG_SPLICE       = 3'd1,
-    ENG_END          = 3'd2,
-    ENG_SWEEP        = 3'd3,
-    ENG_TIMEOUT_READ = 3'd4,
-    ENG_TIMEOUT      = 3'd5
+  typedef enum logic [3:0] {
+    ENG_IDLE         = 4'd0,
+    ENG_SPLICE       = 4'd1,
+    ENG_END          = 4'd2,
+    ENG_SWEEP        = 4'd3,
+    ENG_TIMEOUT_READ = 4'd4,
+    ENG_TIMEOUT      = 4'd5,
+    ENG_PURGE        = 4'd6,
+    ENG_PURGE_LINK   = 4'd7,
+    ENG_PURGE_READ   = 4'd8,
+    ENG_PURGE_SYNTH  = 4'd9,
+    ENG_PURGE_OPEN   = 4'd10
   } kntb_trk_engine_e;
 
   // 01, 10, 11, 01: a 10-bit tag never carries 00 above its index

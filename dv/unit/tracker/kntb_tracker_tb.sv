@@ -30,6 +30,9 @@ module kntb_tracker_tb;
   logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
   logic [TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t ing_trk_held_desc;
+  logic [NUM_PORTS-1:0] ctn_purge;
+  logic ctn_purge_fence;
+  logic trk_ctn_purge_done;
   logic trk_cbuf_split_return_valid;
   logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
   kntb_err_event_t trk_regs_err;
@@ -58,6 +61,9 @@ module kntb_tracker_tb;
       .ing_trk_held_cells         (ing_trk_held_cells),
       .ing_trk_held_entry         (ing_trk_held_entry),
       .ing_trk_held_desc          (ing_trk_held_desc),
+      .ctn_purge                  (ctn_purge),
+      .ctn_purge_fence            (ctn_purge_fence),
+      .trk_ctn_purge_done         (trk_ctn_purge_done),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
       .trk_regs_err               (trk_regs_err)
@@ -101,6 +107,7 @@ module kntb_tracker_tb;
     bit cancel_missing_reported;
     bit abandon;
     bit abandoned;
+    bit contained;
   endclass
 
   typedef enum int {
@@ -141,6 +148,13 @@ module kntb_tracker_tb;
   longint pending_time[$];
   int read_by_key[int];
   int late_reads[$];
+  int contained_first[NUM_PORTS];
+  bit purge_finished;
+  bit own_purge;
+  logic [NUM_PORTS-1:0] purge_request;
+  int excluded_source;
+  int quiet_source;
+  bit quiet_all;
   int pool_reserved;
   int pool_held;
   int pool_returned;
@@ -162,6 +176,9 @@ module kntb_tracker_tb;
   int late_sent;
   int max_outstanding;
   int abandon_percent;
+  int purges;
+  int contained_reads;
+  int purge_answers;
   int abandoned_reads;
   int error_percent;
   int lost_percent;
@@ -253,7 +270,7 @@ module kntb_tracker_tb;
     int k;
     kntb_trk_entry_t entry;
     source = $urandom_range(0, NUM_PORTS - 1);
-    if (!trk_egr_avail[source]) return;
+    if (!trk_egr_avail[source] || source == excluded_source) return;
     if (open_read[source] >= 0) begin
       r = reads[open_read[source]];
       if ($urandom_range(0, 3) != 0) return;
@@ -405,6 +422,7 @@ module kntb_tracker_tb;
     if (pending_time[pick] > now) return;
     r = reads[pending_read[pick]];
     k = pending_sub[pick];
+    if (r.source == quiet_source || quiet_all) return;
     item.expected = 1'b1;
     item.read_id = r.id;
     item.sub = k;
@@ -502,7 +520,7 @@ module kntb_tracker_tb;
     if (hdr.cpl_status != CPL_SC) begin
       r.ended = 1'b1;
       r.end_time = now;
-      r.quarantine_until = now + 3 * tick_period - 600;
+      r.quarantine_until = own_purge ? now : now + 3 * tick_period - 600;
       last_ended_first[r.source] = r.sub_entry[0];
       r.cancel_due = r.issued < r.subs;
       error_ends++;
@@ -550,6 +568,13 @@ module kntb_tracker_tb;
     end
     r = reads[item.read_id];
     if (r.abandoned) begin
+      if (r.contained && purge_finished && trk_ing_result.action != TRK_DO_DROP) begin
+        error($sformatf(
+              "read %0d of a contained requester: completion taken as %s after the purge",
+              r.id,
+              trk_ing_result.action.name()
+              ));
+      end
       if (trk_ing_result.action == TRK_DO_HOLD) begin
         held_return_desc.push_back(0);
         held_return_dropped.push_back(1'b1);
@@ -661,7 +686,9 @@ module kntb_tracker_tb;
           deliver(r, hold.result, hold.hdr, "linked");
         end else begin
           frees++;
-          if (!r.ended) error($sformatf("read %0d: held descriptor freed before its end", r.id));
+          if (!r.ended && !r.abandoned) begin
+            error($sformatf("read %0d: held descriptor freed before its end", r.id));
+          end
         end
       end
       TRK_DO_SYNTH: begin
@@ -679,6 +706,13 @@ module kntb_tracker_tb;
         r = reads[read_by_key[key(int'(trk_ing_result.source), trk_ing_result.requester_id,
                                   trk_ing_result.tag)]];
         if (r.abandoned) return;
+        if (own_purge) begin
+          abort_hdr = '0;
+          abort_hdr.cpl_status = CPL_CA;
+          deliver(r, trk_ing_result, abort_hdr, "purge");
+          purge_answers++;
+          return;
+        end
         if (!r.any_lost)
           error($sformatf("read %0d timed out although every sub-request was answered", r.id));
         if (trk_ing_result.cpl_status != CPL_CA) error("timeout completion status is not CA");
@@ -712,7 +746,9 @@ module kntb_tracker_tb;
     read_c r;
     source = int'(trk_egr_cancel_source);
     cancels++;
-    if (open_read[source] >= 0 &&
+    if (contained_first[source] == int'(trk_egr_cancel_index)) begin
+      // a read of a contained requester, which the egress has already dropped
+    end else if (open_read[source] >= 0 &&
         reads[open_read[source]].sub_entry[0] == int'(trk_egr_cancel_index)) begin
       r = reads[open_read[source]];
       if (!r.ended && !r.abandoned) error($sformatf("read %0d cancelled before its end", r.id));
@@ -768,6 +804,9 @@ module kntb_tracker_tb;
     ing_trk_lookup_valid = 1'b0;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
+    ctn_purge = purge_request;
+    ctn_purge_fence = 1'b1;
+    purge_request = '0;
     if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
     if (trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
       if ($urandom_range(0, 9) == 0) drive_unexpected();
@@ -806,8 +845,90 @@ module kntb_tracker_tb;
   int used  [NUM_PORTS];
   int stall;
 
+  function automatic int live_reads_of(int source);
+    int count;
+    count = 0;
+    foreach (reads[i]) begin
+      if (reads[i].source == source && !reads[i].ended && !reads[i].complete &&
+          !reads[i].abandoned) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // a purge of one port by containment, with its done pulse expected within 2,048 cycles
+  task automatic contain(int port);
+    read_c r;
+    int wait_cycles;
+    // let the inputs driven last take effect before the model changes
+    @(posedge clk);
+    #0.5;
+    own_purge = port == PORT;
+    purge_finished = 1'b0;
+    if (own_purge) begin
+      // the port takes nothing more until it is released
+      allocs_on = 1'b0;
+      answers_on = 1'b0;
+      pending_read = {};
+      pending_sub = {};
+      pending_time = {};
+    end else begin
+      excluded_source = port;
+      if (open_read[port] >= 0) begin
+        contained_first[port] = reads[open_read[port]].sub_entry[0];
+        open_read[port] = -1;
+      end
+      foreach (reads[i]) begin
+        r = reads[i];
+        if (r.source == port && !r.ended && !r.complete && !r.abandoned) begin
+          r.abandon   = 1'b1;
+          r.abandoned = 1'b1;
+          r.contained = 1'b1;
+          live_reads--;
+          contained_reads++;
+        end
+      end
+    end
+    purge_request = NUM_PORTS'(1) << port;
+    cycle();
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done) error($sformatf("purge of port %0d not done", port));
+    if (wait_cycles > 2048)
+      error($sformatf("purge of port %0d took %0d cycles", port, wait_cycles));
+    purges++;
+    repeat (4) cycle();
+    purge_finished = 1'b1;
+    if (own_purge) begin
+      if (live_reads != 0) error($sformatf("%0d reads unanswered after the own purge", live_reads));
+      if (held.size() != 0) begin
+        error($sformatf("%0d held completions left after the own purge", held.size()));
+      end
+      foreach (open_read[s]) open_read[s] = -1;
+      own_purge  = 1'b0;
+      allocs_on  = 1'b1;
+      answers_on = 1'b1;
+    end
+  endtask
+
   initial begin
     errors = 0;
+    purges = 0;
+    contained_reads = 0;
+    purge_answers = 0;
+    purge_finished = 1'b0;
+    own_purge = 1'b0;
+    excluded_source = -1;
+    quiet_source = -1;
+    quiet_all = 1'b0;
+    ctn_purge = '0;
+    ctn_purge_fence = 1'b0;
+    purge_request = '0;
+    for (int s = 0; s < NUM_PORTS; s++) contained_first[s] = -1;
     abandon_percent = 0;
     abandoned_reads = 0;
     pool_reserved = 0;
@@ -864,6 +985,31 @@ module kntb_tracker_tb;
     set_timeout(TIMEOUT_SHORT);
     late_on = 1'b1;
     repeat (40000) cycle();
+
+    // containment of a requester, then of the own port
+    late_on = 1'b0;
+    error_percent = 0;
+    lost_percent = 0;
+    max_outstanding = 48;
+    max_subs = 8;
+    repeat (3000) cycle();
+    // the completer leaves the reads of source 0 unanswered, so several are in flight
+    quiet_source = 0;
+    stall = 0;
+    while (live_reads_of(
+        0
+    ) < 6 && stall < 5000) begin
+      cycle();
+      stall++;
+    end
+    contain(0);
+    quiet_source = -1;
+    repeat (3000) cycle();
+    quiet_all = 1'b1;
+    repeat (300) cycle();
+    quiet_all = 1'b0;
+    contain(PORT);
+    repeat (2000) cycle();
 
     // drain, let the quarantine run out, and check that every entry is free again
     new_reads_on = 1'b0;
@@ -969,9 +1115,11 @@ module kntb_tracker_tb;
     $display("split-read pool: %0d cells reserved, %0d held, %0d returned", pool_reserved,
              pool_held, pool_returned);
     $display("reads abandoned by dropped held completions %0d", abandoned_reads);
+    $display("purges %0d, reads of a contained requester %0d, reads answered by the own purge %0d",
+             purges, contained_reads, purge_answers);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 &&
+        abandoned_reads > 5 && purges == 2 && contained_reads > 2 && purge_answers > 2 &&
         late_sent > 10) begin
       $display("TEST PASSED");
     end else begin
