@@ -1425,8 +1425,8 @@ timing of the credits and held reports the ingress owes (dropped or not), and pu
 one at a time. It checks the entry, generation, reservation, chain, credit and job properties of
 the checker, written as immediate assertions in ``kntb_tracker_props``. The check is bounded at
 a depth of 14 cycles (``abc bmc3``), which reaches splices, error ends, purges and the first
-timeouts but not the end of a quarantine. Unbounded k-induction at depth 3 fails on states that
-cannot be reached, and the property-directed engine had not finished after 20 minutes.
+timeouts but not the end of a quarantine. Unbounded k-induction at depth 3 did not close, and
+the property-directed engine had not finished after 20 minutes.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read

@@ -142,7 +142,7 @@ module kntb_tracker_formal
     // a short timeout, so that ticks come within the depth
     assume (timeout_cycles < TIMEOUT_W'(16));
     // containment purges one port at a time and waits for every unit's done
-    assume ($onehot0(ctn_purge));
+    assume ((ctn_purge & (ctn_purge - 1'b1)) == '0);
     if (purging_q) begin
       assume (ctn_purge == '0);
     end

@@ -973,7 +973,7 @@ module kntb_tracker_tb;
 
     // error status on any sub-request, and some held completions dropped by the ingress
     error_percent   = 8;
-    abandon_percent = 15;
+    abandon_percent = 40;
     repeat (10000) cycle();
 
     // lost sub-requests time out, and their late completions are dropped
