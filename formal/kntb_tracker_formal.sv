@@ -149,6 +149,16 @@ module kntb_tracker_formal
     assume (ing_trk_lookup_hdr.tag[TRK_W-1:INDEX_W] == '0);
   end
 
+  // the depth of the check reaches these
+  always_comb begin
+    if (rst_n) begin
+      cover (trk_ing_result_valid && trk_ing_result.action == TRK_DO_LINK);
+      cover (trk_ing_result_valid && trk_ing_result.action == TRK_DO_SYNTH && trk_regs_err.valid);
+      cover (trk_ctn_purge_done);
+      cover (trk_egr_cancel_valid);
+    end
+  end
+
   logic unused_outputs;
   assign unused_outputs = ^{trk_egr_cancel_valid, trk_egr_cancel_source, trk_egr_cancel_index,
                             trk_ing_lookup_ready, trk_regs_err, trk_ing_result,

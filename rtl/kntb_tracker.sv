@@ -342,15 +342,39 @@ module kntb_tracker
   assign engine_status = status_q[engine_entry_q];
   assign sweep_status = status_q[sweep_index_q];
 
+  // held reports are registered on entry, which the held count allows for
+  logic held_valid_q;
+  logic held_dropped_q;
+  index_t held_entry_q;
+  kntb_desc_idx_t held_desc_q;
+  logic [TLP_CELL_CNT_W-1:0] held_cells_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= ing_trk_held_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_trk_held_valid) begin
+      held_dropped_q <= ing_trk_held_dropped;
+      held_entry_q <= ing_trk_held_entry[INDEX_W-1:0];
+      held_desc_q <= ing_trk_held_desc;
+      held_cells_q <= ing_trk_held_cells;
+    end
+  end
+
   kntb_tracker_park #(
       .ENTRIES(ENTRIES),
       .DESCS  (DESCS)
   ) u_park (
       .clk         (clk),
       .rst_n       (rst_n),
-      .append_valid(ing_trk_held_valid && !ing_trk_held_dropped),
-      .append_entry(ing_trk_held_entry[INDEX_W-1:0]),
-      .append_desc (ing_trk_held_desc),
+      .append_valid(held_valid_q && !held_dropped_q),
+      .append_entry(held_entry_q),
+      .append_desc (held_desc_q),
       .head_entry  (engine_entry_q),
       .head_valid  (park_valid),
       .head_desc   (park_desc),
@@ -362,7 +386,7 @@ module kntb_tracker
   index_t dropped_index;
   logic [TRK_HELD_W-1:0] dropped_held_base;
 
-  assign dropped_index = ing_trk_held_entry[INDEX_W-1:0];
+  assign dropped_index = held_entry_q;
 
   always_comb begin
     dropped_held_base = status_q[dropped_index].held;
@@ -556,7 +580,7 @@ module kntb_tracker
       if (sweep_release) begin
         status_q[sweep_index_q].state <= TRK_FREE;
       end
-      if (ing_trk_held_valid && ing_trk_held_dropped) begin
+      if (held_valid_q && held_dropped_q) begin
         status_q[dropped_index].held <= dropped_held_base - 1'b1;
       end
       if (promote_valid) begin
@@ -745,7 +769,7 @@ module kntb_tracker
   assign return_uncharged = !uncharge_valid ? '0 :
       (engine_uncharge_valid ? engine_status.reserve_left : status_l1.reserve_left);
   assign return_cancelled = (alloc_fire && alloc_cancelled) ? alloc_reserve : '0;
-  assign return_dropped = (ing_trk_held_valid && ing_trk_held_dropped) ? ing_trk_held_cells : '0;
+  assign return_dropped = (held_valid_q && held_dropped_q) ? held_cells_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
