@@ -214,6 +214,14 @@ Every stage advances when the stage after it is empty or advancing. Stage 4 wait
 to accept both its requests and, for a completion, for its tracker result. The pipeline adds no bubble
 of its own, so back-to-back headers leave at one per cycle while the cell buffer is ready.
 
+The tracker results arrive in one ordered stream with the tracker's own operations (link, free and
+error completion). An operation at the head of the stream takes the output register in place of
+stage 4 and becomes an ``ENQ_LINK``, ``ENQ_FREE`` or ``ENQ_SYNTH`` toward queue [source][CPL].
+An error completion is stamped like a completion toward its requester and waits for
+``cbuf_ing_synth_ready``. Operations end no received header. A completion with a hold result
+becomes an ``ENQ_HOLD``, and the descriptor index that the buffer returns goes back to the
+tracker with the entry, as does a held completion that the outcome decision dropped.
+
 .. list-table::
    :header-rows: 1
 
@@ -226,7 +234,7 @@ of its own, so back-to-back headers leave at one per cycle while the cell buffer
    * - Header queue entries
      - 64
    * - Tracker results waiting
-     - 4 at most
+     - 8 at most (4 lookup results and 4 tracker operations)
    * - Cell writes per cycle
      - 2 at most
    * - Error events per cycle
@@ -1234,7 +1242,8 @@ A completion matches when all of the following hold:
 - the tag's generation bits are 00 or equal the entry's generation (a host with 10-bit tags
   disabled returns the 8-bit index, which is matched by index alone);
 - the completion is a CplD, or a Cpl with a status other than SC;
-- its byte count equals the entry's ``remaining``;
+- its byte count equals the entry's ``remaining``, which is not zero;
+- no purge is running whose scope holds the entry;
 - the entry was not allocated in the cycle the lookup was accepted or in the cycle before,
   because the static fields are then not yet written. A completion cannot return that soon.
 
@@ -1278,7 +1287,8 @@ Held completions and operations
 The ingress turns ``TRK_DO_HOLD`` into an ``ENQ_HOLD`` operation on its cell buffer. The buffer
 returns the descriptor index in the cycle it accepts the operation, and the ingress reports it one
 cycle later on ``ing_trk_held_valid`` with the entry (``ing_trk_held_entry``,
-``ing_trk_held_desc``). ``kntb_tracker_park`` appends the index to the entry's list. The lists
+``ing_trk_held_desc``). The tracker registers the report, and ``kntb_tracker_park`` appends the
+index to the entry's list. The lists
 are linked lists over descriptor indices, with a head and a tail per entry and a next pointer per
 descriptor, all in flops. ``held`` counts a completion from its lookup, so an entry whose index
 has not come back yet is never taken as empty. A completion that the tracker held but that the

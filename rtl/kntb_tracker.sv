@@ -94,6 +94,7 @@ module kntb_tracker
   // events of the cycle, from the lookup or the engine, never both
   logic release_valid;
   index_t release_index;
+  logic [TRK_GEN_W-1:0] release_generation;
   logic uncharge_valid;
   kntb_port_t uncharge_source;
   logic [NUM_PORTS-1:0] finish_open;
@@ -312,6 +313,7 @@ module kntb_tracker
   logic job_pop;
   logic engine_release_valid;
   index_t engine_release_index;
+  logic [TRK_GEN_W-1:0] engine_release_generation;
   logic engine_uncharge_valid;
   kntb_port_t engine_uncharge_source;
   logic [NUM_PORTS-1:0] engine_finish_open;
@@ -432,6 +434,9 @@ module kntb_tracker
   // the engine acts only in cycles without a lookup in stage 1, so the two never collide
   assign release_valid = l1_release_valid || engine_release_valid;
   assign release_index = engine_release_valid ? engine_release_index : index_l1;
+  // the generation comes with the release, so the push needs no second read of the entries
+  assign release_generation = engine_release_valid ? engine_release_generation :
+      status_l1.generation;
   assign uncharge_valid = l1_uncharge_valid || engine_uncharge_valid;
   assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
   assign finish_open = l1_finish_open | engine_finish_open;
@@ -484,6 +489,7 @@ module kntb_tracker
       .sweep_release      (sweep_release),
       .release_valid      (engine_release_valid),
       .release_index      (engine_release_index),
+      .release_generation (engine_release_generation),
       .uncharge_valid     (engine_uncharge_valid),
       .uncharge_source    (engine_uncharge_source),
       .finish_open        (engine_finish_open),
@@ -674,7 +680,7 @@ module kntb_tracker
       end
       if (release_valid) begin
         free_fifo_q[free_wr_ptr_q[INDEX_W-1:0]] <= '{
-            generation: trk_next_generation(status_q[release_index].generation),
+            generation: trk_next_generation(release_generation),
             index: TRK_W'(release_index)
         };
         free_wr_ptr_q <= free_wr_ptr_q + 1'b1;

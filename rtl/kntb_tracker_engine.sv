@@ -26,6 +26,7 @@ module kntb_tracker_engine
     // events of the cycle
     output logic release_valid,
     output logic [INDEX_W-1:0] release_index,
+    output logic [TRK_GEN_W-1:0] release_generation,
     output logic uncharge_valid,
     output kntb_port_t uncharge_source,
     output logic [NUM_PORTS-1:0] finish_open,
@@ -155,6 +156,7 @@ module kntb_tracker_engine
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
+    release_generation = engine_status.generation;
     uncharge_valid = 1'b0;
     uncharge_source = engine_status.source;
     finish_open = '0;
@@ -277,6 +279,7 @@ module kntb_tracker_engine
             if (engine_slot) begin
               release_valid = 1'b1;
               release_index = sweep_index_q;
+              release_generation = sweep_status.generation;
               sweep_release = 1'b1;
               sweep_advance = 1'b1;
             end
