@@ -1417,6 +1417,16 @@ The walk of 256 entries takes one step per entry and one step per held completio
 completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
 take.
 
+Timing
+~~~~~~
+
+Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 110,832 cells, 21,905 of them
+flops, and 17,439 um2. With ideal clocks and before repair the worst setup slack is -340.8 ps, on
+the path from the engine's entry through the selection of its state and the engine's decision to
+the write of the entry state. The synthesis tool's estimate of the layout meets the 1,739 ps clock
+with 11 ps to spare. The next step to take is to read the engine's entry one cycle ahead, with a
+bypass for the write of the cycle before.
+
 Verification
 ~~~~~~~~~~~~
 
