@@ -329,8 +329,6 @@ module kntb_tracker_engine
           end
         end
 
-        // containment: one entry per step, then the reads still being issued
-        // the entry is taken in a cycle without a lookup, and owned from the next one
         // Reads are taken from their heads and walked to their last sub-request, so that no
         // chain is left with an active entry behind a released one. The lookup does not touch
         // the entries in the purge's scope while it runs.
