@@ -66,16 +66,16 @@ module kntb_top
   kntb_port_t [NUM_PORTS-1:0] ing_cbuf_enq_dest;
   kntb_class_e [NUM_PORTS-1:0] ing_cbuf_enq_class;
   kntb_desc_t [NUM_PORTS-1:0] ing_cbuf_enq_desc;
+  kntb_enq_op_e [NUM_PORTS-1:0] ing_cbuf_enq_op;
+  kntb_desc_idx_t [NUM_PORTS-1:0] ing_cbuf_enq_link_idx;
+  kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_ing_enq_idx;
+  logic [NUM_PORTS-1:0] cbuf_ing_synth_ready;
   logic [NUM_PORTS-1:0] ing_cbuf_drop_valid;
   logic [NUM_PORTS-1:0] cbuf_ing_drop_ready;
   logic [NUM_PORTS-1:0][MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells;
   logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells;
   logic [NUM_PORTS-1:0] ing_cbuf_drop_cells_only;
 
-  // buffer parts that this build leaves idle: enqueue operations other than
-  // queueing, and containment
-  kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_ing_enq_idx;
-  logic [NUM_PORTS-1:0] cbuf_ing_synth_ready;
 
   // cell buffer clients, indexed [buffer][client]; client equal to buffer is the local unit
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_pop_valid;
@@ -151,6 +151,17 @@ module kntb_top
   kntb_tlp_hdr_t [NUM_PORTS-1:0] ing_trk_lookup_hdr;
   logic [NUM_PORTS-1:0] trk_ing_result_valid;
   kntb_trk_result_t [NUM_PORTS-1:0] trk_ing_result;
+  logic [NUM_PORTS-1:0] ing_trk_op_credit;
+  logic [NUM_PORTS-1:0] ing_trk_held_valid;
+  logic [NUM_PORTS-1:0] ing_trk_held_dropped;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
+  logic [NUM_PORTS-1:0][TRK_W-1:0] ing_trk_held_entry;
+  kntb_desc_idx_t [NUM_PORTS-1:0] ing_trk_held_desc;
+  logic [NUM_PORTS-1:0] trk_egr_cancel_valid;
+  kntb_port_t [NUM_PORTS-1:0] trk_egr_cancel_source;
+  logic [NUM_PORTS-1:0][TRK_W-1:0] trk_egr_cancel_index;
+  logic [NUM_PORTS-1:0] trk_cbuf_split_return_valid;
+  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
 
   // internal source
   logic [NUM_PORTS-1:0] local_egr_valid;
@@ -270,6 +281,10 @@ module kntb_top
       .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
       .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
       .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
+      .ing_cbuf_enq_op              (ing_cbuf_enq_op[port]),
+      .ing_cbuf_enq_link_idx        (ing_cbuf_enq_link_idx[port]),
+      .cbuf_ing_enq_idx             (cbuf_ing_enq_idx[port]),
+      .cbuf_ing_synth_ready         (cbuf_ing_synth_ready[port]),
       .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
       .cbuf_ing_drop_ready          (cbuf_ing_drop_ready[port]),
       .ing_cbuf_drop_cells          (ing_cbuf_drop_cells[port]),
@@ -284,6 +299,12 @@ module kntb_top
       .ctn_ing_unavail              (ctn_unavail),
       .ctn_ing_blocked              (ctn_blocked[port]),
       .ing_regs_drops               (ing_regs_drops[port]),
+      .ing_trk_op_credit            (ing_trk_op_credit[port]),
+      .ing_trk_held_valid           (ing_trk_held_valid[port]),
+      .ing_trk_held_dropped         (ing_trk_held_dropped[port]),
+      .ing_trk_held_cells           (ing_trk_held_cells[port]),
+      .ing_trk_held_entry           (ing_trk_held_entry[port]),
+      .ing_trk_held_desc            (ing_trk_held_desc[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
       .ing_regs_err                 (ing_regs_err[port])
     );
@@ -303,11 +324,11 @@ module kntb_top
       .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits[port]),
       .ing_cbuf_enq_valid           (ing_cbuf_enq_valid[port]),
       .cbuf_ing_enq_ready           (cbuf_ing_enq_ready[port]),
-      .ing_cbuf_enq_op              (ENQ_QUEUE),
+      .ing_cbuf_enq_op              (ing_cbuf_enq_op[port]),
       .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
       .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
       .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
-      .ing_cbuf_enq_link_idx        ('0),
+      .ing_cbuf_enq_link_idx        (ing_cbuf_enq_link_idx[port]),
       .cbuf_ing_enq_idx             (cbuf_ing_enq_idx[port]),
       .cbuf_ing_synth_ready         (cbuf_ing_synth_ready[port]),
       .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
@@ -338,8 +359,8 @@ module kntb_top
       .cbuf_egr_split_room          (cbuf_egr_split_room[port]),
       .egr_cbuf_split_take_valid    (egr_cbuf_split_take_valid[port]),
       .egr_cbuf_split_take_cells    (egr_cbuf_split_take_cells[port]),
-      .trk_cbuf_split_return_valid  (1'b0),
-      .trk_cbuf_split_return_cells  ('0),
+      .trk_cbuf_split_return_valid  (trk_cbuf_split_return_valid[port]),
+      .trk_cbuf_split_return_cells  (trk_cbuf_split_return_cells[port]),
       .ctn_fenced                   (ctn_fenced[port]),
       .ctn_purge                    (ctn_purge),
       .ctn_purge_fence              (ctn_purge_fence),
@@ -412,19 +433,33 @@ module kntb_top
     kntb_tracker #(
       .PORT(port)
     ) u_tracker (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .regs_trk_cfg        (regs_cfg),
-      .trk_egr_avail       (trk_egr_avail[port]),
-      .trk_egr_free_tag    (trk_egr_free_tag[port]),
-      .egr_trk_alloc_valid (egr_trk_alloc_valid[port]),
-      .egr_trk_alloc_entry (egr_trk_alloc_entry[port]),
-      .ing_trk_lookup_valid(ing_trk_lookup_valid[port]),
-      .trk_ing_lookup_ready(trk_ing_lookup_ready[port]),
-      .ing_trk_lookup_hdr  (ing_trk_lookup_hdr[port]),
-      .trk_ing_result_valid(trk_ing_result_valid[port]),
-      .trk_ing_result      (trk_ing_result[port]),
-      .trk_regs_err        (trk_regs_err[port])
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .regs_trk_cfg               (regs_cfg),
+      .trk_egr_avail              (trk_egr_avail[port]),
+      .trk_egr_free_tag           (trk_egr_free_tag[port]),
+      .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
+      .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
+      .trk_egr_cancel_valid       (trk_egr_cancel_valid[port]),
+      .trk_egr_cancel_source      (trk_egr_cancel_source[port]),
+      .trk_egr_cancel_index       (trk_egr_cancel_index[port]),
+      .ing_trk_lookup_valid       (ing_trk_lookup_valid[port]),
+      .trk_ing_lookup_ready       (trk_ing_lookup_ready[port]),
+      .ing_trk_lookup_hdr         (ing_trk_lookup_hdr[port]),
+      .trk_ing_result_valid       (trk_ing_result_valid[port]),
+      .trk_ing_result             (trk_ing_result[port]),
+      .ing_trk_op_credit          (ing_trk_op_credit[port]),
+      .ing_trk_held_valid         (ing_trk_held_valid[port]),
+      .ing_trk_held_dropped       (ing_trk_held_dropped[port]),
+      .ing_trk_held_cells         (ing_trk_held_cells[port]),
+      .ing_trk_held_entry         (ing_trk_held_entry[port]),
+      .ing_trk_held_desc          (ing_trk_held_desc[port]),
+      .ctn_purge                  (ctn_purge),
+      .ctn_purge_fence            (ctn_purge_fence),
+      .trk_ctn_purge_done         (trk_ctn_purge_done[port]),
+      .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
+      .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
+      .trk_regs_err               (trk_regs_err[port])
     );
 
     kntb_local #(
@@ -528,12 +563,9 @@ module kntb_top
   // completes and a contained port stays fenced without reporting contained
   assign regs_ctn_release = '0;
   assign egr_ctn_purge_done = '0;
-  assign trk_ctn_purge_done = '0;
 
   logic unused_outputs;
   assign unused_outputs = ^{egr_msix_pop,
-                            cbuf_ing_enq_idx,
-                            cbuf_ing_synth_ready,
                             egr_desc_class,
                             egr_ret_valid,
                             egr_ret_tag,

@@ -4,7 +4,9 @@ module kntb_tracker
 #(
     parameter int unsigned PORT = 0,
     parameter int unsigned ENTRIES = TRK_ENTRIES,
-    parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE
+    parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE,
+    parameter int unsigned DESCS = NUM_DESCS,
+    parameter logic [TRK_AGE_W-1:0] AGE_LIMIT = TRK_AGE_LIMIT
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,13 +17,31 @@ module kntb_tracker
     output kntb_trk_tag_t trk_egr_free_tag,
     input logic egr_trk_alloc_valid,
     input kntb_trk_entry_t egr_trk_alloc_entry,
+    output logic trk_egr_cancel_valid,
+    output kntb_port_t trk_egr_cancel_source,
+    output logic [TRK_W-1:0] trk_egr_cancel_index,
 
-    // ingress completion lookup
+    // ingress completion lookup and operations
     input logic ing_trk_lookup_valid,
     output logic trk_ing_lookup_ready,
     input kntb_tlp_hdr_t ing_trk_lookup_hdr,
     output logic trk_ing_result_valid,
     output kntb_trk_result_t trk_ing_result,
+    input logic ing_trk_op_credit,
+    input logic ing_trk_held_valid,
+    input logic ing_trk_held_dropped,
+    input logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
+    input logic [TRK_W-1:0] ing_trk_held_entry,
+    input kntb_desc_idx_t ing_trk_held_desc,
+
+    // containment
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    output logic trk_ctn_purge_done,
+
+    // split-read pool of the buffer
+    output logic trk_cbuf_split_return_valid,
+    output logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
 
     output kntb_err_event_t trk_regs_err
 );
@@ -31,7 +51,9 @@ module kntb_tracker
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned SOURCES = NUM_PORTS - 1;
   localparam int unsigned SHARED = ENTRIES - SOURCES * RESERVED;
-  localparam int unsigned ENTRY_W = $bits(kntb_trk_entry_t);
+  localparam int unsigned STATIC_W = $bits(kntb_trk_static_t);
+  localparam int unsigned JOB_W = $clog2(TRK_JOB_DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(TRK_OP_CREDITS + 1);
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [PTR_W-1:0] pointer_t;
@@ -56,19 +78,98 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] avail_q;
   logic lookup_ready_q;
 
+  // chain being issued by each source, with the static fields of its last sub-request
+  logic [NUM_PORTS-1:0] open_valid_q;
+  kntb_trk_static_t open_static_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] open_head_next_q;
+  logic [NUM_PORTS-1:0] open_cancelled_q;
+  index_t open_tail_q[NUM_PORTS];
+  index_t open_first_q[NUM_PORTS];
+  logic [BC_W-1:0] open_offset_q[NUM_PORTS];
+
+  // engine state
+  kntb_trk_engine_e engine_q;
+  index_t engine_entry_q;
+
+  // events of the cycle, from the lookup or the engine, never both
+  logic release_valid;
+  index_t release_index;
+  logic [TRK_GEN_W-1:0] release_generation;
+  logic uncharge_valid;
+  kntb_port_t uncharge_source;
+  logic [NUM_PORTS-1:0] finish_open;
+  logic [NUM_PORTS-1:0] cancel_open;
+  logic promote_valid;
+  index_t promote_index;
+
   // allocation
   kntb_trk_tag_t alloc_tag;
   index_t alloc_index;
   logic alloc_fire;
   kntb_port_t alloc_source;
+  logic alloc_continues;
+  logic alloc_cancelled;
+  logic alloc_head;
+  logic alloc_links;
+  logic charge_valid;
+  logic [BC_W-1:0] alloc_offset;
+  logic [TRK_RESERVE_W-1:0] alloc_reserve;
 
   assign alloc_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
   assign alloc_index = alloc_tag.index[INDEX_W-1:0];
   assign alloc_fire = egr_trk_alloc_valid;
   assign alloc_source = egr_trk_alloc_entry.source;
+  assign alloc_continues = !egr_trk_alloc_entry.chain_first;
+
+  // a later sub-request of an ended read is issued already, so it waits out its completions
+  assign alloc_cancelled = alloc_continues &&
+      (open_cancelled_q[alloc_source] || cancel_open[alloc_source]);
+  assign alloc_head = !alloc_continues ||
+      open_head_next_q[alloc_source] || finish_open[alloc_source];
+  assign alloc_links = alloc_fire && !alloc_cancelled && !alloc_head;
+  assign charge_valid = alloc_fire && !alloc_cancelled;
+  assign alloc_reserve = alloc_continues ? trk_reserve_cells(egr_trk_alloc_entry.sub_bytes) : '0;
+  assign alloc_offset = alloc_continues ? open_offset_q[alloc_source] : '0;
 
   assign trk_egr_avail = avail_q;
   assign trk_egr_free_tag = alloc_tag;
+
+  // static fields, written one cycle after the allocation
+  logic static_write_q;
+  index_t static_index_q;
+  kntb_trk_entry_t static_entry_q;
+  logic [BC_W-1:0] static_offset_q;
+  kntb_trk_static_t static_write_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      static_write_q <= 1'b0;
+    end else begin
+      static_write_q <= alloc_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (static_write_q) begin
+      open_static_q[static_entry_q.source] <= static_write_data;
+    end
+    if (alloc_fire) begin
+      static_index_q  <= alloc_index;
+      static_entry_q  <= egr_trk_alloc_entry;
+      static_offset_q <= alloc_offset;
+    end
+  end
+
+  always_comb begin
+    static_write_data.requester_id = static_entry_q.requester_id;
+    static_write_data.tag = static_entry_q.tag;
+    static_write_data.end_lower_addr = static_entry_q.lower_addr +
+        static_entry_q.byte_count[LA_W-1:0];
+    static_write_data.bytes_after = static_entry_q.byte_count - static_offset_q -
+        static_entry_q.sub_bytes;
+    static_write_data.attr = static_entry_q.attr;
+    static_write_data.tc = static_entry_q.tc;
+  end
 
   // lookup accept
   logic   lookup_fire;
@@ -85,25 +186,27 @@ module kntb_tracker
     assign lookup_in_range = 1'b1;
   end
 
-  // static fields
-  kntb_trk_entry_t ram_entry_l1;
+  // the engine reads the register file only in a cycle without a lookup
+  logic engine_ram_read;
+  index_t engine_index;
+  kntb_trk_static_t ram_static;
 
   kntb_ram_1r1w #(
       .DEPTH(ENTRIES),
-      .WIDTH(ENTRY_W)
-  ) u_entry_ram (
+      .WIDTH(STATIC_W)
+  ) u_static_ram (
       .clk    (clk),
-      .rd_en  (lookup_fire),
-      .rd_addr(lookup_index),
-      .rd_data(ram_entry_l1),
-      .wr_en  (alloc_fire),
-      .wr_addr(alloc_index),
-      .wr_data(egr_trk_alloc_entry)
+      .rd_en  (lookup_fire || engine_ram_read),
+      .rd_addr(lookup_fire ? lookup_index : engine_index),
+      .rd_data(ram_static),
+      .wr_en  (static_write_q),
+      .wr_addr(static_index_q),
+      .wr_data(static_write_data)
   );
 
   // lookup stage 1
   logic lookup_valid_l1;
-  // the tag, byte count, length, lower address and status are read
+  // the tag, byte count, length, lower address, status and type are read
   /* verilator lint_off UNUSEDSIGNAL */
   kntb_tlp_hdr_t lookup_hdr_l1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -117,28 +220,46 @@ module kntb_tracker
     end
   end
 
-  // a read of an entry written in the same cycle returns undefined data, so such a lookup misses
+  // a read of an entry written or allocated in the same cycle is undefined, so such a lookup misses
   always_ff @(posedge clk) begin
     if (lookup_fire) begin
       lookup_hdr_l1 <= ing_trk_lookup_hdr;
-      lookup_usable_l1 <= lookup_in_range && !(alloc_fire && alloc_index == lookup_index);
+      lookup_usable_l1 <= lookup_in_range &&
+          !(static_write_q && static_index_q == lookup_index) &&
+          !(alloc_fire && alloc_index == lookup_index);
     end
   end
 
   // match
   index_t index_l1;
   kntb_trk_status_t status_l1;
+  kntb_trk_status_t successor_l1;
   logic [TRK_GEN_W-1:0] tag_generation_l1;
   logic [BC_W-1:0] span_l1;
   logic completion_ok_l1;
   logic generation_ok_l1;
-  logic hit_l1;
+  logic match_l1;
+  logic error_l1;
   logic last_l1;
-  logic release_l1;
+  logic direct_l1;
+  logic active_hit_l1;
+  logic late_hit_l1;
+  logic queue_l1;
+  logic hold_l1;
+  logic done_l1;
+  logic owned_l1;
+  logic purged_l1;
+  logic purge_active;
+  kntb_port_t purge_port_active;
+  logic purge_own_active;
+  logic late_release_l1;
+  logic [TRK_RESERVE_W-1:0] piece_cells_l1;
+  logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
   logic [BC_W-1:0] remaining_next_l1;
 
   assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];
   assign status_l1 = status_q[index_l1];
+  assign successor_l1 = status_q[status_l1.successor[INDEX_W-1:0]];
   assign tag_generation_l1 = lookup_hdr_l1.tag[TAG_W-1:TRK_W];
   assign span_l1 = trk_payload_span(lookup_hdr_l1.length, lookup_hdr_l1.lower_addr[1:0]);
 
@@ -147,11 +268,279 @@ module kntb_tracker
   assign completion_ok_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD ||
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
-  assign hit_l1 = lookup_valid_l1 && lookup_usable_l1 && status_l1.state == TRK_ACTIVE &&
-      generation_ok_l1 && completion_ok_l1 && lookup_hdr_l1.byte_count == status_l1.remaining;
-  assign last_l1 = lookup_hdr_l1.cpl_status != CPL_SC || lookup_hdr_l1.byte_count <= span_l1;
-  assign release_l1 = hit_l1 && last_l1;
-  assign remaining_next_l1 = lookup_hdr_l1.byte_count - span_l1;
+  // a purge owns every entry in its scope until it is done, so their completions are dropped
+  assign purged_l1 = purge_active && (purge_own_active || status_l1.source == purge_port_active);
+  assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
+      lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
+  assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
+  assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
+  assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
+
+  // The head of a read queues at once unless earlier held completions still wait to be linked.
+  // An entry that the engine is splicing or ending is released only by the engine, so a
+  // completion for it is held and a late one does not release it.
+  assign owned_l1 = engine_q inside {ENG_SPLICE, ENG_END, ENG_PURGE_LINK, ENG_PURGE_READ,
+                                     ENG_PURGE_SYNTH} && engine_entry_q == index_l1;
+  assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1;
+  assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored;
+  assign late_hit_l1 = match_l1 && status_l1.state == TRK_QUARANTINE;
+  assign queue_l1 = active_hit_l1 && direct_l1;
+  assign hold_l1 = active_hit_l1 && !direct_l1;
+  assign done_l1 = queue_l1 && last_l1;
+  assign late_release_l1 = late_hit_l1 && last_l1 && !owned_l1;
+
+  // a held piece stays charged to the split-read pool until its descriptor is freed
+  assign piece_cells_l1 = trk_piece_cells(lookup_hdr_l1.tlp_type, lookup_hdr_l1.length);
+  assign reserve_after_hold_l1 = (status_l1.reserve_left > piece_cells_l1) ?
+      status_l1.reserve_left - piece_cells_l1 : '0;
+
+  // engine
+  index_t sweep_index_q;
+  logic [CREDIT_W-1:0] op_credits_q;
+  kntb_trk_status_t engine_status;
+  kntb_trk_status_t sweep_status;
+  logic park_valid;
+  kntb_desc_idx_t park_desc;
+  logic park_pop;
+  logic engine_wants_slot;
+  logic engine_emit;
+  kntb_trk_result_t engine_op;
+  logic engine_status_write;
+  kntb_trk_status_t engine_status_next;
+  logic age_write;
+  logic [TRK_AGE_W-1:0] age_next;
+  logic sweep_release;
+  logic job_pop;
+  logic engine_release_valid;
+  index_t engine_release_index;
+  logic [TRK_GEN_W-1:0] engine_release_generation;
+  logic engine_uncharge_valid;
+  kntb_port_t engine_uncharge_source;
+  logic [NUM_PORTS-1:0] engine_finish_open;
+  logic [NUM_PORTS-1:0] engine_cancel_open;
+  logic engine_promote_valid;
+  index_t engine_promote_index;
+  logic l1_release_valid;
+  logic l1_uncharge_valid;
+  logic [NUM_PORTS-1:0] l1_finish_open;
+  logic [NUM_PORTS-1:0] l1_cancel_open;
+  logic l1_promote_valid;
+
+  // jobs
+  kntb_trk_job_t job_fifo_q[TRK_JOB_DEPTH];
+  logic [JOB_W:0] job_rd_ptr_q;
+  logic [JOB_W:0] job_wr_ptr_q;
+  logic [JOB_W:0] job_count;
+  logic [JOB_W:0] job_count_next;
+  logic job_push;
+  kntb_trk_job_t job_push_data;
+  kntb_trk_job_t job_head;
+
+  assign job_count = job_wr_ptr_q - job_rd_ptr_q;
+  assign job_head = job_fifo_q[job_rd_ptr_q[JOB_W-1:0]];
+  assign job_count_next = job_count + (JOB_W + 1)'(job_push) - (JOB_W + 1)'(job_pop);
+
+  assign engine_index = engine_entry_q;
+  assign engine_status = status_q[engine_entry_q];
+  assign sweep_status = status_q[sweep_index_q];
+
+  // held reports are registered on entry, which the held count allows for
+  logic held_valid_q;
+  logic held_dropped_q;
+  index_t held_entry_q;
+  kntb_desc_idx_t held_desc_q;
+  logic [TLP_CELL_CNT_W-1:0] held_cells_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= ing_trk_held_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_trk_held_valid) begin
+      held_dropped_q <= ing_trk_held_dropped;
+      held_entry_q <= ing_trk_held_entry[INDEX_W-1:0];
+      held_desc_q <= ing_trk_held_desc;
+      held_cells_q <= ing_trk_held_cells;
+    end
+  end
+
+  kntb_tracker_park #(
+      .ENTRIES(ENTRIES),
+      .DESCS  (DESCS)
+  ) u_park (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .append_valid(held_valid_q && !held_dropped_q),
+      .append_entry(held_entry_q),
+      .append_desc (held_desc_q),
+      .head_entry  (engine_entry_q),
+      .head_valid  (park_valid),
+      .head_desc   (park_desc),
+      .pop         (park_pop)
+  );
+
+  // a held completion that the ingress dropped is taken off its entry's count on top of the
+  // other updates of the cycle
+  index_t dropped_index;
+  logic [TRK_HELD_W-1:0] dropped_held_base;
+
+  assign dropped_index = held_entry_q;
+
+  always_comb begin
+    dropped_held_base = status_q[dropped_index].held;
+    if (hold_l1 && index_l1 == dropped_index) begin
+      dropped_held_base = status_l1.held + 1'b1;
+    end else if (engine_status_write && engine_entry_q == dropped_index) begin
+      dropped_held_base = engine_status_next.held;
+    end
+  end
+
+  // events of the lookup
+  always_comb begin
+    l1_release_valid = 1'b0;
+    l1_uncharge_valid = 1'b0;
+    l1_finish_open = '0;
+    l1_cancel_open = '0;
+    l1_promote_valid = 1'b0;
+    job_push = 1'b0;
+    job_push_data = '{
+        kind: JOB_SPLICE,
+        entry: status_l1.successor,
+        generation: successor_l1.generation
+    };
+
+    if (done_l1) begin
+      l1_release_valid  = 1'b1;
+      l1_uncharge_valid = 1'b1;
+      if (status_l1.has_successor) begin
+        // a successor that holds completions, or has all its bytes because the ingress dropped
+        // what was held for it, is finished by a splice job
+        job_push = error_l1 || successor_l1.held != '0 || successor_l1.remaining == '0;
+        job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
+        l1_promote_valid = !error_l1;
+      end else if (!status_l1.chain_last) begin
+        l1_finish_open[status_l1.source] = !error_l1;
+        l1_cancel_open[status_l1.source] = error_l1;
+      end
+    end else if (late_release_l1) begin
+      l1_release_valid = 1'b1;
+    end
+  end
+
+  // the engine acts only in cycles without a lookup in stage 1, so the two never collide
+  assign release_valid = l1_release_valid || engine_release_valid;
+  assign release_index = engine_release_valid ? engine_release_index : index_l1;
+  // the generation comes with the release, so the push needs no second read of the entries
+  assign release_generation = engine_release_valid ? engine_release_generation :
+      status_l1.generation;
+  assign uncharge_valid = l1_uncharge_valid || engine_uncharge_valid;
+  assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
+  assign finish_open = l1_finish_open | engine_finish_open;
+  assign cancel_open = l1_cancel_open | engine_cancel_open;
+  assign promote_valid = l1_promote_valid || engine_promote_valid;
+  assign promote_index = engine_promote_valid ? engine_promote_index :
+      status_l1.successor[INDEX_W-1:0];
+
+  // containment requests, registered on entry
+  logic [NUM_PORTS-1:0] purge_q;
+  logic purge_fence_q;
+  logic purge_start;
+  kntb_port_t purge_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_q <= '0;
+      purge_fence_q <= 1'b0;
+    end else begin
+      purge_q <= ctn_purge;
+      purge_fence_q <= ctn_purge_fence;
+    end
+  end
+
+  assign purge_start = purge_q != '0;
+
+  always_comb begin
+    purge_port = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (purge_q[port]) purge_port = kntb_port_t'(port);
+    end
+  end
+
+  kntb_tracker_engine #(
+      .ENTRIES  (ENTRIES),
+      .AGE_LIMIT(AGE_LIMIT)
+  ) u_engine (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_timeout_cycles(regs_trk_cfg.port[PORT].timeout_cycles),
+      .engine_q           (engine_q),
+      .engine_entry_q     (engine_entry_q),
+      .sweep_index_q      (sweep_index_q),
+      .engine_status      (engine_status),
+      .sweep_status       (sweep_status),
+      .engine_status_write(engine_status_write),
+      .engine_status_next (engine_status_next),
+      .age_write          (age_write),
+      .age_next           (age_next),
+      .sweep_release      (sweep_release),
+      .release_valid      (engine_release_valid),
+      .release_index      (engine_release_index),
+      .release_generation (engine_release_generation),
+      .uncharge_valid     (engine_uncharge_valid),
+      .uncharge_source    (engine_uncharge_source),
+      .finish_open        (engine_finish_open),
+      .cancel_open        (engine_cancel_open),
+      .promote_valid      (engine_promote_valid),
+      .promote_index      (engine_promote_index),
+      .job_valid          (job_count != '0),
+      .job_head           (job_head),
+      .job_pop            (job_pop),
+      .park_valid         (park_valid),
+      .park_desc          (park_desc),
+      .park_pop           (park_pop),
+      .lookup_fire        (lookup_fire),
+      .lookup_valid_l1    (lookup_valid_l1),
+      .engine_ram_read    (engine_ram_read),
+      .ram_static         (ram_static),
+      .engine_wants_slot  (engine_wants_slot),
+      .engine_emit        (engine_emit),
+      .engine_op          (engine_op),
+      .ing_trk_op_credit  (ing_trk_op_credit),
+      .op_credits_q       (op_credits_q),
+      .purge_start        (purge_start),
+      .purge_port         (purge_port),
+      .purge_own          (purge_q[PORT]),
+      .purge_fence        (purge_fence_q),
+      .open_chain         (open_valid_q & ~open_cancelled_q),
+      .open_head_next     (open_head_next_q),
+      .open_static        (open_static_q),
+      .purge_done         (trk_ctn_purge_done),
+      .purge_active       (purge_active),
+      .purge_port_active  (purge_port_active),
+      .purge_own_active   (purge_own_active),
+      .trk_regs_err       (trk_regs_err)
+  );
+
+  // jobs from the lookup
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_rd_ptr_q <= '0;
+      job_wr_ptr_q <= '0;
+    end else begin
+      job_rd_ptr_q <= job_rd_ptr_q + (JOB_W + 1)'(job_pop);
+      job_wr_ptr_q <= job_wr_ptr_q + (JOB_W + 1)'(job_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_push) begin
+      job_fifo_q[job_wr_ptr_q[JOB_W-1:0]] <= job_push_data;
+    end
+  end
 
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,22 +551,120 @@ module kntb_tracker
     end else begin
       if (alloc_fire) begin
         status_q[alloc_index] <= '{
-            state: TRK_ACTIVE,
+            state: alloc_cancelled ? TRK_QUARANTINE : TRK_ACTIVE,
             generation: alloc_tag.generation,
             source: alloc_source,
-            remaining: egr_trk_alloc_entry.byte_count,
+            remaining: egr_trk_alloc_entry.sub_bytes,
+            reserve_left: alloc_reserve,
+            head: alloc_head && !alloc_cancelled,
+            chain_last: egr_trk_alloc_entry.chain_last,
             default: '0
         };
       end
-      if (hit_l1) begin
-        if (last_l1) begin
-          status_q[index_l1].state <= TRK_FREE;
+      if (alloc_links) begin
+        status_q[open_tail_q[alloc_source]].has_successor <= 1'b1;
+        status_q[open_tail_q[alloc_source]].successor <= TRK_W'(alloc_index);
+      end
+      if (active_hit_l1 || late_hit_l1) begin
+        status_q[index_l1].remaining <= remaining_next_l1;
+      end
+      if (hold_l1) begin
+        status_q[index_l1].held <= status_l1.held + 1'b1;
+        status_q[index_l1].reserve_left <= reserve_after_hold_l1;
+        status_q[index_l1].errored <= error_l1;
+      end
+      if (done_l1 || late_release_l1) begin
+        status_q[index_l1].state <= TRK_FREE;
+      end
+      // the successor fields may take an allocation link in the same cycle
+      if (engine_status_write) begin
+        status_q[engine_entry_q].state <= engine_status_next.state;
+        status_q[engine_entry_q].head  <= engine_status_next.head;
+        status_q[engine_entry_q].age   <= engine_status_next.age;
+        status_q[engine_entry_q].held  <= engine_status_next.held;
+      end
+      if (sweep_release) begin
+        status_q[sweep_index_q].state <= TRK_FREE;
+      end
+      if (held_valid_q && held_dropped_q) begin
+        status_q[dropped_index].held <= dropped_held_base - 1'b1;
+      end
+      if (promote_valid) begin
+        status_q[promote_index].head <= 1'b1;
+      end
+      if (age_write) begin
+        status_q[sweep_index_q].age <= age_next;
+      end
+    end
+  end
+
+  // chains being issued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_head_next_q <= '0;
+      open_cancelled_q <= '0;
+      open_valid_q <= '0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        open_tail_q[source]   <= '0;
+        open_first_q[source]  <= '0;
+        open_offset_q[source] <= '0;
+      end
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (alloc_fire && alloc_source == kntb_port_t'(source)) begin
+          open_tail_q[source] <= alloc_index;
+          open_valid_q[source] <= !egr_trk_alloc_entry.chain_last;
+          open_offset_q[source] <= alloc_offset + egr_trk_alloc_entry.sub_bytes;
+          open_head_next_q[source] <= 1'b0;
+          if (alloc_continues) begin
+            open_cancelled_q[source] <= alloc_cancelled;
+          end else begin
+            open_first_q[source] <= alloc_index;
+            open_cancelled_q[source] <= 1'b0;
+          end
         end else begin
-          status_q[index_l1].remaining <= remaining_next_l1;
+          if (finish_open[source]) begin
+            open_head_next_q[source] <= 1'b1;
+          end
+          if (cancel_open[source]) begin
+            open_cancelled_q[source] <= 1'b1;
+          end
         end
       end
     end
   end
+
+  // cancel toward the egress
+  logic cancel_valid_q;
+  kntb_port_t cancel_source_q;
+  index_t cancel_index_q;
+  kntb_port_t cancel_source;
+
+  always_comb begin
+    cancel_source = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (cancel_open[source]) cancel_source = kntb_port_t'(source);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+    end else begin
+      cancel_valid_q <= |cancel_open;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|cancel_open) begin
+      cancel_source_q <= cancel_source;
+      cancel_index_q  <= open_first_q[cancel_source];
+    end
+  end
+
+  assign trk_egr_cancel_valid  = cancel_valid_q;
+  assign trk_egr_cancel_source = cancel_source_q;
+  assign trk_egr_cancel_index  = TRK_W'(cancel_index_q);
 
   // free fifo
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,10 +678,10 @@ module kntb_tracker
       if (alloc_fire) begin
         free_rd_ptr_q <= free_rd_ptr_q + 1'b1;
       end
-      if (release_l1) begin
+      if (release_valid) begin
         free_fifo_q[free_wr_ptr_q[INDEX_W-1:0]] <= '{
-            generation: trk_next_generation(status_l1.generation),
-            index: TRK_W'(index_l1)
+            generation: trk_next_generation(release_generation),
+            index: TRK_W'(release_index)
         };
         free_wr_ptr_q <= free_wr_ptr_q + 1'b1;
       end
@@ -212,13 +699,18 @@ module kntb_tracker
   logic shared_inc;
   logic shared_dec;
   logic shared_below_next;
+  pointer_t free_count;
+  logic free_nonempty_next;
+
+  assign free_count = free_wr_ptr_q - free_rd_ptr_q;
+  assign free_nonempty_next = release_valid || free_count > pointer_t'(alloc_fire);
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      source_inc[source] = alloc_fire && alloc_source == kntb_port_t'(source) &&
-          !(release_l1 && status_l1.source == kntb_port_t'(source));
-      source_dec[source] = release_l1 && status_l1.source == kntb_port_t'(source) &&
-          !(alloc_fire && alloc_source == kntb_port_t'(source));
+      source_inc[source] = charge_valid && alloc_source == kntb_port_t'(source) &&
+          !(uncharge_valid && uncharge_source == kntb_port_t'(source));
+      source_dec[source] = uncharge_valid && uncharge_source == kntb_port_t'(source) &&
+          !(charge_valid && alloc_source == kntb_port_t'(source));
       source_above[source] = source_used_q[source] > count_t'(RESERVED);
       source_at_or_above[source] = source_used_q[source] >= count_t'(RESERVED);
       if (source_inc[source]) begin
@@ -257,52 +749,94 @@ module kntb_tracker
         end else if (source_dec[source]) begin
           source_used_q[source] <= source_used_q[source] - 1'b1;
         end
-        avail_q[source] <= source != PORT && (source_below_next[source] || shared_below_next);
+        avail_q[source] <= source != PORT && free_nonempty_next &&
+            (source_below_next[source] || shared_below_next);
       end
       if (shared_inc && !shared_dec) begin
         shared_used_q <= shared_used_q + 1'b1;
       end else if (shared_dec && !shared_inc) begin
         shared_used_q <= shared_used_q - 1'b1;
       end
-      lookup_ready_q <= 1'b1;
+      // every other cycle is left free of lookups while the engine waits for one
+      lookup_ready_q <= job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) &&
+          !(engine_wants_slot && lookup_ready_q);
     end
   end
+
+  // split-read pool: a sub-request gives back what its held pieces did not use when it stops
+  // being active, one quarantined at allocation gives back all of it, and the cells of a held
+  // piece that the ingress dropped go back at once
+  logic [TRK_RESERVE_W-1:0] return_uncharged;
+  logic [TRK_RESERVE_W-1:0] return_cancelled;
+  logic [TLP_CELL_CNT_W-1:0] return_dropped;
+  logic split_return_valid_q;
+  logic [CELL_CNT_W-1:0] split_return_cells_q;
+
+  assign return_uncharged = !uncharge_valid ? '0 :
+      (engine_uncharge_valid ? engine_status.reserve_left : status_l1.reserve_left);
+  assign return_cancelled = (alloc_fire && alloc_cancelled) ? alloc_reserve : '0;
+  assign return_dropped = (held_valid_q && held_dropped_q) ? held_cells_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_return_valid_q <= 1'b0;
+      split_return_cells_q <= '0;
+    end else begin
+      split_return_valid_q <= (return_uncharged | return_cancelled | TRK_RESERVE_W'(return_dropped)) !=
+          '0;
+      split_return_cells_q <= CELL_CNT_W'(return_uncharged) + CELL_CNT_W'(return_cancelled) +
+          CELL_CNT_W'(return_dropped);
+    end
+  end
+
+  assign trk_cbuf_split_return_valid = split_return_valid_q;
+  assign trk_cbuf_split_return_cells = split_return_cells_q;
 
   // result
   logic result_valid_q;
   kntb_trk_result_t result_q;
+  kntb_trk_result_t lookup_result;
+
+  // restored fields are zeroed on a miss, because the static read may be undefined then
+  always_comb begin
+    lookup_result = '0;
+    lookup_result.lookup = 1'b1;
+    lookup_result.action = queue_l1 ? TRK_DO_QUEUE : (hold_l1 ? TRK_DO_HOLD : TRK_DO_DROP);
+    lookup_result.entry = TRK_W'(index_l1);
+    lookup_result.byte_count = lookup_hdr_l1.byte_count;
+    lookup_result.lower_addr = lookup_hdr_l1.lower_addr;
+    lookup_result.cpl_status = lookup_hdr_l1.cpl_status;
+    if (active_hit_l1) begin
+      lookup_result.source = status_l1.source;
+      lookup_result.requester_id = ram_static.requester_id;
+      lookup_result.tag = ram_static.tag;
+      lookup_result.byte_count = lookup_hdr_l1.byte_count + ram_static.bytes_after;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= lookup_valid_l1;
+      result_valid_q <= lookup_valid_l1 || engine_emit;
     end
   end
 
-  // restored fields are zeroed on a miss, because the static read may be undefined then
   always_ff @(posedge clk) begin
     if (lookup_valid_l1) begin
-      result_q.hit <= hit_l1;
-      result_q.source <= hit_l1 ? ram_entry_l1.source : '0;
-      result_q.requester_id <= hit_l1 ? ram_entry_l1.requester_id : '0;
-      result_q.tag <= hit_l1 ? ram_entry_l1.tag : '0;
-      result_q.byte_count <= lookup_hdr_l1.byte_count;
-      result_q.lower_addr <= lookup_hdr_l1.lower_addr;
-      result_q.last <= hit_l1 && last_l1;
+      result_q <= lookup_result;
+    end else if (engine_emit) begin
+      result_q <= engine_op;
     end
   end
 
   assign trk_ing_result_valid = result_valid_q;
   assign trk_ing_result = result_q;
-  // a miss is logged once, by the ingress that drops the completion; timeouts will use this port
-  assign trk_regs_err = '0;
 
-  // Static lower address, byte count, attributes and traffic class, and the age and successor
-  // fields, serve the timeout and split-read paths and are not read yet.
+  // whole status words are read where only some fields matter, and the checker reads the credits
   logic unused_fields;
-  assign unused_fields = ^{regs_trk_cfg, ram_entry_l1.lower_addr, ram_entry_l1.byte_count,
-                           ram_entry_l1.attr, ram_entry_l1.tc, status_l1.age,
-                           status_l1.has_successor, status_l1.successor};
+  assign unused_fields = ^{regs_trk_cfg, static_entry_q.source, static_entry_q.chain_first,
+                           static_entry_q.chain_last, status_l1.age, successor_l1,
+                           engine_status_next, op_credits_q};
 
 endmodule

@@ -2,7 +2,13 @@ package kntb_tracker_pkg;
   import kntb_pkg::*;
 
   localparam int unsigned TRK_AGE_W = 2;
+  localparam logic [TRK_AGE_W-1:0] TRK_AGE_LIMIT = 2'd3;
   localparam logic [TRK_GEN_W-1:0] TRK_GEN_FIRST = 2'b01;
+  localparam int unsigned TRK_HELD_W = 7;
+  localparam int unsigned TRK_RESERVE_W = 7;
+  localparam int unsigned TRK_TICK_W = TIMEOUT_W - 2;
+  localparam int unsigned TRK_OP_CREDITS = 4;
+  localparam int unsigned TRK_JOB_DEPTH = 8;
 
   typedef enum logic [1:0] {
     TRK_FREE       = 2'd0,
@@ -17,9 +23,49 @@ package kntb_tracker_pkg;
     kntb_port_t source;
     logic [BC_W-1:0] remaining;
     logic [TRK_AGE_W-1:0] age;
+    logic head;
+    logic chain_last;
+    logic errored;
     logic has_successor;
     logic [TRK_W-1:0] successor;
+    logic [TRK_HELD_W-1:0] held;
+    logic [TRK_RESERVE_W-1:0] reserve_left;
   } kntb_trk_status_t;
+
+  // static part of a tracker entry, in the register file
+  typedef struct packed {
+    logic [ID_W-1:0] requester_id;
+    logic [TAG_W-1:0] tag;
+    logic [LA_W-1:0] end_lower_addr;
+    logic [BC_W-1:0] bytes_after;
+    kntb_attr_t attr;
+    logic [TC_W-1:0] tc;
+  } kntb_trk_static_t;
+
+  typedef enum logic [1:0] {
+    JOB_SPLICE = 2'd0,
+    JOB_END    = 2'd1
+  } kntb_trk_job_e;
+
+  typedef struct packed {
+    kntb_trk_job_e kind;
+    logic [TRK_W-1:0] entry;
+    logic [TRK_GEN_W-1:0] generation;
+  } kntb_trk_job_t;
+
+  typedef enum logic [3:0] {
+    ENG_IDLE         = 4'd0,
+    ENG_SPLICE       = 4'd1,
+    ENG_END          = 4'd2,
+    ENG_SWEEP        = 4'd3,
+    ENG_TIMEOUT_READ = 4'd4,
+    ENG_TIMEOUT      = 4'd5,
+    ENG_PURGE        = 4'd6,
+    ENG_PURGE_LINK   = 4'd7,
+    ENG_PURGE_READ   = 4'd8,
+    ENG_PURGE_SYNTH  = 4'd9,
+    ENG_PURGE_OPEN   = 4'd10
+  } kntb_trk_engine_e;
 
   // 01, 10, 11, 01: a 10-bit tag never carries 00 above its index
   function automatic logic [TRK_GEN_W-1:0] trk_next_generation(
@@ -37,6 +83,17 @@ package kntb_tracker_pkg;
     logic [BC_W-1:0] bytes;
     bytes = BC_W'({length_dws(length), 2'b00});
     return bytes - BC_W'(lower_addr_byte);
+  endfunction
+
+  // cells of the split-read pool that a later sub-request takes, and those a held piece uses
+  function automatic logic [TRK_RESERVE_W-1:0] trk_reserve_cells(input logic [BC_W-1:0] bytes);
+    return TRK_RESERVE_W'((bytes + BC_W'(BEAT_BYTES - 1)) >> $clog2(BEAT_BYTES));
+  endfunction
+
+  function automatic logic [TRK_RESERVE_W-1:0] trk_piece_cells(input kntb_tlp_type_e tlp_type,
+                                                               input logic [LEN_W-1:0] length);
+    if (tlp_type != TLP_CPLD) return '0;
+    return TRK_RESERVE_W'((length_dws(length) + (LEN_W + 1)'(BEAT_DWS - 1)) >> $clog2(BEAT_DWS));
   endfunction
 
 endpackage
