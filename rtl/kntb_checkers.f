@@ -4,8 +4,10 @@ rtl/kntb_egress_xmit_checker.sv
 rtl/kntb_ingress_checker.sv
 rtl/kntb_local_checker.sv
 rtl/kntb_local_fifo_checker.sv
+rtl/kntb_msix_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_regs_checker.sv
+rtl/kntb_regs_msix_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv
 rtl/kntb_tracker_checker.sv

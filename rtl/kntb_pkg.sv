@@ -439,4 +439,14 @@ package kntb_pkg;
     return bytes - BC_W'(first_byte_offset(first_be)) - BC_W'(last_byte_skip(last_be));
   endfunction
 
+  // interrupt write requests from the register file to the msix unit of a port
+  localparam int unsigned MSIX_VECTORS = 32;
+  localparam int unsigned MSIX_VECTOR_W = 5;
+  localparam int unsigned MSIX_SLOTS = 4;
+
+  typedef struct packed {
+    logic [ADDR_W-1:2] addr;
+    logic [REG_DATA_W-1:0] data;
+  } kntb_msix_req_t;
+
 endpackage

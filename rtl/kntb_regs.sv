@@ -27,6 +27,8 @@ module kntb_regs
   output logic [1:0] ntb_mgmt_rresp,
   output logic ntb_mgmt_irq,
 
+  input kntb_port_cfg_t [NUM_PORTS-1:0] ctl_regs_port_cfg,
+
   // programmed state
   output kntb_cfg_t regs_cfg,
   output kntb_fw_entry_t [NUM_PORTS-1:0][FW_ENTRIES-1:0] regs_ing_fw_table,
@@ -43,6 +45,11 @@ module kntb_regs
   input kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req,
   output logic [NUM_PORTS-1:0] regs_local_rsp_valid,
   output kntb_bar0_rsp_t [NUM_PORTS-1:0] regs_local_rsp,
+
+  // interrupt writes
+  output logic [NUM_PORTS-1:0] regs_msix_req_valid,
+  output kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req,
+  input logic [NUM_PORTS-1:0] msix_regs_credit,
 
   // error events
   input kntb_err_event_t [NUM_PORTS-1:0] ing_regs_err,
@@ -172,6 +179,10 @@ module kntb_regs
   logic [REG_DATA_W-1:0] rsp_low_q;
   logic [NUM_PORTS-1:0] rsp_valid_q;
   kntb_bar0_rsp_t [NUM_PORTS-1:0] rsp_q;
+
+  logic [REG_DATA_W-1:0] doorbell_rdata;
+  logic [REG_DATA_W-1:0] msix_rdata;
+  kntb_raise_t doorbell_raise;
 
   logic unused_inputs;
 
@@ -566,6 +577,35 @@ module kntb_regs
     end
   end
 
+  // doorbells, scratchpads, messages and interrupt tables
+  kntb_regs_doorbell u_doorbell (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .engine_doorbell_write   (dw_write && dw_sel.kind == REG_DOORBELL),
+    .engine_doorbell_sel     (dw_sel),
+    .engine_doorbell_be      (dw_be),
+    .engine_doorbell_wdata   (dw_wdata),
+    .engine_doorbell_read_sel(stage2_q.sel),
+    .doorbell_engine_rdata   (doorbell_rdata),
+    .doorbell_msix_raise     (doorbell_raise)
+  );
+
+  kntb_regs_msix u_msix (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctl_regs_port_cfg   (ctl_regs_port_cfg),
+    .engine_msix_write   (dw_write && dw_sel.kind == REG_MSIX),
+    .engine_msix_sel     (dw_sel),
+    .engine_msix_be      (dw_be),
+    .engine_msix_wdata   (dw_wdata),
+    .engine_msix_read_sel(stage2_q.sel),
+    .msix_engine_rdata   (msix_rdata),
+    .doorbell_msix_raise (doorbell_raise),
+    .regs_msix_req_valid (regs_msix_req_valid),
+    .regs_msix_req       (regs_msix_req),
+    .msix_regs_credit    (msix_regs_credit)
+  );
+
   // segment writes and lookup commit leave together with the flop update
   always_comb begin
     lookup_commit_d = '0;
@@ -719,6 +759,8 @@ module kntb_regs
     .engine_read_lock      (lock_q),
     .engine_read_irq_enable(irq_enable_q),
     .engine_read_segment   (seg_rd_data_q),
+    .doorbell_read_data    (doorbell_rdata),
+    .msix_read_data        (msix_rdata),
     .err_read_log          (err_log),
     .err_read_count        (err_count),
     .err_read_irq_status   (err_irq_status),

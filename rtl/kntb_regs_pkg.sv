@@ -14,10 +14,25 @@ package kntb_regs_pkg;
   localparam logic [31:0] ID_VALUE = 32'h4B4E_5442;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [3:0] SCHED_PAGE = 4'h2;
+  localparam logic [3:0] MSIX_PAGE = 4'h3;
+  localparam logic [3:0] DOORBELL_PAGE = 4'h4;
+
+  // doorbell page, one block of words per peer
+  localparam int unsigned NUM_MESSAGES = 4;
+  localparam int unsigned NUM_SCRATCHPADS = 8;
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * (NUM_PORTS - 1) / 2;
+  localparam int unsigned PAIR_W = 3;
+  localparam logic [4:0] WORD_BELL_OUT = 5'd0;
+  localparam logic [4:0] WORD_BELL_IN = 5'd1;
+  localparam logic [4:0] WORD_BELL_MASK = 5'd2;
+  localparam logic [4:0] WORD_VECTOR = 5'd3;
+  localparam logic [4:0] WORD_MSG_STATUS = 5'd4;
+  localparam logic [2:0] WORD_MSG_OUT = 3'd2;
+  localparam logic [2:0] WORD_MSG_IN = 3'd3;
+  localparam logic [1:0] WORD_SCRATCHPAD = 2'd2;
 
   typedef enum logic [5:0] {
     REG_UNMAPPED,
-    REG_RESERVED,
     REG_ID,
     REG_VERSION,
     REG_CAPS,
@@ -53,7 +68,9 @@ package kntb_regs_pkg;
     REG_LOCK,
     REG_ERR_STATUS,
     REG_ERR_HDR,
-    REG_ERR_COUNT
+    REG_ERR_COUNT,
+    REG_DOORBELL,
+    REG_MSIX
   } kntb_reg_kind_e;
 
   typedef struct packed {
@@ -66,6 +83,38 @@ package kntb_regs_pkg;
     logic lookup;
     logic sched;
   } kntb_lock_t;
+
+  // vectors of the interrupts that one peer raises at a host
+  typedef struct packed {
+    logic [MSIX_VECTOR_W-1:0] empty;
+    logic [MSIX_VECTOR_W-1:0] message;
+    logic [MSIX_VECTOR_W-1:0] bell;
+  } kntb_vector_map_t;
+
+  // one interrupt raised at a host, at most one per cycle
+  typedef struct packed {
+    logic valid;
+    kntb_port_t port;
+    logic [MSIX_VECTOR_W-1:0] vector;
+  } kntb_raise_t;
+
+  // scratchpad block shared by two hosts
+  function automatic logic [PAIR_W-1:0] pair_index(input kntb_port_t first, input kntb_port_t second);
+    logic [2*PORT_W-1:0] key;
+    key = (first < second) ? {first, second} : {second, first};
+    case (key)
+      4'b00_01: return PAIR_W'(0);
+      4'b00_10: return PAIR_W'(1);
+      4'b00_11: return PAIR_W'(2);
+      4'b01_10: return PAIR_W'(3);
+      4'b01_11: return PAIR_W'(4);
+      default: return PAIR_W'(5);
+    endcase
+  endfunction
+
+  function automatic logic doorbell_word_mapped(input logic [4:0] word);
+    return word <= WORD_MSG_STATUS || word[4:3] == 2'b01 || word[4:3] == WORD_SCRATCHPAD;
+  endfunction
 
   function automatic logic [REG_DATA_W-1:0] merge(input logic [REG_DATA_W-1:0] old_value,
                                                   input logic [REG_DATA_W-1:0] new_value,
@@ -130,7 +179,22 @@ package kntb_regs_pkg;
           endcase
         end
       end
-      4'h3, 4'h4: sel.kind = REG_RESERVED;
+      MSIX_PAGE: begin
+        // table at 0x000, pending bits at 0x800
+        if (addr[11:9] == '0) begin
+          sel.kind  = REG_MSIX;
+          sel.index = {1'b0, addr[8:2]};
+        end else if (addr[11:3] == 9'h100) begin
+          sel.kind  = REG_MSIX;
+          sel.index = {1'b1, 6'd0, addr[2]};
+        end
+      end
+      DOORBELL_PAGE: begin
+        if (addr[11:9] == '0 && addr[8:7] != port && doorbell_word_mapped(addr[6:2])) begin
+          sel.kind  = REG_DOORBELL;
+          sel.index = {1'b0, addr[8:2]};
+        end
+      end
       default: sel.kind = REG_UNMAPPED;
     endcase
     return sel;

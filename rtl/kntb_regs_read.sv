@@ -8,6 +8,8 @@ module kntb_regs_read
   input kntb_lock_t [NUM_PORTS-1:0] engine_read_lock,
   input logic [IRQ_W-1:0] engine_read_irq_enable,
   input logic [63:0] engine_read_segment,
+  input logic [REG_DATA_W-1:0] doorbell_read_data,
+  input logic [REG_DATA_W-1:0] msix_read_data,
   input kntb_err_event_t [NUM_PORTS-1:0] err_read_log,
   input logic [NUM_PORTS-1:0][NUM_ERR_CODES-1:0][ERR_COUNT_W-1:0] err_read_count,
   input logic [IRQ_W-1:0] err_read_irq_status,
@@ -122,6 +124,8 @@ module kntb_regs_read
       end
       REG_ERR_HDR: read_engine_data = header_word(err_read_log[engine_read_sel.port].hdr, index);
       REG_ERR_COUNT: read_engine_data = 32'(err_count_padded[index[3:0]-4'd1]);
+      REG_DOORBELL: read_engine_data = doorbell_read_data;
+      REG_MSIX: read_engine_data = msix_read_data;
       default: read_engine_data = '0;
     endcase
   end

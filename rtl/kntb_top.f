@@ -36,8 +36,11 @@ rtl/kntb_egress.sv
 rtl/kntb_tracker.sv
 rtl/kntb_local_fifo.sv
 rtl/kntb_local.sv
+rtl/kntb_msix.sv
 rtl/kntb_regs_axil.sv
 rtl/kntb_regs_read.sv
 rtl/kntb_regs_err.sv
+rtl/kntb_regs_doorbell.sv
+rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
 rtl/kntb_top.sv

@@ -154,6 +154,12 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
+  logic [NUM_PORTS-1:0] regs_msix_req_valid;
+  kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
+  logic [NUM_PORTS-1:0] msix_regs_credit;
+  logic [NUM_PORTS-1:0] msix_egr_valid;
+  kntb_internal_tlp_t [NUM_PORTS-1:0] msix_egr_tlp;
+  logic [NUM_PORTS-1:0] egr_msix_pop;
 
   kntb_reset_sync u_reset_sync (
     .clk        (clk),
@@ -371,6 +377,21 @@ module kntb_top
       .egr_local_pop             (egr_local_pop[port])
     );
 
+    kntb_msix #(
+      .PORT(port)
+    ) u_msix (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ctl_msix_port_cfg      (ctl_ntb_port_cfg[port]),
+      .regs_msix_req_valid    (regs_msix_req_valid[port]),
+      .regs_msix_req          (regs_msix_req[port]),
+      .msix_regs_credit       (msix_regs_credit[port]),
+      .ing_msix_posted_enq_seq(egr_posted_enq_seq[port]),
+      .msix_egr_valid         (msix_egr_valid[port]),
+      .msix_egr_tlp           (msix_egr_tlp[port]),
+      .egr_msix_pop           (egr_msix_pop[port])
+    );
+
   end : g_port
 
   kntb_regs u_regs (
@@ -396,6 +417,7 @@ module kntb_top
     .ntb_mgmt_rdata        (ntb_mgmt_rdata),
     .ntb_mgmt_rresp        (ntb_mgmt_rresp),
     .ntb_mgmt_irq          (ntb_mgmt_irq),
+    .ctl_regs_port_cfg     (ctl_ntb_port_cfg),
     .regs_cfg              (regs_cfg),
     .regs_ing_fw_table     (regs_ing_fw_table),
     .regs_ing_seg_wr       (regs_ing_seg_wr),
@@ -409,11 +431,20 @@ module kntb_top
     .local_regs_req        (local_regs_req),
     .regs_local_rsp_valid  (regs_local_rsp_valid),
     .regs_local_rsp        (regs_local_rsp),
+    .regs_msix_req_valid   (regs_msix_req_valid),
+    .regs_msix_req         (regs_msix_req),
+    .msix_regs_credit      (msix_regs_credit),
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
     .trk_regs_err          (trk_regs_err)
   );
+
+  // interrupt writes wait in the msix units until the internal source of the egress takes them
+  assign egr_msix_pop = '0;
+
+  logic unused_msix;
+  assign unused_msix = ^{msix_egr_valid, msix_egr_tlp};
 
   // port events reach containment, which is not part of this build
   assign ntb_ctl_flr_done = '0;

@@ -47,6 +47,10 @@ module kntb_regs_tb;
   kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
+  kntb_port_cfg_t [NUM_PORTS-1:0] ctl_regs_port_cfg;
+  logic [NUM_PORTS-1:0] regs_msix_req_valid;
+  kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
+  logic [NUM_PORTS-1:0] msix_regs_credit;
 
   kntb_regs u_dut (
     .clk                   (clk),
@@ -71,6 +75,7 @@ module kntb_regs_tb;
     .ntb_mgmt_rdata        (ntb_mgmt_rdata),
     .ntb_mgmt_rresp        (ntb_mgmt_rresp),
     .ntb_mgmt_irq          (ntb_mgmt_irq),
+    .ctl_regs_port_cfg     (ctl_regs_port_cfg),
     .regs_cfg              (regs_cfg),
     .regs_ing_fw_table     (regs_ing_fw_table),
     .regs_ing_seg_wr       (regs_ing_seg_wr),
@@ -84,6 +89,9 @@ module kntb_regs_tb;
     .local_regs_req        (local_regs_req),
     .regs_local_rsp_valid  (regs_local_rsp_valid),
     .regs_local_rsp        (regs_local_rsp),
+    .regs_msix_req_valid   (regs_msix_req_valid),
+    .regs_msix_req         (regs_msix_req),
+    .msix_regs_credit      (msix_regs_credit),
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
@@ -124,6 +132,24 @@ module kntb_regs_tb;
   bit m_err_valid[NUM_PORTS];
   kntb_err_event_t m_err_log[NUM_PORTS];
   int m_count[NUM_PORTS][16];
+
+  // doorbells [receiver][sender], messages [sender][receiver], scratchpads [low][high]
+  bit [31:0] m_bell[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_bell_mask[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_vector_map[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_message[NUM_PORTS][NUM_PORTS][4];
+  bit [3:0] m_full[NUM_PORTS][NUM_PORTS];
+  bit [31:0] m_scratchpad[NUM_PORTS][NUM_PORTS][8];
+
+  // msix table, pending bits and the interrupt writes still to arrive
+  bit [63:0] m_msix_addr[NUM_PORTS][32];
+  bit [31:0] m_msix_data[NUM_PORTS][32];
+  bit m_vector_mask[NUM_PORTS][32];
+  bit [31:0] m_pending[NUM_PORTS];
+  bit m_msix_enable[NUM_PORTS];
+  bit m_function_mask[NUM_PORTS];
+  int m_expected_msix[NUM_PORTS][32];
+  int msix_received[NUM_PORTS];
 
   // per-port block words, by offset / 4, with their writable masks
   function automatic bit [31:0] block_mask(int word);
@@ -171,6 +197,24 @@ module kntb_regs_tb;
       m_block[p][16] = 4096;
       m_block[p][17] = 28_750_000;
       for (int e = 0; e < 16; e++) m_count[p][e] = 0;
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        m_bell[p][k] = 0;
+        m_bell_mask[p][k] = 0;
+        m_vector_map[p][k] = {11'd0, 5'(8 + k), 3'd0, 5'(4 + k), 3'd0, 5'(k)};
+        m_full[p][k] = 0;
+        for (int j = 0; j < 4; j++) m_message[p][k][j] = 0;
+        for (int i = 0; i < 8; i++) m_scratchpad[p][k][i] = 0;
+      end
+      for (int v = 0; v < 32; v++) begin
+        m_msix_addr[p][v] = 0;
+        m_msix_data[p][v] = 0;
+        m_vector_mask[p][v] = 1;
+        m_expected_msix[p][v] = 0;
+      end
+      m_pending[p] = 0;
+      m_msix_enable[p] = 0;
+      m_function_mask[p] = 0;
+      msix_received[p] = 0;
     end
     for (int r = 0; r <= NUM_PORTS; r++) m_stage[r] = 0;
     m_irq_enable = 0;
@@ -194,6 +238,114 @@ module kntb_regs_tb;
       10: return 6;
       default: return -1;
     endcase
+  endfunction
+
+  // an interrupt raised at host p: sent at once, held pending, or dropped while msix is off
+  function automatic void model_raise(int p, int v);
+    if (!m_msix_enable[p]) return;
+    if (m_vector_mask[p][v] || m_function_mask[p]) m_pending[p][v] = 1'b1;
+    else m_expected_msix[p][v]++;
+  endfunction
+
+  function automatic void model_release(int p);
+    if (!m_msix_enable[p] || m_function_mask[p]) return;
+    for (int v = 0; v < 32; v++) begin
+      if (m_pending[p][v] && !m_vector_mask[p][v]) begin
+        m_pending[p][v] = 1'b0;
+        m_expected_msix[p][v]++;
+      end
+    end
+  endfunction
+
+  // doorbell page of host h, block of peer k
+  function automatic void model_doorbell(input int h, input int k, input int word, input bit write,
+                                         input bit [31:0] data, input bit [3:0] be,
+                                         output bit [31:0] rdata, output bit mapped);
+    bit [31:0] bits = merge(32'h0, data, be);
+    int lo = h < k ? h : k;
+    int hi = h < k ? k : h;
+    rdata  = 0;
+    mapped = 1;
+    if (k == h) begin
+      mapped = 0;
+    end else if (word == 0) begin
+      rdata = m_bell[k][h];
+      if (write) begin
+        m_bell[k][h] |= bits;
+        if ((bits & ~m_bell_mask[k][h]) != 0) model_raise(k, m_vector_map[k][h][4:0]);
+      end
+    end else if (word == 1) begin
+      rdata = m_bell[h][k];
+      if (write) m_bell[h][k] &= ~bits;
+    end else if (word == 2) begin
+      rdata = m_bell_mask[h][k];
+      if (write) begin
+        bit [31:0] mask = merge(m_bell_mask[h][k], data, be);
+        if ((m_bell[h][k] & m_bell_mask[h][k] & ~mask) != 0) model_raise(h, m_vector_map[h][k][4:0]);
+        m_bell_mask[h][k] = mask;
+      end
+    end else if (word == 3) begin
+      rdata = m_vector_map[h][k];
+      if (write) m_vector_map[h][k] = merge(m_vector_map[h][k], data, be) & 32'h001F_1F1F;
+    end else if (word == 4) begin
+      rdata = {20'd0, m_full[k][h], 4'd0, m_full[h][k]};
+      if (write) begin
+        bit [3:0] acked = m_full[k][h] & bits[11:8];
+        m_full[k][h] &= ~bits[11:8];
+        if (acked != 0) model_raise(k, m_vector_map[k][h][20:16]);
+      end
+    end else if (word >= 8 && word < 12) begin
+      rdata = m_message[h][k][word-8];
+      if (write && !m_full[h][k][word-8]) begin
+        m_message[h][k][word-8] = merge(m_message[h][k][word-8], data, be);
+        m_full[h][k][word-8] = 1'b1;
+        model_raise(k, m_vector_map[k][h][12:8]);
+      end
+    end else if (word >= 12 && word < 16) begin
+      rdata = m_message[k][h][word-12];
+    end else if (word >= 16 && word < 24) begin
+      rdata = m_scratchpad[lo][hi][word-16];
+      if (write) m_scratchpad[lo][hi][word-16] = merge(m_scratchpad[lo][hi][word-16], data, be);
+    end else begin
+      mapped = 0;
+    end
+  endfunction
+
+  // msix table and pending bits of host p
+  function automatic void model_msix(input int p, input bit [11:0] low, input bit write,
+                                     input bit [31:0] data, input bit [3:0] be,
+                                     output bit [31:0] rdata, output bit mapped);
+    rdata  = 0;
+    mapped = 1;
+    if (low < 12'h200) begin
+      int v = low[8:4];
+      case (low[3:2])
+        0: begin
+          rdata = {m_msix_addr[p][v][31:2], 2'b00};
+          if (write) m_msix_addr[p][v][31:0] = merge(m_msix_addr[p][v][31:0], data, be) & ~32'h3;
+        end
+        1: begin
+          rdata = m_msix_addr[p][v][63:32];
+          if (write) m_msix_addr[p][v][63:32] = merge(m_msix_addr[p][v][63:32], data, be);
+        end
+        2: begin
+          rdata = m_msix_data[p][v];
+          if (write) m_msix_data[p][v] = merge(m_msix_data[p][v], data, be);
+        end
+        default: begin
+          rdata = {31'd0, m_vector_mask[p][v]};
+          if (write) begin
+            bit [31:0] control = merge({31'd0, m_vector_mask[p][v]}, data, be);
+            m_vector_mask[p][v] = control[0];
+            model_release(p);
+          end
+        end
+      endcase
+    end else if (low == 12'h800) begin
+      rdata = m_pending[p];
+    end else if (low != 12'h804) begin
+      mapped = 0;
+    end
   endfunction
 
   function automatic void model_report(int p, kntb_err_event_t event_in);
@@ -320,8 +472,10 @@ module kntb_regs_tb;
       end else begin
         mapped = 0;
       end
-    end else if (page == 3 || page == 4) begin
-      rdata = 0;
+    end else if (page == 3) begin
+      model_msix(p, off[11:0], write, data, be, rdata, mapped);
+    end else if (page == 4 && off[11:9] == 0) begin
+      model_doorbell(p, off[8:7], off[6:2], write, data, be, rdata, mapped);
     end else begin
       mapped = 0;
     end
@@ -671,7 +825,7 @@ module kntb_regs_tb;
   // address lists
 
   function automatic bit [15:0] random_bar0_offset(bit include_unmapped);
-    int pick = $urandom_range(include_unmapped ? 9 : 7, 0);
+    int pick = $urandom_range(include_unmapped ? 11 : 9, 0);
     case (pick)
       0: return 16'h0000 + 16'(4 * $urandom_range(3, 0));
       1: return 16'h1000 + 16'(4 * $urandom_range(511, 0));
@@ -680,10 +834,20 @@ module kntb_regs_tb;
       4: return 16'h1900 + 16'(4 * $urandom_range(31, 0));
       5: return 16'h2000 + 16'(4 * $urandom_range(11, 0));
       6: return 16'h1000 + 16'(8 * $urandom_range(3, 0));
-      7: return 16'h3000 + 16'(4 * $urandom_range(2047, 0));
-      8: return 16'h5000 + 16'(4 * $urandom_range(16'h2FFF, 0));
+      7: return 16'h3000 + 16'(4 * $urandom_range(127, 0));
+      8: return 16'h4000 + 16'(128 * $urandom_range(3, 0)) + 16'(4 * $urandom_range(23, 0));
+      9: return 16'h3800 + 16'(4 * $urandom_range(1, 0));
+      10: return 16'h3000 + 16'(4 * $urandom_range(2047, 0));
+      11: return 16'h5000 + 16'(4 * $urandom_range(16'h2FFF, 0));
       default: return 16'h0010 + 16'(4 * $urandom_range(1000, 0));
     endcase
+  endfunction
+
+  // an offset that no other host can touch, for accesses whose order is not modelled
+  function automatic bit [15:0] private_bar0_offset();
+    bit [15:0] off = random_bar0_offset(1);
+    if (off[15:12] == 4) off = 16'h3000 + (off & 16'h01FC);
+    return off;
   endfunction
 
   function automatic bit [19:0] random_mgmt_addr(bit concurrent);
@@ -744,6 +908,384 @@ module kntb_regs_tb;
     mgmt_check_read(20'h00020);
   endtask
 
+  // msix units of the slices: every write is checked against the model and its slot comes back
+  // after a random delay, or later while the port's credits are held
+
+  bit credits_held[NUM_PORTS];
+  int slots_used[NUM_PORTS];
+  longint unsigned credits_due[NUM_PORTS][$];
+
+  function automatic bit [31:0] vector_data(int p, int v);
+    return {8'(8'hC0 + p), 16'h5A5A, 3'd0, 5'(v)};
+  endfunction
+
+  task automatic check_msix_write(int p, kntb_msix_req_t request);
+    int v = request.data[4:0];
+    msix_received[p]++;
+    if (request.data !== vector_data(p, v)) begin
+      fail($sformatf("port %0d: interrupt write with data %08h", p, request.data));
+    end else if ({request.addr, 2'b00} !== m_msix_addr[p][v]) begin
+      fail($sformatf("port %0d vector %0d: interrupt write to %016h", p, v, {request.addr, 2'b00}));
+    end else if (m_expected_msix[p][v] == 0) begin
+      fail($sformatf("port %0d vector %0d: interrupt write not expected", p, v));
+    end else begin
+      m_expected_msix[p][v]--;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      msix_regs_credit[p] <= 1'b0;
+      if (rst_n && regs_msix_req_valid[p]) begin
+        check_msix_write(p, regs_msix_req[p]);
+        slots_used[p]++;
+        if (slots_used[p] > MSIX_SLOTS) fail($sformatf("port %0d: more interrupt writes than slots", p));
+        credits_due[p].push_back(cycle + longint'($urandom_range(6, 1)));
+      end
+      if (!credits_held[p] && credits_due[p].size() > 0 && credits_due[p][0] <= cycle) begin
+        void'(credits_due[p].pop_front());
+        msix_regs_credit[p] <= 1'b1;
+        slots_used[p]--;
+      end
+    end
+  end
+
+  task automatic set_msix_control(input int p, input bit enable, input bit function_mask);
+    @(posedge clk);
+    ctl_regs_port_cfg[p].msix_enable <= enable;
+    ctl_regs_port_cfg[p].msix_function_mask <= function_mask;
+    repeat (3) @(posedge clk);
+    m_msix_enable[p] = enable;
+    m_function_mask[p] = function_mask;
+    model_release(p);
+  endtask
+
+  // every expected interrupt write has arrived and nothing is pending that the model does not hold
+  task automatic msix_settle(string where);
+    repeat (40) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < 32; v++) begin
+        if (m_expected_msix[p][v] != 0)
+          fail($sformatf("%s: port %0d vector %0d: %0d interrupt writes missing", where, p, v,
+                         m_expected_msix[p][v]));
+        m_expected_msix[p][v] = 0;
+      end
+      mgmt_check_read(20'h10000 * (p + 1) + 20'h3800);
+      mgmt_check_read(20'h10000 * (p + 1) + 20'h3804);
+    end
+  endtask
+
+  // bar0 access outside the model, for accesses whose order the test decides afterwards
+  task automatic host_raw(input int p, input bit write, input bit [15:0] off, input bit [31:0] data,
+                          output bit [31:0] rdata);
+    kntb_bar0_req_t request;
+    request = '0;
+    request.write = write;
+    request.offset = off[15:2];
+    request.first_be = 4'hF;
+    request.data = {32'h0, data};
+    @(posedge clk);
+    local_regs_req_valid[p] <= 1'b1;
+    local_regs_req[p] <= request;
+    do @(posedge clk); while (!regs_local_req_ready[p]);
+    local_regs_req_valid[p] <= 1'b0;
+    rdata = 0;
+    if (!write) begin
+      do @(posedge clk); while (!regs_local_rsp_valid[p]);
+      rdata = regs_local_rsp[p].data[31:0];
+    end
+  endtask
+
+  function automatic bit [15:0] doorbell_offset(int peer, int word);
+    return 16'h4000 + 16'(128 * peer) + 16'(4 * word);
+  endfunction
+
+  task automatic host_write(int p, bit [15:0] off, bit [31:0] data);
+    host_access(p, 1'b1, off, 1'b0, 4'hF, 4'h0, {32'h0, data});
+  endtask
+
+  task automatic host_read(int p, bit [15:0] off);
+    host_access(p, 1'b0, off, 1'b0, 4'hF, 4'h0, 64'h0);
+  endtask
+
+  function automatic void pick_pair(output int sender, output int receiver);
+    sender = $urandom_range(NUM_PORTS - 1, 0);
+    receiver = (sender + $urandom_range(NUM_PORTS - 1, 1)) % NUM_PORTS;
+  endfunction
+
+  // every vector of every host gets its own address and data and is unmasked
+  task automatic program_msix_tables();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < 32; v++) begin
+        bit [63:0] addr = {$urandom, $urandom} & ~64'h3;
+        host_access(p, 1'b1, 16'h3000 + 16'(16 * v), 1'b1, 4'hF, 4'hF, addr);
+        host_access(p, 1'b1, 16'h3008 + 16'(16 * v), 1'b1, 4'hF, 4'hF, {32'h0, vector_data(p, v)});
+      end
+    end
+  endtask
+
+  task automatic test_doorbells();
+    int s;
+    int r;
+    // every ordered pair rings, reads and clears
+    for (int sender = 0; sender < NUM_PORTS; sender++) begin
+      for (int receiver = 0; receiver < NUM_PORTS; receiver++) begin
+        if (sender != receiver) begin
+          bit [31:0] bits = $urandom | 32'h1;
+          host_write(sender, doorbell_offset(receiver, 0), bits);
+          host_read(receiver, doorbell_offset(sender, 1));
+          host_read(sender, doorbell_offset(receiver, 0));
+          host_access(receiver, 1'b1, doorbell_offset(sender, 1), 1'b0, 4'($urandom_range(15, 1)),
+                      4'h0, {32'h0, $urandom});
+          host_read(receiver, doorbell_offset(sender, 1));
+        end
+      end
+    end
+    msix_settle("doorbell ring");
+
+    // masked doorbell bits ring when unmasked
+    for (int n = 0; n < 12; n++) begin
+      bit [31:0] mask = $urandom;
+      pick_pair(s, r);
+      host_write(r, doorbell_offset(s, 2), mask);
+      host_write(s, doorbell_offset(r, 0), mask & $urandom);
+      host_read(r, doorbell_offset(s, 1));
+      host_access(r, 1'b1, doorbell_offset(s, 2), 1'b0, 4'($urandom_range(15, 0)), 4'h0, {
+                  32'h0, $urandom});
+      host_read(r, doorbell_offset(s, 2));
+      host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
+    end
+    msix_settle("doorbell mask");
+
+    // vector map
+    for (int n = 0; n < 12; n++) begin
+      pick_pair(s, r);
+      host_write(r, doorbell_offset(s, 3), $urandom);
+      host_read(r, doorbell_offset(s, 3));
+      host_write(s, doorbell_offset(r, 0), $urandom | 32'h1);
+      host_write(s, doorbell_offset(r, 8 + $urandom_range(3, 0)), $urandom);
+      host_write(r, doorbell_offset(s, 4), 32'h0000_0F00);
+    end
+    msix_settle("vector map");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        if (p != k) host_write(p, doorbell_offset(k, 3), {11'd0, 5'(8 + k), 3'd0, 5'(4 + k), 3'd0, 5'(k)});
+      end
+    end
+    $display("doorbells checked");
+  endtask
+
+  task automatic test_msix_masking();
+    int s;
+    int r;
+    // a masked vector holds its write in the pending bit until it is unmasked
+    for (int n = 0; n < 8; n++) begin
+      pick_pair(s, r);
+      host_write(r, 16'h300C + 16'(16 * s), 32'h1);
+      host_write(s, doorbell_offset(r, 0), 32'h8000_0000);
+      host_write(s, doorbell_offset(r, 0), 32'h4000_0000);
+      repeat (10) @(posedge clk);
+      host_read(r, 16'h3800);
+      host_read(r, 16'h3804);
+      host_read(r, 16'h300C + 16'(16 * s));
+      if (msix_received[r] != 0 && m_expected_msix[r][s] != 0) fail("masked vector sent");
+      host_write(r, 16'h300C + 16'(16 * s), 32'h0);
+      host_read(r, 16'h3800);
+      host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
+    end
+    msix_settle("vector mask");
+
+    // the function mask holds every vector of the host
+    for (int n = 0; n < 4; n++) begin
+      pick_pair(s, r);
+      set_msix_control(r, 1'b1, 1'b1);
+      host_write(s, doorbell_offset(r, 0), 32'h1);
+      host_write(s, doorbell_offset(r, 8), $urandom);
+      host_write(r, doorbell_offset(s, 4), 32'h0000_0100);
+      repeat (10) @(posedge clk);
+      host_read(r, 16'h3800);
+      host_read(s, 16'h3800);
+      set_msix_control(r, 1'b1, 1'b0);
+      host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
+    end
+    msix_settle("function mask");
+
+    // nothing is raised while msix is disabled
+    for (int n = 0; n < 4; n++) begin
+      pick_pair(s, r);
+      set_msix_control(r, 1'b0, 1'b0);
+      host_write(s, doorbell_offset(r, 0), 32'h2);
+      repeat (10) @(posedge clk);
+      host_read(r, 16'h3800);
+      set_msix_control(r, 1'b1, 1'b0);
+      host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
+    end
+    msix_settle("msix disabled");
+
+    // with the slots of a host used up, writes wait and none is lost
+    pick_pair(s, r);
+    credits_held[r] = 1'b1;
+    for (int v = 0; v < 10; v++) begin
+      host_write(r, doorbell_offset(s, 3), {11'd0, 5'(8 + s), 3'd0, 5'(4 + s), 3'd0, 5'(16 + v)});
+      host_write(s, doorbell_offset(r, 0), 32'h1);
+    end
+    repeat (20) @(posedge clk);
+    if (slots_used[r] != MSIX_SLOTS)
+      fail($sformatf("port %0d: %0d interrupt writes with no slot returned", r, slots_used[r]));
+    credits_held[r] = 1'b0;
+    host_write(r, doorbell_offset(s, 3), {11'd0, 5'(8 + s), 3'd0, 5'(4 + s), 3'd0, 5'(s)});
+    host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
+    msix_settle("slots");
+    $display("msix masking checked");
+  endtask
+
+  task automatic test_messages_and_scratchpads();
+    int s;
+    int r;
+    for (int n = 0; n < 16; n++) begin
+      int j = $urandom_range(3, 0);
+      pick_pair(s, r);
+      host_write(s, doorbell_offset(r, 8 + j), $urandom);
+      host_read(r, doorbell_offset(s, 4));
+      host_read(s, doorbell_offset(r, 4));
+      host_read(r, doorbell_offset(s, 12 + j));
+      // a second write to a full message is ignored
+      host_write(s, doorbell_offset(r, 8 + j), $urandom);
+      host_read(r, doorbell_offset(s, 12 + j));
+      host_read(s, doorbell_offset(r, 8 + j));
+      // the writer cannot acknowledge its own message
+      host_write(s, doorbell_offset(r, 4), 32'h0000_0F0F);
+      host_access(r, 1'b1, doorbell_offset(s, 4), 1'b0, 4'($urandom_range(15, 0)), 4'h0, {
+                  32'h0, 32'h0000_0F00});
+      host_read(s, doorbell_offset(r, 4));
+      host_write(r, doorbell_offset(s, 12 + j), $urandom);
+      host_read(r, doorbell_offset(s, 12 + j));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        if (p != k) host_write(p, doorbell_offset(k, 4), 32'h0000_0F00);
+      end
+    end
+    msix_settle("messages");
+
+    for (int n = 0; n < 40; n++) begin
+      int i = $urandom_range(7, 0);
+      pick_pair(s, r);
+      host_access(s, 1'b1, doorbell_offset(r, 16 + i), $urandom_range(1, 0), 4'($urandom), 4'($urandom),
+                  {$urandom, $urandom});
+      host_access(r, 1'b0, doorbell_offset(s, 16 + i), $urandom_range(1, 0), 4'hF, 4'hF, 64'h0);
+      mgmt_check_read(20'h10000 * (s + 1) + 20'(doorbell_offset(r, 16 + i)));
+    end
+
+    // a host has no block of its own
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      host_write(p, doorbell_offset(p, 16), $urandom);
+      host_read(p, doorbell_offset(p, 0));
+      mgmt_check_read(20'h10000 * (p + 1) + 20'(doorbell_offset(p, 1)));
+    end
+    $display("messages and scratchpads checked");
+  endtask
+
+  // two hosts, or a host and management, on one doorbell, message or scratchpad at once
+  task automatic test_races();
+    int s;
+    int r;
+    bit [31:0] unused;
+    for (int n = 0; n < 20; n++) begin
+      bit [31:0] set_bits = $urandom;
+      bit [31:0] clear_bits = $urandom;
+      bit [31:0] old_bits;
+      bit [31:0] after;
+      pick_pair(s, r);
+      old_bits = m_bell[r][s];
+      if ((set_bits & ~m_bell_mask[r][s]) != 0) model_raise(r, m_vector_map[r][s][4:0]);
+      fork
+        host_raw(s, 1'b1, doorbell_offset(r, 0), set_bits, unused);
+        host_raw(r, 1'b1, doorbell_offset(s, 1), clear_bits, unused);
+      join
+      host_raw(r, 1'b0, doorbell_offset(s, 1), 32'h0, after);
+      if (after !== ((old_bits | set_bits) & ~clear_bits) && after !== ((old_bits & ~clear_bits) | set_bits))
+        fail($sformatf("doorbell %0d to %0d: %08h after set %08h and clear %08h from %08h", s, r, after,
+                       set_bits, clear_bits, old_bits));
+      m_bell[r][s] = after;
+    end
+    msix_settle("doorbell race");
+
+    for (int n = 0; n < 20; n++) begin
+      int j = $urandom_range(3, 0);
+      bit [31:0] first = $urandom;
+      bit [31:0] second = $urandom;
+      bit [31:0] status;
+      bit [31:0] data;
+      pick_pair(s, r);
+      if (!m_full[s][r][j]) host_write(s, doorbell_offset(r, 8 + j), first);
+      first = m_message[s][r][j];
+      // both orders tell the writer that the message is empty, and the one with the acknowledge
+      // first also raises the reader's message vector, taken back below if the write was ignored
+      model_raise(s, m_vector_map[s][r][20:16]);
+      model_raise(r, m_vector_map[r][s][12:8]);
+      fork
+        host_raw(s, 1'b1, doorbell_offset(r, 8 + j), second, unused);
+        host_raw(r, 1'b1, doorbell_offset(s, 4), 32'(1 << (8 + j)), unused);
+      join
+      host_raw(s, 1'b0, doorbell_offset(r, 4), 32'h0, status);
+      host_raw(r, 1'b0, doorbell_offset(s, 12 + j), 32'h0, data);
+      if (status[j]) begin
+        if (data !== second) fail($sformatf("message %0d to %0d: %08h after its acknowledge", s, r, data));
+        m_message[s][r][j] = second;
+      end else begin
+        if (data !== first) fail($sformatf("message %0d to %0d: full write changed it to %08h", s, r, data));
+        m_expected_msix[r][m_vector_map[r][s][12:8]]--;
+      end
+      m_full[s][r][j] = status[j];
+      host_read(s, doorbell_offset(r, 4));
+    end
+    msix_settle("message race");
+
+    for (int n = 0; n < 20; n++) begin
+      int i = $urandom_range(7, 0);
+      bit [31:0] value[3];
+      bit [31:0] after;
+      bit [1:0] resp;
+      for (int w = 0; w < 3; w++) value[w] = $urandom;
+      pick_pair(s, r);
+      fork
+        host_raw(s, 1'b1, doorbell_offset(r, 16 + i), value[0], unused);
+        host_raw(r, 1'b1, doorbell_offset(s, 16 + i), value[1], unused);
+        axi_write(20'h10000 * (r + 1) + 20'(doorbell_offset(s, 16 + i)), value[2], 4'hF, resp);
+      join
+      host_raw(s, 1'b0, doorbell_offset(r, 16 + i), 32'h0, after);
+      if (!(after inside {value[0], value[1], value[2]}))
+        fail($sformatf("scratchpad %0d/%0d: %08h after three writes", s, r, after));
+      m_scratchpad[s < r ? s : r][s < r ? r : s][i] = after;
+    end
+
+    // two senders ring one receiver in the same cycle
+    for (int n = 0; n < 12; n++) begin
+      int other;
+      bit [31:0] bits[2];
+      pick_pair(s, r);
+      other = (r + 1 + ((s - r + NUM_PORTS - 1) % (NUM_PORTS - 1) + 1) % (NUM_PORTS - 1)) % NUM_PORTS;
+      if (other == r || other == s) other = (s + 2) % NUM_PORTS == r ? (s + 3) % NUM_PORTS : (s + 2) % NUM_PORTS;
+      bits[0] = $urandom | 32'h1;
+      bits[1] = $urandom | 32'h1;
+      if ((bits[0] & ~m_bell_mask[r][s]) != 0) model_raise(r, m_vector_map[r][s][4:0]);
+      if ((bits[1] & ~m_bell_mask[r][other]) != 0) model_raise(r, m_vector_map[r][other][4:0]);
+      fork
+        host_raw(s, 1'b1, doorbell_offset(r, 0), bits[0], unused);
+        host_raw(other, 1'b1, doorbell_offset(r, 0), bits[1], unused);
+      join
+      m_bell[r][s] |= bits[0];
+      m_bell[r][other] |= bits[1];
+      host_read(r, doorbell_offset(s, 1));
+      host_read(r, doorbell_offset(other, 1));
+      host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
+      host_write(r, doorbell_offset(other, 1), 32'hFFFF_FFFF);
+    end
+    msix_settle("two senders");
+    $display("races checked");
+  endtask
+
   initial begin
     bit [31:0] data;
     bit [ 1:0] resp;
@@ -766,6 +1308,12 @@ module kntb_regs_tb;
     cbuf_regs_err = '0;
     egr_regs_err = '0;
     trk_regs_err = '0;
+    ctl_regs_port_cfg = '0;
+    msix_regs_credit = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      credits_held[p] = 1'b0;
+      slots_used[p] = 0;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       last_seg_wr_cycle[p] = 0;
       for (int i = 0; i < BAR4_SEGMENTS; i++) seg_ram[p][i] = '0;
@@ -873,7 +1421,7 @@ module kntb_regs_tb;
         automatic int port = p;
         fork
           for (int n = 0; n < CONCURRENT_ACCESSES; n++) begin
-            host_access(port, $urandom_range(1, 0), random_bar0_offset(1), $urandom_range(1, 0),
+            host_access(port, $urandom_range(1, 0), private_bar0_offset(), $urandom_range(1, 0),
                         4'($urandom_range(15, 1)), 4'($urandom_range(15, 1)), {$urandom, $urandom});
           end
         join_none
@@ -904,6 +1452,15 @@ module kntb_regs_tb;
     inject_errors(5);
     check_error_state();
     $display("error capture checked");
+
+    // doorbells, messages, scratchpads and msix
+    program_msix_tables();
+    for (int p = 0; p < NUM_PORTS; p++) set_msix_control(p, 1'b1, 1'b0);
+    msix_settle("msix enable");
+    test_doorbells();
+    test_msix_masking();
+    test_messages_and_scratchpads();
+    test_races();
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -1,0 +1,199 @@
+module kntb_msix_tb;
+  import kntb_pkg::*;
+
+  localparam int PORT = 2;
+  localparam int REQUESTS = 3000;
+
+  typedef struct {
+    kntb_msix_req_t request;
+    kntb_seq_t seq[NUM_PORTS];
+  } sent_t;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int errors;
+
+  kntb_port_cfg_t ctl_msix_port_cfg;
+  logic regs_msix_req_valid;
+  kntb_msix_req_t regs_msix_req;
+  logic msix_regs_credit;
+  kntb_seq_t [NUM_PORTS-1:0] ing_msix_posted_enq_seq;
+  logic msix_egr_valid;
+  kntb_internal_tlp_t msix_egr_tlp;
+  logic egr_msix_pop;
+
+  kntb_msix #(
+    .PORT(PORT)
+  ) u_dut (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctl_msix_port_cfg      (ctl_msix_port_cfg),
+    .regs_msix_req_valid    (regs_msix_req_valid),
+    .regs_msix_req          (regs_msix_req),
+    .msix_regs_credit       (msix_regs_credit),
+    .ing_msix_posted_enq_seq(ing_msix_posted_enq_seq),
+    .msix_egr_valid         (msix_egr_valid),
+    .msix_egr_tlp           (msix_egr_tlp),
+    .egr_msix_pop           (egr_msix_pop)
+  );
+
+  initial clk = 1'b0;
+  always #1ns clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, message);
+  endtask
+
+  // the register file side: requests only while a slot is free
+  int slots;
+  int sent_count;
+  int popped_count;
+  int credits_seen;
+  sent_t sent[$];
+  int send_percent;
+  int pop_percent;
+  bit traffic_on;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_msix_req_valid <= 1'b0;
+      egr_msix_pop <= 1'b0;
+      slots = MSIX_SLOTS;
+      sent.delete();
+    end else begin
+      sent_t entry;
+      slots += int'(msix_regs_credit);
+      credits_seen += int'(msix_regs_credit);
+
+      // the egress checks the head it takes
+      if (egr_msix_pop) begin
+        popped_count++;
+        if (sent.size() == 0) begin
+          fail("internal tlp with no request");
+        end else begin
+          check_tlp(sent.pop_front(), msix_egr_tlp);
+        end
+      end
+
+      regs_msix_req_valid <= 1'b0;
+      if (traffic_on && slots > 0 && $urandom_range(99, 0) < send_percent) begin
+        entry.request.addr = {$urandom, $urandom};
+        entry.request.data = $urandom;
+        for (int q = 0; q < NUM_PORTS; q++) entry.seq[q] = ing_msix_posted_enq_seq[q];
+        sent.push_back(entry);
+        regs_msix_req_valid <= 1'b1;
+        regs_msix_req <= entry.request;
+        slots--;
+        sent_count++;
+      end
+
+      egr_msix_pop <= 1'b0;
+      if (msix_egr_valid && !egr_msix_pop && $urandom_range(99, 0) < pop_percent) begin
+        egr_msix_pop <= 1'b1;
+      end
+      if (slots < 0 || slots > int'(MSIX_SLOTS)) fail($sformatf("slot count %0d", slots));
+    end
+  end
+
+  // posted enqueue counts move on by small steps and wrap
+  always @(posedge clk) begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if ($urandom_range(3, 0) == 0)
+        ing_msix_posted_enq_seq[q] <= ing_msix_posted_enq_seq[q] + 1'b1;
+    end
+  end
+
+  // a stamp lies between the counts at the request and at the pop, counted modulo the width
+  task automatic check_tlp(sent_t expected, kntb_internal_tlp_t tlp);
+    kntb_tlp_hdr_t hdr;
+    hdr = '0;
+    hdr.tlp_type = TLP_MWR;
+    hdr.addr = {expected.request.addr, 2'b00};
+    hdr.requester_id = ctl_msix_port_cfg.bdf;
+    hdr.length = 10'd1;
+    hdr.first_be = 4'hF;
+    if (tlp.hdr !== hdr) fail($sformatf("header %p, expected %p", tlp.hdr, hdr));
+    if (tlp.data !== {32'h0, expected.request.data}) fail($sformatf("data %016h", tlp.data));
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      kntb_seq_t since_request = tlp.stamp[q] - expected.seq[q];
+      kntb_seq_t until_pop = ing_msix_posted_enq_seq[q] - expected.seq[q];
+      if (since_request > until_pop)
+        fail($sformatf(
+             "stamp %0d of port %0d outside %0d to %0d",
+             tlp.stamp[q],
+             q,
+             expected.seq[q],
+             ing_msix_posted_enq_seq[q]
+             ));
+    end
+  endtask
+
+  task automatic run_phase(string name, int requests, int send_rate, int pop_rate);
+    int target = sent_count + requests;
+    send_percent = send_rate;
+    pop_percent  = pop_rate;
+    traffic_on   = 1'b1;
+    while (sent_count < target) @(posedge clk);
+    traffic_on  = 1'b0;
+    pop_percent = 100;
+    repeat (40) @(posedge clk);
+    if (sent.size() != 0) fail($sformatf("%s: %0d requests not delivered", name, sent.size()));
+    if (slots != int'(MSIX_SLOTS))
+      fail($sformatf("%s: %0d slots back of %0d", name, slots, MSIX_SLOTS));
+    $display("%s checked, %0d requests", name, requests);
+  endtask
+
+  initial begin
+    errors = 0;
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    sent_count = 0;
+    popped_count = 0;
+    credits_seen = 0;
+    ctl_msix_port_cfg = '0;
+    ctl_msix_port_cfg.bdf = 16'h2A10;
+    regs_msix_req = '0;
+    for (int q = 0; q < NUM_PORTS; q++) ing_msix_posted_enq_seq[q] = 10'(1000 + 7 * q);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    run_phase("back to back", REQUESTS, 100, 100);
+    run_phase("slow egress", REQUESTS, 100, 20);
+    run_phase("random", REQUESTS, 40, 50);
+
+    // reset in mid-traffic, then a request in the first cycle after it
+    send_percent = 100;
+    pop_percent  = 30;
+    traffic_on   = 1'b1;
+    repeat (57) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    if (msix_egr_valid !== 1'b0 || msix_regs_credit !== 1'b0) fail("outputs active in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    run_phase("after reset", 200, 100, 100);
+
+    if (popped_count == 0) fail("nothing was popped");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  initial begin
+    #1ms;
+    $display("TEST FAILED (timeout)");
+    $fatal(1);
+  end
+
+endmodule
