@@ -57,12 +57,16 @@ Units
    * - Local unit (BAR0 queue, internal source)
      - ``kntb_local``
      - 4
-   * - Register file and partition manager
-     - ``kntb_regs``
+   * - Register file and partition manager, doorbells, scratchpads, messages and MSI-X tables
+     - ``kntb_regs`` with ``kntb_regs_axil``, ``kntb_regs_read``, ``kntb_regs_err``, ``kntb_regs_doorbell``,
+       ``kntb_regs_msix``
      - 1
+   * - MSI-X write queue
+     - ``kntb_msix``
+     - 4
 
-The containment sequencer, doorbells and messages, MSI-X and statistics units are specified below and in the
-interface specification, and are not part of this build.
+The containment sequencer and statistics units are specified below and in the interface specification, and are
+not part of this build.
 
 Unit boundaries
 ---------------
@@ -1105,6 +1109,12 @@ translation RAM of each ingress and are written and read back through ``regs_ing
      - Read multiplexer of the second stage
    * - ``kntb_regs_err``
      - First-error capture, error counters, interrupt status and ``ntb_mgmt_irq``
+   * - ``kntb_regs_doorbell``
+     - Doorbells, doorbell masks, vector maps, message registers and scratchpads of BAR0 page 4
+   * - ``kntb_regs_msix``
+     - MSI-X tables and pending bits of every host, and the choice of the next write to send
+   * - ``kntb_regs_msix_checker``
+     - Bound assertions on slot counts and on which vector may be sent
    * - ``kntb_regs_pkg``
      - Register kinds, address decode and field helpers
    * - ``kntb_regs_checker``
@@ -1145,6 +1155,54 @@ Segment reads are sent to the ingress as a one-cycle request. The engine holds t
 plus the latency of the ingress. The ingress must return the new value for a read requested in any cycle after the
 cycle of the write.
 
+Doorbells and messages
+~~~~~~~~~~~~~~~~~~~~~~
+
+The doorbell state is written only by register accesses, so it changes at most once per cycle, in the execute
+stage, and the second stage reads it like every other register. Doorbells, masks and vector maps are kept per
+ordered pair, messages and their full flags per ordered pair, and scratchpads per unordered pair (six blocks of
+eight). The decode gives the view port and the peer, and the block of the view port itself is unmapped. An access
+that raises an interrupt registers one raise (host and vector) at the end of the execute stage.
+
+MSI-X
+~~~~~
+
+``kntb_regs_msix`` keeps the tables (address, data, mask) and pending bits of all four hosts in flops, because
+they are written and read only by register accesses. A raise sets its pending bit in the next cycle while
+``msix_enable`` of the host is set. In every cycle, each host whose MSI-X is enabled and not function masked and
+that holds a free slot sends the lowest pending vector that is not masked. The send clears the pending bit (a raise
+of the same vector in the same cycle keeps it set), reads the address and data of the entry, and registers them
+on ``regs_msix_req``. ``msix_enable`` and ``msix_function_mask`` enter through a flop.
+
+Each port slice has a ``kntb_msix`` unit between the register file and the internal source of its egress. It
+registers the request on arrival, builds the internal TLP (MWr of one DW, requester ID ``bdf`` of the port),
+stamps it with ``ing_local_posted_enq_seq`` of every peer in that cycle, and queues it. Stamping after the raising
+access has executed is safe, because the posted writes that must go first were enqueued before that access left
+the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msix_egr_tlp`` and taken by
+``egr_msix_pop``.
+
+.. list-table:: MSI-X request handshake
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``regs_msix_req_valid[p]``, ``regs_msix_req[p]``
+     - register file to slice p
+     - One interrupt write (address bits 63:2 and data), from a flop
+   * - ``msix_regs_credit[p]``
+     - slice p to register file
+     - One slot given back, a registered copy of ``egr_msix_pop``
+
+The register file holds ``MSIX_SLOTS`` (4) slots per port, spends one per request and gets one back per credit,
+so the queue of ``kntb_msix`` never overflows and nothing is granted across the boundary in one cycle. A slot
+comes back about six cycles after it was spent when the egress takes the write at once. While all four slots are
+out, interrupts stay in the pending bits.
+
+In this build the egress has no port for ``msix_egr_valid`` yet, so ``egr_msix_pop`` is tied low in
+``kntb_top`` and MSI-X writes wait in the queue of their port. The top-level test ``doorbell_msix`` stays a known
+failure until the internal source takes them.
+
 Errors
 ~~~~~~
 
@@ -1156,11 +1214,28 @@ one cycle after the status bit.
 
 The register file never sets ``regs_local_rsp.error``. A host cannot cause an error completion through BAR0.
 
+Verification
+~~~~~~~~~~~~
+
+The unit testbench ``kntb_regs_tb`` keeps a model of every register written from the register manual, drives
+management and the four BAR0 queues with random and directed accesses, and stands in for the ingress segment
+RAMs and for the MSI-X queues of the slices, which return slots after random delays. It checks every read, every
+programmed output, every commit and every interrupt write against the model: the doorbells of every ordered pair,
+doorbell masks, vector maps, vector masks with pending bits, the function mask, MSI-X disabled, all slots in use,
+messages written while full and acknowledged by the wrong side, scratchpads from both hosts and management, and
+same-cycle races of a doorbell set and clear, a message write and acknowledge, and three scratchpad writers, where
+it accepts exactly the outcomes listed in the interface specification.
+
+``kntb_msix_tb`` sends 9,000 requests through ``kntb_msix`` at full rate and with a slow and a random egress,
+resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in
+order against the requests and that each stamp lies between the posted counts at the request and at the pop.
+
 Timing
 ~~~~~~
 
 The longest paths are the offset decode into the write enables of the firewall table (128 entries of 32 bits) and
-the second-stage read multiplexer, which is about eight levels of 4:1 selection. No path holds an adder wider
+the second-stage read multiplexer, which is about eight levels of 4:1 selection. The MSI-X send path is a 32-bit
+priority encoder followed by a 32:1 selection of the 94-bit table entry, both from flops. No path holds an adder wider
 than the 17-bit saturating error counter.
 
 Memories

@@ -293,6 +293,52 @@ Register accesses execute one per cycle in round-robin order among management an
 one register at the same time leave the value of whichever executes last, and the order is free. A host's own
 register accesses execute in the order it sent them.
 
+Doorbells, messages and interrupts
+----------------------------------
+
+Doorbells, messages and scratchpads are registers of BAR0 page 4 (see the register manual), so every access to
+them is one of the register accesses above, executed one at a time. A two-DW access executes its DWs in
+consecutive cycles with no other access between them. The outcomes when two requesters reach one of these
+registers at the same time are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests at the same time
+     - Outcome
+   * - Sender sets doorbell bits, receiver clears doorbell bits of the same doorbell
+     - The order is free. A bit written by one side only takes that side's value. A bit written by both reads
+       as clear if the set executed first and as set if the clear executed first. The set raises the
+       receiver's vector in both orders (unless the receiver masked every bit it sets).
+   * - Two senders set bits of their doorbells toward one receiver
+     - Both take effect, because each pair has its own doorbell. Each raises its own vector.
+   * - Sender writes a full message, receiver acknowledges it
+     - The order is free. Acknowledge first: the message becomes empty, then the write stores the new data and
+       the message is full again. The writer's ``EMPTY`` vector and the reader's ``MESSAGE`` vector are
+       raised. Write first: the write is ignored, the acknowledge empties the old message, and only the
+       writer's ``EMPTY`` vector is raised. The writer then reads ``OUT_FULL`` set in the first case and clear
+       in the second, and the reader reads the new data in the first case and the old data in the second.
+   * - Sender writes an empty message, receiver acknowledges it
+     - The order is free. Acknowledge first: it has no effect, then the write stores the message. Write first:
+       the message is stored and then acknowledged, so both vectors are raised and the message is empty.
+   * - Both hosts of a pair, or a host and management through a BAR0 copy, write one scratchpad
+     - The write that executes last stays. The order is free, and every later read by either host returns the
+       same value.
+   * - Host writes an MSI-X table entry while that vector is being sent
+     - A write that is sent carries the entry as it stood in the cycle it was sent. A table write that executed
+       earlier is seen and a later one is not. A write that masks a vector stops sends of it from the next
+       cycle.
+
+The inputs ``msix_enable`` and ``msix_function_mask`` of ``kntb_port_cfg_t`` are sampled every cycle and act two
+cycles after they change.
+
+An MSI-X write to host h leaves port h as an MWr with requester ID ``bdf`` of port h, tag 0, traffic class 0, no
+attributes, length 1, first byte enable ``1111``, last byte enable ``0000``, the message address and the message
+data. It is sent only after every posted write that any peer had sent toward host h before the register write
+that raised it executed. A host that reads its doorbell or message in its interrupt handler therefore finds the
+data that the peer wrote before ringing. Up to four MSI-X writes per host wait in the bridge at a time. Further
+interrupts stay in the pending bits until one leaves.
+
 Errors and logging
 ------------------
 

@@ -46,18 +46,18 @@ global registers and inside a BAR0 copy, returns SLVERR. A write with SLVERR cha
      - Scheduling of the traffic toward this host
      - read and write, locked by ``LOCK.SCHED``
    * - ``0x3000``-``0x3FFF``
-     - MSI-X table and pending bits (not yet implemented)
-     - reads return 0, writes are ignored
+     - MSI-X table and pending bits of this host
+     - read and write, not locked
    * - ``0x4000``-``0x4FFF``
-     - Doorbells, scratchpads and messages (not yet implemented)
-     - reads return 0, writes are ignored
+     - Doorbells, scratchpads and messages shared with the peers
+     - read and write, not locked
    * - ``0x5000``-``0xFFFF``
      - Unmapped
      - reads return 0, writes are ignored, logged
 
 A host never receives an error for a BAR0 access. A host read of an unmapped offset, including a gap inside pages
-0 to 2, returns 0, and a host write there is ignored. Both log ``ERR_BAR0_ACCESS`` (code 11) for the host's own
-port. A write to a read-only register of page 0 is ignored and not logged. A host write into a page whose lock
+0 to 4, returns 0, and a host write there is ignored. Both log ``ERR_BAR0_ACCESS`` (code 11) for the host's own
+port. A write to a read-only register of any page is ignored and not logged. A host write into a page whose lock
 bit is set is ignored and logged as ``ERR_BAR0_ACCESS``. A two-DW access that hits an unmapped or locked DW logs
 one error for the access, and its other DW executes normally.
 
@@ -208,6 +208,161 @@ the TLP. The entry for s = p has no effect.
      - 15:0
      - 4,096
      - Token bucket depth of source s in bytes
+
+BAR0 page 3: MSI-X
+------------------
+
+Each host has 32 MSI-X vectors. The table and the pending-bit array have the layout of the PCIe base
+specification. The MSI-X capability in the configuration header model names BAR0 with table offset ``0x3000``
+and pending-bit array offset ``0x3800``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x3000 + 16*v``, v = 0..31
+     - ``MSIX_ADDR_LO(v)``
+     - 31:2 address bits 31:2, 1:0 read as 0
+     - 0
+     - Message address of vector v, low word
+   * - ``0x3004 + 16*v``
+     - ``MSIX_ADDR_HI(v)``
+     - 31:0 address bits 63:32
+     - 0
+     - Message address, high word
+   * - ``0x3008 + 16*v``
+     - ``MSIX_DATA(v)``
+     - 31:0
+     - 0
+     - Message data
+   * - ``0x300C + 16*v``
+     - ``MSIX_CONTROL(v)``
+     - 0 ``MASK``
+     - 1
+     - Vector control. Every vector is masked after reset.
+   * - ``0x3800``
+     - ``MSIX_PBA_LO``
+     - bit v for vector v
+     - 0
+     - Pending bits, read only
+   * - ``0x3804``
+     - ``MSIX_PBA_HI``
+     - 31:0 read as 0
+     - 0
+     - Upper half of the first pending-bit QWORD, read only
+
+An interrupt raised at a vector sets its pending bit. While ``msix_enable`` of the host's port configuration is
+set, ``msix_function_mask`` is clear and ``MASK`` of the vector is clear, the bridge sends the vector's write and
+clears the pending bit. A vector that is masked therefore keeps its pending bit until it is unmasked, and then
+its write is sent. Interrupts raised at one vector while its pending bit is set are merged into one write. The
+pending bit of an unmasked vector can read as set for a few cycles after the interrupt, and for longer while the
+host's four interrupt writes in flight (see the interface specification) have not left. While ``msix_enable``
+is clear, interrupts are discarded and set no pending bit. Pending bits that were set before stay set and are
+sent once MSI-X is enabled and the vector is unmasked.
+
+The write is an MWr of one DW to the message address (``MSIX_ADDR_HI``:``MSIX_ADDR_LO``) with the message data.
+Address, data and mask are read when the write is sent, so a table entry rewritten while its vector is pending
+sends the new values. When several vectors of one host can be sent, the lowest vector number goes first.
+
+BAR0 page 4: doorbells, scratchpads and messages
+------------------------------------------------
+
+Page 4 holds one block of registers for every peer of the host. The block of peer k starts at ``0x4000 + 0x80*k``.
+The block whose k is the host's own port is unmapped. Below, h is the host that owns the BAR0 and k the peer.
+
+For each ordered pair there is one doorbell, written by the sender and cleared and masked by the receiver, and
+four message registers, written by the sender and acknowledged by the receiver. Each unordered pair shares eight
+scratchpads, which both hosts see at the same offsets of their blocks for each other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in block k
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x00``
+     - ``DB_OUT(k)``
+     - 31:0
+     - 0
+     - Doorbell from h to k. A write of 1 sets that bit. Writes of 0 have no effect. Reads return the doorbell
+       as k sees it in ``DB_IN(h)``.
+   * - ``0x04``
+     - ``DB_IN(k)``
+     - 31:0
+     - 0
+     - Doorbell from k to h. A write of 1 clears that bit.
+   * - ``0x08``
+     - ``DB_MASK(k)``
+     - 31:0
+     - 0
+     - Mask of the doorbell from k to h. A set bit raises no interrupt.
+   * - ``0x0C``
+     - ``DB_VECTOR(k)``
+     - 4:0 ``BELL``, 12:8 ``MESSAGE``, 20:16 ``EMPTY``
+     - k, 4 + k, 8 + k
+     - MSI-X vectors of h that the events of peer k raise
+   * - ``0x10``
+     - ``MSG_STATUS(k)``
+     - 3:0 ``OUT_FULL``, 11:8 ``IN_FULL``
+     - 0
+     - Bit j of ``OUT_FULL`` is set while message j from h to k is full. Bit j of ``IN_FULL`` is set while
+       message j from k to h is full. A write of 1 to an ``IN_FULL`` bit acknowledges that message and makes it
+       empty. ``OUT_FULL`` is read only.
+   * - ``0x20 + 4*j``, j = 0..3
+     - ``MSG_OUT(k, j)``
+     - 31:0
+     - 0
+     - Message j from h to k. A write while the message is empty stores the data and makes it full. A write
+       while it is full is ignored. Reads return the stored message.
+   * - ``0x30 + 4*j``
+     - ``MSG_IN(k, j)``
+     - 31:0
+     - 0
+     - Message j from k to h, read only
+   * - ``0x40 + 4*i``, i = 0..7
+     - ``SPAD(k, i)``
+     - 31:0
+     - 0
+     - Scratchpad i shared by h and k
+
+Offsets ``0x14``-``0x1C`` and ``0x60``-``0x7F`` of a block and ``0x4200``-``0x4FFF`` are unmapped.
+
+Interrupts of page 4
+~~~~~~~~~~~~~~~~~~~~
+
+Every event below raises one MSI-X vector of one host, given by that host's ``DB_VECTOR`` of the other host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Raises at
+     - Vector
+   * - Write of ``DB_OUT(k)`` by h that sets at least one bit that k has not masked in ``DB_MASK(h)``. Bits that
+       were already set count as well.
+     - k
+     - ``BELL`` of k's ``DB_VECTOR(h)``
+   * - Write of ``DB_MASK(k)`` by h that clears a mask bit whose doorbell bit in ``DB_IN(k)`` is set
+     - h
+     - ``BELL`` of h's ``DB_VECTOR(k)``
+   * - Write of ``MSG_OUT(k, j)`` by h while the message is empty
+     - k
+     - ``MESSAGE`` of k's ``DB_VECTOR(h)``
+   * - Write of ``MSG_STATUS(k)`` by h that acknowledges at least one full message from k
+     - k
+     - ``EMPTY`` of k's ``DB_VECTOR(h)``
+
+One write raises at most one vector, whatever the number of bits or messages it touches. Clearing a doorbell bit
+and reading any register raise nothing.
+
+Management reaches page 4 of port p through its BAR0 copy and then acts exactly as host p. A doorbell set or a
+message written there raises the peer's vector as if host p had written it.
 
 Global management registers
 ---------------------------
@@ -439,4 +594,6 @@ The reset values let traffic run once management has written the partition matri
 window bases and enables, or BAR4 segment entries). Every source has weight 1 and no rate cap, every destination
 may hold 256 cells of each buffer, each class keeps 32 cells and 16 descriptors in reserve, the split-read pool is
 empty, BAR2 slots are 1 MB, BAR4 segments are 4 KB and the firewall is off. Management must program the split-read
-pool before reads larger than a host's Max Read Request Size can use more than their first sub-request.
+pool before reads larger than a host's Max Read Request Size can use more than their first sub-request. Every
+MSI-X vector is masked after reset, so a host programs and unmasks its table before doorbells and messages
+interrupt it.

@@ -55,7 +55,34 @@
 #define KNTB_SCHED_DEPTH(s) (0x2020u + 4u * (uint32_t)(s))
 
 #define KNTB_BAR0_MSIX_PAGE 0x3000u
+#define KNTB_MSIX_VECTORS 32u
+#define KNTB_MSIX_ADDR_LO(v) (0x3000u + 16u * (uint32_t)(v))
+#define KNTB_MSIX_ADDR_HI(v) (0x3004u + 16u * (uint32_t)(v))
+#define KNTB_MSIX_DATA(v) (0x3008u + 16u * (uint32_t)(v))
+#define KNTB_MSIX_CONTROL(v) (0x300Cu + 16u * (uint32_t)(v))
+#define KNTB_MSIX_CONTROL_MASK (1u << 0)
+#define KNTB_MSIX_PBA_LO 0x3800u
+#define KNTB_MSIX_PBA_HI 0x3804u
+
 #define KNTB_BAR0_DOORBELL_PAGE 0x4000u
+#define KNTB_MESSAGES 4u
+#define KNTB_SCRATCHPADS 8u
+#define KNTB_PEER_BLOCK(k) (0x4000u + 0x80u * (uint32_t)(k))
+#define KNTB_DB_OUT(k) (KNTB_PEER_BLOCK(k) + 0x00u)
+#define KNTB_DB_IN(k) (KNTB_PEER_BLOCK(k) + 0x04u)
+#define KNTB_DB_MASK(k) (KNTB_PEER_BLOCK(k) + 0x08u)
+#define KNTB_DB_VECTOR(k) (KNTB_PEER_BLOCK(k) + 0x0Cu)
+#define KNTB_MSG_STATUS(k) (KNTB_PEER_BLOCK(k) + 0x10u)
+#define KNTB_MSG_OUT(k, j) (KNTB_PEER_BLOCK(k) + 0x20u + 4u * (uint32_t)(j))
+#define KNTB_MSG_IN(k, j) (KNTB_PEER_BLOCK(k) + 0x30u + 4u * (uint32_t)(j))
+#define KNTB_SPAD(k, i) (KNTB_PEER_BLOCK(k) + 0x40u + 4u * (uint32_t)(i))
+
+#define KNTB_DB_VECTOR_BELL_SHIFT 0
+#define KNTB_DB_VECTOR_MESSAGE_SHIFT 8
+#define KNTB_DB_VECTOR_EMPTY_SHIFT 16
+#define KNTB_DB_VECTOR_FIELD_MASK 0x1Fu
+#define KNTB_MSG_STATUS_OUT_FULL(j) (1u << (uint32_t)(j))
+#define KNTB_MSG_STATUS_IN_FULL(j) (1u << (8u + (uint32_t)(j)))
 
 /* management port */
 #define KNTB_MGMT_PORT_BASE(p) (0x10000u * ((uint32_t)(p) + 1u))
