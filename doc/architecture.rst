@@ -1102,9 +1102,16 @@ translation RAM of each ingress and are written and read back through ``regs_ing
    * - Module
      - Contents
    * - ``kntb_regs``
-     - Arbiter, access engine, register flops, staging registers, segment write and read back, lookup commit
+     - Input flops for the signals of the slices, and the connections of the modules below
    * - ``kntb_regs_axil``
      - AXI4-Lite slave with one write and one read in flight
+   * - ``kntb_regs_engine``
+     - BAR0 request queues, arbiter, access register, decode, second stage, responses, lookup commit and the
+       register file's own error events
+   * - ``kntb_regs_cfg``
+     - Configuration, firewall, lock and interrupt enable flops, staging registers and segment writes
+   * - ``kntb_regs_lookup``
+     - Segment read back from the translation RAMs
    * - ``kntb_regs_read``
      - Read multiplexer of the second stage
    * - ``kntb_regs_err``
@@ -1113,27 +1120,67 @@ translation RAM of each ingress and are written and read back through ``regs_ing
      - Doorbells, doorbell masks, vector maps, message registers and scratchpads of BAR0 page 4
    * - ``kntb_regs_msix``
      - MSI-X tables and pending bits of every host, and the choice of the next write to send
-   * - ``kntb_regs_msix_checker``
-     - Bound assertions on slot counts and on which vector may be sent
+   * - ``kntb_regs_slice``
+     - One per slice, outside the register file: the flops through which its values enter the slice
    * - ``kntb_regs_pkg``
      - Register kinds, address decode and field helpers
-   * - ``kntb_regs_checker``
-     - Bound assertions on the AXI4-Lite handshakes, BAR0 responses, commits and segment reads
+   * - ``kntb_regs_checker``, ``kntb_regs_msix_checker``
+     - Bound assertions on the AXI4-Lite handshakes, BAR0 slots and responses, commits, segment reads, MSI-X
+       slots and which vector may be sent
+
+Slice boundary
+~~~~~~~~~~~~~~
+
+The register file is a shared unit, so every signal between it and a slice leaves a flop on one side and enters a
+flop on the other, and nothing is granted across the boundary in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Leaves
+     - Enters
+   * - ``regs_cfg``, ``regs_ing_fw_table``, ``regs_ing_seg_wr``, ``regs_ing_seg_rd_req`` and
+       ``regs_ing_seg_rd_index``, ``regs_ing_lookup_commit``
+     - register flops of ``kntb_regs_cfg``, ``kntb_regs_lookup`` and ``kntb_regs_engine``
+     - ``kntb_regs_slice`` of the slice, which feeds the ingress, cell buffer, egress and tracker
+   * - ``ing_regs_seg_rd_valid`` and ``ing_regs_seg_rd_data``, ``ing_regs_err``, ``cbuf_regs_err``,
+       ``egr_regs_err``, ``trk_regs_err``
+     - the units of the slice
+     - input flops of ``kntb_regs``
+   * - ``local_regs_req_valid``, ``local_regs_req``
+     - request flop of ``kntb_local``
+     - BAR0 request queue of ``kntb_regs_engine``
+   * - ``regs_local_req_credit``, ``regs_local_rsp_valid``, ``regs_local_rsp``
+     - ``kntb_regs_engine``
+     - slot counter and response queue of ``kntb_local``
+   * - ``regs_msix_req_valid``, ``regs_msix_req``, ``msix_regs_credit``
+     - ``kntb_regs_msix``, ``kntb_msix``
+     - ``kntb_msix``, ``kntb_regs_msix``
+
+The copies in ``kntb_regs_slice`` have no reset. They load in every cycle, also while the reset is asserted, so
+from the first clock edge of the reset on they hold the reset values of the register file. Only the pulses
+(segment write valid, segment read request and lookup commit) are reset.
+
+A BAR0 request leaves ``kntb_local`` from a flop and enters a queue of ``REGS_BAR0_SLOTS`` (4) entries per port
+in the register file. The local unit starts with four slots, sends a request only while it holds one, and gets a
+slot back with each pulse of ``regs_local_req_credit``, which the register file registers in the cycle it grants
+the request. A BAR0 write counts as accepted when it is sent, so its descriptor free is queued in that cycle.
 
 Access engine
 ~~~~~~~~~~~~~
 
-Five requesters (hosts 0 to 3 and management) are arbitrated round robin. A grant loads the access register, which
-holds one access of one or two DWs. ``regs_local_req_ready`` is the grant itself and depends on
-``local_regs_req_valid`` of the same cycle. A new access is granted in the cycle the previous one finishes, so
+Five requesters (hosts 0 to 3 and management) are arbitrated round robin. The hosts are seen through the heads of
+their BAR0 request queues, which are flops. A grant loads the access register, which holds one access of one or
+two DWs, pops the queue and returns a slot. A new access is granted in the cycle the previous one finishes, so
 single-DW accesses run back to back at one per cycle. A two-DW access takes two cycles, one per DW.
 
 The engine has two stages. In the execute stage the DW offset is decoded into a register kind, a port and an
 index, and a write updates its flops at the end of the cycle. The decoded selection of a read is registered, and
 in the second stage ``kntb_regs_read`` selects the data from the current flops. A read in the second stage
 therefore sees every write of earlier accesses and none of later ones. Read responses to host p leave on
-``regs_local_rsp`` two cycles after the last DW executed, in execution order. The AXI4-Lite response is
-registered one cycle later again.
+``regs_local_rsp`` two cycles after the last DW executed, in execution order. The result of a management access
+is registered once more before the AXI4-Lite front end registers its response.
 
 Management uses one AXI4-Lite front end that holds an address and data pair for writes and an address for reads.
 When both a write and a read wait, they alternate. The ready signals are held low in reset and in the first cycle
@@ -1143,17 +1190,19 @@ Commit of lookup state
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A write to a segment high word builds the 64-bit ``kntb_segment_t`` from the staging register of its requester and
-registers it on ``regs_ing_seg_wr`` of the view port. Writes to BAR2 bases, window enables, sizes, the firewall
-enable and firewall entries update flops. In both cases the new value is visible in the cycle after the execute
-stage. When the access is a host write into the lookup page, ``regs_ing_lookup_commit`` of that host pulses in
-that same cycle. A two-DW access pulses once, after its second DW. The pulse is also given for a write that the
-lock bit discarded and for a write to an unmapped offset of the lookup page, because the ingress holds its lookup
-stage for every such write. A management write gets its AXI4-Lite response at least one cycle after the commit.
+registers it on ``regs_ing_seg_wr`` of the view port. Writes to BAR2 bases, apertures, window enables, sizes, the
+firewall enable and firewall entries update flops. In both cases the new value leaves the register file in the
+cycle after the execute stage and reaches the slice one cycle later through ``kntb_regs_slice``. When the access is
+a host write into the lookup page, ``regs_ing_lookup_commit`` of that host pulses with the new value and passes the
+same flop, so the ingress sees the pulse and the value in the same cycle. A two-DW access pulses once, after its
+second DW. The pulse is also given for a write that the lock bit discarded and for a write to an unmapped offset of
+the lookup page, because the ingress holds its lookup stage for every such write. The AXI4-Lite write response of
+management is raised at least one cycle after the new value has reached the slices.
 
 Segment reads are sent to the ingress as a one-cycle request. The engine holds the access until
-``ing_regs_seg_rd_valid`` arrives and proceeds in the following cycle. A segment read takes about four cycles
-plus the latency of the ingress. The ingress must return the new value for a read requested in any cycle after the
-cycle of the write.
+``ing_regs_seg_rd_valid`` has passed the input flop and proceeds in the following cycle. A segment read takes about
+six cycles plus the latency of the ingress. The ingress must return the new value for a read requested in any cycle
+after the cycle of the write.
 
 Doorbells and messages
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -291,7 +291,10 @@ register therefore sees, in its memory, all data that peers wrote before they wr
 
 Register accesses execute one per cycle in round-robin order among management and the four hosts. Two writers of
 one register at the same time leave the value of whichever executes last, and the order is free. A host's own
-register accesses execute in the order it sent them.
+register accesses execute in the order it sent them. Inside the bridge each port's BAR0 accesses wait in a queue of
+four entries in the register file, which the local unit fills only while it holds a free slot, so a stalled
+register file never loses a request. Up to four MSI-X writes per host wait in the same way between the register
+file and the egress.
 
 Doorbells, messages and interrupts
 ----------------------------------

@@ -166,7 +166,8 @@ has its own 64-bit staging register. A write of a low word merges into the low h
 register. A write of a high word merges into its high half and then commits the whole staging register to the
 entry addressed by the high word, whichever entry the low word was written for. Software must therefore write the
 low word of an entry and then its high word, or both as one two-DW write at the low offset. Byte enables merge
-into the staging register, not into the entry. Management has one staging register for all four BAR0 copies.
+into the staging register, not into the entry. Management has one staging register for all four BAR0 copies and
+the aperture registers.
 Reads return the committed entry, never the staging register. The staging registers are reset to 0 and are not
 readable.
 
@@ -423,22 +424,22 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - ``APERTURE_BASE_LO``
      - 31:12 address bits 31:12
      - 0
-     - Lowest address that peers may reach in host p
+     - Lowest address that peers may reach in host p (staged)
    * - ``0x04``
      - ``APERTURE_BASE_HI``
      - 31:0 address bits 63:32
      - 0
-     -
+     - High word, commits the base
    * - ``0x08``
      - ``APERTURE_LIMIT_LO``
      - 31:12 address bits 31:12, 11:0 read as ``0xFFF``
      - ``0xFFFFFFFF``
-     - Highest address that peers may reach in host p (last byte of the last 4 KB page)
+     - Highest address that peers may reach in host p (last byte of the last 4 KB page, staged)
    * - ``0x0C``
      - ``APERTURE_LIMIT_HI``
      - 31:0 address bits 63:32
      - ``0xFFFFFFFF``
-     -
+     - High word, commits the limit
    * - ``0x10 + 4*d``, d = 0..3
      - ``DEST_CAP(d)``
      - 9:0
@@ -515,6 +516,11 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - 12:0 byte count, 22:16 lower address
      - 0
      -
+
+Aperture bases and limits are staged and committed like segment entries (see the lookup page): a write of a low
+word merges into the low half of the management staging register, and a write of a high word commits the whole
+staging register, so a TLP never sees half of a new aperture. Software writes the low word and then the high word.
+Reads return the committed value.
 
 Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kntb_cpl_status_e``.
 

@@ -24,8 +24,8 @@ module kntb_local
 
     // register file
     output logic local_regs_req_valid,
-    input logic regs_local_req_ready,
     output kntb_bar0_req_t local_regs_req,
+    input logic regs_local_req_credit,
     input logic regs_local_rsp_valid,
     input kntb_bar0_rsp_t regs_local_rsp,
 
@@ -130,11 +130,40 @@ module kntb_local
       .head_data (req_head)
   );
 
-  // register access
+  // register access, sent from a flop while the register file has a free slot for it
+  localparam int unsigned REGS_SLOT_CNT_W = $clog2(REGS_BAR0_SLOTS + 1);
+
+  logic [REGS_SLOT_CNT_W-1:0] regs_slots_q;
+  logic regs_send;
+  logic regs_req_valid_q;
+  kntb_bar0_req_t regs_req_q;
+
   assign req_is_bar0 = req_head.kind == LOCAL_BAR0;
-  assign local_regs_req_valid = req_head_valid && req_is_bar0;
-  assign local_regs_req = req_head.bar0;
-  assign req_pop = req_head_valid && (!req_is_bar0 || regs_local_req_ready);
+  assign regs_send = req_head_valid && req_is_bar0 && regs_slots_q != '0;
+  assign req_pop = req_head_valid && (!req_is_bar0 || regs_send);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_slots_q <= REGS_SLOT_CNT_W'(REGS_BAR0_SLOTS);
+    end else if (regs_send != regs_local_req_credit) begin
+      regs_slots_q <= regs_send ? regs_slots_q - 1'b1 : regs_slots_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_req_valid_q <= 1'b0;
+      regs_req_q <= '0;
+    end else begin
+      regs_req_valid_q <= regs_send;
+      if (regs_send) begin
+        regs_req_q <= req_head.bar0;
+      end
+    end
+  end
+
+  assign local_regs_req_valid = regs_req_valid_q;
+  assign local_regs_req = regs_req_q;
 
   // a bar0 write, or a descriptor of no local kind, is done once it leaves the request queue
   logic write_free_push;
@@ -143,6 +172,22 @@ module kntb_local
 
   assign write_free_push = req_pop && (req_is_bar0 ? req_head.bar0.write :
                                        req_head.kind == LOCAL_NONE);
+
+  // the free is queued in the cycle the write leaves toward the register file
+  logic write_free_push_q;
+  kntb_desc_idx_t write_free_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_free_push_q <= 1'b0;
+      write_free_idx_q  <= '0;
+    end else begin
+      write_free_push_q <= write_free_push;
+      if (write_free_push) begin
+        write_free_idx_q <= req_head.desc_idx;
+      end
+    end
+  end
   assign pending_push = req_pop && !write_free_push;
   assign pending_entry.desc_idx = req_head.desc_idx;
   assign pending_entry.read = req_is_bar0;
@@ -258,8 +303,8 @@ module kntb_local
   ) u_write_free_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(write_free_push),
-      .push_data (req_head.desc_idx),
+      .push_valid(write_free_push_q),
+      .push_data (write_free_idx_q),
       .pop       (write_free_valid && !answer_free_valid),
       .head_valid(write_free_valid),
       .head_data (write_free_idx)

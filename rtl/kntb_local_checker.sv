@@ -11,7 +11,7 @@ module kntb_local_checker
     input logic cbuf_local_desc_valid,
     input logic local_cbuf_desc_free_valid,
     input logic local_regs_req_valid,
-    input logic regs_local_req_ready,
+    input logic regs_local_req_credit,
     input kntb_bar0_req_t local_regs_req,
     input logic regs_local_rsp_valid,
     input logic local_egr_valid,
@@ -32,7 +32,7 @@ module kntb_local_checker
       returns_owed_q <= returns_owed_q + int'(local_cbuf_desc_rd_req && cbuf_local_desc_rd_gnt) -
           int'(cbuf_local_desc_valid);
       reads_owed_q <= reads_owed_q +
-          int'(local_regs_req_valid && regs_local_req_ready && !local_regs_req.write) -
+          int'(local_regs_req_valid && !local_regs_req.write) -
           int'(regs_local_rsp_valid);
     end
   end
@@ -55,13 +55,22 @@ module kntb_local_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       local_cbuf_desc_free_valid |-> inflight_q != '0);
 
-  // handshakes
-  a_regs_req_stable :
+  // register requests sent and not yet given back by the register file
+  int regs_slots_used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_slots_used_q <= 0;
+    end else begin
+      regs_slots_used_q <= regs_slots_used_q + int'(local_regs_req_valid) - int'(regs_local_req_credit);
+    end
+  end
+
+  a_regs_slots_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      local_regs_req_valid && !regs_local_req_ready |=>
-          local_regs_req_valid && $stable(
-      local_regs_req
-  ));
+      regs_slots_used_q >= 0 && regs_slots_used_q <= int'(REGS_BAR0_SLOTS));
+
+  // handshakes
 
   a_internal_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -82,7 +91,7 @@ bind kntb_local kntb_local_checker u_local_checker (
     .cbuf_local_desc_valid     (cbuf_local_desc_valid),
     .local_cbuf_desc_free_valid(local_cbuf_desc_free_valid),
     .local_regs_req_valid      (local_regs_req_valid),
-    .regs_local_req_ready      (regs_local_req_ready),
+    .regs_local_req_credit     (regs_local_req_credit),
     .local_regs_req            (local_regs_req),
     .regs_local_rsp_valid      (regs_local_rsp_valid),
     .local_egr_valid           (local_egr_valid),

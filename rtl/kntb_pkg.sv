@@ -444,6 +444,9 @@ package kntb_pkg;
   localparam int unsigned MSIX_VECTOR_W = 5;
   localparam int unsigned MSIX_SLOTS = 4;
 
+  // bar0 requests the register file holds per port
+  localparam int unsigned REGS_BAR0_SLOTS = 4;
+
   typedef struct packed {
     logic [ADDR_W-1:2] addr;
     logic [REG_DATA_W-1:0] data;

@@ -21,7 +21,7 @@ module kntb_regs_checker
   input logic [NUM_PORTS-1:0] ing_regs_seg_rd_valid,
   input logic [NUM_PORTS-1:0] regs_ing_lookup_commit,
   input logic [NUM_PORTS-1:0] local_regs_req_valid,
-  input logic [NUM_PORTS-1:0] regs_local_req_ready,
+  input logic [NUM_PORTS-1:0] regs_local_req_credit,
   input kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req,
   input logic [NUM_PORTS-1:0] regs_local_rsp_valid
 );
@@ -74,8 +74,7 @@ module kntb_regs_checker
         bar0_reads_open_q[port] <= '0;
       end else begin
         bar0_reads_open_q[port] <= bar0_reads_open_q[port]
-            + COUNT_W'(local_regs_req_valid[port] && regs_local_req_ready[port]
-                       && !local_regs_req[port].write)
+            + COUNT_W'(local_regs_req_valid[port] && !local_regs_req[port].write)
             - COUNT_W'(regs_local_rsp_valid[port]);
       end
     end
@@ -87,7 +86,7 @@ module kntb_regs_checker
   // verilator lint_off SYNCASYNCNET
   a_ready_low_in_reset :
   assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !ntb_mgmt_awready && !ntb_mgmt_wready && !ntb_mgmt_arready
-                   && regs_local_req_ready == '0);
+                   && regs_local_req_credit == '0);
   // verilator lint_on SYNCASYNCNET
 
   // responses held until taken
@@ -123,11 +122,26 @@ module kntb_regs_checker
                      regs_local_rsp_valid[port] |-> bar0_reads_open_q[port] != '0);
   end
 
-  // one register access per cycle
+  // bar0 requests within the slots, and one register access per cycle
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_slots
+    int slots_used_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slots_used_q <= 0;
+      end else begin
+        slots_used_q <= slots_used_q + int'(local_regs_req_valid[port])
+            - int'(regs_local_req_credit[port]);
+      end
+    end
+
+    a_slots_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slots_used_q >= 0 && slots_used_q <= int'(REGS_BAR0_SLOTS));
+  end
+
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      regs_local_req_ready & local_regs_req_valid
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(regs_local_req_credit));
   a_one_commit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(regs_ing_lookup_commit));
   a_one_seg_wr :
@@ -162,7 +176,7 @@ bind kntb_regs kntb_regs_checker u_regs_checker (
   .ing_regs_seg_rd_valid (ing_regs_seg_rd_valid),
   .regs_ing_lookup_commit(regs_ing_lookup_commit),
   .local_regs_req_valid  (local_regs_req_valid),
-  .regs_local_req_ready  (regs_local_req_ready),
+  .regs_local_req_credit (regs_local_req_credit),
   .local_regs_req        (local_regs_req),
   .regs_local_rsp_valid  (regs_local_rsp_valid)
 );

@@ -134,6 +134,21 @@ package kntb_regs_pkg;
     return result;
   endfunction
 
+  // class reserves padded to a power of two, so an index never reads past the end
+  function automatic logic [CELL_CNT_W-1:0] cell_reserve_of(
+      input logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] reserve, input logic [1:0] index);
+    logic [3:0][CELL_CNT_W-1:0] padded;
+    padded = {{(4 - NUM_CLASSES) * CELL_CNT_W{1'b0}}, reserve};
+    return padded[index];
+  endfunction
+
+  function automatic logic [DESC_CNT_W-1:0] desc_reserve_of(
+      input logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] reserve, input logic [1:0] index);
+    logic [3:0][DESC_CNT_W-1:0] padded;
+    padded = {{(4 - NUM_CLASSES) * DESC_CNT_W{1'b0}}, reserve};
+    return padded[index];
+  endfunction
+
   function automatic kntb_reg_sel_t decode_bar0(input logic [OFFSET_W-1:0] addr,
                                                 input kntb_port_t port);
     kntb_reg_sel_t sel;

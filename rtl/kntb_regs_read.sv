@@ -23,22 +23,13 @@ module kntb_regs_read
   assign unused_bits  = ^seg_rd_entry.reserved;
 
   // padded to a power of two, so an index never reads past the end
-  logic [3:0][CELL_CNT_W-1:0] cell_reserve_padded;
-  logic [3:0][DESC_CNT_W-1:0] desc_reserve_padded;
   logic [15:0][ERR_COUNT_W-1:0] err_count_padded;
 
-  assign cell_reserve_padded = {{(4 - NUM_CLASSES) * CELL_CNT_W{1'b0}},
-                                engine_read_cfg.port[engine_read_sel.port].cell_reserve};
-  assign desc_reserve_padded = {{(4 - NUM_CLASSES) * DESC_CNT_W{1'b0}},
-                                engine_read_cfg.port[engine_read_sel.port].desc_reserve};
   assign err_count_padded = {{(16 - NUM_ERR_CODES) * ERR_COUNT_W{1'b0}},
                              err_read_count[engine_read_sel.port]};
 
   always_comb begin
-    // the reserves are read through the padded copies above
-    /* verilator lint_off UNUSEDSIGNAL */
     kntb_port_regs_t port_regs;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic [INDEX_W-1:0] index;
     port_regs = engine_read_cfg.port[engine_read_sel.port];
     index = engine_read_sel.index;
@@ -101,9 +92,9 @@ module kntb_regs_read
       REG_APERTURE_LIMIT_LO: read_engine_data = {port_regs.aperture_limit[31:12], 12'hFFF};
       REG_APERTURE_LIMIT_HI: read_engine_data = port_regs.aperture_limit[63:32];
       REG_DEST_CAP: read_engine_data = 32'(port_regs.dest_cap[index[1:0]]);
-      REG_CELL_RESERVE: read_engine_data = 32'(cell_reserve_padded[index[1:0]]);
+      REG_CELL_RESERVE: read_engine_data = 32'(cell_reserve_of(port_regs.cell_reserve, index[1:0]));
       REG_SPLIT_POOL: read_engine_data = 32'(port_regs.split_pool);
-      REG_DESC_RESERVE: read_engine_data = 32'(desc_reserve_padded[index[1:0]]);
+      REG_DESC_RESERVE: read_engine_data = 32'(desc_reserve_of(port_regs.desc_reserve, index[1:0]));
       REG_STALL_WEIGHT: read_engine_data = 32'(port_regs.stall_weight);
       REG_STALL_THRESHOLD: read_engine_data = 32'(port_regs.stall_threshold);
       REG_TIMEOUT: read_engine_data = 32'(port_regs.timeout_cycles);

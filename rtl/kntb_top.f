@@ -40,7 +40,11 @@ rtl/kntb_msix.sv
 rtl/kntb_regs_axil.sv
 rtl/kntb_regs_read.sv
 rtl/kntb_regs_err.sv
+rtl/kntb_regs_engine.sv
+rtl/kntb_regs_cfg.sv
+rtl/kntb_regs_lookup.sv
 rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
+rtl/kntb_regs_slice.sv
 rtl/kntb_top.sv

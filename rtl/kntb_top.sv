@@ -146,7 +146,7 @@ module kntb_top
   logic [NUM_PORTS-1:0][63:0] ing_regs_seg_rd_data;
   logic [NUM_PORTS-1:0] regs_ing_lookup_commit;
   logic [NUM_PORTS-1:0] local_regs_req_valid;
-  logic [NUM_PORTS-1:0] regs_local_req_ready;
+  logic [NUM_PORTS-1:0] regs_local_req_credit;
   kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req;
   logic [NUM_PORTS-1:0] regs_local_rsp_valid;
   kntb_bar0_rsp_t [NUM_PORTS-1:0] regs_local_rsp;
@@ -200,6 +200,33 @@ module kntb_top
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
 
+    kntb_cfg_t slice_cfg;
+    kntb_fw_entry_t [FW_ENTRIES-1:0] slice_fw_table;
+    kntb_table_wr_t slice_seg_wr;
+    logic slice_seg_rd_req;
+    logic [SEG_W-1:0] slice_seg_rd_index;
+    logic slice_lookup_commit;
+
+    // register file values enter the slice through a flop
+    kntb_regs_slice #(
+      .PORT(port)
+    ) u_regs_slice (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_cfg              (regs_cfg),
+      .regs_ing_fw_table     (regs_ing_fw_table[port]),
+      .regs_ing_seg_wr       (regs_ing_seg_wr[port]),
+      .regs_ing_seg_rd_req   (regs_ing_seg_rd_req[port]),
+      .regs_ing_seg_rd_index (regs_ing_seg_rd_index[port]),
+      .regs_ing_lookup_commit(regs_ing_lookup_commit[port]),
+      .slice_cfg             (slice_cfg),
+      .slice_fw_table        (slice_fw_table),
+      .slice_seg_wr          (slice_seg_wr),
+      .slice_seg_rd_req      (slice_seg_rd_req),
+      .slice_seg_rd_index    (slice_seg_rd_index),
+      .slice_lookup_commit   (slice_lookup_commit)
+    );
+
     kntb_ingress #(
       .PORT(port)
     ) u_ingress (
@@ -211,14 +238,14 @@ module kntb_top
       .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr[port]),
       .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit[port]),
       .ctl_ing_port_cfg             (ctl_ntb_port_cfg),
-      .regs_ing_cfg                 (regs_cfg),
-      .regs_ing_fw_table            (regs_ing_fw_table[port]),
-      .regs_ing_seg_wr              (regs_ing_seg_wr[port]),
-      .regs_ing_seg_rd_req          (regs_ing_seg_rd_req[port]),
-      .regs_ing_seg_rd_index        (regs_ing_seg_rd_index[port]),
+      .regs_ing_cfg                 (slice_cfg),
+      .regs_ing_fw_table            (slice_fw_table),
+      .regs_ing_seg_wr              (slice_seg_wr),
+      .regs_ing_seg_rd_req          (slice_seg_rd_req),
+      .regs_ing_seg_rd_index        (slice_seg_rd_index),
       .ing_regs_seg_rd_valid        (ing_regs_seg_rd_valid[port]),
       .ing_regs_seg_rd_data         (ing_regs_seg_rd_data[port]),
-      .regs_ing_lookup_commit       (regs_ing_lookup_commit[port]),
+      .regs_ing_lookup_commit       (slice_lookup_commit),
       .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
       .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
       .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
@@ -250,7 +277,7 @@ module kntb_top
     ) u_cellbuf (
       .clk                          (clk),
       .rst_n                        (rst_sync_n),
-      .regs_cbuf_cfg                (regs_cfg),
+      .regs_cbuf_cfg                (slice_cfg),
       .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
       .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
       .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
@@ -296,7 +323,7 @@ module kntb_top
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .ctl_egr_port_cfg           (ctl_ntb_port_cfg[port]),
-      .regs_egr_cfg               (regs_cfg),
+      .regs_egr_cfg               (slice_cfg),
       .cbuf_egr_voq_nonempty      (egr_voq_nonempty[port]),
       .egr_cbuf_desc_rd_req       (egr_desc_rd_req[port]),
       .egr_cbuf_desc_rd_class     (egr_desc_rd_class[port]),
@@ -338,7 +365,7 @@ module kntb_top
     ) u_tracker (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .regs_trk_cfg        (regs_cfg),
+      .regs_trk_cfg        (slice_cfg),
       .trk_egr_avail       (trk_egr_avail[port]),
       .trk_egr_free_tag    (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid (egr_trk_alloc_valid[port]),
@@ -368,7 +395,7 @@ module kntb_top
       .local_cbuf_desc_free_idx  (local_desc_free_idx[port]),
       .ing_local_posted_enq_seq  (egr_posted_enq_seq[port]),
       .local_regs_req_valid      (local_regs_req_valid[port]),
-      .regs_local_req_ready      (regs_local_req_ready[port]),
+      .regs_local_req_credit     (regs_local_req_credit[port]),
       .local_regs_req            (local_regs_req[port]),
       .regs_local_rsp_valid      (regs_local_rsp_valid[port]),
       .regs_local_rsp            (regs_local_rsp[port]),
@@ -427,7 +454,7 @@ module kntb_top
     .ing_regs_seg_rd_data  (ing_regs_seg_rd_data),
     .regs_ing_lookup_commit(regs_ing_lookup_commit),
     .local_regs_req_valid  (local_regs_req_valid),
-    .regs_local_req_ready  (regs_local_req_ready),
+    .regs_local_req_credit (regs_local_req_credit),
     .local_regs_req        (local_regs_req),
     .regs_local_rsp_valid  (regs_local_rsp_valid),
     .regs_local_rsp        (regs_local_rsp),

@@ -19,7 +19,8 @@ module kntb_local_tb;
   kntb_desc_idx_t local_cbuf_desc_free_idx;
   kntb_seq_t [NUM_PORTS-1:0] ing_local_posted_enq_seq;
   logic local_regs_req_valid;
-  logic regs_local_req_ready;
+  logic regs_local_req_credit;
+  int regs_slots_used;
   kntb_bar0_req_t local_regs_req;
   logic regs_local_rsp_valid;
   kntb_bar0_rsp_t regs_local_rsp;
@@ -44,7 +45,7 @@ module kntb_local_tb;
       .local_cbuf_desc_free_idx  (local_cbuf_desc_free_idx),
       .ing_local_posted_enq_seq  (ing_local_posted_enq_seq),
       .local_regs_req_valid      (local_regs_req_valid),
-      .regs_local_req_ready      (regs_local_req_ready),
+      .regs_local_req_credit     (regs_local_req_credit),
       .local_regs_req            (local_regs_req),
       .regs_local_rsp_valid      (regs_local_rsp_valid),
       .regs_local_rsp            (regs_local_rsp),
@@ -283,7 +284,8 @@ module kntb_local_tb;
     cbuf_local_voq_nonempty[LOCAL_QUEUE_CLASS] = local_queue.size() > 0;
     cbuf_local_voq_nonempty[CLS_CPL] = 1'($urandom);
     cbuf_local_desc_rd_gnt = local_queue.size() > 0 && $urandom_range(0, 9) < 7;
-    regs_local_req_ready = $urandom_range(0, 9) < 6;
+    regs_local_req_credit = regs_slots_used > 0 && $urandom_range(0, 9) < 6;
+    if (regs_local_req_credit) regs_slots_used--;
     egr_local_pop = local_egr_valid && $urandom_range(0, 9) < 5;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if ($urandom_range(0, 9) == 0)
@@ -307,10 +309,12 @@ module kntb_local_tb;
     end
 
     // register accesses
-    if (local_regs_req_valid && regs_local_req_ready) begin
+    if (local_regs_req_valid) begin
       kntb_desc_t desc;
       kntb_bar0_req_t want;
       int idx;
+      regs_slots_used++;
+      if (regs_slots_used > int'(REGS_BAR0_SLOTS)) error("more register requests than slots");
       if (bar0_expected.size() == 0) begin
         error("register access with no bar0 descriptor");
       end else begin
@@ -403,7 +407,8 @@ module kntb_local_tb;
     cbuf_local_desc_idx = '0;
     cbuf_local_desc = '0;
     ing_local_posted_enq_seq = '0;
-    regs_local_req_ready = 1'b0;
+    regs_local_req_credit = 1'b0;
+    regs_slots_used = 0;
     regs_local_rsp_valid = 1'b0;
     regs_local_rsp = '0;
     egr_local_pop = 1'b0;

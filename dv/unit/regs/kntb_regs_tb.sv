@@ -39,7 +39,7 @@ module kntb_regs_tb;
   logic [NUM_PORTS-1:0][63:0] ing_regs_seg_rd_data;
   logic [NUM_PORTS-1:0] regs_ing_lookup_commit;
   logic [NUM_PORTS-1:0] local_regs_req_valid;
-  logic [NUM_PORTS-1:0] regs_local_req_ready;
+  logic [NUM_PORTS-1:0] regs_local_req_credit;
   kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req;
   logic [NUM_PORTS-1:0] regs_local_rsp_valid;
   kntb_bar0_rsp_t [NUM_PORTS-1:0] regs_local_rsp;
@@ -85,7 +85,7 @@ module kntb_regs_tb;
     .ing_regs_seg_rd_data  (ing_regs_seg_rd_data),
     .regs_ing_lookup_commit(regs_ing_lookup_commit),
     .local_regs_req_valid  (local_regs_req_valid),
-    .regs_local_req_ready  (regs_local_req_ready),
+    .regs_local_req_credit (regs_local_req_credit),
     .local_regs_req        (local_regs_req),
     .regs_local_rsp_valid  (regs_local_rsp_valid),
     .regs_local_rsp        (regs_local_rsp),
@@ -516,9 +516,18 @@ module kntb_regs_tb;
     end else if (off < 16'h0300) begin
       int p = (off - 16'h100) / 16'h80;
       int word = (off - 16'h100 - 16'h80 * p) / 4;
-      if (word <= 17) begin
+      if (word <= 3) begin
+        // apertures are staged like the other 64-bit values and change whole with the high word
         rdata = m_block[p][word];
         if (word == 2) rdata |= 32'hFFF;
+        if (write && word[0] == 0) m_stage[MGMT][31:0] = merge(m_stage[MGMT][31:0], data, be);
+        if (write && word[0] == 1) begin
+          m_stage[MGMT][63:32] = merge(m_stage[MGMT][63:32], data, be);
+          m_block[p][word-1] = m_stage[MGMT][31:0] & 32'hFFFF_F000;
+          m_block[p][word] = m_stage[MGMT][63:32];
+        end
+      end else if (word <= 17) begin
+        rdata = m_block[p][word];
         if (write) m_block[p][word] = merge(m_block[p][word], data, be) & block_mask(word);
       end else if (word == 18) begin
         rdata = {30'd0, m_lock[p]};
@@ -625,7 +634,7 @@ module kntb_regs_tb;
       end
       for (int i = 0; i < BAR4_SEGMENTS; i++) begin
         if (seg_ram[p][i] !== segment_entry(p, i))
-          fail($sformatf("%s: segment %0d/%0d", where, p, i));
+          fail($sformatf("%s: segment %0d/%0d %016h, expected %016h", where, p, i, seg_ram[p][i], segment_entry(p, i)));
       end
     end
     if (regs_cfg !== expected) fail($sformatf("%s: regs_cfg differs from the model", where));
@@ -732,6 +741,25 @@ module kntb_regs_tb;
     if (data !== expected) fail($sformatf("read %05h: %08h, expected %08h", addr, data, expected));
   endtask
 
+  // the local unit of each port: a request is sent from a flop while the register file has a slot
+  int regs_slots_free[NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && regs_local_req_credit[p]) regs_slots_free[p]++;
+    end
+  end
+
+  task automatic send_request(input int p, input kntb_bar0_req_t request);
+    @(posedge clk);
+    while (regs_slots_free[p] == 0) @(posedge clk);
+    regs_slots_free[p]--;
+    local_regs_req_valid[p] <= 1'b1;
+    local_regs_req[p] <= request;
+    @(posedge clk);
+    local_regs_req_valid[p] <= 1'b0;
+  endtask
+
   // host bar0 access of one or two dws
   task automatic host_access(input int p, input bit write, input bit [15:0] off, input bit two_dw,
                              input bit [3:0] first_be, input bit [3:0] last_be,
@@ -748,11 +776,7 @@ module kntb_regs_tb;
     request.first_be = first_be;
     request.last_be = two_dw ? last_be : 4'h0;
     request.data = data;
-    @(posedge clk);
-    local_regs_req_valid[p] <= 1'b1;
-    local_regs_req[p] <= request;
-    do @(posedge clk); while (!regs_local_req_ready[p]);
-    local_regs_req_valid[p] <= 1'b0;
+    send_request(p, request);
     lookup = 0;
     for (int dw = 0; dw <= int'(two_dw); dw++) begin
       bit [15:0] dw_off = off + 16'(4 * dw);
@@ -775,7 +799,8 @@ module kntb_regs_tb;
     if (write) begin
       // the commit pulse must come with the new value
       commit_seen = 0;
-      repeat (6) begin
+      // a write waits behind at most four accesses, and a segment read among them takes longer
+      for (int wait_cycles = 0; wait_cycles < 48 && commit_seen == 0; wait_cycles++) begin
         @(posedge clk);
         if (regs_ing_lookup_commit[p]) begin
           commit_seen++;
@@ -806,6 +831,8 @@ module kntb_regs_tb;
           end
         end
       end
+      // let the segment ram stand-in take the write of the last cycle
+      @(posedge clk);
       if (commit_seen != int'(lookup))
         fail($sformatf("port %0d write %04h: %0d commit pulses", p, off, commit_seen));
     end else begin
@@ -984,11 +1011,7 @@ module kntb_regs_tb;
     request.offset = off[15:2];
     request.first_be = 4'hF;
     request.data = {32'h0, data};
-    @(posedge clk);
-    local_regs_req_valid[p] <= 1'b1;
-    local_regs_req[p] <= request;
-    do @(posedge clk); while (!regs_local_req_ready[p]);
-    local_regs_req_valid[p] <= 1'b0;
+    send_request(p, request);
     rdata = 0;
     if (!write) begin
       do @(posedge clk); while (!regs_local_rsp_valid[p]);
@@ -1124,6 +1147,7 @@ module kntb_regs_tb;
 
     // with the slots of a host used up, writes wait and none is lost
     pick_pair(s, r);
+    host_write(r, doorbell_offset(s, 2), 32'h0);
     credits_held[r] = 1'b1;
     for (int v = 0; v < 10; v++) begin
       host_write(r, doorbell_offset(s, 3), {11'd0, 5'(8 + s), 3'd0, 5'(4 + s), 3'd0, 5'(16 + v)});
@@ -1313,6 +1337,7 @@ module kntb_regs_tb;
     for (int p = 0; p < NUM_PORTS; p++) begin
       credits_held[p] = 1'b0;
       slots_used[p] = 0;
+      regs_slots_free[p] = REGS_BAR0_SLOTS;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       last_seg_wr_cycle[p] = 0;
@@ -1324,7 +1349,7 @@ module kntb_regs_tb;
     mgmt_ntb_arvalid = 1'b1;
     local_regs_req_valid = '1;
     repeat (5) @(posedge clk);
-    if (ntb_mgmt_awready || ntb_mgmt_wready || ntb_mgmt_arready || regs_local_req_ready != '0)
+    if (ntb_mgmt_awready || ntb_mgmt_wready || ntb_mgmt_arready || regs_local_req_credit != '0)
       fail("ready while in reset");
     mgmt_ntb_arvalid = 1'b0;
     local_regs_req_valid = '0;
@@ -1472,7 +1497,7 @@ module kntb_regs_tb;
   end
 
   initial begin
-    #2ms;
+    #5ms;
     $display("TEST FAILED (timeout)");
     $fatal(1);
   end
