@@ -47,4 +47,6 @@ rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
 rtl/kntb_regs_slice.sv
+rtl/kntb_contain_seq.sv
+rtl/kntb_contain.sv
 rtl/kntb_top.sv
