@@ -11,4 +11,5 @@ rtl/kntb_regs_checker.sv
 rtl/kntb_regs_msix_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv
+rtl/kntb_stats_checker.sv
 rtl/kntb_tracker_checker.sv

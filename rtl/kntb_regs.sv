@@ -51,6 +51,16 @@ module kntb_regs
   output kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req,
   input logic [NUM_PORTS-1:0] msix_regs_credit,
 
+  // containment and statistics
+  input kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
+  input logic [NUM_PORTS-1:0] ctn_regs_event,
+  input kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops,
+  output logic [NUM_PORTS-1:0] regs_ctn_release,
+  output logic regs_stats_rd_valid,
+  output kntb_stats_rd_req_t regs_stats_rd_req,
+  input logic stats_regs_rd_valid,
+  input logic [REG_DATA_W-1:0] stats_regs_rd_data,
+
   // error events
   input kntb_err_event_t [NUM_PORTS-1:0] ing_regs_err,
   input kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err,
@@ -74,9 +84,13 @@ module kntb_regs
   logic [BE_W-1:0] engine_be;
   logic [REG_DATA_W-1:0] engine_wdata;
   logic [REQUESTER_W-1:0] engine_requester;
-  logic engine_seg_read;
-  logic lookup_engine_seg_done;
-  logic [63:0] lookup_read_segment;
+  logic engine_remote_read;
+  logic lookup_engine_done;
+  logic [63:0] lookup_read_data;
+  kntb_ctn_status_t [NUM_PORTS-1:0] contain_status;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_fence_drops;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_block_drops;
+  logic [NUM_PORTS-1:0] contain_event;
   kntb_err_event_t [NUM_PORTS-1:0] engine_err;
   kntb_reg_sel_t engine_read_sel;
   logic [REG_DATA_W-1:0] read_engine_data;
@@ -185,8 +199,8 @@ module kntb_regs
     .engine_wdata          (engine_wdata),
     .engine_requester      (engine_requester),
     .cfg_engine_lock       (lock_q),
-    .engine_seg_read       (engine_seg_read),
-    .lookup_engine_seg_done(lookup_engine_seg_done),
+    .engine_remote_read    (engine_remote_read),
+    .lookup_engine_done    (lookup_engine_done),
     .regs_ing_lookup_commit(regs_ing_lookup_commit),
     .engine_err            (engine_err),
     .engine_read_sel       (engine_read_sel),
@@ -216,16 +230,39 @@ module kntb_regs
 
   // segment read back
   kntb_regs_lookup u_lookup (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .engine_seg_read       (engine_seg_read),
-    .engine_sel            (engine_sel),
-    .lookup_engine_seg_done(lookup_engine_seg_done),
-    .lookup_read_segment   (lookup_read_segment),
-    .regs_ing_seg_rd_req   (regs_ing_seg_rd_req),
-    .regs_ing_seg_rd_index (regs_ing_seg_rd_index),
-    .ing_regs_seg_rd_valid (seg_rd_valid_q),
-    .ing_regs_seg_rd_data  (seg_rd_data_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .engine_remote_read   (engine_remote_read),
+    .engine_sel           (engine_sel),
+    .lookup_engine_done   (lookup_engine_done),
+    .lookup_read_data     (lookup_read_data),
+    .regs_ing_seg_rd_req  (regs_ing_seg_rd_req),
+    .regs_ing_seg_rd_index(regs_ing_seg_rd_index),
+    .ing_regs_seg_rd_valid(seg_rd_valid_q),
+    .ing_regs_seg_rd_data (seg_rd_data_q),
+    .engine_requester     (engine_requester),
+    .regs_stats_rd_valid  (regs_stats_rd_valid),
+    .regs_stats_rd_req    (regs_stats_rd_req),
+    .stats_regs_rd_valid  (stats_regs_rd_valid),
+    .stats_regs_rd_data   (stats_regs_rd_data)
+  );
+
+  // containment registers
+  kntb_regs_contain u_contain (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .engine_write            (engine_write),
+    .engine_sel              (engine_sel),
+    .engine_be               (engine_be),
+    .engine_wdata            (engine_wdata),
+    .ctn_regs_status         (ctn_regs_status),
+    .ctn_regs_event          (ctn_regs_event),
+    .ing_regs_drops          (ing_regs_drops),
+    .regs_ctn_release        (regs_ctn_release),
+    .contain_read_status     (contain_status),
+    .contain_read_fence_drops(contain_fence_drops),
+    .contain_read_block_drops(contain_block_drops),
+    .contain_err_event       (contain_event)
   );
 
   // doorbells, scratchpads, messages and interrupt tables
@@ -282,6 +319,7 @@ module kntb_regs
     .engine_err_count_clear_code (err_count_clear_code),
     .engine_err_irq_clear        (err_irq_clear),
     .engine_err_irq_enable       (irq_enable_q),
+    .contain_err_event           (contain_event),
     .err_engine_log              (err_log),
     .err_engine_count            (err_count),
     .err_engine_irq_status       (err_irq_status),
@@ -290,18 +328,21 @@ module kntb_regs
 
   // read of the second stage
   kntb_regs_read u_read (
-    .engine_read_sel       (engine_read_sel),
-    .engine_read_cfg       (cfg_q),
-    .engine_read_fw_table  (fw_q),
-    .engine_read_lock      (lock_q),
-    .engine_read_irq_enable(irq_enable_q),
-    .engine_read_segment   (lookup_read_segment),
-    .doorbell_read_data    (doorbell_rdata),
-    .msix_read_data        (msix_rdata),
-    .err_read_log          (err_log),
-    .err_read_count        (err_count),
-    .err_read_irq_status   (err_irq_status),
-    .read_engine_data      (read_engine_data)
+    .engine_read_sel         (engine_read_sel),
+    .engine_read_cfg         (cfg_q),
+    .engine_read_fw_table    (fw_q),
+    .engine_read_lock        (lock_q),
+    .engine_read_irq_enable  (irq_enable_q),
+    .engine_read_segment     (lookup_read_data),
+    .doorbell_read_data      (doorbell_rdata),
+    .msix_read_data          (msix_rdata),
+    .contain_read_status     (contain_status),
+    .contain_read_fence_drops(contain_fence_drops),
+    .contain_read_block_drops(contain_block_drops),
+    .err_read_log            (err_log),
+    .err_read_count          (err_count),
+    .err_read_irq_status     (err_irq_status),
+    .read_engine_data        (read_engine_data)
   );
 
   assign regs_cfg = cfg_q;

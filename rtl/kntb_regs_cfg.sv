@@ -39,7 +39,6 @@ module kntb_regs_cfg
 
   kntb_cfg_t cfg_d;
   logic cfg_en;
-  kntb_fw_entry_t [NUM_PORTS-1:0][FW_ENTRIES-1:0] fw_d;
   logic fw_en;
   kntb_lock_t [NUM_PORTS-1:0] lock_d;
   logic lock_en;
@@ -51,6 +50,12 @@ module kntb_regs_cfg
   logic irq_enable_en;
   kntb_table_wr_t [NUM_PORTS-1:0] seg_wr_q;
   kntb_table_wr_t [NUM_PORTS-1:0] seg_wr_d;
+
+  logic [NUM_PORTS-1:0] err_log_clear_d;
+  logic err_count_clear_valid_d;
+  kntb_port_t err_count_clear_port_d;
+  kntb_err_code_e err_count_clear_code_d;
+  logic [IRQ_W-1:0] err_irq_clear_d;
 
   kntb_port_t port;
   logic [INDEX_W-1:0] index;
@@ -66,16 +71,15 @@ module kntb_regs_cfg
   always_comb begin
     logic [63:0] staged;
     cfg_d = cfg_q;
-    fw_d = fw_q;
     lock_d = lock_q;
     stage_d = stage_q;
     irq_enable_d = irq_enable_q;
     seg_wr_d = '0;
-    cfg_err_log_clear = '0;
-    cfg_err_count_clear_valid = 1'b0;
-    cfg_err_count_clear_port = port;
-    cfg_err_count_clear_code = kntb_err_code_e'(index[3:0]);
-    cfg_err_irq_clear = '0;
+    err_log_clear_d = '0;
+    err_count_clear_valid_d = 1'b0;
+    err_count_clear_port_d = port;
+    err_count_clear_code_d = kntb_err_code_e'(index[3:0]);
+    err_irq_clear_d = '0;
     staged = stage_padded[engine_requester];
     merged = '0;
     if (engine_write) begin
@@ -126,24 +130,6 @@ module kntb_regs_cfg
           merged = merge({31'd0, cfg_q.port[port].firewall_enable}, engine_wdata, engine_be);
           cfg_d.port[port].firewall_enable = merged[0];
         end
-        REG_FW_ENTRY: begin
-          merged = merge(
-            {
-              6'd0,
-              fw_q[port][index[FW_W-1:0]].mode,
-              fw_q[port][index[FW_W-1:0]].bus_last,
-              fw_q[port][index[FW_W-1:0]].id
-            },
-            engine_wdata,
-            engine_be
-          );
-          fw_d[port][index[FW_W-1:0]] = kntb_fw_entry_t'{
-            mode: kntb_fw_mode_e'(merged[25:24]),
-            id: merged[15:0],
-            bus_last: merged[23:16],
-            reserved: '0
-          };
-        end
         REG_WEIGHT: begin
           merged = merge({28'd0, cfg_q.port[port].weight[index[1:0]]}, engine_wdata, engine_be);
           cfg_d.port[port].weight[index[1:0]] =
@@ -164,7 +150,7 @@ module kntb_regs_cfg
           cfg_d.partition[index[1:0]] = merged[NUM_PORTS-1:0];
         end
         REG_IRQ_STATUS: begin
-          cfg_err_irq_clear = engine_wdata & byte_mask(engine_be);
+          err_irq_clear_d = engine_wdata & byte_mask(engine_be);
         end
         REG_IRQ_ENABLE: begin
           irq_enable_d = merge(irq_enable_q, engine_wdata, engine_be);
@@ -215,10 +201,10 @@ module kntb_regs_cfg
           lock_d[port].sched = merged[1];
         end
         REG_ERR_STATUS: begin
-          cfg_err_log_clear[port] = engine_be[0] && engine_wdata[0];
+          err_log_clear_d[port] = engine_be[0] && engine_wdata[0];
         end
         REG_ERR_COUNT: begin
-          cfg_err_count_clear_valid = 1'b1;
+          err_count_clear_valid_d = 1'b1;
         end
         default: begin
         end
@@ -265,11 +251,19 @@ module kntb_regs_cfg
     end
   end
 
+  // firewall entries are written by byte lane, so a write never reads the entry it changes
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fw_q <= '0;
-    end else if (fw_en) begin
-      fw_q <= fw_d;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int entry = 0; entry < FW_ENTRIES; entry++) begin
+        if (!rst_n) begin
+          fw_q[p][entry] <= '0;
+        end else if (fw_en && port == kntb_port_t'(p) && index[FW_W-1:0] == FW_W'(entry)) begin
+          if (engine_be[0]) fw_q[p][entry].id[7:0] <= engine_wdata[7:0];
+          if (engine_be[1]) fw_q[p][entry].id[15:8] <= engine_wdata[15:8];
+          if (engine_be[2]) fw_q[p][entry].bus_last <= engine_wdata[23:16];
+          if (engine_be[3]) fw_q[p][entry].mode <= kntb_fw_mode_e'(engine_wdata[25:24]);
+        end
+      end
     end
   end
 
@@ -307,6 +301,23 @@ module kntb_regs_cfg
   end
 
   assign regs_ing_seg_wr = seg_wr_q;
+
+  // clears reach the error unit one cycle later, which keeps the decode out of the counter adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_err_log_clear <= '0;
+      cfg_err_count_clear_valid <= 1'b0;
+      cfg_err_count_clear_port <= '0;
+      cfg_err_count_clear_code <= ERR_NONE;
+      cfg_err_irq_clear <= '0;
+    end else begin
+      cfg_err_log_clear <= err_log_clear_d;
+      cfg_err_count_clear_valid <= err_count_clear_valid_d;
+      cfg_err_count_clear_port <= err_count_clear_port_d;
+      cfg_err_count_clear_code <= err_count_clear_code_d;
+      cfg_err_irq_clear <= err_irq_clear_d;
+    end
+  end
 
   logic unused_merged;
   assign unused_merged = ^merged[31:26];

@@ -177,12 +177,16 @@ module kntb_regs_doorbell
     end
   end
 
+  // messages and scratchpads are written by byte lane, so a write never reads the word it changes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       message_q <= '0;
     end else if (message_en) begin
-      message_q[host][peer][message] <=
-        merge(message_q[host][peer][message], engine_doorbell_wdata, engine_doorbell_be);
+      for (int lane = 0; lane < BE_W; lane++) begin
+        if (engine_doorbell_be[lane]) begin
+          message_q[host][peer][message][lane*8+:8] <= engine_doorbell_wdata[lane*8+:8];
+        end
+      end
     end
   end
 
@@ -204,8 +208,11 @@ module kntb_regs_doorbell
       if (!rst_n) begin
         scratchpad_q[row] <= '0;
       end else if (scratchpad_en && pair == PAIR_W'(row)) begin
-        scratchpad_q[row][scratchpad] <=
-          merge(scratchpad_q[row][scratchpad], engine_doorbell_wdata, engine_doorbell_be);
+        for (int lane = 0; lane < BE_W; lane++) begin
+          if (engine_doorbell_be[lane]) begin
+            scratchpad_q[row][scratchpad][lane*8+:8] <= engine_doorbell_wdata[lane*8+:8];
+          end
+        end
       end
     end
   end

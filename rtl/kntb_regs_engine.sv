@@ -31,8 +31,8 @@ module kntb_regs_engine
   output logic [REG_DATA_W-1:0] engine_wdata,
   output logic [REQUESTER_W-1:0] engine_requester,
   input kntb_lock_t [NUM_PORTS-1:0] cfg_engine_lock,
-  output logic engine_seg_read,
-  input logic lookup_engine_seg_done,
+  output logic engine_remote_read,
+  input logic lookup_engine_done,
   output logic [NUM_PORTS-1:0] regs_ing_lookup_commit,
   output kntb_err_event_t [NUM_PORTS-1:0] engine_err,
 
@@ -55,7 +55,16 @@ module kntb_regs_engine
     logic [1:0][OFFSET_W-1:2] offset;
     logic [1:0][BE_W-1:0] be;
     logic [1:0][REG_DATA_W-1:0] data;
+    logic [1:0] remote;
   } kntb_access_t;
+
+  // the dw that executes next, so the decode starts at a flop
+  typedef struct packed {
+    logic [OFFSET_W-1:2] offset;
+    logic [BE_W-1:0] be;
+    logic [REG_DATA_W-1:0] data;
+    logic remote;
+  } kntb_dw_t;
 
   // second stage, read mux and responses
   typedef struct packed {
@@ -81,6 +90,7 @@ module kntb_regs_engine
   kntb_access_t access_q;
   kntb_access_t access_d;
   logic dw_index_q;
+  kntb_dw_t dw_q;
   logic access_error_q;
   logic access_lookup_q;
 
@@ -200,6 +210,10 @@ module kntb_regs_engine
         access_d.be[0] = queue_head[port].first_be;
         access_d.be[1] = queue_head[port].last_be;
         access_d.data = queue_head[port].data;
+        for (int dw = 0; dw < 2; dw++) begin
+          access_d.remote[dw] = !queue_head[port].write
+              && access_d.offset[dw][OFFSET_W-1:11] == {BAR0_LOOKUP_PAGE, 1'b0};
+        end
       end
     end
     if (arb_grant[MGMT_REQUESTER]) begin
@@ -213,6 +227,31 @@ module kntb_regs_engine
       access_d.offset[1] = axil_engine_req_addr[15:2];
       access_d.be[0] = axil_engine_req_write ? axil_engine_req_wstrb : '1;
       access_d.data[0] = axil_engine_req_wdata;
+      // segment words of BAR0 page 1 and pair counters are read from other units
+      access_d.remote[0] = !axil_engine_req_write && !access_d.bad_space
+          && (access_d.global_space ?
+              axil_engine_req_addr[15:9] == 7'h10 && axil_engine_req_addr[4:3] != 2'd3 :
+              axil_engine_req_addr[15:11] == {BAR0_LOOKUP_PAGE, 1'b0});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dw_q <= '0;
+    end else if (arb_accept) begin
+      dw_q <= '{
+        offset: access_d.offset[0],
+        be: access_d.be[0],
+        data: access_d.data[0],
+        remote: access_d.remote[0]
+      };
+    end else if (access_q.valid && !dw_stall) begin
+      dw_q <= '{
+        offset: access_q.offset[1],
+        be: access_q.be[1],
+        data: access_q.data[1],
+        remote: access_q.remote[1]
+      };
     end
   end
 
@@ -233,7 +272,7 @@ module kntb_regs_engine
   end
 
   // execute one dw
-  assign dw_addr = {access_q.offset[dw_index_q], 2'b00};
+  assign dw_addr = {dw_q.offset, 2'b00};
   assign dw_from_host = access_q.requester != MGMT_REQUESTER;
   assign dw_sel = access_q.global_space ? decode_global(
     dw_addr
@@ -244,16 +283,15 @@ module kntb_regs_engine
   assign dw_locked = dw_from_host && access_q.write
       && ((dw_addr[15:12] == BAR0_LOOKUP_PAGE && cfg_engine_lock[access_q.port].lookup)
           || (dw_addr[15:12] == SCHED_PAGE && cfg_engine_lock[access_q.port].sched));
-  assign engine_seg_read = access_q.valid && !access_q.write && !access_q.bad_space
-      && dw_sel.kind inside {REG_SEG_LO, REG_SEG_HI};
-  assign dw_stall = engine_seg_read && !lookup_engine_seg_done;
+  assign engine_remote_read = access_q.valid && dw_q.remote;
+  assign dw_stall = engine_remote_read && !lookup_engine_done;
   assign dw_last = dw_index_q == access_q.two_dw;
   assign access_done = access_q.valid && dw_last && !dw_stall;
 
   assign engine_write = access_q.valid && access_q.write && !dw_unmapped && !dw_locked;
   assign engine_sel = dw_sel;
-  assign engine_be = access_q.be[dw_index_q];
-  assign engine_wdata = access_q.data[dw_index_q];
+  assign engine_be = dw_q.be;
+  assign engine_wdata = dw_q.data;
   assign engine_requester = access_q.requester;
 
   // lookup commit leaves together with the new value

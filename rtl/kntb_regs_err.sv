@@ -20,6 +20,9 @@ module kntb_regs_err
   input logic [IRQ_W-1:0] engine_err_irq_clear,
   input logic [IRQ_W-1:0] engine_err_irq_enable,
 
+  // containment reported, interrupt class 7 of the port
+  input logic [NUM_PORTS-1:0] contain_err_event,
+
   output kntb_err_event_t [NUM_PORTS-1:0] err_engine_log,
   output logic [NUM_PORTS-1:0][NUM_CODES-1:0][COUNT_W-1:0] err_engine_count,
   output logic [IRQ_W-1:0] err_engine_irq_status,
@@ -121,6 +124,7 @@ module kntb_regs_err
   always_comb begin
     irq_set = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
+      irq_set[port*IRQ_CLASSES+IRQ_CLASSES-1] = contain_err_event[port];
       for (int source = 0; source < NUM_SOURCES; source++) begin
         if (err_report[port][source].valid) begin
           irq_set[port*IRQ_CLASSES+:IRQ_CLASSES] |= irq_class(err_report[port][source].code);

@@ -48,7 +48,6 @@ module kntb_regs_msix
   vector_t vector;
   logic [1:0] word;
   logic table_write;
-  logic [REG_DATA_W-1:0] merged;
 
   // configuration header and credits enter through flops
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,28 +70,33 @@ module kntb_regs_msix
   assign word = engine_msix_sel.index[1:0];
   assign table_write = engine_msix_write && !engine_msix_sel.index[7];
 
-  always_comb begin
-    case (word)
-      2'd0:
-      merged = merge({address_q[port][vector][31:2], 2'b00}, engine_msix_wdata, engine_msix_be);
-      2'd1: merged = merge(address_q[port][vector][63:32], engine_msix_wdata, engine_msix_be);
-      2'd2: merged = merge(data_q[port][vector], engine_msix_wdata, engine_msix_be);
-      default: merged = merge({31'd0, mask_q[port][vector]}, engine_msix_wdata, engine_msix_be);
-    endcase
-  end
-
+  // each byte lane is written on its own, so a write never reads the entry it changes
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      address_q <= '0;
-      data_q <= '0;
-    end else if (table_write) begin
-      case (word)
-        2'd0: address_q[port][vector][31:2] <= merged[31:2];
-        2'd1: address_q[port][vector][63:32] <= merged;
-        2'd2: data_q[port][vector] <= merged;
-        default: begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < MSIX_VECTORS; v++) begin
+        if (!rst_n) begin
+          address_q[p][v] <= '0;
+          data_q[p][v] <= '0;
+        end else if (table_write && port == kntb_port_t'(p) && vector == vector_t'(v)) begin
+          for (int lane = 0; lane < BE_W; lane++) begin
+            if (engine_msix_be[lane]) begin
+              case (word)
+                2'd0: begin
+                  if (lane == 0) begin
+                    address_q[p][v][7:2] <= engine_msix_wdata[7:2];
+                  end else begin
+                    address_q[p][v][lane*8+:8] <= engine_msix_wdata[lane*8+:8];
+                  end
+                end
+                2'd1: address_q[p][v][32+lane*8+:8] <= engine_msix_wdata[lane*8+:8];
+                2'd2: data_q[p][v][lane*8+:8] <= engine_msix_wdata[lane*8+:8];
+                default: begin
+                end
+              endcase
+            end
+          end
         end
-      endcase
+      end
     end
   end
 
@@ -100,8 +104,8 @@ module kntb_regs_msix
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
-    end else if (table_write && word == 2'd3) begin
-      mask_q[port][vector] <= merged[0];
+    end else if (table_write && word == 2'd3 && engine_msix_be[0]) begin
+      mask_q[port][vector] <= engine_msix_wdata[0];
     end
   end
 
@@ -195,6 +199,6 @@ module kntb_regs_msix
   end
 
   logic unused_bits;
-  assign unused_bits = ^{ctl_regs_port_cfg, engine_msix_sel.kind, engine_msix_read_sel.kind, merged};
+  assign unused_bits = ^{ctl_regs_port_cfg, engine_msix_sel.kind, engine_msix_read_sel.kind};
 
 endmodule

@@ -7,7 +7,8 @@ package kntb_regs_pkg;
   localparam logic [REQUESTER_W-1:0] MGMT_REQUESTER = REQUESTER_W'(NUM_PORTS);
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned NUM_ERR_SOURCES = 5;
-  localparam int unsigned NUM_ERR_CODES = 12;
+  localparam int unsigned NUM_ERR_CODES = 13;
+  localparam int unsigned DROP_COUNT_W = 16;
   localparam int unsigned ERR_COUNT_W = 16;
   localparam int unsigned IRQ_W = 32;
   localparam int unsigned OFFSET_W = BAR0_LOG2;
@@ -70,7 +71,12 @@ package kntb_regs_pkg;
     REG_ERR_HDR,
     REG_ERR_COUNT,
     REG_DOORBELL,
-    REG_MSIX
+    REG_MSIX,
+    REG_CONTAIN_STATUS,
+    REG_CONTAIN_RELEASE,
+    REG_FENCE_DROPS,
+    REG_BLOCK_DROPS,
+    REG_STATS
   } kntb_reg_kind_e;
 
   typedef struct packed {
@@ -245,6 +251,13 @@ package kntb_regs_pkg;
       if (addr[5:2] != '0 && addr[5:2] <= 4'(NUM_ERR_CODES)) begin
         sel.kind = REG_ERR_COUNT;
       end
+    end else if (addr[15:9] == 7'h10) begin
+      // pair counters: source, destination, counter and word
+      sel.port  = addr[8:7];
+      sel.index = INDEX_W'({addr[6:2]});
+      if (addr[4:3] != 2'd3) begin
+        sel.kind = REG_STATS;
+      end
     end
     if (block_hit) begin
       case (addr[6:0])
@@ -265,6 +278,10 @@ package kntb_regs_pkg;
           sel.kind  = REG_ERR_HDR;
           sel.index = INDEX_W'(addr[6:2] - 5'h15);
         end
+        7'h70: sel.kind = REG_CONTAIN_STATUS;
+        7'h74: sel.kind = REG_CONTAIN_RELEASE;
+        7'h78: sel.kind = REG_FENCE_DROPS;
+        7'h7C: sel.kind = REG_BLOCK_DROPS;
         default: sel.kind = REG_UNMAPPED;
       endcase
     end

@@ -10,6 +10,9 @@ module kntb_regs_read
   input logic [63:0] engine_read_segment,
   input logic [REG_DATA_W-1:0] doorbell_read_data,
   input logic [REG_DATA_W-1:0] msix_read_data,
+  input kntb_ctn_status_t [NUM_PORTS-1:0] contain_read_status,
+  input logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_read_fence_drops,
+  input logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_read_block_drops,
   input kntb_err_event_t [NUM_PORTS-1:0] err_read_log,
   input logic [NUM_PORTS-1:0][NUM_ERR_CODES-1:0][ERR_COUNT_W-1:0] err_read_count,
   input logic [IRQ_W-1:0] err_read_irq_status,
@@ -25,8 +28,9 @@ module kntb_regs_read
   // padded to a power of two, so an index never reads past the end
   logic [15:0][ERR_COUNT_W-1:0] err_count_padded;
 
-  assign err_count_padded = {{(16 - NUM_ERR_CODES) * ERR_COUNT_W{1'b0}},
-                             err_read_count[engine_read_sel.port]};
+  assign err_count_padded = {
+    {(16 - NUM_ERR_CODES) * ERR_COUNT_W{1'b0}}, err_read_count[engine_read_sel.port]
+  };
 
   always_comb begin
     kntb_port_regs_t port_regs;
@@ -117,6 +121,22 @@ module kntb_regs_read
       REG_ERR_COUNT: read_engine_data = 32'(err_count_padded[index[3:0]-4'd1]);
       REG_DOORBELL: read_engine_data = doorbell_read_data;
       REG_MSIX: read_engine_data = msix_read_data;
+      REG_CONTAIN_STATUS: begin
+        read_engine_data = {
+          20'd0,
+          contain_read_status[engine_read_sel.port].cause.stall,
+          contain_read_status[engine_read_sel.port].cause.flr,
+          contain_read_status[engine_read_sel.port].cause.hot_reset,
+          contain_read_status[engine_read_sel.port].cause.link_down,
+          5'd0,
+          contain_read_status[engine_read_sel.port].purge_done,
+          contain_read_status[engine_read_sel.port].blocked,
+          contain_read_status[engine_read_sel.port].fenced
+        };
+      end
+      REG_FENCE_DROPS: read_engine_data = 32'(contain_read_fence_drops[engine_read_sel.port]);
+      REG_BLOCK_DROPS: read_engine_data = 32'(contain_read_block_drops[engine_read_sel.port]);
+      REG_STATS: read_engine_data = engine_read_segment[REG_DATA_W-1:0];
       default: read_engine_data = '0;
     endcase
   end

@@ -43,10 +43,12 @@ rtl/kntb_regs_err.sv
 rtl/kntb_regs_engine.sv
 rtl/kntb_regs_cfg.sv
 rtl/kntb_regs_lookup.sv
+rtl/kntb_regs_contain.sv
 rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
 rtl/kntb_regs_slice.sv
 rtl/kntb_contain_seq.sv
 rtl/kntb_contain.sv
+rtl/kntb_stats.sv
 rtl/kntb_top.sv

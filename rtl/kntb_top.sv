@@ -177,6 +177,16 @@ module kntb_top
   logic [NUM_PORTS-1:0] local_ctn_purge_done;
   kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
 
+  // statistics
+  logic [NUM_PORTS-1:0] egr_stats_valid;
+  kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
+  logic [NUM_PORTS-1:0][STATS_BYTES_W-1:0] egr_stats_bytes;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_stats_stall;
+  logic regs_stats_rd_valid;
+  kntb_stats_rd_req_t regs_stats_rd_req;
+  logic stats_regs_rd_valid;
+  logic [REG_DATA_W-1:0] stats_regs_rd_data;
+
   kntb_reset_sync u_reset_sync (
     .clk        (clk),
     .rst_async_n(rst_n),
@@ -481,11 +491,38 @@ module kntb_top
     .regs_msix_req_valid   (regs_msix_req_valid),
     .regs_msix_req         (regs_msix_req),
     .msix_regs_credit      (msix_regs_credit),
+    .ctn_regs_status       (ctn_regs_status),
+    .ctn_regs_event        (ctn_regs_event),
+    .ing_regs_drops        (ing_regs_drops),
+    .regs_ctn_release      (regs_ctn_release),
+    .regs_stats_rd_valid   (regs_stats_rd_valid),
+    .regs_stats_rd_req     (regs_stats_rd_req),
+    .stats_regs_rd_valid   (stats_regs_rd_valid),
+    .stats_regs_rd_data    (stats_regs_rd_data),
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
     .trk_regs_err          (trk_regs_err)
   );
+
+  kntb_stats u_stats (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .egr_stats_valid    (egr_stats_valid),
+    .egr_stats_source   (egr_stats_source),
+    .egr_stats_bytes    (egr_stats_bytes),
+    .egr_stats_stall    (egr_stats_stall),
+    .regs_stats_rd_valid(regs_stats_rd_valid),
+    .regs_stats_rd_req  (regs_stats_rd_req),
+    .stats_regs_rd_valid(stats_regs_rd_valid),
+    .stats_regs_rd_data (stats_regs_rd_data)
+  );
+
+  // the pair counters stay at zero until the egress drives its statistics outputs
+  assign egr_stats_valid = '0;
+  assign egr_stats_source = '0;
+  assign egr_stats_bytes = '0;
+  assign egr_stats_stall = '0;
 
   // interrupt writes wait in the msix units until the internal source of the egress takes them
   assign egr_msix_pop = '0;
@@ -518,7 +555,6 @@ module kntb_top
   // tied low until the buffer, egress, tracker, local unit and register file drive them, so
   // no purge completes and a contained port stays fenced without reporting contained
   assign egr_ctn_stall = '0;
-  assign regs_ctn_release = '0;
   assign cbuf_ctn_purge_done = '0;
   assign egr_ctn_purge_done = '0;
   assign trk_ctn_purge_done = '0;

@@ -1,9 +1,5 @@
 `verilator_config
 
 
-// the purge, status and drop counts of containment have no consumer in the buffer, egress,
-// tracker, local unit or register file yet
+// the purge of containment has no consumer in the buffer, egress, tracker or local unit yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_purge*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_status*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_event*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_regs_drops*"

@@ -51,6 +51,14 @@ module kntb_regs_tb;
   logic [NUM_PORTS-1:0] regs_msix_req_valid;
   kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
   logic [NUM_PORTS-1:0] msix_regs_credit;
+  kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
+  logic [NUM_PORTS-1:0] ctn_regs_event;
+  kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
+  logic [NUM_PORTS-1:0] regs_ctn_release;
+  logic regs_stats_rd_valid;
+  kntb_stats_rd_req_t regs_stats_rd_req;
+  logic stats_regs_rd_valid;
+  logic [REG_DATA_W-1:0] stats_regs_rd_data;
 
   kntb_regs u_dut (
     .clk                   (clk),
@@ -92,6 +100,14 @@ module kntb_regs_tb;
     .regs_msix_req_valid   (regs_msix_req_valid),
     .regs_msix_req         (regs_msix_req),
     .msix_regs_credit      (msix_regs_credit),
+    .ctn_regs_status       (ctn_regs_status),
+    .ctn_regs_event        (ctn_regs_event),
+    .ing_regs_drops        (ing_regs_drops),
+    .regs_ctn_release      (regs_ctn_release),
+    .regs_stats_rd_valid   (regs_stats_rd_valid),
+    .regs_stats_rd_req     (regs_stats_rd_req),
+    .stats_regs_rd_valid   (stats_regs_rd_valid),
+    .stats_regs_rd_data    (stats_regs_rd_data),
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
@@ -150,6 +166,14 @@ module kntb_regs_tb;
   bit m_function_mask[NUM_PORTS];
   int m_expected_msix[NUM_PORTS][32];
   int msix_received[NUM_PORTS];
+
+  // containment registers and pair counters
+  bit [31:0] m_fence_drops[NUM_PORTS];
+  bit [31:0] m_block_drops[NUM_PORTS];
+  int m_release_expected[NUM_PORTS];
+  int release_seen[NUM_PORTS];
+  bit [47:0] m_stats[NUM_PORTS][NUM_PORTS][3];
+  bit [15:0] m_stats_latch;
 
   // per-port block words, by offset / 4, with their writable masks
   function automatic bit [31:0] block_mask(int word);
@@ -212,6 +236,9 @@ module kntb_regs_tb;
         m_expected_msix[p][v] = 0;
       end
       m_pending[p] = 0;
+      m_fence_drops[p] = 0;
+      m_block_drops[p] = 0;
+      m_release_expected[p] = 0;
       m_msix_enable[p] = 0;
       m_function_mask[p] = 0;
       msix_received[p] = 0;
@@ -219,6 +246,21 @@ module kntb_regs_tb;
     for (int r = 0; r <= NUM_PORTS; r++) m_stage[r] = 0;
     m_irq_enable = 0;
     m_irq_status = 0;
+    m_stats_latch = 0;
+  endfunction
+
+  function automatic bit [31:0] contain_status_word(int p);
+    return {
+      20'd0,
+      ctn_regs_status[p].cause.stall,
+      ctn_regs_status[p].cause.flr,
+      ctn_regs_status[p].cause.hot_reset,
+      ctn_regs_status[p].cause.link_down,
+      5'd0,
+      ctn_regs_status[p].purge_done,
+      ctn_regs_status[p].blocked,
+      ctn_regs_status[p].fenced
+    };
   endfunction
 
   function automatic bit [31:0] merge(bit [31:0] old_value, bit [31:0] new_value, bit [3:0] be);
@@ -537,12 +579,30 @@ module kntb_regs_tb;
         if (write && be[0] && data[0]) m_err_valid[p] = 0;
       end else if (word >= 21 && word <= 26) begin
         rdata = header_word(m_err_log[p].hdr, word - 21);
+      end else if (word == 28) begin
+        rdata = contain_status_word(p);
+      end else if (word == 29) begin
+        if (write && be[0] && data[0]) m_release_expected[p]++;
+      end else if (word == 30) begin
+        rdata = m_fence_drops[p];
+        if (write) m_fence_drops[p] = 0;
+      end else if (word == 31) begin
+        rdata = m_block_drops[p];
+        if (write) m_block_drops[p] = 0;
       end else begin
         mapped = 0;
       end
-    end else if (off[15:8] == 8'h10 && off[5:2] >= 1 && off[5:2] <= 12) begin
+    end else if (off[15:8] == 8'h10 && off[5:2] >= 1 && off[5:2] <= 13) begin
       rdata = m_count[off[7:6]][off[5:2]];
       if (write) m_count[off[7:6]][off[5:2]] = 0;
+    end else if (off[15:9] == 7'h10 && off[4:3] != 3) begin
+      // a low word read latches the high word for the same reader
+      if (!write && !off[2]) begin
+        rdata = m_stats[off[8:7]][off[6:5]][off[4:3]][31:0];
+        m_stats_latch = m_stats[off[8:7]][off[6:5]][off[4:3]][47:32];
+      end else if (!write) begin
+        rdata = {16'd0, m_stats_latch};
+      end
     end else begin
       mapped = 0;
     end
@@ -884,7 +944,10 @@ module kntb_regs_tb;
       1: return 20'h00100 + 20'(4 * $urandom_range(127, 0));
       2: return 20'h00100 + 20'(4 * $urandom_range(17, 0)) + 20'(128 * $urandom_range(3, 0));
       3: return 20'h00028 + 20'(4 * $urandom_range(40, 0));
-      4: return 20'h01000 + 20'(4 * $urandom_range(63, 0));
+      4: begin
+        if ($urandom_range(1, 0) == 0) return 20'h02000 + 20'(4 * $urandom_range(127, 0));
+        return 20'h01000 + 20'(4 * $urandom_range(63, 0));
+      end
       5: return 20'(20'h10000 * $urandom_range(4, 1)) + 20'(random_bar0_offset(1));
       6: return 20'(20'h10000 * $urandom_range(15, 5)) + 20'(4 * $urandom_range(16'h3FFF, 0));
       default: return 20'(20'h10000 * $urandom_range(4, 1)) + 20'(random_bar0_offset(0));
@@ -900,13 +963,25 @@ module kntb_regs_tb;
           reports[source][p] = '0;
           if ($urandom_range(3, 0) == 0) begin
             reports[source][p].valid = 1'b1;
-            reports[source][p].code  = kntb_err_code_e'($urandom_range(12, 1));
+            reports[source][p].code  = kntb_err_code_e'($urandom_range(13, 1));
             reports[source][p].hdr   = {$urandom, $urandom, $urandom, $urandom, $urandom};
           end
         end
       end
       @(posedge clk);
       for (int p = 0; p < NUM_PORTS; p++) begin
+        kntb_ing_drops_t drops;
+        bit contained;
+        drops.fenced = 2'($urandom_range(3, 0));
+        drops.blocked = 1'($urandom);
+        contained = $urandom_range(7, 0) == 0;
+        ing_regs_drops[p] <= drops;
+        ctn_regs_event[p] <= contained;
+        if (contained) m_irq_status[8*p+7] = 1'b1;
+        m_fence_drops[p] = m_fence_drops[p] + drops.fenced > 32'hFFFF ? 32'hFFFF :
+            m_fence_drops[p] + drops.fenced;
+        m_block_drops[p] = m_block_drops[p] + drops.blocked > 32'hFFFF ? 32'hFFFF :
+            m_block_drops[p] + drops.blocked;
         ing_regs_err[p]  <= reports[0][p];
         cbuf_regs_err[p] <= reports[1][p];
         egr_regs_err[p]  <= reports[2][p];
@@ -917,6 +992,8 @@ module kntb_regs_tb;
       end
     end
     @(posedge clk);
+    ing_regs_drops <= '0;
+    ctn_regs_event <= '0;
     ing_regs_err  <= '0;
     cbuf_regs_err <= '0;
     egr_regs_err  <= '0;
@@ -929,7 +1006,8 @@ module kntb_regs_tb;
       mgmt_check_read(20'h00150 + 20'(128 * p));
       for (int word = 0; word < 6; word++)
       mgmt_check_read(20'h00154 + 20'(128 * p) + 20'(4 * word));
-      for (int e = 1; e <= 12; e++) mgmt_check_read(20'h01000 + 20'(64 * p) + 20'(4 * e));
+      for (int e = 1; e <= 13; e++) mgmt_check_read(20'h01000 + 20'(64 * p) + 20'(4 * e));
+      for (int word = 28; word < 32; word++) mgmt_check_read(20'h00100 + 20'(128 * p) + 20'(4 * word));
       mgmt_check_read(20'h10008 * (p + 1) - 20'(p * 0));
     end
     mgmt_check_read(20'h00020);
@@ -1310,6 +1388,105 @@ module kntb_regs_tb;
     $display("races checked");
   endtask
 
+  // statistics unit stand-in: answers three cycles after the request, and a low word read
+  // latches the high word for its reader
+  typedef struct {
+    longint unsigned due;
+    bit [31:0] data;
+  } stats_answer_t;
+
+  bit [15:0] stats_latch[8];
+  stats_answer_t stats_answers[$];
+
+  always @(posedge clk) begin
+    stats_regs_rd_valid <= 1'b0;
+    if (rst_n && regs_stats_rd_valid) begin
+      stats_answer_t answer;
+      bit [47:0] value;
+      value = m_stats[regs_stats_rd_req.source][regs_stats_rd_req.dest][regs_stats_rd_req.counter];
+      answer.due = cycle + 2;
+      if (!regs_stats_rd_req.high) begin
+        answer.data = value[31:0];
+        stats_latch[regs_stats_rd_req.reader] = value[47:32];
+      end else begin
+        answer.data = {16'd0, stats_latch[regs_stats_rd_req.reader]};
+      end
+      if (regs_stats_rd_req.reader != 3'(MGMT)) fail("statistics read for a host");
+      stats_answers.push_back(answer);
+    end
+    if (stats_answers.size() > 0 && stats_answers[0].due <= cycle) begin
+      stats_regs_rd_valid <= 1'b1;
+      stats_regs_rd_data <= stats_answers.pop_front().data;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && regs_ctn_release[p]) release_seen[p]++;
+    end
+  end
+
+  task automatic check_releases(string where);
+    repeat (4) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (release_seen[p] != m_release_expected[p])
+        fail($sformatf("%s: port %0d released %0d times, expected %0d", where, p, release_seen[p],
+                       m_release_expected[p]));
+    end
+  endtask
+
+  task automatic test_contain_and_stats();
+    // status, release and drop counters of every port
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [19:0] block = 20'h00100 + 20'(128 * p);
+      ctn_regs_status[p] = kntb_ctn_status_t'($urandom);
+      repeat (3) @(posedge clk);
+      mgmt_check_read(block + 20'h70);
+      mgmt_write(block + 20'h70, $urandom, 4'hF);
+      mgmt_check_read(block + 20'h70);
+      mgmt_write(block + 20'h74, 32'h1, 4'hF);
+      mgmt_write(block + 20'h74, 32'hFFFF_FFFE, 4'hF);
+      mgmt_write(block + 20'h74, 32'h1, 4'hE);
+      mgmt_check_read(block + 20'h74);
+      mgmt_write(block + 20'h74, 32'h0000_0001, 4'h1);
+    end
+    check_releases("release");
+    inject_errors(30);
+    check_error_state();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mgmt_write(20'h00178 + 20'(128 * p), 32'h0, 4'h0);
+      mgmt_write(20'h0017C + 20'(128 * p), 32'h0, 4'h0);
+    end
+    inject_errors(5);
+    check_error_state();
+    $display("containment registers checked");
+
+    // every pair counter, low word then high word
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        for (int c = 0; c < 4; c++) begin
+          bit [19:0] addr = 20'h02000 + 20'(128 * s) + 20'(32 * d) + 20'(8 * c);
+          mgmt_check_read(addr);
+          mgmt_check_read(addr + 20'h4);
+        end
+      end
+    end
+
+    // the high word is the one latched by the low word read, even when the counter has moved on
+    for (int n = 0; n < 24; n++) begin
+      int s = $urandom_range(3, 0);
+      int d = $urandom_range(3, 0);
+      int c = $urandom_range(2, 0);
+      bit [19:0] addr = 20'h02000 + 20'(128 * s) + 20'(32 * d) + 20'(8 * c);
+      mgmt_check_read(addr);
+      m_stats[s][d][c] = m_stats[s][d][c] + {$urandom_range(7, 1), 32'h0} + 48'($urandom);
+      if ($urandom_range(1, 0) == 0) mgmt_write(addr + 20'h4, $urandom, 4'hF);
+      if ($urandom_range(1, 0) == 0) mgmt_check_read(20'h00024);
+      mgmt_check_read(addr + 20'h4);
+    end
+    $display("statistics checked");
+  endtask
+
   initial begin
     bit [31:0] data;
     bit [ 1:0] resp;
@@ -1334,6 +1511,15 @@ module kntb_regs_tb;
     trk_regs_err = '0;
     ctl_regs_port_cfg = '0;
     msix_regs_credit = '0;
+    ing_regs_drops = '0;
+    ctn_regs_event = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      ctn_regs_status[p] = kntb_ctn_status_t'($urandom);
+      release_seen[p] = 0;
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        for (int c = 0; c < 3; c++) m_stats[p][d][c] = {$urandom, $urandom};
+      end
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       credits_held[p] = 1'b0;
       slots_used[p] = 0;
@@ -1486,6 +1672,7 @@ module kntb_regs_tb;
     test_msix_masking();
     test_messages_and_scratchpads();
     test_races();
+    test_contain_and_stats();
 
     if (errors == 0) begin
       $display("TEST PASSED");
