@@ -1349,7 +1349,10 @@ translation RAM of each ingress and are written and read back through ``regs_ing
    * - ``kntb_regs_cfg``
      - Configuration, firewall, lock and interrupt enable flops, staging registers and segment writes
    * - ``kntb_regs_lookup``
-     - Segment read back from the translation RAMs
+     - Reads that wait for another unit: segment words from the translation RAMs and pair counters from the
+       statistics unit
+   * - ``kntb_regs_contain``
+     - Containment status, release pulses and drop counters of every port
    * - ``kntb_regs_read``
      - Read multiplexer of the second stage
    * - ``kntb_regs_err``
@@ -1490,11 +1493,27 @@ In this build the egress has no port for ``msix_egr_valid`` yet, so ``egr_msix_p
 ``kntb_top`` and MSI-X writes wait in the queue of their port. The top-level test ``doorbell_msix`` stays a known
 failure until the internal source takes them.
 
+Statistics and containment
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A management read of a pair counter is held in the execute stage like a segment read. ``kntb_regs_lookup`` sends
+one request on ``regs_stats_rd_valid`` and ``regs_stats_rd_req`` with reader 4 (management), the pair, the counter
+and the word, and the access proceeds in the cycle after ``stats_regs_rd_valid``. The statistics unit latches the
+high word of a counter for each reader on a low word read, so the two reads of management return one 48-bit
+value. In this build the egresses do not drive the statistics unit yet, so ``kntb_top`` ties its inputs to zero
+and every counter reads 0.
+
+``kntb_regs_contain`` registers ``ctn_regs_status``, ``ctn_regs_event`` and ``ing_regs_drops`` on entry. A write
+of 1 to ``CONTAIN_RELEASE`` of port p leaves on ``regs_ctn_release[p]`` from a flop in the next cycle. A
+containment event sets interrupt class 7 of its port in ``kntb_regs_err``, next to the classes of the error codes.
+
 Errors
 ~~~~~~
 
 Each port has five error sources: ingress, cell buffer, egress, tracker and the register file itself, which
-reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. Every source may report once per cycle. Counters
+reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. The reports of the slices enter the register
+file through flops. Clears of the log, counters and interrupt status are registered after the decode, so they
+reach ``kntb_regs_err`` one cycle after their write executes and the decode stays out of the counter adders. Every source may report once per cycle. Counters
 add the number of reports of their code in that cycle and saturate. The first-error capture takes the lowest
 source of the first cycle with a report. ``ntb_mgmt_irq`` is registered from the enabled status bits, so it rises
 one cycle after the status bit.
@@ -1505,13 +1524,16 @@ Verification
 ~~~~~~~~~~~~
 
 The unit testbench ``kntb_regs_tb`` keeps a model of every register written from the register manual, drives
-management and the four BAR0 queues with random and directed accesses, and stands in for the ingress segment
-RAMs and for the MSI-X queues of the slices, which return slots after random delays. It checks every read, every
+management and the four BAR0 queues (each holding its four slots) with random and directed accesses, and stands in
+for the ingress segment RAMs, the statistics unit, the containment unit and the MSI-X queues of the slices, which
+return slots after random delays. It checks every read, every
 programmed output, every commit and every interrupt write against the model: the doorbells of every ordered pair,
 doorbell masks, vector maps, vector masks with pending bits, the function mask, MSI-X disabled, all slots in use,
 messages written while full and acknowledged by the wrong side, scratchpads from both hosts and management, and
 same-cycle races of a doorbell set and clear, a message write and acknowledge, and three scratchpad writers, where
-it accepts exactly the outcomes listed in the interface specification.
+it accepts exactly the outcomes listed in the interface specification. It also checks containment status, release
+pulses, drop counters and interrupt class 7, and pair counter reads whose counter moves between the low and the
+high word.
 
 ``kntb_msix_tb`` sends 9,000 requests through ``kntb_msix`` at full rate and with a slow and a random egress,
 resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in

@@ -427,37 +427,8 @@ contained and waits for the release in the same way.
    * - A stall of x still reported when x is released from a block
      - x is blocked again
 
-.. list-table:: Containment registers, in the per-port management block of port p
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Bits
-     - Reset
-     - Description
-   * - ``0x70``
-     - ``CONTAIN_STATUS``
-     - 0 ``FENCED``, 1 ``BLOCKED``, 2 ``PURGE_DONE``, 8 ``LINK_DOWN``, 9 ``HOT_RESET``, 10 ``FLR``,
-       11 ``STALL``
-     - 0
-     - Read only. Containment state of port p and every cause seen since the containment began.
-   * - ``0x74``
-     - ``CONTAIN_RELEASE``
-     - 0 ``RELEASE``
-     - 0
-     - Write 1 to readmit port p. Reads return 0.
-   * - ``0x78``
-     - ``FENCE_DROPS``
-     - 15:0
-     - 0
-     - TLPs of host p dropped while p was contained, saturating. Any write clears it.
-   * - ``0x7C``
-     - ``BLOCK_DROPS``
-     - 15:0
-     - 0
-     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
-
-Interrupt class 7 of port p is set when p reports contained. ``ERR_UNAVAILABLE`` is error code 13, with no
-interrupt class, and is counted in ``ERR_COUNT(p, 13)`` of the port that received the TLP. In this build the
-register file does not yet hold these registers, and the cell buffer, egress, tracker and local unit do not
-yet purge, so a contained port never reports contained (see the architecture, section Containment unit).
+The containment registers (``CONTAIN_STATUS``, ``CONTAIN_RELEASE``, ``FENCE_DROPS`` and ``BLOCK_DROPS``) are in the
+per-port management block of the register manual. Interrupt class 7 of port p is set when p reports contained.
+``ERR_UNAVAILABLE`` is error code 13, with no interrupt class, and is counted in ``ERR_COUNT(p, 13)`` of the port
+that received the TLP. In this build the cell buffer, egress, tracker and local unit do not yet purge, so a
+contained port never reports contained (see the architecture, section Containment unit).

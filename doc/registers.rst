@@ -516,6 +516,27 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - 12:0 byte count, 22:16 lower address
      - 0
      -
+   * - ``0x70``
+     - ``CONTAIN_STATUS``
+     - 0 ``FENCED``, 1 ``BLOCKED``, 2 ``PURGE_DONE``, 8 ``LINK_DOWN``, 9 ``HOT_RESET``, 10 ``FLR``,
+       11 ``STALL``
+     - 0
+     - Read only. Containment state of port p and every cause seen since the containment began.
+   * - ``0x74``
+     - ``CONTAIN_RELEASE``
+     - 0 ``RELEASE``
+     - 0
+     - Write 1 to readmit port p. Reads return 0.
+   * - ``0x78``
+     - ``FENCE_DROPS``
+     - 15:0
+     - 0
+     - TLPs of host p dropped while p was contained, saturating. Any write clears it.
+   * - ``0x7C``
+     - ``BLOCK_DROPS``
+     - 15:0
+     - 0
+     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
 
 Aperture bases and limits are staged and committed like segment entries (see the lookup page): a write of a low
 word merges into the low half of the management staging register, and a write of a high word commits the whole
@@ -523,6 +544,36 @@ staging register, so a TLP never sees half of a new aperture. Software writes th
 Reads return the committed value.
 
 Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kntb_cpl_status_e``.
+
+``CONTAIN_STATUS`` follows the containment unit with a delay of one cycle. A write of 1 to ``CONTAIN_RELEASE``
+reaches the containment unit as one release of port p two cycles after the write executes, and the containment
+specification (interface specification, section Containment) says when it is taken.
+
+.. list-table:: Pair counters
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x02000 + 0x80*s + 0x20*d + 8*c``, s, d = 0..3, c = 0..2
+     - ``STATS_LO(s, d, c)``
+     - 31:0
+     - 0
+     - Bits 31:0 of counter c of source s toward destination d. The read also latches bits 47:32.
+   * - ``0x02004 + 0x80*s + 0x20*d + 8*c``
+     - ``STATS_HI(s, d, c)``
+     - 15:0
+     - 0
+     - Bits 47:32 latched by the last ``STATS_LO`` read of management, whichever counter it was
+
+Counter c is 0 for payload bytes, 1 for TLPs and 2 for cycles in which the head of source s waited for the
+credits of d alone. Source d toward destination d counts the internal source of port d. The counters are 48 bits
+wide, count from reset and wrap. Software reads ``STATS_LO`` and then ``STATS_HI`` of the same counter and gets the
+48-bit value of the moment of the low read, even if the counter moved on between the two reads. Writes are ignored.
+Offsets with c = 3 are unmapped. Each read waits for the statistics unit, which takes a few cycles longer than a
+register read.
 
 .. list-table:: Error counters
    :header-rows: 1
@@ -532,7 +583,7 @@ Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kn
      - Bits
      - Reset
      - Description
-   * - ``0x01000 + 0x40*p + 4*e``, e = 1..12
+   * - ``0x01000 + 0x40*p + 4*e``, e = 1..13
      - ``ERR_COUNT(p, e)``
      - 15:0
      - 0
@@ -544,8 +595,10 @@ Error codes and interrupts
 Each unit reports at most one error per port per cycle, and so does the register file itself. Every report
 increments the counter of its port and code. When ``ERR_STATUS.VALID`` of the port is clear, the first report is
 captured with its header and ``VALID`` is set. Of reports arriving in the same cycle the ingress wins, then the
-cell buffer, the egress, the tracker and the register file. A clear and a report in the same cycle leave the
-report captured. A report whose code has an interrupt class sets its status bit.
+cell buffer, the egress, the tracker and the register file. A write to ``ERR_STATUS``, ``ERR_COUNT`` or
+``IRQ_STATUS`` clears in the cycle after it executes. A clear and a report in that cycle leave the report
+captured. A report whose code has an interrupt class sets its status bit. An uncorrectable ECC error in a cell is
+reported by the egress that read the cell, under its own port, with the header of the TLP the cell belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -589,9 +642,21 @@ report captured. A report whose code has an interrupt class sets its status bit.
    * - 12
      - ``ERR_RX_OVERFLOW``
      - none
+   * - 13
+     - ``ERR_UNAVAILABLE``
+     - none
 
-Bit 7 of each port's interrupt byte is reserved. A status bit that is set in the same cycle as a write of 1
-clears it stays set.
+Interrupt class 7 of port p is not an error code. It is set when port p reports contained, after a link down, hot
+reset, function-level reset or stall block. A status bit that is set in the same cycle as a write of 1 clears it
+stays set.
+
+Lock bits
+---------
+
+``LOCK.LOOKUP`` and ``LOCK.SCHED`` of port p protect BAR0 pages 1 and 2 of port p, the only host-visible pages
+that management programs. Everything else that management owns (the global registers, port blocks, error
+counters, containment registers and pair counters) lies in the management space, which no host can reach. Pages 3
+and 4 belong to the host and its peers and have no lock bit. Management writes ignore every lock bit.
 
 Programming after reset
 -----------------------

@@ -102,6 +102,7 @@
 #define KNTB_IRQ_UNEXPECTED 4u
 #define KNTB_IRQ_ECC_UNCORR 5u
 #define KNTB_IRQ_TIMEOUT 6u
+#define KNTB_IRQ_CONTAINED 7u
 
 #define KNTB_PORT_BLOCK(p) (0x00100u + 0x80u * (uint32_t)(p))
 #define KNTB_APERTURE_BASE_LO(p) (KNTB_PORT_BLOCK(p) + 0x00u)
@@ -123,8 +124,27 @@
 #define KNTB_ERR_STATUS_CODE_SHIFT 4
 #define KNTB_ERR_STATUS_CODE_MASK 0x000000F0u
 #define KNTB_ERR_HDR(p, n) (KNTB_PORT_BLOCK(p) + 0x54u + 4u * (uint32_t)(n))
+#define KNTB_CONTAIN_STATUS(p) (KNTB_PORT_BLOCK(p) + 0x70u)
+#define KNTB_CONTAIN_STATUS_FENCED (1u << 0)
+#define KNTB_CONTAIN_STATUS_BLOCKED (1u << 1)
+#define KNTB_CONTAIN_STATUS_PURGE_DONE (1u << 2)
+#define KNTB_CONTAIN_STATUS_LINK_DOWN (1u << 8)
+#define KNTB_CONTAIN_STATUS_HOT_RESET (1u << 9)
+#define KNTB_CONTAIN_STATUS_FLR (1u << 10)
+#define KNTB_CONTAIN_STATUS_STALL (1u << 11)
+#define KNTB_CONTAIN_RELEASE(p) (KNTB_PORT_BLOCK(p) + 0x74u)
+#define KNTB_CONTAIN_RELEASE_RELEASE (1u << 0)
+#define KNTB_FENCE_DROPS(p) (KNTB_PORT_BLOCK(p) + 0x78u)
+#define KNTB_BLOCK_DROPS(p) (KNTB_PORT_BLOCK(p) + 0x7Cu)
 
 #define KNTB_ERR_COUNT(p, e) (0x01000u + 0x40u * (uint32_t)(p) + 4u * (uint32_t)(e))
+
+#define KNTB_STATS_BYTES 0u
+#define KNTB_STATS_TLPS 1u
+#define KNTB_STATS_STALLS 2u
+#define KNTB_STATS_LO(s, d, c) \
+  (0x02000u + 0x80u * (uint32_t)(s) + 0x20u * (uint32_t)(d) + 8u * (uint32_t)(c))
+#define KNTB_STATS_HI(s, d, c) (KNTB_STATS_LO(s, d, c) + 4u)
 
 #define KNTB_CLASS_P 0u
 #define KNTB_CLASS_NP 1u
@@ -142,5 +162,6 @@
 #define KNTB_ERR_TIMEOUT 10u
 #define KNTB_ERR_BAR0_ACCESS 11u
 #define KNTB_ERR_RX_OVERFLOW 12u
+#define KNTB_ERR_UNAVAILABLE 13u
 
 #endif
