@@ -1416,12 +1416,14 @@ their BAR0 request queues, which are flops. A grant loads the access register, w
 two DWs, pops the queue and returns a slot. A new access is granted in the cycle the previous one finishes, so
 single-DW accesses run back to back at one per cycle. A two-DW access takes two cycles, one per DW.
 
-The engine has two stages. In the execute stage the DW offset is decoded into a register kind, a port and an
-index, and a write updates its flops at the end of the cycle. The decoded selection of a read is registered, and
-in the second stage ``kntb_regs_read`` selects the data from the current flops. A read in the second stage
-therefore sees every write of earlier accesses and none of later ones. Read responses to host p leave on
-``regs_local_rsp`` two cycles after the last DW executed, in execution order. The result of a management access
-is registered once more before the AXI4-Lite front end registers its response.
+The engine has three stages. The DW about to execute sits in a register of its own, so the decode starts at a
+flop. In the execute stage the DW offset is decoded into a register kind, a port and an index, and a write updates
+its flops at the end of the cycle. The decoded selection of a read is registered, and in the second stage
+``kntb_regs_read``, ``kntb_regs_doorbell`` and ``kntb_regs_msix`` each select their data from the current flops
+into a register of their own. The third stage picks one of the three by the register kind and builds the
+response. A read therefore sees every write of earlier accesses and none of later ones. Read responses to host p
+leave on ``regs_local_rsp`` three cycles after the last DW executed, in execution order. The AXI4-Lite front end
+registers the management response from the third stage.
 
 Management uses one AXI4-Lite front end that holds an address and data pair for writes and an address for reads.
 When both a write and a read wait, they alternate. The ready signals are held low in reset and in the first cycle
@@ -1542,10 +1544,11 @@ order against the requests and that each stamp lies between the posted counts at
 Timing
 ~~~~~~
 
-The longest paths are the offset decode into the write enables of the firewall table (128 entries of 32 bits) and
-the second-stage read multiplexer, which is about eight levels of 4:1 selection. The MSI-X send path is a 32-bit
-priority encoder followed by a 32:1 selection of the 94-bit table entry, both from flops. No path holds an adder wider
-than the 17-bit saturating error counter.
+The longest paths are the grant of the arbiter into the DW register, the decode into the write enables of the
+MSI-X tables, messages and firewall entries, and the second-stage read multiplexers. Writes of those arrays go by
+byte lane, so no write path reads the entry it changes. The MSI-X send path is a 32-bit priority encoder followed by
+a 32:1 selection of the 94-bit table entry, both from flops. No path holds an adder wider than the 17-bit saturating
+counters, and their clears arrive from flops.
 
 Memories
 --------

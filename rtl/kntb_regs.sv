@@ -115,6 +115,11 @@ module kntb_regs
 
   logic [REG_DATA_W-1:0] doorbell_rdata;
   logic [REG_DATA_W-1:0] msix_rdata;
+  logic [REG_DATA_W-1:0] base_rdata;
+  kntb_reg_kind_e read_kind_q;
+  logic [REG_DATA_W-1:0] doorbell_rdata_q;
+  logic [REG_DATA_W-1:0] msix_rdata_q;
+  logic [REG_DATA_W-1:0] base_rdata_q;
   kntb_raise_t doorbell_raise;
 
   logic unused_inputs;
@@ -334,16 +339,37 @@ module kntb_regs
     .engine_read_lock        (lock_q),
     .engine_read_irq_enable  (irq_enable_q),
     .engine_read_segment     (lookup_read_data),
-    .doorbell_read_data      (doorbell_rdata),
-    .msix_read_data          (msix_rdata),
     .contain_read_status     (contain_status),
     .contain_read_fence_drops(contain_fence_drops),
     .contain_read_block_drops(contain_block_drops),
     .err_read_log            (err_log),
     .err_read_count          (err_count),
     .err_read_irq_status     (err_irq_status),
-    .read_engine_data        (read_engine_data)
+    .read_engine_data        (base_rdata)
   );
+
+  // the groups are registered apart and joined in the third stage, to split the read multiplexer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_kind_q <= REG_UNMAPPED;
+    end else begin
+      read_kind_q <= engine_read_sel.kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    doorbell_rdata_q <= doorbell_rdata;
+    msix_rdata_q <= msix_rdata;
+    base_rdata_q <= base_rdata;
+  end
+
+  always_comb begin
+    case (read_kind_q)
+      REG_DOORBELL: read_engine_data = doorbell_rdata_q;
+      REG_MSIX: read_engine_data = msix_rdata_q;
+      default: read_engine_data = base_rdata_q;
+    endcase
+  end
 
   assign regs_cfg = cfg_q;
   assign regs_ing_fw_table = fw_q;

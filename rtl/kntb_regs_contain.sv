@@ -32,6 +32,8 @@ module kntb_regs_contain
   logic [NUM_PORTS-1:0] release_q;
   logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] fence_drops_q;
   logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] block_drops_q;
+  logic [NUM_PORTS-1:0] fence_clear_q;
+  logic [NUM_PORTS-1:0] block_clear_q;
 
   // inputs from the containment unit and the slices enter a flop
   always_ff @(posedge clk or negedge rst_n) begin
@@ -59,6 +61,23 @@ module kntb_regs_contain
     end
   end
 
+  // clears are registered after the decode, so it stays out of the counter adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_clear_q <= '0;
+      block_clear_q <= '0;
+    end else begin
+      fence_clear_q <= '0;
+      block_clear_q <= '0;
+      if (engine_write && engine_sel.kind == REG_FENCE_DROPS) begin
+        fence_clear_q[engine_sel.port] <= 1'b1;
+      end
+      if (engine_write && engine_sel.kind == REG_BLOCK_DROPS) begin
+        block_clear_q[engine_sel.port] <= 1'b1;
+      end
+    end
+  end
+
   // drop counters saturate, and any write clears one
   always_ff @(posedge clk or negedge rst_n) begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -70,10 +89,8 @@ module kntb_regs_contain
         logic [DROP_COUNT_W:0] block_sum;
         logic fence_clear;
         logic block_clear;
-        fence_clear = engine_write && engine_sel.kind == REG_FENCE_DROPS
-            && engine_sel.port == kntb_port_t'(port);
-        block_clear = engine_write && engine_sel.kind == REG_BLOCK_DROPS
-            && engine_sel.port == kntb_port_t'(port);
+        fence_clear = fence_clear_q[port];
+        block_clear = block_clear_q[port];
         fence_sum = {1'b0, fence_clear ? '0 : fence_drops_q[port]}
             + (DROP_COUNT_W + 1)'(drops_q[port].fenced);
         block_sum = {1'b0, block_clear ? '0 : block_drops_q[port]}

@@ -77,6 +77,16 @@ module kntb_regs_engine
     kntb_reg_sel_t sel;
   } kntb_stage2_t;
 
+  // third stage, responses
+  typedef struct packed {
+    logic valid;
+    logic [REQUESTER_W-1:0] requester;
+    logic write;
+    logic dw_index;
+    logic last;
+    logic mgmt_error;
+  } kntb_stage3_t;
+
   logic running_q;
   logic [NUM_PORTS-1:0] queue_valid;
   kntb_bar0_req_t [NUM_PORTS-1:0] queue_head;
@@ -113,10 +123,7 @@ module kntb_regs_engine
   logic [REG_DATA_W-1:0] rsp_low_q;
   logic [NUM_PORTS-1:0] rsp_valid_q;
   kntb_bar0_rsp_t [NUM_PORTS-1:0] rsp_q;
-  logic done_valid_q;
-  logic done_write_q;
-  logic done_error_q;
-  logic [AXIL_DATA_W-1:0] done_data_q;
+  kntb_stage3_t stage3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,9 +386,25 @@ module kntb_regs_engine
 
   assign engine_read_sel = stage2_q.sel;
 
+  // third stage, the read data arrives from its registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage3_q <= '0;
+    end else begin
+      stage3_q <= '{
+        valid: stage2_q.valid,
+        requester: stage2_q.requester,
+        write: stage2_q.write,
+        dw_index: stage2_q.dw_index,
+        last: stage2_q.last,
+        mgmt_error: stage2_q.mgmt_error
+      };
+    end
+  end
+
   // responses
   always_ff @(posedge clk) begin
-    if (stage2_q.valid && !stage2_q.last) begin
+    if (stage3_q.valid && !stage3_q.last) begin
       rsp_low_q <= read_engine_data;
     end
   end
@@ -393,11 +416,11 @@ module kntb_regs_engine
     end else begin
       rsp_valid_q <= '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (stage2_q.valid && stage2_q.last && !stage2_q.write
-            && stage2_q.requester == REQUESTER_W'(port)) begin
+        if (stage3_q.valid && stage3_q.last && !stage3_q.write
+            && stage3_q.requester == REQUESTER_W'(port)) begin
           rsp_valid_q[port] <= 1'b1;
           rsp_q[port].error <= 1'b0;
-          rsp_q[port].data <= stage2_q.dw_index ? {read_engine_data, rsp_low_q} :
+          rsp_q[port].data <= stage3_q.dw_index ? {read_engine_data, rsp_low_q} :
               {32'd0, read_engine_data};
         end
       end
@@ -407,25 +430,10 @@ module kntb_regs_engine
   assign regs_local_rsp_valid = rsp_valid_q;
   assign regs_local_rsp = rsp_q;
 
-  // the management response waits one more cycle, so the slices hold a new value before it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid_q <= 1'b0;
-      done_write_q <= 1'b0;
-      done_error_q <= 1'b0;
-      done_data_q  <= '0;
-    end else begin
-      done_valid_q <= stage2_q.valid && stage2_q.requester == MGMT_REQUESTER;
-      done_write_q <= stage2_q.write;
-      done_error_q <= stage2_q.mgmt_error;
-      done_data_q  <= read_engine_data;
-    end
-  end
-
-  assign engine_axil_done_valid = done_valid_q;
-  assign engine_axil_done_write = done_write_q;
-  assign engine_axil_done_error = done_error_q;
-  assign engine_axil_done_data  = done_data_q;
+  assign engine_axil_done_valid = stage3_q.valid && stage3_q.requester == MGMT_REQUESTER;
+  assign engine_axil_done_write = stage3_q.write;
+  assign engine_axil_done_error = stage3_q.mgmt_error;
+  assign engine_axil_done_data = read_engine_data;
 
   logic unused_addr;
   assign unused_addr = ^axil_engine_req_addr[1:0];

@@ -8,8 +8,6 @@ module kntb_regs_read
   input kntb_lock_t [NUM_PORTS-1:0] engine_read_lock,
   input logic [IRQ_W-1:0] engine_read_irq_enable,
   input logic [63:0] engine_read_segment,
-  input logic [REG_DATA_W-1:0] doorbell_read_data,
-  input logic [REG_DATA_W-1:0] msix_read_data,
   input kntb_ctn_status_t [NUM_PORTS-1:0] contain_read_status,
   input logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_read_fence_drops,
   input logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_read_block_drops,
@@ -119,8 +117,6 @@ module kntb_regs_read
       end
       REG_ERR_HDR: read_engine_data = header_word(err_read_log[engine_read_sel.port].hdr, index);
       REG_ERR_COUNT: read_engine_data = 32'(err_count_padded[index[3:0]-4'd1]);
-      REG_DOORBELL: read_engine_data = doorbell_read_data;
-      REG_MSIX: read_engine_data = msix_read_data;
       REG_CONTAIN_STATUS: begin
         read_engine_data = {
           20'd0,

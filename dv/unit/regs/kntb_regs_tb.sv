@@ -1628,17 +1628,20 @@ module kntb_regs_tb;
         if ($urandom_range(1, 0) == 0) mgmt_write(addr, $urandom, 4'hF);
         mgmt_check_read(addr);
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        automatic int port = p;
-        fork
-          for (int n = 0; n < CONCURRENT_ACCESSES; n++) begin
-            host_access(port, $urandom_range(1, 0), private_bar0_offset(), $urandom_range(1, 0),
-                        4'($urandom_range(15, 1)), 4'($urandom_range(15, 1)), {$urandom, $urandom});
-          end
-        join_none
+      begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          automatic int port = p;
+          fork
+            for (int n = 0; n < CONCURRENT_ACCESSES; n++) begin
+              host_access(port, $urandom_range(1, 0), private_bar0_offset(), $urandom_range(1, 0),
+                          4'($urandom_range(15, 1)), 4'($urandom_range(15, 1)), {$urandom, $urandom});
+            end
+          join_none
+        end
+        // the host streams are children of this branch, so the join waits for them too
+        wait fork;
       end
     join
-    wait fork;
     check_cfg("concurrent");
     check_error_state();
     $display("concurrent accesses checked");
