@@ -93,6 +93,7 @@ module kntb_regs_engine
   logic [NUM_PORTS-1:0] credit_q;
 
   logic [NUM_REQUESTERS-1:0] arb_request;
+  logic [NUM_REQUESTERS-1:0] arb_pick;
   logic [NUM_REQUESTERS-1:0] arb_grant;
   logic [REQUESTER_W-1:0] arb_last_q;
   logic arb_accept;
@@ -170,8 +171,9 @@ module kntb_regs_engine
   assign arb_request_padded = {{(1 << REQUESTER_W) - NUM_REQUESTERS{1'b0}}, arb_request};
   assign arb_accept = running_q && (!access_q.valid || access_done);
 
+  // the pick does not wait for the accept, which only enables the flops, pops and slot returns
   always_comb begin
-    arb_grant = '0;
+    arb_pick = '0;
     for (int step = NUM_REQUESTERS; step >= 1; step--) begin
       logic [REQUESTER_W:0] candidate;
       candidate = {1'b0, arb_last_q} + (REQUESTER_W + 1)'(step);
@@ -179,14 +181,13 @@ module kntb_regs_engine
         candidate = candidate - (REQUESTER_W + 1)'(NUM_REQUESTERS);
       end
       if (arb_request_padded[candidate[REQUESTER_W-1:0]]) begin
-        arb_grant = '0;
-        arb_grant[candidate[REQUESTER_W-1:0]] = 1'b1;
+        arb_pick = '0;
+        arb_pick[candidate[REQUESTER_W-1:0]] = 1'b1;
       end
     end
-    if (!arb_accept) begin
-      arb_grant = '0;
-    end
   end
+
+  assign arb_grant = arb_accept ? arb_pick : '0;
 
   assign engine_axil_req_grant = arb_grant[MGMT_REQUESTER];
 
@@ -206,7 +207,7 @@ module kntb_regs_engine
   always_comb begin
     access_d = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (arb_grant[port]) begin
+      if (arb_pick[port]) begin
         access_d.valid = 1'b1;
         access_d.requester = REQUESTER_W'(port);
         access_d.write = queue_head[port].write;
@@ -223,7 +224,7 @@ module kntb_regs_engine
         end
       end
     end
-    if (arb_grant[MGMT_REQUESTER]) begin
+    if (arb_pick[MGMT_REQUESTER]) begin
       access_d.valid = 1'b1;
       access_d.requester = MGMT_REQUESTER;
       access_d.write = axil_engine_req_write;
