@@ -909,6 +909,13 @@ module kntb_regs_tb;
     end
   endtask
 
+  task automatic host_stream(int p);
+    for (int n = 0; n < CONCURRENT_ACCESSES; n++) begin
+      host_access(p, $urandom_range(1, 0), private_bar0_offset(), $urandom_range(1, 0),
+                  4'($urandom_range(15, 1)), 4'($urandom_range(15, 1)), {$urandom, $urandom});
+    end
+  endtask
+
   // address lists
 
   function automatic bit [15:0] random_bar0_offset(bit include_unmapped);
@@ -1628,19 +1635,10 @@ module kntb_regs_tb;
         if ($urandom_range(1, 0) == 0) mgmt_write(addr, $urandom, 4'hF);
         mgmt_check_read(addr);
       end
-      begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          automatic int port = p;
-          fork
-            for (int n = 0; n < CONCURRENT_ACCESSES; n++) begin
-              host_access(port, $urandom_range(1, 0), private_bar0_offset(), $urandom_range(1, 0),
-                          4'($urandom_range(15, 1)), 4'($urandom_range(15, 1)), {$urandom, $urandom});
-            end
-          join_none
-        end
-        // the host streams are children of this branch, so the join waits for them too
-        wait fork;
-      end
+      host_stream(0);
+      host_stream(1);
+      host_stream(2);
+      host_stream(3);
     join
     check_cfg("concurrent");
     check_error_state();
