@@ -8,6 +8,7 @@ rtl/kntb_local_fifo_checker.sv
 rtl/kntb_msix_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_regs_checker.sv
+rtl/kntb_regs_doorbell_checker.sv
 rtl/kntb_regs_msix_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv

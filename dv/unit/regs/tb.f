@@ -13,6 +13,7 @@ rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
 rtl/kntb_regs_checker.sv
+rtl/kntb_regs_doorbell_checker.sv
 rtl/kntb_regs_msix_checker.sv
 rtl/kntb_local_fifo_checker.sv
 dv/unit/regs/kntb_regs_tb.sv
