@@ -93,26 +93,15 @@ module kntb_regs_doorbell
           raise_d.vector = vector_map_q[host][peer].bell;
         end
         WORD_VECTOR: begin
-          vector_map_d = '{
-            bell:
-            engine_doorbell_be[0]
-            ?
-            engine_doorbell_wdata[4:0]
-            :
-            vector_map_q[host][peer].bell,
-            message:
-            engine_doorbell_be[1]
-            ?
-            engine_doorbell_wdata[12:8]
-            :
-            vector_map_q[host][peer].message,
-            empty:
-            engine_doorbell_be[2]
-            ?
-            engine_doorbell_wdata[20:16]
-            :
-            vector_map_q[host][peer].empty
-          };
+          if (engine_doorbell_be[0]) begin
+            vector_map_d.bell = engine_doorbell_wdata[4:0];
+          end
+          if (engine_doorbell_be[1]) begin
+            vector_map_d.message = engine_doorbell_wdata[12:8];
+          end
+          if (engine_doorbell_be[2]) begin
+            vector_map_d.empty = engine_doorbell_wdata[20:16];
+          end
           vector_map_en = 1'b1;
         end
         WORD_MSG_STATUS: begin
