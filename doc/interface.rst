@@ -312,8 +312,11 @@ Doorbells, messages and interrupts
 
 Doorbells, messages and scratchpads are registers of BAR0 page 4 (see the register manual), so every access to
 them is one of the register accesses above, executed one at a time. A two-DW access executes its DWs in
-consecutive cycles with no other access between them. The outcomes when two requesters reach one of these
-registers at the same time are the following.
+consecutive cycles with no other access between them. A management write has executed when its AXI4-Lite write
+response arrives. A host write is posted and has no completion, so it is known to have executed only once a later
+read of the same host has returned, because a host's accesses execute in the order it sent them. Until then, an
+access of another requester may execute before it. The outcomes when two requesters reach one of these registers
+at the same time are the following.
 
 .. list-table::
    :header-rows: 1
