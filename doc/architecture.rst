@@ -1265,9 +1265,10 @@ queue of register responses, which has no ready.
      - descriptor indices to free, one queue for answered requests and one for writes
 
 A BAR0 descriptor becomes a ``kntb_bar0_req_t``: write for a MWr, offset from address bits 15:2,
-two DWs for a length of 2, the byte enables, and data from the low 64 bits of the cell list. A
-write is done when the register file accepts it. A read waits in the pending queue for its
-response. A reject needs no register access and enters the pending queue directly.
+two DWs for a length of 2, the byte enables, and data from the low 64 bits of the cell list. It
+is sent from a flop while the unit holds one of the ``REGS_BAR0_SLOTS`` slots of the register file
+(see the slice boundary of the register file). A write is done when it is sent, because its slot
+guarantees room. A read waits in the pending queue for its response. A reject needs no register access and enters the pending queue directly.
 
 The head of the pending queue is built into an internal TLP when it is a reject, or when it is a
 read and its response has arrived. The completion carries the requester ID, tag, attributes and
@@ -1305,7 +1306,7 @@ Every internal TLP is stamped, in the cycle it is built, with ``ing_local_posted
 every port. MSI-X writes will be a second writer of the internal queue at that point, stamped the
 same way and counted in the same in-flight limit.
 
-A BAR0 write descriptor is freed after the register file accepts the write, and a read or reject
+A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
 appears on ``local_cbuf_desc_free_valid`` one or more cycles after the event. Answered requests
 are freed ahead of writes when both are waiting.
