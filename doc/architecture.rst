@@ -1463,7 +1463,9 @@ MSI-X
 ``kntb_regs_msix`` keeps the tables (address, data, mask) and pending bits of all four hosts in flops, because
 they are written and read only by register accesses. A raise sets its pending bit in the next cycle while
 ``msix_enable`` of the host is set. In every cycle, each host whose MSI-X is enabled and not function masked and
-that holds a free slot sends the lowest pending vector that is not masked. The send clears the pending bit (a raise
+that holds a free slot sends one pending vector that is not masked. A mask of the vectors above the last one sent
+makes the choice round robin: the lowest ready vector under that mask goes first, or the lowest of all when none is
+under it. The send clears the pending bit (a raise
 of the same vector in the same cycle keeps it set), reads the address and data of the entry, and registers them
 on ``regs_msix_req``. ``msix_enable`` and ``msix_function_mask`` enter through a flop.
 

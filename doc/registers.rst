@@ -267,7 +267,8 @@ sent once MSI-X is enabled and the vector is unmasked.
 
 The write is an MWr of one DW to the message address (``MSIX_ADDR_HI``:``MSIX_ADDR_LO``) with the message data.
 Address, data and mask are read when the write is sent, so a table entry rewritten while its vector is pending
-sends the new values. When several vectors of one host can be sent, the lowest vector number goes first.
+sends the new values. When several vectors of one host can be sent, they are served round robin: the
+first sent is the lowest vector above the one sent last, wrapping to vector 0.
 
 BAR0 page 4: doorbells, scratchpads and messages
 ------------------------------------------------

@@ -35,6 +35,7 @@ module kntb_regs_msix
   vectors_t [NUM_PORTS-1:0] mask_q;
   vectors_t [NUM_PORTS-1:0] pending_q;
   vectors_t [NUM_PORTS-1:0] pending_d;
+  vectors_t [NUM_PORTS-1:0] after_q;
   logic [NUM_PORTS-1:0] enable_q;
   logic [NUM_PORTS-1:0] function_mask_q;
   logic [NUM_PORTS-1:0] credit_q;
@@ -109,17 +110,29 @@ module kntb_regs_msix
     end
   end
 
-  // lowest pending vector that may be sent
+  // pending vectors are served round robin, from the one above the last sent
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       vectors_t ready;
+      vectors_t upper;
       ready = pending_q[p] & ~mask_q[p];
+      upper = ready & after_q[p];
       send[p] = enable_q[p] && !function_mask_q[p] && slots_q[p] != '0 && ready != '0;
       send_vector[p] = '0;
       for (int v = MSIX_VECTORS - 1; v >= 0; v--) begin
-        if (ready[v]) begin
+        if (upper != '0 ? upper[v] : ready[v]) begin
           send_vector[p] = vector_t'(v);
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!rst_n) begin
+        after_q[p] <= '1;
+      end else if (send[p]) begin
+        after_q[p] <= ~((vectors_t'(2) << send_vector[p]) - vectors_t'(1));
       end
     end
   end

@@ -8,6 +8,7 @@ module kntb_regs_msix_checker
   input logic rst_n,
   input logic [NUM_PORTS-1:0][MSIX_VECTORS-1:0] mask_q,
   input logic [NUM_PORTS-1:0][MSIX_VECTORS-1:0] pending_q,
+  input logic [NUM_PORTS-1:0][MSIX_VECTORS-1:0] after_q,
   input logic [NUM_PORTS-1:0] enable_q,
   input logic [NUM_PORTS-1:0] function_mask_q,
   input logic [NUM_PORTS-1:0][$clog2(MSIX_SLOTS+1)-1:0] slots_q,
@@ -33,9 +34,15 @@ module kntb_regs_msix_checker
         send[port] |-> enable_q[port] && !function_mask_q[port] && pending_q[port][send_vector[port]]
             && !mask_q[port][send_vector[port]]);
 
-    a_send_lowest :
+    // round robin: the lowest ready vector above the last sent one, or the lowest of all
+    a_send_rotating :
     assert property (@(posedge clk) disable iff (!rst_n)
-        send[port] |-> ((pending_q[port] & ~mask_q[port]) & ((32'd1 << send_vector[port]) - 32'd1)) == '0);
+                     send[port] |-> (((pending_q[port] & ~mask_q[port] & after_q[port]) != '0) ?
+                         after_q[port][send_vector[port]]
+                         && ((pending_q[port] & ~mask_q[port] & after_q[port])
+                             & ((32'd1 << send_vector[port]) - 32'd1)) == '0 :
+                         ((pending_q[port] & ~mask_q[port]) & ((32'd1 << send_vector[port]) - 32'd1))
+                             == '0));
 
     // a pending vector that may be sent leaves once a slot is free
     a_progress :
@@ -51,6 +58,7 @@ bind kntb_regs_msix kntb_regs_msix_checker u_regs_msix_checker (
   .rst_n           (rst_n),
   .mask_q          (mask_q),
   .pending_q       (pending_q),
+  .after_q         (after_q),
   .enable_q        (enable_q),
   .function_mask_q (function_mask_q),
   .slots_q         (slots_q),
