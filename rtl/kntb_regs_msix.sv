@@ -36,6 +36,7 @@ module kntb_regs_msix
   vectors_t [NUM_PORTS-1:0] pending_q;
   vectors_t [NUM_PORTS-1:0] pending_d;
   vectors_t [NUM_PORTS-1:0] after_q;
+  vectors_t [NUM_PORTS-1:0] after_d;
   logic [NUM_PORTS-1:0] enable_q;
   logic [NUM_PORTS-1:0] function_mask_q;
   logic [NUM_PORTS-1:0] credit_q;
@@ -115,14 +116,21 @@ module kntb_regs_msix
     for (int p = 0; p < NUM_PORTS; p++) begin
       vectors_t ready;
       vectors_t upper;
+      vectors_t chosen;
       ready = pending_q[p] & ~mask_q[p];
       upper = ready & after_q[p];
+      chosen = (upper != '0) ? upper : ready;
       send[p] = enable_q[p] && !function_mask_q[p] && slots_q[p] != '0 && ready != '0;
       send_vector[p] = '0;
       for (int v = MSIX_VECTORS - 1; v >= 0; v--) begin
-        if (upper != '0 ? upper[v] : ready[v]) begin
+        if (chosen[v]) begin
           send_vector[p] = vector_t'(v);
         end
+      end
+      // every vector above the lowest chosen one, as a prefix or, so no decode of the vector number
+      after_d[p][0] = 1'b0;
+      for (int v = 1; v < MSIX_VECTORS; v++) begin
+        after_d[p][v] = after_d[p][v-1] | chosen[v-1];
       end
     end
   end
@@ -132,7 +140,7 @@ module kntb_regs_msix
       if (!rst_n) begin
         after_q[p] <= '1;
       end else if (send[p]) begin
-        after_q[p] <= ~((vectors_t'(2) << send_vector[p]) - vectors_t'(1));
+        after_q[p] <= after_d[p];
       end
     end
   end
