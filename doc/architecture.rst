@@ -60,12 +60,15 @@ Units
    * - Containment and reset
      - ``kntb_contain`` with ``kntb_contain_seq``
      - 1
-   * - Register file and partition manager
-     - ``kntb_regs``
+   * - Register file and partition manager, doorbells, scratchpads, messages and MSI-X tables
+     - ``kntb_regs`` with ``kntb_regs_axil``, ``kntb_regs_read``, ``kntb_regs_err``, ``kntb_regs_doorbell``,
+       ``kntb_regs_msix``
      - 1
+   * - MSI-X write queue
+     - ``kntb_msix``
+     - 4
 
-The doorbells and messages, MSI-X and statistics units are specified below and in the interface specification,
-and are not part of this build.
+The statistics unit is specified below and in the interface specification, and is not part of this build.
 
 Unit boundaries
 ---------------
@@ -1920,9 +1923,10 @@ requests and frees leave from registers.
      - descriptor indices to free, one queue for answered requests and one for writes
 
 A BAR0 descriptor becomes a ``kntb_bar0_req_t``: write for a MWr, offset from address bits 15:2,
-two DWs for a length of 2, the byte enables, and data from the low 64 bits of the cell list. A
-write is done when the register file accepts it. A read waits in the pending queue for its
-response. A reject needs no register access and enters the pending queue directly.
+two DWs for a length of 2, the byte enables, and data from the low 64 bits of the cell list. It
+is sent from a flop while the unit holds one of the ``REGS_BAR0_SLOTS`` slots of the register file
+(see the slice boundary of the register file). A write is done when it is sent, because its slot
+guarantees room. A read waits in the pending queue for its response. A reject needs no register access and enters the pending queue directly.
 
 The head of the pending queue is built into an internal TLP when it is a reject, or when it is a
 read and its response has arrived. The completion carries the requester ID, tag, attributes and
@@ -1970,7 +1974,7 @@ unmet in the next cycle, so a completion is never taken in the cycle its content
 class and cost are registered again before its stamp can be met. Completions built after the purge
 are not marked.
 
-A BAR0 write descriptor is freed after the register file accepts the write, and a read or reject
+A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
 appears on ``local_cbuf_free_valid`` two or more cycles after the event. Answered requests
 are freed ahead of writes when both are waiting.
@@ -2012,32 +2016,90 @@ translation RAM of each ingress and are written and read back through ``regs_ing
    * - Module
      - Contents
    * - ``kntb_regs``
-     - Arbiter, access engine, register flops, staging registers, segment write and read back, lookup commit
+     - Input flops for the signals of the slices, and the connections of the modules below
    * - ``kntb_regs_axil``
      - AXI4-Lite slave with one write and one read in flight
+   * - ``kntb_regs_engine``
+     - BAR0 request queues, arbiter, access register, decode, second stage, responses, lookup commit and the
+       register file's own error events
+   * - ``kntb_regs_cfg``
+     - Configuration, firewall, lock and interrupt enable flops, staging registers and segment writes
+   * - ``kntb_regs_lookup``
+     - Reads that wait for another unit: segment words from the translation RAMs and pair counters from the
+       statistics unit
+   * - ``kntb_regs_contain``
+     - Containment status, release pulses and drop counters of every port
    * - ``kntb_regs_read``
      - Read multiplexer of the second stage
    * - ``kntb_regs_err``
      - First-error capture, error counters, interrupt status and ``ntb_mgmt_irq``
+   * - ``kntb_regs_doorbell``
+     - Doorbells, doorbell masks, vector maps, message registers and scratchpads of BAR0 page 4
+   * - ``kntb_regs_msix``
+     - MSI-X tables and pending bits of every host, and the choice of the next write to send
+   * - ``kntb_regs_slice``
+     - One per slice, outside the register file: the flops through which its values enter the slice
    * - ``kntb_regs_pkg``
      - Register kinds, address decode and field helpers
-   * - ``kntb_regs_checker``
-     - Bound assertions on the AXI4-Lite handshakes, BAR0 responses, commits and segment reads
+   * - ``kntb_regs_checker``, ``kntb_regs_msix_checker``
+     - Bound assertions on the AXI4-Lite handshakes, BAR0 slots and responses, commits, segment reads, MSI-X
+       slots and which vector may be sent
+
+Slice boundary
+~~~~~~~~~~~~~~
+
+The register file is a shared unit, so every signal between it and a slice leaves a flop on one side and enters a
+flop on the other, and nothing is granted across the boundary in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Leaves
+     - Enters
+   * - ``regs_cfg``, ``regs_ing_fw_table``, ``regs_ing_seg_wr``, ``regs_ing_seg_rd_req`` and
+       ``regs_ing_seg_rd_index``, ``regs_ing_lookup_commit``
+     - register flops of ``kntb_regs_cfg``, ``kntb_regs_lookup`` and ``kntb_regs_engine``
+     - ``kntb_regs_slice`` of the slice, which feeds the ingress, cell buffer, egress and tracker
+   * - ``ing_regs_seg_rd_valid`` and ``ing_regs_seg_rd_data``, ``ing_regs_err``, ``cbuf_regs_err``,
+       ``egr_regs_err``, ``trk_regs_err``
+     - the units of the slice
+     - input flops of ``kntb_regs``
+   * - ``local_regs_req_valid``, ``local_regs_req``
+     - request flop of ``kntb_local``
+     - BAR0 request queue of ``kntb_regs_engine``
+   * - ``regs_local_req_credit``, ``regs_local_rsp_valid``, ``regs_local_rsp``
+     - ``kntb_regs_engine``
+     - slot counter and response queue of ``kntb_local``
+   * - ``regs_msix_req_valid``, ``regs_msix_req``, ``msix_regs_credit``
+     - ``kntb_regs_msix``, ``kntb_msix``
+     - ``kntb_msix``, ``kntb_regs_msix``
+
+The copies in ``kntb_regs_slice`` have no reset. They load in every cycle, also while the reset is asserted, so
+from the first clock edge of the reset on they hold the reset values of the register file. Only the pulses
+(segment write valid, segment read request and lookup commit) are reset.
+
+A BAR0 request leaves ``kntb_local`` from a flop and enters a queue of ``REGS_BAR0_SLOTS`` (4) entries per port
+in the register file. The local unit starts with four slots, sends a request only while it holds one, and gets a
+slot back with each pulse of ``regs_local_req_credit``, which the register file registers in the cycle it grants
+the request. A BAR0 write counts as accepted when it is sent, so its descriptor free is queued in that cycle.
 
 Access engine
 ~~~~~~~~~~~~~
 
-Five requesters (hosts 0 to 3 and management) are arbitrated round robin. A grant loads the access register, which
-holds one access of one or two DWs. ``regs_local_req_ready`` is the grant itself and depends on
-``local_regs_req_valid`` of the same cycle. A new access is granted in the cycle the previous one finishes, so
+Five requesters (hosts 0 to 3 and management) are arbitrated round robin. The hosts are seen through the heads of
+their BAR0 request queues, which are flops. A grant loads the access register, which holds one access of one or
+two DWs, pops the queue and returns a slot. A new access is granted in the cycle the previous one finishes, so
 single-DW accesses run back to back at one per cycle. A two-DW access takes two cycles, one per DW.
 
-The engine has two stages. In the execute stage the DW offset is decoded into a register kind, a port and an
-index, and a write updates its flops at the end of the cycle. The decoded selection of a read is registered, and
-in the second stage ``kntb_regs_read`` selects the data from the current flops. A read in the second stage
-therefore sees every write of earlier accesses and none of later ones. Read responses to host p leave on
-``regs_local_rsp`` two cycles after the last DW executed, in execution order. The AXI4-Lite response is
-registered one cycle later again.
+The engine has three stages. The DW about to execute sits in a register of its own, so the decode starts at a
+flop. In the execute stage the DW offset is decoded into a register kind, a port and an index, and a write updates
+its flops at the end of the cycle. The decoded selection of a read is registered, and in the second stage
+``kntb_regs_read``, ``kntb_regs_doorbell`` and ``kntb_regs_msix`` each select their data from the current flops
+into a register of their own. The third stage picks one of the three by the register kind and builds the
+response. A read therefore sees every write of earlier accesses and none of later ones. Read responses to host p
+leave on ``regs_local_rsp`` three cycles after the last DW executed, in execution order. The AXI4-Lite front end
+registers the management response from the third stage.
 
 Management uses one AXI4-Lite front end that holds an address and data pair for writes and an address for reads.
 When both a write and a read wait, they alternate. The ready signals are held low in reset and in the first cycle
@@ -2047,35 +2109,124 @@ Commit of lookup state
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A write to a segment high word builds the 64-bit ``kntb_segment_t`` from the staging register of its requester and
-registers it on ``regs_ing_seg_wr`` of the view port. Writes to BAR2 bases, window enables, sizes, the firewall
-enable and firewall entries update flops. In both cases the new value is visible in the cycle after the execute
-stage. When the access is a host write into the lookup page, ``regs_ing_lookup_commit`` of that host pulses in
-that same cycle. A two-DW access pulses once, after its second DW. The pulse is also given for a write that the
-lock bit discarded and for a write to an unmapped offset of the lookup page, because the ingress holds its lookup
-stage for every such write. A management write gets its AXI4-Lite response at least one cycle after the commit.
+registers it on ``regs_ing_seg_wr`` of the view port. Writes to BAR2 bases, apertures, window enables, sizes, the
+firewall enable and firewall entries update flops. In both cases the new value leaves the register file in the
+cycle after the execute stage and reaches the slice one cycle later through ``kntb_regs_slice``. When the access is
+a host write into the lookup page, ``regs_ing_lookup_commit`` of that host pulses with the new value and passes the
+same flop, so the ingress sees the pulse and the value in the same cycle. A two-DW access pulses once, after its
+second DW. The pulse is also given for a write that the lock bit discarded and for a write to an unmapped offset of
+the lookup page, because the ingress holds its lookup stage for every such write. The AXI4-Lite write response of
+management is raised at least one cycle after the new value has reached the slices.
 
 Segment reads are sent to the ingress as a one-cycle request. The engine holds the access until
-``ing_regs_seg_rd_valid`` arrives and proceeds in the following cycle. A segment read takes about four cycles
-plus the latency of the ingress. The ingress must return the new value for a read requested in any cycle after the
-cycle of the write.
+``ing_regs_seg_rd_valid`` has passed the input flop and proceeds in the following cycle. A segment read takes about
+six cycles plus the latency of the ingress. The ingress must return the new value for a read requested in any cycle
+after the cycle of the write.
+
+Doorbells and messages
+~~~~~~~~~~~~~~~~~~~~~~
+
+The doorbell state is written only by register accesses, so it changes at most once per cycle, in the execute
+stage, and the second stage reads it like every other register. Doorbells, masks and vector maps are kept per
+ordered pair, messages and their full flags per ordered pair, and scratchpads per unordered pair (six blocks of
+eight). The decode gives the view port and the peer, and the block of the view port itself is unmapped. An access
+that raises an interrupt registers one raise (host and vector) at the end of the execute stage.
+
+MSI-X
+~~~~~
+
+``kntb_regs_msix`` keeps the tables (address, data, mask) and pending bits of all four hosts in flops, because
+they are written and read only by register accesses. A raise sets its pending bit in the next cycle while
+``msix_enable`` of the host is set. In every cycle, each host whose MSI-X is enabled and not function masked and
+that holds a free slot sends one pending vector that is not masked. A mask of the vectors above the last one sent
+makes the choice round robin: the lowest ready vector under that mask goes first, or the lowest of all when none is
+under it. The send clears the pending bit (a raise
+of the same vector in the same cycle keeps it set), reads the address and data of the entry, and registers them
+on ``regs_msix_req``. ``msix_enable`` and ``msix_function_mask`` enter through a flop.
+
+Each port slice has a ``kntb_msix`` unit between the register file and the internal source of its egress. It
+registers the request on arrival, builds the internal TLP (MWr of one DW, requester ID ``bdf`` of the port),
+stamps it with ``ing_local_posted_enq_seq`` of every peer in that cycle, and queues it. Stamping after the raising
+access has executed is safe, because the posted writes that must go first were enqueued before that access left
+the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msix_egr_tlp`` and taken by
+``egr_msix_pop``.
+
+.. list-table:: MSI-X request handshake
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``regs_msix_req_valid[p]``, ``regs_msix_req[p]``
+     - register file to slice p
+     - One interrupt write (address bits 63:2 and data), from a flop
+   * - ``msix_regs_credit[p]``
+     - slice p to register file
+     - One slot given back, a registered copy of ``egr_msix_pop``
+
+The register file holds ``MSIX_SLOTS`` (4) slots per port, spends one per request and gets one back per credit,
+so the queue of ``kntb_msix`` never overflows and nothing is granted across the boundary in one cycle. A slot
+comes back about six cycles after it was spent when the egress takes the write at once. While all four slots are
+out, interrupts stay in the pending bits.
+
+In this build the egress has no port for ``msix_egr_valid`` yet, so ``egr_msix_pop`` is tied low in
+``kntb_top`` and MSI-X writes wait in the queue of their port. The top-level test ``doorbell_msix`` stays a known
+failure until the internal source takes them.
+
+Statistics and containment
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A management read of a pair counter is held in the execute stage like a segment read. ``kntb_regs_lookup`` sends
+one request on ``regs_stats_rd_valid`` and ``regs_stats_rd_req`` with reader 4 (management), the pair, the counter
+and the word, and the access proceeds in the cycle after ``stats_regs_rd_valid``. The statistics unit latches the
+high word of a counter for each reader on a low word read, so the two reads of management return one 48-bit
+value. In this build the egresses do not drive the statistics unit yet, so ``kntb_top`` ties its inputs to zero
+and every counter reads 0.
+
+``kntb_regs_contain`` registers ``ctn_regs_status``, ``ctn_regs_event`` and ``ing_regs_drops`` on entry. A write
+of 1 to ``CONTAIN_RELEASE`` of port p leaves on ``regs_ctn_release[p]`` from a flop in the next cycle. A
+containment event sets interrupt class 7 of its port in ``kntb_regs_err``, next to the classes of the error codes.
 
 Errors
 ~~~~~~
 
 Each port has five error sources: ingress, cell buffer, egress, tracker and the register file itself, which
-reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. Every source may report once per cycle. Counters
+reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. The reports of the slices enter the register
+file through flops. Clears of the log, counters and interrupt status are registered after the decode, so they
+reach ``kntb_regs_err`` one cycle after their write executes and the decode stays out of the counter adders. Every source may report once per cycle. Counters
 add the number of reports of their code in that cycle and saturate. The first-error capture takes the lowest
 source of the first cycle with a report. ``ntb_mgmt_irq`` is registered from the enabled status bits, so it rises
 one cycle after the status bit.
 
 The register file never sets ``regs_local_rsp.error``. A host cannot cause an error completion through BAR0.
 
+Verification
+~~~~~~~~~~~~
+
+The unit testbench ``kntb_regs_tb`` keeps a model of every register written from the register manual, drives
+management and the four BAR0 queues (each holding its four slots) with random and directed accesses, and stands in
+for the ingress segment RAMs, the statistics unit, the containment unit and the MSI-X queues of the slices, which
+return slots after random delays. It checks every read, every
+programmed output, every commit and every interrupt write against the model: the doorbells of every ordered pair,
+doorbell masks, vector maps, vector masks with pending bits, the function mask, MSI-X disabled, all slots in use,
+messages written while full and acknowledged by the wrong side, scratchpads from both hosts and management, and
+same-cycle races of a doorbell set and clear, a message write and acknowledge, and three scratchpad writers, where
+it accepts exactly the outcomes listed in the interface specification. It also checks containment status, release
+pulses, drop counters and interrupt class 7, and pair counter reads whose counter moves between the low and the
+high word.
+
+``kntb_msix_tb`` sends 9,000 requests through ``kntb_msix`` at full rate and with a slow and a random egress,
+resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in
+order against the requests and that each stamp lies between the posted counts at the request and at the pop.
+
 Timing
 ~~~~~~
 
-The longest paths are the offset decode into the write enables of the firewall table (128 entries of 32 bits) and
-the second-stage read multiplexer, which is about eight levels of 4:1 selection. No path holds an adder wider
-than the 17-bit saturating error counter.
+The longest paths are the grant of the arbiter into the DW register, the decode into the write enables of the
+MSI-X tables, messages and firewall entries, and the second-stage read multiplexers. Writes of those arrays go by
+byte lane, so no write path reads the entry it changes. The MSI-X send path is a 32-bit priority encoder followed by
+a 32:1 selection of the 94-bit table entry, both from flops. No path holds an adder wider than the 17-bit saturating
+counters, and their clears arrive from flops.
 
 Memories
 --------

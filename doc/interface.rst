@@ -306,7 +306,59 @@ register therefore sees, in its memory, all data that peers wrote before they wr
 
 Register accesses execute one per cycle in round-robin order among management and the four hosts. Two writers of
 one register at the same time leave the value of whichever executes last, and the order is free. A host's own
-register accesses execute in the order it sent them.
+register accesses execute in the order it sent them. Inside the bridge each port's BAR0 accesses wait in a queue of
+four entries in the register file, which the local unit fills only while it holds a free slot, so a stalled
+register file never loses a request. Up to four MSI-X writes per host wait in the same way between the register
+file and the egress.
+
+Doorbells, messages and interrupts
+----------------------------------
+
+Doorbells, messages and scratchpads are registers of BAR0 page 4 (see the register manual), so every access to
+them is one of the register accesses above, executed one at a time. A two-DW access executes its DWs in
+consecutive cycles with no other access between them. A management write has executed when its AXI4-Lite write
+response arrives. A host write is posted and has no completion, so it is known to have executed only once a later
+read of the same host has returned, because a host's accesses execute in the order it sent them. Until then, an
+access of another requester may execute before it. The outcomes when two requesters reach one of these registers
+at the same time are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests at the same time
+     - Outcome
+   * - Sender sets doorbell bits, receiver clears doorbell bits of the same doorbell
+     - The order is free. A bit written by one side only takes that side's value. A bit written by both reads
+       as clear if the set executed first and as set if the clear executed first. The set raises the
+       receiver's vector in both orders (unless the receiver masked every bit it sets).
+   * - Two senders set bits of their doorbells toward one receiver
+     - Both take effect, because each pair has its own doorbell. Each raises its own vector.
+   * - Sender writes a full message, receiver acknowledges it
+     - The order is free. Acknowledge first: the message becomes empty, then the write stores the new data and
+       the message is full again. The writer's ``EMPTY`` vector and the reader's ``MESSAGE`` vector are
+       raised. Write first: the write is ignored, the acknowledge empties the old message, and only the
+       writer's ``EMPTY`` vector is raised. The writer then reads ``OUT_FULL`` set in the first case and clear
+       in the second, and the reader reads the new data in the first case and the old data in the second.
+   * - Sender writes an empty message, receiver acknowledges it
+     - The order is free. Acknowledge first: it has no effect, then the write stores the message. Write first:
+       the message is stored and then acknowledged, so both vectors are raised and the message is empty.
+   * - Both hosts of a pair, or a host and management through a BAR0 copy, write one scratchpad
+     - The write that executes last stays. The order is free, and every later read by either host returns the
+       same value.
+   * - Host writes an MSI-X table entry while that vector is being sent
+     - A write that is sent carries the entry as it stood in the cycle it was sent. A table write that executed
+       earlier is seen and a later one is not. A write that masks a vector stops sends of it from the next
+       cycle.
+
+The inputs ``msix_enable`` and ``msix_function_mask`` of ``kntb_port_cfg_t`` are sampled every cycle and act two
+cycles after they change.
+
+An MSI-X write to host h leaves port h as an MWr with requester ID ``bdf`` of port h, tag 0, traffic class 0, no
+attributes, length 1, first byte enable ``1111``, last byte enable ``0000``, the message address and the message
+data. It is sent only after every posted write that any peer had sent toward host h before the register write
+that raised it executed. A host that reads its doorbell or message in its interrupt handler therefore finds the
+data that the peer wrote before ringing. Up to four MSI-X writes per host wait in the bridge at a time. Further
+interrupts stay in the pending bits until one leaves.
 
 Errors and logging
 ------------------
@@ -382,37 +434,8 @@ contained and waits for the release in the same way.
    * - A stall of x still reported when x is released from a block
      - x is blocked again
 
-.. list-table:: Containment registers, in the per-port management block of port p
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Bits
-     - Reset
-     - Description
-   * - ``0x70``
-     - ``CONTAIN_STATUS``
-     - 0 ``FENCED``, 1 ``BLOCKED``, 2 ``PURGE_DONE``, 8 ``LINK_DOWN``, 9 ``HOT_RESET``, 10 ``FLR``,
-       11 ``STALL``
-     - 0
-     - Read only. Containment state of port p and every cause seen since the containment began.
-   * - ``0x74``
-     - ``CONTAIN_RELEASE``
-     - 0 ``RELEASE``
-     - 0
-     - Write 1 to readmit port p. Reads return 0.
-   * - ``0x78``
-     - ``FENCE_DROPS``
-     - 15:0
-     - 0
-     - TLPs of host p dropped while p was contained, saturating. Any write clears it.
-   * - ``0x7C``
-     - ``BLOCK_DROPS``
-     - 15:0
-     - 0
-     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
-
-Interrupt class 7 of port p is set when p reports contained. ``ERR_UNAVAILABLE`` is error code 13, with no
-interrupt class, and is counted in ``ERR_COUNT(p, 13)`` of the port that received the TLP. In this build the
-register file does not yet hold these registers, and the cell buffer, egress, tracker and local unit do not
-yet purge, so a contained port never reports contained (see the architecture, section Containment unit).
+The containment registers (``CONTAIN_STATUS``, ``CONTAIN_RELEASE``, ``FENCE_DROPS`` and ``BLOCK_DROPS``) are in the
+per-port management block of the register manual. Interrupt class 7 of port p is set when p reports contained.
+``ERR_UNAVAILABLE`` is error code 13, with no interrupt class, and is counted in ``ERR_COUNT(p, 13)`` of the port
+that received the TLP. In this build the cell buffer, egress, tracker and local unit do not yet purge, so a
+contained port never reports contained (see the architecture, section Containment unit).

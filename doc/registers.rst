@@ -46,18 +46,18 @@ global registers and inside a BAR0 copy, returns SLVERR. A write with SLVERR cha
      - Scheduling of the traffic toward this host
      - read and write, locked by ``LOCK.SCHED``
    * - ``0x3000``-``0x3FFF``
-     - MSI-X table and pending bits (not yet implemented)
-     - reads return 0, writes are ignored
+     - MSI-X table and pending bits of this host
+     - read and write, not locked
    * - ``0x4000``-``0x4FFF``
-     - Doorbells, scratchpads and messages (not yet implemented)
-     - reads return 0, writes are ignored
+     - Doorbells, scratchpads and messages shared with the peers
+     - read and write, not locked
    * - ``0x5000``-``0xFFFF``
      - Unmapped
      - reads return 0, writes are ignored, logged
 
 A host never receives an error for a BAR0 access. A host read of an unmapped offset, including a gap inside pages
-0 to 2, returns 0, and a host write there is ignored. Both log ``ERR_BAR0_ACCESS`` (code 11) for the host's own
-port. A write to a read-only register of page 0 is ignored and not logged. A host write into a page whose lock
+0 to 4, returns 0, and a host write there is ignored. Both log ``ERR_BAR0_ACCESS`` (code 11) for the host's own
+port. A write to a read-only register of any page is ignored and not logged. A host write into a page whose lock
 bit is set is ignored and logged as ``ERR_BAR0_ACCESS``. A two-DW access that hits an unmapped or locked DW logs
 one error for the access, and its other DW executes normally.
 
@@ -166,7 +166,8 @@ has its own 64-bit staging register. A write of a low word merges into the low h
 register. A write of a high word merges into its high half and then commits the whole staging register to the
 entry addressed by the high word, whichever entry the low word was written for. Software must therefore write the
 low word of an entry and then its high word, or both as one two-DW write at the low offset. Byte enables merge
-into the staging register, not into the entry. Management has one staging register for all four BAR0 copies.
+into the staging register, not into the entry. Management has one staging register for all four BAR0 copies and
+the aperture registers.
 Reads return the committed entry, never the staging register. The staging registers are reset to 0 and are not
 readable.
 
@@ -208,6 +209,162 @@ the TLP. The entry for s = p has no effect.
      - 15:0
      - 4,096
      - Token bucket depth of source s in bytes
+
+BAR0 page 3: MSI-X
+------------------
+
+Each host has 32 MSI-X vectors. The table and the pending-bit array have the layout of the PCIe base
+specification. The MSI-X capability in the configuration header model names BAR0 with table offset ``0x3000``
+and pending-bit array offset ``0x3800``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x3000 + 16*v``, v = 0..31
+     - ``MSIX_ADDR_LO(v)``
+     - 31:2 address bits 31:2, 1:0 read as 0
+     - 0
+     - Message address of vector v, low word
+   * - ``0x3004 + 16*v``
+     - ``MSIX_ADDR_HI(v)``
+     - 31:0 address bits 63:32
+     - 0
+     - Message address, high word
+   * - ``0x3008 + 16*v``
+     - ``MSIX_DATA(v)``
+     - 31:0
+     - 0
+     - Message data
+   * - ``0x300C + 16*v``
+     - ``MSIX_CONTROL(v)``
+     - 0 ``MASK``
+     - 1
+     - Vector control. Every vector is masked after reset.
+   * - ``0x3800``
+     - ``MSIX_PBA_LO``
+     - bit v for vector v
+     - 0
+     - Pending bits, read only
+   * - ``0x3804``
+     - ``MSIX_PBA_HI``
+     - 31:0 read as 0
+     - 0
+     - Upper half of the first pending-bit QWORD, read only
+
+An interrupt raised at a vector sets its pending bit. While ``msix_enable`` of the host's port configuration is
+set, ``msix_function_mask`` is clear and ``MASK`` of the vector is clear, the bridge sends the vector's write and
+clears the pending bit. A vector that is masked therefore keeps its pending bit until it is unmasked, and then
+its write is sent. Interrupts raised at one vector while its pending bit is set are merged into one write. The
+pending bit of an unmasked vector can read as set for a few cycles after the interrupt, and for longer while the
+host's four interrupt writes in flight (see the interface specification) have not left. While ``msix_enable``
+is clear, interrupts are discarded and set no pending bit. Pending bits that were set before stay set and are
+sent once MSI-X is enabled and the vector is unmasked.
+
+The write is an MWr of one DW to the message address (``MSIX_ADDR_HI``:``MSIX_ADDR_LO``) with the message data.
+Address, data and mask are read when the write is sent, so a table entry rewritten while its vector is pending
+sends the new values. When several vectors of one host can be sent, they are served round robin: the
+first sent is the lowest vector above the one sent last, wrapping to vector 0.
+
+BAR0 page 4: doorbells, scratchpads and messages
+------------------------------------------------
+
+Page 4 holds one block of registers for every peer of the host. The block of peer k starts at ``0x4000 + 0x80*k``.
+The block whose k is the host's own port is unmapped. Below, h is the host that owns the BAR0 and k the peer.
+
+For each ordered pair there is one doorbell, written by the sender and cleared and masked by the receiver, and
+four message registers, written by the sender and acknowledged by the receiver. Each unordered pair shares eight
+scratchpads, which both hosts see at the same offsets of their blocks for each other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset in block k
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x00``
+     - ``DB_OUT(k)``
+     - 31:0
+     - 0
+     - Doorbell from h to k. A write of 1 sets that bit. Writes of 0 have no effect. Reads return the doorbell
+       as k sees it in ``DB_IN(h)``.
+   * - ``0x04``
+     - ``DB_IN(k)``
+     - 31:0
+     - 0
+     - Doorbell from k to h. A write of 1 clears that bit.
+   * - ``0x08``
+     - ``DB_MASK(k)``
+     - 31:0
+     - 0
+     - Mask of the doorbell from k to h. A set bit raises no interrupt.
+   * - ``0x0C``
+     - ``DB_VECTOR(k)``
+     - 4:0 ``BELL``, 12:8 ``MESSAGE``, 20:16 ``EMPTY``
+     - k, 4 + k, 8 + k
+     - MSI-X vectors of h that the events of peer k raise
+   * - ``0x10``
+     - ``MSG_STATUS(k)``
+     - 3:0 ``OUT_FULL``, 11:8 ``IN_FULL``
+     - 0
+     - Bit j of ``OUT_FULL`` is set while message j from h to k is full. Bit j of ``IN_FULL`` is set while
+       message j from k to h is full. A write of 1 to an ``IN_FULL`` bit acknowledges that message and makes it
+       empty. ``OUT_FULL`` is read only.
+   * - ``0x20 + 4*j``, j = 0..3
+     - ``MSG_OUT(k, j)``
+     - 31:0
+     - 0
+     - Message j from h to k. A write while the message is empty stores the data and makes it full. A write
+       while it is full is ignored. Reads return the stored message.
+   * - ``0x30 + 4*j``
+     - ``MSG_IN(k, j)``
+     - 31:0
+     - 0
+     - Message j from k to h, read only
+   * - ``0x40 + 4*i``, i = 0..7
+     - ``SPAD(k, i)``
+     - 31:0
+     - 0
+     - Scratchpad i shared by h and k
+
+Offsets ``0x14``-``0x1C`` and ``0x60``-``0x7F`` of a block and ``0x4200``-``0x4FFF`` are unmapped.
+
+Interrupts of page 4
+~~~~~~~~~~~~~~~~~~~~
+
+Every event below raises one MSI-X vector of one host, given by that host's ``DB_VECTOR`` of the other host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Raises at
+     - Vector
+   * - Write of ``DB_OUT(k)`` by h that sets at least one bit that k has not masked in ``DB_MASK(h)``. Bits that
+       were already set count as well.
+     - k
+     - ``BELL`` of k's ``DB_VECTOR(h)``
+   * - Write of ``DB_MASK(k)`` by h that clears a mask bit whose doorbell bit in ``DB_IN(k)`` is set
+     - h
+     - ``BELL`` of h's ``DB_VECTOR(k)``
+   * - Write of ``MSG_OUT(k, j)`` by h while the message is empty
+     - k
+     - ``MESSAGE`` of k's ``DB_VECTOR(h)``
+   * - Write of ``MSG_STATUS(k)`` by h that acknowledges at least one full message from k
+     - k
+     - ``EMPTY`` of k's ``DB_VECTOR(h)``
+
+One write raises at most one vector, whatever the number of bits or messages it touches. Clearing a doorbell bit
+and reading any register raise nothing.
+
+Management reaches page 4 of port p through its BAR0 copy and then acts exactly as host p. A doorbell set or a
+message written there raises the peer's vector as if host p had written it.
 
 Global management registers
 ---------------------------
@@ -268,22 +425,22 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - ``APERTURE_BASE_LO``
      - 31:12 address bits 31:12
      - 0
-     - Lowest address that peers may reach in host p
+     - Lowest address that peers may reach in host p (staged)
    * - ``0x04``
      - ``APERTURE_BASE_HI``
      - 31:0 address bits 63:32
      - 0
-     -
+     - High word, commits the base
    * - ``0x08``
      - ``APERTURE_LIMIT_LO``
      - 31:12 address bits 31:12, 11:0 read as ``0xFFF``
      - ``0xFFFFFFFF``
-     - Highest address that peers may reach in host p (last byte of the last 4 KB page)
+     - Highest address that peers may reach in host p (last byte of the last 4 KB page, staged)
    * - ``0x0C``
      - ``APERTURE_LIMIT_HI``
      - 31:0 address bits 63:32
      - ``0xFFFFFFFF``
-     -
+     - High word, commits the limit
    * - ``0x10 + 4*d``, d = 0..3
      - ``DEST_CAP(d)``
      - 9:0
@@ -360,8 +517,64 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - 12:0 byte count, 22:16 lower address
      - 0
      -
+   * - ``0x70``
+     - ``CONTAIN_STATUS``
+     - 0 ``FENCED``, 1 ``BLOCKED``, 2 ``PURGE_DONE``, 8 ``LINK_DOWN``, 9 ``HOT_RESET``, 10 ``FLR``,
+       11 ``STALL``
+     - 0
+     - Read only. Containment state of port p and every cause seen since the containment began.
+   * - ``0x74``
+     - ``CONTAIN_RELEASE``
+     - 0 ``RELEASE``
+     - 0
+     - Write 1 to readmit port p. Reads return 0.
+   * - ``0x78``
+     - ``FENCE_DROPS``
+     - 15:0
+     - 0
+     - TLPs of host p dropped while p was contained, saturating. Any write clears it.
+   * - ``0x7C``
+     - ``BLOCK_DROPS``
+     - 15:0
+     - 0
+     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
+
+Aperture bases and limits are staged and committed like segment entries (see the lookup page): a write of a low
+word merges into the low half of the management staging register, and a write of a high word commits the whole
+staging register, so a TLP never sees half of a new aperture. Software writes the low word and then the high word.
+Reads return the committed value.
 
 Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kntb_cpl_status_e``.
+
+``CONTAIN_STATUS`` follows the containment unit with a delay of one cycle. A write of 1 to ``CONTAIN_RELEASE``
+reaches the containment unit as one release of port p two cycles after the write executes, and the containment
+specification (interface specification, section Containment) says when it is taken.
+
+.. list-table:: Pair counters
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x02000 + 0x80*s + 0x20*d + 8*c``, s, d = 0..3, c = 0..2
+     - ``STATS_LO(s, d, c)``
+     - 31:0
+     - 0
+     - Bits 31:0 of counter c of source s toward destination d. The read also latches bits 47:32.
+   * - ``0x02004 + 0x80*s + 0x20*d + 8*c``
+     - ``STATS_HI(s, d, c)``
+     - 15:0
+     - 0
+     - Bits 47:32 latched by the last ``STATS_LO`` read of management, whichever counter it was
+
+Counter c is 0 for payload bytes, 1 for TLPs and 2 for cycles in which the head of source s waited for the
+credits of d alone. Source d toward destination d counts the internal source of port d. The counters are 48 bits
+wide, count from reset and wrap. Software reads ``STATS_LO`` and then ``STATS_HI`` of the same counter and gets the
+48-bit value of the moment of the low read, even if the counter moved on between the two reads. Writes are ignored.
+Offsets with c = 3 are unmapped. Each read waits for the statistics unit, which takes a few cycles longer than a
+register read.
 
 .. list-table:: Error counters
    :header-rows: 1
@@ -371,7 +584,7 @@ Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kn
      - Bits
      - Reset
      - Description
-   * - ``0x01000 + 0x40*p + 4*e``, e = 1..12
+   * - ``0x01000 + 0x40*p + 4*e``, e = 1..13
      - ``ERR_COUNT(p, e)``
      - 15:0
      - 0
@@ -383,8 +596,10 @@ Error codes and interrupts
 Each unit reports at most one error per port per cycle, and so does the register file itself. Every report
 increments the counter of its port and code. When ``ERR_STATUS.VALID`` of the port is clear, the first report is
 captured with its header and ``VALID`` is set. Of reports arriving in the same cycle the ingress wins, then the
-cell buffer, the egress, the tracker and the register file. A clear and a report in the same cycle leave the
-report captured. A report whose code has an interrupt class sets its status bit.
+cell buffer, the egress, the tracker and the register file. A write to ``ERR_STATUS``, ``ERR_COUNT`` or
+``IRQ_STATUS`` clears in the cycle after it executes. A clear and a report in that cycle leave the report
+captured. A report whose code has an interrupt class sets its status bit. An uncorrectable ECC error in a cell is
+reported by the egress that read the cell, under its own port, with the header of the TLP the cell belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -428,9 +643,21 @@ report captured. A report whose code has an interrupt class sets its status bit.
    * - 12
      - ``ERR_RX_OVERFLOW``
      - none
+   * - 13
+     - ``ERR_UNAVAILABLE``
+     - none
 
-Bit 7 of each port's interrupt byte is reserved. A status bit that is set in the same cycle as a write of 1
-clears it stays set.
+Interrupt class 7 of port p is not an error code. It is set when port p reports contained, after a link down, hot
+reset, function-level reset or stall block. A status bit that is set in the same cycle as a write of 1 clears it
+stays set.
+
+Lock bits
+---------
+
+``LOCK.LOOKUP`` and ``LOCK.SCHED`` of port p protect BAR0 pages 1 and 2 of port p, the only host-visible pages
+that management programs. Everything else that management owns (the global registers, port blocks, error
+counters, containment registers and pair counters) lies in the management space, which no host can reach. Pages 3
+and 4 belong to the host and its peers and have no lock bit. Management writes ignore every lock bit.
 
 Programming after reset
 -----------------------
@@ -439,4 +666,6 @@ The reset values let traffic run once management has written the partition matri
 window bases and enables, or BAR4 segment entries). Every source has weight 1 and no rate cap, every destination
 may hold 256 cells of each buffer, each class keeps 32 cells and 16 descriptors in reserve, the split-read pool is
 empty, BAR2 slots are 1 MB, BAR4 segments are 4 KB and the firewall is off. Management must program the split-read
-pool before reads larger than a host's Max Read Request Size can use more than their first sub-request.
+pool before reads larger than a host's Max Read Request Size can use more than their first sub-request. Every
+MSI-X vector is masked after reset, so a host programs and unmasks its table before doorbells and messages
+interrupt it.

@@ -6,9 +6,13 @@ rtl/kntb_egress_xmit_reader_checker.sv
 rtl/kntb_ingress_checker.sv
 rtl/kntb_local_checker.sv
 rtl/kntb_local_fifo_checker.sv
+rtl/kntb_msix_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_regs_checker.sv
+rtl/kntb_regs_doorbell_checker.sv
+rtl/kntb_regs_msix_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_sched_checker.sv
 rtl/kntb_sched_stall_checker.sv
+rtl/kntb_stats_checker.sv
 rtl/kntb_tracker_checker.sv

@@ -14,7 +14,7 @@ module kntb_local_checker
     input logic free_fire,
     input logic local_cbuf_free_valid,
     input logic local_regs_req_valid,
-    input logic regs_local_req_ready,
+    input logic regs_local_req_credit,
     input kntb_bar0_req_t local_regs_req,
     input logic regs_local_rsp_valid,
     input logic local_egr_valid,
@@ -38,7 +38,7 @@ module kntb_local_checker
     end else begin
       returns_owed_q <= returns_owed_q + int'(pop_issue) - int'(desc_valid_q);
       reads_owed_q <= reads_owed_q +
-          int'(local_regs_req_valid && regs_local_req_ready && !local_regs_req.write) -
+          int'(local_regs_req_valid && !local_regs_req.write) -
           int'(regs_local_rsp_valid);
     end
   end
@@ -76,13 +76,22 @@ module kntb_local_checker
   a_free_registered :
   assert property (@(posedge clk) disable iff (!rst_n) free_fire |=> local_cbuf_free_valid);
 
-  // handshakes
-  a_regs_req_stable :
+  // register requests sent and not yet given back by the register file
+  int regs_slots_used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_slots_used_q <= 0;
+    end else begin
+      regs_slots_used_q <= regs_slots_used_q + int'(local_regs_req_valid) - int'(regs_local_req_credit);
+    end
+  end
+
+  a_regs_slots_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      local_regs_req_valid && !regs_local_req_ready |=>
-          local_regs_req_valid && $stable(
-      local_regs_req
-  ));
+      regs_slots_used_q >= 0 && regs_slots_used_q <= int'(REGS_BAR0_SLOTS));
+
+  // handshakes
 
   a_internal_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -115,7 +124,7 @@ bind kntb_local kntb_local_checker u_local_checker (
     .free_fire                 (free_fire),
     .local_cbuf_free_valid     (local_cbuf_free_valid),
     .local_regs_req_valid      (local_regs_req_valid),
-    .regs_local_req_ready      (regs_local_req_ready),
+    .regs_local_req_credit     (regs_local_req_credit),
     .local_regs_req            (local_regs_req),
     .regs_local_rsp_valid      (regs_local_rsp_valid),
     .local_egr_valid           (local_egr_valid),

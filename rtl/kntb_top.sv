@@ -169,7 +169,6 @@ module kntb_top
   logic [NUM_PORTS-1:0] egr_local_pop;
 
   // msi-x writes toward each egress, idle until the msi-x unit is built
-  logic [NUM_PORTS-1:0] egr_msix_pop;
   kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_local_retired_seq;
 
   // register file
@@ -182,7 +181,7 @@ module kntb_top
   logic [NUM_PORTS-1:0][63:0] ing_regs_seg_rd_data;
   logic [NUM_PORTS-1:0] regs_ing_lookup_commit;
   logic [NUM_PORTS-1:0] local_regs_req_valid;
-  logic [NUM_PORTS-1:0] regs_local_req_ready;
+  logic [NUM_PORTS-1:0] regs_local_req_credit;
   kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req;
   logic [NUM_PORTS-1:0] regs_local_rsp_valid;
   kntb_bar0_rsp_t [NUM_PORTS-1:0] regs_local_rsp;
@@ -190,6 +189,12 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
+  logic [NUM_PORTS-1:0] regs_msix_req_valid;
+  kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
+  logic [NUM_PORTS-1:0] msix_regs_credit;
+  logic [NUM_PORTS-1:0] msix_egr_valid;
+  kntb_internal_tlp_t [NUM_PORTS-1:0] msix_egr_tlp;
+  logic [NUM_PORTS-1:0] egr_msix_pop;
 
   // containment
   logic [NUM_PORTS-1:0] ctn_fenced;
@@ -206,6 +211,12 @@ module kntb_top
   logic [NUM_PORTS-1:0] trk_ctn_purge_done;
   logic [NUM_PORTS-1:0] local_ctn_purge_done;
   kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
+
+  // statistics
+  logic regs_stats_rd_valid;
+  kntb_stats_rd_req_t regs_stats_rd_req;
+  logic stats_regs_rd_valid;
+  logic [REG_DATA_W-1:0] stats_regs_rd_data;
 
   kntb_reset_sync u_reset_sync (
     .clk        (clk),
@@ -250,6 +261,33 @@ module kntb_top
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
 
+    kntb_cfg_t slice_cfg;
+    kntb_fw_entry_t [FW_ENTRIES-1:0] slice_fw_table;
+    kntb_table_wr_t slice_seg_wr;
+    logic slice_seg_rd_req;
+    logic [SEG_W-1:0] slice_seg_rd_index;
+    logic slice_lookup_commit;
+
+    // register file values enter the slice through a flop
+    kntb_regs_slice #(
+      .PORT(port)
+    ) u_regs_slice (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_cfg              (regs_cfg),
+      .regs_ing_fw_table     (regs_ing_fw_table[port]),
+      .regs_ing_seg_wr       (regs_ing_seg_wr[port]),
+      .regs_ing_seg_rd_req   (regs_ing_seg_rd_req[port]),
+      .regs_ing_seg_rd_index (regs_ing_seg_rd_index[port]),
+      .regs_ing_lookup_commit(regs_ing_lookup_commit[port]),
+      .slice_cfg             (slice_cfg),
+      .slice_fw_table        (slice_fw_table),
+      .slice_seg_wr          (slice_seg_wr),
+      .slice_seg_rd_req      (slice_seg_rd_req),
+      .slice_seg_rd_index    (slice_seg_rd_index),
+      .slice_lookup_commit   (slice_lookup_commit)
+    );
+
     kntb_ingress #(
       .PORT(port)
     ) u_ingress (
@@ -261,14 +299,14 @@ module kntb_top
       .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr[port]),
       .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit[port]),
       .ctl_ing_port_cfg             (ctl_ntb_port_cfg),
-      .regs_ing_cfg                 (regs_cfg),
-      .regs_ing_fw_table            (regs_ing_fw_table[port]),
-      .regs_ing_seg_wr              (regs_ing_seg_wr[port]),
-      .regs_ing_seg_rd_req          (regs_ing_seg_rd_req[port]),
-      .regs_ing_seg_rd_index        (regs_ing_seg_rd_index[port]),
+      .regs_ing_cfg                 (slice_cfg),
+      .regs_ing_fw_table            (slice_fw_table),
+      .regs_ing_seg_wr              (slice_seg_wr),
+      .regs_ing_seg_rd_req          (slice_seg_rd_req),
+      .regs_ing_seg_rd_index        (slice_seg_rd_index),
       .ing_regs_seg_rd_valid        (ing_regs_seg_rd_valid[port]),
       .ing_regs_seg_rd_data         (ing_regs_seg_rd_data[port]),
-      .regs_ing_lookup_commit       (regs_ing_lookup_commit[port]),
+      .regs_ing_lookup_commit       (slice_lookup_commit),
       .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
       .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
       .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
@@ -314,7 +352,7 @@ module kntb_top
     ) u_cellbuf (
       .clk                          (clk),
       .rst_n                        (rst_sync_n),
-      .regs_cbuf_cfg                (regs_cfg),
+      .regs_cbuf_cfg                (slice_cfg),
       .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
       .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
       .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
@@ -377,7 +415,7 @@ module kntb_top
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .ctl_egr_port_cfg           (ctl_ntb_port_cfg[port]),
-      .regs_egr_cfg               (regs_cfg),
+      .regs_egr_cfg               (slice_cfg),
       .cbuf_egr_voq_nonempty      (egr_voq_nonempty[port]),
       .egr_cbuf_pop_valid         (egr_pop_valid[port]),
       .egr_cbuf_pop_class         (egr_pop_class[port]),
@@ -404,8 +442,8 @@ module kntb_top
       .local_egr_tlp              (local_egr_tlp[port]),
       .egr_local_pop              (egr_local_pop[port]),
       .egr_local_retired_seq      (egr_local_retired_seq[port]),
-      .msix_egr_valid             (1'b0),
-      .msix_egr_tlp               ('0),
+      .msix_egr_valid             (msix_egr_valid[port]),
+      .msix_egr_tlp               (msix_egr_tlp[port]),
       .egr_msix_pop               (egr_msix_pop[port]),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
@@ -435,7 +473,7 @@ module kntb_top
     ) u_tracker (
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
-      .regs_trk_cfg               (regs_cfg),
+      .regs_trk_cfg               (slice_cfg),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
@@ -481,7 +519,7 @@ module kntb_top
       .local_cbuf_free_answer    (local_free_answer[port]),
       .ing_local_posted_enq_seq  (egr_posted_enq_seq[port]),
       .local_regs_req_valid      (local_regs_req_valid[port]),
-      .regs_local_req_ready      (regs_local_req_ready[port]),
+      .regs_local_req_credit     (regs_local_req_credit[port]),
       .local_regs_req            (local_regs_req[port]),
       .regs_local_rsp_valid      (regs_local_rsp_valid[port]),
       .regs_local_rsp            (regs_local_rsp[port]),
@@ -491,6 +529,21 @@ module kntb_top
       .ctn_local_purge           (ctn_purge),
       .egr_local_retired_seq     (egr_local_retired_seq[port]),
       .local_ctn_purge_done      (local_ctn_purge_done[port])
+    );
+
+    kntb_msix #(
+      .PORT(port)
+    ) u_msix (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ctl_msix_port_cfg      (ctl_ntb_port_cfg[port]),
+      .regs_msix_req_valid    (regs_msix_req_valid[port]),
+      .regs_msix_req          (regs_msix_req[port]),
+      .msix_regs_credit       (msix_regs_credit[port]),
+      .ing_msix_posted_enq_seq(egr_posted_enq_seq[port]),
+      .msix_egr_valid         (msix_egr_valid[port]),
+      .msix_egr_tlp           (msix_egr_tlp[port]),
+      .egr_msix_pop           (egr_msix_pop[port])
     );
 
   end : g_port
@@ -518,6 +571,7 @@ module kntb_top
     .ntb_mgmt_rdata        (ntb_mgmt_rdata),
     .ntb_mgmt_rresp        (ntb_mgmt_rresp),
     .ntb_mgmt_irq          (ntb_mgmt_irq),
+    .ctl_regs_port_cfg     (ctl_ntb_port_cfg),
     .regs_cfg              (regs_cfg),
     .regs_ing_fw_table     (regs_ing_fw_table),
     .regs_ing_seg_wr       (regs_ing_seg_wr),
@@ -527,14 +581,38 @@ module kntb_top
     .ing_regs_seg_rd_data  (ing_regs_seg_rd_data),
     .regs_ing_lookup_commit(regs_ing_lookup_commit),
     .local_regs_req_valid  (local_regs_req_valid),
-    .regs_local_req_ready  (regs_local_req_ready),
+    .regs_local_req_credit (regs_local_req_credit),
     .local_regs_req        (local_regs_req),
     .regs_local_rsp_valid  (regs_local_rsp_valid),
     .regs_local_rsp        (regs_local_rsp),
+    .regs_msix_req_valid   (regs_msix_req_valid),
+    .regs_msix_req         (regs_msix_req),
+    .msix_regs_credit      (msix_regs_credit),
+    .ctn_regs_status       (ctn_regs_status),
+    .ctn_regs_event        (ctn_regs_event),
+    .ing_regs_drops        (ing_regs_drops),
+    .regs_ctn_release      (regs_ctn_release),
+    .regs_stats_rd_valid   (regs_stats_rd_valid),
+    .regs_stats_rd_req     (regs_stats_rd_req),
+    .stats_regs_rd_valid   (stats_regs_rd_valid),
+    .stats_regs_rd_data    (stats_regs_rd_data),
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
     .trk_regs_err          (trk_regs_err)
+  );
+
+  kntb_stats u_stats (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .egr_stats_valid    (egr_stats_valid),
+    .egr_stats_source   (egr_stats_source),
+    .egr_stats_bytes    (egr_stats_bytes),
+    .egr_stats_stall    (egr_stats_stall),
+    .regs_stats_rd_valid(regs_stats_rd_valid),
+    .regs_stats_rd_req  (regs_stats_rd_req),
+    .stats_regs_rd_valid(stats_regs_rd_valid),
+    .stats_regs_rd_data (stats_regs_rd_data)
   );
 
   kntb_contain u_contain (
@@ -559,14 +637,10 @@ module kntb_top
     .ctn_regs_event      (ctn_regs_event)
   );
 
-  // tied low until the egress, tracker and register file drive them, so no purge
-  // completes and a contained port stays fenced without reporting contained
-  assign regs_ctn_release = '0;
   assign egr_ctn_purge_done = '0;
 
   logic unused_outputs;
-  assign unused_outputs = ^{egr_msix_pop,
-                            egr_desc_class,
+  assign unused_outputs = ^{                            egr_desc_class,
                             egr_ret_valid,
                             egr_ret_tag,
                             egr_ret_data,
