@@ -88,6 +88,31 @@ class kntb_model_expect;
   endfunction
 endclass
 
+typedef class kntb_model_item;
+
+// one sub-request of a read, as sent to the destination under a tag of the bridge
+class kntb_model_sub;
+  kntb_model_item parent;
+  int unsigned offset;
+  int unsigned bytes;
+  bit issued;
+  bit [TAG_W-1:0] tag;
+  longint issue_cycle;
+  int unsigned host_remaining;
+  bit host_done;
+
+  function new(int unsigned offset, int unsigned bytes);
+    this.offset = offset;
+    this.bytes = bytes;
+    parent = null;
+    issued = 1'b0;
+    tag = '0;
+    issue_cycle = 0;
+    host_remaining = bytes;
+    host_done = 1'b0;
+  endfunction
+endclass
+
 // what one received tlp may turn into
 class kntb_model_outcome;
   kntb_model_action_e action;
@@ -96,6 +121,9 @@ class kntb_model_outcome;
   kntb_model_expect pieces[$];
   int unsigned next_piece;
   bit [63:0] translated;
+
+  // a read: one sub-request per piece, issued in any order
+  kntb_model_sub subs[$];
 
   function new(kntb_model_action_e action, int dest, kntb_err_code_e error);
     this.action = action;
@@ -154,20 +182,29 @@ class kntb_model_item;
   int unsigned error_answers;
   bit answered;
 
-  // a request forwarded to dest under a tag of the bridge
+  // a request forwarded to dest in sub-requests under tags of the bridge
   int dest;
   bit issued;
   longint issue_cycle;
   bit timed_out;
   bit may_abort;
-  bit [TAG_W-1:0] dest_tag;
-  kntb_tlp_hdr_t issued_hdr;
-  int unsigned host_remaining;
-  bit host_done;
-  kntb_model_item completions[$];
+  kntb_model_sub subs[$];
 
-  // a completion returned by the host, for request
-  kntb_model_item parent;
+  // bytes of the read that the destination returned, by offset in the original read
+  byte unsigned data[];
+  bit data_valid[];
+  bit data_poisoned[];
+  int unsigned data_serial[];
+  kntb_attr_t data_attr[];
+  bit [2:0] data_tc[];
+  bit [ID_W-1:0] data_completer[];
+
+  // an error status the destination returned for one of the sub-requests
+  bit error_seen;
+  bit [7:0] error_statuses;
+  int unsigned error_serial;
+  kntb_attr_t error_attr;
+  bit [ID_W-1:0] error_completer;
 
   function new(int unsigned serial, kntb_tlp tlp);
     this.serial = serial;
@@ -185,12 +222,45 @@ class kntb_model_item;
     issue_cycle = 0;
     timed_out = 1'b0;
     may_abort = 1'b0;
-    dest_tag = '0;
-    issued_hdr = '0;
-    host_remaining = 0;
-    host_done = 1'b0;
-    parent = null;
+    error_seen = 1'b0;
+    error_statuses = '0;
+    error_serial = 0;
+    error_attr = '0;
+    error_completer = '0;
   endfunction
+
+  function void size_data(int unsigned bytes);
+    data = new[bytes];
+    data_valid = new[bytes];
+    data_poisoned = new[bytes];
+    data_serial = new[bytes];
+    data_attr = new[bytes];
+    data_tc = new[bytes];
+    data_completer = new[bytes];
+    foreach (data_valid[index]) begin
+      data_valid[index] = 1'b0;
+    end
+  endfunction
+
+  // bytes the destination still owes over every issued and unissued sub-request
+  function int unsigned host_owed();
+    int unsigned total;
+    total = 0;
+    foreach (subs[index]) begin
+      total += subs[index].host_done ? 0 : subs[index].host_remaining;
+    end
+    return total;
+  endfunction
+
+  function int unsigned issued_count();
+    int unsigned count;
+    count = 0;
+    foreach (subs[index]) begin
+      count += subs[index].issued;
+    end
+    return count;
+  endfunction
+
 
   function bit has_drop();
     foreach (candidates[index]) begin
@@ -230,6 +300,12 @@ class kntb_model_item;
     chosen = outcome;
     candidates.delete();
     candidates.push_back(outcome);
+    if (outcome.action == ACTION_READ) begin
+      subs = outcome.subs;
+      foreach (subs[index]) begin
+        subs[index].parent = this;
+      end
+    end
   endfunction
 
   function string describe();

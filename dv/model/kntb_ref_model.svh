@@ -20,6 +20,11 @@ class kntb_ref_model;
   // a completer abort for a read sent to a host is accepted after this many cycles, three quarters of
   // the shortest completion timeout (50 us), because the timeout tick is a quarter of the period
   longint timeout_floor_cycles;
+  // cycles after a port event in which a tlp may still start toward the port, because the fence crosses
+  // registers between the slices
+  longint contain_grace_cycles;
+  // a forwarded completion may be poisoned without poisoned data, when the test injects memory errors
+  bit allow_poison;
   // record failures in failures[] instead of reporting them, for the self-test
   bit count_failures;
   string failures[$];
@@ -36,7 +41,7 @@ class kntb_ref_model;
   kntb_model_item reads[NUM_PORTS][$];
   kntb_model_item requests[NUM_PORTS][$];
   kntb_model_item returns[NUM_PORTS][$];
-  kntb_model_item tags[NUM_PORTS][int unsigned];
+  kntb_model_sub tags[NUM_PORTS][int unsigned];
   int unsigned delivered[NUM_PORTS][NUM_PORTS];
   kntb_model_outcome forbidden[NUM_PORTS][$];
   int forbidden_source[NUM_PORTS][$];
@@ -57,6 +62,8 @@ class kntb_ref_model;
     lookup_write_window = 64;
     internal_order_margin = 0;
     timeout_floor_cycles = 21562;
+    contain_grace_cycles = 32;
+    allow_poison = 1'b0;
     count_failures = 1'b0;
     failure_count = 0;
     now = 0;
@@ -231,27 +238,70 @@ class kntb_ref_model;
     return outcome;
   endfunction
 
+  static function int unsigned read_request_bytes(bit [2:0] code);
+    return (code > 3'd5) ? 4096 : 128 << code;
+  endfunction
+
+  static function int unsigned payload_bytes(bit [2:0] code);
+    return (code > 3'd2) ? 512 : 128 << code;
+  endfunction
+
+  // a read leaves whole up to the destination's max read request size, and above it in sub-requests that end
+  // on addresses aligned to that size
   function kntb_model_outcome read_outcome(kntb_tlp request, int dest, bit [63:0] translated);
     kntb_model_outcome outcome;
     kntb_model_expect wanted;
+    kntb_model_sub sub;
     kntb_tlp tlp;
+    bit [63:0] base;
+    bit [63:0] piece_end;
+    int unsigned dws;
+    int unsigned limit;
+    int unsigned offset;
+    int unsigned piece_dws;
+    int unsigned dw;
 
     outcome = new(ACTION_READ, dest, ERR_NONE);
     outcome.translated = translated;
-    tlp = new();
-    tlp.port = dest;
-    tlp.hdr.tlp_type = TLP_MRD;
-    tlp.hdr.addr = translated;
-    tlp.hdr.requester_id = cfg[dest].bdf;
-    tlp.hdr.length = request.hdr.length;
-    tlp.hdr.first_be = request.hdr.first_be;
-    tlp.hdr.last_be = request.hdr.last_be;
-    tlp.hdr.attr = request.hdr.attr;
-    tlp.hdr.tc = request.hdr.tc;
-    tlp.hdr.poisoned = request.hdr.poisoned;
-    wanted = new(tlp);
-    wanted.any_tag = 1'b1;
-    outcome.pieces.push_back(wanted);
+    dws = dws_of(request.hdr);
+    limit = read_request_bytes(cfg[dest].max_read_request);
+    base = {translated[63:2], 2'b00};
+    offset = 0;
+    dw = 0;
+    while (dw < dws) begin
+      if (dws * 4 <= limit) begin
+        piece_dws = dws;
+      end else begin
+        piece_end = ((base + 4 * dw) / limit + 1) * limit;
+        piece_dws = int'((piece_end - (base + 4 * dw)) / 4);
+        if (piece_dws > dws - dw) begin
+          piece_dws = dws - dw;
+        end
+      end
+      tlp = new();
+      tlp.port = dest;
+      tlp.hdr.tlp_type = TLP_MRD;
+      tlp.hdr.addr = (dw == 0) ? translated : base + 4 * dw;
+      tlp.hdr.requester_id = cfg[dest].bdf;
+      tlp.hdr.length = LEN_W'(piece_dws);
+      tlp.hdr.first_be = (dw == 0) ? request.hdr.first_be : 4'hF;
+      tlp.hdr.last_be = (dw + piece_dws == dws) ? request.hdr.last_be : 4'hF;
+      if (piece_dws == 1 && dws > 1) begin
+        // a one-dw sub-request carries its enables in first_be
+        tlp.hdr.first_be = (dw == 0) ? request.hdr.first_be : request.hdr.last_be;
+        tlp.hdr.last_be = 4'h0;
+      end
+      tlp.hdr.attr = request.hdr.attr;
+      tlp.hdr.tc = request.hdr.tc;
+      tlp.hdr.poisoned = request.hdr.poisoned;
+      wanted = new(tlp);
+      wanted.any_tag = 1'b1;
+      outcome.pieces.push_back(wanted);
+      sub = new(offset, tlp.byte_count());
+      outcome.subs.push_back(sub);
+      offset += sub.bytes;
+      dw += piece_dws;
+    end
     return outcome;
   endfunction
 
@@ -706,33 +756,6 @@ class kntb_ref_model;
     end
   endfunction
 
-  // a completion the bridge forwards to the requester of read
-  function kntb_model_outcome return_outcome(kntb_model_item completion, kntb_model_item read);
-    kntb_model_outcome outcome;
-    kntb_model_expect wanted;
-    kntb_tlp tlp;
-    kntb_tlp other;
-
-    outcome = new(ACTION_COMPLETION, read.source, ERR_NONE);
-    tlp = completion.tlp.copy();
-    tlp.port = read.source;
-    tlp.hdr.addr = '0;
-    tlp.hdr.first_be = '0;
-    tlp.hdr.last_be = '0;
-    tlp.hdr.requester_id = read.tlp.hdr.requester_id;
-    tlp.hdr.tag = read.tlp.hdr.tag;
-    tlp.hdr.completer_id = cfg[read.source].bdf;
-    wanted = new(tlp);
-    if (tlp.hdr.tc != read.tlp.hdr.tc || tlp.hdr.attr != read.tlp.hdr.attr) begin
-      other = tlp.copy();
-      other.hdr.tc = read.tlp.hdr.tc;
-      other.hdr.attr = read.tlp.hdr.attr;
-      wanted.choices.push_back(other);
-    end
-    outcome.pieces.push_back(wanted);
-    return outcome;
-  endfunction
-
   static function int unsigned completion_bytes(kntb_tlp_hdr_t hdr);
     int unsigned room;
     if (hdr.tlp_type != TLP_CPLD) begin
@@ -742,57 +765,84 @@ class kntb_ref_model;
     return (hdr.byte_count < room) ? hdr.byte_count : room;
   endfunction
 
-  function void receive_completion(kntb_model_item item);
-    kntb_model_item read;
+  // a dropped completion counts as unexpected, for certain or only perhaps
+  function void drop_completion(kntb_model_item item, bit certain);
     kntb_model_outcome outcome;
-    int unsigned tag;
-    int unsigned bytes;
-    bit certain;
-
-    tag = item.tlp.hdr.tag;
-    if (!tags[item.source].exists(tag)) begin
-      outcome = new(ACTION_DROP, -1, ERR_UNEXPECTED);
-      item.choose(outcome);
-      item.retired = 1'b1;
-      count_error(item.source, item);
-      dropped_count++;
-      return;
-    end
-
-    read = tags[item.source][tag];
-    if (read.timed_out || read.answered) begin
-      if (item.tlp.hdr.cpl_status != CPL_SC || completion_bytes(item.tlp.hdr) >= item.tlp.hdr.byte_count) begin
-        tags[item.source].delete(tag);
-      end
-      outcome = new(ACTION_DROP, -1, ERR_UNEXPECTED);
-      item.choose(outcome);
-      item.retired = 1'b1;
-      count_error(item.source, item);
-      dropped_count++;
-      return;
-    end
-    certain = 1'b1;
-    if (item.tlp.hdr.cpl_status != CPL_SC) begin
-      read.host_done = 1'b1;
-    end else if (item.tlp.hdr.byte_count != read.host_remaining) begin
-      certain = 1'b0;
-    end else begin
-      bytes = completion_bytes(item.tlp.hdr);
-      read.host_remaining -= bytes;
-      read.host_done = read.host_remaining == 0;
-    end
-    if (read.host_done) begin
-      tags[item.source].delete(tag);
-    end
-
-    item.parent = read;
-    item.candidates.push_back(return_outcome(item, read));
+    outcome = new(ACTION_DROP, -1, ERR_UNEXPECTED);
+    item.candidates.push_back(outcome);
     if (!certain) begin
-      outcome = new(ACTION_DROP, -1, ERR_UNEXPECTED);
+      outcome = new(ACTION_DROP, -1, ERR_NONE);
       item.candidates.push_back(outcome);
     end
-    read.completions.push_back(item);
+    item.chosen = item.candidates[0];
+    item.retired = 1'b1;
     count_error(item.source, item);
+    dropped_count++;
+  endfunction
+
+  // a completion from the destination of a sub-request: its bytes join the data of the original read
+  function void receive_completion(kntb_model_item item);
+    kntb_model_sub sub;
+    kntb_model_item read;
+    kntb_tlp_hdr_t hdr;
+    int unsigned tag;
+    int unsigned bytes;
+    int unsigned start;
+    int unsigned skip;
+
+    hdr = item.tlp.hdr;
+    tag = hdr.tag;
+    if (!tags[item.source].exists(tag)) begin
+      drop_completion(item, 1'b1);
+      return;
+    end
+    sub = tags[item.source][tag];
+    read = sub.parent;
+
+    // a read that has ended, or one that ends in error, discards what comes after
+    if (read.answered || read.error_seen) begin
+      if (hdr.cpl_status != CPL_SC || completion_bytes(hdr) >= sub.host_remaining) begin
+        sub.host_done = 1'b1;
+        tags[item.source].delete(tag);
+      end
+      drop_completion(item, 1'b0);
+      return;
+    end
+
+    if (hdr.cpl_status != CPL_SC) begin
+      sub.host_done = 1'b1;
+      tags[item.source].delete(tag);
+      read.error_seen = 1'b1;
+      read.error_statuses[hdr.cpl_status] = 1'b1;
+      read.error_serial = item.serial;
+      read.error_attr = hdr.attr;
+      read.error_completer = hdr.completer_id;
+      item.chosen = new(ACTION_COMPLETION, read.source, ERR_NONE);
+      return;
+    end
+    if (hdr.tlp_type != TLP_CPLD || hdr.byte_count != sub.host_remaining) begin
+      drop_completion(item, 1'b1);
+      return;
+    end
+
+    bytes = completion_bytes(hdr);
+    start = sub.offset + sub.bytes - sub.host_remaining;
+    skip = hdr.lower_addr[1:0];
+    for (int unsigned index = 0; index < bytes && start + index < read.data.size(); index++) begin
+      read.data[start+index] = item.tlp.payload[skip+index];
+      read.data_valid[start+index] = 1'b1;
+      read.data_poisoned[start+index] = hdr.poisoned;
+      read.data_serial[start+index] = item.serial;
+      read.data_attr[start+index] = hdr.attr;
+      read.data_tc[start+index] = hdr.tc;
+      read.data_completer[start+index] = hdr.completer_id;
+    end
+    sub.host_remaining -= bytes;
+    if (sub.host_remaining == 0) begin
+      sub.host_done = 1'b1;
+      tags[item.source].delete(tag);
+    end
+    item.chosen = new(ACTION_COMPLETION, read.source, ERR_NONE);
   endfunction
 
   // transmitted tlps
@@ -800,7 +850,7 @@ class kntb_ref_model;
     set_cycle(t.cycle);
     sent_count++;
     check_tlp_rules(t);
-    if (contained[t.port] && t.start_cycle > contained_cycle[t.port]) begin
+    if (contained[t.port] && t.start_cycle > contained_cycle[t.port] + contain_grace_cycles) begin
       fail($sformatf("tlp started toward port %0d after its containment at cycle %0d: %s", t.port,
                      contained_cycle[t.port], t.sprint()));
       return;
@@ -851,7 +901,7 @@ class kntb_ref_model;
                    t.sprint()));
   endfunction
 
-  function void check_posted_ahead(int source, int dest, kntb_model_item later, kntb_tlp sent, bit relaxed,
+  function void check_posted_ahead(int source, int dest, int unsigned later_serial, kntb_tlp sent, bit relaxed,
                                    bit id_based, bit [15:0] id);
     if (relaxed) begin
       return;
@@ -859,7 +909,7 @@ class kntb_ref_model;
     for (int index = 0; index < posted[source][dest].size(); index++) begin
       kntb_model_item write;
       write = posted[source][dest][index];
-      if (write.serial >= later.serial) begin
+      if (write.serial >= later_serial) begin
         break;
       end
       if (!write.surely_to(dest) || (id_based && write.tlp.hdr.requester_id != id)) begin
@@ -986,24 +1036,34 @@ class kntb_ref_model;
   function void match_read(kntb_tlp t);
     kntb_model_item found;
     kntb_model_outcome found_outcome;
+    kntb_model_sub sub;
+    int found_piece;
     int dest;
 
     dest = t.port;
     found = null;
     found_outcome = null;
-    for (int index = 0; index < reads[dest].size(); index++) begin
+    found_piece = -1;
+    for (int index = 0; index < reads[dest].size() && found == null; index++) begin
       kntb_model_item read;
       read = reads[dest][index];
       foreach (read.candidates[choice]) begin
-        if (read.candidates[choice].action == ACTION_READ && read.candidates[choice].dest == dest &&
-            read.candidates[choice].pieces[0].fits(t)) begin
-          found_outcome = read.candidates[choice];
+        kntb_model_outcome outcome;
+        outcome = read.candidates[choice];
+        if (outcome.action != ACTION_READ || outcome.dest != dest) begin
+          continue;
+        end
+        foreach (outcome.pieces[piece]) begin
+          if (!outcome.subs[piece].issued && outcome.pieces[piece].fits(t)) begin
+            found_piece = piece;
+            break;
+          end
+        end
+        if (found_piece >= 0) begin
+          found = read;
+          found_outcome = outcome;
           break;
         end
-      end
-      if (found_outcome != null) begin
-        found = read;
-        break;
       end
     end
 
@@ -1019,118 +1079,218 @@ class kntb_ref_model;
       return;
     end
 
-    choose(found, found_outcome);
-    found_outcome.pieces[0].matched = 1'b1;
-    found_outcome.next_piece = 1;
-    matched_count++;
-    remove_item(reads[dest], found);
-    check_posted_ahead(found.source, dest, found, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
-
-    if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].timed_out && !tags[dest][t.hdr.tag].answered) begin
-      fail($sformatf("tag %h reused at port %0d while #%0d is outstanding: %s", t.hdr.tag, dest,
-                     tags[dest][t.hdr.tag].serial, t.sprint()));
+    if (found.chosen != found_outcome) begin
+      choose(found, found_outcome);
+      found.size_data(found.bytes_requested);
     end
-    found.dest = dest;
-    found.issued = 1'b1;
-    found.issue_cycle = now;
-    found.dest_tag = t.hdr.tag;
-    found.issued_hdr = t.hdr;
-    found.issued_hdr.tag = '0;
-    found.host_remaining = found.bytes_requested;
-    tags[dest][t.hdr.tag] = found;
+    sub = found_outcome.subs[found_piece];
+    found_outcome.pieces[found_piece].matched = 1'b1;
+    found_outcome.next_piece++;
+    matched_count++;
+    if (found_outcome.done()) begin
+      remove_item(reads[dest], found);
+    end
+    check_posted_ahead(found.source, dest, found.serial, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
+
+    if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done &&
+        !tags[dest][t.hdr.tag].parent.answered && !tags[dest][t.hdr.tag].parent.error_seen) begin
+      fail($sformatf("tag %h reused at port %0d while #%0d is outstanding: %s", t.hdr.tag, dest,
+                     tags[dest][t.hdr.tag].parent.serial, t.sprint()));
+    end
+    sub.issued = 1'b1;
+    sub.tag = t.hdr.tag;
+    sub.issue_cycle = now;
+    tags[dest][t.hdr.tag] = sub;
+    if (!found.issued) begin
+      found.issued = 1'b1;
+      found.dest = dest;
+      found.issue_cycle = now;
+    end
+    if (contained[dest]) begin
+      found.may_abort = 1'b1;
+    end
   endfunction
 
-  // the first completion of a read that has not been sent
-  static function kntb_model_item next_return(kntb_model_item read, output int position);
-    foreach (read.completions[index]) begin
-      if (!read.completions[index].retired) begin
-        position = index;
-        return read.completions[index];
+  // the requester's address of the next byte a completion of read must carry
+  static function longint unsigned next_address(kntb_model_item read);
+    return read.tlp.first_byte_addr() + read.bytes_answered;
+  endfunction
+
+  // what is wrong with t as the next completion of a forwarded read, empty when nothing is
+  function string forwarded_problem(kntb_model_item read, kntb_tlp t, output int unsigned last_serial);
+    string text;
+    longint unsigned address;
+    int unsigned remaining;
+    int unsigned bytes;
+    int unsigned skip;
+    int unsigned rcb;
+    int unsigned offset;
+    bit poisoned;
+    bit zero_length;
+
+    text = "";
+    last_serial = 0;
+    remaining = read.bytes_requested - read.bytes_answered;
+    address = next_address(read);
+    zero_length = read.tlp.hdr.first_be == 0;
+    if (t.hdr.completer_id != cfg[read.source].bdf) text = {text, $sformatf(" cid %h/%h", cfg[read.source].bdf, t.hdr.completer_id)};
+    if (t.hdr.byte_count != remaining) text = {text, $sformatf(" bc %0d/%0d", remaining, t.hdr.byte_count)};
+    if (t.hdr.lower_addr != LA_W'(address)) text = {text, $sformatf(" la %h/%h", LA_W'(address), t.hdr.lower_addr)};
+    if (t.hdr.cpl_status != CPL_SC) begin
+      return text;
+    end
+    if (t.hdr.tlp_type != TLP_CPLD) begin
+      return {text, " a successful completion without data"};
+    end
+
+    bytes = completion_bytes(t.hdr);
+    skip = t.hdr.lower_addr[1:0];
+    if (bytes == 0) begin
+      return {text, " no payload byte counts"};
+    end
+    if (t.hdr.byte_count <= dws_of(t.hdr) * 4 - skip && dws_of(t.hdr) * 4 - skip - t.hdr.byte_count >= 4) begin
+      text = {text, $sformatf(" %0d dws carry %0d bytes", dws_of(t.hdr), t.hdr.byte_count)};
+    end
+    rcb = cfg[read.source].rcb_128 ? 128 : 64;
+    if (bytes < remaining && (address + bytes) % rcb != 0) begin
+      text = {text, $sformatf(" a piece that is not the last ends at %h, off the %0d-byte boundary", address + bytes, rcb)};
+    end
+    if (address % 4096 + bytes > 4096) begin
+      text = {text, $sformatf(" the piece at %h of %0d bytes crosses 4 KB", address, bytes)};
+    end
+    if (t.hdr.tc != read.tlp.hdr.tc && t.hdr.tc != read.data_tc[read.bytes_answered]) begin
+      text = {text, $sformatf(" tc %0d/%0d", read.tlp.hdr.tc, t.hdr.tc)};
+    end
+
+    poisoned = 1'b0;
+    for (int unsigned index = 0; index < bytes && index < remaining; index++) begin
+      offset = read.bytes_answered + index;
+      if (!read.data_valid[offset]) begin
+        return {text, $sformatf(" byte %0d of the read not yet returned by the destination", offset)};
+      end
+      poisoned |= read.data_poisoned[offset];
+      if (read.data_serial[offset] > last_serial) begin
+        last_serial = read.data_serial[offset];
+      end
+      if (!zero_length && t.payload[skip+index] != read.data[offset]) begin
+        text = {text, $sformatf(" payload byte %0d of the read %02h/%02h", offset, read.data[offset],
+                                t.payload[skip+index])};
+        break;
       end
     end
-    position = -1;
-    return null;
+    if (t.hdr.poisoned != poisoned && !(t.hdr.poisoned && allow_poison)) begin
+      text = {text, $sformatf(" poisoned %b/%b", poisoned, t.hdr.poisoned)};
+    end
+    return text;
   endfunction
 
-  // completions of two reads that went out with the same header may belong to either
-  function bit swap_reads(kntb_tlp t, kntb_model_item first);
-    kntb_model_item second;
-    kntb_model_item pending;
-    int position;
+  // an error completion of a forwarded read is due after an error status from the destination, after a
+  // timeout of an outstanding sub-request, or after containment of the destination
+  function string error_problem(kntb_model_item read, kntb_tlp t);
+    bit timeout_due;
+    string text;
+    int unsigned last_serial;
 
-    if (!first.issued || first.bytes_answered != 0) begin
+    text = forwarded_problem(read, t, last_serial);
+    if (t.hdr.tlp_type != TLP_CPL) begin
+      text = {text, " an error completion carries data"};
+    end
+    timeout_due = 1'b0;
+    foreach (read.subs[index]) begin
+      if (read.subs[index].issued && !read.subs[index].host_done &&
+          now - read.subs[index].issue_cycle >= timeout_floor_cycles) begin
+        timeout_due = 1'b1;
+      end
+    end
+    if (!read.error_statuses[t.hdr.cpl_status] &&
+        !(t.hdr.cpl_status == CPL_CA && (timeout_due || read.may_abort))) begin
+      text = {text, $sformatf(" status %s, no such error due", t.hdr.cpl_status.name())};
+    end
+    return text;
+  endfunction
+
+  // reads that went out with the same sub-requests may have been issued under each other's tags
+  function bit same_issue(kntb_model_item first, kntb_model_item second);
+    if (first.chosen == null || second.chosen == null || first.subs.size() != second.subs.size() ||
+        first.dest != second.dest) begin
+      return 1'b0;
+    end
+    foreach (first.subs[index]) begin
+      if (first.subs[index].issued != second.subs[index].issued ||
+          first.chosen.pieces[index].first().hdr != second.chosen.pieces[index].first().hdr) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function void swap_state(kntb_model_item first, kntb_model_item second);
+    kntb_model_item keep;
+    keep = new(0, first.tlp);
+    keep.subs = first.subs;
+    keep.data = first.data;
+    keep.data_valid = first.data_valid;
+    keep.data_poisoned = first.data_poisoned;
+    keep.data_serial = first.data_serial;
+    keep.data_attr = first.data_attr;
+    keep.data_tc = first.data_tc;
+    keep.data_completer = first.data_completer;
+    keep.error_seen = first.error_seen;
+    keep.error_statuses = first.error_statuses;
+    keep.error_serial = first.error_serial;
+    keep.error_attr = first.error_attr;
+    keep.error_completer = first.error_completer;
+    move_state(second, first);
+    move_state(keep, second);
+  endfunction
+
+  static function void move_state(kntb_model_item from, kntb_model_item to);
+    to.subs = from.subs;
+    foreach (to.subs[index]) begin
+      to.subs[index].parent = to;
+    end
+    to.chosen.subs = to.subs;
+    to.data = from.data;
+    to.data_valid = from.data_valid;
+    to.data_poisoned = from.data_poisoned;
+    to.data_serial = from.data_serial;
+    to.data_attr = from.data_attr;
+    to.data_tc = from.data_tc;
+    to.data_completer = from.data_completer;
+    to.error_seen = from.error_seen;
+    to.error_statuses = from.error_statuses;
+    to.error_serial = from.error_serial;
+    to.error_attr = from.error_attr;
+    to.error_completer = from.error_completer;
+  endfunction
+
+  function bit try_swap(kntb_model_item read, kntb_tlp t);
+    kntb_model_item other;
+    int unsigned last_serial;
+    if (read.bytes_answered != 0) begin
       return 1'b0;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < requests[port].size(); index++) begin
-        second = requests[port][index];
-        if (second == first || !second.issued || second.dest != first.dest ||
-            second.issued_hdr != first.issued_hdr || second.bytes_answered != 0) begin
+        other = requests[port][index];
+        if (other == read || !other.issued || other.bytes_answered != 0 || !same_issue(read, other)) begin
           continue;
         end
-        pending = next_return(second, position);
-        if (pending == null || position != 0) begin
-          continue;
-        end
-        swap_pair(first, second);
-        pending = next_return(first, position);
-        if (pending != null && pending.candidates[0].pieces[0].fits(t)) begin
+        swap_state(read, other);
+        if ((t.hdr.cpl_status == CPL_SC ? forwarded_problem(read, t, last_serial) : error_problem(read, t)) == "") begin
           return 1'b1;
         end
-        swap_pair(first, second);
+        swap_state(read, other);
       end
     end
     return 1'b0;
   endfunction
 
-  function void swap_pair(kntb_model_item first, kntb_model_item second);
-    kntb_model_item completions[$];
-    bit [TAG_W-1:0] tag;
-    int unsigned remaining;
-    bit done;
-
-    tag = first.dest_tag;
-    first.dest_tag = second.dest_tag;
-    second.dest_tag = tag;
-    remaining = first.host_remaining;
-    first.host_remaining = second.host_remaining;
-    second.host_remaining = remaining;
-    done = first.host_done;
-    first.host_done = second.host_done;
-    second.host_done = done;
-    completions = first.completions;
-    first.completions = second.completions;
-    second.completions = completions;
-    if (!first.host_done) begin
-      tags[first.dest][first.dest_tag] = first;
-    end
-    if (!second.host_done) begin
-      tags[second.dest][second.dest_tag] = second;
-    end
-    rebuild_returns(first);
-    rebuild_returns(second);
-  endfunction
-
-  function void rebuild_returns(kntb_model_item read);
-    bit uncertain;
-    kntb_model_outcome drop;
-    foreach (read.completions[index]) begin
-      uncertain = read.completions[index].has_drop();
-      read.completions[index].parent = read;
-      read.completions[index].candidates.delete();
-      read.completions[index].candidates.push_back(return_outcome(read.completions[index], read));
-      if (uncertain) begin
-        drop = new(ACTION_DROP, -1, ERR_UNEXPECTED);
-        read.completions[index].candidates.push_back(drop);
-      end
-    end
-  endfunction
-
   function void match_completion(kntb_tlp t);
     kntb_model_item request;
-    kntb_model_item pending;
     kntb_model_outcome hit;
-    int position;
+    string problem;
+    int unsigned last_serial;
     int port;
     bit any_request;
 
@@ -1157,44 +1317,35 @@ class kntb_ref_model;
           return;
         end
       end
-
-      // a completion the destination returned
-      pending = next_return(request, position);
-      if (pending == null && swap_reads(t, request)) begin
-        pending = next_return(request, position);
-      end
-      if (timeout_answer(request, t, pending)) begin
-        return;
-      end
-      if (pending == null) begin
+      if (!request.issued) begin
         continue;
       end
-      if (!pending.candidates[0].pieces[0].fits(t)) begin
-        for (int later = position + 1; later < request.completions.size(); later++) begin
-          if (request.completions[later].candidates[0].pieces[0].fits(t)) begin
-            fail($sformatf("completions of #%0d reordered at port %0d: sent %s ahead of %s", request.serial, port,
-                           t.sprint(), pending.tlp.sprint()));
-            pending = request.completions[later];
-            break;
-          end
+
+      // a piece of what the destination returned, or the one error completion of the read
+      last_serial = 0;
+      if (t.hdr.cpl_status == CPL_SC) begin
+        problem = forwarded_problem(request, t, last_serial);
+      end else begin
+        problem = error_problem(request, t);
+      end
+      if (problem != "" && try_swap(request, t)) begin
+        problem = (t.hdr.cpl_status == CPL_SC) ? forwarded_problem(request, t, last_serial) : "";
+      end
+      if (problem != "") begin
+        fail($sformatf("wrong completion for #%0d at port %0d (want/got)%s: %s", request.serial, port, problem,
+                       t.sprint()));
+      end
+      matched_count++;
+      if (t.hdr.cpl_status == CPL_SC) begin
+        if (last_serial != 0) begin
+          check_posted_ahead(request.dest, port, last_serial, t, request.data_attr[request.bytes_answered].ro,
+                             request.data_attr[request.bytes_answered].ido,
+                             request.data_completer[request.bytes_answered]);
         end
+      end else if (request.error_statuses[t.hdr.cpl_status] && !request.may_abort) begin
+        check_posted_ahead(request.dest, port, request.error_serial, t, request.error_attr.ro, request.error_attr.ido,
+                           request.error_completer);
       end
-      if (pending.candidates[0].pieces[0].fits(t) || swap_reads(t, request)) begin
-        pending = next_return(request, position);
-        hit = pending.candidates[0];
-        choose(pending, hit);
-        hit.pieces[0].matched = 1'b1;
-        hit.next_piece = 1;
-        pending.retired = 1'b1;
-        matched_count++;
-        check_posted_ahead(pending.source, port, pending, t, pending.tlp.hdr.attr.ro, pending.tlp.hdr.attr.ido,
-                           pending.tlp.hdr.completer_id);
-        answer(request, t);
-        return;
-      end
-      fail($sformatf("wrong completion for #%0d at port %0d (want/got)%s: %s", request.serial, port,
-                     pending.candidates[0].pieces[0].diff(t), t.sprint()));
-      pending.retired = 1'b1;
       answer(request, t);
       return;
     end
@@ -1222,35 +1373,6 @@ class kntb_ref_model;
     end
   endfunction
 
-  // a read the destination did not answer in time ends with one completer abort for the bytes still due,
-  // and what the destination returns after it is discarded
-  function bit timeout_answer(kntb_model_item request, kntb_tlp t, kntb_model_item pending);
-    int unsigned remaining;
-    if (!request.issued || (request.host_done && !request.may_abort) || t.hdr.tlp_type != TLP_CPL ||
-        t.hdr.cpl_status != CPL_CA || (now - request.issue_cycle < timeout_floor_cycles && !request.may_abort)) begin
-      return 1'b0;
-    end
-    if (pending != null && pending.candidates[0].pieces[0].fits(t)) begin
-      return 1'b0;
-    end
-    remaining = request.bytes_requested - request.bytes_answered;
-    if (t.hdr.byte_count != remaining || t.hdr.completer_id != cfg[request.source].bdf ||
-        t.hdr.tc != request.tlp.hdr.tc) begin
-      fail($sformatf("completer abort after a timeout of #%0d with bc %0d (due %0d), cid %h, tc %0d: %s", request.serial,
-                     t.hdr.byte_count, remaining, t.hdr.completer_id, t.hdr.tc, t.sprint()));
-    end
-    foreach (request.completions[index]) begin
-      if (!request.completions[index].retired) begin
-        request.completions[index].retired = 1'b1;
-        dropped_count++;
-      end
-    end
-    request.timed_out = 1'b1;
-    matched_count++;
-    answer(request, t);
-    return 1'b1;
-  endfunction
-
   // every request ends in exactly its byte count of good completions or one error completion
   function void answer(kntb_model_item request, kntb_tlp t);
     int unsigned bytes;
@@ -1260,18 +1382,14 @@ class kntb_ref_model;
     if (t.hdr.cpl_status != CPL_SC) begin
       request.error_answers++;
       request.answered = 1'b1;
+      if (request.issued && !request.error_statuses[t.hdr.cpl_status] && !request.may_abort) begin
+        request.timed_out = 1'b1;
+      end
     end else if (t.hdr.tlp_type != TLP_CPLD) begin
-      fail($sformatf("successful completion without data for #%0d: %s", request.serial, t.sprint()));
       request.answered = 1'b1;
     end else begin
-      if (t.hdr.byte_count != remaining) begin
-        fail($sformatf("byte count %0d with %0d bytes still due for #%0d: %s", t.hdr.byte_count, remaining,
-                       request.serial, t.sprint()));
-      end
       bytes = completion_bytes(t.hdr);
       if (bytes > remaining) begin
-        fail($sformatf("completion of %0d bytes with %0d due for #%0d: %s", bytes, remaining, request.serial,
-                       t.sprint()));
         bytes = remaining;
       end
       request.bytes_answered += bytes;
@@ -1314,9 +1432,9 @@ class kntb_ref_model;
           continue;
         end
         if (item.issued) begin
-          fail($sformatf("request not answered (%0d of %0d bytes, sent to port %0d as tag %h, host owes %0d): %s",
-                         item.bytes_answered, item.bytes_requested, item.dest, item.dest_tag,
-                         item.host_remaining, item.describe()));
+          fail($sformatf("request not answered (%0d of %0d bytes, %0d of %0d sub-requests sent to port %0d, first as tag %h, host owes %0d): %s",
+                         item.bytes_answered, item.bytes_requested, item.issued_count(), item.subs.size(), item.dest,
+                         item.subs[0].tag, item.host_owed(), item.describe()));
         end else begin
           fail($sformatf("request not answered: %s", item.describe()));
         end

@@ -170,6 +170,212 @@ module kntb_model_selftest;
     model.failures.delete();
   endfunction
 
+  // payload of a completer, the same function of the address within a 1 MB slot on every side
+  function automatic byte unsigned pattern(logic [63:0] address);
+    return 8'((address[19:0] * 13 + 5) & 'hFF);
+  endfunction
+
+  // a completion from host 2 carrying bytes from address (an offset in its slot)
+  function automatic kntb_tlp host_data(logic [9:0] tag, int byte_count, logic [63:0] address, int bytes,
+                                        longint cycle);
+    kntb_tlp tlp;
+    int dws;
+    dws = (address % 4 + bytes + 3) / 4;
+    tlp = completion(2, BDF[2], tag, BDF[2], CPL_SC, byte_count, address[6:0], dws, cycle, 0);
+    for (int index = 0; index < 4 * dws; index++) begin
+      tlp.payload[index] = pattern((address & ~64'h3) + index);
+    end
+    return tlp;
+  endfunction
+
+  // a completion the bridge forwards to host 0, carrying bytes from address
+  function automatic kntb_tlp piece_to(logic [9:0] tag, int byte_count, logic [63:0] address, int bytes,
+                                       longint cycle);
+    kntb_tlp tlp;
+    int dws;
+    dws = (address % 4 + bytes + 3) / 4;
+    tlp = completion(0, HOST_RID, tag, BDF[0], CPL_SC, byte_count, address[6:0], dws, cycle, 0);
+    for (int index = 0; index < 4 * dws; index++) begin
+      tlp.payload[index] = pattern((address & ~64'h3) + index);
+    end
+    return tlp;
+  endfunction
+
+  // a 2 KB read from 0x520 toward port 2 (512-byte reads) leaves as five sub-requests
+  function automatic kntb_ref_model split_read_model(output kntb_tlp read, output kntb_tlp subs[5]);
+    kntb_ref_model model;
+    logic [63:0] starts[6] = '{'h520, 'h600, 'h800, 'hA00, 'hC00, 'hD20};
+    model = build_model();
+    read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h520, HOST_RID, 10'h0A0, 512, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+    model.observe_rx(read);
+    for (int index = 0; index < 5; index++) begin
+      subs[index] = request(2, TLP_MRD, 64'h2000_0000 + starts[index], BDF[2], 10'(8'h40 + index),
+                            (starts[index+1] - starts[index]) / 4, 4'hF, 4'hF, HIT_NONE, 1020 + index, 0);
+    end
+    return model;
+  endfunction
+
+  // sub-requests in any order, completions parked until the earlier bytes are in, pieces re-split to the
+  // requester's 256-byte payloads on its 64-byte boundary
+  function automatic void case_split_read();
+    kntb_ref_model model;
+    kntb_tlp read;
+    kntb_tlp subs[5];
+    kntb_tlp whole;
+    kntb_tlp wrong;
+
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[4-index]);
+    end
+    expect_clean(model, "split read: five sub-requests in reverse order");
+
+    // the completer answers sub-request 1 first, in two pieces on its boundary
+    model.observe_rx(host_data(10'h041, 512, 'h600, 256, 1100));
+    model.observe_rx(host_data(10'h041, 256, 'h700, 256, 1101));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h600, 256, 1110));
+    expect_failure(model, "split read: parked data sent first", "wrong completion");
+
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(host_data(10'h041, 512, 'h600, 512, 1100));
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1101));
+    model.observe_rx(host_data(10'h042, 512, 'h800, 512, 1102));
+    model.observe_rx(host_data(10'h044, 288, 'hC00, 288, 1103));
+    model.observe_rx(host_data(10'h043, 512, 'hA00, 128, 1104));
+    model.observe_rx(host_data(10'h043, 384, 'hA80, 384, 1105));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    expect_clean(model, "split read: first piece up to the boundary");
+    wrong = piece_to(10'h0A0, 2048 - 224, 'h600, 256, 1201);
+    wrong.payload[5] ^= 8'h10;
+    model.observe_tx(wrong);
+    expect_failure(model, "split read: wrong data", "payload byte");
+    model.observe_tx(piece_to(10'h0A0, 2048 - 480, 'h700, 192, 1202));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 672, 'h7C0, 256, 1203));
+    expect_clean(model, "split read: pieces across sub-requests");
+    model.observe_tx(piece_to(10'h0A0, 2048 - 928, 'h8C0, 256, 1204));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 1184, 'h9C0, 256, 1205));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 1440, 'hAC0, 256, 1206));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 1696, 'hBC0, 256, 1207));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 1952, 'hCC0, 96, 1208));
+    expect_clean(model, "split read: last pieces");
+    check(model.idle(), "split read: idle after the last piece");
+
+    // a piece that ends off the boundary before the end of the read
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1100));
+    model.observe_rx(host_data(10'h041, 512, 'h600, 512, 1101));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 224, 'h600, 144, 1201));
+    expect_failure(model, "split read: piece off the boundary", "off the 64-byte boundary");
+
+    // a read sent whole above the max read request size, or cut elsewhere, is caught
+    model = split_read_model(read, subs);
+    whole = request(2, TLP_MRD, 64'h2000_0520, BDF[2], 10'h040, 512, 4'hF, 4'hF, HIT_NONE, 1020, 0);
+    model.observe_tx(whole);
+    expect_failure(model, "split read: sent whole", "unexpected read");
+    model = split_read_model(read, subs);
+    whole = request(2, TLP_MRD, 64'h2000_0520, BDF[2], 10'h040, 128, 4'hF, 4'hF, HIT_NONE, 1020, 0);
+    model.observe_tx(whole);
+    expect_failure(model, "split read: cut off the aligned address", "unexpected read");
+  endfunction
+
+  // an error status on sub-request 2 ends the read with one completion of that status for the bytes not sent
+  function automatic void case_split_read_error();
+    kntb_ref_model model;
+    kntb_tlp read;
+    kntb_tlp subs[5];
+    kntb_tlp error;
+
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1100));
+    model.observe_rx(completion(2, BDF[2], 10'h042, BDF[2], CPL_UR, 512, 'h00, 0, 1101, 0));
+    model.observe_rx(host_data(10'h041, 512, 'h600, 512, 1102));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_CA, 2048 - 224, 'h00, 0, 1201, 0);
+    model.observe_tx(error);
+    expect_failure(model, "split read error: status other than received", "no such error due");
+
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1100));
+    model.observe_rx(completion(2, BDF[2], 10'h042, BDF[2], CPL_UR, 512, 'h00, 0, 1101, 0));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_UR, 2048 - 224, 'h00, 0, 1201, 0);
+    model.observe_tx(error);
+    expect_clean(model, "split read error: one UR for the rest");
+    model.observe_rx(host_data(10'h041, 512, 'h600, 512, 1202));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 224, 'h600, 256, 1210));
+    expect_failure(model, "split read error: data after the error", "no outstanding request");
+    check(model.idle(), "split read error: idle");
+    check(model.errors_high[2][ERR_UNEXPECTED] == 1 && model.errors_low[2][ERR_UNEXPECTED] == 0,
+          "split read error: the late data may count as unexpected");
+
+    // timeout of the middle sub-request after the first has been sent
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1100));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_CA, 2048 - 224, 'h00, 0, 2000, 0);
+    model.set_cycle(2000);
+    model.observe_tx(error);
+    expect_failure(model, "split read timeout: too early", "no such error due");
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1100));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    model.set_cycle(40000);
+    error.hdr.byte_count = 2048;
+    model.observe_tx(error);
+    expect_failure(model, "split read timeout: wrong byte count", "bc");
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1100));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    model.set_cycle(40000);
+    error.hdr.byte_count = 2048 - 224;
+    model.observe_tx(error);
+    expect_clean(model, "split read timeout: one CA for the rest");
+  endfunction
+
+  // poisoned data leaves marked in every piece that holds some of it, and only there
+  function automatic void case_poisoned_piece();
+    kntb_ref_model model;
+    kntb_tlp read;
+    kntb_tlp data;
+    kntb_tlp piece;
+
+    model = build_model();
+    read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h100, HOST_RID, 10'h0B0, 128, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+    model.observe_rx(read);
+    model.observe_tx(request(2, TLP_MRD, 64'h2000_0100, BDF[2], 10'h050, 128, 4'hF, 4'hF, HIT_NONE, 1020, 0));
+    model.observe_rx(host_data(10'h050, 512, 'h100, 256, 1100));
+    data = host_data(10'h050, 256, 'h200, 256, 1101);
+    data.hdr.poisoned = 1'b1;
+    model.observe_rx(data);
+    model.observe_tx(piece_to(10'h0B0, 512, 'h100, 256, 1200));
+    expect_clean(model, "poisoned data: clean piece");
+    piece = piece_to(10'h0B0, 256, 'h200, 256, 1201);
+    model.observe_tx(piece);
+    expect_failure(model, "poisoned data: piece not marked", "poisoned");
+  endfunction
+
   // a 256-byte write to a port with 128-byte payloads leaves as two pieces
   function automatic void case_write_split();
     kntb_ref_model model;
@@ -268,27 +474,27 @@ module kntb_model_selftest;
     model.observe_tx(sent);
     expect_clean(model, "read forwarded");
 
-    first = completion(2, BDF[2], 10'h007, 16'h0300, CPL_SC, 16, 'h04, 2, 1100, 40);
+    // the completer splits at 0x40C; the tail off the boundary is joined to the next completion
+    first = host_data(10'h007, 16, 'h404, 8, 1100);
     first.hdr.tc = 3'd1;
-    second = completion(2, BDF[2], 10'h007, 16'h0300, CPL_SC, 8, 'h0C, 2, 1101, 80);
+    second = host_data(10'h007, 8, 'h40C, 8, 1101);
     second.hdr.tc = 3'd1;
     model.observe_rx(first);
     model.observe_rx(second);
-
-    returned = first.copy();
-    returned.port = 0;
-    returned.hdr.requester_id = HOST_RID;
-    returned.hdr.tag = 10'h021;
-    returned.hdr.completer_id = BDF[0];
+    returned = piece_to(10'h021, 16, 'h404, 16, 1200);
+    returned.hdr.tc = 3'd1;
     model.observe_tx(returned);
-    returned = second.copy();
-    returned.port = 0;
-    returned.hdr.requester_id = HOST_RID;
-    returned.hdr.tag = 10'h021;
-    returned.hdr.completer_id = BDF[0];
-    model.observe_tx(returned);
-    expect_clean(model, "split completion returned");
+    expect_clean(model, "split completion joined");
     check(model.idle(), "split completion: idle");
+
+    model = build_model();
+    model.observe_rx(read);
+    model.observe_tx(sent);
+    model.observe_rx(first);
+    returned = piece_to(10'h021, 16, 'h404, 8, 1200);
+    returned.hdr.tc = 3'd1;
+    model.observe_tx(returned);
+    expect_failure(model, "piece off the boundary", "off the 64-byte boundary");
   endfunction
 
   function automatic void case_completion_order_and_count();
@@ -313,7 +519,7 @@ module kntb_model_selftest;
     returned.hdr.tag = 10'h025;
     returned.hdr.completer_id = BDF[0];
     model.observe_tx(returned);
-    expect_failure(model, "completions reordered", "reordered");
+    expect_failure(model, "completions reordered", "wrong completion");
     expect_clean(model, "completions reordered, no more");
 
     model = build_model();
@@ -566,7 +772,7 @@ module kntb_model_selftest;
     abort = completion(0, HOST_RID, 10'h060, BDF[0], CPL_CA, 16, 'h00, 0, 1100, 0);
     model.set_cycle(1100);
     model.observe_tx(abort);
-    expect_failure(model, "abort before any timeout", "no answer was due");
+    expect_failure(model, "abort before any timeout", "no such error due");
 
     model = build_model();
     model.observe_rx(read);
@@ -806,6 +1012,9 @@ module kntb_model_selftest;
     case_shared_bytes();
     case_rewrite_race();
     case_identical_reads();
+    case_split_read();
+    case_split_read_error();
+    case_poisoned_piece();
     case_timeout();
     case_containment();
     case_unanswered();
