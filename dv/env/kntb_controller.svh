@@ -161,6 +161,16 @@ class kntb_controller;
   endfunction
 
   // tlps not started yet are lost, as on a link that goes down
+  // a reset of the link or function: the partly sent tlp is cut and receive credits start again from zero
+  function void restart_rx();
+    rx_current = null;
+    rx_offset = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rx_hdr_avail[c] = 0;
+      rx_data_avail[c] = 0;
+    end
+  endfunction
+
   function void drop_pending();
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pending[c].delete();

@@ -12,6 +12,7 @@ class kntb_env;
 
   longint cycle;
   longint release_cycle;
+  process run_process;
   bit credit_late_reported[NUM_PORTS];
   bit trace;
 
@@ -30,6 +31,7 @@ class kntb_env;
     mgmt = new(mgmt_vif);
     cycle = 0;
     release_cycle = -1;
+    run_process = null;
     trace = $test$plusargs("TRACE");
     bar2_slot_log2 = 20;
     bar4_segment_log2 = 12;
@@ -136,6 +138,7 @@ class kntb_env;
     kntb_tlp consumed[$];
     bit was_in_reset;
     was_in_reset = 1'b1;
+    run_process = process::self();
     forever begin
       @(negedge sys.clk);
       cycle++;
@@ -270,7 +273,11 @@ class kntb_env;
   // a link down, hot reset or function-level reset of one port; its host forgets every request
   task automatic port_event(int port, kntb_port_event_e kind);
     controller[port].drop_pending();
+    controller[port].restart_rx();
+    rx_monitor[port].reset();
     host[port].reset_state();
+    host[port].contained = 1'b1;
+    model.port_event(port);
     case (kind)
       EVENT_LINK_DOWN: controller[port].link_up = 1'b0;
       EVENT_HOT_RESET: controller[port].hot_reset = 1'b1;
@@ -282,6 +289,47 @@ class kntb_env;
       controller[port].hot_reset = 1'b0;
     end
   endtask
+
+  // management readmits the port; the link is up again before that
+  task automatic release_port(int port);
+    controller[port].link_up = 1'b1;
+    wait_cycles(2);
+    mgmt.contain_release(port);
+    model.port_release(port);
+    host[port].contained = 1'b0;
+  endtask
+
+  // cycle of the first read of CONTAIN_STATUS that shows the purge of port done, -1 if none within limit
+  task automatic wait_purge_done(int port, longint unsigned limit, output longint seen_cycle);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    seen_cycle = -1;
+    while (cycle - start < limit) begin
+      mgmt.contain_status(port, status);
+      if (status[kntb_mgmt::CONTAIN_PURGE_DONE_BIT] === 1'b1) begin
+        seen_cycle = cycle;
+        break;
+      end
+    end
+  endtask
+
+  // a random configuration header within the ranges of the interface specification
+  function void randomize_port_cfg(int port);
+    kntb_port_cfg_t cfg;
+    cfg = controller[port].cfg;
+    cfg.max_payload = 3'($urandom_range(2));
+    cfg.max_read_request = 3'($urandom_range(5));
+    cfg.rcb_128 = 1'($urandom_range(1));
+    set_port_cfg(port, cfg);
+  endfunction
+
+  // the process that drives the models, reseeded to repeat their random choices
+  function void reseed(int unsigned seed);
+    if (run_process != null) begin
+      run_process.srandom(seed);
+    end
+  endfunction
 
   function bit traffic_idle();
     for (int p = 0; p < NUM_PORTS; p++) begin

@@ -287,6 +287,19 @@ class kntb_mgmt;
     write(AXIL_ADDR_W'(port_block(port) + 32'h48), 32'(bits));
   endtask
 
+  // containment of a port
+  localparam int unsigned CONTAIN_STATUS = 32'h70;
+  localparam int unsigned CONTAIN_RELEASE = 32'h74;
+  localparam int unsigned CONTAIN_PURGE_DONE_BIT = 2;
+
+  task automatic contain_status(int port, output logic [31:0] status);
+    read(AXIL_ADDR_W'(port_block(port) + CONTAIN_STATUS), status);
+  endtask
+
+  task automatic contain_release(int port);
+    write(AXIL_ADDR_W'(port_block(port) + CONTAIN_RELEASE), 32'h1);
+  endtask
+
   // first-error capture
   task automatic error_status(int port, output logic [31:0] status);
     read(AXIL_ADDR_W'(port_block(port) + 32'h50), status);

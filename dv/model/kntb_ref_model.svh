@@ -7,6 +7,7 @@ class kntb_ref_model;
   localparam int unsigned RECENT_LIMIT = 4096;
   localparam int unsigned ERROR_CODES = 16;
   localparam int unsigned FORBIDDEN_KEPT = 64;
+  localparam longint CONTAINMENT_LIMIT = 2048;
 
   kntb_host_if host[NUM_PORTS];
   kntb_port_cfg_t cfg[NUM_PORTS];
@@ -571,13 +572,24 @@ class kntb_ref_model;
       end
     end
 
-    // requests of host x need no answer now
+    // requests of host x need no answer now, though those already queued may still leave before the purge
     while (requests[port].size() > 0) begin
       item = requests[port].pop_front();
       item.answered = 1'b1;
-      unlink(item);
+      if (!item.has_drop()) begin
+        drop = new(ACTION_DROP, -1, ERR_NONE);
+        add_candidate(item, drop);
+      end
     end
     tags[port].delete();
+  endfunction
+
+  // a request or write of a contained host leaves only while its purge may still be running
+  function void check_purged_source(kntb_model_item item, kntb_tlp t);
+    if (contained[item.source] && now > contained_cycle[item.source] + CONTAINMENT_LIMIT) begin
+      fail($sformatf("tlp of port %0d sent %0d cycles after its containment: %s", item.source,
+                     now - contained_cycle[item.source], t.sprint()));
+    end
   endfunction
 
   function void port_release(int port);
@@ -855,6 +867,10 @@ class kntb_ref_model;
                      contained_cycle[t.port], t.sprint()));
       return;
     end
+    if (contained[t.port] && t.hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) begin
+      // the host of a contained port has forgotten its reads
+      return;
+    end
     case (t.hdr.tlp_type)
       TLP_MWR: match_posted(t);
       TLP_MRD: match_read(t);
@@ -1021,6 +1037,7 @@ class kntb_ref_model;
     end
 
     choose(found, found_outcome);
+    check_purged_source(found, t);
     found_outcome.pieces[found_outcome.next_piece].matched = 1'b1;
     found_outcome.next_piece++;
     matched_count++;
@@ -1090,6 +1107,7 @@ class kntb_ref_model;
     if (found_outcome.done()) begin
       remove_item(reads[dest], found);
     end
+    check_purged_source(found, t);
     check_posted_ahead(found.source, dest, found.serial, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
 
     if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done &&

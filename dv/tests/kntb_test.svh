@@ -74,6 +74,14 @@ class kntb_test;
     return env.host[source].write(bar, offset, data);
   endfunction
 
+  // a requester that may send reads of up to 4 KB, changed only while it has nothing in flight
+  function void allow_4k_reads(int port);
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[port].cfg;
+    cfg.max_read_request = 3'd5;
+    env.set_port_cfg(port, cfg);
+  endfunction
+
   function void check_expected_memory();
     longint unsigned addr;
     int unsigned mismatches;
@@ -216,20 +224,28 @@ class kntb_test;
     int destination;
     int unsigned size;
     longint unsigned offset;
+    int unsigned write_limit;
+    int unsigned read_limit;
+
+    // a host sends no more than its own max payload and max read request sizes
+    write_limit = max_payload_bytes(env.controller[source].cfg.max_payload);
+    write_limit = (max_write < write_limit) ? max_write : write_limit;
+    read_limit = max_read_bytes(env.controller[source].cfg.max_read_request);
+    read_limit = (max_read < read_limit) ? max_read : read_limit;
     for (int n = 0; n < count; n++) begin
       throttle(source, queue_depth);
       destination = random_destination(source, destinations);
       bar = kntb_controller::percent(50) ? BAR_2 : BAR_4;
       if (kntb_controller::percent(write_percent)) begin
-        size = random_size(max_write);
+        size = random_size(write_limit);
         offset = random_offset(source, destination, bar, size);
-        size = fit_dws(offset, size, max_write);
+        size = fit_dws(offset, size, write_limit);
         random_bytes(size, data);
         void'(write_tracked(source, bar, offset, data));
       end else begin
-        size = random_size(max_read);
+        size = random_size(read_limit);
         offset = random_offset(source, destination, bar, size);
-        read(source, bar, offset, fit_dws(offset, size, max_read), entry);
+        read(source, bar, offset, fit_dws(offset, size, read_limit), entry);
       end
     end
   endtask

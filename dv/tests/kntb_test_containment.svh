@@ -161,6 +161,7 @@ class kntb_test_containment_split_read extends kntb_test_containment;
   localparam int unsigned READ_BYTES = 2048;
 
   virtual function void configure();
+    allow_4k_reads(SOURCE);
     env.host[TARGET].set_latency(50, 50);
     env.host[TARGET].ignore_from = kntb_env::bar2_target(SOURCE, TARGET) + 512;
   endfunction

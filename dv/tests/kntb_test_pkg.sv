@@ -19,6 +19,8 @@ package kntb_test_pkg;
   `include "kntb_test_stall.svh"
   `include "kntb_test_split_read.svh"
   `include "kntb_test_doorbell_msix.svh"
+  `include "kntb_test_contain_event.svh"
+  `include "kntb_test_read_sizes.svh"
 
   function automatic kntb_test create_test(string name);
     kntb_test_smoke smoke_test;
@@ -46,6 +48,14 @@ package kntb_test_pkg;
     kntb_test_completion_rcb completion_rcb_test;
     kntb_test_late_completion late_completion_test;
     kntb_test_doorbell_msix doorbell_msix_test;
+    kntb_test_stall_isolation_cpl stall_isolation_cpl_test;
+    kntb_test_contain_link_down contain_link_down_test;
+    kntb_test_contain_hot_reset contain_hot_reset_test;
+    kntb_test_contain_flr contain_flr_test;
+    kntb_test_read_sizes read_sizes_test;
+    kntb_test_completion_4k completion_4k_test;
+    kntb_test_read_throughput_split read_throughput_split_test;
+    kntb_test_random_config random_config_test;
     case (name)
       "smoke": begin
         smoke_test = new();
@@ -146,6 +156,38 @@ package kntb_test_pkg;
       "doorbell_msix": begin
         doorbell_msix_test = new();
         return doorbell_msix_test;
+      end
+      "stall_isolation_cpl": begin
+        stall_isolation_cpl_test = new();
+        return stall_isolation_cpl_test;
+      end
+      "contain_link_down": begin
+        contain_link_down_test = new();
+        return contain_link_down_test;
+      end
+      "contain_hot_reset": begin
+        contain_hot_reset_test = new();
+        return contain_hot_reset_test;
+      end
+      "contain_flr": begin
+        contain_flr_test = new();
+        return contain_flr_test;
+      end
+      "read_sizes": begin
+        read_sizes_test = new();
+        return read_sizes_test;
+      end
+      "completion_4k": begin
+        completion_4k_test = new();
+        return completion_4k_test;
+      end
+      "read_throughput_split": begin
+        read_throughput_split_test = new();
+        return read_throughput_split_test;
+      end
+      "random_config": begin
+        random_config_test = new();
+        return random_config_test;
       end
       default: return null;
     endcase

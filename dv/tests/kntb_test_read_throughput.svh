@@ -1,11 +1,11 @@
 class kntb_test_read_throughput extends kntb_test;
   localparam int REQUESTER = 0;
   localparam int COMPLETER = 1;
-  localparam int unsigned READ_BYTES = 512;
   localparam int unsigned REGION_BYTES = 'h20000;
   localparam real TARGET = 0.90;
 
   int unsigned piece_bytes;
+  int unsigned read_bytes;
   longint unsigned warmup_cycles;
   longint unsigned window_cycles;
   bit reading;
@@ -13,6 +13,7 @@ class kntb_test_read_throughput extends kntb_test;
   function new();
     super.new();
     piece_bytes = 512;
+    read_bytes = 512;
     warmup_cycles = 3000;
     window_cycles = 12000;
   endfunction
@@ -35,16 +36,20 @@ class kntb_test_read_throughput extends kntb_test;
     offset = 0;
     while (reading) begin
       throttle(REQUESTER, 4);
-      read(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, offset), READ_BYTES, entry);
-      offset = (offset + READ_BYTES) % REGION_BYTES;
+      read(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, offset), read_bytes, entry);
+      offset = (offset + read_bytes) % REGION_BYTES;
     end
+  endtask
+
+  virtual task setup_bridge();
+    env.program_default();
   endtask
 
   virtual task body();
     real fraction;
     longint unsigned beats;
 
-    env.program_default();
+    setup_bridge();
     wait_credits();
     reading = 1'b1;
     fork
@@ -61,8 +66,8 @@ class kntb_test_read_throughput extends kntb_test;
 
     beats = env.controller[REQUESTER].measure_bytes[CLS_CPL] / BEAT_BYTES;
     fraction = real'(beats) / real'(window_cycles);
-    $display("read throughput: %0d completion beats in %0d cycles, %.4f of the completion path, pieces of %0d bytes",
-             beats, window_cycles, fraction, piece_bytes);
+    $display("read throughput: %0d completion beats in %0d cycles, %.4f of the completion path, reads of %0d bytes, pieces of %0d bytes",
+             beats, window_cycles, fraction, read_bytes, piece_bytes);
     if (fraction < TARGET) begin
       kntb_error($sformatf("completion beat rate %.4f is below %.2f", fraction, TARGET));
     end

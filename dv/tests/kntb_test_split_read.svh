@@ -2,15 +2,19 @@ class kntb_test_split_read_base extends kntb_test;
   localparam int REQUESTER = 0;
   localparam int COMPLETER = 1;
   localparam int unsigned SPLIT_POOL_CELLS = 64;
+  localparam int unsigned SHORTEST_TIMEOUT = 28750;
 
   function new();
     super.new();
     watchdog_cycles = 200000;
   endfunction
 
+  // the shortest completion timeout, so that a lost completion is answered within the test
   task automatic setup();
+    allow_4k_reads(REQUESTER);
     env.program_default();
     env.mgmt.split_pool(COMPLETER, SPLIT_POOL_CELLS);
+    env.mgmt.timeout_cycles(COMPLETER, SHORTEST_TIMEOUT);
     wait_credits();
   endtask
 
@@ -63,12 +67,9 @@ class kntb_test_split_read_error extends kntb_test_split_read_base;
     setup();
     fill_read(0, 2048, entry);
     entry.expect_status = CPL_UR;
-    entry.any_error_status = 1'b1;
     entry.partial_ok = 1'b1;
     wait_read(entry, 20000);
-    if (!entry.done || entry.status == CPL_SC) begin
-      kntb_error("a split read whose sub-request failed did not end with an error completion");
-    end
+    expect_read(entry, CPL_UR, "split read whose second sub-request got UR");
     if (entry.data.size() > 512) begin
       kntb_error($sformatf("%0d bytes delivered past the failed sub-request", entry.data.size()));
     end
@@ -116,7 +117,7 @@ endclass
 // a completion that arrives after its read timed out is discarded while the tracker stays busy
 class kntb_test_late_completion extends kntb_test_split_read_base;
   localparam int OTHER = 2;
-  localparam longint unsigned TIMEOUT_BOUND = 40000;
+  localparam longint unsigned TIMEOUT_BOUND = 2 * SHORTEST_TIMEOUT;
 
   function new();
     super.new();
@@ -192,7 +193,7 @@ class kntb_test_timeout_middle extends kntb_test_split_read_base;
     fill_read(0, 2048, entry);
     entry.expect_status = CPL_CA;
     entry.partial_ok = 1'b1;
-    wait_read(entry, 60000);
+    wait_read(entry, 2 * SHORTEST_TIMEOUT + 4000);
     expect_read(entry, CPL_CA, "split read with a lost middle sub-request");
     if (entry.data.size() > 512) begin
       kntb_error($sformatf("%0d bytes delivered past the lost sub-request", entry.data.size()));

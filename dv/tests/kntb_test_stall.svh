@@ -2,15 +2,18 @@ class kntb_test_stall_isolation extends kntb_test_containment;
   localparam int STALLED = 3;
   localparam real LOSS_LIMIT = 0.05;
   localparam int unsigned WRITE_BYTES = 256;
+  localparam int unsigned TRAFFIC_SEED = 4242;
 
   longint unsigned window_cycles;
   bit running;
   bit withhold_all;
+  kntb_class_e withheld;
 
   function new();
     super.new();
     window_cycles = 200000;
     withhold_all = 1'b1;
+    withheld = CLS_NP;
     track_memory = 1'b0;
   endfunction
 
@@ -87,11 +90,21 @@ class kntb_test_stall_isolation extends kntb_test_containment;
     running = 1'b1;
     fork
       begin
-        fork
-          source_traffic(0);
-          source_traffic(1);
-          source_traffic(2);
-        join_none
+        // both runs draw the same traffic from the same seeds
+        env.reseed(TRAFFIC_SEED);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          fork
+            automatic int source = p;
+            begin
+              process::self().srandom(TRAFFIC_SEED + source);
+              if (source == STALLED) begin
+                stalled_traffic();
+              end else begin
+                source_traffic(source);
+              end
+            end
+          join_none
+        end
         watch_window();
         running = 1'b0;
 
@@ -105,9 +118,13 @@ class kntb_test_stall_isolation extends kntb_test_containment;
     end
   endtask
 
+  // what the stalled host itself sends
+  virtual task stalled_traffic();
+  endtask
+
   virtual function void stall();
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (withhold_all || c == CLS_NP) begin
+      if (withhold_all || c == withheld) begin
         env.controller[STALLED].withhold[c] = 1'b1;
       end
     end
@@ -175,12 +192,38 @@ class kntb_test_stall_isolation_np extends kntb_test_stall_isolation;
   endfunction
 endclass
 
+// the stalled host withholds only completion credits while it takes posted writes and reads from the others
+class kntb_test_stall_isolation_cpl extends kntb_test_stall_isolation;
+  function new();
+    super.new();
+    withhold_all = 1'b0;
+    withheld = CLS_CPL;
+  endfunction
+
+  virtual task stalled_traffic();
+    kntb_read entry;
+    int n;
+    n = 0;
+    while (running) begin
+      throttle(STALLED, 8);
+      entry = env.host[STALLED].read(BAR_2, env.bar2_offset(n % (NUM_PORTS - 1), 'h200 * (n % 64)), 512);
+      if (entry == null) begin
+        wait_cycles(1);
+        continue;
+      end
+      entry.status_free = 1'b1;
+      n++;
+    end
+  endtask
+endclass
+
 // a blocked host still had sub-requests of a split read to receive
 class kntb_test_stall_split_read extends kntb_test_containment;
   localparam int SOURCE = 0;
   localparam int STALLED = 3;
 
   virtual function void configure();
+    allow_4k_reads(SOURCE);
     env.controller[STALLED].tx_hdr_capacity[CLS_NP] = 1;
     env.host[STALLED].set_latency(50, 50);
     env.host[STALLED].ignore_from = kntb_env::bar2_target(SOURCE, STALLED) + 512;
