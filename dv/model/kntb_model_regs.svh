@@ -15,6 +15,14 @@ class kntb_model_regs;
   localparam int unsigned PAGE_SCHED = 2;
   localparam int unsigned PAGE_MSIX = 3;
   localparam int unsigned PAGE_DOORBELL = 4;
+  localparam int unsigned MSIX_TABLE_END = 'h3200;
+  localparam int unsigned MSIX_PBA_LO = 'h3800;
+  localparam int unsigned MSIX_PBA_HI = 'h3804;
+  localparam int unsigned PEER_BLOCKS = 'h4000;
+  localparam int unsigned PEER_BLOCK_BYTES = 'h80;
+  localparam int unsigned PEER_MSG_STATUS = 'h10;
+  localparam int unsigned PEER_MSG_OUT = 'h20;
+  localparam int unsigned PEER_MAPPED_END = 'h60;
 
   localparam int unsigned SEG_TABLE_END = 16'h1800;
   localparam int unsigned BAR2_BASE_START = 16'h1800;
@@ -257,15 +265,21 @@ class kntb_model_regs;
   endfunction
 
   // page and offset decode of one bar0 word; mapped is 0 for a gap
-  static function void bar0_decode(int unsigned offset, output int unsigned page, output bit mapped);
+  static function void bar0_decode(int port, int unsigned offset, output int unsigned page, output bit mapped);
+    int unsigned block;
+    int unsigned block_offset;
     page = offset >> 12;
+    block = (offset - PEER_BLOCKS) / PEER_BLOCK_BYTES;
+    block_offset = (offset - PEER_BLOCKS) % PEER_BLOCK_BYTES;
     case (page)
       PAGE_IDENTITY: mapped = offset < 'h10;
       PAGE_LOOKUP: mapped = offset < BAR2_BASE_END || offset == BAR2_SLOT_LOG2_OFFSET ||
           offset == BAR2_ENABLE_OFFSET || offset == BAR4_SEG_LOG2_OFFSET || offset == FW_ENABLE_OFFSET ||
           (offset >= FW_ENTRY_START && offset < FW_ENTRY_END);
       PAGE_SCHED: mapped = offset < 'h2030;
-      PAGE_MSIX, PAGE_DOORBELL: mapped = 1'b1;
+      PAGE_MSIX: mapped = offset < MSIX_TABLE_END || offset == MSIX_PBA_LO || offset == MSIX_PBA_HI;
+      PAGE_DOORBELL: mapped = offset >= PEER_BLOCKS && block < NUM_PORTS && block != port &&
+          (block_offset <= PEER_MSG_STATUS || (block_offset >= PEER_MSG_OUT && block_offset < PEER_MAPPED_END));
       default: mapped = 1'b0;
     endcase
   endfunction
@@ -278,7 +292,7 @@ class kntb_model_regs;
     int unsigned value;
 
     offset = offset & 'hFFFC;
-    bar0_decode(offset, page, mapped);
+    bar0_decode(port, offset, page, mapped);
     if (!mapped) begin
       return (requester == MANAGEMENT) ? ERR_NONE : ERR_BAR0_ACCESS;
     end
@@ -344,7 +358,7 @@ class kntb_model_regs;
     int unsigned word;
 
     offset = offset & 'hFFFC;
-    bar0_decode(offset, page, mapped);
+    bar0_decode(port, offset, page, mapped);
     value = '0;
     defined = '1;
     if (!mapped) begin
@@ -364,7 +378,8 @@ class kntb_model_regs;
       end
       PAGE_LOOKUP: value = lookup_page[port][word_of(offset)];
       PAGE_SCHED: value = sched_page[port][(offset - 'h2000) / 4];
-      default: ;
+      // doorbell, message, scratchpad and interrupt state is checked by the tests that use it
+      default: defined = '0;
     endcase
   endfunction
 
@@ -415,7 +430,7 @@ class kntb_model_regs;
 
     mgmt_decode(address, port, offset);
     if (port >= 0) begin
-      bar0_decode(offset, page, mapped);
+      bar0_decode(port, offset, page, mapped);
       if (!mapped) begin
         return RESPONSE_SLVERR;
       end
@@ -472,7 +487,7 @@ class kntb_model_regs;
     if (port >= 0) begin
       bar0_read(port, offset, value, defined, mapped);
       if (mapped) begin
-        bar0_decode(offset, page, mapped);
+        bar0_decode(port, offset, page, mapped);
         response = (page == PAGE_MSIX || page == PAGE_DOORBELL) ? RESPONSE_EITHER : RESPONSE_OKAY;
       end else begin
         defined = '0;

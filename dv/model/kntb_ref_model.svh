@@ -26,6 +26,11 @@ class kntb_ref_model;
   longint contain_grace_cycles;
   // a forwarded completion may be poisoned without poisoned data, when the test injects memory errors
   bit allow_poison;
+  // interrupt writes toward a host are accepted inside the message address window its test opened; their
+  // number and order are checked by that test
+  bit [63:0] interrupt_base[NUM_PORTS];
+  bit [63:0] interrupt_size[NUM_PORTS];
+  int unsigned interrupt_writes[NUM_PORTS];
   // record failures in failures[] instead of reporting them, for the self-test
   bit count_failures;
   string failures[$];
@@ -79,6 +84,9 @@ class kntb_ref_model;
       cfg[port] = '0;
       contained[port] = 1'b0;
       contained_cycle[port] = 0;
+      interrupt_base[port] = '0;
+      interrupt_size[port] = '0;
+      interrupt_writes[port] = 0;
       for (int source = 0; source < NUM_PORTS; source++) begin
         delivered[port][source] = 0;
       end
@@ -592,6 +600,25 @@ class kntb_ref_model;
     end
   endfunction
 
+  function void allow_interrupts(int port, bit [63:0] base, bit [63:0] size);
+    interrupt_base[port] = base;
+    interrupt_size[port] = size;
+  endfunction
+
+  // an msi-x write: one dw with all enables from the bridge function, traffic class 0 and no attributes
+  function bit interrupt_write(kntb_tlp t);
+    if (t.hdr.addr < interrupt_base[t.port] || t.hdr.addr >= interrupt_base[t.port] + interrupt_size[t.port]) begin
+      return 1'b0;
+    end
+    if (t.hdr.length != 1 || t.hdr.first_be != 4'hF || t.hdr.last_be != 4'h0 || t.hdr.tag != 0 || t.hdr.tc != 0 ||
+        t.hdr.attr != '0 || t.hdr.requester_id != cfg[t.port].bdf || t.hdr.poisoned) begin
+      fail($sformatf("interrupt write to port %0d not in the form the interface specification gives: %s", t.port,
+                     t.sprint()));
+    end
+    interrupt_writes[t.port]++;
+    return 1'b1;
+  endfunction
+
   function void port_release(int port);
     contained[port] = 1'b0;
   endfunction
@@ -872,7 +899,11 @@ class kntb_ref_model;
       return;
     end
     case (t.hdr.tlp_type)
-      TLP_MWR: match_posted(t);
+      TLP_MWR: begin
+        if (!interrupt_write(t)) begin
+          match_posted(t);
+        end
+      end
       TLP_MRD: match_read(t);
       TLP_CPL, TLP_CPLD: match_completion(t);
       default: fail($sformatf("unexpected type sent: %s", t.sprint()));

@@ -17,6 +17,7 @@ class kntb_test;
   int unsigned max_write;
   int unsigned max_read;
   int unsigned queue_depth;
+  bit reads_status_free;
 
   function new();
     watchdog_cycles = 100000;
@@ -29,6 +30,7 @@ class kntb_test;
     max_write = 512;
     max_read = 512;
     queue_depth = 6;
+    reads_status_free = 1'b0;
   endfunction
 
   // knobs that must be set before reset ends
@@ -246,6 +248,7 @@ class kntb_test;
         size = random_size(read_limit);
         offset = random_offset(source, destination, bar, size);
         read(source, bar, offset, fit_dws(offset, size, read_limit), entry);
+        entry.status_free = reads_status_free;
       end
     end
   endtask

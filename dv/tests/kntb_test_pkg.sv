@@ -56,6 +56,11 @@ package kntb_test_pkg;
     kntb_test_completion_4k completion_4k_test;
     kntb_test_read_throughput_split read_throughput_split_test;
     kntb_test_random_config random_config_test;
+    kntb_test_doorbell_race doorbell_race_test;
+    kntb_test_msix_mask msix_mask_test;
+    kntb_test_message_race message_race_test;
+    kntb_test_scratchpad scratchpad_test;
+    kntb_test_aperture_rewrite aperture_rewrite_test;
     case (name)
       "smoke": begin
         smoke_test = new();
@@ -188,6 +193,26 @@ package kntb_test_pkg;
       "random_config": begin
         random_config_test = new();
         return random_config_test;
+      end
+      "doorbell_race": begin
+        doorbell_race_test = new();
+        return doorbell_race_test;
+      end
+      "msix_mask": begin
+        msix_mask_test = new();
+        return msix_mask_test;
+      end
+      "message_race": begin
+        message_race_test = new();
+        return message_race_test;
+      end
+      "scratchpad": begin
+        scratchpad_test = new();
+        return scratchpad_test;
+      end
+      "aperture_rewrite": begin
+        aperture_rewrite_test = new();
+        return aperture_rewrite_test;
       end
       default: return null;
     endcase
