@@ -186,7 +186,7 @@ class kntb_test_doorbell_msix extends kntb_test_doorbell_base;
       if (last_interrupt < 0) begin
         kntb_error($sformatf("round %0d: no interrupt write for the doorbell", round));
       end else if (last_interrupt < last_data) begin
-        kntb_error($sformatf("round %0d: the interrupt write arrived log_start the last piece of the 4 KB write", round));
+        kntb_error($sformatf("round %0d: the interrupt write arrived before the last piece of the 4 KB write", round));
       end
       expect_interrupts(RECEIVER, bell_vector(SENDER), round + 1, $sformatf("round %0d", round));
       reg_expect(RECEIVER, peer(SENDER, DB_IN), rung, "doorbell as the receiver sees it");
