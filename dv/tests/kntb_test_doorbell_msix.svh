@@ -224,6 +224,7 @@ class kntb_test_doorbell_race extends kntb_test_doorbell_base;
       set = $urandom();
       clear = $urandom();
       reg_write(RECEIVER, peer(SENDER, DB_IN), 32'hFFFF_FFFF);
+      wait_hosts_idle();
       if (start != 0) begin
         reg_write(SENDER, peer(RECEIVER, DB_OUT), start);
         expected++;
@@ -244,7 +245,8 @@ class kntb_test_doorbell_race extends kntb_test_doorbell_base;
       // bits written by one side take that side's value, bits written by both may take either
       free = set & clear;
       value = ((start & ~clear) | set) & ~free;
-      reg_expect(RECEIVER, peer(SENDER, DB_IN), value, $sformatf("round %0d, receiver", round), ~free);
+      reg_expect(RECEIVER, peer(SENDER, DB_IN), value,
+                 $sformatf("round %0d, set %h and clear %h over %h, receiver", round, set, clear, start), ~free);
       reg_read(SENDER, peer(RECEIVER, DB_OUT), value);
       reg_expect(RECEIVER, peer(SENDER, DB_IN), value, $sformatf("round %0d, both sides agree", round));
       wait_hosts_idle();
