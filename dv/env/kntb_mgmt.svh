@@ -300,6 +300,23 @@ class kntb_mgmt;
     write(AXIL_ADDR_W'(port_block(port) + CONTAIN_RELEASE), 32'h1);
   endtask
 
+  // pair counters, the low word first because its read latches the high word
+  task automatic pair_counter(int source, int destination, int counter, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read(AXIL_ADDR_W'(32'h2000 + 32'h80 * source + 32'h20 * destination + 8 * counter), low);
+    read(AXIL_ADDR_W'(32'h2004 + 32'h80 * source + 32'h20 * destination + 8 * counter), high);
+    value = {high[15:0], low};
+  endtask
+
+  task automatic irq_status(output logic [31:0] status);
+    read(AXIL_ADDR_W'(32'h20), status);
+  endtask
+
+  task automatic irq_clear(logic [31:0] bits);
+    write(AXIL_ADDR_W'(32'h20), bits);
+  endtask
+
   // first-error capture
   task automatic error_status(int port, output logic [31:0] status);
     read(AXIL_ADDR_W'(port_block(port) + 32'h50), status);

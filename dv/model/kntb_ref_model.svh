@@ -31,6 +31,10 @@ class kntb_ref_model;
   bit [63:0] interrupt_base[NUM_PORTS];
   bit [63:0] interrupt_size[NUM_PORTS];
   int unsigned interrupt_writes[NUM_PORTS];
+  // pair counters of the register map: payload bytes and tlps each egress sent, by the buffer they came from
+  // (the destination itself for the internal source)
+  longint unsigned stat_bytes[NUM_PORTS][NUM_PORTS];
+  longint unsigned stat_tlps[NUM_PORTS][NUM_PORTS];
   // record failures in failures[] instead of reporting them, for the self-test
   bit count_failures;
   string failures[$];
@@ -87,6 +91,10 @@ class kntb_ref_model;
       interrupt_base[port] = '0;
       interrupt_size[port] = '0;
       interrupt_writes[port] = 0;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        stat_bytes[other][port] = 0;
+        stat_tlps[other][port] = 0;
+      end
       for (int source = 0; source < NUM_PORTS; source++) begin
         delivered[port][source] = 0;
       end
@@ -600,6 +608,11 @@ class kntb_ref_model;
     end
   endfunction
 
+  function void count_pair(int source, int dest, kntb_tlp t);
+    stat_bytes[source][dest] += t.wire_bytes();
+    stat_tlps[source][dest]++;
+  endfunction
+
   function void allow_interrupts(int port, bit [63:0] base, bit [63:0] size);
     interrupt_base[port] = base;
     interrupt_size[port] = size;
@@ -616,6 +629,7 @@ class kntb_ref_model;
                      t.sprint()));
     end
     interrupt_writes[t.port]++;
+    count_pair(t.port, t.port, t);
     return 1'b1;
   endfunction
 
@@ -1069,6 +1083,7 @@ class kntb_ref_model;
 
     choose(found, found_outcome);
     check_purged_source(found, t);
+    count_pair(found.source, dest, t);
     found_outcome.pieces[found_outcome.next_piece].matched = 1'b1;
     found_outcome.next_piece++;
     matched_count++;
@@ -1139,6 +1154,7 @@ class kntb_ref_model;
       remove_item(reads[dest], found);
     end
     check_purged_source(found, t);
+    count_pair(found.source, dest, t);
     check_posted_ahead(found.source, dest, found.serial, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
 
     if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done &&
@@ -1361,6 +1377,7 @@ class kntb_ref_model;
           hit.pieces[0].matched = 1'b1;
           hit.next_piece = 1;
           matched_count++;
+          count_pair(port, port, t);
           check_local_order(request, t);
           answer(request, t);
           return;
@@ -1385,6 +1402,7 @@ class kntb_ref_model;
                        t.sprint()));
       end
       matched_count++;
+      count_pair(request.dest, port, t);
       if (t.hdr.cpl_status == CPL_SC) begin
         if (last_serial != 0) begin
           check_posted_ahead(request.dest, port, last_serial, t, request.data_attr[request.bytes_answered].ro,

@@ -4,6 +4,7 @@ class kntb_test_contain_event extends kntb_test_containment;
   localparam int TARGET = 2;
   localparam int unsigned TRAFFIC_CYCLES = 2500;
   localparam int unsigned AFTER_CYCLES = 3000;
+  localparam int CONTAINED_CLASS = 7;
 
   kntb_port_event_e kind;
   bit sending[NUM_PORTS];
@@ -82,6 +83,7 @@ class kntb_test_contain_event extends kntb_test_containment;
     kntb_read entry;
     byte unsigned data[$];
     longint purge_cycle;
+    logic [31:0] status;
     longint answer_cycles;
     int unfinished;
     int unsigned flr_before;
@@ -110,6 +112,11 @@ class kntb_test_contain_event extends kntb_test_containment;
       kntb_error($sformatf("%s: CONTAIN_STATUS.PURGE_DONE not set within %0d cycles", what, CONTAINMENT_CYCLES));
     end else begin
       $display("%s: purge done seen %0d cycles after the event", what, purge_cycle - event_cycle);
+      env.mgmt.irq_status(status);
+      if (status[8*TARGET+CONTAINED_CLASS] !== 1'b1) begin
+        kntb_error($sformatf("%s: IRQ_STATUS is %h once the port reports contained", what, status));
+      end
+      env.mgmt.irq_clear(32'h1 << (8 * TARGET + CONTAINED_CLASS));
     end
     wait_cycles(CONTAINMENT_CYCLES - (env.cycle - event_cycle) + 8);
     answer_cycles = latest_answer(unfinished);

@@ -61,6 +61,7 @@ package kntb_test_pkg;
     kntb_test_message_race message_race_test;
     kntb_test_scratchpad scratchpad_test;
     kntb_test_aperture_rewrite aperture_rewrite_test;
+    kntb_test_pair_counters pair_counters_test;
     case (name)
       "smoke": begin
         smoke_test = new();
@@ -213,6 +214,10 @@ package kntb_test_pkg;
       "aperture_rewrite": begin
         aperture_rewrite_test = new();
         return aperture_rewrite_test;
+      end
+      "pair_counters": begin
+        pair_counters_test = new();
+        return pair_counters_test;
       end
       default: return null;
     endcase

@@ -209,3 +209,74 @@ class kntb_test_random_config extends kntb_test;
     join
   endtask
 endclass
+
+// the pair counters of bytes and tlps against the reference model, and the credit-stall counters toward a host
+// with infinite credits and toward one that withholds posted credits for a while
+class kntb_test_pair_counters extends kntb_test;
+  localparam int OPEN_HOST = 0;
+  localparam int SLOW_HOST = 3;
+  localparam int unsigned WITHHOLD_CYCLES = 1500;
+
+  function new();
+    super.new();
+    track_memory = 1'b1;
+    watchdog_cycles = 200000;
+  endfunction
+
+  virtual function void configure();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      env.controller[OPEN_HOST].tx_hdr_infinite[c] = 1'b1;
+      env.controller[OPEN_HOST].tx_data_infinite[c] = 1'b1;
+    end
+  endfunction
+
+  virtual task body();
+    longint unsigned value;
+    longint unsigned expected;
+    kntb_read entry;
+
+    env.program_default();
+    wait_credits();
+    fork
+      random_requests(0, 120, 4'hF);
+      random_requests(1, 120, 4'hF);
+      random_requests(2, 120, 4'hF);
+      random_requests(3, 120, 4'hF);
+      begin
+        wait_cycles(300);
+        env.controller[SLOW_HOST].withhold[CLS_P] = 1'b1;
+        wait_cycles(WITHHOLD_CYCLES);
+        env.controller[SLOW_HOST].withhold[CLS_P] = 1'b0;
+      end
+    join
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bar0_read_expect(p, 'h0, '{ID_VALUE}, entry);
+    end
+    wait_hosts_idle();
+    wait_cycles(100);
+
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        env.mgmt.pair_counter(s, d, 0, value);
+        expected = env.model.stat_bytes[s][d];
+        if (value != expected) begin
+          kntb_error($sformatf("bytes from %0d to %0d: counter %0d, model %0d", s, d, value, expected));
+        end
+        env.mgmt.pair_counter(s, d, 1, value);
+        expected = env.model.stat_tlps[s][d];
+        if (value != expected) begin
+          kntb_error($sformatf("tlps from %0d to %0d: counter %0d, model %0d", s, d, value, expected));
+        end
+        env.mgmt.pair_counter(s, d, 2, value);
+        if (d == OPEN_HOST && value != 0) begin
+          kntb_error($sformatf("credit-stall cycles from %0d to host %0d with infinite credits: %0d", s, d, value));
+        end
+        if (d == SLOW_HOST && s != d && value == 0) begin
+          kntb_error($sformatf("no credit-stall cycles from %0d to host %0d that withheld posted credits", s, d));
+        end
+        $display("pair %0d to %0d: %0d bytes, %0d tlps, %0d credit-stall cycles", s, d, env.model.stat_bytes[s][d],
+                 env.model.stat_tlps[s][d], value);
+      end
+    end
+  endtask
+endclass

@@ -118,6 +118,7 @@ endclass
 class kntb_test_late_completion extends kntb_test_split_read_base;
   localparam int OTHER = 2;
   localparam longint unsigned TIMEOUT_BOUND = 2 * SHORTEST_TIMEOUT;
+  localparam int TIMEOUT_CLASS = 6;
 
   function new();
     super.new();
@@ -154,6 +155,17 @@ class kntb_test_late_completion extends kntb_test_split_read_base;
       kntb_error($sformatf("ERR_STATUS of port %0d is %h after a timeout", COMPLETER, status));
     end
     env.mgmt.error_clear(COMPLETER);
+
+    // the timeout interrupt class, raised and cleared
+    env.mgmt.irq_status(status);
+    if (status[8*COMPLETER+TIMEOUT_CLASS] !== 1'b1) begin
+      kntb_error($sformatf("IRQ_STATUS is %h after a timeout at port %0d", status, COMPLETER));
+    end
+    env.mgmt.irq_clear(32'h1 << (8 * COMPLETER + TIMEOUT_CLASS));
+    env.mgmt.irq_status(status);
+    if (status[8*COMPLETER+TIMEOUT_CLASS] !== 1'b0) begin
+      kntb_error($sformatf("IRQ_STATUS is %h after the timeout class was cleared", status));
+    end
 
     // the completer answers at last
     if (env.host[COMPLETER].ignored_reads.size() != 1) begin
