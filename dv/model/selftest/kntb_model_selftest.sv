@@ -376,6 +376,34 @@ module kntb_model_selftest;
     expect_failure(model, "poisoned data: piece not marked", "poisoned");
   endfunction
 
+  // interrupt writes inside the opened window, and the pair counters of what was sent
+  function automatic void case_interrupts_and_counters();
+    kntb_ref_model model;
+    kntb_tlp write;
+    kntb_tlp msi;
+
+    model = build_model();
+    model.allow_interrupts(1, 64'hFEE0_0000, 'h200);
+    msi = request(1, TLP_MWR, 64'hFEE0_0010, BDF[1], 0, 1, 4'hF, 4'h0, HIT_NONE, 1010, 9);
+    model.observe_tx(msi);
+    expect_clean(model, "interrupt write");
+    check(model.interrupt_writes[1] == 1 && model.stat_tlps[1][1] == 1 && model.stat_bytes[1][1] == 4,
+          "interrupt write counted for the internal source");
+    msi.hdr.tc = 3'd2;
+    model.observe_tx(msi);
+    expect_failure(model, "interrupt write with a traffic class", "interrupt write");
+    msi = request(1, TLP_MWR, 64'hFEE0_0400, BDF[1], 0, 1, 4'hF, 4'h0, HIT_NONE, 1012, 9);
+    model.observe_tx(msi);
+    expect_failure(model, "write outside the window", "unexpected write");
+
+    write = request(0, TLP_MWR, BAR2_BASE + SLOT + 'h1040, HOST_RID, 0, 64, 4'hF, 4'h7, HIT_BAR2, 1020, 3);
+    model.observe_rx(write);
+    model.observe_tx(write_piece(1, 64'h10_0000_1040, 32, 4'hF, 4'hF, write, 0, 1030));
+    model.observe_tx(write_piece(1, 64'h10_0000_10C0, 32, 4'hF, 4'h7, write, 128, 1031));
+    expect_clean(model, "counted write");
+    check(model.stat_tlps[0][1] == 2 && model.stat_bytes[0][1] == 256, "write pieces counted for their source");
+  endfunction
+
   // a 256-byte write to a port with 128-byte payloads leaves as two pieces
   function automatic void case_write_split();
     kntb_ref_model model;
@@ -1015,6 +1043,7 @@ module kntb_model_selftest;
     case_split_read();
     case_split_read_error();
     case_poisoned_piece();
+    case_interrupts_and_counters();
     case_timeout();
     case_containment();
     case_unanswered();
