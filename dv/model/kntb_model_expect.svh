@@ -181,6 +181,8 @@ class kntb_model_item;
   int unsigned bytes_answered;
   int unsigned error_answers;
   bit answered;
+  // a request of a host that may be blocked, whose answer can be discarded
+  bit optional;
 
   // a request forwarded to dest in sub-requests under tags of the bridge
   int dest;
@@ -217,6 +219,7 @@ class kntb_model_item;
     bytes_answered = 0;
     error_answers = 0;
     answered = 1'b0;
+    optional = 1'b0;
     dest = -1;
     issued = 1'b0;
     issue_cycle = 0;
@@ -290,6 +293,16 @@ class kntb_model_item;
     end
     foreach (candidates[index]) begin
       if (candidates[index].dest == port && candidates[index].action == action) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit may_go_to_any_blocked(bit blocked[NUM_PORTS]);
+    foreach (candidates[index]) begin
+      if (candidates[index].dest >= 0 && blocked[candidates[index].dest] &&
+          candidates[index].action inside {ACTION_POSTED, ACTION_READ}) begin
         return 1'b1;
       end
     end

@@ -57,6 +57,7 @@ class kntb_ref_model;
   int forbidden_source[NUM_PORTS][$];
   bit contained[NUM_PORTS];
   longint contained_cycle[NUM_PORTS];
+  bit may_block[NUM_PORTS];
 
   int unsigned received_count;
   int unsigned sent_count;
@@ -88,6 +89,7 @@ class kntb_ref_model;
       cfg[port] = '0;
       contained[port] = 1'b0;
       contained_cycle[port] = 0;
+      may_block[port] = 1'b0;
       interrupt_base[port] = '0;
       interrupt_size[port] = '0;
       interrupt_writes[port] = 0;
@@ -490,6 +492,9 @@ class kntb_ref_model;
     bit [3:0] enables;
     bit [63:0] base;
 
+    if (may_block[outcome.dest]) begin
+      return;
+    end
     dws = dws_of(item.tlp.hdr);
     total = dws * 4;
     base = {outcome.translated[63:2], 2'b00};
@@ -600,6 +605,16 @@ class kntb_ref_model;
     tags[port].delete();
   endfunction
 
+  function bit has_request(kntb_tlp t);
+    foreach (requests[t.port][index]) begin
+      if (requests[t.port][index].tlp.hdr.requester_id == t.hdr.requester_id &&
+          requests[t.port][index].tlp.hdr.tag == t.hdr.tag) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // a request or write of a contained host leaves only while its purge may still be running
   function void check_purged_source(kntb_model_item item, kntb_tlp t);
     if (contained[item.source] && now > contained_cycle[item.source] + CONTAINMENT_LIMIT) begin
@@ -631,6 +646,52 @@ class kntb_ref_model;
     interrupt_writes[t.port]++;
     count_pair(t.port, t.port, t);
     return 1'b1;
+  endfunction
+
+  // a host that withholds credits may be blocked from now on: requests toward it may end in a completer abort,
+  // writes toward it may be dropped, and its own requests may go unanswered
+  function void port_may_block(int port);
+    kntb_model_item item;
+    may_block[port] = 1'b1;
+    memory.forget(port);
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int index = 0; index < requests[source].size(); index++) begin
+        item = requests[source][index];
+        if (source == port) begin
+          item.optional = 1'b1;
+        end else if (!item.answered) begin
+          blocked_outcomes(item);
+        end
+      end
+      for (int index = 0; index < posted[source][port].size(); index++) begin
+        blocked_outcomes(posted[source][port][index]);
+      end
+    end
+  endfunction
+
+  function bit may_block_toward(kntb_model_item item);
+    foreach (item.candidates[index]) begin
+      if (item.candidates[index].dest >= 0 && may_block[item.candidates[index].dest] &&
+          item.candidates[index].action inside {ACTION_POSTED, ACTION_READ}) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the outcomes a block adds to a request or write toward a host that may be blocked
+  function void blocked_outcomes(kntb_model_item item);
+    kntb_model_outcome drop;
+    if (item.request) begin
+      if (item.issued && may_block[item.dest]) begin
+        item.may_abort = 1'b1;
+      end else if (!item.issued && may_block_toward(item)) begin
+        add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
+      end
+    end else if (!item.has_drop()) begin
+      drop = new(ACTION_DROP, -1, ERR_NONE);
+      add_candidate(item, drop);
+    end
   endfunction
 
   function void port_release(int port);
@@ -697,7 +758,16 @@ class kntb_ref_model;
       item.request = 1'b1;
       item.bytes_requested = item.tlp.byte_count();
       requests[item.source].push_back(item);
-    end else if (item.candidates.size() == 1 && !item.candidates[0].sends()) begin
+      if (may_block[item.source]) begin
+        item.optional = 1'b1;
+      end
+      if (may_block[item.source] || item.may_go_to_any_blocked(may_block)) begin
+        blocked_outcomes(item);
+      end
+    end else if (may_block_toward(item)) begin
+      blocked_outcomes(item);
+    end
+    if (tlp_class(item.tlp.hdr.tlp_type) == CLS_P && item.candidates.size() == 1 && !item.candidates[0].sends()) begin
       dropped_count++;
     end
   endfunction
@@ -908,7 +978,8 @@ class kntb_ref_model;
                      contained_cycle[t.port], t.sprint()));
       return;
     end
-    if (contained[t.port] && t.hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) begin
+    if ((contained[t.port] || may_block[t.port]) && t.hdr.tlp_type inside {TLP_CPL, TLP_CPLD} &&
+        !has_request(t)) begin
       // the host of a contained port has forgotten its reads
       return;
     end
@@ -1491,7 +1562,7 @@ class kntb_ref_model;
       end
       for (int index = 0; index < requests[source].size(); index++) begin
         item = requests[source][index];
-        if (item.has_drop() && item.chosen == null) begin
+        if ((item.has_drop() && item.chosen == null) || item.optional) begin
           continue;
         end
         count++;

@@ -3,6 +3,7 @@ class kntb_test_stall_isolation extends kntb_test_containment;
   localparam real LOSS_LIMIT = 0.05;
   localparam int unsigned WRITE_BYTES = 256;
   localparam int unsigned TRAFFIC_SEED = 4242;
+  localparam int BLOCKED_BIT = 1;
 
   longint unsigned window_cycles;
   bit running;
@@ -123,6 +124,7 @@ class kntb_test_stall_isolation extends kntb_test_containment;
   endtask
 
   virtual function void stall();
+    env.model.port_may_block(STALLED);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (withhold_all || c == withheld) begin
         env.controller[STALLED].withhold[c] = 1'b1;
@@ -147,6 +149,18 @@ class kntb_test_stall_isolation extends kntb_test_containment;
     if (loss > LOSS_LIMIT) begin
       kntb_error($sformatf("traffic among the other hosts lost %.4f of its throughput", loss));
     end
+    expect_blocked();
+  endtask
+
+  // the stalled host is blocked, and forgets what it was waiting for
+  task automatic expect_blocked();
+    logic [31:0] status;
+    env.mgmt.contain_status(STALLED, status);
+    if (status[BLOCKED_BIT] !== 1'b1) begin
+      kntb_error($sformatf("CONTAIN_STATUS of the stalled host %0d is %h, not blocked", STALLED, status));
+    end
+    env.host[STALLED].reset_state();
+    env.host[STALLED].contained = 1'b1;
   endtask
 endclass
 
@@ -192,8 +206,9 @@ class kntb_test_stall_isolation_np extends kntb_test_stall_isolation;
   endfunction
 endclass
 
-// the stalled host withholds only completion credits while it takes posted writes and reads from the others
-class kntb_test_stall_isolation_cpl extends kntb_test_stall_isolation;
+// the stalled host withholds only completion credits while it takes posted writes and reads from the others;
+// the completion rate among the other hosts is measured
+class kntb_test_stall_isolation_cpl extends kntb_test_stall_isolation_np;
   function new();
     super.new();
     withhold_all = 1'b0;
