@@ -160,7 +160,6 @@ class kntb_controller;
     next_order++;
   endfunction
 
-  // tlps not started yet are lost, as on a link that goes down
   // a reset of the link or function: the partly sent tlp is cut and receive credits start again from zero
   function void restart_rx();
     rx_current = null;
@@ -171,6 +170,7 @@ class kntb_controller;
     end
   endfunction
 
+  // tlps not started yet are lost, as on a link that goes down
   function void drop_pending();
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pending[c].delete();

@@ -68,7 +68,6 @@ class kntb_host extends kntb_host_if;
 
   // between its own reset event and the release of its port the host ignores what it receives
   bit contained;
-  longint unsigned ignored_while_contained;
 
   // requester state
   kntb_read outstanding[int];
@@ -100,7 +99,6 @@ class kntb_host extends kntb_host_if;
     answer_newest_first = 1'b0;
     ignore_from = '1;
     contained = 1'b0;
-    ignored_while_contained = 0;
     cycle = 0;
     reset_state();
   endfunction
@@ -258,7 +256,6 @@ class kntb_host extends kntb_host_if;
   // a tlp the bridge delivered to this host, in arrival order
   function void receive(kntb_tlp tlp);
     if (contained) begin
-      ignored_while_contained++;
       return;
     end
     if (tlp.hdr.tlp_type == TLP_MWR && tlp.wire_bytes() > max_payload_bytes(controller.cfg.max_payload)) begin
