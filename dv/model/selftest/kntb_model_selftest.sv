@@ -376,6 +376,36 @@ module kntb_model_selftest;
     expect_failure(model, "poisoned data: piece not marked", "poisoned");
   endfunction
 
+  // a host that may be blocked: a read toward it may end in a completer abort, a write toward it may be
+  // dropped, and its own read may go unanswered
+  function automatic void case_block();
+    kntb_ref_model model;
+    kntb_tlp read;
+    kntb_tlp write;
+    kntb_tlp own;
+
+    model = build_model();
+    read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h200, HOST_RID, 10'h0C0, 2, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+    write = request(0, TLP_MWR, BAR2_BASE + 2 * SLOT + 'h300, HOST_RID, 0, 2, 4'hF, 4'hF, HIT_BAR2, 1011, 3);
+    own = request(2, TLP_MRD, BAR2_BASE + 'h100, PEER_RID, 10'h0C1, 1, 4'hF, 4'h0, HIT_BAR2, 1012, 0);
+    model.observe_rx(read);
+    model.observe_rx(write);
+    model.observe_rx(own);
+    model.final_check();
+    expect_failure(model, "block not announced", "not answered");
+
+    model = build_model();
+    model.observe_rx(read);
+    model.observe_rx(write);
+    model.observe_rx(own);
+    model.set_cycle(1020);
+    model.port_may_block(2);
+    model.observe_tx(completion(0, HOST_RID, 10'h0C0, BDF[0], CPL_CA, 8, 'h00, 0, 1030, 0));
+    expect_clean(model, "read toward a blocked host aborted");
+    model.final_check();
+    expect_clean(model, "write toward a blocked host dropped and its own read unanswered");
+  endfunction
+
   // interrupt writes inside the opened window, and the pair counters of what was sent
   function automatic void case_interrupts_and_counters();
     kntb_ref_model model;
@@ -1044,6 +1074,7 @@ module kntb_model_selftest;
     case_split_read_error();
     case_poisoned_piece();
     case_interrupts_and_counters();
+    case_block();
     case_timeout();
     case_containment();
     case_unanswered();
