@@ -57,12 +57,18 @@ Units
    * - Local unit (BAR0 queue, internal source)
      - ``kntb_local``
      - 4
-   * - Register file and partition manager
-     - ``kntb_regs``
+   * - Containment and reset
+     - ``kntb_contain`` with ``kntb_contain_seq``
      - 1
+   * - Register file and partition manager, doorbells, scratchpads, messages and MSI-X tables
+     - ``kntb_regs`` with ``kntb_regs_axil``, ``kntb_regs_read``, ``kntb_regs_err``, ``kntb_regs_doorbell``,
+       ``kntb_regs_msix``
+     - 1
+   * - MSI-X write queue
+     - ``kntb_msix``
+     - 4
 
-The containment sequencer, doorbells and messages, MSI-X and statistics units are specified below and in the
-interface specification, and are not part of this build.
+The statistics unit is specified below and in the interface specification, and is not part of this build.
 
 Unit boundaries
 ---------------
@@ -113,8 +119,6 @@ containment rules".
 Containment
 -----------
 
-Containment is specified here and is not part of this build.
-
 Link down, hot reset or function-level reset of port ``x`` fences ingress ``x`` (a partly received TLP is
 discarded and no credits are returned), lets egress ``x`` finish the TLP it is sending, and marks ``x`` unavailable
 in every slice. Every queue is then purged of ``x``'s TLPs by a walk of one descriptor per cycle per buffer.
@@ -132,6 +136,85 @@ below zero. When any class's score passes the stall threshold (reset value 4,096
 toward it are answered with CA, posted writes and completions toward it are dropped, its entries in other trackers
 go to quarantine, its new non-posted requests are dropped, and every read in its own tracker that still has
 unissued sub-requests is ended with one CA completion while its issued entries go to quarantine.
+
+Containment unit
+~~~~~~~~~~~~~~~~
+
+``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and one purge arbiter. It
+registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the sixteen purge done
+pulses) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals again, so a
+change reaches the logic of a slice two cycles after the sequencer decides it.
+
+A falling edge of ``ctl_ntb_link_up``, a rising edge of ``ctl_ntb_hot_reset`` or a pulse of ``ctl_ntb_flr``
+is an event. The edges are taken between two registered samples, and both samples reset to the inactive level
+(link down, hot reset high), so a level that is already present when ``rst_n`` is released is not an event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs of port x
+     - Leaves when
+   * - Idle
+     - none
+     - An event (fenced) or ``egr_ctn_stall[x]`` (blocked) arrives
+   * - Settle
+     - ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or ``ctn_blocked[x]``
+     - 16 cycles have passed, so every lookup in flight has seen ``ctn_unavail[x]``
+   * - Request
+     - as above
+     - The arbiter grants the purge
+   * - Purge
+     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence``, then as above
+     - Every unit has returned its done pulse
+   * - Contained
+     - as above, ``purge_done`` in the status, one ``ctn_regs_event[x]`` pulse, ``ntb_ctl_flr_done[x]`` when an
+       FLR is part of the cause
+     - ``regs_ctn_release[x]``
+
+The done pulses (``cbuf_ctn_purge_done``, ``egr_ctn_purge_done``, ``trk_ctn_purge_done``,
+``local_ctn_purge_done``) do not name the port purged, so the arbiter runs one purge at a time. It grants
+waiting ports in round-robin order, clears a mask of sixteen done bits at the grant, and signals completion to
+the sequencer of the granted port when the mask is full. ``ctn_purge_fence`` keeps its value until the next
+grant. A unit therefore never sees a second purge before it has answered the first, and every unit answers
+every purge once, also when it has nothing to free. Events on two ports at once fence both ports in the same
+cycle and purge them one after the other, so the second port's containment can take up to the first one's
+purge time longer than the 2,048 cycles of one.
+
+The outcome of events that overlap, as the interface specification gives it, is decided in the sequencer:
+
+- A further event on a fenced port adds its cause and starts nothing new. An FLR that arrives before the
+  containment completes is answered by the one ``ntb_ctl_flr_done`` pulse at completion, and one that arrives
+  after it is answered in the next cycle.
+- An event on a blocked port fences it at once and clears ``ctn_blocked``. If the block purge has not been
+  granted yet, the settle time starts again and a single purge with the fence follows. If it has been granted,
+  a second purge with the fence follows the first, and the port reports contained only after the second.
+- A stall on a port that is already unavailable is ignored. A stall that is still present when a blocked port
+  is released blocks it again, so the egress is expected to clear its stall score while its host is
+  unavailable.
+- A release is taken only in the contained state. A release that arrives earlier is ignored, and one that
+  arrives in the same cycle as an event is ignored and the event is handled.
+
+``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record of the done pulses since the
+last purge and checks that a port reports contained only after all sixteen units answered the purge of that
+port, that a purge comes at least 16 cycles after the port became unavailable, that at most one purge is in
+progress and a unit answers it once, that ``ctn_purge_fence`` is stable during a purge, that fenced and blocked
+are exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
+``purge_done``, and that a port becomes available again only after a release.
+
+In this build the cell buffer, egress, tracker and local unit have no purge logic, the egress has no stall
+score and the register file has no release register. ``kntb_top`` ties ``egr_ctn_stall``,
+``regs_ctn_release`` and all done pulses low. An event therefore fences the port and marks it unavailable in
+every ingress, and its purge is issued but never completes, so the port never reports contained, never pulses
+``ntb_ctl_flr_done`` and stays fenced until the global reset. No stand-in completes a purge.
+
+The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
+answering a purge once after a random delay, and keeps a reference model of every port's state, cause, purges
+and pulses. It covers each event alone on every port with its release, events on two ports in one cycle, a
+second and third event during settle and purge, an FLR on a contained port, a release during the purge with one
+unit answering 400 cycles late, an event in the cycle of a release and in the cycle after one, a stall block
+with its release, a stall still present at release, an event during the settle time, the purge and the
+contained state of a block, and 300 rounds of random events, stalls and releases.
 
 Re-segmentation
 ---------------
@@ -174,6 +257,12 @@ sop beat was registered when it carries no data. Up to two TLPs are pushed per c
 A TLP whose payload is larger than 512 bytes is malformed. Only its first eight cells are written, and
 its later beats are absorbed without writes. It is dropped with ``ERR_MALFORMED``.
 
+While ``ctn_ing_fenced`` (registered at the ingress input) is high, every beat is ignored: no arrival is
+reported, no cell is written and no header is pushed. A TLP that was partly received when the fence rose is
+pushed once, with the cells it has and its ``discard`` flag set, so that the lookup frees them. After the fence
+falls the receive stage has no open TLP, so the rest of a TLP that began during the fence is ignored and the
+first TLP to start after the release is taken.
+
 Header queue
 ~~~~~~~~~~~~
 
@@ -200,9 +289,10 @@ The lookup takes one header per cycle through four stages and an output register
    * - 2
      - Segment RAM output. Translated address, peer and translation check, partition check.
    * - 3
-     - Destination aperture compare.
+     - Destination aperture compare, in an upper and a lower half of the page number.
    * - 4
-     - Outcome, descriptor, ordering stamp, tracker result of a completion.
+     - Aperture result from the two halves, outcome, descriptor, ordering stamp, tracker result of a
+       completion.
    * - 5
      - Enqueue and drop requests to the cell buffer, error event.
 
@@ -245,6 +335,22 @@ the previous one were accepted.
 
 A malformed TLP is dropped with ``ERR_MALFORMED`` and gets no completion, even when it is non-posted.
 
+Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_blocked`` and
+``ctn_ing_fenced`` registered at the ingress input. The rules are applied in this order:
+
+- A header with the discard flag, and while fenced every header other than a completion, is dropped with its
+  cells and no error event. A completion the port had received before the fence is looked up and queued as
+  usual, because the tracker purge accounts for the bytes it queues. One whose entry the purge has already
+  released is dropped without an error event.
+- While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
+- A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes
+  to the local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped
+  with its cells. Neither stage 4's posted counter nor ``ing_egr_posted_enq_seq`` counts a dropped write.
+
+``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts
+ignored at the receive side plus the header dropped by stage 4, at most three) and the request dropped because
+the host is blocked.
+
 Error events
 ~~~~~~~~~~~~
 
@@ -275,7 +381,9 @@ stage 1 or stage 2, and keeps its translation however long it waits afterwards.
 
 A BAR0 write of length one or two DWs into page ``BAR0_LOOKUP_PAGE`` is counted when it leaves stage 1.
 While the count is not zero, no header leaves stage 1. Each pulse of ``regs_ing_lookup_commit`` lowers
-the count by one. The next TLP of the host therefore sees the new entry. The register file must pulse
+the count by one. While the port is fenced the count is held at zero, because a counted write may
+be dropped by the fence or freed by the purge of the local queue and would then never commit. A commit
+that arrives after that finds the count at zero and is ignored. The next TLP of the host therefore sees the new entry. The register file must pulse
 the commit once for every such write that it receives, also for a write that a lock bit ignores, or
 the port stays held.
 
@@ -304,6 +412,10 @@ Assertions
 - no header leaves stage 1 while the lookup is held, and a commit comes only while it is held
 - the enqueue, drop and tracker lookup requests stay stable until accepted
 - at most four tracker results wait, and an error event carries a code
+- while fenced no arrival is reported, and after two cycles of fence no cell is written and only a
+  discarded TLP is pushed
+- no header dropped by the fence, and no non-posted request of a blocked host, is enqueued
+- nothing is queued toward a port that is unavailable
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -314,8 +426,13 @@ translation, firewall and ordering model. It covers two starts per beat, 96-byte
 short writes back to back, BAR0, BAR2 and BAR4 requests, translation misses, partition, aperture and
 firewall rejections at their boundaries, unsupported types, expected and unexpected completions,
 ID-based ordering, a segment rewrite through BAR0 followed in the next beat by a request to that
-segment, and segment read-back. Backpressure is random on the enqueue, drop and tracker ports. It
-prints ``TEST PASSED`` or ``TEST FAILED``.
+segment, and segment read-back. Backpressure is random on the enqueue, drop and tracker ports. A
+containment phase follows: reads, writes and completions toward an unavailable port mixed with traffic to an
+available one, the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
+while fenced, a TLP cut by the fence, and a TLP whose first beats arrive before the release and whose rest
+arrives after it. The testbench counts the drops it expects from its own model and compares them with
+``ing_regs_drops``, and checks that the posted counters did not count dropped writes. It prints
+``TEST PASSED`` or ``TEST FAILED``.
 
 Cell buffer
 -----------
@@ -760,23 +877,52 @@ The tracker allocation is still driven combinationally from the grant.
 Egress data side
 ----------------
 
-The data side of each egress port (``kntb_egress_xmit``) takes the pieces granted by the scheduler, reads their cells from the source buffers, stages them and packs them into transmit beats. Pieces leave in exactly the order they were accepted. The unit contains a piece queue, one cell reader for each peer buffer, a staging buffer of 16 cells and the transmit packer (``kntb_txpack``).
+The data side of each egress port (``kntb_egress_xmit``) takes the pieces granted by the scheduler, reads their cells from the source buffers, stages them with the payload aligned to DW 0 and packs them into transmit beats. Pieces leave in exactly the order they were accepted. The unit contains a piece queue, one cell reader for each peer buffer, a return stage that rotates cells into place, a staging buffer of 16 cells and the transmit packer (``kntb_txpack``).
 
 Piece queue and staging
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a running cell sequence, which numbers the staging slots modulo 64. A cell with sequence number *n* is staged in slot *n* mod 16. The reservation pointer advances by the number of cells of each accepted piece, and the release pointer advances as the packer sends the last half of each cell.
+Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a running cell sequence, which numbers the staging slots modulo 64. A cell with sequence number *n* is read into slot *n* mod 16. The reservation pointer advances by the number of cells of each accepted piece, and the release pointer advances as the packer sends the last half of each cell.
 
 ``xmit_sched_ready`` depends on registered state only. It is asserted when the piece queue has a free entry, no cell reader job queue is full, and no more than 24 cells are reserved and not yet sent. A piece of up to eight cells can therefore always be taken, and the reservation never exceeds 32 cells.
 
-The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for the upper half of every cell. Each array stays within the 4,096-bit limit for flop arrays. Cell returns are written by tag, so returns from different buffers can arrive in any order.
+The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for the upper half of every cell. Each array stays within the 4,096-bit limit for flop arrays. Every DW has its own write enable.
 
 Cell reads
 ~~~~~~~~~~
 
 Every peer buffer has its own reader with an eight-entry job queue. A piece is handed to the reader of its source when it has cells, or when it is the last piece of a peer descriptor. The reader issues one request per cycle for the head job, in cell order, with the staging slot as tag, and drives the request, pointer and tag from a register. A request is only raised once its staging slot has been released by the packer, so a read never overwrites data that has not been sent. Readers of different buffers work in parallel.
 
-Returned data is written to its slot, and the arrival count of the owning piece is decremented. A return flagged uncorrectable marks the piece for poisoning. A piece is ready for transmission when every cell has arrived.
+When a read is granted, the owning piece and the placement of the cell (below) are stored by staging slot. Returned data, tag and uncorrectable flag are registered on entry together with the owner and placement of their slot. In the following cycle the cell is rotated and written, the arrival count of the owning piece is decremented, and an uncorrectable flag marks the piece for poisoning. A piece is ready for transmission when every cell has been written.
+
+DW realignment
+~~~~~~~~~~~~~~
+
+The payload of a piece starts at DW ``first_dw`` of its first cell. A completion piece that joins the tail of the previous completion of the same read holds that tail in its first ``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and the rest of its payload from DW 0 of the next cell. Posted writes and internal pieces have ``first_dw`` and ``join_cells`` zero. The number of cells must be exactly what the payload needs, and a piece never holds more than eight.
+
+The data side stages every piece so that payload DW *i* lies in DW *i* mod 16 of staging slot base + *i* / 16. Every DW of one cell moves by the same distance, so a returned cell is rotated toward higher DW positions and written into at most two adjacent slots of its own piece.
+
+.. list-table:: Placement of cell *k* of a piece, with slot *s* = base + *k*
+   :header-rows: 1
+
+   * - Cell
+     - Rotation
+     - Upper DWs of the rotated cell
+     - Lower DWs of the rotated cell
+   * - Leading cell (*k* < ``join_cells``, or every cell without a join), ``first_dw`` = 0
+     - 0
+     - slot *s*, all 16 DWs
+     - none
+   * - Leading cell, ``first_dw`` = *f* > 0
+     - 16 − *f*
+     - slot *s* − 1, from DW 16 − *f* on (dropped for *k* = 0)
+     - slot *s*, DWs 0 to 15 − *f*
+   * - Cell after a joined tail of *J* DWs
+     - *J* mod 16
+     - slot *s* − ``join_cells`` + *J* / 16, from DW *J* mod 16 on
+     - the slot after it, below DW *J* mod 16
+
+Each piece keeps both rotations and slot offsets, computed at acceptance, so the grant of a read only compares the cell index with ``join_cells`` and adds an offset to the slot. The rotation is two levels of 4:1 selection on each bit and stands alone in the cycle after the return register, so it never meets the packer's own selection. The DWs that follow a joined tail in its last cell are written into the slots of the rest of the payload, and are overwritten there by the next cell. That cell always returns later, because a piece reads all its cells from one buffer and every buffer answers in request order. DWs that follow the end of the payload land in slots of the same piece and are never sent.
 
 Descriptor free
 ~~~~~~~~~~~~~~~
@@ -786,7 +932,7 @@ The reader frees the descriptor on ``egr_cbuf_desc_free_valid`` of the source bu
 Transmit packer
 ~~~~~~~~~~~~~~~
 
-The packer looks at the oldest two pieces of the queue and builds one beat per cycle from two 32-byte halves. A TLP occupies one half for every 32 bytes of payload, and one half when it has no payload. An internal piece carries its inline data in the first eight bytes of its half.
+The packer looks at the oldest two pieces of the queue and builds one beat per cycle from two 32-byte halves. A TLP occupies one half for every 32 bytes of payload, and one half when it has no payload. An internal piece carries its inline data in the first eight bytes of its half. Because every piece is staged from DW 0, the packer selects whole halves and never shifts.
 
 The lower half continues the current TLP, or starts the oldest piece with ``sop[0]`` when all its cells are present. When the TLP in the lower half ends there, the next piece starts in the upper half with ``sop[1]`` if it is ready. Otherwise the upper half stays empty. Every data word outside a TLP's payload is sent as zero, so no stale data of an earlier TLP leaves in a beat, and a header slot without a start is zero. Each queued piece carries the mask of the data words its last half uses. The output registers hold the beat while ``ctl_ntb_tx_ready`` is low.
 
@@ -795,39 +941,135 @@ The header of a piece with an uncorrectable cell is sent with ``poisoned`` set, 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A piece without cells reaches the transmit registers two cycles after it is accepted. A piece with cells needs two cycles after its last cell has returned. The packer sends one beat per cycle as long as the next piece is ready when the current one ends. For 512-byte pieces read at one cell per cycle, this holds for a cell return latency of up to five cycles (the registered read request takes one of the six the staging allows), because the reads of the piece after next start as soon as the cells of the current piece are sent. The cell buffer returns data two cycles after the grant.
+A piece without cells reaches the transmit registers two cycles after it is accepted. A piece with cells needs three cycles after its last cell has returned: one in the return register, one to write the staging buffer, and one to build the beat. The packer sends one beat per cycle as long as the next piece is ready when the current one ends. For 512-byte pieces read at one cell per cycle, this holds for a cell return latency of up to four cycles, because the reads of the piece after next start as soon as the cells of the current piece are sent. The cell buffer returns data two cycles after the grant.
 
-.. list-table:: Measured utilisation (unit testbench, return latency 4 cycles, grants and transmit ready always high)
+.. list-table:: Measured utilisation (unit testbench, grants and transmit ready always high)
    :header-rows: 1
 
    * - Traffic
+     - Return latency
      - Beats
      - Cycles
      - Utilisation
    * - 128 posted writes of 512 bytes from one source
+     - 4
      - 1,024
      - 1,024
      - 1.000
    * - 128 posted writes of 512 bytes, sources in rotation
+     - 4
      - 1,024
      - 1,024
      - 1.000
-   * - 128 posted writes of 512 bytes from one source, return latency 6 cycles
+   * - 128 completions of eight cells at DW offsets 0 to 7, one source
+     - 4
+     - 1,024
+     - 1,024
+     - 1.000
+   * - 128 posted writes of 512 bytes from one source
+     - 5
      - 1,024
      - 1,087
      - 0.942
+   * - 128 posted writes of 512 bytes from one source
+     - 6
+     - 1,024
+     - 1,150
+     - 0.890
 
 Limits
 ~~~~~~
 
-Every piece starts at byte 0 of its first cell. Completion pieces that start inside a cell are not shifted.
-
-A piece holds at most 512 bytes of payload. Longer lengths are flagged by the checker.
+A piece holds at most 512 bytes of payload and at most eight cells, so a piece that starts inside a cell carries less than 512 bytes. Longer pieces are flagged by the checker. The free of a joined tail's descriptor (``join_free``, ``join_desc_idx``) is left to the cell reader.
 
 Checker
 ~~~~~~~
 
-``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
+``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
+
+The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The bulk phases measure the table above.
+
+Statistics
+----------
+
+The statistics unit (``kntb_stats``) is shared by the four slices. For every source and destination pair it keeps
+three 48-bit counters: payload bytes sent, TLPs sent, and credit-stall cycles. Source ``d`` toward destination
+``d`` counts the TLPs of the internal source of port ``d``. The counters are reset to zero by ``rst_n`` only. They
+wrap at 2^48, which takes more than five days of bytes at the full beat rate, so software takes differences.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``egr_stats_valid[d]``
+     - in
+     - 1
+     - Egress ``d`` granted a piece in the previous cycle
+   * - ``egr_stats_source[d]``
+     - in
+     - ``kntb_port_t``
+     - Source of that piece (``d`` for the internal source)
+   * - ``egr_stats_bytes[d]``
+     - in
+     - ``STATS_BYTES_W``
+     - Payload bytes of that piece, zero for a TLP without data
+   * - ``egr_stats_stall[d]``
+     - in
+     - ``NUM_PORTS``
+     - Bit ``s``: the head of source ``s`` waited for the credits of ``d`` alone in the previous cycle
+   * - ``regs_stats_rd_valid``
+     - in
+     - 1
+     - Read request
+   * - ``regs_stats_rd_req``
+     - in
+     - ``kntb_stats_rd_req_t``
+     - Reader (hosts 0 to 3, management 4), pair, counter and word of the read
+   * - ``stats_regs_rd_valid``
+     - out
+     - 1
+     - Answer, exactly ``STATS_RD_LATENCY`` (3) cycles after the request
+   * - ``stats_regs_rd_data``
+     - out
+     - 32
+     - Counter word
+
+Every input is registered on entry, and every output leaves a flop. The unit takes one request in every cycle and
+has no ready signal. Each egress output is driven from a flop of its own slice, so a piece is counted two cycles
+after its grant.
+
+A counter is kept as two 24-bit halves, because a 48-bit add does not fit in one cycle. The lower half adds the
+increment and registers its carry, and the upper half adds that carry one cycle later. The value of a counter is
+therefore the upper half plus the pending carry, followed by the lower half, and a read adds the carry in its own
+pipeline stage.
+
+.. list-table:: Read pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - ``regs_stats_rd_valid`` and the request, registered at the end of the cycle
+   * - t + 1
+     - The counter is selected and its halves and pending carry are registered
+   * - t + 2
+     - The upper half and the carry are added. A read of the low word returns bits 31:0 and latches bits 47:32 for
+       its reader. A read of the high word returns the latch of its reader.
+   * - t + 3
+     - ``stats_regs_rd_valid`` and ``stats_regs_rd_data``
+
+A reader that reads the low word and then the high word of one counter gets one coherent 48-bit value, whatever
+other readers do in between, because each reader has its own latch. The high word sits in bits 15:0 of the
+answer, and bits 31:16 are zero. A read of the high word without an earlier read of the low word returns the
+latch as it stands, which is zero after reset. Counting and reading never stall each other, and a read sees every
+increment that was registered before its cycle t + 1.
+
+The unit testbench (``dv/unit/stats``) drives random grants, byte counts and stall bits from four destinations
+with random reads from all five readers, and compares every answer with counters that the testbench keeps itself,
+including a long run of 512-byte pieces on one pair that carries into the upper half.
 
 Non-posted tracker
 ------------------
@@ -1098,32 +1340,88 @@ translation RAM of each ingress and are written and read back through ``regs_ing
    * - Module
      - Contents
    * - ``kntb_regs``
-     - Arbiter, access engine, register flops, staging registers, segment write and read back, lookup commit
+     - Input flops for the signals of the slices, and the connections of the modules below
    * - ``kntb_regs_axil``
      - AXI4-Lite slave with one write and one read in flight
+   * - ``kntb_regs_engine``
+     - BAR0 request queues, arbiter, access register, decode, second stage, responses, lookup commit and the
+       register file's own error events
+   * - ``kntb_regs_cfg``
+     - Configuration, firewall, lock and interrupt enable flops, staging registers and segment writes
+   * - ``kntb_regs_lookup``
+     - Reads that wait for another unit: segment words from the translation RAMs and pair counters from the
+       statistics unit
+   * - ``kntb_regs_contain``
+     - Containment status, release pulses and drop counters of every port
    * - ``kntb_regs_read``
      - Read multiplexer of the second stage
    * - ``kntb_regs_err``
      - First-error capture, error counters, interrupt status and ``ntb_mgmt_irq``
+   * - ``kntb_regs_doorbell``
+     - Doorbells, doorbell masks, vector maps, message registers and scratchpads of BAR0 page 4
+   * - ``kntb_regs_msix``
+     - MSI-X tables and pending bits of every host, and the choice of the next write to send
+   * - ``kntb_regs_slice``
+     - One per slice, outside the register file: the flops through which its values enter the slice
    * - ``kntb_regs_pkg``
      - Register kinds, address decode and field helpers
-   * - ``kntb_regs_checker``
-     - Bound assertions on the AXI4-Lite handshakes, BAR0 responses, commits and segment reads
+   * - ``kntb_regs_checker``, ``kntb_regs_msix_checker``
+     - Bound assertions on the AXI4-Lite handshakes, BAR0 slots and responses, commits, segment reads, MSI-X
+       slots and which vector may be sent
+
+Slice boundary
+~~~~~~~~~~~~~~
+
+The register file is a shared unit, so every signal between it and a slice leaves a flop on one side and enters a
+flop on the other, and nothing is granted across the boundary in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - Leaves
+     - Enters
+   * - ``regs_cfg``, ``regs_ing_fw_table``, ``regs_ing_seg_wr``, ``regs_ing_seg_rd_req`` and
+       ``regs_ing_seg_rd_index``, ``regs_ing_lookup_commit``
+     - register flops of ``kntb_regs_cfg``, ``kntb_regs_lookup`` and ``kntb_regs_engine``
+     - ``kntb_regs_slice`` of the slice, which feeds the ingress, cell buffer, egress and tracker
+   * - ``ing_regs_seg_rd_valid`` and ``ing_regs_seg_rd_data``, ``ing_regs_err``, ``cbuf_regs_err``,
+       ``egr_regs_err``, ``trk_regs_err``
+     - the units of the slice
+     - input flops of ``kntb_regs``
+   * - ``local_regs_req_valid``, ``local_regs_req``
+     - request flop of ``kntb_local``
+     - BAR0 request queue of ``kntb_regs_engine``
+   * - ``regs_local_req_credit``, ``regs_local_rsp_valid``, ``regs_local_rsp``
+     - ``kntb_regs_engine``
+     - slot counter and response queue of ``kntb_local``
+   * - ``regs_msix_req_valid``, ``regs_msix_req``, ``msix_regs_credit``
+     - ``kntb_regs_msix``, ``kntb_msix``
+     - ``kntb_msix``, ``kntb_regs_msix``
+
+The copies in ``kntb_regs_slice`` have no reset. They load in every cycle, also while the reset is asserted, so
+from the first clock edge of the reset on they hold the reset values of the register file. Only the pulses
+(segment write valid, segment read request and lookup commit) are reset.
+
+A BAR0 request leaves ``kntb_local`` from a flop and enters a queue of ``REGS_BAR0_SLOTS`` (4) entries per port
+in the register file. The local unit starts with four slots, sends a request only while it holds one, and gets a
+slot back with each pulse of ``regs_local_req_credit``, which the register file registers in the cycle it grants
+the request. A BAR0 write counts as accepted when it is sent, so its descriptor free is queued in that cycle.
 
 Access engine
 ~~~~~~~~~~~~~
 
-Five requesters (hosts 0 to 3 and management) are arbitrated round robin. A grant loads the access register, which
-holds one access of one or two DWs. ``regs_local_req_ready`` is the grant itself and depends on
-``local_regs_req_valid`` of the same cycle. A new access is granted in the cycle the previous one finishes, so
+Five requesters (hosts 0 to 3 and management) are arbitrated round robin. The hosts are seen through the heads of
+their BAR0 request queues, which are flops. A grant loads the access register, which holds one access of one or
+two DWs, pops the queue and returns a slot. A new access is granted in the cycle the previous one finishes, so
 single-DW accesses run back to back at one per cycle. A two-DW access takes two cycles, one per DW.
 
 The engine has two stages. In the execute stage the DW offset is decoded into a register kind, a port and an
 index, and a write updates its flops at the end of the cycle. The decoded selection of a read is registered, and
 in the second stage ``kntb_regs_read`` selects the data from the current flops. A read in the second stage
 therefore sees every write of earlier accesses and none of later ones. Read responses to host p leave on
-``regs_local_rsp`` two cycles after the last DW executed, in execution order. The AXI4-Lite response is
-registered one cycle later again.
+``regs_local_rsp`` two cycles after the last DW executed, in execution order. The result of a management access
+is registered once more before the AXI4-Lite front end registers its response.
 
 Management uses one AXI4-Lite front end that holds an address and data pair for writes and an address for reads.
 When both a write and a read wait, they alternate. The ready signals are held low in reset and in the first cycle
@@ -1133,34 +1431,120 @@ Commit of lookup state
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A write to a segment high word builds the 64-bit ``kntb_segment_t`` from the staging register of its requester and
-registers it on ``regs_ing_seg_wr`` of the view port. Writes to BAR2 bases, window enables, sizes, the firewall
-enable and firewall entries update flops. In both cases the new value is visible in the cycle after the execute
-stage. When the access is a host write into the lookup page, ``regs_ing_lookup_commit`` of that host pulses in
-that same cycle. A two-DW access pulses once, after its second DW. The pulse is also given for a write that the
-lock bit discarded and for a write to an unmapped offset of the lookup page, because the ingress holds its lookup
-stage for every such write. A management write gets its AXI4-Lite response at least one cycle after the commit.
+registers it on ``regs_ing_seg_wr`` of the view port. Writes to BAR2 bases, apertures, window enables, sizes, the
+firewall enable and firewall entries update flops. In both cases the new value leaves the register file in the
+cycle after the execute stage and reaches the slice one cycle later through ``kntb_regs_slice``. When the access is
+a host write into the lookup page, ``regs_ing_lookup_commit`` of that host pulses with the new value and passes the
+same flop, so the ingress sees the pulse and the value in the same cycle. A two-DW access pulses once, after its
+second DW. The pulse is also given for a write that the lock bit discarded and for a write to an unmapped offset of
+the lookup page, because the ingress holds its lookup stage for every such write. The AXI4-Lite write response of
+management is raised at least one cycle after the new value has reached the slices.
 
 Segment reads are sent to the ingress as a one-cycle request. The engine holds the access until
-``ing_regs_seg_rd_valid`` arrives and proceeds in the following cycle. A segment read takes about four cycles
-plus the latency of the ingress. The ingress must return the new value for a read requested in any cycle after the
-cycle of the write.
+``ing_regs_seg_rd_valid`` has passed the input flop and proceeds in the following cycle. A segment read takes about
+six cycles plus the latency of the ingress. The ingress must return the new value for a read requested in any cycle
+after the cycle of the write.
+
+Doorbells and messages
+~~~~~~~~~~~~~~~~~~~~~~
+
+The doorbell state is written only by register accesses, so it changes at most once per cycle, in the execute
+stage, and the second stage reads it like every other register. Doorbells, masks and vector maps are kept per
+ordered pair, messages and their full flags per ordered pair, and scratchpads per unordered pair (six blocks of
+eight). The decode gives the view port and the peer, and the block of the view port itself is unmapped. An access
+that raises an interrupt registers one raise (host and vector) at the end of the execute stage.
+
+MSI-X
+~~~~~
+
+``kntb_regs_msix`` keeps the tables (address, data, mask) and pending bits of all four hosts in flops, because
+they are written and read only by register accesses. A raise sets its pending bit in the next cycle while
+``msix_enable`` of the host is set. In every cycle, each host whose MSI-X is enabled and not function masked and
+that holds a free slot sends the lowest pending vector that is not masked. The send clears the pending bit (a raise
+of the same vector in the same cycle keeps it set), reads the address and data of the entry, and registers them
+on ``regs_msix_req``. ``msix_enable`` and ``msix_function_mask`` enter through a flop.
+
+Each port slice has a ``kntb_msix`` unit between the register file and the internal source of its egress. It
+registers the request on arrival, builds the internal TLP (MWr of one DW, requester ID ``bdf`` of the port),
+stamps it with ``ing_local_posted_enq_seq`` of every peer in that cycle, and queues it. Stamping after the raising
+access has executed is safe, because the posted writes that must go first were enqueued before that access left
+the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msix_egr_tlp`` and taken by
+``egr_msix_pop``.
+
+.. list-table:: MSI-X request handshake
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``regs_msix_req_valid[p]``, ``regs_msix_req[p]``
+     - register file to slice p
+     - One interrupt write (address bits 63:2 and data), from a flop
+   * - ``msix_regs_credit[p]``
+     - slice p to register file
+     - One slot given back, a registered copy of ``egr_msix_pop``
+
+The register file holds ``MSIX_SLOTS`` (4) slots per port, spends one per request and gets one back per credit,
+so the queue of ``kntb_msix`` never overflows and nothing is granted across the boundary in one cycle. A slot
+comes back about six cycles after it was spent when the egress takes the write at once. While all four slots are
+out, interrupts stay in the pending bits.
+
+In this build the egress has no port for ``msix_egr_valid`` yet, so ``egr_msix_pop`` is tied low in
+``kntb_top`` and MSI-X writes wait in the queue of their port. The top-level test ``doorbell_msix`` stays a known
+failure until the internal source takes them.
+
+Statistics and containment
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A management read of a pair counter is held in the execute stage like a segment read. ``kntb_regs_lookup`` sends
+one request on ``regs_stats_rd_valid`` and ``regs_stats_rd_req`` with reader 4 (management), the pair, the counter
+and the word, and the access proceeds in the cycle after ``stats_regs_rd_valid``. The statistics unit latches the
+high word of a counter for each reader on a low word read, so the two reads of management return one 48-bit
+value. In this build the egresses do not drive the statistics unit yet, so ``kntb_top`` ties its inputs to zero
+and every counter reads 0.
+
+``kntb_regs_contain`` registers ``ctn_regs_status``, ``ctn_regs_event`` and ``ing_regs_drops`` on entry. A write
+of 1 to ``CONTAIN_RELEASE`` of port p leaves on ``regs_ctn_release[p]`` from a flop in the next cycle. A
+containment event sets interrupt class 7 of its port in ``kntb_regs_err``, next to the classes of the error codes.
 
 Errors
 ~~~~~~
 
 Each port has five error sources: ingress, cell buffer, egress, tracker and the register file itself, which
-reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. Every source may report once per cycle. Counters
+reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. The reports of the slices enter the register
+file through flops. Clears of the log, counters and interrupt status are registered after the decode, so they
+reach ``kntb_regs_err`` one cycle after their write executes and the decode stays out of the counter adders. Every source may report once per cycle. Counters
 add the number of reports of their code in that cycle and saturate. The first-error capture takes the lowest
 source of the first cycle with a report. ``ntb_mgmt_irq`` is registered from the enabled status bits, so it rises
 one cycle after the status bit.
 
 The register file never sets ``regs_local_rsp.error``. A host cannot cause an error completion through BAR0.
 
+Verification
+~~~~~~~~~~~~
+
+The unit testbench ``kntb_regs_tb`` keeps a model of every register written from the register manual, drives
+management and the four BAR0 queues (each holding its four slots) with random and directed accesses, and stands in
+for the ingress segment RAMs, the statistics unit, the containment unit and the MSI-X queues of the slices, which
+return slots after random delays. It checks every read, every
+programmed output, every commit and every interrupt write against the model: the doorbells of every ordered pair,
+doorbell masks, vector maps, vector masks with pending bits, the function mask, MSI-X disabled, all slots in use,
+messages written while full and acknowledged by the wrong side, scratchpads from both hosts and management, and
+same-cycle races of a doorbell set and clear, a message write and acknowledge, and three scratchpad writers, where
+it accepts exactly the outcomes listed in the interface specification. It also checks containment status, release
+pulses, drop counters and interrupt class 7, and pair counter reads whose counter moves between the low and the
+high word.
+
+``kntb_msix_tb`` sends 9,000 requests through ``kntb_msix`` at full rate and with a slow and a random egress,
+resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in
+order against the requests and that each stamp lies between the posted counts at the request and at the pop.
+
 Timing
 ~~~~~~
 
 The longest paths are the offset decode into the write enables of the firewall table (128 entries of 32 bits) and
-the second-stage read multiplexer, which is about eight levels of 4:1 selection. No path holds an adder wider
+the second-stage read multiplexer, which is about eight levels of 4:1 selection. The MSI-X send path is a 32-bit
+priority encoder followed by a 32:1 selection of the 94-bit table entry, both from flops. No path holds an adder wider
 than the 17-bit saturating error counter.
 
 Memories

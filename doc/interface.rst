@@ -238,6 +238,17 @@ Outcome of every received TLP
      - Sent to the original requester (see below)
    * - Any other Cpl or CplD
      - Dropped. Logged as an unexpected completion.
+   * - MRd that passes every check toward a host d that is contained or blocked
+     - Cpl with status CA. Logged as ``ERR_UNAVAILABLE``.
+   * - MWr that passes every check toward a host d that is contained or blocked, or a Cpl or CplD whose
+       original requester is contained or blocked
+     - Dropped. Logged as ``ERR_UNAVAILABLE``. A dropped write does not count toward the ordering of later
+       TLPs of the pair.
+   * - Non-posted request from host s while s is blocked
+     - Dropped without a completion and without an error, counted
+   * - Any TLP that starts while port s is contained, and every TLP other than a completion still waiting in
+       the bridge when the containment starts
+     - Dropped without an error, counted. Completions received before the containment are forwarded.
 
 Completions that the bridge itself builds (register reads, UR and CA) carry the request's requester ID, tag and
 traffic class, completer ID = ``bdf`` of port s, and the byte count and lower address of the request as the PCIe
@@ -291,7 +302,56 @@ register therefore sees, in its memory, all data that peers wrote before they wr
 
 Register accesses execute one per cycle in round-robin order among management and the four hosts. Two writers of
 one register at the same time leave the value of whichever executes last, and the order is free. A host's own
-register accesses execute in the order it sent them.
+register accesses execute in the order it sent them. Inside the bridge each port's BAR0 accesses wait in a queue of
+four entries in the register file, which the local unit fills only while it holds a free slot, so a stalled
+register file never loses a request. Up to four MSI-X writes per host wait in the same way between the register
+file and the egress.
+
+Doorbells, messages and interrupts
+----------------------------------
+
+Doorbells, messages and scratchpads are registers of BAR0 page 4 (see the register manual), so every access to
+them is one of the register accesses above, executed one at a time. A two-DW access executes its DWs in
+consecutive cycles with no other access between them. The outcomes when two requesters reach one of these
+registers at the same time are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests at the same time
+     - Outcome
+   * - Sender sets doorbell bits, receiver clears doorbell bits of the same doorbell
+     - The order is free. A bit written by one side only takes that side's value. A bit written by both reads
+       as clear if the set executed first and as set if the clear executed first. The set raises the
+       receiver's vector in both orders (unless the receiver masked every bit it sets).
+   * - Two senders set bits of their doorbells toward one receiver
+     - Both take effect, because each pair has its own doorbell. Each raises its own vector.
+   * - Sender writes a full message, receiver acknowledges it
+     - The order is free. Acknowledge first: the message becomes empty, then the write stores the new data and
+       the message is full again. The writer's ``EMPTY`` vector and the reader's ``MESSAGE`` vector are
+       raised. Write first: the write is ignored, the acknowledge empties the old message, and only the
+       writer's ``EMPTY`` vector is raised. The writer then reads ``OUT_FULL`` set in the first case and clear
+       in the second, and the reader reads the new data in the first case and the old data in the second.
+   * - Sender writes an empty message, receiver acknowledges it
+     - The order is free. Acknowledge first: it has no effect, then the write stores the message. Write first:
+       the message is stored and then acknowledged, so both vectors are raised and the message is empty.
+   * - Both hosts of a pair, or a host and management through a BAR0 copy, write one scratchpad
+     - The write that executes last stays. The order is free, and every later read by either host returns the
+       same value.
+   * - Host writes an MSI-X table entry while that vector is being sent
+     - A write that is sent carries the entry as it stood in the cycle it was sent. A table write that executed
+       earlier is seen and a later one is not. A write that masks a vector stops sends of it from the next
+       cycle.
+
+The inputs ``msix_enable`` and ``msix_function_mask`` of ``kntb_port_cfg_t`` are sampled every cycle and act two
+cycles after they change.
+
+An MSI-X write to host h leaves port h as an MWr with requester ID ``bdf`` of port h, tag 0, traffic class 0, no
+attributes, length 1, first byte enable ``1111``, last byte enable ``0000``, the message address and the message
+data. It is sent only after every posted write that any peer had sent toward host h before the register write
+that raised it executed. A host that reads its doorbell or message in its interrupt handler therefore finds the
+data that the peer wrote before ringing. Up to four MSI-X writes per host wait in the bridge at a time. Further
+interrupts stay in the pending bits until one leaves.
 
 Errors and logging
 ------------------
@@ -322,3 +382,53 @@ release) is given in the architecture section on containment, with the rules bel
   cancelled;
 * every cell and tag belonging to x is free within 2,048 cycles;
 * port x takes no TLP and returns no credits until management releases it.
+
+Containment
+-----------
+
+An event on port x is seen by the bridge two cycles after it appears on the pins. From the third cycle on,
+port x ignores every receive beat, and a TLP that it had partly received is discarded. Port x is then
+unavailable to the other ports, with the outcomes given in the table of received TLPs. At least 16 cycles
+later the bridge purges x's TLPs from every queue. When every unit has finished its purge, port x reports
+contained: ``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when the
+cause includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until
+management writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a
+TLP whose first beats arrived before the release is ignored.
+
+A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
+are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
+contained and waits for the release in the same way.
+
+.. list-table:: Overlapping events
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A second event on x while x is contained or being contained by an event
+     - Its cause is added to ``CONTAIN_STATUS``. There is no second purge, interrupt or release.
+   * - Function-level resets of x while x is being contained
+     - One ``ntb_ctl_flr_done[x]`` pulse when the containment completes, however many arrived
+   * - A function-level reset of x after x reports contained
+     - ``ntb_ctl_flr_done[x]`` pulses two cycles later
+   * - An event on x while x is blocked
+     - x is fenced at once and is no longer blocked. If the block purge had already begun, a second purge
+       with the fence follows it. x reports contained once, after the last purge.
+   * - A stall of x while x is unavailable
+     - Ignored
+   * - Events on two ports at once
+     - Both are fenced in the same cycle and purged one after the other in port order from a rotating start.
+       Each reports contained when its own purge ends.
+   * - ``CONTAIN_RELEASE`` of x before x reports contained
+     - Ignored. Management must write it again once ``PURGE_DONE`` is set.
+   * - An event on x in the cycle in which the release of x takes effect
+     - The release is ignored and the event is handled as an event on a contained port
+   * - An event on x in any later cycle
+     - A new containment of x
+   * - A stall of x still reported when x is released from a block
+     - x is blocked again
+
+The containment registers (``CONTAIN_STATUS``, ``CONTAIN_RELEASE``, ``FENCE_DROPS`` and ``BLOCK_DROPS``) are in the
+per-port management block of the register manual. Interrupt class 7 of port p is set when p reports contained.
+``ERR_UNAVAILABLE`` is error code 13, with no interrupt class, and is counted in ``ERR_COUNT(p, 13)`` of the port
+that received the TLP. In this build the cell buffer, egress, tracker and local unit do not yet purge, so a
+contained port never reports contained (see the architecture, section Containment unit).

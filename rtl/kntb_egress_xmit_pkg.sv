@@ -19,6 +19,10 @@ package kntb_egress_xmit_pkg;
   localparam int unsigned JOB_DEPTH = 8;
   localparam int unsigned JOB_W = 3;
 
+  // dw placement of returned cells
+  localparam int unsigned CELL_DWS = BEAT_DWS;
+  localparam int unsigned DW_POS_W = 4;
+
   typedef logic [CELL_SEQ_W-1:0] kntb_cell_seq_t;
   typedef logic [PIECE_W-1:0] kntb_piece_idx_t;
 
@@ -31,6 +35,28 @@ package kntb_egress_xmit_pkg;
     logic free_desc;
     kntb_desc_idx_t desc_idx;
   } kntb_read_job_t;
+
+  // rotation and slot offset of the leading cells (the joined tail, or
+  // every cell without a join) and of the cells after a joined tail
+  typedef struct packed {
+    logic [STAGE_W-1:0] base;
+    logic [TLP_CELL_CNT_W-1:0] join_cells;
+    logic drop_first;
+    logic [DW_POS_W-1:0] lead_rotate;
+    logic [STAGE_W-1:0] lead_offset;
+    logic [DW_POS_W-1:0] rest_rotate;
+    logic [STAGE_W-1:0] rest_offset;
+  } kntb_piece_shape_t;
+
+  // a returned cell is rotated toward higher dw positions and written to
+  // slot target from position rotate on and to slot target + 1 below it.
+  // drop_first drops the part for slot target, which holds the dws before
+  // the payload of the first cell.
+  typedef struct packed {
+    logic [STAGE_W-1:0] target;
+    logic [DW_POS_W-1:0] rotate;
+    logic drop_first;
+  } kntb_cell_place_t;
 
   // a piece waiting for transmission
   typedef struct packed {

@@ -87,6 +87,13 @@ package kntb_pkg;
   localparam int unsigned STALL_WEIGHT_W = 8;
   localparam int unsigned TIMEOUT_W = 26;
 
+  // statistics
+  localparam int unsigned STATS_BYTES_W = 10;
+  localparam int unsigned STATS_CNT_W = 48;
+  localparam int unsigned STATS_READERS = NUM_PORTS + 1;
+  localparam int unsigned STATS_READER_W = 3;
+  localparam int unsigned STATS_RD_LATENCY = 3;
+
   typedef logic [PORT_W-1:0] kntb_port_t;
   typedef logic [CELL_W-1:0] kntb_cell_ptr_t;
   typedef logic [DESC_W-1:0] kntb_desc_idx_t;
@@ -326,7 +333,8 @@ package kntb_pkg;
     ERR_ECC_UNCORR    = 4'd9,
     ERR_TIMEOUT       = 4'd10,
     ERR_BAR0_ACCESS   = 4'd11,
-    ERR_RX_OVERFLOW   = 4'd12
+    ERR_RX_OVERFLOW   = 4'd12,
+    ERR_UNAVAILABLE   = 4'd13
   } kntb_err_code_e;
 
   typedef struct packed {
@@ -360,6 +368,42 @@ package kntb_pkg;
     logic [NUM_PORTS-1:0][NUM_PORTS-1:0] partition;
     kntb_port_regs_t [NUM_PORTS-1:0] port;
   } kntb_cfg_t;
+
+  typedef enum logic [1:0] {
+    STATS_BYTES  = 2'd0,
+    STATS_TLPS   = 2'd1,
+    STATS_STALLS = 2'd2
+  } kntb_stats_counter_e;
+
+  // one 32-bit read of a pair counter
+  typedef struct packed {
+    logic [STATS_READER_W-1:0] reader;
+    kntb_port_t source;
+    kntb_port_t dest;
+    kntb_stats_counter_e counter;
+    logic high;
+  } kntb_stats_rd_req_t;
+
+  // containment status of one port, toward the register file
+  typedef struct packed {
+    logic link_down;
+    logic hot_reset;
+    logic flr;
+    logic stall;
+  } kntb_ctn_cause_t;
+
+  typedef struct packed {
+    logic fenced;
+    logic blocked;
+    logic purge_done;
+    kntb_ctn_cause_t cause;
+  } kntb_ctn_status_t;
+
+  // tlps an ingress discarded for containment in one cycle
+  typedef struct packed {
+    logic [1:0] fenced;
+    logic blocked;
+  } kntb_ing_drops_t;
 
   // payload dws of a tlp, length zero meaning 1024
   function automatic logic [LEN_W:0] length_dws(input logic [LEN_W-1:0] length);
@@ -438,5 +482,18 @@ package kntb_pkg;
     bytes = BC_W'({length_dws(length), 2'b00});
     return bytes - BC_W'(first_byte_offset(first_be)) - BC_W'(last_byte_skip(last_be));
   endfunction
+
+  // interrupt write requests from the register file to the msix unit of a port
+  localparam int unsigned MSIX_VECTORS = 32;
+  localparam int unsigned MSIX_VECTOR_W = 5;
+  localparam int unsigned MSIX_SLOTS = 4;
+
+  // bar0 requests the register file holds per port
+  localparam int unsigned REGS_BAR0_SLOTS = 4;
+
+  typedef struct packed {
+    logic [ADDR_W-1:2] addr;
+    logic [REG_DATA_W-1:0] data;
+  } kntb_msix_req_t;
 
 endpackage

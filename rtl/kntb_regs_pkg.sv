@@ -7,17 +7,33 @@ package kntb_regs_pkg;
   localparam logic [REQUESTER_W-1:0] MGMT_REQUESTER = REQUESTER_W'(NUM_PORTS);
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned NUM_ERR_SOURCES = 5;
-  localparam int unsigned NUM_ERR_CODES = 12;
+  localparam int unsigned NUM_ERR_CODES = 13;
+  localparam int unsigned DROP_COUNT_W = 16;
   localparam int unsigned ERR_COUNT_W = 16;
   localparam int unsigned IRQ_W = 32;
   localparam int unsigned OFFSET_W = BAR0_LOG2;
   localparam logic [31:0] ID_VALUE = 32'h4B4E_5442;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [3:0] SCHED_PAGE = 4'h2;
+  localparam logic [3:0] MSIX_PAGE = 4'h3;
+  localparam logic [3:0] DOORBELL_PAGE = 4'h4;
+
+  // doorbell page, one block of words per peer
+  localparam int unsigned NUM_MESSAGES = 4;
+  localparam int unsigned NUM_SCRATCHPADS = 8;
+  localparam int unsigned NUM_PAIRS = NUM_PORTS * (NUM_PORTS - 1) / 2;
+  localparam int unsigned PAIR_W = 3;
+  localparam logic [4:0] WORD_BELL_OUT = 5'd0;
+  localparam logic [4:0] WORD_BELL_IN = 5'd1;
+  localparam logic [4:0] WORD_BELL_MASK = 5'd2;
+  localparam logic [4:0] WORD_VECTOR = 5'd3;
+  localparam logic [4:0] WORD_MSG_STATUS = 5'd4;
+  localparam logic [2:0] WORD_MSG_OUT = 3'd2;
+  localparam logic [2:0] WORD_MSG_IN = 3'd3;
+  localparam logic [1:0] WORD_SCRATCHPAD = 2'd2;
 
   typedef enum logic [5:0] {
     REG_UNMAPPED,
-    REG_RESERVED,
     REG_ID,
     REG_VERSION,
     REG_CAPS,
@@ -53,7 +69,14 @@ package kntb_regs_pkg;
     REG_LOCK,
     REG_ERR_STATUS,
     REG_ERR_HDR,
-    REG_ERR_COUNT
+    REG_ERR_COUNT,
+    REG_DOORBELL,
+    REG_MSIX,
+    REG_CONTAIN_STATUS,
+    REG_CONTAIN_RELEASE,
+    REG_FENCE_DROPS,
+    REG_BLOCK_DROPS,
+    REG_STATS
   } kntb_reg_kind_e;
 
   typedef struct packed {
@@ -66,6 +89,38 @@ package kntb_regs_pkg;
     logic lookup;
     logic sched;
   } kntb_lock_t;
+
+  // vectors of the interrupts that one peer raises at a host
+  typedef struct packed {
+    logic [MSIX_VECTOR_W-1:0] empty;
+    logic [MSIX_VECTOR_W-1:0] message;
+    logic [MSIX_VECTOR_W-1:0] bell;
+  } kntb_vector_map_t;
+
+  // one interrupt raised at a host, at most one per cycle
+  typedef struct packed {
+    logic valid;
+    kntb_port_t port;
+    logic [MSIX_VECTOR_W-1:0] vector;
+  } kntb_raise_t;
+
+  // scratchpad block shared by two hosts
+  function automatic logic [PAIR_W-1:0] pair_index(input kntb_port_t first, input kntb_port_t second);
+    logic [2*PORT_W-1:0] key;
+    key = (first < second) ? {first, second} : {second, first};
+    case (key)
+      4'b00_01: return PAIR_W'(0);
+      4'b00_10: return PAIR_W'(1);
+      4'b00_11: return PAIR_W'(2);
+      4'b01_10: return PAIR_W'(3);
+      4'b01_11: return PAIR_W'(4);
+      default: return PAIR_W'(5);
+    endcase
+  endfunction
+
+  function automatic logic doorbell_word_mapped(input logic [4:0] word);
+    return word <= WORD_MSG_STATUS || word[4:3] == 2'b01 || word[4:3] == WORD_SCRATCHPAD;
+  endfunction
 
   function automatic logic [REG_DATA_W-1:0] merge(input logic [REG_DATA_W-1:0] old_value,
                                                   input logic [REG_DATA_W-1:0] new_value,
@@ -83,6 +138,21 @@ package kntb_regs_pkg;
       result[lane*8+:8] = {8{be[lane]}};
     end
     return result;
+  endfunction
+
+  // class reserves padded to a power of two, so an index never reads past the end
+  function automatic logic [CELL_CNT_W-1:0] cell_reserve_of(
+      input logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] reserve, input logic [1:0] index);
+    logic [3:0][CELL_CNT_W-1:0] padded;
+    padded = {{(4 - NUM_CLASSES) * CELL_CNT_W{1'b0}}, reserve};
+    return padded[index];
+  endfunction
+
+  function automatic logic [DESC_CNT_W-1:0] desc_reserve_of(
+      input logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] reserve, input logic [1:0] index);
+    logic [3:0][DESC_CNT_W-1:0] padded;
+    padded = {{(4 - NUM_CLASSES) * DESC_CNT_W{1'b0}}, reserve};
+    return padded[index];
   endfunction
 
   function automatic kntb_reg_sel_t decode_bar0(input logic [OFFSET_W-1:0] addr,
@@ -130,7 +200,22 @@ package kntb_regs_pkg;
           endcase
         end
       end
-      4'h3, 4'h4: sel.kind = REG_RESERVED;
+      MSIX_PAGE: begin
+        // table at 0x000, pending bits at 0x800
+        if (addr[11:9] == '0) begin
+          sel.kind  = REG_MSIX;
+          sel.index = {1'b0, addr[8:2]};
+        end else if (addr[11:3] == 9'h100) begin
+          sel.kind  = REG_MSIX;
+          sel.index = {1'b1, 6'd0, addr[2]};
+        end
+      end
+      DOORBELL_PAGE: begin
+        if (addr[11:9] == '0 && addr[8:7] != port && doorbell_word_mapped(addr[6:2])) begin
+          sel.kind  = REG_DOORBELL;
+          sel.index = {1'b0, addr[8:2]};
+        end
+      end
       default: sel.kind = REG_UNMAPPED;
     endcase
     return sel;
@@ -166,6 +251,13 @@ package kntb_regs_pkg;
       if (addr[5:2] != '0 && addr[5:2] <= 4'(NUM_ERR_CODES)) begin
         sel.kind = REG_ERR_COUNT;
       end
+    end else if (addr[15:9] == 7'h10) begin
+      // pair counters: source, destination, counter and word
+      sel.port  = addr[8:7];
+      sel.index = INDEX_W'({addr[6:2]});
+      if (addr[4:3] != 2'd3) begin
+        sel.kind = REG_STATS;
+      end
     end
     if (block_hit) begin
       case (addr[6:0])
@@ -186,6 +278,10 @@ package kntb_regs_pkg;
           sel.kind  = REG_ERR_HDR;
           sel.index = INDEX_W'(addr[6:2] - 5'h15);
         end
+        7'h70: sel.kind = REG_CONTAIN_STATUS;
+        7'h74: sel.kind = REG_CONTAIN_RELEASE;
+        7'h78: sel.kind = REG_FENCE_DROPS;
+        7'h7C: sel.kind = REG_BLOCK_DROPS;
         default: sel.kind = REG_UNMAPPED;
       endcase
     end

@@ -146,7 +146,7 @@ module kntb_top
   logic [NUM_PORTS-1:0][63:0] ing_regs_seg_rd_data;
   logic [NUM_PORTS-1:0] regs_ing_lookup_commit;
   logic [NUM_PORTS-1:0] local_regs_req_valid;
-  logic [NUM_PORTS-1:0] regs_local_req_ready;
+  logic [NUM_PORTS-1:0] regs_local_req_credit;
   kntb_bar0_req_t [NUM_PORTS-1:0] local_regs_req;
   logic [NUM_PORTS-1:0] regs_local_rsp_valid;
   kntb_bar0_rsp_t [NUM_PORTS-1:0] regs_local_rsp;
@@ -154,6 +154,38 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
+  logic [NUM_PORTS-1:0] regs_msix_req_valid;
+  kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
+  logic [NUM_PORTS-1:0] msix_regs_credit;
+  logic [NUM_PORTS-1:0] msix_egr_valid;
+  kntb_internal_tlp_t [NUM_PORTS-1:0] msix_egr_tlp;
+  logic [NUM_PORTS-1:0] egr_msix_pop;
+
+  // containment
+  logic [NUM_PORTS-1:0] ctn_fenced;
+  logic [NUM_PORTS-1:0] ctn_unavail;
+  logic [NUM_PORTS-1:0] ctn_blocked;
+  logic [NUM_PORTS-1:0] ctn_purge;
+  logic ctn_purge_fence;
+  kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
+  logic [NUM_PORTS-1:0] ctn_regs_event;
+  logic [NUM_PORTS-1:0] egr_ctn_stall;
+  logic [NUM_PORTS-1:0] regs_ctn_release;
+  logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0] local_ctn_purge_done;
+  kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
+
+  // statistics
+  logic [NUM_PORTS-1:0] egr_stats_valid;
+  kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
+  logic [NUM_PORTS-1:0][STATS_BYTES_W-1:0] egr_stats_bytes;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_stats_stall;
+  logic regs_stats_rd_valid;
+  kntb_stats_rd_req_t regs_stats_rd_req;
+  logic stats_regs_rd_valid;
+  logic [REG_DATA_W-1:0] stats_regs_rd_data;
 
   kntb_reset_sync u_reset_sync (
     .clk        (clk),
@@ -194,6 +226,33 @@ module kntb_top
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
 
+    kntb_cfg_t slice_cfg;
+    kntb_fw_entry_t [FW_ENTRIES-1:0] slice_fw_table;
+    kntb_table_wr_t slice_seg_wr;
+    logic slice_seg_rd_req;
+    logic [SEG_W-1:0] slice_seg_rd_index;
+    logic slice_lookup_commit;
+
+    // register file values enter the slice through a flop
+    kntb_regs_slice #(
+      .PORT(port)
+    ) u_regs_slice (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_cfg              (regs_cfg),
+      .regs_ing_fw_table     (regs_ing_fw_table[port]),
+      .regs_ing_seg_wr       (regs_ing_seg_wr[port]),
+      .regs_ing_seg_rd_req   (regs_ing_seg_rd_req[port]),
+      .regs_ing_seg_rd_index (regs_ing_seg_rd_index[port]),
+      .regs_ing_lookup_commit(regs_ing_lookup_commit[port]),
+      .slice_cfg             (slice_cfg),
+      .slice_fw_table        (slice_fw_table),
+      .slice_seg_wr          (slice_seg_wr),
+      .slice_seg_rd_req      (slice_seg_rd_req),
+      .slice_seg_rd_index    (slice_seg_rd_index),
+      .slice_lookup_commit   (slice_lookup_commit)
+    );
+
     kntb_ingress #(
       .PORT(port)
     ) u_ingress (
@@ -205,14 +264,14 @@ module kntb_top
       .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr[port]),
       .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit[port]),
       .ctl_ing_port_cfg             (ctl_ntb_port_cfg),
-      .regs_ing_cfg                 (regs_cfg),
-      .regs_ing_fw_table            (regs_ing_fw_table[port]),
-      .regs_ing_seg_wr              (regs_ing_seg_wr[port]),
-      .regs_ing_seg_rd_req          (regs_ing_seg_rd_req[port]),
-      .regs_ing_seg_rd_index        (regs_ing_seg_rd_index[port]),
+      .regs_ing_cfg                 (slice_cfg),
+      .regs_ing_fw_table            (slice_fw_table),
+      .regs_ing_seg_wr              (slice_seg_wr),
+      .regs_ing_seg_rd_req          (slice_seg_rd_req),
+      .regs_ing_seg_rd_index        (slice_seg_rd_index),
       .ing_regs_seg_rd_valid        (ing_regs_seg_rd_valid[port]),
       .ing_regs_seg_rd_data         (ing_regs_seg_rd_data[port]),
-      .regs_ing_lookup_commit       (regs_ing_lookup_commit[port]),
+      .regs_ing_lookup_commit       (slice_lookup_commit),
       .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
       .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
       .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
@@ -235,6 +294,10 @@ module kntb_top
       .ing_trk_lookup_hdr           (ing_trk_lookup_hdr[port]),
       .trk_ing_result_valid         (trk_ing_result_valid[port]),
       .trk_ing_result               (trk_ing_result[port]),
+      .ctn_ing_fenced               (ctn_fenced[port]),
+      .ctn_ing_unavail              (ctn_unavail),
+      .ctn_ing_blocked              (ctn_blocked[port]),
+      .ing_regs_drops               (ing_regs_drops[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
       .ing_regs_err                 (ing_regs_err[port])
     );
@@ -244,7 +307,7 @@ module kntb_top
     ) u_cellbuf (
       .clk                          (clk),
       .rst_n                        (rst_sync_n),
-      .regs_cbuf_cfg                (regs_cfg),
+      .regs_cbuf_cfg                (slice_cfg),
       .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
       .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
       .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
@@ -290,7 +353,7 @@ module kntb_top
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .ctl_egr_port_cfg           (ctl_ntb_port_cfg[port]),
-      .regs_egr_cfg               (regs_cfg),
+      .regs_egr_cfg               (slice_cfg),
       .cbuf_egr_voq_nonempty      (egr_voq_nonempty[port]),
       .egr_cbuf_desc_rd_req       (egr_desc_rd_req[port]),
       .egr_cbuf_desc_rd_class     (egr_desc_rd_class[port]),
@@ -332,7 +395,7 @@ module kntb_top
     ) u_tracker (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .regs_trk_cfg        (regs_cfg),
+      .regs_trk_cfg        (slice_cfg),
       .trk_egr_avail       (trk_egr_avail[port]),
       .trk_egr_free_tag    (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid (egr_trk_alloc_valid[port]),
@@ -362,13 +425,28 @@ module kntb_top
       .local_cbuf_desc_free_idx  (local_desc_free_idx[port]),
       .ing_local_posted_enq_seq  (egr_posted_enq_seq[port]),
       .local_regs_req_valid      (local_regs_req_valid[port]),
-      .regs_local_req_ready      (regs_local_req_ready[port]),
+      .regs_local_req_credit     (regs_local_req_credit[port]),
       .local_regs_req            (local_regs_req[port]),
       .regs_local_rsp_valid      (regs_local_rsp_valid[port]),
       .regs_local_rsp            (regs_local_rsp[port]),
       .local_egr_valid           (local_egr_valid[port]),
       .local_egr_tlp             (local_egr_tlp[port]),
       .egr_local_pop             (egr_local_pop[port])
+    );
+
+    kntb_msix #(
+      .PORT(port)
+    ) u_msix (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ctl_msix_port_cfg      (ctl_ntb_port_cfg[port]),
+      .regs_msix_req_valid    (regs_msix_req_valid[port]),
+      .regs_msix_req          (regs_msix_req[port]),
+      .msix_regs_credit       (msix_regs_credit[port]),
+      .ing_msix_posted_enq_seq(egr_posted_enq_seq[port]),
+      .msix_egr_valid         (msix_egr_valid[port]),
+      .msix_egr_tlp           (msix_egr_tlp[port]),
+      .egr_msix_pop           (egr_msix_pop[port])
     );
 
   end : g_port
@@ -396,6 +474,7 @@ module kntb_top
     .ntb_mgmt_rdata        (ntb_mgmt_rdata),
     .ntb_mgmt_rresp        (ntb_mgmt_rresp),
     .ntb_mgmt_irq          (ntb_mgmt_irq),
+    .ctl_regs_port_cfg     (ctl_ntb_port_cfg),
     .regs_cfg              (regs_cfg),
     .regs_ing_fw_table     (regs_ing_fw_table),
     .regs_ing_seg_wr       (regs_ing_seg_wr),
@@ -405,17 +484,80 @@ module kntb_top
     .ing_regs_seg_rd_data  (ing_regs_seg_rd_data),
     .regs_ing_lookup_commit(regs_ing_lookup_commit),
     .local_regs_req_valid  (local_regs_req_valid),
-    .regs_local_req_ready  (regs_local_req_ready),
+    .regs_local_req_credit (regs_local_req_credit),
     .local_regs_req        (local_regs_req),
     .regs_local_rsp_valid  (regs_local_rsp_valid),
     .regs_local_rsp        (regs_local_rsp),
+    .regs_msix_req_valid   (regs_msix_req_valid),
+    .regs_msix_req         (regs_msix_req),
+    .msix_regs_credit      (msix_regs_credit),
+    .ctn_regs_status       (ctn_regs_status),
+    .ctn_regs_event        (ctn_regs_event),
+    .ing_regs_drops        (ing_regs_drops),
+    .regs_ctn_release      (regs_ctn_release),
+    .regs_stats_rd_valid   (regs_stats_rd_valid),
+    .regs_stats_rd_req     (regs_stats_rd_req),
+    .stats_regs_rd_valid   (stats_regs_rd_valid),
+    .stats_regs_rd_data    (stats_regs_rd_data),
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
     .trk_regs_err          (trk_regs_err)
   );
 
-  // port events reach containment, which is not part of this build
-  assign ntb_ctl_flr_done = '0;
+  kntb_stats u_stats (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .egr_stats_valid    (egr_stats_valid),
+    .egr_stats_source   (egr_stats_source),
+    .egr_stats_bytes    (egr_stats_bytes),
+    .egr_stats_stall    (egr_stats_stall),
+    .regs_stats_rd_valid(regs_stats_rd_valid),
+    .regs_stats_rd_req  (regs_stats_rd_req),
+    .stats_regs_rd_valid(stats_regs_rd_valid),
+    .stats_regs_rd_data (stats_regs_rd_data)
+  );
+
+  // the pair counters stay at zero until the egress drives its statistics outputs
+  assign egr_stats_valid = '0;
+  assign egr_stats_source = '0;
+  assign egr_stats_bytes = '0;
+  assign egr_stats_stall = '0;
+
+  // interrupt writes wait in the msix units until the internal source of the egress takes them
+  assign egr_msix_pop = '0;
+
+  logic unused_msix;
+  assign unused_msix = ^{msix_egr_valid, msix_egr_tlp};
+
+  kntb_contain u_contain (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .ctl_ntb_link_up     (ctl_ntb_link_up),
+    .ctl_ntb_hot_reset   (ctl_ntb_hot_reset),
+    .ctl_ntb_flr         (ctl_ntb_flr),
+    .ntb_ctl_flr_done    (ntb_ctl_flr_done),
+    .egr_ctn_stall       (egr_ctn_stall),
+    .regs_ctn_release    (regs_ctn_release),
+    .cbuf_ctn_purge_done (cbuf_ctn_purge_done),
+    .egr_ctn_purge_done  (egr_ctn_purge_done),
+    .trk_ctn_purge_done  (trk_ctn_purge_done),
+    .local_ctn_purge_done(local_ctn_purge_done),
+    .ctn_fenced          (ctn_fenced),
+    .ctn_unavail         (ctn_unavail),
+    .ctn_blocked         (ctn_blocked),
+    .ctn_purge           (ctn_purge),
+    .ctn_purge_fence     (ctn_purge_fence),
+    .ctn_regs_status     (ctn_regs_status),
+    .ctn_regs_event      (ctn_regs_event)
+  );
+
+  // tied low until the buffer, egress, tracker, local unit and register file drive them, so
+  // no purge completes and a contained port stays fenced without reporting contained
+  assign egr_ctn_stall = '0;
+  assign cbuf_ctn_purge_done = '0;
+  assign egr_ctn_purge_done = '0;
+  assign trk_ctn_purge_done = '0;
+  assign local_ctn_purge_done = '0;
 
 endmodule
