@@ -318,4 +318,62 @@ class kntb_mgmt;
   task automatic error_count(int port, int code, output logic [31:0] count);
     read(AXIL_ADDR_W'(32'h1000 + 32'h40 * port + 4 * code), count);
   endtask
+
+  task automatic error_count_clear(int port, int code);
+    write(AXIL_ADDR_W'(32'h1000 + 32'h40 * port + 4 * code), 32'h0);
+  endtask
+
+  // management interrupt
+  localparam int unsigned IRQ_STATUS = 32'h20;
+  localparam int unsigned IRQ_ENABLE = 32'h24;
+
+  task automatic irq_status(output logic [31:0] status);
+    read(AXIL_ADDR_W'(IRQ_STATUS), status);
+  endtask
+
+  task automatic irq_clear(logic [31:0] bits);
+    write(AXIL_ADDR_W'(IRQ_STATUS), bits);
+  endtask
+
+  task automatic irq_enable(logic [31:0] bits);
+    write(AXIL_ADDR_W'(IRQ_ENABLE), bits);
+  endtask
+
+  // pair counters, low word first so that the high word belongs to the same moment
+  localparam int unsigned STATS = 32'h2000;
+
+  static function logic [AXIL_ADDR_W-1:0] stats_address(int source, int destination, int counter);
+    return AXIL_ADDR_W'(STATS + 32'h80 * source + 32'h20 * destination + 8 * counter);
+  endfunction
+
+  task automatic stats_read(int source, int destination, int counter, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read(stats_address(source, destination, counter), low);
+    read(stats_address(source, destination, counter) + 4, high);
+    if (high[31:16] != 0) begin
+      kntb_error($sformatf("STATS_HI(%0d, %0d, %0d) has bits above 47 set: %h", source, destination, counter, high));
+    end
+    value = {16'h0, high[15:0], low};
+  endtask
+
+  // a read compared with the register model, response included
+  task automatic read_check(logic [AXIL_ADDR_W-1:0] addr, input string what = "");
+    logic [31:0] data;
+    logic [1:0] resp;
+    bit [31:0] value;
+    bit [31:0] defined;
+    int expected;
+    read_resp(addr, data, resp);
+    if (model == null) begin
+      return;
+    end
+    expected = model.predict_mgmt_read(addr, value, defined);
+    if (expected >= 0 && resp != 2'(expected)) begin
+      kntb_error($sformatf("management read of %s at %h: response %0d, expected %0d", what, addr, resp, expected));
+    end else if (resp == RESP_OKAY && ((data ^ value) & defined) != 0) begin
+      kntb_error($sformatf("management read of %s at %h: %h, expected %h (defined bits %h)", what, addr, data, value,
+                           defined));
+    end
+  endtask
 endclass

@@ -48,7 +48,11 @@ class kntb_model_regs;
   localparam int unsigned PORT_BLOCK_BYTES = 'h80;
   localparam int unsigned GLOBAL_COUNTERS = 'h1000;
   localparam int unsigned COUNTER_BLOCK_BYTES = 'h40;
-  localparam int unsigned LAST_ERROR_CODE = 12;
+  localparam int unsigned LAST_ERROR_CODE = 13;
+  localparam int unsigned GLOBAL_STATS = 'h2000;
+  localparam int unsigned STATS_SOURCE_BYTES = 'h80;
+  localparam int unsigned STATS_DEST_BYTES = 'h20;
+  localparam int unsigned STATS_COUNTERS = 3;
   localparam int unsigned GLOBAL_SPACE = 'h10000;
   localparam int unsigned MGMT_SPACE_END = 'h50000;
   localparam bit [31:0] IRQ_ENABLE_MASK = 32'h7F7F_7F7F;
@@ -60,6 +64,8 @@ class kntb_model_regs;
   localparam int unsigned BLOCK_LOCK = 'h48;
   localparam int unsigned BLOCK_ERR_STATUS = 'h50;
   localparam int unsigned BLOCK_ERR_HDR_END = 'h6C;
+  localparam int unsigned BLOCK_CONTAIN_STATUS = 'h70;
+  localparam int unsigned BLOCK_END = 'h80;
   localparam bit [1:0] LOCK_LOOKUP = 2'b01;
   localparam bit [1:0] LOCK_SCHED = 2'b10;
 
@@ -422,11 +428,17 @@ class kntb_model_regs;
     if (offset >= GLOBAL_PORT_BLOCKS && offset < GLOBAL_PORT_BLOCKS + NUM_PORTS * PORT_BLOCK_BYTES) begin
       block_offset = (offset - GLOBAL_PORT_BLOCKS) % PORT_BLOCK_BYTES;
       modelled = block_offset <= BLOCK_LOCK;
-      return block_offset < BLOCK_ERR_HDR_END && block_offset != 'h4C;
+      return (block_offset < BLOCK_ERR_HDR_END && block_offset != 'h4C) || block_offset >= BLOCK_CONTAIN_STATUS;
     end
     if (offset >= GLOBAL_COUNTERS && offset < GLOBAL_COUNTERS + NUM_PORTS * COUNTER_BLOCK_BYTES) begin
       block_offset = (offset - GLOBAL_COUNTERS) % COUNTER_BLOCK_BYTES;
       return block_offset >= 4 && block_offset <= 4 * LAST_ERROR_CODE;
+    end
+
+    // pair counters, counter 3 of each pair is a gap
+    if (offset >= GLOBAL_STATS && offset < GLOBAL_STATS + NUM_PORTS * STATS_SOURCE_BYTES) begin
+      block_offset = (offset - GLOBAL_STATS) % STATS_DEST_BYTES;
+      return block_offset < 8 * STATS_COUNTERS;
     end
     return 1'b0;
   endfunction
@@ -460,10 +472,23 @@ class kntb_model_regs;
     end else if (offset >= GLOBAL_PORT_BLOCKS && offset < GLOBAL_PORT_BLOCKS + NUM_PORTS * PORT_BLOCK_BYTES) begin
       block = (offset - GLOBAL_PORT_BLOCKS) / PORT_BLOCK_BYTES;
       block_offset = (offset - GLOBAL_PORT_BLOCKS) % PORT_BLOCK_BYTES;
-      if (block_offset < BLOCK_ERR_STATUS) begin
-        port_block[block][block_offset/4] = merge(port_block[block][block_offset/4], data, be,
-                                                  block_field_mask(block_offset));
-      end
+      case (block_offset)
+        // apertures change as a whole through the management staging register
+        BLOCK_APERTURE_BASE_LO, BLOCK_APERTURE_LIMIT_LO: begin
+          staging[MANAGEMENT][31:0] = merge(staging[MANAGEMENT][31:0], data, be, '1);
+        end
+        BLOCK_APERTURE_BASE_HI, BLOCK_APERTURE_LIMIT_HI: begin
+          staging[MANAGEMENT][63:32] = merge(staging[MANAGEMENT][63:32], data, be, '1);
+          port_block[block][block_offset/4-1] = staging[MANAGEMENT][31:0] & PAGE_ADDRESS_MASK;
+          port_block[block][block_offset/4] = staging[MANAGEMENT][63:32];
+        end
+        default: begin
+          if (block_offset < BLOCK_ERR_STATUS) begin
+            port_block[block][block_offset/4] = merge(port_block[block][block_offset/4], data, be,
+                                                      block_field_mask(block_offset));
+          end
+        end
+      endcase
     end
     return RESPONSE_OKAY;
   endfunction

@@ -13,6 +13,8 @@ class kntb_test_doorbell_base extends kntb_test;
   localparam int unsigned SPAD = 'h40;
   localparam longint unsigned MSI_BASE = 64'h0000_0000_FEE0_0000;
   localparam int unsigned MSI_WINDOW = 'h200;
+  localparam int unsigned INTERRUPT_WAIT = 3000;
+  localparam int unsigned INTERRUPT_SETTLE = 200;
 
   function new();
     super.new();
@@ -52,9 +54,21 @@ class kntb_test_doorbell_base extends kntb_test;
     env.set_port_cfg(host, cfg);
   endfunction
 
-  // a register write of the host's own bar0, executed once the host has seen its effect through a read
-  task automatic reg_write(int host, int unsigned offset, logic [31:0] value);
+  // a register write sent by the host, executed at some later cycle
+  function void reg_post(int host, int unsigned offset, logic [31:0] value);
     void'(env.host[host].write_dw(BAR_0, offset, value));
+  endfunction
+
+  // a host's register accesses execute in the order it sent them, so once a read of its own bar0 has
+  // completed every write it sent before has executed
+  task automatic reg_sync(int host);
+    logic [31:0] value;
+    reg_read(host, 'h0000, value);
+  endtask
+
+  task automatic reg_write(int host, int unsigned offset, logic [31:0] value);
+    reg_post(host, offset, value);
+    reg_sync(host);
   endtask
 
   task automatic reg_read(int host, int unsigned offset, output logic [31:0] value);
@@ -83,16 +97,18 @@ class kntb_test_doorbell_base extends kntb_test;
     env.model.allow_interrupts(host, MSI_BASE, MSI_WINDOW);
     env.host[host].record_writes = 1'b1;
     for (int v = 0; v < 32; v++) begin
-      reg_write(host, MSIX_TABLE + 16 * v, msi_address(v));
-      reg_write(host, MSIX_TABLE + 16 * v + 4, 32'h0);
-      reg_write(host, MSIX_TABLE + 16 * v + 8, msi_data(host, v));
-      reg_write(host, MSIX_TABLE + 16 * v + 12, unmasked[v] ? 32'h0 : 32'h1);
+      throttle(host, 16);
+      reg_post(host, MSIX_TABLE + 16 * v, msi_address(v));
+      reg_post(host, MSIX_TABLE + 16 * v + 4, 32'h0);
+      reg_post(host, MSIX_TABLE + 16 * v + 8, msi_data(host, v));
+      reg_post(host, MSIX_TABLE + 16 * v + 12, unmasked[v] ? 32'h0 : 32'h1);
     end
+    reg_sync(host);
     wait_hosts_idle();
   endtask
 
   // msi-x writes the host received at the address of a vector, and where the last one lies in its write log
-  function int unsigned interrupts(int host, int vector, output int last_index);
+  function int unsigned interrupts(int host, int vector, output int last_index, input bit check_data = 1'b0);
     int unsigned count;
     count = 0;
     last_index = -1;
@@ -100,9 +116,9 @@ class kntb_test_doorbell_base extends kntb_test;
       if (env.host[host].write_log[i].hdr.addr == msi_address(vector)) begin
         count++;
         last_index = i;
-        if (env.host[host].write_log[i].payload.size() != 4 ||
+        if (check_data && (env.host[host].write_log[i].payload.size() != 4 ||
             {env.host[host].write_log[i].payload[3], env.host[host].write_log[i].payload[2],
-             env.host[host].write_log[i].payload[1], env.host[host].write_log[i].payload[0]} != msi_data(host, vector)) begin
+             env.host[host].write_log[i].payload[1], env.host[host].write_log[i].payload[0]} != msi_data(host, vector))) begin
           kntb_error($sformatf("host %0d: interrupt write of vector %0d carries the wrong data: %s", host, vector,
                                env.host[host].write_log[i].sprint()));
         end
@@ -111,15 +127,28 @@ class kntb_test_doorbell_base extends kntb_test;
     return count;
   endfunction
 
-  function void expect_interrupts(int host, int vector, int unsigned expected, string what);
+  // an interrupt write leaves some cycles after the access that raised it, so wait for the count to
+  // reach its expected value and then a little longer for writes that should not come
+  task automatic settled_interrupts(int host, int vector, int unsigned expected, output int unsigned count);
     int last_index;
+    int unsigned waited;
+    waited = 0;
+    while (interrupts(host, vector, last_index) < expected && waited < INTERRUPT_WAIT) begin
+      wait_cycles(1);
+      waited++;
+    end
+    wait_cycles(INTERRUPT_SETTLE);
+    count = interrupts(host, vector, last_index, 1'b1);
+  endtask
+
+  task automatic expect_interrupts(int host, int vector, int unsigned expected, string what);
     int unsigned count;
-    count = interrupts(host, vector, last_index);
+    settled_interrupts(host, vector, expected, count);
     if (count != expected) begin
       kntb_error($sformatf("%s: host %0d received %0d interrupt writes of vector %0d, expected %0d", what, host, count,
                            vector, expected));
     end
-  endfunction
+  endtask
 
   // two register writes, one from each host, that start on their links in the same cycle
   task automatic same_cycle_writes(int first, int unsigned first_offset, logic [31:0] first_value, int second,
@@ -132,11 +161,13 @@ class kntb_test_doorbell_base extends kntb_test;
     while (env.controller[first].pending_count() != 0 || env.controller[second].pending_count() != 0) begin
       wait_cycles(1);
     end
-    reg_write(first, first_offset, first_value);
-    reg_write(second, second_offset, second_value);
+    reg_post(first, first_offset, first_value);
+    reg_post(second, second_offset, second_value);
     wait_cycles(4);
     env.controller[first].idle_percent = idle[0];
     env.controller[second].idle_percent = idle[1];
+    reg_sync(first);
+    reg_sync(second);
   endtask
 endclass
 
@@ -172,6 +203,7 @@ class kntb_test_doorbell_msix extends kntb_test_doorbell_base;
       rung |= bits;
       reg_write(SENDER, peer(RECEIVER, DB_OUT), bits);
       wait_hosts_idle();
+      expect_interrupts(RECEIVER, bell_vector(SENDER), round + 1, $sformatf("round %0d", round));
 
       // the interrupt comes after every piece of the 4 KB write
       last_data = -1;
@@ -188,7 +220,6 @@ class kntb_test_doorbell_msix extends kntb_test_doorbell_base;
       end else if (last_interrupt < last_data) begin
         kntb_error($sformatf("round %0d: the interrupt write arrived before the last piece of the 4 KB write", round));
       end
-      expect_interrupts(RECEIVER, bell_vector(SENDER), round + 1, $sformatf("round %0d", round));
       reg_expect(RECEIVER, peer(SENDER, DB_IN), rung, "doorbell as the receiver sees it");
       reg_expect(SENDER, peer(RECEIVER, DB_OUT), rung, "doorbell as the sender sees it");
     end
@@ -340,7 +371,6 @@ class kntb_test_message_race extends kntb_test_doorbell_base;
     int unsigned empties;
     int unsigned got_messages;
     int unsigned got_empties;
-    int last_index;
     int j;
 
     env.program_default();
@@ -387,8 +417,8 @@ class kntb_test_message_race extends kntb_test_doorbell_base;
           empties++;
         end
       end
-      got_messages = interrupts(READER, message_vector(WRITER), last_index);
-      got_empties = interrupts(WRITER, empty_vector(READER), last_index);
+      settled_interrupts(READER, message_vector(WRITER), messages, got_messages);
+      settled_interrupts(WRITER, empty_vector(READER), empties, got_empties);
       if (got_messages != messages || got_empties != empties) begin
         kntb_error($sformatf("round %0d: %0d message and %0d empty interrupts, expected %0d and %0d", round,
                              got_messages, got_empties, messages, empties));
