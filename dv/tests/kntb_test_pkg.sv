@@ -21,6 +21,7 @@ package kntb_test_pkg;
   `include "kntb_test_doorbell_msix.svh"
   `include "kntb_test_contain_event.svh"
   `include "kntb_test_read_sizes.svh"
+  `include "kntb_test_regs_list.svh"
 
   function automatic kntb_test create_test(string name);
     kntb_test_smoke smoke_test;
@@ -214,7 +215,7 @@ package kntb_test_pkg;
         aperture_rewrite_test = new();
         return aperture_rewrite_test;
       end
-      default: return null;
+      default: return create_register_test(name);
     endcase
   endfunction
 endpackage
