@@ -40,6 +40,7 @@ class kntb_model_regs;
 
   localparam int unsigned WEIGHT_RESET = 1;
   localparam int unsigned DEPTH_RESET = 4096;
+  localparam int unsigned TIMEOUT_RESET = 28_750_000;
 
   localparam int unsigned GLOBAL_PARTITION = 'h10;
   localparam int unsigned GLOBAL_IRQ_STATUS = 'h20;
@@ -112,6 +113,7 @@ class kntb_model_regs;
       end
       port_block[port][15] = 8;
       port_block[port][16] = 4096;
+      port_block[port][17] = TIMEOUT_RESET;
 
       partition[port] = '0;
     end
@@ -501,7 +503,7 @@ class kntb_model_regs;
       'h30, 'h34, 'h38: return 32'h1FF;
       'h3C: return 32'hFF;
       'h40: return 32'hFFFF;
-      'h44: return 32'hF;
+      'h44: return 32'h03FF_FFFF;
       BLOCK_LOCK: return 32'h3;
       default: return '0;
     endcase

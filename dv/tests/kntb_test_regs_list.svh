@@ -1,11 +1,17 @@
 `include "kntb_test_aperture.svh"
+`include "kntb_test_regs_reset.svh"
 
 function automatic kntb_test create_register_test(string name);
   kntb_test_aperture_half aperture_half_test;
+  kntb_test_regs_reset regs_reset_test;
   case (name)
     "aperture_half": begin
       aperture_half_test = new();
       return aperture_half_test;
+    end
+    "regs_reset": begin
+      regs_reset_test = new();
+      return regs_reset_test;
     end
     default: return null;
   endcase
