@@ -1,11 +1,15 @@
 `include "kntb_test_aperture.svh"
 `include "kntb_test_regs_reset.svh"
 `include "kntb_test_regs_lock.svh"
+`include "kntb_test_irq.svh"
 
 function automatic kntb_test create_register_test(string name);
   kntb_test_aperture_half aperture_half_test;
   kntb_test_regs_reset regs_reset_test;
   kntb_test_regs_lock regs_lock_test;
+  kntb_test_irq_causes irq_causes_test;
+  kntb_test_irq_timeout irq_timeout_test;
+  kntb_test_irq_contained irq_contained_test;
   case (name)
     "aperture_half": begin
       aperture_half_test = new();
@@ -18,6 +22,18 @@ function automatic kntb_test create_register_test(string name);
     "regs_lock": begin
       regs_lock_test = new();
       return regs_lock_test;
+    end
+    "irq_causes": begin
+      irq_causes_test = new();
+      return irq_causes_test;
+    end
+    "irq_timeout": begin
+      irq_timeout_test = new();
+      return irq_timeout_test;
+    end
+    "irq_contained": begin
+      irq_contained_test = new();
+      return irq_contained_test;
     end
     default: return null;
   endcase
