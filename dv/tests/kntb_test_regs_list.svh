@@ -2,6 +2,7 @@
 `include "kntb_test_regs_reset.svh"
 `include "kntb_test_regs_lock.svh"
 `include "kntb_test_irq.svh"
+`include "kntb_test_stats.svh"
 
 function automatic kntb_test create_register_test(string name);
   kntb_test_aperture_half aperture_half_test;
@@ -10,6 +11,7 @@ function automatic kntb_test create_register_test(string name);
   kntb_test_irq_causes irq_causes_test;
   kntb_test_irq_timeout irq_timeout_test;
   kntb_test_irq_contained irq_contained_test;
+  kntb_test_stats_counters stats_counters_test;
   case (name)
     "aperture_half": begin
       aperture_half_test = new();
@@ -34,6 +36,10 @@ function automatic kntb_test create_register_test(string name);
     "irq_contained": begin
       irq_contained_test = new();
       return irq_contained_test;
+    end
+    "stats_counters": begin
+      stats_counters_test = new();
+      return stats_counters_test;
     end
     default: return null;
   endcase
