@@ -3,6 +3,8 @@
 `include "kntb_test_regs_lock.svh"
 `include "kntb_test_irq.svh"
 `include "kntb_test_stats.svh"
+`include "kntb_test_msix.svh"
+`include "kntb_test_regs_map.svh"
 
 function automatic kntb_test create_register_test(string name);
   kntb_test_aperture_half aperture_half_test;
@@ -12,6 +14,8 @@ function automatic kntb_test create_register_test(string name);
   kntb_test_irq_timeout irq_timeout_test;
   kntb_test_irq_contained irq_contained_test;
   kntb_test_stats_counters stats_counters_test;
+  kntb_test_msix_order msix_order_test;
+  kntb_test_regs_map regs_map_test;
   case (name)
     "aperture_half": begin
       aperture_half_test = new();
@@ -40,6 +44,14 @@ function automatic kntb_test create_register_test(string name);
     "stats_counters": begin
       stats_counters_test = new();
       return stats_counters_test;
+    end
+    "msix_order": begin
+      msix_order_test = new();
+      return msix_order_test;
+    end
+    "regs_map": begin
+      regs_map_test = new();
+      return regs_map_test;
     end
     default: return null;
   endcase
