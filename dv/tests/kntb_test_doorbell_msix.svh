@@ -171,11 +171,14 @@ class kntb_test_doorbell_base extends kntb_test;
   endtask
 endclass
 
-// a doorbell rung behind a 4 KB write: its interrupt write never reaches the receiver before the last data byte
+// a doorbell rung behind a 4 KB write: its interrupt write never reaches the receiver before the last data byte,
+// nor before a write that a third host had sent to the receiver before the doorbell
 class kntb_test_doorbell_msix extends kntb_test_doorbell_base;
   localparam int SENDER = 0;
   localparam int RECEIVER = 1;
+  localparam int OTHER = 2;
   localparam int unsigned ROUNDS = 6;
+  localparam int unsigned OTHER_MARGIN = 64;
 
   virtual function void configure();
     env.controller[RECEIVER].consume_percent[CLS_P] = 20;
@@ -199,6 +202,18 @@ class kntb_test_doorbell_msix extends kntb_test_doorbell_base;
         random_bytes(512, data);
         void'(write_tracked(SENDER, BAR_2, env.bar2_offset(RECEIVER, 'h1000 * round + 512 * n), data));
       end
+
+      // the third host's write has left its link well before the doorbell write can execute
+      if (round % 2 == 1) begin
+        for (int n = 0; n < 4; n++) begin
+          random_bytes(512, data);
+          void'(write_tracked(OTHER, BAR_2, env.bar2_offset(RECEIVER, 'h8000 + 'h1000 * round + 512 * n), data));
+        end
+        while (env.controller[OTHER].pending_count() != 0) begin
+          wait_cycles(1);
+        end
+        wait_cycles(OTHER_MARGIN);
+      end
       bits = $urandom() | 32'h1;
       rung |= bits;
       reg_write(SENDER, peer(RECEIVER, DB_OUT), bits);
@@ -218,7 +233,8 @@ class kntb_test_doorbell_msix extends kntb_test_doorbell_base;
       if (last_interrupt < 0) begin
         kntb_error($sformatf("round %0d: no interrupt write for the doorbell", round));
       end else if (last_interrupt < last_data) begin
-        kntb_error($sformatf("round %0d: the interrupt write arrived before the last piece of the 4 KB write", round));
+        kntb_error($sformatf("round %0d: the interrupt write arrived before the last piece of the data written before it",
+                             round));
       end
       reg_expect(RECEIVER, peer(SENDER, DB_IN), rung, "doorbell as the receiver sees it");
       reg_expect(SENDER, peer(RECEIVER, DB_OUT), rung, "doorbell as the sender sees it");
