@@ -23,6 +23,10 @@ class kntb_model_regs;
   localparam int unsigned PEER_MSG_STATUS = 'h10;
   localparam int unsigned PEER_MSG_OUT = 'h20;
   localparam int unsigned PEER_MAPPED_END = 'h60;
+  localparam int unsigned PEER_DB_MASK = 'h08;
+  localparam int unsigned PEER_DB_VECTOR = 'h0C;
+  localparam int unsigned MSIX_WORDS = 128;
+  localparam bit [31:0] DB_VECTOR_MASK = 32'h001F_1F1F;
 
   localparam int unsigned SEG_TABLE_END = 16'h1800;
   localparam int unsigned BAR2_BASE_START = 16'h1800;
@@ -81,6 +85,11 @@ class kntb_model_regs;
   bit [31:0] irq_enable;
   bit [63:0] staging[NUM_PORTS+1];
 
+  // page 3 table and the page 4 registers that only the owning host writes
+  bit [31:0] msix_table[NUM_PORTS][MSIX_WORDS];
+  bit [31:0] db_mask[NUM_PORTS][NUM_PORTS];
+  bit [31:0] db_vector[NUM_PORTS][NUM_PORTS];
+
   function new();
     reset();
   endfunction
@@ -116,6 +125,14 @@ class kntb_model_regs;
       port_block[port][17] = TIMEOUT_RESET;
 
       partition[port] = '0;
+
+      for (int word = 0; word < MSIX_WORDS; word++) begin
+        msix_table[port][word] = (word % 4 == 3) ? 32'h1 : 32'h0;
+      end
+      for (int peer = 0; peer < NUM_PORTS; peer++) begin
+        db_mask[port][peer] = '0;
+        db_vector[port][peer] = 32'(peer) | (32'(4 + peer) << 8) | (32'(8 + peer) << 16);
+      end
     end
     irq_enable = '0;
     for (int requester = 0; requester <= NUM_PORTS; requester++) begin
@@ -132,6 +149,9 @@ class kntb_model_regs;
     other.partition = partition;
     other.irq_enable = irq_enable;
     other.staging = staging;
+    other.msix_table = msix_table;
+    other.db_mask = db_mask;
+    other.db_vector = db_vector;
     return other;
   endfunction
 
@@ -150,6 +170,14 @@ class kntb_model_regs;
     end
     foreach (partition[port]) begin
       if (partition[port] != other.partition[port]) return 0;
+    end
+    foreach (msix_table[port, word]) begin
+      if (msix_table[port][word] != other.msix_table[port][word]) return 0;
+    end
+    foreach (db_mask[port, peer]) begin
+      if (db_mask[port][peer] != other.db_mask[port][peer] || db_vector[port][peer] != other.db_vector[port][peer]) begin
+        return 0;
+      end
     end
     return irq_enable == other.irq_enable;
   endfunction
@@ -367,6 +395,20 @@ class kntb_model_regs;
           sched_page[port][word] = merge(sched_page[port][word], data, be, 32'hFFFF);
         end
       end
+      PAGE_MSIX: begin
+        if (offset < MSIX_TABLE_END) begin
+          word = (offset - 'h3000) / 4;
+          msix_table[port][word] = merge(msix_table[port][word], data, be, msix_field_mask(word));
+        end
+      end
+      PAGE_DOORBELL: begin
+        word = (offset - PEER_BLOCKS) / PEER_BLOCK_BYTES;
+        case ((offset - PEER_BLOCKS) % PEER_BLOCK_BYTES)
+          PEER_DB_MASK: db_mask[port][word] = merge(db_mask[port][word], data, be, '1);
+          PEER_DB_VECTOR: db_vector[port][word] = merge(db_vector[port][word], data, be, DB_VECTOR_MASK);
+          default: ;
+        endcase
+      end
       default: ;
     endcase
     return ERR_NONE;
@@ -399,8 +441,33 @@ class kntb_model_regs;
       end
       PAGE_LOOKUP: value = lookup_page[port][word_of(offset)];
       PAGE_SCHED: value = sched_page[port][(offset - 'h2000) / 4];
-      // doorbell, message, scratchpad and interrupt state is checked by the tests that use it
+
+      // pending bits depend on when writes leave, and doorbells, messages and scratchpads have two writers
+      // whose order is free, so the tests that use them check them
+      PAGE_MSIX: begin
+        if (offset < MSIX_TABLE_END) begin
+          value = msix_table[port][(offset - 'h3000) / 4];
+        end else if (offset == MSIX_PBA_LO) begin
+          defined = '0;
+        end
+      end
+      PAGE_DOORBELL: begin
+        word = (offset - PEER_BLOCKS) / PEER_BLOCK_BYTES;
+        case ((offset - PEER_BLOCKS) % PEER_BLOCK_BYTES)
+          PEER_DB_MASK: value = db_mask[port][word];
+          PEER_DB_VECTOR: value = db_vector[port][word];
+          default: defined = '0;
+        endcase
+      end
       default: defined = '0;
+    endcase
+  endfunction
+
+  static function bit [31:0] msix_field_mask(int unsigned word);
+    case (word % 4)
+      0: return 32'hFFFF_FFFC;
+      3: return 32'h0000_0001;
+      default: return '1;
     endcase
   endfunction
 
@@ -462,7 +529,7 @@ class kntb_model_regs;
         return RESPONSE_SLVERR;
       end
       void'(bar0_write(port, MANAGEMENT, offset, data, be));
-      return (page == PAGE_MSIX || page == PAGE_DOORBELL) ? RESPONSE_EITHER : RESPONSE_OKAY;
+      return RESPONSE_OKAY;
     end
     if (!global_mapped(offset, modelled)) begin
       return RESPONSE_SLVERR;
@@ -527,8 +594,7 @@ class kntb_model_regs;
     if (port >= 0) begin
       bar0_read(port, offset, value, defined, mapped);
       if (mapped) begin
-        bar0_decode(port, offset, page, mapped);
-        response = (page == PAGE_MSIX || page == PAGE_DOORBELL) ? RESPONSE_EITHER : RESPONSE_OKAY;
+        response = RESPONSE_OKAY;
       end else begin
         defined = '0;
       end
