@@ -1,5 +1,4 @@
-// the aperture of one host rewritten by management while three peers send to it; the values are chosen so
-// that a lookup against one new and one old 32-bit half rejects traffic that both whole values admit
+// aperture rewrites under traffic, with values whose halves mixed would reject what both whole values admit
 class kntb_test_aperture_half extends kntb_test;
   localparam int TARGET = 3;
   localparam int unsigned REWRITES = 40;

@@ -1,5 +1,4 @@
-// every management interrupt cause raised from the ports, seen in IRQ_STATUS and on ntb_mgmt_irq through
-// the enable mask, and cleared by a write of one
+// management interrupt causes raised from the ports
 class kntb_test_irq_base extends kntb_test;
   localparam int unsigned EVENT_WAIT = 400;
   localparam int unsigned PIN_WAIT = 4;

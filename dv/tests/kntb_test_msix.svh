@@ -1,5 +1,4 @@
-// vectors raised under the function mask through the default and a reprogrammed vector map, then sent lowest
-// vector first when the mask clears
+// send order of vectors pending under the function mask
 class kntb_test_msix_order extends kntb_test_doorbell_base;
   localparam int RECEIVER = 0;
   localparam int REMAPPED_PEER = 3;

@@ -1,6 +1,4 @@
-// host writes into pages 1 and 2 of its own bar0 under every setting of the lock bits: a locked write is
-// ignored and logged once per access, management writes pass the locks, and pages 0, 3 and 4 behave as if
-// there were no lock
+// host writes under every setting of the lock bits
 class kntb_test_regs_lock extends kntb_test_doorbell_base;
   localparam int unsigned ROUNDS = 16;
   localparam int unsigned WRITES = 12;

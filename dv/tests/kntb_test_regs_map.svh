@@ -1,5 +1,4 @@
-// layout of bar0 pages 3 and 4: field widths, read-only registers, byte enables, and the unmapped offsets
-// between and around the registers, from the hosts and through the management copies
+// layout of bar0 pages 3 and 4
 class kntb_test_regs_map extends kntb_test_doorbell_base;
   localparam int unsigned VECTORS_PER_HOST = 10;
 

@@ -1,6 +1,4 @@
-// register accesses in the first cycle after the global reset: a management write and read presented before
-// the release, and a bar0 read of every host sent with its first credits, all of registers that held other
-// values before the reset
+// register accesses in the first cycle after the global reset
 class kntb_test_regs_reset extends kntb_test_doorbell_base;
   localparam int unsigned HOLD_CYCLES = 30;
   localparam int unsigned TRAFFIC_CYCLES = 2500;

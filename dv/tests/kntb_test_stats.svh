@@ -1,6 +1,4 @@
-// the pair counters after traffic whose pieces the test can count itself: dw-aligned writes and reads no larger
-// than any host's max payload and max read request, completers that answer each read with one completion, and
-// register reads and unsupported requests for the internal source of each port
+// pair counters after traffic that is never split, so that the test counts its pieces itself
 class kntb_test_stats_counters extends kntb_test;
   localparam int unsigned REQUESTS = 150;
   localparam int unsigned MAX_BYTES = 512;
