@@ -245,6 +245,12 @@ class kntb_test_doorbell_msix extends kntb_test_doorbell_base;
     reg_expect(RECEIVER, peer(SENDER, DB_IN), 32'h0, "doorbell after the clear");
     wait_hosts_idle();
     expect_interrupts(RECEIVER, bell_vector(SENDER), ROUNDS, "after the clear");
+
+    // the interrupt writes land in the receiver's memory as well
+    bits = msi_data(RECEIVER, bell_vector(SENDER));
+    for (int i = 0; i < 4; i++) begin
+      expected_memory[RECEIVER][msi_address(bell_vector(SENDER)) + i] = bits[8*i+:8];
+    end
     check_expected_memory();
   endtask
 endclass

@@ -27,6 +27,8 @@ class kntb_test_stats_counters extends kntb_test;
     // the slow host keeps its peers waiting for its credits
     for (int c = 0; c < NUM_CLASSES; c++) begin
       env.controller[SLOW_HOST].consume_percent[c] = 10;
+      env.controller[SLOW_HOST].tx_hdr_capacity[c] = 4;
+      env.controller[SLOW_HOST].tx_data_capacity[c] = 64;
     end
   endfunction
 
