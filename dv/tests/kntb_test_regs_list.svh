@@ -5,6 +5,7 @@
 `include "kntb_test_stats.svh"
 `include "kntb_test_msix.svh"
 `include "kntb_test_regs_map.svh"
+`include "kntb_test_regs_staging.svh"
 
 function automatic kntb_test create_register_test(string name);
   kntb_test_aperture_half aperture_half_test;
@@ -16,6 +17,8 @@ function automatic kntb_test create_register_test(string name);
   kntb_test_stats_counters stats_counters_test;
   kntb_test_msix_order msix_order_test;
   kntb_test_regs_map regs_map_test;
+  kntb_test_regs_staging regs_staging_test;
+  kntb_test_regs_reset_values regs_reset_values_test;
   case (name)
     "aperture_half": begin
       aperture_half_test = new();
@@ -52,6 +55,14 @@ function automatic kntb_test create_register_test(string name);
     "regs_map": begin
       regs_map_test = new();
       return regs_map_test;
+    end
+    "regs_staging": begin
+      regs_staging_test = new();
+      return regs_staging_test;
+    end
+    "regs_reset_values": begin
+      regs_reset_values_test = new();
+      return regs_reset_values_test;
     end
     default: return null;
   endcase

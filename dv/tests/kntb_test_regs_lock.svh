@@ -77,6 +77,13 @@ class kntb_test_regs_lock extends kntb_test_doorbell_base;
 
     env.program_default();
     wait_credits();
+
+    // spare entries written once, so that reads never depend on their reset values
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int index = FIRST_SPARE_SEGMENT; index < FIRST_SPARE_SEGMENT + 64; index++) begin
+        env.mgmt.segment(p, index, (p + 1) % NUM_PORTS, 64'h0, 1'b0);
+      end
+    end
     for (int round = 0; round < ROUNDS; round++) begin
       port = round % NUM_PORTS;
       lock = 2'($urandom_range(3));

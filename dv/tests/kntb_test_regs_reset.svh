@@ -210,3 +210,96 @@ class kntb_test_regs_reset extends kntb_test_doorbell_base;
     pair_check("after a reset in mid-traffic");
   endtask
 endclass
+
+// every mapped register at its reset value after a reset from a random state, before any programming
+class kntb_test_regs_reset_values extends kntb_test_doorbell_base;
+  function new();
+    super.new();
+    watchdog_cycles = 400000;
+  endfunction
+
+  task automatic expect_zero(logic [AXIL_ADDR_W-1:0] address, string what);
+    env.mgmt.read_expect(address, 32'h0, '1, what);
+  endtask
+
+  virtual task body();
+    int unsigned offset;
+    int unsigned block;
+    logic [31:0] values[$];
+    kntb_read entry;
+
+    wait_credits();
+
+    // global space
+    for (offset = 0; offset < 'h28; offset += 4) begin
+      if (offset != 'hC) begin
+        env.mgmt.read_check(AXIL_ADDR_W'(offset), "global register");
+      end
+    end
+    expect_zero(AXIL_ADDR_W'(kntb_mgmt::IRQ_STATUS), "IRQ_STATUS");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      block = kntb_mgmt::port_block(p);
+      for (offset = 0; offset < 'h4C; offset += 4) begin
+        env.mgmt.read_check(AXIL_ADDR_W'(block + offset), "port block");
+      end
+      for (offset = 'h50; offset < 'h80; offset += 4) begin
+        if (offset != 'h6C) begin
+          expect_zero(AXIL_ADDR_W'(block + offset), "error log and containment registers");
+        end
+      end
+      for (int code = 1; code <= 13; code++) begin
+        expect_zero(AXIL_ADDR_W'(32'h1000 + 32'h40 * p + 4 * code), "ERR_COUNT");
+      end
+      for (int d = 0; d < NUM_PORTS; d++) begin
+        for (int c = 0; c < 3; c++) begin
+          expect_zero(kntb_mgmt::stats_address(p, d, c), "STATS_LO");
+          expect_zero(kntb_mgmt::stats_address(p, d, c) + 4, "STATS_HI");
+        end
+      end
+    end
+
+    // bar0 of every port through management, every segment word included
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (offset = 0; offset < 'h10; offset += 4) begin
+        env.mgmt.read_check(kntb_mgmt::port_address(p, offset), "page 0");
+      end
+      for (offset = 'h1000; offset < 'h1834; offset += 4) begin
+        if (offset < 'h1820 || offset == 'h1820 || offset == 'h1824 || offset == 'h1828 || offset == 'h1830) begin
+          env.mgmt.read_check(kntb_mgmt::port_address(p, offset), "page 1");
+        end
+      end
+      for (offset = 'h1900; offset < 'h1980; offset += 4) begin
+        env.mgmt.read_check(kntb_mgmt::port_address(p, offset), "firewall entry");
+      end
+      for (offset = 'h2000; offset < 'h2030; offset += 4) begin
+        env.mgmt.read_check(kntb_mgmt::port_address(p, offset), "page 2");
+      end
+      for (offset = MSIX_TABLE; offset < 'h3200; offset += 4) begin
+        env.mgmt.read_check(kntb_mgmt::port_address(p, offset), "msi-x table");
+      end
+      expect_zero(kntb_mgmt::port_address(p, MSIX_PBA_LO), "MSIX_PBA_LO");
+      expect_zero(kntb_mgmt::port_address(p, MSIX_PBA_LO + 4), "MSIX_PBA_HI");
+      for (int k = 0; k < NUM_PORTS; k++) begin
+        if (k == p) begin
+          continue;
+        end
+        env.mgmt.read_check(kntb_mgmt::port_address(p, peer(k, DB_MASK)), "DB_MASK");
+        env.mgmt.read_check(kntb_mgmt::port_address(p, peer(k, DB_VECTOR)), "DB_VECTOR");
+        expect_zero(kntb_mgmt::port_address(p, peer(k, DB_OUT)), "DB_OUT");
+        expect_zero(kntb_mgmt::port_address(p, peer(k, DB_IN)), "DB_IN");
+        expect_zero(kntb_mgmt::port_address(p, peer(k, MSG_STATUS)), "MSG_STATUS");
+        for (offset = MSG_OUT; offset < 'h60; offset += 4) begin
+          expect_zero(kntb_mgmt::port_address(p, peer(k, offset)), "messages and scratchpads");
+        end
+      end
+    end
+
+    // the hosts see the same through their own bar0
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      values = {32'h0, 32'h0};
+      bar0_read_expect(p, 'h1000 + 8 * $urandom_range(255), values, entry);
+      wait_read(entry, 5000);
+      expect_read(entry, CPL_SC, "segment entry read by its host after the reset");
+    end
+  endtask
+endclass
