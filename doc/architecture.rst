@@ -1265,9 +1265,10 @@ queue of register responses, which has no ready.
      - descriptor indices to free, one queue for answered requests and one for writes
 
 A BAR0 descriptor becomes a ``kntb_bar0_req_t``: write for a MWr, offset from address bits 15:2,
-two DWs for a length of 2, the byte enables, and data from the low 64 bits of the cell list. A
-write is done when the register file accepts it. A read waits in the pending queue for its
-response. A reject needs no register access and enters the pending queue directly.
+two DWs for a length of 2, the byte enables, and data from the low 64 bits of the cell list. It
+is sent from a flop while the unit holds one of the ``REGS_BAR0_SLOTS`` slots of the register file
+(see the slice boundary of the register file). A write is done when it is sent, because its slot
+guarantees room. A read waits in the pending queue for its response. A reject needs no register access and enters the pending queue directly.
 
 The head of the pending queue is built into an internal TLP when it is a reject, or when it is a
 read and its response has arrived. The completion carries the requester ID, tag, attributes and
@@ -1305,7 +1306,7 @@ Every internal TLP is stamped, in the cycle it is built, with ``ing_local_posted
 every port. MSI-X writes will be a second writer of the internal queue at that point, stamped the
 same way and counted in the same in-flight limit.
 
-A BAR0 write descriptor is freed after the register file accepts the write, and a read or reject
+A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
 appears on ``local_cbuf_desc_free_valid`` one or more cycles after the event. Answered requests
 are freed ahead of writes when both are waiting.
@@ -1416,12 +1417,14 @@ their BAR0 request queues, which are flops. A grant loads the access register, w
 two DWs, pops the queue and returns a slot. A new access is granted in the cycle the previous one finishes, so
 single-DW accesses run back to back at one per cycle. A two-DW access takes two cycles, one per DW.
 
-The engine has two stages. In the execute stage the DW offset is decoded into a register kind, a port and an
-index, and a write updates its flops at the end of the cycle. The decoded selection of a read is registered, and
-in the second stage ``kntb_regs_read`` selects the data from the current flops. A read in the second stage
-therefore sees every write of earlier accesses and none of later ones. Read responses to host p leave on
-``regs_local_rsp`` two cycles after the last DW executed, in execution order. The result of a management access
-is registered once more before the AXI4-Lite front end registers its response.
+The engine has three stages. The DW about to execute sits in a register of its own, so the decode starts at a
+flop. In the execute stage the DW offset is decoded into a register kind, a port and an index, and a write updates
+its flops at the end of the cycle. The decoded selection of a read is registered, and in the second stage
+``kntb_regs_read``, ``kntb_regs_doorbell`` and ``kntb_regs_msix`` each select their data from the current flops
+into a register of their own. The third stage picks one of the three by the register kind and builds the
+response. A read therefore sees every write of earlier accesses and none of later ones. Read responses to host p
+leave on ``regs_local_rsp`` three cycles after the last DW executed, in execution order. The AXI4-Lite front end
+registers the management response from the third stage.
 
 Management uses one AXI4-Lite front end that holds an address and data pair for writes and an address for reads.
 When both a write and a read wait, they alternate. The ready signals are held low in reset and in the first cycle
@@ -1542,10 +1545,11 @@ order against the requests and that each stamp lies between the posted counts at
 Timing
 ~~~~~~
 
-The longest paths are the offset decode into the write enables of the firewall table (128 entries of 32 bits) and
-the second-stage read multiplexer, which is about eight levels of 4:1 selection. The MSI-X send path is a 32-bit
-priority encoder followed by a 32:1 selection of the 94-bit table entry, both from flops. No path holds an adder wider
-than the 17-bit saturating error counter.
+The longest paths are the grant of the arbiter into the DW register, the decode into the write enables of the
+MSI-X tables, messages and firewall entries, and the second-stage read multiplexers. Writes of those arrays go by
+byte lane, so no write path reads the entry it changes. The MSI-X send path is a 32-bit priority encoder followed by
+a 32:1 selection of the 94-bit table entry, both from flops. No path holds an adder wider than the 17-bit saturating
+counters, and their clears arrive from flops.
 
 Memories
 --------
