@@ -886,6 +886,8 @@ Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a
 
 ``xmit_sched_ready`` depends on registered state only. It is asserted when the piece queue has a free entry, no cell reader job queue is full, and no more than 24 cells are reserved and not yet sent. A piece of up to eight cells can therefore always be taken, and the reservation never exceeds 32 cells.
 
+The oldest two pieces of the queue are also held in registers, with their arrival and poison flags, so the packer starts from flops. When pieces leave, these registers load from the third and fourth entries or from the piece being written. The entry at the write pointer holds nothing until a piece is accepted, so it is written whenever a piece is offered and the queue is not full. The ready of the controller and the acceptance of a piece then reach only the queue pointers and the last selection of those registers.
+
 The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for the upper half of every cell. Each array stays within the 4,096-bit limit for flop arrays. Every DW has its own write enable.
 
 Cell reads
@@ -966,6 +968,11 @@ A piece without cells reaches the transmit registers two cycles after it is acce
      - 1,024
      - 1,024
      - 1.000
+   * - 128 completions of eight cells with a joined tail of 25 to 31 DWs in two cells, one source
+     - 4
+     - 1,024
+     - 1,024
+     - 1.000
    * - 128 posted writes of 512 bytes from one source
      - 5
      - 1,024
@@ -987,7 +994,7 @@ Checker
 
 ``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP.
 
-The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The bulk phases measure the table above.
+The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The unit is reset once in mid-traffic, with a piece offered in the first cycle after release. The bulk phases measure the table above, with the return latency set by the plusarg ``bulk_latency`` (4 by default).
 
 Statistics
 ----------
@@ -1068,8 +1075,10 @@ latch as it stands, which is zero after reset. Counting and reading never stall 
 increment that was registered before its cycle t + 1.
 
 The unit testbench (``dv/unit/stats``) drives random grants, byte counts and stall bits from four destinations
-with random reads from all five readers, and compares every answer with counters that the testbench keeps itself,
-including a long run of 512-byte pieces on one pair that carries into the upper half.
+with random reads from all five readers, and compares every answer with counters and latches that the testbench
+keeps itself. After each reset it presets the upper halves through the hierarchy, so that high-word reads see
+nonzero values. The unit is reset once under traffic, with a read and a grant in the first cycle after release, and
+a final run of 512-byte pieces on one pair carries the lower half into the upper half and bit 31 into the high word.
 
 Non-posted tracker
 ------------------

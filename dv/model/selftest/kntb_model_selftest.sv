@@ -376,6 +376,64 @@ module kntb_model_selftest;
     expect_failure(model, "poisoned data: piece not marked", "poisoned");
   endfunction
 
+  // a host that may be blocked: a read toward it may end in a completer abort, a write toward it may be
+  // dropped, and its own read may go unanswered
+  function automatic void case_block();
+    kntb_ref_model model;
+    kntb_tlp read;
+    kntb_tlp write;
+    kntb_tlp own;
+
+    model = build_model();
+    read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h200, HOST_RID, 10'h0C0, 2, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+    write = request(0, TLP_MWR, BAR2_BASE + 2 * SLOT + 'h300, HOST_RID, 0, 2, 4'hF, 4'hF, HIT_BAR2, 1011, 3);
+    own = request(2, TLP_MRD, BAR2_BASE + 'h100, PEER_RID, 10'h0C1, 1, 4'hF, 4'h0, HIT_BAR2, 1012, 0);
+    model.observe_rx(read);
+    model.observe_rx(write);
+    model.observe_rx(own);
+    model.final_check();
+    expect_failure(model, "block not announced", "not answered");
+
+    model = build_model();
+    model.observe_rx(read);
+    model.observe_rx(write);
+    model.observe_rx(own);
+    model.set_cycle(1020);
+    model.port_may_block(2);
+    model.observe_tx(completion(0, HOST_RID, 10'h0C0, BDF[0], CPL_CA, 8, 'h00, 0, 1030, 0));
+    expect_clean(model, "read toward a blocked host aborted");
+    model.final_check();
+    expect_clean(model, "write toward a blocked host dropped and its own read unanswered");
+  endfunction
+
+  // interrupt writes inside the opened window, and the pair counters of what was sent
+  function automatic void case_interrupts_and_counters();
+    kntb_ref_model model;
+    kntb_tlp write;
+    kntb_tlp msi;
+
+    model = build_model();
+    model.allow_interrupts(1, 64'hFEE0_0000, 'h200);
+    msi = request(1, TLP_MWR, 64'hFEE0_0010, BDF[1], 0, 1, 4'hF, 4'h0, HIT_NONE, 1010, 9);
+    model.observe_tx(msi);
+    expect_clean(model, "interrupt write");
+    check(model.interrupt_writes[1] == 1 && model.stat_tlps[1][1] == 1 && model.stat_bytes[1][1] == 4,
+          "interrupt write counted for the internal source");
+    msi.hdr.tc = 3'd2;
+    model.observe_tx(msi);
+    expect_failure(model, "interrupt write with a traffic class", "interrupt write");
+    msi = request(1, TLP_MWR, 64'hFEE0_0400, BDF[1], 0, 1, 4'hF, 4'h0, HIT_NONE, 1012, 9);
+    model.observe_tx(msi);
+    expect_failure(model, "write outside the window", "unexpected write");
+
+    write = request(0, TLP_MWR, BAR2_BASE + SLOT + 'h1040, HOST_RID, 0, 64, 4'hF, 4'h7, HIT_BAR2, 1020, 3);
+    model.observe_rx(write);
+    model.observe_tx(write_piece(1, 64'h10_0000_1040, 32, 4'hF, 4'hF, write, 0, 1030));
+    model.observe_tx(write_piece(1, 64'h10_0000_10C0, 32, 4'hF, 4'h7, write, 128, 1031));
+    expect_clean(model, "counted write");
+    check(model.stat_tlps[0][1] == 2 && model.stat_bytes[0][1] == 256, "write pieces counted for their source");
+  endfunction
+
   // a 256-byte write to a port with 128-byte payloads leaves as two pieces
   function automatic void case_write_split();
     kntb_ref_model model;
@@ -1015,6 +1073,8 @@ module kntb_model_selftest;
     case_split_read();
     case_split_read_error();
     case_poisoned_piece();
+    case_interrupts_and_counters();
+    case_block();
     case_timeout();
     case_containment();
     case_unanswered();
