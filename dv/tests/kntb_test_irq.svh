@@ -102,6 +102,14 @@ class kntb_test_irq_causes extends kntb_test_irq_base;
     string what;
     kntb_tlp tlp;
     int code;
+    logic [31:0] count;
+
+    // counters start from zero for every cause
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 1; c <= ERR_UNEXPECTED; c++) begin
+        env.mgmt.error_count_clear(p, c);
+      end
+    end
 
     env.program_default();
     wait_credits();
@@ -154,6 +162,17 @@ class kntb_test_irq_causes extends kntb_test_irq_base;
           endcase
           expect_captured(port, code, what);
           check_and_clear(port, irq_class, other_enables, enabled_before, what);
+
+          // one report since the last clear, and any write clears the counter
+          env.mgmt.error_count(port, code, count);
+          if (count != 1) begin
+            kntb_error($sformatf("%s: ERR_COUNT(%0d, %0d) is %0d, expected 1", what, port, code, count));
+          end
+          env.mgmt.error_count_clear(port, code);
+          env.mgmt.error_count(port, code, count);
+          if (count != 0) begin
+            kntb_error($sformatf("%s: ERR_COUNT(%0d, %0d) is %0d after a write", what, port, code, count));
+          end
         end
       end
     end
