@@ -1,5 +1,8 @@
 // send order of vectors pending under the function mask
 class kntb_test_msix_order extends kntb_test_doorbell_base;
+  // vector sent last, -1 before the first send
+  int last_sent;
+
   localparam int RECEIVER = 0;
   localparam int REMAPPED_PEER = 3;
   localparam int unsigned REMAP_BELL = 20;
@@ -33,6 +36,7 @@ class kntb_test_msix_order extends kntb_test_doorbell_base;
     int seen_order[$];
     int unsigned log_start;
 
+    last_sent = -1;
     env.program_default();
     wait_credits();
     program_vectors(RECEIVER, 32'hFFFF_FFFF);
@@ -56,13 +60,16 @@ class kntb_test_msix_order extends kntb_test_doorbell_base;
         kntb_error($sformatf("round %0d: an interrupt write left under the function mask", round));
       end
 
-      // one write per raised vector, in vector order
+      // one write per raised vector, round robin from the vector above the one sent last
       msix_config(RECEIVER, 1'b1, 1'b0);
       expected_order.delete();
-      for (int v = 0; v < 32; v++) begin
-        if (raised[v]) begin
-          expected_order.push_back(v);
+      for (int n = 1; n <= 32; n++) begin
+        if (raised[(last_sent + n + 32) % 32]) begin
+          expected_order.push_back((last_sent + n + 32) % 32);
         end
+      end
+      if (expected_order.size() > 0) begin
+        last_sent = expected_order[$];
       end
       for (int v = 0; v < 32; v++) begin
         expect_interrupts(RECEIVER, v, previous_counts[v] + raised[v], $sformatf("round %0d, vector %0d", round, v));
