@@ -23,6 +23,10 @@ class kntb_model_regs;
   localparam int unsigned PEER_MSG_STATUS = 'h10;
   localparam int unsigned PEER_MSG_OUT = 'h20;
   localparam int unsigned PEER_MAPPED_END = 'h60;
+  localparam int unsigned PEER_DB_MASK = 'h08;
+  localparam int unsigned PEER_DB_VECTOR = 'h0C;
+  localparam int unsigned MSIX_WORDS = 128;
+  localparam bit [31:0] DB_VECTOR_MASK = 32'h001F_1F1F;
 
   localparam int unsigned SEG_TABLE_END = 16'h1800;
   localparam int unsigned BAR2_BASE_START = 16'h1800;
@@ -40,6 +44,7 @@ class kntb_model_regs;
 
   localparam int unsigned WEIGHT_RESET = 1;
   localparam int unsigned DEPTH_RESET = 4096;
+  localparam int unsigned TIMEOUT_RESET = 28_750_000;
 
   localparam int unsigned GLOBAL_PARTITION = 'h10;
   localparam int unsigned GLOBAL_IRQ_STATUS = 'h20;
@@ -48,7 +53,11 @@ class kntb_model_regs;
   localparam int unsigned PORT_BLOCK_BYTES = 'h80;
   localparam int unsigned GLOBAL_COUNTERS = 'h1000;
   localparam int unsigned COUNTER_BLOCK_BYTES = 'h40;
-  localparam int unsigned LAST_ERROR_CODE = 12;
+  localparam int unsigned LAST_ERROR_CODE = 13;
+  localparam int unsigned GLOBAL_STATS = 'h2000;
+  localparam int unsigned STATS_SOURCE_BYTES = 'h80;
+  localparam int unsigned STATS_DEST_BYTES = 'h20;
+  localparam int unsigned STATS_COUNTERS = 3;
   localparam int unsigned GLOBAL_SPACE = 'h10000;
   localparam int unsigned MGMT_SPACE_END = 'h50000;
   localparam bit [31:0] IRQ_ENABLE_MASK = 32'h7F7F_7F7F;
@@ -60,6 +69,8 @@ class kntb_model_regs;
   localparam int unsigned BLOCK_LOCK = 'h48;
   localparam int unsigned BLOCK_ERR_STATUS = 'h50;
   localparam int unsigned BLOCK_ERR_HDR_END = 'h6C;
+  localparam int unsigned BLOCK_CONTAIN_STATUS = 'h70;
+  localparam int unsigned BLOCK_END = 'h80;
   localparam bit [1:0] LOCK_LOOKUP = 2'b01;
   localparam bit [1:0] LOCK_SCHED = 2'b10;
 
@@ -73,6 +84,11 @@ class kntb_model_regs;
   bit [31:0] partition[NUM_PORTS];
   bit [31:0] irq_enable;
   bit [63:0] staging[NUM_PORTS+1];
+
+  // page 3 table and the page 4 registers that only the owning host writes
+  bit [31:0] msix_table[NUM_PORTS][MSIX_WORDS];
+  bit [31:0] db_mask[NUM_PORTS][NUM_PORTS];
+  bit [31:0] db_vector[NUM_PORTS][NUM_PORTS];
 
   function new();
     reset();
@@ -106,8 +122,17 @@ class kntb_model_regs;
       end
       port_block[port][15] = 8;
       port_block[port][16] = 4096;
+      port_block[port][17] = TIMEOUT_RESET;
 
       partition[port] = '0;
+
+      for (int word = 0; word < MSIX_WORDS; word++) begin
+        msix_table[port][word] = (word % 4 == 3) ? 32'h1 : 32'h0;
+      end
+      for (int peer = 0; peer < NUM_PORTS; peer++) begin
+        db_mask[port][peer] = '0;
+        db_vector[port][peer] = 32'(peer) | (32'(4 + peer) << 8) | (32'(8 + peer) << 16);
+      end
     end
     irq_enable = '0;
     for (int requester = 0; requester <= NUM_PORTS; requester++) begin
@@ -124,6 +149,9 @@ class kntb_model_regs;
     other.partition = partition;
     other.irq_enable = irq_enable;
     other.staging = staging;
+    other.msix_table = msix_table;
+    other.db_mask = db_mask;
+    other.db_vector = db_vector;
     return other;
   endfunction
 
@@ -142,6 +170,14 @@ class kntb_model_regs;
     end
     foreach (partition[port]) begin
       if (partition[port] != other.partition[port]) return 0;
+    end
+    foreach (msix_table[port, word]) begin
+      if (msix_table[port][word] != other.msix_table[port][word]) return 0;
+    end
+    foreach (db_mask[port, peer]) begin
+      if (db_mask[port][peer] != other.db_mask[port][peer] || db_vector[port][peer] != other.db_vector[port][peer]) begin
+        return 0;
+      end
     end
     return irq_enable == other.irq_enable;
   endfunction
@@ -359,6 +395,20 @@ class kntb_model_regs;
           sched_page[port][word] = merge(sched_page[port][word], data, be, 32'hFFFF);
         end
       end
+      PAGE_MSIX: begin
+        if (offset < MSIX_TABLE_END) begin
+          word = (offset - 'h3000) / 4;
+          msix_table[port][word] = merge(msix_table[port][word], data, be, msix_field_mask(word));
+        end
+      end
+      PAGE_DOORBELL: begin
+        word = (offset - PEER_BLOCKS) / PEER_BLOCK_BYTES;
+        case ((offset - PEER_BLOCKS) % PEER_BLOCK_BYTES)
+          PEER_DB_MASK: db_mask[port][word] = merge(db_mask[port][word], data, be, '1);
+          PEER_DB_VECTOR: db_vector[port][word] = merge(db_vector[port][word], data, be, DB_VECTOR_MASK);
+          default: ;
+        endcase
+      end
       default: ;
     endcase
     return ERR_NONE;
@@ -391,8 +441,33 @@ class kntb_model_regs;
       end
       PAGE_LOOKUP: value = lookup_page[port][word_of(offset)];
       PAGE_SCHED: value = sched_page[port][(offset - 'h2000) / 4];
-      // doorbell, message, scratchpad and interrupt state is checked by the tests that use it
+
+      // pending bits depend on when writes leave, and doorbells, messages and scratchpads have two writers
+      // whose order is free, so the tests that use them check them
+      PAGE_MSIX: begin
+        if (offset < MSIX_TABLE_END) begin
+          value = msix_table[port][(offset - 'h3000) / 4];
+        end else if (offset == MSIX_PBA_LO) begin
+          defined = '0;
+        end
+      end
+      PAGE_DOORBELL: begin
+        word = (offset - PEER_BLOCKS) / PEER_BLOCK_BYTES;
+        case ((offset - PEER_BLOCKS) % PEER_BLOCK_BYTES)
+          PEER_DB_MASK: value = db_mask[port][word];
+          PEER_DB_VECTOR: value = db_vector[port][word];
+          default: defined = '0;
+        endcase
+      end
       default: defined = '0;
+    endcase
+  endfunction
+
+  static function bit [31:0] msix_field_mask(int unsigned word);
+    case (word % 4)
+      0: return 32'hFFFF_FFFC;
+      3: return 32'h0000_0001;
+      default: return '1;
     endcase
   endfunction
 
@@ -422,11 +497,17 @@ class kntb_model_regs;
     if (offset >= GLOBAL_PORT_BLOCKS && offset < GLOBAL_PORT_BLOCKS + NUM_PORTS * PORT_BLOCK_BYTES) begin
       block_offset = (offset - GLOBAL_PORT_BLOCKS) % PORT_BLOCK_BYTES;
       modelled = block_offset <= BLOCK_LOCK;
-      return block_offset < BLOCK_ERR_HDR_END && block_offset != 'h4C;
+      return (block_offset < BLOCK_ERR_HDR_END && block_offset != 'h4C) || block_offset >= BLOCK_CONTAIN_STATUS;
     end
     if (offset >= GLOBAL_COUNTERS && offset < GLOBAL_COUNTERS + NUM_PORTS * COUNTER_BLOCK_BYTES) begin
       block_offset = (offset - GLOBAL_COUNTERS) % COUNTER_BLOCK_BYTES;
       return block_offset >= 4 && block_offset <= 4 * LAST_ERROR_CODE;
+    end
+
+    // pair counters, counter 3 of each pair is a gap
+    if (offset >= GLOBAL_STATS && offset < GLOBAL_STATS + NUM_PORTS * STATS_SOURCE_BYTES) begin
+      block_offset = (offset - GLOBAL_STATS) % STATS_DEST_BYTES;
+      return block_offset < 8 * STATS_COUNTERS;
     end
     return 1'b0;
   endfunction
@@ -448,7 +529,7 @@ class kntb_model_regs;
         return RESPONSE_SLVERR;
       end
       void'(bar0_write(port, MANAGEMENT, offset, data, be));
-      return (page == PAGE_MSIX || page == PAGE_DOORBELL) ? RESPONSE_EITHER : RESPONSE_OKAY;
+      return RESPONSE_OKAY;
     end
     if (!global_mapped(offset, modelled)) begin
       return RESPONSE_SLVERR;
@@ -460,10 +541,23 @@ class kntb_model_regs;
     end else if (offset >= GLOBAL_PORT_BLOCKS && offset < GLOBAL_PORT_BLOCKS + NUM_PORTS * PORT_BLOCK_BYTES) begin
       block = (offset - GLOBAL_PORT_BLOCKS) / PORT_BLOCK_BYTES;
       block_offset = (offset - GLOBAL_PORT_BLOCKS) % PORT_BLOCK_BYTES;
-      if (block_offset < BLOCK_ERR_STATUS) begin
-        port_block[block][block_offset/4] = merge(port_block[block][block_offset/4], data, be,
-                                                  block_field_mask(block_offset));
-      end
+      case (block_offset)
+        // apertures change as a whole through the management staging register
+        BLOCK_APERTURE_BASE_LO, BLOCK_APERTURE_LIMIT_LO: begin
+          staging[MANAGEMENT][31:0] = merge(staging[MANAGEMENT][31:0], data, be, '1);
+        end
+        BLOCK_APERTURE_BASE_HI, BLOCK_APERTURE_LIMIT_HI: begin
+          staging[MANAGEMENT][63:32] = merge(staging[MANAGEMENT][63:32], data, be, '1);
+          port_block[block][block_offset/4-1] = staging[MANAGEMENT][31:0] & PAGE_ADDRESS_MASK;
+          port_block[block][block_offset/4] = staging[MANAGEMENT][63:32];
+        end
+        default: begin
+          if (block_offset < BLOCK_ERR_STATUS) begin
+            port_block[block][block_offset/4] = merge(port_block[block][block_offset/4], data, be,
+                                                      block_field_mask(block_offset));
+          end
+        end
+      endcase
     end
     return RESPONSE_OKAY;
   endfunction
@@ -476,7 +570,7 @@ class kntb_model_regs;
       'h30, 'h34, 'h38: return 32'h1FF;
       'h3C: return 32'hFF;
       'h40: return 32'hFFFF;
-      'h44: return 32'hF;
+      'h44: return 32'h03FF_FFFF;
       BLOCK_LOCK: return 32'h3;
       default: return '0;
     endcase
@@ -500,8 +594,7 @@ class kntb_model_regs;
     if (port >= 0) begin
       bar0_read(port, offset, value, defined, mapped);
       if (mapped) begin
-        bar0_decode(port, offset, page, mapped);
-        response = (page == PAGE_MSIX || page == PAGE_DOORBELL) ? RESPONSE_EITHER : RESPONSE_OKAY;
+        response = RESPONSE_OKAY;
       end else begin
         defined = '0;
       end
