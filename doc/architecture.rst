@@ -606,10 +606,16 @@ cells out of the receive credits. The pool size should therefore stay well below
 Purge
 ~~~~~
 
-A purge pulse of port ``x`` starts a walk of the queues below, one descriptor per cycle, ahead
-of every client pop. The containment sequencer must not start a purge before the last one is
-done, and the queues walked must receive no enqueues during the walk, which the
-unavailability of ``x`` and the fence of its ingress ensure.
+A purge pulse of port ``x`` is registered, and in the next cycle every queue listed below is
+detached: its head and tail move into registers of the walk and the queue is marked empty. A
+descriptor linked into such a queue in that same cycle joins the detached list. From the next
+cycle on, a client pop of a detached queue is answered empty, so no descriptor of a contained
+port reaches a client after the pulse. No client pop is granted in the detach cycle. The walk
+then frees or answers the detached lists, one descriptor at a time, ahead of every client pop.
+The containment sequencer must not start a purge before the last one is done. A descriptor
+linked into a walked queue after the detach cycle is not purged, so the queues walked must
+receive no enqueues during the walk, which the unavailability of ``x`` and the fence of its
+ingress ensure.
 
 .. list-table:: Queues walked by the purge of port x
    :header-rows: 1
@@ -627,10 +633,12 @@ unavailability of ``x`` and the fence of its ingress ensure.
      - none
      - none
 
-A descriptor is freed like a client free, and its cells go to the cell release. The walk pops
+A descriptor is freed like a client free, and its cells go to the cell release. The walk reads
 a descriptor only while the release holds no list waiting and no walked descriptor is still
 being read, without looking at the cells, so a purge takes two cycles per descriptor without
-cells and three per descriptor with cells or one per cell, whichever is more. A full buffer is
+cells and three per descriptor with cells or one per cell, whichever is more. The link after
+the walked descriptor is read in the cycle after the step, so the link array is read from a
+registered index. A full buffer is
 purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
 one cycle after it is freed. ``cbuf_ctn_purge_done`` pulses once every walked descriptor is
 freed or relinked and every cell has been released.
@@ -832,6 +840,9 @@ asserts the properties below.
      - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
    * - ``a_purge_after_done``, ``a_purge_one_port``
      - A purge starts only when the last one is done, for one port.
+   * - ``a_walked_queue_answered_empty``
+     - From the pulse until the purge is done, every pop of a walked queue that is granted
+       after the detach cycle is answered empty.
    * - ``a_link_names_held``, ``a_hold_takes_free_index``
      - ``ENQ_LINK`` and ``ENQ_FREE`` name a held descriptor, and ``ENQ_HOLD`` never takes one.
    * - ``a_split_take_within_room``, ``a_synth_within_reserve``
@@ -874,7 +885,11 @@ its fence set, then port 0 without fence. The model predicts the descriptors fre
 answered from the local queue and the posted writes reported per destination, and after each
 purge the free cells of the banks must equal the cells the model holds. No credit may be
 granted while the port is fenced, and every class must get credits within 100 cycles of its
-release.
+release. A last purge fills queue ``[1][P]`` with 40 posted writes, lets client 1 pop that
+queue on every free slot, whatever the hint, and purges port 0 with its fence set. The model
+removes the queue at the pulse, after the two answers that pops granted before it still
+receive, so any descriptor answered later fails the case. On the buffer before the detach,
+the same case gave 24 of the walked descriptors to client 1.
 
 The descriptor error counts are predicted by the testbench. Every descriptor queued when a bit
 of the descriptor store is flipped is marked, and its return counts as corrected after one

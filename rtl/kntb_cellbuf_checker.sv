@@ -17,6 +17,7 @@ module kntb_cellbuf_checker
     input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
     input logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
     input logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
+    input logic [NUM_PORTS-1:0] cbuf_egr_desc_empty,
     input kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
     input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
@@ -48,6 +49,8 @@ module kntb_cellbuf_checker
     input logic internal_list_valid_q,
     input logic take_internal,
     input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    input logic cbuf_ctn_purge_done,
     input logic purge_busy,
     input logic [$clog2(kntb_cellbuf_pkg::SYNTH_DESCS+1)-1:0] synth_held,
     input logic egr_cbuf_split_take_valid,
@@ -261,6 +264,60 @@ module kntb_cellbuf_checker
 
   a_purge_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctn_purge));
+
+  // queues walked by a purge answer every pop granted after the pulse empty,
+  // until the purge is done; a pop is answered two cycles after its grant and
+  // the pulse is registered once before the walk takes the queues
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_next;
+  logic [2:0] walk_window_q;
+  logic walked_answer_q;
+
+  always_comb begin
+    walked_next = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (ctn_purge[port] && port != PORT) begin
+            walked_next[dest][cls] = dest == port;
+          end else if (ctn_purge[port] && ctn_purge_fence) begin
+            walked_next[dest][cls] = (dest != PORT && cls != int'(CLS_CPL))
+                || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= '0;
+      walk_window_q <= '0;
+      walked_answer_q <= 1'b0;
+    end else begin
+      if (ctn_purge != '0) begin
+        walked_q <= walked_next;
+      end
+      walk_window_q <= {walk_window_q[1:0], 1'b0};
+      if (ctn_purge != '0) begin
+        walk_window_q[0] <= 1'b1;
+      end else if (cbuf_ctn_purge_done) begin
+        walk_window_q[0] <= 1'b0;
+      end else begin
+        walk_window_q[0] <= walk_window_q[0];
+      end
+      walked_answer_q <= 1'b0;
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (walk_window_q[2] && cbuf_egr_desc_valid[client] && !cbuf_egr_desc_empty[client]
+            && walked_q[client][cbuf_egr_desc_class[client]]) begin
+          walked_answer_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_walked_queue_answered_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !walked_answer_q);
 
   a_split_take_within_room :
   assert property (@(posedge clk) disable iff (!rst_n) !split_overdrawn_q);

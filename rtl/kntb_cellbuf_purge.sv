@@ -12,16 +12,31 @@ module kntb_cellbuf_purge
     input logic ctn_purge_fence,
     output logic cbuf_ctn_purge_done,
 
-    // queue state
+    // live queue state and the link of this cycle
     input logic [QUEUE_SLOTS-1:0] queue_nonempty,
+    input kntb_desc_idx_t queue_head[QUEUE_SLOTS],
+    input kntb_desc_idx_t queue_tail[QUEUE_SLOTS],
+    input logic link_valid,
+    input logic [QUEUE_SLOTS-1:0] link_hit,
+    input kntb_desc_idx_t link_idx,
     input logic list_free,
     input logic internal_busy,
 
-    // one descriptor per cycle, ahead of every client pop
+    // queues taken over by the walk in this cycle; the live queues are empty
+    // from the next cycle on
+    output logic [QUEUE_SLOTS-1:0] detach,
+
+    // one descriptor per cycle at most, ahead of every client pop
     output logic walk_valid,
     output logic [QUEUE_SLOTS-1:0] walk_hit,
+    output kntb_desc_idx_t walk_idx,
     // a walked read toward another port is answered, every other descriptor freed
     output logic walk_answer_reads,
+
+    // link after the descriptor walked in the cycle before
+    output kntb_desc_idx_t walk_link_idx,
+    output logic walk_link_read,
+    input kntb_desc_idx_t walk_link,
 
     output logic busy
 );
@@ -38,17 +53,26 @@ module kntb_cellbuf_purge
   purge_state_e state_q;
   logic [NUM_PORTS-1:0] purge_q;
   logic fence_q;
-  logic [QUEUE_SLOTS-1:0] target_q;
   // one-hot, so the walked queue is found without a decode
   logic [QUEUE_SLOTS-1:0] cursor_q;
   logic answer_reads_q;
   logic done_q;
+
+  // detached lists
+  logic [QUEUE_SLOTS-1:0] list_live_q;
+  kntb_desc_idx_t list_head_q[QUEUE_SLOTS];
+  kntb_desc_idx_t list_tail_q[QUEUE_SLOTS];
+  logic step_q;
+  logic step_more_q;
+  kntb_desc_idx_t step_idx_q;
 
   logic start;
   kntb_port_t start_port;
   logic [QUEUE_SLOTS-1:0] start_target;
   logic cursor_live;
   logic cursor_last;
+  kntb_desc_idx_t cursor_tail;
+  logic walk_last;
 
   // registered on entry
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,16 +108,73 @@ module kntb_cellbuf_purge
     end
   end
 
-  assign cursor_live = (cursor_q & target_q & queue_nonempty) != '0;
+  assign detach = start ? start_target : '0;
+
+  // a link into a queue in the cycle it is detached joins the detached list
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_live_q <= '0;
+    end else begin
+      for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+        if (detach[queue]) begin
+          list_live_q[queue] <= queue_nonempty[queue] || (link_valid && link_hit[queue]);
+        end else if (walk_valid && cursor_q[queue] && walk_last) begin
+          list_live_q[queue] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+      if (detach[queue]) begin
+        list_head_q[queue] <= queue_nonempty[queue] ? queue_head[queue] : link_idx;
+        list_tail_q[queue] <= (link_valid && link_hit[queue]) ? link_idx : queue_tail[queue];
+      end else if (step_more_q && cursor_q[queue]) begin
+        list_head_q[queue] <= walk_link;
+      end
+    end
+  end
+
+  // the head of the walked list moves in the cycle after the step, when its
+  // link has been read; the walk takes no step in that cycle
+  always_comb begin
+    walk_idx = '0;
+    cursor_tail = '0;
+    for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+      walk_idx = walk_idx | (list_head_q[queue] & {DESC_W{cursor_q[queue]}});
+      cursor_tail = cursor_tail | (list_tail_q[queue] & {DESC_W{cursor_q[queue]}});
+    end
+    walk_last = walk_idx == cursor_tail;
+  end
+
+  assign cursor_live = (cursor_q & list_live_q) != '0;
   assign cursor_last = cursor_q[NUM_QUEUES-1];
-  assign walk_valid = state_q == PURGE_WALK && cursor_live && list_free;
+  assign walk_valid = state_q == PURGE_WALK && cursor_live && list_free && !step_q;
   assign walk_hit = walk_valid ? cursor_q : '0;
   assign walk_answer_reads = answer_reads_q;
+  assign walk_link_idx = step_idx_q;
+  assign walk_link_read = step_more_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= 1'b0;
+      step_more_q <= 1'b0;
+    end else begin
+      step_q <= walk_valid;
+      step_more_q <= walk_valid && !walk_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_valid) begin
+      step_idx_q <= walk_idx;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= PURGE_IDLE;
-      target_q <= '0;
       cursor_q <= FIRST_QUEUE;
       answer_reads_q <= 1'b0;
       done_q <= 1'b0;
@@ -103,13 +184,12 @@ module kntb_cellbuf_purge
         PURGE_IDLE: begin
           if (start) begin
             state_q <= PURGE_WALK;
-            target_q <= start_target;
             cursor_q <= FIRST_QUEUE;
             answer_reads_q <= start_port != kntb_port_t'(PORT);
           end
         end
         PURGE_WALK: begin
-          if (!cursor_live) begin
+          if (!cursor_live && !step_q) begin
             if (cursor_last) begin
               state_q <= PURGE_DRAIN;
             end else begin

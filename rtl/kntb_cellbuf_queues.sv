@@ -499,14 +499,29 @@ module kntb_cellbuf_queues
     end
   end
 
-  // purge walk
+  // purge walk over the queues it detached
   logic walk_answer_reads;
   logic [QUEUE_SLOTS-1:0] walk_hit;
+  kntb_desc_idx_t walk_idx;
+  logic [QUEUE_SLOTS-1:0] detach;
+  kntb_desc_idx_t walk_link_idx;
+  logic walk_link_read;
+  kntb_desc_idx_t walk_link;
+  logic [QUEUE_SLOTS-1:0] link_hit;
   logic internal_busy;
   logic p1_walk;
   logic p1_side;
+  logic link_valid;
+  queue_t link_queue;
+  kntb_desc_idx_t link_idx;
 
   assign internal_busy = p1_walk || p1_side || list_busy || answer_found || relink_valid_q;
+  assign walk_link = next_q[walk_link_idx];
+
+  always_comb begin
+    link_hit = '0;
+    link_hit[link_queue] = link_valid;
+  end
 
   kntb_cellbuf_purge #(
       .PORT       (PORT),
@@ -518,11 +533,21 @@ module kntb_cellbuf_queues
       .ctn_purge_fence    (ctn_purge_fence),
       .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
       .queue_nonempty     (nonempty_q),
+      .queue_head         (head_q),
+      .queue_tail         (tail_q),
+      .link_valid         (link_valid),
+      .link_hit           (link_hit),
+      .link_idx           (link_idx),
       .list_free          (list_path_free),
       .internal_busy      (internal_busy),
+      .detach             (detach),
       .walk_valid         (walk_valid),
       .walk_hit           (walk_hit),
+      .walk_idx           (walk_idx),
       .walk_answer_reads  (walk_answer_reads),
+      .walk_link_idx      (walk_link_idx),
+      .walk_link_read     (walk_link_read),
+      .walk_link          (walk_link),
       .busy               (purge_busy)
   );
 
@@ -549,7 +574,7 @@ module kntb_cellbuf_queues
         pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
       end
     end
-    pop_valid = pop_valid && !walk_valid && !side_read;
+    pop_valid = pop_valid && !walk_valid && !side_read && detach == '0;
     pop_grant = '0;
     pop_grant[pop_client] = pop_valid;
     pop_class = pop_head_class[pop_client];
@@ -567,22 +592,22 @@ module kntb_cellbuf_queues
       end
     end
     client_read = pop_hit != '0;
-    pop_hit = pop_hit | walk_hit;
-    pop_read = pop_hit != '0;
+    pop_read = client_read || walk_valid;
     pop_queue = '0;
     pop_idx = '0;
     pop_new_head = '0;
     pop_last = 1'b0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      pop_queue = pop_queue | (queue_t'(queue) & {QUEUE_W{pop_hit[queue]}});
+      pop_queue = pop_queue | (queue_t'(queue) & {QUEUE_W{pop_hit[queue] || walk_hit[queue]}});
       pop_idx = pop_idx | (head_q[queue] & {DESC_W{pop_hit[queue]}});
       pop_new_head = pop_new_head | (queue_new_head[queue] & {DESC_W{pop_hit[queue]}});
       pop_last = pop_last | (queue_last[queue] && pop_hit[queue]);
     end
+    pop_idx = pop_idx | (walk_idx & {DESC_W{walk_valid}});
   end
 
   assign pop_on_nonempty = client_read;
-  assign pop_stalled = walk_valid || side_read;
+  assign pop_stalled = walk_valid || side_read || detach != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -594,9 +619,6 @@ module kntb_cellbuf_queues
 
   // appends; a link written behind a tail that is popped in the same cycle
   // is never read, so the link write does not wait for the pop
-  logic link_valid;
-  queue_t link_queue;
-  kntb_desc_idx_t link_idx;
   logic link_append;
   logic link_second;
 
@@ -622,12 +644,17 @@ module kntb_cellbuf_queues
       if (link_valid) begin
         nonempty_q[link_queue] <= 1'b1;
       end
-      refill_valid_q <= pop_read && !pop_last;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (detach[queue]) begin
+          nonempty_q[queue] <= 1'b0;
+        end
+      end
+      refill_valid_q <= client_read && !pop_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop_read && !pop_last) begin
+    if (client_read && !pop_last) begin
       refill_queue_q <= pop_queue;
       refill_idx_q   <= pop_new_head;
     end
@@ -704,7 +731,8 @@ module kntb_cellbuf_queues
       p1_read <= client_read;
       p1_walk <= walk_valid;
       p1_side <= side_read;
-      p1_link_error <= refill_write && (^refill_link != next_parity_q[refill_idx_q]);
+      p1_link_error <= (refill_write && (^refill_link != next_parity_q[refill_idx_q]))
+          || (walk_link_read && (^walk_link != next_parity_q[walk_link_idx]));
     end
   end
 

@@ -34,6 +34,7 @@ module kntb_cellbuf_tb;
   localparam int SPLIT_CREDIT_MIN_CELLS = 16;
   localparam int SYNTH_DESCS = 16;
   localparam int PURGE_CYCLES_MAX = 2048;
+  localparam int PURGE_POP_DESCS = 40;
 
   typedef enum int {
     END_ENQ,
@@ -232,6 +233,9 @@ module kntb_cellbuf_tb;
   tlp_t free_tlp[NUM_PORTS][$];
   // client link state: slots held and pops waiting for their answer
   int pop_slots[NUM_PORTS];
+  int descs_popped[NUM_PORTS];
+  // pop this class in every cycle a slot is free, whatever the hint says
+  int pop_only_class[NUM_PORTS];
   int read_slots[NUM_PORTS];
   kntb_class_e pops_sent[NUM_PORTS][$];
   int pops_sent_cycle[NUM_PORTS][$];
@@ -394,6 +398,7 @@ module kntb_cellbuf_tb;
       pop_slots[client] = CBUF_POP_SLOTS;
       read_slots[client] = CBUF_RD_SLOTS;
       descs_at_client[client] = 0;
+      descs_popped[client] = 0;
       next_tag[client] = 0;
     end
   endfunction
@@ -712,6 +717,7 @@ module kntb_cellbuf_tb;
             continue;
           end
           tlp = voq[client][cls].pop_front();
+          descs_popped[client]++;
         end
         tlp.idx = desc_idx[client];
         if (tlp.desc_flips == 1) begin
@@ -1063,10 +1069,11 @@ module kntb_cellbuf_tb;
         continue;
       end
       // mostly on the nonempty hint, sometimes on any class
-      cls = $urandom_range(NUM_CLASSES - 1);
+      cls = (pop_only_class[client] >= 0) ? pop_only_class[client] :
+          $urandom_range(NUM_CLASSES - 1);
       if (pop_slots[client] > 0
           && returned[client].size() + pops_sent[client].size() < descs_per_client
-          && (voq_nonempty[client][cls] || $urandom_range(
+          && (voq_nonempty[client][cls] || pop_only_class[client] >= 0 || $urandom_range(
               9
           ) == 0) && $urandom_range(
               3
@@ -1223,6 +1230,7 @@ module kntb_cellbuf_tb;
   task automatic all_clients(input bit enable);
     for (int client = 0; client < NUM_PORTS; client++) begin
       client_enable[client] = enable;
+      pop_only_class[client] = -1;
       read_bank_only[client] = -1;
       read_limit[client] = -1;
     end
@@ -1442,6 +1450,22 @@ module kntb_cellbuf_tb;
     for (int dest = 0; dest < NUM_PORTS; dest++) begin
       expected_posted[dest] = 0;
       seen_posted[dest] = 0;
+    end
+    purge = NUM_PORTS'(1) << target;
+    purge_fence = with_fence;
+    step();
+    purge = '0;
+    start = cycle;
+    done_count = 0;
+    // pops granted up to the pulse are still answered from the queues
+    repeat (2) begin
+      step();
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        seen_posted[dest] += int'(purged_posted[dest]);
+      end
+      done_count += int'(purge_done);
+    end
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         bit freed;
         bit answered_read;
@@ -1479,12 +1503,6 @@ module kntb_cellbuf_tb;
     if (target == PORT && with_fence) begin
       answered.delete();
     end
-    purge = NUM_PORTS'(1) << target;
-    purge_fence = with_fence;
-    step();
-    purge = '0;
-    start = cycle;
-    done_count = 0;
     while (cycle - start < PURGE_CYCLES_MAX) begin
       step();
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -1510,6 +1528,13 @@ module kntb_cellbuf_tb;
              ));
       end
     end
+    // reads of descriptors popped before the pulse finish first
+    read_limit = '{default: 0};
+    while (reads_in_flight[1].size() > 0 || reads_in_flight[2].size() > 0
+           || reads_in_flight[3].size() > 0) begin
+      step();
+    end
+    run(2);
     total_free = 0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       total_free += int'(dut.bank_free_count[bank]);
@@ -1567,10 +1592,65 @@ module kntb_cellbuf_tb;
     end
     all_clients(1'b1);
     drain(40000);
+    purge_with_pops();
     drop_percent = 5;
     local_percent = 5;
     inject_percent = 3;
     np_data_percent = 20;
+  endtask
+
+  // the port's own buffer walks a queue that its client keeps popping on the
+  // hint; pops granted after the pulse must be answered empty
+  task automatic purge_with_pops();
+    int queued;
+    int start;
+    int popped_before;
+    int popped_total;
+    all_clients(1'b0);
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 60, 1, 16);
+    start = cycle;
+    while (voq[1][CLS_P].size() + ending.size() + arriving.size() < PURGE_POP_DESCS
+           && cycle - start < 20000) begin
+      step();
+    end
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+    queued = voq[1][CLS_P].size();
+    descs_per_client = NUM_DESCS;
+    client_enable[1] = 1'b1;
+    pop_only_class[1] = int'(CLS_P);
+    fenced = 1'b1;
+    popped_before = descs_popped[1];
+    run(8);
+    purge_port(PORT, 1'b1);
+    popped_total = descs_popped[1] - popped_before;
+    run(100);
+    if (descs_popped[1] - popped_before != popped_total) begin
+      fail("a walked queue returned a descriptor after the purge");
+    end
+    $display("  client 1 took %0d of %0d queued posted writes, the walk freed the other %0d",
+             popped_total, queued, queued - popped_total);
+    if (queued < PURGE_POP_DESCS || popped_total == 0) begin
+      fail("the purge with client pops was not set up");
+    end
+    fenced = 1'b0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_balance[cls]  = 0;
+      data_balance[cls] = 0;
+      delayed_hdr[cls]  = 0;
+      delayed_data[cls] = 0;
+    end
+    delayed_credits.delete();
+    descs_per_client = 6;
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    all_clients(1'b1);
+    drain(40000);
   endtask
 
   int p_credits_before;
