@@ -379,9 +379,11 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
    * - ``cbuf_egr_voq_nonempty[c][class]``
      - out
      - Queue ``[c][class]`` held a descriptor one cycle earlier. A hint only.
-   * - ``egr_cbuf_rd_valid[c]``, ``egr_cbuf_rd_ptr[c]``, ``egr_cbuf_rd_tag[c]``
+   * - ``egr_cbuf_rd_valid[c]``, ``egr_cbuf_rd_ptr[c]``, ``egr_cbuf_rd_tag[c]``,
+       ``egr_cbuf_rd_keep[c]``
      - in
-     - Cell read. Spends one read slot. Ignored for the own-port client.
+     - Cell read. Spends one read slot. Ignored for the own-port client. With ``keep`` set
+       the cell stays allocated after the read.
    * - ``cbuf_egr_rd_credit[c]``
      - out
      - One-cycle pulse, one read slot given back
@@ -477,7 +479,11 @@ want the same bank the one nearest a rotating first position wins, and the posit
 every cycle, so every client is first once in four cycles. The winner of each bank is chosen
 without looking at the bank writes, and a write only cancels its grant, so the bank address
 does not wait for the write decision. A granted read frees its cell, which reaches the free
-list of its bank one cycle later and is counted as free from that cycle. Data is decoded in
+list of its bank one cycle later and is counted as free from that cycle. A read with
+``egr_cbuf_rd_keep`` set returns the same data and leaves the cell allocated. A client reads a
+cell with keep when a later read needs the same cell, as when a completion piece starts inside
+a cell that the piece before it ends in, and sends the last read of the cell without keep.
+Every cell must be read exactly once without keep, and no read may follow it. Data is decoded in
 the cycle after the bank read and registered per client, with ``cbuf_egr_rd_uncorrectable``
 set when any of the eight words had an uncorrectable error.
 
@@ -812,6 +818,8 @@ asserts the properties below.
      - Meaning
    * - ``a_cell_allocated_once``, ``a_cell_freed_once``
      - No cell is written while held or freed while free.
+   * - ``a_read_of_held_cell``
+     - Every granted read, with or without keep, names a held cell.
    * - ``a_free_count_consistent``
      - Free cells, held cells and the cells read in the last cycle add up to 512.
    * - ``a_write_on_allocated_pointer``, ``a_pointers_distinct``, ``a_write_slot_order``
@@ -890,6 +898,11 @@ queue on every free slot, whatever the hint, and purges port 0 with its fence se
 removes the queue at the pulse, after the two answers that pops granted before it still
 receive, so any descriptor answered later fails the case. On the buffer before the detach,
 the same case gave 24 of the walked descriptors to client 1.
+
+The keep case runs random traffic in which every cell is read twice with keep and then once
+without. Every read is compared with the data written, the reads with keep must be exactly
+twice the other reads, and after the drain all 512 cells must be free. With keep ignored by the
+buffer, the free count of the checker fails at the first read with keep.
 
 The descriptor error counts are predicted by the testbench. Every descriptor queued when a bit
 of the descriptor store is flipped is marked, and its return counts as corrected after one

@@ -45,6 +45,7 @@ module kntb_cellbuf
     input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
     input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    input logic [NUM_PORTS-1:0] egr_cbuf_rd_keep,
     output logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
     output logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
     output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
@@ -113,6 +114,7 @@ module kntb_cellbuf
   logic [NUM_PORTS-1:0][$clog2(CBUF_RD_SLOTS+1)-1:0] read_held;
   logic [NUM_PORTS-1:0] read_grant;
   kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr;
+  logic [NUM_PORTS-1:0] read_grant_keep;
   logic [NUM_PORTS-1:0][$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held;
   logic [NUM_PORTS-1:0] pop_grant;
   logic pop_on_nonempty;
@@ -140,6 +142,7 @@ module kntb_cellbuf
       .egr_cbuf_rd_valid        (egr_cbuf_rd_valid),
       .egr_cbuf_rd_ptr          (egr_cbuf_rd_ptr),
       .egr_cbuf_rd_tag          (egr_cbuf_rd_tag),
+      .egr_cbuf_rd_keep         (egr_cbuf_rd_keep),
       .cbuf_egr_rd_credit       (cbuf_egr_rd_credit),
       .cbuf_egr_rd_valid        (cbuf_egr_rd_valid),
       .cbuf_egr_rd_tag          (cbuf_egr_rd_tag),
@@ -148,6 +151,7 @@ module kntb_cellbuf
       .read_held                (read_held),
       .read_grant               (read_grant),
       .read_grant_ptr           (read_grant_ptr),
+      .read_grant_keep          (read_grant_keep),
       .read_free_valid          (read_free_valid),
       .read_free_row            (read_free_row),
       .ecc_corrected            (cell_corrected),

@@ -23,6 +23,7 @@ module kntb_cellbuf_cells
     input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
     input kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    input logic [NUM_PORTS-1:0] egr_cbuf_rd_keep,
     output logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
     output logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
     output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
@@ -33,8 +34,9 @@ module kntb_cellbuf_cells
     output logic [NUM_PORTS-1:0][RD_COUNT_W-1:0] read_held,
     output logic [NUM_PORTS-1:0] read_grant,
     output kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr,
+    output logic [NUM_PORTS-1:0] read_grant_keep,
 
-    // cells freed by granted reads
+    // cells freed by granted reads without keep
     output logic [NUM_BANKS-1:0] read_free_valid,
     output logic [NUM_BANKS-1:0][ROW_W-1:0] read_free_row,
 
@@ -335,6 +337,7 @@ module kntb_cellbuf_cells
   logic [PORT_W-1:0] read_first_q;
   kntb_cell_ptr_t [NUM_PORTS-1:0] read_ptr;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] read_tag;
+  logic [NUM_PORTS-1:0] read_keep;
 
   for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_read_queue
     if (client == PORT) begin : gen_own
@@ -343,31 +346,44 @@ module kntb_cellbuf_cells
       assign follow_read_bank[client] = '0;
       assign read_ptr[client] = '0;
       assign read_tag[client] = '0;
+      assign read_keep[client] = 1'b0;
       assign cbuf_egr_rd_credit[client] = 1'b0;
       assign read_held[client] = '0;
 
       logic unused_own_read;
       assign unused_own_read = ^{
-        egr_cbuf_rd_valid[client], egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client], read_tag[client]
+        egr_cbuf_rd_valid[client],
+        egr_cbuf_rd_ptr[client],
+        egr_cbuf_rd_tag[client],
+        egr_cbuf_rd_keep[client],
+        read_tag[client],
+        read_keep[client]
       };
     end else begin : gen_peer
       kntb_cell_ptr_t follow_ptr;
       logic [CELL_RD_TAG_W-1:0] follow_tag;
+      logic follow_keep;
+
+      logic [CELL_W+CELL_RD_TAG_W:0] request_word;
+
+      assign request_word = {
+        egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client], egr_cbuf_rd_keep[client]
+      };
 
       kntb_cellbuf_request_queue #(
-          .WIDTH        (CELL_W + CELL_RD_TAG_W),
+          .WIDTH        (CELL_W + CELL_RD_TAG_W + 1),
           .DEPTH        (CBUF_RD_SLOTS),
           .HEAD_REGISTER(1'b1)
       ) u_read_queue (
           .clk          (clk),
           .rst_n        (rst_n),
           .request_valid(egr_cbuf_rd_valid[client]),
-          .request_data ({egr_cbuf_rd_ptr[client], egr_cbuf_rd_tag[client]}),
+          .request_data (request_word),
           .head_valid   (read_request[client]),
-          .head_data    ({read_ptr[client], read_tag[client]}),
+          .head_data    ({read_ptr[client], read_tag[client], read_keep[client]}),
           .head_take    (read_grant[client]),
           .follow_valid (follow_read_valid[client]),
-          .follow_data  ({follow_ptr, follow_tag}),
+          .follow_data  ({follow_ptr, follow_tag, follow_keep}),
           .slot_credit  (cbuf_egr_rd_credit[client]),
           .held_count   (read_held[client])
       );
@@ -375,7 +391,7 @@ module kntb_cellbuf_cells
       assign follow_read_bank[client] = follow_ptr[CELL_W-1-:BANK_W];
 
       logic unused_follow_read;
-      assign unused_follow_read = ^{follow_ptr[ROW_W-1:0], follow_tag};
+      assign unused_follow_read = ^{follow_ptr[ROW_W-1:0], follow_tag, follow_keep};
     end
     assign read_bank[client] = read_ptr[client][CELL_W-1-:BANK_W];
   end
@@ -413,21 +429,26 @@ module kntb_cellbuf_cells
 
   logic [NUM_BANKS-1:0] bank_read_win;
   logic [NUM_BANKS-1:0] bank_read;
+  logic [NUM_BANKS-1:0] bank_read_keep;
   logic [NUM_BANKS-1:0][ROW_W-1:0] bank_read_row;
 
   always_comb begin
-    bank_read_win = '0;
-    bank_read_row = '0;
+    bank_read_win  = '0;
+    bank_read_keep = '0;
+    bank_read_row  = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (read_win[client]) begin
-        bank_read_win[read_bank[client]] = 1'b1;
-        bank_read_row[read_bank[client]] = read_ptr[client][ROW_W-1:0];
+        bank_read_win[read_bank[client]]  = 1'b1;
+        bank_read_keep[read_bank[client]] = read_keep[client];
+        bank_read_row[read_bank[client]]  = read_ptr[client][ROW_W-1:0];
       end
     end
     bank_read = bank_read_win & ~bank_write;
   end
 
-  assign read_free_valid = bank_read;
+  // a read with keep leaves its cell allocated for a later read
+  assign read_free_valid = bank_read & ~bank_read_keep;
+  assign read_grant_keep = read_keep;
   assign read_free_row   = bank_read_row;
   assign read_grant_ptr  = read_ptr;
 

@@ -27,6 +27,7 @@ module kntb_cellbuf_checker
     input logic [NUM_PORTS-1:0][$clog2(CBUF_RD_SLOTS+1)-1:0] read_held,
     input logic [NUM_PORTS-1:0] read_grant,
     input kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr,
+    input logic [NUM_PORTS-1:0] read_grant_keep,
     input logic [NUM_PORTS-1:0][$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held,
     input logic [NUM_PORTS-1:0] pop_grant,
     input logic pop_stalled,
@@ -71,12 +72,14 @@ module kntb_cellbuf_checker
   // below reads copies taken at the edge
   logic double_allocation_q;
   logic free_of_unheld_q;
+  logic read_of_unheld_q;
   logic [NUM_SLOTS-1:0] wr_valid_q;
   logic [NUM_SLOTS-1:0] alloc_valid_q;
   logic [NUM_SLOTS-1:0] arrival_valid_q;
   logic [NUM_SLOTS-1:0][7:0] arrival_credits_q;
   logic [NUM_PORTS-1:0] pop_grant_q;
   logic [NUM_PORTS-1:0] read_grant_q;
+  logic [NUM_PORTS-1:0] read_keep_q;
   logic [NUM_PORTS-1:0][BANK_W-1:0] read_grant_bank_q;
 
   // cells written and not yet freed
@@ -84,6 +87,7 @@ module kntb_cellbuf_checker
   logic [NUM_CELLS-1:0] cell_held_d;
   logic double_allocation;
   logic free_of_unheld;
+  logic read_of_unheld;
   logic [CELL_CNT_W:0] held_count;
   logic [CELL_CNT_W:0] free_total;
   logic [CELL_CNT_W:0] reads_pending;
@@ -92,8 +96,12 @@ module kntb_cellbuf_checker
     cell_held_d = cell_held_q;
     double_allocation = 1'b0;
     free_of_unheld = 1'b0;
+    read_of_unheld = 1'b0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (read_grant[client]) begin
+        read_of_unheld |= !cell_held_q[read_grant_ptr[client]];
+      end
+      if (read_grant[client] && !read_grant_keep[client]) begin
         free_of_unheld |= !cell_held_d[read_grant_ptr[client]];
         cell_held_d[read_grant_ptr[client]] = 1'b0;
       end
@@ -119,7 +127,7 @@ module kntb_cellbuf_checker
     // cells read in the last cycle are on their way to the free lists
     reads_pending = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      reads_pending = reads_pending + (CELL_CNT_W + 1)'(read_grant_q[client]);
+      reads_pending = reads_pending + (CELL_CNT_W + 1)'(read_grant_q[client] && !read_keep_q[client]);
     end
   end
 
@@ -128,20 +136,24 @@ module kntb_cellbuf_checker
       cell_held_q <= '0;
       double_allocation_q <= 1'b0;
       free_of_unheld_q <= 1'b0;
+      read_of_unheld_q <= 1'b0;
       wr_valid_q <= '0;
       alloc_valid_q <= '0;
       arrival_valid_q <= '0;
       pop_grant_q <= '0;
       read_grant_q <= '0;
+      read_keep_q <= '0;
     end else begin
       cell_held_q <= cell_held_d;
       double_allocation_q <= double_allocation;
       free_of_unheld_q <= free_of_unheld;
+      read_of_unheld_q <= read_of_unheld;
       wr_valid_q <= ing_cbuf_cell_wr_valid;
       alloc_valid_q <= cbuf_ing_cell_alloc_valid;
       arrival_valid_q <= ing_cbuf_arrival_valid;
       pop_grant_q <= pop_grant;
       read_grant_q <= read_grant;
+      read_keep_q <= read_grant & read_grant_keep;
     end
   end
 
@@ -158,6 +170,9 @@ module kntb_cellbuf_checker
 
   a_cell_freed_once :
   assert property (@(posedge clk) disable iff (!rst_n) !free_of_unheld_q);
+
+  a_read_of_held_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_of_unheld_q);
 
   a_free_count_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)

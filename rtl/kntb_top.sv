@@ -297,6 +297,7 @@ module kntb_top
       .egr_cbuf_rd_valid            (egr_cbuf_rd_valid[port]),
       .egr_cbuf_rd_ptr              (egr_cbuf_rd_ptr[port]),
       .egr_cbuf_rd_tag              (egr_cbuf_rd_tag[port]),
+      .egr_cbuf_rd_keep             ('0),
       .cbuf_egr_rd_credit           (cbuf_egr_rd_credit[port]),
       .cbuf_egr_rd_valid            (cbuf_egr_rd_valid[port]),
       .cbuf_egr_rd_tag              (cbuf_egr_rd_tag[port]),

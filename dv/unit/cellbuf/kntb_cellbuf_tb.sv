@@ -35,6 +35,9 @@ module kntb_cellbuf_tb;
   localparam int SYNTH_DESCS = 16;
   localparam int PURGE_CYCLES_MAX = 2048;
   localparam int PURGE_POP_DESCS = 40;
+  // reads with keep before the read that frees a cell
+  localparam int KEEP_READS_MAX = 2;
+  localparam int KEEP_CYCLES = 3000;
 
   typedef enum int {
     END_ENQ,
@@ -52,6 +55,7 @@ module kntb_cellbuf_tb;
     int written;
     kntb_cell_ptr_t cells[MAX_TLP_CELLS];
     bit cell_read[MAX_TLP_CELLS];
+    int cell_keeps[MAX_TLP_CELLS];
     kntb_desc_t desc;
     end_kind_e end_kind;
     int desc_flips;
@@ -63,6 +67,7 @@ module kntb_cellbuf_tb;
     kntb_cell_ptr_t ptr;
     int tag;
     int flips;
+    bit keep;
     bit last;
     tlp_t tlp;
   } read_t;
@@ -116,6 +121,7 @@ module kntb_cellbuf_tb;
   logic [NUM_PORTS-1:0] cell_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0] cell_rd_ptr;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_rd_tag;
+  logic [NUM_PORTS-1:0] cell_rd_keep;
   logic [NUM_PORTS-1:0] cell_rd_credit;
   logic [NUM_PORTS-1:0] cell_valid;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_tag;
@@ -176,6 +182,7 @@ module kntb_cellbuf_tb;
       .egr_cbuf_rd_valid            (cell_rd_valid),
       .egr_cbuf_rd_ptr              (cell_rd_ptr),
       .egr_cbuf_rd_tag              (cell_rd_tag),
+      .egr_cbuf_rd_keep             (cell_rd_keep),
       .cbuf_egr_rd_credit           (cell_rd_credit),
       .cbuf_egr_rd_valid            (cell_valid),
       .cbuf_egr_rd_tag              (cell_tag),
@@ -256,6 +263,9 @@ module kntb_cellbuf_tb;
   int seen_corrected;
   int seen_uncorrectable;
   int same_bank_pairs;
+  int keep_percent;
+  int keep_reads_sent;
+  int plain_reads_sent;
   int write_queue_peak;
   bit bursting;
   int tlps_done;
@@ -447,6 +457,7 @@ module kntb_cellbuf_tb;
     tlp.num_cells = has_data ? tlp_cells(length) : 0;
     tlp.written = 0;
     tlp.cell_read = '{default: 1'b0};
+    tlp.cell_keeps = '{default: 0};
     tlp.end_kind = END_ENQ;
     tlp.desc_flips = 0;
     tlp.desc = '0;
@@ -543,6 +554,7 @@ module kntb_cellbuf_tb;
     logic [NUM_PORTS-1:0] next_cell_rd_valid;
     kntb_cell_ptr_t [NUM_PORTS-1:0] next_cell_rd_ptr;
     logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] next_cell_rd_tag;
+    logic [NUM_PORTS-1:0] next_cell_rd_keep;
     int read_pick[NUM_PORTS];
     int read_desc[NUM_PORTS];
     logic [NUM_PORTS-1:0] next_free_valid;
@@ -783,8 +795,14 @@ module kntb_cellbuf_tb;
         read_t read;
         int index;
         index = pending_read_desc[client];
-        returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
-        returned_cells_left[client][index]--;
+        if (cell_rd_keep[client]) begin
+          returned[client][index].cell_keeps[pending_read_pick[client]]++;
+          keep_reads_sent++;
+        end else begin
+          returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
+          returned_cells_left[client][index]--;
+          plain_reads_sent++;
+        end
         next_tag[client] = (next_tag[client] + 1) % (1 << CELL_RD_TAG_W);
         read_slots[client]--;
         if (read_limit[client] > 0) begin
@@ -793,7 +811,8 @@ module kntb_cellbuf_tb;
         read.ptr = cell_rd_ptr[client];
         read.tag = int'(cell_rd_tag[client]);
         read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
-        read.last = returned_cells_left[client][index] == 0;
+        read.keep = cell_rd_keep[client];
+        read.last = !read.keep && returned_cells_left[client][index] == 0;
         read.tlp = returned[client][index];
         read.tlp.idx = returned_idx[client][index];
         if (read.last) begin
@@ -828,6 +847,9 @@ module kntb_cellbuf_tb;
             if (cell_data[client] !== cell_memory[int'(read.ptr)]) begin
               fail($sformatf("cell %0d data mismatch (flips %0d)", read.ptr, read.flips));
             end
+          end
+          if (read.keep) begin
+            continue;
           end
           cell_memory.delete(int'(read.ptr));
           cell_flips.delete(int'(read.ptr));
@@ -1058,6 +1080,7 @@ module kntb_cellbuf_tb;
     next_cell_rd_valid = '0;
     next_cell_rd_ptr = '0;
     next_cell_rd_tag = '0;
+    next_cell_rd_keep = '0;
     next_free_valid = '0;
     next_free_idx = '0;
     next_free_answer = '0;
@@ -1102,8 +1125,10 @@ module kntb_cellbuf_tb;
         end
         if (read_pick[client] >= 0) begin
           next_cell_rd_valid[client] = 1'b1;
-          next_cell_rd_ptr[client]   = returned[client][read_desc[client]].cells[read_pick[client]];
-          next_cell_rd_tag[client]   = CELL_RD_TAG_W'(next_tag[client]);
+          next_cell_rd_ptr[client] = returned[client][read_desc[client]].cells[read_pick[client]];
+          next_cell_rd_tag[client] = CELL_RD_TAG_W'(next_tag[client]);
+          next_cell_rd_keep[client] = keep_percent > 0 && $urandom_range(99) < keep_percent &&
+              returned[client][read_desc[client]].cell_keeps[read_pick[client]] < KEEP_READS_MAX;
         end
       end
       if (free_pending[client].size() > 0 && free_ready_cycle[client][0] <= cycle) begin
@@ -1120,6 +1145,7 @@ module kntb_cellbuf_tb;
     cell_rd_valid = next_cell_rd_valid;
     cell_rd_ptr = next_cell_rd_ptr;
     cell_rd_tag = next_cell_rd_tag;
+    cell_rd_keep = next_cell_rd_keep;
     pending_read_desc = read_desc;
     pending_read_pick = read_pick;
     pop_valid = next_pop_valid;
@@ -1653,6 +1679,37 @@ module kntb_cellbuf_tb;
     drain(40000);
   endtask
 
+  // cells read with keep return their data and stay allocated until the
+  // read without keep, so the free count comes back to every cell
+  task automatic keep_phase();
+    int total_free;
+    $display("phase: cell reads with keep");
+    keep_reads_sent = 0;
+    plain_reads_sent = 0;
+    keep_percent = 100;
+    inject_percent = 0;
+    all_clients(1'b1);
+    set_traffic(1'b1, 60, 1, 128);
+    run(KEEP_CYCLES);
+    set_traffic(1'b0, 0, 1, 128);
+    drain(20000);
+    keep_percent = 0;
+    run(4);
+    total_free = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      total_free += int'(dut.bank_free_count[bank]);
+    end
+    $display("  %0d reads with keep, %0d without, %0d cells free", keep_reads_sent,
+             plain_reads_sent, total_free);
+    if (plain_reads_sent == 0 || keep_reads_sent != KEEP_READS_MAX * plain_reads_sent) begin
+      fail("not every cell was read twice with keep before its last read");
+    end
+    if (total_free != NUM_CELLS) begin
+      fail($sformatf("%0d cells free after reads with keep, expected %0d", total_free, NUM_CELLS));
+    end
+    inject_percent = 3;
+  endtask
+
   int p_credits_before;
   int np_before;
 
@@ -1688,6 +1745,8 @@ module kntb_cellbuf_tb;
     drop_cells_only = 1'b0;
     pop_valid = '0;
     cell_rd_valid = '0;
+    cell_rd_keep = '0;
+    keep_percent = 0;
     desc_free_valid = '0;
     desc_free_answer = '0;
     answer_percent = 0;
@@ -1924,6 +1983,7 @@ module kntb_cellbuf_tb;
 
     split_read_phase();
     purge_phase();
+    keep_phase();
 
     // descriptor errors: one bit is corrected, two bits stop the credits
     $display("phase: descriptor ecc");
