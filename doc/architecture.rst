@@ -391,10 +391,12 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
        ``cbuf_egr_rd_uncorrectable[c]``
      - out
      - Answer to the oldest read of client ``c``, corrected
-   * - ``egr_cbuf_free_valid[c]``, ``egr_cbuf_free_idx[c]``, ``egr_cbuf_free_answer[c]``
+   * - ``egr_cbuf_free_valid[c]``, ``egr_cbuf_free_idx[c]``, ``egr_cbuf_free_answer[c]``,
+       ``egr_cbuf_free_cells[c]``
      - in
      - Descriptor free, one per client and cycle, no handshake. With ``answer`` set the
-       descriptor is relinked into the local queue instead.
+       descriptor is relinked into the local queue instead. With ``cells`` set the buffer
+       also frees the payload cells of the descriptor.
 
 .. list-table:: Enqueue, split-read pool and containment
    :header-rows: 1
@@ -523,6 +525,15 @@ A client must free a descriptor only after the read credit of its last cell read
 back. The cell is then free, and the charges of the descriptor are released after it, which
 the credit rules below rely on.
 
+A client that drops a descriptor without reading its cells (an egress dropping a prefetched
+head of a contained port) frees it with ``egr_cbuf_free_cells`` set. Every cell of such a
+descriptor must still be allocated, so none of them may have been read without keep, and
+``answer`` must not be set with it. The free waits in a vector of one bit per descriptor until
+the store read port is free, its cell list is then read and handed to the cell release, and
+the descriptor is freed as the buffer frees its own. The cells are therefore free some cycles
+after the free, one per cycle, and the descriptor charges may be released before the last of
+them, which the bank balance limit covers.
+
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -536,7 +547,8 @@ indexes come from a free FIFO that takes one pop and up to five pushes per cycle
 client and one from the buffer itself.
 
 The store read port serves, in this order of priority, the purge walk, the cell read of an
-``ENQ_FREE`` and the client pops. The client pops are granted round robin over the clients with
+``ENQ_FREE``, the cell read of a client free with ``egr_cbuf_free_cells`` and the client
+pops. The client pops are granted round robin over the clients with
 a request, one per cycle. The new head and the last-entry flag of every queue are computed from
 registered state, and the popped queue is a one-hot vector, so the grant only selects. The
 descriptor is read in the grant cycle, decoded in the next one and registered on the return
@@ -545,8 +557,9 @@ of every link is checked when the link is read after a pop. An uncorrectable des
 or a link parity error is fatal: the buffer stops granting credits until the global reset and
 reports ``ERR_ECC_UNCORR``.
 
-Drops and the descriptors that the buffer frees itself hand their cells to one cell release
-that frees one cell per cycle. The two sources take turns when both wait, so
+Drops, client frees with cells and the descriptors that the buffer frees itself hand their
+cells to one cell release that frees one cell per cycle. Drops and the lists of the buffer take
+turns when both wait, so
 ``cbuf_ing_drop_ready`` can stay low for up to 15 cycles. A descriptor of the local queue has
 returned its payload cells with a cells-only drop, so the buffer never frees cells for it.
 
@@ -848,6 +861,8 @@ asserts the properties below.
      - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
    * - ``a_purge_after_done``, ``a_purge_one_port``
      - A purge starts only when the last one is done, for one port.
+   * - ``a_free_cells_not_answered``
+     - No client free has both ``answer`` and ``cells`` set.
    * - ``a_walked_queue_answered_empty``
      - From the pulse until the purge is done, every pop of a walked queue that is granted
        after the detach cycle is answered empty.
@@ -903,6 +918,12 @@ The keep case runs random traffic in which every cell is read twice with keep an
 without. Every read is compared with the data written, the reads with keep must be exactly
 twice the other reads, and after the drain all 512 cells must be free. With keep ignored by the
 buffer, the free count of the checker fails at the first read with keep.
+
+The unread free case runs random traffic in which the clients free half of the descriptors
+with cells as soon as they are returned, with ``egr_cbuf_free_cells`` set and without reading
+them. The model releases the cells at the free. After the drain and 32 more cycles all 512
+cells and 256 descriptors must be free. With the cells flag ignored, every cell of the case
+leaks and the count check fails.
 
 The descriptor error counts are predicted by the testbench. Every descriptor queued when a bit
 of the descriptor store is flipped is marked, and its return counts as corrected after one

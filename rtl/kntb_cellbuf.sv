@@ -54,6 +54,7 @@ module kntb_cellbuf
     input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
 
     // split-read reservation pool, taken by the egress and returned by the
     // tracker of this port
@@ -208,6 +209,7 @@ module kntb_cellbuf
       .egr_cbuf_free_valid   (egr_cbuf_free_valid),
       .egr_cbuf_free_idx     (egr_cbuf_free_idx),
       .egr_cbuf_free_answer  (egr_cbuf_free_answer),
+      .egr_cbuf_free_cells   (egr_cbuf_free_cells),
       .ctn_purge             (ctn_purge),
       .ctn_purge_fence       (ctn_purge_fence),
       .cbuf_ctn_purge_done   (cbuf_ctn_purge_done),

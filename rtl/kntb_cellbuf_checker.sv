@@ -19,6 +19,9 @@ module kntb_cellbuf_checker
     input logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
     input logic [NUM_PORTS-1:0] cbuf_egr_desc_empty,
     input kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
     input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
     input logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
@@ -330,6 +333,20 @@ module kntb_cellbuf_checker
       end
     end
   end
+
+  // a free with answer set keeps the descriptor, so it cannot free cells
+  logic [NUM_PORTS-1:0] free_cells_answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_cells_answered_q <= '0;
+    end else begin
+      free_cells_answered_q <= egr_cbuf_free_valid & egr_cbuf_free_answer & egr_cbuf_free_cells;
+    end
+  end
+
+  a_free_cells_not_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) free_cells_answered_q == '0);
 
   a_walked_queue_answered_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !walked_answer_q);

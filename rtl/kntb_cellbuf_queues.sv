@@ -39,6 +39,7 @@ module kntb_cellbuf_queues
     input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
 
     // purge
     input logic [NUM_PORTS-1:0] ctn_purge,
@@ -145,9 +146,11 @@ module kntb_cellbuf_queues
   );
 
   // client frees are registered on entry and pushed one cycle later; a free
-  // with answer set is not pushed but linked into the local queue
+  // with answer set is not pushed but linked into the local queue, and a free
+  // with cells is pushed once its cell list has been read
   logic [NUM_PORTS-1:0] free_valid_f1;
   logic [NUM_PORTS-1:0] free_answer_f1;
+  logic [NUM_PORTS-1:0] free_cells_f1;
   kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1;
   logic internal_free;
   kntb_desc_idx_t internal_free_idx;
@@ -156,9 +159,11 @@ module kntb_cellbuf_queues
     if (!rst_n) begin
       free_valid_f1  <= '0;
       free_answer_f1 <= '0;
+      free_cells_f1  <= '0;
     end else begin
       free_valid_f1  <= egr_cbuf_free_valid;
       free_answer_f1 <= egr_cbuf_free_valid & egr_cbuf_free_answer;
+      free_cells_f1  <= egr_cbuf_free_valid & ~egr_cbuf_free_answer & egr_cbuf_free_cells;
     end
   end
 
@@ -172,7 +177,8 @@ module kntb_cellbuf_queues
 
   always_comb begin
     for (int client = 0; client < NUM_PORTS; client++) begin
-      free_push[client] = free_valid_f1[client] && !free_answer_f1[client];
+      free_push[client] = free_valid_f1[client] && !free_answer_f1[client]
+          && !free_cells_f1[client];
       free_push_idx[client] = free_idx_f1[client];
     end
     free_push[INTERNAL_FREE] = internal_free;
@@ -371,14 +377,15 @@ module kntb_cellbuf_queues
   logic walk_answer;
   kntb_desc_idx_t walk_answer_idx;
 
-  // first pending answer, found by group and then within the group
-  always_comb begin
+  // first set bit of a descriptor vector, found by group and then within the
+  // group
+  function automatic logic [DESC_W:0] first_pending(input logic [NUM_DESCS-1:0] pending);
     logic [ANSWER_GROUPS-1:0] group_any;
     logic [ANSWER_GROUP_W-1:0] group;
     logic [ANSWER_MEMBER_W-1:0] member;
     logic [ANSWER_GROUP_SIZE-1:0] group_bits;
     for (int index = 0; index < ANSWER_GROUPS; index++) begin
-      group_any[index] = |answer_pending_q[index*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
+      group_any[index] = |pending[index*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
     end
     group = '0;
     for (int index = ANSWER_GROUPS - 1; index >= 0; index--) begin
@@ -386,16 +393,17 @@ module kntb_cellbuf_queues
         group = ANSWER_GROUP_W'(index);
       end
     end
-    group_bits = answer_pending_q[group*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
+    group_bits = pending[group*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
     member = '0;
     for (int index = ANSWER_GROUP_SIZE - 1; index >= 0; index--) begin
       if (group_bits[index]) begin
         member = ANSWER_MEMBER_W'(index);
       end
     end
-    answer_found = |group_any;
-    answer_idx   = {group, member};
-  end
+    return {|group_any, group, member};
+  endfunction
+
+  assign {answer_found, answer_idx} = first_pending(answer_pending_q);
 
   assign relink_load = answer_found && (!relink_valid_q || relink_fire);
 
@@ -436,6 +444,43 @@ module kntb_cellbuf_queues
   end
 
   assign relink_fire = relink_valid_q;
+
+  // client frees with cells wait here for a read of their cell list
+  logic [NUM_DESCS-1:0] cells_pending_q;
+  logic cells_found;
+  kntb_desc_idx_t cells_idx;
+  logic cells_valid_q;
+  kntb_desc_idx_t cells_idx_q;
+  logic cells_load;
+  logic cells_read;
+
+  assign {cells_found, cells_idx} = first_pending(cells_pending_q);
+  assign cells_load = cells_found && (!cells_valid_q || cells_read);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cells_pending_q <= '0;
+      cells_valid_q   <= 1'b0;
+    end else begin
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (free_cells_f1[client]) begin
+          cells_pending_q[free_idx_f1[client]] <= 1'b1;
+        end
+      end
+      if (cells_load) begin
+        cells_pending_q[cells_idx] <= 1'b0;
+        cells_valid_q <= 1'b1;
+      end else if (cells_read) begin
+        cells_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cells_load) begin
+      cells_idx_q <= cells_idx;
+    end
+  end
 
   // pop requests, one queue per client
   logic [NUM_PORTS-1:0] pop_head_valid;
@@ -511,11 +556,13 @@ module kntb_cellbuf_queues
   logic internal_busy;
   logic p1_walk;
   logic p1_side;
+  logic p1_cells_read;
   logic link_valid;
   queue_t link_queue;
   kntb_desc_idx_t link_idx;
 
-  assign internal_busy = p1_walk || p1_side || list_busy || answer_found || relink_valid_q;
+  assign internal_busy = p1_walk || p1_side || p1_cells_read || list_busy || answer_found
+      || relink_valid_q;
   assign walk_link = next_q[walk_link_idx];
 
   always_comb begin
@@ -551,8 +598,11 @@ module kntb_cellbuf_queues
       .busy               (purge_busy)
   );
 
-  // pop arbitration: the walk first, then a cell read for a free, then the
-  // clients round robin. A request for an empty queue is answered empty.
+  // pop arbitration: the walk first, then the cell reads of an enqueue free and
+  // of a client free, then the clients round robin. A request for an empty
+  // queue is answered empty.
+  assign cells_read = cells_valid_q && !walk_valid && list_path_free && !side_read;
+
   logic [PORT_W-1:0] pop_first_q;
   logic pop_valid;
   kntb_port_t pop_client;
@@ -574,7 +624,7 @@ module kntb_cellbuf_queues
         pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
       end
     end
-    pop_valid = pop_valid && !walk_valid && !side_read && detach == '0;
+    pop_valid = pop_valid && !walk_valid && !side_read && !cells_read && detach == '0;
     pop_grant = '0;
     pop_grant[pop_client] = pop_valid;
     pop_class = pop_head_class[pop_client];
@@ -607,7 +657,7 @@ module kntb_cellbuf_queues
   end
 
   assign pop_on_nonempty = client_read;
-  assign pop_stalled = walk_valid || side_read || detach != '0;
+  assign pop_stalled = walk_valid || side_read || cells_read || detach != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -701,8 +751,8 @@ module kntb_cellbuf_queues
       .WIDTH(DESC_RAM_W)
   ) u_store (
       .clk    (clk),
-      .rd_en  (pop_read || side_read),
-      .rd_addr(side_read ? e2_idx : pop_idx),
+      .rd_en  (pop_read || side_read || cells_read),
+      .rd_addr(side_read ? e2_idx : cells_read ? cells_idx_q : pop_idx),
       .rd_data(store_rd_data),
       .wr_en  (e2_advance && e2_writes),
       .wr_addr(e2_idx),
@@ -725,12 +775,14 @@ module kntb_cellbuf_queues
       p1_read <= 1'b0;
       p1_walk <= 1'b0;
       p1_side <= 1'b0;
+      p1_cells_read <= 1'b0;
       p1_link_error <= 1'b0;
     end else begin
       p1_valid <= pop_valid;
       p1_read <= client_read;
       p1_walk <= walk_valid;
       p1_side <= side_read;
+      p1_cells_read <= cells_read;
       p1_link_error <= (refill_write && (^refill_link != next_parity_q[refill_idx_q]))
           || (walk_link_read && (^walk_link != next_parity_q[walk_link_idx]));
     end
@@ -741,9 +793,9 @@ module kntb_cellbuf_queues
       p1_client <= pop_client;
       p1_class  <= pop_class;
     end
-    if (pop_read || side_read) begin
+    if (pop_read || side_read || cells_read) begin
       p1_queue <= pop_queue;
-      p1_idx <= side_read ? e2_idx : pop_idx;
+      p1_idx <= side_read ? e2_idx : cells_read ? cells_idx_q : pop_idx;
       p1_answer_reads <= walk_answer_reads;
     end
   end
@@ -794,7 +846,7 @@ module kntb_cellbuf_queues
     end
     walk_answer = p1_walk && p1_queue_read && p1_answer_reads;
     walk_answer_idx = p1_idx;
-    p1_frees = p1_side || (p1_walk && !walk_answer);
+    p1_frees = p1_side || p1_cells_read || (p1_walk && !walk_answer);
     p1_cells = p1_frees && holds_cells(meta_q[p1_idx].cells, meta_q[p1_idx].dest);
     internal_free = p1_frees;
     internal_free_idx = p1_idx;
@@ -805,7 +857,7 @@ module kntb_cellbuf_queues
   assign list_num_cells = meta_q[p1_idx].cells;
   // a read that may free cells waits until the list of the one before is
   // taken, without looking at the cells of either
-  assign list_path_free = list_free && !p1_walk && !p1_side;
+  assign list_path_free = list_free && !p1_walk && !p1_side && !p1_cells_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -825,8 +877,9 @@ module kntb_cellbuf_queues
       p2_uncorrectable <= 1'b0;
     end else begin
       cbuf_egr_desc_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
-      p2_corrected <= (p1_read || p1_walk || p1_side) && p1_corrected;
-      p2_uncorrectable <= (p1_read || p1_walk || p1_side) && p1_uncorrectable || p1_link_error;
+      p2_corrected <= (p1_read || p1_walk || p1_side || p1_cells_read) && p1_corrected;
+      p2_uncorrectable <= (p1_read || p1_walk || p1_side || p1_cells_read) && p1_uncorrectable
+          || p1_link_error;
     end
   end
 

@@ -306,6 +306,7 @@ module kntb_top
       .egr_cbuf_free_valid          (egr_cbuf_free_valid[port]),
       .egr_cbuf_free_idx            (egr_cbuf_free_idx[port]),
       .egr_cbuf_free_answer         (egr_cbuf_free_answer[port]),
+      .egr_cbuf_free_cells          ('0),
       .cbuf_egr_split_room          (cbuf_egr_split_room[port]),
       .egr_cbuf_split_take_valid    (1'b0),
       .egr_cbuf_split_take_cells    ('0),

@@ -38,6 +38,8 @@ module kntb_cellbuf_tb;
   // reads with keep before the read that frees a cell
   localparam int KEEP_READS_MAX = 2;
   localparam int KEEP_CYCLES = 3000;
+  // cells of a descriptor freed with its cells reach the free lists one per cycle
+  localparam int DROP_SETTLE_CYCLES = 32;
 
   typedef enum int {
     END_ENQ,
@@ -58,6 +60,7 @@ module kntb_cellbuf_tb;
     int cell_keeps[MAX_TLP_CELLS];
     kntb_desc_t desc;
     end_kind_e end_kind;
+    bit dropped;
     int desc_flips;
     int enq_cycle;
     kntb_desc_idx_t idx;
@@ -130,6 +133,7 @@ module kntb_cellbuf_tb;
   logic [NUM_PORTS-1:0] desc_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] desc_free_idx;
   logic [NUM_PORTS-1:0] desc_free_answer;
+  logic [NUM_PORTS-1:0] desc_free_cells;
   kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
   kntb_err_event_t err_event;
   logic [CELL_CNT_W-1:0] split_room;
@@ -191,6 +195,7 @@ module kntb_cellbuf_tb;
       .egr_cbuf_free_valid          (desc_free_valid),
       .egr_cbuf_free_idx            (desc_free_idx),
       .egr_cbuf_free_answer         (desc_free_answer),
+      .egr_cbuf_free_cells          (desc_free_cells),
       .cbuf_egr_split_room          (split_room),
       .egr_cbuf_split_take_valid    (split_take_valid),
       .egr_cbuf_split_take_cells    (split_take_cells),
@@ -264,6 +269,8 @@ module kntb_cellbuf_tb;
   int seen_uncorrectable;
   int same_bank_pairs;
   int keep_percent;
+  int drop_unread_percent;
+  int dropped_unread;
   int keep_reads_sent;
   int plain_reads_sent;
   int write_queue_peak;
@@ -458,6 +465,7 @@ module kntb_cellbuf_tb;
     tlp.written = 0;
     tlp.cell_read = '{default: 1'b0};
     tlp.cell_keeps = '{default: 0};
+    tlp.dropped = 1'b0;
     tlp.end_kind = END_ENQ;
     tlp.desc_flips = 0;
     tlp.desc = '0;
@@ -560,6 +568,7 @@ module kntb_cellbuf_tb;
     logic [NUM_PORTS-1:0] next_free_valid;
     kntb_desc_idx_t [NUM_PORTS-1:0] next_free_idx;
     logic [NUM_PORTS-1:0] next_free_answer;
+    logic [NUM_PORTS-1:0] next_free_cells;
     kntb_cell_ptr_t written_ptr[NUM_SLOTS];
     bit pair_ready;
 
@@ -774,6 +783,12 @@ module kntb_cellbuf_tb;
             free_pending[client].push_back(desc_idx[client]);
             free_ready_cycle[client].push_back(cycle + $urandom_range(4));
             free_tlp[client].push_back(tlp);
+          end else if (drop_unread_percent > 0 && $urandom_range(99) < drop_unread_percent) begin
+            // dropped unread, as an egress does for a contained port
+            tlp.dropped = 1'b1;
+            free_pending[client].push_back(desc_idx[client]);
+            free_ready_cycle[client].push_back(cycle + $urandom_range(4));
+            free_tlp[client].push_back(tlp);
           end else begin
             returned[client].push_back(tlp);
             returned_idx[client].push_back(desc_idx[client]);
@@ -888,6 +903,14 @@ module kntb_cellbuf_tb;
           answered.push_back(tlp);
           answers_sent++;
         end else begin
+          if (desc_free_cells[client]) begin
+            for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+              cell_memory.delete(int'(tlp.cells[cell_num]));
+              cell_flips.delete(int'(tlp.cells[cell_num]));
+              cells_held--;
+            end
+            dropped_unread++;
+          end
           descs_held--;
           tlps_done++;
         end
@@ -1084,6 +1107,7 @@ module kntb_cellbuf_tb;
     next_free_valid = '0;
     next_free_idx = '0;
     next_free_answer = '0;
+    next_free_cells = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       int cls;
       read_pick[client] = -1;
@@ -1139,6 +1163,7 @@ module kntb_cellbuf_tb;
         // a read toward a contained port is answered by the local unit
         next_free_answer[client] = client != PORT && sent_free_tlp[client].tlp_class == CLS_NP
             && sent_free_tlp[client].num_cells == 0 && $urandom_range(99) < answer_percent;
+        next_free_cells[client] = sent_free_tlp[client].dropped;
       end
     end
 
@@ -1153,6 +1178,7 @@ module kntb_cellbuf_tb;
     desc_free_valid = next_free_valid;
     desc_free_idx = next_free_idx;
     desc_free_answer = next_free_answer;
+    desc_free_cells = next_free_cells;
     wr_valid = next_wr_valid;
     wr_data = next_wr_data;
     arrival_valid = next_arrival_valid;
@@ -1710,6 +1736,39 @@ module kntb_cellbuf_tb;
     inject_percent = 3;
   endtask
 
+  // descriptors dropped by the client without a read free their cells through
+  // the buffer, so the free count comes back to every cell
+  task automatic drop_unread_phase();
+    int total_free;
+    $display("phase: frees of unread descriptors");
+    dropped_unread = 0;
+    drop_unread_percent = 50;
+    inject_percent = 0;
+    all_clients(1'b1);
+    set_traffic(1'b1, 60, 1, 128);
+    run(KEEP_CYCLES);
+    set_traffic(1'b0, 0, 1, 128);
+    drain(20000);
+    drop_unread_percent = 0;
+    run(DROP_SETTLE_CYCLES);
+    total_free = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      total_free += int'(dut.bank_free_count[bank]);
+    end
+    $display("  %0d descriptors freed unread, %0d cells free, %0d descriptors free",
+             dropped_unread, total_free, dut.desc_free_count);
+    if (dropped_unread == 0) begin
+      fail("no descriptor was freed unread");
+    end
+    if (total_free != NUM_CELLS) begin
+      fail($sformatf("%0d cells free after unread frees, expected %0d", total_free, NUM_CELLS));
+    end
+    if (int'(dut.desc_free_count) != NUM_DESCS) begin
+      fail($sformatf("%0d descriptors free after unread frees", dut.desc_free_count));
+    end
+    inject_percent = 3;
+  endtask
+
   int p_credits_before;
   int np_before;
 
@@ -1749,6 +1808,9 @@ module kntb_cellbuf_tb;
     keep_percent = 0;
     desc_free_valid = '0;
     desc_free_answer = '0;
+    desc_free_cells = '0;
+    drop_unread_percent = 0;
+    dropped_unread = 0;
     answer_percent = 0;
     hold_budget = 0;
     hold_only = 1'b0;
@@ -1984,6 +2046,7 @@ module kntb_cellbuf_tb;
     split_read_phase();
     purge_phase();
     keep_phase();
+    drop_unread_phase();
 
     // descriptor errors: one bit is corrected, two bits stop the credits
     $display("phase: descriptor ecc");
