@@ -908,11 +908,12 @@ its fence set, then port 0 without fence. The model predicts the descriptors fre
 answered from the local queue and the posted writes reported per destination, and after each
 purge the free cells of the banks must equal the cells the model holds. No credit may be
 granted while the port is fenced, and every class must get credits within 100 cycles of its
-release. A last purge fills queue ``[1][P]`` with 40 posted writes, lets client 1 pop that
-queue on every free slot, whatever the hint, and purges port 0 with its fence set. The model
-removes the queue at the pulse, after the two answers that pops granted before it still
-receive, so any descriptor answered later fails the case. On the buffer before the detach,
-the same case gave 24 of the walked descriptors to client 1.
+release. A last purge fills queue ``[1][P]`` with at least 40 posted writes, lets client 1 pop
+that queue on every free slot, whatever the hint, and purges port 0 with its fence set. The
+model removes the queue at the pulse, after the two answers that pops granted before it still
+receive, so any descriptor answered later fails the case. With the walk popping the live
+queues instead of detached lists, the same case on seed 1 gave 24 of the walked descriptors to
+client 1.
 
 The keep case runs random traffic in which every cell is read twice with keep and then once
 without. Every read is compared with the data written, the reads with keep must be exactly
@@ -951,12 +952,17 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
    * - Poppy
      - 1 to 4
      - passed, receive rate 100% in all three cases, 35 to 37 same-bank write pairs and a
-       write queue peak of 3 in the single free bank case, purges of 199 to 237, 385 to 399
-       and 17 cycles
+       write queue peak of 3 in the single free bank case, purges of 201 to 239, 389 to 403
+       and 17 cycles, and of 115 to 127 cycles with client pops, in which client 1 took 2 to 6
+       descriptors before the pulse and none after it, 4,250 to 4,328 reads with keep (twice
+       the reads without), 389 to 435 descriptors freed unread and all 512 cells free after
+       both cases
    * - Verilator 5.052 with assertions
      - 1
      - passed, receive rate 100% in all three cases, 33 same-bank write pairs and a write
-       queue peak of 3, purges of 249, 423 and 17 cycles
+       queue peak of 3, purges of 251, 427, 17 and 118 cycles, client 1 took 5 descriptors
+       before the pulse, 4,274 reads with keep, 436 descriptors freed unread, all 512 cells
+       free after both cases
 
 Egress scheduler, ordering and posted re-segmentation
 -----------------------------------------------------
