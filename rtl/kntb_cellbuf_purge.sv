@@ -2,7 +2,8 @@ module kntb_cellbuf_purge
   import kntb_pkg::*;
 #(
     parameter int unsigned PORT = 0,
-    parameter int unsigned QUEUE_SLOTS = 16
+    parameter int unsigned QUEUE_SLOTS = 16,
+    localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,8 +15,8 @@ module kntb_cellbuf_purge
 
     // live queue state and the link of this cycle
     input logic [QUEUE_SLOTS-1:0] queue_nonempty,
-    input kntb_desc_idx_t queue_head[QUEUE_SLOTS],
-    input kntb_desc_idx_t queue_tail[QUEUE_SLOTS],
+    input kntb_desc_idx_t queue_head[NUM_QUEUES],
+    input kntb_desc_idx_t queue_tail[NUM_QUEUES],
     input logic link_valid,
     input logic [QUEUE_SLOTS-1:0] link_hit,
     input kntb_desc_idx_t link_idx,
@@ -25,6 +26,8 @@ module kntb_cellbuf_purge
     // queues taken over by the walk in this cycle; the live queues are empty
     // from the next cycle on
     output logic [QUEUE_SLOTS-1:0] detach,
+    // no client pop in a cycle that may detach, from a flop of its own
+    output logic pop_hold,
 
     // one descriptor per cycle at most, ahead of every client pop
     output logic walk_valid,
@@ -41,7 +44,6 @@ module kntb_cellbuf_purge
     output logic busy
 );
 
-  localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam logic [QUEUE_SLOTS-1:0] FIRST_QUEUE = QUEUE_SLOTS'(1);
 
   typedef enum logic [1:0] {
@@ -53,6 +55,7 @@ module kntb_cellbuf_purge
   purge_state_e state_q;
   logic [NUM_PORTS-1:0] purge_q;
   logic fence_q;
+  logic pop_hold_q;
   // one-hot, so the walked queue is found without a decode
   logic [QUEUE_SLOTS-1:0] cursor_q;
   logic answer_reads_q;
@@ -60,8 +63,8 @@ module kntb_cellbuf_purge
 
   // detached lists
   logic [QUEUE_SLOTS-1:0] list_live_q;
-  kntb_desc_idx_t list_head_q[QUEUE_SLOTS];
-  kntb_desc_idx_t list_tail_q[QUEUE_SLOTS];
+  kntb_desc_idx_t list_head_q[NUM_QUEUES];
+  kntb_desc_idx_t list_tail_q[NUM_QUEUES];
   logic step_q;
   logic step_more_q;
   kntb_desc_idx_t step_idx_q;
@@ -79,9 +82,11 @@ module kntb_cellbuf_purge
     if (!rst_n) begin
       purge_q <= '0;
       fence_q <= 1'b0;
+      pop_hold_q <= 1'b0;
     end else begin
       purge_q <= ctn_purge;
       fence_q <= ctn_purge_fence;
+      pop_hold_q <= ctn_purge != '0;
     end
   end
 
@@ -108,14 +113,15 @@ module kntb_cellbuf_purge
     end
   end
 
-  assign detach = start ? start_target : '0;
+  assign detach   = start ? start_target : '0;
+  assign pop_hold = pop_hold_q;
 
   // a link into a queue in the cycle it is detached joins the detached list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_live_q <= '0;
     end else begin
-      for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         if (detach[queue]) begin
           list_live_q[queue] <= queue_nonempty[queue] || (link_valid && link_hit[queue]);
         end else if (walk_valid && cursor_q[queue] && walk_last) begin
@@ -126,7 +132,7 @@ module kntb_cellbuf_purge
   end
 
   always_ff @(posedge clk) begin
-    for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       if (detach[queue]) begin
         list_head_q[queue] <= queue_nonempty[queue] ? queue_head[queue] : link_idx;
         list_tail_q[queue] <= (link_valid && link_hit[queue]) ? link_idx : queue_tail[queue];
@@ -141,7 +147,7 @@ module kntb_cellbuf_purge
   always_comb begin
     walk_idx = '0;
     cursor_tail = '0;
-    for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       walk_idx = walk_idx | (list_head_q[queue] & {DESC_W{cursor_q[queue]}});
       cursor_tail = cursor_tail | (list_tail_q[queue] & {DESC_W{cursor_q[queue]}});
     end

@@ -549,6 +549,7 @@ module kntb_cellbuf_queues
   logic [QUEUE_SLOTS-1:0] walk_hit;
   kntb_desc_idx_t walk_idx;
   logic [QUEUE_SLOTS-1:0] detach;
+  logic pop_hold;
   kntb_desc_idx_t walk_link_idx;
   logic walk_link_read;
   kntb_desc_idx_t walk_link;
@@ -580,14 +581,15 @@ module kntb_cellbuf_queues
       .ctn_purge_fence    (ctn_purge_fence),
       .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
       .queue_nonempty     (nonempty_q),
-      .queue_head         (head_q),
-      .queue_tail         (tail_q),
+      .queue_head         (head_q[0:NUM_QUEUES-1]),
+      .queue_tail         (tail_q[0:NUM_QUEUES-1]),
       .link_valid         (link_valid),
       .link_hit           (link_hit),
       .link_idx           (link_idx),
       .list_free          (list_path_free),
       .internal_busy      (internal_busy),
       .detach             (detach),
+      .pop_hold           (pop_hold),
       .walk_valid         (walk_valid),
       .walk_hit           (walk_hit),
       .walk_idx           (walk_idx),
@@ -624,7 +626,7 @@ module kntb_cellbuf_queues
         pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
       end
     end
-    pop_valid = pop_valid && !walk_valid && !side_read && !cells_read && detach == '0;
+    pop_valid = pop_valid && !walk_valid && !side_read && !cells_read && !pop_hold;
     pop_grant = '0;
     pop_grant[pop_client] = pop_valid;
     pop_class = pop_head_class[pop_client];
@@ -657,7 +659,7 @@ module kntb_cellbuf_queues
   end
 
   assign pop_on_nonempty = client_read;
-  assign pop_stalled = walk_valid || side_read || cells_read || detach != '0;
+  assign pop_stalled = walk_valid || side_read || cells_read || pop_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
