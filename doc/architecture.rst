@@ -547,9 +547,8 @@ indexes come from a free FIFO that takes one pop and up to five pushes per cycle
 client and one from the buffer itself.
 
 The store read port serves, in this order of priority, the purge walk, the cell read of an
-``ENQ_FREE``, the cell read of a client free with ``egr_cbuf_free_cells`` and the client
-pops. The client pops are granted round robin over the clients with
-a request, one per cycle. The new head and the last-entry flag of every queue are computed from
+``ENQ_FREE``, the cell read of a client free with ``egr_cbuf_free_cells`` and the client pops.
+The client pops are granted round robin over the clients with a request, one per cycle. The new head and the last-entry flag of every queue are computed from
 registered state, and the popped queue is a one-hot vector, so the grant only selects. The
 descriptor is read in the grant cycle, decoded in the next one and registered on the return
 bus of its client in the cycle after that. A corrected descriptor error is counted. The parity
@@ -656,9 +655,8 @@ A descriptor is freed like a client free, and its cells go to the cell release. 
 a descriptor only while the release holds no list waiting and no walked descriptor is still
 being read, without looking at the cells, so a purge takes two cycles per descriptor without
 cells and three per descriptor with cells or one per cell, whichever is more. The link after
-the walked descriptor is read in the cycle after the step, so the link array is read from a
-registered index. A full buffer is
-purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
+the walked descriptor is read in the cycle after the step, from a registered index. A full
+buffer is purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
 one cycle after it is freed. ``cbuf_ctn_purge_done`` pulses once every walked descriptor is
 freed or relinked and every cell has been released.
 
@@ -912,13 +910,13 @@ release. A last purge fills queue ``[1][P]`` with at least 40 posted writes, let
 that queue on every free slot, whatever the hint, and purges port 0 with its fence set. The
 model removes the queue at the pulse, after the two answers that pops granted before it still
 receive, so any descriptor answered later fails the case. With the walk popping the live
-queues instead of detached lists, the same case on seed 1 gave 24 of the walked descriptors to
-client 1.
+queues instead of detached lists, client 1 received 24 descriptors of the walked queue after
+the pulse on seed 1, popping on the hint alone.
 
 The keep case runs random traffic in which every cell is read twice with keep and then once
 without. Every read is compared with the data written, the reads with keep must be exactly
 twice the other reads, and after the drain all 512 cells must be free. With keep ignored by the
-buffer, the free count of the checker fails at the first read with keep.
+buffer, ``a_free_count_consistent`` fails in this case.
 
 The unread free case runs random traffic in which the clients free half of the descriptors
 with cells as soon as they are returned, with ``egr_cbuf_free_cells`` set and without reading
