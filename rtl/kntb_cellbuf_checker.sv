@@ -17,7 +17,11 @@ module kntb_cellbuf_checker
     input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
     input logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
     input logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
+    input logic [NUM_PORTS-1:0] cbuf_egr_desc_empty,
     input kntb_class_e [NUM_PORTS-1:0] cbuf_egr_desc_class,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+    input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
     input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
     input logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
@@ -26,6 +30,7 @@ module kntb_cellbuf_checker
     input logic [NUM_PORTS-1:0][$clog2(CBUF_RD_SLOTS+1)-1:0] read_held,
     input logic [NUM_PORTS-1:0] read_grant,
     input kntb_cell_ptr_t [NUM_PORTS-1:0] read_grant_ptr,
+    input logic [NUM_PORTS-1:0] read_grant_keep,
     input logic [NUM_PORTS-1:0][$clog2(CBUF_POP_SLOTS+1)-1:0] pop_held,
     input logic [NUM_PORTS-1:0] pop_grant,
     input logic pop_stalled,
@@ -48,6 +53,8 @@ module kntb_cellbuf_checker
     input logic internal_list_valid_q,
     input logic take_internal,
     input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic ctn_purge_fence,
+    input logic cbuf_ctn_purge_done,
     input logic purge_busy,
     input logic [$clog2(kntb_cellbuf_pkg::SYNTH_DESCS+1)-1:0] synth_held,
     input logic egr_cbuf_split_take_valid,
@@ -68,12 +75,14 @@ module kntb_cellbuf_checker
   // below reads copies taken at the edge
   logic double_allocation_q;
   logic free_of_unheld_q;
+  logic read_of_unheld_q;
   logic [NUM_SLOTS-1:0] wr_valid_q;
   logic [NUM_SLOTS-1:0] alloc_valid_q;
   logic [NUM_SLOTS-1:0] arrival_valid_q;
   logic [NUM_SLOTS-1:0][7:0] arrival_credits_q;
   logic [NUM_PORTS-1:0] pop_grant_q;
   logic [NUM_PORTS-1:0] read_grant_q;
+  logic [NUM_PORTS-1:0] read_keep_q;
   logic [NUM_PORTS-1:0][BANK_W-1:0] read_grant_bank_q;
 
   // cells written and not yet freed
@@ -81,6 +90,7 @@ module kntb_cellbuf_checker
   logic [NUM_CELLS-1:0] cell_held_d;
   logic double_allocation;
   logic free_of_unheld;
+  logic read_of_unheld;
   logic [CELL_CNT_W:0] held_count;
   logic [CELL_CNT_W:0] free_total;
   logic [CELL_CNT_W:0] reads_pending;
@@ -89,8 +99,12 @@ module kntb_cellbuf_checker
     cell_held_d = cell_held_q;
     double_allocation = 1'b0;
     free_of_unheld = 1'b0;
+    read_of_unheld = 1'b0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (read_grant[client]) begin
+        read_of_unheld |= !cell_held_q[read_grant_ptr[client]];
+      end
+      if (read_grant[client] && !read_grant_keep[client]) begin
         free_of_unheld |= !cell_held_d[read_grant_ptr[client]];
         cell_held_d[read_grant_ptr[client]] = 1'b0;
       end
@@ -116,7 +130,7 @@ module kntb_cellbuf_checker
     // cells read in the last cycle are on their way to the free lists
     reads_pending = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
-      reads_pending = reads_pending + (CELL_CNT_W + 1)'(read_grant_q[client]);
+      reads_pending = reads_pending + (CELL_CNT_W + 1)'(read_grant_q[client] && !read_keep_q[client]);
     end
   end
 
@@ -125,20 +139,24 @@ module kntb_cellbuf_checker
       cell_held_q <= '0;
       double_allocation_q <= 1'b0;
       free_of_unheld_q <= 1'b0;
+      read_of_unheld_q <= 1'b0;
       wr_valid_q <= '0;
       alloc_valid_q <= '0;
       arrival_valid_q <= '0;
       pop_grant_q <= '0;
       read_grant_q <= '0;
+      read_keep_q <= '0;
     end else begin
       cell_held_q <= cell_held_d;
       double_allocation_q <= double_allocation;
       free_of_unheld_q <= free_of_unheld;
+      read_of_unheld_q <= read_of_unheld;
       wr_valid_q <= ing_cbuf_cell_wr_valid;
       alloc_valid_q <= cbuf_ing_cell_alloc_valid;
       arrival_valid_q <= ing_cbuf_arrival_valid;
       pop_grant_q <= pop_grant;
       read_grant_q <= read_grant;
+      read_keep_q <= read_grant & read_grant_keep;
     end
   end
 
@@ -155,6 +173,9 @@ module kntb_cellbuf_checker
 
   a_cell_freed_once :
   assert property (@(posedge clk) disable iff (!rst_n) !free_of_unheld_q);
+
+  a_read_of_held_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_of_unheld_q);
 
   a_free_count_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -261,6 +282,74 @@ module kntb_cellbuf_checker
 
   a_purge_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctn_purge));
+
+  // queues walked by a purge answer every pop granted after the pulse empty,
+  // until the purge is done; a pop is answered two cycles after its grant and
+  // the pulse is registered once before the walk takes the queues
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_q;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_next;
+  logic [2:0] walk_window_q;
+  logic walked_answer_q;
+
+  always_comb begin
+    walked_next = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (ctn_purge[port] && port != PORT) begin
+            walked_next[dest][cls] = dest == port;
+          end else if (ctn_purge[port] && ctn_purge_fence) begin
+            walked_next[dest][cls] = (dest != PORT && cls != int'(CLS_CPL))
+                || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= '0;
+      walk_window_q <= '0;
+      walked_answer_q <= 1'b0;
+    end else begin
+      if (ctn_purge != '0) begin
+        walked_q <= walked_next;
+      end
+      walk_window_q <= {walk_window_q[1:0], 1'b0};
+      if (ctn_purge != '0) begin
+        walk_window_q[0] <= 1'b1;
+      end else if (cbuf_ctn_purge_done) begin
+        walk_window_q[0] <= 1'b0;
+      end else begin
+        walk_window_q[0] <= walk_window_q[0];
+      end
+      walked_answer_q <= 1'b0;
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (walk_window_q[2] && cbuf_egr_desc_valid[client] && !cbuf_egr_desc_empty[client]
+            && walked_q[client][cbuf_egr_desc_class[client]]) begin
+          walked_answer_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // a free with answer set keeps the descriptor, so it cannot free cells
+  logic [NUM_PORTS-1:0] free_cells_answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_cells_answered_q <= '0;
+    end else begin
+      free_cells_answered_q <= egr_cbuf_free_valid & egr_cbuf_free_answer & egr_cbuf_free_cells;
+    end
+  end
+
+  a_free_cells_not_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) free_cells_answered_q == '0);
+
+  a_walked_queue_answered_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !walked_answer_q);
 
   a_split_take_within_room :
   assert property (@(posedge clk) disable iff (!rst_n) !split_overdrawn_q);
