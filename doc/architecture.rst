@@ -1782,14 +1782,19 @@ pool until the buffer frees their descriptors.
 Timeouts
 ~~~~~~~~
 
-A tick counter runs at a quarter of ``timeout_cycles`` (the programmed value shifted right by
-two). Each tick starts a sweep that visits one entry per cycle. The sweep advances the age of
+The tick counter is cleared by reset and counts every cycle. A tick comes exactly every
+``timeout_cycles >> 2`` cycles (1,024 cycles for a ``timeout_cycles`` of 4,096). Each tick starts a
+sweep that visits one entry per cycle, in index order. The sweep advances the age of
 every active or quarantined entry, up to 3. An active head with bytes outstanding, nothing held
 and age 3 times out. An entry in quarantine with age 3 is released. A tick that comes during a
 sweep starts the next sweep as soon as it ends. Engine jobs take priority over the sweep, which
 resumes where it stopped. A read therefore times out between three and four ticks after its head
 was allocated, plus the sweep latency, so between 0.75 and about 1.0 times the programmed
 timeout. Only heads time out, because every later sub-request was allocated after the head.
+
+In a sweep that meets no lookup and no engine job, entry ``i`` is visited a fixed number of cycles
+plus ``i`` after its tick, and a timeout found there is emitted after a fixed latency. Such timeouts
+keep one phase of the tick period once their entry index is subtracted.
 
 A timeout reads the head's static fields in a cycle without a lookup, emits ``TRK_DO_SYNTH``
 with status CA, byte count ``remaining + bytes_after`` and lower address ``end_lower_addr`` minus
@@ -1884,8 +1889,11 @@ earlier than three ticks after the head was issued, that no entry is reused whil
 sub-request is outstanding or before its quarantine ends, and that generations advance 01, 10,
 11. It then purges a requester with six reads in flight, checking that the purge is done within
 2,048 cycles and that no completion of those reads is taken after it, and purges the own port,
-checking that every read in flight gets its answer and nothing stays held. Finally it exhausts
-the shared pool from one source and checks the reserves of the others.
+checking that every read in flight gets its answer and nothing stays held. After the drain it lets
+single reads time out in a tracker without lookups and checks that they keep one phase of the tick
+period. Finally it exhausts the shared pool from one source and checks the reserves of the others.
+It then answers one read of a source at its reservation and one of the source in the shared pool,
+and checks ``trk_egr_avail`` in the cycle of each result against its own count of the entries held.
 
 Local unit
 ----------

@@ -184,7 +184,10 @@ module kntb_tracker_tb;
   int lost_percent;
   int max_subs;
   int tick_period;
+  int tick_phase;
+  int quiet_timeouts;
   bit allocs_on;
+  bit lookups_on;
   bit new_reads_on;
   bit answers_on;
   bit late_on;
@@ -808,7 +811,7 @@ module kntb_tracker_tb;
     ctn_purge_fence = 1'b1;
     purge_request = '0;
     if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
-    if (trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
+    if (lookups_on && trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
       if ($urandom_range(0, 9) == 0) drive_unexpected();
       else if (late_on && $urandom_range(0, 7) == 0) drive_late();
       else if (answers_on) drive_answer();
@@ -856,6 +859,108 @@ module kntb_tracker_tb;
     end
     return count;
   endfunction
+
+  // a read of one sub-request from one source, driven for a single cycle
+  task automatic issue_single(int source, bit lost);
+    read_c r;
+    @(negedge clk);
+    egr_trk_alloc_valid = 1'b0;
+    ing_trk_lookup_valid = 1'b0;
+    r = new_read(source);
+    open_read[source] = r.id;
+    r.subs = 1;
+    r.bytes = r.sub_bytes[0];
+    r.sub_lost[0] = lost;
+    r.any_lost = lost;
+    egr_trk_alloc_valid = 1'b1;
+    egr_trk_alloc_entry = '0;
+    egr_trk_alloc_entry.source = kntb_port_t'(source);
+    egr_trk_alloc_entry.requester_id = r.requester_id;
+    egr_trk_alloc_entry.tag = r.tag;
+    egr_trk_alloc_entry.lower_addr = 7'(r.addr);
+    egr_trk_alloc_entry.byte_count = 13'(r.bytes);
+    egr_trk_alloc_entry.chain_first = 1'b1;
+    egr_trk_alloc_entry.chain_last = 1'b1;
+    egr_trk_alloc_entry.sub_bytes = 13'(r.bytes);
+  endtask
+
+  // what trk_egr_avail must show for the entries each source holds
+  function automatic logic [NUM_PORTS-1:0] expected_avail(int held_by[NUM_PORTS]);
+    int total;
+    int shared_used;
+    logic [NUM_PORTS-1:0] avail;
+    total = 0;
+    shared_used = 0;
+    foreach (held_by[s]) begin
+      total += held_by[s];
+      if (held_by[s] > int'(RESERVED)) shared_used += held_by[s] - int'(RESERVED);
+    end
+    avail = '0;
+    foreach (held_by[s]) begin
+      avail[s] = s != PORT && total < int'(ENTRIES) &&
+          (held_by[s] < int'(RESERVED) || shared_used < int'(SHARED));
+    end
+    return avail;
+  endfunction
+
+  // answer one whole read of a source in a single completion, and check trk_egr_avail in the
+  // cycle of its result, which follows the release by one cycle
+  task automatic release_one(int source);
+    int pick;
+    read_c r;
+    int k;
+    int address;
+    lookup_item_t item;
+    pick = -1;
+    foreach (pending_read[i]) begin
+      if (pick < 0 && reads[pending_read[i]].source == source) pick = i;
+    end
+    if (pick < 0) begin
+      error($sformatf("no read of source %0d to answer", source));
+      return;
+    end
+    r = reads[pending_read[pick]];
+    k = pending_sub[pick];
+    address = r.addr + r.sub_start[k];
+    item.expected = 1'b1;
+    item.read_id = r.id;
+    item.sub = k;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, k);
+    item.hdr.byte_count = 13'(r.sub_bytes[k]);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.cpl_status = CPL_SC;
+    item.hdr.length = 10'((address + r.sub_bytes[k] + 3) / 4 - address / 4);
+    r.sub_sent[k] = r.sub_bytes[k];
+    r.sub_answered[k] = 1'b1;
+    pending_read.delete(pick);
+    pending_sub.delete(pick);
+    pending_time.delete(pick);
+
+    @(negedge clk);
+    egr_trk_alloc_valid = 1'b0;
+    while (!trk_ing_lookup_ready) @(negedge clk);
+    lookups.push_back(item);
+    ing_trk_lookup_valid = 1'b1;
+    ing_trk_lookup_hdr   = item.hdr;
+    lookups_sent++;
+    @(negedge clk);
+    ing_trk_lookup_valid = 1'b0;
+    while (!(trk_ing_result_valid && trk_ing_result.lookup)) @(negedge clk);
+    used[source]--;
+    if (trk_egr_avail != expected_avail(used)) begin
+      error($sformatf(
+            "source %0d released an entry: trk_egr_avail %b, expected %b",
+            source,
+            trk_egr_avail,
+            expected_avail(
+                used
+            )
+            ));
+    end
+    @(negedge clk);
+  endtask
 
   // a purge of one port by containment, with its done pulse expected within 2,048 cycles
   task automatic contain(int port);
@@ -917,6 +1022,7 @@ module kntb_tracker_tb;
 
   initial begin
     errors = 0;
+    quiet_timeouts = 0;
     purges = 0;
     contained_reads = 0;
     purge_answers = 0;
@@ -941,6 +1047,7 @@ module kntb_tracker_tb;
     lost_percent = 0;
     max_subs = 8;
     allocs_on = 1'b1;
+    lookups_on = 1'b1;
     new_reads_on = 1'b1;
     answers_on = 1'b1;
     late_on = 1'b0;
@@ -1039,6 +1146,44 @@ module kntb_tracker_tb;
     end
     late_on = 1'b0;
     repeat (6 * TIMEOUT_SHORT / 4 + 2000) cycle();
+
+    // with no lookups the sweep keeps the phase of the tick, so single reads left unanswered
+    // time out at the same cycle modulo the tick period, offset by their entry index
+    allocs_on  = 1'b0;
+    lookups_on = 1'b0;
+    tick_phase = -1;
+    for (int n = 0; n < 6; n++) begin
+      int id;
+      int phase;
+      repeat ($urandom_range(1, tick_period)) cycle();
+      issue_single((n % 2 == 0) ? 0 : 3, 1'b1);
+      id = reads.size() - 1;
+      stall = 0;
+      while (!reads[id].ended && stall < 6 * tick_period) begin
+        cycle();
+        stall++;
+      end
+      if (!reads[id].ended) begin
+        error($sformatf("read %0d never timed out", id));
+        continue;
+      end
+      phase = int'((reads[id].end_time - longint'(reads[id].sub_entry[0])) % tick_period);
+      if (phase < 0) phase += tick_period;
+      if (tick_phase < 0) begin
+        tick_phase = phase;
+      end else if (phase != tick_phase) begin
+        error($sformatf(
+              "read %0d at entry %0d timed out at phase %0d of the tick, expected %0d",
+              id,
+              reads[id].sub_entry[0],
+              phase,
+              tick_phase
+              ));
+      end
+      quiet_timeouts++;
+    end
+    lookups_on = 1'b1;
+    repeat (5 * tick_period) cycle();
     set_timeout(TIMEOUT_LONG);
     allocs_on = 1'b0;
     repeat (16) cycle();
@@ -1053,26 +1198,10 @@ module kntb_tracker_tb;
     for (int s = 0; s < NUM_PORTS; s++) begin
       if (s == PORT) continue;
       for (int n = 0; n < 400 && trk_egr_avail[s]; n++) begin
+        issue_single(s, 1'b0);
+        used[s]++;
         @(negedge clk);
-        egr_trk_alloc_valid  = 1'b0;
-        ing_trk_lookup_valid = 1'b0;
-        if (trk_egr_avail[s] && open_read[s] < 0) begin
-          void'(new_read(s));
-          open_read[s] = reads.size() - 1;
-          reads[open_read[s]].subs = 1;
-          reads[open_read[s]].bytes = reads[open_read[s]].sub_bytes[0];
-          egr_trk_alloc_valid = 1'b1;
-          egr_trk_alloc_entry = '0;
-          egr_trk_alloc_entry.source = kntb_port_t'(s);
-          egr_trk_alloc_entry.requester_id = reads[open_read[s]].requester_id;
-          egr_trk_alloc_entry.tag = reads[open_read[s]].tag;
-          egr_trk_alloc_entry.lower_addr = 7'(reads[open_read[s]].addr);
-          egr_trk_alloc_entry.byte_count = 13'(reads[open_read[s]].bytes);
-          egr_trk_alloc_entry.chain_first = 1'b1;
-          egr_trk_alloc_entry.chain_last = 1'b1;
-          egr_trk_alloc_entry.sub_bytes = 13'(reads[open_read[s]].bytes);
-          used[s]++;
-        end
+        egr_trk_alloc_valid = 1'b0;
       end
       @(negedge clk);
       egr_trk_alloc_valid = 1'b0;
@@ -1086,6 +1215,10 @@ module kntb_tracker_tb;
       end
     end
     if (trk_egr_avail != '0) error("entries offered with the table full");
+
+    // a source at its reservation, then one in the shared pool, each gives back one entry
+    release_one(2);
+    release_one(0);
 
     // answer everything and drain again
     answers_on = 1'b1;
@@ -1120,7 +1253,7 @@ module kntb_tracker_tb;
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 2 && contained_reads > 2 && purge_answers > 2 &&
-        late_sent > 10) begin
+        late_sent > 10 && quiet_timeouts == 6) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
