@@ -442,7 +442,8 @@ firewall rejections at their boundaries, unsupported types, expected and unexpec
 ID-based ordering, a segment rewrite through BAR0 followed in the next beat by a request to that
 segment, and segment read-back. Backpressure is random on the enqueue, drop and tracker ports. A
 containment phase follows: reads, writes and completions toward an unavailable port mixed with traffic to an
-available one, the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
+available one, held completions toward an unavailable port (reported to the tracker as dropped, with their
+cell counts), the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
 while fenced, a TLP cut by the fence, and a TLP whose first beats arrive before the release and whose rest
 arrives after it. The testbench counts the drops it expects from its own model and compares them with
 ``ing_regs_drops``, and checks that the posted counters did not count dropped writes. It prints

@@ -56,6 +56,8 @@ module kntb_ingress_tb;
   typedef struct {
     logic [TRK_W-1:0] entry;
     kntb_desc_idx_t desc;
+    bit dropped;
+    int cells;
   } held_report_t;
 
   typedef struct {
@@ -215,6 +217,7 @@ module kntb_ingress_tb;
   int lookups_finished = 0;
   int synth_ops = 0;
   int hold_ops = 0;
+  int held_drops = 0;
   bit inject_ops = 1;
   tlp_c sent[$];
   tlp_c pending[$];
@@ -636,7 +639,8 @@ module kntb_ingress_tb;
         check(enq_op == (e.hold ? ENQ_HOLD : ENQ_QUEUE), $sformatf(
               "tlp %0d enqueue operation %s", current_tlp.id, enq_op.name()));
         if (enq_op == ENQ_HOLD) begin
-          held_expected.push_back('{entry: TRK_W'(current_tlp.hdr.tag / 2), desc: enq_idx});
+          held_expected.push_back('{entry: TRK_W'(current_tlp.hdr.tag / 2), desc: enq_idx,
+                                  dropped: 1'b0, cells: 0});
           hold_ops++;
         end
         if (e.check_stamp) begin
@@ -666,6 +670,11 @@ module kntb_ingress_tb;
               ));
         current_drop_seen = 1;
         check_cells(current_tlp, drop_cells, int'(drop_num_cells), "drop");
+        if (e.hold && !drop_cells_only) begin
+          held_expected.push_back('{entry: TRK_W'(current_tlp.hdr.tag / 2), desc: '0,
+                                  dropped: 1'b1, cells: e.num_cells});
+          held_drops++;
+        end
         finish_header();
       end
       if (err.valid) begin
@@ -677,9 +686,24 @@ module kntb_ingress_tb;
         held_report_t report;
         check(held_expected.size() != 0, "held descriptor reported without a hold");
         report = held_expected.pop_front();
-        check(!trk_held_dropped, "held completion reported dropped");
-        check(trk_held_entry == report.entry && trk_held_desc == report.desc, $sformatf(
-              "held report entry %0d descriptor %0d", trk_held_entry, trk_held_desc));
+        check(trk_held_dropped == report.dropped && trk_held_entry == report.entry, $sformatf(
+              "held report entry %0d dropped %b, expected %0d dropped %b",
+              trk_held_entry,
+              trk_held_dropped,
+              report.entry,
+              report.dropped
+              ));
+        if (report.dropped) begin
+          check(int'(trk_held_cells) == report.cells, $sformatf(
+                "dropped held completion of entry %0d reported with %0d cells, expected %0d",
+                trk_held_entry,
+                trk_held_cells,
+                report.cells
+                ));
+        end else begin
+          check(trk_held_desc == report.desc, $sformatf(
+                "held report entry %0d descriptor %0d", trk_held_entry, trk_held_desc));
+        end
       end
       if (trk_op_credit) begin
         trk_credits++;
@@ -1023,6 +1047,14 @@ module kntb_ingress_tb;
     for (int i = 0; i < 100; i++) random_tlp();
     wait_drained();
 
+    // held completions toward an unavailable port 2 go back to the tracker as dropped
+    set_containment(0, 4'b0100, 0);
+    for (int i = 0; i < 16; i++) begin
+      send(make_cpl(i % 4 != 3, TAG_W'(2 + 4 * (i % 4)), 1 + 8 * i));
+      send(make_cpl(1, TAG_W'(4 * (i % 4)), 2));
+    end
+    wait_drained();
+
     // a blocked host loses its own non-posted requests, and nothing else
     set_containment(0, 4'b0000, 1);
     for (int i = 0; i < 40; i++) begin
@@ -1343,9 +1375,13 @@ module kntb_ingress_tb;
     end
     check(ops_expected.size() == 0 && trk_credits == 4, "tracker operations outstanding");
     check(held_expected.size() == 0, "held descriptors not reported to the tracker");
-    check(synth_ops > 5 && hold_ops > 5 && trk_ops_done > 20, $sformatf(
-          "too few tracker operations: %0d error completions, %0d holds, %0d in all", synth_ops,
-          hold_ops, trk_ops_done));
+    check(synth_ops > 5 && hold_ops > 5 && held_drops > 5 && trk_ops_done > 20, $sformatf(
+          "too few tracker operations: %0d error completions, %0d holds, %0d held drops, %0d in all",
+          synth_ops,
+          hold_ops,
+          held_drops,
+          trk_ops_done
+          ));
 
     $display("cycles %0d tlps %0d enqueues %0d drops %0d checks %0d errors %0d", $time / 2,
              sent.size(), enq_count, drop_count, checks, errors);
