@@ -135,3 +135,60 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - Every sub-request but the last ends at an address aligned to the Max Read Request Size, and an off-boundary
        completion tail is joined to the next completion of the same read.
      - ``completion_rcb`` (fails: completion re-split not built)
+   * - 18
+     - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
+       first piece has already read. A read frees its cell, so the second read sees a freed cell, which may
+       already hold another TLP's data, and the cell is freed twice.
+     - high
+     - A cell read carries a keep flag. Every read of a shared cell but the last keeps it, and the last frees it.
+     - ``cellbuf_unit`` keep phase, ``egress_shifted`` (top level)
+   * - 19
+     - The egress purge frees prefetched descriptors that it never reads, and a client free releases no cells,
+       so their cells are lost.
+     - high
+     - A client free may ask the buffer to release the descriptor's cells as well.
+     - ``cellbuf_unit`` unread-free phase
+   * - 20
+     - A purge walk of buffer 0 frees queue [1][P] one descriptor per cycle while egress 1 keeps popping it, so
+       about half of the contained host's queued writes still reach host 1 and its reads are issued.
+     - medium
+     - The purge detaches every queue it will walk in one cycle, so later pops of those queues are answered
+       empty.
+     - ``cellbuf_unit`` purge phase with a client popping the walked queue
+   * - 21
+     - A host that withheld credits is blocked and purged, so no head waits for it and no beat is sent. Its
+       stall score neither rises nor falls and stays above the threshold, and it is blocked again at every
+       release.
+     - high
+     - The egress clears the stall scores of its port while the port is unavailable.
+     - ``egress_unit`` stall phase
+   * - 22
+     - One host rings a doorbell mapped to vector 0 every few cycles, and another host's doorbell maps to
+       vector 3. The MSI-X sender always takes the lowest pending vector, so vector 3 is never sent.
+     - high
+     - Pending vectors of one host are served round robin.
+     - ``msix_order`` (top level), ``regs_unit``
+   * - 23
+     - An MSI-X write is a posted internal TLP, and posted heads do not check ordering stamps, so it could pass
+       the 4 KB write that came before its doorbell.
+     - high
+     - No change was needed. The internal candidate of an egress, an MSI-X write or a completion, is eligible
+       only when its stamps toward every peer are met, as the ordering rules state.
+     - ``doorbell_msix`` (top level)
+   * - 24
+     - A host is blocked for withholding posted credits while it still returns completion credits. Its new
+       reads are dropped and completions toward it are discarded, so its reads end in neither their byte count
+       nor an error completion at the bridge.
+     - high
+     - None. A blocked host is being contained, and the architecture drops its requests because no completion
+       can be promised to reach it. Its own completion timeout ends those reads, and management must release
+       it. Listed in the known issues.
+     - ``stall_isolation_np`` (top level)
+   * - 25
+     - Host 2's posted write reaches the bridge one cycle before host 1's doorbell write toward the same host
+       executes. The MSI-X write is stamped before host 2's write is counted and may be sent first.
+     - low
+     - The MSI-X write is stamped when it reaches the port slice, after the doorbell write executed. The
+       interface now states the guarantee for the ringing host's own earlier writes and for writes already
+       enqueued, and leaves the order free against another host's write still in the ingress.
+     - ``doorbell_msix`` (top level, a third host's write 64 cycles ahead of the doorbell)

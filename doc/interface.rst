@@ -355,9 +355,11 @@ cycles after they change.
 
 An MSI-X write to host h leaves port h as an MWr with requester ID ``bdf`` of port h, tag 0, traffic class 0, no
 attributes, length 1, first byte enable ``1111``, last byte enable ``0000``, the message address and the message
-data. It is sent only after every posted write that any peer had sent toward host h before the register write
-that raised it executed. A host that reads its doorbell or message in its interrupt handler therefore finds the
-data that the peer wrote before ringing. Up to four MSI-X writes per host wait in the bridge at a time. Further
+data. It is sent only after every posted write toward host h that the ringing host sent before the register write
+that raised it, and after every posted write of another host that the bridge had enqueued when that register write
+executed. A write of another host still in the ingress at that moment may be sent before or after the MSI-X write,
+and the order is free. A host that reads its doorbell or message in its interrupt handler therefore finds the data
+that the peer wrote before ringing. Up to four MSI-X writes per host wait in the bridge at a time. Further
 interrupts stay in the pending bits until one leaves.
 
 Errors and logging
