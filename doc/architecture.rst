@@ -508,9 +508,11 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
    * - ``cbuf_egr_voq_nonempty[c][class]``
      - out
      - Queue ``[c][class]`` held a descriptor one cycle earlier. A hint only.
-   * - ``egr_cbuf_rd_valid[c]``, ``egr_cbuf_rd_ptr[c]``, ``egr_cbuf_rd_tag[c]``
+   * - ``egr_cbuf_rd_valid[c]``, ``egr_cbuf_rd_ptr[c]``, ``egr_cbuf_rd_tag[c]``,
+       ``egr_cbuf_rd_keep[c]``
      - in
-     - Cell read. Spends one read slot. Ignored for the own-port client.
+     - Cell read. Spends one read slot. Ignored for the own-port client. With ``keep`` set
+       the cell stays allocated after the read.
    * - ``cbuf_egr_rd_credit[c]``
      - out
      - One-cycle pulse, one read slot given back
@@ -518,10 +520,12 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
        ``cbuf_egr_rd_uncorrectable[c]``
      - out
      - Answer to the oldest read of client ``c``, corrected
-   * - ``egr_cbuf_free_valid[c]``, ``egr_cbuf_free_idx[c]``, ``egr_cbuf_free_answer[c]``
+   * - ``egr_cbuf_free_valid[c]``, ``egr_cbuf_free_idx[c]``, ``egr_cbuf_free_answer[c]``,
+       ``egr_cbuf_free_cells[c]``
      - in
      - Descriptor free, one per client and cycle, no handshake. With ``answer`` set the
-       descriptor is relinked into the local queue instead.
+       descriptor is relinked into the local queue instead. With ``cells`` set the buffer
+       also frees the payload cells of the descriptor.
 
 .. list-table:: Enqueue, split-read pool and containment
    :header-rows: 1
@@ -606,7 +610,11 @@ want the same bank the one nearest a rotating first position wins, and the posit
 every cycle, so every client is first once in four cycles. The winner of each bank is chosen
 without looking at the bank writes, and a write only cancels its grant, so the bank address
 does not wait for the write decision. A granted read frees its cell, which reaches the free
-list of its bank one cycle later and is counted as free from that cycle. Data is decoded in
+list of its bank one cycle later and is counted as free from that cycle. A read with
+``egr_cbuf_rd_keep`` set returns the same data and leaves the cell allocated. A client reads a
+cell with keep when a later read needs the same cell, as when a completion piece starts inside
+a cell that the piece before it ends in, and sends the last read of the cell without keep.
+Every cell must be read exactly once without keep, and no read may follow it. Data is decoded in
 the cycle after the bank read and registered per client, with ``cbuf_egr_rd_uncorrectable``
 set when any of the eight words had an uncorrectable error.
 
@@ -646,6 +654,15 @@ A client must free a descriptor only after the read credit of its last cell read
 back. The cell is then free, and the charges of the descriptor are released after it, which
 the credit rules below rely on.
 
+A client that drops a descriptor without reading its cells (an egress dropping a prefetched
+head of a contained port) frees it with ``egr_cbuf_free_cells`` set. Every cell of such a
+descriptor must still be allocated, so none of them may have been read without keep, and
+``answer`` must not be set with it. The free waits in a vector of one bit per descriptor until
+the store read port is free, its cell list is then read and handed to the cell release, and
+the descriptor is freed as the buffer frees its own. The cells are therefore free some cycles
+after the free, one per cycle, and the descriptor charges may be released before the last of
+them, which the bank balance limit covers.
+
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -659,8 +676,8 @@ indexes come from a free FIFO that takes one pop and up to five pushes per cycle
 client and one from the buffer itself.
 
 The store read port serves, in this order of priority, the purge walk, the cell read of an
-``ENQ_FREE`` and the client pops. The client pops are granted round robin over the clients with
-a request, one per cycle. The new head and the last-entry flag of every queue are computed from
+``ENQ_FREE``, the cell read of a client free with ``egr_cbuf_free_cells`` and the client pops.
+The client pops are granted round robin over the clients with a request, one per cycle. The new head and the last-entry flag of every queue are computed from
 registered state, and the popped queue is a one-hot vector, so the grant only selects. The
 descriptor is read in the grant cycle, decoded in the next one and registered on the return
 bus of its client in the cycle after that. A corrected descriptor error is counted. The parity
@@ -668,8 +685,9 @@ of every link is checked when the link is read after a pop. An uncorrectable des
 or a link parity error is fatal: the buffer stops granting credits until the global reset and
 reports ``ERR_ECC_UNCORR``.
 
-Drops and the descriptors that the buffer frees itself hand their cells to one cell release
-that frees one cell per cycle. The two sources take turns when both wait, so
+Drops, client frees with cells and the descriptors that the buffer frees itself hand their
+cells to one cell release that frees one cell per cycle. Drops and the lists of the buffer take
+turns when both wait, so
 ``cbuf_ing_drop_ready`` can stay low for up to 15 cycles. A descriptor of the local queue has
 returned its payload cells with a cells-only drop, so the buffer never frees cells for it.
 
@@ -735,10 +753,16 @@ cells out of the receive credits. The pool size should therefore stay well below
 Purge
 ~~~~~
 
-A purge pulse of port ``x`` starts a walk of the queues below, one descriptor per cycle, ahead
-of every client pop. The containment sequencer must not start a purge before the last one is
-done, and the queues walked must receive no enqueues during the walk, which the
-unavailability of ``x`` and the fence of its ingress ensure.
+A purge pulse of port ``x`` is registered, and in the next cycle every queue listed below is
+detached: its head and tail move into registers of the walk and the queue is marked empty. A
+descriptor linked into such a queue in that same cycle joins the detached list. From the next
+cycle on, a client pop of a detached queue is answered empty, so no descriptor of a contained
+port reaches a client after the pulse. No client pop is granted in the detach cycle. The walk
+then frees or answers the detached lists, one descriptor at a time, ahead of every client pop.
+The containment sequencer must not start a purge before the last one is done. A descriptor
+linked into a walked queue after the detach cycle is not purged, so the queues walked must
+receive no enqueues during the walk, which the unavailability of ``x`` and the fence of its
+ingress ensure.
 
 .. list-table:: Queues walked by the purge of port x
    :header-rows: 1
@@ -756,11 +780,12 @@ unavailability of ``x`` and the fence of its ingress ensure.
      - none
      - none
 
-A descriptor is freed like a client free, and its cells go to the cell release. The walk pops
+A descriptor is freed like a client free, and its cells go to the cell release. The walk reads
 a descriptor only while the release holds no list waiting and no walked descriptor is still
 being read, without looking at the cells, so a purge takes two cycles per descriptor without
-cells and three per descriptor with cells or one per cell, whichever is more. A full buffer is
-purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
+cells and three per descriptor with cells or one per cell, whichever is more. The link after
+the walked descriptor is read in the cycle after the step, from a registered index. A full
+buffer is purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
 one cycle after it is freed. ``cbuf_ctn_purge_done`` pulses once every walked descriptor is
 freed or relinked and every cell has been released.
 
@@ -933,6 +958,8 @@ asserts the properties below.
      - Meaning
    * - ``a_cell_allocated_once``, ``a_cell_freed_once``
      - No cell is written while held or freed while free.
+   * - ``a_read_of_held_cell``
+     - Every granted read, with or without keep, names a held cell.
    * - ``a_free_count_consistent``
      - Free cells, held cells and the cells read in the last cycle add up to 512.
    * - ``a_write_on_allocated_pointer``, ``a_pointers_distinct``, ``a_write_slot_order``
@@ -961,6 +988,11 @@ asserts the properties below.
      - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
    * - ``a_purge_after_done``, ``a_purge_one_port``
      - A purge starts only when the last one is done, for one port.
+   * - ``a_free_cells_not_answered``
+     - No client free has both ``answer`` and ``cells`` set.
+   * - ``a_walked_queue_answered_empty``
+     - From the pulse until the purge is done, every pop of a walked queue that is granted
+       after the detach cycle is answered empty.
    * - ``a_link_names_held``, ``a_hold_takes_free_index``
      - ``ENQ_LINK`` and ``ENQ_FREE`` name a held descriptor, and ``ENQ_HOLD`` never takes one.
    * - ``a_split_take_within_room``, ``a_synth_within_reserve``
@@ -1003,7 +1035,23 @@ its fence set, then port 0 without fence. The model predicts the descriptors fre
 answered from the local queue and the posted writes reported per destination, and after each
 purge the free cells of the banks must equal the cells the model holds. No credit may be
 granted while the port is fenced, and every class must get credits within 100 cycles of its
-release.
+release. A last purge fills queue ``[1][P]`` with at least 40 posted writes, lets client 1 pop
+that queue on every free slot, whatever the hint, and purges port 0 with its fence set. The
+model removes the queue at the pulse, after the two answers that pops granted before it still
+receive, so any descriptor answered later fails the case. With the walk popping the live
+queues instead of detached lists, client 1 received 24 descriptors of the walked queue after
+the pulse on seed 1, popping on the hint alone.
+
+The keep case runs random traffic in which every cell is read twice with keep and then once
+without. Every read is compared with the data written, the reads with keep must be exactly
+twice the other reads, and after the drain all 512 cells must be free. With keep ignored by the
+buffer, ``a_free_count_consistent`` fails in this case.
+
+The unread free case runs random traffic in which the clients free half of the descriptors
+with cells as soon as they are returned, with ``egr_cbuf_free_cells`` set and without reading
+them. The model releases the cells at the free. After the drain and 32 more cycles all 512
+cells and 256 descriptors must be free. With the cells flag ignored, every cell of the case
+leaks and the count check fails.
 
 The descriptor error counts are predicted by the testbench. Every descriptor queued when a bit
 of the descriptor store is flipped is marked, and its return counts as corrected after one
@@ -1031,12 +1079,17 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
    * - Poppy
      - 1 to 4
      - passed, receive rate 100% in all three cases, 35 to 37 same-bank write pairs and a
-       write queue peak of 3 in the single free bank case, purges of 199 to 237, 385 to 399
-       and 17 cycles
+       write queue peak of 3 in the single free bank case, purges of 201 to 239, 389 to 403
+       and 17 cycles, and of 115 to 127 cycles with client pops, in which client 1 took 2 to 6
+       descriptors before the pulse and none after it, 4,250 to 4,328 reads with keep (twice
+       the reads without), 389 to 435 descriptors freed unread and all 512 cells free after
+       both cases
    * - Verilator 5.052 with assertions
      - 1
      - passed, receive rate 100% in all three cases, 33 same-bank write pairs and a write
-       queue peak of 3, purges of 249, 423 and 17 cycles
+       queue peak of 3, purges of 251, 427, 17 and 118 cycles, client 1 took 5 descriptors
+       before the pulse, 4,274 reads with keep, 436 descriptors freed unread, all 512 cells
+       free after both cases
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------

@@ -34,6 +34,12 @@ module kntb_cellbuf_tb;
   localparam int SPLIT_CREDIT_MIN_CELLS = 16;
   localparam int SYNTH_DESCS = 16;
   localparam int PURGE_CYCLES_MAX = 2048;
+  localparam int PURGE_POP_DESCS = 40;
+  // reads with keep before the read that frees a cell
+  localparam int KEEP_READS_MAX = 2;
+  localparam int KEEP_CYCLES = 3000;
+  // cells of a descriptor freed with its cells reach the free lists one per cycle
+  localparam int DROP_SETTLE_CYCLES = 32;
 
   typedef enum int {
     END_ENQ,
@@ -51,8 +57,10 @@ module kntb_cellbuf_tb;
     int written;
     kntb_cell_ptr_t cells[MAX_TLP_CELLS];
     bit cell_read[MAX_TLP_CELLS];
+    int cell_keeps[MAX_TLP_CELLS];
     kntb_desc_t desc;
     end_kind_e end_kind;
+    bit dropped;
     int desc_flips;
     int enq_cycle;
     kntb_desc_idx_t idx;
@@ -62,6 +70,7 @@ module kntb_cellbuf_tb;
     kntb_cell_ptr_t ptr;
     int tag;
     int flips;
+    bit keep;
     bit last;
     tlp_t tlp;
   } read_t;
@@ -115,6 +124,7 @@ module kntb_cellbuf_tb;
   logic [NUM_PORTS-1:0] cell_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0] cell_rd_ptr;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_rd_tag;
+  logic [NUM_PORTS-1:0] cell_rd_keep;
   logic [NUM_PORTS-1:0] cell_rd_credit;
   logic [NUM_PORTS-1:0] cell_valid;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cell_tag;
@@ -123,6 +133,7 @@ module kntb_cellbuf_tb;
   logic [NUM_PORTS-1:0] desc_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] desc_free_idx;
   logic [NUM_PORTS-1:0] desc_free_answer;
+  logic [NUM_PORTS-1:0] desc_free_cells;
   kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
   kntb_err_event_t err_event;
   logic [CELL_CNT_W-1:0] split_room;
@@ -175,6 +186,7 @@ module kntb_cellbuf_tb;
       .egr_cbuf_rd_valid            (cell_rd_valid),
       .egr_cbuf_rd_ptr              (cell_rd_ptr),
       .egr_cbuf_rd_tag              (cell_rd_tag),
+      .egr_cbuf_rd_keep             (cell_rd_keep),
       .cbuf_egr_rd_credit           (cell_rd_credit),
       .cbuf_egr_rd_valid            (cell_valid),
       .cbuf_egr_rd_tag              (cell_tag),
@@ -183,6 +195,7 @@ module kntb_cellbuf_tb;
       .egr_cbuf_free_valid          (desc_free_valid),
       .egr_cbuf_free_idx            (desc_free_idx),
       .egr_cbuf_free_answer         (desc_free_answer),
+      .egr_cbuf_free_cells          (desc_free_cells),
       .cbuf_egr_split_room          (split_room),
       .egr_cbuf_split_take_valid    (split_take_valid),
       .egr_cbuf_split_take_cells    (split_take_cells),
@@ -232,6 +245,9 @@ module kntb_cellbuf_tb;
   tlp_t free_tlp[NUM_PORTS][$];
   // client link state: slots held and pops waiting for their answer
   int pop_slots[NUM_PORTS];
+  int descs_popped[NUM_PORTS];
+  // pop this class in every cycle a slot is free, whatever the hint says
+  int pop_only_class[NUM_PORTS];
   int read_slots[NUM_PORTS];
   kntb_class_e pops_sent[NUM_PORTS][$];
   int pops_sent_cycle[NUM_PORTS][$];
@@ -252,6 +268,11 @@ module kntb_cellbuf_tb;
   int seen_corrected;
   int seen_uncorrectable;
   int same_bank_pairs;
+  int keep_percent;
+  int drop_unread_percent;
+  int dropped_unread;
+  int keep_reads_sent;
+  int plain_reads_sent;
   int write_queue_peak;
   bit bursting;
   int tlps_done;
@@ -394,6 +415,7 @@ module kntb_cellbuf_tb;
       pop_slots[client] = CBUF_POP_SLOTS;
       read_slots[client] = CBUF_RD_SLOTS;
       descs_at_client[client] = 0;
+      descs_popped[client] = 0;
       next_tag[client] = 0;
     end
   endfunction
@@ -442,6 +464,8 @@ module kntb_cellbuf_tb;
     tlp.num_cells = has_data ? tlp_cells(length) : 0;
     tlp.written = 0;
     tlp.cell_read = '{default: 1'b0};
+    tlp.cell_keeps = '{default: 0};
+    tlp.dropped = 1'b0;
     tlp.end_kind = END_ENQ;
     tlp.desc_flips = 0;
     tlp.desc = '0;
@@ -538,11 +562,13 @@ module kntb_cellbuf_tb;
     logic [NUM_PORTS-1:0] next_cell_rd_valid;
     kntb_cell_ptr_t [NUM_PORTS-1:0] next_cell_rd_ptr;
     logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] next_cell_rd_tag;
+    logic [NUM_PORTS-1:0] next_cell_rd_keep;
     int read_pick[NUM_PORTS];
     int read_desc[NUM_PORTS];
     logic [NUM_PORTS-1:0] next_free_valid;
     kntb_desc_idx_t [NUM_PORTS-1:0] next_free_idx;
     logic [NUM_PORTS-1:0] next_free_answer;
+    logic [NUM_PORTS-1:0] next_free_cells;
     kntb_cell_ptr_t written_ptr[NUM_SLOTS];
     bit pair_ready;
 
@@ -712,6 +738,7 @@ module kntb_cellbuf_tb;
             continue;
           end
           tlp = voq[client][cls].pop_front();
+          descs_popped[client]++;
         end
         tlp.idx = desc_idx[client];
         if (tlp.desc_flips == 1) begin
@@ -756,6 +783,12 @@ module kntb_cellbuf_tb;
             free_pending[client].push_back(desc_idx[client]);
             free_ready_cycle[client].push_back(cycle + $urandom_range(4));
             free_tlp[client].push_back(tlp);
+          end else if (drop_unread_percent > 0 && $urandom_range(99) < drop_unread_percent) begin
+            // dropped unread, as an egress does for a contained port
+            tlp.dropped = 1'b1;
+            free_pending[client].push_back(desc_idx[client]);
+            free_ready_cycle[client].push_back(cycle + $urandom_range(4));
+            free_tlp[client].push_back(tlp);
           end else begin
             returned[client].push_back(tlp);
             returned_idx[client].push_back(desc_idx[client]);
@@ -777,8 +810,14 @@ module kntb_cellbuf_tb;
         read_t read;
         int index;
         index = pending_read_desc[client];
-        returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
-        returned_cells_left[client][index]--;
+        if (cell_rd_keep[client]) begin
+          returned[client][index].cell_keeps[pending_read_pick[client]]++;
+          keep_reads_sent++;
+        end else begin
+          returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
+          returned_cells_left[client][index]--;
+          plain_reads_sent++;
+        end
         next_tag[client] = (next_tag[client] + 1) % (1 << CELL_RD_TAG_W);
         read_slots[client]--;
         if (read_limit[client] > 0) begin
@@ -787,7 +826,8 @@ module kntb_cellbuf_tb;
         read.ptr = cell_rd_ptr[client];
         read.tag = int'(cell_rd_tag[client]);
         read.flips = cell_flips.exists(int'(read.ptr)) ? cell_flips[int'(read.ptr)] : 0;
-        read.last = returned_cells_left[client][index] == 0;
+        read.keep = cell_rd_keep[client];
+        read.last = !read.keep && returned_cells_left[client][index] == 0;
         read.tlp = returned[client][index];
         read.tlp.idx = returned_idx[client][index];
         if (read.last) begin
@@ -822,6 +862,9 @@ module kntb_cellbuf_tb;
             if (cell_data[client] !== cell_memory[int'(read.ptr)]) begin
               fail($sformatf("cell %0d data mismatch (flips %0d)", read.ptr, read.flips));
             end
+          end
+          if (read.keep) begin
+            continue;
           end
           cell_memory.delete(int'(read.ptr));
           cell_flips.delete(int'(read.ptr));
@@ -860,6 +903,14 @@ module kntb_cellbuf_tb;
           answered.push_back(tlp);
           answers_sent++;
         end else begin
+          if (desc_free_cells[client]) begin
+            for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+              cell_memory.delete(int'(tlp.cells[cell_num]));
+              cell_flips.delete(int'(tlp.cells[cell_num]));
+              cells_held--;
+            end
+            dropped_unread++;
+          end
           descs_held--;
           tlps_done++;
         end
@@ -1052,9 +1103,11 @@ module kntb_cellbuf_tb;
     next_cell_rd_valid = '0;
     next_cell_rd_ptr = '0;
     next_cell_rd_tag = '0;
+    next_cell_rd_keep = '0;
     next_free_valid = '0;
     next_free_idx = '0;
     next_free_answer = '0;
+    next_free_cells = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       int cls;
       read_pick[client] = -1;
@@ -1063,10 +1116,11 @@ module kntb_cellbuf_tb;
         continue;
       end
       // mostly on the nonempty hint, sometimes on any class
-      cls = $urandom_range(NUM_CLASSES - 1);
+      cls = (pop_only_class[client] >= 0) ? pop_only_class[client] :
+          $urandom_range(NUM_CLASSES - 1);
       if (pop_slots[client] > 0
           && returned[client].size() + pops_sent[client].size() < descs_per_client
-          && (voq_nonempty[client][cls] || $urandom_range(
+          && (voq_nonempty[client][cls] || pop_only_class[client] >= 0 || $urandom_range(
               9
           ) == 0) && $urandom_range(
               3
@@ -1095,8 +1149,10 @@ module kntb_cellbuf_tb;
         end
         if (read_pick[client] >= 0) begin
           next_cell_rd_valid[client] = 1'b1;
-          next_cell_rd_ptr[client]   = returned[client][read_desc[client]].cells[read_pick[client]];
-          next_cell_rd_tag[client]   = CELL_RD_TAG_W'(next_tag[client]);
+          next_cell_rd_ptr[client] = returned[client][read_desc[client]].cells[read_pick[client]];
+          next_cell_rd_tag[client] = CELL_RD_TAG_W'(next_tag[client]);
+          next_cell_rd_keep[client] = keep_percent > 0 && $urandom_range(99) < keep_percent &&
+              returned[client][read_desc[client]].cell_keeps[read_pick[client]] < KEEP_READS_MAX;
         end
       end
       if (free_pending[client].size() > 0 && free_ready_cycle[client][0] <= cycle) begin
@@ -1107,12 +1163,14 @@ module kntb_cellbuf_tb;
         // a read toward a contained port is answered by the local unit
         next_free_answer[client] = client != PORT && sent_free_tlp[client].tlp_class == CLS_NP
             && sent_free_tlp[client].num_cells == 0 && $urandom_range(99) < answer_percent;
+        next_free_cells[client] = sent_free_tlp[client].dropped;
       end
     end
 
     cell_rd_valid = next_cell_rd_valid;
     cell_rd_ptr = next_cell_rd_ptr;
     cell_rd_tag = next_cell_rd_tag;
+    cell_rd_keep = next_cell_rd_keep;
     pending_read_desc = read_desc;
     pending_read_pick = read_pick;
     pop_valid = next_pop_valid;
@@ -1120,6 +1178,7 @@ module kntb_cellbuf_tb;
     desc_free_valid = next_free_valid;
     desc_free_idx = next_free_idx;
     desc_free_answer = next_free_answer;
+    desc_free_cells = next_free_cells;
     wr_valid = next_wr_valid;
     wr_data = next_wr_data;
     arrival_valid = next_arrival_valid;
@@ -1223,6 +1282,7 @@ module kntb_cellbuf_tb;
   task automatic all_clients(input bit enable);
     for (int client = 0; client < NUM_PORTS; client++) begin
       client_enable[client] = enable;
+      pop_only_class[client] = -1;
       read_bank_only[client] = -1;
       read_limit[client] = -1;
     end
@@ -1442,6 +1502,22 @@ module kntb_cellbuf_tb;
     for (int dest = 0; dest < NUM_PORTS; dest++) begin
       expected_posted[dest] = 0;
       seen_posted[dest] = 0;
+    end
+    purge = NUM_PORTS'(1) << target;
+    purge_fence = with_fence;
+    step();
+    purge = '0;
+    start = cycle;
+    done_count = 0;
+    // pops granted up to the pulse are still answered from the queues
+    repeat (2) begin
+      step();
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        seen_posted[dest] += int'(purged_posted[dest]);
+      end
+      done_count += int'(purge_done);
+    end
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         bit freed;
         bit answered_read;
@@ -1479,12 +1555,6 @@ module kntb_cellbuf_tb;
     if (target == PORT && with_fence) begin
       answered.delete();
     end
-    purge = NUM_PORTS'(1) << target;
-    purge_fence = with_fence;
-    step();
-    purge = '0;
-    start = cycle;
-    done_count = 0;
     while (cycle - start < PURGE_CYCLES_MAX) begin
       step();
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -1510,6 +1580,13 @@ module kntb_cellbuf_tb;
              ));
       end
     end
+    // reads of descriptors popped before the pulse finish first
+    read_limit = '{default: 0};
+    while (reads_in_flight[1].size() > 0 || reads_in_flight[2].size() > 0
+           || reads_in_flight[3].size() > 0) begin
+      step();
+    end
+    run(2);
     total_free = 0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       total_free += int'(dut.bank_free_count[bank]);
@@ -1567,10 +1644,129 @@ module kntb_cellbuf_tb;
     end
     all_clients(1'b1);
     drain(40000);
+    purge_with_pops();
     drop_percent = 5;
     local_percent = 5;
     inject_percent = 3;
     np_data_percent = 20;
+  endtask
+
+  // the port's own buffer walks a queue that its client keeps popping on the
+  // hint; pops granted after the pulse must be answered empty
+  task automatic purge_with_pops();
+    int queued;
+    int start;
+    int popped_before;
+    int popped_total;
+    all_clients(1'b0);
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 60, 1, 16);
+    start = cycle;
+    while (voq[1][CLS_P].size() + ending.size() + arriving.size() < PURGE_POP_DESCS
+           && cycle - start < 20000) begin
+      step();
+    end
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+    queued = voq[1][CLS_P].size();
+    descs_per_client = NUM_DESCS;
+    client_enable[1] = 1'b1;
+    pop_only_class[1] = int'(CLS_P);
+    fenced = 1'b1;
+    popped_before = descs_popped[1];
+    run(8);
+    purge_port(PORT, 1'b1);
+    popped_total = descs_popped[1] - popped_before;
+    run(100);
+    if (descs_popped[1] - popped_before != popped_total) begin
+      fail("a walked queue returned a descriptor after the purge");
+    end
+    $display("  client 1 took %0d of %0d queued posted writes, the walk freed the other %0d",
+             popped_total, queued, queued - popped_total);
+    if (queued < PURGE_POP_DESCS || popped_total == 0) begin
+      fail("the purge with client pops was not set up");
+    end
+    fenced = 1'b0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_balance[cls]  = 0;
+      data_balance[cls] = 0;
+      delayed_hdr[cls]  = 0;
+      delayed_data[cls] = 0;
+    end
+    delayed_credits.delete();
+    descs_per_client = 6;
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    all_clients(1'b1);
+    drain(40000);
+  endtask
+
+  // cells read with keep return their data and stay allocated until the
+  // read without keep, so the free count comes back to every cell
+  task automatic keep_phase();
+    int total_free;
+    $display("phase: cell reads with keep");
+    keep_reads_sent = 0;
+    plain_reads_sent = 0;
+    keep_percent = 100;
+    inject_percent = 0;
+    all_clients(1'b1);
+    set_traffic(1'b1, 60, 1, 128);
+    run(KEEP_CYCLES);
+    set_traffic(1'b0, 0, 1, 128);
+    drain(20000);
+    keep_percent = 0;
+    run(4);
+    total_free = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      total_free += int'(dut.bank_free_count[bank]);
+    end
+    $display("  %0d reads with keep, %0d without, %0d cells free", keep_reads_sent,
+             plain_reads_sent, total_free);
+    if (plain_reads_sent == 0 || keep_reads_sent != KEEP_READS_MAX * plain_reads_sent) begin
+      fail("not every cell was read twice with keep before its last read");
+    end
+    if (total_free != NUM_CELLS) begin
+      fail($sformatf("%0d cells free after reads with keep, expected %0d", total_free, NUM_CELLS));
+    end
+    inject_percent = 3;
+  endtask
+
+  // descriptors dropped by the client without a read free their cells through
+  // the buffer, so the free count comes back to every cell
+  task automatic drop_unread_phase();
+    int total_free;
+    $display("phase: frees of unread descriptors");
+    dropped_unread = 0;
+    drop_unread_percent = 50;
+    inject_percent = 0;
+    all_clients(1'b1);
+    set_traffic(1'b1, 60, 1, 128);
+    run(KEEP_CYCLES);
+    set_traffic(1'b0, 0, 1, 128);
+    drain(20000);
+    drop_unread_percent = 0;
+    run(DROP_SETTLE_CYCLES);
+    total_free = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      total_free += int'(dut.bank_free_count[bank]);
+    end
+    $display("  %0d descriptors freed unread, %0d cells free, %0d descriptors free",
+             dropped_unread, total_free, dut.desc_free_count);
+    if (dropped_unread == 0) begin
+      fail("no descriptor was freed unread");
+    end
+    if (total_free != NUM_CELLS) begin
+      fail($sformatf("%0d cells free after unread frees, expected %0d", total_free, NUM_CELLS));
+    end
+    if (int'(dut.desc_free_count) != NUM_DESCS) begin
+      fail($sformatf("%0d descriptors free after unread frees", dut.desc_free_count));
+    end
+    inject_percent = 3;
   endtask
 
   int p_credits_before;
@@ -1608,8 +1804,13 @@ module kntb_cellbuf_tb;
     drop_cells_only = 1'b0;
     pop_valid = '0;
     cell_rd_valid = '0;
+    cell_rd_keep = '0;
+    keep_percent = 0;
     desc_free_valid = '0;
     desc_free_answer = '0;
+    desc_free_cells = '0;
+    drop_unread_percent = 0;
+    dropped_unread = 0;
     answer_percent = 0;
     hold_budget = 0;
     hold_only = 1'b0;
@@ -1844,6 +2045,8 @@ module kntb_cellbuf_tb;
 
     split_read_phase();
     purge_phase();
+    keep_phase();
+    drop_unread_phase();
 
     // descriptor errors: one bit is corrected, two bits stop the credits
     $display("phase: descriptor ecc");
