@@ -1274,10 +1274,10 @@ carries the byte count and lower address of its first byte, which the piece regi
 
 The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``, and ``num_cells``
 counts every cell the piece touches. When ``first_dw`` is not zero, ``cells[0]`` also holds the end of
-the piece before, which has already read it, and a cell read frees the cell. The data side must
-therefore keep that cell from the piece before and shift the payload by whole DWs. A source offers
-one completion head at a time, so no other completion piece of the same source is granted between
-two pieces of one completion, and one kept cell per source is enough. ``join_cells`` is zero. No
+the piece before. The data side reads that cell with keep for the piece before and shifts the payload
+by whole DWs, as described in "Egress data side". A source offers one completion head at a time, so
+no other completion piece of the same source is granted between two pieces of one completion.
+``join_cells`` is zero. No
 original read and no translated address crosses 4 KB, so no piece does either.
 
 Issue
@@ -1382,10 +1382,8 @@ and pieces already granted are still sent. The purge of prefetched heads, the ma
 of a contained source and ``egr_ctn_purge_done`` are not yet implemented. The completion tail join is not built, so a
 completion that is not the last of its read and ends off the requester's read completion boundary
 (a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
-end, and only the pieces cut by the egress are guaranteed to end on the boundary. The data side
-reads ``cells[0]`` of a piece that starts inside a cell although the piece before has read and
-freed it, so egress_shifted fails. Only a completion above the requester's Max Payload Size
-produces such pieces. The internal source sends at most one TLP every two cycles.
+end, and only the pieces cut by the egress are guaranteed to end on the boundary. The internal
+source sends at most one TLP every two cycles.
 
 The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
 stall settings are registered at the egress boundary, and the issue stage holds two pieces so that
@@ -1444,6 +1442,19 @@ The data side stages every piece so that payload DW *i* lies in DW *i* mod 16 of
      - the slot after it, below DW *J* mod 16
 
 Each piece keeps both rotations and slot offsets, computed at acceptance, so the grant of a read only compares the cell index with ``join_cells`` and adds an offset to the slot. The rotation is two levels of 4:1 selection on each bit and stands alone in the cycle after the return register, so it never meets the packer's own selection. The DWs that follow a joined tail in its last cell are written into the slots of the rest of the payload, and are overwritten there by the next cell. That cell always returns later, because a piece reads all its cells from one buffer and every buffer answers in request order. DWs that follow the end of the payload land in slots of the same piece and are never sent.
+
+Shared cells
+~~~~~~~~~~~~
+
+The pieces of a cut completion do not end on cell boundaries, so a piece that ends inside a cell shares that cell with the next piece of its descriptor. A 512-byte completion at lower address 0x20 cut at 128 bytes, for example, gives a first piece of DWs 0 to 23 in cells 0 and 1 and a second piece that starts at DW 8 of cell 1. The reader sets ``egr_cbuf_rd_keep`` on the read of the last cell of a piece when all of the following hold:
+
+* ``last_piece`` is low,
+* the piece has payload and at least one cell of its own descriptor (``num_cells`` greater than ``join_cells``),
+* the payload ends inside a cell, which is (``first_dw`` + length) mod 16 ≠ 0 without a join and (length − ``join_dws``) mod 16 ≠ 0 with one.
+
+The buffer returns the data of a read with keep and leaves the cell allocated. The next piece reads the cell again as its first cell, without keep unless it also ends there, and that read frees it. Every other read is sent without keep. The flag is computed when the piece is accepted and stored with the job, so the reader only combines it with its last-cell compare.
+
+The cells of a joined tail are read for the last time by the piece that joins them, because that piece also frees the tail's descriptor, so a tail cell is never kept by the joining piece. The piece before the join is not the last piece of the tail's descriptor and follows the rule above, so the tail's first cell is kept when that piece ends inside it. The rule relies on the pieces of one descriptor being accepted in order, which holds because a source offers one completion head at a time. Posted writes are cut at multiples of the Max Payload Size from a cell boundary and never share a cell.
 
 Descriptor free
 ~~~~~~~~~~~~~~~
@@ -1511,9 +1522,9 @@ A piece holds at most 512 bytes of payload and at most eight cells, so a piece t
 Checker
 ~~~~~~~
 
-``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP. ``kntb_egress_xmit_reader_checker`` is bound to every reader and checks that its read slots never number more than eight and match the reads the buffer has not yet taken, that a read is sent only with a slot, and that a free leaves only after the reads before it were taken.
+``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP. ``kntb_egress_xmit_reader_checker`` is bound to every reader and checks that its read slots never number more than eight and match the reads the buffer has not yet taken, that a read is sent only with a slot, that a free leaves only after the reads before it were taken, and that no cell is read after a read without keep has freed it. A cell marked as freed is cleared only by a job pushed after that read, because only such a job can name the cell again once the buffer has reused it.
 
-The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset, and every TLP is compared byte by byte with the testbench's own payload, including zero fill. The unit is reset once in mid-traffic, with a piece offered in the first cycle after release. The bulk phases measure the table above, with the return latency set by the plusarg ``bulk_latency`` (4 by default).
+The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset. In about 5% of the remaining picks, a completion of up to 256 DWs is placed from DW 0 of fresh cells and cut at random lengths into pieces that are offered back to back. The first of these is the 0x20 example above. The source buffer model counts the pieces that read each cell, expects keep on every read of a cell but the last, frees the cell on that read and flags any read of a cell it does not hold. Every TLP is compared byte by byte with the testbench's own payload, including zero fill. The unit is reset once in mid-traffic, with a piece offered in the first cycle after release. The bulk phases measure the table above, with the return latency set by the plusarg ``bulk_latency`` (4 by default).
 
 Statistics
 ----------

@@ -8,8 +8,7 @@ module kntb_egress_xmit
     input logic rst_n,
 
     input logic sched_xmit_valid,
-    // the class is for the scheduler side, and the free of a joined tail is
-    // not passed to the cell readers yet
+    // the class is for the scheduler side
     /* verilator lint_off UNUSEDSIGNAL */
     input kntb_piece_t sched_xmit_piece,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,6 +17,7 @@ module kntb_egress_xmit
     output logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
     output kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr,
     output logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    output logic [NUM_PORTS-1:0] egr_cbuf_rd_keep,
     input logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
     input logic [NUM_PORTS-1:0] cbuf_egr_rd_valid,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag,
@@ -73,6 +73,9 @@ module kntb_egress_xmit
   logic [2:0] piece_tail_dws;
   logic [HALF_DWS-1:0] piece_last_keep;
   logic piece_free_desc;
+  logic [DW_POS_W-1:0] piece_end_dw;
+  logic piece_own_cells;
+  logic piece_keep_last;
   logic piece_read;
   kntb_staged_piece_t piece_entry;
   kntb_read_job_t piece_job;
@@ -179,6 +182,17 @@ module kntb_egress_xmit
   assign piece_tail_dws = piece_dws[2:0];
   assign piece_last_keep = !piece_has_payload ? '0 :
       (piece_tail_dws == '0) ? '1 : HALF_DWS'((HALF_DWS'(1) << piece_tail_dws) - 1'b1);
+
+  // The next piece of the descriptor starts in the last cell when the
+  // payload ends inside it, so that read keeps the cell. Cells of a joined
+  // tail are read for the last time by the joining piece.
+  assign piece_end_dw = (sched_xmit_piece.join_cells == '0) ?
+      sched_xmit_piece.first_dw + piece_dws[DW_POS_W-1:0] :
+      piece_dws[DW_POS_W-1:0] - sched_xmit_piece.join_dws[DW_POS_W-1:0];
+  assign piece_own_cells = sched_xmit_piece.num_cells > sched_xmit_piece.join_cells;
+  assign piece_keep_last = !sched_xmit_piece.last_piece && !piece_internal && piece_has_payload &&
+      piece_own_cells && (piece_end_dw != '0);
+
   assign piece_read = !piece_internal && ((piece_cells != '0) || sched_xmit_piece.last_piece ||
       sched_xmit_piece.join_free);
 
@@ -204,6 +218,7 @@ module kntb_egress_xmit
     piece_job.num_cells = piece_cells;
     piece_job.base = alloc_seq;
     piece_job.piece = piece_wr_ptr;
+    piece_job.keep_last = piece_keep_last;
     piece_job.free_desc = piece_free_desc;
     piece_job.desc_idx = sched_xmit_piece.desc_idx;
     piece_job.join_free = sched_xmit_piece.join_free && !piece_internal;
@@ -225,6 +240,7 @@ module kntb_egress_xmit
       assign egr_cbuf_rd_valid[source] = 1'b0;
       assign egr_cbuf_rd_ptr[source] = '0;
       assign egr_cbuf_rd_tag[source] = '0;
+      assign egr_cbuf_rd_keep[source] = 1'b0;
       assign egr_cbuf_free_valid[source] = 1'b0;
       assign egr_cbuf_free_idx[source] = '0;
       assign egr_cbuf_free_answer[source] = 1'b0;
@@ -246,6 +262,7 @@ module kntb_egress_xmit
           .egr_cbuf_rd_valid            (egr_cbuf_rd_valid[source]),
           .egr_cbuf_rd_ptr              (egr_cbuf_rd_ptr[source]),
           .egr_cbuf_rd_tag              (egr_cbuf_rd_tag[source]),
+          .egr_cbuf_rd_keep             (egr_cbuf_rd_keep[source]),
           .reader_xmit_rd_piece         (reader_piece[source]),
           .cbuf_egr_rd_credit           (cbuf_egr_rd_credit[source]),
           .egr_cbuf_free_valid          (egr_cbuf_free_valid[source]),

@@ -32,6 +32,7 @@ package kntb_egress_xmit_pkg;
     logic [TLP_CELL_CNT_W-1:0] num_cells;
     kntb_cell_seq_t base;
     kntb_piece_idx_t piece;
+    logic keep_last;
     logic free_desc;
     kntb_desc_idx_t desc_idx;
     logic join_free;

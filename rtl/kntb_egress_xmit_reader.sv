@@ -14,6 +14,7 @@ module kntb_egress_xmit_reader
     output logic egr_cbuf_rd_valid,
     output kntb_cell_ptr_t egr_cbuf_rd_ptr,
     output logic [CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
+    output logic egr_cbuf_rd_keep,
     output kntb_piece_idx_t reader_xmit_rd_piece,
     input logic cbuf_egr_rd_credit,
 
@@ -143,6 +144,7 @@ module kntb_egress_xmit_reader
     if (issue) begin
       egr_cbuf_rd_ptr <= head_job.cells[cell_index];
       egr_cbuf_rd_tag <= CELL_RD_TAG_W'(cell_seq[STAGE_W-1:0]);
+      egr_cbuf_rd_keep <= cell_last && head_job.keep_last;
       reader_xmit_rd_piece <= head_job.piece;
     end
   end

@@ -7,6 +7,7 @@ module kntb_egress_xmit_reader_checker
   input logic clk,
   input logic rst_n,
   input logic xmit_reader_push_valid,
+  input kntb_read_job_t xmit_reader_push_job,
   input logic reader_xmit_full,
   input logic issue,
   input logic credit_q,
@@ -17,11 +18,14 @@ module kntb_egress_xmit_reader_checker
   input logic free_release,
   input logic [5:0] free_lag,
   input logic egr_cbuf_rd_valid,
+  input kntb_cell_ptr_t egr_cbuf_rd_ptr,
+  input logic egr_cbuf_rd_keep,
   input logic egr_cbuf_free_valid,
   input logic [1:0] free_push
 );
 
   logic [5:0] outstanding;
+  logic [NUM_CELLS-1:0] cell_freed;
 
   assign outstanding = issued_q - taken_q;
 
@@ -61,12 +65,37 @@ module kntb_egress_xmit_reader_checker
   a_free_registered :
   assert property (@(posedge clk) disable iff (!rst_n) free_release |=> egr_cbuf_free_valid);
 
+  // A read without keep frees its cell. The cell can only come back in a
+  // job pushed after that read, so a job pushed later clears the mark and
+  // a read of a marked cell is one of an older job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_freed <= '0;
+    end else begin
+      if (xmit_reader_push_valid) begin
+        for (int index = 0; index < MAX_TLP_CELLS; index++) begin
+          if (index < int'(xmit_reader_push_job.num_cells)) begin
+            cell_freed[xmit_reader_push_job.cells[index]] <= 1'b0;
+          end
+        end
+      end
+      if (egr_cbuf_rd_valid && !egr_cbuf_rd_keep) begin
+        cell_freed[egr_cbuf_rd_ptr] <= 1'b1;
+      end
+    end
+  end
+
+  a_no_read_after_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_cbuf_rd_valid |-> !cell_freed[egr_cbuf_rd_ptr]);
+
 endmodule
 
 bind kntb_egress_xmit_reader kntb_egress_xmit_reader_checker u_reader_checker (
   .clk                   (clk),
   .rst_n                 (rst_n),
   .xmit_reader_push_valid(xmit_reader_push_valid),
+  .xmit_reader_push_job  (xmit_reader_push_job),
   .reader_xmit_full      (reader_xmit_full),
   .issue                 (issue),
   .credit_q              (credit_q),
@@ -77,6 +106,8 @@ bind kntb_egress_xmit_reader kntb_egress_xmit_reader_checker u_reader_checker (
   .free_release          (free_release),
   .free_lag              (free_lag),
   .egr_cbuf_rd_valid     (egr_cbuf_rd_valid),
+  .egr_cbuf_rd_ptr       (egr_cbuf_rd_ptr),
+  .egr_cbuf_rd_keep      (egr_cbuf_rd_keep),
   .egr_cbuf_free_valid   (egr_cbuf_free_valid),
   .free_push             (free_push)
 );

@@ -90,6 +90,7 @@ module kntb_top
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_rd_ptr;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_rd_keep;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_rd_credit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_rd_valid;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag;
@@ -112,6 +113,7 @@ module kntb_top
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_rd_ptr;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_rd_tag;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_rd_keep;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_rd_credit;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ret_valid;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_ret_tag;
@@ -242,6 +244,7 @@ module kntb_top
         egr_cbuf_rd_valid[buffer][client] = (client != buffer) && egr_rd_valid[client][buffer];
         egr_cbuf_rd_ptr[buffer][client] = egr_rd_ptr[client][buffer];
         egr_cbuf_rd_tag[buffer][client] = egr_rd_tag[client][buffer];
+        egr_cbuf_rd_keep[buffer][client] = egr_rd_keep[client][buffer];
         egr_rd_credit[client][buffer] = cbuf_egr_rd_credit[buffer][client];
         egr_ret_valid[client][buffer] = cbuf_egr_rd_valid[buffer][client];
         egr_ret_tag[client][buffer] = cbuf_egr_rd_tag[buffer][client];
@@ -386,7 +389,7 @@ module kntb_top
       .egr_cbuf_rd_valid            (egr_cbuf_rd_valid[port]),
       .egr_cbuf_rd_ptr              (egr_cbuf_rd_ptr[port]),
       .egr_cbuf_rd_tag              (egr_cbuf_rd_tag[port]),
-      .egr_cbuf_rd_keep             ('0),
+      .egr_cbuf_rd_keep             (egr_cbuf_rd_keep[port]),
       .cbuf_egr_rd_credit           (cbuf_egr_rd_credit[port]),
       .cbuf_egr_rd_valid            (cbuf_egr_rd_valid[port]),
       .cbuf_egr_rd_tag              (cbuf_egr_rd_tag[port]),
@@ -430,6 +433,7 @@ module kntb_top
       .egr_cbuf_rd_valid          (egr_rd_valid[port]),
       .egr_cbuf_rd_ptr            (egr_rd_ptr[port]),
       .egr_cbuf_rd_tag            (egr_rd_tag[port]),
+      .egr_cbuf_rd_keep           (egr_rd_keep[port]),
       .cbuf_egr_rd_credit         (egr_rd_credit[port]),
       .cbuf_egr_rd_valid          (egr_ret_valid[port]),
       .cbuf_egr_rd_tag            (egr_ret_tag[port]),

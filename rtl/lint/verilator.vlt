@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_regs_drops*"
 
 // the egress takes no cancel of the tracker yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*trk_egr_cancel_*"
+
+// the statistics unit, the only user of its read latency, is not part of this build
+lint_off -rule UNUSEDPARAM -file "*rtl/kntb_pkg.sv" -match "*STATS_RD_LATENCY*"

@@ -34,6 +34,7 @@ module kntb_egress_tb;
   kntb_desc_t [NUM_PORTS-1:0] cbuf_egr_desc;
   logic [NUM_PORTS-1:0] egr_cbuf_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr;
+  logic [NUM_PORTS-1:0] egr_cbuf_rd_keep;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag;
   logic [NUM_PORTS-1:0] cbuf_egr_rd_credit;
   logic [NUM_PORTS-1:0] cbuf_egr_rd_valid;
@@ -92,6 +93,7 @@ module kntb_egress_tb;
     .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
     .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
     .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
+    .egr_cbuf_rd_keep           (egr_cbuf_rd_keep),
     .cbuf_egr_rd_credit         (cbuf_egr_rd_credit),
     .cbuf_egr_rd_valid          (cbuf_egr_rd_valid),
     .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
@@ -179,6 +181,7 @@ module kntb_egress_tb;
   typedef struct {
     kntb_cell_ptr_t ptr;
     logic [CELL_RD_TAG_W-1:0] tag;
+    logic keep;
     int delay;
   } tb_cell_return_t;
 
@@ -962,10 +965,10 @@ module kntb_egress_tb;
         if (read_queue[q].size() > 0 && cell_gnt_allow[q]) begin
           tb_cell_return_t ret;
           ret = read_queue[q].pop_front();
-          // a read frees its cell in the buffer
+          // a read without keep frees its cell in the buffer
           if (cell_live[q][ret.ptr] == 0)
             fail($sformatf("cell %0d of source %0d read after it was freed", ret.ptr, q));
-          else cell_live[q][ret.ptr]--;
+          else if (!ret.keep) cell_live[q][ret.ptr]--;
           ret.delay = CELL_LATENCY - 1;
           cell_pipe[q].push_back(ret);
           cbuf_egr_rd_credit[q] <= 1'b1;
@@ -977,6 +980,7 @@ module kntb_egress_tb;
             fail($sformatf("read slots of source %0d overrun", q));
           ret.ptr = egr_cbuf_rd_ptr[q];
           ret.tag = egr_cbuf_rd_tag[q];
+          ret.keep = egr_cbuf_rd_keep[q];
           ret.delay = 0;
           read_queue[q].push_back(ret);
         end

@@ -7,6 +7,8 @@ module kntb_xmit_tb;
   localparam int unsigned BULK_PIECES = 128;
   localparam int unsigned STALL_LIMIT = 5000;
   localparam int unsigned ERROR_LIMIT = 20;
+  localparam int unsigned CHAIN_PERCENT = 5;
+  localparam int unsigned CHAIN_MAX_DWS = 256;
 
   typedef enum int {
     MODE_RANDOM,
@@ -43,6 +45,7 @@ module kntb_xmit_tb;
   logic [NUM_PORTS-1:0] egr_cbuf_rd_valid;
   kntb_cell_ptr_t [NUM_PORTS-1:0] egr_cbuf_rd_ptr;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag;
+  logic [NUM_PORTS-1:0] egr_cbuf_rd_keep;
   logic [NUM_PORTS-1:0] cbuf_egr_rd_credit;
   logic [NUM_PORTS-1:0] cbuf_egr_rd_valid;
   logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_rd_tag;
@@ -71,6 +74,7 @@ module kntb_xmit_tb;
       .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
       .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
       .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
+      .egr_cbuf_rd_keep           (egr_cbuf_rd_keep),
       .cbuf_egr_rd_credit         (cbuf_egr_rd_credit),
       .cbuf_egr_rd_valid          (cbuf_egr_rd_valid),
       .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
@@ -109,9 +113,11 @@ module kntb_xmit_tb;
   bit cell_written[NUM_PORTS][NUM_CELLS];
   bit cell_bad[NUM_PORTS][NUM_CELLS];
   int cell_piece[NUM_PORTS][NUM_CELLS];
+  int cell_reads_left[NUM_PORTS][NUM_CELLS];
   cell_return_t return_queue[NUM_PORTS][$];
   kntb_cell_ptr_t read_ptr_queue[NUM_PORTS][$];
   logic [CELL_RD_TAG_W-1:0] read_tag_queue[NUM_PORTS][$];
+  logic read_keep_queue[NUM_PORTS][$];
   longint unsigned return_last[NUM_PORTS];
 
   // scoreboard
@@ -121,6 +127,16 @@ module kntb_xmit_tb;
   int piece_cells_needed[int];
   int piece_cells_granted[int];
   int next_piece_id;
+  int piece_frees;
+
+  // pieces of one completion cut at any dw, offered back to back
+  kntb_piece_t chain_piece[$];
+  expect_tlp_t chain_expect[$];
+  int chain_frees[$];
+  bit directed_chain_done;
+  int unsigned chains_made;
+  int unsigned shared_cells;
+  int unsigned keep_reads;
   int join_frees;
   int unsigned pieces_cleared;
   int unsigned resets_done;
@@ -191,6 +207,118 @@ module kntb_xmit_tb;
     return hdr;
   endfunction
 
+  // One completion in fresh cells from dw 0, cut into pieces of any length.
+  // A piece that ends inside a cell shares it with the next piece, so the
+  // model counts the pieces that read each cell and expects keep on every
+  // read of it but the last.
+  function automatic void make_chain(input int unsigned source);
+    int unsigned total;
+    int unsigned cells;
+    int unsigned start;
+    int unsigned length;
+    int unsigned piece_count;
+    int unsigned cut_length[$];
+    logic [31:0] payload_dw[$];
+    int unsigned pointer_of[$];
+    kntb_desc_idx_t desc_idx;
+
+    // the example of a 512-byte completion at lower address 0x20 and a
+    // max payload size of 128 bytes comes first
+    if (!directed_chain_done) begin
+      directed_chain_done = 1'b1;
+      total = 128;
+      cut_length = '{24, 32, 32, 32, 8};
+    end else begin
+      total = pick(2, CHAIN_MAX_DWS);
+      start = 0;
+      while (start < total) begin
+        length = chance(50) ? 8 * pick(1, 16) : pick(1, MAX_TLP_CELLS * BEAT_DWS);
+        if (length > MAX_TLP_CELLS * BEAT_DWS - start % BEAT_DWS) begin
+          length = MAX_TLP_CELLS * BEAT_DWS - start % BEAT_DWS;
+        end
+        if (length > total - start) begin
+          length = total - start;
+        end
+        cut_length.push_back(length);
+        start += length;
+      end
+    end
+    chains_made++;
+
+    for (int dw = 0; dw < int'(total); dw++) begin
+      payload_dw.push_back($urandom);
+    end
+    cells = (total + BEAT_DWS - 1) / BEAT_DWS;
+    for (int index = 0; index < int'(cells); index++) begin
+      int unsigned pointer;
+      kntb_beat_t  data;
+      do begin
+        pointer = $urandom % NUM_CELLS;
+      end while (cell_written[source][pointer] || (pointer inside {pointer_of}));
+      for (int word = 0; word < BEAT_DWS; word++) begin
+        data[32*word+:32] = (BEAT_DWS * index + word < total) ?
+            payload_dw[BEAT_DWS*index+word] : $urandom;
+      end
+      cell_mem[source][pointer] = data;
+      cell_written[source][pointer] = 1'b1;
+      cell_bad[source][pointer] = ($urandom % 1000) < uncorrectable_permille;
+      cell_reads_left[source][pointer] = 0;
+      pointer_of.push_back(pointer);
+    end
+
+    desc_idx = DESC_W'($urandom);
+    start = 0;
+    piece_count = 0;
+    foreach (cut_length[cut]) begin
+      kntb_piece_t piece;
+      expect_tlp_t expected;
+      int unsigned first_cell;
+      int unsigned last_cell;
+      int frees;
+      length = cut_length[cut];
+      first_cell = start / BEAT_DWS;
+      last_cell = (start + length - 1) / BEAT_DWS;
+      piece = '0;
+      expected = '0;
+      piece.source = PORT_W'(source);
+      piece.tlp_class = tlp_class(TLP_CPLD);
+      piece.desc_idx = desc_idx;
+      piece.hdr = random_hdr(TLP_CPLD, length);
+      piece.last_piece = start + length == total;
+      piece.first_dw = 4'(start % BEAT_DWS);
+      piece.num_cells = TLP_CELL_CNT_W'(last_cell - first_cell + 1);
+      frees = 0;
+      for (int index = int'(first_cell); index <= int'(last_cell); index++) begin
+        int unsigned pointer;
+        pointer = pointer_of[index];
+        piece.cells[index-first_cell] = CELL_W'(pointer);
+        expected.ecc = expected.ecc || cell_bad[source][pointer];
+        if (cell_reads_left[source][pointer] != 0) begin
+          shared_cells++;
+        end
+        cell_reads_left[source][pointer]++;
+        // the last piece to read a cell frees it
+        if (index == int'(last_cell) && !piece.last_piece &&
+            (start + length) % BEAT_DWS != 0) begin
+          continue;
+        end
+        cell_piece[source][pointer] = next_piece_id + int'(piece_count);
+        frees++;
+      end
+      for (int dw = 0; dw < int'(length); dw++) begin
+        expected.payload[32*dw+:32] = payload_dw[start+dw];
+      end
+      expected.hdr = piece.hdr;
+      expected.hdr.poisoned = piece.hdr.poisoned || expected.ecc;
+      shifted_pieces += (piece.first_dw != 0);
+      chain_piece.push_back(piece);
+      chain_expect.push_back(expected);
+      chain_frees.push_back(frees);
+      start += length;
+      piece_count++;
+    end
+  endfunction
+
   // fill fresh cells in the source buffer and build the piece that reads them
   function automatic void make_piece(output kntb_piece_t piece, output expect_tlp_t expected);
     int unsigned kind;
@@ -199,6 +327,17 @@ module kntb_xmit_tb;
     int unsigned source;
     kntb_tlp_type_e tlp_type;
     bit internal;
+
+    if (chain_piece.size() == 0 && mode == MODE_RANDOM && pieces_left > CHAIN_MAX_DWS &&
+        (!directed_chain_done || chance(CHAIN_PERCENT))) begin
+      make_chain(pick(1, NUM_PORTS - 1));
+    end
+    if (chain_piece.size() != 0) begin
+      piece = chain_piece.pop_front();
+      expected = chain_expect.pop_front();
+      piece_frees = chain_frees.pop_front();
+      return;
+    end
 
     piece = '0;
     expected = '0;
@@ -309,6 +448,10 @@ module kntb_xmit_tb;
         expected.payload[32*dw+:32] = payload_dw[dw];
       end
       cells = dw_cell[length-1] + 1;
+      // a lone piece that ends inside a cell must be the last of its descriptor
+      if (dw_slot[length-1] != BEAT_DWS - 1) begin
+        piece.last_piece = 1'b1;
+      end
 
       piece.num_cells = TLP_CELL_CNT_W'(cells);
       for (int index = 0; index < int'(cells); index++) begin
@@ -329,11 +472,13 @@ module kntb_xmit_tb;
         cell_written[source][pointer] = 1'b1;
         cell_bad[source][pointer] = ($urandom % 1000) < uncorrectable_permille;
         cell_piece[source][pointer] = next_piece_id;
+        cell_reads_left[source][pointer] = 1;
         piece.cells[index] = CELL_W'(pointer);
         expected.ecc = expected.ecc || cell_bad[source][pointer];
       end
     end
     expected.hdr.poisoned = piece.hdr.poisoned || expected.ecc;
+    piece_frees = int'(piece.num_cells);
   endfunction
 
   // compare one reassembled tlp with the oldest expected one
@@ -438,7 +583,7 @@ module kntb_xmit_tb;
     kntb_piece_t piece;
     expect_tlp_t expected;
     make_piece(piece, expected);
-    piece_cells_needed[next_piece_id]  = int'(piece.num_cells);
+    piece_cells_needed[next_piece_id]  = piece_frees;
     piece_cells_granted[next_piece_id] = 0;
     next_piece_id++;
     expect_queue.push_back(expected);
@@ -458,6 +603,9 @@ module kntb_xmit_tb;
     rst_n <= 1'b0;
     @(negedge clk);
     pieces_cleared += expect_queue.size();
+    chain_piece.delete();
+    chain_expect.delete();
+    chain_frees.delete();
     expect_queue.delete();
     error_queue.delete();
     for (int source = 0; source < NUM_PORTS; source++) begin
@@ -465,6 +613,7 @@ module kntb_xmit_tb;
       return_queue[source].delete();
       read_ptr_queue[source].delete();
       read_tag_queue[source].delete();
+      read_keep_queue[source].delete();
       for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
         cell_written[source][pointer] = 1'b0;
       end
@@ -492,15 +641,30 @@ module kntb_xmit_tb;
         cbuf_egr_rd_credit[source] <= 1'b0;
         if (read_ptr_queue[source].size() != 0 && grant_allow[source]) begin
           int unsigned  pointer;
+          logic         keep;
           cell_return_t ret;
           pointer = int'(read_ptr_queue[source].pop_front());
           ret.tag = read_tag_queue[source].pop_front();
+          keep = read_keep_queue[source].pop_front();
           cbuf_egr_rd_credit[source] <= 1'b1;
+          keep_reads += keep;
           if (!cell_written[source][pointer]) begin
             fail($sformatf("cell %0d of buffer %0d read but not held", pointer, source));
           end else begin
-            cell_written[source][pointer] = 1'b0;
-            piece_cells_granted[cell_piece[source][pointer]]++;
+            cell_reads_left[source][pointer]--;
+            if (keep !== (cell_reads_left[source][pointer] != 0)) begin
+              fail($sformatf(
+                   "cell %0d of buffer %0d read with keep %b, %0d reads left",
+                   pointer,
+                   source,
+                   keep,
+                   cell_reads_left[source][pointer]
+                   ));
+            end
+            if (!keep) begin
+              cell_written[source][pointer] = 1'b0;
+              piece_cells_granted[cell_piece[source][pointer]]++;
+            end
           end
           ret.due = cycle + longint'(pick(latency_min, latency_max));
           if (ret.due <= return_last[source]) begin
@@ -520,6 +684,7 @@ module kntb_xmit_tb;
           end
           read_ptr_queue[source].push_back(egr_cbuf_rd_ptr[source]);
           read_tag_queue[source].push_back(egr_cbuf_rd_tag[source]);
+          read_keep_queue[source].push_back(egr_cbuf_rd_keep[source]);
         end
       end
 
@@ -701,6 +866,10 @@ module kntb_xmit_tb;
     measure = 1'b0;
     rotate_source = 0;
     next_piece_id = 0;
+    directed_chain_done = 1'b0;
+    chains_made = 0;
+    shared_cells = 0;
+    keep_reads = 0;
     join_frees = 0;
     pieces_cleared = 0;
     resets_done = 0;
@@ -769,6 +938,12 @@ module kntb_xmit_tb;
       fail("no shifted or joined pieces were sent");
     end
     $display("%0d tail descriptors freed with joining pieces", join_frees);
+    $display("%0d completions cut at any dw, %0d cells read again by the next piece",
+             chains_made, shared_cells);
+    $display("%0d reads with keep", keep_reads);
+    if (shared_cells == 0 || keep_reads == 0) begin
+      fail("no cell was shared by two pieces");
+    end
     if (join_frees == 0) begin
       fail("no piece freed a joined tail");
     end
