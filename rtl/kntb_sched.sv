@@ -84,8 +84,11 @@ module kntb_sched
     logic [NUM_CLASSES-1:0] pick;
     pick = '0;
     for (int step = NUM_CLASSES - 1; step >= 0; step--) begin
+      logic [CLASS_IDX_W:0] sum;
       logic [CLASS_IDX_W-1:0] cls;
-      cls = CLASS_IDX_W'((int'(pointer) + step) % NUM_CLASSES);
+      sum = {1'b0, pointer} + (CLASS_IDX_W + 1)'(step);
+      cls = (sum >= (CLASS_IDX_W + 1)'(NUM_CLASSES)) ?
+          CLASS_IDX_W'(sum - (CLASS_IDX_W + 1)'(NUM_CLASSES)) : CLASS_IDX_W'(sum);
       if (request[cls]) begin
         pick = '0;
         pick[cls] = 1'b1;
