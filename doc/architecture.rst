@@ -1247,7 +1247,9 @@ when some candidate of that class was held by credits alone, and falls by ``stal
 transmit beat carried that class, never below zero and saturating at its maximum. A beat carries the
 class of every TLP that starts in it and, when its lower half starts none, the class of the TLP still
 open. ``egr_ctn_stall`` is set while any score is above ``stall_threshold``. The candidate state and
-the beats are registered first, so the flag follows two cycles after the cycle it counts.
+the beats are registered first, so the flag follows two cycles after the cycle it counts. While the
+own port is unavailable (``ctn_egr_unavail[PORT]``, registered) every score is held at zero, so a host
+that was blocked is not blocked again at its release by a score that no beat could lower.
 
 ``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle
 after the data side takes it from the issue stage, in grant order, with its payload bytes (length × 4,
@@ -1256,16 +1258,54 @@ header of internal TLPs.
 ``egr_stats_stall[source]`` is set for every cycle in which some head of that source was held by
 credits alone.
 
+Purge
+~~~~~
+
+The egress registers ``ctn_egr_purge`` (one bit per port), ``ctn_egr_purge_fence`` and
+``ctn_egr_unavail`` on entry and answers every purge with one ``egr_ctn_purge_done`` pulse. A purge of
+port x covers these heads:
+
+.. table:: Heads dropped by a purge of port x
+
+   ================================ ==================================================================
+   Purge                            Heads dropped
+   ================================ ==================================================================
+   x is this port, fence or block   every class of every peer source
+   x is a peer, fence               posted writes and reads of source x (completions are kept)
+   x is a peer, block               none
+   ================================ ==================================================================
+
+A covered head is masked from the scheduler and popped from its prefetch class, one per source per
+cycle, in a cycle in which the data side frees nothing to that source. Its descriptor is freed in the
+source buffer. A dropped posted write counts as retired for the ordering engine, like one that was
+sent. A read dropped by a purge of this port is freed with ``egr_cbuf_free_answer``, so the local
+unit of its source answers it with a CA completion, unless its first sub-request has already left,
+because the tracker then owns the answer. Frees of the data side and of the purge leave through one
+register per source.
+
+The done pulse is sent once the purge was registered at least four cycles ago and every covered
+prefetch class is empty, counting descriptors requested and not yet answered. The wait lets pops that
+were in flight at the purge reach that count. Covered heads are still dropped after the done pulse,
+until ``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
+purge of this port the scheduler grants nothing, the internal source included, until
+``ctn_egr_unavail[PORT]`` falls. Pieces granted before the purge are still sent by the data side.
+
+Descriptors freed by a purge are freed without their cells, so the cells of a dropped head that were
+not yet read are not reclaimed in this build.
+
 Verification
 ~~~~~~~~~~~~
 
-The bound checkers (kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker,
+The bound checkers (kntb_egress_checker, kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker,
 kntb_reseg_checker) hold the handshake, queue and invariant assertions, including bounded service
 (SERVICE_BOUND cycles, 32,768 by default, which covers the full-size worst case of 4-byte heads at
 weight 15), the window rule, that a granted piece never reserves more cells than the room, that a
 read never exceeds the Max Read Request Size and every sub-request but the last ends on a multiple of
 it, and that every completion piece fits the Max Payload Size and every piece of a cut completion but
-the last ends on the read completion boundary.
+the last ends on the read completion boundary. kntb_egress_checker checks that every purge is
+answered by one done pulse within 2,048 cycles and that, after the done pulse and until the port is
+available again, a fenced peer source has nothing but completions granted and a purged own port has
+nothing granted at all.
 
 .. table:: Formal proofs (formal/, abc pdr, unbounded)
 
@@ -1308,7 +1348,14 @@ non-posted credits raise it within 16 cycles of the threshold while posted write
 one header credit every 50 cycles still raises it, and that it falls once a long run of reads finds
 credits. Further
 runs purge queued posted writes under a waiting read and completion, and fence the port in
-mid-traffic. The buffer model registers every request, keeps the pop and read slots, takes one pop
+mid-traffic. A fence purge of source 3 is applied while all credits are withheld, with posted writes
+and reads of source 3 prefetched and a completion of source 3 held. Every prefetched posted write
+and read of source 3 must be freed and never sent, the completion and the other sources must drain
+after the credits return, and exactly one done pulse must follow. The stall flag is then raised under
+withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
+cycles with the heads still held. A purge of the own port follows, which must free every prefetched
+head of the three sources (reads with an answer, the rest without), send one done pulse and send
+nothing, an internal completion included, until the port is available again. The buffer model registers every request, keeps the pop and read slots, takes one pop
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
 read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
 their own queue and checks that no internal completion passes an MSI-X write queued before it. A
@@ -1325,8 +1372,9 @@ Limitations
 ~~~~~~~~~~~
 
 While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises,
-and pieces already granted are still sent. The purge of prefetched heads, the marking of completions
-of a contained source and ``egr_ctn_purge_done`` are not yet implemented. The completion tail join is not built, so a
+and pieces already granted are still sent. Completions of a contained source whose stamp was unmet
+at the purge are not yet marked, so they leave as successful completions. A read whose split was ended
+by the tracker keeps issuing its sub-requests, because the tracker's cancel is not yet taken. The completion tail join is not built, so a
 completion that is not the last of its read and ends off the requester's read completion boundary
 (a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
 end, and only the pieces cut by the egress are guaranteed to end on the boundary. The data side

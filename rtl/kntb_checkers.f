@@ -1,5 +1,6 @@
 rtl/kntb_cellbuf_checker.sv
 rtl/kntb_contain_checker.sv
+rtl/kntb_egress_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_egress_xmit_checker.sv
 rtl/kntb_egress_xmit_reader_checker.sv

@@ -66,6 +66,10 @@ module kntb_egress
 
   // containment and statistics
   input logic ctn_egr_fenced,
+  input logic [NUM_PORTS-1:0] ctn_egr_unavail,
+  input logic [NUM_PORTS-1:0] ctn_egr_purge,
+  input logic ctn_egr_purge_fence,
+  output logic egr_ctn_purge_done,
   output logic egr_ctn_stall,
   output logic egr_stats_valid,
   output kntb_port_t egr_stats_source,
@@ -76,6 +80,9 @@ module kntb_egress
 );
 
   import kntb_sched_pkg::*;
+
+  localparam int unsigned PURGE_WAIT = 4;
+  localparam int unsigned PURGE_WAIT_W = $clog2(PURGE_WAIT + 1);
 
   kntb_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_desc;
   kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_idx;
@@ -136,6 +143,29 @@ module kntb_egress
   logic [NUM_CLASSES-1:0] class_stall;
   logic piece_taken;
 
+  logic [NUM_PORTS-1:0] unavail_q;
+  logic [NUM_PORTS-1:0] purge_q;
+  logic purge_fence_q;
+  logic [NUM_PORTS-1:0] purge_busy_q;
+  logic [NUM_PORTS-1:0] purge_active_q;
+  logic [NUM_PORTS-1:0] purge_fence_held_q;
+  logic [NUM_PORTS-1:0][PURGE_WAIT_W-1:0] purge_wait_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_cover;
+  logic [NUM_PORTS-1:0] purge_clear;
+  logic [NUM_PORTS-1:0] purge_ready;
+  logic [NUM_PORTS-1:0] purge_finish;
+  logic purge_found;
+  logic own_hold;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_empty;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain_pop;
+  logic [NUM_PORTS-1:0] drain_free;
+  kntb_desc_idx_t [NUM_PORTS-1:0] drain_free_idx;
+  logic [NUM_PORTS-1:0] drain_free_answer;
+  logic [NUM_PORTS-1:0] xmit_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
+  logic [NUM_PORTS-1:0] xmit_free_answer;
+
   // configuration and static credit flags, registered at the boundary so no
   // grant path starts at a port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -186,6 +216,7 @@ module kntb_egress
         .cbuf_egr_desc           (cbuf_egr_desc[source]),
         .sched_prefetch_pop      (head_pop[source]),
         .prefetch_head_valid     (head_valid[source]),
+        .prefetch_class_empty    (class_empty[source]),
         .prefetch_head_desc      (head_desc[source]),
         .prefetch_head_idx       (head_idx[source]),
         .prefetch_head_load      (head_load[source]),
@@ -223,6 +254,7 @@ module kntb_egress
       assign egr_cbuf_pop_valid[source] = 1'b0;
       assign egr_cbuf_pop_class[source] = CLS_P;
       assign head_valid[source] = '0;
+      assign class_empty[source] = '1;
       assign head_desc[source] = '0;
       assign head_idx[source] = '0;
       assign head_load[source] = '0;
@@ -292,7 +324,8 @@ module kntb_egress
         if (source == PORT) begin
           head_cand[source][cls] = internal_cand[cls];
         end else begin
-          head_cand[source][cls].valid = head_valid[source][cls] && !head_hold[source][cls];
+          head_cand[source][cls].valid = head_valid[source][cls] && !head_hold[source][cls] &&
+              !drain[source][cls];
           head_cand[source][cls].met = order_met[source][cls];
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
@@ -303,8 +336,9 @@ module kntb_egress
     end
   end
 
-  // scheduler, held while the port is fenced
-  assign sched_ready = issue_ready && !fenced_q;
+  // scheduler, held while the port is fenced or purged as a destination
+  assign own_hold = purge_active_q[PORT];
+  assign sched_ready = issue_ready && !fenced_q && !own_hold;
 
   kntb_sched u_sched (
     .clk                      (clk),
@@ -348,7 +382,8 @@ module kntb_egress
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        head_pop[source][cls] = grant[source][cls] && head_piece[source][cls].last;
+        head_pop[source][cls] = (grant[source][cls] && head_piece[source][cls].last) ||
+            drain_pop[source][cls];
         head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last;
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
@@ -404,6 +439,7 @@ module kntb_egress
     .regs_stall_weight   (stall_weight_q),
     .regs_stall_threshold(stall_threshold_q),
     .sched_stall_held    (class_stall),
+    .ctn_stall_clear     (unavail_q[PORT]),
     .ntb_ctl_tx_valid    (ntb_ctl_tx_valid),
     .ctl_ntb_tx_ready    (ctl_ntb_tx_ready),
     .ntb_ctl_tx_sop      (ntb_ctl_tx_sop),
@@ -470,9 +506,9 @@ module kntb_egress
     .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
     .cbuf_egr_rd_data           (cbuf_egr_rd_data),
     .cbuf_egr_rd_uncorrectable  (cbuf_egr_rd_uncorrectable),
-    .egr_cbuf_free_valid        (egr_cbuf_free_valid),
-    .egr_cbuf_free_idx          (egr_cbuf_free_idx),
-    .egr_cbuf_free_answer       (egr_cbuf_free_answer),
+    .egr_cbuf_free_valid        (xmit_free_valid),
+    .egr_cbuf_free_idx          (xmit_free_idx),
+    .egr_cbuf_free_answer       (xmit_free_answer),
     .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
     .ntb_ctl_tx_data            (ntb_ctl_tx_data),
     .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
@@ -480,5 +516,129 @@ module kntb_egress
     .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
     .xmit_regs_err              (egr_regs_err)
   );
+
+  // purge inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unavail_q <= '0;
+      purge_q <= '0;
+      purge_fence_q <= 1'b0;
+    end else begin
+      unavail_q <= ctn_egr_unavail;
+      purge_q <= ctn_egr_purge;
+      purge_fence_q <= ctn_egr_purge_fence;
+    end
+  end
+
+  // heads each purge covers
+  // A purge of this port drops the heads of every source. A fence purge of
+  // a peer drops its posted and non-posted heads, and its completions stay.
+  // Covered heads are dropped until the port is available again, so a late
+  // descriptor is freed rather than sent.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          purge_cover[port][source][cls] = (source != PORT) &&
+              ((port == PORT) || (purge_fence_held_q[port] && (source == port) &&
+              (cls != int'(CLS_CPL))));
+        end
+      end
+    end
+
+    drain = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (purge_active_q[port]) begin
+        drain = drain | purge_cover[port];
+      end
+    end
+
+    // one done per cycle, lowest port first
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purge_clear[port] = 1'b1;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (purge_cover[port][source][cls] && !class_empty[source][cls]) begin
+            purge_clear[port] = 1'b0;
+          end
+        end
+      end
+      purge_ready[port] = purge_busy_q[port] && (purge_wait_q[port] == '0) && purge_clear[port];
+    end
+
+    purge_found = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purge_finish[port] = purge_ready[port] && !purge_found;
+      purge_found = purge_found | purge_ready[port];
+    end
+  end
+
+  // One covered head per source is freed per cycle, in a cycle in which the
+  // data side frees nothing there. The wait lets pops that were in flight at
+  // the purge reach the prefetch count before it is trusted to be empty. A
+  // read whose first sub-request has left is freed without an answer,
+  // because the tracker answers it.
+  always_comb begin
+    drain_pop = '0;
+    drain_free = '0;
+    drain_free_idx = '0;
+    drain_free_answer = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
+        if (drain[source][cls] && head_valid[source][cls] && !xmit_free_valid[source]) begin
+          drain_pop[source] = '0;
+          drain_pop[source][cls] = 1'b1;
+          drain_free[source] = 1'b1;
+          drain_free_idx[source] = head_idx[source][cls];
+          drain_free_answer[source] = (cls == int'(CLS_NP)) && head_piece[source][cls].chain_first;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_busy_q <= '0;
+      purge_fence_held_q <= '0;
+      purge_wait_q <= '0;
+      egr_ctn_purge_done <= 1'b0;
+      purge_active_q <= '0;
+    end else begin
+      egr_ctn_purge_done <= |purge_finish;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (purge_q[port]) begin
+          purge_active_q[port] <= 1'b1;
+        end else if (!unavail_q[port] && !purge_busy_q[port]) begin
+          purge_active_q[port] <= 1'b0;
+        end
+        if (purge_q[port]) begin
+          purge_busy_q[port] <= 1'b1;
+          purge_fence_held_q[port] <= purge_fence_q;
+          purge_wait_q[port] <= PURGE_WAIT_W'(PURGE_WAIT);
+        end else if (purge_finish[port]) begin
+          purge_busy_q[port] <= 1'b0;
+        end else if (purge_wait_q[port] != '0) begin
+          purge_wait_q[port] <= purge_wait_q[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // buffer frees from the data side and the purge, merged into one flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_cbuf_free_valid <= '0;
+      egr_cbuf_free_idx <= '0;
+      egr_cbuf_free_answer <= '0;
+    end else begin
+      egr_cbuf_free_valid <= xmit_free_valid | drain_free;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        egr_cbuf_free_idx[source] <= xmit_free_valid[source] ? xmit_free_idx[source] :
+            drain_free_idx[source];
+        egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
+            (drain_free_answer[source] && own_hold);
+      end
+    end
+  end
 
 endmodule

@@ -20,6 +20,7 @@ module kntb_egress_prefetch
   // heads
   input logic [NUM_CLASSES-1:0] sched_prefetch_pop,
   output logic [NUM_CLASSES-1:0] prefetch_head_valid,
+  output logic [NUM_CLASSES-1:0] prefetch_class_empty,
   output kntb_desc_t [NUM_CLASSES-1:0] prefetch_head_desc,
   output kntb_desc_idx_t [NUM_CLASSES-1:0] prefetch_head_idx,
   output logic [NUM_CLASSES-1:0] prefetch_head_load,
@@ -445,6 +446,7 @@ module kntb_egress_prefetch
       prefetch_head_load[cls] = entry_load[cls][0];
       prefetch_head_valid_next[cls] = valid_d[cls][0];
       prefetch_head_valid[cls] = valid_q[cls][0];
+      prefetch_class_empty[cls] = occupancy_q[cls] == '0;
     end
   end
 

@@ -9,6 +9,9 @@ module kntb_sched_stall
   // heads of each class held by the destination's credits alone
   input logic [NUM_CLASSES-1:0] sched_stall_held,
 
+  // own port unavailable, scores held at zero
+  input logic ctn_stall_clear,
+
   // transmit beats
   input logic ntb_ctl_tx_valid,
   input logic ctl_ntb_tx_ready,
@@ -28,16 +31,19 @@ module kntb_sched_stall
   logic [NUM_CLASSES-1:0] beat_class;
   logic [NUM_CLASSES-1:0][STALL_SCORE_W-1:0] score_q;
   logic stall_q;
+  logic clear_q;
 
   // inputs registered, scores follow one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
+      clear_q <= 1'b0;
       beat_q <= 1'b0;
       sop_q <= '0;
       sop_class_q <= {NUM_SLOTS{CLS_P}};
     end else begin
       held_q <= sched_stall_held;
+      clear_q <= ctn_stall_clear;
       beat_q <= ntb_ctl_tx_valid && ctl_ntb_tx_ready;
       sop_q <= ntb_ctl_tx_sop;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -85,7 +91,9 @@ module kntb_sched_stall
         score_diff_t lowered;
         lowered = score_diff_t'({1'b0, score_q[cls]}) + score_diff_t'(held_q[cls]) -
             score_diff_t'({1'b0, regs_stall_weight});
-        if (beat_class[cls]) begin
+        if (clear_q) begin
+          score_q[cls] <= '0;
+        end else if (beat_class[cls]) begin
           score_q[cls] <= lowered[STALL_SCORE_W+1] ? '0 : STALL_SCORE_W'(lowered);
         end else if (held_q[cls] && (score_q[cls] != '1)) begin
           score_q[cls] <= score_q[cls] + STALL_SCORE_W'(1);

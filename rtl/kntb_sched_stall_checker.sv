@@ -8,6 +8,7 @@ module kntb_sched_stall_checker
   input logic [STALL_WEIGHT_W-1:0] regs_stall_weight,
   input logic [STALL_SCORE_W-1:0] regs_stall_threshold,
   input logic [NUM_CLASSES-1:0] held_q,
+  input logic clear_q,
   input logic [NUM_CLASSES-1:0] beat_class,
   input logic [NUM_CLASSES-1:0][STALL_SCORE_W-1:0] score_q,
   input logic egr_ctn_stall
@@ -27,7 +28,11 @@ module kntb_sched_stall_checker
 
     a_score_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !held_q[cls] && !beat_class[cls] |=> $stable(score_q[cls]));
+        !held_q[cls] && !beat_class[cls] && !clear_q |=> $stable(score_q[cls]));
+
+    a_score_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear_q |=> score_q[cls] == '0);
   end
 
   // the flag follows the scores one cycle later
@@ -45,6 +50,7 @@ bind kntb_sched_stall kntb_sched_stall_checker u_stall_checker (
   .regs_stall_weight   (regs_stall_weight),
   .regs_stall_threshold(regs_stall_threshold),
   .held_q              (held_q),
+  .clear_q             (clear_q),
   .beat_class          (beat_class),
   .score_q             (score_q),
   .egr_ctn_stall       (egr_ctn_stall)

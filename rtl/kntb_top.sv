@@ -460,6 +460,10 @@ module kntb_top
       .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
       .ctn_egr_fenced             (ctn_fenced[port]),
+      .ctn_egr_unavail            (ctn_unavail),
+      .ctn_egr_purge              (ctn_purge),
+      .ctn_egr_purge_fence        (ctn_purge_fence),
+      .egr_ctn_purge_done         (egr_ctn_purge_done[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
       .egr_stats_valid            (egr_stats_valid[port]),
       .egr_stats_source           (egr_stats_source[port]),
@@ -636,8 +640,6 @@ module kntb_top
     .ctn_regs_status     (ctn_regs_status),
     .ctn_regs_event      (ctn_regs_event)
   );
-
-  assign egr_ctn_purge_done = '0;
 
   logic unused_outputs;
   assign unused_outputs = ^{                            egr_desc_class,

@@ -68,6 +68,10 @@ module kntb_egress_tb;
   logic egr_ctn_stall;
   logic [NUM_PORTS-1:0] cbuf_egr_purged_posted;
   logic ctn_egr_fenced;
+  logic [NUM_PORTS-1:0] ctn_egr_unavail;
+  logic [NUM_PORTS-1:0] ctn_egr_purge;
+  logic ctn_egr_purge_fence;
+  logic egr_ctn_purge_done;
   logic egr_stats_valid;
   kntb_port_t egr_stats_source;
   logic [STATS_BYTES_W-1:0] egr_stats_bytes;
@@ -123,6 +127,10 @@ module kntb_egress_tb;
     .ctl_ntb_tx_credit          (ctl_ntb_tx_credit),
     .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite),
     .ctn_egr_fenced             (ctn_egr_fenced),
+    .ctn_egr_unavail            (ctn_egr_unavail),
+    .ctn_egr_purge              (ctn_egr_purge),
+    .ctn_egr_purge_fence        (ctn_egr_purge_fence),
+    .egr_ctn_purge_done         (egr_ctn_purge_done),
     .egr_ctn_stall              (egr_ctn_stall),
     .egr_stats_valid            (egr_stats_valid),
     .egr_stats_source           (egr_stats_source),
@@ -140,6 +148,7 @@ module kntb_egress_tb;
     int serial;
     kntb_class_e tlp_class;
     kntb_desc_t desc;
+    kntb_desc_idx_t idx;
     int writes_before[NUM_PORTS];
     logic internal;
     kntb_tlp_hdr_t internal_hdr;
@@ -257,6 +266,13 @@ module kntb_egress_tb;
   int fence_cycle;
   int purged_writes;
   int last_np_beat;
+
+  // containment
+  kntb_class_e idx_class[NUM_PORTS][NUM_DESCS];
+  logic answer_allowed;
+  int purge_dones;
+  logic [NUM_PORTS-1:0] source_closed;
+  logic own_closed;
 
   function automatic int id_of(input int source, input int serial);
     return source * 65536 + serial;
@@ -468,11 +484,13 @@ module kntb_egress_tb;
     tlp.internal_hdr = '0;
     for (int q = 0; q < NUM_PORTS; q++) tlp.writes_before[q] = writes_enqueued[q];
     if (cls == CLS_P) tlp.writes_before[source]--;
+    tlp.idx = free_idx[source].pop_front();
+    idx_class[source][tlp.idx] = cls;
     by_id[id_of(source, serial)] = tlp;
     outstanding++;
 
     voq[source][cls].push_back(desc);
-    voq_idx[source][cls].push_back(free_idx[source].pop_front());
+    voq_idx[source][cls].push_back(tlp.idx);
   endtask
 
   // internal tlps are stamped over every peer when built
@@ -550,6 +568,9 @@ module kntb_egress_tb;
       return;
     end
     tlp = by_id[key];
+    if (own_closed) fail("tlp sent while the port is purged and unavailable");
+    if (source_closed[source] && cls != CLS_CPL)
+      fail($sformatf("request of source %0d sent after its fence purge", source));
 
     credit_used_hdr[cls]++;
     if (tlp_has_data(hdr.tlp_type)) credit_used_data[cls] += credits_of(dws);
@@ -939,7 +960,12 @@ module kntb_egress_tb;
 
         // descriptor frees
         if (egr_cbuf_free_valid[q]) begin
-          if (egr_cbuf_free_answer[q]) fail("descriptor answered instead of freed");
+          if (egr_cbuf_free_answer[q] &&
+              !(answer_allowed && idx_class[q][egr_cbuf_free_idx[q]] == CLS_NP))
+            fail("descriptor answered instead of freed");
+          if (!egr_cbuf_free_answer[q] && answer_allowed &&
+              idx_class[q][egr_cbuf_free_idx[q]] == CLS_NP)
+            fail("read purged toward the own port freed without an answer");
           if (!idx_busy[q][egr_cbuf_free_idx[q]])
             fail($sformatf("descriptor %0d of source %0d freed twice", egr_cbuf_free_idx[q], q));
           idx_busy[q][egr_cbuf_free_idx[q]] = 1'b0;
@@ -990,6 +1016,7 @@ module kntb_egress_tb;
       for (int q = 0; q < NUM_PORTS; q++) if (egr_stats_stall[q]) stats_stall_cycles[q]++;
       if (ctn_egr_fenced && cycle > fence_cycle + 2 && u_dut.grant_valid)
         fail("piece granted while the port is fenced");
+      if (egr_ctn_purge_done) purge_dones++;
       if (egr_ctn_stall && !stall_expected)
         fail("stall flag raised while the destination returned credits");
 
@@ -1197,6 +1224,166 @@ module kntb_egress_tb;
     wait_drain(20000);
   endtask
 
+  // The buffer walk as the model sees it. Queued tlps of the source and class
+  // are freed there, and every freed posted write is reported retired.
+  task automatic walk_queue(input int source, input kntb_class_e cls);
+    while (voq[source][cls].size() > 0) begin
+      kntb_desc_t desc;
+      desc = voq[source][cls].pop_front();
+      free_idx[source].push_back(voq_idx[source][cls].pop_front());
+      by_id.delete(id_of(source, int'(desc.addr[55:40])));
+      outstanding--;
+      if (cls == CLS_P) begin
+        writes_sent[source]++;
+        @(posedge clk);
+        #0.1;
+        cbuf_egr_purged_posted[source] = 1'b1;
+        @(posedge clk);
+        #0.1;
+        cbuf_egr_purged_posted[source] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic pulse_purge(input int port, input logic fence);
+    ctn_egr_unavail[port] = 1'b1;
+    repeat (16) @(posedge clk);
+    #0.1;
+    ctn_egr_purge[port] = 1'b1;
+    ctn_egr_purge_fence = fence;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    ctn_egr_purge_fence = 1'b0;
+  endtask
+
+  task automatic wait_purge_done(input int dones_before);
+    int start;
+    start = cycle;
+    while (purge_dones == dones_before && cycle - start < 1000) @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    if (purge_dones != dones_before + 1)
+      fail($sformatf("purge answered by %0d done pulses", purge_dones - dones_before));
+  endtask
+
+  // Heads the egress held at the purge. Each must have been freed and none
+  // sent, and a freed posted write counts as sent for the ordering model.
+  task automatic settle_purged(input logic [NUM_PORTS-1:0] sources, input logic every_class,
+                               output int freed);
+    int keys[$];
+    freed = 0;
+    foreach (by_id[key]) begin
+      if (!by_id[key].internal && sources[by_id[key].source] &&
+          (every_class || by_id[key].tlp_class != CLS_CPL))
+        keys.push_back(key);
+    end
+    foreach (keys[i]) begin
+      tb_tlp_t tlp;
+      tlp = by_id[keys[i]];
+      if (idx_busy[tlp.source][tlp.idx])
+        fail($sformatf("purged head %0d of source %0d not freed", tlp.serial, tlp.source));
+      by_id.delete(keys[i]);
+      outstanding--;
+      if (tlp.tlp_class == CLS_P) writes_sent[tlp.source]++;
+      freed++;
+    end
+  endtask
+
+  // A fence purge of a peer frees its prefetched posted writes and reads and
+  // keeps its completions. The other sources are not touched.
+  task automatic contain_peer_phase();
+    int freed;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    enqueue(3, CLS_CPL, 4, 1'b0);
+    for (int n = 0; n < 40; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_NP, 8, 1'b0);
+      enqueue(2, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 8; n++) begin
+      enqueue(3, CLS_P, 16, 1'b0);
+      enqueue(3, CLS_NP, 8, 1'b0);
+    end
+    repeat (100) @(posedge clk);
+    #0.1;
+    pulse_purge(3, 1'b1);
+    walk_queue(3, CLS_P);
+    walk_queue(3, CLS_NP);
+    wait_purge_done(0);
+    settle_purged(4'b1000, 1'b0, freed);
+    $display("fence purge of source 3 freed %0d prefetched heads", freed);
+    if (freed == 0) fail("no prefetched head was purged");
+    source_closed[3] = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    ctn_egr_unavail[3] = 1'b0;
+    source_closed[3] = 1'b0;
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // While its own port is unavailable the egress keeps no stall score. A purge
+  // of the own port drops the heads of every source, reads with an answer,
+  // and nothing leaves until the port is available again.
+  task automatic contain_own_phase();
+    int start;
+    int freed;
+    stall_expected = 1'b1;
+    regs_egr_cfg.port[PORT].stall_threshold = 16'd200;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      for (int n = 0; n < 30; n++) begin
+        enqueue(q, CLS_P, 16, 1'b0);
+        enqueue(q, CLS_NP, 8, 1'b0);
+        enqueue(q, CLS_CPL, 8, 1'b1);
+      end
+    end
+    start = cycle;
+    while (!egr_ctn_stall && cycle - start < 4000) @(posedge clk);
+    if (!egr_ctn_stall) fail("stall flag never raised under held credits");
+    #0.1;
+    ctn_egr_unavail[PORT] = 1'b1;
+    repeat (4) @(posedge clk);
+    start = cycle;
+    while (cycle - start < 600) begin
+      @(posedge clk);
+      if (egr_ctn_stall) fail("stall flag raised while the own port is unavailable");
+    end
+    #0.1;
+    answer_allowed = 1'b1;
+    ctn_egr_purge[PORT] = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      walk_queue(q, CLS_P);
+      walk_queue(q, CLS_NP);
+      walk_queue(q, CLS_CPL);
+    end
+    wait_purge_done(1);
+    settle_purged(4'b1110, 1'b1, freed);
+    $display("purge of the own port freed %0d prefetched heads", freed);
+    if (freed == 0) fail("no prefetched head was purged");
+    answer_allowed = 1'b0;
+    own_closed = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    enqueue_internal(1'b0);
+    repeat (300) @(posedge clk);
+    #0.1;
+    own_closed = 1'b0;
+    ctn_egr_unavail[PORT] = 1'b0;
+    wait_drain(20000);
+    drain_score();
+    regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
+    stall_expected = 1'b0;
+  endtask
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     fail($sformatf("watchdog expired with %0d tlps outstanding", outstanding));
@@ -1243,6 +1430,13 @@ module kntb_egress_tb;
     purged_writes = 0;
     cbuf_egr_purged_posted = '0;
     ctn_egr_fenced = 1'b0;
+    ctn_egr_unavail = '0;
+    ctn_egr_purge = '0;
+    ctn_egr_purge_fence = 1'b0;
+    answer_allowed = 1'b0;
+    purge_dones = 0;
+    source_closed = '0;
+    own_closed = 1'b0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       chain_open[q] = 0;
       model_bytes[q] = 0;
@@ -1363,6 +1557,8 @@ module kntb_egress_tb;
     check_stats();
     purge_phase();
     fence_phase();
+    contain_peer_phase();
+    contain_own_phase();
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
 

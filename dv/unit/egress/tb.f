@@ -17,6 +17,7 @@ rtl/kntb_egress_xmit_reader.sv
 rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
 rtl/kntb_egress.sv
+rtl/kntb_egress_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv

@@ -1,0 +1,107 @@
+// the reset is sampled by disable iff here and used asynchronously in the design
+/* verilator lint_off SYNCASYNCNET */
+module kntb_egress_checker
+  import kntb_pkg::*;
+#(
+  parameter int unsigned PORT = 0
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic [NUM_PORTS-1:0] ctn_egr_purge,
+  input logic egr_ctn_purge_done,
+  input logic [NUM_PORTS-1:0] unavail_q,
+  input logic [NUM_PORTS-1:0] purge_q,
+  input logic [NUM_PORTS-1:0] purge_busy_q,
+  input logic [NUM_PORTS-1:0] purge_fence_held_q,
+  input logic [NUM_PORTS-1:0] purge_finish,
+  input logic grant_valid,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant
+);
+
+  localparam int unsigned PURGE_LIMIT = 2048;
+  localparam int unsigned OWED_W = $clog2(NUM_PORTS + 2);
+
+  logic [OWED_W-1:0] owed_q;
+  logic [NUM_PORTS-1:0] closed_q;
+  logic own_closed_q;
+  logic [NUM_PORTS-1:0][$clog2(PURGE_LIMIT+1)-1:0] age_q;
+
+  // purges not yet answered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OWED_W'($countones(ctn_egr_purge)) - OWED_W'(egr_ctn_purge_done);
+    end
+  end
+
+  // sources closed by a finished purge until the port is available again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= '0;
+      own_closed_q <= 1'b0;
+      age_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (purge_finish[port] && purge_fence_held_q[port] && (port != PORT)) begin
+          closed_q[port] <= 1'b1;
+        end else if (!unavail_q[port]) begin
+          closed_q[port] <= 1'b0;
+        end
+        age_q[port] <= purge_busy_q[port] ? age_q[port] + 1'b1 : '0;
+      end
+      if (purge_finish[PORT]) begin
+        own_closed_q <= 1'b1;
+      end else if (!unavail_q[PORT]) begin
+        own_closed_q <= 1'b0;
+      end
+    end
+  end
+
+  // one done per purge
+  a_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_ctn_purge_done |-> owed_q != '0);
+
+  a_finish_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(purge_finish));
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    // a port is purged again only after its last purge was answered
+    a_purge_not_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) purge_q[port] |-> !purge_busy_q[port]);
+
+    a_purge_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) age_q[port] < PURGE_LIMIT);
+
+    // nothing but completions of a fenced source after its purge is done
+    a_fenced_source_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        closed_q[port] |-> !grant[port][CLS_P] && !grant[port][CLS_NP]);
+  end
+
+  a_own_port_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) own_closed_q |-> !grant_valid);
+
+  c_peer_purge :
+  cover property (@(posedge clk) disable iff (!rst_n) |(purge_finish & ~(NUM_PORTS'(1) << PORT)));
+
+  c_own_purge :
+  cover property (@(posedge clk) disable iff (!rst_n) purge_finish[PORT]);
+
+endmodule
+
+bind kntb_egress kntb_egress_checker #(
+    .PORT(PORT)
+) u_egress_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .ctn_egr_purge     (ctn_egr_purge),
+  .egr_ctn_purge_done(egr_ctn_purge_done),
+  .unavail_q         (unavail_q),
+  .purge_q           (purge_q),
+  .purge_busy_q      (purge_busy_q),
+  .purge_fence_held_q(purge_fence_held_q),
+  .purge_finish      (purge_finish),
+  .grant_valid       (grant_valid),
+  .grant             (grant)
+);
