@@ -1293,6 +1293,16 @@ purge of this port the scheduler grants nothing, the internal source included, u
 Descriptors freed by a purge are freed without their cells, so the cells of a dropped head that were
 not yet read are not reclaimed in this build.
 
+Tracker cancel
+~~~~~~~~~~~~~~
+
+When a split read ends in error the tracker sends ``trk_egr_cancel_valid`` with the source and the
+entry of the read's first sub-request. The egress registers it and keeps, per source, the entry that
+the first sub-request of the current read was given. If the non-posted head of that source is still
+the read named, with sub-requests left, it is masked from the scheduler and freed without an answer
+in the next cycle in which the data side frees nothing to that source. A cancel for a read that has
+already sent its last sub-request, or that names another entry, is ignored.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -1355,7 +1365,10 @@ after the credits return, and exactly one done pulse must follow. The stall flag
 withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
 cycles with the heads still held. A purge of the own port follows, which must free every prefetched
 head of the three sources (reads with an answer, the rest without), send one done pulse and send
-nothing, an internal completion included, until the port is available again. The buffer model registers every request, keeps the pop and read slots, takes one pop
+nothing, an internal completion included, until the port is available again. A last run holds
+a 512-byte read at its first 128-byte sub-request with an empty reservation pool, checks that a
+cancel naming another entry leaves it alone, and that a cancel naming its first entry frees it
+without an answer and stops its sub-requests. The buffer model registers every request, keeps the pop and read slots, takes one pop
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
 read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
 their own queue and checks that no internal completion passes an MSI-X write queued before it. A
@@ -1373,8 +1386,7 @@ Limitations
 
 While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises,
 and pieces already granted are still sent. Completions of a contained source whose stamp was unmet
-at the purge are not yet marked, so they leave as successful completions. A read whose split was ended
-by the tracker keeps issuing its sub-requests, because the tracker's cancel is not yet taken. The completion tail join is not built, so a
+at the purge are not yet marked, so they leave as successful completions. The completion tail join is not built, so a
 completion that is not the last of its read and ends off the requester's read completion boundary
 (a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
 end, and only the pieces cut by the egress are guaranteed to end on the boundary. The data side

@@ -49,6 +49,9 @@ module kntb_egress
   input kntb_trk_tag_t trk_egr_free_tag,
   output logic egr_trk_alloc_valid,
   output kntb_trk_entry_t egr_trk_alloc_entry,
+  input logic trk_egr_cancel_valid,
+  input kntb_port_t trk_egr_cancel_source,
+  input logic [TRK_W-1:0] trk_egr_cancel_index,
 
   // split-read reservation pool of the own buffer
   input logic [CELL_CNT_W-1:0] cbuf_egr_split_room,
@@ -165,6 +168,14 @@ module kntb_egress
   logic [NUM_PORTS-1:0] xmit_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
+
+  logic cancel_valid_q;
+  kntb_port_t cancel_source_q;
+  logic [TRK_W-1:0] cancel_index_q;
+  logic [NUM_PORTS-1:0][TRK_W-1:0] first_index_q;
+  logic [NUM_PORTS-1:0] cancel_match;
+  logic [NUM_PORTS-1:0] cancel_hold_q;
+  logic [NUM_PORTS-1:0] cancel_drop;
 
   // configuration and static credit flags, registered at the boundary so no
   // grant path starts at a port
@@ -325,7 +336,7 @@ module kntb_egress
           head_cand[source][cls] = internal_cand[cls];
         end else begin
           head_cand[source][cls].valid = head_valid[source][cls] && !head_hold[source][cls] &&
-              !drain[source][cls];
+              !drain[source][cls] && !((cls == int'(CLS_NP)) && cancel_drop[source]);
           head_cand[source][cls].met = order_met[source][cls];
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
@@ -585,7 +596,8 @@ module kntb_egress
     drain_free_answer = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
-        if (drain[source][cls] && head_valid[source][cls] && !xmit_free_valid[source]) begin
+        if ((drain[source][cls] || ((cls == int'(CLS_NP)) && cancel_drop[source])) &&
+            head_valid[source][cls] && !xmit_free_valid[source]) begin
           drain_pop[source] = '0;
           drain_pop[source][cls] = 1'b1;
           drain_free[source] = 1'b1;
@@ -621,6 +633,39 @@ module kntb_egress
           purge_wait_q[port] <= purge_wait_q[port] - 1'b1;
         end
       end
+    end
+  end
+
+  // tracker cancel of a split read
+  // The tracker names a read by the entry of its first sub-request. The
+  // read is dropped only while it is still the non-posted head of its source
+  // with sub-requests left, and it stays masked until its free finds a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+      cancel_source_q <= '0;
+      cancel_index_q <= '0;
+      first_index_q <= '0;
+      cancel_hold_q <= '0;
+    end else begin
+      cancel_valid_q <= trk_egr_cancel_valid;
+      cancel_source_q <= trk_egr_cancel_source;
+      cancel_index_q <= trk_egr_cancel_index;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (grant[source][CLS_NP] && head_piece[source][CLS_NP].chain_first) begin
+          first_index_q[source] <= trk_egr_free_tag.index;
+        end
+        cancel_hold_q[source] <= cancel_drop[source] && !drain_pop[source][CLS_NP];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      cancel_match[source] = cancel_valid_q && (cancel_source_q == kntb_port_t'(source)) &&
+          (source != PORT) && head_valid[source][CLS_NP] &&
+          !head_piece[source][CLS_NP].chain_first && (first_index_q[source] == cancel_index_q);
+      cancel_drop[source] = cancel_match[source] || cancel_hold_q[source];
     end
   end
 

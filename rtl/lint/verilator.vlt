@@ -10,6 +10,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_purge*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_status*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_event*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_regs_drops*"
-
-// the egress takes no cancel of the tracker yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*trk_egr_cancel_*"

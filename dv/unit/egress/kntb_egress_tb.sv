@@ -72,6 +72,9 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] ctn_egr_purge;
   logic ctn_egr_purge_fence;
   logic egr_ctn_purge_done;
+  logic trk_egr_cancel_valid;
+  kntb_port_t trk_egr_cancel_source;
+  logic [TRK_W-1:0] trk_egr_cancel_index;
   logic egr_stats_valid;
   kntb_port_t egr_stats_source;
   logic [STATS_BYTES_W-1:0] egr_stats_bytes;
@@ -116,6 +119,9 @@ module kntb_egress_tb;
     .trk_egr_free_tag           (trk_egr_free_tag),
     .egr_trk_alloc_valid        (egr_trk_alloc_valid),
     .egr_trk_alloc_entry        (egr_trk_alloc_entry),
+    .trk_egr_cancel_valid       (trk_egr_cancel_valid),
+    .trk_egr_cancel_source      (trk_egr_cancel_source),
+    .trk_egr_cancel_index       (trk_egr_cancel_index),
     .cbuf_egr_split_room        (cbuf_egr_split_room),
     .egr_cbuf_split_take_valid  (egr_cbuf_split_take_valid),
     .egr_cbuf_split_take_cells  (egr_cbuf_split_take_cells),
@@ -273,6 +279,7 @@ module kntb_egress_tb;
   int purge_dones;
   logic [NUM_PORTS-1:0] source_closed;
   logic own_closed;
+  int first_entry[int];
 
   function automatic int id_of(input int source, input int serial);
     return source * 65536 + serial;
@@ -830,6 +837,7 @@ module kntb_egress_tb;
       end
       cut_read(by_id[key].desc, subs);
       index = alloc_sub.exists(key) ? alloc_sub[key] : 0;
+      if (index == 0) first_entry[key] = int'(trk_egr_free_tag.index);
       if (chain_open[source] != 0 && chain_open[source] != key)
         fail($sformatf("source %0d allocated for another read inside a split read", source));
       chain_open[source] = subs[index].chain_last ? 0 : key;
@@ -1384,6 +1392,61 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  task automatic pulse_cancel(input int source, input int index);
+    trk_egr_cancel_valid = 1'b1;
+    trk_egr_cancel_source = kntb_port_t'(source);
+    trk_egr_cancel_index = TRK_W'(index);
+    @(posedge clk);
+    #0.1;
+    trk_egr_cancel_valid = 1'b0;
+  endtask
+
+  // A split read cancelled by the tracker stops after the sub-requests it
+  // has sent, and its descriptor is freed without an answer. A cancel that
+  // names another entry changes nothing.
+  task automatic cancel_phase();
+    int key;
+    int serial;
+    int start;
+    int pool_before;
+    kntb_desc_idx_t idx;
+    pool_before = pool_cells;
+    @(posedge clk);
+    ctl_egr_port_cfg.max_read_request = 3'd0;
+    pool_cells = 0;
+    pool_room = 0;
+    wait_drain(20000);
+    #0.1;
+    serial = serial_next;
+    enqueue(1, CLS_NP, 128, 1'b0);
+    key = id_of(1, serial);
+    idx = by_id[key].idx;
+    start = cycle;
+    while (!read_sub.exists(key) && cycle - start < 2000) @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    if (!read_sub.exists(key) || read_sub[key] != 1 || !first_entry.exists(key))
+      fail("split read did not stop after its first sub-request");
+    pulse_cancel(1, first_entry[key] + 1);
+    repeat (20) @(posedge clk);
+    #0.1;
+    if (!idx_busy[1][idx]) fail("read freed by a cancel of another entry");
+    pulse_cancel(1, first_entry[key]);
+    repeat (20) @(posedge clk);
+    #0.1;
+    if (idx_busy[1][idx]) fail("cancelled split read not freed");
+    if (read_sub[key] != 1) fail("cancelled split read issued another sub-request");
+    by_id.delete(key);
+    read_sub.delete(key);
+    alloc_sub.delete(key);
+    chain_open[1] = 0;
+    outstanding--;
+    pool_cells = pool_before;
+    pool_room = pool_before;
+    for (int n = 0; n < 8; n++) enqueue(1, CLS_NP, 8, 1'b0);
+    wait_drain(20000);
+  endtask
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     fail($sformatf("watchdog expired with %0d tlps outstanding", outstanding));
@@ -1437,6 +1500,9 @@ module kntb_egress_tb;
     purge_dones = 0;
     source_closed = '0;
     own_closed = 1'b0;
+    trk_egr_cancel_valid = 1'b0;
+    trk_egr_cancel_source = '0;
+    trk_egr_cancel_index = '0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       chain_open[q] = 0;
       model_bytes[q] = 0;
@@ -1606,6 +1672,7 @@ module kntb_egress_tb;
     repeat (8) @(posedge clk);
     stall_expected = 1'b0;
 
+    cancel_phase();
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
