@@ -89,9 +89,11 @@ module kntb_sched
       sum = {1'b0, pointer} + (CLASS_IDX_W + 1)'(step);
       cls = (sum >= (CLASS_IDX_W + 1)'(NUM_CLASSES)) ?
           CLASS_IDX_W'(sum - (CLASS_IDX_W + 1)'(NUM_CLASSES)) : CLASS_IDX_W'(sum);
-      if (request[cls]) begin
-        pick = '0;
-        pick[cls] = 1'b1;
+      for (int candidate = 0; candidate < NUM_CLASSES; candidate++) begin
+        if (cls == CLASS_IDX_W'(candidate) && request[candidate]) begin
+          pick = '0;
+          pick[candidate] = 1'b1;
+        end
       end
     end
     return pick;
