@@ -455,6 +455,9 @@ module kntb_top
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
+      .trk_egr_cancel_valid       (trk_egr_cancel_valid[port]),
+      .trk_egr_cancel_source      (trk_egr_cancel_source[port]),
+      .trk_egr_cancel_index       (trk_egr_cancel_index[port]),
       .cbuf_egr_split_room        (cbuf_egr_split_room[port]),
       .egr_cbuf_split_take_valid  (egr_cbuf_split_take_valid[port]),
       .egr_cbuf_split_take_cells  (egr_cbuf_split_take_cells[port]),
@@ -466,6 +469,10 @@ module kntb_top
       .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
       .ctn_egr_fenced             (ctn_fenced[port]),
+      .ctn_egr_unavail            (ctn_unavail),
+      .ctn_egr_purge              (ctn_purge),
+      .ctn_egr_purge_fence        (ctn_purge_fence),
+      .egr_ctn_purge_done         (egr_ctn_purge_done[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
       .egr_stats_valid            (egr_stats_valid[port]),
       .egr_stats_source           (egr_stats_source[port]),
@@ -642,8 +649,6 @@ module kntb_top
     .ctn_regs_status     (ctn_regs_status),
     .ctn_regs_event      (ctn_regs_event)
   );
-
-  assign egr_ctn_purge_done = '0;
 
   logic unused_outputs;
   assign unused_outputs = ^{                            egr_desc_class,

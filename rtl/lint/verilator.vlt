@@ -1,18 +1,6 @@
 `verilator_config
 
 
-// the statistics outputs of the egress feed the statistics unit, which is not part of this build
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*egr_stats_*"
-
-// the purge, status and drop counts of containment have no consumer in the buffer, egress,
-// tracker, local unit or register file yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_purge*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_status*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ctn_regs_event*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*ing_regs_drops*"
-
-// the egress takes no cancel of the tracker yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kntb_top.sv" -match "*trk_egr_cancel_*"
-
-// the statistics unit, the only user of its read latency, is not part of this build
+// the read latency of the statistics unit is stated for its checker and testbench, and no shipped
+// module reads it
 lint_off -rule UNUSEDPARAM -file "*rtl/kntb_pkg.sv" -match "*STATS_RD_LATENCY*"

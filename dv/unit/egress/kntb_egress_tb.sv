@@ -69,6 +69,13 @@ module kntb_egress_tb;
   logic egr_ctn_stall;
   logic [NUM_PORTS-1:0] cbuf_egr_purged_posted;
   logic ctn_egr_fenced;
+  logic [NUM_PORTS-1:0] ctn_egr_unavail;
+  logic [NUM_PORTS-1:0] ctn_egr_purge;
+  logic ctn_egr_purge_fence;
+  logic egr_ctn_purge_done;
+  logic trk_egr_cancel_valid;
+  kntb_port_t trk_egr_cancel_source;
+  logic [TRK_W-1:0] trk_egr_cancel_index;
   logic egr_stats_valid;
   kntb_port_t egr_stats_source;
   logic [STATS_BYTES_W-1:0] egr_stats_bytes;
@@ -114,6 +121,9 @@ module kntb_egress_tb;
     .trk_egr_free_tag           (trk_egr_free_tag),
     .egr_trk_alloc_valid        (egr_trk_alloc_valid),
     .egr_trk_alloc_entry        (egr_trk_alloc_entry),
+    .trk_egr_cancel_valid       (trk_egr_cancel_valid),
+    .trk_egr_cancel_source      (trk_egr_cancel_source),
+    .trk_egr_cancel_index       (trk_egr_cancel_index),
     .cbuf_egr_split_room        (cbuf_egr_split_room),
     .egr_cbuf_split_take_valid  (egr_cbuf_split_take_valid),
     .egr_cbuf_split_take_cells  (egr_cbuf_split_take_cells),
@@ -125,6 +135,10 @@ module kntb_egress_tb;
     .ctl_ntb_tx_credit          (ctl_ntb_tx_credit),
     .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite),
     .ctn_egr_fenced             (ctn_egr_fenced),
+    .ctn_egr_unavail            (ctn_egr_unavail),
+    .ctn_egr_purge              (ctn_egr_purge),
+    .ctn_egr_purge_fence        (ctn_egr_purge_fence),
+    .egr_ctn_purge_done         (egr_ctn_purge_done),
     .egr_ctn_stall              (egr_ctn_stall),
     .egr_stats_valid            (egr_stats_valid),
     .egr_stats_source           (egr_stats_source),
@@ -142,6 +156,7 @@ module kntb_egress_tb;
     int serial;
     kntb_class_e tlp_class;
     kntb_desc_t desc;
+    kntb_desc_idx_t idx;
     int writes_before[NUM_PORTS];
     logic internal;
     kntb_tlp_hdr_t internal_hdr;
@@ -260,6 +275,14 @@ module kntb_egress_tb;
   int fence_cycle;
   int purged_writes;
   int last_np_beat;
+
+  // containment
+  kntb_class_e idx_class[NUM_PORTS][NUM_DESCS];
+  logic answer_allowed;
+  int purge_dones;
+  logic [NUM_PORTS-1:0] source_closed;
+  logic own_closed;
+  int first_entry[int];
 
   function automatic int id_of(input int source, input int serial);
     return source * 65536 + serial;
@@ -471,11 +494,13 @@ module kntb_egress_tb;
     tlp.internal_hdr = '0;
     for (int q = 0; q < NUM_PORTS; q++) tlp.writes_before[q] = writes_enqueued[q];
     if (cls == CLS_P) tlp.writes_before[source]--;
+    tlp.idx = free_idx[source].pop_front();
+    idx_class[source][tlp.idx] = cls;
     by_id[id_of(source, serial)] = tlp;
     outstanding++;
 
     voq[source][cls].push_back(desc);
-    voq_idx[source][cls].push_back(free_idx[source].pop_front());
+    voq_idx[source][cls].push_back(tlp.idx);
   endtask
 
   // internal tlps are stamped over every peer when built
@@ -553,6 +578,9 @@ module kntb_egress_tb;
       return;
     end
     tlp = by_id[key];
+    if (own_closed) fail("tlp sent while the port is purged and unavailable");
+    if (source_closed[source] && cls != CLS_CPL)
+      fail($sformatf("request of source %0d sent after its fence purge", source));
 
     credit_used_hdr[cls]++;
     if (tlp_has_data(hdr.tlp_type)) credit_used_data[cls] += credits_of(dws);
@@ -812,6 +840,7 @@ module kntb_egress_tb;
       end
       cut_read(by_id[key].desc, subs);
       index = alloc_sub.exists(key) ? alloc_sub[key] : 0;
+      if (index == 0) first_entry[key] = int'(trk_egr_free_tag.index);
       if (chain_open[source] != 0 && chain_open[source] != key)
         fail($sformatf("source %0d allocated for another read inside a split read", source));
       chain_open[source] = subs[index].chain_last ? 0 : key;
@@ -942,7 +971,12 @@ module kntb_egress_tb;
 
         // descriptor frees
         if (egr_cbuf_free_valid[q]) begin
-          if (egr_cbuf_free_answer[q]) fail("descriptor answered instead of freed");
+          if (egr_cbuf_free_answer[q] &&
+              !(answer_allowed && idx_class[q][egr_cbuf_free_idx[q]] == CLS_NP))
+            fail("descriptor answered instead of freed");
+          if (!egr_cbuf_free_answer[q] && answer_allowed &&
+              idx_class[q][egr_cbuf_free_idx[q]] == CLS_NP)
+            fail("read purged toward the own port freed without an answer");
           if (!idx_busy[q][egr_cbuf_free_idx[q]])
             fail($sformatf("descriptor %0d of source %0d freed twice", egr_cbuf_free_idx[q], q));
           idx_busy[q][egr_cbuf_free_idx[q]] = 1'b0;
@@ -994,6 +1028,7 @@ module kntb_egress_tb;
       for (int q = 0; q < NUM_PORTS; q++) if (egr_stats_stall[q]) stats_stall_cycles[q]++;
       if (ctn_egr_fenced && cycle > fence_cycle + 2 && u_dut.grant_valid)
         fail("piece granted while the port is fenced");
+      if (egr_ctn_purge_done) purge_dones++;
       if (egr_ctn_stall && !stall_expected)
         fail("stall flag raised while the destination returned credits");
 
@@ -1201,6 +1236,221 @@ module kntb_egress_tb;
     wait_drain(20000);
   endtask
 
+  // The buffer walk as the model sees it. Queued tlps of the source and class
+  // are freed there, and every freed posted write is reported retired.
+  task automatic walk_queue(input int source, input kntb_class_e cls);
+    while (voq[source][cls].size() > 0) begin
+      kntb_desc_t desc;
+      desc = voq[source][cls].pop_front();
+      free_idx[source].push_back(voq_idx[source][cls].pop_front());
+      by_id.delete(id_of(source, int'(desc.addr[55:40])));
+      outstanding--;
+      if (cls == CLS_P) begin
+        writes_sent[source]++;
+        @(posedge clk);
+        #0.1;
+        cbuf_egr_purged_posted[source] = 1'b1;
+        @(posedge clk);
+        #0.1;
+        cbuf_egr_purged_posted[source] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic pulse_purge(input int port, input logic fence);
+    ctn_egr_unavail[port] = 1'b1;
+    repeat (16) @(posedge clk);
+    #0.1;
+    ctn_egr_purge[port] = 1'b1;
+    ctn_egr_purge_fence = fence;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    ctn_egr_purge_fence = 1'b0;
+  endtask
+
+  task automatic wait_purge_done(input int dones_before);
+    int start;
+    start = cycle;
+    while (purge_dones == dones_before && cycle - start < 1000) @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    if (purge_dones != dones_before + 1)
+      fail($sformatf("purge answered by %0d done pulses", purge_dones - dones_before));
+  endtask
+
+  // Heads the egress held at the purge. Each must have been freed and none
+  // sent, and a freed posted write counts as sent for the ordering model.
+  task automatic settle_purged(input logic [NUM_PORTS-1:0] sources, input logic every_class,
+                               output int freed);
+    int keys[$];
+    freed = 0;
+    foreach (by_id[key]) begin
+      if (!by_id[key].internal && sources[by_id[key].source] &&
+          (every_class || by_id[key].tlp_class != CLS_CPL))
+        keys.push_back(key);
+    end
+    foreach (keys[i]) begin
+      tb_tlp_t tlp;
+      tlp = by_id[keys[i]];
+      if (idx_busy[tlp.source][tlp.idx])
+        fail($sformatf("purged head %0d of source %0d not freed", tlp.serial, tlp.source));
+      by_id.delete(keys[i]);
+      outstanding--;
+      if (tlp.tlp_class == CLS_P) writes_sent[tlp.source]++;
+      freed++;
+    end
+  endtask
+
+  // A fence purge of a peer frees its prefetched posted writes and reads and
+  // keeps its completions. The other sources are not touched.
+  task automatic contain_peer_phase();
+    int freed;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    enqueue(3, CLS_CPL, 4, 1'b0);
+    for (int n = 0; n < 40; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_NP, 8, 1'b0);
+      enqueue(2, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 8; n++) begin
+      enqueue(3, CLS_P, 16, 1'b0);
+      enqueue(3, CLS_NP, 8, 1'b0);
+    end
+    repeat (100) @(posedge clk);
+    #0.1;
+    pulse_purge(3, 1'b1);
+    walk_queue(3, CLS_P);
+    walk_queue(3, CLS_NP);
+    wait_purge_done(0);
+    settle_purged(4'b1000, 1'b0, freed);
+    $display("fence purge of source 3 freed %0d prefetched heads", freed);
+    if (freed == 0) fail("no prefetched head was purged");
+    source_closed[3] = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    ctn_egr_unavail[3] = 1'b0;
+    source_closed[3] = 1'b0;
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // While its own port is unavailable the egress keeps no stall score. A purge
+  // of the own port drops the heads of every source, reads with an answer,
+  // and nothing leaves until the port is available again.
+  task automatic contain_own_phase();
+    int start;
+    int freed;
+    stall_expected = 1'b1;
+    regs_egr_cfg.port[PORT].stall_threshold = 16'd200;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      for (int n = 0; n < 30; n++) begin
+        enqueue(q, CLS_P, 16, 1'b0);
+        enqueue(q, CLS_NP, 8, 1'b0);
+        enqueue(q, CLS_CPL, 8, 1'b1);
+      end
+    end
+    start = cycle;
+    while (!egr_ctn_stall && cycle - start < 4000) @(posedge clk);
+    if (!egr_ctn_stall) fail("stall flag never raised under held credits");
+    #0.1;
+    ctn_egr_unavail[PORT] = 1'b1;
+    repeat (4) @(posedge clk);
+    start = cycle;
+    while (cycle - start < 600) begin
+      @(posedge clk);
+      if (egr_ctn_stall) fail("stall flag raised while the own port is unavailable");
+    end
+    #0.1;
+    answer_allowed = 1'b1;
+    ctn_egr_purge[PORT] = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      walk_queue(q, CLS_P);
+      walk_queue(q, CLS_NP);
+      walk_queue(q, CLS_CPL);
+    end
+    wait_purge_done(1);
+    settle_purged(4'b1110, 1'b1, freed);
+    $display("purge of the own port freed %0d prefetched heads", freed);
+    if (freed == 0) fail("no prefetched head was purged");
+    answer_allowed = 1'b0;
+    own_closed = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    enqueue_internal(1'b0);
+    repeat (300) @(posedge clk);
+    #0.1;
+    own_closed = 1'b0;
+    ctn_egr_unavail[PORT] = 1'b0;
+    wait_drain(20000);
+    drain_score();
+    regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
+    stall_expected = 1'b0;
+  endtask
+
+  task automatic pulse_cancel(input int source, input int index);
+    trk_egr_cancel_valid = 1'b1;
+    trk_egr_cancel_source = kntb_port_t'(source);
+    trk_egr_cancel_index = TRK_W'(index);
+    @(posedge clk);
+    #0.1;
+    trk_egr_cancel_valid = 1'b0;
+  endtask
+
+  // A split read cancelled by the tracker stops after the sub-requests it
+  // has sent, and its descriptor is freed without an answer. A cancel that
+  // names another entry changes nothing.
+  task automatic cancel_phase();
+    int key;
+    int serial;
+    int start;
+    int pool_before;
+    kntb_desc_idx_t idx;
+    pool_before = pool_cells;
+    @(posedge clk);
+    ctl_egr_port_cfg.max_read_request = 3'd0;
+    pool_cells = 0;
+    pool_room = 0;
+    wait_drain(20000);
+    #0.1;
+    serial = serial_next;
+    enqueue(1, CLS_NP, 128, 1'b0);
+    key = id_of(1, serial);
+    idx = by_id[key].idx;
+    start = cycle;
+    while (!read_sub.exists(key) && cycle - start < 2000) @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    if (!read_sub.exists(key) || read_sub[key] != 1 || !first_entry.exists(key))
+      fail("split read did not stop after its first sub-request");
+    pulse_cancel(1, first_entry[key] + 1);
+    repeat (20) @(posedge clk);
+    #0.1;
+    if (!idx_busy[1][idx]) fail("read freed by a cancel of another entry");
+    pulse_cancel(1, first_entry[key]);
+    repeat (20) @(posedge clk);
+    #0.1;
+    if (idx_busy[1][idx]) fail("cancelled split read not freed");
+    if (read_sub[key] != 1) fail("cancelled split read issued another sub-request");
+    by_id.delete(key);
+    read_sub.delete(key);
+    alloc_sub.delete(key);
+    chain_open[1] = 0;
+    outstanding--;
+    pool_cells = pool_before;
+    pool_room = pool_before;
+    for (int n = 0; n < 8; n++) enqueue(1, CLS_NP, 8, 1'b0);
+    wait_drain(20000);
+  endtask
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     fail($sformatf("watchdog expired with %0d tlps outstanding", outstanding));
@@ -1247,6 +1497,16 @@ module kntb_egress_tb;
     purged_writes = 0;
     cbuf_egr_purged_posted = '0;
     ctn_egr_fenced = 1'b0;
+    ctn_egr_unavail = '0;
+    ctn_egr_purge = '0;
+    ctn_egr_purge_fence = 1'b0;
+    answer_allowed = 1'b0;
+    purge_dones = 0;
+    source_closed = '0;
+    own_closed = 1'b0;
+    trk_egr_cancel_valid = 1'b0;
+    trk_egr_cancel_source = '0;
+    trk_egr_cancel_index = '0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       chain_open[q] = 0;
       model_bytes[q] = 0;
@@ -1367,6 +1627,8 @@ module kntb_egress_tb;
     check_stats();
     purge_phase();
     fence_phase();
+    contain_peer_phase();
+    contain_own_phase();
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
 
@@ -1414,6 +1676,7 @@ module kntb_egress_tb;
     repeat (8) @(posedge clk);
     stall_expected = 1'b0;
 
+    cancel_phase();
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
