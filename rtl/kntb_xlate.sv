@@ -54,6 +54,8 @@ module kntb_xlate
   logic [63:0] bypass_data_q;
   kntb_segment_t segment_entry;
   logic [BAR4_SEGMENTS-1:0] segment_valid_q;
+  logic [BAR4_SEGMENTS-1:0] segment_loaded_q;
+  logic readback_loaded_q;
   logic segment_valid_rd_q;
   logic valid_second;
   logic valid_first;
@@ -148,12 +150,16 @@ module kntb_xlate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       segment_valid_q <= '0;
+      segment_loaded_q <= '0;
       segment_valid_rd_q <= 1'b0;
+      readback_loaded_q <= 1'b0;
     end else begin
       if (regs_ing_seg_wr.valid) begin
         segment_valid_q[regs_ing_seg_wr.index] <= segment_written.valid;
+        segment_loaded_q[regs_ing_seg_wr.index] <= 1'b1;
       end
       segment_valid_rd_q <= valid_rd_next;
+      readback_loaded_q <= segment_loaded_q[readback_index];
     end
   end
 
@@ -184,7 +190,8 @@ module kntb_xlate
   end
 
   assign ing_regs_seg_rd_valid = readback_grant_q;
-  assign ing_regs_seg_rd_data  = segment_entry;
+  // an entry not written since reset reads as zero, because the ram keeps no reset value
+  assign ing_regs_seg_rd_data  = (collide_q || readback_loaded_q) ? segment_entry : '0;
 
   // translation
   always_comb begin
