@@ -90,14 +90,20 @@ coverage:
 	      exit percent < goal }' $(BUILD)/coverage/$$kind.txt; \
 	done
 
-# the proofs name their files relative to formal/
+# the proofs name their files relative to formal/ and run side by side
 formal:
 	@ls formal/*.sby >/dev/null 2>&1 || { echo "$@: no formal/*.sby yet"; exit 1; }
 	mkdir -p $(BUILD)/formal
 	status=0; \
 	for proof in formal/*.sby; do \
 	  name=$$(basename $$proof .sby); \
-	  (cd formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby) || status=1; \
+	  (cd formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby \
+	    > $(CURDIR)/$(BUILD)/formal/$$name.log 2>&1) & \
+	done; \
+	for job in $$(jobs -p); do wait $$job || status=1; done; \
+	for proof in formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  tail -n 3 $(BUILD)/formal/$$name.log; \
 	done; \
 	exit $$status
 
