@@ -1814,6 +1814,16 @@ put in quarantine (charged to no source, age 0), its held completions are freed,
 released at once when it expects no more bytes. When the walk reaches the last allocated
 sub-request and that is not the last of the read, the egress is told to stop the read.
 
+The engine decides from a registered copy of the state of its current entry, which keeps the
+256-way selection apart from the count, availability and entry updates that follow the
+decision. The copy is refreshed every cycle and folds in the engine's own write. It can be used
+from the second cycle on an entry, and not in the cycle after any other write to the entry (a
+lookup of the entry or of its predecessor, an allocation or link, a dropped report or a sweep
+visit). The engine waits while its copy cannot be used, so a job is checked and starts two
+cycles after it is taken at the earliest, and each further entry of a splice or a walk costs
+one cycle more. A timeout or purge answer that meets such a cycle reads the static fields
+again.
+
 .. list-table:: Cancel toward the egress
    :header-rows: 1
 

@@ -298,6 +298,8 @@ module kntb_tracker
   index_t sweep_index_q;
   logic [CREDIT_W-1:0] op_credits_q;
   kntb_trk_status_t engine_status;
+  kntb_trk_status_t engine_entry_status;
+  logic engine_entry_touched;
   kntb_trk_status_t sweep_status;
   logic park_valid;
   kntb_desc_idx_t park_desc;
@@ -341,7 +343,7 @@ module kntb_tracker
   assign job_count_next = job_count + (JOB_W + 1)'(job_push) - (JOB_W + 1)'(job_pop);
 
   assign engine_index = engine_entry_q;
-  assign engine_status = status_q[engine_entry_q];
+  assign engine_entry_status = status_q[engine_entry_q];
   assign sweep_status = status_q[sweep_index_q];
 
   // held reports are registered on entry, which the held count allows for
@@ -385,16 +387,20 @@ module kntb_tracker
 
   // a held completion that the ingress dropped is taken off its entry's count on top of the
   // other updates of the cycle
+  // When the lookup holds a completion for the same entry, the two cancel and the lookup's
+  // write keeps the count, so the lookup's decision only gates the drop's write.
   index_t dropped_index;
+  logic dropped_valid;
+  logic dropped_at_l1;
   logic [TRK_HELD_W-1:0] dropped_held_base;
 
   assign dropped_index = held_entry_q;
+  assign dropped_valid = held_valid_q && held_dropped_q;
+  assign dropped_at_l1 = dropped_valid && index_l1 == dropped_index;
 
   always_comb begin
     dropped_held_base = status_q[dropped_index].held;
-    if (hold_l1 && index_l1 == dropped_index) begin
-      dropped_held_base = status_l1.held + 1'b1;
-    end else if (engine_status_write && engine_entry_q == dropped_index) begin
+    if (engine_status_write && engine_entry_q == dropped_index) begin
       dropped_held_base = engine_status_next.held;
     end
   end
@@ -480,6 +486,8 @@ module kntb_tracker
       .engine_q           (engine_q),
       .engine_entry_q     (engine_entry_q),
       .sweep_index_q      (sweep_index_q),
+      .entry_status       (engine_entry_status),
+      .entry_touched      (engine_entry_touched),
       .engine_status      (engine_status),
       .sweep_status       (sweep_status),
       .engine_status_write(engine_status_write),
@@ -542,6 +550,17 @@ module kntb_tracker
     end
   end
 
+  // writes to the engine's entry other than its own
+  // The successor of a lookup counts whether or not the lookup promotes it, to keep the
+  // lookup's decision off this path. The engine's own promotion moves it to that entry.
+  assign engine_entry_touched =
+      (lookup_valid_l1 && (index_l1 == engine_entry_q ||
+                           status_l1.successor[INDEX_W-1:0] == engine_entry_q)) ||
+      (alloc_fire && alloc_index == engine_entry_q) ||
+      (alloc_links && open_tail_q[alloc_source] == engine_entry_q) ||
+      ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||
+      (held_valid_q && held_dropped_q && dropped_index == engine_entry_q);
+
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,7 +588,7 @@ module kntb_tracker
         status_q[index_l1].remaining <= remaining_next_l1;
       end
       if (hold_l1) begin
-        status_q[index_l1].held <= status_l1.held + 1'b1;
+        status_q[index_l1].held <= status_l1.held + TRK_HELD_W'(!dropped_at_l1);
         status_q[index_l1].reserve_left <= reserve_after_hold_l1;
         status_q[index_l1].errored <= error_l1;
       end
@@ -586,7 +605,7 @@ module kntb_tracker
       if (sweep_release) begin
         status_q[sweep_index_q].state <= TRK_FREE;
       end
-      if (held_valid_q && held_dropped_q) begin
+      if (dropped_valid && !(hold_l1 && dropped_at_l1)) begin
         status_q[dropped_index].held <= dropped_held_base - 1'b1;
       end
       if (promote_valid) begin
@@ -837,6 +856,6 @@ module kntb_tracker
   logic unused_fields;
   assign unused_fields = ^{regs_trk_cfg, static_entry_q.source, static_entry_q.chain_first,
                            static_entry_q.chain_last, status_l1.age, successor_l1,
-                           engine_status_next, op_credits_q};
+                           engine_status, engine_status_next, op_credits_q};
 
 endmodule

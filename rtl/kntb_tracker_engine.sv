@@ -15,7 +15,9 @@ module kntb_tracker_engine
     output kntb_trk_engine_e engine_q,
     output logic [INDEX_W-1:0] engine_entry_q,
     output logic [INDEX_W-1:0] sweep_index_q,
-    input kntb_trk_status_t engine_status,
+    input kntb_trk_status_t entry_status,
+    input logic entry_touched,
+    output kntb_trk_status_t engine_status,
     input kntb_trk_status_t sweep_status,
     output logic engine_status_write,
     output kntb_trk_status_t engine_status_next,
@@ -77,6 +79,7 @@ module kntb_tracker_engine
   logic sweep_again_q;
   logic [TRK_GEN_W-1:0] timeout_generation_q;
   logic engine_slot;
+  logic status_fresh_q;
   logic job_fresh_q;
   logic [TRK_GEN_W-1:0] job_generation_q;
   logic job_stale;
@@ -104,7 +107,7 @@ module kntb_tracker_engine
   logic [LA_W-1:0] timeout_lower_addr;
 
   assign engine_slot = !lookup_valid_l1;
-  assign job_stale = job_fresh_q && !(engine_status.state == TRK_ACTIVE &&
+  assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
       engine_status.generation == job_generation_q);
   assign credit_ok = op_credits_q != '0;
 
@@ -165,10 +168,19 @@ module kntb_tracker_engine
     promote_index = engine_status.successor[INDEX_W-1:0];
 
     // engine side, only in cycles without a lookup result
-    // A job is checked in the cycle after it is taken, because the lookup may have finished or
-    // released its entry in the cycle it was taken, before the engine owned it.
+    // A job is checked on the first good copy of its entry, because the lookup may have
+    // finished or released the entry in the cycle it was taken, before the engine owned it.
     if (job_stale) begin
       engine_next = ENG_IDLE;
+    end else if (!status_fresh_q && engine_q inside {ENG_SPLICE, ENG_END, ENG_TIMEOUT, ENG_PURGE,
+                                                    ENG_PURGE_LINK, ENG_PURGE_SYNTH}) begin
+      // The copy of the entry is a cycle old, so the engine waits for a clean one. The static
+      // fields read for a timeout or a purge answer are not kept, so they are read again.
+      if (engine_q == ENG_TIMEOUT) begin
+        engine_next = ENG_TIMEOUT_READ;
+      end else if (engine_q == ENG_PURGE_SYNTH) begin
+        engine_next = ENG_PURGE_READ;
+      end
     end else begin
       case (engine_q)
         ENG_IDLE: begin
@@ -443,6 +455,19 @@ module kntb_tracker_engine
     end
   end
 
+  // state of the selected entry, registered
+  // The copy is good when the entry did not change and nothing but the engine wrote it in the
+  // cycle before. The engine's own write is folded in, so a splice still links one per cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_status <= '0;
+      status_fresh_q <= 1'b0;
+    end else begin
+      engine_status <= engine_status_write ? engine_status_next : entry_status;
+      status_fresh_q <= engine_entry_next == engine_entry_q && !entry_touched;
+    end
+  end
+
   assign purge_last   = purge_index_q == index_t'(ENTRIES - 1);
   assign purge_active = purge_pending_q || purge_walk_q;
 
@@ -491,7 +516,7 @@ module kntb_tracker_engine
         purge_walk_q <= 1'b0;
       end
       purge_done_q <= purge_done_next;
-      job_fresh_q  <= job_pop;
+      job_fresh_q  <= job_pop || (job_fresh_q && !status_fresh_q);
       if (job_pop) begin
         job_generation_q <= job_head.generation;
       end
