@@ -118,7 +118,7 @@ package kntb_sched_pkg;
     head.data_need = head.has_data ? data_credits(LEN_W'(head.first_dws)) : '0;
     head.cost = head.has_data ? COST_W'({head.first_dws, 2'b00}) : HEADER_ONLY_COST;
     head.read_span = read_span(desc.addr[LA_W-1:2], desc.length, desc.first_be, desc.last_be);
-    head.over_payload = payload_dws > limit_dws;
+    head.over_payload = head.has_data && (payload_dws > limit_dws);
     for (int size = 0; size < READ_SIZES; size++) begin
       head.over_read[size] = payload_dws > (PIECE_DW_W'(32) << size);
     end
