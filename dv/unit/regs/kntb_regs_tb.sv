@@ -157,15 +157,18 @@ module kntb_regs_tb;
   bit [3:0] m_full[NUM_PORTS][NUM_PORTS];
   bit [31:0] m_scratchpad[NUM_PORTS][NUM_PORTS][8];
 
-  // msix table, pending bits and the interrupt writes still to arrive
+  // msix table, pending bits and the vector sent last
   bit [63:0] m_msix_addr[NUM_PORTS][32];
   bit [31:0] m_msix_data[NUM_PORTS][32];
   bit m_vector_mask[NUM_PORTS][32];
   bit [31:0] m_pending[NUM_PORTS];
   bit m_msix_enable[NUM_PORTS];
   bit m_function_mask[NUM_PORTS];
-  int m_expected_msix[NUM_PORTS][32];
-  int msix_received[NUM_PORTS];
+  int m_last_vector[NUM_PORTS];
+
+  // a vector made ready by an access that may not have executed yet holds that access's number
+  int msix_access;
+  int msix_unsure[NUM_PORTS][32];
 
   // containment registers and pair counters
   bit [31:0] m_fence_drops[NUM_PORTS];
@@ -233,15 +236,15 @@ module kntb_regs_tb;
         m_msix_addr[p][v] = 0;
         m_msix_data[p][v] = 0;
         m_vector_mask[p][v] = 1;
-        m_expected_msix[p][v] = 0;
+        msix_unsure[p][v] = 0;
       end
       m_pending[p] = 0;
+      m_last_vector[p] = 31;
       m_fence_drops[p] = 0;
       m_block_drops[p] = 0;
       m_release_expected[p] = 0;
       m_msix_enable[p] = 0;
       m_function_mask[p] = 0;
-      msix_received[p] = 0;
     end
     for (int r = 0; r <= NUM_PORTS; r++) m_stage[r] = 0;
     m_irq_enable = 0;
@@ -282,19 +285,30 @@ module kntb_regs_tb;
     endcase
   endfunction
 
-  // an interrupt raised at host p: sent at once, held pending, or dropped while msix is off
+  // an interrupt raised at host p sets its pending bit, or is dropped while msix is off
   function automatic void model_raise(int p, int v);
     if (!m_msix_enable[p]) return;
-    if (m_vector_mask[p][v] || m_function_mask[p]) m_pending[p][v] = 1'b1;
-    else m_expected_msix[p][v]++;
+    if (!m_pending[p][v]) msix_unsure[p][v] = msix_access;
+    m_pending[p][v] = 1'b1;
   endfunction
 
-  function automatic void model_release(int p);
-    if (!m_msix_enable[p] || m_function_mask[p]) return;
-    for (int v = 0; v < 32; v++) begin
-      if (m_pending[p][v] && !m_vector_mask[p][v]) begin
-        m_pending[p][v] = 1'b0;
-        m_expected_msix[p][v]++;
+  // pending vectors of host p that no mask holds
+  function automatic bit [31:0] msix_ready(int p);
+    bit [31:0] ready = 0;
+    if (!m_msix_enable[p] || m_function_mask[p]) return 0;
+    for (int v = 0; v < 32; v++) ready[v] = m_pending[p][v] && !m_vector_mask[p][v];
+    return ready;
+  endfunction
+
+  function automatic int begin_msix_access();
+    msix_access++;
+    return msix_access;
+  endfunction
+
+  function automatic void end_msix_access(int access);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < 32; v++) begin
+        if (msix_unsure[p][v] == access) msix_unsure[p][v] = 0;
       end
     end
   endfunction
@@ -378,8 +392,8 @@ module kntb_regs_tb;
           rdata = {31'd0, m_vector_mask[p][v]};
           if (write) begin
             bit [31:0] control = merge({31'd0, m_vector_mask[p][v]}, data, be);
+            if (m_vector_mask[p][v] && !control[0] && m_pending[p][v]) msix_unsure[p][v] = msix_access;
             m_vector_mask[p][v] = control[0];
-            model_release(p);
           end
         end
       endcase
@@ -771,8 +785,10 @@ module kntb_regs_tb;
     bit [15:0] off = {addr[15:2], 2'b00};
     bit port_view = addr[19:16] >= 1 && addr[19:16] <= 4;
     int p = addr[19:16] - 1;
+    int access = begin_msix_access();
     expected_error = model_mgmt(addr, 1'b1, data, strb, unused);
     axi_write(addr, data, strb, resp);
+    end_msix_access(access);
     if (resp !== (expected_error ? 2'b10 : 2'b00))
       fail($sformatf("write %05h: bresp %0d", addr, resp));
     if (port_view && off[15:12] == 1 && off[11:0] < 12'h800 && off[2]) begin
@@ -830,6 +846,7 @@ module kntb_regs_tb;
     bit locked[2];
     bit lookup;
     int commit_seen;
+    int access;
     request.write = write;
     request.offset = off[15:2];
     request.two_dw = two_dw;
@@ -837,6 +854,7 @@ module kntb_regs_tb;
     request.last_be = two_dw ? last_be : 4'h0;
     request.data = data;
     send_request(p, request);
+    access = begin_msix_access();
     lookup = 0;
     for (int dw = 0; dw <= int'(two_dw); dw++) begin
       bit [15:0] dw_off = off + 16'(4 * dw);
@@ -907,6 +925,7 @@ module kntb_regs_tb;
              expected_data
              ));
     end
+    end_msix_access(access);
   endtask
 
   task automatic host_stream(int p);
@@ -1031,18 +1050,29 @@ module kntb_regs_tb;
     return {8'(8'hC0 + p), 16'h5A5A, 3'd0, 5'(v)};
   endfunction
 
+  // the write must be the first ready vector above the one sent last, wrapping to vector 0. A vector
+  // whose raise or unmask may still wait in the engine can be passed over, every other one cannot.
   task automatic check_msix_write(int p, kntb_msix_req_t request);
-    int v = request.data[4:0];
-    msix_received[p]++;
-    if (request.data !== vector_data(p, v)) begin
-      fail($sformatf("port %0d: interrupt write with data %08h", p, request.data));
-    end else if ({request.addr, 2'b00} !== m_msix_addr[p][v]) begin
-      fail($sformatf("port %0d vector %0d: interrupt write to %016h", p, v, {request.addr, 2'b00}));
-    end else if (m_expected_msix[p][v] == 0) begin
-      fail($sformatf("port %0d vector %0d: interrupt write not expected", p, v));
-    end else begin
-      m_expected_msix[p][v]--;
+    bit [31:0] ready = msix_ready(p);
+    bit [63:0] addr = {request.addr, 2'b00};
+    int sent = -1;
+    int skipped = -1;
+    for (int step = 1; step <= 32 && sent < 0; step++) begin
+      int v = (m_last_vector[p] + step) % 32;
+      if (ready[v] && request.data === m_msix_data[p][v] && addr === m_msix_addr[p][v]) sent = v;
+      else if (ready[v] && msix_unsure[p][v] == 0 && skipped < 0) skipped = v;
     end
+    if (sent < 0) begin
+      fail($sformatf("port %0d: interrupt write of %08h to %016h not expected, pending %08h", p,
+                     request.data, addr, m_pending[p]));
+      return;
+    end
+    if (skipped >= 0)
+      fail($sformatf("port %0d: vector %0d sent after vector %0d, ahead of vector %0d", p, sent,
+                     m_last_vector[p], skipped));
+    m_pending[p][sent] = 1'b0;
+    msix_unsure[p][sent] = 0;
+    m_last_vector[p] = sent;
   endtask
 
   always @(posedge clk) begin
@@ -1062,26 +1092,28 @@ module kntb_regs_tb;
     end
   end
 
+  // the model changes with the pins, because the register file needs a cycle more to see them and
+  // the test keeps no write in flight across a change
   task automatic set_msix_control(input int p, input bit enable, input bit function_mask);
     @(posedge clk);
     ctl_regs_port_cfg[p].msix_enable <= enable;
     ctl_regs_port_cfg[p].msix_function_mask <= function_mask;
-    repeat (3) @(posedge clk);
     m_msix_enable[p] = enable;
     m_function_mask[p] = function_mask;
-    model_release(p);
+    repeat (3) @(posedge clk);
   endtask
 
   // every expected interrupt write has arrived and nothing is pending that the model does not hold
   task automatic msix_settle(string where);
     repeat (40) @(posedge clk);
     for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [31:0] ready = msix_ready(p);
       for (int v = 0; v < 32; v++) begin
-        if (m_expected_msix[p][v] != 0)
-          fail($sformatf("%s: port %0d vector %0d: %0d interrupt writes missing", where, p, v,
-                         m_expected_msix[p][v]));
-        m_expected_msix[p][v] = 0;
+        if (ready[v]) fail($sformatf("%s: port %0d vector %0d: interrupt write missing", where, p, v));
+        if (msix_unsure[p][v] != 0) fail($sformatf("%s: port %0d vector %0d: raise not settled", where, p, v));
+        msix_unsure[p][v] = 0;
       end
+      m_pending[p] &= ~ready;
       mgmt_check_read(20'h10000 * (p + 1) + 20'h3800);
       mgmt_check_read(20'h10000 * (p + 1) + 20'h3804);
     end
@@ -1102,6 +1134,13 @@ module kntb_regs_tb;
       do @(posedge clk); while (!regs_local_rsp_valid[p]);
       rdata = regs_local_rsp[p].data[31:0];
     end
+  endtask
+
+  // a raw write returns once it is queued, so its raise is only certain after the longest wait
+  // behind the other requesters
+  task automatic msix_raw_settle(int access);
+    repeat (48) @(posedge clk);
+    end_msix_access(access);
   endtask
 
   function automatic bit [15:0] doorbell_offset(int peer, int word);
@@ -1196,7 +1235,6 @@ module kntb_regs_tb;
       host_read(r, 16'h3800);
       host_read(r, 16'h3804);
       host_read(r, 16'h300C + 16'(16 * s));
-      if (msix_received[r] != 0 && m_expected_msix[r][s] != 0) fail("masked vector sent");
       host_write(r, 16'h300C + 16'(16 * s), 32'h0);
       host_read(r, 16'h3800);
       host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
@@ -1246,6 +1284,45 @@ module kntb_regs_tb;
     host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
     msix_settle("slots");
     $display("msix masking checked");
+  endtask
+
+  // many vectors of one host pending at once, held by the function mask or by the slots
+  task automatic test_msix_order();
+    int s;
+    int r;
+    for (int n = 0; n < 12; n++) begin
+      int masked = $urandom_range(31, 0);
+      int rewritten = $urandom_range(31, 0);
+      bit by_slots = n % 2 == 1;
+      pick_pair(s, r);
+      host_write(r, doorbell_offset(s, 2), 32'h0);
+      host_write(r, 16'h300C + 16'(16 * masked), 32'h1);
+      if (by_slots) credits_held[r] = 1'b1;
+      else set_msix_control(r, 1'b1, 1'b1);
+
+      // a vector may be raised twice and then leaves once
+      for (int k = 0; k < 14; k++) begin
+        host_write(r, doorbell_offset(s, 3), {11'd0, 5'(8 + s), 3'd0, 5'(4 + s), 3'd0,
+                                              5'($urandom_range(31, 0))});
+        host_write(s, doorbell_offset(r, 0), 32'h1);
+      end
+
+      // a pending entry sends the address and data it holds when it leaves
+      host_access(r, 1'b1, 16'h3000 + 16'(16 * rewritten), 1'b1, 4'hF, 4'hF,
+                  {$urandom, $urandom} & ~64'h3);
+      host_write(r, 16'h3008 + 16'(16 * rewritten), m_msix_data[r][rewritten] ^ 32'h00FF_0000);
+      repeat (10) @(posedge clk);
+      host_read(r, 16'h3800);
+
+      if (by_slots) credits_held[r] = 1'b0;
+      else set_msix_control(r, 1'b1, 1'b0);
+      msix_settle("msix order");
+      host_write(r, 16'h300C + 16'(16 * masked), 32'h0);
+      msix_settle("msix order unmask");
+      host_write(r, doorbell_offset(s, 3), {11'd0, 5'(8 + s), 3'd0, 5'(4 + s), 3'd0, 5'(s)});
+      host_write(r, doorbell_offset(s, 1), 32'hFFFF_FFFF);
+    end
+    $display("msix order checked");
   endtask
 
   task automatic test_messages_and_scratchpads();
@@ -1299,6 +1376,7 @@ module kntb_regs_tb;
   task automatic test_races();
     int s;
     int r;
+    int access;
     bit [31:0] unused;
     for (int n = 0; n < 20; n++) begin
       bit [31:0] set_bits = $urandom;
@@ -1307,11 +1385,13 @@ module kntb_regs_tb;
       bit [31:0] after;
       pick_pair(s, r);
       old_bits = m_bell[r][s];
+      access = begin_msix_access();
       if ((set_bits & ~m_bell_mask[r][s]) != 0) model_raise(r, m_vector_map[r][s][4:0]);
       fork
         host_raw(s, 1'b1, doorbell_offset(r, 0), set_bits, unused);
         host_raw(r, 1'b1, doorbell_offset(s, 1), clear_bits, unused);
       join
+      msix_raw_settle(access);
       host_raw(r, 1'b0, doorbell_offset(s, 1), 32'h0, after);
       if (after !== ((old_bits | set_bits) & ~clear_bits) && after !== ((old_bits & ~clear_bits) | set_bits))
         fail($sformatf("doorbell %0d to %0d: %08h after set %08h and clear %08h from %08h", s, r, after,
@@ -1331,6 +1411,7 @@ module kntb_regs_tb;
       first = m_message[s][r][j];
       // both orders tell the writer that the message is empty, and the one with the acknowledge
       // first also raises the reader's message vector, taken back below if the write was ignored
+      access = begin_msix_access();
       model_raise(s, m_vector_map[s][r][20:16]);
       model_raise(r, m_vector_map[r][s][12:8]);
       fork
@@ -1344,8 +1425,9 @@ module kntb_regs_tb;
         m_message[s][r][j] = second;
       end else begin
         if (data !== first) fail($sformatf("message %0d to %0d: full write changed it to %08h", s, r, data));
-        m_expected_msix[r][m_vector_map[r][s][12:8]]--;
+        m_pending[r][m_vector_map[r][s][12:8]] = 1'b0;
       end
+      end_msix_access(access);
       m_full[s][r][j] = status[j];
       host_read(s, doorbell_offset(r, 4));
     end
@@ -1378,12 +1460,14 @@ module kntb_regs_tb;
       if (other == r || other == s) other = (s + 2) % NUM_PORTS == r ? (s + 3) % NUM_PORTS : (s + 2) % NUM_PORTS;
       bits[0] = $urandom | 32'h1;
       bits[1] = $urandom | 32'h1;
+      access = begin_msix_access();
       if ((bits[0] & ~m_bell_mask[r][s]) != 0) model_raise(r, m_vector_map[r][s][4:0]);
       if ((bits[1] & ~m_bell_mask[r][other]) != 0) model_raise(r, m_vector_map[r][other][4:0]);
       fork
         host_raw(s, 1'b1, doorbell_offset(r, 0), bits[0], unused);
         host_raw(other, 1'b1, doorbell_offset(r, 0), bits[1], unused);
       join
+      msix_raw_settle(access);
       m_bell[r][s] |= bits[0];
       m_bell[r][other] |= bits[1];
       host_read(r, doorbell_offset(s, 1));
@@ -1671,6 +1755,7 @@ module kntb_regs_tb;
     msix_settle("msix enable");
     test_doorbells();
     test_msix_masking();
+    test_msix_order();
     test_messages_and_scratchpads();
     test_races();
     test_contain_and_stats();
