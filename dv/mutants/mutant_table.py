@@ -13,6 +13,9 @@ copy of the RTL, never to the product.
 
 """
 
+WAIVER_TITLE = "Waived survivors"
+PROVED_TITLE = "Proved equivalent"
+
 WAIVER_HEAD = """
 Waived survivors
 ----------------
@@ -109,7 +112,36 @@ def read(path):
     return before, rows, after, read_waivers(after, path)
 
 
+def section(text, title):
+    # the body of one titled section of the text after the table
+    lines = text.splitlines()
+    body = []
+    inside = False
+    for index, line in enumerate(lines):
+        underlined = index + 1 < len(lines) and re.match(r"^-{3,}\s*$", lines[index + 1])
+        if underlined:
+            inside = line.strip() == title
+            continue
+        if inside:
+            body.append(line)
+    return "\n".join(body)
+
+
+def read_proved(text, path):
+    # rows shown equivalent by a committed proof, each naming it
+    proved = read_items(section(text, PROVED_TITLE), path, "proof")
+    for ident in proved:
+        script = os.path.join(os.path.dirname(path), "eqy", f"{ident}.eqy")
+        if not os.path.exists(script):
+            raise ValueError(f"{path}: {ident} is listed as proved equivalent, but {script} does not exist")
+    return proved
+
+
 def read_waivers(text, path):
+    return read_items(section(text, WAIVER_TITLE), path, "waiver")
+
+
+def read_items(text, path, kind):
     waivers = {}
     current = None
     for line in text.splitlines():
@@ -123,7 +155,7 @@ def read_waivers(text, path):
             current = None
     for ident, reason in waivers.items():
         if not reason:
-            raise ValueError(f"{path}: waiver of {ident} has no reason")
+            raise ValueError(f"{path}: {kind} of {ident} has no reason")
     return waivers
 
 
