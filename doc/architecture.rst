@@ -68,8 +68,6 @@ Units
      - ``kntb_msix``
      - 4
 
-The statistics unit is specified below and in the interface specification, and is not part of this build.
-
 Unit boundaries
 ---------------
 
@@ -207,11 +205,9 @@ progress and a unit answers it once, that ``ctn_purge_fence`` is stable during a
 are exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
 ``purge_done``, and that a port becomes available again only after a release.
 
-In this build the cell buffer, egress, tracker and local unit have no purge logic, the egress has no stall
-score and the register file has no release register. ``kntb_top`` ties ``egr_ctn_stall``,
-``regs_ctn_release`` and all done pulses low. An event therefore fences the port and marks it unavailable in
-every ingress, and its purge is issued but never completes, so the port never reports contained, never pulses
-``ntb_ctl_flr_done`` and stays fenced until the global reset. No stand-in completes a purge.
+Every cell buffer, egress, tracker and local unit answers a purge with its own done pulse, the egresses drive
+``egr_ctn_stall`` and the register file drives ``regs_ctn_release``. The purge work of each unit is described in
+its own section.
 
 The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
 answering a purge once after a random delay, and keeps a reference model of every port's state, cause, purges
@@ -2312,9 +2308,8 @@ so the queue of ``kntb_msix`` never overflows and nothing is granted across the 
 comes back about six cycles after it was spent when the egress takes the write at once. While all four slots are
 out, interrupts stay in the pending bits.
 
-In this build the egress has no port for ``msix_egr_valid`` yet, so ``egr_msix_pop`` is tied low in
-``kntb_top`` and MSI-X writes wait in the queue of their port. The top-level test ``doorbell_msix`` stays a known
-failure until the internal source takes them.
+The egress takes MSI-X writes through the posted queue of its internal source (``msix_egr_valid``,
+``msix_egr_tlp``, ``egr_msix_pop``), described in the egress prefetch section.
 
 Statistics and containment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
