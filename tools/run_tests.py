@@ -156,6 +156,10 @@ class Runner:
         self.build_locks = {}
         self.build_results = {}
         self.lock = threading.Lock()
+        # each compiler process of a large testbench takes over a gigabyte, so at most two
+        # testbenches compile at once, sharing the processors between them
+        self.compile_slots = threading.Semaphore(2)
+        self.compile_jobs = max(1, options.jobs // 2)
 
     def poppy(self, test):
         log_path = os.path.join(self.build, "poppy", test.name + ".log")
@@ -188,9 +192,10 @@ class Runner:
             if self.options.coverage:
                 command += ["--coverage", self.options.coverage_config]
             command += ["-f", test.filelist, "--top-module", test.top,
-                        "-Mdir", folder, "-o", "simulation", "-j", str(self.options.jobs)]
+                        "-Mdir", folder, "-o", "simulation", "-j", str(self.compile_jobs)]
             log_path = os.path.join(folder, "build.log")
-            returncode = run_logged(command, log_path, self.options.timeout)
+            with self.compile_slots:
+                returncode = run_logged(command, log_path, self.options.timeout)
             result = (returncode == 0, os.path.join(folder, "simulation"), log_path)
             self.build_results[key] = result
             return result
