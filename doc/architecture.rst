@@ -1411,7 +1411,12 @@ runs purge queued posted writes under a waiting read and completion, and fence t
 mid-traffic. A fence purge of source 3 is applied while all credits are withheld, with posted writes
 and reads of source 3 prefetched and a completion of source 3 held. Every prefetched posted write
 and read of source 3 must be freed and never sent, the completion and the other sources must drain
-after the credits return, and exactly one done pulse must follow. The stall flag is then raised under
+after the credits return, and exactly one done pulse must follow. A fill run queues 24 posted writes
+of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
+cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
+exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
+remain in the buffer. After the credits return every write must leave once, in order, with its
+header. The stall flag is then raised under
 withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
 cycles with the heads still held. A purge of the own port follows, which must free every prefetched
 head of the three sources (reads with an answer, the rest without), send one done pulse and send

@@ -16,6 +16,7 @@ module kntb_egress_tb;
   localparam int unsigned BURST_TLPS = 128;
   localparam real BURST_RATE_MIN = 0.95;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
+  localparam int unsigned PREFETCH_FILL_EXTRA = 24;
 
   logic clk;
   logic rst_n;
@@ -275,6 +276,9 @@ module kntb_egress_tb;
   int fence_cycle;
   int purged_writes;
   int last_np_beat;
+  int pop_requests[NUM_PORTS][NUM_CLASSES];
+  int pop_empties[NUM_PORTS][NUM_CLASSES];
+  int sent_by_class[NUM_PORTS][NUM_CLASSES];
 
   // containment
   kntb_class_e idx_class[NUM_PORTS][NUM_DESCS];
@@ -582,6 +586,7 @@ module kntb_egress_tb;
     if (source_closed[source] && cls != CLS_CPL)
       fail($sformatf("request of source %0d sent after its fence purge", source));
 
+    if (!tlp.internal) sent_by_class[source][cls]++;
     credit_used_hdr[cls]++;
     if (tlp_has_data(hdr.tlp_type)) credit_used_data[cls] += credits_of(dws);
     if (!ctl_ntb_tx_credit_infinite[cls].hdr && credit_used_hdr[cls] > credit_given_hdr[cls])
@@ -949,6 +954,7 @@ module kntb_egress_tb;
           ret.idx = '0;
           if (ret.empty) begin
             empty_answers++;
+            pop_empties[q][ret.tlp_class]++;
           end else begin
             ret.desc = voq[q][ret.tlp_class].pop_front();
             ret.idx = voq_idx[q][ret.tlp_class].pop_front();
@@ -965,6 +971,7 @@ module kntb_egress_tb;
           if (pop_queue[q].size() >= CBUF_POP_SLOTS)
             fail($sformatf("pop slots of source %0d overrun", q));
           pop_queue[q].push_back(egr_cbuf_pop_class[q]);
+          pop_requests[q][egr_cbuf_pop_class[q]]++;
         end
         for (int c = 0; c < NUM_CLASSES; c++)
         cbuf_egr_voq_nonempty[q][c] <= voq[q][c].size() > 0;
@@ -1396,6 +1403,58 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // Source 1 queues posted writes while their credits are held. Once the
+  // credits given are used up nothing of the class can leave, so every
+  // descriptor popped and not answered empty is held or requested by the
+  // prefetch, and that count must stay within the depth.
+  task automatic prefetch_fill_phase();
+    int queued;
+    int held;
+    int most;
+    int requests_before;
+    int empties_before;
+    int sent_before;
+    int start;
+
+    stall_expected = 1'b1;
+    credit_hold[CLS_P] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    queued = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + PREFETCH_FILL_EXTRA;
+    requests_before = pop_requests[1][CLS_P];
+    empties_before = pop_empties[1][CLS_P];
+    sent_before = sent_by_class[1][CLS_P];
+    for (int n = 0; n < queued; n++) enqueue(1, CLS_P, 4, 1'b0);
+
+    most = 0;
+    start = cycle;
+    while (cycle - start < 1000) begin
+      @(posedge clk);
+      #0.1;
+      if (credit_used_hdr[CLS_P] == credit_given_hdr[CLS_P]) begin
+        held = (pop_requests[1][CLS_P] - requests_before) -
+            (pop_empties[1][CLS_P] - empties_before) - (sent_by_class[1][CLS_P] - sent_before);
+        if (held > most) most = held;
+        if (held > kntb_sched_pkg::PREFETCH_DEPTH)
+          fail($sformatf("prefetch holds or requested %0d posted writes of source 1", held));
+      end
+    end
+    $display("prefetch fill: %0d writes queued, %0d left in the buffer, at most %0d held", queued,
+             voq[1][CLS_P].size(), most);
+    if (credit_used_hdr[CLS_P] != credit_given_hdr[CLS_P])
+      fail("posted credits not used up during the fill");
+
+    // three head flops and the ring of eight
+    if (most < kntb_sched_pkg::PREFETCH_FLOPS + kntb_sched_pkg::PREFETCH_TAIL)
+      fail("prefetch did not fill");
+    if (voq[1][CLS_P].size() == 0) fail("every queued write was prefetched");
+
+    credit_hold[CLS_P] = 1'b0;
+    wait_drain(20000);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   task automatic pulse_cancel(input int source, input int index);
     trk_egr_cancel_valid = 1'b1;
     trk_egr_cancel_source = kntb_port_t'(source);
@@ -1676,6 +1735,7 @@ module kntb_egress_tb;
     repeat (8) @(posedge clk);
     stall_expected = 1'b0;
 
+    prefetch_fill_phase();
     cancel_phase();
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
