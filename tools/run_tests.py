@@ -16,6 +16,8 @@ FAIL_MARKERS = ("TEST FAILED", "Error", "ERROR", "Assertion")
 PASS_MARKER = "TEST PASSED"
 DEFAULT_DUT = "kntb_top"
 TIMESCALE = "1ns/1ps"
+# many small groups of generated C++, so no single compiler process holds up a build
+OUTPUT_GROUPS = 32
 
 
 class Test:
@@ -192,7 +194,8 @@ class Runner:
             if self.options.coverage:
                 command += ["--coverage", self.options.coverage_config]
             command += ["-f", test.filelist, "--top-module", test.top,
-                        "-Mdir", folder, "-o", "simulation", "-j", str(self.compile_jobs)]
+                        "-Mdir", folder, "-o", "simulation", "-j", str(self.compile_jobs),
+                        "--output-groups", str(OUTPUT_GROUPS)]
             log_path = os.path.join(folder, "build.log")
             with self.compile_slots:
                 returncode = run_logged(command, log_path, self.options.timeout)
