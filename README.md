@@ -92,7 +92,7 @@ Working in this build, each exercised by the tests named:
 | Reset containment | every request answered and every cell and tag free within 2,048 cycles | not met (known issue 3) | `make test` (`reset_containment`, `contain_*`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 1,755,098 cells, 373,999 registers, 320 macros, 337,837 um2, worst slack -443.7 ps before repair, layout estimate met with 33 ps to spare | `make synth` |
 | Unit synthesis of the tracker after its engine register | as above | worst slack -149.6 ps before repair | `make synth SYNTH_TOP=kntb_tracker SYNTH_PARAMS=PORT=0` |
-| Mutation run | every row killed or waived, at most two waivers | see `dv/mutants/table.rst` | `make mutants` |
+| Mutation run, 49 rows | every row killed, proved equivalent or waived, at most two waivers | 44 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 The full-design synthesis figures were measured before the tracker's engine register was added. Its 200 worst
 endpoints all started in the tracker engine, which the unit run above now places inside the 174 ps limit. The
@@ -153,4 +153,7 @@ they run in every CI pass without failing it.
 11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected.
 12. The new mutant rows came one short of the RAM wrappers' share, because too few of their changed lines take
-    an operator. Rows whose lines were rewritten in this build left the table, as its rules allow.
+    an operator. Rows whose lines were rewritten in this build left the table, as its rules allow. Three
+    surviving rows are proved equivalent with eqy and two are waived with the reason argued but not proved
+    (`M24`, a depth compare that the prefetch ring rule makes redundant, and `M37`, a constant bit that no read
+    reaches, in a file the proof flow cannot read).
