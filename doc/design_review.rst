@@ -40,27 +40,27 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - high
      - A stall score rises only on cycles held by the destination's credits alone and falls by a weight per beat
        sent. The host is blocked above a threshold.
-     - ``stall_isolation`` and ``stall_isolation_np`` (fail: stall blocking not built)
+     - ``stall_isolation`` and ``stall_isolation_np``
    * - 5
      - Parked completions of later sub-requests count against the requester's cap, so the ingress withholds
        completion credits and the first sub-request's completion can never arrive.
      - high
      - Parked cells are charged to a split-read reservation pool, outside the cap and the credit pool.
-     - ``split_read_park`` (fails: read splitting not built)
+     - ``split_read_park`` (fails: split reads are not completed at the top level)
    * - 6
      - A split read with some sub-requests issued is answered twice at containment, or its parked data leaves
        around a timeout error completion.
      - high
      - Once the first sub-request is issued the tracker owns the answer. A timeout or containment gives one CA
        completion for every byte not yet queued and discards parked data.
-     - ``containment_split_read``, ``timeout_middle`` (fail: containment, read splitting and timeouts not built)
+     - ``containment_split_read``, ``timeout_middle`` (fails: split reads are not completed at the top level)
    * - 7
      - A two-bit generation wraps (and 00 is not a legal 10-bit tag prefix). An entry released by a timeout is
        reused three times before the late completion arrives, which then delivers one host's data to another
        host's read.
      - high
      - Generations cycle 01, 10, 11. Entries released by a timeout or requester containment stay in quarantine.
-     - Formal proof of tag allocation and release (``make formal``, ``tracker``). ``late_completion`` (fails: timeouts not built).
+     - Bounded check of tag allocation and release (``make formal``, ``tracker``), ``late_completion``
    * - 8
      - Stamps compared as "retired has reached the stamp" hang a read when posted writes retire past the counter
        width while it waits.
@@ -87,14 +87,14 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - high
      - While blocked, completions toward the host are discarded, its tracker entries elsewhere go to quarantine,
        and its new non-posted requests are dropped.
-     - ``stall_isolation`` (fails: stall blocking not built)
+     - ``stall_isolation``
    * - 12
      - An error completion for one sub-request of a split read does not end the read, so the later sub-request's
        data arrives under a tag the requester has already reused. A timeout leaves the same hole.
      - high
      - An error status or timeout on any sub-request ends the original read with one error completion, discards
        its parked data, quarantines its outstanding entries and cancels its unissued sub-requests.
-     - ``split_read_error`` (fails: read splitting not built)
+     - ``split_read_error`` (fails: split reads are not completed at the top level)
    * - 13
      - Containment frees host x's queued posted writes and counts them retired, which releases a completion from x
        stamped behind them. The requester reads stale memory with a success status. An interrupt write behind a
@@ -102,7 +102,8 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - high
      - A completion stamped behind a purged posted write becomes one CA completion for its read. An internal
        interrupt write whose stamp covers a purged write is cancelled.
-     - Ordering model (``make model``). ``containment_stale_completion`` (fails: containment not built)
+     - Ordering model (``make model``). ``containment_stale_completion`` (fails: the egress does not mark
+       completions behind purged writes)
    * - 14
      - Cells are credited against the total free count, but each bank has its own free list. With three banks
        full and one bank free, two cells per beat need two banks, one bank takes one write per cycle, and
@@ -117,7 +118,7 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - high
      - The stall score is kept per class toward each host, lowered only by beats of that class. Any class above
        the threshold blocks the host.
-     - ``stall_isolation_np`` (fails: stall blocking not built)
+     - ``stall_isolation_np``
    * - 16
      - Blocking a stalled host frees a partly issued split read's descriptor, expecting the host's own tracker
        chain to answer, but that tracker is not walked for a blocked host. The first sub-request completes, the
@@ -125,7 +126,7 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - high
      - Blocking host x also ends every read in tracker x that has unissued sub-requests with one CA completion,
        and quarantines its outstanding entries, because x can still answer.
-     - ``stall_split_read`` (fails: stall blocking and read splitting not built)
+     - ``stall_split_read`` (fails: the block purge answers only reads with no sub-request in flight)
    * - 17
      - Sub-requests cut by size alone end off the read completion boundary (a 1,024-byte read at 0x020 split at
        512 gives a sub-request ending at 0x220), and a completer with a 64-byte boundary may return 64 bytes first
@@ -134,7 +135,7 @@ part it needs is not built yet. It stays in the suite and in the known-issues li
      - high
      - Every sub-request but the last ends at an address aligned to the Max Read Request Size, and an off-boundary
        completion tail is joined to the next completion of the same read.
-     - ``completion_rcb`` (fails: completion re-split not built)
+     - ``completion_rcb`` (fails: the completion tail join is not built)
    * - 18
      - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
        first piece has already read. A read frees its cell, so the second read sees a freed cell, which may
