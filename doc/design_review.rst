@@ -2,9 +2,11 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan, and again later
-by a second reading of the plan. Each row below is a fault shown with a concrete case, the fix taken into the
-architecture, and the test or run that covers it. A covering test marked "fails" exists and fails because the
-part it needs is not built yet. It stays in the suite and in the known-issues list of the README.
+by a second reading of the plan. The registered boundary between the port slices was reviewed on its own by one
+reviewer who had only the requirements and the changed sections (rows 18 to 25). Each row below is a fault shown
+with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
+marked "fails" exists and fails for the reason given. It stays in the suite and in the known-issues list of the
+README.
 
 .. list-table::
    :header-rows: 1
