@@ -1073,7 +1073,7 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
    * - Simulator
      - Seeds
      - Result
-   * - Poppy
+   * - The simulator
      - 1 to 4
      - passed, receive rate 100% in all three cases, 35 to 37 same-bank write pairs and a
        write queue peak of 3 in the single free bank case, purges of 201 to 239, 389 to 403
