@@ -18,6 +18,9 @@ DEFAULT_DUT = "kntb_top"
 TIMESCALE = "1ns/1ps"
 # many small groups of generated C++, so no single compiler process holds up a build
 OUTPUT_GROUPS = 32
+# large functions split up, because one function of the top-level testbench took the
+# compiler over a quarter of an hour, and with the split the whole build takes minutes
+SPLIT_STATEMENTS = 5000
 
 
 class Test:
@@ -195,7 +198,8 @@ class Runner:
                 command += ["--coverage", self.options.coverage_config]
             command += ["-f", test.filelist, "--top-module", test.top,
                         "-Mdir", folder, "-o", "simulation", "-j", str(self.compile_jobs),
-                        "--output-groups", str(OUTPUT_GROUPS)]
+                        "--output-groups", str(OUTPUT_GROUPS),
+                        "--output-split-cfuncs", str(SPLIT_STATEMENTS)]
             log_path = os.path.join(folder, "build.log")
             with self.compile_slots:
                 returncode = run_logged(command, log_path, self.options.timeout)
