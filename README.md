@@ -129,7 +129,7 @@ they run in every CI pass without failing it.
 3. Containment is built in every unit and `containment_split_read` and `irq_contained` pass, but the
    reset-containment target is not met. The CA completions of reads answered at containment carry a byte count
    and lower address that are not those of the bytes still due (`contain_hot_reset`, `contain_flr`), no
-   function-level reset done pulse is seen in `reset_containment`, TLPs start toward a port for up to 37 cycles
+   function-level reset done pulse is seen in `reset_containment`, TLPs start toward a port 33 and more cycles
    after its link-down event (`contain_link_down`), and completions stamped behind purged posted writes are not
    marked (`containment_stale_completion`). Descriptors that the egress drops at a purge are freed without their
    cells, because the egress does not yet use the buffer's free-with-cells request.
