@@ -59,7 +59,11 @@ module kntb_cellbuf_checker
     input logic [$clog2(kntb_cellbuf_pkg::SYNTH_DESCS+1)-1:0] synth_held,
     input logic egr_cbuf_split_take_valid,
     input logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells,
-    input logic [CELL_CNT_W-1:0] cbuf_egr_split_room
+    input logic [CELL_CNT_W-1:0] cbuf_egr_split_room,
+    input logic [CELL_CNT_W:0] split_used_q,
+    input logic trk_cbuf_split_return_valid,
+    input logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
+    input logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells
 );
 
   localparam logic signed [11:0] HEADER_LIMIT = 12'(HDR_QUEUE_DEPTH);
@@ -241,6 +245,23 @@ module kntb_cellbuf_checker
     end
   end
 
+  // nothing goes back to the split pool that was not taken from it
+  logic split_underflow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_underflow_q <= 1'b0;
+    end else begin
+      int given_back;
+      given_back = trk_cbuf_split_return_valid ? int'(trk_cbuf_split_return_cells) : 0;
+      for (int source = 0; source < kntb_cellbuf_pkg::FREE_SOURCES; source++) begin
+        given_back += int'(split_release_cells[source]);
+      end
+      split_underflow_q <= given_back > int'(split_used_q) +
+          (egr_cbuf_split_take_valid ? int'(egr_cbuf_split_take_cells) : 0);
+    end
+  end
+
   // held descriptors: a link or free names one that is held, and a hold
   // never takes one that is
   logic [NUM_DESCS-1:0] held_q;
@@ -353,6 +374,9 @@ module kntb_cellbuf_checker
 
   a_split_take_within_room :
   assert property (@(posedge clk) disable iff (!rst_n) !split_overdrawn_q);
+
+  a_split_return_within_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !split_underflow_q);
 
   a_synth_within_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) synth_held <= ($clog2(
