@@ -1255,7 +1255,10 @@ becomes the head only after the last one, so the allocations of one source are n
 between reads. The first sub-request needs only a tag. Every later one also reserves its completion
 data in the split-read pool of the egress's own buffer: it is eligible only while
 ``cbuf_egr_split_room`` covers ceil(length / 16) cells, and it takes them with
-``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. Later
+``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. While the
+tracker's ``trk_egr_head_next`` bit of the source is set, every sub-request before it has
+finished, so it will be the head of its read and none of its completions can be held. It is then
+eligible without room and takes nothing. Later
 sub-requests start on a multiple of M (128 bytes or more), so every completion of one but its last is
 a whole number of cells and this count covers them. The scheduler registers the room and subtracts
 the take of its previous grant, so the buffer's room must reflect a take from the cycle after it.
@@ -1914,6 +1917,18 @@ the entry stops being active (it is released, or put in quarantine by an end job
 ``trk_cbuf_split_return_cells``, registered. A sub-request put in quarantine at allocation gives
 back its whole reservation in the same way. The cells of held completions stay charged to the
 pool until the buffer frees their descriptors.
+
+``trk_egr_head_next[s]`` (from flops) is set while the read that source ``s`` is issuing has
+sub-requests left, none of its sub-requests is in flight and the read has not ended. A sub-request
+allocated while it is set starts as the head and reserves nothing, and the egress takes nothing
+from the pool for it. A split read therefore always completes, one sub-request at a time when the
+pool has no room (``SPLIT_POOL`` of 0, for example).
+
+The pool bounds the read throughput of split reads, because every later sub-request keeps its
+cells for a whole completion latency. With ``L`` cycles of latency and a pool of ``C`` cells, 4 KB
+reads split at 512 bytes reach about ``C x 8 / (7 x L)`` beats per cycle. At 1.5 us (863 cycles)
+a pool of 128 cells gives about 0.17 (``read_throughput_split`` measures 0.16), and 90% would need
+about 680 cells, more than the 512 cells of the buffer. Unsplit reads of 512 bytes do not use the pool.
 
 Timeouts
 ~~~~~~~~

@@ -276,7 +276,8 @@ original read, counted over all its sub-requests. A completion larger than host 
 that every piece but the last of the read ends on host s's read completion boundary, and a completion tail that
 ends off that boundary is joined to the next completion of the same read. Completions of one read leave in
 address order. An error status or a timeout on any sub-request ends the read with exactly one completion with
-that error status (CA for a timeout), covering every byte not yet sent, and nothing of that read follows it. A read
+that error status (CA for a timeout), covering every byte not yet sent, and nothing of that read follows it. Data of
+earlier sub-requests still leaves ahead of that completion, also when it arrives after the error status. A read
 times out when its oldest unfinished sub-request has been outstanding for between three quarters of and the whole
 programmed timeout of port d (``TIMEOUT``), give or take one pass over the tracker (256 cycles and the link work
 queued ahead of it). The timeout raises an error event with a memory read header that holds the original requester

@@ -48,6 +48,7 @@ module kntb_egress
   // tracker
   input logic [NUM_PORTS-1:0] trk_egr_avail,
   input kntb_trk_tag_t trk_egr_free_tag,
+  input logic [NUM_PORTS-1:0] trk_egr_head_next,
   output logic egr_trk_alloc_valid,
   output kntb_trk_entry_t egr_trk_alloc_entry,
   input logic trk_egr_cancel_valid,
@@ -342,7 +343,8 @@ module kntb_egress
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
           head_cand[source][cls].cost = head_cost[source][cls];
-          head_cand[source][cls].reserve_cells = head_piece[source][cls].reserve_cells;
+          head_cand[source][cls].reserve_cells = trk_egr_head_next[source] ? '0 :
+              head_piece[source][cls].reserve_cells;
         end
       end
     end
@@ -434,7 +436,8 @@ module kntb_egress
   end
 
   // reservation for the completions of a later sub-request
-  assign egr_cbuf_split_take_valid = egr_trk_alloc_valid && (grant_piece.reserve_cells != '0);
+  assign egr_cbuf_split_take_valid = egr_trk_alloc_valid && (grant_piece.reserve_cells != '0) &&
+      !trk_egr_head_next[grant_source];
   assign egr_cbuf_split_take_cells = grant_piece.reserve_cells;
 
   // stall score per class

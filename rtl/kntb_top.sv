@@ -136,6 +136,7 @@ module kntb_top
   // tracker
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_avail;
   kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_free_tag;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_head_next;
   logic [NUM_PORTS-1:0] egr_trk_alloc_valid;
   kntb_trk_entry_t [NUM_PORTS-1:0] egr_trk_alloc_entry;
 
@@ -453,6 +454,7 @@ module kntb_top
       .egr_msix_pop               (egr_msix_pop[port]),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
+      .trk_egr_head_next          (trk_egr_head_next[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
       .trk_egr_cancel_valid       (trk_egr_cancel_valid[port]),
@@ -489,6 +491,7 @@ module kntb_top
       .regs_trk_cfg               (slice_cfg),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
+      .trk_egr_head_next          (trk_egr_head_next[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
       .trk_egr_cancel_valid       (trk_egr_cancel_valid[port]),

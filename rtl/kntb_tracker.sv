@@ -15,6 +15,7 @@ module kntb_tracker
     // egress allocation
     output logic [NUM_PORTS-1:0] trk_egr_avail,
     output kntb_trk_tag_t trk_egr_free_tag,
+    output logic [NUM_PORTS-1:0] trk_egr_head_next,
     input logic egr_trk_alloc_valid,
     input kntb_trk_entry_t egr_trk_alloc_entry,
     output logic trk_egr_cancel_valid,
@@ -128,7 +129,11 @@ module kntb_tracker
       open_head_next_q[alloc_source] || finish_open[alloc_source];
   assign alloc_links = alloc_fire && !alloc_cancelled && !alloc_head;
   assign charge_valid = alloc_fire && !alloc_cancelled;
-  assign alloc_reserve = alloc_continues ? trk_reserve_cells(egr_trk_alloc_entry.sub_bytes) : '0;
+  // A sub-request that starts as the head never holds a completion, so the egress issues it
+  // without a reservation while its predecessors are all finished.
+  assign trk_egr_head_next = open_valid_q & ~open_cancelled_q & open_head_next_q;
+  assign alloc_reserve = (alloc_continues && !trk_egr_head_next[alloc_source]) ?
+      trk_reserve_cells(egr_trk_alloc_entry.sub_bytes) : '0;
   assign alloc_offset = alloc_continues ? open_offset_q[alloc_source] : '0;
 
   assign trk_egr_avail = avail_q;

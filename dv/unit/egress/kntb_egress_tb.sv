@@ -120,6 +120,7 @@ module kntb_egress_tb;
     .egr_local_pop              (egr_local_pop),
     .trk_egr_avail              (trk_egr_avail),
     .trk_egr_free_tag           (trk_egr_free_tag),
+    .trk_egr_head_next          ('0),
     .egr_trk_alloc_valid        (egr_trk_alloc_valid),
     .egr_trk_alloc_entry        (egr_trk_alloc_entry),
     .trk_egr_cancel_valid       (trk_egr_cancel_valid),

@@ -14,6 +14,7 @@ module kntb_tracker_tb;
   kntb_cfg_t regs_trk_cfg;
   logic [NUM_PORTS-1:0] trk_egr_avail;
   kntb_trk_tag_t trk_egr_free_tag;
+  logic [NUM_PORTS-1:0] trk_egr_head_next;
   logic egr_trk_alloc_valid;
   kntb_trk_entry_t egr_trk_alloc_entry;
   logic trk_egr_cancel_valid;
@@ -45,6 +46,7 @@ module kntb_tracker_tb;
       .regs_trk_cfg               (regs_trk_cfg),
       .trk_egr_avail              (trk_egr_avail),
       .trk_egr_free_tag           (trk_egr_free_tag),
+      .trk_egr_head_next          (trk_egr_head_next),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry),
       .trk_egr_cancel_valid       (trk_egr_cancel_valid),
@@ -91,6 +93,7 @@ module kntb_tracker_tb;
     longint sub_alloc_time[$];
     int sub_sent[$];
     int sub_held_cells[$];
+    bit sub_unreserved[$];
     bit sub_lost[$];
     bit sub_answered[$];
     kntb_cpl_status_e sub_error[$];
@@ -158,6 +161,7 @@ module kntb_tracker_tb;
   int pool_reserved;
   int pool_held;
   int pool_returned;
+  int head_next_allocs;
   int last_ended_first[NUM_PORTS];
   int live_reads;
 
@@ -253,6 +257,7 @@ module kntb_tracker_tb;
       r.sub_held_cells.push_back(0);
       r.sub_lost.push_back($urandom_range(0, 99) < lost_percent);
       r.sub_answered.push_back(1'b0);
+      r.sub_unreserved.push_back(1'b0);
       r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ? (($urandom_range(0, 1
                             ) == 1) ? CPL_UR : CPL_CA) : CPL_SC);
       offset += size;
@@ -356,8 +361,14 @@ module kntb_tracker_tb;
     r.sub_entry[k] = index;
     r.sub_generation[k] = trk_egr_free_tag.generation;
     r.sub_alloc_time[k] = now;
-    // a later sub-request starts aligned and reserves a cell per 64 bytes of the split-read pool
-    if (k != 0) pool_reserved += (r.sub_bytes[k] + 63) / 64;
+    // a later sub-request starts aligned and reserves a cell per 64 bytes of the split-read pool,
+    // unless every sub-request before it has finished
+    if (k != 0 && trk_egr_head_next[source]) begin
+      r.sub_unreserved[k] = 1'b1;
+      head_next_allocs++;
+    end else if (k != 0) begin
+      pool_reserved += (r.sub_bytes[k] + 63) / 64;
+    end
     r.issued++;
     if (r.issued == r.subs) open_read[source] = -1;
     // a sub-request issued after its read ended is never answered
@@ -641,6 +652,10 @@ module kntb_tracker_tb;
         if (item.hdr.tlp_type == TLP_CPLD) begin
           r.sub_held_cells[item.sub] += (int'(item.hdr.length) + 15) / 16;
           pool_held += (int'(item.hdr.length) + 15) / 16;
+        end
+        if (r.sub_unreserved[item.sub]) begin
+          error($sformatf("read %0d sub %0d held, issued as the head without a reservation", r.id,
+                          item.sub));
         end
         if (item.sub == 0 || r.sub_held_cells[item.sub] > (r.sub_bytes[item.sub] + 63) / 64) begin
           error($sformatf("read %0d sub %0d: held cells outside its reservation", r.id, item.sub));
@@ -1040,6 +1055,7 @@ module kntb_tracker_tb;
     pool_reserved = 0;
     pool_held = 0;
     pool_returned = 0;
+    head_next_allocs = 0;
     now = 0;
     live_reads = 0;
     max_outstanding = 200;
@@ -1247,13 +1263,14 @@ module kntb_tracker_tb;
              queued_results, held_results, links, frees, synths, cancels);
     $display("split-read pool: %0d cells reserved, %0d held, %0d returned", pool_reserved,
              pool_held, pool_returned);
+    $display("later sub-requests issued as the head without a reservation %0d", head_next_allocs);
     $display("reads abandoned by dropped held completions %0d", abandoned_reads);
     $display("purges %0d, reads of a contained requester %0d, reads answered by the own purge %0d",
              purges, contained_reads, purge_answers);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 2 && contained_reads > 2 && purge_answers > 2 &&
-        late_sent > 10 && quiet_timeouts == 6) begin
+        late_sent > 10 && quiet_timeouts == 6 && head_next_allocs > 10) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
