@@ -340,8 +340,8 @@ module kntb_cellbuf_queues
   // charges released one cycle after the push
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid       <= '0;
-      synth_release_q     <= '0;
+      release_valid   <= '0;
+      synth_release_q <= '0;
       split_release_cells <= '0;
     end else begin
       for (int source = 0; source < FREE_SOURCES; source++) begin
