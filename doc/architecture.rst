@@ -995,6 +995,9 @@ asserts the properties below.
    * - ``a_split_take_within_room``, ``a_synth_within_reserve``
      - The egress takes no more than the pool room, and built completions stay within their
        descriptors.
+   * - ``a_split_return_within_taken``
+     - The tracker returns and the descriptor frees give back no more split-pool cells than are
+       in use, counting a take of the same cycle.
 
 The testbench ``kntb_cellbuf_tb`` drives the buffer with a host and ingress model and four
 client models that follow the link rules: slots, credits, pops on the hint and sometimes on an
@@ -2032,7 +2035,9 @@ ingress model, and completions that no entry expects (free index,
 wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
 cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
 returns held indices and credits after random delays, and counts the cells reserved, held and
-given back to the split-read pool, which must balance at the end. The testbench keeps, per original read, the
+given back to the split-read pool, which must balance at the end. Its egress reserves nothing for a
+sub-request allocated while ``trk_egr_head_next`` is set, and such a sub-request must never have a
+completion held. The testbench keeps, per original read, the
 bytes queued in stream order, and checks every queued or linked completion against it (requester
 ID, tag, byte count and lower address relative to the original read), that nothing follows an
 error completion, that held completions are linked or freed exactly once, that timeouts come no
