@@ -1685,7 +1685,7 @@ Each egress port has one tracker (``kntb_tracker``) that holds the reads sent ou
 matches the completions its ingress receives for them, and decides for each completion whether
 it is queued toward the requester, held until the earlier part of its read has been queued, or
 dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
-fields of an entry (``kntb_trk_static_t``) are written once, one cycle after allocation, into a
+fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a
 256 x 52 one-read one-write register file. The dynamic state of every entry is held in flops, so a
 completion lookup reads it without a RAM access and without a search. The lists of held
 completions are kept in ``kntb_tracker_park``, and a sequencer (the engine) links and frees held
@@ -1757,11 +1757,19 @@ and the running byte offset. The first sub-request of a read is its head. A late
 the head when all the sub-requests before it have finished, and one allocated after that starts
 as the head.
 
+The free FIFO is popped in the cycle of the allocation. The allocation is registered, and the
+entry state, the link from the open chain and the source counts are written in the next cycle,
+so the scheduler's grant reaches only the FIFO pointer and these registers. The decisions that
+depend on the chain (head, link, quarantine at allocation) are made in that next cycle from the
+chain state of that cycle.
+
 Each peer source owns 32 entries. The other 160 are shared. The tracker counts the active entries
 of each source and the shared entries in use (the sum over sources of the count above 32).
-``trk_egr_avail[s]`` is registered and is high when source ``s`` is a peer, the free FIFO is not
-empty, and the source holds fewer than 32 entries or fewer than 160 shared entries are in use. It
-is computed from the counts after the allocation and release of the previous cycle, so an
+``trk_egr_avail[s]`` is high when source ``s`` is a peer, the free FIFO is not empty, and the
+source holds fewer than 32 entries or fewer than 160 shared entries are in use. In the cycle
+after an allocation, whose charge is not yet counted, it requires one entry more of each
+(fewer than 31 or fewer than 159). Both forms are registered from the counts after the charge and
+release of the cycle before, and the pending allocation only selects between them, so an
 allocation made while it is high always finds a free entry. ``trk_egr_avail`` is low during
 reset and in the first cycle after it. The own port never allocates. Entries in quarantine are
 charged to no source.
@@ -1795,7 +1803,7 @@ A completion matches when all of the following hold:
 - the completion is a CplD, or a Cpl with a status other than SC;
 - its byte count equals the entry's ``remaining``, which is not zero;
 - no purge is running whose scope holds the entry;
-- the entry was not allocated in the cycle the lookup was accepted or in the cycle before,
+- the entry was not allocated in the cycle the lookup was accepted or in the two cycles before,
   because the static fields are then not yet written. A completion cannot return that soon.
 
 A matched completion delivers min(byte count, length x 4 - lower address[1:0]) bytes, where a

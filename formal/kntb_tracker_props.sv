@@ -15,6 +15,8 @@ module kntb_tracker_props
     input logic [NUM_PORTS-1:0] trk_egr_avail,
     input kntb_trk_tag_t trk_egr_free_tag,
     input logic egr_trk_alloc_valid,
+    input logic alloc_valid_q,
+    input kntb_trk_tag_t alloc_tag_q,
     input kntb_trk_status_t status_q[ENTRIES],
     input kntb_trk_tag_t free_fifo_q[ENTRIES],
     input logic [INDEX_W:0] free_rd_ptr_q,
@@ -98,7 +100,9 @@ module kntb_tracker_props
 
       // no entry lost or listed twice, whether active, quarantined or free
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        assert (listed[entry] + count_t'(status_q[entry].state != TRK_FREE) == count_t'(1));
+        assert (listed[entry] + count_t'(status_q[entry].state != TRK_FREE) +
+            count_t'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == index_t'(entry)) ==
+            count_t'(1));
         assert (status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE});
         if (status_q[entry].state == TRK_FREE) begin
           assert (status_q[entry].held == '0);
@@ -112,7 +116,7 @@ module kntb_tracker_props
           assert (!status_q[status_q[entry].successor[INDEX_W-1:0]].head);
         end
       end
-      assert (free_count + held_count == count_t'(ENTRIES));
+      assert (free_count + held_count + count_t'(alloc_valid_q) == count_t'(ENTRIES));
 
       // generation never 00
       assert (free_generations_ok && held_generations_ok);
@@ -125,8 +129,8 @@ module kntb_tracker_props
         assert (source_used_q[source] == active_by[source]);
         if (settled_q) begin
           assert (trk_egr_avail[source] == (source != PORT && free_count != '0 &&
-              (source_used_q[source] < count_t'(RESERVED) ||
-               shared_used_q < count_t'(SHARED))));
+              (source_used_q[source] + count_t'(alloc_valid_q) < count_t'(RESERVED) ||
+               shared_used_q + count_t'(alloc_valid_q) < count_t'(SHARED))));
         end else begin
           assert (!trk_egr_avail[source]);
         end
@@ -155,6 +159,8 @@ bind kntb_tracker kntb_tracker_props #(
     .trk_egr_avail      (trk_egr_avail),
     .trk_egr_free_tag   (trk_egr_free_tag),
     .egr_trk_alloc_valid(egr_trk_alloc_valid),
+    .alloc_valid_q      (alloc_valid_q),
+    .alloc_tag_q        (alloc_tag_q),
     .status_q           (status_q),
     .free_fifo_q        (free_fifo_q),
     .free_rd_ptr_q      (free_rd_ptr_q),

@@ -103,10 +103,17 @@ module kntb_tracker
   logic promote_valid;
   index_t promote_index;
 
-  // allocation
-  kntb_trk_tag_t alloc_tag;
+  // allocation, taken from the free FIFO at issue and written one cycle later
+  kntb_trk_tag_t issue_tag;
+  index_t issue_index;
+  logic issue_fire;
+  logic alloc_valid_q;
+  kntb_trk_tag_t alloc_tag_q;
+  kntb_trk_entry_t alloc_entry_q;
+  logic alloc_unreserved_q;
   index_t alloc_index;
   logic alloc_fire;
+  logic [NUM_PORTS-1:0] alloc_pending;
   kntb_port_t alloc_source;
   logic alloc_continues;
   logic alloc_cancelled;
@@ -116,11 +123,37 @@ module kntb_tracker
   logic [BC_W-1:0] alloc_offset;
   logic [TRK_RESERVE_W-1:0] alloc_reserve;
 
-  assign alloc_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
-  assign alloc_index = alloc_tag.index[INDEX_W-1:0];
-  assign alloc_fire = egr_trk_alloc_valid;
-  assign alloc_source = egr_trk_alloc_entry.source;
-  assign alloc_continues = !egr_trk_alloc_entry.chain_first;
+  assign issue_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
+  assign issue_index = issue_tag.index[INDEX_W-1:0];
+  assign issue_fire = egr_trk_alloc_valid;
+
+  // The entry and chain writes are registered, so that the scheduler's grant reaches only the
+  // free FIFO pointer and these flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= issue_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_fire) begin
+      alloc_tag_q <= issue_tag;
+      alloc_entry_q <= egr_trk_alloc_entry;
+      alloc_unreserved_q <= trk_egr_head_next[egr_trk_alloc_entry.source];
+    end
+  end
+
+  assign alloc_index = alloc_tag_q.index[INDEX_W-1:0];
+  assign alloc_fire = alloc_valid_q;
+  assign alloc_source = alloc_entry_q.source;
+  assign alloc_continues = !alloc_entry_q.chain_first;
+
+  always_comb begin
+    alloc_pending = '0;
+    alloc_pending[alloc_source] = alloc_fire;
+  end
 
   // a later sub-request of an ended read is issued already, so it waits out its completions
   assign alloc_cancelled = alloc_continues &&
@@ -131,13 +164,12 @@ module kntb_tracker
   assign charge_valid = alloc_fire && !alloc_cancelled;
   // A sub-request that starts as the head never holds a completion, so the egress issues it
   // without a reservation while its predecessors are all finished.
-  assign trk_egr_head_next = open_valid_q & ~open_cancelled_q & open_head_next_q;
-  assign alloc_reserve = (alloc_continues && !trk_egr_head_next[alloc_source]) ?
-      trk_reserve_cells(egr_trk_alloc_entry.sub_bytes) : '0;
+  assign trk_egr_head_next = open_valid_q & ~open_cancelled_q & open_head_next_q & ~alloc_pending;
+  assign alloc_reserve = (alloc_continues && !alloc_unreserved_q) ?
+      trk_reserve_cells(alloc_entry_q.sub_bytes) : '0;
   assign alloc_offset = alloc_continues ? open_offset_q[alloc_source] : '0;
 
-  assign trk_egr_avail = avail_q;
-  assign trk_egr_free_tag = alloc_tag;
+  assign trk_egr_free_tag = issue_tag;
 
   // static fields, written one cycle after the allocation
   logic static_write_q;
@@ -160,7 +192,7 @@ module kntb_tracker
     end
     if (alloc_fire) begin
       static_index_q  <= alloc_index;
-      static_entry_q  <= egr_trk_alloc_entry;
+      static_entry_q  <= alloc_entry_q;
       static_offset_q <= alloc_offset;
     end
   end
@@ -231,7 +263,8 @@ module kntb_tracker
       lookup_hdr_l1 <= ing_trk_lookup_hdr;
       lookup_usable_l1 <= lookup_in_range &&
           !(static_write_q && static_index_q == lookup_index) &&
-          !(alloc_fire && alloc_index == lookup_index);
+          !(alloc_fire && alloc_index == lookup_index) &&
+          !(issue_fire && issue_index == lookup_index);
     end
   end
 
@@ -576,12 +609,12 @@ module kntb_tracker
       if (alloc_fire) begin
         status_q[alloc_index] <= '{
             state: alloc_cancelled ? TRK_QUARANTINE : TRK_ACTIVE,
-            generation: alloc_tag.generation,
+            generation: alloc_tag_q.generation,
             source: alloc_source,
-            remaining: egr_trk_alloc_entry.sub_bytes,
+            remaining: alloc_entry_q.sub_bytes,
             reserve_left: alloc_reserve,
             head: alloc_head && !alloc_cancelled,
-            chain_last: egr_trk_alloc_entry.chain_last,
+            chain_last: alloc_entry_q.chain_last,
             default: '0
         };
       end
@@ -637,8 +670,8 @@ module kntb_tracker
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (alloc_fire && alloc_source == kntb_port_t'(source)) begin
           open_tail_q[source] <= alloc_index;
-          open_valid_q[source] <= !egr_trk_alloc_entry.chain_last;
-          open_offset_q[source] <= alloc_offset + egr_trk_alloc_entry.sub_bytes;
+          open_valid_q[source] <= !alloc_entry_q.chain_last;
+          open_offset_q[source] <= alloc_offset + alloc_entry_q.sub_bytes;
           open_head_next_q[source] <= 1'b0;
           if (alloc_continues) begin
             open_cancelled_q[source] <= alloc_cancelled;
@@ -699,7 +732,7 @@ module kntb_tracker
       free_rd_ptr_q <= '0;
       free_wr_ptr_q <= pointer_t'(ENTRIES);
     end else begin
-      if (alloc_fire) begin
+      if (issue_fire) begin
         free_rd_ptr_q <= free_rd_ptr_q + 1'b1;
       end
       if (release_valid) begin
@@ -723,11 +756,14 @@ module kntb_tracker
   logic shared_inc;
   logic shared_dec;
   logic shared_below_next;
+  logic [NUM_PORTS-1:0] source_below_two_next;
+  logic shared_below_two_next;
+  logic [NUM_PORTS-1:0] avail_two_q;
   pointer_t free_count;
   logic free_nonempty_next;
 
   assign free_count = free_wr_ptr_q - free_rd_ptr_q;
-  assign free_nonempty_next = release_valid || free_count > pointer_t'(alloc_fire);
+  assign free_nonempty_next = release_valid || free_count > pointer_t'(issue_fire);
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
@@ -740,10 +776,13 @@ module kntb_tracker
       if (source_inc[source]) begin
         source_below_next[source] = source_used_q[source] < count_t'(RESERVED) - 1'b1 &&
             source_used_q[source] < count_t'(RESERVED);
+        source_below_two_next[source] = int'(source_used_q[source]) + 2 < int'(RESERVED);
       end else if (source_dec[source]) begin
         source_below_next[source] = source_used_q[source] <= count_t'(RESERVED);
+        source_below_two_next[source] = source_used_q[source] < count_t'(RESERVED);
       end else begin
         source_below_next[source] = source_used_q[source] < count_t'(RESERVED);
+        source_below_two_next[source] = int'(source_used_q[source]) + 1 < int'(RESERVED);
       end
     end
     shared_inc = |(source_inc & source_at_or_above);
@@ -751,12 +790,19 @@ module kntb_tracker
     if (shared_inc && !shared_dec) begin
       shared_below_next = shared_used_q < count_t'(SHARED) - 1'b1 &&
           shared_used_q < count_t'(SHARED);
+      shared_below_two_next = int'(shared_used_q) + 2 < int'(SHARED);
     end else if (shared_dec && !shared_inc) begin
       shared_below_next = shared_used_q <= count_t'(SHARED);
+      shared_below_two_next = shared_used_q < count_t'(SHARED);
     end else begin
       shared_below_next = shared_used_q < count_t'(SHARED);
+      shared_below_two_next = int'(shared_used_q) + 1 < int'(SHARED);
     end
   end
+
+  // An allocation written in this cycle is not in the counts yet, so the egress then needs room
+  // for two.
+  assign trk_egr_avail = alloc_fire ? avail_two_q : avail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -765,6 +811,7 @@ module kntb_tracker
       end
       shared_used_q <= '0;
       avail_q <= '0;
+      avail_two_q <= '0;
       lookup_ready_q <= 1'b0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
@@ -775,6 +822,8 @@ module kntb_tracker
         end
         avail_q[source] <= source != PORT && free_nonempty_next &&
             (source_below_next[source] || shared_below_next);
+        avail_two_q[source] <= source != PORT && free_nonempty_next &&
+            (source_below_two_next[source] || shared_below_two_next);
       end
       if (shared_inc && !shared_dec) begin
         shared_used_q <= shared_used_q + 1'b1;

@@ -18,6 +18,8 @@ module kntb_tracker_checker
     input kntb_trk_tag_t trk_egr_free_tag,
     input logic egr_trk_alloc_valid,
     input kntb_port_t alloc_source,
+    input logic alloc_valid_q,
+    input kntb_trk_tag_t alloc_tag_q,
     input logic ing_trk_lookup_valid,
     input logic trk_ing_lookup_ready,
     input logic trk_ing_result_valid,
@@ -120,7 +122,8 @@ module kntb_tracker_checker
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     a_free_or_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        listed[entry] + int'(status_q[entry].state != TRK_FREE) == 1);
+        listed[entry] + int'(status_q[entry].state != TRK_FREE) +
+        int'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == INDEX_W'(entry)) == 1);
 
     a_state_known :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,7 +131,8 @@ module kntb_tracker_checker
   end
 
   a_count_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count + held_count == int'(ENTRIES));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_count + held_count + int'(alloc_valid_q) == int'(ENTRIES));
 
   a_free_entries_hold_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) free_entries_clean);
@@ -157,7 +161,8 @@ module kntb_tracker_checker
     a_avail_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
         settled_q |-> trk_egr_avail[source] == (source != PORT && free_count > 0 &&
-            (int'(source_used_q[source]) < int'(RESERVED) || int'(shared_used_q) < int'(SHARED))));
+            (int'(source_used_q[source]) + int'(alloc_valid_q) < int'(RESERVED) ||
+             int'(shared_used_q) + int'(alloc_valid_q) < int'(SHARED))));
   end
 
   a_avail_closed_after_reset :
@@ -222,6 +227,8 @@ bind kntb_tracker kntb_tracker_checker #(
     .trk_egr_free_tag    (trk_egr_free_tag),
     .egr_trk_alloc_valid (egr_trk_alloc_valid),
     .alloc_source        (egr_trk_alloc_entry.source),
+    .alloc_valid_q       (alloc_valid_q),
+    .alloc_tag_q         (alloc_tag_q),
     .ing_trk_lookup_valid(ing_trk_lookup_valid),
     .trk_ing_lookup_ready(trk_ing_lookup_ready),
     .trk_ing_result_valid(trk_ing_result_valid),
