@@ -1770,7 +1770,9 @@ source holds fewer than 32 entries or fewer than 160 shared entries are in use. 
 after an allocation, whose charge is not yet counted, it requires one entry more of each
 (fewer than 31 or fewer than 159). Both forms are registered from the counts after the charge and
 release of the cycle before, and the pending allocation only selects between them, so an
-allocation made while it is high always finds a free entry. ``trk_egr_avail`` is low during
+allocation made while it is high always finds a free entry. An entry that stops being active
+leaves the counts one cycle later, which keeps the lookup's decision off the counters, so a
+released entry is offered again one cycle late but never early. ``trk_egr_avail`` is low during
 reset and in the first cycle after it. The own port never allocates. Entries in quarantine are
 charged to no source.
 
@@ -2057,7 +2059,7 @@ checking that every read in flight gets its answer and nothing stays held. After
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source and checks the reserves of the others.
 It then answers one read of a source at its reservation and one of the source in the shared pool,
-and checks ``trk_egr_avail`` in the cycle of each result against its own count of the entries held.
+and checks ``trk_egr_avail`` one cycle after each result against its own count of the entries held.
 
 Local unit
 ----------

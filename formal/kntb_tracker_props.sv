@@ -17,6 +17,8 @@ module kntb_tracker_props
     input logic egr_trk_alloc_valid,
     input logic alloc_valid_q,
     input kntb_trk_tag_t alloc_tag_q,
+    input logic uncharge_valid_q,
+    input kntb_port_t uncharge_source_q,
     input kntb_trk_status_t status_q[ENTRIES],
     input kntb_trk_tag_t free_fifo_q[ENTRIES],
     input logic [INDEX_W:0] free_rd_ptr_q,
@@ -73,6 +75,8 @@ module kntb_tracker_props
         active_by[status_q[entry].source] += 1'b1;
       end
     end
+    // an entry that stopped being active in the cycle before is still counted
+    if (uncharge_valid_q) active_by[uncharge_source_q] += 1'b1;
     for (int source = 0; source < NUM_PORTS; source++) begin
       if (active_by[source] > count_t'(RESERVED)) begin
         expected_shared += active_by[source] - count_t'(RESERVED);
@@ -161,6 +165,8 @@ bind kntb_tracker kntb_tracker_props #(
     .egr_trk_alloc_valid(egr_trk_alloc_valid),
     .alloc_valid_q      (alloc_valid_q),
     .alloc_tag_q        (alloc_tag_q),
+    .uncharge_valid_q   (uncharge_valid_q),
+    .uncharge_source_q  (uncharge_source_q),
     .status_q           (status_q),
     .free_fifo_q        (free_fifo_q),
     .free_rd_ptr_q      (free_rd_ptr_q),

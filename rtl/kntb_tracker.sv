@@ -483,6 +483,21 @@ module kntb_tracker
       status_l1.generation;
   assign uncharge_valid = l1_uncharge_valid || engine_uncharge_valid;
   assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
+
+  // The counts drop one cycle after an entry stops being active, to keep the lookup's decision
+  // off the count and availability path. Availability is then late by a cycle, never early.
+  logic uncharge_valid_q;
+  kntb_port_t uncharge_source_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncharge_valid_q <= 1'b0;
+      uncharge_source_q <= '0;
+    end else begin
+      uncharge_valid_q <= uncharge_valid;
+      uncharge_source_q <= uncharge_source;
+    end
+  end
   assign finish_open = l1_finish_open | engine_finish_open;
   assign cancel_open = l1_cancel_open | engine_cancel_open;
   assign promote_valid = l1_promote_valid || engine_promote_valid;
@@ -768,8 +783,8 @@ module kntb_tracker
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       source_inc[source] = charge_valid && alloc_source == kntb_port_t'(source) &&
-          !(uncharge_valid && uncharge_source == kntb_port_t'(source));
-      source_dec[source] = uncharge_valid && uncharge_source == kntb_port_t'(source) &&
+          !(uncharge_valid_q && uncharge_source_q == kntb_port_t'(source));
+      source_dec[source] = uncharge_valid_q && uncharge_source_q == kntb_port_t'(source) &&
           !(charge_valid && alloc_source == kntb_port_t'(source));
       source_above[source] = source_used_q[source] > count_t'(RESERVED);
       source_at_or_above[source] = source_used_q[source] >= count_t'(RESERVED);

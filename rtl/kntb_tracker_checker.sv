@@ -20,6 +20,8 @@ module kntb_tracker_checker
     input kntb_port_t alloc_source,
     input logic alloc_valid_q,
     input kntb_trk_tag_t alloc_tag_q,
+    input logic uncharge_valid_q,
+    input kntb_port_t uncharge_source_q,
     input logic ing_trk_lookup_valid,
     input logic trk_ing_lookup_ready,
     input logic trk_ing_result_valid,
@@ -93,6 +95,8 @@ module kntb_tracker_checker
       end
       if (status_q[entry].state == TRK_QUARANTINE && status_q[entry].head) quarantine_ok = 1'b0;
     end
+    // an entry that stopped being active in the cycle before is still counted
+    if (uncharge_valid_q) active_by[uncharge_source_q]++;
     for (int source = 0; source < NUM_PORTS; source++) begin
       if (active_by[source] > int'(RESERVED)) expected_shared += active_by[source] - int'(RESERVED);
     end
@@ -229,6 +233,8 @@ bind kntb_tracker kntb_tracker_checker #(
     .alloc_source        (egr_trk_alloc_entry.source),
     .alloc_valid_q       (alloc_valid_q),
     .alloc_tag_q         (alloc_tag_q),
+    .uncharge_valid_q    (uncharge_valid_q),
+    .uncharge_source_q   (uncharge_source_q),
     .ing_trk_lookup_valid(ing_trk_lookup_valid),
     .trk_ing_lookup_ready(trk_ing_lookup_ready),
     .trk_ing_result_valid(trk_ing_result_valid),

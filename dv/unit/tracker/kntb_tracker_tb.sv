@@ -963,6 +963,8 @@ module kntb_tracker_tb;
     @(negedge clk);
     ing_trk_lookup_valid = 1'b0;
     while (!(trk_ing_result_valid && trk_ing_result.lookup)) @(negedge clk);
+    // the release reaches the counts one cycle after the result
+    @(negedge clk);
     used[source]--;
     if (trk_egr_avail != expected_avail(used)) begin
       error($sformatf(
