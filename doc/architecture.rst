@@ -2008,12 +2008,16 @@ take.
 Timing
 ~~~~~~
 
-Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 110,832 cells, 21,905 of them
-flops, and 17,439 um2. With ideal clocks and before repair the worst setup slack is -340.8 ps, on
-the path from the engine's entry through the selection of its state and the engine's decision to
-the write of the entry state. The synthesis tool's estimate of the layout meets the 1,739 ps clock
-with 11 ps to spare. The next step to take is to read the engine's entry one cycle ahead, with a
-bypass for the write of the cycle before.
+Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 116,198 cells, 22,040 of them
+flops, and 17,720 um2. With ideal clocks and before repair the worst setup slack is -247.0 ps, on
+the path from the lookup's tag through the 256-way selection of the entry state and the lookup's
+decision to the job FIFO. The synthesis tool's estimate of the layout meets the 1,739 ps clock
+with 10 ps to spare. Lookup stage 1 reads, matches, decides and writes in one cycle, and every
+path that ends after its decision (job FIFO, entry writes, free FIFO, split-pool return) lies
+within about 100 ps of the worst, so the next step is to split that stage. In this run the
+allocation input has an input delay, so the path from the egress scheduler through the allocation
+is not seen. The allocation is registered for that path, and the entry counts take the release
+of an entry from a register, so neither reaches the lookup's decision.
 
 Verification
 ~~~~~~~~~~~~
