@@ -2016,8 +2016,8 @@ with 10 ps to spare. Lookup stage 1 reads, matches, decides and writes in one cy
 path that ends after its decision (job FIFO, entry writes, free FIFO, split-pool return) lies
 within about 100 ps of the worst, so the next step is to split that stage. In this run the
 allocation input has an input delay, so the path from the egress scheduler through the allocation
-is not seen. The allocation is registered for that path, and the entry counts take the release
-of an entry from a register, so neither reaches the lookup's decision.
+is not seen. The allocation is registered to cut that path. The source counts take the release
+of an entry from a register, so the lookup's decision does not reach them.
 
 Verification
 ~~~~~~~~~~~~
