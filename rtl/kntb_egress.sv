@@ -108,6 +108,11 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_advance;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_absorb;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_free_idx;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_held;
+  logic [NUM_PORTS-1:0] tail_free;
   kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
   kntb_sched_cand_t [NUM_CLASSES-1:0] internal_cand;
   logic internal_valid;
@@ -255,11 +260,18 @@ module kntb_egress
           .prefetch_reseg_load  (head_load[source][cls]),
           .prefetch_reseg_head  (head_next[source][cls]),
           .sched_reseg_advance  (head_advance[source][cls]),
+          .sched_reseg_grant    (grant[source][cls]),
+          .sched_reseg_flush    (drain[source][cls]),
+          .sched_reseg_tail_taken(tail_free[source]),
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
           .reseg_cost           (head_cost[source][cls]),
           .reseg_read_span      (head_read_span[source][cls]),
-          .reseg_hold           (head_hold[source][cls])
+          .reseg_hold           (head_hold[source][cls]),
+          .reseg_pop            (head_absorb[source][cls]),
+          .reseg_tail_free_valid(tail_free_valid[source][cls]),
+          .reseg_tail_free_idx  (tail_free_idx[source][cls]),
+          .reseg_tail_held      (tail_held[source][cls])
         );
       end
     end else begin : g_internal
@@ -284,6 +296,10 @@ module kntb_egress
       assign head_cost[source] = '0;
       assign head_read_span[source] = '0;
       assign head_hold[source] = '0;
+      assign head_absorb[source] = '0;
+      assign tail_free_valid[source] = '0;
+      assign tail_free_idx[source] = '0;
+      assign tail_held[source] = '0;
     end
   end
 
@@ -395,7 +411,7 @@ module kntb_egress
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         head_pop[source][cls] = (grant[source][cls] && head_piece[source][cls].last) ||
-            drain_pop[source][cls];
+            drain_pop[source][cls] || head_absorb[source][cls];
         head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last;
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
@@ -571,7 +587,8 @@ module kntb_egress
       purge_clear[port] = 1'b1;
       for (int source = 0; source < NUM_PORTS; source++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (purge_cover[port][source][cls] && !class_empty[source][cls]) begin
+          if (purge_cover[port][source][cls] &&
+              (!class_empty[source][cls] || tail_held[source][cls])) begin
             purge_clear[port] = 1'b0;
           end
         end
@@ -671,6 +688,14 @@ module kntb_egress
     end
   end
 
+  // held completion tails of a purged destination, freed when nothing else frees
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      tail_free[source] = tail_free_valid[source][CLS_CPL] && !xmit_free_valid[source] &&
+          !drain_free[source];
+    end
+  end
+
   // buffer frees from the data side and the purge, merged into one flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -678,10 +703,10 @@ module kntb_egress
       egr_cbuf_free_idx <= '0;
       egr_cbuf_free_answer <= '0;
     end else begin
-      egr_cbuf_free_valid <= xmit_free_valid | drain_free;
+      egr_cbuf_free_valid <= xmit_free_valid | drain_free | tail_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_cbuf_free_idx[source] <= xmit_free_valid[source] ? xmit_free_idx[source] :
-            drain_free_idx[source];
+            drain_free[source] ? drain_free_idx[source] : tail_free_idx[source][CLS_CPL];
         egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
             (drain_free_answer[source] && own_hold);
       end

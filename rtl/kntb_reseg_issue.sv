@@ -69,7 +69,7 @@ module kntb_reseg_issue
       piece_d.hdr.poisoned = head_issue_desc.poisoned;
       piece_d.cells = head_issue_piece.cells;
       piece_d.num_cells = head_issue_piece.num_cells;
-      piece_d.last_piece = head_issue_piece.last;
+      piece_d.last_piece = head_issue_piece.last && !head_issue_piece.desc_keep;
 
       case (sched_issue_class)
         CLS_NP: begin
@@ -85,6 +85,16 @@ module kntb_reseg_issue
           piece_d.hdr.byte_count = head_issue_piece.byte_count;
           piece_d.hdr.lower_addr = head_issue_piece.lower_addr;
           piece_d.first_dw = head_issue_piece.first_dw;
+          piece_d.join_cells = head_issue_piece.join_cells;
+          piece_d.join_dws = head_issue_piece.join_dws;
+          piece_d.join_desc_idx = head_issue_piece.join_desc_idx;
+          piece_d.join_free = head_issue_piece.join_free;
+          piece_d.hdr.poisoned = head_issue_desc.poisoned || head_issue_piece.join_poisoned;
+          if (head_issue_piece.tail_only) begin
+            piece_d.hdr.tlp_type = TLP_CPLD;
+            piece_d.hdr.cpl_status = CPL_SC;
+            piece_d.hdr.poisoned = head_issue_piece.join_poisoned;
+          end
         end
         default: begin
           piece_d.hdr.requester_id = ctl_issue_port_cfg.bdf;

@@ -13,12 +13,19 @@ module kntb_reseg_piece
   input logic prefetch_reseg_load,
   input kntb_head_t prefetch_reseg_head,
   input logic sched_reseg_advance,
+  input logic sched_reseg_grant,
+  input logic sched_reseg_flush,
+  input logic sched_reseg_tail_taken,
 
   output kntb_reseg_piece_t reseg_piece,
   output logic [DATA_NEED_W-1:0] reseg_data_need,
   output logic [COST_W-1:0] reseg_cost,
   output kntb_read_span_t reseg_read_span,
-  output logic reseg_hold
+  output logic reseg_hold,
+  output logic reseg_pop,
+  output logic reseg_tail_free_valid,
+  output kntb_desc_idx_t reseg_tail_free_idx,
+  output logic reseg_tail_held
 );
 
   localparam int unsigned LIMIT_CELLS_W = $clog2(MAX_TLP_CELLS + 1);
@@ -38,6 +45,7 @@ module kntb_reseg_piece
   logic [COST_W-1:0] cost_d;
   logic piece_en;
   logic fix_d;
+  logic fix_more;
   logic fix_q;
   kntb_reseg_piece_t fix_piece;
   logic [DATA_NEED_W-1:0] fix_data_need;
@@ -113,8 +121,15 @@ module kntb_reseg_piece
 
     assign reseg_read_span = '0;
 
+    assign fix_more = 1'b0;
+    assign reseg_pop = 1'b0;
+    assign reseg_tail_free_valid = 1'b0;
+    assign reseg_tail_free_idx = '0;
+    assign reseg_tail_held = 1'b0;
+
     logic unused_posted;
-    assign unused_posted = ^{ctl_reseg_max_read, ctl_reseg_rcb_128};
+    assign unused_posted = ^{ctl_reseg_max_read, ctl_reseg_rcb_128, sched_reseg_grant,
+                            sched_reseg_flush, sched_reseg_tail_taken};
 
   end else if (CLASS == CLS_NP) begin : g_read
     // A read above the max read request size is cut so that every sub-request
@@ -225,62 +240,317 @@ module kntb_reseg_piece
       end
     end
 
+    assign fix_more = 1'b0;
+    assign reseg_pop = 1'b0;
+    assign reseg_tail_free_valid = 1'b0;
+    assign reseg_tail_free_idx = '0;
+    assign reseg_tail_held = 1'b0;
+
     logic unused_read;
-    assign unused_read = ^{ctl_reseg_rcb_128, piece_limit_dws, piece_limit_cells};
+    assign unused_read = ^{ctl_reseg_rcb_128, piece_limit_dws, piece_limit_cells, sched_reseg_grant,
+                          sched_reseg_flush, sched_reseg_tail_taken};
 
   end else begin : g_completion
     // A completion above the max payload size is cut so that every piece but
-    // the last ends on the read completion boundary. Pieces after the first
-    // start inside a cell, at a dw offset of the completion payload. As for
-    // reads, the first piece of a cut completion is loaded with its counts
-    // less one and fixed in the next cycle.
+    // the last ends on the read completion boundary. A completion that is not
+    // the last of its read and ends off the boundary keeps its tail in a slot
+    // of the tail store, and the next completion of the same read joins it.
+    // A head that is cut, may leave a tail or may join one is held while its
+    // first piece is worked out from registers: the check stage compares the
+    // head with every slot and builds the piece without a join, and the join
+    // stage, taken only on a hit, builds it again with the tail in front.
+    logic [CPL_DW_W-1:0] limit_dws;
+    logic [TAIL_DW_W-1:0] rcb_mask;
     logic [CPL_DW_W-1:0] total_q;
     logic [CPL_DW_W-1:0] next_start_q;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells_q;
-    logic [CPL_DW_W-1:0] limit_dws;
-    logic [4:0] rcb_mask;
-    logic [CPL_DW_W-1:0] to_limit;
+
+    // head fields for the hold stages
+    logic [ID_W-1:0] head_requester_q;
+    logic [TAG_W-1:0] head_tag_q;
+    kntb_desc_idx_t head_idx_q;
+    logic [BC_W-1:0] head_byte_count_q;
+    logic [LA_W-1:0] head_lower_addr_q;
+    logic [PIECE_DW_W-1:0] head_dws_q;
+    logic head_has_data_q;
+    logic head_poisoned_q;
+    logic head_partial_q;
+    logic [TAIL_DW_W-1:0] head_end_dw_q;
+    logic [CPL_DW_W-1:0] head_own_dws;
+
+    // tail store
+    logic [TAIL_SLOTS-1:0] slot_valid_q;
+    kntb_reseg_tail_t [TAIL_SLOTS-1:0] slot_q;
+    logic [TAIL_SLOTS-1:0][CPL_DW_W-1:0] slot_own_limit_q;
+    logic [TAIL_SLOTS-1:0][CPL_DW_W-1:0] slot_own_first_q;
+    logic [TAIL_SLOTS-1:0] slot_hit;
+    logic slot_hit_any;
+    logic [TAIL_SLOT_W-1:0] slot_hit_index;
+    kntb_reseg_tail_t slot_hit_tail;
+    logic [CPL_DW_W-1:0] slot_hit_own_limit;
+    logic [CPL_DW_W-1:0] slot_hit_own_first;
+    logic slot_free_found;
+    logic [TAIL_SLOT_W-1:0] slot_free_index;
+    logic slot_flush_found;
+    logic [TAIL_SLOT_W-1:0] slot_flush_index;
+
+    // hold stages
+    logic join_q;
+    logic absorb_q;
+    logic check;
+    logic check_hit;
+    logic check_absorb;
+    kntb_reseg_tail_t join_tail_q;
+    logic [CPL_DW_W-1:0] join_own_limit_q;
+    logic [CPL_DW_W-1:0] join_own_first_q;
+    logic [CPL_DW_W-1:0] join_own_dws_q;
+    logic [TAIL_SLOT_W-1:0] join_slot_q;
+    logic join_live_q;
+
+    // tail this head leaves, written at the grant of its last piece
+    logic pend_valid_q;
+    logic [TAIL_SLOT_W-1:0] pend_slot_q;
+    kntb_reseg_tail_t pend_tail_q;
+    logic [CPL_DW_W-1:0] pend_own_limit;
+    logic [CPL_DW_W-1:0] pend_own_first;
+    logic tail_write;
+    logic tail_writing;
+
+    // check stage results
+    kntb_reseg_piece_t check_piece;
+    logic [DATA_NEED_W-1:0] check_data_need;
+    logic [COST_W-1:0] check_cost;
+    logic [CPL_DW_W-1:0] check_next_start;
+    logic [CPL_DW_W-1:0] check_total;
+    logic check_keep_plain;
+    logic check_keep_join;
+    logic [CPL_DW_W-1:0] check_own_join;
+    kntb_reseg_tail_t check_tail;
+
+    // join stage results
+    kntb_reseg_piece_t join_piece;
+    logic [DATA_NEED_W-1:0] join_data_need;
+    logic [COST_W-1:0] join_cost;
+    logic [CPL_DW_W-1:0] join_next_start;
 
     assign limit_dws = CPL_DW_W'(piece_limit_dws);
     assign rcb_mask  = ctl_reseg_rcb_128 ? 5'h1f : 5'h0f;
+    assign head_own_dws = CPL_DW_W'(head_dws_q);
 
-    // first piece ends on the last boundary within the max payload size
+    // the whole completion, or its first piece when nothing can cut or join it
     always_comb begin
-      logic [CPL_DW_W-1:0] into_boundary;
-      logic several;
-      into_boundary = CPL_DW_W'(prefetch_reseg_head.desc.lower_addr[LA_W-1:2] & rcb_mask);
-      to_limit = ~into_boundary & (limit_dws - CPL_DW_W'(1));
-      several = prefetch_reseg_head.over_payload;
-      fix_d = several;
+      logic tail_possible;
+      logic store_busy;
+      tail_possible = prefetch_reseg_head.cpl_partial &&
+          ((prefetch_reseg_head.cpl_end_dw & rcb_mask) != '0);
+      store_busy = (|slot_valid_q) || tail_writing;
+      fix_d = prefetch_reseg_head.over_payload || tail_possible || store_busy;
 
       load_piece = '0;
       load_piece.addr = prefetch_reseg_head.desc.addr;
       load_piece.cells = prefetch_reseg_head.desc.cells;
       load_piece.byte_count = prefetch_reseg_head.desc.byte_count;
       load_piece.lower_addr = prefetch_reseg_head.desc.lower_addr;
-      load_piece.first_dw = '0;
-      load_piece.last = !several;
-      if (several) begin
-        load_piece.dws = PIECE_DW_W'(to_limit);
-        load_piece.num_cells = TLP_CELL_CNT_W'(to_limit >> 4);
-        load_data_need = DATA_NEED_W'(~(into_boundary >> 2) & ((limit_dws >> 2) - CPL_DW_W'(1)));
-        load_cost = COST_W'({to_limit, 2'b00});
-      end else begin
-        load_piece.dws = prefetch_reseg_head.first_dws;
-        load_piece.num_cells = prefetch_reseg_head.first_cells;
-        load_data_need = prefetch_reseg_head.data_need;
-        load_cost = prefetch_reseg_head.cost;
+      load_piece.dws = prefetch_reseg_head.first_dws;
+      load_piece.num_cells = prefetch_reseg_head.first_cells;
+      load_piece.last = 1'b1;
+      load_data_need = prefetch_reseg_head.data_need;
+      load_cost = prefetch_reseg_head.cost;
+    end
+
+    always_ff @(posedge clk) begin
+      if (prefetch_reseg_load) begin
+        cells_q <= prefetch_reseg_head.desc.cells;
+        head_requester_q <= prefetch_reseg_head.desc.requester_id;
+        head_tag_q <= prefetch_reseg_head.desc.tag;
+        head_idx_q <= prefetch_reseg_head.idx;
+        head_byte_count_q <= prefetch_reseg_head.desc.byte_count;
+        head_lower_addr_q <= prefetch_reseg_head.desc.lower_addr;
+        head_dws_q <= length_dws(prefetch_reseg_head.desc.length);
+        head_has_data_q <= prefetch_reseg_head.has_data;
+        head_poisoned_q <= prefetch_reseg_head.desc.poisoned;
+        head_end_dw_q <= prefetch_reseg_head.cpl_end_dw;
       end
     end
 
-    always_comb begin
-      fix_piece = piece_q;
-      fix_piece.dws = piece_q.dws + PIECE_DW_W'(1);
-      fix_piece.num_cells = piece_q.num_cells + TLP_CELL_CNT_W'(1);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_partial_q <= 1'b0;
+      end else if (prefetch_reseg_load) begin
+        head_partial_q <= prefetch_reseg_head.cpl_partial;
+      end
     end
 
-    assign fix_data_need = reseg_data_need + DATA_NEED_W'(1);
-    assign fix_cost = reseg_cost + COST_W'(4);
+    // slot lookup
+    always_comb begin
+      slot_hit_any = 1'b0;
+      slot_hit_index = '0;
+      slot_hit_tail = '0;
+      slot_hit_own_limit = '0;
+      slot_hit_own_first = '0;
+      for (int slot = 0; slot < TAIL_SLOTS; slot++) begin
+        slot_hit[slot] = slot_valid_q[slot] && !sched_reseg_flush &&
+            (slot_q[slot].requester_id == head_requester_q) && (slot_q[slot].tag == head_tag_q);
+        slot_hit_any = slot_hit_any | slot_hit[slot];
+        slot_hit_index = slot_hit_index | (slot_hit[slot] ? TAIL_SLOT_W'(slot) : '0);
+        slot_hit_tail = slot_hit_tail | (slot_hit[slot] ? slot_q[slot] : '0);
+        slot_hit_own_limit = slot_hit_own_limit | (slot_hit[slot] ? slot_own_limit_q[slot] : '0);
+        slot_hit_own_first = slot_hit_own_first | (slot_hit[slot] ? slot_own_first_q[slot] : '0);
+      end
+    end
+
+    // lowest free slot, and lowest held slot for the flush
+    always_comb begin
+      slot_free_found = 1'b0;
+      slot_free_index = '0;
+      slot_flush_found = 1'b0;
+      slot_flush_index = '0;
+      for (int slot = TAIL_SLOTS - 1; slot >= 0; slot--) begin
+        if (!slot_valid_q[slot]) begin
+          slot_free_found = 1'b1;
+          slot_free_index = TAIL_SLOT_W'(slot);
+        end else begin
+          slot_flush_found = 1'b1;
+          slot_flush_index = TAIL_SLOT_W'(slot);
+        end
+      end
+    end
+
+    // check stage
+    // The tail is every dw after the last boundary. It is the whole
+    // completion when no boundary lies inside it. A joining head that ends
+    // in the block it started in keeps no tail, because a piece can join
+    // only one tail descriptor.
+    always_comb begin
+      logic [TAIL_DW_W-1:0] start_in;
+      logic [TAIL_DW_W-1:0] tail_end;
+      logic tail_cond;
+      logic whole_tail;
+      logic [CPL_DW_W-1:0] tail_start;
+      logic [TAIL_DW_W-1:0] tail_dws;
+      logic [CPL_DW_W-1:0] own_plain;
+      logic [CPL_DW_W-1:0] first_plain;
+      logic last_plain;
+      logic [CPL_DW_W-1:0] dws_plain;
+      logic [2:0] tail_cell;
+
+      start_in = head_lower_addr_q[LA_W-1:2] & rcb_mask;
+      tail_end = head_end_dw_q & rcb_mask;
+      tail_cond = head_has_data_q && head_partial_q && (tail_end != '0) && !sched_reseg_flush;
+      whole_tail = CPL_DW_W'(tail_end) >= head_own_dws;
+      tail_start = whole_tail ? '0 : head_own_dws - CPL_DW_W'(tail_end);
+      tail_dws = whole_tail ? TAIL_DW_W'(head_own_dws) : tail_end;
+
+      check_keep_plain = tail_cond && slot_free_found;
+      check_keep_join = tail_cond && !whole_tail;
+      check_own_join = check_keep_join ? tail_start : head_own_dws;
+      check_absorb = check_keep_plain && whole_tail;
+      own_plain = check_keep_plain ? tail_start : head_own_dws;
+      first_plain = limit_dws - CPL_DW_W'(start_in);
+      last_plain = own_plain <= limit_dws;
+      dws_plain = last_plain ? own_plain : first_plain;
+
+      check_piece = '0;
+      check_piece.byte_count = head_byte_count_q;
+      check_piece.lower_addr = head_lower_addr_q;
+      check_piece.cells = cells_q;
+      check_piece.last = 1'b1;
+      check_data_need = '0;
+      check_cost = HEADER_ONLY_COST;
+      if (head_has_data_q) begin
+        check_piece.dws = PIECE_DW_W'(dws_plain);
+        check_piece.num_cells = TLP_CELL_CNT_W'((dws_plain + CPL_DW_W'(15)) >> 4);
+        check_piece.last = last_plain;
+        check_piece.desc_keep = check_keep_plain;
+        check_data_need = DATA_NEED_W'((dws_plain + CPL_DW_W'(3)) >> 2);
+        check_cost = COST_W'({dws_plain, 2'b00});
+      end else begin
+        check_piece.dws = head_dws_q;
+      end
+      check_next_start = dws_plain;
+      check_total = own_plain;
+
+      // tail fields, the same with and without a join whenever a tail is kept
+      tail_cell = tail_start[6:4];
+      check_tail = '0;
+      check_tail.requester_id = head_requester_q;
+      check_tail.tag = head_tag_q;
+      check_tail.idx = head_idx_q;
+      for (int position = 0; position < TAIL_CELLS; position++) begin
+        if (32'(tail_cell) + 32'(position) < MAX_TLP_CELLS) begin
+          check_tail.cells[position] = cells_q[3'(tail_cell+3'(position))];
+        end
+      end
+      check_tail.first_dw = tail_start[3:0];
+      check_tail.dws = tail_dws;
+      check_tail.num_cells = 2'((6'(tail_start[3:0]) + 6'(tail_dws) + 6'd15) >> 4);
+      check_tail.poisoned = head_poisoned_q;
+      if (whole_tail) begin
+        check_tail.byte_count = head_byte_count_q;
+        check_tail.lower_addr = head_lower_addr_q;
+      end else begin
+        check_tail.byte_count = head_byte_count_q - BC_W'({tail_start, 2'b00}) +
+            BC_W'(head_lower_addr_q[1:0]);
+        check_tail.lower_addr = {head_lower_addr_q[LA_W-1:2] + tail_start[LA_W-3:0], 2'b00};
+      end
+    end
+
+    assign check = fix_q && !join_q && !absorb_q && !prefetch_reseg_load;
+    assign check_hit = check && slot_hit_any;
+    assign fix_more = check && (slot_hit_any || check_absorb);
+
+    // join stage
+    // The joined piece holds the whole tail, so only the dws of the own
+    // descriptor are compared with the limits kept in the slot.
+    always_comb begin
+      logic last;
+      logic [CPL_DW_W-1:0] own_first;
+      logic [CPL_DW_W-1:0] dws;
+      logic [TLP_CELL_CNT_W-1:0] tail_cells;
+
+      tail_cells = TLP_CELL_CNT_W'(join_tail_q.num_cells);
+      last = join_own_dws_q <= join_own_limit_q;
+      own_first = last ? join_own_dws_q : join_own_first_q;
+      dws = own_first + CPL_DW_W'(join_tail_q.dws);
+
+      join_piece = '0;
+      join_piece.byte_count = join_tail_q.byte_count;
+      join_piece.lower_addr = join_tail_q.lower_addr;
+      join_piece.first_dw = join_tail_q.first_dw;
+      join_piece.join_cells = tail_cells;
+      join_piece.join_dws = join_tail_q.dws;
+      join_piece.join_desc_idx = join_tail_q.idx;
+      join_piece.join_free = 1'b1;
+      join_piece.join_poisoned = join_tail_q.poisoned;
+      for (int position = 0; position < MAX_TLP_CELLS; position++) begin
+        if (position < TAIL_CELLS && TLP_CELL_CNT_W'(position) < tail_cells) begin
+          join_piece.cells[position] = join_tail_q.cells[position];
+        end else begin
+          join_piece.cells[position] = cells_q[3'(position-int'(tail_cells))];
+        end
+      end
+      if (head_has_data_q) begin
+        join_piece.dws = PIECE_DW_W'(dws);
+        join_piece.num_cells = tail_cells + TLP_CELL_CNT_W'((own_first + CPL_DW_W'(15)) >> 4);
+        join_piece.last = last;
+        join_piece.desc_keep = pend_valid_q;
+        join_data_need = DATA_NEED_W'((dws + CPL_DW_W'(3)) >> 2);
+        join_cost = COST_W'({dws, 2'b00});
+      end else begin
+        // an error completion sends the tail alone first, because its
+        // cells are freed only by the read that sends them
+        join_piece.dws = PIECE_DW_W'(join_tail_q.dws);
+        join_piece.num_cells = tail_cells;
+        join_piece.tail_only = 1'b1;
+        join_data_need = DATA_NEED_W'((CPL_DW_W'(join_tail_q.dws) + CPL_DW_W'(3)) >> 2);
+        join_cost = COST_W'({join_tail_q.dws, 2'b00});
+      end
+      join_next_start = own_first;
+    end
+
+    assign fix_piece = join_q ? join_piece : check_piece;
+    assign fix_data_need = join_q ? join_data_need : check_data_need;
+    assign fix_cost = join_q ? join_cost : check_cost;
 
     // following pieces are max payload size long and start on a boundary
     always_comb begin
@@ -300,6 +570,12 @@ module kntb_reseg_piece
       advance_piece.last = last;
       advance_piece.first_dw = next_start_q[3:0];
       advance_piece.cells = cells_q >> (CELL_W * start_cell);
+      advance_piece.tail_only = 1'b0;
+      advance_piece.join_cells = '0;
+      advance_piece.join_dws = '0;
+      advance_piece.join_desc_idx = '0;
+      advance_piece.join_free = 1'b0;
+      advance_piece.join_poisoned = 1'b0;
       if (last) begin
         advance_piece.num_cells = TLP_CELL_CNT_W'(end_cell - start_cell) + TLP_CELL_CNT_W'(1);
         advance_data_need = DATA_NEED_W'((rest + CPL_DW_W'(3)) >> 2);
@@ -312,6 +588,17 @@ module kntb_reseg_piece
       advance_piece.byte_count = piece_q.byte_count - BC_W'({piece_q.dws, 2'b00}) +
           BC_W'(piece_q.lower_addr[1:0]);
       advance_piece.lower_addr = {piece_q.lower_addr[LA_W-1:2] + piece_q.dws[LA_W-3:0], 2'b00};
+
+      // the error completion itself follows a tail sent alone
+      if (piece_q.tail_only) begin
+        advance_piece = '0;
+        advance_piece.dws = head_dws_q;
+        advance_piece.byte_count = head_byte_count_q;
+        advance_piece.lower_addr = head_lower_addr_q;
+        advance_piece.last = 1'b1;
+        advance_data_need = '0;
+        advance_cost = HEADER_ONLY_COST;
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -320,24 +607,110 @@ module kntb_reseg_piece
         next_start_q <= '0;
       end else if (prefetch_reseg_load) begin
         total_q <= CPL_DW_W'(prefetch_reseg_head.first_dws);
-        next_start_q <= to_limit;
-      end else if (fix_q) begin
-        next_start_q <= next_start_q + CPL_DW_W'(1);
+        next_start_q <= CPL_DW_W'(prefetch_reseg_head.first_dws);
+      end else if (join_q) begin
+        total_q <= join_own_dws_q;
+        next_start_q <= join_next_start;
+      end else if (check) begin
+        total_q <= check_total;
+        next_start_q <= check_next_start;
       end else if (sched_reseg_advance) begin
         next_start_q <= next_start_q + limit_dws;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (prefetch_reseg_load) begin
-        cells_q <= prefetch_reseg_head.desc.cells;
+    // hold stage control
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        join_q <= 1'b0;
+        absorb_q <= 1'b0;
+        join_live_q <= 1'b0;
+        join_slot_q <= '0;
+        pend_valid_q <= 1'b0;
+        pend_slot_q <= '0;
+      end else begin
+        join_q <= check_hit;
+        absorb_q <= check && !slot_hit_any && check_absorb;
+        if (prefetch_reseg_load) begin
+          join_live_q <= 1'b0;
+          pend_valid_q <= 1'b0;
+        end else if (check) begin
+          join_live_q <= slot_hit_any;
+          join_slot_q <= slot_hit_index;
+          pend_valid_q <= slot_hit_any ? check_keep_join : check_keep_plain;
+          pend_slot_q <= slot_hit_any ? slot_hit_index : slot_free_index;
+        end else if (sched_reseg_grant) begin
+          join_live_q <= 1'b0;
+        end
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (check) begin
+        join_tail_q <= slot_hit_tail;
+        join_own_limit_q <= slot_hit_own_limit;
+        join_own_first_q <= slot_hit_own_first;
+        join_own_dws_q <= check_own_join;
+        pend_tail_q <= check_tail;
+      end
+    end
+
+    // limits of a later joined piece, worked out as the tail is written
+    // own_limit keeps the joined piece within the max payload size and
+    // within eight cells, and own_first ends it on the last boundary below
+    always_comb begin
+      logic [CPL_DW_W-1:0] by_payload;
+      logic [CPL_DW_W-1:0] by_cells;
+      logic [TAIL_DW_W-1:0] end_block;
+      logic [CPL_DW_W-1:0] end_in;
+      logic [CPL_DW_W-1:0] reach;
+      by_payload = limit_dws - CPL_DW_W'(pend_tail_q.dws);
+      by_cells = CPL_DW_W'(4'd8 - 4'(pend_tail_q.num_cells)) << 4;
+      pend_own_limit = (by_payload < by_cells) ? by_payload : by_cells;
+      end_block = pend_tail_q.lower_addr[LA_W-1:2] + pend_tail_q.dws;
+      end_in = CPL_DW_W'(end_block & rcb_mask);
+      reach = (end_in + pend_own_limit) & ~CPL_DW_W'(rcb_mask);
+      pend_own_first = reach - end_in;
+    end
+
+    // tail store writes and frees
+    assign tail_write = !sched_reseg_flush && pend_valid_q &&
+        ((sched_reseg_grant && piece_q.last) || absorb_q);
+    assign tail_writing = tail_write;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_valid_q <= '0;
+      end else begin
+        if (join_live_q && sched_reseg_grant) begin
+          slot_valid_q[join_slot_q] <= 1'b0;
+        end
+        if (sched_reseg_flush && slot_flush_found && sched_reseg_tail_taken) begin
+          slot_valid_q[slot_flush_index] <= 1'b0;
+        end
+        if (tail_write) begin
+          slot_valid_q[pend_slot_q] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (tail_write) begin
+        slot_q[pend_slot_q] <= pend_tail_q;
+        slot_own_limit_q[pend_slot_q] <= pend_own_limit;
+        slot_own_first_q[pend_slot_q] <= pend_own_first;
+      end
+    end
+
+    assign reseg_pop = absorb_q && !sched_reseg_flush;
+    assign reseg_tail_free_valid = sched_reseg_flush && slot_flush_found;
+    assign reseg_tail_free_idx = slot_q[slot_flush_index].idx;
+    assign reseg_tail_held = |slot_valid_q;
     assign reseg_read_span = '0;
 
     logic unused_completion;
-    assign unused_completion = ^{ctl_reseg_max_read, piece_limit_dws, piece_limit_cells};
+    assign unused_completion = ^{ctl_reseg_max_read, piece_limit_dws, piece_limit_cells,
+                                 join_tail_q.requester_id, join_tail_q.tag};
   end
 
   always_comb begin
@@ -365,7 +738,7 @@ module kntb_reseg_piece
     if (!rst_n) begin
       fix_q <= 1'b0;
     end else begin
-      fix_q <= prefetch_reseg_load && fix_d;
+      fix_q <= prefetch_reseg_load ? fix_d : fix_more;
     end
   end
 

@@ -16,6 +16,10 @@ package kntb_sched_pkg;
   localparam int unsigned PAGE_DW_W = PAGE_LOG2 - 2;
   localparam int unsigned CPL_DW_W = 8;
   localparam int unsigned READ_SIZES = 5;
+  localparam int unsigned TAIL_SLOTS = 8;
+  localparam int unsigned TAIL_SLOT_W = 3;
+  localparam int unsigned TAIL_CELLS = 3;
+  localparam int unsigned TAIL_DW_W = 5;
 
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
@@ -45,7 +49,28 @@ package kntb_sched_pkg;
     logic [BC_W-1:0] byte_count;
     logic [LA_W-1:0] lower_addr;
     logic [3:0] first_dw;
+    logic desc_keep;
+    logic tail_only;
+    logic [TLP_CELL_CNT_W-1:0] join_cells;
+    logic [TAIL_DW_W-1:0] join_dws;
+    kntb_desc_idx_t join_desc_idx;
+    logic join_free;
+    logic join_poisoned;
   } kntb_reseg_piece_t;
+
+  // completion tail held for the next completion of the same read
+  typedef struct packed {
+    logic [ID_W-1:0] requester_id;
+    logic [TAG_W-1:0] tag;
+    kntb_desc_idx_t idx;
+    logic [TAIL_CELLS-1:0][CELL_W-1:0] cells;
+    logic [1:0] num_cells;
+    logic [3:0] first_dw;
+    logic [TAIL_DW_W-1:0] dws;
+    logic [BC_W-1:0] byte_count;
+    logic [LA_W-1:0] lower_addr;
+    logic poisoned;
+  } kntb_reseg_tail_t;
 
   // tracker fields of a read, computed when it becomes a head
   typedef struct packed {
@@ -69,6 +94,8 @@ package kntb_sched_pkg;
     logic over_payload;
     logic [READ_SIZES-1:0] over_read;
     logic [PAGE_DW_W-1:0] end_dw;
+    logic cpl_partial;
+    logic [TAIL_DW_W-1:0] cpl_end_dw;
   } kntb_head_t;
 
   // where the head of a queue comes from in the next cycle
@@ -123,6 +150,9 @@ package kntb_sched_pkg;
       head.over_read[size] = payload_dws > (PIECE_DW_W'(32) << size);
     end
     head.end_dw = desc.addr[PAGE_LOG2-1:2] + PAGE_DW_W'(payload_dws - PIECE_DW_W'(1));
+    head.cpl_partial = head.has_data &&
+        (desc.byte_count > BC_W'({payload_dws, 2'b00}) - BC_W'(desc.lower_addr[1:0]));
+    head.cpl_end_dw = desc.lower_addr[LA_W-1:2] + TAIL_DW_W'(payload_dws);
     return head;
   endfunction
 

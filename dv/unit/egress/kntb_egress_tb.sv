@@ -477,7 +477,9 @@ module kntb_egress_tb;
         if (desc.tlp_type == TLP_CPL) desc.length = LEN_W'(1);
         // the byte count covers this completion and sometimes later ones
         desc.byte_count = BC_W'(dws * 4 - int'(desc.lower_addr[1:0]));
-        if ($urandom_range(0, 1) == 0)
+        // A later completion is announced only when this one ends on the
+        // boundary, because a tail off it would wait for a join.
+        if ($urandom_range(0, 1) == 0 && ((int'(desc.lower_addr) & ~3) + int'(dws) * 4) % 128 == 0)
           desc.byte_count = desc.byte_count + BC_W'($urandom_range(1, 4096 - int'(desc.byte_count)));
         if (desc.tlp_type == TLP_CPL) desc.byte_count = BC_W'($urandom_range(1, 4096));
       end

@@ -6,6 +6,7 @@ module kntb_reseg_tb;
   import kntb_sched_pkg::*;
 
   localparam int unsigned HEADS = 4000;
+  localparam int unsigned JOIN_ROUNDS = 600;
 
   logic clk;
   logic rst_n;
@@ -20,6 +21,13 @@ module kntb_reseg_tb;
   logic [NUM_CLASSES-1:0][COST_W-1:0] cost;
   kntb_read_span_t [NUM_CLASSES-1:0] read_span;
   logic [NUM_CLASSES-1:0] hold;
+  logic [NUM_CLASSES-1:0] grant;
+  logic [NUM_CLASSES-1:0] flush;
+  logic [NUM_CLASSES-1:0] tail_taken;
+  logic [NUM_CLASSES-1:0] pop;
+  logic [NUM_CLASSES-1:0] tail_free_valid;
+  kntb_desc_idx_t [NUM_CLASSES-1:0] tail_free_idx;
+  logic [NUM_CLASSES-1:0] tail_held;
 
   for (genvar cls = int'(CLS_NP); cls <= int'(CLS_CPL); cls++) begin : g_piece
     kntb_reseg_piece #(
@@ -33,11 +41,18 @@ module kntb_reseg_tb;
       .prefetch_reseg_load  (load[cls]),
       .prefetch_reseg_head  (head[cls]),
       .sched_reseg_advance  (advance[cls]),
+      .sched_reseg_grant    (grant[cls]),
+      .sched_reseg_flush    (flush[cls]),
+      .sched_reseg_tail_taken(tail_taken[cls]),
       .reseg_piece          (piece[cls]),
       .reseg_data_need      (data_need[cls]),
       .reseg_cost           (cost[cls]),
       .reseg_read_span      (read_span[cls]),
-      .reseg_hold           (hold[cls])
+      .reseg_hold           (hold[cls]),
+      .reseg_pop            (pop[cls]),
+      .reseg_tail_free_valid(tail_free_valid[cls]),
+      .reseg_tail_free_idx  (tail_free_idx[cls]),
+      .reseg_tail_held      (tail_held[cls])
     );
   end
 
@@ -248,7 +263,11 @@ module kntb_reseg_tb;
     desc.tlp_type = TLP_CPLD;
     desc.length = LEN_W'(dws);
     desc.lower_addr = LA_W'(lower_addr);
-    desc.byte_count = BC_W'(dws * 4 - int'(desc.lower_addr[1:0]) + $urandom_range(0, 2) * 512);
+    // the byte count covers later completions only when this one ends on the
+    // boundary, so that no tail is kept
+    desc.byte_count = BC_W'(dws * 4 - int'(desc.lower_addr[1:0]));
+    if (((lower_addr & ~3) + dws * 4) % 128 == 0)
+      desc.byte_count = desc.byte_count + BC_W'($urandom_range(0, 2) * 512);
     for (int c = 0; c < MAX_TLP_CELLS; c++) desc.cells[c] = CELL_W'($urandom);
     cut_completion(desc, mps, rcb, pieces);
     if (pieces.size() > 1) split_completions++;
@@ -298,12 +317,369 @@ module kntb_reseg_tb;
       if (pieces[i].first_dw != 0) shifted_pieces++;
       checked_pieces++;
       while ($urandom_range(0, 2) == 0) @(posedge clk);
-      if (i != pieces.size() - 1) begin
-        advance[CLS_CPL] <= 1'b1;
-        @(posedge clk);
-        advance[CLS_CPL] <= 1'b0;
+      advance[CLS_CPL] <= (i != pieces.size() - 1);
+      grant[CLS_CPL] <= 1'b1;
+      @(posedge clk);
+      advance[CLS_CPL] <= 1'b0;
+      grant[CLS_CPL] <= 1'b0;
+    end
+  endtask
+
+
+  // completions of interleaved reads, cut by a completer on its own boundary
+  typedef struct {
+    int read;
+    int serial;
+    logic error;
+    int addr;
+    int dws;
+    int cells;
+    kntb_desc_t desc;
+  } tb_cpl_t;
+
+  typedef struct {
+    int requester_id;
+    int tag;
+    int start;
+    int bytes;
+    int answered;
+    int sent_end;
+    logic error;
+    logic done;
+  } tb_join_read_t;
+
+  tb_join_read_t join_reads[$];
+  tb_cpl_t join_cpls[int];
+  int join_cell_serial[int];
+  int join_cell_index[int];
+  int join_desc_serial[int];
+  int join_dw_sent[int];
+  logic join_freed[int];
+  int join_next_serial;
+  int join_next_cell;
+  int joined_pieces;
+  int tail_only_pieces;
+  int absorbed_heads;
+  int flushed_tails;
+  int join_cpl_count;
+
+  function automatic int align_down(input int position, input int size);
+    return (position / size) * size;
+  endfunction
+
+  // completions the completer sends for one read, as a host would cut them
+  function automatic void completer_cut(input int read, input int completer_mps,
+                                        input int completer_rcb, input logic with_error,
+                                        ref tb_cpl_t cpls[$]);
+    int current;
+    int stop;
+    int dw_stop;
+    int error_after;
+    cpls.delete();
+    current = join_reads[read].start;
+    stop = current + join_reads[read].bytes;
+    dw_stop = (stop + 3) & ~3;
+    error_after = with_error ? $urandom_range(0, 4) : -1;
+    while (current < stop) begin
+      tb_cpl_t cpl;
+      int piece_start;
+      int piece_end;
+      int first_boundary;
+      int last_boundary;
+      piece_start = current & ~3;
+      cpl = '{default: 0};
+      cpl.read = read;
+      cpl.desc = '0;
+      cpl.desc.requester_id = ID_W'(join_reads[read].requester_id);
+      cpl.desc.tag = TAG_W'(join_reads[read].tag);
+      cpl.desc.byte_count = BC_W'(stop - current);
+      cpl.desc.lower_addr = LA_W'(current % 128);
+      cpl.desc.poisoned = ($urandom_range(0, 15) == 0);
+      if (error_after == 0) begin
+        cpl.error = 1'b1;
+        cpl.desc.tlp_type = TLP_CPL;
+        cpl.desc.cpl_status = CPL_CA;
+        cpl.desc.length = '0;
+        cpl.desc.poisoned = 1'b0;
+        cpls.push_back(cpl);
+        return;
+      end
+      error_after--;
+      first_boundary = align_down(current, completer_rcb) + completer_rcb;
+      last_boundary = align_down(piece_start + completer_mps, completer_rcb);
+      if (last_boundary >= stop) last_boundary = align_down(stop - 1, completer_rcb);
+      if (first_boundary > last_boundary ||
+          (dw_stop - piece_start <= completer_mps && $urandom_range(0, 1) == 0)) begin
+        piece_end = dw_stop;
+      end else begin
+        piece_end = first_boundary +
+            completer_rcb * $urandom_range(0, (last_boundary - first_boundary) / completer_rcb);
+      end
+      cpl.desc.tlp_type = TLP_CPLD;
+      cpl.desc.cpl_status = CPL_SC;
+      cpl.addr = piece_start;
+      cpl.dws = (piece_end - piece_start) / 4;
+      cpl.desc.length = LEN_W'(cpl.dws);
+      cpls.push_back(cpl);
+      current = piece_end;
+    end
+  endfunction
+
+  // serial, cells and descriptor index of a completion as it is queued
+  function automatic void enqueue_cpl(ref tb_cpl_t cpl);
+    cpl.serial = join_next_serial++;
+    cpl.cells = (cpl.dws + 15) / 16;
+    for (int c = 0; c < cpl.cells; c++) begin
+      cpl.desc.cells[c] = CELL_W'(join_next_cell);
+      join_cell_serial[join_next_cell] = cpl.serial;
+      join_cell_index[join_next_cell] = c;
+      join_next_cell = (join_next_cell + 1) % NUM_CELLS;
+    end
+    join_desc_serial[cpl.serial % NUM_DESCS] = cpl.serial;
+    join_dw_sent[cpl.serial] = 0;
+    join_freed[cpl.serial] = 1'b0;
+    join_cpls[cpl.serial] = cpl;
+  endfunction
+
+  task automatic free_desc(input int serial, input string why);
+    if (!join_cpls.exists(serial))
+      fail($sformatf("%s frees an unknown descriptor %0d", why, serial));
+    if (join_freed[serial]) fail($sformatf("%s frees descriptor %0d twice", why, serial));
+    if (join_dw_sent[serial] != join_cpls[serial].dws)
+      fail($sformatf("%s frees descriptor %0d after %0d of its %0d dws", why, serial,
+                     join_dw_sent[serial], join_cpls[serial].dws));
+    join_freed[serial] = 1'b1;
+  endtask
+
+  // one dw of a piece, found through its cell
+  task automatic check_dw(input int read, input kntb_cell_ptr_t cell_ptr, input int dw,
+                          ref int address);
+    int serial;
+    int index;
+    if (!join_cell_serial.exists(int'(cell_ptr)))
+      fail($sformatf("cell %0d of no completion", cell_ptr));
+    serial = join_cell_serial[int'(cell_ptr)];
+    index = join_cell_index[int'(cell_ptr)] * 16 + dw;
+    if (join_cpls[serial].read != read)
+      fail($sformatf("piece of read %0d carries a dw of read %0d", read, join_cpls[serial].read));
+    if (index >= join_cpls[serial].dws || join_cpls[serial].addr + index * 4 != address)
+      fail($sformatf("read %0d: dw at %h expected, completion %0d dw %0d found (at %h)", read,
+                     address, serial, index, join_cpls[serial].addr + index * 4));
+    if (join_freed[serial]) fail($sformatf("dw of freed descriptor %0d sent", serial));
+    join_dw_sent[serial]++;
+    address += 4;
+  endtask
+
+  task automatic check_join_piece(input kntb_reseg_piece_t got, input int serial,
+                                  input int mps, input int rcb);
+    tb_cpl_t head;
+    int read;
+    int remaining;
+    int next_byte;
+    int address;
+    int own;
+    int bytes;
+    int cells_needed;
+    head = join_cpls[serial];
+    read = head.read;
+    remaining = join_reads[read].bytes - join_reads[read].answered;
+    next_byte = join_reads[read].start + join_reads[read].answered;
+    if (int'(got.byte_count) != remaining || int'(got.lower_addr) != next_byte % 128)
+      fail($sformatf("read %0d piece of completion %0d: bc %0d la %h, want %0d %h", read, serial,
+                     got.byte_count, got.lower_addr, remaining, next_byte % 128));
+
+    // error completion
+    if (head.error && !got.tail_only) begin
+      if (!got.last || got.join_free || got.join_cells != '0 || got.desc_keep ||
+          data_need[CLS_CPL] != '0 || cost[CLS_CPL] != HEADER_ONLY_COST)
+        fail($sformatf("error completion %0d of read %0d not sent alone", serial, read));
+      free_desc(serial, "error completion");
+      join_reads[read].done = 1'b1;
+      join_reads[read].error = 1'b1;
+      return;
+    end
+
+    // payload, tail first
+    address = next_byte & ~3;
+    own = int'(got.dws);
+    if (got.join_free) begin
+      if (got.join_cells == '0 || int'(got.join_dws) == 0)
+        fail($sformatf("join without a tail: %p", got));
+      for (int k = 0; k < int'(got.join_dws); k++)
+      check_dw(read, got.cells[(int'(got.first_dw) + k) / 16], (int'(got.first_dw) + k) % 16,
+               address);
+      own = int'(got.dws) - int'(got.join_dws);
+      for (int k = 0; k < own; k++)
+      check_dw(read, got.cells[int'(got.join_cells) + k / 16], k % 16, address);
+      cells_needed = int'(got.join_cells) + (own + 15) / 16;
+      joined_pieces++;
+    end else begin
+      for (int k = 0; k < own; k++)
+      check_dw(read, got.cells[(int'(got.first_dw) + k) / 16], (int'(got.first_dw) + k) % 16,
+               address);
+      cells_needed = (int'(got.first_dw) + own + 15) / 16;
+    end
+    if (int'(got.num_cells) != cells_needed || cells_needed > MAX_TLP_CELLS)
+      fail($sformatf("piece of %0d cells, %0d needed", got.num_cells, cells_needed));
+    if (int'(got.dws) * 4 > mps || got.dws == '0)
+      fail($sformatf("piece of %0d dws, max payload %0d", got.dws, mps));
+    if (int'(data_need[CLS_CPL]) != (int'(got.dws) + 3) / 4 ||
+        int'(cost[CLS_CPL]) != int'(got.dws) * 4)
+      fail("credit need or cost of a completion piece");
+    bytes = int'(got.dws) * 4 - (next_byte % 4);
+    if (bytes > remaining) bytes = remaining;
+    join_reads[read].answered += bytes;
+    if (join_reads[read].answered < join_reads[read].bytes && (address % rcb) != 0) begin
+      if (!got.tail_only)
+        fail($sformatf("read %0d: a piece that is not the last ends at %h, off the %0d-byte %s",
+                       read, address, rcb, "boundary"));
+    end
+    if (got.tail_only) tail_only_pieces++;
+
+    // frees
+    if (got.join_free) begin
+      if (!join_desc_serial.exists(int'(got.join_desc_idx))) fail("join frees an unknown index");
+      free_desc(join_desc_serial[int'(got.join_desc_idx)], "joined piece");
+    end
+    if (got.last && !got.desc_keep) free_desc(serial, "last piece");
+    if (join_reads[read].answered == join_reads[read].bytes) join_reads[read].done = 1'b1;
+    checked_pieces++;
+  endtask
+
+  // one round: up to eight reads of one source, their completions interleaved
+  task automatic run_join_round(input logic with_flush);
+    tb_cpl_t queue[$];
+    tb_cpl_t per_read[$][$];
+    int mps;
+    int rcb;
+    int completer_rcb;
+    int completer_mps;
+    int reads;
+    int head_serial;
+    logic head_active;
+    int cycles;
+    int stop_after;
+
+    max_payload = 3'($urandom_range(0, 2));
+    rcb_128 = ($urandom_range(0, 3) != 0);
+    mps = 128 << int'(max_payload);
+    rcb = rcb_128 ? 128 : 64;
+    completer_rcb = ($urandom_range(0, 3) != 0) ? 64 : 128;
+    completer_mps = 128 << $urandom_range(0, 2);
+    reads = $urandom_range(1, TAIL_SLOTS);
+
+    // reads and their completions, interleaved in read order
+    join_reads.delete();
+    per_read = {};
+    for (int r = 0; r < reads; r++) begin
+      tb_join_read_t read;
+      tb_cpl_t cpls[$];
+      // requester id and tag pairs are unique among the reads of a round
+      read = '{default: 0};
+      read.requester_id = r % 4;
+      read.tag = r * 131 % 1024;
+      read.start = $urandom_range(0, 4095);
+      read.bytes = $urandom_range(1, (4096 - read.start) < 2048 ? 4096 - read.start : 2048);
+      join_reads.push_back(read);
+      completer_cut(r, completer_mps, completer_rcb, $urandom_range(0, 9) == 0, cpls);
+      per_read.push_back(cpls);
+    end
+    queue.delete();
+    forever begin
+      int open[$];
+      int pick;
+      for (int r = 0; r < reads; r++) if (per_read[r].size() != 0) open.push_back(r);
+      if (open.size() == 0) break;
+      pick = open[$urandom_range(0, open.size() - 1)];
+      queue.push_back(per_read[pick].pop_front());
+    end
+
+    // a flush round stops sending after a random point, and leaves tails held
+    stop_after = with_flush ? $urandom_range(0, queue.size()) : queue.size();
+    while (queue.size() > stop_after) void'(queue.pop_back());
+
+    head_active = 1'b0;
+    head_serial = -1;
+    cycles = 0;
+    while (head_active || queue.size() != 0) begin
+      @(negedge clk);
+      load[CLS_CPL] <= 1'b0;
+      grant[CLS_CPL] <= 1'b0;
+      advance[CLS_CPL] <= 1'b0;
+      if (++cycles > 100000) fail("join round does not finish");
+      if (head_active) begin
+        if (pop[CLS_CPL]) begin
+          if (hold[CLS_CPL] == 1'b0) fail("head popped while offered");
+          absorbed_heads++;
+          head_active = 1'b0;
+        end else if (!hold[CLS_CPL] && $urandom_range(0, 2) != 0) begin
+          kntb_reseg_piece_t got;
+          got = piece[CLS_CPL];
+          check_join_piece(got, head_serial, mps, rcb);
+          grant[CLS_CPL] <= 1'b1;
+          advance[CLS_CPL] <= !got.last;
+          if (got.last) head_active = 1'b0;
+        end
+      end
+      if (!head_active && queue.size() != 0 && $urandom_range(0, 3) != 0) begin
+        tb_cpl_t cpl;
+        cpl = queue.pop_front();
+        enqueue_cpl(cpl);
+        head_serial = cpl.serial;
+        head[CLS_CPL] <= head_info(DESC_W'(cpl.serial % NUM_DESCS), cpl.desc, max_payload, 1'b0);
+        load[CLS_CPL] <= 1'b1;
+        head_active = 1'b1;
+        join_cpl_count++;
       end
     end
+    @(negedge clk);
+    load[CLS_CPL] <= 1'b0;
+    grant[CLS_CPL] <= 1'b0;
+    advance[CLS_CPL] <= 1'b0;
+    repeat (2) @(negedge clk);
+
+    // a flush frees every held tail once, one per cycle
+    if (with_flush) begin
+      flush[CLS_CPL] <= 1'b1;
+      cycles = 0;
+      while (tail_held[CLS_CPL]) begin
+        @(negedge clk);
+        tail_taken[CLS_CPL] <= 1'b0;
+        if (++cycles > 1000) fail("flush does not finish");
+        if (tail_free_valid[CLS_CPL] && $urandom_range(0, 1) == 0) begin
+          int serial;
+          if (!join_desc_serial.exists(int'(tail_free_idx[CLS_CPL])))
+            fail("flush frees an unknown index");
+          serial = join_desc_serial[int'(tail_free_idx[CLS_CPL])];
+          if (join_freed[serial]) fail($sformatf("flush frees descriptor %0d twice", serial));
+          if (join_dw_sent[serial] == join_cpls[serial].dws)
+            fail("flush frees a descriptor with no tail");
+          join_freed[serial] = 1'b1;
+          tail_taken[CLS_CPL] <= 1'b1;
+          flushed_tails++;
+        end
+      end
+      @(negedge clk);
+      tail_taken[CLS_CPL] <= 1'b0;
+      flush[CLS_CPL] <= 1'b0;
+      @(negedge clk);
+    end
+
+    // every read answered, every descriptor freed once, nothing held
+    if (tail_held[CLS_CPL]) fail("tail held after every read finished");
+    foreach (join_freed[serial])
+    if (!join_freed[serial]) fail($sformatf("descriptor %0d never freed", serial));
+    if (!with_flush)
+      foreach (join_reads[r])
+      if (!join_reads[r].done)
+        fail($sformatf("read %0d answered %0d of %0d bytes", r, join_reads[r].answered,
+                       join_reads[r].bytes));
+    join_cpls.delete();
+    join_cell_serial.delete();
+    join_cell_index.delete();
+    join_desc_serial.delete();
+    join_dw_sent.delete();
+    join_freed.delete();
   endtask
 
   initial begin
@@ -318,7 +694,17 @@ module kntb_reseg_tb;
     rcb_128 = 1'b0;
     load = '0;
     advance = '0;
+    grant = '0;
+    flush = '0;
+    tail_taken = '0;
     head = '0;
+    join_next_serial = 0;
+    join_next_cell = 0;
+    joined_pieces = 0;
+    tail_only_pieces = 0;
+    absorbed_heads = 0;
+    flushed_tails = 0;
+    join_cpl_count = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     // random reads, and every completion start, length, payload size and
@@ -336,6 +722,15 @@ module kntb_reseg_tb;
     $display("pieces starting inside a cell %0d", shifted_pieces);
     if (split_reads < HEADS / 4 || split_completions == 0 || shifted_pieces == 0)
       fail("too few cut heads");
+
+    // joins of interleaved reads, some rounds ending in a flush
+    for (int round = 0; round < JOIN_ROUNDS; round++) run_join_round($urandom_range(0, 4) == 0);
+    $display("join rounds %0d: completions %0d, joined pieces %0d, tails sent alone %0d",
+             JOIN_ROUNDS, join_cpl_count, joined_pieces, tail_only_pieces);
+    $display("heads kept whole as a tail %0d, tails flushed %0d", absorbed_heads, flushed_tails);
+    if (joined_pieces < JOIN_ROUNDS || tail_only_pieces == 0 || absorbed_heads == 0 ||
+        flushed_tails == 0)
+      fail("too few joins");
     $display("TEST PASSED");
     $finish;
   end
