@@ -240,11 +240,11 @@ module kntb_reseg_tb;
         fail("byte count of the original read lost");
       checked_subs++;
       while ($urandom_range(0, 2) == 0) @(posedge clk);
-      if (i != subs.size() - 1) begin
-        advance[CLS_NP] <= 1'b1;
-        @(posedge clk);
-        advance[CLS_NP] <= 1'b0;
-      end
+      advance[CLS_NP] <= (i != subs.size() - 1);
+      grant[CLS_NP] <= 1'b1;
+      @(posedge clk);
+      advance[CLS_NP] <= 1'b0;
+      grant[CLS_NP] <= 1'b0;
     end
   endtask
 

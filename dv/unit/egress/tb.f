@@ -21,6 +21,7 @@ rtl/kntb_egress_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv
+rtl/kntb_reseg_piece_checker.sv
 rtl/kntb_sched_checker.sv
 rtl/kntb_sched_stall_checker.sv
 rtl/kntb_egress_xmit_checker.sv

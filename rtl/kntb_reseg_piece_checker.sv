@@ -1,0 +1,104 @@
+// the reset is sampled by disable iff here and used asynchronously in the design
+/* verilator lint_off SYNCASYNCNET */
+module kntb_reseg_piece_checker
+  import kntb_pkg::*;
+  import kntb_sched_pkg::*;
+#(
+  parameter kntb_class_e CLASS = CLS_P
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic sched_reseg_grant,
+  input logic sched_reseg_advance,
+  input logic sched_reseg_flush,
+  input logic sched_reseg_tail_taken,
+  input kntb_reseg_piece_t reseg_piece,
+  input logic reseg_hold,
+  input logic reseg_pop,
+  input logic reseg_tail_free_valid,
+  input logic reseg_tail_held
+);
+
+  localparam int unsigned HELD_W = TAIL_SLOT_W + 2;
+
+  logic tail_stored;
+  logic tail_joined;
+  logic tail_flushed;
+  logic [HELD_W-1:0] held_q;
+
+  // tails in the store, counted from the pieces that leave and join them
+  assign tail_stored = !sched_reseg_flush && ((sched_reseg_grant && reseg_piece.last &&
+      reseg_piece.desc_keep) || reseg_pop);
+  assign tail_joined = sched_reseg_grant && reseg_piece.join_free;
+  assign tail_flushed = reseg_tail_free_valid && sched_reseg_tail_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + HELD_W'(tail_stored) - HELD_W'(tail_joined) - HELD_W'(tail_flushed);
+    end
+  end
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q <= HELD_W'(TAIL_SLOTS) && (reseg_tail_held == (held_q != '0)));
+
+  a_one_tail_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tail_joined && tail_flushed) && !(tail_stored && tail_flushed));
+
+  a_grant_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_reseg_grant |-> !reseg_hold);
+
+  a_advance_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_reseg_advance |-> sched_reseg_grant && !reseg_piece.last);
+
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reseg_pop |-> reseg_hold && !sched_reseg_grant && (CLASS == CLS_CPL));
+
+  a_tail_free_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reseg_tail_free_valid |-> sched_reseg_flush && reseg_tail_held);
+
+  // a joined tail sits in its leading cells, and the piece keeps to eight cells
+  a_join_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !reseg_hold && reseg_piece.join_free |->
+      reseg_piece.join_cells != '0 && reseg_piece.join_cells <= TLP_CELL_CNT_W'(TAIL_CELLS) &&
+      reseg_piece.join_dws != '0 &&
+      6'(reseg_piece.first_dw) + 6'(reseg_piece.join_dws) <= {reseg_piece.join_cells[1:0], 4'h0} &&
+      6'(reseg_piece.first_dw) + 6'(reseg_piece.join_dws) + 6'd16 >
+      {reseg_piece.join_cells[1:0], 4'h0} &&
+      reseg_piece.num_cells >= reseg_piece.join_cells &&
+      reseg_piece.num_cells <= TLP_CELL_CNT_W'(MAX_TLP_CELLS));
+
+  a_tail_only_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !reseg_hold && reseg_piece.tail_only |->
+      reseg_piece.join_free && !reseg_piece.last && (reseg_piece.num_cells == reseg_piece.join_cells));
+
+  a_join_completion_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (CLASS != CLS_CPL) |-> !reseg_piece.join_free && !reseg_piece.desc_keep && !reseg_tail_held);
+
+endmodule
+
+bind kntb_reseg_piece kntb_reseg_piece_checker #(
+    .CLASS(CLASS)
+) u_reseg_piece_checker (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .sched_reseg_grant     (sched_reseg_grant),
+  .sched_reseg_advance   (sched_reseg_advance),
+  .sched_reseg_flush     (sched_reseg_flush),
+  .sched_reseg_tail_taken(sched_reseg_tail_taken),
+  .reseg_piece           (reseg_piece),
+  .reseg_hold            (reseg_hold),
+  .reseg_pop             (reseg_pop),
+  .reseg_tail_free_valid (reseg_tail_free_valid),
+  .reseg_tail_held       (reseg_tail_held)
+);
