@@ -523,10 +523,11 @@ module kntb_reseg_piece
       join_piece.join_free = 1'b1;
       join_piece.join_poisoned = join_tail_q.poisoned;
       for (int position = 0; position < MAX_TLP_CELLS; position++) begin
-        if (position < TAIL_CELLS && TLP_CELL_CNT_W'(position) < tail_cells) begin
+        join_piece.cells[position] = cells_q[3'(position) - 3'(tail_cells)];
+      end
+      for (int position = 0; position < TAIL_CELLS; position++) begin
+        if (TLP_CELL_CNT_W'(position) < tail_cells) begin
           join_piece.cells[position] = join_tail_q.cells[position];
-        end else begin
-          join_piece.cells[position] = cells_q[3'(position-int'(tail_cells))];
         end
       end
       if (head_has_data_q) begin
