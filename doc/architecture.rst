@@ -227,8 +227,7 @@ Payload Size are cut so that every piece but the last ends on the requester's re
 does this as described in "Egress scheduler, ordering and re-segmentation". A completion for a later sub-request is
 parked until the earlier ones have finished, an error status or timeout on any sub-request ends the original read
 with one error completion covering every byte not yet sent and cancels the rest, and an off-boundary completion
-tail is joined to the next completion of the same read. Parking, the error rule and the join are not part of this
-build.
+tail is joined to the next completion of the same read. Parking and the error rule are not part of this build.
 
 Port ingress
 ------------
@@ -1273,9 +1272,78 @@ The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``
 counts every cell the piece touches. When ``first_dw`` is not zero, ``cells[0]`` also holds the end of
 the piece before. The data side reads that cell with keep for the piece before and shifts the payload
 by whole DWs, as described in "Egress data side". A source offers one completion head at a time, so
-no other completion piece of the same source is granted between two pieces of one completion.
-``join_cells`` is zero. No
+no other completion piece of the same source is granted between two pieces of one completion. No
 original read and no translated address crosses 4 KB, so no piece does either.
+
+Completion tail join
+~~~~~~~~~~~~~~~~~~~~
+
+A completion that is not the last of its read (its byte count is larger than the bytes it carries)
+and ends off the requester's boundary R leaves a tail. The tail is every DW after the last boundary
+inside the completion, or the whole completion when no boundary lies inside it. This happens when a
+completer cuts on 64 bytes and the requester has ``rcb_128`` set. The tail is not sent with its own
+completion. The pieces before it are cut as above from the start of the completion to the last
+boundary, and the last of them is granted with ``last_piece`` low, so the data side keeps a shared
+cell and does not free the descriptor. The tail is then written into the tail store of the source.
+A completion that is a tail as a whole sends nothing, and its head is popped as its tail is written.
+
+The next completion of the same read joins the tail. Its first piece holds the tail in its first
+``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of
+the next cell. It carries the byte count and lower address of the tail, its poisoned bit is the OR of
+both, and it frees the tail's descriptor (``join_free``, ``join_desc_idx``). This piece is cut as
+if the completion started at the tail, and where the tail takes two or three cells it ends at the
+last boundary that keeps the piece within eight cells. Its following pieces are cut as above. A tail
+is at most R − 4 bytes, so the joined piece always holds the whole tail and reaches the boundary
+after it.
+
+Completions of different reads of one source interleave in its completion queue, so each completion
+piece register has a store of eight tail slots, searched by the requester ID and tag the tracker
+restored. A read holds at most one tail, because its next completion takes it. A slot is a little
+over a hundred flops, so the store costs about 2,600 flops per egress. The fields kept are these:
+
+.. table:: Tail slot
+
+   ================================ ==============================================================
+   Field                            Value
+   ================================ ==============================================================
+   requester_id, tag                key of the read
+   idx                              descriptor of the completion that left the tail
+   cells, num_cells, first_dw       one to three cells and the offset of the first tail DW
+   dws                              tail length in DWs (1 to 31)
+   byte_count, lower_addr           those of the first tail byte
+   poisoned                         poisoned bit of the completion
+   own_limit                        own DWs a joined piece may take: the max payload size less
+                                    the tail, and no more than the cells left after the tail
+   own_first                        own DWs of a joined piece that must be cut, ending it on the
+                                    last boundary within own_limit
+   ================================ ==============================================================
+
+A completion head is held for one cycle when it is cut, when it may leave a tail, or when its source
+holds any tail. In that cycle every slot is compared with the head, and the first piece is worked out
+again from registers without a join. On a hit the head is held for one more cycle, in which the first
+piece is worked out with the tail in front. ``own_limit`` and ``own_first`` are computed when the
+tail is written, so the join cycle has one compare and one add. A head that cannot leave a tail and
+finds the store empty is offered in the cycle after it becomes the head, as before.
+
+Only the head that leaves a tail takes a slot, and only a later completion of the same source frees
+one, so a completion that waited for a slot behind a full store would wait forever. When all eight
+slots are held, a completion that would leave a new tail is sent whole instead, and its last piece
+ends off the boundary. That needs a completer that keeps more than eight reads of one requester
+partly answered at the same time.
+
+An error completion (no data) of a read with a held tail first sends the tail alone, as a successful
+completion with the tail's byte count and lower address that frees the tail's descriptor, and then
+the error completion with its own byte count and lower address. The tail cannot be dropped instead,
+because its cells are freed only by the reads that send them. This tail piece ends off the boundary.
+
+A completer that breaks its own boundary can end two completions of one read inside the same block.
+The second one then keeps no tail, because a piece joins only one tail descriptor, and its joined
+piece ends off the boundary.
+
+While a purge of this port drops the completion heads of a source, its held tails are freed too, one
+per cycle, in cycles in which neither the data side nor the purge frees a descriptor to that source.
+The purge answers done only after the store is empty. Other purges leave the store alone, because the
+completions that join the tails are kept.
 
 Issue
 ~~~~~
@@ -1434,18 +1502,30 @@ egress_shifted runs the same testbench with cut completions at every start.
 kntb_reseg_tb drives the read and completion piece registers alone, with random gaps between grants.
 It sends 4,000 random reads at random Max Read Request Sizes, and every completion of 1 to 128 DWs at
 every lower address, Max Payload Size and boundary. Every sub-request and piece, including those that
-start inside a cell, is checked against the testbench's own model.
+start inside a cell, is checked against the testbench's own model. It then runs 600 rounds of one to
+eight reads of up to 2 KB, each cut by a completer on 64 or 128 bytes at its own max payload size,
+with the completions of the reads interleaved at random and one read in ten ended by a CA completion.
+The next head is loaded in the cycle its predecessor's last piece is granted. For every granted piece
+the testbench finds each DW through its cell and checks that the DWs continue the read in address
+order, the byte count and lower address, the boundary rule, the max payload size, the cell count,
+and that every descriptor is freed exactly once, after all its DWs were sent. One round in five
+stops its completions at a random point and flushes the store, and every tail must be freed once.
+``kntb_reseg_piece_checker`` is bound to every piece register. It counts the held tails from the
+pieces that leave, join and flush them and compares the count with ``reseg_tail_held``, and it
+checks the shape of a joined piece and that a held head is never granted.
 
 Limitations
 ~~~~~~~~~~~
 
 While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises,
 and pieces already granted are still sent. Completions of a contained source whose stamp was unmet
-at the purge are not yet marked, so they leave as successful completions. The completion tail join is not built, so a
-completion that is not the last of its read and ends off the requester's read completion boundary
-(a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
-end, and only the pieces cut by the egress are guaranteed to end on the boundary. The internal
-source sends at most one TLP every two cycles.
+at the purge are not yet marked, so they leave as successful completions. The internal source sends
+at most one TLP every two cycles.
+
+The completion tail join breaks the boundary rule in three cases, each described above: a full tail
+store, a held tail ahead of an error completion, and a completer that breaks its own boundary. A
+tail freed by a purge is freed without ``egr_cbuf_free_cells``, because the cells before it were
+already freed by their reads, so its one to three cells stay allocated in the source buffer.
 
 The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
 stall settings are registered at the egress boundary, and the issue stage holds two pieces so that
