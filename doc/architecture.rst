@@ -1491,7 +1491,14 @@ head of the three sources (reads with an answer, the rest without), send one don
 nothing, an internal completion included, until the port is available again. A last run holds
 a 512-byte read at its first 128-byte sub-request with an empty reservation pool, checks that a
 cancel naming another entry leaves it alone, and that a cancel naming its first entry frees it
-without an answer and stops its sub-requests. The buffer model registers every request, keeps the pop and read slots, takes one pop
+without an answer and stops its sub-requests. A join run then sends 40 rounds of one to eight reads
+of up to 1 KB from every peer source toward a requester with a 128-byte boundary, at a random Max
+Payload Size. Each read is answered in completions cut on 64 bytes, interleaved with those of the
+other reads of its source, and one read in ten ends with a CA completion. Every piece handed to the
+data side must continue its read in address order through its cells, every header must carry the
+read's byte count and lower address, every piece but the last must end on the boundary (a tail sent
+alone ahead of a CA is counted), every descriptor must be freed once after all its DWs were handed
+over, and every cell of the run must be freed. The buffer model registers every request, keeps the pop and read slots, takes one pop
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
 read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
 their own queue and checks that no internal completion passes an MSI-X write queued before it. A

@@ -17,6 +17,7 @@ module kntb_egress_tb;
   localparam real BURST_RATE_MIN = 0.95;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
+  localparam int unsigned JOIN_ROUNDS = 40;
 
   logic clk;
   logic rst_n;
@@ -280,6 +281,48 @@ module kntb_egress_tb;
   int pop_empties[NUM_PORTS][NUM_CLASSES];
   int sent_by_class[NUM_PORTS][NUM_CLASSES];
 
+  // completion tail joins: reads whose completions a completer cut on 64
+  // bytes, keyed by source and serial like every other tlp
+  typedef struct {
+    int source;
+    int start;
+    int bytes;
+    int issued;
+    int sent;
+    logic error;
+    logic done;
+  } tb_join_read_t;
+
+  typedef struct {
+    int dws;
+    int byte_count;
+    int lower_addr;
+    logic error;
+    logic last;
+  } tb_join_hdr_t;
+
+  typedef struct {
+    int read;
+    int addr;
+    int dws;
+    int issued;
+    logic freed;
+    kntb_desc_idx_t idx;
+    kntb_cell_ptr_t cells[MAX_TLP_CELLS];
+    int cell_live_before[MAX_TLP_CELLS];
+  } tb_join_cpl_t;
+
+  tb_join_read_t join_read[int];
+  tb_join_hdr_t join_expect[int][$];
+  tb_join_cpl_t join_cpl[int];
+  int join_cell_owner[NUM_PORTS][NUM_CELLS];
+  int join_cell_index[NUM_PORTS][NUM_CELLS];
+  int join_idx_owner[NUM_PORTS][NUM_DESCS];
+  int join_read_next;
+  int join_cpl_next;
+  int joined_pieces;
+  int join_tail_alone;
+
   // containment
   kntb_class_e idx_class[NUM_PORTS][NUM_DESCS];
   logic answer_allowed;
@@ -479,8 +522,12 @@ module kntb_egress_tb;
         desc.byte_count = BC_W'(dws * 4 - int'(desc.lower_addr[1:0]));
         // A later completion is announced only when this one ends on the
         // boundary, because a tail off it would wait for a join.
-        if ($urandom_range(0, 1) == 0 && ((int'(desc.lower_addr) & ~3) + int'(dws) * 4) % 128 == 0)
-          desc.byte_count = desc.byte_count + BC_W'($urandom_range(1, 4096 - int'(desc.byte_count)));
+        if ($urandom_range(0, 1) == 0) begin
+          int more;
+          more = $urandom_range(1, 4096 - int'(desc.byte_count));
+          if (((int'(desc.lower_addr) & ~3) + int'(dws) * 4) % 128 == 0)
+            desc.byte_count = desc.byte_count + BC_W'(more);
+        end
         if (desc.tlp_type == TLP_CPL) desc.byte_count = BC_W'($urandom_range(1, 4096));
       end
     endcase
@@ -578,6 +625,10 @@ module kntb_egress_tb;
       serial = int'(hdr.addr[55:40]);
     end
     key = id_of(source, serial);
+    if (cls == CLS_CPL && join_read.exists(key)) begin
+      check_join_header(hdr, dws);
+      return;
+    end
     if (!by_id.exists(key)) begin
       fail($sformatf("unknown tlp type %0d addr %h rid %h", hdr.tlp_type, hdr.addr, hdr.requester_id
            ));
@@ -798,6 +849,11 @@ module kntb_egress_tb;
     tb_cpl_piece_t want;
     int index;
     if (piece.internal || piece.tlp_class != CLS_CPL) return;
+    if (join_read.exists(id_of(int'(piece.hdr.requester_id[15:14]),
+                               int'(piece.hdr.requester_id[13:0])))) begin
+      check_join_issue(piece);
+      return;
+    end
     key = id_of(int'(piece.hdr.requester_id[15:14]), int'(piece.hdr.requester_id[13:0]));
     if (!by_id.exists(key)) begin
       fail($sformatf("completion piece of unknown requester %h", piece.hdr.requester_id));
@@ -824,6 +880,311 @@ module kntb_egress_tb;
     if (piece.cells[c] != tlp.desc.cells[want.first_cell+c])
       fail($sformatf("completion piece %0d cell %0d is %0d, want %0d", index, c, piece.cells[c],
                      tlp.desc.cells[want.first_cell+c]));
+  endtask
+
+
+  // one dw of a joined or cut completion piece, found through its cell
+  task automatic join_dw(input int source, input int read, input kntb_cell_ptr_t cell_ptr,
+                         input int dw, ref int address);
+    int serial;
+    int index;
+    serial = join_cell_owner[source][cell_ptr];
+    index = join_cell_index[source][cell_ptr] * 16 + dw;
+    if (serial < 0 || join_cpl[serial].read != read) begin
+      fail($sformatf("read %0d piece holds cell %0d of another completion", read, cell_ptr));
+      return;
+    end
+    if (index >= join_cpl[serial].dws || join_cpl[serial].addr + index * 4 != address)
+      fail($sformatf("read %0d: dw at %h expected, completion %0d dw %0d found", read, address,
+                     serial, index));
+    join_cpl[serial].issued++;
+    address += 4;
+  endtask
+
+  task automatic join_free(input int source, input int read, input kntb_desc_idx_t idx,
+                           input string why);
+    int serial;
+    serial = join_idx_owner[source][idx];
+    if (serial < 0 || join_cpl[serial].read != read || join_cpl[serial].freed ||
+        join_cpl[serial].issued != join_cpl[serial].dws)
+      fail($sformatf("%s of read %0d frees descriptor %0d wrongly", why, read, idx));
+    else join_cpl[serial].freed = 1'b1;
+  endtask
+
+  // A piece handed to the data side continues its read in address order, and
+  // its header is then expected on the link with the read's byte count.
+  task automatic check_join_issue(input kntb_piece_t piece);
+    int source;
+    int read;
+    int next_byte;
+    int address;
+    int own;
+    int bytes;
+    int cells_needed;
+    tb_join_hdr_t want;
+    source = int'(piece.source);
+    read = id_of(int'(piece.hdr.requester_id[15:14]), int'(piece.hdr.requester_id[13:0]));
+    if (!join_read.exists(read)) begin
+      fail($sformatf("piece of unknown read %0d", read));
+      return;
+    end
+    next_byte = join_read[read].start + join_read[read].issued;
+    want.byte_count = join_read[read].bytes - join_read[read].issued;
+    want.lower_addr = next_byte % 128;
+    want.error = 1'b0;
+    want.last = 1'b0;
+    if (piece.hdr.tlp_type == TLP_CPL) begin
+      want.dws = 0;
+      want.error = 1'b1;
+      want.last = 1'b1;
+      if (piece.join_free || piece.join_cells != '0 || !piece.last_piece)
+        fail($sformatf("error completion of read %0d not sent alone", read));
+      join_free(source, read, piece.desc_idx, "error completion");
+      join_read[read].done = 1'b1;
+      join_expect[read].push_back(want);
+      return;
+    end
+    address = next_byte & ~3;
+    own = int'(piece.hdr.length);
+    if (piece.join_free) begin
+      for (int k = 0; k < int'(piece.join_dws); k++)
+      join_dw(source, read, piece.cells[(int'(piece.first_dw) + k) / 16],
+              (int'(piece.first_dw) + k) % 16, address);
+      own = own - int'(piece.join_dws);
+      for (int k = 0; k < own; k++)
+      join_dw(source, read, piece.cells[int'(piece.join_cells) + k / 16], k % 16, address);
+      cells_needed = int'(piece.join_cells) + (own + 15) / 16;
+      joined_pieces++;
+    end else begin
+      for (int k = 0; k < own; k++)
+      join_dw(source, read, piece.cells[(int'(piece.first_dw) + k) / 16],
+              (int'(piece.first_dw) + k) % 16, address);
+      cells_needed = (int'(piece.first_dw) + own + 15) / 16;
+    end
+    if (int'(piece.num_cells) != cells_needed)
+      fail($sformatf("read %0d piece of %0d cells, %0d needed", read, piece.num_cells,
+                     cells_needed));
+    bytes = int'(piece.hdr.length) * 4 - (next_byte % 4);
+    if (bytes > want.byte_count) bytes = want.byte_count;
+    join_read[read].issued += bytes;
+    want.dws = int'(piece.hdr.length);
+    want.last = join_read[read].issued == join_read[read].bytes;
+    if (!want.last && address % rcb_bytes() != 0) begin
+      if (piece.join_free && piece.num_cells == piece.join_cells) join_tail_alone++;
+      else fail($sformatf("read %0d: a piece that is not the last ends at %h", read, address));
+    end
+    if (piece.join_free) join_free(source, read, piece.join_desc_idx, "joined piece");
+    if (piece.last_piece) join_free(source, read, piece.desc_idx, "last piece");
+    if (want.last) join_read[read].done = 1'b1;
+    join_expect[read].push_back(want);
+  endtask
+
+  task automatic check_join_header(input kntb_tlp_hdr_t hdr, input int dws);
+    int read;
+    int source;
+    tb_join_hdr_t want;
+    source = int'(hdr.requester_id[15:14]);
+    read = id_of(source, int'(hdr.requester_id[13:0]));
+    if (!join_read.exists(read) || join_expect[read].size() == 0) begin
+      fail($sformatf("header of read %0d not handed to the data side", read));
+      return;
+    end
+    want = join_expect[read].pop_front();
+    if (hdr.completer_id != BRIDGE_BDF || int'(hdr.byte_count) != want.byte_count ||
+        int'(hdr.lower_addr) != want.lower_addr ||
+        (!want.error &&
+         (hdr.tlp_type != TLP_CPLD || hdr.cpl_status != CPL_SC || dws != want.dws)) ||
+        (want.error && (hdr.tlp_type != TLP_CPL || hdr.cpl_status != CPL_CA)) ||
+        (hdr.tlp_type == TLP_CPLD && 4 * dws > mps_bytes()))
+      fail($sformatf("read %0d: type %0d len %0d bc %0d la %h, want %0d %0d %h", read,
+                     hdr.tlp_type, dws, hdr.byte_count, hdr.lower_addr, want.dws, want.byte_count,
+                     want.lower_addr));
+    credit_used_hdr[CLS_CPL]++;
+    if (tlp_has_data(hdr.tlp_type)) credit_used_data[CLS_CPL] += credits_of(dws);
+    if (!ctl_ntb_tx_credit_infinite[CLS_CPL].hdr &&
+        credit_used_hdr[CLS_CPL] > credit_given_hdr[CLS_CPL])
+      fail("header credits of completions exceeded");
+    if (!ctl_ntb_tx_credit_infinite[CLS_CPL].data &&
+        credit_used_data[CLS_CPL] > credit_given_data[CLS_CPL])
+      fail("data credits of completions exceeded");
+    credit_return_hdr[CLS_CPL].push_back(1);
+    credit_return_data[CLS_CPL].push_back(tlp_has_data(hdr.tlp_type) ? credits_of(dws) : 0);
+    sent_by_class[source][CLS_CPL]++;
+    if (tlp_has_data(hdr.tlp_type)) model_bytes[source] += dws * 4;
+    pieces_sent++;
+    if (want.last) begin
+      outstanding--;
+      tlps_sent++;
+    end
+  endtask
+
+  // a completion of a join read, queued in the buffer of its source
+  task automatic enqueue_join(input int source, input int read, input int tag, input int current,
+                              input int stop, input int piece_end, input logic error);
+    kntb_desc_t desc;
+    int serial;
+    int cells;
+    tb_join_cpl_t cpl;
+    serial = join_cpl_next++;
+    desc = '0;
+    desc.requester_id = {2'(source), 14'(read % 65536)};
+    desc.tag = 10'(tag);
+    desc.order_free = 1'b1;
+    desc.attr.ro = 1'b1;
+    desc.byte_count = BC_W'(stop - current);
+    desc.lower_addr = LA_W'(current % 128);
+    cpl.read = read;
+    cpl.addr = current & ~3;
+    cpl.issued = 0;
+    cpl.freed = 1'b0;
+    if (error) begin
+      desc.tlp_type = TLP_CPL;
+      desc.cpl_status = CPL_CA;
+      desc.length = '0;
+      cpl.dws = 0;
+    end else begin
+      desc.tlp_type = TLP_CPLD;
+      desc.cpl_status = CPL_SC;
+      cpl.dws = (piece_end - (current & ~3)) / 4;
+      desc.length = LEN_W'(cpl.dws);
+    end
+    cells = (cpl.dws + 15) / 16;
+    for (int i = 0; i < cells; i++) begin
+      cpl.cell_live_before[i] = cell_live[source][cell_next];
+      cell_live[source][cell_next]++;
+      desc.cells[i] = CELL_W'(cell_next);
+      cpl.cells[i] = CELL_W'(cell_next);
+      join_cell_owner[source][cell_next] = serial;
+      join_cell_index[source][cell_next] = i;
+      cell_next = (cell_next + 1) % NUM_CELLS;
+    end
+    cpl.idx = free_idx[source].pop_front();
+    join_idx_owner[source][cpl.idx] = serial;
+    idx_class[source][cpl.idx] = CLS_CPL;
+    join_cpl[serial] = cpl;
+    voq[source][CLS_CPL].push_back(desc);
+    voq_idx[source][CLS_CPL].push_back(cpl.idx);
+  endtask
+
+  // Reads of every peer source, answered by a completer that cuts on 64
+  // bytes, with their completions interleaved in each source buffer, toward
+  // a requester with a 128-byte boundary. One read in ten ends with a CA.
+  task automatic join_phase(input int rounds);
+    int hdr_limit;
+    int data_limit;
+    // a 512-byte piece needs 32 data credits
+    hdr_limit = credit_limit_hdr;
+    data_limit = credit_limit_data;
+    credit_limit_hdr = 8;
+    credit_limit_data = 40;
+    ctl_egr_port_cfg.rcb_128 = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int cut[NUM_PORTS][$][$];
+      int reads_of[NUM_PORTS][$];
+      @(posedge clk);
+      ctl_egr_port_cfg.max_payload = 3'($urandom_range(0, 2));
+      repeat (4) @(posedge clk);
+      #0.1;
+      for (int q = 1; q < NUM_PORTS; q++) begin
+        int count;
+        count = $urandom_range(1, kntb_sched_pkg::TAIL_SLOTS);
+        for (int r = 0; r < count; r++) begin
+          tb_join_read_t read;
+          int current;
+          int stop;
+          int error_after;
+          int pieces[$];
+          read = '{default: 0};
+          read.source = q;
+          read.start = $urandom_range(0, 4095);
+          read.bytes = $urandom_range(1, (4096 - read.start) < 1024 ? 4096 - read.start : 1024);
+          join_read_next = id_of(q, serial_next);
+          serial_next++;
+          join_read[join_read_next] = read;
+          reads_of[q].push_back(join_read_next);
+          outstanding++;
+          // piece ends as byte addresses, -1 for a ca completion
+          current = read.start;
+          stop = read.start + read.bytes;
+          error_after = ($urandom_range(0, 9) == 0) ? $urandom_range(0, 3) : -1;
+          while (current < stop) begin
+            int first_boundary;
+            int last_boundary;
+            int piece_end;
+            if (error_after == 0) begin
+              pieces.push_back(-1);
+              break;
+            end
+            error_after--;
+            first_boundary = (current / 64 + 1) * 64;
+            last_boundary = (((current & ~3) + 512) / 64) * 64;
+            if (last_boundary >= stop) last_boundary = ((stop - 1) / 64) * 64;
+            if (first_boundary > last_boundary ||
+                (((stop + 3) & ~3) - (current & ~3) <= 512 && $urandom_range(0, 3) == 0))
+              piece_end = (stop + 3) & ~3;
+            else
+              piece_end = first_boundary +
+                  64 * $urandom_range(0, (last_boundary - first_boundary) / 64);
+            pieces.push_back(piece_end);
+            current = (piece_end > stop) ? stop : piece_end;
+          end
+          cut[q].push_back(pieces);
+        end
+      end
+
+      // interleave the completions of the reads of each source
+      forever begin
+        int open[$];
+        int pick;
+        int q;
+        int r;
+        int read;
+        int current;
+        int stop;
+        int piece_end;
+        for (int p = 1; p < NUM_PORTS; p++)
+        for (int i = 0; i < cut[p].size(); i++)
+        if (cut[p][i].size() != 0) open.push_back(p * 64 + i);
+        if (open.size() == 0) break;
+        pick = open[$urandom_range(0, open.size() - 1)];
+        q = pick / 64;
+        r = pick % 64;
+        read = reads_of[q][r];
+        piece_end = cut[q][r].pop_front();
+        current = join_read[read].start + join_read[read].sent;
+        stop = join_read[read].start + join_read[read].bytes;
+        while (free_idx[q].size() < 16) @(posedge clk);
+        #0.1;
+        enqueue_join(q, read, (read * 7) % 1024, current, stop, piece_end, piece_end < 0);
+        if (piece_end >= 0) join_read[read].sent = ((piece_end > stop) ? stop : piece_end) -
+            join_read[read].start;
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+        #0.1;
+      end
+      wait_drain(TIMEOUT_CYCLES);
+    end
+
+    // every read answered, and every descriptor and cell freed once
+    repeat (200) @(posedge clk);
+    foreach (join_read[read])
+    if (!join_read[read].done || join_expect[read].size() != 0)
+      fail($sformatf("read %0d of the join phase not finished", read));
+    foreach (join_cpl[serial]) begin
+      int source;
+      source = join_read[join_cpl[serial].read].source;
+      if (!join_cpl[serial].freed) fail($sformatf("join completion %0d never freed", serial));
+      for (int c = 0; c < (join_cpl[serial].dws + 15) / 16; c++)
+      if (join_cell_owner[source][join_cpl[serial].cells[c]] == serial &&
+          cell_live[source][join_cpl[serial].cells[c]] != join_cpl[serial].cell_live_before[c])
+        fail($sformatf("cell %0d of join completion %0d still allocated", join_cpl[serial].cells[c],
+                       serial));
+    end
+    $display("join phase: reads %0d, completions %0d, joined pieces %0d, tails sent alone %0d",
+             join_read.size(), join_cpl.size(), joined_pieces, join_tail_alone);
+    if (joined_pieces == 0 || join_tail_alone == 0) fail("join phase joined no tail");
+    ctl_egr_port_cfg.rcb_128 = 1'b0;
+    credit_limit_hdr = hdr_limit;
+    credit_limit_data = data_limit;
   endtask
 
   // source buffers: requests enter an input register and wait in the
@@ -1556,6 +1917,14 @@ module kntb_egress_tb;
     for (int q = 0; q < NUM_PORTS; q++) for (int c = 0; c < NUM_CELLS; c++) cell_live[q][c] = 0;
     fence_cycle = 0;
     purged_writes = 0;
+    join_read_next = 0;
+    join_cpl_next = 0;
+    joined_pieces = 0;
+    join_tail_alone = 0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      for (int c = 0; c < NUM_CELLS; c++) join_cell_owner[q][c] = -1;
+      for (int i = 0; i < NUM_DESCS; i++) join_idx_owner[q][i] = -1;
+    end
     cbuf_egr_purged_posted = '0;
     ctn_egr_fenced = 1'b0;
     ctn_egr_unavail = '0;
@@ -1739,6 +2108,8 @@ module kntb_egress_tb;
 
     prefetch_fill_phase();
     cancel_phase();
+    check_stats();
+    join_phase(JOIN_ROUNDS);
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
