@@ -1498,7 +1498,9 @@ other reads of its source, and one read in ten ends with a CA completion. Every 
 data side must continue its read in address order through its cells, every header must carry the
 read's byte count and lower address, every piece but the last must end on the boundary (a tail sent
 alone ahead of a CA is counted), every descriptor must be freed once after all its DWs were handed
-over, and every cell of the run must be freed. The buffer model registers every request, keeps the pop and read slots, takes one pop
+over, and every cell of the run must be freed. A last round leaves one tail held for each of one to
+eight reads of every peer source, and a purge of the own port must free each tail descriptor once,
+before its done pulse. The buffer model registers every request, keeps the pop and read slots, takes one pop
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
 read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
 their own queue and checks that no internal completion passes an MSI-X write queued before it. A

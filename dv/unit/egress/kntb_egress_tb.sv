@@ -291,6 +291,7 @@ module kntb_egress_tb;
     int sent;
     logic error;
     logic done;
+    logic abandoned;
   } tb_join_read_t;
 
   typedef struct {
@@ -307,6 +308,7 @@ module kntb_egress_tb;
     int dws;
     int issued;
     logic freed;
+    int freed_cycle;
     kntb_desc_idx_t idx;
     kntb_cell_ptr_t cells[MAX_TLP_CELLS];
     int cell_live_before[MAX_TLP_CELLS];
@@ -1037,6 +1039,7 @@ module kntb_egress_tb;
     cpl.addr = current & ~3;
     cpl.issued = 0;
     cpl.freed = 1'b0;
+    cpl.freed_cycle = -1;
     if (error) begin
       desc.tlp_type = TLP_CPL;
       desc.cpl_status = CPL_CA;
@@ -1059,11 +1062,84 @@ module kntb_egress_tb;
       cell_next = (cell_next + 1) % NUM_CELLS;
     end
     cpl.idx = free_idx[source].pop_front();
+    if (join_idx_owner[source][cpl.idx] >= 0 &&
+        join_cpl[join_idx_owner[source][cpl.idx]].freed_cycle < 0)
+      fail($sformatf("descriptor %0d of source %0d reused before its free", cpl.idx, source));
     join_idx_owner[source][cpl.idx] = serial;
     idx_class[source][cpl.idx] = CLS_CPL;
     join_cpl[serial] = cpl;
     voq[source][CLS_CPL].push_back(desc);
     voq_idx[source][CLS_CPL].push_back(cpl.idx);
+  endtask
+
+
+  // Reads of every peer source get one completion that ends 64 bytes past a
+  // 128-byte boundary, and no more, so each leaves a tail. A purge of the own
+  // port must free every tail descriptor once before its done pulse.
+  task automatic join_flush_round();
+    int tails[$];
+    int dones_before;
+    int done_cycle;
+    int start;
+    @(posedge clk);
+    #0.1;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      int count;
+      count = $urandom_range(1, kntb_sched_pkg::TAIL_SLOTS);
+      for (int r = 0; r < count; r++) begin
+        tb_join_read_t read;
+        int key;
+        int first_end;
+        read = '{default: 0};
+        read.source = q;
+        read.start = 128 * $urandom_range(0, 27) + $urandom_range(0, 63);
+        read.bytes = 512;
+        read.abandoned = 1'b1;
+        key = id_of(q, serial_next);
+        serial_next++;
+        join_read[key] = read;
+        first_end = (read.start / 128) * 128 + 64 + 128 * $urandom_range(0, 2);
+        while (free_idx[q].size() < 16) @(posedge clk);
+        #0.1;
+        enqueue_join(q, key, 0, read.start, read.start + read.bytes, first_end, 1'b0);
+        join_read[key].sent = first_end - read.start;
+        tails.push_back(join_cpl_next - 1);
+      end
+    end
+
+    // the pieces before each tail leave, then the tails stay held
+    start = cycle;
+    forever begin
+      logic busy;
+      busy = 1'b0;
+      foreach (tails[i]) if (join_expect[join_cpl[tails[i]].read].size() != 0) busy = 1'b1;
+      for (int q = 1; q < NUM_PORTS; q++) if (voq[q][CLS_CPL].size() != 0) busy = 1'b1;
+      if (!busy && cycle - start > 400) break;
+      if (cycle - start > 20000) fail("pieces ahead of the held tails never left");
+      @(posedge clk);
+    end
+    foreach (tails[i])
+    if (join_cpl[tails[i]].freed_cycle >= 0)
+      fail($sformatf("completion %0d freed while its tail is held", tails[i]));
+
+    #0.1;
+    dones_before = purge_dones;
+    pulse_purge(PORT, 1'b1);
+    start = cycle;
+    while (purge_dones == dones_before && cycle - start < 2000) @(posedge clk);
+    done_cycle = cycle;
+    wait_purge_done(dones_before);
+    foreach (tails[i]) begin
+      if (join_cpl[tails[i]].freed_cycle < 0)
+        fail($sformatf("held tail of completion %0d not freed by the purge", tails[i]));
+      else if (join_cpl[tails[i]].freed_cycle > done_cycle)
+        fail($sformatf("held tail of completion %0d freed after the purge answered", tails[i]));
+      join_cpl[tails[i]].freed = 1'b1;
+    end
+    $display("purge of the own port freed %0d held tails", tails.size());
+    ctn_egr_unavail[PORT] = 1'b0;
+    repeat (20) @(posedge clk);
+    #0.1;
   endtask
 
   // Reads of every peer source, answered by a completer that cuts on 64
@@ -1169,9 +1245,11 @@ module kntb_egress_tb;
     foreach (join_read[read])
     if (!join_read[read].done || join_expect[read].size() != 0)
       fail($sformatf("read %0d of the join phase not finished", read));
+    join_flush_round();
     foreach (join_cpl[serial]) begin
       int source;
       source = join_read[join_cpl[serial].read].source;
+      if (join_read[join_cpl[serial].read].abandoned) continue;
       if (!join_cpl[serial].freed) fail($sformatf("join completion %0d never freed", serial));
       for (int c = 0; c < (join_cpl[serial].dws + 15) / 16; c++)
       if (join_cell_owner[source][join_cpl[serial].cells[c]] == serial &&
@@ -1351,6 +1429,8 @@ module kntb_egress_tb;
             fail($sformatf("descriptor %0d of source %0d freed twice", egr_cbuf_free_idx[q], q));
           idx_busy[q][egr_cbuf_free_idx[q]] = 1'b0;
           free_idx[q].push_back(egr_cbuf_free_idx[q]);
+          if (join_idx_owner[q][egr_cbuf_free_idx[q]] >= 0)
+            join_cpl[join_idx_owner[q][egr_cbuf_free_idx[q]]].freed_cycle = cycle;
         end
 
         // cell reads
