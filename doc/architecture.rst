@@ -227,7 +227,7 @@ Payload Size are cut so that every piece but the last ends on the requester's re
 does this as described in "Egress scheduler, ordering and re-segmentation". A completion for a later sub-request is
 parked until the earlier ones have finished, an error status or timeout on any sub-request ends the original read
 with one error completion covering every byte not yet sent and cancels the rest, and an off-boundary completion
-tail is joined to the next completion of the same read. Parking and the error rule are not part of this build.
+tail is joined to the next completion of the same read.
 
 Port ingress
 ------------
@@ -994,6 +994,9 @@ asserts the properties below.
    * - ``a_split_take_within_room``, ``a_synth_within_reserve``
      - The egress takes no more than the pool room, and built completions stay within their
        descriptors.
+   * - ``a_split_return_within_taken``
+     - The tracker returns and the descriptor frees give back no more split-pool cells than are
+       in use, counting a take of the same cycle.
 
 The testbench ``kntb_cellbuf_tb`` drives the buffer with a host and ingress model and four
 client models that follow the link rules: slots, credits, pops on the hint and sometimes on an
@@ -1254,7 +1257,10 @@ becomes the head only after the last one, so the allocations of one source are n
 between reads. The first sub-request needs only a tag. Every later one also reserves its completion
 data in the split-read pool of the egress's own buffer: it is eligible only while
 ``cbuf_egr_split_room`` covers ceil(length / 16) cells, and it takes them with
-``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. Later
+``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. While the
+tracker's ``trk_egr_head_next`` bit of the source is set, every sub-request before it has
+finished, so it will be the head of its read and none of its completions can be held. It is then
+eligible without room and takes nothing. Later
 sub-requests start on a multiple of M (128 bytes or more), so every completion of one but its last is
 a whole number of cells and this count covers them. The scheduler registers the room and subtracts
 the take of its previous grant, so the buffer's room must reflect a take from the cycle after it.
@@ -2006,6 +2012,18 @@ the entry stops being active (it is released, or put in quarantine by an end job
 back its whole reservation in the same way. The cells of held completions stay charged to the
 pool until the buffer frees their descriptors.
 
+``trk_egr_head_next[s]`` (from flops) is set while the read that source ``s`` is issuing has
+sub-requests left, none of its sub-requests is in flight and the read has not ended. A sub-request
+allocated while it is set starts as the head and reserves nothing, and the egress takes nothing
+from the pool for it. A split read therefore always completes, one sub-request at a time when the
+pool has no room (``SPLIT_POOL`` of 0, for example).
+
+The pool bounds the read throughput of split reads, because every later sub-request keeps its
+cells for a whole completion latency. With ``L`` cycles of latency and a pool of ``C`` cells, 4 KB
+reads split at 512 bytes reach about ``C x 8 / (7 x L)`` beats per cycle. At 1.5 us (863 cycles)
+a pool of 128 cells gives about 0.17 (``read_throughput_split`` measures 0.16), and 90% would need
+about 680 cells, more than the 512 cells of the buffer. Unsplit reads of 512 bytes do not use the pool.
+
 Timeouts
 ~~~~~~~~
 
@@ -2108,7 +2126,9 @@ ingress model, and completions that no entry expects (free index,
 wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
 cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
 returns held indices and credits after random delays, and counts the cells reserved, held and
-given back to the split-read pool, which must balance at the end. The testbench keeps, per original read, the
+given back to the split-read pool, which must balance at the end. Its egress reserves nothing for a
+sub-request allocated while ``trk_egr_head_next`` is set, and such a sub-request must never have a
+completion held. The testbench keeps, per original read, the
 bytes queued in stream order, and checks every queued or linked completion against it (requester
 ID, tag, byte count and lower address relative to the original read), that nothing follows an
 error completion, that held completions are linked or freed exactly once, that timeouts come no
