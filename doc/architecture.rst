@@ -1289,14 +1289,18 @@ and ends off the requester's boundary R leaves a tail. The tail is every DW afte
 inside the completion, or the whole completion when no boundary lies inside it. This happens when a
 completer cuts on 64 bytes and the requester has ``rcb_128`` set. The tail is not sent with its own
 completion. The pieces before it are cut as above from the start of the completion to the last
-boundary, and the last of them is granted with ``last_piece`` low, so the data side keeps a shared
-cell and does not free the descriptor. The tail is then written into the tail store of the source.
+boundary, and the last of them is granted with ``last_piece`` low, so the data side does not free
+the descriptor. Every piece of such a completion reads all its cells with keep (``keep_cells``
+equal to ``num_cells``), so every cell of a tail descriptor stays allocated until the descriptor is
+freed with ``egr_cbuf_free_cells`` set. The tail is then written into the tail store of the source.
 A completion that is a tail as a whole sends nothing, and its head is popped as its tail is written.
 
 The next completion of the same read joins the tail. Its first piece holds the tail in its first
 ``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of
 the next cell. It carries the byte count and lower address of the tail, its poisoned bit is the OR of
-both, and it frees the tail's descriptor (``join_free``, ``join_desc_idx``). This piece is cut as
+both. It reads the tail cells with keep (``keep_cells`` at least ``join_cells``) and frees the tail's
+descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). Holding the
+cells sent before the tail costs at most eight cells per held tail. This piece is cut as
 if the completion started at the tail, and where the tail takes two or three cells it ends at the
 last boundary that keeps the piece within eight cells. Its following pieces are cut as above. A tail
 is at most R − 4 bytes, so the joined piece always holds the whole tail and reaches the boundary
@@ -1339,17 +1343,16 @@ slots are held, a completion that would leave a new tail is sent whole instead, 
 ends off the boundary. That needs a completer that keeps more than eight reads of one requester
 partly answered at the same time.
 
-An error completion (no data) of a read with a held tail first sends the tail alone, as a successful
-completion with the tail's byte count and lower address that frees the tail's descriptor, and then
-the error completion with its own byte count and lower address. The tail cannot be dropped instead,
-because its cells are freed only by the reads that send them. This tail piece ends off the boundary.
+An error completion (no data) of a read with a held tail takes the tail's byte count and lower
+address, so it covers every byte not yet sent, and frees the tail's descriptor with its cells unsent.
 
 A completer that breaks its own boundary can end two completions of one read inside the same block.
 The second one then keeps no tail, because a piece joins only one tail descriptor, and its joined
 piece ends off the boundary.
 
-While a purge of this port drops the completion heads of a source, its held tails are freed too, one
-per cycle, in cycles in which neither the data side nor the purge frees a descriptor to that source.
+While a purge of this port drops the completion heads of a source, its held tails are freed too, with
+their cells, one per cycle, in cycles in which neither the data side nor the purge frees a descriptor
+to that source.
 The purge answers done only after the store is empty. Other purges leave the store alone, because the
 completions that join the tails are kept.
 
@@ -1539,10 +1542,8 @@ and pieces already granted are still sent. Completions of a contained source who
 at the purge are not yet marked, so they leave as successful completions. The internal source sends
 at most one TLP every two cycles.
 
-The completion tail join breaks the boundary rule in three cases, each described above: a full tail
-store, a held tail ahead of an error completion, and a completer that breaks its own boundary. A
-tail freed by a purge is freed without ``egr_cbuf_free_cells``, because the cells before it were
-already freed by their reads, so its one to three cells stay allocated in the source buffer.
+The completion tail join breaks the boundary rule in two cases, each described above: a full tail
+store and a completer that breaks its own boundary.
 
 The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
 stall settings are registered at the egress boundary, and the issue stage holds two pieces so that
@@ -1613,12 +1614,12 @@ The pieces of a cut completion do not end on cell boundaries, so a piece that en
 
 The buffer returns the data of a read with keep and leaves the cell allocated. The next piece reads the cell again as its first cell, without keep unless it also ends there, and that read frees it. Every other read is sent without keep. The flag is computed when the piece is accepted and stored with the job, so the reader only combines it with its last-cell compare.
 
-The cells of a joined tail are read for the last time by the piece that joins them, because that piece also frees the tail's descriptor, so a tail cell is never kept by the joining piece. The piece before the join is not the last piece of the tail's descriptor and follows the rule above, so the tail's first cell is kept when that piece ends inside it. The rule relies on the pieces of one descriptor being accepted in order, which holds because a source offers one completion head at a time. Posted writes are cut at multiples of the Max Payload Size from a cell boundary and never share a cell.
+A piece also reads its first ``keep_cells`` cells with keep, whatever the rule above gives. The egress sets it for every piece of a completion that leaves a tail and for the tail cells of the piece that joins it, so that no cell of a tail descriptor is freed by a read. A joined tail is then freed with ``join_free_cells`` set, and the buffer frees its cells with the descriptor. Without ``join_free_cells`` the cells of a joined tail are read for the last time by the piece that joins them and are not kept. The rule relies on the pieces of one descriptor being accepted in order, which holds because a source offers one completion head at a time. Posted writes are cut at multiples of the Max Payload Size from a cell boundary and never share a cell.
 
 Descriptor free
 ~~~~~~~~~~~~~~~
 
-A piece with ``last_piece`` set frees its descriptor, and a piece with ``join_free`` set frees the tail descriptor ``join_desc_idx`` first. The frees enter an eight-entry free queue when the job's last cell is requested, or when a job without cells reaches the head of the reader queue, each with the number of reads requested so far. A free leaves on ``egr_cbuf_free_valid`` once the buffer has given back the slots of that many reads, so the buffer never sees a free ahead of a read of the same descriptor. Frees leave one per cycle, in job order, with ``egr_cbuf_free_answer`` low. A job that needs more room in the free queue than is left waits. Internal pieces never free a descriptor.
+A piece with ``last_piece`` set frees its descriptor, and a piece with ``join_free`` set frees the tail descriptor ``join_desc_idx`` first, with ``egr_cbuf_free_cells`` set when ``join_free_cells`` is set. The frees enter an eight-entry free queue when the job's last cell is requested, or when a job without cells reaches the head of the reader queue, each with the number of reads requested so far. A free leaves on ``egr_cbuf_free_valid`` once the buffer has given back the slots of that many reads, so the buffer never sees a free ahead of a read of the same descriptor. Frees leave one per cycle, in job order, with ``egr_cbuf_free_answer`` low. A job that needs more room in the free queue than is left waits. Internal pieces never free a descriptor.
 
 Transmit packer
 ~~~~~~~~~~~~~~~

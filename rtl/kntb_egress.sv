@@ -30,6 +30,7 @@ module kntb_egress
   output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
   output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
   output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
 
   // posted enqueue counts of every source toward this port, and posted
   // writes toward it that a purge freed in the source buffers
@@ -175,6 +176,7 @@ module kntb_egress
   logic [NUM_PORTS-1:0] xmit_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
+  logic [NUM_PORTS-1:0] xmit_free_cells;
 
   logic cancel_valid_q;
   kntb_port_t cancel_source_q;
@@ -541,6 +543,7 @@ module kntb_egress
     .egr_cbuf_free_valid        (xmit_free_valid),
     .egr_cbuf_free_idx          (xmit_free_idx),
     .egr_cbuf_free_answer       (xmit_free_answer),
+    .egr_cbuf_free_cells        (xmit_free_cells),
     .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
     .ntb_ctl_tx_data            (ntb_ctl_tx_data),
     .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
@@ -691,7 +694,9 @@ module kntb_egress
     end
   end
 
-  // held completion tails of a purged destination, freed when nothing else frees
+  // Held completion tails of a purged destination are freed when nothing else
+  // frees. A tail descriptor keeps every cell through its reads, so the
+  // buffer frees its cells with it.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       tail_free[source] = tail_free_valid[source][CLS_CPL] && !xmit_free_valid[source] &&
@@ -705,8 +710,10 @@ module kntb_egress
       egr_cbuf_free_valid <= '0;
       egr_cbuf_free_idx <= '0;
       egr_cbuf_free_answer <= '0;
+      egr_cbuf_free_cells <= '0;
     end else begin
       egr_cbuf_free_valid <= xmit_free_valid | drain_free | tail_free;
+      egr_cbuf_free_cells <= (xmit_free_valid & xmit_free_cells) | tail_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_cbuf_free_idx[source] <= xmit_free_valid[source] ? xmit_free_idx[source] :
             drain_free[source] ? drain_free_idx[source] : tail_free_idx[source][CLS_CPL];

@@ -26,6 +26,7 @@ module kntb_egress_xmit
     output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
     output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+    output logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
 
     output logic ntb_ctl_tx_valid,
     output kntb_beat_t ntb_ctl_tx_data,
@@ -219,10 +220,12 @@ module kntb_egress_xmit
     piece_job.base = alloc_seq;
     piece_job.piece = piece_wr_ptr;
     piece_job.keep_last = piece_keep_last;
+    piece_job.keep_cells = piece_internal ? '0 : sched_xmit_piece.keep_cells;
     piece_job.free_desc = piece_free_desc;
     piece_job.desc_idx = sched_xmit_piece.desc_idx;
     piece_job.join_free = sched_xmit_piece.join_free && !piece_internal;
     piece_job.join_desc_idx = sched_xmit_piece.join_desc_idx;
+    piece_job.join_free_cells = sched_xmit_piece.join_free_cells;
   end
 
   always_ff @(posedge clk) begin
@@ -244,6 +247,7 @@ module kntb_egress_xmit
       assign egr_cbuf_free_valid[source] = 1'b0;
       assign egr_cbuf_free_idx[source] = '0;
       assign egr_cbuf_free_answer[source] = 1'b0;
+      assign egr_cbuf_free_cells[source] = 1'b0;
 
       logic unused_own;
       assign unused_own = cbuf_egr_rd_credit[source];
@@ -267,7 +271,8 @@ module kntb_egress_xmit
           .cbuf_egr_rd_credit           (cbuf_egr_rd_credit[source]),
           .egr_cbuf_free_valid          (egr_cbuf_free_valid[source]),
           .egr_cbuf_free_idx            (egr_cbuf_free_idx[source]),
-          .egr_cbuf_free_answer         (egr_cbuf_free_answer[source])
+          .egr_cbuf_free_answer         (egr_cbuf_free_answer[source]),
+          .egr_cbuf_free_cells          (egr_cbuf_free_cells[source])
       );
     end
   end

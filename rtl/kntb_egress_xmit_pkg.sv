@@ -33,9 +33,11 @@ package kntb_egress_xmit_pkg;
     kntb_cell_seq_t base;
     kntb_piece_idx_t piece;
     logic keep_last;
+    logic [TLP_CELL_CNT_W-1:0] keep_cells;
     logic free_desc;
     kntb_desc_idx_t desc_idx;
     logic join_free;
+    logic join_free_cells;
     kntb_desc_idx_t join_desc_idx;
   } kntb_read_job_t;
 

@@ -21,7 +21,8 @@ module kntb_egress_xmit_reader
     // descriptor frees
     output logic egr_cbuf_free_valid,
     output kntb_desc_idx_t egr_cbuf_free_idx,
-    output logic egr_cbuf_free_answer
+    output logic egr_cbuf_free_answer,
+    output logic egr_cbuf_free_cells
 );
 
   localparam int unsigned SLOT_CNT_W = $clog2(CBUF_RD_SLOTS + 1);
@@ -34,6 +35,7 @@ module kntb_egress_xmit_reader
   // a descriptor free waits until the read of its last cell has been taken
   typedef struct packed {
     kntb_desc_idx_t idx;
+    logic cells;
     read_count_t after;
   } free_entry_t;
 
@@ -55,6 +57,7 @@ module kntb_egress_xmit_reader
   logic bare_pop;
   logic [1:0] free_push;
   kntb_desc_idx_t [1:0] free_push_idx;
+  logic [1:0] free_push_cells;
   logic [FREE_PTR_W:0] free_need;
   logic [FREE_PTR_W:0] free_push_count;
   read_count_t free_push_after;
@@ -102,9 +105,11 @@ module kntb_egress_xmit_reader
   always_comb begin
     free_push = '0;
     free_push_idx = '0;
+    free_push_cells = '0;
     if (job_pop && head_job.join_free) begin
       free_push[0] = 1'b1;
       free_push_idx[0] = head_job.join_desc_idx;
+      free_push_cells[0] = head_job.join_free_cells;
       if (head_job.free_desc) begin
         free_push[1] = 1'b1;
         free_push_idx[1] = head_job.desc_idx;
@@ -144,7 +149,8 @@ module kntb_egress_xmit_reader
     if (issue) begin
       egr_cbuf_rd_ptr <= head_job.cells[cell_index];
       egr_cbuf_rd_tag <= CELL_RD_TAG_W'(cell_seq[STAGE_W-1:0]);
-      egr_cbuf_rd_keep <= cell_last && head_job.keep_last;
+      egr_cbuf_rd_keep <= (cell_last && head_job.keep_last) ||
+          ({1'b0, cell_index} < head_job.keep_cells);
       reader_xmit_rd_piece <= head_job.piece;
     end
   end
@@ -190,10 +196,12 @@ module kntb_egress_xmit_reader
   always_ff @(posedge clk) begin
     if (free_push[0]) begin
       free_mem[free_wr_ptr].idx <= free_push_idx[0];
+      free_mem[free_wr_ptr].cells <= free_push_cells[0];
       free_mem[free_wr_ptr].after <= free_push_after;
     end
     if (free_push[1]) begin
       free_mem[free_wr_ptr+1'b1].idx <= free_push_idx[1];
+      free_mem[free_wr_ptr+1'b1].cells <= free_push_cells[1];
       free_mem[free_wr_ptr+1'b1].after <= free_push_after;
     end
   end
@@ -205,6 +213,7 @@ module kntb_egress_xmit_reader
       free_count <= '0;
       egr_cbuf_free_valid <= 1'b0;
       egr_cbuf_free_idx <= '0;
+      egr_cbuf_free_cells <= 1'b0;
     end else begin
       free_wr_ptr <= free_wr_ptr + FREE_PTR_W'(free_push_count);
       if (free_release) begin
@@ -212,6 +221,7 @@ module kntb_egress_xmit_reader
       end
       free_count <= free_count + free_push_count - (FREE_PTR_W + 1)'(free_release);
       egr_cbuf_free_valid <= free_release;
+      egr_cbuf_free_cells <= free_release && free_head.cells;
       if (free_release) begin
         egr_cbuf_free_idx <= free_head.idx;
       end

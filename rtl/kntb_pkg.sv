@@ -275,6 +275,8 @@ package kntb_pkg;
     logic [4:0] join_dws;
     kntb_desc_idx_t join_desc_idx;
     logic join_free;
+    logic [TLP_CELL_CNT_W-1:0] keep_cells;
+    logic join_free_cells;
   } kntb_piece_t;
 
   // operations of the ingress on its own buffer, in lookup order

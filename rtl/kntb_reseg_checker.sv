@@ -18,7 +18,6 @@ module kntb_reseg_checker
 
   logic [PAGE_LOG2:0] piece_end;
   logic [LA_W-1:0] piece_end_low;
-  logic tail_alone;
 
   assign piece_end = {1'b0, issue_xmit_piece.hdr.addr[PAGE_LOG2-1:0]} +
       (PAGE_LOG2 + 1)'({length_dws(issue_xmit_piece.hdr.length), 2'b00});
@@ -64,14 +63,10 @@ module kntb_reseg_checker
       (issue_xmit_piece.hdr.tlp_type == TLP_CPLD) |->
       ({issue_xmit_piece.hdr.length, 2'b00} <= 12'(max_payload_bytes(max_payload))));
 
-  // a tail sent alone ahead of an error completion is the one exception
-  assign tail_alone = issue_xmit_piece.join_free &&
-      (issue_xmit_piece.num_cells == issue_xmit_piece.join_cells);
-
   a_completion_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_xmit_valid && !issue_xmit_piece.internal &&
-      (issue_xmit_piece.hdr.tlp_type == TLP_CPLD) && !issue_xmit_piece.last_piece && !tail_alone |->
+      (issue_xmit_piece.hdr.tlp_type == TLP_CPLD) && !issue_xmit_piece.last_piece |->
       (piece_end_low[5:0] == '0) && (!rcb_128 || !piece_end_low[6]));
 
 endmodule

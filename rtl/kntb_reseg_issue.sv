@@ -89,12 +89,10 @@ module kntb_reseg_issue
           piece_d.join_dws = head_issue_piece.join_dws;
           piece_d.join_desc_idx = head_issue_piece.join_desc_idx;
           piece_d.join_free = head_issue_piece.join_free;
+          piece_d.join_free_cells = head_issue_piece.join_free;
+          piece_d.keep_cells = head_issue_piece.desc_keep ? head_issue_piece.num_cells :
+              head_issue_piece.join_cells;
           piece_d.hdr.poisoned = head_issue_desc.poisoned || head_issue_piece.join_poisoned;
-          if (head_issue_piece.tail_only) begin
-            piece_d.hdr.tlp_type = TLP_CPLD;
-            piece_d.hdr.cpl_status = CPL_SC;
-            piece_d.hdr.poisoned = head_issue_piece.join_poisoned;
-          end
         end
         default: begin
           piece_d.hdr.requester_id = ctl_issue_port_cfg.bdf;

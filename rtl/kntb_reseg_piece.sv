@@ -538,13 +538,16 @@ module kntb_reseg_piece
         join_data_need = DATA_NEED_W'((dws + CPL_DW_W'(3)) >> 2);
         join_cost = COST_W'({dws, 2'b00});
       end else begin
-        // an error completion sends the tail alone first, because its
-        // cells are freed only by the read that sends them
-        join_piece.dws = PIECE_DW_W'(join_tail_q.dws);
-        join_piece.num_cells = tail_cells;
-        join_piece.tail_only = 1'b1;
-        join_data_need = DATA_NEED_W'((CPL_DW_W'(join_tail_q.dws) + CPL_DW_W'(3)) >> 2);
-        join_cost = COST_W'({join_tail_q.dws, 2'b00});
+        // an error completion covers the tail, which is freed unsent
+        join_piece.dws = head_dws_q;
+        join_piece.cells = '0;
+        join_piece.first_dw = '0;
+        join_piece.join_cells = '0;
+        join_piece.join_dws = '0;
+        join_piece.join_poisoned = 1'b0;
+        join_piece.last = 1'b1;
+        join_data_need = '0;
+        join_cost = HEADER_ONLY_COST;
       end
       join_next_start = own_first;
     end
@@ -571,7 +574,6 @@ module kntb_reseg_piece
       advance_piece.last = last;
       advance_piece.first_dw = next_start_q[3:0];
       advance_piece.cells = cells_q >> (CELL_W * start_cell);
-      advance_piece.tail_only = 1'b0;
       advance_piece.join_cells = '0;
       advance_piece.join_dws = '0;
       advance_piece.join_desc_idx = '0;
@@ -589,17 +591,6 @@ module kntb_reseg_piece
       advance_piece.byte_count = piece_q.byte_count - BC_W'({piece_q.dws, 2'b00}) +
           BC_W'(piece_q.lower_addr[1:0]);
       advance_piece.lower_addr = {piece_q.lower_addr[LA_W-1:2] + piece_q.dws[LA_W-3:0], 2'b00};
-
-      // the error completion itself follows a tail sent alone
-      if (piece_q.tail_only) begin
-        advance_piece = '0;
-        advance_piece.dws = head_dws_q;
-        advance_piece.byte_count = head_byte_count_q;
-        advance_piece.lower_addr = head_lower_addr_q;
-        advance_piece.last = 1'b1;
-        advance_data_need = '0;
-        advance_cost = HEADER_ONLY_COST;
-      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

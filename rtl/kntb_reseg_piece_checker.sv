@@ -67,7 +67,7 @@ module kntb_reseg_piece_checker
   // a joined tail sits in its leading cells, and the piece keeps to eight cells
   a_join_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !reseg_hold && reseg_piece.join_free |->
+      !reseg_hold && reseg_piece.join_free && (reseg_piece.num_cells != '0) |->
       reseg_piece.join_cells != '0 && reseg_piece.join_cells <= TLP_CELL_CNT_W'(TAIL_CELLS) &&
       reseg_piece.join_dws != '0 &&
       6'(reseg_piece.first_dw) + 6'(reseg_piece.join_dws) <= {reseg_piece.join_cells[1:0], 4'h0} &&
@@ -76,10 +76,11 @@ module kntb_reseg_piece_checker
       reseg_piece.num_cells >= reseg_piece.join_cells &&
       reseg_piece.num_cells <= TLP_CELL_CNT_W'(MAX_TLP_CELLS));
 
-  a_tail_only_first :
+  // a tail freed unsent goes only with the error completion of its read
+  a_tail_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !reseg_hold && reseg_piece.tail_only |->
-      reseg_piece.join_free && !reseg_piece.last && (reseg_piece.num_cells == reseg_piece.join_cells));
+      !reseg_hold && reseg_piece.join_free && (reseg_piece.num_cells == '0) |->
+      reseg_piece.last && (reseg_piece.join_cells == '0) && !reseg_piece.desc_keep);
 
   a_join_completion_only :
   assert property (@(posedge clk) disable iff (!rst_n)

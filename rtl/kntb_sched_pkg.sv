@@ -50,7 +50,6 @@ package kntb_sched_pkg;
     logic [LA_W-1:0] lower_addr;
     logic [3:0] first_dw;
     logic desc_keep;
-    logic tail_only;
     logic [TLP_CELL_CNT_W-1:0] join_cells;
     logic [TAIL_DW_W-1:0] join_dws;
     kntb_desc_idx_t join_desc_idx;

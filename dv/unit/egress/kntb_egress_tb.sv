@@ -46,6 +46,7 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] egr_cbuf_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx;
   logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
+  logic [NUM_PORTS-1:0] egr_cbuf_free_cells;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
@@ -111,6 +112,7 @@ module kntb_egress_tb;
     .egr_cbuf_free_valid        (egr_cbuf_free_valid),
     .egr_cbuf_free_idx          (egr_cbuf_free_idx),
     .egr_cbuf_free_answer       (egr_cbuf_free_answer),
+    .egr_cbuf_free_cells        (egr_cbuf_free_cells),
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
     .cbuf_egr_purged_posted     (cbuf_egr_purged_posted),
     .local_egr_valid            (local_egr_valid),
@@ -324,7 +326,7 @@ module kntb_egress_tb;
   int join_read_next;
   int join_cpl_next;
   int joined_pieces;
-  int join_tail_alone;
+  int join_tail_dropped;
 
   // containment
   kntb_class_e idx_class[NUM_PORTS][NUM_DESCS];
@@ -940,8 +942,19 @@ module kntb_egress_tb;
       want.dws = 0;
       want.error = 1'b1;
       want.last = 1'b1;
-      if (piece.join_free || piece.join_cells != '0 || !piece.last_piece)
+      if (piece.join_cells != '0 || piece.num_cells != '0 || !piece.last_piece)
         fail($sformatf("error completion of read %0d not sent alone", read));
+      // a held tail is freed unsent with its cells, and the error covers it
+      if (piece.join_free) begin
+        int tail;
+        tail = join_idx_owner[source][piece.join_desc_idx];
+        if (tail < 0 || join_cpl[tail].read != read || join_cpl[tail].freed ||
+            join_cpl[tail].issued == join_cpl[tail].dws || !piece.join_free_cells)
+          fail($sformatf("error completion of read %0d frees descriptor %0d wrongly", read,
+                         piece.join_desc_idx));
+        else join_cpl[tail].freed = 1'b1;
+        join_tail_dropped++;
+      end
       join_free(source, read, piece.desc_idx, "error completion");
       join_read[read].done = 1'b1;
       join_expect[read].push_back(want);
@@ -972,10 +985,8 @@ module kntb_egress_tb;
     join_read[read].issued += bytes;
     want.dws = int'(piece.hdr.length);
     want.last = join_read[read].issued == join_read[read].bytes;
-    if (!want.last && address % rcb_bytes() != 0) begin
-      if (piece.join_free && piece.num_cells == piece.join_cells) join_tail_alone++;
-      else fail($sformatf("read %0d: a piece that is not the last ends at %h", read, address));
-    end
+    if (!want.last && address % rcb_bytes() != 0)
+      fail($sformatf("read %0d: a piece that is not the last ends at %h", read, address));
     if (piece.join_free) join_free(source, read, piece.join_desc_idx, "joined piece");
     if (piece.last_piece) join_free(source, read, piece.desc_idx, "last piece");
     if (want.last) join_read[read].done = 1'b1;
@@ -1250,7 +1261,6 @@ module kntb_egress_tb;
     foreach (join_cpl[serial]) begin
       int source;
       source = join_read[join_cpl[serial].read].source;
-      if (join_read[join_cpl[serial].read].abandoned) continue;
       if (!join_cpl[serial].freed) fail($sformatf("join completion %0d never freed", serial));
       for (int c = 0; c < (join_cpl[serial].dws + 15) / 16; c++)
       if (join_cell_owner[source][join_cpl[serial].cells[c]] == serial &&
@@ -1258,9 +1268,9 @@ module kntb_egress_tb;
         fail($sformatf("cell %0d of join completion %0d still allocated", join_cpl[serial].cells[c],
                        serial));
     end
-    $display("join phase: reads %0d, completions %0d, joined pieces %0d, tails sent alone %0d",
-             join_read.size(), join_cpl.size(), joined_pieces, join_tail_alone);
-    if (joined_pieces == 0 || join_tail_alone == 0) fail("join phase joined no tail");
+    $display("join phase: reads %0d, completions %0d, joined pieces %0d, tails dropped %0d",
+             join_read.size(), join_cpl.size(), joined_pieces, join_tail_dropped);
+    if (joined_pieces == 0 || join_tail_dropped == 0) fail("join phase joined no tail");
     ctl_egr_port_cfg.rcb_128 = 1'b0;
     credit_limit_hdr = hdr_limit;
     credit_limit_data = data_limit;
@@ -1432,6 +1442,18 @@ module kntb_egress_tb;
           free_idx[q].push_back(egr_cbuf_free_idx[q]);
           if (join_idx_owner[q][egr_cbuf_free_idx[q]] >= 0)
             join_cpl[join_idx_owner[q][egr_cbuf_free_idx[q]]].freed_cycle = cycle;
+          // a free with cells releases every cell of the descriptor
+          if (egr_cbuf_free_cells[q]) begin
+            int serial;
+            serial = join_idx_owner[q][egr_cbuf_free_idx[q]];
+            if (serial < 0) fail("free with cells of a descriptor that is no held tail");
+            else
+              for (int c = 0; c < (join_cpl[serial].dws + 15) / 16; c++) begin
+                if (cell_live[q][join_cpl[serial].cells[c]] == 0)
+                  fail($sformatf("cell %0d of source %0d freed twice", join_cpl[serial].cells[c], q));
+                else cell_live[q][join_cpl[serial].cells[c]]--;
+              end
+          end
         end
 
         // cell reads
@@ -2001,7 +2023,7 @@ module kntb_egress_tb;
     join_read_next = 0;
     join_cpl_next = 0;
     joined_pieces = 0;
-    join_tail_alone = 0;
+    join_tail_dropped = 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int c = 0; c < NUM_CELLS; c++) join_cell_owner[q][c] = -1;
       for (int i = 0; i < NUM_DESCS; i++) join_idx_owner[q][i] = -1;

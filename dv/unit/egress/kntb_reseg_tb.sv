@@ -358,7 +358,7 @@ module kntb_reseg_tb;
   int join_next_serial;
   int join_next_cell;
   int joined_pieces;
-  int tail_only_pieces;
+  int dropped_tails;
   int absorbed_heads;
   int flushed_tails;
   int join_cpl_count;
@@ -488,11 +488,21 @@ module kntb_reseg_tb;
       fail($sformatf("read %0d piece of completion %0d: bc %0d la %h, want %0d %h", read, serial,
                      got.byte_count, got.lower_addr, remaining, next_byte % 128));
 
-    // error completion
-    if (head.error && !got.tail_only) begin
-      if (!got.last || got.join_free || got.join_cells != '0 || got.desc_keep ||
+    // error completion, which covers a held tail and frees it unsent
+    if (head.error) begin
+      if (!got.last || got.join_cells != '0 || got.num_cells != '0 || got.desc_keep ||
           data_need[CLS_CPL] != '0 || cost[CLS_CPL] != HEADER_ONLY_COST)
         fail($sformatf("error completion %0d of read %0d not sent alone", serial, read));
+      if (got.join_free) begin
+        int tail;
+        if (!join_desc_serial.exists(int'(got.join_desc_idx))) fail("error frees an unknown index");
+        tail = join_desc_serial[int'(got.join_desc_idx)];
+        if (join_cpls[tail].read != read || join_freed[tail] ||
+            join_dw_sent[tail] == join_cpls[tail].dws)
+          fail($sformatf("error completion of read %0d frees descriptor %0d wrongly", read, tail));
+        join_freed[tail] = 1'b1;
+        dropped_tails++;
+      end
       free_desc(serial, "error completion");
       join_reads[read].done = 1'b1;
       join_reads[read].error = 1'b1;
@@ -529,12 +539,9 @@ module kntb_reseg_tb;
     bytes = int'(got.dws) * 4 - (next_byte % 4);
     if (bytes > remaining) bytes = remaining;
     join_reads[read].answered += bytes;
-    if (join_reads[read].answered < join_reads[read].bytes && (address % rcb) != 0) begin
-      if (!got.tail_only)
-        fail($sformatf("read %0d: a piece that is not the last ends at %h, off the %0d-byte %s",
-                       read, address, rcb, "boundary"));
-    end
-    if (got.tail_only) tail_only_pieces++;
+    if (join_reads[read].answered < join_reads[read].bytes && (address % rcb) != 0)
+      fail($sformatf("read %0d: a piece that is not the last ends at %h, off the %0d-byte boundary",
+                     read, address, rcb));
 
     // frees
     if (got.join_free) begin
@@ -701,7 +708,7 @@ module kntb_reseg_tb;
     join_next_serial = 0;
     join_next_cell = 0;
     joined_pieces = 0;
-    tail_only_pieces = 0;
+    dropped_tails = 0;
     absorbed_heads = 0;
     flushed_tails = 0;
     join_cpl_count = 0;
@@ -725,10 +732,10 @@ module kntb_reseg_tb;
 
     // joins of interleaved reads, some rounds ending in a flush
     for (int round = 0; round < JOIN_ROUNDS; round++) run_join_round($urandom_range(0, 4) == 0);
-    $display("join rounds %0d: completions %0d, joined pieces %0d, tails sent alone %0d",
-             JOIN_ROUNDS, join_cpl_count, joined_pieces, tail_only_pieces);
+    $display("join rounds %0d: completions %0d, joined pieces %0d, tails dropped at an error %0d",
+             JOIN_ROUNDS, join_cpl_count, joined_pieces, dropped_tails);
     $display("heads kept whole as a tail %0d, tails flushed %0d", absorbed_heads, flushed_tails);
-    if (joined_pieces < JOIN_ROUNDS || tail_only_pieces == 0 || absorbed_heads == 0 ||
+    if (joined_pieces < JOIN_ROUNDS || dropped_tails == 0 || absorbed_heads == 0 ||
         flushed_tails == 0)
       fail("too few joins");
     $display("TEST PASSED");
