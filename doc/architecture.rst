@@ -1308,10 +1308,8 @@ after it.
 
 Completions of different reads of one source interleave in its completion queue, so each completion
 piece register has a store of eight tail slots, searched by the requester ID and tag the tracker
-restored. A read holds at most one tail, because its next completion takes it. A slot is 110 flops.
-With the stage registers of the join and the wider prefetch entries, unit synthesis of one egress
-(``PORT`` = 0) gives 30,808 registers and 22,156 um² against 26,794 registers and 19,803 um²
-without the join. The fields kept are these:
+restored. A read holds at most one tail, because its next completion takes it. A slot is 110 flops,
+so the three stores of an egress hold 2,640. The fields kept are these:
 
 .. table:: Tail slot
 
