@@ -30,6 +30,7 @@ module kntb_egress
   output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
   output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
   output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
 
   // posted enqueue counts of every source toward this port, and posted
   // writes toward it that a purge freed in the source buffers
@@ -109,6 +110,11 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_advance;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_absorb;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_free_idx;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_held;
+  logic [NUM_PORTS-1:0] tail_free;
   kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
   kntb_sched_cand_t [NUM_CLASSES-1:0] internal_cand;
   logic internal_valid;
@@ -170,6 +176,7 @@ module kntb_egress
   logic [NUM_PORTS-1:0] xmit_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
+  logic [NUM_PORTS-1:0] xmit_free_cells;
 
   logic cancel_valid_q;
   kntb_port_t cancel_source_q;
@@ -256,11 +263,18 @@ module kntb_egress
           .prefetch_reseg_load  (head_load[source][cls]),
           .prefetch_reseg_head  (head_next[source][cls]),
           .sched_reseg_advance  (head_advance[source][cls]),
+          .sched_reseg_grant    (grant[source][cls]),
+          .sched_reseg_flush    (drain[source][cls]),
+          .sched_reseg_tail_taken(tail_free[source]),
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
           .reseg_cost           (head_cost[source][cls]),
           .reseg_read_span      (head_read_span[source][cls]),
-          .reseg_hold           (head_hold[source][cls])
+          .reseg_hold           (head_hold[source][cls]),
+          .reseg_pop            (head_absorb[source][cls]),
+          .reseg_tail_free_valid(tail_free_valid[source][cls]),
+          .reseg_tail_free_idx  (tail_free_idx[source][cls]),
+          .reseg_tail_held      (tail_held[source][cls])
         );
       end
     end else begin : g_internal
@@ -285,6 +299,10 @@ module kntb_egress
       assign head_cost[source] = '0;
       assign head_read_span[source] = '0;
       assign head_hold[source] = '0;
+      assign head_absorb[source] = '0;
+      assign tail_free_valid[source] = '0;
+      assign tail_free_idx[source] = '0;
+      assign tail_held[source] = '0;
     end
   end
 
@@ -397,7 +415,7 @@ module kntb_egress
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         head_pop[source][cls] = (grant[source][cls] && head_piece[source][cls].last) ||
-            drain_pop[source][cls];
+            drain_pop[source][cls] || head_absorb[source][cls];
         head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last;
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
@@ -525,6 +543,7 @@ module kntb_egress
     .egr_cbuf_free_valid        (xmit_free_valid),
     .egr_cbuf_free_idx          (xmit_free_idx),
     .egr_cbuf_free_answer       (xmit_free_answer),
+    .egr_cbuf_free_cells        (xmit_free_cells),
     .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
     .ntb_ctl_tx_data            (ntb_ctl_tx_data),
     .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
@@ -574,7 +593,8 @@ module kntb_egress
       purge_clear[port] = 1'b1;
       for (int source = 0; source < NUM_PORTS; source++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (purge_cover[port][source][cls] && !class_empty[source][cls]) begin
+          if (purge_cover[port][source][cls] &&
+              (!class_empty[source][cls] || tail_held[source][cls])) begin
             purge_clear[port] = 1'b0;
           end
         end
@@ -674,17 +694,29 @@ module kntb_egress
     end
   end
 
+  // Held completion tails of a purged destination are freed when nothing else
+  // frees. A tail descriptor keeps every cell through its reads, so the
+  // buffer frees its cells with it.
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      tail_free[source] = tail_free_valid[source][CLS_CPL] && !xmit_free_valid[source] &&
+          !drain_free[source];
+    end
+  end
+
   // buffer frees from the data side and the purge, merged into one flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_cbuf_free_valid <= '0;
       egr_cbuf_free_idx <= '0;
       egr_cbuf_free_answer <= '0;
+      egr_cbuf_free_cells <= '0;
     end else begin
-      egr_cbuf_free_valid <= xmit_free_valid | drain_free;
+      egr_cbuf_free_valid <= xmit_free_valid | drain_free | tail_free;
+      egr_cbuf_free_cells <= (xmit_free_valid & xmit_free_cells) | tail_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_cbuf_free_idx[source] <= xmit_free_valid[source] ? xmit_free_idx[source] :
-            drain_free_idx[source];
+            drain_free[source] ? drain_free_idx[source] : tail_free_idx[source][CLS_CPL];
         egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
             (drain_free_answer[source] && own_hold);
       end
