@@ -195,7 +195,9 @@ module kntb_ingress_lookup
     stage1_next.bar2 = hq_lookup_entry.bar_hit.bar2;
     stage1_next.page_cross = ({1'b0, hdr.addr[PAGE_LOG2-1:2]} + request_dws) > (LEN_W + 1)'(1024);
 
-    if (hq_lookup_entry.malformed) begin
+    // A completion cut short by the fence must not reach the tracker, which would count
+    // its bytes as queued although the fence drops it.
+    if (hq_lookup_entry.malformed || hq_lookup_entry.discard) begin
       stage1_next.route = ROUTE_MALFORMED;
     end else if (hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) begin
       stage1_next.route = ROUTE_CPL;

@@ -11,6 +11,8 @@ module kntb_ingress_tb;
   localparam int unsigned SLOT_LOG2 = 20;
   localparam int unsigned SEG_LOG2 = 12;
   localparam logic [15:0] GOOD_ID_0 = 16'h0100;
+  // byte count that marks the completion cut by the fence
+  localparam logic [BC_W-1:0] CUT_BYTE_COUNT = BC_W'(4092);
   localparam logic [15:0] GOOD_ID_1 = 16'h2308;
   localparam logic [15:0] GOOD_ID_2 = 16'h2a10;
   localparam logic [15:0] BAD_ID = 16'h4000;
@@ -268,6 +270,8 @@ module kntb_ingress_tb;
       e.cells_only = 0;
       e.err = ERR_NONE;
       e.partial = t.partial;
+      // only a completion received whole is looked up
+      e.completion = e.completion && !t.partial;
       expected_fence_drops++;
     end else if (model_blocked && cls == CLS_NP && !completion) begin
       e.enq = 0;
@@ -714,6 +718,8 @@ module kntb_ingress_tb;
       if (trk_lookup_valid && trk_lookup_ready) begin
         kntb_trk_result_t r;
         r = '0;
+        check(trk_lookup_hdr.byte_count != CUT_BYTE_COUNT,
+              "a completion cut by the fence was looked up in the tracker");
         if (trk_table.exists(
                 int'(trk_lookup_hdr.tag)
             ) && trk_table[int'(trk_lookup_hdr.tag)].hit) begin
@@ -1119,6 +1125,22 @@ module kntb_ingress_tb;
     join_none
     send(t);
     send(make_tlp(TLP_MWR, slot_addr(0, 64'h9000), 4, GOOD_ID_0, HIT_BAR2), 1);
+    wait_drained();
+
+    // a completion cut by the fence is dropped before its tracker lookup
+    set_containment(0, 4'b0000, 0);
+    t = make_cpl(1, TAG_W'(4), 128);
+    t.hdr.byte_count = CUT_BYTE_COUNT;
+    t.partial = 1;
+    start = beats_driven;
+    fork
+      begin
+        while (beats_driven < start + 3) @(negedge clk);
+        fenced = 1'b1;
+      end
+    join_none
+    send(t);
+    send(make_cpl(1, TAG_W'(6), 4), 1);
     wait_drained();
 
     // after release the rest of a tlp that began while fenced is ignored, and the next
