@@ -342,6 +342,7 @@ module kntb_cellbuf_queues
     if (!rst_n) begin
       release_valid   <= '0;
       synth_release_q <= '0;
+      split_release_cells <= '0;
     end else begin
       for (int source = 0; source < FREE_SOURCES; source++) begin
         release_valid[source] <= free_push[source]
