@@ -1969,9 +1969,18 @@ index order and takes each read at its head, following the successors to the las
        issued with no sub-request left in flight is answered from the fields of its last
        sub-request, which the tracker keeps per source. Every read being issued is cancelled.
    * - The own port, ``ctn_purge_fence`` clear (stall block)
-     - Only the reads being issued with no sub-request left in flight are answered, and every
-       read being issued is cancelled. Reads with a sub-request in flight are answered by their
-       timeout.
+     - There is no walk. Every read still being issued gets one CA completion for the bytes
+       not yet queued and is cancelled. A read with no sub-request left in flight is answered
+       from the fields of its last sub-request. Otherwise the read is cancelled first, so no
+       further sub-request joins it, and is then ended from its current head: the head's held
+       completions are linked, the CA follows, and the head and every later entry go to
+       quarantine with their held completions freed, because the blocked host may still
+       answer them. Reads whose sub-requests were all issued are left to complete or time out.
+
+The tracker keeps the current head of the read each source is issuing, moved on at every
+promotion, so a block finds that read without a walk. While any purge of the own port runs, the
+lookup matches no entry of the tracker, so a completion that arrives during a block purge is
+dropped and its read ends by its timeout.
 
 The walk of 256 entries takes one step per entry and one step per held completion and per error
 completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
@@ -2025,7 +2034,10 @@ earlier than three ticks after the head was issued, that no entry is reused whil
 sub-request is outstanding or before its quarantine ends, and that generations advance 01, 10,
 11. It then purges a requester with six reads in flight, checking that the purge is done within
 2,048 cycles and that no completion of those reads is taken after it, and purges the own port,
-checking that every read in flight gets its answer and nothing stays held. After the drain it lets
+checking that every read in flight gets its answer and nothing stays held. A stall block of the
+own port follows while the completer leaves the sub-requests of one source unanswered, and every
+read being issued must get one CA for its bytes not yet queued and be cancelled, with its issued
+entries kept in quarantine. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source and checks the reserves of the others.
 It then answers one read of a source at its reservation and one of the source in the shared pool,

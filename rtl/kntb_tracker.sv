@@ -85,6 +85,7 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] open_cancelled_q;
   index_t open_tail_q[NUM_PORTS];
   index_t open_first_q[NUM_PORTS];
+  index_t open_head_q[NUM_PORTS];
   logic [BC_W-1:0] open_offset_q[NUM_PORTS];
 
   // engine state
@@ -526,6 +527,7 @@ module kntb_tracker
       .open_chain         (open_valid_q & ~open_cancelled_q),
       .open_head_next     (open_head_next_q),
       .open_static        (open_static_q),
+      .open_head          (open_head_q),
       .purge_done         (trk_ctn_purge_done),
       .purge_active       (purge_active),
       .purge_port_active  (purge_port_active),
@@ -626,10 +628,18 @@ module kntb_tracker
       for (int source = 0; source < NUM_PORTS; source++) begin
         open_tail_q[source]   <= '0;
         open_first_q[source]  <= '0;
+        open_head_q[source]   <= '0;
         open_offset_q[source] <= '0;
       end
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
+        // the head of the chain being issued moves with every promotion
+        if (promote_valid && release_valid && release_index == open_head_q[source]) begin
+          open_head_q[source] <= promote_index;
+        end
+        if (alloc_fire && alloc_source == kntb_port_t'(source) && alloc_head && !alloc_cancelled) begin
+          open_head_q[source] <= alloc_index;
+        end
         if (alloc_fire && alloc_source == kntb_port_t'(source)) begin
           open_tail_q[source] <= alloc_index;
           open_valid_q[source] <= !egr_trk_alloc_entry.chain_last;

@@ -65,6 +65,7 @@ module kntb_tracker_engine
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [NUM_PORTS-1:0] open_head_next,
     input kntb_trk_static_t open_static[NUM_PORTS],
+    input logic [INDEX_W-1:0] open_head[NUM_PORTS],
     output logic purge_done,
     output logic purge_active,
     output kntb_port_t purge_port_active,
@@ -88,6 +89,8 @@ module kntb_tracker_engine
   logic purge_own_q;
   logic purge_fence_q;
   logic purge_walk_q;
+  logic purge_chain_q;
+  logic purge_chain_start;
   index_t purge_index_q;
   kntb_port_t purge_source_q;
   logic purge_last;
@@ -155,7 +158,7 @@ module kntb_tracker_engine
     purge_exit = 1'b0;
     purge_done_next = 1'b0;
     purge_source_advance = 1'b0;
-
+    purge_chain_start = 1'b0;
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
@@ -267,7 +270,7 @@ module kntb_tracker_engine
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
-              end else if (purge_walk_q) begin
+              end else if (purge_walk_q || purge_chain_q) begin
                 purge_exit = 1'b1;
               end else if (!engine_status.chain_last) begin
                 cancel_open[engine_status.source] = 1'b1;
@@ -401,9 +404,16 @@ module kntb_tracker_engine
             engine_op.attr = ram_static.attr;
             engine_op.tc = ram_static.tc;
             engine_status_write = 1'b1;
-            engine_status_next.state = TRK_FREE;
-            release_valid = 1'b1;
-            release_index = engine_entry_q;
+            // a blocked host may still answer the head, so its tag waits in quarantine
+            if (purge_fence_q || engine_status.remaining == '0) begin
+              engine_status_next.state = TRK_FREE;
+              release_valid = 1'b1;
+              release_index = engine_entry_q;
+            end else begin
+              engine_status_next.state = TRK_QUARANTINE;
+              engine_status_next.head = 1'b0;
+              engine_status_next.age = '0;
+            end
             uncharge_valid = 1'b1;
             uncharge_source = engine_status.source;
             if (engine_status.has_successor) begin
@@ -434,6 +444,13 @@ module kntb_tracker_engine
               cancel_open[purge_source_q] = 1'b1;
               purge_source_advance = 1'b1;
             end
+          end else if (purge_own_q && !purge_fence_q && open_chain[purge_source_q]) begin
+            // a stall block ends the read being issued from its head, and the walk comes
+            // back here for the same source once the chain is cancelled
+            cancel_open[purge_source_q] = 1'b1;
+            purge_chain_start = 1'b1;
+            engine_entry_next = open_head[purge_source_q];
+            engine_next = ENG_PURGE_LINK;
           end else begin
             cancel_open[purge_source_q] = open_chain[purge_source_q] &&
                 (purge_own_q || purge_source_q == purge_port_q);
@@ -449,7 +466,9 @@ module kntb_tracker_engine
       endcase
     end
 
-    if (purge_exit) begin
+    if (purge_exit && purge_chain_q) begin
+      engine_next = ENG_PURGE_OPEN;
+    end else if (purge_exit) begin
       engine_entry_next = purge_index_q + 1'b1;
       engine_next = purge_last ? ENG_PURGE_OPEN : ENG_PURGE;
     end
@@ -486,6 +505,7 @@ module kntb_tracker_engine
       purge_own_q <= 1'b0;
       purge_fence_q <= 1'b0;
       purge_walk_q <= 1'b0;
+      purge_chain_q <= 1'b0;
       purge_source_q <= '0;
       purge_index_q <= '0;
       purge_done_q <= 1'b0;
@@ -506,7 +526,11 @@ module kntb_tracker_engine
         purge_source_q <= '0;
         purge_index_q <= '0;
       end
-      if (purge_exit) begin
+      if (purge_chain_start) begin
+        purge_chain_q <= 1'b1;
+      end else if (purge_exit && purge_chain_q) begin
+        purge_chain_q <= 1'b0;
+      end else if (purge_exit) begin
         purge_index_q <= purge_index_q + 1'b1;
       end
       if (purge_source_advance) begin

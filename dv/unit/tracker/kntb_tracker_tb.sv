@@ -151,6 +151,7 @@ module kntb_tracker_tb;
   int contained_first[NUM_PORTS];
   bit purge_finished;
   bit own_purge;
+  bit block_purge;
   logic [NUM_PORTS-1:0] purge_request;
   int excluded_source;
   int quiet_source;
@@ -179,6 +180,7 @@ module kntb_tracker_tb;
   int purges;
   int contained_reads;
   int purge_answers;
+  int block_answers;
   int abandoned_reads;
   int error_percent;
   int lost_percent;
@@ -709,11 +711,12 @@ module kntb_tracker_tb;
         r = reads[read_by_key[key(int'(trk_ing_result.source), trk_ing_result.requester_id,
                                   trk_ing_result.tag)]];
         if (r.abandoned) return;
-        if (own_purge) begin
+        if (own_purge || block_purge) begin
           abort_hdr = '0;
           abort_hdr.cpl_status = CPL_CA;
-          deliver(r, trk_ing_result, abort_hdr, "purge");
-          purge_answers++;
+          deliver(r, trk_ing_result, abort_hdr, block_purge ? "block" : "purge");
+          if (block_purge) block_answers++;
+          else purge_answers++;
           return;
         end
         if (!r.any_lost)
@@ -754,7 +757,10 @@ module kntb_tracker_tb;
     end else if (open_read[source] >= 0 &&
         reads[open_read[source]].sub_entry[0] == int'(trk_egr_cancel_index)) begin
       r = reads[open_read[source]];
-      if (!r.ended && !r.abandoned) error($sformatf("read %0d cancelled before its end", r.id));
+      // a block cancels the read before its error completion leaves
+      if (!r.ended && !r.abandoned && !block_purge) begin
+        error($sformatf("read %0d cancelled before its end", r.id));
+      end
       r.cancelled = 1'b1;
       open_read[source] = -1;
     end else if (last_ended_first[source] != int'(trk_egr_cancel_index)) begin
@@ -808,7 +814,7 @@ module kntb_tracker_tb;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
     ctn_purge = purge_request;
-    ctn_purge_fence = 1'b1;
+    ctn_purge_fence = !block_purge;
     purge_request = '0;
     if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
     if (lookups_on && trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
@@ -1020,14 +1026,77 @@ module kntb_tracker_tb;
     end
   endtask
 
+  // A stall block of the own port, with a source issuing a split read whose issued
+  // sub-requests the blocked host never answers. Every read still being issued gets one CA
+  // for the bytes not yet queued, and its issued entries stay in quarantine.
+  localparam int BLOCK_SOURCE = 2;
+
+  task automatic block_own();
+    read_c r;
+    read_c ending[$];
+    int wait_cycles;
+    quiet_source = BLOCK_SOURCE;
+    wait_cycles = 0;
+    while (wait_cycles < 20000 && !(open_read[BLOCK_SOURCE] >= 0 && reads[open_read[BLOCK_SOURCE]].issued > 0 &&
+                                    reads[open_read[BLOCK_SOURCE]].issued < reads[open_read[BLOCK_SOURCE]].subs &&
+                                    !reads[open_read[BLOCK_SOURCE]].ended)) begin
+      cycle();
+      wait_cycles++;
+    end
+    allocs_on  = 1'b0;
+    lookups_on = 1'b0;
+    repeat (16) cycle();
+    if (open_read[BLOCK_SOURCE] < 0) begin
+      error("no split read in flight for the block");
+      allocs_on  = 1'b1;
+      lookups_on = 1'b1;
+      quiet_source = -1;
+      return;
+    end
+    foreach (open_read[s]) begin
+      if (open_read[s] >= 0 && reads[open_read[s]].issued > 0 && !reads[open_read[s]].ended) begin
+        ending.push_back(reads[open_read[s]]);
+      end
+    end
+
+    @(posedge clk);
+    #0.5;
+    block_purge = 1'b1;
+    purge_request = NUM_PORTS'(1) << PORT;
+    cycle();
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done) error("block purge not done");
+    if (wait_cycles > 2048) error($sformatf("block purge took %0d cycles", wait_cycles));
+    repeat (16) cycle();
+    block_purge = 1'b0;
+    purges++;
+    foreach (ending[i]) begin
+      if (!ending[i].ended) begin
+        error($sformatf("read %0d being issued at the block has no error completion", ending[i].id));
+      end
+      if (open_read[ending[i].source] == ending[i].id) begin
+        error($sformatf("read %0d being issued at the block was not cancelled", ending[i].id));
+      end
+    end
+    quiet_source = -1;
+    allocs_on = 1'b1;
+    lookups_on = 1'b1;
+  endtask
+
   initial begin
     errors = 0;
     quiet_timeouts = 0;
     purges = 0;
     contained_reads = 0;
     purge_answers = 0;
+    block_answers = 0;
     purge_finished = 1'b0;
     own_purge = 1'b0;
+    block_purge = 1'b0;
     excluded_source = -1;
     quiet_source = -1;
     quiet_all = 1'b0;
@@ -1116,6 +1185,8 @@ module kntb_tracker_tb;
     repeat (300) cycle();
     quiet_all = 1'b0;
     contain(PORT);
+    repeat (2000) cycle();
+    block_own();
     repeat (2000) cycle();
 
     // drain, let the quarantine run out, and check that every entry is free again
@@ -1250,9 +1321,10 @@ module kntb_tracker_tb;
     $display("reads abandoned by dropped held completions %0d", abandoned_reads);
     $display("purges %0d, reads of a contained requester %0d, reads answered by the own purge %0d",
              purges, contained_reads, purge_answers);
+    $display("reads answered by the block of the own port %0d", block_answers);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 2 && contained_reads > 2 && purge_answers > 2 &&
+        abandoned_reads > 5 && purges == 3 && block_answers > 0 && contained_reads > 2 && purge_answers > 2 &&
         late_sent > 10 && quiet_timeouts == 6) begin
       $display("TEST PASSED");
     end else begin
