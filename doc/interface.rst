@@ -403,7 +403,10 @@ later the bridge purges x's TLPs from every queue. When every unit has finished 
 contained: ``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when the
 cause includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until
 management writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a
-TLP whose first beats arrived before the release is ignored.
+TLP whose first beats arrived before the release is ignored. Toward the other hosts, x is available again for
+every request whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is
+forwarded to x. A request whose header arrived up to 64 cycles before that response may be forwarded or answered
+with CA, because the release reaches the lookup stages a few cycles after the register write executes.
 
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
@@ -440,5 +443,4 @@ contained and waits for the release in the same way.
 The containment registers (``CONTAIN_STATUS``, ``CONTAIN_RELEASE``, ``FENCE_DROPS`` and ``BLOCK_DROPS``) are in the
 per-port management block of the register manual. Interrupt class 7 of port p is set when p reports contained.
 ``ERR_UNAVAILABLE`` is error code 13, with no interrupt class, and is counted in ``ERR_COUNT(p, 13)`` of the port
-that received the TLP. In this build the cell buffer, egress, tracker and local unit do not yet purge, so a
-contained port never reports contained (see the architecture, section Containment unit).
+that received the TLP.
