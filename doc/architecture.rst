@@ -349,13 +349,19 @@ Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_
 ``ctn_ing_fenced`` registered at the ingress input. The rules are applied in this order:
 
 - A header with the discard flag, and while fenced every header other than a completion, is dropped with its
-  cells and no error event. A completion the port had received before the fence is looked up and queued as
-  usual, because the tracker purge accounts for the bytes it queues. One whose entry the purge has already
-  released is dropped without an error event.
+  cells and no error event. A header with the discard flag takes the malformed route in stage 1, so a
+  completion cut by the fence is never looked up and the tracker does not count its bytes as queued. A
+  completion the port had received whole before the fence is looked up and queued as usual, because the
+  tracker purge accounts for the bytes it queues. One whose entry the purge has already released is dropped
+  without an error event.
 - While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
 - A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes
   to the local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped
   with its cells. Neither stage 4's posted counter nor ``ing_egr_posted_enq_seq`` counts a dropped write.
+- An error completion of the tracker toward an unavailable requester is dropped at the head of the result
+  stream and its operation credit returned. Queued, it would hold one of the buffer's synthesized
+  descriptors until the requester's own purge, and with events on two ports at once that purge waits for
+  this one.
 
 ``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts
 ignored at the receive side plus the header dropped by stage 4, at most three) and the request dropped because
@@ -440,8 +446,9 @@ segment, and segment read-back. Backpressure is random on the enqueue, drop and 
 containment phase follows: reads, writes and completions toward an unavailable port mixed with traffic to an
 available one, held completions toward an unavailable port (reported to the tracker as dropped, with their
 cell counts), the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
-while fenced, a TLP cut by the fence, and a TLP whose first beats arrive before the release and whose rest
-arrives after it. The testbench counts the drops it expects from its own model and compares them with
+while fenced, a TLP and a completion cut by the fence (the completion must not be looked up), tracker error
+completions toward an unavailable and an available port (the first dropped with its credit returned), and a
+TLP whose first beats arrive before the release and whose rest arrives after it. The testbench counts the drops it expects from its own model and compares them with
 ``ing_regs_drops``, and checks that the posted counters did not count dropped writes. It prints
 ``TEST PASSED`` or ``TEST FAILED``.
 

@@ -138,6 +138,7 @@ module kntb_ingress_lookup
   logic stage4_needs_trk;
   logic trk_op_head;
   logic trk_op_take;
+  logic trk_op_skip;
   logic synth_ok;
   logic synth_recent_q;
   kntb_desc_t op_desc;
@@ -586,7 +587,7 @@ module kntb_ingress_lookup
       if (trk_ing_result_valid) begin
         trk_fifo_write <= trk_fifo_write + 1'b1;
       end
-      if ((stage4_advance && stage4_needs_trk) || trk_op_take) begin
+      if ((stage4_advance && stage4_needs_trk) || trk_op_take || trk_op_skip) begin
         trk_fifo_read <= trk_fifo_read + 1'b1;
       end
     end
@@ -656,7 +657,13 @@ module kntb_ingress_lookup
   assign trk_op_head = !trk_fifo_empty && !trk_head.lookup;
   assign synth_ok = cbuf_ing_synth_ready && !synth_recent_q &&
       !(ing_cbuf_enq_valid && ing_cbuf_enq_op == ENQ_SYNTH);
-  assign trk_op_take = trk_op_head && stage5_free && (trk_head.action != TRK_DO_SYNTH || synth_ok);
+  // An error completion toward an unavailable requester is dropped here, as every other completion
+  // toward it is. Queued, it would hold one of the buffer's synthesized descriptors until that
+  // port's own purge, which can wait for this one.
+  assign trk_op_skip = trk_op_head && trk_head.action == TRK_DO_SYNTH &&
+      ctn_lookup_unavail[trk_head.source];
+  assign trk_op_take = trk_op_head && !trk_op_skip && stage5_free &&
+      (trk_head.action != TRK_DO_SYNTH || synth_ok);
 
   always_comb begin
     op_desc = '0;
@@ -687,7 +694,7 @@ module kntb_ingress_lookup
     end else begin
       held_valid_q <= hold_end || hold_drop_end;
       held_dropped_q <= hold_drop_end;
-      op_credit_q <= trk_op_take;
+      op_credit_q <= trk_op_take || trk_op_skip;
       synth_recent_q <= ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_SYNTH;
     end
   end

@@ -53,6 +53,8 @@ module kntb_ingress_tb;
   typedef struct {
     kntb_trk_result_t result;
     int lookups_before;
+    // an error completion toward an unavailable requester is dropped without an enqueue
+    bit skip;
   } trk_op_t;
 
   typedef struct {
@@ -221,6 +223,10 @@ module kntb_ingress_tb;
   int hold_ops = 0;
   int held_drops = 0;
   bit inject_ops = 1;
+  bit inject_hold = 0;
+  int forced_synth = -1;
+  int skipped_ops = 0;
+  int trk_ops_credited = 0;
   tlp_c sent[$];
   tlp_c pending[$];
   expect_t current_expect;
@@ -538,7 +544,8 @@ module kntb_ingress_tb;
       end
       if (e.completion) begin
         check(ops_before_lookup.size() != 0, "completion without a tracker result");
-        check(trk_ops_done >= ops_before_lookup.pop_front(), $sformatf(
+        // every operation takes or drops in stream order and returns its credit as it does
+        check(trk_ops_credited >= ops_before_lookup.pop_front(), $sformatf(
               "tlp %0d left ahead of a tracker operation queued before its result", current_tlp.id));
         lookups_finished++;
       end
@@ -584,6 +591,10 @@ module kntb_ingress_tb;
       // tracker operations leave in stream order
       if (enq_valid && enq_ready && enq_op inside {ENQ_LINK, ENQ_FREE, ENQ_SYNTH}) begin
         trk_op_t op;
+        while (ops_expected.size() != 0 && ops_expected[0].skip) begin
+          void'(ops_expected.pop_front());
+          skipped_ops++;
+        end
         check(ops_expected.size() != 0, "tracker operation with none outstanding");
         op = ops_expected.pop_front();
         trk_ops_done++;
@@ -711,6 +722,7 @@ module kntb_ingress_tb;
       end
       if (trk_op_credit) begin
         trk_credits++;
+        trk_ops_credited++;
         check(trk_credits <= 4, "tracker operation credit returned twice");
       end
 
@@ -755,12 +767,14 @@ module kntb_ingress_tb;
       enq_idx <= kntb_desc_idx_t'($urandom);
       synth_ready <= $urandom_range(0, 3) != 0;
       // the tracker puts its own operations between lookup results, within its credits
-      if (inject_ops && trk_credits > 0 && $urandom_range(0, 11) == 0) begin
+      if (!inject_hold && trk_credits > 0 &&
+          ((inject_ops && $urandom_range(0, 11) == 0) || forced_synth >= 0)) begin
         trk_op_t op;
         op.result = '0;
         op.result.source = kntb_port_t'($urandom_range(0, NUM_PORTS - 1));
         op.result.desc_idx = kntb_desc_idx_t'($urandom);
-        case ($urandom_range(0, 2))
+        if (forced_synth >= 0) op.result.source = kntb_port_t'(forced_synth);
+        case (forced_synth >= 0 ? 2 : $urandom_range(0, 2))
           0: op.result.action = TRK_DO_LINK;
           1: op.result.action = TRK_DO_FREE;
           default: begin
@@ -775,6 +789,8 @@ module kntb_ingress_tb;
           end
         endcase
         op.lookups_before = lookups_pushed;
+        op.skip = op.result.action == TRK_DO_SYNTH && model_unavail[op.result.source];
+        forced_synth = -1;
         ops_expected.push_back(op);
         trk_ops_injected++;
         trk_credits--;
@@ -1018,7 +1034,20 @@ module kntb_ingress_tb;
     repeat (4) @(negedge clk);
   endtask
 
+  function automatic bit only_skips_left();
+    foreach (ops_expected[i]) begin
+      if (!ops_expected[i].skip) return 0;
+    end
+    return trk_credits == 4;
+  endfunction
+
+  // tracker operations are let out before the availability changes, so each is known to be
+  // queued or dropped
   task automatic set_containment(bit fence, logic [NUM_PORTS-1:0] unavailable, bit block);
+    inject_hold = 1;
+    while (ops_expected.size() != 0 && !only_skips_left()) @(negedge clk);
+    skipped_ops += ops_expected.size();
+    ops_expected = {};
     @(negedge clk);
     fenced = fence;
     unavail = unavailable;
@@ -1026,6 +1055,7 @@ module kntb_ingress_tb;
     model_unavail = unavailable;
     model_blocked = block;
     repeat (2) @(negedge clk);
+    inject_hold = 0;
   endtask
 
   task automatic containment_phase();
@@ -1037,6 +1067,11 @@ module kntb_ingress_tb;
     // writes and completions are dropped, and port 2 is served as before
     wait_drained();
     set_containment(0, 4'b0001, 0);
+    // an error completion of the tracker toward port 0, then one toward port 2
+    forced_synth = 0;
+    while (forced_synth >= 0) @(negedge clk);
+    forced_synth = 2;
+    while (forced_synth >= 0) @(negedge clk);
     for (int i = 0; i < 60; i++) begin
       case (i % 6)
         0: send(make_tlp(TLP_MWR, slot_addr(0, 64'(i) * 64), 4, GOOD_ID_0, HIT_BAR2));
@@ -1366,7 +1401,9 @@ module kntb_ingress_tb;
       begin
         while (pending.size() != 0 || current_valid) @(negedge clk);
         inject_ops = 0;
-        while (ops_expected.size() != 0) @(negedge clk);
+        while (ops_expected.size() != 0 && !only_skips_left()) @(negedge clk);
+        skipped_ops += ops_expected.size();
+        ops_expected = {};
       end
       begin
         repeat (20000) @(negedge clk);
@@ -1397,9 +1434,11 @@ module kntb_ingress_tb;
     end
     check(ops_expected.size() == 0 && trk_credits == 4, "tracker operations outstanding");
     check(held_expected.size() == 0, "held descriptors not reported to the tracker");
-    check(synth_ops > 5 && hold_ops > 5 && held_drops > 5 && trk_ops_done > 20, $sformatf(
-          "too few tracker operations: %0d error completions, %0d holds, %0d held drops, %0d in all",
+    check(synth_ops > 5 && hold_ops > 5 && held_drops > 5 && trk_ops_done > 20 && skipped_ops > 0,
+          $sformatf(
+          "too few tracker operations: %0d error completions, %0d dropped, %0d holds, %0d held drops, %0d in all",
           synth_ops,
+          skipped_ops,
           hold_ops,
           held_drops,
           trk_ops_done
@@ -1409,6 +1448,8 @@ module kntb_ingress_tb;
              sent.size(), enq_count, drop_count, checks, errors);
     $display("fence drops %0d blocked drops %0d unavailable %0d", observed_fence_drops,
              observed_block_drops, unavailable_errors());
+    $display("tracker operations %0d, error completions %0d, dropped toward unavailable ports %0d",
+             trk_ops_done, synth_ops, skipped_ops);
     if (errors == 0 && sent.size() > 0 && checks > 1000) begin
       $display("TEST PASSED");
       $finish;
