@@ -1993,16 +1993,18 @@ index order and takes each read at its head, following the successors to the las
    * - The own port, ``ctn_purge_fence`` clear (stall block)
      - There is no walk. Every read still being issued gets one CA completion for the bytes
        not yet queued and is cancelled. A read with no sub-request left in flight is answered
-       from the fields of its last sub-request. Otherwise the read is cancelled first, so no
-       further sub-request joins it, and is then ended from its current head: the head's held
+       from the fields of its last sub-request. Otherwise the engine reads the current head,
+       and unless an error completion has already ended the read (its own end job then
+       follows), cancels the read, so no further sub-request joins it. The head's held
        completions are linked, the CA follows, and the head and every later entry go to
        quarantine with their held completions freed, because the blocked host may still
        answer them. Reads whose sub-requests were all issued are left to complete or time out.
 
 The tracker keeps the current head of the read each source is issuing, moved on at every
-promotion, so a block finds that read without a walk. While any purge of the own port runs, the
-lookup matches no entry of the tracker, so a completion that arrives during a block purge is
-dropped and its read ends by its timeout.
+promotion, so a block finds that read without a walk. While a block ends the read of one
+source, the lookup matches no entry of that source, so that no completion finishes the head in
+the cycle the engine selects it. A completion of that source arriving in those few cycles is
+dropped as unexpected, and its read ends by its timeout.
 
 The walk of 256 entries takes one step per entry and one step per held completion and per error
 completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may

@@ -258,6 +258,8 @@ module kntb_tracker
   logic purge_active;
   kntb_port_t purge_port_active;
   logic purge_own_active;
+  logic purge_block_hold;
+  kntb_port_t purge_block_source;
   logic late_release_l1;
   logic [TRK_RESERVE_W-1:0] piece_cells_l1;
   logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
@@ -275,7 +277,8 @@ module kntb_tracker
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
   // a purge owns every entry in its scope until it is done, so their completions are dropped
-  assign purged_l1 = purge_active && (purge_own_active || status_l1.source == purge_port_active);
+  assign purged_l1 = (purge_active && (purge_own_active || status_l1.source == purge_port_active)) ||
+      (purge_block_hold && status_l1.source == purge_block_source);
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
       lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
   assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
@@ -537,6 +540,8 @@ module kntb_tracker
       .purge_active       (purge_active),
       .purge_port_active  (purge_port_active),
       .purge_own_active   (purge_own_active),
+      .purge_block_hold   (purge_block_hold),
+      .purge_block_source (purge_block_source),
       .trk_regs_err       (trk_regs_err)
   );
 

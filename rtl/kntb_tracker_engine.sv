@@ -70,6 +70,8 @@ module kntb_tracker_engine
     output logic purge_active,
     output kntb_port_t purge_port_active,
     output logic purge_own_active,
+    output logic purge_block_hold,
+    output kntb_port_t purge_block_source,
 
     output kntb_err_event_t trk_regs_err
 );
@@ -90,6 +92,8 @@ module kntb_tracker_engine
   logic purge_fence_q;
   logic purge_walk_q;
   logic purge_chain_q;
+  logic purge_chain_check_q;
+  logic purge_chain_done_q;
   logic purge_chain_start;
   index_t purge_index_q;
   kntb_port_t purge_source_q;
@@ -368,7 +372,15 @@ module kntb_tracker_engine
 
         // the head keeps its held data, then one error completion covers the rest of the read
         ENG_PURGE_LINK: begin
-          if (engine_status.held != '0) begin
+          if (purge_chain_check_q) begin
+            // A read that an error completion has ended already waits for its own end job, so
+            // the block leaves it alone. Otherwise it is cancelled here, before its answer.
+            if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored) begin
+              cancel_open[purge_source_q] = 1'b1;
+            end else begin
+              purge_exit = 1'b1;
+            end
+          end else if (engine_status.held != '0) begin
             engine_wants_slot = park_valid && credit_ok;
             if (engine_slot && park_valid && credit_ok) begin
               engine_emit = 1'b1;
@@ -444,10 +456,10 @@ module kntb_tracker_engine
               cancel_open[purge_source_q] = 1'b1;
               purge_source_advance = 1'b1;
             end
-          end else if (purge_own_q && !purge_fence_q && open_chain[purge_source_q]) begin
-            // a stall block ends the read being issued from its head, and the walk comes
-            // back here for the same source once the chain is cancelled
-            cancel_open[purge_source_q] = 1'b1;
+          end else if (purge_own_q && !purge_fence_q && open_chain[purge_source_q] &&
+                       !purge_chain_done_q) begin
+            // a stall block ends the read being issued from its head, then comes back here
+            // for the same source
             purge_chain_start = 1'b1;
             engine_entry_next = open_head[purge_source_q];
             engine_next = ENG_PURGE_LINK;
@@ -506,6 +518,8 @@ module kntb_tracker_engine
       purge_fence_q <= 1'b0;
       purge_walk_q <= 1'b0;
       purge_chain_q <= 1'b0;
+      purge_chain_check_q <= 1'b0;
+      purge_chain_done_q <= 1'b0;
       purge_source_q <= '0;
       purge_index_q <= '0;
       purge_done_q <= 1'b0;
@@ -525,6 +539,18 @@ module kntb_tracker_engine
         purge_walk_q <= !purge_own_q || purge_fence_q;
         purge_source_q <= '0;
         purge_index_q <= '0;
+      end
+      if (purge_chain_start) begin
+        purge_chain_check_q <= 1'b1;
+      end else if (engine_q == ENG_PURGE_LINK && status_fresh_q && !job_stale) begin
+        purge_chain_check_q <= 1'b0;
+      end
+      if (purge_chain_start) begin
+        purge_chain_done_q <= 1'b0;
+      end else if (purge_exit && purge_chain_q) begin
+        purge_chain_done_q <= 1'b1;
+      end else if (purge_source_advance) begin
+        purge_chain_done_q <= 1'b0;
       end
       if (purge_chain_start) begin
         purge_chain_q <= 1'b1;
@@ -591,6 +617,12 @@ module kntb_tracker_engine
   assign purge_done = purge_done_q;
   assign purge_port_active = purge_port_q;
   assign purge_own_active = purge_own_q;
+
+  // A stall block does not stop the lookup, except for the source whose read it is ending, so
+  // that no completion finishes that read's head in the cycle the engine selects it.
+  assign purge_block_hold = purge_own_q && !purge_fence_q &&
+      (engine_q == ENG_PURGE_OPEN || purge_chain_q);
+  assign purge_block_source = purge_source_q;
 
   assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};
 
