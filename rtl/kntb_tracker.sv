@@ -310,8 +310,18 @@ module kntb_tracker
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
   // a purge owns every entry in its scope until it is done, so their completions are dropped
-  assign purged_l1 = (purge_active && (purge_own_active || status_l1.source == purge_port_active)) ||
-      (purge_block_hold && status_l1.source == purge_block_source);
+  // the sources a purge holds, decoded from flops so the lookup only selects one bit
+  logic [NUM_PORTS-1:0] purged_sources;
+
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      purged_sources[source] = (purge_active &&
+          (purge_own_active || purge_port_active == kntb_port_t'(source))) ||
+          (purge_block_hold && purge_block_source == kntb_port_t'(source));
+    end
+  end
+
+  assign purged_l1 = purged_sources[status_l1.source];
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
       lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
   assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
