@@ -1777,7 +1777,9 @@ source holds fewer than 32 entries or fewer than 160 shared entries are in use. 
 after an allocation, whose charge is not yet counted, it requires one entry more of each
 (fewer than 31 or fewer than 159). Both forms are registered from the counts after the charge and
 release of the cycle before, and the pending allocation only selects between them, so an
-allocation made while it is high always finds a free entry. ``trk_egr_avail`` is low during
+allocation made while it is high always finds a free entry. An entry that stops being active
+leaves the counts one cycle later, which keeps the lookup's decision off the counters, so a
+released entry is offered again one cycle late but never early. ``trk_egr_avail`` is low during
 reset and in the first cycle after it. The own port never allocates. Entries in quarantine are
 charged to no source.
 
@@ -2024,12 +2026,16 @@ take.
 Timing
 ~~~~~~
 
-Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 110,832 cells, 21,905 of them
-flops, and 17,439 um2. With ideal clocks and before repair the worst setup slack is -340.8 ps, on
-the path from the engine's entry through the selection of its state and the engine's decision to
-the write of the entry state. The synthesis tool's estimate of the layout meets the 1,739 ps clock
-with 11 ps to spare. The next step to take is to read the engine's entry one cycle ahead, with a
-bypass for the write of the cycle before.
+Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 116,198 cells, 22,040 of them
+flops, and 17,720 um2. With ideal clocks and before repair the worst setup slack is -247.0 ps, on
+the path from the lookup's tag through the 256-way selection of the entry state and the lookup's
+decision to the job FIFO. The synthesis tool's estimate of the layout meets the 1,739 ps clock
+with 10 ps to spare. Lookup stage 1 reads, matches, decides and writes in one cycle, and every
+path that ends after its decision (job FIFO, entry writes, free FIFO, split-pool return) lies
+within about 100 ps of the worst, so the next step is to split that stage. In this run the
+allocation input has an input delay, so the path from the egress scheduler through the allocation
+is not seen. The allocation is registered to cut that path. The source counts take the release
+of an entry from a register, so the lookup's decision does not reach them.
 
 Verification
 ~~~~~~~~~~~~
@@ -2078,7 +2084,7 @@ entries kept in quarantine. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source and checks the reserves of the others.
 It then answers one read of a source at its reservation and one of the source in the shared pool,
-and checks ``trk_egr_avail`` in the cycle of each result against its own count of the entries held.
+and checks ``trk_egr_avail`` one cycle after each result against its own count of the entries held.
 
 Local unit
 ----------
