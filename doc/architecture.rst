@@ -348,13 +348,19 @@ Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_
 ``ctn_ing_fenced`` registered at the ingress input. The rules are applied in this order:
 
 - A header with the discard flag, and while fenced every header other than a completion, is dropped with its
-  cells and no error event. A completion the port had received before the fence is looked up and queued as
-  usual, because the tracker purge accounts for the bytes it queues. One whose entry the purge has already
-  released is dropped without an error event.
+  cells and no error event. A header with the discard flag takes the malformed route in stage 1, so a
+  completion cut by the fence is never looked up and the tracker does not count its bytes as queued. A
+  completion the port had received whole before the fence is looked up and queued as usual, because the
+  tracker purge accounts for the bytes it queues. One whose entry the purge has already released is dropped
+  without an error event.
 - While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
 - A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes
   to the local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped
   with its cells. Neither stage 4's posted counter nor ``ing_egr_posted_enq_seq`` counts a dropped write.
+- An error completion of the tracker toward an unavailable requester is dropped at the head of the result
+  stream and its operation credit returned. Queued, it would hold one of the buffer's synthesized
+  descriptors until the requester's own purge, and with events on two ports at once that purge waits for
+  this one.
 
 ``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts
 ignored at the receive side plus the header dropped by stage 4, at most three) and the request dropped because
@@ -439,8 +445,9 @@ segment, and segment read-back. Backpressure is random on the enqueue, drop and 
 containment phase follows: reads, writes and completions toward an unavailable port mixed with traffic to an
 available one, held completions toward an unavailable port (reported to the tracker as dropped, with their
 cell counts), the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
-while fenced, a TLP cut by the fence, and a TLP whose first beats arrive before the release and whose rest
-arrives after it. The testbench counts the drops it expects from its own model and compares them with
+while fenced, a TLP and a completion cut by the fence (the completion must not be looked up), tracker error
+completions toward an unavailable and an available port (the first dropped with its credit returned), and a
+TLP whose first beats arrive before the release and whose rest arrives after it. The testbench counts the drops it expects from its own model and compares them with
 ``ing_regs_drops``, and checks that the posted counters did not count dropped writes. It prints
 ``TEST PASSED`` or ``TEST FAILED``.
 
@@ -2087,9 +2094,20 @@ index order and takes each read at its head, following the successors to the las
        issued with no sub-request left in flight is answered from the fields of its last
        sub-request, which the tracker keeps per source. Every read being issued is cancelled.
    * - The own port, ``ctn_purge_fence`` clear (stall block)
-     - Only the reads being issued with no sub-request left in flight are answered, and every
-       read being issued is cancelled. Reads with a sub-request in flight are answered by their
-       timeout.
+     - There is no walk. Every read still being issued gets one CA completion for the bytes
+       not yet queued and is cancelled. A read with no sub-request left in flight is answered
+       from the fields of its last sub-request. Otherwise the engine reads the current head,
+       and unless an error completion has already ended the read (its own end job then
+       follows), cancels the read, so no further sub-request joins it. The head's held
+       completions are linked, the CA follows, and the head and every later entry go to
+       quarantine with their held completions freed, because the blocked host may still
+       answer them. Reads whose sub-requests were all issued are left to complete or time out.
+
+The tracker keeps the current head of the read each source is issuing, moved on at every
+promotion, so a block finds that read without a walk. While a block ends the read of one
+source, the lookup matches no entry of that source, so that no completion finishes the head in
+the cycle the engine selects it. A completion of that source arriving in those few cycles is
+dropped as unexpected, and its read ends by its timeout.
 
 The walk of 256 entries takes one step per entry and one step per held completion and per error
 completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
@@ -2149,7 +2167,10 @@ earlier than three ticks after the head was issued, that no entry is reused whil
 sub-request is outstanding or before its quarantine ends, and that generations advance 01, 10,
 11. It then purges a requester with six reads in flight, checking that the purge is done within
 2,048 cycles and that no completion of those reads is taken after it, and purges the own port,
-checking that every read in flight gets its answer and nothing stays held. After the drain it lets
+checking that every read in flight gets its answer and nothing stays held. A stall block of the
+own port follows while the completer leaves the sub-requests of one source unanswered, and every
+read being issued must get one CA for its bytes not yet queued and be cancelled, with its issued
+entries kept in quarantine. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source and checks the reserves of the others.
 It then answers one read of a source at its reservation and one of the source in the shared pool,

@@ -138,6 +138,7 @@ module kntb_ingress_lookup
   logic stage4_needs_trk;
   logic trk_op_head;
   logic trk_op_take;
+  logic trk_op_skip;
   logic synth_ok;
   logic synth_recent_q;
   kntb_desc_t op_desc;
@@ -195,7 +196,9 @@ module kntb_ingress_lookup
     stage1_next.bar2 = hq_lookup_entry.bar_hit.bar2;
     stage1_next.page_cross = ({1'b0, hdr.addr[PAGE_LOG2-1:2]} + request_dws) > (LEN_W + 1)'(1024);
 
-    if (hq_lookup_entry.malformed) begin
+    // A completion cut short by the fence must not reach the tracker, which would count
+    // its bytes as queued although the fence drops it.
+    if (hq_lookup_entry.malformed || hq_lookup_entry.discard) begin
       stage1_next.route = ROUTE_MALFORMED;
     end else if (hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) begin
       stage1_next.route = ROUTE_CPL;
@@ -584,7 +587,7 @@ module kntb_ingress_lookup
       if (trk_ing_result_valid) begin
         trk_fifo_write <= trk_fifo_write + 1'b1;
       end
-      if ((stage4_advance && stage4_needs_trk) || trk_op_take) begin
+      if ((stage4_advance && stage4_needs_trk) || trk_op_take || trk_op_skip) begin
         trk_fifo_read <= trk_fifo_read + 1'b1;
       end
     end
@@ -654,7 +657,13 @@ module kntb_ingress_lookup
   assign trk_op_head = !trk_fifo_empty && !trk_head.lookup;
   assign synth_ok = cbuf_ing_synth_ready && !synth_recent_q &&
       !(ing_cbuf_enq_valid && ing_cbuf_enq_op == ENQ_SYNTH);
-  assign trk_op_take = trk_op_head && stage5_free && (trk_head.action != TRK_DO_SYNTH || synth_ok);
+  // An error completion toward an unavailable requester is dropped here, as every other completion
+  // toward it is. Queued, it would hold one of the buffer's synthesized descriptors until that
+  // port's own purge, which can wait for this one.
+  assign trk_op_skip = trk_op_head && trk_head.action == TRK_DO_SYNTH &&
+      ctn_lookup_unavail[trk_head.source];
+  assign trk_op_take = trk_op_head && !trk_op_skip && stage5_free &&
+      (trk_head.action != TRK_DO_SYNTH || synth_ok);
 
   always_comb begin
     op_desc = '0;
@@ -685,7 +694,7 @@ module kntb_ingress_lookup
     end else begin
       held_valid_q <= hold_end || hold_drop_end;
       held_dropped_q <= hold_drop_end;
-      op_credit_q <= trk_op_take;
+      op_credit_q <= trk_op_take || trk_op_skip;
       synth_recent_q <= ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_SYNTH;
     end
   end

@@ -86,6 +86,7 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] open_cancelled_q;
   index_t open_tail_q[NUM_PORTS];
   index_t open_first_q[NUM_PORTS];
+  index_t open_head_q[NUM_PORTS];
   logic [BC_W-1:0] open_offset_q[NUM_PORTS];
 
   // engine state
@@ -290,6 +291,8 @@ module kntb_tracker
   logic purge_active;
   kntb_port_t purge_port_active;
   logic purge_own_active;
+  logic purge_block_hold;
+  kntb_port_t purge_block_source;
   logic late_release_l1;
   logic [TRK_RESERVE_W-1:0] piece_cells_l1;
   logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
@@ -307,7 +310,18 @@ module kntb_tracker
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
   // a purge owns every entry in its scope until it is done, so their completions are dropped
-  assign purged_l1 = purge_active && (purge_own_active || status_l1.source == purge_port_active);
+  // the sources a purge holds, decoded from flops so the lookup only selects one bit
+  logic [NUM_PORTS-1:0] purged_sources;
+
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      purged_sources[source] = (purge_active &&
+          (purge_own_active || purge_port_active == kntb_port_t'(source))) ||
+          (purge_block_hold && purge_block_source == kntb_port_t'(source));
+    end
+  end
+
+  assign purged_l1 = purged_sources[status_l1.source];
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
       lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
   assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
@@ -579,10 +593,13 @@ module kntb_tracker
       .open_chain         (open_valid_q & ~open_cancelled_q),
       .open_head_next     (open_head_next_q),
       .open_static        (open_static_q),
+      .open_head          (open_head_q),
       .purge_done         (trk_ctn_purge_done),
       .purge_active       (purge_active),
       .purge_port_active  (purge_port_active),
       .purge_own_active   (purge_own_active),
+      .purge_block_hold   (purge_block_hold),
+      .purge_block_source (purge_block_source),
       .trk_regs_err       (trk_regs_err)
   );
 
@@ -679,10 +696,18 @@ module kntb_tracker
       for (int source = 0; source < NUM_PORTS; source++) begin
         open_tail_q[source]   <= '0;
         open_first_q[source]  <= '0;
+        open_head_q[source]   <= '0;
         open_offset_q[source] <= '0;
       end
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
+        // the head of the chain being issued moves with every promotion
+        if (promote_valid && release_valid && release_index == open_head_q[source]) begin
+          open_head_q[source] <= promote_index;
+        end
+        if (alloc_fire && alloc_source == kntb_port_t'(source) && alloc_head && !alloc_cancelled) begin
+          open_head_q[source] <= alloc_index;
+        end
         if (alloc_fire && alloc_source == kntb_port_t'(source)) begin
           open_tail_q[source] <= alloc_index;
           open_valid_q[source] <= !alloc_entry_q.chain_last;

@@ -65,10 +65,13 @@ module kntb_tracker_engine
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [NUM_PORTS-1:0] open_head_next,
     input kntb_trk_static_t open_static[NUM_PORTS],
+    input logic [INDEX_W-1:0] open_head[NUM_PORTS],
     output logic purge_done,
     output logic purge_active,
     output kntb_port_t purge_port_active,
     output logic purge_own_active,
+    output logic purge_block_hold,
+    output kntb_port_t purge_block_source,
 
     output kntb_err_event_t trk_regs_err
 );
@@ -88,6 +91,10 @@ module kntb_tracker_engine
   logic purge_own_q;
   logic purge_fence_q;
   logic purge_walk_q;
+  logic purge_chain_q;
+  logic purge_chain_check_q;
+  logic purge_chain_done_q;
+  logic purge_chain_start;
   index_t purge_index_q;
   kntb_port_t purge_source_q;
   logic purge_last;
@@ -155,7 +162,7 @@ module kntb_tracker_engine
     purge_exit = 1'b0;
     purge_done_next = 1'b0;
     purge_source_advance = 1'b0;
-
+    purge_chain_start = 1'b0;
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
@@ -267,7 +274,7 @@ module kntb_tracker_engine
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
-              end else if (purge_walk_q) begin
+              end else if (purge_walk_q || purge_chain_q) begin
                 purge_exit = 1'b1;
               end else if (!engine_status.chain_last) begin
                 cancel_open[engine_status.source] = 1'b1;
@@ -365,7 +372,15 @@ module kntb_tracker_engine
 
         // the head keeps its held data, then one error completion covers the rest of the read
         ENG_PURGE_LINK: begin
-          if (engine_status.held != '0) begin
+          if (purge_chain_check_q) begin
+            // A read that an error completion has ended already waits for its own end job, so
+            // the block leaves it alone. Otherwise it is cancelled here, before its answer.
+            if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored) begin
+              cancel_open[purge_source_q] = 1'b1;
+            end else begin
+              purge_exit = 1'b1;
+            end
+          end else if (engine_status.held != '0) begin
             engine_wants_slot = park_valid && credit_ok;
             if (engine_slot && park_valid && credit_ok) begin
               engine_emit = 1'b1;
@@ -401,9 +416,16 @@ module kntb_tracker_engine
             engine_op.attr = ram_static.attr;
             engine_op.tc = ram_static.tc;
             engine_status_write = 1'b1;
-            engine_status_next.state = TRK_FREE;
-            release_valid = 1'b1;
-            release_index = engine_entry_q;
+            // a blocked host may still answer the head, so its tag waits in quarantine
+            if (purge_fence_q || engine_status.remaining == '0) begin
+              engine_status_next.state = TRK_FREE;
+              release_valid = 1'b1;
+              release_index = engine_entry_q;
+            end else begin
+              engine_status_next.state = TRK_QUARANTINE;
+              engine_status_next.head = 1'b0;
+              engine_status_next.age = '0;
+            end
             uncharge_valid = 1'b1;
             uncharge_source = engine_status.source;
             if (engine_status.has_successor) begin
@@ -434,6 +456,13 @@ module kntb_tracker_engine
               cancel_open[purge_source_q] = 1'b1;
               purge_source_advance = 1'b1;
             end
+          end else if (purge_own_q && !purge_fence_q && open_chain[purge_source_q] &&
+                       !purge_chain_done_q) begin
+            // a stall block ends the read being issued from its head, then comes back here
+            // for the same source
+            purge_chain_start = 1'b1;
+            engine_entry_next = open_head[purge_source_q];
+            engine_next = ENG_PURGE_LINK;
           end else begin
             cancel_open[purge_source_q] = open_chain[purge_source_q] &&
                 (purge_own_q || purge_source_q == purge_port_q);
@@ -449,7 +478,9 @@ module kntb_tracker_engine
       endcase
     end
 
-    if (purge_exit) begin
+    if (purge_exit && purge_chain_q) begin
+      engine_next = ENG_PURGE_OPEN;
+    end else if (purge_exit) begin
       engine_entry_next = purge_index_q + 1'b1;
       engine_next = purge_last ? ENG_PURGE_OPEN : ENG_PURGE;
     end
@@ -486,6 +517,9 @@ module kntb_tracker_engine
       purge_own_q <= 1'b0;
       purge_fence_q <= 1'b0;
       purge_walk_q <= 1'b0;
+      purge_chain_q <= 1'b0;
+      purge_chain_check_q <= 1'b0;
+      purge_chain_done_q <= 1'b0;
       purge_source_q <= '0;
       purge_index_q <= '0;
       purge_done_q <= 1'b0;
@@ -506,7 +540,23 @@ module kntb_tracker_engine
         purge_source_q <= '0;
         purge_index_q <= '0;
       end
-      if (purge_exit) begin
+      if (purge_chain_start) begin
+        purge_chain_check_q <= 1'b1;
+      end else if (engine_q == ENG_PURGE_LINK && status_fresh_q && !job_stale) begin
+        purge_chain_check_q <= 1'b0;
+      end
+      if (purge_chain_start) begin
+        purge_chain_done_q <= 1'b0;
+      end else if (purge_exit && purge_chain_q) begin
+        purge_chain_done_q <= 1'b1;
+      end else if (purge_source_advance) begin
+        purge_chain_done_q <= 1'b0;
+      end
+      if (purge_chain_start) begin
+        purge_chain_q <= 1'b1;
+      end else if (purge_exit && purge_chain_q) begin
+        purge_chain_q <= 1'b0;
+      end else if (purge_exit) begin
         purge_index_q <= purge_index_q + 1'b1;
       end
       if (purge_source_advance) begin
@@ -567,6 +617,12 @@ module kntb_tracker_engine
   assign purge_done = purge_done_q;
   assign purge_port_active = purge_port_q;
   assign purge_own_active = purge_own_q;
+
+  // A stall block does not stop the lookup, except for the source whose read it is ending, so
+  // that no completion finishes that read's head in the cycle the engine selects it.
+  assign purge_block_hold = purge_own_q && !purge_fence_q &&
+      (engine_q == ENG_PURGE_OPEN || purge_chain_q);
+  assign purge_block_source = purge_source_q;
 
   assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};
 

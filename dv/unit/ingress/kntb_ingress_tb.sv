@@ -11,6 +11,8 @@ module kntb_ingress_tb;
   localparam int unsigned SLOT_LOG2 = 20;
   localparam int unsigned SEG_LOG2 = 12;
   localparam logic [15:0] GOOD_ID_0 = 16'h0100;
+  // byte count that marks the completion cut by the fence
+  localparam logic [BC_W-1:0] CUT_BYTE_COUNT = BC_W'(4092);
   localparam logic [15:0] GOOD_ID_1 = 16'h2308;
   localparam logic [15:0] GOOD_ID_2 = 16'h2a10;
   localparam logic [15:0] BAD_ID = 16'h4000;
@@ -51,6 +53,8 @@ module kntb_ingress_tb;
   typedef struct {
     kntb_trk_result_t result;
     int lookups_before;
+    // an error completion toward an unavailable requester is dropped without an enqueue
+    bit skip;
   } trk_op_t;
 
   typedef struct {
@@ -219,6 +223,10 @@ module kntb_ingress_tb;
   int hold_ops = 0;
   int held_drops = 0;
   bit inject_ops = 1;
+  bit inject_hold = 0;
+  int forced_synth = -1;
+  int skipped_ops = 0;
+  int trk_ops_credited = 0;
   tlp_c sent[$];
   tlp_c pending[$];
   expect_t current_expect;
@@ -268,6 +276,8 @@ module kntb_ingress_tb;
       e.cells_only = 0;
       e.err = ERR_NONE;
       e.partial = t.partial;
+      // only a completion received whole is looked up
+      e.completion = e.completion && !t.partial;
       expected_fence_drops++;
     end else if (model_blocked && cls == CLS_NP && !completion) begin
       e.enq = 0;
@@ -534,7 +544,8 @@ module kntb_ingress_tb;
       end
       if (e.completion) begin
         check(ops_before_lookup.size() != 0, "completion without a tracker result");
-        check(trk_ops_done >= ops_before_lookup.pop_front(), $sformatf(
+        // every operation takes or drops in stream order and returns its credit as it does
+        check(trk_ops_credited >= ops_before_lookup.pop_front(), $sformatf(
               "tlp %0d left ahead of a tracker operation queued before its result", current_tlp.id));
         lookups_finished++;
       end
@@ -580,6 +591,10 @@ module kntb_ingress_tb;
       // tracker operations leave in stream order
       if (enq_valid && enq_ready && enq_op inside {ENQ_LINK, ENQ_FREE, ENQ_SYNTH}) begin
         trk_op_t op;
+        while (ops_expected.size() != 0 && ops_expected[0].skip) begin
+          void'(ops_expected.pop_front());
+          skipped_ops++;
+        end
         check(ops_expected.size() != 0, "tracker operation with none outstanding");
         op = ops_expected.pop_front();
         trk_ops_done++;
@@ -707,6 +722,7 @@ module kntb_ingress_tb;
       end
       if (trk_op_credit) begin
         trk_credits++;
+        trk_ops_credited++;
         check(trk_credits <= 4, "tracker operation credit returned twice");
       end
 
@@ -714,6 +730,8 @@ module kntb_ingress_tb;
       if (trk_lookup_valid && trk_lookup_ready) begin
         kntb_trk_result_t r;
         r = '0;
+        check(trk_lookup_hdr.byte_count != CUT_BYTE_COUNT,
+              "a completion cut by the fence was looked up in the tracker");
         if (trk_table.exists(
                 int'(trk_lookup_hdr.tag)
             ) && trk_table[int'(trk_lookup_hdr.tag)].hit) begin
@@ -749,12 +767,14 @@ module kntb_ingress_tb;
       enq_idx <= kntb_desc_idx_t'($urandom);
       synth_ready <= $urandom_range(0, 3) != 0;
       // the tracker puts its own operations between lookup results, within its credits
-      if (inject_ops && trk_credits > 0 && $urandom_range(0, 11) == 0) begin
+      if (!inject_hold && trk_credits > 0 &&
+          ((inject_ops && $urandom_range(0, 11) == 0) || forced_synth >= 0)) begin
         trk_op_t op;
         op.result = '0;
         op.result.source = kntb_port_t'($urandom_range(0, NUM_PORTS - 1));
         op.result.desc_idx = kntb_desc_idx_t'($urandom);
-        case ($urandom_range(0, 2))
+        if (forced_synth >= 0) op.result.source = kntb_port_t'(forced_synth);
+        case (forced_synth >= 0 ? 2 : $urandom_range(0, 2))
           0: op.result.action = TRK_DO_LINK;
           1: op.result.action = TRK_DO_FREE;
           default: begin
@@ -769,6 +789,8 @@ module kntb_ingress_tb;
           end
         endcase
         op.lookups_before = lookups_pushed;
+        op.skip = op.result.action == TRK_DO_SYNTH && model_unavail[op.result.source];
+        forced_synth = -1;
         ops_expected.push_back(op);
         trk_ops_injected++;
         trk_credits--;
@@ -1012,7 +1034,20 @@ module kntb_ingress_tb;
     repeat (4) @(negedge clk);
   endtask
 
+  function automatic bit only_skips_left();
+    foreach (ops_expected[i]) begin
+      if (!ops_expected[i].skip) return 0;
+    end
+    return trk_credits == 4;
+  endfunction
+
+  // tracker operations are let out before the availability changes, so each is known to be
+  // queued or dropped
   task automatic set_containment(bit fence, logic [NUM_PORTS-1:0] unavailable, bit block);
+    inject_hold = 1;
+    while (ops_expected.size() != 0 && !only_skips_left()) @(negedge clk);
+    skipped_ops += ops_expected.size();
+    ops_expected = {};
     @(negedge clk);
     fenced = fence;
     unavail = unavailable;
@@ -1020,6 +1055,7 @@ module kntb_ingress_tb;
     model_unavail = unavailable;
     model_blocked = block;
     repeat (2) @(negedge clk);
+    inject_hold = 0;
   endtask
 
   task automatic containment_phase();
@@ -1031,6 +1067,11 @@ module kntb_ingress_tb;
     // writes and completions are dropped, and port 2 is served as before
     wait_drained();
     set_containment(0, 4'b0001, 0);
+    // an error completion of the tracker toward port 0, then one toward port 2
+    forced_synth = 0;
+    while (forced_synth >= 0) @(negedge clk);
+    forced_synth = 2;
+    while (forced_synth >= 0) @(negedge clk);
     for (int i = 0; i < 60; i++) begin
       case (i % 6)
         0: send(make_tlp(TLP_MWR, slot_addr(0, 64'(i) * 64), 4, GOOD_ID_0, HIT_BAR2));
@@ -1119,6 +1160,22 @@ module kntb_ingress_tb;
     join_none
     send(t);
     send(make_tlp(TLP_MWR, slot_addr(0, 64'h9000), 4, GOOD_ID_0, HIT_BAR2), 1);
+    wait_drained();
+
+    // a completion cut by the fence is dropped before its tracker lookup
+    set_containment(0, 4'b0000, 0);
+    t = make_cpl(1, TAG_W'(4), 128);
+    t.hdr.byte_count = CUT_BYTE_COUNT;
+    t.partial = 1;
+    start = beats_driven;
+    fork
+      begin
+        while (beats_driven < start + 3) @(negedge clk);
+        fenced = 1'b1;
+      end
+    join_none
+    send(t);
+    send(make_cpl(1, TAG_W'(6), 4), 1);
     wait_drained();
 
     // after release the rest of a tlp that began while fenced is ignored, and the next
@@ -1344,7 +1401,9 @@ module kntb_ingress_tb;
       begin
         while (pending.size() != 0 || current_valid) @(negedge clk);
         inject_ops = 0;
-        while (ops_expected.size() != 0) @(negedge clk);
+        while (ops_expected.size() != 0 && !only_skips_left()) @(negedge clk);
+        skipped_ops += ops_expected.size();
+        ops_expected = {};
       end
       begin
         repeat (20000) @(negedge clk);
@@ -1375,9 +1434,11 @@ module kntb_ingress_tb;
     end
     check(ops_expected.size() == 0 && trk_credits == 4, "tracker operations outstanding");
     check(held_expected.size() == 0, "held descriptors not reported to the tracker");
-    check(synth_ops > 5 && hold_ops > 5 && held_drops > 5 && trk_ops_done > 20, $sformatf(
-          "too few tracker operations: %0d error completions, %0d holds, %0d held drops, %0d in all",
+    check(synth_ops > 5 && hold_ops > 5 && held_drops > 5 && trk_ops_done > 20 && skipped_ops > 0,
+          $sformatf(
+          "too few tracker operations: %0d error completions, %0d dropped, %0d holds, %0d held drops, %0d in all",
           synth_ops,
+          skipped_ops,
           hold_ops,
           held_drops,
           trk_ops_done
@@ -1387,6 +1448,8 @@ module kntb_ingress_tb;
              sent.size(), enq_count, drop_count, checks, errors);
     $display("fence drops %0d blocked drops %0d unavailable %0d", observed_fence_drops,
              observed_block_drops, unavailable_errors());
+    $display("tracker operations %0d, error completions %0d, dropped toward unavailable ports %0d",
+             trk_ops_done, synth_ops, skipped_ops);
     if (errors == 0 && sent.size() > 0 && checks > 1000) begin
       $display("TEST PASSED");
       $finish;
