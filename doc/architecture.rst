@@ -1327,7 +1327,8 @@ port x covers these heads:
 
 A covered head is masked from the scheduler and popped from its prefetch class, one per source per
 cycle, in a cycle in which the data side frees nothing to that source. Its descriptor is freed in the
-source buffer. A dropped posted write counts as retired for the ordering engine, like one that was
+source buffer. A head with data of which no piece has been granted is freed with
+``egr_cbuf_free_cells``, so the buffer also releases its cells, none of which has been read. A dropped posted write counts as retired for the ordering engine, like one that was
 sent. A read dropped by a purge of this port is freed with ``egr_cbuf_free_answer``, so the local
 unit of its source answers it with a CA completion, unless its first sub-request has already left,
 because the tracker then owns the answer. Frees of the data side and of the purge leave through one
@@ -1340,8 +1341,9 @@ until ``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed a
 purge of this port the scheduler grants nothing, the internal source included, until
 ``ctn_egr_unavail[PORT]`` falls. Pieces granted before the purge are still sent by the data side.
 
-Descriptors freed by a purge are freed without their cells, so the cells of a dropped head that were
-not yet read are not reclaimed in this build.
+A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a cut
+completion) is freed without its cells, because the cells of the granted pieces have been read and
+freed. Its cells that were not yet read are therefore not reclaimed in this build.
 
 Tracker cancel
 ~~~~~~~~~~~~~~
@@ -1410,7 +1412,8 @@ credits. Further
 runs purge queued posted writes under a waiting read and completion, and fence the port in
 mid-traffic. A fence purge of source 3 is applied while all credits are withheld, with posted writes
 and reads of source 3 prefetched and a completion of source 3 held. Every prefetched posted write
-and read of source 3 must be freed and never sent, the completion and the other sources must drain
+and read of source 3 must be freed and never sent, a head with data of which no piece was sent must
+be freed with its cells, none of which may have been read, the completion and the other sources must drain
 after the credits return, and exactly one done pulse must follow. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never

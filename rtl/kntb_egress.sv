@@ -30,6 +30,7 @@ module kntb_egress
   output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
   output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
   output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
 
   // posted enqueue counts of every source toward this port, and posted
   // writes toward it that a purge freed in the source buffers
@@ -166,6 +167,8 @@ module kntb_egress
   logic [NUM_PORTS-1:0] drain_free;
   kntb_desc_idx_t [NUM_PORTS-1:0] drain_free_idx;
   logic [NUM_PORTS-1:0] drain_free_answer;
+  logic [NUM_PORTS-1:0] drain_free_cells;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] piece_sent_q;
   logic [NUM_PORTS-1:0] xmit_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
@@ -590,12 +593,15 @@ module kntb_egress
   // data side frees nothing there. The wait lets pops that were in flight at
   // the purge reach the prefetch count before it is trusted to be empty. A
   // read whose first sub-request has left is freed without an answer,
-  // because the tracker answers it.
+  // because the tracker answers it. A head with data of which no piece was
+  // granted is freed with its cells, as none of them has been read. One with
+  // pieces granted is freed without, and its unread cells are lost.
   always_comb begin
     drain_pop = '0;
     drain_free = '0;
     drain_free_idx = '0;
     drain_free_answer = '0;
+    drain_free_cells = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
         if ((drain[source][cls] || ((cls == int'(CLS_NP)) && cancel_drop[source])) &&
@@ -605,6 +611,8 @@ module kntb_egress
           drain_free[source] = 1'b1;
           drain_free_idx[source] = head_idx[source][cls];
           drain_free_answer[source] = (cls == int'(CLS_NP)) && head_piece[source][cls].chain_first;
+          drain_free_cells[source] = !piece_sent_q[source][cls] &&
+              tlp_has_data(head_desc[source][cls].tlp_type);
         end
       end
     end
@@ -671,12 +679,30 @@ module kntb_egress
     end
   end
 
+  // heads with a piece granted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_sent_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (head_pop[source][cls]) begin
+            piece_sent_q[source][cls] <= 1'b0;
+          end else if (head_advance[source][cls]) begin
+            piece_sent_q[source][cls] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // buffer frees from the data side and the purge, merged into one flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_cbuf_free_valid <= '0;
       egr_cbuf_free_idx <= '0;
       egr_cbuf_free_answer <= '0;
+      egr_cbuf_free_cells <= '0;
     end else begin
       egr_cbuf_free_valid <= xmit_free_valid | drain_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
@@ -684,6 +710,8 @@ module kntb_egress
             drain_free_idx[source];
         egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
             (drain_free_answer[source] && own_hold);
+        egr_cbuf_free_cells[source] <= !xmit_free_valid[source] && drain_free[source] &&
+            drain_free_cells[source] && !(drain_free_answer[source] && own_hold);
       end
     end
   end

@@ -45,6 +45,7 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] egr_cbuf_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx;
   logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
+  logic [NUM_PORTS-1:0] egr_cbuf_free_cells;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
@@ -110,6 +111,7 @@ module kntb_egress_tb;
     .egr_cbuf_free_valid        (egr_cbuf_free_valid),
     .egr_cbuf_free_idx          (egr_cbuf_free_idx),
     .egr_cbuf_free_answer       (egr_cbuf_free_answer),
+    .egr_cbuf_free_cells        (egr_cbuf_free_cells),
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
     .cbuf_egr_purged_posted     (cbuf_egr_purged_posted),
     .local_egr_valid            (local_egr_valid),
@@ -275,6 +277,7 @@ module kntb_egress_tb;
   int cell_live[NUM_PORTS][NUM_CELLS];
   int fence_cycle;
   int purged_writes;
+  int cells_reclaimed;
   int last_np_beat;
   int pop_requests[NUM_PORTS][NUM_CLASSES];
   int pop_empties[NUM_PORTS][NUM_CLASSES];
@@ -282,6 +285,8 @@ module kntb_egress_tb;
 
   // containment
   kntb_class_e idx_class[NUM_PORTS][NUM_DESCS];
+  int idx_cells[NUM_PORTS][NUM_DESCS][$];
+  logic idx_freed_cells[NUM_PORTS][NUM_DESCS];
   logic answer_allowed;
   int purge_dones;
   logic [NUM_PORTS-1:0] source_closed;
@@ -500,6 +505,9 @@ module kntb_egress_tb;
     if (cls == CLS_P) tlp.writes_before[source]--;
     tlp.idx = free_idx[source].pop_front();
     idx_class[source][tlp.idx] = cls;
+    idx_cells[source][tlp.idx].delete();
+    for (int i = 0; i < cells; i++) idx_cells[source][tlp.idx].push_back(int'(desc.cells[i]));
+    idx_freed_cells[source][tlp.idx] = 1'b0;
     by_id[id_of(source, serial)] = tlp;
     outstanding++;
 
@@ -986,6 +994,17 @@ module kntb_egress_tb;
             fail("read purged toward the own port freed without an answer");
           if (!idx_busy[q][egr_cbuf_free_idx[q]])
             fail($sformatf("descriptor %0d of source %0d freed twice", egr_cbuf_free_idx[q], q));
+          // a free with cells releases every cell, so none may have been read yet
+          if (egr_cbuf_free_cells[q]) begin
+            if (egr_cbuf_free_answer[q]) fail("descriptor freed with its cells and answered");
+            foreach (idx_cells[q][egr_cbuf_free_idx[q]][i]) begin
+              if (cell_live[q][idx_cells[q][egr_cbuf_free_idx[q]][i]] == 0)
+                fail($sformatf("descriptor %0d of source %0d freed with a cell already read",
+                               egr_cbuf_free_idx[q], q));
+              else cell_live[q][idx_cells[q][egr_cbuf_free_idx[q]][i]]--;
+            end
+          end
+          idx_freed_cells[q][egr_cbuf_free_idx[q]] = egr_cbuf_free_cells[q];
           idx_busy[q][egr_cbuf_free_idx[q]] = 1'b0;
           free_idx[q].push_back(egr_cbuf_free_idx[q]);
         end
@@ -1302,6 +1321,11 @@ module kntb_egress_tb;
       tlp = by_id[keys[i]];
       if (idx_busy[tlp.source][tlp.idx])
         fail($sformatf("purged head %0d of source %0d not freed", tlp.serial, tlp.source));
+      else if (tlp_has_data(tlp.desc.tlp_type) && !write_piece.exists(keys[i]) &&
+               !cpl_piece.exists(keys[i]) && !idx_freed_cells[tlp.source][tlp.idx])
+        fail($sformatf("purged head %0d of source %0d freed without its cells", tlp.serial,
+                       tlp.source));
+      else if (idx_freed_cells[tlp.source][tlp.idx]) cells_reclaimed++;
       by_id.delete(keys[i]);
       outstanding--;
       if (tlp.tlp_class == CLS_P) writes_sent[tlp.source]++;
@@ -1554,6 +1578,7 @@ module kntb_egress_tb;
     for (int q = 0; q < NUM_PORTS; q++) for (int c = 0; c < NUM_CELLS; c++) cell_live[q][c] = 0;
     fence_cycle = 0;
     purged_writes = 0;
+    cells_reclaimed = 0;
     cbuf_egr_purged_posted = '0;
     ctn_egr_fenced = 1'b0;
     ctn_egr_unavail = '0;
@@ -1690,6 +1715,8 @@ module kntb_egress_tb;
     contain_own_phase();
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
+    $display("purged heads freed with their cells: %0d", cells_reclaimed);
+    if (cells_reclaimed == 0) fail("no purged head was freed with its cells");
 
     // back-to-back one-dw tlps of one source and class
     credit_limit_hdr = 64;
