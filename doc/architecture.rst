@@ -1334,6 +1334,34 @@ unit of its source answers it with a CA completion, unless its first sub-request
 because the tracker then owns the answer. Frees of the data side and of the purge leave through one
 register per source.
 
+A fence purge of a peer x also marks the completions of x that waited for a purged write. In the
+cycle the purge is registered, the egress latches the retire count of x (with a write granted in that
+cycle counted) and the enqueue count of x. Until x is available again, a completion head of x is
+marked when its stamp lies in that latched window, that is when it was unmet at the purge, and it does
+not have order_free set. The mark is worked out from the head in the cycle it is loaded and registered.
+A marked head cannot be met before the purged writes of x have been counted, which takes at least two
+cycles longer, so it is never granted before its mark is known.
+
+.. table:: Outcome of a marked completion head
+
+   =============================================== ==========================================================
+   Marked head                                     Outcome
+   =============================================== ==========================================================
+   first marked completion of its read, status SC  sent as a Cpl with status CA and length 0, with its own
+                                                   byte count and lower address, then dropped
+   first marked completion of its read, error      sent unchanged
+   a later completion of a read already answered   dropped, never sent
+   =============================================== ==========================================================
+
+A read is named by its tag. The egress keeps one bit per tag and peer, cleared at the fence purge, set
+when a marked completion that does not finish its read is sent as CA, and cleared when the completion
+that finishes the read is dropped. That is the last data completion of the read or the CA completion
+that the tracker of x queues for it. A completion finishes its read when it is an error completion,
+has no data, or its byte count is not larger than its payload bytes less lower address[1:0]. A
+converted head needs header credits only. It is handed to the data side as a piece without cells that
+is not the last, so the data side does not free it, and the head is then dropped like a covered head.
+Dropped marked heads are freed with their cells.
+
 The done pulse is sent once the purge was registered at least four cycles ago and every covered
 prefetch class is empty, counting descriptors requested and not yet answered. The wait lets pops that
 were in flight at the purge reach that count. Covered heads are still dropped after the done pulse,
@@ -1414,7 +1442,11 @@ mid-traffic. A fence purge of source 3 is applied while all credits are withheld
 and reads of source 3 prefetched and a completion of source 3 held. Every prefetched posted write
 and read of source 3 must be freed and never sent, a head with data of which no piece was sent must
 be freed with its cells, none of which may have been read, the completion and the other sources must drain
-after the credits return, and exactly one done pulse must follow. A fill run queues 24 posted writes
+after the credits return, and exactly one done pulse must follow. A stale run then fences source 2
+with four of its posted writes held by credits and four completions stamped behind them: two of one
+read, an error completion and one of another read. The first and the last must leave as CA without
+data with their own byte count and lower address, the second must be freed with its cells and never
+sent, and the error completion must leave unchanged. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
@@ -1443,8 +1475,11 @@ Limitations
 ~~~~~~~~~~~
 
 While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises,
-and pieces already granted are still sent. Completions of a contained source whose stamp was unmet
-at the purge are not yet marked, so they leave as successful completions. The completion tail join is not built, so a
+and pieces already granted are still sent. Reads of one requester host are told apart by their tag
+alone, so two marked reads toward one peer that carry the same tag under different requester IDs are
+taken as one, and the second gets no answer from the egress. The marks end when the peer is released,
+so a marked completion still queued at the release leaves unchanged. MSI-X writes of the internal
+source stamped behind a purged write are not cancelled by the egress. The completion tail join is not built, so a
 completion that is not the last of its read and ends off the requester's read completion boundary
 (a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
 end, and only the pieces cut by the egress are guaranteed to end on the boundary. The internal

@@ -173,6 +173,27 @@ module kntb_egress
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
 
+  logic [NUM_PORTS-1:0] mark_armed_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_enq_q;
+  logic [NUM_PORTS-1:0][(1 << TAG_W)-1:0] mark_answered_read_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_stamp;
+  logic [NUM_PORTS-1:0] mark_order_free;
+  logic [NUM_PORTS-1:0][LEN_W-1:0] mark_length;
+  logic [NUM_PORTS-1:0][1:0] mark_lower_addr;
+  kntb_cpl_status_e [NUM_PORTS-1:0] mark_status;
+  kntb_tlp_type_e [NUM_PORTS-1:0] mark_type;
+  logic [NUM_PORTS-1:0][BC_W-1:0] mark_byte_count;
+  logic [NUM_PORTS-1:0][TAG_W-1:0] mark_tag;
+  logic [NUM_PORTS-1:0] mark_hit_q;
+  logic [NUM_PORTS-1:0] mark_error_q;
+  logic [NUM_PORTS-1:0] mark_final_q;
+  logic [NUM_PORTS-1:0] mark_answered_q;
+  logic [NUM_PORTS-1:0] mark_sent_q;
+  logic [NUM_PORTS-1:0] mark_convert;
+  logic [NUM_PORTS-1:0] mark_drop;
+  logic grant_convert;
+
   logic cancel_valid_q;
   kntb_port_t cancel_source_q;
   logic [TRK_W-1:0] cancel_index_q;
@@ -346,6 +367,11 @@ module kntb_egress
           head_cand[source][cls].data_need = head_data_need[source][cls];
           head_cand[source][cls].cost = head_cost[source][cls];
           head_cand[source][cls].reserve_cells = head_piece[source][cls].reserve_cells;
+          if ((cls == int'(CLS_CPL)) && mark_convert[source]) begin
+            head_cand[source][cls].data_need = '0;
+            head_cand[source][cls].cost = HEADER_ONLY_COST;
+            head_cand[source][cls].reserve_cells = '0;
+          end
         end
       end
     end
@@ -392,14 +418,29 @@ module kntb_egress
         end
       end
     end
+
+    // A marked completion leaves as a completer abort without data. The data
+    // side must not free its descriptor, because the purge drain frees it
+    // with its cells once it has been granted.
+    if (grant_convert) begin
+      grant_desc.tlp_type = TLP_CPL;
+      grant_desc.cpl_status = CPL_CA;
+      grant_desc.poisoned = 1'b0;
+      grant_piece.dws = '0;
+      grant_piece.cells = '0;
+      grant_piece.num_cells = '0;
+      grant_piece.first_dw = '0;
+      grant_piece.last = 1'b0;
+    end
   end
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        head_pop[source][cls] = (grant[source][cls] && head_piece[source][cls].last) ||
-            drain_pop[source][cls];
-        head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last;
+        head_pop[source][cls] = (grant[source][cls] && head_piece[source][cls].last &&
+            !((cls == int'(CLS_CPL)) && mark_convert[source])) || drain_pop[source][cls];
+        head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last &&
+            !((cls == int'(CLS_CPL)) && mark_convert[source]);
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
     end
@@ -567,6 +608,7 @@ module kntb_egress
       if (purge_active_q[port]) begin
         drain = drain | purge_cover[port];
       end
+      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port];
     end
 
     // one done per cycle, lowest port first
@@ -641,6 +683,128 @@ module kntb_egress
           purge_busy_q[port] <= 1'b0;
         end else if (purge_wait_q[port] != '0) begin
           purge_wait_q[port] <= purge_wait_q[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // stale completions of a fenced peer
+  // The outstanding window of the peer is latched at its fence purge, with a
+  // write granted in that cycle counted and before any purged write reaches
+  // the retire count. A completion head whose stamp
+  // lies in that window waited for a purged write and is marked. The mark of
+  // the current head is registered, and a marked head cannot be met before
+  // the purged writes have been counted, so it is never granted unmarked.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_armed_q <= '0;
+      mark_retired_q <= '0;
+      mark_enq_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (purge_q[source] && purge_fence_q && (source != PORT)) begin
+          mark_armed_q[source] <= 1'b1;
+          mark_retired_q[source] <= egr_local_retired_seq[source] + SEQ_W'(retire[source]);
+          mark_enq_q[source] <= ing_egr_posted_enq_seq[source];
+        end else if (!unavail_q[source]) begin
+          mark_armed_q[source] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // fields of the completion head in the next cycle
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (head_load[source][CLS_CPL]) begin
+        mark_stamp[source] = head_next[source][CLS_CPL].desc.stamp;
+        mark_order_free[source] = head_next[source][CLS_CPL].desc.order_free;
+        mark_length[source] = head_next[source][CLS_CPL].desc.length;
+        mark_lower_addr[source] = head_next[source][CLS_CPL].desc.lower_addr[1:0];
+        mark_status[source] = head_next[source][CLS_CPL].desc.cpl_status;
+        mark_type[source] = head_next[source][CLS_CPL].desc.tlp_type;
+        mark_byte_count[source] = head_next[source][CLS_CPL].desc.byte_count;
+        mark_tag[source] = head_next[source][CLS_CPL].desc.tag;
+      end else begin
+        mark_stamp[source] = head_desc[source][CLS_CPL].stamp;
+        mark_order_free[source] = head_desc[source][CLS_CPL].order_free;
+        mark_length[source] = head_desc[source][CLS_CPL].length;
+        mark_lower_addr[source] = head_desc[source][CLS_CPL].lower_addr[1:0];
+        mark_status[source] = head_desc[source][CLS_CPL].cpl_status;
+        mark_type[source] = head_desc[source][CLS_CPL].tlp_type;
+        mark_byte_count[source] = head_desc[source][CLS_CPL].byte_count;
+        mark_tag[source] = head_desc[source][CLS_CPL].tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_hit_q <= '0;
+      mark_error_q <= '0;
+      mark_final_q <= '0;
+      mark_answered_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        kntb_seq_t ahead;
+        kntb_seq_t window;
+        logic [BC_W+1:0] payload_bytes;
+        logic error;
+        ahead = mark_stamp[source] - mark_retired_q[source];
+        window = mark_enq_q[source] - mark_retired_q[source];
+        payload_bytes = (BC_W + 2)'({length_dws(mark_length[source]), 2'b00}) -
+            (BC_W + 2)'(mark_lower_addr[source]);
+        error = mark_status[source] != CPL_SC;
+        mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !mark_order_free[source] &&
+            (ahead != '0) && (ahead <= window);
+        mark_error_q[source] <= error;
+        mark_final_q[source] <= error || !tlp_has_data(mark_type[source]) ||
+            ((BC_W + 2)'(mark_byte_count[source]) <= payload_bytes);
+        mark_answered_q[source] <= mark_answered_read_q[source][mark_tag[source]];
+      end
+    end
+  end
+
+  // The first marked completion of a read leaves as one completer abort with
+  // its own byte count and lower address, and every later one of that read
+  // is dropped. Its read is remembered by tag until the final completion of
+  // the read is dropped. An error completion that is the first marked one of
+  // its read is sent unchanged.
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      mark_drop[source] = head_valid[source][CLS_CPL] && mark_hit_q[source] &&
+          (mark_answered_q[source] || mark_sent_q[source]);
+      mark_convert[source] = head_valid[source][CLS_CPL] && mark_hit_q[source] &&
+          !mark_answered_q[source] && !mark_sent_q[source] && !mark_error_q[source];
+    end
+  end
+
+  always_comb begin
+    grant_convert = 1'b0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      grant_convert = grant_convert | (grant[source][CLS_CPL] && mark_convert[source]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_sent_q <= '0;
+      mark_answered_read_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (head_pop[source][CLS_CPL]) begin
+          mark_sent_q[source] <= 1'b0;
+        end else if (grant[source][CLS_CPL] && mark_convert[source]) begin
+          mark_sent_q[source] <= 1'b1;
+        end
+
+        if (purge_q[source] && purge_fence_q) begin
+          mark_answered_read_q[source] <= '0;
+        end else if (grant[source][CLS_CPL] && mark_convert[source] && !mark_final_q[source]) begin
+          mark_answered_read_q[source][head_desc[source][CLS_CPL].tag] <= 1'b1;
+        end else if (drain_pop[source][CLS_CPL] && mark_drop[source] && mark_answered_q[source] &&
+                     mark_final_q[source]) begin
+          mark_answered_read_q[source][head_desc[source][CLS_CPL].tag] <= 1'b0;
         end
       end
     end

@@ -15,7 +15,13 @@ module kntb_egress_checker
   input logic [NUM_PORTS-1:0] purge_fence_held_q,
   input logic [NUM_PORTS-1:0] purge_finish,
   input logic grant_valid,
-  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant,
+  input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+  input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+  input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+  input logic [NUM_PORTS-1:0] mark_armed_q,
+  input logic [NUM_PORTS-1:0] mark_convert,
+  input logic [NUM_PORTS-1:0] mark_drop
 );
 
   localparam int unsigned PURGE_LIMIT = 2048;
@@ -77,6 +83,23 @@ module kntb_egress_checker
     a_fenced_source_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
         closed_q[port] |-> !grant[port][CLS_P] && !grant[port][CLS_NP]);
+
+    // a free with cells is a plain free
+    a_free_cells_plain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egr_cbuf_free_cells[port] |-> egr_cbuf_free_valid[port] && !egr_cbuf_free_answer[port]);
+
+    // marks only while armed by a fence purge of that peer, and a dropped head is never granted
+    a_mark_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (mark_convert[port] || mark_drop[port]) |-> mark_armed_q[port] && (port != PORT));
+
+    a_mark_drop_not_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mark_drop[port] |-> !grant[port][CLS_CPL]);
+
+    a_mark_one_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) !(mark_convert[port] && mark_drop[port]));
   end
 
   a_own_port_quiet :
@@ -88,20 +111,37 @@ module kntb_egress_checker
   c_own_purge :
   cover property (@(posedge clk) disable iff (!rst_n) purge_finish[PORT]);
 
+  logic [NUM_PORTS-1:0] convert_grant;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      convert_grant[port] = grant[port][CLS_CPL] && mark_convert[port];
+    end
+  end
+
+  c_mark_convert :
+  cover property (@(posedge clk) disable iff (!rst_n) |convert_grant);
+
 endmodule
 
 bind kntb_egress kntb_egress_checker #(
     .PORT(PORT)
 ) u_egress_checker (
-  .clk               (clk),
-  .rst_n             (rst_n),
-  .ctn_egr_purge     (ctn_egr_purge),
-  .egr_ctn_purge_done(egr_ctn_purge_done),
-  .unavail_q         (unavail_q),
-  .purge_q           (purge_q),
-  .purge_busy_q      (purge_busy_q),
-  .purge_fence_held_q(purge_fence_held_q),
-  .purge_finish      (purge_finish),
-  .grant_valid       (grant_valid),
-  .grant             (grant)
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .ctn_egr_purge       (ctn_egr_purge),
+  .egr_ctn_purge_done  (egr_ctn_purge_done),
+  .unavail_q           (unavail_q),
+  .purge_q             (purge_q),
+  .purge_busy_q        (purge_busy_q),
+  .purge_fence_held_q  (purge_fence_held_q),
+  .purge_finish        (purge_finish),
+  .grant_valid         (grant_valid),
+  .grant               (grant),
+  .egr_cbuf_free_valid (egr_cbuf_free_valid),
+  .egr_cbuf_free_answer(egr_cbuf_free_answer),
+  .egr_cbuf_free_cells (egr_cbuf_free_cells),
+  .mark_armed_q        (mark_armed_q),
+  .mark_convert        (mark_convert),
+  .mark_drop           (mark_drop)
 );

@@ -278,6 +278,9 @@ module kntb_egress_tb;
   int fence_cycle;
   int purged_writes;
   int cells_reclaimed;
+  logic stale_convert[int];
+  logic data_completions;
+  int stale_converted;
   int last_np_beat;
   int pop_requests[NUM_PORTS][NUM_CLASSES];
   int pop_empties[NUM_PORTS][NUM_CLASSES];
@@ -469,7 +472,7 @@ module kntb_egress_tb;
         desc.stamp = kntb_seq_t'(writes_enqueued[source]);
       end
       default: begin
-        desc.tlp_type = ($urandom_range(0, 3) == 0) ? TLP_CPL : TLP_CPLD;
+        desc.tlp_type = ($urandom_range(0, 3) == 0 && !data_completions) ? TLP_CPL : TLP_CPLD;
         desc.stamp = kntb_seq_t'(writes_enqueued[source]);
         desc.order_free = order_free;
         desc.attr.ro = order_free;
@@ -594,6 +597,23 @@ module kntb_egress_tb;
     if (source_closed[source] && cls != CLS_CPL)
       fail($sformatf("request of source %0d sent after its fence purge", source));
 
+    if (stale_convert.exists(key)) begin
+      if (hdr.tlp_type != TLP_CPL || hdr.cpl_status != CPL_CA || hdr.length != '0 ||
+          hdr.tag != tlp.desc.tag || hdr.byte_count != tlp.desc.byte_count ||
+          hdr.lower_addr != tlp.desc.lower_addr)
+        fail($sformatf("stale completion %0d not sent as a completer abort with its own counts",
+                       serial));
+      stale_convert.delete(key);
+      stale_converted++;
+      pieces_sent++;
+      credit_used_hdr[cls]++;
+      credit_return_hdr[cls].push_back(1);
+      credit_return_data[cls].push_back(0);
+      by_id.delete(key);
+      outstanding--;
+      tlps_sent++;
+      return;
+    end
     if (!tlp.internal) sent_by_class[source][cls]++;
     credit_used_hdr[cls]++;
     if (tlp_has_data(hdr.tlp_type)) credit_used_data[cls] += credits_of(dws);
@@ -809,6 +829,7 @@ module kntb_egress_tb;
       fail($sformatf("completion piece of unknown requester %h", piece.hdr.requester_id));
       return;
     end
+    if (stale_convert.exists(key)) return;
     tlp = by_id[key];
     cut_completion(tlp.desc, pieces);
     index = cpl_issue_piece.exists(key) ? cpl_issue_piece[key] : 0;
@@ -1370,6 +1391,82 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // the last completion enqueued, made part of a read named by its tag
+  task automatic restamp_completion(input int source, input int tag, input int byte_count,
+                                    input kntb_cpl_status_e status, output int key);
+    kntb_desc_t desc;
+    desc = voq[source][CLS_CPL][$];
+    key = id_of(source, int'(desc.requester_id[13:0]));
+    desc.tag = TAG_W'(tag);
+    desc.byte_count = BC_W'(byte_count);
+    desc.lower_addr = '0;
+    desc.cpl_status = status;
+    if (status != CPL_SC) begin
+      desc.tlp_type = TLP_CPL;
+      desc.length = '0;
+    end else begin
+      desc.tlp_type = TLP_CPLD;
+    end
+    voq[source][CLS_CPL][$] = desc;
+    by_id[key].desc = desc;
+  endtask
+
+  // Completions of source 2 stamped behind its posted writes when it is
+  // fenced. The first of a read leaves as a completer abort without data,
+  // a later one of the same read is dropped with its cells, and an error
+  // completion that is the first of its read leaves unchanged.
+  task automatic stale_phase();
+    int keys[4];
+    int dropped;
+    int start;
+    int dones;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    for (int n = 0; n < 40; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 8, 1'b0);
+    restamp_completion(2, 100, 64, CPL_SC, keys[0]);
+    enqueue(2, CLS_CPL, 8, 1'b0);
+    restamp_completion(2, 100, 32, CPL_SC, keys[1]);
+    enqueue(2, CLS_CPL, 8, 1'b0);
+    restamp_completion(2, 200, 48, CPL_CA, keys[2]);
+    enqueue(2, CLS_CPL, 8, 1'b0);
+    restamp_completion(2, 300, 32, CPL_SC, keys[3]);
+    data_completions = 1'b0;
+    stale_convert[keys[0]] = 1'b1;
+    stale_convert[keys[3]] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    start = cycle;
+    while (idx_busy[2][by_id[keys[1]].idx] && cycle - start < 2000) @(posedge clk);
+    if (idx_busy[2][by_id[keys[1]].idx]) fail("later stale completion of a read never dropped");
+    else if (!idx_freed_cells[2][by_id[keys[1]].idx])
+      fail("dropped stale completion freed without its cells");
+    by_id.delete(keys[1]);
+    outstanding--;
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("stale completion not answered");
+    $display("stale completions sent as completer aborts: %0d", stale_converted);
+    if (stale_converted != 2) fail("stale completions were not marked");
+    ctn_egr_unavail[2] = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
   // While its own port is unavailable the egress keeps no stall score. A purge
   // of the own port drops the heads of every source, reads with an answer,
   // and nothing leaves until the port is available again.
@@ -1409,7 +1506,7 @@ module kntb_egress_tb;
       walk_queue(q, CLS_NP);
       walk_queue(q, CLS_CPL);
     end
-    wait_purge_done(1);
+    wait_purge_done(2);
     settle_purged(4'b1110, 1'b1, freed);
     $display("purge of the own port freed %0d prefetched heads", freed);
     if (freed == 0) fail("no prefetched head was purged");
@@ -1579,6 +1676,8 @@ module kntb_egress_tb;
     fence_cycle = 0;
     purged_writes = 0;
     cells_reclaimed = 0;
+    stale_converted = 0;
+    data_completions = 1'b0;
     cbuf_egr_purged_posted = '0;
     ctn_egr_fenced = 1'b0;
     ctn_egr_unavail = '0;
@@ -1712,6 +1811,7 @@ module kntb_egress_tb;
     purge_phase();
     fence_phase();
     contain_peer_phase();
+    stale_phase();
     contain_own_phase();
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
