@@ -1367,11 +1367,28 @@ prefetch class is empty, counting descriptors requested and not yet answered. Th
 were in flight at the purge reach that count. Covered heads are still dropped after the done pulse,
 until ``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
 purge of this port the scheduler grants nothing, the internal source included, until
-``ctn_egr_unavail[PORT]`` falls. Pieces granted before the purge are still sent by the data side.
+``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
+and those of a fenced port are stopped as described below.
 
 A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a cut
 completion) is freed without its cells, because the cells of the granted pieces have been read and
 freed. Its cells that were not yet read are therefore not reclaimed in this build.
+
+Transmit stop
+~~~~~~~~~~~~~
+
+While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises.
+Pieces granted before that can wait in the data side for their cells for tens of cycles, so the
+egress also stops them at its transmit port. It follows the TLP boundaries of the beats leaving the
+data side (a TLP takes ceil(length / 8) beat halves, or one half without data) and removes from a beat
+every TLP that starts in it while the stop is set, clearing its start, header and data half. A beat
+left empty is taken from the data side and not sent. The TLP in progress is finished. The stop is the
+registered fence, sampled when the data side loads a beat, so a beat that waits for
+``ctl_ntb_tx_ready`` is never changed, and no TLP starts later than the third cycle after
+``ctn_egr_fenced`` rises at the egress while the controller is ready. The stopped pieces have taken
+their credits and, for reads, their tracker entries, which the purge of the tracker answers. Their
+descriptors are freed by the data side as usual. A block without fence stops nothing, and its
+granted pieces are sent.
 
 Tracker cancel
 ~~~~~~~~~~~~~~
@@ -1437,8 +1454,7 @@ checks that reads waiting for tags never raise the stall flag, that reads held b
 non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
 one header credit every 50 cycles still raises it, and that it falls once a long run of reads finds
 credits. Further
-runs purge queued posted writes under a waiting read and completion, and fence the port in
-mid-traffic. A fence purge of source 3 is applied while all credits are withheld, with posted writes
+runs purge queued posted writes under a waiting read and completion. A fence purge of source 3 is applied while all credits are withheld, with posted writes
 and reads of source 3 prefetched and a completion of source 3 held. Every prefetched posted write
 and read of source 3 must be freed and never sent, a head with data of which no piece was sent must
 be freed with its cells, none of which may have been read, the completion and the other sources must drain
@@ -1462,7 +1478,10 @@ without an answer and stops its sub-requests. The buffer model registers every r
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
 read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
 their own queue and checks that no internal completion passes an MSI-X write queued before it. A
-burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. Completions
+burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. The
+last run fences the port in mid-traffic with granted pieces waiting in the data side, and requires
+that no TLP starts later than three cycles after the fence and that the waiting pieces are never
+sent. Completions
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
 egress_shifted runs the same testbench with cut completions at every start.
 
@@ -1474,8 +1493,7 @@ start inside a cell, is checked against the testbench's own model.
 Limitations
 ~~~~~~~~~~~
 
-While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises,
-and pieces already granted are still sent. Reads of one requester host are told apart by their tag
+Reads of one requester host are told apart by their tag
 alone, so two marked reads toward one peer that carry the same tag under different requester IDs are
 taken as one, and the second gets no answer from the egress. The marks end when the peer is released,
 so a marked completion still queued at the release leaves unchanged. MSI-X writes of the internal

@@ -194,6 +194,18 @@ module kntb_egress
   logic [NUM_PORTS-1:0] mark_drop;
   logic grant_convert;
 
+  logic xmit_tx_valid;
+  kntb_beat_t xmit_tx_data;
+  logic [NUM_SLOTS-1:0] xmit_tx_sop;
+  kntb_tlp_hdr_t [NUM_SLOTS-1:0] xmit_tx_hdr;
+  logic xmit_tx_ready;
+  logic stop_beat_q;
+  logic [LEN_W:0] open_halves_q;
+  logic open_stopped_q;
+  logic [LEN_W:0] open_halves_next;
+  logic open_stopped_next;
+  logic [NUM_SLOTS-1:0] slot_keep;
+
   logic cancel_valid_q;
   kntb_port_t cancel_source_q;
   logic [TRK_W-1:0] cancel_index_q;
@@ -566,13 +578,85 @@ module kntb_egress
     .egr_cbuf_free_valid        (xmit_free_valid),
     .egr_cbuf_free_idx          (xmit_free_idx),
     .egr_cbuf_free_answer       (xmit_free_answer),
-    .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
-    .ntb_ctl_tx_data            (ntb_ctl_tx_data),
-    .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
-    .ntb_ctl_tx_hdr             (ntb_ctl_tx_hdr),
-    .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
+    .ntb_ctl_tx_valid           (xmit_tx_valid),
+    .ntb_ctl_tx_data            (xmit_tx_data),
+    .ntb_ctl_tx_sop             (xmit_tx_sop),
+    .ntb_ctl_tx_hdr             (xmit_tx_hdr),
+    .ctl_ntb_tx_ready           (xmit_tx_ready),
     .xmit_regs_err              (egr_regs_err)
   );
+
+  // transmit stop of a fenced port
+  // Pieces granted before the fence can wait in the data side for their
+  // cells for tens of cycles. Every TLP that starts in a beat loaded while
+  // the port is fenced is therefore removed from the beat here, and a beat
+  // left empty is taken from the data side without being sent. The TLP in
+  // progress is finished. The decision is taken when the data side loads a
+  // beat, so a beat that is waiting for ready is never changed.
+  function automatic logic [LEN_W:0] tlp_halves(input kntb_tlp_type_e tlp_type,
+                                                input logic [LEN_W-1:0] length);
+    if (!tlp_has_data(tlp_type)) begin
+      return (LEN_W + 1)'(1);
+    end
+    return (length_dws(length) + (LEN_W + 1)'(7)) >> 3;
+  endfunction
+
+  always_comb begin
+    logic [LEN_W:0] halves;
+    logic stopped;
+    halves = open_halves_q;
+    stopped = open_stopped_q;
+    slot_keep = '0;
+
+    // lower half
+    if (halves != '0) begin
+      slot_keep[0] = !stopped;
+      halves = halves - 1'b1;
+    end else if (xmit_tx_sop[0]) begin
+      stopped = stop_beat_q;
+      slot_keep[0] = !stopped;
+      halves = tlp_halves(xmit_tx_hdr[0].tlp_type, xmit_tx_hdr[0].length) - 1'b1;
+    end
+
+    // upper half
+    if (halves != '0) begin
+      slot_keep[1] = !stopped;
+      halves = halves - 1'b1;
+    end else if (xmit_tx_sop[1]) begin
+      stopped = stop_beat_q;
+      slot_keep[1] = !stopped;
+      halves = tlp_halves(xmit_tx_hdr[1].tlp_type, xmit_tx_hdr[1].length) - 1'b1;
+    end
+
+    open_halves_next = halves;
+    open_stopped_next = stopped;
+  end
+
+  assign ntb_ctl_tx_valid = xmit_tx_valid && (slot_keep != '0);
+  assign ntb_ctl_tx_data = {
+    slot_keep[1] ? xmit_tx_data[DATA_W-1:DATA_W/2] : (DATA_W / 2)'(0),
+    slot_keep[0] ? xmit_tx_data[DATA_W/2-1:0] : (DATA_W / 2)'(0)
+  };
+  assign ntb_ctl_tx_sop = xmit_tx_sop & slot_keep;
+  assign ntb_ctl_tx_hdr[0] = slot_keep[0] ? xmit_tx_hdr[0] : '0;
+  assign ntb_ctl_tx_hdr[1] = slot_keep[1] ? xmit_tx_hdr[1] : '0;
+  assign xmit_tx_ready = ctl_ntb_tx_ready || (slot_keep == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_beat_q <= 1'b0;
+      open_halves_q <= '0;
+      open_stopped_q <= 1'b0;
+    end else begin
+      if (!xmit_tx_valid || xmit_tx_ready) begin
+        stop_beat_q <= fenced_q;
+      end
+      if (xmit_tx_valid && xmit_tx_ready) begin
+        open_halves_q <= open_halves_next;
+        open_stopped_q <= open_stopped_next;
+      end
+    end
+  end
 
   // purge inputs
   always_ff @(posedge clk or negedge rst_n) begin

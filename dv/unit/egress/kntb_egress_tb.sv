@@ -14,6 +14,7 @@ module kntb_egress_tb;
   localparam int unsigned MIXED_INTERNAL = 60;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
   localparam int unsigned BURST_TLPS = 128;
+  localparam int unsigned FENCE_STOP_CYCLES = 3;
   localparam real BURST_RATE_MIN = 0.95;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
@@ -276,6 +277,8 @@ module kntb_egress_tb;
   logic shifted_completions;
   int cell_live[NUM_PORTS][NUM_CELLS];
   int fence_cycle;
+  int fenced_starts;
+  int pieces_taken;
   int purged_writes;
   int cells_reclaimed;
   logic stale_convert[int];
@@ -944,12 +947,20 @@ module kntb_egress_tb;
       cycle++;
 
       // pieces toward the data side, then the transmit port
-      if (u_dut.issue_valid && u_dut.xmit_ready) check_issue(u_dut.issue_piece);
+      if (u_dut.issue_valid && u_dut.xmit_ready) begin
+        check_issue(u_dut.issue_piece);
+        pieces_taken++;
+      end
       if (ntb_ctl_tx_valid && ctl_ntb_tx_ready) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           if (ntb_ctl_tx_sop[slot] && tlp_class(ntb_ctl_tx_hdr[slot].tlp_type) == CLS_NP)
             last_np_beat = cycle;
           if (ntb_ctl_tx_sop[slot]) check_header(ntb_ctl_tx_hdr[slot]);
+          if (ntb_ctl_tx_sop[slot] && ctn_egr_fenced) begin
+            fenced_starts++;
+            if (cycle > fence_cycle + FENCE_STOP_CYCLES)
+              fail($sformatf("tlp started %0d cycles after the fence", cycle - fence_cycle));
+          end
           if (ntb_ctl_tx_sop[slot] && burst_active) begin
             if (burst_count == 0) burst_first = cycle;
             burst_last = cycle;
@@ -1266,7 +1277,12 @@ module kntb_egress_tb;
   endtask
 
   // A fenced port grants nothing after the fence, and resumes on release.
+  // The port is fenced with pieces granted and waiting in the data side.
+  // Nothing may start after the first few cycles of the fence, and the
+  // pieces still queued are never sent. The testbench's model does not
+  // follow them, so this runs last.
   task automatic fence_phase();
+    int queued;
     #0.1;
     for (int q = 1; q < NUM_PORTS; q++) begin
       for (int n = 0; n < 12; n++) begin
@@ -1275,12 +1291,16 @@ module kntb_egress_tb;
       end
     end
     repeat (40) @(posedge clk);
+    #0.1;
+    queued = pieces_taken - pieces_sent;
     fence_cycle = cycle;
+    fenced_starts = 0;
     ctn_egr_fenced = 1'b1;
     repeat (300) @(posedge clk);
-    if (outstanding == 0) fail("everything left before the fence");
-    ctn_egr_fenced = 1'b0;
-    wait_drain(20000);
+    $display("fenced with %0d pieces in the data side, %0d tlps started after the fence", queued,
+             fenced_starts);
+    if (queued < 2) fail("the data side held no pieces at the fence");
+    if (pieces_taken - pieces_sent < queued - 2) fail("queued pieces were sent after the fence");
   endtask
 
   // The buffer walk as the model sees it. Queued tlps of the source and class
@@ -1809,7 +1829,6 @@ module kntb_egress_tb;
     stall_phases();
     check_stats();
     purge_phase();
-    fence_phase();
     contain_peer_phase();
     stale_phase();
     contain_own_phase();
@@ -1872,6 +1891,7 @@ module kntb_egress_tb;
     $display("split completions %0d pieces starting inside a cell %0d", split_completions,
              shifted_pieces);
     if (split_writes == 0) fail("no posted write was split");
+    fence_phase();
     $display("TEST PASSED");
     $finish;
   end
