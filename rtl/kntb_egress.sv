@@ -853,13 +853,15 @@ module kntb_egress
   // its own byte count and lower address, and every later one of that read
   // is dropped. Its read is remembered by tag until the final completion of
   // the read is dropped. An error completion that is the first marked one of
-  // its read is sent unchanged.
+  // its read is sent unchanged. A head already sent as an abort is dropped
+  // also after the release, so it never leaves a second time.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      mark_drop[source] = head_valid[source][CLS_CPL] && mark_hit_q[source] &&
-          (mark_answered_q[source] || mark_sent_q[source]);
-      mark_convert[source] = head_valid[source][CLS_CPL] && mark_hit_q[source] &&
-          !mark_answered_q[source] && !mark_sent_q[source] && !mark_error_q[source];
+      mark_drop[source] = head_valid[source][CLS_CPL] && (mark_sent_q[source] ||
+          (mark_armed_q[source] && mark_hit_q[source] && mark_answered_q[source]));
+      mark_convert[source] = head_valid[source][CLS_CPL] && mark_armed_q[source] &&
+          mark_hit_q[source] && !mark_answered_q[source] && !mark_sent_q[source] &&
+          !mark_error_q[source];
     end
   end
 

@@ -89,10 +89,10 @@ module kntb_egress_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         egr_cbuf_free_cells[port] |-> egr_cbuf_free_valid[port] && !egr_cbuf_free_answer[port]);
 
-    // marks only while armed by a fence purge of that peer, and a dropped head is never granted
+    // aborts only while armed by a fence purge of that peer, and a dropped head is never granted
     a_mark_armed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (mark_convert[port] || mark_drop[port]) |-> mark_armed_q[port] && (port != PORT));
+        mark_convert[port] |-> mark_armed_q[port] && (port != PORT));
 
     a_mark_drop_not_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
