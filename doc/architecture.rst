@@ -1338,9 +1338,10 @@ A fence purge of a peer x also marks the completions of x that waited for a purg
 cycle the purge is registered, the egress latches the retire count of x (with a write granted in that
 cycle counted) and the enqueue count of x. Until x is available again, a completion head of x is
 marked when its stamp lies in that latched window, that is when it was unmet at the purge, and it does
-not have order_free set. The mark is worked out from the head in the cycle it is loaded and registered.
-A marked head cannot be met before the purged writes of x have been counted, which takes at least two
-cycles longer, so it is never granted before its mark is known.
+not have order_free set. The mark is worked out from the registered head, so while x is armed a new
+completion head of x, and every one in the cycle after the latch, is held for one cycle until its mark
+is known. Working it out from the next head instead put the grant in front of the window check and a
+1,024-to-1 select, 331 ps over the clock in unit synthesis.
 
 .. table:: Outcome of a marked completion head
 

@@ -186,6 +186,8 @@ module kntb_egress
   logic [NUM_PORTS-1:0][BC_W-1:0] mark_byte_count;
   logic [NUM_PORTS-1:0][TAG_W-1:0] mark_tag;
   logic [NUM_PORTS-1:0] mark_hit_q;
+  logic [NUM_PORTS-1:0] mark_stale_q;
+  logic [NUM_PORTS-1:0] mark_wait;
   logic [NUM_PORTS-1:0] mark_error_q;
   logic [NUM_PORTS-1:0] mark_final_q;
   logic [NUM_PORTS-1:0] mark_answered_q;
@@ -373,7 +375,8 @@ module kntb_egress
           head_cand[source][cls] = internal_cand[cls];
         end else begin
           head_cand[source][cls].valid = head_valid[source][cls] && !head_hold[source][cls] &&
-              !drain[source][cls] && !((cls == int'(CLS_NP)) && cancel_drop[source]);
+              !drain[source][cls] && !((cls == int'(CLS_NP)) && cancel_drop[source]) &&
+              !((cls == int'(CLS_CPL)) && mark_wait[source]);
           head_cand[source][cls].met = order_met[source][cls];
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
@@ -775,10 +778,10 @@ module kntb_egress
   // stale completions of a fenced peer
   // The outstanding window of the peer is latched at its fence purge, with a
   // write granted in that cycle counted and before any purged write reaches
-  // the retire count. A completion head whose stamp
-  // lies in that window waited for a purged write and is marked. The mark of
-  // the current head is registered, and a marked head cannot be met before
-  // the purged writes have been counted, so it is never granted unmarked.
+  // the retire count. A completion head whose stamp lies in that window waited
+  // for a purged write and is marked. The mark is worked out from the
+  // registered head, so while the peer is armed a new head, and every head in
+  // the cycle after the latch, waits one cycle for its mark.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_armed_q <= '0;
@@ -797,34 +800,24 @@ module kntb_egress
     end
   end
 
-  // fields of the completion head in the next cycle
+  // fields of the completion head
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      if (head_load[source][CLS_CPL]) begin
-        mark_stamp[source] = head_next[source][CLS_CPL].desc.stamp;
-        mark_order_free[source] = head_next[source][CLS_CPL].desc.order_free;
-        mark_length[source] = head_next[source][CLS_CPL].desc.length;
-        mark_lower_addr[source] = head_next[source][CLS_CPL].desc.lower_addr[1:0];
-        mark_status[source] = head_next[source][CLS_CPL].desc.cpl_status;
-        mark_type[source] = head_next[source][CLS_CPL].desc.tlp_type;
-        mark_byte_count[source] = head_next[source][CLS_CPL].desc.byte_count;
-        mark_tag[source] = head_next[source][CLS_CPL].desc.tag;
-      end else begin
-        mark_stamp[source] = head_desc[source][CLS_CPL].stamp;
-        mark_order_free[source] = head_desc[source][CLS_CPL].order_free;
-        mark_length[source] = head_desc[source][CLS_CPL].length;
-        mark_lower_addr[source] = head_desc[source][CLS_CPL].lower_addr[1:0];
-        mark_status[source] = head_desc[source][CLS_CPL].cpl_status;
-        mark_type[source] = head_desc[source][CLS_CPL].tlp_type;
-        mark_byte_count[source] = head_desc[source][CLS_CPL].byte_count;
-        mark_tag[source] = head_desc[source][CLS_CPL].tag;
-      end
+      mark_stamp[source] = head_desc[source][CLS_CPL].stamp;
+      mark_order_free[source] = head_desc[source][CLS_CPL].order_free;
+      mark_length[source] = head_desc[source][CLS_CPL].length;
+      mark_lower_addr[source] = head_desc[source][CLS_CPL].lower_addr[1:0];
+      mark_status[source] = head_desc[source][CLS_CPL].cpl_status;
+      mark_type[source] = head_desc[source][CLS_CPL].tlp_type;
+      mark_byte_count[source] = head_desc[source][CLS_CPL].byte_count;
+      mark_tag[source] = head_desc[source][CLS_CPL].tag;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_hit_q <= '0;
+      mark_stale_q <= '0;
       mark_error_q <= '0;
       mark_final_q <= '0;
       mark_answered_q <= '0;
@@ -841,6 +834,8 @@ module kntb_egress
         error = mark_status[source] != CPL_SC;
         mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !mark_order_free[source] &&
             (ahead != '0) && (ahead <= window);
+        mark_stale_q[source] <= head_load[source][CLS_CPL] ||
+            (purge_q[source] && purge_fence_q);
         mark_error_q[source] <= error;
         mark_final_q[source] <= error || !tlp_has_data(mark_type[source]) ||
             ((BC_W + 2)'(mark_byte_count[source]) <= payload_bytes);
@@ -857,11 +852,13 @@ module kntb_egress
   // also after the release, so it never leaves a second time.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
+      mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
       mark_drop[source] = head_valid[source][CLS_CPL] && (mark_sent_q[source] ||
-          (mark_armed_q[source] && mark_hit_q[source] && mark_answered_q[source]));
+          (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
+          mark_answered_q[source]));
       mark_convert[source] = head_valid[source][CLS_CPL] && mark_armed_q[source] &&
-          mark_hit_q[source] && !mark_answered_q[source] && !mark_sent_q[source] &&
-          !mark_error_q[source];
+          !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
+          !mark_sent_q[source] && !mark_error_q[source];
     end
   end
 
