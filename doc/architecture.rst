@@ -227,8 +227,7 @@ Payload Size are cut so that every piece but the last ends on the requester's re
 does this as described in "Egress scheduler, ordering and re-segmentation". A completion for a later sub-request is
 parked until the earlier ones have finished, an error status or timeout on any sub-request ends the original read
 with one error completion covering every byte not yet sent and cancels the rest, and an off-boundary completion
-tail is joined to the next completion of the same read. Parking, the error rule and the join are not part of this
-build.
+tail is joined to the next completion of the same read.
 
 Port ingress
 ------------
@@ -995,6 +994,9 @@ asserts the properties below.
    * - ``a_split_take_within_room``, ``a_synth_within_reserve``
      - The egress takes no more than the pool room, and built completions stay within their
        descriptors.
+   * - ``a_split_return_within_taken``
+     - The tracker returns and the descriptor frees give back no more split-pool cells than are
+       in use, counting a take of the same cycle.
 
 The testbench ``kntb_cellbuf_tb`` drives the buffer with a host and ingress model and four
 client models that follow the link rules: slots, credits, pops on the hint and sometimes on an
@@ -1255,7 +1257,10 @@ becomes the head only after the last one, so the allocations of one source are n
 between reads. The first sub-request needs only a tag. Every later one also reserves its completion
 data in the split-read pool of the egress's own buffer: it is eligible only while
 ``cbuf_egr_split_room`` covers ceil(length / 16) cells, and it takes them with
-``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. Later
+``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. While the
+tracker's ``trk_egr_head_next`` bit of the source is set, every sub-request before it has
+finished, so it will be the head of its read and none of its completions can be held. It is then
+eligible without room and takes nothing. Later
 sub-requests start on a multiple of M (128 bytes or more), so every completion of one but its last is
 a whole number of cells and this count covers them. The scheduler registers the room and subtracts
 the take of its previous grant, so the buffer's room must reflect a take from the cycle after it.
@@ -1273,9 +1278,80 @@ The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``
 counts every cell the piece touches. When ``first_dw`` is not zero, ``cells[0]`` also holds the end of
 the piece before. The data side reads that cell with keep for the piece before and shifts the payload
 by whole DWs, as described in "Egress data side". A source offers one completion head at a time, so
-no other completion piece of the same source is granted between two pieces of one completion.
-``join_cells`` is zero. No
+no other completion piece of the same source is granted between two pieces of one completion. No
 original read and no translated address crosses 4 KB, so no piece does either.
+
+Completion tail join
+~~~~~~~~~~~~~~~~~~~~
+
+A completion that is not the last of its read (its byte count is larger than the bytes it carries)
+and ends off the requester's boundary R leaves a tail. The tail is every DW after the last boundary
+inside the completion, or the whole completion when no boundary lies inside it. This happens when a
+completer cuts on 64 bytes and the requester has ``rcb_128`` set. The tail is not sent with its own
+completion. The pieces before it are cut as above from the start of the completion to the last
+boundary, and the last of them is granted with ``last_piece`` low, so the data side keeps a shared
+cell and does not free the descriptor. The tail is then written into the tail store of the source.
+A completion that is a tail as a whole sends nothing, and its head is popped as its tail is written.
+
+The next completion of the same read joins the tail. Its first piece holds the tail in its first
+``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of
+the next cell. It carries the byte count and lower address of the tail, its poisoned bit is the OR of
+both, and it frees the tail's descriptor (``join_free``, ``join_desc_idx``). This piece is cut as
+if the completion started at the tail, and where the tail takes two or three cells it ends at the
+last boundary that keeps the piece within eight cells. Its following pieces are cut as above. A tail
+is at most R − 4 bytes, so the joined piece always holds the whole tail and reaches the boundary
+after it.
+
+Completions of different reads of one source interleave in its completion queue, so each completion
+piece register has a store of eight tail slots, searched by the requester ID and tag the tracker
+restored. A read holds at most one tail, because its next completion takes it. A slot is 110 flops.
+With the stage registers of the join and the wider prefetch entries, unit synthesis of one egress
+(``PORT`` = 0) gives 30,808 registers and 22,156 um² against 26,794 registers and 19,803 um²
+without the join. The fields kept are these:
+
+.. table:: Tail slot
+
+   ================================ ==============================================================
+   Field                            Value
+   ================================ ==============================================================
+   requester_id, tag                key of the read
+   idx                              descriptor of the completion that left the tail
+   cells, num_cells, first_dw       one to three cells and the offset of the first tail DW
+   dws                              tail length in DWs (1 to 31)
+   byte_count, lower_addr           those of the first tail byte
+   poisoned                         poisoned bit of the completion
+   own_limit                        own DWs a joined piece may take: the max payload size less
+                                    the tail, and no more than the cells left after the tail
+   own_first                        own DWs of a joined piece that must be cut, ending it on the
+                                    last boundary within own_limit
+   ================================ ==============================================================
+
+A completion head is held for one cycle when it is cut, when it may leave a tail, or when its source
+holds any tail. In that cycle every slot is compared with the head, and the first piece is worked out
+again from registers without a join. On a hit the head is held for one more cycle, in which the first
+piece is worked out with the tail in front. ``own_limit`` and ``own_first`` are computed when the
+tail is written, so the join cycle has one compare and one add. A head that cannot leave a tail and
+finds the store empty is offered in the cycle after it becomes the head, as before.
+
+Only the head that leaves a tail takes a slot, and only a later completion of the same source frees
+one, so a completion that waited for a slot behind a full store would wait forever. When all eight
+slots are held, a completion that would leave a new tail is sent whole instead, and its last piece
+ends off the boundary. That needs a completer that keeps more than eight reads of one requester
+partly answered at the same time.
+
+An error completion (no data) of a read with a held tail first sends the tail alone, as a successful
+completion with the tail's byte count and lower address that frees the tail's descriptor, and then
+the error completion with its own byte count and lower address. The tail cannot be dropped instead,
+because its cells are freed only by the reads that send them. This tail piece ends off the boundary.
+
+A completer that breaks its own boundary can end two completions of one read inside the same block.
+The second one then keeps no tail, because a piece joins only one tail descriptor, and its joined
+piece ends off the boundary.
+
+While a purge of this port drops the completion heads of a source, its held tails are freed too, one
+per cycle, in cycles in which neither the data side nor the purge frees a descriptor to that source.
+The purge answers done only after the store is empty. Other purges leave the store alone, because the
+completions that join the tails are kept.
 
 Issue
 ~~~~~
@@ -1475,7 +1551,16 @@ head of the three sources (reads with an answer, the rest without), send one don
 nothing, an internal completion included, until the port is available again. A last run holds
 a 512-byte read at its first 128-byte sub-request with an empty reservation pool, checks that a
 cancel naming another entry leaves it alone, and that a cancel naming its first entry frees it
-without an answer and stops its sub-requests. The buffer model registers every request, keeps the pop and read slots, takes one pop
+without an answer and stops its sub-requests. A join run then sends 40 rounds of one to eight reads
+of up to 1 KB from every peer source toward a requester with a 128-byte boundary, at a random Max
+Payload Size. Each read is answered in completions cut on 64 bytes, interleaved with those of the
+other reads of its source, and one read in ten ends with a CA completion. Every piece handed to the
+data side must continue its read in address order through its cells, every header must carry the
+read's byte count and lower address, every piece but the last must end on the boundary (a tail sent
+alone ahead of a CA is counted), every descriptor must be freed once after all its DWs were handed
+over, and every cell of the run must be freed. A last round leaves one tail held for each of one to
+eight reads of every peer source, and a purge of the own port must free each tail descriptor once,
+before its done pulse. The buffer model registers every request, keeps the pop and read slots, takes one pop
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
 read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
 their own queue and checks that no internal completion passes an MSI-X write queued before it. A
@@ -1489,20 +1574,32 @@ egress_shifted runs the same testbench with cut completions at every start.
 kntb_reseg_tb drives the read and completion piece registers alone, with random gaps between grants.
 It sends 4,000 random reads at random Max Read Request Sizes, and every completion of 1 to 128 DWs at
 every lower address, Max Payload Size and boundary. Every sub-request and piece, including those that
-start inside a cell, is checked against the testbench's own model.
+start inside a cell, is checked against the testbench's own model. It then runs 600 rounds of one to
+eight reads of up to 2 KB, each cut by a completer on 64 or 128 bytes at its own max payload size,
+with the completions of the reads interleaved at random and one read in ten ended by a CA completion.
+The next head is loaded in the cycle its predecessor's last piece is granted. For every granted piece
+the testbench finds each DW through its cell and checks that the DWs continue the read in address
+order, the byte count and lower address, the boundary rule, the max payload size, the cell count,
+and that every descriptor is freed exactly once, after all its DWs were sent. One round in five
+stops its completions at a random point and flushes the store, and every tail must be freed once.
+``kntb_reseg_piece_checker`` is bound to every piece register. It counts the held tails from the
+pieces that leave, join and flush them and compares the count with ``reseg_tail_held``, and it
+checks the shape of a joined piece and that a held head is never granted.
 
 Limitations
 ~~~~~~~~~~~
 
-Reads of one requester host are told apart by their tag
-alone, so two marked reads toward one peer that carry the same tag under different requester IDs are
-taken as one, and the second gets no answer from the egress. The marks end when the peer is released,
-so a marked completion still queued at the release leaves unchanged. MSI-X writes of the internal
-source stamped behind a purged write are not cancelled by the egress. The completion tail join is not built, so a
-completion that is not the last of its read and ends off the requester's read completion boundary
-(a completer with a 64-byte boundary answering a requester with a 128-byte one) is sent with that
-end, and only the pieces cut by the egress are guaranteed to end on the boundary. The internal
-source sends at most one TLP every two cycles.
+Reads of one requester host are told apart by their tag alone, so two marked reads toward one peer
+that carry the same tag under different requester IDs are taken as one, and the second gets no answer
+from the egress. The marks end when the peer is released, so a marked completion still queued at the
+release leaves unchanged. A marked completion that joins a held tail of its read, or that the tail
+store takes whole, is sent unchanged, because dropping it would strand the tail. MSI-X writes of the
+internal source stamped behind a purged write are not cancelled by the egress. The internal source sends at most one TLP every two cycles.
+
+The completion tail join breaks the boundary rule in three cases, each described above: a full tail
+store, a held tail ahead of an error completion, and a completer that breaks its own boundary. A
+tail freed by a purge is freed without ``egr_cbuf_free_cells``, because the cells before it were
+already freed by their reads, so its one to three cells stay allocated in the source buffer.
 
 The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
 stall settings are registered at the egress boundary, and the issue stage holds two pieces so that
@@ -1972,6 +2069,18 @@ the entry stops being active (it is released, or put in quarantine by an end job
 back its whole reservation in the same way. The cells of held completions stay charged to the
 pool until the buffer frees their descriptors.
 
+``trk_egr_head_next[s]`` (from flops) is set while the read that source ``s`` is issuing has
+sub-requests left, none of its sub-requests is in flight and the read has not ended. A sub-request
+allocated while it is set starts as the head and reserves nothing, and the egress takes nothing
+from the pool for it. A split read therefore always completes, one sub-request at a time when the
+pool has no room (``SPLIT_POOL`` of 0, for example).
+
+The pool bounds the read throughput of split reads, because every later sub-request keeps its
+cells for a whole completion latency. With ``L`` cycles of latency and a pool of ``C`` cells, 4 KB
+reads split at 512 bytes reach about ``C x 8 / (7 x L)`` beats per cycle. At 1.5 us (863 cycles)
+a pool of 128 cells gives about 0.17 (``read_throughput_split`` measures 0.16), and 90% would need
+about 680 cells, more than the 512 cells of the buffer. Unsplit reads of 512 bytes do not use the pool.
+
 Timeouts
 ~~~~~~~~
 
@@ -2074,7 +2183,9 @@ ingress model, and completions that no entry expects (free index,
 wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
 cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
 returns held indices and credits after random delays, and counts the cells reserved, held and
-given back to the split-read pool, which must balance at the end. The testbench keeps, per original read, the
+given back to the split-read pool, which must balance at the end. Its egress reserves nothing for a
+sub-request allocated while ``trk_egr_head_next`` is set, and such a sub-request must never have a
+completion held. The testbench keeps, per original read, the
 bytes queued in stream order, and checks every queued or linked completion against it (requester
 ID, tag, byte count and lower address relative to the original read), that nothing follows an
 error completion, that held completions are linked or freed exactly once, that timeouts come no

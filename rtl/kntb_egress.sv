@@ -49,6 +49,7 @@ module kntb_egress
   // tracker
   input logic [NUM_PORTS-1:0] trk_egr_avail,
   input kntb_trk_tag_t trk_egr_free_tag,
+  input logic [NUM_PORTS-1:0] trk_egr_head_next,
   output logic egr_trk_alloc_valid,
   output kntb_trk_entry_t egr_trk_alloc_entry,
   input logic trk_egr_cancel_valid,
@@ -109,6 +110,11 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_advance;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_absorb;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_free_valid;
+  kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_free_idx;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_held;
+  logic [NUM_PORTS-1:0] tail_free;
   kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
   kntb_sched_cand_t [NUM_CLASSES-1:0] internal_cand;
   logic internal_valid;
@@ -163,6 +169,8 @@ module kntb_egress
   logic own_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_empty;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] flush;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_grant;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain_pop;
   logic [NUM_PORTS-1:0] drain_free;
   kntb_desc_idx_t [NUM_PORTS-1:0] drain_free_idx;
@@ -188,6 +196,7 @@ module kntb_egress
   logic [NUM_PORTS-1:0] mark_hit_q;
   logic [NUM_PORTS-1:0] mark_stale_q;
   logic [NUM_PORTS-1:0] mark_wait;
+  logic [NUM_PORTS-1:0] mark_plain;
   logic [NUM_PORTS-1:0] mark_error_q;
   logic [NUM_PORTS-1:0] mark_final_q;
   logic [NUM_PORTS-1:0] mark_answered_q;
@@ -293,11 +302,18 @@ module kntb_egress
           .prefetch_reseg_load  (head_load[source][cls]),
           .prefetch_reseg_head  (head_next[source][cls]),
           .sched_reseg_advance  (head_advance[source][cls]),
+          .sched_reseg_grant    (head_grant[source][cls]),
+          .sched_reseg_flush    (flush[source][cls]),
+          .sched_reseg_tail_taken(tail_free[source]),
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
           .reseg_cost           (head_cost[source][cls]),
           .reseg_read_span      (head_read_span[source][cls]),
-          .reseg_hold           (head_hold[source][cls])
+          .reseg_hold           (head_hold[source][cls]),
+          .reseg_pop            (head_absorb[source][cls]),
+          .reseg_tail_free_valid(tail_free_valid[source][cls]),
+          .reseg_tail_free_idx  (tail_free_idx[source][cls]),
+          .reseg_tail_held      (tail_held[source][cls])
         );
       end
     end else begin : g_internal
@@ -322,6 +338,10 @@ module kntb_egress
       assign head_cost[source] = '0;
       assign head_read_span[source] = '0;
       assign head_hold[source] = '0;
+      assign head_absorb[source] = '0;
+      assign tail_free_valid[source] = '0;
+      assign tail_free_idx[source] = '0;
+      assign tail_held[source] = '0;
     end
   end
 
@@ -381,7 +401,8 @@ module kntb_egress
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
           head_cand[source][cls].cost = head_cost[source][cls];
-          head_cand[source][cls].reserve_cells = head_piece[source][cls].reserve_cells;
+          head_cand[source][cls].reserve_cells = trk_egr_head_next[source] ? '0 :
+              head_piece[source][cls].reserve_cells;
           if ((cls == int'(CLS_CPL)) && mark_convert[source]) begin
             head_cand[source][cls].data_need = '0;
             head_cand[source][cls].cost = HEADER_ONLY_COST;
@@ -446,16 +467,23 @@ module kntb_egress
       grant_piece.num_cells = '0;
       grant_piece.first_dw = '0;
       grant_piece.last = 1'b0;
+      grant_piece.desc_keep = 1'b0;
+      grant_piece.tail_only = 1'b0;
+      grant_piece.join_cells = '0;
+      grant_piece.join_dws = '0;
+      grant_piece.join_free = 1'b0;
+      grant_piece.join_poisoned = 1'b0;
     end
   end
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        head_pop[source][cls] = (grant[source][cls] && head_piece[source][cls].last &&
-            !((cls == int'(CLS_CPL)) && mark_convert[source])) || drain_pop[source][cls];
-        head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last &&
+        head_grant[source][cls] = grant[source][cls] &&
             !((cls == int'(CLS_CPL)) && mark_convert[source]);
+        head_pop[source][cls] = (head_grant[source][cls] && head_piece[source][cls].last) ||
+            drain_pop[source][cls] || head_absorb[source][cls];
+        head_advance[source][cls] = head_grant[source][cls] && !head_piece[source][cls].last;
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
     end
@@ -493,7 +521,8 @@ module kntb_egress
   end
 
   // reservation for the completions of a later sub-request
-  assign egr_cbuf_split_take_valid = egr_trk_alloc_valid && (grant_piece.reserve_cells != '0);
+  assign egr_cbuf_split_take_valid = egr_trk_alloc_valid && (grant_piece.reserve_cells != '0) &&
+      !trk_egr_head_next[grant_source];
   assign egr_cbuf_split_take_cells = grant_piece.reserve_cells;
 
   // stall score per class
@@ -690,11 +719,14 @@ module kntb_egress
       end
     end
 
-    drain = '0;
+    flush = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (purge_active_q[port]) begin
-        drain = drain | purge_cover[port];
+        flush = flush | purge_cover[port];
       end
+    end
+    drain = flush;
+    for (int port = 0; port < NUM_PORTS; port++) begin
       drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port];
     end
 
@@ -703,7 +735,8 @@ module kntb_egress
       purge_clear[port] = 1'b1;
       for (int source = 0; source < NUM_PORTS; source++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (purge_cover[port][source][cls] && !class_empty[source][cls]) begin
+          if (purge_cover[port][source][cls] &&
+              (!class_empty[source][cls] || tail_held[source][cls])) begin
             purge_clear[port] = 1'b0;
           end
         end
@@ -849,16 +882,20 @@ module kntb_egress
   // is dropped. Its read is remembered by tag until the final completion of
   // the read is dropped. An error completion that is the first marked one of
   // its read is sent unchanged. A head already sent as an abort is dropped
-  // also after the release, so it never leaves a second time.
+  // also after the release, so it never leaves a second time. A head that
+  // joins a held tail of its read is sent as it is, because dropping it
+  // would strand the tail in the tail store.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
+      mark_plain[source] = !head_hold[source][CLS_CPL] &&
+          (head_piece[source][CLS_CPL].join_cells == '0) && !head_piece[source][CLS_CPL].tail_only;
       mark_drop[source] = head_valid[source][CLS_CPL] && (mark_sent_q[source] ||
           (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
-          mark_answered_q[source]));
+          mark_answered_q[source] && mark_plain[source]));
       mark_convert[source] = head_valid[source][CLS_CPL] && mark_armed_q[source] &&
           !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
-          !mark_sent_q[source] && !mark_error_q[source];
+          !mark_sent_q[source] && !mark_error_q[source] && mark_plain[source];
     end
   end
 
@@ -943,6 +980,14 @@ module kntb_egress
     end
   end
 
+  // held completion tails of a purged destination, freed when nothing else frees
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      tail_free[source] = tail_free_valid[source][CLS_CPL] && !xmit_free_valid[source] &&
+          !drain_free[source];
+    end
+  end
+
   // buffer frees from the data side and the purge, merged into one flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -951,10 +996,10 @@ module kntb_egress
       egr_cbuf_free_answer <= '0;
       egr_cbuf_free_cells <= '0;
     end else begin
-      egr_cbuf_free_valid <= xmit_free_valid | drain_free;
+      egr_cbuf_free_valid <= xmit_free_valid | drain_free | tail_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_cbuf_free_idx[source] <= xmit_free_valid[source] ? xmit_free_idx[source] :
-            drain_free_idx[source];
+            drain_free[source] ? drain_free_idx[source] : tail_free_idx[source][CLS_CPL];
         egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
             (drain_free_answer[source] && own_hold);
         egr_cbuf_free_cells[source] <= !xmit_free_valid[source] && drain_free[source] &&
