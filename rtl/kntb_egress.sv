@@ -888,11 +888,11 @@ module kntb_egress
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
-      mark_plain[source] = !head_hold[source][CLS_CPL] &&
-          (head_piece[source][CLS_CPL].join_cells == '0) && !head_piece[source][CLS_CPL].tail_only;
+      mark_plain[source] = (head_piece[source][CLS_CPL].join_cells == '0) &&
+          !head_piece[source][CLS_CPL].tail_only;
       mark_drop[source] = head_valid[source][CLS_CPL] && (mark_sent_q[source] ||
           (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
-          mark_answered_q[source] && mark_plain[source]));
+          mark_answered_q[source] && mark_plain[source] && !head_hold[source][CLS_CPL]));
       mark_convert[source] = head_valid[source][CLS_CPL] && mark_armed_q[source] &&
           !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
           !mark_sent_q[source] && !mark_error_q[source] && mark_plain[source];
