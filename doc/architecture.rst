@@ -1543,7 +1543,8 @@ sent, and the error completion must leave unchanged. A fill run queues 24 posted
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
-remain in the buffer. After the credits return every write must leave once, in order, with its
+remain in the buffer. Source 1 must be reported on ``egr_stats_stall`` for at least 500 of the 1,000
+cycles and no other source at all. After the credits return every write must leave once, in order, with its
 header. The stall flag is then raised under
 withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
 cycles with the heads still held. A purge of the own port follows, which must free every prefetched

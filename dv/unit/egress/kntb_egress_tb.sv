@@ -2001,9 +2001,12 @@ module kntb_egress_tb;
     int empties_before;
     int sent_before;
     int start;
+    int stalls_before[NUM_PORTS];
+    int stalls;
 
     stall_expected = 1'b1;
     credit_hold[CLS_P] = 1'b1;
+    for (int q = 0; q < NUM_PORTS; q++) stalls_before[q] = stats_stall_cycles[q];
     repeat (4) @(posedge clk);
     #0.1;
     queued = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + PREFETCH_FILL_EXTRA;
@@ -2034,6 +2037,14 @@ module kntb_egress_tb;
     if (most < kntb_sched_pkg::PREFETCH_FLOPS + kntb_sched_pkg::PREFETCH_TAIL)
       fail("prefetch did not fill");
     if (voq[1][CLS_P].size() == 0) fail("every queued write was prefetched");
+
+    // a posted head held by withheld credits is a credit stall of its source
+    stalls = stats_stall_cycles[1] - stalls_before[1];
+    $display("credit-stall cycles of source 1 with posted credits withheld: %0d", stalls);
+    if (stalls < 500) fail("posted writes held by credits not reported as credit stalls");
+    for (int q = 2; q < NUM_PORTS; q++)
+    if (stats_stall_cycles[q] != stalls_before[q])
+      fail($sformatf("credit stall reported for source %0d, which had nothing queued", q));
 
     credit_hold[CLS_P] = 1'b0;
     wait_drain(20000);
