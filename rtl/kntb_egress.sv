@@ -180,6 +180,7 @@ module kntb_egress
   logic [NUM_PORTS-1:0] xmit_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
+  logic [NUM_PORTS-1:0] xmit_free_cells;
 
   logic [NUM_PORTS-1:0] mark_armed_q;
   kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
@@ -468,7 +469,6 @@ module kntb_egress
       grant_piece.first_dw = '0;
       grant_piece.last = 1'b0;
       grant_piece.desc_keep = 1'b0;
-      grant_piece.tail_only = 1'b0;
       grant_piece.join_cells = '0;
       grant_piece.join_dws = '0;
       grant_piece.join_free = 1'b0;
@@ -610,6 +610,7 @@ module kntb_egress
     .egr_cbuf_free_valid        (xmit_free_valid),
     .egr_cbuf_free_idx          (xmit_free_idx),
     .egr_cbuf_free_answer       (xmit_free_answer),
+    .egr_cbuf_free_cells        (xmit_free_cells),
     .ntb_ctl_tx_valid           (xmit_tx_valid),
     .ntb_ctl_tx_data            (xmit_tx_data),
     .ntb_ctl_tx_sop             (xmit_tx_sop),
@@ -888,8 +889,7 @@ module kntb_egress
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
-      mark_plain[source] = (head_piece[source][CLS_CPL].join_cells == '0) &&
-          !head_piece[source][CLS_CPL].tail_only;
+      mark_plain[source] = head_piece[source][CLS_CPL].join_cells == '0;
       mark_drop[source] = head_valid[source][CLS_CPL] && (mark_sent_q[source] ||
           (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
           mark_answered_q[source] && mark_plain[source] && !head_hold[source][CLS_CPL]));
@@ -980,7 +980,9 @@ module kntb_egress
     end
   end
 
-  // held completion tails of a purged destination, freed when nothing else frees
+  // Held completion tails of a purged destination are freed when nothing else
+  // frees. A tail descriptor keeps every cell through its reads, so the
+  // buffer frees its cells with it.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       tail_free[source] = tail_free_valid[source][CLS_CPL] && !xmit_free_valid[source] &&
@@ -1002,8 +1004,9 @@ module kntb_egress
             drain_free[source] ? drain_free_idx[source] : tail_free_idx[source][CLS_CPL];
         egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
             (drain_free_answer[source] && own_hold);
-        egr_cbuf_free_cells[source] <= !xmit_free_valid[source] && drain_free[source] &&
-            drain_free_cells[source] && !(drain_free_answer[source] && own_hold);
+        egr_cbuf_free_cells[source] <= xmit_free_valid[source] ? xmit_free_cells[source] :
+            drain_free[source] ? (drain_free_cells[source] &&
+            !(drain_free_answer[source] && own_hold)) : tail_free[source];
       end
     end
   end
