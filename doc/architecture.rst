@@ -1411,21 +1411,69 @@ port x covers these heads:
 
 A covered head is masked from the scheduler and popped from its prefetch class, one per source per
 cycle, in a cycle in which the data side frees nothing to that source. Its descriptor is freed in the
-source buffer. A dropped posted write counts as retired for the ordering engine, like one that was
+source buffer. A head with data of which no piece has been granted is freed with
+``egr_cbuf_free_cells``, so the buffer also releases its cells, none of which has been read. A dropped posted write counts as retired for the ordering engine, like one that was
 sent. A read dropped by a purge of this port is freed with ``egr_cbuf_free_answer``, so the local
 unit of its source answers it with a CA completion, unless its first sub-request has already left,
 because the tracker then owns the answer. Frees of the data side and of the purge leave through one
 register per source.
+
+A fence purge of a peer x also marks the completions of x that waited for a purged write. In the
+cycle the purge is registered, the egress latches the retire count of x (with a write granted in that
+cycle counted) and the enqueue count of x. Until x is available again, a completion head of x is
+marked when its stamp lies in that latched window, that is when it was unmet at the purge, and it does
+not have order_free set. The mark is worked out from the registered head, so while x is armed a new
+completion head of x, and every one in the cycle after the latch, is held for one cycle until its mark
+is known. Working it out from the next head instead put the grant in front of the window check and a
+1,024-to-1 select, 331 ps over the clock in unit synthesis.
+
+.. table:: Outcome of a marked completion head
+
+   =============================================== ==========================================================
+   Marked head                                     Outcome
+   =============================================== ==========================================================
+   first marked completion of its read, status SC  sent as a Cpl with status CA and length 0, with its own
+                                                   byte count and lower address, then dropped
+   first marked completion of its read, error      sent unchanged
+   a later completion of a read already answered   dropped, never sent
+   =============================================== ==========================================================
+
+A read is named by its tag. The egress keeps one bit per tag and peer, cleared at the fence purge, set
+when a marked completion that does not finish its read is sent as CA, and cleared when the completion
+that finishes the read is dropped. That is the last data completion of the read or the CA completion
+that the tracker of x queues for it. A completion finishes its read when it is an error completion,
+has no data, or its byte count is not larger than its payload bytes less lower address[1:0]. A
+converted head needs header credits only. It is handed to the data side as a piece without cells that
+is not the last, so the data side does not free it, and the head is then dropped like a covered head.
+Dropped marked heads are freed with their cells.
 
 The done pulse is sent once the purge was registered at least four cycles ago and every covered
 prefetch class is empty, counting descriptors requested and not yet answered. The wait lets pops that
 were in flight at the purge reach that count. Covered heads are still dropped after the done pulse,
 until ``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
 purge of this port the scheduler grants nothing, the internal source included, until
-``ctn_egr_unavail[PORT]`` falls. Pieces granted before the purge are still sent by the data side.
+``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
+and those of a fenced port are stopped as described below.
 
-Descriptors freed by a purge are freed without their cells, so the cells of a dropped head that were
-not yet read are not reclaimed in this build.
+A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a cut
+completion) is freed without its cells, because the cells of the granted pieces have been read and
+freed. Its cells that were not yet read are therefore not reclaimed in this build.
+
+Transmit stop
+~~~~~~~~~~~~~
+
+While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises.
+Pieces granted before that can wait in the data side for their cells for tens of cycles, so the
+egress also stops them at its transmit port. It follows the TLP boundaries of the beats leaving the
+data side (a TLP takes ceil(length / 8) beat halves, or one half without data) and removes from a beat
+every TLP that starts in it while the stop is set, clearing its start, header and data half. A beat
+left empty is taken from the data side and not sent. The TLP in progress is finished. The stop is the
+registered fence, sampled when the data side loads a beat, so a beat that waits for
+``ctl_ntb_tx_ready`` is never changed, and no TLP starts later than the third cycle after
+``ctn_egr_fenced`` rises at the egress while the controller is ready. The stopped pieces have taken
+their credits and, for reads, their tracker entries, which the purge of the tracker answers. Their
+descriptors are freed by the data side as usual. A block without fence stops nothing, and its
+granted pieces are sent.
 
 Tracker cancel
 ~~~~~~~~~~~~~~
@@ -1491,15 +1539,20 @@ checks that reads waiting for tags never raise the stall flag, that reads held b
 non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
 one header credit every 50 cycles still raises it, and that it falls once a long run of reads finds
 credits. Further
-runs purge queued posted writes under a waiting read and completion, and fence the port in
-mid-traffic. A fence purge of source 3 is applied while all credits are withheld, with posted writes
+runs purge queued posted writes under a waiting read and completion. A fence purge of source 3 is applied while all credits are withheld, with posted writes
 and reads of source 3 prefetched and a completion of source 3 held. Every prefetched posted write
-and read of source 3 must be freed and never sent, the completion and the other sources must drain
-after the credits return, and exactly one done pulse must follow. A fill run queues 24 posted writes
+and read of source 3 must be freed and never sent, a head with data of which no piece was sent must
+be freed with its cells, none of which may have been read, the completion and the other sources must drain
+after the credits return, and exactly one done pulse must follow. A stale run then fences source 2
+with four of its posted writes held by credits and four completions stamped behind them: two of one
+read, an error completion and one of another read. The first and the last must leave as CA without
+data with their own byte count and lower address, the second must be freed with its cells and never
+sent, and the error completion must leave unchanged. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
-remain in the buffer. After the credits return every write must leave once, in order, with its
+remain in the buffer. Source 1 must be reported on ``egr_stats_stall`` for at least 500 of the 1,000
+cycles and no other source at all. After the credits return every write must leave once, in order, with its
 header. The stall flag is then raised under
 withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
 cycles with the heads still held. A purge of the own port follows, which must free every prefetched
@@ -1520,7 +1573,10 @@ before its done pulse. The buffer model registers every request, keeps the pop a
 and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
 read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
 their own queue and checks that no internal completion passes an MSI-X write queued before it. A
-burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. Completions
+burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. The
+last run fences the port in mid-traffic with granted pieces waiting in the data side, and requires
+that no TLP starts later than three cycles after the fence and that the waiting pieces are never
+sent. Completions
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
 egress_shifted runs the same testbench with cut completions at every start.
 
@@ -1542,10 +1598,13 @@ checks the shape of a joined piece and that a held head is never granted.
 Limitations
 ~~~~~~~~~~~
 
-While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises,
-and pieces already granted are still sent. Completions of a contained source whose stamp was unmet
-at the purge are not yet marked, so they leave as successful completions. The internal source sends
-at most one TLP every two cycles.
+Reads of one requester host are told apart by their tag alone, so two marked reads toward one peer
+that carry the same tag under different requester IDs are taken as one, and the second gets no answer
+from the egress. The marks end when the peer is released, so a marked completion still queued at the
+release leaves unchanged. A marked completion that joins a held tail of its read, or that the tail
+store takes whole, is sent unchanged, because dropping it would strand the tail. MSI-X writes of the
+internal source stamped behind a purged write are not cancelled by the egress. The internal source
+sends at most one TLP every two cycles.
 
 The completion tail join breaks the boundary rule in two cases, each described above: a full tail
 store and a completer that breaks its own boundary.

@@ -169,14 +169,54 @@ module kntb_egress
   logic own_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_empty;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] flush;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_grant;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain_pop;
   logic [NUM_PORTS-1:0] drain_free;
   kntb_desc_idx_t [NUM_PORTS-1:0] drain_free_idx;
   logic [NUM_PORTS-1:0] drain_free_answer;
+  logic [NUM_PORTS-1:0] drain_free_cells;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] piece_sent_q;
   logic [NUM_PORTS-1:0] xmit_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
   logic [NUM_PORTS-1:0] xmit_free_cells;
+
+  logic [NUM_PORTS-1:0] mark_armed_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_enq_q;
+  logic [NUM_PORTS-1:0][(1 << TAG_W)-1:0] mark_answered_read_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_stamp;
+  logic [NUM_PORTS-1:0] mark_order_free;
+  logic [NUM_PORTS-1:0][LEN_W-1:0] mark_length;
+  logic [NUM_PORTS-1:0][1:0] mark_lower_addr;
+  kntb_cpl_status_e [NUM_PORTS-1:0] mark_status;
+  kntb_tlp_type_e [NUM_PORTS-1:0] mark_type;
+  logic [NUM_PORTS-1:0][BC_W-1:0] mark_byte_count;
+  logic [NUM_PORTS-1:0][TAG_W-1:0] mark_tag;
+  logic [NUM_PORTS-1:0] mark_hit_q;
+  logic [NUM_PORTS-1:0] mark_stale_q;
+  logic [NUM_PORTS-1:0] mark_wait;
+  logic [NUM_PORTS-1:0] mark_plain;
+  logic [NUM_PORTS-1:0] mark_error_q;
+  logic [NUM_PORTS-1:0] mark_final_q;
+  logic [NUM_PORTS-1:0] mark_answered_q;
+  logic [NUM_PORTS-1:0] mark_sent_q;
+  logic [NUM_PORTS-1:0] mark_convert;
+  logic [NUM_PORTS-1:0] mark_drop;
+  logic grant_convert;
+
+  logic xmit_tx_valid;
+  kntb_beat_t xmit_tx_data;
+  logic [NUM_SLOTS-1:0] xmit_tx_sop;
+  kntb_tlp_hdr_t [NUM_SLOTS-1:0] xmit_tx_hdr;
+  logic xmit_tx_ready;
+  logic stop_beat_q;
+  logic [LEN_W:0] open_halves_q;
+  logic open_stopped_q;
+  logic [LEN_W:0] open_halves_next;
+  logic open_stopped_next;
+  logic [NUM_SLOTS-1:0] slot_keep;
 
   logic cancel_valid_q;
   kntb_port_t cancel_source_q;
@@ -263,8 +303,8 @@ module kntb_egress
           .prefetch_reseg_load  (head_load[source][cls]),
           .prefetch_reseg_head  (head_next[source][cls]),
           .sched_reseg_advance  (head_advance[source][cls]),
-          .sched_reseg_grant    (grant[source][cls]),
-          .sched_reseg_flush    (drain[source][cls]),
+          .sched_reseg_grant    (head_grant[source][cls]),
+          .sched_reseg_flush    (flush[source][cls]),
           .sched_reseg_tail_taken(tail_free[source]),
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
@@ -356,13 +396,19 @@ module kntb_egress
           head_cand[source][cls] = internal_cand[cls];
         end else begin
           head_cand[source][cls].valid = head_valid[source][cls] && !head_hold[source][cls] &&
-              !drain[source][cls] && !((cls == int'(CLS_NP)) && cancel_drop[source]);
+              !drain[source][cls] && !((cls == int'(CLS_NP)) && cancel_drop[source]) &&
+              !((cls == int'(CLS_CPL)) && mark_wait[source]);
           head_cand[source][cls].met = order_met[source][cls];
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
           head_cand[source][cls].cost = head_cost[source][cls];
           head_cand[source][cls].reserve_cells = trk_egr_head_next[source] ? '0 :
               head_piece[source][cls].reserve_cells;
+          if ((cls == int'(CLS_CPL)) && mark_convert[source]) begin
+            head_cand[source][cls].data_need = '0;
+            head_cand[source][cls].cost = HEADER_ONLY_COST;
+            head_cand[source][cls].reserve_cells = '0;
+          end
         end
       end
     end
@@ -409,14 +455,35 @@ module kntb_egress
         end
       end
     end
+
+    // A marked completion leaves as a completer abort without data. The data
+    // side must not free its descriptor, because the purge drain frees it
+    // with its cells once it has been granted.
+    if (grant_convert) begin
+      grant_desc.tlp_type = TLP_CPL;
+      grant_desc.cpl_status = CPL_CA;
+      grant_desc.poisoned = 1'b0;
+      grant_piece.dws = '0;
+      grant_piece.cells = '0;
+      grant_piece.num_cells = '0;
+      grant_piece.first_dw = '0;
+      grant_piece.last = 1'b0;
+      grant_piece.desc_keep = 1'b0;
+      grant_piece.join_cells = '0;
+      grant_piece.join_dws = '0;
+      grant_piece.join_free = 1'b0;
+      grant_piece.join_poisoned = 1'b0;
+    end
   end
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        head_pop[source][cls] = (grant[source][cls] && head_piece[source][cls].last) ||
+        head_grant[source][cls] = grant[source][cls] &&
+            !((cls == int'(CLS_CPL)) && mark_convert[source]);
+        head_pop[source][cls] = (head_grant[source][cls] && head_piece[source][cls].last) ||
             drain_pop[source][cls] || head_absorb[source][cls];
-        head_advance[source][cls] = grant[source][cls] && !head_piece[source][cls].last;
+        head_advance[source][cls] = head_grant[source][cls] && !head_piece[source][cls].last;
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
     end
@@ -544,13 +611,85 @@ module kntb_egress
     .egr_cbuf_free_idx          (xmit_free_idx),
     .egr_cbuf_free_answer       (xmit_free_answer),
     .egr_cbuf_free_cells        (xmit_free_cells),
-    .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
-    .ntb_ctl_tx_data            (ntb_ctl_tx_data),
-    .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
-    .ntb_ctl_tx_hdr             (ntb_ctl_tx_hdr),
-    .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
+    .ntb_ctl_tx_valid           (xmit_tx_valid),
+    .ntb_ctl_tx_data            (xmit_tx_data),
+    .ntb_ctl_tx_sop             (xmit_tx_sop),
+    .ntb_ctl_tx_hdr             (xmit_tx_hdr),
+    .ctl_ntb_tx_ready           (xmit_tx_ready),
     .xmit_regs_err              (egr_regs_err)
   );
+
+  // transmit stop of a fenced port
+  // Pieces granted before the fence can wait in the data side for their
+  // cells for tens of cycles. Every TLP that starts in a beat loaded while
+  // the port is fenced is therefore removed from the beat here, and a beat
+  // left empty is taken from the data side without being sent. The TLP in
+  // progress is finished. The decision is taken when the data side loads a
+  // beat, so a beat that is waiting for ready is never changed.
+  function automatic logic [LEN_W:0] tlp_halves(input kntb_tlp_type_e tlp_type,
+                                                input logic [LEN_W-1:0] length);
+    if (!tlp_has_data(tlp_type)) begin
+      return (LEN_W + 1)'(1);
+    end
+    return (length_dws(length) + (LEN_W + 1)'(7)) >> 3;
+  endfunction
+
+  always_comb begin
+    logic [LEN_W:0] halves;
+    logic stopped;
+    halves = open_halves_q;
+    stopped = open_stopped_q;
+    slot_keep = '0;
+
+    // lower half
+    if (halves != '0) begin
+      slot_keep[0] = !stopped;
+      halves = halves - 1'b1;
+    end else if (xmit_tx_sop[0]) begin
+      stopped = stop_beat_q;
+      slot_keep[0] = !stopped;
+      halves = tlp_halves(xmit_tx_hdr[0].tlp_type, xmit_tx_hdr[0].length) - 1'b1;
+    end
+
+    // upper half
+    if (halves != '0) begin
+      slot_keep[1] = !stopped;
+      halves = halves - 1'b1;
+    end else if (xmit_tx_sop[1]) begin
+      stopped = stop_beat_q;
+      slot_keep[1] = !stopped;
+      halves = tlp_halves(xmit_tx_hdr[1].tlp_type, xmit_tx_hdr[1].length) - 1'b1;
+    end
+
+    open_halves_next = halves;
+    open_stopped_next = stopped;
+  end
+
+  assign ntb_ctl_tx_valid = xmit_tx_valid && (slot_keep != '0);
+  assign ntb_ctl_tx_data = {
+    slot_keep[1] ? xmit_tx_data[DATA_W-1:DATA_W/2] : (DATA_W / 2)'(0),
+    slot_keep[0] ? xmit_tx_data[DATA_W/2-1:0] : (DATA_W / 2)'(0)
+  };
+  assign ntb_ctl_tx_sop = xmit_tx_sop & slot_keep;
+  assign ntb_ctl_tx_hdr[0] = slot_keep[0] ? xmit_tx_hdr[0] : '0;
+  assign ntb_ctl_tx_hdr[1] = slot_keep[1] ? xmit_tx_hdr[1] : '0;
+  assign xmit_tx_ready = ctl_ntb_tx_ready || (slot_keep == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_beat_q <= 1'b0;
+      open_halves_q <= '0;
+      open_stopped_q <= 1'b0;
+    end else begin
+      if (!xmit_tx_valid || xmit_tx_ready) begin
+        stop_beat_q <= fenced_q;
+      end
+      if (xmit_tx_valid && xmit_tx_ready) begin
+        open_halves_q <= open_halves_next;
+        open_stopped_q <= open_stopped_next;
+      end
+    end
+  end
 
   // purge inputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -581,11 +720,15 @@ module kntb_egress
       end
     end
 
-    drain = '0;
+    flush = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (purge_active_q[port]) begin
-        drain = drain | purge_cover[port];
+        flush = flush | purge_cover[port];
       end
+    end
+    drain = flush;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port];
     end
 
     // one done per cycle, lowest port first
@@ -613,12 +756,15 @@ module kntb_egress
   // data side frees nothing there. The wait lets pops that were in flight at
   // the purge reach the prefetch count before it is trusted to be empty. A
   // read whose first sub-request has left is freed without an answer,
-  // because the tracker answers it.
+  // because the tracker answers it. A head with data of which no piece was
+  // granted is freed with its cells, as none of them has been read. One with
+  // pieces granted is freed without, and its unread cells are lost.
   always_comb begin
     drain_pop = '0;
     drain_free = '0;
     drain_free_idx = '0;
     drain_free_answer = '0;
+    drain_free_cells = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
         if ((drain[source][cls] || ((cls == int'(CLS_NP)) && cancel_drop[source])) &&
@@ -628,6 +774,8 @@ module kntb_egress
           drain_free[source] = 1'b1;
           drain_free_idx[source] = head_idx[source][cls];
           drain_free_answer[source] = (cls == int'(CLS_NP)) && head_piece[source][cls].chain_first;
+          drain_free_cells[source] = !piece_sent_q[source][cls] &&
+              tlp_has_data(head_desc[source][cls].tlp_type);
         end
       end
     end
@@ -656,6 +804,127 @@ module kntb_egress
           purge_busy_q[port] <= 1'b0;
         end else if (purge_wait_q[port] != '0) begin
           purge_wait_q[port] <= purge_wait_q[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // stale completions of a fenced peer
+  // The outstanding window of the peer is latched at its fence purge, with a
+  // write granted in that cycle counted and before any purged write reaches
+  // the retire count. A completion head whose stamp lies in that window waited
+  // for a purged write and is marked. The mark is worked out from the
+  // registered head, so while the peer is armed a new head, and every head in
+  // the cycle after the latch, waits one cycle for its mark.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_armed_q <= '0;
+      mark_retired_q <= '0;
+      mark_enq_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (purge_q[source] && purge_fence_q && (source != PORT)) begin
+          mark_armed_q[source] <= 1'b1;
+          mark_retired_q[source] <= egr_local_retired_seq[source] + SEQ_W'(retire[source]);
+          mark_enq_q[source] <= ing_egr_posted_enq_seq[source];
+        end else if (!unavail_q[source]) begin
+          mark_armed_q[source] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // fields of the completion head
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      mark_stamp[source] = head_desc[source][CLS_CPL].stamp;
+      mark_order_free[source] = head_desc[source][CLS_CPL].order_free;
+      mark_length[source] = head_desc[source][CLS_CPL].length;
+      mark_lower_addr[source] = head_desc[source][CLS_CPL].lower_addr[1:0];
+      mark_status[source] = head_desc[source][CLS_CPL].cpl_status;
+      mark_type[source] = head_desc[source][CLS_CPL].tlp_type;
+      mark_byte_count[source] = head_desc[source][CLS_CPL].byte_count;
+      mark_tag[source] = head_desc[source][CLS_CPL].tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_hit_q <= '0;
+      mark_stale_q <= '0;
+      mark_error_q <= '0;
+      mark_final_q <= '0;
+      mark_answered_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        kntb_seq_t ahead;
+        kntb_seq_t window;
+        logic [BC_W+1:0] payload_bytes;
+        logic error;
+        ahead = mark_stamp[source] - mark_retired_q[source];
+        window = mark_enq_q[source] - mark_retired_q[source];
+        payload_bytes = (BC_W + 2)'({length_dws(mark_length[source]), 2'b00}) -
+            (BC_W + 2)'(mark_lower_addr[source]);
+        error = mark_status[source] != CPL_SC;
+        mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !mark_order_free[source] &&
+            (ahead != '0) && (ahead <= window);
+        mark_stale_q[source] <= head_load[source][CLS_CPL] ||
+            (purge_q[source] && purge_fence_q);
+        mark_error_q[source] <= error;
+        mark_final_q[source] <= error || !tlp_has_data(mark_type[source]) ||
+            ((BC_W + 2)'(mark_byte_count[source]) <= payload_bytes);
+        mark_answered_q[source] <= mark_answered_read_q[source][mark_tag[source]];
+      end
+    end
+  end
+
+  // The first marked completion of a read leaves as one completer abort with
+  // its own byte count and lower address, and every later one of that read
+  // is dropped. Its read is remembered by tag until the final completion of
+  // the read is dropped. An error completion that is the first marked one of
+  // its read is sent unchanged. A head already sent as an abort is dropped
+  // also after the release, so it never leaves a second time. A head that
+  // joins a held tail of its read is sent as it is, because dropping it
+  // would strand the tail in the tail store.
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
+      mark_plain[source] = head_piece[source][CLS_CPL].join_cells == '0;
+      mark_drop[source] = head_valid[source][CLS_CPL] && (mark_sent_q[source] ||
+          (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
+          mark_answered_q[source] && mark_plain[source] && !head_hold[source][CLS_CPL]));
+      mark_convert[source] = head_valid[source][CLS_CPL] && mark_armed_q[source] &&
+          !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
+          !mark_sent_q[source] && !mark_error_q[source] && mark_plain[source];
+    end
+  end
+
+  always_comb begin
+    grant_convert = 1'b0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      grant_convert = grant_convert | (grant[source][CLS_CPL] && mark_convert[source]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_sent_q <= '0;
+      mark_answered_read_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (head_pop[source][CLS_CPL]) begin
+          mark_sent_q[source] <= 1'b0;
+        end else if (grant[source][CLS_CPL] && mark_convert[source]) begin
+          mark_sent_q[source] <= 1'b1;
+        end
+
+        if (purge_q[source] && purge_fence_q) begin
+          mark_answered_read_q[source] <= '0;
+        end else if (grant[source][CLS_CPL] && mark_convert[source] && !mark_final_q[source]) begin
+          mark_answered_read_q[source][head_desc[source][CLS_CPL].tag] <= 1'b1;
+        end else if (drain_pop[source][CLS_CPL] && mark_drop[source] && mark_answered_q[source] &&
+                     mark_final_q[source]) begin
+          mark_answered_read_q[source][head_desc[source][CLS_CPL].tag] <= 1'b0;
         end
       end
     end
@@ -694,6 +963,23 @@ module kntb_egress
     end
   end
 
+  // heads with a piece granted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_sent_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (head_pop[source][cls]) begin
+            piece_sent_q[source][cls] <= 1'b0;
+          end else if (head_advance[source][cls]) begin
+            piece_sent_q[source][cls] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Held completion tails of a purged destination are freed when nothing else
   // frees. A tail descriptor keeps every cell through its reads, so the
   // buffer frees its cells with it.
@@ -713,12 +999,14 @@ module kntb_egress
       egr_cbuf_free_cells <= '0;
     end else begin
       egr_cbuf_free_valid <= xmit_free_valid | drain_free | tail_free;
-      egr_cbuf_free_cells <= (xmit_free_valid & xmit_free_cells) | tail_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_cbuf_free_idx[source] <= xmit_free_valid[source] ? xmit_free_idx[source] :
             drain_free[source] ? drain_free_idx[source] : tail_free_idx[source][CLS_CPL];
         egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
             (drain_free_answer[source] && own_hold);
+        egr_cbuf_free_cells[source] <= xmit_free_valid[source] ? xmit_free_cells[source] :
+            drain_free[source] ? (drain_free_cells[source] &&
+            !(drain_free_answer[source] && own_hold)) : tail_free[source];
       end
     end
   end

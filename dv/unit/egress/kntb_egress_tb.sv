@@ -14,6 +14,7 @@ module kntb_egress_tb;
   localparam int unsigned MIXED_INTERNAL = 60;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
   localparam int unsigned BURST_TLPS = 128;
+  localparam int unsigned FENCE_STOP_CYCLES = 3;
   localparam real BURST_RATE_MIN = 0.95;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
@@ -278,7 +279,13 @@ module kntb_egress_tb;
   logic shifted_completions;
   int cell_live[NUM_PORTS][NUM_CELLS];
   int fence_cycle;
+  int fenced_starts;
+  int pieces_taken;
   int purged_writes;
+  int cells_reclaimed;
+  logic stale_convert[int];
+  logic data_completions;
+  int stale_converted;
   int last_np_beat;
   int pop_requests[NUM_PORTS][NUM_CLASSES];
   int pop_empties[NUM_PORTS][NUM_CLASSES];
@@ -330,6 +337,8 @@ module kntb_egress_tb;
 
   // containment
   kntb_class_e idx_class[NUM_PORTS][NUM_DESCS];
+  int idx_cells[NUM_PORTS][NUM_DESCS][$];
+  logic idx_freed_cells[NUM_PORTS][NUM_DESCS];
   logic answer_allowed;
   int purge_dones;
   logic [NUM_PORTS-1:0] source_closed;
@@ -512,7 +521,7 @@ module kntb_egress_tb;
         desc.stamp = kntb_seq_t'(writes_enqueued[source]);
       end
       default: begin
-        desc.tlp_type = ($urandom_range(0, 3) == 0) ? TLP_CPL : TLP_CPLD;
+        desc.tlp_type = ($urandom_range(0, 3) == 0 && !data_completions) ? TLP_CPL : TLP_CPLD;
         desc.stamp = kntb_seq_t'(writes_enqueued[source]);
         desc.order_free = order_free;
         desc.attr.ro = order_free;
@@ -554,6 +563,9 @@ module kntb_egress_tb;
     if (cls == CLS_P) tlp.writes_before[source]--;
     tlp.idx = free_idx[source].pop_front();
     idx_class[source][tlp.idx] = cls;
+    idx_cells[source][tlp.idx].delete();
+    for (int i = 0; i < cells; i++) idx_cells[source][tlp.idx].push_back(int'(desc.cells[i]));
+    idx_freed_cells[source][tlp.idx] = 1'b0;
     by_id[id_of(source, serial)] = tlp;
     outstanding++;
 
@@ -644,6 +656,23 @@ module kntb_egress_tb;
     if (source_closed[source] && cls != CLS_CPL)
       fail($sformatf("request of source %0d sent after its fence purge", source));
 
+    if (stale_convert.exists(key)) begin
+      if (hdr.tlp_type != TLP_CPL || hdr.cpl_status != CPL_CA || hdr.length != '0 ||
+          hdr.tag != tlp.desc.tag || hdr.byte_count != tlp.desc.byte_count ||
+          hdr.lower_addr != tlp.desc.lower_addr)
+        fail($sformatf("stale completion %0d not sent as a completer abort with its own counts",
+                       serial));
+      stale_convert.delete(key);
+      stale_converted++;
+      pieces_sent++;
+      credit_used_hdr[cls]++;
+      credit_return_hdr[cls].push_back(1);
+      credit_return_data[cls].push_back(0);
+      by_id.delete(key);
+      outstanding--;
+      tlps_sent++;
+      return;
+    end
     if (!tlp.internal) sent_by_class[source][cls]++;
     credit_used_hdr[cls]++;
     if (tlp_has_data(hdr.tlp_type)) credit_used_data[cls] += credits_of(dws);
@@ -864,6 +893,7 @@ module kntb_egress_tb;
       fail($sformatf("completion piece of unknown requester %h", piece.hdr.requester_id));
       return;
     end
+    if (stale_convert.exists(key)) return;
     tlp = by_id[key];
     cut_completion(tlp.desc, pieces);
     index = cpl_issue_piece.exists(key) ? cpl_issue_piece[key] : 0;
@@ -1367,12 +1397,20 @@ module kntb_egress_tb;
       cycle++;
 
       // pieces toward the data side, then the transmit port
-      if (u_dut.issue_valid && u_dut.xmit_ready) check_issue(u_dut.issue_piece);
+      if (u_dut.issue_valid && u_dut.xmit_ready) begin
+        check_issue(u_dut.issue_piece);
+        pieces_taken++;
+      end
       if (ntb_ctl_tx_valid && ctl_ntb_tx_ready) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           if (ntb_ctl_tx_sop[slot] && tlp_class(ntb_ctl_tx_hdr[slot].tlp_type) == CLS_NP)
             last_np_beat = cycle;
           if (ntb_ctl_tx_sop[slot]) check_header(ntb_ctl_tx_hdr[slot]);
+          if (ntb_ctl_tx_sop[slot] && ctn_egr_fenced) begin
+            fenced_starts++;
+            if (cycle > fence_cycle + FENCE_STOP_CYCLES)
+              fail($sformatf("tlp started %0d cycles after the fence", cycle - fence_cycle));
+          end
           if (ntb_ctl_tx_sop[slot] && burst_active) begin
             if (burst_count == 0) burst_first = cycle;
             burst_last = cycle;
@@ -1438,21 +1476,30 @@ module kntb_egress_tb;
             fail("read purged toward the own port freed without an answer");
           if (!idx_busy[q][egr_cbuf_free_idx[q]])
             fail($sformatf("descriptor %0d of source %0d freed twice", egr_cbuf_free_idx[q], q));
+          // a dropped head freed with its cells, none of which may have been read yet
+          if (egr_cbuf_free_cells[q] && join_idx_owner[q][egr_cbuf_free_idx[q]] < 0) begin
+            if (egr_cbuf_free_answer[q]) fail("descriptor freed with its cells and answered");
+            foreach (idx_cells[q][egr_cbuf_free_idx[q]][i]) begin
+              if (cell_live[q][idx_cells[q][egr_cbuf_free_idx[q]][i]] == 0)
+                fail($sformatf("descriptor %0d of source %0d freed with a cell already read",
+                               egr_cbuf_free_idx[q], q));
+              else cell_live[q][idx_cells[q][egr_cbuf_free_idx[q]][i]]--;
+            end
+          end
+          idx_freed_cells[q][egr_cbuf_free_idx[q]] = egr_cbuf_free_cells[q];
           idx_busy[q][egr_cbuf_free_idx[q]] = 1'b0;
           free_idx[q].push_back(egr_cbuf_free_idx[q]);
           if (join_idx_owner[q][egr_cbuf_free_idx[q]] >= 0)
             join_cpl[join_idx_owner[q][egr_cbuf_free_idx[q]]].freed_cycle = cycle;
-          // a free with cells releases every cell of the descriptor
-          if (egr_cbuf_free_cells[q]) begin
+          // a held tail freed with its cells releases every cell it kept
+          if (egr_cbuf_free_cells[q] && join_idx_owner[q][egr_cbuf_free_idx[q]] >= 0) begin
             int serial;
             serial = join_idx_owner[q][egr_cbuf_free_idx[q]];
-            if (serial < 0) fail("free with cells of a descriptor that is no held tail");
-            else
-              for (int c = 0; c < (join_cpl[serial].dws + 15) / 16; c++) begin
-                if (cell_live[q][join_cpl[serial].cells[c]] == 0)
-                  fail($sformatf("cell %0d of source %0d freed twice", join_cpl[serial].cells[c], q));
-                else cell_live[q][join_cpl[serial].cells[c]]--;
-              end
+            for (int c = 0; c < (join_cpl[serial].dws + 15) / 16; c++) begin
+              if (cell_live[q][join_cpl[serial].cells[c]] == 0)
+                fail($sformatf("cell %0d of source %0d freed twice", join_cpl[serial].cells[c], q));
+              else cell_live[q][join_cpl[serial].cells[c]]--;
+            end
           end
         end
 
@@ -1692,7 +1739,12 @@ module kntb_egress_tb;
   endtask
 
   // A fenced port grants nothing after the fence, and resumes on release.
+  // The port is fenced with pieces granted and waiting in the data side.
+  // Nothing may start after the first few cycles of the fence, and the
+  // pieces still queued are never sent. The testbench's model does not
+  // follow them, so this runs last.
   task automatic fence_phase();
+    int queued;
     #0.1;
     for (int q = 1; q < NUM_PORTS; q++) begin
       for (int n = 0; n < 12; n++) begin
@@ -1701,12 +1753,16 @@ module kntb_egress_tb;
       end
     end
     repeat (40) @(posedge clk);
+    #0.1;
+    queued = pieces_taken - pieces_sent;
     fence_cycle = cycle;
+    fenced_starts = 0;
     ctn_egr_fenced = 1'b1;
     repeat (300) @(posedge clk);
-    if (outstanding == 0) fail("everything left before the fence");
-    ctn_egr_fenced = 1'b0;
-    wait_drain(20000);
+    $display("fenced with %0d pieces in the data side, %0d tlps started after the fence", queued,
+             fenced_starts);
+    if (queued < 2) fail("the data side held no pieces at the fence");
+    if (pieces_taken - pieces_sent < queued - 2) fail("queued pieces were sent after the fence");
   endtask
 
   // The buffer walk as the model sees it. Queued tlps of the source and class
@@ -1768,6 +1824,11 @@ module kntb_egress_tb;
       tlp = by_id[keys[i]];
       if (idx_busy[tlp.source][tlp.idx])
         fail($sformatf("purged head %0d of source %0d not freed", tlp.serial, tlp.source));
+      else if (tlp_has_data(tlp.desc.tlp_type) && !write_piece.exists(keys[i]) &&
+               !cpl_piece.exists(keys[i]) && !idx_freed_cells[tlp.source][tlp.idx])
+        fail($sformatf("purged head %0d of source %0d freed without its cells", tlp.serial,
+                       tlp.source));
+      else if (idx_freed_cells[tlp.source][tlp.idx]) cells_reclaimed++;
       by_id.delete(keys[i]);
       outstanding--;
       if (tlp.tlp_class == CLS_P) writes_sent[tlp.source]++;
@@ -1812,6 +1873,83 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // the last completion enqueued, made part of a read named by its tag
+  task automatic restamp_completion(input int source, input int tag, input int byte_count,
+                                    input kntb_cpl_status_e status, output int key);
+    kntb_desc_t desc;
+    desc = voq[source][CLS_CPL][$];
+    key = id_of(source, int'(desc.requester_id[13:0]));
+    desc.tag = TAG_W'(tag);
+    desc.byte_count = BC_W'(byte_count);
+    desc.lower_addr = '0;
+    desc.cpl_status = status;
+    if (status != CPL_SC) begin
+      desc.tlp_type = TLP_CPL;
+      desc.length = '0;
+    end else begin
+      desc.tlp_type = TLP_CPLD;
+    end
+    voq[source][CLS_CPL][$] = desc;
+    by_id[key].desc = desc;
+  endtask
+
+  // Completions of source 2 stamped behind its posted writes when it is
+  // fenced. The first of a read leaves as a completer abort without data,
+  // a later one of the same read is dropped with its cells, and an error
+  // completion that is the first of its read leaves unchanged.
+  task automatic stale_phase();
+    int keys[4];
+    int dropped;
+    int start;
+    int dones;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    for (int n = 0; n < 40; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    // whole 128-byte blocks, so that no completion keeps a tail to join
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 100, 256, CPL_SC, keys[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 100, 128, CPL_SC, keys[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 200, 48, CPL_CA, keys[2]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 300, 128, CPL_SC, keys[3]);
+    data_completions = 1'b0;
+    stale_convert[keys[0]] = 1'b1;
+    stale_convert[keys[3]] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    start = cycle;
+    while (idx_busy[2][by_id[keys[1]].idx] && cycle - start < 2000) @(posedge clk);
+    if (idx_busy[2][by_id[keys[1]].idx]) fail("later stale completion of a read never dropped");
+    else if (!idx_freed_cells[2][by_id[keys[1]].idx])
+      fail("dropped stale completion freed without its cells");
+    by_id.delete(keys[1]);
+    outstanding--;
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("stale completion not answered");
+    $display("stale completions sent as completer aborts: %0d", stale_converted);
+    if (stale_converted != 2) fail("stale completions were not marked");
+    ctn_egr_unavail[2] = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
   // While its own port is unavailable the egress keeps no stall score. A purge
   // of the own port drops the heads of every source, reads with an answer,
   // and nothing leaves until the port is available again.
@@ -1851,7 +1989,7 @@ module kntb_egress_tb;
       walk_queue(q, CLS_NP);
       walk_queue(q, CLS_CPL);
     end
-    wait_purge_done(1);
+    wait_purge_done(2);
     settle_purged(4'b1110, 1'b1, freed);
     $display("purge of the own port freed %0d prefetched heads", freed);
     if (freed == 0) fail("no prefetched head was purged");
@@ -1881,9 +2019,12 @@ module kntb_egress_tb;
     int empties_before;
     int sent_before;
     int start;
+    int stalls_before[NUM_PORTS];
+    int stalls;
 
     stall_expected = 1'b1;
     credit_hold[CLS_P] = 1'b1;
+    for (int q = 0; q < NUM_PORTS; q++) stalls_before[q] = stats_stall_cycles[q];
     repeat (4) @(posedge clk);
     #0.1;
     queued = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + PREFETCH_FILL_EXTRA;
@@ -1914,6 +2055,14 @@ module kntb_egress_tb;
     if (most < kntb_sched_pkg::PREFETCH_FLOPS + kntb_sched_pkg::PREFETCH_TAIL)
       fail("prefetch did not fill");
     if (voq[1][CLS_P].size() == 0) fail("every queued write was prefetched");
+
+    // a posted head held by withheld credits is a credit stall of its source
+    stalls = stats_stall_cycles[1] - stalls_before[1];
+    $display("credit-stall cycles of source 1 with posted credits withheld: %0d", stalls);
+    if (stalls < 500) fail("posted writes held by credits not reported as credit stalls");
+    for (int q = 2; q < NUM_PORTS; q++)
+    if (stats_stall_cycles[q] != stalls_before[q])
+      fail($sformatf("credit stall reported for source %0d, which had nothing queued", q));
 
     credit_hold[CLS_P] = 1'b0;
     wait_drain(20000);
@@ -2020,6 +2169,9 @@ module kntb_egress_tb;
     for (int q = 0; q < NUM_PORTS; q++) for (int c = 0; c < NUM_CELLS; c++) cell_live[q][c] = 0;
     fence_cycle = 0;
     purged_writes = 0;
+    cells_reclaimed = 0;
+    stale_converted = 0;
+    data_completions = 1'b0;
     join_read_next = 0;
     join_cpl_next = 0;
     joined_pieces = 0;
@@ -2159,11 +2311,13 @@ module kntb_egress_tb;
     stall_phases();
     check_stats();
     purge_phase();
-    fence_phase();
     contain_peer_phase();
+    stale_phase();
     contain_own_phase();
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
+    $display("purged heads freed with their cells: %0d", cells_reclaimed);
+    if (cells_reclaimed == 0) fail("no purged head was freed with its cells");
 
     // back-to-back one-dw tlps of one source and class
     credit_limit_hdr = 64;
@@ -2221,6 +2375,7 @@ module kntb_egress_tb;
     $display("split completions %0d pieces starting inside a cell %0d", split_completions,
              shifted_pieces);
     if (split_writes == 0) fail("no posted write was split");
+    fence_phase();
     $display("TEST PASSED");
     $finish;
   end
