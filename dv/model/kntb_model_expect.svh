@@ -201,8 +201,10 @@ class kntb_model_item;
   bit [2:0] data_tc[];
   bit [ID_W-1:0] data_completer[];
 
-  // an error status the destination returned for one of the sub-requests
+  // an error status the destination returned for one of the sub-requests, and the offset in the read of
+  // the first byte it left unanswered
   bit error_seen;
+  int unsigned error_offset;
   bit [7:0] error_statuses;
   int unsigned error_serial;
   kntb_attr_t error_attr;
@@ -226,6 +228,7 @@ class kntb_model_item;
     timed_out = 1'b0;
     may_abort = 1'b0;
     error_seen = 1'b0;
+    error_offset = 0;
     error_statuses = '0;
     error_serial = 0;
     error_attr = '0;

@@ -922,8 +922,10 @@ class kntb_ref_model;
     sub = tags[item.source][tag];
     read = sub.parent;
 
-    // a read that has ended, or one that ends in error, discards what comes after
-    if (read.answered || read.error_seen) begin
+    // a read that has ended discards what comes after, and an error ends it at the first byte it left
+    // unanswered, so data of earlier sub-requests still counts
+    start = sub.offset + sub.bytes - sub.host_remaining;
+    if (read.answered || (read.error_seen && start >= read.error_offset)) begin
       if (hdr.cpl_status != CPL_SC || completion_bytes(hdr) >= sub.host_remaining) begin
         sub.host_done = 1'b1;
         tags[item.source].delete(tag);
@@ -935,11 +937,14 @@ class kntb_ref_model;
     if (hdr.cpl_status != CPL_SC) begin
       sub.host_done = 1'b1;
       tags[item.source].delete(tag);
-      read.error_seen = 1'b1;
       read.error_statuses[hdr.cpl_status] = 1'b1;
-      read.error_serial = item.serial;
-      read.error_attr = hdr.attr;
-      read.error_completer = hdr.completer_id;
+      if (!read.error_seen || start < read.error_offset) begin
+        read.error_offset = start;
+        read.error_serial = item.serial;
+        read.error_attr = hdr.attr;
+        read.error_completer = hdr.completer_id;
+      end
+      read.error_seen = 1'b1;
       item.chosen = new(ACTION_COMPLETION, read.source, ERR_NONE);
       return;
     end
@@ -949,7 +954,6 @@ class kntb_ref_model;
     end
 
     bytes = completion_bytes(hdr);
-    start = sub.offset + sub.bytes - sub.host_remaining;
     skip = hdr.lower_addr[1:0];
     for (int unsigned index = 0; index < bytes && start + index < read.data.size(); index++) begin
       read.data[start+index] = item.tlp.payload[skip+index];
@@ -1229,7 +1233,9 @@ class kntb_ref_model;
     check_posted_ahead(found.source, dest, found.serial, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
 
     if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done &&
-        !tags[dest][t.hdr.tag].parent.answered && !tags[dest][t.hdr.tag].parent.error_seen) begin
+        !tags[dest][t.hdr.tag].parent.answered &&
+        !(tags[dest][t.hdr.tag].parent.error_seen &&
+          tags[dest][t.hdr.tag].offset >= tags[dest][t.hdr.tag].parent.error_offset)) begin
       fail($sformatf("tag %h reused at port %0d while #%0d is outstanding: %s", t.hdr.tag, dest,
                      tags[dest][t.hdr.tag].parent.serial, t.sprint()));
     end
@@ -1372,6 +1378,7 @@ class kntb_ref_model;
     keep.data_tc = first.data_tc;
     keep.data_completer = first.data_completer;
     keep.error_seen = first.error_seen;
+    keep.error_offset = first.error_offset;
     keep.error_statuses = first.error_statuses;
     keep.error_serial = first.error_serial;
     keep.error_attr = first.error_attr;
@@ -1394,6 +1401,7 @@ class kntb_ref_model;
     to.data_tc = from.data_tc;
     to.data_completer = from.data_completer;
     to.error_seen = from.error_seen;
+    to.error_offset = from.error_offset;
     to.error_statuses = from.error_statuses;
     to.error_serial = from.error_serial;
     to.error_attr = from.error_attr;

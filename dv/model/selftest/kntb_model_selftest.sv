@@ -321,6 +321,22 @@ module kntb_model_selftest;
     check(model.errors_high[2][ERR_UNEXPECTED] == 1 && model.errors_low[2][ERR_UNEXPECTED] == 0,
           "split read error: the late data may count as unexpected");
 
+    // the error of a later sub-request comes back before the data of the first, which still leaves ahead of it
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(completion(2, BDF[2], 10'h042, BDF[2], CPL_UR, 512, 'h00, 0, 1100, 0));
+    model.observe_rx(host_data(10'h041, 512, 'h600, 512, 1101));
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1102));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 224, 'h600, 256, 1201));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 480, 'h700, 256, 1202));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_UR, 2048 - 736, 'h00, 0, 1203, 0);
+    model.observe_tx(error);
+    expect_clean(model, "split read error: earlier data arriving after the error still leaves first");
+    check(model.idle(), "split read error: idle after the late earlier data");
+
     // timeout of the middle sub-request after the first has been sent
     model = split_read_model(read, subs);
     foreach (subs[index]) begin
