@@ -16,6 +16,7 @@ class kntb_read;
   longint issue_cycle;
   longint done_cycle;
   int unsigned completions;
+  int unsigned poisoned_completions;
   longint unsigned next_addr;
   int unsigned remaining;
 
@@ -28,6 +29,7 @@ class kntb_read;
     done = 1'b0;
     status = CPL_SC;
     completions = 0;
+    poisoned_completions = 0;
     done_cycle = -1;
   endfunction
 endclass
@@ -42,6 +44,7 @@ class kntb_cpl_job;
   longint unsigned dw_end;
   byte unsigned snapshot[$];
   kntb_cpl_status_e status;
+  bit poisoned;
   bit zero_length;
 endclass
 
@@ -60,11 +63,13 @@ class kntb_host extends kntb_host_if;
   int unsigned cpl_queue_limit;
   int unsigned cpl_interleave_window;
   kntb_cpl_status_e status_for_addr[longint unsigned];
+  bit poison_for_addr[longint unsigned];
   bit ignore_addr[longint unsigned];
   longint unsigned ignore_from;
   kntb_tlp ignored_reads[$];
   bit answer_newest_first;
   bit record_writes;
+  bit record_reads;
 
   // between its own reset event and the release of its port the host ignores what it receives
   bit contained;
@@ -74,6 +79,7 @@ class kntb_host extends kntb_host_if;
   int free_tags[$];
   kntb_cpl_job jobs[$];
   kntb_tlp write_log[$];
+  kntb_tlp read_log[$];
 
   // counts
   longint unsigned writes_received;
@@ -96,6 +102,7 @@ class kntb_host extends kntb_host_if;
     cpl_queue_limit = 2;
     cpl_interleave_window = 8;
     record_writes = 1'b0;
+    record_reads = 1'b0;
     answer_newest_first = 1'b0;
     ignore_from = '1;
     contained = 1'b0;
@@ -111,6 +118,7 @@ class kntb_host extends kntb_host_if;
     end
     jobs.delete();
     write_log.delete();
+    read_log.delete();
     writes_received = 0;
     write_bytes_received = 0;
     reads_answered = 0;
@@ -325,6 +333,10 @@ class kntb_host extends kntb_host_if;
       job.snapshot.push_back(memory_byte(position));
     end
     job.status = status_for_addr.exists(addr) ? status_for_addr[addr] : CPL_SC;
+    job.poisoned = poison_for_addr.exists(addr);
+    if (record_reads) begin
+      read_log.push_back(tlp);
+    end
     latency = (latency_max > latency_min) ? $urandom_range(latency_max, latency_min) : latency_min;
     job.ready_cycle = cycle + latency;
     jobs.push_back(job);
@@ -361,6 +373,7 @@ class kntb_host extends kntb_host_if;
     end
 
     tlp.hdr.tlp_type = TLP_CPLD;
+    tlp.hdr.poisoned = job.poisoned;
     piece_start = job.current & ~longint'(3);
     if (job.zero_length) begin
       piece_end = job.dw_end;
@@ -454,6 +467,9 @@ class kntb_host extends kntb_host_if;
     end
     entry = outstanding[tag];
     entry.completions++;
+    if (tlp.hdr.poisoned) begin
+      entry.poisoned_completions++;
+    end
     if (tlp.hdr.completer_id != controller.cfg.bdf) begin
       kntb_error($sformatf("%s: completer %h, expected the bridge function %h", where, tlp.hdr.completer_id,
                            controller.cfg.bdf));

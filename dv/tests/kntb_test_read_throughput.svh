@@ -45,10 +45,20 @@ class kntb_test_read_throughput extends kntb_test;
     env.program_default();
   endtask
 
-  virtual task body();
+  function void report_rate();
     real fraction;
     longint unsigned beats;
+    beats = env.controller[REQUESTER].measure_bytes[CLS_CPL] / BEAT_BYTES;
+    fraction = real'(beats) / real'(window_cycles);
+    $display("read throughput: %0d completion beats in %0d cycles, %.4f of the completion path, reads of %0d bytes, pieces of %0d bytes",
+             beats, window_cycles, fraction, read_bytes, piece_bytes);
+    if (fraction < TARGET) begin
+      kntb_error($sformatf("completion beat rate %.4f is below %.2f", fraction, TARGET));
+    end
+  endfunction
 
+  // the rate is reported when the window closes, so that a run whose reads stall still prints it
+  virtual task body();
     setup_bridge();
     wait_credits();
     reading = 1'b1;
@@ -61,16 +71,9 @@ class kntb_test_read_throughput extends kntb_test;
         wait_cycles(window_cycles);
         env.controller[REQUESTER].measuring = 1'b0;
         reading = 1'b0;
+        report_rate();
       end
     join
-
-    beats = env.controller[REQUESTER].measure_bytes[CLS_CPL] / BEAT_BYTES;
-    fraction = real'(beats) / real'(window_cycles);
-    $display("read throughput: %0d completion beats in %0d cycles, %.4f of the completion path, reads of %0d bytes, pieces of %0d bytes",
-             beats, window_cycles, fraction, read_bytes, piece_bytes);
-    if (fraction < TARGET) begin
-      kntb_error($sformatf("completion beat rate %.4f is below %.2f", fraction, TARGET));
-    end
   endtask
 endclass
 

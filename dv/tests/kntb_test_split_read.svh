@@ -18,6 +18,33 @@ class kntb_test_split_read_base extends kntb_test;
     wait_credits();
   endtask
 
+  // the timeout is logged at the completer's port with the original requester ID, tag, attributes and
+  // traffic class, and the byte count and lower address of the error completion
+  task automatic expect_timeout_log(kntb_read entry, int unsigned byte_count, longint unsigned next_address);
+    logic [31:0] status;
+    logic [31:0] words[6];
+    logic [31:0] expected;
+    env.mgmt.error_status(COMPLETER, status);
+    if (status[0] !== 1'b1 || status[7:4] != ERR_TIMEOUT) begin
+      kntb_error($sformatf("ERR_STATUS of port %0d is %h after a timeout", COMPLETER, status));
+    end
+    env.mgmt.error_header(COMPLETER, words);
+    expected = 32'(TLP_MRD) | (32'(entry.request.hdr.tc) << 22) | (32'(entry.request.hdr.attr.ns) << 25) |
+               (32'(entry.request.hdr.attr.ro) << 26) | (32'(entry.request.hdr.attr.ido) << 27);
+    if ((words[0] & 32'h0FC0_000F) != expected) begin
+      kntb_error($sformatf("ERR_HDR0 of the timeout is %h, expected type, traffic class and attributes %h", words[0],
+                           expected));
+    end
+    expected = 32'(entry.request.hdr.requester_id) | (32'(entry.tag) << 16);
+    if (words[1] != expected) begin
+      kntb_error($sformatf("ERR_HDR1 of the timeout is %h, expected %h", words[1], expected));
+    end
+    expected = 32'(byte_count) | (32'(LA_W'(next_address)) << 16);
+    if (words[5] != expected) begin
+      kntb_error($sformatf("ERR_HDR5 of the timeout is %h, expected %h", words[5], expected));
+    end
+  endtask
+
   // a read whose data the test knows: the fill of the completer
   task automatic fill_read(longint unsigned offset, int unsigned size, output kntb_read entry);
     byte unsigned expected[$];
@@ -210,5 +237,275 @@ class kntb_test_timeout_middle extends kntb_test_split_read_base;
     if (entry.data.size() > 512) begin
       kntb_error($sformatf("%0d bytes delivered past the lost sub-request", entry.data.size()));
     end
+    expect_timeout_log(entry, 2048 - 512, entry.addr + 512);
+  endtask
+endclass
+
+// byte enables of split reads: one-dw first and last sub-requests keep the enables of their end of the read,
+// and zero-length and one-byte reads leave whole with their pcie meaning
+class kntb_test_split_read_enables extends kntb_test_split_read_base;
+  localparam int unsigned RANDOM_READS = 60;
+
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[COMPLETER].cfg;
+    cfg.max_read_request = 3'd0;
+    env.controller[COMPLETER].cfg = cfg;
+    cfg = env.controller[REQUESTER].cfg;
+    cfg.max_payload = 3'd0;
+    cfg.rcb_128 = 1'($urandom_range(1));
+    env.controller[REQUESTER].cfg = cfg;
+    env.host[COMPLETER].set_latency(20, 400);
+    env.host[COMPLETER].cpl_interleave_window = 16;
+  endfunction
+
+  // a zero-length read returns one dw whose content means nothing
+  task automatic enabled_read(longint unsigned offset, int unsigned size, ref kntb_read entries[$]);
+    kntb_read entry;
+    if (size == 0) begin
+      read(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, offset), 0, entry);
+    end else begin
+      fill_read(offset, size, entry);
+    end
+    entries.push_back(entry);
+  endtask
+
+  virtual task body();
+    kntb_read entries[$];
+    longint unsigned offsets[$];
+    int unsigned sizes[$];
+    longint unsigned offset;
+    int unsigned size;
+    setup();
+
+    // one-dw first, last, or both, around the 128-byte request boundaries
+    offsets = '{'h07D, 'h000, 'h07E, 'h0FF, 'h17F, 'h280, 'h37F, 'h3FF, 'h401, 'h4FC, 'h5FD};
+    sizes = '{130, 129, 132, 2, 130, 0, 0, 1, 382, 256, 7};
+    foreach (offsets[i]) begin
+      throttle(REQUESTER, 4);
+      enabled_read(offsets[i], sizes[i], entries);
+    end
+    for (int n = 0; n < RANDOM_READS; n++) begin
+      throttle(REQUESTER, 4);
+      size = (n % 8 == 0) ? 0 : $urandom_range(700, 1);
+      offset = 'h1000 * (1 + n % 15) + $urandom_range(PAGE_BYTES - ((size == 0) ? 4 : size));
+      enabled_read(offset, size, entries);
+    end
+
+    foreach (entries[i]) begin
+      wait_read(entries[i], 40000);
+      expect_read(entries[i], CPL_SC, "split read with partial byte enables");
+      if (entries[i].data.size() != entries[i].size) begin
+        kntb_error($sformatf("read of %0d bytes at %h delivered %0d bytes", entries[i].size, entries[i].addr,
+                             entries[i].data.size()));
+      end
+    end
+  endtask
+endclass
+
+// poisoned completion data leaves marked in every piece that holds some of it, and only there
+class kntb_test_poisoned_completion extends kntb_test_split_read_base;
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[REQUESTER].cfg;
+    cfg.max_payload = 3'd0;
+    env.controller[REQUESTER].cfg = cfg;
+    env.host[COMPLETER].set_latency(20, 200);
+    env.host[COMPLETER].split_percent = 100;
+  endfunction
+
+  function void poison(longint unsigned offset);
+    env.host[COMPLETER].poison_for_addr[kntb_env::bar2_target(REQUESTER, COMPLETER) + offset] = 1'b1;
+  endfunction
+
+  // reads whose completions the completer poisons: every piece is marked
+  task automatic poisoned_reads(ref kntb_read entries[$]);
+    kntb_read entry;
+    longint unsigned offsets[$];
+    int unsigned sizes[$];
+    offsets = '{'h000, 'h1010, 'h2043, 'h3000};
+    sizes = '{512, 300, 451, 4};
+    foreach (offsets[i]) begin
+      poison(offsets[i] & ~longint'(3));
+      fill_read(offsets[i], sizes[i], entry);
+      entries.push_back(entry);
+    end
+  endtask
+
+  task automatic check_marks(kntb_read entries[$], bit all_marked);
+    foreach (entries[i]) begin
+      wait_read(entries[i], 20000);
+      expect_read(entries[i], CPL_SC, "read with poisoned completion data");
+      if (all_marked && entries[i].poisoned_completions != entries[i].completions) begin
+        kntb_error($sformatf("read at %h: %0d of %0d completions poisoned, all expected", entries[i].addr,
+                             entries[i].poisoned_completions, entries[i].completions));
+      end
+    end
+  endtask
+
+  virtual task body();
+    kntb_read entries[$];
+    kntb_read clean;
+    setup();
+    poisoned_reads(entries);
+    fill_read('h5000, 256, clean);
+    check_marks(entries, 1'b1);
+    wait_read(clean, 20000);
+    expect_read(clean, CPL_SC, "read without poisoned data");
+    if (clean.poisoned_completions != 0) begin
+      kntb_error($sformatf("%0d completions of a clean read poisoned", clean.poisoned_completions));
+    end
+  endtask
+endclass
+
+// one poisoned sub-request of a split read marks only the pieces that hold its bytes
+class kntb_test_poisoned_split_read extends kntb_test_poisoned_completion;
+  virtual task body();
+    kntb_read entries[$];
+    kntb_read entry;
+    setup();
+    poison('h1200);
+    fill_read('h1000, 2048, entry);
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_SC, "split read with one poisoned sub-request");
+    if (entry.poisoned_completions == 0 || entry.poisoned_completions == entry.completions) begin
+      kntb_error($sformatf("%0d of %0d completions of the split read poisoned, some but not all expected",
+                           entry.poisoned_completions, entry.completions));
+    end
+  endtask
+endclass
+
+// a timeout is logged with its header and raises its interrupt, and completions for a quarantined and for a
+// retired entry are discarded and logged with their own headers
+class kntb_test_completion_log extends kntb_test_split_read_base;
+  localparam int unsigned TIMEOUT_CLASS = 6;
+  localparam int unsigned UNEXPECTED_CLASS = 4;
+  localparam int unsigned PIN_WAIT = 8;
+  localparam longint unsigned LOST_OFFSET = 'h843;
+  localparam longint unsigned RETIRED_OFFSET = 'h900;
+
+  virtual function void configure();
+    env.host[COMPLETER].set_latency(30, 60);
+    env.host[COMPLETER].ignore_addr[kntb_env::bar2_target(REQUESTER, COMPLETER) + (LOST_OFFSET & ~longint'(3))] = 1'b1;
+    env.host[COMPLETER].record_reads = 1'b1;
+  endfunction
+
+  task automatic expect_interrupt(int unsigned irq_class, string what);
+    logic [31:0] status;
+    logic [31:0] bit_mask;
+    bit_mask = 32'h1 << (8 * COMPLETER + irq_class);
+    env.mgmt.irq_status(status);
+    if ((status & bit_mask) == 0) begin
+      kntb_error($sformatf("%s: IRQ_STATUS is %h", what, status));
+    end
+    env.mgmt.irq_enable(bit_mask);
+    wait_cycles(PIN_WAIT);
+    if (env.mgmt.vif.irq !== 1'b1) begin
+      kntb_error($sformatf("%s: ntb_mgmt_irq low with its status bit enabled", what));
+    end
+    env.mgmt.irq_clear(bit_mask);
+    wait_cycles(PIN_WAIT);
+    if (env.mgmt.vif.irq !== 1'b0) begin
+      kntb_error($sformatf("%s: ntb_mgmt_irq high after its status bit was cleared", what));
+    end
+    env.mgmt.irq_enable(32'h0);
+  endtask
+
+  // the completion is dropped and logged as unexpected with every field it arrived with
+  task automatic send_stray(kntb_tlp stray, string what);
+    logic [31:0] status;
+    logic [31:0] words[6];
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    env.mgmt.error_clear(COMPLETER);
+    env.mgmt.error_count(COMPLETER, ERR_UNEXPECTED, count_before);
+    env.controller[COMPLETER].send(stray);
+    wait_hosts_idle();
+    wait_cycles(200);
+    env.mgmt.error_status(COMPLETER, status);
+    if (status[0] !== 1'b1 || status[7:4] != ERR_UNEXPECTED) begin
+      kntb_error($sformatf("%s: ERR_STATUS of port %0d is %h", what, COMPLETER, status));
+    end
+    env.mgmt.error_header(COMPLETER, words);
+    for (int i = 0; i < 6; i++) begin
+      if (words[i] != kntb_test_errors::header_word(stray.hdr, i)) begin
+        kntb_error($sformatf("%s: ERR_HDR%0d is %h, expected %h", what, i, words[i],
+                             kntb_test_errors::header_word(stray.hdr, i)));
+      end
+    end
+    env.mgmt.error_count(COMPLETER, ERR_UNEXPECTED, count_after);
+    if (count_after != count_before + 1) begin
+      kntb_error($sformatf("%s: ERR_COUNT of unexpected completions went from %0d to %0d", what, count_before,
+                           count_after));
+    end
+    expect_interrupt(UNEXPECTED_CLASS, what);
+  endtask
+
+  function kntb_tlp answer_to(kntb_tlp request, int unsigned byte_count);
+    kntb_tlp tlp;
+    tlp = new();
+    tlp.hdr.tlp_type = TLP_CPLD;
+    tlp.hdr.requester_id = request.hdr.requester_id;
+    tlp.hdr.tag = request.hdr.tag;
+    tlp.hdr.completer_id = env.host[COMPLETER].completer_id;
+    tlp.hdr.byte_count = BC_W'(byte_count);
+    tlp.hdr.lower_addr = LA_W'(request.first_byte_addr());
+    tlp.hdr.length = request.hdr.length;
+    random_bytes(4 * request.length_dws(), tlp.payload);
+    return tlp;
+  endfunction
+
+  virtual task body();
+    kntb_tlp request;
+    kntb_tlp found;
+    kntb_read lost;
+    kntb_read entry;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    setup();
+    env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, count_before);
+
+    // a read with a traffic class and no-snoop that the completer never answers
+    request = new();
+    request.hdr = kntb_host::request_header(TLP_MRD, bar_base(BAR_2) +
+                                           env.bar2_offset(COMPLETER, LOST_OFFSET), 100,
+                                           env.host[REQUESTER].requester_id);
+    request.hdr.tc = 3'd3;
+    request.hdr.attr.ns = 1'b1;
+    request.bar_hit = bar_hit_of(BAR_2);
+    lost = env.host[REQUESTER].issue(request);
+    lost.expect_status = CPL_CA;
+    wait_read(lost, 2 * SHORTEST_TIMEOUT + 4000);
+    expect_read(lost, CPL_CA, "read that timed out");
+    expect_timeout_log(lost, 100, lost.addr);
+    env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, count_after);
+    if (count_after != count_before + 1) begin
+      kntb_error($sformatf("ERR_COUNT of timeouts went from %0d to %0d", count_before, count_after));
+    end
+    expect_interrupt(TIMEOUT_CLASS, "timeout");
+
+    // the completer answers the timed-out read while its entry is in quarantine
+    if (env.host[COMPLETER].ignored_reads.size() != 1) begin
+      kntb_error($sformatf("the completer saw %0d ignored reads", env.host[COMPLETER].ignored_reads.size()));
+      return;
+    end
+    send_stray(answer_to(env.host[COMPLETER].ignored_reads[0], 100), "completion for a quarantined entry");
+
+    // a second answer to a read that has already completed
+    fill_read(RETIRED_OFFSET, 64, entry);
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_SC, "read answered before its duplicate");
+    found = null;
+    foreach (env.host[COMPLETER].read_log[i]) begin
+      if (env.host[COMPLETER].read_log[i].first_byte_addr() ==
+          kntb_env::bar2_target(REQUESTER, COMPLETER) + RETIRED_OFFSET) begin
+        found = env.host[COMPLETER].read_log[i];
+      end
+    end
+    if (found == null) begin
+      kntb_error("the completer never saw the read it answered");
+      return;
+    end
+    send_stray(answer_to(found, 64), "completion for a retired entry");
   endtask
 endclass
