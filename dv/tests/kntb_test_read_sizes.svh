@@ -17,10 +17,14 @@ class kntb_test_read_sizes extends kntb_test;
     end
   endfunction
 
-  // the completer splits at its boundary, at random sizes, or not at all
+  // the completer splits at its boundary, at random sizes, or not at all. A piece limit below its own read
+  // completion boundary cannot be kept, so a 128-byte boundary takes 128 bytes for the 64-byte choice.
   function void random_completer(int port);
     env.host[port].split_percent = $urandom_range(100);
     env.host[port].cpl_piece_max = PIECE_CHOICES[$urandom_range(4)];
+    if (env.controller[port].cfg.rcb_128 && env.host[port].cpl_piece_max == 64) begin
+      env.host[port].cpl_piece_max = 128;
+    end
   endfunction
 
   function void set_sizes(int requester, int completer, int unsigned payload_code, int unsigned read_code);

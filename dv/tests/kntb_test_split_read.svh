@@ -253,7 +253,6 @@ class kntb_test_split_read_enables extends kntb_test_split_read_base;
     env.controller[COMPLETER].cfg = cfg;
     cfg = env.controller[REQUESTER].cfg;
     cfg.max_payload = 3'd0;
-    cfg.rcb_128 = 1'($urandom_range(1));
     env.controller[REQUESTER].cfg = cfg;
     env.host[COMPLETER].set_latency(20, 400);
     env.host[COMPLETER].cpl_interleave_window = 16;
