@@ -48,21 +48,27 @@ README.
        completion credits and the first sub-request's completion can never arrive.
      - high
      - Parked cells are charged to a split-read reservation pool, outside the cap and the credit pool.
-     - ``split_read_park`` (fails: split reads are not completed at the top level)
+     - ``split_read_park`` (six 4 KB reads split at 512 bytes, answered newest first, with a cap of 16 cells
+       toward the requester). ``read_throughput_split`` fails, because every later sub-request holds its pool
+       cells for a whole completion latency, so 4 KB reads split at 512 bytes reach 0.16 of the completion beat
+       rate with 128 pool cells.
    * - 6
      - A split read with some sub-requests issued is answered twice at containment, or its parked data leaves
        around a timeout error completion.
      - high
      - Once the first sub-request is issued the tracker owns the answer. A timeout or containment gives one CA
        completion for every byte not yet queued and discards parked data.
-     - ``containment_split_read``, ``timeout_middle`` (fails: split reads are not completed at the top level)
+     - ``containment_split_read``, ``timeout_middle`` (a lost middle sub-request gives one CA completion for
+       every byte after the first sub-request, and its logged header), ``split_read_error``
    * - 7
      - A two-bit generation wraps (and 00 is not a legal 10-bit tag prefix). An entry released by a timeout is
        reused three times before the late completion arrives, which then delivers one host's data to another
        host's read.
      - high
      - Generations cycle 01, 10, 11. Entries released by a timeout or requester containment stay in quarantine.
-     - Bounded check of tag allocation and release (``make formal``, ``tracker``), ``late_completion``
+     - Bounded check of tag allocation and release (``make formal``, ``tracker``), ``late_completion`` (a
+       completion after its timeout while the tracker is busy), ``completion_log`` (completions for a
+       quarantined and for a retired entry, each discarded and logged with its own header)
    * - 8
      - Stamps compared as "retired has reached the stamp" hang a read when posted writes retire past the counter
        width while it waits.
@@ -96,7 +102,7 @@ README.
      - high
      - An error status or timeout on any sub-request ends the original read with one error completion, discards
        its parked data, quarantines its outstanding entries and cancels its unissued sub-requests.
-     - ``split_read_error`` (fails: split reads are not completed at the top level)
+     - ``split_read_error`` (a UR on the second of four sub-requests), ``timeout_middle``
    * - 13
      - Containment frees host x's queued posted writes and counts them retired, which releases a completion from x
        stamped behind them. The requester reads stale memory with a success status. An interrupt write behind a
@@ -137,7 +143,9 @@ README.
      - high
      - Every sub-request but the last ends at an address aligned to the Max Read Request Size, and an off-boundary
        completion tail is joined to the next completion of the same read.
-     - ``completion_rcb`` (fails: the completion tail join is not built)
+     - ``completion_rcb`` (a 64-byte completer boundary toward a 128-byte requester boundary),
+       ``split_read_enables`` (sub-requests at a Max Read Request Size of 128 with one-DW first and last
+       pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``
    * - 18
      - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
        first piece has already read. A read frees its cell, so the second read sees a freed cell, which may
