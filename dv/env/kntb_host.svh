@@ -45,6 +45,7 @@ class kntb_cpl_job;
   byte unsigned snapshot[$];
   kntb_cpl_status_e status;
   bit poisoned;
+  bit stop_after_first;
   bit zero_length;
 endclass
 
@@ -64,6 +65,11 @@ class kntb_host extends kntb_host_if;
   int unsigned cpl_interleave_window;
   kntb_cpl_status_e status_for_addr[longint unsigned];
   bit poison_for_addr[longint unsigned];
+  // a piece that starts at this byte address is poisoned
+  bit poison_piece_at[longint unsigned];
+  // after the first piece of a read at this dw address: an error status for the rest, or nothing more
+  kntb_cpl_status_e status_after_first[longint unsigned];
+  bit stop_after_first[longint unsigned];
   bit ignore_addr[longint unsigned];
   longint unsigned ignore_from;
   kntb_tlp ignored_reads[$];
@@ -334,6 +340,7 @@ class kntb_host extends kntb_host_if;
     end
     job.status = status_for_addr.exists(addr) ? status_for_addr[addr] : CPL_SC;
     job.poisoned = poison_for_addr.exists(addr);
+    job.stop_after_first = stop_after_first.exists(addr);
     if (record_reads) begin
       read_log.push_back(tlp);
     end
@@ -373,7 +380,7 @@ class kntb_host extends kntb_host_if;
     end
 
     tlp.hdr.tlp_type = TLP_CPLD;
-    tlp.hdr.poisoned = job.poisoned;
+    tlp.hdr.poisoned = job.poisoned || poison_piece_at.exists(job.current);
     piece_start = job.current & ~longint'(3);
     if (job.zero_length) begin
       piece_end = job.dw_end;
@@ -417,11 +424,14 @@ class kntb_host extends kntb_host_if;
       tlp.payload.push_back(job.snapshot[position-job.dw_start]);
     end
     controller.send(tlp);
-    if (final_piece) begin
+    if (final_piece || job.stop_after_first) begin
       return 1'b1;
     end
     job.remaining -= int'(piece_end - job.current);
     job.current = piece_end;
+    if (status_after_first.exists(job.dw_start)) begin
+      job.status = status_after_first[job.dw_start];
+    end
     return 1'b0;
   endfunction
 

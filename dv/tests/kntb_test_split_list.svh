@@ -3,6 +3,9 @@ function automatic kntb_test create_split_test(string name);
   kntb_test_poisoned_completion poisoned_completion_test;
   kntb_test_poisoned_split_read poisoned_split_read_test;
   kntb_test_completion_log completion_log_test;
+  kntb_test_poisoned_join poisoned_join_test;
+  kntb_test_join_error join_error_test;
+  kntb_test_join_timeout join_timeout_test;
   case (name)
     "split_read_enables": begin
       split_read_enables_test = new();
@@ -19,6 +22,18 @@ function automatic kntb_test create_split_test(string name);
     "completion_log": begin
       completion_log_test = new();
       return completion_log_test;
+    end
+    "poisoned_join": begin
+      poisoned_join_test = new();
+      return poisoned_join_test;
+    end
+    "join_error": begin
+      join_error_test = new();
+      return join_error_test;
+    end
+    "join_timeout": begin
+      join_timeout_test = new();
+      return join_timeout_test;
     end
     default: return create_register_test(name);
   endcase

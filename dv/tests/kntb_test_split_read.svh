@@ -382,6 +382,9 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
   localparam int unsigned PIN_WAIT = 8;
   localparam longint unsigned LOST_OFFSET = 'h843;
   localparam longint unsigned RETIRED_OFFSET = 'h900;
+  // one pass over the tracker, and the path of the error completion to the requester
+  localparam longint TRACKER_PASS = 256;
+  localparam longint DELIVERY_CYCLES = 256;
 
   virtual function void configure();
     env.host[COMPLETER].set_latency(30, 60);
@@ -440,6 +443,19 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
     expect_interrupt(UNEXPECTED_CLASS, what);
   endtask
 
+  // between three quarters of and the whole timeout, give or take one pass over the tracker
+  function void check_timeout_window(longint elapsed);
+    longint earliest;
+    longint latest;
+    earliest = 3 * longint'(SHORTEST_TIMEOUT) / 4 - TRACKER_PASS;
+    latest = longint'(SHORTEST_TIMEOUT) + TRACKER_PASS + DELIVERY_CYCLES;
+    $display("timeout answered %0d cycles after the read left the bridge", elapsed);
+    if (elapsed < earliest || elapsed > latest) begin
+      kntb_error($sformatf("timeout answered %0d cycles after the read left, outside %0d to %0d", elapsed, earliest,
+                           latest));
+    end
+  endfunction
+
   function kntb_tlp answer_to(kntb_tlp request, int unsigned byte_count);
     kntb_tlp tlp;
     tlp = new();
@@ -477,6 +493,9 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
     wait_read(lost, 2 * SHORTEST_TIMEOUT + 4000);
     expect_read(lost, CPL_CA, "read that timed out");
     expect_timeout_log(lost, 100, lost.addr);
+    if (env.host[COMPLETER].ignored_reads.size() == 1) begin
+      check_timeout_window(lost.done_cycle - env.host[COMPLETER].ignored_reads[0].start_cycle);
+    end
     env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, count_after);
     if (count_after != count_before + 1) begin
       kntb_error($sformatf("ERR_COUNT of timeouts went from %0d to %0d", count_before, count_after));
@@ -506,5 +525,93 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
       return;
     end
     send_stray(answer_to(found, 64), "completion for a retired entry");
+  endtask
+endclass
+
+// a 64-byte completer boundary toward a 128-byte requester boundary, so that every completion tail waits to be
+// joined to the next completion of its read
+class kntb_test_join_base extends kntb_test_split_read_base;
+  localparam longint unsigned READ_OFFSET = 'h000;
+  localparam int unsigned READ_BYTES = 512;
+
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[REQUESTER].cfg;
+    cfg.rcb_128 = 1'b1;
+    env.controller[REQUESTER].cfg = cfg;
+    env.host[COMPLETER].set_latency(40, 40);
+    env.host[COMPLETER].cpl_piece_max = 64;
+    env.host[COMPLETER].split_percent = 100;
+  endfunction
+
+  function longint unsigned target(longint unsigned offset);
+    return kntb_env::bar2_target(REQUESTER, COMPLETER) + offset;
+  endfunction
+endclass
+
+// a poisoned 64-byte completion joined to a clean one leaves in one poisoned piece
+class kntb_test_poisoned_join extends kntb_test_join_base;
+  virtual function void configure();
+    super.configure();
+    env.host[COMPLETER].poison_piece_at[target(READ_OFFSET)] = 1'b1;
+  endfunction
+
+  virtual task body();
+    kntb_read entry;
+    setup();
+    fill_read(READ_OFFSET, READ_BYTES, entry);
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_SC, "read whose poisoned first completion is joined");
+    if (entry.poisoned_completions == 0 || entry.poisoned_completions == entry.completions) begin
+      kntb_error($sformatf("%0d of %0d completions poisoned, some but not all expected",
+                           entry.poisoned_completions, entry.completions));
+    end
+  endtask
+endclass
+
+// the completer sends one 64-byte completion and then an error status for the rest: the error completion
+// covers the held tail too, because a piece that is not the last may not end off the requester's boundary
+class kntb_test_join_error extends kntb_test_join_base;
+  virtual function void configure();
+    super.configure();
+    env.host[COMPLETER].status_after_first[target(READ_OFFSET)] = CPL_UR;
+  endfunction
+
+  virtual task body();
+    kntb_read entry;
+    setup();
+    fill_read(READ_OFFSET, READ_BYTES, entry);
+    entry.expect_status = CPL_UR;
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_UR, "read ended by UR behind a held tail");
+    if (entry.data.size() != 0) begin
+      kntb_error($sformatf("%0d bytes delivered ahead of the UR, none expected", entry.data.size()));
+    end
+
+    // the bridge still answers the next read of the requester
+    fill_read('h1000, READ_BYTES, entry);
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_SC, "read after the UR");
+  endtask
+endclass
+
+// the completer sends one 64-byte completion and then nothing: the timeout covers the held tail too
+class kntb_test_join_timeout extends kntb_test_join_base;
+  virtual function void configure();
+    super.configure();
+    env.host[COMPLETER].stop_after_first[target(READ_OFFSET)] = 1'b1;
+  endfunction
+
+  virtual task body();
+    kntb_read entry;
+    setup();
+    fill_read(READ_OFFSET, READ_BYTES, entry);
+    entry.expect_status = CPL_CA;
+    wait_read(entry, 2 * SHORTEST_TIMEOUT + 4000);
+    expect_read(entry, CPL_CA, "read timed out behind a held tail");
+    if (entry.data.size() != 0) begin
+      kntb_error($sformatf("%0d bytes delivered ahead of the timeout, none expected", entry.data.size()));
+    end
+    expect_timeout_log(entry, READ_BYTES, entry.addr);
   endtask
 endclass
