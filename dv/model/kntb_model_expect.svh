@@ -190,6 +190,8 @@ class kntb_model_item;
   longint issue_cycle;
   bit timed_out;
   bit may_abort;
+  // cycle of the error completion that ended a read with sub-requests not yet issued
+  longint ended_cycle;
   kntb_model_sub subs[$];
 
   // bytes of the read that the destination returned, by offset in the original read
@@ -227,6 +229,7 @@ class kntb_model_item;
     issue_cycle = 0;
     timed_out = 1'b0;
     may_abort = 1'b0;
+    ended_cycle = 0;
     error_seen = 1'b0;
     error_offset = 0;
     error_statuses = '0;

@@ -8,6 +8,9 @@ class kntb_ref_model;
   localparam int unsigned ERROR_CODES = 16;
   localparam int unsigned FORBIDDEN_KEPT = 64;
   localparam longint CONTAINMENT_LIMIT = 2048;
+  // a sub-request granted before the cancel of its ended read reached the egress may still leave this many
+  // cycles after the read's error completion
+  localparam longint LATE_SUB_CYCLES = 256;
 
   kntb_host_if host[NUM_PORTS];
   kntb_port_cfg_t cfg[NUM_PORTS];
@@ -1182,9 +1185,18 @@ class kntb_ref_model;
     found = null;
     found_outcome = null;
     found_piece = -1;
-    for (int index = 0; index < reads[dest].size() && found == null; index++) begin
+    for (int index = reads[dest].size() - 1; index >= 0; index--) begin
+      if (reads[dest][index].answered && reads[dest][index].ended_cycle + LATE_SUB_CYCLES < now) begin
+        reads[dest].delete(index);
+      end
+    end
+    // reads still open first, then the late sub-requests of ended ones
+    for (int index = 0; index < 2 * reads[dest].size() && found == null; index++) begin
       kntb_model_item read;
-      read = reads[dest][index];
+      read = reads[dest][index % reads[dest].size()];
+      if (read.answered != (index >= reads[dest].size())) begin
+        continue;
+      end
       foreach (read.candidates[choice]) begin
         kntb_model_outcome outcome;
         outcome = read.candidates[choice];
@@ -1544,6 +1556,11 @@ class kntb_ref_model;
     if (request.answered) begin
       remove_item(requests[request.source], request);
       unlink(request);
+      if (t.hdr.cpl_status != CPL_SC && request.chosen != null && request.chosen.action == ACTION_READ &&
+          !request.chosen.done()) begin
+        request.ended_cycle = now;
+        insert_sorted(reads[request.dest], request);
+      end
     end
   endfunction
 

@@ -337,6 +337,22 @@ module kntb_model_selftest;
     expect_clean(model, "split read error: earlier data arriving after the error still leaves first");
     check(model.idle(), "split read error: idle after the late earlier data");
 
+    // a UR on the first sub-request ends the read, a sub-request granted before the cancel may still leave
+    // shortly after, and one long after is caught
+    model = split_read_model(read, subs);
+    model.observe_tx(subs[0]);
+    model.observe_tx(subs[1]);
+    model.observe_rx(completion(2, BDF[2], 10'h040, BDF[2], CPL_UR, 224, 'h20, 0, 1100, 0));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_UR, 2048, 'h20, 0, 1201, 0);
+    model.observe_tx(error);
+    expect_clean(model, "split read error on the head: one UR for the whole read");
+    model.set_cycle(1230);
+    model.observe_tx(subs[2]);
+    expect_clean(model, "split read error on the head: a late sub-request");
+    model.set_cycle(1600);
+    model.observe_tx(subs[3]);
+    expect_failure(model, "split read error on the head: a sub-request long after the end", "unexpected read");
+
     // timeout of the middle sub-request after the first has been sent
     model = split_read_model(read, subs);
     foreach (subs[index]) begin
