@@ -145,7 +145,9 @@ README.
        completion tail is joined to the next completion of the same read.
      - ``completion_rcb`` (a 64-byte completer boundary toward a 128-byte requester boundary),
        ``split_read_enables`` (sub-requests at a Max Read Request Size of 128 with one-DW first and last
-       pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``
+       pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``,
+       ``poisoned_join``. ``join_error`` and ``join_timeout`` fail, because an error status or a timeout behind a
+       held tail sends the tail as a piece of its own, off the requester's boundary.
    * - 18
      - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
        first piece has already read. A read frees its cell, so the second read sees a freed cell, which may

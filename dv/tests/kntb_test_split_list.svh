@@ -6,6 +6,7 @@ function automatic kntb_test create_split_test(string name);
   kntb_test_poisoned_join poisoned_join_test;
   kntb_test_join_error join_error_test;
   kntb_test_join_timeout join_timeout_test;
+  kntb_test_split_read_errors split_read_errors_test;
   case (name)
     "split_read_enables": begin
       split_read_enables_test = new();
@@ -34,6 +35,10 @@ function automatic kntb_test create_split_test(string name);
     "join_timeout": begin
       join_timeout_test = new();
       return join_timeout_test;
+    end
+    "split_read_errors": begin
+      split_read_errors_test = new();
+      return split_read_errors_test;
     end
     default: return create_register_test(name);
   endcase

@@ -615,3 +615,58 @@ class kntb_test_join_timeout extends kntb_test_join_base;
     expect_timeout_log(entry, READ_BYTES, entry.addr);
   endtask
 endclass
+
+// split reads whose completer answers one sub-request (first, middle or last) with UR or CA, among clean ones,
+// answered out of order: the requester gets every byte before that sub-request and then one error completion
+class kntb_test_split_read_errors extends kntb_test_split_read_base;
+  localparam int unsigned READS = 48;
+  localparam int unsigned REQUEST_BYTES = 512;
+
+  virtual function void configure();
+    env.host[COMPLETER].set_latency(20, 400);
+    env.host[COMPLETER].cpl_interleave_window = 16;
+  endfunction
+
+  virtual task body();
+    kntb_read entries[$];
+    int unsigned delivered[$];
+    kntb_read entry;
+    longint unsigned offset;
+    longint unsigned first;
+    longint unsigned failing;
+    int unsigned size;
+    int unsigned subs;
+    int unsigned pick;
+    setup();
+    for (int n = 0; n < READS; n++) begin
+      throttle(REQUESTER, 4);
+      size = $urandom_range(PAGE_BYTES, REQUEST_BYTES + 1);
+      offset = 'h1000 * n + $urandom_range(PAGE_BYTES - size);
+      first = kntb_env::bar2_target(REQUESTER, COMPLETER) + offset;
+      subs = int'((first + size - 1) / REQUEST_BYTES - first / REQUEST_BYTES) + 1;
+      if (n % 3 == 0) begin
+        fill_read(offset, size, entry);
+        delivered.push_back(size);
+      end else begin
+        pick = (n % 3 == 1) ? 0 : $urandom_range(subs - 1, 1);
+        failing = (pick == 0) ? (first & ~longint'(3)) : (first / REQUEST_BYTES + pick) * REQUEST_BYTES;
+        env.host[COMPLETER].status_for_addr[failing] = (n % 2 == 0) ? CPL_UR : CPL_CA;
+        fill_read(offset, size, entry);
+        entry.expect_status = env.host[COMPLETER].status_for_addr[failing];
+        entry.partial_ok = 1'b1;
+        delivered.push_back((pick == 0) ? 0 : int'(failing - first));
+      end
+      entries.push_back(entry);
+    end
+
+    foreach (entries[i]) begin
+      wait_read(entries[i], 40000);
+      expect_read(entries[i], entries[i].expect_status, "split read with an error on one sub-request");
+      if (entries[i].data.size() != delivered[i]) begin
+        kntb_error($sformatf("read of %0d bytes at %h: %0d bytes delivered, %0d expected ahead of its status %s",
+                             entries[i].size, entries[i].addr, entries[i].data.size(), delivered[i],
+                             entries[i].expect_status.name()));
+      end
+    end
+  endtask
+endclass
