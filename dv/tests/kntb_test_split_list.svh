@@ -7,6 +7,7 @@ function automatic kntb_test create_split_test(string name);
   kntb_test_join_error join_error_test;
   kntb_test_join_timeout join_timeout_test;
   kntb_test_split_read_errors split_read_errors_test;
+  kntb_test_tag8_split_reads tag8_split_reads_test;
   case (name)
     "split_read_enables": begin
       split_read_enables_test = new();
@@ -39,6 +40,10 @@ function automatic kntb_test create_split_test(string name);
     "split_read_errors": begin
       split_read_errors_test = new();
       return split_read_errors_test;
+    end
+    "tag8_split_reads": begin
+      tag8_split_reads_test = new();
+      return tag8_split_reads_test;
     end
     default: return create_register_test(name);
   endcase

@@ -670,3 +670,14 @@ class kntb_test_split_read_errors extends kntb_test_split_read_base;
     end
   endtask
 endclass
+
+// the same toward a completer without 10-bit tags, whose completions are matched by entry index alone
+class kntb_test_tag8_split_reads extends kntb_test_split_read_errors;
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    super.configure();
+    cfg = env.controller[COMPLETER].cfg;
+    cfg.tag10_enable = 1'b0;
+    env.controller[COMPLETER].cfg = cfg;
+  endfunction
+endclass
