@@ -11,6 +11,8 @@ class kntb_ref_model;
   // a sub-request granted before the cancel of its ended read reached the egress may still leave this many
   // cycles after the read's error completion
   localparam longint LATE_SUB_CYCLES = 256;
+  // one pass over the tracker, by which an error completion may follow the start of a quarantine
+  localparam longint QUARANTINE_SLACK = 256;
 
   kntb_host_if host[NUM_PORTS];
   kntb_port_cfg_t cfg[NUM_PORTS];
@@ -1251,6 +1253,15 @@ class kntb_ref_model;
       fail($sformatf("tag %h reused at port %0d while #%0d is outstanding: %s", t.hdr.tag, dest,
                      tags[dest][t.hdr.tag].parent.serial, t.sprint()));
     end
+
+    // a timed-out entry stays in quarantine for at least three timeout ticks, so its tag cannot come back
+    // sooner while the destination still owes its bytes
+    if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done && tags[dest][t.hdr.tag].parent.timed_out &&
+        now - tags[dest][t.hdr.tag].parent.ended_cycle < timeout_floor_cycles - QUARANTINE_SLACK) begin
+      fail($sformatf("tag %h reused at port %0d %0d cycles after the timeout of #%0d, inside its quarantine: %s",
+                     t.hdr.tag, dest, now - tags[dest][t.hdr.tag].parent.ended_cycle,
+                     tags[dest][t.hdr.tag].parent.serial, t.sprint()));
+    end
     sub.issued = 1'b1;
     sub.tag = t.hdr.tag;
     sub.issue_cycle = now;
@@ -1540,6 +1551,7 @@ class kntb_ref_model;
     if (t.hdr.cpl_status != CPL_SC) begin
       request.error_answers++;
       request.answered = 1'b1;
+      request.ended_cycle = now;
       if (request.issued && !request.error_statuses[t.hdr.cpl_status] && !request.may_abort) begin
         request.timed_out = 1'b1;
       end
@@ -1558,7 +1570,6 @@ class kntb_ref_model;
       unlink(request);
       if (t.hdr.cpl_status != CPL_SC && request.chosen != null && request.chosen.action == ACTION_READ &&
           !request.chosen.done()) begin
-        request.ended_cycle = now;
         insert_sorted(reads[request.dest], request);
       end
     end

@@ -386,6 +386,32 @@ module kntb_model_selftest;
     expect_clean(model, "split read timeout: one CA for the rest");
   endfunction
 
+  // the tag of a timed-out read whose bytes are still owed comes back only after its quarantine
+  function automatic void case_quarantine_reuse();
+    kntb_ref_model model;
+    kntb_tlp read;
+    longint reuse_cycles[2] = '{1500, 25000};
+    foreach (reuse_cycles[choice]) begin
+      model = build_model();
+      read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h100, HOST_RID, 10'h0B0, 16, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+      model.observe_rx(read);
+      model.observe_tx(request(2, TLP_MRD, 64'h2000_0100, BDF[2], 10'h050, 16, 4'hF, 4'hF, HIT_NONE, 1020, 0));
+      model.set_cycle(30000);
+      model.observe_tx(completion(0, HOST_RID, 10'h0B0, BDF[0], CPL_CA, 64, 'h00, 0, 30000, 0));
+      expect_clean(model, "quarantine: the timeout");
+      read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h300, HOST_RID, 10'h0B1, 16, 4'hF, 4'hF, HIT_BAR2,
+                     30000 + reuse_cycles[choice] - 20, 0);
+      model.observe_rx(read);
+      model.observe_tx(request(2, TLP_MRD, 64'h2000_0300, BDF[2], 10'h050, 16, 4'hF, 4'hF, HIT_NONE,
+                               30000 + reuse_cycles[choice], 0));
+      if (choice == 0) begin
+        expect_failure(model, "quarantine: tag reused inside it", "inside its quarantine");
+      end else begin
+        expect_clean(model, "quarantine: tag reused after it");
+      end
+    end
+  endfunction
+
   // poisoned data leaves marked in every piece that holds some of it, and only there
   function automatic void case_poisoned_piece();
     kntb_ref_model model;
@@ -1105,6 +1131,7 @@ module kntb_model_selftest;
     case_split_read();
     case_split_read_error();
     case_poisoned_piece();
+    case_quarantine_reuse();
     case_interrupts_and_counters();
     case_block();
     case_timeout();
