@@ -68,7 +68,9 @@ README.
      - Generations cycle 01, 10, 11. Entries released by a timeout or requester containment stay in quarantine.
      - Bounded check of tag allocation and release (``make formal``, ``tracker``), ``late_completion`` (a
        completion after its timeout while the tracker is busy), ``completion_log`` (completions for a
-       quarantined and for a retired entry, each discarded and logged with its own header)
+       quarantined and for a retired entry, each discarded and logged with its own header),
+       ``late_completion_churn`` (8-bit tags, reads ignored and answered late inside their quarantine while
+       two requesters turn the entries over)
    * - 8
      - Stamps compared as "retired has reached the stamp" hang a read when posted writes retire past the counter
        width while it waits.

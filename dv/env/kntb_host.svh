@@ -72,6 +72,7 @@ class kntb_host extends kntb_host_if;
   bit stop_after_first[longint unsigned];
   bit ignore_addr[longint unsigned];
   longint unsigned ignore_from;
+  int unsigned ignore_percent;
   kntb_tlp ignored_reads[$];
   bit answer_newest_first;
   bit record_writes;
@@ -111,6 +112,7 @@ class kntb_host extends kntb_host_if;
     record_reads = 1'b0;
     answer_newest_first = 1'b0;
     ignore_from = '1;
+    ignore_percent = 0;
     contained = 1'b0;
     cycle = 0;
     reset_state();
@@ -324,7 +326,8 @@ class kntb_host extends kntb_host_if;
     longint unsigned addr;
     int unsigned latency;
     addr = longint'(tlp.hdr.addr) & ~longint'(3);
-    if (ignore_addr.exists(addr) || addr >= ignore_from) begin
+    if (ignore_addr.exists(addr) || addr >= ignore_from ||
+        (ignore_percent != 0 && kntb_controller::percent(ignore_percent))) begin
       ignored_reads.push_back(tlp);
       return;
     end

@@ -8,6 +8,7 @@ function automatic kntb_test create_split_test(string name);
   kntb_test_join_timeout join_timeout_test;
   kntb_test_split_read_errors split_read_errors_test;
   kntb_test_tag8_split_reads tag8_split_reads_test;
+  kntb_test_late_completion_churn late_completion_churn_test;
   case (name)
     "split_read_enables": begin
       split_read_enables_test = new();
@@ -44,6 +45,10 @@ function automatic kntb_test create_split_test(string name);
     "tag8_split_reads": begin
       tag8_split_reads_test = new();
       return tag8_split_reads_test;
+    end
+    "late_completion_churn": begin
+      late_completion_churn_test = new();
+      return late_completion_churn_test;
     end
     default: return create_register_test(name);
   endcase

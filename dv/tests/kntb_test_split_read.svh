@@ -681,3 +681,138 @@ class kntb_test_tag8_split_reads extends kntb_test_split_read_errors;
     env.controller[COMPLETER].cfg = cfg;
   endfunction
 endclass
+
+// a completer without 10-bit tags ignores a few reads and answers each of them late, inside the quarantine of
+// its entry, while two requesters keep the tracker's entries turning over: every late answer is discarded and
+// logged, and no tag of a timed-out read comes back while its quarantine lasts
+class kntb_test_late_completion_churn extends kntb_test_split_read_base;
+  localparam int OTHER = 2;
+  localparam int unsigned IGNORE_PERCENT = 2;
+  localparam int unsigned READ_GAP = 40;
+  localparam longint RUN_CYCLES = 4 * SHORTEST_TIMEOUT;
+  // a late answer leaves after the timeout and before the quarantine can have ended
+  localparam longint LATE_FROM = SHORTEST_TIMEOUT + 600;
+  localparam longint LATE_TO = 3 * SHORTEST_TIMEOUT / 2 - 600;
+
+  bit reading;
+  bit answering;
+  int unsigned late_sent;
+  kntb_read entries[$];
+
+  function new();
+    super.new();
+    watchdog_cycles = RUN_CYCLES + 8 * SHORTEST_TIMEOUT;
+  endfunction
+
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[COMPLETER].cfg;
+    cfg.tag10_enable = 1'b0;
+    env.controller[COMPLETER].cfg = cfg;
+    env.host[COMPLETER].set_latency(30, 200);
+    env.host[COMPLETER].ignore_percent = IGNORE_PERCENT;
+  endfunction
+
+  task automatic reads_from(int source);
+    kntb_read entry;
+    int unsigned n;
+    n = 0;
+    while (reading) begin
+      throttle(source, 4);
+      read(source, BAR_2, env.bar2_offset(COMPLETER, 'h40 * (n % 1024)), 64, entry);
+      entry.status_free = 1'b1;
+      entries.push_back(entry);
+      n++;
+      wait_cycles(READ_GAP);
+    end
+  endtask
+
+  task automatic late_answer(kntb_tlp request);
+    kntb_tlp late;
+    longint due;
+    due = request.start_cycle + LATE_FROM + longint'($urandom_range(int'(LATE_TO - LATE_FROM)));
+    while (env.cycle < due) begin
+      wait_cycles(1);
+    end
+    late = new();
+    late.hdr.tlp_type = TLP_CPLD;
+    late.hdr.requester_id = request.hdr.requester_id;
+    late.hdr.tag = request.hdr.tag;
+    late.hdr.completer_id = env.host[COMPLETER].completer_id;
+    late.hdr.byte_count = BC_W'(request.byte_count());
+    late.hdr.lower_addr = LA_W'(request.first_byte_addr());
+    late.hdr.length = request.hdr.length;
+    random_bytes(4 * request.length_dws(), late.payload);
+    env.controller[COMPLETER].send(late);
+    late_sent++;
+  endtask
+
+  task automatic late_answers();
+    int unsigned next;
+    next = 0;
+    while (answering || next < env.host[COMPLETER].ignored_reads.size()) begin
+      if (next < env.host[COMPLETER].ignored_reads.size()) begin
+        fork
+          automatic kntb_tlp request = env.host[COMPLETER].ignored_reads[next];
+          late_answer(request);
+        join_none
+        next++;
+      end else begin
+        wait_cycles(1);
+      end
+    end
+    wait fork;
+  endtask
+
+  virtual task body();
+    logic [31:0] timeouts_before;
+    logic [31:0] timeouts_after;
+    logic [31:0] unexpected_before;
+    logic [31:0] unexpected_after;
+    int unsigned aborted;
+    setup();
+    env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, timeouts_before);
+    env.mgmt.error_count(COMPLETER, ERR_UNEXPECTED, unexpected_before);
+    reading = 1'b1;
+    answering = 1'b1;
+    fork
+      reads_from(REQUESTER);
+      reads_from(OTHER);
+      late_answers();
+      begin
+        wait_cycles(RUN_CYCLES);
+        reading = 1'b0;
+        // reads still on their way to the completer may be ignored too
+        wait_cycles(2000);
+        answering = 1'b0;
+      end
+    join
+    wait_hosts_idle(2 * SHORTEST_TIMEOUT);
+    wait_cycles(200);
+
+    aborted = 0;
+    foreach (entries[i]) begin
+      if (!entries[i].done) begin
+        kntb_error($sformatf("host %0d: read at %h never completed", entries[i].port, entries[i].addr));
+      end else if (entries[i].status == CPL_CA) begin
+        aborted++;
+      end
+    end
+    env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, timeouts_after);
+    env.mgmt.error_count(COMPLETER, ERR_UNEXPECTED, unexpected_after);
+    $display("%0d reads, %0d ignored by the completer, %0d answered late, %0d timed out", entries.size(),
+             env.host[COMPLETER].ignored_reads.size(), late_sent, aborted);
+    if (late_sent == 0 || late_sent != env.host[COMPLETER].ignored_reads.size()) begin
+      kntb_error($sformatf("%0d late answers for %0d ignored reads", late_sent,
+                           env.host[COMPLETER].ignored_reads.size()));
+    end
+    if (aborted != env.host[COMPLETER].ignored_reads.size() || timeouts_after - timeouts_before != aborted) begin
+      kntb_error($sformatf("%0d reads ended in CA and %0d timeouts were counted for %0d ignored reads", aborted,
+                           timeouts_after - timeouts_before, env.host[COMPLETER].ignored_reads.size()));
+    end
+    if (unexpected_after - unexpected_before != late_sent) begin
+      kntb_error($sformatf("%0d unexpected completions counted for %0d late answers",
+                           unexpected_after - unexpected_before, late_sent));
+    end
+  endtask
+endclass
