@@ -42,7 +42,8 @@ README.
      - high
      - A stall score rises only on cycles held by the destination's credits alone and falls by a weight per beat
        sent. The host is blocked above a threshold.
-     - ``stall_isolation`` and ``stall_isolation_np``
+     - ``stall_isolation`` (full withholding, with the loss measured against the same traffic without the
+       stall), ``stall_isolation_np``, ``stall_isolation_cpl``
    * - 5
      - Parked completions of later sub-requests count against the requester's cap, so the ingress withholds
        completion credits and the first sub-request's completion can never arrive.
@@ -89,7 +90,8 @@ README.
      - high
      - While blocked, completions toward the host are discarded, its tracker entries elsewhere go to quarantine,
        and its new non-posted requests are dropped.
-     - ``stall_isolation``
+     - ``stall_isolation`` (the stalled host also reads from the others), ``stall_isolation_cpl`` (the stalled
+       host withholds only completion credits while its own reads are outstanding)
    * - 12
      - An error completion for one sub-request of a split read does not end the read, so the later sub-request's
        data arrives under a tag the requester has already reused. A timeout leaves the same hole.
@@ -104,8 +106,9 @@ README.
      - high
      - A completion stamped behind a purged posted write becomes one CA completion for its read. An internal
        interrupt write whose stamp covers a purged write is cancelled.
-     - Ordering model (``make model``). ``containment_stale_completion`` (fails: the egress does not mark
-       completions behind purged writes)
+     - Ordering model (``make model``). ``contain_stale_register`` for the register-read completion.
+       ``containment_stale_completion`` (fails: a completion of the reset host stamped behind its purged writes
+       is delivered with status SC)
    * - 14
      - Cells are credited against the total free count, but each bank has its own free list. With three banks
        full and one bank free, two cells per beat need two banks, one bank takes one write per cycle, and
@@ -120,7 +123,8 @@ README.
      - high
      - The stall score is kept per class toward each host, lowered only by beats of that class. Any class above
        the threshold blocks the host.
-     - ``stall_isolation_np``
+     - ``stall_isolation_np`` (non-posted credits withheld), ``stall_isolation_cpl`` (completion credits
+       withheld)
    * - 16
      - Blocking a stalled host frees a partly issued split read's descriptor, expecting the host's own tracker
        chain to answer, but that tracker is not walked for a blocked host. The first sub-request completes, the
@@ -128,7 +132,8 @@ README.
      - high
      - Blocking host x also ends every read in tracker x that has unissued sub-requests with one CA completion,
        and quarantines its outstanding entries, because x can still answer.
-     - ``stall_split_read`` (fails: the block purge answers only reads with no sub-request in flight)
+     - ``stall_split_read`` (fails: the host is never blocked while a later sub-request waits for its withheld
+       non-posted credits, so the read is never completed)
    * - 17
      - Sub-requests cut by size alone end off the read completion boundary (a 1,024-byte read at 0x020 split at
        512 gives a sub-request ending at 0x220), and a completer with a 64-byte boundary may return 64 bytes first

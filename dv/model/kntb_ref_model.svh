@@ -579,6 +579,16 @@ class kntb_ref_model;
           add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
         end
       end
+      // a register read of another host may be stamped behind a posted write of x that the purge removes, and
+      // then ends in a completer abort
+      if (source != port && posted[port][source].size() != 0) begin
+        foreach (requests[source][index]) begin
+          item = requests[source][index];
+          if (!item.answered && item.tlp.bar_hit.bar0 && item.tlp.hdr.tlp_type == TLP_MRD) begin
+            add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
+          end
+        end
+      end
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         if (source != port && dest != port) begin
           continue;
@@ -696,6 +706,24 @@ class kntb_ref_model;
 
   function void port_release(int port);
     contained[port] = 1'b0;
+    revisit_released(port);
+  endfunction
+
+  // a request or write toward the port whose header came shortly before the release may be looked up after the
+  // port became available again, so it may also be forwarded
+  function void revisit_released(int port);
+    kntb_model_outcome outcome;
+    foreach (recent[index]) begin
+      if (recent[index].tlp.start_cycle + lookup_write_window < now || recent[index].chosen != null ||
+          recent[index].answered || contained[recent[index].source] || recent[index].tlp.bar_hit.bar0 ||
+          !(recent[index].tlp.hdr.tlp_type inside {TLP_MRD, TLP_MWR})) begin
+        continue;
+      end
+      outcome = decide(recent[index], regs);
+      if (outcome.dest == port && outcome.action inside {ACTION_POSTED, ACTION_READ}) begin
+        add_candidate(recent[index], outcome);
+      end
+    end
   endfunction
 
   // received tlps

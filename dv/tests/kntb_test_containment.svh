@@ -1,14 +1,23 @@
 class kntb_test_containment extends kntb_test;
   localparam int unsigned FENCE_MARGIN = 16;
+  localparam int unsigned MEASURE_LIMIT = 4 * CONTAINMENT_CYCLES;
 
   kntb_read toward[NUM_PORTS][$];
   longint unsigned credits_at_fence[NUM_PORTS];
   int unsigned transmitted_at_fence[NUM_PORTS];
+  longint event_at[NUM_PORTS];
+  longint purge_at[NUM_PORTS];
+
+  // background traffic
+  bit sending[NUM_PORTS];
+  logic [NUM_PORTS-1:0] reachable;
+  bit unavailable[NUM_PORTS];
 
   function new();
     super.new();
     track_memory = 1'b1;
     watchdog_cycles = 200000;
+    reachable = '1;
   endfunction
 
   // a read whose destination the test remembers
@@ -40,22 +49,105 @@ class kntb_test_containment extends kntb_test;
     end
   endtask
 
-  // reads toward the contained port may still finish with data that was queued before the event
+  // writes and reads to random reachable peers until told to stop; the model checks every tlp, and a read
+  // toward a port that is contained may end in a completer abort
+  task automatic keep_sending(int source);
+    byte unsigned data[$];
+    kntb_read entry;
+    kntb_bar_e bar;
+    longint unsigned offset;
+    int unsigned size;
+    int destination;
+    while (sending[source]) begin
+      throttle(source, 6);
+      if (!sending[source] || (reachable & ~(NUM_PORTS'(1) << source)) == '0) begin
+        wait_cycles(1);
+        continue;
+      end
+      destination = random_destination(source, reachable);
+      bar = kntb_controller::percent(50) ? BAR_2 : BAR_4;
+      if (kntb_controller::percent(50)) begin
+        size = random_size(256);
+        offset = random_offset(source, destination, bar, size);
+        random_bytes(fit_dws(offset, size, 256), data);
+        void'(env.host[source].write(bar, offset, data));
+      end else begin
+        size = random_size(512);
+        offset = random_offset(source, destination, bar, size);
+        entry = env.host[source].read(bar, offset, fit_dws(offset, size, 512));
+        if (entry == null) begin
+          wait_cycles(1);
+          continue;
+        end
+        toward[destination].push_back(entry);
+        if (unavailable[destination]) begin
+          entry.status_free = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  function void start_sending(logic [NUM_PORTS-1:0] sources);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (sources[p] && !sending[p]) begin
+        sending[p] = 1'b1;
+        fork
+          automatic int source = p;
+          keep_sending(source);
+        join_none
+      end
+    end
+  endfunction
+
+  // reads toward the contained port may still finish with data that was queued before the event, and the
+  // host of the port forgets its own reads
   function void release_expectations(int port);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      for (int i = toward[d].size() - 1; i >= 0; i--) begin
+        if (toward[d][i].port == port) begin
+          toward[d].delete(i);
+        end
+      end
+    end
     for (int i = 0; i < toward[port].size(); i++) begin
       toward[port][i].status_free = 1'b1;
     end
     skip_memory[port] = 1'b1;
+    unavailable[port] = 1'b1;
   endfunction
 
-  task automatic contain(int port, kntb_port_event_e kind);
-    release_expectations(port);
+  // the pins change after the cycle loop has sampled this cycle, so the controller model never drives half a beat
+  task automatic raise_event(int port, kntb_port_event_e kind);
+    #(0.5ns);
     env.port_event(port, kind);
-    wait_cycles(FENCE_MARGIN);
+  endtask
+
+  // the model checks that no tlp starts toward the port later than its grace after the event, because no figure
+  // of the specification bounds when the egress stops; the count here is taken once a tlp started inside the
+  // grace has ended
+  task automatic contain(int port, kntb_port_event_e kind);
+    sending[port] = 1'b0;
+    release_expectations(port);
+    event_at[port] = env.cycle;
+    purge_at[port] = -1;
+    raise_event(port, kind);
+    while (env.cycle < event_at[port] + FENCE_MARGIN) begin
+      wait_cycles(1);
+    end
+    credits_at_fence[port] = 0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       credits_at_fence[port] += env.controller[port].rx_hdr_total[c] + env.controller[port].rx_data_total[c];
     end
+    while (env.cycle < event_at[port] + env.model.contain_grace_cycles + MAX_TLP_CELLS + 2) begin
+      wait_cycles(1);
+    end
     transmitted_at_fence[port] = env.controller[port].tx_monitor.tlp_count;
+  endtask
+
+  // readmits the port; requests toward it are no longer expected to end in a completer abort
+  task automatic readmit(int port);
+    env.release_port(port);
+    unavailable[port] = 1'b0;
   endtask
 
   // every read toward the port answered, exactly once, within the containment time
@@ -76,6 +168,131 @@ class kntb_test_containment extends kntb_test;
     end
   endtask
 
+  // polls CONTAIN_STATUS of every listed port until each shows its purge done, and keeps the cycle of the first
+  // read that showed it
+  task automatic wait_purges(logic [NUM_PORTS-1:0] ports, longint limit);
+    logic [31:0] status;
+    logic [NUM_PORTS-1:0] waiting;
+    longint start;
+    start = env.cycle;
+    waiting = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      waiting[p] = ports[p] && purge_at[p] < 0;
+    end
+    while (waiting != '0 && env.cycle - start < limit) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (waiting[p]) begin
+          env.mgmt.contain_status(p, status);
+          if (status[kntb_mgmt::CONTAIN_PURGE_DONE_BIT] === 1'b1) begin
+            purge_at[p] = env.cycle;
+            waiting[p] = 1'b0;
+          end
+        end
+      end
+    end
+  endtask
+
+  // a read counts toward the target once it has reached the bridge, from the event or from its arrival
+  function bit measured(kntb_read entry, longint event_cycle);
+    longint arrival;
+    arrival = entry.request.start_cycle;
+    if (arrival <= 0 || arrival > event_cycle + CONTAINMENT_CYCLES) begin
+      return 1'b0;
+    end
+    return !(entry.done && entry.done_cycle <= event_cycle);
+  endfunction
+
+  function int unanswered_at(int port, longint event_cycle);
+    int count;
+    count = 0;
+    foreach (toward[port][i]) begin
+      if (measured(toward[port][i], event_cycle) && !toward[port][i].done) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // the reset-containment target: every read that reached the bridge toward the port before or during its
+  // containment is answered within CONTAINMENT_CYCLES of the event or of its arrival, whichever is later, and the
+  // port reports its purge done (CONTAIN_STATUS.PURGE_DONE, after which its cells and tags are free) within
+  // CONTAINMENT_CYCLES of the event
+  task automatic measure_containment(int port, kntb_port_event_e kind, int unsigned flr_before, string what,
+                                     longint limit = CONTAINMENT_CYCLES);
+    longint event_cycle;
+    longint purge_cycle;
+    longint last_answer;
+    longint from;
+    int outstanding;
+    int arrived_later;
+    int unanswered;
+
+    event_cycle = event_at[port];
+    wait_purges(NUM_PORTS'(1) << port, MEASURE_LIMIT - (env.cycle - event_cycle));
+    purge_cycle = purge_at[port];
+    while (env.cycle < event_cycle + limit + 16) begin
+      wait_cycles(1);
+    end
+    while (unanswered_at(port, event_cycle) != 0 && env.cycle < event_cycle + MEASURE_LIMIT) begin
+      wait_cycles(1);
+    end
+
+    outstanding = 0;
+    arrived_later = 0;
+    unanswered = 0;
+    last_answer = 0;
+    foreach (toward[port][i]) begin
+      if (!measured(toward[port][i], event_cycle)) begin
+        continue;
+      end
+      from = toward[port][i].request.start_cycle;
+      if (from <= event_cycle) begin
+        outstanding++;
+        from = event_cycle;
+      end else begin
+        arrived_later++;
+      end
+      if (!toward[port][i].done) begin
+        unanswered++;
+        if (unanswered <= 4) begin
+          kntb_error($sformatf("%s: read of host %0d toward host %0d (%0d bytes at %h, tag %0d, arrived at cycle %0d) not answered",
+                               what, toward[port][i].port, port, toward[port][i].size, toward[port][i].addr,
+                               toward[port][i].tag, toward[port][i].request.start_cycle));
+        end
+      end else begin
+        if (toward[port][i].done_cycle - from > last_answer) begin
+          last_answer = toward[port][i].done_cycle - from;
+        end
+        if (!(toward[port][i].status inside {CPL_SC, CPL_CA})) begin
+          kntb_error($sformatf("%s: read toward host %0d ended with %s", what, port, toward[port][i].status.name()));
+        end
+      end
+    end
+    $display("%s", {$sformatf("reset containment, %s at cycle %0d: %0d reads outstanding toward the port at the ", what,
+                              event_cycle, outstanding),
+                    $sformatf("event and %0d arriving later, last answer %0d cycles after the event or its arrival, ",
+                              arrived_later, last_answer),
+                    (purge_cycle < 0) ? "purge done not seen" :
+                    $sformatf("purge done %0d cycles after the event (limit %0d)", purge_cycle - event_cycle,
+                              limit)});
+    if (purge_cycle < 0) begin
+      kntb_error($sformatf("%s: CONTAIN_STATUS.PURGE_DONE not set within %0d cycles", what, MEASURE_LIMIT));
+    end else if (purge_cycle - event_cycle > limit) begin
+      kntb_error($sformatf("%s: purge done %0d cycles after the event, above %0d", what, purge_cycle - event_cycle,
+                           limit));
+    end
+    if (unanswered != 0 || last_answer > limit) begin
+      kntb_error($sformatf("%s: %0d of %0d reads toward the port unanswered, last answer after %0d cycles (limit %0d)",
+                           what, unanswered, outstanding + arrived_later, last_answer, limit));
+    end
+
+    // the done pulse comes with the purge done, which has been seen by now
+    if (env.controller[port].flr_done_count - flr_before != ((kind == EVENT_FLR) ? 1 : 0)) begin
+      kntb_error($sformatf("%s: %0d function-level reset done pulses", what,
+                           env.controller[port].flr_done_count - flr_before));
+    end
+  endtask
+
   function void expect_fenced(int port, string what);
     longint unsigned credits;
     credits = 0;
@@ -92,65 +309,51 @@ class kntb_test_containment extends kntb_test;
   endfunction
 endclass
 
-// a link down, a hot reset and a function-level reset, each on its own port, under traffic
+// a link down, a hot reset and a function-level reset, each on its own port, while every host that is still
+// available keeps sending to every other; each event is measured against the reset-containment target
 class kntb_test_reset_containment extends kntb_test_containment;
+  localparam int unsigned TRAFFIC_CYCLES = 1500;
+
+  function new();
+    super.new();
+    track_memory = 1'b0;
+  endfunction
+
   virtual function void configure();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      env.host[p].set_latency(1000, 1600);
+      env.host[p].set_latency(600, 1600);
+      env.host[p].cpl_interleave_window = 16;
     end
   endfunction
 
   virtual task body();
     int ports[3] = '{3, 2, 1};
     kntb_port_event_e kinds[3] = '{EVENT_FLR, EVENT_HOT_RESET, EVENT_LINK_DOWN};
-    logic [NUM_PORTS-1:0] alive;
-    longint event_cycle;
     int unsigned flr_before;
     string what;
     int x;
 
     env.program_default();
     wait_credits();
-    alive = '1;
+    reachable = '1;
+    start_sending('1);
     for (int n = 0; n < 3; n++) begin
       x = ports[n];
       what = $sformatf("%s of port %0d", kinds[n].name(), x);
+      wait_cycles(TRAFFIC_CYCLES);
 
-      // reads toward x and from x are outstanding when it resets
-      fork
-        begin
-          for (int s = 0; s < NUM_PORTS; s++) begin
-            if (!alive[s]) begin
-              continue;
-            end
-            for (int d = 0; d < NUM_PORTS; d++) begin
-              if (d == s || !alive[d]) begin
-                continue;
-              end
-              fork
-                automatic int source = s;
-                automatic int destination = d;
-                traffic_toward(source, destination, (destination == x) ? 12 : 3);
-              join_none
-            end
-          end
-          wait fork;
-        end
-      join
-      wait_cycles(600);
-
+      // reads toward x and from x are outstanding when it resets, and the others keep sending to it
       flr_before = env.controller[x].flr_done_count;
-      event_cycle = env.cycle;
       contain(x, kinds[n]);
-      expect_answered(x, event_cycle, what);
-      if (kinds[n] == EVENT_FLR && env.controller[x].flr_done_count != flr_before + 1) begin
-        kntb_error($sformatf("%s: %0d flr done pulses", what, env.controller[x].flr_done_count - flr_before));
-      end
-      alive[x] = 1'b0;
-      wait_hosts_idle();
-      pair_check({"after ", what}, alive);
+      measure_containment(x, kinds[n], flr_before, what);
       expect_fenced(x, what);
+      reachable[x] = 1'b0;
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sending[p] = 1'b0;
+    end
+    wait_hosts_idle();
+    pair_check("after three containments", reachable);
   endtask
 endclass
 
@@ -226,5 +429,42 @@ class kntb_test_containment_stale_completion extends kntb_test_containment;
     env.controller[REQUESTER].withhold[CLS_P] = 1'b0;
     expect_answered(TARGET, event_cycle, "completion behind purged writes");
     expect_read(entry, CPL_CA, "completion behind purged writes");
+  endtask
+endclass
+
+// a register-read completion of the bridge toward a host, held behind posted writes of a peer that is then reset,
+// must not be delivered as a success
+class kntb_test_contain_stale_register extends kntb_test_containment;
+  localparam int REQUESTER = 0;
+  localparam int TARGET = 3;
+
+  virtual function void configure();
+    env.controller[REQUESTER].tx_hdr_capacity[CLS_P] = 4;
+  endfunction
+
+  virtual task body();
+    byte unsigned data[$];
+    kntb_read entry;
+    env.program_default();
+    wait_credits();
+    env.controller[REQUESTER].withhold[CLS_P] = 1'b1;
+    wait_cycles(50);
+    for (int n = 0; n < 8; n++) begin
+      random_bytes(256, data);
+      void'(env.host[TARGET].write(BAR_2, env.bar2_offset(REQUESTER, 'h100 * n), data));
+    end
+    wait_cycles(200);
+    read(REQUESTER, BAR_0, 'h0000, 4, entry);
+    wait_cycles(400);
+    if (entry.done) begin
+      kntb_error("the register read completed ahead of the posted writes it was queued behind");
+    end
+    entry.expect_status = CPL_CA;
+    contain(TARGET, EVENT_FLR);
+    skip_memory[REQUESTER] = 1'b1;
+    env.controller[REQUESTER].withhold[CLS_P] = 1'b0;
+    wait_read(entry, CONTAINMENT_CYCLES);
+    expect_read(entry, CPL_CA, "register read behind purged writes");
+    expect_fenced(TARGET, "register read behind purged writes");
   endtask
 endclass

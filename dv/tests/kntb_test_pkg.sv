@@ -53,6 +53,9 @@ package kntb_test_pkg;
     kntb_test_contain_link_down contain_link_down_test;
     kntb_test_contain_hot_reset contain_hot_reset_test;
     kntb_test_contain_flr contain_flr_test;
+    kntb_test_contain_overlap contain_overlap_test;
+    kntb_test_contain_stale_register contain_stale_register_test;
+    kntb_test_contain_stale_msix contain_stale_msix_test;
     kntb_test_read_sizes read_sizes_test;
     kntb_test_completion_4k completion_4k_test;
     kntb_test_read_throughput_split read_throughput_split_test;
@@ -179,6 +182,18 @@ package kntb_test_pkg;
       "contain_flr": begin
         contain_flr_test = new();
         return contain_flr_test;
+      end
+      "contain_overlap": begin
+        contain_overlap_test = new();
+        return contain_overlap_test;
+      end
+      "contain_stale_register": begin
+        contain_stale_register_test = new();
+        return contain_stale_register_test;
+      end
+      "contain_stale_msix": begin
+        contain_stale_msix_test = new();
+        return contain_stale_msix_test;
       end
       "read_sizes": begin
         read_sizes_test = new();

@@ -228,6 +228,10 @@ class kntb_test_pair_counters extends kntb_test;
       env.controller[OPEN_HOST].tx_hdr_infinite[c] = 1'b1;
       env.controller[OPEN_HOST].tx_data_infinite[c] = 1'b1;
     end
+
+    // few posted credits, so that the writes of the withheld window surely run out of them
+    env.controller[SLOW_HOST].tx_hdr_capacity[CLS_P] = 4;
+    env.controller[SLOW_HOST].tx_data_capacity[CLS_P] = 64;
   endfunction
 
   virtual task body();

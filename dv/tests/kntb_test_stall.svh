@@ -236,6 +236,7 @@ endclass
 class kntb_test_stall_split_read extends kntb_test_containment;
   localparam int SOURCE = 0;
   localparam int STALLED = 3;
+  localparam int BLOCKED_BIT = 1;
 
   virtual function void configure();
     allow_4k_reads(SOURCE);
@@ -246,7 +247,7 @@ class kntb_test_stall_split_read extends kntb_test_containment;
 
   virtual task body();
     kntb_read entry;
-    longint event_cycle;
+    logic [31:0] status;
     env.program_default();
     env.mgmt.split_pool(STALLED, 64);
     env.mgmt.stall_threshold(STALLED, 1024);
@@ -258,8 +259,11 @@ class kntb_test_stall_split_read extends kntb_test_containment;
     env.controller[STALLED].withhold[CLS_NP] = 1'b1;
     entry.expect_status = CPL_CA;
     entry.partial_ok = 1'b1;
-    event_cycle = env.cycle;
     wait_read(entry, 4 * CONTAINMENT_CYCLES);
+    env.mgmt.contain_status(STALLED, status);
+    if (status[BLOCKED_BIT] !== 1'b1) begin
+      kntb_error($sformatf("CONTAIN_STATUS of the stalled host %0d is %h, not blocked", STALLED, status));
+    end
     expect_read(entry, CPL_CA, "split read toward a blocked host");
     if (entry.data.size() != 512) begin
       kntb_error($sformatf("%0d bytes delivered before the block, expected 512", entry.data.size()));
