@@ -108,7 +108,7 @@ README.
        interrupt write whose stamp covers a purged write is cancelled.
      - Ordering model (``make model``). ``contain_stale_register`` for the register-read completion.
        ``containment_stale_completion`` (fails: a completion of the reset host stamped behind its purged writes
-       is delivered with status SC)
+       is delivered with status SC) and ``contain_stale_msix`` (fails: the interrupt write is delivered)
    * - 14
      - Cells are credited against the total free count, but each bank has its own free list. With three banks
        full and one bank free, two cells per beat need two banks, one bank takes one write per cycle, and
