@@ -256,6 +256,7 @@ class kntb_test_stall_split_read extends kntb_test_containment;
     while (env.host[STALLED].jobs.size() == 0 && env.host[STALLED].reads_answered == 0 && !entry.done) begin
       wait_cycles(1);
     end
+    env.model.port_may_block(STALLED);
     env.controller[STALLED].withhold[CLS_NP] = 1'b1;
     entry.expect_status = CPL_CA;
     entry.partial_ok = 1'b1;
