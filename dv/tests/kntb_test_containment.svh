@@ -28,6 +28,9 @@ class kntb_test_containment extends kntb_test;
     translate(source, bar, offset, destination, addr);
     read(source, bar, offset, size, entry);
     toward[destination].push_back(entry);
+    if (unavailable[destination]) begin
+      entry.status_free = 1'b1;
+    end
   endtask
 
   task automatic traffic_toward(int source, int destination, int count);
@@ -466,5 +469,88 @@ class kntb_test_contain_stale_register extends kntb_test_containment;
     wait_read(entry, CONTAINMENT_CYCLES);
     expect_read(entry, CPL_CA, "register read behind purged writes");
     expect_fenced(TARGET, "register read behind purged writes");
+  endtask
+endclass
+
+// the writing host resets while its long writes toward a slow destination are being sent in pieces, so the
+// purge meets a write whose last piece is granted and not yet sent; the completions that host returns after
+// its release must still pass the pair's ordering check
+class kntb_test_contain_write_in_flight extends kntb_test_containment;
+  localparam int WRITER = 3;
+  localparam int READER = 0;
+  localparam int unsigned WRITE_BYTES = 512;
+  localparam int unsigned STREAM_CYCLES = 800;
+
+  function new();
+    super.new();
+    track_memory = 1'b0;
+  endfunction
+
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[READER].cfg;
+    cfg.max_payload = 3'd0;
+    env.set_port_cfg(READER, cfg);
+    cfg = env.controller[WRITER].cfg;
+    cfg.max_payload = 3'd2;
+    env.set_port_cfg(WRITER, cfg);
+    env.controller[READER].consume_percent[CLS_P] = 30;
+    env.host[WRITER].set_latency(20, 60);
+  endfunction
+
+  task automatic stream_writes();
+    byte unsigned data[$];
+    int n;
+    n = 0;
+    while (sending[WRITER]) begin
+      throttle(WRITER, 4);
+      if (!sending[WRITER]) begin
+        break;
+      end
+      random_bytes(WRITE_BYTES, data);
+      void'(env.host[WRITER].write(BAR_2, env.bar2_offset(READER, WRITE_BYTES * (n % 64)), data));
+      n++;
+    end
+  endtask
+
+  // reads whose completions are stamped behind the writes
+  task automatic stream_reads();
+    kntb_read entry;
+    int n;
+    n = 0;
+    while (sending[READER]) begin
+      throttle(READER, 4);
+      tracked_read(READER, BAR_2, env.bar2_offset(WRITER, 'h8000 + 'h40 * (n % 64)), 64, entry);
+      wait_cycles(30);
+      n++;
+    end
+  endtask
+
+  virtual task body();
+    int unsigned flr_before;
+    string what;
+
+    what = "FLR of a host sending long writes in pieces";
+    env.program_default();
+    wait_credits();
+    sending[WRITER] = 1'b1;
+    sending[READER] = 1'b1;
+    fork
+      stream_writes();
+      stream_reads();
+    join_none
+    wait_cycles(STREAM_CYCLES);
+
+    flr_before = env.controller[WRITER].flr_done_count;
+    contain(WRITER, EVENT_FLR);
+    measure_containment(WRITER, EVENT_FLR, flr_before, what);
+    sending[READER] = 1'b0;
+    wait_hosts_idle();
+    expect_fenced(WRITER, what);
+
+    // writes and reads in both directions after the release
+    readmit(WRITER);
+    pair_check({"after ", what}, (NUM_PORTS'(1) << WRITER) | (NUM_PORTS'(1) << READER));
+    wait_hosts_idle();
   endtask
 endclass

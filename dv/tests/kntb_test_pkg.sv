@@ -56,6 +56,7 @@ package kntb_test_pkg;
     kntb_test_contain_overlap contain_overlap_test;
     kntb_test_contain_stale_register contain_stale_register_test;
     kntb_test_contain_stale_msix contain_stale_msix_test;
+    kntb_test_contain_write_in_flight contain_write_in_flight_test;
     kntb_test_read_sizes read_sizes_test;
     kntb_test_completion_4k completion_4k_test;
     kntb_test_read_throughput_split read_throughput_split_test;
@@ -194,6 +195,10 @@ package kntb_test_pkg;
       "contain_stale_msix": begin
         contain_stale_msix_test = new();
         return contain_stale_msix_test;
+      end
+      "contain_write_in_flight": begin
+        contain_write_in_flight_test = new();
+        return contain_write_in_flight_test;
       end
       "read_sizes": begin
         read_sizes_test = new();
