@@ -43,7 +43,9 @@ README.
      - A stall score rises only on cycles held by the destination's credits alone and falls by a weight per beat
        sent. The host is blocked above a threshold.
      - ``stall_isolation`` (full withholding, with the loss measured against the same traffic without the
-       stall), ``stall_isolation_np``, ``stall_isolation_cpl``
+       stall), ``stall_isolation_trickle`` (credits returned in a trickle), ``stall_slow_host`` (a host that
+       answers after 2,500 cycles with the tracker toward it full is never blocked), ``stall_isolation_np``,
+       ``stall_isolation_cpl``
    * - 5
      - Parked completions of later sub-requests count against the requester's cap, so the ingress withholds
        completion credits and the first sub-request's completion can never arrive.

@@ -58,6 +58,8 @@ package kntb_test_pkg;
     kntb_test_contain_stale_register contain_stale_register_test;
     kntb_test_contain_stale_msix contain_stale_msix_test;
     kntb_test_contain_write_in_flight contain_write_in_flight_test;
+    kntb_test_stall_isolation_trickle stall_isolation_trickle_test;
+    kntb_test_stall_slow_host stall_slow_host_test;
     kntb_test_read_sizes read_sizes_test;
     kntb_test_completion_4k completion_4k_test;
     kntb_test_read_throughput_split read_throughput_split_test;
@@ -200,6 +202,14 @@ package kntb_test_pkg;
       "contain_write_in_flight": begin
         contain_write_in_flight_test = new();
         return contain_write_in_flight_test;
+      end
+      "stall_isolation_trickle": begin
+        stall_isolation_trickle_test = new();
+        return stall_isolation_trickle_test;
+      end
+      "stall_slow_host": begin
+        stall_slow_host_test = new();
+        return stall_slow_host_test;
       end
       "read_sizes": begin
         read_sizes_test = new();

@@ -272,3 +272,89 @@ class kntb_test_stall_split_read extends kntb_test_containment;
     skip_memory[STALLED] = 1'b1;
   endtask
 endclass
+
+// the stalled host takes a tlp only now and then, so it returns its credits in a trickle instead of withholding
+// them; its score still rises and it is blocked
+class kntb_test_stall_isolation_trickle extends kntb_test_stall_isolation;
+  localparam int unsigned TRICKLE_PERCENT = 1;
+
+  virtual function void stall();
+    env.model.port_may_block(STALLED);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      env.controller[STALLED].consume_percent[c] = TRICKLE_PERCENT;
+    end
+  endfunction
+endclass
+
+// a slow host that answers every read after a long latency, with the tracker toward it full so that reads wait for
+// tags, is never blocked, however low its stall threshold
+class kntb_test_stall_slow_host extends kntb_test_containment;
+  localparam int SLOW = 3;
+  localparam int unsigned READS_PER_SOURCE = 300;
+  localparam int unsigned THRESHOLD = 256;
+  localparam int unsigned FULL_TRACKER = 200;
+  localparam int BLOCKED_BIT = 1;
+
+  int unsigned most_jobs;
+  bit reading;
+
+  function new();
+    super.new();
+    track_memory = 1'b0;
+    watchdog_cycles = 200000;
+  endfunction
+
+  virtual function void configure();
+    env.host[SLOW].set_latency(2500, 3500);
+  endfunction
+
+  task automatic reads_from(int source);
+    kntb_read entry;
+    for (int n = 0; n < READS_PER_SOURCE; n++) begin
+      tracked_read(source, BAR_2, env.bar2_offset(SLOW, 'h40 * (n % 256)), 64, entry);
+    end
+  endtask
+
+  // reads the slow host holds at once, which stay near the tracker size only if reads wait for tags
+  task automatic watch_jobs();
+    most_jobs = 0;
+    while (reading) begin
+      if (env.host[SLOW].jobs.size() > most_jobs) begin
+        most_jobs = env.host[SLOW].jobs.size();
+      end
+      wait_cycles(1);
+    end
+  endtask
+
+  virtual task body();
+    logic [31:0] status;
+    env.program_default();
+    env.mgmt.stall_threshold(SLOW, THRESHOLD);
+    wait_credits();
+    reading = 1'b1;
+    fork
+      watch_jobs();
+      begin
+        fork
+          reads_from(0);
+          reads_from(1);
+          reads_from(2);
+        join
+        wait_hosts_idle(100000);
+        reading = 1'b0;
+      end
+    join
+    $display("slow host: at most %0d reads held by host %0d at once", most_jobs, SLOW);
+    if (most_jobs < FULL_TRACKER) begin
+      kntb_error($sformatf("host %0d held at most %0d reads at once, so the tracker toward it never filled", SLOW,
+                           most_jobs));
+    end
+    env.mgmt.contain_status(SLOW, status);
+    if (status[BLOCKED_BIT] !== 1'b0) begin
+      kntb_error($sformatf("CONTAIN_STATUS of the slow host %0d is %h, blocked", SLOW, status));
+    end
+    foreach (toward[SLOW][i]) begin
+      expect_read(toward[SLOW][i], CPL_SC, "read of the slow host");
+    end
+  endtask
+endclass
