@@ -263,3 +263,92 @@ class kntb_test_contain_stale_msix extends kntb_test_doorbell_base;
     end
   endtask
 endclass
+
+// a function-level reset of a host that is blocked for withholding its credits: the port is fenced at once, is no
+// longer blocked, reports contained once with both causes, and is readmitted by one release
+class kntb_test_contain_blocked_event extends kntb_test_containment;
+  localparam int TARGET = 3;
+  localparam int unsigned THRESHOLD = 1024;
+  localparam int unsigned BLOCK_LIMIT = 40000;
+  localparam int unsigned TRAFFIC_CYCLES = 1500;
+  localparam int FENCED_BIT = 0;
+  localparam int BLOCKED_BIT = 1;
+  localparam int PURGE_DONE_BIT = 2;
+  localparam int FLR_BIT = 10;
+  localparam int STALL_BIT = 11;
+
+  function new();
+    super.new();
+    track_memory = 1'b0;
+    watchdog_cycles = 150000;
+  endfunction
+
+  virtual function void configure();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.host[p].set_latency(100, 600);
+    end
+  endfunction
+
+  virtual task body();
+    logic [31:0] status;
+    longint start;
+    int unsigned flr_before;
+    string what;
+
+    what = "FLR of a blocked host";
+    env.program_default();
+    env.mgmt.stall_threshold(TARGET, THRESHOLD);
+    wait_credits();
+    start_sending('1);
+    wait_cycles(TRAFFIC_CYCLES);
+
+    // the host withholds every credit until it is blocked, and reads toward it may end in a completer abort
+    foreach (toward[TARGET][i]) begin
+      toward[TARGET][i].status_free = 1'b1;
+    end
+    unavailable[TARGET] = 1'b1;
+    env.model.port_may_block(TARGET);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      env.controller[TARGET].withhold[c] = 1'b1;
+    end
+    start = env.cycle;
+    status = '0;
+    while (status[BLOCKED_BIT] !== 1'b1 && env.cycle - start < BLOCK_LIMIT) begin
+      env.mgmt.contain_status(TARGET, status);
+    end
+    if (status[BLOCKED_BIT] !== 1'b1) begin
+      kntb_error($sformatf("%s: host %0d not blocked within %0d cycles, CONTAIN_STATUS %h", what, TARGET, BLOCK_LIMIT,
+                           status));
+    end
+    wait_cycles(200);
+
+    flr_before = env.controller[TARGET].flr_done_count;
+    contain(TARGET, EVENT_FLR);
+    measure_containment(TARGET, EVENT_FLR, flr_before, what);
+    env.mgmt.contain_status(TARGET, status);
+    if (status[FENCED_BIT] !== 1'b1 || status[BLOCKED_BIT] !== 1'b0 || status[PURGE_DONE_BIT] !== 1'b1 ||
+        status[FLR_BIT] !== 1'b1 || status[STALL_BIT] !== 1'b1) begin
+      kntb_error($sformatf("%s: CONTAIN_STATUS is %h, expected fenced, not blocked, purge done, FLR and stall", what,
+                           status));
+    end
+    expect_fenced(TARGET, what);
+
+    // one release readmits it
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      env.controller[TARGET].withhold[c] = 1'b0;
+    end
+    readmit(TARGET);
+    wait_cycles(20);
+    env.mgmt.contain_status(TARGET, status);
+    if (status[FENCED_BIT] !== 1'b0 || status[BLOCKED_BIT] !== 1'b0) begin
+      kntb_error($sformatf("%s: CONTAIN_STATUS is %h after the release", what, status));
+    end
+    start_sending(NUM_PORTS'(1) << TARGET);
+    wait_cycles(TRAFFIC_CYCLES);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sending[p] = 1'b0;
+    end
+    wait_hosts_idle();
+    pair_check({"after ", what});
+  endtask
+endclass

@@ -60,6 +60,7 @@ package kntb_test_pkg;
     kntb_test_contain_write_in_flight contain_write_in_flight_test;
     kntb_test_stall_isolation_trickle stall_isolation_trickle_test;
     kntb_test_stall_slow_host stall_slow_host_test;
+    kntb_test_contain_blocked_event contain_blocked_event_test;
     kntb_test_read_sizes read_sizes_test;
     kntb_test_completion_4k completion_4k_test;
     kntb_test_read_throughput_split read_throughput_split_test;
@@ -210,6 +211,10 @@ package kntb_test_pkg;
       "stall_slow_host": begin
         stall_slow_host_test = new();
         return stall_slow_host_test;
+      end
+      "contain_blocked_event": begin
+        contain_blocked_event_test = new();
+        return contain_blocked_event_test;
       end
       "read_sizes": begin
         read_sizes_test = new();
