@@ -554,3 +554,54 @@ class kntb_test_contain_write_in_flight extends kntb_test_containment;
     wait_hosts_idle();
   endtask
 endclass
+
+// a host resets with its own reads outstanding at slow peers and is released before they answer; the late
+// completions of its old reads must be discarded and never reach its new reads, which reuse the same tags
+class kntb_test_contain_late_completion extends kntb_test_containment;
+  localparam int HOST = 1;
+  localparam int unsigned READS_PER_PEER = 8;
+  localparam int unsigned SLOW_MIN = 3000;
+  localparam int unsigned SLOW_MAX = 3500;
+
+  virtual function void configure();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p != HOST) begin
+        env.host[p].set_latency(SLOW_MIN, SLOW_MAX);
+      end
+    end
+  endfunction
+
+  virtual task body();
+    kntb_read entry;
+    int unsigned flr_before;
+    string what;
+
+    what = "link down of a host with its own reads outstanding";
+    env.program_default();
+    wait_credits();
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      if (d == HOST) begin
+        continue;
+      end
+      for (int n = 0; n < READS_PER_PEER; n++) begin
+        read(HOST, BAR_2, env.bar2_offset(d, 'h100 * n), 64 + 32 * n, entry);
+      end
+    end
+    wait_cycles(300);
+
+    flr_before = env.controller[HOST].flr_done_count;
+    contain(HOST, EVENT_LINK_DOWN);
+    measure_containment(HOST, EVENT_LINK_DOWN, flr_before, what);
+    expect_fenced(HOST, what);
+    if (env.cycle - event_at[HOST] >= SLOW_MIN) begin
+      kntb_error($sformatf("%s: the release comes %0d cycles after the event, after the old reads are answered", what,
+                           env.cycle - event_at[HOST]));
+    end
+
+    // released before the peers answer the old reads; the new reads take the same tags from 0 up
+    readmit(HOST);
+    track_memory = 1'b1;
+    pair_check({"after ", what});
+    wait_hosts_idle();
+  endtask
+endclass

@@ -61,6 +61,7 @@ package kntb_test_pkg;
     kntb_test_stall_isolation_trickle stall_isolation_trickle_test;
     kntb_test_stall_slow_host stall_slow_host_test;
     kntb_test_contain_blocked_event contain_blocked_event_test;
+    kntb_test_contain_late_completion contain_late_completion_test;
     kntb_test_read_sizes read_sizes_test;
     kntb_test_completion_4k completion_4k_test;
     kntb_test_read_throughput_split read_throughput_split_test;
@@ -215,6 +216,10 @@ package kntb_test_pkg;
       "contain_blocked_event": begin
         contain_blocked_event_test = new();
         return contain_blocked_event_test;
+      end
+      "contain_late_completion": begin
+        contain_late_completion_test = new();
+        return contain_late_completion_test;
       end
       "read_sizes": begin
         read_sizes_test = new();
