@@ -54,6 +54,14 @@ package kntb_test_pkg;
     kntb_test_contain_link_down contain_link_down_test;
     kntb_test_contain_hot_reset contain_hot_reset_test;
     kntb_test_contain_flr contain_flr_test;
+    kntb_test_contain_overlap contain_overlap_test;
+    kntb_test_contain_stale_register contain_stale_register_test;
+    kntb_test_contain_stale_msix contain_stale_msix_test;
+    kntb_test_contain_write_in_flight contain_write_in_flight_test;
+    kntb_test_stall_isolation_trickle stall_isolation_trickle_test;
+    kntb_test_stall_slow_host stall_slow_host_test;
+    kntb_test_contain_blocked_event contain_blocked_event_test;
+    kntb_test_contain_late_completion contain_late_completion_test;
     kntb_test_read_sizes read_sizes_test;
     kntb_test_completion_4k completion_4k_test;
     kntb_test_read_throughput_split read_throughput_split_test;
@@ -180,6 +188,38 @@ package kntb_test_pkg;
       "contain_flr": begin
         contain_flr_test = new();
         return contain_flr_test;
+      end
+      "contain_overlap": begin
+        contain_overlap_test = new();
+        return contain_overlap_test;
+      end
+      "contain_stale_register": begin
+        contain_stale_register_test = new();
+        return contain_stale_register_test;
+      end
+      "contain_stale_msix": begin
+        contain_stale_msix_test = new();
+        return contain_stale_msix_test;
+      end
+      "contain_write_in_flight": begin
+        contain_write_in_flight_test = new();
+        return contain_write_in_flight_test;
+      end
+      "stall_isolation_trickle": begin
+        stall_isolation_trickle_test = new();
+        return stall_isolation_trickle_test;
+      end
+      "stall_slow_host": begin
+        stall_slow_host_test = new();
+        return stall_slow_host_test;
+      end
+      "contain_blocked_event": begin
+        contain_blocked_event_test = new();
+        return contain_blocked_event_test;
+      end
+      "contain_late_completion": begin
+        contain_late_completion_test = new();
+        return contain_late_completion_test;
       end
       "read_sizes": begin
         read_sizes_test = new();
