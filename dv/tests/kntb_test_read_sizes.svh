@@ -158,9 +158,12 @@ endclass
 class kntb_test_read_throughput_split extends kntb_test_read_throughput;
   localparam int unsigned SPLIT_POOL_CELLS = 128;
 
+  // the reads still in flight when the window closes drain at the measured rate, which stays far below the
+  // target while every later sub-request holds its pool cells for a whole completion latency
   function new();
     super.new();
     read_bytes = 4096;
+    idle_limit = 150000;
   endfunction
 
   virtual function void configure();

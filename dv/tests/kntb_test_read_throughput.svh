@@ -19,7 +19,7 @@ class kntb_test_read_throughput extends kntb_test;
   endfunction
 
   virtual function void configure();
-    watchdog_cycles = warmup_cycles + window_cycles + 40000;
+    watchdog_cycles = warmup_cycles + window_cycles + idle_limit + 20000;
     env.host[COMPLETER].set_latency(FIXED_LATENCY_1US5, FIXED_LATENCY_1US5);
     env.host[COMPLETER].cpl_piece_max = piece_bytes;
     env.host[COMPLETER].split_percent = 0;
