@@ -73,6 +73,9 @@ class kntb_host extends kntb_host_if;
   bit ignore_addr[longint unsigned];
   longint unsigned ignore_from;
   int unsigned ignore_percent;
+  // reads answered with UR or CA, and reads whose completions are poisoned, at random
+  int unsigned error_percent;
+  int unsigned poison_percent;
   kntb_tlp ignored_reads[$];
   bit answer_newest_first;
   bit record_writes;
@@ -113,6 +116,8 @@ class kntb_host extends kntb_host_if;
     answer_newest_first = 1'b0;
     ignore_from = '1;
     ignore_percent = 0;
+    error_percent = 0;
+    poison_percent = 0;
     contained = 1'b0;
     cycle = 0;
     reset_state();
@@ -342,7 +347,11 @@ class kntb_host extends kntb_host_if;
       job.snapshot.push_back(memory_byte(position));
     end
     job.status = status_for_addr.exists(addr) ? status_for_addr[addr] : CPL_SC;
-    job.poisoned = poison_for_addr.exists(addr);
+    job.poisoned = poison_for_addr.exists(addr) ||
+                   (poison_percent != 0 && kntb_controller::percent(poison_percent));
+    if (error_percent != 0 && kntb_controller::percent(error_percent)) begin
+      job.status = kntb_controller::percent(50) ? CPL_UR : CPL_CA;
+    end
     job.stop_after_first = stop_after_first.exists(addr);
     if (record_reads) begin
       read_log.push_back(tlp);

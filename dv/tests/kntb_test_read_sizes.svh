@@ -217,6 +217,26 @@ class kntb_test_random_config extends kntb_test;
   endtask
 endclass
 
+// random traffic under random configuration headers, with completers that answer some reads with UR or CA and
+// poison the data of others, so that errors and poisoned data meet split reads, re-split completions and joins
+class kntb_test_random_split_errors extends kntb_test_random_config;
+  localparam int unsigned ERROR_PERCENT = 4;
+  localparam int unsigned POISON_PERCENT = 4;
+
+  function new();
+    super.new();
+    reads_status_free = 1'b1;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.host[p].error_percent = ERROR_PERCENT;
+      env.host[p].poison_percent = POISON_PERCENT;
+    end
+  endfunction
+endclass
+
 // the pair counters of bytes and tlps against the reference model, and the credit-stall counters toward a host
 // with infinite credits and toward one that withholds posted credits for a while
 class kntb_test_pair_counters extends kntb_test;

@@ -9,6 +9,7 @@ function automatic kntb_test create_split_test(string name);
   kntb_test_split_read_errors split_read_errors_test;
   kntb_test_tag8_split_reads tag8_split_reads_test;
   kntb_test_late_completion_churn late_completion_churn_test;
+  kntb_test_random_split_errors random_split_errors_test;
   case (name)
     "split_read_enables": begin
       split_read_enables_test = new();
@@ -49,6 +50,10 @@ function automatic kntb_test create_split_test(string name);
     "late_completion_churn": begin
       late_completion_churn_test = new();
       return late_completion_churn_test;
+    end
+    "random_split_errors": begin
+      random_split_errors_test = new();
+      return random_split_errors_test;
     end
     default: return create_register_test(name);
   endcase
