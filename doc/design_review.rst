@@ -110,7 +110,8 @@ README.
        its parked data, quarantines its outstanding entries and cancels its unissued sub-requests.
      - ``split_read_error`` (a UR on the second of four sub-requests), ``split_read_errors`` and
        ``tag8_split_reads`` (UR or CA on the first, a middle or the last sub-request of reads answered out of
-       order, with 10-bit and 8-bit tags), ``timeout_middle``
+       order, with 10-bit and 8-bit tags), ``timeout_middle``, ``random_split_errors`` and ``split_backpressure``
+       (UR, CA and poisoned data at random under random headers, the second under backpressure)
    * - 13
      - Containment frees host x's queued posted writes and counts them retired, which releases a completion from x
        stamped behind them. The requester reads stale memory with a success status. An interrupt write behind a

@@ -237,6 +237,24 @@ class kntb_test_random_split_errors extends kntb_test_random_config;
   endfunction
 endclass
 
+// the same under backpressure and trickled credits on every port
+class kntb_test_split_backpressure extends kntb_test_random_split_errors;
+  virtual function void configure();
+    super.configure();
+    throttle_all(35, 30, 20);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.controller[p].gap_percent = 20;
+      env.controller[p].two_start_percent = 70;
+      env.controller[p].tx_hdr_capacity[CLS_NP] = 2;
+      env.controller[p].tx_hdr_capacity[CLS_CPL] = 4;
+      env.controller[p].tx_data_capacity[CLS_CPL] = 64;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        env.controller[p].return_percent[c] = 25;
+      end
+    end
+  endfunction
+endclass
+
 // the pair counters of bytes and tlps against the reference model, and the credit-stall counters toward a host
 // with infinite credits and toward one that withholds posted credits for a while
 class kntb_test_pair_counters extends kntb_test;

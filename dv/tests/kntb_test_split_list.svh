@@ -10,6 +10,7 @@ function automatic kntb_test create_split_test(string name);
   kntb_test_tag8_split_reads tag8_split_reads_test;
   kntb_test_late_completion_churn late_completion_churn_test;
   kntb_test_random_split_errors random_split_errors_test;
+  kntb_test_split_backpressure split_backpressure_test;
   case (name)
     "split_read_enables": begin
       split_read_enables_test = new();
@@ -54,6 +55,10 @@ function automatic kntb_test create_split_test(string name);
     "random_split_errors": begin
       random_split_errors_test = new();
       return random_split_errors_test;
+    end
+    "split_backpressure": begin
+      split_backpressure_test = new();
+      return split_backpressure_test;
     end
     default: return create_register_test(name);
   endcase
