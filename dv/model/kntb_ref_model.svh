@@ -8,9 +8,14 @@ class kntb_ref_model;
   localparam int unsigned ERROR_CODES = 16;
   localparam int unsigned FORBIDDEN_KEPT = 64;
   localparam longint CONTAINMENT_LIMIT = 2048;
-  // a sub-request granted before the cancel of its ended read reached the egress may still leave this many
-  // cycles after the read's error completion
+  // a sub-request granted before the cancel of its ended read reached the egress may still leave after the
+  // read's error completion. The specification sets no bound, because the completer's credits can hold it, so
+  // this one is a limit of the testbench.
   localparam longint LATE_SUB_CYCLES = 256;
+  // completion tails of one completer toward one requester that the bridge holds at most, and the number by
+  // which the model's count, taken from arrivals, may run ahead of the tails really held
+  localparam int unsigned TAIL_SLOTS = 8;
+  localparam int unsigned TAIL_SLACK = 2;
   // one pass over the tracker, by which an error completion may follow the start of a quarantine
   localparam longint QUARANTINE_SLACK = 256;
 
@@ -1309,6 +1314,31 @@ class kntb_ref_model;
     return read.tlp.first_byte_addr() + read.bytes_answered;
   endfunction
 
+  // other reads of the same requester toward the same completer whose returned data ends off the requester's
+  // boundary ahead of what has been sent: a full tail store sends a completion whole, off the boundary
+  function int unsigned held_tails(kntb_model_item read, int unsigned rcb);
+    kntb_model_item other;
+    int unsigned count;
+    int unsigned reached;
+    count = 0;
+    for (int index = 0; index < requests[read.source].size(); index++) begin
+      other = requests[read.source][index];
+      if (other == read || !other.issued || other.dest != read.dest || other.answered ||
+          other.data_valid.size() != other.bytes_requested) begin
+        continue;
+      end
+      reached = other.bytes_answered;
+      while (reached < other.bytes_requested && other.data_valid[reached]) begin
+        reached++;
+      end
+      if (reached > other.bytes_answered && reached < other.bytes_requested &&
+          (other.tlp.first_byte_addr() + reached) % rcb != 0) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   // what is wrong with t as the next completion of a forwarded read, empty when nothing is
   function string forwarded_problem(kntb_model_item read, kntb_tlp t, output int unsigned last_serial);
     string text;
@@ -1345,7 +1375,7 @@ class kntb_ref_model;
       text = {text, $sformatf(" %0d dws carry %0d bytes", dws_of(t.hdr), t.hdr.byte_count)};
     end
     rcb = cfg[read.source].rcb_128 ? 128 : 64;
-    if (bytes < remaining && (address + bytes) % rcb != 0) begin
+    if (bytes < remaining && (address + bytes) % rcb != 0 && held_tails(read, rcb) + TAIL_SLACK < TAIL_SLOTS) begin
       text = {text, $sformatf(" a piece that is not the last ends at %h, off the %0d-byte boundary", address + bytes, rcb)};
     end
     if (address % 4096 + bytes > 4096) begin

@@ -386,6 +386,33 @@ module kntb_model_selftest;
     expect_clean(model, "split read timeout: one CA for the rest");
   endfunction
 
+  // a completion that ends off the requester's 128-byte boundary leaves whole only while the completer's tail
+  // store toward that requester is full
+  function automatic void case_full_tail_store();
+    kntb_ref_model model;
+    kntb_port_cfg_t cfg;
+    int reads[2] = '{3, 9};
+    foreach (reads[choice]) begin
+      model = build_model();
+      cfg = model.cfg[0];
+      cfg.rcb_128 = 1'b1;
+      model.port_cfg(0, cfg);
+      for (int k = 0; k < reads[choice]; k++) begin
+        model.observe_rx(request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h1000 * k, HOST_RID, 10'(10'h0C0 + k), 64,
+                                 4'hF, 4'hF, HIT_BAR2, 1010 + k, 0));
+        model.observe_tx(request(2, TLP_MRD, 64'h2000_0000 + 'h1000 * k, BDF[2], 10'(8'h40 + k), 64, 4'hF, 4'hF,
+                                 HIT_NONE, 1030 + k, 0));
+        model.observe_rx(host_data(10'(8'h40 + k), 256, 'h1000 * k, 64, 1100 + k));
+      end
+      model.observe_tx(piece_to(10'(10'h0C0 + reads[choice] - 1), 256, 'h1000 * (reads[choice] - 1), 64, 1200));
+      if (choice == 0) begin
+        expect_failure(model, "tail store: an off-boundary piece with three tails held", "off the 128-byte boundary");
+      end else begin
+        expect_clean(model, "tail store: an off-boundary piece with eight other tails held");
+      end
+    end
+  endfunction
+
   // the tag of a timed-out read whose bytes are still owed comes back only after its quarantine
   function automatic void case_quarantine_reuse();
     kntb_ref_model model;
@@ -1132,6 +1159,7 @@ module kntb_model_selftest;
     case_split_read_error();
     case_poisoned_piece();
     case_quarantine_reuse();
+    case_full_tail_store();
     case_interrupts_and_counters();
     case_block();
     case_timeout();
