@@ -158,8 +158,9 @@ README.
      - ``completion_rcb`` (a 64-byte completer boundary toward a 128-byte requester boundary),
        ``split_read_enables`` (sub-requests at a Max Read Request Size of 128 with one-DW first and last
        pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``,
-       ``poisoned_join``. ``join_error`` and ``join_timeout`` fail, because an error status or a timeout behind a
-       held tail sends the tail as a piece of its own, off the requester's boundary.
+       ``poisoned_join``, ``join_error`` (a UR behind a held tail covers the tail). ``join_timeout`` fails,
+       because the header log of a timeout behind a held tail holds the bytes the tracker had not queued, not
+       those of the error completion.
    * - 18
      - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
        first piece has already read. A read frees its cell, so the second read sees a freed cell, which may
