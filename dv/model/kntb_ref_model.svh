@@ -582,7 +582,7 @@ class kntb_ref_model;
       // a register read of another host may be stamped behind a posted write of x that the purge removes, and
       // then ends in a completer abort
       if (source != port && posted[port][source].size() != 0) begin
-        foreach (requests[source][index]) begin
+        for (int index = 0; index < requests[source].size(); index++) begin
           item = requests[source][index];
           if (!item.answered && item.tlp.bar_hit.bar0 && item.tlp.hdr.tlp_type == TLP_MRD) begin
             add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));

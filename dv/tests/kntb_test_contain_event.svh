@@ -303,7 +303,7 @@ class kntb_test_contain_blocked_event extends kntb_test_containment;
     wait_cycles(TRAFFIC_CYCLES);
 
     // the host withholds every credit until it is blocked, and reads toward it may end in a completer abort
-    foreach (toward[TARGET][i]) begin
+    for (int i = 0; i < toward[TARGET].size(); i++) begin
       toward[TARGET][i].status_free = 1'b1;
     end
     unavailable[TARGET] = 1'b1;

@@ -208,7 +208,7 @@ class kntb_test_containment extends kntb_test;
   function int unanswered_at(int port, longint event_cycle);
     int count;
     count = 0;
-    foreach (toward[port][i]) begin
+    for (int i = 0; i < toward[port].size(); i++) begin
       if (measured(toward[port][i], event_cycle) && !toward[port][i].done) begin
         count++;
       end
@@ -244,7 +244,7 @@ class kntb_test_containment extends kntb_test;
     arrived_later = 0;
     unanswered = 0;
     last_answer = 0;
-    foreach (toward[port][i]) begin
+    for (int i = 0; i < toward[port].size(); i++) begin
       if (!measured(toward[port][i], event_cycle)) begin
         continue;
       end

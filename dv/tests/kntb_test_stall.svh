@@ -353,7 +353,7 @@ class kntb_test_stall_slow_host extends kntb_test_containment;
     if (status[BLOCKED_BIT] !== 1'b0) begin
       kntb_error($sformatf("CONTAIN_STATUS of the slow host %0d is %h, blocked", SLOW, status));
     end
-    foreach (toward[SLOW][i]) begin
+    for (int i = 0; i < toward[SLOW].size(); i++) begin
       expect_read(toward[SLOW][i], CPL_SC, "read of the slow host");
     end
   endtask
