@@ -71,7 +71,9 @@ README.
      - Generations cycle 01, 10, 11. Entries released by a timeout or requester containment stay in quarantine.
      - Bounded check of tag allocation and release (``make formal``, ``tracker``), ``late_completion`` (a
        completion after its timeout while the tracker is busy), ``completion_log`` (completions for a
-       quarantined and for a retired entry, each discarded and logged with its own header)
+       quarantined and for a retired entry, each discarded and logged with its own header),
+       ``late_completion_churn`` (8-bit tags, reads ignored and answered late inside their quarantine while
+       two requesters turn the entries over)
    * - 8
      - Stamps compared as "retired has reached the stamp" hang a read when posted writes retire past the counter
        width while it waits.
@@ -106,7 +108,10 @@ README.
      - high
      - An error status or timeout on any sub-request ends the original read with one error completion, discards
        its parked data, quarantines its outstanding entries and cancels its unissued sub-requests.
-     - ``split_read_error`` (a UR on the second of four sub-requests), ``timeout_middle``
+     - ``split_read_error`` (a UR on the second of four sub-requests), ``split_read_errors`` and
+       ``tag8_split_reads`` (UR or CA on the first, a middle or the last sub-request of reads answered out of
+       order, with 10-bit and 8-bit tags), ``timeout_middle``, ``random_split_errors`` and ``split_backpressure``
+       (UR, CA and poisoned data at random under random headers, the second under backpressure)
    * - 13
      - Containment frees host x's queued posted writes and counts them retired, which releases a completion from x
        stamped behind them. The requester reads stale memory with a success status. An interrupt write behind a
@@ -152,7 +157,9 @@ README.
        completion tail is joined to the next completion of the same read.
      - ``completion_rcb`` (a 64-byte completer boundary toward a 128-byte requester boundary),
        ``split_read_enables`` (sub-requests at a Max Read Request Size of 128 with one-DW first and last
-       pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``
+       pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``,
+       ``poisoned_join``. ``join_error`` and ``join_timeout`` fail, because an error status or a timeout behind a
+       held tail sends the tail as a piece of its own, off the requester's boundary.
    * - 18
      - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
        first piece has already read. A read frees its cell, so the second read sees a freed cell, which may

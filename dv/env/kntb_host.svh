@@ -45,6 +45,7 @@ class kntb_cpl_job;
   byte unsigned snapshot[$];
   kntb_cpl_status_e status;
   bit poisoned;
+  bit stop_after_first;
   bit zero_length;
 endclass
 
@@ -64,8 +65,17 @@ class kntb_host extends kntb_host_if;
   int unsigned cpl_interleave_window;
   kntb_cpl_status_e status_for_addr[longint unsigned];
   bit poison_for_addr[longint unsigned];
+  // a piece that starts at this byte address is poisoned
+  bit poison_piece_at[longint unsigned];
+  // after the first piece of a read at this dw address: an error status for the rest, or nothing more
+  kntb_cpl_status_e status_after_first[longint unsigned];
+  bit stop_after_first[longint unsigned];
   bit ignore_addr[longint unsigned];
   longint unsigned ignore_from;
+  int unsigned ignore_percent;
+  // reads answered with UR or CA, and reads whose completions are poisoned, at random
+  int unsigned error_percent;
+  int unsigned poison_percent;
   kntb_tlp ignored_reads[$];
   bit answer_newest_first;
   bit record_writes;
@@ -105,6 +115,9 @@ class kntb_host extends kntb_host_if;
     record_reads = 1'b0;
     answer_newest_first = 1'b0;
     ignore_from = '1;
+    ignore_percent = 0;
+    error_percent = 0;
+    poison_percent = 0;
     contained = 1'b0;
     cycle = 0;
     reset_state();
@@ -318,7 +331,8 @@ class kntb_host extends kntb_host_if;
     longint unsigned addr;
     int unsigned latency;
     addr = longint'(tlp.hdr.addr) & ~longint'(3);
-    if (ignore_addr.exists(addr) || addr >= ignore_from) begin
+    if (ignore_addr.exists(addr) || addr >= ignore_from ||
+        (ignore_percent != 0 && kntb_controller::percent(ignore_percent))) begin
       ignored_reads.push_back(tlp);
       return;
     end
@@ -333,7 +347,12 @@ class kntb_host extends kntb_host_if;
       job.snapshot.push_back(memory_byte(position));
     end
     job.status = status_for_addr.exists(addr) ? status_for_addr[addr] : CPL_SC;
-    job.poisoned = poison_for_addr.exists(addr);
+    job.poisoned = poison_for_addr.exists(addr) ||
+                   (poison_percent != 0 && kntb_controller::percent(poison_percent));
+    if (error_percent != 0 && kntb_controller::percent(error_percent)) begin
+      job.status = kntb_controller::percent(50) ? CPL_UR : CPL_CA;
+    end
+    job.stop_after_first = stop_after_first.exists(addr);
     if (record_reads) begin
       read_log.push_back(tlp);
     end
@@ -373,7 +392,7 @@ class kntb_host extends kntb_host_if;
     end
 
     tlp.hdr.tlp_type = TLP_CPLD;
-    tlp.hdr.poisoned = job.poisoned;
+    tlp.hdr.poisoned = job.poisoned || poison_piece_at.exists(job.current);
     piece_start = job.current & ~longint'(3);
     if (job.zero_length) begin
       piece_end = job.dw_end;
@@ -417,11 +436,14 @@ class kntb_host extends kntb_host_if;
       tlp.payload.push_back(job.snapshot[position-job.dw_start]);
     end
     controller.send(tlp);
-    if (final_piece) begin
+    if (final_piece || job.stop_after_first) begin
       return 1'b1;
     end
     job.remaining -= int'(piece_end - job.current);
     job.current = piece_end;
+    if (status_after_first.exists(job.dw_start)) begin
+      job.status = status_after_first[job.dw_start];
+    end
     return 1'b0;
   endfunction
 

@@ -8,6 +8,11 @@ class kntb_ref_model;
   localparam int unsigned ERROR_CODES = 16;
   localparam int unsigned FORBIDDEN_KEPT = 64;
   localparam longint CONTAINMENT_LIMIT = 2048;
+  // a sub-request granted before the cancel of its ended read reached the egress may still leave this many
+  // cycles after the read's error completion
+  localparam longint LATE_SUB_CYCLES = 256;
+  // one pass over the tracker, by which an error completion may follow the start of a quarantine
+  localparam longint QUARANTINE_SLACK = 256;
 
   kntb_host_if host[NUM_PORTS];
   kntb_port_cfg_t cfg[NUM_PORTS];
@@ -1210,9 +1215,18 @@ class kntb_ref_model;
     found = null;
     found_outcome = null;
     found_piece = -1;
-    for (int index = 0; index < reads[dest].size() && found == null; index++) begin
+    for (int index = reads[dest].size() - 1; index >= 0; index--) begin
+      if (reads[dest][index].answered && reads[dest][index].ended_cycle + LATE_SUB_CYCLES < now) begin
+        reads[dest].delete(index);
+      end
+    end
+    // reads still open first, then the late sub-requests of ended ones
+    for (int index = 0; index < 2 * reads[dest].size() && found == null; index++) begin
       kntb_model_item read;
-      read = reads[dest][index];
+      read = reads[dest][index % reads[dest].size()];
+      if (read.answered != (index >= reads[dest].size())) begin
+        continue;
+      end
       foreach (read.candidates[choice]) begin
         kntb_model_outcome outcome;
         outcome = read.candidates[choice];
@@ -1265,6 +1279,15 @@ class kntb_ref_model;
         !(tags[dest][t.hdr.tag].parent.error_seen &&
           tags[dest][t.hdr.tag].offset >= tags[dest][t.hdr.tag].parent.error_offset)) begin
       fail($sformatf("tag %h reused at port %0d while #%0d is outstanding: %s", t.hdr.tag, dest,
+                     tags[dest][t.hdr.tag].parent.serial, t.sprint()));
+    end
+
+    // a timed-out entry stays in quarantine for at least three timeout ticks, so its tag cannot come back
+    // sooner while the destination still owes its bytes
+    if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done && tags[dest][t.hdr.tag].parent.timed_out &&
+        now - tags[dest][t.hdr.tag].parent.ended_cycle < timeout_floor_cycles - QUARANTINE_SLACK) begin
+      fail($sformatf("tag %h reused at port %0d %0d cycles after the timeout of #%0d, inside its quarantine: %s",
+                     t.hdr.tag, dest, now - tags[dest][t.hdr.tag].parent.ended_cycle,
                      tags[dest][t.hdr.tag].parent.serial, t.sprint()));
     end
     sub.issued = 1'b1;
@@ -1556,6 +1579,7 @@ class kntb_ref_model;
     if (t.hdr.cpl_status != CPL_SC) begin
       request.error_answers++;
       request.answered = 1'b1;
+      request.ended_cycle = now;
       if (request.issued && !request.error_statuses[t.hdr.cpl_status] && !request.may_abort) begin
         request.timed_out = 1'b1;
       end
@@ -1572,6 +1596,10 @@ class kntb_ref_model;
     if (request.answered) begin
       remove_item(requests[request.source], request);
       unlink(request);
+      if (t.hdr.cpl_status != CPL_SC && request.chosen != null && request.chosen.action == ACTION_READ &&
+          !request.chosen.done()) begin
+        insert_sorted(reads[request.dest], request);
+      end
     end
   endfunction
 

@@ -382,6 +382,9 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
   localparam int unsigned PIN_WAIT = 8;
   localparam longint unsigned LOST_OFFSET = 'h843;
   localparam longint unsigned RETIRED_OFFSET = 'h900;
+  // one pass over the tracker, and the path of the error completion to the requester
+  localparam longint TRACKER_PASS = 256;
+  localparam longint DELIVERY_CYCLES = 256;
 
   virtual function void configure();
     env.host[COMPLETER].set_latency(30, 60);
@@ -440,6 +443,19 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
     expect_interrupt(UNEXPECTED_CLASS, what);
   endtask
 
+  // between three quarters of and the whole timeout, give or take one pass over the tracker
+  function void check_timeout_window(longint elapsed);
+    longint earliest;
+    longint latest;
+    earliest = 3 * longint'(SHORTEST_TIMEOUT) / 4 - TRACKER_PASS;
+    latest = longint'(SHORTEST_TIMEOUT) + TRACKER_PASS + DELIVERY_CYCLES;
+    $display("timeout answered %0d cycles after the read left the bridge", elapsed);
+    if (elapsed < earliest || elapsed > latest) begin
+      kntb_error($sformatf("timeout answered %0d cycles after the read left, outside %0d to %0d", elapsed, earliest,
+                           latest));
+    end
+  endfunction
+
   function kntb_tlp answer_to(kntb_tlp request, int unsigned byte_count);
     kntb_tlp tlp;
     tlp = new();
@@ -477,6 +493,9 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
     wait_read(lost, 2 * SHORTEST_TIMEOUT + 4000);
     expect_read(lost, CPL_CA, "read that timed out");
     expect_timeout_log(lost, 100, lost.addr);
+    if (env.host[COMPLETER].ignored_reads.size() == 1) begin
+      check_timeout_window(lost.done_cycle - env.host[COMPLETER].ignored_reads[0].start_cycle);
+    end
     env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, count_after);
     if (count_after != count_before + 1) begin
       kntb_error($sformatf("ERR_COUNT of timeouts went from %0d to %0d", count_before, count_after));
@@ -506,5 +525,294 @@ class kntb_test_completion_log extends kntb_test_split_read_base;
       return;
     end
     send_stray(answer_to(found, 64), "completion for a retired entry");
+  endtask
+endclass
+
+// a 64-byte completer boundary toward a 128-byte requester boundary, so that every completion tail waits to be
+// joined to the next completion of its read
+class kntb_test_join_base extends kntb_test_split_read_base;
+  localparam longint unsigned READ_OFFSET = 'h000;
+  localparam int unsigned READ_BYTES = 512;
+
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[REQUESTER].cfg;
+    cfg.rcb_128 = 1'b1;
+    env.controller[REQUESTER].cfg = cfg;
+    env.host[COMPLETER].set_latency(40, 40);
+    env.host[COMPLETER].cpl_piece_max = 64;
+    env.host[COMPLETER].split_percent = 100;
+  endfunction
+
+  function longint unsigned target(longint unsigned offset);
+    return kntb_env::bar2_target(REQUESTER, COMPLETER) + offset;
+  endfunction
+endclass
+
+// a poisoned 64-byte completion joined to a clean one leaves in one poisoned piece
+class kntb_test_poisoned_join extends kntb_test_join_base;
+  virtual function void configure();
+    super.configure();
+    env.host[COMPLETER].poison_piece_at[target(READ_OFFSET)] = 1'b1;
+  endfunction
+
+  virtual task body();
+    kntb_read entry;
+    setup();
+    fill_read(READ_OFFSET, READ_BYTES, entry);
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_SC, "read whose poisoned first completion is joined");
+    if (entry.poisoned_completions == 0 || entry.poisoned_completions == entry.completions) begin
+      kntb_error($sformatf("%0d of %0d completions poisoned, some but not all expected",
+                           entry.poisoned_completions, entry.completions));
+    end
+  endtask
+endclass
+
+// the completer sends one 64-byte completion and then an error status for the rest: the error completion
+// covers the held tail too, because a piece that is not the last may not end off the requester's boundary
+class kntb_test_join_error extends kntb_test_join_base;
+  virtual function void configure();
+    super.configure();
+    env.host[COMPLETER].status_after_first[target(READ_OFFSET)] = CPL_UR;
+  endfunction
+
+  virtual task body();
+    kntb_read entry;
+    setup();
+    fill_read(READ_OFFSET, READ_BYTES, entry);
+    entry.expect_status = CPL_UR;
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_UR, "read ended by UR behind a held tail");
+    if (entry.data.size() != 0) begin
+      kntb_error($sformatf("%0d bytes delivered ahead of the UR, none expected", entry.data.size()));
+    end
+
+    // the bridge still answers the next read of the requester
+    fill_read('h1000, READ_BYTES, entry);
+    wait_read(entry, 20000);
+    expect_read(entry, CPL_SC, "read after the UR");
+  endtask
+endclass
+
+// the completer sends one 64-byte completion and then nothing: the timeout covers the held tail too
+class kntb_test_join_timeout extends kntb_test_join_base;
+  virtual function void configure();
+    super.configure();
+    env.host[COMPLETER].stop_after_first[target(READ_OFFSET)] = 1'b1;
+  endfunction
+
+  virtual task body();
+    kntb_read entry;
+    setup();
+    fill_read(READ_OFFSET, READ_BYTES, entry);
+    entry.expect_status = CPL_CA;
+    wait_read(entry, 2 * SHORTEST_TIMEOUT + 4000);
+    expect_read(entry, CPL_CA, "read timed out behind a held tail");
+    if (entry.data.size() != 0) begin
+      kntb_error($sformatf("%0d bytes delivered ahead of the timeout, none expected", entry.data.size()));
+    end
+    expect_timeout_log(entry, READ_BYTES, entry.addr);
+  endtask
+endclass
+
+// split reads whose completer answers one sub-request (first, middle or last) with UR or CA, among clean ones,
+// answered out of order: the requester gets every byte before that sub-request and then one error completion
+class kntb_test_split_read_errors extends kntb_test_split_read_base;
+  localparam int unsigned READS = 48;
+  localparam int unsigned REQUEST_BYTES = 512;
+
+  virtual function void configure();
+    env.host[COMPLETER].set_latency(20, 400);
+    env.host[COMPLETER].cpl_interleave_window = 16;
+  endfunction
+
+  virtual task body();
+    kntb_read entries[$];
+    int unsigned delivered[$];
+    kntb_read entry;
+    longint unsigned offset;
+    longint unsigned first;
+    longint unsigned failing;
+    int unsigned size;
+    int unsigned subs;
+    int unsigned pick;
+    setup();
+    for (int n = 0; n < READS; n++) begin
+      throttle(REQUESTER, 4);
+      size = $urandom_range(PAGE_BYTES, REQUEST_BYTES + 1);
+      offset = 'h1000 * n + $urandom_range(PAGE_BYTES - size);
+      first = kntb_env::bar2_target(REQUESTER, COMPLETER) + offset;
+      subs = int'((first + size - 1) / REQUEST_BYTES - first / REQUEST_BYTES) + 1;
+      if (n % 3 == 0) begin
+        fill_read(offset, size, entry);
+        delivered.push_back(size);
+      end else begin
+        pick = (n % 3 == 1) ? 0 : $urandom_range(subs - 1, 1);
+        failing = (pick == 0) ? (first & ~longint'(3)) : (first / REQUEST_BYTES + pick) * REQUEST_BYTES;
+        env.host[COMPLETER].status_for_addr[failing] = (n % 2 == 0) ? CPL_UR : CPL_CA;
+        fill_read(offset, size, entry);
+        entry.expect_status = env.host[COMPLETER].status_for_addr[failing];
+        entry.partial_ok = 1'b1;
+        delivered.push_back((pick == 0) ? 0 : int'(failing - first));
+      end
+      entries.push_back(entry);
+    end
+
+    foreach (entries[i]) begin
+      wait_read(entries[i], 40000);
+      expect_read(entries[i], entries[i].expect_status, "split read with an error on one sub-request");
+      if (entries[i].data.size() != delivered[i]) begin
+        kntb_error($sformatf("read of %0d bytes at %h: %0d bytes delivered, %0d expected ahead of its status %s",
+                             entries[i].size, entries[i].addr, entries[i].data.size(), delivered[i],
+                             entries[i].expect_status.name()));
+      end
+    end
+  endtask
+endclass
+
+// the same toward a completer without 10-bit tags, whose completions are matched by entry index alone
+class kntb_test_tag8_split_reads extends kntb_test_split_read_errors;
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    super.configure();
+    cfg = env.controller[COMPLETER].cfg;
+    cfg.tag10_enable = 1'b0;
+    env.controller[COMPLETER].cfg = cfg;
+  endfunction
+endclass
+
+// a completer without 10-bit tags ignores a few reads and answers each of them late, inside the quarantine of
+// its entry, while two requesters keep the tracker's entries turning over: every late answer is discarded and
+// logged, and no tag of a timed-out read comes back while its quarantine lasts
+class kntb_test_late_completion_churn extends kntb_test_split_read_base;
+  localparam int OTHER = 2;
+  localparam int unsigned IGNORE_PERCENT = 2;
+  localparam int unsigned READ_GAP = 40;
+  localparam longint RUN_CYCLES = 4 * SHORTEST_TIMEOUT;
+  // a late answer leaves after the timeout and before the quarantine can have ended
+  localparam longint LATE_FROM = SHORTEST_TIMEOUT + 600;
+  localparam longint LATE_TO = 3 * SHORTEST_TIMEOUT / 2 - 600;
+
+  bit reading;
+  bit answering;
+  int unsigned late_sent;
+  kntb_read entries[$];
+
+  function new();
+    super.new();
+    watchdog_cycles = RUN_CYCLES + 8 * SHORTEST_TIMEOUT;
+  endfunction
+
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[COMPLETER].cfg;
+    cfg.tag10_enable = 1'b0;
+    env.controller[COMPLETER].cfg = cfg;
+    env.host[COMPLETER].set_latency(30, 200);
+    env.host[COMPLETER].ignore_percent = IGNORE_PERCENT;
+  endfunction
+
+  task automatic reads_from(int source);
+    kntb_read entry;
+    int unsigned n;
+    n = 0;
+    while (reading) begin
+      throttle(source, 4);
+      read(source, BAR_2, env.bar2_offset(COMPLETER, 'h40 * (n % 1024)), 64, entry);
+      entry.status_free = 1'b1;
+      entries.push_back(entry);
+      n++;
+      wait_cycles(READ_GAP);
+    end
+  endtask
+
+  task automatic late_answer(kntb_tlp request);
+    kntb_tlp late;
+    longint due;
+    due = request.start_cycle + LATE_FROM + longint'($urandom_range(int'(LATE_TO - LATE_FROM)));
+    while (env.cycle < due) begin
+      wait_cycles(1);
+    end
+    late = new();
+    late.hdr.tlp_type = TLP_CPLD;
+    late.hdr.requester_id = request.hdr.requester_id;
+    late.hdr.tag = request.hdr.tag;
+    late.hdr.completer_id = env.host[COMPLETER].completer_id;
+    late.hdr.byte_count = BC_W'(request.byte_count());
+    late.hdr.lower_addr = LA_W'(request.first_byte_addr());
+    late.hdr.length = request.hdr.length;
+    random_bytes(4 * request.length_dws(), late.payload);
+    env.controller[COMPLETER].send(late);
+    late_sent++;
+  endtask
+
+  task automatic late_answers();
+    int unsigned next;
+    next = 0;
+    while (answering || next < env.host[COMPLETER].ignored_reads.size()) begin
+      if (next < env.host[COMPLETER].ignored_reads.size()) begin
+        fork
+          automatic kntb_tlp request = env.host[COMPLETER].ignored_reads[next];
+          late_answer(request);
+        join_none
+        next++;
+      end else begin
+        wait_cycles(1);
+      end
+    end
+    wait fork;
+  endtask
+
+  virtual task body();
+    logic [31:0] timeouts_before;
+    logic [31:0] timeouts_after;
+    logic [31:0] unexpected_before;
+    logic [31:0] unexpected_after;
+    int unsigned aborted;
+    setup();
+    env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, timeouts_before);
+    env.mgmt.error_count(COMPLETER, ERR_UNEXPECTED, unexpected_before);
+    reading = 1'b1;
+    answering = 1'b1;
+    fork
+      reads_from(REQUESTER);
+      reads_from(OTHER);
+      late_answers();
+      begin
+        wait_cycles(RUN_CYCLES);
+        reading = 1'b0;
+        // reads still on their way to the completer may be ignored too
+        wait_cycles(2000);
+        answering = 1'b0;
+      end
+    join
+    wait_hosts_idle(2 * SHORTEST_TIMEOUT);
+    wait_cycles(200);
+
+    aborted = 0;
+    foreach (entries[i]) begin
+      if (!entries[i].done) begin
+        kntb_error($sformatf("host %0d: read at %h never completed", entries[i].port, entries[i].addr));
+      end else if (entries[i].status == CPL_CA) begin
+        aborted++;
+      end
+    end
+    env.mgmt.error_count(COMPLETER, ERR_TIMEOUT, timeouts_after);
+    env.mgmt.error_count(COMPLETER, ERR_UNEXPECTED, unexpected_after);
+    $display("%0d reads, %0d ignored by the completer, %0d answered late, %0d timed out", entries.size(),
+             env.host[COMPLETER].ignored_reads.size(), late_sent, aborted);
+    if (late_sent == 0 || late_sent != env.host[COMPLETER].ignored_reads.size()) begin
+      kntb_error($sformatf("%0d late answers for %0d ignored reads", late_sent,
+                           env.host[COMPLETER].ignored_reads.size()));
+    end
+    if (aborted != env.host[COMPLETER].ignored_reads.size() || timeouts_after - timeouts_before != aborted) begin
+      kntb_error($sformatf("%0d reads ended in CA and %0d timeouts were counted for %0d ignored reads", aborted,
+                           timeouts_after - timeouts_before, env.host[COMPLETER].ignored_reads.size()));
+    end
+    if (unexpected_after - unexpected_before != late_sent) begin
+      kntb_error($sformatf("%0d unexpected completions counted for %0d late answers",
+                           unexpected_after - unexpected_before, late_sent));
+    end
   endtask
 endclass

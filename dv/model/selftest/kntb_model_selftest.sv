@@ -337,6 +337,22 @@ module kntb_model_selftest;
     expect_clean(model, "split read error: earlier data arriving after the error still leaves first");
     check(model.idle(), "split read error: idle after the late earlier data");
 
+    // a UR on the first sub-request ends the read, a sub-request granted before the cancel may still leave
+    // shortly after, and one long after is caught
+    model = split_read_model(read, subs);
+    model.observe_tx(subs[0]);
+    model.observe_tx(subs[1]);
+    model.observe_rx(completion(2, BDF[2], 10'h040, BDF[2], CPL_UR, 224, 'h20, 0, 1100, 0));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_UR, 2048, 'h20, 0, 1201, 0);
+    model.observe_tx(error);
+    expect_clean(model, "split read error on the head: one UR for the whole read");
+    model.set_cycle(1230);
+    model.observe_tx(subs[2]);
+    expect_clean(model, "split read error on the head: a late sub-request");
+    model.set_cycle(1600);
+    model.observe_tx(subs[3]);
+    expect_failure(model, "split read error on the head: a sub-request long after the end", "unexpected read");
+
     // timeout of the middle sub-request after the first has been sent
     model = split_read_model(read, subs);
     foreach (subs[index]) begin
@@ -368,6 +384,32 @@ module kntb_model_selftest;
     error.hdr.byte_count = 2048 - 224;
     model.observe_tx(error);
     expect_clean(model, "split read timeout: one CA for the rest");
+  endfunction
+
+  // the tag of a timed-out read whose bytes are still owed comes back only after its quarantine
+  function automatic void case_quarantine_reuse();
+    kntb_ref_model model;
+    kntb_tlp read;
+    longint reuse_cycles[2] = '{1500, 25000};
+    foreach (reuse_cycles[choice]) begin
+      model = build_model();
+      read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h100, HOST_RID, 10'h0B0, 16, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+      model.observe_rx(read);
+      model.observe_tx(request(2, TLP_MRD, 64'h2000_0100, BDF[2], 10'h050, 16, 4'hF, 4'hF, HIT_NONE, 1020, 0));
+      model.set_cycle(30000);
+      model.observe_tx(completion(0, HOST_RID, 10'h0B0, BDF[0], CPL_CA, 64, 'h00, 0, 30000, 0));
+      expect_clean(model, "quarantine: the timeout");
+      read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h300, HOST_RID, 10'h0B1, 16, 4'hF, 4'hF, HIT_BAR2,
+                     30000 + reuse_cycles[choice] - 20, 0);
+      model.observe_rx(read);
+      model.observe_tx(request(2, TLP_MRD, 64'h2000_0300, BDF[2], 10'h050, 16, 4'hF, 4'hF, HIT_NONE,
+                               30000 + reuse_cycles[choice], 0));
+      if (choice == 0) begin
+        expect_failure(model, "quarantine: tag reused inside it", "inside its quarantine");
+      end else begin
+        expect_clean(model, "quarantine: tag reused after it");
+      end
+    end
   endfunction
 
   // poisoned data leaves marked in every piece that holds some of it, and only there
@@ -1089,6 +1131,7 @@ module kntb_model_selftest;
     case_split_read();
     case_split_read_error();
     case_poisoned_piece();
+    case_quarantine_reuse();
     case_interrupts_and_counters();
     case_block();
     case_timeout();
