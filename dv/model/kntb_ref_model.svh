@@ -21,13 +21,14 @@ class kntb_ref_model;
 
   // cycles from the execution of a management write to the reg_write call
   longint lookup_write_window;
-  // cycles by which a peer's write must precede a request to order the bridge's own completion
+  // cycles by which the last beat of a peer's write must precede the header of a request to order the bridge's
+  // own completion behind it; a write still in the peer's ingress may be passed
   longint internal_order_margin;
   // a completer abort for a read sent to a host is accepted after this many cycles, three quarters of
   // the shortest completion timeout (50 us), because the timeout tick is a quarter of the period
   longint timeout_floor_cycles;
-  // cycles after a port event in which a tlp may still start toward the port, because the fence crosses
-  // registers between the slices
+  // cycles after port_event in which a tlp may still start toward the port: the specification's 8 cycles from
+  // the event on the pins, and one more because the testbench may call port_event a cycle before the pins change
   longint contain_grace_cycles;
   // a forwarded completion may be poisoned without poisoned data, when the test injects memory errors
   bit allow_poison;
@@ -76,9 +77,9 @@ class kntb_ref_model;
     regs = new();
     memory = new();
     lookup_write_window = 64;
-    internal_order_margin = 0;
+    internal_order_margin = 64;
     timeout_floor_cycles = 21562;
-    contain_grace_cycles = 32;
+    contain_grace_cycles = 9;
     allow_poison = 1'b0;
     count_failures = 1'b0;
     failure_count = 0;
@@ -1098,7 +1099,7 @@ class kntb_ref_model;
       for (int index = 0; index < posted[peer][request.source].size(); index++) begin
         kntb_model_item write;
         write = posted[peer][request.source][index];
-        if (write.tlp.cycle + internal_order_margin >= request.tlp.cycle) begin
+        if (write.tlp.cycle + internal_order_margin >= request.tlp.start_cycle) begin
           break;
         end
         if (write.surely_to(request.source)) begin

@@ -125,9 +125,8 @@ class kntb_test_containment extends kntb_test;
     env.port_event(port, kind);
   endtask
 
-  // the model checks that no tlp starts toward the port later than its grace after the event, because no figure
-  // of the specification bounds when the egress stops; the count here is taken once a tlp started inside the
-  // grace has ended
+  // the model checks that no tlp starts toward the port later than its grace after the event; the count here is
+  // taken once a tlp started inside the grace has ended
   task automatic contain(int port, kntb_port_event_e kind);
     sending[port] = 1'b0;
     release_expectations(port);

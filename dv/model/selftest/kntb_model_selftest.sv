@@ -733,7 +733,8 @@ module kntb_model_selftest;
     expect_clean(model, "read passes write, late write");
   endfunction
 
-  // the bridge's own completion to host 0 waits for a write host 1 sent to host 0 before the request
+  // the bridge's own completion to host 0 waits for a write host 1 sent to host 0 well before the request, and
+  // may pass one that was still in the ingress of host 1 when the request came
   function automatic void case_local_order();
     kntb_ref_model model;
     kntb_tlp entry;
@@ -741,20 +742,27 @@ module kntb_model_selftest;
     kntb_tlp read;
     kntb_tlp reply;
 
-    model = build_model();
-    entry = request(1, TLP_MWR, BAR0_BASE + 'h1018, PEER_RID, 0, 2, 4'hF, 4'hF, HIT_BAR0, 1005, 0);
-    entry.payload = '{8'h01, 8'h50, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
-    model.observe_rx(entry);
-    write = request(1, TLP_MWR, BAR4_BASE + 'h3000, PEER_RID, 0, 1, 4'hF, 4'h0, HIT_BAR4, 1010, 12);
-    model.observe_rx(write);
-    read = request(0, TLP_MRD, BAR0_BASE, HOST_RID, 10'h031, 1, 4'hF, 4'h0, HIT_BAR0, 1020, 0);
-    model.observe_rx(read);
-    reply = completion(0, HOST_RID, 10'h031, BDF[0], CPL_SC, 4, 'h00, 1, 1030, 0);
-    reply.payload = '{8'h42, 8'h54, 8'h4E, 8'h4B};
-    model.observe_tx(reply);
-    expect_failure(model, "bridge completion passes a peer write", "bridge completion passed");
-    model.observe_tx(write_piece(0, 64'h5000, 1, 4'hF, 4'h0, write, 0, 1031));
-    expect_clean(model, "peer write after");
+    for (int recent = 0; recent < 2; recent++) begin
+      model = build_model();
+      entry = request(1, TLP_MWR, BAR0_BASE + 'h1018, PEER_RID, 0, 2, 4'hF, 4'hF, HIT_BAR0, 1005, 0);
+      entry.payload = '{8'h01, 8'h50, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+      model.observe_rx(entry);
+      write = request(1, TLP_MWR, BAR4_BASE + 'h3000, PEER_RID, 0, 1, 4'hF, 4'h0, HIT_BAR4, 1010, 12);
+      model.observe_rx(write);
+      read = request(0, TLP_MRD, BAR0_BASE, HOST_RID, 10'h031, 1, 4'hF, 4'h0, HIT_BAR0,
+                     recent ? 1010 + model.internal_order_margin : 1011 + model.internal_order_margin, 0);
+      model.observe_rx(read);
+      reply = completion(0, HOST_RID, 10'h031, BDF[0], CPL_SC, 4, 'h00, 1, read.cycle + 10, 0);
+      reply.payload = '{8'h42, 8'h54, 8'h4E, 8'h4B};
+      model.observe_tx(reply);
+      if (recent) begin
+        expect_clean(model, "bridge completion passes a peer write still in the ingress");
+      end else begin
+        expect_failure(model, "bridge completion passes a peer write", "bridge completion passed");
+      end
+      model.observe_tx(write_piece(0, 64'h5000, 1, 4'hF, 4'h0, write, 0, reply.cycle + 1));
+      expect_clean(model, "peer write after");
+    end
   endfunction
 
   function automatic void case_tag_rules();
