@@ -145,8 +145,9 @@ README.
      - high
      - Blocking host x also ends every read in tracker x that has unissued sub-requests with one CA completion,
        and quarantines its outstanding entries, because x can still answer.
-     - ``stall_split_read`` (fails: the host is never blocked while a later sub-request waits for its withheld
-       non-posted credits, so the read is never completed)
+     - ``stall_split_read`` (fails: the later sub-request never becomes eligible, because the buffer's split-pool
+       release count starts from an unknown value, so no stall score rises, the host is never blocked and the
+       read never completes)
    * - 17
      - Sub-requests cut by size alone end off the read completion boundary (a 1,024-byte read at 0x020 split at
        512 gives a sub-request ending at 0x220), and a completer with a 64-byte boundary may return 64 bytes first

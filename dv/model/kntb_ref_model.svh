@@ -609,10 +609,12 @@ class kntb_ref_model;
       end
     end
 
-    // requests of host x need no answer now, though those already queued may still leave before the purge
+    // requests of host x need no answer now, though those already queued may still leave before the purge, so
+    // they are kept among the reads that may still leave until the purge time has passed
     while (requests[port].size() > 0) begin
       item = requests[port].pop_front();
       item.answered = 1'b1;
+      item.ended_cycle = now + CONTAINMENT_LIMIT - LATE_SUB_CYCLES;
       if (!item.has_drop()) begin
         drop = new(ACTION_DROP, -1, ERR_NONE);
         add_candidate(item, drop);
