@@ -42,27 +42,38 @@ README.
      - high
      - A stall score rises only on cycles held by the destination's credits alone and falls by a weight per beat
        sent. The host is blocked above a threshold.
-     - ``stall_isolation`` and ``stall_isolation_np``
+     - ``stall_isolation`` (full withholding, with the loss measured against the same traffic without the
+       stall), ``stall_isolation_trickle`` (credits returned in a trickle), ``stall_slow_host`` (a host that
+       answers after 2,500 cycles with the tracker toward it full is never blocked), ``stall_isolation_np``,
+       ``stall_isolation_cpl``
    * - 5
      - Parked completions of later sub-requests count against the requester's cap, so the ingress withholds
        completion credits and the first sub-request's completion can never arrive.
      - high
      - Parked cells are charged to a split-read reservation pool, outside the cap and the credit pool.
-     - ``split_read_park`` (fails: split reads are not completed at the top level)
+     - ``split_read_park`` (six 4 KB reads split at 512 bytes, answered newest first, with a cap of 16 cells
+       toward the requester). ``read_throughput_split`` fails, because every later sub-request holds its pool
+       cells for a whole completion latency, so 4 KB reads split at 512 bytes reach 0.16 of the completion beat
+       rate with 128 pool cells.
    * - 6
      - A split read with some sub-requests issued is answered twice at containment, or its parked data leaves
        around a timeout error completion.
      - high
      - Once the first sub-request is issued the tracker owns the answer. A timeout or containment gives one CA
        completion for every byte not yet queued and discards parked data.
-     - ``containment_split_read``, ``timeout_middle`` (fails: split reads are not completed at the top level)
+     - ``containment_split_read``, ``timeout_middle`` (a lost middle sub-request gives one CA completion for
+       every byte after the first sub-request, and its logged header), ``split_read_error``
    * - 7
      - A two-bit generation wraps (and 00 is not a legal 10-bit tag prefix). An entry released by a timeout is
        reused three times before the late completion arrives, which then delivers one host's data to another
        host's read.
      - high
      - Generations cycle 01, 10, 11. Entries released by a timeout or requester containment stay in quarantine.
-     - Bounded check of tag allocation and release (``make formal``, ``tracker``), ``late_completion``
+     - Bounded check of tag allocation and release (``make formal``, ``tracker``), ``late_completion`` (a
+       completion after its timeout while the tracker is busy), ``completion_log`` (completions for a
+       quarantined and for a retired entry, each discarded and logged with its own header),
+       ``late_completion_churn`` (8-bit tags, reads ignored and answered late inside their quarantine while
+       two requesters turn the entries over)
    * - 8
      - Stamps compared as "retired has reached the stamp" hang a read when posted writes retire past the counter
        width while it waits.
@@ -89,14 +100,18 @@ README.
      - high
      - While blocked, completions toward the host are discarded, its tracker entries elsewhere go to quarantine,
        and its new non-posted requests are dropped.
-     - ``stall_isolation``
+     - ``stall_isolation`` (the stalled host also reads from the others), ``stall_isolation_cpl`` (the stalled
+       host withholds only completion credits while its own reads are outstanding)
    * - 12
      - An error completion for one sub-request of a split read does not end the read, so the later sub-request's
        data arrives under a tag the requester has already reused. A timeout leaves the same hole.
      - high
      - An error status or timeout on any sub-request ends the original read with one error completion, discards
        its parked data, quarantines its outstanding entries and cancels its unissued sub-requests.
-     - ``split_read_error`` (fails: split reads are not completed at the top level)
+     - ``split_read_error`` (a UR on the second of four sub-requests), ``split_read_errors`` and
+       ``tag8_split_reads`` (UR or CA on the first, a middle or the last sub-request of reads answered out of
+       order, with 10-bit and 8-bit tags), ``timeout_middle``, ``random_split_errors`` and ``split_backpressure``
+       (UR, CA and poisoned data at random under random headers, the second under backpressure)
    * - 13
      - Containment frees host x's queued posted writes and counts them retired, which releases a completion from x
        stamped behind them. The requester reads stale memory with a success status. An interrupt write behind a
@@ -104,8 +119,9 @@ README.
      - high
      - A completion stamped behind a purged posted write becomes one CA completion for its read. An internal
        interrupt write whose stamp covers a purged write is cancelled.
-     - Ordering model (``make model``). ``containment_stale_completion`` (fails: the egress does not mark
-       completions behind purged writes)
+     - Ordering model (``make model``). ``contain_stale_register`` for the register-read completion.
+       ``containment_stale_completion`` (fails: a completion of the reset host stamped behind its purged writes
+       is delivered with status SC) and ``contain_stale_msix`` (fails: the interrupt write is delivered)
    * - 14
      - Cells are credited against the total free count, but each bank has its own free list. With three banks
        full and one bank free, two cells per beat need two banks, one bank takes one write per cycle, and
@@ -120,7 +136,8 @@ README.
      - high
      - The stall score is kept per class toward each host, lowered only by beats of that class. Any class above
        the threshold blocks the host.
-     - ``stall_isolation_np``
+     - ``stall_isolation_np`` (non-posted credits withheld), ``stall_isolation_cpl`` (completion credits
+       withheld)
    * - 16
      - Blocking a stalled host frees a partly issued split read's descriptor, expecting the host's own tracker
        chain to answer, but that tracker is not walked for a blocked host. The first sub-request completes, the
@@ -128,7 +145,9 @@ README.
      - high
      - Blocking host x also ends every read in tracker x that has unissued sub-requests with one CA completion,
        and quarantines its outstanding entries, because x can still answer.
-     - ``stall_split_read`` (fails: the block purge answers only reads with no sub-request in flight)
+     - ``stall_split_read`` (fails: the later sub-request never becomes eligible, because the buffer's split-pool
+       release count starts from an unknown value, so no stall score rises, the host is never blocked and the
+       read never completes)
    * - 17
      - Sub-requests cut by size alone end off the read completion boundary (a 1,024-byte read at 0x020 split at
        512 gives a sub-request ending at 0x220), and a completer with a 64-byte boundary may return 64 bytes first
@@ -137,7 +156,12 @@ README.
      - high
      - Every sub-request but the last ends at an address aligned to the Max Read Request Size, and an off-boundary
        completion tail is joined to the next completion of the same read.
-     - ``completion_rcb`` (fails: the completion tail join is not built)
+     - ``completion_rcb`` (a 64-byte completer boundary toward a 128-byte requester boundary),
+       ``split_read_enables`` (sub-requests at a Max Read Request Size of 128 with one-DW first and last
+       pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``,
+       ``poisoned_join``, ``join_error`` (a UR behind a held tail covers the tail). ``join_timeout`` fails,
+       because the header log of a timeout behind a held tail holds the bytes the tracker had not queued, not
+       those of the error completion.
    * - 18
      - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
        first piece has already read. A read frees its cell, so the second read sees a freed cell, which may

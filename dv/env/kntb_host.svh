@@ -16,6 +16,7 @@ class kntb_read;
   longint issue_cycle;
   longint done_cycle;
   int unsigned completions;
+  int unsigned poisoned_completions;
   longint unsigned next_addr;
   int unsigned remaining;
 
@@ -28,6 +29,7 @@ class kntb_read;
     done = 1'b0;
     status = CPL_SC;
     completions = 0;
+    poisoned_completions = 0;
     done_cycle = -1;
   endfunction
 endclass
@@ -42,6 +44,8 @@ class kntb_cpl_job;
   longint unsigned dw_end;
   byte unsigned snapshot[$];
   kntb_cpl_status_e status;
+  bit poisoned;
+  bit stop_after_first;
   bit zero_length;
 endclass
 
@@ -60,11 +64,22 @@ class kntb_host extends kntb_host_if;
   int unsigned cpl_queue_limit;
   int unsigned cpl_interleave_window;
   kntb_cpl_status_e status_for_addr[longint unsigned];
+  bit poison_for_addr[longint unsigned];
+  // a piece that starts at this byte address is poisoned
+  bit poison_piece_at[longint unsigned];
+  // after the first piece of a read at this dw address: an error status for the rest, or nothing more
+  kntb_cpl_status_e status_after_first[longint unsigned];
+  bit stop_after_first[longint unsigned];
   bit ignore_addr[longint unsigned];
   longint unsigned ignore_from;
+  int unsigned ignore_percent;
+  // reads answered with UR or CA, and reads whose completions are poisoned, at random
+  int unsigned error_percent;
+  int unsigned poison_percent;
   kntb_tlp ignored_reads[$];
   bit answer_newest_first;
   bit record_writes;
+  bit record_reads;
 
   // between its own reset event and the release of its port the host ignores what it receives
   bit contained;
@@ -74,6 +89,7 @@ class kntb_host extends kntb_host_if;
   int free_tags[$];
   kntb_cpl_job jobs[$];
   kntb_tlp write_log[$];
+  kntb_tlp read_log[$];
 
   // counts
   longint unsigned writes_received;
@@ -96,8 +112,12 @@ class kntb_host extends kntb_host_if;
     cpl_queue_limit = 2;
     cpl_interleave_window = 8;
     record_writes = 1'b0;
+    record_reads = 1'b0;
     answer_newest_first = 1'b0;
     ignore_from = '1;
+    ignore_percent = 0;
+    error_percent = 0;
+    poison_percent = 0;
     contained = 1'b0;
     cycle = 0;
     reset_state();
@@ -111,6 +131,7 @@ class kntb_host extends kntb_host_if;
     end
     jobs.delete();
     write_log.delete();
+    read_log.delete();
     writes_received = 0;
     write_bytes_received = 0;
     reads_answered = 0;
@@ -310,7 +331,8 @@ class kntb_host extends kntb_host_if;
     longint unsigned addr;
     int unsigned latency;
     addr = longint'(tlp.hdr.addr) & ~longint'(3);
-    if (ignore_addr.exists(addr) || addr >= ignore_from) begin
+    if (ignore_addr.exists(addr) || addr >= ignore_from ||
+        (ignore_percent != 0 && kntb_controller::percent(ignore_percent))) begin
       ignored_reads.push_back(tlp);
       return;
     end
@@ -325,6 +347,15 @@ class kntb_host extends kntb_host_if;
       job.snapshot.push_back(memory_byte(position));
     end
     job.status = status_for_addr.exists(addr) ? status_for_addr[addr] : CPL_SC;
+    job.poisoned = poison_for_addr.exists(addr) ||
+                   (poison_percent != 0 && kntb_controller::percent(poison_percent));
+    if (error_percent != 0 && kntb_controller::percent(error_percent)) begin
+      job.status = kntb_controller::percent(50) ? CPL_UR : CPL_CA;
+    end
+    job.stop_after_first = stop_after_first.exists(addr);
+    if (record_reads) begin
+      read_log.push_back(tlp);
+    end
     latency = (latency_max > latency_min) ? $urandom_range(latency_max, latency_min) : latency_min;
     job.ready_cycle = cycle + latency;
     jobs.push_back(job);
@@ -361,6 +392,7 @@ class kntb_host extends kntb_host_if;
     end
 
     tlp.hdr.tlp_type = TLP_CPLD;
+    tlp.hdr.poisoned = job.poisoned || poison_piece_at.exists(job.current);
     piece_start = job.current & ~longint'(3);
     if (job.zero_length) begin
       piece_end = job.dw_end;
@@ -404,11 +436,14 @@ class kntb_host extends kntb_host_if;
       tlp.payload.push_back(job.snapshot[position-job.dw_start]);
     end
     controller.send(tlp);
-    if (final_piece) begin
+    if (final_piece || job.stop_after_first) begin
       return 1'b1;
     end
     job.remaining -= int'(piece_end - job.current);
     job.current = piece_end;
+    if (status_after_first.exists(job.dw_start)) begin
+      job.status = status_after_first[job.dw_start];
+    end
     return 1'b0;
   endfunction
 
@@ -454,6 +489,9 @@ class kntb_host extends kntb_host_if;
     end
     entry = outstanding[tag];
     entry.completions++;
+    if (tlp.hdr.poisoned) begin
+      entry.poisoned_completions++;
+    end
     if (tlp.hdr.completer_id != controller.cfg.bdf) begin
       kntb_error($sformatf("%s: completer %h, expected the bridge function %h", where, tlp.hdr.completer_id,
                            controller.cfg.bdf));

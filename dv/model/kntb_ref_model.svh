@@ -8,6 +8,16 @@ class kntb_ref_model;
   localparam int unsigned ERROR_CODES = 16;
   localparam int unsigned FORBIDDEN_KEPT = 64;
   localparam longint CONTAINMENT_LIMIT = 2048;
+  // a sub-request granted before the cancel of its ended read reached the egress may still leave after the
+  // read's error completion. The specification sets no bound, because the completer's credits can hold it, so
+  // this one is a limit of the testbench.
+  localparam longint LATE_SUB_CYCLES = 256;
+  // completion tails of one completer toward one requester that the bridge holds at most, and the number by
+  // which the model's count, taken from arrivals, may run ahead of the tails really held
+  localparam int unsigned TAIL_SLOTS = 8;
+  localparam int unsigned TAIL_SLACK = 2;
+  // one pass over the tracker, by which an error completion may follow the start of a quarantine
+  localparam longint QUARANTINE_SLACK = 256;
 
   kntb_host_if host[NUM_PORTS];
   kntb_port_cfg_t cfg[NUM_PORTS];
@@ -16,13 +26,14 @@ class kntb_ref_model;
 
   // cycles from the execution of a management write to the reg_write call
   longint lookup_write_window;
-  // cycles by which a peer's write must precede a request to order the bridge's own completion
+  // cycles by which the last beat of a peer's write must precede the header of a request to order the bridge's
+  // own completion behind it; a write still in the peer's ingress may be passed
   longint internal_order_margin;
   // a completer abort for a read sent to a host is accepted after this many cycles, three quarters of
   // the shortest completion timeout (50 us), because the timeout tick is a quarter of the period
   longint timeout_floor_cycles;
-  // cycles after a port event in which a tlp may still start toward the port, because the fence crosses
-  // registers between the slices
+  // cycles after port_event in which a tlp may still start toward the port: the specification's 8 cycles from
+  // the event on the pins, and one more because the testbench may call port_event a cycle before the pins change
   longint contain_grace_cycles;
   // a forwarded completion may be poisoned without poisoned data, when the test injects memory errors
   bit allow_poison;
@@ -71,9 +82,9 @@ class kntb_ref_model;
     regs = new();
     memory = new();
     lookup_write_window = 64;
-    internal_order_margin = 0;
+    internal_order_margin = 64;
     timeout_floor_cycles = 21562;
-    contain_grace_cycles = 32;
+    contain_grace_cycles = 9;
     allow_poison = 1'b0;
     count_failures = 1'b0;
     failure_count = 0;
@@ -579,6 +590,16 @@ class kntb_ref_model;
           add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
         end
       end
+      // a register read of another host may be stamped behind a posted write of x that the purge removes, and
+      // then ends in a completer abort
+      if (source != port && posted[port][source].size() != 0) begin
+        for (int index = 0; index < requests[source].size(); index++) begin
+          item = requests[source][index];
+          if (!item.answered && item.tlp.bar_hit.bar0 && item.tlp.hdr.tlp_type == TLP_MRD) begin
+            add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
+          end
+        end
+      end
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         if (source != port && dest != port) begin
           continue;
@@ -593,10 +614,12 @@ class kntb_ref_model;
       end
     end
 
-    // requests of host x need no answer now, though those already queued may still leave before the purge
+    // requests of host x need no answer now, though those already queued may still leave before the purge, so
+    // they are kept among the reads that may still leave until the purge time has passed
     while (requests[port].size() > 0) begin
       item = requests[port].pop_front();
       item.answered = 1'b1;
+      item.ended_cycle = now + CONTAINMENT_LIMIT - LATE_SUB_CYCLES;
       if (!item.has_drop()) begin
         drop = new(ACTION_DROP, -1, ERR_NONE);
         add_candidate(item, drop);
@@ -696,6 +719,24 @@ class kntb_ref_model;
 
   function void port_release(int port);
     contained[port] = 1'b0;
+    revisit_released(port);
+  endfunction
+
+  // a request or write toward the port whose header came shortly before the release may be looked up after the
+  // port became available again, so it may also be forwarded
+  function void revisit_released(int port);
+    kntb_model_outcome outcome;
+    foreach (recent[index]) begin
+      if (recent[index].tlp.start_cycle + lookup_write_window < now || recent[index].chosen != null ||
+          recent[index].answered || contained[recent[index].source] || recent[index].tlp.bar_hit.bar0 ||
+          !(recent[index].tlp.hdr.tlp_type inside {TLP_MRD, TLP_MWR})) begin
+        continue;
+      end
+      outcome = decide(recent[index], regs);
+      if (outcome.dest == port && outcome.action inside {ACTION_POSTED, ACTION_READ}) begin
+        add_candidate(recent[index], outcome);
+      end
+    end
   endfunction
 
   // received tlps
@@ -922,8 +963,10 @@ class kntb_ref_model;
     sub = tags[item.source][tag];
     read = sub.parent;
 
-    // a read that has ended, or one that ends in error, discards what comes after
-    if (read.answered || read.error_seen) begin
+    // a read that has ended discards what comes after, and an error ends it at the first byte it left
+    // unanswered, so data of earlier sub-requests still counts
+    start = sub.offset + sub.bytes - sub.host_remaining;
+    if (read.answered || (read.error_seen && start >= read.error_offset)) begin
       if (hdr.cpl_status != CPL_SC || completion_bytes(hdr) >= sub.host_remaining) begin
         sub.host_done = 1'b1;
         tags[item.source].delete(tag);
@@ -935,11 +978,14 @@ class kntb_ref_model;
     if (hdr.cpl_status != CPL_SC) begin
       sub.host_done = 1'b1;
       tags[item.source].delete(tag);
-      read.error_seen = 1'b1;
       read.error_statuses[hdr.cpl_status] = 1'b1;
-      read.error_serial = item.serial;
-      read.error_attr = hdr.attr;
-      read.error_completer = hdr.completer_id;
+      if (!read.error_seen || start < read.error_offset) begin
+        read.error_offset = start;
+        read.error_serial = item.serial;
+        read.error_attr = hdr.attr;
+        read.error_completer = hdr.completer_id;
+      end
+      read.error_seen = 1'b1;
       item.chosen = new(ACTION_COMPLETION, read.source, ERR_NONE);
       return;
     end
@@ -949,7 +995,6 @@ class kntb_ref_model;
     end
 
     bytes = completion_bytes(hdr);
-    start = sub.offset + sub.bytes - sub.host_remaining;
     skip = hdr.lower_addr[1:0];
     for (int unsigned index = 0; index < bytes && start + index < read.data.size(); index++) begin
       read.data[start+index] = item.tlp.payload[skip+index];
@@ -1061,7 +1106,7 @@ class kntb_ref_model;
       for (int index = 0; index < posted[peer][request.source].size(); index++) begin
         kntb_model_item write;
         write = posted[peer][request.source][index];
-        if (write.tlp.cycle + internal_order_margin >= request.tlp.cycle) begin
+        if (write.tlp.cycle + internal_order_margin >= request.tlp.start_cycle) begin
           break;
         end
         if (write.surely_to(request.source)) begin
@@ -1178,9 +1223,18 @@ class kntb_ref_model;
     found = null;
     found_outcome = null;
     found_piece = -1;
-    for (int index = 0; index < reads[dest].size() && found == null; index++) begin
+    for (int index = reads[dest].size() - 1; index >= 0; index--) begin
+      if (reads[dest][index].answered && reads[dest][index].ended_cycle + LATE_SUB_CYCLES < now) begin
+        reads[dest].delete(index);
+      end
+    end
+    // reads still open first, then the late sub-requests of ended ones
+    for (int index = 0; index < 2 * reads[dest].size() && found == null; index++) begin
       kntb_model_item read;
-      read = reads[dest][index];
+      read = reads[dest][index % reads[dest].size()];
+      if (read.answered != (index >= reads[dest].size())) begin
+        continue;
+      end
       foreach (read.candidates[choice]) begin
         kntb_model_outcome outcome;
         outcome = read.candidates[choice];
@@ -1229,8 +1283,19 @@ class kntb_ref_model;
     check_posted_ahead(found.source, dest, found.serial, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
 
     if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done &&
-        !tags[dest][t.hdr.tag].parent.answered && !tags[dest][t.hdr.tag].parent.error_seen) begin
+        !tags[dest][t.hdr.tag].parent.answered &&
+        !(tags[dest][t.hdr.tag].parent.error_seen &&
+          tags[dest][t.hdr.tag].offset >= tags[dest][t.hdr.tag].parent.error_offset)) begin
       fail($sformatf("tag %h reused at port %0d while #%0d is outstanding: %s", t.hdr.tag, dest,
+                     tags[dest][t.hdr.tag].parent.serial, t.sprint()));
+    end
+
+    // a timed-out entry stays in quarantine for at least three timeout ticks, so its tag cannot come back
+    // sooner while the destination still owes its bytes
+    if (tags[dest].exists(t.hdr.tag) && !tags[dest][t.hdr.tag].host_done && tags[dest][t.hdr.tag].parent.timed_out &&
+        now - tags[dest][t.hdr.tag].parent.ended_cycle < timeout_floor_cycles - QUARANTINE_SLACK) begin
+      fail($sformatf("tag %h reused at port %0d %0d cycles after the timeout of #%0d, inside its quarantine: %s",
+                     t.hdr.tag, dest, now - tags[dest][t.hdr.tag].parent.ended_cycle,
                      tags[dest][t.hdr.tag].parent.serial, t.sprint()));
     end
     sub.issued = 1'b1;
@@ -1250,6 +1315,31 @@ class kntb_ref_model;
   // the requester's address of the next byte a completion of read must carry
   static function longint unsigned next_address(kntb_model_item read);
     return read.tlp.first_byte_addr() + read.bytes_answered;
+  endfunction
+
+  // other reads of the same requester toward the same completer whose returned data ends off the requester's
+  // boundary ahead of what has been sent: a full tail store sends a completion whole, off the boundary
+  function int unsigned held_tails(kntb_model_item read, int unsigned rcb);
+    kntb_model_item other;
+    int unsigned count;
+    int unsigned reached;
+    count = 0;
+    for (int index = 0; index < requests[read.source].size(); index++) begin
+      other = requests[read.source][index];
+      if (other == read || !other.issued || other.dest != read.dest || other.answered ||
+          other.data_valid.size() != other.bytes_requested) begin
+        continue;
+      end
+      reached = other.bytes_answered;
+      while (reached < other.bytes_requested && other.data_valid[reached]) begin
+        reached++;
+      end
+      if (reached > other.bytes_answered && reached < other.bytes_requested &&
+          (other.tlp.first_byte_addr() + reached) % rcb != 0) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   // what is wrong with t as the next completion of a forwarded read, empty when nothing is
@@ -1288,7 +1378,7 @@ class kntb_ref_model;
       text = {text, $sformatf(" %0d dws carry %0d bytes", dws_of(t.hdr), t.hdr.byte_count)};
     end
     rcb = cfg[read.source].rcb_128 ? 128 : 64;
-    if (bytes < remaining && (address + bytes) % rcb != 0) begin
+    if (bytes < remaining && (address + bytes) % rcb != 0 && held_tails(read, rcb) + TAIL_SLACK < TAIL_SLOTS) begin
       text = {text, $sformatf(" a piece that is not the last ends at %h, off the %0d-byte boundary", address + bytes, rcb)};
     end
     if (address % 4096 + bytes > 4096) begin
@@ -1372,6 +1462,7 @@ class kntb_ref_model;
     keep.data_tc = first.data_tc;
     keep.data_completer = first.data_completer;
     keep.error_seen = first.error_seen;
+    keep.error_offset = first.error_offset;
     keep.error_statuses = first.error_statuses;
     keep.error_serial = first.error_serial;
     keep.error_attr = first.error_attr;
@@ -1394,6 +1485,7 @@ class kntb_ref_model;
     to.data_tc = from.data_tc;
     to.data_completer = from.data_completer;
     to.error_seen = from.error_seen;
+    to.error_offset = from.error_offset;
     to.error_statuses = from.error_statuses;
     to.error_serial = from.error_serial;
     to.error_attr = from.error_attr;
@@ -1520,6 +1612,7 @@ class kntb_ref_model;
     if (t.hdr.cpl_status != CPL_SC) begin
       request.error_answers++;
       request.answered = 1'b1;
+      request.ended_cycle = now;
       if (request.issued && !request.error_statuses[t.hdr.cpl_status] && !request.may_abort) begin
         request.timed_out = 1'b1;
       end
@@ -1536,6 +1629,10 @@ class kntb_ref_model;
     if (request.answered) begin
       remove_item(requests[request.source], request);
       unlink(request);
+      if (t.hdr.cpl_status != CPL_SC && request.chosen != null && request.chosen.action == ACTION_READ &&
+          !request.chosen.done()) begin
+        insert_sorted(reads[request.dest], request);
+      end
     end
   endfunction
 

@@ -17,10 +17,14 @@ class kntb_test_read_sizes extends kntb_test;
     end
   endfunction
 
-  // the completer splits at its boundary, at random sizes, or not at all
+  // the completer splits at its boundary, at random sizes, or not at all. A piece limit below its own read
+  // completion boundary cannot be kept, so a 128-byte boundary takes 128 bytes for the 64-byte choice.
   function void random_completer(int port);
     env.host[port].split_percent = $urandom_range(100);
     env.host[port].cpl_piece_max = PIECE_CHOICES[$urandom_range(4)];
+    if (env.controller[port].cfg.rcb_128 && env.host[port].cpl_piece_max == 64) begin
+      env.host[port].cpl_piece_max = 128;
+    end
   endfunction
 
   function void set_sizes(int requester, int completer, int unsigned payload_code, int unsigned read_code);
@@ -154,9 +158,12 @@ endclass
 class kntb_test_read_throughput_split extends kntb_test_read_throughput;
   localparam int unsigned SPLIT_POOL_CELLS = 128;
 
+  // the reads still in flight when the window closes drain at the measured rate, which stays far below the
+  // target while every later sub-request holds its pool cells for a whole completion latency
   function new();
     super.new();
     read_bytes = 4096;
+    idle_limit = 150000;
   endfunction
 
   virtual function void configure();
@@ -210,6 +217,44 @@ class kntb_test_random_config extends kntb_test;
   endtask
 endclass
 
+// random traffic under random configuration headers, with completers that answer some reads with UR or CA and
+// poison the data of others, so that errors and poisoned data meet split reads, re-split completions and joins
+class kntb_test_random_split_errors extends kntb_test_random_config;
+  localparam int unsigned ERROR_PERCENT = 4;
+  localparam int unsigned POISON_PERCENT = 4;
+
+  function new();
+    super.new();
+    reads_status_free = 1'b1;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.host[p].error_percent = ERROR_PERCENT;
+      env.host[p].poison_percent = POISON_PERCENT;
+    end
+  endfunction
+endclass
+
+// the same under backpressure and trickled credits on every port
+class kntb_test_split_backpressure extends kntb_test_random_split_errors;
+  virtual function void configure();
+    super.configure();
+    throttle_all(35, 30, 20);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.controller[p].gap_percent = 20;
+      env.controller[p].two_start_percent = 70;
+      env.controller[p].tx_hdr_capacity[CLS_NP] = 2;
+      env.controller[p].tx_hdr_capacity[CLS_CPL] = 4;
+      env.controller[p].tx_data_capacity[CLS_CPL] = 64;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        env.controller[p].return_percent[c] = 25;
+      end
+    end
+  endfunction
+endclass
+
 // the pair counters of bytes and tlps against the reference model, and the credit-stall counters toward a host
 // with infinite credits and toward one that withholds posted credits for a while
 class kntb_test_pair_counters extends kntb_test;
@@ -228,6 +273,10 @@ class kntb_test_pair_counters extends kntb_test;
       env.controller[OPEN_HOST].tx_hdr_infinite[c] = 1'b1;
       env.controller[OPEN_HOST].tx_data_infinite[c] = 1'b1;
     end
+
+    // few posted credits, so that the writes of the withheld window surely run out of them
+    env.controller[SLOW_HOST].tx_hdr_capacity[CLS_P] = 4;
+    env.controller[SLOW_HOST].tx_data_capacity[CLS_P] = 64;
   endfunction
 
   virtual task body();

@@ -321,6 +321,38 @@ module kntb_model_selftest;
     check(model.errors_high[2][ERR_UNEXPECTED] == 1 && model.errors_low[2][ERR_UNEXPECTED] == 0,
           "split read error: the late data may count as unexpected");
 
+    // the error of a later sub-request comes back before the data of the first, which still leaves ahead of it
+    model = split_read_model(read, subs);
+    foreach (subs[index]) begin
+      model.observe_tx(subs[index]);
+    end
+    model.observe_rx(completion(2, BDF[2], 10'h042, BDF[2], CPL_UR, 512, 'h00, 0, 1100, 0));
+    model.observe_rx(host_data(10'h041, 512, 'h600, 512, 1101));
+    model.observe_rx(host_data(10'h040, 224, 'h520, 224, 1102));
+    model.observe_tx(piece_to(10'h0A0, 2048, 'h520, 224, 1200));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 224, 'h600, 256, 1201));
+    model.observe_tx(piece_to(10'h0A0, 2048 - 480, 'h700, 256, 1202));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_UR, 2048 - 736, 'h00, 0, 1203, 0);
+    model.observe_tx(error);
+    expect_clean(model, "split read error: earlier data arriving after the error still leaves first");
+    check(model.idle(), "split read error: idle after the late earlier data");
+
+    // a UR on the first sub-request ends the read, a sub-request granted before the cancel may still leave
+    // shortly after, and one long after is caught
+    model = split_read_model(read, subs);
+    model.observe_tx(subs[0]);
+    model.observe_tx(subs[1]);
+    model.observe_rx(completion(2, BDF[2], 10'h040, BDF[2], CPL_UR, 224, 'h20, 0, 1100, 0));
+    error = completion(0, HOST_RID, 10'h0A0, BDF[0], CPL_UR, 2048, 'h20, 0, 1201, 0);
+    model.observe_tx(error);
+    expect_clean(model, "split read error on the head: one UR for the whole read");
+    model.set_cycle(1230);
+    model.observe_tx(subs[2]);
+    expect_clean(model, "split read error on the head: a late sub-request");
+    model.set_cycle(1600);
+    model.observe_tx(subs[3]);
+    expect_failure(model, "split read error on the head: a sub-request long after the end", "unexpected read");
+
     // timeout of the middle sub-request after the first has been sent
     model = split_read_model(read, subs);
     foreach (subs[index]) begin
@@ -352,6 +384,59 @@ module kntb_model_selftest;
     error.hdr.byte_count = 2048 - 224;
     model.observe_tx(error);
     expect_clean(model, "split read timeout: one CA for the rest");
+  endfunction
+
+  // a completion that ends off the requester's 128-byte boundary leaves whole only while the completer's tail
+  // store toward that requester is full
+  function automatic void case_full_tail_store();
+    kntb_ref_model model;
+    kntb_port_cfg_t cfg;
+    int reads[2] = '{3, 9};
+    foreach (reads[choice]) begin
+      model = build_model();
+      cfg = model.cfg[0];
+      cfg.rcb_128 = 1'b1;
+      model.port_cfg(0, cfg);
+      for (int k = 0; k < reads[choice]; k++) begin
+        model.observe_rx(request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h1000 * k, HOST_RID, 10'(10'h0C0 + k), 64,
+                                 4'hF, 4'hF, HIT_BAR2, 1010 + k, 0));
+        model.observe_tx(request(2, TLP_MRD, 64'h2000_0000 + 'h1000 * k, BDF[2], 10'(8'h40 + k), 64, 4'hF, 4'hF,
+                                 HIT_NONE, 1030 + k, 0));
+        model.observe_rx(host_data(10'(8'h40 + k), 256, 'h1000 * k, 64, 1100 + k));
+      end
+      model.observe_tx(piece_to(10'(10'h0C0 + reads[choice] - 1), 256, 'h1000 * (reads[choice] - 1), 64, 1200));
+      if (choice == 0) begin
+        expect_failure(model, "tail store: an off-boundary piece with three tails held", "off the 128-byte boundary");
+      end else begin
+        expect_clean(model, "tail store: an off-boundary piece with eight other tails held");
+      end
+    end
+  endfunction
+
+  // the tag of a timed-out read whose bytes are still owed comes back only after its quarantine
+  function automatic void case_quarantine_reuse();
+    kntb_ref_model model;
+    kntb_tlp read;
+    longint reuse_cycles[2] = '{1500, 25000};
+    foreach (reuse_cycles[choice]) begin
+      model = build_model();
+      read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h100, HOST_RID, 10'h0B0, 16, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+      model.observe_rx(read);
+      model.observe_tx(request(2, TLP_MRD, 64'h2000_0100, BDF[2], 10'h050, 16, 4'hF, 4'hF, HIT_NONE, 1020, 0));
+      model.set_cycle(30000);
+      model.observe_tx(completion(0, HOST_RID, 10'h0B0, BDF[0], CPL_CA, 64, 'h00, 0, 30000, 0));
+      expect_clean(model, "quarantine: the timeout");
+      read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h300, HOST_RID, 10'h0B1, 16, 4'hF, 4'hF, HIT_BAR2,
+                     30000 + reuse_cycles[choice] - 20, 0);
+      model.observe_rx(read);
+      model.observe_tx(request(2, TLP_MRD, 64'h2000_0300, BDF[2], 10'h050, 16, 4'hF, 4'hF, HIT_NONE,
+                               30000 + reuse_cycles[choice], 0));
+      if (choice == 0) begin
+        expect_failure(model, "quarantine: tag reused inside it", "inside its quarantine");
+      end else begin
+        expect_clean(model, "quarantine: tag reused after it");
+      end
+    end
   endfunction
 
   // poisoned data leaves marked in every piece that holds some of it, and only there
@@ -675,7 +760,8 @@ module kntb_model_selftest;
     expect_clean(model, "read passes write, late write");
   endfunction
 
-  // the bridge's own completion to host 0 waits for a write host 1 sent to host 0 before the request
+  // the bridge's own completion to host 0 waits for a write host 1 sent to host 0 well before the request, and
+  // may pass one that was still in the ingress of host 1 when the request came
   function automatic void case_local_order();
     kntb_ref_model model;
     kntb_tlp entry;
@@ -683,20 +769,27 @@ module kntb_model_selftest;
     kntb_tlp read;
     kntb_tlp reply;
 
-    model = build_model();
-    entry = request(1, TLP_MWR, BAR0_BASE + 'h1018, PEER_RID, 0, 2, 4'hF, 4'hF, HIT_BAR0, 1005, 0);
-    entry.payload = '{8'h01, 8'h50, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
-    model.observe_rx(entry);
-    write = request(1, TLP_MWR, BAR4_BASE + 'h3000, PEER_RID, 0, 1, 4'hF, 4'h0, HIT_BAR4, 1010, 12);
-    model.observe_rx(write);
-    read = request(0, TLP_MRD, BAR0_BASE, HOST_RID, 10'h031, 1, 4'hF, 4'h0, HIT_BAR0, 1020, 0);
-    model.observe_rx(read);
-    reply = completion(0, HOST_RID, 10'h031, BDF[0], CPL_SC, 4, 'h00, 1, 1030, 0);
-    reply.payload = '{8'h42, 8'h54, 8'h4E, 8'h4B};
-    model.observe_tx(reply);
-    expect_failure(model, "bridge completion passes a peer write", "bridge completion passed");
-    model.observe_tx(write_piece(0, 64'h5000, 1, 4'hF, 4'h0, write, 0, 1031));
-    expect_clean(model, "peer write after");
+    for (int recent = 0; recent < 2; recent++) begin
+      model = build_model();
+      entry = request(1, TLP_MWR, BAR0_BASE + 'h1018, PEER_RID, 0, 2, 4'hF, 4'hF, HIT_BAR0, 1005, 0);
+      entry.payload = '{8'h01, 8'h50, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+      model.observe_rx(entry);
+      write = request(1, TLP_MWR, BAR4_BASE + 'h3000, PEER_RID, 0, 1, 4'hF, 4'h0, HIT_BAR4, 1010, 12);
+      model.observe_rx(write);
+      read = request(0, TLP_MRD, BAR0_BASE, HOST_RID, 10'h031, 1, 4'hF, 4'h0, HIT_BAR0,
+                     recent ? 1010 + model.internal_order_margin : 1011 + model.internal_order_margin, 0);
+      model.observe_rx(read);
+      reply = completion(0, HOST_RID, 10'h031, BDF[0], CPL_SC, 4, 'h00, 1, read.cycle + 10, 0);
+      reply.payload = '{8'h42, 8'h54, 8'h4E, 8'h4B};
+      model.observe_tx(reply);
+      if (recent) begin
+        expect_clean(model, "bridge completion passes a peer write still in the ingress");
+      end else begin
+        expect_failure(model, "bridge completion passes a peer write", "bridge completion passed");
+      end
+      model.observe_tx(write_piece(0, 64'h5000, 1, 4'hF, 4'h0, write, 0, reply.cycle + 1));
+      expect_clean(model, "peer write after");
+    end
   endfunction
 
   function automatic void case_tag_rules();
@@ -1073,6 +1166,8 @@ module kntb_model_selftest;
     case_split_read();
     case_split_read_error();
     case_poisoned_piece();
+    case_quarantine_reuse();
+    case_full_tail_store();
     case_interrupts_and_counters();
     case_block();
     case_timeout();
