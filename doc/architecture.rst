@@ -205,6 +205,18 @@ progress and a unit answers it once, that ``ctn_purge_fence`` is stable during a
 are exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
 ``purge_done``, and that a port becomes available again only after a release.
 
+``kntb_containment_checker`` is bound to ``kntb_top`` and checks the outcome of a containment across the
+buffers. From the purge pulse of port ``x`` until ``x`` is available again, no buffer accepts a queue, link
+or synthesized completion toward ``x``. From a fence purge of ``x`` until the fence falls, buffer ``x``
+accepts no posted write or request into a queue and nothing into its local queue, and once ``x`` reports
+contained it accepts no enqueue operation at all. When ``x`` reports contained, every queue toward ``x``
+in the other buffers is empty, and with the fence so are the posted, request and local queues of buffer
+``x``. Eight cycles later, because a free reaches the credit accounting of the buffer a few cycles after
+the done pulse of the unit that issued it, no posted write or completion toward ``x`` is charged in any
+buffer, nothing of the posted and request classes is charged in buffer ``x``, and no descriptor that
+buffer ``x`` held for a split read is still held. Requests toward ``x`` that were answered with CA stay
+charged until the local unit sends the answer, so they are not checked.
+
 Every cell buffer, egress, tracker and local unit answers a purge with its own done pulse, the egresses drive
 ``egr_ctn_stall`` and the register file drives ``regs_ctn_release``. The purge work of each unit is described in
 its own section.
