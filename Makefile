@@ -90,20 +90,23 @@ coverage:
 	      exit percent < goal }' $(BUILD)/coverage/$$kind.txt; \
 	done
 
-# the proofs name their files relative to formal/ and run side by side
+# The proofs name their files relative to formal/ and run side by side. One that has not
+# decided within the wall budget is stopped and fails.
+FORMAL_WALL_SECONDS := 900
+
 formal:
 	@ls formal/*.sby >/dev/null 2>&1 || { echo "$@: no formal/*.sby yet"; exit 1; }
 	mkdir -p $(BUILD)/formal
 	status=0; \
 	for proof in formal/*.sby; do \
 	  name=$$(basename $$proof .sby); \
-	  (cd formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby \
-	    > $(CURDIR)/$(BUILD)/formal/$$name.log 2>&1) & \
+	  (cd formal && timeout $(FORMAL_WALL_SECONDS) sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name \
+	    $$name.sby > $(CURDIR)/$(BUILD)/formal/$$name.log 2>&1) & \
 	done; \
 	for job in $$(jobs -p); do wait $$job || status=1; done; \
 	for proof in formal/*.sby; do \
 	  name=$$(basename $$proof .sby); \
-	  tail -n 3 $(BUILD)/formal/$$name.log; \
+	  grep -E "DONE \(" $(BUILD)/formal/$$name.log || { echo "$$name: no result"; status=1; }; \
 	done; \
 	exit $$status
 
