@@ -2010,15 +2010,47 @@ shared counts match the active entries, that ``trk_egr_avail`` follows the reser
 no generation 00 is held or issued, that each lookup gets its result two cycles later and every
 other result is an operation within the credits, and that every error event is a timeout.
 
-The formal check (SymbiYosys, ``formal/tracker.sby``) runs the tracker with 4 entries, one
-reserved per peer (so one shared), 4 descriptors, an age limit of 1 and a timeout below 16
-cycles, against any sequence of split reads within ``trk_egr_avail``, any completion headers, any
-timing of the credits and held reports the ingress owes (dropped or not), and purges of any port
-one at a time. It checks the entry, generation, reservation, chain, credit and job properties of
-the checker, written as immediate assertions in ``kntb_tracker_props``. The check is bounded at
-a depth of 14 cycles (``abc bmc3``), which reaches splices, error ends, purges and the first
-timeouts but not the end of a quarantine. Unbounded k-induction at depth 3 did not close, and
-the property-directed engine had not finished after 20 minutes.
+The formal check (SymbiYosys, ``formal/tracker.sby``) runs the tracker against any sequence of
+split reads within ``trk_egr_avail``, any completion headers, any timing of the credits and held
+reports the ingress owes (dropped or not), and purges of any port one at a time. The age limit is 1
+and the timeout is any value from 4 to 15 cycles that stays constant, so a tick comes every one to
+three cycles. A held descriptor is reported again only after the tracker has linked or freed it,
+because the buffer does not give out a descriptor it still holds. The check covers the entry,
+generation, reservation, chain, credit and job properties of the checker, written as immediate
+assertions in ``kntb_tracker_props``, in three tasks.
+
+.. list-table:: Tasks of the tracker check
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Engine
+     - Result
+   * - ``entries4``
+     - 4 entries, one reserved per peer, 4 descriptors
+     - ``abc bmc3``
+     - bounded, depth 14, about 7 minutes
+   * - ``entries2``
+     - 2 entries, none reserved, 2 descriptors
+     - ``abc bmc3``
+     - bounded, depth 17, about 4 minutes
+   * - ``reach``
+     - 4 entries
+     - ``smtbmc`` cover
+     - every cover point reached by step 12
+
+The cover points are a cancelled chain (step 6), the release of a quarantined entry by a late
+completion (step 8), the end of a quarantine and the reuse of that entry (step 9), a purge done
+(step 9), the release of a quarantined entry by the timeout sweep (step 11), a splice of held
+completions (step 11) and a timeout error completion (step 12), so both bounded tasks reach
+timeouts, quarantine and split chains from reset.
+
+Neither task is unbounded. With 2 entries, the property-directed engine (``abc pdr``) gave no
+result within 15 minutes, also with byte counts below 16. k-induction (``smtbmc``, depth 6) fails in its induction step on the bound of the operation
+credits, because nothing ties the operations the harness owes to the state of the tracker. Closing
+it needs invariants over the job FIFO, the park lists, the engine state and the open chains. The
+4-entry task takes more than 10 minutes at depth 15. The times are those of ``make formal`` with
+every proof running side by side, which took about 11 minutes in all.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read

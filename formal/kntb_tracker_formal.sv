@@ -1,6 +1,10 @@
 module kntb_tracker_formal
   import kntb_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = 4,
+    parameter int unsigned RESERVED = 1,
+    parameter int unsigned DESCS = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic [TIMEOUT_W-1:0] timeout_cycles,
@@ -18,9 +22,8 @@ module kntb_tracker_formal
     input logic ctn_purge_fence
 );
 
-  localparam int unsigned ENTRIES = 4;
-  localparam int unsigned DESCS = 4;
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned DESC_W = $clog2(DESCS);
 
   kntb_cfg_t regs_trk_cfg;
   logic [NUM_PORTS-1:0] trk_egr_avail;
@@ -44,7 +47,7 @@ module kntb_tracker_formal
   kntb_tracker #(
       .PORT     (1),
       .ENTRIES  (ENTRIES),
-      .RESERVED (1),
+      .RESERVED (RESERVED),
       .DESCS    (DESCS),
       .AGE_LIMIT(2'd1)
   ) u_tracker (
@@ -80,8 +83,11 @@ module kntb_tracker_formal
   // reset in the first cycle only
   logic started_q = 1'b0;
 
+  logic [TIMEOUT_W-1:0] timeout_before_q;
+
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
+    timeout_before_q <= timeout_cycles;
   end
 
   always_comb begin
@@ -93,11 +99,15 @@ module kntb_tracker_formal
   logic purging_q;
   logic [2:0] ops_owed_q;
   logic [ENTRIES-1:0][2:0] holds_owed_q;
+  logic [DESCS-1:0] desc_parked_q;
+  logic park_result;
   logic hold_result;
   logic [INDEX_W-1:0] hold_entry;
 
   assign hold_result = trk_ing_result_valid && trk_ing_result.action == TRK_DO_HOLD;
   assign hold_entry  = trk_ing_result.entry[INDEX_W-1:0];
+  assign park_result = trk_ing_result_valid &&
+      trk_ing_result.action inside {TRK_DO_LINK, TRK_DO_FREE};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,6 +115,7 @@ module kntb_tracker_formal
       purging_q <= 1'b0;
       ops_owed_q <= '0;
       holds_owed_q <= '0;
+      desc_parked_q <= '0;
     end else begin
       if (egr_trk_alloc_valid) begin
         open_q[egr_trk_alloc_entry.source] <= !egr_trk_alloc_entry.chain_last;
@@ -120,6 +131,12 @@ module kntb_tracker_formal
         holds_owed_q[entry] <= holds_owed_q[entry] +
             3'(hold_result && hold_entry == INDEX_W'(entry)) -
             3'(ing_trk_held_valid && ing_trk_held_entry[INDEX_W-1:0] == INDEX_W'(entry));
+      end
+      if (park_result) begin
+        desc_parked_q[trk_ing_result.desc_idx[DESC_W-1:0]] <= 1'b0;
+      end
+      if (ing_trk_held_valid && !ing_trk_held_dropped) begin
+        desc_parked_q[ing_trk_held_desc[DESC_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -139,8 +156,15 @@ module kntb_tracker_formal
       assume (holds_owed_q[ing_trk_held_entry[INDEX_W-1:0]] != '0);
       assume (ing_trk_held_desc < kntb_desc_idx_t'(DESCS));
     end
-    // a short timeout, so that ticks come within the depth
-    assume (timeout_cycles < TIMEOUT_W'(16));
+    // the buffer hands out a descriptor again only after the tracker has linked or freed it
+    if (rst_n && ing_trk_held_valid && !ing_trk_held_dropped) begin
+      assume (!desc_parked_q[ing_trk_held_desc[DESC_W-1:0]]);
+    end
+    // a short timeout that management does not change, so that ticks come every one to three cycles
+    assume (timeout_cycles >= TIMEOUT_W'(4) && timeout_cycles < TIMEOUT_W'(16));
+    if (started_q) begin
+      assume (timeout_cycles == timeout_before_q);
+    end
     // containment purges one port at a time and waits for every unit's done
     assume ((ctn_purge & (ctn_purge - 1'b1)) == '0);
     if (purging_q) begin
@@ -149,7 +173,7 @@ module kntb_tracker_formal
     assume (ing_trk_lookup_hdr.tag[TRK_W-1:INDEX_W] == '0);
   end
 
-  // the depth of the check reaches these
+  // reached by the cover task
   always_comb begin
     if (rst_n) begin
       cover (trk_ing_result_valid && trk_ing_result.action == TRK_DO_LINK);

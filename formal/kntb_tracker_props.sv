@@ -23,7 +23,9 @@ module kntb_tracker_props
     input logic [COUNT_W-1:0] shared_used_q,
     input logic [JOB_W:0] job_count,
     input logic [CREDIT_W-1:0] op_credits_q,
-    input logic engine_emit
+    input logic engine_emit,
+    input logic sweep_release,
+    input logic late_release_l1
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -83,6 +85,29 @@ module kntb_tracker_props
       settled_q <= 1'b0;
     end else begin
       settled_q <= 1'b1;
+    end
+  end
+
+  // quarantine ends and reuse of the entry, for the cover run
+  kntb_trk_state_e state_before_q;
+  logic quarantined_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_before_q <= TRK_FREE;
+      quarantined_q <= 1'b0;
+    end else begin
+      state_before_q <= status_q[0].state;
+      quarantined_q <= quarantined_q || status_q[0].state == TRK_QUARANTINE;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (state_before_q == TRK_QUARANTINE && status_q[0].state == TRK_FREE);
+      cover (quarantined_q && egr_trk_alloc_valid && trk_egr_free_tag.index == '0);
+      cover (sweep_release);
+      cover (late_release_l1);
     end
   end
 
@@ -163,5 +188,7 @@ bind kntb_tracker kntb_tracker_props #(
     .shared_used_q      (shared_used_q),
     .job_count          (job_count),
     .op_credits_q       (op_credits_q),
-    .engine_emit        (engine_emit)
+    .engine_emit        (engine_emit),
+    .sweep_release      (sweep_release),
+    .late_release_l1    (late_release_l1)
 );

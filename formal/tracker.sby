@@ -1,12 +1,25 @@
+[tasks]
+entries4
+entries2
+reach
+
 [options]
-mode bmc
-depth 14
+entries4: mode bmc
+entries4: depth 14
+entries2: mode bmc
+entries2: depth 17
+reach: mode cover
+reach: depth 14
 
 [engines]
-abc bmc3
+entries4: abc bmc3
+entries2: abc bmc3
+reach: smtbmc yices
 
 [script]
-read_slang kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
+entries4: read_slang -G ENTRIES=4 -G RESERVED=1 -G DESCS=4 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
+reach: read_slang -G ENTRIES=4 -G RESERVED=1 -G DESCS=4 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
+entries2: read_slang -G ENTRIES=2 -G RESERVED=0 -G DESCS=2 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
 prep -top kntb_tracker_formal
 async2sync
 
