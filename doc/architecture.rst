@@ -2034,12 +2034,12 @@ assertions in ``kntb_tracker_props``, in three tasks.
      - 2 entries, none reserved, 2 descriptors
      - ``abc bmc3``
      - bounded, depth 17, about 4 minutes
-   * - ``reach``
-     - 4 entries
+   * - ``reach4``, ``reach2``
+     - 4 and 2 entries, as above
      - ``smtbmc`` cover
      - every cover point reached by step 12
 
-The cover points are a cancelled chain (step 6), the release of a quarantined entry by a late
+The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), the release of a quarantined entry by a late
 completion (step 8), the end of a quarantine and the reuse of that entry (step 9), a purge done
 (step 9), the release of a quarantined entry by the timeout sweep (step 11), a splice of held
 completions (step 11) and a timeout error completion (step 12), so both bounded tasks reach

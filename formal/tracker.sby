@@ -1,7 +1,8 @@
 [tasks]
-entries4
-entries2
-reach
+entries4 size4
+entries2 size2
+reach4 size4 reach
+reach2 size2 reach
 
 [options]
 entries4: mode bmc
@@ -17,9 +18,8 @@ entries2: abc bmc3
 reach: smtbmc yices
 
 [script]
-entries4: read_slang -G ENTRIES=4 -G RESERVED=1 -G DESCS=4 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
-reach: read_slang -G ENTRIES=4 -G RESERVED=1 -G DESCS=4 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
-entries2: read_slang -G ENTRIES=2 -G RESERVED=0 -G DESCS=2 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
+size4: read_slang -G ENTRIES=4 -G RESERVED=1 -G DESCS=4 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
+size2: read_slang -G ENTRIES=2 -G RESERVED=0 -G DESCS=2 kntb_pkg.sv kntb_tracker_pkg.sv kntb_ram_macro_pkg.sv kntb_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv kntb_tracker_park.sv kntb_tracker_engine.sv kntb_tracker.sv kntb_tracker_props.sv kntb_tracker_formal.sv --top kntb_tracker_formal
 prep -top kntb_tracker_formal
 async2sync
 
