@@ -158,8 +158,11 @@ module kntb_containment_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         done_rise[port] && ctn_fenced[port] |->
         ##SETTLE_CYCLES !ctn_fenced[port] || (!own_charged && held_q[port] == '0))
-    else $error("containment: fenced port %0d contained with its own descriptors still in use",
-                port);
+    else $error({"containment: fenced port %0d contained with its own descriptors in use ",
+                 "(descriptors P %0d NP %0d, cells P %0d NP %0d, held %0d)"},
+                port, $signed(buffer_queued_descs[port][P]), $signed(buffer_queued_descs[port][NP]),
+                $signed(buffer_queued_cells[port][P]), $signed(buffer_queued_cells[port][NP]),
+                $countones(held_q[port]));
   end
 
 endmodule
