@@ -10,7 +10,7 @@ entries4: depth 14
 entries2: mode bmc
 entries2: depth 17
 reach: mode cover
-reach: depth 14
+reach: depth 18
 
 [engines]
 entries4: abc bmc3
