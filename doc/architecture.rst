@@ -2017,7 +2017,7 @@ and the timeout is any value from 4 to 15 cycles that stays constant, so a tick 
 three cycles. A held descriptor is reported again only after the tracker has linked or freed it,
 because the buffer does not give out a descriptor it still holds. The check covers the entry,
 generation, reservation, chain, credit and job properties of the checker, written as immediate
-assertions in ``kntb_tracker_props``, in three tasks.
+assertions in ``kntb_tracker_props``, in the tasks below.
 
 .. list-table:: Tasks of the tracker check
    :header-rows: 1
@@ -2039,18 +2039,21 @@ assertions in ``kntb_tracker_props``, in three tasks.
      - ``smtbmc`` cover
      - every cover point reached by step 12
 
-The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), the release of a quarantined entry by a late
-completion (step 8), the end of a quarantine and the reuse of that entry (step 9), a purge done
-(step 9), the release of a quarantined entry by the timeout sweep (step 11), a splice of held
-completions (step 11) and a timeout error completion (step 12), so both bounded tasks reach
-timeouts, quarantine and split chains from reset.
+The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), the release of
+a quarantined entry by a late completion (step 8), the end of a quarantine and the reuse of that
+entry (step 9), a purge done (step 9), the release of a quarantined entry by the timeout sweep (step
+11), a splice of held completions (step 11) and a timeout error completion (step 12). Both bounded
+tasks therefore reach timeouts, quarantine and split chains from reset. The cover tasks run to depth
+18 and fail on any point not reached.
 
 Neither task is unbounded. With 2 entries, the property-directed engine (``abc pdr``) gave no
-result within 15 minutes, also with byte counts below 16. k-induction (``smtbmc``, depth 6) fails in its induction step on the bound of the operation
-credits, because nothing ties the operations the harness owes to the state of the tracker. Closing
-it needs invariants over the job FIFO, the park lists, the engine state and the open chains. The
-4-entry task takes more than 10 minutes at depth 15. The times are those of ``make formal`` with
-every proof running side by side, which took about 11 minutes in all.
+result within 15 minutes, also with byte counts below 16. k-induction (``smtbmc``, depth 6) fails
+in its induction step on the bound of the operation credits, because nothing ties the operations
+the harness owes to the state of the tracker. Closing it needs invariants over the job FIFO, the
+park lists, the engine state and the open chains. The 4-entry task did not finish depth 15 within
+10 minutes. The times are those of ``make formal`` with every proof running side by side, which
+took about 11 minutes in all. On a machine shared with other proof runs the 4-entry task took up to
+13 minutes, close to the 15-minute limit of the target.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
