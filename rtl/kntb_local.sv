@@ -37,6 +37,7 @@ module kntb_local
     input logic egr_local_pop,
 
     // purge of a contained or blocked port, with the posted writes the egress has retired
+    input logic ctn_local_fenced,
     input logic [NUM_PORTS-1:0] ctn_local_purge,
     input kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
     output logic local_ctn_purge_done
@@ -86,6 +87,21 @@ module kntb_local
   end
 
   assign desc_item = desc_valid_q && !desc_empty_q;
+
+  // own port fenced
+  // The host of a fenced port has been reset, so nothing queued for it or
+  // popped for it is ever sent. The level is registered as in the egress of
+  // this port, which stops granting in the same cycle, so a head dropped here
+  // is never granted.
+  logic fenced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced_q <= 1'b0;
+    end else begin
+      fenced_q <= ctn_local_fenced;
+    end
+  end
 
   // Every descriptor counts as in flight from its pop until its free leaves this unit, or until
   // the buffer answers the pop as empty. With that count capped at the depth of every queue
@@ -199,8 +215,8 @@ module kntb_local
   kntb_bar0_req_t regs_req_q;
 
   assign req_is_bar0 = req_head.kind == LOCAL_BAR0;
-  assign regs_send = req_head_valid && req_is_bar0 && regs_slots_q != '0;
-  assign req_pop = req_head_valid && (!req_is_bar0 || regs_send);
+  assign regs_send = req_head_valid && req_is_bar0 && regs_slots_q != '0 && !fenced_q;
+  assign req_pop = req_head_valid && (fenced_q || !req_is_bar0 || regs_send);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,13 +241,14 @@ module kntb_local
   assign local_regs_req_valid = regs_req_valid_q;
   assign local_regs_req = regs_req_q;
 
-  // a bar0 write, or a descriptor of no local kind, is done once it leaves the request queue
+  // a bar0 write, a descriptor of no local kind or any request dropped while
+  // fenced is done once it leaves the request queue
   logic write_free_push;
   logic pending_push;
   kntb_local_pending_t pending_entry;
 
-  assign write_free_push = req_pop && (req_is_bar0 ? req_head.bar0.write :
-                                       req_head.kind == LOCAL_NONE);
+  assign write_free_push = req_pop && (fenced_q || (req_is_bar0 ? req_head.bar0.write :
+                                                    req_head.kind == LOCAL_NONE));
 
   // the free is queued in the cycle the write leaves toward the register file
   logic write_free_push_q;
@@ -330,6 +347,8 @@ module kntb_local
   logic out_head_valid;
   kntb_local_out_t out_head;
   logic out_head_mark;
+  logic out_drop;
+  logic out_remove;
 
   // purge marks
   // A completion queued while a purge of port x arrives is marked when its
@@ -370,9 +389,25 @@ module kntb_local
     built_hit = purge_hit(purge_q, built.tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq);
   end
 
+  // the head leaves to the egress, or is dropped while fenced
+  assign out_drop = fenced_q && out_head_valid;
+  assign out_remove = egr_local_pop || out_drop;
+
+  // purge done
+  // A purge of the own port while it is fenced is answered only when every
+  // descriptor in flight has been dropped and its free has left the unit, so
+  // the port cannot be released with a completion still queued for it.
+  logic drain_wait_q;
+  logic drained;
+  logic own_fence_purge;
+
+  assign own_fence_purge = purge_q[PORT] && fenced_q;
+  assign drained = inflight_q == '0 && !pop_issue;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
+      drain_wait_q <= 1'b0;
       local_ctn_purge_done <= 1'b0;
       out_valid_q <= '0;
       out_mark_q <= '0;
@@ -380,9 +415,14 @@ module kntb_local
       out_rd_ptr_q <= '0;
     end else begin
       purge_q <= ctn_local_purge;
-      local_ctn_purge_done <= |purge_q;
+      if (own_fence_purge) begin
+        drain_wait_q <= 1'b1;
+      end else if (drained) begin
+        drain_wait_q <= 1'b0;
+      end
+      local_ctn_purge_done <= (|purge_q && !own_fence_purge) || (drain_wait_q && drained);
       out_mark_q <= out_mark_q | entry_hit;
-      if (egr_local_pop) begin
+      if (out_remove) begin
         out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
         out_valid_q[out_rd_ptr_q] <= 1'b0;
       end
@@ -415,7 +455,7 @@ module kntb_local
     end
   end
 
-  assign local_egr_valid = out_head_valid;
+  assign local_egr_valid = out_head_valid && !fenced_q;
 
   // descriptor frees, answered requests first
   logic answer_free_valid;
@@ -429,7 +469,7 @@ module kntb_local
   ) u_answer_free_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(egr_local_pop),
+      .push_valid(out_remove),
       .push_data (out_head.desc_idx),
       .pop       (answer_free_valid),
       .head_valid(answer_free_valid),

@@ -24,7 +24,12 @@ module kntb_local_checker
     input logic head_hit,
     input logic out_push,
     input logic out_slot_busy,
-    input logic [LOCAL_INFLIGHT_W-1:0] inflight_q
+    input logic [LOCAL_INFLIGHT_W-1:0] inflight_q,
+    input logic fenced_q,
+    input logic regs_send,
+    input logic out_head_valid,
+    input logic own_fence_purge,
+    input logic local_ctn_purge_done
 );
 
   // pops sent and not yet answered, reads sent and not yet answered
@@ -95,11 +100,35 @@ module kntb_local_checker
 
   a_internal_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      local_egr_valid && !egr_local_pop |=> local_egr_valid && ($stable(
+      local_egr_valid && !egr_local_pop |=> fenced_q || local_egr_valid && ($stable(
       local_egr_tlp
   ) || $rose(
       out_head_mark
   )));
+
+  // own port fenced
+  a_fenced_nothing_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> !local_egr_valid);
+
+  a_fenced_no_register_access :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> !regs_send);
+
+  // a fence purge of the own port is answered with nothing left in flight
+  logic own_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_wait_q <= 1'b0;
+    end else if (own_fence_purge) begin
+      own_wait_q <= 1'b1;
+    end else if (local_ctn_purge_done) begin
+      own_wait_q <= 1'b0;
+    end
+  end
+
+  a_own_purge_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_wait_q && local_ctn_purge_done |-> inflight_q == '0 && !out_head_valid);
 
   // a completion is marked only while its stamp keeps the egress from taking it
   a_no_pop_when_marked :
@@ -134,5 +163,10 @@ bind kntb_local kntb_local_checker u_local_checker (
     .head_hit                  (entry_hit[out_rd_ptr_q]),
     .out_push                  (pending_pop),
     .out_slot_busy             (out_valid_q[out_wr_ptr_q]),
-    .inflight_q                (inflight_q)
+    .inflight_q                (inflight_q),
+    .fenced_q                  (fenced_q),
+    .regs_send                 (regs_send),
+    .out_head_valid            (out_head_valid),
+    .own_fence_purge           (own_fence_purge),
+    .local_ctn_purge_done      (local_ctn_purge_done)
 );

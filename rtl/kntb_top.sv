@@ -542,6 +542,7 @@ module kntb_top
       .local_egr_valid           (local_egr_valid[port]),
       .local_egr_tlp             (local_egr_tlp[port]),
       .egr_local_pop             (egr_local_pop[port]),
+      .ctn_local_fenced          (ctn_fenced[port]),
       .ctn_local_purge           (ctn_purge),
       .egr_local_retired_seq     (egr_local_retired_seq[port]),
       .local_ctn_purge_done      (local_ctn_purge_done[port])

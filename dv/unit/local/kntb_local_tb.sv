@@ -29,6 +29,7 @@ module kntb_local_tb;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
   logic egr_local_pop;
+  logic ctn_local_fenced;
   logic [NUM_PORTS-1:0] ctn_local_purge;
   kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq;
   logic local_ctn_purge_done;
@@ -59,6 +60,7 @@ module kntb_local_tb;
       .local_egr_valid           (local_egr_valid),
       .local_egr_tlp             (local_egr_tlp),
       .egr_local_pop             (egr_local_pop),
+      .ctn_local_fenced          (ctn_local_fenced),
       .ctn_local_purge           (ctn_local_purge),
       .egr_local_retired_seq     (egr_local_retired_seq),
       .local_ctn_purge_done      (local_ctn_purge_done)
@@ -134,6 +136,15 @@ module kntb_local_tb;
   int purge_dones;
   int marked_answers;
   bit purging;
+  bit egress_hold;
+  bit own_purge;
+  int rsp_delay;
+  bit fence_seen;
+  int fence_frees;
+  int fence_dones;
+  int fence_rise_cycle;
+  int fence_purge_cycle;
+  int late_offers;
 
   function automatic void error(string message);
     errors++;
@@ -280,6 +291,10 @@ module kntb_local_tb;
 
   task automatic cycle();
     @(negedge clk);
+    if (fence_seen && local_egr_valid) error("internal tlp offered while the own port is fenced");
+    if (fence_seen && local_regs_req_valid && cycle_count > fence_rise_cycle + 1) begin
+      error("register access sent while the own port is fenced");
+    end
     cbuf_local_desc_valid = 1'b0;
     cbuf_local_desc_empty = 1'b0;
     regs_local_rsp_valid  = 1'b0;
@@ -356,7 +371,8 @@ module kntb_local_tb;
     seq_history.push_back(ing_local_posted_enq_seq);
 
     // the egress takes only a tlp whose stamps are all met in this cycle
-    egr_local_pop = local_egr_valid && $urandom_range(0, 9) < 5 && all_met(local_egr_tlp.stamp);
+    egr_local_pop = local_egr_valid && !egress_hold && $urandom_range(0, 9) < 5 &&
+        all_met(local_egr_tlp.stamp);
 
     // a purge reaches the unit's register in the cycle after it is driven
     if (purge_pending >= 0) begin
@@ -369,7 +385,12 @@ module kntb_local_tb;
       purge_pending = -1;
     end
     ctn_local_purge = '0;
-    if (purging && $urandom_range(0, 29) == 0) begin
+    if (own_purge) begin
+      purge_pending = PORT;
+      ctn_local_purge[PORT] = 1'b1;
+      purges_sent++;
+      own_purge = 1'b0;
+    end else if (purging && $urandom_range(0, 29) == 0) begin
       purge_pending = $urandom_range(0, NUM_PORTS - 1);
       ctn_local_purge[purge_pending] = 1'b1;
       purges_sent++;
@@ -431,8 +452,12 @@ module kntb_local_tb;
           reg_reads++;
           rsp.rsp.error = $urandom_range(0, 9) == 0;
           rsp.rsp.data = {$urandom, $urandom};
-          last_rsp_due = cycle_count + $urandom_range(1, 5) > last_rsp_due ?
-              cycle_count + $urandom_range(1, 5) : last_rsp_due;
+          last_rsp_due = cycle_count + rsp_delay > last_rsp_due ?
+              cycle_count + rsp_delay : last_rsp_due;
+          if (rsp_delay == 0) begin
+            last_rsp_due = cycle_count + $urandom_range(1, 5) > last_rsp_due ?
+                cycle_count + $urandom_range(1, 5) : last_rsp_due;
+          end
           rsp.due = last_rsp_due;
           responses.push_back(rsp);
         end
@@ -488,7 +513,10 @@ module kntb_local_tb;
       end
     end
 
-    if (local_ctn_purge_done) purge_dones++;
+    if (local_ctn_purge_done) begin
+      purge_dones++;
+      if (fence_seen) fence_dones++;
+    end
 
     // frees
     if (local_cbuf_free_valid) begin
@@ -498,7 +526,11 @@ module kntb_local_tb;
       idx   = int'(local_cbuf_free_idx);
       found = -1;
       foreach (free_allowed[i]) if (free_allowed[i] == idx) found = i;
-      if (found < 0) begin
+      if (found < 0 && fence_seen && owner[idx] == OWN_POPPED) begin
+        owner[idx] = OWN_DONE;
+        freed++;
+        fence_frees++;
+      end else if (found < 0) begin
         error($sformatf("free of descriptor %0d that is not done", idx));
       end else begin
         free_allowed.delete(found);
@@ -509,7 +541,88 @@ module kntb_local_tb;
     free_allowed = {free_allowed, pending_write_free, popped_answers};
     pending_write_free = {};
     popped_answers = {};
+    fence_seen = ctn_local_fenced;
     cycle_count++;
+  endtask
+
+  // own port fenced with work at every stage: a completion queued, a register
+  // read waiting for its response and requests still in the local queue
+  task automatic fence_case();
+    int phase_start;
+    int descriptors;
+    kntb_desc_t desc;
+    queued_t item;
+    int idx;
+
+    egress_hold = 1'b1;
+    rsp_delay = 60;
+    phase_start = created;
+    for (int n = 0; n < 5; n++) begin
+      idx = 16 + n;
+      desc = random_desc();
+      desc.local_kind = n < 3 ? LOCAL_REJECT_CA : LOCAL_BAR0;
+      desc.tlp_type = TLP_MRD;
+      desc.length = n < 3 ? 10'd16 : 10'd1;
+      desc.last_be = '0;
+      owner[idx] = OWN_QUEUED;
+      item.idx = kntb_desc_idx_t'(idx);
+      item.desc = desc;
+      item.due = 0;
+      item.empty = 1'b0;
+      local_queue.push_back(item);
+      created++;
+    end
+    while ((local_queue.size() != 0 || returns.size() != 0 || !local_egr_valid ||
+            responses.size() != 2) && cycle_count < MAX_CYCLES) begin
+      cycle();
+    end
+    if (!local_egr_valid || responses.size() != 2) error("fence case did not reach its start");
+
+    // fence, then the purge of the own port as the sequencer spaces them
+    ctn_local_fenced = 1'b1;
+    fence_rise_cycle = cycle_count;
+    cycle();
+    for (int n = 0; n < 3; n++) begin
+      idx = 32 + n;
+      desc = random_desc();
+      owner[idx] = OWN_QUEUED;
+      item.idx = kntb_desc_idx_t'(idx);
+      item.desc = desc;
+      item.due = 0;
+      item.empty = 1'b0;
+      local_queue.push_back(item);
+      created++;
+    end
+    repeat (16) cycle();
+    own_purge = 1'b1;
+    fence_purge_cycle = cycle_count;
+    cycle();
+    while (fence_dones == 0 && cycle_count < fence_purge_cycle + 500) cycle();
+    if (fence_dones != 1) error("the own purge was not answered while fenced");
+    if (responses.size() != 0) error("purge answered before the register read came back");
+    descriptors = 0;
+    for (int i = 16; i < 35; i++) begin
+      if ((i < 21 || i >= 32) && owner[i] != OWN_DONE) descriptors++;
+    end
+    if (descriptors != 0) error($sformatf("%0d descriptors not freed at the purge done", descriptors));
+    $display("fence case: %0d descriptors dropped, done %0d cycles after the purge",
+             fence_frees, cycle_count - fence_purge_cycle);
+    if (fence_frees != created - phase_start) error("not every request of the fence case was dropped");
+
+    // release: nothing of the old host may reach the egress
+    answers = {};
+    bar0_expected = {};
+    bar0_expected_idx = {};
+    repeat (5) cycle();
+    ctn_local_fenced = 1'b0;
+    egress_hold = 1'b0;
+    rsp_delay = 0;
+    late_offers = 0;
+    repeat (40) begin
+      cycle();
+      if (local_egr_valid) late_offers++;
+    end
+    if (late_offers != 0) error("a dropped completion was offered after the fence fell");
   endtask
 
   initial begin
@@ -547,6 +660,16 @@ module kntb_local_tb;
     purge_dones = 0;
     marked_answers = 0;
     purging = 1'b1;
+    egress_hold = 1'b0;
+    own_purge = 1'b0;
+    rsp_delay = 0;
+    ctn_local_fenced = 1'b0;
+    fence_seen = 1'b0;
+    fence_frees = 0;
+    fence_dones = 0;
+    fence_rise_cycle = 0;
+    fence_purge_cycle = 0;
+    late_offers = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -558,6 +681,15 @@ module kntb_local_tb;
     end
     while (freed < created && cycle_count < MAX_CYCLES) cycle();
     purging = 1'b0;
+    repeat (10) cycle();
+    fence_case();
+
+    // the unit serves the host again after the release
+    repeat (200) begin
+      if ($urandom_range(0, 2) != 0) create_desc();
+      cycle();
+    end
+    while (freed < created && cycle_count < MAX_CYCLES) cycle();
     repeat (10) cycle();
 
     if (freed != created) error($sformatf("%0d descriptors created, %0d freed", created, freed));
