@@ -2173,6 +2173,14 @@ unmet in the next cycle, so a completion is never taken in the cycle its content
 class and cost are registered again before its stamp can be met. Completions built after the purge
 are not marked.
 
+While its own port is fenced (``ctn_local_fenced``, registered on entry like the fence of the egress
+of the same port), the unit offers nothing to the egress and sends no register access. Every
+internal TLP reaching the head of its queue and every request leaving its request queue is dropped
+and its descriptor freed once, as for an answered request, because the host has been reset and must
+never see a completion for a request made before the reset. A purge of the own port while it is
+fenced is answered only once no descriptor is in flight, so ``local_ctn_purge_done`` can come long
+after the purge when a register read is still outstanding.
+
 A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
 appears on ``local_cbuf_free_valid`` two or more cycles after the event. Answered requests
@@ -2184,7 +2192,9 @@ Verification
 The checker ``kntb_local_checker`` checks the in-flight limit, that the pop slots never number
 more than ``CBUF_POP_SLOTS`` and a pop is sent only with a slot, that descriptor answers and
 register responses were requested, that requests and internal TLPs stay stable until taken, and
-that the egress pops only a valid TLP and never one its purge marks in that cycle.
+that the egress pops only a valid TLP and never one its purge marks in that cycle. It also checks
+that nothing is offered and no register access is sent while the own port is fenced, and that a
+fence purge of the own port is answered with nothing in flight.
 ``kntb_local_fifo_checker`` checks the other queues for overflow and underflow.
 
 The unit testbench ``kntb_local_tb`` sends 4,000 random descriptors (BAR0 writes and reads of one
@@ -2197,7 +2207,11 @@ were answered empty. It drives a purge of a random port about once in 30 cycles 
 that trail the posted counts, takes an internal TLP only when all its stamps are met, and expects a
 register-read completion to leave as a CA without data when a purge at or after its build cycle
 found its stamp unmet. Where the build cycle is not known exactly, both outcomes are accepted. It
-also checks one done pulse per purge.
+also checks one done pulse per purge. A final case fences the own port with a completion queued, a
+register read waiting 60 cycles for its response and three requests still in the local queue, then
+purges the port. It checks that all eight descriptors are freed once before the done pulse, that
+nothing is offered while fenced or in the 40 cycles after the fence falls, and that the unit serves
+new requests afterwards.
 
 Register file and partition manager
 -----------------------------------
