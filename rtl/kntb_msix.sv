@@ -18,7 +18,10 @@ module kntb_msix
   // internal source toward the egress of this port
   output logic msix_egr_valid,
   output kntb_internal_tlp_t msix_egr_tlp,
-  input logic egr_msix_pop
+  input logic egr_msix_pop,
+
+  // own port fenced by containment
+  input logic ctn_msix_fenced
 );
 
   localparam int unsigned TLP_W = $bits(kntb_internal_tlp_t);
@@ -31,6 +34,10 @@ module kntb_msix
   kntb_msix_req_t req_q;
   kntb_internal_tlp_t built;
   logic credit_q;
+  logic fenced_q;
+  logic head_valid;
+  logic drop;
+  logic queue_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,6 +64,21 @@ module kntb_msix
     built.stamp = ing_msix_posted_enq_seq;
   end
 
+  // Writes toward a fenced host are dropped at the head and their slots given
+  // back, because the host has been reset. The level is registered as in the
+  // egress of this port, which stops granting in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced_q <= 1'b0;
+    end else begin
+      fenced_q <= ctn_msix_fenced;
+    end
+  end
+
+  assign drop = fenced_q && head_valid;
+  assign queue_pop = egr_msix_pop || drop;
+  assign msix_egr_valid = head_valid && !fenced_q;
+
   kntb_local_fifo #(
     .WIDTH(TLP_W),
     .DEPTH(MSIX_SLOTS)
@@ -65,8 +87,8 @@ module kntb_msix
     .rst_n     (rst_n),
     .push_valid(req_valid_q),
     .push_data (built),
-    .pop       (egr_msix_pop),
-    .head_valid(msix_egr_valid),
+    .pop       (queue_pop),
+    .head_valid(head_valid),
     .head_data (msix_egr_tlp)
   );
 
@@ -74,7 +96,7 @@ module kntb_msix
     if (!rst_n) begin
       credit_q <= 1'b0;
     end else begin
-      credit_q <= egr_msix_pop;
+      credit_q <= queue_pop;
     end
   end
 

@@ -9,7 +9,9 @@ module kntb_msix_checker
   input logic msix_regs_credit,
   input logic msix_egr_valid,
   input kntb_internal_tlp_t msix_egr_tlp,
-  input logic egr_msix_pop
+  input logic egr_msix_pop,
+  input logic fenced_q,
+  input logic queue_pop
 );
 
   // slots held by requests that arrived and whose credit has not left yet
@@ -28,16 +30,19 @@ module kntb_msix_checker
       slots_held_q >= 0 && slots_held_q <= int'(MSIX_SLOTS));
 
   a_credit_follows_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_msix_pop |=> msix_regs_credit);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |=> msix_regs_credit);
 
   a_credit_only_after_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) msix_regs_credit |-> $past(egr_msix_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) msix_regs_credit |-> $past(queue_pop));
 
   a_tlp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msix_egr_valid && !egr_msix_pop |=> msix_egr_valid && $stable(
+      msix_egr_valid && !egr_msix_pop |=> fenced_q || msix_egr_valid && $stable(
     msix_egr_tlp
   ));
+
+  a_fenced_nothing_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> !msix_egr_valid);
 
   a_pop_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) egr_msix_pop |-> msix_egr_valid);
@@ -55,5 +60,7 @@ bind kntb_msix kntb_msix_checker u_msix_checker (
   .msix_regs_credit   (msix_regs_credit),
   .msix_egr_valid     (msix_egr_valid),
   .msix_egr_tlp       (msix_egr_tlp),
-  .egr_msix_pop       (egr_msix_pop)
+  .egr_msix_pop       (egr_msix_pop),
+  .fenced_q           (fenced_q),
+  .queue_pop          (queue_pop)
 );

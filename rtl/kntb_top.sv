@@ -560,7 +560,8 @@ module kntb_top
       .ing_msix_posted_enq_seq(egr_posted_enq_seq[port]),
       .msix_egr_valid         (msix_egr_valid[port]),
       .msix_egr_tlp           (msix_egr_tlp[port]),
-      .egr_msix_pop           (egr_msix_pop[port])
+      .egr_msix_pop           (egr_msix_pop[port]),
+      .ctn_msix_fenced        (ctn_fenced[port])
     );
 
   end : g_port

@@ -22,6 +22,9 @@ module kntb_msix_tb;
   logic msix_egr_valid;
   kntb_internal_tlp_t msix_egr_tlp;
   logic egr_msix_pop;
+  logic ctn_msix_fenced;
+  logic fence_seen;
+  int fenced_offers;
 
   kntb_msix #(
     .PORT(PORT)
@@ -35,7 +38,8 @@ module kntb_msix_tb;
     .ing_msix_posted_enq_seq(ing_msix_posted_enq_seq),
     .msix_egr_valid         (msix_egr_valid),
     .msix_egr_tlp           (msix_egr_tlp),
-    .egr_msix_pop           (egr_msix_pop)
+    .egr_msix_pop           (egr_msix_pop),
+    .ctn_msix_fenced        (ctn_msix_fenced)
   );
 
   initial clk = 1'b0;
@@ -100,6 +104,41 @@ module kntb_msix_tb;
     end
   end
 
+  // the unit registers the fence, so it sees it one cycle after it is driven
+  always @(posedge clk) begin
+    if (fence_seen && msix_egr_valid) fenced_offers++;
+    fence_seen <= ctn_msix_fenced;
+  end
+
+  // writes queued and arriving while the own port is fenced are never offered,
+  // and every slot comes back
+  task automatic fence_phase();
+    int popped_before;
+    popped_before = popped_count;
+    send_percent = 100;
+    pop_percent = 0;
+    traffic_on = 1'b1;
+    while (slots != 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    if (!msix_egr_valid) fail("fence phase: no write queued at the fence");
+    @(negedge clk);
+    ctn_msix_fenced = 1'b1;
+    repeat (30) @(posedge clk);
+    traffic_on = 1'b0;
+    repeat (10) @(posedge clk);
+    if (slots != int'(MSIX_SLOTS))
+      fail($sformatf("fence phase: %0d slots back of %0d", slots, MSIX_SLOTS));
+    if (sent.size() <= int'(MSIX_SLOTS)) fail("fence phase: too few writes dropped");
+    $display("fence phase: %0d writes dropped", sent.size());
+    sent.delete();
+    @(negedge clk);
+    ctn_msix_fenced = 1'b0;
+    pop_percent = 100;
+    repeat (20) @(posedge clk);
+    if (popped_count != popped_before) fail("fence phase: a dropped write was offered");
+    if (fenced_offers != 0) fail($sformatf("fence phase: %0d writes offered while fenced", fenced_offers));
+  endtask
+
   // posted enqueue counts move on by small steps and wrap
   always @(posedge clk) begin
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -158,6 +197,9 @@ module kntb_msix_tb;
     ctl_msix_port_cfg = '0;
     ctl_msix_port_cfg.bdf = 16'h2A10;
     regs_msix_req = '0;
+    ctn_msix_fenced = 1'b0;
+    fence_seen = 1'b0;
+    fenced_offers = 0;
     for (int q = 0; q < NUM_PORTS; q++) ing_msix_posted_enq_seq[q] = 10'(1000 + 7 * q);
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -166,6 +208,8 @@ module kntb_msix_tb;
     run_phase("back to back", REQUESTS, 100, 100);
     run_phase("slow egress", REQUESTS, 100, 20);
     run_phase("random", REQUESTS, 40, 50);
+    fence_phase();
+    run_phase("after fence", 200, 100, 100);
 
     // reset in mid-traffic, then a request in the first cycle after it
     send_percent = 100;
