@@ -2362,7 +2362,8 @@ registers the request on arrival, builds the internal TLP (MWr of one DW, reques
 stamps it with ``ing_local_posted_enq_seq`` of every peer in that cycle, and queues it. Stamping after the raising
 access has executed is safe, because the posted writes that must go first were enqueued before that access left
 the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msix_egr_tlp`` and taken by
-``egr_msix_pop``.
+``egr_msix_pop``. While the own port is fenced (``ctn_msix_fenced``, registered on entry), nothing is offered
+and the head is dropped in every cycle, because the host has been reset.
 
 .. list-table:: MSI-X request handshake
    :header-rows: 1
@@ -2375,7 +2376,7 @@ the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msi
      - One interrupt write (address bits 63:2 and data), from a flop
    * - ``msix_regs_credit[p]``
      - slice p to register file
-     - One slot given back, a registered copy of ``egr_msix_pop``
+     - One slot given back, a registered copy of ``egr_msix_pop`` or of a drop while fenced
 
 The register file holds ``MSIX_SLOTS`` (4) slots per port, spends one per request and gets one back per credit,
 so the queue of ``kntb_msix`` never overflows and nothing is granted across the boundary in one cycle. A slot
@@ -2429,7 +2430,9 @@ high word.
 
 ``kntb_msix_tb`` sends 9,000 requests through ``kntb_msix`` at full rate and with a slow and a random egress,
 resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in
-order against the requests and that each stamp lies between the posted counts at the request and at the pop.
+order against the requests and that each stamp lies between the posted counts at the request and at the pop. It
+also fences the port with the queue full and requests still arriving for 30 cycles, and checks that every slot
+comes back and that no dropped write is offered while fenced or after the fence falls.
 
 Timing
 ~~~~~~
