@@ -2369,6 +2369,14 @@ unmet in the next cycle, so a completion is never taken in the cycle its content
 class and cost are registered again before its stamp can be met. Completions built after the purge
 are not marked.
 
+While its own port is fenced (``ctn_local_fenced``, registered on entry like the fence of the egress
+of the same port), the unit offers nothing to the egress and sends no register access. Every
+internal TLP reaching the head of its queue and every request leaving its request queue is dropped
+and its descriptor freed once, as for an answered request, because the host has been reset and must
+never see a completion for a request made before the reset. A purge of the own port while it is
+fenced is answered only once no descriptor is in flight, so ``local_ctn_purge_done`` can come long
+after the purge when a register read is still outstanding.
+
 A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
 appears on ``local_cbuf_free_valid`` two or more cycles after the event. Answered requests
@@ -2380,7 +2388,9 @@ Verification
 The checker ``kntb_local_checker`` checks the in-flight limit, that the pop slots never number
 more than ``CBUF_POP_SLOTS`` and a pop is sent only with a slot, that descriptor answers and
 register responses were requested, that requests and internal TLPs stay stable until taken, and
-that the egress pops only a valid TLP and never one its purge marks in that cycle.
+that the egress pops only a valid TLP and never one its purge marks in that cycle. It also checks
+that nothing is offered and no register access is sent while the own port is fenced, and that a
+fence purge of the own port is answered with nothing in flight.
 ``kntb_local_fifo_checker`` checks the other queues for overflow and underflow.
 
 The unit testbench ``kntb_local_tb`` sends 4,000 random descriptors (BAR0 writes and reads of one
@@ -2393,7 +2403,11 @@ were answered empty. It drives a purge of a random port about once in 30 cycles 
 that trail the posted counts, takes an internal TLP only when all its stamps are met, and expects a
 register-read completion to leave as a CA without data when a purge at or after its build cycle
 found its stamp unmet. Where the build cycle is not known exactly, both outcomes are accepted. It
-also checks one done pulse per purge.
+also checks one done pulse per purge. A final case fences the own port with a completion queued, a
+register read waiting 60 cycles for its response and three requests still in the local queue, then
+purges the port. It checks that all eight descriptors are freed once before the done pulse, that
+nothing is offered while fenced or in the 40 cycles after the fence falls, and that the unit serves
+new requests afterwards.
 
 Register file and partition manager
 -----------------------------------
@@ -2544,7 +2558,8 @@ registers the request on arrival, builds the internal TLP (MWr of one DW, reques
 stamps it with ``ing_local_posted_enq_seq`` of every peer in that cycle, and queues it. Stamping after the raising
 access has executed is safe, because the posted writes that must go first were enqueued before that access left
 the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msix_egr_tlp`` and taken by
-``egr_msix_pop``.
+``egr_msix_pop``. While the own port is fenced (``ctn_msix_fenced``, registered on entry), nothing is offered
+and the head is dropped in every cycle, because the host has been reset.
 
 .. list-table:: MSI-X request handshake
    :header-rows: 1
@@ -2557,7 +2572,7 @@ the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msi
      - One interrupt write (address bits 63:2 and data), from a flop
    * - ``msix_regs_credit[p]``
      - slice p to register file
-     - One slot given back, a registered copy of ``egr_msix_pop``
+     - One slot given back, a registered copy of ``egr_msix_pop`` or of a drop while fenced
 
 The register file holds ``MSIX_SLOTS`` (4) slots per port, spends one per request and gets one back per credit,
 so the queue of ``kntb_msix`` never overflows and nothing is granted across the boundary in one cycle. A slot
@@ -2611,7 +2626,9 @@ high word.
 
 ``kntb_msix_tb`` sends 9,000 requests through ``kntb_msix`` at full rate and with a slow and a random egress,
 resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in
-order against the requests and that each stamp lies between the posted counts at the request and at the pop.
+order against the requests and that each stamp lies between the posted counts at the request and at the pop. It
+also fences the port with the queue full and requests still arriving for 30 cycles, and checks that every slot
+comes back and that no dropped write is offered while fenced or after the fence falls.
 
 Timing
 ~~~~~~

@@ -546,6 +546,7 @@ module kntb_top
       .local_egr_valid           (local_egr_valid[port]),
       .local_egr_tlp             (local_egr_tlp[port]),
       .egr_local_pop             (egr_local_pop[port]),
+      .ctn_local_fenced          (ctn_fenced[port]),
       .ctn_local_purge           (ctn_purge),
       .egr_local_retired_seq     (egr_local_retired_seq[port]),
       .local_ctn_purge_done      (local_ctn_purge_done[port])
@@ -563,7 +564,8 @@ module kntb_top
       .ing_msix_posted_enq_seq(egr_posted_enq_seq[port]),
       .msix_egr_valid         (msix_egr_valid[port]),
       .msix_egr_tlp           (msix_egr_tlp[port]),
-      .egr_msix_pop           (egr_msix_pop[port])
+      .egr_msix_pop           (egr_msix_pop[port]),
+      .ctn_msix_fenced        (ctn_fenced[port])
     );
 
   end : g_port
