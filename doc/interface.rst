@@ -391,8 +391,8 @@ release) is given in the architecture section on containment, with the rules bel
   not delivered as a success: a completion becomes one CA completion for its read, and an interrupt write is
   cancelled;
 * every cell and tag belonging to x is free within 2,048 cycles;
-* a completion that the bridge builds for a request of host x, and an interrupt write toward host x, that is still
-  in the bridge when the event is seen is never sent to host x, also not after the release;
+* a completion that the bridge builds for a request of host x, or an interrupt write toward host x, that has not
+  started when port x stops transmitting is dropped and never reaches host x, also not after the release;
 * port x takes no TLP and returns no credits until management releases it.
 
 Containment
