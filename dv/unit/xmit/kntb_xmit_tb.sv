@@ -9,6 +9,8 @@ module kntb_xmit_tb;
   localparam int unsigned ERROR_LIMIT = 20;
   localparam int unsigned CHAIN_PERCENT = 5;
   localparam int unsigned CHAIN_MAX_DWS = 256;
+  localparam int unsigned TAIL_PERCENT = 40;
+  localparam int unsigned MAX_TAIL_DWS = 31;
 
   typedef enum int {
     MODE_RANDOM,
@@ -27,6 +29,7 @@ module kntb_xmit_tb;
   typedef struct packed {
     int id;
     kntb_desc_idx_t desc_idx;
+    logic cells;
   } expect_free_t;
 
   typedef struct packed {
@@ -54,6 +57,7 @@ module kntb_xmit_tb;
   logic [NUM_PORTS-1:0] egr_cbuf_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx;
   logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
+  logic [NUM_PORTS-1:0] egr_cbuf_free_cells;
   logic ntb_ctl_tx_valid;
   kntb_beat_t ntb_ctl_tx_data;
   logic [NUM_SLOTS-1:0] ntb_ctl_tx_sop;
@@ -83,6 +87,7 @@ module kntb_xmit_tb;
       .egr_cbuf_free_valid        (egr_cbuf_free_valid),
       .egr_cbuf_free_idx          (egr_cbuf_free_idx),
       .egr_cbuf_free_answer       (egr_cbuf_free_answer),
+      .egr_cbuf_free_cells        (egr_cbuf_free_cells),
       .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
       .ntb_ctl_tx_data            (ntb_ctl_tx_data),
       .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
@@ -114,6 +119,8 @@ module kntb_xmit_tb;
   bit cell_bad[NUM_PORTS][NUM_CELLS];
   int cell_piece[NUM_PORTS][NUM_CELLS];
   int cell_reads_left[NUM_PORTS][NUM_CELLS];
+  bit cell_pinned[NUM_PORTS][NUM_CELLS];
+  int unsigned desc_cells[NUM_PORTS][NUM_DESCS][$];
   cell_return_t return_queue[NUM_PORTS][$];
   kntb_cell_ptr_t read_ptr_queue[NUM_PORTS][$];
   logic [CELL_RD_TAG_W-1:0] read_tag_queue[NUM_PORTS][$];
@@ -138,6 +145,9 @@ module kntb_xmit_tb;
   int unsigned shared_cells;
   int unsigned keep_reads;
   int join_frees;
+  int unsigned tail_chains;
+  int unsigned pinned_reads;
+  int unsigned cell_frees;
   int unsigned pieces_cleared;
   int unsigned resets_done;
   int unsigned shifted_pieces;
@@ -207,12 +217,34 @@ module kntb_xmit_tb;
     return hdr;
   endfunction
 
+  // a descriptor index on the source with no cells held for a later free
+  function automatic kntb_desc_idx_t unheld_desc_idx(input int unsigned source);
+    kntb_desc_idx_t desc_idx;
+    do begin
+      desc_idx = DESC_W'($urandom);
+    end while (desc_cells[source][desc_idx].size() != 0);
+    return desc_idx;
+  endfunction
+
+  // a pinned cell is read with keep and released by its descriptor free
+  function automatic void pin_cell(input int unsigned source, input int unsigned pointer,
+                                   input kntb_desc_idx_t desc_idx);
+    cell_pinned[source][pointer] = 1'b1;
+    desc_cells[source][desc_idx].push_back(pointer);
+  endfunction
+
   // One completion in fresh cells from dw 0, cut into pieces of any length.
   // A piece that ends inside a cell shares it with the next piece, so the
   // model counts the pieces that read each cell and expects keep on every
   // read of it but the last.
+  // A completion that leaves a tail sends the dws before it with every cell
+  // kept. The first piece of the next completion of the read joins the tail
+  // and frees the tail descriptor together with all its cells.
   function automatic void make_chain(input int unsigned source);
     int unsigned total;
+    int unsigned sent;
+    int unsigned tail_dws;
+    bit tail;
     int unsigned cells;
     int unsigned start;
     int unsigned length;
@@ -227,17 +259,23 @@ module kntb_xmit_tb;
     if (!directed_chain_done) begin
       directed_chain_done = 1'b1;
       total = 128;
+      tail = 1'b0;
+      tail_dws = 0;
+      sent = total;
       cut_length = '{24, 32, 32, 32, 8};
     end else begin
       total = pick(2, CHAIN_MAX_DWS);
+      tail = chance(TAIL_PERCENT);
+      tail_dws = tail ? pick(1, (total < MAX_TAIL_DWS) ? total : MAX_TAIL_DWS) : 0;
+      sent = total - tail_dws;
       start = 0;
-      while (start < total) begin
+      while (start < sent) begin
         length = chance(50) ? 8 * pick(1, 16) : pick(1, MAX_TLP_CELLS * BEAT_DWS);
         if (length > MAX_TLP_CELLS * BEAT_DWS - start % BEAT_DWS) begin
           length = MAX_TLP_CELLS * BEAT_DWS - start % BEAT_DWS;
         end
-        if (length > total - start) begin
-          length = total - start;
+        if (length > sent - start) begin
+          length = sent - start;
         end
         cut_length.push_back(length);
         start += length;
@@ -263,10 +301,17 @@ module kntb_xmit_tb;
       cell_written[source][pointer] = 1'b1;
       cell_bad[source][pointer] = ($urandom % 1000) < uncorrectable_permille;
       cell_reads_left[source][pointer] = 0;
+      cell_pinned[source][pointer] = 1'b0;
       pointer_of.push_back(pointer);
     end
 
-    desc_idx = DESC_W'($urandom);
+    desc_idx = tail ? unheld_desc_idx(source) : DESC_W'($urandom);
+    if (tail) begin
+      foreach (pointer_of[index]) begin
+        pin_cell(source, pointer_of[index], desc_idx);
+      end
+    end
+
     start = 0;
     piece_count = 0;
     foreach (cut_length[cut]) begin
@@ -287,6 +332,7 @@ module kntb_xmit_tb;
       piece.last_piece = start + length == total;
       piece.first_dw = 4'(start % BEAT_DWS);
       piece.num_cells = TLP_CELL_CNT_W'(last_cell - first_cell + 1);
+      piece.keep_cells = tail ? piece.num_cells : '0;
       frees = 0;
       for (int index = int'(first_cell); index <= int'(last_cell); index++) begin
         int unsigned pointer;
@@ -298,8 +344,8 @@ module kntb_xmit_tb;
         end
         cell_reads_left[source][pointer]++;
         // the last piece to read a cell frees it
-        if (index == int'(last_cell) && !piece.last_piece &&
-            (start + length) % BEAT_DWS != 0) begin
+        if (tail || (index == int'(last_cell) && !piece.last_piece &&
+                     (start + length) % BEAT_DWS != 0)) begin
           continue;
         end
         cell_piece[source][pointer] = next_piece_id + int'(piece_count);
@@ -316,6 +362,80 @@ module kntb_xmit_tb;
       chain_frees.push_back(frees);
       start += length;
       piece_count++;
+    end
+
+    // the joining piece, its own payload from dw 0 of the cell after the tail
+    if (tail) begin
+      kntb_piece_t piece;
+      expect_tlp_t expected;
+      int unsigned first_cell;
+      int unsigned join_cells;
+      int unsigned own_dws;
+      int unsigned own_cells;
+      first_cell = sent / BEAT_DWS;
+      join_cells = cells - first_cell;
+      own_dws = pick(1, (MAX_TLP_CELLS - join_cells) * BEAT_DWS);
+      own_cells = (own_dws + BEAT_DWS - 1) / BEAT_DWS;
+      piece = '0;
+      expected = '0;
+      piece.source = PORT_W'(source);
+      piece.tlp_class = tlp_class(TLP_CPLD);
+      piece.desc_idx = DESC_W'($urandom);
+      piece.hdr = random_hdr(TLP_CPLD, tail_dws + own_dws);
+      piece.last_piece = 1'b1;
+      piece.first_dw = 4'(sent % BEAT_DWS);
+      piece.num_cells = TLP_CELL_CNT_W'(join_cells + own_cells);
+      piece.join_cells = TLP_CELL_CNT_W'(join_cells);
+      piece.join_dws = 5'(tail_dws);
+      piece.join_desc_idx = desc_idx;
+      piece.join_free = 1'b1;
+      piece.join_free_cells = 1'b1;
+      piece.keep_cells = TLP_CELL_CNT_W'(join_cells);
+
+      for (int index = 0; index < int'(join_cells); index++) begin
+        int unsigned pointer;
+        pointer = pointer_of[first_cell+index];
+        piece.cells[index] = CELL_W'(pointer);
+        expected.ecc = expected.ecc || cell_bad[source][pointer];
+        if (cell_reads_left[source][pointer] != 0) begin
+          shared_cells++;
+        end
+        cell_reads_left[source][pointer]++;
+      end
+      for (int dw = 0; dw < int'(tail_dws); dw++) begin
+        expected.payload[32*dw+:32] = payload_dw[sent+dw];
+      end
+
+      for (int index = 0; index < int'(own_cells); index++) begin
+        int unsigned pointer;
+        kntb_beat_t  data;
+        do begin
+          pointer = $urandom % NUM_CELLS;
+        end while (cell_written[source][pointer]);
+        for (int word = 0; word < BEAT_DWS; word++) begin
+          data[32*word+:32] = $urandom;
+          if (BEAT_DWS * index + word < own_dws) begin
+            expected.payload[32*(tail_dws+BEAT_DWS*index+word)+:32] = data[32*word+:32];
+          end
+        end
+        cell_mem[source][pointer] = data;
+        cell_written[source][pointer] = 1'b1;
+        cell_bad[source][pointer] = ($urandom % 1000) < uncorrectable_permille;
+        cell_reads_left[source][pointer] = 1;
+        cell_pinned[source][pointer] = 1'b0;
+        cell_piece[source][pointer] = next_piece_id + int'(piece_count);
+        piece.cells[join_cells+index] = CELL_W'(pointer);
+        expected.ecc = expected.ecc || cell_bad[source][pointer];
+      end
+
+      expected.hdr = piece.hdr;
+      expected.hdr.poisoned = piece.hdr.poisoned || expected.ecc;
+      shifted_pieces += (piece.first_dw != 0);
+      joined_pieces++;
+      tail_chains++;
+      chain_piece.push_back(piece);
+      chain_expect.push_back(expected);
+      chain_frees.push_back(int'(own_cells));
     end
   endfunction
 
@@ -430,8 +550,14 @@ module kntb_xmit_tb;
       piece.join_cells = TLP_CELL_CNT_W'(join_cells);
       piece.join_dws = 5'(join_dws);
       piece.join_desc_idx = DESC_W'($urandom);
-      // the reader frees the joined tail's descriptor with the piece
+      // the reader frees the joined tail's descriptor with the piece, half
+      // of the random tails also with their cells, which are then kept
       piece.join_free = join_cells != 0;
+      if (join_cells != 0 && mode == MODE_RANDOM && chance(50)) begin
+        piece.join_desc_idx = unheld_desc_idx(source);
+        piece.join_free_cells = 1'b1;
+        piece.keep_cells = TLP_CELL_CNT_W'(join_cells);
+      end
       expected.hdr = piece.hdr;
       shifted_pieces += (first_dw != 0);
       joined_pieces += (join_cells != 0);
@@ -473,12 +599,19 @@ module kntb_xmit_tb;
         cell_bad[source][pointer] = ($urandom % 1000) < uncorrectable_permille;
         cell_piece[source][pointer] = next_piece_id;
         cell_reads_left[source][pointer] = 1;
+        cell_pinned[source][pointer] = 1'b0;
+        if (piece.join_free_cells && index < int'(join_cells)) begin
+          pin_cell(source, pointer, piece.join_desc_idx);
+        end
         piece.cells[index] = CELL_W'(pointer);
         expected.ecc = expected.ecc || cell_bad[source][pointer];
       end
     end
     expected.hdr.poisoned = piece.hdr.poisoned || expected.ecc;
     piece_frees = int'(piece.num_cells);
+    if (piece.join_free_cells) begin
+      piece_frees -= int'(piece.join_cells);
+    end
   endfunction
 
   // compare one reassembled tlp with the oldest expected one
@@ -579,6 +712,30 @@ module kntb_xmit_tb;
     end
   endfunction
 
+  // A free with cells releases every cell the buffer still holds for the
+  // descriptor. Each must still be allocated and have no read outstanding.
+  function automatic void release_cells(input int unsigned source, input kntb_desc_idx_t desc_idx);
+    if (desc_cells[source][desc_idx].size() == 0) begin
+      fail($sformatf("descriptor %0d of buffer %0d freed with cells but holds none", desc_idx,
+                     source));
+    end
+    for (int index = 0; index < desc_cells[source][desc_idx].size(); index++) begin
+      int unsigned pointer;
+      pointer = desc_cells[source][desc_idx][index];
+      if (!cell_written[source][pointer] || !cell_pinned[source][pointer]) begin
+        fail($sformatf("cell %0d of descriptor %0d released by a read before the free", pointer,
+                       desc_idx));
+      end else if (cell_reads_left[source][pointer] != 0) begin
+        fail($sformatf("cell %0d of descriptor %0d freed with %0d reads outstanding", pointer,
+                       desc_idx, cell_reads_left[source][pointer]));
+      end
+      cell_written[source][pointer] = 1'b0;
+      cell_pinned[source][pointer]  = 1'b0;
+    end
+    desc_cells[source][desc_idx].delete();
+    cell_frees++;
+  endfunction
+
   task automatic offer_piece();
     kntb_piece_t piece;
     expect_tlp_t expected;
@@ -616,6 +773,10 @@ module kntb_xmit_tb;
       read_keep_queue[source].delete();
       for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
         cell_written[source][pointer] = 1'b0;
+        cell_pinned[source][pointer]  = 1'b0;
+      end
+      for (int desc = 0; desc < NUM_DESCS; desc++) begin
+        desc_cells[source][desc].delete();
       end
     end
     cbuf_egr_rd_valid = '0;
@@ -652,15 +813,18 @@ module kntb_xmit_tb;
             fail($sformatf("cell %0d of buffer %0d read but not held", pointer, source));
           end else begin
             cell_reads_left[source][pointer]--;
-            if (keep !== (cell_reads_left[source][pointer] != 0)) begin
+            if (keep !== (cell_reads_left[source][pointer] != 0 ||
+                          cell_pinned[source][pointer])) begin
               fail($sformatf(
-                   "cell %0d of buffer %0d read with keep %b, %0d reads left",
+                   "cell %0d of buffer %0d read with keep %b, %0d reads left, pinned %b",
                    pointer,
                    source,
                    keep,
-                   cell_reads_left[source][pointer]
+                   cell_reads_left[source][pointer],
+                   cell_pinned[source][pointer]
                    ));
             end
+            pinned_reads += cell_pinned[source][pointer];
             if (!keep) begin
               cell_written[source][pointer] = 1'b0;
               piece_cells_granted[cell_piece[source][pointer]]++;
@@ -705,6 +869,9 @@ module kntb_xmit_tb;
 
       // descriptor frees
       for (int source = 0; source < NUM_PORTS; source++) begin
+        if (egr_cbuf_free_cells[source] !== 1'b0 && egr_cbuf_free_valid[source] !== 1'b1) begin
+          fail($sformatf("cells flag on buffer %0d without a descriptor free", source));
+        end
         if (egr_cbuf_free_valid[source]) begin
           expect_free_t free;
           if (egr_cbuf_free_answer[source]) begin
@@ -721,6 +888,17 @@ module kntb_xmit_tb;
                    egr_cbuf_free_idx[source],
                    free.desc_idx
                    ));
+            end
+            if (egr_cbuf_free_cells[source] !== free.cells) begin
+              fail($sformatf(
+                   "descriptor %0d freed with cells flag %b, expected %b",
+                   egr_cbuf_free_idx[source],
+                   egr_cbuf_free_cells[source],
+                   free.cells
+                   ));
+            end
+            if (egr_cbuf_free_cells[source] === 1'b1) begin
+              release_cells(source, egr_cbuf_free_idx[source]);
             end
             if (piece_cells_granted[free.id] != piece_cells_needed[free.id]) begin
               fail("descriptor freed before all its cells were granted");
@@ -771,12 +949,14 @@ module kntb_xmit_tb;
         expected = expect_queue[$];
         if (!sched_xmit_piece.internal && sched_xmit_piece.join_free) begin
           free_queue[sched_xmit_piece.source].push_back('{id: next_piece_id - 1,
-                                                        desc_idx: sched_xmit_piece.join_desc_idx});
+                                                        desc_idx: sched_xmit_piece.join_desc_idx,
+                                                        cells: sched_xmit_piece.join_free_cells});
           join_frees++;
         end
         if (!sched_xmit_piece.internal && sched_xmit_piece.last_piece) begin
           free_queue[sched_xmit_piece.source].push_back('{id: next_piece_id - 1,
-                                                        desc_idx: sched_xmit_piece.desc_idx});
+                                                        desc_idx: sched_xmit_piece.desc_idx,
+                                                        cells: 1'b0});
         end
       end
       if (!sched_xmit_valid || xmit_sched_ready) begin
@@ -871,6 +1051,9 @@ module kntb_xmit_tb;
     shared_cells = 0;
     keep_reads = 0;
     join_frees = 0;
+    tail_chains = 0;
+    pinned_reads = 0;
+    cell_frees = 0;
     pieces_cleared = 0;
     resets_done = 0;
     shifted_pieces = 0;
@@ -886,6 +1069,7 @@ module kntb_xmit_tb;
       return_last[source] = 0;
       for (int pointer = 0; pointer < NUM_CELLS; pointer++) begin
         cell_written[source][pointer] = 1'b0;
+        cell_pinned[source][pointer]  = 1'b0;
       end
     end
 
@@ -946,6 +1130,11 @@ module kntb_xmit_tb;
     end
     if (join_frees == 0) begin
       fail("no piece freed a joined tail");
+    end
+    $display("%0d completions left a tail, %0d kept reads of tail cells, %0d frees with cells",
+             tail_chains, pinned_reads, cell_frees);
+    if (tail_chains == 0 || pinned_reads == 0 || cell_frees == 0) begin
+      fail("no tail was kept and freed with its cells");
     end
     $display("%0d errors", error_count);
     if (error_count == 0) begin
