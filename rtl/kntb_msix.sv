@@ -21,10 +21,14 @@ module kntb_msix
   input logic egr_msix_pop,
 
   // own port fenced by containment
-  input logic ctn_msix_fenced
+  input logic ctn_msix_fenced,
+
+  // purge of a contained or blocked port, with the posted writes the egress has retired
+  input logic [NUM_PORTS-1:0] ctn_msix_purge,
+  input kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq
 );
 
-  localparam int unsigned TLP_W = $bits(kntb_internal_tlp_t);
+  localparam int unsigned SLOT_W = $clog2(MSIX_SLOTS);
 
   if (PORT >= NUM_PORTS) begin : g_port_check
     $error("kntb_msix: PORT %0d out of range", PORT);
@@ -36,6 +40,7 @@ module kntb_msix
   logic credit_q;
   logic fenced_q;
   logic head_valid;
+  logic head_mark;
   logic drop;
   logic queue_pop;
 
@@ -75,22 +80,87 @@ module kntb_msix
     end
   end
 
-  assign drop = fenced_q && head_valid;
-  assign queue_pop = egr_msix_pop || drop;
-  assign msix_egr_valid = head_valid && !fenced_q;
+  // queue with a valid and a mark bit per slot
+  kntb_internal_tlp_t slot_mem[MSIX_SLOTS];
+  logic [MSIX_SLOTS-1:0] slot_valid_q;
+  logic [MSIX_SLOTS-1:0] slot_mark_q;
+  logic [SLOT_W-1:0] wr_ptr_q;
+  logic [SLOT_W-1:0] rd_ptr_q;
 
-  kntb_local_fifo #(
-    .WIDTH(TLP_W),
-    .DEPTH(MSIX_SLOTS)
-  ) u_queue (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(req_valid_q),
-    .push_data (built),
-    .pop       (queue_pop),
-    .head_valid(head_valid),
-    .head_data (msix_egr_tlp)
-  );
+  // purge marks
+  // A write queued while a purge of port x arrives is marked when its stamp
+  // for x lies in the outstanding window of x, as in the local unit. The
+  // egress holds such a stamp unmet in the next cycle, when the mark takes
+  // the write off the offer, so a marked write is never granted.
+  logic [NUM_PORTS-1:0] purge_q;
+  logic [MSIX_SLOTS-1:0] slot_hit;
+  logic built_hit;
+
+  function automatic logic stamp_unmet(input kntb_seq_t stamp, input kntb_seq_t retired,
+                                       input kntb_seq_t enqueued);
+    kntb_seq_t ahead;
+    kntb_seq_t window;
+    ahead  = stamp - retired;
+    window = enqueued - retired;
+    return (ahead != '0) && (ahead <= window);
+  endfunction
+
+  function automatic logic purge_hit(input logic [NUM_PORTS-1:0] purge,
+                                     input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp,
+                                     input kntb_seq_t [NUM_PORTS-1:0] retired,
+                                     input kntb_seq_t [NUM_PORTS-1:0] enqueued);
+    logic hit;
+    hit = 1'b0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      hit = hit || (purge[source] && stamp_unmet(stamp[source], retired[source], enqueued[source]));
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    for (int slot = 0; slot < MSIX_SLOTS; slot++) begin
+      slot_hit[slot] = slot_valid_q[slot] && purge_hit(
+          purge_q, slot_mem[slot].stamp, egr_msix_retired_seq, ing_msix_posted_enq_seq
+      );
+    end
+    built_hit = purge_hit(purge_q, built.stamp, egr_msix_retired_seq, ing_msix_posted_enq_seq);
+  end
+
+  // head leaves, or is dropped while fenced or marked
+  assign head_valid = slot_valid_q[rd_ptr_q];
+  assign head_mark = slot_mark_q[rd_ptr_q];
+  assign msix_egr_tlp = slot_mem[rd_ptr_q];
+  assign drop = head_valid && (fenced_q || head_mark);
+  assign queue_pop = egr_msix_pop || drop;
+  assign msix_egr_valid = head_valid && !fenced_q && !head_mark;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_q <= '0;
+      slot_valid_q <= '0;
+      slot_mark_q <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+    end else begin
+      purge_q <= ctn_msix_purge;
+      slot_mark_q <= slot_mark_q | slot_hit;
+      if (queue_pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+        slot_valid_q[rd_ptr_q] <= 1'b0;
+      end
+      if (req_valid_q) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+        slot_valid_q[wr_ptr_q] <= 1'b1;
+        slot_mark_q[wr_ptr_q] <= built_hit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_valid_q) begin
+      slot_mem[wr_ptr_q] <= built;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

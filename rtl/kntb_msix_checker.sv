@@ -11,7 +11,11 @@ module kntb_msix_checker
   input kntb_internal_tlp_t msix_egr_tlp,
   input logic egr_msix_pop,
   input logic fenced_q,
-  input logic queue_pop
+  input logic queue_pop,
+  input logic head_mark,
+  input logic req_valid_q,
+  input logic [MSIX_SLOTS-1:0] slot_valid_q,
+  input logic [$clog2(MSIX_SLOTS)-1:0] wr_ptr_q
 );
 
   // slots held by requests that arrived and whose credit has not left yet
@@ -37,12 +41,18 @@ module kntb_msix_checker
 
   a_tlp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msix_egr_valid && !egr_msix_pop |=> fenced_q || msix_egr_valid && $stable(
+      msix_egr_valid && !egr_msix_pop |=> fenced_q || head_mark || msix_egr_valid && $stable(
     msix_egr_tlp
   ));
 
   a_fenced_nothing_offered :
   assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> !msix_egr_valid);
+
+  a_marked_nothing_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) head_mark |-> !msix_egr_valid);
+
+  a_push_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid_q |-> !slot_valid_q[wr_ptr_q]);
 
   a_pop_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) egr_msix_pop |-> msix_egr_valid);
@@ -62,5 +72,9 @@ bind kntb_msix kntb_msix_checker u_msix_checker (
   .msix_egr_tlp       (msix_egr_tlp),
   .egr_msix_pop       (egr_msix_pop),
   .fenced_q           (fenced_q),
-  .queue_pop          (queue_pop)
+  .queue_pop          (queue_pop),
+  .head_mark          (head_mark),
+  .req_valid_q        (req_valid_q),
+  .slot_valid_q       (slot_valid_q),
+  .wr_ptr_q           (wr_ptr_q)
 );

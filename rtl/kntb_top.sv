@@ -565,7 +565,9 @@ module kntb_top
       .msix_egr_valid         (msix_egr_valid[port]),
       .msix_egr_tlp           (msix_egr_tlp[port]),
       .egr_msix_pop           (egr_msix_pop[port]),
-      .ctn_msix_fenced        (ctn_fenced[port])
+      .ctn_msix_fenced        (ctn_fenced[port]),
+      .ctn_msix_purge         (ctn_purge),
+      .egr_msix_retired_seq   (egr_local_retired_seq[port])
     );
 
   end : g_port

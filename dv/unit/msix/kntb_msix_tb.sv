@@ -23,6 +23,8 @@ module kntb_msix_tb;
   kntb_internal_tlp_t msix_egr_tlp;
   logic egr_msix_pop;
   logic ctn_msix_fenced;
+  logic [NUM_PORTS-1:0] ctn_msix_purge;
+  kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq;
   logic fence_seen;
   int fenced_offers;
 
@@ -39,7 +41,9 @@ module kntb_msix_tb;
     .msix_egr_valid         (msix_egr_valid),
     .msix_egr_tlp           (msix_egr_tlp),
     .egr_msix_pop           (egr_msix_pop),
-    .ctn_msix_fenced        (ctn_msix_fenced)
+    .ctn_msix_fenced        (ctn_msix_fenced),
+    .ctn_msix_purge         (ctn_msix_purge),
+    .egr_msix_retired_seq   (egr_msix_retired_seq)
   );
 
   initial clk = 1'b0;
@@ -62,6 +66,8 @@ module kntb_msix_tb;
   int send_percent;
   int pop_percent;
   bit traffic_on;
+  bit send_now;
+  bit seq_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,7 +91,8 @@ module kntb_msix_tb;
       end
 
       regs_msix_req_valid <= 1'b0;
-      if (traffic_on && slots > 0 && $urandom_range(99, 0) < send_percent) begin
+      if (send_now || traffic_on && slots > 0 && $urandom_range(99, 0) < send_percent) begin
+        send_now = 1'b0;
         entry.request.addr = {$urandom, $urandom};
         entry.request.data = $urandom;
         for (int q = 0; q < NUM_PORTS; q++) entry.seq[q] = ing_msix_posted_enq_seq[q];
@@ -142,7 +149,7 @@ module kntb_msix_tb;
   // posted enqueue counts move on by small steps and wrap
   always @(posedge clk) begin
     for (int q = 0; q < NUM_PORTS; q++) begin
-      if ($urandom_range(3, 0) == 0)
+      if (!seq_hold && $urandom_range(3, 0) == 0)
         ing_msix_posted_enq_seq[q] <= ing_msix_posted_enq_seq[q] + 1'b1;
     end
   end
@@ -172,6 +179,93 @@ module kntb_msix_tb;
     end
   endtask
 
+  // a stamp is unmet when it is one of the writes enqueued after the retired count
+  function automatic bit model_unmet(kntb_seq_t stamp, kntb_seq_t retired, kntb_seq_t enqueued);
+    kntb_seq_t next;
+    next = retired;
+    while (next != enqueued) begin
+      next++;
+      if (next == stamp) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // the unit stamps a request two cycles after it is sent
+  task automatic send_request();
+    @(negedge clk);
+    send_now = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Three writes are queued with stamps for the purged port before, at and
+  // past its retired count, and a fourth arrives with the purge. Every write
+  // the model finds unmet for that port must be dropped and its slot returned.
+  // The other ports are left unmet to show that only the purged port counts.
+  task automatic purge_phase(int purged, kntb_seq_t base);
+    int popped_before;
+    int expected_pops;
+    int dropped;
+    sent_t kept[$];
+    popped_before = popped_count;
+    seq_hold = 1'b1;
+    pop_percent = 0;
+    traffic_on = 1'b0;
+    @(negedge clk);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      ing_msix_posted_enq_seq[q] = base + 10'(5 * q);
+      egr_msix_retired_seq[q] = base + 10'(5 * q) - 10'd9;
+    end
+    ing_msix_posted_enq_seq[purged] = base;
+    egr_msix_retired_seq[purged] = base + 10'd1;
+
+    send_request();
+    @(negedge clk);
+    ing_msix_posted_enq_seq[purged] = base + 10'd1;
+    send_request();
+    @(negedge clk);
+    ing_msix_posted_enq_seq[purged] = base + 10'd2;
+    send_request();
+    @(negedge clk);
+    ing_msix_posted_enq_seq[purged] = base + 10'd3;
+    repeat (3) @(posedge clk);
+
+    // the request port is registered once more than the purge, so the purge
+    // follows one cycle later and both reach the queue in the same cycle
+    @(negedge clk);
+    send_now = 1'b1;
+    @(negedge clk);
+    ctn_msix_purge[purged] = 1'b1;
+    @(negedge clk);
+    ctn_msix_purge = '0;
+    repeat (2) @(posedge clk);
+
+    // the egress moves on past the purged writes
+    @(negedge clk);
+    egr_msix_retired_seq[purged] = ing_msix_posted_enq_seq[purged];
+    if (sent.size() != 4) fail($sformatf("purge phase: %0d writes queued", sent.size()));
+    expected_pops = 0;
+    foreach (sent[i]) begin
+      if (!model_unmet(sent[i].seq[purged], base + 10'd1, base + 10'd3)) begin
+        kept.push_back(sent[i]);
+        expected_pops++;
+      end
+    end
+    dropped = sent.size() - expected_pops;
+    if (dropped != 2) fail($sformatf("purge phase: model drops %0d writes", dropped));
+    sent = kept;
+
+    pop_percent = 100;
+    repeat (20) @(posedge clk);
+    if (sent.size() != 0) fail($sformatf("purge phase: %0d writes not delivered", sent.size()));
+    if (popped_count - popped_before != expected_pops)
+      fail($sformatf("purge phase: %0d writes offered, expected %0d", popped_count - popped_before,
+                     expected_pops));
+    if (slots != int'(MSIX_SLOTS))
+      fail($sformatf("purge phase: %0d slots back of %0d", slots, MSIX_SLOTS));
+    $display("purge phase of port %0d: %0d writes dropped", purged, dropped);
+    seq_hold = 1'b0;
+  endtask
+
   task automatic run_phase(string name, int requests, int send_rate, int pop_rate);
     int target = sent_count + requests;
     send_percent = send_rate;
@@ -198,6 +292,10 @@ module kntb_msix_tb;
     ctl_msix_port_cfg.bdf = 16'h2A10;
     regs_msix_req = '0;
     ctn_msix_fenced = 1'b0;
+    ctn_msix_purge = '0;
+    egr_msix_retired_seq = '0;
+    send_now = 1'b0;
+    seq_hold = 1'b0;
     fence_seen = 1'b0;
     fenced_offers = 0;
     for (int q = 0; q < NUM_PORTS; q++) ing_msix_posted_enq_seq[q] = 10'(1000 + 7 * q);
@@ -210,6 +308,10 @@ module kntb_msix_tb;
     run_phase("random", REQUESTS, 40, 50);
     fence_phase();
     run_phase("after fence", 200, 100, 100);
+    purge_phase(1, 10'd500);
+    run_phase("after purge", 200, 100, 100);
+    purge_phase(PORT, 10'd1022);
+    run_phase("after own purge", 200, 100, 100);
 
     // reset in mid-traffic, then a request in the first cycle after it
     send_percent = 100;
