@@ -2561,6 +2561,15 @@ the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msi
 ``egr_msix_pop``. While the own port is fenced (``ctn_msix_fenced``, registered on entry), nothing is offered
 and the head is dropped in every cycle, because the host has been reset.
 
+The queue is a ring of ``MSIX_SLOTS`` entries with a valid and a mark bit each, and is marked at a purge in the
+same way as the internal queue of the local unit. When a purge of port ``x`` reaches the unit
+(``ctn_msix_purge``, registered on entry), every queued write, and the one pushed in that cycle, whose stamp for
+``x`` lies in the outstanding window of ``x`` against ``egr_msix_retired_seq`` (the retire counts of the egress
+of the same port, the net the local unit takes) is marked. A marked write is never offered. It is popped at the
+head in the cycle it gets there and its slot is given back, as for a fenced drop. The egress holds a marked
+write unmet in the cycle its mark shows, so it cannot be granted while its valid falls. Writes pushed after the
+purge are not marked, and the unit sends no done pulse to containment.
+
 .. list-table:: MSI-X request handshake
    :header-rows: 1
 
@@ -2572,7 +2581,7 @@ and the head is dropped in every cycle, because the host has been reset.
      - One interrupt write (address bits 63:2 and data), from a flop
    * - ``msix_regs_credit[p]``
      - slice p to register file
-     - One slot given back, a registered copy of ``egr_msix_pop`` or of a drop while fenced
+     - One slot given back, a registered copy of ``egr_msix_pop`` or of a drop (fenced or marked)
 
 The register file holds ``MSIX_SLOTS`` (4) slots per port, spends one per request and gets one back per credit,
 so the queue of ``kntb_msix`` never overflows and nothing is granted across the boundary in one cycle. A slot
