@@ -1,0 +1,36 @@
+# DESIGN_NAME, SYNTH_NETLIST_FILES and WORK_HOME come from the caller
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export SDC_FILE = $(SYN_DIR)kntb.sdc
+
+# the period is set through a Tcl variable, which the flow's own reading of the SDC misses
+export ABC_CLOCK_PERIOD_IN_PS = 1739
+
+# macros of the RAM wrapper
+MACRO_NAMES := $(basename $(notdir $(wildcard $(SYN_DIR)../rtl/macros/*.sv)))
+export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# setup is repaired at the slow corner and both corners are timed
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= $(or $($(DESIGN_NAME)_UTILIZATION),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# hold is fixed with some margin because the fast corner has no other check
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
+
+export PRE_CTS_TCL = $(SYN_DIR)reset_timing.tcl
+
+# per-corner figures and the routing checks for the result table
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_report.tcl

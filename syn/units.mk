@@ -1,0 +1,10 @@
+# units laid out one at a time, each with its parameters and core utilization in percent
+PNR_UNITS ?= kntb_contain kntb_stats kntb_local kntb_tracker kntb_ingress kntb_egress kntb_cellbuf
+
+kntb_contain_PARAMS :=
+kntb_stats_PARAMS :=
+kntb_local_PARAMS := PORT=0
+kntb_tracker_PARAMS := PORT=0
+kntb_ingress_PARAMS := PORT=0
+kntb_egress_PARAMS := PORT=0
+kntb_cellbuf_PARAMS := PORT=0
