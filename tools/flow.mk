@@ -62,5 +62,21 @@ synth:
 		$(addprefix -lib ,$(SLOW_LIBS) $(MACRO_LIBS)) 2>&1 | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
 	tools/synth_check.sh $(SYNTH_DIR)/$(SYNTH_TOP).log
 
+include syn/units.mk
+PNR_DIR := $(BUILD)/pnr
+NUM_CORES ?= 2
+PNR_HEADER := unit cells area_um2 util wc_setup wc_hold bc_setup bc_hold unrouted drc equivalence wall result
+
+# one unit at a time, every unit gets its row, and any failed row fails the target
 pnr:
-	@echo "pnr: layout is not built yet"; exit 1
+	@$(call require,$(SYNTH_LIST),so there is nothing to lay out)
+	mkdir -p $(PNR_DIR)
+	export SYNTH_LIST=$(SYNTH_LIST) SDC=syn/kntb.sdc CONFIG=$(CURDIR)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
+	  NUM_CORES=$(NUM_CORES) DONT_USE="$(subst ',,$(DONT_USE))"; \
+	status=0; \
+	$(foreach unit,$(PNR_UNITS),tools/pnr_unit.sh $(unit) $(PNR_DIR)/$(unit) "$($(unit)_PARAMS)" \
+	  "$(SLOW_LIBS) $(MACRO_LIBS)" || status=1;) \
+	{ echo "$(PNR_HEADER)"; for unit in $(PNR_UNITS); do \
+	    cat $(PNR_DIR)/$$unit/row.txt 2>/dev/null || echo "$$unit no result FAIL"; done; } \
+	  | column -t | tee $(PNR_DIR)/table.txt; \
+	exit $$status

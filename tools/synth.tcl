@@ -1,5 +1,5 @@
 # usage: gatesyn tools/synth.tcl -top T -list F -sdc S -out DIR [-threads N] [-param P=V]..
-#        [-dont_use PATTERN].. -lib LIBERTY..
+#        [-dont_use PATTERN].. [-stages DIR] [-reference FILE] -lib LIBERTY..
 
 set top ""
 set file_list ""
@@ -9,6 +9,8 @@ set threads 1
 set params {}
 set dont_use {}
 set libs {}
+set stages ""
+set reference ""
 
 foreach {option value} $argv {
   switch -- $option {
@@ -20,6 +22,8 @@ foreach {option value} $argv {
     -param    { lappend params $value }
     -dont_use { lappend dont_use $value }
     -lib      { lappend libs $value }
+    -stages   { set stages $value }
+    -reference { set reference $value }
     default   { error "synth.tcl: unknown option $option" }
   }
 }
@@ -47,7 +51,12 @@ read_rtl {*}$rtl_options {*}$sources
 set_design_rules -no_loops -same_polarity
 read_sdc $sdc
 
-synthesize
+# the stages guide the equivalence checker and leave the netlist as it is
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 puts "#### section cells"
 report_cell_usage -flat
@@ -67,3 +76,6 @@ report_checks -path_count 200 -format end -digits 1
 puts "#### section end"
 
 write_netlist -flat $out_dir/$top.v
+if {$reference ne ""} {
+  write_reference -findings $reference.findings $reference
+}
