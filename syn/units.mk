@@ -8,3 +8,6 @@ kntb_tracker_PARAMS := PORT=0
 kntb_ingress_PARAMS := PORT=0
 kntb_egress_PARAMS := PORT=0
 kntb_cellbuf_PARAMS := PORT=0
+
+# unit testbenches that also run on the routed netlist from unknown values (name, top, file list, seed)
+kntb_contain_GATE_TEST := contain_unit kntb_contain_tb dv/unit/contain/gate.f 1

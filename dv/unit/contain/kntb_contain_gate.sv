@@ -1,0 +1,34 @@
+// the netlist is built with the default settle time and has no parameters
+module kntb_contain
+  import kntb_pkg::*;
+#(
+    parameter int unsigned SETTLE_CYCLES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PORTS-1:0] ctl_ntb_link_up,
+    input logic [NUM_PORTS-1:0] ctl_ntb_hot_reset,
+    input logic [NUM_PORTS-1:0] ctl_ntb_flr,
+    output logic [NUM_PORTS-1:0] ntb_ctl_flr_done,
+    input logic [NUM_PORTS-1:0] egr_ctn_stall,
+    input logic [NUM_PORTS-1:0] regs_ctn_release,
+    input logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] egr_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] trk_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] local_ctn_purge_done,
+    output logic [NUM_PORTS-1:0] ctn_fenced,
+    output logic [NUM_PORTS-1:0] ctn_unavail,
+    output logic [NUM_PORTS-1:0] ctn_blocked,
+    output logic [NUM_PORTS-1:0] ctn_purge,
+    output logic ctn_purge_fence,
+    output kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
+    output logic [NUM_PORTS-1:0] ctn_regs_event
+);
+
+  if (SETTLE_CYCLES != 16) begin : g_settle_check
+    $error("the netlist is built for SETTLE_CYCLES 16, not %0d", SETTLE_CYCLES);
+  end
+
+  kntb_contain_netlist u_netlist (.*);
+
+endmodule
