@@ -65,17 +65,19 @@ synth:
 include syn/units.mk
 PNR_DIR := $(BUILD)/pnr
 NUM_CORES ?= 2
-PNR_HEADER := unit cells area_um2 util wc_setup wc_hold bc_setup bc_hold unrouted drc equivalence wall result
+PNR_HEADER := unit cells area_um2 util wc_setup wc_hold bc_setup bc_hold unrouted drc equivalence gate wall result
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 # one unit at a time, every unit gets its row, and any failed row fails the target
 pnr:
 	@$(call require,$(SYNTH_LIST),so there is nothing to lay out)
 	mkdir -p $(PNR_DIR)
 	export SYNTH_LIST=$(SYNTH_LIST) SDC=syn/kntb.sdc CONFIG=$(CURDIR)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
-	  NUM_CORES=$(NUM_CORES) DONT_USE="$(subst ',,$(DONT_USE))"; \
+	  NUM_CORES=$(NUM_CORES) DONT_USE="$(subst ',,$(DONT_USE))" CELL_MODELS="$(CELL_MODELS)"; \
 	status=0; \
 	$(foreach unit,$(PNR_UNITS),tools/pnr_unit.sh $(unit) $(PNR_DIR)/$(unit) "$($(unit)_PARAMS)" \
-	  "$(SLOW_LIBS) $(MACRO_LIBS)" || status=1;) \
+	  "$(SLOW_LIBS) $(MACRO_LIBS)" "$($(unit)_GATE_TEST)" || status=1;) \
 	{ echo "$(PNR_HEADER)"; for unit in $(PNR_UNITS); do \
 	    cat $(PNR_DIR)/$$unit/row.txt 2>/dev/null || echo "$$unit no result FAIL"; done; } \
 	  | column -t | tee $(PNR_DIR)/table.txt; \

@@ -29,6 +29,9 @@ for name in synthesis layout equivalence; do
     fail "step $name failed"
   fi
 done
+gate=$(awk '$1 == "gate" { print ($3 == 0 ? "pass" : "FAIL") }' "$dir/times.txt" 2>/dev/null)
+gate=${gate:--}
+[[ $gate != FAIL ]] || fail "the gate-level test failed"
 wall=$(awk '{ total += $2 } END { print total + 0 }' "$dir/times.txt" 2>/dev/null)
 
 # synthesis
@@ -73,8 +76,8 @@ need verdict "equivalence verdict"
 [[ $verdict == EQUIVALENT ]] || fail "equivalence is $verdict"
 
 outcome=$([[ $status -eq 0 ]] && echo pass || echo FAIL)
-printf '%-14s %8s %10s %8s %7s %8s %7s %8s %9s %4s %-12s %6s %s\n' "$unit" "$cells" "${area% *}" "${area##* }" \
+printf '%-14s %8s %10s %8s %7s %8s %7s %8s %9s %4s %-12s %4s %6s %s\n' "$unit" "$cells" "${area% *}" "${area##* }" \
   "${slack[WC.setup]}" "${slack[WC.hold]}" "${slack[BC.setup]}" "${slack[BC.hold]}" "$unrouted" "$drc" "$verdict" \
-  "${wall}s" "$outcome" > "$dir/row.txt"
+  "$gate" "${wall}s" "$outcome" > "$dir/row.txt"
 cat "$dir/row.txt"
 exit $status

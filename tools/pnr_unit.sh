@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# usage: pnr_unit.sh UNIT DIR "PARAMS" "LIBS" -- runs synthesis, layout and the equivalence check of one unit
-# environment: SYNTH_LIST, SDC, CONFIG, FLOW_HOME, NUM_CORES, DONT_USE
+# usage: pnr_unit.sh UNIT DIR "PARAMS" "LIBS" ["TEST TOP LIST SEED"]
+#   runs synthesis, layout, the equivalence check and, when a test is given, the gate-level test of one unit
+# environment: SYNTH_LIST, SDC, CONFIG, FLOW_HOME, NUM_CORES, DONT_USE, CELL_MODELS
 set -uo pipefail
 set -f
 
@@ -8,6 +9,7 @@ unit=$1
 dir=$(realpath -m "$2")
 params=$3
 libs=$4
+gate_test=${5:-}
 status=0
 mkdir -p "$dir"
 : > "$dir/times.txt"
@@ -83,6 +85,13 @@ if [[ $status -eq 0 ]]; then
 fi
 if [[ $status -eq 0 ]]; then
   step equivalence equivalence || status=1
+fi
+if [[ -n $gate_test ]]; then
+  if [[ -s $dir/flow/results/asap7/$unit/base/6_final.v ]]; then
+    step gate tools/pnr_gate.sh "$unit" "$dir" $gate_test || status=1
+  else
+    echo "gate 0 1" >> "$dir/times.txt"
+  fi
 fi
 tools/pnr_check.sh "$unit" "$dir" || status=1
 exit $status
