@@ -2399,3 +2399,43 @@ Memories
 Arrays of 4,096 bits or less are flops. The RAM wrappers (``kntb_ram_sp`` and ``kntb_ram_1r1w``) pick the macros.
 A read of the address written in the same cycle is undefined in the one-read one-write macros, so every user
 bypasses or avoids it.
+
+Layout
+------
+
+The full design is too large for one layout run on the project's machines, so every unit is synthesized, placed
+and routed on its own at 575 MHz. All units share the layout configuration ``syn/config.mk`` and the constraints
+``syn/kntb.sdc``, and ``syn/units.mk`` lists the units and their parameters. A port slice unit is laid out at
+``PORT`` 0, because the four slices differ only in that parameter. The tool flow behind ``make pnr`` is described
+in ``tools/README.rst``.
+
+Every unit is timed with the same port budget: 30% of the period as maximum delay and 20 ps as minimum delay on
+every data port, with 20 ps of clock uncertainty. The budget covers a path across a unit boundary only where one
+side of the boundary is a flop, which holds between slices and between a slice and a shared unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Process
+     - ASAP7, RVT cells, the platform's macros for every array above 4,096 bits
+   * - Slow corner (``WC``)
+     - SS libraries at 0.63 V and 100 C, used for setup repair
+   * - Fast corner (``BC``)
+     - FF libraries at 0.77 V and 25 C
+   * - Floorplan
+     - core utilization 40%, aspect ratio 1, placement density 0.60, macro halo 2 um
+   * - Hold repair
+     - 10 ps of margin at both corners
+   * - Signoff timing
+     - setup and hold at both corners after extraction of the routed layout
+
+The reset input is a false path until clock-tree synthesis, because the reset net is unbuffered before placement.
+The layout removes that exception before clock-tree synthesis, so the recovery and removal checks of every
+flop are repaired and reported at both corners. The macros have one timing model, which is used at both corners.
+
+A unit passes when every signal net is routed, the router reports no DRC violation, no setup or hold slack is
+negative at either corner, the routed netlist is proved equal to the unit's RTL, and a GDS is written. The
+containment unit's testbench also runs on its routed netlist in four-state simulation from unknown values, with a
+checker bound to the unit that every control output is known on every clock after reset ends.

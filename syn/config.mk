@@ -26,6 +26,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# the slice units have thousands of ports, which take every track of the die edge
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # hold is fixed with some margin because the fast corner has no other check
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 0
