@@ -40,9 +40,11 @@ synthesize() {
 layout() {
   rm -rf "$dir/flow"
   mkdir -p "$dir/flow"
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$CONFIG" DESIGN_NAME="$unit" \
-    SYNTH_NETLIST_FILES="$dir/synth/$unit.v" WORK_HOME="$dir/flow" \
-    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$NUM_CORES" finish > "$dir/layout.log" 2>&1
+  local command=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$CONFIG" DESIGN_NAME="$unit"
+    SYNTH_NETLIST_FILES="$dir/synth/$unit.v" WORK_HOME="$dir/flow"
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$NUM_CORES")
+  echo "${command[*]} finish" > "$dir/layout.log"
+  "${command[@]}" finish >> "$dir/layout.log" 2>&1
   local result=$?
   [[ $result -eq 0 ]] || tail -n 20 "$dir/layout.log"
   return $result
