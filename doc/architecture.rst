@@ -2413,6 +2413,11 @@ Every unit is timed with the same port budget: 30% of the period as maximum dela
 every data port, with 20 ps of clock uncertainty. The budget covers a path across a unit boundary only where one
 side of the boundary is a flop, which holds between slices and between a slice and a shared unit.
 
+The port delays refer to a virtual clock (``clk_io``) of the same period. After clock-tree synthesis the layout
+gives it the mean insertion delay of the unit's own tree as source latency, because a port stands
+for a flop of a neighbouring unit on the same balanced tree. Without this, every input would miss hold by the
+depth of the tree. Setup and hold are therefore repaired after global routing, once these latencies are set.
+
 .. list-table::
    :header-rows: 1
 

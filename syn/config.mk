@@ -35,5 +35,9 @@ export SETUP_SLACK_MARGIN = 0
 
 export PRE_CTS_TCL = $(SYN_DIR)reset_timing.tcl
 
+# timing is repaired once the port clock has the insertion delay of the tree, after global routing
+export SKIP_CTS_REPAIR_TIMING = 1
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)io_latency.tcl
+
 # per-corner figures and the routing checks for the result table
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_report.tcl
