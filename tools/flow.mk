@@ -66,6 +66,8 @@ include syn/units.mk
 PNR_DIR := $(BUILD)/pnr
 NUM_CORES ?= 2
 PNR_HEADER := unit cells area_um2 util wc_setup wc_hold bc_setup bc_hold unrouted drc equivalence gate wall result
+# laypnr's tree may skew by 10% of the period, which the port budget cannot absorb
+PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 40
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -74,7 +76,8 @@ pnr:
 	@$(call require,$(SYNTH_LIST),so there is nothing to lay out)
 	mkdir -p $(PNR_DIR)
 	export SYNTH_LIST=$(SYNTH_LIST) SDC=syn/kntb.sdc CONFIG=$(CURDIR)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
-	  NUM_CORES=$(NUM_CORES) DONT_USE="$(subst ',,$(DONT_USE))" CELL_MODELS="$(CELL_MODELS)"; \
+	  NUM_CORES=$(NUM_CORES) DONT_USE="$(subst ',,$(DONT_USE))" CELL_MODELS="$(CELL_MODELS)" \
+	  CTS_ARGS="$(PNR_CTS_ARGS)"; \
 	status=0; \
 	$(foreach unit,$(PNR_UNITS),tools/pnr_unit.sh $(unit) $(PNR_DIR)/$(unit) "$($(unit)_PARAMS)" \
 	  "$(SLOW_LIBS) $(MACRO_LIBS)" "$($(unit)_GATE_TEST)" || status=1;) \

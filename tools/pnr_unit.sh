@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: pnr_unit.sh UNIT DIR "PARAMS" "LIBS" ["TEST TOP LIST SEED"]
 #   runs synthesis, layout, the equivalence check and, when a test is given, the gate-level test of one unit
-# environment: SYNTH_LIST, SDC, CONFIG, FLOW_HOME, NUM_CORES, DONT_USE, CELL_MODELS
+# environment: SYNTH_LIST, SDC, CONFIG, FLOW_HOME, NUM_CORES, DONT_USE, CELL_MODELS, CTS_ARGS
 set -uo pipefail
 set -f
 
@@ -42,7 +42,7 @@ layout() {
   mkdir -p "$dir/flow"
   local command=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$CONFIG" DESIGN_NAME="$unit"
     SYNTH_NETLIST_FILES="$dir/synth/$unit.v" WORK_HOME="$dir/flow"
-    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$NUM_CORES")
+    OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$NUM_CORES" CTS_ARGS="$CTS_ARGS")
   echo "${command[*]} finish" > "$dir/layout.log"
   "${command[@]}" finish >> "$dir/layout.log" 2>&1
   local result=$?
