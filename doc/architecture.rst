@@ -2426,13 +2426,16 @@ depth of the tree. Setup and hold are therefore repaired after global routing, o
    * - Process
      - ASAP7, RVT cells, the platform's macros for every array above 4,096 bits
    * - Slow corner (``WC``)
-     - SS libraries at 0.63 V and 100 C, used for setup repair
+     - SS libraries at 0.63 V and 100 C
    * - Fast corner (``BC``)
      - FF libraries at 0.77 V and 25 C
    * - Floorplan
-     - core utilization 40%, aspect ratio 1, placement density 0.60, macro halo 2 um
+     - core utilization 40% (30% for the ingress), aspect ratio 1, placement density 0.60, macro halo 5 um, pins
+       on every track of the die edge
+   * - Clock tree
+     - at most 40 ps of skew
    * - Hold repair
-     - 10 ps of margin at both corners
+     - 20 ps of margin at both corners, on estimated wires after global routing
    * - Signoff timing
      - setup and hold at both corners after extraction of the routed layout
 

@@ -12,7 +12,8 @@ MACRO_NAMES := $(basename $(notdir $(wildcard $(SYN_DIR)../rtl/macros/*.sv)))
 export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
 export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# a narrower channel between two register-file macros left the router with spacing faults
+export MACRO_PLACE_HALO = 5 5
 
 # setup is repaired at the slow corner and both corners are timed
 export CORNER = WC
@@ -20,7 +21,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan
+# floorplan, with the utilization of a unit from the unit list where it has one
+include $(SYN_DIR)units.mk
 export CORE_UTILIZATION ?= $(or $($(DESIGN_NAME)_UTILIZATION),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -29,8 +31,8 @@ export PLACE_DENSITY ?= 0.60
 # the slice units have thousands of ports, which take every track of the die edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# hold is fixed with some margin because the fast corner has no other check
-export HOLD_SLACK_MARGIN = 10
+# hold is repaired on estimated wires, so the margin covers what extraction adds at the fast corner
+export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
 
 export PRE_CTS_TCL = $(SYN_DIR)reset_timing.tcl

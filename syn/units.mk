@@ -1,4 +1,4 @@
-# units laid out one at a time, each with its parameters and core utilization in percent
+# units laid out one at a time, each with its parameters and, where 40% does not fit, its core utilization
 PNR_UNITS ?= kntb_contain kntb_stats kntb_local kntb_tracker kntb_ingress kntb_egress kntb_cellbuf
 
 kntb_contain_PARAMS :=
@@ -8,6 +8,8 @@ kntb_tracker_PARAMS := PORT=0
 kntb_ingress_PARAMS := PORT=0
 kntb_egress_PARAMS := PORT=0
 kntb_cellbuf_PARAMS := PORT=0
+
+kntb_ingress_UTILIZATION := 30
 
 # unit testbenches that also run on the routed netlist from unknown values (name, top, file list, seed)
 kntb_contain_GATE_TEST := contain_unit kntb_contain_tb dv/unit/contain/gate.f 1
