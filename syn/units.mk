@@ -1,13 +1,15 @@
 # units laid out one at a time, each with its parameters and, where 40% does not fit, its core utilization
-PNR_UNITS ?= kntb_contain kntb_stats kntb_local kntb_tracker kntb_ingress kntb_egress kntb_cellbuf
+PNR_UNITS ?= kntb_contain kntb_stats kntb_local kntb_tracker kntb_ingress kntb_egress kntb_cellbuf kntb_regs
 
 kntb_contain_PARAMS :=
 kntb_stats_PARAMS :=
 kntb_local_PARAMS := PORT=0
-kntb_tracker_PARAMS := PORT=0
+# a quarter of the tracker entries, because the full tracker is over 110,000 cells
+kntb_tracker_PARAMS := PORT=0 ENTRIES=64 RESERVED=8
 kntb_ingress_PARAMS := PORT=0
 kntb_egress_PARAMS := PORT=0
 kntb_cellbuf_PARAMS := PORT=0
+kntb_regs_PARAMS :=
 
 kntb_ingress_UTILIZATION := 30
 
