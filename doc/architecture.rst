@@ -2406,8 +2406,9 @@ Layout
 The full design is too large for one layout run on the project's machines, so every unit is synthesized, placed
 and routed on its own at 575 MHz. All units share the layout configuration ``syn/config.mk`` and the constraints
 ``syn/kntb.sdc``, and ``syn/units.mk`` lists the units and their parameters. A port slice unit is laid out at
-``PORT`` 0, because the four slices differ only in that parameter. The tool flow behind ``make pnr`` is described
-in ``tools/README.rst``.
+``PORT`` 0, because the four slices differ only in that parameter. The tracker is laid out at 64 entries with 8
+reserved per source, because at its full 256 entries it is over 110,000 cells. The tool flow behind ``make pnr`` is
+described in ``tools/README.rst``.
 
 Every unit is timed with the same port budget: 30% of the period as maximum delay and 20 ps as minimum delay on
 every data port, with 20 ps of clock uncertainty. The budget covers a path across a unit boundary only where one
