@@ -2415,9 +2415,11 @@ every data port, with 20 ps of clock uncertainty. The budget covers a path acros
 side of the boundary is a flop, which holds between slices and between a slice and a shared unit.
 
 The port delays refer to a virtual clock (``clk_io``) of the same period. After clock-tree synthesis the layout
-gives it the mean insertion delay of the unit's own tree as source latency, because a port stands
-for a flop of a neighbouring unit on the same balanced tree. Without this, every input would miss hold by the
-depth of the tree. Setup and hold are therefore repaired after global routing, once these latencies are set.
+gives it the mean insertion delay of the unit's own tree as source latency, because a port stands for a flop of a
+neighbouring unit on the same balanced tree. Without this, every input would miss hold by the depth of the tree.
+The latency cannot be set per corner, so the early latency is the mean at the fast corner and the late latency the
+mean at the slow corner, which is pessimistic for hold at inputs at the slow corner and at outputs at the fast
+corner. Setup and hold are repaired after global routing, once these latencies are set.
 
 .. list-table::
    :header-rows: 1
@@ -2436,7 +2438,7 @@ depth of the tree. Setup and hold are therefore repaired after global routing, o
    * - Clock tree
      - at most 40 ps of skew
    * - Hold repair
-     - 20 ps of margin at both corners, on estimated wires after global routing
+     - 40 ps of margin at both corners, on estimated wires after global routing
    * - Signoff timing
      - setup and hold at both corners after extraction of the routed layout
 

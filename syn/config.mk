@@ -31,8 +31,8 @@ export PLACE_DENSITY ?= 0.60
 # the slice units have thousands of ports, which take every track of the die edge
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# hold is repaired on estimated wires, so the margin covers what extraction adds at the fast corner
-export HOLD_SLACK_MARGIN = 20
+# hold is repaired on estimated wires, so the margin covers what extraction adds
+export HOLD_SLACK_MARGIN = 40
 export SETUP_SLACK_MARGIN = 0
 
 export PRE_CTS_TCL = $(SYN_DIR)reset_timing.tcl
