@@ -2414,12 +2414,11 @@ Every unit is timed with the same port budget: 30% of the period as maximum dela
 every data port, with 20 ps of clock uncertainty. The budget covers a path across a unit boundary only where one
 side of the boundary is a flop, which holds between slices and between a slice and a shared unit.
 
-The port delays refer to a virtual clock (``clk_io``) of the same period. After clock-tree synthesis the layout
-gives it the mean insertion delay of the unit's own tree as source latency, because a port stands for a flop of a
-neighbouring unit on the same balanced tree. Without this, every input would miss hold by the depth of the tree.
-The latency cannot be set per corner, so the early latency is the mean at the fast corner and the late latency the
-mean at the slow corner, which is pessimistic for hold at inputs at the slow corner and at outputs at the fast
-corner. Setup and hold are repaired after global routing, once these latencies are set.
+The port delays of the constraints refer to a virtual clock (``clk_io``) of the same period. After clock-tree
+synthesis the layout moves every port delay to the clock's arrival at the register clock pin nearest the mean
+insertion delay of the unit's tree, because a port stands for a flop of a neighbouring unit on the same balanced
+tree. That arrival follows the tree at each corner. Without it, every input would miss hold by the depth of the
+tree. Setup and hold are repaired after global routing, once the port delays are moved.
 
 .. list-table::
    :header-rows: 1

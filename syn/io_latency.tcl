@@ -1,21 +1,39 @@
-# the ports stand for flops of neighbouring units on one balanced clock tree, so the virtual port clock takes the
-# mean insertion delay of this unit's own tree. The early latency is the mean of the fastest arrivals and the late
-# one that of the slowest, because a latency cannot be set per corner and this pair is never optimistic.
+# the ports stand for flops of neighbouring units on one balanced clock tree, so every port delay is moved from the
+# virtual port clock to the clock's arrival at the register clock pin nearest the tree's mean insertion delay, which
+# follows the tree at each corner
 estimate_parasitics -placement
-set early_total 0.0
-set late_total 0.0
-set count 0
-foreach pin [all_registers -clock_pins] {
-  set early_total [expr {$early_total + [get_property $pin arrival_min_rise]}]
-  set late_total [expr {$late_total + [get_property $pin arrival_max_rise]}]
-  incr count
-}
-if {$count == 0} {
+set clock_pins [all_registers -clock_pins]
+if {[llength $clock_pins] == 0} {
   error "io_latency.tcl: no register clock pin found"
 }
-set early_latency [expr {$early_total / $count}]
-set late_latency [expr {$late_total / $count}]
-set_clock_latency -source -early $early_latency [get_clocks clk_io]
-set_clock_latency -source -late $late_latency [get_clocks clk_io]
-puts [format "port clock latency early %.1f late %.1f ps over %d register clock pins" $early_latency $late_latency \
-  $count]
+set total 0.0
+foreach pin $clock_pins {
+  set total [expr {$total + [get_property $pin arrival_max_rise]}]
+}
+set mean [expr {$total / [llength $clock_pins]}]
+set reference ""
+foreach pin $clock_pins {
+  set distance [expr {abs([get_property $pin arrival_max_rise] - $mean)}]
+  if {$reference eq "" || $distance < $best} {
+    set reference $pin
+    set best $distance
+  }
+}
+
+# port delays as the constraints of the previous step hold them
+unset_input_delay -clock [get_clocks clk_io] [all_inputs]
+unset_output_delay -clock [get_clocks clk_io] [all_outputs]
+set constraints [open $::env(RESULTS_DIR)/4_cts.sdc]
+set moved 0
+foreach line [split [read $constraints] "\n"] {
+  if {[regexp {^set_(input|output)_delay .*-clock \[get_clocks \{clk_io\}\]} $line]} {
+    eval [string map [list {-clock [get_clocks {clk_io}]} {-clock [get_clocks clk] -reference_pin $reference}] $line]
+    incr moved
+  }
+}
+close $constraints
+if {$moved == 0} {
+  error "io_latency.tcl: no port delay found on clk_io"
+}
+puts [format "%d port delays moved to %s, %.1f ps from the mean insertion delay of %.1f ps" $moved \
+  [get_full_name $reference] $best $mean]
