@@ -37,7 +37,7 @@ export SETUP_SLACK_MARGIN = 0
 
 export PRE_CTS_TCL = $(SYN_DIR)reset_timing.tcl
 
-# timing is repaired once the port clock has the insertion delay of the tree, after global routing
+# timing is repaired after global routing, once the port delays follow the clock tree
 export SKIP_CTS_REPAIR_TIMING = 1
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)io_latency.tcl
 

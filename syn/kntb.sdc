@@ -7,7 +7,7 @@ set output_delay_min 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# the ports are timed against a virtual copy of the clock, which the layout gives the unit's own insertion delay
+# the ports are timed against a virtual copy of the clock until the layout has built the unit's clock tree
 create_clock -name clk_io -period $clock_period
 set_clock_uncertainty 20 [get_clocks {clk clk_io}]
 
