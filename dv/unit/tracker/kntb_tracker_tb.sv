@@ -883,10 +883,14 @@ module kntb_tracker_tb;
 
   // a read of one sub-request from one source, driven for a single cycle
   task automatic issue_single(int source, bit lost);
-    read_c r;
     @(negedge clk);
     egr_trk_alloc_valid = 1'b0;
     ing_trk_lookup_valid = 1'b0;
+    drive_single(source, lost);
+  endtask
+
+  function automatic void drive_single(int source, bit lost);
+    read_c r;
     r = new_read(source);
     open_read[source] = r.id;
     r.subs = 1;
@@ -903,7 +907,7 @@ module kntb_tracker_tb;
     egr_trk_alloc_entry.chain_first = 1'b1;
     egr_trk_alloc_entry.chain_last = 1'b1;
     egr_trk_alloc_entry.sub_bytes = 13'(r.bytes);
-  endtask
+  endfunction
 
   // what trk_egr_avail must show for the entries each source holds
   function automatic logic [NUM_PORTS-1:0] expected_avail(int held_by[NUM_PORTS]);
@@ -923,6 +927,41 @@ module kntb_tracker_tb;
     end
     return avail;
   endfunction
+
+  // One source allocates whenever trk_egr_avail offers it an entry, with an idle cycle between
+  // allocations when spaced is set and back to back otherwise, and the flags are compared with
+  // the model in every cycle. Back to back, the flag must already count the allocation of the
+  // cycle before.
+  task automatic exhaust(int source, bit spaced);
+    logic [NUM_PORTS-1:0] expected;
+    bit idle;
+    idle = 1'b0;
+    for (int n = 0; n < 400; n++) begin
+      @(negedge clk);
+      egr_trk_alloc_valid = 1'b0;
+      expected = expected_avail(used);
+      if (trk_egr_avail != expected) begin
+        error($sformatf(
+              "source %0d holds %0d entries, shared pool %0d: trk_egr_avail %b, expected %b",
+              source,
+              used[source],
+              SHARED,
+              trk_egr_avail,
+              expected
+              ));
+      end
+      if (!expected[source]) break;
+      if (trk_egr_avail[source] && !idle) begin
+        drive_single(source, 1'b0);
+        used[source]++;
+        idle = spaced;
+      end else begin
+        idle = 1'b0;
+      end
+    end
+    @(negedge clk);
+    egr_trk_alloc_valid = 1'b0;
+  endtask
 
   // answer one whole read of a source in a single completion, and check trk_egr_avail in the
   // cycle of its result, which follows the release by one cycle
@@ -1286,14 +1325,7 @@ module kntb_tracker_tb;
     for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
     for (int s = 0; s < NUM_PORTS; s++) begin
       if (s == PORT) continue;
-      for (int n = 0; n < 400 && trk_egr_avail[s]; n++) begin
-        issue_single(s, 1'b0);
-        used[s]++;
-        @(negedge clk);
-        egr_trk_alloc_valid = 1'b0;
-      end
-      @(negedge clk);
-      egr_trk_alloc_valid = 1'b0;
+      exhaust(s, s == 0);
       repeat (3) @(negedge clk);
       if (s == 0 && used[0] != int'(RESERVED + SHARED)) begin
         error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
