@@ -2276,9 +2276,13 @@ sub-request is outstanding or before its quarantine ends, and that generations a
 checking that every read in flight gets its answer and nothing stays held. A stall block of the
 own port follows while the completer leaves the sub-requests of one source unanswered, and every
 read being issued must get one CA for its bytes not yet queued and be cancelled, with its issued
-entries kept in quarantine. After the drain it lets
+entries kept in quarantine. A read with a sub-request in flight must be cancelled before its CA
+leaves. The egress goes on issuing the read of that source until the cancel arrives, and the
+completer answers those sub-requests after the block, which the tracker must drop. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
-period. Finally it exhausts the shared pool from one source and checks the reserves of the others.
+period. Finally it exhausts the shared pool from one source, allocating in every other cycle, and then
+the reserves of the others, allocating back to back, and compares ``trk_egr_avail`` with its own
+count of the entries held in every cycle.
 It then answers one read of a source at its reservation and one of the source in the shared pool,
 and checks ``trk_egr_avail`` one cycle after each result against its own count of the entries held.
 

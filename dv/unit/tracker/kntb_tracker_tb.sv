@@ -8,6 +8,7 @@ module kntb_tracker_tb;
   localparam int unsigned TIMEOUT_LONG = (1 << TIMEOUT_W) - 1;
   localparam int unsigned TIMEOUT_SHORT = 4096;
   localparam int unsigned DESCS = NUM_DESCS;
+  localparam int BLOCK_SOURCE = 2;
 
   logic clk;
   logic rst_n;
@@ -107,6 +108,7 @@ module kntb_tracker_tb;
     longint quarantine_until;
     bit cancel_due;
     bit cancelled;
+    bit cancel_before_end;
     bit cancel_missing_reported;
     bit abandon;
     bit abandoned;
@@ -185,6 +187,9 @@ module kntb_tracker_tb;
   int contained_reads;
   int purge_answers;
   int block_answers;
+  int block_chains;
+  int block_subs;
+  bit block_issue;
   int abandoned_reads;
   int error_percent;
   int lost_percent;
@@ -277,8 +282,6 @@ module kntb_tracker_tb;
   task automatic drive_alloc();
     int source;
     read_c r;
-    int k;
-    kntb_trk_entry_t entry;
     source = $urandom_range(0, NUM_PORTS - 1);
     if (!trk_egr_avail[source] || source == excluded_source) return;
     if (open_read[source] >= 0) begin
@@ -289,9 +292,26 @@ module kntb_tracker_tb;
       r = new_read(source);
       open_read[source] = r.id;
     end
+    drive_sub(r);
+  endtask
+
+  // During a block the egress goes on issuing the read of the blocked source whenever an entry is
+  // offered, until the cancel arrives. The last sub-request is kept back so that the read is still
+  // being issued when the cancel comes.
+  task automatic drive_block_sub();
+    read_c r;
+    if (open_read[BLOCK_SOURCE] < 0 || !trk_egr_avail[BLOCK_SOURCE]) return;
+    r = reads[open_read[BLOCK_SOURCE]];
+    if (r.issued >= r.subs - 1) return;
+    drive_sub(r);
+  endtask
+
+  function automatic void drive_sub(read_c r);
+    int k;
+    kntb_trk_entry_t entry;
     k = r.issued;
     entry = '0;
-    entry.source = kntb_port_t'(source);
+    entry.source = kntb_port_t'(r.source);
     entry.requester_id = r.requester_id;
     entry.tag = r.tag;
     entry.lower_addr = 7'(r.addr);
@@ -303,7 +323,7 @@ module kntb_tracker_tb;
     entry.sub_bytes = 13'(r.sub_bytes[k]);
     egr_trk_alloc_valid = 1'b1;
     egr_trk_alloc_entry = entry;
-  endtask
+  endfunction
 
   // the tag offered is taken: check that its entry is no longer in use
   task automatic record_alloc();
@@ -373,8 +393,11 @@ module kntb_tracker_tb;
     end
     r.issued++;
     if (r.issued == r.subs) open_read[source] = -1;
-    // a sub-request issued after its read ended is never answered
-    if (!r.ended && !r.sub_lost[k]) begin
+    if (block_issue) block_subs++;
+
+    // A sub-request issued after its read ended is never answered, except in a block, where the
+    // host answers everything issued to it and the tracker must drop it all.
+    if ((!r.ended || block_issue) && !r.sub_lost[k]) begin
       pending_read.push_back(r.id);
       pending_sub.push_back(k);
       pending_time.push_back(now + 3);
@@ -726,6 +749,11 @@ module kntb_tracker_tb;
         r = reads[read_by_key[key(int'(trk_ing_result.source), trk_ing_result.requester_id,
                                   trk_ing_result.tag)]];
         if (r.abandoned) return;
+        if (block_purge && r.cancel_before_end && !r.cancelled) begin
+          error($sformatf(
+                "read %0d with a sub-request in flight answered by the block before its cancel", r.id
+                ));
+        end
         if (own_purge || block_purge) begin
           abort_hdr = '0;
           abort_hdr.cpl_status = CPL_CA;
@@ -831,7 +859,8 @@ module kntb_tracker_tb;
     ctn_purge = purge_request;
     ctn_purge_fence = !block_purge;
     purge_request = '0;
-    if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
+    if (block_issue) drive_block_sub();
+    else if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
     if (lookups_on && trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
       if ($urandom_range(0, 9) == 0) drive_unexpected();
       else if (late_on && $urandom_range(0, 7) == 0) drive_late();
@@ -939,13 +968,13 @@ module kntb_tracker_tb;
     for (int n = 0; n < 400; n++) begin
       @(negedge clk);
       egr_trk_alloc_valid = 1'b0;
+      ing_trk_lookup_valid = 1'b0;
       expected = expected_avail(used);
       if (trk_egr_avail != expected) begin
         error($sformatf(
-              "source %0d holds %0d entries, shared pool %0d: trk_egr_avail %b, expected %b",
+              "source %0d holds %0d entries: trk_egr_avail %b, expected %b",
               source,
               used[source],
-              SHARED,
               trk_egr_avail,
               expected
               ));
@@ -1082,28 +1111,50 @@ module kntb_tracker_tb;
     end
   endtask
 
+  function automatic bit issued_in_flight(read_c r);
+    if (r.issued == 0) return 1'b0;
+    return r.queued < r.sub_start[r.issued-1] + r.sub_bytes[r.issued-1];
+  endfunction
+
+  // the read of the blocked source has a sub-request in flight and at least two left to issue
+  function automatic bit block_ready();
+    read_c r;
+    if (open_read[BLOCK_SOURCE] < 0) return 1'b0;
+    r = reads[open_read[BLOCK_SOURCE]];
+    return issued_in_flight(r) && r.issued < r.subs - 1 && !r.ended;
+  endfunction
+
   // A stall block of the own port, with a source issuing a split read whose issued
   // sub-requests the blocked host never answers. Every read still being issued gets one CA
-  // for the bytes not yet queued, and its issued entries stay in quarantine.
-  localparam int BLOCK_SOURCE = 2;
+  // for the bytes not yet queued, and its issued entries stay in quarantine. The egress keeps
+  // issuing that read until the cancel arrives, and the host answers those sub-requests after
+  // the block, which the tracker must drop.
 
   task automatic block_own();
     read_c r;
     read_c ending[$];
     int wait_cycles;
+    bit ready;
     quiet_source = BLOCK_SOURCE;
-    wait_cycles = 0;
-    while (wait_cycles < 20000 && !(open_read[BLOCK_SOURCE] >= 0 && reads[open_read[BLOCK_SOURCE]].issued > 0 &&
-                                    reads[open_read[BLOCK_SOURCE]].issued < reads[open_read[BLOCK_SOURCE]].subs &&
-                                    !reads[open_read[BLOCK_SOURCE]].ended)) begin
-      cycle();
-      wait_cycles++;
+
+    // results and allocations still in flight can change the read, so it is checked again once
+    // the tracker has settled
+    ready = 1'b0;
+    for (int attempt = 0; attempt < 50 && !ready; attempt++) begin
+      allocs_on  = 1'b1;
+      lookups_on = 1'b1;
+      wait_cycles = 0;
+      while (wait_cycles < 20000 && !block_ready()) begin
+        cycle();
+        wait_cycles++;
+      end
+      allocs_on  = 1'b0;
+      lookups_on = 1'b0;
+      repeat (16) cycle();
+      ready = block_ready();
     end
-    allocs_on  = 1'b0;
-    lookups_on = 1'b0;
-    repeat (16) cycle();
-    if (open_read[BLOCK_SOURCE] < 0) begin
-      error("no split read in flight for the block");
+    if (!ready) begin
+      error("no split read with a sub-request in flight for the block");
       allocs_on  = 1'b1;
       lookups_on = 1'b1;
       quiet_source = -1;
@@ -1115,9 +1166,19 @@ module kntb_tracker_tb;
       end
     end
 
+    // A read with a sub-request still in flight is ended from its head, and the cancel must come
+    // before the error completion so that no further sub-request joins the read.
+    foreach (ending[i]) begin
+      if (issued_in_flight(ending[i])) begin
+        ending[i].cancel_before_end = 1'b1;
+        block_chains++;
+      end
+    end
+
     @(posedge clk);
     #0.5;
     block_purge = 1'b1;
+    block_issue = 1'b1;
     purge_request = NUM_PORTS'(1) << PORT;
     cycle();
     wait_cycles = 0;
@@ -1128,6 +1189,7 @@ module kntb_tracker_tb;
     if (!trk_ctn_purge_done) error("block purge not done");
     if (wait_cycles > 2048) error($sformatf("block purge took %0d cycles", wait_cycles));
     repeat (16) cycle();
+    block_issue = 1'b0;
     block_purge = 1'b0;
     purges++;
     foreach (ending[i]) begin
@@ -1150,6 +1212,9 @@ module kntb_tracker_tb;
     contained_reads = 0;
     purge_answers = 0;
     block_answers = 0;
+    block_chains = 0;
+    block_subs = 0;
+    block_issue = 1'b0;
     purge_finished = 1'b0;
     own_purge = 1'b0;
     block_purge = 1'b0;
@@ -1372,11 +1437,14 @@ module kntb_tracker_tb;
     $display("reads abandoned by dropped held completions %0d", abandoned_reads);
     $display("purges %0d, reads of a contained requester %0d, reads answered by the own purge %0d",
              purges, contained_reads, purge_answers);
-    $display("reads answered by the block of the own port %0d", block_answers);
+    $display("reads answered by the block of the own port %0d, with a sub-request in flight %0d",
+             block_answers, block_chains);
+    $display("sub-requests issued during the block %0d", block_subs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 3 && block_answers > 0 && contained_reads > 2 &&
-        purge_answers > 2 && late_sent > 10 && quiet_timeouts == 6 && head_next_allocs > 10) begin
+        abandoned_reads > 5 && purges == 3 && block_answers > 0 && block_chains > 0 &&
+        block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
+        quiet_timeouts == 6 && head_next_allocs > 10) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
