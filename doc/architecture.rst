@@ -1959,11 +1959,17 @@ engine waits for a cycle without a lookup.
    * - Cycle
      - Work
    * - 0
-     - accept, read the static fields at the tag's index
+     - accept, read the static fields and the entry state at the tag's index
    * - 1
-     - read the entry state, match, decide, update the entry
+     - match, decide, update the entry
    * - 2
      - ``trk_ing_result_valid`` with ``lookup`` set
+
+The entry state is registered in cycle 0 to keep the 256-way read off the decision path. Every
+write to that entry in cycle 0 (the decision of the lookup before, the engine, the sweep, an
+allocation or link, a dropped report and a promotion) is applied to the registered copy in the
+same order as to the entry, so the decision in cycle 1 sees exactly the state it would have read
+then. The tracker checker asserts that the copy equals the entry whenever a lookup is in cycle 1.
 
 A completion matches when all of the following hold:
 

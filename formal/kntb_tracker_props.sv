@@ -29,7 +29,10 @@ module kntb_tracker_props
     input logic [CREDIT_W-1:0] op_credits_q,
     input logic engine_emit,
     input logic sweep_release,
-    input logic late_release_l1
+    input logic late_release_l1,
+    input logic lookup_valid_l1,
+    input logic [INDEX_W-1:0] index_l1,
+    input kntb_trk_status_t status_l1
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -119,6 +122,11 @@ module kntb_tracker_props
 
   always_comb begin
     if (rst_n) begin
+      // the lookup's copy of its entry, read a cycle early
+      if (lookup_valid_l1) begin
+        assert (status_l1 == status_q[index_l1]);
+      end
+
       // no entry allocated twice, none offered while the free list is empty
       if (egr_trk_alloc_valid) begin
         assert (status_q[trk_egr_free_tag.index[INDEX_W-1:0]].state == TRK_FREE);
@@ -202,5 +210,8 @@ bind kntb_tracker kntb_tracker_props #(
     .op_credits_q       (op_credits_q),
     .engine_emit        (engine_emit),
     .sweep_release      (sweep_release),
-    .late_release_l1    (late_release_l1)
+    .late_release_l1    (late_release_l1),
+    .lookup_valid_l1    (lookup_valid_l1),
+    .index_l1           (index_l1),
+    .status_l1          (status_l1)
 );

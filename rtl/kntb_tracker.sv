@@ -272,6 +272,7 @@ module kntb_tracker
   // match
   index_t index_l1;
   kntb_trk_status_t status_l1;
+  kntb_trk_status_t status_lookup;
   kntb_trk_status_t successor_l1;
   logic [TRK_GEN_W-1:0] tag_generation_l1;
   logic [BC_W-1:0] span_l1;
@@ -299,7 +300,6 @@ module kntb_tracker
   logic [BC_W-1:0] remaining_next_l1;
 
   assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];
-  assign status_l1 = status_q[index_l1];
   assign successor_l1 = status_q[status_l1.successor[INDEX_W-1:0]];
   assign tag_generation_l1 = lookup_hdr_l1.tag[TAG_W-1:TRK_W];
   assign span_l1 = trk_payload_span(lookup_hdr_l1.length, lookup_hdr_l1.lower_addr[1:0]);
@@ -632,6 +632,19 @@ module kntb_tracker
       (held_valid_q && held_dropped_q && dropped_index == engine_entry_q);
 
   // entry state
+  kntb_trk_status_t alloc_status;
+
+  assign alloc_status = '{
+          state: alloc_cancelled ? TRK_QUARANTINE : TRK_ACTIVE,
+          generation: alloc_tag_q.generation,
+          source: alloc_source,
+          remaining: alloc_entry_q.sub_bytes,
+          reserve_left: alloc_reserve,
+          head: alloc_head && !alloc_cancelled,
+          chain_last: alloc_entry_q.chain_last,
+          default: '0
+      };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -639,16 +652,7 @@ module kntb_tracker
       end
     end else begin
       if (alloc_fire) begin
-        status_q[alloc_index] <= '{
-            state: alloc_cancelled ? TRK_QUARANTINE : TRK_ACTIVE,
-            generation: alloc_tag_q.generation,
-            source: alloc_source,
-            remaining: alloc_entry_q.sub_bytes,
-            reserve_left: alloc_reserve,
-            head: alloc_head && !alloc_cancelled,
-            chain_last: alloc_entry_q.chain_last,
-            default: '0
-        };
+        status_q[alloc_index] <= alloc_status;
       end
       if (alloc_links) begin
         status_q[open_tail_q[alloc_source]].has_successor <= 1'b1;
@@ -684,6 +688,58 @@ module kntb_tracker
       if (age_write) begin
         status_q[sweep_index_q].age <= age_next;
       end
+    end
+  end
+
+  // lookup read of the entry state
+  // The entry is read in the accept cycle and this cycle's writes are applied to the copy, in
+  // the order of the block above, so stage 1 starts its decision from a flop instead of a
+  // 256-way read. The checker compares the copy with the entries.
+  always_comb begin
+    status_lookup = status_q[lookup_index];
+    if (alloc_fire && alloc_index == lookup_index) begin
+      status_lookup = alloc_status;
+    end
+    if (alloc_links && open_tail_q[alloc_source] == lookup_index) begin
+      status_lookup.has_successor = 1'b1;
+      status_lookup.successor = TRK_W'(alloc_index);
+    end
+    if (index_l1 == lookup_index) begin
+      if (active_hit_l1 || late_hit_l1) begin
+        status_lookup.remaining = remaining_next_l1;
+      end
+      if (hold_l1) begin
+        status_lookup.held = status_l1.held + TRK_HELD_W'(!dropped_at_l1);
+        status_lookup.reserve_left = reserve_after_hold_l1;
+        status_lookup.errored = error_l1;
+      end
+      if (done_l1 || late_release_l1) begin
+        status_lookup.state = TRK_FREE;
+      end
+    end
+    if (engine_status_write && engine_entry_q == lookup_index) begin
+      status_lookup.state = engine_status_next.state;
+      status_lookup.head  = engine_status_next.head;
+      status_lookup.age   = engine_status_next.age;
+      status_lookup.held  = engine_status_next.held;
+    end
+    if (sweep_release && sweep_index_q == lookup_index) begin
+      status_lookup.state = TRK_FREE;
+    end
+    if (dropped_valid && !(hold_l1 && dropped_at_l1) && dropped_index == lookup_index) begin
+      status_lookup.held = dropped_held_base - 1'b1;
+    end
+    if (promote_valid && promote_index == lookup_index) begin
+      status_lookup.head = 1'b1;
+    end
+    if (age_write && sweep_index_q == lookup_index) begin
+      status_lookup.age = age_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_fire) begin
+      status_l1 <= status_lookup;
     end
   end
 

@@ -31,6 +31,9 @@ module kntb_tracker_checker
     input logic err_valid,
     input kntb_err_code_e err_code,
     input kntb_trk_status_t status_q[ENTRIES],
+    input logic lookup_valid_l1,
+    input logic [INDEX_W-1:0] index_l1,
+    input kntb_trk_status_t status_l1,
     input kntb_trk_tag_t free_fifo_q[ENTRIES],
     input logic [INDEX_W:0] free_rd_ptr_q,
     input logic [INDEX_W:0] free_wr_ptr_q,
@@ -118,6 +121,11 @@ module kntb_tracker_checker
   a_alloc_takes_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       egr_trk_alloc_valid |-> status_q[trk_egr_free_tag.index[INDEX_W-1:0]].state == TRK_FREE);
+
+  // the lookup's copy of its entry, read a cycle early
+  a_lookup_status_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid_l1 |-> status_l1 == status_q[index_l1]);
 
   a_avail_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) |trk_egr_avail |-> free_count > 0);
@@ -244,6 +252,9 @@ bind kntb_tracker kntb_tracker_checker #(
     .err_valid           (trk_regs_err.valid),
     .err_code            (trk_regs_err.code),
     .status_q            (status_q),
+    .lookup_valid_l1     (lookup_valid_l1),
+    .index_l1            (index_l1),
+    .status_l1           (status_l1),
     .free_fifo_q         (free_fifo_q),
     .free_rd_ptr_q       (free_rd_ptr_q),
     .free_wr_ptr_q       (free_wr_ptr_q),
