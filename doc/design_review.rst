@@ -120,8 +120,8 @@ README.
      - A completion stamped behind a purged posted write becomes one CA completion for its read. An internal
        interrupt write whose stamp covers a purged write is cancelled.
      - Ordering model (``make model``). ``contain_stale_register`` for the register-read completion.
-       ``containment_stale_completion`` (fails: a completion of the reset host stamped behind its purged writes
-       is delivered with status SC) and ``contain_stale_msix`` (fails: the interrupt write is delivered)
+       ``containment_stale_completion`` (a completion of the reset host stamped behind its purged writes leaves
+       as one CA) and ``contain_stale_msix`` (the interrupt write behind the purged writes is dropped)
    * - 14
      - Cells are credited against the total free count, but each bank has its own free list. With three banks
        full and one bank free, two cells per beat need two banks, one bank takes one write per cycle, and
@@ -145,9 +145,8 @@ README.
      - high
      - Blocking host x also ends every read in tracker x that has unissued sub-requests with one CA completion,
        and quarantines its outstanding entries, because x can still answer.
-     - ``stall_split_read`` (fails: the later sub-request never becomes eligible, because the buffer's split-pool
-       release count starts from an unknown value, so no stall score rises, the host is never blocked and the
-       read never completes)
+     - ``stall_split_read`` (a split read toward a host that withholds its credits ends with one CA once the
+       host is blocked), ``tracker_unit`` (the cancel of a read in flight comes before its CA)
    * - 17
      - Sub-requests cut by size alone end off the read completion boundary (a 1,024-byte read at 0x020 split at
        512 gives a sub-request ending at 0x220), and a completer with a 64-byte boundary may return 64 bytes first
