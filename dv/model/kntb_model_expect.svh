@@ -280,9 +280,10 @@ class kntb_model_item;
     return 1'b0;
   endfunction
 
-  // every remaining candidate sends its tlps to port
+  // every remaining candidate sends its tlps to port. A posted write that was partly sent when its pair was
+  // purged is not sure, because the egress frees the rest of its head.
   function bit surely_to(int port);
-    if (chosen != null) begin
+    if (chosen != null && !has_drop()) begin
       return chosen.dest == port && chosen.sends();
     end
     foreach (candidates[index]) begin

@@ -1134,7 +1134,9 @@ class kntb_ref_model;
     kntb_model_outcome found_outcome;
     kntb_model_item blocker;
     kntb_model_item nearest;
+    kntb_model_outcome drop;
     bit found_blocked;
+    bit purged;
     int dest;
 
     dest = t.port;
@@ -1175,7 +1177,7 @@ class kntb_ref_model;
           end
           break;
         end
-        if (source_blocker == null && (write.surely_to(dest) || write.chosen != null)) begin
+        if (source_blocker == null && (write.surely_to(dest) || (write.chosen != null && !write.has_drop()))) begin
           source_blocker = write;
         end
       end
@@ -1197,7 +1199,13 @@ class kntb_ref_model;
                      dest, found.serial, t.sprint(), blocker.serial, blocker.tlp.sprint()));
     end
 
+    // the purge frees the rest of a write whose first pieces left after the event, so its drop is kept
+    purged = found.has_drop() && (contained[found.source] || contained[dest] || may_block[dest]);
     choose(found, found_outcome);
+    if (purged && found_outcome.next_piece + 1 < found_outcome.pieces.size()) begin
+      drop = new(ACTION_DROP, -1, ERR_NONE);
+      add_candidate(found, drop);
+    end
     check_purged_source(found, t);
     count_pair(found.source, dest, t);
     found_outcome.pieces[found_outcome.next_piece].matched = 1'b1;

@@ -792,6 +792,62 @@ module kntb_model_selftest;
     end
   endfunction
 
+  // host 1 is contained around the first piece of its long write to host 0, which leaves before or after the
+  // event. The egress frees the rest of that head, so a later bridge completion to host 0 and a later write of
+  // the pair need not wait for it.
+  function automatic void case_contained_partial_write();
+    kntb_ref_model model;
+    kntb_tlp entry;
+    kntb_tlp write;
+    kntb_tlp read;
+    kntb_tlp reply;
+    kntb_tlp later;
+
+    // event: 0 none, 1 after the first piece, 2 before it
+    for (int event_order = 0; event_order < 3; event_order++) begin
+      model = build_model();
+      entry = request(1, TLP_MWR, BAR0_BASE + 'h1018, PEER_RID, 0, 2, 4'hF, 4'hF, HIT_BAR0, 1005, 0);
+      entry.payload = '{8'h01, 8'h50, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+      model.observe_rx(entry);
+      write = request(1, TLP_MWR, BAR4_BASE + 'h3000, PEER_RID, 0, 128, 4'hF, 4'hF, HIT_BAR4, 1010, 12);
+      model.observe_rx(write);
+      if (event_order == 2) begin
+        model.set_cycle(1015);
+        model.port_event(1);
+      end
+      model.observe_tx(write_piece(0, 64'h5000, 64, 4'hF, 4'hF, write, 0, 1020));
+      expect_clean(model, "first piece of a long write");
+      if (event_order == 1) begin
+        model.set_cycle(1030);
+        model.port_event(1);
+      end
+
+      read = request(0, TLP_MRD, BAR0_BASE, HOST_RID, 10'h031, 1, 4'hF, 4'h0, HIT_BAR0, 1100, 0);
+      model.observe_rx(read);
+      reply = completion(0, HOST_RID, 10'h031, BDF[0], CPL_SC, 4, 'h00, 1, 1110, 0);
+      reply.payload = '{8'h42, 8'h54, 8'h4E, 8'h4B};
+      model.observe_tx(reply);
+      if (event_order == 0) begin
+        expect_failure(model, "bridge completion passes the rest of a long write", "bridge completion passed");
+        model.observe_tx(write_piece(0, 64'h5100, 64, 4'hF, 4'hF, write, 256, 1120));
+        expect_clean(model, "rest of the long write");
+        check(model.idle(), "long write: idle");
+        continue;
+      end
+      expect_clean(model, "bridge completion after the purge of a partly sent write");
+
+      model.set_cycle(1200);
+      model.port_release(1);
+      later = request(1, TLP_MWR, BAR4_BASE + 'h3400, PEER_RID, 0, 1, 4'hF, 4'h0, HIT_BAR4, 1210, 40);
+      model.observe_rx(later);
+      model.observe_tx(write_piece(0, 64'h5400, 1, 4'hF, 4'h0, later, 0, 1220));
+      expect_clean(model, "write after the release passes the purged rest");
+      check(model.idle(), "purged long write: idle");
+      model.final_check();
+      expect_clean(model, "purged long write: final");
+    end
+  endfunction
+
   function automatic void case_tag_rules();
     kntb_ref_model model;
     kntb_tlp read;
@@ -1158,6 +1214,7 @@ module kntb_model_selftest;
     case_segment_write();
     case_read_passes_write();
     case_local_order();
+    case_contained_partial_write();
     case_tag_rules();
     case_payload_size();
     case_shared_bytes();
