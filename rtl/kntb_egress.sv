@@ -857,17 +857,13 @@ module kntb_egress
       mark_answered_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
-        kntb_seq_t ahead;
-        kntb_seq_t window;
         logic [BC_W+1:0] payload_bytes;
         logic error;
-        ahead = mark_stamp[source] - mark_retired_q[source];
-        window = mark_enq_q[source] - mark_retired_q[source];
         payload_bytes = (BC_W + 2)'({length_dws(mark_length[source]), 2'b00}) -
             (BC_W + 2)'(mark_lower_addr[source]);
         error = mark_status[source] != CPL_SC;
         mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !mark_order_free[source] &&
-            (ahead != '0) && (ahead <= window);
+            stamp_unmet(mark_stamp[source], mark_retired_q[source], mark_enq_q[source]);
         mark_stale_q[source] <= head_load[source][CLS_CPL] ||
             (purge_q[source] && purge_fence_q);
         mark_error_q[source] <= error;

@@ -96,27 +96,6 @@ module kntb_msix
   logic [MSIX_SLOTS-1:0] slot_hit;
   logic built_hit;
 
-  function automatic logic stamp_unmet(input kntb_seq_t stamp, input kntb_seq_t retired,
-                                       input kntb_seq_t enqueued);
-    kntb_seq_t ahead;
-    kntb_seq_t window;
-    ahead  = stamp - retired;
-    window = enqueued - retired;
-    return (ahead != '0) && (ahead <= window);
-  endfunction
-
-  function automatic logic purge_hit(input logic [NUM_PORTS-1:0] purge,
-                                     input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp,
-                                     input kntb_seq_t [NUM_PORTS-1:0] retired,
-                                     input kntb_seq_t [NUM_PORTS-1:0] enqueued);
-    logic hit;
-    hit = 1'b0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      hit = hit || (purge[source] && stamp_unmet(stamp[source], retired[source], enqueued[source]));
-    end
-    return hit;
-  endfunction
-
   always_comb begin
     for (int slot = 0; slot < MSIX_SLOTS; slot++) begin
       slot_hit[slot] = slot_valid_q[slot] && purge_hit(

@@ -513,4 +513,27 @@ package kntb_pkg;
     logic [REG_DATA_W-1:0] data;
   } kntb_msix_req_t;
 
+  // a stamp is unmet while it lies in the window of posted writes enqueued and not yet retired
+  function automatic logic stamp_unmet(input kntb_seq_t stamp, input kntb_seq_t retired,
+                                       input kntb_seq_t enqueued);
+    kntb_seq_t ahead;
+    kntb_seq_t window;
+    ahead  = stamp - retired;
+    window = enqueued - retired;
+    return (ahead != '0) && (ahead <= window);
+  endfunction
+
+  // an internal tlp is marked at a purge when its stamp for a purged port is unmet
+  function automatic logic purge_hit(input logic [NUM_PORTS-1:0] purge,
+                                     input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp,
+                                     input kntb_seq_t [NUM_PORTS-1:0] retired,
+                                     input kntb_seq_t [NUM_PORTS-1:0] enqueued);
+    logic hit;
+    hit = 1'b0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      hit = hit || (purge[source] && stamp_unmet(stamp[source], retired[source], enqueued[source]));
+    end
+    return hit;
+  endfunction
+
 endpackage
