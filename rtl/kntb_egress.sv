@@ -641,24 +641,16 @@ module kntb_egress
     stopped = open_stopped_q;
     slot_keep = '0;
 
-    // lower half
-    if (halves != '0) begin
-      slot_keep[0] = !stopped;
-      halves = halves - 1'b1;
-    end else if (xmit_tx_sop[0]) begin
-      stopped = stop_beat_q;
-      slot_keep[0] = !stopped;
-      halves = tlp_halves(xmit_tx_hdr[0].tlp_type, xmit_tx_hdr[0].length) - 1'b1;
-    end
-
-    // upper half
-    if (halves != '0) begin
-      slot_keep[1] = !stopped;
-      halves = halves - 1'b1;
-    end else if (xmit_tx_sop[1]) begin
-      stopped = stop_beat_q;
-      slot_keep[1] = !stopped;
-      halves = tlp_halves(xmit_tx_hdr[1].tlp_type, xmit_tx_hdr[1].length) - 1'b1;
+    // lower half, then upper half
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (halves != '0) begin
+        slot_keep[slot] = !stopped;
+        halves = halves - 1'b1;
+      end else if (xmit_tx_sop[slot]) begin
+        stopped = stop_beat_q;
+        slot_keep[slot] = !stopped;
+        halves = tlp_halves(xmit_tx_hdr[slot].tlp_type, xmit_tx_hdr[slot].length) - 1'b1;
+      end
     end
 
     open_halves_next = halves;
