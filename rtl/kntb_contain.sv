@@ -16,18 +16,18 @@ module kntb_contain
     input logic [NUM_PORTS-1:0] egr_ctn_stall,
     input logic [NUM_PORTS-1:0] regs_ctn_release,
 
-    // purge done pulses of every unit
-    input logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
-    input logic [NUM_PORTS-1:0] egr_ctn_purge_done,
-    input logic [NUM_PORTS-1:0] trk_ctn_purge_done,
-    input logic [NUM_PORTS-1:0] local_ctn_purge_done,
+    // purge done pulses of every unit, indexed [unit port][purged port]
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
 
     // to every slice
     output logic [NUM_PORTS-1:0] ctn_fenced,
     output logic [NUM_PORTS-1:0] ctn_unavail,
     output logic [NUM_PORTS-1:0] ctn_blocked,
     output logic [NUM_PORTS-1:0] ctn_purge,
-    output logic ctn_purge_fence,
+    output logic [NUM_PORTS-1:0] ctn_purge_fence,
 
     // register file
     output kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
@@ -44,7 +44,7 @@ module kntb_contain
   logic [NUM_PORTS-1:0] flr_q;
   logic [NUM_PORTS-1:0] stall_q;
   logic [NUM_PORTS-1:0] release_q;
-  logic [DONE_W-1:0] done_q;
+  logic [NUM_PORTS-1:0][DONE_W-1:0] done_q;
 
   logic [NUM_PORTS-1:0] event_link_down;
   logic [NUM_PORTS-1:0] event_hot_reset;
@@ -53,12 +53,8 @@ module kntb_contain
   logic [NUM_PORTS-1:0] purge_grant;
   logic [NUM_PORTS-1:0] purge_complete;
   logic [NUM_PORTS-1:0] seq_fenced;
-  logic purge_busy_q;
-  kntb_port_t purge_port_q;
-  logic [DONE_W-1:0] done_mask_q;
-  kntb_port_t round_robin_q;
-  logic grant_any;
-  kntb_port_t grant_port;
+  logic [NUM_PORTS-1:0] purge_open_q;
+  logic [NUM_PORTS-1:0][DONE_W-1:0] done_mask_q;
 
   // input registers
   // a level already present when reset ends is not an event
@@ -80,7 +76,14 @@ module kntb_contain
       flr_q <= ctl_ntb_flr;
       stall_q <= egr_ctn_stall;
       release_q <= regs_ctn_release;
-      done_q <= {local_ctn_purge_done, trk_ctn_purge_done, egr_ctn_purge_done, cbuf_ctn_purge_done};
+      for (int purged = 0; purged < NUM_PORTS; purged++) begin
+        for (int unit = 0; unit < NUM_PORTS; unit++) begin
+          done_q[purged][0*NUM_PORTS+unit] <= cbuf_ctn_purge_done[unit][purged];
+          done_q[purged][1*NUM_PORTS+unit] <= egr_ctn_purge_done[unit][purged];
+          done_q[purged][2*NUM_PORTS+unit] <= trk_ctn_purge_done[unit][purged];
+          done_q[purged][3*NUM_PORTS+unit] <= local_ctn_purge_done[unit][purged];
+        end
+      end
     end
   end
 
@@ -113,49 +116,36 @@ module kntb_contain
 
   assign ctn_fenced = seq_fenced;
 
-  // purge arbiter
-  // the done pulses do not name the port purged, so one purge runs at a time
-  always_comb begin
-    grant_any  = 1'b0;
-    grant_port = round_robin_q;
-    for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
-      if (purge_request[round_robin_q+PORT_W'(offset)]) begin
-        grant_any  = 1'b1;
-        grant_port = round_robin_q + PORT_W'(offset);
-      end
-    end
-    grant_any = grant_any && !purge_busy_q;
-  end
+  // purge grants
+  // A port is granted as soon as it asks, whatever other purges are open. Its
+  // sequencer asks again only after the open purge is complete, so no unit sees
+  // a second pulse for a port before it has answered the first.
+  assign purge_grant = purge_request & ~purge_open_q;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      purge_grant[port] = grant_any && (grant_port == PORT_W'(port));
-      purge_complete[port] = purge_busy_q && (&done_mask_q) && (purge_port_q == PORT_W'(port));
+      purge_complete[port] = purge_open_q[port] && (&done_mask_q[port]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      purge_busy_q <= 1'b0;
-      purge_port_q <= '0;
+      purge_open_q <= '0;
       done_mask_q <= '0;
-      round_robin_q <= '0;
       ctn_purge <= '0;
-      ctn_purge_fence <= 1'b0;
+      ctn_purge_fence <= '0;
     end else begin
       ctn_purge <= purge_grant;
-      if (grant_any) begin
-        purge_busy_q <= 1'b1;
-        purge_port_q <= grant_port;
-        done_mask_q <= '0;
-        round_robin_q <= grant_port + 1'b1;
-        ctn_purge_fence <= seq_fenced[grant_port];
-      end else if (purge_busy_q) begin
-        if (&done_mask_q) begin
-          purge_busy_q <= 1'b0;
-          done_mask_q  <= '0;
-        end else begin
-          done_mask_q <= done_mask_q | done_q;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (purge_grant[port]) begin
+          purge_open_q[port] <= 1'b1;
+          done_mask_q[port] <= '0;
+          ctn_purge_fence[port] <= seq_fenced[port];
+        end else if (purge_complete[port]) begin
+          purge_open_q[port] <= 1'b0;
+          done_mask_q[port] <= '0;
+        end else if (purge_open_q[port]) begin
+          done_mask_q[port] <= done_mask_q[port] | done_q[port];
         end
       end
     end

@@ -10,15 +10,15 @@ module kntb_contain_checker
 
     input logic [NUM_PORTS-1:0] ntb_ctl_flr_done,
     input logic [NUM_PORTS-1:0] regs_ctn_release,
-    input logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
-    input logic [NUM_PORTS-1:0] egr_ctn_purge_done,
-    input logic [NUM_PORTS-1:0] trk_ctn_purge_done,
-    input logic [NUM_PORTS-1:0] local_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
     input logic [NUM_PORTS-1:0] ctn_fenced,
     input logic [NUM_PORTS-1:0] ctn_unavail,
     input logic [NUM_PORTS-1:0] ctn_blocked,
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
     input kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
     input logic [NUM_PORTS-1:0] ctn_regs_event
 );
@@ -26,37 +26,39 @@ module kntb_contain_checker
   localparam int unsigned DONE_W = 4 * NUM_PORTS;
   localparam int unsigned AGE_W = $clog2(SETTLE_CYCLES + 1);
 
-  logic [DONE_W-1:0] done_in;
-  logic [DONE_W-1:0] seen_q;
-  logic purge_open_q;
-  kntb_port_t purge_port_q;
+  logic [NUM_PORTS-1:0][DONE_W-1:0] done_in;
+  logic [NUM_PORTS-1:0][DONE_W-1:0] seen_q;
+  logic [NUM_PORTS-1:0] purge_open_q;
   logic [NUM_PORTS-1:0][AGE_W-1:0] unavail_age_q;
   logic [NUM_PORTS-1:0] done_rise;
   logic [NUM_PORTS-1:0] purge_done_prev_q;
 
-  assign done_in = {
-    local_ctn_purge_done, trk_ctn_purge_done, egr_ctn_purge_done, cbuf_ctn_purge_done
-  };
+  always_comb begin
+    for (int purged = 0; purged < NUM_PORTS; purged++) begin
+      for (int unit = 0; unit < NUM_PORTS; unit++) begin
+        done_in[purged][0*NUM_PORTS+unit] = cbuf_ctn_purge_done[unit][purged];
+        done_in[purged][1*NUM_PORTS+unit] = egr_ctn_purge_done[unit][purged];
+        done_in[purged][2*NUM_PORTS+unit] = trk_ctn_purge_done[unit][purged];
+        done_in[purged][3*NUM_PORTS+unit] = local_ctn_purge_done[unit][purged];
+      end
+    end
+  end
 
-  // done pulses seen since the last purge, independent of the design's own mask
+  // done pulses seen since the last purge of each port, independent of the design's own mask
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_q <= '0;
-      purge_open_q <= 1'b0;
-      purge_port_q <= '0;
+      purge_open_q <= '0;
     end else begin
-      if (ctn_purge != '0) begin
-        seen_q <= '0;
-        purge_open_q <= 1'b1;
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          if (ctn_purge[port]) begin
-            purge_port_q <= PORT_W'(port);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (ctn_purge[port]) begin
+          seen_q[port] <= '0;
+          purge_open_q[port] <= 1'b1;
+        end else begin
+          seen_q[port] <= seen_q[port] | done_in[port];
+          if (done_rise[port]) begin
+            purge_open_q[port] <= 1'b0;
           end
-        end
-      end else begin
-        seen_q <= seen_q | done_in;
-        if (done_rise != '0) begin
-          purge_open_q <= 1'b0;
         end
       end
     end
@@ -86,7 +88,7 @@ module kntb_contain_checker
     // containment ends only after every unit answered its purge
     contained_after_every_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-      done_rise[port] |-> purge_open_q && purge_port_q == PORT_W'(port) && (&seen_q));
+      done_rise[port] |-> purge_open_q[port] && (&seen_q[port]));
 
     purge_after_settle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,26 +123,23 @@ module kntb_contain_checker
     ) && $past(
         ctn_regs_status[port].purge_done
     ));
+
+    // a second purge of a port waits for the answers to its first
+    purge_after_previous_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctn_purge[port] |-> !purge_open_q[port] || (&seen_q[port]));
+
+    done_only_in_purge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_in[port] != '0 |-> purge_open_q[port] && !ctn_purge[port]);
+
+    done_once_per_purge :
+    assert property (@(posedge clk) disable iff (!rst_n) (done_in[port] & seen_q[port]) == '0);
+
+    purge_fence_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      purge_open_q[port] && !ctn_purge[port] |-> $stable(ctn_purge_fence[port]));
   end : g_port
-
-  one_purge_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctn_purge));
-
-  purge_after_previous_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ctn_purge != '0 |-> !purge_open_q || (&seen_q));
-
-  done_only_in_purge :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    done_in != '0 |-> purge_open_q && ctn_purge == '0);
-
-  done_once_per_purge :
-  assert property (@(posedge clk) disable iff (!rst_n) (done_in & seen_q) == '0);
-
-  purge_fence_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) purge_open_q && ctn_purge == '0 |-> $stable(
-      ctn_purge_fence
-  ));
 
 endmodule
 

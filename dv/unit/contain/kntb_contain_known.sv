@@ -1,5 +1,5 @@
 bind kntb_contain kntb_known_checker #(
-    .WIDTH(6 * kntb_pkg::NUM_PORTS + $bits(kntb_pkg::kntb_ctn_status_t) * kntb_pkg::NUM_PORTS + 1)
+    .WIDTH(7 * kntb_pkg::NUM_PORTS + $bits(kntb_pkg::kntb_ctn_status_t) * kntb_pkg::NUM_PORTS)
 ) u_known (
     .clk  (clk),
     .rst_n(rst_n),

@@ -44,15 +44,15 @@ module kntb_contain_tb;
   logic [NUM_PORTS-1:0] flr_done;
   logic [NUM_PORTS-1:0] stall;
   logic [NUM_PORTS-1:0] release_pulse;
-  logic [NUM_PORTS-1:0] cbuf_done;
-  logic [NUM_PORTS-1:0] egr_done;
-  logic [NUM_PORTS-1:0] trk_done;
-  logic [NUM_PORTS-1:0] local_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_done;
   logic [NUM_PORTS-1:0] fenced;
   logic [NUM_PORTS-1:0] unavail;
   logic [NUM_PORTS-1:0] blocked;
   logic [NUM_PORTS-1:0] purge;
-  logic purge_fence;
+  logic [NUM_PORTS-1:0] purge_fence;
   kntb_ctn_status_t [NUM_PORTS-1:0] status;
   logic [NUM_PORTS-1:0] status_event;
 
@@ -90,16 +90,16 @@ module kntb_contain_tb;
   port_model_t model[NUM_PORTS];
   purge_t purges_seen[$];
 
-  // units answering a purge
+  // units answering the purges of every port independently
   int unit_delay_min = 2;
   int unit_delay_max = 40;
   int slow_unit = -1;
-  int slow_delay = 0;
-  int unit_countdown[UNITS];
-  longint last_done_cycle;
-  int dones_this_purge;
-  bit purge_open;
-  int purge_port;
+  int slow_delay[NUM_PORTS] = '{default: 0};
+  int unit_countdown[NUM_PORTS][UNITS];
+  longint last_done_cycle[NUM_PORTS];
+  int dones_this_purge[NUM_PORTS];
+  bit purge_open[NUM_PORTS];
+  longint purge_cycle[NUM_PORTS];
 
   int flr_done_seen[NUM_PORTS];
   int events_seen[NUM_PORTS];
@@ -126,27 +126,26 @@ module kntb_contain_tb;
         if (status_event[port]) events_seen[port]++;
       end
 
-      if (purge != '0) begin
-        int port;
-        port = -1;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (purge[p]) port = p;
-        end
-        check($onehot(purge), "two purge pulses in one cycle");
-        check(!purge_open, "purge while another is open");
-        check(unavail_since[port] >= 0 && cycle - unavail_since[port] >= SETTLE_CYCLES, $sformatf(
-              "purge of port %0d only %0d cycles after it became unavailable",
-              port,
-              cycle - unavail_since[port]
-              ));
-        purges_seen.push_back('{port: port, fence: purge_fence, cycle: cycle});
-        if (!purge_fence) model[port].block_purged = 1;
-        purge_open = 1;
-        purge_port = port;
-        dones_this_purge = 0;
-        for (int unit = 0; unit < UNITS; unit++) begin
-          unit_countdown[unit] = (unit == slow_unit) ? slow_delay :
-              $urandom_range(unit_delay_min, unit_delay_max);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (purge[port]) begin
+          check(!purge_open[port], $sformatf(
+                "purge of port %0d before its previous purge was answered", port));
+          check(unavail_since[port] >= 0 && cycle - unavail_since[port] >= SETTLE_CYCLES,
+                $sformatf(
+                "purge of port %0d only %0d cycles after it became unavailable",
+                port,
+                cycle - unavail_since[port]
+                ));
+          purges_seen.push_back('{port: port, fence: purge_fence[port], cycle: cycle});
+          if (!purge_fence[port]) model[port].block_purged = 1;
+          purge_open[port] = 1;
+          purge_cycle[port] = cycle;
+          dones_this_purge[port] = 0;
+          for (int unit = 0; unit < UNITS; unit++) begin
+            unit_countdown[port][unit] = (unit == slow_unit && slow_delay[port] != 0) ?
+                slow_delay[port] :
+                $urandom_range(unit_delay_min, unit_delay_max);
+          end
         end
       end
     end
@@ -157,20 +156,22 @@ module kntb_contain_tb;
     egr_done   <= '0;
     trk_done   <= '0;
     local_done <= '0;
-    if (purge_open) begin
-      for (int unit = 0; unit < UNITS; unit++) begin
-        if (unit_countdown[unit] > 0) begin
-          unit_countdown[unit]--;
-          if (unit_countdown[unit] == 0) begin
-            case (unit / NUM_PORTS)
-              0: cbuf_done[unit%NUM_PORTS] <= 1'b1;
-              1: egr_done[unit%NUM_PORTS] <= 1'b1;
-              2: trk_done[unit%NUM_PORTS] <= 1'b1;
-              default: local_done[unit%NUM_PORTS] <= 1'b1;
-            endcase
-            dones_this_purge++;
-            last_done_cycle = cycle + 1;
-            if (dones_this_purge == UNITS) purge_open = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (purge_open[port]) begin
+        for (int unit = 0; unit < UNITS; unit++) begin
+          if (unit_countdown[port][unit] > 0) begin
+            unit_countdown[port][unit]--;
+            if (unit_countdown[port][unit] == 0) begin
+              case (unit / NUM_PORTS)
+                0: cbuf_done[unit%NUM_PORTS][port] <= 1'b1;
+                1: egr_done[unit%NUM_PORTS][port] <= 1'b1;
+                2: trk_done[unit%NUM_PORTS][port] <= 1'b1;
+                default: local_done[unit%NUM_PORTS][port] <= 1'b1;
+              endcase
+              dones_this_purge[port]++;
+              last_done_cycle[port] = cycle + 1;
+              if (dones_this_purge[port] == UNITS) purge_open[port] = 0;
+            end
           end
         end
       end
@@ -182,13 +183,15 @@ module kntb_contain_tb;
     if (rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (status_event[port]) begin
-          check(!purge_open && purges_seen.size() != 0 && purges_seen[$].port == port, $sformatf(
-                "port %0d reported contained with units still purging", port));
-          check(cycle > last_done_cycle && cycle - last_done_cycle <= DONE_LATENCY, $sformatf(
-                "port %0d reported contained %0d cycles after the last done",
-                port,
-                cycle - last_done_cycle
-                ));
+          check(!purge_open[port] && purge_cycle[port] >= 0, $sformatf(
+                "port %0d reported contained with units still purging it", port));
+          check(
+              cycle > last_done_cycle[port] && cycle - last_done_cycle[port] <= DONE_LATENCY,
+              $sformatf(
+              "port %0d reported contained %0d cycles after the last done of its purge",
+              port,
+              cycle - last_done_cycle[port]
+              ));
         end
       end
     end
@@ -298,7 +301,7 @@ module kntb_contain_tb;
     quiet = 0;
     while (quiet < 2 * SETTLE_CYCLES + 8) begin
       @(negedge clk);
-      if (purge_open || purge != '0) quiet = 0;
+      if (purge_open.or() || purge != '0) quiet = 0;
       else quiet++;
     end
     for (int port = 0; port < NUM_PORTS; port++) model_settle(port);
@@ -404,9 +407,12 @@ module kntb_contain_tb;
     egr_done = '0;
     trk_done = '0;
     local_done = '0;
-    purge_open = 0;
-    last_done_cycle = 0;
-    foreach (unit_countdown[i]) unit_countdown[i] = 0;
+    foreach (purge_open[p]) begin
+      purge_open[p] = 0;
+      purge_cycle[p] = -1;
+      last_done_cycle[p] = 0;
+      foreach (unit_countdown[p][i]) unit_countdown[p][i] = 0;
+    end
     foreach (model[p]) begin
       model[p].unavail = 0;
       model[p].fenced = 0;
@@ -441,7 +447,7 @@ module kntb_contain_tb;
       end
     end
 
-    // events on two ports in the same cycle: both fenced at once, purged one after the other
+    // events on two ports in the same cycle: both fenced and purged at once
     @(negedge clk);
     link_up[1] = 1'b0;
     flr[3] = 1'b1;
@@ -454,10 +460,68 @@ module kntb_contain_tb;
     pin_restore(1);
     wait_quiet();
     compare("two ports at once");
+    check(purges_seen.size() >= 2 && purges_seen[$].cycle == purges_seen[$-1].cycle,
+          "two ports at once: the purges were not issued in the same cycle");
     pin_release(3);
     pin_release(1);
     repeat (4) @(negedge clk);
     compare("release of two ports");
+
+    // a port whose event comes during another port's purge is purged and contained
+    // without waiting for it
+    slow_unit = 9;
+    slow_delay[0] = 500;
+    pin_event(0, KIND_LINK_DOWN);
+    pin_restore(0);
+    wait_purge_of(0);
+    repeat (20) @(negedge clk);
+    pin_event(2, KIND_HOT_RESET);
+    pin_restore(2);
+    wait_purge_of(2);
+    check(purges_seen[$].cycle - unavail_since[2] <= SETTLE_CYCLES + 2, $sformatf(
+          "joining port: purge of port 2 %0d cycles after it became unavailable",
+          purges_seen[$].cycle - unavail_since[2]));
+    while (!status[2].purge_done) @(negedge clk);
+    check(purge_open[0] && !status[0].purge_done,
+          "joining port: port 2 was contained only after port 0");
+    model_settle(2);
+    wait_quiet();
+    slow_delay[0] = 0;
+    compare("port joining another port's purge");
+    pin_release(0);
+    pin_release(2);
+    repeat (4) @(negedge clk);
+    compare("release of the joining port");
+
+    // a block purge and then a fence purge of one port while another port is purged:
+    // the fence purge waits for the block purge alone
+    slow_unit = 14;
+    slow_delay[1] = 600;
+    slow_delay[3] = 200;
+    pin_event(1, KIND_FLR);
+    wait_purge_of(1);
+    @(negedge clk);
+    stall[3] = 1'b1;
+    model_stall(3);
+    wait_purge_of(3);
+    repeat (3) @(negedge clk);
+    stall[3] = 1'b0;
+    pin_event(3, KIND_LINK_DOWN);
+    pin_restore(3);
+    while (!(purges_seen[$].port == 3 && purges_seen[$].fence)) @(negedge clk);
+    check(purge_open[1], "block then fence: the fence purge of port 3 waited for port 1");
+    while (!status[3].purge_done) @(negedge clk);
+    check(purge_open[1] && !status[1].purge_done,
+          "block then fence: port 3 was contained only after port 1");
+    wait_quiet();
+    slow_unit = -1;
+    slow_delay[1] = 0;
+    slow_delay[3] = 0;
+    compare("block then fence purge next to another purge");
+    pin_release(1);
+    pin_release(3);
+    repeat (4) @(negedge clk);
+    compare("release after block then fence");
 
     // a second event while the first is settling, and a third while its purge runs
     pin_event(2, KIND_FLR);
@@ -480,8 +544,8 @@ module kntb_contain_tb;
 
     // a release before the purge is done is ignored
     pin_release(2);
-    slow_unit  = 5;
-    slow_delay = 400;
+    slow_unit = 5;
+    slow_delay[0] = 400;
     pin_event(0, KIND_HOT_RESET);
     wait_purge_of(0);
     repeat (4) @(negedge clk);
@@ -491,6 +555,7 @@ module kntb_contain_tb;
     check(!status[0].purge_done && fenced[0], "port 0 done or released while a unit still purges");
     wait_quiet();
     slow_unit = -1;
+    slow_delay[0] = 0;
     compare("release during the purge");
     pin_release(0);
     repeat (4) @(negedge clk);
