@@ -53,8 +53,8 @@ module kntb_cellbuf_checker
     input logic internal_list_valid_q,
     input logic take_internal,
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
-    input logic cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     input logic purge_busy,
     input logic [$clog2(kntb_cellbuf_pkg::SYNTH_DESCS+1)-1:0] synth_held,
     input logic egr_cbuf_split_take_valid,
@@ -231,15 +231,18 @@ module kntb_cellbuf_checker
   logic list_overwrite_q;
   logic purge_overlap_q;
   logic split_overdrawn_q;
+  logic [NUM_PORTS-1:0] purge_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_overwrite_q  <= 1'b0;
       purge_overlap_q   <= 1'b0;
+      purge_open_q      <= '0;
       split_overdrawn_q <= 1'b0;
     end else begin
       list_overwrite_q <= list_valid && internal_list_valid_q && !take_internal;
-      purge_overlap_q <= ctn_purge != '0 && purge_busy;
+      purge_overlap_q <= (ctn_purge & purge_open_q) != '0;
+      purge_open_q <= (purge_open_q & ~cbuf_ctn_purge_done) | ctn_purge;
       split_overdrawn_q <= egr_cbuf_split_take_valid
           && egr_cbuf_split_take_cells > cbuf_egr_split_room;
     end
@@ -301,15 +304,12 @@ module kntb_cellbuf_checker
   a_purge_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) !purge_overlap_q);
 
-  a_purge_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctn_purge));
-
   // queues walked by a purge answer every pop granted after the pulse empty,
   // until the purge is done; a pop is answered two cycles after its grant and
   // the pulse is registered once before the walk takes the queues
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_next;
-  logic [2:0] walk_window_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_next;
+  logic [NUM_PORTS-1:0][2:0] walk_window_q;
   logic walked_answer_q;
 
   always_comb begin
@@ -317,10 +317,10 @@ module kntb_cellbuf_checker
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (ctn_purge[port] && port != PORT) begin
-            walked_next[dest][cls] = dest == port;
-          end else if (ctn_purge[port] && ctn_purge_fence) begin
-            walked_next[dest][cls] = (dest != PORT && cls != int'(CLS_CPL))
+          if (port != PORT) begin
+            walked_next[port][dest][cls] = dest == port;
+          end else if (ctn_purge_fence[port]) begin
+            walked_next[port][dest][cls] = (dest != PORT && cls != int'(CLS_CPL))
                 || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS));
           end
         end
@@ -334,22 +334,25 @@ module kntb_cellbuf_checker
       walk_window_q <= '0;
       walked_answer_q <= 1'b0;
     end else begin
-      if (ctn_purge != '0) begin
-        walked_q <= walked_next;
-      end
-      walk_window_q <= {walk_window_q[1:0], 1'b0};
-      if (ctn_purge != '0) begin
-        walk_window_q[0] <= 1'b1;
-      end else if (cbuf_ctn_purge_done) begin
-        walk_window_q[0] <= 1'b0;
-      end else begin
-        walk_window_q[0] <= walk_window_q[0];
-      end
       walked_answer_q <= 1'b0;
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        if (walk_window_q[2] && cbuf_egr_desc_valid[client] && !cbuf_egr_desc_empty[client]
-            && walked_q[client][cbuf_egr_desc_class[client]]) begin
-          walked_answer_q <= 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (ctn_purge[port]) begin
+          walked_q[port] <= walked_next[port];
+        end
+        walk_window_q[port] <= {walk_window_q[port][1:0], 1'b0};
+        if (ctn_purge[port]) begin
+          walk_window_q[port][0] <= 1'b1;
+        end else if (cbuf_ctn_purge_done[port]) begin
+          walk_window_q[port][0] <= 1'b0;
+        end else begin
+          walk_window_q[port][0] <= walk_window_q[port][0];
+        end
+        for (int client = 0; client < NUM_PORTS; client++) begin
+          if (walk_window_q[port][2] && cbuf_egr_desc_valid[client]
+              && !cbuf_egr_desc_empty[client]
+              && walked_q[port][client][cbuf_egr_desc_class[client]]) begin
+            walked_answer_q <= 1'b1;
+          end
         end
       end
     end

@@ -10,8 +10,8 @@ module kntb_cellbuf_purge
 
     // from the containment sequencer
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
-    output logic cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
 
     // live queue state and the link of this cycle
     input logic [QUEUE_SLOTS-1:0] queue_nonempty,
@@ -46,32 +46,32 @@ module kntb_cellbuf_purge
 
   localparam logic [QUEUE_SLOTS-1:0] FIRST_QUEUE = QUEUE_SLOTS'(1);
 
-  typedef enum logic [1:0] {
-    PURGE_IDLE,
-    PURGE_WALK,
-    PURGE_DRAIN
-  } purge_state_e;
-
-  purge_state_e state_q;
   logic [NUM_PORTS-1:0] purge_q;
-  logic fence_q;
+  logic [NUM_PORTS-1:0] fence_q;
   logic pop_hold_q;
   // one-hot, so the walked queue is found without a decode
   logic [QUEUE_SLOTS-1:0] cursor_q;
-  logic answer_reads_q;
-  logic done_q;
+  logic [NUM_PORTS-1:0] done_q;
 
   // detached lists
   logic [QUEUE_SLOTS-1:0] list_live_q;
+  logic [QUEUE_SLOTS-1:0] list_answer_q;
   kntb_desc_idx_t list_head_q[NUM_QUEUES];
   kntb_desc_idx_t list_tail_q[NUM_QUEUES];
   logic step_q;
   logic step_more_q;
   kntb_desc_idx_t step_idx_q;
 
-  logic start;
-  kntb_port_t start_port;
-  logic [QUEUE_SLOTS-1:0] start_target;
+  // purges in progress
+  logic [NUM_PORTS-1:0][QUEUE_SLOTS-1:0] port_lists_q;
+  logic [NUM_PORTS-1:0] port_walk_q;
+  logic [NUM_PORTS-1:0] port_drain_q;
+  logic [NUM_PORTS-1:0] port_walked;
+  logic drain_hold;
+
+  logic [NUM_PORTS-1:0][QUEUE_SLOTS-1:0] join_target;
+  logic [QUEUE_SLOTS-1:0] answer_target;
+  logic [QUEUE_SLOTS-1:0] free_target;
   logic cursor_live;
   logic cursor_last;
   kntb_desc_idx_t cursor_tail;
@@ -81,7 +81,7 @@ module kntb_cellbuf_purge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
-      fence_q <= 1'b0;
+      fence_q <= '0;
       pop_hold_q <= 1'b0;
     end else begin
       purge_q <= ctn_purge;
@@ -90,42 +90,57 @@ module kntb_cellbuf_purge
     end
   end
 
-  // queues of the port in every other buffer; in the port's own buffer, for
-  // an event, its posted and non-posted queues and the local queue
+  // queues of a purged port in every other buffer; in the port's own buffer,
+  // for an event, its posted and non-posted queues and the local queue
   always_comb begin
-    start = purge_q != '0 && state_q == PURGE_IDLE;
-    start_port = '0;
-    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (purge_q[port]) begin
-        start_port = kntb_port_t'(port);
-      end
-    end
-    start_target = '0;
-    for (int dest = 0; dest < NUM_PORTS; dest++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (start_port != kntb_port_t'(PORT)) begin
-          start_target[dest*NUM_CLASSES+cls] = dest == int'(start_port);
-        end else if (fence_q) begin
-          start_target[dest*NUM_CLASSES+cls] = (dest != PORT && cls != int'(CLS_CPL))
-              || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS));
+    join_target = '0;
+    answer_target = '0;
+    free_target = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (port != PORT) begin
+            join_target[port][dest*NUM_CLASSES+cls] = purge_q[port] && dest == port;
+          end else begin
+            join_target[port][dest*NUM_CLASSES+cls] = purge_q[port] && fence_q[port] && (
+                (dest != PORT && cls != int'(CLS_CPL))
+                || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS)));
+          end
         end
+      end
+      if (port != PORT) begin
+        answer_target = answer_target | join_target[port];
+      end else begin
+        free_target = join_target[port];
       end
     end
   end
 
-  assign detach   = start ? start_target : '0;
+  // A queue that an earlier purge still holds detached is shared, not taken
+  // again. Its live queue is empty, because both ports are unavailable.
+  assign detach = (answer_target | free_target) & ~list_live_q;
   assign pop_hold = pop_hold_q;
 
   // a link into a queue in the cycle it is detached joins the detached list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_live_q <= '0;
+      list_answer_q <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         if (detach[queue]) begin
           list_live_q[queue] <= queue_nonempty[queue] || (link_valid && link_hit[queue]);
         end else if (walk_valid && cursor_q[queue] && walk_last) begin
           list_live_q[queue] <= 1'b0;
+        end
+      end
+
+      // reads of a port that is itself fenced are freed, not answered
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (free_target[queue]) begin
+          list_answer_q[queue] <= 1'b0;
+        end else if (detach[queue]) begin
+          list_answer_q[queue] <= answer_target[queue];
         end
       end
     end
@@ -156,9 +171,9 @@ module kntb_cellbuf_purge
 
   assign cursor_live = (cursor_q & list_live_q) != '0;
   assign cursor_last = cursor_q[NUM_QUEUES-1];
-  assign walk_valid = state_q == PURGE_WALK && cursor_live && list_free && !step_q;
+  assign walk_valid = cursor_live && list_free && !step_q && !drain_hold;
   assign walk_hit = walk_valid ? cursor_q : '0;
-  assign walk_answer_reads = answer_reads_q;
+  assign walk_answer_reads = (cursor_q & list_answer_q) != '0;
   assign walk_link_idx = step_idx_q;
   assign walk_link_read = step_more_q;
 
@@ -178,43 +193,51 @@ module kntb_cellbuf_purge
     end
   end
 
+  // the cursor goes round the queues without stopping, so a port that joins
+  // a walk in progress is covered by one pass from where the cursor stands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= PURGE_IDLE;
       cursor_q <= FIRST_QUEUE;
-      answer_reads_q <= 1'b0;
-      done_q <= 1'b0;
+    end else if (!cursor_live && !step_q) begin
+      cursor_q <= cursor_last ? FIRST_QUEUE : cursor_q << 1;
+    end
+  end
+
+  // A port is walked once none of its lists is live. It is answered when the
+  // descriptors and cells in flight have drained. The walk takes no step while
+  // a port drains, so the drain ends whatever other purges are open.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_walked[port] = port_walk_q[port] && (port_lists_q[port] & list_live_q) == '0;
+    end
+  end
+
+  assign drain_hold = port_drain_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_lists_q <= '0;
+      port_walk_q <= '0;
+      port_drain_q <= '0;
+      done_q <= '0;
     end else begin
-      done_q <= 1'b0;
-      case (state_q)
-        PURGE_IDLE: begin
-          if (start) begin
-            state_q <= PURGE_WALK;
-            cursor_q <= FIRST_QUEUE;
-            answer_reads_q <= start_port != kntb_port_t'(PORT);
-          end
+      done_q <= '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (purge_q[port]) begin
+          port_lists_q[port] <= join_target[port];
+          port_walk_q[port] <= 1'b1;
+        end else if (port_walked[port]) begin
+          port_walk_q[port] <= 1'b0;
+          port_drain_q[port] <= 1'b1;
+        end else if (port_drain_q[port] && !step_q && !internal_busy) begin
+          port_drain_q[port] <= 1'b0;
+          done_q[port] <= 1'b1;
         end
-        PURGE_WALK: begin
-          if (!cursor_live && !step_q) begin
-            if (cursor_last) begin
-              state_q <= PURGE_DRAIN;
-            end else begin
-              cursor_q <= cursor_q << 1;
-            end
-          end
-        end
-        PURGE_DRAIN: begin
-          if (!internal_busy) begin
-            state_q <= PURGE_IDLE;
-            done_q  <= 1'b1;
-          end
-        end
-        default: state_q <= PURGE_IDLE;
-      endcase
+      end
     end
   end
 
   assign cbuf_ctn_purge_done = done_q;
-  assign busy = state_q != PURGE_IDLE;
+  assign busy = list_live_q != '0 || port_walk_q != '0 || port_drain_q != '0;
 
 endmodule

@@ -43,8 +43,8 @@ module kntb_cellbuf_queues
 
     // purge
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
-    output logic cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
 
     // cells of descriptors freed inside the buffer, one list at a time

@@ -143,8 +143,8 @@ module kntb_cellbuf_tb;
   logic [CELL_CNT_W-1:0] split_return_cells;
   logic fenced;
   logic [NUM_PORTS-1:0] purge;
-  logic purge_fence;
-  logic purge_done;
+  logic [NUM_PORTS-1:0] purge_fence;
+  logic [NUM_PORTS-1:0] purge_done;
   logic [NUM_PORTS-1:0] purged_posted;
 
   kntb_cellbuf #(
@@ -1504,7 +1504,7 @@ module kntb_cellbuf_tb;
       seen_posted[dest] = 0;
     end
     purge = NUM_PORTS'(1) << target;
-    purge_fence = with_fence;
+    purge_fence = with_fence ? purge : '0;
     step();
     purge = '0;
     start = cycle;
@@ -1515,7 +1515,7 @@ module kntb_cellbuf_tb;
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         seen_posted[dest] += int'(purged_posted[dest]);
       end
-      done_count += int'(purge_done);
+      done_count += int'(purge_done[target]) + 2 * int'((purge_done & ~(NUM_PORTS'(1) << target)) != '0);
     end
     for (int dest = 0; dest < NUM_PORTS; dest++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -1560,7 +1560,7 @@ module kntb_cellbuf_tb;
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         seen_posted[dest] += int'(purged_posted[dest]);
       end
-      done_count += int'(purge_done);
+      done_count += int'(purge_done[target]) + 2 * int'((purge_done & ~(NUM_PORTS'(1) << target)) != '0);
       if (done_count > 0 && cycle - start > 16) begin
         break;
       end
@@ -1799,7 +1799,7 @@ module kntb_cellbuf_tb;
     split_return_cells = '0;
     fenced = 1'b0;
     purge = '0;
-    purge_fence = 1'b0;
+    purge_fence = '0;
     drop_valid = 1'b0;
     drop_cells_only = 1'b0;
     pop_valid = '0;
