@@ -40,7 +40,10 @@ module kntb_local
     input logic ctn_local_fenced,
     input logic [NUM_PORTS-1:0] ctn_local_purge,
     input kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
-    output logic local_ctn_purge_done
+    output logic [NUM_PORTS-1:0] local_ctn_purge_done,
+
+    // register-read completion toward the own host dropped by a purge
+    output logic local_regs_read_drop
 );
 
   localparam int unsigned REQ_W = $bits(kntb_local_req_t);
@@ -315,6 +318,7 @@ module kntb_local
 
   always_comb begin
     built.desc_idx = pending_head.desc_idx;
+    built.read = pending_head.read;
     built.tlp.hdr = '0;
     built.tlp.hdr.tlp_type = with_data ? TLP_CPLD : TLP_CPL;
     built.tlp.hdr.requester_id = pending_head.cpl.requester_id;
@@ -387,7 +391,7 @@ module kntb_local
     if (!rst_n) begin
       purge_q <= '0;
       drain_wait_q <= 1'b0;
-      local_ctn_purge_done <= 1'b0;
+      local_ctn_purge_done <= '0;
       out_valid_q <= '0;
       out_mark_q <= '0;
       out_wr_ptr_q <= '0;
@@ -399,7 +403,14 @@ module kntb_local
       end else if (drained) begin
         drain_wait_q <= 1'b0;
       end
-      local_ctn_purge_done <= (|purge_q && !own_fence_purge) || (drain_wait_q && drained);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port == PORT) begin
+          local_ctn_purge_done[port] <= (purge_q[port] && !own_fence_purge)
+              || (drain_wait_q && drained);
+        end else begin
+          local_ctn_purge_done[port] <= purge_q[port];
+        end
+      end
       out_mark_q <= out_mark_q | entry_hit;
       if (out_remove) begin
         out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
@@ -435,6 +446,29 @@ module kntb_local
   end
 
   assign local_egr_valid = out_head_valid && !fenced_q;
+
+  // read drops
+  // A read popped from the request queue while fenced and a read completion
+  // dropped at the head can meet in one cycle, so the pulses are counted out.
+  localparam int unsigned DROP_CNT_W = $clog2(2 * LOCAL_INFLIGHT + 1);
+
+  logic [DROP_CNT_W-1:0] read_drops_q;
+  logic request_read_drop;
+  logic queued_read_drop;
+
+  assign request_read_drop = req_pop && fenced_q && req_is_bar0 && !req_head.bar0.write;
+  assign queued_read_drop = out_drop && out_head.read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_drops_q <= '0;
+      local_regs_read_drop <= 1'b0;
+    end else begin
+      read_drops_q <= read_drops_q + DROP_CNT_W'(request_read_drop) + DROP_CNT_W'(queued_read_drop)
+          - DROP_CNT_W'(read_drops_q != '0);
+      local_regs_read_drop <= read_drops_q != '0;
+    end
+  end
 
   // descriptor frees, answered requests first
   logic answer_free_valid;

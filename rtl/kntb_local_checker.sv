@@ -3,7 +3,9 @@
 module kntb_local_checker
   import kntb_pkg::*;
   import kntb_local_pkg::*;
-(
+#(
+    parameter int unsigned PORT = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic local_cbuf_pop_valid,
@@ -29,7 +31,7 @@ module kntb_local_checker
     input logic regs_send,
     input logic out_head_valid,
     input logic own_fence_purge,
-    input logic local_ctn_purge_done
+    input logic [NUM_PORTS-1:0] local_ctn_purge_done
 );
 
   // pops sent and not yet answered, reads sent and not yet answered
@@ -121,14 +123,14 @@ module kntb_local_checker
       own_wait_q <= 1'b0;
     end else if (own_fence_purge) begin
       own_wait_q <= 1'b1;
-    end else if (local_ctn_purge_done) begin
+    end else if (local_ctn_purge_done[PORT]) begin
       own_wait_q <= 1'b0;
     end
   end
 
   a_own_purge_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      own_wait_q && local_ctn_purge_done |-> inflight_q == '0 && !out_head_valid);
+      own_wait_q && local_ctn_purge_done[PORT] |-> inflight_q == '0 && !out_head_valid);
 
   // a completion is marked only while its stamp keeps the egress from taking it
   a_no_pop_when_marked :
@@ -142,7 +144,9 @@ module kntb_local_checker
 
 endmodule
 
-bind kntb_local kntb_local_checker u_local_checker (
+bind kntb_local kntb_local_checker #(
+    .PORT(PORT)
+) u_local_checker (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .local_cbuf_pop_valid      (local_cbuf_pop_valid),

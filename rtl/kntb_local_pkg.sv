@@ -31,6 +31,7 @@ package kntb_local_pkg;
 
   typedef struct packed {
     kntb_desc_idx_t desc_idx;
+    logic read;
     kntb_internal_tlp_t tlp;
   } kntb_local_out_t;
 

@@ -25,7 +25,10 @@ module kntb_msix
 
   // purge of a contained or blocked port, with the posted writes the egress has retired
   input logic [NUM_PORTS-1:0] ctn_msix_purge,
-  input kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq
+  input kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq,
+
+  // interrupt write toward the own host dropped by a purge
+  output logic msix_regs_write_drop
 );
 
   localparam int unsigned SLOT_W = $clog2(MSIX_SLOTS);
@@ -150,6 +153,14 @@ module kntb_msix
   end
 
   assign msix_regs_credit = credit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_regs_write_drop <= 1'b0;
+    end else begin
+      msix_regs_write_drop <= drop;
+    end
+  end
 
   logic unused_cfg;
   assign unused_cfg = ^ctl_msix_port_cfg;

@@ -32,7 +32,8 @@ module kntb_local_tb;
   logic ctn_local_fenced;
   logic [NUM_PORTS-1:0] ctn_local_purge;
   kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq;
-  logic local_ctn_purge_done;
+  logic [NUM_PORTS-1:0] local_ctn_purge_done;
+  logic local_regs_read_drop;
 
   kntb_local #(
       .PORT(PORT)
@@ -63,7 +64,8 @@ module kntb_local_tb;
       .ctn_local_fenced          (ctn_local_fenced),
       .ctn_local_purge           (ctn_local_purge),
       .egr_local_retired_seq     (egr_local_retired_seq),
-      .local_ctn_purge_done      (local_ctn_purge_done)
+      .local_ctn_purge_done      (local_ctn_purge_done),
+      .local_regs_read_drop      (local_regs_read_drop)
   );
 
   initial begin
@@ -131,7 +133,13 @@ module kntb_local_tb;
   bit hint_history[$];
   int empty_answers;
   purge_t purges[$];
-  int purge_pending;
+  logic [NUM_PORTS-1:0] purge_pending;
+  int port_purges_sent[NUM_PORTS];
+  int port_purge_dones[NUM_PORTS];
+  int port_purge_open[NUM_PORTS];
+  int port_done_cycle[NUM_PORTS];
+  logic [NUM_PORTS-1:0] extra_purge;
+  int read_drops;
   int purges_sent;
   int purge_dones;
   int marked_answers;
@@ -144,6 +152,8 @@ module kntb_local_tb;
   int fence_dones;
   int fence_rise_cycle;
   int fence_purge_cycle;
+  int block_purge_cycle;
+  int expected_read_drops;
   int late_offers;
 
   function automatic void error(string message);
@@ -374,27 +384,39 @@ module kntb_local_tb;
     egr_local_pop = local_egr_valid && !egress_hold && $urandom_range(0, 9) < 5 &&
         all_met(local_egr_tlp.stamp);
 
-    // a purge reaches the unit's register in the cycle after it is driven
-    if (purge_pending >= 0) begin
-      purge_t purge;
-      purge.cycle = cycle_count;
-      purge.port = purge_pending;
-      purge.retired = egr_local_retired_seq[purge_pending];
-      purge.enqueued = ing_local_posted_enq_seq[purge_pending];
-      purges.push_back(purge);
-      purge_pending = -1;
+    // a purge reaches the unit's register in the cycle after it is driven; two
+    // ports may be purged in one cycle, and another port while the own one drains
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (purge_pending[port]) begin
+        purge_t purge;
+        purge.cycle = cycle_count;
+        purge.port = port;
+        purge.retired = egr_local_retired_seq[port];
+        purge.enqueued = ing_local_posted_enq_seq[port];
+        purges.push_back(purge);
+      end
     end
     ctn_local_purge = '0;
     if (own_purge) begin
-      purge_pending = PORT;
       ctn_local_purge[PORT] = 1'b1;
-      purges_sent++;
       own_purge = 1'b0;
-    end else if (purging && $urandom_range(0, 29) == 0) begin
-      purge_pending = $urandom_range(0, NUM_PORTS - 1);
-      ctn_local_purge[purge_pending] = 1'b1;
-      purges_sent++;
     end
+    ctn_local_purge |= extra_purge;
+    extra_purge = '0;
+    if (purging && $urandom_range(0, 29) == 0) begin
+      ctn_local_purge[$urandom_range(0, NUM_PORTS - 1)] = 1'b1;
+      if ($urandom_range(0, 2) == 0) ctn_local_purge[$urandom_range(0, NUM_PORTS - 1)] = 1'b1;
+    end
+    // a port is purged again only after its last purge was answered
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (ctn_local_purge[port] && port_purge_open[port] != 0) ctn_local_purge[port] = 1'b0;
+      if (ctn_local_purge[port]) begin
+        purges_sent++;
+        port_purges_sent[port]++;
+        port_purge_open[port] = 1;
+      end
+    end
+    purge_pending = ctn_local_purge;
 
     @(posedge clk);
     #0;
@@ -513,10 +535,17 @@ module kntb_local_tb;
       end
     end
 
-    if (local_ctn_purge_done) begin
-      purge_dones++;
-      if (fence_seen) fence_dones++;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (local_ctn_purge_done[port]) begin
+        if (port_purge_open[port] == 0) error($sformatf("done for port %0d with no purge open", port));
+        port_purge_open[port] = 0;
+        port_purge_dones[port]++;
+        port_done_cycle[port] = cycle_count;
+        purge_dones++;
+        if (fence_seen && port == PORT) fence_dones++;
+      end
     end
+    if (local_regs_read_drop) read_drops++;
 
     // frees
     if (local_cbuf_free_valid) begin
@@ -554,9 +583,22 @@ module kntb_local_tb;
     queued_t item;
     int idx;
 
+    // a block purge of the own port and a purge of another port in one cycle are
+    // both answered at once
+    if (read_drops != 0) error($sformatf("%0d read drops without a fence", read_drops));
+    own_purge = 1'b1;
+    extra_purge[(PORT+1)%NUM_PORTS] = 1'b1;
+    block_purge_cycle = cycle_count;
+    repeat (4) cycle();
+    if (port_done_cycle[PORT] < block_purge_cycle || port_done_cycle[PORT] > block_purge_cycle + 3 ||
+        port_done_cycle[(PORT+1)%NUM_PORTS] != port_done_cycle[PORT]) begin
+      error("a block purge next to another purge was not answered at once");
+    end
+
     egress_hold = 1'b1;
     rsp_delay = 60;
     phase_start = created;
+    expected_read_drops = 0;
     for (int n = 0; n < 5; n++) begin
       idx = 16 + n;
       desc = random_desc();
@@ -564,6 +606,7 @@ module kntb_local_tb;
       desc.tlp_type = TLP_MRD;
       desc.length = n < 3 ? 10'd16 : 10'd1;
       desc.last_be = '0;
+      if (desc.local_kind == LOCAL_BAR0) expected_read_drops++;
       owner[idx] = OWN_QUEUED;
       item.idx = kntb_desc_idx_t'(idx);
       item.desc = desc;
@@ -585,6 +628,7 @@ module kntb_local_tb;
     for (int n = 0; n < 3; n++) begin
       idx = 32 + n;
       desc = random_desc();
+      if (desc.local_kind == LOCAL_BAR0 && desc.tlp_type != TLP_MWR) expected_read_drops++;
       owner[idx] = OWN_QUEUED;
       item.idx = kntb_desc_idx_t'(idx);
       item.desc = desc;
@@ -594,9 +638,19 @@ module kntb_local_tb;
       created++;
     end
     repeat (16) cycle();
+    // the own fence purge drains while two other ports are purged and answered
     own_purge = 1'b1;
+    extra_purge[(PORT+2)%NUM_PORTS] = 1'b1;
     fence_purge_cycle = cycle_count;
-    cycle();
+    repeat (6) cycle();
+    extra_purge[(PORT+3)%NUM_PORTS] = 1'b1;
+    repeat (4) cycle();
+    if (port_done_cycle[(PORT+2)%NUM_PORTS] < fence_purge_cycle ||
+        port_done_cycle[(PORT+2)%NUM_PORTS] > fence_purge_cycle + 3 ||
+        port_done_cycle[(PORT+3)%NUM_PORTS] < fence_purge_cycle + 6) begin
+      error("a purge of another port waited for the drain of the own port");
+    end
+    if (fence_dones != 0) error("the own purge was answered with a register read outstanding");
     while (fence_dones == 0 && cycle_count < fence_purge_cycle + 500) cycle();
     if (fence_dones != 1) error("the own purge was not answered while fenced");
     if (responses.size() != 0) error("purge answered before the register read came back");
@@ -608,6 +662,9 @@ module kntb_local_tb;
     $display("fence case: %0d descriptors dropped, done %0d cycles after the purge",
              fence_frees, cycle_count - fence_purge_cycle);
     if (fence_frees != created - phase_start) error("not every request of the fence case was dropped");
+    repeat (4) cycle();
+    $display("fence case: %0d register-read drops, expected %0d", read_drops, expected_read_drops);
+    if (read_drops != expected_read_drops) error("register-read drop pulses do not match the reads dropped");
 
     // release: nothing of the old host may reach the egress
     answers = {};
@@ -655,7 +712,15 @@ module kntb_local_tb;
     egr_local_pop = 1'b0;
     ctn_local_purge = '0;
     egr_local_retired_seq = '0;
-    purge_pending = -1;
+    purge_pending = '0;
+    extra_purge = '0;
+    read_drops = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_purges_sent[port] = 0;
+      port_purge_dones[port] = 0;
+      port_purge_open[port] = 0;
+      port_done_cycle[port] = -1;
+    end
     purges_sent = 0;
     purge_dones = 0;
     marked_answers = 0;
@@ -702,6 +767,12 @@ module kntb_local_tb;
     $display("purges %0d, done pulses %0d, register reads aborted by a purge %0d", purges_sent,
              purge_dones, marked_answers);
     if (purge_dones != purges_sent) error("a purge was not answered with one done pulse");
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_purge_dones[port] != port_purges_sent[port]) begin
+        error($sformatf("port %0d: %0d purges, %0d done pulses", port, port_purges_sent[port],
+                        port_purge_dones[port]));
+      end
+    end
     if (marked_answers == 0) error("no register-read completion was aborted by a purge");
     if (errors == 0 && reg_writes > 500 && reg_reads > 500 && rejects > 500 && empty_answers > 0)
     begin

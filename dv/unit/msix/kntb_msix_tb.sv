@@ -25,8 +25,10 @@ module kntb_msix_tb;
   logic ctn_msix_fenced;
   logic [NUM_PORTS-1:0] ctn_msix_purge;
   kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq;
+  logic msix_regs_write_drop;
   logic fence_seen;
   int fenced_offers;
+  int write_drops;
 
   kntb_msix #(
     .PORT(PORT)
@@ -43,7 +45,8 @@ module kntb_msix_tb;
     .egr_msix_pop           (egr_msix_pop),
     .ctn_msix_fenced        (ctn_msix_fenced),
     .ctn_msix_purge         (ctn_msix_purge),
-    .egr_msix_retired_seq   (egr_msix_retired_seq)
+    .egr_msix_retired_seq   (egr_msix_retired_seq),
+    .msix_regs_write_drop   (msix_regs_write_drop)
   );
 
   initial clk = 1'b0;
@@ -114,6 +117,7 @@ module kntb_msix_tb;
   // the unit registers the fence, so it sees it one cycle after it is driven
   always @(posedge clk) begin
     if (fence_seen && msix_egr_valid) fenced_offers++;
+    if (rst_n && msix_regs_write_drop) write_drops++;
     fence_seen <= ctn_msix_fenced;
   end
 
@@ -121,7 +125,9 @@ module kntb_msix_tb;
   // and every slot comes back
   task automatic fence_phase();
     int popped_before;
+    int drops_before;
     popped_before = popped_count;
+    drops_before = write_drops;
     send_percent = 100;
     pop_percent = 0;
     traffic_on = 1'b1;
@@ -137,6 +143,10 @@ module kntb_msix_tb;
       fail($sformatf("fence phase: %0d slots back of %0d", slots, MSIX_SLOTS));
     if (sent.size() <= int'(MSIX_SLOTS)) fail("fence phase: too few writes dropped");
     $display("fence phase: %0d writes dropped", sent.size());
+    repeat (2) @(posedge clk);
+    if (write_drops - drops_before != sent.size())
+      fail($sformatf("fence phase: %0d drop pulses for %0d writes dropped", write_drops - drops_before,
+                     sent.size()));
     sent.delete();
     @(negedge clk);
     ctn_msix_fenced = 1'b0;
@@ -205,8 +215,10 @@ module kntb_msix_tb;
     int popped_before;
     int expected_pops;
     int dropped;
+    int drops_before;
     sent_t kept[$];
     popped_before = popped_count;
+    drops_before = write_drops;
     seq_hold = 1'b1;
     pop_percent = 0;
     traffic_on = 1'b0;
@@ -262,7 +274,86 @@ module kntb_msix_tb;
                      expected_pops));
     if (slots != int'(MSIX_SLOTS))
       fail($sformatf("purge phase: %0d slots back of %0d", slots, MSIX_SLOTS));
+    if (write_drops - drops_before != dropped)
+      fail($sformatf("purge phase: %0d drop pulses for %0d writes dropped", write_drops - drops_before,
+                     dropped));
     $display("purge phase of port %0d: %0d writes dropped", purged, dropped);
+    seq_hold = 1'b0;
+  endtask
+
+  // Two ports purged in one cycle. Port a leaves the last two writes unmet and
+  // port b the last three, so a write is dropped when either purge finds it
+  // unmet and the drops are more than either port alone gives.
+  task automatic purge_pair_phase(int port_a, int port_b, kntb_seq_t base);
+    int popped_before;
+    int expected_pops;
+    int dropped;
+    int drops_before;
+    sent_t kept[$];
+    popped_before = popped_count;
+    drops_before = write_drops;
+    seq_hold = 1'b1;
+    pop_percent = 0;
+    traffic_on = 1'b0;
+    @(negedge clk);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      ing_msix_posted_enq_seq[q] = base + 10'(5 * q);
+      egr_msix_retired_seq[q] = base + 10'(5 * q) - 10'd9;
+    end
+    ing_msix_posted_enq_seq[port_a] = base;
+    egr_msix_retired_seq[port_a] = base + 10'd1;
+    ing_msix_posted_enq_seq[port_b] = base + 10'd100;
+    egr_msix_retired_seq[port_b] = base + 10'd100;
+
+    send_request();
+    @(negedge clk);
+    ing_msix_posted_enq_seq[port_a] = base + 10'd1;
+    ing_msix_posted_enq_seq[port_b] = base + 10'd101;
+    send_request();
+    @(negedge clk);
+    ing_msix_posted_enq_seq[port_a] = base + 10'd2;
+    send_request();
+    @(negedge clk);
+    ing_msix_posted_enq_seq[port_a] = base + 10'd3;
+    repeat (3) @(posedge clk);
+
+    @(negedge clk);
+    send_now = 1'b1;
+    @(negedge clk);
+    ctn_msix_purge[port_a] = 1'b1;
+    ctn_msix_purge[port_b] = 1'b1;
+    @(negedge clk);
+    ctn_msix_purge = '0;
+    repeat (2) @(posedge clk);
+
+    @(negedge clk);
+    egr_msix_retired_seq[port_a] = ing_msix_posted_enq_seq[port_a];
+    egr_msix_retired_seq[port_b] = ing_msix_posted_enq_seq[port_b];
+    if (sent.size() != 4) fail($sformatf("pair purge: %0d writes queued", sent.size()));
+    expected_pops = 0;
+    foreach (sent[i]) begin
+      if (!model_unmet(sent[i].seq[port_a], base + 10'd1, base + 10'd3) &&
+          !model_unmet(sent[i].seq[port_b], base + 10'd100, base + 10'd101)) begin
+        kept.push_back(sent[i]);
+        expected_pops++;
+      end
+    end
+    dropped = sent.size() - expected_pops;
+    if (dropped != 3) fail($sformatf("pair purge: model drops %0d writes", dropped));
+    sent = kept;
+
+    pop_percent = 100;
+    repeat (20) @(posedge clk);
+    if (sent.size() != 0) fail($sformatf("pair purge: %0d writes not delivered", sent.size()));
+    if (popped_count - popped_before != expected_pops)
+      fail($sformatf("pair purge: %0d writes offered, expected %0d", popped_count - popped_before,
+                     expected_pops));
+    if (write_drops - drops_before != dropped)
+      fail($sformatf("pair purge: %0d drop pulses for %0d writes dropped", write_drops - drops_before,
+                     dropped));
+    if (slots != int'(MSIX_SLOTS))
+      fail($sformatf("pair purge: %0d slots back of %0d", slots, MSIX_SLOTS));
+    $display("purge of ports %0d and %0d in one cycle: %0d writes dropped", port_a, port_b, dropped);
     seq_hold = 1'b0;
   endtask
 
@@ -298,6 +389,7 @@ module kntb_msix_tb;
     seq_hold = 1'b0;
     fence_seen = 1'b0;
     fenced_offers = 0;
+    write_drops = 0;
     for (int q = 0; q < NUM_PORTS; q++) ing_msix_posted_enq_seq[q] = 10'(1000 + 7 * q);
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -312,6 +404,8 @@ module kntb_msix_tb;
     run_phase("after purge", 200, 100, 100);
     purge_phase(PORT, 10'd1022);
     run_phase("after own purge", 200, 100, 100);
+    purge_pair_phase(0, 3, 10'd700);
+    run_phase("after pair purge", 200, 100, 100);
 
     // reset in mid-traffic, then a request in the first cycle after it
     send_percent = 100;
