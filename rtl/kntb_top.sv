@@ -206,15 +206,23 @@ module kntb_top
   logic [NUM_PORTS-1:0] ctn_unavail;
   logic [NUM_PORTS-1:0] ctn_blocked;
   logic [NUM_PORTS-1:0] ctn_purge;
-  logic ctn_purge_fence;
+  logic [NUM_PORTS-1:0] ctn_purge_fence;
   kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
   logic [NUM_PORTS-1:0] ctn_regs_event;
   logic [NUM_PORTS-1:0] egr_ctn_stall;
   logic [NUM_PORTS-1:0] regs_ctn_release;
-  logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
-  logic [NUM_PORTS-1:0] egr_ctn_purge_done;
-  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
-  logic [NUM_PORTS-1:0] local_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done;
+  logic [NUM_PORTS-1:0] local_regs_read_drop;
+  logic [NUM_PORTS-1:0] msix_regs_write_drop;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_serial_purge;
+  logic [NUM_PORTS-1:0] egr_serial_fence;
+  logic [NUM_PORTS-1:0] egr_serial_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_serial_purge;
+  logic [NUM_PORTS-1:0] trk_serial_fence;
+  logic [NUM_PORTS-1:0] trk_serial_done;
   kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
 
   // statistics
@@ -476,9 +484,9 @@ module kntb_top
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
       .ctn_egr_fenced             (ctn_fenced[port]),
       .ctn_egr_unavail            (ctn_unavail),
-      .ctn_egr_purge              (ctn_purge),
-      .ctn_egr_purge_fence        (ctn_purge_fence),
-      .egr_ctn_purge_done         (egr_ctn_purge_done[port]),
+      .ctn_egr_purge              (egr_serial_purge[port]),
+      .ctn_egr_purge_fence        (egr_serial_fence[port]),
+      .egr_ctn_purge_done         (egr_serial_done[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
       .egr_stats_valid            (egr_stats_valid[port]),
       .egr_stats_source           (egr_stats_source[port]),
@@ -512,9 +520,9 @@ module kntb_top
       .ing_trk_held_cells         (ing_trk_held_cells[port]),
       .ing_trk_held_entry         (ing_trk_held_entry[port]),
       .ing_trk_held_desc          (ing_trk_held_desc[port]),
-      .ctn_purge                  (ctn_purge),
-      .ctn_purge_fence            (ctn_purge_fence),
-      .trk_ctn_purge_done         (trk_ctn_purge_done[port]),
+      .ctn_purge                  (trk_serial_purge[port]),
+      .ctn_purge_fence            (trk_serial_fence[port]),
+      .trk_ctn_purge_done         (trk_serial_done[port]),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
       .trk_regs_err               (trk_regs_err[port])
@@ -549,7 +557,8 @@ module kntb_top
       .ctn_local_fenced          (ctn_fenced[port]),
       .ctn_local_purge           (ctn_purge),
       .egr_local_retired_seq     (egr_local_retired_seq[port]),
-      .local_ctn_purge_done      (local_ctn_purge_done[port])
+      .local_ctn_purge_done      (local_ctn_purge_done[port]),
+      .local_regs_read_drop      (local_regs_read_drop[port])
     );
 
     kntb_msix #(
@@ -567,7 +576,31 @@ module kntb_top
       .egr_msix_pop           (egr_msix_pop[port]),
       .ctn_msix_fenced        (ctn_fenced[port]),
       .ctn_msix_purge         (ctn_purge),
-      .egr_msix_retired_seq   (egr_local_retired_seq[port])
+      .egr_msix_retired_seq   (egr_local_retired_seq[port]),
+      .msix_regs_write_drop   (msix_regs_write_drop[port])
+    );
+
+    // one purge at a time toward the egress and the tracker until they take concurrent purges
+    kntb_contain_serial u_egr_serial (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ctn_purge       (ctn_purge),
+      .ctn_purge_fence (ctn_purge_fence),
+      .purge_done      (egr_ctn_purge_done[port]),
+      .unit_purge      (egr_serial_purge[port]),
+      .unit_purge_fence(egr_serial_fence[port]),
+      .unit_purge_done (egr_serial_done[port])
+    );
+
+    kntb_contain_serial u_trk_serial (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ctn_purge       (ctn_purge),
+      .ctn_purge_fence (ctn_purge_fence),
+      .purge_done      (trk_ctn_purge_done[port]),
+      .unit_purge      (trk_serial_purge[port]),
+      .unit_purge_fence(trk_serial_fence[port]),
+      .unit_purge_done (trk_serial_done[port])
     );
 
   end : g_port
@@ -666,6 +699,8 @@ module kntb_top
                             egr_ret_valid,
                             egr_ret_tag,
                             egr_ret_data,
-                            egr_ret_uncorrectable};
+                            egr_ret_uncorrectable,
+                            local_regs_read_drop,
+                            msix_regs_write_drop};
 
 endmodule

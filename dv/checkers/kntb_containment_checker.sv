@@ -29,7 +29,7 @@ module kntb_containment_checker
     input logic [NUM_PORTS-1:0] ctn_fenced,
     input logic [NUM_PORTS-1:0] ctn_unavail,
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
     input kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status
 );
 
@@ -66,7 +66,7 @@ module kntb_containment_checker
 
   always_comb begin
     purge_issued = purged_q | ctn_purge;
-    fence_purge_issued = fence_purged_q | (ctn_fenced & ctn_purge & {NUM_PORTS{ctn_purge_fence}});
+    fence_purge_issued = fence_purged_q | (ctn_fenced & ctn_purge & ctn_purge_fence);
     for (int port = 0; port < NUM_PORTS; port++) begin
       contained[port] = ctn_regs_status[port].purge_done;
       done_rise[port] = ctn_regs_status[port].purge_done && !done_prev_q[port];
