@@ -143,10 +143,10 @@ unissued sub-requests is ended with one CA completion while its issued entries g
 Containment unit
 ~~~~~~~~~~~~~~~~
 
-``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and one purge arbiter. It
-registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the sixteen purge done
-pulses) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals again, so a
-change reaches the logic of a slice two cycles after the sequencer decides it.
+``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and a purge arbiter. It
+registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the done vectors of
+the sixteen units) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals
+again, so a change reaches the logic of a slice two cycles after the sequencer decides it.
 
 A falling edge of ``ctl_ntb_link_up``, a rising edge of ``ctl_ntb_hot_reset`` or a pulse of ``ctl_ntb_flr``
 is an event. The edges are taken between two registered samples, and both samples reset to the inactive level
@@ -166,23 +166,32 @@ is an event. The edges are taken between two registered samples, and both sample
      - 16 cycles have passed, so every lookup in flight has seen ``ctn_unavail[x]``
    * - Request
      - as above
-     - The arbiter grants the purge
+     - The arbiter grants the purge, in the next cycle
    * - Purge
-     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence``, then as above
-     - Every unit has returned its done pulse
+     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence[x]``, then as above
+     - Every unit has returned its done bit for x
    * - Contained
      - as above, ``purge_done`` in the status, one ``ctn_regs_event[x]`` pulse, ``ntb_ctl_flr_done[x]`` when an
        FLR is part of the cause
      - ``regs_ctn_release[x]``
 
-The done pulses (``cbuf_ctn_purge_done``, ``egr_ctn_purge_done``, ``trk_ctn_purge_done``,
-``local_ctn_purge_done``) do not name the port purged, so the arbiter runs one purge at a time. It grants
-waiting ports in round-robin order, clears a mask of sixteen done bits at the grant, and signals completion to
-the sequencer of the granted port when the mask is full. ``ctn_purge_fence`` keeps its value until the next
-grant. A unit therefore never sees a second purge before it has answered the first, and every unit answers
-every purge once, also when it has nothing to free. Events on two ports at once fence both ports in the same
-cycle and purge them one after the other, so the second port's containment can take up to the first one's
-purge time longer than the 2,048 cycles of one.
+Purges of different ports run at the same time. The arbiter grants a port in the cycle after its sequencer
+asks, whatever purges of other ports are open, so several bits of ``ctn_purge`` can be set in one cycle and a
+bit can be set while other ports are still being purged. ``ctn_purge_fence[x]`` is set at the grant of x
+(1 for a fence purge, 0 for a block purge) and keeps its value until the next grant of x.
+
+Every unit answers the purge of x on bit x of its done vector (``cbuf_ctn_purge_done``,
+``egr_ctn_purge_done``, ``trk_ctn_purge_done``, ``local_ctn_purge_done``), exactly once per pulse of
+``ctn_purge[x]``, also when it has nothing to free. Bits for several ports can pulse in one cycle. The arbiter
+keeps a mask of sixteen done bits per port, clears it at the grant and tells the sequencer of x that its purge
+is complete when the mask of x is full. A sequencer asks again only after its open purge is complete, so no
+unit sees a second pulse for x before it has answered the first. This is the case of a block purge followed
+by a fence purge of the same port.
+
+Each unit answers the purge of x within the time that a purge of x alone takes. A unit that walks a memory and
+is already walking for other ports when x joins goes on walking and covers x by one full pass from the point
+where x joined. The containment time of every port is therefore the time of its own purge, whatever the other
+ports do.
 
 The outcome of events that overlap, as the interface specification gives it, is decided in the sequencer:
 
@@ -191,18 +200,20 @@ The outcome of events that overlap, as the interface specification gives it, is 
   after it is answered in the next cycle.
 - An event on a blocked port fences it at once and clears ``ctn_blocked``. If the block purge has not been
   granted yet, the settle time starts again and a single purge with the fence follows. If it has been granted,
-  a second purge with the fence follows the first, and the port reports contained only after the second.
+  a second purge with the fence follows once every unit has answered the first, and the port reports contained
+  only after the second.
 - A stall on a port that is already unavailable is ignored. A stall that is still present when a blocked port
   is released blocks it again, so the egress is expected to clear its stall score while its host is
   unavailable.
 - A release is taken only in the contained state. A release that arrives earlier is ignored, and one that
   arrives in the same cycle as an event is ignored and the event is handled.
 
-``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record of the done pulses since the
-last purge and checks that a port reports contained only after all sixteen units answered the purge of that
-port, that a purge comes at least 16 cycles after the port became unavailable, that at most one purge is in
-progress and a unit answers it once, that ``ctn_purge_fence`` is stable during a purge, that fenced and blocked
-are exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
+``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record, per port, of the done bits
+since the last purge of that port and checks that a port reports contained only after all sixteen units
+answered its purge, that a purge comes at least 16 cycles after the port became unavailable, that a port is
+not purged again before its last purge was answered, that a unit answers each purge once and only while it is
+open, that ``ctn_purge_fence[x]`` is stable while the purge of x is open, that fenced and blocked are
+exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
 ``purge_done``, and that a port becomes available again only after a release.
 
 ``kntb_containment_checker`` is bound to ``kntb_top`` and checks the outcome of a containment across the
@@ -217,17 +228,25 @@ buffer, nothing of the posted and request classes is charged in buffer ``x``, an
 buffer ``x`` held for a split read is still held. Requests toward ``x`` that were answered with CA stay
 charged until the local unit sends the answer, so they are not checked.
 
-Every cell buffer, egress, tracker and local unit answers a purge with its own done pulse, the egresses drive
+Every cell buffer, egress, tracker and local unit answers a purge with its own done bit, the egresses drive
 ``egr_ctn_stall`` and the register file drives ``regs_ctn_release``. The purge work of each unit is described in
-its own section.
+its own section. The egresses and trackers of this build still take one purge at a time, so the top level
+places a small adapter (``kntb_contain_serial``) in front of each. It passes a purge straight through when the
+unit is idle, queues the pulses that arrive while the unit is busy, and returns each done pulse on the bit of
+the port it was issued for. Until those units take concurrent purges, the purge of one port can wait in the
+adapter for the purge of another.
 
 The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
-answering a purge once after a random delay, and keeps a reference model of every port's state, cause, purges
-and pulses. It covers each event alone on every port with its release, events on two ports in one cycle, a
-second and third event during settle and purge, an FLR on a contained port, a release during the purge with one
-unit answering 400 cycles late, an event in the cycle of a release and in the cycle after one, a stall block
-with its release, a stall still present at release, an event during the settle time, the purge and the
-contained state of a block, and 300 rounds of random events, stalls and releases.
+answering the purge of every port once after its own random delay, and keeps a reference model of every port's
+state, cause, purges and pulses. It covers each event alone on every port with its release, events on two
+ports in one cycle (both purges must be issued in the same cycle), a port whose event comes while another
+port's purge is held open by a unit 500 cycles late (its purge must follow its settle time at once and it must
+report contained first), a block purge and then a fence purge of one port while another port is purged (the
+fence purge waits for the answers to the block purge only), a second and third event during settle and purge,
+an FLR on a contained port, a release during the purge with one unit answering 400 cycles late, an event in
+the cycle of a release and in the cycle after one, a stall block with its release, a stall still present at
+release, an event during the settle time, the purge and the contained state of a block, and 300 rounds of
+random events, stalls and releases.
 
 Re-segmentation
 ---------------
@@ -768,16 +787,13 @@ cells out of the receive credits. The pool size should therefore stay well below
 Purge
 ~~~~~
 
-A purge pulse of port ``x`` is registered, and in the next cycle every queue listed below is
-detached: its head and tail move into registers of the walk and the queue is marked empty. A
-descriptor linked into such a queue in that same cycle joins the detached list. From the next
-cycle on, a client pop of a detached queue is answered empty, so no descriptor of a contained
-port reaches a client after the pulse. No client pop is granted in the detach cycle. The walk
-then frees or answers the detached lists, one descriptor at a time, ahead of every client pop.
-The containment sequencer must not start a purge before the last one is done. A descriptor
-linked into a walked queue after the detach cycle is not purged, so the queues walked must
-receive no enqueues during the walk, which the unavailability of ``x`` and the fence of its
-ingress ensure.
+The purge pulses (``ctn_purge``, one bit per port) and ``ctn_purge_fence`` are registered on entry. In the
+cycle after the pulse of port ``x``, every queue listed below for ``x`` is detached: its head and tail move
+into registers of the walk and the queue is marked empty. A descriptor linked into such a queue in that same
+cycle joins the detached list. From the next cycle on, a client pop of a detached queue is answered empty, so
+no descriptor of a contained port reaches a client after the pulse. No client pop is granted in the detach
+cycle. Several ports can join in one cycle, and a port can join while the lists of other ports are being
+walked.
 
 .. list-table:: Queues walked by the purge of port x
    :header-rows: 1
@@ -795,14 +811,28 @@ ingress ensure.
      - none
      - none
 
-A descriptor is freed like a client free, and its cells go to the cell release. The walk reads
-a descriptor only while the release holds no list waiting and no walked descriptor is still
-being read, without looking at the cells, so a purge takes two cycles per descriptor without
-cells and three per descriptor with cells or one per cell, whichever is more. The link after
-the walked descriptor is read in the cycle after the step, from a registered index. A full
-buffer is purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
-one cycle after it is freed. ``cbuf_ctn_purge_done`` pulses once every walked descriptor is
-freed or relinked and every cell has been released.
+A queue that is still detached for an earlier purge is not detached again when another port names it. It
+stays one list and counts for both ports. Its live queue is empty, because both ports are unavailable. Whether
+a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is freed, also
+if it was detached for ``x`` earlier, because its requester has been reset.
+
+The walk cursor goes round the twelve queues without stopping, one step at a time, and stays on a queue while
+its list is live. The walk frees or answers the list under the cursor, one descriptor at a time, ahead of
+every client pop. A port that joins while the walk is in progress is therefore covered by one full pass from
+the point where the cursor stands. A descriptor is freed like a client free, and its cells go to the cell
+release. The walk reads a descriptor only while the release holds no list waiting and no walked descriptor is
+still being read, without looking at the cells, so it takes two cycles per descriptor without cells and three
+per descriptor with cells or one per cell, whichever is more. The link after the walked descriptor is read in
+the cycle after the step, from a registered index. A full buffer is walked in less than 800 cycles, whatever
+number of ports its lists belong to. Every posted write freed toward ``d`` is reported on
+``cbuf_egr_purged_posted[d]`` one cycle after it is freed.
+
+Port ``x`` is walked once none of the lists it named is live. The walk then takes no step until the
+descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The
+pause lets the drain end while other ports are still being walked, so the answer to ``x`` does not wait for
+their lists. A descriptor linked into a walked queue after the detach cycle is not purged, so the queues walked
+must receive no enqueues during the walk, which the unavailability of ``x`` and the fence of its ingress
+ensure.
 
 While ``ctn_fenced`` is set the buffer grants no credits. When it falls, the credits that were
 outstanding are void, because the controller starts again from zero, so the outstanding
@@ -2371,8 +2401,9 @@ every port. MSI-X writes reach the egress through their own queue and are not co
 The internal queue is a ring with a valid and a mark bit per entry. When a purge of port ``x``
 reaches the unit (``ctn_local_purge``, registered on entry), every queued completion, and the one
 built in that cycle, whose stamp for ``x`` lies in the outstanding window of ``x`` (against the
-retire counts ``egr_local_retired_seq`` of the egress of the same port) is marked, and
-``local_ctn_purge_done`` pulses in the next cycle. A marked register-read completion with data is
+retire counts ``egr_local_retired_seq`` of the egress of the same port) is marked, and bit ``x`` of
+``local_ctn_purge_done`` pulses in the next cycle. Purges of several ports in one cycle mark every
+completion that any of them finds unmet and are answered together. A marked register-read completion with data is
 presented as a Cpl with status CA, length 0 and no data, keeping its byte count and lower address.
 Error completions stay unchanged. The mark is set exactly when the egress holds the completion
 unmet in the next cycle, so a completion is never taken in the cycle its content changes, and its
@@ -2384,8 +2415,16 @@ of the same port), the unit offers nothing to the egress and sends no register a
 internal TLP reaching the head of its queue and every request leaving its request queue is dropped
 and its descriptor freed once, as for an answered request, because the host has been reset and must
 never see a completion for a request made before the reset. A purge of the own port while it is
-fenced is answered only once no descriptor is in flight, so ``local_ctn_purge_done`` can come long
-after the purge when a register read is still outstanding.
+fenced is answered only once no descriptor is in flight, so bit ``PORT`` of ``local_ctn_purge_done``
+can come long after the purge when a register read is still outstanding. Purges of other ports that
+arrive meanwhile are answered in the next cycle as usual.
+
+Every BAR0 read of the own host that the fence keeps from its completion gives one pulse on
+``local_regs_read_drop``: a read leaving the request queue while fenced, which is never sent to the
+register file, and a register-read completion (with data or with CA after a response error) dropped
+at the head of the internal queue. Rejects and marked completions, which leave as CA, give none. The
+two drops can meet in one cycle, so the unit counts them and sends at most one pulse per cycle, from a
+flop, one to three cycles after the drop.
 
 A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
@@ -2412,12 +2451,16 @@ stamp, that each descriptor is freed exactly once and only after it is done, and
 were answered empty. It drives a purge of a random port about once in 30 cycles with retire counts
 that trail the posted counts, takes an internal TLP only when all its stamps are met, and expects a
 register-read completion to leave as a CA without data when a purge at or after its build cycle
-found its stamp unmet. Where the build cycle is not known exactly, both outcomes are accepted. It
+found its stamp unmet. About one purge in three names two ports in one cycle. Where the build cycle is not known exactly, both outcomes are accepted. It
 also checks one done pulse per purge. A final case fences the own port with a completion queued, a
 register read waiting 60 cycles for its response and three requests still in the local queue, then
 purges the port. It checks that all eight descriptors are freed once before the done pulse, that
 nothing is offered while fenced or in the 40 cycles after the fence falls, and that the unit serves
-new requests afterwards.
+new requests afterwards. Before the fence, a block purge of the own port and a purge of another port
+in one cycle must both be answered within three cycles. With the fence purge, two other ports are
+purged, one in the same cycle and one six cycles later, and each must be answered within three
+cycles while the own port still drains. The pulses on ``local_regs_read_drop`` must equal the BAR0
+reads of the fence case, and no pulse may come before the fence.
 
 Register file and partition manager
 -----------------------------------
@@ -2578,7 +2621,8 @@ same way as the internal queue of the local unit. When a purge of port ``x`` rea
 of the same port, the net the local unit takes) is marked. A marked write is never offered. It is popped at the
 head in the cycle it gets there and its slot is given back, as for a fenced drop. The egress holds a marked
 write unmet in the cycle its mark shows, so it cannot be granted while its valid falls. Writes pushed after the
-purge are not marked, and the unit sends no done pulse to containment.
+purge are not marked, and the unit sends no done pulse to containment. Every write dropped at the head,
+fenced or marked, gives one pulse on ``msix_regs_write_drop`` in the next cycle.
 
 .. list-table:: MSI-X request handshake
    :header-rows: 1
@@ -2647,7 +2691,10 @@ high word.
 resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in
 order against the requests and that each stamp lies between the posted counts at the request and at the pop. It
 also fences the port with the queue full and requests still arriving for 30 cycles, and checks that every slot
-comes back and that no dropped write is offered while fenced or after the fence falls.
+comes back and that no dropped write is offered while fenced or after the fence falls. Purges of one peer, of the
+own port and of two ports in one cycle are each run against four queued writes whose stamps the testbench sets,
+and the writes dropped must be those that any purged port finds unmet. In every phase the pulses on
+``msix_regs_write_drop`` must equal the writes dropped.
 
 Timing
 ~~~~~~

@@ -412,6 +412,17 @@ every request whose header arrives after the write response of ``CONTAIN_RELEASE
 forwarded to x. A request whose header arrived up to 64 cycles before that response may be forwarded or answered
 with CA, because the release reaches the lookup stages a few cycles after the register write executes.
 
+Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
+every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
+purges and releases of other ports in the same cycle as the event on x, during its settle time or during its
+purge. Any number of ports can be purged at the same time.
+
+Every BAR0 read of host x whose completion is never sent because x is fenced counts once in
+``PURGE_DROPS.READ_CPL`` of port x, whether it was dropped before or after its register access. Every
+interrupt write toward host x that is dropped, because x is fenced or because a purge cancelled it, counts
+once in ``PURGE_DROPS.MSIX`` of port x. A register-read completion that is sent as CA in place of its data
+counts nothing.
+
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
 contained and waits for the release in the same way.
@@ -433,8 +444,13 @@ contained and waits for the release in the same way.
    * - A stall of x while x is unavailable
      - Ignored
    * - Events on two ports at once
-     - Both are fenced in the same cycle and purged one after the other in port order from a rotating start.
-       Each reports contained when its own purge ends.
+     - Both are fenced in the same cycle and purged at the same time. Each reports contained when its own
+       purge ends, within the limits of a containment of that port alone.
+   * - An event on y while x is being contained
+     - y is purged after its own settle time, without waiting for the purge of x. Each port reports contained
+       when its own purge ends.
+   * - An event on x while x is blocked and another port is being purged
+     - As for an event on a blocked port. The fence purge of x waits only for the block purge of x.
    * - ``CONTAIN_RELEASE`` of x before x reports contained
      - Ignored. Management must write it again once ``PURGE_DONE`` is set.
    * - An event on x in the cycle in which the release of x takes effect
