@@ -1,6 +1,8 @@
 module kntb_contain_serial
   import kntb_pkg::*;
-(
+#(
+    parameter int unsigned PORT = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -23,13 +25,15 @@ module kntb_contain_serial
   logic issue;
   kntb_port_t issue_port;
 
-  // lowest waiting port first, passed through in the cycle of its pulse when idle
+  // Peers go before the own port, lowest first, so that a peer fenced in the same
+  // cycle has dropped its reads before the purge of the own port answers the rest.
+  // A purge is passed through in the cycle of its pulse when the unit is idle.
   assign waiting = pending_q | ctn_purge;
 
   always_comb begin
-    issue_port = '0;
+    issue_port = kntb_port_t'(PORT);
     for (int port = NUM_PORTS - 1; port >= 0; port--) begin
-      if (waiting[port]) begin
+      if (waiting[port] && port != PORT) begin
         issue_port = kntb_port_t'(port);
       end
     end

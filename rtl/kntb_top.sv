@@ -581,7 +581,9 @@ module kntb_top
     );
 
     // one purge at a time toward the egress and the tracker until they take concurrent purges
-    kntb_contain_serial u_egr_serial (
+    kntb_contain_serial #(
+      .PORT(port)
+    ) u_egr_serial (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .ctn_purge       (ctn_purge),
@@ -592,7 +594,9 @@ module kntb_top
       .unit_purge_done (egr_serial_done[port])
     );
 
-    kntb_contain_serial u_trk_serial (
+    kntb_contain_serial #(
+      .PORT(port)
+    ) u_trk_serial (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .ctn_purge       (ctn_purge),
