@@ -74,8 +74,8 @@ module kntb_egress
   input logic ctn_egr_fenced,
   input logic [NUM_PORTS-1:0] ctn_egr_unavail,
   input logic [NUM_PORTS-1:0] ctn_egr_purge,
-  input logic ctn_egr_purge_fence,
-  output logic egr_ctn_purge_done,
+  input logic [NUM_PORTS-1:0] ctn_egr_purge_fence,
+  output logic [NUM_PORTS-1:0] egr_ctn_purge_done,
   output logic egr_ctn_stall,
   output logic egr_stats_valid,
   output kntb_port_t egr_stats_source,
@@ -156,16 +156,14 @@ module kntb_egress
 
   logic [NUM_PORTS-1:0] unavail_q;
   logic [NUM_PORTS-1:0] purge_q;
-  logic purge_fence_q;
+  logic [NUM_PORTS-1:0] purge_fence_q;
   logic [NUM_PORTS-1:0] purge_busy_q;
   logic [NUM_PORTS-1:0] purge_active_q;
   logic [NUM_PORTS-1:0] purge_fence_held_q;
   logic [NUM_PORTS-1:0][PURGE_WAIT_W-1:0] purge_wait_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_cover;
   logic [NUM_PORTS-1:0] purge_clear;
-  logic [NUM_PORTS-1:0] purge_ready;
   logic [NUM_PORTS-1:0] purge_finish;
-  logic purge_found;
   logic own_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_empty;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
@@ -688,7 +686,7 @@ module kntb_egress
     if (!rst_n) begin
       unavail_q <= '0;
       purge_q <= '0;
-      purge_fence_q <= 1'b0;
+      purge_fence_q <= '0;
     end else begin
       unavail_q <= ctn_egr_unavail;
       purge_q <= ctn_egr_purge;
@@ -723,7 +721,6 @@ module kntb_egress
       drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port];
     end
 
-    // one done per cycle, lowest port first
     for (int port = 0; port < NUM_PORTS; port++) begin
       purge_clear[port] = 1'b1;
       for (int source = 0; source < NUM_PORTS; source++) begin
@@ -734,13 +731,7 @@ module kntb_egress
           end
         end
       end
-      purge_ready[port] = purge_busy_q[port] && (purge_wait_q[port] == '0) && purge_clear[port];
-    end
-
-    purge_found = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      purge_finish[port] = purge_ready[port] && !purge_found;
-      purge_found = purge_found | purge_ready[port];
+      purge_finish[port] = purge_busy_q[port] && (purge_wait_q[port] == '0) && purge_clear[port];
     end
   end
 
@@ -778,10 +769,10 @@ module kntb_egress
       purge_busy_q <= '0;
       purge_fence_held_q <= '0;
       purge_wait_q <= '0;
-      egr_ctn_purge_done <= 1'b0;
+      egr_ctn_purge_done <= '0;
       purge_active_q <= '0;
     end else begin
-      egr_ctn_purge_done <= |purge_finish;
+      egr_ctn_purge_done <= purge_finish;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (purge_q[port]) begin
           purge_active_q[port] <= 1'b1;
@@ -790,7 +781,7 @@ module kntb_egress
         end
         if (purge_q[port]) begin
           purge_busy_q[port] <= 1'b1;
-          purge_fence_held_q[port] <= purge_fence_q;
+          purge_fence_held_q[port] <= purge_fence_q[port];
           purge_wait_q[port] <= PURGE_WAIT_W'(PURGE_WAIT);
         end else if (purge_finish[port]) begin
           purge_busy_q[port] <= 1'b0;
@@ -815,7 +806,7 @@ module kntb_egress
       mark_enq_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (purge_q[source] && purge_fence_q && (source != PORT)) begin
+        if (purge_q[source] && purge_fence_q[source] && (source != PORT)) begin
           mark_armed_q[source] <= 1'b1;
           mark_retired_q[source] <= egr_local_retired_seq[source] + SEQ_W'(retire[source]);
           mark_enq_q[source] <= ing_egr_posted_enq_seq[source];
@@ -857,7 +848,7 @@ module kntb_egress
         mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !mark_order_free[source] &&
             stamp_unmet(mark_stamp[source], mark_retired_q[source], mark_enq_q[source]);
         mark_stale_q[source] <= head_load[source][CLS_CPL] ||
-            (purge_q[source] && purge_fence_q);
+            (purge_q[source] && purge_fence_q[source]);
         mark_error_q[source] <= error;
         mark_final_q[source] <= error || !tlp_has_data(mark_type[source]) ||
             ((BC_W + 2)'(mark_byte_count[source]) <= payload_bytes);
@@ -906,7 +897,7 @@ module kntb_egress
           mark_sent_q[source] <= 1'b1;
         end
 
-        if (purge_q[source] && purge_fence_q) begin
+        if (purge_q[source] && purge_fence_q[source]) begin
           mark_answered_read_q[source] <= '0;
         end else if (grant[source][CLS_CPL] && mark_convert[source] && !mark_final_q[source]) begin
           mark_answered_read_q[source][head_desc[source][CLS_CPL].tag] <= 1'b1;

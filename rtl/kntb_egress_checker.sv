@@ -8,7 +8,7 @@ module kntb_egress_checker
   input logic clk,
   input logic rst_n,
   input logic [NUM_PORTS-1:0] ctn_egr_purge,
-  input logic egr_ctn_purge_done,
+  input logic [NUM_PORTS-1:0] egr_ctn_purge_done,
   input logic [NUM_PORTS-1:0] unavail_q,
   input logic [NUM_PORTS-1:0] purge_q,
   input logic [NUM_PORTS-1:0] purge_busy_q,
@@ -25,9 +25,8 @@ module kntb_egress_checker
 );
 
   localparam int unsigned PURGE_LIMIT = 2048;
-  localparam int unsigned OWED_W = $clog2(NUM_PORTS + 2);
 
-  logic [OWED_W-1:0] owed_q;
+  logic [NUM_PORTS-1:0] owed_q;
   logic [NUM_PORTS-1:0] closed_q;
   logic own_closed_q;
   logic [NUM_PORTS-1:0][$clog2(PURGE_LIMIT+1)-1:0] age_q;
@@ -37,7 +36,7 @@ module kntb_egress_checker
     if (!rst_n) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + OWED_W'($countones(ctn_egr_purge)) - OWED_W'(egr_ctn_purge_done);
+      owed_q <= (owed_q | ctn_egr_purge) & ~egr_ctn_purge_done;
     end
   end
 
@@ -64,14 +63,14 @@ module kntb_egress_checker
     end
   end
 
-  // one done per purge
-  a_done_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_ctn_purge_done |-> owed_q != '0);
-
-  a_finish_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(purge_finish));
-
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    // one done per purge, and no second purge of a port before its done
+    a_done_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) egr_ctn_purge_done[port] |-> owed_q[port]);
+
+    a_purge_not_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) ctn_egr_purge[port] |-> !owed_q[port]);
+
     // a port is purged again only after its last purge was answered
     a_purge_not_busy :
     assert property (@(posedge clk) disable iff (!rst_n) purge_q[port] |-> !purge_busy_q[port]);

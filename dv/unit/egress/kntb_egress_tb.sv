@@ -75,8 +75,8 @@ module kntb_egress_tb;
   logic ctn_egr_fenced;
   logic [NUM_PORTS-1:0] ctn_egr_unavail;
   logic [NUM_PORTS-1:0] ctn_egr_purge;
-  logic ctn_egr_purge_fence;
-  logic egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0] ctn_egr_purge_fence;
+  logic [NUM_PORTS-1:0] egr_ctn_purge_done;
   logic trk_egr_cancel_valid;
   kntb_port_t trk_egr_cancel_source;
   logic [TRK_W-1:0] trk_egr_cancel_index;
@@ -341,6 +341,7 @@ module kntb_egress_tb;
   logic idx_freed_cells[NUM_PORTS][NUM_DESCS];
   logic answer_allowed;
   int purge_dones;
+  int port_dones[NUM_PORTS];
   logic [NUM_PORTS-1:0] source_closed;
   logic own_closed;
   int first_entry[int];
@@ -1548,7 +1549,12 @@ module kntb_egress_tb;
       for (int q = 0; q < NUM_PORTS; q++) if (egr_stats_stall[q]) stats_stall_cycles[q]++;
       if (ctn_egr_fenced && cycle > fence_cycle + 2 && u_dut.grant_valid)
         fail("piece granted while the port is fenced");
-      if (egr_ctn_purge_done) purge_dones++;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (egr_ctn_purge_done[q]) begin
+          purge_dones++;
+          port_dones[q]++;
+        end
+      end
       if (egr_ctn_stall && !stall_expected)
         fail("stall flag raised while the destination returned credits");
 
@@ -1791,11 +1797,10 @@ module kntb_egress_tb;
     repeat (16) @(posedge clk);
     #0.1;
     ctn_egr_purge[port] = 1'b1;
-    ctn_egr_purge_fence = fence;
+    ctn_egr_purge_fence[port] = fence;
     @(posedge clk);
     #0.1;
     ctn_egr_purge = '0;
-    ctn_egr_purge_fence = 1'b0;
   endtask
 
   task automatic wait_purge_done(input int dones_before);
@@ -2184,9 +2189,10 @@ module kntb_egress_tb;
     ctn_egr_fenced = 1'b0;
     ctn_egr_unavail = '0;
     ctn_egr_purge = '0;
-    ctn_egr_purge_fence = 1'b0;
+    ctn_egr_purge_fence = '0;
     answer_allowed = 1'b0;
     purge_dones = 0;
+    for (int q = 0; q < NUM_PORTS; q++) port_dones[q] = 0;
     source_closed = '0;
     own_closed = 1'b0;
     trk_egr_cancel_valid = 1'b0;
