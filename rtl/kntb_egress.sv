@@ -87,9 +87,6 @@ module kntb_egress
 
   import kntb_sched_pkg::*;
 
-  localparam int unsigned PURGE_WAIT = 4;
-  localparam int unsigned PURGE_WAIT_W = $clog2(PURGE_WAIT + 1);
-
   kntb_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_desc;
   kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_idx;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid;
@@ -157,51 +154,49 @@ module kntb_egress
   logic [NUM_PORTS-1:0] unavail_q;
   logic [NUM_PORTS-1:0] purge_q;
   logic [NUM_PORTS-1:0] purge_fence_q;
-  logic [NUM_PORTS-1:0] purge_busy_q;
-  logic [NUM_PORTS-1:0] purge_active_q;
-  logic [NUM_PORTS-1:0] purge_fence_held_q;
-  logic [NUM_PORTS-1:0][PURGE_WAIT_W-1:0] purge_wait_q;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_cover;
-  logic [NUM_PORTS-1:0] purge_clear;
-  logic [NUM_PORTS-1:0] purge_finish;
   logic own_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_empty;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] flush;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_grant;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] reseg_grant;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain_pop;
-  logic [NUM_PORTS-1:0] drain_free;
-  kntb_desc_idx_t [NUM_PORTS-1:0] drain_free_idx;
-  logic [NUM_PORTS-1:0] drain_free_answer;
-  logic [NUM_PORTS-1:0] drain_free_cells;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] piece_sent_q;
   logic [NUM_PORTS-1:0] xmit_free_valid;
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
   logic [NUM_PORTS-1:0] xmit_free_cells;
+  logic [NUM_PORTS-1:0] cancel_drop;
+  logic [NUM_PORTS-1:0] tail_free_valid_cpl;
+  kntb_desc_idx_t [NUM_PORTS-1:0] tail_free_idx_cpl;
 
-  logic [NUM_PORTS-1:0] mark_armed_q;
-  kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
-  kntb_seq_t [NUM_PORTS-1:0] mark_enq_q;
-  logic [NUM_PORTS-1:0][(1 << TAG_W)-1:0] mark_answered_read_q;
-  kntb_seq_t [NUM_PORTS-1:0] mark_stamp;
-  logic [NUM_PORTS-1:0] mark_order_free;
-  logic [NUM_PORTS-1:0][LEN_W-1:0] mark_length;
-  logic [NUM_PORTS-1:0][1:0] mark_lower_addr;
-  kntb_cpl_status_e [NUM_PORTS-1:0] mark_status;
-  kntb_tlp_type_e [NUM_PORTS-1:0] mark_type;
-  logic [NUM_PORTS-1:0][BC_W-1:0] mark_byte_count;
-  logic [NUM_PORTS-1:0][TAG_W-1:0] mark_tag;
-  logic [NUM_PORTS-1:0] mark_hit_q;
-  logic [NUM_PORTS-1:0] mark_stale_q;
+  logic discard_valid;
+  kntb_port_t discard_source;
+  kntb_class_e discard_class;
+  kntb_desc_t discard_desc;
+  kntb_desc_idx_t discard_idx;
+  kntb_reseg_piece_t discard_piece;
+  logic issue_load_valid;
+  kntb_port_t issue_load_source;
+  kntb_class_e issue_load_class;
+  kntb_desc_t issue_load_desc;
+  kntb_desc_idx_t issue_load_idx;
+  kntb_reseg_piece_t issue_load_piece;
+  logic issue_discard;
+
+  logic [NUM_PORTS-1:0] cpl_valid;
+  logic [NUM_PORTS-1:0] cpl_load;
+  logic [NUM_PORTS-1:0] cpl_hold;
+  logic [NUM_PORTS-1:0] cpl_empty;
+  logic [NUM_PORTS-1:0] cpl_nonempty;
+  kntb_desc_t [NUM_PORTS-1:0] cpl_desc;
+  kntb_reseg_piece_t [NUM_PORTS-1:0] cpl_piece;
+  logic [NUM_PORTS-1:0] cpl_grant;
+  logic [NUM_PORTS-1:0] cpl_pop;
+  logic [NUM_PORTS-1:0] cpl_drain_pop;
   logic [NUM_PORTS-1:0] mark_wait;
-  logic [NUM_PORTS-1:0] mark_plain;
-  logic [NUM_PORTS-1:0] mark_error_q;
-  logic [NUM_PORTS-1:0] mark_final_q;
-  logic [NUM_PORTS-1:0] mark_answered_q;
-  logic [NUM_PORTS-1:0] mark_sent_q;
   logic [NUM_PORTS-1:0] mark_convert;
   logic [NUM_PORTS-1:0] mark_drop;
+  logic [NUM_PORTS-1:0] mark_reseg_grant;
   logic grant_convert;
 
   logic xmit_tx_valid;
@@ -209,20 +204,6 @@ module kntb_egress
   logic [NUM_SLOTS-1:0] xmit_tx_sop;
   kntb_tlp_hdr_t [NUM_SLOTS-1:0] xmit_tx_hdr;
   logic xmit_tx_ready;
-  logic stop_beat_q;
-  logic [LEN_W:0] open_halves_q;
-  logic open_stopped_q;
-  logic [LEN_W:0] open_halves_next;
-  logic open_stopped_next;
-  logic [NUM_SLOTS-1:0] slot_keep;
-
-  logic cancel_valid_q;
-  kntb_port_t cancel_source_q;
-  logic [TRK_W-1:0] cancel_index_q;
-  logic [NUM_PORTS-1:0][TRK_W-1:0] first_index_q;
-  logic [NUM_PORTS-1:0] cancel_match;
-  logic [NUM_PORTS-1:0] cancel_hold_q;
-  logic [NUM_PORTS-1:0] cancel_drop;
 
   // configuration and static credit flags, registered at the boundary so no
   // grant path starts at a port
@@ -301,7 +282,7 @@ module kntb_egress
           .prefetch_reseg_load  (head_load[source][cls]),
           .prefetch_reseg_head  (head_next[source][cls]),
           .sched_reseg_advance  (head_advance[source][cls]),
-          .sched_reseg_grant    (head_grant[source][cls]),
+          .sched_reseg_grant    (reseg_grant[source][cls]),
           .sched_reseg_flush    (flush[source][cls]),
           .sched_reseg_tail_taken(tail_free[source]),
           .reseg_piece          (head_piece[source][cls]),
@@ -412,9 +393,9 @@ module kntb_egress
     end
   end
 
-  // scheduler, held while the port is fenced or purged as a destination
-  assign own_hold = purge_active_q[PORT];
-  assign sched_ready = issue_ready && !fenced_q && !own_hold;
+  // scheduler, held while the port is fenced or purged as a destination,
+  // and while the rest of a purged head waits for the issue stage
+  assign sched_ready = issue_ready && !fenced_q && !own_hold && !discard_valid;
 
   kntb_sched u_sched (
     .clk                      (clk),
@@ -456,7 +437,8 @@ module kntb_egress
 
     // A marked completion leaves as a completer abort without data. The data
     // side must not free its descriptor, because the purge drain frees it
-    // with its cells once it has been granted.
+    // with its cells once it has been granted. A joined tail is freed by the
+    // data side with its cells.
     if (grant_convert) begin
       grant_desc.tlp_type = TLP_CPL;
       grant_desc.cpl_status = CPL_CA;
@@ -469,7 +451,6 @@ module kntb_egress
       grant_piece.desc_keep = 1'b0;
       grant_piece.join_cells = '0;
       grant_piece.join_dws = '0;
-      grant_piece.join_free = 1'b0;
       grant_piece.join_poisoned = 1'b0;
     end
   end
@@ -482,6 +463,8 @@ module kntb_egress
         head_pop[source][cls] = (head_grant[source][cls] && head_piece[source][cls].last) ||
             drain_pop[source][cls] || head_absorb[source][cls];
         head_advance[source][cls] = head_grant[source][cls] && !head_piece[source][cls].last;
+        reseg_grant[source][cls] = head_grant[source][cls] ||
+            ((cls == int'(CLS_CPL)) && mark_reseg_grant[source]);
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
     end
@@ -555,7 +538,7 @@ module kntb_egress
       egr_stats_bytes  <= '0;
       egr_stats_stall  <= '0;
     end else begin
-      egr_stats_valid  <= piece_taken;
+      egr_stats_valid  <= piece_taken && !issue_discard;
       egr_stats_source <= issue_piece.source;
       egr_stats_bytes  <= '0;
       if (piece_taken && tlp_has_data(issue_piece.hdr.tlp_type)) begin
@@ -567,18 +550,25 @@ module kntb_egress
     end
   end
 
-  // final header
+  // final header, of the granted piece or the rest of a purged head
+  assign issue_load_valid = grant_valid || discard_valid;
+  assign issue_load_source = discard_valid ? discard_source : grant_source;
+  assign issue_load_class = discard_valid ? discard_class : grant_class;
+  assign issue_load_desc = discard_valid ? discard_desc : grant_desc;
+  assign issue_load_idx = discard_valid ? discard_idx : grant_idx;
+  assign issue_load_piece = discard_valid ? discard_piece : grant_piece;
+
   kntb_reseg_issue u_issue (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ctl_issue_port_cfg  (ctl_egr_port_cfg),
-    .sched_issue_valid   (grant_valid),
-    .sched_issue_source  (grant_source),
-    .sched_issue_class   (grant_class),
+    .sched_issue_valid   (issue_load_valid),
+    .sched_issue_source  (issue_load_source),
+    .sched_issue_class   (issue_load_class),
     .sched_issue_internal(grant_internal),
-    .head_issue_desc     (grant_desc),
-    .head_issue_idx      (grant_idx),
-    .head_issue_piece    (grant_piece),
+    .head_issue_desc     (issue_load_desc),
+    .head_issue_idx      (issue_load_idx),
+    .head_issue_piece    (issue_load_piece),
     .local_issue_tlp     (internal_tlp),
     .trk_issue_tag       (trk_egr_free_tag),
     .issue_sched_ready   (issue_ready),
@@ -617,266 +607,123 @@ module kntb_egress
     .xmit_regs_err              (egr_regs_err)
   );
 
-  // transmit stop of a fenced port
-  // Pieces granted before the fence can wait in the data side for their
-  // cells for tens of cycles. Every TLP that starts in a beat loaded while
-  // the port is fenced is therefore removed from the beat here, and a beat
-  // left empty is taken from the data side without being sent. The TLP in
-  // progress is finished. The decision is taken when the data side loads a
-  // beat, so a beat that is waiting for ready is never changed.
-  function automatic logic [LEN_W:0] tlp_halves(input kntb_tlp_type_e tlp_type,
-                                                input logic [LEN_W-1:0] length);
-    if (!tlp_has_data(tlp_type)) begin
-      return (LEN_W + 1)'(1);
-    end
-    return (length_dws(length) + (LEN_W + 1)'(7)) >> 3;
-  endfunction
+  // transmit stop and discarded pieces
+  kntb_egress_stop u_stop (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctn_stop_fenced   (fenced_q),
+    .issue_stop_load   (issue_load_valid && issue_ready),
+    .issue_stop_discard(discard_valid),
+    .issue_stop_take   (piece_taken),
+    .stop_issue_discard(issue_discard),
+    .xmit_tx_valid     (xmit_tx_valid),
+    .xmit_tx_data      (xmit_tx_data),
+    .xmit_tx_sop       (xmit_tx_sop),
+    .xmit_tx_hdr       (xmit_tx_hdr),
+    .xmit_tx_ready     (xmit_tx_ready),
+    .ntb_ctl_tx_valid  (ntb_ctl_tx_valid),
+    .ntb_ctl_tx_data   (ntb_ctl_tx_data),
+    .ntb_ctl_tx_sop    (ntb_ctl_tx_sop),
+    .ntb_ctl_tx_hdr    (ntb_ctl_tx_hdr),
+    .ctl_ntb_tx_ready  (ctl_ntb_tx_ready)
+  );
 
-  always_comb begin
-    logic [LEN_W:0] halves;
-    logic stopped;
-    halves = open_halves_q;
-    stopped = open_stopped_q;
-    slot_keep = '0;
+  // purges, cancels and buffer frees
+  kntb_egress_purge #(
+      .PORT(PORT)
+  ) u_purge (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ctn_egr_unavail           (ctn_egr_unavail),
+    .ctn_egr_purge             (ctn_egr_purge),
+    .ctn_egr_purge_fence       (ctn_egr_purge_fence),
+    .egr_ctn_purge_done        (egr_ctn_purge_done),
+    .purge_unavail             (unavail_q),
+    .purge_pulse               (purge_q),
+    .purge_fence               (purge_fence_q),
+    .purge_own_hold            (own_hold),
+    .head_purge_valid          (head_valid),
+    .head_purge_desc           (head_desc),
+    .head_purge_idx            (head_idx),
+    .head_purge_piece          (head_piece),
+    .head_purge_empty          (class_empty),
+    .head_purge_tail_held      (tail_held),
+    .head_purge_tail_free_valid(tail_free_valid_cpl),
+    .head_purge_tail_free_idx  (tail_free_idx_cpl),
+    .sched_purge_grant         (grant),
+    .sched_purge_advance       (head_advance),
+    .sched_purge_pop           (head_pop),
+    .mark_purge_drop           (mark_drop),
+    .purge_drain               (drain),
+    .purge_flush               (flush),
+    .purge_drain_pop           (drain_pop),
+    .purge_tail_free           (tail_free),
+    .trk_egr_free_tag          (trk_egr_free_tag),
+    .trk_egr_cancel_valid      (trk_egr_cancel_valid),
+    .trk_egr_cancel_source     (trk_egr_cancel_source),
+    .trk_egr_cancel_index      (trk_egr_cancel_index),
+    .purge_cancel_drop         (cancel_drop),
+    .issue_purge_ready         (issue_ready),
+    .purge_discard_valid       (discard_valid),
+    .purge_discard_source      (discard_source),
+    .purge_discard_class       (discard_class),
+    .purge_discard_desc        (discard_desc),
+    .purge_discard_idx         (discard_idx),
+    .purge_discard_piece       (discard_piece),
+    .xmit_purge_free_valid     (xmit_free_valid),
+    .xmit_purge_free_idx       (xmit_free_idx),
+    .xmit_purge_free_answer    (xmit_free_answer),
+    .xmit_purge_free_cells     (xmit_free_cells),
+    .egr_cbuf_free_valid       (egr_cbuf_free_valid),
+    .egr_cbuf_free_idx         (egr_cbuf_free_idx),
+    .egr_cbuf_free_answer      (egr_cbuf_free_answer),
+    .egr_cbuf_free_cells       (egr_cbuf_free_cells)
+  );
 
-    // lower half, then upper half
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (halves != '0) begin
-        slot_keep[slot] = !stopped;
-        halves = halves - 1'b1;
-      end else if (xmit_tx_sop[slot]) begin
-        stopped = stop_beat_q;
-        slot_keep[slot] = !stopped;
-        halves = tlp_halves(xmit_tx_hdr[slot].tlp_type, xmit_tx_hdr[slot].length) - 1'b1;
-      end
-    end
-
-    open_halves_next = halves;
-    open_stopped_next = stopped;
-  end
-
-  assign ntb_ctl_tx_valid = xmit_tx_valid && (slot_keep != '0);
-  assign ntb_ctl_tx_data = {
-    slot_keep[1] ? xmit_tx_data[DATA_W-1:DATA_W/2] : (DATA_W / 2)'(0),
-    slot_keep[0] ? xmit_tx_data[DATA_W/2-1:0] : (DATA_W / 2)'(0)
-  };
-  assign ntb_ctl_tx_sop = xmit_tx_sop & slot_keep;
-  assign ntb_ctl_tx_hdr[0] = slot_keep[0] ? xmit_tx_hdr[0] : '0;
-  assign ntb_ctl_tx_hdr[1] = slot_keep[1] ? xmit_tx_hdr[1] : '0;
-  assign xmit_tx_ready = ctl_ntb_tx_ready || (slot_keep == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_beat_q <= 1'b0;
-      open_halves_q <= '0;
-      open_stopped_q <= 1'b0;
-    end else begin
-      if (!xmit_tx_valid || xmit_tx_ready) begin
-        stop_beat_q <= fenced_q;
-      end
-      if (xmit_tx_valid && xmit_tx_ready) begin
-        open_halves_q <= open_halves_next;
-        open_stopped_q <= open_stopped_next;
-      end
-    end
-  end
-
-  // purge inputs
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unavail_q <= '0;
-      purge_q <= '0;
-      purge_fence_q <= '0;
-    end else begin
-      unavail_q <= ctn_egr_unavail;
-      purge_q <= ctn_egr_purge;
-      purge_fence_q <= ctn_egr_purge_fence;
-    end
-  end
-
-  // heads each purge covers
-  // A purge of this port drops the heads of every source. A fence purge of
-  // a peer drops its posted and non-posted heads, and its completions stay.
-  // Covered heads are dropped until the port is available again, so a late
-  // descriptor is freed rather than sent.
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          purge_cover[port][source][cls] = (source != PORT) &&
-              ((port == PORT) || (purge_fence_held_q[port] && (source == port) &&
-              (cls != int'(CLS_CPL))));
-        end
-      end
-    end
-
-    flush = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (purge_active_q[port]) begin
-        flush = flush | purge_cover[port];
-      end
-    end
-    drain = flush;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port];
-    end
-
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      purge_clear[port] = 1'b1;
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (purge_cover[port][source][cls] &&
-              (!class_empty[source][cls] || tail_held[source][cls])) begin
-            purge_clear[port] = 1'b0;
-          end
-        end
-      end
-      purge_finish[port] = purge_busy_q[port] && (purge_wait_q[port] == '0) && purge_clear[port];
-    end
-  end
-
-  // One covered head per source is freed per cycle, in a cycle in which the
-  // data side frees nothing there. The wait lets pops that were in flight at
-  // the purge reach the prefetch count before it is trusted to be empty. A
-  // read whose first sub-request has left is freed without an answer,
-  // because the tracker answers it. A head with data of which no piece was
-  // granted is freed with its cells, as none of them has been read. One with
-  // pieces granted is freed without, and its unread cells are lost.
-  always_comb begin
-    drain_pop = '0;
-    drain_free = '0;
-    drain_free_idx = '0;
-    drain_free_answer = '0;
-    drain_free_cells = '0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
-        if ((drain[source][cls] || ((cls == int'(CLS_NP)) && cancel_drop[source])) &&
-            head_valid[source][cls] && !xmit_free_valid[source]) begin
-          drain_pop[source] = '0;
-          drain_pop[source][cls] = 1'b1;
-          drain_free[source] = 1'b1;
-          drain_free_idx[source] = head_idx[source][cls];
-          drain_free_answer[source] = (cls == int'(CLS_NP)) && head_piece[source][cls].chain_first;
-          drain_free_cells[source] = !piece_sent_q[source][cls] &&
-              tlp_has_data(head_desc[source][cls].tlp_type);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      purge_busy_q <= '0;
-      purge_fence_held_q <= '0;
-      purge_wait_q <= '0;
-      egr_ctn_purge_done <= '0;
-      purge_active_q <= '0;
-    end else begin
-      egr_ctn_purge_done <= purge_finish;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (purge_q[port]) begin
-          purge_active_q[port] <= 1'b1;
-        end else if (!unavail_q[port] && !purge_busy_q[port]) begin
-          purge_active_q[port] <= 1'b0;
-        end
-        if (purge_q[port]) begin
-          purge_busy_q[port] <= 1'b1;
-          purge_fence_held_q[port] <= purge_fence_q[port];
-          purge_wait_q[port] <= PURGE_WAIT_W'(PURGE_WAIT);
-        end else if (purge_finish[port]) begin
-          purge_busy_q[port] <= 1'b0;
-        end else if (purge_wait_q[port] != '0) begin
-          purge_wait_q[port] <= purge_wait_q[port] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // stale completions of a fenced peer
-  // The outstanding window of the peer is latched at its fence purge, with a
-  // write granted in that cycle counted and before any purged write reaches
-  // the retire count. A completion head whose stamp lies in that window waited
-  // for a purged write and is marked. The mark is worked out from the
-  // registered head, so while the peer is armed a new head, and every head in
-  // the cycle after the latch, waits one cycle for its mark.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_armed_q <= '0;
-      mark_retired_q <= '0;
-      mark_enq_q <= '0;
-    end else begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        if (purge_q[source] && purge_fence_q[source] && (source != PORT)) begin
-          mark_armed_q[source] <= 1'b1;
-          mark_retired_q[source] <= egr_local_retired_seq[source] + SEQ_W'(retire[source]);
-          mark_enq_q[source] <= ing_egr_posted_enq_seq[source];
-        end else if (!unavail_q[source]) begin
-          mark_armed_q[source] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // fields of the completion head
+  // completion heads of a fenced peer
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      mark_stamp[source] = head_desc[source][CLS_CPL].stamp;
-      mark_order_free[source] = head_desc[source][CLS_CPL].order_free;
-      mark_length[source] = head_desc[source][CLS_CPL].length;
-      mark_lower_addr[source] = head_desc[source][CLS_CPL].lower_addr[1:0];
-      mark_status[source] = head_desc[source][CLS_CPL].cpl_status;
-      mark_type[source] = head_desc[source][CLS_CPL].tlp_type;
-      mark_byte_count[source] = head_desc[source][CLS_CPL].byte_count;
-      mark_tag[source] = head_desc[source][CLS_CPL].tag;
+      cpl_valid[source] = head_valid[source][CLS_CPL];
+      cpl_load[source] = head_load[source][CLS_CPL];
+      cpl_hold[source] = head_hold[source][CLS_CPL];
+      cpl_empty[source] = class_empty[source][CLS_CPL];
+      cpl_nonempty[source] = cbuf_egr_voq_nonempty[source][CLS_CPL];
+      cpl_desc[source] = head_desc[source][CLS_CPL];
+      cpl_piece[source] = head_piece[source][CLS_CPL];
+      cpl_grant[source] = grant[source][CLS_CPL];
+      cpl_pop[source] = head_pop[source][CLS_CPL];
+      cpl_drain_pop[source] = drain_pop[source][CLS_CPL];
+      tail_free_valid_cpl[source] = tail_free_valid[source][CLS_CPL];
+      tail_free_idx_cpl[source] = tail_free_idx[source][CLS_CPL];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_hit_q <= '0;
-      mark_stale_q <= '0;
-      mark_error_q <= '0;
-      mark_final_q <= '0;
-      mark_answered_q <= '0;
-    end else begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        logic [BC_W+1:0] payload_bytes;
-        logic error;
-        payload_bytes = (BC_W + 2)'({length_dws(mark_length[source]), 2'b00}) -
-            (BC_W + 2)'(mark_lower_addr[source]);
-        error = mark_status[source] != CPL_SC;
-        mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !mark_order_free[source] &&
-            stamp_unmet(mark_stamp[source], mark_retired_q[source], mark_enq_q[source]);
-        mark_stale_q[source] <= head_load[source][CLS_CPL] ||
-            (purge_q[source] && purge_fence_q[source]);
-        mark_error_q[source] <= error;
-        mark_final_q[source] <= error || !tlp_has_data(mark_type[source]) ||
-            ((BC_W + 2)'(mark_byte_count[source]) <= payload_bytes);
-        mark_answered_q[source] <= mark_answered_read_q[source][mark_tag[source]];
-      end
-    end
-  end
-
-  // The first marked completion of a read leaves as one completer abort with
-  // its own byte count and lower address, and every later one of that read
-  // is dropped. Its read is remembered by tag until the final completion of
-  // the read is dropped. An error completion that is the first marked one of
-  // its read is sent unchanged. A head already sent as an abort is dropped
-  // also after the release, so it never leaves a second time. A head that
-  // joins a held tail of its read is sent as it is, because dropping it
-  // would strand the tail in the tail store.
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
-      mark_plain[source] = head_piece[source][CLS_CPL].join_cells == '0;
-      mark_drop[source] = head_valid[source][CLS_CPL] && (mark_sent_q[source] ||
-          (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
-          mark_answered_q[source] && mark_plain[source] && !head_hold[source][CLS_CPL]));
-      mark_convert[source] = head_valid[source][CLS_CPL] && mark_armed_q[source] &&
-          !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
-          !mark_sent_q[source] && !mark_error_q[source] && mark_plain[source];
-    end
-  end
+  kntb_egress_mark #(
+      .PORT(PORT)
+  ) u_mark (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .purge_mark_pulse      (purge_q),
+    .purge_mark_fence      (purge_fence_q),
+    .purge_mark_unavail    (unavail_q),
+    .order_mark_retired    (egr_local_retired_seq),
+    .sched_mark_retire     (retire),
+    .ing_egr_posted_enq_seq(ing_egr_posted_enq_seq),
+    .head_mark_valid       (cpl_valid),
+    .head_mark_load        (cpl_load),
+    .head_mark_hold        (cpl_hold),
+    .head_mark_empty       (cpl_empty),
+    .cbuf_mark_nonempty    (cpl_nonempty),
+    .head_mark_desc        (cpl_desc),
+    .head_mark_piece       (cpl_piece),
+    .sched_mark_grant      (cpl_grant),
+    .sched_mark_pop        (cpl_pop),
+    .purge_mark_drain_pop  (cpl_drain_pop),
+    .mark_wait             (mark_wait),
+    .mark_convert          (mark_convert),
+    .mark_drop             (mark_drop),
+    .mark_reseg_grant      (mark_reseg_grant)
+  );
 
   always_comb begin
     grant_convert = 1'b0;
@@ -884,110 +731,4 @@ module kntb_egress
       grant_convert = grant_convert | (grant[source][CLS_CPL] && mark_convert[source]);
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_sent_q <= '0;
-      mark_answered_read_q <= '0;
-    end else begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        if (head_pop[source][CLS_CPL]) begin
-          mark_sent_q[source] <= 1'b0;
-        end else if (grant[source][CLS_CPL] && mark_convert[source]) begin
-          mark_sent_q[source] <= 1'b1;
-        end
-
-        if (purge_q[source] && purge_fence_q[source]) begin
-          mark_answered_read_q[source] <= '0;
-        end else if (grant[source][CLS_CPL] && mark_convert[source] && !mark_final_q[source]) begin
-          mark_answered_read_q[source][head_desc[source][CLS_CPL].tag] <= 1'b1;
-        end else if (drain_pop[source][CLS_CPL] && mark_drop[source] && mark_answered_q[source] &&
-                     mark_final_q[source]) begin
-          mark_answered_read_q[source][head_desc[source][CLS_CPL].tag] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // tracker cancel of a split read
-  // The tracker names a read by the entry of its first sub-request. The
-  // read is dropped only while it is still the non-posted head of its source
-  // with sub-requests left, and it stays masked until its free finds a cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cancel_valid_q <= 1'b0;
-      cancel_source_q <= '0;
-      cancel_index_q <= '0;
-      first_index_q <= '0;
-      cancel_hold_q <= '0;
-    end else begin
-      cancel_valid_q <= trk_egr_cancel_valid;
-      cancel_source_q <= trk_egr_cancel_source;
-      cancel_index_q <= trk_egr_cancel_index;
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        if (grant[source][CLS_NP] && head_piece[source][CLS_NP].chain_first) begin
-          first_index_q[source] <= trk_egr_free_tag.index;
-        end
-        cancel_hold_q[source] <= cancel_drop[source] && !drain_pop[source][CLS_NP];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      cancel_match[source] = cancel_valid_q && (cancel_source_q == kntb_port_t'(source)) &&
-          (source != PORT) && head_valid[source][CLS_NP] &&
-          !head_piece[source][CLS_NP].chain_first && (first_index_q[source] == cancel_index_q);
-      cancel_drop[source] = cancel_match[source] || cancel_hold_q[source];
-    end
-  end
-
-  // heads with a piece granted
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      piece_sent_q <= '0;
-    end else begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (head_pop[source][cls]) begin
-            piece_sent_q[source][cls] <= 1'b0;
-          end else if (head_advance[source][cls]) begin
-            piece_sent_q[source][cls] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Held completion tails of a purged destination are freed when nothing else
-  // frees. A tail descriptor keeps every cell through its reads, so the
-  // buffer frees its cells with it.
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      tail_free[source] = tail_free_valid[source][CLS_CPL] && !xmit_free_valid[source] &&
-          !drain_free[source];
-    end
-  end
-
-  // buffer frees from the data side and the purge, merged into one flop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_cbuf_free_valid <= '0;
-      egr_cbuf_free_idx <= '0;
-      egr_cbuf_free_answer <= '0;
-      egr_cbuf_free_cells <= '0;
-    end else begin
-      egr_cbuf_free_valid <= xmit_free_valid | drain_free | tail_free;
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        egr_cbuf_free_idx[source] <= xmit_free_valid[source] ? xmit_free_idx[source] :
-            drain_free[source] ? drain_free_idx[source] : tail_free_idx[source][CLS_CPL];
-        egr_cbuf_free_answer[source] <= xmit_free_valid[source] ? xmit_free_answer[source] :
-            (drain_free_answer[source] && own_hold);
-        egr_cbuf_free_cells[source] <= xmit_free_valid[source] ? xmit_free_cells[source] :
-            drain_free[source] ? (drain_free_cells[source] &&
-            !(drain_free_answer[source] && own_hold)) : tail_free[source];
-      end
-    end
-  end
-
 endmodule

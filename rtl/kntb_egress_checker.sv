@@ -14,14 +14,12 @@ module kntb_egress_checker
   input logic [NUM_PORTS-1:0] purge_busy_q,
   input logic [NUM_PORTS-1:0] purge_fence_held_q,
   input logic [NUM_PORTS-1:0] purge_finish,
-  input logic grant_valid,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant,
   input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
   input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
   input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
-  input logic [NUM_PORTS-1:0] mark_armed_q,
-  input logic [NUM_PORTS-1:0] mark_convert,
-  input logic [NUM_PORTS-1:0] mark_drop
+  input logic discard_valid_q,
+  input logic issue_purge_ready
 );
 
   localparam int unsigned PURGE_LIMIT = 2048;
@@ -87,22 +85,18 @@ module kntb_egress_checker
     a_free_cells_plain :
     assert property (@(posedge clk) disable iff (!rst_n)
         egr_cbuf_free_cells[port] |-> egr_cbuf_free_valid[port] && !egr_cbuf_free_answer[port]);
-
-    // aborts only while armed by a fence purge of that peer, and a dropped head is never granted
-    a_mark_armed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mark_convert[port] |-> mark_armed_q[port] && (port != PORT));
-
-    a_mark_drop_not_granted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mark_drop[port] |-> !grant[port][CLS_CPL]);
-
-    a_mark_one_kind :
-    assert property (@(posedge clk) disable iff (!rst_n) !(mark_convert[port] && mark_drop[port]));
   end
 
   a_own_port_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) own_closed_q |-> !grant_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) own_closed_q |-> grant == '0);
+
+  // the rest of a purged head never waits on a grant
+  a_discard_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_valid_q |-> grant == '0);
+
+  a_discard_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard_valid_q && !issue_purge_ready |=> discard_valid_q);
 
   c_peer_purge :
   cover property (@(posedge clk) disable iff (!rst_n) |(purge_finish & ~(NUM_PORTS'(1) << PORT)));
@@ -110,20 +104,15 @@ module kntb_egress_checker
   c_own_purge :
   cover property (@(posedge clk) disable iff (!rst_n) purge_finish[PORT]);
 
-  logic [NUM_PORTS-1:0] convert_grant;
+  c_concurrent_purge :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(purge_busy_q) > 1);
 
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      convert_grant[port] = grant[port][CLS_CPL] && mark_convert[port];
-    end
-  end
-
-  c_mark_convert :
-  cover property (@(posedge clk) disable iff (!rst_n) |convert_grant);
+  c_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) discard_valid_q);
 
 endmodule
 
-bind kntb_egress kntb_egress_checker #(
+bind kntb_egress_purge kntb_egress_checker #(
     .PORT(PORT)
 ) u_egress_checker (
   .clk                 (clk),
@@ -135,12 +124,10 @@ bind kntb_egress kntb_egress_checker #(
   .purge_busy_q        (purge_busy_q),
   .purge_fence_held_q  (purge_fence_held_q),
   .purge_finish        (purge_finish),
-  .grant_valid         (grant_valid),
-  .grant               (grant),
+  .grant               (sched_purge_grant),
   .egr_cbuf_free_valid (egr_cbuf_free_valid),
   .egr_cbuf_free_answer(egr_cbuf_free_answer),
   .egr_cbuf_free_cells (egr_cbuf_free_cells),
-  .mark_armed_q        (mark_armed_q),
-  .mark_convert        (mark_convert),
-  .mark_drop           (mark_drop)
+  .discard_valid_q     (discard_valid_q),
+  .issue_purge_ready   (issue_purge_ready)
 );

@@ -41,6 +41,9 @@ rtl/kntb_reseg_issue.sv
 rtl/kntb_egress_xmit_reader.sv
 rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
+rtl/kntb_egress_stop.sv
+rtl/kntb_egress_purge.sv
+rtl/kntb_egress_mark.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_engine.sv

@@ -341,6 +341,7 @@ module kntb_egress_tb;
   logic idx_freed_cells[NUM_PORTS][NUM_DESCS];
   logic answer_allowed;
   int purge_dones;
+  int discards_taken;
   int port_dones[NUM_PORTS];
   logic [NUM_PORTS-1:0] source_closed;
   logic own_closed;
@@ -661,8 +662,8 @@ module kntb_egress_tb;
       if (hdr.tlp_type != TLP_CPL || hdr.cpl_status != CPL_CA || hdr.length != '0 ||
           hdr.tag != tlp.desc.tag || hdr.byte_count != tlp.desc.byte_count ||
           hdr.lower_addr != tlp.desc.lower_addr)
-        fail($sformatf("stale completion %0d not sent as a completer abort with its own counts",
-                       serial));
+        fail($sformatf("stale completion %0d not sent as a completer abort with its own counts (type %0d status %0d len %0d tag %0d/%0d bc %0d/%0d la %0d/%0d)",
+                       serial, hdr.tlp_type, hdr.cpl_status, hdr.length, hdr.tag, tlp.desc.tag, hdr.byte_count, tlp.desc.byte_count, hdr.lower_addr, tlp.desc.lower_addr));
       stale_convert.delete(key);
       stale_converted++;
       pieces_sent++;
@@ -1398,7 +1399,9 @@ module kntb_egress_tb;
       cycle++;
 
       // pieces toward the data side, then the transmit port
-      if (u_dut.issue_valid && u_dut.xmit_ready) begin
+      // the rest of a purged head is read by the data side and never sent
+      if (u_dut.issue_valid && u_dut.xmit_ready && u_dut.issue_discard) discards_taken++;
+      if (u_dut.issue_valid && u_dut.xmit_ready && !u_dut.issue_discard) begin
         check_issue(u_dut.issue_piece);
         pieces_taken++;
       end
@@ -1878,12 +1881,15 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
-  // the last completion enqueued, made part of a read named by its tag
+  // the last completion enqueued, made part of a read named by its requester
+  // ID and tag; a read key of -1 keeps the completion's own requester ID
   task automatic restamp_completion(input int source, input int tag, input int byte_count,
-                                    input kntb_cpl_status_e status, output int key);
+                                    input kntb_cpl_status_e status, input int read_key,
+                                    output int key);
     kntb_desc_t desc;
     desc = voq[source][CLS_CPL][$];
     key = id_of(source, int'(desc.requester_id[13:0]));
+    if (read_key >= 0) desc.requester_id = {2'(source), 14'(read_key % 65536)};
     desc.tag = TAG_W'(tag);
     desc.byte_count = BC_W'(byte_count);
     desc.lower_addr = '0;
@@ -1901,15 +1907,31 @@ module kntb_egress_tb;
   // Completions of source 2 stamped behind its posted writes when it is
   // fenced. The first of a read leaves as a completer abort without data,
   // a later one of the same read is dropped with its cells, and an error
-  // completion that is the first of its read leaves unchanged.
-  task automatic stale_phase();
-    int keys[4];
+  // completion that is the first of its read leaves unchanged. Two reads
+  // carry one tag under two requester IDs. With an early release the peer is
+  // available again while the marked completions still wait for credits,
+  // and a completion that follows a new posted write leaves as data.
+  task automatic stale_phase(input logic release_early);
+    int keys[6];
+    int fresh;
     int dropped;
     int start;
     int dones;
+    int stale_before;
+    int fill;
+    stale_before = stale_converted;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
     #0.1;
-    for (int n = 0; n < 40; n++) begin
+    // enough traffic of source 1 to use up every credit already given
+    fill = 40;
+    for (int c = 0; c < NUM_CLASSES && release_early; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 120) fill = 120;
+    for (int n = 0; n < fill; n++) begin
       enqueue(1, CLS_P, 16, 1'b0);
       enqueue(1, CLS_CPL, 8, 1'b1);
     end
@@ -1919,15 +1941,20 @@ module kntb_egress_tb;
     data_completions = 1'b1;
     // whole 128-byte blocks, so that no completion keeps a tail to join
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 100, 256, CPL_SC, keys[0]);
+    restamp_completion(2, 100, 256, CPL_SC, -1, keys[0]);
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 100, 128, CPL_SC, keys[1]);
+    restamp_completion(2, 100, 256, CPL_SC, -1, keys[4]);
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 200, 48, CPL_CA, keys[2]);
+    restamp_completion(2, 100, 128, CPL_SC, keys[0], keys[1]);
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 300, 128, CPL_SC, keys[3]);
+    restamp_completion(2, 200, 48, CPL_CA, -1, keys[2]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 100, 128, CPL_SC, keys[4], keys[5]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 300, 128, CPL_SC, -1, keys[3]);
     data_completions = 1'b0;
     stale_convert[keys[0]] = 1'b1;
+    stale_convert[keys[4]] = 1'b1;
     stale_convert[keys[3]] = 1'b1;
     repeat (100) @(posedge clk);
     #0.1;
@@ -1939,18 +1966,33 @@ module kntb_egress_tb;
     walk_queue(2, CLS_P);
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
+    if (release_early) begin
+      ctn_egr_unavail[2] = 1'b0;
+      repeat (40) @(posedge clk);
+      #0.1;
+      enqueue(2, CLS_P, 16, 1'b0);
+      fresh = serial_next;
+      enqueue(2, CLS_CPL, 8, 1'b0);
+      repeat (40) @(posedge clk);
+      #0.1;
+    end
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
-    start = cycle;
-    while (idx_busy[2][by_id[keys[1]].idx] && cycle - start < 2000) @(posedge clk);
-    if (idx_busy[2][by_id[keys[1]].idx]) fail("later stale completion of a read never dropped");
-    else if (!idx_freed_cells[2][by_id[keys[1]].idx])
-      fail("dropped stale completion freed without its cells");
-    by_id.delete(keys[1]);
-    outstanding--;
+    foreach (keys[i]) begin
+      if (i != 1 && i != 5) continue;
+      start = cycle;
+      while (idx_busy[2][by_id[keys[i]].idx] && cycle - start < 2000) @(posedge clk);
+      if (idx_busy[2][by_id[keys[i]].idx]) fail("later stale completion of a read never dropped");
+      else if (!idx_freed_cells[2][by_id[keys[i]].idx])
+        fail("dropped stale completion freed without its cells");
+      by_id.delete(keys[i]);
+      outstanding--;
+    end
     wait_drain(20000);
     if (stale_convert.size() != 0) fail("stale completion not answered");
-    $display("stale completions sent as completer aborts: %0d", stale_converted);
-    if (stale_converted != 2) fail("stale completions were not marked");
+    $display("stale completions sent as completer aborts: %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 3) fail("stale completions were not marked");
+    if (release_early && by_id.exists(id_of(2, fresh)))
+      fail("completion after the release was not sent");
     ctn_egr_unavail[2] = 1'b0;
     repeat (4) @(posedge clk);
   endtask
@@ -1961,6 +2003,7 @@ module kntb_egress_tb;
   task automatic contain_own_phase();
     int start;
     int freed;
+    int dones;
     stall_expected = 1'b1;
     regs_egr_cfg.port[PORT].stall_threshold = 16'd200;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
@@ -1985,6 +2028,7 @@ module kntb_egress_tb;
     end
     #0.1;
     answer_allowed = 1'b1;
+    dones = purge_dones;
     ctn_egr_purge[PORT] = 1'b1;
     @(posedge clk);
     #0.1;
@@ -1994,7 +2038,7 @@ module kntb_egress_tb;
       walk_queue(q, CLS_NP);
       walk_queue(q, CLS_CPL);
     end
-    wait_purge_done(2);
+    wait_purge_done(dones);
     settle_purged(4'b1110, 1'b1, freed);
     $display("purge of the own port freed %0d prefetched heads", freed);
     if (freed == 0) fail("no prefetched head was purged");
@@ -2192,6 +2236,7 @@ module kntb_egress_tb;
     ctn_egr_purge_fence = '0;
     answer_allowed = 1'b0;
     purge_dones = 0;
+    discards_taken = 0;
     for (int q = 0; q < NUM_PORTS; q++) port_dones[q] = 0;
     source_closed = '0;
     own_closed = 1'b0;
@@ -2318,7 +2363,7 @@ module kntb_egress_tb;
     check_stats();
     purge_phase();
     contain_peer_phase();
-    stale_phase();
+    stale_phase(1'b0);
     contain_own_phase();
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
@@ -2371,6 +2416,8 @@ module kntb_egress_tb;
 
     prefetch_fill_phase();
     cancel_phase();
+    check_stats();
+    stale_phase(1'b1);
     check_stats();
     join_phase(JOIN_ROUNDS);
     check_stats();

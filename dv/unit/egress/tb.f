@@ -16,8 +16,12 @@ rtl/kntb_sched_stall.sv
 rtl/kntb_egress_xmit_reader.sv
 rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
+rtl/kntb_egress_stop.sv
+rtl/kntb_egress_purge.sv
+rtl/kntb_egress_mark.sv
 rtl/kntb_egress.sv
 rtl/kntb_egress_checker.sv
+rtl/kntb_egress_mark_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv

@@ -1,0 +1,217 @@
+module kntb_egress_mark
+  import kntb_pkg::*;
+  import kntb_sched_pkg::*;
+#(
+  parameter int unsigned PORT = 0
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic [NUM_PORTS-1:0] purge_mark_pulse,
+  input logic [NUM_PORTS-1:0] purge_mark_fence,
+  input logic [NUM_PORTS-1:0] purge_mark_unavail,
+  input kntb_seq_t [NUM_PORTS-1:0] order_mark_retired,
+  input logic [NUM_PORTS-1:0] sched_mark_retire,
+  input kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+
+  // completion head of every peer source
+  input logic [NUM_PORTS-1:0] head_mark_valid,
+  input logic [NUM_PORTS-1:0] head_mark_load,
+  input logic [NUM_PORTS-1:0] head_mark_hold,
+  input logic [NUM_PORTS-1:0] head_mark_empty,
+  input logic [NUM_PORTS-1:0] cbuf_mark_nonempty,
+  input kntb_desc_t [NUM_PORTS-1:0] head_mark_desc,
+  input kntb_reseg_piece_t [NUM_PORTS-1:0] head_mark_piece,
+  input logic [NUM_PORTS-1:0] sched_mark_grant,
+  input logic [NUM_PORTS-1:0] sched_mark_pop,
+  input logic [NUM_PORTS-1:0] purge_mark_drain_pop,
+
+  output logic [NUM_PORTS-1:0] mark_wait,
+  output logic [NUM_PORTS-1:0] mark_convert,
+  output logic [NUM_PORTS-1:0] mark_drop,
+  output logic [NUM_PORTS-1:0] mark_reseg_grant
+);
+
+  localparam int unsigned MARK_SLOTS = 8;
+  localparam int unsigned MARK_SLOT_W = $clog2(MARK_SLOTS);
+
+  logic [NUM_PORTS-1:0] mark_armed_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
+  kntb_seq_t [NUM_PORTS-1:0] mark_enq_q;
+  logic [NUM_PORTS-1:0] nonempty_q;
+  logic [NUM_PORTS-1:0] mark_hit_q;
+  logic [NUM_PORTS-1:0] mark_stale_q;
+  logic [NUM_PORTS-1:0] mark_error_q;
+  logic [NUM_PORTS-1:0] mark_final_q;
+  logic [NUM_PORTS-1:0] mark_answered_q;
+  logic [NUM_PORTS-1:0] mark_sent_q;
+  logic [NUM_PORTS-1:0] joined;
+  logic [NUM_PORTS-1:0] tail_write;
+
+  // reads already answered, by requester ID and tag, and by tag alone
+  // once the slots are taken
+  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0] slot_valid_q;
+  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0][ID_W-1:0] slot_requester_q;
+  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0][TAG_W-1:0] slot_tag_q;
+  logic [NUM_PORTS-1:0][(1 << TAG_W)-1:0] overflow_q;
+  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0] slot_match;
+  logic [NUM_PORTS-1:0][MARK_SLOT_W-1:0] slot_match_index;
+  logic [NUM_PORTS-1:0] slot_free_found;
+  logic [NUM_PORTS-1:0][MARK_SLOT_W-1:0] slot_free_index;
+  logic [NUM_PORTS-1:0] answered_slot_hit_q;
+  logic [NUM_PORTS-1:0][MARK_SLOT_W-1:0] answered_slot_q;
+  logic [NUM_PORTS-1:0] remember;
+  logic [NUM_PORTS-1:0] forget;
+
+  // stale completions of a fenced peer
+  // The outstanding window of the peer is latched at its fence purge, with a
+  // write granted in that cycle counted and before any purged write reaches
+  // the retire count. The marks are kept until the peer is available again
+  // and its completion queue has been seen empty, so no completion stamped
+  // before the fence leaves as data after the release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_armed_q <= '0;
+      mark_retired_q <= '0;
+      mark_enq_q <= '0;
+      nonempty_q <= '0;
+    end else begin
+      nonempty_q <= cbuf_mark_nonempty;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (purge_mark_pulse[source] && purge_mark_fence[source] && (source != PORT)) begin
+          mark_armed_q[source] <= 1'b1;
+          mark_retired_q[source] <= order_mark_retired[source] + SEQ_W'(sched_mark_retire[source]);
+          mark_enq_q[source] <= ing_egr_posted_enq_seq[source];
+        end else if (!purge_mark_unavail[source] && head_mark_empty[source] &&
+                     !nonempty_q[source]) begin
+          mark_armed_q[source] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // answered slots against the registered head
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      slot_match_index[source] = '0;
+      slot_free_found[source] = 1'b0;
+      slot_free_index[source] = '0;
+      for (int slot = 0; slot < MARK_SLOTS; slot++) begin
+        slot_match[source][slot] = slot_valid_q[source][slot] &&
+            (slot_requester_q[source][slot] == head_mark_desc[source].requester_id) &&
+            (slot_tag_q[source][slot] == head_mark_desc[source].tag);
+        slot_match_index[source] = slot_match_index[source] |
+            (slot_match[source][slot] ? MARK_SLOT_W'(slot) : '0);
+      end
+      for (int slot = MARK_SLOTS - 1; slot >= 0; slot--) begin
+        if (!slot_valid_q[source][slot]) begin
+          slot_free_found[source] = 1'b1;
+          slot_free_index[source] = MARK_SLOT_W'(slot);
+        end
+      end
+    end
+  end
+
+  // the mark is worked out from the registered head, so a new head, and
+  // every head in the cycle after the latch, waits one cycle for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_hit_q <= '0;
+      mark_stale_q <= '0;
+      mark_error_q <= '0;
+      mark_final_q <= '0;
+      mark_answered_q <= '0;
+      answered_slot_hit_q <= '0;
+      answered_slot_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        kntb_desc_t desc;
+        logic [BC_W+1:0] payload_bytes;
+        logic error;
+        desc = head_mark_desc[source];
+        payload_bytes = (BC_W + 2)'({length_dws(desc.length), 2'b00}) -
+            (BC_W + 2)'(desc.lower_addr[1:0]);
+        error = desc.cpl_status != CPL_SC;
+        mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !desc.order_free &&
+            stamp_unmet(desc.stamp, mark_retired_q[source], mark_enq_q[source]);
+        mark_stale_q[source] <= head_mark_load[source] ||
+            (purge_mark_pulse[source] && purge_mark_fence[source]);
+        mark_error_q[source] <= error;
+        mark_final_q[source] <= error || !tlp_has_data(desc.tlp_type) ||
+            ((BC_W + 2)'(desc.byte_count) <= payload_bytes);
+        mark_answered_q[source] <= (|slot_match[source]) || overflow_q[source][desc.tag];
+        answered_slot_hit_q[source] <= |slot_match[source];
+        answered_slot_q[source] <= slot_match_index[source];
+      end
+    end
+  end
+
+  // The first marked completion of a read leaves as one completer abort, and
+  // every later one of that read is dropped. A head that joins a held tail
+  // takes the tail's byte count and lower address into its abort and frees
+  // the tail through the data side. A joined head that would leave a new tail
+  // at that grant is sent as it is, and so is a later joined head, because
+  // the tail store would keep a slot for it.
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      joined[source] = head_mark_piece[source].join_free;
+      tail_write[source] = head_mark_piece[source].desc_keep && head_mark_piece[source].last;
+      mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
+      mark_drop[source] = head_mark_valid[source] && (mark_sent_q[source] ||
+          (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
+          mark_answered_q[source] && !joined[source] && !head_mark_hold[source]));
+      mark_convert[source] = head_mark_valid[source] && mark_armed_q[source] &&
+          !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
+          !mark_sent_q[source] && !mark_error_q[source] &&
+          !(joined[source] && tail_write[source]);
+      mark_reseg_grant[source] = sched_mark_grant[source] && mark_convert[source] &&
+          joined[source];
+      remember[source] = sched_mark_grant[source] && mark_convert[source] && !mark_final_q[source];
+      forget[source] = purge_mark_drain_pop[source] && mark_drop[source] &&
+          mark_answered_q[source] && mark_final_q[source];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_sent_q <= '0;
+      slot_valid_q <= '0;
+      overflow_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (sched_mark_pop[source]) begin
+          mark_sent_q[source] <= 1'b0;
+        end else if (sched_mark_grant[source] && mark_convert[source]) begin
+          mark_sent_q[source] <= 1'b1;
+        end
+
+        if (purge_mark_pulse[source] && purge_mark_fence[source]) begin
+          slot_valid_q[source] <= '0;
+          overflow_q[source] <= '0;
+        end else if (remember[source]) begin
+          if (slot_free_found[source]) begin
+            slot_valid_q[source][slot_free_index[source]] <= 1'b1;
+          end else begin
+            overflow_q[source][head_mark_desc[source].tag] <= 1'b1;
+          end
+        end else if (forget[source]) begin
+          if (answered_slot_hit_q[source]) begin
+            slot_valid_q[source][answered_slot_q[source]] <= 1'b0;
+          end else begin
+            overflow_q[source][head_mark_desc[source].tag] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (remember[source] && slot_free_found[source]) begin
+        slot_requester_q[source][slot_free_index[source]] <= head_mark_desc[source].requester_id;
+        slot_tag_q[source][slot_free_index[source]] <= head_mark_desc[source].tag;
+      end
+    end
+  end
+
+endmodule

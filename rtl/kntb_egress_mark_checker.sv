@@ -1,0 +1,63 @@
+// the reset is sampled by disable iff here and used asynchronously in the design
+/* verilator lint_off SYNCASYNCNET */
+module kntb_egress_mark_checker
+  import kntb_pkg::*;
+#(
+  parameter int unsigned PORT = 0
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic [NUM_PORTS-1:0] mark_armed_q,
+  input logic [NUM_PORTS-1:0] mark_convert,
+  input logic [NUM_PORTS-1:0] mark_drop,
+  input logic [NUM_PORTS-1:0] mark_reseg_grant,
+  input logic [NUM_PORTS-1:0] joined,
+  input logic [NUM_PORTS-1:0] remember,
+  input logic [NUM_PORTS-1:0] slot_free_found,
+  input logic [NUM_PORTS-1:0] sched_mark_grant
+);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    // aborts only while armed by a fence purge of that peer
+    a_mark_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mark_convert[port] |-> mark_armed_q[port] && (port != PORT));
+
+    // a dropped head is never granted, and never holds a joined tail
+    a_mark_drop_not_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mark_drop[port] |-> !sched_mark_grant[port] && !joined[port]);
+
+    a_mark_one_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) !(mark_convert[port] && mark_drop[port]));
+
+    a_mark_reseg_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mark_reseg_grant[port] |-> mark_convert[port] && joined[port]);
+
+    c_mark_convert :
+    cover property (@(posedge clk) disable iff (!rst_n) sched_mark_grant[port] && mark_convert[port]);
+
+    c_mark_joined :
+    cover property (@(posedge clk) disable iff (!rst_n) mark_reseg_grant[port]);
+
+    c_mark_overflow :
+    cover property (@(posedge clk) disable iff (!rst_n) remember[port] && !slot_free_found[port]);
+  end
+
+endmodule
+
+bind kntb_egress_mark kntb_egress_mark_checker #(
+    .PORT(PORT)
+) u_mark_checker (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .mark_armed_q    (mark_armed_q),
+  .mark_convert    (mark_convert),
+  .mark_drop       (mark_drop),
+  .mark_reseg_grant(mark_reseg_grant),
+  .joined          (joined),
+  .remember        (remember),
+  .slot_free_found (slot_free_found),
+  .sched_mark_grant(sched_mark_grant)
+);

@@ -1,0 +1,402 @@
+module kntb_egress_purge
+  import kntb_pkg::*;
+  import kntb_sched_pkg::*;
+#(
+  parameter int unsigned PORT = 0
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic [NUM_PORTS-1:0] ctn_egr_unavail,
+  input logic [NUM_PORTS-1:0] ctn_egr_purge,
+  input logic [NUM_PORTS-1:0] ctn_egr_purge_fence,
+  output logic [NUM_PORTS-1:0] egr_ctn_purge_done,
+  output logic [NUM_PORTS-1:0] purge_unavail,
+  output logic [NUM_PORTS-1:0] purge_pulse,
+  output logic [NUM_PORTS-1:0] purge_fence,
+  output logic purge_own_hold,
+
+  // heads of the peer sources
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_valid,
+  input kntb_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_desc,
+  input kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_idx,
+  input kntb_reseg_piece_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_piece,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_empty,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_tail_held,
+  input logic [NUM_PORTS-1:0] head_purge_tail_free_valid,
+  input kntb_desc_idx_t [NUM_PORTS-1:0] head_purge_tail_free_idx,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_purge_grant,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_purge_advance,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_purge_pop,
+  input logic [NUM_PORTS-1:0] mark_purge_drop,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_flush,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain_pop,
+  output logic [NUM_PORTS-1:0] purge_tail_free,
+
+  // tracker cancel of a split read
+  input kntb_trk_tag_t trk_egr_free_tag,
+  input logic trk_egr_cancel_valid,
+  input kntb_port_t trk_egr_cancel_source,
+  input logic [TRK_W-1:0] trk_egr_cancel_index,
+  output logic [NUM_PORTS-1:0] purge_cancel_drop,
+
+  // rest of a partly granted head, read by the data side and never sent
+  input logic issue_purge_ready,
+  output logic purge_discard_valid,
+  output kntb_port_t purge_discard_source,
+  output kntb_class_e purge_discard_class,
+  output kntb_desc_t purge_discard_desc,
+  output kntb_desc_idx_t purge_discard_idx,
+  output kntb_reseg_piece_t purge_discard_piece,
+
+  // buffer frees
+  input logic [NUM_PORTS-1:0] xmit_purge_free_valid,
+  input kntb_desc_idx_t [NUM_PORTS-1:0] xmit_purge_free_idx,
+  input logic [NUM_PORTS-1:0] xmit_purge_free_answer,
+  input logic [NUM_PORTS-1:0] xmit_purge_free_cells,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
+  output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_cells
+);
+
+  localparam int unsigned PURGE_WAIT = 4;
+  localparam int unsigned PURGE_WAIT_W = $clog2(PURGE_WAIT + 1);
+
+  logic [NUM_PORTS-1:0] unavail_q;
+  logic [NUM_PORTS-1:0] purge_q;
+  logic [NUM_PORTS-1:0] purge_fence_q;
+  logic [NUM_PORTS-1:0] purge_busy_q;
+  logic [NUM_PORTS-1:0] purge_active_q;
+  logic [NUM_PORTS-1:0] purge_fence_held_q;
+  logic [NUM_PORTS-1:0][PURGE_WAIT_W-1:0] purge_wait_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_cover;
+  logic [NUM_PORTS-1:0] purge_clear;
+  logic [NUM_PORTS-1:0] purge_finish;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] flush;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain_pop;
+  logic [NUM_PORTS-1:0] drain_free;
+  kntb_desc_idx_t [NUM_PORTS-1:0] drain_free_idx;
+  logic [NUM_PORTS-1:0] drain_free_answer;
+  logic [NUM_PORTS-1:0] drain_free_cells;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] piece_sent_q;
+  logic [NUM_PORTS-1:0] tail_free;
+
+  logic [NUM_PORTS-1:0] discard_take;
+  kntb_class_e [NUM_PORTS-1:0] discard_class;
+  kntb_desc_t [NUM_PORTS-1:0] discard_desc;
+  kntb_reseg_piece_t [NUM_PORTS-1:0] discard_piece;
+  logic discard_valid_q;
+
+  logic cancel_valid_q;
+  kntb_port_t cancel_source_q;
+  logic [TRK_W-1:0] cancel_index_q;
+  logic [NUM_PORTS-1:0][TRK_W-1:0] first_index_q;
+  logic [NUM_PORTS-1:0] cancel_match;
+  logic [NUM_PORTS-1:0] cancel_hold_q;
+  logic [NUM_PORTS-1:0] cancel_drop;
+
+  // purge inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unavail_q <= '0;
+      purge_q <= '0;
+      purge_fence_q <= '0;
+    end else begin
+      unavail_q <= ctn_egr_unavail;
+      purge_q <= ctn_egr_purge;
+      purge_fence_q <= ctn_egr_purge_fence;
+    end
+  end
+
+  assign purge_unavail = unavail_q;
+  assign purge_pulse = purge_q;
+  assign purge_fence = purge_fence_q;
+  assign purge_own_hold = purge_active_q[PORT];
+
+  // heads each purge covers
+  // A purge of this port drops the heads of every source. A fence purge of
+  // a peer drops its posted and non-posted heads, and its completions stay.
+  // Covered heads are dropped until the port is available again, so a late
+  // descriptor is freed rather than sent. Open purges of several ports
+  // cover the union of their heads.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          purge_cover[port][source][cls] = (source != PORT) &&
+              ((port == PORT) || (purge_fence_held_q[port] && (source == port) &&
+              (cls != int'(CLS_CPL))));
+        end
+      end
+    end
+
+    flush = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (purge_active_q[port]) begin
+        flush = flush | purge_cover[port];
+      end
+    end
+    drain = flush;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_purge_drop[port];
+    end
+
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purge_clear[port] = !discard_valid_q;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (purge_cover[port][source][cls] &&
+              (!head_purge_empty[source][cls] || head_purge_tail_held[source][cls])) begin
+            purge_clear[port] = 1'b0;
+          end
+        end
+      end
+      purge_finish[port] = purge_busy_q[port] && (purge_wait_q[port] == '0) && purge_clear[port];
+    end
+  end
+
+  assign purge_drain = drain;
+  assign purge_flush = flush;
+  assign purge_drain_pop = drain_pop;
+  assign purge_cancel_drop = cancel_drop;
+
+  // rest of a partly granted head
+  // The rest of a posted write starts on a cell boundary. The rest of a cut
+  // completion starts at first_dw of its first cell, which the piece before
+  // read with keep. A completion that keeps its cells for a tail frees all of
+  // them with its descriptor once the reads of its granted pieces are done.
+  always_comb begin
+    discard_desc = '0;
+    discard_piece = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        logic [PIECE_DW_W-1:0] own_dws;
+        logic [PIECE_DW_W-1:0] sent_dws;
+        logic [BC_W-1:0] sent_bytes;
+        logic [PIECE_DW_W-1:0] rest_dws;
+        kntb_desc_t desc;
+        kntb_reseg_piece_t piece;
+        desc = head_purge_desc[source][cls];
+        piece = head_purge_piece[source][cls];
+        own_dws = length_dws(desc.length);
+        sent_bytes = desc.byte_count + BC_W'(desc.lower_addr[1:0]) - piece.byte_count;
+        if (cls == int'(CLS_P)) begin
+          sent_dws = PIECE_DW_W'(piece.addr[PAGE_LOG2-1:2] - desc.addr[PAGE_LOG2-1:2]);
+        end else begin
+          sent_dws = PIECE_DW_W'(sent_bytes >> 2);
+        end
+        rest_dws = own_dws - sent_dws;
+
+        piece.dws = rest_dws;
+        piece.num_cells = TLP_CELL_CNT_W'((PIECE_DW_W'(piece.first_dw) + rest_dws +
+            PIECE_DW_W'(15)) >> 4);
+        piece.last = 1'b1;
+        piece.join_cells = '0;
+        piece.join_dws = '0;
+        piece.join_free = 1'b0;
+        piece.join_poisoned = 1'b0;
+        if ((cls == int'(CLS_CPL)) && piece.desc_keep) begin
+          desc.tlp_type = TLP_CPL;
+          piece.dws = '0;
+          piece.cells = '0;
+          piece.num_cells = '0;
+          piece.first_dw = '0;
+          piece.last = 1'b0;
+          piece.join_free = 1'b1;
+          piece.join_desc_idx = head_purge_idx[source][cls];
+        end
+        piece.desc_keep = 1'b0;
+        if (int'(discard_class[source]) == cls) begin
+          discard_desc[source] = desc;
+          discard_piece[source] = piece;
+        end
+      end
+    end
+  end
+
+  // heads dropped
+  // One covered head per source is dropped per cycle. A read whose first
+  // sub-request has left is freed without an answer, because the tracker
+  // answers it. A head with data of which no piece was granted is freed with
+  // its cells. A head with pieces granted goes to the data side as one more
+  // piece that reads its remaining cells, one such head at a time.
+  always_comb begin
+    logic taken;
+    drain_pop = '0;
+    drain_free = '0;
+    drain_free_idx = '0;
+    drain_free_answer = '0;
+    drain_free_cells = '0;
+    discard_take = '0;
+    taken = discard_valid_q;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      logic found;
+      logic partial;
+      kntb_class_e pick;
+      found = 1'b0;
+      pick = CLS_P;
+      for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
+        if ((drain[source][cls] || ((cls == int'(CLS_NP)) && cancel_drop[source])) &&
+            head_purge_valid[source][cls]) begin
+          found = 1'b1;
+          pick = kntb_class_e'(cls);
+        end
+      end
+      discard_class[source] = pick;
+      partial = piece_sent_q[source][pick] && tlp_has_data(head_purge_desc[source][pick].tlp_type);
+
+      if (found && partial && !taken) begin
+        taken = 1'b1;
+        discard_take[source] = 1'b1;
+        drain_pop[source][pick] = 1'b1;
+      end else if (found && !partial && !xmit_purge_free_valid[source]) begin
+        drain_pop[source][pick] = 1'b1;
+        drain_free[source] = 1'b1;
+        drain_free_idx[source] = head_purge_idx[source][pick];
+        drain_free_answer[source] = (pick == CLS_NP) && head_purge_piece[source][pick].chain_first;
+        drain_free_cells[source] = tlp_has_data(head_purge_desc[source][pick].tlp_type);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_valid_q <= 1'b0;
+    end else if (discard_take != '0) begin
+      discard_valid_q <= 1'b1;
+    end else if (issue_purge_ready) begin
+      discard_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (discard_take[source]) begin
+        purge_discard_source <= kntb_port_t'(source);
+        purge_discard_class <= discard_class[source];
+        purge_discard_desc <= discard_desc[source];
+        purge_discard_idx <= head_purge_idx[source][discard_class[source]];
+        purge_discard_piece <= discard_piece[source];
+      end
+    end
+  end
+
+  assign purge_discard_valid = discard_valid_q;
+
+  // done per port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_busy_q <= '0;
+      purge_fence_held_q <= '0;
+      purge_wait_q <= '0;
+      egr_ctn_purge_done <= '0;
+      purge_active_q <= '0;
+    end else begin
+      egr_ctn_purge_done <= purge_finish;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (purge_q[port]) begin
+          purge_active_q[port] <= 1'b1;
+        end else if (!unavail_q[port] && !purge_busy_q[port]) begin
+          purge_active_q[port] <= 1'b0;
+        end
+        if (purge_q[port]) begin
+          purge_busy_q[port] <= 1'b1;
+          purge_fence_held_q[port] <= purge_fence_q[port];
+          purge_wait_q[port] <= PURGE_WAIT_W'(PURGE_WAIT);
+        end else if (purge_finish[port]) begin
+          purge_busy_q[port] <= 1'b0;
+        end else if (purge_wait_q[port] != '0) begin
+          purge_wait_q[port] <= purge_wait_q[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // tracker cancel of a split read
+  // The tracker names a read by the entry of its first sub-request. The
+  // read is dropped only while it is still the non-posted head of its source
+  // with sub-requests left, and it stays masked until its free finds a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+      cancel_source_q <= '0;
+      cancel_index_q <= '0;
+      first_index_q <= '0;
+      cancel_hold_q <= '0;
+    end else begin
+      cancel_valid_q <= trk_egr_cancel_valid;
+      cancel_source_q <= trk_egr_cancel_source;
+      cancel_index_q <= trk_egr_cancel_index;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (sched_purge_grant[source][CLS_NP] && head_purge_piece[source][CLS_NP].chain_first) begin
+          first_index_q[source] <= trk_egr_free_tag.index;
+        end
+        cancel_hold_q[source] <= cancel_drop[source] && !drain_pop[source][CLS_NP];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      cancel_match[source] = cancel_valid_q && (cancel_source_q == kntb_port_t'(source)) &&
+          (source != PORT) && head_purge_valid[source][CLS_NP] &&
+          !head_purge_piece[source][CLS_NP].chain_first &&
+          (first_index_q[source] == cancel_index_q);
+      cancel_drop[source] = cancel_match[source] || cancel_hold_q[source];
+    end
+  end
+
+  // heads with a piece granted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_sent_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (sched_purge_pop[source][cls]) begin
+            piece_sent_q[source][cls] <= 1'b0;
+          end else if (sched_purge_advance[source][cls]) begin
+            piece_sent_q[source][cls] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Held completion tails of a purged destination are freed when nothing else
+  // frees. A tail descriptor keeps every cell through its reads, so the
+  // buffer frees its cells with it.
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      tail_free[source] = head_purge_tail_free_valid[source] && !xmit_purge_free_valid[source] &&
+          !drain_free[source];
+    end
+  end
+
+  assign purge_tail_free = tail_free;
+
+  // buffer frees from the data side and the purge, merged into one flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_cbuf_free_valid <= '0;
+      egr_cbuf_free_idx <= '0;
+      egr_cbuf_free_answer <= '0;
+      egr_cbuf_free_cells <= '0;
+    end else begin
+      egr_cbuf_free_valid <= xmit_purge_free_valid | drain_free | tail_free;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        egr_cbuf_free_idx[source] <= xmit_purge_free_valid[source] ? xmit_purge_free_idx[source] :
+            drain_free[source] ? drain_free_idx[source] : head_purge_tail_free_idx[source];
+        egr_cbuf_free_answer[source] <= xmit_purge_free_valid[source] ?
+            xmit_purge_free_answer[source] : (drain_free_answer[source] && purge_own_hold);
+        egr_cbuf_free_cells[source] <= xmit_purge_free_valid[source] ?
+            xmit_purge_free_cells[source] : drain_free[source] ? (drain_free_cells[source] &&
+            !(drain_free_answer[source] && purge_own_hold)) : tail_free[source];
+      end
+    end
+  end
+
+endmodule

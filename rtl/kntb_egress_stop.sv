@@ -1,0 +1,135 @@
+module kntb_egress_stop
+  import kntb_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic ctn_stop_fenced,
+
+  // pieces entering and leaving the issue stage, with their discard flag
+  input logic issue_stop_load,
+  input logic issue_stop_discard,
+  input logic issue_stop_take,
+  output logic stop_issue_discard,
+
+  // beats of the data side
+  input logic xmit_tx_valid,
+  input kntb_beat_t xmit_tx_data,
+  input logic [NUM_SLOTS-1:0] xmit_tx_sop,
+  input kntb_tlp_hdr_t [NUM_SLOTS-1:0] xmit_tx_hdr,
+  output logic xmit_tx_ready,
+
+  output logic ntb_ctl_tx_valid,
+  output kntb_beat_t ntb_ctl_tx_data,
+  output logic [NUM_SLOTS-1:0] ntb_ctl_tx_sop,
+  output kntb_tlp_hdr_t [NUM_SLOTS-1:0] ntb_ctl_tx_hdr,
+  input logic ctl_ntb_tx_ready
+);
+
+  // The ring covers the issue stage, the piece queue of the data side and
+  // the pieces its packer holds.
+  localparam int unsigned DISCARD_DEPTH = 32;
+  localparam int unsigned DISCARD_PTR_W = $clog2(DISCARD_DEPTH);
+
+  logic [DISCARD_DEPTH-1:0] discard_q;
+  logic [DISCARD_PTR_W-1:0] load_ptr_q;
+  logic [DISCARD_PTR_W-1:0] take_ptr_q;
+  logic [DISCARD_PTR_W-1:0] sent_ptr_q;
+  logic [DISCARD_PTR_W-1:0] sent_ptr_next;
+  logic stop_beat_q;
+  logic [LEN_W:0] open_halves_q;
+  logic open_stopped_q;
+  logic [LEN_W:0] open_halves_next;
+  logic open_stopped_next;
+  logic [NUM_SLOTS-1:0] slot_keep;
+
+  // discard flag of every piece in grant order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_ptr_q <= '0;
+      take_ptr_q <= '0;
+      discard_q <= '0;
+    end else begin
+      if (issue_stop_load) begin
+        load_ptr_q <= load_ptr_q + 1'b1;
+        discard_q[load_ptr_q] <= issue_stop_discard;
+      end
+      if (issue_stop_take) begin
+        take_ptr_q <= take_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign stop_issue_discard = discard_q[take_ptr_q];
+
+  // transmit stop
+  // Pieces granted before the fence can wait in the data side for their
+  // cells for tens of cycles. Every TLP that starts in a beat loaded while
+  // the port is fenced is therefore removed from the beat here, and so is
+  // every discarded piece. A beat left empty is taken from the data side
+  // without being sent. The TLP in progress is finished. The decision is
+  // taken when the data side loads a beat, so a beat that is waiting for
+  // ready is never changed.
+  function automatic logic [LEN_W:0] tlp_halves(input kntb_tlp_type_e tlp_type,
+                                                input logic [LEN_W-1:0] length);
+    if (!tlp_has_data(tlp_type)) begin
+      return (LEN_W + 1)'(1);
+    end
+    return (length_dws(length) + (LEN_W + 1)'(7)) >> 3;
+  endfunction
+
+  always_comb begin
+    logic [LEN_W:0] halves;
+    logic stopped;
+    logic [DISCARD_PTR_W-1:0] pointer;
+    halves = open_halves_q;
+    stopped = open_stopped_q;
+    pointer = sent_ptr_q;
+    slot_keep = '0;
+
+    // lower half, then upper half
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (halves != '0) begin
+        slot_keep[slot] = !stopped;
+        halves = halves - 1'b1;
+      end else if (xmit_tx_sop[slot]) begin
+        stopped = stop_beat_q || discard_q[pointer];
+        pointer = pointer + 1'b1;
+        slot_keep[slot] = !stopped;
+        halves = tlp_halves(xmit_tx_hdr[slot].tlp_type, xmit_tx_hdr[slot].length) - 1'b1;
+      end
+    end
+
+    open_halves_next = halves;
+    open_stopped_next = stopped;
+    sent_ptr_next = pointer;
+  end
+
+  assign ntb_ctl_tx_valid = xmit_tx_valid && (slot_keep != '0);
+  assign ntb_ctl_tx_data = {
+    slot_keep[1] ? xmit_tx_data[DATA_W-1:DATA_W/2] : (DATA_W / 2)'(0),
+    slot_keep[0] ? xmit_tx_data[DATA_W/2-1:0] : (DATA_W / 2)'(0)
+  };
+  assign ntb_ctl_tx_sop = xmit_tx_sop & slot_keep;
+  assign ntb_ctl_tx_hdr[0] = slot_keep[0] ? xmit_tx_hdr[0] : '0;
+  assign ntb_ctl_tx_hdr[1] = slot_keep[1] ? xmit_tx_hdr[1] : '0;
+  assign xmit_tx_ready = ctl_ntb_tx_ready || (slot_keep == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_beat_q <= 1'b0;
+      open_halves_q <= '0;
+      open_stopped_q <= 1'b0;
+      sent_ptr_q <= '0;
+    end else begin
+      if (!xmit_tx_valid || xmit_tx_ready) begin
+        stop_beat_q <= ctn_stop_fenced;
+      end
+      if (xmit_tx_valid && xmit_tx_ready) begin
+        open_halves_q <= open_halves_next;
+        open_stopped_q <= open_stopped_next;
+        sent_ptr_q <= sent_ptr_next;
+      end
+    end
+  end
+
+endmodule
