@@ -166,8 +166,6 @@ module kntb_egress
   logic [NUM_PORTS-1:0] xmit_free_answer;
   logic [NUM_PORTS-1:0] xmit_free_cells;
   logic [NUM_PORTS-1:0] cancel_drop;
-  logic [NUM_PORTS-1:0] tail_free_valid_cpl;
-  kntb_desc_idx_t [NUM_PORTS-1:0] tail_free_idx_cpl;
 
   logic discard_valid;
   kntb_port_t discard_source;
@@ -175,6 +173,8 @@ module kntb_egress
   kntb_desc_t discard_desc;
   kntb_desc_idx_t discard_idx;
   kntb_reseg_piece_t discard_piece;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_pop;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_advance;
   logic issue_load_valid;
   kntb_port_t issue_load_source;
   kntb_class_e issue_load_class;
@@ -183,19 +183,8 @@ module kntb_egress
   kntb_reseg_piece_t issue_load_piece;
   logic issue_discard;
 
-  logic [NUM_PORTS-1:0] cpl_valid;
-  logic [NUM_PORTS-1:0] cpl_load;
-  logic [NUM_PORTS-1:0] cpl_hold;
-  logic [NUM_PORTS-1:0] cpl_empty;
-  logic [NUM_PORTS-1:0] cpl_nonempty;
-  kntb_desc_t [NUM_PORTS-1:0] cpl_desc;
-  kntb_reseg_piece_t [NUM_PORTS-1:0] cpl_piece;
-  logic [NUM_PORTS-1:0] cpl_grant;
-  logic [NUM_PORTS-1:0] cpl_pop;
-  logic [NUM_PORTS-1:0] cpl_drain_pop;
   logic [NUM_PORTS-1:0] mark_wait;
   logic [NUM_PORTS-1:0] mark_convert;
-  logic [NUM_PORTS-1:0] mark_drop;
   logic [NUM_PORTS-1:0] mark_reseg_grant;
   logic grant_convert;
 
@@ -461,10 +450,11 @@ module kntb_egress
         head_grant[source][cls] = grant[source][cls] &&
             !((cls == int'(CLS_CPL)) && mark_convert[source]);
         head_pop[source][cls] = (head_grant[source][cls] && head_piece[source][cls].last) ||
-            drain_pop[source][cls] || head_absorb[source][cls];
-        head_advance[source][cls] = head_grant[source][cls] && !head_piece[source][cls].last;
-        reseg_grant[source][cls] = head_grant[source][cls] ||
-            ((cls == int'(CLS_CPL)) && mark_reseg_grant[source]);
+            drain_pop[source][cls] || head_absorb[source][cls] || discard_pop[source][cls];
+        head_advance[source][cls] = (head_grant[source][cls] && !head_piece[source][cls].last) ||
+            discard_advance[source][cls];
+        reseg_grant[source][cls] = head_grant[source][cls] || discard_pop[source][cls] ||
+            discard_advance[source][cls] || ((cls == int'(CLS_CPL)) && mark_reseg_grant[source]);
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
     end
@@ -628,7 +618,7 @@ module kntb_egress
     .ctl_ntb_tx_ready  (ctl_ntb_tx_ready)
   );
 
-  // purges, cancels and buffer frees
+  // purges, marks, cancels and buffer frees
   kntb_egress_purge #(
       .PORT(PORT)
   ) u_purge (
@@ -648,12 +638,20 @@ module kntb_egress
     .head_purge_piece          (head_piece),
     .head_purge_empty          (class_empty),
     .head_purge_tail_held      (tail_held),
-    .head_purge_tail_free_valid(tail_free_valid_cpl),
-    .head_purge_tail_free_idx  (tail_free_idx_cpl),
+    .head_purge_tail_free_valid(tail_free_valid),
+    .head_purge_tail_free_idx  (tail_free_idx),
     .sched_purge_grant         (grant),
     .sched_purge_advance       (head_advance),
     .sched_purge_pop           (head_pop),
-    .mark_purge_drop           (mark_drop),
+    .order_purge_retired       (egr_local_retired_seq),
+    .sched_purge_retire        (retire),
+    .ing_egr_posted_enq_seq    (ing_egr_posted_enq_seq),
+    .cbuf_egr_voq_nonempty     (cbuf_egr_voq_nonempty),
+    .head_purge_load           (head_load),
+    .head_purge_hold           (head_hold),
+    .purge_mark_wait           (mark_wait),
+    .purge_mark_convert        (mark_convert),
+    .purge_mark_reseg_grant    (mark_reseg_grant),
     .purge_drain               (drain),
     .purge_flush               (flush),
     .purge_drain_pop           (drain_pop),
@@ -670,6 +668,8 @@ module kntb_egress
     .purge_discard_desc        (discard_desc),
     .purge_discard_idx         (discard_idx),
     .purge_discard_piece       (discard_piece),
+    .purge_discard_pop         (discard_pop),
+    .purge_discard_advance     (discard_advance),
     .xmit_purge_free_valid     (xmit_free_valid),
     .xmit_purge_free_idx       (xmit_free_idx),
     .xmit_purge_free_answer    (xmit_free_answer),
@@ -678,51 +678,6 @@ module kntb_egress
     .egr_cbuf_free_idx         (egr_cbuf_free_idx),
     .egr_cbuf_free_answer      (egr_cbuf_free_answer),
     .egr_cbuf_free_cells       (egr_cbuf_free_cells)
-  );
-
-  // completion heads of a fenced peer
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      cpl_valid[source] = head_valid[source][CLS_CPL];
-      cpl_load[source] = head_load[source][CLS_CPL];
-      cpl_hold[source] = head_hold[source][CLS_CPL];
-      cpl_empty[source] = class_empty[source][CLS_CPL];
-      cpl_nonempty[source] = cbuf_egr_voq_nonempty[source][CLS_CPL];
-      cpl_desc[source] = head_desc[source][CLS_CPL];
-      cpl_piece[source] = head_piece[source][CLS_CPL];
-      cpl_grant[source] = grant[source][CLS_CPL];
-      cpl_pop[source] = head_pop[source][CLS_CPL];
-      cpl_drain_pop[source] = drain_pop[source][CLS_CPL];
-      tail_free_valid_cpl[source] = tail_free_valid[source][CLS_CPL];
-      tail_free_idx_cpl[source] = tail_free_idx[source][CLS_CPL];
-    end
-  end
-
-  kntb_egress_mark #(
-      .PORT(PORT)
-  ) u_mark (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .purge_mark_pulse      (purge_q),
-    .purge_mark_fence      (purge_fence_q),
-    .purge_mark_unavail    (unavail_q),
-    .order_mark_retired    (egr_local_retired_seq),
-    .sched_mark_retire     (retire),
-    .ing_egr_posted_enq_seq(ing_egr_posted_enq_seq),
-    .head_mark_valid       (cpl_valid),
-    .head_mark_load        (cpl_load),
-    .head_mark_hold        (cpl_hold),
-    .head_mark_empty       (cpl_empty),
-    .cbuf_mark_nonempty    (cpl_nonempty),
-    .head_mark_desc        (cpl_desc),
-    .head_mark_piece       (cpl_piece),
-    .sched_mark_grant      (cpl_grant),
-    .sched_mark_pop        (cpl_pop),
-    .purge_mark_drain_pop  (cpl_drain_pop),
-    .mark_wait             (mark_wait),
-    .mark_convert          (mark_convert),
-    .mark_drop             (mark_drop),
-    .mark_reseg_grant      (mark_reseg_grant)
   );
 
   always_comb begin

@@ -23,12 +23,22 @@ module kntb_egress_purge
   input kntb_reseg_piece_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_piece,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_empty,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_tail_held,
-  input logic [NUM_PORTS-1:0] head_purge_tail_free_valid,
-  input kntb_desc_idx_t [NUM_PORTS-1:0] head_purge_tail_free_idx,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_tail_free_valid,
+  input kntb_desc_idx_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_tail_free_idx,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_load,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_purge_hold,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_purge_grant,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_purge_advance,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_purge_pop,
-  input logic [NUM_PORTS-1:0] mark_purge_drop,
+
+  // completions stamped behind the purged writes of a fenced peer
+  input kntb_seq_t [NUM_PORTS-1:0] order_purge_retired,
+  input logic [NUM_PORTS-1:0] sched_purge_retire,
+  input kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+  input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
+  output logic [NUM_PORTS-1:0] purge_mark_wait,
+  output logic [NUM_PORTS-1:0] purge_mark_convert,
+  output logic [NUM_PORTS-1:0] purge_mark_reseg_grant,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_flush,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain_pop,
@@ -49,6 +59,8 @@ module kntb_egress_purge
   output kntb_desc_t purge_discard_desc,
   output kntb_desc_idx_t purge_discard_idx,
   output kntb_reseg_piece_t purge_discard_piece,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_discard_pop,
+  output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_discard_advance,
 
   // buffer frees
   input logic [NUM_PORTS-1:0] xmit_purge_free_valid,
@@ -83,12 +95,16 @@ module kntb_egress_purge
   logic [NUM_PORTS-1:0] drain_free_cells;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] piece_sent_q;
   logic [NUM_PORTS-1:0] tail_free;
+  logic [NUM_PORTS-1:0] mark_drop;
 
   logic [NUM_PORTS-1:0] discard_take;
   kntb_class_e [NUM_PORTS-1:0] discard_class;
-  kntb_desc_t [NUM_PORTS-1:0] discard_desc;
-  kntb_reseg_piece_t [NUM_PORTS-1:0] discard_piece;
   logic discard_valid_q;
+  kntb_port_t discard_source_q;
+  kntb_class_e discard_class_q;
+  logic discard_end;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_pop;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_advance;
 
   logic cancel_valid_q;
   kntb_port_t cancel_source_q;
@@ -141,7 +157,7 @@ module kntb_egress_purge
     end
     drain = flush;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_purge_drop[port];
+      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port];
     end
 
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -164,65 +180,59 @@ module kntb_egress_purge
   assign purge_cancel_drop = cancel_drop;
 
   // rest of a partly granted head
-  // The rest of a posted write starts on a cell boundary. The rest of a cut
-  // completion starts at first_dw of its first cell, which the piece before
-  // read with keep. A completion that keeps its cells for a tail frees all of
-  // them with its descriptor once the reads of its granted pieces are done.
+  // Its remaining pieces go to the data side one per cycle, cut as they
+  // would have been sent, and are removed at the transmit port. A completion
+  // that keeps its cells for a tail goes as one piece without data that
+  // frees its descriptor with every cell once the reads of its granted
+  // pieces are done.
   always_comb begin
-    discard_desc = '0;
-    discard_piece = '0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        logic [PIECE_DW_W-1:0] own_dws;
-        logic [PIECE_DW_W-1:0] sent_dws;
-        logic [BC_W-1:0] sent_bytes;
-        logic [PIECE_DW_W-1:0] rest_dws;
-        kntb_desc_t desc;
-        kntb_reseg_piece_t piece;
-        desc = head_purge_desc[source][cls];
-        piece = head_purge_piece[source][cls];
-        own_dws = length_dws(desc.length);
-        sent_bytes = desc.byte_count + BC_W'(desc.lower_addr[1:0]) - piece.byte_count;
-        if (cls == int'(CLS_P)) begin
-          sent_dws = PIECE_DW_W'(piece.addr[PAGE_LOG2-1:2] - desc.addr[PAGE_LOG2-1:2]);
-        end else begin
-          sent_dws = PIECE_DW_W'(sent_bytes >> 2);
-        end
-        rest_dws = own_dws - sent_dws;
+    kntb_desc_t desc;
+    kntb_reseg_piece_t piece;
+    desc = head_purge_desc[discard_source_q][discard_class_q];
+    piece = head_purge_piece[discard_source_q][discard_class_q];
+    if ((discard_class_q == CLS_CPL) && piece.desc_keep) begin
+      desc.tlp_type = TLP_CPL;
+      piece.dws = '0;
+      piece.cells = '0;
+      piece.num_cells = '0;
+      piece.first_dw = '0;
+      piece.last = 1'b0;
+      piece.desc_keep = 1'b0;
+      piece.join_cells = '0;
+      piece.join_dws = '0;
+      piece.join_free = 1'b1;
+      piece.join_desc_idx = head_purge_idx[discard_source_q][discard_class_q];
+      piece.join_poisoned = 1'b0;
+      discard_end = 1'b1;
+    end else begin
+      discard_end = piece.last;
+    end
+    purge_discard_desc = desc;
+    purge_discard_piece = piece;
+  end
 
-        piece.dws = rest_dws;
-        piece.num_cells = TLP_CELL_CNT_W'((PIECE_DW_W'(piece.first_dw) + rest_dws +
-            PIECE_DW_W'(15)) >> 4);
-        piece.last = 1'b1;
-        piece.join_cells = '0;
-        piece.join_dws = '0;
-        piece.join_free = 1'b0;
-        piece.join_poisoned = 1'b0;
-        if ((cls == int'(CLS_CPL)) && piece.desc_keep) begin
-          desc.tlp_type = TLP_CPL;
-          piece.dws = '0;
-          piece.cells = '0;
-          piece.num_cells = '0;
-          piece.first_dw = '0;
-          piece.last = 1'b0;
-          piece.join_free = 1'b1;
-          piece.join_desc_idx = head_purge_idx[source][cls];
-        end
-        piece.desc_keep = 1'b0;
-        if (int'(discard_class[source]) == cls) begin
-          discard_desc[source] = desc;
-          discard_piece[source] = piece;
-        end
-      end
+  always_comb begin
+    discard_pop = '0;
+    discard_advance = '0;
+    if (discard_valid_q && issue_purge_ready) begin
+      discard_pop[discard_source_q][discard_class_q] = discard_end;
+      discard_advance[discard_source_q][discard_class_q] = !discard_end;
     end
   end
+
+  assign purge_discard_valid = discard_valid_q;
+  assign purge_discard_source = discard_source_q;
+  assign purge_discard_class = discard_class_q;
+  assign purge_discard_idx = head_purge_idx[discard_source_q][discard_class_q];
+  assign purge_discard_pop = discard_pop;
+  assign purge_discard_advance = discard_advance;
 
   // heads dropped
   // One covered head per source is dropped per cycle. A read whose first
   // sub-request has left is freed without an answer, because the tracker
   // answers it. A head with data of which no piece was granted is freed with
-  // its cells. A head with pieces granted goes to the data side as one more
-  // piece that reads its remaining cells, one such head at a time.
+  // its cells. A head with pieces granted sends its rest to the data side,
+  // one such head at a time.
   always_comb begin
     logic taken;
     drain_pop = '0;
@@ -251,7 +261,6 @@ module kntb_egress_purge
       if (found && partial && !taken) begin
         taken = 1'b1;
         discard_take[source] = 1'b1;
-        drain_pop[source][pick] = 1'b1;
       end else if (found && !partial && !xmit_purge_free_valid[source]) begin
         drain_pop[source][pick] = 1'b1;
         drain_free[source] = 1'b1;
@@ -265,26 +274,21 @@ module kntb_egress_purge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       discard_valid_q <= 1'b0;
-    end else if (discard_take != '0) begin
-      discard_valid_q <= 1'b1;
-    end else if (issue_purge_ready) begin
-      discard_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      if (discard_take[source]) begin
-        purge_discard_source <= kntb_port_t'(source);
-        purge_discard_class <= discard_class[source];
-        purge_discard_desc <= discard_desc[source];
-        purge_discard_idx <= head_purge_idx[source][discard_class[source]];
-        purge_discard_piece <= discard_piece[source];
+      discard_source_q <= '0;
+      discard_class_q <= CLS_P;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (discard_take[source]) begin
+          discard_valid_q <= 1'b1;
+          discard_source_q <= kntb_port_t'(source);
+          discard_class_q <= discard_class[source];
+        end
+      end
+      if (discard_valid_q && issue_purge_ready && discard_end) begin
+        discard_valid_q <= 1'b0;
       end
     end
   end
-
-  assign purge_discard_valid = discard_valid_q;
 
   // done per port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -314,6 +318,60 @@ module kntb_egress_purge
       end
     end
   end
+
+  logic [NUM_PORTS-1:0] cpl_valid;
+  logic [NUM_PORTS-1:0] cpl_load;
+  logic [NUM_PORTS-1:0] cpl_hold;
+  logic [NUM_PORTS-1:0] cpl_empty;
+  logic [NUM_PORTS-1:0] cpl_nonempty;
+  kntb_desc_t [NUM_PORTS-1:0] cpl_desc;
+  kntb_reseg_piece_t [NUM_PORTS-1:0] cpl_piece;
+  logic [NUM_PORTS-1:0] cpl_grant;
+  logic [NUM_PORTS-1:0] cpl_pop;
+  logic [NUM_PORTS-1:0] cpl_drain_pop;
+
+  // completion heads of a fenced peer
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      cpl_valid[source] = head_purge_valid[source][CLS_CPL];
+      cpl_load[source] = head_purge_load[source][CLS_CPL];
+      cpl_hold[source] = head_purge_hold[source][CLS_CPL];
+      cpl_empty[source] = head_purge_empty[source][CLS_CPL];
+      cpl_nonempty[source] = cbuf_egr_voq_nonempty[source][CLS_CPL];
+      cpl_desc[source] = head_purge_desc[source][CLS_CPL];
+      cpl_piece[source] = head_purge_piece[source][CLS_CPL];
+      cpl_grant[source] = sched_purge_grant[source][CLS_CPL];
+      cpl_pop[source] = sched_purge_pop[source][CLS_CPL];
+      cpl_drain_pop[source] = drain_pop[source][CLS_CPL];
+    end
+  end
+
+  kntb_egress_mark #(
+      .PORT(PORT)
+  ) u_mark (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .purge_mark_pulse      (purge_q),
+    .purge_mark_fence      (purge_fence_q),
+    .purge_mark_unavail    (unavail_q),
+    .order_mark_retired    (order_purge_retired),
+    .sched_mark_retire     (sched_purge_retire),
+    .ing_egr_posted_enq_seq(ing_egr_posted_enq_seq),
+    .head_mark_valid       (cpl_valid),
+    .head_mark_load        (cpl_load),
+    .head_mark_hold        (cpl_hold),
+    .head_mark_empty       (cpl_empty),
+    .cbuf_mark_nonempty    (cpl_nonempty),
+    .head_mark_desc        (cpl_desc),
+    .head_mark_piece       (cpl_piece),
+    .sched_mark_grant      (cpl_grant),
+    .sched_mark_pop        (cpl_pop),
+    .purge_mark_drain_pop  (cpl_drain_pop),
+    .mark_wait             (purge_mark_wait),
+    .mark_convert          (purge_mark_convert),
+    .mark_drop             (mark_drop),
+    .mark_reseg_grant      (purge_mark_reseg_grant)
+  );
 
   // tracker cancel of a split read
   // The tracker names a read by the entry of its first sub-request. The
@@ -371,8 +429,8 @@ module kntb_egress_purge
   // buffer frees its cells with it.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      tail_free[source] = head_purge_tail_free_valid[source] && !xmit_purge_free_valid[source] &&
-          !drain_free[source];
+      tail_free[source] = head_purge_tail_free_valid[source][CLS_CPL] &&
+          !xmit_purge_free_valid[source] && !drain_free[source];
     end
   end
 
@@ -389,7 +447,7 @@ module kntb_egress_purge
       egr_cbuf_free_valid <= xmit_purge_free_valid | drain_free | tail_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_cbuf_free_idx[source] <= xmit_purge_free_valid[source] ? xmit_purge_free_idx[source] :
-            drain_free[source] ? drain_free_idx[source] : head_purge_tail_free_idx[source];
+            drain_free[source] ? drain_free_idx[source] : head_purge_tail_free_idx[source][CLS_CPL];
         egr_cbuf_free_answer[source] <= xmit_purge_free_valid[source] ?
             xmit_purge_free_answer[source] : (drain_free_answer[source] && purge_own_hold);
         egr_cbuf_free_cells[source] <= xmit_purge_free_valid[source] ?

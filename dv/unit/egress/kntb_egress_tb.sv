@@ -2119,6 +2119,163 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // Fence purges of sources 3 and 2, the second while the first is open.
+  // Each is answered by exactly one done pulse of its own port.
+  task automatic concurrent_phase();
+    int freed;
+    int start;
+    int fill;
+    int dones_before[NUM_PORTS];
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    // traffic of source 1 uses up every credit already given
+    fill = 8;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 80) fill = 80;
+    for (int n = 0; n < fill; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_NP, 8, 1'b0);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 8; n++) begin
+      for (int q = 2; q < NUM_PORTS; q++) begin
+        enqueue(q, CLS_P, 16, 1'b0);
+        enqueue(q, CLS_NP, 8, 1'b0);
+      end
+    end
+    repeat (100) @(posedge clk);
+    #0.1;
+    for (int q = 0; q < NUM_PORTS; q++) dones_before[q] = port_dones[q];
+    ctn_egr_unavail[2] = 1'b1;
+    pulse_purge(3, 1'b1);
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge[2] = 1'b1;
+    ctn_egr_purge_fence[2] = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    walk_queue(3, CLS_P);
+    walk_queue(3, CLS_NP);
+    walk_queue(2, CLS_P);
+    walk_queue(2, CLS_NP);
+    start = cycle;
+    while ((port_dones[2] == dones_before[2] || port_dones[3] == dones_before[3]) && cycle - start < 1000)
+      @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (port_dones[q] != dones_before[q] + ((q >= 2) ? 1 : 0))
+        fail($sformatf("port %0d purge answered by %0d done pulses", q, port_dones[q] - dones_before[q]));
+    end
+    settle_purged(4'b1100, 1'b0, freed);
+    $display("concurrent fence purges of sources 2 and 3 freed %0d prefetched heads", freed);
+    if (freed == 0) fail("no prefetched head was purged");
+    source_closed[2] = 1'b1;
+    source_closed[3] = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    ctn_egr_unavail[2] = 1'b0;
+    ctn_egr_unavail[3] = 1'b0;
+    source_closed[2] = 1'b0;
+    source_closed[3] = 1'b0;
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // A 512-byte posted write of source 1 and a 480-byte completion of source 2
+  // are cut at 128 bytes, and credits for one piece of each are given. A
+  // purge of the own port then drops both heads after their first piece,
+  // and every cell of both must be freed, none of them twice.
+  task automatic partial_phase();
+    int keys[2];
+    int hdr_limit;
+    int data_limit;
+    int dones;
+    int freed;
+    int discards_before;
+    kntb_desc_t desc;
+    hdr_limit = credit_limit_hdr;
+    data_limit = credit_limit_data;
+    wait_drain(20000);
+    @(posedge clk);
+    #0.1;
+    ctl_egr_port_cfg.max_payload = 3'd0;
+    credit_limit_hdr = 1;
+    credit_limit_data = 8;
+    for (int n = 0; n < 80; n++) begin
+      enqueue(1, CLS_P, 4, 1'b0);
+      enqueue(1, CLS_CPL, 4, 1'b1);
+    end
+    wait_drain(40000);
+    repeat (100) @(posedge clk);
+    #0.1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    stall_expected = 1'b1;
+    keys[0] = id_of(1, serial_next);
+    enqueue(1, CLS_P, 128, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 128, 1'b0);
+    data_completions = 1'b0;
+    keys[1] = id_of(2, serial_next - 1);
+    desc = voq[2][CLS_CPL][$];
+    desc.tlp_type = TLP_CPLD;
+    desc.cpl_status = CPL_SC;
+    desc.lower_addr = LA_W'(32);
+    desc.byte_count = BC_W'(480);
+    voq[2][CLS_CPL][$] = desc;
+    by_id[keys[1]].desc = desc;
+    repeat (300) @(posedge clk);
+    #0.1;
+    if (!write_piece.exists(keys[0]) || !cpl_piece.exists(keys[1]))
+      fail("no piece of the cut write and completion was sent before the purge");
+    discards_before = discards_taken;
+    ctn_egr_unavail[PORT] = 1'b1;
+    repeat (16) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    ctn_egr_purge[PORT] = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    wait_purge_done(dones);
+    repeat (100) @(posedge clk);
+    #0.1;
+    foreach (keys[i]) begin
+      tb_tlp_t tlp;
+      tlp = by_id[keys[i]];
+      if (idx_busy[tlp.source][tlp.idx])
+        fail($sformatf("partly sent head %0d of source %0d not freed", tlp.serial, tlp.source));
+      foreach (idx_cells[tlp.source][tlp.idx][c])
+      if (cell_live[tlp.source][idx_cells[tlp.source][tlp.idx][c]] != 0)
+        fail($sformatf("cell %0d of partly sent head %0d of source %0d never freed",
+                       idx_cells[tlp.source][tlp.idx][c], tlp.serial, tlp.source));
+    end
+    $display("partly sent heads purged, %0d rests read by the data side",
+             discards_taken - discards_before);
+    if (discards_taken - discards_before < 2) fail("rests of partly sent heads not read");
+    settle_purged(4'b1110, 1'b1, freed);
+    own_closed = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    repeat (100) @(posedge clk);
+    #0.1;
+    own_closed = 1'b0;
+    ctn_egr_unavail[PORT] = 1'b0;
+    credit_limit_hdr = hdr_limit;
+    credit_limit_data = data_limit;
+    ctl_egr_port_cfg.max_payload = 3'd1;
+    wait_drain(20000);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   task automatic pulse_cancel(input int source, input int index);
     trk_egr_cancel_valid = 1'b1;
     trk_egr_cancel_source = kntb_port_t'(source);
@@ -2418,6 +2575,9 @@ module kntb_egress_tb;
     cancel_phase();
     check_stats();
     stale_phase(1'b1);
+    check_stats();
+    concurrent_phase();
+    partial_phase();
     check_stats();
     join_phase(JOIN_ROUNDS);
     check_stats();
