@@ -14,7 +14,8 @@ module kntb_egress_mark_checker
   input logic [NUM_PORTS-1:0] joined,
   input logic [NUM_PORTS-1:0] remember,
   input logic [NUM_PORTS-1:0] slot_free_found,
-  input logic [NUM_PORTS-1:0] sched_mark_grant
+  input logic [NUM_PORTS-1:0] sched_mark_grant,
+  input logic [NUM_PORTS-1:0] mark_sent_q
 );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -23,10 +24,11 @@ module kntb_egress_mark_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         mark_convert[port] |-> mark_armed_q[port] && (port != PORT));
 
-    // a dropped head is never granted, and never holds a joined tail
+    // a dropped head is never granted, and holds no joined tail unless its
+    // abort has already freed it
     a_mark_drop_not_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mark_drop[port] |-> !sched_mark_grant[port] && !joined[port]);
+        mark_drop[port] |-> !sched_mark_grant[port] && (!joined[port] || mark_sent_q[port]));
 
     a_mark_one_kind :
     assert property (@(posedge clk) disable iff (!rst_n) !(mark_convert[port] && mark_drop[port]));
@@ -59,5 +61,6 @@ bind kntb_egress_mark kntb_egress_mark_checker #(
   .joined          (joined),
   .remember        (remember),
   .slot_free_found (slot_free_found),
-  .sched_mark_grant(sched_mark_grant)
+  .sched_mark_grant(sched_mark_grant),
+  .mark_sent_q     (mark_sent_q)
 );

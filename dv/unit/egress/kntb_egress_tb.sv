@@ -333,6 +333,7 @@ module kntb_egress_tb;
   int join_read_next;
   int join_cpl_next;
   int joined_pieces;
+  int marked_tails;
   int join_tail_dropped;
 
   // containment
@@ -347,8 +348,9 @@ module kntb_egress_tb;
   logic own_closed;
   int first_entry[int];
 
+  // completions carry 14 bits of the serial in their requester ID
   function automatic int id_of(input int source, input int serial);
-    return source * 65536 + serial;
+    return source * 65536 + serial % 16384;
   endfunction
 
   function automatic int lowest_set(input logic [3:0] be);
@@ -564,6 +566,7 @@ module kntb_egress_tb;
     for (int q = 0; q < NUM_PORTS; q++) tlp.writes_before[q] = writes_enqueued[q];
     if (cls == CLS_P) tlp.writes_before[source]--;
     tlp.idx = free_idx[source].pop_front();
+    join_idx_owner[source][tlp.idx] = -1;
     idx_class[source][tlp.idx] = cls;
     idx_cells[source][tlp.idx].delete();
     for (int i = 0; i < cells; i++) idx_cells[source][tlp.idx].push_back(int'(desc.cells[i]));
@@ -970,6 +973,27 @@ module kntb_egress_tb;
     want.lower_addr = next_byte % 128;
     want.error = 1'b0;
     want.last = 1'b0;
+    // a marked completion sent as a completer abort covers its joined tail,
+    // which the data side frees with its cells
+    if (piece.hdr.tlp_type == TLP_CPL && piece.hdr.cpl_status == CPL_CA && !piece.last_piece) begin
+      want.dws = 0;
+      want.error = 1'b1;
+      want.last = 1'b1;
+      if (piece.num_cells != '0 || (piece.join_free && !piece.join_free_cells))
+        fail($sformatf("completer abort of marked read %0d carries cells", read));
+      if (piece.join_free) begin
+        int tail;
+        tail = join_idx_owner[source][piece.join_desc_idx];
+        if (tail < 0 || join_cpl[tail].read != read || join_cpl[tail].freed)
+          fail($sformatf("completer abort of read %0d frees descriptor %0d wrongly", read,
+                         piece.join_desc_idx));
+        else join_cpl[tail].freed = 1'b1;
+        marked_tails++;
+      end
+      join_read[read].done = 1'b1;
+      join_expect[read].push_back(want);
+      return;
+    end
     if (piece.hdr.tlp_type == TLP_CPL) begin
       want.dws = 0;
       want.error = 1'b1;
@@ -2276,6 +2300,113 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // A read of source 2 toward a requester with a 128-byte boundary leaves a
+  // 64-byte tail after its first completion. Its next two completions are
+  // stamped behind posted writes that a fence purge of source 2 removes. The
+  // first of them joins the tail and must leave as one completer abort with
+  // the byte count and lower address of the tail, the tail must be freed with
+  // its cells, and the last completion must be dropped.
+  task automatic join_mark_phase();
+    tb_join_read_t read;
+    int key;
+    int tail;
+    int later[2];
+    int hdr_limit;
+    int data_limit;
+    int start;
+    int dones;
+    int dropped;
+    int fill;
+    kntb_desc_t desc;
+    hdr_limit = credit_limit_hdr;
+    data_limit = credit_limit_data;
+    credit_limit_hdr = 8;
+    credit_limit_data = 40;
+    ctl_egr_port_cfg.rcb_128 = 1'b1;
+    ctl_egr_port_cfg.max_payload = 3'd1;
+    wait_drain(20000);
+    repeat (8) @(posedge clk);
+    #0.1;
+    read = '{default: 0};
+    read.source = 2;
+    read.start = 0;
+    read.bytes = 512;
+    key = id_of(2, serial_next);
+    serial_next++;
+    join_read[key] = read;
+    outstanding++;
+    enqueue_join(2, key, 77, 0, 512, 192, 1'b0);
+    tail = join_cpl_next - 1;
+    start = cycle;
+    while ((join_expect[key].size() != 0 || join_read[key].issued == 0) && cycle - start < 2000)
+      @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    if (join_read[key].issued != 128 || join_cpl[tail].freed_cycle >= 0)
+      fail("first completion of the marked read did not leave its tail held");
+
+    // posted writes of source 2 held by credits, completions behind them
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    stall_expected = 1'b1;
+    fill = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + 8;
+    if ((credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8 > fill)
+      fill = (credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8;
+    for (int n = 0; n < fill; n++) enqueue(1, CLS_P, 16, 1'b0);
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
+    enqueue_join(2, key, 77, 192, 512, 384, 1'b0);
+    later[0] = join_cpl_next - 1;
+    enqueue_join(2, key, 77, 384, 512, 512, 1'b0);
+    later[1] = join_cpl_next - 1;
+    for (int i = 0; i < 2; i++) begin
+      desc = voq[2][CLS_CPL][i - 2 + voq[2][CLS_CPL].size()];
+      desc.order_free = 1'b0;
+      desc.attr.ro = 1'b0;
+      desc.stamp = kntb_seq_t'(writes_enqueued[2]);
+      voq[2][CLS_CPL][i - 2 + voq[2][CLS_CPL].size()] = desc;
+    end
+    repeat (100) @(posedge clk);
+    #0.1;
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    start = cycle;
+    while ((join_cpl[later[0]].freed_cycle < 0 || join_cpl[later[1]].freed_cycle < 0 ||
+            join_expect[key].size() != 0 || !join_read[key].done) && cycle - start < 4000)
+      @(posedge clk);
+    wait_drain(20000);
+    if (!join_read[key].done || join_read[key].issued != 128)
+      fail("marked completion joining a held tail was not sent as a completer abort");
+    if (join_cpl[tail].freed_cycle < 0) fail("held tail of the marked read never freed");
+    foreach (later[i])
+    if (join_cpl[later[i]].freed_cycle < 0)
+      fail($sformatf("marked completion %0d of the read never freed", i));
+    foreach (later[i])
+    for (int c = 0; c < (join_cpl[later[i]].dws + 15) / 16; c++)
+    if (cell_live[2][join_cpl[later[i]].cells[c]] != 0)
+      fail($sformatf("cell %0d of marked completion %0d never freed", c, i));
+    for (int c = 0; c < (join_cpl[tail].dws + 15) / 16; c++)
+    if (cell_live[2][join_cpl[tail].cells[c]] != 0)
+      fail($sformatf("cell %0d of the held tail never freed", c));
+    $display("marked completion joined its tail and left as a completer abort, %0d tails freed",
+             marked_tails);
+    ctn_egr_unavail[2] = 1'b0;
+    repeat (40) @(posedge clk);
+    #0.1;
+    drain_score();
+    stall_expected = 1'b0;
+    ctl_egr_port_cfg.rcb_128 = 1'b0;
+    credit_limit_hdr = hdr_limit;
+    credit_limit_data = data_limit;
+  endtask
+
   task automatic pulse_cancel(input int source, input int index);
     trk_egr_cancel_valid = 1'b1;
     trk_egr_cancel_source = kntb_port_t'(source);
@@ -2381,6 +2512,7 @@ module kntb_egress_tb;
     join_read_next = 0;
     join_cpl_next = 0;
     joined_pieces = 0;
+    marked_tails = 0;
     join_tail_dropped = 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int c = 0; c < NUM_CELLS; c++) join_cell_owner[q][c] = -1;
@@ -2580,6 +2712,8 @@ module kntb_egress_tb;
     partial_phase();
     check_stats();
     join_phase(JOIN_ROUNDS);
+    check_stats();
+    join_mark_phase();
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
