@@ -1129,6 +1129,9 @@ reads the cells, transmits the piece and frees the descriptor.
    kntb_sched                     credits, token buckets and deficit round robin
    kntb_sched_stall               stall score per class and the stall flag
    kntb_reseg_issue               final header and the two-entry stage toward the data side
+   kntb_egress_purge              purges, tracker cancels and the merged buffer frees
+   kntb_egress_mark               marks of completions stamped behind purged writes
+   kntb_egress_stop               transmit stop and removal of discarded pieces
    ============================== ==========================================================
 
 Prefetch
@@ -1407,9 +1410,11 @@ credits alone.
 Purge
 ~~~~~
 
-The egress registers ``ctn_egr_purge`` (one bit per port), ``ctn_egr_purge_fence`` and
-``ctn_egr_unavail`` on entry and answers every purge with one ``egr_ctn_purge_done`` pulse. A purge of
-port x covers these heads:
+The purge logic sits in kntb_egress_purge, and the marks of stale completions in kntb_egress_mark
+below it. The egress registers ``ctn_egr_purge``, ``ctn_egr_purge_fence`` and ``ctn_egr_unavail``
+(one bit per port each) on entry. Purges of several ports may be open at once, and every purge of
+port x is answered by exactly one pulse of ``egr_ctn_purge_done[x]``. Several done bits may pulse in
+one cycle. A purge of port x covers these heads:
 
 .. table:: Heads dropped by a purge of port x
 
@@ -1421,55 +1426,76 @@ port x covers these heads:
    x is a peer, block               none
    ================================ ==================================================================
 
-A covered head is masked from the scheduler and popped from its prefetch class, one per source per
-cycle, in a cycle in which the data side frees nothing to that source. Its descriptor is freed in the
-source buffer. A head with data of which no piece has been granted is freed with
-``egr_cbuf_free_cells``, so the buffer also releases its cells, none of which has been read. A dropped posted write counts as retired for the ordering engine, like one that was
-sent. A read dropped by a purge of this port is freed with ``egr_cbuf_free_answer``, so the local
-unit of its source answers it with a CA completion, unless its first sub-request has already left,
-because the tracker then owns the answer. Frees of the data side and of the purge leave through one
-register per source.
+The heads dropped at any time are the union of those covered by the open purges. A covered head is
+masked from the scheduler and popped from its prefetch class, one per source per cycle, in a cycle
+in which the data side frees nothing to that source. Its descriptor is freed in the source buffer. A
+head with data of which no piece has been granted is freed with ``egr_cbuf_free_cells``, so the
+buffer also releases its cells, none of which has been read. A dropped posted write counts as
+retired for the ordering engine, like one that was sent. A read dropped by a purge of this port is
+freed with ``egr_cbuf_free_answer``, so the local unit of its source answers it with a CA completion,
+unless its first sub-request has already left, because the tracker then owns the answer. Frees of
+the data side and of the purge leave through one register per source.
+
+A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a
+cut completion) still holds cells that no read has freed. Its remaining pieces are therefore handed
+to the data side, one per cycle, exactly as they would have been granted, and the data side reads
+their cells without keep and frees the descriptor after the last one. Their TLPs are removed at the
+transmit port (see below), and they take no credits. While such a rest is handed over, the scheduler
+grants nothing, and one such head is handled at a time. A completion whose pieces keep their cells
+for a tail is handed over as one piece without data that frees its descriptor with every cell, once
+the reads of its granted pieces have been taken.
+
+The done bit of port x pulses once the purge was registered at least four cycles ago, every class
+covered by the purge of x is empty, counting descriptors requested and not yet answered, and no rest
+is being handed over. The wait lets pops that were in flight at the purge reach that count. The rule
+is evaluated for every port on its own, so a purge that joins while another is open is answered as
+soon as its own heads are gone. Covered heads are still dropped after the done pulse, until
+``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
+purge of this port the scheduler grants nothing, the internal source included, until
+``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
+and those of a fenced port are stopped as described below.
 
 A fence purge of a peer x also marks the completions of x that waited for a purged write. In the
 cycle the purge is registered, the egress latches the retire count of x (with a write granted in that
-cycle counted) and the enqueue count of x. Until x is available again, a completion head of x is
-marked when its stamp lies in that latched window, that is when it was unmet at the purge, and it does
-not have order_free set. The mark is worked out from the registered head, so while x is armed a new
-completion head of x, and every one in the cycle after the latch, is held for one cycle until its mark
-is known. Working it out from the next head instead put the grant in front of the window check and a
-1,024-to-1 select, 331 ps over the clock in unit synthesis.
+cycle counted) and the enqueue count of x. A completion head of x is marked when its stamp lies in
+that latched window, that is when it was unmet at the purge, and it does not have order_free set. The
+mark is worked out from the registered head, so while x is armed a new completion head of x, and
+every one in the cycle after the latch, is held for one cycle until its mark is known. Working it out
+from the next head instead put the grant in front of the window check and a 1,024-to-1 select, 331 ps
+over the clock in unit synthesis.
+
+The marks of x are kept until x is available again and, from then on, the completion class of x is
+seen empty in the prefetch and in the buffer's queue hint. Every completion stamped behind a purged
+write was queued before the fence, and x queues nothing while it is fenced, so each of them has then
+left as its CA or been dropped.
 
 .. table:: Outcome of a marked completion head
 
    =============================================== ==========================================================
    Marked head                                     Outcome
    =============================================== ==========================================================
-   first marked completion of its read, status SC  sent as a Cpl with status CA and length 0, with its own
-                                                   byte count and lower address, then dropped
+   first marked completion of its read, status SC  sent as a Cpl with status CA and length 0, with the byte
+                                                   count and lower address of its first piece, then dropped
+   the same, joining a held tail of its read       as above, with the byte count and lower address of the
+                                                   tail, and the tail is freed with its cells
    first marked completion of its read, error      sent unchanged
    a later completion of a read already answered   dropped, never sent
    =============================================== ==========================================================
 
-A read is named by its tag. The egress keeps one bit per tag and peer, cleared at the fence purge, set
-when a marked completion that does not finish its read is sent as CA, and cleared when the completion
-that finishes the read is dropped. That is the last data completion of the read or the CA completion
-that the tracker of x queues for it. A completion finishes its read when it is an error completion,
-has no data, or its byte count is not larger than its payload bytes less lower address[1:0]. A
-converted head needs header credits only. It is handed to the data side as a piece without cells that
-is not the last, so the data side does not free it, and the head is then dropped like a covered head.
-Dropped marked heads are freed with their cells.
+A read is named by its requester ID and tag. Each peer has eight slots of answered reads, cleared at
+the fence purge. A slot is taken when a marked completion that does not finish its read is sent as
+CA, and freed when the completion that finishes the read is dropped. That is the last data
+completion of the read or the CA completion that the tracker of x queues for it. When all eight slots
+are taken, the read is kept in a bit per tag instead, which cannot tell apart two reads with one tag.
+The slots are compared with the registered head in parallel, so the lookup holds no add and no RAM
+read. A completion finishes its read when it is an error completion, has no data, or its byte count
+is not larger than its payload bytes less lower address[1:0]. A converted head needs header credits
+only. It is handed to the data side as a piece without cells that is not the last, so the data side
+does not free it, and the head is then dropped like a covered head. When the head joined a tail, the
+piece carries the tail's descriptor with ``join_free``, so the data side frees the tail with its
+cells, and the grant is passed to the piece register (``sched_reseg_grant``), which releases the tail
+slot. Dropped marked heads are freed with their cells.
 
-The done pulse is sent once the purge was registered at least four cycles ago and every covered
-prefetch class is empty, counting descriptors requested and not yet answered. The wait lets pops that
-were in flight at the purge reach that count. Covered heads are still dropped after the done pulse,
-until ``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
-purge of this port the scheduler grants nothing, the internal source included, until
-``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
-and those of a fenced port are stopped as described below.
-
-A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a cut
-completion) is freed without its cells, because the cells of the granted pieces have been read and
-freed. Its cells that were not yet read are therefore not reclaimed in this build.
 
 Transmit stop
 ~~~~~~~~~~~~~
@@ -1487,6 +1513,13 @@ their credits and, for reads, their tracker entries, which the purge of the trac
 descriptors are freed by the data side as usual. A block without fence stops nothing, and its
 granted pieces are sent.
 
+The rest of a purged head is removed the same way. Every piece that enters the issue stage carries a
+discard bit in a ring of 32 entries, written in issue order and read once when the piece leaves the
+issue stage (``egr_stats_*`` skip it) and once when its TLP starts at the transmit port. The data side
+starts exactly one TLP per piece in the order it accepted them. The ring is deeper than the issue
+stage and the piece queue of the data side together, and kntb_egress_stop_checker checks that it
+never overflows and that no TLP starts without an entry.
+
 Tracker cancel
 ~~~~~~~~~~~~~~
 
@@ -1500,14 +1533,14 @@ already sent its last sub-request, or that names another entry, is ignored.
 Verification
 ~~~~~~~~~~~~
 
-The bound checkers (kntb_egress_checker, kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker,
-kntb_reseg_checker) hold the handshake, queue and invariant assertions, including bounded service
+The bound checkers (kntb_egress_checker, kntb_egress_mark_checker, kntb_egress_stop_checker,
+kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker, kntb_reseg_checker) hold the handshake, queue and invariant assertions, including bounded service
 (SERVICE_BOUND cycles, 32,768 by default, which covers the full-size worst case of 4-byte heads at
 weight 15), the window rule, that a granted piece never reserves more cells than the room, that a
 read never exceeds the Max Read Request Size and every sub-request but the last ends on a multiple of
 it, and that every completion piece fits the Max Payload Size and every piece of a cut completion but
 the last ends on the read completion boundary. kntb_egress_checker checks that every purge is
-answered by one done pulse within 2,048 cycles and that, after the done pulse and until the port is
+answered by one done pulse of its own port within 2,048 cycles and that, after the done pulse and until the port is
 available again, a fenced peer source has nothing but completions granted and a purged own port has
 nothing granted at all.
 
@@ -1556,10 +1589,13 @@ and reads of source 3 prefetched and a completion of source 3 held. Every prefet
 and read of source 3 must be freed and never sent, a head with data of which no piece was sent must
 be freed with its cells, none of which may have been read, the completion and the other sources must drain
 after the credits return, and exactly one done pulse must follow. A stale run then fences source 2
-with four of its posted writes held by credits and four completions stamped behind them: two of one
-read, an error completion and one of another read. The first and the last must leave as CA without
-data with their own byte count and lower address, the second must be freed with its cells and never
-sent, and the error completion must leave unchanged. A fill run queues 24 posted writes
+with four of its posted writes held by credits and six completions stamped behind them: two of a
+read A, two of a read B that carries the tag of A under another requester ID, an error completion
+and one of a third read. The first completion of A, of B and of the third read must leave as CA
+without data with their own byte count and lower address, the second of A and of B must be freed
+with its cells and never sent, and the error completion must leave unchanged. The same run is
+repeated late in the test with source 2 released while the marked completions still wait for
+credits, followed by a posted write and a completion of source 2 that must leave as data. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
@@ -1569,7 +1605,17 @@ header. The stall flag is then raised under
 withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
 cycles with the heads still held. A purge of the own port follows, which must free every prefetched
 head of the three sources (reads with an answer, the rest without), send one done pulse and send
-nothing, an internal completion included, until the port is available again. A last run holds
+nothing, an internal completion included, until the port is available again. A concurrent run fences sources 3 and 2, the second purge one
+cycle after the first, with prefetched posted writes and reads of both held by credits. Each port
+must get exactly one done pulse and every prefetched head of both must be freed unsent. A partial
+run gives credits for one 128-byte piece of each class, sends the first piece of a 512-byte posted
+write and of a 480-byte completion starting at lower address 32, and then purges the own port. Both
+descriptors must be freed, every one of their cells must be freed once, and the rests must be read
+by the data side without reaching the link. A marked join run leaves a 64-byte tail of a read of
+source 2 held toward a requester with a 128-byte boundary, then stamps its next two completions
+behind posted writes that a fence purge of source 2 removes. The first must leave as one CA with
+the tail's byte count and lower address, and the tail and both completions must be freed with all
+their cells. A last run holds
 a 512-byte read at its first 128-byte sub-request with an empty reservation pool, checks that a
 cancel naming another entry leaves it alone, and that a cancel naming its first entry frees it
 without an answer and stops its sub-requests. A join run then sends 40 rounds of one to eight reads
@@ -1610,13 +1656,18 @@ checks the shape of a joined piece and that a held head is never granted.
 Limitations
 ~~~~~~~~~~~
 
-Reads of one requester host are told apart by their tag alone, so two marked reads toward one peer
-that carry the same tag under different requester IDs are taken as one, and the second gets no answer
-from the egress. The marks end when the peer is released, so a marked completion still queued at the
-release leaves unchanged. A marked completion that joins a held tail of its read, or that the tail
-store takes whole, is sent unchanged, because dropping it would strand the tail. MSI-X writes of the
-internal source stamped behind a purged write are not cancelled by the egress. The internal source
-sends at most one TLP every two cycles.
+More than eight reads of one peer answered and not yet finished at one time fall back to a bit per
+tag, so two of them with one tag under different requester IDs are taken as one. A completion that
+a released peer sends before its next posted write toward this port, while completions stamped
+before its fence are still queued here, carries the latched enqueue count as its stamp and is marked
+like them.
+
+Two marked completions are still sent unchanged, because the piece register does not yet take the
+mark. One joins a held tail of its read and would leave a new tail in the same grant, since the tail
+store would write that tail. The other is a later completion of an answered read that joins a tail
+the store took whole from an earlier marked completion of the read. MSI-X writes of the internal
+source stamped behind a purged write are not cancelled by the egress. The internal source sends at
+most one TLP every two cycles.
 
 The completion tail join breaks the boundary rule in two cases, each described above: a full tail
 store and a completer that breaks its own boundary.

@@ -390,8 +390,10 @@ release) is given in the architecture section on containment, with the rules bel
 * every request that targets x and has not been answered gets exactly one completion with status CA, within 2,048
   cycles while the requesters return completion credits;
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
-  not delivered as a success: a completion becomes one CA completion for its read, and an interrupt write is
-  cancelled;
+  not delivered as a success, also when it is still queued after x is released. The first such completion of a
+  read, named by its requester ID and tag, becomes one CA completion without data that carries the byte count and
+  lower address of the first byte not yet delivered. Later ones of that read are dropped, an error completion is
+  delivered unchanged, and an interrupt write is cancelled;
 * every cell and tag belonging to x is free within 2,048 cycles;
 * a completion that the bridge builds for a request of host x, or an interrupt write toward host x, that has not
   started when port x stops transmitting is dropped and never reaches host x, also not after the release;

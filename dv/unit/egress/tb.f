@@ -22,6 +22,7 @@ rtl/kntb_egress_mark.sv
 rtl/kntb_egress.sv
 rtl/kntb_egress_checker.sv
 rtl/kntb_egress_mark_checker.sv
+rtl/kntb_egress_stop_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv

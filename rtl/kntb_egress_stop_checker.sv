@@ -1,0 +1,68 @@
+// the reset is sampled by disable iff here and used asynchronously in the design
+/* verilator lint_off SYNCASYNCNET */
+module kntb_egress_stop_checker
+  import kntb_pkg::*;
+#(
+  parameter int unsigned PTR_W = 5
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic issue_stop_load,
+  input logic issue_stop_take,
+  input logic xmit_tx_valid,
+  input logic xmit_tx_ready,
+  input logic [NUM_SLOTS-1:0] xmit_tx_sop,
+  input logic [PTR_W-1:0] load_ptr_q,
+  input logic [PTR_W-1:0] take_ptr_q,
+  input logic [PTR_W-1:0] sent_ptr_q
+);
+
+  localparam int unsigned DEPTH = 1 << PTR_W;
+
+  logic [PTR_W:0] pending_q;
+  logic [PTR_W:0] untaken_q;
+  logic [1:0] starts;
+
+  assign starts = (xmit_tx_valid && xmit_tx_ready) ? 2'($countones(xmit_tx_sop)) : 2'd0;
+
+  // entries written and not yet read at the transmit port or the issue output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      untaken_q <= '0;
+    end else begin
+      pending_q <= pending_q + (PTR_W + 1)'(issue_stop_load) - (PTR_W + 1)'(starts);
+      untaken_q <= untaken_q + (PTR_W + 1)'(issue_stop_load) - (PTR_W + 1)'(issue_stop_take);
+    end
+  end
+
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q < (PTR_W + 1)'(DEPTH));
+
+  a_start_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (PTR_W + 1)'(starts) <= pending_q);
+
+  a_take_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_stop_take |-> untaken_q != '0);
+
+  a_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load_ptr_q - sent_ptr_q) == PTR_W'(pending_q) && (load_ptr_q - take_ptr_q) == PTR_W'(untaken_q));
+
+endmodule
+
+bind kntb_egress_stop kntb_egress_stop_checker #(
+    .PTR_W(DISCARD_PTR_W)
+) u_stop_checker (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .issue_stop_load(issue_stop_load),
+  .issue_stop_take(issue_stop_take),
+  .xmit_tx_valid  (xmit_tx_valid),
+  .xmit_tx_ready  (xmit_tx_ready),
+  .xmit_tx_sop    (xmit_tx_sop),
+  .load_ptr_q     (load_ptr_q),
+  .take_ptr_q     (take_ptr_q),
+  .sent_ptr_q     (sent_ptr_q)
+);
