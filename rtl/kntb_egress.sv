@@ -152,8 +152,6 @@ module kntb_egress
   logic piece_taken;
 
   logic [NUM_PORTS-1:0] unavail_q;
-  logic [NUM_PORTS-1:0] purge_q;
-  logic [NUM_PORTS-1:0] purge_fence_q;
   logic own_hold;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_empty;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
@@ -472,6 +470,9 @@ module kntb_egress
                            cbuf_egr_desc[PORT],
                            head_load[PORT],
                            head_next[PORT],
+                           tail_free[PORT],
+                           flush[PORT],
+                           reseg_grant[PORT],
                            head_advance[PORT]};
 
   // tracker entry of a read
@@ -629,8 +630,6 @@ module kntb_egress
     .ctn_egr_purge_fence       (ctn_egr_purge_fence),
     .egr_ctn_purge_done        (egr_ctn_purge_done),
     .purge_unavail             (unavail_q),
-    .purge_pulse               (purge_q),
-    .purge_fence               (purge_fence_q),
     .purge_own_hold            (own_hold),
     .head_purge_valid          (head_valid),
     .head_purge_desc           (head_desc),
@@ -656,7 +655,7 @@ module kntb_egress
     .purge_flush               (flush),
     .purge_drain_pop           (drain_pop),
     .purge_tail_free           (tail_free),
-    .trk_egr_free_tag          (trk_egr_free_tag),
+    .trk_purge_free_index      (trk_egr_free_tag.index),
     .trk_egr_cancel_valid      (trk_egr_cancel_valid),
     .trk_egr_cancel_source     (trk_egr_cancel_source),
     .trk_egr_cancel_index      (trk_egr_cancel_index),

@@ -125,21 +125,21 @@ module kntb_egress_mark
       answered_slot_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
-        kntb_desc_t desc;
         logic [BC_W+1:0] payload_bytes;
         logic error;
-        desc = head_mark_desc[source];
-        payload_bytes = (BC_W + 2)'({length_dws(desc.length), 2'b00}) -
-            (BC_W + 2)'(desc.lower_addr[1:0]);
-        error = desc.cpl_status != CPL_SC;
-        mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) && !desc.order_free &&
-            stamp_unmet(desc.stamp, mark_retired_q[source], mark_enq_q[source]);
+        payload_bytes = (BC_W + 2)'({length_dws(head_mark_desc[source].length), 2'b00}) -
+            (BC_W + 2)'(head_mark_desc[source].lower_addr[1:0]);
+        error = head_mark_desc[source].cpl_status != CPL_SC;
+        mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) &&
+            !head_mark_desc[source].order_free && stamp_unmet(head_mark_desc[source].stamp,
+            mark_retired_q[source], mark_enq_q[source]);
         mark_stale_q[source] <= head_mark_load[source] ||
             (purge_mark_pulse[source] && purge_mark_fence[source]);
         mark_error_q[source] <= error;
-        mark_final_q[source] <= error || !tlp_has_data(desc.tlp_type) ||
-            ((BC_W + 2)'(desc.byte_count) <= payload_bytes);
-        mark_answered_q[source] <= (|slot_match[source]) || overflow_q[source][desc.tag];
+        mark_final_q[source] <= error || !tlp_has_data(head_mark_desc[source].tlp_type) ||
+            ((BC_W + 2)'(head_mark_desc[source].byte_count) <= payload_bytes);
+        mark_answered_q[source] <= (|slot_match[source]) ||
+            overflow_q[source][head_mark_desc[source].tag];
         answered_slot_hit_q[source] <= |slot_match[source];
         answered_slot_q[source] <= slot_match_index[source];
       end

@@ -12,8 +12,6 @@ module kntb_egress_purge
   input logic [NUM_PORTS-1:0] ctn_egr_purge_fence,
   output logic [NUM_PORTS-1:0] egr_ctn_purge_done,
   output logic [NUM_PORTS-1:0] purge_unavail,
-  output logic [NUM_PORTS-1:0] purge_pulse,
-  output logic [NUM_PORTS-1:0] purge_fence,
   output logic purge_own_hold,
 
   // heads of the peer sources
@@ -45,7 +43,7 @@ module kntb_egress_purge
   output logic [NUM_PORTS-1:0] purge_tail_free,
 
   // tracker cancel of a split read
-  input kntb_trk_tag_t trk_egr_free_tag,
+  input logic [TRK_W-1:0] trk_purge_free_index,
   input logic trk_egr_cancel_valid,
   input kntb_port_t trk_egr_cancel_source,
   input logic [TRK_W-1:0] trk_egr_cancel_index,
@@ -128,8 +126,6 @@ module kntb_egress_purge
   end
 
   assign purge_unavail = unavail_q;
-  assign purge_pulse = purge_q;
-  assign purge_fence = purge_fence_q;
   assign purge_own_hold = purge_active_q[PORT];
 
   // heads each purge covers
@@ -390,7 +386,7 @@ module kntb_egress_purge
       cancel_index_q <= trk_egr_cancel_index;
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (sched_purge_grant[source][CLS_NP] && head_purge_piece[source][CLS_NP].chain_first) begin
-          first_index_q[source] <= trk_egr_free_tag.index;
+          first_index_q[source] <= trk_purge_free_index;
         end
         cancel_hold_q[source] <= cancel_drop[source] && !drain_pop[source][CLS_NP];
       end

@@ -217,9 +217,6 @@ module kntb_top
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done;
   logic [NUM_PORTS-1:0] local_regs_read_drop;
   logic [NUM_PORTS-1:0] msix_regs_write_drop;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_serial_purge;
-  logic [NUM_PORTS-1:0] egr_serial_fence;
-  logic [NUM_PORTS-1:0] egr_serial_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_serial_purge;
   logic [NUM_PORTS-1:0] trk_serial_fence;
   logic [NUM_PORTS-1:0] trk_serial_done;
@@ -484,9 +481,9 @@ module kntb_top
       .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
       .ctn_egr_fenced             (ctn_fenced[port]),
       .ctn_egr_unavail            (ctn_unavail),
-      .ctn_egr_purge              (egr_serial_purge[port]),
-      .ctn_egr_purge_fence        (egr_serial_fence[port]),
-      .egr_ctn_purge_done         (egr_serial_done[port]),
+      .ctn_egr_purge              (ctn_purge),
+      .ctn_egr_purge_fence        (ctn_purge_fence),
+      .egr_ctn_purge_done         (egr_ctn_purge_done[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
       .egr_stats_valid            (egr_stats_valid[port]),
       .egr_stats_source           (egr_stats_source[port]),
@@ -580,18 +577,7 @@ module kntb_top
       .msix_regs_write_drop   (msix_regs_write_drop[port])
     );
 
-    // one purge at a time toward the egress and the tracker until they take concurrent purges
-    kntb_contain_serial u_egr_serial (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .ctn_purge       (ctn_purge),
-      .ctn_purge_fence (ctn_purge_fence),
-      .purge_done      (egr_ctn_purge_done[port]),
-      .unit_purge      (egr_serial_purge[port]),
-      .unit_purge_fence(egr_serial_fence[port]),
-      .unit_purge_done (egr_serial_done[port])
-    );
-
+    // one purge at a time toward the tracker until it takes concurrent purges
     kntb_contain_serial u_trk_serial (
       .clk             (clk),
       .rst_n           (rst_sync_n),
