@@ -2148,11 +2148,25 @@ completion can never match a reused entry whose generation has come round again.
 Containment
 ~~~~~~~~~~~
 
-The tracker registers ``ctn_purge`` (one bit per port, a one-cycle pulse) and
-``ctn_purge_fence``, and answers every purge with one ``trk_ctn_purge_done`` pulse. The engine
-takes a purge before any job. While it runs, the lookup matches no entry in its scope, so no read
-of that scope moves on and the walk sees a fixed set of reads. The walk visits the entries in
-index order and takes each read at its head, following the successors to the last sub-request.
+The tracker registers ``ctn_purge`` and ``ctn_purge_fence`` (one bit per port each) and answers
+every pulse of ``ctn_purge[x]`` with exactly one pulse of ``trk_ctn_purge_done[x]``. Purges of
+several ports may be open at once. The engine takes purges before any job. From the pulse of
+``x`` until its answer, the lookup matches no entry in the scope of ``x`` (the entries whose
+source is ``x``, or every entry for a fence purge of the own port), so no read of that scope
+moves on and the walk sees a fixed set of reads. A block of the own port freezes only the source
+whose read it is ending, as described below.
+
+There is one walk, which visits the entries in index order, wrapping at the last, and takes each
+read at its head, following the successors to the last sub-request. A purge joins the walk between
+two entries, or starts it at the index where the last walk stopped, and records that index. The
+scope of an entry's check is the union of the ports in the walk. A port leaves the walk when the
+walk comes back to its recorded index, which is after exactly one full pass, and is then answered
+after a pass over the reads being issued (four steps, one per source, plus the chains of a
+block). Ports that leave at the same step share that pass. A purge is therefore never held until
+another one ends, and each port is answered within the time of its own purge alone, plus at most
+the pass over the reads being issued of the ports that leave ahead of it. A block of the own port
+has no walk and is taken at the next step. When a fence purge of the own port is in the walk, every
+entry is in scope and gets the own-port treatment below, whatever other ports are purged.
 
 .. list-table::
    :header-rows: 1
@@ -2188,7 +2202,8 @@ dropped as unexpected, and its read ends by its timeout.
 
 The walk of 256 entries takes one step per entry and one step per held completion and per error
 completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
-take.
+take. In the unit testbench, with lookups in every other cycle, overlapping purges were answered
+520 to 680 cycles after their pulses.
 
 Timing
 ~~~~~~
@@ -2217,9 +2232,10 @@ other result is an operation within the credits, and that every error event is a
 
 The formal check (SymbiYosys, ``formal/tracker.sby``) runs the tracker against any sequence of
 split reads within ``trk_egr_avail``, any completion headers, any timing of the credits and held
-reports the ingress owes (dropped or not), and purges of any port one at a time. The age limit is 1
+reports the ingress owes (dropped or not), and overlapping purges of any ports. The age limit is 1
 and the timeout is any value from 4 to 15 cycles that stays constant, so a tick comes every one to
-three cycles. A held descriptor is reported again only after the tracker has linked or freed it,
+three cycles. Purges of any set of ports may start in the same cycle or while others are open, and
+a port is purged again only after its purge has been answered. A held descriptor is reported again only after the tracker has linked or freed it,
 because the buffer does not give out a descriptor it still holds. The check covers the entry,
 generation, reservation, chain, credit and job properties of the checker, written as immediate
 assertions in ``kntb_tracker_props``, in the tasks below.
@@ -2284,7 +2300,10 @@ own port follows while the completer leaves the sub-requests of one source unans
 read being issued must get one CA for its bytes not yet queued and be cancelled, with its issued
 entries kept in quarantine. A read with a sub-request in flight must be cancelled before its CA
 leaves. The egress goes on issuing the read of that source until the cancel arrives, and the
-completer answers those sub-requests after the block, which the tracker must drop. After the drain it lets
+completer answers those sub-requests after the block, which the tracker must drop. Overlapping purges follow: a requester purged 40 cycles into the
+purge of another, then two requesters purged in the same cycle and joined by a fence purge of the
+own port 60 cycles later. Each port must be answered exactly once, within three cycles per entry
+plus two per completion held at its pulse. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source, allocating in every other cycle, and then
 the reserves of the others, allocating back to back, and compares ``trk_egr_avail`` with its own

@@ -19,7 +19,7 @@ module kntb_tracker_formal
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence
+    input logic [NUM_PORTS-1:0] ctn_purge_fence
 );
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
@@ -35,7 +35,7 @@ module kntb_tracker_formal
   logic trk_ing_result_valid;
   kntb_trk_result_t trk_ing_result;
   kntb_err_event_t trk_regs_err;
-  logic trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
   logic trk_cbuf_split_return_valid;
   logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
 
@@ -96,7 +96,7 @@ module kntb_tracker_formal
 
   // the egress: one read at a time per source, sub-requests of it until its last
   logic [NUM_PORTS-1:0] open_q;
-  logic purging_q;
+  logic [NUM_PORTS-1:0] purging_q;
   logic [2:0] ops_owed_q;
   logic [ENTRIES-1:0][2:0] holds_owed_q;
   logic [DESCS-1:0] desc_parked_q;
@@ -112,7 +112,7 @@ module kntb_tracker_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q <= '0;
-      purging_q <= 1'b0;
+      purging_q <= '0;
       ops_owed_q <= '0;
       holds_owed_q <= '0;
       desc_parked_q <= '0;
@@ -120,11 +120,7 @@ module kntb_tracker_formal
       if (egr_trk_alloc_valid) begin
         open_q[egr_trk_alloc_entry.source] <= !egr_trk_alloc_entry.chain_last;
       end
-      if (ctn_purge != '0) begin
-        purging_q <= 1'b1;
-      end else if (trk_ctn_purge_done) begin
-        purging_q <= 1'b0;
-      end
+      purging_q <= (purging_q | ctn_purge) & ~trk_ctn_purge_done;
       ops_owed_q <= ops_owed_q + 3'(trk_ing_result_valid && !trk_ing_result.lookup) -
           3'(ing_trk_op_credit);
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -165,11 +161,8 @@ module kntb_tracker_formal
     if (started_q) begin
       assume (timeout_cycles == timeout_before_q);
     end
-    // containment purges one port at a time and waits for every unit's done
-    assume ((ctn_purge & (ctn_purge - 1'b1)) == '0);
-    if (purging_q) begin
-      assume (ctn_purge == '0);
-    end
+    // a port is purged again only after its purge is done, and any others may be open
+    assume ((ctn_purge & purging_q) == '0);
     assume (ing_trk_lookup_hdr.tag[TRK_W-1:INDEX_W] == '0);
   end
 
@@ -178,7 +171,8 @@ module kntb_tracker_formal
     if (rst_n) begin
       cover (trk_ing_result_valid && trk_ing_result.action == TRK_DO_LINK);
       cover (trk_ing_result_valid && trk_ing_result.action == TRK_DO_SYNTH && trk_regs_err.valid);
-      cover (trk_ctn_purge_done);
+      cover (trk_ctn_purge_done != '0);
+      cover ((purging_q & (purging_q - 1'b1)) != '0 && trk_ctn_purge_done != '0);
       cover (trk_egr_cancel_valid);
     end
   end

@@ -37,8 +37,8 @@ module kntb_tracker
 
     // containment
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
-    output logic trk_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    output logic [NUM_PORTS-1:0] trk_ctn_purge_done,
 
     // split-read pool of the buffer
     output logic trk_cbuf_split_return_valid,
@@ -289,9 +289,7 @@ module kntb_tracker
   logic done_l1;
   logic owned_l1;
   logic purged_l1;
-  logic purge_active;
-  kntb_port_t purge_port_active;
-  logic purge_own_active;
+  logic [NUM_PORTS-1:0] purge_frozen;
   logic purge_block_hold;
   kntb_port_t purge_block_source;
   logic late_release_l1;
@@ -315,8 +313,7 @@ module kntb_tracker
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      purged_sources[source] = (purge_active &&
-          (purge_own_active || purge_port_active == kntb_port_t'(source))) ||
+      purged_sources[source] = purge_frozen[PORT] || purge_frozen[source] ||
           (purge_block_hold && purge_block_source == kntb_port_t'(source));
     end
   end
@@ -520,30 +517,20 @@ module kntb_tracker
 
   // containment requests, registered on entry
   logic [NUM_PORTS-1:0] purge_q;
-  logic purge_fence_q;
-  logic purge_start;
-  kntb_port_t purge_port;
+  logic [NUM_PORTS-1:0] purge_fence_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
-      purge_fence_q <= 1'b0;
+      purge_fence_q <= '0;
     end else begin
       purge_q <= ctn_purge;
       purge_fence_q <= ctn_purge_fence;
     end
   end
 
-  assign purge_start = purge_q != '0;
-
-  always_comb begin
-    purge_port = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (purge_q[port]) purge_port = kntb_port_t'(port);
-    end
-  end
-
   kntb_tracker_engine #(
+      .PORT     (PORT),
       .ENTRIES  (ENTRIES),
       .AGE_LIMIT(AGE_LIMIT)
   ) u_engine (
@@ -586,18 +573,14 @@ module kntb_tracker
       .engine_op          (engine_op),
       .ing_trk_op_credit  (ing_trk_op_credit),
       .op_credits_q       (op_credits_q),
-      .purge_start        (purge_start),
-      .purge_port         (purge_port),
-      .purge_own          (purge_q[PORT]),
+      .purge_request      (purge_q),
       .purge_fence        (purge_fence_q),
       .open_chain         (open_valid_q & ~open_cancelled_q),
       .open_head_next     (open_head_next_q),
       .open_static        (open_static_q),
       .open_head          (open_head_q),
       .purge_done         (trk_ctn_purge_done),
-      .purge_active       (purge_active),
-      .purge_port_active  (purge_port_active),
-      .purge_own_active   (purge_own_active),
+      .purge_frozen       (purge_frozen),
       .purge_block_hold   (purge_block_hold),
       .purge_block_source (purge_block_source),
       .trk_regs_err       (trk_regs_err)

@@ -41,7 +41,9 @@ module kntb_tracker_checker
     input logic [COUNT_W-1:0] shared_used_q,
     input logic [JOB_W:0] job_count,
     input logic [CREDIT_W-1:0] op_credits_q,
-    input logic engine_emit
+    input logic engine_emit,
+    input logic [NUM_PORTS-1:0] ctn_purge,
+    input logic [NUM_PORTS-1:0] trk_ctn_purge_done
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -223,6 +225,24 @@ module kntb_tracker_checker
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(job_count) <= int'(TRK_JOB_DEPTH));
 
+  // purges, one answer per pulse of each port
+  logic [NUM_PORTS-1:0] purge_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_open_q <= '0;
+    end else begin
+      purge_open_q <= (purge_open_q & ~trk_ctn_purge_done) | ctn_purge;
+    end
+  end
+
+  a_purge_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctn_purge & purge_open_q) == '0);
+
+  a_purge_done_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_ctn_purge_done & ~purge_open_q) == '0);
+
   a_error_is_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code == ERR_TIMEOUT);
 
@@ -262,5 +282,7 @@ bind kntb_tracker kntb_tracker_checker #(
     .shared_used_q       (shared_used_q),
     .job_count           (job_count),
     .op_credits_q        (op_credits_q),
-    .engine_emit         (engine_emit)
+    .engine_emit         (engine_emit),
+    .ctn_purge           (ctn_purge),
+    .trk_ctn_purge_done  (trk_ctn_purge_done)
 );

@@ -2,6 +2,7 @@ module kntb_tracker_engine
   import kntb_pkg::*;
   import kntb_tracker_pkg::*;
 #(
+    parameter int unsigned PORT = 0,
     parameter int unsigned ENTRIES = TRK_ENTRIES,
     parameter logic [TRK_AGE_W-1:0] AGE_LIMIT = TRK_AGE_LIMIT,
     localparam int unsigned INDEX_W = $clog2(ENTRIES),
@@ -57,19 +58,15 @@ module kntb_tracker_engine
     input logic ing_trk_op_credit,
     output logic [CREDIT_W-1:0] op_credits_q,
 
-    // containment purge of one port
-    input logic purge_start,
-    input kntb_port_t purge_port,
-    input logic purge_own,
-    input logic purge_fence,
+    // containment purges, any number at once
+    input logic [NUM_PORTS-1:0] purge_request,
+    input logic [NUM_PORTS-1:0] purge_fence,
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [NUM_PORTS-1:0] open_head_next,
     input kntb_trk_static_t open_static[NUM_PORTS],
     input logic [INDEX_W-1:0] open_head[NUM_PORTS],
-    output logic purge_done,
-    output logic purge_active,
-    output kntb_port_t purge_port_active,
-    output logic purge_own_active,
+    output logic [NUM_PORTS-1:0] purge_done,
+    output logic [NUM_PORTS-1:0] purge_frozen,
     output logic purge_block_hold,
     output kntb_port_t purge_block_source,
 
@@ -86,22 +83,32 @@ module kntb_tracker_engine
   logic job_fresh_q;
   logic [TRK_GEN_W-1:0] job_generation_q;
   logic job_stale;
-  logic purge_pending_q;
-  kntb_port_t purge_port_q;
-  logic purge_own_q;
-  logic purge_fence_q;
-  logic purge_walk_q;
+  logic [NUM_PORTS-1:0] purge_pending_q;
+  logic [NUM_PORTS-1:0] purge_fence_q;
+  logic [NUM_PORTS-1:0] walk_scope_q;
+  index_t walk_start_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] open_scope_q;
+  logic [NUM_PORTS-1:0] walker;
+  logic [NUM_PORTS-1:0] pending_walk;
+  logic [NUM_PORTS-1:0] pending_block;
+  logic [NUM_PORTS-1:0] walk_finish;
+  logic walk_own;
+  logic open_own;
+  logic open_block;
+  logic purge_take;
+  logic walk_exit;
+  logic open_start;
+  logic [NUM_PORTS-1:0] open_scope_next;
   logic purge_chain_q;
   logic purge_chain_check_q;
   logic purge_chain_done_q;
   logic purge_chain_start;
   index_t purge_index_q;
   kntb_port_t purge_source_q;
-  logic purge_last;
   logic purge_exit;
   logic purge_done_next;
   logic purge_source_advance;
-  logic purge_done_q;
+  logic [NUM_PORTS-1:0] purge_done_q;
   logic [BC_W-1:0] open_bytes;
   logic [LA_W-1:0] open_lower_addr;
   kntb_trk_static_t open_fields;
@@ -117,6 +124,28 @@ module kntb_tracker_engine
   assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
       engine_status.generation == job_generation_q);
   assign credit_ok = op_credits_q != '0;
+
+  // purge scopes
+  // A block of the own port has no walk. Every other purge joins the walk where it stands and
+  // leaves it after one full pass, so a purge never waits for another to finish.
+  always_comb begin
+    walker = '1;
+    walker[PORT] = purge_fence_q[PORT];
+  end
+
+  assign pending_walk = purge_pending_q & walker;
+  assign pending_block = purge_pending_q & ~walker;
+  assign walk_own = walk_scope_q[PORT];
+  assign open_own = open_scope_q[PORT];
+  assign open_block = open_own && !purge_fence_q[PORT];
+  assign walk_exit = purge_exit && !purge_chain_q;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      walk_finish[port] = walk_exit && walk_scope_q[port] &&
+          walk_start_q[port] == purge_index_q + 1'b1;
+    end
+  end
 
   // timeout tick, a quarter of the programmed timeout
   logic [TRK_TICK_W-1:0] tick_period_q;
@@ -159,6 +188,7 @@ module kntb_tracker_engine
     open_fields = open_static[purge_source_q];
     open_bytes = open_fields.bytes_after;
     open_lower_addr = open_fields.end_lower_addr - open_bytes[LA_W-1:0];
+    purge_take = 1'b0;
     purge_exit = 1'b0;
     purge_done_next = 1'b0;
     purge_source_advance = 1'b0;
@@ -191,9 +221,10 @@ module kntb_tracker_engine
     end else begin
       case (engine_q)
         ENG_IDLE: begin
-          if (purge_pending_q) begin
-            engine_entry_next = '0;
-            engine_next = ENG_PURGE;
+          if (purge_pending_q != '0 || walk_scope_q != '0) begin
+            purge_take = 1'b1;
+            engine_entry_next = purge_index_q;
+            engine_next = (pending_block != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
           end else if (job_valid) begin
             job_pop = 1'b1;
             engine_entry_next = job_head.entry[INDEX_W-1:0];
@@ -265,7 +296,7 @@ module kntb_tracker_engine
             if (engine_slot) begin
               engine_next = ENG_IDLE;
               // the purge of the own port releases every entry, since nothing more is looked up
-              if (engine_status.remaining == '0 || (purge_walk_q && purge_own_q)) begin
+              if (engine_status.remaining == '0 || walk_own) begin
                 engine_status_write = 1'b1;
                 engine_status_next.state = TRK_FREE;
                 release_valid = 1'b1;
@@ -274,7 +305,7 @@ module kntb_tracker_engine
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
-              end else if (purge_walk_q || purge_chain_q) begin
+              end else if (walk_scope_q != '0 || purge_chain_q) begin
                 purge_exit = 1'b1;
               end else if (!engine_status.chain_last) begin
                 cancel_open[engine_status.source] = 1'b1;
@@ -352,9 +383,7 @@ module kntb_tracker_engine
         // chain is left with an active entry behind a released one. The lookup does not touch
         // the entries in the purge's scope while it runs.
         ENG_PURGE: begin
-          if (!purge_walk_q) begin
-            engine_next = ENG_PURGE_OPEN;
-          end else if (purge_own_q && engine_status.state == TRK_QUARANTINE) begin
+          if (walk_own && engine_status.state == TRK_QUARANTINE) begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               engine_status_write = 1'b1;
@@ -363,8 +392,8 @@ module kntb_tracker_engine
               purge_exit = 1'b1;
             end
           end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
-                       (purge_own_q || engine_status.source == purge_port_q)) begin
-            engine_next = purge_own_q ? ENG_PURGE_LINK : ENG_END;
+                       (walk_own || walk_scope_q[engine_status.source])) begin
+            engine_next = walk_own ? ENG_PURGE_LINK : ENG_END;
           end else begin
             purge_exit = 1'b1;
           end
@@ -417,7 +446,7 @@ module kntb_tracker_engine
             engine_op.tc = ram_static.tc;
             engine_status_write = 1'b1;
             // a blocked host may still answer the head, so its tag waits in quarantine
-            if (purge_fence_q || engine_status.remaining == '0) begin
+            if (!purge_chain_q || engine_status.remaining == '0) begin
               engine_status_next.state = TRK_FREE;
               release_valid = 1'b1;
               release_index = engine_entry_q;
@@ -440,7 +469,7 @@ module kntb_tracker_engine
         // a read of the own port with no sub-request left in flight is answered from the
         // fields of its last sub-request, and every read still being issued is stopped
         ENG_PURGE_OPEN: begin
-          if (purge_own_q && open_head_next[purge_source_q] && open_chain[purge_source_q]) begin
+          if (open_own && open_head_next[purge_source_q] && open_chain[purge_source_q]) begin
             engine_wants_slot = credit_ok;
             if (engine_slot && credit_ok) begin
               engine_emit = open_bytes != '0;
@@ -456,8 +485,7 @@ module kntb_tracker_engine
               cancel_open[purge_source_q] = 1'b1;
               purge_source_advance = 1'b1;
             end
-          end else if (purge_own_q && !purge_fence_q && open_chain[purge_source_q] &&
-                       !purge_chain_done_q) begin
+          end else if (open_block && open_chain[purge_source_q] && !purge_chain_done_q) begin
             // a stall block ends the read being issued from its head, then comes back here
             // for the same source
             purge_chain_start = 1'b1;
@@ -465,7 +493,7 @@ module kntb_tracker_engine
             engine_next = ENG_PURGE_LINK;
           end else begin
             cancel_open[purge_source_q] = open_chain[purge_source_q] &&
-                (purge_own_q || purge_source_q == purge_port_q);
+                (open_own || open_scope_q[purge_source_q]);
             purge_source_advance = 1'b1;
           end
           purge_done_next = purge_source_advance && purge_source_q == kntb_port_t'(NUM_PORTS - 1);
@@ -480,11 +508,16 @@ module kntb_tracker_engine
 
     if (purge_exit && purge_chain_q) begin
       engine_next = ENG_PURGE_OPEN;
-    end else if (purge_exit) begin
+    end else if (walk_exit) begin
       engine_entry_next = purge_index_q + 1'b1;
-      engine_next = purge_last ? ENG_PURGE_OPEN : ENG_PURGE;
+      engine_next = (walk_finish != '0 || pending_block != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
     end
   end
+
+  // ports answered by the next pass over the open chains
+  assign open_start = purge_take ? pending_block != '0 :
+      (walk_exit && (walk_finish != '0 || pending_block != '0));
+  assign open_scope_next = pending_block | walk_finish;
 
   // state of the selected entry, registered
   // The copy is good when the entry did not change and nothing but the engine wrote it in the
@@ -499,8 +532,6 @@ module kntb_tracker_engine
     end
   end
 
-  assign purge_last   = purge_index_q == index_t'(ENTRIES - 1);
-  assign purge_active = purge_pending_q || purge_walk_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,33 +543,44 @@ module kntb_tracker_engine
       sweep_again_q <= 1'b0;
       job_fresh_q <= 1'b0;
       job_generation_q <= '0;
-      purge_pending_q <= 1'b0;
-      purge_port_q <= '0;
-      purge_own_q <= 1'b0;
-      purge_fence_q <= 1'b0;
-      purge_walk_q <= 1'b0;
+      purge_pending_q <= '0;
+      purge_fence_q <= '0;
+      walk_scope_q <= '0;
+      open_scope_q <= '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        walk_start_q[port] <= '0;
+      end
       purge_chain_q <= 1'b0;
       purge_chain_check_q <= 1'b0;
       purge_chain_done_q <= 1'b0;
       purge_source_q <= '0;
       purge_index_q <= '0;
-      purge_done_q <= 1'b0;
+      purge_done_q <= '0;
       op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
     end else begin
       engine_q <= engine_next;
       engine_entry_q <= engine_entry_next;
 
-      // purge request, taken by the engine when it is idle
-      if (purge_start) begin
-        purge_pending_q <= 1'b1;
-        purge_port_q <= purge_port;
-        purge_own_q <= purge_own;
-        purge_fence_q <= purge_fence;
-      end else if (engine_q == ENG_IDLE && purge_pending_q) begin
-        purge_pending_q <= 1'b0;
-        purge_walk_q <= !purge_own_q || purge_fence_q;
+      // purge requests wait for the engine to be idle or between two walk steps
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (purge_request[port]) begin
+          purge_fence_q[port] <= purge_fence[port];
+        end
+        if ((purge_take || walk_exit) && pending_walk[port]) begin
+          walk_start_q[port] <= walk_exit ? purge_index_q + 1'b1 : purge_index_q;
+        end
+      end
+      if (purge_take || walk_exit) begin
+        purge_pending_q <= purge_request;
+        walk_scope_q <= (walk_scope_q & ~walk_finish) | pending_walk;
+      end else begin
+        purge_pending_q <= purge_pending_q | purge_request;
+      end
+      if (open_start) begin
+        open_scope_q <= open_scope_next;
         purge_source_q <= '0;
-        purge_index_q <= '0;
+      end else if (purge_done_next) begin
+        open_scope_q <= '0;
       end
       if (purge_chain_start) begin
         purge_chain_check_q <= 1'b1;
@@ -556,16 +598,14 @@ module kntb_tracker_engine
         purge_chain_q <= 1'b1;
       end else if (purge_exit && purge_chain_q) begin
         purge_chain_q <= 1'b0;
-      end else if (purge_exit) begin
+      end
+      if (walk_exit) begin
         purge_index_q <= purge_index_q + 1'b1;
       end
       if (purge_source_advance) begin
         purge_source_q <= purge_source_q + 1'b1;
       end
-      if (purge_done_next) begin
-        purge_walk_q <= 1'b0;
-      end
-      purge_done_q <= purge_done_next;
+      purge_done_q <= purge_done_next ? open_scope_q : '0;
       job_fresh_q  <= job_pop || (job_fresh_q && !status_fresh_q);
       if (job_pop) begin
         job_generation_q <= job_head.generation;
@@ -615,13 +655,11 @@ module kntb_tracker_engine
   end
 
   assign purge_done = purge_done_q;
-  assign purge_port_active = purge_port_q;
-  assign purge_own_active = purge_own_q;
+  assign purge_frozen = walk_scope_q | ((purge_pending_q | open_scope_q) & walker);
 
   // A stall block does not stop the lookup, except for the source whose read it is ending, so
   // that no completion finishes that read's head in the cycle the engine selects it.
-  assign purge_block_hold = purge_own_q && !purge_fence_q &&
-      (engine_q == ENG_PURGE_OPEN || purge_chain_q);
+  assign purge_block_hold = open_block && (engine_q == ENG_PURGE_OPEN || purge_chain_q);
   assign purge_block_source = purge_source_q;
 
   assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};

@@ -33,8 +33,8 @@ module kntb_tracker_tb;
   logic [TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t ing_trk_held_desc;
   logic [NUM_PORTS-1:0] ctn_purge;
-  logic ctn_purge_fence;
-  logic trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0] ctn_purge_fence;
+  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
   logic trk_cbuf_split_return_valid;
   logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
   kntb_err_event_t trk_regs_err;
@@ -158,7 +158,7 @@ module kntb_tracker_tb;
   bit own_purge;
   bit block_purge;
   logic [NUM_PORTS-1:0] purge_request;
-  int excluded_source;
+  logic [NUM_PORTS-1:0] excluded_sources;
   int quiet_source;
   bit quiet_all;
   int pool_reserved;
@@ -184,6 +184,8 @@ module kntb_tracker_tb;
   int max_outstanding;
   int abandon_percent;
   int purges;
+  int overlap_purges;
+  int single_purge_cycles;
   int contained_reads;
   int purge_answers;
   int block_answers;
@@ -283,7 +285,7 @@ module kntb_tracker_tb;
     int source;
     read_c r;
     source = $urandom_range(0, NUM_PORTS - 1);
-    if (!trk_egr_avail[source] || source == excluded_source) return;
+    if (!trk_egr_avail[source] || excluded_sources[source]) return;
     if (open_read[source] >= 0) begin
       r = reads[open_read[source]];
       if ($urandom_range(0, 3) != 0) return;
@@ -857,7 +859,7 @@ module kntb_tracker_tb;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
     ctn_purge = purge_request;
-    ctn_purge_fence = !block_purge;
+    ctn_purge_fence = {NUM_PORTS{!block_purge}};
     purge_request = '0;
     if (block_issue) drive_block_sub();
     else if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
@@ -897,6 +899,7 @@ module kntb_tracker_tb;
 
   int used  [NUM_PORTS];
   int stall;
+  logic [NUM_PORTS-1:0] contained_sources;
 
   function automatic int live_reads_of(int source);
     int count;
@@ -1053,16 +1056,11 @@ module kntb_tracker_tb;
     @(negedge clk);
   endtask
 
-  // a purge of one port by containment, with its done pulse expected within 2,048 cycles
-  task automatic contain(int port);
+  // model side of a purge of one port, taken in the cycle its pulse is driven
+  task automatic contain_start(int port);
     read_c r;
-    int wait_cycles;
-    // let the inputs driven last take effect before the model changes
-    @(posedge clk);
-    #0.5;
-    own_purge = port == PORT;
-    purge_finished = 1'b0;
-    if (own_purge) begin
+    if (port == PORT) begin
+      own_purge = 1'b1;
       // the port takes nothing more until it is released
       allocs_on = 1'b0;
       answers_on = 1'b0;
@@ -1070,7 +1068,7 @@ module kntb_tracker_tb;
       pending_sub = {};
       pending_time = {};
     end else begin
-      excluded_source = port;
+      excluded_sources[port] = 1'b1;
       if (open_read[port] >= 0) begin
         contained_first[port] = reads[open_read[port]].sub_entry[0];
         open_read[port] = -1;
@@ -1086,18 +1084,10 @@ module kntb_tracker_tb;
         end
       end
     end
-    purge_request = NUM_PORTS'(1) << port;
-    cycle();
-    wait_cycles = 0;
-    while (!trk_ctn_purge_done && wait_cycles < 4000) begin
-      cycle();
-      wait_cycles++;
-    end
-    if (!trk_ctn_purge_done) error($sformatf("purge of port %0d not done", port));
-    if (wait_cycles > 2048)
-      error($sformatf("purge of port %0d took %0d cycles", port, wait_cycles));
-    purges++;
-    repeat (4) cycle();
+    purge_request[port] = 1'b1;
+  endtask
+
+  task automatic contain_finish();
     purge_finished = 1'b1;
     if (own_purge) begin
       if (live_reads != 0) error($sformatf("%0d reads unanswered after the own purge", live_reads));
@@ -1109,6 +1099,93 @@ module kntb_tracker_tb;
       allocs_on  = 1'b1;
       answers_on = 1'b1;
     end
+  endtask
+
+  // a purge of one port by containment, with its done pulse expected within 2,048 cycles
+  task automatic contain(int port);
+    int wait_cycles;
+    // let the inputs driven last take effect before the model changes
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contain_start(port);
+    cycle();
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[port] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done[port]) error($sformatf("purge of port %0d not done", port));
+    if (wait_cycles > 2048)
+      error($sformatf("purge of port %0d took %0d cycles", port, wait_cycles));
+    if (wait_cycles > single_purge_cycles) single_purge_cycles = wait_cycles;
+    purges++;
+    repeat (4) cycle();
+    contain_finish();
+  endtask
+
+  // Purges of several ports that overlap, each started the given number of cycles after the
+  // first. Every port must be answered exactly once and within the time of one pass over the
+  // entries, with lookups taking every other cycle. Waiting for the walk of another port to end
+  // would take close to two passes.
+  task automatic contain_overlap(int ports[$], int delays[$]);
+    longint pulse_time[NUM_PORTS];
+    int done_count[NUM_PORTS];
+    int held_at_pulse[NUM_PORTS];
+    int limit;
+    int elapsed;
+    bit all_done;
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    foreach (done_count[p]) done_count[p] = 0;
+    elapsed = 0;
+    all_done = 1'b0;
+    while (!all_done && elapsed < 6000) begin
+      foreach (ports[i]) begin
+        if (delays[i] == elapsed) begin
+          contain_start(ports[i]);
+          pulse_time[ports[i]] = now;
+          held_at_pulse[ports[i]] = held.size();
+        end
+      end
+      cycle();
+      elapsed++;
+      foreach (trk_ctn_purge_done[p]) begin
+        if (trk_ctn_purge_done[p]) begin
+          done_count[p]++;
+          if (!(p inside {ports})) error($sformatf("purge done of port %0d, never purged", p));
+          limit = 3 * ENTRIES + 2 * held_at_pulse[p];
+          $display("overlapping purge of port %0d done %0d cycles after its pulse, limit %0d", p,
+                   now - pulse_time[p], limit);
+          if (now - pulse_time[p] > limit) begin
+            error($sformatf("overlapping purge of port %0d took %0d cycles, limit %0d", p,
+                            now - pulse_time[p], limit));
+          end
+        end
+      end
+      all_done = 1'b1;
+      foreach (ports[i]) begin
+        if (done_count[ports[i]] == 0) all_done = 1'b0;
+      end
+    end
+    repeat (64) begin
+      cycle();
+      foreach (trk_ctn_purge_done[p]) begin
+        if (trk_ctn_purge_done[p]) done_count[p]++;
+      end
+    end
+    foreach (ports[i]) begin
+      if (done_count[ports[i]] != 1) begin
+        error($sformatf(
+              "overlapping purge of port %0d answered %0d times", ports[i], done_count[ports[i]]));
+      end
+    end
+    foreach (ports[i]) begin
+      purges++;
+      overlap_purges++;
+    end
+    contain_finish();
   endtask
 
   function automatic bit issued_in_flight(read_c r);
@@ -1182,11 +1259,11 @@ module kntb_tracker_tb;
     purge_request = NUM_PORTS'(1) << PORT;
     cycle();
     wait_cycles = 0;
-    while (!trk_ctn_purge_done && wait_cycles < 4000) begin
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
       cycle();
       wait_cycles++;
     end
-    if (!trk_ctn_purge_done) error("block purge not done");
+    if (!trk_ctn_purge_done[PORT]) error("block purge not done");
     if (wait_cycles > 2048) error($sformatf("block purge took %0d cycles", wait_cycles));
     repeat (16) cycle();
     block_issue = 1'b0;
@@ -1209,6 +1286,8 @@ module kntb_tracker_tb;
     errors = 0;
     quiet_timeouts = 0;
     purges = 0;
+    overlap_purges = 0;
+    single_purge_cycles = 0;
     contained_reads = 0;
     purge_answers = 0;
     block_answers = 0;
@@ -1218,11 +1297,11 @@ module kntb_tracker_tb;
     purge_finished = 1'b0;
     own_purge = 1'b0;
     block_purge = 1'b0;
-    excluded_source = -1;
+    excluded_sources = '0;
     quiet_source = -1;
     quiet_all = 1'b0;
     ctn_purge = '0;
-    ctn_purge_fence = 1'b0;
+    ctn_purge_fence = '0;
     purge_request = '0;
     for (int s = 0; s < NUM_PORTS; s++) contained_first[s] = -1;
     abandon_percent = 0;
@@ -1309,6 +1388,23 @@ module kntb_tracker_tb;
     contain(PORT);
     repeat (2000) cycle();
     block_own();
+    repeat (2000) cycle();
+
+    // overlapping purges: a requester joins the walk of another, then two requesters in one
+    // cycle are joined by the own port
+    contained_sources = excluded_sources;
+    quiet_source = 2;
+    stall = 0;
+    while (live_reads_of(2) < 4 && stall < 5000) begin
+      cycle();
+      stall++;
+    end
+    quiet_source = -1;
+    contain_overlap('{2, 3}, '{0, 40});
+    excluded_sources = contained_sources;
+    repeat (3000) cycle();
+    contain_overlap('{0, 3, PORT}, '{0, 0, 60});
+    excluded_sources = contained_sources;
     repeat (2000) cycle();
 
     // drain, let the quarantine run out, and check that every entry is free again
@@ -1442,7 +1538,7 @@ module kntb_tracker_tb;
     $display("sub-requests issued during the block %0d", block_subs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 3 && block_answers > 0 && block_chains > 0 &&
+        abandoned_reads > 5 && purges == 8 && overlap_purges == 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10) begin
       $display("TEST PASSED");
