@@ -1854,7 +1854,7 @@ matches the completions its ingress receives for them, and decides for each comp
 it is queued toward the requester, held until the earlier part of its read has been queued, or
 dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
 fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a
-256 x 52 one-read one-write register file. The dynamic state of every entry is held in flops, so a
+256 x 59 one-read one-write register file. The dynamic state of every entry is held in flops, so a
 completion lookup reads it without a RAM access and without a search. The lists of held
 completions are kept in ``kntb_tracker_park``, and a sequencer (the engine) links and frees held
 completions, ends reads and ages entries.
@@ -1892,6 +1892,10 @@ Entry state
    * - ``errored``
      - 1
      - an error completion is held at the end of the entry's list
+   * - ``crossed``
+     - 1
+     - the bytes of the read queued so far reach a read completion boundary of the requester (set
+       from allocation on every sub-request but the first)
    * - ``has_successor``, ``successor``
      - 1 + 8
      - next sub-request of the same read
@@ -1903,9 +1907,9 @@ Entry state
      - cells of the split-read pool taken for this sub-request and not used by held completions
 
 The static fields are the original requester ID and tag, the attributes and traffic class,
-``bytes_after`` (the bytes of the original read that follow this sub-request) and
-``end_lower_addr`` (the low seven bits of the address after the last byte of the original
-read).
+``bytes_after`` (the bytes of the original read that follow this sub-request),
+``start_lower_addr`` (the original lower address) and ``end_lower_addr`` (the low seven bits of
+the address after the last byte of the original read).
 
 Allocation
 ~~~~~~~~~~
@@ -2135,15 +2139,37 @@ plus ``i`` after its tick, and a timeout found there is emitted after a fixed la
 keep one phase of the tick period once their entry index is subtracted.
 
 A timeout reads the head's static fields in a cycle without a lookup, emits ``TRK_DO_SYNTH``
-with status CA, byte count ``remaining + bytes_after`` and lower address ``end_lower_addr`` minus
-that byte count, raises ``trk_regs_err`` with ``ERR_TIMEOUT`` and a memory read header holding the
-original requester ID, tag, attributes, traffic class, byte count and lower address, puts the head
-in quarantine and starts an end job at its successor.
+with status CA, byte count ``remaining + bytes_after`` (the bytes not yet queued) and lower address
+``end_lower_addr`` minus that byte count (the end of the queued bytes), raises ``trk_regs_err``
+with ``ERR_TIMEOUT``, puts the head in quarantine and starts an end job at its successor.
+
+The error event carries a memory read header with the original requester ID, tag, attributes and
+traffic class, and the byte count and lower address of the error completion that the requester
+receives. The egress still holds the queued bytes after the requester's last read completion
+boundary R (64 or 128 bytes, from ``ctl_trk_rcb_128`` of the source) and sends them in that
+completion, so the logged lower address is the last multiple of R at or below the end of the
+queued bytes, or ``start_lower_addr`` when the queued bytes reach no such boundary, and the logged
+byte count is the bytes not yet queued plus the bytes between that address and the end of the
+queued bytes. For a 512-byte read at 0x00 toward a requester with R of 128, of which one 64-byte
+completion was queued, the operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00.
+``crossed`` is set by every matched completion whose lower address, taken modulo R, plus the bytes
+it delivers reaches R. Only the first sub-request needs it, because every later one starts on a
+boundary of the Max Read Request Size.
 
 An entry in quarantine is released when the bytes it expected have arrived (late completions are
 matched by index, generation and byte count, and dropped), or at the sweep after its age reaches
 3, which is between three and four ticks after it entered quarantine. Because of this a late
 completion can never match a reused entry whose generation has come round again.
+
+Status counts
+~~~~~~~~~~~~~
+
+``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the entries that are
+active and the entries that are in quarantine. Both leave flops that are loaded in every cycle
+from the entry state, so they follow the entries one cycle late. An entry is counted as active
+from the cycle after its allocation is written until it is released or put in quarantine. The
+two counts never include the same entry, and the free entries are 256 minus their sum, less an
+allocation that has been taken from the free FIFO and not yet written.
 
 Containment
 ~~~~~~~~~~~

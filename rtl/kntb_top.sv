@@ -167,6 +167,13 @@ module kntb_top
   logic [NUM_PORTS-1:0][TRK_W-1:0] trk_egr_cancel_index;
   logic [NUM_PORTS-1:0] trk_cbuf_split_return_valid;
   logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
+  logic [NUM_PORTS-1:0] ctl_trk_rcb_128;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ctl_trk_rcb_128[port] = ctl_ntb_port_cfg[port].rcb_128;
+    end
+  end
 
   // internal source
   logic [NUM_PORTS-1:0] local_egr_valid;
@@ -493,6 +500,7 @@ module kntb_top
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .regs_trk_cfg               (slice_cfg),
+      .ctl_trk_rcb_128            (ctl_trk_rcb_128),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .trk_egr_head_next          (trk_egr_head_next[port]),

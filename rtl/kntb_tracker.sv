@@ -11,6 +11,7 @@ module kntb_tracker
     input logic clk,
     input logic rst_n,
     input kntb_cfg_t regs_trk_cfg,
+    input logic [NUM_PORTS-1:0] ctl_trk_rcb_128,
 
     // egress allocation
     output logic [NUM_PORTS-1:0] trk_egr_avail,
@@ -44,7 +45,9 @@ module kntb_tracker
     output logic trk_cbuf_split_return_valid,
     output logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
 
-    output kntb_err_event_t trk_regs_err
+    output kntb_err_event_t trk_regs_err,
+    output logic [TRK_W:0] trk_regs_allocated,
+    output logic [TRK_W:0] trk_regs_quarantined
 );
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
@@ -201,12 +204,24 @@ module kntb_tracker
   always_comb begin
     static_write_data.requester_id = static_entry_q.requester_id;
     static_write_data.tag = static_entry_q.tag;
+    static_write_data.start_lower_addr = static_entry_q.lower_addr;
     static_write_data.end_lower_addr = static_entry_q.lower_addr +
         static_entry_q.byte_count[LA_W-1:0];
     static_write_data.bytes_after = static_entry_q.byte_count - static_offset_q -
         static_entry_q.sub_bytes;
     static_write_data.attr = static_entry_q.attr;
     static_write_data.tc = static_entry_q.tc;
+  end
+
+  // read completion boundary of each requester
+  logic [NUM_PORTS-1:0] rcb_128_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcb_128_q <= '0;
+    end else begin
+      rcb_128_q <= ctl_trk_rcb_128;
+    end
   end
 
   // lookup accept
@@ -337,6 +352,18 @@ module kntb_tracker
   assign hold_l1 = active_hit_l1 && !direct_l1;
   assign done_l1 = queue_l1 && last_l1;
   assign late_release_l1 = late_hit_l1 && last_l1 && !owned_l1;
+
+  // whether the read's queued data has reached a completion boundary of its requester
+  logic [BC_W:0] block_reach_l1;
+  logic [BC_W-1:0] delivered_l1;
+  logic crossed_l1;
+
+  assign delivered_l1 = last_l1 ? lookup_hdr_l1.byte_count : span_l1;
+  assign block_reach_l1 = (BC_W + 1)'(delivered_l1) + (BC_W + 1)'(
+      rcb_128_q[status_l1.source] ? lookup_hdr_l1.lower_addr :
+                                    {1'b0, lookup_hdr_l1.lower_addr[LA_W-2:0]});
+  assign crossed_l1 = status_l1.crossed || (rcb_128_q[status_l1.source] ?
+      block_reach_l1 >= (BC_W + 1)'(128) : block_reach_l1 >= (BC_W + 1)'(64));
 
   // a held piece stays charged to the split-read pool until its descriptor is freed
   assign piece_cells_l1 = trk_piece_cells(lookup_hdr_l1.tlp_type, lookup_hdr_l1.length);
@@ -573,6 +600,7 @@ module kntb_tracker
       .engine_op          (engine_op),
       .ing_trk_op_credit  (ing_trk_op_credit),
       .op_credits_q       (op_credits_q),
+      .rcb_128            (rcb_128_q),
       .purge_request      (purge_q),
       .purge_fence        (purge_fence_q),
       .open_chain         (open_valid_q & ~open_cancelled_q),
@@ -625,6 +653,7 @@ module kntb_tracker
           reserve_left: alloc_reserve,
           head: alloc_head && !alloc_cancelled,
           chain_last: alloc_entry_q.chain_last,
+          crossed: alloc_continues,
           default: '0
       };
 
@@ -643,6 +672,9 @@ module kntb_tracker
       end
       if (active_hit_l1 || late_hit_l1) begin
         status_q[index_l1].remaining <= remaining_next_l1;
+      end
+      if (active_hit_l1) begin
+        status_q[index_l1].crossed <= crossed_l1;
       end
       if (hold_l1) begin
         status_q[index_l1].held <= status_l1.held + TRK_HELD_W'(!dropped_at_l1);
@@ -674,6 +706,34 @@ module kntb_tracker
     end
   end
 
+  // entry counts for the status register, a cycle behind the entries
+  logic [TRK_W:0] allocated_q;
+  logic [TRK_W:0] quarantined_q;
+  logic [TRK_W:0] allocated_count;
+  logic [TRK_W:0] quarantined_count;
+
+  always_comb begin
+    allocated_count = '0;
+    quarantined_count = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      allocated_count = allocated_count + (TRK_W + 1)'(status_q[entry].state == TRK_ACTIVE);
+      quarantined_count = quarantined_count + (TRK_W + 1)'(status_q[entry].state == TRK_QUARANTINE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      quarantined_q <= '0;
+    end else begin
+      allocated_q <= allocated_count;
+      quarantined_q <= quarantined_count;
+    end
+  end
+
+  assign trk_regs_allocated = allocated_q;
+  assign trk_regs_quarantined = quarantined_q;
+
   // lookup read of the entry state
   // The entry is read in the accept cycle and this cycle's writes are applied to the copy, in
   // the order of the block above, so stage 1 starts its decision from a flop instead of a
@@ -690,6 +750,9 @@ module kntb_tracker
     if (index_l1 == lookup_index) begin
       if (active_hit_l1 || late_hit_l1) begin
         status_lookup.remaining = remaining_next_l1;
+      end
+      if (active_hit_l1) begin
+        status_lookup.crossed = crossed_l1;
       end
       if (hold_l1) begin
         status_lookup.held = status_l1.held + TRK_HELD_W'(!dropped_at_l1);

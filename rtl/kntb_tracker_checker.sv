@@ -43,7 +43,9 @@ module kntb_tracker_checker
     input logic [CREDIT_W-1:0] op_credits_q,
     input logic engine_emit,
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic [NUM_PORTS-1:0] trk_ctn_purge_done
+    input logic [NUM_PORTS-1:0] trk_ctn_purge_done,
+    input logic [TRK_W:0] trk_regs_allocated,
+    input logic [TRK_W:0] trk_regs_quarantined
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -225,6 +227,27 @@ module kntb_tracker_checker
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(job_count) <= int'(TRK_JOB_DEPTH));
 
+  // status counts, one cycle behind the entries
+  int active_count;
+  int quarantine_count;
+
+  always_comb begin
+    active_count = 0;
+    quarantine_count = 0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (status_q[entry].state == TRK_ACTIVE) active_count++;
+      if (status_q[entry].state == TRK_QUARANTINE) quarantine_count++;
+    end
+  end
+
+  a_allocated_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q |-> int'(trk_regs_allocated) == $past(active_count));
+
+  a_quarantined_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q |-> int'(trk_regs_quarantined) == $past(quarantine_count));
+
   // purges, one answer per pulse of each port
   logic [NUM_PORTS-1:0] purge_open_q;
 
@@ -284,5 +307,7 @@ bind kntb_tracker kntb_tracker_checker #(
     .op_credits_q        (op_credits_q),
     .engine_emit         (engine_emit),
     .ctn_purge           (ctn_purge),
-    .trk_ctn_purge_done  (trk_ctn_purge_done)
+    .trk_ctn_purge_done  (trk_ctn_purge_done),
+    .trk_regs_allocated  (trk_regs_allocated),
+    .trk_regs_quarantined(trk_regs_quarantined)
 );

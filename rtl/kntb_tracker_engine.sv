@@ -58,6 +58,8 @@ module kntb_tracker_engine
     input logic ing_trk_op_credit,
     output logic [CREDIT_W-1:0] op_credits_q,
 
+    input logic [NUM_PORTS-1:0] rcb_128,
+
     // containment purges, any number at once
     input logic [NUM_PORTS-1:0] purge_request,
     input logic [NUM_PORTS-1:0] purge_fence,
@@ -649,8 +651,9 @@ module kntb_tracker_engine
       err_hdr_q.tag <= ram_static.tag;
       err_hdr_q.attr <= ram_static.attr;
       err_hdr_q.tc <= ram_static.tc;
-      err_hdr_q.byte_count <= timeout_bytes;
-      err_hdr_q.lower_addr <= timeout_lower_addr;
+      {err_hdr_q.lower_addr, err_hdr_q.byte_count} <= trk_timeout_log(
+          timeout_bytes, timeout_lower_addr, ram_static.start_lower_addr, engine_status.crossed,
+          rcb_128[engine_status.source]);
     end
   end
 
@@ -666,6 +669,7 @@ module kntb_tracker_engine
 
   // whole status words are read where only some fields matter
   logic unused_fields;
-  assign unused_fields = ^{sweep_status, engine_status_next, regs_timeout_cycles[1:0]};
+  assign unused_fields = ^{sweep_status, engine_status_next, regs_timeout_cycles[1:0],
+                           open_fields.start_lower_addr};
 
 endmodule

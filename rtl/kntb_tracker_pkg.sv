@@ -26,6 +26,7 @@ package kntb_tracker_pkg;
     logic head;
     logic chain_last;
     logic errored;
+    logic crossed;
     logic has_successor;
     logic [TRK_W-1:0] successor;
     logic [TRK_HELD_W-1:0] held;
@@ -36,6 +37,7 @@ package kntb_tracker_pkg;
   typedef struct packed {
     logic [ID_W-1:0] requester_id;
     logic [TAG_W-1:0] tag;
+    logic [LA_W-1:0] start_lower_addr;
     logic [LA_W-1:0] end_lower_addr;
     logic [BC_W-1:0] bytes_after;
     kntb_attr_t attr;
@@ -94,6 +96,21 @@ package kntb_tracker_pkg;
                                                                input logic [LEN_W-1:0] length);
     if (tlp_type != TLP_CPLD) return '0;
     return TRK_RESERVE_W'((length_dws(length) + (LEN_W + 1)'(BEAT_DWS - 1)) >> $clog2(BEAT_DWS));
+  endfunction
+
+  // Header logged for a timeout. The egress holds the queued bytes after the requester's last
+  // read completion boundary, and its error completion starts at that boundary, or at the start
+  // of the read when no boundary has been reached.
+  function automatic logic [LA_W+BC_W-1:0] trk_timeout_log(input logic [BC_W-1:0] not_queued,
+                                                           input logic [LA_W-1:0] queued_end,
+                                                           input logic [LA_W-1:0] start,
+                                                           input logic crossed,
+                                                           input logic rcb_128);
+    logic [LA_W-1:0] block_mask;
+    logic [LA_W-1:0] held;
+    block_mask = rcb_128 ? LA_W'(127) : LA_W'(63);
+    held = crossed ? (queued_end & block_mask) : (queued_end - start);
+    return {queued_end - held, not_queued + BC_W'(held)};
   endfunction
 
 endpackage

@@ -13,6 +13,8 @@ module kntb_tracker_tb;
   logic clk;
   logic rst_n;
   kntb_cfg_t regs_trk_cfg;
+  // sources 0 and 2 use a read completion boundary of 128 bytes, source 3 one of 64 bytes
+  localparam logic [NUM_PORTS-1:0] RCB_128 = 4'b0101;
   logic [NUM_PORTS-1:0] trk_egr_avail;
   kntb_trk_tag_t trk_egr_free_tag;
   logic [NUM_PORTS-1:0] trk_egr_head_next;
@@ -38,6 +40,8 @@ module kntb_tracker_tb;
   logic trk_cbuf_split_return_valid;
   logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
   kntb_err_event_t trk_regs_err;
+  logic [TRK_W:0] trk_regs_allocated;
+  logic [TRK_W:0] trk_regs_quarantined;
 
   kntb_tracker #(
       .PORT(PORT)
@@ -45,6 +49,7 @@ module kntb_tracker_tb;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .regs_trk_cfg               (regs_trk_cfg),
+      .ctl_trk_rcb_128            (RCB_128),
       .trk_egr_avail              (trk_egr_avail),
       .trk_egr_free_tag           (trk_egr_free_tag),
       .trk_egr_head_next          (trk_egr_head_next),
@@ -69,7 +74,9 @@ module kntb_tracker_tb;
       .trk_ctn_purge_done         (trk_ctn_purge_done),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
-      .trk_regs_err               (trk_regs_err)
+      .trk_regs_err               (trk_regs_err),
+      .trk_regs_allocated         (trk_regs_allocated),
+      .trk_regs_quarantined       (trk_regs_quarantined)
   );
 
   initial begin
@@ -96,6 +103,7 @@ module kntb_tracker_tb;
     int sub_held_cells[$];
     bit sub_unreserved[$];
     bit sub_lost[$];
+    bit sub_cut[$];
     bit sub_answered[$];
     kntb_cpl_status_e sub_error[$];
     int issued;
@@ -185,6 +193,8 @@ module kntb_tracker_tb;
   int abandon_percent;
   int purges;
   int overlap_purges;
+  int count_checks;
+  int held_logs;
   int single_purge_cycles;
   int contained_reads;
   int purge_answers;
@@ -269,6 +279,8 @@ module kntb_tracker_tb;
       r.sub_unreserved.push_back(1'b0);
       r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ? (($urandom_range(0, 1
                             ) == 1) ? CPL_UR : CPL_CA) : CPL_SC);
+      // half of the lost sub-requests send their first piece before the completer stops
+      r.sub_cut.push_back(r.sub_lost[$] && r.sub_error[$] == CPL_SC && $urandom_range(0, 1) == 1);
       offset += size;
     end
     r.subs = r.sub_start.size();
@@ -399,7 +411,7 @@ module kntb_tracker_tb;
 
     // A sub-request issued after its read ended is never answered, except in a block, where the
     // host answers everything issued to it and the tracker must drop it all.
-    if ((!r.ended || block_issue) && !r.sub_lost[k]) begin
+    if ((!r.ended || block_issue) && (!r.sub_lost[k] || r.sub_cut[k])) begin
       pending_read.push_back(r.id);
       pending_sub.push_back(k);
       pending_time.push_back(now + 3);
@@ -468,8 +480,8 @@ module kntb_tracker_tb;
     item.read_id = r.id;
     item.sub = k;
     item.hdr = piece(r, k, last);
-    if (last) begin
-      r.sub_answered[k] = 1'b1;
+    if (last) r.sub_answered[k] = 1'b1;
+    if (last || r.sub_cut[k]) begin
       pending_read.delete(pick);
       pending_sub.delete(pick);
       pending_time.delete(pick);
@@ -779,10 +791,10 @@ module kntb_tracker_tb;
                 ));
         end
         if (!trk_regs_err.valid || trk_regs_err.code != ERR_TIMEOUT ||
-            trk_regs_err.hdr.requester_id != r.requester_id || trk_regs_err.hdr.tag != r.tag ||
-            trk_regs_err.hdr.byte_count != trk_ing_result.byte_count) begin
+            trk_regs_err.hdr.requester_id != r.requester_id || trk_regs_err.hdr.tag != r.tag) begin
           error($sformatf("read %0d: no timeout error event with its header", r.id));
         end
+        check_timeout_log(r);
         abort_hdr = '0;
         abort_hdr.cpl_status = CPL_CA;
         deliver(r, trk_ing_result, abort_hdr, "timeout");
@@ -928,6 +940,7 @@ module kntb_tracker_tb;
     r.subs = 1;
     r.bytes = r.sub_bytes[0];
     r.sub_lost[0] = lost;
+    r.sub_cut[0] = 1'b0;
     r.any_lost = lost;
     egr_trk_alloc_valid = 1'b1;
     egr_trk_alloc_entry = '0;
@@ -1087,6 +1100,42 @@ module kntb_tracker_tb;
     purge_request[port] = 1'b1;
   endtask
 
+  // The logged header is that of the error completion the egress sends, which also covers the
+  // queued bytes after the requester's last completion boundary, since the egress still holds them.
+  task automatic check_timeout_log(read_c r);
+    int queued_end;
+    int boundary;
+    int held_bytes;
+    int expected_bytes;
+    bit [6:0] expected_addr;
+    queued_end = r.addr + r.queued;
+    boundary = queued_end - queued_end % (RCB_128[r.source] ? 128 : 64);
+    held_bytes = queued_end - ((boundary > r.addr) ? boundary : r.addr);
+    expected_bytes = r.bytes - r.queued + held_bytes;
+    expected_addr = 7'(queued_end - held_bytes);
+    if (held_bytes != 0) held_logs++;
+    if (int'(trk_regs_err.hdr.byte_count) != expected_bytes ||
+        trk_regs_err.hdr.lower_addr != expected_addr) begin
+      error($sformatf(
+            "read %0d: timeout logged with byte count %0d at %h, expected %0d at %h",
+            r.id,
+            trk_regs_err.hdr.byte_count,
+            trk_regs_err.hdr.lower_addr,
+            expected_bytes,
+            expected_addr
+            ));
+    end
+  endtask
+
+  // the status counts against what the model expects to be held
+  task automatic check_counts(int allocated, int quarantined, string when);
+    if (int'(trk_regs_allocated) != allocated || int'(trk_regs_quarantined) != quarantined) begin
+      error($sformatf("%s: %0d entries allocated and %0d in quarantine, expected %0d and %0d",
+                      when, trk_regs_allocated, trk_regs_quarantined, allocated, quarantined));
+    end
+    count_checks++;
+  endtask
+
   task automatic contain_finish();
     purge_finished = 1'b1;
     if (own_purge) begin
@@ -1095,6 +1144,7 @@ module kntb_tracker_tb;
         error($sformatf("%0d held completions left after the own purge", held.size()));
       end
       foreach (open_read[s]) open_read[s] = -1;
+      check_counts(0, 0, "after the own purge");
       own_purge  = 1'b0;
       allocs_on  = 1'b1;
       answers_on = 1'b1;
@@ -1287,6 +1337,8 @@ module kntb_tracker_tb;
     quiet_timeouts = 0;
     purges = 0;
     overlap_purges = 0;
+    count_checks = 0;
+    held_logs = 0;
     single_purge_cycles = 0;
     contained_reads = 0;
     purge_answers = 0;
@@ -1435,6 +1487,7 @@ module kntb_tracker_tb;
     end
     late_on = 1'b0;
     repeat (6 * TIMEOUT_SHORT / 4 + 2000) cycle();
+    check_counts(0, 0, "after the drain");
 
     // with no lookups the sweep keeps the phase of the tick, so single reads left unanswered
     // time out at the same cycle modulo the tick period, offset by their entry index
@@ -1497,6 +1550,7 @@ module kntb_tracker_tb;
       end
     end
     if (trk_egr_avail != '0) error("entries offered with the table full");
+    check_counts(ENTRIES, 0, "table full");
 
     // a source at its reservation, then one in the shared pool, each gives back one entry
     release_one(2);
@@ -1513,6 +1567,7 @@ module kntb_tracker_tb;
     repeat (20) cycle();
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
+    check_counts(0, 0, "at the end");
     if (pool_returned + pool_held != pool_reserved) begin
       error($sformatf(
             "split-read pool: %0d returned and %0d held of %0d reserved at the end",
@@ -1536,9 +1591,10 @@ module kntb_tracker_tb;
     $display("reads answered by the block of the own port %0d, with a sub-request in flight %0d",
              block_answers, block_chains);
     $display("sub-requests issued during the block %0d", block_subs);
+    $display("timeouts logged with a held tail %0d", held_logs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 8 && overlap_purges == 5 && block_answers > 0 && block_chains > 0 &&
+        abandoned_reads > 5 && purges == 8 && overlap_purges == 5 && count_checks == 5 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10) begin
       $display("TEST PASSED");
