@@ -1935,7 +1935,7 @@ matches the completions its ingress receives for them, and decides for each comp
 it is queued toward the requester, held until the earlier part of its read has been queued, or
 dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
 fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a
-256 x 52 one-read one-write register file. The dynamic state of every entry is held in flops, so a
+256 x 59 one-read one-write register file. The dynamic state of every entry is held in flops, so a
 completion lookup reads it without a RAM access and without a search. The lists of held
 completions are kept in ``kntb_tracker_park``, and a sequencer (the engine) links and frees held
 completions, ends reads and ages entries.
@@ -1973,6 +1973,10 @@ Entry state
    * - ``errored``
      - 1
      - an error completion is held at the end of the entry's list
+   * - ``crossed``
+     - 1
+     - the bytes of the read queued so far reach a read completion boundary of the requester (set
+       from allocation on every sub-request but the first)
    * - ``has_successor``, ``successor``
      - 1 + 8
      - next sub-request of the same read
@@ -1984,9 +1988,9 @@ Entry state
      - cells of the split-read pool taken for this sub-request and not used by held completions
 
 The static fields are the original requester ID and tag, the attributes and traffic class,
-``bytes_after`` (the bytes of the original read that follow this sub-request) and
-``end_lower_addr`` (the low seven bits of the address after the last byte of the original
-read).
+``bytes_after`` (the bytes of the original read that follow this sub-request),
+``start_lower_addr`` (the original lower address) and ``end_lower_addr`` (the low seven bits of
+the address after the last byte of the original read).
 
 Allocation
 ~~~~~~~~~~
@@ -2216,24 +2220,60 @@ plus ``i`` after its tick, and a timeout found there is emitted after a fixed la
 keep one phase of the tick period once their entry index is subtracted.
 
 A timeout reads the head's static fields in a cycle without a lookup, emits ``TRK_DO_SYNTH``
-with status CA, byte count ``remaining + bytes_after`` and lower address ``end_lower_addr`` minus
-that byte count, raises ``trk_regs_err`` with ``ERR_TIMEOUT`` and a memory read header holding the
-original requester ID, tag, attributes, traffic class, byte count and lower address, puts the head
-in quarantine and starts an end job at its successor.
+with status CA, byte count ``remaining + bytes_after`` (the bytes not yet queued) and lower address
+``end_lower_addr`` minus that byte count (the end of the queued bytes), raises ``trk_regs_err``
+with ``ERR_TIMEOUT``, puts the head in quarantine and starts an end job at its successor.
+
+The error event carries a memory read header with the original requester ID, tag, attributes and
+traffic class, and the byte count and lower address of the error completion that the requester
+receives. The egress still holds the queued bytes after the requester's last read completion
+boundary R (64 or 128 bytes, from ``ctl_trk_rcb_128`` of the source) and sends them in that
+completion, so the logged lower address is the last multiple of R at or below the end of the
+queued bytes, or ``start_lower_addr`` when the queued bytes reach no such boundary, and the logged
+byte count is the bytes not yet queued plus the bytes between that address and the end of the
+queued bytes. For a 512-byte read at 0x00 toward a requester with R of 128, of which one 64-byte
+completion was queued, the operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00.
+``crossed`` is set by every matched completion whose lower address, taken modulo R, plus the bytes
+it delivers reaches R. Only the first sub-request needs it, because every later one starts on a
+boundary of the Max Read Request Size.
 
 An entry in quarantine is released when the bytes it expected have arrived (late completions are
 matched by index, generation and byte count, and dropped), or at the sweep after its age reaches
 3, which is between three and four ticks after it entered quarantine. Because of this a late
 completion can never match a reused entry whose generation has come round again.
 
+Status counts
+~~~~~~~~~~~~~
+
+``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the entries that are
+active and the entries that are in quarantine. Both leave flops that are loaded in every cycle
+from the entry state, so they follow the entries one cycle late. An entry is counted as active
+from the cycle after its allocation is written until it is released or put in quarantine. The
+two counts never include the same entry, and the free entries are 256 minus their sum, less an
+allocation that has been taken from the free FIFO and not yet written.
+
 Containment
 ~~~~~~~~~~~
 
-The tracker registers ``ctn_purge`` (one bit per port, a one-cycle pulse) and
-``ctn_purge_fence``, and answers every purge with one ``trk_ctn_purge_done`` pulse. The engine
-takes a purge before any job. While it runs, the lookup matches no entry in its scope, so no read
-of that scope moves on and the walk sees a fixed set of reads. The walk visits the entries in
-index order and takes each read at its head, following the successors to the last sub-request.
+The tracker registers ``ctn_purge`` and ``ctn_purge_fence`` (one bit per port each) and answers
+every pulse of ``ctn_purge[x]`` with exactly one pulse of ``trk_ctn_purge_done[x]``. Purges of
+several ports may be open at once. The engine takes purges before any job. From the pulse of
+``x`` until its answer, the lookup matches no entry in the scope of ``x`` (the entries whose
+source is ``x``, or every entry for a fence purge of the own port), so no read of that scope
+moves on and the walk sees a fixed set of reads. A block of the own port freezes only the source
+whose read it is ending, as described below.
+
+There is one walk, which visits the entries in index order, wrapping at the last, and takes each
+read at its head, following the successors to the last sub-request. A purge joins the walk between
+two entries, or starts it at the index where the last walk stopped, and records that index. The
+scope of an entry's check is the union of the ports in the walk. A port leaves the walk when the
+walk comes back to its recorded index, which is after exactly one full pass, and is then answered
+after a pass over the reads being issued (four steps, one per source, plus the chains of a
+block). Ports that leave at the same step share that pass. A purge is therefore never held until
+another one ends, and each port is answered within the time of its own purge alone, plus at most
+the pass over the reads being issued of the ports that leave ahead of it. A block of the own port
+has no walk and is taken at the next step. When a fence purge of the own port is in the walk, every
+entry is in scope and gets the own-port treatment below, whatever other ports are purged.
 
 .. list-table::
    :header-rows: 1
@@ -2269,7 +2309,8 @@ dropped as unexpected, and its read ends by its timeout.
 
 The walk of 256 entries takes one step per entry and one step per held completion and per error
 completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
-take.
+take. In the unit testbench, with lookups in every other cycle, overlapping purges were answered
+520 to 680 cycles after their pulses.
 
 Timing
 ~~~~~~
@@ -2298,9 +2339,10 @@ other result is an operation within the credits, and that every error event is a
 
 The formal check (SymbiYosys, ``formal/tracker.sby``) runs the tracker against any sequence of
 split reads within ``trk_egr_avail``, any completion headers, any timing of the credits and held
-reports the ingress owes (dropped or not), and purges of any port one at a time. The age limit is 1
+reports the ingress owes (dropped or not), and overlapping purges of any ports. The age limit is 1
 and the timeout is any value from 4 to 15 cycles that stays constant, so a tick comes every one to
-three cycles. A held descriptor is reported again only after the tracker has linked or freed it,
+three cycles. Purges of any set of ports may start in the same cycle or while others are open, and
+a port is purged again only after its purge has been answered. A held descriptor is reported again only after the tracker has linked or freed it,
 because the buffer does not give out a descriptor it still holds. The check covers the entry,
 generation, reservation, chain, credit and job properties of the checker, written as immediate
 assertions in ``kntb_tracker_props``, in the tasks below.
@@ -2365,7 +2407,10 @@ own port follows while the completer leaves the sub-requests of one source unans
 read being issued must get one CA for its bytes not yet queued and be cancelled, with its issued
 entries kept in quarantine. A read with a sub-request in flight must be cancelled before its CA
 leaves. The egress goes on issuing the read of that source until the cancel arrives, and the
-completer answers those sub-requests after the block, which the tracker must drop. After the drain it lets
+completer answers those sub-requests after the block, which the tracker must drop. Overlapping purges follow: a requester purged 40 cycles into the
+purge of another, then two requesters purged in the same cycle and joined by a fence purge of the
+own port 60 cycles later. Each port must be answered exactly once, within three cycles per entry
+plus two per completion held at its pulse. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source, allocating in every other cycle, and then
 the reserves of the others, allocating back to back, and compares ``trk_egr_avail`` with its own

@@ -13,6 +13,8 @@ module kntb_tracker_tb;
   logic clk;
   logic rst_n;
   kntb_cfg_t regs_trk_cfg;
+  // sources 0 and 2 use a read completion boundary of 128 bytes, source 3 one of 64 bytes
+  localparam logic [NUM_PORTS-1:0] RCB_128 = 4'b0101;
   logic [NUM_PORTS-1:0] trk_egr_avail;
   kntb_trk_tag_t trk_egr_free_tag;
   logic [NUM_PORTS-1:0] trk_egr_head_next;
@@ -33,11 +35,13 @@ module kntb_tracker_tb;
   logic [TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t ing_trk_held_desc;
   logic [NUM_PORTS-1:0] ctn_purge;
-  logic ctn_purge_fence;
-  logic trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0] ctn_purge_fence;
+  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
   logic trk_cbuf_split_return_valid;
   logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
   kntb_err_event_t trk_regs_err;
+  logic [TRK_W:0] trk_regs_allocated;
+  logic [TRK_W:0] trk_regs_quarantined;
 
   kntb_tracker #(
       .PORT(PORT)
@@ -45,6 +49,7 @@ module kntb_tracker_tb;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .regs_trk_cfg               (regs_trk_cfg),
+      .ctl_trk_rcb_128            (RCB_128),
       .trk_egr_avail              (trk_egr_avail),
       .trk_egr_free_tag           (trk_egr_free_tag),
       .trk_egr_head_next          (trk_egr_head_next),
@@ -69,7 +74,9 @@ module kntb_tracker_tb;
       .trk_ctn_purge_done         (trk_ctn_purge_done),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
-      .trk_regs_err               (trk_regs_err)
+      .trk_regs_err               (trk_regs_err),
+      .trk_regs_allocated         (trk_regs_allocated),
+      .trk_regs_quarantined       (trk_regs_quarantined)
   );
 
   initial begin
@@ -96,6 +103,7 @@ module kntb_tracker_tb;
     int sub_held_cells[$];
     bit sub_unreserved[$];
     bit sub_lost[$];
+    bit sub_cut[$];
     bit sub_answered[$];
     kntb_cpl_status_e sub_error[$];
     int issued;
@@ -158,7 +166,7 @@ module kntb_tracker_tb;
   bit own_purge;
   bit block_purge;
   logic [NUM_PORTS-1:0] purge_request;
-  int excluded_source;
+  logic [NUM_PORTS-1:0] excluded_sources;
   int quiet_source;
   bit quiet_all;
   int pool_reserved;
@@ -184,6 +192,10 @@ module kntb_tracker_tb;
   int max_outstanding;
   int abandon_percent;
   int purges;
+  int overlap_purges;
+  int count_checks;
+  int held_logs;
+  int single_purge_cycles;
   int contained_reads;
   int purge_answers;
   int block_answers;
@@ -267,6 +279,8 @@ module kntb_tracker_tb;
       r.sub_unreserved.push_back(1'b0);
       r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ? (($urandom_range(0, 1
                             ) == 1) ? CPL_UR : CPL_CA) : CPL_SC);
+      // half of the lost sub-requests send their first piece before the completer stops
+      r.sub_cut.push_back(r.sub_lost[$] && r.sub_error[$] == CPL_SC && $urandom_range(0, 1) == 1);
       offset += size;
     end
     r.subs = r.sub_start.size();
@@ -283,7 +297,7 @@ module kntb_tracker_tb;
     int source;
     read_c r;
     source = $urandom_range(0, NUM_PORTS - 1);
-    if (!trk_egr_avail[source] || source == excluded_source) return;
+    if (!trk_egr_avail[source] || excluded_sources[source]) return;
     if (open_read[source] >= 0) begin
       r = reads[open_read[source]];
       if ($urandom_range(0, 3) != 0) return;
@@ -397,7 +411,7 @@ module kntb_tracker_tb;
 
     // A sub-request issued after its read ended is never answered, except in a block, where the
     // host answers everything issued to it and the tracker must drop it all.
-    if ((!r.ended || block_issue) && !r.sub_lost[k]) begin
+    if ((!r.ended || block_issue) && (!r.sub_lost[k] || r.sub_cut[k])) begin
       pending_read.push_back(r.id);
       pending_sub.push_back(k);
       pending_time.push_back(now + 3);
@@ -466,8 +480,8 @@ module kntb_tracker_tb;
     item.read_id = r.id;
     item.sub = k;
     item.hdr = piece(r, k, last);
-    if (last) begin
-      r.sub_answered[k] = 1'b1;
+    if (last) r.sub_answered[k] = 1'b1;
+    if (last || r.sub_cut[k]) begin
       pending_read.delete(pick);
       pending_sub.delete(pick);
       pending_time.delete(pick);
@@ -777,10 +791,10 @@ module kntb_tracker_tb;
                 ));
         end
         if (!trk_regs_err.valid || trk_regs_err.code != ERR_TIMEOUT ||
-            trk_regs_err.hdr.requester_id != r.requester_id || trk_regs_err.hdr.tag != r.tag ||
-            trk_regs_err.hdr.byte_count != trk_ing_result.byte_count) begin
+            trk_regs_err.hdr.requester_id != r.requester_id || trk_regs_err.hdr.tag != r.tag) begin
           error($sformatf("read %0d: no timeout error event with its header", r.id));
         end
+        check_timeout_log(r);
         abort_hdr = '0;
         abort_hdr.cpl_status = CPL_CA;
         deliver(r, trk_ing_result, abort_hdr, "timeout");
@@ -857,7 +871,7 @@ module kntb_tracker_tb;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
     ctn_purge = purge_request;
-    ctn_purge_fence = !block_purge;
+    ctn_purge_fence = {NUM_PORTS{!block_purge}};
     purge_request = '0;
     if (block_issue) drive_block_sub();
     else if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
@@ -897,6 +911,7 @@ module kntb_tracker_tb;
 
   int used  [NUM_PORTS];
   int stall;
+  logic [NUM_PORTS-1:0] contained_sources;
 
   function automatic int live_reads_of(int source);
     int count;
@@ -925,6 +940,7 @@ module kntb_tracker_tb;
     r.subs = 1;
     r.bytes = r.sub_bytes[0];
     r.sub_lost[0] = lost;
+    r.sub_cut[0] = 1'b0;
     r.any_lost = lost;
     egr_trk_alloc_valid = 1'b1;
     egr_trk_alloc_entry = '0;
@@ -1053,16 +1069,11 @@ module kntb_tracker_tb;
     @(negedge clk);
   endtask
 
-  // a purge of one port by containment, with its done pulse expected within 2,048 cycles
-  task automatic contain(int port);
+  // model side of a purge of one port, taken in the cycle its pulse is driven
+  task automatic contain_start(int port);
     read_c r;
-    int wait_cycles;
-    // let the inputs driven last take effect before the model changes
-    @(posedge clk);
-    #0.5;
-    own_purge = port == PORT;
-    purge_finished = 1'b0;
-    if (own_purge) begin
+    if (port == PORT) begin
+      own_purge = 1'b1;
       // the port takes nothing more until it is released
       allocs_on = 1'b0;
       answers_on = 1'b0;
@@ -1070,7 +1081,7 @@ module kntb_tracker_tb;
       pending_sub = {};
       pending_time = {};
     end else begin
-      excluded_source = port;
+      excluded_sources[port] = 1'b1;
       if (open_read[port] >= 0) begin
         contained_first[port] = reads[open_read[port]].sub_entry[0];
         open_read[port] = -1;
@@ -1086,18 +1097,46 @@ module kntb_tracker_tb;
         end
       end
     end
-    purge_request = NUM_PORTS'(1) << port;
-    cycle();
-    wait_cycles = 0;
-    while (!trk_ctn_purge_done && wait_cycles < 4000) begin
-      cycle();
-      wait_cycles++;
+    purge_request[port] = 1'b1;
+  endtask
+
+  // The logged header is that of the error completion the egress sends, which also covers the
+  // queued bytes after the requester's last completion boundary, since the egress still holds them.
+  task automatic check_timeout_log(read_c r);
+    int queued_end;
+    int boundary;
+    int held_bytes;
+    int expected_bytes;
+    bit [6:0] expected_addr;
+    queued_end = r.addr + r.queued;
+    boundary = queued_end - queued_end % (RCB_128[r.source] ? 128 : 64);
+    held_bytes = queued_end - ((boundary > r.addr) ? boundary : r.addr);
+    expected_bytes = r.bytes - r.queued + held_bytes;
+    expected_addr = 7'(queued_end - held_bytes);
+    if (held_bytes != 0) held_logs++;
+    if (int'(trk_regs_err.hdr.byte_count) != expected_bytes ||
+        trk_regs_err.hdr.lower_addr != expected_addr) begin
+      error($sformatf(
+            "read %0d: timeout logged with byte count %0d at %h, expected %0d at %h",
+            r.id,
+            trk_regs_err.hdr.byte_count,
+            trk_regs_err.hdr.lower_addr,
+            expected_bytes,
+            expected_addr
+            ));
     end
-    if (!trk_ctn_purge_done) error($sformatf("purge of port %0d not done", port));
-    if (wait_cycles > 2048)
-      error($sformatf("purge of port %0d took %0d cycles", port, wait_cycles));
-    purges++;
-    repeat (4) cycle();
+  endtask
+
+  // the status counts against what the model expects to be held
+  task automatic check_counts(int allocated, int quarantined, string when);
+    if (int'(trk_regs_allocated) != allocated || int'(trk_regs_quarantined) != quarantined) begin
+      error($sformatf("%s: %0d entries allocated and %0d in quarantine, expected %0d and %0d",
+                      when, trk_regs_allocated, trk_regs_quarantined, allocated, quarantined));
+    end
+    count_checks++;
+  endtask
+
+  task automatic contain_finish();
     purge_finished = 1'b1;
     if (own_purge) begin
       if (live_reads != 0) error($sformatf("%0d reads unanswered after the own purge", live_reads));
@@ -1105,10 +1144,98 @@ module kntb_tracker_tb;
         error($sformatf("%0d held completions left after the own purge", held.size()));
       end
       foreach (open_read[s]) open_read[s] = -1;
+      check_counts(0, 0, "after the own purge");
       own_purge  = 1'b0;
       allocs_on  = 1'b1;
       answers_on = 1'b1;
     end
+  endtask
+
+  // a purge of one port by containment, with its done pulse expected within 2,048 cycles
+  task automatic contain(int port);
+    int wait_cycles;
+    // let the inputs driven last take effect before the model changes
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contain_start(port);
+    cycle();
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[port] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done[port]) error($sformatf("purge of port %0d not done", port));
+    if (wait_cycles > 2048)
+      error($sformatf("purge of port %0d took %0d cycles", port, wait_cycles));
+    if (wait_cycles > single_purge_cycles) single_purge_cycles = wait_cycles;
+    purges++;
+    repeat (4) cycle();
+    contain_finish();
+  endtask
+
+  // Purges of several ports that overlap, each started the given number of cycles after the
+  // first. Every port must be answered exactly once and within the time of one pass over the
+  // entries, with lookups taking every other cycle. Waiting for the walk of another port to end
+  // would take close to two passes.
+  task automatic contain_overlap(int ports[$], int delays[$]);
+    longint pulse_time[NUM_PORTS];
+    int done_count[NUM_PORTS];
+    int held_at_pulse[NUM_PORTS];
+    int limit;
+    int elapsed;
+    bit all_done;
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    foreach (done_count[p]) done_count[p] = 0;
+    elapsed = 0;
+    all_done = 1'b0;
+    while (!all_done && elapsed < 6000) begin
+      foreach (ports[i]) begin
+        if (delays[i] == elapsed) begin
+          contain_start(ports[i]);
+          pulse_time[ports[i]] = now;
+          held_at_pulse[ports[i]] = held.size();
+        end
+      end
+      cycle();
+      elapsed++;
+      foreach (trk_ctn_purge_done[p]) begin
+        if (trk_ctn_purge_done[p]) begin
+          done_count[p]++;
+          if (!(p inside {ports})) error($sformatf("purge done of port %0d, never purged", p));
+          limit = 3 * ENTRIES + 2 * held_at_pulse[p];
+          $display("overlapping purge of port %0d done %0d cycles after its pulse, limit %0d", p,
+                   now - pulse_time[p], limit);
+          if (now - pulse_time[p] > limit) begin
+            error($sformatf("overlapping purge of port %0d took %0d cycles, limit %0d", p,
+                            now - pulse_time[p], limit));
+          end
+        end
+      end
+      all_done = 1'b1;
+      foreach (ports[i]) begin
+        if (done_count[ports[i]] == 0) all_done = 1'b0;
+      end
+    end
+    repeat (64) begin
+      cycle();
+      foreach (trk_ctn_purge_done[p]) begin
+        if (trk_ctn_purge_done[p]) done_count[p]++;
+      end
+    end
+    foreach (ports[i]) begin
+      if (done_count[ports[i]] != 1) begin
+        error($sformatf(
+              "overlapping purge of port %0d answered %0d times", ports[i], done_count[ports[i]]));
+      end
+    end
+    foreach (ports[i]) begin
+      purges++;
+      overlap_purges++;
+    end
+    contain_finish();
   endtask
 
   function automatic bit issued_in_flight(read_c r);
@@ -1182,11 +1309,11 @@ module kntb_tracker_tb;
     purge_request = NUM_PORTS'(1) << PORT;
     cycle();
     wait_cycles = 0;
-    while (!trk_ctn_purge_done && wait_cycles < 4000) begin
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
       cycle();
       wait_cycles++;
     end
-    if (!trk_ctn_purge_done) error("block purge not done");
+    if (!trk_ctn_purge_done[PORT]) error("block purge not done");
     if (wait_cycles > 2048) error($sformatf("block purge took %0d cycles", wait_cycles));
     repeat (16) cycle();
     block_issue = 1'b0;
@@ -1209,6 +1336,10 @@ module kntb_tracker_tb;
     errors = 0;
     quiet_timeouts = 0;
     purges = 0;
+    overlap_purges = 0;
+    count_checks = 0;
+    held_logs = 0;
+    single_purge_cycles = 0;
     contained_reads = 0;
     purge_answers = 0;
     block_answers = 0;
@@ -1218,11 +1349,11 @@ module kntb_tracker_tb;
     purge_finished = 1'b0;
     own_purge = 1'b0;
     block_purge = 1'b0;
-    excluded_source = -1;
+    excluded_sources = '0;
     quiet_source = -1;
     quiet_all = 1'b0;
     ctn_purge = '0;
-    ctn_purge_fence = 1'b0;
+    ctn_purge_fence = '0;
     purge_request = '0;
     for (int s = 0; s < NUM_PORTS; s++) contained_first[s] = -1;
     abandon_percent = 0;
@@ -1311,6 +1442,23 @@ module kntb_tracker_tb;
     block_own();
     repeat (2000) cycle();
 
+    // overlapping purges: a requester joins the walk of another, then two requesters in one
+    // cycle are joined by the own port
+    contained_sources = excluded_sources;
+    quiet_source = 2;
+    stall = 0;
+    while (live_reads_of(2) < 4 && stall < 5000) begin
+      cycle();
+      stall++;
+    end
+    quiet_source = -1;
+    contain_overlap('{2, 3}, '{0, 40});
+    excluded_sources = contained_sources;
+    repeat (3000) cycle();
+    contain_overlap('{0, 3, PORT}, '{0, 0, 60});
+    excluded_sources = contained_sources;
+    repeat (2000) cycle();
+
     // drain, let the quarantine run out, and check that every entry is free again
     new_reads_on = 1'b0;
     stall = 0;
@@ -1339,6 +1487,7 @@ module kntb_tracker_tb;
     end
     late_on = 1'b0;
     repeat (6 * TIMEOUT_SHORT / 4 + 2000) cycle();
+    check_counts(0, 0, "after the drain");
 
     // with no lookups the sweep keeps the phase of the tick, so single reads left unanswered
     // time out at the same cycle modulo the tick period, offset by their entry index
@@ -1401,6 +1550,7 @@ module kntb_tracker_tb;
       end
     end
     if (trk_egr_avail != '0) error("entries offered with the table full");
+    check_counts(ENTRIES, 0, "table full");
 
     // a source at its reservation, then one in the shared pool, each gives back one entry
     release_one(2);
@@ -1417,6 +1567,7 @@ module kntb_tracker_tb;
     repeat (20) cycle();
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
+    check_counts(0, 0, "at the end");
     if (pool_returned + pool_held != pool_reserved) begin
       error($sformatf(
             "split-read pool: %0d returned and %0d held of %0d reserved at the end",
@@ -1440,9 +1591,10 @@ module kntb_tracker_tb;
     $display("reads answered by the block of the own port %0d, with a sub-request in flight %0d",
              block_answers, block_chains);
     $display("sub-requests issued during the block %0d", block_subs);
+    $display("timeouts logged with a held tail %0d", held_logs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 3 && block_answers > 0 && block_chains > 0 &&
+        abandoned_reads > 5 && purges == 8 && overlap_purges == 5 && count_checks == 5 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10) begin
       $display("TEST PASSED");
