@@ -230,11 +230,7 @@ charged until the local unit sends the answer, so they are not checked.
 
 Every cell buffer, egress, tracker and local unit answers a purge with its own done bit, the egresses drive
 ``egr_ctn_stall`` and the register file drives ``regs_ctn_release``. The purge work of each unit is described in
-its own section. The egresses and trackers of this build still take one purge at a time, so the top level
-places a small adapter (``kntb_contain_serial``) in front of each. It passes a purge straight through when the
-unit is idle, queues the pulses that arrive while the unit is busy, and returns each done pulse on the bit of
-the port it was issued for. Until those units take concurrent purges, the purge of one port can wait in the
-adapter for the purge of another.
+its own section.
 
 The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
 answering the purge of every port once after its own random delay, and keeps a reference model of every port's

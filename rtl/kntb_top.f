@@ -62,7 +62,6 @@ rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
 rtl/kntb_regs_slice.sv
-rtl/kntb_contain_serial.sv
 rtl/kntb_contain_seq.sv
 rtl/kntb_contain.sv
 rtl/kntb_stats.sv
