@@ -372,6 +372,42 @@ Every error named above is reported with its code and the whole received header.
 port, the first error since it was last cleared with its header, a counter per error code, and an interrupt
 status bit per error class. ``ntb_mgmt_irq`` is high while any enabled status bit is set.
 
+Every cell of a cell buffer is stored with SECDED and checked when an egress reads it. The outcome depends on
+the TLP the cell belongs to and is reported under the port ``e`` of the egress that read the cell, which is the
+port the TLP leaves by.
+
+.. list-table:: Outcome of a cell error
+   :header-rows: 1
+
+   * - TLP
+     - Corrected cell
+     - Uncorrectable cell
+   * - MWr forwarded to host ``e``
+     - Leaves unchanged. ``ERR_ECC_CORR`` is counted under port ``e``.
+     - Every piece of the write that carries bytes of the cell leaves port ``e`` with the poisoned bit (EP) set.
+       ``ERR_ECC_UNCORR`` is reported under port ``e`` with the header that piece leaves with, so it is captured
+       in the header log of port ``e`` and sets interrupt class 5 of port ``e``.
+   * - CplD forwarded to requester ``e``, also one that waited for earlier sub-requests
+     - As for MWr
+     - As for MWr
+   * - MWr hitting BAR0 of host ``p``
+     - No effect
+     - No effect. The write data travels in the TLP's descriptor and the cell is released unread, so the write is
+       applied and nothing is reported.
+
+MRd, Cpl and BAR0 reads carry no payload cells. ``ERR_ECC_CORR`` counts once for every read of a corrected cell,
+so a cell whose bytes two completion pieces share counts twice. It is captured with an all-zero header when no
+error of port ``e`` is captured yet, and has no interrupt class. ``ERR_ECC_UNCORR`` counts once for every piece
+that carries one or more uncorrectable cells. An error in the descriptor store of buffer ``s`` is reported under
+port ``s``: a corrected one as ``ERR_ECC_CORR``, and an uncorrectable one as ``ERR_ECC_UNCORR``, after which buffer
+``s`` returns no more receive credits until the global reset.
+
+A BAR0 request of host ``p`` that has not executed when port ``p`` becomes fenced is dropped. A write is not
+applied, a read gets no completion, and nothing is logged. This holds for a request still queued in the bridge
+and for one on its way to the register file. Each dropped request counts once in ``BAR0_DROPS`` of port ``p``.
+A request that executed before the fence reached the register file is applied, and the completion of such a read
+is dropped like every completion built for host ``p`` once port ``p`` is fenced.
+
 Reset
 -----
 

@@ -590,6 +590,89 @@ register read.
      - 0
      - Errors of code e reported for port p, saturating at ``0xFFFF``. Any write clears the counter.
 
+Port status and test registers
+------------------------------
+
+The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Description
+   * - ``0x00``
+     - ``TRK_COUNT``
+     - 8:0 ``ALLOCATED``, 24:16 ``QUARANTINE``
+     - 0
+     - Read only. Entries of tracker p (reads sent to host p) that are allocated, and entries that are in
+       quarantine.
+   * - ``0x04``
+     - ``PURGE_DROPS``
+     - 15:0 ``MSIX``, 31:16 ``READ_CPL``
+     - 0
+     - Interrupt writes toward host p, and register-read completions toward host p, dropped by a purge. Each
+       saturates at ``0xFFFF``. Any write clears both.
+   * - ``0x08``
+     - ``BAR0_DROPS``
+     - 15:0
+     - 0
+     - BAR0 requests of host p dropped because port p was fenced, saturating at ``0xFFFF``. Any write clears it.
+   * - ``0x0C``
+     - ``ECC_INJECT``
+     - 9:0 ``BIT_A``, 25:16 ``BIT_B``, 30 ``TWO``, 31 ``ARM``
+     - 0
+     - Error injection into the next cell written into cell buffer p
+   * - ``0x10``-``0x3F``
+     - unmapped
+     -
+     -
+     -
+
+``TRK_COUNT`` follows tracker p with a delay of two cycles. The drop counters count the drops of the cycle in
+which they are cleared, so no drop is lost to a clear.
+
+``BAR0_DROPS`` counts every BAR0 request of host p that had not executed when port p became fenced, once each. The
+interface specification (section Errors and logging) gives the rule.
+
+A write to ``ECC_INJECT`` while ``ARM`` reads 0 stores ``BIT_A``, ``BIT_B`` and ``TWO`` under their byte enables
+and, when bit 31 is written with 1, arms the injection. A write while ``ARM`` reads 1 is ignored, so an armed
+injection can be neither changed nor cancelled. The injection reaches buffer p three cycles after the write
+executes. The first cell that ingress p writes from then on is stored with bit ``BIT_A`` of its stored word
+inverted, and also bit ``BIT_B`` when ``TWO`` is set, and ``ARM`` reads 0 from the fifth cycle after that cell
+write. Every cell counts, whatever becomes of its TLP later. Of two cells written in one cycle the one of the
+earlier TLP, or the lower payload offset, is taken. Software arms the injection while host p sends nothing, and
+then sends the TLP whose first cell is to be hit. The stored word is never rewritten, so the error stays in that
+cell until the cell is freed.
+
+Stored cell word
+~~~~~~~~~~~~~~~~
+
+A cell is stored as a 576-bit word of eight (72,64) SECDED codewords. Codeword k (k = 0..7) occupies bits
+``72k+71``-``72k`` and protects payload bytes ``8k+7``-``8k`` of the cell. Inside a codeword, bit b is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit b
+     - Contents
+   * - 0-63
+     - data bit b, which is bit ``64k+b`` of the cell (byte ``8k + b/8``, bit ``b mod 8`` of that byte)
+   * - 64-70
+     - Hamming check bit j = b - 64
+   * - 71
+     - overall parity, the XOR of bits 0 to 70, so the XOR of the whole codeword is 0
+
+Data bit i of a codeword has Hamming position ``pos(i)``, the (i+1)-th integer from 3 upward that is not a power
+of two (``pos(0)`` = 3, ``pos(1)`` = 5, ``pos(3)`` = 7, ``pos(4)`` = 9, ``pos(63)`` = 71). Check bit j is the XOR
+of every data bit i whose ``pos(i)`` has bit j set. A codeword with one bit inverted, data or check or parity, is
+corrected. One with two bits inverted is uncorrectable. ``BIT_A`` and ``BIT_B`` are bit indexes ``72k + b`` into
+the stored word, so two bits in one codeword make the cell uncorrectable and two bits in different codewords leave
+it correctable. An index of 576 or above inverts nothing, and ``BIT_B`` equal to ``BIT_A`` leaves the codeword
+intact.
+
 Error codes and interrupts
 --------------------------
 
@@ -598,8 +681,8 @@ increments the counter of its port and code. When ``ERR_STATUS.VALID`` of the po
 captured with its header and ``VALID`` is set. Of reports arriving in the same cycle the ingress wins, then the
 cell buffer, the egress, the tracker and the register file. A write to ``ERR_STATUS``, ``ERR_COUNT`` or
 ``IRQ_STATUS`` clears in the cycle after it executes. A clear and a report in that cycle leave the report
-captured. A report whose code has an interrupt class sets its status bit. An uncorrectable ECC error in a cell is
-reported by the egress that read the cell, under its own port, with the header of the TLP the cell belongs to.
+captured. A report whose code has an interrupt class sets its status bit. ECC errors in cells are reported under
+the port of the egress that read the cell, as the interface specification (section Errors and logging) gives.
 
 .. list-table::
    :header-rows: 1

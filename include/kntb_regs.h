@@ -139,6 +139,31 @@
 
 #define KNTB_ERR_COUNT(p, e) (0x01000u + 0x40u * (uint32_t)(p) + 4u * (uint32_t)(e))
 
+#define KNTB_STATUS_BLOCK(p) (0x03000u + 0x40u * (uint32_t)(p))
+#define KNTB_TRK_COUNT(p) (KNTB_STATUS_BLOCK(p) + 0x00u)
+#define KNTB_TRK_COUNT_ALLOCATED_MASK 0x000001FFu
+#define KNTB_TRK_COUNT_QUARANTINE_SHIFT 16
+#define KNTB_TRK_COUNT_QUARANTINE_MASK 0x01FF0000u
+#define KNTB_PURGE_DROPS(p) (KNTB_STATUS_BLOCK(p) + 0x04u)
+#define KNTB_PURGE_DROPS_MSIX_MASK 0x0000FFFFu
+#define KNTB_PURGE_DROPS_READ_CPL_SHIFT 16
+#define KNTB_PURGE_DROPS_READ_CPL_MASK 0xFFFF0000u
+#define KNTB_BAR0_DROPS(p) (KNTB_STATUS_BLOCK(p) + 0x08u)
+#define KNTB_ECC_INJECT(p) (KNTB_STATUS_BLOCK(p) + 0x0Cu)
+#define KNTB_ECC_INJECT_BIT_A_MASK 0x000003FFu
+#define KNTB_ECC_INJECT_BIT_B_SHIFT 16
+#define KNTB_ECC_INJECT_BIT_B_MASK 0x03FF0000u
+#define KNTB_ECC_INJECT_TWO (1u << 30)
+#define KNTB_ECC_INJECT_ARM (1u << 31)
+
+/* bit b of codeword k of a stored cell: data 0..63, hamming check 64..70, parity 71 */
+#define KNTB_ECC_CODEWORDS 8u
+#define KNTB_ECC_CODEWORD_BITS 72u
+#define KNTB_ECC_CHECK_BITS 7u
+#define KNTB_ECC_CHECK_BIT(j) (64u + (uint32_t)(j))
+#define KNTB_ECC_PARITY_BIT 71u
+#define KNTB_ECC_BIT(k, b) (KNTB_ECC_CODEWORD_BITS * (uint32_t)(k) + (uint32_t)(b))
+
 #define KNTB_STATS_BYTES 0u
 #define KNTB_STATS_TLPS 1u
 #define KNTB_STATS_STALLS 2u
