@@ -73,7 +73,12 @@ module kntb_cellbuf
 
     // receive credits and errors
     output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
-    output kntb_err_event_t cbuf_regs_err
+    output kntb_err_event_t cbuf_regs_err,
+    output logic [NUM_PORTS-1:0] cbuf_regs_cell_corrected,
+
+    // cell error injection
+    input kntb_ecc_inject_t regs_cbuf_ecc_inject,
+    output logic cbuf_regs_ecc_inject_done
 );
 
   localparam int unsigned WQ_DEPTH = 8;
@@ -126,6 +131,15 @@ module kntb_cellbuf
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] cell_corrected;
   logic [NUM_PORTS-1:0] cell_uncorrectable;
+  kntb_ecc_inject_t ecc_inject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_inject_q <= '0;
+    end else begin
+      ecc_inject_q <= regs_cbuf_ecc_inject;
+    end
+  end
 
   kntb_cellbuf_cells #(
       .PORT    (PORT),
@@ -156,7 +170,9 @@ module kntb_cellbuf
       .read_free_valid          (read_free_valid),
       .read_free_row            (read_free_row),
       .ecc_corrected            (cell_corrected),
-      .ecc_uncorrectable        (cell_uncorrectable)
+      .ecc_uncorrectable        (cell_uncorrectable),
+      .ecc_inject               (ecc_inject_q),
+      .ecc_inject_done          (cbuf_regs_ecc_inject_done)
   );
 
   // descriptors and queues
@@ -398,7 +414,8 @@ module kntb_cellbuf
   logic unused_partition;
   assign unused_partition = ^regs_cbuf_cfg.partition;
 
-  // ecc counters and error events; a descriptor or link error stops the credits
+  // Cell errors are reported by the egress that reads the cell, under its own port. The buffer reports only its
+  // descriptor errors, and hands the corrected cells of every client to the register file.
   logic [ERR_COUNT_W-1:0] ecc_corrected_count_q;
   logic [ERR_COUNT_W-1:0] ecc_uncorrectable_count_q;
   logic [2:0] corrected_events;
@@ -419,6 +436,7 @@ module kntb_cellbuf
       ecc_uncorrectable_count_q <= '0;
       fatal_q <= 1'b0;
       cbuf_regs_err <= '0;
+      cbuf_regs_cell_corrected <= '0;
     end else begin
       if (ecc_corrected_count_q <= ERR_COUNT_W'((1 << ERR_COUNT_W) - 1 - NUM_PORTS - 1)) begin
         ecc_corrected_count_q <= ecc_corrected_count_q + ERR_COUNT_W'(corrected_events);
@@ -429,10 +447,11 @@ module kntb_cellbuf
       if (desc_uncorrectable) begin
         fatal_q <= 1'b1;
       end
-      cbuf_regs_err.valid <= corrected_events != '0 || uncorrectable_events != '0;
-      cbuf_regs_err.code <= (uncorrectable_events != '0) ? ERR_ECC_UNCORR
-          : (corrected_events != '0) ? ERR_ECC_CORR : ERR_NONE;
+      cbuf_regs_err.valid <= desc_corrected || desc_uncorrectable;
+      cbuf_regs_err.code <= desc_uncorrectable ? ERR_ECC_UNCORR
+          : desc_corrected ? ERR_ECC_CORR : ERR_NONE;
       cbuf_regs_err.hdr <= '0;
+      cbuf_regs_cell_corrected <= cell_corrected;
     end
   end
 

@@ -42,7 +42,11 @@ module kntb_cellbuf_cells
 
     // per-cell ecc results of this cycle's returns
     output logic [NUM_PORTS-1:0] ecc_corrected,
-    output logic [NUM_PORTS-1:0] ecc_uncorrectable
+    output logic [NUM_PORTS-1:0] ecc_uncorrectable,
+
+    // error injection into the next cell written
+    input kntb_ecc_inject_t ecc_inject,
+    output logic ecc_inject_done
 );
 
   localparam int unsigned WQ_IDX_W = $clog2(WQ_DEPTH);
@@ -74,14 +78,70 @@ module kntb_cellbuf_cells
     end
   end
 
+  // error injection
+  // The armed fields stay in their flops after the hit, and the register file sends no new injection before
+  // the done pulse has reached it, so the encode stage can still read them in the cycle after the hit.
+  logic inject_armed_q;
+  logic inject_two_q;
+  logic [ECC_BIT_W-1:0] inject_bit_a_q;
+  logic [ECC_BIT_W-1:0] inject_bit_b_q;
+  logic inject_hit;
+  logic inject_hit_w1;
+  logic inject_done_q;
+  bank_word_t inject_mask;
+
+  assign inject_hit = inject_armed_q && ing_cbuf_cell_wr_valid[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_armed_q <= 1'b0;
+      inject_two_q <= 1'b0;
+      inject_bit_a_q <= '0;
+      inject_bit_b_q <= '0;
+      inject_hit_w1 <= 1'b0;
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_hit_w1 <= inject_hit;
+      inject_done_q <= inject_hit;
+      if (ecc_inject.valid) begin
+        inject_armed_q <= 1'b1;
+        inject_two_q <= ecc_inject.two;
+        inject_bit_a_q <= ecc_inject.bit_a;
+        inject_bit_b_q <= ecc_inject.bit_b;
+      end else if (inject_hit) begin
+        inject_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    inject_mask = '0;
+    if (inject_hit_w1) begin
+      for (int index = 0; index < BANK_WORD_W; index++) begin
+        inject_mask[index] = (ECC_BIT_W'(index) == inject_bit_a_q)
+            ^ (inject_two_q && ECC_BIT_W'(index) == inject_bit_b_q);
+      end
+    end
+  end
+
+  assign ecc_inject_done = inject_done_q;
+
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_encode
+    bank_word_t encoded;
+
     for (genvar word = 0; word < ECC_WORDS; word++) begin : gen_word
       kntb_secded_enc #(
           .DATA_W(64)
       ) u_enc (
           .data    (wr_data_w1[slot][64*word+:64]),
-          .codeword(wr_word_w1[slot][ECC_WORD_W*word+:ECC_WORD_W])
+          .codeword(encoded[ECC_WORD_W*word+:ECC_WORD_W])
       );
+    end
+
+    if (slot == 0) begin : gen_inject
+      assign wr_word_w1[slot] = encoded ^ inject_mask;
+    end else begin : gen_plain
+      assign wr_word_w1[slot] = encoded;
     end
   end
 

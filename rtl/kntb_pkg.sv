@@ -50,6 +50,7 @@ package kntb_pkg;
   localparam int unsigned TRK_W = 8;
   localparam int unsigned TRK_GEN_W = 2;
   localparam int unsigned TRK_RESERVED_PER_SOURCE = 32;
+  localparam int unsigned TRK_COUNT_W = TRK_W + 1;
 
   // credits
   localparam int unsigned HDR_CREDIT_INC_W = 4;
@@ -415,6 +416,16 @@ package kntb_pkg;
     logic purge_done;
     kntb_ctn_cause_t cause;
   } kntb_ctn_status_t;
+
+  // cell error injection, one request per arm of ECC_INJECT
+  localparam int unsigned ECC_BIT_W = 10;
+
+  typedef struct packed {
+    logic valid;
+    logic two;
+    logic [ECC_BIT_W-1:0] bit_b;
+    logic [ECC_BIT_W-1:0] bit_a;
+  } kntb_ecc_inject_t;
 
   // tlps an ingress discarded for containment in one cycle
   typedef struct packed {

@@ -65,8 +65,22 @@ module kntb_regs
   input kntb_err_event_t [NUM_PORTS-1:0] ing_regs_err,
   input kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err,
   input kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err,
-  input kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err
+  input kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err,
+
+  // corrected cells per buffer and reading client
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_regs_cell_corrected,
+
+  // port status and test block
+  input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated,
+  input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined,
+  input logic [NUM_PORTS-1:0] local_regs_read_drop,
+  input logic [NUM_PORTS-1:0] msix_regs_write_drop,
+  input logic [NUM_PORTS-1:0] local_regs_bar0_drop,
+  output kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject,
+  input logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done
 );
+
+  localparam int unsigned NUM_REPORTS = NUM_ERR_SOURCES + NUM_CELL_SOURCES;
 
   logic axil_engine_req_valid;
   logic axil_engine_req_write;
@@ -107,7 +121,11 @@ module kntb_regs
   kntb_err_event_t [NUM_PORTS-1:0] err_log;
   logic [NUM_PORTS-1:0][NUM_ERR_CODES-1:0][ERR_COUNT_W-1:0] err_count;
   logic [IRQ_W-1:0] err_irq_status;
-  kntb_err_event_t [NUM_PORTS-1:0][NUM_ERR_SOURCES-1:0] err_report;
+  kntb_err_event_t [NUM_PORTS-1:0][NUM_REPORTS-1:0] err_report;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cell_corrected_q;
+  logic [NUM_PORTS-1:0] engine_bar0_drop;
+  logic [NUM_PORTS-1:0] contain_fenced;
+  logic [NUM_PORTS-1:0][STATUS_WORDS-1:0][REG_DATA_W-1:0] status_word;
 
   logic [NUM_PORTS-1:0] seg_rd_valid_q;
   logic [NUM_PORTS-1:0][63:0] seg_rd_data_q;
@@ -131,8 +149,10 @@ module kntb_regs
     if (!rst_n) begin
       seg_rd_valid_q <= '0;
       slice_err_q <= '0;
+      cell_corrected_q <= '0;
     end else begin
       seg_rd_valid_q <= ing_regs_seg_rd_valid;
+      cell_corrected_q <= cbuf_regs_cell_corrected;
       for (int port = 0; port < NUM_PORTS; port++) begin
         slice_err_q[port][0] <= ing_regs_err[port];
         slice_err_q[port][1] <= cbuf_regs_err[port];
@@ -204,6 +224,8 @@ module kntb_regs
     .engine_wdata          (engine_wdata),
     .engine_requester      (engine_requester),
     .cfg_engine_lock       (lock_q),
+    .contain_engine_fenced (contain_fenced),
+    .engine_bar0_drop      (engine_bar0_drop),
     .engine_remote_read    (engine_remote_read),
     .lookup_engine_done    (lookup_engine_done),
     .regs_ing_lookup_commit(regs_ing_lookup_commit),
@@ -270,6 +292,31 @@ module kntb_regs
     .contain_err_event       (contain_event)
   );
 
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      contain_fenced[port] = contain_status[port].fenced;
+    end
+  end
+
+  // port status and test block
+  kntb_regs_status u_status (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .engine_write             (engine_write),
+    .engine_sel               (engine_sel),
+    .engine_be                (engine_be),
+    .engine_wdata             (engine_wdata),
+    .trk_regs_allocated       (trk_regs_allocated),
+    .trk_regs_quarantined     (trk_regs_quarantined),
+    .local_regs_read_drop     (local_regs_read_drop),
+    .msix_regs_write_drop     (msix_regs_write_drop),
+    .local_regs_bar0_drop     (local_regs_bar0_drop),
+    .engine_bar0_drop         (engine_bar0_drop),
+    .regs_cbuf_ecc_inject     (regs_cbuf_ecc_inject),
+    .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done),
+    .status_read_word         (status_word)
+  );
+
   // doorbells, scratchpads, messages and interrupt tables
   kntb_regs_doorbell u_doorbell (
     .clk                     (clk),
@@ -299,18 +346,25 @@ module kntb_regs
     .msix_regs_credit    (msix_regs_credit)
   );
 
-  // errors, the slices first and the register file last
+  // errors, the slices first, then the register file and the corrected cells each egress read
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int source = 0; source < NUM_ERR_SOURCES - 1; source++) begin
         err_report[port][source] = slice_err_q[port][source];
       end
       err_report[port][NUM_ERR_SOURCES-1] = engine_err[port];
+      for (int peer = 0; peer < NUM_CELL_SOURCES; peer++) begin
+        int buffer;
+        buffer = (peer < port) ? peer : peer + 1;
+        err_report[port][NUM_ERR_SOURCES+peer] = '0;
+        err_report[port][NUM_ERR_SOURCES+peer].valid = cell_corrected_q[buffer][port];
+        err_report[port][NUM_ERR_SOURCES+peer].code = ERR_ECC_CORR;
+      end
     end
   end
 
   kntb_regs_err #(
-    .NUM_SOURCES(NUM_ERR_SOURCES),
+    .NUM_SOURCES(NUM_REPORTS),
     .NUM_CODES  (NUM_ERR_CODES),
     .COUNT_W    (ERR_COUNT_W),
     .IRQ_W      (IRQ_W)
@@ -342,6 +396,7 @@ module kntb_regs
     .contain_read_status     (contain_status),
     .contain_read_fence_drops(contain_fence_drops),
     .contain_read_block_drops(contain_block_drops),
+    .status_read_word        (status_word),
     .err_read_log            (err_log),
     .err_read_count          (err_count),
     .err_read_irq_status     (err_irq_status),

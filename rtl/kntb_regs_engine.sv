@@ -31,6 +31,8 @@ module kntb_regs_engine
   output logic [REG_DATA_W-1:0] engine_wdata,
   output logic [REQUESTER_W-1:0] engine_requester,
   input kntb_lock_t [NUM_PORTS-1:0] cfg_engine_lock,
+  input logic [NUM_PORTS-1:0] contain_engine_fenced,
+  output logic [NUM_PORTS-1:0] engine_bar0_drop,
   output logic engine_remote_read,
   input logic lookup_engine_done,
   output logic [NUM_PORTS-1:0] regs_ing_lookup_commit,
@@ -48,6 +50,7 @@ module kntb_regs_engine
     logic valid;
     logic [REQUESTER_W-1:0] requester;
     logic write;
+    logic dropped;
     logic global_space;
     logic bad_space;
     kntb_port_t port;
@@ -91,6 +94,7 @@ module kntb_regs_engine
   logic [NUM_PORTS-1:0] queue_valid;
   kntb_bar0_req_t [NUM_PORTS-1:0] queue_head;
   logic [NUM_PORTS-1:0] credit_q;
+  logic [NUM_PORTS-1:0] bar0_drop_q;
 
   logic [NUM_REQUESTERS-1:0] arb_request;
   logic [NUM_REQUESTERS-1:0] arb_pick;
@@ -164,6 +168,18 @@ module kntb_regs_engine
 
   assign regs_local_req_credit = credit_q;
 
+  // A host access granted while its port is fenced is dropped. A read still gets a response of zero, because the
+  // local unit pairs responses with its reads and drops the completion while the port is fenced.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bar0_drop_q <= '0;
+    end else begin
+      bar0_drop_q <= arb_grant[NUM_PORTS-1:0] & contain_engine_fenced;
+    end
+  end
+
+  assign engine_bar0_drop = bar0_drop_q;
+
   // round robin over the four hosts and management
   assign arb_request = {axil_engine_req_valid, queue_valid};
 
@@ -211,6 +227,7 @@ module kntb_regs_engine
         access_d.valid = 1'b1;
         access_d.requester = REQUESTER_W'(port);
         access_d.write = queue_head[port].write;
+        access_d.dropped = contain_engine_fenced[port];
         access_d.port = kntb_port_t'(port);
         access_d.two_dw = queue_head[port].two_dw;
         access_d.offset[0] = queue_head[port].offset;
@@ -219,7 +236,7 @@ module kntb_regs_engine
         access_d.be[1] = queue_head[port].last_be;
         access_d.data = queue_head[port].data;
         for (int dw = 0; dw < 2; dw++) begin
-          access_d.remote[dw] = !queue_head[port].write
+          access_d.remote[dw] = !queue_head[port].write && !contain_engine_fenced[port]
               && access_d.offset[dw][OFFSET_W-1:11] == {BAR0_LOOKUP_PAGE, 1'b0};
         end
       end
@@ -296,7 +313,8 @@ module kntb_regs_engine
   assign dw_last = dw_index_q == access_q.two_dw;
   assign access_done = access_q.valid && dw_last && !dw_stall;
 
-  assign engine_write = access_q.valid && access_q.write && !dw_unmapped && !dw_locked;
+  assign engine_write = access_q.valid && access_q.write && !access_q.dropped && !dw_unmapped
+      && !dw_locked;
   assign engine_sel = dw_sel;
   assign engine_be = dw_q.be;
   assign engine_wdata = dw_q.data;
@@ -341,7 +359,8 @@ module kntb_regs_engine
     hdr.first_be = access_q.be[0];
     hdr.last_be = access_q.two_dw ? access_q.be[1] : '0;
     bar0_err_d = '0;
-    if (access_done && dw_from_host && (access_error_q || dw_unmapped || dw_locked)) begin
+    if (access_done && dw_from_host && !access_q.dropped
+        && (access_error_q || dw_unmapped || dw_locked)) begin
       bar0_err_d[access_q.requester[PORT_W-1:0]] = '{
         valid: 1'b1,
         code: ERR_BAR0_ACCESS,
@@ -371,7 +390,7 @@ module kntb_regs_engine
       stage2_d.last = dw_last;
       stage2_d.mgmt_error = dw_unmapped;
       stage2_d.sel = dw_sel;
-      if (access_q.bad_space) begin
+      if (access_q.bad_space || access_q.dropped) begin
         stage2_d.sel.kind = REG_UNMAPPED;
       end
     end

@@ -7,6 +7,9 @@ package kntb_regs_pkg;
   localparam logic [REQUESTER_W-1:0] MGMT_REQUESTER = REQUESTER_W'(NUM_PORTS);
   localparam int unsigned INDEX_W = 8;
   localparam int unsigned NUM_ERR_SOURCES = 5;
+  // corrected cells read by an egress, one source per peer buffer
+  localparam int unsigned NUM_CELL_SOURCES = NUM_PORTS - 1;
+  localparam int unsigned STATUS_WORDS = 4;
   localparam int unsigned NUM_ERR_CODES = 13;
   localparam int unsigned DROP_COUNT_W = 16;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -76,7 +79,11 @@ package kntb_regs_pkg;
     REG_CONTAIN_RELEASE,
     REG_FENCE_DROPS,
     REG_BLOCK_DROPS,
-    REG_STATS
+    REG_STATS,
+    REG_TRK_COUNT,
+    REG_PURGE_DROPS,
+    REG_BAR0_DROPS,
+    REG_ECC_INJECT
   } kntb_reg_kind_e;
 
   typedef struct packed {
@@ -251,6 +258,16 @@ package kntb_regs_pkg;
       if (addr[5:2] != '0 && addr[5:2] <= 4'(NUM_ERR_CODES)) begin
         sel.kind = REG_ERR_COUNT;
       end
+    end else if (addr[15:8] == 8'h30) begin
+      // port status and test block
+      sel.port = addr[7:6];
+      case (addr[5:0])
+        6'h00: sel.kind = REG_TRK_COUNT;
+        6'h04: sel.kind = REG_PURGE_DROPS;
+        6'h08: sel.kind = REG_BAR0_DROPS;
+        6'h0C: sel.kind = REG_ECC_INJECT;
+        default: sel.kind = REG_UNMAPPED;
+      endcase
     end else if (addr[15:9] == 7'h10) begin
       // pair counters: source, destination, counter and word
       sel.port  = addr[8:7];

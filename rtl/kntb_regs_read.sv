@@ -11,6 +11,7 @@ module kntb_regs_read
   input kntb_ctn_status_t [NUM_PORTS-1:0] contain_read_status,
   input logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_read_fence_drops,
   input logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] contain_read_block_drops,
+  input logic [NUM_PORTS-1:0][STATUS_WORDS-1:0][REG_DATA_W-1:0] status_read_word,
   input kntb_err_event_t [NUM_PORTS-1:0] err_read_log,
   input logic [NUM_PORTS-1:0][NUM_ERR_CODES-1:0][ERR_COUNT_W-1:0] err_read_count,
   input logic [IRQ_W-1:0] err_read_irq_status,
@@ -133,6 +134,10 @@ module kntb_regs_read
       REG_FENCE_DROPS: read_engine_data = 32'(contain_read_fence_drops[engine_read_sel.port]);
       REG_BLOCK_DROPS: read_engine_data = 32'(contain_read_block_drops[engine_read_sel.port]);
       REG_STATS: read_engine_data = engine_read_segment[REG_DATA_W-1:0];
+      REG_TRK_COUNT: read_engine_data = status_read_word[engine_read_sel.port][0];
+      REG_PURGE_DROPS: read_engine_data = status_read_word[engine_read_sel.port][1];
+      REG_BAR0_DROPS: read_engine_data = status_read_word[engine_read_sel.port][2];
+      REG_ECC_INJECT: read_engine_data = status_read_word[engine_read_sel.port][3];
       default: read_engine_data = '0;
     endcase
   end

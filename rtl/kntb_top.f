@@ -55,6 +55,7 @@ rtl/kntb_regs_engine.sv
 rtl/kntb_regs_cfg.sv
 rtl/kntb_regs_lookup.sv
 rtl/kntb_regs_contain.sv
+rtl/kntb_regs_status.sv
 rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv

@@ -200,6 +200,22 @@ module kntb_top
   logic [NUM_PORTS-1:0] msix_egr_valid;
   kntb_internal_tlp_t [NUM_PORTS-1:0] msix_egr_tlp;
   logic [NUM_PORTS-1:0] egr_msix_pop;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_regs_cell_corrected;
+  kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject;
+  logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
+  logic [NUM_PORTS-1:0] local_regs_read_drop;
+  logic [NUM_PORTS-1:0] msix_regs_write_drop;
+  logic [NUM_PORTS-1:0] local_regs_bar0_drop;
+
+  // The tracker counts and the purge and fenced BAR0 drops of the slices are not driven by their units yet, so
+  // the port status block reads them as zero.
+  assign trk_regs_allocated = '0;
+  assign trk_regs_quarantined = '0;
+  assign local_regs_read_drop = '0;
+  assign msix_regs_write_drop = '0;
+  assign local_regs_bar0_drop = '0;
 
   // containment
   logic [NUM_PORTS-1:0] ctn_fenced;
@@ -414,7 +430,10 @@ module kntb_top
       .cbuf_ctn_purge_done          (cbuf_ctn_purge_done[port]),
       .cbuf_egr_purged_posted       (cbuf_egr_purged_posted[port]),
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
-      .cbuf_regs_err                (cbuf_regs_err[port])
+      .cbuf_regs_err                (cbuf_regs_err[port]),
+      .cbuf_regs_cell_corrected     (cbuf_regs_cell_corrected[port]),
+      .regs_cbuf_ecc_inject         (regs_cbuf_ecc_inject[port]),
+      .cbuf_regs_ecc_inject_done    (cbuf_regs_ecc_inject_done[port])
     );
 
 
@@ -623,7 +642,15 @@ module kntb_top
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
-    .trk_regs_err          (trk_regs_err)
+    .trk_regs_err          (trk_regs_err),
+    .cbuf_regs_cell_corrected(cbuf_regs_cell_corrected),
+    .trk_regs_allocated    (trk_regs_allocated),
+    .trk_regs_quarantined  (trk_regs_quarantined),
+    .local_regs_read_drop  (local_regs_read_drop),
+    .msix_regs_write_drop  (msix_regs_write_drop),
+    .local_regs_bar0_drop  (local_regs_bar0_drop),
+    .regs_cbuf_ecc_inject  (regs_cbuf_ecc_inject),
+    .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done)
   );
 
   kntb_stats u_stats (

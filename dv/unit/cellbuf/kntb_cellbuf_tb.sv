@@ -147,6 +147,10 @@ module kntb_cellbuf_tb;
   logic purge_done;
   logic [NUM_PORTS-1:0] purged_posted;
 
+  logic [NUM_PORTS-1:0] cell_corrected_out;
+  kntb_ecc_inject_t ecc_inject = '0;
+  logic ecc_inject_done;
+
   kntb_cellbuf #(
       .PORT(PORT)
   ) dut (
@@ -207,7 +211,10 @@ module kntb_cellbuf_tb;
       .cbuf_ctn_purge_done          (purge_done),
       .cbuf_egr_purged_posted       (purged_posted),
       .ntb_ctl_rx_credit            (rx_credit),
-      .cbuf_regs_err                (err_event)
+      .cbuf_regs_err                (err_event),
+      .cbuf_regs_cell_corrected     (cell_corrected_out),
+      .regs_cbuf_ecc_inject         (ecc_inject),
+      .cbuf_regs_ecc_inject_done    (ecc_inject_done)
   );
 
   initial begin
@@ -264,6 +271,8 @@ module kntb_cellbuf_tb;
   int answers_returned;
   int empty_answers;
   int expected_corrected;
+  int expected_cell_corrected;
+  int seen_cell_corrected;
   int expected_uncorrectable;
   int seen_corrected;
   int seen_uncorrectable;
@@ -355,6 +364,73 @@ module kntb_cellbuf_tb;
     end
   end
 
+  // cells corrected per reading client, never for the own port
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (cell_corrected_out[client]) begin
+          seen_cell_corrected++;
+          if (client == PORT) begin
+            fail("corrected cell reported for the own port");
+          end
+        end
+      end
+    end
+  end
+
+  // injection requested through the register file: the first cell written after it arrives
+  bit inject_watch = 1'b0;
+  int inject_done_seen = 0;
+  kntb_cell_ptr_t inject_ptr;
+  kntb_beat_t inject_data;
+  int inject_write_cycle;
+  int inject_done_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && inject_watch && wr_valid[0]) begin
+      inject_watch <= 1'b0;
+      inject_ptr <= alloc_ptr[0];
+      inject_data <= wr_data[0];
+      inject_write_cycle <= cycle;
+    end
+    if (rst_n && ecc_inject_done) begin
+      inject_done_seen++;
+      inject_done_cycle <= cycle;
+    end
+  end
+
+  // (72,64) codeword as the register manual lays it out, written apart from the design's encoder
+  function automatic logic [ECC_WORD_W-1:0] reference_codeword(input logic [63:0] data);
+    logic [ECC_WORD_W-1:0] word;
+    int position;
+    word = '0;
+    word[63:0] = data;
+    position = 3;
+    for (int index = 0; index < 64; index++) begin
+      while ((position & (position - 1)) == 0) position++;
+      for (int check = 0; check < 7; check++) begin
+        if (position & (1 << check)) word[64+check] ^= data[index];
+      end
+      position++;
+    end
+    word[71] = ^word[70:0];
+    return word;
+  endfunction
+
+  // a copy of one stored cell word, taken from the bank macro models on request
+  event snapshot_event;
+  int snapshot_row;
+  logic [63:0] snapshot[NUM_BANKS][9];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_snapshot_bank
+    for (genvar column = 0; column < 9; column++) begin : gen_snapshot_column
+      always @(snapshot_event) begin
+        snapshot[bank][column] = dut.u_cells.gen_bank[bank].u_ram.gen_macro.gen_row[0]
+            .gen_column[column].gen_fakeram7_128x64.u_macro.memory[snapshot_row];
+      end
+    end
+  end
+
   function automatic void fail(input string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
@@ -374,6 +450,8 @@ module kntb_cellbuf_tb;
 
   function automatic void reset_model();
     expected_corrected = 0;
+    expected_cell_corrected = 0;
+    seen_cell_corrected = 0;
     expected_uncorrectable = 0;
     seen_corrected = 0;
     seen_uncorrectable = 0;
@@ -855,6 +933,7 @@ module kntb_cellbuf_tb;
           end else begin
             if (read.flips == 1) begin
               expected_corrected++;
+              expected_cell_corrected++;
             end
             if (cell_uncorrectable[client]) begin
               fail("cell flagged uncorrectable");
@@ -1738,6 +1817,144 @@ module kntb_cellbuf_tb;
 
   // descriptors dropped by the client without a read free their cells through
   // the buffer, so the free count comes back to every cell
+  // injection through the register file port: the bit positions of the stored word, the done pulse and the
+  // outcome of the read
+  task automatic inject_phase();
+    int saved_percent;
+    $display("phase: cell error injection");
+    saved_percent = inject_percent;
+    inject_percent = 0;
+    for (int n = 0; n < 16; n++) begin
+      int bit_a;
+      int bit_b;
+      bit two;
+      int expected_flips;
+      int word_a;
+      int word_b;
+      int start;
+      logic [BANK_WORD_W-1:0] expected;
+      logic [BANK_WORD_W-1:0] seen;
+      word_a = $urandom_range(ECC_WORDS - 1);
+      word_b = (word_a + $urandom_range(ECC_WORDS - 1, 1)) % ECC_WORDS;
+      two = 1'b1;
+      bit_b = 0;
+      case (n % 8)
+        0: begin
+          bit_a = ECC_WORD_W * word_a + $urandom_range(63);
+          two = 1'b0;
+          bit_b = $urandom_range(1023);
+          expected_flips = 1;
+        end
+        1: begin
+          bit_a = ECC_WORD_W * word_a + 64 + $urandom_range(6);
+          two = 1'b0;
+          expected_flips = 1;
+        end
+        2: begin
+          bit_a = ECC_WORD_W * word_a + 71;
+          two = 1'b0;
+          expected_flips = 1;
+        end
+        3: begin
+          int offset;
+          offset = $urandom_range(71);
+          bit_a = ECC_WORD_W * word_a + offset;
+          bit_b = ECC_WORD_W * word_a + (offset + $urandom_range(71, 1)) % ECC_WORD_W;
+          expected_flips = 2;
+        end
+        4: begin
+          bit_a = ECC_WORD_W * word_a + $urandom_range(71);
+          bit_b = ECC_WORD_W * word_b + $urandom_range(71);
+          expected_flips = 1;
+        end
+        5: begin
+          bit_a = BANK_WORD_W + $urandom_range(1023 - BANK_WORD_W);
+          bit_b = BANK_WORD_W + $urandom_range(1023 - BANK_WORD_W);
+          expected_flips = 0;
+        end
+        6: begin
+          bit_a = ECC_WORD_W * word_a + $urandom_range(71);
+          bit_b = bit_a;
+          expected_flips = 0;
+        end
+        default: begin
+          bit_a = ECC_WORD_W * word_a + $urandom_range(63);
+          bit_b = ECC_WORD_W * word_a + 71;
+          expected_flips = 2;
+        end
+      endcase
+
+      // arm with the ingress quiet and no client reading
+      all_clients(1'b0);
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      inject_done_seen = 0;
+      ecc_inject <= '{valid: 1'b1, two: two, bit_b: ECC_BIT_W'(bit_b), bit_a: ECC_BIT_W'(bit_a)};
+      run(1);
+      ecc_inject <= '0;
+      run(4);
+      if (inject_done_seen != 0) begin
+        fail("injection done without a cell write");
+      end
+
+      // one short burst; the first cell written carries the injection
+      inject_watch = 1'b1;
+      set_traffic(1'b1, 100, 1, 32);
+      start = cycle;
+      while (inject_watch && cycle - start < 2000) begin
+        step();
+      end
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      if (inject_watch) begin
+        fail("no cell written after the injection was armed");
+        inject_watch = 1'b0;
+        continue;
+      end
+      if (inject_done_seen != 1 || inject_done_cycle != inject_write_cycle + 1) begin
+        fail($sformatf("%0d done pulses, cell written at %0d, done at %0d", inject_done_seen,
+                       inject_write_cycle, inject_done_cycle));
+      end
+
+      // the stored word is the reference code of the data with the named bits inverted
+      for (int word = 0; word < ECC_WORDS; word++) begin
+        expected[ECC_WORD_W*word+:ECC_WORD_W] = reference_codeword(inject_data[64*word+:64]);
+      end
+      if (bit_a < BANK_WORD_W) begin
+        expected[bit_a] = !expected[bit_a];
+      end
+      if (two && bit_b < BANK_WORD_W) begin
+        expected[bit_b] = !expected[bit_b];
+      end
+      snapshot_row = int'(inject_ptr[ROW_W-1:0]);
+      ->snapshot_event;
+      run(1);
+      for (int column = 0; column < 9; column++) begin
+        seen[64*column+:64] = snapshot[int'(inject_ptr[CELL_W-1-:BANK_W])][column];
+      end
+      if (seen !== expected) begin
+        fail($sformatf("case %0d: stored word differs from the reference in bits %h", n % 8,
+                       seen ^ expected));
+      end
+
+      // the read is checked against the data written and the expected flag
+      if (expected_flips == 0) begin
+        cell_flips.delete(int'(inject_ptr));
+      end else begin
+        cell_flips[int'(inject_ptr)] = expected_flips;
+      end
+      all_clients(1'b1);
+      drain(20000);
+    end
+    inject_percent = saved_percent;
+    run(4);
+    if (seen_cell_corrected != expected_cell_corrected) begin
+      fail($sformatf("%0d corrected cell reports, expected %0d", seen_cell_corrected,
+                     expected_cell_corrected));
+    end
+    $display("  %0d corrected cell reads reported", seen_cell_corrected);
+  endtask
+
   task automatic drop_unread_phase();
     int total_free;
     $display("phase: frees of unread descriptors");
@@ -2047,6 +2264,7 @@ module kntb_cellbuf_tb;
     purge_phase();
     keep_phase();
     drop_unread_phase();
+    inject_phase();
 
     // descriptor errors: one bit is corrected, two bits stop the credits
     $display("phase: descriptor ecc");

@@ -59,6 +59,14 @@ module kntb_regs_tb;
   kntb_stats_rd_req_t regs_stats_rd_req;
   logic stats_regs_rd_valid;
   logic [REG_DATA_W-1:0] stats_regs_rd_data;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_regs_cell_corrected;
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
+  logic [NUM_PORTS-1:0] local_regs_read_drop;
+  logic [NUM_PORTS-1:0] msix_regs_write_drop;
+  logic [NUM_PORTS-1:0] local_regs_bar0_drop;
+  kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject;
+  logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
 
   kntb_regs u_dut (
     .clk                   (clk),
@@ -111,7 +119,15 @@ module kntb_regs_tb;
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
-    .trk_regs_err          (trk_regs_err)
+    .trk_regs_err          (trk_regs_err),
+    .cbuf_regs_cell_corrected(cbuf_regs_cell_corrected),
+    .trk_regs_allocated    (trk_regs_allocated),
+    .trk_regs_quarantined  (trk_regs_quarantined),
+    .local_regs_read_drop  (local_regs_read_drop),
+    .msix_regs_write_drop  (msix_regs_write_drop),
+    .local_regs_bar0_drop  (local_regs_bar0_drop),
+    .regs_cbuf_ecc_inject  (regs_cbuf_ecc_inject),
+    .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done)
   );
 
   initial clk = 1'b0;
@@ -176,6 +192,12 @@ module kntb_regs_tb;
   int m_release_expected[NUM_PORTS];
   int release_seen[NUM_PORTS];
   bit [47:0] m_stats[NUM_PORTS][NUM_PORTS][3];
+
+  // port status and test block
+  bit [31:0] m_msix_drops[NUM_PORTS];
+  bit [31:0] m_read_drops[NUM_PORTS];
+  bit [31:0] m_bar0_drops[NUM_PORTS];
+  bit [31:0] m_inject[NUM_PORTS];
   bit [15:0] m_stats_latch;
 
   // per-port block words, by offset / 4, with their writable masks
@@ -242,6 +264,10 @@ module kntb_regs_tb;
       m_last_vector[p] = 31;
       m_fence_drops[p] = 0;
       m_block_drops[p] = 0;
+      m_msix_drops[p] = 0;
+      m_read_drops[p] = 0;
+      m_bar0_drops[p] = 0;
+      m_inject[p] = 0;
       m_release_expected[p] = 0;
       m_msix_enable[p] = 0;
       m_function_mask[p] = 0;
@@ -606,6 +632,26 @@ module kntb_regs_tb;
       end else begin
         mapped = 0;
       end
+    end else if (off[15:8] == 8'h30 && off[5:2] <= 3) begin
+      int p = off[7:6];
+      case (off[5:2])
+        0: rdata = {7'd0, 9'(trk_regs_quarantined[p]), 7'd0, 9'(trk_regs_allocated[p])};
+        1: begin
+          rdata = {m_read_drops[p][15:0], m_msix_drops[p][15:0]};
+          if (write) begin
+            m_read_drops[p] = 0;
+            m_msix_drops[p] = 0;
+          end
+        end
+        2: begin
+          rdata = m_bar0_drops[p];
+          if (write) m_bar0_drops[p] = 0;
+        end
+        default: begin
+          rdata = m_inject[p];
+          if (write && !m_inject[p][31]) m_inject[p] = merge(m_inject[p], data, be) & 32'hC3FF_03FF;
+        end
+      endcase
     end else if (off[15:8] == 8'h10 && off[5:2] >= 1 && off[5:2] <= 13) begin
       rdata = m_count[off[7:6]][off[5:2]];
       if (write) m_count[off[7:6]][off[5:2]] = 0;
@@ -1016,6 +1062,21 @@ module kntb_regs_tb;
           if (reports[source][p].valid) model_report(p, reports[source][p]);
         end
       end
+      // corrected cells count under the reading client, after every other source; a buffer never
+      // reads for its own port, so that bit is driven to show it is ignored
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        for (int buffer = 0; buffer < NUM_PORTS; buffer++) begin
+          bit corrected = $urandom_range(3, 0) == 0;
+          cbuf_regs_cell_corrected[buffer][client] <= corrected;
+          if (corrected && buffer != client) begin
+            kntb_err_event_t report;
+            report = '0;
+            report.valid = 1'b1;
+            report.code = ERR_ECC_CORR;
+            model_report(client, report);
+          end
+        end
+      end
     end
     @(posedge clk);
     ing_regs_drops <= '0;
@@ -1024,6 +1085,7 @@ module kntb_regs_tb;
     cbuf_regs_err <= '0;
     egr_regs_err  <= '0;
     trk_regs_err  <= '0;
+    cbuf_regs_cell_corrected <= '0;
     repeat (3) @(posedge clk);
   endtask
 
@@ -1533,6 +1595,7 @@ module kntb_regs_tb;
       ctn_regs_status[p] = kntb_ctn_status_t'($urandom);
       repeat (3) @(posedge clk);
       mgmt_check_read(block + 20'h70);
+      ctn_regs_status[p].fenced = 1'b0;
       mgmt_write(block + 20'h70, $urandom, 4'hF);
       mgmt_check_read(block + 20'h70);
       mgmt_write(block + 20'h74, 32'h1, 4'hF);
@@ -1578,6 +1641,200 @@ module kntb_regs_tb;
     $display("statistics checked");
   endtask
 
+  // host access of a fenced port: not executed, not logged, a read answered with zero for the local unit,
+  // and a write into the lookup page still releases the ingress hold
+  task automatic host_dropped(input int p, input bit write, input bit [15:0] off, input bit two_dw,
+                              input bit [63:0] data);
+    kntb_bar0_req_t request;
+    int commit_seen;
+    request.write = write;
+    request.offset = off[15:2];
+    request.two_dw = two_dw;
+    request.first_be = 4'hF;
+    request.last_be = two_dw ? 4'hF : 4'h0;
+    request.data = data;
+    send_request(p, request);
+    m_bar0_drops[p] = m_bar0_drops[p] == 32'hFFFF ? 32'hFFFF : m_bar0_drops[p] + 1;
+    if (write) begin
+      commit_seen = 0;
+      repeat (24) begin
+        @(posedge clk);
+        if (regs_ing_lookup_commit[p]) commit_seen++;
+        if (regs_ing_seg_wr[p].valid) fail($sformatf("port %0d: dropped write reached a segment", p));
+      end
+      if (commit_seen != int'(off[15:12] == 1))
+        fail($sformatf("port %0d dropped write %04h: %0d commit pulses", p, off, commit_seen));
+    end else begin
+      do @(posedge clk); while (!regs_local_rsp_valid[p]);
+      if (regs_local_rsp[p].data !== 64'h0)
+        fail($sformatf("port %0d dropped read %04h: data %016h", p, off, regs_local_rsp[p].data));
+    end
+  endtask
+
+  task automatic check_status_block(string where);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int word = 0; word < 16; word++) mgmt_check_read(20'h03000 + 20'(64 * p) + 20'(4 * word));
+    end
+  endtask
+
+  int inject_seen[NUM_PORTS];
+  kntb_ecc_inject_t inject_last[NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && regs_cbuf_ecc_inject[p].valid) begin
+        inject_seen[p]++;
+        inject_last[p] = regs_cbuf_ecc_inject[p];
+      end
+    end
+  end
+
+  task automatic test_status_block();
+    check_status_block("reset");
+
+    // tracker counts follow the inputs, and writes change nothing
+    for (int n = 0; n < 8; n++) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        trk_regs_allocated[p] <= 9'($urandom_range(256, 0));
+        trk_regs_quarantined[p] <= 9'($urandom_range(256, 0));
+      end
+      repeat (3) @(posedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        mgmt_write(20'h03000 + 20'(64 * p), $urandom, 4'hF);
+        mgmt_check_read(20'h03000 + 20'(64 * p));
+      end
+    end
+
+    // purge and bar0 drop pulses, cleared by any write, also in the cycle of a pulse
+    fork
+      for (int n = 0; n < 400; n++) begin
+        @(posedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          bit read_drop = $urandom_range(1, 0);
+          bit write_drop = $urandom_range(2, 0) == 0;
+          bit bar0_drop = $urandom_range(2, 0) == 0;
+          local_regs_read_drop[p] <= read_drop;
+          msix_regs_write_drop[p] <= write_drop;
+          local_regs_bar0_drop[p] <= bar0_drop;
+          m_read_drops[p] += 32'(read_drop);
+          m_msix_drops[p] += 32'(write_drop);
+          m_bar0_drops[p] += 32'(bar0_drop);
+        end
+      end
+      begin
+        // writes land while pulses run, so a read may trail the model by the pulses in flight
+        repeat (100) @(posedge clk);
+        mgmt_write(20'h03004 + 20'(64 * 1), 32'h0, 4'h0);
+        mgmt_write(20'h03008 + 20'(64 * 2), 32'h0, 4'h1);
+      end
+    join
+    @(posedge clk);
+    local_regs_read_drop <= '0;
+    msix_regs_write_drop <= '0;
+    local_regs_bar0_drop <= '0;
+    repeat (4) @(posedge clk);
+    // the model cleared at the write, and the pulses that passed the input flop after it are counted
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [31:0] data;
+      bit [1:0] resp;
+      axi_read(20'h03004 + 20'(64 * p), data, resp);
+      if (p != 1 && data !== {m_read_drops[p][15:0], m_msix_drops[p][15:0]})
+        fail($sformatf("port %0d purge drops %08h", p, data));
+      if (p == 1 && (data[15:0] > m_msix_drops[p][15:0] || data[31:16] > m_read_drops[p][15:0]
+          || data[31:16] == 0))
+        fail($sformatf("port %0d purge drops %08h after a clear", p, data));
+      axi_read(20'h03008 + 20'(64 * p), data, resp);
+      if (p != 2 && data !== m_bar0_drops[p]) fail($sformatf("port %0d bar0 drops %08h", p, data));
+      if (p == 2 && (data > m_bar0_drops[p] || data == 0))
+        fail($sformatf("port %0d bar0 drops %08h after a clear", p, data));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mgmt_write(20'h03004 + 20'(64 * p), $urandom, 4'hF);
+      mgmt_write(20'h03008 + 20'(64 * p), $urandom, 4'hF);
+    end
+    check_status_block("drop counters cleared");
+
+    // saturation at 0xFFFF
+    @(posedge clk);
+    local_regs_read_drop[3] <= 1'b1;
+    msix_regs_write_drop[3] <= 1'b1;
+    local_regs_bar0_drop[3] <= 1'b1;
+    repeat (16'hFFFF + 40) @(posedge clk);
+    local_regs_read_drop <= '0;
+    msix_regs_write_drop <= '0;
+    local_regs_bar0_drop <= '0;
+    m_read_drops[3] = 32'hFFFF;
+    m_msix_drops[3] = 32'hFFFF;
+    m_bar0_drops[3] = 32'hFFFF;
+    repeat (4) @(posedge clk);
+    check_status_block("saturated");
+    mgmt_write(20'h03004 + 20'(64 * 3), 32'h0, 4'hF);
+    mgmt_write(20'h03008 + 20'(64 * 3), 32'h0, 4'hF);
+
+    // host accesses of a fenced port are dropped and counted; a local drop in the same cycle adds one more
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [1:0] resp;
+      bit [15:0] spad = doorbell_offset((p + 1) % NUM_PORTS, 0) + 16'h40;
+      host_write(p, spad, 32'h1234_5678 + p);
+      host_read(p, spad);
+      ctn_regs_status[p].fenced = 1'b1;
+      repeat (3) @(posedge clk);
+      host_dropped(p, 1'b1, spad, 1'b0, {32'h0, 32'hDEAD_0000 + p});
+      host_dropped(p, 1'b1, 16'h1904, 1'b0, {32'h0, $urandom});
+      host_dropped(p, 1'b1, 16'h9000, 1'b0, {32'h0, $urandom});
+      host_dropped(p, 1'b0, spad, 1'b1, 64'h0);
+      host_dropped(p, 1'b0, 16'h1000, 1'b0, 64'h0);
+      fork
+        host_dropped(p, 1'b0, 16'h0000, 1'b0, 64'h0);
+        begin
+          repeat ($urandom_range(4, 1)) @(posedge clk);
+          local_regs_bar0_drop[p] <= 1'b1;
+          m_bar0_drops[p]++;
+          @(posedge clk);
+          local_regs_bar0_drop[p] <= 1'b0;
+        end
+      join
+      repeat (4) @(posedge clk);
+      mgmt_check_read(20'h03008 + 20'(64 * p));
+      mgmt_check_read(20'h10000 * (p + 1) + 20'(spad));
+      mgmt_check_read(20'h10000 * (p + 1) + 20'h1904);
+      check_error_state();
+      ctn_regs_status[p].fenced = 1'b0;
+      repeat (3) @(posedge clk);
+      host_write(p, spad, 32'h8765_4321 + p);
+      host_read(p, spad);
+      mgmt_check_read(20'h03008 + 20'(64 * p));
+    end
+
+    // error injection: one request per arm, writes ignored while armed, the done pulse clears ARM
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [31:0] value = {1'b0, 1'b1, 4'hF, 10'($urandom), 6'h3F, 10'($urandom)};
+      mgmt_write(20'h0300C + 20'(64 * p), value, 4'h7);
+      mgmt_check_read(20'h0300C + 20'(64 * p));
+      mgmt_write(20'h0300C + 20'(64 * p), 32'h8000_0000 | 32'($urandom_range(575, 0)), 4'h9);
+      mgmt_check_read(20'h0300C + 20'(64 * p));
+      mgmt_write(20'h0300C + 20'(64 * p), $urandom, 4'hF);
+      mgmt_check_read(20'h0300C + 20'(64 * p));
+      if (inject_seen[p] != 1) fail($sformatf("port %0d: %0d injection requests", p, inject_seen[p]));
+      if (inject_last[p] !== kntb_ecc_inject_t'{valid: 1'b1, two: m_inject[p][30],
+          bit_b: m_inject[p][25:16], bit_a: m_inject[p][9:0]})
+        fail($sformatf("port %0d: injection request %p", p, inject_last[p]));
+      @(posedge clk);
+      cbuf_regs_ecc_inject_done[p] <= 1'b1;
+      @(posedge clk);
+      cbuf_regs_ecc_inject_done[p] <= 1'b0;
+      m_inject[p][31] = 1'b0;
+      repeat (2) @(posedge clk);
+      mgmt_check_read(20'h0300C + 20'(64 * p));
+      mgmt_write(20'h0300C + 20'(64 * p), 32'h4000_0000, 4'h8);
+      mgmt_check_read(20'h0300C + 20'(64 * p));
+      if (inject_seen[p] != 1) fail($sformatf("port %0d: injection without ARM", p));
+    end
+    check_status_block("injection");
+    $display("port status block checked");
+  endtask
+
   initial begin
     bit [31:0] data;
     bit [ 1:0] resp;
@@ -1604,8 +1861,18 @@ module kntb_regs_tb;
     msix_regs_credit = '0;
     ing_regs_drops = '0;
     ctn_regs_event = '0;
+    cbuf_regs_cell_corrected = '0;
+    trk_regs_allocated = '0;
+    trk_regs_quarantined = '0;
+    local_regs_read_drop = '0;
+    msix_regs_write_drop = '0;
+    local_regs_bar0_drop = '0;
+    cbuf_regs_ecc_inject_done = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      inject_seen[p] = 0;
+      // a fenced port drops its host accesses, which the status block test covers
       ctn_regs_status[p] = kntb_ctn_status_t'($urandom);
+      ctn_regs_status[p].fenced = 1'b0;
       release_seen[p] = 0;
       for (int d = 0; d < NUM_PORTS; d++) begin
         for (int c = 0; c < 3; c++) m_stats[p][d][c] = {$urandom, $urandom};
@@ -1759,6 +2026,7 @@ module kntb_regs_tb;
     test_messages_and_scratchpads();
     test_races();
     test_contain_and_stats();
+    test_status_block();
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -1,0 +1,179 @@
+module kntb_regs_status
+  import kntb_pkg::*;
+  import kntb_regs_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // execute stage, one mapped write
+  input logic engine_write,
+  input kntb_reg_sel_t engine_sel,
+  input logic [BE_W-1:0] engine_be,
+  input logic [REG_DATA_W-1:0] engine_wdata,
+
+  // status of the slices
+  input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated,
+  input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined,
+  input logic [NUM_PORTS-1:0] local_regs_read_drop,
+  input logic [NUM_PORTS-1:0] msix_regs_write_drop,
+  input logic [NUM_PORTS-1:0] local_regs_bar0_drop,
+
+  // bar0 accesses the engine dropped for a fence
+  input logic [NUM_PORTS-1:0] engine_bar0_drop,
+
+  // cell error injection
+  output kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject,
+  input logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done,
+
+  // register words of every port block
+  output logic [NUM_PORTS-1:0][STATUS_WORDS-1:0][REG_DATA_W-1:0] status_read_word
+);
+
+  localparam logic [DROP_COUNT_W-1:0] DROP_COUNT_MAX = '1;
+
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] allocated_q;
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] quarantined_q;
+  logic [NUM_PORTS-1:0] read_drop_q;
+  logic [NUM_PORTS-1:0] write_drop_q;
+  logic [NUM_PORTS-1:0] bar0_drop_q;
+  logic [NUM_PORTS-1:0] inject_done_q;
+
+  logic [NUM_PORTS-1:0] purge_clear_q;
+  logic [NUM_PORTS-1:0] bar0_clear_q;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] msix_drops_q;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] read_drops_q;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] bar0_drops_q;
+
+  logic [NUM_PORTS-1:0] arm_q;
+  logic [NUM_PORTS-1:0] two_q;
+  logic [NUM_PORTS-1:0][ECC_BIT_W-1:0] bit_a_q;
+  logic [NUM_PORTS-1:0][ECC_BIT_W-1:0] bit_b_q;
+  kntb_ecc_inject_t [NUM_PORTS-1:0] inject_q;
+
+  function automatic logic [DROP_COUNT_W-1:0] saturate(input logic [DROP_COUNT_W-1:0] count,
+                                                       input logic clear,
+                                                       input logic [1:0] increment);
+    logic [DROP_COUNT_W:0] sum;
+    sum = {1'b0, clear ? '0 : count} + (DROP_COUNT_W + 1)'(increment);
+    return sum[DROP_COUNT_W] ? DROP_COUNT_MAX : sum[DROP_COUNT_W-1:0];
+  endfunction
+
+  // slice signals enter a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      quarantined_q <= '0;
+      read_drop_q <= '0;
+      write_drop_q <= '0;
+      bar0_drop_q <= '0;
+      inject_done_q <= '0;
+    end else begin
+      allocated_q <= trk_regs_allocated;
+      quarantined_q <= trk_regs_quarantined;
+      read_drop_q <= local_regs_read_drop;
+      write_drop_q <= msix_regs_write_drop;
+      bar0_drop_q <= local_regs_bar0_drop;
+      inject_done_q <= cbuf_regs_ecc_inject_done;
+    end
+  end
+
+  // clears are registered after the decode, so it stays out of the counter adders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purge_clear_q <= '0;
+      bar0_clear_q <= '0;
+    end else begin
+      purge_clear_q <= '0;
+      bar0_clear_q <= '0;
+      if (engine_write && engine_sel.kind == REG_PURGE_DROPS) begin
+        purge_clear_q[engine_sel.port] <= 1'b1;
+      end
+      if (engine_write && engine_sel.kind == REG_BAR0_DROPS) begin
+        bar0_clear_q[engine_sel.port] <= 1'b1;
+      end
+    end
+  end
+
+  // drop counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n) begin
+        msix_drops_q[port] <= '0;
+        read_drops_q[port] <= '0;
+        bar0_drops_q[port] <= '0;
+      end else begin
+        msix_drops_q[port] <= saturate(msix_drops_q[port], purge_clear_q[port], 2'(write_drop_q[port]));
+        read_drops_q[port] <= saturate(read_drops_q[port], purge_clear_q[port], 2'(read_drop_q[port]));
+        bar0_drops_q[port] <= saturate(
+            bar0_drops_q[port], bar0_clear_q[port], 2'(bar0_drop_q[port]) + 2'(engine_bar0_drop[port])
+        );
+      end
+    end
+  end
+
+  // injection control; a write while armed is ignored, so a done pulse always answers the last arm
+  logic [NUM_PORTS-1:0] inject_write;
+  logic [NUM_PORTS-1:0][REG_DATA_W-1:0] inject_value;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      inject_write[port] = engine_write && engine_sel.kind == REG_ECC_INJECT
+          && engine_sel.port == kntb_port_t'(port) && !arm_q[port];
+      inject_value[port] = merge(
+          {arm_q[port], two_q[port], 4'd0, bit_b_q[port], 6'd0, bit_a_q[port]}, engine_wdata, engine_be
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n) begin
+        arm_q[port] <= 1'b0;
+        two_q[port] <= 1'b0;
+        bit_a_q[port] <= '0;
+        bit_b_q[port] <= '0;
+        inject_q[port] <= '0;
+      end else begin
+        inject_q[port].valid <= 1'b0;
+        if (inject_write[port]) begin
+          bit_a_q[port] <= inject_value[port][ECC_BIT_W-1:0];
+          bit_b_q[port] <= inject_value[port][16+:ECC_BIT_W];
+          two_q[port] <= inject_value[port][30];
+          arm_q[port] <= inject_value[port][31];
+          inject_q[port] <= '{
+              valid: inject_value[port][31],
+              two: inject_value[port][30],
+              bit_b: inject_value[port][16+:ECC_BIT_W],
+              bit_a: inject_value[port][ECC_BIT_W-1:0]
+          };
+        end else if (inject_done_q[port]) begin
+          arm_q[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign regs_cbuf_ecc_inject = inject_q;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      status_read_word[port][0] = {
+        7'd0, quarantined_q[port], 7'd0, allocated_q[port]
+      };
+      status_read_word[port][1] = {read_drops_q[port], msix_drops_q[port]};
+      status_read_word[port][2] = 32'(bar0_drops_q[port]);
+      status_read_word[port][3] = {
+        arm_q[port], two_q[port], 4'd0, bit_b_q[port], 6'd0, bit_a_q[port]
+      };
+    end
+  end
+
+  logic unused_bits;
+  always_comb begin
+    unused_bits = ^engine_sel.index;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      unused_bits = unused_bits ^ (^inject_value[port][29:26]) ^ (^inject_value[port][15:10]);
+    end
+  end
+
+endmodule
