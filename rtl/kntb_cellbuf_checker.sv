@@ -63,7 +63,16 @@ module kntb_cellbuf_checker
     input logic [CELL_CNT_W:0] split_used_q,
     input logic trk_cbuf_split_return_valid,
     input logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
-    input logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells
+    input logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells,
+    input kntb_port_t ing_cbuf_enq_dest,
+    input kntb_desc_t ing_cbuf_enq_desc,
+    input logic ing_cbuf_drop_valid,
+    input logic cbuf_ing_drop_ready,
+    input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
+    input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
+    input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
+    input logic [TLP_CELL_CNT_W-1:0] list_num_cells,
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx
 );
 
   localparam logic signed [11:0] HEADER_LIMIT = 12'(HDR_QUEUE_DEPTH);
@@ -517,6 +526,187 @@ module kntb_cellbuf_checker
       assert property (@(posedge clk) disable iff (!rst_n) !read_request_q && !read_credit_q);
     end
   end
+
+  // cell conservation
+  // Every cell is in exactly one state of the shadow below, moved by the events of the buffer's own ports and
+  // lists. Free cells counted by the banks, plus cells written and not yet enqueued or dropped (the write queue
+  // among them), cells owned by queued descriptors, cells of held descriptors (charged to the split-read pool)
+  // and cells on their way back to the free lists must add up to the buffer.
+  typedef enum logic [2:0] {
+    CELL_FREE,
+    CELL_ARRIVING,
+    CELL_OWNED,
+    CELL_HELD,
+    CELL_RELEASING,
+    CELL_READING
+  } cell_state_e;
+
+  cell_state_e cell_state_q[NUM_CELLS];
+  cell_state_e cell_state_d[NUM_CELLS];
+  kntb_desc_idx_t cell_owner_q[NUM_CELLS];
+  kntb_desc_idx_t cell_owner_d[NUM_CELLS];
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] desc_cells_q[NUM_DESCS];
+  logic [TLP_CELL_CNT_W-1:0] desc_num_cells_q[NUM_DESCS];
+  logic ownership_error;
+  logic ownership_error_q;
+  logic [CELL_CNT_W:0] arriving_count;
+  logic [CELL_CNT_W:0] owned_count;
+  logic [CELL_CNT_W:0] split_count;
+  logic [CELL_CNT_W:0] returning_count;
+  logic enq_fire;
+  logic enq_owns;
+  logic [TLP_CELL_CNT_W-1:0] enq_num_cells;
+
+  function automatic logic [TLP_CELL_CNT_W-1:0] cells_of(input kntb_desc_t desc);
+    logic [7:0] credits;
+    credits = data_credits(desc.length);
+    return tlp_has_data(desc.tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
+  endfunction
+
+  assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
+  assign enq_num_cells = cells_of(ing_cbuf_enq_desc);
+  // a descriptor of the local queue gave its cells back with a drop
+  assign enq_owns = enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD}
+      && ing_cbuf_enq_dest != kntb_port_t'(PORT) && enq_num_cells != '0;
+
+  always_comb begin
+    cell_state_d = cell_state_q;
+    cell_owner_d = cell_owner_q;
+    ownership_error = 1'b0;
+
+    // reads of the last cycle and the cell release reach the free lists
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      if (cell_state_q[cell_index] == CELL_READING) begin
+        cell_state_d[cell_index] = CELL_FREE;
+      end
+    end
+    if (drop_free_valid) begin
+      ownership_error |= cell_state_d[drop_free_ptr] != CELL_RELEASING;
+      cell_state_d[drop_free_ptr] = CELL_FREE;
+    end
+
+    // ingress writes take free cells
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (ing_cbuf_cell_wr_valid[slot]) begin
+        ownership_error |= cell_state_d[cbuf_ing_cell_alloc_ptr[slot]] != CELL_FREE;
+        cell_state_d[cbuf_ing_cell_alloc_ptr[slot]] = CELL_ARRIVING;
+      end
+    end
+
+    // reads name owned cells, and a read without keep gives the cell back
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (read_grant[client]) begin
+        ownership_error |= cell_state_d[read_grant_ptr[client]] != CELL_OWNED;
+        if (!read_grant_keep[client]) begin
+          cell_state_d[read_grant_ptr[client]] = CELL_READING;
+        end
+      end
+    end
+
+    // cells of descriptors freed with their cells
+    if (list_valid) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < list_num_cells) begin
+          ownership_error |= !(cell_state_d[list_cells[number]] inside {CELL_OWNED, CELL_HELD});
+          cell_state_d[list_cells[number]] = CELL_RELEASING;
+        end
+      end
+    end
+
+    // a held completion linked into its queue
+    if (enq_fire && ing_cbuf_enq_op == ENQ_LINK) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < desc_num_cells_q[ing_cbuf_enq_link_idx]) begin
+          logic [CELL_W-1:0] named_cell;
+          named_cell = desc_cells_q[ing_cbuf_enq_link_idx][number];
+          if (cell_state_d[named_cell] == CELL_HELD && cell_owner_d[named_cell] == ing_cbuf_enq_link_idx) begin
+            cell_state_d[named_cell] = CELL_OWNED;
+          end
+        end
+      end
+    end
+
+    // enqueues take the cells their ingress wrote
+    if (enq_owns) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < enq_num_cells) begin
+          ownership_error |= cell_state_d[ing_cbuf_enq_desc.cells[number]] != CELL_ARRIVING;
+          cell_state_d[ing_cbuf_enq_desc.cells[number]] =
+              (ing_cbuf_enq_op == ENQ_HOLD) ? CELL_HELD : CELL_OWNED;
+          cell_owner_d[ing_cbuf_enq_desc.cells[number]] = cbuf_ing_enq_idx;
+        end
+      end
+    end
+
+    // drops give back cells that no descriptor took
+    if (ing_cbuf_drop_valid && cbuf_ing_drop_ready) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < ing_cbuf_drop_num_cells) begin
+          ownership_error |= cell_state_d[ing_cbuf_drop_cells[number]] != CELL_ARRIVING;
+          cell_state_d[ing_cbuf_drop_cells[number]] = CELL_RELEASING;
+        end
+      end
+    end
+
+    // a client free without cells comes after every cell of the descriptor was read
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (egr_cbuf_free_valid[client] && !egr_cbuf_free_cells[client]) begin
+        for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+          if (TLP_CELL_CNT_W'(number) < desc_num_cells_q[egr_cbuf_free_idx[client]]) begin
+            logic [CELL_W-1:0] named_cell;
+            named_cell = desc_cells_q[egr_cbuf_free_idx[client]][number];
+            ownership_error |= cell_state_q[named_cell] inside {CELL_OWNED, CELL_HELD}
+                && cell_owner_q[named_cell] == egr_cbuf_free_idx[client];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    arriving_count = '0;
+    owned_count = '0;
+    split_count = '0;
+    returning_count = '0;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      arriving_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] == CELL_ARRIVING);
+      owned_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] == CELL_OWNED);
+      split_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] == CELL_HELD);
+      returning_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] inside {CELL_RELEASING, CELL_READING});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+        cell_state_q[cell_index] <= CELL_FREE;
+        cell_owner_q[cell_index] <= '0;
+      end
+      for (int index = 0; index < NUM_DESCS; index++) begin
+        desc_num_cells_q[index] <= '0;
+      end
+      ownership_error_q <= 1'b0;
+    end else begin
+      cell_state_q <= cell_state_d;
+      cell_owner_q <= cell_owner_d;
+      ownership_error_q <= ownership_error;
+      if (enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH}) begin
+        desc_cells_q[cbuf_ing_enq_idx] <= ing_cbuf_enq_desc.cells;
+        desc_num_cells_q[cbuf_ing_enq_idx] <= enq_owns ? enq_num_cells : '0;
+      end
+    end
+  end
+
+  a_cell_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cells_ready |-> free_total + arriving_count + owned_count + split_count + returning_count
+          == (CELL_CNT_W + 1)'(NUM_CELLS));
+
+  a_cell_owned_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !ownership_error_q);
+
+  a_split_cells_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) split_count <= split_used_q);
 
 endmodule
 

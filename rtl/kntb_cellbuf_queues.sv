@@ -82,8 +82,8 @@ module kntb_cellbuf_queues
 
   localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam int unsigned QUEUE_W = $clog2(NUM_QUEUES);
-  // queue-indexed state is sized to a power of two, so a computed index never
-  // reads past the end; the slots above NUM_QUEUES are never used
+  // the queue flags shared with the purge walk are padded to a power of two,
+  // and their slots above NUM_QUEUES stay clear
   localparam int unsigned QUEUE_SLOTS = 1 << QUEUE_W;
   localparam int unsigned DESC_BITS = $bits(kntb_desc_t);
   localparam int unsigned DESC_CODE_W = DESC_BITS + kntb_secded_pkg::secded_hamming_w(
@@ -517,9 +517,9 @@ module kntb_cellbuf_queues
   // kept in flops and refilled in the cycle after a pop, so a pop reads no
   // link. A second pop of the same queue in that cycle takes the refill value.
   logic [QUEUE_SLOTS-1:0] nonempty_q;
-  kntb_desc_idx_t head_q[QUEUE_SLOTS];
-  kntb_desc_idx_t head_next_q[QUEUE_SLOTS];
-  kntb_desc_idx_t tail_q[QUEUE_SLOTS];
+  kntb_desc_idx_t head_q[NUM_QUEUES];
+  kntb_desc_idx_t head_next_q[NUM_QUEUES];
+  kntb_desc_idx_t tail_q[NUM_QUEUES];
   kntb_desc_idx_t next_q[NUM_DESCS];
   logic next_parity_q[NUM_DESCS];
 
@@ -534,11 +534,11 @@ module kntb_cellbuf_queues
 
   // what a pop of each queue would do, from registered state only, so the
   // arbiter only selects
-  kntb_desc_idx_t queue_new_head[QUEUE_SLOTS];
-  logic [QUEUE_SLOTS-1:0] queue_last;
+  kntb_desc_idx_t queue_new_head[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] queue_last;
 
   always_comb begin
-    for (int queue = 0; queue < QUEUE_SLOTS; queue++) begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       queue_new_head[queue] = (refill_valid_q && refill_queue_q == queue_t'(queue)) ? refill_link
           : head_next_q[queue];
       queue_last[queue] = head_q[queue] == tail_q[queue];
@@ -582,8 +582,8 @@ module kntb_cellbuf_queues
       .ctn_purge_fence    (ctn_purge_fence),
       .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
       .queue_nonempty     (nonempty_q),
-      .queue_head         (head_q[0:NUM_QUEUES-1]),
-      .queue_tail         (tail_q[0:NUM_QUEUES-1]),
+      .queue_head         (head_q),
+      .queue_tail         (tail_q),
       .link_valid         (link_valid),
       .link_hit           (link_hit),
       .link_idx           (link_idx),
