@@ -580,6 +580,16 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
    * - ``cbuf_egr_purged_posted[d]``
      - out
      - One-cycle pulse for every posted write toward ``d`` that the purge freed
+   * - ``regs_cbuf_ecc_inject``
+     - in
+     - One-cycle request to inject an error into the next cell written (``kntb_ecc_inject_t``), registered on
+       entry
+   * - ``cbuf_regs_ecc_inject_done``
+     - out
+     - One-cycle pulse from a flop in the cycle after the injected cell was written
+   * - ``cbuf_regs_cell_corrected[c]``
+     - out
+     - Registered. A cell read by client ``c`` was corrected in the cycle before.
 
 Cells
 ~~~~~
@@ -632,6 +642,12 @@ a cell that the piece before it ends in, and sends the last read of the cell wit
 Every cell must be read exactly once without keep, and no read may follow it. Data is decoded in
 the cycle after the bank read and registered per client, with ``cbuf_egr_rd_uncorrectable``
 set when any of the eight words had an uncorrectable error.
+
+An injection request arms a register in the write stage. The first cell that the ingress writes
+on slot 0 while it is armed takes the hit, and its word is inverted at the named bits after the
+encoder, so the error is stored exactly as a fault of the bank would leave it. The request fields
+stay in their flops after the hit, because the register file sends no new request before the done
+pulse has reached it.
 
 Client link
 ~~~~~~~~~~~
@@ -955,10 +971,14 @@ as reads free cells in the other banks.
 Error reporting
 ~~~~~~~~~~~~~~~
 
-``cbuf_regs_err`` carries one event per cycle, ``ERR_ECC_UNCORR`` if any cell read or
-descriptor in that cycle had an uncorrectable error and ``ERR_ECC_CORR`` if one was corrected.
-The header log field is zero. Saturating 16-bit counters of corrected and uncorrectable errors
-(``ecc_corrected_count_q`` and ``ecc_uncorrectable_count_q``) are kept in the unit.
+``cbuf_regs_err`` carries the descriptor errors of the buffer, ``ERR_ECC_UNCORR`` for an
+uncorrectable descriptor or link error and ``ERR_ECC_CORR`` for a corrected descriptor, with a
+zero header. Cell errors are not reported here, because the interface specification counts them
+under the egress that read the cell. An uncorrectable cell reaches that egress on
+``cbuf_egr_rd_uncorrectable``, and a corrected one goes to the register file on
+``cbuf_regs_cell_corrected``. Saturating 16-bit counters of every corrected and uncorrectable
+error, cells and descriptors together (``ecc_corrected_count_q`` and
+``ecc_uncorrectable_count_q``), are kept in the unit.
 
 Verification
 ~~~~~~~~~~~~
@@ -1016,6 +1036,17 @@ asserts the properties below.
    * - ``a_split_return_within_taken``
      - The tracker returns and the descriptor frees give back no more split-pool cells than are
        in use, counting a take of the same cycle.
+   * - ``a_cell_conservation``
+     - Free cells counted by the banks, cells written and not yet enqueued or dropped (the write
+       queue among them), cells owned by queued descriptors, cells of held descriptors and cells
+       on their way back to the free lists add up to 512.
+   * - ``a_cell_owned_once``
+     - A write takes only a free cell, an enqueue or a drop only cells written for it, a read only
+       an owned cell, the cell release only cells of a freed descriptor or a drop, and a client
+       free without cells comes after every cell of the descriptor was read. No cell is therefore
+       free and owned at once.
+   * - ``a_split_cells_reserved``
+     - The cells of held descriptors never exceed the cells taken from the split-read pool.
 
 The testbench ``kntb_cellbuf_tb`` drives the buffer with a host and ingress model and four
 client models that follow the link rules: slots, credits, pops on the hint and sometimes on an
@@ -1059,6 +1090,21 @@ model removes the queue at the pulse, after the two answers that pops granted be
 receive, so any descriptor answered later fails the case. With the walk popping the live
 queues instead of detached lists, client 1 received 24 descriptors of the walked queue after
 the pulse on seed 1, popping on the hint alone.
+
+The conservation properties keep a shadow state for every cell and the cell list of every
+descriptor. Each cell moves between free, written, owned, held, released and read on the events
+of the buffer's ports and of its internal cell release, and the properties compare the shadow
+with the free counts of the banks.
+
+The injection case arms sixteen injections through ``regs_cbuf_ecc_inject`` with the ingress
+quiet: one data bit, one check bit, the parity bit, two bits of one codeword, two bits of
+different codewords, indexes past the word, two equal indexes, and a data bit with the parity
+bit. It then sends a burst of traffic with no client reading, takes the first cell written, and
+compares the stored word in the bank models with a SECDED code computed by the testbench from
+the register manual's layout, with the named bits inverted. The done pulse must come once, in
+the cycle after that cell write. The cell is then read and checked like every other read, and
+the corrected reads reported per client must equal those the testbench expects. With the mask
+one bit off, every case of the injection fails.
 
 The keep case runs random traffic in which every cell is read twice with keep and then once
 without. Every read is compared with the data written, the reads with keep must be exactly
@@ -2448,6 +2494,8 @@ translation RAM of each ingress and are written and read back through ``regs_ing
        statistics unit
    * - ``kntb_regs_contain``
      - Containment status, release pulses and drop counters of every port
+   * - ``kntb_regs_status``
+     - Port status and test block: tracker counts, purge and BAR0 drop counters, cell error injection
    * - ``kntb_regs_read``
      - Read multiplexer of the second stage
    * - ``kntb_regs_err``
@@ -2481,9 +2529,16 @@ flop on the other, and nothing is granted across the boundary in one cycle.
      - register flops of ``kntb_regs_cfg``, ``kntb_regs_lookup`` and ``kntb_regs_engine``
      - ``kntb_regs_slice`` of the slice, which feeds the ingress, cell buffer, egress and tracker
    * - ``ing_regs_seg_rd_valid`` and ``ing_regs_seg_rd_data``, ``ing_regs_err``, ``cbuf_regs_err``,
-       ``egr_regs_err``, ``trk_regs_err``
+       ``egr_regs_err``, ``trk_regs_err``, ``cbuf_regs_cell_corrected``
      - the units of the slice
      - input flops of ``kntb_regs``
+   * - ``trk_regs_allocated``, ``trk_regs_quarantined``, ``local_regs_read_drop``, ``msix_regs_write_drop``,
+       ``local_regs_bar0_drop``, ``cbuf_regs_ecc_inject_done``
+     - the units of the slice
+     - input flops of ``kntb_regs_status``
+   * - ``regs_cbuf_ecc_inject``
+     - request flop of ``kntb_regs_status``
+     - input flop of the cell buffer
    * - ``local_regs_req_valid``, ``local_regs_req``
      - request flop of ``kntb_local``
      - BAR0 request queue of ``kntb_regs_engine``
@@ -2615,11 +2670,30 @@ and every counter reads 0.
 of 1 to ``CONTAIN_RELEASE`` of port p leaves on ``regs_ctn_release[p]`` from a flop in the next cycle. A
 containment event sets interrupt class 7 of its port in ``kntb_regs_err``, next to the classes of the error codes.
 
+The registered fence of port p also reaches the arbiter. A host access granted while its port is fenced is
+dropped: it writes nothing, logs nothing and reads nothing remote, and ``engine_bar0_drop[p]`` pulses once. A read
+still returns a response of zero, because the local unit pairs every response with a read it sent, and the local
+unit drops the completion while the port is fenced. A dropped write into the lookup page still pulses
+``regs_ing_lookup_commit``, because the ingress holds its lookup stage for it. The fence reaches the arbiter and
+the local unit in the same cycle, both one flop after the containment unit, so no completion of a dropped read
+can leave.
+
+``kntb_regs_status`` holds the port status and test block. Its inputs from the slices enter a flop, and the
+drop counters add the pulses of ``local_regs_read_drop``, ``msix_regs_write_drop``, ``local_regs_bar0_drop`` and
+``engine_bar0_drop`` with a clear registered after the decode, as the containment counters do. A write to
+``ECC_INJECT`` that sets ``ARM`` while it is clear loads the fields and sends one request on
+``regs_cbuf_ecc_inject[p]`` from a flop. ``ARM`` clears on ``cbuf_regs_ecc_inject_done[p]``. Writes while
+``ARM`` is set are ignored, so every done pulse answers the one request in flight. In this build the tracker
+counts and the drop pulses of the local and MSI-X units are tied to zero in ``kntb_top`` until those units drive
+them.
+
 Errors
 ~~~~~~
 
 Each port has five error sources: ingress, cell buffer, egress, tracker and the register file itself, which
-reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. The reports of the slices enter the register
+reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. Three more sources carry the corrected cells
+that egress p read from each of the three peer buffers (``cbuf_regs_cell_corrected[q][p]``, lowest in the capture
+order), each as ``ERR_ECC_CORR`` with a zero header. The reports of the slices enter the register
 file through flops. Clears of the log, counters and interrupt status are registered after the decode, so they
 reach ``kntb_regs_err`` one cycle after their write executes and the decode stays out of the counter adders. Every source may report once per cycle. Counters
 add the number of reports of their code in that cycle and saturate. The first-error capture takes the lowest
@@ -2642,6 +2716,17 @@ same-cycle races of a doorbell set and clear, a message write and acknowledge, a
 it accepts exactly the outcomes listed in the interface specification. It also checks containment status, release
 pulses, drop counters and interrupt class 7, and pair counter reads whose counter moves between the low and the
 high word.
+
+The port status block is checked against the same model: tracker counts that follow random inputs and ignore
+writes, purge and BAR0 drop pulses on every port with clears that land while pulses run, saturation after 65,575
+cycles of pulses, and host accesses of a fenced port (a scratchpad write, a lookup page write, an unmapped write,
+reads of a scratchpad, a segment word and the identity) that must change no register, log no error, answer every
+read with zero, pulse the lookup commit only for the lookup page, and count once each together with a local drop
+pulse. The injection register must send exactly one request per arm with the fields of the model, ignore a write
+while armed, keep its fields when ``ARM`` clears on the done pulse, and send nothing for a write without ``ARM``.
+Corrected cells of every buffer and client are driven with the other error reports and must be counted and
+captured under the client's port only, after every other source of the cycle. With the fence not reaching the
+arbiter, or with the corrected cells ignored, the test fails.
 
 ``kntb_msix_tb`` sends 9,000 requests through ``kntb_msix`` at full rate and with a slow and a random egress,
 resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in

@@ -218,3 +218,20 @@ README.
        interface now states the guarantee for the ringing host's own earlier writes and for writes already
        enqueued, and leaves the order free against another host's write still in the ingress.
      - ``doorbell_msix`` (top level, a third host's write 64 cycles ahead of the doorbell)
+   * - 26
+     - A host's BAR0 write waits in the register file's queue of four when its port is fenced. The local unit
+       drops only what it has not yet sent, so the write executes after the fence and changes a register that
+       the reset host and management no longer expect to change.
+     - medium
+     - The register file drops every host access that its arbiter grants while the port is fenced, answers a
+       dropped read with zero so the local unit can drop its completion, and counts each drop in ``BAR0_DROPS``.
+     - ``regs_unit`` (fenced accesses of every port)
+   * - 27
+     - A cell with an uncorrectable error is read by egress 2 from buffer 0. The buffer reports
+       ``ERR_ECC_UNCORR`` under port 0 with a zero header and the egress reports it again under port 2, so the
+       error counts twice and may take port 0's header log from a real error there. A corrected cell counts
+       under port 0, not under the egress that read it.
+     - low
+     - The buffer reports only its descriptor errors. Uncorrectable cells are reported by the egress under its
+       own port with the piece's header, and corrected cells reach the register file per reading client.
+     - ``cellbuf_unit`` (injection case), ``regs_unit`` (corrected cells per client)

@@ -641,10 +641,10 @@ A write to ``ECC_INJECT`` while ``ARM`` reads 0 stores ``BIT_A``, ``BIT_B`` and 
 and, when bit 31 is written with 1, arms the injection. A write while ``ARM`` reads 1 is ignored, so an armed
 injection can be neither changed nor cancelled. The injection reaches buffer p three cycles after the write
 executes. The first cell that ingress p writes from then on is stored with bit ``BIT_A`` of its stored word
-inverted, and also bit ``BIT_B`` when ``TWO`` is set, and ``ARM`` reads 0 from the fifth cycle after that cell
-write. Every cell counts, whatever becomes of its TLP later. Of two cells written in one cycle the one of the
-earlier TLP, or the lower payload offset, is taken. Software arms the injection while host p sends nothing, and
-then sends the TLP whose first cell is to be hit. The stored word is never rewritten, so the error stays in that
+inverted, and also bit ``BIT_B`` when ``TWO`` is set. A read of ``ECC_INJECT`` that executes two cycles or more
+after that cell write returns ``ARM`` as 0. Every cell counts, whatever becomes of its TLP later. Of two cells
+written in one cycle, the one received first is taken. Software arms the injection while host p sends nothing,
+and then sends the TLP whose first cell is to be hit. The stored word is never rewritten, so the error stays in that
 cell until the cell is freed.
 
 Stored cell word
