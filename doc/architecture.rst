@@ -485,7 +485,13 @@ the constants and types of the unit are in ``kntb_cellbuf_pkg``.
    * - ``kntb_cellbuf_request_queue``
      - input register and queue of the requests of one client
    * - ``kntb_cellbuf_queues``
-     - enqueue stages, descriptor store, linked lists, pops, frees and relinks
+     - enqueue stages, descriptor store, linked lists, pops and frees
+   * - ``kntb_cellbuf_pending``
+     - answered descriptors waiting for a relink, and client frees with cells waiting for the read
+       of their cell list
+   * - ``kntb_cellbuf_return``
+     - return pipeline of the descriptor store: decode, answers to pops, walked and freed
+       descriptors and their cell lists
    * - ``kntb_cellbuf_desc_free``
      - free list of descriptor indexes
    * - ``kntb_cellbuf_purge``

@@ -89,10 +89,6 @@ module kntb_cellbuf_queues
   localparam int unsigned DESC_CODE_W = DESC_BITS + kntb_secded_pkg::secded_hamming_w(
       DESC_BITS
   ) + 1;
-  localparam int unsigned ANSWER_GROUPS = 16;
-  localparam int unsigned ANSWER_GROUP_SIZE = NUM_DESCS / ANSWER_GROUPS;
-  localparam int unsigned ANSWER_GROUP_W = $clog2(ANSWER_GROUPS);
-  localparam int unsigned ANSWER_MEMBER_W = $clog2(ANSWER_GROUP_SIZE);
   localparam int unsigned SYNTH_W = $clog2(SYNTH_DESCS + 1);
   localparam int unsigned FREE_CNT_W = $clog2(FREE_SOURCES + 1);
 
@@ -367,121 +363,34 @@ module kntb_cellbuf_queues
     end
   end
 
-  // answered descriptors wait here until the link port is free
-  logic [NUM_DESCS-1:0] answer_pending_q;
-  logic [NUM_DESCS-1:0] reject_q;
-  logic relink_valid_q;
-  kntb_desc_idx_t relink_idx_q;
-  logic relink_load;
+  // answered descriptors and client frees with cells, waiting for a port
+  kntb_desc_idx_t relink_idx;
   logic answer_found;
-  kntb_desc_idx_t answer_idx;
+  logic [NUM_DESCS-1:0] reject;
   logic walk_answer;
   kntb_desc_idx_t walk_answer_idx;
-
-  // first set bit of a descriptor vector, found by group and then within the
-  // group
-  function automatic logic [DESC_W:0] first_pending(input logic [NUM_DESCS-1:0] pending);
-    logic [ANSWER_GROUPS-1:0] group_any;
-    logic [ANSWER_GROUP_W-1:0] group;
-    logic [ANSWER_MEMBER_W-1:0] member;
-    logic [ANSWER_GROUP_SIZE-1:0] group_bits;
-    for (int index = 0; index < ANSWER_GROUPS; index++) begin
-      group_any[index] = |pending[index*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
-    end
-    group = '0;
-    for (int index = ANSWER_GROUPS - 1; index >= 0; index--) begin
-      if (group_any[index]) begin
-        group = ANSWER_GROUP_W'(index);
-      end
-    end
-    group_bits = pending[group*ANSWER_GROUP_SIZE+:ANSWER_GROUP_SIZE];
-    member = '0;
-    for (int index = ANSWER_GROUP_SIZE - 1; index >= 0; index--) begin
-      if (group_bits[index]) begin
-        member = ANSWER_MEMBER_W'(index);
-      end
-    end
-    return {|group_any, group, member};
-  endfunction
-
-  assign {answer_found, answer_idx} = first_pending(answer_pending_q);
-
-  assign relink_load = answer_found && (!relink_valid_q || relink_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      answer_pending_q <= '0;
-      reject_q <= '0;
-      relink_valid_q <= 1'b0;
-    end else begin
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        if (free_answer_f1[client]) begin
-          answer_pending_q[free_idx_f1[client]] <= 1'b1;
-          reject_q[free_idx_f1[client]] <= 1'b1;
-        end
-      end
-      if (walk_answer) begin
-        answer_pending_q[walk_answer_idx] <= 1'b1;
-        reject_q[walk_answer_idx] <= 1'b1;
-      end
-      if (relink_load) begin
-        answer_pending_q[answer_idx] <= 1'b0;
-      end
-      if (take) begin
-        reject_q[take_idx] <= 1'b0;
-      end
-      if (relink_load) begin
-        relink_valid_q <= 1'b1;
-      end else if (relink_fire) begin
-        relink_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (relink_load) begin
-      relink_idx_q <= answer_idx;
-    end
-  end
-
-  assign relink_fire = relink_valid_q;
-
-  // client frees with cells wait here for a read of their cell list
-  logic [NUM_DESCS-1:0] cells_pending_q;
-  logic cells_found;
+  logic cells_valid;
   kntb_desc_idx_t cells_idx;
-  logic cells_valid_q;
-  kntb_desc_idx_t cells_idx_q;
-  logic cells_load;
   logic cells_read;
 
-  assign {cells_found, cells_idx} = first_pending(cells_pending_q);
-  assign cells_load = cells_found && (!cells_valid_q || cells_read);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cells_pending_q <= '0;
-      cells_valid_q   <= 1'b0;
-    end else begin
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        if (free_cells_f1[client]) begin
-          cells_pending_q[free_idx_f1[client]] <= 1'b1;
-        end
-      end
-      if (cells_load) begin
-        cells_pending_q[cells_idx] <= 1'b0;
-        cells_valid_q <= 1'b1;
-      end else if (cells_read) begin
-        cells_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cells_load) begin
-      cells_idx_q <= cells_idx;
-    end
-  end
+  kntb_cellbuf_pending u_pending (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .free_answer_f1 (free_answer_f1),
+      .free_cells_f1  (free_cells_f1),
+      .free_idx_f1    (free_idx_f1),
+      .walk_answer    (walk_answer),
+      .walk_answer_idx(walk_answer_idx),
+      .take           (take),
+      .take_idx       (take_idx),
+      .relink_fire    (relink_fire),
+      .relink_idx     (relink_idx),
+      .answer_found   (answer_found),
+      .reject         (reject),
+      .cells_read     (cells_read),
+      .cells_valid    (cells_valid),
+      .cells_idx      (cells_idx)
+  );
 
   // pop requests, one queue per client
   logic [NUM_PORTS-1:0] pop_head_valid;
@@ -564,7 +473,7 @@ module kntb_cellbuf_queues
   kntb_desc_idx_t link_idx;
 
   assign internal_busy = p1_walk || p1_side || p1_cells_read || list_busy || answer_found
-      || relink_valid_q;
+      || relink_fire;
   assign walk_link = next_q[walk_link_idx];
 
   always_comb begin
@@ -604,7 +513,7 @@ module kntb_cellbuf_queues
   // pop arbitration: the walk first, then the cell reads of an enqueue free and
   // of a client free, then the clients round robin. A request for an empty
   // queue is answered empty.
-  assign cells_read = cells_valid_q && !walk_valid && list_path_free && !side_read;
+  assign cells_read = cells_valid && !walk_valid && list_path_free && !side_read;
 
   logic [PORT_W-1:0] pop_first_q;
   logic pop_valid;
@@ -679,7 +588,7 @@ module kntb_cellbuf_queues
   assign link_queue = relink_fire ? LOCAL_QUEUE : queue_of(
       e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL
   );
-  assign link_idx = relink_fire ? relink_idx_q : e2_idx;
+  assign link_idx = relink_fire ? relink_idx : e2_idx;
   assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
   assign link_second = link_append && queue_last[link_queue] && !pop_hit[link_queue];
@@ -755,7 +664,7 @@ module kntb_cellbuf_queues
   ) u_store (
       .clk    (clk),
       .rd_en  (pop_read || side_read || cells_read),
-      .rd_addr(side_read ? e2_idx : cells_read ? cells_idx_q : pop_idx),
+      .rd_addr(side_read ? e2_idx : cells_read ? cells_idx : pop_idx),
       .rd_data(store_rd_data),
       .wr_en  (e2_advance && e2_writes),
       .wr_addr(e2_idx),
@@ -763,143 +672,58 @@ module kntb_cellbuf_queues
   );
 
   // return pipeline
-  logic p1_valid;
-  logic p1_read;
-  kntb_port_t p1_client;
-  kntb_class_e p1_class;
-  queue_t p1_queue;
   kntb_desc_idx_t p1_idx;
-  logic p1_answer_reads;
-  logic p1_link_error;
+  logic link_error;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p1_valid <= 1'b0;
-      p1_read <= 1'b0;
-      p1_walk <= 1'b0;
-      p1_side <= 1'b0;
-      p1_cells_read <= 1'b0;
-      p1_link_error <= 1'b0;
-    end else begin
-      p1_valid <= pop_valid;
-      p1_read <= client_read;
-      p1_walk <= walk_valid;
-      p1_side <= side_read;
-      p1_cells_read <= cells_read;
-      p1_link_error <= (refill_write && (^refill_link != next_parity_q[refill_idx_q]))
-          || (walk_link_read && (^walk_link != next_parity_q[walk_link_idx]));
-    end
-  end
+  assign link_error = (refill_write && (^refill_link != next_parity_q[refill_idx_q]))
+      || (walk_link_read && (^walk_link != next_parity_q[walk_link_idx]));
 
-  always_ff @(posedge clk) begin
-    if (pop_valid) begin
-      p1_client <= pop_client;
-      p1_class  <= pop_class;
-    end
-    if (pop_read || side_read || cells_read) begin
-      p1_queue <= pop_queue;
-      p1_idx <= side_read ? e2_idx : cells_read ? cells_idx_q : pop_idx;
-      p1_answer_reads <= walk_answer_reads;
-    end
-  end
-
-  kntb_desc_t p1_desc;
-  kntb_desc_t p1_answer;
-  logic p1_corrected;
-  logic p1_uncorrectable;
-
-  kntb_secded_dec #(
-      .DATA_W(DESC_BITS)
-  ) u_desc_dec (
-      .codeword     (store_rd_data[DESC_CODE_W-1:0]),
-      .data         (p1_desc),
-      .corrected    (p1_corrected),
-      .uncorrectable(p1_uncorrectable)
+  kntb_cellbuf_return #(
+      .PORT(PORT)
+  ) u_return (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pop_valid             (pop_valid),
+      .pop_read              (pop_read),
+      .client_read           (client_read),
+      .pop_client            (pop_client),
+      .pop_class             (pop_class),
+      .pop_queue             (pop_queue),
+      .pop_idx               (pop_idx),
+      .walk_valid            (walk_valid),
+      .walk_answer_reads     (walk_answer_reads),
+      .side_read             (side_read),
+      .side_idx              (e2_idx),
+      .cells_read            (cells_read),
+      .cells_idx             (cells_idx),
+      .link_error            (link_error),
+      .store_rd_code         (store_rd_data[DESC_CODE_W-1:0]),
+      .p1_idx                (p1_idx),
+      .p1_reject             (reject[p1_idx]),
+      .p1_holds_cells        (holds_cells(meta_q[p1_idx].cells, meta_q[p1_idx].dest)),
+      .p1_walk               (p1_walk),
+      .p1_side               (p1_side),
+      .p1_cells_read         (p1_cells_read),
+      .walk_answer           (walk_answer),
+      .walk_answer_idx       (walk_answer_idx),
+      .internal_free         (internal_free),
+      .internal_free_idx     (internal_free_idx),
+      .list_valid            (list_valid),
+      .list_cells            (list_cells),
+      .cbuf_egr_purged_posted(cbuf_egr_purged_posted),
+      .cbuf_egr_desc_valid   (cbuf_egr_desc_valid),
+      .cbuf_egr_desc_empty   (cbuf_egr_desc_empty),
+      .cbuf_egr_desc_class   (cbuf_egr_desc_class),
+      .cbuf_egr_desc_idx     (cbuf_egr_desc_idx),
+      .cbuf_egr_desc         (cbuf_egr_desc),
+      .desc_corrected        (desc_corrected),
+      .desc_uncorrectable    (desc_uncorrectable)
   );
 
-  // the flag is read after the pop, because a popped descriptor is neither
-  // answered nor enqueued in that cycle
-  always_comb begin
-    p1_answer = p1_desc;
-    if (reject_q[p1_idx]) begin
-      p1_answer.local_kind = LOCAL_REJECT_CA;
-    end
-  end
-
-  // walked and freed descriptors; a read in another port's queue is answered
-  // from the local queue, every other descriptor is freed with its cells
-  logic p1_queue_read;
-  logic p1_queue_posted;
-  kntb_port_t p1_queue_dest;
-  logic p1_frees;
-  logic p1_cells;
-
-  always_comb begin
-    p1_queue_dest   = '0;
-    p1_queue_read   = 1'b0;
-    p1_queue_posted = 1'b0;
-    for (int dest = 0; dest < NUM_PORTS; dest++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (p1_queue == queue_t'(dest * NUM_CLASSES + cls)) begin
-          p1_queue_dest   = kntb_port_t'(dest);
-          p1_queue_read   = cls == int'(CLS_NP);
-          p1_queue_posted = cls == int'(CLS_P) && dest != PORT;
-        end
-      end
-    end
-    walk_answer = p1_walk && p1_queue_read && p1_answer_reads;
-    walk_answer_idx = p1_idx;
-    p1_frees = p1_side || p1_cells_read || (p1_walk && !walk_answer);
-    p1_cells = p1_frees && holds_cells(meta_q[p1_idx].cells, meta_q[p1_idx].dest);
-    internal_free = p1_frees;
-    internal_free_idx = p1_idx;
-  end
-
-  assign list_valid = p1_cells;
-  assign list_cells = p1_desc.cells;
   assign list_num_cells = meta_q[p1_idx].cells;
   // a read that may free cells waits until the list of the one before is
   // taken, without looking at the cells of either
   assign list_path_free = list_free && !p1_walk && !p1_side && !p1_cells_read;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cbuf_egr_purged_posted <= '0;
-    end else begin
-      cbuf_egr_purged_posted <= (p1_walk && p1_queue_posted) ? NUM_PORTS'(1) << p1_queue_dest : '0;
-    end
-  end
-
-  logic p2_corrected;
-  logic p2_uncorrectable;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cbuf_egr_desc_valid <= '0;
-      p2_corrected <= 1'b0;
-      p2_uncorrectable <= 1'b0;
-    end else begin
-      cbuf_egr_desc_valid <= p1_valid ? NUM_PORTS'(1) << p1_client : '0;
-      p2_corrected <= (p1_read || p1_walk || p1_side || p1_cells_read) && p1_corrected;
-      p2_uncorrectable <= (p1_read || p1_walk || p1_side || p1_cells_read) && p1_uncorrectable
-          || p1_link_error;
-    end
-  end
-
-  // one return bus per client
-  always_ff @(posedge clk) begin
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (p1_valid && p1_client == kntb_port_t'(client)) begin
-        cbuf_egr_desc_empty[client] <= !p1_read;
-        cbuf_egr_desc_class[client] <= p1_class;
-        cbuf_egr_desc_idx[client] <= p1_idx;
-        cbuf_egr_desc[client] <= p1_answer;
-      end
-    end
-  end
-
-  assign desc_corrected = p2_corrected;
-  assign desc_uncorrectable = p2_uncorrectable;
   assign desc_free_count = free_count;
 
   logic unused_store_pad;
