@@ -75,6 +75,7 @@ module kntb_cellbuf
     output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
     output kntb_err_event_t cbuf_regs_err,
     output logic [NUM_PORTS-1:0] cbuf_regs_cell_corrected,
+    output logic cbuf_regs_bar0_drop,
 
     // cell error injection
     input kntb_ecc_inject_t regs_cbuf_ecc_inject,
@@ -194,6 +195,7 @@ module kntb_cellbuf
   // verilator lint_on UNUSEDSIGNAL
   logic desc_corrected;
   logic desc_uncorrectable;
+  logic walk_bar0_free;
 
   kntb_cellbuf_queues #(
       .PORT    (PORT),
@@ -230,6 +232,7 @@ module kntb_cellbuf
       .ctn_purge_fence       (ctn_purge_fence),
       .cbuf_ctn_purge_done   (cbuf_ctn_purge_done),
       .cbuf_egr_purged_posted(cbuf_egr_purged_posted),
+      .walk_bar0_free        (walk_bar0_free),
       .list_valid            (list_valid),
       .list_cells            (list_cells),
       .list_num_cells        (list_num_cells),
@@ -437,6 +440,7 @@ module kntb_cellbuf
       fatal_q <= 1'b0;
       cbuf_regs_err <= '0;
       cbuf_regs_cell_corrected <= '0;
+      cbuf_regs_bar0_drop <= 1'b0;
     end else begin
       if (ecc_corrected_count_q <= ERR_COUNT_W'((1 << ERR_COUNT_W) - 1 - NUM_PORTS - 1)) begin
         ecc_corrected_count_q <= ecc_corrected_count_q + ERR_COUNT_W'(corrected_events);
@@ -452,6 +456,7 @@ module kntb_cellbuf
           : desc_corrected ? ERR_ECC_CORR : ERR_NONE;
       cbuf_regs_err.hdr <= '0;
       cbuf_regs_cell_corrected <= cell_corrected;
+      cbuf_regs_bar0_drop <= walk_bar0_free;
     end
   end
 

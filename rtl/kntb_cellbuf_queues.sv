@@ -46,6 +46,7 @@ module kntb_cellbuf_queues
     input logic ctn_purge_fence,
     output logic cbuf_ctn_purge_done,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
+    output logic walk_bar0_free,
 
     // cells of descriptors freed inside the buffer, one list at a time
     output logic list_valid,
@@ -711,6 +712,7 @@ module kntb_cellbuf_queues
       .list_valid            (list_valid),
       .list_cells            (list_cells),
       .cbuf_egr_purged_posted(cbuf_egr_purged_posted),
+      .walk_bar0_free        (walk_bar0_free),
       .cbuf_egr_desc_valid   (cbuf_egr_desc_valid),
       .cbuf_egr_desc_empty   (cbuf_egr_desc_empty),
       .cbuf_egr_desc_class   (cbuf_egr_desc_class),

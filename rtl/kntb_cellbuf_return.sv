@@ -42,6 +42,7 @@ module kntb_cellbuf_return
     output logic list_valid,
     output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
+    output logic walk_bar0_free,
 
     // return buses
     output logic [NUM_PORTS-1:0] cbuf_egr_desc_valid,
@@ -146,6 +147,9 @@ module kntb_cellbuf_return
   end
 
   assign list_valid = p1_cells;
+  assign walk_bar0_free = p1_walk && !walk_answer
+      && p1_queue == queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS))
+      && p1_desc.local_kind == LOCAL_BAR0;
   assign list_cells = p1_desc.cells;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -76,6 +76,7 @@ module kntb_regs
   input logic [NUM_PORTS-1:0] local_regs_read_drop,
   input logic [NUM_PORTS-1:0] msix_regs_write_drop,
   input logic [NUM_PORTS-1:0] local_regs_bar0_drop,
+  input logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop,
   output kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject,
   input logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done
 );
@@ -311,6 +312,7 @@ module kntb_regs
     .local_regs_read_drop     (local_regs_read_drop),
     .msix_regs_write_drop     (msix_regs_write_drop),
     .local_regs_bar0_drop     (local_regs_bar0_drop),
+    .cbuf_regs_bar0_drop      (cbuf_regs_bar0_drop),
     .engine_bar0_drop         (engine_bar0_drop),
     .regs_cbuf_ecc_inject     (regs_cbuf_ecc_inject),
     .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done),

@@ -171,7 +171,7 @@ module kntb_regs_cfg
         end
         REG_SPLIT_POOL: begin
           merged = merge({22'd0, cfg_q.port[port].split_pool}, engine_wdata, engine_be);
-          cfg_d.port[port].split_pool = merged[CELL_CNT_W-1:0];
+          cfg_d.port[port].split_pool = clamp_split_pool(merged[CELL_CNT_W-1:0]);
         end
         REG_DESC_RESERVE: begin
           merged = merge(

@@ -169,12 +169,15 @@ module kntb_regs_engine
   assign regs_local_req_credit = credit_q;
 
   // A host access granted while its port is fenced is dropped. A read still gets a response of zero, because the
-  // local unit pairs responses with its reads and drops the completion while the port is fenced.
+  // local unit pairs responses with its reads, and the local unit drops and counts that completion, so only
+  // dropped writes are counted here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bar0_drop_q <= '0;
     end else begin
-      bar0_drop_q <= arb_grant[NUM_PORTS-1:0] & contain_engine_fenced;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        bar0_drop_q[port] <= arb_grant[port] && contain_engine_fenced[port] && queue_head[port].write;
+      end
     end
   end
 

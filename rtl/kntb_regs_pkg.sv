@@ -335,6 +335,10 @@ package kntb_regs_pkg;
     return value;
   endfunction
 
+  function automatic logic [CELL_CNT_W-1:0] clamp_split_pool(input logic [CELL_CNT_W-1:0] value);
+    return (value > CELL_CNT_W'(SPLIT_POOL_MAX)) ? CELL_CNT_W'(SPLIT_POOL_MAX) : value;
+  endfunction
+
   function automatic logic [4:0] clamp_segment(input logic [4:0] value);
     if (value < 5'(BAR4_SEG_LOG2_MIN)) return 5'(BAR4_SEG_LOG2_MIN);
     if (value > 5'(BAR4_SEG_LOG2_MAX)) return 5'(BAR4_SEG_LOG2_MAX);

@@ -17,6 +17,7 @@ module kntb_regs_status
   input logic [NUM_PORTS-1:0] local_regs_read_drop,
   input logic [NUM_PORTS-1:0] msix_regs_write_drop,
   input logic [NUM_PORTS-1:0] local_regs_bar0_drop,
+  input logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop,
 
   // bar0 accesses the engine dropped for a fence
   input logic [NUM_PORTS-1:0] engine_bar0_drop,
@@ -36,6 +37,7 @@ module kntb_regs_status
   logic [NUM_PORTS-1:0] read_drop_q;
   logic [NUM_PORTS-1:0] write_drop_q;
   logic [NUM_PORTS-1:0] bar0_drop_q;
+  logic [NUM_PORTS-1:0] walk_drop_q;
   logic [NUM_PORTS-1:0] inject_done_q;
 
   logic [NUM_PORTS-1:0] purge_clear_q;
@@ -66,6 +68,7 @@ module kntb_regs_status
       read_drop_q <= '0;
       write_drop_q <= '0;
       bar0_drop_q <= '0;
+      walk_drop_q <= '0;
       inject_done_q <= '0;
     end else begin
       allocated_q <= trk_regs_allocated;
@@ -73,6 +76,7 @@ module kntb_regs_status
       read_drop_q <= local_regs_read_drop;
       write_drop_q <= msix_regs_write_drop;
       bar0_drop_q <= local_regs_bar0_drop;
+      walk_drop_q <= cbuf_regs_bar0_drop;
       inject_done_q <= cbuf_regs_ecc_inject_done;
     end
   end
@@ -105,7 +109,9 @@ module kntb_regs_status
         msix_drops_q[port] <= saturate(msix_drops_q[port], purge_clear_q[port], 2'(write_drop_q[port]));
         read_drops_q[port] <= saturate(read_drops_q[port], purge_clear_q[port], 2'(read_drop_q[port]));
         bar0_drops_q[port] <= saturate(
-            bar0_drops_q[port], bar0_clear_q[port], 2'(bar0_drop_q[port]) + 2'(engine_bar0_drop[port])
+            bar0_drops_q[port],
+            bar0_clear_q[port],
+            2'(bar0_drop_q[port]) + 2'(walk_drop_q[port]) + 2'(engine_bar0_drop[port])
         );
       end
     end

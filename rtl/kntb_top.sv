@@ -208,6 +208,7 @@ module kntb_top
   logic [NUM_PORTS-1:0] local_regs_read_drop;
   logic [NUM_PORTS-1:0] msix_regs_write_drop;
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
+  logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
 
   // The tracker counts and the purge and fenced BAR0 drops of the slices are not driven by their units yet, so
   // the port status block reads them as zero.
@@ -432,6 +433,7 @@ module kntb_top
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
       .cbuf_regs_err                (cbuf_regs_err[port]),
       .cbuf_regs_cell_corrected     (cbuf_regs_cell_corrected[port]),
+      .cbuf_regs_bar0_drop          (cbuf_regs_bar0_drop[port]),
       .regs_cbuf_ecc_inject         (regs_cbuf_ecc_inject[port]),
       .cbuf_regs_ecc_inject_done    (cbuf_regs_ecc_inject_done[port])
     );
@@ -649,6 +651,7 @@ module kntb_top
     .local_regs_read_drop  (local_regs_read_drop),
     .msix_regs_write_drop  (msix_regs_write_drop),
     .local_regs_bar0_drop  (local_regs_bar0_drop),
+    .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),
     .regs_cbuf_ecc_inject  (regs_cbuf_ecc_inject),
     .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done)
   );
