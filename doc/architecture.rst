@@ -596,6 +596,9 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
    * - ``cbuf_regs_cell_corrected[c]``
      - out
      - Registered. A cell read by client ``c`` was corrected in the cycle before.
+   * - ``cbuf_regs_bar0_drop``
+     - out
+     - One-cycle pulse from a flop for every BAR0 request that the purge walk freed from the local queue
 
 Cells
 ~~~~~
@@ -785,7 +788,9 @@ not use once the sub-request is finished. The cells of a held descriptor stay ta
 descriptor is freed, by ``ENQ_FREE`` or, after ``ENQ_LINK``, by the client that sends it. A
 held descriptor counts neither against its class nor against the destination cap. Every held
 completion carries at least one cell, so the pool also keeps one descriptor for each of its
-cells out of the receive credits. The pool size should therefore stay well below 240.
+cells out of the receive credits. The register file therefore holds ``split_pool`` at 192 or
+below, the descriptors left once the built completions and the three class reserves at their
+reset value are kept.
 
 Purge
 ~~~~~
@@ -1086,8 +1091,10 @@ reading, exactly 16 of 32 built completions must be accepted, and the rest after
 free them.
 
 The purge case fills every queue with no client reading and purges port 1, then port 0 with
-its fence set, then port 0 without fence. The model predicts the descriptors freed, the reads
-answered from the local queue and the posted writes reported per destination, and after each
+its fence set, then port 0 without fence. Before the fence purge of port 0 a burst of one- and
+two-DW writes puts BAR0 requests into the local queue. The model predicts the descriptors freed,
+the reads answered from the local queue, the posted writes reported per destination and the
+BAR0 requests reported on ``cbuf_regs_bar0_drop``, and after each
 purge the free cells of the banks must equal the cells the model holds. No credit may be
 granted while the port is fenced, and every class must get credits within 100 cycles of its
 release. A last purge fills queue ``[1][P]`` with at least 40 posted writes, lets client 1 pop
@@ -2542,6 +2549,9 @@ flop on the other, and nothing is granted across the boundary in one cycle.
        ``local_regs_bar0_drop``, ``cbuf_regs_ecc_inject_done``
      - the units of the slice
      - input flops of ``kntb_regs_status``
+   * - ``cbuf_regs_bar0_drop``
+     - the cell buffer of the slice
+     - input flop of ``kntb_regs_status``
    * - ``regs_cbuf_ecc_inject``
      - request flop of ``kntb_regs_status``
      - input flop of the cell buffer
@@ -2677,16 +2687,18 @@ of 1 to ``CONTAIN_RELEASE`` of port p leaves on ``regs_ctn_release[p]`` from a f
 containment event sets interrupt class 7 of its port in ``kntb_regs_err``, next to the classes of the error codes.
 
 The registered fence of port p also reaches the arbiter. A host access granted while its port is fenced is
-dropped: it writes nothing, logs nothing and reads nothing remote, and ``engine_bar0_drop[p]`` pulses once. A read
-still returns a response of zero, because the local unit pairs every response with a read it sent, and the local
-unit drops the completion while the port is fenced. A dropped write into the lookup page still pulses
+dropped: it writes nothing, logs nothing and reads nothing remote, and for a write ``engine_bar0_drop[p]`` pulses
+once. A read still returns a response of zero, because the local unit pairs every response with a read it sent,
+and the local unit drops that completion while the port is fenced and counts it as a dropped read completion, so
+the register file does not count it again. A dropped write into the lookup page still pulses
 ``regs_ing_lookup_commit``, because the ingress holds its lookup stage for it. The fence reaches the arbiter and
 the local unit in the same cycle, both one flop after the containment unit, so no completion of a dropped read
 can leave.
 
 ``kntb_regs_status`` holds the port status and test block. Its inputs from the slices enter a flop, and the
-drop counters add the pulses of ``local_regs_read_drop``, ``msix_regs_write_drop``, ``local_regs_bar0_drop`` and
-``engine_bar0_drop`` with a clear registered after the decode, as the containment counters do. A write to
+drop counters add the pulses of ``local_regs_read_drop``, ``msix_regs_write_drop``, ``local_regs_bar0_drop``,
+``cbuf_regs_bar0_drop`` (BAR0 requests freed by the purge walk of the own buffer) and ``engine_bar0_drop`` with a
+clear registered after the decode, as the containment counters do. A write to
 ``ECC_INJECT`` that sets ``ARM`` while it is clear loads the fields and sends one request on
 ``regs_cbuf_ecc_inject[p]`` from a flop. ``ARM`` clears on ``cbuf_regs_ecc_inject_done[p]``. Writes while
 ``ARM`` is set are ignored, so every done pulse answers the one request in flight. In this build the tracker

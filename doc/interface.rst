@@ -403,10 +403,15 @@ port ``s``: a corrected one as ``ERR_ECC_CORR``, and an uncorrectable one as ``E
 ``s`` returns no more receive credits until the global reset.
 
 A BAR0 request of host ``p`` that has not executed when port ``p`` becomes fenced is dropped. A write is not
-applied, a read gets no completion, and nothing is logged. This holds for a request still queued in the bridge
-and for one on its way to the register file. Each dropped request counts once in ``BAR0_DROPS`` of port ``p``.
-A request that executed before the fence reached the register file is applied, and the completion of such a read
-is dropped like every completion built for host ``p`` once port ``p`` is fenced.
+applied, a read gets no completion, and nothing is logged. This holds for a request still queued in the bridge,
+including one freed by the purge of port ``p``, and for one on its way to the register file. Every dropped write
+counts once in ``BAR0_DROPS`` of port ``p``, and so does every dropped read that had not reached the register
+file. A read that reaches the register file after the fence is not executed either, but the bridge still builds
+an empty completion for it and drops that, so it counts in ``PURGE_DROPS.READ_CPL`` of port ``p`` instead. A
+request that executed before the fence reached the register file is applied, and the completion of such a read
+is dropped like every completion built for host ``p`` once port ``p`` is fenced and counted in
+``PURGE_DROPS.READ_CPL``. Every BAR0 read of host ``p`` therefore ends in exactly one of: a completion delivered
+before port ``p`` stopped, one count in ``BAR0_DROPS``, or one count in ``PURGE_DROPS.READ_CPL``.
 
 Reset
 -----

@@ -455,7 +455,8 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - ``SPLIT_POOL``
      - 9:0
      - 0
-     - Cells of buffer p set apart for completions of later sub-requests
+     - Cells of buffer p set apart for completions of later sub-requests, 0 to 192. A larger value is stored
+       as 192.
    * - ``0x30 + 4*c``, c = 0..2
      - ``DESC_RESERVE(c)``
      - 8:0
@@ -538,6 +539,13 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - 15:0
      - 0
      - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
+
+The split-read pool keeps one descriptor out of the receive credits for each of its cells, because every held
+completion carries at least one cell. Of the 256 descriptors of a buffer, 16 are kept for built completions and
+the three class reserves take 16 each at their reset value, which leaves 192 for the pool. A descriptor reserve
+raised above its reset value lowers the usable pool by the same amount, and management must keep
+``SPLIT_POOL`` plus the three ``DESC_RESERVE`` values at or below 240. Otherwise the buffer cannot honour every
+reserve and stops returning the credits of the classes over their reserve.
 
 Aperture bases and limits are staged and committed like segment entries (see the lookup page): a write of a low
 word merges into the low half of the management staging register, and a write of a high word commits the whole
@@ -634,8 +642,9 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
 ``TRK_COUNT`` follows tracker p with a delay of two cycles. The drop counters count the drops of the cycle in
 which they are cleared, so no drop is lost to a clear.
 
-``BAR0_DROPS`` counts every BAR0 request of host p that had not executed when port p became fenced, once each. The
-interface specification (section Errors and logging) gives the rule.
+``BAR0_DROPS`` counts the BAR0 requests of host p that are dropped unexecuted because port p is fenced, once each,
+and ``PURGE_DROPS.READ_CPL`` counts the register-read completions toward host p that are dropped. The interface
+specification (section Errors and logging) gives the rule.
 
 A write to ``ECC_INJECT`` while ``ARM`` reads 0 stores ``BIT_A``, ``BIT_B`` and ``TWO`` under their byte enables
 and, when bit 31 is written with 1, arms the injection. A write while ``ARM`` reads 1 is ignored, so an armed

@@ -148,6 +148,7 @@ module kntb_cellbuf_tb;
   logic [NUM_PORTS-1:0] purged_posted;
 
   logic [NUM_PORTS-1:0] cell_corrected_out;
+  logic bar0_drop;
   kntb_ecc_inject_t ecc_inject = '0;
   logic ecc_inject_done;
 
@@ -213,6 +214,7 @@ module kntb_cellbuf_tb;
       .ntb_ctl_rx_credit            (rx_credit),
       .cbuf_regs_err                (err_event),
       .cbuf_regs_cell_corrected     (cell_corrected_out),
+      .cbuf_regs_bar0_drop          (bar0_drop),
       .regs_cbuf_ecc_inject         (ecc_inject),
       .cbuf_regs_ecc_inject_done    (ecc_inject_done)
   );
@@ -1575,6 +1577,8 @@ module kntb_cellbuf_tb;
   task automatic purge_port(input int target, input bit with_fence);
     int expected_posted[NUM_PORTS];
     int seen_posted[NUM_PORTS];
+    int expected_bar0;
+    int seen_bar0;
     int done_count;
     int start;
     int total_free;
@@ -1582,6 +1586,8 @@ module kntb_cellbuf_tb;
       expected_posted[dest] = 0;
       seen_posted[dest] = 0;
     end
+    expected_bar0 = 0;
+    seen_bar0 = 0;
     purge = NUM_PORTS'(1) << target;
     purge_fence = with_fence;
     step();
@@ -1594,6 +1600,7 @@ module kntb_cellbuf_tb;
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         seen_posted[dest] += int'(purged_posted[dest]);
       end
+      seen_bar0 += int'(bar0_drop);
       done_count += int'(purge_done);
     end
     for (int dest = 0; dest < NUM_PORTS; dest++) begin
@@ -1621,6 +1628,9 @@ module kntb_cellbuf_tb;
           if (cls == CLS_P && dest != PORT) begin
             expected_posted[dest]++;
           end
+          if (dest == PORT && tlp.desc.local_kind == LOCAL_BAR0) begin
+            expected_bar0++;
+          end
           // local descriptors gave their cells back at the enqueue
           for (int cell_num = 0; cell_num < tlp.num_cells && dest != PORT; cell_num++) begin
             cell_memory.delete(int'(tlp.cells[cell_num]));
@@ -1639,13 +1649,17 @@ module kntb_cellbuf_tb;
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         seen_posted[dest] += int'(purged_posted[dest]);
       end
+      seen_bar0 += int'(bar0_drop);
       done_count += int'(purge_done);
       if (done_count > 0 && cycle - start > 16) begin
         break;
       end
     end
-    $display("  purge of port %0d%0s done after %0d cycles", target,
-             with_fence ? " with fence" : "", cycle - start);
+    $display("  purge of port %0d%0s done after %0d cycles, %0d BAR0 requests freed", target,
+             with_fence ? " with fence" : "", cycle - start, seen_bar0);
+    if (seen_bar0 != expected_bar0) begin
+      fail($sformatf("purge freed %0d BAR0 requests, expected %0d", seen_bar0, expected_bar0));
+    end
     if (done_count != 1) begin
       fail($sformatf("purge of port %0d ended with %0d done pulses", target, done_count));
     end
@@ -1686,6 +1700,15 @@ module kntb_cellbuf_tb;
     if (answered.size() != 0) begin
       fail("answered reads did not reach the local queue");
     end
+    // short local writes first, so the walk of the local queue frees BAR0 requests
+    all_clients(1'b0);
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    local_percent = 40;
+    set_traffic(1'b1, 60, 1, 2);
+    run(300);
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
     fill_queues();
     // the own port is fenced: no credits, its posted and non-posted queues and
     // the local queue are freed, its completions stay

@@ -65,6 +65,7 @@ module kntb_regs_tb;
   logic [NUM_PORTS-1:0] local_regs_read_drop;
   logic [NUM_PORTS-1:0] msix_regs_write_drop;
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
+  logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
   kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject;
   logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
 
@@ -126,6 +127,7 @@ module kntb_regs_tb;
     .local_regs_read_drop  (local_regs_read_drop),
     .msix_regs_write_drop  (msix_regs_write_drop),
     .local_regs_bar0_drop  (local_regs_bar0_drop),
+    .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),
     .regs_cbuf_ecc_inject  (regs_cbuf_ecc_inject),
     .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done)
   );
@@ -611,6 +613,8 @@ module kntb_regs_tb;
       end else if (word <= 17) begin
         rdata = m_block[p][word];
         if (write) m_block[p][word] = merge(m_block[p][word], data, be) & block_mask(word);
+        // the split-read pool is held to the descriptors it can keep
+        if (write && word == 11 && m_block[p][word] > 192) m_block[p][word] = 192;
       end else if (word == 18) begin
         rdata = {30'd0, m_lock[p]};
         if (write) m_lock[p] = 2'(merge({30'd0, m_lock[p]}, data, be));
@@ -1654,7 +1658,8 @@ module kntb_regs_tb;
     request.last_be = two_dw ? 4'hF : 4'h0;
     request.data = data;
     send_request(p, request);
-    m_bar0_drops[p] = m_bar0_drops[p] == 32'hFFFF ? 32'hFFFF : m_bar0_drops[p] + 1;
+    // a dropped read is counted by the local unit with the completion it drops
+    if (write) m_bar0_drops[p] = m_bar0_drops[p] == 32'hFFFF ? 32'hFFFF : m_bar0_drops[p] + 1;
     if (write) begin
       commit_seen = 0;
       repeat (24) begin
@@ -1714,12 +1719,14 @@ module kntb_regs_tb;
           bit read_drop = $urandom_range(1, 0);
           bit write_drop = $urandom_range(2, 0) == 0;
           bit bar0_drop = $urandom_range(2, 0) == 0;
+          bit walk_drop = $urandom_range(2, 0) == 0;
           local_regs_read_drop[p] <= read_drop;
           msix_regs_write_drop[p] <= write_drop;
           local_regs_bar0_drop[p] <= bar0_drop;
+          cbuf_regs_bar0_drop[p] <= walk_drop;
           m_read_drops[p] += 32'(read_drop);
           m_msix_drops[p] += 32'(write_drop);
-          m_bar0_drops[p] += 32'(bar0_drop);
+          m_bar0_drops[p] += 32'(bar0_drop) + 32'(walk_drop);
         end
       end
       begin
@@ -1733,6 +1740,7 @@ module kntb_regs_tb;
     local_regs_read_drop <= '0;
     msix_regs_write_drop <= '0;
     local_regs_bar0_drop <= '0;
+    cbuf_regs_bar0_drop <= '0;
     repeat (4) @(posedge clk);
     // the model cleared at the write, and the pulses that passed the input flop after it are counted
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1790,9 +1798,11 @@ module kntb_regs_tb;
         begin
           repeat ($urandom_range(4, 1)) @(posedge clk);
           local_regs_bar0_drop[p] <= 1'b1;
-          m_bar0_drops[p]++;
+          cbuf_regs_bar0_drop[p] <= 1'b1;
+          m_bar0_drops[p] += 2;
           @(posedge clk);
           local_regs_bar0_drop[p] <= 1'b0;
+          cbuf_regs_bar0_drop[p] <= 1'b0;
         end
       join
       repeat (4) @(posedge clk);
@@ -1832,6 +1842,23 @@ module kntb_regs_tb;
       if (inject_seen[p] != 1) fail($sformatf("port %0d: injection without ARM", p));
     end
     check_status_block("injection");
+    // the split-read pool is held at 192, also through a partial write
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [19:0] pool = 20'h0012C + 20'(128 * p);
+      mgmt_write(pool, 32'h3FF, 4'hF);
+      mgmt_check_read(pool);
+      mgmt_write(pool, 32'd192, 4'hF);
+      mgmt_check_read(pool);
+      mgmt_write(pool, 32'd193, 4'hF);
+      mgmt_check_read(pool);
+      mgmt_write(pool, 32'h0000_0300, 4'h2);
+      mgmt_check_read(pool);
+      mgmt_write(pool, 32'd191, 4'h1);
+      mgmt_check_read(pool);
+      if (regs_cfg.port[p].split_pool !== 10'(m_block[p][11]))
+        fail($sformatf("port %0d: split pool %0d", p, regs_cfg.port[p].split_pool));
+      mgmt_write(pool, 32'd0, 4'hF);
+    end
     $display("port status block checked");
   endtask
 
@@ -1867,6 +1894,7 @@ module kntb_regs_tb;
     local_regs_read_drop = '0;
     msix_regs_write_drop = '0;
     local_regs_bar0_drop = '0;
+    cbuf_regs_bar0_drop = '0;
     cbuf_regs_ecc_inject_done = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       inject_seen[p] = 0;
