@@ -143,10 +143,10 @@ unissued sub-requests is ended with one CA completion while its issued entries g
 Containment unit
 ~~~~~~~~~~~~~~~~
 
-``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and one purge arbiter. It
-registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the sixteen purge done
-pulses) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals again, so a
-change reaches the logic of a slice two cycles after the sequencer decides it.
+``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and a purge arbiter. It
+registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the done vectors of
+the sixteen units) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals
+again, so a change reaches the logic of a slice two cycles after the sequencer decides it.
 
 A falling edge of ``ctl_ntb_link_up``, a rising edge of ``ctl_ntb_hot_reset`` or a pulse of ``ctl_ntb_flr``
 is an event. The edges are taken between two registered samples, and both samples reset to the inactive level
@@ -166,23 +166,32 @@ is an event. The edges are taken between two registered samples, and both sample
      - 16 cycles have passed, so every lookup in flight has seen ``ctn_unavail[x]``
    * - Request
      - as above
-     - The arbiter grants the purge
+     - The arbiter grants the purge, in the next cycle
    * - Purge
-     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence``, then as above
-     - Every unit has returned its done pulse
+     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence[x]``, then as above
+     - Every unit has returned its done bit for x
    * - Contained
      - as above, ``purge_done`` in the status, one ``ctn_regs_event[x]`` pulse, ``ntb_ctl_flr_done[x]`` when an
        FLR is part of the cause
      - ``regs_ctn_release[x]``
 
-The done pulses (``cbuf_ctn_purge_done``, ``egr_ctn_purge_done``, ``trk_ctn_purge_done``,
-``local_ctn_purge_done``) do not name the port purged, so the arbiter runs one purge at a time. It grants
-waiting ports in round-robin order, clears a mask of sixteen done bits at the grant, and signals completion to
-the sequencer of the granted port when the mask is full. ``ctn_purge_fence`` keeps its value until the next
-grant. A unit therefore never sees a second purge before it has answered the first, and every unit answers
-every purge once, also when it has nothing to free. Events on two ports at once fence both ports in the same
-cycle and purge them one after the other, so the second port's containment can take up to the first one's
-purge time longer than the 2,048 cycles of one.
+Purges of different ports run at the same time. The arbiter grants a port in the cycle after its sequencer
+asks, whatever purges of other ports are open, so several bits of ``ctn_purge`` can be set in one cycle and a
+bit can be set while other ports are still being purged. ``ctn_purge_fence[x]`` is set at the grant of x
+(1 for a fence purge, 0 for a block purge) and keeps its value until the next grant of x.
+
+Every unit answers the purge of x on bit x of its done vector (``cbuf_ctn_purge_done``,
+``egr_ctn_purge_done``, ``trk_ctn_purge_done``, ``local_ctn_purge_done``), exactly once per pulse of
+``ctn_purge[x]``, also when it has nothing to free. Bits for several ports can pulse in one cycle. The arbiter
+keeps a mask of sixteen done bits per port, clears it at the grant and tells the sequencer of x that its purge
+is complete when the mask of x is full. A sequencer asks again only after its open purge is complete, so no
+unit sees a second pulse for x before it has answered the first. This is the case of a block purge followed
+by a fence purge of the same port.
+
+Each unit answers the purge of x within the time that a purge of x alone takes. A unit that walks a memory and
+is already walking for other ports when x joins goes on walking and covers x by one full pass from the point
+where x joined. The containment time of every port is therefore the time of its own purge, whatever the other
+ports do.
 
 The outcome of events that overlap, as the interface specification gives it, is decided in the sequencer:
 
@@ -191,18 +200,20 @@ The outcome of events that overlap, as the interface specification gives it, is 
   after it is answered in the next cycle.
 - An event on a blocked port fences it at once and clears ``ctn_blocked``. If the block purge has not been
   granted yet, the settle time starts again and a single purge with the fence follows. If it has been granted,
-  a second purge with the fence follows the first, and the port reports contained only after the second.
+  a second purge with the fence follows once every unit has answered the first, and the port reports contained
+  only after the second.
 - A stall on a port that is already unavailable is ignored. A stall that is still present when a blocked port
   is released blocks it again, so the egress is expected to clear its stall score while its host is
   unavailable.
 - A release is taken only in the contained state. A release that arrives earlier is ignored, and one that
   arrives in the same cycle as an event is ignored and the event is handled.
 
-``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record of the done pulses since the
-last purge and checks that a port reports contained only after all sixteen units answered the purge of that
-port, that a purge comes at least 16 cycles after the port became unavailable, that at most one purge is in
-progress and a unit answers it once, that ``ctn_purge_fence`` is stable during a purge, that fenced and blocked
-are exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
+``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record, per port, of the done bits
+since the last purge of that port and checks that a port reports contained only after all sixteen units
+answered its purge, that a purge comes at least 16 cycles after the port became unavailable, that a port is
+not purged again before its last purge was answered, that a unit answers each purge once and only while it is
+open, that ``ctn_purge_fence[x]`` is stable while the purge of x is open, that fenced and blocked are
+exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
 ``purge_done``, and that a port becomes available again only after a release.
 
 ``kntb_containment_checker`` is bound to ``kntb_top`` and checks the outcome of a containment across the
@@ -217,17 +228,25 @@ buffer, nothing of the posted and request classes is charged in buffer ``x``, an
 buffer ``x`` held for a split read is still held. Requests toward ``x`` that were answered with CA stay
 charged until the local unit sends the answer, so they are not checked.
 
-Every cell buffer, egress, tracker and local unit answers a purge with its own done pulse, the egresses drive
+Every cell buffer, egress, tracker and local unit answers a purge with its own done bit, the egresses drive
 ``egr_ctn_stall`` and the register file drives ``regs_ctn_release``. The purge work of each unit is described in
-its own section.
+its own section. The egresses and trackers of this build still take one purge at a time, so the top level
+places a small adapter (``kntb_contain_serial``) in front of each. It passes a purge straight through when the
+unit is idle, queues the pulses that arrive while the unit is busy, and returns each done pulse on the bit of
+the port it was issued for. Until those units take concurrent purges, the purge of one port can wait in the
+adapter for the purge of another.
 
 The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
-answering a purge once after a random delay, and keeps a reference model of every port's state, cause, purges
-and pulses. It covers each event alone on every port with its release, events on two ports in one cycle, a
-second and third event during settle and purge, an FLR on a contained port, a release during the purge with one
-unit answering 400 cycles late, an event in the cycle of a release and in the cycle after one, a stall block
-with its release, a stall still present at release, an event during the settle time, the purge and the
-contained state of a block, and 300 rounds of random events, stalls and releases.
+answering the purge of every port once after its own random delay, and keeps a reference model of every port's
+state, cause, purges and pulses. It covers each event alone on every port with its release, events on two
+ports in one cycle (both purges must be issued in the same cycle), a port whose event comes while another
+port's purge is held open by a unit 500 cycles late (its purge must follow its settle time at once and it must
+report contained first), a block purge and then a fence purge of one port while another port is purged (the
+fence purge waits for the answers to the block purge only), a second and third event during settle and purge,
+an FLR on a contained port, a release during the purge with one unit answering 400 cycles late, an event in
+the cycle of a release and in the cycle after one, a stall block with its release, a stall still present at
+release, an event during the settle time, the purge and the contained state of a block, and 300 rounds of
+random events, stalls and releases.
 
 Re-segmentation
 ---------------
@@ -795,16 +814,13 @@ reset value are kept.
 Purge
 ~~~~~
 
-A purge pulse of port ``x`` is registered, and in the next cycle every queue listed below is
-detached: its head and tail move into registers of the walk and the queue is marked empty. A
-descriptor linked into such a queue in that same cycle joins the detached list. From the next
-cycle on, a client pop of a detached queue is answered empty, so no descriptor of a contained
-port reaches a client after the pulse. No client pop is granted in the detach cycle. The walk
-then frees or answers the detached lists, one descriptor at a time, ahead of every client pop.
-The containment sequencer must not start a purge before the last one is done. A descriptor
-linked into a walked queue after the detach cycle is not purged, so the queues walked must
-receive no enqueues during the walk, which the unavailability of ``x`` and the fence of its
-ingress ensure.
+The purge pulses (``ctn_purge``, one bit per port) and ``ctn_purge_fence`` are registered on entry. In the
+cycle after the pulse of port ``x``, every queue listed below for ``x`` is detached: its head and tail move
+into registers of the walk and the queue is marked empty. A descriptor linked into such a queue in that same
+cycle joins the detached list. From the next cycle on, a client pop of a detached queue is answered empty, so
+no descriptor of a contained port reaches a client after the pulse. No client pop is granted in the detach
+cycle. Several ports can join in one cycle, and a port can join while the lists of other ports are being
+walked.
 
 .. list-table:: Queues walked by the purge of port x
    :header-rows: 1
@@ -822,14 +838,28 @@ ingress ensure.
      - none
      - none
 
-A descriptor is freed like a client free, and its cells go to the cell release. The walk reads
-a descriptor only while the release holds no list waiting and no walked descriptor is still
-being read, without looking at the cells, so a purge takes two cycles per descriptor without
-cells and three per descriptor with cells or one per cell, whichever is more. The link after
-the walked descriptor is read in the cycle after the step, from a registered index. A full
-buffer is purged in less than 800 cycles. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]``
-one cycle after it is freed. ``cbuf_ctn_purge_done`` pulses once every walked descriptor is
-freed or relinked and every cell has been released.
+A queue that is still detached for an earlier purge is not detached again when another port names it. It
+stays one list and counts for both ports. Its live queue is empty, because both ports are unavailable. Whether
+a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is freed, also
+if it was detached for ``x`` earlier, because its requester has been reset.
+
+The walk cursor goes round the twelve queues without stopping, one step at a time, and stays on a queue while
+its list is live. The walk frees or answers the list under the cursor, one descriptor at a time, ahead of
+every client pop. A port that joins while the walk is in progress is therefore covered by one full pass from
+the point where the cursor stands. A descriptor is freed like a client free, and its cells go to the cell
+release. The walk reads a descriptor only while the release holds no list waiting and no walked descriptor is
+still being read, without looking at the cells, so it takes two cycles per descriptor without cells and three
+per descriptor with cells or one per cell, whichever is more. The link after the walked descriptor is read in
+the cycle after the step, from a registered index. A full buffer is walked in less than 800 cycles, whatever
+number of ports its lists belong to. Every posted write freed toward ``d`` is reported on
+``cbuf_egr_purged_posted[d]`` one cycle after it is freed.
+
+Port ``x`` is walked once none of the lists it named is live. The walk then takes no step until the
+descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The
+pause lets the drain end while other ports are still being walked, so the answer to ``x`` does not wait for
+their lists. A descriptor linked into a walked queue after the detach cycle is not purged, so the queues walked
+must receive no enqueues during the walk, which the unavailability of ``x`` and the fence of its ingress
+ensure.
 
 While ``ctn_fenced`` is set the buffer grants no credits. When it falls, the credits that were
 outstanding are void, because the controller starts again from zero, so the outstanding
@@ -1188,6 +1218,9 @@ reads the cells, transmits the piece and frees the descriptor.
    kntb_sched                     credits, token buckets and deficit round robin
    kntb_sched_stall               stall score per class and the stall flag
    kntb_reseg_issue               final header and the two-entry stage toward the data side
+   kntb_egress_purge              purges, tracker cancels and the merged buffer frees
+   kntb_egress_mark               marks of completions stamped behind purged writes
+   kntb_egress_stop               transmit stop and removal of discarded pieces
    ============================== ==========================================================
 
 Prefetch
@@ -1466,9 +1499,11 @@ credits alone.
 Purge
 ~~~~~
 
-The egress registers ``ctn_egr_purge`` (one bit per port), ``ctn_egr_purge_fence`` and
-``ctn_egr_unavail`` on entry and answers every purge with one ``egr_ctn_purge_done`` pulse. A purge of
-port x covers these heads:
+The purge logic sits in kntb_egress_purge, and the marks of stale completions in kntb_egress_mark
+below it. The egress registers ``ctn_egr_purge``, ``ctn_egr_purge_fence`` and ``ctn_egr_unavail``
+(one bit per port each) on entry. Purges of several ports may be open at once, and every purge of
+port x is answered by exactly one pulse of ``egr_ctn_purge_done[x]``. Several done bits may pulse in
+one cycle. A purge of port x covers these heads:
 
 .. table:: Heads dropped by a purge of port x
 
@@ -1480,55 +1515,76 @@ port x covers these heads:
    x is a peer, block               none
    ================================ ==================================================================
 
-A covered head is masked from the scheduler and popped from its prefetch class, one per source per
-cycle, in a cycle in which the data side frees nothing to that source. Its descriptor is freed in the
-source buffer. A head with data of which no piece has been granted is freed with
-``egr_cbuf_free_cells``, so the buffer also releases its cells, none of which has been read. A dropped posted write counts as retired for the ordering engine, like one that was
-sent. A read dropped by a purge of this port is freed with ``egr_cbuf_free_answer``, so the local
-unit of its source answers it with a CA completion, unless its first sub-request has already left,
-because the tracker then owns the answer. Frees of the data side and of the purge leave through one
-register per source.
+The heads dropped at any time are the union of those covered by the open purges. A covered head is
+masked from the scheduler and popped from its prefetch class, one per source per cycle, in a cycle
+in which the data side frees nothing to that source. Its descriptor is freed in the source buffer. A
+head with data of which no piece has been granted is freed with ``egr_cbuf_free_cells``, so the
+buffer also releases its cells, none of which has been read. A dropped posted write counts as
+retired for the ordering engine, like one that was sent. A read dropped by a purge of this port is
+freed with ``egr_cbuf_free_answer``, so the local unit of its source answers it with a CA completion,
+unless its first sub-request has already left, because the tracker then owns the answer. Frees of
+the data side and of the purge leave through one register per source.
+
+A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a
+cut completion) still holds cells that no read has freed. Its remaining pieces are therefore handed
+to the data side, one per cycle, exactly as they would have been granted, and the data side reads
+their cells without keep and frees the descriptor after the last one. Their TLPs are removed at the
+transmit port (see below), and they take no credits. While such a rest is handed over, the scheduler
+grants nothing, and one such head is handled at a time. A completion whose pieces keep their cells
+for a tail is handed over as one piece without data that frees its descriptor with every cell, once
+the reads of its granted pieces have been taken.
+
+The done bit of port x pulses once the purge was registered at least four cycles ago, every class
+covered by the purge of x is empty, counting descriptors requested and not yet answered, and no rest
+is being handed over. The wait lets pops that were in flight at the purge reach that count. The rule
+is evaluated for every port on its own, so a purge that joins while another is open is answered as
+soon as its own heads are gone. Covered heads are still dropped after the done pulse, until
+``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
+purge of this port the scheduler grants nothing, the internal source included, until
+``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
+and those of a fenced port are stopped as described below.
 
 A fence purge of a peer x also marks the completions of x that waited for a purged write. In the
 cycle the purge is registered, the egress latches the retire count of x (with a write granted in that
-cycle counted) and the enqueue count of x. Until x is available again, a completion head of x is
-marked when its stamp lies in that latched window, that is when it was unmet at the purge, and it does
-not have order_free set. The mark is worked out from the registered head, so while x is armed a new
-completion head of x, and every one in the cycle after the latch, is held for one cycle until its mark
-is known. Working it out from the next head instead put the grant in front of the window check and a
-1,024-to-1 select, 331 ps over the clock in unit synthesis.
+cycle counted) and the enqueue count of x. A completion head of x is marked when its stamp lies in
+that latched window, that is when it was unmet at the purge, and it does not have order_free set. The
+mark is worked out from the registered head, so while x is armed a new completion head of x, and
+every one in the cycle after the latch, is held for one cycle until its mark is known. Working it out
+from the next head instead put the grant in front of the window check and a 1,024-to-1 select, 331 ps
+over the clock in unit synthesis.
+
+The marks of x are kept until x is available again and, from then on, the completion class of x is
+seen empty in the prefetch and in the buffer's queue hint. Every completion stamped behind a purged
+write was queued before the fence, and x queues nothing while it is fenced, so each of them has then
+left as its CA or been dropped.
 
 .. table:: Outcome of a marked completion head
 
    =============================================== ==========================================================
    Marked head                                     Outcome
    =============================================== ==========================================================
-   first marked completion of its read, status SC  sent as a Cpl with status CA and length 0, with its own
-                                                   byte count and lower address, then dropped
+   first marked completion of its read, status SC  sent as a Cpl with status CA and length 0, with the byte
+                                                   count and lower address of its first piece, then dropped
+   the same, joining a held tail of its read       as above, with the byte count and lower address of the
+                                                   tail, and the tail is freed with its cells
    first marked completion of its read, error      sent unchanged
    a later completion of a read already answered   dropped, never sent
    =============================================== ==========================================================
 
-A read is named by its tag. The egress keeps one bit per tag and peer, cleared at the fence purge, set
-when a marked completion that does not finish its read is sent as CA, and cleared when the completion
-that finishes the read is dropped. That is the last data completion of the read or the CA completion
-that the tracker of x queues for it. A completion finishes its read when it is an error completion,
-has no data, or its byte count is not larger than its payload bytes less lower address[1:0]. A
-converted head needs header credits only. It is handed to the data side as a piece without cells that
-is not the last, so the data side does not free it, and the head is then dropped like a covered head.
-Dropped marked heads are freed with their cells.
+A read is named by its requester ID and tag. Each peer has eight slots of answered reads, cleared at
+the fence purge. A slot is taken when a marked completion that does not finish its read is sent as
+CA, and freed when the completion that finishes the read is dropped. That is the last data
+completion of the read or the CA completion that the tracker of x queues for it. When all eight slots
+are taken, the read is kept in a bit per tag instead, which cannot tell apart two reads with one tag.
+The slots are compared with the registered head in parallel, so the lookup holds no add and no RAM
+read. A completion finishes its read when it is an error completion, has no data, or its byte count
+is not larger than its payload bytes less lower address[1:0]. A converted head needs header credits
+only. It is handed to the data side as a piece without cells that is not the last, so the data side
+does not free it, and the head is then dropped like a covered head. When the head joined a tail, the
+piece carries the tail's descriptor with ``join_free``, so the data side frees the tail with its
+cells, and the grant is passed to the piece register (``sched_reseg_grant``), which releases the tail
+slot. Dropped marked heads are freed with their cells.
 
-The done pulse is sent once the purge was registered at least four cycles ago and every covered
-prefetch class is empty, counting descriptors requested and not yet answered. The wait lets pops that
-were in flight at the purge reach that count. Covered heads are still dropped after the done pulse,
-until ``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
-purge of this port the scheduler grants nothing, the internal source included, until
-``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
-and those of a fenced port are stopped as described below.
-
-A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a cut
-completion) is freed without its cells, because the cells of the granted pieces have been read and
-freed. Its cells that were not yet read are therefore not reclaimed in this build.
 
 Transmit stop
 ~~~~~~~~~~~~~
@@ -1546,6 +1602,13 @@ their credits and, for reads, their tracker entries, which the purge of the trac
 descriptors are freed by the data side as usual. A block without fence stops nothing, and its
 granted pieces are sent.
 
+The rest of a purged head is removed the same way. Every piece that enters the issue stage carries a
+discard bit in a ring of 32 entries, written in issue order and read once when the piece leaves the
+issue stage (``egr_stats_*`` skip it) and once when its TLP starts at the transmit port. The data side
+starts exactly one TLP per piece in the order it accepted them. The ring is deeper than the issue
+stage and the piece queue of the data side together, and kntb_egress_stop_checker checks that it
+never overflows and that no TLP starts without an entry.
+
 Tracker cancel
 ~~~~~~~~~~~~~~
 
@@ -1559,14 +1622,14 @@ already sent its last sub-request, or that names another entry, is ignored.
 Verification
 ~~~~~~~~~~~~
 
-The bound checkers (kntb_egress_checker, kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker,
-kntb_reseg_checker) hold the handshake, queue and invariant assertions, including bounded service
+The bound checkers (kntb_egress_checker, kntb_egress_mark_checker, kntb_egress_stop_checker,
+kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker, kntb_reseg_checker) hold the handshake, queue and invariant assertions, including bounded service
 (SERVICE_BOUND cycles, 32,768 by default, which covers the full-size worst case of 4-byte heads at
 weight 15), the window rule, that a granted piece never reserves more cells than the room, that a
 read never exceeds the Max Read Request Size and every sub-request but the last ends on a multiple of
 it, and that every completion piece fits the Max Payload Size and every piece of a cut completion but
 the last ends on the read completion boundary. kntb_egress_checker checks that every purge is
-answered by one done pulse within 2,048 cycles and that, after the done pulse and until the port is
+answered by one done pulse of its own port within 2,048 cycles and that, after the done pulse and until the port is
 available again, a fenced peer source has nothing but completions granted and a purged own port has
 nothing granted at all.
 
@@ -1615,10 +1678,13 @@ and reads of source 3 prefetched and a completion of source 3 held. Every prefet
 and read of source 3 must be freed and never sent, a head with data of which no piece was sent must
 be freed with its cells, none of which may have been read, the completion and the other sources must drain
 after the credits return, and exactly one done pulse must follow. A stale run then fences source 2
-with four of its posted writes held by credits and four completions stamped behind them: two of one
-read, an error completion and one of another read. The first and the last must leave as CA without
-data with their own byte count and lower address, the second must be freed with its cells and never
-sent, and the error completion must leave unchanged. A fill run queues 24 posted writes
+with four of its posted writes held by credits and six completions stamped behind them: two of a
+read A, two of a read B that carries the tag of A under another requester ID, an error completion
+and one of a third read. The first completion of A, of B and of the third read must leave as CA
+without data with their own byte count and lower address, the second of A and of B must be freed
+with its cells and never sent, and the error completion must leave unchanged. The same run is
+repeated late in the test with source 2 released while the marked completions still wait for
+credits, followed by a posted write and a completion of source 2 that must leave as data. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
@@ -1628,7 +1694,17 @@ header. The stall flag is then raised under
 withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
 cycles with the heads still held. A purge of the own port follows, which must free every prefetched
 head of the three sources (reads with an answer, the rest without), send one done pulse and send
-nothing, an internal completion included, until the port is available again. A last run holds
+nothing, an internal completion included, until the port is available again. A concurrent run fences sources 3 and 2, the second purge one
+cycle after the first, with prefetched posted writes and reads of both held by credits. Each port
+must get exactly one done pulse and every prefetched head of both must be freed unsent. A partial
+run gives credits for one 128-byte piece of each class, sends the first piece of a 512-byte posted
+write and of a 480-byte completion starting at lower address 32, and then purges the own port. Both
+descriptors must be freed, every one of their cells must be freed once, and the rests must be read
+by the data side without reaching the link. A marked join run leaves a 64-byte tail of a read of
+source 2 held toward a requester with a 128-byte boundary, then stamps its next two completions
+behind posted writes that a fence purge of source 2 removes. The first must leave as one CA with
+the tail's byte count and lower address, and the tail and both completions must be freed with all
+their cells. A last run holds
 a 512-byte read at its first 128-byte sub-request with an empty reservation pool, checks that a
 cancel naming another entry leaves it alone, and that a cancel naming its first entry frees it
 without an answer and stops its sub-requests. A join run then sends 40 rounds of one to eight reads
@@ -1669,13 +1745,18 @@ checks the shape of a joined piece and that a held head is never granted.
 Limitations
 ~~~~~~~~~~~
 
-Reads of one requester host are told apart by their tag alone, so two marked reads toward one peer
-that carry the same tag under different requester IDs are taken as one, and the second gets no answer
-from the egress. The marks end when the peer is released, so a marked completion still queued at the
-release leaves unchanged. A marked completion that joins a held tail of its read, or that the tail
-store takes whole, is sent unchanged, because dropping it would strand the tail. MSI-X writes of the
-internal source stamped behind a purged write are not cancelled by the egress. The internal source
-sends at most one TLP every two cycles.
+More than eight reads of one peer answered and not yet finished at one time fall back to a bit per
+tag, so two of them with one tag under different requester IDs are taken as one. A completion that
+a released peer sends before its next posted write toward this port, while completions stamped
+before its fence are still queued here, carries the latched enqueue count as its stamp and is marked
+like them.
+
+Two marked completions are still sent unchanged, because the piece register does not yet take the
+mark. One joins a held tail of its read and would leave a new tail in the same grant, since the tail
+store would write that tail. The other is a later completion of an answered read that joins a tail
+the store took whole from an earlier marked completion of the read. MSI-X writes of the internal
+source stamped behind a purged write are not cancelled by the egress. The internal source sends at
+most one TLP every two cycles.
 
 The completion tail join breaks the boundary rule in two cases, each described above: a full tail
 store and a completer that breaks its own boundary.
@@ -1913,7 +1994,7 @@ matches the completions its ingress receives for them, and decides for each comp
 it is queued toward the requester, held until the earlier part of its read has been queued, or
 dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
 fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a
-256 x 52 one-read one-write register file. The dynamic state of every entry is held in flops, so a
+256 x 59 one-read one-write register file. The dynamic state of every entry is held in flops, so a
 completion lookup reads it without a RAM access and without a search. The lists of held
 completions are kept in ``kntb_tracker_park``, and a sequencer (the engine) links and frees held
 completions, ends reads and ages entries.
@@ -1951,6 +2032,10 @@ Entry state
    * - ``errored``
      - 1
      - an error completion is held at the end of the entry's list
+   * - ``crossed``
+     - 1
+     - the bytes of the read queued so far reach a read completion boundary of the requester (set
+       from allocation on every sub-request but the first)
    * - ``has_successor``, ``successor``
      - 1 + 8
      - next sub-request of the same read
@@ -1962,9 +2047,9 @@ Entry state
      - cells of the split-read pool taken for this sub-request and not used by held completions
 
 The static fields are the original requester ID and tag, the attributes and traffic class,
-``bytes_after`` (the bytes of the original read that follow this sub-request) and
-``end_lower_addr`` (the low seven bits of the address after the last byte of the original
-read).
+``bytes_after`` (the bytes of the original read that follow this sub-request),
+``start_lower_addr`` (the original lower address) and ``end_lower_addr`` (the low seven bits of
+the address after the last byte of the original read).
 
 Allocation
 ~~~~~~~~~~
@@ -2194,24 +2279,60 @@ plus ``i`` after its tick, and a timeout found there is emitted after a fixed la
 keep one phase of the tick period once their entry index is subtracted.
 
 A timeout reads the head's static fields in a cycle without a lookup, emits ``TRK_DO_SYNTH``
-with status CA, byte count ``remaining + bytes_after`` and lower address ``end_lower_addr`` minus
-that byte count, raises ``trk_regs_err`` with ``ERR_TIMEOUT`` and a memory read header holding the
-original requester ID, tag, attributes, traffic class, byte count and lower address, puts the head
-in quarantine and starts an end job at its successor.
+with status CA, byte count ``remaining + bytes_after`` (the bytes not yet queued) and lower address
+``end_lower_addr`` minus that byte count (the end of the queued bytes), raises ``trk_regs_err``
+with ``ERR_TIMEOUT``, puts the head in quarantine and starts an end job at its successor.
+
+The error event carries a memory read header with the original requester ID, tag, attributes and
+traffic class, and the byte count and lower address of the error completion that the requester
+receives. The egress still holds the queued bytes after the requester's last read completion
+boundary R (64 or 128 bytes, from ``ctl_trk_rcb_128`` of the source) and sends them in that
+completion, so the logged lower address is the last multiple of R at or below the end of the
+queued bytes, or ``start_lower_addr`` when the queued bytes reach no such boundary, and the logged
+byte count is the bytes not yet queued plus the bytes between that address and the end of the
+queued bytes. For a 512-byte read at 0x00 toward a requester with R of 128, of which one 64-byte
+completion was queued, the operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00.
+``crossed`` is set by every matched completion whose lower address, taken modulo R, plus the bytes
+it delivers reaches R. Only the first sub-request needs it, because every later one starts on a
+boundary of the Max Read Request Size.
 
 An entry in quarantine is released when the bytes it expected have arrived (late completions are
 matched by index, generation and byte count, and dropped), or at the sweep after its age reaches
 3, which is between three and four ticks after it entered quarantine. Because of this a late
 completion can never match a reused entry whose generation has come round again.
 
+Status counts
+~~~~~~~~~~~~~
+
+``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the entries that are
+active and the entries that are in quarantine. Both leave flops that are loaded in every cycle
+from the entry state, so they follow the entries one cycle late. An entry is counted as active
+from the cycle after its allocation is written until it is released or put in quarantine. The
+two counts never include the same entry, and the free entries are 256 minus their sum, less an
+allocation that has been taken from the free FIFO and not yet written.
+
 Containment
 ~~~~~~~~~~~
 
-The tracker registers ``ctn_purge`` (one bit per port, a one-cycle pulse) and
-``ctn_purge_fence``, and answers every purge with one ``trk_ctn_purge_done`` pulse. The engine
-takes a purge before any job. While it runs, the lookup matches no entry in its scope, so no read
-of that scope moves on and the walk sees a fixed set of reads. The walk visits the entries in
-index order and takes each read at its head, following the successors to the last sub-request.
+The tracker registers ``ctn_purge`` and ``ctn_purge_fence`` (one bit per port each) and answers
+every pulse of ``ctn_purge[x]`` with exactly one pulse of ``trk_ctn_purge_done[x]``. Purges of
+several ports may be open at once. The engine takes purges before any job. From the pulse of
+``x`` until its answer, the lookup matches no entry in the scope of ``x`` (the entries whose
+source is ``x``, or every entry for a fence purge of the own port), so no read of that scope
+moves on and the walk sees a fixed set of reads. A block of the own port freezes only the source
+whose read it is ending, as described below.
+
+There is one walk, which visits the entries in index order, wrapping at the last, and takes each
+read at its head, following the successors to the last sub-request. A purge joins the walk between
+two entries, or starts it at the index where the last walk stopped, and records that index. The
+scope of an entry's check is the union of the ports in the walk. A port leaves the walk when the
+walk comes back to its recorded index, which is after exactly one full pass, and is then answered
+after a pass over the reads being issued (four steps, one per source, plus the chains of a
+block). Ports that leave at the same step share that pass. A purge is therefore never held until
+another one ends, and each port is answered within the time of its own purge alone, plus at most
+the pass over the reads being issued of the ports that leave ahead of it. A block of the own port
+has no walk and is taken at the next step. When a fence purge of the own port is in the walk, every
+entry is in scope and gets the own-port treatment below, whatever other ports are purged.
 
 .. list-table::
    :header-rows: 1
@@ -2247,7 +2368,8 @@ dropped as unexpected, and its read ends by its timeout.
 
 The walk of 256 entries takes one step per entry and one step per held completion and per error
 completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
-take.
+take. In the unit testbench, with lookups in every other cycle, overlapping purges were answered
+520 to 680 cycles after their pulses.
 
 Timing
 ~~~~~~
@@ -2276,9 +2398,10 @@ other result is an operation within the credits, and that every error event is a
 
 The formal check (SymbiYosys, ``formal/tracker.sby``) runs the tracker against any sequence of
 split reads within ``trk_egr_avail``, any completion headers, any timing of the credits and held
-reports the ingress owes (dropped or not), and purges of any port one at a time. The age limit is 1
+reports the ingress owes (dropped or not), and overlapping purges of any ports. The age limit is 1
 and the timeout is any value from 4 to 15 cycles that stays constant, so a tick comes every one to
-three cycles. A held descriptor is reported again only after the tracker has linked or freed it,
+three cycles. Purges of any set of ports may start in the same cycle or while others are open, and
+a port is purged again only after its purge has been answered. A held descriptor is reported again only after the tracker has linked or freed it,
 because the buffer does not give out a descriptor it still holds. The check covers the entry,
 generation, reservation, chain, credit and job properties of the checker, written as immediate
 assertions in ``kntb_tracker_props``, in the tasks below.
@@ -2343,7 +2466,10 @@ own port follows while the completer leaves the sub-requests of one source unans
 read being issued must get one CA for its bytes not yet queued and be cancelled, with its issued
 entries kept in quarantine. A read with a sub-request in flight must be cancelled before its CA
 leaves. The egress goes on issuing the read of that source until the cancel arrives, and the
-completer answers those sub-requests after the block, which the tracker must drop. After the drain it lets
+completer answers those sub-requests after the block, which the tracker must drop. Overlapping purges follow: a requester purged 40 cycles into the
+purge of another, then two requesters purged in the same cycle and joined by a fence purge of the
+own port 60 cycles later. Each port must be answered exactly once, within three cycles per entry
+plus two per completion held at its pulse. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source, allocating in every other cycle, and then
 the reserves of the others, allocating back to back, and compares ``trk_egr_avail`` with its own
@@ -2430,8 +2556,9 @@ every port. MSI-X writes reach the egress through their own queue and are not co
 The internal queue is a ring with a valid and a mark bit per entry. When a purge of port ``x``
 reaches the unit (``ctn_local_purge``, registered on entry), every queued completion, and the one
 built in that cycle, whose stamp for ``x`` lies in the outstanding window of ``x`` (against the
-retire counts ``egr_local_retired_seq`` of the egress of the same port) is marked, and
-``local_ctn_purge_done`` pulses in the next cycle. A marked register-read completion with data is
+retire counts ``egr_local_retired_seq`` of the egress of the same port) is marked, and bit ``x`` of
+``local_ctn_purge_done`` pulses in the next cycle. Purges of several ports in one cycle mark every
+completion that any of them finds unmet and are answered together. A marked register-read completion with data is
 presented as a Cpl with status CA, length 0 and no data, keeping its byte count and lower address.
 Error completions stay unchanged. The mark is set exactly when the egress holds the completion
 unmet in the next cycle, so a completion is never taken in the cycle its content changes, and its
@@ -2443,8 +2570,16 @@ of the same port), the unit offers nothing to the egress and sends no register a
 internal TLP reaching the head of its queue and every request leaving its request queue is dropped
 and its descriptor freed once, as for an answered request, because the host has been reset and must
 never see a completion for a request made before the reset. A purge of the own port while it is
-fenced is answered only once no descriptor is in flight, so ``local_ctn_purge_done`` can come long
-after the purge when a register read is still outstanding.
+fenced is answered only once no descriptor is in flight, so bit ``PORT`` of ``local_ctn_purge_done``
+can come long after the purge when a register read is still outstanding. Purges of other ports that
+arrive meanwhile are answered in the next cycle as usual.
+
+Every BAR0 read of the own host that the fence keeps from its completion gives one pulse on
+``local_regs_read_drop``: a read leaving the request queue while fenced, which is never sent to the
+register file, and a register-read completion (with data or with CA after a response error) dropped
+at the head of the internal queue. Rejects and marked completions, which leave as CA, give none. The
+two drops can meet in one cycle, so the unit counts them and sends at most one pulse per cycle, from a
+flop, one to three cycles after the drop.
 
 A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
@@ -2471,12 +2606,16 @@ stamp, that each descriptor is freed exactly once and only after it is done, and
 were answered empty. It drives a purge of a random port about once in 30 cycles with retire counts
 that trail the posted counts, takes an internal TLP only when all its stamps are met, and expects a
 register-read completion to leave as a CA without data when a purge at or after its build cycle
-found its stamp unmet. Where the build cycle is not known exactly, both outcomes are accepted. It
+found its stamp unmet. About one purge in three names two ports in one cycle. Where the build cycle is not known exactly, both outcomes are accepted. It
 also checks one done pulse per purge. A final case fences the own port with a completion queued, a
 register read waiting 60 cycles for its response and three requests still in the local queue, then
 purges the port. It checks that all eight descriptors are freed once before the done pulse, that
 nothing is offered while fenced or in the 40 cycles after the fence falls, and that the unit serves
-new requests afterwards.
+new requests afterwards. Before the fence, a block purge of the own port and a purge of another port
+in one cycle must both be answered within three cycles. With the fence purge, two other ports are
+purged, one in the same cycle and one six cycles later, and each must be answered within three
+cycles while the own port still drains. The pulses on ``local_regs_read_drop`` must equal the BAR0
+reads of the fence case, and no pulse may come before the fence.
 
 Register file and partition manager
 -----------------------------------
@@ -2649,7 +2788,8 @@ same way as the internal queue of the local unit. When a purge of port ``x`` rea
 of the same port, the net the local unit takes) is marked. A marked write is never offered. It is popped at the
 head in the cycle it gets there and its slot is given back, as for a fenced drop. The egress holds a marked
 write unmet in the cycle its mark shows, so it cannot be granted while its valid falls. Writes pushed after the
-purge are not marked, and the unit sends no done pulse to containment.
+purge are not marked, and the unit sends no done pulse to containment. Every write dropped at the head,
+fenced or marked, gives one pulse on ``msix_regs_write_drop`` in the next cycle.
 
 .. list-table:: MSI-X request handshake
    :header-rows: 1
@@ -2750,7 +2890,10 @@ arbiter, or with the corrected cells ignored, the test fails.
 resets it in mid-traffic and sends a request in the first cycle after the reset. It checks every internal TLP in
 order against the requests and that each stamp lies between the posted counts at the request and at the pop. It
 also fences the port with the queue full and requests still arriving for 30 cycles, and checks that every slot
-comes back and that no dropped write is offered while fenced or after the fence falls.
+comes back and that no dropped write is offered while fenced or after the fence falls. Purges of one peer, of the
+own port and of two ports in one cycle are each run against four queued writes whose stamps the testbench sets,
+and the writes dropped must be those that any purged port finds unmet. In every phase the pulses on
+``msix_regs_write_drop`` must equal the writes dropped.
 
 Timing
 ~~~~~~

@@ -43,6 +43,9 @@ rtl/kntb_reseg_issue.sv
 rtl/kntb_egress_xmit_reader.sv
 rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
+rtl/kntb_egress_stop.sv
+rtl/kntb_egress_purge.sv
+rtl/kntb_egress_mark.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_engine.sv
@@ -62,6 +65,7 @@ rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
 rtl/kntb_regs_slice.sv
+rtl/kntb_contain_serial.sv
 rtl/kntb_contain_seq.sv
 rtl/kntb_contain.sv
 rtl/kntb_stats.sv

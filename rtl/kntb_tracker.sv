@@ -11,6 +11,7 @@ module kntb_tracker
     input logic clk,
     input logic rst_n,
     input kntb_cfg_t regs_trk_cfg,
+    input logic [NUM_PORTS-1:0] ctl_trk_rcb_128,
 
     // egress allocation
     output logic [NUM_PORTS-1:0] trk_egr_avail,
@@ -37,14 +38,16 @@ module kntb_tracker
 
     // containment
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
-    output logic trk_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    output logic [NUM_PORTS-1:0] trk_ctn_purge_done,
 
     // split-read pool of the buffer
     output logic trk_cbuf_split_return_valid,
     output logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
 
-    output kntb_err_event_t trk_regs_err
+    output kntb_err_event_t trk_regs_err,
+    output logic [TRK_W:0] trk_regs_allocated,
+    output logic [TRK_W:0] trk_regs_quarantined
 );
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
@@ -201,12 +204,24 @@ module kntb_tracker
   always_comb begin
     static_write_data.requester_id = static_entry_q.requester_id;
     static_write_data.tag = static_entry_q.tag;
+    static_write_data.start_lower_addr = static_entry_q.lower_addr;
     static_write_data.end_lower_addr = static_entry_q.lower_addr +
         static_entry_q.byte_count[LA_W-1:0];
     static_write_data.bytes_after = static_entry_q.byte_count - static_offset_q -
         static_entry_q.sub_bytes;
     static_write_data.attr = static_entry_q.attr;
     static_write_data.tc = static_entry_q.tc;
+  end
+
+  // read completion boundary of each requester
+  logic [NUM_PORTS-1:0] rcb_128_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcb_128_q <= '0;
+    end else begin
+      rcb_128_q <= ctl_trk_rcb_128;
+    end
   end
 
   // lookup accept
@@ -289,9 +304,7 @@ module kntb_tracker
   logic done_l1;
   logic owned_l1;
   logic purged_l1;
-  logic purge_active;
-  kntb_port_t purge_port_active;
-  logic purge_own_active;
+  logic [NUM_PORTS-1:0] purge_frozen;
   logic purge_block_hold;
   kntb_port_t purge_block_source;
   logic late_release_l1;
@@ -315,8 +328,7 @@ module kntb_tracker
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      purged_sources[source] = (purge_active &&
-          (purge_own_active || purge_port_active == kntb_port_t'(source))) ||
+      purged_sources[source] = purge_frozen[PORT] || purge_frozen[source] ||
           (purge_block_hold && purge_block_source == kntb_port_t'(source));
     end
   end
@@ -340,6 +352,18 @@ module kntb_tracker
   assign hold_l1 = active_hit_l1 && !direct_l1;
   assign done_l1 = queue_l1 && last_l1;
   assign late_release_l1 = late_hit_l1 && last_l1 && !owned_l1;
+
+  // whether the read's queued data has reached a completion boundary of its requester
+  logic [BC_W:0] block_reach_l1;
+  logic [BC_W-1:0] delivered_l1;
+  logic crossed_l1;
+
+  assign delivered_l1 = last_l1 ? lookup_hdr_l1.byte_count : span_l1;
+  assign block_reach_l1 = (BC_W + 1)'(delivered_l1) + (BC_W + 1)'(
+      rcb_128_q[status_l1.source] ? lookup_hdr_l1.lower_addr :
+                                    {1'b0, lookup_hdr_l1.lower_addr[LA_W-2:0]});
+  assign crossed_l1 = status_l1.crossed || (rcb_128_q[status_l1.source] ?
+      block_reach_l1 >= (BC_W + 1)'(128) : block_reach_l1 >= (BC_W + 1)'(64));
 
   // a held piece stays charged to the split-read pool until its descriptor is freed
   assign piece_cells_l1 = trk_piece_cells(lookup_hdr_l1.tlp_type, lookup_hdr_l1.length);
@@ -520,30 +544,20 @@ module kntb_tracker
 
   // containment requests, registered on entry
   logic [NUM_PORTS-1:0] purge_q;
-  logic purge_fence_q;
-  logic purge_start;
-  kntb_port_t purge_port;
+  logic [NUM_PORTS-1:0] purge_fence_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
-      purge_fence_q <= 1'b0;
+      purge_fence_q <= '0;
     end else begin
       purge_q <= ctn_purge;
       purge_fence_q <= ctn_purge_fence;
     end
   end
 
-  assign purge_start = purge_q != '0;
-
-  always_comb begin
-    purge_port = '0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (purge_q[port]) purge_port = kntb_port_t'(port);
-    end
-  end
-
   kntb_tracker_engine #(
+      .PORT     (PORT),
       .ENTRIES  (ENTRIES),
       .AGE_LIMIT(AGE_LIMIT)
   ) u_engine (
@@ -586,18 +600,15 @@ module kntb_tracker
       .engine_op          (engine_op),
       .ing_trk_op_credit  (ing_trk_op_credit),
       .op_credits_q       (op_credits_q),
-      .purge_start        (purge_start),
-      .purge_port         (purge_port),
-      .purge_own          (purge_q[PORT]),
+      .rcb_128            (rcb_128_q),
+      .purge_request      (purge_q),
       .purge_fence        (purge_fence_q),
       .open_chain         (open_valid_q & ~open_cancelled_q),
       .open_head_next     (open_head_next_q),
       .open_static        (open_static_q),
       .open_head          (open_head_q),
       .purge_done         (trk_ctn_purge_done),
-      .purge_active       (purge_active),
-      .purge_port_active  (purge_port_active),
-      .purge_own_active   (purge_own_active),
+      .purge_frozen       (purge_frozen),
       .purge_block_hold   (purge_block_hold),
       .purge_block_source (purge_block_source),
       .trk_regs_err       (trk_regs_err)
@@ -642,6 +653,7 @@ module kntb_tracker
           reserve_left: alloc_reserve,
           head: alloc_head && !alloc_cancelled,
           chain_last: alloc_entry_q.chain_last,
+          crossed: alloc_continues,
           default: '0
       };
 
@@ -660,6 +672,9 @@ module kntb_tracker
       end
       if (active_hit_l1 || late_hit_l1) begin
         status_q[index_l1].remaining <= remaining_next_l1;
+      end
+      if (active_hit_l1) begin
+        status_q[index_l1].crossed <= crossed_l1;
       end
       if (hold_l1) begin
         status_q[index_l1].held <= status_l1.held + TRK_HELD_W'(!dropped_at_l1);
@@ -691,6 +706,34 @@ module kntb_tracker
     end
   end
 
+  // entry counts for the status register, a cycle behind the entries
+  logic [TRK_W:0] allocated_q;
+  logic [TRK_W:0] quarantined_q;
+  logic [TRK_W:0] allocated_count;
+  logic [TRK_W:0] quarantined_count;
+
+  always_comb begin
+    allocated_count = '0;
+    quarantined_count = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      allocated_count = allocated_count + (TRK_W + 1)'(status_q[entry].state == TRK_ACTIVE);
+      quarantined_count = quarantined_count + (TRK_W + 1)'(status_q[entry].state == TRK_QUARANTINE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      quarantined_q <= '0;
+    end else begin
+      allocated_q <= allocated_count;
+      quarantined_q <= quarantined_count;
+    end
+  end
+
+  assign trk_regs_allocated = allocated_q;
+  assign trk_regs_quarantined = quarantined_q;
+
   // lookup read of the entry state
   // The entry is read in the accept cycle and this cycle's writes are applied to the copy, in
   // the order of the block above, so stage 1 starts its decision from a flop instead of a
@@ -707,6 +750,9 @@ module kntb_tracker
     if (index_l1 == lookup_index) begin
       if (active_hit_l1 || late_hit_l1) begin
         status_lookup.remaining = remaining_next_l1;
+      end
+      if (active_hit_l1) begin
+        status_lookup.crossed = crossed_l1;
       end
       if (hold_l1) begin
         status_lookup.held = status_l1.held + TRK_HELD_W'(!dropped_at_l1);

@@ -75,8 +75,8 @@ module kntb_egress_tb;
   logic ctn_egr_fenced;
   logic [NUM_PORTS-1:0] ctn_egr_unavail;
   logic [NUM_PORTS-1:0] ctn_egr_purge;
-  logic ctn_egr_purge_fence;
-  logic egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0] ctn_egr_purge_fence;
+  logic [NUM_PORTS-1:0] egr_ctn_purge_done;
   logic trk_egr_cancel_valid;
   kntb_port_t trk_egr_cancel_source;
   logic [TRK_W-1:0] trk_egr_cancel_index;
@@ -333,6 +333,7 @@ module kntb_egress_tb;
   int join_read_next;
   int join_cpl_next;
   int joined_pieces;
+  int marked_tails;
   int join_tail_dropped;
 
   // containment
@@ -341,12 +342,15 @@ module kntb_egress_tb;
   logic idx_freed_cells[NUM_PORTS][NUM_DESCS];
   logic answer_allowed;
   int purge_dones;
+  int discards_taken;
+  int port_dones[NUM_PORTS];
   logic [NUM_PORTS-1:0] source_closed;
   logic own_closed;
   int first_entry[int];
 
+  // completions carry 14 bits of the serial in their requester ID
   function automatic int id_of(input int source, input int serial);
-    return source * 65536 + serial;
+    return source * 65536 + serial % 16384;
   endfunction
 
   function automatic int lowest_set(input logic [3:0] be);
@@ -562,6 +566,7 @@ module kntb_egress_tb;
     for (int q = 0; q < NUM_PORTS; q++) tlp.writes_before[q] = writes_enqueued[q];
     if (cls == CLS_P) tlp.writes_before[source]--;
     tlp.idx = free_idx[source].pop_front();
+    join_idx_owner[source][tlp.idx] = -1;
     idx_class[source][tlp.idx] = cls;
     idx_cells[source][tlp.idx].delete();
     for (int i = 0; i < cells; i++) idx_cells[source][tlp.idx].push_back(int'(desc.cells[i]));
@@ -660,8 +665,8 @@ module kntb_egress_tb;
       if (hdr.tlp_type != TLP_CPL || hdr.cpl_status != CPL_CA || hdr.length != '0 ||
           hdr.tag != tlp.desc.tag || hdr.byte_count != tlp.desc.byte_count ||
           hdr.lower_addr != tlp.desc.lower_addr)
-        fail($sformatf("stale completion %0d not sent as a completer abort with its own counts",
-                       serial));
+        fail($sformatf("stale completion %0d not sent as a completer abort with its own counts (type %0d status %0d len %0d tag %0d/%0d bc %0d/%0d la %0d/%0d)",
+                       serial, hdr.tlp_type, hdr.cpl_status, hdr.length, hdr.tag, tlp.desc.tag, hdr.byte_count, tlp.desc.byte_count, hdr.lower_addr, tlp.desc.lower_addr));
       stale_convert.delete(key);
       stale_converted++;
       pieces_sent++;
@@ -968,6 +973,27 @@ module kntb_egress_tb;
     want.lower_addr = next_byte % 128;
     want.error = 1'b0;
     want.last = 1'b0;
+    // a marked completion sent as a completer abort covers its joined tail,
+    // which the data side frees with its cells
+    if (piece.hdr.tlp_type == TLP_CPL && piece.hdr.cpl_status == CPL_CA && !piece.last_piece) begin
+      want.dws = 0;
+      want.error = 1'b1;
+      want.last = 1'b1;
+      if (piece.num_cells != '0 || (piece.join_free && !piece.join_free_cells))
+        fail($sformatf("completer abort of marked read %0d carries cells", read));
+      if (piece.join_free) begin
+        int tail;
+        tail = join_idx_owner[source][piece.join_desc_idx];
+        if (tail < 0 || join_cpl[tail].read != read || join_cpl[tail].freed)
+          fail($sformatf("completer abort of read %0d frees descriptor %0d wrongly", read,
+                         piece.join_desc_idx));
+        else join_cpl[tail].freed = 1'b1;
+        marked_tails++;
+      end
+      join_read[read].done = 1'b1;
+      join_expect[read].push_back(want);
+      return;
+    end
     if (piece.hdr.tlp_type == TLP_CPL) begin
       want.dws = 0;
       want.error = 1'b1;
@@ -1397,7 +1423,9 @@ module kntb_egress_tb;
       cycle++;
 
       // pieces toward the data side, then the transmit port
-      if (u_dut.issue_valid && u_dut.xmit_ready) begin
+      // the rest of a purged head is read by the data side and never sent
+      if (u_dut.issue_valid && u_dut.xmit_ready && u_dut.issue_discard) discards_taken++;
+      if (u_dut.issue_valid && u_dut.xmit_ready && !u_dut.issue_discard) begin
         check_issue(u_dut.issue_piece);
         pieces_taken++;
       end
@@ -1548,7 +1576,12 @@ module kntb_egress_tb;
       for (int q = 0; q < NUM_PORTS; q++) if (egr_stats_stall[q]) stats_stall_cycles[q]++;
       if (ctn_egr_fenced && cycle > fence_cycle + 2 && u_dut.grant_valid)
         fail("piece granted while the port is fenced");
-      if (egr_ctn_purge_done) purge_dones++;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (egr_ctn_purge_done[q]) begin
+          purge_dones++;
+          port_dones[q]++;
+        end
+      end
       if (egr_ctn_stall && !stall_expected)
         fail("stall flag raised while the destination returned credits");
 
@@ -1791,11 +1824,10 @@ module kntb_egress_tb;
     repeat (16) @(posedge clk);
     #0.1;
     ctn_egr_purge[port] = 1'b1;
-    ctn_egr_purge_fence = fence;
+    ctn_egr_purge_fence[port] = fence;
     @(posedge clk);
     #0.1;
     ctn_egr_purge = '0;
-    ctn_egr_purge_fence = 1'b0;
   endtask
 
   task automatic wait_purge_done(input int dones_before);
@@ -1873,12 +1905,15 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
-  // the last completion enqueued, made part of a read named by its tag
+  // the last completion enqueued, made part of a read named by its requester
+  // ID and tag; a read key of -1 keeps the completion's own requester ID
   task automatic restamp_completion(input int source, input int tag, input int byte_count,
-                                    input kntb_cpl_status_e status, output int key);
+                                    input kntb_cpl_status_e status, input int read_key,
+                                    output int key);
     kntb_desc_t desc;
     desc = voq[source][CLS_CPL][$];
     key = id_of(source, int'(desc.requester_id[13:0]));
+    if (read_key >= 0) desc.requester_id = {2'(source), 14'(read_key % 65536)};
     desc.tag = TAG_W'(tag);
     desc.byte_count = BC_W'(byte_count);
     desc.lower_addr = '0;
@@ -1896,15 +1931,31 @@ module kntb_egress_tb;
   // Completions of source 2 stamped behind its posted writes when it is
   // fenced. The first of a read leaves as a completer abort without data,
   // a later one of the same read is dropped with its cells, and an error
-  // completion that is the first of its read leaves unchanged.
-  task automatic stale_phase();
-    int keys[4];
+  // completion that is the first of its read leaves unchanged. Two reads
+  // carry one tag under two requester IDs. With an early release the peer is
+  // available again while the marked completions still wait for credits,
+  // and a completion that follows a new posted write leaves as data.
+  task automatic stale_phase(input logic release_early);
+    int keys[6];
+    int fresh;
     int dropped;
     int start;
     int dones;
+    int stale_before;
+    int fill;
+    stale_before = stale_converted;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
     #0.1;
-    for (int n = 0; n < 40; n++) begin
+    // enough traffic of source 1 to use up every credit already given
+    fill = 40;
+    for (int c = 0; c < NUM_CLASSES && release_early; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 120) fill = 120;
+    for (int n = 0; n < fill; n++) begin
       enqueue(1, CLS_P, 16, 1'b0);
       enqueue(1, CLS_CPL, 8, 1'b1);
     end
@@ -1914,15 +1965,20 @@ module kntb_egress_tb;
     data_completions = 1'b1;
     // whole 128-byte blocks, so that no completion keeps a tail to join
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 100, 256, CPL_SC, keys[0]);
+    restamp_completion(2, 100, 256, CPL_SC, -1, keys[0]);
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 100, 128, CPL_SC, keys[1]);
+    restamp_completion(2, 100, 256, CPL_SC, -1, keys[4]);
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 200, 48, CPL_CA, keys[2]);
+    restamp_completion(2, 100, 128, CPL_SC, keys[0], keys[1]);
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_completion(2, 300, 128, CPL_SC, keys[3]);
+    restamp_completion(2, 200, 48, CPL_CA, -1, keys[2]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 100, 128, CPL_SC, keys[4], keys[5]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 300, 128, CPL_SC, -1, keys[3]);
     data_completions = 1'b0;
     stale_convert[keys[0]] = 1'b1;
+    stale_convert[keys[4]] = 1'b1;
     stale_convert[keys[3]] = 1'b1;
     repeat (100) @(posedge clk);
     #0.1;
@@ -1934,18 +1990,33 @@ module kntb_egress_tb;
     walk_queue(2, CLS_P);
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
+    if (release_early) begin
+      ctn_egr_unavail[2] = 1'b0;
+      repeat (40) @(posedge clk);
+      #0.1;
+      enqueue(2, CLS_P, 16, 1'b0);
+      fresh = serial_next;
+      enqueue(2, CLS_CPL, 8, 1'b0);
+      repeat (40) @(posedge clk);
+      #0.1;
+    end
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
-    start = cycle;
-    while (idx_busy[2][by_id[keys[1]].idx] && cycle - start < 2000) @(posedge clk);
-    if (idx_busy[2][by_id[keys[1]].idx]) fail("later stale completion of a read never dropped");
-    else if (!idx_freed_cells[2][by_id[keys[1]].idx])
-      fail("dropped stale completion freed without its cells");
-    by_id.delete(keys[1]);
-    outstanding--;
+    foreach (keys[i]) begin
+      if (i != 1 && i != 5) continue;
+      start = cycle;
+      while (idx_busy[2][by_id[keys[i]].idx] && cycle - start < 2000) @(posedge clk);
+      if (idx_busy[2][by_id[keys[i]].idx]) fail("later stale completion of a read never dropped");
+      else if (!idx_freed_cells[2][by_id[keys[i]].idx])
+        fail("dropped stale completion freed without its cells");
+      by_id.delete(keys[i]);
+      outstanding--;
+    end
     wait_drain(20000);
     if (stale_convert.size() != 0) fail("stale completion not answered");
-    $display("stale completions sent as completer aborts: %0d", stale_converted);
-    if (stale_converted != 2) fail("stale completions were not marked");
+    $display("stale completions sent as completer aborts: %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 3) fail("stale completions were not marked");
+    if (release_early && by_id.exists(id_of(2, fresh)))
+      fail("completion after the release was not sent");
     ctn_egr_unavail[2] = 1'b0;
     repeat (4) @(posedge clk);
   endtask
@@ -1956,6 +2027,7 @@ module kntb_egress_tb;
   task automatic contain_own_phase();
     int start;
     int freed;
+    int dones;
     stall_expected = 1'b1;
     regs_egr_cfg.port[PORT].stall_threshold = 16'd200;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
@@ -1980,6 +2052,7 @@ module kntb_egress_tb;
     end
     #0.1;
     answer_allowed = 1'b1;
+    dones = purge_dones;
     ctn_egr_purge[PORT] = 1'b1;
     @(posedge clk);
     #0.1;
@@ -1989,7 +2062,7 @@ module kntb_egress_tb;
       walk_queue(q, CLS_NP);
       walk_queue(q, CLS_CPL);
     end
-    wait_purge_done(2);
+    wait_purge_done(dones);
     settle_purged(4'b1110, 1'b1, freed);
     $display("purge of the own port freed %0d prefetched heads", freed);
     if (freed == 0) fail("no prefetched head was purged");
@@ -2068,6 +2141,270 @@ module kntb_egress_tb;
     wait_drain(20000);
     drain_score();
     stall_expected = 1'b0;
+  endtask
+
+  // Fence purges of sources 3 and 2, the second while the first is open.
+  // Each is answered by exactly one done pulse of its own port.
+  task automatic concurrent_phase();
+    int freed;
+    int start;
+    int fill;
+    int dones_before[NUM_PORTS];
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    // traffic of source 1 uses up every credit already given
+    fill = 8;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 80) fill = 80;
+    for (int n = 0; n < fill; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_NP, 8, 1'b0);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 8; n++) begin
+      for (int q = 2; q < NUM_PORTS; q++) begin
+        enqueue(q, CLS_P, 16, 1'b0);
+        enqueue(q, CLS_NP, 8, 1'b0);
+      end
+    end
+    repeat (100) @(posedge clk);
+    #0.1;
+    for (int q = 0; q < NUM_PORTS; q++) dones_before[q] = port_dones[q];
+    ctn_egr_unavail[2] = 1'b1;
+    pulse_purge(3, 1'b1);
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge[2] = 1'b1;
+    ctn_egr_purge_fence[2] = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    walk_queue(3, CLS_P);
+    walk_queue(3, CLS_NP);
+    walk_queue(2, CLS_P);
+    walk_queue(2, CLS_NP);
+    start = cycle;
+    while ((port_dones[2] == dones_before[2] || port_dones[3] == dones_before[3]) && cycle - start < 1000)
+      @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (port_dones[q] != dones_before[q] + ((q >= 2) ? 1 : 0))
+        fail($sformatf("port %0d purge answered by %0d done pulses", q, port_dones[q] - dones_before[q]));
+    end
+    settle_purged(4'b1100, 1'b0, freed);
+    $display("concurrent fence purges of sources 2 and 3 freed %0d prefetched heads", freed);
+    if (freed == 0) fail("no prefetched head was purged");
+    source_closed[2] = 1'b1;
+    source_closed[3] = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    ctn_egr_unavail[2] = 1'b0;
+    ctn_egr_unavail[3] = 1'b0;
+    source_closed[2] = 1'b0;
+    source_closed[3] = 1'b0;
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // A 512-byte posted write of source 1 and a 480-byte completion of source 2
+  // are cut at 128 bytes, and credits for one piece of each are given. A
+  // purge of the own port then drops both heads after their first piece,
+  // and every cell of both must be freed, none of them twice.
+  task automatic partial_phase();
+    int keys[2];
+    int hdr_limit;
+    int data_limit;
+    int dones;
+    int freed;
+    int discards_before;
+    kntb_desc_t desc;
+    hdr_limit = credit_limit_hdr;
+    data_limit = credit_limit_data;
+    wait_drain(20000);
+    @(posedge clk);
+    #0.1;
+    ctl_egr_port_cfg.max_payload = 3'd0;
+    credit_limit_hdr = 1;
+    credit_limit_data = 8;
+    for (int n = 0; n < 80; n++) begin
+      enqueue(1, CLS_P, 4, 1'b0);
+      enqueue(1, CLS_CPL, 4, 1'b1);
+    end
+    wait_drain(40000);
+    repeat (100) @(posedge clk);
+    #0.1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    stall_expected = 1'b1;
+    keys[0] = id_of(1, serial_next);
+    enqueue(1, CLS_P, 128, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 128, 1'b0);
+    data_completions = 1'b0;
+    keys[1] = id_of(2, serial_next - 1);
+    desc = voq[2][CLS_CPL][$];
+    desc.tlp_type = TLP_CPLD;
+    desc.cpl_status = CPL_SC;
+    desc.lower_addr = LA_W'(32);
+    desc.byte_count = BC_W'(480);
+    voq[2][CLS_CPL][$] = desc;
+    by_id[keys[1]].desc = desc;
+    repeat (300) @(posedge clk);
+    #0.1;
+    if (!write_piece.exists(keys[0]) || !cpl_piece.exists(keys[1]))
+      fail("no piece of the cut write and completion was sent before the purge");
+    discards_before = discards_taken;
+    ctn_egr_unavail[PORT] = 1'b1;
+    repeat (16) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    ctn_egr_purge[PORT] = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    wait_purge_done(dones);
+    repeat (100) @(posedge clk);
+    #0.1;
+    foreach (keys[i]) begin
+      tb_tlp_t tlp;
+      tlp = by_id[keys[i]];
+      if (idx_busy[tlp.source][tlp.idx])
+        fail($sformatf("partly sent head %0d of source %0d not freed", tlp.serial, tlp.source));
+      foreach (idx_cells[tlp.source][tlp.idx][c])
+      if (cell_live[tlp.source][idx_cells[tlp.source][tlp.idx][c]] != 0)
+        fail($sformatf("cell %0d of partly sent head %0d of source %0d never freed",
+                       idx_cells[tlp.source][tlp.idx][c], tlp.serial, tlp.source));
+    end
+    $display("partly sent heads purged, %0d rests read by the data side",
+             discards_taken - discards_before);
+    if (discards_taken - discards_before < 2) fail("rests of partly sent heads not read");
+    settle_purged(4'b1110, 1'b1, freed);
+    own_closed = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    repeat (100) @(posedge clk);
+    #0.1;
+    own_closed = 1'b0;
+    ctn_egr_unavail[PORT] = 1'b0;
+    credit_limit_hdr = hdr_limit;
+    credit_limit_data = data_limit;
+    ctl_egr_port_cfg.max_payload = 3'd1;
+    wait_drain(20000);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // A read of source 2 toward a requester with a 128-byte boundary leaves a
+  // 64-byte tail after its first completion. Its next two completions are
+  // stamped behind posted writes that a fence purge of source 2 removes. The
+  // first of them joins the tail and must leave as one completer abort with
+  // the byte count and lower address of the tail, the tail must be freed with
+  // its cells, and the last completion must be dropped.
+  task automatic join_mark_phase();
+    tb_join_read_t read;
+    int key;
+    int tail;
+    int later[2];
+    int hdr_limit;
+    int data_limit;
+    int start;
+    int dones;
+    int dropped;
+    int fill;
+    kntb_desc_t desc;
+    hdr_limit = credit_limit_hdr;
+    data_limit = credit_limit_data;
+    credit_limit_hdr = 8;
+    credit_limit_data = 40;
+    ctl_egr_port_cfg.rcb_128 = 1'b1;
+    ctl_egr_port_cfg.max_payload = 3'd1;
+    wait_drain(20000);
+    repeat (8) @(posedge clk);
+    #0.1;
+    read = '{default: 0};
+    read.source = 2;
+    read.start = 0;
+    read.bytes = 512;
+    key = id_of(2, serial_next);
+    serial_next++;
+    join_read[key] = read;
+    outstanding++;
+    enqueue_join(2, key, 77, 0, 512, 192, 1'b0);
+    tail = join_cpl_next - 1;
+    start = cycle;
+    while ((join_expect[key].size() != 0 || join_read[key].issued == 0) && cycle - start < 2000)
+      @(posedge clk);
+    repeat (40) @(posedge clk);
+    #0.1;
+    if (join_read[key].issued != 128 || join_cpl[tail].freed_cycle >= 0)
+      fail("first completion of the marked read did not leave its tail held");
+
+    // posted writes of source 2 held by credits, completions behind them
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    stall_expected = 1'b1;
+    fill = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + 8;
+    if ((credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8 > fill)
+      fill = (credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8;
+    for (int n = 0; n < fill; n++) enqueue(1, CLS_P, 16, 1'b0);
+    repeat (300) @(posedge clk);
+    #0.1;
+    for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
+    enqueue_join(2, key, 77, 192, 512, 384, 1'b0);
+    later[0] = join_cpl_next - 1;
+    enqueue_join(2, key, 77, 384, 512, 512, 1'b0);
+    later[1] = join_cpl_next - 1;
+    for (int i = 0; i < 2; i++) begin
+      desc = voq[2][CLS_CPL][i - 2 + voq[2][CLS_CPL].size()];
+      desc.order_free = 1'b0;
+      desc.attr.ro = 1'b0;
+      desc.stamp = kntb_seq_t'(writes_enqueued[2]);
+      voq[2][CLS_CPL][i - 2 + voq[2][CLS_CPL].size()] = desc;
+    end
+    repeat (100) @(posedge clk);
+    #0.1;
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    start = cycle;
+    while ((join_cpl[later[0]].freed_cycle < 0 || join_cpl[later[1]].freed_cycle < 0 ||
+            join_expect[key].size() != 0 || !join_read[key].done) && cycle - start < 4000)
+      @(posedge clk);
+    wait_drain(20000);
+    if (!join_read[key].done || join_read[key].issued != 128)
+      fail("marked completion joining a held tail was not sent as a completer abort");
+    if (join_cpl[tail].freed_cycle < 0) fail("held tail of the marked read never freed");
+    foreach (later[i])
+    if (join_cpl[later[i]].freed_cycle < 0)
+      fail($sformatf("marked completion %0d of the read never freed", i));
+    foreach (later[i])
+    for (int c = 0; c < (join_cpl[later[i]].dws + 15) / 16; c++)
+    if (cell_live[2][join_cpl[later[i]].cells[c]] != 0)
+      fail($sformatf("cell %0d of marked completion %0d never freed", c, i));
+    for (int c = 0; c < (join_cpl[tail].dws + 15) / 16; c++)
+    if (cell_live[2][join_cpl[tail].cells[c]] != 0)
+      fail($sformatf("cell %0d of the held tail never freed", c));
+    $display("marked completion joined its tail and left as a completer abort, %0d tails freed",
+             marked_tails);
+    ctn_egr_unavail[2] = 1'b0;
+    repeat (40) @(posedge clk);
+    #0.1;
+    drain_score();
+    stall_expected = 1'b0;
+    ctl_egr_port_cfg.rcb_128 = 1'b0;
+    credit_limit_hdr = hdr_limit;
+    credit_limit_data = data_limit;
   endtask
 
   task automatic pulse_cancel(input int source, input int index);
@@ -2175,6 +2512,7 @@ module kntb_egress_tb;
     join_read_next = 0;
     join_cpl_next = 0;
     joined_pieces = 0;
+    marked_tails = 0;
     join_tail_dropped = 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int c = 0; c < NUM_CELLS; c++) join_cell_owner[q][c] = -1;
@@ -2184,9 +2522,11 @@ module kntb_egress_tb;
     ctn_egr_fenced = 1'b0;
     ctn_egr_unavail = '0;
     ctn_egr_purge = '0;
-    ctn_egr_purge_fence = 1'b0;
+    ctn_egr_purge_fence = '0;
     answer_allowed = 1'b0;
     purge_dones = 0;
+    discards_taken = 0;
+    for (int q = 0; q < NUM_PORTS; q++) port_dones[q] = 0;
     source_closed = '0;
     own_closed = 1'b0;
     trk_egr_cancel_valid = 1'b0;
@@ -2312,7 +2652,7 @@ module kntb_egress_tb;
     check_stats();
     purge_phase();
     contain_peer_phase();
-    stale_phase();
+    stale_phase(1'b0);
     contain_own_phase();
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
@@ -2366,7 +2706,14 @@ module kntb_egress_tb;
     prefetch_fill_phase();
     cancel_phase();
     check_stats();
+    stale_phase(1'b1);
+    check_stats();
+    concurrent_phase();
+    partial_phase();
+    check_stats();
     join_phase(JOIN_ROUNDS);
+    check_stats();
+    join_mark_phase();
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
