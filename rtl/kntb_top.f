@@ -25,6 +25,8 @@ rtl/kntb_cellbuf_request_queue.sv
 rtl/kntb_cellbuf_cells.sv
 rtl/kntb_cellbuf_desc_free.sv
 rtl/kntb_cellbuf_purge.sv
+rtl/kntb_cellbuf_pending.sv
+rtl/kntb_cellbuf_return.sv
 rtl/kntb_cellbuf_queues.sv
 rtl/kntb_cellbuf_credit_account.sv
 rtl/kntb_cellbuf_credit_room.sv
@@ -58,6 +60,7 @@ rtl/kntb_regs_engine.sv
 rtl/kntb_regs_cfg.sv
 rtl/kntb_regs_lookup.sv
 rtl/kntb_regs_contain.sv
+rtl/kntb_regs_status.sv
 rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv

@@ -207,6 +207,16 @@ module kntb_top
   logic [NUM_PORTS-1:0] msix_egr_valid;
   kntb_internal_tlp_t [NUM_PORTS-1:0] msix_egr_tlp;
   logic [NUM_PORTS-1:0] egr_msix_pop;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_regs_cell_corrected;
+  kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject;
+  logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
+  logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
+  logic [NUM_PORTS-1:0] local_regs_bar0_drop;
+  logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
+
+  // The local unit does not report the BAR0 requests it drops while fenced yet, so they are not counted.
+  assign local_regs_bar0_drop = '0;
 
   // containment
   logic [NUM_PORTS-1:0] ctn_fenced;
@@ -423,7 +433,11 @@ module kntb_top
       .cbuf_ctn_purge_done          (cbuf_ctn_purge_done[port]),
       .cbuf_egr_purged_posted       (cbuf_egr_purged_posted[port]),
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
-      .cbuf_regs_err                (cbuf_regs_err[port])
+      .cbuf_regs_err                (cbuf_regs_err[port]),
+      .cbuf_regs_cell_corrected     (cbuf_regs_cell_corrected[port]),
+      .cbuf_regs_bar0_drop          (cbuf_regs_bar0_drop[port]),
+      .regs_cbuf_ecc_inject         (regs_cbuf_ecc_inject[port]),
+      .cbuf_regs_ecc_inject_done    (cbuf_regs_ecc_inject_done[port])
     );
 
 
@@ -527,7 +541,9 @@ module kntb_top
       .trk_ctn_purge_done         (trk_ctn_purge_done[port]),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
-      .trk_regs_err               (trk_regs_err[port])
+      .trk_regs_err               (trk_regs_err[port]),
+      .trk_regs_allocated         (trk_regs_allocated[port]),
+      .trk_regs_quarantined       (trk_regs_quarantined[port])
     );
 
     kntb_local #(
@@ -635,7 +651,16 @@ module kntb_top
     .ing_regs_err          (ing_regs_err),
     .cbuf_regs_err         (cbuf_regs_err),
     .egr_regs_err          (egr_regs_err),
-    .trk_regs_err          (trk_regs_err)
+    .trk_regs_err          (trk_regs_err),
+    .cbuf_regs_cell_corrected(cbuf_regs_cell_corrected),
+    .trk_regs_allocated    (trk_regs_allocated),
+    .trk_regs_quarantined  (trk_regs_quarantined),
+    .local_regs_read_drop  (local_regs_read_drop),
+    .msix_regs_write_drop  (msix_regs_write_drop),
+    .local_regs_bar0_drop  (local_regs_bar0_drop),
+    .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),
+    .regs_cbuf_ecc_inject  (regs_cbuf_ecc_inject),
+    .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done)
   );
 
   kntb_stats u_stats (
@@ -678,8 +703,6 @@ module kntb_top
                             egr_ret_valid,
                             egr_ret_tag,
                             egr_ret_data,
-                            egr_ret_uncorrectable,
-                            local_regs_read_drop,
-                            msix_regs_write_drop};
+                            egr_ret_uncorrectable};
 
 endmodule
