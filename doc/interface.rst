@@ -460,6 +460,16 @@ every port x, measured from the event on x, whatever happens on the other ports 
 purges and releases of other ports in the same cycle as the event on x, during its settle time or during its
 purge. Any number of ports can be purged at the same time.
 
+A completion that the bridge builds toward host s (a register read, UR or CA) follows every posted write toward
+s that was already queued in the cell buffer of its source port when the completion was built. A write that has
+reached the bridge but is still in the ingress of its port at that moment may be sent before or after the
+completion, as for an interrupt write. While a port is being purged this wait can be long: an ingress drops
+every TLP toward an unavailable port and frees its cells, those frees share the cell release of the buffer with
+the purge walk, and the TLPs behind them wait in arrival order until the walk of that buffer has ended. The
+order between a host's own writes and its own register accesses is kept, because both pass through its ingress
+in arrival order, so a register read still returns only after every write that a peer sent before it wrote
+that register has been queued.
+
 Every BAR0 read of host x whose completion is never sent because x is fenced counts once in
 ``PURGE_DROPS.READ_CPL`` of port x, whether it was dropped before or after its register access. Every
 interrupt write toward host x that is dropped, because x is fenced or because a purge cancelled it, counts
