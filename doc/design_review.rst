@@ -218,3 +218,34 @@ README.
        interface now states the guarantee for the ringing host's own earlier writes and for writes already
        enqueued, and leaves the order free against another host's write still in the ingress.
      - ``doorbell_msix`` (top level, a third host's write 64 cycles ahead of the doorbell)
+   * - 26
+     - A posted write cut at the Max Payload Size, or a cut completion, is dropped by a purge after its first
+       piece was granted. Its descriptor is freed without cells, so the cells no piece has read stay allocated
+       for good, and every such purge shrinks the buffer.
+     - high
+     - The remaining pieces of such a head go to the data side, which reads their cells without keep and frees
+       the descriptor. Their TLPs are removed at the transmit port and take no credits.
+     - ``egress_unit`` (partial run)
+   * - 27
+     - Two reads of one host toward a fenced peer carry the same tag under two requester IDs, and both have
+       completions stamped behind a purged write. The second read is taken as already answered, its first
+       completion is dropped, and its last one leaves as a CA with too small a byte count.
+     - medium
+     - Answered reads are kept in eight slots per peer keyed by requester ID and tag, compared in parallel with
+       the registered head. A bit per tag remains only for reads beyond the eighth.
+     - ``egress_unit`` (stale run)
+   * - 28
+     - A fenced peer is released while its marked completions still wait for credits toward this host. The
+       marks end at the release, and the completions leave as data after their posted writes were purged.
+     - high
+     - The marks are kept until the peer is available again and its completion class has been seen empty.
+     - ``egress_unit`` (late stale run)
+   * - 29
+     - A marked completion joins a held tail of its read. It is sent unchanged with the tail, as data behind a
+       purged write.
+     - high
+     - It is sent as the read's CA with the tail's byte count and lower address, and the data side frees the
+       tail with its cells. A marked completion that would also leave a new tail, or one that joins a tail the
+       store took whole behind an answered read, is still sent unchanged until the piece register takes the
+       mark.
+     - ``egress_unit`` (marked join run)
