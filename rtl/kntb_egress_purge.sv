@@ -101,6 +101,7 @@ module kntb_egress_purge
   kntb_port_t discard_source_q;
   kntb_class_e discard_class_q;
   logic discard_end;
+  kntb_desc_idx_t discard_idx;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_advance;
 
@@ -184,8 +185,18 @@ module kntb_egress_purge
   always_comb begin
     kntb_desc_t desc;
     kntb_reseg_piece_t piece;
-    desc = head_purge_desc[discard_source_q][discard_class_q];
-    piece = head_purge_piece[discard_source_q][discard_class_q];
+    desc = '0;
+    piece = '0;
+    discard_idx = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if ((discard_source_q == kntb_port_t'(source)) && (discard_class_q == kntb_class_e'(cls))) begin
+          desc = head_purge_desc[source][cls];
+          piece = head_purge_piece[source][cls];
+          discard_idx = head_purge_idx[source][cls];
+        end
+      end
+    end
     if ((discard_class_q == CLS_CPL) && piece.desc_keep) begin
       desc.tlp_type = TLP_CPL;
       piece.dws = '0;
@@ -197,7 +208,7 @@ module kntb_egress_purge
       piece.join_cells = '0;
       piece.join_dws = '0;
       piece.join_free = 1'b1;
-      piece.join_desc_idx = head_purge_idx[discard_source_q][discard_class_q];
+      piece.join_desc_idx = discard_idx;
       piece.join_poisoned = 1'b0;
       discard_end = 1'b1;
     end else begin
@@ -210,16 +221,21 @@ module kntb_egress_purge
   always_comb begin
     discard_pop = '0;
     discard_advance = '0;
-    if (discard_valid_q && issue_purge_ready) begin
-      discard_pop[discard_source_q][discard_class_q] = discard_end;
-      discard_advance[discard_source_q][discard_class_q] = !discard_end;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (discard_valid_q && issue_purge_ready && (discard_source_q == kntb_port_t'(source)) &&
+            (discard_class_q == kntb_class_e'(cls))) begin
+          discard_pop[source][cls] = discard_end;
+          discard_advance[source][cls] = !discard_end;
+        end
+      end
     end
   end
 
   assign purge_discard_valid = discard_valid_q;
   assign purge_discard_source = discard_source_q;
   assign purge_discard_class = discard_class_q;
-  assign purge_discard_idx = head_purge_idx[discard_source_q][discard_class_q];
+  assign purge_discard_idx = discard_idx;
   assign purge_discard_pop = discard_pop;
   assign purge_discard_advance = discard_advance;
 
@@ -241,28 +257,39 @@ module kntb_egress_purge
     for (int source = 0; source < NUM_PORTS; source++) begin
       logic found;
       logic partial;
-      kntb_class_e pick;
+      logic [NUM_CLASSES-1:0] pick;
+      kntb_desc_idx_t idx;
+      logic answer;
+      logic cells;
       found = 1'b0;
-      pick = CLS_P;
+      partial = 1'b0;
+      pick = '0;
+      idx = '0;
+      answer = 1'b0;
+      cells = 1'b0;
+      discard_class[source] = CLS_P;
       for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
         if ((drain[source][cls] || ((cls == int'(CLS_NP)) && cancel_drop[source])) &&
             head_purge_valid[source][cls]) begin
           found = 1'b1;
-          pick = kntb_class_e'(cls);
+          pick = NUM_CLASSES'(1) << cls;
+          discard_class[source] = kntb_class_e'(cls);
+          cells = tlp_has_data(head_purge_desc[source][cls].tlp_type);
+          partial = piece_sent_q[source][cls] && cells;
+          idx = head_purge_idx[source][cls];
+          answer = (cls == int'(CLS_NP)) && head_purge_piece[source][cls].chain_first;
         end
       end
-      discard_class[source] = pick;
-      partial = piece_sent_q[source][pick] && tlp_has_data(head_purge_desc[source][pick].tlp_type);
 
       if (found && partial && !taken) begin
         taken = 1'b1;
         discard_take[source] = 1'b1;
       end else if (found && !partial && !xmit_purge_free_valid[source]) begin
-        drain_pop[source][pick] = 1'b1;
+        drain_pop[source] = pick;
         drain_free[source] = 1'b1;
-        drain_free_idx[source] = head_purge_idx[source][pick];
-        drain_free_answer[source] = (pick == CLS_NP) && head_purge_piece[source][pick].chain_first;
-        drain_free_cells[source] = tlp_has_data(head_purge_desc[source][pick].tlp_type);
+        drain_free_idx[source] = idx;
+        drain_free_answer[source] = answer;
+        drain_free_cells[source] = cells;
       end
     end
   end
