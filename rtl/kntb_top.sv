@@ -227,9 +227,6 @@ module kntb_top
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_serial_purge;
   logic [NUM_PORTS-1:0] egr_serial_fence;
   logic [NUM_PORTS-1:0] egr_serial_done;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_serial_purge;
-  logic [NUM_PORTS-1:0] trk_serial_fence;
-  logic [NUM_PORTS-1:0] trk_serial_done;
   kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
 
   // statistics
@@ -528,9 +525,9 @@ module kntb_top
       .ing_trk_held_cells         (ing_trk_held_cells[port]),
       .ing_trk_held_entry         (ing_trk_held_entry[port]),
       .ing_trk_held_desc          (ing_trk_held_desc[port]),
-      .ctn_purge                  (trk_serial_purge[port]),
-      .ctn_purge_fence            (trk_serial_fence[port]),
-      .trk_ctn_purge_done         (trk_serial_done[port]),
+      .ctn_purge                  (ctn_purge),
+      .ctn_purge_fence            (ctn_purge_fence),
+      .trk_ctn_purge_done         (trk_ctn_purge_done[port]),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
       .trk_regs_err               (trk_regs_err[port])
@@ -588,7 +585,7 @@ module kntb_top
       .msix_regs_write_drop   (msix_regs_write_drop[port])
     );
 
-    // one purge at a time toward the egress and the tracker until they take concurrent purges
+    // one purge at a time toward the egress until it takes concurrent purges
     kntb_contain_serial u_egr_serial (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -598,17 +595,6 @@ module kntb_top
       .unit_purge      (egr_serial_purge[port]),
       .unit_purge_fence(egr_serial_fence[port]),
       .unit_purge_done (egr_serial_done[port])
-    );
-
-    kntb_contain_serial u_trk_serial (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .ctn_purge       (ctn_purge),
-      .ctn_purge_fence (ctn_purge_fence),
-      .purge_done      (trk_ctn_purge_done[port]),
-      .unit_purge      (trk_serial_purge[port]),
-      .unit_purge_fence(trk_serial_fence[port]),
-      .unit_purge_done (trk_serial_done[port])
     );
 
   end : g_port
