@@ -1885,9 +1885,12 @@ it is queued toward the requester, held until the earlier part of its read has b
 dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
 fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a
 256 x 59 one-read one-write register file. The dynamic state of every entry is held in flops, so a
-completion lookup reads it without a RAM access and without a search. The lists of held
-completions are kept in ``kntb_tracker_park``, and a sequencer (the engine) links and frees held
-completions, ends reads and ages entries.
+completion lookup reads it without a RAM access and without a search. ``kntb_tracker`` holds the
+entry state, the static field RAM and the job FIFO. The free FIFO, the chains being issued and the
+reservation counts are in ``kntb_tracker_alloc``, the match and decision of a lookup in
+``kntb_tracker_lookup``, and the lists of held completions in ``kntb_tracker_park``. A sequencer
+(the engine, ``kntb_tracker_engine``) links and frees held completions, ends reads and ages
+entries.
 
 Entry state
 ~~~~~~~~~~~

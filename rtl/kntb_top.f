@@ -44,6 +44,8 @@ rtl/kntb_egress_xmit.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_engine.sv
+rtl/kntb_tracker_alloc.sv
+rtl/kntb_tracker_lookup.sv
 rtl/kntb_tracker.sv
 rtl/kntb_local_fifo.sv
 rtl/kntb_local.sv

@@ -74,23 +74,37 @@ module kntb_tracker
   end
 
   kntb_trk_status_t status_q[ENTRIES];
+  logic lookup_ready_q;
+
+  // allocation, free list and counts, the latter read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   kntb_trk_tag_t free_fifo_q[ENTRIES];
   pointer_t free_rd_ptr_q;
   pointer_t free_wr_ptr_q;
   count_t source_used_q[NUM_PORTS];
   count_t shared_used_q;
-  logic [NUM_PORTS-1:0] avail_q;
-  logic lookup_ready_q;
+  logic uncharge_valid_q;
+  kntb_port_t uncharge_source_q;
+  kntb_trk_tag_t alloc_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  index_t issue_index;
+  logic issue_fire;
+  logic alloc_valid_q;
+  logic alloc_fire;
+  index_t alloc_index;
+  kntb_trk_status_t alloc_status;
+  logic alloc_links;
+  index_t link_index;
+  logic [TRK_RESERVE_W-1:0] return_cancelled;
+  logic static_write_q;
+  index_t static_index_q;
+  kntb_trk_static_t static_write_data;
 
   // chain being issued by each source, with the static fields of its last sub-request
-  logic [NUM_PORTS-1:0] open_valid_q;
-  kntb_trk_static_t open_static_q[NUM_PORTS];
+  logic [NUM_PORTS-1:0] open_chain;
   logic [NUM_PORTS-1:0] open_head_next_q;
-  logic [NUM_PORTS-1:0] open_cancelled_q;
-  index_t open_tail_q[NUM_PORTS];
-  index_t open_first_q[NUM_PORTS];
+  kntb_trk_static_t open_static_q[NUM_PORTS];
   index_t open_head_q[NUM_PORTS];
-  logic [BC_W-1:0] open_offset_q[NUM_PORTS];
 
   // engine state
   kntb_trk_engine_e engine_q;
@@ -107,111 +121,56 @@ module kntb_tracker
   logic promote_valid;
   index_t promote_index;
 
-  // allocation, taken from the free FIFO at issue and written one cycle later
-  kntb_trk_tag_t issue_tag;
-  index_t issue_index;
-  logic issue_fire;
-  logic alloc_valid_q;
-  kntb_trk_tag_t alloc_tag_q;
-  kntb_trk_entry_t alloc_entry_q;
-  logic alloc_unreserved_q;
-  index_t alloc_index;
-  logic alloc_fire;
-  logic [NUM_PORTS-1:0] alloc_pending;
-  kntb_port_t alloc_source;
-  logic alloc_continues;
-  logic alloc_cancelled;
-  logic alloc_head;
-  logic alloc_links;
-  logic charge_valid;
-  logic [BC_W-1:0] alloc_offset;
-  logic [TRK_RESERVE_W-1:0] alloc_reserve;
+  kntb_tracker_alloc #(
+      .PORT    (PORT),
+      .ENTRIES (ENTRIES),
+      .RESERVED(RESERVED)
+  ) u_alloc (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .trk_egr_avail        (trk_egr_avail),
+      .trk_egr_free_tag     (trk_egr_free_tag),
+      .trk_egr_head_next    (trk_egr_head_next),
+      .egr_trk_alloc_valid  (egr_trk_alloc_valid),
+      .egr_trk_alloc_entry  (egr_trk_alloc_entry),
+      .trk_egr_cancel_valid (trk_egr_cancel_valid),
+      .trk_egr_cancel_source(trk_egr_cancel_source),
+      .trk_egr_cancel_index (trk_egr_cancel_index),
+      .release_valid        (release_valid),
+      .release_index        (release_index),
+      .release_generation   (release_generation),
+      .uncharge_valid       (uncharge_valid),
+      .uncharge_source      (uncharge_source),
+      .finish_open          (finish_open),
+      .cancel_open          (cancel_open),
+      .promote_valid        (promote_valid),
+      .promote_index        (promote_index),
+      .issue_index          (issue_index),
+      .alloc_valid_q        (alloc_valid_q),
+      .alloc_tag_q          (alloc_tag_q),
+      .alloc_index          (alloc_index),
+      .alloc_status         (alloc_status),
+      .alloc_links          (alloc_links),
+      .link_index           (link_index),
+      .cancelled_cells      (return_cancelled),
+      .static_write_q       (static_write_q),
+      .static_index_q       (static_index_q),
+      .static_write_data    (static_write_data),
+      .open_chain           (open_chain),
+      .open_head_next_q     (open_head_next_q),
+      .open_static_q        (open_static_q),
+      .open_head_q          (open_head_q),
+      .uncharge_valid_q     (uncharge_valid_q),
+      .uncharge_source_q    (uncharge_source_q),
+      .free_fifo_q          (free_fifo_q),
+      .free_rd_ptr_q        (free_rd_ptr_q),
+      .free_wr_ptr_q        (free_wr_ptr_q),
+      .source_used_q        (source_used_q),
+      .shared_used_q        (shared_used_q)
+  );
 
-  assign issue_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
-  assign issue_index = issue_tag.index[INDEX_W-1:0];
   assign issue_fire = egr_trk_alloc_valid;
-
-  // The entry and chain writes are registered, so that the scheduler's grant reaches only the
-  // free FIFO pointer and these flops.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_valid_q <= 1'b0;
-    end else begin
-      alloc_valid_q <= issue_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_fire) begin
-      alloc_tag_q <= issue_tag;
-      alloc_entry_q <= egr_trk_alloc_entry;
-      alloc_unreserved_q <= trk_egr_head_next[egr_trk_alloc_entry.source];
-    end
-  end
-
-  assign alloc_index = alloc_tag_q.index[INDEX_W-1:0];
   assign alloc_fire = alloc_valid_q;
-  assign alloc_source = alloc_entry_q.source;
-  assign alloc_continues = !alloc_entry_q.chain_first;
-
-  always_comb begin
-    alloc_pending = '0;
-    alloc_pending[alloc_source] = alloc_fire;
-  end
-
-  // a later sub-request of an ended read is issued already, so it waits out its completions
-  assign alloc_cancelled = alloc_continues &&
-      (open_cancelled_q[alloc_source] || cancel_open[alloc_source]);
-  assign alloc_head = !alloc_continues ||
-      open_head_next_q[alloc_source] || finish_open[alloc_source];
-  assign alloc_links = alloc_fire && !alloc_cancelled && !alloc_head;
-  assign charge_valid = alloc_fire && !alloc_cancelled;
-  // A sub-request that starts as the head never holds a completion, so the egress issues it
-  // without a reservation while its predecessors are all finished.
-  assign trk_egr_head_next = open_valid_q & ~open_cancelled_q & open_head_next_q & ~alloc_pending;
-  assign alloc_reserve = (alloc_continues && !alloc_unreserved_q) ?
-      trk_reserve_cells(alloc_entry_q.sub_bytes) : '0;
-  assign alloc_offset = alloc_continues ? open_offset_q[alloc_source] : '0;
-
-  assign trk_egr_free_tag = issue_tag;
-
-  // static fields, written one cycle after the allocation
-  logic static_write_q;
-  index_t static_index_q;
-  kntb_trk_entry_t static_entry_q;
-  logic [BC_W-1:0] static_offset_q;
-  kntb_trk_static_t static_write_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      static_write_q <= 1'b0;
-    end else begin
-      static_write_q <= alloc_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (static_write_q) begin
-      open_static_q[static_entry_q.source] <= static_write_data;
-    end
-    if (alloc_fire) begin
-      static_index_q  <= alloc_index;
-      static_entry_q  <= alloc_entry_q;
-      static_offset_q <= alloc_offset;
-    end
-  end
-
-  always_comb begin
-    static_write_data.requester_id = static_entry_q.requester_id;
-    static_write_data.tag = static_entry_q.tag;
-    static_write_data.start_lower_addr = static_entry_q.lower_addr;
-    static_write_data.end_lower_addr = static_entry_q.lower_addr +
-        static_entry_q.byte_count[LA_W-1:0];
-    static_write_data.bytes_after = static_entry_q.byte_count - static_offset_q -
-        static_entry_q.sub_bytes;
-    static_write_data.attr = static_entry_q.attr;
-    static_write_data.tc = static_entry_q.tc;
-  end
 
   // read completion boundary of each requester
   logic [NUM_PORTS-1:0] rcb_128_q;
@@ -284,91 +243,69 @@ module kntb_tracker
     end
   end
 
-  // match
-  index_t index_l1;
+  // match and decision
   kntb_trk_status_t status_l1;
   kntb_trk_status_t status_lookup;
   kntb_trk_status_t successor_l1;
-  logic [TRK_GEN_W-1:0] tag_generation_l1;
-  logic [BC_W-1:0] span_l1;
-  logic completion_ok_l1;
-  logic generation_ok_l1;
-  logic match_l1;
+  index_t index_l1;
   logic error_l1;
-  logic last_l1;
-  logic direct_l1;
   logic active_hit_l1;
   logic late_hit_l1;
-  logic queue_l1;
   logic hold_l1;
   logic done_l1;
-  logic owned_l1;
-  logic purged_l1;
+  logic late_release_l1;
+  logic [BC_W-1:0] remaining_next_l1;
+  logic crossed_l1;
+  logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
+  kntb_trk_result_t lookup_result;
   logic [NUM_PORTS-1:0] purge_frozen;
   logic purge_block_hold;
   kntb_port_t purge_block_source;
-  logic late_release_l1;
-  logic [TRK_RESERVE_W-1:0] piece_cells_l1;
-  logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
-  logic [BC_W-1:0] remaining_next_l1;
+  logic l1_release_valid;
+  logic l1_uncharge_valid;
+  logic [NUM_PORTS-1:0] l1_finish_open;
+  logic [NUM_PORTS-1:0] l1_cancel_open;
+  logic l1_promote_valid;
+  logic job_push;
+  kntb_trk_job_t job_push_data;
 
-  assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];
   assign successor_l1 = status_q[status_l1.successor[INDEX_W-1:0]];
-  assign tag_generation_l1 = lookup_hdr_l1.tag[TAG_W-1:TRK_W];
-  assign span_l1 = trk_payload_span(lookup_hdr_l1.length, lookup_hdr_l1.lower_addr[1:0]);
 
-  // an 8-bit tag carries no generation and matches by index alone
-  assign generation_ok_l1 = tag_generation_l1 == '0 || tag_generation_l1 == status_l1.generation;
-  assign completion_ok_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD ||
-      (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
-
-  // a purge owns every entry in its scope until it is done, so their completions are dropped
-  // the sources a purge holds, decoded from flops so the lookup only selects one bit
-  logic [NUM_PORTS-1:0] purged_sources;
-
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      purged_sources[source] = purge_frozen[PORT] || purge_frozen[source] ||
-          (purge_block_hold && purge_block_source == kntb_port_t'(source));
-    end
-  end
-
-  assign purged_l1 = purged_sources[status_l1.source];
-  assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
-      lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
-  assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
-  assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
-  assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
-
-  // The head of a read queues at once unless earlier held completions still wait to be linked.
-  // An entry that the engine is splicing or ending is released only by the engine, so a
-  // completion for it is held and a late one does not release it.
-  assign owned_l1 = engine_q inside {ENG_SPLICE, ENG_END, ENG_PURGE_LINK, ENG_PURGE_READ,
-                                     ENG_PURGE_SYNTH} && engine_entry_q == index_l1;
-  assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1;
-  assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored;
-  assign late_hit_l1 = match_l1 && status_l1.state == TRK_QUARANTINE;
-  assign queue_l1 = active_hit_l1 && direct_l1;
-  assign hold_l1 = active_hit_l1 && !direct_l1;
-  assign done_l1 = queue_l1 && last_l1;
-  assign late_release_l1 = late_hit_l1 && last_l1 && !owned_l1;
-
-  // whether the read's queued data has reached a completion boundary of its requester
-  logic [BC_W:0] block_reach_l1;
-  logic [BC_W-1:0] delivered_l1;
-  logic crossed_l1;
-
-  assign delivered_l1 = last_l1 ? lookup_hdr_l1.byte_count : span_l1;
-  assign block_reach_l1 = (BC_W + 1)'(delivered_l1) + (BC_W + 1)'(
-      rcb_128_q[status_l1.source] ? lookup_hdr_l1.lower_addr :
-                                    {1'b0, lookup_hdr_l1.lower_addr[LA_W-2:0]});
-  assign crossed_l1 = status_l1.crossed || (rcb_128_q[status_l1.source] ?
-      block_reach_l1 >= (BC_W + 1)'(128) : block_reach_l1 >= (BC_W + 1)'(64));
-
-  // a held piece stays charged to the split-read pool until its descriptor is freed
-  assign piece_cells_l1 = trk_piece_cells(lookup_hdr_l1.tlp_type, lookup_hdr_l1.length);
-  assign reserve_after_hold_l1 = (status_l1.reserve_left > piece_cells_l1) ?
-      status_l1.reserve_left - piece_cells_l1 : '0;
+  kntb_tracker_lookup #(
+      .PORT   (PORT),
+      .ENTRIES(ENTRIES)
+  ) u_lookup (
+      .lookup_valid_l1      (lookup_valid_l1),
+      .lookup_usable_l1     (lookup_usable_l1),
+      .lookup_hdr_l1        (lookup_hdr_l1),
+      .status_l1            (status_l1),
+      .successor_l1         (successor_l1),
+      .ram_static           (ram_static),
+      .rcb_128              (rcb_128_q),
+      .engine_q             (engine_q),
+      .engine_entry_q       (engine_entry_q),
+      .purge_frozen         (purge_frozen),
+      .purge_block_hold     (purge_block_hold),
+      .purge_block_source   (purge_block_source),
+      .index_l1             (index_l1),
+      .error_l1             (error_l1),
+      .active_hit_l1        (active_hit_l1),
+      .late_hit_l1          (late_hit_l1),
+      .hold_l1              (hold_l1),
+      .done_l1              (done_l1),
+      .late_release_l1      (late_release_l1),
+      .remaining_next_l1    (remaining_next_l1),
+      .crossed_l1           (crossed_l1),
+      .reserve_after_hold_l1(reserve_after_hold_l1),
+      .lookup_result        (lookup_result),
+      .l1_release_valid     (l1_release_valid),
+      .l1_uncharge_valid    (l1_uncharge_valid),
+      .l1_finish_open       (l1_finish_open),
+      .l1_cancel_open       (l1_cancel_open),
+      .l1_promote_valid     (l1_promote_valid),
+      .job_push             (job_push),
+      .job_push_data        (job_push_data)
+  );
 
   // engine
   index_t sweep_index_q;
@@ -398,11 +335,6 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] engine_cancel_open;
   logic engine_promote_valid;
   index_t engine_promote_index;
-  logic l1_release_valid;
-  logic l1_uncharge_valid;
-  logic [NUM_PORTS-1:0] l1_finish_open;
-  logic [NUM_PORTS-1:0] l1_cancel_open;
-  logic l1_promote_valid;
 
   // jobs
   kntb_trk_job_t job_fifo_q[TRK_JOB_DEPTH];
@@ -410,8 +342,6 @@ module kntb_tracker
   logic [JOB_W:0] job_wr_ptr_q;
   logic [JOB_W:0] job_count;
   logic [JOB_W:0] job_count_next;
-  logic job_push;
-  kntb_trk_job_t job_push_data;
   kntb_trk_job_t job_head;
 
   assign job_count = job_wr_ptr_q - job_rd_ptr_q;
@@ -481,38 +411,6 @@ module kntb_tracker
     end
   end
 
-  // events of the lookup
-  always_comb begin
-    l1_release_valid = 1'b0;
-    l1_uncharge_valid = 1'b0;
-    l1_finish_open = '0;
-    l1_cancel_open = '0;
-    l1_promote_valid = 1'b0;
-    job_push = 1'b0;
-    job_push_data = '{
-        kind: JOB_SPLICE,
-        entry: status_l1.successor,
-        generation: successor_l1.generation
-    };
-
-    if (done_l1) begin
-      l1_release_valid  = 1'b1;
-      l1_uncharge_valid = 1'b1;
-      if (status_l1.has_successor) begin
-        // a successor that holds completions, or has all its bytes because the ingress dropped
-        // what was held for it, is finished by a splice job
-        job_push = error_l1 || successor_l1.held != '0 || successor_l1.remaining == '0;
-        job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
-        l1_promote_valid = !error_l1;
-      end else if (!status_l1.chain_last) begin
-        l1_finish_open[status_l1.source] = !error_l1;
-        l1_cancel_open[status_l1.source] = error_l1;
-      end
-    end else if (late_release_l1) begin
-      l1_release_valid = 1'b1;
-    end
-  end
-
   // the engine acts only in cycles without a lookup in stage 1, so the two never collide
   assign release_valid = l1_release_valid || engine_release_valid;
   assign release_index = engine_release_valid ? engine_release_index : index_l1;
@@ -522,20 +420,6 @@ module kntb_tracker
   assign uncharge_valid = l1_uncharge_valid || engine_uncharge_valid;
   assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
 
-  // The counts drop one cycle after an entry stops being active, to keep the lookup's decision
-  // off the count and availability path. Availability is then late by a cycle, never early.
-  logic uncharge_valid_q;
-  kntb_port_t uncharge_source_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uncharge_valid_q <= 1'b0;
-      uncharge_source_q <= '0;
-    end else begin
-      uncharge_valid_q <= uncharge_valid;
-      uncharge_source_q <= uncharge_source;
-    end
-  end
   assign finish_open = l1_finish_open | engine_finish_open;
   assign cancel_open = l1_cancel_open | engine_cancel_open;
   assign promote_valid = l1_promote_valid || engine_promote_valid;
@@ -603,7 +487,7 @@ module kntb_tracker
       .rcb_128            (rcb_128_q),
       .purge_request      (purge_q),
       .purge_fence        (purge_fence_q),
-      .open_chain         (open_valid_q & ~open_cancelled_q),
+      .open_chain         (open_chain),
       .open_head_next     (open_head_next_q),
       .open_static        (open_static_q),
       .open_head          (open_head_q),
@@ -613,6 +497,16 @@ module kntb_tracker
       .purge_block_source (purge_block_source),
       .trk_regs_err       (trk_regs_err)
   );
+
+  // every other cycle is left free of lookups while the engine waits for one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_ready_q <= 1'b0;
+    end else begin
+      lookup_ready_q <= job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) &&
+          !(engine_wants_slot && lookup_ready_q);
+    end
+  end
 
   // jobs from the lookup
   always_ff @(posedge clk or negedge rst_n) begin
@@ -638,24 +532,11 @@ module kntb_tracker
       (lookup_valid_l1 && (index_l1 == engine_entry_q ||
                            status_l1.successor[INDEX_W-1:0] == engine_entry_q)) ||
       (alloc_fire && alloc_index == engine_entry_q) ||
-      (alloc_links && open_tail_q[alloc_source] == engine_entry_q) ||
+      (alloc_links && link_index == engine_entry_q) ||
       ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||
       (held_valid_q && held_dropped_q && dropped_index == engine_entry_q);
 
   // entry state
-  kntb_trk_status_t alloc_status;
-
-  assign alloc_status = '{
-          state: alloc_cancelled ? TRK_QUARANTINE : TRK_ACTIVE,
-          generation: alloc_tag_q.generation,
-          source: alloc_source,
-          remaining: alloc_entry_q.sub_bytes,
-          reserve_left: alloc_reserve,
-          head: alloc_head && !alloc_cancelled,
-          chain_last: alloc_entry_q.chain_last,
-          crossed: alloc_continues,
-          default: '0
-      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -667,8 +548,8 @@ module kntb_tracker
         status_q[alloc_index] <= alloc_status;
       end
       if (alloc_links) begin
-        status_q[open_tail_q[alloc_source]].has_successor <= 1'b1;
-        status_q[open_tail_q[alloc_source]].successor <= TRK_W'(alloc_index);
+        status_q[link_index].has_successor <= 1'b1;
+        status_q[link_index].successor <= TRK_W'(alloc_index);
       end
       if (active_hit_l1 || late_hit_l1) begin
         status_q[index_l1].remaining <= remaining_next_l1;
@@ -743,7 +624,7 @@ module kntb_tracker
     if (alloc_fire && alloc_index == lookup_index) begin
       status_lookup = alloc_status;
     end
-    if (alloc_links && open_tail_q[alloc_source] == lookup_index) begin
+    if (alloc_links && link_index == lookup_index) begin
       status_lookup.has_successor = 1'b1;
       status_lookup.successor = TRK_W'(alloc_index);
     end
@@ -789,207 +670,16 @@ module kntb_tracker
     end
   end
 
-  // chains being issued
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_head_next_q <= '0;
-      open_cancelled_q <= '0;
-      open_valid_q <= '0;
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        open_tail_q[source]   <= '0;
-        open_first_q[source]  <= '0;
-        open_head_q[source]   <= '0;
-        open_offset_q[source] <= '0;
-      end
-    end else begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        // the head of the chain being issued moves with every promotion
-        if (promote_valid && release_valid && release_index == open_head_q[source]) begin
-          open_head_q[source] <= promote_index;
-        end
-        if (alloc_fire && alloc_source == kntb_port_t'(source) && alloc_head && !alloc_cancelled) begin
-          open_head_q[source] <= alloc_index;
-        end
-        if (alloc_fire && alloc_source == kntb_port_t'(source)) begin
-          open_tail_q[source] <= alloc_index;
-          open_valid_q[source] <= !alloc_entry_q.chain_last;
-          open_offset_q[source] <= alloc_offset + alloc_entry_q.sub_bytes;
-          open_head_next_q[source] <= 1'b0;
-          if (alloc_continues) begin
-            open_cancelled_q[source] <= alloc_cancelled;
-          end else begin
-            open_first_q[source] <= alloc_index;
-            open_cancelled_q[source] <= 1'b0;
-          end
-        end else begin
-          if (finish_open[source]) begin
-            open_head_next_q[source] <= 1'b1;
-          end
-          if (cancel_open[source]) begin
-            open_cancelled_q[source] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // cancel toward the egress
-  logic cancel_valid_q;
-  kntb_port_t cancel_source_q;
-  index_t cancel_index_q;
-  kntb_port_t cancel_source;
-
-  always_comb begin
-    cancel_source = '0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      if (cancel_open[source]) cancel_source = kntb_port_t'(source);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cancel_valid_q <= 1'b0;
-    end else begin
-      cancel_valid_q <= |cancel_open;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|cancel_open) begin
-      cancel_source_q <= cancel_source;
-      cancel_index_q  <= open_first_q[cancel_source];
-    end
-  end
-
-  assign trk_egr_cancel_valid  = cancel_valid_q;
-  assign trk_egr_cancel_source = cancel_source_q;
-  assign trk_egr_cancel_index  = TRK_W'(cancel_index_q);
-
-  // free fifo
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        free_fifo_q[entry] <= '{generation: TRK_GEN_FIRST, index: TRK_W'(entry)};
-      end
-      free_rd_ptr_q <= '0;
-      free_wr_ptr_q <= pointer_t'(ENTRIES);
-    end else begin
-      if (issue_fire) begin
-        free_rd_ptr_q <= free_rd_ptr_q + 1'b1;
-      end
-      if (release_valid) begin
-        free_fifo_q[free_wr_ptr_q[INDEX_W-1:0]] <= '{
-            generation: trk_next_generation(release_generation),
-            index: TRK_W'(release_index)
-        };
-        free_wr_ptr_q <= free_wr_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  // reservations
-  // Every comparison is made on registered counts against constants, and the allocation and
-  // release of the cycle only select among them, to keep the counter adders off the avail path.
-  logic [NUM_PORTS-1:0] source_inc;
-  logic [NUM_PORTS-1:0] source_dec;
-  logic [NUM_PORTS-1:0] source_below_next;
-  logic [NUM_PORTS-1:0] source_above;
-  logic [NUM_PORTS-1:0] source_at_or_above;
-  logic shared_inc;
-  logic shared_dec;
-  logic shared_below_next;
-  logic [NUM_PORTS-1:0] source_below_two_next;
-  logic shared_below_two_next;
-  logic [NUM_PORTS-1:0] avail_two_q;
-  pointer_t free_count;
-  logic free_nonempty_next;
-
-  assign free_count = free_wr_ptr_q - free_rd_ptr_q;
-  assign free_nonempty_next = release_valid || free_count > pointer_t'(issue_fire);
-
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      source_inc[source] = charge_valid && alloc_source == kntb_port_t'(source) &&
-          !(uncharge_valid_q && uncharge_source_q == kntb_port_t'(source));
-      source_dec[source] = uncharge_valid_q && uncharge_source_q == kntb_port_t'(source) &&
-          !(charge_valid && alloc_source == kntb_port_t'(source));
-      source_above[source] = source_used_q[source] > count_t'(RESERVED);
-      source_at_or_above[source] = source_used_q[source] >= count_t'(RESERVED);
-      if (source_inc[source]) begin
-        source_below_next[source] = source_used_q[source] < count_t'(RESERVED) - 1'b1 &&
-            source_used_q[source] < count_t'(RESERVED);
-        source_below_two_next[source] = int'(source_used_q[source]) + 2 < int'(RESERVED);
-      end else if (source_dec[source]) begin
-        source_below_next[source] = source_used_q[source] <= count_t'(RESERVED);
-        source_below_two_next[source] = source_used_q[source] < count_t'(RESERVED);
-      end else begin
-        source_below_next[source] = source_used_q[source] < count_t'(RESERVED);
-        source_below_two_next[source] = int'(source_used_q[source]) + 1 < int'(RESERVED);
-      end
-    end
-    shared_inc = |(source_inc & source_at_or_above);
-    shared_dec = |(source_dec & source_above);
-    if (shared_inc && !shared_dec) begin
-      shared_below_next = shared_used_q < count_t'(SHARED) - 1'b1 &&
-          shared_used_q < count_t'(SHARED);
-      shared_below_two_next = int'(shared_used_q) + 2 < int'(SHARED);
-    end else if (shared_dec && !shared_inc) begin
-      shared_below_next = shared_used_q <= count_t'(SHARED);
-      shared_below_two_next = shared_used_q < count_t'(SHARED);
-    end else begin
-      shared_below_next = shared_used_q < count_t'(SHARED);
-      shared_below_two_next = int'(shared_used_q) + 1 < int'(SHARED);
-    end
-  end
-
-  // An allocation written in this cycle is not in the counts yet, so the egress then needs room
-  // for two.
-  assign trk_egr_avail = alloc_fire ? avail_two_q : avail_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        source_used_q[source] <= '0;
-      end
-      shared_used_q <= '0;
-      avail_q <= '0;
-      avail_two_q <= '0;
-      lookup_ready_q <= 1'b0;
-    end else begin
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        if (source_inc[source]) begin
-          source_used_q[source] <= source_used_q[source] + 1'b1;
-        end else if (source_dec[source]) begin
-          source_used_q[source] <= source_used_q[source] - 1'b1;
-        end
-        avail_q[source] <= source != PORT && free_nonempty_next &&
-            (source_below_next[source] || shared_below_next);
-        avail_two_q[source] <= source != PORT && free_nonempty_next &&
-            (source_below_two_next[source] || shared_below_two_next);
-      end
-      if (shared_inc && !shared_dec) begin
-        shared_used_q <= shared_used_q + 1'b1;
-      end else if (shared_dec && !shared_inc) begin
-        shared_used_q <= shared_used_q - 1'b1;
-      end
-      // every other cycle is left free of lookups while the engine waits for one
-      lookup_ready_q <= job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) &&
-          !(engine_wants_slot && lookup_ready_q);
-    end
-  end
-
   // split-read pool: a sub-request gives back what its held pieces did not use when it stops
   // being active, one quarantined at allocation gives back all of it, and the cells of a held
   // piece that the ingress dropped go back at once
   logic [TRK_RESERVE_W-1:0] return_uncharged;
-  logic [TRK_RESERVE_W-1:0] return_cancelled;
   logic [TLP_CELL_CNT_W-1:0] return_dropped;
   logic split_return_valid_q;
   logic [CELL_CNT_W-1:0] split_return_cells_q;
 
   assign return_uncharged = !uncharge_valid ? '0 :
       (engine_uncharge_valid ? engine_status.reserve_left : status_l1.reserve_left);
-  assign return_cancelled = (alloc_fire && alloc_cancelled) ? alloc_reserve : '0;
   assign return_dropped = (held_valid_q && held_dropped_q) ? held_cells_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1010,24 +700,6 @@ module kntb_tracker
   // result
   logic result_valid_q;
   kntb_trk_result_t result_q;
-  kntb_trk_result_t lookup_result;
-
-  // restored fields are zeroed on a miss, because the static read may be undefined then
-  always_comb begin
-    lookup_result = '0;
-    lookup_result.lookup = 1'b1;
-    lookup_result.action = queue_l1 ? TRK_DO_QUEUE : (hold_l1 ? TRK_DO_HOLD : TRK_DO_DROP);
-    lookup_result.entry = TRK_W'(index_l1);
-    lookup_result.byte_count = lookup_hdr_l1.byte_count;
-    lookup_result.lower_addr = lookup_hdr_l1.lower_addr;
-    lookup_result.cpl_status = lookup_hdr_l1.cpl_status;
-    if (active_hit_l1) begin
-      lookup_result.source = status_l1.source;
-      lookup_result.requester_id = ram_static.requester_id;
-      lookup_result.tag = ram_static.tag;
-      lookup_result.byte_count = lookup_hdr_l1.byte_count + ram_static.bytes_after;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1050,8 +722,6 @@ module kntb_tracker
 
   // whole status words are read where only some fields matter, and the checker reads the credits
   logic unused_fields;
-  assign unused_fields = ^{regs_trk_cfg, static_entry_q.source, static_entry_q.chain_first,
-                           static_entry_q.chain_last, status_l1.age, successor_l1,
-                           engine_status, engine_status_next, op_credits_q};
+  assign unused_fields = ^{regs_trk_cfg, engine_status, engine_status_next, op_credits_q};
 
 endmodule

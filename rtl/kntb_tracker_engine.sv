@@ -121,6 +121,13 @@ module kntb_tracker_engine
   logic timeout_event;
   logic [BC_W-1:0] timeout_bytes;
   logic [LA_W-1:0] timeout_lower_addr;
+  logic park_step;
+  kntb_trk_action_e park_action;
+  logic abort_emit;
+  logic abort_open;
+  kntb_trk_static_t abort_fields;
+  logic quarantine_entry;
+  logic release_entry;
 
   assign engine_slot = !lookup_valid_l1;
   assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
@@ -190,6 +197,12 @@ module kntb_tracker_engine
     open_fields = open_static[purge_source_q];
     open_bytes = open_fields.bytes_after;
     open_lower_addr = open_fields.end_lower_addr - open_bytes[LA_W-1:0];
+    park_step = 1'b0;
+    park_action = TRK_DO_LINK;
+    abort_emit = 1'b0;
+    abort_open = 1'b0;
+    quarantine_entry = 1'b0;
+    release_entry = 1'b0;
     purge_take = 1'b0;
     purge_exit = 1'b0;
     purge_done_next = 1'b0;
@@ -239,25 +252,14 @@ module kntb_tracker_engine
         // link the held completions of a new head in arrival order
         ENG_SPLICE: begin
           if (engine_status.held != '0) begin
-            engine_wants_slot = park_valid && credit_ok;
-            if (engine_slot && park_valid && credit_ok) begin
-              engine_emit = 1'b1;
-              engine_op.action = TRK_DO_LINK;
-              park_pop = 1'b1;
-              engine_status_write = 1'b1;
-              engine_status_next.held = engine_status.held - 1'b1;
-            end
+            park_step = 1'b1;
           end else begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               engine_next = ENG_IDLE;
               if (engine_status.errored || engine_status.remaining == '0) begin
-                engine_status_write = 1'b1;
-                engine_status_next.state = TRK_FREE;
-                release_valid = 1'b1;
-                release_index = engine_entry_q;
+                release_entry = 1'b1;
                 uncharge_valid = 1'b1;
-                uncharge_source = engine_status.source;
                 if (engine_status.has_successor) begin
                   engine_entry_next = engine_status.successor[INDEX_W-1:0];
                   engine_next = engine_status.errored ? ENG_END : ENG_SPLICE;
@@ -277,33 +279,18 @@ module kntb_tracker_engine
           if (engine_status.state == TRK_ACTIVE) begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
-              engine_status_write = 1'b1;
-              engine_status_next.state = TRK_QUARANTINE;
-              engine_status_next.head = 1'b0;
-              engine_status_next.age = '0;
+              quarantine_entry = 1'b1;
               uncharge_valid = 1'b1;
-              uncharge_source = engine_status.source;
             end
           end else if (engine_status.held != '0) begin
-            engine_wants_slot = park_valid && credit_ok;
-            if (engine_slot && park_valid && credit_ok) begin
-              engine_emit = 1'b1;
-              engine_op.action = TRK_DO_FREE;
-              park_pop = 1'b1;
-              engine_status_write = 1'b1;
-              engine_status_next.held = engine_status.held - 1'b1;
-            end
+            park_step = 1'b1;
+            park_action = TRK_DO_FREE;
           end else begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               engine_next = ENG_IDLE;
               // the purge of the own port releases every entry, since nothing more is looked up
-              if (engine_status.remaining == '0 || walk_own) begin
-                engine_status_write = 1'b1;
-                engine_status_next.state = TRK_FREE;
-                release_valid = 1'b1;
-                release_index = engine_entry_q;
-              end
+              release_entry = engine_status.remaining == '0 || walk_own;
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
@@ -356,22 +343,10 @@ module kntb_tracker_engine
           if (engine_status.state == TRK_ACTIVE && engine_status.head &&
             engine_status.remaining != '0 && engine_status.held == '0 &&
             engine_status.generation == timeout_generation_q) begin
-            engine_emit = 1'b1;
-            engine_op.action = TRK_DO_SYNTH;
-            engine_op.requester_id = ram_static.requester_id;
-            engine_op.tag = ram_static.tag;
-            engine_op.byte_count = timeout_bytes;
-            engine_op.lower_addr = timeout_lower_addr;
-            engine_op.cpl_status = CPL_CA;
-            engine_op.attr = ram_static.attr;
-            engine_op.tc = ram_static.tc;
+            abort_emit = 1'b1;
             timeout_event = 1'b1;
-            engine_status_write = 1'b1;
-            engine_status_next.state = TRK_QUARANTINE;
-            engine_status_next.head = 1'b0;
-            engine_status_next.age = '0;
+            quarantine_entry = 1'b1;
             uncharge_valid = 1'b1;
-            uncharge_source = engine_status.source;
             if (engine_status.has_successor) begin
               engine_entry_next = engine_status.successor[INDEX_W-1:0];
               engine_next = ENG_END;
@@ -388,9 +363,7 @@ module kntb_tracker_engine
           if (walk_own && engine_status.state == TRK_QUARANTINE) begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
-              engine_status_write = 1'b1;
-              engine_status_next.state = TRK_FREE;
-              release_valid = 1'b1;
+              release_entry = 1'b1;
               purge_exit = 1'b1;
             end
           end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
@@ -412,14 +385,7 @@ module kntb_tracker_engine
               purge_exit = 1'b1;
             end
           end else if (engine_status.held != '0) begin
-            engine_wants_slot = park_valid && credit_ok;
-            if (engine_slot && park_valid && credit_ok) begin
-              engine_emit = 1'b1;
-              engine_op.action = TRK_DO_LINK;
-              park_pop = 1'b1;
-              engine_status_write = 1'b1;
-              engine_status_next.held = engine_status.held - 1'b1;
-            end
+            park_step = 1'b1;
           end else begin
             engine_next = ENG_PURGE_READ;
           end
@@ -437,28 +403,11 @@ module kntb_tracker_engine
           if (engine_status.held != '0) begin
             engine_next = ENG_PURGE_LINK;
           end else begin
-            engine_emit = timeout_bytes != '0;
-            engine_op.action = TRK_DO_SYNTH;
-            engine_op.requester_id = ram_static.requester_id;
-            engine_op.tag = ram_static.tag;
-            engine_op.byte_count = timeout_bytes;
-            engine_op.lower_addr = timeout_lower_addr;
-            engine_op.cpl_status = CPL_CA;
-            engine_op.attr = ram_static.attr;
-            engine_op.tc = ram_static.tc;
-            engine_status_write = 1'b1;
+            abort_emit = timeout_bytes != '0;
             // a blocked host may still answer the head, so its tag waits in quarantine
-            if (!purge_chain_q || engine_status.remaining == '0) begin
-              engine_status_next.state = TRK_FREE;
-              release_valid = 1'b1;
-              release_index = engine_entry_q;
-            end else begin
-              engine_status_next.state = TRK_QUARANTINE;
-              engine_status_next.head = 1'b0;
-              engine_status_next.age = '0;
-            end
+            release_entry = !purge_chain_q || engine_status.remaining == '0;
+            quarantine_entry = !release_entry;
             uncharge_valid = 1'b1;
-            uncharge_source = engine_status.source;
             if (engine_status.has_successor) begin
               engine_entry_next = engine_status.successor[INDEX_W-1:0];
               engine_next = ENG_END;
@@ -474,16 +423,8 @@ module kntb_tracker_engine
           if (open_own && open_head_next[purge_source_q] && open_chain[purge_source_q]) begin
             engine_wants_slot = credit_ok;
             if (engine_slot && credit_ok) begin
-              engine_emit = open_bytes != '0;
-              engine_op.action = TRK_DO_SYNTH;
-              engine_op.source = purge_source_q;
-              engine_op.requester_id = open_fields.requester_id;
-              engine_op.tag = open_fields.tag;
-              engine_op.byte_count = open_bytes;
-              engine_op.lower_addr = open_lower_addr;
-              engine_op.cpl_status = CPL_CA;
-              engine_op.attr = open_fields.attr;
-              engine_op.tc = open_fields.tc;
+              abort_emit = open_bytes != '0;
+              abort_open = 1'b1;
               cancel_open[purge_source_q] = 1'b1;
               purge_source_advance = 1'b1;
             end
@@ -506,6 +447,48 @@ module kntb_tracker_engine
 
         default: engine_next = ENG_IDLE;
       endcase
+    end
+
+    // link or free the oldest held completion of the entry
+    if (park_step) begin
+      engine_wants_slot = park_valid && credit_ok;
+      if (engine_slot && park_valid && credit_ok) begin
+        engine_emit = 1'b1;
+        engine_op.action = park_action;
+        park_pop = 1'b1;
+        engine_status_write = 1'b1;
+        engine_status_next.held = engine_status.held - 1'b1;
+      end
+    end
+
+    // one CA completion for the bytes of the read not yet queued
+    abort_fields = abort_open ? open_fields : ram_static;
+    if (abort_emit) begin
+      engine_emit = 1'b1;
+      engine_op.action = TRK_DO_SYNTH;
+      engine_op.requester_id = abort_fields.requester_id;
+      engine_op.tag = abort_fields.tag;
+      engine_op.byte_count = abort_open ? open_bytes : timeout_bytes;
+      engine_op.lower_addr = abort_open ? open_lower_addr : timeout_lower_addr;
+      engine_op.cpl_status = CPL_CA;
+      engine_op.attr = abort_fields.attr;
+      engine_op.tc = abort_fields.tc;
+      if (abort_open) begin
+        engine_op.source = purge_source_q;
+      end
+    end
+
+    // entry leaves the read
+    if (quarantine_entry) begin
+      engine_status_write = 1'b1;
+      engine_status_next.state = TRK_QUARANTINE;
+      engine_status_next.head = 1'b0;
+      engine_status_next.age = '0;
+    end
+    if (release_entry) begin
+      engine_status_write = 1'b1;
+      engine_status_next.state = TRK_FREE;
+      release_valid = 1'b1;
     end
 
     if (purge_exit && purge_chain_q) begin
@@ -670,6 +653,6 @@ module kntb_tracker_engine
   // whole status words are read where only some fields matter
   logic unused_fields;
   assign unused_fields = ^{sweep_status, engine_status_next, regs_timeout_cycles[1:0],
-                           open_fields.start_lower_addr};
+                           abort_fields};
 
 endmodule

@@ -8,6 +8,8 @@ rtl/kntb_ram_macro_pkg.sv
 rtl/kntb_ram_1r1w.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_engine.sv
+rtl/kntb_tracker_alloc.sv
+rtl/kntb_tracker_lookup.sv
 rtl/kntb_tracker.sv
 rtl/kntb_tracker_checker.sv
 dv/unit/tracker/kntb_tracker_tb.sv
