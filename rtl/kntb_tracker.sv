@@ -120,6 +120,7 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] cancel_open;
   logic promote_valid;
   index_t promote_index;
+  index_t promote_from;
 
   kntb_tracker_alloc #(
       .PORT    (PORT),
@@ -145,6 +146,7 @@ module kntb_tracker
       .cancel_open          (cancel_open),
       .promote_valid        (promote_valid),
       .promote_index        (promote_index),
+      .promote_from         (promote_from),
       .issue_index          (issue_index),
       .alloc_valid_q        (alloc_valid_q),
       .alloc_tag_q          (alloc_tag_q),
@@ -309,6 +311,7 @@ module kntb_tracker
 
   // engine
   index_t sweep_index_q;
+  logic sweep_blocked;
   logic [CREDIT_W-1:0] op_credits_q;
   kntb_trk_status_t engine_status;
   kntb_trk_status_t engine_entry_status;
@@ -349,6 +352,9 @@ module kntb_tracker
   assign job_count_next = job_count + (JOB_W + 1)'(job_push) - (JOB_W + 1)'(job_pop);
 
   assign engine_index = engine_entry_q;
+  // The sweep leaves an entry alone in a cycle that accepts a lookup of it, so the lookup's copy
+  // of the entry needs none of the sweep's writes.
+  assign sweep_blocked = lookup_fire && lookup_index == sweep_index_q;
   assign engine_entry_status = status_q[engine_entry_q];
   assign sweep_status = status_q[sweep_index_q];
 
@@ -423,6 +429,8 @@ module kntb_tracker
   assign finish_open = l1_finish_open | engine_finish_open;
   assign cancel_open = l1_cancel_open | engine_cancel_open;
   assign promote_valid = l1_promote_valid || engine_promote_valid;
+  // a promotion comes with the release of the entry before it
+  assign promote_from = engine_promote_valid ? engine_entry_q : index_l1;
   assign promote_index = engine_promote_valid ? engine_promote_index :
       status_l1.successor[INDEX_W-1:0];
 
@@ -453,6 +461,7 @@ module kntb_tracker
       .sweep_index_q      (sweep_index_q),
       .entry_status       (engine_entry_status),
       .entry_touched      (engine_entry_touched),
+      .sweep_blocked      (sweep_blocked),
       .engine_status      (engine_status),
       .sweep_status       (sweep_status),
       .engine_status_write(engine_status_write),
@@ -650,17 +659,11 @@ module kntb_tracker
       status_lookup.age   = engine_status_next.age;
       status_lookup.held  = engine_status_next.held;
     end
-    if (sweep_release && sweep_index_q == lookup_index) begin
-      status_lookup.state = TRK_FREE;
-    end
     if (dropped_valid && !(hold_l1 && dropped_at_l1) && dropped_index == lookup_index) begin
       status_lookup.held = dropped_held_base - 1'b1;
     end
     if (promote_valid && promote_index == lookup_index) begin
       status_lookup.head = 1'b1;
-    end
-    if (age_write && sweep_index_q == lookup_index) begin
-      status_lookup.age = age_next;
     end
   end
 

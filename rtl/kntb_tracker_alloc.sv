@@ -32,6 +32,7 @@ module kntb_tracker_alloc
     input logic [NUM_PORTS-1:0] cancel_open,
     input logic promote_valid,
     input logic [INDEX_W-1:0] promote_index,
+    input logic [INDEX_W-1:0] promote_from,
 
     // entry written by the allocation, and the link from its predecessor
     output logic [INDEX_W-1:0] issue_index,
@@ -217,7 +218,7 @@ module kntb_tracker_alloc
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         // the head of the chain being issued moves with every promotion
-        if (promote_valid && release_valid && release_index == open_head_q[source]) begin
+        if (promote_valid && promote_from == open_head_q[source]) begin
           open_head_q[source] <= promote_index;
         end
         if (alloc_fire && alloc_source == kntb_port_t'(source) && alloc_head && !alloc_cancelled) begin

@@ -18,6 +18,7 @@ module kntb_tracker_engine
     output logic [INDEX_W-1:0] sweep_index_q,
     input kntb_trk_status_t entry_status,
     input logic entry_touched,
+    input logic sweep_blocked,
     output kntb_trk_status_t engine_status,
     input kntb_trk_status_t sweep_status,
     output logic engine_status_write,
@@ -315,14 +316,14 @@ module kntb_tracker_engine
             sweep_advance = 1'b1;
           end else if (sweep_status.state == TRK_QUARANTINE && sweep_status.age == AGE_LIMIT) begin
             engine_wants_slot = 1'b1;
-            if (engine_slot) begin
+            if (engine_slot && !sweep_blocked) begin
               release_valid = 1'b1;
               release_index = sweep_index_q;
               release_generation = sweep_status.generation;
               sweep_release = 1'b1;
               sweep_advance = 1'b1;
             end
-          end else begin
+          end else if (!sweep_blocked) begin
             age_write = sweep_status.state != TRK_FREE && sweep_status.age != AGE_LIMIT;
             sweep_advance = 1'b1;
           end
@@ -615,14 +616,24 @@ module kntb_tracker_engine
   end
 
   // timeout error event with the header of the read
+  // The byte count and lower address of the log take a cycle of their own, because the bytes
+  // not yet queued already come from two adds behind the static RAM.
+  logic log_valid_q;
+  logic [BC_W-1:0] log_not_queued_q;
+  logic [LA_W-1:0] log_queued_end_q;
+  logic [LA_W-1:0] log_start_q;
+  logic log_crossed_q;
+  logic log_rcb_128_q;
   logic err_valid_q;
   kntb_tlp_hdr_t err_hdr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      log_valid_q <= 1'b0;
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= timeout_event;
+      log_valid_q <= timeout_event;
+      err_valid_q <= log_valid_q;
     end
   end
 
@@ -634,9 +645,15 @@ module kntb_tracker_engine
       err_hdr_q.tag <= ram_static.tag;
       err_hdr_q.attr <= ram_static.attr;
       err_hdr_q.tc <= ram_static.tc;
+      log_not_queued_q <= timeout_bytes;
+      log_queued_end_q <= timeout_lower_addr;
+      log_start_q <= ram_static.start_lower_addr;
+      log_crossed_q <= engine_status.crossed;
+      log_rcb_128_q <= rcb_128[engine_status.source];
+    end
+    if (log_valid_q) begin
       {err_hdr_q.lower_addr, err_hdr_q.byte_count} <= trk_timeout_log(
-          timeout_bytes, timeout_lower_addr, ram_static.start_lower_addr, engine_status.crossed,
-          rcb_128[engine_status.source]);
+          log_not_queued_q, log_queued_end_q, log_start_q, log_crossed_q, log_rcb_128_q);
     end
   end
 

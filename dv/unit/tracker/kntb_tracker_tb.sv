@@ -194,6 +194,8 @@ module kntb_tracker_tb;
   int purges;
   int overlap_purges;
   int count_checks;
+  read_c log_due;
+  bit log_due_valid;
   int held_logs;
   int single_purge_cycles;
   int contained_reads;
@@ -790,11 +792,9 @@ module kntb_tracker_tb;
                 tick_period
                 ));
         end
-        if (!trk_regs_err.valid || trk_regs_err.code != ERR_TIMEOUT ||
-            trk_regs_err.hdr.requester_id != r.requester_id || trk_regs_err.hdr.tag != r.tag) begin
-          error($sformatf("read %0d: no timeout error event with its header", r.id));
-        end
-        check_timeout_log(r);
+        // the error event follows its completion by one cycle
+        log_due = r;
+        log_due_valid = 1'b1;
         abort_hdr = '0;
         abort_hdr.cpl_status = CPL_CA;
         deliver(r, trk_ing_result, abort_hdr, "timeout");
@@ -830,11 +830,20 @@ module kntb_tracker_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       now++;
+      if (log_due_valid) begin
+        if (!trk_regs_err.valid || trk_regs_err.code != ERR_TIMEOUT ||
+            trk_regs_err.hdr.requester_id != log_due.requester_id ||
+            trk_regs_err.hdr.tag != log_due.tag) begin
+          error($sformatf("read %0d: no timeout error event with its header", log_due.id));
+        end
+        check_timeout_log(log_due);
+        log_due_valid = 1'b0;
+      end else if (trk_regs_err.valid) begin
+        error("error event without an error completion");
+      end
       if (trk_ing_result_valid) begin
         if (trk_ing_result.lookup) check_lookup_result();
         else check_operation();
-      end else if (trk_regs_err.valid) begin
-        error("error event without an error completion");
       end
       if (egr_trk_alloc_valid) record_alloc();
       if (trk_egr_cancel_valid) check_cancel();
@@ -1338,6 +1347,7 @@ module kntb_tracker_tb;
     purges = 0;
     overlap_purges = 0;
     count_checks = 0;
+    log_due_valid = 1'b0;
     held_logs = 0;
     single_purge_cycles = 0;
     contained_reads = 0;
