@@ -2267,16 +2267,50 @@ take. In the unit testbench, with lookups in every other cycle, overlapping purg
 Timing
 ~~~~~~
 
-Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 116,198 cells, 22,040 of them
-flops, and 17,720 um2. With ideal clocks and before repair the worst setup slack is -247.0 ps, on
-the path from the lookup's tag through the 256-way selection of the entry state and the lookup's
-decision to the job FIFO. The synthesis tool's estimate of the layout meets the 1,739 ps clock
-with 10 ps to spare. Lookup stage 1 reads, matches, decides and writes in one cycle, and every
-path that ends after its decision (job FIFO, entry writes, free FIFO, split-pool return) lies
-within about 100 ps of the worst, so the next step is to split that stage. In this run the
-allocation input has an input delay, so the path from the egress scheduler through the allocation
-is not seen. The allocation is registered to cut that path. The source counts take the release
-of an entry from a register, so the lookup's decision does not reach them.
+Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 119,227 cells, 22,482 of them
+flops, and 18,276 um2. With ideal clocks and before repair the worst setup slack is 46.2 ps, on the
+path from the sweep index through the sweep's decision to the free FIFO, and the synthesis tool's
+estimate of the layout meets the 1,739 ps clock with 9 ps to spare. Three changes keep the engine's
+entry register and the sweep off the longest paths:
+
+- The park keeps the list head of the engine's entry in flops, with the pop and append of the
+  cycle applied, so a pop writes the list heads from flops instead of through two chained 256-way
+  selections.
+- The sweep leaves an entry alone in a cycle that accepts a lookup of it, so the copy of the entry
+  taken for the lookup carries none of the sweep's writes, and a promotion moves the head of an
+  open chain by the index of the entry released with it rather than by the selected release.
+- The logged byte count and lower address of a timeout are computed in the cycle after the error
+  completion, from registered operands.
+
+.. list-table:: Unit synthesis before and after these changes
+   :header-rows: 1
+
+   * - Run
+     - Worst slack
+     - Total negative slack
+     - Worst endpoints
+   * - Before
+     - -111.4 ps
+     - -44,814 ps
+     - ``u_park.list_head_q`` from ``u_engine.engine_entry_q``
+   * - Park head in flops
+     - -138.0 ps
+     - not recorded
+     - ``status_l1`` and ``u_alloc.open_head_q`` from ``u_engine.sweep_index_q``
+   * - Sweep kept off the lookup copy
+     - -55.9 ps
+     - -337 ps
+     - ``u_engine.err_hdr_q`` and ``result_q`` from the static RAM
+   * - Log in a cycle of its own
+     - 46.2 ps
+     - 0 ps
+     - ``u_alloc.free_fifo_q`` from ``u_engine.sweep_index_q``
+
+The path from the static RAM through the two adds of the error completion's byte count and lower
+address to ``result_q`` was 11 ps short in the third run and is not among the reported paths in the
+last. The allocation input
+has an input delay, so the path from the egress scheduler through the allocation is not seen. The
+allocation is registered to cut that path.
 
 Verification
 ~~~~~~~~~~~~
