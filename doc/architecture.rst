@@ -2163,7 +2163,8 @@ sweep that visits one entry per cycle, in index order. The sweep advances the ag
 every active or quarantined entry, up to 3. An active head with bytes outstanding, nothing held
 and age 3 times out. An entry in quarantine with age 3 is released. A tick that comes during a
 sweep starts the next sweep as soon as it ends. Engine jobs take priority over the sweep, which
-resumes where it stopped. A read therefore times out between three and four ticks after its head
+resumes where it stopped, and the sweep waits a cycle at an entry whose lookup is accepted in that
+cycle. A read therefore times out between three and four ticks after its head
 was allocated, plus the sweep latency, so between 0.75 and about 1.0 times the programmed
 timeout. Only heads time out, because every later sub-request was allocated after the head.
 
@@ -2176,8 +2177,8 @@ with status CA, byte count ``remaining + bytes_after`` (the bytes not yet queued
 ``end_lower_addr`` minus that byte count (the end of the queued bytes), raises ``trk_regs_err``
 with ``ERR_TIMEOUT``, puts the head in quarantine and starts an end job at its successor.
 
-The error event carries a memory read header with the original requester ID, tag, attributes and
-traffic class, and the byte count and lower address of the error completion that the requester
+The error event follows the CA operation by one cycle. It carries a memory read header with the
+original requester ID, tag, attributes and traffic class, and the byte count and lower address of the error completion that the requester
 receives. The egress still holds the queued bytes after the requester's last read completion
 boundary R (64 or 128 bytes, from ``ctl_trk_rcb_128`` of the source) and sends them in that
 completion, so the logged lower address is the last multiple of R at or below the end of the
