@@ -54,7 +54,6 @@ module kntb_tracker
   localparam int unsigned PTR_W = INDEX_W + 1;
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
   localparam int unsigned SOURCES = NUM_PORTS - 1;
-  localparam int unsigned SHARED = ENTRIES - SOURCES * RESERVED;
   localparam int unsigned STATIC_W = $bits(kntb_trk_static_t);
   localparam int unsigned JOB_W = $clog2(TRK_JOB_DEPTH);
   localparam int unsigned CREDIT_W = $clog2(TRK_OP_CREDITS + 1);
