@@ -158,9 +158,8 @@ README.
      - ``completion_rcb`` (a 64-byte completer boundary toward a 128-byte requester boundary),
        ``split_read_enables`` (sub-requests at a Max Read Request Size of 128 with one-DW first and last
        pieces), ``read_sizes`` (every pair of Max Read Request Size and Max Payload Size), ``random_config``,
-       ``poisoned_join``, ``join_error`` (a UR behind a held tail covers the tail). ``join_timeout`` fails,
-       because the header log of a timeout behind a held tail holds the bytes the tracker had not queued, not
-       those of the error completion.
+       ``poisoned_join``, ``join_error`` (a UR behind a held tail covers the tail), ``join_timeout`` (the log
+       of a timeout behind a held tail has the header of the error completion), ``tracker_unit``
    * - 18
      - A completion cut at the requester's Max Payload Size starts its second piece inside a cell that the
        first piece has already read. A read frees its cell, so the second read sees a freed cell, which may
@@ -218,3 +217,14 @@ README.
        interface now states the guarantee for the ringing host's own earlier writes and for writes already
        enqueued, and leaves the order free against another host's write still in the ingress.
      - ``doorbell_msix`` (top level, a third host's write 64 cycles ahead of the doorbell)
+   * - 26
+     - A 512-byte read at 0x00 toward a requester with a 128-byte boundary gets one 64-byte completion and then
+       times out. The tracker logs the bytes it had not queued (448 at 0x40), while the error completion that
+       leaves also carries the 64 bytes held in the egress (512 at 0x00).
+     - low
+     - The tracker keeps whether the queued bytes of a read have reached a boundary and logs the header of the
+       error completion. The log relies on the egress holding the tail, which it does not for a ninth tail
+       toward one requester from one completer or for two completions ending in one boundary block, so the
+       log and the completion differ in those cases.
+     - ``join_timeout`` (top level), ``tracker_unit`` (timeouts behind partly answered sub-requests checked
+       against the boundary of their requester)
