@@ -166,11 +166,17 @@ module kntb_tracker_formal
     assume (ing_trk_lookup_hdr.tag[TRK_W-1:INDEX_W] == '0);
   end
 
-  // reached by the cover task
+  // reached by the cover task, the error event of a timeout a cycle after its completion
+  logic synth_result_q;
+
+  always_ff @(posedge clk) begin
+    synth_result_q <= rst_n && trk_ing_result_valid && trk_ing_result.action == TRK_DO_SYNTH;
+  end
+
   always_comb begin
     if (rst_n) begin
       cover (trk_ing_result_valid && trk_ing_result.action == TRK_DO_LINK);
-      cover (trk_ing_result_valid && trk_ing_result.action == TRK_DO_SYNTH && trk_regs_err.valid);
+      cover (synth_result_q && trk_regs_err.valid);
       cover (trk_ctn_purge_done != '0);
       cover ((purging_q & (purging_q - 1'b1)) != '0 && trk_ctn_purge_done != '0);
       cover (trk_egr_cancel_valid);
