@@ -2377,7 +2377,9 @@ cut at 64- and 128-byte boundaries, later sub-requests often first, with 8-bit t
 pieces, error status on 8% of sub-requests, held completions of some reads dropped by the
 ingress model, and completions that no entry expects (free index,
 wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
-cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
+cycles and 6% of sub-requests are never answered until their read has timed out, half of them
+after their first piece. The logged header of every timeout is checked against the requester's read
+completion boundary (128 bytes for sources 0 and 2, 64 bytes for source 3). The ingress model
 returns held indices and credits after random delays, and counts the cells reserved, held and
 given back to the split-read pool, which must balance at the end. Its egress reserves nothing for a
 sub-request allocated while ``trk_egr_head_next`` is set, and such a sub-request must never have a
@@ -2404,6 +2406,9 @@ the reserves of the others, allocating back to back, and compares ``trk_egr_avai
 count of the entries held in every cycle.
 It then answers one read of a source at its reservation and one of the source in the shared pool,
 and checks ``trk_egr_avail`` one cycle after each result against its own count of the entries held.
+The status counts must read 256 active entries with the table full, and zero after each purge of the
+own port, after the drain and at the end. The checker compares them in every cycle with the entries
+of the cycle before.
 
 Local unit
 ----------
