@@ -2329,8 +2329,9 @@ split reads within ``trk_egr_avail``, any completion headers, any timing of the 
 reports the ingress owes (dropped or not), and overlapping purges of any ports. The age limit is 1
 and the timeout is any value from 4 to 15 cycles that stays constant, so a tick comes every one to
 three cycles. Purges of any set of ports may start in the same cycle or while others are open, and
-a port is purged again only after its purge has been answered. A held descriptor is reported again only after the tracker has linked or freed it,
-because the buffer does not give out a descriptor it still holds. The check covers the entry,
+a port is purged again only after its purge has been answered. A held descriptor is reported again
+only after the tracker has linked or freed it, because the buffer does not give out a descriptor it
+still holds. The check covers the entry,
 generation, reservation, chain, credit and job properties of the checker, written as immediate
 assertions in ``kntb_tracker_props``, in the tasks below.
 
@@ -2344,20 +2345,21 @@ assertions in ``kntb_tracker_props``, in the tasks below.
    * - ``entries4``
      - 4 entries, one reserved per peer, 4 descriptors
      - ``abc bmc3``
-     - bounded, depth 14, about 7 minutes
+     - bounded, depth 14, about 12 minutes
    * - ``entries2``
      - 2 entries, none reserved, 2 descriptors
      - ``abc bmc3``
-     - bounded, depth 17, about 4 minutes
+     - bounded, depth 17, about 15 minutes
    * - ``reach4``, ``reach2``
      - 4 and 2 entries, as above
      - ``smtbmc`` cover
-     - every cover point reached by step 12
+     - every cover point reached by step 13
 
-The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), the release of
-a quarantined entry by a late completion (step 8), the end of a quarantine and the reuse of that
-entry (step 9), a purge done (step 9), the release of a quarantined entry by the timeout sweep (step
-11), a splice of held completions (step 11) and a timeout error completion (step 12). Both bounded
+The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), a purge done
+(step 8), a purge done while another purge is open (step 8), the release of a quarantined entry by a
+late completion (step 9), the end of a quarantine and the reuse of that entry (step 11), the release
+of a quarantined entry by the timeout sweep (step 12), a splice of held completions (step 13) and a
+timeout error event in the cycle after its completion (step 13). Both bounded
 tasks therefore reach timeouts, quarantine and split chains from reset. The cover tasks run to depth
 18 and fail on any point not reached.
 
@@ -2366,9 +2368,10 @@ result within 15 minutes, also with byte counts below 16. k-induction (``smtbmc`
 in its induction step on the bound of the operation credits, because nothing ties the operations
 the harness owes to the state of the tracker. Closing it needs invariants over the job FIFO, the
 park lists, the engine state and the open chains. The 4-entry task did not finish depth 15 within
-10 minutes. The times are those of ``make formal`` with every proof running side by side, which
-took about 11 minutes in all. On a machine shared with other proof runs the 4-entry task took up to
-13 minutes, close to the 15-minute limit of the target.
+10 minutes. The times are those of the tasks run by hand with the cover tasks, unit synthesis and
+simulations on the same machine. Since purges of several ports may overlap, the 2-entry task took
+about 15 minutes in such a run, which is the limit of the ``formal`` target, where it took about 4
+minutes before with every proof side by side.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
