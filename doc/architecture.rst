@@ -2368,10 +2368,10 @@ result within 15 minutes, also with byte counts below 16. k-induction (``smtbmc`
 in its induction step on the bound of the operation credits, because nothing ties the operations
 the harness owes to the state of the tracker. Closing it needs invariants over the job FIFO, the
 park lists, the engine state and the open chains. The 4-entry task did not finish depth 15 within
-10 minutes. The times are those of the tasks run by hand with the cover tasks, unit synthesis and
-simulations on the same machine. Since purges of several ports may overlap, the 2-entry task took
-about 15 minutes in such a run, which is the limit of the ``formal`` target, where it took about 4
-minutes before with every proof side by side.
+10 minutes. The times are those of the tasks run by hand on an 8-core machine with a load average
+of about 60. Since purges of several ports may overlap, the 2-entry task took about 15 minutes in
+such a run, which is the limit of the ``formal`` target. Before that change it took about 4
+minutes in ``make formal`` on a lightly loaded machine.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
