@@ -2349,7 +2349,7 @@ assertions in ``kntb_tracker_props``, in the tasks below.
    * - ``entries2``
      - 2 entries, none reserved, 2 descriptors
      - ``abc bmc3``
-     - bounded, depth 17, about 15 minutes
+     - bounded, depth 17, about 3 minutes
    * - ``reach4``, ``reach2``
      - 4 and 2 entries, as above
      - ``smtbmc`` cover
@@ -2369,9 +2369,8 @@ in its induction step on the bound of the operation credits, because nothing tie
 the harness owes to the state of the tracker. Closing it needs invariants over the job FIFO, the
 park lists, the engine state and the open chains. The 4-entry task did not finish depth 15 within
 10 minutes. The times are those of the tasks run by hand on an 8-core machine with a load average
-of about 60. Since purges of several ports may overlap, the 2-entry task took about 15 minutes in
-such a run, which is the limit of the ``formal`` target. Before that change it took about 4
-minutes in ``make formal`` on a lightly loaded machine.
+of 40 to 60. Run beside the other tracker tasks, unit synthesis and simulations, the 2-entry task
+took about 15 minutes, the limit of the ``formal`` target.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
