@@ -1991,9 +1991,12 @@ it is queued toward the requester, held until the earlier part of its read has b
 dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
 fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a
 256 x 59 one-read one-write register file. The dynamic state of every entry is held in flops, so a
-completion lookup reads it without a RAM access and without a search. The lists of held
-completions are kept in ``kntb_tracker_park``, and a sequencer (the engine) links and frees held
-completions, ends reads and ages entries.
+completion lookup reads it without a RAM access and without a search. ``kntb_tracker`` holds the
+entry state, the static field RAM and the job FIFO. The free FIFO, the chains being issued and the
+reservation counts are in ``kntb_tracker_alloc``, the match and decision of a lookup in
+``kntb_tracker_lookup``, and the lists of held completions in ``kntb_tracker_park``. A sequencer
+(the engine, ``kntb_tracker_engine``) links and frees held completions, ends reads and ages
+entries.
 
 Entry state
 ~~~~~~~~~~~
@@ -2266,7 +2269,8 @@ sweep that visits one entry per cycle, in index order. The sweep advances the ag
 every active or quarantined entry, up to 3. An active head with bytes outstanding, nothing held
 and age 3 times out. An entry in quarantine with age 3 is released. A tick that comes during a
 sweep starts the next sweep as soon as it ends. Engine jobs take priority over the sweep, which
-resumes where it stopped. A read therefore times out between three and four ticks after its head
+resumes where it stopped, and the sweep waits a cycle at an entry whose lookup is accepted in that
+cycle. A read therefore times out between three and four ticks after its head
 was allocated, plus the sweep latency, so between 0.75 and about 1.0 times the programmed
 timeout. Only heads time out, because every later sub-request was allocated after the head.
 
@@ -2279,8 +2283,8 @@ with status CA, byte count ``remaining + bytes_after`` (the bytes not yet queued
 ``end_lower_addr`` minus that byte count (the end of the queued bytes), raises ``trk_regs_err``
 with ``ERR_TIMEOUT``, puts the head in quarantine and starts an end job at its successor.
 
-The error event carries a memory read header with the original requester ID, tag, attributes and
-traffic class, and the byte count and lower address of the error completion that the requester
+The error event follows the CA operation by one cycle. It carries a memory read header with the
+original requester ID, tag, attributes and traffic class, and the byte count and lower address of the error completion that the requester
 receives. The egress still holds the queued bytes after the requester's last read completion
 boundary R (64 or 128 bytes, from ``ctl_trk_rcb_128`` of the source) and sends them in that
 completion, so the logged lower address is the last multiple of R at or below the end of the
@@ -2370,16 +2374,50 @@ take. In the unit testbench, with lookups in every other cycle, overlapping purg
 Timing
 ~~~~~~
 
-Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 116,198 cells, 22,040 of them
-flops, and 17,720 um2. With ideal clocks and before repair the worst setup slack is -247.0 ps, on
-the path from the lookup's tag through the 256-way selection of the entry state and the lookup's
-decision to the job FIFO. The synthesis tool's estimate of the layout meets the 1,739 ps clock
-with 10 ps to spare. Lookup stage 1 reads, matches, decides and writes in one cycle, and every
-path that ends after its decision (job FIFO, entry writes, free FIFO, split-pool return) lies
-within about 100 ps of the worst, so the next step is to split that stage. In this run the
-allocation input has an input delay, so the path from the egress scheduler through the allocation
-is not seen. The allocation is registered to cut that path. The source counts take the release
-of an entry from a register, so the lookup's decision does not reach them.
+Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 119,227 cells, 22,482 of them
+flops, and 18,276 um2. With ideal clocks and before repair the worst setup slack is 46.2 ps, on the
+path from the sweep index through the sweep's decision to the free FIFO, and the synthesis tool's
+estimate of the layout meets the 1,739 ps clock with 9 ps to spare. Three changes keep the engine's
+entry register and the sweep off the longest paths:
+
+- The park keeps the list head of the engine's entry in flops, with the pop and append of the
+  cycle applied, so a pop writes the list heads from flops instead of through two chained 256-way
+  selections.
+- The sweep leaves an entry alone in a cycle that accepts a lookup of it, so the copy of the entry
+  taken for the lookup carries none of the sweep's writes, and a promotion moves the head of an
+  open chain by the index of the entry released with it rather than by the selected release.
+- The logged byte count and lower address of a timeout are computed in the cycle after the error
+  completion, from registered operands.
+
+.. list-table:: Unit synthesis before and after these changes
+   :header-rows: 1
+
+   * - Run
+     - Worst slack
+     - Total negative slack
+     - Worst endpoints
+   * - Before
+     - -111.4 ps
+     - -44,814 ps
+     - ``u_park.list_head_q`` from ``u_engine.engine_entry_q``
+   * - Park head in flops
+     - -138.0 ps
+     - not recorded
+     - ``status_l1`` and ``u_alloc.open_head_q`` from ``u_engine.sweep_index_q``
+   * - Sweep kept off the lookup copy
+     - -55.9 ps
+     - -337 ps
+     - ``u_engine.err_hdr_q`` and ``result_q`` from the static RAM
+   * - Log in a cycle of its own
+     - 46.2 ps
+     - 0 ps
+     - ``u_alloc.free_fifo_q`` from ``u_engine.sweep_index_q``
+
+The path from the static RAM through the two adds of the error completion's byte count and lower
+address to ``result_q`` was 11 ps short in the third run and is not among the reported paths in the
+last. The allocation input
+has an input delay, so the path from the egress scheduler through the allocation is not seen. The
+allocation is registered to cut that path.
 
 Verification
 ~~~~~~~~~~~~
@@ -2397,8 +2435,9 @@ split reads within ``trk_egr_avail``, any completion headers, any timing of the 
 reports the ingress owes (dropped or not), and overlapping purges of any ports. The age limit is 1
 and the timeout is any value from 4 to 15 cycles that stays constant, so a tick comes every one to
 three cycles. Purges of any set of ports may start in the same cycle or while others are open, and
-a port is purged again only after its purge has been answered. A held descriptor is reported again only after the tracker has linked or freed it,
-because the buffer does not give out a descriptor it still holds. The check covers the entry,
+a port is purged again only after its purge has been answered. A held descriptor is reported again
+only after the tracker has linked or freed it, because the buffer does not give out a descriptor it
+still holds. The check covers the entry,
 generation, reservation, chain, credit and job properties of the checker, written as immediate
 assertions in ``kntb_tracker_props``, in the tasks below.
 
@@ -2412,20 +2451,21 @@ assertions in ``kntb_tracker_props``, in the tasks below.
    * - ``entries4``
      - 4 entries, one reserved per peer, 4 descriptors
      - ``abc bmc3``
-     - bounded, depth 14, about 7 minutes
+     - bounded, depth 14, about 12 minutes
    * - ``entries2``
      - 2 entries, none reserved, 2 descriptors
      - ``abc bmc3``
-     - bounded, depth 17, about 4 minutes
+     - bounded, depth 17, about 3 minutes
    * - ``reach4``, ``reach2``
      - 4 and 2 entries, as above
      - ``smtbmc`` cover
-     - every cover point reached by step 12
+     - every cover point reached by step 13
 
-The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), the release of
-a quarantined entry by a late completion (step 8), the end of a quarantine and the reuse of that
-entry (step 9), a purge done (step 9), the release of a quarantined entry by the timeout sweep (step
-11), a splice of held completions (step 11) and a timeout error completion (step 12). Both bounded
+The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), a purge done
+(step 8), a purge done while another purge is open (step 8), the release of a quarantined entry by a
+late completion (step 9), the end of a quarantine and the reuse of that entry (step 11), the release
+of a quarantined entry by the timeout sweep (step 12), a splice of held completions (step 13) and a
+timeout error event in the cycle after its completion (step 13). Both bounded
 tasks therefore reach timeouts, quarantine and split chains from reset. The cover tasks run to depth
 18 and fail on any point not reached.
 
@@ -2434,9 +2474,9 @@ result within 15 minutes, also with byte counts below 16. k-induction (``smtbmc`
 in its induction step on the bound of the operation credits, because nothing ties the operations
 the harness owes to the state of the tracker. Closing it needs invariants over the job FIFO, the
 park lists, the engine state and the open chains. The 4-entry task did not finish depth 15 within
-10 minutes. The times are those of ``make formal`` with every proof running side by side, which
-took about 11 minutes in all. On a machine shared with other proof runs the 4-entry task took up to
-13 minutes, close to the 15-minute limit of the target.
+10 minutes. The times are those of the tasks run by hand on an 8-core machine with a load average
+of 40 to 60. Run beside the other tracker tasks, unit synthesis and simulations, the 2-entry task
+took about 15 minutes, the limit of the ``formal`` target.
 
 The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
 egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
@@ -2445,7 +2485,9 @@ cut at 64- and 128-byte boundaries, later sub-requests often first, with 8-bit t
 pieces, error status on 8% of sub-requests, held completions of some reads dropped by the
 ingress model, and completions that no entry expects (free index,
 wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
-cycles and 6% of sub-requests are never answered until their read has timed out. The ingress model
+cycles and 6% of sub-requests are never answered until their read has timed out, half of them
+after their first piece. The logged header of every timeout is checked against the requester's read
+completion boundary (128 bytes for sources 0 and 2, 64 bytes for source 3). The ingress model
 returns held indices and credits after random delays, and counts the cells reserved, held and
 given back to the split-read pool, which must balance at the end. Its egress reserves nothing for a
 sub-request allocated while ``trk_egr_head_next`` is set, and such a sub-request must never have a
@@ -2472,6 +2514,9 @@ the reserves of the others, allocating back to back, and compares ``trk_egr_avai
 count of the entries held in every cycle.
 It then answers one read of a source at its reservation and one of the source in the shared pool,
 and checks ``trk_egr_avail`` one cycle after each result against its own count of the entries held.
+The status counts must read 256 active entries with the table full, and zero after each purge of the
+own port, after the drain and at the end. The checker compares them in every cycle with the entries
+of the cycle before.
 
 Local unit
 ----------
