@@ -1316,21 +1316,48 @@ A completion that is a tail as a whole sends nothing, and its head is popped as 
 
 The next completion of the same read joins the tail. Its first piece holds the tail in its first
 ``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of
-the next cell. It carries the byte count and lower address of the tail, its poisoned bit is the OR of
-both. It reads the tail cells with keep (``keep_cells`` at least ``join_cells``) and frees the tail's
-descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). Holding the
-cells sent before the tail costs at most eight cells per held tail. This piece is cut as
-if the completion started at the tail, and where the tail takes two or three cells it ends at the
-last boundary that keeps the piece within eight cells. Its following pieces are cut as above. A tail
-is at most R − 4 bytes, so the joined piece always holds the whole tail and reaches the boundary
-after it.
+the next cell. It carries the byte count and lower address of the tail, and its poisoned bit is the
+OR of both. It reads the tail cells with keep (``keep_cells`` at least ``join_cells``) and frees the
+tail's descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). This
+piece is cut as if the completion started at the tail, and where the tail takes two or three cells
+it ends at the last boundary that keeps the piece within eight cells. Its following pieces are cut as
+above. A tail is at most R − 4 bytes, so the joined piece always holds the whole tail and reaches the
+boundary after it.
 
-Completions of different reads of one source interleave in its completion queue, so each completion
-piece register has a store of eight tail slots, searched by the requester ID and tag the tracker
-restored. A read holds at most one tail, because its next completion takes it. A slot is 110 flops,
-so the three stores of an egress hold 2,640. The fields kept are these:
+Tail store
+^^^^^^^^^^
 
-.. table:: Tail slot
+Each completion piece register (one per peer source) has a tail store with one slot for every entry
+of the tracker of that source, 256 in all. The ingress writes the tracker entry that its completion
+lookup matched into ``trk_entry`` of the completion descriptor, and also into the descriptor of
+every error completion the tracker queues. The store is read by that entry alone and never searched.
+
+A read holds at most one tail, and holds it under the entry of the sub-request whose completions are
+being queued. Completions of a later sub-request are parked until every sub-request before it has
+finished, and every sub-request but the last ends on a multiple of the Max Read Request Size, which
+is a multiple of R. A tail and the completion that joins it therefore carry the same entry. That
+entry stays allocated while the tail is held, because the completion that left the tail was not the
+last of its read. Every read that can leave a tail thus has its own slot, and the store cannot
+overflow, whatever number of reads a completer keeps partly answered.
+
+The tracker must give an error completion the entry of the oldest unfinished sub-request of its read,
+or of the last sub-request when none is in flight. As a guard, a slot hits only when its tag equals
+the tag of the head.
+
+.. table:: Tail store of one completion piece register
+
+   ============================== ============= ============================================
+   Part                           Size          Storage
+   ============================== ============= ============================================
+   valid, orphan                  2 × 256 bits  flops
+   tag                            10 × 256 bits flops
+   descriptor index               8 × 256 bits  flops
+   tail fields, own limits        109 × 256     RAM wrapper (``kntb_ram_1r1w``), one read
+                                  bits          and one write port, read data one cycle
+                                                after the read
+   ============================== ============= ============================================
+
+.. table:: Tail fields
 
    ================================ ==============================================================
    Field                            Value
@@ -1347,31 +1374,97 @@ so the three stores of an egress hold 2,640. The fields kept are these:
                                     last boundary within own_limit
    ================================ ==============================================================
 
-A completion head is held for one cycle when it is cut, when it may leave a tail, or when its source
-holds any tail. In that cycle every slot is compared with the head, and the first piece is worked out
-again from registers without a join. On a hit the head is held for one more cycle, in which the first
-piece is worked out with the tail in front. ``own_limit`` and ``own_first`` are computed when the
-tail is written, so the join cycle has one compare and one add. A head that cannot leave a tail and
-finds the store empty is offered in the cycle after it becomes the head, as before.
+A completion head is held when it is cut, when it may leave a tail, or when its store holds any tail.
+In the first held cycle (the check) the valid, orphan and tag flops of the head's entry are read and
+the RAM read is issued at that entry. The first piece is worked out from registers without a join in
+the same cycle. On a hit the head is held for one more cycle (the join), in which the first piece is
+worked out from the RAM output with the tail in front. ``own_limit`` and ``own_first`` are computed
+when the tail is written, so the join cycle has one compare and one add. A head that cannot leave a
+tail while its store is empty is offered in the cycle after it becomes the head.
 
-Only the head that leaves a tail takes a slot, and only a later completion of the same source frees
-one, so a completion that waited for a slot behind a full store would wait forever. When all eight
-slots are held, a completion that would leave a new tail is sent whole instead, and its last piece
-ends off the boundary. That needs a completer that keeps more than eight reads of one requester
-partly answered at the same time.
+A tail is written at the grant of the last piece of the completion that leaves it, or in the cycle
+after the check for a completion that is a tail as a whole. Neither falls in a check cycle, so a word
+is never read and written in the same cycle. The slot of a joined tail is cleared at the grant of the
+joined piece. When that piece is also the last one and leaves a new tail, the write wins.
+
+The data registers of the hold stages and the piece counters (``next_start_q``, ``total_q``) are
+written in every check and join cycle, whether or not a new head loads in that cycle. A head that is
+not held is sent in one piece, so the counters are not loaded with the head. The grant therefore
+reaches only the piece register with its credit need and cost, and the enable of ``next_start_q``
+on an advance, and in both it selects between values already held in flops.
+
+.. table:: Egress unit synthesis, worst setup slack before repair
+
+   ==================================== ============ =============================================
+   Design                               Worst slack  Worst endpoints
+   ==================================== ============ =============================================
+   eight searched slots                 −169.6 ps    ``piece_q`` (−169.6), ``next_start_q``
+                                                     (−166.3), ``pend_tail_q`` (−134.2),
+                                                     ``join_tail_q`` (−118.0), ``total_q``
+                                                     (−112.6), ``join_own_dws_q`` (−94.7)
+   ==================================== ============ =============================================
+
+Error completions
+^^^^^^^^^^^^^^^^^
 
 An error completion (no data) of a read with a held tail takes the tail's byte count and lower
 address, so it covers every byte not yet sent, and frees the tail's descriptor with its cells unsent.
+The store keeps exactly the bytes after the last boundary R of the data queued toward the requester,
+so this header is the one that the tracker logs for a timeout.
+
+Marked completions
+^^^^^^^^^^^^^^^^^^
+
+The egress marks a completion that was stamped behind a posted write purged by a peer's containment
+and converts it to an abort or drops it. Two inputs tell the piece register about it.
+
+.. table:: Mark inputs of a completion piece register
+
+   ======================== =====================================================================
+   Signal                   Meaning
+   ======================== =====================================================================
+   ``sched_reseg_marked``   The head is marked. Valid from the second cycle after the head loads.
+   ``sched_reseg_drop``     The head leaves without its last piece being granted, in the cycle
+                            it is popped (a dropped head, or a converted one after its abort).
+   ======================== =====================================================================
+
+A marked completion that is a tail as a whole is not taken into the store. It is worked out again
+without a tail and left to the egress. A marked head that leaves a tail writes nothing, because none
+of its pieces is granted as data. A marked head that joins a tail is converted or dropped together
+with it. The abort carries the byte count and lower address of the joined piece, which are those of
+the tail, and the tail becomes an orphan when the head leaves. An orphan is freed with its cells on
+``reseg_tail_free_valid`` ahead of any other tail, in a cycle in which neither the data side nor the
+purge frees a descriptor to that source. A head whose entry holds an orphan waits in the check stage
+until the orphan is freed. A head that loads after a joined head without a grant also makes the tail
+an orphan, so the store stays consistent while the drop input is tied low.
+
+Purge
+^^^^^
+
+While a purge of this port drops the completion heads of a source, its held tails are freed too,
+with their cells, one per cycle, in cycles in which neither the data side nor the purge frees a
+descriptor to that source. The purge answers done only after the store is empty. Other purges leave
+the store alone, because the completions that join the tails are kept.
+
+Cells held by tails
+^^^^^^^^^^^^^^^^^^^
+
+A held tail keeps every cell of its completion, at most eight, until it is joined or freed. These
+cells stay charged to the completion class of the source buffer, and the completion that frees them
+can only arrive while that class has room for it. Held tails must therefore leave room for one more
+completion of eight cells. With the default reserves and no split-read pool that holds up to 55 tails
+of eight cells in one buffer, against up to 192 reads of one source in a tracker. A completer that
+keeps more reads partly answered with long completions can use up the completion room of its
+buffer, and its completions then stop. This is listed as a known issue. Keeping only the cells of the
+tail itself needs the buffer to free the cells of an unsent tail alone.
+
+Illegal completers
+^^^^^^^^^^^^^^^^^^
 
 A completer that breaks its own boundary can end two completions of one read inside the same block.
-The second one then keeps no tail, because a piece joins only one tail descriptor, and its joined
-piece ends off the boundary.
-
-While a purge of this port drops the completion heads of a source, its held tails are freed too, with
-their cells, one per cycle, in cycles in which neither the data side nor the purge frees a descriptor
-to that source.
-The purge answers done only after the store is empty. Other purges leave the store alone, because the
-completions that join the tails are kept.
+The second one joins the tail and keeps no tail of its own, because a piece joins only one tail
+descriptor. Its joined piece ends off the boundary R. Later completions of the read find no tail and
+are cut as usual, and the byte count and lower address of every piece stay right.
 
 Issue
 ~~~~~

@@ -275,8 +275,7 @@ and the status, poisoned bit and payload host d sent. Their byte count and lower
 original read, counted over all its sub-requests. A completion larger than host s's Max Payload Size is split so
 that every piece but the last of the read ends on host s's read completion boundary, and a completion tail that
 ends off that boundary is joined to the next completion of the same read. A piece other than the last ends off the
-boundary in two cases only: when eight tails of reads from the same completer toward host s are already held, and
-when host d ends two completions of one read inside the same boundary block.
+boundary only when host d ends two completions of one read inside the same boundary block.
 Completions of one read leave in address order. An error status or a timeout on any sub-request ends the read with
 exactly one completion with that error status (CA for a timeout), covering every byte not yet sent, and nothing of
 that read follows it. Data of earlier sub-requests still leaves ahead of that completion, also when it arrives after
