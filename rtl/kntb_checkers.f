@@ -14,6 +14,7 @@ rtl/kntb_regs_doorbell_checker.sv
 rtl/kntb_regs_msix_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_reseg_piece_checker.sv
+rtl/kntb_reseg_cpl_checker.sv
 rtl/kntb_sched_checker.sv
 rtl/kntb_sched_stall_checker.sv
 rtl/kntb_stats_checker.sv

@@ -212,6 +212,7 @@ package kntb_pkg;
     logic order_free;
     kntb_seq_t stamp;
     kntb_local_kind_e local_kind;
+    logic [TRK_W-1:0] trk_entry;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
   } kntb_desc_t;
 

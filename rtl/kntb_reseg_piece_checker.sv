@@ -19,34 +19,35 @@ module kntb_reseg_piece_checker
   input logic reseg_tail_held
 );
 
-  localparam int unsigned HELD_W = TAIL_SLOT_W + 2;
+  localparam int unsigned HELD_W = TRK_W + 2;
 
   logic tail_stored;
   logic tail_joined;
-  logic tail_flushed;
+  logic tail_freed;
   logic [HELD_W-1:0] held_q;
 
   // tails in the store, counted from the pieces that leave and join them
   assign tail_stored = !sched_reseg_flush && ((sched_reseg_grant && reseg_piece.last &&
       reseg_piece.desc_keep) || reseg_pop);
   assign tail_joined = sched_reseg_grant && reseg_piece.join_free;
-  assign tail_flushed = reseg_tail_free_valid && sched_reseg_tail_taken;
+  assign tail_freed = reseg_tail_free_valid && sched_reseg_tail_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
     end else begin
-      held_q <= held_q + HELD_W'(tail_stored) - HELD_W'(tail_joined) - HELD_W'(tail_flushed);
+      held_q <= held_q + HELD_W'(tail_stored) - HELD_W'(tail_joined) - HELD_W'(tail_freed);
     end
   end
 
   a_held_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_q <= HELD_W'(TAIL_SLOTS) && (reseg_tail_held == (held_q != '0)));
+      held_q <= HELD_W'(TRK_ENTRIES) && (reseg_tail_held == (held_q != '0)));
 
+  // orphans of other entries may be freed beside a join or a store, but no flush
   a_one_tail_change :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(tail_joined && tail_flushed) && !(tail_stored && tail_flushed));
+      sched_reseg_flush |-> !(tail_joined && tail_freed) && !tail_stored);
 
   a_grant_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,9 +61,9 @@ module kntb_reseg_piece_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       reseg_pop |-> reseg_hold && !sched_reseg_grant && (CLASS == CLS_CPL));
 
-  a_tail_free_flush :
+  a_tail_free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reseg_tail_free_valid |-> sched_reseg_flush && reseg_tail_held);
+      reseg_tail_free_valid |-> reseg_tail_held);
 
   // a joined tail sits in its leading cells, and the piece keeps to eight cells
   a_join_shape :

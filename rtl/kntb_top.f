@@ -36,6 +36,8 @@ rtl/kntb_egress_prefetch.sv
 rtl/kntb_order.sv
 rtl/kntb_sched.sv
 rtl/kntb_sched_stall.sv
+rtl/kntb_reseg_tail.sv
+rtl/kntb_reseg_cpl.sv
 rtl/kntb_reseg_piece.sv
 rtl/kntb_reseg_issue.sv
 rtl/kntb_egress_xmit_reader.sv

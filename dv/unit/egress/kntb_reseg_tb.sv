@@ -7,6 +7,7 @@ module kntb_reseg_tb;
 
   localparam int unsigned HEADS = 4000;
   localparam int unsigned JOIN_ROUNDS = 600;
+  localparam int unsigned OLD_TAIL_SLOTS = 8;
 
   logic clk;
   logic rst_n;
@@ -28,6 +29,8 @@ module kntb_reseg_tb;
   logic [NUM_CLASSES-1:0] tail_free_valid;
   kntb_desc_idx_t [NUM_CLASSES-1:0] tail_free_idx;
   logic [NUM_CLASSES-1:0] tail_held;
+  logic [NUM_CLASSES-1:0] marked;
+  logic [NUM_CLASSES-1:0] drop;
 
   for (genvar cls = int'(CLS_NP); cls <= int'(CLS_CPL); cls++) begin : g_piece
     kntb_reseg_piece #(
@@ -44,6 +47,8 @@ module kntb_reseg_tb;
       .sched_reseg_grant    (grant[cls]),
       .sched_reseg_flush    (flush[cls]),
       .sched_reseg_tail_taken(tail_taken[cls]),
+      .sched_reseg_marked   (marked[cls]),
+      .sched_reseg_drop     (drop[cls]),
       .reseg_piece          (piece[cls]),
       .reseg_data_need      (data_need[cls]),
       .reseg_cost           (cost[cls]),
@@ -83,8 +88,10 @@ module kntb_reseg_tb;
   int split_reads;
   int split_completions;
 
+  string round_name;
+
   task automatic fail(input string message);
-    $error("%s", message);
+    $error("%s%s", round_name, message);
     $display("TEST FAILED");
     $fatal(1);
   endtask
@@ -330,7 +337,9 @@ module kntb_reseg_tb;
   typedef struct {
     int read;
     int serial;
+    int idx;
     logic error;
+    logic marked;
     int addr;
     int dws;
     int cells;
@@ -340,6 +349,9 @@ module kntb_reseg_tb;
   typedef struct {
     int requester_id;
     int tag;
+    int entry;
+    int queued;
+    int mark_from;
     int start;
     int bytes;
     int answered;
@@ -357,11 +369,17 @@ module kntb_reseg_tb;
   logic join_freed[int];
   int join_next_serial;
   int join_next_cell;
+  int join_next_desc;
   int joined_pieces;
   int dropped_tails;
   int absorbed_heads;
   int flushed_tails;
   int join_cpl_count;
+  int orphan_tails;
+  int marked_heads;
+  int held_most;
+  int late_loads;
+  logic orphan_expected[int];
 
   function automatic int align_down(input int position, input int size);
     return (position / size) * size;
@@ -370,7 +388,7 @@ module kntb_reseg_tb;
   // completions the completer sends for one read, as a host would cut them
   function automatic void completer_cut(input int read, input int completer_mps,
                                         input int completer_rcb, input logic with_error,
-                                        ref tb_cpl_t cpls[$]);
+                                        input int first_end, ref tb_cpl_t cpls[$]);
     int current;
     int stop;
     int dw_stop;
@@ -392,10 +410,14 @@ module kntb_reseg_tb;
       cpl.desc = '0;
       cpl.desc.requester_id = ID_W'(join_reads[read].requester_id);
       cpl.desc.tag = TAG_W'(join_reads[read].tag);
+      cpl.desc.trk_entry = TRK_W'(join_reads[read].entry);
+      cpl.marked = join_reads[read].mark_from >= 0 && cpls.size() >= join_reads[read].mark_from;
       cpl.desc.byte_count = BC_W'(stop - current);
       cpl.desc.lower_addr = LA_W'(current % 128);
       cpl.desc.poisoned = ($urandom_range(0, 15) == 0);
       if (error_after == 0) begin
+        // an abort that is the first marked completion of its read leaves unchanged
+        if (cpls.size() == join_reads[read].mark_from) cpl.marked = 1'b0;
         cpl.error = 1'b1;
         cpl.desc.tlp_type = TLP_CPL;
         cpl.desc.cpl_status = CPL_CA;
@@ -408,7 +430,9 @@ module kntb_reseg_tb;
       first_boundary = align_down(current, completer_rcb) + completer_rcb;
       last_boundary = align_down(piece_start + completer_mps, completer_rcb);
       if (last_boundary >= stop) last_boundary = align_down(stop - 1, completer_rcb);
-      if (first_boundary > last_boundary ||
+      if (cpls.size() == 0 && first_end > current && first_end < stop) begin
+        piece_end = first_end;
+      end else if (first_boundary > last_boundary ||
           (dw_stop - piece_start <= completer_mps && $urandom_range(0, 1) == 0)) begin
         piece_end = dw_stop;
       end else begin
@@ -429,13 +453,29 @@ module kntb_reseg_tb;
   function automatic void enqueue_cpl(ref tb_cpl_t cpl);
     cpl.serial = join_next_serial++;
     cpl.cells = (cpl.dws + 15) / 16;
+    join_freed[cpl.serial] = 1'b0;
     for (int c = 0; c < cpl.cells; c++) begin
+      // cells of descriptors not yet freed stay taken
+      for (int tries = 0; tries < NUM_CELLS; tries++) begin
+        if (!join_cell_serial.exists(join_next_cell) ||
+            join_freed[join_cell_serial[join_next_cell]])
+          break;
+        join_next_cell = (join_next_cell + 1) % NUM_CELLS;
+      end
       cpl.desc.cells[c] = CELL_W'(join_next_cell);
       join_cell_serial[join_next_cell] = cpl.serial;
       join_cell_index[join_next_cell] = c;
       join_next_cell = (join_next_cell + 1) % NUM_CELLS;
     end
-    join_desc_serial[cpl.serial % NUM_DESCS] = cpl.serial;
+    // descriptors not yet freed stay taken
+    for (int tries = 0; tries < NUM_DESCS; tries++) begin
+      if (!join_desc_serial.exists(join_next_desc) || join_freed[join_desc_serial[join_next_desc]])
+        break;
+      join_next_desc = (join_next_desc + 1) % NUM_DESCS;
+    end
+    cpl.idx = join_next_desc;
+    join_next_desc = (join_next_desc + 1) % NUM_DESCS;
+    join_desc_serial[cpl.idx] = cpl.serial;
     join_dw_sent[cpl.serial] = 0;
     join_freed[cpl.serial] = 1'b0;
     join_cpls[cpl.serial] = cpl;
@@ -553,10 +593,72 @@ module kntb_reseg_tb;
     checked_pieces++;
   endtask
 
-  // one round: up to eight reads of one source, their completions interleaved
-  task automatic run_join_round(input logic with_flush);
+  // a tail freed on the free port, orphaned by a mark or left at a flush
+  task automatic take_tail_free(input logic flushing);
+    int serial;
+    if (!join_desc_serial.exists(int'(tail_free_idx[CLS_CPL])))
+      fail("tail free of an unknown index");
+    serial = join_desc_serial[int'(tail_free_idx[CLS_CPL])];
+    if (join_freed[serial]) fail($sformatf("tail free of descriptor %0d twice", serial));
+    if (join_dw_sent[serial] == join_cpls[serial].dws)
+      fail("tail free of a descriptor with no tail");
+    if (orphan_expected.exists(serial)) begin
+      orphan_expected.delete(serial);
+      orphan_tails++;
+    end else if (flushing) begin
+      flushed_tails++;
+    end else begin
+      fail($sformatf("tail of descriptor %0d freed outside a flush and without a mark", serial));
+    end
+    join_freed[serial] = 1'b1;
+    tail_taken[CLS_CPL] <= 1'b1;
+  endtask
+
+  // reads with a tail held, from the completions that have left the piece register
+  function automatic int held_tails();
+    int count;
+    count = 0;
+    foreach (join_reads[r])
+    if (!join_reads[r].done && join_reads[r].queued > join_reads[r].answered) count++;
+    return count;
+  endfunction
+
+  // A marked head is taken by the egress once it is offered: the piece
+  // register only sees it leave without a grant. Its read is answered by the
+  // abort, and a tail it joined must come back on the free port.
+  task automatic take_marked(input kntb_reseg_piece_t got, input int serial);
+    tb_cpl_t head;
+    int read;
+    int remaining;
+    int next_byte;
+    head = join_cpls[serial];
+    read = head.read;
+    if (!join_reads[read].done) begin
+      remaining = join_reads[read].bytes - join_reads[read].answered;
+      next_byte = join_reads[read].start + join_reads[read].answered;
+      if (int'(got.byte_count) != remaining || int'(got.lower_addr) != next_byte % 128)
+        fail($sformatf("marked completion %0d of read %0d: bc %0d la %h, want %0d %h", serial, read,
+                       got.byte_count, got.lower_addr, remaining, next_byte % 128));
+    end
+    if (got.join_free) begin
+      int tail;
+      if (!join_desc_serial.exists(int'(got.join_desc_idx))) fail("marked join of an unknown index");
+      tail = join_desc_serial[int'(got.join_desc_idx)];
+      if (join_cpls[tail].read != read) fail("marked completion joins the tail of another read");
+      orphan_expected[tail] = 1'b1;
+    end
+    join_freed[serial] = 1'b1;
+    join_reads[read].done = 1'b1;
+    marked_heads++;
+  endtask
+
+  // One round: reads of one source, their completions interleaved. A crowd
+  // round sends more reads of one requester than the old store had slots, all
+  // with tails, and a mark round marks the completions of some reads.
+  task automatic run_join_round(input logic with_flush, input logic crowd, input logic with_marks);
     tb_cpl_t queue[$];
     tb_cpl_t per_read[$][$];
+    int entries[$];
     int mps;
     int rcb;
     int completer_rcb;
@@ -564,16 +666,23 @@ module kntb_reseg_tb;
     int reads;
     int head_serial;
     logic head_active;
+    int mark_delay;
     int cycles;
     int stop_after;
 
+    round_name = $sformatf("%s%s%sround: ", with_flush ? "flush " : "", crowd ? "crowd " : "",
+                           with_marks ? "mark " : "");
     max_payload = 3'($urandom_range(0, 2));
-    rcb_128 = ($urandom_range(0, 3) != 0);
+    rcb_128 = crowd || ($urandom_range(0, 3) != 0);
     mps = 128 << int'(max_payload);
     rcb = rcb_128 ? 128 : 64;
-    completer_rcb = ($urandom_range(0, 3) != 0) ? 64 : 128;
+    completer_rcb = (crowd || $urandom_range(0, 3) != 0) ? 64 : 128;
     completer_mps = 128 << $urandom_range(0, 2);
-    reads = $urandom_range(1, TAIL_SLOTS);
+    reads = crowd ? $urandom_range(OLD_TAIL_SLOTS + 4, 48) : $urandom_range(1, OLD_TAIL_SLOTS);
+
+    // every read has its own tracker entry
+    for (int e = 0; e < TRK_ENTRIES; e++) entries.push_back(e);
+    entries.shuffle();
 
     // reads and their completions, interleaved in read order
     join_reads.delete();
@@ -583,15 +692,28 @@ module kntb_reseg_tb;
       tb_cpl_t cpls[$];
       // requester id and tag pairs are unique among the reads of a round
       read = '{default: 0};
-      read.requester_id = r % 4;
+      read.requester_id = crowd ? 7 : r % 4;
       read.tag = r * 131 % 1024;
+      read.entry = entries[r];
+      read.mark_from = (with_marks && $urandom_range(0, 2) == 0) ? $urandom_range(0, 3) : -1;
       read.start = $urandom_range(0, 4095);
       read.bytes = $urandom_range(1, (4096 - read.start) < 2048 ? 4096 - read.start : 2048);
+      if (crowd) begin
+        // the first completion of a crowd read ends on a 64-byte boundary that is not on 128
+        read.start = $urandom_range(0, 1) * 2048 + 128 * $urandom_range(0, 7) +
+            4 * $urandom_range(0, 15);
+        read.bytes = $urandom_range(600, 4096 - read.start < 1900 ? 4096 - read.start : 1900);
+      end
       join_reads.push_back(read);
-      completer_cut(r, completer_mps, completer_rcb, $urandom_range(0, 9) == 0, cpls);
+      completer_cut(r, completer_mps, completer_rcb, !crowd && $urandom_range(0, 9) == 0,
+                    crowd ? (read.start / 128) * 128 + 64 + 128 * $urandom_range(0, 3) : 0, cpls);
       per_read.push_back(cpls);
     end
     queue.delete();
+    if (crowd) begin
+      // the first completion of every read first, then the rest interleaved
+      for (int r = 0; r < reads; r++) queue.push_back(per_read[r].pop_front());
+    end
     forever begin
       int open[$];
       int pick;
@@ -607,34 +729,62 @@ module kntb_reseg_tb;
 
     head_active = 1'b0;
     head_serial = -1;
+    mark_delay = 0;
     cycles = 0;
     while (head_active || queue.size() != 0) begin
       @(negedge clk);
       load[CLS_CPL] <= 1'b0;
       grant[CLS_CPL] <= 1'b0;
       advance[CLS_CPL] <= 1'b0;
+      drop[CLS_CPL] <= 1'b0;
+      tail_taken[CLS_CPL] <= 1'b0;
       if (++cycles > 100000) fail("join round does not finish");
+      if (tail_free_valid[CLS_CPL] && $urandom_range(0, 1) == 0) take_tail_free(1'b0);
+
+      // the mark is set a cycle before the piece register needs it, so that the
+      // pop seen at the next negedge is already settled
+      if (mark_delay != 0 && --mark_delay == 0) marked[CLS_CPL] <= join_cpls[head_serial].marked;
+
       if (head_active) begin
         if (pop[CLS_CPL]) begin
+          int read;
           if (hold[CLS_CPL] == 1'b0) fail("head popped while offered");
+          if (marked[CLS_CPL]) fail("marked head taken into the tail store");
+          read = join_cpls[head_serial].read;
+          join_reads[read].queued = join_cpls[head_serial].addr + join_cpls[head_serial].dws * 4 -
+              join_reads[read].start;
           absorbed_heads++;
+          head_active = 1'b0;
+        end else if (!hold[CLS_CPL] && mark_delay == 0 && join_cpls[head_serial].marked) begin
+          take_marked(piece[CLS_CPL], head_serial);
+          drop[CLS_CPL] <= 1'b1;
           head_active = 1'b0;
         end else if (!hold[CLS_CPL] && $urandom_range(0, 2) != 0) begin
           kntb_reseg_piece_t got;
+          int read;
           got = piece[CLS_CPL];
+          read = join_cpls[head_serial].read;
           check_join_piece(got, head_serial, mps, rcb);
           grant[CLS_CPL] <= 1'b1;
           advance[CLS_CPL] <= !got.last;
-          if (got.last) head_active = 1'b0;
+          if (got.last) begin
+            head_active = 1'b0;
+            if (!join_cpls[head_serial].error)
+              join_reads[read].queued = join_cpls[head_serial].addr +
+                  join_cpls[head_serial].dws * 4 - join_reads[read].start;
+          end
         end
       end
+      if (held_tails() > held_most) held_most = held_tails();
       if (!head_active && queue.size() != 0 && $urandom_range(0, 3) != 0) begin
         tb_cpl_t cpl;
         cpl = queue.pop_front();
         enqueue_cpl(cpl);
         head_serial = cpl.serial;
-        head[CLS_CPL] <= head_info(DESC_W'(cpl.serial % NUM_DESCS), cpl.desc, max_payload, 1'b0);
+        head[CLS_CPL] <= head_info(DESC_W'(cpl.idx), cpl.desc, max_payload, 1'b0);
         load[CLS_CPL] <= 1'b1;
+        marked[CLS_CPL] <= 1'b0;
+        mark_delay = 1;
         head_active = 1'b1;
         join_cpl_count++;
       end
@@ -643,28 +793,47 @@ module kntb_reseg_tb;
     load[CLS_CPL] <= 1'b0;
     grant[CLS_CPL] <= 1'b0;
     advance[CLS_CPL] <= 1'b0;
+    drop[CLS_CPL] <= 1'b0;
+    marked[CLS_CPL] <= 1'b0;
+    tail_taken[CLS_CPL] <= 1'b0;
     repeat (2) @(negedge clk);
 
-    // a flush frees every held tail once, one per cycle
+    // A flush frees every held tail once, one per cycle. It comes with a
+    // head that is dropped while it is held and a head that loads in that
+    // cycle, as a purge pops them.
     if (with_flush) begin
+      tb_cpl_t spare;
       flush[CLS_CPL] <= 1'b1;
+      if (join_reads.size() != 0) begin
+        spare = '{default: 0};
+        spare.read = 0;
+        spare.dws = 20;
+        spare.addr = 0;
+        spare.desc.tlp_type = TLP_CPLD;
+        spare.desc.length = LEN_W'(20);
+        spare.desc.byte_count = BC_W'(4000);
+        spare.desc.lower_addr = LA_W'(4);
+        spare.desc.trk_entry = TRK_W'(join_reads[0].entry);
+        for (int n = 0; n < 2; n++) begin
+          enqueue_cpl(spare);
+          head[CLS_CPL] <= head_info(DESC_W'(spare.idx), spare.desc, max_payload,
+                                     1'b0);
+          load[CLS_CPL] <= 1'b1;
+          @(negedge clk);
+          if (!hold[CLS_CPL])
+            fail($sformatf("head not held after its load (tail held %0d, entry %0d)",
+                           tail_held[CLS_CPL], spare.desc.trk_entry));
+          join_freed[spare.serial] = 1'b1;
+          late_loads++;
+        end
+        load[CLS_CPL] <= 1'b0;
+      end
       cycles = 0;
       while (tail_held[CLS_CPL]) begin
         @(negedge clk);
         tail_taken[CLS_CPL] <= 1'b0;
-        if (++cycles > 1000) fail("flush does not finish");
-        if (tail_free_valid[CLS_CPL] && $urandom_range(0, 1) == 0) begin
-          int serial;
-          if (!join_desc_serial.exists(int'(tail_free_idx[CLS_CPL])))
-            fail("flush frees an unknown index");
-          serial = join_desc_serial[int'(tail_free_idx[CLS_CPL])];
-          if (join_freed[serial]) fail($sformatf("flush frees descriptor %0d twice", serial));
-          if (join_dw_sent[serial] == join_cpls[serial].dws)
-            fail("flush frees a descriptor with no tail");
-          join_freed[serial] = 1'b1;
-          tail_taken[CLS_CPL] <= 1'b1;
-          flushed_tails++;
-        end
+        if (++cycles > 2000) fail("flush does not finish");
+        if (tail_free_valid[CLS_CPL] && $urandom_range(0, 1) == 0) take_tail_free(1'b1);
       end
       @(negedge clk);
       tail_taken[CLS_CPL] <= 1'b0;
@@ -672,8 +841,19 @@ module kntb_reseg_tb;
       @(negedge clk);
     end
 
+    // orphans of marked heads leave on the free port
+    cycles = 0;
+    while (tail_held[CLS_CPL]) begin
+      @(negedge clk);
+      tail_taken[CLS_CPL] <= 1'b0;
+      if (++cycles > 2000) fail("tail held after every read finished");
+      if (tail_free_valid[CLS_CPL] && $urandom_range(0, 1) == 0) take_tail_free(1'b0);
+    end
+    @(negedge clk);
+    tail_taken[CLS_CPL] <= 1'b0;
+
     // every read answered, every descriptor freed once, nothing held
-    if (tail_held[CLS_CPL]) fail("tail held after every read finished");
+    if (orphan_expected.size() != 0) fail("tail of a marked head never freed");
     foreach (join_freed[serial])
     if (!join_freed[serial]) fail($sformatf("descriptor %0d never freed", serial));
     if (!with_flush)
@@ -690,6 +870,7 @@ module kntb_reseg_tb;
   endtask
 
   initial begin
+    round_name = "";
     checked_subs = 0;
     checked_pieces = 0;
     shifted_pieces = 0;
@@ -707,11 +888,18 @@ module kntb_reseg_tb;
     head = '0;
     join_next_serial = 0;
     join_next_cell = 0;
+    join_next_desc = 0;
     joined_pieces = 0;
     dropped_tails = 0;
     absorbed_heads = 0;
     flushed_tails = 0;
     join_cpl_count = 0;
+    orphan_tails = 0;
+    marked_heads = 0;
+    held_most = 0;
+    late_loads = 0;
+    marked = '0;
+    drop = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     // random reads, and every completion start, length, payload size and
@@ -731,13 +919,19 @@ module kntb_reseg_tb;
       fail("too few cut heads");
 
     // joins of interleaved reads, some rounds ending in a flush
-    for (int round = 0; round < JOIN_ROUNDS; round++) run_join_round($urandom_range(0, 4) == 0);
+    for (int round = 0; round < JOIN_ROUNDS; round++)
+    run_join_round($urandom_range(0, 4) == 0, round % 5 == 1, round % 5 == 2);
     $display("join rounds %0d: completions %0d, joined pieces %0d, tails dropped at an error %0d",
              JOIN_ROUNDS, join_cpl_count, joined_pieces, dropped_tails);
     $display("heads kept whole as a tail %0d, tails flushed %0d", absorbed_heads, flushed_tails);
+    $display("most tails held at once %0d, marked heads %0d, tails freed behind a mark %0d",
+             held_most, marked_heads, orphan_tails);
+    $display("heads loaded while a dropped head was held %0d", late_loads);
     if (joined_pieces < JOIN_ROUNDS || dropped_tails == 0 || absorbed_heads == 0 ||
         flushed_tails == 0)
       fail("too few joins");
+    if (held_most <= OLD_TAIL_SLOTS || marked_heads == 0 || orphan_tails == 0 || late_loads == 0)
+      fail("too few held tails, marks or late loads");
     $display("TEST PASSED");
     $finish;
   end

@@ -6,9 +6,12 @@ rtl/kntb_ram_macro_pkg.sv
 rtl/kntb_ram_1r1w.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
 rtl/kntb_order.sv
 rtl/kntb_egress_prefetch.sv
 rtl/kntb_egress_prefetch_internal.sv
+rtl/kntb_reseg_tail.sv
+rtl/kntb_reseg_cpl.sv
 rtl/kntb_reseg_piece.sv
 rtl/kntb_reseg_issue.sv
 rtl/kntb_sched.sv
@@ -22,6 +25,7 @@ rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_reseg_piece_checker.sv
+rtl/kntb_reseg_cpl_checker.sv
 rtl/kntb_sched_checker.sv
 rtl/kntb_sched_stall_checker.sv
 rtl/kntb_egress_xmit_checker.sv

@@ -1,0 +1,469 @@
+module kntb_reseg_cpl
+  import kntb_pkg::*;
+  import kntb_sched_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic [2:0] ctl_reseg_max_payload,
+  input logic ctl_reseg_rcb_128,
+
+  input logic prefetch_reseg_load,
+  input kntb_head_t prefetch_reseg_head,
+  input logic sched_reseg_advance,
+  input logic sched_reseg_grant,
+  input logic sched_reseg_flush,
+  input logic sched_reseg_tail_taken,
+  input logic sched_reseg_marked,
+  input logic sched_reseg_drop,
+
+  // piece register
+  input kntb_reseg_piece_t piece_cpl_piece_q,
+  input logic piece_cpl_fix_q,
+  output kntb_reseg_piece_t cpl_piece_load,
+  output logic [DATA_NEED_W-1:0] cpl_piece_load_data_need,
+  output logic [COST_W-1:0] cpl_piece_load_cost,
+  output logic cpl_piece_fix_load,
+  output logic cpl_piece_fix_more,
+  output kntb_reseg_piece_t cpl_piece_fix,
+  output logic [DATA_NEED_W-1:0] cpl_piece_fix_data_need,
+  output logic [COST_W-1:0] cpl_piece_fix_cost,
+  output kntb_reseg_piece_t cpl_piece_advance,
+  output logic [DATA_NEED_W-1:0] cpl_piece_advance_data_need,
+  output logic [COST_W-1:0] cpl_piece_advance_cost,
+
+  output logic reseg_pop,
+  output logic reseg_tail_free_valid,
+  output kntb_desc_idx_t reseg_tail_free_idx,
+  output logic reseg_tail_held
+);
+
+  localparam int unsigned CPL_CELL_IDX_W = $clog2(MAX_TLP_CELLS);
+
+  logic [CPL_DW_W-1:0] limit_dws;
+  logic [TAIL_DW_W-1:0] rcb_mask;
+  logic [CPL_DW_W-1:0] total_q;
+  logic [CPL_DW_W-1:0] next_start_q;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells_q;
+
+  // head fields for the hold stages
+  logic [ID_W-1:0] head_requester_q;
+  logic [TAG_W-1:0] head_tag_q;
+  logic [TRK_W-1:0] head_entry_q;
+  kntb_desc_idx_t head_idx_q;
+  logic [BC_W-1:0] head_byte_count_q;
+  logic [LA_W-1:0] head_lower_addr_q;
+  logic [PIECE_DW_W-1:0] head_dws_q;
+  logic head_has_data_q;
+  logic head_poisoned_q;
+  logic head_partial_q;
+  logic [TAIL_DW_W-1:0] head_end_dw_q;
+  logic [CPL_DW_W-1:0] head_own_dws;
+
+  // tail store
+  logic store_hit;
+  logic store_orphan;
+  kntb_reseg_tail_t join_tail;
+  logic [CPL_DW_W-1:0] join_own_limit;
+  logic [CPL_DW_W-1:0] join_own_first;
+  logic store_join;
+  logic store_orphan_set;
+
+  // hold stages
+  logic join_q;
+  logic absorb_q;
+  logic keep_none_q;
+  logic check_stage;
+  logic check;
+  logic check_wait;
+  logic check_go;
+  logic live_hit;
+  logic check_hit;
+  logic check_absorb;
+  logic absorb_back;
+  logic [CPL_DW_W-1:0] join_own_dws_q;
+  logic join_live_q;
+
+  // tail this head leaves, written at the grant of its last piece
+  logic pend_valid_q;
+  kntb_reseg_tail_t pend_tail_q;
+  logic [CPL_DW_W-1:0] pend_own_limit;
+  logic [CPL_DW_W-1:0] pend_own_first;
+  logic tail_write;
+
+  // check stage results
+  kntb_reseg_piece_t check_piece;
+  logic [DATA_NEED_W-1:0] check_data_need;
+  logic [COST_W-1:0] check_cost;
+  logic [CPL_DW_W-1:0] check_next_start;
+  logic [CPL_DW_W-1:0] check_total;
+  logic check_keep_plain;
+  logic check_keep_join;
+  logic [CPL_DW_W-1:0] check_own_join;
+  kntb_reseg_tail_t check_tail;
+
+  // join stage results
+  kntb_reseg_piece_t join_piece;
+  logic [DATA_NEED_W-1:0] join_data_need;
+  logic [COST_W-1:0] join_cost;
+  logic [CPL_DW_W-1:0] join_next_start;
+
+  assign limit_dws = CPL_DW_W'(max_payload_bytes(ctl_reseg_max_payload) >> 2);
+  assign rcb_mask  = ctl_reseg_rcb_128 ? 5'h1f : 5'h0f;
+  assign head_own_dws = CPL_DW_W'(head_dws_q);
+
+  // the whole completion, or its first piece when nothing can cut or join it
+  always_comb begin
+    logic tail_possible;
+    logic store_busy;
+    tail_possible = prefetch_reseg_head.cpl_partial &&
+        ((prefetch_reseg_head.cpl_end_dw & rcb_mask) != '0);
+    store_busy = reseg_tail_held || tail_write;
+    cpl_piece_fix_load = prefetch_reseg_head.over_payload || tail_possible || store_busy;
+
+    cpl_piece_load = '0;
+    cpl_piece_load.addr = prefetch_reseg_head.desc.addr;
+    cpl_piece_load.cells = prefetch_reseg_head.desc.cells;
+    cpl_piece_load.byte_count = prefetch_reseg_head.desc.byte_count;
+    cpl_piece_load.lower_addr = prefetch_reseg_head.desc.lower_addr;
+    cpl_piece_load.dws = prefetch_reseg_head.first_dws;
+    cpl_piece_load.num_cells = prefetch_reseg_head.first_cells;
+    cpl_piece_load.last = 1'b1;
+    cpl_piece_load_data_need = prefetch_reseg_head.data_need;
+    cpl_piece_load_cost = prefetch_reseg_head.cost;
+  end
+
+  always_ff @(posedge clk) begin
+    if (prefetch_reseg_load) begin
+      cells_q <= prefetch_reseg_head.desc.cells;
+      head_requester_q <= prefetch_reseg_head.desc.requester_id;
+      head_tag_q <= prefetch_reseg_head.desc.tag;
+      head_idx_q <= prefetch_reseg_head.idx;
+      head_byte_count_q <= prefetch_reseg_head.desc.byte_count;
+      head_lower_addr_q <= prefetch_reseg_head.desc.lower_addr;
+      head_dws_q <= length_dws(prefetch_reseg_head.desc.length);
+      head_has_data_q <= prefetch_reseg_head.has_data;
+      head_poisoned_q <= prefetch_reseg_head.desc.poisoned;
+      head_end_dw_q <= prefetch_reseg_head.cpl_end_dw;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_partial_q <= 1'b0;
+      head_entry_q <= '0;
+    end else if (prefetch_reseg_load) begin
+      head_partial_q <= prefetch_reseg_head.cpl_partial;
+      head_entry_q <= prefetch_reseg_head.desc.trk_entry;
+    end
+  end
+
+  // The store is read by the tracker entry of the head, which every
+  // completion of a read and its error completion carry, so it holds a tail
+  // for every read that can have one.
+  kntb_reseg_tail u_tail (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .cpl_tail_lookup         (check_stage),
+    .cpl_tail_lookup_entry   (head_entry_q),
+    .cpl_tail_lookup_tag     (head_tag_q),
+    .tail_cpl_hit            (store_hit),
+    .tail_cpl_orphan         (store_orphan),
+    .tail_cpl_tail           (join_tail),
+    .tail_cpl_own_limit      (join_own_limit),
+    .tail_cpl_own_first      (join_own_first),
+    .cpl_tail_write          (tail_write),
+    .cpl_tail_write_entry    (head_entry_q),
+    .cpl_tail_write_tail     (pend_tail_q),
+    .cpl_tail_write_own_limit(pend_own_limit),
+    .cpl_tail_write_own_first(pend_own_first),
+    .cpl_tail_join           (store_join),
+    .cpl_tail_orphan         (store_orphan_set),
+    .cpl_tail_join_entry     (head_entry_q),
+    .sched_reseg_flush       (sched_reseg_flush),
+    .sched_reseg_tail_taken  (sched_reseg_tail_taken),
+    .reseg_tail_free_valid   (reseg_tail_free_valid),
+    .reseg_tail_free_idx     (reseg_tail_free_idx),
+    .reseg_tail_held         (reseg_tail_held)
+  );
+
+  // check stage
+  // The tail is every dw after the last boundary. It is the whole
+  // completion when no boundary lies inside it. A joining head that ends
+  // in the block it started in keeps no tail, because a piece can join
+  // only one tail descriptor.
+  always_comb begin
+    logic [TAIL_DW_W-1:0] start_in;
+    logic [TAIL_DW_W-1:0] tail_end;
+    logic tail_cond;
+    logic whole_tail;
+    logic [CPL_DW_W-1:0] tail_start;
+    logic [TAIL_DW_W-1:0] tail_dws;
+    logic [CPL_DW_W-1:0] own_plain;
+    logic [CPL_DW_W-1:0] first_plain;
+    logic last_plain;
+    logic [CPL_DW_W-1:0] dws_plain;
+    logic [2:0] tail_cell;
+
+    start_in = head_lower_addr_q[LA_W-1:2] & rcb_mask;
+    tail_end = head_end_dw_q & rcb_mask;
+    tail_cond = head_has_data_q && head_partial_q && (tail_end != '0) && !sched_reseg_flush &&
+        !keep_none_q;
+    whole_tail = CPL_DW_W'(tail_end) >= head_own_dws;
+    tail_start = whole_tail ? '0 : head_own_dws - CPL_DW_W'(tail_end);
+    tail_dws = whole_tail ? TAIL_DW_W'(head_own_dws) : tail_end;
+
+    check_keep_plain = tail_cond;
+    check_keep_join = tail_cond && !whole_tail;
+    check_own_join = check_keep_join ? tail_start : head_own_dws;
+    check_absorb = check_keep_plain && whole_tail;
+    own_plain = check_keep_plain ? tail_start : head_own_dws;
+    first_plain = limit_dws - CPL_DW_W'(start_in);
+    last_plain = own_plain <= limit_dws;
+    dws_plain = last_plain ? own_plain : first_plain;
+
+    check_piece = '0;
+    check_piece.byte_count = head_byte_count_q;
+    check_piece.lower_addr = head_lower_addr_q;
+    check_piece.cells = cells_q;
+    check_piece.last = 1'b1;
+    check_data_need = '0;
+    check_cost = HEADER_ONLY_COST;
+    if (head_has_data_q) begin
+      check_piece.dws = PIECE_DW_W'(dws_plain);
+      check_piece.num_cells = TLP_CELL_CNT_W'((dws_plain + CPL_DW_W'(15)) >> 4);
+      check_piece.last = last_plain;
+      check_piece.desc_keep = check_keep_plain;
+      check_data_need = DATA_NEED_W'((dws_plain + CPL_DW_W'(3)) >> 2);
+      check_cost = COST_W'({dws_plain, 2'b00});
+    end else begin
+      check_piece.dws = head_dws_q;
+    end
+    check_next_start = dws_plain;
+    check_total = own_plain;
+
+    // tail fields, the same with and without a join whenever a tail is kept
+    tail_cell = tail_start[6:4];
+    check_tail = '0;
+    check_tail.requester_id = head_requester_q;
+    check_tail.tag = head_tag_q;
+    check_tail.idx = head_idx_q;
+    for (int position = 0; position < TAIL_CELLS; position++) begin
+      if (32'(tail_cell) + 32'(position) < MAX_TLP_CELLS) begin
+        check_tail.cells[position] = cells_q[3'(tail_cell+3'(position))];
+      end
+    end
+    check_tail.first_dw = tail_start[3:0];
+    check_tail.dws = tail_dws;
+    check_tail.num_cells = 2'((6'(tail_start[3:0]) + 6'(tail_dws) + 6'd15) >> 4);
+    check_tail.poisoned = head_poisoned_q;
+    if (whole_tail) begin
+      check_tail.byte_count = head_byte_count_q;
+      check_tail.lower_addr = head_lower_addr_q;
+    end else begin
+      check_tail.byte_count = head_byte_count_q - BC_W'({tail_start, 2'b00}) +
+          BC_W'(head_lower_addr_q[1:0]);
+      check_tail.lower_addr = {head_lower_addr_q[LA_W-1:2] + tail_start[LA_W-3:0], 2'b00};
+    end
+  end
+
+  // The data registers of the hold stages are written in every check cycle,
+  // also when a new head loads in it, so the grant reaches none of their
+  // enables. The flags below them still follow the load.
+  assign check_stage = piece_cpl_fix_q && !join_q && !absorb_q;
+  assign check = check_stage && !prefetch_reseg_load;
+  assign check_wait = check && store_orphan;
+  assign check_go = check && !store_orphan;
+  assign live_hit = store_hit && !sched_reseg_flush;
+  assign check_hit = check_go && live_hit;
+  assign absorb_back = absorb_q && sched_reseg_marked;
+  assign cpl_piece_fix_more = check_wait || check_hit || (check_go && check_absorb) ||
+      absorb_back;
+
+  // join stage
+  // The joined piece holds the whole tail, so only the dws of the own
+  // descriptor are compared with the limits kept in the store.
+  always_comb begin
+    logic last;
+    logic [CPL_DW_W-1:0] own_first;
+    logic [CPL_DW_W-1:0] dws;
+    logic [TLP_CELL_CNT_W-1:0] tail_cells;
+
+    tail_cells = TLP_CELL_CNT_W'(join_tail.num_cells);
+    last = join_own_dws_q <= join_own_limit;
+    own_first = last ? join_own_dws_q : join_own_first;
+    dws = own_first + CPL_DW_W'(join_tail.dws);
+
+    join_piece = '0;
+    join_piece.byte_count = join_tail.byte_count;
+    join_piece.lower_addr = join_tail.lower_addr;
+    join_piece.first_dw = join_tail.first_dw;
+    join_piece.join_cells = tail_cells;
+    join_piece.join_dws = join_tail.dws;
+    join_piece.join_desc_idx = join_tail.idx;
+    join_piece.join_free = 1'b1;
+    join_piece.join_poisoned = join_tail.poisoned;
+    for (int position = 0; position < MAX_TLP_CELLS; position++) begin
+      join_piece.cells[position] = cells_q[3'(position) - 3'(tail_cells)];
+    end
+    for (int position = 0; position < TAIL_CELLS; position++) begin
+      if (TLP_CELL_CNT_W'(position) < tail_cells) begin
+        join_piece.cells[position] = join_tail.cells[position];
+      end
+    end
+    if (head_has_data_q) begin
+      join_piece.dws = PIECE_DW_W'(dws);
+      join_piece.num_cells = tail_cells + TLP_CELL_CNT_W'((own_first + CPL_DW_W'(15)) >> 4);
+      join_piece.last = last;
+      join_piece.desc_keep = pend_valid_q;
+      join_data_need = DATA_NEED_W'((dws + CPL_DW_W'(3)) >> 2);
+      join_cost = COST_W'({dws, 2'b00});
+    end else begin
+      // an error completion covers the tail, which is freed unsent
+      join_piece.dws = head_dws_q;
+      join_piece.cells = '0;
+      join_piece.first_dw = '0;
+      join_piece.join_cells = '0;
+      join_piece.join_dws = '0;
+      join_piece.join_poisoned = 1'b0;
+      join_piece.last = 1'b1;
+      join_data_need = '0;
+      join_cost = HEADER_ONLY_COST;
+    end
+    join_next_start = own_first;
+  end
+
+  assign cpl_piece_fix = join_q ? join_piece : check_piece;
+  assign cpl_piece_fix_data_need = join_q ? join_data_need : check_data_need;
+  assign cpl_piece_fix_cost = join_q ? join_cost : check_cost;
+
+  // following pieces are max payload size long and start on a boundary
+  always_comb begin
+    logic [CPL_DW_W-1:0] rest;
+    logic [CPL_DW_W-1:0] dws;
+    logic [CPL_CELL_IDX_W-1:0] start_cell;
+    logic [CPL_CELL_IDX_W-1:0] end_cell;
+    logic last;
+    rest = total_q - next_start_q;
+    last = rest <= limit_dws;
+    dws = last ? rest : limit_dws;
+    start_cell = next_start_q[CPL_CELL_IDX_W+3:4];
+    end_cell = CPL_CELL_IDX_W'((total_q - CPL_DW_W'(1)) >> 4);
+
+    cpl_piece_advance = piece_cpl_piece_q;
+    cpl_piece_advance.dws = PIECE_DW_W'(dws);
+    cpl_piece_advance.last = last;
+    cpl_piece_advance.first_dw = next_start_q[3:0];
+    cpl_piece_advance.cells = cells_q >> (CELL_W * start_cell);
+    cpl_piece_advance.join_cells = '0;
+    cpl_piece_advance.join_dws = '0;
+    cpl_piece_advance.join_desc_idx = '0;
+    cpl_piece_advance.join_free = 1'b0;
+    cpl_piece_advance.join_poisoned = 1'b0;
+    if (last) begin
+      cpl_piece_advance.num_cells = TLP_CELL_CNT_W'(end_cell - start_cell) + TLP_CELL_CNT_W'(1);
+      cpl_piece_advance_data_need = DATA_NEED_W'((rest + CPL_DW_W'(3)) >> 2);
+    end else begin
+      cpl_piece_advance.num_cells = TLP_CELL_CNT_W'(limit_dws >> 4) +
+          TLP_CELL_CNT_W'(next_start_q[3:0] != '0);
+      cpl_piece_advance_data_need = DATA_NEED_W'(limit_dws >> 2);
+    end
+    cpl_piece_advance_cost = COST_W'({dws, 2'b00});
+    cpl_piece_advance.byte_count = piece_cpl_piece_q.byte_count -
+        BC_W'({piece_cpl_piece_q.dws, 2'b00}) + BC_W'(piece_cpl_piece_q.lower_addr[1:0]);
+    cpl_piece_advance.lower_addr = {
+      piece_cpl_piece_q.lower_addr[LA_W-1:2] + piece_cpl_piece_q.dws[LA_W-3:0], 2'b00
+    };
+  end
+
+  // A head that is not held is sent whole in one piece and never advances,
+  // so the piece counters are set by the hold stages alone.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_q <= '0;
+      next_start_q <= '0;
+    end else if (join_q) begin
+      total_q <= join_own_dws_q;
+      next_start_q <= join_next_start;
+    end else if (check_stage) begin
+      total_q <= check_total;
+      next_start_q <= check_next_start;
+    end else if (sched_reseg_advance) begin
+      next_start_q <= next_start_q + limit_dws;
+    end
+  end
+
+  // hold stage control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_q <= 1'b0;
+      absorb_q <= 1'b0;
+      keep_none_q <= 1'b0;
+      join_live_q <= 1'b0;
+      pend_valid_q <= 1'b0;
+    end else begin
+      join_q <= check_hit;
+      absorb_q <= check_go && !live_hit && check_absorb;
+      if (prefetch_reseg_load) begin
+        keep_none_q <= 1'b0;
+        join_live_q <= 1'b0;
+        pend_valid_q <= 1'b0;
+      end else begin
+        if (absorb_back) begin
+          keep_none_q <= 1'b1;
+        end
+        if (check_go) begin
+          join_live_q <= live_hit;
+          pend_valid_q <= live_hit ? check_keep_join : check_keep_plain;
+        end else if (sched_reseg_drop) begin
+          join_live_q <= 1'b0;
+          pend_valid_q <= 1'b0;
+        end else if (sched_reseg_grant) begin
+          join_live_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_stage) begin
+      join_own_dws_q <= check_own_join;
+      pend_tail_q <= check_tail;
+    end
+  end
+
+  // limits of a later joined piece, worked out as the tail is written
+  // own_limit keeps the joined piece within the max payload size and
+  // within eight cells, and own_first ends it on the last boundary below
+  always_comb begin
+    logic [CPL_DW_W-1:0] by_payload;
+    logic [CPL_DW_W-1:0] by_cells;
+    logic [TAIL_DW_W-1:0] end_block;
+    logic [CPL_DW_W-1:0] end_in;
+    logic [CPL_DW_W-1:0] reach;
+    by_payload = limit_dws - CPL_DW_W'(pend_tail_q.dws);
+    by_cells = CPL_DW_W'(4'd8 - 4'(pend_tail_q.num_cells)) << 4;
+    pend_own_limit = (by_payload < by_cells) ? by_payload : by_cells;
+    end_block = pend_tail_q.lower_addr[LA_W-1:2] + pend_tail_q.dws;
+    end_in = CPL_DW_W'(end_block & rcb_mask);
+    reach = (end_in + pend_own_limit) & ~CPL_DW_W'(rcb_mask);
+    pend_own_first = reach - end_in;
+  end
+
+  // store writes and frees
+  // A marked head that is a tail as a whole is not absorbed, because the
+  // egress drops it or sends it as an abort. A head that leaves without its
+  // joined piece being granted was dropped or converted for its mark, so its
+  // tail is freed with its cells. The drop names it at once, and a load that
+  // follows without a grant catches it otherwise.
+  assign tail_write = !sched_reseg_flush && pend_valid_q &&
+      ((sched_reseg_grant && piece_cpl_piece_q.last) || (absorb_q && !sched_reseg_marked));
+  assign store_join = join_live_q && sched_reseg_grant;
+  assign store_orphan_set = join_live_q && !sched_reseg_flush &&
+      (sched_reseg_drop || (prefetch_reseg_load && !sched_reseg_grant));
+
+  assign reseg_pop = absorb_q && !sched_reseg_marked && !sched_reseg_flush;
+
+  logic unused_fields;
+  assign unused_fields = ^{prefetch_reseg_head, join_tail.requester_id, join_tail.tag};
+
+endmodule

@@ -1,0 +1,150 @@
+module kntb_reseg_tail
+  import kntb_pkg::*;
+  import kntb_sched_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // lookup by the tracker entry of the head
+  input logic cpl_tail_lookup,
+  input logic [TRK_W-1:0] cpl_tail_lookup_entry,
+  input logic [TAG_W-1:0] cpl_tail_lookup_tag,
+  output logic tail_cpl_hit,
+  output logic tail_cpl_orphan,
+  output kntb_reseg_tail_t tail_cpl_tail,
+  output logic [CPL_DW_W-1:0] tail_cpl_own_limit,
+  output logic [CPL_DW_W-1:0] tail_cpl_own_first,
+
+  // write, join and orphan
+  input logic cpl_tail_write,
+  input logic [TRK_W-1:0] cpl_tail_write_entry,
+  input kntb_reseg_tail_t cpl_tail_write_tail,
+  input logic [CPL_DW_W-1:0] cpl_tail_write_own_limit,
+  input logic [CPL_DW_W-1:0] cpl_tail_write_own_first,
+  input logic cpl_tail_join,
+  input logic cpl_tail_orphan,
+  input logic [TRK_W-1:0] cpl_tail_join_entry,
+
+  // frees toward the source buffer
+  input logic sched_reseg_flush,
+  input logic sched_reseg_tail_taken,
+  output logic reseg_tail_free_valid,
+  output kntb_desc_idx_t reseg_tail_free_idx,
+  output logic reseg_tail_held
+);
+
+  localparam int unsigned WORD_W = $bits(kntb_reseg_tail_t) + 2 * CPL_DW_W;
+
+  logic [TRK_ENTRIES-1:0] valid_q;
+  logic [TRK_ENTRIES-1:0] orphan_q;
+  logic [TRK_ENTRIES-1:0][TAG_W-1:0] tag_q;
+  logic [TRK_ENTRIES-1:0][DESC_W-1:0] idx_q;
+  logic [WORD_W-1:0] read_word;
+  logic [TRK_ENTRIES-1:0] free_pick;
+  logic free_found;
+  logic [TRK_W-1:0] free_entry;
+  logic free_valid_q;
+  logic free_orphan_q;
+  logic [TRK_W-1:0] free_entry_q;
+  kntb_desc_idx_t free_idx_q;
+  logic free_take;
+
+  // key and state per entry
+  assign tail_cpl_hit = valid_q[cpl_tail_lookup_entry] && !orphan_q[cpl_tail_lookup_entry] &&
+      (tag_q[cpl_tail_lookup_entry] == cpl_tail_lookup_tag);
+  assign tail_cpl_orphan = orphan_q[cpl_tail_lookup_entry];
+
+  // tail fields, read in the cycle after the lookup
+  kntb_ram_1r1w #(
+      .DEPTH(TRK_ENTRIES),
+      .WIDTH(WORD_W)
+  ) u_tail_ram (
+      .clk    (clk),
+      .rd_en  (cpl_tail_lookup),
+      .rd_addr(cpl_tail_lookup_entry),
+      .rd_data(read_word),
+      .wr_en  (cpl_tail_write),
+      .wr_addr(cpl_tail_write_entry),
+      .wr_data({cpl_tail_write_tail, cpl_tail_write_own_limit, cpl_tail_write_own_first})
+  );
+
+  assign {tail_cpl_tail, tail_cpl_own_limit, tail_cpl_own_first} = read_word;
+
+  // Orphans are freed first and at any time, held tails only while the
+  // source is flushed. Both leave through the free port of the source, in a
+  // cycle in which nothing else frees there. The pick is registered, so the
+  // entry taken in this cycle is left out of the next one.
+  assign free_take = reseg_tail_free_valid && sched_reseg_tail_taken;
+
+  always_comb begin
+    free_pick = (|orphan_q) ? orphan_q : (sched_reseg_flush ? valid_q : '0);
+    if (free_take) begin
+      free_pick[free_entry_q] = 1'b0;
+    end
+  end
+
+  // lowest entry to free, found by a tree of pairs so the depth is TRK_W muxes
+  always_comb begin
+    logic [TRK_ENTRIES-1:0] found;
+    logic [TRK_ENTRIES-1:0][TRK_W-1:0] lowest;
+    found = free_pick;
+    lowest = '0;
+    for (int level = 1; level <= TRK_W; level++) begin
+      for (int pair = 0; pair < (TRK_ENTRIES >> level); pair++) begin
+        lowest[pair] = found[2*pair] ? lowest[2*pair] :
+            (lowest[2*pair+1] | TRK_W'(1 << (level - 1)));
+        found[pair] = found[2*pair] || found[2*pair+1];
+      end
+    end
+    free_found = found[0];
+    free_entry = lowest[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_orphan_q <= 1'b0;
+      free_entry_q <= '0;
+      free_idx_q <= '0;
+    end else begin
+      free_valid_q <= free_found;
+      free_orphan_q <= |orphan_q;
+      free_entry_q <= free_entry;
+      free_idx_q <= idx_q[free_entry];
+    end
+  end
+
+  // a flush pick lapses when the flush ends
+  assign reseg_tail_free_valid = free_valid_q && (free_orphan_q || sched_reseg_flush);
+  assign reseg_tail_free_idx = free_idx_q;
+  assign reseg_tail_held = |valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      orphan_q <= '0;
+    end else begin
+      if (cpl_tail_join) begin
+        valid_q[cpl_tail_join_entry] <= 1'b0;
+      end
+      if (cpl_tail_orphan) begin
+        orphan_q[cpl_tail_join_entry] <= 1'b1;
+      end
+      if (free_take) begin
+        valid_q[free_entry_q] <= 1'b0;
+        orphan_q[free_entry_q] <= 1'b0;
+      end
+      if (cpl_tail_write) begin
+        valid_q[cpl_tail_write_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_tail_write) begin
+      tag_q[cpl_tail_write_entry] <= cpl_tail_write_tail.tag;
+      idx_q[cpl_tail_write_entry] <= cpl_tail_write_tail.idx;
+    end
+  end
+
+endmodule
