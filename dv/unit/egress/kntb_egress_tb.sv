@@ -1073,6 +1073,7 @@ module kntb_egress_tb;
     desc = '0;
     desc.requester_id = {2'(source), 14'(read % 65536)};
     desc.tag = 10'(tag);
+    desc.trk_entry = TRK_W'(read);
     desc.order_free = 1'b1;
     desc.attr.ro = 1'b1;
     desc.byte_count = BC_W'(stop - current);

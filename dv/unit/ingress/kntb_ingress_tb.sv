@@ -611,6 +611,10 @@ module kntb_ingress_tb;
                 enq_desc.tc == op.result.tc && enq_desc.length == '0 &&
                 enq_desc.local_kind == LOCAL_NONE && !enq_desc.order_free &&
                 enq_desc.stamp == model_seq[op.result.source], "error completion descriptor");
+          // the tail store of the egress finds the read by this entry
+          check(enq_desc.trk_entry == op.result.entry, $sformatf(
+                "error completion carries tracker entry %0d, expected %0d", enq_desc.trk_entry,
+                op.result.entry));
         end else begin
           check(enq_link_idx == op.result.desc_idx, "held descriptor index");
         end
@@ -649,6 +653,9 @@ module kntb_ingress_tb;
         if (e.cls == CLS_CPL) begin
           check(enq_desc.byte_count == e.byte_count && enq_desc.lower_addr == e.lower_addr,
                 $sformatf("tlp %0d byte count or lower address", current_tlp.id));
+          check(enq_desc.trk_entry == TRK_W'(current_tlp.hdr.tag / 2), $sformatf(
+                "tlp %0d carries tracker entry %0d, expected %0d", current_tlp.id,
+                enq_desc.trk_entry, current_tlp.hdr.tag / 2));
         end
         check(enq_desc.order_free == e.order_free, $sformatf("tlp %0d order free", current_tlp.id));
         check(enq_op == (e.hold ? ENQ_HOLD : ENQ_QUEUE), $sformatf(
@@ -773,6 +780,7 @@ module kntb_ingress_tb;
         op.result = '0;
         op.result.source = kntb_port_t'($urandom_range(0, NUM_PORTS - 1));
         op.result.desc_idx = kntb_desc_idx_t'($urandom);
+        op.result.entry = TRK_W'($urandom);
         if (forced_synth >= 0) op.result.source = kntb_port_t'(forced_synth);
         case (forced_synth >= 0 ? 2 : $urandom_range(0, 2))
           0: op.result.action = TRK_DO_LINK;
