@@ -323,7 +323,9 @@ stage 4 and becomes an ``ENQ_LINK``, ``ENQ_FREE`` or ``ENQ_SYNTH`` toward queue 
 An error completion is stamped like a completion toward its requester and waits for
 ``cbuf_ing_synth_ready``. Operations end no received header. A completion with a hold result
 becomes an ``ENQ_HOLD``, and the descriptor index that the buffer returns goes back to the
-tracker with the entry, as does a held completion that the outcome decision dropped.
+tracker with the entry, as does a held completion that the outcome decision dropped. The descriptor
+of a matched completion, and that of an error completion, carries the tracker entry of the result
+in ``trk_entry``, which the completion tail store of the egress is indexed by.
 
 .. list-table::
    :header-rows: 1
@@ -1435,7 +1437,9 @@ with it. The abort carries the byte count and lower address of the joined piece,
 the tail, and the tail becomes an orphan when the head leaves. An orphan is freed with its cells on
 ``reseg_tail_free_valid`` ahead of any other tail, in a cycle in which neither the data side nor the
 purge frees a descriptor to that source. A head whose entry holds an orphan waits in the check stage
-until the orphan is freed. A head that loads after a joined head without a grant also makes the tail
+until the orphan is freed. The entry to free next is picked from the valid and orphan flops by a
+tree of pairs and registered, and the entry taken in a cycle is left out of the pick made in it, so
+a tail can leave in every cycle. A pick made from the held tails lapses when the flush ends. A head that loads after a joined head without a grant also makes the tail
 an orphan, so the store stays consistent while the drop input is tied low.
 
 Purge
@@ -1464,7 +1468,10 @@ Illegal completers
 A completer that breaks its own boundary can end two completions of one read inside the same block.
 The second one joins the tail and keeps no tail of its own, because a piece joins only one tail
 descriptor. Its joined piece ends off the boundary R. Later completions of the read find no tail and
-are cut as usual, and the byte count and lower address of every piece stay right.
+are cut as usual, and the byte count and lower address of every piece stay right. An error
+completion that ends such a read later names the last boundary at or below the queued data, as the
+tracker computes it, so it also covers the bytes that the joined piece already sent past that
+boundary.
 
 Issue
 ~~~~~
