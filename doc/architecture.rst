@@ -1426,21 +1426,33 @@ and converts it to an abort or drops it. Two inputs tell the piece register abou
    Signal                   Meaning
    ======================== =====================================================================
    ``sched_reseg_marked``   The head is marked. Valid from the second cycle after the head loads.
-   ``sched_reseg_drop``     The head leaves without its last piece being granted, in the cycle
-                            it is popped (a dropped head, or a converted one after its abort).
+   ``sched_reseg_drop``     The head leaves without its pieces being granted to the piece
+                            register, in the cycle it is popped (a dropped head, or a converted
+                            one after its abort).
    ======================== =====================================================================
 
 A marked completion that is a tail as a whole is not taken into the store. It is worked out again
-without a tail and left to the egress. A marked head that leaves a tail writes nothing, because none
-of its pieces is granted as data. A marked head that joins a tail is converted or dropped together
-with it. The abort carries the byte count and lower address of the joined piece, which are those of
-the tail, and the tail becomes an orphan when the head leaves. An orphan is freed with its cells on
-``reseg_tail_free_valid`` ahead of any other tail, in a cycle in which neither the data side nor the
-purge frees a descriptor to that source. A head whose entry holds an orphan waits in the check stage
-until the orphan is freed. The entry to free next is picked from the valid and orphan flops by a
-tree of pairs and registered, and the entry taken in a cycle is left out of the pick made in it, so
-a tail can leave in every cycle. A pick made from the held tails lapses when the flush ends. A head that loads after a joined head without a grant also makes the tail
-an orphan, so the store stays consistent while the drop input is tied low.
+without a tail and left to the egress. A marked head that leaves a tail writes nothing, because no
+last piece of it is granted as data. A marked head that joins a tail is converted or dropped together
+with it, in one of two ways:
+
+* The egress grants the joined piece to the piece register as it sends the abort. The slot is cleared
+  as for any joined piece, and the abort keeps ``join_free`` and ``join_desc_idx``, so the data side
+  frees the tail with its cells, as it does for an error completion. The joined piece must then not
+  leave a new tail, because the grant would write it.
+* The head leaves with ``sched_reseg_drop`` and no grant. Its tail becomes an orphan, and the abort,
+  if one is sent, carries no ``join_free``. This covers every marked head, also one whose joined
+  piece would leave a new tail and a later head of a read already answered.
+
+In both cases the abort carries the byte count and lower address of the joined piece, which are
+those of the tail. An orphan is freed with its cells on ``reseg_tail_free_valid`` ahead of any other
+tail, in a cycle in which neither the data side nor the purge frees a descriptor to that source. A
+head whose entry holds an orphan waits in the check stage until the orphan is freed. The entry to
+free next is picked from the valid and orphan flops by a tree of pairs and registered, and the entry
+taken in a cycle is left out of the pick made in it, so a tail can leave in every cycle. A pick made
+from the held tails lapses when the flush ends. A head that loads after a joined head that got
+neither a grant nor a drop also makes the tail an orphan, so the store stays consistent while the
+drop input is tied low.
 
 Purge
 ^^^^^

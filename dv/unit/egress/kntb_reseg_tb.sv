@@ -379,6 +379,7 @@ module kntb_reseg_tb;
   int marked_heads;
   int held_most;
   int late_loads;
+  int granted_marks;
   logic orphan_expected[int];
 
   function automatic int align_down(input int position, input int size);
@@ -626,7 +627,7 @@ module kntb_reseg_tb;
   // A marked head is taken by the egress once it is offered: the piece
   // register only sees it leave without a grant. Its read is answered by the
   // abort, and a tail it joined must come back on the free port.
-  task automatic take_marked(input kntb_reseg_piece_t got, input int serial);
+  task automatic take_marked(input kntb_reseg_piece_t got, input int serial, input logic granted);
     tb_cpl_t head;
     int read;
     int remaining;
@@ -645,7 +646,14 @@ module kntb_reseg_tb;
       if (!join_desc_serial.exists(int'(got.join_desc_idx))) fail("marked join of an unknown index");
       tail = join_desc_serial[int'(got.join_desc_idx)];
       if (join_cpls[tail].read != read) fail("marked completion joins the tail of another read");
-      orphan_expected[tail] = 1'b1;
+      if (granted) begin
+        // the abort frees the tail through the data side
+        if (join_freed[tail]) fail($sformatf("abort frees descriptor %0d twice", tail));
+        join_freed[tail] = 1'b1;
+        granted_marks++;
+      end else begin
+        orphan_expected[tail] = 1'b1;
+      end
     end
     join_freed[serial] = 1'b1;
     join_reads[read].done = 1'b1;
@@ -667,6 +675,8 @@ module kntb_reseg_tb;
     int head_serial;
     logic head_active;
     int mark_delay;
+    logic late_drop;
+    logic no_load;
     int cycles;
     int stop_after;
 
@@ -730,8 +740,9 @@ module kntb_reseg_tb;
     head_active = 1'b0;
     head_serial = -1;
     mark_delay = 0;
+    late_drop = 1'b0;
     cycles = 0;
-    while (head_active || queue.size() != 0) begin
+    while (head_active || late_drop || queue.size() != 0) begin
       @(negedge clk);
       load[CLS_CPL] <= 1'b0;
       grant[CLS_CPL] <= 1'b0;
@@ -740,6 +751,11 @@ module kntb_reseg_tb;
       tail_taken[CLS_CPL] <= 1'b0;
       if (++cycles > 100000) fail("join round does not finish");
       if (tail_free_valid[CLS_CPL] && $urandom_range(0, 1) == 0) take_tail_free(1'b0);
+      no_load = 1'b0;
+      if (late_drop) begin
+        drop[CLS_CPL] <= 1'b1;
+        late_drop = 1'b0;
+      end
 
       // the mark is set a cycle before the piece register needs it, so that the
       // pop seen at the next negedge is already settled
@@ -756,8 +772,23 @@ module kntb_reseg_tb;
           absorbed_heads++;
           head_active = 1'b0;
         end else if (!hold[CLS_CPL] && mark_delay == 0 && join_cpls[head_serial].marked) begin
-          take_marked(piece[CLS_CPL], head_serial);
-          drop[CLS_CPL] <= 1'b1;
+          // An abort of a joined head may be granted to the piece register,
+          // unless the joined piece would leave a new tail. The rest of the
+          // head is then dropped in a later cycle.
+          kntb_reseg_piece_t got;
+          logic granted;
+          got = piece[CLS_CPL];
+          granted = got.join_free && !(got.desc_keep && got.last) && $urandom_range(0, 1) == 0;
+          take_marked(got, head_serial, granted);
+          if (granted) begin
+            grant[CLS_CPL] <= 1'b1;
+            if (!got.last) begin
+              late_drop = 1'b1;
+              no_load = 1'b1;
+            end
+          end else begin
+            drop[CLS_CPL] <= 1'b1;
+          end
           head_active = 1'b0;
         end else if (!hold[CLS_CPL] && $urandom_range(0, 2) != 0) begin
           kntb_reseg_piece_t got;
@@ -776,7 +807,7 @@ module kntb_reseg_tb;
         end
       end
       if (held_tails() > held_most) held_most = held_tails();
-      if (!head_active && queue.size() != 0 && $urandom_range(0, 3) != 0) begin
+      if (!head_active && !no_load && queue.size() != 0 && $urandom_range(0, 3) != 0) begin
         tb_cpl_t cpl;
         cpl = queue.pop_front();
         enqueue_cpl(cpl);
@@ -898,6 +929,7 @@ module kntb_reseg_tb;
     marked_heads = 0;
     held_most = 0;
     late_loads = 0;
+    granted_marks = 0;
     marked = '0;
     drop = '0;
     repeat (3) @(posedge clk);
@@ -926,11 +958,13 @@ module kntb_reseg_tb;
     $display("heads kept whole as a tail %0d, tails flushed %0d", absorbed_heads, flushed_tails);
     $display("most tails held at once %0d, marked heads %0d, tails freed behind a mark %0d",
              held_most, marked_heads, orphan_tails);
-    $display("heads loaded while a dropped head was held %0d", late_loads);
+    $display("heads loaded while a dropped head was held %0d, aborts granted with their tail %0d",
+             late_loads, granted_marks);
     if (joined_pieces < JOIN_ROUNDS || dropped_tails == 0 || absorbed_heads == 0 ||
         flushed_tails == 0)
       fail("too few joins");
-    if (held_most <= OLD_TAIL_SLOTS || marked_heads == 0 || orphan_tails == 0 || late_loads == 0)
+    if (held_most <= OLD_TAIL_SLOTS || marked_heads == 0 || orphan_tails == 0 || late_loads == 0 ||
+        granted_marks == 0)
       fail("too few held tails, marks or late loads");
     $display("TEST PASSED");
     $finish;
