@@ -48,6 +48,8 @@ module kntb_reseg_tail
   logic [TRK_W-1:0] free_entry_q;
   kntb_desc_idx_t free_idx_q;
   logic free_take;
+  logic take_q;
+  logic [TRK_W-1:0] take_entry_q;
 
   // key and state per entry
   assign tail_cpl_hit = valid_q[cpl_tail_lookup_entry] && !orphan_q[cpl_tail_lookup_entry] &&
@@ -72,14 +74,16 @@ module kntb_reseg_tail
 
   // Orphans are freed first and at any time, held tails only while the
   // source is flushed. Both leave through the free port of the source, in a
-  // cycle in which nothing else frees there. The pick is registered, so the
-  // entry taken in this cycle is left out of the next one.
+  // cycle in which nothing else frees there. The take is registered before it
+  // clears its entry, because it arrives late from the egress, and the pick
+  // made in the cycle of a take is not offered, so a tail leaves at most every
+  // other cycle.
   assign free_take = reseg_tail_free_valid && sched_reseg_tail_taken;
 
   always_comb begin
     free_pick = (|orphan_q) ? orphan_q : (sched_reseg_flush ? valid_q : '0);
-    if (free_take) begin
-      free_pick[free_entry_q] = 1'b0;
+    if (take_q) begin
+      free_pick[take_entry_q] = 1'b0;
     end
   end
 
@@ -102,11 +106,15 @@ module kntb_reseg_tail
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_q <= 1'b0;
+      take_entry_q <= '0;
       free_valid_q <= 1'b0;
       free_orphan_q <= 1'b0;
       free_entry_q <= '0;
       free_idx_q <= '0;
     end else begin
+      take_q <= free_take;
+      take_entry_q <= free_entry_q;
       free_valid_q <= free_found;
       free_orphan_q <= |orphan_q;
       free_entry_q <= free_entry;
@@ -115,7 +123,7 @@ module kntb_reseg_tail
   end
 
   // a flush pick lapses when the flush ends
-  assign reseg_tail_free_valid = free_valid_q && (free_orphan_q || sched_reseg_flush);
+  assign reseg_tail_free_valid = free_valid_q && !take_q && (free_orphan_q || sched_reseg_flush);
   assign reseg_tail_free_idx = free_idx_q;
   assign reseg_tail_held = |valid_q;
 
@@ -130,9 +138,9 @@ module kntb_reseg_tail
       if (cpl_tail_orphan) begin
         orphan_q[cpl_tail_join_entry] <= 1'b1;
       end
-      if (free_take) begin
-        valid_q[free_entry_q] <= 1'b0;
-        orphan_q[free_entry_q] <= 1'b0;
+      if (take_q) begin
+        valid_q[take_entry_q] <= 1'b0;
+        orphan_q[take_entry_q] <= 1'b0;
       end
       if (cpl_tail_write) begin
         valid_q[cpl_tail_write_entry] <= 1'b1;
