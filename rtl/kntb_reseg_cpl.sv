@@ -412,12 +412,14 @@ module kntb_reseg_cpl
           keep_none_q <= 1'b1;
         end
         if (check_go) begin
-          join_live_q <= live_hit;
           pend_valid_q <= live_hit ? check_keep_join : check_keep_plain;
-        end else if (sched_reseg_drop) begin
+        end
+        // the flush frees every held tail, the joined one included
+        if (sched_reseg_flush) begin
           join_live_q <= 1'b0;
-          pend_valid_q <= 1'b0;
-        end else if (sched_reseg_grant) begin
+        end else if (check_go) begin
+          join_live_q <= live_hit;
+        end else if (sched_reseg_drop || sched_reseg_grant) begin
           join_live_q <= 1'b0;
         end
       end

@@ -40,21 +40,30 @@ module kntb_reseg_tail
   logic [TRK_ENTRIES-1:0][TAG_W-1:0] tag_q;
   logic [TRK_ENTRIES-1:0][DESC_W-1:0] idx_q;
   logic [WORD_W-1:0] read_word;
-  logic [TRK_ENTRIES-1:0] free_pick;
-  logic free_found;
-  logic [TRK_W-1:0] free_entry;
+  logic [TRK_ENTRIES-1:0] orphan_pick;
+  logic [TRK_ENTRIES-1:0] held_pick;
+  logic orphan_found;
+  logic [TRK_W-1:0] orphan_entry;
+  logic held_found;
+  logic [TRK_W-1:0] held_entry;
   logic free_valid_q;
   logic free_orphan_q;
   logic [TRK_W-1:0] free_entry_q;
-  kntb_desc_idx_t free_idx_q;
   logic free_take;
   logic take_q;
   logic [TRK_W-1:0] take_entry_q;
+  logic orphan_q_set;
+  logic [TRK_W-1:0] orphan_entry_q;
+  logic lookup_orphan;
 
-  // key and state per entry
-  assign tail_cpl_hit = valid_q[cpl_tail_lookup_entry] && !orphan_q[cpl_tail_lookup_entry] &&
+  // An orphan is marked a cycle after the head leaves, because the load that
+  // names it follows the grant. Until then the lookup treats its entry as an
+  // orphan already, so a later head of the read cannot join the tail.
+  assign lookup_orphan = orphan_q[cpl_tail_lookup_entry] ||
+      (orphan_q_set && (orphan_entry_q == cpl_tail_lookup_entry));
+  assign tail_cpl_hit = valid_q[cpl_tail_lookup_entry] && !lookup_orphan &&
       (tag_q[cpl_tail_lookup_entry] == cpl_tail_lookup_tag);
-  assign tail_cpl_orphan = orphan_q[cpl_tail_lookup_entry];
+  assign tail_cpl_orphan = lookup_orphan;
 
   // tail fields, read in the cycle after the lookup
   kntb_ram_1r1w #(
@@ -81,17 +90,19 @@ module kntb_reseg_tail
   assign free_take = reseg_tail_free_valid && sched_reseg_tail_taken;
 
   always_comb begin
-    free_pick = (|orphan_q) ? orphan_q : (sched_reseg_flush ? valid_q : '0);
+    orphan_pick = orphan_q;
+    held_pick = valid_q;
     if (take_q) begin
-      free_pick[take_entry_q] = 1'b0;
+      orphan_pick[take_entry_q] = 1'b0;
+      held_pick[take_entry_q] = 1'b0;
     end
   end
 
-  // lowest entry to free, found by a tree of pairs so the depth is TRK_W muxes
+  // lowest entry of each kind, found by trees of pairs TRK_W muxes deep
   always_comb begin
     logic [TRK_ENTRIES-1:0] found;
     logic [TRK_ENTRIES-1:0][TRK_W-1:0] lowest;
-    found = free_pick;
+    found = orphan_pick;
     lowest = '0;
     for (int level = 1; level <= TRK_W; level++) begin
       for (int pair = 0; pair < (TRK_ENTRIES >> level); pair++) begin
@@ -100,8 +111,24 @@ module kntb_reseg_tail
         found[pair] = found[2*pair] || found[2*pair+1];
       end
     end
-    free_found = found[0];
-    free_entry = lowest[0];
+    orphan_found = found[0];
+    orphan_entry = lowest[0];
+  end
+
+  always_comb begin
+    logic [TRK_ENTRIES-1:0] found;
+    logic [TRK_ENTRIES-1:0][TRK_W-1:0] lowest;
+    found = held_pick;
+    lowest = '0;
+    for (int level = 1; level <= TRK_W; level++) begin
+      for (int pair = 0; pair < (TRK_ENTRIES >> level); pair++) begin
+        lowest[pair] = found[2*pair] ? lowest[2*pair] :
+            (lowest[2*pair+1] | TRK_W'(1 << (level - 1)));
+        found[pair] = found[2*pair] || found[2*pair+1];
+      end
+    end
+    held_found = found[0];
+    held_entry = lowest[0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,20 +138,22 @@ module kntb_reseg_tail
       free_valid_q <= 1'b0;
       free_orphan_q <= 1'b0;
       free_entry_q <= '0;
-      free_idx_q <= '0;
+      orphan_q_set <= 1'b0;
+      orphan_entry_q <= '0;
     end else begin
       take_q <= free_take;
       take_entry_q <= free_entry_q;
-      free_valid_q <= free_found;
-      free_orphan_q <= |orphan_q;
-      free_entry_q <= free_entry;
-      free_idx_q <= idx_q[free_entry];
+      free_valid_q <= orphan_found || held_found;
+      free_orphan_q <= orphan_found;
+      free_entry_q <= orphan_found ? orphan_entry : held_entry;
+      orphan_q_set <= cpl_tail_orphan;
+      orphan_entry_q <= cpl_tail_join_entry;
     end
   end
 
   // a flush pick lapses when the flush ends
   assign reseg_tail_free_valid = free_valid_q && !take_q && (free_orphan_q || sched_reseg_flush);
-  assign reseg_tail_free_idx = free_idx_q;
+  assign reseg_tail_free_idx = idx_q[free_entry_q];
   assign reseg_tail_held = |valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,8 +164,8 @@ module kntb_reseg_tail
       if (cpl_tail_join) begin
         valid_q[cpl_tail_join_entry] <= 1'b0;
       end
-      if (cpl_tail_orphan) begin
-        orphan_q[cpl_tail_join_entry] <= 1'b1;
+      if (orphan_q_set) begin
+        orphan_q[orphan_entry_q] <= 1'b1;
       end
       if (take_q) begin
         valid_q[take_entry_q] <= 1'b0;
