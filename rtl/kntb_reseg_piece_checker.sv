@@ -26,6 +26,7 @@ module kntb_reseg_piece_checker
   logic tail_freed;
   logic [HELD_W-1:0] held_q;
   logic freed_q;
+  logic joined_q;
 
   // tails in the store, counted from the pieces that leave and join them
   assign tail_stored = !sched_reseg_flush && ((sched_reseg_grant && reseg_piece.last &&
@@ -37,10 +38,12 @@ module kntb_reseg_piece_checker
     if (!rst_n) begin
       held_q <= '0;
       freed_q <= 1'b0;
+      joined_q <= 1'b0;
     end else begin
-      // a freed tail leaves the store a cycle after it is taken
+      // a freed or joined tail leaves the store a cycle after it is taken
       freed_q <= tail_freed;
-      held_q <= held_q + HELD_W'(tail_stored) - HELD_W'(tail_joined) - HELD_W'(freed_q);
+      joined_q <= tail_joined;
+      held_q <= held_q + HELD_W'(tail_stored) - HELD_W'(joined_q) - HELD_W'(freed_q);
     end
   end
 

@@ -55,15 +55,52 @@ module kntb_reseg_tail
   logic orphan_q_set;
   logic [TRK_W-1:0] orphan_entry_q;
   logic lookup_orphan;
+  logic write_q;
+  logic [TRK_W-1:0] write_entry_q;
+  logic [WORD_W-1:0] write_word_q;
+  logic join_clear_q;
+  logic [TRK_W-1:0] join_entry_q;
+  logic pending_write;
+  logic clearing;
+  logic stored_hit;
+  logic pending_hit;
+  logic bypass_q;
+  logic [WORD_W-1:0] bypass_word_q;
+  kntb_reseg_tail_t write_tail;
 
   // An orphan is marked a cycle after the head leaves, because the load that
   // names it follows the grant. Until then the lookup treats its entry as an
   // orphan already, so a later head of the read cannot join the tail.
   assign lookup_orphan = orphan_q[cpl_tail_lookup_entry] ||
       (orphan_q_set && (orphan_entry_q == cpl_tail_lookup_entry));
-  assign tail_cpl_hit = valid_q[cpl_tail_lookup_entry] && !lookup_orphan &&
-      (tag_q[cpl_tail_lookup_entry] == cpl_tail_lookup_tag);
   assign tail_cpl_orphan = lookup_orphan;
+
+  // Writes and join clears take effect a cycle after the grant, so the grant
+  // reaches two flops here and not the entry decode. The lookup in that cycle
+  // sees the pending write, and not the slot being cleared.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+      join_clear_q <= 1'b0;
+    end else begin
+      write_q <= cpl_tail_write;
+      join_clear_q <= cpl_tail_join;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_entry_q <= cpl_tail_write_entry;
+    write_word_q <= {cpl_tail_write_tail, cpl_tail_write_own_limit, cpl_tail_write_own_first};
+    join_entry_q <= cpl_tail_join_entry;
+  end
+
+  assign write_tail = write_word_q[WORD_W-1-:$bits(kntb_reseg_tail_t)];
+  assign pending_write = write_q && (write_entry_q == cpl_tail_lookup_entry);
+  assign clearing = join_clear_q && (join_entry_q == cpl_tail_lookup_entry);
+  assign stored_hit = valid_q[cpl_tail_lookup_entry] && !clearing &&
+      (tag_q[cpl_tail_lookup_entry] == cpl_tail_lookup_tag);
+  assign pending_hit = write_tail.tag == cpl_tail_lookup_tag;
+  assign tail_cpl_hit = !lookup_orphan && (pending_write ? pending_hit : stored_hit);
 
   // tail fields, read in the cycle after the lookup
   kntb_ram_1r1w #(
@@ -74,12 +111,28 @@ module kntb_reseg_tail
       .rd_en  (cpl_tail_lookup),
       .rd_addr(cpl_tail_lookup_entry),
       .rd_data(read_word),
-      .wr_en  (cpl_tail_write),
-      .wr_addr(cpl_tail_write_entry),
-      .wr_data({cpl_tail_write_tail, cpl_tail_write_own_limit, cpl_tail_write_own_first})
+      .wr_en  (write_q),
+      .wr_addr(write_entry_q),
+      .wr_data(write_word_q)
   );
 
-  assign {tail_cpl_tail, tail_cpl_own_limit, tail_cpl_own_first} = read_word;
+  // a word written in the cycle it is read comes from the bypass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_q <= 1'b0;
+    end else if (cpl_tail_lookup) begin
+      bypass_q <= pending_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_tail_lookup && pending_write) begin
+      bypass_word_q <= write_word_q;
+    end
+  end
+
+  assign {tail_cpl_tail, tail_cpl_own_limit, tail_cpl_own_first} = bypass_q ? bypass_word_q :
+      read_word;
 
   // Orphans are freed first and at any time, held tails only while the
   // source is flushed. Both leave through the free port of the source, in a
@@ -154,15 +207,15 @@ module kntb_reseg_tail
   // a flush pick lapses when the flush ends
   assign reseg_tail_free_valid = free_valid_q && !take_q && (free_orphan_q || sched_reseg_flush);
   assign reseg_tail_free_idx = idx_q[free_entry_q];
-  assign reseg_tail_held = |valid_q;
+  assign reseg_tail_held = (|valid_q) || write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
       orphan_q <= '0;
     end else begin
-      if (cpl_tail_join) begin
-        valid_q[cpl_tail_join_entry] <= 1'b0;
+      if (join_clear_q) begin
+        valid_q[join_entry_q] <= 1'b0;
       end
       if (orphan_q_set) begin
         orphan_q[orphan_entry_q] <= 1'b1;
@@ -171,17 +224,20 @@ module kntb_reseg_tail
         valid_q[take_entry_q] <= 1'b0;
         orphan_q[take_entry_q] <= 1'b0;
       end
-      if (cpl_tail_write) begin
-        valid_q[cpl_tail_write_entry] <= 1'b1;
+      if (write_q) begin
+        valid_q[write_entry_q] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cpl_tail_write) begin
-      tag_q[cpl_tail_write_entry] <= cpl_tail_write_tail.tag;
-      idx_q[cpl_tail_write_entry] <= cpl_tail_write_tail.idx;
+    if (write_q) begin
+      tag_q[write_entry_q] <= write_tail.tag;
+      idx_q[write_entry_q] <= write_tail.idx;
     end
   end
+
+  logic unused_write;
+  assign unused_write = ^write_tail;
 
 endmodule
