@@ -1385,15 +1385,20 @@ when the tail is written, so the join cycle has one compare and one add. A head 
 tail while its store is empty is offered in the cycle after it becomes the head.
 
 A tail is written at the grant of the last piece of the completion that leaves it, or in the cycle
-after the check for a completion that is a tail as a whole. Neither falls in a check cycle, so a word
-is never read and written in the same cycle. The slot of a joined tail is cleared at the grant of the
-joined piece. When that piece is also the last one and leaves a new tail, the write wins.
+after the check for a completion that is a tail as a whole. The slot of a joined tail is cleared at
+the grant of the joined piece, and when that piece is also the last one and leaves a new tail, the
+write wins. Writes and clears are registered first and take effect in the next cycle, so the grant
+reaches two flops of the store and never the entry decode or the RAM. A lookup in that cycle sees a
+pending write to its entry as a hit when the tag matches, and takes the tail from the registered
+word instead of the RAM, whose read data is undefined while the same word is written. It does not
+see a slot that is being cleared.
 
 The data registers of the hold stages and the piece counters (``next_start_q``, ``total_q``) are
 written in every check and join cycle, whether or not a new head loads in that cycle. A head that is
 not held is sent in one piece, so the counters are not loaded with the head. The grant therefore
-reaches only the piece register with its credit need and cost, and the enable of ``next_start_q``
-on an advance, and in both it selects between values already held in flops.
+reaches only the piece register with its credit need and cost, the enable of ``next_start_q`` on an
+advance and the two registered requests of the store, and in each it selects between values already
+held in flops.
 
 .. table:: Egress unit synthesis, worst setup slack before repair
 
@@ -1404,7 +1409,12 @@ on an advance, and in both it selects between values already held in flops.
                                                      (−166.3), ``pend_tail_q`` (−134.2),
                                                      ``join_tail_q`` (−118.0), ``total_q``
                                                      (−112.6), ``join_own_dws_q`` (−94.7)
+   one slot per tracker entry in a RAM  −152.1 ps    ``egr_trk_alloc_entry`` (−152.1, from the
+                                                     scheduler), completion ``piece_q`` (−43.0),
+                                                     none in the hold stages or the store
    ==================================== ============ =============================================
+
+Both runs synthesize the egress of port 0 alone, at the slow corner.
 
 Error completions
 ^^^^^^^^^^^^^^^^^
@@ -1446,11 +1456,14 @@ with it, in one of two ways:
 
 In both cases the abort carries the byte count and lower address of the joined piece, which are
 those of the tail. An orphan is freed with its cells on ``reseg_tail_free_valid`` ahead of any other
-tail, in a cycle in which neither the data side nor the purge frees a descriptor to that source. A
-head whose entry holds an orphan waits in the check stage until the orphan is freed. The entry to
-free next is picked from the valid and orphan flops by a tree of pairs and registered, and the entry
-taken in a cycle is left out of the pick made in it, so a tail can leave in every cycle. A pick made
-from the held tails lapses when the flush ends. A head that loads after a joined head that got
+tail, in a cycle in which neither the data side nor the purge frees a descriptor to that source. The
+orphan is marked a cycle after its head leaves, because the load that can name it follows the grant,
+and the lookup takes the entry as an orphan in that cycle already. A head whose entry holds an orphan
+waits in the check stage until the orphan is freed. The entry to free next is picked from the orphan
+and valid flops by two trees of pairs, orphans first, and registered. The take
+(``sched_reseg_tail_taken``) arrives late from the egress, so it is registered before it clears the
+entry, and the pick made in the cycle of a take is not offered. A tail therefore leaves at most every
+other cycle. A pick made from the held tails lapses when the flush ends. A head that loads after a joined head that got
 neither a grant nor a drop also makes the tail an orphan, so the store stays consistent while the
 drop input is tied low.
 
@@ -1458,8 +1471,9 @@ Purge
 ^^^^^
 
 While a purge of this port drops the completion heads of a source, its held tails are freed too,
-with their cells, one per cycle, in cycles in which neither the data side nor the purge frees a
-descriptor to that source. The purge answers done only after the store is empty. Other purges leave
+with their cells, one every other cycle at most, in cycles in which neither the data side nor the
+purge frees a descriptor to that source. The at most 192 tails of one store (the 32 reserved and 160
+shared entries a source can hold in a tracker) take at least 384 cycles. The purge answers done only after the store is empty. Other purges leave
 the store alone, because the completions that join the tails are kept.
 
 Cells held by tails
@@ -1471,8 +1485,9 @@ can only arrive while that class has room for it. Held tails must therefore leav
 completion of eight cells. With the default reserves and no split-read pool that holds up to 55 tails
 of eight cells in one buffer, against up to 192 reads of one source in a tracker. A completer that
 keeps more reads partly answered with long completions can use up the completion room of its
-buffer, and its completions then stop. This is listed as a known issue. Keeping only the cells of the
-tail itself needs the buffer to free the cells of an unsent tail alone.
+buffer, and its completions then stop for good, because only those completions free the held cells.
+Keeping only the cells of the tail itself would cut this to three cells per tail, and needs the
+buffer to free the cells of an unsent tail without the rest of its descriptor.
 
 Illegal completers
 ^^^^^^^^^^^^^^^^^^
