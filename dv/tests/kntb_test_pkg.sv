@@ -23,6 +23,7 @@ package kntb_test_pkg;
   `include "kntb_test_read_sizes.svh"
   `include "kntb_test_regs_list.svh"
   `include "kntb_test_split_list.svh"
+  `include "kntb_test_path_list.svh"
 
   function automatic kntb_test create_test(string name);
     kntb_test_smoke smoke_test;
@@ -261,7 +262,7 @@ package kntb_test_pkg;
         pair_counters_test = new();
         return pair_counters_test;
       end
-      default: return create_split_test(name);
+      default: return create_path_test(name);
     endcase
   endfunction
 endpackage

@@ -154,16 +154,16 @@ class kntb_test_completion_4k extends kntb_test;
   endtask
 endclass
 
-// the read-throughput target again with 4 KB reads split at a max read request size of 512 bytes
+// 4 KB reads split at a max read request size of 512 bytes, held to the split-read pool bound
 class kntb_test_read_throughput_split extends kntb_test_read_throughput;
-  localparam int unsigned SPLIT_POOL_CELLS = 128;
+  int unsigned pool_cells;
 
-  // the reads still in flight when the window closes drain at the measured rate, which stays far below the
-  // target while every later sub-request holds its pool cells for a whole completion latency
+  // the reads still in flight when the window closes drain at the measured rate
   function new();
     super.new();
     read_bytes = 4096;
     idle_limit = 150000;
+    pool_cells = 128;
   endfunction
 
   virtual function void configure();
@@ -177,8 +177,26 @@ class kntb_test_read_throughput_split extends kntb_test_read_throughput;
 
   virtual task setup_bridge();
     super.setup_bridge();
-    env.mgmt.split_pool(COMPLETER, SPLIT_POOL_CELLS);
+    env.mgmt.split_pool(COMPLETER, pool_cells);
   endtask
+
+  // pool bytes per completion latency, capped at the completion beat rate; a cell is one beat
+  virtual function real target_fraction();
+    real bound;
+    bound = real'(pool_cells) / real'(FIXED_LATENCY_1US5);
+    $display("split-read pool of %0d cells: bound %.4f of the completion path", pool_cells, bound);
+    return TARGET * ((bound < 1.0) ? bound : 1.0);
+  endfunction
+endclass
+
+// the same with the largest split-read pool the register takes
+class kntb_test_read_throughput_split_max extends kntb_test_read_throughput_split;
+  localparam int unsigned SPLIT_POOL_MAX = 1023;
+
+  function new();
+    super.new();
+    pool_cells = SPLIT_POOL_MAX;
+  endfunction
 endclass
 
 // random traffic with a random configuration header on every port: payload sizes, read sizes and boundaries

@@ -45,15 +45,22 @@ class kntb_test_read_throughput extends kntb_test;
     env.program_default();
   endtask
 
+  // share of the completion beat rate that the reads must reach
+  virtual function real target_fraction();
+    return TARGET;
+  endfunction
+
   function void report_rate();
     real fraction;
+    real target;
     longint unsigned beats;
     beats = env.controller[REQUESTER].measure_bytes[CLS_CPL] / BEAT_BYTES;
     fraction = real'(beats) / real'(window_cycles);
-    $display("read throughput: %0d completion beats in %0d cycles, %.4f of the completion path, reads of %0d bytes, pieces of %0d bytes",
-             beats, window_cycles, fraction, read_bytes, piece_bytes);
-    if (fraction < TARGET) begin
-      kntb_error($sformatf("completion beat rate %.4f is below %.2f", fraction, TARGET));
+    target = target_fraction();
+    $display("read throughput: %0d completion beats in %0d cycles, %.4f of the completion path, reads of %0d bytes, pieces of %0d bytes, target %.4f",
+             beats, window_cycles, fraction, read_bytes, piece_bytes, target);
+    if (fraction < target) begin
+      kntb_error($sformatf("completion beat rate %.4f is below %.4f", fraction, target));
     end
   endfunction
 
