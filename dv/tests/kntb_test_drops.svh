@@ -5,6 +5,7 @@ class kntb_test_drops_base extends kntb_test_doorbell_base;
   localparam int unsigned PURGE_DROPS = 'h04;
   localparam int unsigned BAR0_DROPS = 'h08;
   localparam int unsigned MSIX_DATA = 'h3008;
+  localparam int unsigned FENCE_DROPS = 'h78;
   localparam int unsigned PURGE_LIMIT = 4 * CONTAINMENT_CYCLES;
 
   static function logic [AXIL_ADDR_W-1:0] status_address(int port, int unsigned offset);
@@ -95,6 +96,7 @@ class kntb_test_bar0_drops extends kntb_test_drops_base;
     logic [31:0] status;
 
     clear_drops(FENCED);
+    env.mgmt.write(AXIL_ADDR_W'(kntb_mgmt::port_block(FENCED) + FENCE_DROPS), 32'h0);
     env.mgmt.error_clear(FENCED);
     fork
       crowd(CROWD);
@@ -123,7 +125,9 @@ class kntb_test_bar0_drops extends kntb_test_drops_base;
       end
     end
     read_counters(FENCED, bar0_drops, msix_drops, read_drops);
-    $display("bar0 drops, round %0d: %0d of %0d writes applied, BAR0_DROPS %0d", round, applied, WRITES, bar0_drops);
+    env.mgmt.read(AXIL_ADDR_W'(kntb_mgmt::port_block(FENCED) + FENCE_DROPS), value);
+    $display("bar0 drops, round %0d: %0d of %0d writes applied, BAR0_DROPS %0d, FENCE_DROPS %0d", round, applied,
+             WRITES, bar0_drops, value);
     if (bar0_drops != WRITES - applied) begin
       kntb_error($sformatf("round %0d: BAR0_DROPS is %0d, %0d writes were not applied", round, bar0_drops,
                            WRITES - applied));
