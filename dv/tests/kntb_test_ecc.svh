@@ -16,6 +16,9 @@ class kntb_test_ecc_inject extends kntb_test_irq_base;
   localparam logic [31:0] TWO = 32'h4000_0000;
   localparam int unsigned WRITE_BYTES = 512;
   localparam int unsigned READ_BYTES = 256;
+  localparam int unsigned SPLIT_READ_BYTES = 1024;
+  localparam int unsigned SUB_REQUEST_BYTES = 512;
+  localparam int unsigned SPLIT_POOL_CELLS = 64;
   localparam int unsigned DELIVERY_WAIT = 5000;
   localparam int unsigned MSIX_DATA_0 = 'h3008;
 
@@ -280,6 +283,98 @@ class kntb_test_ecc_inject extends kntb_test_irq_base;
     expect_interrupt(REQUESTER, uncorrectable, what);
   endtask
 
+  // the whole answer to a read the completer left to the test
+  function void answer_whole(kntb_tlp request);
+    kntb_tlp tlp;
+    longint unsigned start;
+    tlp = new();
+    tlp.hdr.tlp_type = TLP_CPLD;
+    tlp.hdr.requester_id = request.hdr.requester_id;
+    tlp.hdr.tag = request.hdr.tag;
+    tlp.hdr.completer_id = env.host[COMPLETER].completer_id;
+    tlp.hdr.tc = request.hdr.tc;
+    tlp.hdr.attr = request.hdr.attr;
+    tlp.hdr.byte_count = BC_W'(request.byte_count());
+    tlp.hdr.lower_addr = LA_W'(request.first_byte_addr());
+    tlp.hdr.length = request.hdr.length;
+    start = longint'(request.hdr.addr) & ~longint'(3);
+    for (int unsigned i = 0; i < 4 * request.length_dws(); i++) begin
+      tlp.payload.push_back(env.host[COMPLETER].memory_byte(start + i));
+    end
+    env.controller[COMPLETER].send(tlp);
+  endfunction
+
+  // a split read whose second sub-request is answered first: its completion waits for the first one with an
+  // uncorrectable cell, and the piece that carries the cell leaves poisoned once it is spliced in
+  task automatic parked_case(string what);
+    kntb_read entry;
+    kntb_tlp_hdr_t hdr;
+    byte unsigned expected[$];
+    longint unsigned offset;
+    int destination;
+    longint unsigned addr;
+    int unsigned waited;
+    int unsigned piece_bytes;
+    bit marked;
+
+    clean_slate();
+    offset = random_offset(REQUESTER, COMPLETER, BAR_2, SPLIT_READ_BYTES) & ~longint'(PAGE_BYTES - 1);
+    translate(REQUESTER, BAR_2, offset, destination, addr);
+    env.host[COMPLETER].ignore_addr[addr] = 1'b1;
+    arm(COMPLETER, double_error(), what);
+    read(REQUESTER, BAR_2, offset, SPLIT_READ_BYTES, entry);
+    fill_bytes(COMPLETER, addr, SPLIT_READ_BYTES, expected);
+    entry.check_data = 1'b1;
+    entry.expect_data = expected;
+
+    waited = 0;
+    marked = 1'b0;
+    while (!(marked && env.host[COMPLETER].ignored_reads.size() > 0) && waited < DELIVERY_WAIT) begin
+      if (!marked) begin
+        marked = kntb_model_poison::read_bytes(env.model, REQUESTER, entry.request.hdr.requester_id,
+                                               entry.request.hdr.tag, SUB_REQUEST_BYTES, BEAT_BYTES);
+      end
+      wait_cycles(1);
+      waited++;
+    end
+    if (!marked || env.host[COMPLETER].ignored_reads.size() == 0) begin
+      kntb_error($sformatf("%s: the second sub-request was not answered ahead of the first", what));
+    end else begin
+      wait_cycles(100);
+      if (entry.completions != 0) begin
+        kntb_error($sformatf("%s: %0d completions delivered before the first sub-request was answered", what,
+                             entry.completions));
+      end
+      answer_whole(env.host[COMPLETER].ignored_reads.pop_front());
+    end
+    env.host[COMPLETER].ignore_addr.delete(addr);
+    wait_read(entry, DELIVERY_WAIT);
+    expect_read(entry, CPL_SC, what);
+    wait_hosts_idle();
+    expect_disarmed(COMPLETER, what);
+    piece_bytes = max_payload_bytes(env.controller[REQUESTER].cfg.max_payload);
+    if (entry.poisoned_completions != 1) begin
+      kntb_error($sformatf("%s: %0d of %0d completions poisoned, expected one", what, entry.poisoned_completions,
+                           entry.completions));
+    end
+
+    expect_counts(REQUESTER, 0, 1, what);
+    hdr = '0;
+    hdr.tlp_type = TLP_CPLD;
+    hdr.length = LEN_W'(piece_bytes / 4);
+    hdr.tc = entry.request.hdr.tc;
+    hdr.attr = entry.request.hdr.attr;
+    hdr.poisoned = 1'b1;
+    hdr.cpl_status = CPL_SC;
+    hdr.requester_id = entry.request.hdr.requester_id;
+    hdr.tag = entry.request.hdr.tag;
+    hdr.completer_id = env.controller[REQUESTER].cfg.bdf;
+    hdr.byte_count = BC_W'(SPLIT_READ_BYTES - SUB_REQUEST_BYTES);
+    hdr.lower_addr = LA_W'(entry.addr + SUB_REQUEST_BYTES);
+    expect_log(REQUESTER, ERR_ECC_UNCORR, hdr, what);
+    expect_interrupt(REQUESTER, 1'b1, what);
+  endtask
+
   // the data of a bar0 write travels in its descriptor, so an uncorrectable cell changes nothing
   task automatic bar0_case(string what);
     logic [31:0] value;
@@ -320,6 +415,9 @@ class kntb_test_ecc_inject extends kntb_test_irq_base;
     posted_case(split_error(), 1'b0, "posted write, one data bit in each of two codewords");
     completion_case(single_error(), 1'b0, "completion, one data bit");
     completion_case(double_error(), 1'b1, "completion, two check bits of one codeword");
+    allow_4k_reads(REQUESTER);
+    env.mgmt.split_pool(COMPLETER, SPLIT_POOL_CELLS);
+    parked_case("completion of a later sub-request, two check bits of one codeword");
     bar0_case("bar0 write, two check bits of one codeword");
   endtask
 endclass
