@@ -189,14 +189,26 @@ class kntb_test_read_throughput_split extends kntb_test_read_throughput;
   endfunction
 endclass
 
-// the same with the largest split-read pool the register takes
+// the same with the largest split-read pool; a larger write is held at that size
 class kntb_test_read_throughput_split_max extends kntb_test_read_throughput_split;
-  localparam int unsigned SPLIT_POOL_MAX = 1023;
+  localparam int unsigned SPLIT_POOL_MAX = 192;
+  localparam int unsigned SPLIT_POOL_FIELD_MAX = 1023;
 
   function new();
     super.new();
     pool_cells = SPLIT_POOL_MAX;
   endfunction
+
+  virtual task setup_bridge();
+    logic [31:0] value;
+    super.setup_bridge();
+    env.mgmt.split_pool(COMPLETER, SPLIT_POOL_FIELD_MAX);
+    env.mgmt.read(AXIL_ADDR_W'(kntb_mgmt::port_block(COMPLETER) + 'h2C), value);
+    if (value != SPLIT_POOL_MAX) begin
+      kntb_error($sformatf("SPLIT_POOL of port %0d reads %0d after a write of %0d, expected %0d", COMPLETER, value,
+                           SPLIT_POOL_FIELD_MAX, SPLIT_POOL_MAX));
+    end
+  endtask
 endclass
 
 // random traffic with a random configuration header on every port: payload sizes, read sizes and boundaries
