@@ -403,10 +403,15 @@ port ``s``: a corrected one as ``ERR_ECC_CORR``, and an uncorrectable one as ``E
 ``s`` returns no more receive credits until the global reset.
 
 A BAR0 request of host ``p`` that has not executed when port ``p`` becomes fenced is dropped. A write is not
-applied, a read gets no completion, and nothing is logged. This holds for a request still queued in the bridge
-and for one on its way to the register file. Each dropped request counts once in ``BAR0_DROPS`` of port ``p``.
-A request that executed before the fence reached the register file is applied, and the completion of such a read
-is dropped like every completion built for host ``p`` once port ``p`` is fenced.
+applied, a read gets no completion, and nothing is logged. This holds for a request still queued in the bridge,
+including one freed by the purge of port ``p``, and for one on its way to the register file. Every dropped write
+counts once in ``BAR0_DROPS`` of port ``p``, and so does every dropped read that had not reached the register
+file. A read that reaches the register file after the fence is not executed either, but the bridge still builds
+an empty completion for it and drops that, so it counts in ``PURGE_DROPS.READ_CPL`` of port ``p`` instead. A
+request that executed before the fence reached the register file is applied, and the completion of such a read
+is dropped like every completion built for host ``p`` once port ``p`` is fenced and counted in
+``PURGE_DROPS.READ_CPL``. Every BAR0 read of host ``p`` therefore ends in exactly one of: a completion delivered
+before port ``p`` stopped, one count in ``BAR0_DROPS``, or one count in ``PURGE_DROPS.READ_CPL``.
 
 Reset
 -----
@@ -426,8 +431,10 @@ release) is given in the architecture section on containment, with the rules bel
 * every request that targets x and has not been answered gets exactly one completion with status CA, within 2,048
   cycles while the requesters return completion credits;
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
-  not delivered as a success: a completion becomes one CA completion for its read, and an interrupt write is
-  cancelled;
+  not delivered as a success, also when it is still queued after x is released. The first such completion of a
+  read, named by its requester ID and tag, becomes one CA completion without data that carries the byte count and
+  lower address of the first byte not yet delivered. Later ones of that read are dropped, an error completion is
+  delivered unchanged, and an interrupt write is cancelled;
 * every cell and tag belonging to x is free within 2,048 cycles;
 * a completion that the bridge builds for a request of host x, or an interrupt write toward host x, that has not
   started when port x stops transmitting is dropped and never reaches host x, also not after the release;
@@ -447,6 +454,17 @@ TLP whose first beats arrived before the release is ignored. Toward the other ho
 every request whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is
 forwarded to x. A request whose header arrived up to 64 cycles before that response may be forwarded or answered
 with CA, because the release reaches the lookup stages a few cycles after the register write executes.
+
+Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
+every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
+purges and releases of other ports in the same cycle as the event on x, during its settle time or during its
+purge. Any number of ports can be purged at the same time.
+
+Every BAR0 read of host x whose completion is never sent because x is fenced counts once in
+``PURGE_DROPS.READ_CPL`` of port x, whether it was dropped before or after its register access. Every
+interrupt write toward host x that is dropped, because x is fenced or because a purge cancelled it, counts
+once in ``PURGE_DROPS.MSIX`` of port x. A register-read completion that is sent as CA in place of its data
+counts nothing.
 
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
@@ -469,8 +487,13 @@ contained and waits for the release in the same way.
    * - A stall of x while x is unavailable
      - Ignored
    * - Events on two ports at once
-     - Both are fenced in the same cycle and purged one after the other in port order from a rotating start.
-       Each reports contained when its own purge ends.
+     - Both are fenced in the same cycle and purged at the same time. Each reports contained when its own
+       purge ends, within the limits of a containment of that port alone.
+   * - An event on y while x is being contained
+     - y is purged after its own settle time, without waiting for the purge of x. Each port reports contained
+       when its own purge ends.
+   * - An event on x while x is blocked and another port is being purged
+     - As for an event on a blocked port. The fence purge of x waits only for the block purge of x.
    * - ``CONTAIN_RELEASE`` of x before x reports contained
      - Ignored. Management must write it again once ``PURGE_DONE`` is set.
    * - An event on x in the cycle in which the release of x takes effect

@@ -53,8 +53,8 @@ module kntb_cellbuf_checker
     input logic internal_list_valid_q,
     input logic take_internal,
     input logic [NUM_PORTS-1:0] ctn_purge,
-    input logic ctn_purge_fence,
-    input logic cbuf_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     input logic purge_busy,
     input logic [$clog2(kntb_cellbuf_pkg::SYNTH_DESCS+1)-1:0] synth_held,
     input logic egr_cbuf_split_take_valid,
@@ -63,7 +63,16 @@ module kntb_cellbuf_checker
     input logic [CELL_CNT_W:0] split_used_q,
     input logic trk_cbuf_split_return_valid,
     input logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
-    input logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells
+    input logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells,
+    input kntb_port_t ing_cbuf_enq_dest,
+    input kntb_desc_t ing_cbuf_enq_desc,
+    input logic ing_cbuf_drop_valid,
+    input logic cbuf_ing_drop_ready,
+    input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells,
+    input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
+    input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
+    input logic [TLP_CELL_CNT_W-1:0] list_num_cells,
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx
 );
 
   localparam logic signed [11:0] HEADER_LIMIT = 12'(HDR_QUEUE_DEPTH);
@@ -231,15 +240,18 @@ module kntb_cellbuf_checker
   logic list_overwrite_q;
   logic purge_overlap_q;
   logic split_overdrawn_q;
+  logic [NUM_PORTS-1:0] purge_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_overwrite_q  <= 1'b0;
       purge_overlap_q   <= 1'b0;
+      purge_open_q      <= '0;
       split_overdrawn_q <= 1'b0;
     end else begin
       list_overwrite_q <= list_valid && internal_list_valid_q && !take_internal;
-      purge_overlap_q <= ctn_purge != '0 && purge_busy;
+      purge_overlap_q <= (ctn_purge & purge_open_q) != '0;
+      purge_open_q <= (purge_open_q & ~cbuf_ctn_purge_done) | ctn_purge;
       split_overdrawn_q <= egr_cbuf_split_take_valid
           && egr_cbuf_split_take_cells > cbuf_egr_split_room;
     end
@@ -301,15 +313,12 @@ module kntb_cellbuf_checker
   a_purge_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) !purge_overlap_q);
 
-  a_purge_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctn_purge));
-
   // queues walked by a purge answer every pop granted after the pulse empty,
   // until the purge is done; a pop is answered two cycles after its grant and
   // the pulse is registered once before the walk takes the queues
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_q;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_next;
-  logic [2:0] walk_window_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] walked_next;
+  logic [NUM_PORTS-1:0][2:0] walk_window_q;
   logic walked_answer_q;
 
   always_comb begin
@@ -317,10 +326,10 @@ module kntb_cellbuf_checker
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int dest = 0; dest < NUM_PORTS; dest++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          if (ctn_purge[port] && port != PORT) begin
-            walked_next[dest][cls] = dest == port;
-          end else if (ctn_purge[port] && ctn_purge_fence) begin
-            walked_next[dest][cls] = (dest != PORT && cls != int'(CLS_CPL))
+          if (port != PORT) begin
+            walked_next[port][dest][cls] = dest == port;
+          end else if (ctn_purge_fence[port]) begin
+            walked_next[port][dest][cls] = (dest != PORT && cls != int'(CLS_CPL))
                 || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS));
           end
         end
@@ -334,22 +343,25 @@ module kntb_cellbuf_checker
       walk_window_q <= '0;
       walked_answer_q <= 1'b0;
     end else begin
-      if (ctn_purge != '0) begin
-        walked_q <= walked_next;
-      end
-      walk_window_q <= {walk_window_q[1:0], 1'b0};
-      if (ctn_purge != '0) begin
-        walk_window_q[0] <= 1'b1;
-      end else if (cbuf_ctn_purge_done) begin
-        walk_window_q[0] <= 1'b0;
-      end else begin
-        walk_window_q[0] <= walk_window_q[0];
-      end
       walked_answer_q <= 1'b0;
-      for (int client = 0; client < NUM_PORTS; client++) begin
-        if (walk_window_q[2] && cbuf_egr_desc_valid[client] && !cbuf_egr_desc_empty[client]
-            && walked_q[client][cbuf_egr_desc_class[client]]) begin
-          walked_answer_q <= 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (ctn_purge[port]) begin
+          walked_q[port] <= walked_next[port];
+        end
+        walk_window_q[port] <= {walk_window_q[port][1:0], 1'b0};
+        if (ctn_purge[port]) begin
+          walk_window_q[port][0] <= 1'b1;
+        end else if (cbuf_ctn_purge_done[port]) begin
+          walk_window_q[port][0] <= 1'b0;
+        end else begin
+          walk_window_q[port][0] <= walk_window_q[port][0];
+        end
+        for (int client = 0; client < NUM_PORTS; client++) begin
+          if (walk_window_q[port][2] && cbuf_egr_desc_valid[client]
+              && !cbuf_egr_desc_empty[client]
+              && walked_q[port][client][cbuf_egr_desc_class[client]]) begin
+            walked_answer_q <= 1'b1;
+          end
         end
       end
     end
@@ -517,6 +529,187 @@ module kntb_cellbuf_checker
       assert property (@(posedge clk) disable iff (!rst_n) !read_request_q && !read_credit_q);
     end
   end
+
+  // cell conservation
+  // Every cell is in exactly one state of the shadow below, moved by the events of the buffer's own ports and
+  // lists. Free cells counted by the banks, plus cells written and not yet enqueued or dropped (the write queue
+  // among them), cells owned by queued descriptors, cells of held descriptors (charged to the split-read pool)
+  // and cells on their way back to the free lists must add up to the buffer.
+  typedef enum logic [2:0] {
+    CELL_FREE,
+    CELL_ARRIVING,
+    CELL_OWNED,
+    CELL_HELD,
+    CELL_RELEASING,
+    CELL_READING
+  } cell_state_e;
+
+  cell_state_e cell_state_q[NUM_CELLS];
+  cell_state_e cell_state_d[NUM_CELLS];
+  kntb_desc_idx_t cell_owner_q[NUM_CELLS];
+  kntb_desc_idx_t cell_owner_d[NUM_CELLS];
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] desc_cells_q[NUM_DESCS];
+  logic [TLP_CELL_CNT_W-1:0] desc_num_cells_q[NUM_DESCS];
+  logic ownership_error;
+  logic ownership_error_q;
+  logic [CELL_CNT_W:0] arriving_count;
+  logic [CELL_CNT_W:0] owned_count;
+  logic [CELL_CNT_W:0] split_count;
+  logic [CELL_CNT_W:0] returning_count;
+  logic enq_fire;
+  logic enq_owns;
+  logic [TLP_CELL_CNT_W-1:0] enq_num_cells;
+
+  function automatic logic [TLP_CELL_CNT_W-1:0] cells_of(input kntb_desc_t desc);
+    logic [7:0] credits;
+    credits = data_credits(desc.length);
+    return tlp_has_data(desc.tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
+  endfunction
+
+  assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
+  assign enq_num_cells = cells_of(ing_cbuf_enq_desc);
+  // a descriptor of the local queue gave its cells back with a drop
+  assign enq_owns = enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD}
+      && ing_cbuf_enq_dest != kntb_port_t'(PORT) && enq_num_cells != '0;
+
+  always_comb begin
+    cell_state_d = cell_state_q;
+    cell_owner_d = cell_owner_q;
+    ownership_error = 1'b0;
+
+    // reads of the last cycle and the cell release reach the free lists
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      if (cell_state_q[cell_index] == CELL_READING) begin
+        cell_state_d[cell_index] = CELL_FREE;
+      end
+    end
+    if (drop_free_valid) begin
+      ownership_error |= cell_state_d[drop_free_ptr] != CELL_RELEASING;
+      cell_state_d[drop_free_ptr] = CELL_FREE;
+    end
+
+    // ingress writes take free cells
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (ing_cbuf_cell_wr_valid[slot]) begin
+        ownership_error |= cell_state_d[cbuf_ing_cell_alloc_ptr[slot]] != CELL_FREE;
+        cell_state_d[cbuf_ing_cell_alloc_ptr[slot]] = CELL_ARRIVING;
+      end
+    end
+
+    // reads name owned cells, and a read without keep gives the cell back
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (read_grant[client]) begin
+        ownership_error |= cell_state_d[read_grant_ptr[client]] != CELL_OWNED;
+        if (!read_grant_keep[client]) begin
+          cell_state_d[read_grant_ptr[client]] = CELL_READING;
+        end
+      end
+    end
+
+    // cells of descriptors freed with their cells
+    if (list_valid) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < list_num_cells) begin
+          ownership_error |= !(cell_state_d[list_cells[number]] inside {CELL_OWNED, CELL_HELD});
+          cell_state_d[list_cells[number]] = CELL_RELEASING;
+        end
+      end
+    end
+
+    // a held completion linked into its queue
+    if (enq_fire && ing_cbuf_enq_op == ENQ_LINK) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < desc_num_cells_q[ing_cbuf_enq_link_idx]) begin
+          logic [CELL_W-1:0] named_cell;
+          named_cell = desc_cells_q[ing_cbuf_enq_link_idx][number];
+          if (cell_state_d[named_cell] == CELL_HELD && cell_owner_d[named_cell] == ing_cbuf_enq_link_idx) begin
+            cell_state_d[named_cell] = CELL_OWNED;
+          end
+        end
+      end
+    end
+
+    // enqueues take the cells their ingress wrote
+    if (enq_owns) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < enq_num_cells) begin
+          ownership_error |= cell_state_d[ing_cbuf_enq_desc.cells[number]] != CELL_ARRIVING;
+          cell_state_d[ing_cbuf_enq_desc.cells[number]] =
+              (ing_cbuf_enq_op == ENQ_HOLD) ? CELL_HELD : CELL_OWNED;
+          cell_owner_d[ing_cbuf_enq_desc.cells[number]] = cbuf_ing_enq_idx;
+        end
+      end
+    end
+
+    // drops give back cells that no descriptor took
+    if (ing_cbuf_drop_valid && cbuf_ing_drop_ready) begin
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < ing_cbuf_drop_num_cells) begin
+          ownership_error |= cell_state_d[ing_cbuf_drop_cells[number]] != CELL_ARRIVING;
+          cell_state_d[ing_cbuf_drop_cells[number]] = CELL_RELEASING;
+        end
+      end
+    end
+
+    // a client free without cells comes after every cell of the descriptor was read
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (egr_cbuf_free_valid[client] && !egr_cbuf_free_cells[client]) begin
+        for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+          if (TLP_CELL_CNT_W'(number) < desc_num_cells_q[egr_cbuf_free_idx[client]]) begin
+            logic [CELL_W-1:0] named_cell;
+            named_cell = desc_cells_q[egr_cbuf_free_idx[client]][number];
+            ownership_error |= cell_state_q[named_cell] inside {CELL_OWNED, CELL_HELD}
+                && cell_owner_q[named_cell] == egr_cbuf_free_idx[client];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    arriving_count = '0;
+    owned_count = '0;
+    split_count = '0;
+    returning_count = '0;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      arriving_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] == CELL_ARRIVING);
+      owned_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] == CELL_OWNED);
+      split_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] == CELL_HELD);
+      returning_count += (CELL_CNT_W + 1)'(cell_state_q[cell_index] inside {CELL_RELEASING, CELL_READING});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+        cell_state_q[cell_index] <= CELL_FREE;
+        cell_owner_q[cell_index] <= '0;
+      end
+      for (int index = 0; index < NUM_DESCS; index++) begin
+        desc_num_cells_q[index] <= '0;
+      end
+      ownership_error_q <= 1'b0;
+    end else begin
+      cell_state_q <= cell_state_d;
+      cell_owner_q <= cell_owner_d;
+      ownership_error_q <= ownership_error;
+      if (enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH}) begin
+        desc_cells_q[cbuf_ing_enq_idx] <= ing_cbuf_enq_desc.cells;
+        desc_num_cells_q[cbuf_ing_enq_idx] <= enq_owns ? enq_num_cells : '0;
+      end
+    end
+  end
+
+  a_cell_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cells_ready |-> free_total + arriving_count + owned_count + split_count + returning_count
+          == (CELL_CNT_W + 1)'(NUM_CELLS));
+
+  a_cell_owned_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !ownership_error_q);
+
+  a_split_cells_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) split_count <= split_used_q);
 
 endmodule
 

@@ -25,6 +25,8 @@ rtl/kntb_cellbuf_request_queue.sv
 rtl/kntb_cellbuf_cells.sv
 rtl/kntb_cellbuf_desc_free.sv
 rtl/kntb_cellbuf_purge.sv
+rtl/kntb_cellbuf_pending.sv
+rtl/kntb_cellbuf_return.sv
 rtl/kntb_cellbuf_queues.sv
 rtl/kntb_cellbuf_credit_account.sv
 rtl/kntb_cellbuf_credit_room.sv
@@ -41,9 +43,14 @@ rtl/kntb_reseg_issue.sv
 rtl/kntb_egress_xmit_reader.sv
 rtl/kntb_txpack.sv
 rtl/kntb_egress_xmit.sv
+rtl/kntb_egress_stop.sv
+rtl/kntb_egress_purge.sv
+rtl/kntb_egress_mark.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_engine.sv
+rtl/kntb_tracker_alloc.sv
+rtl/kntb_tracker_lookup.sv
 rtl/kntb_tracker.sv
 rtl/kntb_local_fifo.sv
 rtl/kntb_local.sv
@@ -60,6 +67,7 @@ rtl/kntb_regs_doorbell.sv
 rtl/kntb_regs_msix.sv
 rtl/kntb_regs.sv
 rtl/kntb_regs_slice.sv
+rtl/kntb_contain_serial.sv
 rtl/kntb_contain_seq.sv
 rtl/kntb_contain.sv
 rtl/kntb_stats.sv

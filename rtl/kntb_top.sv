@@ -167,6 +167,13 @@ module kntb_top
   logic [NUM_PORTS-1:0][TRK_W-1:0] trk_egr_cancel_index;
   logic [NUM_PORTS-1:0] trk_cbuf_split_return_valid;
   logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
+  logic [NUM_PORTS-1:0] ctl_trk_rcb_128;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ctl_trk_rcb_128[port] = ctl_ntb_port_cfg[port].rcb_128;
+    end
+  end
 
   // internal source
   logic [NUM_PORTS-1:0] local_egr_valid;
@@ -205,16 +212,10 @@ module kntb_top
   logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
-  logic [NUM_PORTS-1:0] local_regs_read_drop;
-  logic [NUM_PORTS-1:0] msix_regs_write_drop;
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
+  logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
 
-  // The tracker counts and the purge and fenced BAR0 drops of the slices are not driven by their units yet, so
-  // the port status block reads them as zero.
-  assign trk_regs_allocated = '0;
-  assign trk_regs_quarantined = '0;
-  assign local_regs_read_drop = '0;
-  assign msix_regs_write_drop = '0;
+  // The local unit does not report the BAR0 requests it drops while fenced yet, so they are not counted.
   assign local_regs_bar0_drop = '0;
 
   // containment
@@ -222,15 +223,17 @@ module kntb_top
   logic [NUM_PORTS-1:0] ctn_unavail;
   logic [NUM_PORTS-1:0] ctn_blocked;
   logic [NUM_PORTS-1:0] ctn_purge;
-  logic ctn_purge_fence;
+  logic [NUM_PORTS-1:0] ctn_purge_fence;
   kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
   logic [NUM_PORTS-1:0] ctn_regs_event;
   logic [NUM_PORTS-1:0] egr_ctn_stall;
   logic [NUM_PORTS-1:0] regs_ctn_release;
-  logic [NUM_PORTS-1:0] cbuf_ctn_purge_done;
-  logic [NUM_PORTS-1:0] egr_ctn_purge_done;
-  logic [NUM_PORTS-1:0] trk_ctn_purge_done;
-  logic [NUM_PORTS-1:0] local_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done;
+  logic [NUM_PORTS-1:0] local_regs_read_drop;
+  logic [NUM_PORTS-1:0] msix_regs_write_drop;
   kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
 
   // statistics
@@ -432,6 +435,7 @@ module kntb_top
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
       .cbuf_regs_err                (cbuf_regs_err[port]),
       .cbuf_regs_cell_corrected     (cbuf_regs_cell_corrected[port]),
+      .cbuf_regs_bar0_drop          (cbuf_regs_bar0_drop[port]),
       .regs_cbuf_ecc_inject         (regs_cbuf_ecc_inject[port]),
       .cbuf_regs_ecc_inject_done    (cbuf_regs_ecc_inject_done[port])
     );
@@ -512,6 +516,7 @@ module kntb_top
       .clk                        (clk),
       .rst_n                      (rst_sync_n),
       .regs_trk_cfg               (slice_cfg),
+      .ctl_trk_rcb_128            (ctl_trk_rcb_128),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .trk_egr_head_next          (trk_egr_head_next[port]),
@@ -536,7 +541,9 @@ module kntb_top
       .trk_ctn_purge_done         (trk_ctn_purge_done[port]),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
-      .trk_regs_err               (trk_regs_err[port])
+      .trk_regs_err               (trk_regs_err[port]),
+      .trk_regs_allocated         (trk_regs_allocated[port]),
+      .trk_regs_quarantined       (trk_regs_quarantined[port])
     );
 
     kntb_local #(
@@ -568,7 +575,8 @@ module kntb_top
       .ctn_local_fenced          (ctn_fenced[port]),
       .ctn_local_purge           (ctn_purge),
       .egr_local_retired_seq     (egr_local_retired_seq[port]),
-      .local_ctn_purge_done      (local_ctn_purge_done[port])
+      .local_ctn_purge_done      (local_ctn_purge_done[port]),
+      .local_regs_read_drop      (local_regs_read_drop[port])
     );
 
     kntb_msix #(
@@ -586,8 +594,10 @@ module kntb_top
       .egr_msix_pop           (egr_msix_pop[port]),
       .ctn_msix_fenced        (ctn_fenced[port]),
       .ctn_msix_purge         (ctn_purge),
-      .egr_msix_retired_seq   (egr_local_retired_seq[port])
+      .egr_msix_retired_seq   (egr_local_retired_seq[port]),
+      .msix_regs_write_drop   (msix_regs_write_drop[port])
     );
+
 
   end : g_port
 
@@ -649,6 +659,7 @@ module kntb_top
     .local_regs_read_drop  (local_regs_read_drop),
     .msix_regs_write_drop  (msix_regs_write_drop),
     .local_regs_bar0_drop  (local_regs_bar0_drop),
+    .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),
     .regs_cbuf_ecc_inject  (regs_cbuf_ecc_inject),
     .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done)
   );
