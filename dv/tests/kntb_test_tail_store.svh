@@ -30,6 +30,7 @@ class kntb_test_tail_store_base extends kntb_test;
   localparam int COMPLETER = 1;
   localparam int unsigned COMPLETER_RCB = 64;
   localparam int unsigned REQUESTER_RCB = 128;
+  localparam int unsigned MAX_READ_BYTES = 512;
 
   function new();
     super.new();
@@ -181,7 +182,7 @@ class kntb_test_tail_store extends kntb_test_tail_store_base;
         size = $urandom_range(512, 200);
         offset = 'h1000 * (16 * round + n) + $urandom_range(PAGE_BYTES / REQUESTER_RCB - 5) * REQUESTER_RCB +
                  $urandom_range(COMPLETER_RCB - 1);
-        fill_read(offset, size, entry);
+        fill_read(offset, fit_dws(offset, size, MAX_READ_BYTES), entry);
         entries.push_back(entry);
       end
 
@@ -189,7 +190,7 @@ class kntb_test_tail_store extends kntb_test_tail_store_base;
       for (int n = 0; n < OTHER_READS; n++) begin
         size = $urandom_range(512, 1);
         offset = 'h1000 * (16 * round + HELD_READS + n) + $urandom_range(PAGE_BYTES - size);
-        fill_read(offset, size, entry);
+        fill_read(offset, fit_dws(offset, size, MAX_READ_BYTES), entry);
         entries.push_back(entry);
       end
       collect_reads(HELD_READS + OTHER_READS, jobs);
