@@ -17,8 +17,31 @@ module kntb_reseg_cpl_checker
   input logic [TRK_W-1:0] head_entry_q,
   input logic sched_reseg_grant,
   input logic sched_reseg_marked,
-  input logic absorb_q
+  input logic absorb_q,
+  input kntb_reseg_piece_t piece_cpl_piece_q,
+  input kntb_reseg_tail_t pend_tail_q,
+  input logic reseg_tail_free_valid,
+  input kntb_desc_idx_t reseg_tail_free_idx
 );
+
+  logic [NUM_DESCS-1:0] join_pending_q;
+  logic join_now;
+
+  // descriptors granted with join_free, until they are kept as a tail again
+  assign join_now = store_join && (piece_cpl_piece_q.join_desc_idx == reseg_tail_free_idx);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_pending_q <= '0;
+    end else begin
+      if (tail_write) begin
+        join_pending_q[pend_tail_q.idx] <= 1'b0;
+      end
+      if (store_join) begin
+        join_pending_q[piece_cpl_piece_q.join_desc_idx] <= 1'b1;
+      end
+    end
+  end
 
   // the tail read for a join belongs to the read of the head
   a_join_key :
@@ -43,21 +66,30 @@ module kntb_reseg_cpl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       absorb_q && sched_reseg_marked |-> !tail_write);
 
+  // a tail that left with a joined piece is never freed on the free port too
+  a_no_free_after_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reseg_tail_free_valid |-> !join_pending_q[reseg_tail_free_idx] && !join_now);
+
 endmodule
 
 bind kntb_reseg_cpl kntb_reseg_cpl_checker u_reseg_cpl_checker (
-  .clk               (clk),
-  .rst_n             (rst_n),
-  .join_q            (join_q),
-  .check_stage       (check_stage),
-  .tail_write        (tail_write),
-  .store_join        (store_join),
-  .store_orphan_set  (store_orphan_set),
-  .pend_valid_q      (pend_valid_q),
-  .head_tag_q        (head_tag_q),
-  .join_tail         (join_tail),
-  .head_entry_q      (head_entry_q),
-  .sched_reseg_grant (sched_reseg_grant),
-  .sched_reseg_marked(sched_reseg_marked),
-  .absorb_q          (absorb_q)
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .join_q               (join_q),
+  .check_stage          (check_stage),
+  .tail_write           (tail_write),
+  .store_join           (store_join),
+  .store_orphan_set     (store_orphan_set),
+  .pend_valid_q         (pend_valid_q),
+  .head_tag_q           (head_tag_q),
+  .join_tail            (join_tail),
+  .head_entry_q         (head_entry_q),
+  .sched_reseg_grant    (sched_reseg_grant),
+  .sched_reseg_marked   (sched_reseg_marked),
+  .absorb_q             (absorb_q),
+  .piece_cpl_piece_q    (piece_cpl_piece_q),
+  .pend_tail_q          (pend_tail_q),
+  .reseg_tail_free_valid(reseg_tail_free_valid),
+  .reseg_tail_free_idx  (reseg_tail_free_idx)
 );

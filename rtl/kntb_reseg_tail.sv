@@ -65,6 +65,7 @@ module kntb_reseg_tail
   logic stored_hit;
   logic pending_hit;
   logic bypass_q;
+  logic free_live;
   logic [WORD_W-1:0] bypass_word_q;
   kntb_reseg_tail_t write_tail;
 
@@ -142,12 +143,19 @@ module kntb_reseg_tail
   // other cycle.
   assign free_take = reseg_tail_free_valid && sched_reseg_tail_taken;
 
+  // A joined tail is freed by the data side. Its entry is masked from the
+  // picks while its clear is pending, and a pick whose entry has been cleared
+  // or is being cleared is not offered, to avoid freeing the descriptor twice.
   always_comb begin
     orphan_pick = orphan_q;
     held_pick = valid_q;
     if (take_q) begin
       orphan_pick[take_entry_q] = 1'b0;
       held_pick[take_entry_q] = 1'b0;
+    end
+    if (join_clear_q) begin
+      orphan_pick[join_entry_q] = 1'b0;
+      held_pick[join_entry_q] = 1'b0;
     end
   end
 
@@ -205,7 +213,9 @@ module kntb_reseg_tail
   end
 
   // a flush pick lapses when the flush ends
-  assign reseg_tail_free_valid = free_valid_q && !take_q && (free_orphan_q || sched_reseg_flush);
+  assign free_live = valid_q[free_entry_q] && !(join_clear_q && (join_entry_q == free_entry_q));
+  assign reseg_tail_free_valid = free_valid_q && !take_q && free_live &&
+      (free_orphan_q || sched_reseg_flush);
   assign reseg_tail_free_idx = idx_q[free_entry_q];
   assign reseg_tail_held = (|valid_q) || write_q;
 

@@ -381,6 +381,7 @@ module kntb_reseg_tb;
   int late_loads;
   int granted_marks;
   logic orphan_expected[int];
+  int race_rounds;
 
   function automatic int align_down(input int position, input int size);
     return (position / size) * size;
@@ -900,6 +901,106 @@ module kntb_reseg_tb;
     join_freed.delete();
   endtask
 
+  // A purge flush of the source that starts a cycle or two after a joined
+  // piece or an error completion was granted with its tail. The tail has
+  // then left through the data side and must not come back on the free port.
+  task automatic run_join_then_flush(input logic with_error, input int flush_delay);
+    tb_cpl_t cpls[$];
+    tb_join_read_t read;
+    int cycles;
+
+    round_name = $sformatf("%s grant then flush after %0d: ", with_error ? "error" : "join",
+                           flush_delay);
+    max_payload = 3'd0;
+    rcb_128 = 1'b1;
+    read = '{default: 0};
+    read.requester_id = 3;
+    read.tag = 17;
+    read.entry = $urandom_range(0, TRK_ENTRIES - 1);
+    read.mark_from = -1;
+    read.start = 128 * $urandom_range(0, 15);
+    read.bytes = 128;
+    join_reads.delete();
+    join_reads.push_back(read);
+
+    // a 64-byte head kept whole as a tail, then the head that joins it
+    for (int n = 0; n < 2; n++) begin
+      tb_cpl_t cpl;
+      cpl = '{default: 0};
+      cpl.read = 0;
+      cpl.desc = '0;
+      cpl.desc.requester_id = ID_W'(read.requester_id);
+      cpl.desc.tag = TAG_W'(read.tag);
+      cpl.desc.trk_entry = TRK_W'(read.entry);
+      cpl.desc.byte_count = BC_W'(read.bytes - 64 * n);
+      cpl.desc.lower_addr = LA_W'((read.start + 64 * n) % 128);
+      cpl.addr = read.start + 64 * n;
+      if (n == 1 && with_error) begin
+        cpl.error = 1'b1;
+        cpl.desc.tlp_type = TLP_CPL;
+        cpl.desc.cpl_status = CPL_CA;
+      end else begin
+        cpl.dws = 16;
+        cpl.desc.tlp_type = TLP_CPLD;
+        cpl.desc.cpl_status = CPL_SC;
+        cpl.desc.length = LEN_W'(16);
+      end
+      cpls.push_back(cpl);
+    end
+
+    for (int n = 0; n < 2; n++) begin
+      tb_cpl_t cpl;
+      cpl = cpls[n];
+      enqueue_cpl(cpl);
+      @(negedge clk);
+      head[CLS_CPL] <= head_info(DESC_W'(cpl.idx), cpl.desc, max_payload, 1'b0);
+      load[CLS_CPL] <= 1'b1;
+      cycles = 0;
+      forever begin
+        @(negedge clk);
+        load[CLS_CPL] <= 1'b0;
+        grant[CLS_CPL] <= 1'b0;
+        if (++cycles > 20) fail("head neither kept nor offered");
+        if (n == 0 && pop[CLS_CPL]) begin
+          join_reads[0].queued = 64;
+          absorbed_heads++;
+          break;
+        end
+        if (n == 1 && !hold[CLS_CPL]) begin
+          if (!piece[CLS_CPL].join_free) fail("second head does not join the tail");
+          check_join_piece(piece[CLS_CPL], cpl.serial, 128, 128);
+          grant[CLS_CPL] <= 1'b1;
+          break;
+        end
+      end
+    end
+
+    // the flush takes every tail it offers at once
+    @(negedge clk);
+    grant[CLS_CPL] <= 1'b0;
+    repeat (flush_delay - 1) @(negedge clk);
+    flush[CLS_CPL] <= 1'b1;
+    for (int n = 0; n < 8; n++) begin
+      @(negedge clk);
+      tail_taken[CLS_CPL] <= 1'b0;
+      if (tail_free_valid[CLS_CPL]) take_tail_free(1'b1);
+    end
+    @(negedge clk);
+    tail_taken[CLS_CPL] <= 1'b0;
+    flush[CLS_CPL] <= 1'b0;
+    if (tail_held[CLS_CPL]) fail("tail still held after the flush");
+    if (!join_reads[0].done) fail("read not answered");
+    foreach (join_freed[serial])
+    if (!join_freed[serial]) fail($sformatf("descriptor %0d never freed", serial));
+    join_cpls.delete();
+    join_cell_serial.delete();
+    join_cell_index.delete();
+    join_desc_serial.delete();
+    join_dw_sent.delete();
+    join_freed.delete();
+    race_rounds++;
+  endtask
+
   initial begin
     round_name = "";
     checked_subs = 0;
@@ -930,6 +1031,7 @@ module kntb_reseg_tb;
     held_most = 0;
     late_loads = 0;
     granted_marks = 0;
+    race_rounds = 0;
     marked = '0;
     drop = '0;
     repeat (3) @(posedge clk);
@@ -949,6 +1051,13 @@ module kntb_reseg_tb;
     $display("pieces starting inside a cell %0d", shifted_pieces);
     if (split_reads < HEADS / 4 || split_completions == 0 || shifted_pieces == 0)
       fail("too few cut heads");
+
+    // flushes right behind a grant that took a tail along
+    for (int delay = 1; delay <= 2; delay++)
+    for (int error = 0; error < 2; error++)
+    for (int n = 0; n < 4; n++) run_join_then_flush(1'(error), delay);
+    round_name = "";
+    $display("flushes behind a join grant %0d", race_rounds);
 
     // joins of interleaved reads, some rounds ending in a flush
     for (int round = 0; round < JOIN_ROUNDS; round++)
