@@ -8,6 +8,7 @@ module kntb_reseg_tb;
   localparam int unsigned HEADS = 4000;
   localparam int unsigned JOIN_ROUNDS = 600;
   localparam int unsigned OLD_TAIL_SLOTS = 8;
+  localparam int unsigned RATE_READS = 16;
 
   logic clk;
   logic rst_n;
@@ -1001,6 +1002,107 @@ module kntb_reseg_tb;
     race_rounds++;
   endtask
 
+  // Reads answered in 64-byte completions, one read after the other, with
+  // every head granted as soon as it is offered and the next head loaded in
+  // the cycle the last one leaves. Returns the cycles from the first load to
+  // the last grant.
+  task automatic run_rate(input logic boundary_128, input int reads, output int cycles);
+    tb_cpl_t queue[$];
+    int head_serial;
+    logic head_active;
+    int done_cpls;
+    int total;
+
+    round_name = $sformatf("rate with rcb %0d: ", boundary_128 ? 128 : 64);
+    max_payload = 3'd0;
+    rcb_128 = boundary_128;
+    join_reads.delete();
+    queue.delete();
+    for (int r = 0; r < reads; r++) begin
+      tb_join_read_t read;
+      read = '{default: 0};
+      read.requester_id = 5;
+      read.tag = r;
+      read.entry = r;
+      read.mark_from = -1;
+      read.start = 512 * (r % 8);
+      read.bytes = 512;
+      join_reads.push_back(read);
+      for (int n = 0; n < 8; n++) begin
+        tb_cpl_t cpl;
+        cpl = '{default: 0};
+        cpl.read = r;
+        cpl.desc = '0;
+        cpl.desc.requester_id = ID_W'(read.requester_id);
+        cpl.desc.tag = TAG_W'(read.tag);
+        cpl.desc.trk_entry = TRK_W'(read.entry);
+        cpl.desc.byte_count = BC_W'(read.bytes - 64 * n);
+        cpl.desc.lower_addr = LA_W'((read.start + 64 * n) % 128);
+        cpl.desc.tlp_type = TLP_CPLD;
+        cpl.desc.cpl_status = CPL_SC;
+        cpl.desc.length = LEN_W'(16);
+        cpl.addr = read.start + 64 * n;
+        cpl.dws = 16;
+        queue.push_back(cpl);
+      end
+    end
+    total = queue.size();
+
+    head_active = 1'b0;
+    head_serial = -1;
+    done_cpls = 0;
+    cycles = 0;
+    while (done_cpls < total) begin
+      @(negedge clk);
+      load[CLS_CPL] <= 1'b0;
+      grant[CLS_CPL] <= 1'b0;
+      advance[CLS_CPL] <= 1'b0;
+      if (head_active) cycles++;
+      if (cycles > 10 * total) fail("completions do not leave");
+      if (head_active) begin
+        if (pop[CLS_CPL]) begin
+          join_reads[join_cpls[head_serial].read].queued += 64;
+          head_active = 1'b0;
+          done_cpls++;
+        end else if (!hold[CLS_CPL]) begin
+          kntb_reseg_piece_t got;
+          got = piece[CLS_CPL];
+          check_join_piece(got, head_serial, 128, boundary_128 ? 128 : 64);
+          grant[CLS_CPL] <= 1'b1;
+          advance[CLS_CPL] <= !got.last;
+          if (got.last) begin
+            head_active = 1'b0;
+            done_cpls++;
+          end
+        end
+      end
+      if (!head_active && queue.size() != 0) begin
+        tb_cpl_t cpl;
+        cpl = queue.pop_front();
+        enqueue_cpl(cpl);
+        head_serial = cpl.serial;
+        head[CLS_CPL] <= head_info(DESC_W'(cpl.idx), cpl.desc, max_payload, 1'b0);
+        load[CLS_CPL] <= 1'b1;
+        head_active = 1'b1;
+      end
+    end
+    @(negedge clk);
+    grant[CLS_CPL] <= 1'b0;
+    advance[CLS_CPL] <= 1'b0;
+    repeat (3) @(negedge clk);
+    if (tail_held[CLS_CPL]) fail("tail held after every read finished");
+    foreach (join_reads[r])
+    if (!join_reads[r].done) fail($sformatf("read %0d not answered", r));
+    foreach (join_freed[serial])
+    if (!join_freed[serial]) fail($sformatf("descriptor %0d never freed", serial));
+    join_cpls.delete();
+    join_cell_serial.delete();
+    join_cell_index.delete();
+    join_desc_serial.delete();
+    join_dw_sent.delete();
+    join_freed.delete();
+  endtask
+
   initial begin
     round_name = "";
     checked_subs = 0;
@@ -1058,6 +1160,23 @@ module kntb_reseg_tb;
     for (int n = 0; n < 4; n++) run_join_then_flush(1'(error), delay);
     round_name = "";
     $display("flushes behind a join grant %0d", race_rounds);
+
+    // Completion rate with and without tails. A 64-byte completion that
+    // leaves a tail takes a check cycle and is popped in the next, and the one
+    // that joins it takes a check and a join cycle, so a pair of them takes
+    // five cycles. Without tails a completion leaves in the cycle after it
+    // loads.
+    begin
+      int plain_cycles;
+      int tail_cycles;
+      run_rate(1'b0, RATE_READS, plain_cycles);
+      run_rate(1'b1, RATE_READS, tail_cycles);
+      round_name = "";
+      $display("64-byte completions %0d: %0d cycles with rcb 64, %0d cycles with rcb 128",
+               RATE_READS * 8, plain_cycles, tail_cycles);
+      if (plain_cycles > RATE_READS * 8 * 2 || tail_cycles * 2 > RATE_READS * 8 * 5)
+        fail("completion rate below the stated figure");
+    end
 
     // joins of interleaved reads, some rounds ending in a flush
     for (int round = 0; round < JOIN_ROUNDS; round++)
