@@ -1463,9 +1463,16 @@ waits in the check stage until the orphan is freed. The entry to free next is pi
 and valid flops by two trees of pairs, orphans first, and registered. The take
 (``sched_reseg_tail_taken``) arrives late from the egress, so it is registered before it clears the
 entry, and the pick made in the cycle of a take is not offered. A tail therefore leaves at most every
-other cycle. A pick made from the held tails lapses when the flush ends. A head that loads after a joined head that got
-neither a grant nor a drop also makes the tail an orphan, so the store stays consistent while the
-drop input is tied low.
+other cycle. A pick made from the held tails lapses when the flush ends. A head that loads after a
+joined head that got neither a grant nor a drop also makes the tail an orphan, so the store stays
+consistent while the drop input is tied low.
+
+A tail that was granted with its joined piece, error completion or abort is freed by the data side
+through ``join_free``. Its slot is still valid in the cycle after the grant, while the clear is
+pending. The entry of a pending clear is therefore masked from both pick trees, and a registered pick
+is offered only while the valid flop of its entry is set and no clear of that entry is pending.
+Without this, a flush that starts in the cycle after the grant frees the descriptor and its cells a
+second time, and two later TLPs can share cells.
 
 Purge
 ^^^^^
@@ -1473,21 +1480,57 @@ Purge
 While a purge of this port drops the completion heads of a source, its held tails are freed too,
 with their cells, one every other cycle at most, in cycles in which neither the data side nor the
 purge frees a descriptor to that source. The at most 192 tails of one store (the 32 reserved and 160
-shared entries a source can hold in a tracker) take at least 384 cycles. The purge answers done only after the store is empty. Other purges leave
-the store alone, because the completions that join the tails are kept.
+shared entries a source can hold in a tracker) take at least 384 cycles. The purge answers done only
+after the store is empty. Other purges leave the store alone, because the completions that join the
+tails are kept.
 
 Cells held by tails
 ^^^^^^^^^^^^^^^^^^^
 
 A held tail keeps every cell of its completion, at most eight, until it is joined or freed. These
-cells stay charged to the completion class of the source buffer, and the completion that frees them
-can only arrive while that class has room for it. Held tails must therefore leave room for one more
-completion of eight cells. With the default reserves and no split-read pool that holds up to 55 tails
-of eight cells in one buffer, against up to 192 reads of one source in a tracker. A completer that
-keeps more reads partly answered with long completions can use up the completion room of its
-buffer, and its completions then stop for good, because only those completions free the held cells.
-Keeping only the cells of the tail itself would cut this to three cells per tail, and needs the
-buffer to free the cells of an unsent tail without the rest of its descriptor.
+cells stay charged to the completion class of the completer's buffer, and the completion that frees
+them can only arrive while that class has room for it. With the default reserves and no split-read
+pool, the completion room of one buffer is about 448 cells (55 tails of eight cells and one more
+completion).
+
+This is a known limitation, and the store does not prevent it. Held tails can use up the completion
+room, and the completer's completions then stop until a read times out. For example, host s has
+``rcb_128`` set and host d splits its completions on 64 bytes. Host s issues about 60 reads of
+512 bytes to host d, each aligned to 128 bytes and sent whole, and host d answers the first 448 bytes
+of each and holds back the last 64. Each 448-byte completion sends 384 bytes and leaves a 64-byte tail
+that keeps all seven of its cells, and about 60 such tails fill the room. The 64-byte completions that
+would join the tails cannot be stored. The ingress returns credit only as cells free, so host d runs
+out of completion credit, and its completions toward the other two hosts stop as well. Only the read
+timeout (50 µs to 64 ms) ends the hang, with CA for reads that host d had answered correctly.
+
+All three requesters share tracker d and buffer d, so up to 256 tails (one per tracker entry) can hold
+cells of one buffer. Keeping only the cells of the tail itself would need three cells per tail, which
+is 768 cells for 256 tails and 576 cells for the 192 reads of one source, both above the completion
+room. A fix would free the cells before the tail once the last piece has read them, and cap at
+(448 − 8) / 3 = 146 the reads toward one completer that can leave a tail.
+
+Completion rate
+^^^^^^^^^^^^^^^
+
+While the store holds any tail, every completion head of that source is held for a check cycle, and a
+join takes one more. A completion that is a tail as a whole is popped in the cycle after its check.
+Completions of 64 bytes toward a requester with ``rcb_128`` set therefore leave in pairs of five
+cycles, which is 40% of the beat rate. The link delivers such completions on about 60% of cycles, so
+the egress falls short of the 90% read-throughput target for a completer that splits on 64 bytes.
+This is a known limitation. The re-segmentation testbench measures the rate with reads of 512 bytes
+answered in 64-byte completions, each completion granted as soon as it is offered.
+
+.. table:: Completion rate of 64-byte completions, 16 reads of 512 bytes
+
+   =================== ============= =========== ==============================
+   Requester boundary  Completions   Cycles      Rate
+   =================== ============= =========== ==============================
+   64 bytes            128           128         one completion per cycle
+   128 bytes           128           320         two completions in five cycles
+   =================== ============= =========== ==============================
+
+A fix would look up the store with the prefetched next head, whose ``trk_entry`` is known a cycle
+early, and extend the write bypass by one cycle.
 
 Illegal completers
 ^^^^^^^^^^^^^^^^^^

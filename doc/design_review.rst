@@ -218,3 +218,42 @@ README.
        interface now states the guarantee for the ringing host's own earlier writes and for writes already
        enqueued, and leaves the order free against another host's write still in the ingress.
      - ``doorbell_msix`` (top level, a third host's write 64 cycles ahead of the doorbell)
+   * - 32
+     - Host s has ``rcb_128`` set and host d splits on 64 bytes. Host s issues about 60 reads of 512 bytes
+       to host d, and host d answers the first 448 bytes of each and holds back the last 64. Each answer
+       leaves a 64-byte tail that keeps its seven cells, and about 60 tails fill the completion room of
+       buffer d (about 448 cells). The completions that would join the tails cannot be stored, host d runs
+       out of completion credit, and its completions toward every host stop until a read times out. Up to
+       256 tails of three requesters can hold cells of one buffer.
+     - high
+     - None. Stated as a known limitation in the architecture (Cells held by tails). A fix would free the
+       cells before the tail once the last piece has read them, and cap at 146 the reads toward one
+       completer that can leave a tail.
+     - none, known issue
+   * - 33
+     - A joined piece is granted with ``join_free`` in cycle g, and a purge flush of its source starts in
+       cycle g + 1. The valid flop of the tail's slot still reads 1 in that cycle, so the flush picks the
+       slot and frees the tail descriptor with its cells in cycle g + 2. The data side frees the same
+       descriptor again through ``join_free``, and two later TLPs can share cells.
+     - high
+     - The entry of a pending join clear is masked from the flush and orphan pick trees, and a registered
+       pick is offered only while the valid flop of its entry is set and no clear of it is pending. A
+       checker assertion states that a descriptor granted with ``join_free`` is never offered for a tail
+       free until it is kept as a tail again.
+     - ``reseg_unit`` (flush one and two cycles after a join grant, failed before the fix)
+   * - 34
+     - As row 33, with an error completion or a converted abort that joins the tail and is granted with
+       ``join_free``, followed in the next cycle by a purge flush of its source.
+     - high
+     - As row 33.
+     - ``reseg_unit`` (flush one and two cycles after an error completion that joins the tail, failed before
+       the fix)
+   * - 35
+     - Host s has ``rcb_128`` set and host d answers 512-byte reads with 64-byte completions. While the store
+       holds a tail, every head is held for a check cycle and a join takes another, so the source moves two
+       completions in five cycles (40% of the beat rate), below the 90% read-throughput target.
+     - medium
+     - None. Stated as a known limitation in the architecture (Completion rate). A fix would look up the
+       store with the prefetched next head and extend the write bypass by a cycle.
+     - ``reseg_unit`` measures the rate (128 completions in 320 cycles) and fails if it drops below the
+       stated figure
