@@ -265,17 +265,6 @@ README.
        store took whole behind an answered read, is still sent unchanged until the piece register takes the
        mark.
      - ``egress_unit`` (marked join run)
-   * - 44
-     - A 512-byte read at 0x00 toward a requester with a 128-byte boundary gets one 64-byte completion and then
-       times out. The tracker logs the bytes it had not queued (448 at 0x40), while the error completion that
-       leaves also carries the 64 bytes held in the egress (512 at 0x00).
-     - low
-     - The tracker keeps whether the queued bytes of a read have reached a boundary and logs the header of the
-       error completion. The log relies on the egress holding the tail, which it does not for a ninth tail
-       toward one requester from one completer or for two completions ending in one boundary block, so the
-       log and the completion differ in those cases.
-     - ``join_timeout`` (top level), ``tracker_unit`` (timeouts behind partly answered sub-requests checked
-       against the boundary of their requester)
    * - 32
      - Host s has ``rcb_128`` set and host d splits on 64 bytes. Host s issues about 60 reads of 512 bytes
        to host d, and host d answers the first 448 bytes of each and holds back the last 64. Each answer
@@ -315,3 +304,14 @@ README.
        store with the prefetched next head and extend the write bypass by a cycle.
      - ``reseg_unit`` measures the rate (128 completions in 320 cycles) and fails if it drops below the
        stated figure
+   * - 44
+     - A 512-byte read at 0x00 toward a requester with a 128-byte boundary gets one 64-byte completion and then
+       times out. The tracker logs the bytes it had not queued (448 at 0x40), while the error completion that
+       leaves also carries the 64 bytes held in the egress (512 at 0x00).
+     - low
+     - The tracker keeps whether the queued bytes of a read have reached a boundary and logs the header of the
+       error completion. The log relies on the egress holding the tail, which it does not for a ninth tail
+       toward one requester from one completer or for two completions ending in one boundary block, so the
+       log and the completion differ in those cases.
+     - ``join_timeout`` (top level), ``tracker_unit`` (timeouts behind partly answered sub-requests checked
+       against the boundary of their requester)
