@@ -437,15 +437,24 @@ module kntb_cellbuf_queues
   queue_t refill_queue_q;
   kntb_desc_idx_t refill_idx_q;
   kntb_desc_idx_t refill_link;
+  kntb_desc_idx_t refill_tail;
   logic refill_write;
 
+  // the tail is selected by compare, because the queue index can name a slot past the last queue
+  always_comb begin
+    refill_tail = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      refill_tail = refill_tail | (tail_q[queue] & {DESC_W{refill_queue_q == queue_t'(queue)}});
+    end
+  end
+
   assign refill_link  = next_q[refill_idx_q];
-  assign refill_write = refill_valid_q && refill_idx_q != tail_q[refill_queue_q];
+  assign refill_write = refill_valid_q && refill_idx_q != refill_tail;
 
   // what a pop of each queue would do, from registered state only, so the
   // arbiter only selects
   kntb_desc_idx_t queue_new_head[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] queue_last;
+  logic [QUEUE_SLOTS-1:0] queue_last;
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
@@ -453,6 +462,7 @@ module kntb_cellbuf_queues
           : head_next_q[queue];
       queue_last[queue] = head_q[queue] == tail_q[queue];
     end
+    queue_last[QUEUE_SLOTS-1:NUM_QUEUES] = '0;
   end
 
   // purge walk over the queues it detached
@@ -584,6 +594,7 @@ module kntb_cellbuf_queues
   // is never read, so the link write does not wait for the pop
   logic link_append;
   logic link_second;
+  kntb_desc_idx_t link_tail;
 
   assign link_valid = relink_fire || (e2_advance && e2_links);
   assign link_queue = relink_fire ? LOCAL_QUEUE : queue_of(
@@ -593,6 +604,13 @@ module kntb_cellbuf_queues
   assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
   assign link_second = link_append && queue_last[link_queue] && !pop_hit[link_queue];
+
+  always_comb begin
+    link_tail = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      link_tail = link_tail | (tail_q[queue] & {DESC_W{link_queue == queue_t'(queue)}});
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -632,8 +650,8 @@ module kntb_cellbuf_queues
     if (link_valid) begin
       tail_q[link_queue] <= link_idx;
       if (nonempty_q[link_queue]) begin
-        next_q[tail_q[link_queue]] <= link_idx;
-        next_parity_q[tail_q[link_queue]] <= ^link_idx;
+        next_q[link_tail] <= link_idx;
+        next_parity_q[link_tail] <= ^link_idx;
       end
       if (link_second) begin
         head_next_q[link_queue] <= link_idx;
