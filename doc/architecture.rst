@@ -2844,9 +2844,9 @@ drop counters add the pulses of ``local_regs_read_drop``, ``msix_regs_write_drop
 clear registered after the decode, as the containment counters do. A write to
 ``ECC_INJECT`` that sets ``ARM`` while it is clear loads the fields and sends one request on
 ``regs_cbuf_ecc_inject[p]`` from a flop. ``ARM`` clears on ``cbuf_regs_ecc_inject_done[p]``. Writes while
-``ARM`` is set are ignored, so every done pulse answers the one request in flight. In this build the tracker
-counts and the drop pulses of the local and MSI-X units are tied to zero in ``kntb_top`` until those units drive
-them.
+``ARM`` is set are ignored, so every done pulse answers the one request in flight. In this build the local unit
+does not yet pulse ``local_regs_bar0_drop`` for the BAR0 requests it drops while its port is fenced, so
+``kntb_top`` ties it to zero and those requests are not counted.
 
 Errors
 ~~~~~~
