@@ -1198,6 +1198,11 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
        before the pulse, 4,274 reads with keep, 436 descriptors freed unread, all 512 cells
        free after both cases
 
+With the injection case, the BAR0 requests freed from the local queue and the conservation
+properties added, seed 1 passed in the simulator with purges of 196, 421, 17 and 114 cycles,
+7 BAR0 requests freed by the fence purge of port 0 as the model predicted, and 22 corrected cell
+reads reported against 22 expected.
+
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
 
