@@ -1196,6 +1196,11 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
        before the pulse, 4,274 reads with keep, 436 descriptors freed unread, all 512 cells
        free after both cases
 
+With the injection case, the BAR0 requests freed from the local queue and the conservation
+properties added, seed 1 passed in the simulator with purges of 196, 421, 17 and 114 cycles,
+7 BAR0 requests freed by the fence purge of port 0 as the model predicted, and 22 corrected cell
+reads reported against 22 expected.
+
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
 
@@ -3052,9 +3057,9 @@ drop counters add the pulses of ``local_regs_read_drop``, ``msix_regs_write_drop
 clear registered after the decode, as the containment counters do. A write to
 ``ECC_INJECT`` that sets ``ARM`` while it is clear loads the fields and sends one request on
 ``regs_cbuf_ecc_inject[p]`` from a flop. ``ARM`` clears on ``cbuf_regs_ecc_inject_done[p]``. Writes while
-``ARM`` is set are ignored, so every done pulse answers the one request in flight. In this build the tracker
-counts and the drop pulses of the local and MSI-X units are tied to zero in ``kntb_top`` until those units drive
-them.
+``ARM`` is set are ignored, so every done pulse answers the one request in flight. In this build the local unit
+does not yet pulse ``local_regs_bar0_drop`` for the BAR0 requests it drops while its port is fenced, so
+``kntb_top`` ties it to zero and those requests are not counted.
 
 Errors
 ~~~~~~
