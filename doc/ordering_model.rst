@@ -151,6 +151,22 @@ x, which lies inside that range.
      - Discarded and counted. The doorbell bits stay as written, so host d
        can still read them, and the pending bit is not set.
 
+Purges of two ports can run at the same time, and a port can be purged
+while the purge of another is in progress. For the pair from s to d this
+gives two rules:
+
+- The queues of buffer s toward d are named by the purge of s and by the
+  purge of d. They are freed once, and each posted write freed is counted
+  retired once. Counted by both purges, the retired count passes the enqueued
+  count.
+- Once d is purged, nothing more is queued toward d. Tracker s releases the
+  entries of every read of host d into quarantine when d is purged, also
+  while a purge of s is in progress and has not answered yet, and no unit
+  answers a read of host d after that (the internal source queues no CA for
+  it, and an egress frees such a read without an answer). An answer queued
+  after the purge of d stays queued toward a contained host, where no later
+  walk removes it.
+
 A completion with Relaxed Ordering set has no stamp to meet, so it is never
 marked. The completions of one read form a run of increasing stamps in the
 queue, so the marked ones are the tail of that run. The walk identifies reads
@@ -206,3 +222,23 @@ Model findings
        the enqueued count.
      - The retired count passes the enqueued count when the piece is sent.
      - Purge at containment
+   * - Host s and host d are both purged, and the purge of d counts the
+       posted writes of the queue from s to d that the purge of s already
+       freed.
+     - The retired count passes the enqueued count.
+     - Purge at containment
+   * - Host d is purged while the purge of s has marked and freed but not yet
+       answered, and tracker s keeps the split read of host d for that
+       answer.
+     - A CA completion toward d is queued after the purge of d and stays
+       there.
+     - Purge at containment
+
+Model size
+----------
+
+The purge of d makes the egress pipeline model too large to check for
+draining within five minutes, so it is run twice: with the purge of d and
+safety only (``CHECK_DRAIN=false``), and with the drain check and without the
+purge of d. No run checks that the pipeline drains after a purge of d. The
+message model checks both containments with its drain check.

@@ -78,7 +78,8 @@ run() {
 adopted() {
   run ordering_ids ordering.m 0 pass NUM_SUBS=1
   run ordering_split ordering.m 0 pass NUM_IDS=1 MAX_PIECES=2
-  run egress_pipeline egress_pipeline.m 0 pass
+  run egress_pipeline egress_pipeline.m 0 pass PURGE_D=false
+  run egress_two_purges egress_pipeline.m 0 pass CHECK_DRAIN=false
 }
 
 variants() {
@@ -91,6 +92,8 @@ variants() {
   run shared_internal_queue ordering.m 0 'liveness property "queues drain and reads are answered" violated' \
     NUM_IDS=1 MAX_PIECES=2 SHARED_INTERNAL_QUEUE=true
   run narrow_counter ordering.m 1 "read passed a posted write" NUM_SUBS=1 SEQ_MOD=2
+  run plan_answer_purged ordering.m 1 'invariant "nothing is queued toward a contained host" failed' \
+    NUM_IDS=1 PLAN_ANSWER_PURGED=true
 
   # egress pipeline
   run late_enqueued_count egress_pipeline.m 1 "read passed a posted write" ENQUEUED_DELAY=4
@@ -101,6 +104,8 @@ variants() {
   run dataless_bypass egress_pipeline.m 1 "completions out of order" DATALESS_BYPASS=true
   run purge_sets_retired egress_pipeline.m 1 'invariant "retired never passes enqueued" failed' \
     PURGE_SETS_RETIRED=true
+  run purge_counts_shared_twice egress_pipeline.m 1 'invariant "retired never passes enqueued" failed' \
+    PURGE_COUNTS_SHARED_TWICE=true
 }
 
 case $set_name in

@@ -15,11 +15,14 @@ const
 
   -- false for a run that checks safety only
   CHECK_DRAIN: true;
+  -- false to leave out the purge of d
+  PURGE_D: true;
 
   -- plan variants, each false in the adopted design
   RETIRE_AT_GRANT: false;
   DATALESS_BYPASS: false;
   PURGE_SETS_RETIRED: false;
+  PURGE_COUNTS_SHARED_TWICE: false;
 
 type
   seq_t: 0..SEQ_MOD-1;
@@ -65,6 +68,9 @@ type
 
 var
   fenced: boolean;
+  -- purge of d itself, which frees the same queues of buffer s toward d
+  d_purged: boolean;
+  s_freed: ahead_t;
 
   -- ingress s
   enqueued: seq_t;
@@ -174,7 +180,7 @@ begin
   case GRANT_NP: class := CLS_NP;
   else class := CLS_CPL;
   end;
-  if prefetch[class] != PREFETCH_HELD | !staging_has_room() then
+  if d_purged | prefetch[class] != PREFETCH_HELD | !staging_has_room() then
     return false;
   end;
   if class = CLS_P then
@@ -189,7 +195,7 @@ begin
   if op = INGRESS_NONE then
     return true;
   end;
-  if fenced then
+  if fenced | d_purged then
     return false;
   end;
   switch op
@@ -325,6 +331,8 @@ end;
 startstate "reset"
 begin
   fenced := false;
+  d_purged := false;
+  s_freed := 0;
   enqueued := 0;
   for i: enqueued_stage_t do
     enqueued_pipe[i] := 0;
@@ -539,11 +547,41 @@ begin
     pop_queue(CLS_NP);
   end;
   purge_writes();
+  if PURGE_COUNTS_SHARED_TWICE then
+    s_freed := freed_writes;
+  end;
 
   if PURGE_SETS_RETIRED then
     retired := enqueued;
   else
     retired := (retired + freed_writes) % SEQ_MOD;
+  end;
+end;
+
+-- Purge of d, before, with or after that of s. The queues of buffer s toward d
+-- are shared by both purges, and a write is freed and counted once.
+rule "host d is purged"
+  PURGE_D & !d_purged
+==>
+var freed_writes: ahead_t;
+begin
+  d_purged := true;
+
+  freed_writes := posted_count;
+  while posted_count > 0 do
+    pop_queue(CLS_P);
+  end;
+  if read_count > 0 then
+    pop_queue(CLS_NP);
+  end;
+  while cpl_count > 0 do
+    pop_queue(CLS_CPL);
+  end;
+  purge_writes();
+
+  retired := (retired + freed_writes) % SEQ_MOD;
+  if PURGE_COUNTS_SHARED_TWICE & fenced then
+    retired := (retired + s_freed) % SEQ_MOD;
   end;
 end;
 

@@ -11,6 +11,7 @@ const
   PLAN_SUB_ERROR: false;
   PLAN_PURGE: false;
   SHARED_INTERNAL_QUEUE: false;
+  PLAN_ANSWER_PURGED: false;
 
 type
   seq_t: 0..SEQ_MOD-1;
@@ -85,6 +86,10 @@ type
 var
   stall: boolean;
   contained: boolean;
+  contained_d: boolean;
+
+  -- the purge of s has marked and freed, and its tracker has not answered yet
+  s_answer_open: boolean;
 
   -- posted queue of the pair
   enqueued: seq_t;
@@ -381,6 +386,7 @@ end;
 
 procedure deliver_cpl(c: cpl_t);
 begin
+  assert !contained_d "completion delivered to a contained host";
   assert !answered "completion delivered after the read was answered";
   assert c.first = answer_next "completion out of address order or bytes missing";
   if c.kind = CPL_DATA then
@@ -431,6 +437,8 @@ startstate "reset"
 begin
   stall := withhold;
   contained := false;
+  contained_d := false;
+  s_answer_open := false;
   enqueued := 0;
   retired := 0;
   undefine posted;
@@ -465,7 +473,7 @@ end;
 
 ruleset id: id_t; pieces: piece_t do
 rule "host s posts a write to d"
-  !contained & posted_count < POSTED_DEPTH
+  !contained & !contained_d & posted_count < POSTED_DEPTH
 ==>
 begin
   enqueued := (enqueued + 1) % SEQ_MOD;
@@ -489,7 +497,7 @@ end;
 
 ruleset attr: attr_t; id: id_t do
 rule "host s reads from d"
-  !contained & !s_read_valid & attr != ATTR_RO & (attr = ATTR_IDO | id = 0) & (attr != ATTR_IDO | NUM_IDS > 1)
+  !contained & !contained_d & !s_read_valid & attr != ATTR_RO & (attr = ATTR_IDO | id = 0) & (attr != ATTR_IDO | NUM_IDS > 1)
 ==>
 begin
   s_read_valid := true;
@@ -499,7 +507,7 @@ end;
 end;
 
 rule "host s rings a doorbell of d"
-  !contained & !msix_queued() & internal_count < INTERNAL_DEPTH
+  !contained & !contained_d & !msix_queued() & internal_count < INTERNAL_DEPTH
 ==>
 begin
   push_internal(INTERNAL_MSIX);
@@ -518,7 +526,7 @@ end;
 -- host d and tracker s
 
 rule "host d reads a register of its own bar0"
-  !register_read_pending
+  !contained_d & !register_read_pending
 ==>
 begin
   register_read_pending := true;
@@ -527,7 +535,7 @@ end;
 
 ruleset attr: attr_t; id: id_t do
 rule "host d reads from s"
-  !contained & split_state = SPLIT_IDLE & (attr = ATTR_IDO | id = 0) & (attr != ATTR_IDO | NUM_IDS > 1)
+  !contained & !contained_d & split_state = SPLIT_IDLE & (attr = ATTR_IDO | id = 0) & (attr != ATTR_IDO | NUM_IDS > 1)
 ==>
 begin
   split_state := SPLIT_WAITING;
@@ -540,7 +548,7 @@ end;
 end;
 
 rule "egress s issues the first sub-request"
-  !contained & split_state = SPLIT_WAITING
+  !contained & !contained_d & split_state = SPLIT_WAITING
 ==>
 begin
   split_state := SPLIT_STARTED;
@@ -550,7 +558,7 @@ end;
 
 ruleset k: sub_t do
 rule "egress s issues a later sub-request"
-  !contained & split_state = SPLIT_STARTED & k > 0 & sub_state[k] = SUB_UNISSUED
+  !contained & !contained_d & split_state = SPLIT_STARTED & k > 0 & sub_state[k] = SUB_UNISSUED
   & sub_state[k - 1] != SUB_UNISSUED
 ==>
 begin
@@ -582,7 +590,6 @@ end;
 rule "host s is contained"
   !contained
 ==>
-var first_abort: cpl_count_t;
 begin
   contained := true;
 
@@ -610,6 +617,17 @@ begin
   -- reads of s freed
   s_read_valid := false;
   undefine s_read;
+  s_answer_open := true;
+end;
+
+-- The tracker and the buffers answer in a later step, so that the purge of d
+-- can join while the purge of s is in progress.
+rule "the purge of s answers"
+  s_answer_open
+==>
+var first_abort: cpl_count_t;
+begin
+  s_answer_open := false;
 
   -- tracker s answers what it owns, internal source answers what never started
   if split_state = SPLIT_STARTED then
@@ -641,6 +659,43 @@ begin
       end;
     end;
   end;
+end;
+
+-- containment of host d, before, during or after that of s
+
+rule "host d is contained"
+  !contained_d
+==>
+begin
+  contained_d := true;
+
+  -- tracker s lets go of the read of d, unless the purge of s kept it
+  if !(PLAN_ANSWER_PURGED & s_answer_open) & split_state != SPLIT_IDLE then
+    for k: sub_t do
+      switch sub_state[k]
+      case SUB_OUTSTANDING:
+        sub_state[k] := SUB_QUARANTINE;
+      case SUB_PARKED, SUB_UNISSUED:
+        sub_state[k] := SUB_RELEASED;
+        undefine parked[k];
+      else
+      end;
+    end;
+    split_state := SPLIT_ENDED;
+  end;
+
+  -- everything toward d is freed, the posted writes counted retired
+  expect_serial := (expect_serial + posted_count) % SEQ_MOD;
+  posted_count := 0;
+  undefine posted;
+  retired := enqueued;
+  s_read_valid := false;
+  undefine s_read;
+  cpl_count := 0;
+  undefine cpl;
+  internal_count := 0;
+  undefine internal;
+  register_read_pending := false;
 end;
 
 -- egress d
@@ -676,7 +731,7 @@ begin
 end;
 
 rule "egress d sends the completion head"
-  cpl_count > 0 & !stall & met(cpl[0].stamp)
+  cpl_count > 0 & !stall & !s_answer_open & met(cpl[0].stamp)
 ==>
 begin
   deliver_cpl(cpl[0]);
@@ -685,9 +740,10 @@ end;
 
 ruleset i: internal_index_t do
 rule "egress d sends an internal tlp"
-  internal_ready(i)
+  !s_answer_open & internal_ready(i)
 ==>
 begin
+  assert !contained_d "internal tlp delivered to a contained host";
   if internal[i].kind = INTERNAL_MSIX then
     assert !pending(internal[i].follow) "msi-x write passed a posted write";
     assert !internal[i].follow.stale "msi-x write behind a purged posted write";
@@ -710,8 +766,11 @@ end;
 invariant "window matches the posted queue"
   distance(retired, enqueued) = posted_count % SEQ_MOD;
 
+invariant "nothing is queued toward a contained host"
+  !contained_d | (posted_count = 0 & cpl_count = 0 & internal_count = 0 & !s_read_valid);
+
 -- posted writes must drain even while d withholds non-posted and completion credits
 liveness "queues drain and reads are answered"
   posted_count = 0 & !msix_queued()
-  & (stall | (!s_read_valid & !register_read_pending
+  & (stall | contained_d | (!s_read_valid & !register_read_pending
                & (answered | split_state = SPLIT_IDLE)));
