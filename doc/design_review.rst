@@ -235,3 +235,52 @@ README.
      - The buffer reports only its descriptor errors. Uncorrectable cells are reported by the egress under its
        own port with the piece's header, and corrected cells reach the register file per reading client.
      - ``cellbuf_unit`` (injection case), ``regs_unit`` (corrected cells per client)
+   * - 38
+     - Host x stops returning credits and is blocked while a register-read completion and an MSI-X write of
+       host p are stamped behind a posted write of x toward p. The local unit and the MSI-X queue mark both
+       on the block purge, although a block frees no posted write of x, so p gets CA for a good register read
+       and loses its interrupt.
+     - high
+     - The local unit and the MSI-X queue register ``ctn_purge_fence`` with the pulse and mark only on fence
+       purges.
+     - ``local_unit`` (half the random purges are block purges), ``msix_unit`` (block purge of a peer with
+       unmet stamps)
+   * - 39
+     - Buffer x holds 256 one-cell posted writes and x is blocked, then reset one cycle after its block purge
+       was granted. The fence walk waits for the block walk, each takes 768 cycles with the cell release to
+       itself, and the release is shared with client frees and ingress drops.
+     - high
+     - None in this build. The cell buffer Purge section states the walk time and that the containment limit
+       is not met in this case. Giving the walk the release every other cycle and letting a fence take over an
+       open block purge are left for later work.
+     - none
+   * - 40
+     - x is blocked and contained, then reset before management releases it, and management writes
+       ``CONTAIN_RELEASE`` during the fence purge.
+     - medium
+     - No fault in the sequencer. The event restarts the 16-cycle settle time, clears ``PURGE_DONE`` and
+       raises class 7 again when the fence purge ends. The release during the purge is ignored, as the
+       interface states. The containment checker does not check the settle time after such an event,
+       because the port has been unavailable since the block.
+     - ``contain_unit`` (event after a stall block)
+   * - 41
+     - Ports y and x are purged in one cycle, or x shortly after y. Egress y, purging its own port, answers
+       the reads of source x that it drops, and the answers are relinked into the local queue of buffer x
+       after buffer x has detached it for its own fence purge.
+     - medium
+     - The fenced local unit of x drops them, so no host sees them, but the buffer checker flags the pops.
+       The rule that no unit answers a read of a port whose fence purge has been registered is stated in the
+       ordering rules. The egress does not follow it yet.
+     - ``contain_overlap``, ``contain_two_ports`` (buffer checker of the walked queues)
+   * - 42
+     - Hosts s and d are purged at once, and both purges count the posted writes of the queue from s to d.
+     - high
+     - A queue that an earlier purge still holds detached is shared, walked once and counted once.
+     - model run ``purge_counts_shared_twice``, ``contain_two_ports``
+   * - 43
+     - Host d is purged while the purge of s is still answering, and tracker s keeps the read of host d for
+       that answer. A CA toward d is queued after the purge of d.
+     - high
+     - Once d is purged no unit answers a read of host d. The buffer walk frees the reads of its own fenced
+       port instead of answering them, also in a list detached earlier for another port.
+     - model run ``plan_answer_purged``
