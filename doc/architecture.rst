@@ -846,8 +846,13 @@ the point where the cursor stands. A descriptor is freed like a client free, and
 release. The walk reads a descriptor only while the release holds no list waiting and no walked descriptor is
 still being read, without looking at the cells, so it takes two cycles per descriptor without cells and three
 per descriptor with cells or one per cell, whichever is more. The link after the walked descriptor is read in
-the cycle after the step, from a registered index. A full buffer is walked in less than 800 cycles, whatever
-number of ports its lists belong to. Every posted write freed toward ``d`` is reported on
+the cycle after the step, from a registered index. With the cell release to itself the walk takes 768
+cycles for 256 one-cell descriptors, whatever number of ports its lists belong to. The release is shared,
+in turns, with the cells of client frees and ingress drops, so while the host of the buffer streams the
+walk is slower by the share of the release that those frees take, and no bound is given for it. A fence purge that follows a block purge of the same port
+starts only when the block purge is answered, so the buffer of a blocked port that is then reset can be
+walked twice in a row. The 2,048-cycle containment limit is not met in that case, which is a known
+issue of this build. Every posted write freed toward ``d`` is reported on
 ``cbuf_egr_purged_posted[d]`` one cycle after it is freed.
 
 Port ``x`` is walked once none of the lists it named is live. The walk then takes no step until the
@@ -2549,12 +2554,14 @@ and byte enables. For any other request they are 4 and 0.
 Every internal TLP is stamped, in the cycle it is built, with ``ing_local_posted_enq_seq`` of
 every port. MSI-X writes reach the egress through their own queue and are not counted here.
 
-The internal queue is a ring with a valid and a mark bit per entry. When a purge of port ``x``
-reaches the unit (``ctn_local_purge``, registered on entry), every queued completion, and the one
+The internal queue is a ring with a valid and a mark bit per entry. When a fence purge of port
+``x`` reaches the unit (``ctn_local_purge`` with ``ctn_local_purge_fence``, both registered on entry),
+every queued completion, and the one
 built in that cycle, whose stamp for ``x`` lies in the outstanding window of ``x`` (against the
 retire counts ``egr_local_retired_seq`` of the egress of the same port) is marked, and bit ``x`` of
 ``local_ctn_purge_done`` pulses in the next cycle. Purges of several ports in one cycle mark every
-completion that any of them finds unmet and are answered together. A marked register-read completion with data is
+completion that any of them finds unmet and are answered together. A block purge marks nothing,
+because it frees no posted write of the blocked port, and is answered in the same way. A marked register-read completion with data is
 presented as a Cpl with status CA, length 0 and no data, keeping its byte count and lower address.
 Error completions stay unchanged. The mark is set exactly when the egress holds the completion
 unmet in the next cycle, so a completion is never taken in the cycle its content changes, and its
@@ -2575,7 +2582,8 @@ Every BAR0 read of the own host that the fence keeps from its completion gives o
 register file, and a register-read completion (with data or with CA after a response error) dropped
 at the head of the internal queue. Rejects and marked completions, which leave as CA, give none. The
 two drops can meet in one cycle, so the unit counts them and sends at most one pulse per cycle, from a
-flop, one to three cycles after the drop.
+flop, one to three cycles after the drop. Every BAR0 request (read or write) that leaves the request
+queue while the own port is fenced also gives one pulse on ``local_regs_bar0_drop`` in the next cycle.
 
 A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
@@ -2602,7 +2610,8 @@ stamp, that each descriptor is freed exactly once and only after it is done, and
 were answered empty. It drives a purge of a random port about once in 30 cycles with retire counts
 that trail the posted counts, takes an internal TLP only when all its stamps are met, and expects a
 register-read completion to leave as a CA without data when a purge at or after its build cycle
-found its stamp unmet. About one purge in three names two ports in one cycle. Where the build cycle is not known exactly, both outcomes are accepted. It
+found its stamp unmet. About one purge in three names two ports in one cycle, and half the purges are
+block purges, which must mark nothing. Where the build cycle is not known exactly, both outcomes are accepted. It
 also checks one done pulse per purge. A final case fences the own port with a completion queued, a
 register read waiting 60 cycles for its response and three requests still in the local queue, then
 purges the port. It checks that all eight descriptors are freed once before the done pulse, that
@@ -2611,7 +2620,8 @@ new requests afterwards. Before the fence, a block purge of the own port and a p
 in one cycle must both be answered within three cycles. With the fence purge, two other ports are
 purged, one in the same cycle and one six cycles later, and each must be answered within three
 cycles while the own port still drains. The pulses on ``local_regs_read_drop`` must equal the BAR0
-reads of the fence case, and no pulse may come before the fence.
+reads of the fence case, the pulses on ``local_regs_bar0_drop`` the BAR0 requests dropped, and no pulse
+may come before the fence.
 
 Register file and partition manager
 -----------------------------------
@@ -2778,8 +2788,8 @@ the BAR0 queue. The head of the queue is offered on ``msix_egr_valid`` and ``msi
 and the head is dropped in every cycle, because the host has been reset.
 
 The queue is a ring of ``MSIX_SLOTS`` entries with a valid and a mark bit each, and is marked at a purge in the
-same way as the internal queue of the local unit. When a purge of port ``x`` reaches the unit
-(``ctn_msix_purge``, registered on entry), every queued write, and the one pushed in that cycle, whose stamp for
+same way as the internal queue of the local unit. When a fence purge of port ``x`` reaches the unit
+(``ctn_msix_purge`` with ``ctn_msix_purge_fence``, both registered on entry), every queued write, and the one pushed in that cycle, whose stamp for
 ``x`` lies in the outstanding window of ``x`` against ``egr_msix_retired_seq`` (the retire counts of the egress
 of the same port, the net the local unit takes) is marked. A marked write is never offered. It is popped at the
 head in the cycle it gets there and its slot is given back, as for a fenced drop. The egress holds a marked
@@ -2888,7 +2898,8 @@ order against the requests and that each stamp lies between the posted counts at
 also fences the port with the queue full and requests still arriving for 30 cycles, and checks that every slot
 comes back and that no dropped write is offered while fenced or after the fence falls. Purges of one peer, of the
 own port and of two ports in one cycle are each run against four queued writes whose stamps the testbench sets,
-and the writes dropped must be those that any purged port finds unmet. In every phase the pulses on
+and the writes dropped must be those that any purged port finds unmet. A block purge of a peer with
+unmet stamps must drop nothing. In every phase the pulses on
 ``msix_regs_write_drop`` must equal the writes dropped.
 
 Timing

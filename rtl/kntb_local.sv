@@ -39,11 +39,14 @@ module kntb_local
     // purge of a contained or blocked port, with the posted writes the egress has retired
     input logic ctn_local_fenced,
     input logic [NUM_PORTS-1:0] ctn_local_purge,
+    input logic [NUM_PORTS-1:0] ctn_local_purge_fence,
     input kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
     output logic [NUM_PORTS-1:0] local_ctn_purge_done,
 
-    // register-read completion toward the own host dropped by a purge
-    output logic local_regs_read_drop
+    // register-read completion toward the own host dropped by a purge, and any
+    // bar0 request of the own host dropped while fenced
+    output logic local_regs_read_drop,
+    output logic local_regs_bar0_drop
 );
 
   localparam int unsigned REQ_W = $bits(kntb_local_req_t);
@@ -359,17 +362,24 @@ module kntb_local
   // stamp for x lies in the outstanding window of x, which is exactly when
   // the egress holds it unmet in the next cycle, so a marked completion is
   // never granted before its mark shows.
+  // A block purge frees no posted write of the blocked port, so only fence
+  // purges mark.
   logic [NUM_PORTS-1:0] purge_q;
+  logic [NUM_PORTS-1:0] purge_fence_q;
+  logic [NUM_PORTS-1:0] mark_purge;
   logic [LOCAL_INFLIGHT-1:0] entry_hit;
   logic built_hit;
+
+  assign mark_purge = purge_q & purge_fence_q;
 
   always_comb begin
     for (int entry = 0; entry < LOCAL_INFLIGHT; entry++) begin
       entry_hit[entry] = out_valid_q[entry] && purge_hit(
-          purge_q, out_mem[entry].tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
+          mark_purge, out_mem[entry].tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
       );
     end
-    built_hit = purge_hit(purge_q, built.tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq);
+    built_hit = purge_hit(mark_purge, built.tlp.stamp, egr_local_retired_seq,
+                          ing_local_posted_enq_seq);
   end
 
   // the head leaves to the egress, or is dropped while fenced
@@ -390,6 +400,7 @@ module kntb_local
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
+      purge_fence_q <= '0;
       drain_wait_q <= 1'b0;
       local_ctn_purge_done <= '0;
       out_valid_q <= '0;
@@ -398,6 +409,7 @@ module kntb_local
       out_rd_ptr_q <= '0;
     end else begin
       purge_q <= ctn_local_purge;
+      purge_fence_q <= ctn_local_purge_fence;
       if (own_fence_purge) begin
         drain_wait_q <= 1'b1;
       end else if (drained) begin
@@ -458,6 +470,14 @@ module kntb_local
 
   assign request_read_drop = req_pop && fenced_q && req_is_bar0 && !req_head.bar0.write;
   assign queued_read_drop = out_drop && out_head.read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_regs_bar0_drop <= 1'b0;
+    end else begin
+      local_regs_bar0_drop <= req_pop && fenced_q && req_is_bar0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,6 +25,7 @@ module kntb_msix
 
   // purge of a contained or blocked port, with the posted writes the egress has retired
   input logic [NUM_PORTS-1:0] ctn_msix_purge,
+  input logic [NUM_PORTS-1:0] ctn_msix_purge_fence,
   input kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq,
 
   // interrupt write toward the own host dropped by a purge
@@ -95,17 +96,22 @@ module kntb_msix
   // for x lies in the outstanding window of x, as in the local unit. The
   // egress holds such a stamp unmet in the next cycle, when the mark takes
   // the write off the offer, so a marked write is never granted.
+  // only fence purges mark, because a block frees no posted write of its port
   logic [NUM_PORTS-1:0] purge_q;
+  logic [NUM_PORTS-1:0] purge_fence_q;
+  logic [NUM_PORTS-1:0] mark_purge;
   logic [MSIX_SLOTS-1:0] slot_hit;
   logic built_hit;
+
+  assign mark_purge = purge_q & purge_fence_q;
 
   always_comb begin
     for (int slot = 0; slot < MSIX_SLOTS; slot++) begin
       slot_hit[slot] = slot_valid_q[slot] && purge_hit(
-          purge_q, slot_mem[slot].stamp, egr_msix_retired_seq, ing_msix_posted_enq_seq
+          mark_purge, slot_mem[slot].stamp, egr_msix_retired_seq, ing_msix_posted_enq_seq
       );
     end
-    built_hit = purge_hit(purge_q, built.stamp, egr_msix_retired_seq, ing_msix_posted_enq_seq);
+    built_hit = purge_hit(mark_purge, built.stamp, egr_msix_retired_seq, ing_msix_posted_enq_seq);
   end
 
   // head leaves, or is dropped while fenced or marked
@@ -119,12 +125,14 @@ module kntb_msix
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
+      purge_fence_q <= '0;
       slot_valid_q <= '0;
       slot_mark_q <= '0;
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
     end else begin
       purge_q <= ctn_msix_purge;
+      purge_fence_q <= ctn_msix_purge_fence;
       slot_mark_q <= slot_mark_q | slot_hit;
       if (queue_pop) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;

@@ -215,9 +215,6 @@ module kntb_top
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
   logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
 
-  // The local unit does not report the BAR0 requests it drops while fenced yet, so they are not counted.
-  assign local_regs_bar0_drop = '0;
-
   // containment
   logic [NUM_PORTS-1:0] ctn_fenced;
   logic [NUM_PORTS-1:0] ctn_unavail;
@@ -574,9 +571,11 @@ module kntb_top
       .egr_local_pop             (egr_local_pop[port]),
       .ctn_local_fenced          (ctn_fenced[port]),
       .ctn_local_purge           (ctn_purge),
+      .ctn_local_purge_fence     (ctn_purge_fence),
       .egr_local_retired_seq     (egr_local_retired_seq[port]),
       .local_ctn_purge_done      (local_ctn_purge_done[port]),
-      .local_regs_read_drop      (local_regs_read_drop[port])
+      .local_regs_read_drop      (local_regs_read_drop[port]),
+      .local_regs_bar0_drop      (local_regs_bar0_drop[port])
     );
 
     kntb_msix #(
@@ -594,6 +593,7 @@ module kntb_top
       .egr_msix_pop           (egr_msix_pop[port]),
       .ctn_msix_fenced        (ctn_fenced[port]),
       .ctn_msix_purge         (ctn_purge),
+      .ctn_msix_purge_fence   (ctn_purge_fence),
       .egr_msix_retired_seq   (egr_local_retired_seq[port]),
       .msix_regs_write_drop   (msix_regs_write_drop[port])
     );

@@ -31,6 +31,9 @@ module kntb_local_tb;
   logic egr_local_pop;
   logic ctn_local_fenced;
   logic [NUM_PORTS-1:0] ctn_local_purge;
+  logic [NUM_PORTS-1:0] ctn_local_purge_fence;
+  logic [NUM_PORTS-1:0] purge_fence_pending;
+  logic local_regs_bar0_drop;
   kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq;
   logic [NUM_PORTS-1:0] local_ctn_purge_done;
   logic local_regs_read_drop;
@@ -63,9 +66,11 @@ module kntb_local_tb;
       .egr_local_pop             (egr_local_pop),
       .ctn_local_fenced          (ctn_local_fenced),
       .ctn_local_purge           (ctn_local_purge),
+      .ctn_local_purge_fence     (ctn_local_purge_fence),
       .egr_local_retired_seq     (egr_local_retired_seq),
       .local_ctn_purge_done      (local_ctn_purge_done),
-      .local_regs_read_drop      (local_regs_read_drop)
+      .local_regs_read_drop      (local_regs_read_drop),
+      .local_regs_bar0_drop      (local_regs_bar0_drop)
   );
 
   initial begin
@@ -103,6 +108,7 @@ module kntb_local_tb;
   typedef struct {
     int cycle;
     int port;
+    bit fence;
     kntb_seq_t retired;
     kntb_seq_t enqueued;
   } purge_t;
@@ -140,6 +146,8 @@ module kntb_local_tb;
   int port_done_cycle[NUM_PORTS];
   logic [NUM_PORTS-1:0] extra_purge;
   int read_drops;
+  int bar0_drops;
+  int expected_bar0_drops;
   int purges_sent;
   int purge_dones;
   int marked_answers;
@@ -272,7 +280,7 @@ module kntb_local_tb;
   // a purge at or after the build cycle that found the stamp of its port unmet
   function automatic bit marked_after(input int built, input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp);
     foreach (purges[i]) begin
-      if (purges[i].cycle >= built &&
+      if (purges[i].cycle >= built && purges[i].fence &&
           window_unmet(stamp[purges[i].port], purges[i].retired, purges[i].enqueued))
         return 1;
     end
@@ -391,6 +399,7 @@ module kntb_local_tb;
         purge_t purge;
         purge.cycle = cycle_count;
         purge.port = port;
+        purge.fence = purge_fence_pending[port];
         purge.retired = egr_local_retired_seq[port];
         purge.enqueued = ing_local_posted_enq_seq[port];
         purges.push_back(purge);
@@ -417,6 +426,12 @@ module kntb_local_tb;
       end
     end
     purge_pending = ctn_local_purge;
+    // a block purge must mark nothing, so about half the random purges are blocks
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (ctn_local_purge[port]) ctn_local_purge_fence[port] = (port == PORT) ? ctn_local_fenced :
+          1'($urandom_range(0, 1));
+    end
+    purge_fence_pending = ctn_local_purge_fence;
 
     @(posedge clk);
     #0;
@@ -546,6 +561,7 @@ module kntb_local_tb;
       end
     end
     if (local_regs_read_drop) read_drops++;
+    if (local_regs_bar0_drop) bar0_drops++;
 
     // frees
     if (local_cbuf_free_valid) begin
@@ -586,6 +602,7 @@ module kntb_local_tb;
     // a block purge of the own port and a purge of another port in one cycle are
     // both answered at once
     if (read_drops != 0) error($sformatf("%0d read drops without a fence", read_drops));
+    if (bar0_drops != 0) error($sformatf("%0d BAR0 drops without a fence", bar0_drops));
     own_purge = 1'b1;
     extra_purge[(PORT+1)%NUM_PORTS] = 1'b1;
     block_purge_cycle = cycle_count;
@@ -629,6 +646,7 @@ module kntb_local_tb;
       idx = 32 + n;
       desc = random_desc();
       if (desc.local_kind == LOCAL_BAR0 && desc.tlp_type != TLP_MWR) expected_read_drops++;
+      if (desc.local_kind == LOCAL_BAR0) expected_bar0_drops++;
       owner[idx] = OWN_QUEUED;
       item.idx = kntb_desc_idx_t'(idx);
       item.desc = desc;
@@ -665,6 +683,8 @@ module kntb_local_tb;
     repeat (4) cycle();
     $display("fence case: %0d register-read drops, expected %0d", read_drops, expected_read_drops);
     if (read_drops != expected_read_drops) error("register-read drop pulses do not match the reads dropped");
+    $display("fence case: %0d BAR0 drops, expected %0d", bar0_drops, expected_bar0_drops);
+    if (bar0_drops != expected_bar0_drops) error("BAR0 drop pulses do not match the requests dropped");
 
     // release: nothing of the old host may reach the egress
     answers = {};
@@ -715,6 +735,10 @@ module kntb_local_tb;
     purge_pending = '0;
     extra_purge = '0;
     read_drops = 0;
+    bar0_drops = 0;
+    expected_bar0_drops = 0;
+    ctn_local_purge_fence = '0;
+    purge_fence_pending = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_purges_sent[port] = 0;
       port_purge_dones[port] = 0;

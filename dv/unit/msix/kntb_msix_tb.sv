@@ -24,6 +24,7 @@ module kntb_msix_tb;
   logic egr_msix_pop;
   logic ctn_msix_fenced;
   logic [NUM_PORTS-1:0] ctn_msix_purge;
+  logic [NUM_PORTS-1:0] ctn_msix_purge_fence;
   kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq;
   logic msix_regs_write_drop;
   logic fence_seen;
@@ -45,6 +46,7 @@ module kntb_msix_tb;
     .egr_msix_pop           (egr_msix_pop),
     .ctn_msix_fenced        (ctn_msix_fenced),
     .ctn_msix_purge         (ctn_msix_purge),
+    .ctn_msix_purge_fence   (ctn_msix_purge_fence),
     .egr_msix_retired_seq   (egr_msix_retired_seq),
     .msix_regs_write_drop   (msix_regs_write_drop)
   );
@@ -211,7 +213,7 @@ module kntb_msix_tb;
   // past its retired count, and a fourth arrives with the purge. Every write
   // the model finds unmet for that port must be dropped and its slot returned.
   // The other ports are left unmet to show that only the purged port counts.
-  task automatic purge_phase(int purged, kntb_seq_t base);
+  task automatic purge_phase(int purged, kntb_seq_t base, bit fence = 1'b1);
     int popped_before;
     int expected_pops;
     int dropped;
@@ -247,6 +249,7 @@ module kntb_msix_tb;
     send_now = 1'b1;
     @(negedge clk);
     ctn_msix_purge[purged] = 1'b1;
+    ctn_msix_purge_fence[purged] = fence;
     @(negedge clk);
     ctn_msix_purge = '0;
     repeat (2) @(posedge clk);
@@ -262,8 +265,13 @@ module kntb_msix_tb;
         expected_pops++;
       end
     end
+    // a block purge frees no posted write of its port, so it cancels nothing
+    if (!fence) begin
+      kept = sent;
+      expected_pops = sent.size();
+    end
     dropped = sent.size() - expected_pops;
-    if (dropped != 2) fail($sformatf("purge phase: model drops %0d writes", dropped));
+    if (dropped != (fence ? 2 : 0)) fail($sformatf("purge phase: model drops %0d writes", dropped));
     sent = kept;
 
     pop_percent = 100;
@@ -277,7 +285,8 @@ module kntb_msix_tb;
     if (write_drops - drops_before != dropped)
       fail($sformatf("purge phase: %0d drop pulses for %0d writes dropped", write_drops - drops_before,
                      dropped));
-    $display("purge phase of port %0d: %0d writes dropped", purged, dropped);
+    $display("%s purge phase of port %0d: %0d writes dropped", fence ? "fence" : "block", purged,
+             dropped);
     seq_hold = 1'b0;
   endtask
 
@@ -322,6 +331,8 @@ module kntb_msix_tb;
     @(negedge clk);
     ctn_msix_purge[port_a] = 1'b1;
     ctn_msix_purge[port_b] = 1'b1;
+    ctn_msix_purge_fence[port_a] = 1'b1;
+    ctn_msix_purge_fence[port_b] = 1'b1;
     @(negedge clk);
     ctn_msix_purge = '0;
     repeat (2) @(posedge clk);
@@ -384,6 +395,7 @@ module kntb_msix_tb;
     regs_msix_req = '0;
     ctn_msix_fenced = 1'b0;
     ctn_msix_purge = '0;
+    ctn_msix_purge_fence = '0;
     egr_msix_retired_seq = '0;
     send_now = 1'b0;
     seq_hold = 1'b0;
@@ -406,6 +418,8 @@ module kntb_msix_tb;
     run_phase("after own purge", 200, 100, 100);
     purge_pair_phase(0, 3, 10'd700);
     run_phase("after pair purge", 200, 100, 100);
+    purge_phase(3, 10'd300, 1'b0);
+    run_phase("after block purge", 200, 100, 100);
 
     // reset in mid-traffic, then a request in the first cycle after it
     send_percent = 100;
