@@ -43,6 +43,10 @@ class kntb_controller;
   longint unsigned rx_beats;
   longint unsigned rx_two_start_beats;
   longint unsigned rx_credit_wait[NUM_CLASSES];
+  // highest receive credits held since reset, the level that every idle port returns to
+  longint unsigned advertised_hdr[NUM_CLASSES];
+  longint unsigned advertised_data[NUM_CLASSES];
+  longint last_credit_cycle;
 
   // transmit side state
   kntb_beat_monitor tx_monitor;
@@ -123,6 +127,11 @@ class kntb_controller;
     rx_current = null;
     rx_offset = 0;
     first_credit_cycle = -1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      advertised_hdr[c] = 0;
+      advertised_data[c] = 0;
+    end
+    last_credit_cycle = -1;
     initial_granted = 1'b0;
     reset_release_cycle = -1;
     tx_monitor.reset();
@@ -426,6 +435,13 @@ class kntb_controller;
       rx_data_avail[c] += inc[c].data;
       rx_hdr_total[c] += inc[c].hdr;
       rx_data_total[c] += inc[c].data;
+      last_credit_cycle = cycle;
+      if (rx_hdr_avail[c] > advertised_hdr[c]) begin
+        advertised_hdr[c] = rx_hdr_avail[c];
+      end
+      if (rx_data_avail[c] > advertised_data[c]) begin
+        advertised_data[c] = rx_data_avail[c];
+      end
     end
   endfunction
 

@@ -300,6 +300,23 @@ class kntb_mgmt;
     write(AXIL_ADDR_W'(port_block(port) + CONTAIN_RELEASE), 32'h1);
   endtask
 
+  // per-port status and test block
+  localparam int unsigned STATUS_BLOCKS = 32'h3000;
+  localparam int unsigned STATUS_BLOCK_BYTES = 32'h40;
+  localparam int unsigned TRK_COUNT = 32'h0;
+  localparam int unsigned PURGE_DROPS = 32'h4;
+  localparam int unsigned BAR0_DROPS = 32'h8;
+  localparam int unsigned ECC_INJECT = 32'hC;
+
+  static function logic [AXIL_ADDR_W-1:0] status_address(int port, int unsigned offset);
+    return AXIL_ADDR_W'(STATUS_BLOCKS + STATUS_BLOCK_BYTES * port + offset);
+  endfunction
+
+  // allocated entries in bits 8:0, quarantined ones in bits 24:16
+  task automatic trk_count(int port, output logic [31:0] value, output logic [1:0] resp);
+    read_resp(status_address(port, TRK_COUNT), value, resp);
+  endtask
+
   // pair counters, the low word first because its read latches the high word
   task automatic pair_counter(int source, int destination, int counter, output longint unsigned value);
     logic [31:0] low;

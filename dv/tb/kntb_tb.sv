@@ -173,6 +173,7 @@ module kntb_tb;
     test.body();
     env.finish(test.idle_limit);
     test.final_checks();
+    test.check_leaks();
     verdict(name);
   end
 endmodule

@@ -19,6 +19,10 @@ class kntb_test;
   int unsigned queue_depth;
   bit reads_status_free;
 
+  // end of test leak checks
+  string credit_leak_reason[NUM_PORTS];
+  longint unsigned quarantine_wait;
+
   function new();
     watchdog_cycles = 100000;
     reset_cycles = 20;
@@ -31,6 +35,7 @@ class kntb_test;
     max_read = 512;
     queue_depth = 6;
     reads_status_free = 1'b0;
+    quarantine_wait = 4096;
   endfunction
 
   // knobs that must be set before reset ends
@@ -44,6 +49,87 @@ class kntb_test;
   virtual task final_checks();
     if (track_memory) begin
       check_expected_memory();
+    end
+  endtask
+
+  localparam int unsigned CREDIT_QUIET_CYCLES = 64;
+  localparam int unsigned CREDIT_SETTLE_LIMIT = 4096;
+  localparam int unsigned TRK_ALLOCATED_LSB = 0;
+  localparam int unsigned TRK_QUARANTINE_LSB = 16;
+  // data credits are compared in whole cells, because the buffer sizes a grant by the cells the credits
+  // can bring, so a port can end up to three data credits above its earlier level
+  localparam int unsigned CELL_CREDITS = 4;
+  localparam string CLASS_NAMES[NUM_CLASSES] = '{"posted", "non-posted", "completion"};
+
+  // a port that ends the test holding receive credits back, with the reason the log gives
+  function void allow_credit_leak(int port, string reason);
+    credit_leak_reason[port] = reason;
+  endfunction
+
+  // once traffic has drained, every port holds the receive credits it advertised after reset, so every cell and
+  // descriptor of its buffer is free, and no tracker holds an entry
+  task automatic check_leaks();
+    longint start;
+    bit quiet;
+    logic [31:0] count[NUM_PORTS];
+    logic [1:0] resp;
+    bit held;
+
+    // credit returns settle
+    start = env.cycle;
+    do begin
+      quiet = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (env.controller[p].last_credit_cycle + CREDIT_QUIET_CYCLES > env.cycle) begin
+          quiet = 1'b0;
+        end
+      end
+      if (!quiet) begin
+        wait_cycles(1);
+      end
+    end while (!quiet && env.cycle - start < CREDIT_SETTLE_LIMIT);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (credit_leak_reason[p] != "") begin
+        $display("leak check: receive credits of port %0d not checked, %s", p, credit_leak_reason[p]);
+        continue;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (env.controller[p].rx_hdr_avail[c] != env.controller[p].advertised_hdr[c] ||
+            env.controller[p].rx_data_avail[c] / CELL_CREDITS != env.controller[p].advertised_data[c] / CELL_CREDITS)
+        begin
+          kntb_error($sformatf("leak check: port %0d holds %0d header and %0d data credits of %s, %0d and %0d before",
+                               p, env.controller[p].rx_hdr_avail[c], env.controller[p].rx_data_avail[c],
+                               CLASS_NAMES[c], env.controller[p].advertised_hdr[c],
+                               env.controller[p].advertised_data[c]));
+        end
+      end
+    end
+
+    // quarantined entries leave once their bytes arrive or one more timeout has passed
+    start = env.cycle;
+    forever begin
+      held = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.mgmt.trk_count(p, count[p], resp);
+        if (resp != kntb_mgmt::RESP_OKAY) begin
+          kntb_error($sformatf("leak check: TRK_COUNT of port %0d could not be read (response %0d)", p, resp));
+          return;
+        end
+        if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+          held = 1'b1;
+        end
+      end
+      if (!held || env.cycle - start >= quarantine_wait) begin
+        break;
+      end
+      wait_cycles(256);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+        kntb_error($sformatf("leak check: tracker %0d holds %0d allocated and %0d quarantined entries %0d cycles after the traffic drained",
+                             p, count[p][TRK_ALLOCATED_LSB+:9], count[p][TRK_QUARANTINE_LSB+:9], env.cycle - start));
+      end
     end
   endtask
 

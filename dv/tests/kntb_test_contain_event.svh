@@ -261,6 +261,9 @@ class kntb_test_contain_stale_msix extends kntb_test_doorbell_base;
       kntb_error($sformatf("doorbell behind purged writes: pending bits %h after the cancelled interrupt write",
                            pending));
     end
+
+    // readmitted, so that its credits come back for the leak check
+    env.release_port(SENDER);
   endtask
 endclass
 
