@@ -371,6 +371,11 @@ class kntb_env;
                                host[p].outstanding[tag].issue_cycle, host[p].outstanding[tag].remaining));
           break;
         end
+        foreach (host[p].other_id[tag]) begin
+          kntb_error($sformatf("host %0d: read tag %0d of requester %h issued at cycle %0d never completed, %0d due",
+                               p, tag, host[p].other_id[tag].request.hdr.requester_id,
+                               host[p].other_id[tag].issue_cycle, host[p].other_id[tag].remaining));
+        end
       end
       if (host[p].jobs.size() != 0) begin
         kntb_error($sformatf("host %0d: %0d reads never answered", p, host[p].jobs.size()));

@@ -86,6 +86,8 @@ class kntb_host extends kntb_host_if;
 
   // requester state
   kntb_read outstanding[int];
+  // reads sent under another requester ID of the host, by tag
+  kntb_read other_id[int];
   int free_tags[$];
   kntb_cpl_job jobs[$];
   kntb_tlp write_log[$];
@@ -125,6 +127,7 @@ class kntb_host extends kntb_host_if;
 
   function void reset_state();
     outstanding.delete();
+    other_id.delete();
     free_tags.delete();
     for (int tag = 0; tag < 256; tag++) begin
       free_tags.push_back(tag);
@@ -266,12 +269,35 @@ class kntb_host extends kntb_host_if;
     return entry;
   endfunction
 
+  // a read under another requester ID, with a tag that a read of the host's own ID may also carry
+  function kntb_read issue_as(kntb_tlp tlp, logic [ID_W-1:0] id, int tag);
+    kntb_read entry;
+    if (other_id.exists(tag)) begin
+      return null;
+    end
+    entry = new();
+    entry.port = port;
+    entry.tag = tag;
+    tlp.hdr.requester_id = id;
+    tlp.hdr.tag = TAG_W'(tag);
+    entry.request = tlp;
+    entry.addr = tlp.first_byte_addr();
+    entry.size = tlp.byte_count();
+    entry.next_addr = entry.addr;
+    entry.remaining = entry.size;
+    entry.issue_cycle = cycle;
+    other_id[tag] = entry;
+    reads_issued++;
+    controller.send(tlp);
+    return entry;
+  endfunction
+
   function int unsigned outstanding_reads();
-    return outstanding.num();
+    return outstanding.num() + other_id.num();
   endfunction
 
   function bit idle();
-    return outstanding.num() == 0 && jobs.size() == 0;
+    return outstanding.num() == 0 && other_id.num() == 0 && jobs.size() == 0;
   endfunction
 
   // a tlp the bridge delivered to this host, in arrival order
@@ -483,11 +509,15 @@ class kntb_host extends kntb_host_if;
     completions_received++;
     tag = int'(tlp.hdr.tag);
     where = $sformatf("host %0d completion %s", port, tlp.sprint());
-    if (!outstanding.exists(tag) || tlp.hdr.requester_id != outstanding[tag].request.hdr.requester_id) begin
+    if (tlp.hdr.requester_id != requester_id && other_id.exists(tag) &&
+        tlp.hdr.requester_id == other_id[tag].request.hdr.requester_id) begin
+      entry = other_id[tag];
+    end else if (!outstanding.exists(tag) || tlp.hdr.requester_id != outstanding[tag].request.hdr.requester_id) begin
       kntb_error($sformatf("%s: no read of this host has that requester ID and tag", where));
       return;
+    end else begin
+      entry = outstanding[tag];
     end
-    entry = outstanding[tag];
     entry.completions++;
     if (tlp.hdr.poisoned) begin
       entry.poisoned_completions++;
@@ -558,8 +588,12 @@ class kntb_host extends kntb_host_if;
     entry.status = status;
     entry.done = 1'b1;
     entry.done_cycle = cycle;
-    outstanding.delete(entry.tag);
-    free_tags.push_back(entry.tag);
+    if (other_id.exists(entry.tag) && other_id[entry.tag] == entry) begin
+      other_id.delete(entry.tag);
+    end else begin
+      outstanding.delete(entry.tag);
+      free_tags.push_back(entry.tag);
+    end
     reads_completed++;
   endfunction
 endclass

@@ -74,6 +74,29 @@ class kntb_test;
     logic [31:0] count[NUM_PORTS];
     logic [1:0] resp;
     bit held;
+    bit released[NUM_PORTS];
+    longint granted[NUM_PORTS];
+
+    // a port still contained gets its credits again only once management releases it
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (env.host[p].contained && credit_leak_reason[p] == "") begin
+        env.wait_purge_done(p, 4 * CONTAINMENT_CYCLES, start);
+        if (start < 0) begin
+          kntb_error($sformatf("leak check: port %0d never reported its purge done", p));
+        end
+        $display("leak check: port %0d released at cycle %0d", p, env.cycle);
+        released[p] = 1'b1;
+        granted[p] = env.controller[p].last_credit_cycle;
+        env.release_port(p);
+      end
+    end
+    start = env.cycle;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (released[p] && env.controller[p].last_credit_cycle == granted[p] &&
+             env.cycle - start < kntb_env::FIRST_CREDIT_LIMIT) begin
+        wait_cycles(1);
+      end
+    end
 
     // credit returns settle
     start = env.cycle;

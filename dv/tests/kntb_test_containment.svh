@@ -7,6 +7,8 @@ class kntb_test_containment extends kntb_test;
   int unsigned transmitted_at_fence[NUM_PORTS];
   longint event_at[NUM_PORTS];
   longint purge_at[NUM_PORTS];
+  // cycles from the event to the purge done or the last answer, whichever came later
+  longint figure[NUM_PORTS];
 
   // background traffic
   bit sending[NUM_PORTS];
@@ -277,6 +279,10 @@ class kntb_test_containment extends kntb_test;
                     (purge_cycle < 0) ? "purge done not seen" :
                     $sformatf("purge done %0d cycles after the event (limit %0d)", purge_cycle - event_cycle,
                               limit)});
+    figure[port] = (purge_cycle < 0) ? MEASURE_LIMIT : purge_cycle - event_cycle;
+    if (last_answer > figure[port]) begin
+      figure[port] = last_answer;
+    end
     if (purge_cycle < 0) begin
       kntb_error($sformatf("%s: CONTAIN_STATUS.PURGE_DONE not set within %0d cycles", what, MEASURE_LIMIT));
     end else if (purge_cycle - event_cycle > limit) begin
