@@ -47,6 +47,9 @@ class kntb_controller;
   longint unsigned advertised_hdr[NUM_CLASSES];
   longint unsigned advertised_data[NUM_CLASSES];
   longint last_credit_cycle;
+  // from a port event to its release the controller starts again from zero, so credits returned in the cycles
+  // before the fence took hold are void
+  bit credits_void;
 
   // transmit side state
   kntb_beat_monitor tx_monitor;
@@ -132,6 +135,7 @@ class kntb_controller;
       advertised_data[c] = 0;
     end
     last_credit_cycle = -1;
+    credits_void = 1'b0;
     initial_granted = 1'b0;
     reset_release_cycle = -1;
     tx_monitor.reset();
@@ -173,6 +177,7 @@ class kntb_controller;
   function void restart_rx();
     rx_current = null;
     rx_offset = 0;
+    credits_void = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       rx_hdr_avail[c] = 0;
       rx_data_avail[c] = 0;
@@ -431,10 +436,13 @@ class kntb_controller;
       if (first_credit_cycle < 0) begin
         first_credit_cycle = cycle;
       end
-      rx_hdr_avail[c] += inc[c].hdr;
-      rx_data_avail[c] += inc[c].data;
       rx_hdr_total[c] += inc[c].hdr;
       rx_data_total[c] += inc[c].data;
+      if (credits_void) begin
+        continue;
+      end
+      rx_hdr_avail[c] += inc[c].hdr;
+      rx_data_avail[c] += inc[c].data;
       last_credit_cycle = cycle;
       if (rx_hdr_avail[c] > advertised_hdr[c]) begin
         advertised_hdr[c] = rx_hdr_avail[c];

@@ -294,6 +294,7 @@ class kntb_env;
   task automatic release_port(int port);
     controller[port].link_up = 1'b1;
     wait_cycles(2);
+    controller[port].credits_void = 1'b0;
     mgmt.contain_release(port);
     model.port_release(port);
     host[port].contained = 1'b0;

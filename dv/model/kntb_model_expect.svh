@@ -192,6 +192,8 @@ class kntb_model_item;
   bit may_abort;
   // cycle of the error completion that ended a read with sub-requests not yet issued
   longint ended_cycle;
+  // earliest cycle at which the bridge can have built its own completion for the request
+  longint built_floor;
   kntb_model_sub subs[$];
 
   // bytes of the read that the destination returned, by offset in the original read
@@ -230,6 +232,7 @@ class kntb_model_item;
     timed_out = 1'b0;
     may_abort = 1'b0;
     ended_cycle = 0;
+    built_floor = 0;
     error_seen = 1'b0;
     error_offset = 0;
     error_statuses = '0;

@@ -18,6 +18,10 @@ class kntb_ref_model;
   localparam int unsigned TAIL_SLACK = 2;
   // one pass over the tracker, by which an error completion may follow the start of a quarantine
   localparam longint QUARANTINE_SLACK = 256;
+  // cycles from port_event to the earliest build of a completer abort for a request toward the port that
+  // arrived before it: the bridge sees the event two cycles after the pins, and port_event may come one cycle
+  // before the pins change
+  localparam longint UNAVAILABLE_CYCLES = 1;
 
   kntb_host_if host[NUM_PORTS];
   kntb_port_cfg_t cfg[NUM_PORTS];
@@ -588,6 +592,9 @@ class kntb_ref_model;
           item.may_abort = 1'b1;
         end else if (!item.issued && item.may_go_to(port, ACTION_READ)) begin
           add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
+          if (item.built_floor < now + UNAVAILABLE_CYCLES) begin
+            item.built_floor = now + UNAVAILABLE_CYCLES;
+          end
         end
       end
       // a register read of another host may be stamped behind a posted write of x that the purge removes, and
@@ -1099,6 +1106,8 @@ class kntb_ref_model;
   endfunction
 
   function void check_local_order(kntb_model_item request, kntb_tlp sent);
+    longint built;
+    built = (request.built_floor > request.tlp.start_cycle) ? request.built_floor : request.tlp.start_cycle;
     for (int peer = 0; peer < NUM_PORTS; peer++) begin
       if (peer == request.source) begin
         continue;
@@ -1106,12 +1115,14 @@ class kntb_ref_model;
       for (int index = 0; index < posted[peer][request.source].size(); index++) begin
         kntb_model_item write;
         write = posted[peer][request.source][index];
-        if (write.tlp.cycle + internal_order_margin >= request.tlp.start_cycle) begin
+        if (write.tlp.cycle + internal_order_margin >= built) begin
           break;
         end
         if (write.surely_to(request.source)) begin
-          fail($sformatf("bridge completion passed posted write #%0d from port %0d sent before the request: sent %s, write %s",
-                         write.serial, peer, sent.sprint(), write.tlp.sprint()));
+          fail($sformatf({"bridge completion passed posted write #%0d from port %0d that reached the bridge %0d cycles ",
+                          "before the request (built at cycle %0d or later): sent %s, write %s"},
+                         write.serial, peer, request.tlp.start_cycle - write.tlp.cycle, built, sent.sprint(),
+                         write.tlp.sprint()));
           return;
         end
       end

@@ -23,9 +23,11 @@ class kntb_test_contain_measure extends kntb_test_containment;
     end
   endfunction
 
+  // slow hosts keep the queues toward every port deep, so that purges take long
   virtual function void configure();
+    throttle_all(80, 50, 0);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      env.host[p].set_latency(300, 1500);
+      env.host[p].set_latency(600, 1600);
       env.host[p].cpl_interleave_window = 16;
       env.host[p].split_percent = 60;
     end
@@ -323,7 +325,7 @@ class kntb_test_contain_during_purge extends kntb_test_contain_measure;
       wait_cycles(1500);
       ports = '{(round + 1) % NUM_PORTS, (round + 3) % NUM_PORTS};
       kinds = '{kind, kind};
-      delays = '{0, PURGE_START + $urandom_range(300, 60)};
+      delays = '{0, PURGE_START + $urandom_range(120, 20)};
       what = $sformatf("%s of port %0d during the purge of port %0d", kind.name(), ports[1], ports[0]);
       events(ports, kinds, delays, what);
       readmit_all(ports);
