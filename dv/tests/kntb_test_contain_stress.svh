@@ -108,14 +108,17 @@ class kntb_test_contain_measure extends kntb_test_containment;
     wait_hosts_idle();
   endtask
 
-  // sizes that make peers split writes, reads and completions
+  // sizes that make peers split writes, reads and completions. Every host has the same read completion boundary,
+  // because the host model checks that boundary on every piece but the last and knows nothing of held tails.
   function void random_sizes();
     kntb_port_cfg_t cfg;
+    bit rcb_128;
+    rcb_128 = 1'($urandom_range(1));
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg = env.controller[p].cfg;
       cfg.max_payload = 3'($urandom_range(2));
       cfg.max_read_request = 3'($urandom_range(3, 1));
-      cfg.rcb_128 = 1'($urandom_range(1));
+      cfg.rcb_128 = rcb_128;
       env.set_port_cfg(p, cfg);
     end
   endfunction
