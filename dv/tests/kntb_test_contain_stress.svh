@@ -7,6 +7,9 @@ class kntb_test_contain_measure extends kntb_test_containment;
   localparam int unsigned MSI_WINDOW = 'h200;
   localparam int unsigned EVENT_KINDS = 3;
   localparam int unsigned SPLIT_POOL_CELLS = 64;
+  // the shortest completion timeout, 50 us, after which entries that a containment left in quarantine are free
+  // even when the reset completer never sends their bytes
+  localparam int unsigned SHORT_TIMEOUT = 28750;
 
   longint worst[EVENT_KINDS];
   int unsigned measured_events[EVENT_KINDS];
@@ -17,6 +20,7 @@ class kntb_test_contain_measure extends kntb_test_containment;
     track_memory = 1'b0;
     watchdog_cycles = 300000;
     doorbell_percent = 0;
+    quarantine_wait = SHORT_TIMEOUT + SHORT_TIMEOUT / 2;
     for (int k = 0; k < EVENT_KINDS; k++) begin
       worst[k] = 0;
       measured_events[k] = 0;
@@ -189,6 +193,7 @@ class kntb_test_contain_measure extends kntb_test_containment;
     env.program_default();
     for (int p = 0; p < NUM_PORTS; p++) begin
       env.mgmt.split_pool(p, SPLIT_POOL_CELLS);
+      env.mgmt.timeout_cycles(p, SHORT_TIMEOUT);
     end
     wait_credits();
     reachable = '1;
