@@ -592,7 +592,8 @@ class kntb_ref_model;
           item.may_abort = 1'b1;
         end else if (!item.issued && item.may_go_to(port, ACTION_READ)) begin
           add_candidate(item, local_outcome(item.tlp, CPL_CA, ERR_NONE));
-          if (item.built_floor < now + UNAVAILABLE_CYCLES) begin
+          // a block of the port may have answered the request long before this event
+          if (!may_block[port] && item.built_floor < now + UNAVAILABLE_CYCLES) begin
             item.built_floor = now + UNAVAILABLE_CYCLES;
           end
         end
