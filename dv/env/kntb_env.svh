@@ -294,6 +294,7 @@ class kntb_env;
   task automatic release_port(int port);
     controller[port].link_up = 1'b1;
     wait_cycles(2);
+    controller[port].credits_void = 1'b0;
     mgmt.contain_release(port);
     model.port_release(port);
     host[port].contained = 1'b0;
@@ -370,6 +371,11 @@ class kntb_env;
                                p, tag, host[p].outstanding[tag].size, host[p].outstanding[tag].addr,
                                host[p].outstanding[tag].issue_cycle, host[p].outstanding[tag].remaining));
           break;
+        end
+        foreach (host[p].other_id[tag]) begin
+          kntb_error($sformatf("host %0d: read tag %0d of requester %h issued at cycle %0d never completed, %0d due",
+                               p, tag, host[p].other_id[tag].request.hdr.requester_id,
+                               host[p].other_id[tag].issue_cycle, host[p].other_id[tag].remaining));
         end
       end
       if (host[p].jobs.size() != 0) begin
