@@ -195,7 +195,8 @@ class Runner:
                        "-Wno-lint", "-Wno-style", "--timescale", TIMESCALE,
                        "--x-assign", "unique", "--x-initial", "unique"]
             if self.options.coverage:
-                command += ["--coverage", self.options.coverage_config]
+                # toggle and expression coverage are not judged and would slow every run
+                command += ["--coverage-line", "--coverage-user", self.options.coverage_config]
             command += ["-f", test.filelist, "--top-module", test.top,
                         "-Mdir", folder, "-o", "simulation", "-j", str(self.compile_jobs),
                         "--output-groups", str(OUTPUT_GROUPS),
@@ -219,7 +220,11 @@ class Runner:
         if self.options.coverage:
             coverage_folder = os.path.join(self.build, "coverage")
             os.makedirs(coverage_folder, exist_ok=True)
-            command.append(f"+verilator+coverage+file+{coverage_folder}/{test.name}.dat")
+            coverage_file = os.path.join(coverage_folder, test.name + ".dat")
+            # a failed run writes no data, so a file left from an earlier run must not stand in for it
+            if os.path.exists(coverage_file):
+                os.remove(coverage_file)
+            command.append(f"+verilator+coverage+file+{coverage_file}")
         command += test.plusargs
         returncode = run_logged(command, log_path, self.options.timeout)
         return judge(log_path, returncode) + (log_path,)
