@@ -5,7 +5,8 @@ MAKEFLAGS += --no-builtin-rules
 
 BUILD := build
 JOBS ?= $(shell nproc)
-COVERAGE ?= 0
+# the simulator's test run also writes the coverage data that make coverage judges
+COVERAGE ?= 1
 
 TOP := kntb_top
 TOP_LIST := rtl/kntb_top.f
@@ -72,23 +73,11 @@ lint-top:
 # test, elab, synth and pnr are in the tool include
 include tools/flow.mk
 
+# merges the data that make test wrote, one file per test, and judges it without running a test
 coverage:
 	@$(call require,$(TB_LIST),so there is no top-level testbench to measure)
-	rm -rf $(BUILD)/coverage
-	python3 tools/run_tests.py --testlist $(TESTLIST) --known-failures $(KNOWN_FAILURES) \
-		--build $(BUILD)/coverage --jobs $(JOBS) --simulator verilator --coverage
-	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/coverage/*.dat
-	@for kind in line branch; do \
-	  verilator_coverage --filter-type $$kind --annotate $(BUILD)/coverage/$$kind \
-	    $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/$$kind.txt; \
-	  awk -v kind=$$kind -v goal=$(COVERAGE_GOAL) ' \
-	    $$1 == kind && $$2 == ":" { found = 1; line = $$0; percent = $$3 + 0 } \
-	    END { \
-	      if (!found) { print "coverage: no " kind " summary"; exit 1 } \
-	      sub(/^ +/, "", line); \
-	      printf "coverage: %s, goal %d%%\n", line, goal; \
-	      exit percent < goal }' $(BUILD)/coverage/$$kind.txt; \
-	done
+	python3 dv/coverage/check_coverage.py --data $(BUILD)/tests/coverage --testlist $(TESTLIST) \
+		--known-failures $(KNOWN_FAILURES) --out $(BUILD)/coverage --goal $(COVERAGE_GOAL)
 
 # The proofs name their files relative to formal/ and run side by side. One that has not
 # decided within the wall budget is stopped and fails.
