@@ -108,6 +108,7 @@ module kntb_tb;
   end
 
   `include "kntb_checkers_bind.svh"
+  `include "kntb_coverage_bind.svh"
 
   kntb_env env;
   kntb_test test;
