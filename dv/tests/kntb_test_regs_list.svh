@@ -64,6 +64,6 @@ function automatic kntb_test create_register_test(string name);
       regs_reset_values_test = new();
       return regs_reset_values_test;
     end
-    default: return null;
+    default: return create_cover_test(name);
   endcase
 endfunction
