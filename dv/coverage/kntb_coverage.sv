@@ -122,10 +122,10 @@ module kntb_coverage
 
   covergroup split_cg with function sample(int unsigned mps, int unsigned mrrs, bit rcb_128);
     option.per_instance = 0;
-    max_payload: coverpoint mps {bins size[] = {[0 : 2]};}
-    max_read_request: coverpoint mrrs {bins size[] = {[0 : 4]};}
-    rcb: coverpoint rcb_128 {bins rcb_64 = {0}; bins rcb_128 = {1};}
-    sizes_in_split: cross max_payload, max_read_request, rcb;
+    requester_payload: coverpoint mps {bins size[] = {[0 : 2]};}
+    completer_read_request: coverpoint mrrs {bins size[] = {[0 : 4]};}
+    requester_rcb: coverpoint rcb_128 {bins rcb_64 = {0}; bins rcb_128 = {1};}
+    sizes_in_split: cross requester_payload, completer_read_request, requester_rcb;
   endgroup
 
   covergroup resplit_cg with function sample(bit interleaved);
@@ -228,6 +228,8 @@ module kntb_coverage
   bit segment_valid[NUM_PORTS][BAR4_SEGMENTS];
   int unsigned segment_peer[NUM_PORTS][BAR4_SEGMENTS];
   longint unsigned segment_used[NUM_PORTS][BAR4_SEGMENTS];
+  longint unsigned segment_rewritten[NUM_PORTS][BAR4_SEGMENTS];
+  bit segment_rewritten_by_host[NUM_PORTS][BAR4_SEGMENTS];
   int unsigned timeout[NUM_PORTS];
   logic [31:0] msix_addr_lo[NUM_PORTS][MSIX_VECTORS];
   logic [31:0] msix_addr_hi[NUM_PORTS][MSIX_VECTORS];
@@ -352,8 +354,12 @@ module kntb_coverage
       if (offset[2] == 1'b0) begin
         segment_valid[port][index] = data[0];
         segment_peer[port][index] = int'(data[5:4]);
-      end else if (cycle - segment_used[port][index] <= REWRITE_WINDOW && segment_used[port][index] != 0) begin
-        corner_cover.sample(by_host ? CORNER_SEGMENT_HOST : CORNER_SEGMENT_MGMT);
+      end else begin
+        if (segment_used[port][index] != 0 && cycle - segment_used[port][index] <= REWRITE_WINDOW) begin
+          corner_cover.sample(by_host ? CORNER_SEGMENT_HOST : CORNER_SEGMENT_MGMT);
+        end
+        segment_rewritten[port][index] = cycle;
+        segment_rewritten_by_host[port][index] = by_host;
       end
     end else if (offset >= 32'h3000 && offset < 32'h3200) begin
       index = (offset - 32'h3000) >> 4;
@@ -477,6 +483,10 @@ module kntb_coverage
     if (hit.bar4 && hdr.tlp_type inside {TLP_MWR, TLP_MRD}) begin
       segment = int'((hdr.addr >> bar4_segment_log2[port]) & 64'hFF);
       segment_used[port][segment] = cycle;
+      if (segment_rewritten[port][segment] != 0 && cycle - segment_rewritten[port][segment] <= REWRITE_WINDOW) begin
+        corner_cover.sample(segment_rewritten_by_host[port][segment] ? CORNER_SEGMENT_HOST : CORNER_SEGMENT_MGMT);
+        segment_rewritten[port][segment] = 0;
+      end
     end
 
     // reads of the host
@@ -502,7 +512,7 @@ module kntb_coverage
         tail_cover.sample(1'b1, 0);
         held_tails[port].delete(hdr.tag);
       end
-      if (!completion_last(hdr) && ((int'(hdr.lower_addr) + completion_bytes(hdr)) % 64) != 0) begin
+      if (!completion_last(hdr) && ((int'(hdr.lower_addr) + completion_bytes(hdr)) % requester_rcb(port)) != 0) begin
         held_tails[port][hdr.tag] = 1;
         tail_cover.sample(1'b0, held_tails[port].num());
       end
@@ -605,6 +615,16 @@ module kntb_coverage
     return 128 << ctl_ntb_port_cfg[port].max_read_request;
   endfunction
 
+  // the requester of a completion is not known at the completer, so the largest boundary of the others is taken
+  function automatic int unsigned requester_rcb(int completer);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p != completer && ctl_ntb_port_cfg[p].rcb_128) begin
+        return 128;
+      end
+    end
+    return 64;
+  endfunction
+
   function automatic int unsigned beats_left(int slot, kntb_tlp_hdr_t hdr);
     int unsigned bytes;
     bytes = SLOT_BYTES * slot + (has_data(hdr.tlp_type) ? payload_bytes(hdr) : SLOT_BYTES);
@@ -689,6 +709,7 @@ module kntb_coverage
         for (int i = 0; i < BAR4_SEGMENTS; i++) begin
           segment_valid[p][i] = 1'b0;
           segment_used[p][i] = 0;
+          segment_rewritten[p][i] = 0;
         end
         for (int v = 0; v < MSIX_VECTORS; v++) begin
           msix_masked[p][v] = 1'b1;
