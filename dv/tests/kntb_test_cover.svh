@@ -79,6 +79,7 @@ class kntb_test_contain_phases extends kntb_test_containment;
   localparam int unsigned SPLIT_READ_BYTES = 1024;
   localparam int unsigned SPLIT_READS = 4;
   localparam int unsigned MID_TLP_LIMIT = 3000;
+  localparam int unsigned IDLE_CYCLES = 100;
 
   int target;
 
@@ -161,6 +162,8 @@ class kntb_test_contain_phases extends kntb_test_containment;
     kntb_read entry;
     byte unsigned data[$];
     int unsigned flr_before;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
     string what;
 
     env.program_default();
@@ -183,14 +186,27 @@ class kntb_test_contain_phases extends kntb_test_containment;
       measure_containment(target, kinds[k], flr_before, {what, " in mid-TLP"});
       expect_fenced(target, what);
 
+      // a read toward the contained port ends in a completer abort and counts as unavailable
+      env.mgmt.error_count(peer(1), ERR_UNAVAILABLE, count_before);
+      read(peer(1), BAR_2, env.bar2_offset(target, 'h800), 64, entry);
+      entry.expect_status = CPL_CA;
+      wait_read(entry, 4000);
+      expect_read(entry, CPL_CA, {what, ", read toward the contained port"});
+      env.mgmt.error_count(peer(1), ERR_UNAVAILABLE, count_after);
+      if (count_after[15:0] <= count_before[15:0] && count_before[15:0] != 16'hFFFF) begin
+        kntb_error($sformatf("%s: ERR_COUNT(%0d, %0d) stayed at %0d after a read toward the contained port", what,
+                             peer(1), ERR_UNAVAILABLE, count_after[15:0]));
+      end
+
       // an event as the release completes
       readmit(target);
       contain(target, kinds[k]);
       expect_purged({what, " as its release completes"});
 
-      // an event on an idle port
+      // an event on an idle port, well after the release
       stop_sending();
       readmit(target);
+      wait_cycles(IDLE_CYCLES);
       contain(target, kinds[k]);
       expect_purged({what, " on an idle port"});
 
