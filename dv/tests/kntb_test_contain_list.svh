@@ -33,6 +33,6 @@ function automatic kntb_test create_contain_test(string name);
       contain_cut_write_test = new();
       return contain_cut_write_test;
     end
-    default: return null;
+    default: return create_cover_test(name);
   endcase
 endfunction
