@@ -73,7 +73,7 @@ lint-top:
 # test, elab, synth and pnr are in the tool include
 include tools/flow.mk
 
-# merges the data that make test wrote, one file per test, and judges it without running a test
+# merges the data that make test COVERAGE=1 wrote, one file per test, and judges it without running a test
 coverage:
 	@$(call require,$(TB_LIST),so there is no top-level testbench to measure)
 	python3 dv/coverage/check_coverage.py --data $(BUILD)/tests/coverage --testlist $(TESTLIST) \
