@@ -253,6 +253,7 @@ module kntb_tracker
   logic active_hit_l1;
   logic late_hit_l1;
   logic hold_l1;
+  logic purged_l1;
   logic done_l1;
   logic late_release_l1;
   logic [BC_W-1:0] remaining_next_l1;
@@ -293,6 +294,7 @@ module kntb_tracker
       .active_hit_l1        (active_hit_l1),
       .late_hit_l1          (late_hit_l1),
       .hold_l1              (hold_l1),
+      .purged_l1            (purged_l1),
       .done_l1              (done_l1),
       .late_release_l1      (late_release_l1),
       .remaining_next_l1    (remaining_next_l1),
@@ -506,13 +508,14 @@ module kntb_tracker
       .trk_regs_err       (trk_regs_err)
   );
 
-  // every other cycle is left free of lookups while the engine waits for one
+  // Every other cycle is left free of lookups while a walk is open or the engine waits for one,
+  // so that a stream of completions cannot hold a purge past its limit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_ready_q <= 1'b0;
     end else begin
       lookup_ready_q <= job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) &&
-          !(engine_wants_slot && lookup_ready_q);
+          !((engine_wants_slot || purge_frozen != '0) && lookup_ready_q);
     end
   end
 
@@ -536,8 +539,10 @@ module kntb_tracker
   // writes to the engine's entry other than its own
   // The successor of a lookup counts whether or not the lookup promotes it, to keep the
   // lookup's decision off this path. The engine's own promotion moves it to that entry.
+  // A lookup of a purged source changes nothing, so the walk keeps its copy through a stream of
+  // such completions.
   assign engine_entry_touched =
-      (lookup_valid_l1 && (index_l1 == engine_entry_q ||
+      (lookup_valid_l1 && !purged_l1 && (index_l1 == engine_entry_q ||
                            status_l1.successor[INDEX_W-1:0] == engine_entry_q)) ||
       (alloc_fire && alloc_index == engine_entry_q) ||
       (alloc_links && link_index == engine_entry_q) ||

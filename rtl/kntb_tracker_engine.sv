@@ -306,7 +306,7 @@ module kntb_tracker_engine
 
         // one entry per cycle: age it, time out a head, or return a quarantined entry
         ENG_SWEEP: begin
-          if (job_valid) begin
+          if (job_valid || purge_pending_q != '0) begin
             engine_next = ENG_IDLE;
           end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
                      sweep_status.remaining != '0 && sweep_status.held == '0 &&
@@ -359,7 +359,8 @@ module kntb_tracker_engine
 
         // Reads are taken from their heads and walked to their last sub-request, so that no
         // chain is left with an active entry behind a released one. The lookup does not touch
-        // the entries in the purge's scope while it runs.
+        // the entries in the purge's scope while it runs. A read whose source is purged too gets
+        // no answer, even from the fence of the own port, because its queues are detached.
         ENG_PURGE: begin
           if (walk_own && engine_status.state == TRK_QUARANTINE) begin
             engine_wants_slot = 1'b1;
@@ -369,7 +370,7 @@ module kntb_tracker_engine
             end
           end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
                        (walk_own || walk_scope_q[engine_status.source])) begin
-            engine_next = walk_own ? ENG_PURGE_LINK : ENG_END;
+            engine_next = (walk_own && !walk_scope_q[engine_status.source]) ? ENG_PURGE_LINK : ENG_END;
           end else begin
             purge_exit = 1'b1;
           end
@@ -421,7 +422,8 @@ module kntb_tracker_engine
         // a read of the own port with no sub-request left in flight is answered from the
         // fields of its last sub-request, and every read still being issued is stopped
         ENG_PURGE_OPEN: begin
-          if (open_own && open_head_next[purge_source_q] && open_chain[purge_source_q]) begin
+          if (open_own && !open_scope_q[purge_source_q] && open_head_next[purge_source_q] &&
+              open_chain[purge_source_q]) begin
             engine_wants_slot = credit_ok;
             if (engine_slot && credit_ok) begin
               abort_emit = open_bytes != '0;

@@ -28,6 +28,7 @@ module kntb_tracker_lookup
     output logic active_hit_l1,
     output logic late_hit_l1,
     output logic hold_l1,
+    output logic purged_l1,
     output logic done_l1,
     output logic late_release_l1,
     output logic [BC_W-1:0] remaining_next_l1,
@@ -56,7 +57,6 @@ module kntb_tracker_lookup
   logic last_l1;
   logic direct_l1;
   logic owned_l1;
-  logic purged_l1;
   logic [TRK_RESERVE_W-1:0] piece_cells_l1;
 
   assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];

@@ -9,6 +9,8 @@ module kntb_tracker_tb;
   localparam int unsigned TIMEOUT_SHORT = 4096;
   localparam int unsigned DESCS = NUM_DESCS;
   localparam int BLOCK_SOURCE = 2;
+  localparam int CONTAIN_GRACE = 8;
+  localparam int CONTAIN_LIMIT = 2048;
 
   logic clk;
   logic rst_n;
@@ -121,6 +123,7 @@ module kntb_tracker_tb;
     bit abandon;
     bit abandoned;
     bit contained;
+    longint contain_time;
   endclass
 
   typedef enum int {
@@ -216,6 +219,8 @@ module kntb_tracker_tb;
   bit new_reads_on;
   bit answers_on;
   bit late_on;
+  bit lookups_every_cycle;
+  bit purge_open;
 
   function automatic void error(string message);
     errors++;
@@ -528,6 +533,23 @@ module kntb_tracker_tb;
     unexpected_sent++;
   endtask
 
+  // A completion of an old generation of the entry the engine holds, which no read expects. A
+  // host answering late can send these in every cycle.
+  task automatic drive_walked_entry();
+    lookup_item_t item;
+    item.expected = 1'b0;
+    item.read_id = -1;
+    item.sub = 0;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPL;
+    item.hdr.byte_count = 13'd4;
+    item.hdr.tag = {2'b00, 8'(u_dut.u_engine.engine_entry_q)};
+    lookups.push_back(item);
+    ing_trk_lookup_valid = 1'b1;
+    ing_trk_lookup_hdr   = item.hdr;
+    unexpected_sent++;
+  endtask
+
   // completions of lost sub-requests, sent after their read timed out
   task automatic drive_late();
     lookup_item_t item;
@@ -717,6 +739,15 @@ module kntb_tracker_tb;
     endcase
   endtask
 
+  // Nothing may be queued toward a requester once its purge has detached its queues. Only
+  // completions already past the lookup when the pulse came are allowed.
+  function automatic void check_not_contained(read_c r, string what);
+    if (r.contained && now - r.contain_time > CONTAIN_GRACE) begin
+      error($sformatf("read %0d: %s toward contained source %0d, %0d cycles after its purge", r.id,
+                      what, r.source, now - r.contain_time));
+    end
+  endfunction
+
   task automatic check_operation();
     read_c r;
     held_item_t hold;
@@ -736,6 +767,7 @@ module kntb_tracker_tb;
         held.delete(desc);
         desc_free.push_back(desc);
         r = reads[hold.read_id];
+        if (trk_ing_result.action == TRK_DO_LINK) check_not_contained(r, "linked completion");
         if (int'(trk_ing_result.source) != r.source) begin
           error($sformatf(
                 "read %0d: descriptor %0d linked toward %0d", r.id, desc, trk_ing_result.source));
@@ -764,6 +796,7 @@ module kntb_tracker_tb;
         end
         r = reads[read_by_key[key(int'(trk_ing_result.source), trk_ing_result.requester_id,
                                   trk_ing_result.tag)]];
+        check_not_contained(r, "error completion");
         if (r.abandoned) return;
         if (block_purge && r.cancel_before_end && !r.cancelled) begin
           error($sformatf(
@@ -884,10 +917,13 @@ module kntb_tracker_tb;
     purge_request = '0;
     if (block_issue) drive_block_sub();
     else if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
-    if (lookups_on && trk_ing_lookup_ready && $urandom_range(0, 3) != 0) begin
-      if ($urandom_range(0, 9) == 0) drive_unexpected();
+    if (lookups_on && trk_ing_lookup_ready && ($urandom_range(0, 3) != 0 || lookups_every_cycle))
+        begin
+      if (lookups_every_cycle && purge_open) drive_walked_entry();
+      else if ($urandom_range(0, 9) == 0) drive_unexpected();
       else if (late_on && $urandom_range(0, 7) == 0) drive_late();
       else if (answers_on) drive_answer();
+      if (lookups_every_cycle && !ing_trk_lookup_valid) drive_unexpected();
     end
     if (credit_return_time.size() != 0 && credit_return_time[0] <= now) begin
       void'(credit_return_time.pop_front());
@@ -1101,6 +1137,7 @@ module kntb_tracker_tb;
           r.abandon   = 1'b1;
           r.abandoned = 1'b1;
           r.contained = 1'b1;
+          r.contain_time = now;
           live_reads--;
           contained_reads++;
         end
@@ -1186,8 +1223,9 @@ module kntb_tracker_tb;
   // Purges of several ports that overlap, each started the given number of cycles after the
   // first. Every port must be answered exactly once and within the time of one pass over the
   // entries, with lookups taking every other cycle. Waiting for the walk of another port to end
-  // would take close to two passes.
-  task automatic contain_overlap(int ports[$], int delays[$]);
+  // would take close to two passes. A case that loads the walk with many reads of a purged
+  // source is held to the containment limit instead.
+  task automatic contain_overlap(int ports[$], int delays[$], int fixed_limit);
     longint pulse_time[NUM_PORTS];
     int done_count[NUM_PORTS];
     int held_at_pulse[NUM_PORTS];
@@ -1200,6 +1238,7 @@ module kntb_tracker_tb;
     foreach (done_count[p]) done_count[p] = 0;
     elapsed = 0;
     all_done = 1'b0;
+    purge_open = 1'b1;
     while (!all_done && elapsed < 6000) begin
       foreach (ports[i]) begin
         if (delays[i] == elapsed) begin
@@ -1214,7 +1253,7 @@ module kntb_tracker_tb;
         if (trk_ctn_purge_done[p]) begin
           done_count[p]++;
           if (!(p inside {ports})) error($sformatf("purge done of port %0d, never purged", p));
-          limit = 3 * ENTRIES + 2 * held_at_pulse[p];
+          limit = (fixed_limit != 0) ? fixed_limit : 3 * ENTRIES + 2 * held_at_pulse[p];
           $display("overlapping purge of port %0d done %0d cycles after its pulse, limit %0d", p,
                    now - pulse_time[p], limit);
           if (now - pulse_time[p] > limit) begin
@@ -1228,6 +1267,7 @@ module kntb_tracker_tb;
         if (done_count[ports[i]] == 0) all_done = 1'b0;
       end
     end
+    purge_open = 1'b0;
     repeat (64) begin
       cycle();
       foreach (trk_ctn_purge_done[p]) begin
@@ -1383,6 +1423,8 @@ module kntb_tracker_tb;
     new_reads_on = 1'b1;
     answers_on = 1'b1;
     late_on = 1'b0;
+    lookups_every_cycle = 1'b0;
+    purge_open = 1'b0;
     regs_trk_cfg = '0;
     set_timeout(TIMEOUT_LONG);
     egr_trk_alloc_valid = 1'b0;
@@ -1462,10 +1504,47 @@ module kntb_tracker_tb;
       stall++;
     end
     quiet_source = -1;
-    contain_overlap('{2, 3}, '{0, 40});
+    contain_overlap('{2, 3}, '{0, 40}, 0);
     excluded_sources = contained_sources;
     repeat (3000) cycle();
-    contain_overlap('{0, 3, PORT}, '{0, 0, 60});
+    contain_overlap('{0, 3, PORT}, '{0, 0, 60}, 0);
+    excluded_sources = contained_sources;
+    repeat (2000) cycle();
+
+    // A requester with 60 short reads in flight is purged and joined by another, while a
+    // completion is offered in every cycle the tracker takes one, each naming the entry the
+    // walk holds.
+    max_outstanding = 200;
+    max_subs = 1;
+    lookups_every_cycle = 1'b1;
+    repeat (3000) cycle();
+    quiet_source = 2;
+    stall = 0;
+    while (live_reads_of(2) < 60 && stall < 5000) begin
+      cycle();
+      stall++;
+    end
+    quiet_source = -1;
+    $display("reads of source 2 in flight at its purge %0d", live_reads_of(2));
+    contained_sources = excluded_sources;
+    contain_overlap('{2, 3}, '{0, 30}, CONTAIN_LIMIT);
+    excluded_sources = contained_sources;
+    repeat (1000) cycle();
+
+    // the own port is fenced a few cycles after a requester, while that requester has reads
+    // with held completions
+    max_subs = 8;
+    lookups_every_cycle = 1'b0;
+    repeat (3000) cycle();
+    quiet_source = 3;
+    stall = 0;
+    while (live_reads_of(3) < 6 && stall < 5000) begin
+      cycle();
+      stall++;
+    end
+    quiet_source = -1;
+    contained_sources = excluded_sources;
+    contain_overlap('{3, PORT}, '{0, 5}, 0);
     excluded_sources = contained_sources;
     repeat (2000) cycle();
 
@@ -1604,7 +1683,7 @@ module kntb_tracker_tb;
     $display("timeouts logged with a held tail %0d", held_logs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 8 && overlap_purges == 5 && count_checks == 5 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
+        abandoned_reads > 5 && purges == 12 && overlap_purges == 9 && count_checks == 6 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10) begin
       $display("TEST PASSED");
