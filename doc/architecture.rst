@@ -1988,7 +1988,7 @@ The ingress presents every received completion header on ``ing_trk_lookup_valid`
 accepts at most one lookup per cycle and returns one result per lookup, in order, two cycles
 after acceptance, with no ready. ``trk_ing_lookup_ready`` is registered. It is low in the first
 cycle after reset, while the engine queue is nearly full, and in every other cycle while the
-engine waits for a cycle without a lookup.
+engine waits for a cycle without a lookup or a purge walk is open.
 
 .. list-table::
    :header-rows: 1
@@ -2244,6 +2244,11 @@ entry is in scope and gets the own-port treatment below, whatever other ports ar
        the ingress of the port drops everything until the port is readmitted. A read being
        issued with no sub-request left in flight is answered from the fields of its last
        sub-request, which the tracker keeps per source. Every read being issued is cancelled.
+   * - The own port, ``ctn_purge_fence`` set, for a read whose source is purged as well
+     - The read gets no answer. Its held completions are freed and its entries are released
+       without a CA completion, and a read of that source still being issued is cancelled
+       without one. The queues toward that source were detached by its own purge, so nothing
+       may be added to them.
    * - The own port, ``ctn_purge_fence`` clear (stall block)
      - There is no walk. Every read still being issued gets one CA completion for the bytes
        not yet queued and is cancelled. A read with no sub-request left in flight is answered
@@ -2260,10 +2265,39 @@ source, the lookup matches no entry of that source, so that no completion finish
 the cycle the engine selects it. A completion of that source arriving in those few cycles is
 dropped as unexpected, and its read ends by its timeout.
 
-The walk of 256 entries takes one step per entry and one step per held completion and per error
-completion, in cycles without a lookup, which is well within the 2,048 cycles the purge may
-take. In the unit testbench, with lookups in every other cycle, overlapping purges were answered
-520 to 680 cycles after their pulses.
+The walk takes one step per entry, and on a read in its scope one step for the head, one per
+held completion, one per error completion and one to release or quarantine each entry. A step
+needs a copy of its entry that no lookup changed in the cycle before, and a step that writes the
+entry also needs a cycle without a lookup result. While a walk is open the lookup is therefore
+accepted in at most every other cycle, and a lookup of a purged source does not spoil the
+engine's copy, because it changes no entry. A sweep in progress yields to a new purge and
+resumes after it. Apart from waits for operation credits, a pass then takes at most the cycles
+below.
+
+.. list-table:: Walk cycles with a lookup offered in every cycle
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - Entry outside the scope
+     - 3
+   * - Head of a read in the scope
+     - 6
+   * - Later entry of a read in the scope
+     - 7
+   * - Held completion or error completion
+     - 2
+
+For another port ``x`` holding 192 entries (its reservation and the whole shared pool) in
+single-entry reads, 64 other entries and 256 held completions, a pass takes at most 1,856
+cycles, within the 2,048 cycles the purge may take. If those 192 entries are later entries of
+long reads, the bound is 2,048 cycles before the pass over the reads being issued, so that load
+is not covered with margin.
+
+In the unit testbench, with lookups in every other cycle, overlapping purges were answered 520 to
+600 cycles after their pulses. With 60 short reads of the purged requester in flight and a
+completion offered in every cycle the tracker accepts one, each naming the entry the walk holds,
+they were answered after 933 to 937 cycles.
 
 Timing
 ~~~~~~
@@ -2401,7 +2435,13 @@ leaves. The egress goes on issuing the read of that source until the cancel arri
 completer answers those sub-requests after the block, which the tracker must drop. Overlapping purges follow: a requester purged 40 cycles into the
 purge of another, then two requesters purged in the same cycle and joined by a fence purge of the
 own port 60 cycles later. Each port must be answered exactly once, within three cycles per entry
-plus two per completion held at its pulse. After the drain it lets
+plus two per completion held at its pulse. Two more overlapping cases follow. In the first, a
+requester with 60 single-entry reads in flight is purged and joined by another 30 cycles later,
+while a completion that names the entry the engine holds is offered in every cycle the tracker
+accepts one, and each port must be answered within 2,048 cycles. In the second, a requester with
+six reads in flight is purged and the own port is fenced five cycles later. From eight cycles
+after a requester's pulse on, no completion may be linked and no error completion sent toward
+it, in any phase. After the drain it lets
 single reads time out in a tracker without lookups and checks that they keep one phase of the tick
 period. Finally it exhausts the shared pool from one source, allocating in every other cycle, and then
 the reserves of the others, allocating back to back, and compares ``trk_egr_avail`` with its own

@@ -228,3 +228,22 @@ README.
        log and the completion differ in those cases.
      - ``join_timeout`` (top level), ``tracker_unit`` (timeouts behind partly answered sub-requests checked
        against the boundary of their requester)
+   * - 45
+     - Hosts keep many short reads outstanding to host d, which answers each at once, while host x is reset.
+       Tracker d needs a cycle without a lookup for most steps of its walk, and a step is also held back by
+       any lookup of the entry it holds, so with a completion in nearly every cycle the walk for x can stall
+       and x never reports contained.
+     - high
+     - While a walk is open the tracker accepts a lookup in at most every other cycle, a lookup of a purged
+       source no longer holds back the engine's copy of its entry, and a sweep yields to a new purge. The
+       pass is budgeted per entry and per held completion in the architecture.
+     - ``tracker_unit`` (60 reads of the purged requester in flight, a completion naming the walked entry
+       offered in every cycle)
+   * - 46
+     - Host y is reset, then host x a few cycles later. With the fence of x in the walk, tracker x links the
+       held completions of y's reads and queues a CA toward y into the queue that y's purge already
+       detached, so they can reach y after its release.
+     - medium
+     - A read whose source is in the walk as well gets no answer. Its held completions are freed and its
+       entries released without a CA, and a read of that source still being issued is cancelled without one.
+     - ``tracker_unit`` (own port fenced five cycles after a requester with six reads in flight)
