@@ -93,6 +93,7 @@ module kntb_tracker_engine
   logic [NUM_PORTS-1:0] open_scope_q;
   logic [NUM_PORTS-1:0] walker;
   logic [NUM_PORTS-1:0] pending_walk;
+  logic [NUM_PORTS-1:0] purged_source;
   logic [NUM_PORTS-1:0] pending_block;
   logic [NUM_PORTS-1:0] walk_finish;
   logic walk_own;
@@ -144,6 +145,7 @@ module kntb_tracker_engine
   end
 
   assign pending_walk = purge_pending_q & walker;
+  assign purged_source = walk_scope_q | open_scope_q | purge_pending_q;
   assign pending_block = purge_pending_q & ~walker;
   assign walk_own = walk_scope_q[PORT];
   assign open_own = open_scope_q[PORT];
@@ -370,7 +372,7 @@ module kntb_tracker_engine
             end
           end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
                        (walk_own || walk_scope_q[engine_status.source])) begin
-            engine_next = (walk_own && !walk_scope_q[engine_status.source]) ? ENG_PURGE_LINK : ENG_END;
+            engine_next = (walk_own && !purged_source[engine_status.source]) ? ENG_PURGE_LINK : ENG_END;
           end else begin
             purge_exit = 1'b1;
           end
@@ -422,7 +424,7 @@ module kntb_tracker_engine
         // a read of the own port with no sub-request left in flight is answered from the
         // fields of its last sub-request, and every read still being issued is stopped
         ENG_PURGE_OPEN: begin
-          if (open_own && !open_scope_q[purge_source_q] && open_head_next[purge_source_q] &&
+          if (open_own && !purged_source[purge_source_q] && open_head_next[purge_source_q] &&
               open_chain[purge_source_q]) begin
             engine_wants_slot = credit_ok;
             if (engine_slot && credit_ok) begin
