@@ -2226,7 +2226,8 @@ block). Ports that leave at the same step share that pass. A purge is therefore 
 another one ends, and each port is answered within the time of its own purge alone, plus at most
 the pass over the reads being issued of the ports that leave ahead of it. A block of the own port
 has no walk and is taken at the next step. When a fence purge of the own port is in the walk, every
-entry is in scope and gets the own-port treatment below, whatever other ports are purged.
+entry is in scope and gets the own-port treatment below, except the reads of a source whose own
+purge is open as well (pending, in the walk or in its last pass).
 
 .. list-table::
    :header-rows: 1
@@ -2244,7 +2245,7 @@ entry is in scope and gets the own-port treatment below, whatever other ports ar
        the ingress of the port drops everything until the port is readmitted. A read being
        issued with no sub-request left in flight is answered from the fields of its last
        sub-request, which the tracker keeps per source. Every read being issued is cancelled.
-   * - The own port, ``ctn_purge_fence`` set, for a read whose source is purged as well
+   * - The own port, ``ctn_purge_fence`` set, for a read whose source has an open purge
      - The read gets no answer. Its held completions are freed and its entries are released
        without a CA completion, and a read of that source still being issued is cancelled
        without one. The queues toward that source were detached by its own purge, so nothing

@@ -244,6 +244,6 @@ README.
        held completions of y's reads and queues a CA toward y into the queue that y's purge already
        detached, so they can reach y after its release.
      - medium
-     - A read whose source is in the walk as well gets no answer. Its held completions are freed and its
+     - A read whose source has an open purge of its own gets no answer. Its held completions are freed and its
        entries released without a CA, and a read of that source still being issued is cancelled without one.
      - ``tracker_unit`` (own port fenced five cycles after a requester with six reads in flight)
