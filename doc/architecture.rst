@@ -2392,7 +2392,7 @@ assertions in ``kntb_tracker_props``, in the tasks below.
 
 The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), a purge done
 (step 8), a purge done while another purge is open (step 8), the release of a quarantined entry by a
-late completion (step 9), the end of a quarantine and the reuse of that entry (step 11), the release
+late completion (step 9), the end of a quarantine (step 8) and the reuse of that entry (step 10), the release
 of a quarantined entry by the timeout sweep (step 12), a splice of held completions (step 13) and a
 timeout error event in the cycle after its completion (step 13). Both bounded
 tasks therefore reach timeouts, quarantine and split chains from reset. The cover tasks run to depth
