@@ -2295,10 +2295,10 @@ cycles, within the 2,048 cycles the purge may take. If those 192 entries are lat
 long reads, the bound is 2,048 cycles before the pass over the reads being issued, so that load
 is not covered with margin.
 
-In the unit testbench, with lookups in every other cycle, overlapping purges were answered 520 to
-600 cycles after their pulses. With 60 short reads of the purged requester in flight and a
+In the unit testbench, with lookups in every other cycle, overlapping purges were answered 519 to
+605 cycles after their pulses in the two simulators. With 60 short reads of the purged requester in flight and a
 completion offered in every cycle the tracker accepts one, each naming the entry the walk holds,
-they were answered after 933 to 937 cycles.
+they were answered after 933 to 988 cycles.
 
 Timing
 ~~~~~~
