@@ -32,9 +32,6 @@ module kntb_egress_mark
   output logic [NUM_PORTS-1:0] mark_reseg_grant
 );
 
-  localparam int unsigned MARK_SLOTS = 8;
-  localparam int unsigned MARK_SLOT_W = $clog2(MARK_SLOTS);
-
   logic [NUM_PORTS-1:0] mark_armed_q;
   kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
   kntb_seq_t [NUM_PORTS-1:0] mark_enq_q;
@@ -48,18 +45,8 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] joined;
   logic [NUM_PORTS-1:0] tail_write;
 
-  // reads already answered, by requester ID and tag, and by tag alone
-  // once the slots are taken
-  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0] slot_valid_q;
-  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0][ID_W-1:0] slot_requester_q;
-  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0][TAG_W-1:0] slot_tag_q;
-  logic [NUM_PORTS-1:0][(1 << TAG_W)-1:0] overflow_q;
-  logic [NUM_PORTS-1:0][MARK_SLOTS-1:0] slot_match;
-  logic [NUM_PORTS-1:0][MARK_SLOT_W-1:0] slot_match_index;
-  logic [NUM_PORTS-1:0] slot_free_found;
-  logic [NUM_PORTS-1:0][MARK_SLOT_W-1:0] slot_free_index;
-  logic [NUM_PORTS-1:0] answered_slot_hit_q;
-  logic [NUM_PORTS-1:0][MARK_SLOT_W-1:0] answered_slot_q;
+  // reads already answered, by tracker entry
+  logic [NUM_PORTS-1:0][TRK_ENTRIES-1:0] answered_q;
   logic [NUM_PORTS-1:0] remember;
   logic [NUM_PORTS-1:0] forget;
 
@@ -90,28 +77,6 @@ module kntb_egress_mark
     end
   end
 
-  // answered slots against the registered head
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      slot_match_index[source] = '0;
-      slot_free_found[source] = 1'b0;
-      slot_free_index[source] = '0;
-      for (int slot = 0; slot < MARK_SLOTS; slot++) begin
-        slot_match[source][slot] = slot_valid_q[source][slot] &&
-            (slot_requester_q[source][slot] == head_mark_desc[source].requester_id) &&
-            (slot_tag_q[source][slot] == head_mark_desc[source].tag);
-        slot_match_index[source] = slot_match_index[source] |
-            (slot_match[source][slot] ? MARK_SLOT_W'(slot) : '0);
-      end
-      for (int slot = MARK_SLOTS - 1; slot >= 0; slot--) begin
-        if (!slot_valid_q[source][slot]) begin
-          slot_free_found[source] = 1'b1;
-          slot_free_index[source] = MARK_SLOT_W'(slot);
-        end
-      end
-    end
-  end
-
   // the mark is worked out from the registered head, so a new head, and
   // every head in the cycle after the latch, waits one cycle for it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,8 +86,6 @@ module kntb_egress_mark
       mark_error_q <= '0;
       mark_final_q <= '0;
       mark_answered_q <= '0;
-      answered_slot_hit_q <= '0;
-      answered_slot_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         logic [BC_W+1:0] payload_bytes;
@@ -138,10 +101,7 @@ module kntb_egress_mark
         mark_error_q[source] <= error;
         mark_final_q[source] <= error || !tlp_has_data(head_mark_desc[source].tlp_type) ||
             ((BC_W + 2)'(head_mark_desc[source].byte_count) <= payload_bytes);
-        mark_answered_q[source] <= (|slot_match[source]) ||
-            overflow_q[source][head_mark_desc[source].tag];
-        answered_slot_hit_q[source] <= |slot_match[source];
-        answered_slot_q[source] <= slot_match_index[source];
+        mark_answered_q[source] <= answered_q[source][head_mark_desc[source].trk_entry];
       end
     end
   end
@@ -175,8 +135,7 @@ module kntb_egress_mark
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_sent_q <= '0;
-      slot_valid_q <= '0;
-      overflow_q <= '0;
+      answered_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (sched_mark_pop[source]) begin
@@ -186,30 +145,12 @@ module kntb_egress_mark
         end
 
         if (purge_mark_pulse[source] && purge_mark_fence[source]) begin
-          slot_valid_q[source] <= '0;
-          overflow_q[source] <= '0;
+          answered_q[source] <= '0;
         end else if (remember[source]) begin
-          if (slot_free_found[source]) begin
-            slot_valid_q[source][slot_free_index[source]] <= 1'b1;
-          end else begin
-            overflow_q[source][head_mark_desc[source].tag] <= 1'b1;
-          end
+          answered_q[source][head_mark_desc[source].trk_entry] <= 1'b1;
         end else if (forget[source]) begin
-          if (answered_slot_hit_q[source]) begin
-            slot_valid_q[source][answered_slot_q[source]] <= 1'b0;
-          end else begin
-            overflow_q[source][head_mark_desc[source].tag] <= 1'b0;
-          end
+          answered_q[source][head_mark_desc[source].trk_entry] <= 1'b0;
         end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      if (remember[source] && slot_free_found[source]) begin
-        slot_requester_q[source][slot_free_index[source]] <= head_mark_desc[source].requester_id;
-        slot_tag_q[source][slot_free_index[source]] <= head_mark_desc[source].tag;
       end
     end
   end

@@ -13,7 +13,7 @@ module kntb_egress_mark_checker
   input logic [NUM_PORTS-1:0] mark_reseg_grant,
   input logic [NUM_PORTS-1:0] joined,
   input logic [NUM_PORTS-1:0] remember,
-  input logic [NUM_PORTS-1:0] slot_free_found,
+  input logic [NUM_PORTS-1:0] forget,
   input logic [NUM_PORTS-1:0] sched_mark_grant,
   input logic [NUM_PORTS-1:0] mark_sent_q
 );
@@ -43,8 +43,11 @@ module kntb_egress_mark_checker
     c_mark_joined :
     cover property (@(posedge clk) disable iff (!rst_n) mark_reseg_grant[port]);
 
-    c_mark_overflow :
-    cover property (@(posedge clk) disable iff (!rst_n) remember[port] && !slot_free_found[port]);
+    a_mark_remember_forget :
+    assert property (@(posedge clk) disable iff (!rst_n) !(remember[port] && forget[port]));
+
+    c_mark_forget :
+    cover property (@(posedge clk) disable iff (!rst_n) forget[port]);
   end
 
 endmodule
@@ -60,7 +63,7 @@ bind kntb_egress_mark kntb_egress_mark_checker #(
   .mark_reseg_grant(mark_reseg_grant),
   .joined          (joined),
   .remember        (remember),
-  .slot_free_found (slot_free_found),
+  .forget          (forget),
   .sched_mark_grant(sched_mark_grant),
   .mark_sent_q     (mark_sent_q)
 );
