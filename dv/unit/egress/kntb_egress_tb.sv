@@ -1919,6 +1919,7 @@ module kntb_egress_tb;
     desc.byte_count = BC_W'(byte_count);
     desc.lower_addr = '0;
     desc.cpl_status = status;
+    desc.trk_entry = TRK_W'((read_key >= 0) ? read_key : key);
     if (status != CPL_SC) begin
       desc.tlp_type = TLP_CPL;
       desc.length = '0;
@@ -2018,6 +2019,85 @@ module kntb_egress_tb;
     if (stale_converted - stale_before != 3) fail("stale completions were not marked");
     if (release_early && by_id.exists(id_of(2, fresh)))
       fail("completion after the release was not sent");
+    ctn_egr_unavail[2] = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Nine reads answered at once, tags 1 to 9, and a read of another requester
+  // ID with tag 9 whose only completion finishes it, all stamped behind a
+  // write that a fence purge of source 2 removes. Each read must get exactly
+  // one completer abort, and the abort the tracker queues after the purge for
+  // the ninth read must be dropped.
+  task automatic answered_phase();
+    int reads[10];
+    int tracker_abort;
+    int dropped;
+    int start;
+    int dones;
+    int stale_before;
+    int fill;
+    stale_before = stale_converted;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+
+    // use up the credits already given with traffic of source 1
+    fill = 40;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 120) fill = 120;
+    for (int n = 0; n < fill; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    for (int n = 0; n < 9; n++) begin
+      enqueue(2, CLS_CPL, 32, 1'b0);
+      restamp_completion(2, n + 1, 512, CPL_SC, -1, reads[n]);
+    end
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 9, 128, CPL_SC, -1, reads[9]);
+    data_completions = 1'b0;
+    foreach (reads[i]) stale_convert[reads[i]] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    // fence purge of source 2
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    // abort of the ninth read from the tracker of source 2
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 9, 384, CPL_CA, reads[8], tracker_abort);
+    repeat (20) @(posedge clk);
+    #0.1;
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    start = cycle;
+    while (idx_busy[2][by_id[tracker_abort].idx] && cycle - start < 2000) @(posedge clk);
+    if (idx_busy[2][by_id[tracker_abort].idx]) fail("tracker abort of an answered read never dropped");
+    by_id.delete(tracker_abort);
+    outstanding--;
+    wait_drain(20000);
+    foreach (reads[i])
+    if (stale_convert.exists(reads[i]))
+      fail($sformatf("read %0d of the answered phase got no completer abort", i));
+    stale_convert.delete();
+    $display("answered phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 10) fail("answered phase sent the wrong number of aborts");
     ctn_egr_unavail[2] = 1'b0;
     repeat (4) @(posedge clk);
   endtask
@@ -2708,6 +2788,8 @@ module kntb_egress_tb;
     cancel_phase();
     check_stats();
     stale_phase(1'b1);
+    check_stats();
+    answered_phase();
     check_stats();
     concurrent_phase();
     partial_phase();
