@@ -1639,19 +1639,23 @@ left as its CA or been dropped.
    a later completion of a read already answered   dropped, never sent
    =============================================== ==========================================================
 
-A read is named by its requester ID and tag. Each peer has eight slots of answered reads, cleared at
-the fence purge. A slot is taken when a marked completion that does not finish its read is sent as
-CA, and freed when the completion that finishes the read is dropped. That is the last data
-completion of the read or the CA completion that the tracker of x queues for it. When all eight slots
-are taken, the read is kept in a bit per tag instead, which cannot tell apart two reads with one tag.
-The slots are compared with the registered head in parallel, so the lookup holds no add and no RAM
-read. A completion finishes its read when it is an error completion, has no data, or its byte count
-is not larger than its payload bytes less lower address[1:0]. A converted head needs header credits
-only. It is handed to the data side as a piece without cells that is not the last, so the data side
-does not free it, and the head is then dropped like a covered head. When the head joined a tail, the
-piece carries the tail's descriptor with ``join_free``, so the data side frees the tail with its
-cells, and the grant is passed to the piece register (``sched_reseg_grant``), which releases the tail
-slot. Dropped marked heads are freed with their cells.
+A read is named by the tracker entry that its completions carry in ``trk_entry``. Each peer has one
+answered bit per entry of its tracker, 256 bits in flops, all cleared at the fence purge of that
+peer. The bit of an entry is set when a marked completion that does not finish its read is sent as
+CA, and cleared when the completion that finishes the read is dropped. That is the last data
+completion of the read or the CA completion that the tracker of x queues for it, which carries the
+entry of the oldest unfinished sub-request. The registered head selects its bit by entry, so the
+lookup holds no search, no add and no RAM read. The tracker gives an entry to one sub-request at a
+time, so two reads with one tag under different requester IDs are kept apart, and any number of
+reads can be answered at once. Completions of a split read carry the entry of their own sub-request,
+which limits the record as described under Limitations. A completion finishes its read when it is an
+error completion, has no data, or its byte count is not larger than its payload bytes less lower
+address[1:0]. A converted head needs header credits only. It is handed to the data side as a piece
+without cells that is not the last, so the data side does not free it, and the head is then dropped
+like a covered head. When the head joined a tail, the piece carries the tail's descriptor with
+``join_free``, so the data side frees the tail with its cells, and the grant is passed to the piece
+register (``sched_reseg_grant``), which releases the tail slot. Dropped marked heads are freed with
+their cells.
 
 
 Transmit stop
@@ -1752,7 +1756,12 @@ and one of a third read. The first completion of A, of B and of the third read m
 without data with their own byte count and lower address, the second of A and of B must be freed
 with its cells and never sent, and the error completion must leave unchanged. The same run is
 repeated late in the test with source 2 released while the marked completions still wait for
-credits, followed by a posted write and a completion of source 2 that must leave as data. A fill run queues 24 posted writes
+credits, followed by a posted write and a completion of source 2 that must leave as data. An
+answered run then fences source 2 behind one posted write with ten marked completions, each the
+first of its read and of its own tracker entry: nine that do not finish their reads (tags 1 to 9)
+and one that finishes a read carrying tag 9 under another requester ID. A CA for the ninth read,
+queued after the purge with its entry, stands for the answer of the tracker. Each of the ten reads
+must get exactly one CA, and the tracker's CA must be dropped. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
@@ -1813,11 +1822,20 @@ checks the shape of a joined piece and that a held head is never granted.
 Limitations
 ~~~~~~~~~~~
 
-More than eight reads of one peer answered and not yet finished at one time fall back to a bit per
-tag, so two of them with one tag under different requester IDs are taken as one. A completion that
-a released peer sends before its next posted write toward this port, while completions stamped
-before its fence are still queued here, carries the latched enqueue count as its stamp and is marked
-like them.
+The answered record names a split read by the entry of the sub-request whose completion was
+converted. When the marked completions of a split read span two sub-requests, counting the CA that
+its tracker queues, the first marked completion of the later sub-request is sent as a second CA, and
+the completions after it are dropped under the new entry. The bit of the earlier sub-request then
+stays set until the next fence purge of the peer. The tracker releases that entry as soon as the
+last completion of its sub-request is queued, so a read that took the entry again before the fence
+has its marked completions dropped, and it gets no completion from the egress. Both cases need a key
+that every completion of a read carries and that the tracker does not issue again while a completion
+of the read can still be queued, such as the entry of the first sub-request, held by the tracker
+until the read ends and written by the ingress into a descriptor field beside ``trk_entry``.
+
+A completion that a released peer sends before its next posted write toward this port, while
+completions stamped before its fence are still queued here, carries the latched enqueue count as its
+stamp and is marked like them.
 
 Two marked completions are still sent unchanged, because the piece register does not yet take the
 mark. One joins a held tail of its read and would leave a new tail in the same grant, since the tail

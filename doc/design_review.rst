@@ -249,3 +249,13 @@ README.
        store took whole behind an answered read, is still sent unchanged until the piece register takes the
        mark.
      - ``egress_unit`` (marked join run)
+   * - 50
+     - Nine reads of one host toward a fenced peer (tags 1 to 9) and a read of another requester ID with tag 9
+       have completions stamped behind a purged write. The first eight take the answered slots and the ninth
+       the tag-9 bit. The finishing completion of the other read matches that bit and is dropped, clearing it,
+       so the ninth read later gets a second CA from its tracker and the other read gets none.
+     - medium
+     - Answered reads are kept in one bit per tracker entry of each peer, selected by the entry that the
+       ingress writes into every completion descriptor, with no slots and no fallback. A split read whose
+       marked completions span two sub-requests is still named by the entry of each sub-request.
+     - ``egress_unit`` (answered run)
