@@ -219,6 +219,23 @@ README.
        enqueued, and leaves the order free against another host's write still in the ingress.
      - ``doorbell_msix`` (top level, a third host's write 64 cycles ahead of the doorbell)
    * - 26
+     - A host's BAR0 write waits in the register file's queue of four when its port is fenced. The local unit
+       drops only what it has not yet sent, so the write executes after the fence and changes a register that
+       the reset host and management no longer expect to change.
+     - medium
+     - The register file drops every host access that its arbiter grants while the port is fenced, answers a
+       dropped read with zero so the local unit can drop its completion, and counts each drop in ``BAR0_DROPS``.
+     - ``regs_unit`` (fenced accesses of every port)
+   * - 27
+     - A cell with an uncorrectable error is read by egress 2 from buffer 0. The buffer reports
+       ``ERR_ECC_UNCORR`` under port 0 with a zero header and the egress reports it again under port 2, so the
+       error counts twice and may take port 0's header log from a real error there. A corrected cell counts
+       under port 0, not under the egress that read it.
+     - low
+     - The buffer reports only its descriptor errors. Uncorrectable cells are reported by the egress under its
+       own port with the piece's header, and corrected cells reach the register file per reading client.
+     - ``cellbuf_unit`` (injection case), ``regs_unit`` (corrected cells per client)
+   * - 28
      - A posted write cut at the Max Payload Size, or a cut completion, is dropped by a purge after its first
        piece was granted. Its descriptor is freed without cells, so the cells no piece has read stay allocated
        for good, and every such purge shrinks the buffer.
@@ -226,7 +243,7 @@ README.
      - The remaining pieces of such a head go to the data side, which reads their cells without keep and frees
        the descriptor. Their TLPs are removed at the transmit port and take no credits.
      - ``egress_unit`` (partial run)
-   * - 27
+   * - 29
      - Two reads of one host toward a fenced peer carry the same tag under two requester IDs, and both have
        completions stamped behind a purged write. The second read is taken as already answered, its first
        completion is dropped, and its last one leaves as a CA with too small a byte count.
@@ -234,13 +251,13 @@ README.
      - Answered reads are kept in eight slots per peer keyed by requester ID and tag, compared in parallel with
        the registered head. A bit per tag remains only for reads beyond the eighth.
      - ``egress_unit`` (stale run)
-   * - 28
+   * - 30
      - A fenced peer is released while its marked completions still wait for credits toward this host. The
        marks end at the release, and the completions leave as data after their posted writes were purged.
      - high
      - The marks are kept until the peer is available again and its completion class has been seen empty.
      - ``egress_unit`` (late stale run)
-   * - 29
+   * - 31
      - A marked completion joins a held tail of its read. It is sent unchanged with the tail, as data behind a
        purged write.
      - high
