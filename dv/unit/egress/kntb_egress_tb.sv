@@ -275,6 +275,7 @@ module kntb_egress_tb;
   int stats_stall_cycles[NUM_PORTS];
   logic credit_hold[NUM_CLASSES];
   int credit_trickle[NUM_CLASSES];
+  int credit_extra_hdr[NUM_CLASSES];
   logic [NUM_PORTS-1:0] pop_block;
   logic shifted_completions;
   int cell_live[NUM_PORTS][NUM_CELLS];
@@ -1411,6 +1412,10 @@ module kntb_egress_tb;
         hdr_inc  = (cycle % credit_trickle[c] == 0) ? 1 : 0;
         data_inc = 0;
       end
+      if (credit_extra_hdr[c] != 0) begin
+        hdr_inc = hdr_inc + 1;
+        credit_extra_hdr[c]--;
+      end
       credit_given_hdr[c] += hdr_inc;
       credit_given_data[c] += data_inc;
       ctl_ntb_tx_credit[c].hdr  <= HDR_CREDIT_INC_W'(hdr_inc);
@@ -1936,7 +1941,8 @@ module kntb_egress_tb;
   // completion that is the first of its read leaves unchanged. Two reads
   // carry one tag under two requester IDs. With an early release the peer is
   // available again while the marked completions still wait for credits,
-  // and a completion that follows a new posted write leaves as data.
+  // the first of them having left alone before it, and a completion that
+  // follows a new posted write leaves as data.
   task automatic stale_phase(input logic release_early);
     int keys[6];
     int fresh;
@@ -1993,6 +1999,15 @@ module kntb_egress_tb;
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
     if (release_early) begin
+      // one header credit at a time until the first marked completion has
+      // left, so the later completion of its read waits across the release
+      for (int tries = 0; tries < 20 && stale_converted == stale_before; tries++) begin
+        credit_extra_hdr[CLS_CPL]++;
+        repeat (50) @(posedge clk);
+        #0.1;
+      end
+      if (stale_converted - stale_before != 1)
+        fail("first marked completion did not leave alone before the release");
       ctn_egr_unavail[2] = 1'b0;
       repeat (40) @(posedge clk);
       #0.1;
@@ -2633,6 +2648,7 @@ module kntb_egress_tb;
       credit_used_data[c]  = 0;
       credit_hold[c] = 1'b0;
       credit_trickle[c] = 0;
+      credit_extra_hdr[c] = 0;
     end
 
     rst_n = 1'b0;
