@@ -205,16 +205,12 @@ module kntb_top
   logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
-  logic [NUM_PORTS-1:0] local_regs_read_drop;
-  logic [NUM_PORTS-1:0] msix_regs_write_drop;
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
 
-  // The tracker counts and the purge and fenced BAR0 drops of the slices are not driven by their units yet, so
-  // the port status block reads them as zero.
+  // The tracker counts and the fenced BAR0 drops of the slices are not driven by their units yet, so the port
+  // status block reads them as zero.
   assign trk_regs_allocated = '0;
   assign trk_regs_quarantined = '0;
-  assign local_regs_read_drop = '0;
-  assign msix_regs_write_drop = '0;
   assign local_regs_bar0_drop = '0;
 
   // containment
