@@ -1698,10 +1698,14 @@ which limits the record as described under Limitations. A completion finishes it
 error completion, has no data, or its byte count is not larger than its payload bytes less lower
 address[1:0]. A converted head needs header credits only. It is handed to the data side as a piece
 without cells that is not the last, so the data side does not free it, and the head is then dropped
-like a covered head. When the head joined a tail, the piece carries the tail's descriptor with
-``join_free``, so the data side frees the tail with its cells, and the grant is passed to the piece
-register (``sched_reseg_grant``), which releases the tail slot. Dropped marked heads are freed with
-their cells.
+like a covered head. The abort carries no ``join_free``, and no grant reaches the piece register.
+Dropped marked heads are freed with their cells.
+
+The piece register of the completion class is told that its head is marked (``sched_reseg_marked``,
+from the second cycle of the head) so that it takes no marked completion into its tail store, and it
+is told when a marked head is popped without a grant (``sched_reseg_drop``), converted or not. A
+tail that such a head joined becomes an orphan and is freed with its cells by the piece register, so
+a marked head is converted or dropped whether or not its joined piece would leave a new tail.
 
 
 Transmit stop
@@ -1883,12 +1887,8 @@ A completion that a released peer sends before its next posted write toward this
 completions stamped before its fence are still queued here, carries the latched enqueue count as its
 stamp and is marked like them.
 
-Two marked completions are still sent unchanged, because the piece register does not yet take the
-mark. One joins a held tail of its read and would leave a new tail in the same grant, since the tail
-store would write that tail. The other is a later completion of an answered read that joins a tail
-the store took whole from an earlier marked completion of the read. MSI-X writes of the internal
-source stamped behind a purged write are not cancelled by the egress. The internal source sends at
-most one TLP every two cycles.
+MSI-X writes of the internal source stamped behind a purged write are not cancelled by the egress.
+The internal source sends at most one TLP every two cycles.
 
 The completion tail join breaks the boundary rule in two cases, each described above: a full tail
 store and a completer that breaks its own boundary.

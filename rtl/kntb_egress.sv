@@ -183,7 +183,8 @@ module kntb_egress
 
   logic [NUM_PORTS-1:0] mark_wait;
   logic [NUM_PORTS-1:0] mark_convert;
-  logic [NUM_PORTS-1:0] mark_reseg_grant;
+  logic [NUM_PORTS-1:0] mark_reseg_marked;
+  logic [NUM_PORTS-1:0] mark_reseg_drop;
   logic grant_convert;
 
   logic xmit_tx_valid;
@@ -272,6 +273,8 @@ module kntb_egress
           .sched_reseg_grant    (reseg_grant[source][cls]),
           .sched_reseg_flush    (flush[source][cls]),
           .sched_reseg_tail_taken(tail_free[source]),
+          .sched_reseg_marked   ((cls == int'(CLS_CPL)) && mark_reseg_marked[source]),
+          .sched_reseg_drop     ((cls == int'(CLS_CPL)) && mark_reseg_drop[source]),
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
           .reseg_cost           (head_cost[source][cls]),
@@ -424,8 +427,8 @@ module kntb_egress
 
     // A marked completion leaves as a completer abort without data. The data
     // side must not free its descriptor, because the purge drain frees it
-    // with its cells once it has been granted. A joined tail is freed by the
-    // data side with its cells.
+    // with its cells once it has been granted. A joined tail is left to the
+    // piece register, which frees it as an orphan after the drop.
     if (grant_convert) begin
       grant_desc.tlp_type = TLP_CPL;
       grant_desc.cpl_status = CPL_CA;
@@ -439,6 +442,7 @@ module kntb_egress
       grant_piece.join_cells = '0;
       grant_piece.join_dws = '0;
       grant_piece.join_poisoned = 1'b0;
+      grant_piece.join_free = 1'b0;
     end
   end
 
@@ -452,7 +456,7 @@ module kntb_egress
         head_advance[source][cls] = (head_grant[source][cls] && !head_piece[source][cls].last) ||
             discard_advance[source][cls];
         reseg_grant[source][cls] = head_grant[source][cls] || discard_pop[source][cls] ||
-            discard_advance[source][cls] || ((cls == int'(CLS_CPL)) && mark_reseg_grant[source]);
+            discard_advance[source][cls];
       end
       retire[source] = (source != PORT) && head_pop[source][CLS_P];
     end
@@ -650,7 +654,8 @@ module kntb_egress
     .head_purge_hold           (head_hold),
     .purge_mark_wait           (mark_wait),
     .purge_mark_convert        (mark_convert),
-    .purge_mark_reseg_grant    (mark_reseg_grant),
+    .purge_mark_reseg_marked   (mark_reseg_marked),
+    .purge_mark_reseg_drop     (mark_reseg_drop),
     .purge_drain               (drain),
     .purge_flush               (flush),
     .purge_drain_pop           (drain_pop),

@@ -21,7 +21,6 @@ module kntb_egress_mark
   input logic [NUM_PORTS-1:0] head_mark_empty,
   input logic [NUM_PORTS-1:0] cbuf_mark_nonempty,
   input kntb_desc_t [NUM_PORTS-1:0] head_mark_desc,
-  input kntb_reseg_piece_t [NUM_PORTS-1:0] head_mark_piece,
   input logic [NUM_PORTS-1:0] sched_mark_grant,
   input logic [NUM_PORTS-1:0] sched_mark_pop,
   input logic [NUM_PORTS-1:0] purge_mark_drain_pop,
@@ -29,7 +28,8 @@ module kntb_egress_mark
   output logic [NUM_PORTS-1:0] mark_wait,
   output logic [NUM_PORTS-1:0] mark_convert,
   output logic [NUM_PORTS-1:0] mark_drop,
-  output logic [NUM_PORTS-1:0] mark_reseg_grant
+  output logic [NUM_PORTS-1:0] mark_reseg_marked,
+  output logic [NUM_PORTS-1:0] mark_reseg_drop
 );
 
   logic [NUM_PORTS-1:0] mark_armed_q;
@@ -42,8 +42,6 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] mark_final_q;
   logic [NUM_PORTS-1:0] mark_answered_q;
   logic [NUM_PORTS-1:0] mark_sent_q;
-  logic [NUM_PORTS-1:0] joined;
-  logic [NUM_PORTS-1:0] tail_write;
 
   // reads already answered, by tracker entry
   logic [NUM_PORTS-1:0][TRK_ENTRIES-1:0] answered_q;
@@ -108,24 +106,22 @@ module kntb_egress_mark
 
   // The first marked completion of a read leaves as one completer abort, and
   // every later one of that read is dropped. A head that joins a held tail
-  // takes the tail's byte count and lower address into its abort and frees
-  // the tail through the data side. A joined head that would leave a new tail
-  // at that grant is sent as it is, and so is a later joined head, because
-  // the tail store would keep a slot for it.
+  // takes the tail's byte count and lower address into its abort. Its joined
+  // piece is never granted to the piece register, so the head leaves with a
+  // drop and the tail becomes an orphan that the piece register frees with
+  // its cells.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      joined[source] = head_mark_piece[source].join_free;
-      tail_write[source] = head_mark_piece[source].desc_keep && head_mark_piece[source].last;
       mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
       mark_drop[source] = head_mark_valid[source] && (mark_sent_q[source] ||
           (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
-          mark_answered_q[source] && !joined[source] && !head_mark_hold[source]));
+          mark_answered_q[source] && !head_mark_hold[source]));
       mark_convert[source] = head_mark_valid[source] && mark_armed_q[source] &&
           !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
-          !mark_sent_q[source] && !mark_error_q[source] &&
-          !(joined[source] && tail_write[source]);
-      mark_reseg_grant[source] = sched_mark_grant[source] && mark_convert[source] &&
-          joined[source];
+          !mark_sent_q[source] && !mark_error_q[source];
+      mark_reseg_marked[source] = mark_armed_q[source] && !mark_stale_q[source] &&
+          mark_hit_q[source];
+      mark_reseg_drop[source] = purge_mark_drain_pop[source] && mark_drop[source];
       remember[source] = sched_mark_grant[source] && mark_convert[source] && !mark_final_q[source];
       forget[source] = purge_mark_drain_pop[source] && mark_drop[source] &&
           mark_answered_q[source] && mark_final_q[source];

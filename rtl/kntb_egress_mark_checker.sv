@@ -10,8 +10,8 @@ module kntb_egress_mark_checker
   input logic [NUM_PORTS-1:0] mark_armed_q,
   input logic [NUM_PORTS-1:0] mark_convert,
   input logic [NUM_PORTS-1:0] mark_drop,
-  input logic [NUM_PORTS-1:0] mark_reseg_grant,
-  input logic [NUM_PORTS-1:0] joined,
+  input logic [NUM_PORTS-1:0] mark_reseg_marked,
+  input logic [NUM_PORTS-1:0] mark_reseg_drop,
   input logic [NUM_PORTS-1:0] remember,
   input logic [NUM_PORTS-1:0] forget,
   input logic [NUM_PORTS-1:0] sched_mark_grant,
@@ -24,24 +24,25 @@ module kntb_egress_mark_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         mark_convert[port] |-> mark_armed_q[port] && (port != PORT));
 
-    // a dropped head is never granted, and holds no joined tail unless its
-    // abort has already freed it
     a_mark_drop_not_granted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        mark_drop[port] |-> !sched_mark_grant[port] && (!joined[port] || mark_sent_q[port]));
+    assert property (@(posedge clk) disable iff (!rst_n) mark_drop[port] |-> !sched_mark_grant[port]);
 
     a_mark_one_kind :
     assert property (@(posedge clk) disable iff (!rst_n) !(mark_convert[port] && mark_drop[port]));
 
-    a_mark_reseg_grant :
+    // an abort or a drop only for a head the piece register was told is marked
+    a_mark_reseg_marked :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mark_reseg_grant[port] |-> mark_convert[port] && joined[port]);
+        (mark_convert[port] || (mark_drop[port] && !mark_sent_q[port])) |-> mark_reseg_marked[port]);
+
+    a_mark_reseg_drop :
+    assert property (@(posedge clk) disable iff (!rst_n) mark_reseg_drop[port] |-> mark_drop[port]);
 
     c_mark_convert :
     cover property (@(posedge clk) disable iff (!rst_n) sched_mark_grant[port] && mark_convert[port]);
 
-    c_mark_joined :
-    cover property (@(posedge clk) disable iff (!rst_n) mark_reseg_grant[port]);
+    c_mark_dropped :
+    cover property (@(posedge clk) disable iff (!rst_n) mark_reseg_drop[port]);
 
     a_mark_remember_forget :
     assert property (@(posedge clk) disable iff (!rst_n) !(remember[port] && forget[port]));
@@ -60,8 +61,8 @@ bind kntb_egress_mark kntb_egress_mark_checker #(
   .mark_armed_q    (mark_armed_q),
   .mark_convert    (mark_convert),
   .mark_drop       (mark_drop),
-  .mark_reseg_grant(mark_reseg_grant),
-  .joined          (joined),
+  .mark_reseg_marked(mark_reseg_marked),
+  .mark_reseg_drop (mark_reseg_drop),
   .remember        (remember),
   .forget          (forget),
   .sched_mark_grant(sched_mark_grant),

@@ -36,7 +36,8 @@ module kntb_egress_purge
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
   output logic [NUM_PORTS-1:0] purge_mark_wait,
   output logic [NUM_PORTS-1:0] purge_mark_convert,
-  output logic [NUM_PORTS-1:0] purge_mark_reseg_grant,
+  output logic [NUM_PORTS-1:0] purge_mark_reseg_marked,
+  output logic [NUM_PORTS-1:0] purge_mark_reseg_drop,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_flush,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain_pop,
@@ -348,7 +349,6 @@ module kntb_egress_purge
   logic [NUM_PORTS-1:0] cpl_empty;
   logic [NUM_PORTS-1:0] cpl_nonempty;
   kntb_desc_t [NUM_PORTS-1:0] cpl_desc;
-  kntb_reseg_piece_t [NUM_PORTS-1:0] cpl_piece;
   logic [NUM_PORTS-1:0] cpl_grant;
   logic [NUM_PORTS-1:0] cpl_pop;
   logic [NUM_PORTS-1:0] cpl_drain_pop;
@@ -362,7 +362,6 @@ module kntb_egress_purge
       cpl_empty[source] = head_purge_empty[source][CLS_CPL];
       cpl_nonempty[source] = cbuf_egr_voq_nonempty[source][CLS_CPL];
       cpl_desc[source] = head_purge_desc[source][CLS_CPL];
-      cpl_piece[source] = head_purge_piece[source][CLS_CPL];
       cpl_grant[source] = sched_purge_grant[source][CLS_CPL];
       cpl_pop[source] = sched_purge_pop[source][CLS_CPL];
       cpl_drain_pop[source] = drain_pop[source][CLS_CPL];
@@ -386,14 +385,14 @@ module kntb_egress_purge
     .head_mark_empty       (cpl_empty),
     .cbuf_mark_nonempty    (cpl_nonempty),
     .head_mark_desc        (cpl_desc),
-    .head_mark_piece       (cpl_piece),
     .sched_mark_grant      (cpl_grant),
     .sched_mark_pop        (cpl_pop),
     .purge_mark_drain_pop  (cpl_drain_pop),
     .mark_wait             (purge_mark_wait),
     .mark_convert          (purge_mark_convert),
     .mark_drop             (mark_drop),
-    .mark_reseg_grant      (purge_mark_reseg_grant)
+    .mark_reseg_marked     (purge_mark_reseg_marked),
+    .mark_reseg_drop       (purge_mark_reseg_drop)
   );
 
   // tracker cancel of a split read
