@@ -16,8 +16,6 @@ package kntb_sched_pkg;
   localparam int unsigned PAGE_DW_W = PAGE_LOG2 - 2;
   localparam int unsigned CPL_DW_W = 8;
   localparam int unsigned READ_SIZES = 5;
-  localparam int unsigned TAIL_SLOTS = 8;
-  localparam int unsigned TAIL_SLOT_W = 3;
   localparam int unsigned TAIL_CELLS = 3;
   localparam int unsigned TAIL_DW_W = 5;
 

@@ -19,6 +19,7 @@ module kntb_egress_tb;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
   localparam int unsigned JOIN_ROUNDS = 40;
+  localparam int unsigned JOIN_READS_MAX = 8;
 
   logic clk;
   logic rst_n;
@@ -1155,7 +1156,7 @@ module kntb_egress_tb;
     #0.1;
     for (int q = 1; q < NUM_PORTS; q++) begin
       int count;
-      count = $urandom_range(1, kntb_sched_pkg::TAIL_SLOTS);
+      count = $urandom_range(1, JOIN_READS_MAX);
       for (int r = 0; r < count; r++) begin
         tb_join_read_t read;
         int key;
@@ -1233,7 +1234,7 @@ module kntb_egress_tb;
       #0.1;
       for (int q = 1; q < NUM_PORTS; q++) begin
         int count;
-        count = $urandom_range(1, kntb_sched_pkg::TAIL_SLOTS);
+        count = $urandom_range(1, JOIN_READS_MAX);
         for (int r = 0; r < count; r++) begin
           tb_join_read_t read;
           int current;
