@@ -477,7 +477,9 @@ module kntb_egress
                            tail_free[PORT],
                            flush[PORT],
                            reseg_grant[PORT],
-                           head_advance[PORT]};
+                           head_advance[PORT],
+                           mark_reseg_marked[PORT],
+                           mark_reseg_drop[PORT]};
 
   // tracker entry of a read
   assign egr_trk_alloc_valid = grant_valid && !grant_internal && (grant_class == CLS_NP);
