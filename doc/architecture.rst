@@ -1831,7 +1831,8 @@ by the data side without reaching the link. A marked join run leaves a 64-byte t
 source 2 held toward a requester with a 128-byte boundary, then stamps its next two completions
 behind posted writes that a fence purge of source 2 removes. The first must leave as one CA with
 the tail's byte count and lower address, and the tail and both completions must be freed with all
-their cells. A last run holds
+their cells. The run is repeated with the first of them ending at byte 448, so that its joined piece
+would leave a new tail. A last run holds
 a 512-byte read at its first 128-byte sub-request with an empty reservation pool, checks that a
 cancel naming another entry leaves it alone, and that a cancel naming its first entry frees it
 without an answer and stops its sub-requests. A join run then sends 40 rounds of one to eight reads

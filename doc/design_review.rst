@@ -261,11 +261,11 @@ README.
      - A marked completion joins a held tail of its read. It is sent unchanged with the tail, as data behind a
        purged write.
      - high
-     - It is sent as the read's CA with the tail's byte count and lower address, and the data side frees the
-       tail with its cells. A marked completion that would also leave a new tail, or one that joins a tail the
-       store took whole behind an answered read, is still sent unchanged until the piece register takes the
-       mark.
-     - ``egress_unit`` (marked join run)
+     - It is sent as the read's CA with the tail's byte count and lower address. The piece register is told
+       that the head is marked and that it leaves without a grant, so it takes no marked completion whole into
+       its store and frees the joined tail with its cells as an orphan, also when the joined piece would have
+       left a new tail.
+     - ``egress_unit`` (marked join runs)
    * - 50
      - Nine reads of one host toward a fenced peer (tags 1 to 9) and a read of another requester ID with tag 9
        have completions stamped behind a purged write. The first eight take the answered slots and the ninth

@@ -2402,8 +2402,10 @@ module kntb_egress_tb;
   // stamped behind posted writes that a fence purge of source 2 removes. The
   // first of them joins the tail and must leave as one completer abort with
   // the byte count and lower address of the tail, the tail must be freed with
-  // its cells, and the last completion must be dropped.
-  task automatic join_mark_phase();
+  // its cells, and the last completion must be dropped. When the first ends
+  // at 448 its joined piece would leave a new tail, and it must still leave
+  // as the abort.
+  task automatic join_mark_phase(input int second_end);
     tb_join_read_t read;
     int key;
     int tail;
@@ -2452,9 +2454,9 @@ module kntb_egress_tb;
     repeat (300) @(posedge clk);
     #0.1;
     for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
-    enqueue_join(2, key, 77, 192, 512, 384, 1'b0);
+    enqueue_join(2, key, 77, 192, 512, second_end, 1'b0);
     later[0] = join_cpl_next - 1;
-    enqueue_join(2, key, 77, 384, 512, 512, 1'b0);
+    enqueue_join(2, key, 77, second_end, 512, 512, 1'b0);
     later[1] = join_cpl_next - 1;
     for (int i = 0; i < 2; i++) begin
       desc = voq[2][CLS_CPL][i - 2 + voq[2][CLS_CPL].size()];
@@ -2813,7 +2815,9 @@ module kntb_egress_tb;
     check_stats();
     join_phase(JOIN_ROUNDS);
     check_stats();
-    join_mark_phase();
+    join_mark_phase(384);
+    check_stats();
+    join_mark_phase(448);
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
