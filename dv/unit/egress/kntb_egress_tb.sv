@@ -335,7 +335,6 @@ module kntb_egress_tb;
   int join_read_next;
   int join_cpl_next;
   int joined_pieces;
-  int marked_tails;
   int join_tail_dropped;
 
   // containment
@@ -981,17 +980,9 @@ module kntb_egress_tb;
       want.dws = 0;
       want.error = 1'b1;
       want.last = 1'b1;
-      if (piece.num_cells != '0 || (piece.join_free && !piece.join_free_cells))
+      // the joined tail is freed by the piece register as an orphan
+      if (piece.num_cells != '0 || piece.join_free)
         fail($sformatf("completer abort of marked read %0d carries cells", read));
-      if (piece.join_free) begin
-        int tail;
-        tail = join_idx_owner[source][piece.join_desc_idx];
-        if (tail < 0 || join_cpl[tail].read != read || join_cpl[tail].freed)
-          fail($sformatf("completer abort of read %0d frees descriptor %0d wrongly", read,
-                         piece.join_desc_idx));
-        else join_cpl[tail].freed = 1'b1;
-        marked_tails++;
-      end
       join_read[read].done = 1'b1;
       join_expect[read].push_back(want);
       return;
@@ -2494,8 +2485,7 @@ module kntb_egress_tb;
     for (int c = 0; c < (join_cpl[tail].dws + 15) / 16; c++)
     if (cell_live[2][join_cpl[tail].cells[c]] != 0)
       fail($sformatf("cell %0d of the held tail never freed", c));
-    $display("marked completion joined its tail and left as a completer abort, %0d tails freed",
-             marked_tails);
+    $display("marked completion joined its tail and left as a completer abort");
     ctn_egr_unavail[2] = 1'b0;
     repeat (40) @(posedge clk);
     #0.1;
@@ -2611,7 +2601,6 @@ module kntb_egress_tb;
     join_read_next = 0;
     join_cpl_next = 0;
     joined_pieces = 0;
-    marked_tails = 0;
     join_tail_dropped = 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int c = 0; c < NUM_CELLS; c++) join_cell_owner[q][c] = -1;
