@@ -114,6 +114,12 @@ module kntb_egress_purge
   logic [NUM_PORTS-1:0] cancel_hold_q;
   logic [NUM_PORTS-1:0] cancel_drop;
 
+  // A read of a source whose fence purge has been registered is freed without
+  // an answer, because the walk of that source may already have detached its
+  // local queue and nobody is left to take the completion.
+  logic [NUM_PORTS-1:0] source_fenced;
+  assign source_fenced = (purge_active_q & purge_fence_held_q) | (purge_q & purge_fence_q);
+
   // purge inputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,7 +284,8 @@ module kntb_egress_purge
           cells = tlp_has_data(head_purge_desc[source][cls].tlp_type);
           partial = piece_sent_q[source][cls] && cells;
           idx = head_purge_idx[source][cls];
-          answer = (cls == int'(CLS_NP)) && head_purge_piece[source][cls].chain_first;
+          answer = (cls == int'(CLS_NP)) && head_purge_piece[source][cls].chain_first &&
+              !source_fenced[source];
         end
       end
 
