@@ -1635,9 +1635,11 @@ in which the data side frees nothing to that source. Its descriptor is freed in 
 head with data of which no piece has been granted is freed with ``egr_cbuf_free_cells``, so the
 buffer also releases its cells, none of which has been read. A dropped posted write counts as
 retired for the ordering engine, like one that was sent. A read dropped by a purge of this port is
-freed with ``egr_cbuf_free_answer``, so the local unit of its source answers it with a CA completion,
-unless its first sub-request has already left, because the tracker then owns the answer. Frees of
-the data side and of the purge leave through one register per source.
+freed with ``egr_cbuf_free_answer``, so the local unit of its source answers it with a CA
+completion, unless its first sub-request has already left, because the tracker then owns the answer,
+or a fence purge of its source has been registered. The walk of that source may already have
+detached its local queue, so such a read is freed without an answer. Frees of the data side and of
+the purge leave through one register per source.
 
 A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a
 cut completion) still holds cells that no read has freed. Its remaining pieces are therefore handed
