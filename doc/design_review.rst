@@ -260,11 +260,11 @@ README.
      - A marked completion joins a held tail of its read. It is sent unchanged with the tail, as data behind a
        purged write.
      - high
-     - It is sent as the read's CA with the tail's byte count and lower address, and the data side frees the
-       tail with its cells. A marked completion that would also leave a new tail, or one that joins a tail the
-       store took whole behind an answered read, is still sent unchanged until the piece register takes the
-       mark.
-     - ``egress_unit`` (marked join run)
+     - It is sent as the read's CA with the tail's byte count and lower address. The piece register is told
+       that the head is marked and that it leaves without a grant, so it takes no marked completion whole into
+       its store and frees the joined tail with its cells as an orphan, also when the joined piece would have
+       left a new tail.
+     - ``egress_unit`` (marked join runs)
    * - 32
      - Host s has ``rcb_128`` set and host d splits on 64 bytes. Host s issues about 60 reads of 512 bytes
        to host d, and host d answers the first 448 bytes of each and holds back the last 64. Each answer
@@ -383,3 +383,13 @@ README.
      - A read whose source has an open purge of its own gets no answer. Its held completions are freed and its
        entries released without a CA, and a read of that source still being issued is cancelled without one.
      - ``tracker_unit`` (own port fenced five cycles after a requester with six reads in flight)
+   * - 50
+     - Nine reads of one host toward a fenced peer (tags 1 to 9) and a read of another requester ID with tag 9
+       have completions stamped behind a purged write. The first eight take the answered slots and the ninth
+       the tag-9 bit. The finishing completion of the other read matches that bit and is dropped, clearing it,
+       so the ninth read later gets a second CA from its tracker and the other read gets none.
+     - medium
+     - Answered reads are kept in one bit per tracker entry of each peer, selected by the entry that the
+       ingress writes into every completion descriptor, with no slots and no fallback. A split read whose
+       marked completions span two sub-requests is still named by the entry of each sub-request.
+     - ``egress_unit`` (answered run)

@@ -36,7 +36,8 @@ module kntb_egress_purge
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
   output logic [NUM_PORTS-1:0] purge_mark_wait,
   output logic [NUM_PORTS-1:0] purge_mark_convert,
-  output logic [NUM_PORTS-1:0] purge_mark_reseg_grant,
+  output logic [NUM_PORTS-1:0] purge_mark_reseg_marked,
+  output logic [NUM_PORTS-1:0] purge_mark_reseg_drop,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_flush,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain_pop,
@@ -112,6 +113,12 @@ module kntb_egress_purge
   logic [NUM_PORTS-1:0] cancel_match;
   logic [NUM_PORTS-1:0] cancel_hold_q;
   logic [NUM_PORTS-1:0] cancel_drop;
+
+  // A read of a source whose fence purge has been registered is freed without
+  // an answer, because the walk of that source may already have detached its
+  // local queue and nobody is left to take the completion.
+  logic [NUM_PORTS-1:0] source_fenced;
+  assign source_fenced = (purge_active_q & purge_fence_held_q) | (purge_q & purge_fence_q);
 
   // purge inputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -277,7 +284,8 @@ module kntb_egress_purge
           cells = tlp_has_data(head_purge_desc[source][cls].tlp_type);
           partial = piece_sent_q[source][cls] && cells;
           idx = head_purge_idx[source][cls];
-          answer = (cls == int'(CLS_NP)) && head_purge_piece[source][cls].chain_first;
+          answer = (cls == int'(CLS_NP)) && head_purge_piece[source][cls].chain_first &&
+              !source_fenced[source];
         end
       end
 
@@ -348,7 +356,6 @@ module kntb_egress_purge
   logic [NUM_PORTS-1:0] cpl_empty;
   logic [NUM_PORTS-1:0] cpl_nonempty;
   kntb_desc_t [NUM_PORTS-1:0] cpl_desc;
-  kntb_reseg_piece_t [NUM_PORTS-1:0] cpl_piece;
   logic [NUM_PORTS-1:0] cpl_grant;
   logic [NUM_PORTS-1:0] cpl_pop;
   logic [NUM_PORTS-1:0] cpl_drain_pop;
@@ -362,7 +369,6 @@ module kntb_egress_purge
       cpl_empty[source] = head_purge_empty[source][CLS_CPL];
       cpl_nonempty[source] = cbuf_egr_voq_nonempty[source][CLS_CPL];
       cpl_desc[source] = head_purge_desc[source][CLS_CPL];
-      cpl_piece[source] = head_purge_piece[source][CLS_CPL];
       cpl_grant[source] = sched_purge_grant[source][CLS_CPL];
       cpl_pop[source] = sched_purge_pop[source][CLS_CPL];
       cpl_drain_pop[source] = drain_pop[source][CLS_CPL];
@@ -386,14 +392,14 @@ module kntb_egress_purge
     .head_mark_empty       (cpl_empty),
     .cbuf_mark_nonempty    (cpl_nonempty),
     .head_mark_desc        (cpl_desc),
-    .head_mark_piece       (cpl_piece),
     .sched_mark_grant      (cpl_grant),
     .sched_mark_pop        (cpl_pop),
     .purge_mark_drain_pop  (cpl_drain_pop),
     .mark_wait             (purge_mark_wait),
     .mark_convert          (purge_mark_convert),
     .mark_drop             (mark_drop),
-    .mark_reseg_grant      (purge_mark_reseg_grant)
+    .mark_reseg_marked     (purge_mark_reseg_marked),
+    .mark_reseg_drop       (purge_mark_reseg_drop)
   );
 
   // tracker cancel of a split read

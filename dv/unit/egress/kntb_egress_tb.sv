@@ -19,6 +19,7 @@ module kntb_egress_tb;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
   localparam int unsigned JOIN_ROUNDS = 40;
+  localparam int unsigned JOIN_READS_MAX = 8;
 
   logic clk;
   logic rst_n;
@@ -275,6 +276,7 @@ module kntb_egress_tb;
   int stats_stall_cycles[NUM_PORTS];
   logic credit_hold[NUM_CLASSES];
   int credit_trickle[NUM_CLASSES];
+  int credit_extra_hdr[NUM_CLASSES];
   logic [NUM_PORTS-1:0] pop_block;
   logic shifted_completions;
   int cell_live[NUM_PORTS][NUM_CELLS];
@@ -333,7 +335,6 @@ module kntb_egress_tb;
   int join_read_next;
   int join_cpl_next;
   int joined_pieces;
-  int marked_tails;
   int join_tail_dropped;
 
   // containment
@@ -979,17 +980,9 @@ module kntb_egress_tb;
       want.dws = 0;
       want.error = 1'b1;
       want.last = 1'b1;
-      if (piece.num_cells != '0 || (piece.join_free && !piece.join_free_cells))
+      // the joined tail is freed by the piece register as an orphan
+      if (piece.num_cells != '0 || piece.join_free)
         fail($sformatf("completer abort of marked read %0d carries cells", read));
-      if (piece.join_free) begin
-        int tail;
-        tail = join_idx_owner[source][piece.join_desc_idx];
-        if (tail < 0 || join_cpl[tail].read != read || join_cpl[tail].freed)
-          fail($sformatf("completer abort of read %0d frees descriptor %0d wrongly", read,
-                         piece.join_desc_idx));
-        else join_cpl[tail].freed = 1'b1;
-        marked_tails++;
-      end
       join_read[read].done = 1'b1;
       join_expect[read].push_back(want);
       return;
@@ -1154,7 +1147,7 @@ module kntb_egress_tb;
     #0.1;
     for (int q = 1; q < NUM_PORTS; q++) begin
       int count;
-      count = $urandom_range(1, kntb_sched_pkg::TAIL_SLOTS);
+      count = $urandom_range(1, JOIN_READS_MAX);
       for (int r = 0; r < count; r++) begin
         tb_join_read_t read;
         int key;
@@ -1232,7 +1225,7 @@ module kntb_egress_tb;
       #0.1;
       for (int q = 1; q < NUM_PORTS; q++) begin
         int count;
-        count = $urandom_range(1, kntb_sched_pkg::TAIL_SLOTS);
+        count = $urandom_range(1, JOIN_READS_MAX);
         for (int r = 0; r < count; r++) begin
           tb_join_read_t read;
           int current;
@@ -1410,6 +1403,10 @@ module kntb_egress_tb;
       if (credit_trickle[c] != 0) begin
         hdr_inc  = (cycle % credit_trickle[c] == 0) ? 1 : 0;
         data_inc = 0;
+      end
+      if (credit_extra_hdr[c] != 0) begin
+        hdr_inc = hdr_inc + 1;
+        credit_extra_hdr[c]--;
       end
       credit_given_hdr[c] += hdr_inc;
       credit_given_data[c] += data_inc;
@@ -1919,6 +1916,7 @@ module kntb_egress_tb;
     desc.byte_count = BC_W'(byte_count);
     desc.lower_addr = '0;
     desc.cpl_status = status;
+    desc.trk_entry = TRK_W'((read_key >= 0) ? read_key : key);
     if (status != CPL_SC) begin
       desc.tlp_type = TLP_CPL;
       desc.length = '0;
@@ -1935,7 +1933,8 @@ module kntb_egress_tb;
   // completion that is the first of its read leaves unchanged. Two reads
   // carry one tag under two requester IDs. With an early release the peer is
   // available again while the marked completions still wait for credits,
-  // and a completion that follows a new posted write leaves as data.
+  // the first of them having left alone before it, and a completion that
+  // follows a new posted write leaves as data.
   task automatic stale_phase(input logic release_early);
     int keys[6];
     int fresh;
@@ -1992,6 +1991,15 @@ module kntb_egress_tb;
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
     if (release_early) begin
+      // one header credit at a time until the first marked completion has
+      // left, so the later completion of its read waits across the release
+      for (int tries = 0; tries < 20 && stale_converted == stale_before; tries++) begin
+        credit_extra_hdr[CLS_CPL]++;
+        repeat (50) @(posedge clk);
+        #0.1;
+      end
+      if (stale_converted - stale_before != 1)
+        fail("first marked completion did not leave alone before the release");
       ctn_egr_unavail[2] = 1'b0;
       repeat (40) @(posedge clk);
       #0.1;
@@ -2018,6 +2026,85 @@ module kntb_egress_tb;
     if (stale_converted - stale_before != 3) fail("stale completions were not marked");
     if (release_early && by_id.exists(id_of(2, fresh)))
       fail("completion after the release was not sent");
+    ctn_egr_unavail[2] = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Nine reads answered at once, tags 1 to 9, and a read of another requester
+  // ID with tag 9 whose only completion finishes it, all stamped behind a
+  // write that a fence purge of source 2 removes. Each read must get exactly
+  // one completer abort, and the abort the tracker queues after the purge for
+  // the ninth read must be dropped.
+  task automatic answered_phase();
+    int reads[10];
+    int tracker_abort;
+    int dropped;
+    int start;
+    int dones;
+    int stale_before;
+    int fill;
+    stale_before = stale_converted;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+
+    // use up the credits already given with traffic of source 1
+    fill = 40;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 120) fill = 120;
+    for (int n = 0; n < fill; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    for (int n = 0; n < 9; n++) begin
+      enqueue(2, CLS_CPL, 32, 1'b0);
+      restamp_completion(2, n + 1, 512, CPL_SC, -1, reads[n]);
+    end
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 9, 128, CPL_SC, -1, reads[9]);
+    data_completions = 1'b0;
+    foreach (reads[i]) stale_convert[reads[i]] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    // fence purge of source 2
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    // abort of the ninth read from the tracker of source 2
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_completion(2, 9, 384, CPL_CA, reads[8], tracker_abort);
+    repeat (20) @(posedge clk);
+    #0.1;
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    start = cycle;
+    while (idx_busy[2][by_id[tracker_abort].idx] && cycle - start < 2000) @(posedge clk);
+    if (idx_busy[2][by_id[tracker_abort].idx]) fail("tracker abort of an answered read never dropped");
+    by_id.delete(tracker_abort);
+    outstanding--;
+    wait_drain(20000);
+    foreach (reads[i])
+    if (stale_convert.exists(reads[i]))
+      fail($sformatf("read %0d of the answered phase got no completer abort", i));
+    stale_convert.delete();
+    $display("answered phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 10) fail("answered phase sent the wrong number of aborts");
     ctn_egr_unavail[2] = 1'b0;
     repeat (4) @(posedge clk);
   endtask
@@ -2306,8 +2393,10 @@ module kntb_egress_tb;
   // stamped behind posted writes that a fence purge of source 2 removes. The
   // first of them joins the tail and must leave as one completer abort with
   // the byte count and lower address of the tail, the tail must be freed with
-  // its cells, and the last completion must be dropped.
-  task automatic join_mark_phase();
+  // its cells, and the last completion must be dropped. When the first ends
+  // at 448 its joined piece would leave a new tail, and it must still leave
+  // as the abort.
+  task automatic join_mark_phase(input int second_end);
     tb_join_read_t read;
     int key;
     int tail;
@@ -2356,9 +2445,9 @@ module kntb_egress_tb;
     repeat (300) @(posedge clk);
     #0.1;
     for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
-    enqueue_join(2, key, 77, 192, 512, 384, 1'b0);
+    enqueue_join(2, key, 77, 192, 512, second_end, 1'b0);
     later[0] = join_cpl_next - 1;
-    enqueue_join(2, key, 77, 384, 512, 512, 1'b0);
+    enqueue_join(2, key, 77, second_end, 512, 512, 1'b0);
     later[1] = join_cpl_next - 1;
     for (int i = 0; i < 2; i++) begin
       desc = voq[2][CLS_CPL][i - 2 + voq[2][CLS_CPL].size()];
@@ -2396,8 +2485,7 @@ module kntb_egress_tb;
     for (int c = 0; c < (join_cpl[tail].dws + 15) / 16; c++)
     if (cell_live[2][join_cpl[tail].cells[c]] != 0)
       fail($sformatf("cell %0d of the held tail never freed", c));
-    $display("marked completion joined its tail and left as a completer abort, %0d tails freed",
-             marked_tails);
+    $display("marked completion joined its tail and left as a completer abort");
     ctn_egr_unavail[2] = 1'b0;
     repeat (40) @(posedge clk);
     #0.1;
@@ -2513,7 +2601,6 @@ module kntb_egress_tb;
     join_read_next = 0;
     join_cpl_next = 0;
     joined_pieces = 0;
-    marked_tails = 0;
     join_tail_dropped = 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       for (int c = 0; c < NUM_CELLS; c++) join_cell_owner[q][c] = -1;
@@ -2553,6 +2640,7 @@ module kntb_egress_tb;
       credit_used_data[c]  = 0;
       credit_hold[c] = 1'b0;
       credit_trickle[c] = 0;
+      credit_extra_hdr[c] = 0;
     end
 
     rst_n = 1'b0;
@@ -2709,12 +2797,16 @@ module kntb_egress_tb;
     check_stats();
     stale_phase(1'b1);
     check_stats();
+    answered_phase();
+    check_stats();
     concurrent_phase();
     partial_phase();
     check_stats();
     join_phase(JOIN_ROUNDS);
     check_stats();
-    join_mark_phase();
+    join_mark_phase(384);
+    check_stats();
+    join_mark_phase(448);
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
