@@ -160,10 +160,11 @@ module kntb_tb;
     // watchdog
     fork
       begin
-        while (env.cycle < watchdog) begin
+        // the leak check may add the time a shortened quarantine takes to end
+        while (env.cycle < watchdog + test.leak_cycles) begin
           @(negedge sys.clk);
         end
-        kntb_error($sformatf("watchdog: test %s still running after %0d cycles", name, watchdog));
+        kntb_error($sformatf("watchdog: test %s still running after %0d cycles", name, watchdog + test.leak_cycles));
         env.report_stuck();
         verdict(name);
       end

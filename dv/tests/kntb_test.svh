@@ -22,6 +22,7 @@ class kntb_test;
   // end of test leak checks
   string credit_leak_reason[NUM_PORTS];
   longint unsigned quarantine_wait;
+  longint leak_cycles;
 
   function new();
     watchdog_cycles = 100000;
@@ -36,6 +37,7 @@ class kntb_test;
     queue_depth = 6;
     reads_status_free = 1'b0;
     quarantine_wait = 4096;
+    leak_cycles = 0;
   endfunction
 
   // knobs that must be set before reset ends
@@ -54,6 +56,7 @@ class kntb_test;
 
   localparam int unsigned CREDIT_QUIET_CYCLES = 64;
   localparam int unsigned CREDIT_SETTLE_LIMIT = 4096;
+  localparam int unsigned SHORT_QUARANTINE_TIMEOUT = 28750;
   localparam int unsigned TRK_ALLOCATED_LSB = 0;
   localparam int unsigned TRK_QUARANTINE_LSB = 16;
   // data credits are compared in whole cells, because the buffer sizes a grant by the cells the credits
@@ -74,6 +77,8 @@ class kntb_test;
     logic [31:0] count[NUM_PORTS];
     logic [1:0] resp;
     bit held;
+    bit shortened;
+    bit retry;
     bit released[NUM_PORTS];
     longint granted[NUM_PORTS];
 
@@ -131,23 +136,45 @@ class kntb_test;
 
     // quarantined entries leave once their bytes arrive or one more timeout has passed
     start = env.cycle;
-    forever begin
-      held = 1'b0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        env.mgmt.trk_count(p, count[p], resp);
-        if (resp != kntb_mgmt::RESP_OKAY) begin
-          kntb_error($sformatf("leak check: TRK_COUNT of port %0d could not be read (response %0d)", p, resp));
-          return;
+    shortened = 1'b0;
+    do begin
+      retry = 1'b0;
+      forever begin
+        held = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          env.mgmt.trk_count(p, count[p], resp);
+          if (resp != kntb_mgmt::RESP_OKAY) begin
+            kntb_error($sformatf("leak check: TRK_COUNT of port %0d could not be read (response %0d)", p, resp));
+            return;
+          end
+          if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+            held = 1'b1;
+          end
         end
-        if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
-          held = 1'b1;
+        if (!held || env.cycle - start >= quarantine_wait) begin
+          break;
+        end
+        wait_cycles(256);
+      end
+
+      // quarantine ends one timeout period after the release, so a port whose entries are only in
+      // quarantine gets the shortest period, and its entries must then leave within two such periods
+      if (held && !shortened) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (count[p][TRK_ALLOCATED_LSB+:9] == 0 && count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+            $display("leak check: TIMEOUT of port %0d set to %0d cycles for %0d quarantined entries", p,
+                     SHORT_QUARANTINE_TIMEOUT, count[p][TRK_QUARANTINE_LSB+:9]);
+            env.mgmt.timeout_cycles(p, SHORT_QUARANTINE_TIMEOUT);
+            shortened = 1'b1;
+          end
+        end
+        if (shortened) begin
+          leak_cycles += 2 * SHORT_QUARANTINE_TIMEOUT + quarantine_wait;
+          quarantine_wait += 2 * SHORT_QUARANTINE_TIMEOUT;
+          retry = 1'b1;
         end
       end
-      if (!held || env.cycle - start >= quarantine_wait) begin
-        break;
-      end
-      wait_cycles(256);
-    end
+    end while (retry);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
         kntb_error($sformatf("leak check: tracker %0d holds %0d allocated and %0d quarantined entries %0d cycles after the traffic drained",
