@@ -303,8 +303,11 @@ Between different sources the order at a destination is free. Two hosts writing 
 their writes applied in any order, and the scheduler's weights decide the share, not the order.
 
 A completion that the bridge builds for host s (a register read, UR or CA) is sent only after every posted write
-that any peer had sent toward host s before the completion was built. A host that reads a doorbell or scratchpad
-register therefore sees, in its memory, all data that peers wrote before they wrote that register.
+toward host s that was already queued in the cell buffer of its source port when the completion was built. A write
+that has reached the bridge but is still in the ingress of its port may be sent before or after the completion
+(section Containment gives how long that wait can last during a purge). A peer's writes pass through its ingress in
+order ahead of its own register write, so a host that reads a doorbell or scratchpad register still sees, in its
+memory, all data that peers wrote before they wrote that register.
 
 Register accesses execute one per cycle in round-robin order among management and the four hosts. Two writers of
 one register at the same time leave the value of whichever executes last, and the order is free. A host's own
