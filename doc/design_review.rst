@@ -359,9 +359,9 @@ README.
        leaves also carries the 64 bytes held in the egress (512 at 0x00).
      - low
      - The tracker keeps whether the queued bytes of a read have reached a boundary and logs the header of the
-       error completion. The log relies on the egress holding the tail, which it does not for a ninth tail
-       toward one requester from one completer or for two completions ending in one boundary block, so the
-       log and the completion differ in those cases.
+       error completion. The log relies on the egress holding the tail, which the store of one slot per
+       tracker entry does for every legal completer. A completer that ends two completions of one read in
+       one boundary block breaks it, and the log and the completion then differ.
      - ``join_timeout`` (top level), ``tracker_unit`` (timeouts behind partly answered sub-requests checked
        against the boundary of their requester)
    * - 45
