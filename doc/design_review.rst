@@ -3,10 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan, and again later
 by a second reading of the plan. The registered boundary between the port slices was reviewed on its own by one
-reviewer who had only the requirements and the changed sections (rows 18 to 25). Each row below is a fault shown
-with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
-marked "fails" exists and fails for the reason given. It stays in the suite and in the known-issues list of the
-README.
+reviewer who had only the requirements and the changed sections (rows 18 to 25), and so were the tail store of one
+slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of several ports (rows 38 to 46). Rows 26
+to 31 and 44 are faults found by the unit tests and checkers while those changes were built. Each row below is a
+fault shown with a concrete case, the fix taken into the architecture, and the test or run that covers it. A
+covering test marked "fails" exists and fails for the reason given. It stays in the suite and in the known-issues
+list of the README.
 
 .. list-table::
    :header-rows: 1
