@@ -72,6 +72,8 @@ class kntb_ref_model;
   int forbidden_source[NUM_PORTS][$];
   bit contained[NUM_PORTS];
   longint contained_cycle[NUM_PORTS];
+  // cycles of every port event, because a write can wait in its ingress while any purge walks its buffer
+  longint purge_starts[$];
   bit may_block[NUM_PORTS];
 
   int unsigned received_count;
@@ -580,6 +582,7 @@ class kntb_ref_model;
 
     contained[port] = 1'b1;
     contained_cycle[port] = now;
+    purge_starts.push_back(now);
     memory.forget(port);
 
     for (int source = 0; source < NUM_PORTS; source++) begin
@@ -1106,6 +1109,17 @@ class kntb_ref_model;
     end
   endfunction
 
+  // a write still in its ingress may go either way against a built completion, and while a purge walks the
+  // buffer of its port it can wait there until the walk ends, which is within the containment limit
+  function bit purge_between(longint arrived, longint built);
+    foreach (purge_starts[index]) begin
+      if (purge_starts[index] <= built && purge_starts[index] + CONTAINMENT_LIMIT >= arrived) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function void check_local_order(kntb_model_item request, kntb_tlp sent);
     longint built;
     built = (request.built_floor > request.tlp.start_cycle) ? request.built_floor : request.tlp.start_cycle;
@@ -1119,7 +1133,7 @@ class kntb_ref_model;
         if (write.tlp.cycle + internal_order_margin >= built) begin
           break;
         end
-        if (write.surely_to(request.source)) begin
+        if (write.surely_to(request.source) && !purge_between(write.tlp.cycle, built)) begin
           fail($sformatf({"bridge completion passed posted write #%0d from port %0d that reached the bridge %0d cycles ",
                           "before the request (built at cycle %0d or later): sent %s, write %s"},
                          write.serial, peer, request.tlp.start_cycle - write.tlp.cycle, built, sent.sprint(),

@@ -29,7 +29,20 @@ class kntb_test_regs_map extends kntb_test_doorbell_base;
     logic [3:0] strobes;
     logic [31:0] lanes;
     logic [31:0] old_value;
+    int shared_host;
+    int unsigned shared_offset;
     old_value = expected[host].exists(offset) ? expected[host][offset] : register_reset(offset);
+
+    // a scratchpad is one register of the host pair, so the peer's earlier writes stand in its old value
+    shared_host = -1;
+    if (offset >= PEER_BLOCKS && (offset - PEER_BLOCKS) % 'h80 >= SPAD && (offset - PEER_BLOCKS) % 'h80 < SPAD + 32)
+    begin
+      shared_host = (offset - PEER_BLOCKS) / 'h80;
+      shared_offset = peer(host, (offset - PEER_BLOCKS) % 'h80);
+      if (!expected[host].exists(offset) && expected[shared_host].exists(shared_offset)) begin
+        old_value = expected[shared_host][shared_offset];
+      end
+    end
     if (kntb_controller::percent(30)) begin
       // the host's own writes go first, because management and the host are two requesters
       reg_sync(host);
@@ -41,6 +54,9 @@ class kntb_test_regs_map extends kntb_test_doorbell_base;
     end
     lanes = kntb_model_regs::byte_mask(strobes) & field_mask(offset);
     expected[host][offset] = (old_value & ~lanes) | (value & lanes);
+    if (shared_host >= 0) begin
+      expected[shared_host][shared_offset] = expected[host][offset];
+    end
   endtask
 
   function logic [31:0] register_reset(int unsigned offset);
