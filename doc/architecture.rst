@@ -1306,10 +1306,10 @@ add computed from registered values, so the grant only selects.
    ===================== ==========================================================================
    State                 Precomputed
    ===================== ==========================================================================
-   credits[class]        credits + pending returns − need (header and data)
+   credits[class]        credits − need (header and data)
    deficit[source]       deficit − cost, and deficit + quantum − cost
    tokens[source]        tokens + pending refill − 4 × cost (quarter bytes)
-   split room            room − reserved cells of the piece
+   split room            room − reserved cells of the piece, the previous grant's cells already taken
    ===================== ==========================================================================
 
 The cost of a piece is its payload in bytes, or 32 bytes for a TLP without data. The quantum is the
@@ -1320,8 +1320,10 @@ always covers one piece. A source that leaves the turn with nothing eligible los
 Offering only the class in turn matters: if any fitting class could be chosen, a 512-byte head could
 be skipped forever by smaller heads of its own source.
 
-Credits are debited at the grant of each piece. Returns from the controller and token refills are
-registered and enter the counters one cycle later. A token bucket with rate 0 is disabled. Refill
+Credits are debited at the grant of each piece. Returns from the controller are added as the
+counters are written, and the sums for every candidate are formed beside the grant, which only
+selects one of them, so a return is seen by the compare in the cycle after it arrives. Token refills
+are registered and enter the counters one cycle later. A token bucket with rate 0 is disabled. Refill
 stops while tokens reach the programmed depth, so tokens can exceed the depth by at most two refills.
 
 Re-segmentation

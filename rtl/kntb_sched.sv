@@ -37,22 +37,26 @@ module kntb_sched
   typedef logic signed [CELL_CNT_W+1:0] room_diff_t;
 
   // registered state
+  // The credit counters already hold the returns of the previous cycle, so
+  // each candidate compares its need with one flop value and no add.
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_hdr_q;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_data_q;
-  kntb_credit_inc_t [NUM_CLASSES-1:0] credit_pending_q;
   token_t [NUM_PORTS-1:0] tokens_q;
   logic [NUM_PORTS-1:0][TB_RATE_W-1:0] refill_q;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_q;
   kntb_port_t source_ptr_q;
   logic [NUM_PORTS-1:0][CLASS_IDX_W-1:0] class_ptr_q;
-  logic [CELL_CNT_W-1:0] room_q;
-  logic [CELL_CNT_W-1:0] taken_q;
+  room_diff_t room_q;
 
   // precomputed per candidate
-  credit_diff_t [NUM_CLASSES-1:0] hdr_left;
+  logic [NUM_CLASSES-1:0] hdr_ok;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] hdr_sum;
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] hdr_taken_sum;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] data_sum;
   credit_diff_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] data_left;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CREDIT_W-1:0] data_taken_sum;
+  room_diff_t room_none;
+  room_diff_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] room_taken;
   deficit_diff_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] deficit_left;
   deficit_diff_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] deficit_fresh;
   token_t [NUM_PORTS-1:0] token_sum;
@@ -77,7 +81,7 @@ module kntb_sched
   logic [DEFICIT_W-1:0] deficit_granted;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] data_granted;
   token_t [NUM_PORTS-1:0] token_granted;
-  logic [CELL_CNT_W-1:0] room_granted;
+  room_diff_t room_granted;
 
   function automatic logic [NUM_CLASSES-1:0] pick_class(input logic [NUM_CLASSES-1:0] request,
                                                         input logic [CLASS_IDX_W-1:0] pointer);
@@ -102,11 +106,12 @@ module kntb_sched
   // candidate results in parallel
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      hdr_sum[cls] = credit_hdr_q[cls] + CREDIT_W'(credit_pending_q[cls].hdr);
-      data_sum[cls] = credit_data_q[cls] + CREDIT_W'(credit_pending_q[cls].data);
-      hdr_left[cls] = credit_diff_t'({1'b0, credit_hdr_q[cls]}) +
-          credit_diff_t'(credit_pending_q[cls].hdr) - credit_diff_t'(1);
+      hdr_ok[cls] = credit_hdr_q[cls] != '0;
+      hdr_sum[cls] = credit_hdr_q[cls] + CREDIT_W'(ctl_sched_credit[cls].hdr);
+      hdr_taken_sum[cls] = credit_hdr_q[cls] + CREDIT_W'(ctl_sched_credit[cls].hdr) - CREDIT_W'(1);
+      data_sum[cls] = credit_data_q[cls] + CREDIT_W'(ctl_sched_credit[cls].data);
     end
+    room_none = room_diff_t'({1'b0, cbuf_sched_split_room});
 
     for (int source = 0; source < NUM_PORTS; source++) begin
       quantum[source] = weight_quantum(regs_sched_weight[source]);
@@ -121,8 +126,11 @@ module kntb_sched
         room_diff_t room_left;
         cand = head_sched_cand[source][cls];
 
-        data_left[source][cls] = credit_diff_t'({1'b0, credit_data_q[cls]}) +
-            credit_diff_t'(credit_pending_q[cls].data) - credit_diff_t'(cand.data_need);
+        data_left[source][cls] = credit_diff_t'({1'b0, credit_data_q[cls]}) -
+            credit_diff_t'(cand.data_need);
+        data_taken_sum[source][cls] = credit_data_q[cls] + CREDIT_W'(ctl_sched_credit[cls].data) -
+            CREDIT_W'(cand.data_need);
+        room_taken[source][cls] = room_none - room_diff_t'({1'b0, cand.reserve_cells});
         deficit_left[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) -
             deficit_diff_t'(cand.cost);
         deficit_fresh[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) +
@@ -130,10 +138,9 @@ module kntb_sched
         token_left[source][cls] = tokens_q[source] + token_t'(refill_q[source]) -
             token_t'({cand.cost, 2'b00});
 
-        credit_ok = (ctl_sched_credit_infinite[cls].hdr || !hdr_left[cls][CREDIT_W]) &&
+        credit_ok = (ctl_sched_credit_infinite[cls].hdr || hdr_ok[cls]) &&
             (ctl_sched_credit_infinite[cls].data || !data_left[source][cls][CREDIT_W]);
-        room_left = room_diff_t'({1'b0, room_q}) - room_diff_t'({1'b0, taken_q}) -
-            room_diff_t'({1'b0, cand.reserve_cells});
+        room_left = room_q - room_diff_t'({1'b0, cand.reserve_cells});
         room_ok = !room_left[CELL_CNT_W+1];
         eligible[source][cls] = cand.valid && cand.met && credit_ok && token_ok[source] &&
             (!cand.needs_tag || trk_sched_avail[source]) && room_ok && issue_sched_ready;
@@ -208,15 +215,15 @@ module kntb_sched
     deficit_granted = '0;
     data_granted = '0;
     token_granted = '0;
-    room_granted = '0;
+    room_granted = grant_valid ? '0 : room_none;
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (sched_grant[source][cls]) begin
           deficit_granted = deficit_granted | (stay ? DEFICIT_W'(deficit_left[source][cls]) :
               DEFICIT_W'(deficit_fresh[source][cls]));
-          data_granted[cls] = data_granted[cls] | CREDIT_W'(data_left[source][cls]);
+          data_granted[cls] = data_granted[cls] | data_taken_sum[source][cls];
           token_granted[source] = token_granted[source] | token_left[source][cls];
-          room_granted = room_granted | head_sched_cand[source][cls].reserve_cells;
+          room_granted = room_granted | room_taken[source][cls];
         end
       end
     end
@@ -224,14 +231,12 @@ module kntb_sched
 
   // The pool room is registered here, so it is one cycle older than the
   // buffer's count and misses the take of the previous grant, which is
-  // subtracted again.
+  // subtracted before it is registered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q  <= '0;
-      taken_q <= '0;
+      room_q <= '0;
     end else begin
-      room_q  <= cbuf_sched_split_room;
-      taken_q <= room_granted;
+      room_q <= room_granted;
     end
   end
 
@@ -262,22 +267,20 @@ module kntb_sched
   // credits, returns entering one cycle late
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_pending_q <= '0;
-      credit_hdr_q <= '0;
+      credit_hdr_q  <= '0;
       credit_data_q <= '0;
     end else begin
-      credit_pending_q <= ctl_sched_credit;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (ctl_sched_credit_infinite[cls].hdr) begin
-          credit_hdr_q[cls] <= '0;
+          credit_hdr_q[cls] <= CREDIT_W'(ctl_sched_credit[cls].hdr);
         end else if (grant_valid && (grant_class == kntb_class_e'(cls))) begin
-          credit_hdr_q[cls] <= CREDIT_W'(hdr_left[cls]);
+          credit_hdr_q[cls] <= hdr_taken_sum[cls];
         end else begin
           credit_hdr_q[cls] <= hdr_sum[cls];
         end
 
         if (ctl_sched_credit_infinite[cls].data) begin
-          credit_data_q[cls] <= '0;
+          credit_data_q[cls] <= CREDIT_W'(ctl_sched_credit[cls].data);
         end else if (grant_valid && (grant_class == kntb_class_e'(cls))) begin
           credit_data_q[cls] <= data_granted[cls];
         end else begin

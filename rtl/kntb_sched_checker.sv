@@ -16,7 +16,6 @@ module kntb_sched_checker
   input logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_q,
   input kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_sched_cand,
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_sched_credit_infinite,
-  input kntb_credit_inc_t [NUM_CLASSES-1:0] credit_pending_q,
   input logic [CELL_CNT_W-1:0] cbuf_sched_split_room,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_credit_stall
 );
@@ -66,7 +65,7 @@ module kntb_sched_checker
       a_data_credit :
       assert property (@(posedge clk) disable iff (!rst_n)
           sched_grant[source][cls] && !ctl_sched_credit_infinite[cls].data |->
-          (CREDIT_W + 1)'(credit_data_q[cls]) + (CREDIT_W + 1)'(credit_pending_q[cls].data) >=
+          (CREDIT_W + 1)'(credit_data_q[cls]) >=
           (CREDIT_W + 1)'(head_sched_cand[source][cls].data_need));
     end
 
@@ -88,7 +87,7 @@ module kntb_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         class_granted[cls] &&
         !ctl_sched_credit_infinite[cls].hdr |->
-        (credit_hdr_q[cls] != '0) || (credit_pending_q[cls].hdr != '0));
+        credit_hdr_q[cls] != '0);
   end
 
   a_grant_onehot :
@@ -112,7 +111,6 @@ bind kntb_sched kntb_sched_checker u_sched_checker (
   .deficit_q                (deficit_q),
   .head_sched_cand          (head_sched_cand),
   .ctl_sched_credit_infinite(ctl_sched_credit_infinite),
-  .credit_pending_q         (credit_pending_q),
   .cbuf_sched_split_room    (cbuf_sched_split_room),
   .sched_credit_stall       (sched_credit_stall)
 );
