@@ -146,13 +146,18 @@ module kntb_cellbuf_purge
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (detach[queue]) begin
-        list_head_q[queue] <= queue_nonempty[queue] ? queue_head[queue] : link_idx;
-        list_tail_q[queue] <= (link_valid && link_hit[queue]) ? link_idx : queue_tail[queue];
-      end else if (step_more_q && cursor_q[queue]) begin
-        list_head_q[queue] <= walk_link;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_head_q <= '{default: '0};
+      list_tail_q <= '{default: '0};
+    end else begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (detach[queue]) begin
+          list_head_q[queue] <= queue_nonempty[queue] ? queue_head[queue] : link_idx;
+          list_tail_q[queue] <= (link_valid && link_hit[queue]) ? link_idx : queue_tail[queue];
+        end else if (step_more_q && cursor_q[queue]) begin
+          list_head_q[queue] <= walk_link;
+        end
       end
     end
   end
