@@ -2447,7 +2447,8 @@ completions are cut on read completion boundaries. The entry keeps ``reserve_lef
 which starts at that count and falls by the cells of every completion held for the entry. When
 the entry stops being active (it is released, or put in quarantine by an end job or a timeout),
 ``reserve_left`` is given back on ``trk_cbuf_split_return_valid`` and
-``trk_cbuf_split_return_cells``, registered. A sub-request put in quarantine at allocation gives
+``trk_cbuf_split_return_cells`` two cycles later, because the parts of a return are registered
+before they are added. A sub-request put in quarantine at allocation gives
 back its whole reservation in the same way. The cells of held completions stay charged to the
 pool until the buffer frees their descriptors.
 

@@ -680,8 +680,14 @@ module kntb_tracker
   // split-read pool: a sub-request gives back what its held pieces did not use when it stops
   // being active, one quarantined at allocation gives back all of it, and the cells of a held
   // piece that the ingress dropped go back at once
+  // The three parts are registered before they are added, because the uncharge is selected late
+  // in the cycle, so the buffer sees a return one cycle later.
   logic [TRK_RESERVE_W-1:0] return_uncharged;
   logic [TLP_CELL_CNT_W-1:0] return_dropped;
+  logic return_valid_q;
+  logic [TRK_RESERVE_W-1:0] return_uncharged_q;
+  logic [TRK_RESERVE_W-1:0] return_cancelled_q;
+  logic [TLP_CELL_CNT_W-1:0] return_dropped_q;
   logic split_return_valid_q;
   logic [CELL_CNT_W-1:0] split_return_cells_q;
 
@@ -691,13 +697,20 @@ module kntb_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      return_valid_q <= 1'b0;
+      return_uncharged_q <= '0;
+      return_cancelled_q <= '0;
+      return_dropped_q <= '0;
       split_return_valid_q <= 1'b0;
       split_return_cells_q <= '0;
     end else begin
-      split_return_valid_q <= (return_uncharged | return_cancelled | TRK_RESERVE_W'(return_dropped)) !=
-          '0;
-      split_return_cells_q <= CELL_CNT_W'(return_uncharged) + CELL_CNT_W'(return_cancelled) +
-          CELL_CNT_W'(return_dropped);
+      return_valid_q <= (return_uncharged | return_cancelled | TRK_RESERVE_W'(return_dropped)) != '0;
+      return_uncharged_q <= return_uncharged;
+      return_cancelled_q <= return_cancelled;
+      return_dropped_q <= return_dropped;
+      split_return_valid_q <= return_valid_q;
+      split_return_cells_q <= CELL_CNT_W'(return_uncharged_q) + CELL_CNT_W'(return_cancelled_q) +
+          CELL_CNT_W'(return_dropped_q);
     end
   end
 
