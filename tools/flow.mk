@@ -15,6 +15,8 @@ SYNTH_TOP ?= $(TOP)
 SYNTH_LIST ?= $(TOP_LIST)
 SYNTH_PARAMS ?=
 SYNTH_DIR := $(BUILD)/synth
+# places where a power-up value may reach a decision (SV-295) and is known to be harmless
+POWER_UP_WAIVERS := tools/power_up_waivers.txt
 
 # macro models are trusted and kept as black boxes
 GATESYN_LINT := gatesyn lint --rules chip --no-latches \
@@ -49,9 +51,13 @@ elab-kntb_stats:
 	tools/elab_check.sh $(BUILD)/elab/kntb_stats.log $(GATESYN_LINT) --top kntb_stats \
 		rtl/kntb_pkg.sv rtl/kntb_stats.sv
 
+# the lint does not follow power-up values, so the design is also read as synthesis reads it
 elab-top:
 	@$(call require,$(TOP_LIST),so the shipped build cannot be elaborated)
 	tools/elab_check.sh $(BUILD)/elab/$(TOP).log $(GATESYN_LINT) --top $(TOP) -f $(TOP_LIST)
+	gatesyn tools/synth.tcl -top $(TOP) -list $(TOP_LIST) -sdc syn/kntb.sdc -out $(BUILD)/elab \
+		-stop_after flat $(addprefix -lib ,$(SLOW_LIBS) $(MACRO_LIBS)) > $(BUILD)/elab/$(TOP).read.log 2>&1
+	tools/power_up_check.sh $(BUILD)/elab/$(TOP).read.log $(POWER_UP_WAIVERS)
 
 # the log goes through tee, so pipefail carries the tool's exit status
 synth:
@@ -61,6 +67,7 @@ synth:
 		-threads $(JOBS) $(addprefix -param ,$(SYNTH_PARAMS)) $(addprefix -dont_use ,$(DONT_USE)) \
 		$(addprefix -lib ,$(SLOW_LIBS) $(MACRO_LIBS)) 2>&1 | tee $(SYNTH_DIR)/$(SYNTH_TOP).log
 	tools/synth_check.sh $(SYNTH_DIR)/$(SYNTH_TOP).log
+	tools/power_up_check.sh $(SYNTH_DIR)/$(SYNTH_TOP).log $(POWER_UP_WAIVERS)
 
 include syn/units.mk
 PNR_DIR := $(BUILD)/pnr

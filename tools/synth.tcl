@@ -1,5 +1,5 @@
 # usage: gatesyn tools/synth.tcl -top T -list F -sdc S -out DIR [-threads N] [-param P=V]..
-#        [-dont_use PATTERN].. [-stages DIR] [-reference FILE] -lib LIBERTY..
+#        [-dont_use PATTERN].. [-stages DIR] [-reference FILE] [-stop_after STAGE] -lib LIBERTY..
 
 set top ""
 set file_list ""
@@ -11,6 +11,7 @@ set dont_use {}
 set libs {}
 set stages ""
 set reference ""
+set stop_after ""
 
 foreach {option value} $argv {
   switch -- $option {
@@ -24,6 +25,7 @@ foreach {option value} $argv {
     -lib      { lappend libs $value }
     -stages   { set stages $value }
     -reference { set reference $value }
+    -stop_after { set stop_after $value }
     default   { error "synth.tcl: unknown option $option" }
   }
 }
@@ -49,6 +51,13 @@ set rtl_options [list -top $top]
 foreach param $params { lappend rtl_options -parameter $param }
 read_rtl {*}$rtl_options {*}$sources
 set_design_rules -no_loops -same_polarity
+
+# the elaboration check reads the design as far as the flat stage only
+if {$stop_after ne ""} {
+  synthesize -stop_after $stop_after
+  exit 0
+}
+
 read_sdc $sdc
 
 # the stages guide the equivalence checker and leave the netlist as it is
