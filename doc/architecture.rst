@@ -634,7 +634,10 @@ cycle from the fullest bank other than the bank of the slot that was kept. The r
 computed from registered state for each of the four ways the two slots can be used, and the
 write valids of the cycle only select one of them. Banks are ranked by their free-list counts
 from six pairwise compares, with the lower bank first on a tie. The compares are made on the
-counts of the next cycle and registered, so the refill starts at flops.
+counts of the next cycle and registered, so the refill starts at flops. A cycle moves a count by
+at most two either way, so each compare, and the empty and more-than-one flags, are worked out
+from the registered counts for every change, and the pushes and pops of the cycle only select the
+result. The write valids reach no add or compare.
 
 Writes are registered, encoded and then written in the following cycle. A write goes straight
 to its bank unless the bank is already written in that cycle, in which case it enters the

@@ -192,9 +192,20 @@ module kntb_cellbuf_alloc
   logic [NUM_SLOTS-1:0] ptr_valid_d;
   logic [NUM_BANKS-1:0][1:0] pop_count;
 
-  assign ptr_d = use_ptr_d[alloc_use];
-  assign ptr_valid_d = use_ptr_valid_d[alloc_use];
-  assign pop_count = use_pop_count[alloc_use];
+  // The use of this cycle picks a precomputed refill with and-or on its
+  // decode, so that synthesis does not share one refill behind the select.
+  always_comb begin
+    ptr_d = '0;
+    ptr_valid_d = '0;
+    pop_count = '0;
+    for (int use_case = 0; use_case < NUM_USES; use_case++) begin
+      if (alloc_use == NUM_SLOTS'(use_case)) begin
+        ptr_d = ptr_d | use_ptr_d[use_case];
+        ptr_valid_d = ptr_valid_d | use_ptr_valid_d[use_case];
+        pop_count = pop_count | use_pop_count[use_case];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,6 +254,9 @@ module kntb_cellbuf_alloc
   end
 
   logic [NUM_BANKS-1:0][BANK_CNT_W-1:0] count_next;
+  logic [NUM_BANKS-1:0] nonempty_next;
+  logic [NUM_BANKS-1:0] multiple_next;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] more_next;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -252,6 +266,55 @@ module kntb_cellbuf_alloc
       end else begin
         count_next[bank] = count_q[bank] + BANK_CNT_W'(push_count[bank])
             - BANK_CNT_W'(pop_count[bank]);
+      end
+    end
+  end
+
+  // The flags of the next counts are not compared after the add. A cycle
+  // moves a count by -2 to +2, so every flag is compared on the registered
+  // counts for each change, and the pops of this cycle only select.
+  localparam int unsigned MAX_STEP = 2;
+  localparam int unsigned STEPS = 2 * MAX_STEP + 1;
+  localparam int unsigned SPREAD = 2 * STEPS - 1;
+
+  typedef logic signed [BANK_CNT_W+1:0] bank_diff_t;
+
+  logic [NUM_BANKS-1:0][STEPS-1:0] nonempty_by_step;
+  logic [NUM_BANKS-1:0][STEPS-1:0] multiple_by_step;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0][SPREAD-1:0] more_by_spread;
+  logic [NUM_BANKS-1:0][STEPS-1:0] step_hit;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int step = 0; step < STEPS; step++) begin
+        nonempty_by_step[bank][step] = bank_diff_t'({2'b00, count_q[bank]}) +
+            bank_diff_t'(step - MAX_STEP) > bank_diff_t'(0);
+        multiple_by_step[bank][step] = bank_diff_t'({2'b00, count_q[bank]}) +
+            bank_diff_t'(step - MAX_STEP) > bank_diff_t'(1);
+        step_hit[bank][step] = 32'(push_count[bank]) - 32'(pop_count[bank]) == step - MAX_STEP;
+      end
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        for (int spread = 0; spread < SPREAD; spread++) begin
+          more_by_spread[bank][other][spread] = bank_diff_t'({2'b00, count_q[bank]}) -
+              bank_diff_t'({2'b00, count_q[other]}) > bank_diff_t'(spread - 2 * MAX_STEP);
+        end
+      end
+    end
+
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      nonempty_next[bank] = |(nonempty_by_step[bank] & step_hit[bank]);
+      multiple_next[bank] = |(multiple_by_step[bank] & step_hit[bank]);
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        more_next[bank][other] = 1'b0;
+        for (int step = 0; step < STEPS; step++) begin
+          for (int other_step = 0; other_step < STEPS; other_step++) begin
+            int spread;
+            spread = other_step - step + 2 * MAX_STEP;
+            if (step_hit[bank][step] && step_hit[other][other_step]) begin
+              more_next[bank][other] = more_by_spread[bank][other][spread];
+            end
+          end
+        end
       end
     end
   end
@@ -271,10 +334,16 @@ module kntb_cellbuf_alloc
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         count_q[bank] <= count_next[bank];
-        bank_nonempty_q[bank] <= count_next[bank] != '0;
-        bank_multiple_q[bank] <= count_next[bank] > BANK_CNT_W'(1);
-        for (int other = 0; other < NUM_BANKS; other++) begin
-          bank_more_q[bank][other] <= count_next[bank] > count_next[other];
+        if (init_done_q) begin
+          bank_nonempty_q[bank] <= nonempty_next[bank];
+          bank_multiple_q[bank] <= multiple_next[bank];
+          bank_more_q[bank] <= more_next[bank];
+        end else begin
+          bank_nonempty_q[bank] <= count_next[bank] != '0;
+          bank_multiple_q[bank] <= count_next[bank] > BANK_CNT_W'(1);
+          for (int other = 0; other < NUM_BANKS; other++) begin
+            bank_more_q[bank][other] <= count_next[bank] > count_next[other];
+          end
         end
       end
       if (!init_done_q) begin
