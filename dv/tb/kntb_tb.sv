@@ -107,8 +107,11 @@ module kntb_tb;
     end
   end
 
+  // the gate-level run has no inner hierarchy to bind to
+`ifndef KNTB_GATE_NETLIST
   `include "kntb_checkers_bind.svh"
   `include "kntb_coverage_bind.svh"
+`endif
 
   kntb_env env;
   kntb_test test;
