@@ -69,6 +69,13 @@ synth:
 	tools/synth_check.sh $(SYNTH_DIR)/$(SYNTH_TOP).log
 	tools/power_up_check.sh $(SYNTH_DIR)/$(SYNTH_TOP).log $(POWER_UP_WAIVERS)
 
+# a top-level test on the netlist of make synth, four-state from the start, with the cell models
+GATE_TEST ?= smoke
+.PHONY: gate
+gate:
+	@$(call require,$(SYNTH_DIR)/$(TOP).v,so make synth must run first)
+	CELL_MODELS="$(CELL_MODELS)" tools/synth_gate.sh $(SYNTH_DIR)/$(TOP).v $(GATE_TEST) 1 $(BUILD)/gate
+
 include syn/units.mk
 PNR_DIR := $(BUILD)/pnr
 NUM_CORES ?= 2
