@@ -393,7 +393,9 @@ Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_
 
 ``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts
 ignored at the receive side plus the header dropped by stage 4, at most three) and the request dropped because
-the host is blocked.
+the host is blocked. Its ``bar0`` bit is set when the header that stage 4 dropped for the fence is a BAR0 register
+access, which the register file counts in ``BAR0_DROPS``. A TLP that starts after the fence, or one cut short by
+it, is not a request that the host made before the fence and is counted in ``FENCE_DROPS`` only.
 
 Error events
 ~~~~~~~~~~~~
@@ -1788,6 +1790,12 @@ their credits and, for reads, their tracker entries, which the purge of the trac
 descriptors are freed by the data side as usual. A block without fence stops nothing, and its
 granted pieces are sent.
 
+A register-read completion that the egress took from the local unit before the fence can be stopped
+the same way. The local unit marks such a completion on ``local_egr_read``, the mark travels in the ring
+next to the discard bit, and every marked TLP removed from a beat gives one bit on
+``egr_regs_read_drop`` (one per slot) from a flop in the next cycle. The register file counts these in
+``PURGE_DROPS.READ_CPL``, because the local unit no longer holds the completion.
+
 The rest of a purged head is removed the same way. Every piece that enters the issue stage carries a
 discard bit in a ring of 32 entries, written in issue order and read once when the piece leaves the
 issue stage (``egr_stats_*`` skip it) and once when its TLP starts at the transmit port. The data side
@@ -1915,7 +1923,10 @@ their own queue and checks that no internal completion passes an MSI-X write que
 burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. The
 last run fences the port in mid-traffic with granted pieces waiting in the data side, and requires
 that no TLP starts later than three cycles after the fence and that the waiting pieces are never
-sent. Completions
+sent. Four register-read completions of the internal source are held back until the data side is
+full, so that some are granted just before the fence, and every register-read completion granted in
+the test must either be sent or give one bit on ``egr_regs_read_drop``, with at least one of them
+stopped. Completions
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
 egress_shifted runs the same testbench with cut completions at every start.
 
@@ -2859,13 +2870,12 @@ fenced is answered only once no descriptor is in flight, so bit ``PORT`` of ``lo
 can come long after the purge when a register read is still outstanding. Purges of other ports that
 arrive meanwhile are answered in the next cycle as usual.
 
-Every BAR0 read of the own host that the fence keeps from its completion gives one pulse on
-``local_regs_read_drop``: a read leaving the request queue while fenced, which is never sent to the
-register file, and a register-read completion (with data or with CA after a response error) dropped
-at the head of the internal queue. Rejects and marked completions, which leave as CA, give none. The
-two drops can meet in one cycle, so the unit counts them and sends at most one pulse per cycle, from a
-flop, one to three cycles after the drop. Every BAR0 request (read or write) that leaves the request
-queue while the own port is fenced also gives one pulse on ``local_regs_bar0_drop`` in the next cycle.
+Every BAR0 request (read or write) that leaves the request queue while the own port is fenced never
+reaches the register file and gives one pulse on ``local_regs_bar0_drop`` in the next cycle, and
+nothing else. Every register-read completion (with data, or with CA after a response error or a purge
+mark) dropped at the head of the internal queue gives one pulse on ``local_regs_read_drop`` in the next
+cycle. Rejects give none. ``local_egr_read`` marks the offered internal TLP as a register-read
+completion, so that the egress can count one that it has taken but stops at its transmit port.
 
 A BAR0 write descriptor is freed after the write has been sent, and a read or reject
 descriptor after the egress pops its internal TLP. Both go through the free queues, so a free
@@ -2902,8 +2912,9 @@ new requests afterwards. Before the fence, a block purge of the own port and a p
 in one cycle must both be answered within three cycles. With the fence purge, two other ports are
 purged, one in the same cycle and one six cycles later, and each must be answered within three
 cycles while the own port still drains. The pulses on ``local_regs_read_drop`` must equal the BAR0
-reads of the fence case, the pulses on ``local_regs_bar0_drop`` the BAR0 requests dropped, and no pulse
-may come before the fence.
+reads whose response came back after the fence, the pulses on ``local_regs_bar0_drop`` the BAR0
+requests dropped in the request queue (one of them a read), and no pulse may come before the fence.
+The testbench also checks ``local_egr_read`` on every internal TLP that the egress takes.
 
 Register file and partition manager
 -----------------------------------
@@ -2936,6 +2947,9 @@ translation RAM of each ingress and are written and read back through ``regs_ing
      - Containment status, release pulses and drop counters of every port
    * - ``kntb_regs_status``
      - Port status and test block: tracker counts, purge and BAR0 drop counters, cell error injection
+   * - ``kntb_regs_drop_counter``
+     - One saturating drop counter with its registered clear, used by ``kntb_regs_contain`` and
+       ``kntb_regs_status``
    * - ``kntb_regs_read``
      - Read multiplexer of the second stage
    * - ``kntb_regs_err``
@@ -2979,6 +2993,12 @@ flop on the other, and nothing is granted across the boundary in one cycle.
    * - ``cbuf_regs_bar0_drop``
      - the cell buffer of the slice
      - input flop of ``kntb_regs_status``
+   * - ``egr_regs_read_drop``
+     - transmit stop of the egress
+     - input flop of ``kntb_regs_status``
+   * - ``ing_regs_drops``
+     - drop flop of the ingress
+     - input flops of ``kntb_regs_contain``, and the ``bar0`` bit also of ``kntb_regs_status``
    * - ``regs_cbuf_ecc_inject``
      - request flop of ``kntb_regs_status``
      - input flop of the cell buffer
@@ -3123,15 +3143,31 @@ the register file does not count it again. A dropped write into the lookup page 
 the local unit in the same cycle, both one flop after the containment unit, so no completion of a dropped read
 can leave.
 
-``kntb_regs_status`` holds the port status and test block. Its inputs from the slices enter a flop, and the
-drop counters add the pulses of ``local_regs_read_drop``, ``msix_regs_write_drop``, ``local_regs_bar0_drop``,
-``cbuf_regs_bar0_drop`` (BAR0 requests freed by the purge walk of the own buffer) and ``engine_bar0_drop`` with a
-clear registered after the decode, as the containment counters do. A write to
+``kntb_regs_status`` holds the port status and test block. Its inputs from the slices enter a flop. Each drop
+counter is a ``kntb_regs_drop_counter``, as are the two counters of ``kntb_regs_contain``. It registers the
+clear after the decode, so the decode stays out of the adder, and adds the drops of the clearing cycle to zero,
+saturating at ``0xFFFF``. A fenced BAR0 request is counted by the one unit that drops it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Drops added (at most per cycle)
+   * - ``PURGE_DROPS.MSIX``
+     - ``msix_regs_write_drop`` (1)
+   * - ``PURGE_DROPS.READ_CPL``
+     - ``local_regs_read_drop``, completions dropped in the local queue (1), and ``egr_regs_read_drop``,
+       completions stopped at the transmit port (2)
+   * - ``BAR0_DROPS``
+     - the ``bar0`` bit of ``ing_regs_drops``, requests dropped by ingress stage 4 (1),
+       ``local_regs_bar0_drop``, requests leaving the local request queue (1), ``cbuf_regs_bar0_drop``,
+       requests freed by the purge walk of the own buffer (1), and ``engine_bar0_drop``, writes granted by the
+       arbiter (1)
+
+A write to
 ``ECC_INJECT`` that sets ``ARM`` while it is clear loads the fields and sends one request on
 ``regs_cbuf_ecc_inject[p]`` from a flop. ``ARM`` clears on ``cbuf_regs_ecc_inject_done[p]``. Writes while
-``ARM`` is set are ignored, so every done pulse answers the one request in flight. In this build the local unit
-does not yet pulse ``local_regs_bar0_drop`` for the BAR0 requests it drops while its port is fenced, so
-``kntb_top`` ties it to zero and those requests are not counted.
+``ARM`` is set are ignored, so every done pulse answers the one request in flight.
 
 Errors
 ~~~~~~
@@ -3167,8 +3203,9 @@ The port status block is checked against the same model: tracker counts that fol
 writes, purge and BAR0 drop pulses on every port with clears that land while pulses run, saturation after 65,575
 cycles of pulses, and host accesses of a fenced port (a scratchpad write, a lookup page write, an unmapped write,
 reads of a scratchpad, a segment word and the identity) that must change no register, log no error, answer every
-read with zero, pulse the lookup commit only for the lookup page, and count once each together with a local drop
-pulse. The injection register must send exactly one request per arm with the fields of the model, ignore a write
+read with zero, pulse the lookup commit only for the lookup page, and count once each together with drop pulses
+of the local unit, purge walk and ingress, also when all four sources pulse in one cycle. The ``bar0`` bit of
+``ing_regs_drops`` and both bits of ``egr_regs_read_drop`` are driven at random with the other pulses. The injection register must send exactly one request per arm with the fields of the model, ignore a write
 while armed, keep its fields when ``ARM`` clears on the done pulse, and send nothing for a write without ``ARM``.
 Corrected cells of every buffer and client are driven with the other error reports and must be counted and
 captured under the client's port only, after every other source of the cycle. With the fence not reaching the

@@ -225,8 +225,9 @@ list of the README.
        the reset host and management no longer expect to change.
      - medium
      - The register file drops every host access that its arbiter grants while the port is fenced, answers a
-       dropped read with zero so the local unit can drop its completion, and counts each drop in ``BAR0_DROPS``.
-     - ``regs_unit`` (fenced accesses of every port)
+       dropped read with zero so the local unit can drop its completion, and counts each dropped write in
+       ``BAR0_DROPS``. The dropped completion counts in ``PURGE_DROPS.READ_CPL``.
+     - ``regs_unit`` (fenced accesses of every port), ``bar0_drops`` (top level)
    * - 27
      - A cell with an uncorrectable error is read by egress 2 from buffer 0. The buffer reports
        ``ERR_ECC_UNCORR`` under port 0 with a zero header and the egress reports it again under port 2, so the

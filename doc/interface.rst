@@ -472,8 +472,11 @@ order between a host's own writes and its own register accesses is kept, because
 in arrival order, so a register read still returns only after every write that a peer sent before it wrote
 that register has been queued.
 
-Every BAR0 read of host x whose completion is never sent because x is fenced counts once in
-``PURGE_DROPS.READ_CPL`` of port x, whether it was dropped before or after its register access. Every
+Every register-read completion toward host x that is built but never sent because x is fenced counts once in
+``PURGE_DROPS.READ_CPL`` of port x. This includes the empty completion of a read that reached the register file
+after the fence, and a completion that egress x had already taken but not started when it stopped. A BAR0 read
+dropped before it reached the register file builds no completion and counts in ``BAR0_DROPS`` instead (section
+Errors and logging). Every
 interrupt write toward host x that is dropped, because x is fenced or because a purge cancelled it, counts
 once in ``PURGE_DROPS.MSIX`` of port x. A register-read completion that is sent as CA in place of its data
 counts nothing.

@@ -40,6 +40,7 @@ module kntb_egress
   // internal source
   input logic local_egr_valid,
   input kntb_internal_tlp_t local_egr_tlp,
+  input logic local_egr_read,
   output logic egr_local_pop,
   output kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
   input logic msix_egr_valid,
@@ -82,7 +83,8 @@ module kntb_egress
   output logic [STATS_BYTES_W-1:0] egr_stats_bytes,
   output logic [NUM_PORTS-1:0] egr_stats_stall,
 
-  output kntb_err_event_t egr_regs_err
+  output kntb_err_event_t egr_regs_err,
+  output logic [NUM_SLOTS-1:0] egr_regs_read_drop
 );
 
   import kntb_sched_pkg::*;
@@ -606,23 +608,25 @@ module kntb_egress
 
   // transmit stop and discarded pieces
   kntb_egress_stop u_stop (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ctn_stop_fenced   (fenced_q),
-    .issue_stop_load   (issue_load_valid && issue_ready),
-    .issue_stop_discard(discard_valid),
-    .issue_stop_take   (piece_taken),
-    .stop_issue_discard(issue_discard),
-    .xmit_tx_valid     (xmit_tx_valid),
-    .xmit_tx_data      (xmit_tx_data),
-    .xmit_tx_sop       (xmit_tx_sop),
-    .xmit_tx_hdr       (xmit_tx_hdr),
-    .xmit_tx_ready     (xmit_tx_ready),
-    .ntb_ctl_tx_valid  (ntb_ctl_tx_valid),
-    .ntb_ctl_tx_data   (ntb_ctl_tx_data),
-    .ntb_ctl_tx_sop    (ntb_ctl_tx_sop),
-    .ntb_ctl_tx_hdr    (ntb_ctl_tx_hdr),
-    .ctl_ntb_tx_ready  (ctl_ntb_tx_ready)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctn_stop_fenced    (fenced_q),
+    .issue_stop_load    (issue_load_valid && issue_ready),
+    .issue_stop_discard (discard_valid),
+    .issue_stop_read    (egr_local_pop && local_egr_read),
+    .issue_stop_take    (piece_taken),
+    .stop_issue_discard (issue_discard),
+    .xmit_tx_valid      (xmit_tx_valid),
+    .xmit_tx_data       (xmit_tx_data),
+    .xmit_tx_sop        (xmit_tx_sop),
+    .xmit_tx_hdr        (xmit_tx_hdr),
+    .xmit_tx_ready      (xmit_tx_ready),
+    .ntb_ctl_tx_valid   (ntb_ctl_tx_valid),
+    .ntb_ctl_tx_data    (ntb_ctl_tx_data),
+    .ntb_ctl_tx_sop     (ntb_ctl_tx_sop),
+    .ntb_ctl_tx_hdr     (ntb_ctl_tx_hdr),
+    .ctl_ntb_tx_ready   (ctl_ntb_tx_ready),
+    .stop_regs_read_drop(egr_regs_read_drop)
   );
 
   // purges, marks, cancels and buffer frees

@@ -8,6 +8,7 @@ module kntb_egress_stop
   // pieces entering and leaving the issue stage, with their discard flag
   input logic issue_stop_load,
   input logic issue_stop_discard,
+  input logic issue_stop_read,
   input logic issue_stop_take,
   output logic stop_issue_discard,
 
@@ -22,7 +23,10 @@ module kntb_egress_stop
   output kntb_beat_t ntb_ctl_tx_data,
   output logic [NUM_SLOTS-1:0] ntb_ctl_tx_sop,
   output kntb_tlp_hdr_t [NUM_SLOTS-1:0] ntb_ctl_tx_hdr,
-  input logic ctl_ntb_tx_ready
+  input logic ctl_ntb_tx_ready,
+
+  // register-read completions of the local unit removed from a beat
+  output logic [NUM_SLOTS-1:0] stop_regs_read_drop
 );
 
   // The ring covers the issue stage, the piece queue of the data side and
@@ -31,6 +35,7 @@ module kntb_egress_stop
   localparam int unsigned DISCARD_PTR_W = $clog2(DISCARD_DEPTH);
 
   logic [DISCARD_DEPTH-1:0] discard_q;
+  logic [DISCARD_DEPTH-1:0] read_q;
   logic [DISCARD_PTR_W-1:0] load_ptr_q;
   logic [DISCARD_PTR_W-1:0] take_ptr_q;
   logic [DISCARD_PTR_W-1:0] sent_ptr_q;
@@ -41,6 +46,7 @@ module kntb_egress_stop
   logic [LEN_W:0] open_halves_next;
   logic open_stopped_next;
   logic [NUM_SLOTS-1:0] slot_keep;
+  logic [NUM_SLOTS-1:0] slot_read;
 
   // discard flag of every piece in grant order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,10 +54,12 @@ module kntb_egress_stop
       load_ptr_q <= '0;
       take_ptr_q <= '0;
       discard_q <= '0;
+      read_q <= '0;
     end else begin
       if (issue_stop_load) begin
         load_ptr_q <= load_ptr_q + 1'b1;
         discard_q[load_ptr_q] <= issue_stop_discard;
+        read_q[load_ptr_q] <= issue_stop_read;
       end
       if (issue_stop_take) begin
         take_ptr_q <= take_ptr_q + 1'b1;
@@ -85,6 +93,7 @@ module kntb_egress_stop
     stopped = open_stopped_q;
     pointer = sent_ptr_q;
     slot_keep = '0;
+    slot_read = '0;
 
     // lower half, then upper half
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -93,6 +102,7 @@ module kntb_egress_stop
         halves = halves - 1'b1;
       end else if (xmit_tx_sop[slot]) begin
         stopped = stop_beat_q || discard_q[pointer];
+        slot_read[slot] = read_q[pointer];
         pointer = pointer + 1'b1;
         slot_keep[slot] = !stopped;
         halves = tlp_halves(xmit_tx_hdr[slot].tlp_type, xmit_tx_hdr[slot].length) - 1'b1;
@@ -120,7 +130,9 @@ module kntb_egress_stop
       open_halves_q <= '0;
       open_stopped_q <= 1'b0;
       sent_ptr_q <= '0;
+      stop_regs_read_drop <= '0;
     end else begin
+      stop_regs_read_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_read & xmit_tx_sop & ~slot_keep : '0;
       if (!xmit_tx_valid || xmit_tx_ready) begin
         stop_beat_q <= ctn_stop_fenced;
       end

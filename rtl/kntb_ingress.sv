@@ -82,6 +82,7 @@ module kntb_ingress
   logic [NUM_PORTS-1:0] unavail_q;
   logic blocked_q;
   logic lookup_fence_drop;
+  logic lookup_bar0_fence_drop;
   logic lookup_block_drop;
   logic [1:0] rx_fence_drops;
 
@@ -111,6 +112,7 @@ module kntb_ingress
       unavail_q <= ctn_ing_unavail;
       blocked_q <= ctn_ing_blocked;
       ing_regs_drops.fenced <= rx_fence_drops + 2'(lookup_fence_drop);
+      ing_regs_drops.bar0 <= lookup_bar0_fence_drop;
       ing_regs_drops.blocked <= lookup_block_drop;
     end
   end
@@ -187,6 +189,7 @@ module kntb_ingress
       .ctn_lookup_unavail      (unavail_q),
       .ctn_lookup_blocked      (blocked_q),
       .lookup_fence_drop       (lookup_fence_drop),
+      .lookup_bar0_fence_drop  (lookup_bar0_fence_drop),
       .lookup_block_drop       (lookup_block_drop),
       .ing_trk_op_credit       (ing_trk_op_credit),
       .ing_trk_held_valid      (ing_trk_held_valid),

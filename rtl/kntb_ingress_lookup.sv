@@ -56,6 +56,7 @@ module kntb_ingress_lookup
     input logic [NUM_PORTS-1:0] ctn_lookup_unavail,
     input logic ctn_lookup_blocked,
     output logic lookup_fence_drop,
+    output logic lookup_bar0_fence_drop,
     output logic lookup_block_drop,
 
     // ordering and errors
@@ -489,6 +490,7 @@ module kntb_ingress_lookup
   end
 
   assign lookup_fence_drop = stage4_advance && decide_fence_drop;
+  assign lookup_bar0_fence_drop = lookup_fence_drop && stage4.base.base.route == ROUTE_BAR0;
   assign lookup_block_drop = stage4_advance && decide_block_drop;
 
   // ordering key of the tlp in stage 4

@@ -34,6 +34,7 @@ module kntb_local
     // internal source toward the egress of this port
     output logic local_egr_valid,
     output kntb_internal_tlp_t local_egr_tlp,
+    output logic local_egr_read,
     input logic egr_local_pop,
 
     // purge of a contained or blocked port, with the posted writes the egress has retired
@@ -458,35 +459,19 @@ module kntb_local
   end
 
   assign local_egr_valid = out_head_valid && !fenced_q;
+  assign local_egr_read = out_head.read;
 
-  // read drops
-  // A read popped from the request queue while fenced and a read completion
-  // dropped at the head can meet in one cycle, so the pulses are counted out.
-  localparam int unsigned DROP_CNT_W = $clog2(2 * LOCAL_INFLIGHT + 1);
-
-  logic [DROP_CNT_W-1:0] read_drops_q;
-  logic request_read_drop;
-  logic queued_read_drop;
-
-  assign request_read_drop = req_pop && fenced_q && req_is_bar0 && !req_head.bar0.write;
-  assign queued_read_drop = out_drop && out_head.read;
-
+  // drop counts
+  // A bar0 request dropped before it reached the register file counts as a
+  // bar0 drop only. A read completion dropped at the head counts as a read
+  // drop, also when the fence had kept its access from executing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_regs_bar0_drop <= 1'b0;
-    end else begin
-      local_regs_bar0_drop <= req_pop && fenced_q && req_is_bar0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_drops_q <= '0;
       local_regs_read_drop <= 1'b0;
     end else begin
-      read_drops_q <= read_drops_q + DROP_CNT_W'(request_read_drop) + DROP_CNT_W'(queued_read_drop)
-          - DROP_CNT_W'(read_drops_q != '0);
-      local_regs_read_drop <= read_drops_q != '0;
+      local_regs_bar0_drop <= req_pop && fenced_q && req_is_bar0;
+      local_regs_read_drop <= out_drop && out_head.read;
     end
   end
 

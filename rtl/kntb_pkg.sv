@@ -430,9 +430,10 @@ package kntb_pkg;
     logic [ECC_BIT_W-1:0] bit_a;
   } kntb_ecc_inject_t;
 
-  // tlps an ingress discarded for containment in one cycle
+  // tlps an ingress discarded for containment in one cycle, and whether the fence dropped a bar0 request
   typedef struct packed {
     logic [1:0] fenced;
+    logic bar0;
     logic blocked;
   } kntb_ing_drops_t;
 

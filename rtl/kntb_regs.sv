@@ -74,6 +74,7 @@ module kntb_regs
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated,
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined,
   input logic [NUM_PORTS-1:0] local_regs_read_drop,
+  input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop,
   input logic [NUM_PORTS-1:0] msix_regs_write_drop,
   input logic [NUM_PORTS-1:0] local_regs_bar0_drop,
   input logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop,
@@ -126,6 +127,7 @@ module kntb_regs
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cell_corrected_q;
   logic [NUM_PORTS-1:0] engine_bar0_drop;
   logic [NUM_PORTS-1:0] contain_fenced;
+  logic [NUM_PORTS-1:0] ingress_bar0_drop;
   logic [NUM_PORTS-1:0][STATUS_WORDS-1:0][REG_DATA_W-1:0] status_word;
 
   logic [NUM_PORTS-1:0] seg_rd_valid_q;
@@ -296,6 +298,7 @@ module kntb_regs
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       contain_fenced[port] = contain_status[port].fenced;
+      ingress_bar0_drop[port] = ing_regs_drops[port].bar0;
     end
   end
 
@@ -310,9 +313,11 @@ module kntb_regs
     .trk_regs_allocated       (trk_regs_allocated),
     .trk_regs_quarantined     (trk_regs_quarantined),
     .local_regs_read_drop     (local_regs_read_drop),
+    .egr_regs_read_drop       (egr_regs_read_drop),
     .msix_regs_write_drop     (msix_regs_write_drop),
     .local_regs_bar0_drop     (local_regs_bar0_drop),
     .cbuf_regs_bar0_drop      (cbuf_regs_bar0_drop),
+    .ing_regs_bar0_drop       (ingress_bar0_drop),
     .engine_bar0_drop         (engine_bar0_drop),
     .regs_cbuf_ecc_inject     (regs_cbuf_ecc_inject),
     .cbuf_regs_ecc_inject_done(cbuf_regs_ecc_inject_done),

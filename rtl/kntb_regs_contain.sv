@@ -24,16 +24,13 @@ module kntb_regs_contain
   output logic [NUM_PORTS-1:0] contain_err_event
 );
 
-  localparam logic [DROP_COUNT_W-1:0] DROP_COUNT_MAX = '1;
-
   kntb_ctn_status_t [NUM_PORTS-1:0] status_q;
   logic [NUM_PORTS-1:0] event_q;
   kntb_ing_drops_t [NUM_PORTS-1:0] drops_q;
   logic [NUM_PORTS-1:0] release_q;
-  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] fence_drops_q;
-  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] block_drops_q;
-  logic [NUM_PORTS-1:0] fence_clear_q;
-  logic [NUM_PORTS-1:0] block_clear_q;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] fence_drops;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] block_drops;
+  logic [NUM_PORTS-1:0] ingress_bar0_unused;
 
   // inputs from the containment unit and the slices enter a flop
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,53 +58,49 @@ module kntb_regs_contain
     end
   end
 
-  // clears are registered after the decode, so it stays out of the counter adders
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fence_clear_q <= '0;
-      block_clear_q <= '0;
-    end else begin
-      fence_clear_q <= '0;
-      block_clear_q <= '0;
-      if (engine_write && engine_sel.kind == REG_FENCE_DROPS) begin
-        fence_clear_q[engine_sel.port] <= 1'b1;
-      end
-      if (engine_write && engine_sel.kind == REG_BLOCK_DROPS) begin
-        block_clear_q[engine_sel.port] <= 1'b1;
-      end
-    end
-  end
-
   // drop counters saturate, and any write clears one
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (!rst_n) begin
-        fence_drops_q[port] <= '0;
-        block_drops_q[port] <= '0;
-      end else begin
-        logic [DROP_COUNT_W:0] fence_sum;
-        logic [DROP_COUNT_W:0] block_sum;
-        logic fence_clear;
-        logic block_clear;
-        fence_clear = fence_clear_q[port];
-        block_clear = block_clear_q[port];
-        fence_sum = {1'b0, fence_clear ? '0 : fence_drops_q[port]}
-            + (DROP_COUNT_W + 1)'(drops_q[port].fenced);
-        block_sum = {1'b0, block_clear ? '0 : block_drops_q[port]}
-            + (DROP_COUNT_W + 1)'(drops_q[port].blocked);
-        fence_drops_q[port] <= fence_sum[DROP_COUNT_W] ? DROP_COUNT_MAX : fence_sum[DROP_COUNT_W-1:0];
-        block_drops_q[port] <= block_sum[DROP_COUNT_W] ? DROP_COUNT_MAX : block_sum[DROP_COUNT_W-1:0];
-      end
-    end
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_drops
+    logic fence_clear;
+    logic block_clear;
+
+    assign fence_clear = engine_write && engine_sel.kind == REG_FENCE_DROPS
+        && engine_sel.port == kntb_port_t'(port);
+    assign block_clear = engine_write && engine_sel.kind == REG_BLOCK_DROPS
+        && engine_sel.port == kntb_port_t'(port);
+
+    kntb_regs_drop_counter #(
+      .STEP_W(2)
+    ) u_fence_drops (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_write(fence_clear),
+      .step       (drops_q[port].fenced),
+      .count      (fence_drops[port])
+    );
+
+    kntb_regs_drop_counter u_block_drops (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_write(block_clear),
+      .step       (drops_q[port].blocked),
+      .count      (block_drops[port])
+    );
   end
 
   assign regs_ctn_release = release_q;
   assign contain_read_status = status_q;
-  assign contain_read_fence_drops = fence_drops_q;
-  assign contain_read_block_drops = block_drops_q;
+  assign contain_read_fence_drops = fence_drops;
+  assign contain_read_block_drops = block_drops;
   assign contain_err_event = event_q;
 
+  // fenced bar0 requests are counted by the status block
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ingress_bar0_unused[port] = drops_q[port].bar0;
+    end
+  end
+
   logic unused_sel;
-  assign unused_sel = ^{engine_sel.index, engine_be[3:1], engine_wdata[31:1]};
+  assign unused_sel = ^{engine_sel.index, engine_be[3:1], engine_wdata[31:1], ingress_bar0_unused};
 
 endmodule

@@ -15,9 +15,11 @@ module kntb_regs_status
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated,
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined,
   input logic [NUM_PORTS-1:0] local_regs_read_drop,
+  input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop,
   input logic [NUM_PORTS-1:0] msix_regs_write_drop,
   input logic [NUM_PORTS-1:0] local_regs_bar0_drop,
   input logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop,
+  input logic [NUM_PORTS-1:0] ing_regs_bar0_drop,
 
   // bar0 accesses the engine dropped for a fence
   input logic [NUM_PORTS-1:0] engine_bar0_drop,
@@ -30,21 +32,19 @@ module kntb_regs_status
   output logic [NUM_PORTS-1:0][STATUS_WORDS-1:0][REG_DATA_W-1:0] status_read_word
 );
 
-  localparam logic [DROP_COUNT_W-1:0] DROP_COUNT_MAX = '1;
-
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] allocated_q;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] quarantined_q;
   logic [NUM_PORTS-1:0] read_drop_q;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] stop_drop_q;
   logic [NUM_PORTS-1:0] write_drop_q;
   logic [NUM_PORTS-1:0] bar0_drop_q;
   logic [NUM_PORTS-1:0] walk_drop_q;
+  logic [NUM_PORTS-1:0] ingress_drop_q;
   logic [NUM_PORTS-1:0] inject_done_q;
 
-  logic [NUM_PORTS-1:0] purge_clear_q;
-  logic [NUM_PORTS-1:0] bar0_clear_q;
-  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] msix_drops_q;
-  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] read_drops_q;
-  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] bar0_drops_q;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] msix_drops;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] read_drops;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] bar0_drops;
 
   logic [NUM_PORTS-1:0] arm_q;
   logic [NUM_PORTS-1:0] two_q;
@@ -52,69 +52,71 @@ module kntb_regs_status
   logic [NUM_PORTS-1:0][ECC_BIT_W-1:0] bit_b_q;
   kntb_ecc_inject_t [NUM_PORTS-1:0] inject_q;
 
-  function automatic logic [DROP_COUNT_W-1:0] saturate(input logic [DROP_COUNT_W-1:0] count,
-                                                       input logic clear,
-                                                       input logic [1:0] increment);
-    logic [DROP_COUNT_W:0] sum;
-    sum = {1'b0, clear ? '0 : count} + (DROP_COUNT_W + 1)'(increment);
-    return sum[DROP_COUNT_W] ? DROP_COUNT_MAX : sum[DROP_COUNT_W-1:0];
-  endfunction
-
   // slice signals enter a flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_q <= '0;
       quarantined_q <= '0;
       read_drop_q <= '0;
+      stop_drop_q <= '0;
       write_drop_q <= '0;
       bar0_drop_q <= '0;
       walk_drop_q <= '0;
+      ingress_drop_q <= '0;
       inject_done_q <= '0;
     end else begin
       allocated_q <= trk_regs_allocated;
       quarantined_q <= trk_regs_quarantined;
       read_drop_q <= local_regs_read_drop;
+      stop_drop_q <= egr_regs_read_drop;
       write_drop_q <= msix_regs_write_drop;
       bar0_drop_q <= local_regs_bar0_drop;
       walk_drop_q <= cbuf_regs_bar0_drop;
+      ingress_drop_q <= ing_regs_bar0_drop;
       inject_done_q <= cbuf_regs_ecc_inject_done;
     end
   end
 
-  // clears are registered after the decode, so it stays out of the counter adders
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      purge_clear_q <= '0;
-      bar0_clear_q <= '0;
-    end else begin
-      purge_clear_q <= '0;
-      bar0_clear_q <= '0;
-      if (engine_write && engine_sel.kind == REG_PURGE_DROPS) begin
-        purge_clear_q[engine_sel.port] <= 1'b1;
-      end
-      if (engine_write && engine_sel.kind == REG_BAR0_DROPS) begin
-        bar0_clear_q[engine_sel.port] <= 1'b1;
-      end
-    end
-  end
-
   // drop counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (!rst_n) begin
-        msix_drops_q[port] <= '0;
-        read_drops_q[port] <= '0;
-        bar0_drops_q[port] <= '0;
-      end else begin
-        msix_drops_q[port] <= saturate(msix_drops_q[port], purge_clear_q[port], 2'(write_drop_q[port]));
-        read_drops_q[port] <= saturate(read_drops_q[port], purge_clear_q[port], 2'(read_drop_q[port]));
-        bar0_drops_q[port] <= saturate(
-            bar0_drops_q[port],
-            bar0_clear_q[port],
-            2'(bar0_drop_q[port]) + 2'(walk_drop_q[port]) + 2'(engine_bar0_drop[port])
-        );
-      end
-    end
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_drops
+    logic purge_clear;
+    logic bar0_clear;
+
+    assign purge_clear = engine_write && engine_sel.kind == REG_PURGE_DROPS
+        && engine_sel.port == kntb_port_t'(port);
+    assign bar0_clear = engine_write && engine_sel.kind == REG_BAR0_DROPS
+        && engine_sel.port == kntb_port_t'(port);
+
+    kntb_regs_drop_counter u_msix_drops (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_write(purge_clear),
+      .step       (write_drop_q[port]),
+      .count      (msix_drops[port])
+    );
+
+    // completions dropped in the local queue, and those the egress removed at its transmit stop
+    kntb_regs_drop_counter #(
+      .STEP_W(2)
+    ) u_read_drops (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_write(purge_clear),
+      .step       (2'(read_drop_q[port]) + 2'(stop_drop_q[port][0]) + 2'(stop_drop_q[port][1])),
+      .count      (read_drops[port])
+    );
+
+    // the ingress, local queue, purge walk and engine each drop a different request
+    kntb_regs_drop_counter #(
+      .STEP_W(3)
+    ) u_bar0_drops (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_write(bar0_clear),
+      .step       (3'(ingress_drop_q[port]) + 3'(bar0_drop_q[port]) + 3'(walk_drop_q[port])
+                   + 3'(engine_bar0_drop[port])),
+      .count      (bar0_drops[port])
+    );
   end
 
   // injection control; a write while armed is ignored, so a done pulse always answers the last arm
@@ -166,8 +168,8 @@ module kntb_regs_status
       status_read_word[port][0] = {
         7'd0, quarantined_q[port], 7'd0, allocated_q[port]
       };
-      status_read_word[port][1] = {read_drops_q[port], msix_drops_q[port]};
-      status_read_word[port][2] = 32'(bar0_drops_q[port]);
+      status_read_word[port][1] = {read_drops[port], msix_drops[port]};
+      status_read_word[port][2] = 32'(bar0_drops[port]);
       status_read_word[port][3] = {
         arm_q[port], two_q[port], 4'd0, bit_b_q[port], 6'd0, bit_a_q[port]
       };

@@ -178,6 +178,7 @@ module kntb_top
   // internal source
   logic [NUM_PORTS-1:0] local_egr_valid;
   kntb_internal_tlp_t [NUM_PORTS-1:0] local_egr_tlp;
+  logic [NUM_PORTS-1:0] local_egr_read;
   logic [NUM_PORTS-1:0] egr_local_pop;
 
   // msi-x writes toward each egress, idle until the msi-x unit is built
@@ -200,6 +201,7 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] ing_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
   logic [NUM_PORTS-1:0] regs_msix_req_valid;
   kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
@@ -471,6 +473,7 @@ module kntb_top
       .cbuf_egr_purged_posted     (egr_purged_posted[port]),
       .local_egr_valid            (local_egr_valid[port]),
       .local_egr_tlp              (local_egr_tlp[port]),
+      .local_egr_read             (local_egr_read[port]),
       .egr_local_pop              (egr_local_pop[port]),
       .egr_local_retired_seq      (egr_local_retired_seq[port]),
       .msix_egr_valid             (msix_egr_valid[port]),
@@ -504,7 +507,8 @@ module kntb_top
       .egr_stats_source           (egr_stats_source[port]),
       .egr_stats_bytes            (egr_stats_bytes[port]),
       .egr_stats_stall            (egr_stats_stall[port]),
-      .egr_regs_err               (egr_regs_err[port])
+      .egr_regs_err               (egr_regs_err[port]),
+      .egr_regs_read_drop         (egr_regs_read_drop[port])
     );
 
     kntb_tracker #(
@@ -568,6 +572,7 @@ module kntb_top
       .regs_local_rsp            (regs_local_rsp[port]),
       .local_egr_valid           (local_egr_valid[port]),
       .local_egr_tlp             (local_egr_tlp[port]),
+      .local_egr_read            (local_egr_read[port]),
       .egr_local_pop             (egr_local_pop[port]),
       .ctn_local_fenced          (ctn_fenced[port]),
       .ctn_local_purge           (ctn_purge),
@@ -656,6 +661,7 @@ module kntb_top
     .trk_regs_allocated    (trk_regs_allocated),
     .trk_regs_quarantined  (trk_regs_quarantined),
     .local_regs_read_drop  (local_regs_read_drop),
+    .egr_regs_read_drop    (egr_regs_read_drop),
     .msix_regs_write_drop  (msix_regs_write_drop),
     .local_regs_bar0_drop  (local_regs_bar0_drop),
     .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),

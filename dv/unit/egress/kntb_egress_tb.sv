@@ -52,6 +52,7 @@ module kntb_egress_tb;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
+  logic local_egr_read;
   logic msix_egr_valid;
   kntb_internal_tlp_t msix_egr_tlp;
   logic egr_msix_pop;
@@ -68,6 +69,7 @@ module kntb_egress_tb;
   kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit;
   kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite;
   kntb_err_event_t egr_regs_err;
+  logic [NUM_SLOTS-1:0] egr_regs_read_drop;
   logic [CELL_CNT_W-1:0] cbuf_egr_split_room;
   logic egr_cbuf_split_take_valid;
   logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
@@ -119,6 +121,7 @@ module kntb_egress_tb;
     .cbuf_egr_purged_posted     (cbuf_egr_purged_posted),
     .local_egr_valid            (local_egr_valid),
     .local_egr_tlp              (local_egr_tlp),
+    .local_egr_read             (local_egr_read),
     .msix_egr_valid             (msix_egr_valid),
     .msix_egr_tlp               (msix_egr_tlp),
     .egr_msix_pop               (egr_msix_pop),
@@ -151,7 +154,8 @@ module kntb_egress_tb;
     .egr_stats_source           (egr_stats_source),
     .egr_stats_bytes            (egr_stats_bytes),
     .egr_stats_stall            (egr_stats_stall),
-    .egr_regs_err               (egr_regs_err)
+    .egr_regs_err               (egr_regs_err),
+    .egr_regs_read_drop         (egr_regs_read_drop)
   );
 
   initial clk = 1'b0;
@@ -282,6 +286,10 @@ module kntb_egress_tb;
   int cell_live[NUM_PORTS][NUM_CELLS];
   int fence_cycle;
   int fenced_starts;
+  logic internal_hold;
+  int internal_reads_popped;
+  int internal_reads_sent;
+  int internal_reads_stopped;
   int pieces_taken;
   int purged_writes;
   int cells_reclaimed;
@@ -1432,6 +1440,9 @@ module kntb_egress_tb;
           if (ntb_ctl_tx_sop[slot] && tlp_class(ntb_ctl_tx_hdr[slot].tlp_type) == CLS_NP)
             last_np_beat = cycle;
           if (ntb_ctl_tx_sop[slot]) check_header(ntb_ctl_tx_hdr[slot]);
+          if (ntb_ctl_tx_sop[slot] && ntb_ctl_tx_hdr[slot].tlp_type == TLP_CPLD &&
+              ntb_ctl_tx_hdr[slot].requester_id[15:14] == 2'(PORT))
+            internal_reads_sent++;
           if (ntb_ctl_tx_sop[slot] && ctn_egr_fenced) begin
             fenced_starts++;
             if (cycle > fence_cycle + FENCE_STOP_CYCLES)
@@ -1587,9 +1598,13 @@ module kntb_egress_tb;
       if (egr_local_pop) begin
         if (internal_queue.size() == 0) fail("internal source popped while empty");
         else void'(internal_queue.pop_front());
+        if (local_egr_read) internal_reads_popped++;
       end
+      internal_reads_stopped += $countones(egr_regs_read_drop);
 
-      local_egr_valid <= internal_queue.size() > 0;
+      // every internal completion with data stands for a register read here
+      local_egr_valid <= internal_queue.size() > 0 && !internal_hold;
+      local_egr_read <= internal_queue.size() > 0 && internal_queue[0].hdr.tlp_type == TLP_CPLD;
       if (internal_queue.size() > 0) local_egr_tlp <= internal_queue[0];
 
       if (egr_msix_pop) begin
@@ -1777,13 +1792,19 @@ module kntb_egress_tb;
   task automatic fence_phase();
     int queued;
     #0.1;
+    // register-read completions are held back until the data side is full, so some are granted just before the
+    // fence and wait behind the queued pieces
+    internal_hold = 1'b1;
+    for (int n = 0; n < 4; n++) enqueue_internal(1'b0);
     for (int q = 1; q < NUM_PORTS; q++) begin
       for (int n = 0; n < 12; n++) begin
         enqueue(q, CLS_P, $urandom_range(1, 128), 1'b0);
         enqueue(q, CLS_NP, $urandom_range(1, 256), 1'b0);
       end
     end
-    repeat (40) @(posedge clk);
+    repeat (10) @(posedge clk);
+    internal_hold = 1'b0;
+    repeat (30) @(posedge clk);
     #0.1;
     queued = pieces_taken - pieces_sent;
     fence_cycle = cycle;
@@ -1794,6 +1815,13 @@ module kntb_egress_tb;
              fenced_starts);
     if (queued < 2) fail("the data side held no pieces at the fence");
     if (pieces_taken - pieces_sent < queued - 2) fail("queued pieces were sent after the fence");
+
+    // a register-read completion granted before the fence is sent or reported dropped, once
+    $display("register-read completions: %0d granted, %0d sent, %0d dropped at the stop", internal_reads_popped,
+             internal_reads_sent, internal_reads_stopped);
+    if (internal_reads_popped != internal_reads_sent + internal_reads_stopped)
+      fail("a granted register-read completion was neither sent nor reported dropped");
+    if (internal_reads_stopped == 0) fail("no register-read completion was waiting at the fence");
   endtask
 
   // The buffer walk as the model sees it. Queued tlps of the source and class
@@ -2671,6 +2699,11 @@ module kntb_egress_tb;
     ing_egr_posted_enq_seq = '0;
     local_egr_valid = 1'b0;
     local_egr_tlp = '0;
+    local_egr_read = 1'b0;
+    internal_hold = 1'b0;
+    internal_reads_popped = 0;
+    internal_reads_sent = 0;
+    internal_reads_stopped = 0;
     msix_egr_valid = 1'b0;
     msix_egr_tlp = '0;
     trk_egr_avail = '1;

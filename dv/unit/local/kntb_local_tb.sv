@@ -28,6 +28,7 @@ module kntb_local_tb;
   kntb_bar0_rsp_t regs_local_rsp;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
+  logic local_egr_read;
   logic egr_local_pop;
   logic ctn_local_fenced;
   logic [NUM_PORTS-1:0] ctn_local_purge;
@@ -63,6 +64,7 @@ module kntb_local_tb;
       .regs_local_rsp            (regs_local_rsp),
       .local_egr_valid           (local_egr_valid),
       .local_egr_tlp             (local_egr_tlp),
+      .local_egr_read            (local_egr_read),
       .egr_local_pop             (egr_local_pop),
       .ctn_local_fenced          (ctn_local_fenced),
       .ctn_local_purge           (ctn_local_purge),
@@ -97,6 +99,7 @@ module kntb_local_tb;
     kntb_tlp_hdr_t hdr;
     logic [63:0] data;
     int ready_cycle;
+    bit read;
   } answer_t;
 
   typedef struct {
@@ -338,6 +341,7 @@ module kntb_local_tb;
           answer.hdr = completion(item.desc, CPL_SC, 1'b1);
           answer.data = '0;
           answer.ready_cycle = -1;
+          answer.read = 1'b1;
           answers.push_back(answer);
         end
       end else begin
@@ -347,6 +351,7 @@ module kntb_local_tb;
             completion(item.desc, item.desc.local_kind == LOCAL_REJECT_CA ? CPL_CA : CPL_UR, 1'b0);
         answer.data = '0;
         answer.ready_cycle = cycle_count;
+        answer.read = 1'b0;
         answers.push_back(answer);
         rejects++;
       end
@@ -511,6 +516,7 @@ module kntb_local_tb;
         int marks;
         int builds;
         answer = answers.pop_front();
+        if (local_egr_read !== answer.read) error("register-read flag of the internal tlp is wrong");
 
         // a register-read completion built before a purge that found its stamp
         // unmet leaves as a completer abort without data; where the build cycle
@@ -645,7 +651,13 @@ module kntb_local_tb;
     for (int n = 0; n < 3; n++) begin
       idx = 32 + n;
       desc = random_desc();
-      if (desc.local_kind == LOCAL_BAR0 && desc.tlp_type != TLP_MWR) expected_read_drops++;
+      if (n == 0) begin
+        desc.local_kind = LOCAL_BAR0;
+        desc.tlp_type = TLP_MRD;
+        desc.length = 10'd1;
+        desc.last_be = '0;
+      end
+      // a request that never reached the register file counts as a bar0 drop only
       if (desc.local_kind == LOCAL_BAR0) expected_bar0_drops++;
       owner[idx] = OWN_QUEUED;
       item.idx = kntb_desc_idx_t'(idx);

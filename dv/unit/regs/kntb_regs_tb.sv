@@ -63,6 +63,7 @@ module kntb_regs_tb;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
   logic [NUM_PORTS-1:0] local_regs_read_drop;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop;
   logic [NUM_PORTS-1:0] msix_regs_write_drop;
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
   logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
@@ -125,6 +126,7 @@ module kntb_regs_tb;
     .trk_regs_allocated    (trk_regs_allocated),
     .trk_regs_quarantined  (trk_regs_quarantined),
     .local_regs_read_drop  (local_regs_read_drop),
+    .egr_regs_read_drop    (egr_regs_read_drop),
     .msix_regs_write_drop  (msix_regs_write_drop),
     .local_regs_bar0_drop  (local_regs_bar0_drop),
     .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),
@@ -1049,6 +1051,7 @@ module kntb_regs_tb;
         kntb_ing_drops_t drops;
         bit contained;
         drops.fenced = 2'($urandom_range(3, 0));
+        drops.bar0 = drops.fenced != 0 && $urandom_range(1, 0) == 0;
         drops.blocked = 1'($urandom);
         contained = $urandom_range(7, 0) == 0;
         ing_regs_drops[p] <= drops;
@@ -1058,6 +1061,7 @@ module kntb_regs_tb;
             m_fence_drops[p] + drops.fenced;
         m_block_drops[p] = m_block_drops[p] + drops.blocked > 32'hFFFF ? 32'hFFFF :
             m_block_drops[p] + drops.blocked;
+        m_bar0_drops[p] = m_bar0_drops[p] + drops.bar0 > 32'hFFFF ? 32'hFFFF : m_bar0_drops[p] + drops.bar0;
         ing_regs_err[p]  <= reports[0][p];
         cbuf_regs_err[p] <= reports[1][p];
         egr_regs_err[p]  <= reports[2][p];
@@ -1720,13 +1724,17 @@ module kntb_regs_tb;
           bit write_drop = $urandom_range(2, 0) == 0;
           bit bar0_drop = $urandom_range(2, 0) == 0;
           bit walk_drop = $urandom_range(2, 0) == 0;
+          bit ingress_drop = $urandom_range(2, 0) == 0;
+          bit [NUM_SLOTS-1:0] stop_drop = NUM_SLOTS'($urandom_range(3, 0));
           local_regs_read_drop[p] <= read_drop;
+          egr_regs_read_drop[p] <= stop_drop;
           msix_regs_write_drop[p] <= write_drop;
           local_regs_bar0_drop[p] <= bar0_drop;
           cbuf_regs_bar0_drop[p] <= walk_drop;
-          m_read_drops[p] += 32'(read_drop);
+          ing_regs_drops[p].bar0 <= ingress_drop;
+          m_read_drops[p] += 32'(read_drop) + 32'($countones(stop_drop));
           m_msix_drops[p] += 32'(write_drop);
-          m_bar0_drops[p] += 32'(bar0_drop) + 32'(walk_drop);
+          m_bar0_drops[p] += 32'(bar0_drop) + 32'(walk_drop) + 32'(ingress_drop);
         end
       end
       begin
@@ -1741,6 +1749,8 @@ module kntb_regs_tb;
     msix_regs_write_drop <= '0;
     local_regs_bar0_drop <= '0;
     cbuf_regs_bar0_drop <= '0;
+    ing_regs_drops <= '0;
+    egr_regs_read_drop <= '0;
     repeat (4) @(posedge clk);
     // the model cleared at the write, and the pulses that passed the input flop after it are counted
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1780,7 +1790,7 @@ module kntb_regs_tb;
     mgmt_write(20'h03004 + 20'(64 * 3), 32'h0, 4'hF);
     mgmt_write(20'h03008 + 20'(64 * 3), 32'h0, 4'hF);
 
-    // host accesses of a fenced port are dropped and counted; a local drop in the same cycle adds one more
+    // host accesses of a fenced port are dropped and counted; drops of the local unit, walk and ingress add three
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit [1:0] resp;
       bit [15:0] spad = doorbell_offset((p + 1) % NUM_PORTS, 0) + 16'h40;
@@ -1799,10 +1809,26 @@ module kntb_regs_tb;
           repeat ($urandom_range(4, 1)) @(posedge clk);
           local_regs_bar0_drop[p] <= 1'b1;
           cbuf_regs_bar0_drop[p] <= 1'b1;
-          m_bar0_drops[p] += 2;
+          ing_regs_drops[p].bar0 <= 1'b1;
+          m_bar0_drops[p] += 3;
           @(posedge clk);
           local_regs_bar0_drop[p] <= 1'b0;
           cbuf_regs_bar0_drop[p] <= 1'b0;
+          ing_regs_drops[p].bar0 <= 1'b0;
+        end
+      join
+      // a dropped write meets drops of the other three sources, which are held long enough to cover it
+      fork
+        host_dropped(p, 1'b1, 16'h9004, 1'b0, {32'h0, $urandom});
+        begin
+          local_regs_bar0_drop[p] <= 1'b1;
+          cbuf_regs_bar0_drop[p] <= 1'b1;
+          ing_regs_drops[p].bar0 <= 1'b1;
+          m_bar0_drops[p] += 3 * 16;
+          repeat (16) @(posedge clk);
+          local_regs_bar0_drop[p] <= 1'b0;
+          cbuf_regs_bar0_drop[p] <= 1'b0;
+          ing_regs_drops[p].bar0 <= 1'b0;
         end
       join
       repeat (4) @(posedge clk);
@@ -1892,6 +1918,7 @@ module kntb_regs_tb;
     trk_regs_allocated = '0;
     trk_regs_quarantined = '0;
     local_regs_read_drop = '0;
+    egr_regs_read_drop = '0;
     msix_regs_write_drop = '0;
     local_regs_bar0_drop = '0;
     cbuf_regs_bar0_drop = '0;

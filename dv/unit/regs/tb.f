@@ -8,6 +8,7 @@ rtl/kntb_regs_err.sv
 rtl/kntb_regs_engine.sv
 rtl/kntb_regs_cfg.sv
 rtl/kntb_regs_lookup.sv
+rtl/kntb_regs_drop_counter.sv
 rtl/kntb_regs_contain.sv
 rtl/kntb_regs_status.sv
 rtl/kntb_regs_doorbell.sv
