@@ -10,6 +10,7 @@ module kntb_order_checker
   input logic rst_n,
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] ing_order_enq_seq,
   input logic [NUM_PORTS-1:0] sched_order_retire,
+  input logic [NUM_PORTS-1:0] cbuf_order_purged,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_valid_next,
   input kntb_sched_pkg::kntb_head_select_e [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_select,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] head_order_stamp,
@@ -88,6 +89,13 @@ module kntb_order_checker
       assert property (@(posedge clk) disable iff (!rst_n)
           head_order_valid_next[source][cls] &&
           (ing_order_enq_seq[source] == retired_q[source]) |=> order_sched_met[source][cls]);
+
+      // a stamp whose writes have all retired is met, also after the counters wrapped past it
+      a_retired_stamp_met :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_order_valid_next[source][cls] && !sched_order_retire[source] && !cbuf_order_purged[source] &&
+          !in_window(stamp_next[source][cls], retired_q[source], ing_order_enq_seq[source]) |=>
+          order_sched_met[source][cls]);
     end
   end
 
@@ -104,6 +112,7 @@ bind kntb_order kntb_order_checker #(
   .rst_n                (rst_n),
   .ing_order_enq_seq    (ing_order_enq_seq),
   .sched_order_retire   (sched_order_retire),
+  .cbuf_order_purged    (cbuf_order_purged),
   .head_order_valid_next(head_order_valid_next),
   .head_order_select    (head_order_select),
   .head_order_stamp     (head_order_stamp),

@@ -8,11 +8,16 @@ module kntb_reseg_piece_checker
 ) (
   input logic clk,
   input logic rst_n,
+  input logic [2:0] ctl_reseg_max_read,
+  input logic prefetch_reseg_load,
+  input kntb_head_t prefetch_reseg_head,
   input logic sched_reseg_grant,
   input logic sched_reseg_advance,
   input logic sched_reseg_flush,
   input logic sched_reseg_tail_taken,
   input kntb_reseg_piece_t reseg_piece,
+  input logic [DATA_NEED_W-1:0] reseg_data_need,
+  input logic [COST_W-1:0] reseg_cost,
   input logic reseg_hold,
   input logic reseg_pop,
   input logic reseg_tail_free_valid,
@@ -94,6 +99,79 @@ module kntb_reseg_piece_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (CLASS != CLS_CPL) |-> !reseg_piece.join_free && !reseg_piece.desc_keep && !reseg_tail_held);
 
+  // sub-requests of a read, as the formal harness states them, while the max read request size is the one the
+  // read was loaded with
+  if (CLASS == CLS_NP) begin : g_read
+    logic active_q;
+    logic [2:0] max_read_q;
+    logic [PIECE_DW_W-1:0] cursor_q;
+    logic [PIECE_DW_W-1:0] start_q;
+    logic [PIECE_DW_W-1:0] end_q;
+    logic [PIECE_DW_W-1:0] size_dws;
+    logic [PIECE_DW_W-1:0] piece_end;
+    logic checked;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        active_q <= 1'b0;
+        max_read_q <= '0;
+        cursor_q <= '0;
+        start_q <= '0;
+        end_q <= '0;
+      end else if (prefetch_reseg_load) begin
+        active_q <= 1'b1;
+        max_read_q <= ctl_reseg_max_read;
+        cursor_q <= {1'b0, prefetch_reseg_head.desc.addr[PAGE_LOG2-1:2]};
+        start_q <= {1'b0, prefetch_reseg_head.desc.addr[PAGE_LOG2-1:2]};
+        end_q <= {1'b0, prefetch_reseg_head.desc.addr[PAGE_LOG2-1:2]}
+            + length_dws(prefetch_reseg_head.desc.length);
+      end else if (sched_reseg_flush || ctl_reseg_max_read != max_read_q
+                   || (sched_reseg_grant && reseg_piece.last)) begin
+        active_q <= 1'b0;
+      end else if (sched_reseg_advance) begin
+        cursor_q <= cursor_q + reseg_piece.dws;
+      end
+    end
+
+    assign size_dws = PIECE_DW_W'(max_read_bytes(max_read_q) >> 2);
+    assign piece_end = cursor_q + reseg_piece.dws;
+    assign checked = active_q && !reseg_hold && ctl_reseg_max_read == max_read_q;
+
+    a_read_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> {1'b0, reseg_piece.addr[PAGE_LOG2-1:2]} == cursor_q && piece_end <= end_q);
+
+    a_read_piece_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> reseg_piece.dws != '0 && reseg_piece.dws <= size_dws);
+
+    a_read_split_when_large :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> (end_q - start_q > size_dws) ? !(reseg_piece.chain_first && reseg_piece.last) :
+        (reseg_piece.chain_first && reseg_piece.last));
+
+    a_read_last_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> reseg_piece.last == (piece_end == end_q));
+
+    a_read_piece_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked && !reseg_piece.last |-> (piece_end & (size_dws - PIECE_DW_W'(1))) == '0);
+
+    a_read_chain_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> reseg_piece.chain_first == (cursor_q == start_q));
+
+    a_read_reserve :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> reseg_piece.chain_first ? reseg_piece.reserve_cells == '0 :
+        reseg_piece.reserve_cells == CELL_CNT_W'((reseg_piece.dws + PIECE_DW_W'(15)) >> 4));
+
+    a_read_header_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked |-> reseg_data_need == '0 && reseg_cost == HEADER_ONLY_COST);
+  end
+
 endmodule
 
 bind kntb_reseg_piece kntb_reseg_piece_checker #(
@@ -101,11 +179,16 @@ bind kntb_reseg_piece kntb_reseg_piece_checker #(
 ) u_reseg_piece_checker (
   .clk                   (clk),
   .rst_n                 (rst_n),
+  .ctl_reseg_max_read    (ctl_reseg_max_read),
+  .prefetch_reseg_load   (prefetch_reseg_load),
+  .prefetch_reseg_head   (prefetch_reseg_head),
   .sched_reseg_grant     (sched_reseg_grant),
   .sched_reseg_advance   (sched_reseg_advance),
   .sched_reseg_flush     (sched_reseg_flush),
   .sched_reseg_tail_taken(sched_reseg_tail_taken),
   .reseg_piece           (reseg_piece),
+  .reseg_data_need       (reseg_data_need),
+  .reseg_cost            (reseg_cost),
   .reseg_hold            (reseg_hold),
   .reseg_pop             (reseg_pop),
   .reseg_tail_free_valid (reseg_tail_free_valid),
