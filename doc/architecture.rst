@@ -498,7 +498,8 @@ the constants and types of the unit are in ``kntb_cellbuf_pkg``.
    * - Module
      - Function
    * - ``kntb_cellbuf_alloc``
-     - free lists of the four banks and the two pre-allocated pointers
+     - free lists of the four banks and the two pre-allocated pointers, ``ROWS`` cells per bank
+       (128, smaller only in the formal harness)
    * - ``kntb_cellbuf_cells``
      - banks, write queue, cell read queues and read arbiter
    * - ``kntb_cellbuf_request_queue``
@@ -512,7 +513,7 @@ the constants and types of the unit are in ``kntb_cellbuf_pkg``.
      - return pipeline of the descriptor store: decode, answers to pops, walked and freed
        descriptors and their cell lists
    * - ``kntb_cellbuf_desc_free``
-     - free list of descriptor indexes
+     - free list of ``DESCS`` descriptor indexes (256, smaller only in the formal harness)
    * - ``kntb_cellbuf_purge``
      - purge walk of a contained port
    * - ``kntb_cellbuf_credit``
@@ -1093,6 +1094,17 @@ asserts the properties below.
        free and owned at once.
    * - ``a_split_cells_reserved``
      - The cells of held descriptors never exceed the cells taken from the split-read pool.
+   * - ``a_offered_cell_not_held``
+     - A valid pre-allocated pointer never names a held cell.
+   * - ``a_bank_free_count_consistent``
+     - In every bank, free cells, held cells and the cells read in the last cycle add up to 128.
+   * - ``a_desc_take_counted``, ``a_desc_take_not_taken``
+     - A descriptor index is taken only while the free list counts one, and never one that is
+       already taken.
+   * - ``a_desc_freed_once``
+     - Every index given back is taken, and no two sources give back the same index in one cycle.
+   * - ``a_desc_conservation``
+     - Free descriptors, taken descriptors and those given back in the last cycle add up to 256.
 
 The testbench ``kntb_cellbuf_tb`` drives the buffer with a host and ingress model and four
 client models that follow the link rules: slots, credits, pops on the hint and sometimes on an
@@ -1138,6 +1150,11 @@ model removes the queue at the pulse, after the two answers that pops granted be
 receive, so any descriptor answered later fails the case. With the walk popping the live
 queues instead of detached lists, client 1 received 24 descriptors of the walked queue after
 the pulse on seed 1, popping on the hint alone.
+
+The free list properties are the ones proved in ``formal/cellbuf_cells.sby`` and
+``formal/cellbuf_descs.sby`` (see the proofs of the egress for the table). The descriptor
+properties read the take and the pushes of ``kntb_cellbuf_desc_free`` through the checker
+outputs of ``kntb_cellbuf_queues``.
 
 The conservation properties keep a shadow state for every cell and the cell list of every
 descriptor. Each cell moves between free, written, owned, held, released and read on the events
@@ -1835,6 +1852,8 @@ nothing granted at all.
    order_window   SEQ_W 3, one pair, one read head                about 10 s
    sched_service  weights 1, heads of 256 or 512 bytes            about 75 s
    sched_split    one read piece register, every size, any read   about 5 min
+   cellbuf_cells  cell free lists, four banks of two cells        about 2 min
+   cellbuf_descs  descriptor free list of four, five free sources about 90 s
    ============== =============================================== ========================
 
 order_window proves that no read or completion is granted while an earlier posted write of its pair
@@ -1845,6 +1864,31 @@ writes outstanding, as the descriptor count does in the design.
 sched_service runs with infinite credits, no caps and free valid, met, tracker and cost inputs. It
 proves that a head eligible for 24 consecutive cycles has been granted, that only eligible heads are
 granted, and that a grant is made in every cycle with an eligible head.
+
+cellbuf_cells and cellbuf_descs run ``kntb_cellbuf_alloc`` with ``ROWS`` 2 and
+``kntb_cellbuf_desc_free`` with ``DESCS`` 4 in ``cellbuf_free_harness``, each proof with one of the two.
+The harness writes cells only on offered pointers and frees any cell it holds, each once, through
+the read frees of any bank and the drop free in any combination per cycle, and it takes a
+descriptor in any cycle in which one is counted and gives back any taken ones, up to one per free
+source and cycle. The proofs show that an offered pointer never names a held cell, that the two
+offered pointers differ, that in every bank the free count, the held cells and the read frees on
+their way add up to the bank, that a taken index is never one already taken, and that the free
+count, the taken indexes and the pushes on their way add up to four. A cover task of each proof
+reaches every cell held at once and a freed cell written again (steps 9 and 10), and every index
+taken at once, four indexes given back in one cycle and a freed index taken again (step 11). The
+descriptor links, pops, keep reads and the purge walk of ``kntb_cellbuf_queues`` are not
+parameterized and are not in the proofs. They are checked in simulation by ``a_cell_owned_once``,
+``a_cell_conservation``, ``a_link_names_held`` and ``a_walked_queue_answered_empty``.
+
+Every property of these proofs is also a concurrent assertion of a bound checker, as follows.
+order_window maps to ``a_met_outside_window``, ``a_wrap_never_hangs`` and ``a_retired_stamp_met``
+of ``kntb_order_checker``. sched_service maps to ``a_grant_eligible``, ``a_bounded_service`` (with
+``SERVICE_BOUND`` for the full configuration), ``a_grant_onehot`` and ``a_work_conserving`` of
+``kntb_sched_checker``. sched_split maps to the ``a_read_*`` assertions of
+``kntb_reseg_piece_checker``, which follow each read from its load while the Max Read Request Size
+stays the one it was loaded with. The tracker properties of ``kntb_tracker_props`` are those of
+``kntb_tracker_checker``, and the cell buffer properties are those listed with
+``kntb_cellbuf_checker``.
 
 sched_split drives the read piece register with any read inside one 4 KB page, any byte enables,
 any Max Read Request Size held while the read is in the register, and any pattern of grants and

@@ -192,6 +192,10 @@ module kntb_cellbuf
   logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells;
   // verilator lint_off UNUSEDSIGNAL
   logic [DESC_CNT_W-1:0] desc_free_count;
+  logic desc_take;
+  kntb_desc_idx_t desc_take_idx;
+  logic [FREE_SOURCES-1:0] desc_push;
+  kntb_desc_idx_t [FREE_SOURCES-1:0] desc_push_idx;
   // verilator lint_on UNUSEDSIGNAL
   logic desc_corrected;
   logic desc_uncorrectable;
@@ -254,6 +258,10 @@ module kntb_cellbuf
       .purge_busy            (purge_busy),
       .synth_held            (synth_held),
       .desc_free_count       (desc_free_count),
+      .desc_take             (desc_take),
+      .desc_take_idx         (desc_take_idx),
+      .desc_push             (desc_push),
+      .desc_push_idx         (desc_push_idx),
       .desc_corrected        (desc_corrected),
       .desc_uncorrectable    (desc_uncorrectable)
   );

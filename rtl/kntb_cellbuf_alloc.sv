@@ -1,6 +1,9 @@
 module kntb_cellbuf_alloc
   import kntb_pkg::*;
-(
+#(
+    // smaller only in the formal harness
+    parameter int unsigned ROWS = BANK_CELLS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,16 +24,18 @@ module kntb_cellbuf_alloc
     output logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count
 );
 
-  localparam int unsigned BANK_CNT_W = ROW_W + 1;
+  localparam int unsigned POINTER_W = $clog2(ROWS);
+  localparam int unsigned BANK_CNT_W = POINTER_W + 1;
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
+  typedef logic [POINTER_W-1:0] pointer_t;
 
-  row_t free_row_q[NUM_BANKS][BANK_CELLS];
-  row_t head_q[NUM_BANKS];
-  row_t tail_q[NUM_BANKS];
+  row_t free_row_q[NUM_BANKS][ROWS];
+  pointer_t head_q[NUM_BANKS];
+  pointer_t tail_q[NUM_BANKS];
   logic [BANK_CNT_W-1:0] count_q[NUM_BANKS];
-  row_t init_row_q;
+  pointer_t init_row_q;
   logic init_done_q;
 
   kntb_cell_ptr_t [NUM_SLOTS-1:0] ptr_q;
@@ -44,7 +49,7 @@ module kntb_cellbuf_alloc
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_head_row[bank]   = free_row_q[bank][head_q[bank]];
-      bank_second_row[bank] = free_row_q[bank][head_q[bank]+ROW_W'(1)];
+      bank_second_row[bank] = free_row_q[bank][head_q[bank]+POINTER_W'(1)];
     end
   end
 
@@ -247,7 +252,7 @@ module kntb_cellbuf_alloc
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (!init_done_q) begin
-        count_next[bank] = (init_row_q == ROW_W'(BANK_CELLS - 1)) ? BANK_CNT_W'(BANK_CELLS)
+        count_next[bank] = (init_row_q == POINTER_W'(ROWS - 1)) ? BANK_CNT_W'(ROWS)
             : count_q[bank];
       end else begin
         count_next[bank] = count_q[bank] + BANK_CNT_W'(push_count[bank])
@@ -278,14 +283,14 @@ module kntb_cellbuf_alloc
         end
       end
       if (!init_done_q) begin
-        init_row_q <= init_row_q + ROW_W'(1);
-        if (init_row_q == ROW_W'(BANK_CELLS - 1)) begin
+        init_row_q <= init_row_q + POINTER_W'(1);
+        if (init_row_q == POINTER_W'(ROWS - 1)) begin
           init_done_q <= 1'b1;
         end
       end else begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          head_q[bank] <= head_q[bank] + ROW_W'(pop_count[bank]);
-          tail_q[bank] <= tail_q[bank] + ROW_W'(push_count[bank]);
+          head_q[bank] <= head_q[bank] + POINTER_W'(pop_count[bank]);
+          tail_q[bank] <= tail_q[bank] + POINTER_W'(push_count[bank]);
         end
       end
     end
@@ -294,13 +299,13 @@ module kntb_cellbuf_alloc
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (!init_done_q) begin
-        free_row_q[bank][init_row_q] <= init_row_q;
+        free_row_q[bank][init_row_q] <= row_t'(init_row_q);
       end else begin
         if (read_free_valid_q[bank]) begin
           free_row_q[bank][tail_q[bank]] <= read_free_row_q[bank];
         end
         if (drop_hit[bank]) begin
-          free_row_q[bank][tail_q[bank]+ROW_W'(read_free_valid_q[bank])] <= drop_free_ptr[ROW_W-1:0];
+          free_row_q[bank][tail_q[bank]+POINTER_W'(read_free_valid_q[bank])] <= drop_free_ptr[ROW_W-1:0];
         end
       end
     end

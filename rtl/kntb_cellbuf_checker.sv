@@ -72,7 +72,11 @@ module kntb_cellbuf_checker
     input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
     input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
     input logic [TLP_CELL_CNT_W-1:0] list_num_cells,
-    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx
+    input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
+    input logic desc_take,
+    input kntb_desc_idx_t desc_take_idx,
+    input logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0] desc_push,
+    input kntb_desc_idx_t [kntb_cellbuf_pkg::FREE_SOURCES-1:0] desc_push_idx
 );
 
   localparam logic signed [11:0] HEADER_LIMIT = 12'(HDR_QUEUE_DEPTH);
@@ -203,6 +207,97 @@ module kntb_cellbuf_checker
   a_pointers_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       &cbuf_ing_cell_alloc_valid |-> cbuf_ing_cell_alloc_ptr[0] != cbuf_ing_cell_alloc_ptr[1]);
+
+  // free lists, per bank, as the formal harness states them
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_offer
+    a_offered_cell_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cbuf_ing_cell_alloc_valid[slot] |-> !cell_held_q[cbuf_ing_cell_alloc_ptr[slot]]);
+  end
+
+  logic [NUM_BANKS-1:0][CELL_CNT_W:0] bank_held;
+  logic [NUM_BANKS-1:0][CELL_CNT_W:0] bank_reads_pending;
+
+  always_comb begin
+    bank_held = '0;
+    bank_reads_pending = '0;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      bank_held[cell_index/BANK_CELLS] += (CELL_CNT_W + 1)'(cell_held_q[cell_index]);
+    end
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      bank_reads_pending[read_grant_bank_q[client]] += (CELL_CNT_W + 1)'(read_grant_q[client] &&
+          !read_keep_q[client]);
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+    a_bank_free_count_consistent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cells_ready |-> bank_held[bank] + (CELL_CNT_W + 1)'(bank_free_count[bank]) + bank_reads_pending[bank]
+            == (CELL_CNT_W + 1)'(BANK_CELLS));
+  end
+
+  // descriptor free list: a take only while one is counted, never of a taken index, every index pushed back
+  // once, and none lost
+  localparam int unsigned PUSH_W = $clog2(kntb_cellbuf_pkg::FREE_SOURCES + 1);
+
+  logic [NUM_DESCS-1:0] desc_taken_q;
+  logic [PUSH_W-1:0] desc_pushing_q;
+  logic [DESC_CNT_W-1:0] desc_taken_count;
+  logic desc_push_of_free;
+  logic desc_push_of_free_q;
+
+  always_comb begin
+    desc_taken_count = '0;
+    for (int index = 0; index < NUM_DESCS; index++) begin
+      desc_taken_count += DESC_CNT_W'(desc_taken_q[index]);
+    end
+    desc_push_of_free = 1'b0;
+    for (int source = 0; source < kntb_cellbuf_pkg::FREE_SOURCES; source++) begin
+      if (desc_push[source]) begin
+        desc_push_of_free |= !desc_taken_q[desc_push_idx[source]];
+        for (int other = 0; other < source; other++) begin
+          desc_push_of_free |= desc_push[other] && desc_push_idx[other] == desc_push_idx[source];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_taken_q <= '0;
+      desc_pushing_q <= '0;
+      desc_push_of_free_q <= 1'b0;
+    end else begin
+      logic [PUSH_W-1:0] pushes;
+      pushes = '0;
+      for (int source = 0; source < kntb_cellbuf_pkg::FREE_SOURCES; source++) begin
+        if (desc_push[source]) begin
+          desc_taken_q[desc_push_idx[source]] <= 1'b0;
+          pushes = pushes + PUSH_W'(1);
+        end
+      end
+      if (desc_take) begin
+        desc_taken_q[desc_take_idx] <= 1'b1;
+      end
+      desc_pushing_q <= pushes;
+      desc_push_of_free_q <= desc_push_of_free;
+    end
+  end
+
+  a_desc_take_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_take |-> desc_free_count != '0);
+
+  a_desc_take_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_take |-> !desc_taken_q[desc_take_idx]);
+
+  a_desc_freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_push_of_free_q);
+
+  a_desc_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      descs_ready |-> desc_taken_count + desc_free_count + DESC_CNT_W'(desc_pushing_q)
+          == DESC_CNT_W'(NUM_DESCS));
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_slot
     a_arrival_within_tlp_size :

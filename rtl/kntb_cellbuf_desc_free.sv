@@ -1,7 +1,10 @@
 module kntb_cellbuf_desc_free
   import kntb_pkg::*;
   import kntb_cellbuf_pkg::*;
-(
+#(
+    // smaller only in the formal harness
+    parameter int unsigned DESCS = NUM_DESCS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -19,15 +22,18 @@ module kntb_cellbuf_desc_free
 );
 
   localparam int unsigned PUSH_CNT_W = $clog2(FREE_SOURCES + 1);
+  localparam int unsigned POINTER_W = $clog2(DESCS);
 
-  kntb_desc_idx_t entry_q[NUM_DESCS];
-  kntb_desc_idx_t head_q;
-  kntb_desc_idx_t tail_q;
+  typedef logic [POINTER_W-1:0] pointer_t;
+
+  kntb_desc_idx_t entry_q[DESCS];
+  pointer_t head_q;
+  pointer_t tail_q;
   logic [DESC_CNT_W-1:0] count_q;
   logic init_done_q;
-  kntb_desc_idx_t init_idx_q;
+  pointer_t init_idx_q;
 
-  kntb_desc_idx_t push_index[FREE_SOURCES];
+  pointer_t push_index[FREE_SOURCES];
   logic [PUSH_CNT_W-1:0] push_count;
 
   // pushes are registered first, so the entry writes start at flops
@@ -54,7 +60,7 @@ module kntb_cellbuf_desc_free
     logic [PUSH_CNT_W-1:0] offset;
     offset = '0;
     for (int source = 0; source < FREE_SOURCES; source++) begin
-      push_index[source] = tail_q + DESC_W'(offset);
+      push_index[source] = tail_q + POINTER_W'(offset);
       offset = offset + PUSH_CNT_W'(push_valid_q[source]);
     end
     push_count = offset;
@@ -69,21 +75,21 @@ module kntb_cellbuf_desc_free
       init_done_q <= 1'b0;
       init_idx_q <= '0;
     end else if (!init_done_q) begin
-      init_idx_q <= init_idx_q + DESC_W'(1);
-      if (init_idx_q == DESC_W'(NUM_DESCS - 1)) begin
+      init_idx_q <= init_idx_q + POINTER_W'(1);
+      if (init_idx_q == POINTER_W'(DESCS - 1)) begin
         init_done_q <= 1'b1;
-        count_q <= DESC_CNT_W'(NUM_DESCS);
+        count_q <= DESC_CNT_W'(DESCS);
       end
     end else begin
-      head_q  <= head_q + DESC_W'(take);
-      tail_q  <= tail_q + DESC_W'(push_count);
+      head_q  <= head_q + POINTER_W'(take);
+      tail_q  <= tail_q + POINTER_W'(push_count);
       count_q <= count_q + DESC_CNT_W'(push_count) - DESC_CNT_W'(take);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!init_done_q) begin
-      entry_q[init_idx_q] <= init_idx_q;
+      entry_q[init_idx_q] <= kntb_desc_idx_t'(init_idx_q);
     end else begin
       for (int source = 0; source < FREE_SOURCES; source++) begin
         if (push_valid_q[source]) begin

@@ -77,6 +77,10 @@ module kntb_cellbuf_queues
     output logic [$clog2(SYNTH_DESCS+1)-1:0] synth_held,
 
     output logic [DESC_CNT_W-1:0] desc_free_count,
+    output logic desc_take,
+    output kntb_desc_idx_t desc_take_idx,
+    output logic [FREE_SOURCES-1:0] desc_push,
+    output kntb_desc_idx_t [FREE_SOURCES-1:0] desc_push_idx,
     output logic desc_corrected,
     output logic desc_uncorrectable
 );
@@ -745,6 +749,10 @@ module kntb_cellbuf_queues
   // taken, without looking at the cells of either
   assign list_path_free = list_free && !p1_walk && !p1_side && !p1_cells_read;
   assign desc_free_count = free_count;
+  assign desc_take = take;
+  assign desc_take_idx = take_idx;
+  assign desc_push = free_push;
+  assign desc_push_idx = free_push_idx;
 
   logic unused_store_pad;
   assign unused_store_pad = ^store_rd_data[DESC_RAM_W-1:DESC_CODE_W];
