@@ -100,6 +100,7 @@ class kntb_model_sub;
   longint issue_cycle;
   int unsigned host_remaining;
   bit host_done;
+  longint done_cycle;
 
   function new(int unsigned offset, int unsigned bytes);
     this.offset = offset;
@@ -110,6 +111,7 @@ class kntb_model_sub;
     issue_cycle = 0;
     host_remaining = bytes;
     host_done = 1'b0;
+    done_cycle = 0;
   endfunction
 endclass
 

@@ -1019,6 +1019,7 @@ class kntb_ref_model;
     sub.host_remaining -= bytes;
     if (sub.host_remaining == 0) begin
       sub.host_done = 1'b1;
+      sub.done_cycle = now;
       tags[item.source].delete(tag);
     end
     item.chosen = new(ACTION_COMPLETION, read.source, ERR_NONE);
@@ -1456,9 +1457,11 @@ class kntb_ref_model;
       text = {text, " an error completion carries data"};
     end
     timeout_due = 1'b0;
+    // a sub-request whose last bytes arrived after its timeout was due may have timed out before they came
     foreach (read.subs[index]) begin
-      if (read.subs[index].issued && !read.subs[index].host_done &&
-          now - read.subs[index].issue_cycle >= timeout_floor_cycles) begin
+      if (read.subs[index].issued && now - read.subs[index].issue_cycle >= timeout_floor_cycles &&
+          (!read.subs[index].host_done ||
+           read.subs[index].done_cycle - read.subs[index].issue_cycle >= timeout_floor_cycles)) begin
         timeout_due = 1'b1;
       end
     end

@@ -12,6 +12,6 @@ function automatic kntb_test create_cover_test(string name);
       contain_phases_test = new(name.substr(name.len() - 1, name.len() - 1).atoi());
       return contain_phases_test;
     end
-    default: return null;
+    default: return create_limit_test(name);
   endcase
 endfunction

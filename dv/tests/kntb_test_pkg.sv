@@ -26,6 +26,7 @@ package kntb_test_pkg;
   `include "kntb_test_regs_list.svh"
   `include "kntb_test_split_list.svh"
   `include "kntb_test_path_list.svh"
+  `include "kntb_test_limit_list.svh"
 
   function automatic kntb_test create_test(string name);
     kntb_test_smoke smoke_test;

@@ -78,7 +78,7 @@ class kntb_test_tail_store_base extends kntb_test;
 
   // the completion of job from its next byte up to end (an address on the completer's boundary, or the end
   // of the read)
-  function void send_piece(kntb_tail_job job, longint unsigned end_addr);
+  function kntb_tlp send_piece(kntb_tail_job job, longint unsigned end_addr);
     kntb_tlp tlp;
     longint unsigned piece_start;
     longint unsigned piece_end;
@@ -105,6 +105,7 @@ class kntb_test_tail_store_base extends kntb_test;
     env.controller[COMPLETER].send(tlp);
     job.remaining -= int'(end_addr - job.current);
     job.current = end_addr;
+    return tlp;
   endfunction
 
   // next completer boundary after the job's next byte, and the one after that
@@ -114,7 +115,7 @@ class kntb_test_tail_store_base extends kntb_test;
 
   // one piece of one to three completer blocks
   function void send_random_piece(kntb_tail_job job);
-    send_piece(job, next_boundary(job, $urandom_range(3, 1)));
+    void'(send_piece(job, next_boundary(job, $urandom_range(3, 1))));
   endfunction
 
   // tails the bridge holds for the requester: jobs whose data so far ends off its boundary
@@ -205,7 +206,7 @@ class kntb_test_tail_store extends kntb_test_tail_store_base;
       // the first completion of every held read, with pieces of other tags between them
       foreach (held[i]) begin
         pace();
-        send_piece(held[i], next_boundary(held[i]));
+        void'(send_piece(held[i], next_boundary(held[i])));
         if (i % 2 == 1 && others.size() > 0) begin
           pick = $urandom_range(others.size() - 1);
           if (!others[pick].finished()) begin
@@ -285,7 +286,7 @@ class kntb_test_tail_store_contain extends kntb_test_tail_store_base;
     collect_reads(1, jobs);
 
     // the first 64 bytes become a tail the bridge holds
-    send_piece(jobs[0], next_boundary(jobs[0]));
+    void'(send_piece(jobs[0], next_boundary(jobs[0])));
     wait_cycles(SETTLE_CYCLES);
     if (entry.completions != 0) begin
       kntb_error($sformatf("%0d completions delivered for a read whose only data ends off the boundary",
@@ -295,7 +296,7 @@ class kntb_test_tail_store_contain extends kntb_test_tail_store_base;
     // a write toward the requester, then the next completion of the read behind it
     random_bytes(64, data);
     void'(env.host[COMPLETER].write(BAR_2, env.bar2_offset(REQUESTER, 'h100), data));
-    send_piece(jobs[0], next_boundary(jobs[0]));
+    void'(send_piece(jobs[0], next_boundary(jobs[0])));
     while (env.controller[COMPLETER].pending_count() != 0) begin
       wait_cycles(1);
     end

@@ -1,0 +1,22 @@
+`include "kntb_test_tail_room.svh"
+
+function automatic kntb_test create_limit_test(string name);
+  kntb_test_tail_room_hold tail_room_hold_test;
+  kntb_test_tail_cap_three tail_cap_three_test;
+  kntb_test_read_throughput_64b_rcb read_throughput_64b_rcb_test;
+  case (name)
+    "tail_room_hold": begin
+      tail_room_hold_test = new();
+      return tail_room_hold_test;
+    end
+    "tail_cap_three": begin
+      tail_cap_three_test = new();
+      return tail_cap_three_test;
+    end
+    "read_throughput_64b_rcb": begin
+      read_throughput_64b_rcb_test = new();
+      return read_throughput_64b_rcb_test;
+    end
+    default: return null;
+  endcase
+endfunction
