@@ -1,9 +1,12 @@
 `include "kntb_test_tail_room.svh"
+`include "kntb_test_contain_mark_limits.svh"
 
 function automatic kntb_test create_limit_test(string name);
   kntb_test_tail_room_hold tail_room_hold_test;
   kntb_test_tail_cap_three tail_cap_three_test;
   kntb_test_read_throughput_64b_rcb read_throughput_64b_rcb_test;
+  kntb_test_contain_mark_split contain_mark_split_test;
+  kntb_test_contain_mark_wrap contain_mark_wrap_test;
   case (name)
     "tail_room_hold": begin
       tail_room_hold_test = new();
@@ -16,6 +19,14 @@ function automatic kntb_test create_limit_test(string name);
     "read_throughput_64b_rcb": begin
       read_throughput_64b_rcb_test = new();
       return read_throughput_64b_rcb_test;
+    end
+    "contain_mark_split": begin
+      contain_mark_split_test = new();
+      return contain_mark_split_test;
+    end
+    "contain_mark_wrap": begin
+      contain_mark_wrap_test = new();
+      return contain_mark_wrap_test;
     end
     default: return null;
   endcase
