@@ -1,5 +1,6 @@
 `include "kntb_test_tail_room.svh"
 `include "kntb_test_contain_mark_limits.svh"
+`include "kntb_test_walk.svh"
 
 function automatic kntb_test create_limit_test(string name);
   kntb_test_tail_room_hold tail_room_hold_test;
@@ -7,6 +8,8 @@ function automatic kntb_test create_limit_test(string name);
   kntb_test_read_throughput_64b_rcb read_throughput_64b_rcb_test;
   kntb_test_contain_mark_split contain_mark_split_test;
   kntb_test_contain_mark_wrap contain_mark_wrap_test;
+  kntb_test_purge_walk_full purge_walk_full_test;
+  kntb_test_tracker_walk_full tracker_walk_full_test;
   case (name)
     "tail_room_hold": begin
       tail_room_hold_test = new();
@@ -27,6 +30,14 @@ function automatic kntb_test create_limit_test(string name);
     "contain_mark_wrap": begin
       contain_mark_wrap_test = new();
       return contain_mark_wrap_test;
+    end
+    "purge_walk_full": begin
+      purge_walk_full_test = new();
+      return purge_walk_full_test;
+    end
+    "tracker_walk_full": begin
+      tracker_walk_full_test = new();
+      return tracker_walk_full_test;
     end
     default: return null;
   endcase
