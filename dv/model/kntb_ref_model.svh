@@ -12,10 +12,6 @@ class kntb_ref_model;
   // read's error completion. The specification sets no bound, because the completer's credits can hold it, so
   // this one is a limit of the testbench.
   localparam longint LATE_SUB_CYCLES = 256;
-  // completion tails of one completer toward one requester that the bridge holds at most, and the number by
-  // which the model's count, taken from arrivals, may run ahead of the tails really held
-  localparam int unsigned TAIL_SLOTS = 8;
-  localparam int unsigned TAIL_SLACK = 2;
   // one pass over the tracker, by which an error completion may follow the start of a quarantine
   localparam longint QUARANTINE_SLACK = 256;
   // cycles from port_event to the earliest build of a completer abort for a request toward the port that
@@ -957,6 +953,7 @@ class kntb_ref_model;
 
   // a completion from the destination of a sub-request: its bytes join the data of the original read
   function void receive_completion(kntb_model_item item);
+    kntb_model_outcome malformed;
     kntb_model_sub sub;
     kntb_model_item read;
     kntb_tlp_hdr_t hdr;
@@ -1005,7 +1002,31 @@ class kntb_ref_model;
       return;
     end
 
+    // every completion but the last of a sub-request ends on the completer's own boundary; one that does not is
+    // dropped as malformed and ends the read as a CA in its place would
     bytes = completion_bytes(hdr);
+    if (bytes < sub.host_remaining && (int'(hdr.lower_addr) + bytes) % (cfg[item.source].rcb_128 ? 128 : 64) != 0)
+    begin
+      sub.host_done = 1'b1;
+      sub.done_cycle = now;
+      tags[item.source].delete(tag);
+      read.error_statuses[CPL_CA] = 1'b1;
+      if (!read.error_seen || start < read.error_offset) begin
+        read.error_offset = start;
+        read.error_serial = item.serial;
+        read.error_attr = hdr.attr;
+        read.error_completer = hdr.completer_id;
+      end
+      read.error_seen = 1'b1;
+      malformed = new(ACTION_DROP, -1, ERR_MALFORMED);
+      item.candidates.push_back(malformed);
+      item.chosen = item.candidates[0];
+      item.retired = 1'b1;
+      count_error(item.source, item);
+      dropped_count++;
+      return;
+    end
+
     skip = hdr.lower_addr[1:0];
     for (int unsigned index = 0; index < bytes && start + index < read.data.size(); index++) begin
       read.data[start+index] = item.tlp.payload[skip+index];
@@ -1352,31 +1373,6 @@ class kntb_ref_model;
     return read.tlp.first_byte_addr() + read.bytes_answered;
   endfunction
 
-  // other reads of the same requester toward the same completer whose returned data ends off the requester's
-  // boundary ahead of what has been sent: a full tail store sends a completion whole, off the boundary
-  function int unsigned held_tails(kntb_model_item read, int unsigned rcb);
-    kntb_model_item other;
-    int unsigned count;
-    int unsigned reached;
-    count = 0;
-    for (int index = 0; index < requests[read.source].size(); index++) begin
-      other = requests[read.source][index];
-      if (other == read || !other.issued || other.dest != read.dest || other.answered ||
-          other.data_valid.size() != other.bytes_requested) begin
-        continue;
-      end
-      reached = other.bytes_answered;
-      while (reached < other.bytes_requested && other.data_valid[reached]) begin
-        reached++;
-      end
-      if (reached > other.bytes_answered && reached < other.bytes_requested &&
-          (other.tlp.first_byte_addr() + reached) % rcb != 0) begin
-        count++;
-      end
-    end
-    return count;
-  endfunction
-
   // what is wrong with t as the next completion of a forwarded read, empty when nothing is
   function string forwarded_problem(kntb_model_item read, kntb_tlp t, output int unsigned last_serial);
     string text;
@@ -1413,7 +1409,7 @@ class kntb_ref_model;
       text = {text, $sformatf(" %0d dws carry %0d bytes", dws_of(t.hdr), t.hdr.byte_count)};
     end
     rcb = cfg[read.source].rcb_128 ? 128 : 64;
-    if (bytes < remaining && (address + bytes) % rcb != 0 && held_tails(read, rcb) + TAIL_SLACK < TAIL_SLOTS) begin
+    if (bytes < remaining && (address + bytes) % rcb != 0) begin
       text = {text, $sformatf(" a piece that is not the last ends at %h, off the %0d-byte boundary", address + bytes, rcb)};
     end
     if (address % 4096 + bytes > 4096) begin

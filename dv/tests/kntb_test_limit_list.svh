@@ -10,6 +10,7 @@ function automatic kntb_test create_limit_test(string name);
   kntb_test_contain_mark_wrap contain_mark_wrap_test;
   kntb_test_purge_walk_full purge_walk_full_test;
   kntb_test_tracker_walk_full tracker_walk_full_test;
+  kntb_test_completion_off_boundary completion_off_boundary_test;
   case (name)
     "tail_room_hold": begin
       tail_room_hold_test = new();
@@ -38,6 +39,10 @@ function automatic kntb_test create_limit_test(string name);
     "tracker_walk_full": begin
       tracker_walk_full_test = new();
       return tracker_walk_full_test;
+    end
+    "completion_off_boundary": begin
+      completion_off_boundary_test = new();
+      return completion_off_boundary_test;
     end
     default: return null;
   endcase

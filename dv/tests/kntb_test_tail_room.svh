@@ -6,6 +6,7 @@ class kntb_test_tail_room_base extends kntb_test_tail_store_base;
   localparam int unsigned WATCH_STEP = 100;
   localparam longint unsigned BACKGROUND_REGION = 'h40000;
   localparam int unsigned BACKGROUND_READS = 16;
+  localparam int unsigned QUIET_CYCLES = 1000;
 
   kntb_read background[$];
   bit background_running;
@@ -130,6 +131,22 @@ class kntb_test_tail_room_base extends kntb_test_tail_store_base;
     end
   endtask
 
+  // reads that reach the completer until count have come or none has come for QUIET_CYCLES, because a bridge
+  // may hold back reads that can leave a tail
+  task automatic gather_reads(int unsigned count, ref kntb_tail_job jobs[$]);
+    longint last;
+    last = env.cycle;
+    while (jobs.size() < count && env.cycle - last < QUIET_CYCLES) begin
+      while (env.host[COMPLETER].ignored_reads.size() > 0) begin
+        kntb_tail_job job;
+        job = new(env.host[COMPLETER].ignored_reads.pop_front());
+        jobs.push_back(job);
+        last = env.cycle;
+      end
+      wait_cycles(1);
+    end
+  endtask
+
   static function int unsigned started(kntb_tlp tlps[$]);
     int unsigned count;
     count = 0;
@@ -199,6 +216,7 @@ class kntb_test_tail_room_hold extends kntb_test_tail_room_base;
     longint unsigned addr;
     longint first_sent;
     int destination;
+    int unsigned held;
     bit moving;
 
     env.program_default();
@@ -215,7 +233,8 @@ class kntb_test_tail_room_hold extends kntb_test_tail_room_base;
       fill_read(offset, READ_BYTES, entry);
       entries.push_back(entry);
     end
-    collect_reads(HELD_READS, jobs);
+    gather_reads(HELD_READS, jobs);
+    $display("tail room: %0d of %0d reads reached the completer while it held every answer", jobs.size(), HELD_READS);
 
     // first answers
     moving = 1'b1;
@@ -226,13 +245,14 @@ class kntb_test_tail_room_hold extends kntb_test_tail_room_base;
       firsts.push_back(send_piece(jobs[i], jobs[i].current + FIRST_BYTES));
     end
     first_sent = env.cycle;
-    while (moving && started(firsts) < HELD_READS && env.cycle - first_sent < STOP_LIMIT) begin
+    while (moving && started(firsts) < jobs.size() && env.cycle - first_sent < STOP_LIMIT) begin
       wait_cycles(1);
     end
     $display("tail room: %0d of %0d first answers of 448 bytes taken by the bridge, %0d tails held", started(firsts),
-             HELD_READS, held_tails(jobs));
-    if (started(firsts) < HELD_READS) begin
-      kntb_error($sformatf("the completer could send only %0d of its %0d first answers", started(firsts), HELD_READS));
+             jobs.size(), held_tails(jobs));
+    if (started(firsts) < jobs.size()) begin
+      kntb_error($sformatf("the completer could send only %0d of its %0d first answers", started(firsts),
+                           jobs.size()));
     end
     foreach (entries[i]) begin
       if (entries[i].data.size() != FIRST_BYTES - FIRST_BYTES % REQUESTER_RCB && entries[i].data.size() != 0) begin
@@ -241,12 +261,21 @@ class kntb_test_tail_room_hold extends kntb_test_tail_room_base;
       end
     end
 
-    // the rests
+    // the rests, then the reads held back in the bridge, each answered in the same two completions
     foreach (jobs[i]) begin
       rests.push_back(send_piece(jobs[i], jobs[i].byte_end()));
     end
+    held = jobs.size();
+    while (jobs.size() < HELD_READS && env.cycle - first_sent < 2 * SHORT_TIMEOUT) begin
+      gather_reads(held + 1, jobs);
+      for (int i = held; i < jobs.size(); i++) begin
+        firsts.push_back(send_piece(jobs[i], jobs[i].current + FIRST_BYTES));
+        rests.push_back(send_piece(jobs[i], jobs[i].byte_end()));
+      end
+      held = jobs.size();
+    end
     wait_reads(entries, 3 * STOP_LIMIT, "read answered 448 bytes first and 64 bytes last");
-    $display("tail room: %0d of %0d rests taken by the bridge", started(rests), HELD_READS);
+    $display("tail room: %0d of %0d rests taken by the bridge", started(rests), jobs.size());
     stop_background();
     watching = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -419,4 +448,155 @@ class kntb_test_read_throughput_64b_rcb extends kntb_test_read_throughput_64b;
     cfg.rcb_128 = 1'b1;
     env.set_port_cfg(REQUESTER, cfg);
   endfunction
+endclass
+
+// completers that end a completion off their own read completion boundary before the last of a sub-request. Such a
+// completion is malformed: its data is dropped, the read ends in one CA after the bytes that reached the
+// requester's boundary, the rest of its sub-request is dropped as unexpected, and no timeout is logged
+class kntb_test_completion_off_boundary extends kntb_test_tail_store_base;
+  localparam int OTHER_REQUESTER = 2;
+  localparam int OTHER_COMPLETER = 3;
+  localparam int unsigned READ_BYTES = 512;
+  localparam int unsigned SPLIT_BYTES = 1024;
+  localparam int unsigned POOL_CELLS = 16;
+  localparam int unsigned DROP_CYCLES = 500;
+  localparam int unsigned ANSWER_LIMIT = 5000;
+  localparam int NONE = -1;
+
+  // every case reports several errors when the bridge forwards a malformed completion, so the limit lets all
+  // of them run
+  function new();
+    super.new();
+    watchdog_cycles = 100000;
+    kntb_error_limit = 200;
+  endfunction
+
+  // host 3 has a 128-byte boundary and answers host 2, whose boundary is 64 bytes
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    super.configure();
+    allow_4k_reads(REQUESTER);
+    cfg = env.controller[OTHER_COMPLETER].cfg;
+    cfg.rcb_128 = 1'b1;
+    env.set_port_cfg(OTHER_COMPLETER, cfg);
+    env.host[OTHER_COMPLETER].ignore_from = '0;
+  endfunction
+
+  // the job whose bytes hold the piece ending at end_addr
+  static function kntb_tail_job job_for(kntb_tail_job jobs[$], longint unsigned end_addr);
+    foreach (jobs[i]) begin
+      if (jobs[i].current < end_addr && end_addr <= jobs[i].byte_end()) begin
+        return jobs[i];
+      end
+    end
+    return null;
+  endfunction
+
+  // one read from requester to completer, answered in pieces ending at the given offsets from its start; the piece
+  // at index bad is the malformed one, and expect_bytes reach the requester before its CA
+  task automatic run_case(string what, int requester, int completer, longint unsigned offset, int unsigned size,
+                          int unsigned ends[$], int bad, bit poisoned, int unsigned sub_requests,
+                          int unsigned expect_bytes, int unsigned unexpected);
+    kntb_read entry;
+    kntb_tail_job jobs[$];
+    kntb_tail_job job;
+    kntb_tlp sent;
+    kntb_tlp_hdr_t bad_hdr;
+    byte unsigned expected[$];
+    logic [31:0] status;
+    logic [31:0] words[6];
+    logic [31:0] malformed;
+    logic [31:0] stray;
+    logic [31:0] timeouts;
+    longint unsigned addr;
+    longint unsigned start;
+    int destination;
+
+    env.mgmt.error_clear(completer);
+    env.mgmt.error_count_clear(completer, ERR_MALFORMED);
+    env.mgmt.error_count_clear(completer, ERR_UNEXPECTED);
+    env.mgmt.error_count_clear(completer, ERR_TIMEOUT);
+
+    translate(requester, BAR_2, env.bar2_offset(completer, offset), destination, addr);
+    read(requester, BAR_2, env.bar2_offset(completer, offset), size, entry);
+    fill_bytes(completer, addr, size, expected);
+    entry.check_data = 1'b1;
+    entry.expect_data = expected;
+    entry.expect_status = (bad == NONE) ? CPL_SC : CPL_CA;
+    entry.partial_ok = 1'b1;
+    collect_reads(sub_requests, jobs, completer);
+    start = (jobs.size() > 0) ? jobs[0].request.first_byte_addr() : 0;
+    foreach (jobs[i]) begin
+      if (jobs[i].request.first_byte_addr() < start) begin
+        start = jobs[i].request.first_byte_addr();
+      end
+    end
+
+    foreach (ends[i]) begin
+      job = job_for(jobs, start + ends[i]);
+      if (job == null) begin
+        kntb_error($sformatf("%s: no sub-request holds the piece ending at offset %h", what, ends[i]));
+        return;
+      end
+      sent = send_piece(job, start + ends[i], completer, i == bad && poisoned);
+      if (i == bad) begin
+        bad_hdr = sent.hdr;
+      end
+    end
+
+    wait_read(entry, ANSWER_LIMIT);
+    wait_cycles(DROP_CYCLES);
+    $display("%s: read ended with %s after %0d bytes in %0d completions", what, entry.status.name(),
+             entry.data.size(), entry.completions);
+    expect_read(entry, (bad == NONE) ? CPL_SC : CPL_CA, what);
+    if (entry.done && entry.data.size() != expect_bytes) begin
+      kntb_error($sformatf("%s: %0d bytes reached the requester, expected %0d", what, entry.data.size(),
+                           expect_bytes));
+    end
+
+    env.mgmt.error_count(completer, ERR_MALFORMED, malformed);
+    env.mgmt.error_count(completer, ERR_UNEXPECTED, stray);
+    env.mgmt.error_count(completer, ERR_TIMEOUT, timeouts);
+    if (malformed != ((bad == NONE) ? 0 : 1) || stray != unexpected || timeouts != 0) begin
+      kntb_error($sformatf("%s: port %0d counted %0d malformed, %0d unexpected and %0d timeouts, expected %0d, %0d and 0",
+                           what, completer, malformed, stray, timeouts, (bad == NONE) ? 0 : 1, unexpected));
+    end
+    if (bad == NONE) begin
+      return;
+    end
+    env.mgmt.error_status(completer, status);
+    if (status[0] !== 1'b1 || status[7:4] != 4'(ERR_MALFORMED)) begin
+      kntb_error($sformatf("%s: ERR_STATUS of port %0d is %h, expected ERR_MALFORMED captured", what, completer,
+                           status));
+      return;
+    end
+    env.mgmt.error_header(completer, words);
+    for (int i = 0; i < 6; i++) begin
+      if (words[i] != kntb_test_errors::header_word(bad_hdr, i)) begin
+        kntb_error($sformatf("%s: ERR_HDR%0d of port %0d is %h, the malformed completion had %h", what, i, completer,
+                             words[i], kntb_test_errors::header_word(bad_hdr, i)));
+      end
+    end
+  endtask
+
+  virtual task body();
+    env.program_default();
+    env.mgmt.split_pool(COMPLETER, POOL_CELLS);
+    wait_credits();
+
+    run_case("legal pieces ending at odd multiples of 64", REQUESTER, COMPLETER, 'h1000, READ_BYTES,
+             '{'h40, 'hC0, 'h140, 'h200}, NONE, 1'b0, 1, READ_BYTES, 0);
+    run_case("two completions ending inside one 64-byte block", REQUESTER, COMPLETER, 'h2000, READ_BYTES,
+             '{'h50, 'h70, 'h200}, 0, 1'b0, 1, 0, 2);
+    run_case("a tail of 64 bytes, then a completion ending inside the next block", REQUESTER, COMPLETER, 'h3000,
+             READ_BYTES, '{'h40, 'h60, 'h200}, 1, 1'b0, 1, 0, 1);
+    run_case("192 bytes, then a completion ending inside the next block", REQUESTER, COMPLETER, 'h4000, READ_BYTES,
+             '{'hC0, 'hE0, 'h200}, 1, 1'b0, 1, 128, 1);
+    run_case("a poisoned completion ending off the boundary", REQUESTER, COMPLETER, 'h5000, READ_BYTES,
+             '{'h80, 'hA0, 'h200}, 1, 1'b1, 1, 128, 1);
+    run_case("the later sub-request answered off the boundary before the earlier one", REQUESTER, COMPLETER, 'h6000,
+             SPLIT_BYTES, '{'h230, 'h400, 'h40, 'hC0, 'h140, 'h200}, 0, 1'b0, 2, 512, 1);
+    run_case("a 64-byte completion from a completer with a 128-byte boundary", OTHER_REQUESTER, OTHER_COMPLETER,
+             'h7000, READ_BYTES, '{'h40, 'h200}, 0, 1'b0, 1, 0, 1);
+  endtask
 endclass

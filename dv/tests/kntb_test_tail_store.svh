@@ -58,27 +58,28 @@ class kntb_test_tail_store_base extends kntb_test;
   endtask
 
   // the reads the completer has taken, in arrival order
-  task automatic collect_reads(int unsigned count, ref kntb_tail_job jobs[$]);
+  task automatic collect_reads(int unsigned count, ref kntb_tail_job jobs[$], input int completer = COMPLETER);
     int unsigned waited;
     waited = 0;
-    while (env.host[COMPLETER].ignored_reads.size() < count && waited < 20000) begin
+    while (env.host[completer].ignored_reads.size() < count && waited < 20000) begin
       wait_cycles(1);
       waited++;
     end
-    if (env.host[COMPLETER].ignored_reads.size() < count) begin
-      kntb_error($sformatf("%0d of %0d reads reached the completer", env.host[COMPLETER].ignored_reads.size(),
+    if (env.host[completer].ignored_reads.size() < count) begin
+      kntb_error($sformatf("%0d of %0d reads reached the completer", env.host[completer].ignored_reads.size(),
                            count));
     end
-    while (env.host[COMPLETER].ignored_reads.size() > 0) begin
+    while (env.host[completer].ignored_reads.size() > 0) begin
       kntb_tail_job job;
-      job = new(env.host[COMPLETER].ignored_reads.pop_front());
+      job = new(env.host[completer].ignored_reads.pop_front());
       jobs.push_back(job);
     end
   endtask
 
   // the completion of job from its next byte up to end (an address on the completer's boundary, or the end
   // of the read)
-  function kntb_tlp send_piece(kntb_tail_job job, longint unsigned end_addr);
+  function kntb_tlp send_piece(kntb_tail_job job, longint unsigned end_addr, int completer = COMPLETER,
+                              bit poisoned = 1'b0);
     kntb_tlp tlp;
     longint unsigned piece_start;
     longint unsigned piece_end;
@@ -90,19 +91,20 @@ class kntb_test_tail_store_base extends kntb_test;
     tlp.hdr.tlp_type = TLP_CPLD;
     tlp.hdr.requester_id = job.request.hdr.requester_id;
     tlp.hdr.tag = job.request.hdr.tag;
-    tlp.hdr.completer_id = env.host[COMPLETER].completer_id;
+    tlp.hdr.completer_id = env.host[completer].completer_id;
     tlp.hdr.tc = job.request.hdr.tc;
     tlp.hdr.attr = job.request.hdr.attr;
     tlp.hdr.byte_count = BC_W'(job.remaining);
     tlp.hdr.lower_addr = LA_W'(job.current);
     tlp.hdr.cpl_status = CPL_SC;
+    tlp.hdr.poisoned = poisoned;
     piece_start = job.current & ~longint'(3);
     piece_end = (end_addr == job.byte_end()) ? job.dw_end : end_addr;
     tlp.hdr.length = LEN_W'((piece_end - piece_start) / 4);
     for (longint unsigned position = piece_start; position < piece_end; position++) begin
-      tlp.payload.push_back(env.host[COMPLETER].memory_byte(position));
+      tlp.payload.push_back(env.host[completer].memory_byte(position));
     end
-    env.controller[COMPLETER].send(tlp);
+    env.controller[completer].send(tlp);
     job.remaining -= int'(end_addr - job.current);
     job.current = end_addr;
     return tlp;

@@ -386,9 +386,9 @@ module kntb_model_selftest;
     expect_clean(model, "split read timeout: one CA for the rest");
   endfunction
 
-  // a completion that ends off the requester's 128-byte boundary leaves whole only while the completer's tail
-  // store toward that requester is full
-  function automatic void case_full_tail_store();
+  // no piece but the last of a read ends off the requester's 128-byte boundary, however many reads of the same
+  // completer hold tails
+  function automatic void case_tails_held();
     kntb_ref_model model;
     kntb_port_cfg_t cfg;
     int reads[2] = '{3, 9};
@@ -405,11 +405,8 @@ module kntb_model_selftest;
         model.observe_rx(host_data(10'(8'h40 + k), 256, 'h1000 * k, 64, 1100 + k));
       end
       model.observe_tx(piece_to(10'(10'h0C0 + reads[choice] - 1), 256, 'h1000 * (reads[choice] - 1), 64, 1200));
-      if (choice == 0) begin
-        expect_failure(model, "tail store: an off-boundary piece with three tails held", "off the 128-byte boundary");
-      end else begin
-        expect_clean(model, "tail store: an off-boundary piece with eight other tails held");
-      end
+      expect_failure(model, $sformatf("tails held: an off-boundary piece with %0d tails held", reads[choice]),
+                     "off the 128-byte boundary");
     end
   endfunction
 
@@ -601,6 +598,7 @@ module kntb_model_selftest;
 
   function automatic void case_read_and_split_completion();
     kntb_ref_model model;
+    kntb_port_cfg_t cfg;
     kntb_tlp read;
     kntb_tlp sent;
     kntb_tlp first;
@@ -608,36 +606,69 @@ module kntb_model_selftest;
     kntb_tlp returned;
 
     model = build_model();
-    read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h404, HOST_RID, 10'h021, 4, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+    cfg = model.cfg[0];
+    cfg.rcb_128 = 1'b1;
+    model.port_cfg(0, cfg);
+    read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h438, HOST_RID, 10'h021, 4, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
     read.hdr.tc = 3'd1;
     model.observe_rx(read);
 
-    sent = request(2, TLP_MRD, 64'h2000_0404, BDF[2], 10'h007, 4, 4'hF, 4'hF, HIT_NONE, 1020, 0);
+    sent = request(2, TLP_MRD, 64'h2000_0438, BDF[2], 10'h007, 4, 4'hF, 4'hF, HIT_NONE, 1020, 0);
     sent.hdr.tc = 3'd1;
     model.observe_tx(sent);
     expect_clean(model, "read forwarded");
 
-    // the completer splits at 0x40C; the tail off the boundary is joined to the next completion
-    first = host_data(10'h007, 16, 'h404, 8, 1100);
+    // the completer splits on its own 64-byte boundary at 0x440, and the tail off the requester's 128-byte
+    // boundary is joined to the next completion
+    first = host_data(10'h007, 16, 'h438, 8, 1100);
     first.hdr.tc = 3'd1;
-    second = host_data(10'h007, 8, 'h40C, 8, 1101);
+    second = host_data(10'h007, 8, 'h440, 8, 1101);
     second.hdr.tc = 3'd1;
     model.observe_rx(first);
     model.observe_rx(second);
-    returned = piece_to(10'h021, 16, 'h404, 16, 1200);
+    returned = piece_to(10'h021, 16, 'h438, 16, 1200);
     returned.hdr.tc = 3'd1;
     model.observe_tx(returned);
     expect_clean(model, "split completion joined");
     check(model.idle(), "split completion: idle");
 
     model = build_model();
+    model.port_cfg(0, cfg);
     model.observe_rx(read);
     model.observe_tx(sent);
     model.observe_rx(first);
-    returned = piece_to(10'h021, 16, 'h404, 8, 1200);
+    returned = piece_to(10'h021, 16, 'h438, 8, 1200);
     returned.hdr.tc = 3'd1;
     model.observe_tx(returned);
-    expect_failure(model, "piece off the boundary", "off the 64-byte boundary");
+    expect_failure(model, "piece off the boundary", "off the 128-byte boundary");
+  endfunction
+
+  // a completion that ends off its completer's own boundary and is not the last is malformed: the read ends in
+  // one CA for every byte, and the rest from the completer is dropped
+  function automatic void case_off_boundary_completion();
+    kntb_ref_model model;
+    kntb_tlp read;
+    kntb_tlp sent;
+    string what[2] = '{"malformed completion answered with CA", "malformed completion forwarded as data"};
+    foreach (what[choice]) begin
+      model = build_model();
+      read = request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h404, HOST_RID, 10'h022, 4, 4'hF, 4'hF, HIT_BAR2, 1010, 0);
+      model.observe_rx(read);
+      sent = request(2, TLP_MRD, 64'h2000_0404, BDF[2], 10'h008, 4, 4'hF, 4'hF, HIT_NONE, 1020, 0);
+      model.observe_tx(sent);
+      model.observe_rx(host_data(10'h008, 16, 'h404, 8, 1100));
+      model.observe_rx(host_data(10'h008, 8, 'h40C, 8, 1101));
+      if (choice == 0) begin
+        model.observe_tx(completion(0, HOST_RID, 10'h022, BDF[0], CPL_CA, 16, 'h04, 0, 1200, 0));
+        expect_clean(model, what[choice]);
+        check(model.idle(), {what[choice], ": idle"});
+        check(model.errors_low[2][ERR_MALFORMED] == 1, {what[choice], ": one malformed completion counted"});
+        check(model.errors_low[2][ERR_UNEXPECTED] == 1, {what[choice], ": the rest counted as unexpected"});
+      end else begin
+        model.observe_tx(piece_to(10'h022, 16, 'h404, 8, 1200));
+        expect_failure(model, what[choice], "not yet returned");
+      end
+    end
   endfunction
 
   function automatic void case_completion_order_and_count();
@@ -1209,6 +1240,7 @@ module kntb_model_selftest;
     case_reordered_writes();
     case_forbidden_destination();
     case_read_and_split_completion();
+    case_off_boundary_completion();
     case_completion_order_and_count();
     case_bridge_completions();
     case_segment_write();
@@ -1224,7 +1256,7 @@ module kntb_model_selftest;
     case_split_read_error();
     case_poisoned_piece();
     case_quarantine_reuse();
-    case_full_tail_store();
+    case_tails_held();
     case_interrupts_and_counters();
     case_block();
     case_timeout();
