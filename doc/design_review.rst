@@ -305,7 +305,7 @@ list of the README.
      - None. Stated as a known limitation in the architecture (Completion rate). A fix would look up the
        store with the prefetched next head and extend the write bypass by a cycle.
      - ``reseg_unit`` measures the rate (128 completions in 320 cycles) and fails if it drops below the
-       stated figure
+       stated figure, ``read_throughput_64b_rcb`` (top level, fails at 0.40 of the beat rate)
    * - 38
      - Host x stops returning credits and is blocked while a register-read completion and an MSI-X write of
        host p are stamped behind a posted write of x toward p. The local unit and the MSI-X queue mark both
@@ -324,7 +324,9 @@ list of the README.
      - None in this build. The cell buffer Purge section states the walk time and that the containment limit
        is not met in this case. Giving the walk the release every other cycle and letting a fence take over an
        open block purge are left for later work.
-     - none
+     - ``purge_walk_full`` (top level). The buffer takes 204 one-cell writes, because the credits it has
+       granted to the other classes count against its descriptors, and the port is contained 1,265 cycles
+       after the event.
    * - 40
      - x is blocked and contained, then reset before management releases it, and management writes
        ``CONTAIN_RELEASE`` during the fence purge.
@@ -365,7 +367,7 @@ list of the README.
        tracker entry does for every legal completer. A completer that ends two completions of one read in
        one boundary block breaks it, and the log and the completion then differ.
      - ``join_timeout`` (top level), ``tracker_unit`` (timeouts behind partly answered sub-requests checked
-       against the boundary of their requester)
+       against the boundary of their requester), ``completion_off_boundary`` (top level, fails)
    * - 45
      - Hosts keep many short reads outstanding to host d, which answers each at once, while host x is reset.
        Tracker d needs a cycle without a lookup for most steps of its walk, and a step is also held back by
@@ -394,4 +396,4 @@ list of the README.
      - Answered reads are kept in one bit per tracker entry of each peer, selected by the entry that the
        ingress writes into every completion descriptor, with no slots and no fallback. A split read whose
        marked completions span two sub-requests is still named by the entry of each sub-request.
-     - ``egress_unit`` (answered run)
+     - ``egress_unit`` (answered run), ``contain_mark_split`` (top level, fails with a second CA)
