@@ -58,27 +58,28 @@ class kntb_test_tail_store_base extends kntb_test;
   endtask
 
   // the reads the completer has taken, in arrival order
-  task automatic collect_reads(int unsigned count, ref kntb_tail_job jobs[$]);
+  task automatic collect_reads(int unsigned count, ref kntb_tail_job jobs[$], input int completer = COMPLETER);
     int unsigned waited;
     waited = 0;
-    while (env.host[COMPLETER].ignored_reads.size() < count && waited < 20000) begin
+    while (env.host[completer].ignored_reads.size() < count && waited < 20000) begin
       wait_cycles(1);
       waited++;
     end
-    if (env.host[COMPLETER].ignored_reads.size() < count) begin
-      kntb_error($sformatf("%0d of %0d reads reached the completer", env.host[COMPLETER].ignored_reads.size(),
+    if (env.host[completer].ignored_reads.size() < count) begin
+      kntb_error($sformatf("%0d of %0d reads reached the completer", env.host[completer].ignored_reads.size(),
                            count));
     end
-    while (env.host[COMPLETER].ignored_reads.size() > 0) begin
+    while (env.host[completer].ignored_reads.size() > 0) begin
       kntb_tail_job job;
-      job = new(env.host[COMPLETER].ignored_reads.pop_front());
+      job = new(env.host[completer].ignored_reads.pop_front());
       jobs.push_back(job);
     end
   endtask
 
   // the completion of job from its next byte up to end (an address on the completer's boundary, or the end
   // of the read)
-  function void send_piece(kntb_tail_job job, longint unsigned end_addr);
+  function kntb_tlp send_piece(kntb_tail_job job, longint unsigned end_addr, int completer = COMPLETER,
+                              bit poisoned = 1'b0);
     kntb_tlp tlp;
     longint unsigned piece_start;
     longint unsigned piece_end;
@@ -90,21 +91,23 @@ class kntb_test_tail_store_base extends kntb_test;
     tlp.hdr.tlp_type = TLP_CPLD;
     tlp.hdr.requester_id = job.request.hdr.requester_id;
     tlp.hdr.tag = job.request.hdr.tag;
-    tlp.hdr.completer_id = env.host[COMPLETER].completer_id;
+    tlp.hdr.completer_id = env.host[completer].completer_id;
     tlp.hdr.tc = job.request.hdr.tc;
     tlp.hdr.attr = job.request.hdr.attr;
     tlp.hdr.byte_count = BC_W'(job.remaining);
     tlp.hdr.lower_addr = LA_W'(job.current);
     tlp.hdr.cpl_status = CPL_SC;
+    tlp.hdr.poisoned = poisoned;
     piece_start = job.current & ~longint'(3);
     piece_end = (end_addr == job.byte_end()) ? job.dw_end : end_addr;
     tlp.hdr.length = LEN_W'((piece_end - piece_start) / 4);
     for (longint unsigned position = piece_start; position < piece_end; position++) begin
-      tlp.payload.push_back(env.host[COMPLETER].memory_byte(position));
+      tlp.payload.push_back(env.host[completer].memory_byte(position));
     end
-    env.controller[COMPLETER].send(tlp);
+    env.controller[completer].send(tlp);
     job.remaining -= int'(end_addr - job.current);
     job.current = end_addr;
+    return tlp;
   endfunction
 
   // next completer boundary after the job's next byte, and the one after that
@@ -114,7 +117,7 @@ class kntb_test_tail_store_base extends kntb_test;
 
   // one piece of one to three completer blocks
   function void send_random_piece(kntb_tail_job job);
-    send_piece(job, next_boundary(job, $urandom_range(3, 1)));
+    void'(send_piece(job, next_boundary(job, $urandom_range(3, 1))));
   endfunction
 
   // tails the bridge holds for the requester: jobs whose data so far ends off its boundary
@@ -205,7 +208,7 @@ class kntb_test_tail_store extends kntb_test_tail_store_base;
       // the first completion of every held read, with pieces of other tags between them
       foreach (held[i]) begin
         pace();
-        send_piece(held[i], next_boundary(held[i]));
+        void'(send_piece(held[i], next_boundary(held[i])));
         if (i % 2 == 1 && others.size() > 0) begin
           pick = $urandom_range(others.size() - 1);
           if (!others[pick].finished()) begin
@@ -285,7 +288,7 @@ class kntb_test_tail_store_contain extends kntb_test_tail_store_base;
     collect_reads(1, jobs);
 
     // the first 64 bytes become a tail the bridge holds
-    send_piece(jobs[0], next_boundary(jobs[0]));
+    void'(send_piece(jobs[0], next_boundary(jobs[0])));
     wait_cycles(SETTLE_CYCLES);
     if (entry.completions != 0) begin
       kntb_error($sformatf("%0d completions delivered for a read whose only data ends off the boundary",
@@ -295,7 +298,7 @@ class kntb_test_tail_store_contain extends kntb_test_tail_store_base;
     // a write toward the requester, then the next completion of the read behind it
     random_bytes(64, data);
     void'(env.host[COMPLETER].write(BAR_2, env.bar2_offset(REQUESTER, 'h100), data));
-    send_piece(jobs[0], next_boundary(jobs[0]));
+    void'(send_piece(jobs[0], next_boundary(jobs[0])));
     while (env.controller[COMPLETER].pending_count() != 0) begin
       wait_cycles(1);
     end
