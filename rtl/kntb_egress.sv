@@ -547,8 +547,9 @@ module kntb_egress
     end
   end
 
-  // final header, of the granted piece or the rest of a purged head
-  assign issue_load_valid = grant_valid || discard_valid;
+  // final header, of the granted piece or the rest of a purged head, which
+  // like a grant is offered only while the issue stage has room
+  assign issue_load_valid = grant_valid || (discard_valid && issue_ready);
   assign issue_load_source = discard_valid ? discard_source : grant_source;
   assign issue_load_class = discard_valid ? discard_class : grant_class;
   assign issue_load_desc = discard_valid ? discard_desc : grant_desc;

@@ -2388,6 +2388,83 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // The rest of a cut write is handed to the data side while the transmit
+  // port is stopped and completions granted before the purge fill the piece
+  // queue, so the rest must wait for room in the issue stage.
+  task automatic crowded_rest_phase();
+    int key;
+    int hdr_limit;
+    int data_limit;
+    int dones;
+    int freed;
+    int discards_before;
+    hdr_limit = credit_limit_hdr;
+    data_limit = credit_limit_data;
+    wait_drain(20000);
+    @(posedge clk);
+    #0.1;
+    ctl_egr_port_cfg.max_payload = 3'd0;
+    credit_limit_hdr = 1;
+    credit_limit_data = 8;
+    for (int n = 0; n < 80; n++) begin
+      enqueue(1, CLS_P, 4, 1'b0);
+      enqueue(1, CLS_CPL, 4, 1'b1);
+    end
+    wait_drain(40000);
+    repeat (100) @(posedge clk);
+    #0.1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    stall_expected = 1'b1;
+    key = id_of(1, serial_next);
+    enqueue(1, CLS_P, 128, 1'b0);
+    repeat (300) @(posedge clk);
+    #0.1;
+    if (!write_piece.exists(key)) fail("no piece of the cut write was sent before the purge");
+
+    ready_percent = 0;
+    credit_limit_hdr = 32;
+    credit_limit_data = 256;
+    credit_hold[CLS_CPL] = 1'b0;
+    for (int n = 0; n < 24; n++) enqueue(3, CLS_CPL, 4, 1'b1);
+    repeat (200) @(posedge clk);
+    #0.1;
+    credit_hold[CLS_CPL] = 1'b1;
+    if (u_dut.issue_ready) fail("the issue stage still had room before the purge");
+
+    discards_before = discards_taken;
+    ctn_egr_unavail[PORT] = 1'b1;
+    repeat (16) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    ctn_egr_purge[PORT] = 1'b1;
+    @(posedge clk);
+    #0.1;
+    ctn_egr_purge = '0;
+    repeat (100) @(posedge clk);
+    #0.1;
+    ready_percent = 100;
+    wait_purge_done(dones);
+    repeat (100) @(posedge clk);
+    #0.1;
+    if (idx_busy[1][by_id[key].idx]) fail("cut write not freed after the purge");
+    $display("rest of a cut write purged behind a full piece queue, %0d pieces read by the data side",
+             discards_taken - discards_before);
+    if (discards_taken == discards_before) fail("rest of the cut write not read");
+    settle_purged(4'b1110, 1'b1, freed);
+    own_closed = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    repeat (100) @(posedge clk);
+    #0.1;
+    own_closed = 1'b0;
+    ctn_egr_unavail[PORT] = 1'b0;
+    credit_limit_hdr = hdr_limit;
+    credit_limit_data = data_limit;
+    ctl_egr_port_cfg.max_payload = 3'd1;
+    wait_drain(20000);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   // A read of source 2 toward a requester with a 128-byte boundary leaves a
   // 64-byte tail after its first completion. Its next two completions are
   // stamped behind posted writes that a fence purge of source 2 removes. The
@@ -2801,6 +2878,8 @@ module kntb_egress_tb;
     check_stats();
     concurrent_phase();
     partial_phase();
+    check_stats();
+    crowded_rest_phase();
     check_stats();
     join_phase(JOIN_ROUNDS);
     check_stats();
