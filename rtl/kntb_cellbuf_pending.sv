@@ -13,7 +13,8 @@ module kntb_cellbuf_pending
     input logic take,
     input kntb_desc_idx_t take_idx,
 
-    // relinks into the local queue
+    // relinks into the local queue, or frees while it is closed
+    input logic local_closed,
     output logic relink_fire,
     output kntb_desc_idx_t relink_idx,
     output logic answer_found,
@@ -22,7 +23,8 @@ module kntb_cellbuf_pending
     // cell list reads of client frees with cells
     input logic cells_read,
     output logic cells_valid,
-    output kntb_desc_idx_t cells_idx
+    output kntb_desc_idx_t cells_idx,
+    output logic drop_busy
 );
 
   localparam int unsigned ANSWER_GROUPS = 16;
@@ -37,6 +39,8 @@ module kntb_cellbuf_pending
   kntb_desc_idx_t relink_idx_q;
   logic relink_load;
   kntb_desc_idx_t answer_idx;
+  logic drop_found;
+  logic drop_held;
 
   // first set bit of a descriptor vector, found by group and then within the
   // group
@@ -66,7 +70,12 @@ module kntb_cellbuf_pending
 
   assign {answer_found, answer_idx} = first_pending(answer_pending_q);
 
-  assign relink_load = answer_found && (!relink_valid_q || relink_fire);
+  // Once the fence purge of this port has detached the local queue, a waiting
+  // answer is freed as a client free with cells instead, because its requester
+  // has been reset and the walk would not see a later link.
+  assign relink_load = answer_found && !local_closed && (!relink_valid_q || relink_fire);
+  assign drop_found = answer_found && local_closed;
+  assign drop_held = relink_valid_q && local_closed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +93,7 @@ module kntb_cellbuf_pending
         answer_pending_q[walk_answer_idx] <= 1'b1;
         reject_q[walk_answer_idx] <= 1'b1;
       end
-      if (relink_load) begin
+      if (relink_load || drop_found) begin
         answer_pending_q[answer_idx] <= 1'b0;
       end
       if (take) begin
@@ -92,7 +101,7 @@ module kntb_cellbuf_pending
       end
       if (relink_load) begin
         relink_valid_q <= 1'b1;
-      end else if (relink_fire) begin
+      end else if (relink_fire || drop_held) begin
         relink_valid_q <= 1'b0;
       end
     end
@@ -111,6 +120,8 @@ module kntb_cellbuf_pending
   logic cells_valid_q;
   kntb_desc_idx_t cells_idx_q;
   logic cells_load;
+  logic [NUM_DESCS-1:0] dropped_q;
+  logic cells_dropped_q;
 
   assign {cells_found, cells_next} = first_pending(cells_pending_q);
   assign cells_load = cells_found && (!cells_valid_q || cells_read);
@@ -119,17 +130,30 @@ module kntb_cellbuf_pending
     if (!rst_n) begin
       cells_pending_q <= '0;
       cells_valid_q   <= 1'b0;
+      dropped_q       <= '0;
+      cells_dropped_q <= 1'b0;
     end else begin
       for (int client = 0; client < NUM_PORTS; client++) begin
         if (free_cells_f1[client]) begin
           cells_pending_q[free_idx_f1[client]] <= 1'b1;
         end
       end
+      if (drop_found) begin
+        cells_pending_q[answer_idx] <= 1'b1;
+        dropped_q[answer_idx] <= 1'b1;
+      end
+      if (drop_held) begin
+        cells_pending_q[relink_idx_q] <= 1'b1;
+        dropped_q[relink_idx_q] <= 1'b1;
+      end
       if (cells_load) begin
         cells_pending_q[cells_next] <= 1'b0;
+        dropped_q[cells_next] <= 1'b0;
         cells_valid_q <= 1'b1;
+        cells_dropped_q <= dropped_q[cells_next];
       end else if (cells_read) begin
         cells_valid_q <= 1'b0;
+        cells_dropped_q <= 1'b0;
       end
     end
   end
@@ -140,10 +164,11 @@ module kntb_cellbuf_pending
     end
   end
 
-  assign relink_fire = relink_valid_q;
+  assign relink_fire = relink_valid_q && !local_closed;
   assign relink_idx = relink_idx_q;
   assign reject = reject_q;
   assign cells_valid = cells_valid_q;
   assign cells_idx = cells_idx_q;
+  assign drop_busy = dropped_q != '0 || cells_dropped_q;
 
 endmodule

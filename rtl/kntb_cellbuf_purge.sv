@@ -41,6 +41,9 @@ module kntb_cellbuf_purge
     output logic walk_link_read,
     input kntb_desc_idx_t walk_link,
 
+    // the local queue is detached by the fence purge of this port
+    output logic local_closed,
+
     output logic busy
 );
 
@@ -52,6 +55,7 @@ module kntb_cellbuf_purge
   // one-hot, so the walked queue is found without a decode
   logic [QUEUE_SLOTS-1:0] cursor_q;
   logic [NUM_PORTS-1:0] done_q;
+  logic local_closed_q;
 
   // detached lists
   logic [QUEUE_SLOTS-1:0] list_live_q;
@@ -237,6 +241,17 @@ module kntb_cellbuf_purge
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_closed_q <= 1'b0;
+    end else if (purge_q[PORT] && fence_q[PORT]) begin
+      local_closed_q <= 1'b1;
+    end else if (done_q[PORT]) begin
+      local_closed_q <= 1'b0;
+    end
+  end
+
+  assign local_closed = local_closed_q;
   assign cbuf_ctn_purge_done = done_q;
   assign busy = list_live_q != '0 || port_walk_q != '0 || port_drain_q != '0;
 

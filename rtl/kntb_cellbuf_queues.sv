@@ -366,6 +366,8 @@ module kntb_cellbuf_queues
 
   // answered descriptors and client frees with cells, waiting for a port
   kntb_desc_idx_t relink_idx;
+  logic local_closed;
+  logic drop_busy;
   logic answer_found;
   logic [NUM_DESCS-1:0] reject;
   logic walk_answer;
@@ -384,13 +386,15 @@ module kntb_cellbuf_queues
       .walk_answer_idx(walk_answer_idx),
       .take           (take),
       .take_idx       (take_idx),
+      .local_closed   (local_closed),
       .relink_fire    (relink_fire),
       .relink_idx     (relink_idx),
       .answer_found   (answer_found),
       .reject         (reject),
       .cells_read     (cells_read),
       .cells_valid    (cells_valid),
-      .cells_idx      (cells_idx)
+      .cells_idx      (cells_idx),
+      .drop_busy      (drop_busy)
   );
 
   // pop requests, one queue per client
@@ -484,7 +488,7 @@ module kntb_cellbuf_queues
   kntb_desc_idx_t link_idx;
 
   assign internal_busy = p1_walk || p1_side || p1_cells_read || list_busy || answer_found
-      || relink_fire;
+      || relink_fire || drop_busy;
   assign walk_link = next_q[walk_link_idx];
 
   always_comb begin
@@ -518,6 +522,7 @@ module kntb_cellbuf_queues
       .walk_link_idx      (walk_link_idx),
       .walk_link_read     (walk_link_read),
       .walk_link          (walk_link),
+      .local_closed       (local_closed),
       .busy               (purge_busy)
   );
 

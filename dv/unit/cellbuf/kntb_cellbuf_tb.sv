@@ -35,6 +35,7 @@ module kntb_cellbuf_tb;
   localparam int SYNTH_DESCS = 16;
   localparam int PURGE_CYCLES_MAX = 2048;
   localparam int PURGE_POP_DESCS = 40;
+  localparam int ANSWER_FENCE_READS = 24;
   // reads with keep before the read that frees a cell
   localparam int KEEP_READS_MAX = 2;
   localparam int KEEP_CYCLES = 3000;
@@ -1747,6 +1748,7 @@ module kntb_cellbuf_tb;
     all_clients(1'b1);
     drain(40000);
     purge_with_pops();
+    answer_fence_phase();
     drop_percent = 5;
     local_percent = 5;
     inject_percent = 3;
@@ -1805,6 +1807,101 @@ module kntb_cellbuf_tb;
     class_enable = '{default: 1'b1};
     all_clients(1'b1);
     drain(40000);
+  endtask
+
+  // The fence purge of the own port lands while the walk of a peer purge is
+  // still answering its reads. An answer linked after the local queue was
+  // detached would stay there and be popped, so every answer not yet linked
+  // must be freed, and the local client must see nothing after the detach.
+  task automatic answer_fence_phase();
+    int start;
+    int queued;
+    int popped;
+    int popped_total;
+    int dones;
+    int freed_answers;
+    freed_answers = 0;
+    for (int delay = 2; delay < 14; delay++) begin
+      all_clients(1'b0);
+      drop_percent = 0;
+      local_percent = 0;
+      inject_percent = 0;
+      np_data_percent = 0;
+      dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+      class_enable = '{1'b0, 1'b1, 1'b0};
+      set_traffic(1'b1, 60, 1, 16);
+      start = cycle;
+      while (voq[1][CLS_NP].size() + ending.size() + arriving.size() < ANSWER_FENCE_READS
+             && cycle - start < 20000) begin
+        step();
+      end
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      queued = voq[1][CLS_NP].size();
+      if (queued < ANSWER_FENCE_READS) fail("the reads toward port 1 were not queued");
+      client_enable[PORT] = 1'b1;
+      pop_only_class[PORT] = int'(LOCAL_QUEUE_CLASS);
+      popped = answers_returned;
+
+      purge = NUM_PORTS'(1) << 1;
+      purge_fence = purge;
+      step();
+      purge = '0;
+      while (voq[1][CLS_NP].size() > 0) begin
+        tlp_t tlp;
+        tlp = voq[1][CLS_NP].pop_front();
+        tlp.desc.local_kind = LOCAL_REJECT_CA;
+        tlp.dest = PORT;
+        tlp.queue_class = LOCAL_QUEUE_CLASS;
+        tlp.enq_cycle = cycle;
+        answered.push_back(tlp);
+      end
+      run(delay);
+
+      fenced = 1'b1;
+      purge = NUM_PORTS'(1) << PORT;
+      purge_fence = purge;
+      step();
+      purge = '0;
+      // pops granted up to the pulse are still answered
+      run(2);
+      popped_total = answers_returned - popped;
+      foreach (answered[index]) begin
+        descs_held--;
+        tlps_done++;
+        freed_answers++;
+      end
+      answered.delete();
+      start = cycle;
+      dones = 0;
+      while (cycle - start < PURGE_CYCLES_MAX && dones < 2) begin
+        step();
+        dones += int'(purge_done[1]) + int'(purge_done[PORT]);
+      end
+      run(100);
+      if (dones != 2) fail($sformatf("the two purges ended with %0d done pulses", dones));
+      if (answers_returned - popped != popped_total) begin
+        fail("an answered read reached the local client after the own fence purge");
+      end
+      if (int'(dut.desc_free_count) != NUM_DESCS - descs_held) begin
+        fail($sformatf("%0d descriptors free after the purges, expected %0d", dut.desc_free_count,
+                       NUM_DESCS - descs_held));
+      end
+
+      fenced = 1'b0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        hdr_balance[cls]  = 0;
+        data_balance[cls] = 0;
+        delayed_hdr[cls]  = 0;
+        delayed_data[cls] = 0;
+      end
+      delayed_credits.delete();
+      dest_enable = '{default: 1'b1};
+      class_enable = '{default: 1'b1};
+      all_clients(1'b1);
+      drain(40000);
+    end
+    $display("  answers freed by the own fence purge: %0d", freed_answers);
   endtask
 
   // cells read with keep return their data and stay allocated until the
