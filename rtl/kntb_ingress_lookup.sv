@@ -138,6 +138,7 @@ module kntb_ingress_lookup
   logic stage4_needs_trk;
   logic trk_op_head;
   logic trk_op_take;
+  logic trk_op_unavail;
   logic trk_op_skip;
   logic synth_ok;
   logic synth_recent_q;
@@ -633,7 +634,7 @@ module kntb_ingress_lookup
       ing_cbuf_enq_dest <= trk_head.source;
       ing_cbuf_enq_class <= CLS_CPL;
       ing_cbuf_enq_desc <= op_desc;
-      ing_cbuf_enq_op <= trk_op_code(trk_head.action);
+      ing_cbuf_enq_op <= trk_op_unavail ? ENQ_FREE : trk_op_code(trk_head.action);
       ing_cbuf_enq_link_idx <= trk_head.desc_idx;
     end else if (stage4_advance) begin
       ing_cbuf_enq_dest <= decide_dest;
@@ -663,6 +664,10 @@ module kntb_ingress_lookup
   // port's own purge, which can wait for this one.
   assign trk_op_skip = trk_op_head && trk_head.action == TRK_DO_SYNTH &&
       ctn_lookup_unavail[trk_head.source];
+  // A held completion that the tracker links toward an unavailable requester is freed instead.
+  // The purge may already have detached that queue, and a descriptor linked behind the detach
+  // would stay there until the requester is readmitted.
+  assign trk_op_unavail = trk_head.action == TRK_DO_LINK && ctn_lookup_unavail[trk_head.source];
   assign trk_op_take = trk_op_head && !trk_op_skip && stage5_free &&
       (trk_head.action != TRK_DO_SYNTH || synth_ok);
 

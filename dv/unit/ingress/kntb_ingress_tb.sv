@@ -55,6 +55,8 @@ module kntb_ingress_tb;
     int lookups_before;
     // an error completion toward an unavailable requester is dropped without an enqueue
     bit skip;
+    // a link toward an unavailable requester frees the held completion
+    bit freed;
   } trk_op_t;
 
   typedef struct {
@@ -225,6 +227,8 @@ module kntb_ingress_tb;
   bit inject_ops = 1;
   bit inject_hold = 0;
   int forced_synth = -1;
+  int forced_link = -1;
+  int freed_links = 0;
   int skipped_ops = 0;
   int trk_ops_credited = 0;
   tlp_c sent[$];
@@ -598,9 +602,10 @@ module kntb_ingress_tb;
         check(ops_expected.size() != 0, "tracker operation with none outstanding");
         op = ops_expected.pop_front();
         trk_ops_done++;
-        check(enq_op == kntb_ingress_pkg::trk_op_code(op.result.action) && enq_dest == op.result.source &&
-              enq_class == CLS_CPL, $sformatf("tracker operation %s toward %0d",
-                                               enq_op.name(), enq_dest));
+        check(enq_op == (op.freed ? ENQ_FREE : kntb_ingress_pkg::trk_op_code(op.result.action)) &&
+              enq_dest == op.result.source && enq_class == CLS_CPL, $sformatf(
+              "tracker operation %s toward %0d", enq_op.name(), enq_dest));
+        freed_links += int'(op.freed);
         check(lookups_finished >= op.lookups_before, "tracker operation ahead of an earlier result");
         if (enq_op == ENQ_SYNTH) begin
           synth_ops++;
@@ -775,14 +780,15 @@ module kntb_ingress_tb;
       synth_ready <= $urandom_range(0, 3) != 0;
       // the tracker puts its own operations between lookup results, within its credits
       if (!inject_hold && trk_credits > 0 &&
-          ((inject_ops && $urandom_range(0, 11) == 0) || forced_synth >= 0)) begin
+          ((inject_ops && $urandom_range(0, 11) == 0) || forced_synth >= 0 || forced_link >= 0)) begin
         trk_op_t op;
         op.result = '0;
         op.result.source = kntb_port_t'($urandom_range(0, NUM_PORTS - 1));
         op.result.desc_idx = kntb_desc_idx_t'($urandom);
         op.result.entry = TRK_W'($urandom);
         if (forced_synth >= 0) op.result.source = kntb_port_t'(forced_synth);
-        case (forced_synth >= 0 ? 2 : $urandom_range(0, 2))
+        if (forced_link >= 0) op.result.source = kntb_port_t'(forced_link);
+        case (forced_synth >= 0 ? 2 : forced_link >= 0 ? 0 : $urandom_range(0, 2))
           0: op.result.action = TRK_DO_LINK;
           1: op.result.action = TRK_DO_FREE;
           default: begin
@@ -798,7 +804,9 @@ module kntb_ingress_tb;
         endcase
         op.lookups_before = lookups_pushed;
         op.skip = op.result.action == TRK_DO_SYNTH && model_unavail[op.result.source];
+        op.freed = op.result.action == TRK_DO_LINK && model_unavail[op.result.source];
         forced_synth = -1;
+        forced_link = -1;
         ops_expected.push_back(op);
         trk_ops_injected++;
         trk_credits--;
@@ -1080,6 +1088,11 @@ module kntb_ingress_tb;
     while (forced_synth >= 0) @(negedge clk);
     forced_synth = 2;
     while (forced_synth >= 0) @(negedge clk);
+    // a held completion linked toward port 0 is freed, one linked toward port 2 is queued
+    forced_link = 0;
+    while (forced_link >= 0) @(negedge clk);
+    forced_link = 2;
+    while (forced_link >= 0) @(negedge clk);
     for (int i = 0; i < 60; i++) begin
       case (i % 6)
         0: send(make_tlp(TLP_MWR, slot_addr(0, 64'(i) * 64), 4, GOOD_ID_0, HIT_BAR2));
@@ -1458,6 +1471,8 @@ module kntb_ingress_tb;
              observed_block_drops, unavailable_errors());
     $display("tracker operations %0d, error completions %0d, dropped toward unavailable ports %0d",
              trk_ops_done, synth_ops, skipped_ops);
+    $display("held completions freed toward unavailable ports %0d", freed_links);
+    check(freed_links > 0, "no held completion was linked toward an unavailable port");
     if (errors == 0 && sent.size() > 0 && checks > 1000) begin
       $display("TEST PASSED");
       $finish;
