@@ -390,6 +390,9 @@ Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_
   stream and its operation credit returned. Queued, it would hold one of the buffer's synthesized
   descriptors until the requester's own purge, and with events on two ports at once that purge waits for
   this one.
+- A held completion that the tracker links toward an unavailable requester is sent to the buffer as
+  ``ENQ_FREE``, so it is freed with its cells. The tracker can still be linking the held completions of a
+  read when the purge of its requester arrives, and the buffer may already have detached the queue.
 
 ``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts
 ignored at the receive side plus the header dropped by stage 4, at most three) and the request dropped because
@@ -475,7 +478,8 @@ containment phase follows: reads, writes and completions toward an unavailable p
 available one, held completions toward an unavailable port (reported to the tracker as dropped, with their
 cell counts), the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
 while fenced, a TLP and a completion cut by the fence (the completion must not be looked up), tracker error
-completions toward an unavailable and an available port (the first dropped with its credit returned), and a
+completions toward an unavailable and an available port (the first dropped with its credit returned), held
+completions linked toward an unavailable and an available port (the first freed, the second linked), and a
 TLP whose first beats arrive before the release and whose rest arrives after it. The testbench counts the drops it expects from its own model and compares them with
 ``ing_regs_drops``, and checks that the posted counters did not count dropped writes. It prints
 ``TEST PASSED`` or ``TEST FAILED``.
@@ -861,8 +865,13 @@ Port ``x`` is walked once none of the lists it named is live. The walk then take
 descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The
 pause lets the drain end while other ports are still being walked, so the answer to ``x`` does not wait for
 their lists. A descriptor linked into a walked queue after the detach cycle is not purged, so the queues walked
-must receive no enqueues during the walk, which the unavailability of ``x`` and the fence of its ingress
-ensure.
+must receive no enqueues during the walk. The unavailability of ``x`` and the fence of its ingress ensure this
+for new TLPs, and the ingress frees a held completion that the tracker links toward ``x`` instead of linking it.
+Answered reads are the other source of late links. They wait a few cycles for the link port before they are
+linked into the local queue, so when buffer ``x`` is fenced while the walk of another port is answering the
+reads of host ``x``, some answers arrive after the local queue was detached. From the detach cycle of the
+fence purge of the buffer's own port until its done pulse, every answer still waiting is therefore freed like
+a client free with cells, and the drain of that purge also waits for these frees.
 
 While ``ctn_fenced`` is set the buffer grants no credits. When it falls, the credits that were
 outstanding are void, because the controller starts again from zero, so the outstanding
@@ -1136,6 +1145,13 @@ model removes the queue at the pulse, after the two answers that pops granted be
 receive, so any descriptor answered later fails the case. With the walk popping the live
 queues instead of detached lists, client 1 received 24 descriptors of the walked queue after
 the pulse on seed 1, popping on the hint alone.
+
+An answer and fence case queues 24 reads toward port 1, lets client 0 pop the local queue,
+purges port 1 and then, 2 to 13 cycles later, port 0 with its fence set. Every answered read
+that client 0 has not received at the second pulse must be freed by the buffer, none may reach
+client 0 later, and the free descriptor count must match the model once both purges are done.
+With the answers linked instead of freed, the case fails on seed 1: client 0 receives an answer
+from the walked local queue and a descriptor is lost.
 
 The conservation properties keep a shadow state for every cell and the cell list of every
 descriptor. Each cell moves between free, written, owned, held, released and read on the events
@@ -1891,7 +1907,10 @@ must get exactly one done pulse and every prefetched head of both must be freed 
 run gives credits for one 128-byte piece of each class, sends the first piece of a 512-byte posted
 write and of a 480-byte completion starting at lower address 32, and then purges the own port. Both
 descriptors must be freed, every one of their cells must be freed once, and the rests must be read
-by the data side without reaching the link. A marked join run leaves a 64-byte tail of a read of
+by the data side without reaching the link. A crowded run sends the first piece of a 512-byte
+posted write, stops the transmit port, grants 24 one-piece completions into the data side until the
+issue stage is full, and then purges the own port, so the rest of the write waits for room in the
+issue stage. A marked join run leaves a 64-byte tail of a read of
 source 2 held toward a requester with a 128-byte boundary, then stamps its next two completions
 behind posted writes that a fence purge of source 2 removes. The first must leave as one CA with
 the tail's byte count and lower address, and the tail and both completions must be freed with all

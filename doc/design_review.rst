@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
 by a second reading of the plan. The registered boundary between the port slices was reviewed on its own by one
 reviewer who had only the requirements and the changed sections (rows 18 to 25), and so were the tail store of one
 slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of several ports (rows 38 to 46). Rows 26
-to 31 and 44 are faults found by the unit tests and checkers while those changes were built. Each row below is a
+to 31 and 44 are faults found by the unit tests and checkers while those changes were built, and rows 51 and 52
+were found while failures of overlapping containments were traced. Each row below is a
 fault shown with a concrete case, the fix taken into the architecture, and the test or run that covers it. A
 covering test marked "fails" exists and fails for the reason given. It stays in the suite and in the known-issues
 list of the README.
@@ -395,3 +396,23 @@ list of the README.
        ingress writes into every completion descriptor, with no slots and no fallback. A split read whose
        marked completions span two sub-requests is still named by the entry of each sub-request.
      - ``egress_unit`` (answered run)
+   * - 51
+     - Host x is fenced while the purge walk of another port in buffer x is answering the reads of host x
+       toward that port. An answer taken from the walked list waits a few cycles for the link port and is
+       linked into the local queue of buffer x after the fence purge of x has detached it, so the local unit
+       pops it and a descriptor is never freed by the walk.
+     - medium
+     - From the detach cycle of the fence purge of the buffer's own port until its done pulse, every answer
+       still waiting for the link port is freed like a client free with cells, and the purge is answered only
+       once these frees are done.
+     - ``cellbuf_unit`` (own fence purge 2 to 13 cycles into a peer purge answering 24 reads),
+       ``contain_during_purge`` (buffer checker of the walked queues)
+   * - 52
+     - Tracker d is linking the held completions of a read of host x when the purge of x arrives. The engine
+       finishes the splice, and the links reach buffer d after its purge detached queue ``[x][CPL]``, so the
+       completions stay queued until x is readmitted and then reach x for a read it no longer has.
+     - medium
+     - The ingress frees every held completion that the tracker links toward an unavailable requester, as it
+       drops every other completion toward it.
+     - ``ingress_unit`` (links toward an unavailable and an available port), containment checker in every
+       top-level test
