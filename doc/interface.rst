@@ -438,8 +438,9 @@ release) is given in the architecture section on containment, with the rules bel
   lower address of the first byte not yet delivered. Later ones of that read are dropped, an error completion is
   delivered unchanged, and an interrupt write is cancelled;
 * every cell and tag belonging to x is free within 2,048 cycles;
-* a completion that the bridge builds for a request of host x, or an interrupt write toward host x, that has not
-  started when port x stops transmitting is dropped and never reaches host x, also not after the release;
+* a completion for a request of host x, whether another host returned it or the bridge builds it, or an
+  interrupt write toward host x, that has not started when port x stops transmitting is dropped and never
+  reaches host x, also not after the release;
 * port x takes no TLP and returns no credits until management releases it.
 
 Containment
