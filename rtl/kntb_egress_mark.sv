@@ -43,7 +43,7 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] mark_answered_q;
   logic [NUM_PORTS-1:0] mark_sent_q;
 
-  // reads already answered, by tracker entry
+  // reads already answered, by the tracker entry of their first sub-request
   logic [NUM_PORTS-1:0][TRK_ENTRIES-1:0] answered_q;
   logic [NUM_PORTS-1:0] remember;
   logic [NUM_PORTS-1:0] forget;
@@ -99,7 +99,7 @@ module kntb_egress_mark
         mark_error_q[source] <= error;
         mark_final_q[source] <= error || !tlp_has_data(head_mark_desc[source].tlp_type) ||
             ((BC_W + 2)'(head_mark_desc[source].byte_count) <= payload_bytes);
-        mark_answered_q[source] <= answered_q[source][head_mark_desc[source].trk_entry];
+        mark_answered_q[source] <= answered_q[source][head_mark_desc[source].trk_first];
       end
     end
   end
@@ -143,9 +143,9 @@ module kntb_egress_mark
         if (purge_mark_pulse[source] && purge_mark_fence[source]) begin
           answered_q[source] <= '0;
         end else if (remember[source]) begin
-          answered_q[source][head_mark_desc[source].trk_entry] <= 1'b1;
+          answered_q[source][head_mark_desc[source].trk_first] <= 1'b1;
         end else if (forget[source]) begin
-          answered_q[source][head_mark_desc[source].trk_entry] <= 1'b0;
+          answered_q[source][head_mark_desc[source].trk_first] <= 1'b0;
         end
       end
     end

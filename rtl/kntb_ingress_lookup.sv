@@ -419,6 +419,7 @@ module kntb_ingress_lookup
           decide_desc.byte_count = trk_head.byte_count;
           decide_desc.lower_addr = trk_head.lower_addr;
           decide_desc.trk_entry = trk_head.entry;
+          decide_desc.trk_first = trk_head.first;
           decide_desc.order_free = hdr.attr.ro;
           decide_peer_order = 1'b1;
         end else begin
@@ -677,6 +678,7 @@ module kntb_ingress_lookup
     op_desc.byte_count = trk_head.byte_count;
     op_desc.lower_addr = trk_head.lower_addr;
     op_desc.trk_entry = trk_head.entry;
+    op_desc.trk_first = trk_head.first;
     op_desc.stamp = order_stamp;
     op_desc.local_kind = LOCAL_NONE;
   end

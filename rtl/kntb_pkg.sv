@@ -216,6 +216,7 @@ package kntb_pkg;
     kntb_seq_t stamp;
     kntb_local_kind_e local_kind;
     logic [TRK_W-1:0] trk_entry;
+    logic [TRK_W-1:0] trk_first;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
   } kntb_desc_t;
 
@@ -253,6 +254,7 @@ package kntb_pkg;
     kntb_trk_action_e action;
     kntb_port_t source;
     logic [TRK_W-1:0] entry;
+    logic [TRK_W-1:0] first;
     kntb_desc_idx_t desc_idx;
     logic [ID_W-1:0] requester_id;
     logic [TAG_W-1:0] tag;

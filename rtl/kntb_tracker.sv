@@ -204,17 +204,37 @@ module kntb_tracker
   index_t engine_index;
   kntb_trk_static_t ram_static;
 
+  logic [STATIC_W-TRK_W-1:0] ram_fields;
+  logic [TRK_W-1:0] ram_first;
+
+  assign ram_static = {ram_fields, ram_first};
+
+  // The first entry of the read is kept in flops beside the register file, because one
+  // more byte in the word would take it from two macros to sixteen.
   kntb_ram_1r1w #(
       .DEPTH(ENTRIES),
-      .WIDTH(STATIC_W)
+      .WIDTH(STATIC_W - TRK_W)
   ) u_static_ram (
       .clk    (clk),
       .rd_en  (lookup_fire || engine_ram_read),
       .rd_addr(lookup_fire ? lookup_index : engine_index),
-      .rd_data(ram_static),
+      .rd_data(ram_fields),
       .wr_en  (static_write_q),
       .wr_addr(static_index_q),
-      .wr_data(static_write_data)
+      .wr_data(static_write_data[STATIC_W-1:TRK_W])
+  );
+
+  kntb_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(TRK_W)
+  ) u_first_ram (
+      .clk    (clk),
+      .rd_en  (lookup_fire || engine_ram_read),
+      .rd_addr(lookup_fire ? lookup_index : engine_index),
+      .rd_data(ram_first),
+      .wr_en  (static_write_q),
+      .wr_addr(static_index_q),
+      .wr_data(static_write_data.first)
   );
 
   // lookup stage 1

@@ -145,6 +145,7 @@ module kntb_tracker_alloc
   // static fields, written one cycle after the allocation
   kntb_trk_entry_t static_entry_q;
   logic [BC_W-1:0] static_offset_q;
+  index_t static_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,6 +163,7 @@ module kntb_tracker_alloc
       static_index_q  <= alloc_index;
       static_entry_q  <= alloc_entry_q;
       static_offset_q <= alloc_offset;
+      static_first_q  <= alloc_continues ? open_first_q[alloc_source] : alloc_index;
     end
   end
 
@@ -175,6 +177,7 @@ module kntb_tracker_alloc
         static_entry_q.sub_bytes;
     static_write_data.attr = static_entry_q.attr;
     static_write_data.tc = static_entry_q.tc;
+    static_write_data.first = TRK_W'(static_first_q);
   end
 
 

@@ -473,6 +473,7 @@ module kntb_tracker_engine
       engine_op.action = TRK_DO_SYNTH;
       engine_op.requester_id = abort_fields.requester_id;
       engine_op.tag = abort_fields.tag;
+      engine_op.first = abort_fields.first;
       engine_op.byte_count = abort_open ? open_bytes : timeout_bytes;
       engine_op.lower_addr = abort_open ? open_lower_addr : timeout_lower_addr;
       engine_op.cpl_status = CPL_CA;

@@ -161,6 +161,7 @@ module kntb_tracker_lookup
       lookup_result.source = status_l1.source;
       lookup_result.requester_id = ram_static.requester_id;
       lookup_result.tag = ram_static.tag;
+      lookup_result.first = ram_static.first;
       lookup_result.byte_count = lookup_hdr_l1.byte_count + ram_static.bytes_after;
     end
   end

@@ -42,6 +42,7 @@ package kntb_tracker_pkg;
     logic [BC_W-1:0] bytes_after;
     kntb_attr_t attr;
     logic [TC_W-1:0] tc;
+    logic [TRK_W-1:0] first;
   } kntb_trk_static_t;
 
   typedef enum logic [1:0] {

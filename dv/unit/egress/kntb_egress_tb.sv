@@ -1093,6 +1093,7 @@ module kntb_egress_tb;
     desc.requester_id = {2'(source), 14'(read % 65536)};
     desc.tag = 10'(tag);
     desc.trk_entry = TRK_W'(read);
+    desc.trk_first = desc.trk_entry;
     desc.order_free = 1'b1;
     desc.attr.ro = 1'b1;
     desc.byte_count = BC_W'(stop - current);
@@ -1917,7 +1918,13 @@ module kntb_egress_tb;
     desc.lower_addr = '0;
     desc.cpl_status = status;
     desc.trk_entry = TRK_W'((read_key >= 0) ? read_key : key);
+    desc.trk_first = desc.trk_entry;
     if (status != CPL_SC) begin
+      // a completion without data holds no cell
+      foreach (idx_cells[source][by_id[key].idx][c])
+      cell_live[source][idx_cells[source][by_id[key].idx][c]]--;
+      idx_cells[source][by_id[key].idx].delete();
+      desc.cells = '0;
       desc.tlp_type = TLP_CPL;
       desc.length = '0;
     end else begin
@@ -2105,6 +2112,120 @@ module kntb_egress_tb;
     stale_convert.delete();
     $display("answered phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 10) fail("answered phase sent the wrong number of aborts");
+    ctn_egr_unavail[2] = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // the last completion enqueued, as a piece of the sub-request on tracker
+  // entry 'entry' of a read whose first sub-request took entry 'first'
+  task automatic restamp_sub_request(input int source, input int tag, input int byte_count,
+                                     input kntb_cpl_status_e status, input int read_key,
+                                     input int entry, input int first, output int key);
+    restamp_completion(source, tag, byte_count, status, read_key, key);
+    voq[source][CLS_CPL][$].trk_entry = TRK_W'(entry);
+    voq[source][CLS_CPL][$].trk_first = TRK_W'(first);
+    by_id[key].desc = voq[source][CLS_CPL][$];
+  endtask
+
+  // use up the credits already given with traffic of source 1
+  task automatic fill_credits();
+    int fill;
+    fill = 40;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 120) fill = 120;
+    for (int n = 0; n < fill; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+  endtask
+
+  // a completion the egress must drop: freed with its cells and never sent
+  task automatic expect_dropped(input int source, input int key, input string what);
+    int start;
+    start = cycle;
+    while (idx_busy[source][by_id[key].idx] && cycle - start < 4000) @(posedge clk);
+    if (idx_busy[source][by_id[key].idx]) fail($sformatf("%s never dropped", what));
+    else if (tlp_has_data(by_id[key].desc.tlp_type) && !idx_freed_cells[source][by_id[key].idx])
+      fail($sformatf("%s dropped without its cells", what));
+    by_id.delete(key);
+    outstanding--;
+  endtask
+
+  // Split reads stamped behind a write that a fence purge of source 2
+  // removes. Read A has two sub-requests on entries 40 and 41, each answered
+  // in two completions. Read B takes entry 40 again after every completion
+  // of A is queued. Read C has one completion of its first sub-request queued
+  // and its tracker abort, naming the second sub-request, follows the purge.
+  // Each read must get exactly one completer abort.
+  task automatic split_answered_phase();
+    int read_a[4];
+    int read_b[2];
+    int read_c;
+    int tracker_abort;
+    int dropped;
+    int dones;
+    int stale_before;
+    stale_before = stale_converted;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 512, CPL_SC, -1, 40, 40, read_a[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 384, CPL_SC, read_a[0], 40, 40, read_a[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 256, CPL_SC, read_a[0], 41, 40, read_a[2]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 128, CPL_SC, read_a[0], 41, 40, read_a[3]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 12, 256, CPL_SC, -1, 40, 40, read_b[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 12, 128, CPL_SC, read_b[0], 40, 40, read_b[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 13, 512, CPL_SC, -1, 60, 60, read_c);
+    data_completions = 1'b0;
+    stale_convert[read_a[0]] = 1'b1;
+    stale_convert[read_b[0]] = 1'b1;
+    stale_convert[read_c] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 13, 384, CPL_CA, read_c, 61, 60, tracker_abort);
+    repeat (20) @(posedge clk);
+    #0.1;
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    for (int i = 1; i < 4; i++)
+    expect_dropped(2, read_a[i], $sformatf("completion %0d of read A", i));
+    expect_dropped(2, read_b[1], "second completion of read B");
+    expect_dropped(2, tracker_abort, "tracker abort of read C");
+    wait_drain(20000);
+    if (stale_convert.exists(read_a[0]) || stale_convert.exists(read_b[0]) ||
+        stale_convert.exists(read_c))
+      fail("a split read got no completer abort");
+    stale_convert.delete();
+    $display("split answered phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 3) fail("split reads got the wrong number of aborts");
     ctn_egr_unavail[2] = 1'b0;
     repeat (4) @(posedge clk);
   endtask
@@ -2798,6 +2919,8 @@ module kntb_egress_tb;
     stale_phase(1'b1);
     check_stats();
     answered_phase();
+    check_stats();
+    split_answered_phase();
     check_stats();
     concurrent_phase();
     partial_phase();

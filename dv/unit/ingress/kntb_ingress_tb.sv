@@ -558,6 +558,11 @@ module kntb_ingress_tb;
   kntb_trk_result_t trk_pipe[$];
   int trk_delay[$];
 
+  // the tracker model names a first entry unlike the matched one
+  function automatic logic [TRK_W-1:0] first_entry_of(input logic [TAG_W-1:0] tag);
+    return TRK_W'(tag / 2) ^ TRK_W'(8'h3c);
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       // cell writes
@@ -615,6 +620,9 @@ module kntb_ingress_tb;
           check(enq_desc.trk_entry == op.result.entry, $sformatf(
                 "error completion carries tracker entry %0d, expected %0d", enq_desc.trk_entry,
                 op.result.entry));
+          check(enq_desc.trk_first == op.result.first, $sformatf(
+                "error completion carries first entry %0d, expected %0d", enq_desc.trk_first,
+                op.result.first));
         end else begin
           check(enq_link_idx == op.result.desc_idx, "held descriptor index");
         end
@@ -656,6 +664,8 @@ module kntb_ingress_tb;
           check(enq_desc.trk_entry == TRK_W'(current_tlp.hdr.tag / 2), $sformatf(
                 "tlp %0d carries tracker entry %0d, expected %0d", current_tlp.id,
                 enq_desc.trk_entry, current_tlp.hdr.tag / 2));
+          check(enq_desc.trk_first == first_entry_of(current_tlp.hdr.tag), $sformatf(
+                "tlp %0d carries first entry %0d", current_tlp.id, enq_desc.trk_first));
         end
         check(enq_desc.order_free == e.order_free, $sformatf("tlp %0d order free", current_tlp.id));
         check(enq_op == (e.hold ? ENQ_HOLD : ENQ_QUEUE), $sformatf(
@@ -747,6 +757,7 @@ module kntb_ingress_tb;
           r.action = te.hold ? TRK_DO_HOLD : TRK_DO_QUEUE;
           r.source = te.source;
           r.entry = TRK_W'(trk_lookup_hdr.tag / 2);
+          r.first = first_entry_of(trk_lookup_hdr.tag);
           r.requester_id = te.requester_id;
           r.tag = te.tag;
           r.byte_count = te.byte_count;
@@ -781,6 +792,7 @@ module kntb_ingress_tb;
         op.result.source = kntb_port_t'($urandom_range(0, NUM_PORTS - 1));
         op.result.desc_idx = kntb_desc_idx_t'($urandom);
         op.result.entry = TRK_W'($urandom);
+        op.result.first = TRK_W'($urandom);
         if (forced_synth >= 0) op.result.source = kntb_port_t'(forced_synth);
         case (forced_synth >= 0 ? 2 : $urandom_range(0, 2))
           0: op.result.action = TRK_DO_LINK;

@@ -675,6 +675,10 @@ module kntb_tracker_tb;
             trk_ing_result.tag
             ));
     end
+    if (int'(trk_ing_result.first) != r.sub_entry[0]) begin
+      error($sformatf("read %0d sub %0d: first entry %0d, issued on %0d", r.id, item.sub,
+                      trk_ing_result.first, r.sub_entry[0]));
+    end
     if (trk_ing_result.byte_count != item.hdr.byte_count + 13'(r.bytes - r.sub_start[item.sub] -
         r.sub_bytes[item.sub])) begin
       error($sformatf(
@@ -798,6 +802,10 @@ module kntb_tracker_tb;
                                   trk_ing_result.tag)]];
         check_not_contained(r, "error completion");
         if (r.abandoned) return;
+        if (int'(trk_ing_result.first) != r.sub_entry[0]) begin
+          error($sformatf("read %0d: error completion names first entry %0d, issued on %0d", r.id,
+                          trk_ing_result.first, r.sub_entry[0]));
+        end
         if (block_purge && r.cancel_before_end && !r.cancelled) begin
           error($sformatf(
                 "read %0d with a sub-request in flight answered by the block before its cancel", r.id
