@@ -35,6 +35,7 @@ module kntb_egress
   // posted enqueue counts of every source toward this port, and posted
   // writes toward it that a purge freed in the source buffers
   input kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+  input logic [NUM_PORTS-1:0] ing_egr_contain_epoch,
   input logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
 
   // internal source
@@ -651,6 +652,7 @@ module kntb_egress
     .order_purge_retired       (egr_local_retired_seq),
     .sched_purge_retire        (retire),
     .ing_egr_posted_enq_seq    (ing_egr_posted_enq_seq),
+    .ing_egr_contain_epoch     (ing_egr_contain_epoch),
     .cbuf_egr_voq_nonempty     (cbuf_egr_voq_nonempty),
     .head_purge_load           (head_load),
     .head_purge_hold           (head_hold),

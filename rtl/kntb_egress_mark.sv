@@ -13,6 +13,7 @@ module kntb_egress_mark
   input kntb_seq_t [NUM_PORTS-1:0] order_mark_retired,
   input logic [NUM_PORTS-1:0] sched_mark_retire,
   input kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+  input logic [NUM_PORTS-1:0] ing_egr_contain_epoch,
 
   // completion head of every peer source
   input logic [NUM_PORTS-1:0] head_mark_valid,
@@ -35,6 +36,7 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] mark_armed_q;
   kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
   kntb_seq_t [NUM_PORTS-1:0] mark_enq_q;
+  logic [NUM_PORTS-1:0] mark_epoch_q;
   logic [NUM_PORTS-1:0] nonempty_q;
   logic [NUM_PORTS-1:0] mark_hit_q;
   logic [NUM_PORTS-1:0] mark_stale_q;
@@ -52,13 +54,16 @@ module kntb_egress_mark
   // The outstanding window of the peer is latched at its fence purge, with a
   // write granted in that cycle counted and before any purged write reaches
   // the retire count. The marks are kept until the peer is available again
-  // and its completion queue has been seen empty, so no completion stamped
-  // before the fence leaves as data after the release.
+  // and its completion queue has been seen empty. A completion queued after
+  // the release can carry a stamp inside the latched window, so only
+  // completions of the epoch latched with it are marked. The ingress of the
+  // peer starts a new epoch at every release.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_armed_q <= '0;
       mark_retired_q <= '0;
       mark_enq_q <= '0;
+      mark_epoch_q <= '0;
       nonempty_q <= '0;
     end else begin
       nonempty_q <= cbuf_mark_nonempty;
@@ -67,6 +72,7 @@ module kntb_egress_mark
           mark_armed_q[source] <= 1'b1;
           mark_retired_q[source] <= order_mark_retired[source] + SEQ_W'(sched_mark_retire[source]);
           mark_enq_q[source] <= ing_egr_posted_enq_seq[source];
+          mark_epoch_q[source] <= ing_egr_contain_epoch[source];
         end else if (!purge_mark_unavail[source] && head_mark_empty[source] &&
                      !nonempty_q[source]) begin
           mark_armed_q[source] <= 1'b0;
@@ -88,12 +94,15 @@ module kntb_egress_mark
       for (int source = 0; source < NUM_PORTS; source++) begin
         logic [BC_W+1:0] payload_bytes;
         logic error;
+        logic in_window;
         payload_bytes = (BC_W + 2)'({length_dws(head_mark_desc[source].length), 2'b00}) -
             (BC_W + 2)'(head_mark_desc[source].lower_addr[1:0]);
         error = head_mark_desc[source].cpl_status != CPL_SC;
+        in_window =
+            stamp_unmet(head_mark_desc[source].stamp, mark_retired_q[source], mark_enq_q[source]);
         mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) &&
-            !head_mark_desc[source].order_free && stamp_unmet(head_mark_desc[source].stamp,
-            mark_retired_q[source], mark_enq_q[source]);
+            !head_mark_desc[source].order_free &&
+            (head_mark_desc[source].contain_epoch == mark_epoch_q[source]) && in_window;
         mark_stale_q[source] <= head_mark_load[source] ||
             (purge_mark_pulse[source] && purge_mark_fence[source]);
         mark_error_q[source] <= error;

@@ -8,6 +8,9 @@ module kntb_egress_mark_checker
   input logic clk,
   input logic rst_n,
   input logic [NUM_PORTS-1:0] mark_armed_q,
+  input logic [NUM_PORTS-1:0] mark_epoch_q,
+  input logic [NUM_PORTS-1:0] head_mark_valid,
+  input kntb_desc_t [NUM_PORTS-1:0] head_mark_desc,
   input logic [NUM_PORTS-1:0] mark_convert,
   input logic [NUM_PORTS-1:0] mark_drop,
   input logic [NUM_PORTS-1:0] mark_reseg_marked,
@@ -47,6 +50,12 @@ module kntb_egress_mark_checker
     a_mark_remember_forget :
     assert property (@(posedge clk) disable iff (!rst_n) !(remember[port] && forget[port]));
 
+    // a completion queued after the release meets the marks still kept
+    c_mark_new_epoch :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        mark_armed_q[port] && head_mark_valid[port] &&
+        head_mark_desc[port].contain_epoch != mark_epoch_q[port]);
+
     c_mark_forget :
     cover property (@(posedge clk) disable iff (!rst_n) forget[port]);
   end
@@ -59,6 +68,9 @@ bind kntb_egress_mark kntb_egress_mark_checker #(
   .clk             (clk),
   .rst_n           (rst_n),
   .mark_armed_q    (mark_armed_q),
+  .mark_epoch_q    (mark_epoch_q),
+  .head_mark_valid (head_mark_valid),
+  .head_mark_desc  (head_mark_desc),
   .mark_convert    (mark_convert),
   .mark_drop       (mark_drop),
   .mark_reseg_marked(mark_reseg_marked),

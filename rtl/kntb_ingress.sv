@@ -68,6 +68,7 @@ module kntb_ingress
 
     // ordering and errors
     output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+    output logic ing_egr_contain_epoch,
     output kntb_err_event_t ing_regs_err
 );
 
@@ -195,6 +196,7 @@ module kntb_ingress
       .ing_trk_held_entry      (ing_trk_held_entry),
       .ing_trk_held_desc       (ing_trk_held_desc),
       .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),
+      .ing_egr_contain_epoch   (ing_egr_contain_epoch),
       .ing_regs_err            (ing_regs_err),
       .lookup_hold             (lookup_hold)
   );

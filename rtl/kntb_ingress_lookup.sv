@@ -60,6 +60,7 @@ module kntb_ingress_lookup
 
     // ordering and errors
     output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+    output logic ing_egr_contain_epoch,
     output kntb_err_event_t ing_regs_err,
 
     output logic lookup_hold
@@ -515,6 +516,24 @@ module kntb_ingress_lookup
     end
   end
 
+  // every release from a fence starts a new epoch
+  logic fenced_q;
+  logic epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced_q <= 1'b0;
+      epoch_q  <= 1'b0;
+    end else begin
+      fenced_q <= ctn_lookup_fenced;
+      if (fenced_q && !ctn_lookup_fenced) begin
+        epoch_q <= !epoch_q;
+      end
+    end
+  end
+
+  assign ing_egr_contain_epoch = epoch_q;
+
   // only posted writes move the counters, and they always go to the translated peer, so the
   // containment terms are taken from that peer directly and not from the completion path.
   assign order_valid = stage4_advance && decide_peer_lookup && !ctn_lookup_fenced &&
@@ -645,6 +664,7 @@ module kntb_ingress_lookup
       if (decide_peer_order) begin
         ing_cbuf_enq_desc.stamp <= order_stamp;
       end
+      ing_cbuf_enq_desc.contain_epoch <= epoch_q;
       ing_cbuf_drop_cells <= stage4.base.base.entry.cells;
       ing_cbuf_drop_num_cells <= stage4.base.base.entry.num_cells;
       ing_cbuf_drop_cells_only <= decide_cells_only;
@@ -680,6 +700,7 @@ module kntb_ingress_lookup
     op_desc.trk_entry = trk_head.entry;
     op_desc.trk_first = trk_head.first;
     op_desc.stamp = order_stamp;
+    op_desc.contain_epoch = epoch_q;
     op_desc.local_kind = LOCAL_NONE;
   end
 

@@ -217,6 +217,7 @@ package kntb_pkg;
     kntb_local_kind_e local_kind;
     logic [TRK_W-1:0] trk_entry;
     logic [TRK_W-1:0] trk_first;
+    logic contain_epoch;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
   } kntb_desc_t;
 

@@ -134,6 +134,7 @@ module kntb_top
   // posted sequence counters, indexed [source][destination] and transposed
   kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] ing_egr_posted_enq_seq;
   kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_posted_enq_seq;
+  logic [NUM_PORTS-1:0] ing_egr_contain_epoch;
 
   // tracker
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_avail;
@@ -367,6 +368,7 @@ module kntb_top
       .ing_trk_held_entry           (ing_trk_held_entry[port]),
       .ing_trk_held_desc            (ing_trk_held_desc[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
+      .ing_egr_contain_epoch        (ing_egr_contain_epoch[port]),
       .ing_regs_err                 (ing_regs_err[port])
     );
 
@@ -468,6 +470,7 @@ module kntb_top
       .egr_cbuf_free_answer       (egr_free_answer[port]),
       .egr_cbuf_free_cells        (egr_free_cells[port]),
       .ing_egr_posted_enq_seq     (egr_posted_enq_seq[port]),
+      .ing_egr_contain_epoch      (ing_egr_contain_epoch),
       .cbuf_egr_purged_posted     (egr_purged_posted[port]),
       .local_egr_valid            (local_egr_valid[port]),
       .local_egr_tlp              (local_egr_tlp[port]),

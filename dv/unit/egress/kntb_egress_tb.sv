@@ -50,6 +50,7 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
   logic [NUM_PORTS-1:0] egr_cbuf_free_cells;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
+  logic [NUM_PORTS-1:0] ing_egr_contain_epoch;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
   logic msix_egr_valid;
@@ -116,6 +117,7 @@ module kntb_egress_tb;
     .egr_cbuf_free_answer       (egr_cbuf_free_answer),
     .egr_cbuf_free_cells        (egr_cbuf_free_cells),
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
+    .ing_egr_contain_epoch      (ing_egr_contain_epoch),
     .cbuf_egr_purged_posted     (cbuf_egr_purged_posted),
     .local_egr_valid            (local_egr_valid),
     .local_egr_tlp              (local_egr_tlp),
@@ -286,6 +288,8 @@ module kntb_egress_tb;
   int purged_writes;
   int cells_reclaimed;
   logic stale_convert[int];
+  logic send_as_data[int];
+  logic [NUM_PORTS-1:0] peer_fenced;
   logic data_completions;
   int stale_converted;
   int last_np_beat;
@@ -513,6 +517,7 @@ module kntb_egress_tb;
     desc.attr.ns = 1'($urandom_range(0, 1));
     desc.requester_id = {2'(source), 14'(serial)};
     desc.tag = 10'($urandom_range(0, 1023));
+    desc.contain_epoch = ing_egr_contain_epoch[source];
 
     case (cls)
       CLS_P: begin
@@ -678,6 +683,12 @@ module kntb_egress_tb;
       outstanding--;
       tlps_sent++;
       return;
+    end
+    if (send_as_data.exists(key)) begin
+      if (hdr.tlp_type != TLP_CPLD || hdr.cpl_status != CPL_SC)
+        fail($sformatf("completion %0d queued after the release sent with type %0d status %0d",
+                       serial, hdr.tlp_type, hdr.cpl_status));
+      send_as_data.delete(key);
     end
     if (!tlp.internal) sent_by_class[source][cls]++;
     credit_used_hdr[cls]++;
@@ -1094,6 +1105,7 @@ module kntb_egress_tb;
     desc.tag = 10'(tag);
     desc.trk_entry = TRK_W'(read);
     desc.trk_first = desc.trk_entry;
+    desc.contain_epoch = ing_egr_contain_epoch[source];
     desc.order_free = 1'b1;
     desc.attr.ro = 1'b1;
     desc.byte_count = BC_W'(stop - current);
@@ -1819,6 +1831,7 @@ module kntb_egress_tb;
   endtask
 
   task automatic pulse_purge(input int port, input logic fence);
+    if (fence) peer_fenced[port] = 1'b1;
     ctn_egr_unavail[port] = 1'b1;
     repeat (16) @(posedge clk);
     #0.1;
@@ -1827,6 +1840,14 @@ module kntb_egress_tb;
     @(posedge clk);
     #0.1;
     ctn_egr_purge = '0;
+  endtask
+
+  // the ingress of a peer starts a new epoch when it is released from a fence
+  task automatic release_peer(input int port);
+    if (ctn_egr_unavail[port] && peer_fenced[port])
+      ing_egr_contain_epoch[port] = !ing_egr_contain_epoch[port];
+    ctn_egr_unavail[port] = 1'b0;
+    peer_fenced[port] = 1'b0;
   endtask
 
   task automatic wait_purge_done(input int dones_before);
@@ -1898,7 +1919,7 @@ module kntb_egress_tb;
     source_closed[3] = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     wait_drain(20000);
-    ctn_egr_unavail[3] = 1'b0;
+    release_peer(3);
     source_closed[3] = 1'b0;
     drain_score();
     stall_expected = 1'b0;
@@ -2007,7 +2028,7 @@ module kntb_egress_tb;
       end
       if (stale_converted - stale_before != 1)
         fail("first marked completion did not leave alone before the release");
-      ctn_egr_unavail[2] = 1'b0;
+      release_peer(2);
       repeat (40) @(posedge clk);
       #0.1;
       enqueue(2, CLS_P, 16, 1'b0);
@@ -2033,7 +2054,7 @@ module kntb_egress_tb;
     if (stale_converted - stale_before != 3) fail("stale completions were not marked");
     if (release_early && by_id.exists(id_of(2, fresh)))
       fail("completion after the release was not sent");
-    ctn_egr_unavail[2] = 1'b0;
+    release_peer(2);
     repeat (4) @(posedge clk);
   endtask
 
@@ -2112,7 +2133,7 @@ module kntb_egress_tb;
     stale_convert.delete();
     $display("answered phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 10) fail("answered phase sent the wrong number of aborts");
-    ctn_egr_unavail[2] = 1'b0;
+    release_peer(2);
     repeat (4) @(posedge clk);
   endtask
 
@@ -2226,8 +2247,87 @@ module kntb_egress_tb;
     stale_convert.delete();
     $display("split answered phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 3) fail("split reads got the wrong number of aborts");
-    ctn_egr_unavail[2] = 1'b0;
+    release_peer(2);
     repeat (4) @(posedge clk);
+  endtask
+
+  // Source 2 is released while marked completions still wait for completion
+  // credits. A completion queued before any new posted write carries the
+  // latched enqueue count as its stamp, and one queued after 1,024 more
+  // writes carries it again after the counter wraps. Both must leave as data.
+  task automatic wrap_phase();
+    int read_d[2];
+    int read_e;
+    int fresh[2];
+    int dropped;
+    int dones;
+    int stale_before;
+    kntb_seq_t latched;
+    stale_before = stale_converted;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 21, 256, CPL_SC, -1, 70, 70, read_d[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 21, 128, CPL_SC, read_d[0], 70, 70, read_d[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 22, 128, CPL_SC, -1, 71, 71, read_e);
+    data_completions = 1'b0;
+    stale_convert[read_d[0]] = 1'b1;
+    stale_convert[read_e] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    latched = kntb_seq_t'(writes_enqueued[2]);
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    // released, with the completion credits still withheld
+    release_peer(2);
+    credit_hold[CLS_P] = 1'b0;
+    credit_hold[CLS_NP] = 1'b0;
+    repeat (20) @(posedge clk);
+    #0.1;
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 23, 128, CPL_SC, -1, 72, 72, fresh[0]);
+    if (voq[2][CLS_CPL][$].stamp != latched)
+      fail("completion after the release not on the latched count");
+    for (int n = 0; n < 1 << SEQ_W; n++) begin
+      while (writes_enqueued[2] - writes_sent[2] >= 64 || free_idx[2].size() < 16) @(posedge clk);
+      #0.1;
+      enqueue(2, CLS_P, 16, 1'b0);
+    end
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 24, 128, CPL_SC, -1, 73, 73, fresh[1]);
+    data_completions = 1'b0;
+    if (voq[2][CLS_CPL][$].stamp != latched) fail("wrapped stamp not on the latched count");
+    send_as_data[fresh[0]] = 1'b1;
+    send_as_data[fresh[1]] = 1'b1;
+    while (writes_sent[2] != writes_enqueued[2]) @(posedge clk);
+    repeat (20) @(posedge clk);
+    #0.1;
+
+    credit_hold[CLS_CPL] = 1'b0;
+    expect_dropped(2, read_d[1], "second completion of read D");
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("marked completion before the release not answered");
+    if (send_as_data.size() != 0) fail("completion after the release not sent");
+    $display("wrap phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 2) fail("wrap phase sent the wrong number of aborts");
+    drain_score();
+    stall_expected = 1'b0;
   endtask
 
   // While its own port is unavailable the egress keeps no stall score. A purge
@@ -2392,6 +2492,7 @@ module kntb_egress_tb;
     #0.1;
     ctn_egr_purge[2] = 1'b1;
     ctn_egr_purge_fence[2] = 1'b1;
+    peer_fenced[2] = 1'b1;
     @(posedge clk);
     #0.1;
     ctn_egr_purge = '0;
@@ -2415,8 +2516,8 @@ module kntb_egress_tb;
     source_closed[3] = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     wait_drain(20000);
-    ctn_egr_unavail[2] = 1'b0;
-    ctn_egr_unavail[3] = 1'b0;
+    release_peer(2);
+    release_peer(3);
     source_closed[2] = 1'b0;
     source_closed[3] = 1'b0;
     drain_score();
@@ -2607,7 +2708,7 @@ module kntb_egress_tb;
     if (cell_live[2][join_cpl[tail].cells[c]] != 0)
       fail($sformatf("cell %0d of the held tail never freed", c));
     $display("marked completion joined its tail and left as a completer abort");
-    ctn_egr_unavail[2] = 1'b0;
+    release_peer(2);
     repeat (40) @(posedge clk);
     #0.1;
     drain_score();
@@ -2790,6 +2891,8 @@ module kntb_egress_tb;
     cbuf_egr_rd_uncorrectable = '0;
     empty_answers = 0;
     ing_egr_posted_enq_seq = '0;
+    ing_egr_contain_epoch = '0;
+    peer_fenced = '0;
     local_egr_valid = 1'b0;
     local_egr_tlp = '0;
     msix_egr_valid = 1'b0;
@@ -2921,6 +3024,8 @@ module kntb_egress_tb;
     answered_phase();
     check_stats();
     split_answered_phase();
+    check_stats();
+    wrap_phase();
     check_stats();
     concurrent_phase();
     partial_phase();

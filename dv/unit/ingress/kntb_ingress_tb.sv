@@ -126,6 +126,7 @@ module kntb_ingress_tb;
   logic [TRK_W-1:0] trk_held_entry;
   kntb_desc_idx_t trk_held_desc;
   kntb_seq_t [NUM_PORTS-1:0] posted_enq_seq;
+  logic contain_epoch;
   kntb_err_event_t err;
   logic fenced;
   logic [NUM_PORTS-1:0] unavail;
@@ -188,6 +189,7 @@ module kntb_ingress_tb;
       .ing_trk_held_entry           (trk_held_entry),
       .ing_trk_held_desc            (trk_held_desc),
       .ing_egr_posted_enq_seq       (posted_enq_seq),
+      .ing_egr_contain_epoch        (contain_epoch),
       .ing_regs_err                 (err)
   );
 
@@ -562,6 +564,37 @@ module kntb_ingress_tb;
   function automatic logic [TRK_W-1:0] first_entry_of(input logic [TAG_W-1:0] tag);
     return TRK_W'(tag / 2) ^ TRK_W'(8'h3c);
   endfunction
+
+  // Every descriptor carries the epoch of the ingress, which starts anew
+  // when the port is released from a fence. The release takes a few cycles
+  // to reach the lookup stage, so enqueues in those cycles are not checked.
+  logic model_epoch;
+  logic fenced_before;
+  int epoch_cycle;
+  int release_cycle;
+  int epoch_flips;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_epoch <= 1'b0;
+      fenced_before <= 1'b0;
+      epoch_cycle <= 0;
+      release_cycle <= -100;
+      epoch_flips <= 0;
+    end else begin
+      epoch_cycle <= epoch_cycle + 1;
+      fenced_before <= fenced;
+      if (fenced_before && !fenced) begin
+        model_epoch <= !model_epoch;
+        release_cycle <= epoch_cycle;
+        epoch_flips <= epoch_flips + 1;
+      end
+      if (epoch_cycle > release_cycle + 4) begin
+        check(contain_epoch == model_epoch, "epoch toward the egress");
+        if (enq_valid && enq_ready) check(enq_desc.contain_epoch == model_epoch, "descriptor epoch");
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1464,6 +1497,7 @@ module kntb_ingress_tb;
           trk_ops_done
           ));
 
+    check(epoch_flips > 0, "no release from a fence");
     $display("cycles %0d tlps %0d enqueues %0d drops %0d checks %0d errors %0d", $time / 2,
              sent.size(), enq_count, drop_count, checks, errors);
     $display("fence drops %0d blocked drops %0d unavailable %0d", observed_fence_drops,
