@@ -340,7 +340,14 @@ An error completion is stamped like a completion toward its requester and waits 
 becomes an ``ENQ_HOLD``, and the descriptor index that the buffer returns goes back to the
 tracker with the entry, as does a held completion that the outcome decision dropped. The descriptor
 of a matched completion, and that of an error completion, carries the tracker entry of the result
-in ``trk_entry``, which the completion tail store of the egress is indexed by.
+in ``trk_entry``, which the completion tail store of the egress is indexed by, and the entry of the
+first sub-request of its read in ``trk_first``, which names the read in the answered record of the
+egress marks.
+
+Every descriptor also carries the epoch of the ingress in ``contain_epoch``. The epoch is one flop
+that toggles when ``ctn_lookup_fenced`` falls, that is at every release of the port from a fence,
+and it leaves the ingress as ``ing_egr_contain_epoch`` toward the egress of every port. Everything
+queued before a release therefore carries one value and everything queued after it the other.
 
 .. list-table::
    :header-rows: 1
@@ -1237,7 +1244,7 @@ Prefetch
 For every peer source and class the prefetch holds up to twelve descriptors, counting those it has
 requested and not yet received. Only the first three of a class are kept in flops, as the scheduler
 and the ordering engine compare the head and the entry behind it in every cycle. The others wait in a
-ring of eight entries per class in a one-read one-write register file (32 rows of 233 bits, six
+ring of eight entries per class in a one-read one-write register file (32 rows of 250 bits, six
 ``fakeregfile_32x46`` macros per source).
 
 The classes of one source take turns on the pop port, one request per cycle, sent from a register while
@@ -1724,8 +1731,9 @@ and those of a fenced port are stopped as described below.
 
 A fence purge of a peer x also marks the completions of x that waited for a purged write. In the
 cycle the purge is registered, the egress latches the retire count of x (with a write granted in that
-cycle counted) and the enqueue count of x. A completion head of x is marked when its stamp lies in
-that latched window, that is when it was unmet at the purge, and it does not have order_free set. The
+cycle counted), the enqueue count of x and the epoch of x (``ing_egr_contain_epoch``). A completion
+head of x is marked when its stamp lies in that latched window, that is when it was unmet at the
+purge, its ``contain_epoch`` equals the latched epoch, and it does not have order_free set. The
 mark is worked out from the registered head, so while x is armed a new completion head of x, and
 every one in the cycle after the latch, is held for one cycle until its mark is known. Working it out
 from the next head instead put the grant in front of the window check and a 1,024-to-1 select, 331 ps
@@ -1734,7 +1742,10 @@ over the clock in unit synthesis.
 The marks of x are kept until x is available again and, from then on, the completion class of x is
 seen empty in the prefetch and in the buffer's queue hint. Every completion stamped behind a purged
 write was queued before the fence, and x queues nothing while it is fenced, so each of them has then
-left as its CA or been dropped.
+left as its CA or been dropped. A completion that x queues after its release while the marks are
+still kept can carry a stamp inside the latched window: the latched enqueue count itself until x
+queues its next posted write toward this port, and the same count again after every 1,024 posted
+writes. It carries the epoch that started at the release, so it is never marked.
 
 .. table:: Outcome of a marked completion head
 
@@ -1749,21 +1760,22 @@ left as its CA or been dropped.
    a later completion of a read already answered   dropped, never sent
    =============================================== ==========================================================
 
-A read is named by the tracker entry that its completions carry in ``trk_entry``. Each peer has one
-answered bit per entry of its tracker, 256 bits in flops, all cleared at the fence purge of that
-peer. The bit of an entry is set when a marked completion that does not finish its read is sent as
-CA, and cleared when the completion that finishes the read is dropped. That is the last data
-completion of the read or the CA completion that the tracker of x queues for it, which carries the
-entry of the oldest unfinished sub-request. The registered head selects its bit by entry, so the
-lookup holds no search, no add and no RAM read. The tracker gives an entry to one sub-request at a
-time, so two reads with one tag under different requester IDs are kept apart, and any number of
-reads can be answered at once. Completions of a split read carry the entry of their own sub-request,
-which limits the record as described under Limitations. A completion finishes its read when it is an
-error completion, has no data, or its byte count is not larger than its payload bytes less lower
-address[1:0]. A converted head needs header credits only. It is handed to the data side as a piece
-without cells that is not the last, so the data side does not free it, and the head is then dropped
-like a covered head. The abort carries no ``join_free``, and no grant reaches the piece register.
-Dropped marked heads are freed with their cells.
+A read is named by the tracker entry of its first sub-request, which every completion of the read
+carries in ``trk_first``, the CA completion that the tracker of x queues for it included. Each peer
+has one answered bit per entry of its tracker, 256 bits in flops, all cleared at the fence purge of
+that peer. The bit of a read is set when a marked completion that does not finish the read is sent
+as CA, and cleared when the completion that finishes the read is dropped. That is the last data
+completion of the read or the CA completion of its tracker. The registered head selects its bit by
+``trk_first``, so the lookup holds no search, no add and no RAM read. Marked completions of a split
+read share one bit whichever sub-requests they belong to, two reads with one tag under different
+requester IDs are kept apart, and any number of reads can be answered at once. The tracker releases
+the first entry once the first sub-request has finished, which limits the record as described under
+Limitations. A completion finishes its read when it is an error completion, has no data, or its byte
+count is not larger than its payload bytes less lower address[1:0]. A converted head needs header
+credits only. It is handed to the data side as a piece without cells that is not the last, so the
+data side does not free it, and the head is then dropped like a covered head. The abort carries no
+``join_free``, and no grant reaches the piece register. Dropped marked heads are freed with their
+cells.
 
 The piece register of the completion class is told that its head is marked (``sched_reseg_marked``,
 from the second cycle of the head) so that it takes no marked completion into its tail store, and it
@@ -1875,7 +1887,15 @@ answered run then fences source 2 behind one posted write with ten marked comple
 first of its read and of its own tracker entry: nine that do not finish their reads (tags 1 to 9)
 and one that finishes a read carrying tag 9 under another requester ID. A CA for the ninth read,
 queued after the purge with its entry, stands for the answer of the tracker. Each of the ten reads
-must get exactly one CA, and the tracker's CA must be dropped. A fill run queues 24 posted writes
+must get exactly one CA, and the tracker's CA must be dropped. A split answered run fences source 2
+behind one posted write with three reads: read A answered in two completions from each of its two
+sub-requests (entries 40 and 41, first entry 40), read B on entry 40 again after every completion of
+A, and read C with one completion of its first sub-request, whose tracker CA names its second
+sub-request and is queued after the purge. Each read must get exactly one CA, and every other
+completion must be dropped with its cells. A wrap run then releases source 2 while two marked reads
+still wait for completion credits, and queues a completion of source 2 before any new posted write
+and another after 1,024 posted writes, both stamped with the latched enqueue count. Both must leave
+as data, and each marked read must still get its one CA. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
@@ -1937,20 +1957,20 @@ checks the shape of a joined piece and that a held head is never granted.
 Limitations
 ~~~~~~~~~~~
 
-The answered record names a split read by the entry of the sub-request whose completion was
-converted. When the marked completions of a split read span two sub-requests, counting the CA that
-its tracker queues, the first marked completion of the later sub-request is sent as a second CA, and
-the completions after it are dropped under the new entry. The bit of the earlier sub-request then
-stays set until the next fence purge of the peer. The tracker releases that entry as soon as the
-last completion of its sub-request is queued, so a read that took the entry again before the fence
-has its marked completions dropped, and it gets no completion from the egress. Both cases need a key
-that every completion of a read carries and that the tracker does not issue again while a completion
-of the read can still be queued, such as the entry of the first sub-request, held by the tracker
-until the read ends and written by the ingress into a descriptor field beside ``trk_entry``.
+The answered record names a read by the entry of its first sub-request, and the tracker returns that
+entry to its free FIFO when the last completion of the first sub-request is queued, while later
+sub-requests of the read can still be in flight. A second read that takes the entry before the
+fence, and has marked completions queued ahead of the completion that finishes the first read,
+shares its bit. When the first read has been answered, the marked completions of the second read are
+dropped and it gets no completion from the egress, and once its finishing completion has cleared the
+bit, the next marked completion of the first read is sent as a second CA. The entry is issued again
+only after every entry that was free when it was released, so this needs a nearly full tracker and a
+split read whose later sub-requests are still in flight after that many allocations. Closing it
+needs the tracker to hold the first entry of a split read until the read ends.
 
-A completion that a released peer sends before its next posted write toward this port, while
-completions stamped before its fence are still queued here, carries the latched enqueue count as its
-stamp and is marked like them.
+A fence purge of x latches a new window and epoch. Completions still queued from before an earlier
+release of x carry the earlier epoch, so they are no longer marked and leave as data, also those
+stamped behind a write that the earlier purge removed.
 
 MSI-X writes of the internal source stamped behind a purged write are not cancelled by the egress.
 The internal source sends at most one TLP every two cycles.
@@ -2248,8 +2268,11 @@ Entry state
 
 The static fields are the original requester ID and tag, the attributes and traffic class,
 ``bytes_after`` (the bytes of the original read that follow this sub-request),
-``start_lower_addr`` (the original lower address) and ``end_lower_addr`` (the low seven bits of
-the address after the last byte of the original read).
+``start_lower_addr`` (the original lower address), ``end_lower_addr`` (the low seven bits of
+the address after the last byte of the original read) and ``first`` (the entry of the first
+sub-request of the read, taken from the open chain of the source). ``first`` is kept in 256 x 8
+bits of flops beside the register file and read and written with it, because one more byte in the
+59-bit word would take the register file from two macros to sixteen.
 
 Allocation
 ~~~~~~~~~~
@@ -2343,11 +2366,12 @@ other.
    * - in quarantine, or no match
      - ``TRK_DO_DROP``
 
-A queued or held completion carries the original requester ID and tag, and the byte count
-``byte count + bytes_after``, which is the byte count relative to the original read. Its lower
-address is passed unchanged, because a translated address keeps the low 12 bits of the original
-and every sub-request starts where the one before it ended. A dropped completion is logged by the
-ingress as ``ERR_UNEXPECTED`` with its header.
+A queued or held completion carries the original requester ID and tag, the entry of the first
+sub-request of its read (``first``), and the byte count ``byte count + bytes_after``, which is the
+byte count relative to the original read. Its lower address is passed unchanged, because a
+translated address keeps the low 12 bits of the original and every sub-request starts where the one
+before it ended. A dropped completion is logged by the ingress as ``ERR_UNEXPECTED`` with its
+header.
 
 When the last completion of the head is queued, the entry is released, its generation advances
 (01, 10, 11, 01) and its tag is written to the tail of the free FIFO. Its successor becomes the
@@ -2395,7 +2419,8 @@ buffer. The engine holds four operation credits and gets one back on every
      - ``source``, ``desc_idx``
      - ``ENQ_FREE``
    * - ``TRK_DO_SYNTH``
-     - ``source``, requester ID, tag, byte count, lower address, status, attributes, traffic class
+     - ``source``, requester ID, tag, ``first``, byte count, lower address, status, attributes,
+       traffic class
      - ``ENQ_SYNTH`` of a Cpl without data, stamped like a completion toward ``source``
 
 A splice job links the held completions of a new head one per cycle, oldest first. While it

@@ -5,10 +5,10 @@ The plan was reviewed before design work by reviewers who had only the requireme
 by a second reading of the plan. The registered boundary between the port slices was reviewed on its own by one
 reviewer who had only the requirements and the changed sections (rows 18 to 25), and so were the tail store of one
 slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of several ports (rows 38 to 46). Rows 26
-to 31 and 44 are faults found by the unit tests and checkers while those changes were built. Each row below is a
-fault shown with a concrete case, the fix taken into the architecture, and the test or run that covers it. A
-covering test marked "fails" exists and fails for the reason given. It stays in the suite and in the known-issues
-list of the README.
+to 31 and 44 are faults found by the unit tests and checkers while those changes were built, and row 51 was stated
+as a limitation of the egress marks before it was fixed. Each row below is a fault shown with a concrete case, the
+fix taken into the architecture, and the test or run that covers it. A covering test marked "fails" exists and
+fails for the reason given. It stays in the suite and in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -389,9 +389,27 @@ list of the README.
      - Nine reads of one host toward a fenced peer (tags 1 to 9) and a read of another requester ID with tag 9
        have completions stamped behind a purged write. The first eight take the answered slots and the ninth
        the tag-9 bit. The finishing completion of the other read matches that bit and is dropped, clearing it,
-       so the ninth read later gets a second CA from its tracker and the other read gets none.
+       so the ninth read later gets a second CA from its tracker and the other read gets none. Keyed by the
+       entry of each sub-request instead, a split read whose marked completions come from two sub-requests
+       gets a second CA, and the bit of its first sub-request stays set until the next fence purge, so a
+       read that takes that entry again gets none.
      - medium
-     - Answered reads are kept in one bit per tracker entry of each peer, selected by the entry that the
-       ingress writes into every completion descriptor, with no slots and no fallback. A split read whose
-       marked completions span two sub-requests is still named by the entry of each sub-request.
-     - ``egress_unit`` (answered run)
+     - Answered reads are kept in one bit per tracker entry of each peer, selected by the entry of the read's
+       first sub-request. The tracker keeps that entry beside the static fields of every sub-request, and the
+       ingress writes it into every completion descriptor (``trk_first``), the tracker's CA included. A read
+       that takes the first entry of a split read again while that read is still in flight can share its bit,
+       which is stated as a limitation of the egress.
+     - ``egress_unit`` (answered and split answered runs, the latter failed before the fix), ``tracker_unit``
+       (first entry of every result), ``contain_mark_split`` (top level)
+   * - 51
+     - Host x is released while completions it queued before its fence still wait for credits at egress d, so
+       the marks of x are kept. A completion that x sends before its next posted write toward d carries the
+       latched enqueue count as its stamp, and one sent after 1,024 more posted writes carries it again once
+       the counter wraps. Both lie in the latched window and are sent as CA or dropped, although they carry
+       good data.
+     - high
+     - The ingress toggles an epoch bit at every release from a fence and writes it into every descriptor.
+       The egress latches the epoch of x with the window at the fence purge and marks only completions of
+       that epoch.
+     - ``egress_unit`` (wrap run, failed before the fix), ``ingress_unit`` (epoch of every descriptor),
+       ``contain_mark_wrap`` (top level)

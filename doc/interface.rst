@@ -435,8 +435,10 @@ release) is given in the architecture section on containment, with the rules bel
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
   not delivered as a success, also when it is still queued after x is released. The first such completion of a
   read, named by its requester ID and tag, becomes one CA completion without data that carries the byte count and
-  lower address of the first byte not yet delivered. Later ones of that read are dropped, an error completion is
-  delivered unchanged, and an interrupt write is cancelled;
+  lower address of the first byte not yet delivered, or is delivered unchanged when it is an error completion.
+  Later ones of that read are dropped, also when the bridge split the read toward x and they answer another
+  part of it, and an interrupt write is cancelled. A completion that host x sends after the release is
+  delivered as usual;
 * every cell and tag belonging to x is free within 2,048 cycles;
 * a completion that the bridge builds for a request of host x, or an interrupt write toward host x, that has not
   started when port x stops transmitting is dropped and never reaches host x, also not after the release;
