@@ -61,6 +61,7 @@ module kntb_ingress_lookup
 
     // ordering and errors
     output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
+    output logic ing_egr_contain_epoch,
     output kntb_err_event_t ing_regs_err,
 
     output logic lookup_hold
@@ -421,6 +422,7 @@ module kntb_ingress_lookup
           decide_desc.byte_count = trk_head.byte_count;
           decide_desc.lower_addr = trk_head.lower_addr;
           decide_desc.trk_entry = trk_head.entry;
+          decide_desc.trk_first = trk_head.first;
           decide_desc.order_free = hdr.attr.ro;
           decide_peer_order = 1'b1;
         end else begin
@@ -516,6 +518,24 @@ module kntb_ingress_lookup
       order_id   = hdr.requester_id;
     end
   end
+
+  // every release from a fence starts a new epoch
+  logic fenced_q;
+  logic epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced_q <= 1'b0;
+      epoch_q  <= 1'b0;
+    end else begin
+      fenced_q <= ctn_lookup_fenced;
+      if (fenced_q && !ctn_lookup_fenced) begin
+        epoch_q <= !epoch_q;
+      end
+    end
+  end
+
+  assign ing_egr_contain_epoch = epoch_q;
 
   // only posted writes move the counters, and they always go to the translated peer, so the
   // containment terms are taken from that peer directly and not from the completion path.
@@ -647,6 +667,7 @@ module kntb_ingress_lookup
       if (decide_peer_order) begin
         ing_cbuf_enq_desc.stamp <= order_stamp;
       end
+      ing_cbuf_enq_desc.contain_epoch <= epoch_q;
       ing_cbuf_drop_cells <= stage4.base.base.entry.cells;
       ing_cbuf_drop_num_cells <= stage4.base.base.entry.num_cells;
       ing_cbuf_drop_cells_only <= decide_cells_only;
@@ -684,7 +705,9 @@ module kntb_ingress_lookup
     op_desc.byte_count = trk_head.byte_count;
     op_desc.lower_addr = trk_head.lower_addr;
     op_desc.trk_entry = trk_head.entry;
+    op_desc.trk_first = trk_head.first;
     op_desc.stamp = order_stamp;
+    op_desc.contain_epoch = epoch_q;
     op_desc.local_kind = LOCAL_NONE;
   end
 

@@ -50,6 +50,7 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
   logic [NUM_PORTS-1:0] egr_cbuf_free_cells;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
+  logic [NUM_PORTS-1:0] ing_egr_contain_epoch;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
   logic local_egr_read;
@@ -118,6 +119,7 @@ module kntb_egress_tb;
     .egr_cbuf_free_answer       (egr_cbuf_free_answer),
     .egr_cbuf_free_cells        (egr_cbuf_free_cells),
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
+    .ing_egr_contain_epoch      (ing_egr_contain_epoch),
     .cbuf_egr_purged_posted     (cbuf_egr_purged_posted),
     .local_egr_valid            (local_egr_valid),
     .local_egr_tlp              (local_egr_tlp),
@@ -294,6 +296,8 @@ module kntb_egress_tb;
   int purged_writes;
   int cells_reclaimed;
   logic stale_convert[int];
+  logic send_as_data[int];
+  logic [NUM_PORTS-1:0] peer_fenced;
   logic data_completions;
   int stale_converted;
   int last_np_beat;
@@ -521,6 +525,7 @@ module kntb_egress_tb;
     desc.attr.ns = 1'($urandom_range(0, 1));
     desc.requester_id = {2'(source), 14'(serial)};
     desc.tag = 10'($urandom_range(0, 1023));
+    desc.contain_epoch = ing_egr_contain_epoch[source];
 
     case (cls)
       CLS_P: begin
@@ -686,6 +691,12 @@ module kntb_egress_tb;
       outstanding--;
       tlps_sent++;
       return;
+    end
+    if (send_as_data.exists(key)) begin
+      if (hdr.tlp_type != TLP_CPLD || hdr.cpl_status != CPL_SC)
+        fail($sformatf("completion %0d queued after the release sent with type %0d status %0d",
+                       serial, hdr.tlp_type, hdr.cpl_status));
+      send_as_data.delete(key);
     end
     if (!tlp.internal) sent_by_class[source][cls]++;
     credit_used_hdr[cls]++;
@@ -1101,6 +1112,8 @@ module kntb_egress_tb;
     desc.requester_id = {2'(source), 14'(read % 65536)};
     desc.tag = 10'(tag);
     desc.trk_entry = TRK_W'(read);
+    desc.trk_first = desc.trk_entry;
+    desc.contain_epoch = ing_egr_contain_epoch[source];
     desc.order_free = 1'b1;
     desc.attr.ro = 1'b1;
     desc.byte_count = BC_W'(stop - current);
@@ -1846,6 +1859,7 @@ module kntb_egress_tb;
   endtask
 
   task automatic pulse_purge(input int port, input logic fence);
+    if (fence) peer_fenced[port] = 1'b1;
     ctn_egr_unavail[port] = 1'b1;
     repeat (16) @(posedge clk);
     #0.1;
@@ -1854,6 +1868,14 @@ module kntb_egress_tb;
     @(posedge clk);
     #0.1;
     ctn_egr_purge = '0;
+  endtask
+
+  // the ingress of a peer starts a new epoch when it is released from a fence
+  task automatic release_peer(input int port);
+    if (ctn_egr_unavail[port] && peer_fenced[port])
+      ing_egr_contain_epoch[port] = !ing_egr_contain_epoch[port];
+    ctn_egr_unavail[port] = 1'b0;
+    peer_fenced[port] = 1'b0;
   endtask
 
   task automatic wait_purge_done(input int dones_before);
@@ -1925,7 +1947,7 @@ module kntb_egress_tb;
     source_closed[3] = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     wait_drain(20000);
-    ctn_egr_unavail[3] = 1'b0;
+    release_peer(3);
     source_closed[3] = 1'b0;
     drain_score();
     stall_expected = 1'b0;
@@ -1945,7 +1967,13 @@ module kntb_egress_tb;
     desc.lower_addr = '0;
     desc.cpl_status = status;
     desc.trk_entry = TRK_W'((read_key >= 0) ? read_key : key);
+    desc.trk_first = desc.trk_entry;
     if (status != CPL_SC) begin
+      // a completion without data holds no cell
+      foreach (idx_cells[source][by_id[key].idx][c])
+      cell_live[source][idx_cells[source][by_id[key].idx][c]]--;
+      idx_cells[source][by_id[key].idx].delete();
+      desc.cells = '0;
       desc.tlp_type = TLP_CPL;
       desc.length = '0;
     end else begin
@@ -2028,7 +2056,7 @@ module kntb_egress_tb;
       end
       if (stale_converted - stale_before != 1)
         fail("first marked completion did not leave alone before the release");
-      ctn_egr_unavail[2] = 1'b0;
+      release_peer(2);
       repeat (40) @(posedge clk);
       #0.1;
       enqueue(2, CLS_P, 16, 1'b0);
@@ -2054,7 +2082,7 @@ module kntb_egress_tb;
     if (stale_converted - stale_before != 3) fail("stale completions were not marked");
     if (release_early && by_id.exists(id_of(2, fresh)))
       fail("completion after the release was not sent");
-    ctn_egr_unavail[2] = 1'b0;
+    release_peer(2);
     repeat (4) @(posedge clk);
   endtask
 
@@ -2133,8 +2161,201 @@ module kntb_egress_tb;
     stale_convert.delete();
     $display("answered phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 10) fail("answered phase sent the wrong number of aborts");
-    ctn_egr_unavail[2] = 1'b0;
+    release_peer(2);
     repeat (4) @(posedge clk);
+  endtask
+
+  // the last completion enqueued, as a piece of the sub-request on tracker
+  // entry 'entry' of a read whose first sub-request took entry 'first'
+  task automatic restamp_sub_request(input int source, input int tag, input int byte_count,
+                                     input kntb_cpl_status_e status, input int read_key,
+                                     input int entry, input int first, output int key);
+    restamp_completion(source, tag, byte_count, status, read_key, key);
+    voq[source][CLS_CPL][$].trk_entry = TRK_W'(entry);
+    voq[source][CLS_CPL][$].trk_first = TRK_W'(first);
+    by_id[key].desc = voq[source][CLS_CPL][$];
+  endtask
+
+  // use up the credits already given with traffic of source 1
+  task automatic fill_credits();
+    int fill;
+    fill = 40;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credit_given_hdr[c] - credit_used_hdr[c] + 8 > fill)
+        fill = credit_given_hdr[c] - credit_used_hdr[c] + 8;
+      if ((credit_given_data[c] - credit_used_data[c]) / 2 + 8 > fill)
+        fill = (credit_given_data[c] - credit_used_data[c]) / 2 + 8;
+    end
+    if (fill > 120) fill = 120;
+    for (int n = 0; n < fill; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(1, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(posedge clk);
+    #0.1;
+  endtask
+
+  // a completion the egress must drop: freed with its cells and never sent
+  task automatic expect_dropped(input int source, input int key, input string what);
+    int start;
+    start = cycle;
+    while (idx_busy[source][by_id[key].idx] && cycle - start < 4000) @(posedge clk);
+    if (idx_busy[source][by_id[key].idx]) fail($sformatf("%s never dropped", what));
+    else if (tlp_has_data(by_id[key].desc.tlp_type) && !idx_freed_cells[source][by_id[key].idx])
+      fail($sformatf("%s dropped without its cells", what));
+    by_id.delete(key);
+    outstanding--;
+  endtask
+
+  // Split reads stamped behind a write that a fence purge of source 2
+  // removes. Read A has two sub-requests on entries 40 and 41, each answered
+  // in two completions. Read B takes entry 40 again after every completion
+  // of A is queued. Read C has one completion of its first sub-request queued
+  // and its tracker abort, naming the second sub-request, follows the purge.
+  // Each read must get exactly one completer abort.
+  task automatic split_answered_phase();
+    int read_a[4];
+    int read_b[2];
+    int read_c;
+    int tracker_abort;
+    int dropped;
+    int dones;
+    int stale_before;
+    stale_before = stale_converted;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 512, CPL_SC, -1, 40, 40, read_a[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 384, CPL_SC, read_a[0], 40, 40, read_a[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 256, CPL_SC, read_a[0], 41, 40, read_a[2]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 11, 128, CPL_SC, read_a[0], 41, 40, read_a[3]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 12, 256, CPL_SC, -1, 40, 40, read_b[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 12, 128, CPL_SC, read_b[0], 40, 40, read_b[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 13, 512, CPL_SC, -1, 60, 60, read_c);
+    data_completions = 1'b0;
+    stale_convert[read_a[0]] = 1'b1;
+    stale_convert[read_b[0]] = 1'b1;
+    stale_convert[read_c] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 13, 384, CPL_CA, read_c, 61, 60, tracker_abort);
+    repeat (20) @(posedge clk);
+    #0.1;
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    for (int i = 1; i < 4; i++)
+    expect_dropped(2, read_a[i], $sformatf("completion %0d of read A", i));
+    expect_dropped(2, read_b[1], "second completion of read B");
+    expect_dropped(2, tracker_abort, "tracker abort of read C");
+    wait_drain(20000);
+    if (stale_convert.exists(read_a[0]) || stale_convert.exists(read_b[0]) ||
+        stale_convert.exists(read_c))
+      fail("a split read got no completer abort");
+    stale_convert.delete();
+    $display("split answered phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 3) fail("split reads got the wrong number of aborts");
+    release_peer(2);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Source 2 is released while marked completions still wait for completion
+  // credits. A completion queued before any new posted write carries the
+  // latched enqueue count as its stamp, and one queued after 1,024 more
+  // writes carries it again after the counter wraps. Both must leave as data.
+  task automatic wrap_phase();
+    int read_d[2];
+    int read_e;
+    int fresh[2];
+    int dropped;
+    int dones;
+    int stale_before;
+    kntb_seq_t latched;
+    stale_before = stale_converted;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 21, 256, CPL_SC, -1, 70, 70, read_d[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 21, 128, CPL_SC, read_d[0], 70, 70, read_d[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 22, 128, CPL_SC, -1, 71, 71, read_e);
+    data_completions = 1'b0;
+    stale_convert[read_d[0]] = 1'b1;
+    stale_convert[read_e] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    latched = kntb_seq_t'(writes_enqueued[2]);
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    // released, with the completion credits still withheld
+    release_peer(2);
+    credit_hold[CLS_P] = 1'b0;
+    credit_hold[CLS_NP] = 1'b0;
+    repeat (20) @(posedge clk);
+    #0.1;
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 23, 128, CPL_SC, -1, 72, 72, fresh[0]);
+    if (voq[2][CLS_CPL][$].stamp != latched)
+      fail("completion after the release not on the latched count");
+    for (int n = 0; n < 1 << SEQ_W; n++) begin
+      while (writes_enqueued[2] - writes_sent[2] >= 64 || free_idx[2].size() < 16) @(posedge clk);
+      #0.1;
+      enqueue(2, CLS_P, 16, 1'b0);
+    end
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 24, 128, CPL_SC, -1, 73, 73, fresh[1]);
+    data_completions = 1'b0;
+    if (voq[2][CLS_CPL][$].stamp != latched) fail("wrapped stamp not on the latched count");
+    send_as_data[fresh[0]] = 1'b1;
+    send_as_data[fresh[1]] = 1'b1;
+    while (writes_sent[2] != writes_enqueued[2]) @(posedge clk);
+    repeat (20) @(posedge clk);
+    #0.1;
+
+    credit_hold[CLS_CPL] = 1'b0;
+    expect_dropped(2, read_d[1], "second completion of read D");
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("marked completion before the release not answered");
+    if (send_as_data.size() != 0) fail("completion after the release not sent");
+    $display("wrap phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 2) fail("wrap phase sent the wrong number of aborts");
+    drain_score();
+    stall_expected = 1'b0;
   endtask
 
   // While its own port is unavailable the egress keeps no stall score. A purge
@@ -2299,6 +2520,7 @@ module kntb_egress_tb;
     #0.1;
     ctn_egr_purge[2] = 1'b1;
     ctn_egr_purge_fence[2] = 1'b1;
+    peer_fenced[2] = 1'b1;
     @(posedge clk);
     #0.1;
     ctn_egr_purge = '0;
@@ -2322,8 +2544,8 @@ module kntb_egress_tb;
     source_closed[3] = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     wait_drain(20000);
-    ctn_egr_unavail[2] = 1'b0;
-    ctn_egr_unavail[3] = 1'b0;
+    release_peer(2);
+    release_peer(3);
     source_closed[2] = 1'b0;
     source_closed[3] = 1'b0;
     drain_score();
@@ -2591,7 +2813,7 @@ module kntb_egress_tb;
     if (cell_live[2][join_cpl[tail].cells[c]] != 0)
       fail($sformatf("cell %0d of the held tail never freed", c));
     $display("marked completion joined its tail and left as a completer abort");
-    ctn_egr_unavail[2] = 1'b0;
+    release_peer(2);
     repeat (40) @(posedge clk);
     #0.1;
     drain_score();
@@ -2774,6 +2996,8 @@ module kntb_egress_tb;
     cbuf_egr_rd_uncorrectable = '0;
     empty_answers = 0;
     ing_egr_posted_enq_seq = '0;
+    ing_egr_contain_epoch = '0;
+    peer_fenced = '0;
     local_egr_valid = 1'b0;
     local_egr_tlp = '0;
     local_egr_read = 1'b0;
@@ -2908,6 +3132,10 @@ module kntb_egress_tb;
     stale_phase(1'b1);
     check_stats();
     answered_phase();
+    check_stats();
+    split_answered_phase();
+    check_stats();
+    wrap_phase();
     check_stats();
     concurrent_phase();
     partial_phase();

@@ -128,6 +128,7 @@ module kntb_ingress_tb;
   logic [TRK_W-1:0] trk_held_entry;
   kntb_desc_idx_t trk_held_desc;
   kntb_seq_t [NUM_PORTS-1:0] posted_enq_seq;
+  logic contain_epoch;
   kntb_err_event_t err;
   logic fenced;
   logic [NUM_PORTS-1:0] unavail;
@@ -190,6 +191,7 @@ module kntb_ingress_tb;
       .ing_trk_held_entry           (trk_held_entry),
       .ing_trk_held_desc            (trk_held_desc),
       .ing_egr_posted_enq_seq       (posted_enq_seq),
+      .ing_egr_contain_epoch        (contain_epoch),
       .ing_regs_err                 (err)
   );
 
@@ -562,6 +564,42 @@ module kntb_ingress_tb;
   kntb_trk_result_t trk_pipe[$];
   int trk_delay[$];
 
+  // the tracker model names a first entry unlike the matched one
+  function automatic logic [TRK_W-1:0] first_entry_of(input logic [TAG_W-1:0] tag);
+    return TRK_W'(tag / 2) ^ TRK_W'(8'h3c);
+  endfunction
+
+  // Every descriptor carries the epoch of the ingress, which starts anew
+  // when the port is released from a fence. The release takes a few cycles
+  // to reach the lookup stage, so enqueues in those cycles are not checked.
+  logic model_epoch;
+  logic fenced_before;
+  int epoch_cycle;
+  int release_cycle;
+  int epoch_flips;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_epoch <= 1'b0;
+      fenced_before <= 1'b0;
+      epoch_cycle <= 0;
+      release_cycle <= -100;
+      epoch_flips <= 0;
+    end else begin
+      epoch_cycle <= epoch_cycle + 1;
+      fenced_before <= fenced;
+      if (fenced_before && !fenced) begin
+        model_epoch <= !model_epoch;
+        release_cycle <= epoch_cycle;
+        epoch_flips <= epoch_flips + 1;
+      end
+      if (epoch_cycle > release_cycle + 4) begin
+        check(contain_epoch == model_epoch, "epoch toward the egress");
+        if (enq_valid && enq_ready) check(enq_desc.contain_epoch == model_epoch, "descriptor epoch");
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // cell writes
@@ -620,6 +658,9 @@ module kntb_ingress_tb;
           check(enq_desc.trk_entry == op.result.entry, $sformatf(
                 "error completion carries tracker entry %0d, expected %0d", enq_desc.trk_entry,
                 op.result.entry));
+          check(enq_desc.trk_first == op.result.first, $sformatf(
+                "error completion carries first entry %0d, expected %0d", enq_desc.trk_first,
+                op.result.first));
         end else begin
           check(enq_link_idx == op.result.desc_idx, "held descriptor index");
         end
@@ -661,6 +702,8 @@ module kntb_ingress_tb;
           check(enq_desc.trk_entry == TRK_W'(current_tlp.hdr.tag / 2), $sformatf(
                 "tlp %0d carries tracker entry %0d, expected %0d", current_tlp.id,
                 enq_desc.trk_entry, current_tlp.hdr.tag / 2));
+          check(enq_desc.trk_first == first_entry_of(current_tlp.hdr.tag), $sformatf(
+                "tlp %0d carries first entry %0d", current_tlp.id, enq_desc.trk_first));
         end
         check(enq_desc.order_free == e.order_free, $sformatf("tlp %0d order free", current_tlp.id));
         check(enq_op == (e.hold ? ENQ_HOLD : ENQ_QUEUE), $sformatf(
@@ -752,6 +795,7 @@ module kntb_ingress_tb;
           r.action = te.hold ? TRK_DO_HOLD : TRK_DO_QUEUE;
           r.source = te.source;
           r.entry = TRK_W'(trk_lookup_hdr.tag / 2);
+          r.first = first_entry_of(trk_lookup_hdr.tag);
           r.requester_id = te.requester_id;
           r.tag = te.tag;
           r.byte_count = te.byte_count;
@@ -786,6 +830,7 @@ module kntb_ingress_tb;
         op.result.source = kntb_port_t'($urandom_range(0, NUM_PORTS - 1));
         op.result.desc_idx = kntb_desc_idx_t'($urandom);
         op.result.entry = TRK_W'($urandom);
+        op.result.first = TRK_W'($urandom);
         if (forced_synth >= 0) op.result.source = kntb_port_t'(forced_synth);
         if (forced_link >= 0) op.result.source = kntb_port_t'(forced_link);
         case (forced_synth >= 0 ? 2 : forced_link >= 0 ? 0 : $urandom_range(0, 2))
@@ -1465,6 +1510,7 @@ module kntb_ingress_tb;
           trk_ops_done
           ));
 
+    check(epoch_flips > 0, "no release from a fence");
     $display("cycles %0d tlps %0d enqueues %0d drops %0d checks %0d errors %0d", $time / 2,
              sent.size(), enq_count, drop_count, checks, errors);
     $display("fence drops %0d blocked drops %0d unavailable %0d", observed_fence_drops,
