@@ -236,6 +236,10 @@ Outcome of every received TLP
      - Dropped and counted as unsupported
    * - Cpl or CplD whose tag matches a read the bridge sent to host s, with the byte count still expected
      - Sent to the original requester (see below)
+   * - CplD with status SC that matches as above, carries fewer bytes than its byte count and does not end on
+       host s's own read completion boundary
+     - Malformed. Its data is dropped and it is logged as ``ERR_MALFORMED``. The read ends as if host s had
+       returned a Cpl with status CA in its place (see below).
    * - Any other Cpl or CplD
      - Dropped. Logged as an unexpected completion.
    * - MRd that passes every check toward a host d that is contained or blocked
@@ -274,9 +278,7 @@ Completions returned by host d leave port s with the original requester ID and t
 and the status, poisoned bit and payload host d sent. Their byte count and lower address are those of the
 original read, counted over all its sub-requests. A completion larger than host s's Max Payload Size is split so
 that every piece but the last of the read ends on host s's read completion boundary, and a completion tail that
-ends off that boundary is joined to the next completion of the same read. A piece other than the last ends off the
-boundary only when host d ends two completions of one read inside the same boundary block.
-Completions of one read leave in address order. An error status or a timeout on any sub-request ends the read with
+ends off that boundary is joined to the next completion of the same read. Completions of one read leave in address order. An error status or a timeout on any sub-request ends the read with
 exactly one completion with that error status (CA for a timeout), covering every byte not yet sent, and nothing of
 that read follows it. Data of earlier sub-requests still leaves ahead of that completion, also when it arrives after
 the error status. A read times out when its oldest unfinished sub-request has been outstanding for between three
@@ -285,6 +287,27 @@ queued ahead of it). The timeout raises an error event with a memory read header
 ID, tag, attributes, traffic class, and the byte count and lower address of the error completion. A completion whose data
 arrived with an uncorrectable memory error inside the bridge leaves with the poisoned bit set, and so does a posted
 write.
+
+Host d must end every completion but the last of a sub-request on its own read completion boundary (64 bytes, or
+128 bytes when ``rcb_128`` of port d is set). A CplD with status SC whose byte count is larger than the bytes it
+carries, and whose last byte is not the last byte of such a boundary block, is malformed. This is checked against
+host d's boundary alone, whatever the boundary of host s, and also applies to a poisoned completion and to a
+completion of a later sub-request that arrives before the earlier ones are answered. A malformed completion is
+handled as follows:
+
+* its data is dropped and ``ERR_MALFORMED`` is logged under port d with the header as received;
+* the read ends as for a completion with status CA in its place. Host s receives, in address order, the bytes
+  that host d returned for the read in well-formed completions before it (with the data of earlier sub-requests,
+  also when that arrives later) up to the last boundary of host s that they reach, then exactly one Cpl with
+  status CA and no data, and nothing more of the read;
+* the byte count of that CA is the number of bytes from the first byte that host s has not received to the end of
+  the read, and its lower address is the low seven bits of that byte's address;
+* later completions of the same sub-request are dropped and logged as ``ERR_UNEXPECTED``. Completions of later
+  sub-requests are dropped as well, with or without ``ERR_UNEXPECTED`` depending on whether they arrive before or
+  after the read has ended inside the bridge, and either count is correct;
+* no timeout is logged for the read.
+
+As a result every piece but the last of a read leaves on host s's read completion boundary, whatever host d sends.
 
 Ordering
 --------
