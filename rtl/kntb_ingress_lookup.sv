@@ -147,6 +147,7 @@ module kntb_ingress_lookup
   logic held_dropped_q;
   logic [TLP_CELL_CNT_W-1:0] held_cells_q;
   logic hold_pending_q;
+  logic hold_malformed_q;
   logic hold_end;
   logic hold_drop_end;
   logic [TRK_W-1:0] held_entry_q;
@@ -421,6 +422,16 @@ module kntb_ingress_lookup
           decide_desc.trk_entry = trk_head.entry;
           decide_desc.order_free = hdr.attr.ro;
           decide_peer_order = 1'b1;
+          if (trk_head.malformed) begin
+            decide_desc.tlp_type = TLP_CPL;
+            decide_desc.cpl_status = CPL_CA;
+            decide_desc.length = '0;
+            decide_desc.poisoned = 1'b0;
+            decide_desc.cells = '0;
+            decide_drop = info.entry.num_cells != '0;
+            decide_cells_only = 1'b1;
+            decide_err = ERR_MALFORMED;
+          end
         end else begin
           decide_drop = 1'b1;
           decide_err  = ERR_UNEXPECTED;
@@ -606,6 +617,7 @@ module kntb_ingress_lookup
       ing_cbuf_enq_valid <= 1'b0;
       ing_cbuf_drop_valid <= 1'b0;
       hold_pending_q <= 1'b0;
+      hold_malformed_q <= 1'b0;
       err_valid <= 1'b0;
     end else begin
       if (trk_op_take) begin
@@ -616,6 +628,7 @@ module kntb_ingress_lookup
         ing_cbuf_enq_valid <= decide_enq;
         ing_cbuf_drop_valid <= decide_drop;
         hold_pending_q <= stage4_needs_trk && trk_head.action == TRK_DO_HOLD;
+        hold_malformed_q <= stage4_needs_trk && trk_head.malformed;
       end else begin
         if (cbuf_ing_enq_ready) begin
           ing_cbuf_enq_valid <= 1'b0;
@@ -705,7 +718,8 @@ module kntb_ingress_lookup
     if (hold_end || hold_drop_end) begin
       held_entry_q <= hold_entry_q;
       held_desc_q  <= cbuf_ing_enq_idx;
-      held_cells_q <= hold_drop_end ? ing_cbuf_drop_num_cells : '0;
+      // a malformed completion took nothing from the split-read pool
+      held_cells_q <= (hold_drop_end && !hold_malformed_q) ? ing_cbuf_drop_num_cells : '0;
     end
   end
 

@@ -259,6 +259,7 @@ package kntb_pkg;
     logic [BC_W-1:0] byte_count;
     logic [LA_W-1:0] lower_addr;
     kntb_cpl_status_e cpl_status;
+    logic malformed;
     kntb_attr_t attr;
     logic [TC_W-1:0] tc;
   } kntb_trk_result_t;

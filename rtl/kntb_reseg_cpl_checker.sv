@@ -6,6 +6,7 @@ module kntb_reseg_cpl_checker
 (
   input logic clk,
   input logic rst_n,
+  input logic ctl_reseg_rcb_128,
   input logic join_q,
   input logic check_stage,
   input logic tail_write,
@@ -26,6 +27,15 @@ module kntb_reseg_cpl_checker
 
   logic [NUM_DESCS-1:0] join_pending_q;
   logic join_now;
+  logic [BC_W-1:0] piece_bytes;
+  logic [4:0] piece_end_dw;
+  logic piece_on_boundary;
+
+  // where a granted piece ends within the requester's boundary block
+  assign piece_bytes = BC_W'({piece_cpl_piece_q.dws, 2'b00}) -
+      BC_W'(piece_cpl_piece_q.lower_addr[1:0]);
+  assign piece_end_dw = piece_cpl_piece_q.lower_addr[LA_W-1:2] + piece_cpl_piece_q.dws[4:0];
+  assign piece_on_boundary = ctl_reseg_rcb_128 ? piece_end_dw == '0 : piece_end_dw[3:0] == '0;
 
   // descriptors granted with join_free, until they are kept as a tail again
   assign join_now = store_join && (piece_cpl_piece_q.join_desc_idx == reseg_tail_free_idx);
@@ -66,6 +76,12 @@ module kntb_reseg_cpl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       absorb_q && sched_reseg_marked |-> !tail_write);
 
+  // every data piece but the last of a read ends on the requester's boundary
+  a_piece_on_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_reseg_grant && piece_cpl_piece_q.num_cells != '0 &&
+      piece_cpl_piece_q.byte_count > piece_bytes |-> piece_on_boundary);
+
   // a tail that left with a joined piece is never freed on the free port too
   a_no_free_after_join :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,6 +92,7 @@ endmodule
 bind kntb_reseg_cpl kntb_reseg_cpl_checker u_reseg_cpl_checker (
   .clk                  (clk),
   .rst_n                (rst_n),
+  .ctl_reseg_rcb_128    (ctl_reseg_rcb_128),
   .join_q               (join_q),
   .check_stage          (check_stage),
   .tail_write           (tail_write),

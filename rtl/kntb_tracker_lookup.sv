@@ -58,6 +58,9 @@ module kntb_tracker_lookup
   logic direct_l1;
   logic owned_l1;
   logic [TRK_RESERVE_W-1:0] piece_cells_l1;
+  logic [6:0] end_block_l1;
+  logic off_boundary_l1;
+  logic malformed_l1;
 
   assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];
   assign tag_generation_l1 = lookup_hdr_l1.tag[TAG_W-1:TRK_W];
@@ -82,7 +85,14 @@ module kntb_tracker_lookup
   assign purged_l1 = purged_sources[status_l1.source];
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
       lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
-  assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC;
+  // A completion that is not the last of its sub-request must end on the completer's own
+  // boundary. One that does not is taken as a CA in its place, so that no joined piece ends off
+  // the requester's boundary.
+  assign end_block_l1 = lookup_hdr_l1.lower_addr[6:0] + span_l1[6:0];
+  assign off_boundary_l1 = rcb_128[PORT] ? end_block_l1 != '0 : end_block_l1[5:0] != '0;
+  assign malformed_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD && lookup_hdr_l1.cpl_status == CPL_SC &&
+      lookup_hdr_l1.byte_count > span_l1 && off_boundary_l1;
+  assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC || malformed_l1;
   assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
   assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
 
@@ -111,7 +121,8 @@ module kntb_tracker_lookup
       block_reach_l1 >= (BC_W + 1)'(128) : block_reach_l1 >= (BC_W + 1)'(64));
 
   // a held piece stays charged to the split-read pool until its descriptor is freed
-  assign piece_cells_l1 = trk_piece_cells(lookup_hdr_l1.tlp_type, lookup_hdr_l1.length);
+  assign piece_cells_l1 = malformed_l1 ? '0 :
+      trk_piece_cells(lookup_hdr_l1.tlp_type, lookup_hdr_l1.length);
   assign reserve_after_hold_l1 = (status_l1.reserve_left > piece_cells_l1) ?
       status_l1.reserve_left - piece_cells_l1 : '0;
 
@@ -156,8 +167,9 @@ module kntb_tracker_lookup
     lookup_result.entry = TRK_W'(index_l1);
     lookup_result.byte_count = lookup_hdr_l1.byte_count;
     lookup_result.lower_addr = lookup_hdr_l1.lower_addr;
-    lookup_result.cpl_status = lookup_hdr_l1.cpl_status;
+    lookup_result.cpl_status = malformed_l1 ? CPL_CA : lookup_hdr_l1.cpl_status;
     if (active_hit_l1) begin
+      lookup_result.malformed = malformed_l1;
       lookup_result.source = status_l1.source;
       lookup_result.requester_id = ram_static.requester_id;
       lookup_result.tag = ram_static.tag;
