@@ -371,6 +371,12 @@ cycle than their enqueue: a BAR0 write, whose one or two payload DWs travel in t
 local descriptor has no cells. The next header reaches the output register only after both requests of
 the previous one were accepted.
 
+A completion whose tracker result has ``malformed`` set (it ends off the completer's read completion boundary)
+is the third such TLP. It is queued or held as the tracker says, but as a Cpl with status CA, length 0 and no
+cells, and its cells are freed by a drop with ``ing_cbuf_drop_cells_only`` high. Its header is reported with
+``ERR_MALFORMED``. When the outcome decision drops it, its report to the tracker carries no cells, because the
+tracker took none of the split-read pool for it.
+
 A malformed TLP is dropped with ``ERR_MALFORMED`` and gets no completion, even when it is non-posted.
 
 Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_blocked`` and
@@ -1585,27 +1591,46 @@ tails are kept.
 Cells held by tails
 ^^^^^^^^^^^^^^^^^^^
 
-A held tail keeps every cell of its completion, at most eight, until it is joined or freed. These
-cells stay charged to the completion class of the completer's buffer, and the completion that frees
-them can only arrive while that class has room for it. With the default reserves and no split-read
-pool, the completion room of one buffer is about 448 cells (55 tails of eight cells and one more
-completion).
+A held tail keeps every cell of its completion, at most eight, and its descriptor until it is joined
+or freed. These stay charged to the completion class of the completer's buffer, and the completion
+that frees them can only arrive while that class has room for it. Only a read of a requester with
+``rcb_128`` set toward a completer with ``rcb_128`` clear can leave a tail, because every other
+completer ends its completions on the requester's boundary, and the tracker takes a completion that
+ends off the completer's own boundary as a CA. The tracker of the completer's port caps the entries
+of such reads (see "Allocation" under "Non-posted tracker"), so that the completion room of its
+buffer can always take one more full completion.
 
-This is a known limitation, and the store does not prevent it. Held tails can use up the completion
-room, and the completer's completions then stop until a read times out. For example, host s has
-``rcb_128`` set and host d splits its completions on 64 bytes. Host s issues about 60 reads of
-512 bytes to host d, each aligned to 128 bytes and sent whole, and host d answers the first 448 bytes
-of each and holds back the last 64. Each 448-byte completion sends 384 bytes and leaves a 64-byte tail
-that keeps all seven of its cells, and about 60 such tails fill the room. The 64-byte completions that
-would join the tails cannot be stored. The ingress returns credit only as cells free, so host d runs
-out of completion credit, and its completions toward the other two hosts stop as well. Only the read
-timeout (50 µs to 64 ms) ends the hang, with CA for reads that host d had answered correctly.
+The cap is derived as follows for buffer d. Once the posted and non-posted classes are within their
+reserves, the completion class can hold
 
-All three requesters share tracker d and buffer d, so up to 256 tails (one per tracker entry) can hold
-cells of one buffer. Keeping only the cells of the tail itself would need three cells per tail, which
-is 768 cells for 256 tails and 576 cells for the 192 reads of one source, both above the completion
-room. A fix would free the cells before the tail once the last piece has read them, and cap at
-(448 − 8) / 3 = 146 the reads toward one completer that can leave a tail.
+* C = 512 − ``SPLIT_POOL`` − ``CELL_RESERVE(0)`` − ``CELL_RESERVE(1)`` cells, and
+* D = 240 − ``SPLIT_POOL`` − ``DESC_RESERVE(0)`` − ``DESC_RESERVE(1)`` descriptors
+
+(256 descriptors less the 16 kept for built completions and one for every cell of the split-read
+pool). A read holds at most one tail, under the entry of the sub-request whose completions are being
+queued, so N capped entries hold at most 8N cells and N descriptors in tails. A further completion
+needs at most eight cells and one descriptor. The room takes it whenever 8N + 8 <= C and N + 1 <= D,
+which gives the cap
+
+  N = min(floor(C / 8) − 1, D − 1), and at least 1.
+
+At the reset values C is 448, D is 208 and N is 55. Everything else in the completion class drains
+without help from the completer: completions queued toward a requester leave as it returns credits,
+and a requester that stops returning them is blocked and its completions are discarded. The posted
+and non-posted classes drain above their reserves in the same way. At least C − 8N >= 8 cells and
+D − N >= 1 descriptors therefore become free for the next completion, however many answers the
+completer holds back. Every sub-request of a split read counts as an entry, which is conservative,
+because only one of them holds the tail of its read. With C below 16 or D below 2 the cap of 1 does
+not give this guarantee, and management must not program such reserves.
+
+The cap costs read throughput toward such a requester. Each capped entry holds a read for one
+completion latency, so at 1.5 µs (863 cycles) the 55 reads of 512 bytes at the reset values carry
+about 440 beats per 870 cycles, about 50% of the completion beat rate, where the 90% target needs
+about 100 reads in flight. The three requesters share the cap, and the scheduler shares it among
+them as it shares the tags. Reads toward a completer with ``rcb_128`` set, and reads of requesters
+with ``rcb_128`` clear, are not capped. Freeing the cells before the tail once the last piece has
+read them would leave three cells a tail and a cap of 146, above the reads the target needs, but it
+needs a partial free in the cell buffer and is not built.
 
 Completion rate
 ^^^^^^^^^^^^^^^
@@ -1630,16 +1655,15 @@ answered in 64-byte completions, each completion granted as soon as it is offere
 A fix would look up the store with the prefetched next head, whose ``trk_entry`` is known a cycle
 early, and extend the write bypass by one cycle.
 
-Illegal completers
-^^^^^^^^^^^^^^^^^^
+Completers off their boundary
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A completer that breaks its own boundary can end two completions of one read inside the same block.
-The second one joins the tail and keeps no tail of its own, because a piece joins only one tail
-descriptor. Its joined piece ends off the boundary R. Later completions of the read find no tail and
-are cut as usual, and the byte count and lower address of every piece stay right. An error
-completion that ends such a read later names the last boundary at or below the queued data, as the
-tracker computes it, so it also covers the bytes that the joined piece already sent past that
-boundary.
+A completer that ends a completion other than its last off its own read completion boundary could
+end two completions of one read inside one block of the requester. The second would join the tail
+and end off the requester's boundary. The tracker takes such a completion as a CA (see "Completion
+lookup"), so the piece register never sees it. An error completion that joins a tail covers the tail,
+and the tracker's timeout log names the same bytes as the error completion. The checker asserts that
+every granted data piece that does not end its read ends on the requester's boundary.
 
 Issue
 ~~~~~
@@ -1954,9 +1978,6 @@ stamp and is marked like them.
 
 MSI-X writes of the internal source stamped behind a purged write are not cancelled by the egress.
 The internal source sends at most one TLP every two cycles.
-
-The completion tail join breaks the boundary rule in two cases, each described above: a full tail
-store and a completer that breaks its own boundary.
 
 The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
 stall settings are registered at the egress boundary, and the issue stage holds two pieces so that
@@ -2288,6 +2309,15 @@ released entry is offered again one cycle late but never early. ``trk_egr_avail`
 reset and in the first cycle after it. The own port never allocates. Entries in quarantine are
 charged to no source.
 
+When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped
+together at N entries, the cap derived in "Cells held by tails" from ``SPLIT_POOL``,
+``CELL_RESERVE`` and ``DESC_RESERVE`` of the own port. ``trk_egr_avail[s]`` of such a source also
+requires their active entries to be fewer than N, or fewer than N − 1 in the cycle after an
+allocation. The count is the registered sum of their source counts after the charge and release of
+the cycle, so a change of a boundary setting never leaves it stale. The cap is worked out from the
+registered configuration in two registered stages, and it is applied to new allocations only, so a
+cap lowered below the entries in use takes effect as they finish.
+
 Completion lookup
 ~~~~~~~~~~~~~~~~~
 
@@ -2330,6 +2360,15 @@ A matched completion delivers min(byte count, length x 4 - lower address[1:0]) b
 length of 0 stands for 1,024 DW. It is the last of its sub-request when it delivers the whole
 byte count or its status is not SC. Poisoned completions are matched and counted like any
 other.
+
+A CplD with status SC that is not the last of its sub-request and whose lower address plus the
+bytes it delivers is not a multiple of the completer's own read completion boundary (from
+``ctl_trk_rcb_128`` of the tracker's port) is malformed. The lookup decides on it as on a Cpl
+with status CA: it is the last of its sub-request, it uses none of the entry's split-read pool
+cells, and its result carries status CA and ``malformed``, so the ingress stores a CA in its place
+and drops its data. Because a completer that keeps its own boundary can end at most one completion
+inside a boundary block of the requester, the egress then never builds a joined piece that ends
+off the requester's boundary.
 
 .. list-table::
    :header-rows: 1

@@ -275,10 +275,12 @@ list of the README.
        out of completion credit, and its completions toward every host stop until a read times out. Up to
        256 tails of three requesters can hold cells of one buffer.
      - high
-     - None. Stated as a known limitation in the architecture (Cells held by tails). A fix would free the
-       cells before the tail once the last piece has read them, and cap at 146 the reads toward one
-       completer that can leave a tail.
-     - none, known issue
+     - The tracker of the completer caps the entries of reads that can leave a tail (requester with ``rcb_128``
+       set, completer with it clear) at min(floor(C / 8) − 1, D − 1), where C and D are the cells and
+       descriptors the completion class of the completer's buffer can hold. A tail keeps at most eight cells and
+       one descriptor, so the room always takes one more full completion. The cap is 55 at the reset values,
+       which bounds reads from such a requester to about half the completion beat rate at 1.5 µs.
+     - ``tracker_unit`` (cap at two settings), ``tail_room_hold`` and ``tail_cap_three`` (top level)
    * - 33
      - A joined piece is granted with ``join_free`` in cycle g, and a purge flush of its source starts in
        cycle g + 1. The valid flop of the tail's slot still reads 1 in that cycle, so the flush picks the

@@ -82,10 +82,13 @@ module kntb_tracker
   pointer_t free_wr_ptr_q;
   count_t source_used_q[NUM_PORTS];
   count_t shared_used_q;
+  count_t tail_used_q;
   logic uncharge_valid_q;
   kntb_port_t uncharge_source_q;
   kntb_trk_tag_t alloc_tag_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] tail_sources_q;
+  count_t tail_cap_q;
   index_t issue_index;
   logic issue_fire;
   logic alloc_valid_q;
@@ -167,7 +170,10 @@ module kntb_tracker
       .free_rd_ptr_q        (free_rd_ptr_q),
       .free_wr_ptr_q        (free_wr_ptr_q),
       .source_used_q        (source_used_q),
-      .shared_used_q        (shared_used_q)
+      .shared_used_q        (shared_used_q),
+      .tail_sources         (tail_sources_q),
+      .tail_cap             (tail_cap_q),
+      .tail_used_q          (tail_used_q)
   );
 
   assign issue_fire = egr_trk_alloc_valid;
@@ -181,6 +187,59 @@ module kntb_tracker
       rcb_128_q <= '0;
     end else begin
       rcb_128_q <= ctl_trk_rcb_128;
+    end
+  end
+
+  // Cap on the reads that can leave a completion tail: those of a requester with a 128-byte
+  // boundary toward this completer when it cuts on 64 bytes. A tail keeps every cell of its
+  // completion, so the cap leaves the completion room of this port's buffer one full completion
+  // (eight cells and a descriptor) above the tails it can hold. Zero reserve fields act as the
+  // buffer's defaults, and the floor of one keeps such reads moving under any setting.
+  localparam int unsigned ROOM_W = 11;
+  localparam int unsigned CELL_RESERVE_DEFAULT = 32;
+  localparam int unsigned DESC_RESERVE_DEFAULT = 16;
+  localparam int unsigned BUILT_DESCS = 16;
+
+  typedef logic signed [ROOM_W-1:0] room_t;
+
+  room_t tail_room_cells_q;
+  room_t tail_room_descs_q;
+
+  function automatic room_t reserve_or_default(input int unsigned value, input int unsigned fallback);
+    return room_t'((value == 0) ? fallback : value);
+  endfunction
+
+  // floor((cells - 8) / 8) tails of eight cells, and one descriptor each, leave room for one more
+  function automatic count_t tail_cap_from(input room_t cells, input room_t descs);
+    room_t by_cells;
+    room_t by_descs;
+    room_t cap;
+    by_cells = (cells >>> 3) - room_t'(1);
+    by_descs = descs - room_t'(1);
+    cap = (by_cells < by_descs) ? by_cells : by_descs;
+    return (cap < room_t'(1)) ? count_t'(1) : count_t'(cap);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_sources_q <= '0;
+      tail_room_cells_q <= '0;
+      tail_room_descs_q <= '0;
+      tail_cap_q <= count_t'(1);
+    end else begin
+      tail_sources_q <= rcb_128_q[PORT] ? '0 : rcb_128_q;
+      tail_room_cells_q <= room_t'(NUM_CELLS) - room_t'(regs_trk_cfg.port[PORT].split_pool) -
+          reserve_or_default(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_P]),
+                             CELL_RESERVE_DEFAULT) -
+          reserve_or_default(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_NP]),
+                             CELL_RESERVE_DEFAULT);
+      tail_room_descs_q <= room_t'(DESCS - BUILT_DESCS) -
+          room_t'(regs_trk_cfg.port[PORT].split_pool) -
+          reserve_or_default(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_P]),
+                             DESC_RESERVE_DEFAULT) -
+          reserve_or_default(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_NP]),
+                             DESC_RESERVE_DEFAULT);
+      tail_cap_q <= tail_cap_from(tail_room_cells_q, tail_room_descs_q);
     end
   end
 

@@ -62,7 +62,12 @@ module kntb_tracker_alloc
     output logic [PTR_W-1:0] free_rd_ptr_q,
     output logic [PTR_W-1:0] free_wr_ptr_q,
     output logic [COUNT_W-1:0] source_used_q[NUM_PORTS],
-    output logic [COUNT_W-1:0] shared_used_q
+    output logic [COUNT_W-1:0] shared_used_q,
+
+    // reads that can leave a completion tail
+    input logic [NUM_PORTS-1:0] tail_sources,
+    input logic [COUNT_W-1:0] tail_cap,
+    output logic [COUNT_W-1:0] tail_used_q
 );
 
   localparam int unsigned SOURCES = NUM_PORTS - 1;
@@ -315,6 +320,13 @@ module kntb_tracker_alloc
   logic [NUM_PORTS-1:0] source_below_two_next;
   logic shared_below_two_next;
   logic [NUM_PORTS-1:0] avail_two_q;
+  logic tail_inc;
+  logic tail_dec;
+  logic tail_below_next;
+  logic tail_below_two_next;
+  count_t tail_used_next;
+  count_t tail_cap_less_one_q;
+  count_t tail_cap_less_two_q;
   pointer_t free_count;
   logic free_nonempty_next;
 
@@ -343,6 +355,29 @@ module kntb_tracker_alloc
     end
     shared_inc = |(source_inc & source_at_or_above);
     shared_dec = |(source_dec & source_above);
+    // The tail count is the sum of the counts of the capped sources, so that a change of a
+    // boundary setting never leaves it stale. Its compares follow the shared ones.
+    tail_inc = |(source_inc & tail_sources);
+    tail_dec = |(source_dec & tail_sources);
+    if (tail_inc && !tail_dec) begin
+      tail_below_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
+      tail_below_two_next = tail_used_q < tail_cap_less_two_q && tail_used_q < tail_cap_less_one_q &&
+          tail_used_q < tail_cap;
+    end else if (tail_dec && !tail_inc) begin
+      tail_below_next = tail_used_q <= tail_cap;
+      tail_below_two_next = tail_used_q < tail_cap;
+    end else begin
+      tail_below_next = tail_used_q < tail_cap;
+      tail_below_two_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
+    end
+    tail_used_next = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (tail_sources[source]) begin
+        tail_used_next = tail_used_next + (source_inc[source] ? source_used_q[source] + 1'b1 :
+                                           source_dec[source] ? source_used_q[source] - 1'b1 :
+                                                                source_used_q[source]);
+      end
+    end
     if (shared_inc && !shared_dec) begin
       shared_below_next = shared_used_q < count_t'(SHARED) - 1'b1 &&
           shared_used_q < count_t'(SHARED);
@@ -366,6 +401,9 @@ module kntb_tracker_alloc
         source_used_q[source] <= '0;
       end
       shared_used_q <= '0;
+      tail_used_q <= '0;
+      tail_cap_less_one_q <= '0;
+      tail_cap_less_two_q <= '0;
       avail_q <= '0;
       avail_two_q <= '0;
     end else begin
@@ -376,10 +414,15 @@ module kntb_tracker_alloc
           source_used_q[source] <= source_used_q[source] - 1'b1;
         end
         avail_q[source] <= source != PORT && free_nonempty_next &&
-            (source_below_next[source] || shared_below_next);
+            (source_below_next[source] || shared_below_next) &&
+            (!tail_sources[source] || tail_below_next);
         avail_two_q[source] <= source != PORT && free_nonempty_next &&
-            (source_below_two_next[source] || shared_below_two_next);
+            (source_below_two_next[source] || shared_below_two_next) &&
+            (!tail_sources[source] || tail_below_two_next);
       end
+      tail_used_q <= tail_used_next;
+      tail_cap_less_one_q <= tail_cap - count_t'(1);
+      tail_cap_less_two_q <= tail_cap - count_t'(2);
       if (shared_inc && !shared_dec) begin
         shared_used_q <= shared_used_q + 1'b1;
       end else if (shared_dec && !shared_inc) begin

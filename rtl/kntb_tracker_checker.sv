@@ -39,6 +39,9 @@ module kntb_tracker_checker
     input logic [INDEX_W:0] free_wr_ptr_q,
     input logic [COUNT_W-1:0] source_used_q[NUM_PORTS],
     input logic [COUNT_W-1:0] shared_used_q,
+    input logic [NUM_PORTS-1:0] tail_sources_q,
+    input logic [COUNT_W-1:0] tail_cap_q,
+    input logic [COUNT_W-1:0] tail_used_q,
     input logic [JOB_W:0] job_count,
     input logic [CREDIT_W-1:0] op_credits_q,
     input logic engine_emit,
@@ -117,6 +120,43 @@ module kntb_tracker_checker
     end
   end
 
+  // the tail cap is checked once its sources and value have held for two cycles
+  logic [NUM_PORTS-1:0] tail_sources_last_q;
+  logic [COUNT_W-1:0] tail_cap_last_q;
+  logic tail_same;
+  logic tail_same_q;
+  logic tail_steady;
+  int tail_sum;
+
+  assign tail_same = tail_sources_q == tail_sources_last_q && tail_cap_q == tail_cap_last_q;
+  assign tail_steady = tail_same && tail_same_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_sources_last_q <= '0;
+      tail_cap_last_q <= '0;
+      tail_same_q <= 1'b0;
+    end else begin
+      tail_sources_last_q <= tail_sources_q;
+      tail_cap_last_q <= tail_cap_q;
+      tail_same_q <= tail_same;
+    end
+  end
+
+  always_comb begin
+    tail_sum = 0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (tail_sources_q[source]) tail_sum += int'(source_used_q[source]);
+    end
+  end
+
+  a_tail_used_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_steady |-> int'(tail_used_q) == tail_sum);
+
+  a_tail_cap_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_cap_q != '0);
+
   // allocation handshake
   a_alloc_when_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,9 +216,10 @@ module kntb_tracker_checker
 
     a_avail_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled_q |-> trk_egr_avail[source] == (source != PORT && free_count > 0 &&
+        settled_q && tail_steady |-> trk_egr_avail[source] == (source != PORT && free_count > 0 &&
             (int'(source_used_q[source]) + int'(alloc_valid_q) < int'(RESERVED) ||
-             int'(shared_used_q) + int'(alloc_valid_q) < int'(SHARED))));
+             int'(shared_used_q) + int'(alloc_valid_q) < int'(SHARED)) &&
+            (!tail_sources_q[source] || tail_sum + int'(alloc_valid_q) < int'(tail_cap_q))));
   end
 
   a_avail_closed_after_reset :
@@ -303,6 +344,9 @@ bind kntb_tracker kntb_tracker_checker #(
     .free_wr_ptr_q       (free_wr_ptr_q),
     .source_used_q       (source_used_q),
     .shared_used_q       (shared_used_q),
+    .tail_sources_q      (tail_sources_q),
+    .tail_cap_q          (tail_cap_q),
+    .tail_used_q         (tail_used_q),
     .job_count           (job_count),
     .op_credits_q        (op_credits_q),
     .engine_emit         (engine_emit),

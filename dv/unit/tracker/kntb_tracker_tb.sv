@@ -15,8 +15,11 @@ module kntb_tracker_tb;
   logic clk;
   logic rst_n;
   kntb_cfg_t regs_trk_cfg;
-  // sources 0 and 2 use a read completion boundary of 128 bytes, source 3 one of 64 bytes
-  localparam logic [NUM_PORTS-1:0] RCB_128 = 4'b0101;
+  // Sources 0 and 3 use a read completion boundary of 128 bytes, source 2 and the completer one
+  // of 64 bytes, so the reads of 0 and 3 are capped and source 2 can hold 60 reads in flight.
+  // The exhaustion run clears it to test the reserves alone.
+  localparam logic [NUM_PORTS-1:0] RCB_128 = 4'b1001;
+  logic [NUM_PORTS-1:0] rcb_128;
   logic [NUM_PORTS-1:0] trk_egr_avail;
   kntb_trk_tag_t trk_egr_free_tag;
   logic [NUM_PORTS-1:0] trk_egr_head_next;
@@ -51,7 +54,7 @@ module kntb_tracker_tb;
       .clk                        (clk),
       .rst_n                      (rst_n),
       .regs_trk_cfg               (regs_trk_cfg),
-      .ctl_trk_rcb_128            (RCB_128),
+      .ctl_trk_rcb_128            (rcb_128),
       .trk_egr_avail              (trk_egr_avail),
       .trk_egr_free_tag           (trk_egr_free_tag),
       .trk_egr_head_next          (trk_egr_head_next),
@@ -133,6 +136,7 @@ module kntb_tracker_tb;
 
   typedef struct {
     bit expected;
+    bit malformed;
     int read_id;
     int sub;
     kntb_tlp_hdr_t hdr;
@@ -178,6 +182,9 @@ module kntb_tracker_tb;
   int head_next_allocs;
   int last_ended_first[NUM_PORTS];
   int live_reads;
+  int malformed_sent;
+  int tail_rounds;
+  int malformed_taken;
 
   longint now;
   int errors;
@@ -431,7 +438,7 @@ module kntb_tracker_tb;
   endfunction
 
   // completer side: the next piece of a sub-request, split at a read completion boundary
-  function automatic kntb_tlp_hdr_t piece(read_c r, int k, output bit last);
+  function automatic kntb_tlp_hdr_t piece(read_c r, int k, output bit last, output bit malformed);
     kntb_tlp_hdr_t hdr;
     int address;
     int remaining;
@@ -456,9 +463,26 @@ module kntb_tracker_tb;
     end else begin
       piece_end = address + remaining;
     end
+    // Now and then the completer ends a completion off its own 64-byte boundary. The tracker
+    // takes it as a CA, so the sub-request expects nothing after it.
+    malformed = 1'b0;
+    if (r.sub_error[k] == CPL_SC && remaining > 8 && (address + remaining) % 64 != 0 &&
+        $urandom_range(0, 19) == 0) begin
+      piece_end = (address / 4 + $urandom_range(1, (remaining - 1) / 4)) * 4;
+      if (piece_end % 64 == 0) piece_end -= 4;
+      if (piece_end > address && piece_end < address + remaining) begin
+        malformed = 1'b1;
+        malformed_sent++;
+      end else begin
+        piece_end = address + remaining;
+      end
+    end
     hdr.length = 10'((piece_end + 3) / 4 - address / 4);
     last = piece_end == address + remaining;
-    if (r.sub_error[k] != CPL_SC && (last || $urandom_range(0, 2) == 0)) begin
+    if (malformed) begin
+      last = 1'b1;
+      r.sub_sent[k] = r.sub_bytes[k];
+    end else if (r.sub_error[k] != CPL_SC && (last || $urandom_range(0, 2) == 0)) begin
       hdr.tlp_type = TLP_CPL;
       hdr.length = '0;
       hdr.cpl_status = r.sub_error[k];
@@ -486,7 +510,7 @@ module kntb_tracker_tb;
     item.expected = 1'b1;
     item.read_id = r.id;
     item.sub = k;
-    item.hdr = piece(r, k, last);
+    item.hdr = piece(r, k, last, item.malformed);
     if (last) r.sub_answered[k] = 1'b1;
     if (last || r.sub_cut[k]) begin
       pending_read.delete(pick);
@@ -562,7 +586,7 @@ module kntb_tracker_tb;
         item.expected = 1'b1;
         item.read_id = r.id;
         item.sub = k;
-        item.hdr = piece(r, k, last);
+        item.hdr = piece(r, k, last, item.malformed);
         if (last) r.sub_answered[k] = 1'b1;
         lookups.push_back(item);
         ing_trk_lookup_valid = 1'b1;
@@ -644,6 +668,24 @@ module kntb_tracker_tb;
       return;
     end
     r = reads[item.read_id];
+
+    // a malformed completion goes on as a CA without data
+    if (item.malformed) begin
+      if (trk_ing_result.action != TRK_DO_DROP) begin
+        malformed_taken++;
+        if (!trk_ing_result.malformed || trk_ing_result.cpl_status != CPL_CA) begin
+          error($sformatf("read %0d sub %0d: completion off the boundary taken with status %s",
+                          r.id, item.sub, trk_ing_result.cpl_status.name()));
+        end
+      end
+      item.hdr.tlp_type = TLP_CPL;
+      item.hdr.length = '0;
+      item.hdr.cpl_status = CPL_CA;
+    end else if (trk_ing_result.action != TRK_DO_DROP && trk_ing_result.malformed) begin
+      error($sformatf("read %0d sub %0d: completion on the boundary taken as malformed", r.id,
+                      item.sub));
+    end
+
     if (r.abandoned) begin
       if (r.contained && purge_finished && trk_ing_result.action != TRK_DO_DROP) begin
         error($sformatf(
@@ -1000,22 +1042,63 @@ module kntb_tracker_tb;
   endfunction
 
   // what trk_egr_avail must show for the entries each source holds
-  function automatic logic [NUM_PORTS-1:0] expected_avail(int held_by[NUM_PORTS]);
+  // In the cycle after an allocation, whose charge is not yet counted, every source needs room
+  // for one more entry in each count, as the interface states. pending names that allocation's
+  // source, which held_by already counts, or is -1.
+  function automatic logic [NUM_PORTS-1:0] expected_avail(int held_by[NUM_PORTS], int pending = -1);
     int total;
     int shared_used;
+    int tail_used;
+    int counted[NUM_PORTS];
+    int more;
     logic [NUM_PORTS-1:0] avail;
     total = 0;
     shared_used = 0;
+    tail_used = 0;
+    more = (pending >= 0) ? 1 : 0;
     foreach (held_by[s]) begin
       total += held_by[s];
-      if (held_by[s] > int'(RESERVED)) shared_used += held_by[s] - int'(RESERVED);
+      counted[s] = held_by[s] - ((s == pending) ? 1 : 0);
+      if (counted[s] > int'(RESERVED)) shared_used += counted[s] - int'(RESERVED);
+      if (tail_source(s)) tail_used += counted[s];
     end
     avail = '0;
     foreach (held_by[s]) begin
       avail[s] = s != PORT && total < int'(ENTRIES) &&
-          (held_by[s] < int'(RESERVED) || shared_used < int'(SHARED));
+          (counted[s] + more < int'(RESERVED) || shared_used + more < int'(SHARED)) &&
+          (!tail_source(s) || tail_used + more < expected_tail_cap());
     end
     return avail;
+  endfunction
+
+  function automatic bit tail_source(int source);
+    return rcb_128[source] && !rcb_128[PORT];
+  endfunction
+
+  // Reads that can leave a tail leave the completion room, all cells but the two reserves and
+  // the split-read pool, room for one more completion of eight cells and one descriptor, with
+  // eight cells and one descriptor a tail.
+  function automatic int expected_tail_cap();
+    int cell_reserve[2];
+    int desc_reserve[2];
+    int cells;
+    int descs;
+    int cap;
+    for (int c = 0; c < 2; c++) begin
+      cell_reserve[c] = int'(regs_trk_cfg.port[PORT].cell_reserve[c]);
+      desc_reserve[c] = int'(regs_trk_cfg.port[PORT].desc_reserve[c]);
+      if (cell_reserve[c] == 0) cell_reserve[c] = 32;
+      if (desc_reserve[c] == 0) desc_reserve[c] = 16;
+    end
+    cells = NUM_CELLS - int'(regs_trk_cfg.port[PORT].split_pool) - cell_reserve[0] -
+        cell_reserve[1];
+    descs = NUM_DESCS - 16 - int'(regs_trk_cfg.port[PORT].split_pool) - desc_reserve[0] -
+        desc_reserve[1];
+    cap = (cells - 8) / 8;
+    if (cells < 8) cap = -1;
+    if (descs - 1 < cap) cap = descs - 1;
+    if (cap < 1) cap = 1;
+    return cap;
   endfunction
 
   // One source allocates whenever trk_egr_avail offers it an entry, with an idle cycle between
@@ -1024,13 +1107,17 @@ module kntb_tracker_tb;
   // cycle before.
   task automatic exhaust(int source, bit spaced);
     logic [NUM_PORTS-1:0] expected;
+    logic [NUM_PORTS-1:0] settled;
     bit idle;
+    int pending;
     idle = 1'b0;
+    pending = -1;
     for (int n = 0; n < 400; n++) begin
       @(negedge clk);
       egr_trk_alloc_valid = 1'b0;
       ing_trk_lookup_valid = 1'b0;
-      expected = expected_avail(used);
+      expected = expected_avail(used, pending);
+      pending = -1;
       if (trk_egr_avail != expected) begin
         error($sformatf(
               "source %0d holds %0d entries: trk_egr_avail %b, expected %b",
@@ -1040,10 +1127,12 @@ module kntb_tracker_tb;
               expected
               ));
       end
-      if (!expected[source]) break;
+      settled = expected_avail(used);
+      if (!expected[source] && !settled[source]) break;
       if (trk_egr_avail[source] && !idle) begin
         drive_single(source, 1'b0);
         used[source]++;
+        pending = source;
         idle = spaced;
       end else begin
         idle = 1'b0;
@@ -1155,7 +1244,7 @@ module kntb_tracker_tb;
     int expected_bytes;
     bit [6:0] expected_addr;
     queued_end = r.addr + r.queued;
-    boundary = queued_end - queued_end % (RCB_128[r.source] ? 128 : 64);
+    boundary = queued_end - queued_end % (rcb_128[r.source] ? 128 : 64);
     held_bytes = queued_end - ((boundary > r.addr) ? boundary : r.addr);
     expected_bytes = r.bytes - r.queued + held_bytes;
     expected_addr = 7'(queued_end - held_bytes);
@@ -1383,6 +1472,8 @@ module kntb_tracker_tb;
 
   initial begin
     errors = 0;
+    malformed_sent = 0;
+    malformed_taken = 0;
     quiet_timeouts = 0;
     purges = 0;
     overlap_purges = 0;
@@ -1426,6 +1517,8 @@ module kntb_tracker_tb;
     lookups_every_cycle = 1'b0;
     purge_open = 1'b0;
     regs_trk_cfg = '0;
+    rcb_128 = RCB_128;
+    tail_rounds = 0;
     set_timeout(TIMEOUT_LONG);
     egr_trk_alloc_valid = 1'b0;
     egr_trk_alloc_entry = '0;
@@ -1625,6 +1718,8 @@ module kntb_tracker_tb;
     max_subs = 1;
     error_percent = 0;
     lost_percent = 0;
+    rcb_128 = '0;
+    repeat (4) @(negedge clk);
     for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
     for (int s = 0; s < NUM_PORTS; s++) begin
       if (s == PORT) continue;
@@ -1654,6 +1749,51 @@ module kntb_tracker_tb;
     end
     if (!all_settled()) error("reads still outstanding after the last drain");
     repeat (20) cycle();
+
+    // The reads of sources 0 and 3 can leave tails and share the cap, at the reset values and
+    // with a larger posted reserve and a split-read pool. Source 0 takes the whole cap, source 3
+    // gets nothing although it is below its reserve, and source 2 is not capped. An entry given
+    // back by source 0 is then offered to source 3.
+    rcb_128 = RCB_128;
+    for (int setting = 0; setting < 2; setting++) begin
+      int cap;
+      int shared_taken;
+      answers_on = 1'b0;
+      if (setting == 1) begin
+        regs_trk_cfg.port[PORT].cell_reserve[CLS_P] = CELL_CNT_W'(100);
+        regs_trk_cfg.port[PORT].split_pool = CELL_CNT_W'(40);
+      end
+      repeat (6) @(negedge clk);
+      cap = expected_tail_cap();
+      for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
+      exhaust(0, 1'b0);
+      exhaust(3, 1'b1);
+      exhaust(2, 1'b0);
+      repeat (3) @(negedge clk);
+      shared_taken = (used[0] > int'(RESERVED)) ? used[0] - int'(RESERVED) : 0;
+      if (used[0] != cap || used[3] != 0 ||
+          used[2] != int'(RESERVED + SHARED) - shared_taken) begin
+        error($sformatf("tail cap %0d: sources took %0d, %0d and %0d entries", cap, used[0],
+                        used[2], used[3]));
+      end
+      release_one(0);
+      exhaust(3, 1'b0);
+      repeat (3) @(negedge clk);
+      if (used[0] + used[3] != cap) begin
+        error($sformatf("tail cap %0d: %0d entries after a release", cap, used[0] + used[3]));
+      end
+      tail_rounds++;
+      $display("tail cap %0d: sources 0, 3 and 2 took %0d, %0d and %0d entries", cap, used[0],
+               used[3], used[2]);
+      answers_on = 1'b1;
+      stall = 0;
+      while (!all_settled() && stall < 20000) begin
+        cycle();
+        stall++;
+      end
+      if (!all_settled()) error("reads still outstanding after the tail cap run");
+      repeat (20) cycle();
+    end
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -1681,11 +1821,14 @@ module kntb_tracker_tb;
              block_answers, block_chains);
     $display("sub-requests issued during the block %0d", block_subs);
     $display("timeouts logged with a held tail %0d", held_logs);
+    $display("completions off the completer's boundary %0d, taken as CA %0d", malformed_sent,
+             malformed_taken);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 12 && overlap_purges == 9 && count_checks == 6 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
-        quiet_timeouts == 6 && head_next_allocs > 10) begin
+        quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 && tail_rounds == 2)
+        begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
