@@ -1260,6 +1260,8 @@ feed then goes to the ring. All of these choices are made from registered state,
 register file nor the feed waits for the scheduler. The feed is worked out into its first piece in the
 cycle it is used, and the head is written from the second entry or the feed, with its next value given
 to the ordering check so that a new head carries a valid met bit in its first cycle.
+The second flop entry of each class and its valid bit also go to the piece register of that class,
+which works out a completion a cycle before it becomes the head (see "Completion rate").
 
 A descriptor requested because of a pop reaches the head flops nine cycles after that pop: the room
 register, the pop request register, the buffer's input register and grant, two cycles to the buffer's
@@ -1480,16 +1482,17 @@ the tag of the head.
                                     last boundary within own_limit
    ================================ ==============================================================
 
-A completion head is held when it is cut, when it may leave a tail, or when its store holds any tail.
-In the first held cycle (the check) the valid, orphan and tag flops of the head's entry are read and
+A completion head is held when it is cut, when it may leave a tail, or when its store holds any tail,
+unless it loads with a joined piece worked out ahead (see "Completion rate"). In the first held cycle (the check) the valid, orphan and tag flops of the head's entry are read and
 the RAM read is issued at that entry. The first piece is worked out from registers without a join in
 the same cycle. On a hit the head is held for one more cycle (the join), in which the first piece is
 worked out from the RAM output with the tail in front. ``own_limit`` and ``own_first`` are computed
 when the tail is written, so the join cycle has one compare and one add. A head that cannot leave a
 tail while its store is empty is offered in the cycle after it becomes the head.
 
-A tail is written at the grant of the last piece of the completion that leaves it, or in the cycle
-after the check for a completion that is a tail as a whole. The slot of a joined tail is cleared at
+A tail is written at the grant of the last piece of the completion that leaves it, or for a
+completion that is a tail as a whole in its check cycle when it was worked out ahead and in the cycle
+after the check otherwise. The slot of a joined tail is cleared at
 the grant of the joined piece, and when that piece is also the last one and leaves a new tail, the
 write wins. Writes and clears are registered first and take effect in the next cycle, so the grant
 reaches two flops of the store and never the entry decode or the RAM. A lookup in that cycle sees a
@@ -1635,25 +1638,43 @@ needs a partial free in the cell buffer and is not built.
 Completion rate
 ^^^^^^^^^^^^^^^
 
-While the store holds any tail, every completion head of that source is held for a check cycle, and a
-join takes one more. A completion that is a tail as a whole is popped in the cycle after its check.
-Completions of 64 bytes toward a requester with ``rcb_128`` set therefore leave in pairs of five
-cycles, which is 40% of the beat rate. The link delivers such completions on about 60% of cycles, so
-the egress falls short of the 90% read-throughput target for a completer that splits on 64 bytes.
-This is a known limitation. The re-segmentation testbench measures the rate with reads of 512 bytes
-answered in 64-byte completions, each completion granted as soon as it is offered.
+While the store holds any tail, a completion head of that source is held for a check cycle, and a
+join takes one more. Completions of 64 bytes toward a requester with ``rcb_128`` set come in pairs,
+the first a tail as a whole and the second joining it, and would leave in five cycles a pair. The
+piece register therefore works out the head behind the current one (``prefetch_reseg_second``, the
+second flop entry of the prefetch, with ``prefetch_reseg_second_valid``) a cycle ahead, in which
+cycle
 
-.. table:: Completion rate of 64-byte completions, 16 reads of 512 bytes
+* the store is looked up by its ``trk_entry`` and tag (the lookup ahead). The answer is registered
+  and, in the next cycle, takes in the write, the join clear and the orphan of that cycle, so it is
+  the answer a lookup of the same entry would give then. This extends the write bypass by one cycle.
+* it is worked out as a tail as a whole, with its own limits, and registered.
+
+A head that is a tail as a whole, was the entry behind the head in the cycle it loaded, and whose
+read has no tail and no orphan in the store is popped in its first cycle as the head, its check
+cycle, and its tail is written from the registered word. This needs ``sched_reseg_armed`` low, because the mark of
+a head is only known in its third cycle. The egress drives it from the mark unit, which holds it from
+the fence of the source until the marks end, and a head with it high is absorbed a cycle later as
+described above. When the entry behind it then belongs to the same read, has data, fits with the tail
+in one piece and leaves no tail of its own, it loads in that cycle with the joined piece, worked out
+from the registered tail and its own fields, and is not held. It frees the tail with ``join_free`` as
+any joined piece does. Every other head takes the check and join cycles above.
+
+.. table:: Completion rate of 64-byte completions, 16 reads of 512 bytes, each completion granted as
+   soon as it is offered (``reseg_unit``)
 
    =================== ============= =========== ==============================
    Requester boundary  Completions   Cycles      Rate
    =================== ============= =========== ==============================
    64 bytes            128           128         one completion per cycle
-   128 bytes           128           320         two completions in five cycles
+   128 bytes           128           128         one completion per cycle
    =================== ============= =========== ==============================
 
-A fix would look up the store with the prefetched next head, whose ``trk_entry`` is known a cycle
-early, and extend the write bypass by one cycle.
+Before the lookup ahead the second row took 320 cycles. The pair leaves in two cycles only when
+the completions of a read follow each other in the queue of the source. Completions of interleaved
+reads take the check and join cycles, two completions in five cycles at worst. Toward a requester
+with ``rcb_128`` set the completer's reads are also capped (see "Cells held by tails"), which bounds
+the read throughput more than the piece register does.
 
 Completers off their boundary
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -304,10 +304,12 @@ list of the README.
        holds a tail, every head is held for a check cycle and a join takes another, so the source moves two
        completions in five cycles (40% of the beat rate), below the 90% read-throughput target.
      - medium
-     - None. Stated as a known limitation in the architecture (Completion rate). A fix would look up the
-       store with the prefetched next head and extend the write bypass by a cycle.
-     - ``reseg_unit`` measures the rate (128 completions in 320 cycles) and fails if it drops below the
-       stated figure
+     - The piece register looks up the store with the head behind the current one a cycle ahead and
+       extends the write bypass by a cycle. A completion that is a tail as a whole is then popped in its
+       first cycle as the head, while no fence has armed the marks of its source, and the next completion
+       of its read loads with the joined piece and is not held.
+     - ``reseg_unit`` measures the rate (128 completions in 128 cycles) and fails if it drops below the
+       stated figure, ``read_throughput_64b_rcb`` (top level)
    * - 38
      - Host x stops returning credits and is blocked while a register-read completion and an MSI-X write of
        host p are stamped behind a posted write of x toward p. The local unit and the MSI-X queue mark both

@@ -185,6 +185,9 @@ module kntb_egress
   logic [NUM_PORTS-1:0] mark_convert;
   logic [NUM_PORTS-1:0] mark_reseg_marked;
   logic [NUM_PORTS-1:0] mark_reseg_drop;
+  logic [NUM_PORTS-1:0] mark_reseg_armed;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_valid;
+  kntb_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_head;
   logic grant_convert;
 
   logic xmit_tx_valid;
@@ -254,6 +257,8 @@ module kntb_egress
         .prefetch_head_free      (head_order_free[source]),
         .prefetch_second_stamp   (second_stamp[source]),
         .prefetch_second_free    (second_order_free[source]),
+        .prefetch_second_valid   (second_valid[source]),
+        .prefetch_second         (second_head[source]),
         .prefetch_return_stamp   (return_stamp[source]),
         .prefetch_return_free    (return_order_free[source])
       );
@@ -275,6 +280,9 @@ module kntb_egress
           .sched_reseg_tail_taken(tail_free[source]),
           .sched_reseg_marked   ((cls == int'(CLS_CPL)) && mark_reseg_marked[source]),
           .sched_reseg_drop     ((cls == int'(CLS_CPL)) && mark_reseg_drop[source]),
+          .sched_reseg_armed    ((cls != int'(CLS_CPL)) || mark_reseg_armed[source]),
+          .prefetch_reseg_second_valid(second_valid[source][cls]),
+          .prefetch_reseg_second(second_head[source][cls]),
           .reseg_piece          (head_piece[source][cls]),
           .reseg_data_need      (head_data_need[source][cls]),
           .reseg_cost           (head_cost[source][cls]),
@@ -301,6 +309,8 @@ module kntb_egress
       assign head_order_free[source] = '0;
       assign second_stamp[source] = '0;
       assign second_order_free[source] = '0;
+      assign second_valid[source] = '0;
+      assign second_head[source] = '0;
       assign return_stamp[source] = '0;
       assign return_order_free[source] = '0;
       assign head_piece[source] = '0;
@@ -474,6 +484,9 @@ module kntb_egress
                            cbuf_egr_desc[PORT],
                            head_load[PORT],
                            head_next[PORT],
+                           second_valid[PORT],
+                           second_head[PORT],
+                           mark_reseg_armed[PORT],
                            tail_free[PORT],
                            flush[PORT],
                            reseg_grant[PORT],
@@ -658,6 +671,7 @@ module kntb_egress
     .purge_mark_convert        (mark_convert),
     .purge_mark_reseg_marked   (mark_reseg_marked),
     .purge_mark_reseg_drop     (mark_reseg_drop),
+    .purge_mark_reseg_armed    (mark_reseg_armed),
     .purge_drain               (drain),
     .purge_flush               (flush),
     .purge_drain_pop           (drain_pop),

@@ -29,7 +29,8 @@ module kntb_egress_mark
   output logic [NUM_PORTS-1:0] mark_convert,
   output logic [NUM_PORTS-1:0] mark_drop,
   output logic [NUM_PORTS-1:0] mark_reseg_marked,
-  output logic [NUM_PORTS-1:0] mark_reseg_drop
+  output logic [NUM_PORTS-1:0] mark_reseg_drop,
+  output logic [NUM_PORTS-1:0] mark_reseg_armed
 );
 
   logic [NUM_PORTS-1:0] mark_armed_q;
@@ -74,6 +75,8 @@ module kntb_egress_mark
       end
     end
   end
+
+  assign mark_reseg_armed = mark_armed_q;
 
   // the mark is worked out from the registered head, so a new head, and
   // every head in the cycle after the latch, waits one cycle for it

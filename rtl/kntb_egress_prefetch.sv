@@ -33,6 +33,8 @@ module kntb_egress_prefetch
   output logic [NUM_CLASSES-1:0] prefetch_head_free,
   output logic [NUM_CLASSES-1:0][SEQ_W-1:0] prefetch_second_stamp,
   output logic [NUM_CLASSES-1:0] prefetch_second_free,
+  output logic [NUM_CLASSES-1:0] prefetch_second_valid,
+  output kntb_head_t [NUM_CLASSES-1:0] prefetch_second,
   output logic [SEQ_W-1:0] prefetch_return_stamp,
   output logic prefetch_return_free
 );
@@ -432,6 +434,8 @@ module kntb_egress_prefetch
       prefetch_head_free[cls] = entry_q[cls][0].desc.order_free;
       prefetch_second_stamp[cls] = entry_q[cls][1].desc.stamp;
       prefetch_second_free[cls] = entry_q[cls][1].desc.order_free;
+      prefetch_second_valid[cls] = valid_q[cls][1];
+      prefetch_second[cls] = entry_q[cls][1];
 
       if (sched_prefetch_pop[cls] && valid_q[cls][1]) begin
         prefetch_head_select[cls] = HEAD_SECOND;

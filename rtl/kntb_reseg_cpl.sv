@@ -15,6 +15,11 @@ module kntb_reseg_cpl
   input logic sched_reseg_tail_taken,
   input logic sched_reseg_marked,
   input logic sched_reseg_drop,
+  input logic sched_reseg_armed,
+
+  // head behind the current one
+  input logic prefetch_reseg_second_valid,
+  input kntb_head_t prefetch_reseg_second,
 
   // piece register
   input kntb_reseg_piece_t piece_cpl_piece_q,
@@ -38,6 +43,26 @@ module kntb_reseg_cpl
 );
 
   localparam int unsigned CPL_CELL_IDX_W = $clog2(MAX_TLP_CELLS);
+
+  // own dws a later joined piece may take, within the max payload size and
+  // eight cells, and the part of them that ends it on the last boundary
+  function automatic logic [2*CPL_DW_W-1:0] own_limits(
+      input logic [TAIL_DW_W-1:0] dws, input logic [1:0] num_cells, input logic [LA_W-3:0] start_dw,
+      input logic [CPL_DW_W-1:0] limit, input logic [TAIL_DW_W-1:0] mask);
+    logic [CPL_DW_W-1:0] by_payload;
+    logic [CPL_DW_W-1:0] by_cells;
+    logic [CPL_DW_W-1:0] own_limit;
+    logic [TAIL_DW_W-1:0] end_block;
+    logic [CPL_DW_W-1:0] end_in;
+    logic [CPL_DW_W-1:0] reach;
+    by_payload = limit - CPL_DW_W'(dws);
+    by_cells = CPL_DW_W'(4'd8 - 4'(num_cells)) << 4;
+    own_limit = (by_payload < by_cells) ? by_payload : by_cells;
+    end_block = start_dw + dws;
+    end_in = CPL_DW_W'(end_block & mask);
+    reach = (end_in + own_limit) & ~CPL_DW_W'(mask);
+    return {own_limit, reach - end_in};
+  endfunction
 
   logic [CPL_DW_W-1:0] limit_dws;
   logic [TAIL_DW_W-1:0] rcb_mask;
@@ -101,6 +126,25 @@ module kntb_reseg_cpl
   logic [CPL_DW_W-1:0] check_own_join;
   kntb_reseg_tail_t check_tail;
 
+  // head behind the current one, worked out a cycle ahead
+  logic [CPL_DW_W-1:0] second_own_dws;
+  logic [TAIL_DW_W-1:0] second_tail_end;
+  logic second_whole;
+  kntb_reseg_tail_t second_tail;
+  logic ahead_hit;
+  logic ahead_orphan;
+  logic loaded_q;
+  logic pre_valid_q;
+  kntb_desc_idx_t pre_idx_q;
+  kntb_reseg_tail_t pre_tail_q;
+  logic [CPL_DW_W-1:0] pre_own_limit_q;
+  logic [CPL_DW_W-1:0] pre_own_first_q;
+  logic fast_absorb;
+  logic pair_go;
+  kntb_reseg_piece_t pair_piece;
+  logic [DATA_NEED_W-1:0] pair_data_need;
+  logic [COST_W-1:0] pair_cost;
+
   // join stage results
   kntb_reseg_piece_t join_piece;
   logic [DATA_NEED_W-1:0] join_data_need;
@@ -118,7 +162,8 @@ module kntb_reseg_cpl
     tail_possible = prefetch_reseg_head.cpl_partial &&
         ((prefetch_reseg_head.cpl_end_dw & rcb_mask) != '0);
     store_busy = reseg_tail_held || tail_write;
-    cpl_piece_fix_load = prefetch_reseg_head.over_payload || tail_possible || store_busy;
+    cpl_piece_fix_load = !pair_go &&
+        (prefetch_reseg_head.over_payload || tail_possible || store_busy);
 
     cpl_piece_load = '0;
     cpl_piece_load.addr = prefetch_reseg_head.desc.addr;
@@ -130,6 +175,11 @@ module kntb_reseg_cpl
     cpl_piece_load.last = 1'b1;
     cpl_piece_load_data_need = prefetch_reseg_head.data_need;
     cpl_piece_load_cost = prefetch_reseg_head.cost;
+    if (pair_go) begin
+      cpl_piece_load = pair_piece;
+      cpl_piece_load_data_need = pair_data_need;
+      cpl_piece_load_cost = pair_cost;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -171,11 +221,15 @@ module kntb_reseg_cpl
     .tail_cpl_tail           (join_tail),
     .tail_cpl_own_limit      (join_own_limit),
     .tail_cpl_own_first      (join_own_first),
+    .cpl_tail_ahead_entry    (prefetch_reseg_second.desc.trk_entry),
+    .cpl_tail_ahead_tag      (prefetch_reseg_second.desc.tag),
+    .tail_cpl_ahead_hit      (ahead_hit),
+    .tail_cpl_ahead_orphan   (ahead_orphan),
     .cpl_tail_write          (tail_write),
     .cpl_tail_write_entry    (head_entry_q),
-    .cpl_tail_write_tail     (pend_tail_q),
-    .cpl_tail_write_own_limit(pend_own_limit),
-    .cpl_tail_write_own_first(pend_own_first),
+    .cpl_tail_write_tail     (fast_absorb ? pre_tail_q : pend_tail_q),
+    .cpl_tail_write_own_limit(fast_absorb ? pre_own_limit_q : pend_own_limit),
+    .cpl_tail_write_own_first(fast_absorb ? pre_own_first_q : pend_own_first),
     .cpl_tail_join           (store_join),
     .cpl_tail_orphan         (store_orphan_set),
     .cpl_tail_join_entry     (head_entry_q),
@@ -276,8 +330,8 @@ module kntb_reseg_cpl
   assign live_hit = store_hit && !sched_reseg_flush;
   assign check_hit = check_go && live_hit;
   assign absorb_back = absorb_q && sched_reseg_marked;
-  assign cpl_piece_fix_more = check_wait || check_hit || (check_go && check_absorb) ||
-      absorb_back;
+  assign cpl_piece_fix_more = !fast_absorb &&
+      (check_wait || check_hit || (check_go && check_absorb) || absorb_back);
 
   // join stage
   // The joined piece holds the whole tail, so only the dws of the own
@@ -402,11 +456,14 @@ module kntb_reseg_cpl
       pend_valid_q <= 1'b0;
     end else begin
       join_q <= check_hit;
-      absorb_q <= check_go && !live_hit && check_absorb;
+      absorb_q <= check_go && !live_hit && check_absorb && !fast_absorb;
       if (prefetch_reseg_load) begin
         keep_none_q <= 1'b0;
-        join_live_q <= 1'b0;
+        join_live_q <= pair_go;
         pend_valid_q <= 1'b0;
+      end else if (fast_absorb) begin
+        pend_valid_q <= 1'b0;
+        join_live_q <= 1'b0;
       end else begin
         if (absorb_back) begin
           keep_none_q <= 1'b1;
@@ -434,21 +491,96 @@ module kntb_reseg_cpl
   end
 
   // limits of a later joined piece, worked out as the tail is written
-  // own_limit keeps the joined piece within the max payload size and
-  // within eight cells, and own_first ends it on the last boundary below
+  assign {pend_own_limit, pend_own_first} = own_limits(
+      pend_tail_q.dws, pend_tail_q.num_cells, pend_tail_q.lower_addr[LA_W-1:2], limit_dws, rcb_mask
+  );
+
+  // next head, taken whole as a tail
+  // A completion that is a tail as a whole is worked out while it waits
+  // behind the head, with the lookup of its slot. It is then popped in its
+  // first cycle as the head, and the next completion of its read, when it
+  // follows at once, loads with the joined piece and is not held.
   always_comb begin
-    logic [CPL_DW_W-1:0] by_payload;
-    logic [CPL_DW_W-1:0] by_cells;
-    logic [TAIL_DW_W-1:0] end_block;
-    logic [CPL_DW_W-1:0] end_in;
-    logic [CPL_DW_W-1:0] reach;
-    by_payload = limit_dws - CPL_DW_W'(pend_tail_q.dws);
-    by_cells = CPL_DW_W'(4'd8 - 4'(pend_tail_q.num_cells)) << 4;
-    pend_own_limit = (by_payload < by_cells) ? by_payload : by_cells;
-    end_block = pend_tail_q.lower_addr[LA_W-1:2] + pend_tail_q.dws;
-    end_in = CPL_DW_W'(end_block & rcb_mask);
-    reach = (end_in + pend_own_limit) & ~CPL_DW_W'(rcb_mask);
-    pend_own_first = reach - end_in;
+    second_own_dws = CPL_DW_W'(length_dws(prefetch_reseg_second.desc.length));
+    second_tail_end = prefetch_reseg_second.cpl_end_dw & rcb_mask;
+    second_whole = prefetch_reseg_second.has_data && prefetch_reseg_second.cpl_partial &&
+        (second_tail_end != '0) && (CPL_DW_W'(second_tail_end) >= second_own_dws);
+
+    second_tail = '0;
+    second_tail.requester_id = prefetch_reseg_second.desc.requester_id;
+    second_tail.tag = prefetch_reseg_second.desc.tag;
+    second_tail.idx = prefetch_reseg_second.idx;
+    for (int position = 0; position < TAIL_CELLS; position++) begin
+      second_tail.cells[position] = prefetch_reseg_second.desc.cells[position];
+    end
+    second_tail.dws = TAIL_DW_W'(second_own_dws);
+    second_tail.num_cells = 2'((second_own_dws + CPL_DW_W'(15)) >> 4);
+    second_tail.byte_count = prefetch_reseg_second.desc.byte_count;
+    second_tail.lower_addr = prefetch_reseg_second.desc.lower_addr;
+    second_tail.poisoned = prefetch_reseg_second.desc.poisoned;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+      pre_valid_q <= 1'b0;
+    end else begin
+      loaded_q <= prefetch_reseg_load;
+      pre_valid_q <= prefetch_reseg_second_valid && second_whole;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pre_idx_q <= prefetch_reseg_second.idx;
+    pre_tail_q <= second_tail;
+    {pre_own_limit_q, pre_own_first_q} <= own_limits(second_tail.dws, second_tail.num_cells,
+                                                     second_tail.lower_addr[LA_W-1:2], limit_dws,
+                                                     rcb_mask);
+  end
+
+  // The mark of a head is known only in its third cycle, so a head is taken
+  // early only while no fence of the source has armed the marks.
+  assign fast_absorb = check_stage && loaded_q && pre_valid_q && (pre_idx_q == head_idx_q) &&
+      !ahead_hit && !ahead_orphan && !sched_reseg_armed && !sched_reseg_flush;
+
+  // the next completion of the read joins the tail in one piece and leaves none
+  always_comb begin
+    logic [TAIL_DW_W-1:0] pair_end;
+    pair_end = prefetch_reseg_second.cpl_end_dw & rcb_mask;
+    pair_go = fast_absorb && prefetch_reseg_second_valid &&
+        (prefetch_reseg_second.desc.trk_entry == head_entry_q) &&
+        (prefetch_reseg_second.desc.tag == head_tag_q) && prefetch_reseg_second.has_data &&
+        !(prefetch_reseg_second.cpl_partial && (pair_end != '0)) &&
+        (second_own_dws <= pre_own_limit_q);
+  end
+
+  always_comb begin
+    logic [TLP_CELL_CNT_W-1:0] tail_cells;
+    logic [CPL_DW_W-1:0] dws;
+    tail_cells = TLP_CELL_CNT_W'(pre_tail_q.num_cells);
+    dws = second_own_dws + CPL_DW_W'(pre_tail_q.dws);
+
+    pair_piece = '0;
+    pair_piece.byte_count = pre_tail_q.byte_count;
+    pair_piece.lower_addr = pre_tail_q.lower_addr;
+    pair_piece.join_cells = tail_cells;
+    pair_piece.join_dws = pre_tail_q.dws;
+    pair_piece.join_desc_idx = pre_tail_q.idx;
+    pair_piece.join_free = 1'b1;
+    pair_piece.join_poisoned = pre_tail_q.poisoned;
+    for (int position = 0; position < MAX_TLP_CELLS; position++) begin
+      pair_piece.cells[position] = prefetch_reseg_second.desc.cells[3'(position) - 3'(tail_cells)];
+    end
+    for (int position = 0; position < TAIL_CELLS; position++) begin
+      if (TLP_CELL_CNT_W'(position) < tail_cells) begin
+        pair_piece.cells[position] = pre_tail_q.cells[position];
+      end
+    end
+    pair_piece.dws = PIECE_DW_W'(dws);
+    pair_piece.num_cells = tail_cells + TLP_CELL_CNT_W'((second_own_dws + CPL_DW_W'(15)) >> 4);
+    pair_piece.last = 1'b1;
+    pair_data_need = DATA_NEED_W'((dws + CPL_DW_W'(3)) >> 2);
+    pair_cost = COST_W'({dws, 2'b00});
   end
 
   // store writes and frees
@@ -457,15 +589,16 @@ module kntb_reseg_cpl
   // joined piece being granted was dropped or converted for its mark, so its
   // tail is freed with its cells. The drop names it at once, and a load that
   // follows without a grant catches it otherwise.
-  assign tail_write = !sched_reseg_flush && pend_valid_q &&
-      ((sched_reseg_grant && piece_cpl_piece_q.last) || (absorb_q && !sched_reseg_marked));
+  assign tail_write = fast_absorb || (!sched_reseg_flush && pend_valid_q &&
+      ((sched_reseg_grant && piece_cpl_piece_q.last) || (absorb_q && !sched_reseg_marked)));
   assign store_join = join_live_q && sched_reseg_grant;
   assign store_orphan_set = join_live_q && !sched_reseg_flush &&
       (sched_reseg_drop || (prefetch_reseg_load && !sched_reseg_grant));
 
-  assign reseg_pop = absorb_q && !sched_reseg_marked && !sched_reseg_flush;
+  assign reseg_pop = fast_absorb || (absorb_q && !sched_reseg_marked && !sched_reseg_flush);
 
   logic unused_fields;
-  assign unused_fields = ^{prefetch_reseg_head, join_tail.requester_id, join_tail.tag};
+  assign unused_fields = ^{prefetch_reseg_head, join_tail.requester_id, join_tail.tag,
+                           prefetch_reseg_second};
 
 endmodule

@@ -22,7 +22,13 @@ module kntb_reseg_cpl_checker
   input kntb_reseg_piece_t piece_cpl_piece_q,
   input kntb_reseg_tail_t pend_tail_q,
   input logic reseg_tail_free_valid,
-  input kntb_desc_idx_t reseg_tail_free_idx
+  input kntb_desc_idx_t reseg_tail_free_idx,
+  input logic fast_absorb,
+  input logic check_absorb,
+  input logic store_hit,
+  input logic store_orphan,
+  input kntb_reseg_tail_t check_tail,
+  input kntb_reseg_tail_t pre_tail_q
 );
 
   logic [NUM_DESCS-1:0] join_pending_q;
@@ -45,7 +51,7 @@ module kntb_reseg_cpl_checker
       join_pending_q <= '0;
     end else begin
       if (tail_write) begin
-        join_pending_q[pend_tail_q.idx] <= 1'b0;
+        join_pending_q[fast_absorb ? pre_tail_q.idx : pend_tail_q.idx] <= 1'b0;
       end
       if (store_join) begin
         join_pending_q[piece_cpl_piece_q.join_desc_idx] <= 1'b1;
@@ -61,11 +67,16 @@ module kntb_reseg_cpl_checker
   // the store is never read and written in one cycle
   a_no_write_in_check :
   assert property (@(posedge clk) disable iff (!rst_n)
-      check_stage |-> !tail_write);
+      check_stage && !fast_absorb |-> !tail_write);
 
   a_write_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tail_write |-> pend_valid_q && (sched_reseg_grant || absorb_q));
+      tail_write |-> fast_absorb || (pend_valid_q && (sched_reseg_grant || absorb_q)));
+
+  // a head taken early is the tail the check stage works out, with no tail of its read held
+  a_fast_absorb_as_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fast_absorb |-> check_absorb && !store_hit && !store_orphan && pre_tail_q == check_tail);
 
   a_orphan_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,5 +119,11 @@ bind kntb_reseg_cpl kntb_reseg_cpl_checker u_reseg_cpl_checker (
   .piece_cpl_piece_q    (piece_cpl_piece_q),
   .pend_tail_q          (pend_tail_q),
   .reseg_tail_free_valid(reseg_tail_free_valid),
-  .reseg_tail_free_idx  (reseg_tail_free_idx)
+  .reseg_tail_free_idx  (reseg_tail_free_idx),
+  .fast_absorb          (fast_absorb),
+  .check_absorb         (check_absorb),
+  .store_hit            (store_hit),
+  .store_orphan         (store_orphan),
+  .check_tail           (check_tail),
+  .pre_tail_q           (pre_tail_q)
 );

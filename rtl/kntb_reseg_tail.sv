@@ -15,6 +15,12 @@ module kntb_reseg_tail
   output logic [CPL_DW_W-1:0] tail_cpl_own_limit,
   output logic [CPL_DW_W-1:0] tail_cpl_own_first,
 
+  // lookup ahead by the entry of the next head, answered a cycle later
+  input logic [TRK_W-1:0] cpl_tail_ahead_entry,
+  input logic [TAG_W-1:0] cpl_tail_ahead_tag,
+  output logic tail_cpl_ahead_hit,
+  output logic tail_cpl_ahead_orphan,
+
   // write, join and orphan
   input logic cpl_tail_write,
   input logic [TRK_W-1:0] cpl_tail_write_entry,
@@ -68,6 +74,10 @@ module kntb_reseg_tail
   logic free_live;
   logic [WORD_W-1:0] bypass_word_q;
   kntb_reseg_tail_t write_tail;
+  logic ahead_hit_q;
+  logic ahead_orphan_q;
+  logic [TRK_W-1:0] ahead_entry_q;
+  logic [TAG_W-1:0] ahead_tag_q;
 
   // An orphan is marked a cycle after the head leaves, because the load that
   // names it follows the grant. Until then the lookup treats its entry as an
@@ -102,6 +112,40 @@ module kntb_reseg_tail
       (tag_q[cpl_tail_lookup_entry] == cpl_tail_lookup_tag);
   assign pending_hit = write_tail.tag == cpl_tail_lookup_tag;
   assign tail_cpl_hit = !lookup_orphan && (pending_write ? pending_hit : stored_hit);
+
+  // The lookup ahead reads the flops as the lookup does and is registered. In
+  // the next cycle it takes in the write, the join clear and the orphan of
+  // that cycle, which its read could not see, so its answer is the one a
+  // lookup of the same entry would give then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_hit_q <= 1'b0;
+      ahead_orphan_q <= 1'b0;
+      ahead_entry_q <= '0;
+      ahead_tag_q <= '0;
+    end else begin
+      ahead_entry_q <= cpl_tail_ahead_entry;
+      ahead_tag_q <= cpl_tail_ahead_tag;
+      ahead_orphan_q <= orphan_q[cpl_tail_ahead_entry] ||
+          (orphan_q_set && (orphan_entry_q == cpl_tail_ahead_entry));
+      if (write_q && (write_entry_q == cpl_tail_ahead_entry)) begin
+        ahead_hit_q <= write_tail.tag == cpl_tail_ahead_tag;
+      end else begin
+        ahead_hit_q <= valid_q[cpl_tail_ahead_entry] &&
+            !(join_clear_q && (join_entry_q == cpl_tail_ahead_entry)) &&
+            (tag_q[cpl_tail_ahead_entry] == cpl_tail_ahead_tag);
+      end
+    end
+  end
+
+  always_comb begin
+    tail_cpl_ahead_orphan = ahead_orphan_q || (orphan_q_set && (orphan_entry_q == ahead_entry_q));
+    if (write_q && (write_entry_q == ahead_entry_q)) begin
+      tail_cpl_ahead_hit = write_tail.tag == ahead_tag_q;
+    end else begin
+      tail_cpl_ahead_hit = ahead_hit_q && !(join_clear_q && (join_entry_q == ahead_entry_q));
+    end
+  end
 
   // tail fields, read in the cycle after the lookup
   kntb_ram_1r1w #(

@@ -32,6 +32,9 @@ module kntb_reseg_tb;
   logic [NUM_CLASSES-1:0] tail_held;
   logic [NUM_CLASSES-1:0] marked;
   logic [NUM_CLASSES-1:0] drop;
+  logic [NUM_CLASSES-1:0] armed;
+  logic [NUM_CLASSES-1:0] second_valid;
+  kntb_head_t [NUM_CLASSES-1:0] second;
 
   for (genvar cls = int'(CLS_NP); cls <= int'(CLS_CPL); cls++) begin : g_piece
     kntb_reseg_piece #(
@@ -50,6 +53,9 @@ module kntb_reseg_tb;
       .sched_reseg_tail_taken(tail_taken[cls]),
       .sched_reseg_marked   (marked[cls]),
       .sched_reseg_drop     (drop[cls]),
+      .sched_reseg_armed    (armed[cls]),
+      .prefetch_reseg_second_valid(second_valid[cls]),
+      .prefetch_reseg_second(second[cls]),
       .reseg_piece          (piece[cls]),
       .reseg_data_need      (data_need[cls]),
       .reseg_cost           (cost[cls]),
@@ -88,6 +94,8 @@ module kntb_reseg_tb;
   int shifted_pieces;
   int split_reads;
   int split_completions;
+  int early_pops;
+  int quick_joins;
 
   string round_name;
 
@@ -452,6 +460,27 @@ module kntb_reseg_tb;
     end
   endfunction
 
+  // The head behind the current one, as the prefetch shows it: the head that
+  // loads in this cycle, or else the next one to load. The next completion is
+  // queued as soon as it waits there.
+  task automatic show_second(ref tb_cpl_t queue[$], ref tb_cpl_t next_cpl, ref logic next_ready,
+                             input logic loading, input tb_cpl_t loaded);
+    if (loading) begin
+      second_valid[CLS_CPL] <= 1'b1;
+      second[CLS_CPL] <= head_info(DESC_W'(loaded.idx), loaded.desc, max_payload, 1'b0);
+    end
+    if (!next_ready && queue.size() != 0) begin
+      next_cpl = queue.pop_front();
+      enqueue_cpl(next_cpl);
+      next_ready = 1'b1;
+    end
+    if (!loading) begin
+      second_valid[CLS_CPL] <= next_ready;
+      second[CLS_CPL] <= next_ready ?
+          head_info(DESC_W'(next_cpl.idx), next_cpl.desc, max_payload, 1'b0) : '0;
+    end
+  endtask
+
   // serial, cells and descriptor index of a completion as it is queued
   function automatic void enqueue_cpl(ref tb_cpl_t cpl);
     cpl.serial = join_next_serial++;
@@ -667,6 +696,11 @@ module kntb_reseg_tb;
   // with tails, and a mark round marks the completions of some reads.
   task automatic run_join_round(input logic with_flush, input logic crowd, input logic with_marks);
     tb_cpl_t queue[$];
+    tb_cpl_t next_cpl;
+    tb_cpl_t loaded;
+    logic next_ready;
+    logic loading;
+    int head_age;
     tb_cpl_t per_read[$][$];
     int entries[$];
     int mps;
@@ -744,7 +778,11 @@ module kntb_reseg_tb;
     mark_delay = 0;
     late_drop = 1'b0;
     cycles = 0;
-    while (head_active || late_drop || queue.size() != 0) begin
+    next_ready = 1'b0;
+    head_age = 0;
+    // a fence of the source arms the marks for the whole round
+    armed[CLS_CPL] <= with_marks;
+    while (head_active || late_drop || queue.size() != 0 || next_ready) begin
       @(negedge clk);
       load[CLS_CPL] <= 1'b0;
       grant[CLS_CPL] <= 1'b0;
@@ -752,6 +790,7 @@ module kntb_reseg_tb;
       drop[CLS_CPL] <= 1'b0;
       tail_taken[CLS_CPL] <= 1'b0;
       if (++cycles > 100000) fail("join round does not finish");
+      head_age++;
       if (tail_free_valid[CLS_CPL] && $urandom_range(0, 1) == 0) take_tail_free(1'b0);
       no_load = 1'b0;
       if (late_drop) begin
@@ -768,6 +807,7 @@ module kntb_reseg_tb;
           int read;
           if (hold[CLS_CPL] == 1'b0) fail("head popped while offered");
           if (marked[CLS_CPL]) fail("marked head taken into the tail store");
+          if (head_age == 1) early_pops++;
           read = join_cpls[head_serial].read;
           join_reads[read].queued = join_cpls[head_serial].addr + join_cpls[head_serial].dws * 4 -
               join_reads[read].start;
@@ -798,6 +838,7 @@ module kntb_reseg_tb;
           got = piece[CLS_CPL];
           read = join_cpls[head_serial].read;
           check_join_piece(got, head_serial, mps, rcb);
+          if (got.join_free && head_age == 1) quick_joins++;
           grant[CLS_CPL] <= 1'b1;
           advance[CLS_CPL] <= !got.last;
           if (got.last) begin
@@ -809,10 +850,14 @@ module kntb_reseg_tb;
         end
       end
       if (held_tails() > held_most) held_most = held_tails();
-      if (!head_active && !no_load && queue.size() != 0 && $urandom_range(0, 3) != 0) begin
+      loading = 1'b0;
+      if (!head_active && !no_load && next_ready && $urandom_range(0, 3) != 0) begin
         tb_cpl_t cpl;
-        cpl = queue.pop_front();
-        enqueue_cpl(cpl);
+        cpl = next_cpl;
+        next_ready = 1'b0;
+        loaded = cpl;
+        loading = 1'b1;
+        head_age = 0;
         head_serial = cpl.serial;
         head[CLS_CPL] <= head_info(DESC_W'(cpl.idx), cpl.desc, max_payload, 1'b0);
         load[CLS_CPL] <= 1'b1;
@@ -821,7 +866,10 @@ module kntb_reseg_tb;
         head_active = 1'b1;
         join_cpl_count++;
       end
+      show_second(queue, next_cpl, next_ready, loading, loaded);
     end
+    second_valid[CLS_CPL] <= 1'b0;
+    armed[CLS_CPL] <= 1'b1;
     @(negedge clk);
     load[CLS_CPL] <= 1'b0;
     grant[CLS_CPL] <= 1'b0;
@@ -1008,6 +1056,11 @@ module kntb_reseg_tb;
   // the last grant.
   task automatic run_rate(input logic boundary_128, input int reads, output int cycles);
     tb_cpl_t queue[$];
+    tb_cpl_t next_cpl;
+    tb_cpl_t loaded;
+    logic next_ready;
+    logic loading;
+    int head_age;
     int head_serial;
     logic head_active;
     int done_cpls;
@@ -1052,15 +1105,20 @@ module kntb_reseg_tb;
     head_serial = -1;
     done_cpls = 0;
     cycles = 0;
+    next_ready = 1'b0;
+    head_age = 0;
+    armed[CLS_CPL] <= 1'b0;
     while (done_cpls < total) begin
       @(negedge clk);
       load[CLS_CPL] <= 1'b0;
       grant[CLS_CPL] <= 1'b0;
       advance[CLS_CPL] <= 1'b0;
       if (head_active) cycles++;
+      head_age++;
       if (cycles > 10 * total) fail("completions do not leave");
       if (head_active) begin
         if (pop[CLS_CPL]) begin
+          if (head_age == 1) early_pops++;
           join_reads[join_cpls[head_serial].read].queued += 64;
           head_active = 1'b0;
           done_cpls++;
@@ -1068,6 +1126,7 @@ module kntb_reseg_tb;
           kntb_reseg_piece_t got;
           got = piece[CLS_CPL];
           check_join_piece(got, head_serial, 128, boundary_128 ? 128 : 64);
+          if (got.join_free && head_age == 1) quick_joins++;
           grant[CLS_CPL] <= 1'b1;
           advance[CLS_CPL] <= !got.last;
           if (got.last) begin
@@ -1076,19 +1135,24 @@ module kntb_reseg_tb;
           end
         end
       end
-      if (!head_active && queue.size() != 0) begin
-        tb_cpl_t cpl;
-        cpl = queue.pop_front();
-        enqueue_cpl(cpl);
-        head_serial = cpl.serial;
-        head[CLS_CPL] <= head_info(DESC_W'(cpl.idx), cpl.desc, max_payload, 1'b0);
+      loading = 1'b0;
+      if (!head_active && next_ready) begin
+        loaded = next_cpl;
+        next_ready = 1'b0;
+        head_serial = loaded.serial;
+        head[CLS_CPL] <= head_info(DESC_W'(loaded.idx), loaded.desc, max_payload, 1'b0);
         load[CLS_CPL] <= 1'b1;
         head_active = 1'b1;
+        head_age = 0;
+        loading = 1'b1;
       end
+      show_second(queue, next_cpl, next_ready, loading, loaded);
     end
     @(negedge clk);
     grant[CLS_CPL] <= 1'b0;
     advance[CLS_CPL] <= 1'b0;
+    second_valid[CLS_CPL] <= 1'b0;
+    armed[CLS_CPL] <= 1'b1;
     repeat (3) @(negedge clk);
     if (tail_held[CLS_CPL]) fail("tail held after every read finished");
     foreach (join_reads[r])
@@ -1136,6 +1200,11 @@ module kntb_reseg_tb;
     race_rounds = 0;
     marked = '0;
     drop = '0;
+    armed = '1;
+    second_valid = '0;
+    second = '0;
+    early_pops = 0;
+    quick_joins = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     // random reads, and every completion start, length, payload size and
@@ -1161,11 +1230,10 @@ module kntb_reseg_tb;
     round_name = "";
     $display("flushes behind a join grant %0d", race_rounds);
 
-    // Completion rate with and without tails. A 64-byte completion that
-    // leaves a tail takes a check cycle and is popped in the next, and the one
-    // that joins it takes a check and a join cycle, so a pair of them takes
-    // five cycles. Without tails a completion leaves in the cycle after it
-    // loads.
+    // Completion rate with and without tails. A 64-byte completion that is a
+    // tail as a whole is popped in its first cycle as the head, and the next
+    // completion of its read loads with the joined piece and is offered in
+    // the cycle after, so both boundaries move one completion per cycle.
     begin
       int plain_cycles;
       int tail_cycles;
@@ -1174,7 +1242,7 @@ module kntb_reseg_tb;
       round_name = "";
       $display("64-byte completions %0d: %0d cycles with rcb 64, %0d cycles with rcb 128",
                RATE_READS * 8, plain_cycles, tail_cycles);
-      if (plain_cycles > RATE_READS * 8 * 2 || tail_cycles * 2 > RATE_READS * 8 * 5)
+      if (plain_cycles > RATE_READS * 8 * 2 || tail_cycles > RATE_READS * 8)
         fail("completion rate below the stated figure");
     end
 
@@ -1188,12 +1256,15 @@ module kntb_reseg_tb;
              held_most, marked_heads, orphan_tails);
     $display("heads loaded while a dropped head was held %0d, aborts granted with their tail %0d",
              late_loads, granted_marks);
+    $display("heads taken whole in their first cycle %0d, joined pieces offered in it %0d",
+             early_pops, quick_joins);
     if (joined_pieces < JOIN_ROUNDS || dropped_tails == 0 || absorbed_heads == 0 ||
         flushed_tails == 0)
       fail("too few joins");
     if (held_most <= OLD_TAIL_SLOTS || marked_heads == 0 || orphan_tails == 0 || late_loads == 0 ||
         granted_marks == 0)
       fail("too few held tails, marks or late loads");
+    if (early_pops == 0 || quick_joins == 0) fail("too few heads taken ahead");
     $display("TEST PASSED");
     $finish;
   end
