@@ -205,7 +205,8 @@ module kntb_tracker
   room_t tail_room_cells_q;
   room_t tail_room_descs_q;
 
-  function automatic room_t reserve_or_default(input int unsigned value, input int unsigned fallback);
+  function automatic room_t reserve_or_default(input int unsigned value,
+                                               input int unsigned fallback);
     return room_t'((value == 0) ? fallback : value);
   endfunction
 

@@ -65,9 +65,9 @@ module kntb_tracker_alloc
     output logic [COUNT_W-1:0] shared_used_q,
 
     // reads that can leave a completion tail
-    input logic [NUM_PORTS-1:0] tail_sources,
-    input logic [COUNT_W-1:0] tail_cap,
-    output logic [COUNT_W-1:0] tail_used_q
+    input  logic [NUM_PORTS-1:0] tail_sources,
+    input  logic [  COUNT_W-1:0] tail_cap,
+    output logic [  COUNT_W-1:0] tail_used_q
 );
 
   localparam int unsigned SOURCES = NUM_PORTS - 1;

@@ -47,6 +47,7 @@ module kntb_ingress_tb;
     kntb_err_code_e err;
     bit hold;
     bit completion;
+    bit malformed;
   } expect_t;
 
   // a tracker operation put into the result stream
@@ -72,6 +73,7 @@ module kntb_ingress_tb;
     logic [TAG_W-1:0] tag;
     logic [BC_W-1:0] byte_count;
     logic [LA_W-1:0] lower_addr;
+    bit malformed;
   } trk_entry_t;
 
   logic clk;
@@ -222,6 +224,7 @@ module kntb_ingress_tb;
   int synth_ops = 0;
   int hold_ops = 0;
   int held_drops = 0;
+  int malformed_enqueues = 0;
   bit inject_ops = 1;
   bit inject_hold = 0;
   int forced_synth = -1;
@@ -333,7 +336,8 @@ module kntb_ingress_tb;
         partial: 0,
         err: ERR_NONE,
         hold: 0,
-        completion: 0
+        completion: 0,
+        malformed: 0
     };
     e.dest = PORT;
     e.cls = LOCAL_QUEUE_CLASS;
@@ -372,6 +376,13 @@ module kntb_ingress_tb;
         e.check_stamp = !h.attr.ro;
         e.hold = te.hold;
         e.completion = 1;
+        // a completion off its completer's boundary is queued as a CA without cells
+        if (te.malformed && h.tlp_type == TLP_CPLD) begin
+          e.malformed = 1;
+          e.err = ERR_MALFORMED;
+          e.drop = e.num_cells != 0;
+          e.cells_only = 1;
+        end
         if (h.attr.ido) begin
           e.stamp = model_last[te.source].exists(int'(h.completer_id)) ?
               model_last[te.source][int'(h.completer_id)] : '0;
@@ -640,13 +651,21 @@ module kntb_ingress_tb;
               enq_desc.local_kind,
               e.local_kind
               ));
-        check(enq_desc.tlp_type == current_tlp.hdr.tlp_type, "descriptor type");
+        if (e.malformed) begin
+          malformed_enqueues++;
+          check(enq_desc.tlp_type == TLP_CPL && enq_desc.cpl_status == CPL_CA &&
+                enq_desc.length == '0 && enq_desc.cells == '0 && !enq_desc.poisoned, $sformatf(
+                "tlp %0d off its completer's boundary not queued as a CA without data",
+                current_tlp.id));
+        end else begin
+          check(enq_desc.tlp_type == current_tlp.hdr.tlp_type, "descriptor type");
+        end
         check({enq_desc.addr, 2'b00} == (e.addr & ~64'd3), $sformatf(
               "tlp %0d address %h, expected %h", current_tlp.id, {enq_desc.addr, 2'b00}, e.addr));
         check(enq_desc.requester_id == e.requester_id && enq_desc.tag == e.tag, $sformatf(
               "tlp %0d requester %h tag %h", current_tlp.id, enq_desc.requester_id, enq_desc.tag));
         check(
-            enq_desc.length == current_tlp.hdr.length &&
+            (enq_desc.length == current_tlp.hdr.length || e.malformed) &&
               enq_desc.first_be == current_tlp.hdr.first_be &&
               enq_desc.last_be == current_tlp.hdr.last_be && enq_desc.attr == current_tlp.hdr.attr,
             "descriptor length, byte enables or attributes");
@@ -669,7 +688,7 @@ module kntb_ingress_tb;
           check(enq_desc.stamp == e.stamp, $sformatf(
                 "tlp %0d stamp %0d, expected %0d", current_tlp.id, enq_desc.stamp, e.stamp));
         end
-        if (e.local_kind == LOCAL_NONE) begin
+        if (e.local_kind == LOCAL_NONE && !e.malformed) begin
           check_cells(current_tlp, enq_desc.cells, e.num_cells, "enqueue");
         end else if (e.local_kind == LOCAL_BAR0 && current_tlp.hdr.tlp_type == TLP_MWR) begin
           logic [MAX_TLP_CELLS*CELL_W-1:0] flat;
@@ -694,7 +713,7 @@ module kntb_ingress_tb;
         check_cells(current_tlp, drop_cells, int'(drop_num_cells), "drop");
         if (e.hold && !drop_cells_only) begin
           held_expected.push_back('{entry: TRK_W'(current_tlp.hdr.tag / 2), desc: '0,
-                                  dropped: 1'b1, cells: e.num_cells});
+                                  dropped: 1'b1, cells: e.malformed ? 0 : e.num_cells});
           held_drops++;
         end
         finish_header();
@@ -751,6 +770,8 @@ module kntb_ingress_tb;
           r.tag = te.tag;
           r.byte_count = te.byte_count;
           r.lower_addr = te.lower_addr;
+          r.malformed = te.malformed && trk_lookup_hdr.tlp_type == TLP_CPLD;
+          r.cpl_status = r.malformed ? CPL_CA : trk_lookup_hdr.cpl_status;
         end
         r.lookup = 1;
         trk_pipe.push_back(r);
@@ -1277,7 +1298,21 @@ module kntb_ingress_tb;
           requester_id: 16'h0500 + 16'(tag),
           tag: TAG_W'(tag + 100),
           byte_count: BC_W'(tag * 8),
-          lower_addr: LA_W'(tag * 4)
+          lower_addr: LA_W'(tag * 4),
+          malformed: 0
+      };
+    end
+    // tags 16 and 18 end off their completer's boundary, one queued and one held
+    for (int tag = 16; tag < 20; tag += 2) begin
+      trk_table[tag] = '{
+          hit: 1,
+          hold: tag == 18,
+          source: PORT_W'(tag == 16 ? 0 : 2),
+          requester_id: 16'h0600 + 16'(tag),
+          tag: TAG_W'(tag + 100),
+          byte_count: BC_W'(1000 + tag),
+          lower_addr: LA_W'(tag * 4),
+          malformed: 1
       };
     end
 
@@ -1359,6 +1394,10 @@ module kntb_ingress_tb;
     t = make_cpl(1, 10'd6, 2);
     t.hdr.attr.ro = 1;
     send(t);
+    send(make_cpl(1, 10'd16, 8));
+    send(make_cpl(1, 10'd18, 20));
+    send(make_cpl(1, 10'd16, 1));
+    send(make_cpl(1, 10'd18, 33));
 
     // payloads above and at the largest size, starting in either half of a beat
     send(make_tlp(TLP_MWR, slot_addr(0, 64'h4000), 129, GOOD_ID_0, HIT_BAR2));
@@ -1442,6 +1481,8 @@ module kntb_ingress_tb;
     end
     check(ops_expected.size() == 0 && trk_credits == 4, "tracker operations outstanding");
     check(held_expected.size() == 0, "held descriptors not reported to the tracker");
+    check(malformed_enqueues == 4, $sformatf("%0d completions off their completer's boundary queued",
+                                             malformed_enqueues));
     check(synth_ops > 5 && hold_ops > 5 && held_drops > 5 && trk_ops_done > 20 && skipped_ops > 0,
           $sformatf(
           "too few tracker operations: %0d error completions, %0d dropped, %0d holds, %0d held drops, %0d in all",
