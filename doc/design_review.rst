@@ -277,10 +277,12 @@ given. It stays in the suite and in the known-issues list of the README.
        out of completion credit, and its completions toward every host stop until a read times out. Up to
        256 tails of three requesters can hold cells of one buffer.
      - high
-     - None. Stated as a known limitation in the architecture (Cells held by tails). A fix would free the
-       cells before the tail once the last piece has read them, and cap at 146 the reads toward one
-       completer that can leave a tail.
-     - none, known issue
+     - The tracker of the completer caps the entries of reads that can leave a tail (requester with ``rcb_128``
+       set, completer with it clear) at min(floor(C / 8) − 1, D − 1), where C and D are the cells and
+       descriptors the completion class of the completer's buffer can hold. A tail keeps at most eight cells and
+       one descriptor, so the room always takes one more full completion. The cap is 55 at the reset values,
+       which bounds reads from such a requester to about half the completion beat rate at 1.5 µs.
+     - ``tracker_unit`` (cap at two settings), ``tail_room_hold`` and ``tail_cap_three`` (top level)
    * - 33
      - A joined piece is granted with ``join_free`` in cycle g, and a purge flush of its source starts in
        cycle g + 1. The valid flop of the tail's slot still reads 1 in that cycle, so the flush picks the
@@ -304,10 +306,12 @@ given. It stays in the suite and in the known-issues list of the README.
        holds a tail, every head is held for a check cycle and a join takes another, so the source moves two
        completions in five cycles (40% of the beat rate), below the 90% read-throughput target.
      - medium
-     - None. Stated as a known limitation in the architecture (Completion rate). A fix would look up the
-       store with the prefetched next head and extend the write bypass by a cycle.
-     - ``reseg_unit`` measures the rate (128 completions in 320 cycles) and fails if it drops below the
-       stated figure, ``read_throughput_64b_rcb`` (top level, fails at 0.40 of the beat rate)
+     - The piece register looks up the store with the head behind the current one a cycle ahead and
+       extends the write bypass by a cycle. A completion that is a tail as a whole is then popped in its
+       first cycle as the head, while no fence has armed the marks of its source, and the next completion
+       of its read loads with the joined piece and is not held.
+     - ``reseg_unit`` measures the rate (128 completions in 128 cycles) and fails if it drops below the
+       stated figure, ``read_throughput_64b_rcb`` (top level)
    * - 38
      - Host x stops returning credits and is blocked while a register-read completion and an MSI-X write of
        host p are stamped behind a posted write of x toward p. The local unit and the MSI-X queue mark both
