@@ -217,13 +217,13 @@ class Runner:
             return judge(log_path, 1) + (log_path,)
         command = [binary, f"+TEST={test.name}", f"+verilator+seed+{test.seed}",
                    "+verilator+rand+reset+2"]
+        # a run that stops early writes no data, and a run without coverage writes none, so a file
+        # left from an earlier build must not stand in for this one
+        coverage_file = os.path.join(self.build, "coverage", test.name + ".dat")
+        if os.path.exists(coverage_file):
+            os.remove(coverage_file)
         if self.options.coverage:
-            coverage_folder = os.path.join(self.build, "coverage")
-            os.makedirs(coverage_folder, exist_ok=True)
-            coverage_file = os.path.join(coverage_folder, test.name + ".dat")
-            # a failed run writes no data, so a file left from an earlier run must not stand in for it
-            if os.path.exists(coverage_file):
-                os.remove(coverage_file)
+            os.makedirs(os.path.dirname(coverage_file), exist_ok=True)
             command.append(f"+verilator+coverage+file+{coverage_file}")
         command += test.plusargs
         returncode = run_logged(command, log_path, self.options.timeout)
