@@ -5,7 +5,7 @@ MAKEFLAGS += --no-builtin-rules
 
 BUILD := build
 JOBS ?= $(shell nproc)
-# the simulator's test run also writes the coverage data that make coverage judges
+# make ci builds the Verilator run of make test with coverage, so make coverage needs no test pass of its own
 COVERAGE ?= 0
 
 TOP := kntb_top
@@ -14,6 +14,7 @@ MACRO_LIST := rtl/kntb_macros_sim.f
 TB_LIST := dv/kntb_tb.f
 TESTLIST := dv/tests/testlist.txt
 KNOWN_FAILURES := dv/tests/known_failures.txt
+KNOWN_MISSES := dv/coverage/known_misses.txt
 WAIVERS := rtl/lint/verilator.vlt
 MACRO_MODELS := $(shell cat $(MACRO_LIST))
 MUTANTS_SCRIPT := tools/run_mutants
@@ -37,7 +38,8 @@ require = test -e $(1) || { echo "$@: $(1) does not exist yet, $(2)"; exit 1; }
 .PHONY: ci lint lint-units lint-top test elab elab-units elab-top model coverage formal \
 	mutants synth pnr clean
 
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants
+ci: COVERAGE := 1
 
 lint: lint-units lint-top
 
@@ -73,11 +75,12 @@ lint-top:
 # test, elab, synth and pnr are in the tool include
 include tools/flow.mk
 
-# merges the data that make test COVERAGE=1 wrote, one file per test, and judges it without running a test
+# judges the data that make test COVERAGE=1 wrote, one file per test, and runs no test itself
 coverage:
 	@$(call require,$(TB_LIST),so there is no top-level testbench to measure)
 	python3 dv/coverage/check_coverage.py --data $(BUILD)/tests/coverage --testlist $(TESTLIST) \
-		--known-failures $(KNOWN_FAILURES) --out $(BUILD)/coverage --goal $(COVERAGE_GOAL)
+		--known-failures $(KNOWN_FAILURES) --known-misses $(KNOWN_MISSES) --out $(BUILD)/coverage \
+		--goal $(COVERAGE_GOAL)
 
 # The proofs name their files relative to formal/ and run side by side. One that has not
 # decided within the wall budget is stopped and fails.
