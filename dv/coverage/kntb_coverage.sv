@@ -41,6 +41,8 @@ module kntb_coverage
   localparam int unsigned REWRITE_WINDOW = 16;
   localparam int unsigned RELEASE_WINDOW = 8;
   localparam int unsigned TAILS_PER_REQUESTER = 8;
+  // one store slot for each of the 32 reserved and 160 shared tracker entries of a source
+  localparam int unsigned TAIL_STORE_LIMIT = 192;
   localparam int unsigned TIMEOUT_SMALLEST = 28750;
   localparam int unsigned TIMEOUT_LARGEST = 36800000;
 
@@ -76,7 +78,8 @@ module kntb_coverage
     OUTCOME_UNEXPECTED,
     OUTCOME_UNSUPPORTED,
     OUTCOME_BAR0_ACCESS,
-    OUTCOME_UNAVAILABLE
+    OUTCOME_UNAVAILABLE,
+    OUTCOME_BLOCKED_DROP
   } outcome_e;
 
   typedef enum int {
@@ -87,6 +90,7 @@ module kntb_coverage
   } reset_e;
 
   typedef struct {
+    int destination;
     int unsigned size;
     bit split;
     bit ends_4k;
@@ -136,7 +140,11 @@ module kntb_coverage
   covergroup tail_cg with function sample(bit joined, int unsigned held);
     option.per_instance = 0;
     tail_joined: coverpoint joined {bins joined = {1};}
-    tails_held: coverpoint held {bins up_to_eight = {[1 : TAILS_PER_REQUESTER]}; bins beyond_eight = {[TAILS_PER_REQUESTER + 1 : $]};}
+    tails_held: coverpoint held {
+      bins up_to_eight = {[1 : TAILS_PER_REQUESTER]};
+      bins beyond_eight = {[TAILS_PER_REQUESTER + 1 : TAIL_STORE_LIMIT - 1]};
+      bins at_limit = {[TAIL_STORE_LIMIT : $]};
+    }
   endgroup
 
   covergroup outcome_cg with function sample(outcome_e outcome);
@@ -154,6 +162,7 @@ module kntb_coverage
       bins unsupported = {OUTCOME_UNSUPPORTED};
       bins bar0_access = {OUTCOME_BAR0_ACCESS};
       bins unavailable = {OUTCOME_UNAVAILABLE};
+      bins blocked_drop = {OUTCOME_BLOCKED_DROP};
     }
   endgroup
 
@@ -445,6 +454,9 @@ module kntb_coverage
       if (addr[6:0] == 7'h50 && data[0]) begin
         error_seen(port, int'(data[7:4]));
       end
+      if (addr[6:0] == 7'h7C && data[15:0] != 0) begin
+        outcome_cover.sample(OUTCOME_BLOCKED_DROP);
+      end
     end else if (addr == 20'h00020) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int k = 0; k < 7; k++) begin
@@ -493,6 +505,7 @@ module kntb_coverage
     if (hdr.tlp_type == TLP_MRD && (hit.bar2 || hit.bar4)) begin
       destination = destination_of(port, hdr, hit);
       size = read_bytes(hdr);
+      entry.destination = destination;
       entry.size = size;
       entry.split = 1'b0;
       entry.ends_4k = ((hdr.addr + first_byte(hdr) + size) % (1 << PAGE_LOG2)) == 0 && size > max_payload(port);
@@ -514,7 +527,9 @@ module kntb_coverage
       end
       if (!completion_last(hdr) && ((int'(hdr.lower_addr) + completion_bytes(hdr)) % requester_rcb(port)) != 0) begin
         held_tails[port][hdr.tag] = 1;
-        tail_cover.sample(1'b0, held_tails[port].num());
+        if (requesters_toward(port) == 1) begin
+          tail_cover.sample(1'b0, held_tails[port].num());
+        end
       end
     end
     if (hdr.tlp_type inside {TLP_CPL, TLP_CPLD} && completion_last(hdr)) begin
@@ -623,6 +638,24 @@ module kntb_coverage
       end
     end
     return 64;
+  endfunction
+
+  // tails at a completer fill one store only while a single requester reads from it
+  function automatic int unsigned requesters_toward(int completer);
+    int unsigned count;
+    int unsigned key;
+    count = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (own_reads[p].first(key)) begin
+        do begin
+          if (own_reads[p][key].destination == completer) begin
+            count++;
+            break;
+          end
+        end while (own_reads[p].next(key));
+      end
+    end
+    return count;
   endfunction
 
   function automatic int unsigned beats_left(int slot, kntb_tlp_hdr_t hdr);

@@ -224,3 +224,141 @@ class kntb_test_contain_phases extends kntb_test_containment;
     pair_check("after the events");
   endtask
 endclass
+
+// every tracker entry that one requester can hold toward one completer, each read with a tail held: reads of
+// 128 bytes toward a requester with a 128-byte boundary, each answered first with its lower 64 bytes
+class kntb_test_tail_store_limit extends kntb_test_tail_store_base;
+  // the 32 reserved and 160 shared entries of one source in the completer's tracker
+  localparam int unsigned STORE_LIMIT = 192;
+  localparam int unsigned READ_BYTES = 128;
+  localparam int unsigned SETTLE_CYCLES = 400;
+
+  function new();
+    super.new();
+    watchdog_cycles = 400000;
+  endfunction
+
+  virtual task body();
+    kntb_read entries[$];
+    kntb_read entry;
+    kntb_tail_job jobs[$];
+
+    env.program_default();
+    wait_credits();
+    for (int n = 0; n < STORE_LIMIT; n++) begin
+      fill_read('h1000 + n * READ_BYTES, READ_BYTES, entry);
+      entries.push_back(entry);
+    end
+    collect_reads(STORE_LIMIT, jobs);
+
+    // the lower half of every read, each a tail as a whole
+    foreach (jobs[i]) begin
+      pace();
+      send_piece(jobs[i], next_boundary(jobs[i]));
+    end
+    while (env.controller[COMPLETER].pending_count() != 0) begin
+      wait_cycles(1);
+    end
+    wait_cycles(SETTLE_CYCLES);
+    foreach (entries[i]) begin
+      if (entries[i].completions != 0) begin
+        kntb_error($sformatf("read at %h: %0d completions delivered while its only data ends off the boundary",
+                             entries[i].addr, entries[i].completions));
+      end
+    end
+    if (held_tails(jobs) != STORE_LIMIT) begin
+      kntb_error($sformatf("%0d tails held at once, %0d intended", held_tails(jobs), STORE_LIMIT));
+    end
+
+    // the upper halves in reverse order, each joining its tail
+    for (int i = jobs.size() - 1; i >= 0; i--) begin
+      pace();
+      send_piece(jobs[i], jobs[i].byte_end());
+    end
+    foreach (entries[i]) begin
+      wait_read(entries[i], 20000);
+      expect_read(entries[i], CPL_SC, "read whose tail waited in a full store");
+    end
+    wait_hosts_idle();
+  endtask
+endclass
+
+// a host that withholds its posted credits is blocked while a peer writes to it, and its own reads are then
+// dropped without a completion and counted in BLOCK_DROPS
+class kntb_test_block_drops extends kntb_test_containment;
+  localparam int WRITER = 0;
+  localparam int STALLED = 3;
+  localparam int BLOCKED_BIT = 1;
+  localparam int unsigned BLOCK_DROPS = 'h7C;
+  localparam int unsigned STALL_THRESHOLD = 512;
+  localparam int unsigned BLOCK_LIMIT = 20000;
+  localparam int unsigned DROPPED_READS = 6;
+  localparam int unsigned SETTLE_CYCLES = 400;
+
+  function new();
+    super.new();
+    track_memory = 1'b0;
+    watchdog_cycles = 100000;
+  endfunction
+
+  task automatic expect_count(int unsigned offset, int unsigned expected, string what);
+    logic [31:0] value;
+    env.mgmt.read(AXIL_ADDR_W'(kntb_mgmt::port_block(STALLED) + offset), value);
+    if (value[15:0] != 16'(expected)) begin
+      kntb_error($sformatf("%s of port %0d is %0d, expected %0d", what, STALLED, value[15:0], expected));
+    end
+  endtask
+
+  virtual task body();
+    kntb_read reads[$];
+    kntb_read entry;
+    byte unsigned data[$];
+    logic [31:0] status;
+    int unsigned waited;
+
+    env.program_default();
+    env.mgmt.stall_threshold(STALLED, STALL_THRESHOLD);
+    wait_credits();
+    env.mgmt.write(AXIL_ADDR_W'(kntb_mgmt::port_block(STALLED) + BLOCK_DROPS), 32'h0);
+
+    // posted writes toward a host that takes none
+    env.model.port_may_block(STALLED);
+    env.controller[STALLED].withhold[CLS_P] = 1'b1;
+    random_bytes(64, data);
+    waited = 0;
+    status = '0;
+    while (status[BLOCKED_BIT] !== 1'b1 && waited < BLOCK_LIMIT) begin
+      void'(env.host[WRITER].write(BAR_2, env.bar2_offset(STALLED, 'h40 * (waited % 64)), data));
+      wait_cycles(100);
+      waited += 100;
+      env.mgmt.contain_status(STALLED, status);
+    end
+    if (status[BLOCKED_BIT] !== 1'b1) begin
+      kntb_error($sformatf("host %0d was not blocked within %0d cycles", STALLED, BLOCK_LIMIT));
+      return;
+    end
+    skip_memory[STALLED] = 1'b1;
+    wait_cycles(SETTLE_CYCLES);
+    expect_count(BLOCK_DROPS, 0, "BLOCK_DROPS before any request of the blocked host");
+
+    // reads of the blocked host get no answer and are counted
+    for (int n = 0; n < DROPPED_READS; n++) begin
+      entry = env.host[STALLED].read(BAR_2, env.bar2_offset(WRITER, 'h100 * n), 64);
+      entry.status_free = 1'b1;
+      reads.push_back(entry);
+    end
+    while (env.controller[STALLED].pending_count() != 0) begin
+      wait_cycles(1);
+    end
+    wait_cycles(SETTLE_CYCLES);
+    foreach (reads[i]) begin
+      if (reads[i].completions != 0) begin
+        kntb_error($sformatf("read %0d of the blocked host got %0d completions", i, reads[i].completions));
+      end
+    end
+    expect_count(BLOCK_DROPS, DROPPED_READS, "BLOCK_DROPS");
+
+    env.host[STALLED].reset_state();
+    env.host[STALLED].contained = 1'b1;
+  endtask
+endclass

@@ -21,11 +21,11 @@ package kntb_test_pkg;
   `include "kntb_test_doorbell_msix.svh"
   `include "kntb_test_contain_event.svh"
   `include "kntb_test_read_sizes.svh"
-  `include "kntb_test_cover_list.svh"
   `include "kntb_test_contain_list.svh"
   `include "kntb_test_regs_list.svh"
   `include "kntb_test_split_list.svh"
   `include "kntb_test_path_list.svh"
+  `include "kntb_test_cover_list.svh"
 
   function automatic kntb_test create_test(string name);
     kntb_test_smoke smoke_test;
