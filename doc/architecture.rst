@@ -805,9 +805,39 @@ not use once the sub-request is finished. The cells of a held descriptor stay ta
 descriptor is freed, by ``ENQ_FREE`` or, after ``ENQ_LINK``, by the client that sends it. A
 held descriptor counts neither against its class nor against the destination cap. Every held
 completion carries at least one cell, so the pool also keeps one descriptor for each of its
-cells out of the receive credits. The register file therefore holds ``split_pool`` at 192 or
-below, the descriptors left once the built completions and the three class reserves at their
-reset value are kept.
+cells out of the receive credits.
+
+The largest pool is the one that the buffer can back even when it is idle and its host still
+holds every credit it may have been granted. Granted credits are never taken back, and each
+class is charged the larger of its use and its reserve, so an idle buffer with the reserves at
+their reset values can be charged as follows.
+
+.. list-table:: Charges of an idle buffer
+   :header-rows: 1
+
+   * - Class
+     - Descriptors
+     - Cells
+   * - Posted
+     - 24, the outstanding header limit
+     - 120, the worst case of 24 headers and 384 data credits
+   * - Non-posted
+     - 16, the reserve
+     - 32, the reserve
+   * - Completion
+     - 28, the outstanding header limit
+     - 124, the worst case of 28 headers and 384 data credits
+   * - Total
+     - 68
+     - 276
+
+Of the 256 descriptors, 16 are kept for built completions and 68 can be charged as above, which
+leaves 172 for the pool. The cells do not limit it, because 512 cells less 172 leave 340 for
+the 276. The register file therefore holds ``split_pool`` at 172 or below (``SPLIT_POOL_MAX``).
+With a pool of 192 the credit pool has 48 descriptors, fewer than the 56 charged by the posted
+credits and the two other reserves, so a completer whose host sends no posted writes is never
+granted another credit of any class. A reserve raised above the figure in the table lowers the
+usable pool by the same amount, which the register manual leaves to management.
 
 Purge
 ~~~~~

@@ -455,8 +455,8 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - ``SPLIT_POOL``
      - 9:0
      - 0
-     - Cells of buffer p set apart for completions of later sub-requests, 0 to 192. A larger value is stored
-       as 192.
+     - Cells of buffer p set apart for completions of later sub-requests, 0 to 172. A larger value is stored
+       as 172.
    * - ``0x30 + 4*c``, c = 0..2
      - ``DESC_RESERVE(c)``
      - 8:0
@@ -541,11 +541,13 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
 
 The split-read pool keeps one descriptor out of the receive credits for each of its cells, because every held
-completion carries at least one cell. Of the 256 descriptors of a buffer, 16 are kept for built completions and
-the three class reserves take 16 each at their reset value, which leaves 192 for the pool. A descriptor reserve
-raised above its reset value lowers the usable pool by the same amount, and management must keep
-``SPLIT_POOL`` plus the three ``DESC_RESERVE`` values at or below 240. Otherwise the buffer cannot honour every
-reserve and stops returning the credits of the classes over their reserve.
+completion carries at least one cell. Of the 256 descriptors of a buffer, 16 are kept for built completions, and
+an idle buffer can still be charged 68 by the credits its host holds and the reserves (24 posted and 28
+completion header credits, and the non-posted reserve of 16), which leaves 172 for the pool. Management must keep
+``SPLIT_POOL`` plus, for each class, the larger of its ``DESC_RESERVE`` and its header credit limit (24 posted, 8
+non-posted, 28 completion) at or below 240, and must raise ``SPLIT_POOL`` only while buffer p queues no TLP,
+because credits that the buffer has granted are not taken back. Otherwise the buffer cannot honour every reserve
+and stops returning the credits of every class.
 
 Aperture bases and limits are staged and committed like segment entries (see the lookup page): a write of a low
 word merges into the low half of the management staging register, and a write of a high word commits the whole

@@ -65,8 +65,9 @@ package kntb_pkg;
   localparam int unsigned BAR2_SLOT_LOG2_MAX = 36;
   localparam int unsigned BAR4_SEG_LOG2_MIN = 12;
   localparam int unsigned BAR4_SEG_LOG2_MAX = 28;
-  // descriptors less the built completions and the three class reserves at their reset value
-  localparam int unsigned SPLIT_POOL_MAX = 192;
+  // An idle buffer can still owe the header credits it granted (24 posted, 28 completion) and keeps the
+  // non-posted reserve of 16, so 256 descriptors less 16 for built completions and those 68 leave 172.
+  localparam int unsigned SPLIT_POOL_MAX = 172;
   localparam int unsigned PAGE_LOG2 = 12;
   localparam int unsigned FW_ENTRIES = 32;
   localparam int unsigned FW_W = 5;

@@ -191,7 +191,7 @@ endclass
 
 // the same with the largest split-read pool; a larger write is held at that size
 class kntb_test_read_throughput_split_max extends kntb_test_read_throughput_split;
-  localparam int unsigned SPLIT_POOL_MAX = 192;
+  localparam int unsigned SPLIT_POOL_MAX = 172;
   localparam int unsigned SPLIT_POOL_FIELD_MAX = 1023;
 
   function new();

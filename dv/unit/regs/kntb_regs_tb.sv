@@ -614,7 +614,7 @@ module kntb_regs_tb;
         rdata = m_block[p][word];
         if (write) m_block[p][word] = merge(m_block[p][word], data, be) & block_mask(word);
         // the split-read pool is held to the descriptors it can keep
-        if (write && word == 11 && m_block[p][word] > 192) m_block[p][word] = 192;
+        if (write && word == 11 && m_block[p][word] > 172) m_block[p][word] = 172;
       end else if (word == 18) begin
         rdata = {30'd0, m_lock[p]};
         if (write) m_lock[p] = 2'(merge({30'd0, m_lock[p]}, data, be));
@@ -1842,18 +1842,18 @@ module kntb_regs_tb;
       if (inject_seen[p] != 1) fail($sformatf("port %0d: injection without ARM", p));
     end
     check_status_block("injection");
-    // the split-read pool is held at 192, also through a partial write
+    // the split-read pool is held at 172, also through a partial write
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit [19:0] pool = 20'h0012C + 20'(128 * p);
       mgmt_write(pool, 32'h3FF, 4'hF);
       mgmt_check_read(pool);
-      mgmt_write(pool, 32'd192, 4'hF);
+      mgmt_write(pool, 32'd172, 4'hF);
       mgmt_check_read(pool);
-      mgmt_write(pool, 32'd193, 4'hF);
+      mgmt_write(pool, 32'd173, 4'hF);
       mgmt_check_read(pool);
       mgmt_write(pool, 32'h0000_0300, 4'h2);
       mgmt_check_read(pool);
-      mgmt_write(pool, 32'd191, 4'h1);
+      mgmt_write(pool, 32'd171, 4'h1);
       mgmt_check_read(pool);
       if (regs_cfg.port[p].split_pool !== 10'(m_block[p][11]))
         fail($sformatf("port %0d: split pool %0d", p, regs_cfg.port[p].split_pool));
