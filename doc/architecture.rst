@@ -743,9 +743,11 @@ or a link parity error is fatal: the buffer stops granting credits until the glo
 reports ``ERR_ECC_UNCORR``.
 
 Drops, client frees with cells and the descriptors that the buffer frees itself hand their
-cells to one cell release that frees one cell per cycle. Drops and the lists of the buffer take
-turns when both wait, so
-``cbuf_ing_drop_ready`` can stay low for up to 15 cycles. A descriptor of the local queue has
+cells to one cell release that frees one cell per cycle. The release holds two lists, the cells
+of one drop and the cells of one descriptor freed by the buffer, and while both hold cells they
+take turns cycle by cycle. A second list of the buffer waits in a register and is taken in the
+cycle the last cell of the list before it is freed, and a new drop is accepted in the same way,
+so ``cbuf_ing_drop_ready`` can stay low for up to 15 cycles. A descriptor of the local queue has
 returned its payload cells with a cells-only drop, so the buffer never frees cells for it.
 
 Enqueue operations
@@ -875,17 +877,38 @@ The walk cursor goes round the twelve queues without stopping, one step at a tim
 its list is live. The walk frees or answers the list under the cursor, one descriptor at a time, ahead of
 every client pop. A port that joins while the walk is in progress is therefore covered by one full pass from
 the point where the cursor stands. A descriptor is freed like a client free, and its cells go to the cell
-release. The walk reads a descriptor only while the release holds no list waiting and no walked descriptor is
-still being read, without looking at the cells, so it takes two cycles per descriptor without cells and three
-per descriptor with cells or one per cell, whichever is more. The link after the walked descriptor is read in
-the cycle after the step, from a registered index. With the cell release to itself the walk takes 768
-cycles for 256 one-cell descriptors, whatever number of ports its lists belong to. The release is shared,
-in turns, with the cells of client frees and ingress drops, so while the host of the buffer streams the
-walk is slower by the share of the release that those frees take, and no bound is given for it. A fence purge that follows a block purge of the same port
-starts only when the block purge is answered, so the buffer of a blocked port that is then reset can be
-walked twice in a row. The 2,048-cycle containment limit is not met in that case, which is a known
-issue of this build. Every posted write freed toward ``d`` is reported on
-``cbuf_egr_purged_posted[d]`` one cycle after it is freed.
+release. The walk reads a descriptor while the waiting register of the release is empty or taken in that
+cycle and no walked descriptor is still being read, without looking at the cells. The link after the walked
+descriptor is read in the cycle after the step, from a registered index, so the walk steps at most every other
+cycle. Client frees with cells and ``ENQ_FREE`` use the same store read port and waiting register, and the
+walk comes first on both. Ingress drops share only the release, which gives the walk every other cycle while
+both hold cells. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]`` one cycle
+after it is freed.
+
+A pass over lists of ``D`` descriptors that hold ``C`` cells therefore takes at most ``2 x max(D, C) + 32``
+cycles from the purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the
+lists belong to. The 32 cycles cover the registered pulse, the detach, the cursor reaching the first list,
+the last list in the release and the drain. Without drops the release frees one cell per cycle, and the cells
+count once instead of twice.
+
+A fence purge that follows a block purge of the same port starts only when every unit has answered the block
+purge, so the containment of a blocked port that is reset just after its block purge was granted holds two
+walks in a row. The figures below are for 256 one-cell TLPs in each buffer, the most descriptors a buffer
+holds.
+
+.. list-table:: Walks of a blocked port reset after its block purge was granted
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Block walks of the other buffers, with their hosts streaming writes toward x
+     - 544
+   * - Block purge answered, settle time, request, grant and fence purge pulse
+     - 32
+   * - Fence walk of buffer x, with its ingress fenced
+     - 544
+   * - Total, against the 2,048 cycles of the containment limit
+     - 1,120
 
 Port ``x`` is walked once none of the lists it named is live. The walk then takes no step until the
 descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The
@@ -1095,6 +1118,9 @@ asserts the properties below.
      - The own-port client sends no cell read and gets no read credit.
    * - ``a_cell_list_kept``
      - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
+   * - ``a_release_one_per_cycle``, ``a_release_turns_drop``, ``a_release_turns_internal``
+     - The cell release frees one cell per cycle, and a list that holds cells and was passed over
+       frees one in the next cycle.
    * - ``a_purge_after_done``, ``a_purge_one_port``
      - A purge starts only when the last one is done, for one port.
    * - ``a_free_cells_not_answered``
@@ -1133,8 +1159,8 @@ free descriptors. It runs random traffic with drops, local descriptors, answered
 single and double bit flips injected into the bank macro models, a reset under traffic, a full
 pool with reserves, a destination cap, the receive rate, the single free bank case (banks 0 to
 2 full of cells for stalled peers, all free cells in bank 3 and its credits free, described
-below), held completions and the split-read pool, built completions, purges, and descriptor
-errors, first a corrected one and then a fatal one.
+below), held completions and the split-read pool, built completions, purges, purge walks at
+their worst load, and descriptor errors, first a corrected one and then a fatal one.
 
 The single free bank case needs the pool full and every free cell in one bank. A first peer is
 given 408 cells and then reads only its cells in bank 3, which leaves bank 3 empty and the
@@ -1166,6 +1192,20 @@ model removes the queue at the pulse, after the two answers that pops granted be
 receive, so any descriptor answered later fails the case. With the walk popping the live
 queues instead of detached lists, client 1 received 24 descriptors of the walked queue after
 the pulse on seed 1, popping on the hint alone.
+
+The walk load case lowers the non-posted and completion descriptor reserves to one and, with no
+client reading, fills the buffer first with one-cell TLPs of every class toward peer 1 and then
+with 512-byte writes toward it. Each time peer 1 is blocked while the host goes on sending
+512-byte writes toward it, which the ingress drops, so the walk meets a drop in the release
+whenever it has cells. The case then fills the buffer with one-cell posted writes toward every
+peer, purges the own port without the fence and, as soon as that purge is answered, with the
+fence. Every walk must end within ``2 x max(D, C) + 32`` cycles of the pulse, with ``D`` and
+``C`` counted in the model's queues, and the longer block walk, 32 cycles and the fence walk
+must add up to no more than 2,048 cycles. The buffer holds 240 one-cell TLPs toward the blocked
+peer and only 204 toward every peer, because the host keeps the completion and non-posted
+credits it was granted. With the release taking turns per list instead of per cycle and the
+walk waiting until its last list had been taken, the block walk of one-cell TLPs took 1,597
+cycles, the fence walk 624 and their sum 2,270, and all three checks failed.
 
 The conservation properties keep a shadow state for every cell and the cell list of every
 descriptor. Each cell moves between free, written, owned, held, released and read on the events

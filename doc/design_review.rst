@@ -321,10 +321,14 @@ list of the README.
        was granted. The fence walk waits for the block walk, each takes 768 cycles with the cell release to
        itself, and the release is shared with client frees and ingress drops.
      - high
-     - None in this build. The cell buffer Purge section states the walk time and that the containment limit
-       is not met in this case. Giving the walk the release every other cycle and letting a fence take over an
-       open block purge are left for later work.
-     - none
+     - The cell release takes turns between ingress drops and the lists of the buffer cycle by cycle, and the
+       walk reads its next descriptor in the cycle its last list is taken, so a pass takes at most two cycles
+       per descriptor or per cell, whichever is more, and 32 more. The two walks of this case then take about
+       1,120 cycles. A fence still does not take over an open block purge, because the sequencer and every
+       unit answer the two purges in turn.
+     - ``cellbuf_unit`` (block walks of a full buffer while the ingress drops, and a fence walk right after a
+       block purge, each checked against its budget and their sum against 2,048 cycles), ``purge_walk_full``
+       (top level)
    * - 40
      - x is blocked and contained, then reset before management releases it, and management writes
        ``CONTAIN_RELEASE`` during the fence purge.

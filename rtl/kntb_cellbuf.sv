@@ -258,53 +258,66 @@ module kntb_cellbuf
       .desc_uncorrectable    (desc_uncorrectable)
   );
 
-  // cells of drops and of descriptors freed inside the buffer are freed one
-  // per cycle; the two sources take turns
+  // Cells of ingress drops and of descriptors freed inside the buffer are freed one per cycle, from
+  // two lists that take turns cycle by cycle while both hold cells. The purge walk then keeps at
+  // least every other cycle of the release, however fast the ingress drops.
   logic internal_list_valid_q;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_list_cells_q;
   logic [TLP_CELL_CNT_W-1:0] internal_list_num_q;
-  logic prefer_internal_q;
-  logic freeing_internal_q;
 
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells_q;
   logic [TLP_CELL_CNT_W-1:0] drop_left_q;
   logic [TLP_CELL_CNT_W-1:0] drop_next_q;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_cells_q;
+  logic [TLP_CELL_CNT_W-1:0] internal_left_q;
+  logic [TLP_CELL_CNT_W-1:0] internal_next_q;
+  logic internal_turn_q;
+  logic drop_grant;
+  logic internal_grant;
   logic drop_fire;
-  logic drop_last;
   logic take_internal;
 
-  assign drop_free_valid = drop_left_q != '0;
-  assign drop_free_ptr = drop_cells_q[drop_next_q[2:0]];
-  assign drop_last = drop_left_q <= TLP_CELL_CNT_W'(1);
-  assign cbuf_ing_drop_ready = cells_ready && drop_last
-      && !(internal_list_valid_q && prefer_internal_q);
+  assign drop_grant = drop_left_q != '0 && (internal_left_q == '0 || !internal_turn_q);
+  assign internal_grant = internal_left_q != '0 && !drop_grant;
+  assign drop_free_valid = drop_grant || internal_grant;
+  assign drop_free_ptr = drop_grant ? drop_cells_q[drop_next_q[2:0]]
+      : internal_cells_q[internal_next_q[2:0]];
+  assign cbuf_ing_drop_ready = cells_ready
+      && (drop_left_q == '0 || (drop_left_q == TLP_CELL_CNT_W'(1) && drop_grant));
   assign drop_fire = ing_cbuf_drop_valid && cbuf_ing_drop_ready;
-  assign take_internal = drop_last && internal_list_valid_q
-      && (prefer_internal_q || !ing_cbuf_drop_valid);
-  assign list_free = !internal_list_valid_q;
-  assign list_busy = internal_list_valid_q || (freeing_internal_q && drop_free_valid);
+  assign take_internal = internal_list_valid_q
+      && (internal_left_q == '0 || (internal_left_q == TLP_CELL_CNT_W'(1) && internal_grant));
+  // the store read that makes the next list may start in the cycle the waiting one is taken
+  assign list_free = !internal_list_valid_q || take_internal;
+  assign list_busy = internal_list_valid_q || internal_left_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_left_q <= '0;
       drop_next_q <= '0;
+      internal_left_q <= '0;
+      internal_next_q <= '0;
+      internal_turn_q <= 1'b0;
       internal_list_valid_q <= 1'b0;
-      prefer_internal_q <= 1'b0;
-      freeing_internal_q <= 1'b0;
     end else begin
       if (drop_fire) begin
         drop_left_q <= ing_cbuf_drop_num_cells;
         drop_next_q <= '0;
-        prefer_internal_q <= 1'b1;
-        freeing_internal_q <= 1'b0;
-      end else if (take_internal) begin
-        drop_left_q <= internal_list_num_q;
-        drop_next_q <= '0;
-        prefer_internal_q <= 1'b0;
-        freeing_internal_q <= 1'b1;
-      end else if (drop_free_valid) begin
+      end else if (drop_grant) begin
         drop_left_q <= drop_left_q - TLP_CELL_CNT_W'(1);
         drop_next_q <= drop_next_q + TLP_CELL_CNT_W'(1);
+      end
+      if (take_internal) begin
+        internal_left_q <= internal_list_num_q;
+        internal_next_q <= '0;
+      end else if (internal_grant) begin
+        internal_left_q <= internal_left_q - TLP_CELL_CNT_W'(1);
+        internal_next_q <= internal_next_q + TLP_CELL_CNT_W'(1);
+      end
+      if (drop_grant) begin
+        internal_turn_q <= 1'b1;
+      end else if (internal_grant) begin
+        internal_turn_q <= 1'b0;
       end
       if (list_valid) begin
         internal_list_valid_q <= 1'b1;
@@ -317,8 +330,9 @@ module kntb_cellbuf
   always_ff @(posedge clk) begin
     if (drop_fire) begin
       drop_cells_q <= ing_cbuf_drop_cells;
-    end else if (take_internal) begin
-      drop_cells_q <= internal_list_cells_q;
+    end
+    if (take_internal) begin
+      internal_cells_q <= internal_list_cells_q;
     end
     if (list_valid) begin
       internal_list_cells_q <= list_cells;

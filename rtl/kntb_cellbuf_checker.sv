@@ -36,6 +36,10 @@ module kntb_cellbuf_checker
     input logic pop_stalled,
     input logic drop_free_valid,
     input kntb_cell_ptr_t drop_free_ptr,
+    input logic [TLP_CELL_CNT_W-1:0] drop_left_q,
+    input logic [TLP_CELL_CNT_W-1:0] internal_left_q,
+    input logic drop_grant,
+    input logic internal_grant,
     input logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count,
     input logic [$clog2(WQ_DEPTH):0] wq_count,
     input logic write_plan_error,
@@ -309,6 +313,18 @@ module kntb_cellbuf_checker
 
   a_cell_list_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !list_overwrite_q);
+
+  // the two lists of the cell release take turns, so neither waits two cycles in a row
+  a_release_one_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drop_grant && internal_grant));
+
+  a_release_turns_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_left_q != '0 && !drop_grant |=> drop_grant);
+
+  a_release_turns_internal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      internal_left_q != '0 && !internal_grant |=> internal_grant);
 
   a_purge_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) !purge_overlap_q);

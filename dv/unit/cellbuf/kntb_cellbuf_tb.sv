@@ -35,6 +35,16 @@ module kntb_cellbuf_tb;
   localparam int SYNTH_DESCS = 16;
   localparam int PURGE_CYCLES_MAX = 2048;
   localparam int PURGE_POP_DESCS = 40;
+  // walk budget: two cycles per descriptor or per cell, whichever is more, and a fixed allowance
+  // for the pulse, the cursor, the last list and the done pulse
+  localparam int WALK_CYCLES_PER_ITEM = 2;
+  localparam int WALK_FIXED_CYCLES = 32;
+  // the credits that the host holds for the classes it does not send keep a few descriptors
+  localparam int WALK_LOAD_DESCS_MIN = 200;
+  // containment steps between the two walks of a port blocked and then reset: the settle time,
+  // and the done bits, request, grant and pulse, each registered on both sides
+  localparam int CONTAIN_SETTLE_CYCLES = 16;
+  localparam int CONTAIN_SEQUENCE_CYCLES = 16;
   // reads with keep before the read that frees a cell
   localparam int KEEP_READS_MAX = 2;
   localparam int KEEP_CYCLES = 3000;
@@ -629,6 +639,8 @@ module kntb_cellbuf_tb;
   int pending_read_desc[NUM_PORTS];
   int pending_read_pick[NUM_PORTS];
   tlp_t sent_free_tlp[NUM_PORTS];
+  int purge_cycles;
+  int drops_done;
 
   // one clock of the testbench: check what happened, then drive the next cycle
   task automatic step();
@@ -748,6 +760,7 @@ module kntb_cellbuf_tb;
         tlp = ending.pop_front();
         headers_in_flight--;
         tlps_done++;
+        drops_done++;
       end
       for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
         cell_memory.delete(int'(tlp.cells[cell_num]));
@@ -1655,8 +1668,15 @@ module kntb_cellbuf_tb;
         break;
       end
     end
+    purge_cycles = cycle - start;
     $display("  purge of port %0d%0s done after %0d cycles, %0d BAR0 requests freed", target,
              with_fence ? " with fence" : "", cycle - start, seen_bar0);
+    // traffic that ran during the walk ends before the cells are counted
+    if (send_enable) begin
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      run(DROP_SETTLE_CYCLES);
+    end
     if (seen_bar0 != expected_bar0) begin
       fail($sformatf("purge freed %0d BAR0 requests, expected %0d", seen_bar0, expected_bar0));
     end
@@ -1805,6 +1825,151 @@ module kntb_cellbuf_tb;
     class_enable = '{default: 1'b1};
     all_clients(1'b1);
     drain(40000);
+  endtask
+
+  // descriptors and cells that the purge of a port will walk, from the model queues
+  function automatic void walk_load(input int target, input bit with_fence, output int descs,
+                                    output int cells);
+    descs = 0;
+    cells = 0;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        bit walked;
+        walked = (target != PORT) ? dest == target : with_fence && ((dest != PORT && cls != CLS_CPL)
+            || (dest == PORT && cls == LOCAL_QUEUE_CLASS));
+        if (walked) begin
+          descs += voq[dest][cls].size();
+          foreach (voq[dest][cls][index]) begin
+            cells += (dest != PORT) ? voq[dest][cls][index].num_cells : 0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic int walk_budget(input int descs, input int cells);
+    return WALK_CYCLES_PER_ITEM * ((descs > cells) ? descs : cells) + WALK_FIXED_CYCLES;
+  endfunction
+
+  task automatic check_walk(input string name, input int descs, input int cells);
+    $display("  %s: %0d descriptors, %0d cells, walked in %0d cycles, budget %0d", name, descs,
+             cells, purge_cycles, walk_budget(descs, cells));
+    if (purge_cycles > walk_budget(descs, cells)) begin
+      fail($sformatf(
+           "%s took %0d cycles, over its budget of %0d",
+           name,
+           purge_cycles,
+           walk_budget(
+               descs, cells
+           )
+           ));
+    end
+  endtask
+
+  // fill the queues toward the enabled peers with tlps of the enabled classes, as many as the
+  // credits allow
+  task automatic fill_tlps(input int min_len, input int max_len);
+    all_clients(1'b0);
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    np_data_percent = 0;
+    set_traffic(1'b1, 100, min_len, max_len);
+    run_until_quiet(40000);
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+  endtask
+
+  // block purge of peer 1 while the host sends 512-byte writes toward it, which the ingress
+  // drops, so every cycle of the cell release is contended
+  task automatic peer_walk(input string name, input int min_len, input int max_len,
+                           input int descs_min, output int walk_cycles);
+    int descs;
+    int cells;
+    int drops_before;
+    dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+    fill_tlps(min_len, max_len);
+    walk_load(1, 1'b0, descs, cells);
+    if (descs < descs_min) begin
+      fail($sformatf("only %0d tlps queued toward the blocked peer", descs));
+    end
+    drops_before = drops_done;
+    drop_percent = 100;
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    set_traffic(1'b1, 100, 128, 128);
+    purge_port(1, 1'b0);
+    drop_percent = 0;
+    walk_cycles  = purge_cycles;
+    check_walk(name, descs, cells);
+    $display("  %0d writes dropped by the ingress during the walk", drops_done - drops_before);
+    if (drops_done == drops_before) begin
+      fail("no drop competed with the walk for the cell release");
+    end
+    all_clients(1'b1);
+    drain(40000);
+  endtask
+
+  // Purge walks at their worst load. A peer is blocked while this buffer holds one-cell writes
+  // toward it in every descriptor that the credits give, and the host goes on sending
+  // 512-byte writes toward it, which the ingress drops. Then the own port is blocked with its
+  // buffer full in the same way and reset one cycle after its block purge, so its fence purge
+  // follows at once. In the bridge the fence purge of a port waits for the block walks of the
+  // other buffers, so the two walks and the steps around them must fit in the containment limit.
+  task automatic walk_load_phase();
+    int peer_cycles;
+    int long_cycles;
+    int own_descs;
+    int own_cells;
+    int block_cycles;
+    int total;
+    $display("phase: purge walks at their worst load");
+    cfg.port[PORT].desc_reserve[CLS_NP]  = DESC_CNT_W'(1);
+    cfg.port[PORT].desc_reserve[CLS_CPL] = DESC_CNT_W'(1);
+    run(20);
+
+    class_enable = '{default: 1'b1};
+    peer_walk("block walk of a peer, one-cell tlps", 1, 16, WALK_LOAD_DESCS_MIN, peer_cycles);
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    peer_walk("block walk of a peer, 512-byte writes", 128, 128, 1, long_cycles);
+    peer_cycles  = (long_cycles > peer_cycles) ? long_cycles : peer_cycles;
+
+    dest_enable  = '{1'b0, 1'b1, 1'b1, 1'b1};
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    fill_tlps(1, 16);
+    walk_load(PORT, 1'b1, own_descs, own_cells);
+    if (own_descs < WALK_LOAD_DESCS_MIN) begin
+      fail($sformatf("only %0d writes queued toward the peers", own_descs));
+    end
+    purge_port(PORT, 1'b0);
+    block_cycles = purge_cycles;
+    fenced = 1'b1;
+    purge_port(PORT, 1'b1);
+    check_walk("fence walk of the own port after its block purge", own_descs, own_cells);
+    // the block purge of the own buffer runs beside the block walks of the other buffers
+    total = ((block_cycles > peer_cycles) ? block_cycles : peer_cycles) + CONTAIN_SETTLE_CYCLES
+        + CONTAIN_SEQUENCE_CYCLES + purge_cycles;
+    $display("  block walk, settle time, sequencing and fence walk: %0d cycles", total);
+    if (total > PURGE_CYCLES_MAX) begin
+      fail($sformatf(
+           "the walks of a blocked port reset after its block purge take %0d cycles", total));
+    end
+    fenced = 1'b0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_balance[cls]  = 0;
+      data_balance[cls] = 0;
+      delayed_hdr[cls]  = 0;
+      delayed_data[cls] = 0;
+    end
+    delayed_credits.delete();
+    cfg.port[PORT].desc_reserve = '0;
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    all_clients(1'b1);
+    drain(40000);
+    drop_percent = 5;
+    local_percent = 5;
+    inject_percent = 3;
+    np_data_percent = 20;
   endtask
 
   // cells read with keep return their data and stay allocated until the
@@ -2062,6 +2227,7 @@ module kntb_cellbuf_tb;
     arrival_valid = '0;
     pending_read_desc = '{default: -1};
     np_data_percent = 20;
+    drops_done = 0;
     descs_per_client = 6;
     pending_read_pick = '{default: -1};
     class_enable = '{default: 1'b1};
@@ -2285,6 +2451,7 @@ module kntb_cellbuf_tb;
 
     split_read_phase();
     purge_phase();
+    walk_load_phase();
     keep_phase();
     drop_unread_phase();
     inject_phase();
