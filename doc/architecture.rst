@@ -839,7 +839,9 @@ the 276. The register file therefore holds ``split_pool`` at 172 or below (``SPL
 With a pool of 192 the credit pool has 48 descriptors, fewer than the 56 charged by the posted
 credits and the two other reserves, so a completer whose host sends no posted writes is never
 granted another credit of any class. A reserve raised above the figure in the table lowers the
-usable pool by the same amount, which the register manual leaves to management.
+usable pool by the same amount, which the register manual leaves to management. Note that a large
+pool also leaves the classes little room. At 172 the posted class can hold at most 36 descriptors,
+the 68 less the reserves of the two other classes.
 
 Purge
 ~~~~~
@@ -889,7 +891,8 @@ A pass over lists of ``D`` descriptors that hold ``C`` cells therefore takes at 
 cycles from the purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the
 lists belong to. The 32 cycles cover the registered pulse, the detach, the cursor reaching the first list,
 the last list in the release and the drain. Without drops the release frees one cell per cycle, and the cells
-count once instead of twice.
+count once instead of twice. A client free with cells or an ``ENQ_FREE`` that reaches the release while a port
+drains delays its done pulse by its own cells, so those count in ``D`` and ``C`` as well.
 
 A fence purge that follows a block purge of the same port starts only when every unit has answered the block
 purge, so the containment of a blocked port that is reset just after its block purge was granted holds two
@@ -1258,23 +1261,23 @@ of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles
      - Result
    * - The simulator
      - 1 to 4
-     - passed, receive rate 100% in all three cases, 35 to 37 same-bank write pairs and a
-       write queue peak of 3 in the single free bank case, purges of 201 to 239, 389 to 403
-       and 17 cycles, and of 115 to 127 cycles with client pops, in which client 1 took 2 to 6
-       descriptors before the pulse and none after it, 4,250 to 4,328 reads with keep (twice
-       the reads without), 389 to 435 descriptors freed unread and all 512 cells free after
-       both cases
+     - passed, receive rate 100% in all three cases, 30 to 37 same-bank write pairs and a
+       write queue peak of 3 in the single free bank case, purges of 176 to 230, 377 to 397
+       and 17 cycles with 10 or 11 BAR0 requests freed, and of 74 to 80 cycles with client
+       pops, in which client 1 took 5 or 6 descriptors before the pulse and none after it,
+       block walks of 486 to 494 cycles for 240 one-cell TLPs (budget 512) and 547 to 553
+       cycles for 296 cells of 512-byte writes (budget 624) with 57 to 64 drops during each,
+       fence walks of 418 to 422 cycles for 204 one-cell writes (budget 440) and 997 to 1,006
+       cycles for the two walks and the 32 cycles between them, 4,264 to 4,318 reads with keep
+       (twice the reads without), 392 to 452 descriptors freed unread and all 512 cells free
+       after both cases, and 16 to 22 corrected cell reads reported as expected
    * - Verilator 5.052 with assertions
      - 1
      - passed, receive rate 100% in all three cases, 33 same-bank write pairs and a write
-       queue peak of 3, purges of 251, 427, 17 and 118 cycles, client 1 took 5 descriptors
-       before the pulse, 4,274 reads with keep, 436 descriptors freed unread, all 512 cells
-       free after both cases
-
-With the injection case, the BAR0 requests freed from the local queue and the conservation
-properties added, seed 1 passed in the simulator with purges of 196, 421, 17 and 114 cycles,
-7 BAR0 requests freed by the fence purge of port 0 as the model predicted, and 22 corrected cell
-reads reported against 22 expected.
+       queue peak of 3, purges of 220, 398, 17 and 75 cycles, client 1 took 6 descriptors
+       before the pulse, block walks of 495 and 545 cycles, a fence walk of 423 cycles and
+       1,000 cycles for both walks, 4,278 reads with keep, 418 descriptors freed unread, all
+       512 cells free after both cases
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------

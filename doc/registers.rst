@@ -545,9 +545,11 @@ completion carries at least one cell. Of the 256 descriptors of a buffer, 16 are
 an idle buffer can still be charged 68 by the credits its host holds and the reserves (24 posted and 28
 completion header credits, and the non-posted reserve of 16), which leaves 172 for the pool. Management must keep
 ``SPLIT_POOL`` plus, for each class, the larger of its ``DESC_RESERVE`` and its header credit limit (24 posted, 8
-non-posted, 28 completion) at or below 240, and must raise ``SPLIT_POOL`` only while buffer p queues no TLP,
-because credits that the buffer has granted are not taken back. Otherwise the buffer cannot honour every reserve
-and stops returning the credits of every class.
+non-posted, 28 completion) at or below 240. In the same way ``SPLIT_POOL`` plus, for each class, the larger of its
+``CELL_RESERVE`` and the cells its credit limits can bring (120 posted, 12 non-posted, 124 completion) must stay
+at or below 512. ``SPLIT_POOL`` must be raised only while buffer p queues no TLP, because credits that the buffer
+has granted are not taken back. Otherwise the buffer cannot honour every reserve and stops returning the credits
+of every class.
 
 Aperture bases and limits are staged and committed like segment entries (see the lookup page): a write of a low
 word merges into the low half of the management staging register, and a write of a high word commits the whole
