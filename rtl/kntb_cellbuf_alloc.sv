@@ -276,6 +276,7 @@ module kntb_cellbuf_alloc
   localparam int unsigned MAX_STEP = 2;
   localparam int unsigned STEPS = 2 * MAX_STEP + 1;
   localparam int unsigned SPREAD = 2 * STEPS - 1;
+  localparam int unsigned SPREAD_W = $clog2(SPREAD);
 
   typedef logic signed [BANK_CNT_W+1:0] bank_diff_t;
 
@@ -308,8 +309,8 @@ module kntb_cellbuf_alloc
         more_next[bank][other] = 1'b0;
         for (int step = 0; step < STEPS; step++) begin
           for (int other_step = 0; other_step < STEPS; other_step++) begin
-            int spread;
-            spread = other_step - step + 2 * MAX_STEP;
+            logic [SPREAD_W-1:0] spread;
+            spread = SPREAD_W'(other_step - step + 2 * MAX_STEP);
             if (step_hit[bank][step] && step_hit[other][other_step]) begin
               more_next[bank][other] = more_by_spread[bank][other][spread];
             end
