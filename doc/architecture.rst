@@ -586,7 +586,8 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
      - Registered. Cells free in the split-read pool.
    * - ``egr_cbuf_split_take_valid``, ``egr_cbuf_split_take_cells``
      - in
-     - Egress of this port takes cells from the pool. Never more than the room.
+     - Registered. Egress of this port takes cells from the pool, one cycle after the grant of
+       the sub-request. Never more than the room.
    * - ``trk_cbuf_split_return_valid``, ``trk_cbuf_split_return_cells``
      - in
      - Tracker of this port gives back the part of a reservation that held descriptors did
@@ -1312,7 +1313,7 @@ add computed from registered values, so the grant only selects.
    credits[class]        credits − need (header and data)
    deficit[source]       deficit − cost, and deficit + quantum − cost
    tokens[source]        tokens + pending refill − 4 × cost (quarter bytes)
-   split room            room − reserved cells of the piece, the previous grant's cells already taken
+   split room            room − reserved cells of the piece, the cells of the two previous grants already taken
    ===================== ==========================================================================
 
 The cost of a piece is its payload in bytes, or 32 bytes for a TLP without data. The quantum is the
@@ -1381,13 +1382,15 @@ becomes the head only after the last one, so the allocations of one source are n
 between reads. The first sub-request needs only a tag. Every later one also reserves its completion
 data in the split-read pool of the egress's own buffer: it is eligible only while
 ``cbuf_egr_split_room`` covers ceil(length / 16) cells, and it takes them with
-``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells`` in its grant cycle. While the
+``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells``, registered, in the cycle after its
+grant. While the
 tracker's ``trk_egr_head_next`` bit of the source is set, every sub-request before it has
 finished, so it will be the head of its read and none of its completions can be held. It is then
 eligible without room and takes nothing. Later
 sub-requests start on a multiple of M (128 bytes or more), so every completion of one but its last is
 a whole number of cells and this count covers them. The scheduler registers the room and subtracts
-the take of its previous grant, so the buffer's room must reflect a take from the cycle after it.
+the takes of its two previous grants, so the buffer's room must reflect a take from the cycle after
+it arrives.
 
 A completion whose payload exceeds the requester's Max Payload Size (P) is cut. Its first piece ends
 on the last read completion boundary (R, 64 or 128 bytes from ``rcb_128``) at or below P bytes from

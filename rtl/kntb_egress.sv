@@ -499,9 +499,18 @@ module kntb_egress
   end
 
   // reservation for the completions of a later sub-request
-  assign egr_cbuf_split_take_valid = egr_trk_alloc_valid && (grant_piece.reserve_cells != '0) &&
-      !trk_egr_head_next[grant_source];
-  assign egr_cbuf_split_take_cells = grant_piece.reserve_cells;
+  // The take is registered on its way to the buffer, which therefore counts it one cycle after
+  // the grant, and the scheduler also subtracts the take of the grant before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_cbuf_split_take_valid <= 1'b0;
+      egr_cbuf_split_take_cells <= '0;
+    end else begin
+      egr_cbuf_split_take_valid <= egr_trk_alloc_valid && (grant_piece.reserve_cells != '0) &&
+          !trk_egr_head_next[grant_source];
+      egr_cbuf_split_take_cells <= grant_piece.reserve_cells;
+    end
+  end
 
   // stall score per class
   always_comb begin

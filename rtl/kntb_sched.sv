@@ -47,6 +47,7 @@ module kntb_sched
   kntb_port_t source_ptr_q;
   logic [NUM_PORTS-1:0][CLASS_IDX_W-1:0] class_ptr_q;
   room_diff_t room_q;
+  logic [CELL_CNT_W-1:0] taken_q;
 
   // precomputed per candidate
   logic [NUM_CLASSES-1:0] hdr_ok;
@@ -82,6 +83,7 @@ module kntb_sched
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] data_granted;
   token_t [NUM_PORTS-1:0] token_granted;
   room_diff_t room_granted;
+  logic [CELL_CNT_W-1:0] taken_granted;
 
   function automatic logic [NUM_CLASSES-1:0] pick_class(input logic [NUM_CLASSES-1:0] request,
                                                         input logic [CLASS_IDX_W-1:0] pointer);
@@ -111,7 +113,7 @@ module kntb_sched
       hdr_taken_sum[cls] = credit_hdr_q[cls] + CREDIT_W'(ctl_sched_credit[cls].hdr) - CREDIT_W'(1);
       data_sum[cls] = credit_data_q[cls] + CREDIT_W'(ctl_sched_credit[cls].data);
     end
-    room_none = room_diff_t'({1'b0, cbuf_sched_split_room});
+    room_none = room_diff_t'({1'b0, cbuf_sched_split_room}) - room_diff_t'({1'b0, taken_q});
 
     for (int source = 0; source < NUM_PORTS; source++) begin
       quantum[source] = weight_quantum(regs_sched_weight[source]);
@@ -216,6 +218,7 @@ module kntb_sched
     data_granted = '0;
     token_granted = '0;
     room_granted = grant_valid ? '0 : room_none;
+    taken_granted = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (sched_grant[source][cls]) begin
@@ -224,19 +227,23 @@ module kntb_sched
           data_granted[cls] = data_granted[cls] | data_taken_sum[source][cls];
           token_granted[source] = token_granted[source] | token_left[source][cls];
           room_granted = room_granted | room_taken[source][cls];
+          taken_granted = taken_granted | head_sched_cand[source][cls].reserve_cells;
         end
       end
     end
   end
 
   // The pool room is registered here, so it is one cycle older than the
-  // buffer's count and misses the take of the previous grant, which is
+  // buffer's count. The buffer takes a reservation one cycle after its
+  // grant, so the room misses the takes of the two grants before, which are
   // subtracted before it is registered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q <= '0;
+      room_q  <= '0;
+      taken_q <= '0;
     end else begin
-      room_q <= room_granted;
+      room_q  <= room_granted;
+      taken_q <= taken_granted;
     end
   end
 

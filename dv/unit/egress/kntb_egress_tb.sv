@@ -269,6 +269,8 @@ module kntb_egress_tb;
   int pool_cells;
   int pool_room;
   int pool_takes;
+  bit take_expect_valid = 1'b0;
+  int take_expect_cells = 0;
   int pool_short_cycles;
   longint model_bytes[NUM_PORTS];
   longint stats_bytes[NUM_PORTS];
@@ -1333,7 +1335,20 @@ module kntb_egress_tb;
 
   // tracker: one allocation per cycle, generations 1 to 3
   task automatic tracker_step();
-    if (egr_cbuf_split_take_valid && !egr_trk_alloc_valid) fail("reservation taken without a read");
+    // a reservation reaches the buffer one cycle after the allocation of its sub-request
+    if (egr_cbuf_split_take_valid != take_expect_valid ||
+        (take_expect_valid && int'(egr_cbuf_split_take_cells) != take_expect_cells))
+      fail($sformatf("took %0d reserved cells after an allocation, want %0d",
+                     egr_cbuf_split_take_valid ? int'(egr_cbuf_split_take_cells) : 0,
+                     take_expect_valid ? take_expect_cells : 0));
+    if (egr_cbuf_split_take_valid) begin
+      if (int'(egr_cbuf_split_take_cells) > int'(cbuf_egr_split_room))
+        fail("reservation taken beyond the room of the pool");
+      pool_room -= int'(egr_cbuf_split_take_cells);
+      pool_takes++;
+    end
+    take_expect_valid = 1'b0;
+    take_expect_cells = 0;
     if (egr_trk_alloc_valid) begin
       int key;
       int index;
@@ -1353,17 +1368,8 @@ module kntb_egress_tb;
       chain_open[source] = subs[index].chain_last ? 0 : key;
       if (subs[index].chain_last) alloc_sub.delete(key);
       else alloc_sub[key] = index + 1;
-      if (egr_cbuf_split_take_valid != (subs[index].reserve_cells != 0) ||
-          (egr_cbuf_split_take_valid && int'(egr_cbuf_split_take_cells) != subs[index].reserve_cells))
-        fail($sformatf("sub-request %0d took %0d reserved cells, want %0d", index,
-                       egr_cbuf_split_take_valid ? int'(egr_cbuf_split_take_cells) : 0,
-                       subs[index].reserve_cells));
-      if (egr_cbuf_split_take_valid) begin
-        if (int'(egr_cbuf_split_take_cells) > int'(cbuf_egr_split_room))
-          fail("reservation taken beyond the room of the pool");
-        pool_room -= int'(egr_cbuf_split_take_cells);
-        pool_takes++;
-      end
+      take_expect_valid = subs[index].reserve_cells != 0;
+      take_expect_cells = subs[index].reserve_cells;
       if (!trk_egr_avail[egr_trk_alloc_entry.source])
         fail("tracker allocation without an available entry");
       alloc_by_tag[int'(ctl_egr_port_cfg.tag10_enable ? trk_egr_free_tag :
