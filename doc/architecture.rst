@@ -3280,3 +3280,12 @@ A unit passes when every signal net is routed, the router reports no DRC violati
 negative at either corner, the routed netlist is proved equal to the unit's RTL, and a GDS is written. The
 containment unit's testbench also runs on its routed netlist in four-state simulation from unknown values, with a
 checker bound to the unit that every control output is known on every clock after reset ends.
+
+The full design is synthesized as a whole at the slow corner but not laid out. Its netlist runs the top-level
+testbench in four-state simulation from unknown values, with the macro simulation models, and the checkers that
+bind to inner modules are left out. A checker bound to the top requires the receive credit returns, the transmit valids and starts,
+the function-level reset done outputs, the AXI4-Lite handshakes and responses and the interrupt to be known on
+every clock after reset ends.
+
+No register whose power-up value can reach a decision is left without a reset. Synthesis checks this for the whole
+design, and a place where such a value is harmless must be named with its reason in a waiver list, which is empty.
