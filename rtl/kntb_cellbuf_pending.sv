@@ -152,7 +152,7 @@ module kntb_cellbuf_pending
         cells_valid_q <= 1'b1;
         cells_dropped_q <= dropped_q[cells_next];
       end else if (cells_read) begin
-        cells_valid_q <= 1'b0;
+        cells_valid_q   <= 1'b0;
         cells_dropped_q <= 1'b0;
       end
     end
