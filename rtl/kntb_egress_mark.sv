@@ -95,26 +95,30 @@ module kntb_egress_mark
         logic [BC_W+1:0] payload_bytes;
         logic error;
         logic in_window;
+        logic same_epoch;
         payload_bytes = (BC_W + 2)'({length_dws(head_mark_desc[source].length), 2'b00}) -
             (BC_W + 2)'(head_mark_desc[source].lower_addr[1:0]);
         error = head_mark_desc[source].cpl_status != CPL_SC;
         in_window =
             stamp_unmet(head_mark_desc[source].stamp, mark_retired_q[source], mark_enq_q[source]);
+        same_epoch = head_mark_desc[source].contain_epoch == mark_epoch_q[source];
         mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) &&
-            !head_mark_desc[source].order_free &&
-            (head_mark_desc[source].contain_epoch == mark_epoch_q[source]) && in_window;
+            !head_mark_desc[source].order_free && same_epoch && in_window;
         mark_stale_q[source] <= head_mark_load[source] ||
             (purge_mark_pulse[source] && purge_mark_fence[source]);
         mark_error_q[source] <= error;
         mark_final_q[source] <= error || !tlp_has_data(head_mark_desc[source].tlp_type) ||
             ((BC_W + 2)'(head_mark_desc[source].byte_count) <= payload_bytes);
-        mark_answered_q[source] <= answered_q[source][head_mark_desc[source].trk_first];
+        mark_answered_q[source] <= same_epoch &&
+            answered_q[source][head_mark_desc[source].trk_first];
       end
     end
   end
 
   // The first marked completion of a read leaves as one completer abort, and
-  // every later one of that read is dropped. A head that joins a held tail
+  // every later completion of that read is dropped, marked or not. A parked
+  // completion of a later sub-request can carry a stamp older than the purged
+  // write and follow the abort in the queue. A head that joins a held tail
   // takes the tail's byte count and lower address into its abort. Its joined
   // piece is never granted to the piece register, so the head leaves with a
   // drop and the tail becomes an orphan that the piece register frees with
@@ -123,13 +127,13 @@ module kntb_egress_mark
     for (int source = 0; source < NUM_PORTS; source++) begin
       mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
       mark_drop[source] = head_mark_valid[source] && (mark_sent_q[source] ||
-          (mark_armed_q[source] && !mark_stale_q[source] && mark_hit_q[source] &&
-          mark_answered_q[source] && !head_mark_hold[source]));
+          (mark_armed_q[source] && !mark_stale_q[source] && mark_answered_q[source] &&
+          !head_mark_hold[source]));
       mark_convert[source] = head_mark_valid[source] && mark_armed_q[source] &&
           !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
           !mark_sent_q[source] && !mark_error_q[source];
       mark_reseg_marked[source] = mark_armed_q[source] && !mark_stale_q[source] &&
-          mark_hit_q[source];
+          (mark_hit_q[source] || mark_answered_q[source]);
       mark_reseg_drop[source] = purge_mark_drain_pop[source] && mark_drop[source];
       remember[source] = sched_mark_grant[source] && mark_convert[source] && !mark_final_q[source];
       forget[source] = purge_mark_drain_pop[source] && mark_drop[source] &&

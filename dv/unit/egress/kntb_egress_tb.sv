@@ -2184,11 +2184,14 @@ module kntb_egress_tb;
   // in two completions. Read B takes entry 40 again after every completion
   // of A is queued. Read C has one completion of its first sub-request queued
   // and its tracker abort, naming the second sub-request, follows the purge.
-  // Each read must get exactly one completer abort.
+  // The second completion of read D was parked before the purged write, so
+  // its stamp is met, and it is linked behind the marked first one. Each
+  // read must get exactly one completer abort.
   task automatic split_answered_phase();
     int read_a[4];
     int read_b[2];
     int read_c;
+    int read_d[2];
     int tracker_abort;
     int dropped;
     int dones;
@@ -2214,10 +2217,17 @@ module kntb_egress_tb;
     restamp_sub_request(2, 12, 128, CPL_SC, read_b[0], 40, 40, read_b[1]);
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_sub_request(2, 13, 512, CPL_SC, -1, 60, 60, read_c);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 14, 256, CPL_SC, -1, 80, 80, read_d[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 14, 128, CPL_SC, read_d[0], 81, 80, read_d[1]);
+    voq[2][CLS_CPL][$].stamp = kntb_seq_t'(writes_enqueued[2] - 1);
+    by_id[read_d[1]].desc = voq[2][CLS_CPL][$];
     data_completions = 1'b0;
     stale_convert[read_a[0]] = 1'b1;
     stale_convert[read_b[0]] = 1'b1;
     stale_convert[read_c] = 1'b1;
+    stale_convert[read_d[0]] = 1'b1;
     repeat (100) @(posedge clk);
     #0.1;
 
@@ -2239,14 +2249,12 @@ module kntb_egress_tb;
     for (int i = 1; i < 4; i++)
     expect_dropped(2, read_a[i], $sformatf("completion %0d of read A", i));
     expect_dropped(2, read_b[1], "second completion of read B");
+    expect_dropped(2, read_d[1], "unmarked completion of read D");
     expect_dropped(2, tracker_abort, "tracker abort of read C");
     wait_drain(20000);
-    if (stale_convert.exists(read_a[0]) || stale_convert.exists(read_b[0]) ||
-        stale_convert.exists(read_c))
-      fail("a split read got no completer abort");
-    stale_convert.delete();
+    if (stale_convert.size() != 0) fail("a split read got no completer abort");
     $display("split answered phase: completer aborts %0d", stale_converted - stale_before);
-    if (stale_converted - stale_before != 3) fail("split reads got the wrong number of aborts");
+    if (stale_converted - stale_before != 4) fail("split reads got the wrong number of aborts");
     release_peer(2);
     repeat (4) @(posedge clk);
   endtask
