@@ -1757,8 +1757,13 @@ writes. It carries the epoch that started at the release, so it is never marked.
    the same, joining a held tail of its read       as above, with the byte count and lower address of the
                                                    tail, and the tail is freed with its cells
    first marked completion of its read, error      sent unchanged
-   a later completion of a read already answered   dropped, never sent
+   a later completion of a read already answered   dropped, never sent, also when it is not marked
    =============================================== ==========================================================
+
+A later completion of an answered read is dropped also when its own stamp was met at the purge. A
+completion of a later sub-request that the tracker parked before the purged write arrived carries an
+older stamp than the completions linked ahead of it, and it would otherwise follow the CA as data.
+The drop applies to completions of the latched epoch only.
 
 A read is named by the tracker entry of its first sub-request, which every completion of the read
 carries in ``trk_first``, the CA completion that the tracker of x queues for it included. Each peer
@@ -1891,11 +1896,13 @@ must get exactly one CA, and the tracker's CA must be dropped. A split answered 
 behind one posted write with three reads: read A answered in two completions from each of its two
 sub-requests (entries 40 and 41, first entry 40), read B on entry 40 again after every completion of
 A, and read C with one completion of its first sub-request, whose tracker CA names its second
-sub-request and is queued after the purge. Each read must get exactly one CA, and every other
-completion must be dropped with its cells. A wrap run then releases source 2 while two marked reads
-still wait for completion credits, and queues a completion of source 2 before any new posted write
-and another after 1,024 posted writes, both stamped with the latched enqueue count. Both must leave
-as data, and each marked read must still get its one CA. A fill run queues 24 posted writes
+sub-request and is queued after the purge. A fourth read D has its second completion on a later
+sub-request stamped before the purged write and queued behind its marked first completion. Each
+read must get exactly one CA, and every other completion must be dropped with its cells. A wrap run
+then releases source 2 while two marked reads still wait for completion credits, and queues a
+completion of source 2 before any new posted write and another after 1,024 posted writes, both
+stamped with the latched enqueue count. Both must leave as data, and each marked read must still get
+its one CA. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
@@ -1960,13 +1967,14 @@ Limitations
 The answered record names a read by the entry of its first sub-request, and the tracker returns that
 entry to its free FIFO when the last completion of the first sub-request is queued, while later
 sub-requests of the read can still be in flight. A second read that takes the entry before the
-fence, and has marked completions queued ahead of the completion that finishes the first read,
-shares its bit. When the first read has been answered, the marked completions of the second read are
-dropped and it gets no completion from the egress, and once its finishing completion has cleared the
-bit, the next marked completion of the first read is sent as a second CA. The entry is issued again
-only after every entry that was free when it was released, so this needs a nearly full tracker and a
-split read whose later sub-requests are still in flight after that many allocations. Closing it
-needs the tracker to hold the first entry of a split read until the read ends.
+fence, and has completions queued ahead of the completion that finishes the first read, shares its
+bit. When the first read has been answered, the completions of the second read that the
+peer queued before its release are dropped and it gets no completion from the egress, and once its
+finishing completion has cleared the bit, the next marked completion of the first read is sent as a
+second CA. The entry is issued again only after every entry that was free when it was released, so
+this needs a nearly full tracker and a split read whose later sub-requests are still in flight after
+that many allocations. Closing it needs the tracker to hold the first entry of a split read until
+the read ends.
 
 A fence purge of x latches a new window and epoch. Completions still queued from before an earlier
 release of x carry the earlier epoch, so they are no longer marked and leave as data, also those

@@ -5,10 +5,11 @@ The plan was reviewed before design work by reviewers who had only the requireme
 by a second reading of the plan. The registered boundary between the port slices was reviewed on its own by one
 reviewer who had only the requirements and the changed sections (rows 18 to 25), and so were the tail store of one
 slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of several ports (rows 38 to 46). Rows 26
-to 31 and 44 are faults found by the unit tests and checkers while those changes were built, and row 51 was stated
-as a limitation of the egress marks before it was fixed. Each row below is a fault shown with a concrete case, the
-fix taken into the architecture, and the test or run that covers it. A covering test marked "fails" exists and
-fails for the reason given. It stays in the suite and in the known-issues list of the README.
+to 31 and 44 are faults found by the unit tests and checkers while those changes were built, row 51 was stated as a
+limitation of the egress marks before it was fixed, and row 52 was found by a random containment test at the top
+level after the fix of row 50. Each row below is a fault shown with a concrete case, the fix taken into the
+architecture, and the test or run that covers it. A covering test marked "fails" exists and fails for the reason
+given. It stays in the suite and in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -413,3 +414,15 @@ fails for the reason given. It stays in the suite and in the known-issues list o
        that epoch.
      - ``egress_unit`` (wrap run, failed before the fix), ``ingress_unit`` (epoch of every descriptor),
        ``contain_mark_wrap`` (top level)
+   * - 52
+     - Host s has a split read toward host x. Completions of a later sub-request arrive first and are parked
+       in the tracker, then x sends a posted write toward s and the completions of the earlier sub-request.
+       x is fenced and the write purged. The earlier completion is marked and sent as the read's CA, and the
+       parked completions, linked behind it with their older stamps, are not marked and follow the CA as
+       data.
+     - high
+     - The egress drops every completion of the latched epoch whose read is answered, whether it is marked
+       or not.
+     - ``egress_unit`` (read D of the split answered run, failed before the fix). ``contain_random_1``,
+       ``contain_random_2``, ``contain_random_3`` and ``contain_during_purge`` delivered CplD completions for
+       reads that had already ended before the fix, and no longer do in the first simulator.

@@ -436,9 +436,9 @@ release) is given in the architecture section on containment, with the rules bel
   not delivered as a success, also when it is still queued after x is released. The first such completion of a
   read, named by its requester ID and tag, becomes one CA completion without data that carries the byte count and
   lower address of the first byte not yet delivered, or is delivered unchanged when it is an error completion.
-  Later ones of that read are dropped, also when the bridge split the read toward x and they answer another
-  part of it, and an interrupt write is cancelled. A completion that host x sends after the release is
-  delivered as usual;
+  Every later completion of that read that host x sent before the release is dropped, also when it was not
+  itself queued behind such a write and when the bridge split the read toward x and it answers another part of
+  it. An interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
 * every cell and tag belonging to x is free within 2,048 cycles;
 * a completion that the bridge builds for a request of host x, or an interrupt write toward host x, that has not
   started when port x stops transmitting is dropped and never reaches host x, also not after the release;
