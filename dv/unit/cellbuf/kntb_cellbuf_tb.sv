@@ -1922,6 +1922,8 @@ module kntb_cellbuf_tb;
       drain(40000);
     end
     $display("  answers freed by the own fence purge: %0d", freed_answers);
+  endtask
+
   // descriptors and cells that the purge of a port will walk, from the model queues
   function automatic void walk_load(input int target, input bit with_fence, output int descs,
                                     output int cells);
