@@ -2478,12 +2478,14 @@ module kntb_egress_tb;
     foreach (later[i])
     if (join_cpl[later[i]].freed_cycle < 0)
       fail($sformatf("marked completion %0d of the read never freed", i));
+    // A cell index can still be held by a TLP of an earlier phase, so each
+    // cell must be back at the count it had before this read took it.
     foreach (later[i])
     for (int c = 0; c < (join_cpl[later[i]].dws + 15) / 16; c++)
-    if (cell_live[2][join_cpl[later[i]].cells[c]] != 0)
+    if (cell_live[2][join_cpl[later[i]].cells[c]] != join_cpl[later[i]].cell_live_before[c])
       fail($sformatf("cell %0d of marked completion %0d never freed", c, i));
     for (int c = 0; c < (join_cpl[tail].dws + 15) / 16; c++)
-    if (cell_live[2][join_cpl[tail].cells[c]] != 0)
+    if (cell_live[2][join_cpl[tail].cells[c]] != join_cpl[tail].cell_live_before[c])
       fail($sformatf("cell %0d of the held tail never freed", c));
     $display("marked completion joined its tail and left as a completer abort");
     ctn_egr_unavail[2] = 1'b0;
