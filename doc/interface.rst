@@ -276,8 +276,8 @@ ones. A later sub-request may leave before the earlier ones are answered.
 
 When ``rcb_128`` of port d is clear, the reads of every host s with ``rcb_128`` set are capped together at port d,
 because their completions can leave tails that the bridge holds. At most N of their reads and sub-requests are
-outstanding at host d at a time, counted over all such hosts, and further ones wait in the bridge until one is
-answered, ends with an error or times out. N is min(floor(C / 8) − 1, D − 1) and at least 1, with C = 512 −
+outstanding at host d at a time, counted over all such hosts and not counting those that have already ended with an
+error or a timeout. Further ones wait in the bridge until one is answered, ends with an error or times out. N is min(floor(C / 8) − 1, D − 1) and at least 1, with C = 512 −
 ``SPLIT_POOL`` − ``CELL_RESERVE(0)`` − ``CELL_RESERVE(1)`` and D = 240 − ``SPLIT_POOL`` − ``DESC_RESERVE(0)`` −
 ``DESC_RESERVE(1)``, all of port d. It is 55 at the reset values. The cap leaves the completion room of port d one
 full completion however many answers host d holds back, so host d can always return one more completion. It also
