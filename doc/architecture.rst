@@ -1622,7 +1622,8 @@ without help from the completer: completions queued toward a requester leave as 
 and a requester that stops returning them is blocked and its completions are discarded. The posted
 and non-posted classes drain above their reserves in the same way. At least C − 8N >= 8 cells and
 D − N >= 1 descriptors therefore become free for the next completion, however many answers the
-completer holds back. Every sub-request of a split read counts as an entry, which is conservative,
+completer holds back. The destination cap does not change this, because it withholds credits only
+while TLPs toward the requester are queued, and a held tail is no longer queued. Every sub-request of a split read counts as an entry, which is conservative,
 because only one of them holds the tail of its read. With C below 16 or D below 2 the cap of 1 does
 not give this guarantee, and management must not program such reserves.
 
