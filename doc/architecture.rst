@@ -1519,9 +1519,13 @@ held in flops.
    one slot per tracker entry in a RAM  −152.1 ps    ``egr_trk_alloc_entry`` (−152.1, from the
                                                      scheduler), completion ``piece_q`` (−43.0),
                                                      none in the hold stages or the store
+   with the completion behind the head  −101.2 ps    completion ``piece_q`` (−101.2, from the
+   worked out ahead                                  scheduler's credits through the grant and the
+                                                     load select), ``egr_trk_alloc_entry`` (−98.0)
    ==================================== ============ =============================================
 
-Both runs synthesize the egress of port 0 alone, at the slow corner.
+Every run synthesizes the egress of port 0 alone, at the slow corner. The figures move by tens of
+picoseconds between builds that do not touch these paths.
 
 Error completions
 ^^^^^^^^^^^^^^^^^
