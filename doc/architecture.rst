@@ -1524,8 +1524,10 @@ held in flops.
                                                      load select), ``egr_trk_alloc_entry`` (−98.0)
    ==================================== ============ =============================================
 
-Every run synthesizes the egress of port 0 alone, at the slow corner. The figures move by tens of
-picoseconds between builds that do not touch these paths.
+Every run synthesizes the egress of port 0 alone, at the slow corner. The same command on the build
+just before the lookup ahead gave −261.0 ps (``egr_cbuf_split_take_valid``, from
+``trk_egr_head_next``), so the worst figure moves between builds by more than the lookup ahead
+changes it.
 
 Error completions
 ^^^^^^^^^^^^^^^^^
