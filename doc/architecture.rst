@@ -1642,9 +1642,15 @@ held in flops.
    one slot per tracker entry in a RAM  −152.1 ps    ``egr_trk_alloc_entry`` (−152.1, from the
                                                      scheduler), completion ``piece_q`` (−43.0),
                                                      none in the hold stages or the store
+   with the completion behind the head  −101.2 ps    completion ``piece_q`` (−101.2, from the
+   worked out ahead                                  scheduler's credits through the grant and the
+                                                     load select), ``egr_trk_alloc_entry`` (−98.0)
    ==================================== ============ =============================================
 
-Both runs synthesize the egress of port 0 alone, at the slow corner.
+Every run synthesizes the egress of port 0 alone, at the slow corner. The same command on the build
+just before the lookup ahead gave −261.0 ps (``egr_cbuf_split_take_valid``, from
+``trk_egr_head_next``), so the worst figure moves between builds by more than the lookup ahead
+changes it.
 
 Error completions
 ^^^^^^^^^^^^^^^^^
@@ -1745,7 +1751,8 @@ without help from the completer: completions queued toward a requester leave as 
 and a requester that stops returning them is blocked and its completions are discarded. The posted
 and non-posted classes drain above their reserves in the same way. At least C − 8N >= 8 cells and
 D − N >= 1 descriptors therefore become free for the next completion, however many answers the
-completer holds back. Every sub-request of a split read counts as an entry, which is conservative,
+completer holds back. The destination cap does not change this, because it withholds credits only
+while TLPs toward the requester are queued, and a held tail is no longer queued. Every sub-request of a split read counts as an entry, which is conservative,
 because only one of them holds the tail of its read. With C below 16 or D below 2 the cap of 1 does
 not give this guarantee, and management must not program such reserves.
 
