@@ -1815,6 +1815,10 @@ module kntb_egress_tb;
     while (voq[source][cls].size() > 0) begin
       kntb_desc_t desc;
       desc = voq[source][cls].pop_front();
+      // the walk frees the cells with the descriptor
+      foreach (idx_cells[source][voq_idx[source][cls][0]][c])
+      cell_live[source][idx_cells[source][voq_idx[source][cls][0]][c]]--;
+      idx_cells[source][voq_idx[source][cls][0]].delete();
       free_idx[source].push_back(voq_idx[source][cls].pop_front());
       by_id.delete(id_of(source, int'(desc.addr[55:40])));
       outstanding--;
