@@ -342,7 +342,8 @@ list of the README.
      - medium
      - The fenced local unit of x drops them, so no host sees them, but the buffer checker flags the pops.
        The rule that no unit answers a read of a port whose fence purge has been registered is stated in the
-       ordering rules. The egress does not follow it yet.
+       ordering rules. The egress frees such a read without an answer, and an answer already on its way in
+       the buffer is freed there (row 51).
      - ``contain_overlap``, ``contain_two_ports`` (buffer checker of the walked queues)
    * - 42
      - Hosts s and d are purged at once, and both purges count the posted writes of the queue from s to d.
