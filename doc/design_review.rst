@@ -423,6 +423,6 @@ given. It stays in the suite and in the known-issues list of the README.
      - high
      - The egress drops every completion of the latched epoch whose read is answered, whether it is marked
        or not.
-     - ``egress_unit`` (read D of the split answered run, failed before the fix). ``contain_random_2`` now
+     - ``egress_unit`` (read D of the split answered run, failed before the fix). ``contain_random_2``
        passes in both simulators, and ``contain_random_1``, ``contain_random_3`` and ``contain_during_purge``
        no longer deliver completions for reads that have ended in the first simulator.
