@@ -193,29 +193,39 @@ module kntb_tracker
   // Cap on the reads that can leave a completion tail: those of a requester with a 128-byte
   // boundary toward this completer when it cuts on 64 bytes. A tail keeps every cell of its
   // completion, so the cap leaves the completion room of this port's buffer one full completion
-  // (eight cells and a descriptor) above the tails it can hold. Zero reserve fields act as the
-  // buffer's defaults, and the floor of one keeps such reads moving under any setting.
+  // above the tails it can hold. An idle buffer is still charged for the posted and non-posted
+  // credits its host holds, so each of those classes takes the larger of its reserve and that
+  // charge, and one more completion needs 32 cells against the grant bound of 28 outstanding
+  // completion headers. Zero reserve fields act as the buffer's defaults, and the floor of one
+  // keeps such reads moving under any setting.
   localparam int unsigned ROOM_W = 11;
   localparam int unsigned CELL_RESERVE_DEFAULT = 32;
   localparam int unsigned DESC_RESERVE_DEFAULT = 16;
   localparam int unsigned BUILT_DESCS = 16;
+  localparam int unsigned HELD_CELLS_P = 120;
+  localparam int unsigned HELD_CELLS_NP = 12;
+  localparam int unsigned HELD_DESCS_P = 24;
+  localparam int unsigned HELD_DESCS_NP = 8;
+  localparam int unsigned COMPLETION_MARGIN_CELLS = 32;
 
   typedef logic signed [ROOM_W-1:0] room_t;
 
   room_t tail_room_cells_q;
   room_t tail_room_descs_q;
 
-  function automatic room_t reserve_or_default(input int unsigned value,
-                                               input int unsigned fallback);
-    return room_t'((value == 0) ? fallback : value);
+  function automatic room_t class_charge(input int unsigned reserve, input int unsigned fallback,
+                                         input int unsigned held);
+    int unsigned value;
+    value = (reserve == 0) ? fallback : reserve;
+    return room_t'((value > held) ? value : held);
   endfunction
 
-  // floor((cells - 8) / 8) tails of eight cells, and one descriptor each, leave room for one more
+  // floor((cells - 32) / 8) tails of eight cells, and one descriptor each, leave room for one more
   function automatic count_t tail_cap_from(input room_t cells, input room_t descs);
     room_t by_cells;
     room_t by_descs;
     room_t cap;
-    by_cells = (cells >>> 3) - room_t'(1);
+    by_cells = (cells - room_t'(COMPLETION_MARGIN_CELLS)) >>> 3;
     by_descs = descs - room_t'(1);
     cap = (by_cells < by_descs) ? by_cells : by_descs;
     return (cap < room_t'(1)) ? count_t'(1) : count_t'(cap);
@@ -230,16 +240,16 @@ module kntb_tracker
     end else begin
       tail_sources_q <= rcb_128_q[PORT] ? '0 : rcb_128_q;
       tail_room_cells_q <= room_t'(NUM_CELLS) - room_t'(regs_trk_cfg.port[PORT].split_pool) -
-          reserve_or_default(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_P]),
-                             CELL_RESERVE_DEFAULT) -
-          reserve_or_default(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_NP]),
-                             CELL_RESERVE_DEFAULT);
+          class_charge(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_P]), CELL_RESERVE_DEFAULT,
+                       HELD_CELLS_P) -
+          class_charge(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_NP]), CELL_RESERVE_DEFAULT,
+                       HELD_CELLS_NP);
       tail_room_descs_q <= room_t'(DESCS - BUILT_DESCS) -
           room_t'(regs_trk_cfg.port[PORT].split_pool) -
-          reserve_or_default(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_P]),
-                             DESC_RESERVE_DEFAULT) -
-          reserve_or_default(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_NP]),
-                             DESC_RESERVE_DEFAULT);
+          class_charge(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_P]), DESC_RESERVE_DEFAULT,
+                       HELD_DESCS_P) -
+          class_charge(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_NP]), DESC_RESERVE_DEFAULT,
+                       HELD_DESCS_NP);
       tail_cap_q <= tail_cap_from(tail_room_cells_q, tail_room_descs_q);
     end
   end

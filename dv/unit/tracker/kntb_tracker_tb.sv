@@ -1083,27 +1083,32 @@ module kntb_tracker_tb;
     return rcb_128[source] && !rcb_128[PORT];
   endfunction
 
-  // Reads that can leave a tail leave the completion room, all cells but the two reserves and
-  // the split-read pool, room for one more completion of eight cells and one descriptor, with
-  // eight cells and one descriptor a tail.
+  // Reads that can leave a tail leave the completion room, all cells but the split-read pool and
+  // the posted and non-posted charges (the larger of the reserve and what the host's credits can
+  // claim, 120 and 12 cells, 24 and 8 descriptors), room for one more completion of 32 cells and
+  // one descriptor, with eight cells and one descriptor a tail.
   function automatic int expected_tail_cap();
-    int cell_reserve[2];
-    int desc_reserve[2];
+    int cell_charge[2];
+    int desc_charge[2];
     int cells;
     int descs;
     int cap;
     for (int c = 0; c < 2; c++) begin
-      cell_reserve[c] = int'(regs_trk_cfg.port[PORT].cell_reserve[c]);
-      desc_reserve[c] = int'(regs_trk_cfg.port[PORT].desc_reserve[c]);
-      if (cell_reserve[c] == 0) cell_reserve[c] = 32;
-      if (desc_reserve[c] == 0) desc_reserve[c] = 16;
+      cell_charge[c] = int'(regs_trk_cfg.port[PORT].cell_reserve[c]);
+      desc_charge[c] = int'(regs_trk_cfg.port[PORT].desc_reserve[c]);
+      if (cell_charge[c] == 0) cell_charge[c] = 32;
+      if (desc_charge[c] == 0) desc_charge[c] = 16;
     end
-    cells = NUM_CELLS - int'(regs_trk_cfg.port[PORT].split_pool) - cell_reserve[0] -
-        cell_reserve[1];
-    descs = NUM_DESCS - 16 - int'(regs_trk_cfg.port[PORT].split_pool) - desc_reserve[0] -
-        desc_reserve[1];
-    cap = (cells - 8) / 8;
-    if (cells < 8) cap = -1;
+    if (cell_charge[0] < 120) cell_charge[0] = 120;
+    if (cell_charge[1] < 12) cell_charge[1] = 12;
+    if (desc_charge[0] < 24) desc_charge[0] = 24;
+    if (desc_charge[1] < 8) desc_charge[1] = 8;
+    cells = NUM_CELLS - int'(regs_trk_cfg.port[PORT].split_pool) - cell_charge[0] -
+        cell_charge[1];
+    descs = NUM_DESCS - 16 - int'(regs_trk_cfg.port[PORT].split_pool) - desc_charge[0] -
+        desc_charge[1];
+    cap = (cells - 32) / 8;
+    if (cells < 32) cap = -1;
     if (descs - 1 < cap) cap = descs - 1;
     if (cap < 1) cap = 1;
     return cap;
