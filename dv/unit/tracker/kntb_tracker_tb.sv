@@ -956,12 +956,26 @@ module kntb_tracker_tb;
     end
   end
 
-  task automatic cycle();
-    @(negedge clk);
+  function automatic void end_strobes();
     egr_trk_alloc_valid = 1'b0;
     ing_trk_lookup_valid = 1'b0;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
+    ctn_purge = '0;
+  endfunction
+
+  // A wait outside cycle() must end the strobes of the last cycle(), or the tracker takes the
+  // same lookup, credit or held return again in every cycle of the wait.
+  task automatic idle_cycles(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      end_strobes();
+    end
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    end_strobes();
     ctn_purge = purge_request;
     ctn_purge_fence = {NUM_PORTS{!block_purge}};
     purge_request = '0;
@@ -1022,9 +1036,7 @@ module kntb_tracker_tb;
 
   // a read of one sub-request from one source, driven for a single cycle
   task automatic issue_single(int source, bit lost);
-    @(negedge clk);
-    egr_trk_alloc_valid = 1'b0;
-    ing_trk_lookup_valid = 1'b0;
+    idle_cycles(1);
     drive_single(source, lost);
   endtask
 
@@ -1126,9 +1138,7 @@ module kntb_tracker_tb;
     idle = 1'b0;
     pending = -1;
     for (int n = 0; n < 400; n++) begin
-      @(negedge clk);
-      egr_trk_alloc_valid = 1'b0;
-      ing_trk_lookup_valid = 1'b0;
+      idle_cycles(1);
       expected = expected_avail(used, pending);
       pending = -1;
       if (trk_egr_avail != expected) begin
@@ -1151,8 +1161,7 @@ module kntb_tracker_tb;
         idle = 1'b0;
       end
     end
-    @(negedge clk);
-    egr_trk_alloc_valid = 1'b0;
+    idle_cycles(1);
   endtask
 
   // answer one whole read of a source in a single completion, and check trk_egr_avail in the
@@ -1190,8 +1199,7 @@ module kntb_tracker_tb;
     pending_sub.delete(pick);
     pending_time.delete(pick);
 
-    @(negedge clk);
-    egr_trk_alloc_valid = 1'b0;
+    idle_cycles(1);
     while (!trk_ing_lookup_ready) @(negedge clk);
     lookups.push_back(item);
     ing_trk_lookup_valid = 1'b1;
@@ -1732,12 +1740,12 @@ module kntb_tracker_tb;
     error_percent = 0;
     lost_percent = 0;
     rcb_128 = '0;
-    repeat (4) @(negedge clk);
+    idle_cycles(4);
     for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
     for (int s = 0; s < NUM_PORTS; s++) begin
       if (s == PORT) continue;
       exhaust(s, s == 0);
-      repeat (3) @(negedge clk);
+      idle_cycles(3);
       if (s == 0 && used[0] != int'(RESERVED + SHARED)) begin
         error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
       end
@@ -1776,13 +1784,13 @@ module kntb_tracker_tb;
         regs_trk_cfg.port[PORT].cell_reserve[CLS_P] = CELL_CNT_W'(100);
         regs_trk_cfg.port[PORT].split_pool = CELL_CNT_W'(40);
       end
-      repeat (6) @(negedge clk);
+      idle_cycles(6);
       cap = expected_tail_cap();
       for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
       exhaust(0, 1'b0);
       exhaust(3, 1'b1);
       exhaust(2, 1'b0);
-      repeat (3) @(negedge clk);
+      idle_cycles(3);
       shared_taken = (used[0] > int'(RESERVED)) ? used[0] - int'(RESERVED) : 0;
       if (used[0] != cap || used[3] != 0 ||
           used[2] != int'(RESERVED + SHARED) - shared_taken) begin
@@ -1791,7 +1799,7 @@ module kntb_tracker_tb;
       end
       release_one(0);
       exhaust(3, 1'b0);
-      repeat (3) @(negedge clk);
+      idle_cycles(3);
       if (used[0] + used[3] != cap) begin
         error($sformatf("tail cap %0d: %0d entries after a release", cap, used[0] + used[3]));
       end
