@@ -1350,6 +1350,12 @@ module kntb_tracker_tb;
     all_done = 1'b0;
     purge_open = 1'b1;
     while (!all_done && elapsed < 6000) begin
+      // A later pulse also waits for the edge that takes the inputs of the last cycle, because
+      // an entry offered to its source in that cycle is still recorded against the open read.
+      if (elapsed != 0 && elapsed inside {delays}) begin
+        @(posedge clk);
+        #0.5;
+      end
       foreach (ports[i]) begin
         if (delays[i] == elapsed) begin
           contain_start(ports[i]);
