@@ -956,12 +956,26 @@ module kntb_tracker_tb;
     end
   end
 
-  task automatic cycle();
-    @(negedge clk);
+  function automatic void end_strobes();
     egr_trk_alloc_valid = 1'b0;
     ing_trk_lookup_valid = 1'b0;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
+    ctn_purge = '0;
+  endfunction
+
+  // A wait outside cycle() must end the strobes of the last cycle(), or the tracker takes the
+  // same lookup, credit or held return again in every cycle of the wait.
+  task automatic idle_cycles(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      end_strobes();
+    end
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    end_strobes();
     ctn_purge = purge_request;
     ctn_purge_fence = {NUM_PORTS{!block_purge}};
     purge_request = '0;
@@ -1022,9 +1036,7 @@ module kntb_tracker_tb;
 
   // a read of one sub-request from one source, driven for a single cycle
   task automatic issue_single(int source, bit lost);
-    @(negedge clk);
-    egr_trk_alloc_valid = 1'b0;
-    ing_trk_lookup_valid = 1'b0;
+    idle_cycles(1);
     drive_single(source, lost);
   endtask
 
@@ -1083,27 +1095,32 @@ module kntb_tracker_tb;
     return rcb_128[source] && !rcb_128[PORT];
   endfunction
 
-  // Reads that can leave a tail leave the completion room, all cells but the two reserves and
-  // the split-read pool, room for one more completion of eight cells and one descriptor, with
-  // eight cells and one descriptor a tail.
+  // Reads that can leave a tail leave the completion room, all cells but the split-read pool and
+  // the posted and non-posted charges (the larger of the reserve and what the host's credits can
+  // claim, 120 and 12 cells, 24 and 8 descriptors), room for one more completion of 32 cells and
+  // one descriptor, with eight cells and one descriptor a tail.
   function automatic int expected_tail_cap();
-    int cell_reserve[2];
-    int desc_reserve[2];
+    int cell_charge[2];
+    int desc_charge[2];
     int cells;
     int descs;
     int cap;
     for (int c = 0; c < 2; c++) begin
-      cell_reserve[c] = int'(regs_trk_cfg.port[PORT].cell_reserve[c]);
-      desc_reserve[c] = int'(regs_trk_cfg.port[PORT].desc_reserve[c]);
-      if (cell_reserve[c] == 0) cell_reserve[c] = 32;
-      if (desc_reserve[c] == 0) desc_reserve[c] = 16;
+      cell_charge[c] = int'(regs_trk_cfg.port[PORT].cell_reserve[c]);
+      desc_charge[c] = int'(regs_trk_cfg.port[PORT].desc_reserve[c]);
+      if (cell_charge[c] == 0) cell_charge[c] = 32;
+      if (desc_charge[c] == 0) desc_charge[c] = 16;
     end
-    cells = NUM_CELLS - int'(regs_trk_cfg.port[PORT].split_pool) - cell_reserve[0] -
-        cell_reserve[1];
-    descs = NUM_DESCS - 16 - int'(regs_trk_cfg.port[PORT].split_pool) - desc_reserve[0] -
-        desc_reserve[1];
-    cap = (cells - 8) / 8;
-    if (cells < 8) cap = -1;
+    if (cell_charge[0] < 120) cell_charge[0] = 120;
+    if (cell_charge[1] < 12) cell_charge[1] = 12;
+    if (desc_charge[0] < 24) desc_charge[0] = 24;
+    if (desc_charge[1] < 8) desc_charge[1] = 8;
+    cells = NUM_CELLS - int'(regs_trk_cfg.port[PORT].split_pool) - cell_charge[0] -
+        cell_charge[1];
+    descs = NUM_DESCS - 16 - int'(regs_trk_cfg.port[PORT].split_pool) - desc_charge[0] -
+        desc_charge[1];
+    cap = (cells - 32) / 8;
+    if (cells < 32) cap = -1;
     if (descs - 1 < cap) cap = descs - 1;
     if (cap < 1) cap = 1;
     return cap;
@@ -1121,9 +1138,7 @@ module kntb_tracker_tb;
     idle = 1'b0;
     pending = -1;
     for (int n = 0; n < 400; n++) begin
-      @(negedge clk);
-      egr_trk_alloc_valid = 1'b0;
-      ing_trk_lookup_valid = 1'b0;
+      idle_cycles(1);
       expected = expected_avail(used, pending);
       pending = -1;
       if (trk_egr_avail != expected) begin
@@ -1146,8 +1161,7 @@ module kntb_tracker_tb;
         idle = 1'b0;
       end
     end
-    @(negedge clk);
-    egr_trk_alloc_valid = 1'b0;
+    idle_cycles(1);
   endtask
 
   // answer one whole read of a source in a single completion, and check trk_egr_avail in the
@@ -1185,8 +1199,7 @@ module kntb_tracker_tb;
     pending_sub.delete(pick);
     pending_time.delete(pick);
 
-    @(negedge clk);
-    egr_trk_alloc_valid = 1'b0;
+    idle_cycles(1);
     while (!trk_ing_lookup_ready) @(negedge clk);
     lookups.push_back(item);
     ing_trk_lookup_valid = 1'b1;
@@ -1337,6 +1350,12 @@ module kntb_tracker_tb;
     all_done = 1'b0;
     purge_open = 1'b1;
     while (!all_done && elapsed < 6000) begin
+      // A later pulse also waits for the edge that takes the inputs of the last cycle, because
+      // an entry offered to its source in that cycle is still recorded against the open read.
+      if (elapsed != 0 && elapsed inside {delays}) begin
+        @(posedge clk);
+        #0.5;
+      end
       foreach (ports[i]) begin
         if (delays[i] == elapsed) begin
           contain_start(ports[i]);
@@ -1727,12 +1746,12 @@ module kntb_tracker_tb;
     error_percent = 0;
     lost_percent = 0;
     rcb_128 = '0;
-    repeat (4) @(negedge clk);
+    idle_cycles(4);
     for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
     for (int s = 0; s < NUM_PORTS; s++) begin
       if (s == PORT) continue;
       exhaust(s, s == 0);
-      repeat (3) @(negedge clk);
+      idle_cycles(3);
       if (s == 0 && used[0] != int'(RESERVED + SHARED)) begin
         error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
       end
@@ -1771,13 +1790,13 @@ module kntb_tracker_tb;
         regs_trk_cfg.port[PORT].cell_reserve[CLS_P] = CELL_CNT_W'(100);
         regs_trk_cfg.port[PORT].split_pool = CELL_CNT_W'(40);
       end
-      repeat (6) @(negedge clk);
+      idle_cycles(6);
       cap = expected_tail_cap();
       for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
       exhaust(0, 1'b0);
       exhaust(3, 1'b1);
       exhaust(2, 1'b0);
-      repeat (3) @(negedge clk);
+      idle_cycles(3);
       shared_taken = (used[0] > int'(RESERVED)) ? used[0] - int'(RESERVED) : 0;
       if (used[0] != cap || used[3] != 0 ||
           used[2] != int'(RESERVED + SHARED) - shared_taken) begin
@@ -1786,7 +1805,7 @@ module kntb_tracker_tb;
       end
       release_one(0);
       exhaust(3, 1'b0);
-      repeat (3) @(negedge clk);
+      idle_cycles(3);
       if (used[0] + used[3] != cap) begin
         error($sformatf("tail cap %0d: %0d entries after a release", cap, used[0] + used[3]));
       end
