@@ -33,7 +33,8 @@ def read_listed(path, need_reason):
 
 
 def read_points(path):
-    # a point is C '<key>' <count>, its key a list of \x01 name \x02 value fields
+    # a point is C '<key>' <count>, its key a list of \x01 name \x02 value fields; a testbench without
+    # design or covergroups writes the header alone
     points = []
     with open(path, errors="replace") as handle:
         lines = handle.read().splitlines()
@@ -51,8 +52,6 @@ def read_points(path):
                 name, value = part.split("\x02", 1)
                 fields[name] = value
         points.append((fields, int(match.group(2))))
-    if not points:
-        raise ValueError(f"{path} holds no coverage point")
     return points
 
 
