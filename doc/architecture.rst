@@ -1732,37 +1732,40 @@ ends off the completer's own boundary as a CA. The tracker of the completer's po
 of such reads (see "Allocation" under "Non-posted tracker"), so that the completion room of its
 buffer can always take one more full completion.
 
-The cap is derived as follows for buffer d. Once the posted and non-posted classes are within their
-reserves, the completion class can hold
+The cap is derived as follows for buffer d. An idle buffer is still charged for the credits that
+host d holds, at most 120 cells and 24 descriptors of posted credits (96 cells of data and one cell of
+rounding a header) and 12 cells and 8 descriptors of non-posted credits. With the posted and
+non-posted classes at the larger of that charge and their reserve, the completion class can hold
 
-* C = 512 − ``SPLIT_POOL`` − ``CELL_RESERVE(0)`` − ``CELL_RESERVE(1)`` cells, and
-* D = 240 − ``SPLIT_POOL`` − ``DESC_RESERVE(0)`` − ``DESC_RESERVE(1)`` descriptors
+* C = 512 − ``SPLIT_POOL`` − max(``CELL_RESERVE(0)``, 120) − max(``CELL_RESERVE(1)``, 12) cells, and
+* D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``, 8) descriptors
 
 (256 descriptors less the 16 kept for built completions and one for every cell of the split-read
 pool). A read holds at most one tail, under the entry of the sub-request whose completions are being
 queued, so N capped entries hold at most 8N cells and N descriptors in tails. A further completion
-needs at most eight cells and one descriptor. The room takes it whenever 8N + 8 <= C and N + 1 <= D,
-which gives the cap
+needs one descriptor and, because the grant bound counts min(h + floor(d / 4), d, 8h) cells for h
+headers and d data credits outstanding, up to 32 cells while the 28 completion headers are out. The
+room takes it whenever 8N + 32 <= C and N + 1 <= D, which gives the cap
 
-  N = min(floor(C / 8) − 1, D − 1), and at least 1.
+  N = min(floor((C − 32) / 8), D − 1), and at least 1.
 
-At the reset values C is 448, D is 208 and N is 55. Everything else in the completion class drains
+At the reset values C is 360, D is 200 and N is 41. Everything else in the completion class drains
 without help from the completer: completions queued toward a requester leave as it returns credits,
 and a requester that stops returning them is blocked and its completions are discarded. The posted
 and non-posted classes drain above their reserves in the same way. At least C − 8N >= 8 cells and
 D − N >= 1 descriptors therefore become free for the next completion, however many answers the
 completer holds back. The destination cap does not change this, because it withholds credits only
 while TLPs toward the requester are queued, and a held tail is no longer queued. Every sub-request of a split read counts as an entry, which is conservative,
-because only one of them holds the tail of its read. With C below 16 or D below 2 the cap of 1 does
+because only one of them holds the tail of its read. With C below 40 or D below 2 the cap of 1 does
 not give this guarantee, and management must not program such reserves.
 
 The cap costs read throughput toward such a requester. Each capped entry holds a read for one
-completion latency, so at 1.5 µs (863 cycles) the 55 reads of 512 bytes at the reset values carry
-about 440 beats per 870 cycles, about 50% of the completion beat rate, where the 90% target needs
+completion latency, so at 1.5 µs (863 cycles) the 41 reads of 512 bytes at the reset values carry
+about 328 beats per 870 cycles, about 38% of the completion beat rate, where the 90% target needs
 about 100 reads in flight. The three requesters share the cap, and the scheduler shares it among
 them as it shares the tags. Reads toward a completer with ``rcb_128`` set, and reads of requesters
 with ``rcb_128`` clear, are not capped. Freeing the cells before the tail once the last piece has
-read them would leave three cells a tail and a cap of 146, above the reads the target needs, but it
+read them would leave three cells a tail and a cap of 109, above the reads the target needs, but it
 needs a partial free in the cell buffer and is not built.
 
 Completion rate
