@@ -279,10 +279,11 @@ given. It stays in the suite and in the known-issues list of the README.
        256 tails of three requesters can hold cells of one buffer.
      - high
      - The tracker of the completer caps the entries of reads that can leave a tail (requester with ``rcb_128``
-       set, completer with it clear) at min(floor(C / 8) − 1, D − 1), where C and D are the cells and
-       descriptors the completion class of the completer's buffer can hold. A tail keeps at most eight cells and
-       one descriptor, so the room always takes one more full completion. The cap is 55 at the reset values,
-       which bounds reads from such a requester to about half the completion beat rate at 1.5 µs.
+       set, completer with it clear) at min(floor((C − 32) / 8), D − 1), where C and D are the cells and
+       descriptors the completion class of the completer's buffer can hold (row 55). A tail keeps at most eight
+       cells and one descriptor, so the room always takes one more full completion. The cap is 41 at the reset
+       values, which bounds reads from such a requester to about 38% of the completion beat rate at 1.5 µs
+       (row 61).
      - ``tracker_unit`` (cap at two settings), ``tail_room_hold`` and ``tail_cap_three`` (top level)
    * - 33
      - A joined piece is granted with ``join_free`` in cycle g, and a purge flush of its source starts in
