@@ -11,6 +11,7 @@ function automatic kntb_test create_limit_test(string name);
   kntb_test_purge_walk_full purge_walk_full_test;
   kntb_test_tracker_walk_full tracker_walk_full_test;
   kntb_test_completion_off_boundary completion_off_boundary_test;
+  kntb_test_contain_block_fence_trackers contain_block_fence_trackers_test;
   case (name)
     "tail_room_hold": begin
       tail_room_hold_test = new();
@@ -43,6 +44,10 @@ function automatic kntb_test create_limit_test(string name);
     "completion_off_boundary": begin
       completion_off_boundary_test = new();
       return completion_off_boundary_test;
+    end
+    "contain_block_fence_trackers": begin
+      contain_block_fence_trackers_test = new();
+      return contain_block_fence_trackers_test;
     end
     default: return null;
   endcase
