@@ -919,9 +919,12 @@ count once instead of twice. A client free with cells or an ``ENQ_FREE`` that re
 drains delays its done pulse by its own cells, so those count in ``D`` and ``C`` as well.
 
 A fence purge that follows a block purge of the same port starts only when every unit has answered the block
-purge, so the containment of a blocked port that is reset just after its block purge was granted holds two
-walks in a row. The figures below are for 256 one-cell TLPs in each buffer, the most descriptors a buffer
-holds.
+purge, so the containment of a blocked port that is reset just after its block purge was granted holds the walks
+of both purges in a row. The walks of one purge run side by side in the buffers and the trackers, and the
+trackers take longest. The figures below assume 256 one-cell TLPs in each buffer, the most descriptors a buffer
+holds, and a completion lookup offered to every tracker in every cycle. The tracker figures are those of
+"Non-posted tracker", for another port with between no entries and 192 entries in a tracker, and for the own
+port with 256 single-entry reads.
 
 .. list-table:: Walks of a blocked port reset after its block purge was granted
    :header-rows: 1
@@ -930,12 +933,33 @@ holds.
      - Cycles
    * - Block walks of the other buffers, with their hosts streaming writes toward x
      - 544
+   * - Block walks of the other trackers
+     - 768 to 1,856
    * - Block purge answered, settle time, request, grant and fence purge pulse
      - 32
    * - Fence walk of buffer x, with its ingress fenced
      - 544
+   * - Fence walk of tracker x
+     - 1,536
    * - Total, against the 2,048 cycles of the containment limit
-     - 1,120
+     - 2,336 to 3,424
+
+This case does not meet the containment limit. The top-level test ``contain_block_fence_trackers`` builds it
+with tracker x nearly full and host x holding 256 reads at hosts 0 and 1, and gives the figures below.
+
+.. list-table:: Measured walks of a blocked port reset after its block purge (simulator, seed 313)
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Block purge pulse to the last block answer (tracker 0, 205 entries)
+     - 961
+   * - Last block answer to the fence purge pulse
+     - 20
+   * - Fence purge pulse to the answer of tracker x (222 entries)
+     - 1,181
+   * - Event to purge done, as the reset containment target measures it
+     - 2,140
 
 Port ``x`` is walked once none of the lists it named is live. The walk then takes no step until the
 descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The

@@ -8,8 +8,8 @@ slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of sever
 to 31 and 44 are faults found by the unit tests and checkers while those changes were built, rows 51 and 52
 were found while failures of overlapping containments were traced, row 53 was stated as a limitation of the
 egress marks before it was fixed, and row 54 was found by a random containment test at the top level after the
-fix of row 50. Each row below is a fault shown with a concrete case, the fix taken into the
-architecture, and the test or run that covers it. A covering test marked "fails" exists and fails for the reason
+fix of row 50. Row 55 was found by a design review of the specification and has no fix yet. Each row below is a
+fault shown with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
 
 .. list-table::
@@ -457,3 +457,13 @@ given. It stays in the suite and in the known-issues list of the README.
      - ``egress_unit`` (read D of the split answered run, failed before the fix). ``contain_random_1``,
        ``contain_random_2``, ``contain_random_3`` and ``contain_during_purge`` delivered CplD completions for
        reads that had already ended before the fix, and no longer do in the first simulator.
+   * - 55
+     - Host x holds reads at the other hosts, so their trackers hold entries of requester x, and the other hosts
+       hold 256 reads toward x. Completions arrive at every tracker, x withholds its credits until it is blocked,
+       and x is reset just after its block purge was granted. The fence purge starts only once every unit has
+       answered the block purge. The block walks of the other trackers take 768 to 1,856 cycles and the fence
+       walk of tracker x takes 1,536 more, so the containment takes at least 2,336 cycles.
+     - medium
+     - None yet. A fence purge of x must join the walks still open for its block purge, or every unit must
+       start its fence walk without waiting for the block answers of the other units.
+     - ``contain_block_fence_trackers`` (top level, fails, purge done 2,140 cycles after the event)
