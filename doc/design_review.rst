@@ -466,4 +466,4 @@ given. It stays in the suite and in the known-issues list of the README.
      - medium
      - None yet. A fence purge of x must join the walks still open for its block purge, or every unit must
        start its fence walk without waiting for the block answers of the other units.
-     - ``contain_block_fence_trackers`` (top level, fails, purge done 2,140 cycles after the event)
+     - ``contain_block_fence_trackers`` (top level, fails, purge done 2,140 and 2,126 cycles after the event in the two simulators)
