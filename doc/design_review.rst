@@ -8,8 +8,8 @@ slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of sever
 to 31 and 44 are faults found by the unit tests and checkers while those changes were built, rows 51 and 52
 were found while failures of overlapping containments were traced, row 53 was stated as a limitation of the
 egress marks before it was fixed, and row 54 was found by a random containment test at the top level after the
-fix of row 50. Each row below is a fault shown with a concrete case, the fix taken into the
-architecture, and the test or run that covers it. A covering test marked "fails" exists and fails for the reason
+fix of row 50. Row 55 was found by a design review of the specification and has no fix yet. Each row below is a
+fault shown with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
 
 .. list-table::
