@@ -85,7 +85,8 @@ module kntb_egress
   output logic [NUM_PORTS-1:0] egr_stats_stall,
 
   output kntb_err_event_t egr_regs_err,
-  output logic [NUM_SLOTS-1:0] egr_regs_read_drop
+  output logic [NUM_SLOTS-1:0] egr_regs_read_drop,
+  output logic [NUM_SLOTS-1:0] egr_regs_msix_drop
 );
 
   import kntb_sched_pkg::*;
@@ -638,6 +639,7 @@ module kntb_egress
     .issue_stop_load    (issue_load_valid && issue_ready),
     .issue_stop_discard (discard_valid),
     .issue_stop_read    (egr_local_pop && local_egr_read),
+    .issue_stop_msix    (egr_msix_pop),
     .issue_stop_take    (piece_taken),
     .stop_issue_discard (issue_discard),
     .xmit_tx_valid      (xmit_tx_valid),
@@ -650,7 +652,8 @@ module kntb_egress
     .ntb_ctl_tx_sop     (ntb_ctl_tx_sop),
     .ntb_ctl_tx_hdr     (ntb_ctl_tx_hdr),
     .ctl_ntb_tx_ready   (ctl_ntb_tx_ready),
-    .stop_regs_read_drop(egr_regs_read_drop)
+    .stop_regs_read_drop(egr_regs_read_drop),
+    .stop_regs_msix_drop(egr_regs_msix_drop)
   );
 
   // purges, marks, cancels and buffer frees

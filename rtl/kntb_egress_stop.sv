@@ -9,6 +9,7 @@ module kntb_egress_stop
   input logic issue_stop_load,
   input logic issue_stop_discard,
   input logic issue_stop_read,
+  input logic issue_stop_msix,
   input logic issue_stop_take,
   output logic stop_issue_discard,
 
@@ -25,8 +26,9 @@ module kntb_egress_stop
   output kntb_tlp_hdr_t [NUM_SLOTS-1:0] ntb_ctl_tx_hdr,
   input logic ctl_ntb_tx_ready,
 
-  // register-read completions of the local unit removed from a beat
-  output logic [NUM_SLOTS-1:0] stop_regs_read_drop
+  // register-read completions and interrupt writes removed from a beat
+  output logic [NUM_SLOTS-1:0] stop_regs_read_drop,
+  output logic [NUM_SLOTS-1:0] stop_regs_msix_drop
 );
 
   // The ring covers the issue stage, the piece queue of the data side and
@@ -36,6 +38,7 @@ module kntb_egress_stop
 
   logic [DISCARD_DEPTH-1:0] discard_q;
   logic [DISCARD_DEPTH-1:0] read_q;
+  logic [DISCARD_DEPTH-1:0] msix_q;
   logic [DISCARD_PTR_W-1:0] load_ptr_q;
   logic [DISCARD_PTR_W-1:0] take_ptr_q;
   logic [DISCARD_PTR_W-1:0] sent_ptr_q;
@@ -47,6 +50,7 @@ module kntb_egress_stop
   logic open_stopped_next;
   logic [NUM_SLOTS-1:0] slot_keep;
   logic [NUM_SLOTS-1:0] slot_read;
+  logic [NUM_SLOTS-1:0] slot_msix;
 
   // discard flag of every piece in grant order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -55,11 +59,13 @@ module kntb_egress_stop
       take_ptr_q <= '0;
       discard_q <= '0;
       read_q <= '0;
+      msix_q <= '0;
     end else begin
       if (issue_stop_load) begin
         load_ptr_q <= load_ptr_q + 1'b1;
         discard_q[load_ptr_q] <= issue_stop_discard;
         read_q[load_ptr_q] <= issue_stop_read;
+        msix_q[load_ptr_q] <= issue_stop_msix;
       end
       if (issue_stop_take) begin
         take_ptr_q <= take_ptr_q + 1'b1;
@@ -94,6 +100,7 @@ module kntb_egress_stop
     pointer = sent_ptr_q;
     slot_keep = '0;
     slot_read = '0;
+    slot_msix = '0;
 
     // lower half, then upper half
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -103,6 +110,7 @@ module kntb_egress_stop
       end else if (xmit_tx_sop[slot]) begin
         stopped = stop_beat_q || discard_q[pointer];
         slot_read[slot] = read_q[pointer];
+        slot_msix[slot] = msix_q[pointer];
         pointer = pointer + 1'b1;
         slot_keep[slot] = !stopped;
         halves = tlp_halves(xmit_tx_hdr[slot].tlp_type, xmit_tx_hdr[slot].length) - 1'b1;
@@ -131,8 +139,10 @@ module kntb_egress_stop
       open_stopped_q <= 1'b0;
       sent_ptr_q <= '0;
       stop_regs_read_drop <= '0;
+      stop_regs_msix_drop <= '0;
     end else begin
       stop_regs_read_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_read & xmit_tx_sop & ~slot_keep : '0;
+      stop_regs_msix_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_msix & xmit_tx_sop & ~slot_keep : '0;
       if (!xmit_tx_valid || xmit_tx_ready) begin
         stop_beat_q <= ctn_stop_fenced;
       end

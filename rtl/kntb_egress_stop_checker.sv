@@ -8,6 +8,8 @@ module kntb_egress_stop_checker
   input logic clk,
   input logic rst_n,
   input logic issue_stop_load,
+  input logic issue_stop_read,
+  input logic issue_stop_msix,
   input logic issue_stop_take,
   input logic xmit_tx_valid,
   input logic xmit_tx_ready,
@@ -46,6 +48,13 @@ module kntb_egress_stop_checker
   a_take_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) issue_stop_take |-> untaken_q != '0);
 
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_stop_read && issue_stop_msix));
+
+  a_mark_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_stop_read || issue_stop_msix |-> issue_stop_load);
+
   a_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
       (load_ptr_q - sent_ptr_q) == PTR_W'(pending_q) && (load_ptr_q - take_ptr_q) == PTR_W'(untaken_q));
@@ -58,6 +67,8 @@ bind kntb_egress_stop kntb_egress_stop_checker #(
   .clk            (clk),
   .rst_n          (rst_n),
   .issue_stop_load(issue_stop_load),
+  .issue_stop_read(issue_stop_read),
+  .issue_stop_msix(issue_stop_msix),
   .issue_stop_take(issue_stop_take),
   .xmit_tx_valid  (xmit_tx_valid),
   .xmit_tx_ready  (xmit_tx_ready),

@@ -16,6 +16,7 @@ module kntb_regs_status
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined,
   input logic [NUM_PORTS-1:0] local_regs_read_drop,
   input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop,
+  input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_msix_drop,
   input logic [NUM_PORTS-1:0] msix_regs_write_drop,
   input logic [NUM_PORTS-1:0] local_regs_bar0_drop,
   input logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop,
@@ -37,6 +38,7 @@ module kntb_regs_status
   logic [NUM_PORTS-1:0] read_drop_q;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] stop_drop_q;
   logic [NUM_PORTS-1:0] write_drop_q;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] stop_write_drop_q;
   logic [NUM_PORTS-1:0] bar0_drop_q;
   logic [NUM_PORTS-1:0] walk_drop_q;
   logic [NUM_PORTS-1:0] ingress_drop_q;
@@ -60,6 +62,7 @@ module kntb_regs_status
       read_drop_q <= '0;
       stop_drop_q <= '0;
       write_drop_q <= '0;
+      stop_write_drop_q <= '0;
       bar0_drop_q <= '0;
       walk_drop_q <= '0;
       ingress_drop_q <= '0;
@@ -70,6 +73,7 @@ module kntb_regs_status
       read_drop_q <= local_regs_read_drop;
       stop_drop_q <= egr_regs_read_drop;
       write_drop_q <= msix_regs_write_drop;
+      stop_write_drop_q <= egr_regs_msix_drop;
       bar0_drop_q <= local_regs_bar0_drop;
       walk_drop_q <= cbuf_regs_bar0_drop;
       ingress_drop_q <= ing_regs_bar0_drop;
@@ -87,11 +91,14 @@ module kntb_regs_status
     assign bar0_clear = engine_write && engine_sel.kind == REG_BAR0_DROPS
         && engine_sel.port == kntb_port_t'(port);
 
-    kntb_regs_drop_counter u_msix_drops (
+    // interrupt writes dropped at the msi-x head, and those the egress removed at its transmit stop
+    kntb_regs_drop_counter #(
+      .STEP_W(2)
+    ) u_msix_drops (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear_write(purge_clear),
-      .step       (write_drop_q[port]),
+      .step       (2'(write_drop_q[port]) + 2'(stop_write_drop_q[port][0]) + 2'(stop_write_drop_q[port][1])),
       .count      (msix_drops[port])
     );
 

@@ -203,6 +203,7 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] cbuf_regs_err;
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_msix_drop;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
   logic [NUM_PORTS-1:0] regs_msix_req_valid;
   kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
@@ -511,7 +512,8 @@ module kntb_top
       .egr_stats_bytes            (egr_stats_bytes[port]),
       .egr_stats_stall            (egr_stats_stall[port]),
       .egr_regs_err               (egr_regs_err[port]),
-      .egr_regs_read_drop         (egr_regs_read_drop[port])
+      .egr_regs_read_drop         (egr_regs_read_drop[port]),
+      .egr_regs_msix_drop         (egr_regs_msix_drop[port])
     );
 
     kntb_tracker #(
@@ -665,6 +667,7 @@ module kntb_top
     .trk_regs_quarantined  (trk_regs_quarantined),
     .local_regs_read_drop  (local_regs_read_drop),
     .egr_regs_read_drop    (egr_regs_read_drop),
+    .egr_regs_msix_drop    (egr_regs_msix_drop),
     .msix_regs_write_drop  (msix_regs_write_drop),
     .local_regs_bar0_drop  (local_regs_bar0_drop),
     .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),

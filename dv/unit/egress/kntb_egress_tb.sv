@@ -15,6 +15,7 @@ module kntb_egress_tb;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
   localparam int unsigned BURST_TLPS = 128;
   localparam int unsigned FENCE_STOP_CYCLES = 3;
+  localparam int unsigned FENCE_LEAD_CYCLES = 5;
   localparam real BURST_RATE_MIN = 0.95;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
@@ -71,6 +72,7 @@ module kntb_egress_tb;
   kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite;
   kntb_err_event_t egr_regs_err;
   logic [NUM_SLOTS-1:0] egr_regs_read_drop;
+  logic [NUM_SLOTS-1:0] egr_regs_msix_drop;
   logic [CELL_CNT_W-1:0] cbuf_egr_split_room;
   logic egr_cbuf_split_take_valid;
   logic [CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
@@ -157,7 +159,8 @@ module kntb_egress_tb;
     .egr_stats_bytes            (egr_stats_bytes),
     .egr_stats_stall            (egr_stats_stall),
     .egr_regs_err               (egr_regs_err),
-    .egr_regs_read_drop         (egr_regs_read_drop)
+    .egr_regs_read_drop         (egr_regs_read_drop),
+    .egr_regs_msix_drop         (egr_regs_msix_drop)
   );
 
   initial clk = 1'b0;
@@ -294,6 +297,10 @@ module kntb_egress_tb;
   int internal_reads_popped;
   int internal_reads_sent;
   int internal_reads_stopped;
+  logic msix_hold;
+  int internal_writes_popped;
+  int internal_writes_sent;
+  int internal_writes_stopped;
   int pieces_taken;
   int purged_writes;
   int cells_reclaimed;
@@ -1462,6 +1469,9 @@ module kntb_egress_tb;
           if (ntb_ctl_tx_sop[slot] && ntb_ctl_tx_hdr[slot].tlp_type == TLP_CPLD &&
               ntb_ctl_tx_hdr[slot].requester_id[15:14] == 2'(PORT))
             internal_reads_sent++;
+          if (ntb_ctl_tx_sop[slot] && ntb_ctl_tx_hdr[slot].tlp_type == TLP_MWR &&
+              ntb_ctl_tx_hdr[slot].addr[63:56] == 8'(PORT))
+            internal_writes_sent++;
           if (ntb_ctl_tx_sop[slot] && ctn_egr_fenced) begin
             fenced_starts++;
             if (cycle > fence_cycle + FENCE_STOP_CYCLES)
@@ -1629,8 +1639,10 @@ module kntb_egress_tb;
       if (egr_msix_pop) begin
         if (msix_queue.size() == 0) fail("msi-x queue popped while empty");
         else void'(msix_queue.pop_front());
+        internal_writes_popped++;
       end
-      msix_egr_valid <= msix_queue.size() > 0;
+      internal_writes_stopped += $countones(egr_regs_msix_drop);
+      msix_egr_valid <= msix_queue.size() > 0 && !msix_hold;
       if (msix_queue.size() > 0) msix_egr_tlp <= msix_queue[0];
 
       for (int q = 0; q < NUM_PORTS; q++) begin
@@ -1810,20 +1822,34 @@ module kntb_egress_tb;
   // follow them, so this runs last.
   task automatic fence_phase();
     int queued;
+    int cell_gnt_saved;
     #0.1;
-    // register-read completions are held back until the data side is full, so some are granted just before the
-    // fence and wait behind the queued pieces
+    // Cell reads stop while six one-dw peer tlps and then the held register-read completions and interrupt writes
+    // are granted, so the internal tlps wait behind peer pieces. The rest of the traffic is queued and the data
+    // side moves again just before the fence.
+    cell_gnt_saved = cell_gnt_percent;
+    cell_gnt_percent = 0;
     internal_hold = 1'b1;
+    msix_hold = 1'b1;
     for (int n = 0; n < 4; n++) enqueue_internal(1'b0);
+    for (int n = 0; n < 4; n++) enqueue_internal(1'b1);
     for (int q = 1; q < NUM_PORTS; q++) begin
-      for (int n = 0; n < 12; n++) begin
+      enqueue(q, CLS_P, 1, 1'b0);
+      enqueue(q, CLS_NP, 1, 1'b0);
+    end
+    repeat (10) @(posedge clk);
+    internal_hold = 1'b0;
+    msix_hold = 1'b0;
+    repeat (30) @(posedge clk);
+    #0.1;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      for (int n = 0; n < 11; n++) begin
         enqueue(q, CLS_P, $urandom_range(1, 128), 1'b0);
         enqueue(q, CLS_NP, $urandom_range(1, 256), 1'b0);
       end
     end
-    repeat (10) @(posedge clk);
-    internal_hold = 1'b0;
-    repeat (30) @(posedge clk);
+    cell_gnt_percent = cell_gnt_saved;
+    repeat (FENCE_LEAD_CYCLES) @(posedge clk);
     #0.1;
     queued = pieces_taken - pieces_sent;
     fence_cycle = cycle;
@@ -1835,12 +1861,17 @@ module kntb_egress_tb;
     if (queued < 2) fail("the data side held no pieces at the fence");
     if (pieces_taken - pieces_sent < queued - 2) fail("queued pieces were sent after the fence");
 
-    // a register-read completion granted before the fence is sent or reported dropped, once
+    // every register-read completion and interrupt write granted before the fence is sent or reported dropped, once
     $display("register-read completions: %0d granted, %0d sent, %0d dropped at the stop", internal_reads_popped,
              internal_reads_sent, internal_reads_stopped);
+    $display("interrupt writes: %0d granted, %0d sent, %0d dropped at the stop", internal_writes_popped,
+             internal_writes_sent, internal_writes_stopped);
     if (internal_reads_popped != internal_reads_sent + internal_reads_stopped)
       fail("a granted register-read completion was neither sent nor reported dropped");
+    if (internal_writes_popped != internal_writes_sent + internal_writes_stopped)
+      fail("a granted interrupt write was neither sent nor reported dropped");
     if (internal_reads_stopped == 0) fail("no register-read completion was waiting at the fence");
+    if (internal_writes_stopped == 0) fail("no interrupt write was waiting at the fence");
   endtask
 
   // The buffer walk as the model sees it. Queued tlps of the source and class
@@ -3019,6 +3050,10 @@ module kntb_egress_tb;
     internal_reads_popped = 0;
     internal_reads_sent = 0;
     internal_reads_stopped = 0;
+    msix_hold = 1'b0;
+    internal_writes_popped = 0;
+    internal_writes_sent = 0;
+    internal_writes_stopped = 0;
     msix_egr_valid = 1'b0;
     msix_egr_tlp = '0;
     trk_egr_avail = '1;

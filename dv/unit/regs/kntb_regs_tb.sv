@@ -64,6 +64,7 @@ module kntb_regs_tb;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
   logic [NUM_PORTS-1:0] local_regs_read_drop;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_msix_drop;
   logic [NUM_PORTS-1:0] msix_regs_write_drop;
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
   logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
@@ -127,6 +128,7 @@ module kntb_regs_tb;
     .trk_regs_quarantined  (trk_regs_quarantined),
     .local_regs_read_drop  (local_regs_read_drop),
     .egr_regs_read_drop    (egr_regs_read_drop),
+    .egr_regs_msix_drop    (egr_regs_msix_drop),
     .msix_regs_write_drop  (msix_regs_write_drop),
     .local_regs_bar0_drop  (local_regs_bar0_drop),
     .cbuf_regs_bar0_drop   (cbuf_regs_bar0_drop),
@@ -1726,14 +1728,16 @@ module kntb_regs_tb;
           bit walk_drop = $urandom_range(2, 0) == 0;
           bit ingress_drop = $urandom_range(2, 0) == 0;
           bit [NUM_SLOTS-1:0] stop_drop = NUM_SLOTS'($urandom_range(3, 0));
+          bit [NUM_SLOTS-1:0] stop_write_drop = NUM_SLOTS'($urandom_range(3, 0)) & ~stop_drop;
           local_regs_read_drop[p] <= read_drop;
           egr_regs_read_drop[p] <= stop_drop;
+          egr_regs_msix_drop[p] <= stop_write_drop;
           msix_regs_write_drop[p] <= write_drop;
           local_regs_bar0_drop[p] <= bar0_drop;
           cbuf_regs_bar0_drop[p] <= walk_drop;
           ing_regs_drops[p].bar0 <= ingress_drop;
           m_read_drops[p] += 32'(read_drop) + 32'($countones(stop_drop));
-          m_msix_drops[p] += 32'(write_drop);
+          m_msix_drops[p] += 32'(write_drop) + 32'($countones(stop_write_drop));
           m_bar0_drops[p] += 32'(bar0_drop) + 32'(walk_drop) + 32'(ingress_drop);
         end
       end
@@ -1751,6 +1755,7 @@ module kntb_regs_tb;
     cbuf_regs_bar0_drop <= '0;
     ing_regs_drops <= '0;
     egr_regs_read_drop <= '0;
+    egr_regs_msix_drop <= '0;
     repeat (4) @(posedge clk);
     // the model cleared at the write, and the pulses that passed the input flop after it are counted
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1777,10 +1782,12 @@ module kntb_regs_tb;
     @(posedge clk);
     local_regs_read_drop[3] <= 1'b1;
     msix_regs_write_drop[3] <= 1'b1;
+    egr_regs_msix_drop[3] <= '1;
     local_regs_bar0_drop[3] <= 1'b1;
     repeat (16'hFFFF + 40) @(posedge clk);
     local_regs_read_drop <= '0;
     msix_regs_write_drop <= '0;
+    egr_regs_msix_drop <= '0;
     local_regs_bar0_drop <= '0;
     m_read_drops[3] = 32'hFFFF;
     m_msix_drops[3] = 32'hFFFF;
@@ -1919,6 +1926,7 @@ module kntb_regs_tb;
     trk_regs_quarantined = '0;
     local_regs_read_drop = '0;
     egr_regs_read_drop = '0;
+    egr_regs_msix_drop = '0;
     msix_regs_write_drop = '0;
     local_regs_bar0_drop = '0;
     cbuf_regs_bar0_drop = '0;
