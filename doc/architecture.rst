@@ -1966,11 +1966,13 @@ their credits and, for reads, their tracker entries, which the purge of the trac
 descriptors are freed by the data side as usual. A block without fence stops nothing, and its
 granted pieces are sent.
 
-A register-read completion that the egress took from the local unit before the fence can be stopped
-the same way. The local unit marks such a completion on ``local_egr_read``, the mark travels in the ring
-next to the discard bit, and every marked TLP removed from a beat gives one bit on
-``egr_regs_read_drop`` (one per slot) from a flop in the next cycle. The register file counts these in
-``PURGE_DROPS.READ_CPL``, because the local unit no longer holds the completion.
+A register-read completion or an interrupt write that the egress took before the fence can be stopped
+the same way. The local unit marks such a completion on ``local_egr_read``, and every TLP taken by
+``egr_msix_pop`` is an interrupt write. Both marks travel in the ring next to the discard bit. Every
+marked TLP removed from a beat gives one bit on ``egr_regs_read_drop`` or ``egr_regs_msix_drop`` (one per
+slot) from a flop in the next cycle. The register file counts these in ``PURGE_DROPS.READ_CPL`` and
+``PURGE_DROPS.MSIX``, because the local unit or the MSI-X unit no longer holds the TLP and cannot count it
+again.
 
 The rest of a purged head is removed the same way. Every piece that enters the issue stage carries a
 discard bit in a ring of 32 entries, written in issue order and read once when the piece leaves the
@@ -2139,10 +2141,12 @@ their own queue and checks that no internal completion passes an MSI-X write que
 burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. The
 last run fences the port in mid-traffic with granted pieces waiting in the data side, and requires
 that no TLP starts later than three cycles after the fence and that the waiting pieces are never
-sent. Four register-read completions of the internal source are held back until the data side is
-full, so that some are granted just before the fence, and every register-read completion granted in
-the test must either be sent or give one bit on ``egr_regs_read_drop``, with at least one of them
-stopped. Completions
+sent. Cell reads are stalled while six one-DW peer TLPs and then four register-read completions and
+four interrupt writes of the internal source are granted, so the internal TLPs wait behind peer
+pieces. The rest of the peer traffic is then queued and cell reads resume five cycles before the
+fence. Every register-read completion granted in the test must either be sent or give one bit on
+``egr_regs_read_drop``, and every interrupt write either be sent or give one bit on
+``egr_regs_msix_drop``, with at least one of each stopped. Completions
 that will be cut start on a boundary in this test, so their pieces share no cell. The test
 egress_shifted runs the same testbench with cut completions at every start.
 
@@ -3231,7 +3235,7 @@ flop on the other, and nothing is granted across the boundary in one cycle.
    * - ``cbuf_regs_bar0_drop``
      - the cell buffer of the slice
      - input flop of ``kntb_regs_status``
-   * - ``egr_regs_read_drop``
+   * - ``egr_regs_read_drop``, ``egr_regs_msix_drop``
      - transmit stop of the egress
      - input flop of ``kntb_regs_status``
    * - ``ing_regs_drops``
@@ -3392,7 +3396,8 @@ saturating at ``0xFFFF``. A fenced BAR0 request is counted by the one unit that 
    * - Counter
      - Drops added (at most per cycle)
    * - ``PURGE_DROPS.MSIX``
-     - ``msix_regs_write_drop`` (1)
+     - ``msix_regs_write_drop``, writes dropped at the head of the MSI-X queue (1), and ``egr_regs_msix_drop``,
+       writes stopped at the transmit port (2)
    * - ``PURGE_DROPS.READ_CPL``
      - ``local_regs_read_drop``, completions dropped in the local queue (1), and ``egr_regs_read_drop``,
        completions stopped at the transmit port (2)
@@ -3443,7 +3448,8 @@ cycles of pulses, and host accesses of a fenced port (a scratchpad write, a look
 reads of a scratchpad, a segment word and the identity) that must change no register, log no error, answer every
 read with zero, pulse the lookup commit only for the lookup page, and count once each together with drop pulses
 of the local unit, purge walk and ingress, also when all four sources pulse in one cycle. The ``bar0`` bit of
-``ing_regs_drops`` and both bits of ``egr_regs_read_drop`` are driven at random with the other pulses. The injection register must send exactly one request per arm with the fields of the model, ignore a write
+``ing_regs_drops`` and both bits of ``egr_regs_read_drop`` and ``egr_regs_msix_drop`` are driven at random with
+the other pulses, never both in one slot, and both bits of ``egr_regs_msix_drop`` also in the saturation run. The injection register must send exactly one request per arm with the fields of the model, ignore a write
 while armed, keep its fields when ``ARM`` clears on the done pulse, and send nothing for a write without ``ARM``.
 Corrected cells of every buffer and client are driven with the other error reports and must be counted and
 captured under the client's port only, after every other source of the cycle. With the fence not reaching the

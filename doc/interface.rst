@@ -514,7 +514,8 @@ after the fence, and a completion that egress x had already taken but not starte
 dropped before it reached the register file builds no completion and counts in ``BAR0_DROPS`` instead (section
 Errors and logging). Every
 interrupt write toward host x that is dropped, because x is fenced or because a purge cancelled it, counts
-once in ``PURGE_DROPS.MSIX`` of port x. A register-read completion that is sent as CA in place of its data
+once in ``PURGE_DROPS.MSIX`` of port x. This includes an interrupt write that egress x had already taken but
+not started when it stopped. A register-read completion that is sent as CA in place of its data
 counts nothing.
 
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests

@@ -647,8 +647,10 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
 which they are cleared, so no drop is lost to a clear.
 
 ``BAR0_DROPS`` counts the BAR0 requests of host p that are dropped unexecuted because port p is fenced, once each,
-and ``PURGE_DROPS.READ_CPL`` counts the register-read completions toward host p that are dropped. The interface
-specification (section Errors and logging) gives the rule.
+and ``PURGE_DROPS.READ_CPL`` counts the register-read completions toward host p that are dropped.
+``PURGE_DROPS.MSIX`` counts every interrupt write toward host p that is dropped, once, whether the MSI-X queue
+drops it or egress p has already taken it and removes it when port p stops transmitting. The interface
+specification gives the rules in its sections Errors and logging, and Containment.
 
 A write to ``ECC_INJECT`` while ``ARM`` reads 0 stores ``BIT_A``, ``BIT_B`` and ``TWO`` under their byte enables
 and, when bit 31 is written with 1, arms the injection. A write while ``ARM`` reads 1 is ignored, so an armed
