@@ -284,6 +284,7 @@ module kntb_tracker
   kntb_tlp_hdr_t lookup_hdr_l1;
   /* verilator lint_on UNUSEDSIGNAL */
   logic lookup_usable_l1;
+  logic lookup_malformed_l1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,6 +298,9 @@ module kntb_tracker
   always_ff @(posedge clk) begin
     if (lookup_fire) begin
       lookup_hdr_l1 <= ing_trk_lookup_hdr;
+      lookup_malformed_l1 <= trk_off_boundary(
+          ing_trk_lookup_hdr.tlp_type, ing_trk_lookup_hdr.cpl_status, ing_trk_lookup_hdr.length,
+          ing_trk_lookup_hdr.lower_addr, ing_trk_lookup_hdr.byte_count, rcb_128_q[PORT]);
       lookup_usable_l1 <= lookup_in_range &&
           !(static_write_q && static_index_q == lookup_index) &&
           !(alloc_fire && alloc_index == lookup_index) &&
@@ -340,6 +344,7 @@ module kntb_tracker
       .lookup_valid_l1      (lookup_valid_l1),
       .lookup_usable_l1     (lookup_usable_l1),
       .lookup_hdr_l1        (lookup_hdr_l1),
+      .lookup_malformed_l1  (lookup_malformed_l1),
       .status_l1            (status_l1),
       .successor_l1         (successor_l1),
       .ram_static           (ram_static),

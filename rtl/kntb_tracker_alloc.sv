@@ -325,6 +325,9 @@ module kntb_tracker_alloc
   logic tail_below_next;
   logic tail_below_two_next;
   count_t tail_used_next;
+  count_t tail_sum;
+  count_t tail_sum_up;
+  count_t tail_sum_down;
   count_t tail_cap_less_one_q;
   count_t tail_cap_less_two_q;
   pointer_t free_count;
@@ -356,9 +359,13 @@ module kntb_tracker_alloc
     shared_inc = |(source_inc & source_at_or_above);
     shared_dec = |(source_dec & source_above);
     // The tail count is the sum of the counts of the capped sources, so that a change of a
-    // boundary setting never leaves it stale. Its compares follow the shared ones.
-    tail_inc = |(source_inc & tail_sources);
-    tail_dec = |(source_dec & tail_sources);
+    // boundary setting never leaves it stale. Its compares follow the shared ones. An allocation
+    // is counted before its cancel is known, which keeps the cancel off this path. A cancelled
+    // one is then counted for a cycle too many, which only makes the cap late.
+    tail_inc = alloc_fire && tail_sources[alloc_source] &&
+        !(uncharge_valid_q && uncharge_source_q == alloc_source);
+    tail_dec = uncharge_valid_q && tail_sources[uncharge_source_q] &&
+        !(alloc_fire && uncharge_source_q == alloc_source);
     if (tail_inc && !tail_dec) begin
       tail_below_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
       tail_below_two_next = tail_used_q < tail_cap_less_two_q && tail_used_q < tail_cap_less_one_q &&
@@ -370,13 +377,19 @@ module kntb_tracker_alloc
       tail_below_next = tail_used_q < tail_cap;
       tail_below_two_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
     end
-    tail_used_next = '0;
+    // the charge and release of the cycle, which arrive late, only pick among sums of flops
+    tail_sum = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
-      if (tail_sources[source]) begin
-        tail_used_next = tail_used_next + (source_inc[source] ? source_used_q[source] + 1'b1 :
-                                           source_dec[source] ? source_used_q[source] - 1'b1 :
-                                                                source_used_q[source]);
-      end
+      if (tail_sources[source]) tail_sum = tail_sum + source_used_q[source];
+    end
+    tail_sum_up = tail_sum + count_t'(1);
+    tail_sum_down = tail_sum - count_t'(1);
+    if (tail_inc && !tail_dec) begin
+      tail_used_next = tail_sum_up;
+    end else if (tail_dec && !tail_inc) begin
+      tail_used_next = tail_sum_down;
+    end else begin
+      tail_used_next = tail_sum;
     end
     if (shared_inc && !shared_dec) begin
       shared_below_next = shared_used_q < count_t'(SHARED) - 1'b1 &&

@@ -150,9 +150,10 @@ module kntb_tracker_checker
     end
   end
 
+  // a cancelled allocation is counted for one cycle too many
   a_tail_used_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tail_steady |-> int'(tail_used_q) == tail_sum);
+      tail_steady |-> int'(tail_used_q) == tail_sum || int'(tail_used_q) == tail_sum + 1);
 
   a_tail_cap_positive :
   assert property (@(posedge clk) disable iff (!rst_n) tail_cap_q != '0);
@@ -216,10 +217,16 @@ module kntb_tracker_checker
 
     a_avail_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
-        settled_q && tail_steady |-> trk_egr_avail[source] == (source != PORT && free_count > 0 &&
+        settled_q && tail_steady && int'(tail_used_q) == tail_sum |->
+            trk_egr_avail[source] == (source != PORT && free_count > 0 &&
             (int'(source_used_q[source]) + int'(alloc_valid_q) < int'(RESERVED) ||
              int'(shared_used_q) + int'(alloc_valid_q) < int'(SHARED)) &&
             (!tail_sources_q[source] || tail_sum + int'(alloc_valid_q) < int'(tail_cap_q))));
+
+    a_avail_never_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q && tail_steady && trk_egr_avail[source] |->
+            !tail_sources_q[source] || tail_sum + int'(alloc_valid_q) < int'(tail_cap_q));
   end
 
   a_avail_closed_after_reset :

@@ -10,6 +10,7 @@ module kntb_tracker_lookup
     input logic lookup_valid_l1,
     input logic lookup_usable_l1,
     input kntb_tlp_hdr_t lookup_hdr_l1,
+    input logic lookup_malformed_l1,
     input kntb_trk_status_t status_l1,
     input kntb_trk_status_t successor_l1,
     input kntb_trk_static_t ram_static,
@@ -58,8 +59,6 @@ module kntb_tracker_lookup
   logic direct_l1;
   logic owned_l1;
   logic [TRK_RESERVE_W-1:0] piece_cells_l1;
-  logic [6:0] end_block_l1;
-  logic off_boundary_l1;
   logic malformed_l1;
 
   assign index_l1 = lookup_hdr_l1.tag[INDEX_W-1:0];
@@ -87,11 +86,8 @@ module kntb_tracker_lookup
       lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
   // A completion that is not the last of its sub-request must end on the completer's own
   // boundary. One that does not is taken as a CA in its place, so that no joined piece ends off
-  // the requester's boundary.
-  assign end_block_l1 = lookup_hdr_l1.lower_addr[6:0] + span_l1[6:0];
-  assign off_boundary_l1 = rcb_128[PORT] ? end_block_l1 != '0 : end_block_l1[5:0] != '0;
-  assign malformed_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD && lookup_hdr_l1.cpl_status == CPL_SC &&
-      lookup_hdr_l1.byte_count > span_l1 && off_boundary_l1;
+  // the requester's boundary. The check is made as the lookup is accepted.
+  assign malformed_l1 = lookup_malformed_l1;
   assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC || malformed_l1;
   assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
   assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;

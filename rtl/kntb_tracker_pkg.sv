@@ -98,6 +98,22 @@ package kntb_tracker_pkg;
     return TRK_RESERVE_W'((length_dws(length) + (LEN_W + 1)'(BEAT_DWS - 1)) >> $clog2(BEAT_DWS));
   endfunction
 
+  // A CplD that is not the last of its sub-request and ends off the completer's own boundary
+  function automatic logic trk_off_boundary(input kntb_tlp_type_e tlp_type,
+                                            input kntb_cpl_status_e cpl_status,
+                                            input logic [LEN_W-1:0] length,
+                                            input logic [LA_W-1:0] lower_addr,
+                                            input logic [BC_W-1:0] byte_count,
+                                            input logic rcb_128);
+    logic [BC_W-1:0] span;
+    logic [LA_W-1:0] end_block;
+    logic off;
+    span = trk_payload_span(length, lower_addr[1:0]);
+    end_block = lower_addr + span[LA_W-1:0];
+    off = rcb_128 ? end_block != '0 : end_block[LA_W-2:0] != '0;
+    return tlp_type == TLP_CPLD && cpl_status == CPL_SC && byte_count > span && off;
+  endfunction
+
   // Header logged for a timeout. The egress holds the queued bytes after the requester's last
   // read completion boundary, and its error completion starts at that boundary, or at the start
   // of the read when no boundary has been reached.
