@@ -2342,7 +2342,9 @@ together at N entries, the cap derived in "Cells held by tails" from ``SPLIT_POO
 ``CELL_RESERVE`` and ``DESC_RESERVE`` of the own port. ``trk_egr_avail[s]`` of such a source also
 requires their active entries to be fewer than N, or fewer than N − 1 in the cycle after an
 allocation. The count is the registered sum of their source counts after the charge and release of
-the cycle, so a change of a boundary setting never leaves it stale. The cap is worked out from the
+the cycle, so a change of a boundary setting never leaves it stale. It takes the allocation of the
+cycle before its cancel is known, so an allocation cancelled at once is counted for one cycle too
+many, which only makes the cap late. The cap is worked out from the
 registered configuration in two registered stages, and it is applied to new allocations only, so a
 cap lowered below the entries in use takes effect as they finish.
 
@@ -2391,7 +2393,8 @@ other.
 
 A CplD with status SC that is not the last of its sub-request and whose lower address plus the
 bytes it delivers is not a multiple of the completer's own read completion boundary (from
-``ctl_trk_rcb_128`` of the tracker's port) is malformed. The lookup decides on it as on a Cpl
+``ctl_trk_rcb_128`` of the tracker's port) is malformed. This is checked from the header as the
+lookup is accepted, and the lookup decides on it as on a Cpl
 with status CA: it is the last of its sub-request, it uses none of the entry's split-read pool
 cells, and its result carries status CA and ``malformed``, so the ingress stores a CA in its place
 and drops its data. Because a completer that keeps its own boundary can end at most one completion
