@@ -34,11 +34,16 @@ module kntb_egress_mark
   output logic [NUM_PORTS-1:0] mark_reseg_armed
 );
 
-  logic [NUM_PORTS-1:0] mark_armed_q;
-  kntb_seq_t [NUM_PORTS-1:0] mark_retired_q;
-  kntb_seq_t [NUM_PORTS-1:0] mark_enq_q;
-  logic [NUM_PORTS-1:0] mark_epoch_q;
+  localparam int unsigned EPOCHS = 2;
+
+  // one set of marks per epoch of every peer
+  logic [NUM_PORTS-1:0][EPOCHS-1:0] mark_armed_q;
+  kntb_seq_t [NUM_PORTS-1:0][EPOCHS-1:0] mark_retired_q;
+  kntb_seq_t [NUM_PORTS-1:0][EPOCHS-1:0] mark_enq_q;
   logic [NUM_PORTS-1:0] nonempty_q;
+  logic [NUM_PORTS-1:0] head_armed;
+  logic [NUM_PORTS-1:0] drained;
+  logic [NUM_PORTS-1:0] current_head;
   logic [NUM_PORTS-1:0] mark_hit_q;
   logic [NUM_PORTS-1:0] mark_stale_q;
   logic [NUM_PORTS-1:0] mark_error_q;
@@ -46,43 +51,56 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] mark_answered_q;
   logic [NUM_PORTS-1:0] mark_sent_q;
 
-  // reads already answered, by the tracker entry of their first sub-request
-  logic [NUM_PORTS-1:0][TRK_ENTRIES-1:0] answered_q;
+  // reads already answered, by epoch and the tracker entry of their first sub-request
+  logic [NUM_PORTS-1:0][EPOCHS-1:0][TRK_ENTRIES-1:0] answered_q;
   logic [NUM_PORTS-1:0] remember;
   logic [NUM_PORTS-1:0] forget;
 
   // stale completions of a fenced peer
   // The outstanding window of the peer is latched at its fence purge, with a
   // write granted in that cycle counted and before any purged write reaches
-  // the retire count. The marks are kept until the peer is available again
-  // and its completion queue has been seen empty. A completion queued after
-  // the release can carry a stamp inside the latched window, so only
-  // completions of the epoch latched with it are marked. The ingress of the
-  // peer starts a new epoch at every release.
+  // the retire count. It goes into the set of the epoch that the ingress of
+  // the peer shows, and the set of the other epoch is left alone, because
+  // completions queued before an earlier release can still wait behind slow
+  // credits. A set is kept until the peer is available again and its
+  // completion queue has been seen empty. The set of the older epoch also
+  // ends when a completion of the current epoch reaches the head, because the
+  // queue holds the epochs in order.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_armed_q <= '0;
       mark_retired_q <= '0;
       mark_enq_q <= '0;
-      mark_epoch_q <= '0;
       nonempty_q <= '0;
     end else begin
       nonempty_q <= cbuf_mark_nonempty;
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (purge_mark_pulse[source] && purge_mark_fence[source] && (source != PORT)) begin
-          mark_armed_q[source] <= 1'b1;
-          mark_retired_q[source] <= order_mark_retired[source] + SEQ_W'(sched_mark_retire[source]);
-          mark_enq_q[source] <= ing_egr_posted_enq_seq[source];
-          mark_epoch_q[source] <= ing_egr_contain_epoch[source];
-        end else if (!purge_mark_unavail[source] && head_mark_empty[source] &&
-                     !nonempty_q[source]) begin
-          mark_armed_q[source] <= 1'b0;
+        for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+          if (purge_mark_pulse[source] && purge_mark_fence[source] && (source != PORT) &&
+              (ing_egr_contain_epoch[source] == 1'(epoch))) begin
+            mark_armed_q[source][epoch] <= 1'b1;
+            mark_retired_q[source][epoch] <=
+                order_mark_retired[source] + SEQ_W'(sched_mark_retire[source]);
+            mark_enq_q[source][epoch] <= ing_egr_posted_enq_seq[source];
+          end else if (drained[source] ||
+                       (current_head[source] && (ing_egr_contain_epoch[source] != 1'(epoch)))) begin
+            mark_armed_q[source][epoch] <= 1'b0;
+          end
         end
       end
     end
   end
 
-  assign mark_reseg_armed = mark_armed_q;
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      mark_reseg_armed[source] = |mark_armed_q[source];
+      head_armed[source] = mark_armed_q[source][head_mark_desc[source].contain_epoch];
+      drained[source] = !purge_mark_unavail[source] && head_mark_empty[source] &&
+          !nonempty_q[source];
+      current_head[source] = head_mark_valid[source] &&
+          (head_mark_desc[source].contain_epoch == ing_egr_contain_epoch[source]);
+    end
+  end
 
   // the mark is worked out from the registered head, so a new head, and
   // every head in the cycle after the latch, waits one cycle for it
@@ -98,22 +116,21 @@ module kntb_egress_mark
         logic [BC_W+1:0] payload_bytes;
         logic error;
         logic in_window;
-        logic same_epoch;
+        logic epoch;
+        epoch = head_mark_desc[source].contain_epoch;
         payload_bytes = (BC_W + 2)'({length_dws(head_mark_desc[source].length), 2'b00}) -
             (BC_W + 2)'(head_mark_desc[source].lower_addr[1:0]);
         error = head_mark_desc[source].cpl_status != CPL_SC;
-        in_window =
-            stamp_unmet(head_mark_desc[source].stamp, mark_retired_q[source], mark_enq_q[source]);
-        same_epoch = head_mark_desc[source].contain_epoch == mark_epoch_q[source];
-        mark_hit_q[source] <= mark_armed_q[source] && (source != PORT) &&
-            !head_mark_desc[source].order_free && same_epoch && in_window;
+        in_window = stamp_unmet(head_mark_desc[source].stamp, mark_retired_q[source][epoch],
+                                mark_enq_q[source][epoch]);
+        mark_hit_q[source] <= head_armed[source] && (source != PORT) &&
+            !head_mark_desc[source].order_free && in_window;
         mark_stale_q[source] <= head_mark_load[source] ||
             (purge_mark_pulse[source] && purge_mark_fence[source]);
         mark_error_q[source] <= error;
         mark_final_q[source] <= error || !tlp_has_data(head_mark_desc[source].tlp_type) ||
             ((BC_W + 2)'(head_mark_desc[source].byte_count) <= payload_bytes);
-        mark_answered_q[source] <= same_epoch &&
-            answered_q[source][head_mark_desc[source].trk_first];
+        mark_answered_q[source] <= answered_q[source][epoch][head_mark_desc[source].trk_first];
       end
     end
   end
@@ -128,14 +145,14 @@ module kntb_egress_mark
   // its cells.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      mark_wait[source] = mark_armed_q[source] && mark_stale_q[source] && !mark_sent_q[source];
+      mark_wait[source] = mark_reseg_armed[source] && mark_stale_q[source] && !mark_sent_q[source];
       mark_drop[source] = head_mark_valid[source] && (mark_sent_q[source] ||
-          (mark_armed_q[source] && !mark_stale_q[source] && mark_answered_q[source] &&
+          (head_armed[source] && !mark_stale_q[source] && mark_answered_q[source] &&
           !head_mark_hold[source]));
-      mark_convert[source] = head_mark_valid[source] && mark_armed_q[source] &&
+      mark_convert[source] = head_mark_valid[source] && head_armed[source] &&
           !mark_stale_q[source] && mark_hit_q[source] && !mark_answered_q[source] &&
           !mark_sent_q[source] && !mark_error_q[source];
-      mark_reseg_marked[source] = mark_armed_q[source] && !mark_stale_q[source] &&
+      mark_reseg_marked[source] = head_armed[source] && !mark_stale_q[source] &&
           (mark_hit_q[source] || mark_answered_q[source]);
       mark_reseg_drop[source] = purge_mark_drain_pop[source] && mark_drop[source];
       remember[source] = sched_mark_grant[source] && mark_convert[source] && !mark_final_q[source];
@@ -156,12 +173,17 @@ module kntb_egress_mark
           mark_sent_q[source] <= 1'b1;
         end
 
-        if (purge_mark_pulse[source] && purge_mark_fence[source]) begin
-          answered_q[source] <= '0;
-        end else if (remember[source]) begin
-          answered_q[source][head_mark_desc[source].trk_first] <= 1'b1;
-        end else if (forget[source]) begin
-          answered_q[source][head_mark_desc[source].trk_first] <= 1'b0;
+        for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+          if (purge_mark_pulse[source] && purge_mark_fence[source] &&
+              (ing_egr_contain_epoch[source] == 1'(epoch))) begin
+            answered_q[source][epoch] <= '0;
+          end else if (head_mark_desc[source].contain_epoch == 1'(epoch)) begin
+            if (remember[source]) begin
+              answered_q[source][epoch][head_mark_desc[source].trk_first] <= 1'b1;
+            end else if (forget[source]) begin
+              answered_q[source][epoch][head_mark_desc[source].trk_first] <= 1'b0;
+            end
+          end
         end
       end
     end

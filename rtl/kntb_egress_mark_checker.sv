@@ -7,8 +7,8 @@ module kntb_egress_mark_checker
 ) (
   input logic clk,
   input logic rst_n,
-  input logic [NUM_PORTS-1:0] mark_armed_q,
-  input logic [NUM_PORTS-1:0] mark_epoch_q,
+  input logic [NUM_PORTS-1:0][1:0] mark_armed_q,
+  input logic [NUM_PORTS-1:0] head_armed,
   input logic [NUM_PORTS-1:0] head_mark_valid,
   input kntb_desc_t [NUM_PORTS-1:0] head_mark_desc,
   input logic [NUM_PORTS-1:0] mark_convert,
@@ -25,7 +25,7 @@ module kntb_egress_mark_checker
     // aborts only while armed by a fence purge of that peer
     a_mark_armed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mark_convert[port] |-> mark_armed_q[port] && (port != PORT));
+        mark_convert[port] |-> head_armed[port] && (port != PORT));
 
     a_mark_drop_not_granted :
     assert property (@(posedge clk) disable iff (!rst_n) mark_drop[port] |-> !sched_mark_grant[port]);
@@ -53,8 +53,11 @@ module kntb_egress_mark_checker
     // a completion queued after the release meets the marks still kept
     c_mark_new_epoch :
     cover property (@(posedge clk) disable iff (!rst_n)
-        mark_armed_q[port] && head_mark_valid[port] &&
-        head_mark_desc[port].contain_epoch != mark_epoch_q[port]);
+        mark_armed_q[port][!head_mark_desc[port].contain_epoch] && head_mark_valid[port]);
+
+    // a second fence while completions of the first are still queued
+    c_mark_both_epochs :
+    cover property (@(posedge clk) disable iff (!rst_n) &mark_armed_q[port]);
 
     c_mark_forget :
     cover property (@(posedge clk) disable iff (!rst_n) forget[port]);
@@ -68,7 +71,7 @@ bind kntb_egress_mark kntb_egress_mark_checker #(
   .clk             (clk),
   .rst_n           (rst_n),
   .mark_armed_q    (mark_armed_q),
-  .mark_epoch_q    (mark_epoch_q),
+  .head_armed      (head_armed),
   .head_mark_valid (head_mark_valid),
   .head_mark_desc  (head_mark_desc),
   .mark_convert    (mark_convert),

@@ -2376,6 +2376,98 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // Source 2 is fenced twice. After the first fence the first completion of
+  // read R leaves as its abort, and its second completion and read S, both of
+  // the old epoch, still wait for completion data credits when the peer is
+  // released and fenced again. Read F is stamped behind a write queued after
+  // the release. The second fence must keep the old marks, so the rest of R
+  // is dropped and S and F each leave as one completer abort.
+  task automatic refence_phase();
+    int read_r[2];
+    int read_s;
+    int read_f;
+    int dropped;
+    int dones;
+    int stale_before;
+    int index;
+    int start;
+    stale_before = stale_converted;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 31, 256, CPL_SC, -1, 90, 90, read_r[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 31, 128, CPL_SC, read_r[0], 90, 90, read_r[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 32, 128, CPL_SC, -1, 91, 91, read_s);
+    data_completions = 1'b0;
+    stale_convert[read_r[0]] = 1'b1;
+    stale_convert[read_s] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    // first fence
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    // header credits one at a time until the abort of R has left
+    for (int tries = 0; tries < 20 && stale_converted == stale_before; tries++) begin
+      credit_extra_hdr[CLS_CPL]++;
+      repeat (50) @(posedge clk);
+      #0.1;
+    end
+    if (stale_converted - stale_before != 1) fail("first completion of read R did not leave alone");
+
+    // release, then a write and a completion of the new epoch
+    release_peer(2);
+    repeat (40) @(posedge clk);
+    #0.1;
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 33, 128, CPL_SC, -1, 92, 92, read_f);
+    data_completions = 1'b0;
+    stale_convert[read_f] = 1'b1;
+    repeat (40) @(posedge clk);
+    #0.1;
+
+    // second fence
+    ctn_egr_unavail[2] = 1'b1;
+    repeat (4) @(posedge clk);
+    #0.1;
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    index = by_id[read_r[1]].idx;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    start = cycle;
+    while (idx_busy[2][index] && cycle - start < 4000) @(posedge clk);
+    if (!by_id.exists(read_r[1])) fail("second completion of read R sent after its abort");
+    else expect_dropped(2, read_r[1], "second completion of read R");
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("marked completion of a refenced peer not answered");
+    stale_convert.delete();
+    $display("refence phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 3) fail("refence phase sent the wrong number of aborts");
+    release_peer(2);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   // While its own port is unavailable the egress keeps no stall score. A purge
   // of the own port drops the heads of every source, reads with an answer,
   // and nothing leaves until the port is available again.
@@ -3156,6 +3248,8 @@ module kntb_egress_tb;
     split_answered_phase();
     check_stats();
     wrap_phase();
+    check_stats();
+    refence_phase();
     check_stats();
     concurrent_phase();
     partial_phase();
