@@ -158,3 +158,66 @@ class kntb_test_contain_mark_wrap extends kntb_test_contain_mark_base;
     end
   endtask
 endclass
+
+// the target is fenced, released and fenced again while completions stamped before the first fence still wait for
+// the requester's completion credits. Both reads must still end in one completer abort each and deliver no data
+class kntb_test_contain_mark_refence extends kntb_test_contain_mark_base;
+  localparam int unsigned SPLIT_BYTES = 128;
+  localparam int unsigned PIECE_BYTES = 64;
+  localparam int unsigned ANSWER_CYCLES = 200;
+  localparam int unsigned HOLD_AFTER_RELEASE = 200;
+
+  virtual function void configure();
+    super.configure();
+    env.host[TARGET].cpl_piece_max = PIECE_BYTES;
+    env.controller[REQUESTER].tx_hdr_capacity[CLS_CPL] = 0;
+    env.controller[REQUESTER].tx_data_capacity[CLS_CPL] = 0;
+  endfunction
+
+  task automatic fence_target(string what);
+    longint seen;
+    contain(TARGET, EVENT_LINK_DOWN);
+    env.wait_purge_done(TARGET, MEASURE_LIMIT, seen);
+    if (seen < 0) begin
+      kntb_error($sformatf("%s: port %0d did not report contained", what, TARGET));
+    end
+    readmit(TARGET);
+    wait_cycles(HOLD_AFTER_RELEASE);
+  endtask
+
+  virtual task body();
+    kntb_read split;
+    kntb_read other;
+    string what;
+
+    what = "second fence with marked completions still queued";
+    hold_target_writes();
+    tracked_read(REQUESTER, BAR_2, env.bar2_offset(TARGET, 'h4000), SPLIT_BYTES, split);
+    wait_cycles(ANSWER_CYCLES);
+    tracked_read(REQUESTER, BAR_2, env.bar2_offset(TARGET, 'h5000), PIECE_BYTES, other);
+    wait_cycles(400);
+    expect_held(split, what);
+    expect_held(other, what);
+
+    fence_target(what);
+    split.status_free = 1'b0;
+    other.status_free = 1'b0;
+    fence_target(what);
+    if (split.done || other.done) begin
+      kntb_error($sformatf("%s: a read ended while its completion credits were withheld", what));
+    end
+
+    env.controller[REQUESTER].withhold[CLS_P] = 1'b0;
+    env.controller[REQUESTER].return_hdr[CLS_CPL] += 64;
+    env.controller[REQUESTER].return_data[CLS_CPL] += 1024;
+    wait_read(split, CONTAINMENT_CYCLES);
+    expect_read(split, CPL_CA, {what, ", split read"});
+    wait_read(other, CONTAINMENT_CYCLES);
+    expect_read(other, CPL_CA, {what, ", second read"});
+    wait_cycles(ANSWER_CYCLES);
+    if (split.completions != 1 || split.data.size() != 0 || other.completions != 1 || other.data.size() != 0) begin
+      kntb_error($sformatf("%s: %0d and %0d completions, %0d and %0d bytes delivered after the second fence", what,
+                           split.completions, other.completions, split.data.size(), other.data.size()));
+    end
+  endtask
+endclass

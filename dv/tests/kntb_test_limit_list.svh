@@ -8,6 +8,7 @@ function automatic kntb_test create_limit_test(string name);
   kntb_test_read_throughput_64b_rcb read_throughput_64b_rcb_test;
   kntb_test_contain_mark_split contain_mark_split_test;
   kntb_test_contain_mark_wrap contain_mark_wrap_test;
+  kntb_test_contain_mark_refence contain_mark_refence_test;
   kntb_test_purge_walk_full purge_walk_full_test;
   kntb_test_tracker_walk_full tracker_walk_full_test;
   kntb_test_completion_off_boundary completion_off_boundary_test;
@@ -31,6 +32,10 @@ function automatic kntb_test create_limit_test(string name);
     "contain_mark_wrap": begin
       contain_mark_wrap_test = new();
       return contain_mark_wrap_test;
+    end
+    "contain_mark_refence": begin
+      contain_mark_refence_test = new();
+      return contain_mark_refence_test;
     end
     "purge_walk_full": begin
       purge_walk_full_test = new();

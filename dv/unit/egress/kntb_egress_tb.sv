@@ -2377,13 +2377,15 @@ module kntb_egress_tb;
   endtask
 
   // Source 2 is fenced twice. After the first fence the first completion of
-  // read R leaves as its abort, and its second completion and read S, both of
-  // the old epoch, still wait for completion data credits when the peer is
-  // released and fenced again. Read F is stamped behind a write queued after
-  // the release. The second fence must keep the old marks, so the rest of R
-  // is dropped and S and F each leave as one completer abort.
+  // read R leaves as its abort. Read U was stamped before the purged write and
+  // waits for data credits, with the second completion of R and read S behind
+  // it, when the peer is released and fenced again. Read F is stamped behind a
+  // write queued after the release. The second fence must keep the old marks,
+  // so U leaves as data, the rest of R is dropped, and S and F each leave as
+  // one completer abort.
   task automatic refence_phase();
     int read_r[2];
+    int read_u;
     int read_s;
     int read_f;
     int dropped;
@@ -2401,6 +2403,10 @@ module kntb_egress_tb;
     data_completions = 1'b1;
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_sub_request(2, 31, 256, CPL_SC, -1, 90, 90, read_r[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 34, 128, CPL_SC, -1, 93, 93, read_u);
+    voq[2][CLS_CPL][$].stamp = kntb_seq_t'(writes_enqueued[2] - 1);
+    by_id[read_u].desc = voq[2][CLS_CPL][$];
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_sub_request(2, 31, 128, CPL_SC, read_r[0], 90, 90, read_r[1]);
     enqueue(2, CLS_CPL, 32, 1'b0);
@@ -2459,6 +2465,7 @@ module kntb_egress_tb;
     if (!by_id.exists(read_r[1])) fail("second completion of read R sent after its abort");
     else expect_dropped(2, read_r[1], "second completion of read R");
     wait_drain(20000);
+    if (by_id.exists(read_u)) fail("unmarked completion of read U not sent");
     if (stale_convert.size() != 0) fail("marked completion of a refenced peer not answered");
     stale_convert.delete();
     $display("refence phase: completer aborts %0d", stale_converted - stale_before);
