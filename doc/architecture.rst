@@ -1897,23 +1897,34 @@ purge of this port the scheduler grants nothing, the internal source included, u
 ``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
 and those of a fenced port are stopped as described below.
 
-A fence purge of a peer x also marks the completions of x that waited for a purged write. In the
-cycle the purge is registered, the egress latches the retire count of x (with a write granted in that
-cycle counted), the enqueue count of x and the epoch of x (``ing_egr_contain_epoch``). A completion
-head of x is marked when its stamp lies in that latched window, that is when it was unmet at the
-purge, its ``contain_epoch`` equals the latched epoch, and it does not have order_free set. The
+A fence purge of a peer x also marks the completions of x that waited for a purged write. The egress
+keeps two sets of marks for x, one for each value of the epoch of x (``ing_egr_contain_epoch``). Each
+set holds an armed flag, a window and an answered record. In the cycle the purge is registered, the
+egress arms the set of the current epoch of x and latches into it the retire count of x (with a write
+granted in that cycle counted) and the enqueue count of x. The set of the other epoch is not changed.
+A completion head of x is checked against the set of its own ``contain_epoch``. It is marked when
+that set is armed, its stamp lies in the latched window, that is when it was unmet at the purge, and
+it does not have order_free set. The
 mark is worked out from the registered head, so while x is armed a new completion head of x, and
 every one in the cycle after the latch, is held for one cycle until its mark is known. Working it out
 from the next head instead put the grant in front of the window check and a 1,024-to-1 select, 331 ps
 over the clock in unit synthesis.
 
-The marks of x are kept until x is available again and, from then on, the completion class of x is
-seen empty in the prefetch and in the buffer's queue hint. Every completion stamped behind a purged
+Both sets of x are disarmed when x is available again and, from then on, the completion class of x
+is seen empty in the prefetch and in the buffer's queue hint. Every completion stamped behind a purged
 write was queued before the fence, and x queues nothing while it is fenced, so each of them has then
-left as its CA or been dropped. A completion that x queues after its release while the marks are
-still kept can carry a stamp inside the latched window: the latched enqueue count itself until x
-queues its next posted write toward this port, and the same count again after every 1,024 posted
-writes. It carries the epoch that started at the release, so it is never marked.
+left as its CA or been dropped. The set of the older epoch is also disarmed when a completion head of
+x carries the current epoch of x, because the completion queue of x holds the epochs in arrival order.
+A completion that x queues after its release while the marks are still kept can carry a stamp inside
+the latched window: the latched enqueue count itself until x queues its next posted write toward this
+port, and the same count again after every 1,024 posted writes. It carries the epoch that started at
+the release, whose set is not armed, so it is never marked.
+
+A second fence of x can come while completions queued before the first release are still waiting
+for completion credits of this port. The second purge arms the set of the new epoch and leaves the
+set of the first one armed with its answered record, so the waiting completions are still marked
+and later completions of a read already answered are still dropped. The two sets cost one window,
+one flag and 256 answered bits per peer, and they need no new signal between the slices.
 
 .. table:: Outcome of a marked completion head
 
@@ -1931,12 +1942,12 @@ writes. It carries the epoch that started at the release, so it is never marked.
 A later completion of an answered read is dropped also when its own stamp was met at the purge. A
 completion of a later sub-request that the tracker parked before the purged write arrived carries an
 older stamp than the completions linked ahead of it, and it would otherwise follow the CA as data.
-The drop applies to completions of the latched epoch only.
+The drop applies while the set of the epoch of the completion is armed.
 
 A read is named by the tracker entry of its first sub-request, which every completion of the read
-carries in ``trk_first``, the CA completion that the tracker of x queues for it included. Each peer
-has one answered bit per entry of its tracker, 256 bits in flops, all cleared at the fence purge of
-that peer. The bit of a read is set when a marked completion that does not finish the read is sent
+carries in ``trk_first``, the CA completion that the tracker of x queues for it included. Each set
+of a peer has one answered bit per entry of its tracker, 256 bits in flops, all cleared when a fence
+purge of that peer arms the set. The bit of a read is set when a marked completion that does not finish the read is sent
 as CA, and cleared when the completion that finishes the read is dropped. That is the last data
 completion of the read or the CA completion of its tracker. The registered head selects its bit by
 ``trk_first``, so the lookup holds no search, no add and no RAM read. Marked completions of a split
@@ -2103,7 +2114,11 @@ read must get exactly one CA, and every other completion must be dropped with it
 then releases source 2 while two marked reads still wait for completion credits, and queues a
 completion of source 2 before any new posted write and another after 1,024 posted writes, both
 stamped with the latched enqueue count. Both must leave as data, and each marked read must still get
-its one CA. A fill run queues 24 posted writes
+its one CA. A refence run fences source 2 twice. Between the fences the first completion of a split read
+leaves as its CA, and its second completion and a marked read wait for data credits behind a completion
+stamped before the purged write. After the second fence that completion must leave as data, the rest of
+the split read must be dropped, and the marked read and a read stamped behind a write of the new epoch
+must each get one CA. A fill run queues 24 posted writes
 of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
 cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
 exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
@@ -2183,9 +2198,14 @@ this needs a nearly full tracker and a split read whose later sub-requests are s
 that many allocations. Closing it needs the tracker to hold the first entry of a split read until
 the read ends.
 
-A fence purge of x latches a new window and epoch. Completions still queued from before an earlier
-release of x carry the earlier epoch, so they are no longer marked and leave as data, also those
-stamped behind a write that the earlier purge removed.
+The epoch is one bit. When x is released a second time while completions queued before its first release
+are still waiting, and no completion of the epoch between the two releases has reached the head, the set
+of the first epoch is still armed when x queues new completions of that same epoch. Such a new
+completion is marked when its stamp lies in the first window, and dropped when its read shares a tracker
+entry with a read answered under the first set. A completion of the middle epoch that is still queued
+behind the old ones at the second release is no longer protected, because an old completion at the head
+then carries the current epoch value and disarms the middle set. This needs completions of x held back
+by credits of this port across two full containments of x, each at least one purge long.
 
 MSI-X writes of the internal source stamped behind a purged write are not cancelled by the egress.
 The internal source sends at most one TLP every two cycles.

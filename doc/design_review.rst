@@ -8,7 +8,8 @@ slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of sever
 to 31 and 44 are faults found by the unit tests and checkers while those changes were built, rows 51 and 52
 were found while failures of overlapping containments were traced, row 53 was stated as a limitation of the
 egress marks before it was fixed, and row 54 was found by a random containment test at the top level after the
-fix of row 50. Each row below is a fault shown with a concrete case, the fix taken into the
+fix of row 50. Row 55 was found by a review of the egress marks across a second containment of one peer.
+Each row below is a fault shown with a concrete case, the fix taken into the
 architecture, and the test or run that covers it. A covering test marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
 
@@ -457,3 +458,12 @@ given. It stays in the suite and in the known-issues list of the README.
      - ``egress_unit`` (read D of the split answered run, failed before the fix). ``contain_random_2``
        passes in both simulators, and ``contain_random_1``, ``contain_random_3`` and ``contain_during_purge``
        no longer deliver completions for reads that have ended in the first simulator.
+   * - 55
+     - Host x is fenced, and a read of host d toward x gets its CA from the first marked completion while its
+       second completion waits for completion credits of d. x is released and fenced again. The second purge
+       latches the new epoch and clears the answered record, so the second completion of that read, and every
+       other completion stamped behind the write that the first purge removed, leaves as data.
+     - high
+     - The egress keeps one window and answered record per epoch of each peer. A fence purge arms the set of
+       the current epoch and leaves the other set armed until the completions of its epoch have left.
+     - ``egress_unit`` (refence run) and ``contain_mark_refence`` (top level), both failed before the fix

@@ -466,7 +466,8 @@ release) is given in the architecture section on containment, with the rules bel
 * every request that targets x and has not been answered gets exactly one completion with status CA, within 2,048
   cycles while the requesters return completion credits;
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
-  not delivered as a success, also when it is still queued after x is released. The first such completion of a
+  not delivered as a success, also when it is still queued after x is released and when x is contained again
+  while it is still queued. The first such completion of a
   read, named by its requester ID and tag, becomes one CA completion without data that carries the byte count and
   lower address of the first byte not yet delivered, or is delivered unchanged when it is an error completion.
   Every later completion of that read that host x sent before the release is dropped, also when it was not
@@ -492,6 +493,13 @@ TLP whose first beats arrived before the release is ignored. Toward the other ho
 every request whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is
 forwarded to x. A request whose header arrived up to 64 cycles before that response may be forwarded or answered
 with CA, because the release reaches the lookup stages a few cycles after the register write executes.
+
+A completion that host x queued before a release keeps the outcome of the containment before that release when
+x is contained again, also when its read has already been answered. The answer given before the release still
+counts as the one completion of the read. This holds while no more than one release of x passes before the
+completion reaches the head of its queue. A completion still queued after a second release of x may be sent as
+data, answered with CA or dropped, and a completion that x sends after that second release may be answered with
+CA or dropped while such a completion is still queued.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
