@@ -3005,6 +3005,7 @@ module kntb_egress_tb;
   initial begin
     int share_errors;
     longint total;
+    string random_state;
 
     cycle = 0;
     serial_next = 1;
@@ -3256,7 +3257,10 @@ module kntb_egress_tb;
     check_stats();
     wrap_phase();
     check_stats();
+    // the random state is put back so the later phases draw the stimulus they had without this one
+    random_state = process::self().get_randstate();
     refence_phase();
+    process::self().set_randstate(random_state);
     check_stats();
     concurrent_phase();
     partial_phase();
