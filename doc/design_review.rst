@@ -8,8 +8,10 @@ slot per tracker entry (rows 32 to 35 and 50) and the concurrent purges of sever
 to 31 and 44 are faults found by the unit tests and checkers while those changes were built, rows 51 and 52
 were found while failures of overlapping containments were traced, row 53 was stated as a limitation of the
 egress marks before it was fixed, and row 54 was found by a random containment test at the top level after the
-fix of row 50. Row 55 was found by a design review of the specification and has no fix yet. Each row below is a
-fault shown with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test marked "fails" exists and fails for the reason
+fix of row 50. Rows 55 to 63 were found by one reviewer who had only the requirements and the changed sections of
+the tail cap, the completion boundary rule, the egress marks and the purge walk. Each row below is a fault shown
+with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
+marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
 
 .. list-table::
@@ -458,3 +460,84 @@ given. It stays in the suite and in the known-issues list of the README.
      - ``egress_unit`` (read D of the split answered run, failed before the fix). ``contain_random_2``
        passes in both simulators, and ``contain_random_1``, ``contain_random_3`` and ``contain_during_purge``
        no longer deliver completions for reads that have ended in the first simulator.
+   * - 55
+     - Host d, with ``rcb_128`` clear, holds its 24 posted header and 384 data credits and sends no posted
+       write. Host s, with ``rcb_128`` set, keeps 55 reads of 1,024 bytes open at d, which the cap of 55
+       allowed, and d answers each with 512 bytes from offset 0x40, leaving a tail of eight cells. After 45
+       reads the tails hold 360 cells, and with the 120 cells of the posted credits and 32 of the non-posted
+       reserve buffer d grants no credit of any class. A margin of eight cells is also too small, because
+       with 20 completion headers outstanding the grant bound lets at most eight data credits out.
+     - high
+     - The cap charges the posted and non-posted classes the larger of their reserve and what the host's
+       credits can claim (120 and 12 cells, 24 and 8 descriptors) and keeps 32 cells for the next
+       completion, so N = min(floor((C − 32) / 8), D − 1), 41 at the reset values.
+     - ``tracker_unit`` (cap at two settings), ``tail_room_hold``, ``tail_cap_three`` (top level)
+   * - 56
+     - Port d has ``tag10_enable`` clear and tracker d is nearly full. Host d answers entry 7 of host s
+       with a completion that ends off its own boundary, which is taken as the read's CA and releases the
+       entry at once. Host t's next read takes entry 7, and host d's next completion of the old sub-request
+       matches it by index and byte count and reaches host t as t's data.
+     - high
+     - None in this build. Putting the entry in quarantine with the bytes that host d still owes, as a
+       timeout does, would close it.
+     - none, known issue
+   * - 57
+     - Host d reads 1 KB from host x as entries 40 and 41. Entry 40 finishes and is released, and host d's
+       read B takes it again while entry 41 is in flight. Host x queues completions of both behind a posted
+       write and is reset. The first completion of A sets answered bit 40, B's completions and its tracker CA
+       are dropped and clear it, and A's next completion leaves as a second CA.
+     - high
+     - None in this build. Keeping the first entry of a split read out of the free list until its last
+       sub-request ends would close it.
+     - none, known issue
+   * - 58
+     - Host x is fenced, and a read of host d toward x gets its CA from the first marked completion while its
+       second completion waits for completion credits of d. x is released and fenced again. The second purge
+       latches the new epoch and clears the answered record, so the second completion of that read, and every
+       other completion stamped behind the write that the first purge removed, leaves as data.
+     - high
+     - The egress keeps one window and answered record per epoch of each peer. A fence purge arms the set of
+       the current epoch and leaves the other set armed until the completions of its epoch have left.
+     - ``egress_unit`` (refence run) and ``contain_mark_refence`` (top level), both failed before the fix
+   * - 59
+     - Host x holds reads at the other hosts, so their trackers hold entries of requester x, and the other hosts
+       hold 256 reads toward x. Completions arrive at every tracker, x withholds its credits until it is blocked,
+       and x is reset just after its block purge was granted. The fence purge starts only once every unit has
+       answered the block purge. The block walks of the other trackers take 768 to 1,856 cycles and the fence
+       walk of tracker x takes 1,536 more, so the containment takes at least 2,336 cycles.
+     - medium
+     - None in this build. A fence purge of x must join the walks still open for its block purge, or every unit must
+       start its fence walk without waiting for the block answers of the other units.
+     - ``contain_block_fence_trackers`` (top level, fails, purge done 2,140 and 2,126 cycles after the event
+       in the two simulators)
+   * - 60
+     - Management sets ``rcb_128`` of host s while 150 reads of s that were not capped are outstanding at d,
+       or raises ``CELL_RESERVE(0)`` or ``SPLIT_POOL`` of port d while 55 tails hold 440 cells. The tails
+       then exceed the completion room and d's completions stop.
+     - medium
+     - The register manual allows ``rcb_128`` of a requester, and ``SPLIT_POOL``, ``CELL_RESERVE`` and
+       ``DESC_RESERVE`` of a port, to change only while the port is contained or holds no read that can
+       leave a tail.
+     - none, a rule for software
+   * - 61
+     - A requester with ``rcb_128`` set reading a completer with ``rcb_128`` clear is held to the tail cap,
+       so 41 reads of 512 bytes per completion latency carry about 38% of the completion beat rate, against
+       the 90% read-throughput target.
+     - medium
+     - None in this build. Freeing the cells before the tail once the last full piece has read them would
+       allow a cap of about 109.
+     - ``read_throughput_64b_rcb`` (fails)
+   * - 62
+     - ``SPLIT_POOL`` at 172 with ``CELL_RESERVE(2)`` at 200 charges 120 + 32 + 200 cells against the 340 that
+       the pool leaves, and credits stop while the descriptor rule of the register manual is met.
+     - low
+     - The register manual also bounds ``SPLIT_POOL`` plus the larger of each class's cell reserve and its
+       credit bound (120, 12 and 124 cells) by 512.
+     - none, a rule for software
+   * - 63
+     - The purge walk takes a list's descriptor in the cycle the last cell of the list before it is freed,
+       and a list without cells (reads, completions without data, built completions) has no such cycle.
+     - low
+     - The architecture states that a list without cells frees its descriptor without entering the cell
+       release.
+     - ``cellbuf_unit`` (walks of reads)
