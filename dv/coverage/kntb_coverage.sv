@@ -41,8 +41,8 @@ module kntb_coverage
   localparam int unsigned REWRITE_WINDOW = 16;
   localparam int unsigned RELEASE_WINDOW = 8;
   localparam int unsigned TAILS_PER_REQUESTER = 8;
-  // one store slot for each of the 32 reserved and 160 shared tracker entries of a source
-  localparam int unsigned TAIL_STORE_LIMIT = 192;
+  // the tail cap of a completer at the reset values
+  localparam int unsigned TAIL_STORE_LIMIT = 41;
   localparam int unsigned TIMEOUT_SMALLEST = 28750;
   localparam int unsigned TIMEOUT_LARGEST = 36800000;
 

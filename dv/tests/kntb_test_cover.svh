@@ -225,11 +225,11 @@ class kntb_test_contain_phases extends kntb_test_containment;
   endtask
 endclass
 
-// every tracker entry that one requester can hold toward one completer, each read with a tail held: reads of
-// 128 bytes toward a requester with a 128-byte boundary, each answered first with its lower 64 bytes
+// as many reads as the tail cap lets one requester hold toward one completer, each read with a tail held:
+// reads of 128 bytes toward a requester with a 128-byte boundary, each answered first with its lower 64 bytes
 class kntb_test_tail_store_limit extends kntb_test_tail_store_base;
-  // the 32 reserved and 160 shared entries of one source in the completer's tracker
-  localparam int unsigned STORE_LIMIT = 192;
+  // the tail cap of the completer at the reset values
+  localparam int unsigned STORE_LIMIT = 41;
   localparam int unsigned READ_BYTES = 128;
   localparam int unsigned SETTLE_CYCLES = 400;
 
