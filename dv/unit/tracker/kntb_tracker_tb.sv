@@ -110,6 +110,7 @@ module kntb_tracker_tb;
     bit sub_lost[$];
     bit sub_cut[$];
     bit sub_answered[$];
+    bit sub_refused[$];
     kntb_cpl_status_e sub_error[$];
     int issued;
     int queued;
@@ -168,6 +169,10 @@ module kntb_tracker_tb;
   longint pending_time[$];
   int read_by_key[int];
   int late_reads[$];
+  int refused_read[$];
+  int refused_sub[$];
+  int refused_sent;
+  int reuse_allocs;
   int contained_first[NUM_PORTS];
   bit purge_finished;
   bit own_purge;
@@ -290,6 +295,7 @@ module kntb_tracker_tb;
       r.sub_held_cells.push_back(0);
       r.sub_lost.push_back($urandom_range(0, 99) < lost_percent);
       r.sub_answered.push_back(1'b0);
+      r.sub_refused.push_back(1'b0);
       r.sub_unreserved.push_back(1'b0);
       r.sub_error.push_back(($urandom_range(0, 99) < error_percent) ? (($urandom_range(0, 1
                             ) == 1) ? CPL_UR : CPL_CA) : CPL_SC);
@@ -389,7 +395,8 @@ module kntb_tracker_tb;
               old.sub_sent[entry_sub[index]],
               old.sub_bytes[entry_sub[index]]
               ));
-      end else if (old.ended && !old.sub_answered[entry_sub[index]] &&
+      end else if (old.ended && (!old.sub_answered[entry_sub[index]] ||
+                   old.sub_sent[entry_sub[index]] < old.sub_bytes[entry_sub[index]]) &&
                    now < old.quarantine_until) begin
         error($sformatf(
               "entry %0d reused %0d cycles after read %0d ended, quarantine too short (sub %0d of %0d issued %0d, lost %b, sent %0d of %0d)",
@@ -464,9 +471,10 @@ module kntb_tracker_tb;
       piece_end = address + remaining;
     end
     // Now and then the completer ends a completion off its own 64-byte boundary. The tracker
-    // takes it as a CA, so the sub-request expects nothing after it.
+    // takes it as a CA, while the completer goes on sending the rest of the sub-request.
     malformed = 1'b0;
-    if (r.sub_error[k] == CPL_SC && remaining > 8 && (address + remaining) % 64 != 0 &&
+    if (r.sub_error[k] == CPL_SC && !r.sub_refused[k] && remaining > 8 &&
+        (address + remaining) % 64 != 0 &&
         $urandom_range(0, 19) == 0) begin
       piece_end = (address / 4 + $urandom_range(1, (remaining - 1) / 4)) * 4;
       if (piece_end % 64 == 0) piece_end -= 4;
@@ -481,7 +489,8 @@ module kntb_tracker_tb;
     last = piece_end == address + remaining;
     if (malformed) begin
       last = 1'b1;
-      r.sub_sent[k] = r.sub_bytes[k];
+      r.sub_refused[k] = 1'b1;
+      r.sub_sent[k] += piece_end - address;
     end else if (r.sub_error[k] != CPL_SC && (last || $urandom_range(0, 2) == 0)) begin
       hdr.tlp_type = TLP_CPL;
       hdr.length = '0;
@@ -500,6 +509,10 @@ module kntb_tracker_tb;
     int k;
     bit last;
     lookup_item_t item;
+    if (refused_read.size() != 0 && $urandom_range(0, 2) == 0) begin
+      drive_refused();
+      return;
+    end
     if (pending_read.size() == 0) return;
     pick = ($urandom_range(0, 1) == 1) ? 0 : $urandom_range(0, pending_read.size() - 1);
     // a request takes longer than this to leave and come back
@@ -512,6 +525,10 @@ module kntb_tracker_tb;
     item.sub = k;
     item.hdr = piece(r, k, last, item.malformed);
     if (last) r.sub_answered[k] = 1'b1;
+    if (item.malformed && !r.sub_lost[k]) begin
+      refused_read.push_back(r.id);
+      refused_sub.push_back(k);
+    end
     if (last || r.sub_cut[k]) begin
       pending_read.delete(pick);
       pending_sub.delete(pick);
@@ -521,6 +538,32 @@ module kntb_tracker_tb;
     ing_trk_lookup_valid = 1'b1;
     ing_trk_lookup_hdr   = item.hdr;
     lookups_sent++;
+  endtask
+
+  // the rest of a sub-request whose completion was taken as malformed, which must be dropped
+  task automatic drive_refused();
+    int pick;
+    read_c r;
+    int k;
+    bit last;
+    bit malformed;
+    lookup_item_t item;
+    pick = $urandom_range(0, refused_read.size() - 1);
+    r = reads[refused_read[pick]];
+    k = refused_sub[pick];
+    item.expected = 1'b0;
+    item.malformed = 1'b0;
+    item.read_id = -1;
+    item.sub = 0;
+    item.hdr = piece(r, k, last, malformed);
+    if (r.sub_sent[k] == r.sub_bytes[k]) begin
+      refused_read.delete(pick);
+      refused_sub.delete(pick);
+    end
+    lookups.push_back(item);
+    ing_trk_lookup_valid = 1'b1;
+    ing_trk_lookup_hdr   = item.hdr;
+    refused_sent++;
   endtask
 
   // completions that no entry expects: never matched, whatever the entry holds
@@ -1015,7 +1058,7 @@ module kntb_tracker_tb;
   endtask
 
   function automatic bit all_settled();
-    return live_reads == 0 && held.size() == 0 && lookups.size() == 0;
+    return live_reads == 0 && held.size() == 0 && lookups.size() == 0 && refused_read.size() == 0;
   endfunction
 
   int used  [NUM_PORTS];
@@ -1224,6 +1267,121 @@ module kntb_tracker_tb;
     @(negedge clk);
   endtask
 
+  // one lookup driven alone, with its result checked before the next step
+  task automatic send_lookup(lookup_item_t item);
+    idle_cycles(1);
+    while (!trk_ing_lookup_ready) @(negedge clk);
+    lookups.push_back(item);
+    ing_trk_lookup_valid = 1'b1;
+    ing_trk_lookup_hdr   = item.hdr;
+    if (item.expected) lookups_sent++;
+    else unexpected_sent++;
+    @(negedge clk);
+    ing_trk_lookup_valid = 1'b0;
+    while (!(trk_ing_result_valid && trk_ing_result.lookup)) @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  // With the table full, a completion that ends off the completer's boundary ends its read with a
+  // CA. Its entry must stay out of the free list until the rest of that sub-request has arrived,
+  // so a new read given the same 8-bit tag and the same byte count cannot take that rest.
+  task automatic malformed_reuse(int source);
+    int pick;
+    read_c r;
+    read_c fresh;
+    int entry;
+    int address;
+    int piece_end;
+    int rest;
+    int offered;
+    lookup_item_t item;
+    pick = -1;
+    foreach (pending_read[i]) begin
+      r = reads[pending_read[i]];
+      address = r.addr + r.sub_start[pending_sub[i]];
+      piece_end = (address / 4 + 1) * 4;
+      if (piece_end % 64 == 0) piece_end += 4;
+      if (pick < 0 && r.source == source && piece_end < address + r.sub_bytes[pending_sub[i]] &&
+          (address + r.sub_bytes[pending_sub[i]]) % 64 != 0) begin
+        pick = i;
+      end
+    end
+    if (pick < 0) begin
+      error($sformatf("no read of source %0d to answer off the boundary", source));
+      return;
+    end
+    r = reads[pending_read[pick]];
+    pending_read.delete(pick);
+    pending_sub.delete(pick);
+    pending_time.delete(pick);
+    entry = r.sub_entry[0];
+    r.sub_short[0] = 1'b1;
+    address = r.addr;
+    piece_end = (address / 4 + 1) * 4;
+    if (piece_end % 64 == 0) piece_end += 4;
+    rest = r.bytes - (piece_end - address);
+
+    // the off-boundary piece, taken as the read's CA
+    item.expected = 1'b1;
+    item.malformed = 1'b1;
+    item.read_id = r.id;
+    item.sub = 0;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, 0);
+    item.hdr.byte_count = 13'(r.bytes);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.cpl_status = CPL_SC;
+    item.hdr.length = 10'((piece_end + 3) / 4 - address / 4);
+    r.sub_sent[0] = piece_end - address;
+    r.sub_refused[0] = 1'b1;
+    r.sub_answered[0] = 1'b1;
+    malformed_sent++;
+    used[source]--;
+    send_lookup(item);
+    if (!r.ended) error($sformatf("read %0d: off-boundary completion did not end it", r.id));
+    idle_cycles(2);
+    check_counts(ENTRIES - 3, 1, "after an off-boundary completion");
+
+    // every entry offered is taken by a read that expects exactly the rest
+    offered = 0;
+    for (int n = 0; n < 40; n++) begin
+      idle_cycles(1);
+      for (int s = 0; s < NUM_PORTS; s++) begin
+        if (!egr_trk_alloc_valid && trk_egr_avail[s]) begin
+          drive_single(s, 1'b0);
+          fresh = reads[open_read[s]];
+          fresh.addr = 0;
+          fresh.bytes = rest;
+          fresh.sub_bytes[0] = rest;
+          fresh.sub_short[0] = 1'b1;
+          egr_trk_alloc_entry.lower_addr = '0;
+          egr_trk_alloc_entry.byte_count = 13'(rest);
+          egr_trk_alloc_entry.sub_bytes = 13'(rest);
+          used[s]++;
+          offered++;
+          reuse_allocs++;
+        end
+      end
+    end
+    idle_cycles(2);
+    if (offered != 2) error($sformatf("%0d entries offered after an off-boundary completion", offered));
+
+    // the rest of the old sub-request in one completion, which must be dropped
+    item.expected = 1'b0;
+    item.malformed = 1'b0;
+    item.read_id = -1;
+    item.hdr.tag = 10'(entry);
+    item.hdr.byte_count = 13'(rest);
+    item.hdr.lower_addr = 7'(piece_end);
+    item.hdr.length = 10'((address + r.bytes + 3) / 4 - piece_end / 4);
+    r.sub_sent[0] = r.bytes;
+    refused_sent++;
+    send_lookup(item);
+    idle_cycles(2);
+    check_counts(ENTRIES - 1, 0, "after the rest of a refused sub-request");
+  endtask
+
   // model side of a purge of one port, taken in the cycle its pulse is driven
   task automatic contain_start(int port);
     read_c r;
@@ -1235,6 +1393,8 @@ module kntb_tracker_tb;
       pending_read = {};
       pending_sub = {};
       pending_time = {};
+      refused_read = {};
+      refused_sub = {};
     end else begin
       excluded_sources[port] = 1'b1;
       if (open_read[port] >= 0) begin
@@ -1501,6 +1661,8 @@ module kntb_tracker_tb;
     errors = 0;
     malformed_sent = 0;
     malformed_taken = 0;
+    refused_sent = 0;
+    reuse_allocs = 0;
     quiet_timeouts = 0;
     purges = 0;
     overlap_purges = 0;
@@ -1766,6 +1928,7 @@ module kntb_tracker_tb;
     // a source at its reservation, then one in the shared pool, each gives back one entry
     release_one(2);
     release_one(0);
+    malformed_reuse(3);
 
     // answer everything and drain again
     answers_on = 1'b1;
@@ -1850,11 +2013,14 @@ module kntb_tracker_tb;
     $display("timeouts logged with a held tail %0d", held_logs);
     $display("completions off the completer's boundary %0d, taken as CA %0d", malformed_sent,
              malformed_taken);
+    $display("rest of refused sub-requests %0d, entries offered after an off-boundary CA %0d",
+             refused_sent, reuse_allocs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 12 && overlap_purges == 9 && count_checks == 6 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
+        abandoned_reads > 5 && purges == 12 && overlap_purges == 9 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
-        quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 && tail_rounds == 2)
+        quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 && refused_sent > 10 && reuse_allocs == 2 &&
+        tail_rounds == 2)
         begin
       $display("TEST PASSED");
     end else begin
