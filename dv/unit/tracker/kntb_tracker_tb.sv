@@ -886,7 +886,14 @@ module kntb_tracker_tb;
         r = reads[read_by_key[key(int'(trk_ing_result.source), trk_ing_result.requester_id,
                                   trk_ing_result.tag)]];
         check_not_contained(r, "error completion");
-        if (r.abandoned) return;
+        // a timeout already under way when the purge pulse came still logs its error event
+        if (r.abandoned) begin
+          if (r.contained && !own_purge && !block_purge) begin
+            log_due = r;
+            log_due_valid = 1'b1;
+          end
+          return;
+        end
         if (int'(trk_ing_result.first) != r.sub_entry[0]) begin
           error($sformatf("read %0d: error completion names first entry %0d, issued on %0d", r.id,
                           trk_ing_result.first, r.sub_entry[0]));
@@ -1365,7 +1372,9 @@ module kntb_tracker_tb;
       end
     end
     idle_cycles(2);
-    if (offered != 2) error($sformatf("%0d entries offered after an off-boundary completion", offered));
+    if (offered != 2) begin
+      error($sformatf("%0d entries offered after an off-boundary completion", offered));
+    end
 
     // the rest of the old sub-request in one completion, which must be dropped
     item.expected = 1'b0;
@@ -2019,8 +2028,8 @@ module kntb_tracker_tb;
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 12 && overlap_purges == 9 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
-        quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 && refused_sent > 10 && reuse_allocs == 2 &&
-        tail_rounds == 2)
+        quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
+        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2)
         begin
       $display("TEST PASSED");
     end else begin
