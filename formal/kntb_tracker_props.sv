@@ -30,6 +30,8 @@ module kntb_tracker_props
     input logic engine_emit,
     input logic sweep_release,
     input logic late_release_l1,
+    input logic quarantine_l1,
+    input logic l1_release_valid,
     input logic lookup_valid_l1,
     input logic [INDEX_W-1:0] index_l1,
     input kntb_trk_status_t status_l1
@@ -100,14 +102,23 @@ module kntb_tracker_props
   // quarantine ends and reuse of the entry, for the cover run
   kntb_trk_state_e state_before_q;
   logic quarantined_q;
+  logic refused_q;
+  index_t refused_index_q;
+  logic refused_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_before_q <= TRK_FREE;
       quarantined_q <= 1'b0;
+      refused_q <= 1'b0;
+      refused_index_q <= '0;
+      refused_seen_q <= 1'b0;
     end else begin
       state_before_q <= status_q[0].state;
       quarantined_q <= quarantined_q || status_q[0].state == TRK_QUARANTINE;
+      refused_q <= quarantine_l1;
+      refused_index_q <= index_l1;
+      refused_seen_q <= refused_seen_q || quarantine_l1;
     end
   end
 
@@ -117,6 +128,8 @@ module kntb_tracker_props
       cover (quarantined_q && egr_trk_alloc_valid && trk_egr_free_tag.index == '0);
       cover (sweep_release);
       cover (late_release_l1);
+      cover (quarantine_l1);
+      cover (refused_seen_q && late_release_l1);
     end
   end
 
@@ -125,6 +138,15 @@ module kntb_tracker_props
       // the lookup's copy of its entry, read a cycle early
       if (lookup_valid_l1) begin
         assert (status_l1 == status_q[index_l1]);
+      end
+
+      // a malformed completion keeps its entry out of the free list while bytes are due
+      if (quarantine_l1) begin
+        assert (!l1_release_valid);
+      end
+      if (refused_q) begin
+        assert (status_q[refused_index_q].state == TRK_QUARANTINE);
+        assert (status_q[refused_index_q].remaining != '0);
       end
 
       // no entry allocated twice, none offered while the free list is empty
@@ -211,6 +233,8 @@ bind kntb_tracker kntb_tracker_props #(
     .engine_emit        (engine_emit),
     .sweep_release      (sweep_release),
     .late_release_l1    (late_release_l1),
+    .quarantine_l1      (quarantine_l1),
+    .l1_release_valid   (l1_release_valid),
     .lookup_valid_l1    (lookup_valid_l1),
     .index_l1           (index_l1),
     .status_l1          (status_l1)

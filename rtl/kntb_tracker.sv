@@ -350,6 +350,7 @@ module kntb_tracker
   logic purged_l1;
   logic done_l1;
   logic late_release_l1;
+  logic quarantine_l1;
   logic [BC_W-1:0] remaining_next_l1;
   logic crossed_l1;
   logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1;
@@ -392,6 +393,7 @@ module kntb_tracker
       .purged_l1            (purged_l1),
       .done_l1              (done_l1),
       .late_release_l1      (late_release_l1),
+      .quarantine_l1        (quarantine_l1),
       .remaining_next_l1    (remaining_next_l1),
       .crossed_l1           (crossed_l1),
       .reserve_after_hold_l1(reserve_after_hold_l1),
@@ -670,8 +672,13 @@ module kntb_tracker
         status_q[index_l1].reserve_left <= reserve_after_hold_l1;
         status_q[index_l1].errored <= error_l1;
       end
-      if (done_l1 || late_release_l1) begin
+      if ((done_l1 && !quarantine_l1) || late_release_l1) begin
         status_q[index_l1].state <= TRK_FREE;
+      end
+      if (quarantine_l1) begin
+        status_q[index_l1].state <= TRK_QUARANTINE;
+        status_q[index_l1].head  <= 1'b0;
+        status_q[index_l1].age   <= '0;
       end
       // the successor fields may take an allocation link in the same cycle
       if (engine_status_write) begin
@@ -748,8 +755,13 @@ module kntb_tracker
         status_lookup.reserve_left = reserve_after_hold_l1;
         status_lookup.errored = error_l1;
       end
-      if (done_l1 || late_release_l1) begin
+      if ((done_l1 && !quarantine_l1) || late_release_l1) begin
         status_lookup.state = TRK_FREE;
+      end
+      if (quarantine_l1) begin
+        status_lookup.state = TRK_QUARANTINE;
+        status_lookup.head  = 1'b0;
+        status_lookup.age   = '0;
       end
     end
     if (engine_status_write && engine_entry_q == lookup_index) begin

@@ -34,6 +34,8 @@ module kntb_tracker_checker
     input logic lookup_valid_l1,
     input logic [INDEX_W-1:0] index_l1,
     input kntb_trk_status_t status_l1,
+    input logic quarantine_l1,
+    input logic l1_release_valid,
     input kntb_trk_tag_t free_fifo_q[ENTRIES],
     input logic [INDEX_W:0] free_rd_ptr_q,
     input logic [INDEX_W:0] free_wr_ptr_q,
@@ -314,6 +316,15 @@ module kntb_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (trk_ctn_purge_done & ~purge_open_q) == '0);
 
+  // a malformed completion keeps its entry out of the free list while bytes are due
+  a_malformed_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n) quarantine_l1 |-> !l1_release_valid);
+
+  a_malformed_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quarantine_l1 |=> status_q[$past(index_l1)].state == TRK_QUARANTINE &&
+      status_q[$past(index_l1)].remaining != '0);
+
   a_error_is_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code == ERR_TIMEOUT);
 
@@ -346,6 +357,8 @@ bind kntb_tracker kntb_tracker_checker #(
     .lookup_valid_l1     (lookup_valid_l1),
     .index_l1            (index_l1),
     .status_l1           (status_l1),
+    .quarantine_l1       (quarantine_l1),
+    .l1_release_valid    (l1_release_valid),
     .free_fifo_q         (free_fifo_q),
     .free_rd_ptr_q       (free_rd_ptr_q),
     .free_wr_ptr_q       (free_wr_ptr_q),

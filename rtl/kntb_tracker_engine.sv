@@ -195,7 +195,9 @@ module kntb_tracker_engine
     sweep_release = 1'b0;
     job_pop = 1'b0;
     timeout_event = 1'b0;
-    timeout_bytes = engine_status.remaining + ram_static.bytes_after;
+    // an errored entry counts only the bytes a malformed completion left, which are not answered
+    timeout_bytes = (engine_status.errored ? '0 : engine_status.remaining) +
+        ram_static.bytes_after;
     timeout_lower_addr = ram_static.end_lower_addr - timeout_bytes[LA_W-1:0];
     open_fields = open_static[purge_source_q];
     open_bytes = open_fields.bytes_after;
@@ -261,7 +263,8 @@ module kntb_tracker_engine
             if (engine_slot) begin
               engine_next = ENG_IDLE;
               if (engine_status.errored || engine_status.remaining == '0) begin
-                release_entry = 1'b1;
+                release_entry = engine_status.remaining == '0;
+                quarantine_entry = !release_entry;
                 uncharge_valid = 1'b1;
                 if (engine_status.has_successor) begin
                   engine_entry_next = engine_status.successor[INDEX_W-1:0];
@@ -311,7 +314,8 @@ module kntb_tracker_engine
           if (job_valid || purge_pending_q != '0) begin
             engine_next = ENG_IDLE;
           end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
-                     sweep_status.remaining != '0 && sweep_status.held == '0 &&
+                     !sweep_status.errored && sweep_status.remaining != '0 &&
+                     sweep_status.held == '0 &&
                      sweep_status.age == AGE_LIMIT) begin
             engine_entry_next = sweep_index_q;
             engine_next = ENG_TIMEOUT_READ;
@@ -343,7 +347,7 @@ module kntb_tracker_engine
         // no lookup was accepted in the cycle before, so this cycle has no lookup result
         ENG_TIMEOUT: begin
           engine_next = ENG_IDLE;
-          if (engine_status.state == TRK_ACTIVE && engine_status.head &&
+          if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored &&
             engine_status.remaining != '0 && engine_status.held == '0 &&
             engine_status.generation == timeout_generation_q) begin
             abort_emit = 1'b1;

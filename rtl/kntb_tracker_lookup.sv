@@ -32,6 +32,7 @@ module kntb_tracker_lookup
     output logic purged_l1,
     output logic done_l1,
     output logic late_release_l1,
+    output logic quarantine_l1,
     output logic [BC_W-1:0] remaining_next_l1,
     output logic crossed_l1,
     output logic [TRK_RESERVE_W-1:0] reserve_after_hold_l1,
@@ -56,6 +57,7 @@ module kntb_tracker_lookup
   logic generation_ok_l1;
   logic match_l1;
   logic last_l1;
+  logic completer_last_l1;
   logic direct_l1;
   logic owned_l1;
   logic [TRK_RESERVE_W-1:0] piece_cells_l1;
@@ -90,7 +92,11 @@ module kntb_tracker_lookup
   assign malformed_l1 = lookup_malformed_l1;
   assign error_l1 = lookup_hdr_l1.cpl_status != CPL_SC || malformed_l1;
   assign last_l1 = error_l1 || lookup_hdr_l1.byte_count <= span_l1;
-  assign remaining_next_l1 = last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
+  // The completer still sends the rest of the sub-request after a malformed completion, so the
+  // entry keeps counting those bytes and is quarantined instead of released.
+  assign completer_last_l1 = lookup_hdr_l1.cpl_status != CPL_SC ||
+      lookup_hdr_l1.byte_count <= span_l1;
+  assign remaining_next_l1 = completer_last_l1 ? '0 : lookup_hdr_l1.byte_count - span_l1;
 
   // The head of a read queues at once unless earlier held completions still wait to be linked.
   // An entry that the engine is splicing or ending is released only by the engine, so a
@@ -98,12 +104,16 @@ module kntb_tracker_lookup
   assign owned_l1 = engine_q inside {ENG_SPLICE, ENG_END, ENG_PURGE_LINK, ENG_PURGE_READ,
                                      ENG_PURGE_SYNTH} && engine_entry_q == index_l1;
   assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1;
+  // an entry ended by a malformed completion and not yet spliced takes the rest as late bytes
   assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored;
-  assign late_hit_l1 = match_l1 && status_l1.state == TRK_QUARANTINE;
+  assign late_hit_l1 = match_l1 && (status_l1.state == TRK_QUARANTINE ||
+                                    (status_l1.state == TRK_ACTIVE && status_l1.errored));
   assign queue_l1 = active_hit_l1 && direct_l1;
   assign hold_l1 = active_hit_l1 && !direct_l1;
   assign done_l1 = queue_l1 && last_l1;
-  assign late_release_l1 = late_hit_l1 && last_l1 && !owned_l1;
+  assign quarantine_l1 = done_l1 && malformed_l1;
+  assign late_release_l1 = late_hit_l1 && status_l1.state == TRK_QUARANTINE && completer_last_l1 &&
+      !owned_l1;
 
   // whether the read's queued data has reached a completion boundary of its requester
   logic [BC_W:0] block_reach_l1;
@@ -137,12 +147,13 @@ module kntb_tracker_lookup
     };
 
     if (done_l1) begin
-      l1_release_valid  = 1'b1;
+      l1_release_valid  = !malformed_l1;
       l1_uncharge_valid = 1'b1;
       if (status_l1.has_successor) begin
-        // a successor that holds completions, or has all its bytes because the ingress dropped
-        // what was held for it, is finished by a splice job
-        job_push = error_l1 || successor_l1.held != '0 || successor_l1.remaining == '0;
+        // a successor that holds completions, has all its bytes because the ingress dropped
+        // what was held for it, or was ended by a malformed completion is finished by a job
+        job_push = error_l1 || successor_l1.held != '0 || successor_l1.remaining == '0 ||
+            successor_l1.errored;
         job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
         l1_promote_valid = !error_l1;
       end else if (!status_l1.chain_last) begin
