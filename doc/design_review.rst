@@ -478,9 +478,11 @@ given. It stays in the suite and in the known-issues list of the README.
        entry at once. Host t's next read takes entry 7, and host d's next completion of the old sub-request
        matches it by index and byte count and reaches host t as t's data.
      - high
-     - None in this build. Putting the entry in quarantine with the bytes that host d still owes, as a
-       timeout does, would close it.
-     - none, known issue
+     - The entry of a malformed completion goes to quarantine, charged to no source, with ``remaining``
+       lowered by the bytes that completion carried. It is released when the rest of the sub-request has
+       arrived and been dropped, or at the sweep as after a timeout. The read still gets one CA.
+     - ``tracker_unit`` (reuse with the table full and 8-bit tags, rest of every refused sub-request in the
+       random phases), tracker checker and formal properties
    * - 57
      - Host d reads 1 KB from host x as entries 40 and 41. Entry 40 finishes and is released, and host d's
        read B takes it again while entry 41 is in flight. Host x queues completions of both behind a posted

@@ -318,7 +318,9 @@ handled as follows:
   status CA and no data, and nothing more of the read;
 * the byte count of that CA is the number of bytes from the first byte that host s has not received to the end of
   the read, and its lower address is the low seven bits of that byte's address;
-* later completions of the same sub-request are dropped and logged as ``ERR_UNEXPECTED``. Completions of later
+* later completions of the same sub-request are dropped and logged as ``ERR_UNEXPECTED``. The tag of the
+  sub-request is not given out again until the bytes its byte count still announced have arrived or one more
+  timeout period has passed, so they are dropped also when host d has 10-bit tags disabled. Completions of later
   sub-requests are dropped as well, with or without ``ERR_UNEXPECTED`` depending on whether they arrive before or
   after the read has ended inside the bridge, and either count is correct;
 * no timeout is logged for the read.
