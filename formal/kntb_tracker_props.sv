@@ -25,6 +25,9 @@ module kntb_tracker_props
     input logic [INDEX_W:0] free_wr_ptr_q,
     input logic [COUNT_W-1:0] source_used_q[NUM_PORTS],
     input logic [COUNT_W-1:0] shared_used_q,
+    input logic [NUM_PORTS-1:0] tail_sources_q,
+    input logic [COUNT_W-1:0] tail_cap_q,
+    input logic [COUNT_W-1:0] tail_used_q,
     input logic [JOB_W:0] job_count,
     input logic [CREDIT_W-1:0] op_credits_q,
     input logic engine_emit,
@@ -96,6 +99,44 @@ module kntb_tracker_props
       settled_q <= 1'b0;
     end else begin
       settled_q <= 1'b1;
+    end
+  end
+
+  // the tail cap is checked once its sources and value have held for two cycles
+  logic [NUM_PORTS-1:0] tail_sources_last_q;
+  logic [COUNT_W-1:0] tail_cap_last_q;
+  logic tail_same;
+  logic tail_same_q;
+  logic tail_steady;
+  logic [COUNT_W:0] tail_sum;
+  logic tail_matched;
+  logic tail_matched_q;
+
+  // The flags are set from the count of the cycle before, and a cancelled allocation leaves
+  // that count one too high for a cycle, so the rule holds once the count matched twice.
+  assign tail_matched = tail_sum == (COUNT_W + 1)'(tail_used_q);
+
+  assign tail_same = tail_sources_q == tail_sources_last_q && tail_cap_q == tail_cap_last_q;
+  assign tail_steady = tail_same && tail_same_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_sources_last_q <= '0;
+      tail_cap_last_q <= '0;
+      tail_same_q <= 1'b0;
+      tail_matched_q <= 1'b0;
+    end else begin
+      tail_sources_last_q <= tail_sources_q;
+      tail_cap_last_q <= tail_cap_q;
+      tail_same_q <= tail_same;
+      tail_matched_q <= tail_matched;
+    end
+  end
+
+  always_comb begin
+    tail_sum = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (tail_sources_q[source]) tail_sum += (COUNT_W + 1)'(source_used_q[source]);
     end
   end
 
@@ -186,15 +227,29 @@ module kntb_tracker_props
       // reservations count active entries, quarantine is charged to no source
       for (int source = 0; source < NUM_PORTS; source++) begin
         assert (source_used_q[source] == active_by[source]);
-        if (settled_q) begin
+        if (settled_q && tail_steady && tail_matched && tail_matched_q) begin
           assert (trk_egr_avail[source] == (source != PORT && free_count != '0 &&
               (source_used_q[source] + count_t'(alloc_valid_q) < count_t'(RESERVED) ||
-               shared_used_q + count_t'(alloc_valid_q) < count_t'(SHARED))));
-        end else begin
+               shared_used_q + count_t'(alloc_valid_q) < count_t'(SHARED)) &&
+              (!tail_sources_q[source] ||
+               tail_sum + (COUNT_W + 1)'(alloc_valid_q) < (COUNT_W + 1)'(tail_cap_q))));
+        end
+        if (settled_q && tail_steady && trk_egr_avail[source]) begin
+          assert (!tail_sources_q[source] ||
+              tail_sum + (COUNT_W + 1)'(alloc_valid_q) < (COUNT_W + 1)'(tail_cap_q));
+        end
+        if (!settled_q) begin
           assert (!trk_egr_avail[source]);
         end
       end
       assert (active_by[PORT] == '0);
+
+      // a cancelled allocation is counted for one cycle too many
+      if (tail_steady) begin
+        assert (tail_sum == (COUNT_W + 1)'(tail_used_q) ||
+            tail_sum + 1'b1 == (COUNT_W + 1)'(tail_used_q));
+      end
+      assert (tail_cap_q != '0);
       assert (shared_used_q == expected_shared && expected_shared <= count_t'(SHARED));
 
       // operations within their credits, jobs within their queue
@@ -228,6 +283,9 @@ bind kntb_tracker kntb_tracker_props #(
     .free_wr_ptr_q      (free_wr_ptr_q),
     .source_used_q      (source_used_q),
     .shared_used_q      (shared_used_q),
+    .tail_sources_q     (tail_sources_q),
+    .tail_cap_q         (tail_cap_q),
+    .tail_used_q        (tail_used_q),
     .job_count          (job_count),
     .op_credits_q       (op_credits_q),
     .engine_emit        (engine_emit),
