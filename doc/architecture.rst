@@ -2640,6 +2640,14 @@ and drops its data. Because a completer that keeps its own boundary can end at m
 inside a boundary block of the requester, the egress then never builds a joined piece that ends
 off the requester's boundary.
 
+The completer does not know that its completion was refused and goes on sending the rest of the
+sub-request. The entry of a malformed completion is therefore not released. When the completion is
+queued, the entry is put in quarantine (charged to no source, age 0) with ``remaining`` lowered by
+the bytes the completion carried. When it is held, the entry keeps ``errored`` and the lowered
+``remaining``, and the splice puts it in quarantine once its held completions are linked. The rest
+of the read is handled as for an error completion (one CA, the source uncharged, an end job for
+the successor). The later completions of the sub-request match the entry and are dropped.
+
 .. list-table::
    :header-rows: 1
 
@@ -2649,7 +2657,7 @@ off the requester's boundary.
      - ``TRK_DO_QUEUE``
    * - active, any other case
      - ``TRK_DO_HOLD`` on the entry
-   * - in quarantine, or no match
+   * - in quarantine, active with ``errored`` set, or no match
      - ``TRK_DO_DROP``
 
 A queued or held completion carries the original requester ID and tag, the entry of the first
@@ -2809,10 +2817,14 @@ completion was queued, the operation carries 448 bytes at 0x40 and the log 512 b
 it delivers reaches R. Only the first sub-request needs it, because every later one starts on a
 boundary of the Max Read Request Size.
 
-An entry in quarantine is released when the bytes it expected have arrived (late completions are
-matched by index, generation and byte count, and dropped), or at the sweep after its age reaches
-3, which is between three and four ticks after it entered quarantine. Because of this a late
-completion can never match a reused entry whose generation has come round again.
+An entry enters quarantine when its read times out, when its requester is contained or blocked,
+or when a completion of it is malformed. It is released when the bytes it expected have arrived
+(late completions are matched by index, generation and byte count, and dropped), or at the sweep
+after its age reaches 3, which is between three and four ticks after it entered quarantine. A late
+completion is the last when it delivers its whole byte count or its status is not SC. A late
+completion that ends off the completer's boundary only lowers ``remaining``. Because of this a late
+completion can never match a reused entry whose generation has come round again, nor, with 8-bit
+tags, a reused entry with the same index.
 
 Status counts
 ~~~~~~~~~~~~~
@@ -2973,7 +2985,8 @@ Verification
 The checker ``kntb_tracker_checker`` is bound to every tracker. It checks that an allocation is
 made only while ``trk_egr_avail`` allows it and takes a free entry, that every entry is either in
 the free FIFO exactly once or held, that no free entry holds completions, that the successor of an
-active entry is alive and not a head, that no quarantined entry is a head, that the source and
+active entry is alive and not a head, that no quarantined entry is a head, that the entry of a
+malformed completion is not released but put in quarantine with bytes still expected, that the source and
 shared counts match the active entries, that ``trk_egr_avail`` follows the reservation rule, that
 no generation 00 is held or issued, that each lookup gets its result two cycles later and every
 other result is an operation within the credits, and that every error event is a timeout.
@@ -2986,8 +2999,11 @@ three cycles. Purges of any set of ports may start in the same cycle or while ot
 a port is purged again only after its purge has been answered. A held descriptor is reported again
 only after the tracker has linked or freed it, because the buffer does not give out a descriptor it
 still holds. The check covers the entry,
-generation, reservation, chain, credit and job properties of the checker, written as immediate
-assertions in ``kntb_tracker_props``, in the tasks below.
+generation, reservation, tail cap, chain, credit, job and malformed-completion properties of the
+checker, written as immediate assertions in ``kntb_tracker_props``, in the tasks below. The
+availability rule of the tail cap is asserted only while the tail count has matched the sum of
+its sources for two cycles, because the flags are set from the count of the cycle before and a
+cancelled allocation leaves that count one too high for a cycle.
 
 .. list-table:: Tasks of the tracker check
    :header-rows: 1
@@ -3009,11 +3025,12 @@ assertions in ``kntb_tracker_props``, in the tasks below.
      - ``smtbmc`` cover
      - every cover point reached by step 13
 
-The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), a purge done
-(step 8), a purge done while another purge is open (step 8), the release of a quarantined entry by a
-late completion (step 9), the end of a quarantine (step 8) and the reuse of that entry (step 10), the release
-of a quarantined entry by the timeout sweep (step 12), a splice of held completions (step 13) and a
-timeout error event in the cycle after its completion (step 13). Both bounded
+The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), a malformed
+completion that puts its entry in quarantine (step 6), a purge done (step 8), a purge done while
+another purge is open (step 8), the release of a quarantined entry by a late completion (step 7),
+also after a malformed completion (step 7), the end of a quarantine (step 8) and the reuse of that
+entry (step 10), the release of a quarantined entry by the timeout sweep (step 11), a splice of held
+completions (step 13) and a timeout error event in the cycle after its completion (step 13). Both bounded
 tasks therefore reach timeouts, quarantine and split chains from reset. The cover tasks run to depth
 18 and fail on any point not reached.
 
@@ -3068,8 +3085,16 @@ the reserves of the others, allocating back to back, and compares ``trk_egr_avai
 count of the entries held in every cycle.
 It then answers one read of a source at its reservation and one of the source in the shared pool,
 and checks ``trk_egr_avail`` one cycle after each result against its own count of the entries held.
-The status counts must read 256 active entries with the table full, and zero after each purge of the
-own port, after the drain and at the end. The checker compares them in every cycle with the entries
+With two entries free, a read of source 3 is answered with an 8-bit tag and a completion that ends
+off the completer's boundary. Every entry offered in the next 40 cycles is taken by a read whose
+byte count equals the rest of the refused sub-request, and exactly two must be offered. The rest
+then arrives in one completion with the old index and must be dropped, which returns the
+quarantined entry. In the random phases the completer sends the rest of every sub-request that
+had such a completion, which must be dropped, and no entry may be reused while those bytes are
+outstanding, until its quarantine has run out.
+The status counts must read 256 active entries with the table full, 253 active and one in
+quarantine after the off-boundary completion, 255 active and none after its rest, and zero after
+each purge of the own port, after the drain and at the end. The checker compares them in every cycle with the entries
 of the cycle before.
 
 Local unit
