@@ -49,8 +49,9 @@ Working in this build, each exercised by the tests named:
   `aperture_half`).
 - Segment rewrite by a host through its own BAR0, applied to the host's next TLP (`segment_rewrite`).
 - Cell buffer of 32 KB per port in four single-port banks with SECDED, per-class reserves, per-destination caps,
-  held descriptors for split reads and a split-read pool, with cell conservation and single ownership asserted in
-  every cycle (`cellbuf_unit`).
+  held descriptors for split reads and a split-read pool of at most 172 cells, with cell conservation and single
+  ownership asserted in every cycle and its cell and descriptor free lists proved (`cellbuf_unit`,
+  `read_throughput_split_max`, formal proofs `cellbuf_cells` and `cellbuf_descs`).
 - Cell error injection from management (`ECC_INJECT`): a corrected cell leaves unchanged and is counted, an
   uncorrectable one leaves poisoned and is counted, logged and raises the management interrupt (`ecc_inject`).
 - Every signal between port slices, and between a slice and a shared unit, leaves a flop and enters a flop.
@@ -66,9 +67,14 @@ Working in this build, each exercised by the tests named:
   `tag8_split_reads`, formal proof `sched_split`).
 - Completions re-split to the requester's Max Payload Size on its read completion boundary and on 4 KB, with DW
   realignment, and an off-boundary completion tail joined to the next completion of the same read from a store
-  with one slot per tracker entry, which no legal completer can overflow (`completion_rcb`, `random_config`,
-  `completion_4k`, `poisoned_join`, `join_error`, `tail_store`, `tail_store_contain`, `reseg_unit`,
-  `xmit_unit`).
+  with one slot per tracker entry, one completion a cycle when the next completion of the read follows its tail
+  (`completion_rcb`, `random_config`, `completion_4k`, `poisoned_join`, `join_error`, `tail_store`,
+  `tail_store_contain`, `tail_store_limit`, `reseg_unit`, `xmit_unit`).
+- Reads that can leave a tail (requester with `rcb_128` set, completer with it clear) capped at the completer's
+  tracker so that its completion room always takes one more completion (41 at the reset values), and a completion
+  that ends off its completer's own boundary taken as the read's CA, its entry held in quarantine until the rest
+  of that sub-request has arrived (`tail_room_hold`, `tail_cap_three`, `completion_off_boundary`,
+  `tracker_unit`).
 - 256-entry non-posted tracker per port with 10-bit tags of generation 01, 10, 11, 32 entries reserved per
   source, split chains, completions held until the earlier bytes of their read are queued, one error completion
   per read, timeouts with one CA per read and the header of that CA logged, quarantine, and the allocated and
@@ -77,22 +83,26 @@ Working in this build, each exercised by the tests named:
   `tracker`).
 - Containment of one port on link down, hot reset or function-level reset: fence, transmit stop, unavailable
   marking, purge of buffers, egress, tracker, local unit and MSI-X queue, CA answers for the bytes still due,
-  completions and interrupt writes stamped behind purged writes marked and kept marked until they have left,
+  completions and interrupt writes stamped behind purged writes marked and kept marked until they have left, one
+  CA per read keyed by the entry of its first sub-request, marks kept per release epoch across a second fence,
   partly sent heads freed with all their cells, function-level reset done pulse, management release, and the
-  dropped interrupt writes, register-read completions and BAR0 requests counted (`reset_containment`,
+  dropped interrupt writes, register-read completions and BAR0 requests each counted once (`reset_containment`,
   `contain_link_down`, `contain_hot_reset`, `contain_flr`, `containment_stale_completion`, `contain_stale_msix`,
   `contain_stale_register`, `contain_write_in_flight`, `contain_late_completion`, `containment_split_read`,
-  `contain_overlap`, `contain_mark_same_tag`, `contain_mark_release`, `contain_cut_write`, `purge_drops`,
-  `irq_contained`, `contain_unit`).
+  `contain_overlap`, `contain_mark_same_tag`, `contain_mark_release`, `contain_cut_write`, `contain_mark_split`,
+  `contain_mark_wrap`, `contain_mark_refence`, `purge_drops`, `bar0_drops`, `irq_contained`, `contain_unit`).
 - Purges of several ports at once: each port's purge is granted without waiting for the others, a walk in
   progress covers a port that joins it by one full pass from where it joined, and every unit answers each port
-  on its own done bit (`contain_two_ports`, `contain_during_purge`, `contain_phases_0` to `contain_phases_3`,
-  `contain_unit`, `tracker_unit`).
+  on its own done bit (`contain_two_ports`, `contain_random_1` to `contain_random_3`, `contain_phases_0` to
+  `contain_phases_3`, `contain_unit`, `tracker_unit`). The buffer walk takes the cell release every other cycle
+  against drops, so a full buffer walks within 2 × max(D, C) + 32 cycles (`purge_walk_full`, `tracker_walk_full`,
+  `cellbuf_unit`).
 - Every top-level test ends by checking that each port holds the receive credits it advertised after reset and
   that no tracker entry is allocated or in quarantine.
 - Stall blocking of a host that withholds credits, from a stall score per class, with the split reads of a
-  blocked host ended by one CA (`stall_isolation`, `stall_isolation_np`, `stall_isolation_cpl`,
-  `stall_isolation_trickle`, `stall_slow_host`, `stall_split_read`, `contain_blocked_event`).
+  blocked host ended by one CA and its own dropped reads counted (`stall_isolation`, `stall_isolation_np`,
+  `stall_isolation_cpl`, `stall_isolation_trickle`, `stall_slow_host`, `stall_split_read`,
+  `contain_blocked_event`, `block_drops`).
 - Doorbells, messages and scratchpads per host pair, MSI-X tables and pending bits per host with interrupt
   writes ordered behind earlier posted writes (`doorbell_msix`, `doorbell_race`, `message_race`, `scratchpad`,
   `msix_mask`, `msix_order`, `msix_unit`).
@@ -101,6 +111,9 @@ Working in this build, each exercised by the tests named:
 - Register file with lock bits, staged 64-bit entries, first-error capture with header log, error counters and
   the management interrupt with enable and write-one-to-clear status (`regs_unit`, `regs_lock`, `irq_causes`,
   `regs_reset_values`).
+- Every register whose power-up value could reach a decision is reset (`make elab` fails on any such place), and
+  the synthesized full design, started from unknown values, leaves reset with every control output of the top
+  known and passes `smoke` (`make gate`).
 
 ## Measured results
 
@@ -142,80 +155,78 @@ the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, `formal` and `mutants`. CI calls it through
-`.ci/run`.
+The test command is `make ci`, which runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`. CI calls it
+through `.ci/run`.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, the RAM wrapper configurations and the statistics unit |
-| `make test` | every test of `dv/tests/testlist.txt` in the simulator, then the same testbench in Verilator |
-| `make elab` | the synthesis tool's lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
-| `make formal` | the SymbiYosys proofs in `formal/`, side by side, each stopped and failed after 900 s: `order_window`, `sched_service` and `sched_split` (abc pdr, unbounded) and `tracker` (bounded, depth 14 with 4 entries and depth 17 with 2 entries, timeouts, quarantine and split chains, with cover runs to depth 18) |
-| `make model` | the Murphi ordering models in `model/` (outside CI; needs the Debian package rumur) |
+| `make test` | every test of `dv/tests/testlist.txt` in the simulator, then the same testbench in Verilator, built with coverage when `COVERAGE=1` (as `make ci` sets it) |
+| `make elab` | the synthesis tool's lint with chip rules (no latch, combinational loop, undriven or multiply driven net), and the design read as synthesis reads it, failing on a power-up value that reaches a decision |
+| `make coverage` | judges the Verilator line, branch and cover-point data of the test run against 90% of lines and branches and every bin of `dv/testplan.rst`, less the bins of `dv/coverage/known_misses.txt` |
+| `make formal` | the SymbiYosys proofs in `formal/`, side by side, each stopped and failed after 900 s: `order_window`, `sched_service`, `sched_split`, `cellbuf_cells` and `cellbuf_descs` (abc pdr, unbounded) and `tracker` (bounded, depth 14 with 4 entries and depth 17 with 2 entries, with cover runs) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.rst`, each run on a copy against its test |
-| `make coverage` | merges and judges the Verilator line, branch and cover-point data that `make test COVERAGE=1` writes, one file per test, against 90% of lines and branches and every bin of `dv/testplan.rst` (outside CI, known issue 10) |
-| `make synth` | synthesis of the full design at 575 MHz on ASAP7 |
+| `make model` | the Murphi ordering models in `model/` (outside CI; needs the Debian package rumur) |
+| `make synth` | synthesis of the full design at 575 MHz on ASAP7 (outside CI) |
+| `make gate` | `smoke` on the netlist of `make synth`, started from unknown values, with the control outputs checked after reset (outside CI) |
 | `make pnr` | synthesis, layout at the slow and fast corners and equivalence of the routed netlist, unit by unit from one configuration (`syn/`), with the gate-level start from unknown values on the containment unit (outside CI) |
 
 ## Known issues
 
 Each line gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: items 1 to 5 are hangs, wrong answers
-or leaks.
+they run in every CI pass without failing it. This build is not a release: items 1 and 2 are wrong answers, item 3 a missed
+containment figure, item 4 a missed read-throughput figure and item 5 a failing containment test.
 
-1. Held completion tails keep every cell of their completion, up to eight, until they are joined. About 60 reads
-   of 512 bytes answered first with 448 bytes each, toward a requester with a 128-byte read completion boundary,
-   fill the completion room of the completer's buffer, and that completer's completions toward every host stop
-   until a read times out (design review row 32). Freeing the cells before the tail needs the buffer to free part
-   of a descriptor's cells, which it cannot do yet. No test drives the case.
-2. The egress names answered marked reads by the tracker entry of the sub-request whose completions are queued.
-   A split read whose marked completions span two sub-requests gets a second CA, and the earlier entry's mark
-   stays set until the next fence purge (design review row 50). Keying by the entry of the first sub-request
-   needs that entry in every completion descriptor. No test drives the case.
-3. Events on two ports that overlap still end in wrong answers: completions reach hosts for reads that have
-   already ended or that the host no longer has, a buffer links a descriptor toward a port after its purge, and
-   the completion re-split checker fires (`contain_random_1`, `contain_random_2`, `contain_random_3`,
-   `contain_during_purge`, and `contain_two_ports` in Verilator). Each port's containment itself stays within
-   2,048 cycles in these tests.
-4. With `SPLIT_POOL` at 192, the largest value the register takes, the descriptor pool of the completer's buffer
-   is overcommitted, it stops returning completion data credits and no split read completes
-   (`read_throughput_split_max`). 128 and 160 cells work. The largest safe pool is not derived yet.
-5. `BAR0_DROPS` and `PURGE_DROPS.READ_CPL` count some fenced BAR0 requests twice and miss others (`bar0_drops`).
-6. While a completion store holds a tail, every completion head of that source waits a cycle for the lookup and
-   a joined one another, so 64-byte completions toward a requester with a 128-byte boundary move at 40% of the
-   beat rate (design review row 35). The read-throughput target is met with 512-byte and 64-byte completions
-   toward 64-byte boundaries.
-7. The buffer purge walk takes up to 3 cycles per descriptor and shares the cell release with live frees, so a
-   blocked port whose buffer is full of one-cell writes and that is reset just after its block purge can miss the
-   2,048 cycles (design review row 39). The tracker walk at its worst load reaches exactly 2,048 cycles with no
-   margin. No test drives either case.
-8. Timing is not closed. The full design's worst slack before repair is -304.1 ps against the 174 ps limit
-   (`make synth`, run before the last tracker and egress changes). The worst endpoints are the completion piece
-   registers of the egress, reached from the internal source's prefetch and the scheduler's credit counters
-   (about 40 ps worse than the unit run), the bank allocation of the cell buffer reached from the ingress
-   receive stage (-298.9 ps), and the split-pool return of the tracker (-260.5 ps). The best full-design figure
-   so far is -256.1 ps, on the RTL before the tail store and the concurrent purges. Layout, the fast corner and
-   hold of the full design were not run.
-9. `make pnr` fails, because the router leaves violations in the cell buffer, all on M4 in the channels beside
-   the register-file macros of the descriptor store. The best figure is 257, with the settings in `syn/`. Three
-   further runs on this RTL left more: 844 at 30% core utilization, 1,592 with the write masks of those macros
-   driven by the write enable instead of tie cells, and 542 with a macro halo of 12 by 6 um. The layouts of the
-   other units were made two builds ago, no top-level test ran on a netlist, and the gate-level start from unknown
-   values ran on the containment unit only.
-10. Coverage is not in CI. On 34 top-level tests in Verilator it measured 96.8% of lines and 95.1% of branches
-    with 193 of 212 cover-point bins hit. The whole test list was not measured with coverage, and the bins for
-    the largest timeout (36,800,000 cycles), a poisoned write from a host and others are not hit.
-11. The tracker check is bounded (depth 14 with 4 entries, depth 17 with 2 entries). No unbounded proof was
-    attempted on this build, and the cell buffer has no proof of its own.
-12. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
+1. The answered record of the egress marks is keyed by the tracker entry of a read's first sub-request, and the
+   tracker can issue that entry again once the first sub-request has finished. A read that takes it while the
+   earlier split read is still in flight can lose its answer or give the other read a second CA after a fence
+   (row 57). No test drives the case.
+2. A peer released twice while completions it queued before the first release still wait for credits shares one
+   epoch bit with its newest completions, so a new completion can be sent as CA or dropped and an old one sent
+   as data. No test drives the case.
+3. A blocked port that is reset just after its block purge waits for every block answer before its fence purge
+   starts, so the tracker walks run one after the other: `contain_block_fence_trackers` measures 2,140 cycles
+   from the event to purge done against 2,048 (row 59).
+4. Reads of a requester with `rcb_128` set toward a completer with `rcb_128` clear are held to the tail cap (41 at
+   the reset values), so 512-byte reads answered in 64-byte completions reach 0.37 of the completion beat rate
+   against 0.90 (`read_throughput_64b_rcb`, row 61). Freeing a held completion's cells before its tail would
+   allow a cap of about 109 and needs partial frees in the cell buffer.
+5. `contain_during_purge` fails: a buffer links a descriptor toward a port after its purge when a port is reset
+   during the purge of another (buffer and containment checkers). CONTAIN_STATUS
+6. Timing is not closed. The full design's worst slack before repair is -318.9 ps against the -174 ps limit
+   (`make synth`, on the RTL before the registered split-pool take, the tail cap change, the marks per epoch and
+   the interrupt-write drop count). The worst paths start at the scheduler's deficit compare and grant and fan
+   out to the piece, prefetch and completion head registers of the egress. Others are the tail store's free list
+   (-225.9 ps) and the tracker's `status_l1` from the engine entry register (-213.5 ps, and -177.0 ps in the
+   tracker unit run after the tail cap). The layout estimate was met by 17 ps.
+7. `make pnr` fails, because the router leaves 257 violations in the cell buffer on M4 beside the register-file
+   macros of the descriptor store. The layouts of the other units were made several builds ago, and no layout was
+   run on this build.
+8. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
+   cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`). The known
+   failures stop on an assertion before Verilator writes their coverage data, so they add nothing to the figures.
+   No bin covers a TLP that starts while its port is fenced, because the controller model restarts its credits at
+   every port event, and `FENCE_DROPS` is read but not checked.
+9. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
+    split chain, held completions, a timeout, quarantine, release and reuse of an entry). Unbounded attempts (abc
+    pdr at 2 entries, and k-induction at depth 6 with an invariant on the operation credits) did not close; the
+    next failing step is a free entry's held count. The cell buffer proofs cover its cell and descriptor free
+    lists; its links, pops, keep reads and purge walk are checked in simulation only.
+10. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
+    the sums given in `doc/registers.rst`, and `rcb_128` of a host, `SPLIT_POOL`, `CELL_RESERVE` and
+    `DESC_RESERVE` of a port may change only while the port is contained or holds no read that can leave a tail
+    (rows 60 and 62).
+11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected.
-13. Mutant rows drawn on this build's changed lines came out fewer than the units' shares for the ingress, local
-    unit, top level and data side, because few of their changed lines take an operator. Two survivors are waived
-    with the reason argued but not proved (`M24`, `M37`).
-14. A blocked host's own new reads are dropped without an answer, as the architecture chooses (design review row
-    24), and sub-requests of a read that has already ended can still leave toward the completer when they were
-    granted before the cancel reached the egress. Their completions are discarded.
-15. A completer that ends two completions of one read inside one boundary block (against its own boundary) gets
-    a joined piece that ends off the requester's boundary, and a later timeout of that read logs a header that
-    differs from its error completion. A peer released while completions stamped before its fence still wait can
-    have a new completion marked by mistake when its stamp equals the latched count. Neither case is tested.
+12. Two mutant survivors are waived with the reason argued but not proved (`M24`, `M37`), and the draw on this
+    build's lines came out four rows short for the local unit, register file, top level and data side, because
+    few of their changed lines take an operator.
+13. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
+    of a read that has already ended can still leave toward the completer when they were granted before the
+    cancel reached the egress. Their completions are discarded.
+14. The egress unit testbench counts 13 cells of sources 1 and 2 as live after its own-port purge phase, in this
+    build and the one before. Whether that is a leak of the testbench's bookkeeping or of the egress was not
+    found; the top-level leak checks of credits and tracker entries pass.
+15. An interrupt write that the egress has taken and then removes at its transmit stop is counted in
+    `PURGE_DROPS.MSIX` (`egress_unit`), but no top-level test drives that case.
+16. `make ci` took CI_TIME on this machine, above the half-hour aim (TIME_BREAKDOWN).
