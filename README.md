@@ -117,6 +117,8 @@ Working in this build, each exercised by the tests named:
 
 ## Measured results
 
+Figures of the simulator are from the first simulator on this build.
+
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Fair sharing, 256-byte writes from three hosts at weights 4:2:1, 200,000 cycles | each share within 5% of its weight | 0.5715, 0.2857, 0.1428 (weights give 0.5714, 0.2857, 0.1429) | `make test` (`fair_share`) |
@@ -126,20 +128,27 @@ Working in this build, each exercised by the tests named:
 | Stall isolation, credits returned in a trickle | at most 5% loss | 0.01% | `make test` (`stall_isolation_trickle`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
-| Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound, 128 cells per 862-cycle completion latency (0.1485 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
-| Read throughput as above, split-read pool at its largest value (192 cells) | at least 90% of the pool bound (0.2227) | no split read completes (known issue 4) | `make test` (`read_throughput_split_max`) |
-| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,254 and 1,236, hot reset 1,184 and 1,167, link down 1,081 and 1,074 | `make test` (`reset_containment`) |
-| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,228 and 1,216, hot reset 1,317 and 1,294, FLR 1,170 and 1,155 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
-| Reset containment of two ports reset in one cycle, worst of four pairs per event type, first simulator | within 2,048 cycles for each port | link down 1,180, hot reset 1,078, FLR 1,152 | `make test` (`contain_two_ports`) |
-| Reset containment of a port reset during the purge of another, worst of each event type, first simulator | within 2,048 cycles for each port | link down 1,133, hot reset 1,047, FLR 1,085 (the test fails on other checks, known issue 3) | `make test` (`contain_during_purge`) |
+| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 36.8% (known issue 4) | `make test` (`read_throughput_64b_rcb`) |
+| Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
+| Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
+| Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
+| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,249 and 1,236, hot reset 1,183 and 1,163, link down 1,070 and 1,068 | `make test` (`reset_containment`) |
+| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,213 and 1,206, hot reset 1,306 and 1,294, FLR 1,167 and 1,155 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
+| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,180, hot reset 1,110, FLR 1,144 | `make test` (`contain_two_ports`) |
+| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,161, hot reset 1,046, FLR 1,210 (the test fails on another check, known issue 5) | `make test` (`contain_during_purge`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,303, hot reset 1,047, FLR 1,158 | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 1,082 | `make test` (`purge_walk_full`) |
+| Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,315 | `make test` (`tracker_walk_full`) |
+| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 2,140 (known issue 3) | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,223,546 cells, 466,765 registers, 368 macros, 416,122 um2, worst slack -304.1 ps before repair, layout estimate met with 78 ps to spare, on the RTL before the last tracker walk and egress answered-record changes (known issue 8) | `make synth` |
-| Unit synthesis of the tracker | as above | worst slack +46.2 ps before repair, before its last walk change | `make synth SYNTH_TOP=kntb_tracker SYNTH_PARAMS=PORT=0` |
-| Unit synthesis of the egress | as above | worst slack -152.1 ps before repair, before its answered-record change | `make synth SYNTH_TOP=kntb_egress SYNTH_PARAMS=PORT=0` |
-| Mutation run, 68 rows | every row killed, proved equivalent or waived, at most two waivers | 62 killed, 4 proved equivalent (`M19`, `M32`, `M56`, `M64`), 2 waived (`M24`, `M37`); the 10 rows drawn on this build's lines and the rows whose lines moved were run on their own | `make mutants` |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.3% (4,147 of 4,217), branches 97.6% (6,830 of 7,000), 213 of 214 bins (known issue 8), on the build before the quarantine of a malformed completion's entry | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,266,101 cells, 474,111 registers, 368 macros, 421,860 um2, worst slack -213.6 ps before repair with 7 endpoints beyond -174 ps, layout estimate met with 19 ps to spare (known issue 6) | `make synth` |
+| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles after reset checked, on the netlist of the build before the tail cap and marks changes | `make gate` |
+| Formal proofs | every proof passes within 900 s | all pass, the longest (`sched_split`) in about 8 minutes | `make formal` |
+| Mutation run, 80 rows | every row killed, proved equivalent or waived, at most two waivers | MUTANT_FIGURES | `make mutants` |
 
-Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL as it stood two
-builds ago, before the split-read, tail-join and containment changes and before this build's). Slack in ps at
+Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL as it stood three
+builds ago, before the split-read, tail-join and containment changes and the two builds since). Slack in ps at
 the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
@@ -151,7 +160,7 @@ the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 | `kntb_ingress`, port 0 | 26,096 | 6,932 | 211.5 | 52.0 | 482.2 | 18.5 | 0, 0 | equivalent | pass |
 | `kntb_egress`, port 0 | 126,567 | 24,123 | 77.3 | 54.4 | 381.5 | 31.0 | 0, 0 | equivalent | pass |
 | `kntb_regs` | 125,810 | 25,134 | 269.0 | 24.7 | 777.1 | 23.4 | 0, 0 | equivalent | pass |
-| `kntb_cellbuf`, port 0 | 139,819 | | | | | | 257 router violations | not run | fails (known issue 9) |
+| `kntb_cellbuf`, port 0 | 139,819 | | | | | | 257 router violations | not run | fails (known issue 7) |
 
 ## Building and testing
 
@@ -173,9 +182,10 @@ through `.ci/run`.
 
 ## Known issues
 
-Each line gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: items 1 and 2 are wrong answers, item 3 a missed
-containment figure, item 4 a missed read-throughput figure and item 5 a failing containment test.
+Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
+they run in every CI pass without failing it. This build is not a release: items 1, 2 and 5 are wrong answers,
+item 3 is a missed containment figure, item 4 a missed read-throughput figure, and timing and layout are not
+closed.
 
 1. The answered record of the egress marks is keyed by the tracker entry of a read's first sub-request, and the
    tracker can issue that entry again once the first sub-request has finished. A read that takes it while the
@@ -192,19 +202,19 @@ containment figure, item 4 a missed read-throughput figure and item 5 a failing 
    against 0.90 (`read_throughput_64b_rcb`, row 61). Freeing a held completion's cells before its tail would
    allow a cap of about 109 and needs partial frees in the cell buffer.
 5. `contain_during_purge` fails: a buffer links a descriptor toward a port after its purge when a port is reset
-   during the purge of another (buffer and containment checkers). CONTAIN_STATUS
-6. Timing is not closed. The full design's worst slack before repair is -318.9 ps against the -174 ps limit
-   (`make synth`, on the RTL before the registered split-pool take, the tail cap change, the marks per epoch and
-   the interrupt-write drop count). The worst paths start at the scheduler's deficit compare and grant and fan
-   out to the piece, prefetch and completion head registers of the egress. Others are the tail store's free list
-   (-225.9 ps) and the tracker's `status_l1` from the engine entry register (-213.5 ps, and -177.0 ps in the
-   tracker unit run after the tail cap). The layout estimate was met by 17 ps.
+   during the purge of another (buffer and containment checkers) in the first simulator. The second simulator
+   passes on the same seed.
+6. Timing is not closed. The full design's worst slack before repair is -213.6 ps against the -174 ps limit, with
+   seven endpoints beyond it (`make synth` on this build, the best full-design figure so far). They are the
+   retired counts of the ordering engine in the egress, reached from the class register of the internal source's
+   prefetch (-213.6 ps), the bank order flags of the cell buffer allocator from its pointer registers (-185.9 ps)
+   and a completion piece register from the scheduler's deficit (-179.0 ps). The layout estimate is met by 19 ps.
 7. `make pnr` fails, because the router leaves 257 violations in the cell buffer on M4 beside the register-file
    macros of the descriptor store. The layouts of the other units were made several builds ago, and no layout was
    run on this build.
 8. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
-   cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`). The known
-   failures stop on an assertion before Verilator writes their coverage data, so they add nothing to the figures.
+   cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`). A known
+   failure that stops on an assertion leaves no coverage data, so it adds nothing to the figures.
    No bin covers a TLP that starts while its port is fenced, because the controller model restarts its credits at
    every port event, and `FENCE_DROPS` is read but not checked.
 9. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
