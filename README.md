@@ -111,9 +111,7 @@ Working in this build, each exercised by the tests named:
 - Register file with lock bits, staged 64-bit entries, first-error capture with header log, error counters and
   the management interrupt with enable and write-one-to-clear status (`regs_unit`, `regs_lock`, `irq_causes`,
   `regs_reset_values`).
-- Every register whose power-up value could reach a decision is reset (`make elab` fails on any such place), and
-  the synthesized full design, started from unknown values, leaves reset with every control output of the top
-  known and passes `smoke` (`make gate`).
+- Every register whose power-up value could reach a decision is reset (`make elab` fails on any such place).
 
 ## Measured results
 
@@ -143,9 +141,9 @@ Figures of the simulator are from the first simulator on this build.
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
 | Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.3% (4,147 of 4,217), branches 97.6% (6,830 of 7,000), 213 of 214 bins (known issue 8), on the build before the quarantine of a malformed completion's entry | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,266,101 cells, 474,111 registers, 368 macros, 421,860 um2, worst slack -213.6 ps before repair with 7 endpoints beyond -174 ps, layout estimate met with 19 ps to spare (known issue 6) | `make synth` |
-| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles after reset checked, on the netlist of the build before the tail cap and marks changes | `make gate` |
+| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | fails on this build: transmit valids and other control outputs turn unknown 1,629 cycles after reset (known issue 19) | `make gate` |
 | Formal proofs | every proof passes within 900 s | all pass, the longest (`sched_split`) in about 8 minutes | `make formal` |
-| Mutation run, 80 rows | every row killed, proved equivalent or waived, at most two waivers | MUTANT_FIGURES | `make mutants` |
+| Mutation run, 80 rows | every row killed, proved equivalent or waived, at most two waivers | 74 killed, 4 proved equivalent (`M19`, `M32`, `M56`, `M64`), 2 waived (`M24`, `M37`); rows `M89` and `M90` and the rows whose lines moved last were run on their own | `make mutants` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL as it stood three
 builds ago, before the split-read, tail-join and containment changes and the two builds since). Slack in ps at
@@ -184,8 +182,8 @@ through `.ci/run`.
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: items 1, 2 and 5 are wrong answers,
-item 3 is a missed containment figure, item 4 a missed read-throughput figure, and timing and layout are not
-closed.
+item 3 is a missed containment figure, item 4 a missed read-throughput figure, timing and layout are not closed,
+and the gate-level start from unknown values fails (item 19).
 
 1. The answered record of the egress marks is keyed by the tracker entry of a read's first sub-request, and the
    tracker can issue that entry again once the first sub-request has finished. A read that takes it while the
@@ -239,4 +237,17 @@ closed.
     found; the top-level leak checks of credits and tracker entries pass.
 15. An interrupt write that the egress has taken and then removes at its transmit stop is counted in
     `PURGE_DROPS.MSIX` (`egress_unit`), but no top-level test drives that case.
-16. `make ci` took CI_TIME on this machine, above the half-hour aim (TIME_BREAKDOWN).
+16. `.ci/run` on a clean clone with an empty home took 51 minutes on this machine, above the half-hour aim, while
+    other runs loaded it: about 1 minute of lint, 46 of tests in both simulators (the Verilator builds of the
+    unit testbenches take up to 19 minutes each, and the build of the top-level testbench with coverage about
+    12), 5 seconds of elaboration, 8 of coverage, 3 minutes of proofs and 6 of mutants. No step was shortened.
+17. The tracker unit testbench goes on after a checker assertion fails, so a fault that fires a checker in every
+    cycle runs into the mutation run's time limit there. Rows `M89` and `M90` are therefore run against
+    `completion_off_boundary`, which kills both.
+18. The reference model accepts data or a CA for any read toward a contained port, so it does not predict the
+    outcome of a second fence of one peer. `contain_mark_refence` checks that outcome with its own expectations.
+19. The synthesized netlist of this build, started from unknown values, leaves reset with every control output
+    known, but 1,629 cycles later the transmit valids of the ports and other control outputs turn unknown and
+    `smoke` fails (`make gate`). The netlist of the build before the tail cap, the marks per epoch, the purge and
+    drop-count changes passed the same check, and the RTL started from unknown values passes `smoke`, so a
+    register without reset that one of those changes reads is the likely source. It was not traced.
