@@ -315,7 +315,7 @@ given. It stays in the suite and in the known-issues list of the README.
        first cycle as the head, while no fence has armed the marks of its source, and the next completion
        of its read loads with the joined piece and is not held.
      - ``reseg_unit`` measures the rate (128 completions in 128 cycles) and fails if it drops below the
-       stated figure, ``read_throughput_64b_rcb`` (top level)
+       stated figure, ``read_throughput_64b_rcb`` (top level, fails at 0.37 because of the tail cap, row 61)
    * - 38
      - Host x stops returning credits and is blocked while a register-read completion and an MSI-X write of
        host p are stamped behind a posted write of x toward p. The local unit and the MSI-X queue mark both
@@ -338,7 +338,7 @@ given. It stays in the suite and in the known-issues list of the README.
        unit answer the two purges in turn.
      - ``cellbuf_unit`` (block walks of a full buffer while the ingress drops, and a fence walk right after a
        block purge, each checked against its budget and their sum against 2,048 cycles), ``purge_walk_full``
-       (top level, 204 one-cell writes, contained 1,265 cycles after the event)
+       (top level, 204 one-cell writes, contained 1,082 cycles after the event)
    * - 40
      - x is blocked and contained, then reset before management releases it, and management writes
        ``CONTAIN_RELEASE`` during the fence purge.
@@ -380,7 +380,7 @@ given. It stays in the suite and in the known-issues list of the README.
        tracker entry does for every legal completer. A completer that ends two completions of one read in
        one boundary block breaks it, and the log and the completion then differ.
      - ``join_timeout`` (top level), ``tracker_unit`` (timeouts behind partly answered sub-requests checked
-       against the boundary of their requester), ``completion_off_boundary`` (top level, fails)
+       against the boundary of their requester), ``completion_off_boundary`` (top level)
    * - 45
      - Hosts keep many short reads outstanding to host d, which answers each at once, while host x is reset.
        Tracker d needs a cycle without a lookup for most steps of its walk, and a step is also held back by
@@ -457,9 +457,8 @@ given. It stays in the suite and in the known-issues list of the README.
      - high
      - The egress drops every completion of the latched epoch whose read is answered, whether it is marked
        or not.
-     - ``egress_unit`` (read D of the split answered run, failed before the fix). ``contain_random_2``
-       passes in both simulators, and ``contain_random_1``, ``contain_random_3`` and ``contain_during_purge``
-       no longer deliver completions for reads that have ended in the first simulator.
+     - ``egress_unit`` (read D of the split answered run, failed before the fix), ``contain_random_1`` to
+       ``contain_random_3`` (top level)
    * - 55
      - Host d, with ``rcb_128`` clear, holds its 24 posted header and 384 data credits and sends no posted
        write. Host s, with ``rcb_128`` set, keeps 55 reads of 1,024 bytes open at d, which the cap of 55
