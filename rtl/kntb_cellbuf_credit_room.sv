@@ -39,14 +39,6 @@ module kntb_cellbuf_credit_room
   localparam int unsigned TLP_CELLS_LOG2 = $clog2(MAX_TLP_CELLS);
   localparam int unsigned HDR_STEP = 12;
   localparam int unsigned DATA_STEP = 64;
-  // completions of 64 bytes need one header per cycle, so they get the most
-  // outstanding headers; the three limits add up to 60 of the 64 headers of
-  // the header queue
-  localparam int unsigned OUT_HDR_MAX_P = 24;
-  localparam int unsigned OUT_HDR_MAX_NP = 8;
-  localparam int unsigned OUT_HDR_MAX_CPL = 28;
-  localparam int unsigned OUT_CELL_MAX = 96;
-  localparam int unsigned OUT_CELL_MAX_NP = 4;
   localparam int unsigned EXCESS_MAX = WQ_DEPTH - 2;
 
   typedef count_t [NUM_CLASSES-1:0] per_class_t;

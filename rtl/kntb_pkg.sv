@@ -65,6 +65,15 @@ package kntb_pkg;
   localparam int unsigned BAR2_SLOT_LOG2_MAX = 36;
   localparam int unsigned BAR4_SEG_LOG2_MIN = 12;
   localparam int unsigned BAR4_SEG_LOG2_MAX = 28;
+  // outstanding receive credit limits per class
+  // Completions of 64 bytes need one header per cycle, so they get the most
+  // outstanding headers. The three limits add up to 60 of the 64 headers of
+  // the header queue.
+  localparam int unsigned OUT_HDR_MAX_P = 24;
+  localparam int unsigned OUT_HDR_MAX_NP = 8;
+  localparam int unsigned OUT_HDR_MAX_CPL = 28;
+  localparam int unsigned OUT_CELL_MAX = 96;
+  localparam int unsigned OUT_CELL_MAX_NP = 4;
   // An idle buffer can still owe the header credits it granted (24 posted, 28 completion) and keeps the
   // non-posted reserve of 16, so 256 descriptors less 16 for built completions and those 68 leave 172.
   localparam int unsigned SPLIT_POOL_MAX = 172;

@@ -202,10 +202,10 @@ module kntb_tracker
   localparam int unsigned CELL_RESERVE_DEFAULT = 32;
   localparam int unsigned DESC_RESERVE_DEFAULT = 16;
   localparam int unsigned BUILT_DESCS = 16;
-  localparam int unsigned HELD_CELLS_P = 120;
-  localparam int unsigned HELD_CELLS_NP = 12;
-  localparam int unsigned HELD_DESCS_P = 24;
-  localparam int unsigned HELD_DESCS_NP = 8;
+  localparam int unsigned HELD_CELLS_P = OUT_CELL_MAX + OUT_HDR_MAX_P;
+  localparam int unsigned HELD_CELLS_NP = OUT_CELL_MAX_NP + OUT_HDR_MAX_NP;
+  localparam int unsigned HELD_DESCS_P = OUT_HDR_MAX_P;
+  localparam int unsigned HELD_DESCS_NP = OUT_HDR_MAX_NP;
   localparam int unsigned COMPLETION_MARGIN_CELLS = 32;
 
   typedef logic signed [ROOM_W-1:0] room_t;
