@@ -2,11 +2,11 @@ Kaveh-NTB architecture
 ======================
 
 The bridge has four identical port slices and a register file shared by all of them. A slice holds the ingress,
-the cell buffer, the egress with its re-segmentation and transmit stages, the non-posted tracker and the local unit
-of one port. Every TLP that a host sends is classified, translated and checked by its own ingress, stored once in
-its own cell buffer, and later read out by the egress of its destination. The egress of port ``d`` reads the cell
-buffers of the three other ports and the internal source of its own port. Tracker ``d`` holds the reads sent out of
-egress ``d`` and is looked up by ingress ``d`` when host ``d`` answers them.
+the cell buffer, the egress with its re-segmentation and transmit stages, the non-posted tracker, the local unit and
+the MSI-X queue of one port. Every TLP that a host sends is classified, translated and checked by its own ingress,
+stored once in its own cell buffer, and later read out by the egress of its destination. The egress of port ``d``
+reads the cell buffers of the three other ports and the internal source of its own port. Tracker ``d`` holds the
+reads sent out of egress ``d`` and is looked up by ingress ``d`` when host ``d`` answers them.
 
 .. code-block:: text
 
@@ -16,16 +16,16 @@ egress ``d`` and is looked up by ingress ``d`` when host ``d`` answers them.
             v                                                  |
    +-----------------+   descriptors   +-------------+   +-------------+
    | ingress p       |---------------->| cell buffer |-->| egress d    |<-- internal source d
-   | lookup: xlate,  |   cells         | p           |   | prefetch,   |    (local unit d)
-   | firewall, trk p |---------------->|             |   | order, sched|
+   | lookup: xlate,  |   cells         | p           |   | prefetch,   |    (local unit d,
+   | firewall, trk p |---------------->|             |   | order, sched|     MSI-X queue d)
    +-----------------+                 +-------------+   | xmit        |--> tracker d
             |  BAR0 and rejects (local queue)             +-------------+
             v
    local unit p <--> register file (AXI4-Lite, four BAR0 queues)
 
-All logic runs on ``clk``. ``rst_n`` passes through the reset synchronizer (``kntb_reset_sync``) and its
+All logic runs on ``clk``. ``rst_n`` passes through the reset synchronizer (``kntb_reset_sync``), and its
 synchronized copy resets every unit. Link down, hot reset and function-level reset are functional events handled by
-containment, never hardware resets.
+containment, never hardware resets. Every type that crosses a unit boundary is defined in ``kntb_pkg``.
 
 Units
 -----
@@ -34,271 +34,126 @@ Units
    :header-rows: 1
 
    * - Unit
-     - Module
+     - Modules
      - Instances
    * - Port ingress, address translation, requester-ID firewall
      - ``kntb_ingress`` with ``kntb_ingress_rx``, ``kntb_ingress_hdrq``, ``kntb_ingress_lookup``,
        ``kntb_ingress_order``, ``kntb_xlate``, ``kntb_firewall``
      - 4
    * - Cell buffer and receive credits
-     - ``kntb_cellbuf`` with ``kntb_cellbuf_alloc``, ``kntb_cellbuf_cells``, ``kntb_cellbuf_queues``,
-       ``kntb_cellbuf_credit``, ``kntb_secded_enc``, ``kntb_secded_dec``
+     - ``kntb_cellbuf`` with ``kntb_cellbuf_alloc``, ``kntb_cellbuf_cells``, ``kntb_cellbuf_request_queue``,
+       ``kntb_cellbuf_queues``, ``kntb_cellbuf_pending``, ``kntb_cellbuf_return``, ``kntb_cellbuf_desc_free``,
+       ``kntb_cellbuf_purge``, ``kntb_cellbuf_credit`` (``_account``, ``_room``, ``_grant``), ``kntb_secded_enc``,
+       ``kntb_secded_dec``
      - 4
    * - Egress scheduler, ordering engine, re-segmentation
-     - ``kntb_egress`` with ``kntb_egress_prefetch``, ``kntb_order``, ``kntb_sched``, ``kntb_sched_stall``,
-       ``kntb_reseg_piece``, ``kntb_reseg_issue``
+     - ``kntb_egress`` with ``kntb_egress_prefetch``, ``kntb_egress_prefetch_internal``, ``kntb_order``,
+       ``kntb_reseg_piece`` (completions in ``kntb_reseg_cpl`` with the tail store ``kntb_reseg_tail``),
+       ``kntb_sched``, ``kntb_sched_stall``, ``kntb_reseg_issue``, ``kntb_egress_purge``,
+       ``kntb_egress_mark``, ``kntb_egress_stop``
      - 4
    * - Egress data side and transmit packer
-     - ``kntb_egress_xmit``
+     - ``kntb_egress_xmit`` with ``kntb_egress_xmit_reader`` and ``kntb_txpack``
      - 4
    * - Non-posted tracker and completion mapper
-     - ``kntb_tracker``
+     - ``kntb_tracker`` with ``kntb_tracker_alloc``, ``kntb_tracker_lookup``, ``kntb_tracker_park``,
+       ``kntb_tracker_engine``
      - 4
-   * - Local unit (BAR0 queue, internal source)
+   * - Local unit (BAR0 queue, internal completions)
      - ``kntb_local``
+     - 4
+   * - MSI-X write queue
+     - ``kntb_msix``
      - 4
    * - Containment and reset
      - ``kntb_contain`` with ``kntb_contain_seq``
      - 1
    * - Register file and partition manager, doorbells, scratchpads, messages and MSI-X tables
-     - ``kntb_regs`` with ``kntb_regs_axil``, ``kntb_regs_read``, ``kntb_regs_err``, ``kntb_regs_doorbell``,
-       ``kntb_regs_msix``
+     - ``kntb_regs`` with the modules listed under "Register file and partition manager"
      - 1
-   * - MSI-X write queue
-     - ``kntb_msix``
-     - 4
+   * - Statistics
+     - ``kntb_stats``
+     - 1
 
 Unit boundaries
 ---------------
 
-Every type that crosses a unit boundary is in ``kntb_pkg``. The boundaries follow these rules.
+The four slices are placed apart. Every signal between two slices, or between a slice and a shared unit, leaves a
+flop on one side and enters a flop on the other, and no request is granted in the same cycle across such a
+boundary. A client that reads a buffer in another slice does so with registered requests, a fixed return latency
+and slots that it counts itself.
 
 Every header that reaches an ingress ends in exactly one enqueue into its cell buffer or exactly one header-ending
-drop. A drop frees the TLP's cells. A BAR0 write is enqueued to the local queue with its payload DWs copied into the
-descriptor, and its payload cells are returned by a separate cells-only drop. The cell buffer counts the headers in
-flight (credited or arrived, not yet enqueued or dropped) and never lets them exceed the header queue depth of 64.
+drop. A drop frees the TLP's cells. The cell buffer counts the headers in flight (credited or arrived, not yet
+enqueued or dropped) and never lets them exceed the header queue depth of 64.
 
-Each buffer has a client port per destination. Client ``d`` of buffer ``q`` is egress ``d``, and client ``q`` of
-buffer ``q`` is local unit ``q``. Every signal of the port leaves a register on one side and enters a register on
-the other, and no request waits for an answer in the cycle it is made. A client pops the head descriptor of one of
-its queues with a request that takes one of ``CBUF_POP_SLOTS`` slots the buffer keeps for it, and gets the slot
-back as a one-cycle credit when the buffer takes the request. Every pop is answered once, in request order, with
-the descriptor or with an empty flag when the queue had nothing, so the nonempty hint only saves pops. Cell reads
-use ``CBUF_RD_SLOTS`` slots in the same way and return their data in request order with the tag of the request
-and an uncorrectable flag. A read frees its cell. The client frees the descriptor when it is done with it, with no
-handshake, and may instead hand a non-posted descriptor back with ``answer`` set so that the local unit of that
-port answers it.
-
-Cells are allocated before they arrive. The buffer offers two pointers per cycle, in two different banks whenever
-two banks have free cells, and the ingress takes them in order. A descriptor is linked into its queue only after all
-its cells are in the banks.
+Cells are allocated before they arrive. The buffer offers two pointers per cycle, and a descriptor is linked into
+its queue only after all its cells are in the banks.
 
 The egress hands the data side one piece per grant. A piece is one TLP as it will be sent, with its final header
 and its cell list, or with inline data for an internal TLP. The data side transmits pieces in exactly the order it
 received them, so the ordering engine may count a posted write as retired when its last piece is granted.
 
 The tracker offers a registered availability flag per source that already accounts for the previous cycle's
-allocation, and the tag of the next free entry. Completion lookups are pipelined and answered in order.
+allocation, and the tag of its next free entry. Completion lookups are pipelined and answered in order.
 
 Ordering
 --------
 
-Each ingress keeps a posted sequence counter per destination (10 bits). A posted write takes the next value as
-its stamp. A read or completion takes the counter's current value, which is the sequence of the last posted write
-it must not pass. A completion with relaxed ordering is marked order-free. With ID-based ordering the stamp is the
-last sequence of a posted write from the same requester ID (the completer ID for a completion) toward that
-destination, from a table of four recent IDs per destination. An ID not in the table takes the table's floor, which
-is raised to the counter value whenever an entry is evicted, so a miss is never unsafe.
+Each ingress keeps a posted sequence counter of ``SEQ_W`` (10) bits per destination. A posted write takes the next
+value as its stamp. A read or completion takes the counter's current value, which is the sequence of the last
+posted write it must not pass. The egress of ``d`` counts, per source ``q``, the posted writes retired. A stamp
+``s`` is unmet only while ``0 < (s - retired) <= (enqueued - retired)`` modulo 2^10, so a stamp older than every
+outstanding posted write is met however long it waited. A completion with Relaxed Ordering set is marked
+order-free and never waits.
 
-The egress of ``d`` keeps, per source ``q``, the count of posted writes retired. A stamp ``s`` is unmet only while
-``0 < (s - retired) <= (enqueued - retired)`` modulo 2^10, so a stamp older than every outstanding posted write is
-met however long it waited. An internal TLP carries one stamp per peer, taken when it was built, and waits until
-each is met.
+With ID-based ordering the stamp is the sequence of the last posted write toward that destination from the same
+requester ID (the completer ID for a completion). It comes from a table of ``IDO_TABLE_ENTRIES`` (4) IDs per
+destination. An ID not in the table takes the table's floor, which is raised to the counter value whenever an
+entry is evicted, so a miss is never unsafe.
 
-The ordering rules for purges, split reads, the internal source and the counter width were model checked
-before this RTL was written. They are given, with the cases that the models found, in "Ordering and
-containment rules".
+An internal TLP (register-read, UR and CA completions of the local unit, MSI-X writes) carries one stamp per peer,
+taken from the enqueue counts of every peer toward its port when it was built, and waits until each is met. This
+places an MSI-X write behind every posted write that preceded the register write that raised it.
 
-Containment
------------
-
-Link down, hot reset or function-level reset of port ``x`` fences ingress ``x`` (a partly received TLP is
-discarded and no credits are returned), lets egress ``x`` finish the TLP it is sending, and marks ``x`` unavailable
-in every slice. Every queue is then purged of ``x``'s TLPs by a walk of one descriptor per cycle per buffer.
-Requests toward ``x`` that have not started get CA completions from the internal source of their own port, posted
-writes and completions toward ``x`` are freed, and posted writes of ``x`` are freed and counted as retired. A
-completion or internal interrupt write stamped behind a purged posted write is not delivered as a success: the
-completion is replaced by one CA completion for its read, and the interrupt write is cancelled. Every original read
-in tracker ``x`` gets one CA completion for the bytes not yet queued, and entries in other trackers whose requester
-was ``x`` go to quarantine. Port ``x`` reports contained and stays fenced until management releases it.
-
-A host that withholds credits is blocked by the same machinery. Each egress keeps a stall score per class toward
-its host. A class's score rises by one in every cycle in which a head TLP of that class is held by the host's
-credits alone, and falls by the stall weight (reset value 8) in every cycle that sends a beat of that class, never
-below zero. When any class's score passes the stall threshold (reset value 4,096) the host is blocked: requests
-toward it are answered with CA, posted writes and completions toward it are dropped, its entries in other trackers
-go to quarantine, its new non-posted requests are dropped, and every read in its own tracker that still has
-unissued sub-requests is ended with one CA completion while its issued entries go to quarantine.
-
-Containment unit
-~~~~~~~~~~~~~~~~
-
-``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and a purge arbiter. It
-registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the done vectors of
-the sixteen units) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals
-again, so a change reaches the logic of a slice two cycles after the sequencer decides it.
-
-A falling edge of ``ctl_ntb_link_up``, a rising edge of ``ctl_ntb_hot_reset`` or a pulse of ``ctl_ntb_flr``
-is an event. The edges are taken between two registered samples, and both samples reset to the inactive level
-(link down, hot reset high), so a level that is already present when ``rst_n`` is released is not an event.
-
-.. list-table::
-   :header-rows: 1
-
-   * - State
-     - Outputs of port x
-     - Leaves when
-   * - Idle
-     - none
-     - An event (fenced) or ``egr_ctn_stall[x]`` (blocked) arrives
-   * - Settle
-     - ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or ``ctn_blocked[x]``
-     - 16 cycles have passed, so every lookup in flight has seen ``ctn_unavail[x]``
-   * - Request
-     - as above
-     - The arbiter grants the purge, in the next cycle
-   * - Purge
-     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence[x]``, then as above
-     - Every unit has returned its done bit for x
-   * - Contained
-     - as above, ``purge_done`` in the status, one ``ctn_regs_event[x]`` pulse, ``ntb_ctl_flr_done[x]`` when an
-       FLR is part of the cause
-     - ``regs_ctn_release[x]``
-
-Purges of different ports run at the same time. The arbiter grants a port in the cycle after its sequencer
-asks, whatever purges of other ports are open, so several bits of ``ctn_purge`` can be set in one cycle and a
-bit can be set while other ports are still being purged. ``ctn_purge_fence[x]`` is set at the grant of x
-(1 for a fence purge, 0 for a block purge) and keeps its value until the next grant of x.
-
-Every unit answers the purge of x on bit x of its done vector (``cbuf_ctn_purge_done``,
-``egr_ctn_purge_done``, ``trk_ctn_purge_done``, ``local_ctn_purge_done``), exactly once per pulse of
-``ctn_purge[x]``, also when it has nothing to free. Bits for several ports can pulse in one cycle. The arbiter
-keeps a mask of sixteen done bits per port, clears it at the grant and tells the sequencer of x that its purge
-is complete when the mask of x is full. A sequencer asks again only after its open purge is complete, so no
-unit sees a second pulse for x before it has answered the first. This is the case of a block purge followed
-by a fence purge of the same port.
-
-Each unit answers the purge of x within the time that a purge of x alone takes. A unit that walks a memory and
-is already walking for other ports when x joins goes on walking and covers x by one full pass from the point
-where x joined. The containment time of every port is therefore the time of its own purge, whatever the other
-ports do.
-
-The outcome of events that overlap, as the interface specification gives it, is decided in the sequencer:
-
-- A further event on a fenced port adds its cause and starts nothing new. An FLR that arrives before the
-  containment completes is answered by the one ``ntb_ctl_flr_done`` pulse at completion, and one that arrives
-  after it is answered in the next cycle.
-- An event on a blocked port fences it at once and clears ``ctn_blocked``. If the block purge has not been
-  granted yet, the settle time starts again and a single purge with the fence follows. If it has been granted,
-  a second purge with the fence follows once every unit has answered the first, and the port reports contained
-  only after the second.
-- A stall on a port that is already unavailable is ignored. A stall that is still present when a blocked port
-  is released blocks it again, so the egress is expected to clear its stall score while its host is
-  unavailable.
-- A release is taken only in the contained state. A release that arrives earlier is ignored, and one that
-  arrives in the same cycle as an event is ignored and the event is handled.
-
-``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record, per port, of the done bits
-since the last purge of that port and checks that a port reports contained only after all sixteen units
-answered its purge, that a purge comes at least 16 cycles after the port became unavailable, that a port is
-not purged again before its last purge was answered, that a unit answers each purge once and only while it is
-open, that ``ctn_purge_fence[x]`` is stable while the purge of x is open, that fenced and blocked are
-exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
-``purge_done``, and that a port becomes available again only after a release.
-
-``kntb_containment_checker`` is bound to ``kntb_top`` and checks the outcome of a containment across the
-buffers. From the purge pulse of port ``x`` until ``x`` is available again, no buffer accepts a queue, link
-or synthesized completion toward ``x``. From a fence purge of ``x`` until the fence falls, buffer ``x``
-accepts no posted write or request into a queue and nothing into its local queue, and once ``x`` reports
-contained it accepts no enqueue operation at all. When ``x`` reports contained, every queue toward ``x``
-in the other buffers is empty, and with the fence so are the posted, request and local queues of buffer
-``x``. Eight cycles later, because a free reaches the credit accounting of the buffer a few cycles after
-the done pulse of the unit that issued it, no posted write or completion toward ``x`` is charged in any
-buffer, nothing of the posted and request classes is charged in buffer ``x``, and no descriptor that
-buffer ``x`` held for a split read is still held. Requests toward ``x`` that were answered with CA stay
-charged until the local unit sends the answer, so they are not checked.
-
-Every cell buffer, egress, tracker and local unit answers a purge with its own done bit, the egresses drive
-``egr_ctn_stall`` and the register file drives ``regs_ctn_release``. The purge work of each unit is described in
-its own section.
-
-The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
-answering the purge of every port once after its own random delay, and keeps a reference model of every port's
-state, cause, purges and pulses. It covers each event alone on every port with its release, events on two
-ports in one cycle (both purges must be issued in the same cycle), a port whose event comes while another
-port's purge is held open by a unit 500 cycles late (its purge must follow its settle time at once and it must
-report contained first), a block purge and then a fence purge of one port while another port is purged (the
-fence purge waits for the answers to the block purge only), a second and third event during settle and purge,
-an FLR on a contained port, a release during the purge with one unit answering 400 cycles late, an event in
-the cycle of a release and in the cycle after one, a stall block with its release, a stall still present at
-release, an event during the settle time, the purge and the contained state of a block, and 300 rounds of
-random events, stalls and releases.
-
-Re-segmentation
----------------
-
-Posted writes above the destination's Max Payload Size are split at payload offsets that are multiples of it, so
-every piece starts on a cell boundary. Reads above the destination's Max Read Request Size leave as sub-requests,
-and every sub-request but the last ends at an address aligned to that size. Completions above the requester's Max
-Payload Size are cut so that every piece but the last ends on the requester's read completion boundary. The egress
-does this as described in "Egress scheduler, ordering and re-segmentation". A completion for a later sub-request is
-parked until the earlier ones have finished, an error status or timeout on any sub-request ends the original read
-with one error completion covering every byte not yet sent and cancels the rest, and an off-boundary completion
-tail is joined to the next completion of the same read.
+The rules for purges, split reads, the internal source and the counter width were model checked before the RTL
+was written. They are given, with the cases that the models found, in "Ordering and containment rules". The
+outcomes at the ports are those of the interface specification, section Ordering.
 
 Port ingress
 ------------
 
-The ingress of a port (``kntb_ingress``) takes every receive beat of its controller, writes the payload
-into its own cell buffer, and decides for each TLP where its descriptor goes. It is split into a receive
-stage (``kntb_ingress_rx``), a header queue (``kntb_ingress_hdrq``) and a lookup pipeline
-(``kntb_ingress_lookup``) that holds the translation (``kntb_xlate``), the requester-ID firewall
-(``kntb_firewall``) and the ordering stamps (``kntb_ingress_order``). Assertions are placed in
-``kntb_ingress_checker``, which is bound to ``kntb_ingress``.
+The ingress of a port (``kntb_ingress``) takes every receive beat of its controller, writes the payload into its own
+cell buffer and decides for each TLP where its descriptor goes. It is split into a receive stage, a header queue
+and a lookup pipeline that holds the translation, the firewall and the ordering stamps.
 
 Receive stage
 ~~~~~~~~~~~~~
 
-The receive side has no ready signal, so the stage accepts a beat in every cycle. The beat is registered
-once, then split into the TLPs it carries. A TLP that starts at byte 0 fills its cells beat by beat. A
-TLP that starts at byte 32 has its payload shifted down by 32 bytes: the upper half of each beat is held
-and joined to the lower half of the next one. One beat completes at most two cells, and the cells are
-written in payload order on ``ing_cbuf_cell_wr_valid`` slot 0 first, taking
-``cbuf_ing_cell_alloc_ptr[0]`` and then ``[1]``. The pointers are recorded in the cell list of the TLP.
+The receive side has no ready signal, so the stage accepts a beat in every cycle. The beat is registered once and
+then split into the TLPs it carries. A TLP that starts at byte 0 fills its cells beat by beat. A TLP that starts at
+byte 32 has its payload shifted down by 32 bytes, with the upper half of each beat held and joined to the lower half
+of the next one. One beat completes at most two cells, which are written in payload order on
+``ing_cbuf_cell_wr_valid`` slot 0 first, taking ``cbuf_ing_cell_alloc_ptr[0]`` and then ``[1]``. The pointers are
+recorded in the cell list of the TLP.
 
-The arrival of each header is reported on ``ing_cbuf_arrival_*`` in the cycle of its sop beat. The data
-credits reported are those of ``data_credits()`` for a TLP with data and zero otherwise.
+The arrival of each header is reported on ``ing_cbuf_arrival_*`` in the cycle of its sop beat, with the data credits
+of ``data_credits()`` for a TLP with data. A TLP is pushed into the header queue in the cycle its last cell is
+written, or in the cycle after its sop beat was registered when it carries no data. Up to two TLPs are pushed per
+cycle, in arrival order. A TLP whose payload is larger than 512 bytes is malformed. Only its first eight cells are
+written, its later beats are absorbed, and it is dropped with ``ERR_MALFORMED`` and no completion.
 
-A TLP is pushed into the header queue in the cycle its last cell is written, or in the cycle after its
-sop beat was registered when it carries no data. Up to two TLPs are pushed per cycle, in arrival order.
-
-A TLP whose payload is larger than 512 bytes is malformed. Only its first eight cells are written, and
-its later beats are absorbed without writes. It is dropped with ``ERR_MALFORMED``.
-
-While ``ctn_ing_fenced`` (registered at the ingress input) is high, every beat is ignored: no arrival is
-reported, no cell is written and no header is pushed. A TLP that was partly received when the fence rose is
-pushed once, with the cells it has and its ``discard`` flag set, so that the lookup frees them. After the fence
-falls the receive stage has no open TLP, so the rest of a TLP that began during the fence is ignored and the
-first TLP to start after the release is taken.
+While ``ctn_ing_fenced`` is high every beat is ignored. A TLP that was partly received when the fence rose is pushed
+once, with the cells it has and its ``discard`` flag set, so that the lookup frees them. After the fence falls the
+stage has no open TLP, so the rest of a TLP that began during the fence is ignored.
 
 Header queue
 ~~~~~~~~~~~~
 
-The header queue holds ``HDR_QUEUE_DEPTH`` (64) entries in two one-read one-write RAMs of 32 entries,
-one for even and one for odd entries, so two pushes in one cycle land in different RAMs. An entry holds
-the header, BAR-hit flags, cell list, cell count, the first 64 payload bits and the malformed flag. The
-cell buffer keeps at most 64 headers in flight, so the queue cannot overflow. The head is read again in
-every cycle it waits, so the RAM needs no output hold.
+The header queue holds ``HDR_QUEUE_DEPTH`` (64) entries in two one-read one-write RAMs of 32 entries, one for even
+and one for odd entries, so two pushes in one cycle land in different RAMs. An entry holds the header, BAR-hit flags,
+cell list, cell count, the first 64 payload bits and the malformed flag. The cell buffer keeps at most 64 headers in
+flight, so the queue cannot overflow. The head is read again in every cycle it waits.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~
@@ -311,43 +166,35 @@ The lookup takes one header per cycle through four stages and an output register
    * - Stage
      - Work
    * - 1
-     - Header queue RAM output. Classification by type and BAR hit, firewall compare of all 32
-       entries, 4 KB crossing of the request, segment index and segment RAM read, tracker lookup of a
-       completion.
+     - Header queue RAM output. Classification by type and BAR hit (BAR0, BAR2, BAR4 in that order), firewall
+       compare of all 32 entries, 4 KB crossing of the request, segment index and segment RAM read, tracker lookup
+       of a completion
    * - 2
-     - Segment RAM output. Translated address, peer and translation check, partition check.
+     - Segment RAM output. Translated address, peer and translation check, partition check
    * - 3
-     - Destination aperture compare, in an upper and a lower half of the page number.
+     - Destination aperture compare, in an upper and a lower half of the page number
    * - 4
-     - Aperture result from the two halves, outcome, descriptor, ordering stamp, tracker result of a
-       completion.
+     - Aperture result, outcome, descriptor, ordering stamp, tracker result of a completion
    * - 5
-     - Enqueue and drop requests to the cell buffer, error event.
+     - Enqueue and drop requests to the cell buffer, error event
 
-A BAR hit is taken in the order BAR0, BAR2, BAR4. Translation ORs the base, with the bits below the
-window cleared, into the offset. A request whose last byte lies in another slot or segment is found
-without an adder, because windows are 4 KB or larger and a request spans at most two 4 KB pages.
+Translation ORs the base, with the bits below the window cleared, into the offset. A request whose last byte lies in
+another slot or segment is found without an adder, because windows are 4 KB or larger and a request spans at most
+two 4 KB pages. Every stage advances when the stage after it is empty or advancing. Stage 4 waits for the cell buffer
+to accept both its requests and, for a completion, for its tracker result, so back-to-back headers leave at one per
+cycle while the buffer is ready.
 
-Every stage advances when the stage after it is empty or advancing. Stage 4 waits for the cell buffer
-to accept both its requests and, for a completion, for its tracker result. The pipeline adds no bubble
-of its own, so back-to-back headers leave at one per cycle while the cell buffer is ready.
+The tracker results arrive in one ordered stream with the tracker's own operations. An operation at the head of the
+stream takes the output register in place of stage 4 and becomes an ``ENQ_LINK``, ``ENQ_FREE`` or ``ENQ_SYNTH``
+toward queue [source][CPL]. A tracker error completion is stamped like a completion toward its requester and waits
+for ``cbuf_ing_synth_ready``. A completion with a hold result becomes an ``ENQ_HOLD``, and the descriptor index that
+the buffer returns goes back to the tracker with the entry. The descriptor of a matched or built completion carries
+the tracker entry of the result in ``trk_entry`` (which indexes the tail store of the egress) and the entry of the
+first sub-request of its read in ``trk_first`` (which names the read in the egress marks).
 
-The tracker results arrive in one ordered stream with the tracker's own operations (link, free and
-error completion). An operation at the head of the stream takes the output register in place of
-stage 4 and becomes an ``ENQ_LINK``, ``ENQ_FREE`` or ``ENQ_SYNTH`` toward queue [source][CPL].
-An error completion is stamped like a completion toward its requester and waits for
-``cbuf_ing_synth_ready``. Operations end no received header. A completion with a hold result
-becomes an ``ENQ_HOLD``, and the descriptor index that the buffer returns goes back to the
-tracker with the entry, as does a held completion that the outcome decision dropped. The descriptor
-of a matched completion, and that of an error completion, carries the tracker entry of the result
-in ``trk_entry``, which the completion tail store of the egress is indexed by, and the entry of the
-first sub-request of its read in ``trk_first``, which names the read in the answered record of the
-egress marks.
-
-Every descriptor also carries the epoch of the ingress in ``contain_epoch``. The epoch is one flop
-that toggles when ``ctn_lookup_fenced`` falls, that is at every release of the port from a fence,
-and it leaves the ingress as ``ing_egr_contain_epoch`` toward the egress of every port. Everything
-queued before a release therefore carries one value and everything queued after it the other.
+Every descriptor also carries the epoch of the ingress in ``contain_epoch``. The epoch is one flop that toggles when
+``ctn_lookup_fenced`` falls, that is at every release of the port from a fence, and it leaves the ingress as
+``ing_egr_contain_epoch`` toward the egress of every port.
 
 .. list-table::
    :header-rows: 1
@@ -358,146 +205,82 @@ queued before a release therefore carries one value and everything queued after 
      - 2 cycles
    * - Last beat of a TLP to ``ing_cbuf_enq_valid`` or ``ing_cbuf_drop_valid``, no stall
      - 8 cycles
-   * - Header queue entries
-     - 64
    * - Tracker results waiting
      - 8 at most (4 lookup results and 4 tracker operations)
    * - Cell writes per cycle
      - 2 at most
    * - Error events per cycle
-     - 1 at most
+     - 1 at most, from stage 4, with the received header
 
 Outcomes
 ~~~~~~~~
 
-The outcome of each TLP follows the table of lookup outcomes in the interface specification. Every
-header ends in exactly one enqueue or one drop with ``ing_cbuf_drop_cells_only`` low. Two TLPs also
-free their cells with a separate drop with ``ing_cbuf_drop_cells_only`` high, in the same or a later
-cycle than their enqueue: a BAR0 write, whose one or two payload DWs travel in the low 64 bits of
-``desc.cells``, and a rejected non-posted request with data (an I/O or configuration write), whose
-local descriptor has no cells. The next header reaches the output register only after both requests of
-the previous one were accepted.
+The outcome of each TLP follows the interface specification, section Outcome of every received TLP. Every header
+ends in exactly one enqueue or one drop with ``ing_cbuf_drop_cells_only`` low. Three kinds of TLP also free their
+cells with a separate drop with ``ing_cbuf_drop_cells_only`` high, in the same or a later cycle than their enqueue:
 
-A completion whose tracker result has ``malformed`` set (it ends off the completer's read completion boundary)
-is the third such TLP. It is queued or held as the tracker says, but as a Cpl with status CA, length 0 and no
-cells, and its cells are freed by a drop with ``ing_cbuf_drop_cells_only`` high. Its header is reported with
-``ERR_MALFORMED``. When the outcome decision drops it, its report to the tracker carries no cells, because the
-tracker took none of the split-read pool for it.
+* a BAR0 write, whose one or two payload DWs travel in the low 64 bits of ``desc.cells``;
+* a rejected non-posted request with data (an I/O or configuration write), whose local descriptor has no cells;
+* a completion whose tracker result has ``malformed`` set, which is queued or held as the tracker says but as a Cpl
+  with status CA, length 0 and no cells, and reported with ``ERR_MALFORMED``.
 
-A malformed TLP is dropped with ``ERR_MALFORMED`` and gets no completion, even when it is non-posted.
+The next header reaches the output register only after both requests of the previous one were accepted.
 
-Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_blocked`` and
-``ctn_ing_fenced`` registered at the ingress input. The rules are applied in this order:
+Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_blocked`` and ``ctn_ing_fenced``
+registered at the ingress input. The rules are applied in this order.
 
-- A header with the discard flag, and while fenced every header other than a completion, is dropped with its
-  cells and no error event. A header with the discard flag takes the malformed route in stage 1, so a
-  completion cut by the fence is never looked up and the tracker does not count its bytes as queued. A
-  completion the port had received whole before the fence is looked up and queued as usual, because the
-  tracker purge accounts for the bytes it queues. One whose entry the purge has already released is dropped
-  without an error event.
-- While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
-- A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes
-  to the local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped
-  with its cells. Neither stage 4's posted counter nor ``ing_egr_posted_enq_seq`` counts a dropped write.
-- An error completion of the tracker toward an unavailable requester is dropped at the head of the result
-  stream and its operation credit returned. Queued, it would hold one of the buffer's synthesized
-  descriptors until the requester's own purge, and with events on two ports at once that purge waits for
-  this one.
-- A held completion that the tracker links toward an unavailable requester is sent to the buffer as
-  ``ENQ_FREE``, so it is freed with its cells. The tracker can still be linking the held completions of a
-  read when the purge of its requester arrives, and the buffer may already have detached the queue.
+1. A header with the discard flag, and while fenced every header other than a completion, is dropped with its cells
+   and no error event. A header with the discard flag takes the malformed route in stage 1, so a completion cut by
+   the fence is never looked up. A completion received whole before the fence is looked up and queued as usual. One
+   whose entry the purge has already released is dropped without an error event.
+2. While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
+3. A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes to the
+   local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped with its
+   cells, and neither posted counter counts a dropped write.
+4. A tracker error completion toward an unavailable requester is dropped at the head of the result stream and its
+   operation credit returned, because queued it would hold a built-completion descriptor until the requester's own
+   purge.
+5. A held completion that the tracker links toward an unavailable requester is sent to the buffer as ``ENQ_FREE``,
+   because the buffer may already have detached the queue.
 
-``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts
-ignored at the receive side plus the header dropped by stage 4, at most three) and the request dropped because
-the host is blocked. Its ``bar0`` bit is set when the header that stage 4 dropped for the fence is a BAR0 register
-access, which the register file counts in ``BAR0_DROPS``. A TLP that starts after the fence, or one cut short by
-it, is not a request that the host made before the fence and is counted in ``FENCE_DROPS`` only.
-
-Error events
-~~~~~~~~~~~~
-
-Errors are found only in stage 4, which decides one header per cycle, so ``ing_regs_err`` carries at
-most one event per cycle and none is lost. The event is asserted for one cycle, in the cycle the
-header's requests first appear at the output, with the received header.
+``ing_regs_drops`` reports, one cycle after the fact, the TLPs dropped by the fence in each cycle (starts ignored at
+the receive side plus the header dropped by stage 4, at most three) and the request dropped because the host is
+blocked. Its ``bar0`` bit is set when the header that stage 4 dropped for the fence is a BAR0 access, which the
+register file counts in ``BAR0_DROPS``. A TLP that starts after the fence, or one cut short by it, is counted in
+``FENCE_DROPS`` only.
 
 Ordering stamps
 ~~~~~~~~~~~~~~~
 
-Stage 4 keeps a posted counter per destination, advanced when a posted write toward that destination
-leaves stage 4. A posted write is stamped with the counter after the increment. A non-posted request or
-a completion is stamped with the counter of its destination. ``ing_egr_posted_enq_seq`` is a second
-counter per destination that advances when the cell buffer accepts the posted write, so it never runs
-ahead of the queue. A completion with Relaxed Ordering set has ``order_free`` set.
-
-With ID-based ordering set, the stamp comes from a table of ``IDO_TABLE_ENTRIES`` (4) requester IDs per
-destination, each holding the sequence of the last posted write from that ID. A non-posted request is
-keyed by its requester ID and a completion by its completer ID. An ID not in the table takes the floor
-of the table. Every posted write updates its ID's entry or replaces one in round-robin order. A
+Stage 4 keeps a posted counter per destination, advanced when a posted write toward it leaves stage 4. A posted write
+is stamped with the counter after the increment, and a non-posted request or completion with the counter of its
+destination. ``ing_egr_posted_enq_seq`` is a second counter per destination that advances when the cell buffer accepts the
+posted write, so it never runs ahead of the queue. The egress, local unit and MSI-X queue of the destination take
+their enqueue counts from it. A completion with
+Relaxed Ordering set has ``order_free`` set. The ID-based table keys a non-posted request by its requester ID and a
+completion by its completer ID. Every posted write updates its ID's entry or replaces one in round-robin order, and a
 replaced entry raises the floor to the counter value before the write.
 
 Lookup state changes
 ~~~~~~~~~~~~~~~~~~~~
 
-A TLP is looked up once. It takes the segment entry, window and firewall state of the cycle it leaves
-stage 1 or stage 2, and keeps its translation however long it waits afterwards.
+A TLP is looked up once. It takes the segment entry, window and firewall state of the cycle it leaves stage 1 or
+stage 2, and keeps its translation however long it waits afterwards.
 
-A BAR0 write of length one or two DWs into page ``BAR0_LOOKUP_PAGE`` is counted when it leaves stage 1.
-While the count is not zero, no header leaves stage 1. Each pulse of ``regs_ing_lookup_commit`` lowers
-the count by one. While the port is fenced the count is held at zero, because a counted write may
-be dropped by the fence or freed by the purge of the local queue and would then never commit. A commit
-that arrives after that finds the count at zero and is ignored. The next TLP of the host therefore sees the new entry. The register file must pulse
-the commit once for every such write that it receives, also for a write that a lock bit ignores, or
-the port stays held.
-
-A segment write on ``regs_ing_seg_wr`` to the entry being read in the same cycle is forwarded, so the
-read returns the new entry.
+A BAR0 write of one or two DWs into page ``BAR0_LOOKUP_PAGE`` is counted when it leaves stage 1. While the count is
+not zero no header leaves stage 1, and each pulse of ``regs_ing_lookup_commit`` lowers it by one, so the host's next
+TLP sees the new entry. The register file must pulse the commit once for every such write it receives, also for a
+write that a lock bit ignores, or the port stays held. While the port is fenced the count is held at zero, because a
+counted write may be dropped by the fence or freed by the purge and would never commit, and a later commit is
+ignored. A segment write on ``regs_ing_seg_wr`` to the entry being read in the same cycle is forwarded to the read.
 
 Segment read-back
 ~~~~~~~~~~~~~~~~~
 
-A pulse of ``regs_ing_seg_rd_req`` with an index starts one read-back, which is answered by a one-cycle
-pulse of ``ing_regs_seg_rd_valid`` with the entry. The register file must not start another read-back
-before the answer. The read uses a cycle in which the lookup does not read the segment RAM. When it has
-waited more than 8 cycles, stage 1 is held for one cycle to give it the port, unless stage 2 holds a
-BAR4 request that is reading its entry again.
-
-Assertions
-~~~~~~~~~~
-
-``kntb_ingress_checker`` checks these properties:
-
-- the header queue never overflows, and a second push comes only with a first one
-- every header leaving stage 4 ends in exactly one enqueue or one header-ending drop, and a
-  cells-only drop comes only with an enqueue
-- headers ending never outnumber headers arrived, and at most 64 are in flight
-- cell writes use slot 0 first, and only with a valid allocation pointer
-- no header leaves stage 1 while the lookup is held, and a commit comes only while it is held
-- the enqueue, drop and tracker lookup requests stay stable until accepted
-- at most four tracker results wait, and an error event carries a code
-- while fenced no arrival is reported, and after two cycles of fence no cell is written and only a
-  discarded TLP is pushed
-- no header dropped by the fence, and no non-posted request of a blocked host, is enqueued
-- nothing is queued toward a port that is unavailable
-
-Unit testbench
-~~~~~~~~~~~~~~
-
-``kntb_ingress_tb`` (file list ``dv/unit/ingress/tb.f``) drives port 1 with straddled beats, models the
-cell buffer, tracker and register file, and predicts each descriptor, drop and error from its own
-translation, firewall and ordering model. It covers two starts per beat, 96-byte writes at byte 32,
-short writes back to back, BAR0, BAR2 and BAR4 requests, translation misses, partition, aperture and
-firewall rejections at their boundaries, unsupported types, expected and unexpected completions,
-ID-based ordering, a segment rewrite through BAR0 followed in the next beat by a request to that
-segment, and segment read-back. Backpressure is random on the enqueue, drop and tracker ports. A
-containment phase follows: reads, writes and completions toward an unavailable port mixed with traffic to an
-available one, held completions toward an unavailable port (reported to the tracker as dropped, with their
-cell counts), the requests of a blocked host, headers that wait in the lookup when the fence rises, TLPs sent
-while fenced, a TLP and a completion cut by the fence (the completion must not be looked up), tracker error
-completions toward an unavailable and an available port (the first dropped with its credit returned), held
-completions linked toward an unavailable and an available port (the first freed, the second linked), and a
-TLP whose first beats arrive before the release and whose rest arrives after it. The testbench counts the drops it expects from its own model and compares them with
-``ing_regs_drops``, and checks that the posted counters did not count dropped writes. It prints
-``TEST PASSED`` or ``TEST FAILED``.
+A pulse of ``regs_ing_seg_rd_req`` with an index starts one read-back, answered by a one-cycle pulse of
+``ing_regs_seg_rd_valid`` with the entry. The register file starts no other read-back before the answer. The read
+uses a cycle in which the lookup does not read the segment RAM. After 8 cycles of waiting, stage 1 is held for one
+cycle to give it the port, unless stage 2 holds a BAR4 request that is reading its entry again.
 
 Cell buffer
 -----------
@@ -3645,3 +3428,140 @@ every clock after reset ends.
 
 No register whose power-up value can reach a decision is left without a reset. Synthesis checks this for the whole
 design, and a place where such a value is harmless must be named with its reason in a waiver list, which is empty.
+
+Containment
+-----------
+
+Link down, hot reset or function-level reset of port ``x`` fences ingress ``x`` (a partly received TLP is
+discarded and no credits are returned), lets egress ``x`` finish the TLP it is sending, and marks ``x`` unavailable
+in every slice. Every queue is then purged of ``x``'s TLPs by a walk of one descriptor per cycle per buffer.
+Requests toward ``x`` that have not started get CA completions from the internal source of their own port, posted
+writes and completions toward ``x`` are freed, and posted writes of ``x`` are freed and counted as retired. A
+completion or internal interrupt write stamped behind a purged posted write is not delivered as a success: the
+completion is replaced by one CA completion for its read, and the interrupt write is cancelled. Every original read
+in tracker ``x`` gets one CA completion for the bytes not yet queued, and entries in other trackers whose requester
+was ``x`` go to quarantine. Port ``x`` reports contained and stays fenced until management releases it.
+
+A host that withholds credits is blocked by the same machinery. Each egress keeps a stall score per class toward
+its host. A class's score rises by one in every cycle in which a head TLP of that class is held by the host's
+credits alone, and falls by the stall weight (reset value 8) in every cycle that sends a beat of that class, never
+below zero. When any class's score passes the stall threshold (reset value 4,096) the host is blocked: requests
+toward it are answered with CA, posted writes and completions toward it are dropped, its entries in other trackers
+go to quarantine, its new non-posted requests are dropped, and every read in its own tracker that still has
+unissued sub-requests is ended with one CA completion while its issued entries go to quarantine.
+
+Containment unit
+~~~~~~~~~~~~~~~~
+
+``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and a purge arbiter. It
+registers every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the done vectors of
+the sixteen units) and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals
+again, so a change reaches the logic of a slice two cycles after the sequencer decides it.
+
+A falling edge of ``ctl_ntb_link_up``, a rising edge of ``ctl_ntb_hot_reset`` or a pulse of ``ctl_ntb_flr``
+is an event. The edges are taken between two registered samples, and both samples reset to the inactive level
+(link down, hot reset high), so a level that is already present when ``rst_n`` is released is not an event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs of port x
+     - Leaves when
+   * - Idle
+     - none
+     - An event (fenced) or ``egr_ctn_stall[x]`` (blocked) arrives
+   * - Settle
+     - ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or ``ctn_blocked[x]``
+     - 16 cycles have passed, so every lookup in flight has seen ``ctn_unavail[x]``
+   * - Request
+     - as above
+     - The arbiter grants the purge, in the next cycle
+   * - Purge
+     - ``ctn_purge[x]`` for one cycle with ``ctn_purge_fence[x]``, then as above
+     - Every unit has returned its done bit for x
+   * - Contained
+     - as above, ``purge_done`` in the status, one ``ctn_regs_event[x]`` pulse, ``ntb_ctl_flr_done[x]`` when an
+       FLR is part of the cause
+     - ``regs_ctn_release[x]``
+
+Purges of different ports run at the same time. The arbiter grants a port in the cycle after its sequencer
+asks, whatever purges of other ports are open, so several bits of ``ctn_purge`` can be set in one cycle and a
+bit can be set while other ports are still being purged. ``ctn_purge_fence[x]`` is set at the grant of x
+(1 for a fence purge, 0 for a block purge) and keeps its value until the next grant of x.
+
+Every unit answers the purge of x on bit x of its done vector (``cbuf_ctn_purge_done``,
+``egr_ctn_purge_done``, ``trk_ctn_purge_done``, ``local_ctn_purge_done``), exactly once per pulse of
+``ctn_purge[x]``, also when it has nothing to free. Bits for several ports can pulse in one cycle. The arbiter
+keeps a mask of sixteen done bits per port, clears it at the grant and tells the sequencer of x that its purge
+is complete when the mask of x is full. A sequencer asks again only after its open purge is complete, so no
+unit sees a second pulse for x before it has answered the first. This is the case of a block purge followed
+by a fence purge of the same port.
+
+Each unit answers the purge of x within the time that a purge of x alone takes. A unit that walks a memory and
+is already walking for other ports when x joins goes on walking and covers x by one full pass from the point
+where x joined. The containment time of every port is therefore the time of its own purge, whatever the other
+ports do.
+
+The outcome of events that overlap, as the interface specification gives it, is decided in the sequencer:
+
+- A further event on a fenced port adds its cause and starts nothing new. An FLR that arrives before the
+  containment completes is answered by the one ``ntb_ctl_flr_done`` pulse at completion, and one that arrives
+  after it is answered in the next cycle.
+- An event on a blocked port fences it at once and clears ``ctn_blocked``. If the block purge has not been
+  granted yet, the settle time starts again and a single purge with the fence follows. If it has been granted,
+  a second purge with the fence follows once every unit has answered the first, and the port reports contained
+  only after the second.
+- A stall on a port that is already unavailable is ignored. A stall that is still present when a blocked port
+  is released blocks it again, so the egress is expected to clear its stall score while its host is
+  unavailable.
+- A release is taken only in the contained state. A release that arrives earlier is ignored, and one that
+  arrives in the same cycle as an event is ignored and the event is handled.
+
+``kntb_contain_checker`` is bound to ``kntb_contain``. It keeps its own record, per port, of the done bits
+since the last purge of that port and checks that a port reports contained only after all sixteen units
+answered its purge, that a purge comes at least 16 cycles after the port became unavailable, that a port is
+not purged again before its last purge was answered, that a unit answers each purge once and only while it is
+open, that ``ctn_purge_fence[x]`` is stable while the purge of x is open, that fenced and blocked are
+exclusive and imply unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with
+``purge_done``, and that a port becomes available again only after a release.
+
+``kntb_containment_checker`` is bound to ``kntb_top`` and checks the outcome of a containment across the
+buffers. From the purge pulse of port ``x`` until ``x`` is available again, no buffer accepts a queue, link
+or synthesized completion toward ``x``. From a fence purge of ``x`` until the fence falls, buffer ``x``
+accepts no posted write or request into a queue and nothing into its local queue, and once ``x`` reports
+contained it accepts no enqueue operation at all. When ``x`` reports contained, every queue toward ``x``
+in the other buffers is empty, and with the fence so are the posted, request and local queues of buffer
+``x``. Eight cycles later, because a free reaches the credit accounting of the buffer a few cycles after
+the done pulse of the unit that issued it, no posted write or completion toward ``x`` is charged in any
+buffer, nothing of the posted and request classes is charged in buffer ``x``, and no descriptor that
+buffer ``x`` held for a split read is still held. Requests toward ``x`` that were answered with CA stay
+charged until the local unit sends the answer, so they are not checked.
+
+Every cell buffer, egress, tracker and local unit answers a purge with its own done bit, the egresses drive
+``egr_ctn_stall`` and the register file drives ``regs_ctn_release``. The purge work of each unit is described in
+its own section.
+
+The unit testbench ``kntb_contain_tb`` (file list ``dv/unit/contain/tb.f``) models the sixteen units, each
+answering the purge of every port once after its own random delay, and keeps a reference model of every port's
+state, cause, purges and pulses. It covers each event alone on every port with its release, events on two
+ports in one cycle (both purges must be issued in the same cycle), a port whose event comes while another
+port's purge is held open by a unit 500 cycles late (its purge must follow its settle time at once and it must
+report contained first), a block purge and then a fence purge of one port while another port is purged (the
+fence purge waits for the answers to the block purge only), a second and third event during settle and purge,
+an FLR on a contained port, a release during the purge with one unit answering 400 cycles late, an event in
+the cycle of a release and in the cycle after one, a stall block with its release, a stall still present at
+release, an event during the settle time, the purge and the contained state of a block, and 300 rounds of
+random events, stalls and releases.
+
+Re-segmentation
+---------------
+
+Posted writes above the destination's Max Payload Size are split at payload offsets that are multiples of it, so
+every piece starts on a cell boundary. Reads above the destination's Max Read Request Size leave as sub-requests,
+and every sub-request but the last ends at an address aligned to that size. Completions above the requester's Max
+Payload Size are cut so that every piece but the last ends on the requester's read completion boundary. The egress
+does this as described in "Egress scheduler, ordering and re-segmentation". A completion for a later sub-request is
+parked until the earlier ones have finished, an error status or timeout on any sub-request ends the original read
+with one error completion covering every byte not yet sent and cancels the rest, and an off-boundary completion
+tail is joined to the next completion of the same read.
