@@ -285,51 +285,54 @@ cycle to give it the port, unless stage 2 holds a BAR4 request that is reading i
 Cell buffer
 -----------
 
-Each port has one cell buffer (``kntb_cellbuf``). It stores the payload of every TLP its
-ingress receives in 64-byte cells, keeps one descriptor per TLP in linked-list queues per
-destination and class, serves its clients over a registered link, and returns receive credits
-to its controller as cells and descriptors free. Its modules are listed below. SECDED coding
-uses the generic Hamming encoder and decoder ``kntb_secded_enc`` and ``kntb_secded_dec``, and
-the constants and types of the unit are in ``kntb_cellbuf_pkg``.
+Each port has one cell buffer (``kntb_cellbuf``). It stores the payload of every TLP its ingress receives in 64-byte
+cells, keeps one descriptor per TLP in linked-list queues per destination and class, serves its clients over a
+registered link, and returns receive credits to its controller as cells and descriptors free. Client ``c`` of buffer
+``q`` is egress ``c`` for ``c != q`` and local unit ``q`` for ``c == q``. The constants and types of the unit are in
+``kntb_cellbuf_pkg``.
 
-.. list-table:: Cell buffer modules
-   :header-rows: 1
-
-   * - Module
-     - Function
-   * - ``kntb_cellbuf_alloc``
-     - free lists of the four banks and the two pre-allocated pointers, ``ROWS`` cells per bank
-       (128, smaller only in the formal harness)
-   * - ``kntb_cellbuf_cells``
-     - banks, write queue, cell read queues and read arbiter
-   * - ``kntb_cellbuf_request_queue``
-     - input register and queue of the requests of one client
-   * - ``kntb_cellbuf_queues``
-     - enqueue stages, descriptor store, linked lists, pops and frees
-   * - ``kntb_cellbuf_pending``
-     - answered descriptors waiting for a relink, and client frees with cells waiting for the read
-       of their cell list
-   * - ``kntb_cellbuf_return``
-     - return pipeline of the descriptor store: decode, answers to pops, walked and freed
-       descriptors and their cell lists
-   * - ``kntb_cellbuf_desc_free``
-     - free list of ``DESCS`` descriptor indexes (256, smaller only in the formal harness)
-   * - ``kntb_cellbuf_purge``
-     - purge walk of a contained port
-   * - ``kntb_cellbuf_credit``
-     - receive credits, split into ``kntb_cellbuf_credit_account`` (charges),
-       ``kntb_cellbuf_credit_room`` (room per class) and ``kntb_cellbuf_credit_grant``
-       (decision)
-
-Ports
+Cells
 ~~~~~
 
-The ingress, cell write and drop ports are described under the port ingress. The ports below
-serve the clients, the split-read pool and containment. Arrays indexed by client have one
-entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and local unit
-``q`` for ``c == q``.
+The 512 cells are held in four single-port banks of 128 words. A cell pointer is ``{bank, row}`` with the bank in
+the two upper bits. Every 64-bit word of a cell carries a (72,64) SECDED code, so a bank word is 576 bits, with word
+``i`` of the cell in bits ``72i+71:72i`` (data in the low 64 bits, then seven Hamming bits and the overall parity
+bit).
 
-.. list-table:: Client link (every signal leaves a flop and enters a flop)
+Each bank has its own free list, a 128-entry FIFO in flops that takes two pushes and two pops per cycle and is
+filled with every row in 128 cycles after reset. The allocator keeps two pre-allocated pointers. Slot 0 always holds
+the pointer whose bank has the most free cells, and the two slots are in different banks whenever two banks have
+free cells. A slot used by the ingress is refilled in the same cycle from the fullest bank other than the bank of
+the slot that was kept. The refill is computed from registered state for each of the four ways the two slots can be
+used, and the write valids only select one of them. Banks are ranked from six pairwise compares of their free
+counts, lower bank first on a tie, made on the counts of the next cycle and registered.
+
+Writes are registered, encoded and written in the following cycle. A write goes straight to its bank unless the bank
+is already written in that cycle, in which case it enters the write queue (eight entries in flops, as two arrays of
+four split by index parity to stay within the 4,096-bit flop limit, with the head copied into a register). Which
+bank is written from which source is planned one cycle ahead, from the write queue state, the pointers the ingress
+writes and the reads expected in the next cycle (the request behind each read queue head, or the head itself when
+nothing is behind it). The queue head is written first in every cycle, ahead of new writes to the same bank. While
+the write queue holds fewer than two entries, a new write whose bank a read head wants goes to the queue instead,
+and the queue head gives way to such a read once before it is written, so a read does not lose its bank in every
+cycle in which the allocation follows the reads.
+
+Reads yield to every write. The head of every client's read queue competes for its bank, and up to three reads are
+granted per cycle, one per bank that is not written. Among clients that want the same bank the one nearest a
+rotating first position wins, and the position advances every cycle. A write only cancels a read grant, so the bank
+address does not wait for the write decision. A granted read frees its cell, which reaches the free list one cycle
+later. A read with ``egr_cbuf_rd_keep`` set returns the same data and leaves the cell allocated. Every cell must be
+read exactly once without keep, and no read may follow that one. Data is decoded in the cycle after the bank read
+and registered per client, with ``cbuf_egr_rd_uncorrectable`` set when any of the eight words was uncorrectable.
+
+An injection request (``regs_cbuf_ecc_inject``) arms a register in the write stage. The first cell that the ingress
+writes on slot 0 while it is armed takes the hit, its word inverted at the named bits after the encoder, and
+``cbuf_regs_ecc_inject_done`` pulses from a flop in the cycle after that write.
+
+Client link
+~~~~~~~~~~~
+
+.. list-table:: Client link of buffer q (every signal leaves a flop and enters a flop)
    :header-rows: 1
 
    * - Signal
@@ -341,232 +344,77 @@ entry per port. Client ``c`` of buffer ``q`` is egress ``c`` for ``c != q`` and 
    * - ``cbuf_egr_pop_credit[c]``
      - out
      - One-cycle pulse, one pop slot given back
-   * - ``cbuf_egr_desc_valid[c]``, ``cbuf_egr_desc_empty[c]``, ``cbuf_egr_desc_class[c]``,
-       ``cbuf_egr_desc_idx[c]``, ``cbuf_egr_desc[c]``
+   * - ``cbuf_egr_desc_valid[c]``, ``_empty``, ``_class``, ``_idx``, ``cbuf_egr_desc[c]``
      - out
-     - Answer to the oldest pop of client ``c``. With ``empty`` set the queue had no
-       descriptor and the other fields are meaningless.
+     - Answer to the oldest pop of client ``c``. With ``empty`` set the queue had no descriptor.
    * - ``cbuf_egr_voq_nonempty[c][class]``
      - out
      - Queue ``[c][class]`` held a descriptor one cycle earlier. A hint only.
-   * - ``egr_cbuf_rd_valid[c]``, ``egr_cbuf_rd_ptr[c]``, ``egr_cbuf_rd_tag[c]``,
-       ``egr_cbuf_rd_keep[c]``
+   * - ``egr_cbuf_rd_valid[c]``, ``_ptr``, ``_tag``, ``_keep``
      - in
-     - Cell read. Spends one read slot. Ignored for the own-port client. With ``keep`` set
-       the cell stays allocated after the read.
+     - Cell read, spends one read slot. Not used by the own-port client.
    * - ``cbuf_egr_rd_credit[c]``
      - out
      - One-cycle pulse, one read slot given back
-   * - ``cbuf_egr_rd_valid[c]``, ``cbuf_egr_rd_tag[c]``, ``cbuf_egr_rd_data[c]``,
-       ``cbuf_egr_rd_uncorrectable[c]``
+   * - ``cbuf_egr_rd_valid[c]``, ``_tag``, ``_data``, ``_uncorrectable``
      - out
      - Answer to the oldest read of client ``c``, corrected
-   * - ``egr_cbuf_free_valid[c]``, ``egr_cbuf_free_idx[c]``, ``egr_cbuf_free_answer[c]``,
-       ``egr_cbuf_free_cells[c]``
+   * - ``egr_cbuf_free_valid[c]``, ``_idx``, ``_answer``, ``_cells``
      - in
-     - Descriptor free, one per client and cycle, no handshake. With ``answer`` set the
-       descriptor is relinked into the local queue instead. With ``cells`` set the buffer
-       also frees the payload cells of the descriptor.
+     - Descriptor free, one per client and cycle, no handshake. ``answer`` relinks a non-posted request into the
+       local queue instead. ``cells`` also frees the payload cells.
 
-.. list-table:: Enqueue, split-read pool and containment
-   :header-rows: 1
+Every client request enters an input register and then a queue of its own, ``CBUF_POP_SLOTS`` (4) pops or
+``CBUF_RD_SLOTS`` (8) cell reads per client. The client starts with that many slots, spends one per request and gets
+one back with every credit pulse, which comes in the cycle after the request is granted, so the queue never
+overflows. Requests of one client are granted in order and every answer has a fixed delay after its grant, two
+cycles. A pop that meets no other is answered three cycles after it was sent and a read four cycles after. A pop of
+an empty queue is answered with ``empty`` set, so correctness never depends on the hint. One pop is granted per
+cycle, so the three egress ports share one descriptor per cycle, and a read is granted in every cycle in which its
+bank is neither written nor won by another client.
 
-   * - Signal
-     - Dir
-     - Meaning
-   * - ``ing_cbuf_enq_op``, ``ing_cbuf_enq_link_idx``
-     - in
-     - Operation of the enqueue port (``kntb_enq_op_e``) and the held descriptor that
-       ``ENQ_LINK`` and ``ENQ_FREE`` name
-   * - ``cbuf_ing_enq_idx``
-     - out
-     - Descriptor index taken by the operation accepted in this cycle
-   * - ``cbuf_ing_synth_ready``
-     - out
-     - Registered. A descriptor is kept for one more ``ENQ_SYNTH``.
-   * - ``cbuf_egr_split_room``
-     - out
-     - Registered. Cells free in the split-read pool.
-   * - ``egr_cbuf_split_take_valid``, ``egr_cbuf_split_take_cells``
-     - in
-     - Registered. Egress of this port takes cells from the pool, one cycle after the grant of
-       the sub-request. Never more than the room.
-   * - ``trk_cbuf_split_return_valid``, ``trk_cbuf_split_return_cells``
-     - in
-     - Tracker of this port gives back the part of a reservation that held descriptors did
-       not use
-   * - ``ctn_fenced``
-     - in
-     - Level. The port is contained by an event.
-   * - ``ctn_purge[x]``, ``ctn_purge_fence``
-     - in
-     - One-cycle pulse that starts the purge of port ``x``, with the fence flag of the event
-   * - ``cbuf_ctn_purge_done``
-     - out
-     - One-cycle pulse when the purge is complete
-   * - ``cbuf_egr_purged_posted[d]``
-     - out
-     - One-cycle pulse for every posted write toward ``d`` that the purge freed
-   * - ``regs_cbuf_ecc_inject``
-     - in
-     - One-cycle request to inject an error into the next cell written (``kntb_ecc_inject_t``), registered on
-       entry
-   * - ``cbuf_regs_ecc_inject_done``
-     - out
-     - One-cycle pulse from a flop in the cycle after the injected cell was written
-   * - ``cbuf_regs_cell_corrected[c]``
-     - out
-     - Registered. A cell read by client ``c`` was corrected in the cycle before.
-   * - ``cbuf_regs_bar0_drop``
-     - out
-     - One-cycle pulse from a flop for every BAR0 request that the purge walk freed from the local queue
+Frees are registered on entry. A freed index is back in the free list, and its charges are released, in the third
+cycle after the free. A client must free a descriptor only after the read credit of its last cell read has come
+back. A free with ``answer`` set marks the descriptor answered and queues it for a relink into the local queue,
+where its next pop returns it with ``local_kind`` set to ``LOCAL_REJECT_CA``. Relinks wait in a vector of one bit
+per descriptor and are linked one per cycle, ahead of the enqueues. Only non-posted requests without data may be
+answered, and an answered descriptor stays charged to its destination and class until the local unit frees it.
 
-Cells
-~~~~~
-
-The 512 cells are held in four single-port banks of 128 words. A cell pointer is
-``{bank, row}`` with the bank in the two upper bits. Every 64-bit word of a cell carries a
-(72,64) SECDED code, so a bank word is 576 bits, with word ``i`` of the cell in bits
-``72i+71:72i`` (data in the low 64 bits, then seven Hamming bits and the overall parity bit).
-
-Each bank has its own free list, a 128-entry FIFO in flops that takes two pushes and two pops
-per cycle. After reset the lists are filled with every row in 128 cycles. The allocator keeps
-two pre-allocated pointers. Slot 0 always holds the pointer whose bank has the most free cells,
-so a cycle with a single write draws down the fullest bank. The two slots are in different
-banks whenever two banks have free cells. A slot used by the ingress is refilled in the same
-cycle from the fullest bank other than the bank of the slot that was kept. The refill is
-computed from registered state for each of the four ways the two slots can be used, and the
-write valids of the cycle only select one of them. Banks are ranked by their free-list counts
-from six pairwise compares, with the lower bank first on a tie. The compares are made on the
-counts of the next cycle and registered, so the refill starts at flops. A cycle moves a count by
-at most two either way, so each compare, and the empty and more-than-one flags, are worked out
-from the registered counts for every change, and the pushes and pops of the cycle only select the
-result. The write valids reach no add or compare.
-
-Writes are registered, encoded and then written in the following cycle. A write goes straight
-to its bank unless the bank is already written in that cycle, in which case it enters the
-write queue (eight entries, in flops). Which bank is written from which source is decided one
-cycle ahead, from the write queue state that the cycle leaves, the pointers the ingress writes
-and the reads expected in the next cycle, so the bank controls and the cancellation of read
-grants come from flops. The read expected from a client is the request behind its read queue
-head, or the head itself when nothing is behind it, so the plan does not wait for the read
-grants of the cycle.
-
-While the write queue holds fewer than two entries, a new write whose bank a read head wants in
-the same cycle goes to the write queue instead, and the queue head gives way to such a read
-once before it is written. Without this a read loses its bank to a write in every cycle in
-which the allocation follows the reads. With one egress reading 64-byte cells as fast as the
-ingress writes them, that happened in about one read cycle in six. The queue head is written first in every cycle, ahead
-of new writes to the same bank. The queue words are held in two arrays of four entries split
-by index parity, because one array of eight 576-bit words is over the 4,096-bit limit for flop
-arrays. The head entry is also copied into a register, so the bank write does not wait for
-the queue read.
-
-Reads yield to every write. The head of every client's read queue competes for its bank, and
-up to three reads are granted per cycle, one per bank that is not written. Among clients that
-want the same bank the one nearest a rotating first position wins, and the position advances
-every cycle, so every client is first once in four cycles. The winner of each bank is chosen
-without looking at the bank writes, and a write only cancels its grant, so the bank address
-does not wait for the write decision. A granted read frees its cell, which reaches the free
-list of its bank one cycle later and is counted as free from that cycle. A read with
-``egr_cbuf_rd_keep`` set returns the same data and leaves the cell allocated. A client reads a
-cell with keep when a later read needs the same cell, as when a completion piece starts inside
-a cell that the piece before it ends in, and sends the last read of the cell without keep.
-Every cell must be read exactly once without keep, and no read may follow it. Data is decoded in
-the cycle after the bank read and registered per client, with ``cbuf_egr_rd_uncorrectable``
-set when any of the eight words had an uncorrectable error.
-
-An injection request arms a register in the write stage. The first cell that the ingress writes
-on slot 0 while it is armed takes the hit, and its word is inverted at the named bits after the
-encoder, so the error is stored exactly as a fault of the bank would leave it. The request fields
-stay in their flops after the hit, because the register file sends no new request before the done
-pulse has reached it.
-
-Client link
-~~~~~~~~~~~
-
-Every client request enters an input register and then a queue of its own, ``CBUF_POP_SLOTS``
-(4) pop requests or ``CBUF_RD_SLOTS`` (8) cell reads per client. The client starts with that
-many slots after reset, spends one per request and gets one back with every credit pulse. A
-slot is given back when its request is granted, so the queue can never overflow. While a pop
-queue is empty its input register is its head, and a pop can be granted in the cycle after it
-was sent. A read queue keeps its head in a register of its own, so that the bank writes can be
-planned around the reads, and a read is granted two cycles after it was sent at the earliest.
-The credit pulse is asserted in the cycle after the grant and the answer two cycles after the
-grant, so a pop that meets no other is answered three cycles after it was sent and a read four
-cycles after. Requests of one client are granted in order, and every
-answer has a fixed delay after its grant, so every request is answered exactly once and in
-request order. All arbitration is inside the buffer.
-
-A pop of an empty queue is answered with ``cbuf_egr_desc_empty`` set, so a client may pop on
-the registered nonempty hint and correctness never depends on it. One pop is granted per
-cycle, so every egress can take one descriptor per cycle only while the others are idle, and
-the three egress ports share one descriptor per cycle. A read is granted in every cycle in
-which its bank is neither written nor won by another client, so every egress can take one
-cell per cycle.
-
-Frees are registered on entry. A freed index is back in the free list, and its charges are
-released, in the third cycle after the free. A free with ``answer`` set does not
-free the descriptor. It marks it answered and queues it for a relink into the local queue,
-where its next pop returns it with ``local_kind`` set to ``LOCAL_REJECT_CA``, so that the local
-unit answers it with a Completer Abort. Relinks wait in a vector of one bit per descriptor
-and are linked one per cycle, ahead of the enqueues. An answered descriptor stays charged to
-the destination and class it was queued for until the local unit frees it. Only non-posted
-requests without data may be answered this way, because the local queue holds no cells.
-
-A client must free a descriptor only after the read credit of its last cell read has come
-back. The cell is then free, and the charges of the descriptor are released after it, which
-the credit rules below rely on.
-
-A client that drops a descriptor without reading its cells (an egress dropping a prefetched
-head of a contained port) frees it with ``egr_cbuf_free_cells`` set. Every cell of such a
-descriptor must still be allocated, so none of them may have been read without keep, and
-``answer`` must not be set with it. The free waits in a vector of one bit per descriptor until
-the store read port is free, its cell list is then read and handed to the cell release, and
-the descriptor is freed as the buffer frees its own. The cells are therefore free some cycles
-after the free, one per cycle, and the descriptor charges may be released before the last of
-them, which the bank balance limit covers.
+A client that drops a descriptor without reading its cells frees it with ``cells`` set, and ``answer`` must then be
+clear. Every cell of such a descriptor must still be allocated. The free waits in a vector of one bit per descriptor
+until the store read port is free, its cell list is then read and handed to the cell release, so the cells are free
+some cycles later, one per cycle.
 
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The 256 descriptors are stored in a one-read one-write RAM of 256 x 256 bits. The 225-bit
-``kntb_desc_t`` is stored with a SECDED code of nine bits. Head and tail pointers of the 16
-queues ``[destination][class]``, the link after each head, the next links and the nonempty
-flags are flops. A pop takes the new head from the stored link after the head, so it reads no
-link. That link is read again in the cycle after the pop, and a second pop of the same queue in
-that cycle takes the value of this read directly. Every link carries a parity bit. Descriptor
-indexes come from a free FIFO that takes one pop and up to five pushes per cycle, one per
-client and one from the buffer itself.
+The 256 descriptors are stored in a one-read one-write RAM of 256 x 256 bits, the 225-bit ``kntb_desc_t`` with a
+SECDED code of nine bits. There are twelve queues ``[destination][class]``, and queue ``[own port][posted]`` is the
+local queue (``LOCAL_QUEUE_CLASS``). Head and tail pointers, the link after each head, the next links and the
+nonempty flags are flops, and every link carries a parity bit. A pop takes the new head from the stored link after
+the head, so it reads no link. That link is read again in the cycle after the pop, and a second pop of the same
+queue takes it directly. Descriptor indexes come from a free FIFO that takes one pop and up to five pushes per cycle,
+one per client and one from the buffer.
 
-The store read port serves, in this order of priority, the purge walk, the cell read of an
-``ENQ_FREE``, the cell read of a client free with ``egr_cbuf_free_cells`` and the client pops.
-The client pops are granted round robin over the clients with a request, one per cycle. The new head and the last-entry flag of every queue are computed from
-registered state, and the popped queue is a one-hot vector, so the grant only selects. The
-descriptor is read in the grant cycle, decoded in the next one and registered on the return
-bus of its client in the cycle after that. A corrected descriptor error is counted. The parity
-of every link is checked when the link is read after a pop. An uncorrectable descriptor error
-or a link parity error is fatal: the buffer stops granting credits until the global reset and
-reports ``ERR_ECC_UNCORR``.
+The store read port serves, in order of priority, the purge walk, the cell read of an ``ENQ_FREE``, the cell read
+of a client free with cells, and the client pops, which are granted round robin, one per cycle. The descriptor is
+read in the grant cycle, decoded in the next and registered on the return bus of its client in the cycle after
+that. A corrected descriptor error is counted. An uncorrectable descriptor error or a link parity error is fatal, and
+the buffer stops granting credits until the global reset and reports ``ERR_ECC_UNCORR``.
 
-Drops, client frees with cells and the descriptors that the buffer frees itself hand their
-cells to one cell release that frees one cell per cycle. The release holds two lists, the cells
-of one drop and the cells of one descriptor freed by the buffer, and while both hold cells they
-take turns cycle by cycle. A second list of the buffer waits in a register and is taken in the
-cycle the last cell of the list before it is freed, and a new drop is accepted in the same way,
-so ``cbuf_ing_drop_ready`` can stay low for up to 15 cycles. A descriptor without cells (a read, a
-completion without data, a built completion) frees its descriptor without entering the release. A
-descriptor of the local queue has returned its payload cells with a cells-only drop, so the buffer
-never frees cells for it.
+Drops, client frees with cells and the descriptors that the buffer frees itself hand their cells to one cell release
+that frees one cell per cycle. The release holds two lists, the cells of one drop and the cells of one descriptor
+freed by the buffer, and while both hold cells they take turns cycle by cycle. A further list waits in a register
+and is taken in the cycle the last cell of the list before it is freed, so ``cbuf_ing_drop_ready`` can stay low for
+up to 15 cycles. A descriptor without cells frees its descriptor without entering the release, and a local-queue
+descriptor has returned its payload cells with a cells-only drop.
 
 Enqueue operations
 ~~~~~~~~~~~~~~~~~~
 
-The enqueue port takes one operation per cycle, in lookup order. Every operation passes the
-same two stages. The first takes a descriptor index where the operation needs one, and the
-second waits until every cell write that was in the write queue when the operation entered it
-has reached its bank, then writes the store, links the descriptor or reads it for a free.
-Operations therefore take effect in the order they were accepted.
+The enqueue port takes one operation per cycle, in lookup order, through two stages. The first takes a descriptor
+index where the operation needs one. The second waits until every cell write that was in the write queue when the
+operation entered has reached its bank, then writes the store, links the descriptor or reads it for a free.
 
 .. list-table:: Enqueue operations
    :header-rows: 1
@@ -602,26 +450,25 @@ Operations therefore take effect in the order they were accepted.
      - stored and linked at the tail of ``[dest][CLS_CPL]``
      - descriptors kept for built completions
 
-A header end releases the arrival charge of the TLP, so the credits of a held completion come
-back as if it had been dropped. ``cbuf_ing_enq_idx`` is valid in the accept cycle. Sixteen
-descriptors (``SYNTH_DESCS``) are kept for built completions and are not offered as receive
-credits. ``cbuf_ing_synth_ready`` is set while fewer than sixteen are in use, counting one
-accepted in the same cycle, and ``ENQ_SYNTH`` is accepted only while it is set. A built
-completion must carry no data.
+A header end releases the arrival charge of the TLP, so the credits of a held completion come back as if it had been
+dropped. Sixteen descriptors (``SYNTH_DESCS``) are kept for built completions and are not offered as receive
+credits. ``cbuf_ing_synth_ready`` is set while fewer than sixteen are in use, counting one accepted in the same
+cycle. A built completion carries no data.
 
-The split-read pool (``split_pool`` cells) is set apart from the credit pool. The egress takes
-cells from it for a sub-request and must not take more than ``cbuf_egr_split_room``, which
-already counts a take of the cycle before. The tracker gives back what held descriptors did
-not use once the sub-request is finished. The cells of a held descriptor stay taken until the
-descriptor is freed, by ``ENQ_FREE`` or, after ``ENQ_LINK``, by the client that sends it. A
-held descriptor counts neither against its class nor against the destination cap. Every held
-completion carries at least one cell, so the pool also keeps one descriptor for each of its
-cells out of the receive credits.
+Split-read pool
+~~~~~~~~~~~~~~~
 
-The largest pool is the one that the buffer can back even when it is idle and its host still
-holds every credit it may have been granted. Granted credits are never taken back, and each
-class is charged the larger of its use and its reserve, so an idle buffer with the reserves at
-their reset values can be charged as follows.
+The split-read pool (``split_pool`` cells) is set apart from the credit pool. The egress of the same port takes cells
+from it for a sub-request (``egr_cbuf_split_take_valid``, ``egr_cbuf_split_take_cells``, registered, one cycle after
+the grant), and must not take more than ``cbuf_egr_split_room``, which already counts a take of the cycle before.
+The tracker gives back what held descriptors did not use (``trk_cbuf_split_return_*``). The cells of a held
+descriptor stay taken until it is freed, by ``ENQ_FREE`` or by the client that sends it after ``ENQ_LINK``. A held
+descriptor counts neither against its class nor against the destination cap. Every held completion carries at least
+one cell, so the pool also keeps one descriptor for each of its cells out of the receive credits.
+
+The largest pool is the one that the buffer can back while idle with its host still holding every credit it may have
+been granted. Granted credits are never taken back, and each class is charged the larger of its use and its reserve,
+so an idle buffer with the reserves at their reset values can be charged as follows.
 
 .. list-table:: Charges of an idle buffer
    :header-rows: 1
@@ -642,26 +489,123 @@ their reset values can be charged as follows.
      - 68
      - 276
 
-Of the 256 descriptors, 16 are kept for built completions and 68 can be charged as above, which
-leaves 172 for the pool. The cells do not limit it, because 512 cells less 172 leave 340 for
-the 276. The register file therefore holds ``split_pool`` at 172 or below (``SPLIT_POOL_MAX``).
-With a pool of 192 the credit pool has 48 descriptors, fewer than the 56 charged by the posted
-credits and the two other reserves, so a completer whose host sends no posted writes is never
-granted another credit of any class. A reserve raised above the figure in the table lowers the
-usable pool by the same amount, which the register manual leaves to management. Note that a large
-pool also leaves the classes little room. At 172 the posted class can hold at most 36 descriptors,
-the 68 less the reserves of the two other classes.
+Of the 256 descriptors, 16 are kept for built completions and 68 can be charged as above, which leaves 172 for the
+pool. The cells do not limit it, because 512 cells less 172 leave 340 for the 276. The register file therefore holds
+``split_pool`` at 172 or below (``SPLIT_POOL_MAX``). A reserve raised above the figure in the table lowers the usable
+pool by the same amount, which the register manual leaves to management. At 172 the posted class can hold at most 36
+descriptors, the 68 less the reserves of the two other classes.
+
+Receive credits
+~~~~~~~~~~~~~~~
+
+The buffer tracks, per class, the header and data credits it has granted and not yet seen consumed, the headers that
+have arrived and not yet ended, and the cells and descriptors held by queued descriptors. A class is charged for its
+cells and descriptor at arrival. The charge moves to the descriptor at the enqueue and is released when the header
+is dropped or held or its descriptor is freed. Arrivals and header ends are registered once before they are counted,
+with the same delay, and a grant is counted from its output register. The accounting relies on these rules of the
+ingress:
+
+* enqueues, holds and header-ending drops come in arrival order;
+* a header never ends in its arrival cycle;
+* the ingress writes exactly ``ceil(data_credits/4)`` cells for every TLP;
+* ``ing_cbuf_cell_wr_valid[1]`` is only asserted together with ``ing_cbuf_cell_wr_valid[0]``.
+
+Outstanding credits of ``h`` headers and ``d`` data credits can bring at most ``min(h + floor(d/4), d, 8h)`` cells,
+because every TLP with data takes one header, at least one data credit and at most eight cells. Granting ``a`` more
+headers adds at most ``min(8a, a + floor(d/4))`` cells to this bound, and ``b`` more data credits add at most ``b``.
+Credits of a class are granted only while all of the following hold after the grant:
+
+* the sum over the classes of the larger of their use and their reserve stays within the cell pool (512 cells less
+  the split-read pool) and within the descriptor pool (256 descriptors less the 16 kept for built completions and
+  one for every cell of the split-read pool);
+* headers in flight plus outstanding header credits stay within ``HDR_QUEUE_DEPTH`` (64);
+* the cells the outstanding credits can still bring stay within the bank balance limit;
+* no destination that has TLPs of the class queued holds more cells than its cap.
+
+.. list-table:: Outstanding credit limits per class
+   :header-rows: 1
+
+   * - Class
+     - Header credits
+     - Data credits
+   * - Posted (``OUT_HDR_MAX_P``, ``OUT_CELL_MAX``)
+     - 24
+     - 384 (96 cells)
+   * - Non-posted (``OUT_HDR_MAX_NP``, ``OUT_CELL_MAX_NP``)
+     - 8
+     - 16 (4 cells)
+   * - Completion (``OUT_HDR_MAX_CPL``, ``OUT_CELL_MAX``)
+     - 28
+     - 384 (96 cells)
+
+The limits let one class receive one beat per cycle of 256-byte and 512-byte TLPs when credits take up to 64 cycles
+to reach the controller and be used. Completions get the most headers, because 64-byte completions need one header
+per cycle. The header limits add up to 60, which leaves four headers of the header queue for TLPs in flight.
+
+The room of every class is computed by a pipeline of nine registered stages with at most two add or compare levels
+each. The decision grants one class per cycle, round robin over the classes whose grant fits, at most 12 headers and
+64 data credits at a time. A grant reaches the accounting state one cycle after its decision, so the stages work on
+state that is ten decisions old. A class that was granted is therefore not granted again for ten cycles, and the
+decision keeps the worst-case cells and headers of the last grant of every class while its hold runs, granting a
+class only when the sums over the held grants fit the margins of its candidate. Arrivals and frees only lower the
+use, so stale stages are conservative. A destination over its cap stops the credits of the class after at most 13
+cycles.
+
+No credits are granted before both free lists are built (256 cycles after reset), after a fatal error or while the
+port is fenced. When the fence falls the outstanding credits are void, because the controller starts again from
+zero, so the outstanding counts are cleared and credits are granted again from the state the buffer holds.
+
+.. list-table:: Values used for configuration fields left at zero
+   :header-rows: 1
+
+   * - Field
+     - Value used
+   * - ``cell_reserve[class]``
+     - 32 cells
+   * - ``desc_reserve[class]``
+     - 16 descriptors
+   * - ``dest_cap[destination]``
+     - 256 cells
+   * - ``split_pool``
+     - 0 cells
+
+Bank balance limit
+~~~~~~~~~~~~~~~~~~
+
+A beat can complete two cells that must go to two banks. If only one bank has free cells, both pre-allocated pointers
+are in that bank and one write of each such beat waits in the write queue. The limit below keeps the queue from
+overflowing by restricting what the credits can bring.
+
+Let ``M`` be the free cells (free list and pre-allocated pointers) of the fullest bank and ``R`` those of the other
+three banks together. The cells that arrived headers still owe plus the cells that outstanding credits can bring must
+stay within ``M + R`` when ``M <= R``, and within ``2R + min(M - R, 6)`` otherwise.
+
+Apart from a write that gives way to a read, which adds at most two entries to a queue that held fewer than two, the
+queue grows by one exactly in a cycle whose two writes are in the same bank, and that happens only after the other
+banks have no free cells left. Because slot 0 is always the fullest bank, the first ``2R`` cells of any sequence of
+writes pair the fullest bank with another. After that at most six cells remain credited, which is at most three
+same-bank cycles and three queue entries, five with the writes that gave way to reads. The eight entries leave three
+of margin for pointers that were allocated before a free changed which bank is fullest. The limit costs throughput
+only while the buffer is nearly full and unbalanced.
+
+Error reporting
+~~~~~~~~~~~~~~~
+
+``cbuf_regs_err`` carries the descriptor errors of the buffer, ``ERR_ECC_UNCORR`` for an uncorrectable descriptor or
+link error and ``ERR_ECC_CORR`` for a corrected descriptor, with a zero header. Cell errors are reported under the
+egress that read the cell (interface specification, section Errors and logging). An uncorrectable cell reaches that
+egress on ``cbuf_egr_rd_uncorrectable``, and a corrected one goes to the register file on
+``cbuf_regs_cell_corrected``, registered. Saturating 16-bit counters of every corrected and uncorrectable error are
+kept in the unit.
 
 Purge
 ~~~~~
 
-The purge pulses (``ctn_purge``, one bit per port) and ``ctn_purge_fence`` are registered on entry. In the
-cycle after the pulse of port ``x``, every queue listed below for ``x`` is detached: its head and tail move
-into registers of the walk and the queue is marked empty. A descriptor linked into such a queue in that same
-cycle joins the detached list. From the next cycle on, a client pop of a detached queue is answered empty, so
-no descriptor of a contained port reaches a client after the pulse. No client pop is granted in the detach
-cycle. Several ports can join in one cycle, and a port can join while the lists of other ports are being
-walked.
+The purge pulses (``ctn_purge``, one bit per port) and ``ctn_purge_fence`` are registered on entry. In the cycle after
+the pulse of port ``x``, every queue listed below for ``x`` is detached: its head and tail move into registers of the
+walk and the queue is marked empty. A descriptor linked into such a queue in that cycle joins the detached list. From
+the next cycle on a client pop of a detached queue is answered empty, and no client pop is granted in the detach
+cycle. Several ports can join in one cycle, and a port can join while the lists of other ports are being walked.
 
 .. list-table:: Queues walked by the purge of port x
    :header-rows: 1
@@ -679,466 +623,33 @@ walked.
      - none
      - none
 
-A queue that is still detached for an earlier purge is not detached again when another port names it. It
-stays one list and counts for both ports. Its live queue is empty, because both ports are unavailable. Whether
-a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is freed, also
-if it was detached for ``x`` earlier, because its requester has been reset.
+A queue still detached for an earlier purge is not detached again when another port names it, and counts for both
+ports. Whether a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is
+freed, also if it was detached for ``x`` earlier, because its requester has been reset.
 
-The walk cursor goes round the twelve queues without stopping, one step at a time, and stays on a queue while
-its list is live. The walk frees or answers the list under the cursor, one descriptor at a time, ahead of
-every client pop. A port that joins while the walk is in progress is therefore covered by one full pass from
-the point where the cursor stands. A descriptor is freed like a client free, and its cells go to the cell
-release. The walk reads a descriptor while the waiting register of the release is empty or taken in that
-cycle and no walked descriptor is still being read, without looking at the cells. The link after the walked
-descriptor is read in the cycle after the step, from a registered index, so the walk steps at most every other
-cycle. Client frees with cells and ``ENQ_FREE`` use the same store read port and waiting register, and the
-walk comes first on both. Ingress drops share only the release, which gives the walk every other cycle while
-both hold cells. Every posted write freed toward ``d`` is reported on ``cbuf_egr_purged_posted[d]`` one cycle
-after it is freed.
+The walk cursor goes round the twelve queues without stopping and stays on a queue while its list is live. The walk
+frees or answers the list under the cursor, one descriptor at a time, ahead of every client pop, so a port that joins
+is covered by one full pass from where the cursor stands. The walk reads a descriptor while the waiting register of
+the release is empty or taken in that cycle and no walked descriptor is still being read. The link after the walked
+descriptor is read in the cycle after the step, so the walk steps at most every other cycle. Client frees with cells
+and ``ENQ_FREE`` share the store read port and the waiting register, and the walk comes first on both. Ingress drops
+share only the release, which gives the walk every other cycle while both hold cells. Every posted write freed toward
+``d`` is reported on ``cbuf_egr_purged_posted[d]`` one cycle after it is freed, and every BAR0 request freed from the
+local queue on ``cbuf_regs_bar0_drop``.
 
-A pass over lists of ``D`` descriptors that hold ``C`` cells therefore takes at most ``2 x max(D, C) + 32``
-cycles from the purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the
-lists belong to. The 32 cycles cover the registered pulse, the detach, the cursor reaching the first list,
-the last list in the release and the drain. Without drops the release frees one cell per cycle, and the cells
-count once instead of twice. A client free with cells or an ``ENQ_FREE`` that reaches the release while a port
-drains delays its done pulse by its own cells, so those count in ``D`` and ``C`` as well.
+A pass over lists of ``D`` descriptors that hold ``C`` cells takes at most ``2 x max(D, C) + 32`` cycles from the
+purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the lists belong to. The 32
+cycles cover the registered pulse, the detach, the cursor reaching the first list, the last list in the release and
+the drain. A client free with cells or an ``ENQ_FREE`` that reaches the release while a port drains counts in ``D``
+and ``C`` as well.
 
-A fence purge that follows a block purge of the same port starts only when every unit has answered the block
-purge, so the containment of a blocked port that is reset just after its block purge was granted holds the walks
-of both purges in a row. The walks of one purge run side by side in the buffers and the trackers, and the
-trackers take longest. The figures below assume 256 one-cell TLPs in each buffer, the most descriptors a buffer
-holds, and a completion lookup offered to every tracker in every cycle. The tracker figures are those of
-"Non-posted tracker", for another port with between no entries and 192 entries in a tracker, and for the own
-port with 256 single-entry reads.
-
-.. list-table:: Walks of a blocked port reset after its block purge was granted
-   :header-rows: 1
-
-   * - Step
-     - Cycles
-   * - Block walks of the other buffers, with their hosts streaming writes toward x
-     - 544
-   * - Block walks of the other trackers
-     - 768 to 1,856
-   * - Block purge answered, settle time, request, grant and fence purge pulse
-     - 32
-   * - Fence walk of buffer x, with its ingress fenced
-     - 544
-   * - Fence walk of tracker x
-     - 1,536
-   * - Total, against the 2,048 cycles of the containment limit
-     - 2,336 to 3,424
-
-This case does not meet the containment limit. The top-level test ``contain_block_fence_trackers`` builds it
-with tracker x nearly full and host x holding 256 reads at hosts 0 and 1, and gives the figures below.
-
-.. list-table:: Measured walks of a blocked port reset after its block purge (simulator, seed 313)
-   :header-rows: 1
-
-   * - Step
-     - Cycles
-   * - Block purge pulse to the last block answer (tracker 0, 205 entries)
-     - 961
-   * - Last block answer to the fence purge pulse
-     - 20
-   * - Fence purge pulse to the answer of tracker x (222 entries)
-     - 1,181
-   * - Event to purge done, as the reset containment target measures it
-     - 2,140
-
-Port ``x`` is walked once none of the lists it named is live. The walk then takes no step until the
-descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The
-pause lets the drain end while other ports are still being walked, so the answer to ``x`` does not wait for
-their lists. A descriptor linked into a walked queue after the detach cycle is not purged, so the queues walked
-must receive no enqueues during the walk. The unavailability of ``x`` and the fence of its ingress ensure this
-for new TLPs, and the ingress frees a held completion that the tracker links toward ``x`` instead of linking it.
-Answered reads are the other source of late links. They wait a few cycles for the link port before they are
-linked into the local queue, so when buffer ``x`` is fenced while the walk of another port is answering the
-reads of host ``x``, some answers arrive after the local queue was detached. From the detach cycle of the
-fence purge of the buffer's own port until its done pulse, every answer still waiting is therefore freed like
-a client free with cells, and the drain of that purge also waits for these frees.
-
-While ``ctn_fenced`` is set the buffer grants no credits. When it falls, the credits that were
-outstanding are void, because the controller starts again from zero, so the outstanding
-counts are cleared and the credits are granted again from the state the buffer holds.
-
-Receive credits
-~~~~~~~~~~~~~~~
-
-The buffer tracks, per class, the header and data credits it has granted that have not yet
-been consumed by an arrival, the headers that have arrived and not yet ended, and the cells and
-descriptors held by queued descriptors. A class is charged for its cells and descriptor at
-arrival. The charge moves to the queued descriptor when it is enqueued, and is released when
-the header is dropped or held or its descriptor is freed. The classes of ended headers come
-from a FIFO of arrival charges, which is read one cycle before the release. Arrivals and
-header ends are registered once before they are counted, both with the same delay, and a
-grant is counted from its output register.
-
-The accounting relies on the following rules of the ingress:
-
-* enqueues, holds and header-ending drops come in arrival order;
-* a header never ends in its arrival cycle;
-* the ingress writes exactly ``ceil(data_credits/4)`` cells for every TLP;
-* ``ing_cbuf_cell_wr_valid[1]`` is only asserted together with ``ing_cbuf_cell_wr_valid[0]``.
-
-Outstanding credits of ``h`` headers and ``d`` data credits can bring at most
-``min(h + floor(d/4), d, 8h)`` cells, because every TLP with data takes one header, at least
-one data credit and at most eight cells. Granting ``a`` more headers adds at most
-``min(8a, a + floor(d/4))`` cells to this bound, and ``b`` more data credits add at most ``b``.
-Grants are sized from these limits, so the bound never grows past the room that was checked.
-
-Credits of a class are granted only while all of the following hold after the grant:
-
-* the sum over the classes of the larger of their use and their reserve stays within the cell
-  pool (512 cells less the split-read pool) and within the descriptor pool (256 descriptors
-  less the 16 kept for built completions and one for every cell of the split-read pool);
-* headers in flight plus outstanding header credits stay within ``HDR_QUEUE_DEPTH`` (64);
-* the cells the outstanding credits can still bring stay within the bank balance limit below;
-* no destination that has TLPs of the class queued holds more cells than its cap.
-
-The room of every class is computed by a pipeline of nine registered stages with at most two
-add or compare levels each, and a decision can be made in every cycle.
-
-.. list-table:: Room pipeline
-   :header-rows: 1
-
-   * - Stage
-     - Result
-   * - 1
-     - both bounds on the cells of outstanding credits, held cells, descriptors in use, headers
-       in flight, registered bank free counts, capped classes
-   * - 2
-     - cells in use per class, free cells of all banks and of the fullest one
-   * - 3
-     - charges against the reserves, header queue slack, cells owed and outstanding
-   * - 4
-     - slack of the cell and descriptor pools, the bank balance limit
-   * - 5
-     - cell and header room per class, data credit limit
-   * - 6
-     - room within the bank limit, with and without the data credits already held
-   * - 7
-     - header grant
-   * - 8
-     - worst-case cells of the header grant and the room it leaves
-   * - 9
-     - data grant, its cost, the cell and header margins left after the grant
-
-The decision grants one class per cycle, round robin over the classes whose grant fits, at most
-12 headers and 64 data credits at a time. A grant reaches the accounting state one cycle after
-its decision, so the stages work on state that is ten decisions old. A class that was granted
-is not granted again for ten cycles, until its own grant is part of the state the stages see,
-so its outstanding limits are never checked on stale counts. The last ten decisions therefore
-hold at most one grant of each class. The decision keeps the worst-case cells and the headers
-of the last grant of every class while its hold runs, and grants a class only when the sums
-over the held grants fit in the margins of its candidate. No add follows the decision. The window is charged against every class, so a grant of one
-class can hold back another class for up to ten cycles even when it fits in its own reserve.
-Arrivals and frees only lower the use, so stale stages are conservative. A destination over its
-cap stops the credits of the class after at most 13 cycles.
-
-.. list-table:: Outstanding credit limits per class
-   :header-rows: 1
-
-   * - Class
-     - Header credits
-     - Data credits
-   * - Posted
-     - 24
-     - 384 (96 cells)
-   * - Non-posted
-     - 8
-     - 16 (4 cells)
-   * - Completion
-     - 28
-     - 384 (96 cells)
-
-The limits let one class receive one 64-byte beat per cycle of 256-byte and 512-byte TLPs
-when credits take up to 64 cycles to reach the controller and be used. Completions get the
-most headers, because 64-byte completions need one header per cycle and the credit loop takes
-more than 24 cycles in the top-level test. The header limits add up to 60, which leaves four
-headers of the header queue for TLPs in flight. No credits are
-granted before both free lists are built (256 cycles after reset), after a fatal error or while
-the port is fenced.
-
-.. list-table:: Defaults for configuration fields left at zero
-   :header-rows: 1
-
-   * - Field
-     - Value used
-   * - ``cell_reserve[class]``
-     - 32 cells
-   * - ``desc_reserve[class]``
-     - 16 descriptors
-   * - ``dest_cap[destination]``
-     - 256 cells
-   * - ``split_pool``
-     - 0 cells
-
-Bank balance limit
-~~~~~~~~~~~~~~~~~~
-
-Credits are granted against the total of free cells, but a beat can complete two cells that
-must go to two banks. If only one bank has free cells, both pre-allocated pointers are in that
-bank and one of the two writes of each such beat has to wait in the write queue. The limit
-below keeps the queue from overflowing by restricting what the credits can bring, not what the
-ingress may send.
-
-Let ``M`` be the free cells (free list and pre-allocated pointers) of the fullest bank and
-``R`` those of the other three banks together. The cells that arrived headers still owe plus
-the cells that outstanding credits can bring must stay within ``T = M + R`` when ``M <= R``,
-and within ``2R + min(M - R, 6)`` otherwise. Cells of the fullest bank beyond what the other
-banks can pair with therefore count as usable only up to six.
-
-Apart from a write that gives way to a read, which adds at most two entries to a queue that
-held fewer than two, the queue grows by one exactly in a cycle whose two writes are in the same
-bank, and that happens only after the other banks have no free cells left. Because slot 0 is always the
-fullest bank, the first ``2R`` cells of any sequence of writes pair the fullest bank with
-another one and leave the queue alone. After that at most six cells remain credited, which is
-at most three same-bank cycles and three queue entries, five with the writes that gave way to
-reads. The queue head is written in every cycle but one in which it gave way, so the queue
-drains. Eight entries leave three entries of margin for pointers that were allocated before a
-free changed which bank is fullest. A checker
-property asserts the bound in every cycle. The single free bank case of the unit test
-measured a peak of three entries. With the limit replaced by the plain total of free cells,
-the same case fills the queue past its eight entries on every seed, and the checker and the
-data comparison both fail.
-
-The limit costs throughput only while the buffer is nearly full and unbalanced. It is released
-as reads free cells in the other banks.
-
-Error reporting
-~~~~~~~~~~~~~~~
-
-``cbuf_regs_err`` carries the descriptor errors of the buffer, ``ERR_ECC_UNCORR`` for an
-uncorrectable descriptor or link error and ``ERR_ECC_CORR`` for a corrected descriptor, with a
-zero header. Cell errors are not reported here, because the interface specification counts them
-under the egress that read the cell. An uncorrectable cell reaches that egress on
-``cbuf_egr_rd_uncorrectable``, and a corrected one goes to the register file on
-``cbuf_regs_cell_corrected``. Saturating 16-bit counters of every corrected and uncorrectable
-error, cells and descriptors together (``ecc_corrected_count_q`` and
-``ecc_uncorrectable_count_q``), are kept in the unit.
-
-Verification
-~~~~~~~~~~~~
-
-The bound checker ``kntb_cellbuf_checker`` samples every handshake at the clock edge and
-asserts the properties below.
-
-.. list-table:: Checker properties
-   :header-rows: 1
-
-   * - Property
-     - Meaning
-   * - ``a_cell_allocated_once``, ``a_cell_freed_once``
-     - No cell is written while held or freed while free.
-   * - ``a_read_of_held_cell``
-     - Every granted read, with or without keep, names a held cell.
-   * - ``a_free_count_consistent``
-     - Free cells, held cells and the cells read in the last cycle add up to 512.
-   * - ``a_write_on_allocated_pointer``, ``a_pointers_distinct``, ``a_write_slot_order``
-     - Writes use valid pre-allocated pointers, which are distinct, slot 0 first.
-   * - ``a_write_queue_bound``, ``a_write_plan_consistent``
-     - The write queue never exceeds its eight entries, and a write of the queue head is
-       planned only while the queue holds an entry.
-   * - ``a_no_cell_overgrant``, ``a_pools_within_size``, ``a_no_header_overgrant``
-     - The worst case of granted credits fits the free cells, the pools, the descriptors and
-       the header limit.
-   * - ``a_pop_one_per_cycle``, ``a_one_read_per_bank``
-     - At most one pop per cycle, and reads granted in one cycle are in different banks.
-   * - ``a_pop_answered_once``, ``a_read_answered_once``
-     - No answer comes without an open request.
-   * - ``a_pop_answered_in_order``, ``a_read_answered_in_order``
-     - Every answer carries the class or tag of the oldest open request of its client.
-   * - ``a_pop_answered_in_time``
-     - The oldest open pop is answered within 24 cycles in which the store serves pops.
-   * - ``a_pop_slots_respected``, ``a_read_slots_respected``
-     - A client never has more requests open than its slots.
-   * - ``a_pop_queue_bound``, ``a_read_queue_bound``
-     - The request queues never hold more than the slots.
-   * - ``a_no_own_read``
-     - The own-port client sends no cell read and gets no read credit.
-   * - ``a_cell_list_kept``
-     - The cells of a descriptor freed by the buffer never overwrite a list not yet released.
-   * - ``a_release_one_per_cycle``, ``a_release_turns_drop``, ``a_release_turns_internal``
-     - The cell release frees one cell per cycle, and a list that holds cells and was passed over
-       frees one in the next cycle.
-   * - ``a_purge_after_done``, ``a_purge_one_port``
-     - A purge starts only when the last one is done, for one port.
-   * - ``a_free_cells_not_answered``
-     - No client free has both ``answer`` and ``cells`` set.
-   * - ``a_walked_queue_answered_empty``
-     - From the pulse until the purge is done, every pop of a walked queue that is granted
-       after the detach cycle is answered empty.
-   * - ``a_link_names_held``, ``a_hold_takes_free_index``
-     - ``ENQ_LINK`` and ``ENQ_FREE`` name a held descriptor, and ``ENQ_HOLD`` never takes one.
-   * - ``a_split_take_within_room``, ``a_synth_within_reserve``
-     - The egress takes no more than the pool room, and built completions stay within their
-       descriptors.
-   * - ``a_split_return_within_taken``
-     - The tracker returns and the descriptor frees give back no more split-pool cells than are
-       in use, counting a take of the same cycle.
-   * - ``a_cell_conservation``
-     - Free cells counted by the banks, cells written and not yet enqueued or dropped (the write
-       queue among them), cells owned by queued descriptors, cells of held descriptors and cells
-       on their way back to the free lists add up to 512.
-   * - ``a_cell_owned_once``
-     - A write takes only a free cell, an enqueue or a drop only cells written for it, a read only
-       an owned cell, the cell release only cells of a freed descriptor or a drop, and a client
-       free without cells comes after every cell of the descriptor was read. No cell is therefore
-       free and owned at once.
-   * - ``a_split_cells_reserved``
-     - The cells of held descriptors never exceed the cells taken from the split-read pool.
-   * - ``a_offered_cell_not_held``
-     - A valid pre-allocated pointer never names a held cell.
-   * - ``a_bank_free_count_consistent``
-     - In every bank, free cells, held cells and the cells read in the last cycle add up to 128.
-   * - ``a_desc_take_counted``, ``a_desc_take_not_taken``
-     - A descriptor index is taken only while the free list counts one, and never one that is
-       already taken.
-   * - ``a_desc_freed_once``
-     - Every index given back is taken, and no two sources give back the same index in one cycle.
-   * - ``a_desc_conservation``
-     - Free descriptors, taken descriptors and those given back in the last cycle add up to 256.
-
-The testbench ``kntb_cellbuf_tb`` drives the buffer with a host and ingress model and four
-client models that follow the link rules: slots, credits, pops on the hint and sometimes on an
-empty queue, reads of the cells of returned descriptors, and frees after the last cell has
-returned. It predicts every descriptor and cell from its own record of what was written and
-queued, and accepts an empty answer only while the queue is empty in its model or its oldest
-entry was enqueued less than 64 cycles before. It checks in every cycle that the credits it
-holds can never bring more cells than are free, more headers than 64 in flight or more than the
-free descriptors. It runs random traffic with drops, local descriptors, answered reads and
-single and double bit flips injected into the bank macro models, a reset under traffic, a full
-pool with reserves, a destination cap, the receive rate, the single free bank case (banks 0 to
-2 full of cells for stalled peers, all free cells in bank 3 and its credits free, described
-below), held completions and the split-read pool, built completions, purges, purge walks at
-their worst load, and descriptor errors, first a corrected one and then a fatal one.
-
-The single free bank case needs the pool full and every free cell in one bank. A first peer is
-given 408 cells and then reads only its cells in bank 3, which leaves bank 3 empty and the
-other banks nearly full. A second peer then receives about 88 cells one beat at a time, which
-all land in bank 3 because it is the fullest. The first peer is drained, a third peer fills
-the pool, and the second peer is read, so bank 3 alone has free cells (64 or more, against at
-most 8 in the other banks) and their credits are released. The host then holds its credits
-until the buffer stops granting and sends one-DW writes two per beat. The case fails if the
-write queue passes eight entries or any cell is read back wrong.
-
-The held completion case fills the credit pool with posted writes for a stalled peer, takes 56
-cells of a 64-cell split-read pool and holds 40 one-cell completions. The completion credits
-the host still holds must cover at least 16 cells, which fails when held completions are
-charged to their class. Half of them are then linked and half freed, the tracker gives back 16
-cells, and after the clients drain the queues the room must be 64 again. With no client
-reading, exactly 16 of 32 built completions must be accepted, and the rest after the clients
-free them.
-
-The purge case fills every queue with no client reading and purges port 1, then port 0 with
-its fence set, then port 0 without fence. Before the fence purge of port 0 a burst of one- and
-two-DW writes puts BAR0 requests into the local queue. The model predicts the descriptors freed,
-the reads answered from the local queue, the posted writes reported per destination and the
-BAR0 requests reported on ``cbuf_regs_bar0_drop``, and after each
-purge the free cells of the banks must equal the cells the model holds. No credit may be
-granted while the port is fenced, and every class must get credits within 100 cycles of its
-release. A last purge fills queue ``[1][P]`` with at least 40 posted writes, lets client 1 pop
-that queue on every free slot, whatever the hint, and purges port 0 with its fence set. The
-model removes the queue at the pulse, after the two answers that pops granted before it still
-receive, so any descriptor answered later fails the case. With the walk popping the live
-queues instead of detached lists, client 1 received 24 descriptors of the walked queue after
-the pulse on seed 1, popping on the hint alone.
-
-An answer and fence case queues 24 reads toward port 1, lets client 0 pop the local queue,
-purges port 1 and then, 2 to 13 cycles later, port 0 with its fence set. Every answered read
-that client 0 has not received at the second pulse must be freed by the buffer, none may reach
-client 0 later, and the free descriptor count must match the model once both purges are done.
-With the answers linked instead of freed, the case fails on seed 1: client 0 receives an answer
-from the walked local queue and a descriptor is lost.
-
-The free list properties are the ones proved in ``formal/cellbuf_cells.sby`` and
-``formal/cellbuf_descs.sby`` (see the proofs of the egress for the table). The descriptor
-properties read the take and the pushes of ``kntb_cellbuf_desc_free`` through the checker
-outputs of ``kntb_cellbuf_queues``.
-
-The walk load case lowers the non-posted and completion descriptor reserves to one and, with no
-client reading, fills the buffer first with one-cell TLPs of every class toward peer 1 and then
-with 512-byte writes toward it. Each time peer 1 is blocked while the host goes on sending
-512-byte writes toward it, which the ingress drops, so the walk meets a drop in the release
-whenever it has cells. The case then fills the buffer with one-cell posted writes toward every
-peer, purges the own port without the fence and, as soon as that purge is answered, with the
-fence. Every walk must end within ``2 x max(D, C) + 32`` cycles of the pulse, with ``D`` and
-``C`` counted in the model's queues, and the longer block walk, 32 cycles and the fence walk
-must add up to no more than 2,048 cycles. The buffer holds 240 one-cell TLPs toward the blocked
-peer and only 204 toward every peer, because the host keeps the completion and non-posted
-credits it was granted. With the release taking turns per list instead of per cycle and the
-walk waiting until its last list had been taken, the block walk of one-cell TLPs took 1,597
-cycles, the fence walk 624 and their sum 2,270, and all three checks failed.
-
-The conservation properties keep a shadow state for every cell and the cell list of every
-descriptor. Each cell moves between free, written, owned, held, released and read on the events
-of the buffer's ports and of its internal cell release, and the properties compare the shadow
-with the free counts of the banks.
-
-The injection case arms sixteen injections through ``regs_cbuf_ecc_inject`` with the ingress
-quiet: one data bit, one check bit, the parity bit, two bits of one codeword, two bits of
-different codewords, indexes past the word, two equal indexes, and a data bit with the parity
-bit. It then sends a burst of traffic with no client reading, takes the first cell written, and
-compares the stored word in the bank models with a SECDED code computed by the testbench from
-the register manual's layout, with the named bits inverted. The done pulse must come once, in
-the cycle after that cell write. The cell is then read and checked like every other read, and
-the corrected reads reported per client must equal those the testbench expects. With the mask
-one bit off, every case of the injection fails.
-
-The keep case runs random traffic in which every cell is read twice with keep and then once
-without. Every read is compared with the data written, the reads with keep must be exactly
-twice the other reads, and after the drain all 512 cells must be free. With keep ignored by the
-buffer, ``a_free_count_consistent`` fails in this case.
-
-The unread free case runs random traffic in which the clients free half of the descriptors
-with cells as soon as they are returned, with ``egr_cbuf_free_cells`` set and without reading
-them. The model releases the cells at the free. After the drain and 32 more cycles all 512
-cells and 256 descriptors must be free. With the cells flag ignored, every cell of the case
-leaks and the count check fails.
-
-The descriptor error counts are predicted by the testbench. Every descriptor queued when a bit
-of the descriptor store is flipped is marked, and its return counts as corrected after one
-flip and as uncorrectable after two. The injection waits until every header has ended and the
-last enqueue has reached the store.
-
-The full pool case expects the cells held plus the worst case of the credits held (at least
-the reserve for the non-posted and completion classes, and the payload cells still charged to
-local descriptors) to reach 512 cells less 16. The cap case expects the capped destination to
-hold no more cells than it held, plus the cells owed and the worst case of the posted credits
-held, at any cycle up to 13 cycles after it reached the cap.
-
-The receive rate case sends one class at a time with every reader taking cells as soon as it
-can. Credits are usable by the host model 64 cycles after the buffer returns them, and a TLP
-starts right after the last beat of the one before it, one beat per cycle. After 1,000 cycles
-of warm-up the beats received in 4,000 cycles must be at least 95% of the cycles, for
-256-byte and 512-byte posted writes and 512-byte completions.
-
-.. list-table:: Unit test results
-   :header-rows: 1
-
-   * - Simulator
-     - Seeds
-     - Result
-   * - The simulator
-     - 1 to 4
-     - passed, receive rate 100% in all three cases, 30 to 37 same-bank write pairs and a
-       write queue peak of 3 in the single free bank case, purges of 176 to 230, 377 to 397
-       and 17 cycles with 10 or 11 BAR0 requests freed, and of 74 to 80 cycles with client
-       pops, in which client 1 took 5 or 6 descriptors before the pulse and none after it,
-       block walks of 486 to 494 cycles for 240 one-cell TLPs (budget 512) and 547 to 553
-       cycles for 296 cells of 512-byte writes (budget 624) with 57 to 64 drops during each,
-       fence walks of 418 to 422 cycles for 204 one-cell writes (budget 440) and 997 to 1,006
-       cycles for the two walks and the 32 cycles between them, 4,264 to 4,318 reads with keep
-       (twice the reads without), 392 to 452 descriptors freed unread and all 512 cells free
-       after both cases, and 16 to 22 corrected cell reads reported as expected
-   * - Verilator 5.052 with assertions
-     - 1
-     - passed, receive rate 100% in all three cases, 33 same-bank write pairs and a write
-       queue peak of 3, purges of 220, 398, 17 and 75 cycles, client 1 took 6 descriptors
-       before the pulse, block walks of 495 and 545 cycles, a fence walk of 423 cycles and
-       1,000 cycles for both walks, 4,278 reads with keep, 418 descriptors freed unread, all
-       512 cells free after both cases
+Port ``x`` is answered on bit ``x`` of ``cbuf_ctn_purge_done`` once none of the lists it named is live and the
+descriptors, answers and cells in flight have drained, so the answer does not wait for the lists of other ports. The
+queues walked must receive no enqueues after the detach cycle. The unavailability of ``x`` and the fence of its
+ingress ensure this for new TLPs, and the ingress frees a held completion that the tracker links toward ``x``.
+Answered reads wait a few cycles for the link port, so from the detach cycle of the fence purge of the buffer's own
+port until its done pulse every answer still waiting is freed like a client free with cells, and the drain of that
+purge waits for these frees.
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
