@@ -654,924 +654,605 @@ purge waits for these frees.
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
 
-The egress of port d is split into a scheduler side (kntb_egress and the units below) and a data side
-(kntb_egress_xmit). The scheduler side chooses one piece per cycle among four sources, the three peer
-buffers and the internal source of port d, and hands it with its final header to the data side, which
-reads the cells, transmits the piece and frees the descriptor.
+The egress of port ``d`` is split into a scheduler side (``kntb_egress`` and the modules below) and a data side
+(``kntb_egress_xmit``). The scheduler side chooses one piece per cycle among four sources, the three peer buffers and
+the internal source of port ``d``, and hands it with its final header to the data side, which reads the cells,
+transmits the piece and frees the descriptor.
 
-.. table:: Scheduler-side modules
+.. list-table:: Scheduler-side modules
+   :header-rows: 1
 
-   ============================== ==========================================================
-   Module                         Function
-   ============================== ==========================================================
-   kntb_egress_prefetch           head descriptors of one peer source, twelve per class
-   kntb_egress_prefetch_internal  internal candidate, from the completion or the MSI-X queue
-   kntb_order                     retire counters and the stamp window check
-   kntb_reseg_piece               current piece of one head, kept ahead of the grant
-   kntb_sched                     credits, token buckets and deficit round robin
-   kntb_sched_stall               stall score per class and the stall flag
-   kntb_reseg_issue               final header and the two-entry stage toward the data side
-   kntb_egress_purge              purges, tracker cancels and the merged buffer frees
-   kntb_egress_mark               marks of completions stamped behind purged writes
-   kntb_egress_stop               transmit stop and removal of discarded pieces
-   ============================== ==========================================================
+   * - Module
+     - Function
+   * - ``kntb_egress_prefetch``
+     - head descriptors of one peer source, twelve per class
+   * - ``kntb_egress_prefetch_internal``
+     - internal candidate, from the completion queue or the MSI-X queue
+   * - ``kntb_order``
+     - retire counters and the stamp window check
+   * - ``kntb_reseg_piece``
+     - current piece of one head, kept ahead of the grant, with the tail store for completions
+   * - ``kntb_sched``
+     - credits, token buckets and deficit round robin
+   * - ``kntb_sched_stall``
+     - stall score per class and the stall flag
+   * - ``kntb_reseg_issue``
+     - final header and the two-entry stage toward the data side
+   * - ``kntb_egress_purge``
+     - purges, tracker cancels and the merged buffer frees
+   * - ``kntb_egress_mark``
+     - marks of completions stamped behind purged writes
+   * - ``kntb_egress_stop``
+     - transmit stop and removal of discarded pieces
+
+The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and stall settings
+are registered at the egress boundary. The issue stage holds two pieces, so the data side's ready reaches the
+scheduler from a flop. The tracker allocation and the split-pool take are driven from the grant, and the tracker
+availability enters the grant without a register of its own.
 
 Prefetch
 ~~~~~~~~
 
-For every peer source and class the prefetch holds up to twelve descriptors, counting those it has
-requested and not yet received. Only the first three of a class are kept in flops, as the scheduler
-and the ordering engine compare the head and the entry behind it in every cycle. The others wait in a
-ring of eight entries per class in a one-read one-write register file (32 rows of 250 bits, six
-``fakeregfile_32x46`` macros per source).
+For every peer source and class the prefetch holds up to twelve descriptors, counting those requested and not yet
+received. The first three of a class are kept in flops, because the scheduler and the ordering engine compare the head
+and the entry behind it in every cycle. The others wait in a ring of eight entries per class in a one-read one-write
+register file (32 rows of 250 bits, six ``fakeregfile_32x46`` macros per source).
 
-The classes of one source take turns on the pop port, one request per cycle, sent from a register while
-the source holds a pop slot at the buffer. A class requests while its hint is set, it holds fewer than
-twelve descriptors, and its ring has room for every answer still due. After an empty answer a class
-sends one pop at a time until its hint falls, so a stale hint wastes at most one pop per round trip.
+The classes of one source take turns on the pop port, one request per cycle, sent from a register while the source
+holds a pop slot. A class requests while its hint is set, it holds fewer than twelve descriptors and its ring has room
+for every answer still due. After an empty answer a class sends one pop at a time until its hint falls.
 
-Answers are registered on entry. A descriptor goes straight to the flops of its class, through the
-feed, when nothing of that class waits in the ring or the ring's output register and the third flop
-entry is free. Otherwise it is written to the ring. The ring is read for a class whose flops will hold
-at most two entries after this cycle, so its output always finds room in the next cycle and one blocked
-class never holds up another. The output takes the feed in that cycle, and an answer that wanted the
-feed then goes to the ring. All of these choices are made from registered state, so neither the
-register file nor the feed waits for the scheduler. The feed is worked out into its first piece in the
-cycle it is used, and the head is written from the second entry or the feed, with its next value given
-to the ordering check so that a new head carries a valid met bit in its first cycle.
-The second flop entry of each class and its valid bit also go to the piece register of that class,
-which works out a completion a cycle before it becomes the head (see "Completion rate").
+Answers are registered on entry. A descriptor goes straight to the flops of its class (the feed) when nothing of that
+class waits in the ring or its output register and the third flop entry is free. Otherwise it is written to the ring.
+The ring is read for a class whose flops will hold at most two entries after this cycle, so its output always finds
+room in the next cycle and one blocked class never holds up another. These choices are made from registered state.
+The head is written from the second entry or the feed, with its next value given to the ordering check, so a new
+head carries a valid met bit in its first cycle. The second flop entry of each class also goes to the piece register
+of that class (see "Completion rate").
 
-A descriptor requested because of a pop reaches the head flops nine cycles after that pop: the room
-register, the pop request register, the buffer's input register and grant, two cycles to the buffer's
-answer register, the prefetch input register, the feed, and the head. One class therefore needs nine
-descriptors held or requested to send a one-beat TLP in every cycle. The depth of twelve leaves three
-cycles for requests that wait at the buffer's pop port, which serves four clients and the purge walk.
-In the unit testbench, with answers two or three cycles after the grant, a depth of eight sent 0.90
-one-beat TLPs per cycle from one class and a depth of nine 0.99.
+A descriptor reaches the head flops nine cycles after its pop: the room register, the pop request register, the
+buffer's input register and grant, two cycles to the buffer's answer register, the prefetch input register, the
+feed and the head. One class therefore needs nine descriptors held or requested to send a one-beat TLP in every
+cycle, and the depth of twelve leaves three cycles for pops that wait at the buffer's pop port.
 
-The internal source has two queues: the completion queue of the local unit (``local_egr_*``) and the
-MSI-X queue of the port (``msix_egr_*``, posted). Each presents its head with valid and pop and holds it
-stable until it is popped. The internal source offers one of them to the ordering engine and the
-scheduler. It offers an MSI-X write whenever one waits, also in place of a completion that has not been
-granted, so a completion held by credits never blocks an MSI-X write. A completion is offered only while
-no MSI-X write waits, so it never passes one queued before it, provided the MSI-X queue shows a write
-within two cycles of queueing it (the local unit needs more than that to build a completion). The class,
-credit need and cost of the offered TLP are registered one cycle after it appears, and it is not
-eligible in the cycle after a pop or a change of the offer.
+The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of
+the port (``msix_egr_*``, posted). Each presents its head with valid and holds it stable until it is popped. The
+internal source offers an MSI-X write whenever one waits, also in place of a completion that has not been granted, so
+a completion held by credits never blocks an MSI-X write. A completion is offered only while no MSI-X write waits,
+so it never passes one queued before it, provided the MSI-X queue shows a write within two cycles of queueing it. The
+class, credit need and cost of the offered TLP are registered one cycle after it appears, and it is not eligible in
+the cycle after a pop or a change of the offer, so the internal source sends at most one TLP every two cycles.
 
 Ordering
 ~~~~~~~~
 
-retired[q] counts posted writes of source q whose last piece has been granted, and the posted writes
-of source q toward this port that a containment purge freed in buffer q, reported one per pulse of
-``cbuf_egr_purged_posted[q]``. Both can count in one cycle. Pieces are transmitted in grant order, so
-a grant is enough. A read or completion head with stamp s is met when
-s − retired[q] is zero or larger than enq[q] − retired[q], modulo 2^SEQ_W. A completion with
-order_free set is always met. Posted writes do not check stamps, because they sit in their own
-queue and leave in order.
+``retired[q]`` counts the posted writes of source ``q`` whose last piece has been granted, and the posted writes of
+``q`` toward this port that a purge freed in buffer ``q`` (one per pulse of ``cbuf_egr_purged_posted[q]``). Both can
+count in one cycle. Posted writes check no stamp, because they sit in their own queue and leave in order.
 
-The met bit is registered. It is computed in parallel for the three possible next heads (the head
-kept, the entry behind it, the descriptor on the return bus) from this cycle's retire count, and the
-pop only selects the result, so a retirement is seen one cycle late. That can only delay a head,
-never release it early. A head that stays in place keeps its met bit once it is set, because after
-enough later posted writes its stamp can wrap back into the outstanding window although every write
-it waited for has retired. An internal TLP is met when the window check passes for every peer's
-stamp.
+The met bit is registered. It is computed in parallel for the three possible next heads (the head kept, the entry
+behind it, the descriptor on the return bus) from this cycle's retire count, and the pop only selects the result, so a
+retirement is seen one cycle late, which can only delay a head. A head that stays in place keeps its met bit once it
+is set, because after enough later posted writes its stamp can wrap back into the window. An internal TLP is met when
+the window check passes for every peer's stamp.
 
 Scheduling
 ~~~~~~~~~~
 
-A candidate (source, class) is eligible when it is valid and met, header and data credits of its
-class cover its current piece (unless that type is infinite), the tracker can allocate for its
-source if it is a read, the split-read pool covers the cells the piece reserves, the source's tokens
-are not negative, and the issue stage can take a piece. Every eligibility term is a sign bit of an
-add computed from registered values, so the grant only selects.
+A candidate (source, class) is eligible when it is valid and met, the header and data credits of its class cover its
+current piece (unless that type is infinite), the tracker can allocate for its source if it is a read, the split-read
+pool covers the cells the piece reserves, the source's tokens are not negative, and the issue stage can take a piece.
+Every term is a sign bit of an add computed from registered values, so the grant only selects.
 
-.. table:: Scheduler state and the values precomputed per candidate
+.. list-table:: Scheduler state and the values precomputed per candidate
+   :header-rows: 1
 
-   ===================== ==========================================================================
-   State                 Precomputed
-   ===================== ==========================================================================
-   credits[class]        credits − need (header and data)
-   deficit[source]       deficit − cost, and deficit + quantum − cost
-   tokens[source]        tokens + pending refill − 4 × cost (quarter bytes)
-   split room            room − reserved cells of the piece, the cells of the two previous grants already taken
-   ===================== ==========================================================================
+   * - State
+     - Precomputed
+   * - ``credits[class]``
+     - credits − need (header and data)
+   * - ``deficit[source]``
+     - deficit − cost, and deficit + quantum − cost
+   * - ``tokens[source]``
+     - tokens + pending refill − 4 × cost (quarter bytes)
+   * - split room
+     - room − reserved cells of the piece, with the takes of the two previous grants already subtracted
 
-The cost of a piece is its payload in bytes, or 32 bytes for a TLP without data. The quantum is the
-weight times 512 bytes, with weight 0 acting as 1. Each source offers the head of its next class in
-round robin order among its eligible classes. The current source keeps the grant while that head fits
-its deficit. Otherwise the next eligible source in ring order is granted with a fresh quantum, which
-always covers one piece. A source that leaves the turn with nothing eligible loses its deficit.
-Offering only the class in turn matters: if any fitting class could be chosen, a 512-byte head could
-be skipped forever by smaller heads of its own source.
+The cost of a piece is its payload in bytes, or 32 bytes for a TLP without data. The quantum is the weight times 512
+bytes, with weight 0 acting as 1. Each source offers the head of its next class in round-robin order among its
+eligible classes, so a large head cannot be skipped forever by smaller heads of its own source. The current source
+keeps the grant while that head fits its deficit. Otherwise the next eligible source in ring order is granted with a
+fresh quantum, which always covers one piece. A source that leaves the turn with nothing eligible loses its deficit.
 
-Credits are debited at the grant of each piece. Returns from the controller are added as the
-counters are written, and the sums for every candidate are formed beside the grant, which only
-selects one of them, so a return is seen by the compare in the cycle after it arrives. Token refills
-are registered and enter the counters one cycle later. A token bucket with rate 0 is disabled. Refill
-stops while tokens reach the programmed depth, so tokens can exceed the depth by at most two refills.
+Credits are debited at the grant of each piece. Returns from the controller are added as the counters are written,
+so a return is seen by the compare in the cycle after it arrives. Token refills are registered and enter the counters
+one cycle later. A token bucket with rate 0 is disabled. Refill stops while tokens reach the programmed depth, so
+tokens can exceed the depth by at most two refills.
 
 Re-segmentation
 ~~~~~~~~~~~~~~~
 
-Every head has a piece register (kntb_reseg_piece, one per source and class) that holds the piece
-the scheduler offers next. The first piece is loaded when the head changes, and each following piece
-is worked out from the register alone, so the grant only chooses between the loaded and the following
-piece. Because the load is selected by the grant of the same cycle, the first piece of a read or
-completion is found with bit masks alone. The head descriptor carries the index of its last DW within
-the 4 KB page and its length compared with every Max Read Request Size, both worked out when the
-descriptor returned. A head that is cut is loaded with its length, byte count, cell count, credit
-need and cost less one unit, and these are corrected in the next cycle, in which the head is not
-offered. A cut head therefore waits one cycle after it becomes the head, and every other head none. A head is popped, and a posted write counted as retired, when its last piece is granted.
-Pieces of different heads and sources may interleave.
+Every head has a piece register (``kntb_reseg_piece``, one per source and class) that holds the piece the scheduler
+offers next. The first piece is loaded when the head changes and each following piece is worked out from the register
+alone, so the grant only chooses between the loaded and the following piece. The head descriptor carries the index
+of its last DW within the 4 KB page and its length compared with every Max Read Request Size, both worked out when
+the descriptor returned. A head that is cut is loaded with its length, byte count, cell count, credit need and cost
+less one unit, corrected in the next cycle, so a cut head waits one cycle after it becomes the head. A head is popped,
+and a posted write counted as retired, when its last piece is granted. Pieces of different heads and sources may
+interleave.
 
-.. table:: Byte enables of a posted piece or a read sub-request
+.. list-table:: Byte enables of a posted piece or a read sub-request
+   :header-rows: 1
 
-   ====================== ===================== ====================
-   Piece                  first_be              last_be
-   ====================== ===================== ====================
-   only piece             original first_be     original last_be
-   first of several       original first_be     1111 (0000 if one DW)
-   middle                 1111                  1111
-   last, two DWs or more  1111                  original last_be
-   last, one DW           original last_be      0000
-   ====================== ===================== ====================
+   * - Piece
+     - ``first_be``
+     - ``last_be``
+   * - only piece
+     - original ``first_be``
+     - original ``last_be``
+   * - first of several
+     - original ``first_be``
+     - 1111 (0000 if one DW)
+   * - middle
+     - 1111
+     - 1111
+   * - last, two DWs or more
+     - 1111
+     - original ``last_be``
+   * - last, one DW
+     - original ``last_be``
+     - 0000
 
-A posted write longer than the destination's Max Payload Size is sent as pieces at payload offsets
-that are multiples of it, so every piece starts on a cell boundary and its cells are a slice of the
-descriptor's cell list.
+A posted write longer than the destination's Max Payload Size is sent as pieces at payload offsets that are multiples
+of it, so every piece starts on a cell boundary and its cells are a slice of the descriptor's cell list.
 
-A read longer than the destination's Max Read Request Size (M) is sent as sub-requests. The first
-ends at the next multiple of M, every further one covers M bytes, and the last ends with the read.
-A read of M bytes or less leaves whole, so zero-length reads and reads with sparse byte enables keep
-their meaning. Each sub-request allocates its own tracker entry in its grant cycle with these fields:
+A read longer than the destination's Max Read Request Size ``M`` is sent as sub-requests. The first ends at the next
+multiple of ``M``, every further one covers ``M`` bytes, and the last ends with the read. A read of ``M`` bytes or
+less leaves whole, so zero-length reads and reads with sparse byte enables keep their meaning. Each sub-request
+allocates its own tracker entry in its grant cycle.
 
-.. table:: Tracker entry of a sub-request
+.. list-table:: Tracker entry of a sub-request (``kntb_trk_entry_t``)
+   :header-rows: 1
 
-   ============================ =============================================================
-   Field                        Value
-   ============================ =============================================================
-   source, requester_id, tag    source port, original requester ID and tag
-   attr, tc                     those of the read
-   byte_count, lower_addr       those of the whole read, as for a completion carrying it all
-   chain_first, chain_last      first and last sub-request of the read (both set if whole)
-   sub_bytes                    byte count of a completion carrying this whole sub-request
-   ============================ =============================================================
+   * - Field
+     - Value
+   * - ``source``, ``requester_id``, ``tag``
+     - source port, original requester ID and tag
+   * - ``attr``, ``tc``
+     - those of the read
+   * - ``byte_count``, ``lower_addr``
+     - those of the whole read, as for a completion carrying it all
+   * - ``chain_first``, ``chain_last``
+     - first and last sub-request of the read (both set if whole)
+   * - ``sub_bytes``
+     - byte count of a completion carrying this whole sub-request
 
-The sub-requests of a read are granted in address order, and the next read of the same source
-becomes the head only after the last one, so the allocations of one source are never interleaved
-between reads. The first sub-request needs only a tag. Every later one also reserves its completion
-data in the split-read pool of the egress's own buffer: it is eligible only while
-``cbuf_egr_split_room`` covers ceil(length / 16) cells, and it takes them with
-``egr_cbuf_split_take_valid`` and ``egr_cbuf_split_take_cells``, registered, in the cycle after its
-grant. While the
-tracker's ``trk_egr_head_next`` bit of the source is set, every sub-request before it has
-finished, so it will be the head of its read and none of its completions can be held. It is then
-eligible without room and takes nothing. Later
-sub-requests start on a multiple of M (128 bytes or more), so every completion of one but its last is
-a whole number of cells and this count covers them. The scheduler registers the room and subtracts
-the takes of its two previous grants, so the buffer's room must reflect a take from the cycle after
-it arrives.
+The sub-requests of a read are granted in address order, and the next read of the same source becomes the head only
+after the last one, so the allocations of one source never interleave two reads. The first sub-request needs only a
+tag. Every later one also reserves its completion data in the split-read pool of the egress's own buffer. It is
+eligible only while ``cbuf_egr_split_room`` covers ``ceil(length / 16)`` cells, and takes them in the cycle after its
+grant. Later sub-requests start on a multiple of ``M`` (128 bytes or more), so every completion of one but its last is
+a whole number of cells. While the tracker's ``trk_egr_head_next`` bit of the source is set, every sub-request before
+it has finished, so it will be the head of its read and none of its completions can be held. It is then eligible
+without room and takes nothing, so a split read always completes, one sub-request at a time when the pool has no room.
 
-A completion whose payload exceeds the requester's Max Payload Size (P) is cut. Its first piece ends
-on the last read completion boundary (R, 64 or 128 bytes from ``rcb_128``) at or below P bytes from
-the start of its first DW, and every further piece is P bytes long except the last. P is a multiple
-of R, so every piece but the last ends on R. A completion of P bytes or less leaves whole. Each piece
-carries the byte count and lower address of its first byte, which the piece register keeps as
+A completion whose payload exceeds the requester's Max Payload Size ``P`` is cut. Its first piece ends on the last
+read completion boundary ``R`` (64 or 128 bytes, from ``rcb_128``) at or below ``P`` bytes from the start of its first
+DW, and every further piece is ``P`` bytes long except the last. ``P`` is a multiple of ``R``, so every piece but the
+last ends on ``R``. Each piece carries the byte count and lower address of its first byte:
 
-* byte count of the next piece = byte count − 4 × length + lower address[1:0],
+* byte count of the next piece = byte count − 4 × length + lower address[1:0];
 * lower address of the next piece = (lower address[6:2] + length[4:0]) × 4.
 
-The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``, and ``num_cells``
-counts every cell the piece touches. When ``first_dw`` is not zero, ``cells[0]`` also holds the end of
-the piece before. The data side reads that cell with keep for the piece before and shifts the payload
-by whole DWs, as described in "Egress data side". A source offers one completion head at a time, so
-no other completion piece of the same source is granted between two pieces of one completion. No
-original read and no translated address crosses 4 KB, so no piece does either.
+The payload of a piece after the first starts at DW ``first_dw`` of ``cells[0]``, and ``num_cells`` counts every cell
+the piece touches. When ``first_dw`` is not zero, ``cells[0]`` also holds the end of the piece before, which the data
+side reads with keep (see "Shared cells"). A source offers one completion head at a time, so no other completion piece
+of the same source is granted between two pieces of one completion. No original read and no translated address
+crosses 4 KB, so no piece does either.
 
 Completion tail join
 ~~~~~~~~~~~~~~~~~~~~
 
-A completion that is not the last of its read (its byte count is larger than the bytes it carries)
-and ends off the requester's boundary R leaves a tail. The tail is every DW after the last boundary
-inside the completion, or the whole completion when no boundary lies inside it. This happens when a
-completer cuts on 64 bytes and the requester has ``rcb_128`` set. The tail is not sent with its own
-completion. The pieces before it are cut as above from the start of the completion to the last
-boundary, and the last of them is granted with ``last_piece`` low, so the data side does not free
-the descriptor. Every piece of such a completion reads all its cells with keep (``keep_cells``
-equal to ``num_cells``), so every cell of a tail descriptor stays allocated until the descriptor is
-freed with ``egr_cbuf_free_cells`` set. The tail is then written into the tail store of the source.
-A completion that is a tail as a whole sends nothing, and its head is popped as its tail is written.
+A completion that is not the last of its read (its byte count is larger than the bytes it carries) and ends off the
+requester's boundary ``R`` leaves a tail. The tail is every DW after the last boundary inside the completion, or the
+whole completion when no boundary lies inside it. This happens when a completer cuts on 64 bytes and the requester has
+``rcb_128`` set. The pieces before the tail are cut from the start of the completion to the last boundary, and the
+last of them is granted with ``last_piece`` low, so the data side does not free the descriptor. Every piece of such a
+completion reads all its cells with keep (``keep_cells`` equal to ``num_cells``), so every cell of a tail descriptor
+stays allocated until the descriptor is freed with ``egr_cbuf_free_cells`` set. The tail is then written into the
+tail store of the source. A completion that is a tail as a whole sends nothing, and its head is popped as its tail is
+written.
 
-The next completion of the same read joins the tail. Its first piece holds the tail in its first
-``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of
-the next cell. It carries the byte count and lower address of the tail, and its poisoned bit is the
-OR of both. It reads the tail cells with keep (``keep_cells`` at least ``join_cells``) and frees the
-tail's descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). This
-piece is cut as if the completion started at the tail, and where the tail takes two or three cells
-it ends at the last boundary that keeps the piece within eight cells. Its following pieces are cut as
-above. A tail is at most R − 4 bytes, so the joined piece always holds the whole tail and reaches the
-boundary after it.
+The next completion of the same read joins the tail. Its first piece holds the tail in its first ``join_cells`` cells,
+as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of the next cell. It carries the byte count and
+lower address of the tail, and its poisoned bit is the OR of both. It reads the tail cells with keep and frees the
+tail's descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). This piece is cut as if
+the completion started at the tail, and where the tail takes two or three cells it ends at the last boundary that
+keeps the piece within eight cells. A tail is at most ``R`` − 4 bytes, so the joined piece always holds the whole tail
+and reaches the boundary after it.
 
 Tail store
 ^^^^^^^^^^
 
-Each completion piece register (one per peer source) has a tail store with one slot for every entry
-of the tracker of that source, 256 in all. The ingress writes the tracker entry that its completion
-lookup matched into ``trk_entry`` of the completion descriptor, and also into the descriptor of
-every error completion the tracker queues. The store is read by that entry alone and never searched.
+Each completion piece register (one per peer source) has a tail store with one slot for every entry of the tracker
+of that source, 256 in all, read by the ``trk_entry`` of the completion descriptor and never searched. A read holds at
+most one tail, under the entry of the sub-request whose completions are being queued. Completions of a later
+sub-request are parked until every sub-request before it has finished, and every sub-request but the last ends on a
+multiple of the Max Read Request Size, which is a multiple of ``R``. A tail and the completion that joins it
+therefore carry the same entry, which stays allocated while the tail is held, so the store cannot overflow. The
+tracker gives an error completion the entry of the oldest unfinished sub-request of its read, or of the last
+sub-request when none is in flight. As a guard, a slot hits only when its tag equals the tag of the head.
 
-A read holds at most one tail, and holds it under the entry of the sub-request whose completions are
-being queued. Completions of a later sub-request are parked until every sub-request before it has
-finished, and every sub-request but the last ends on a multiple of the Max Read Request Size, which
-is a multiple of R. A tail and the completion that joins it therefore carry the same entry. That
-entry stays allocated while the tail is held, because the completion that left the tail was not the
-last of its read. Every read that can leave a tail thus has its own slot, and the store cannot
-overflow, whatever number of reads a completer keeps partly answered.
+.. list-table:: Tail store of one completion piece register
+   :header-rows: 1
 
-The tracker must give an error completion the entry of the oldest unfinished sub-request of its read,
-or of the last sub-request when none is in flight. As a guard, a slot hits only when its tag equals
-the tag of the head.
+   * - Part
+     - Size
+     - Storage
+   * - valid, orphan
+     - 2 × 256 bits
+     - flops
+   * - tag
+     - 10 × 256 bits
+     - flops
+   * - descriptor index
+     - 8 × 256 bits
+     - flops
+   * - tail fields, own limits
+     - 109 × 256 bits
+     - one-read one-write RAM wrapper, read data one cycle after the read
 
-.. table:: Tail store of one completion piece register
+.. list-table:: Tail fields
+   :header-rows: 1
 
-   ============================== ============= ============================================
-   Part                           Size          Storage
-   ============================== ============= ============================================
-   valid, orphan                  2 × 256 bits  flops
-   tag                            10 × 256 bits flops
-   descriptor index               8 × 256 bits  flops
-   tail fields, own limits        109 × 256     RAM wrapper (``kntb_ram_1r1w``), one read
-                                  bits          and one write port, read data one cycle
-                                                after the read
-   ============================== ============= ============================================
+   * - Field
+     - Value
+   * - ``requester_id``, ``tag``
+     - key of the read
+   * - ``idx``
+     - descriptor of the completion that left the tail
+   * - ``cells``, ``num_cells``, ``first_dw``
+     - one to three cells and the offset of the first tail DW
+   * - ``dws``
+     - tail length in DWs (1 to 31)
+   * - ``byte_count``, ``lower_addr``
+     - those of the first tail byte
+   * - ``poisoned``
+     - poisoned bit of the completion
+   * - ``own_limit``
+     - own DWs a joined piece may take: the Max Payload Size less the tail, and no more than the cells left
+       after the tail
+   * - ``own_first``
+     - own DWs of a joined piece that must be cut, ending it on the last boundary within ``own_limit``
 
-.. table:: Tail fields
+A completion head is held when it is cut, when it may leave a tail, or when its store holds any tail, unless it loads
+with a joined piece worked out ahead (see "Completion rate"). In the first held cycle (the check) the valid, orphan
+and tag flops of the head's entry are read and the RAM read is issued. On a hit the head is held for one more cycle
+(the join), in which the first piece is worked out from the RAM output with the tail in front. ``own_limit`` and
+``own_first`` are computed when the tail is written, so the join cycle has one compare and one add.
 
-   ================================ ==============================================================
-   Field                            Value
-   ================================ ==============================================================
-   requester_id, tag                key of the read
-   idx                              descriptor of the completion that left the tail
-   cells, num_cells, first_dw       one to three cells and the offset of the first tail DW
-   dws                              tail length in DWs (1 to 31)
-   byte_count, lower_addr           those of the first tail byte
-   poisoned                         poisoned bit of the completion
-   own_limit                        own DWs a joined piece may take: the max payload size less
-                                    the tail, and no more than the cells left after the tail
-   own_first                        own DWs of a joined piece that must be cut, ending it on the
-                                    last boundary within own_limit
-   ================================ ==============================================================
-
-A completion head is held when it is cut, when it may leave a tail, or when its store holds any tail,
-unless it loads with a joined piece worked out ahead (see "Completion rate"). In the first held cycle (the check) the valid, orphan and tag flops of the head's entry are read and
-the RAM read is issued at that entry. The first piece is worked out from registers without a join in
-the same cycle. On a hit the head is held for one more cycle (the join), in which the first piece is
-worked out from the RAM output with the tail in front. ``own_limit`` and ``own_first`` are computed
-when the tail is written, so the join cycle has one compare and one add. A head that cannot leave a
-tail while its store is empty is offered in the cycle after it becomes the head.
-
-A tail is written at the grant of the last piece of the completion that leaves it, or for a
-completion that is a tail as a whole in its check cycle when it was worked out ahead and in the cycle
-after the check otherwise. The slot of a joined tail is cleared at
-the grant of the joined piece, and when that piece is also the last one and leaves a new tail, the
-write wins. Writes and clears are registered first and take effect in the next cycle, so the grant
-reaches two flops of the store and never the entry decode or the RAM. A lookup in that cycle sees a
-pending write to its entry as a hit when the tag matches, and takes the tail from the registered
-word instead of the RAM, whose read data is undefined while the same word is written. It does not
-see a slot that is being cleared.
-
-The data registers of the hold stages and the piece counters (``next_start_q``, ``total_q``) are
-written in every check and join cycle, whether or not a new head loads in that cycle. A head that is
-not held is sent in one piece, so the counters are not loaded with the head. The grant therefore
-reaches only the piece register with its credit need and cost, the enable of ``next_start_q`` on an
-advance and the two registered requests of the store, and in each it selects between values already
-held in flops.
-
-.. table:: Egress unit synthesis, worst setup slack before repair
-
-   ==================================== ============ =============================================
-   Design                               Worst slack  Worst endpoints
-   ==================================== ============ =============================================
-   eight searched slots                 −169.6 ps    ``piece_q`` (−169.6), ``next_start_q``
-                                                     (−166.3), ``pend_tail_q`` (−134.2),
-                                                     ``join_tail_q`` (−118.0), ``total_q``
-                                                     (−112.6), ``join_own_dws_q`` (−94.7)
-   one slot per tracker entry in a RAM  −152.1 ps    ``egr_trk_alloc_entry`` (−152.1, from the
-                                                     scheduler), completion ``piece_q`` (−43.0),
-                                                     none in the hold stages or the store
-   with the completion behind the head  −101.2 ps    completion ``piece_q`` (−101.2, from the
-   worked out ahead                                  scheduler's credits through the grant and the
-                                                     load select), ``egr_trk_alloc_entry`` (−98.0)
-   ==================================== ============ =============================================
-
-Every run synthesizes the egress of port 0 alone, at the slow corner. The same command on the build
-just before the lookup ahead gave −261.0 ps (``egr_cbuf_split_take_valid``, from
-``trk_egr_head_next``), so the worst figure moves between builds by more than the lookup ahead
-changes it.
+A tail is written at the grant of the last piece of the completion that leaves it, or, for a completion that is a
+tail as a whole, in its check cycle when it was worked out ahead and in the cycle after the check otherwise. The slot
+of a joined tail is cleared at the grant of the joined piece, and when that piece also leaves a new tail the write
+wins. Writes and clears are registered and take effect in the next cycle, so the grant reaches two flops of the store
+and never the entry decode or the RAM. A lookup in that cycle sees a pending write to its entry as a hit when the tag
+matches and takes the tail from the registered word, because the RAM read data is undefined while the same word is
+written. It does not see a slot that is being cleared.
 
 Error completions
 ^^^^^^^^^^^^^^^^^
 
-An error completion (no data) of a read with a held tail takes the tail's byte count and lower
-address, so it covers every byte not yet sent, and frees the tail's descriptor with its cells unsent.
-The store keeps exactly the bytes after the last boundary R of the data queued toward the requester,
-so this header is the one that the tracker logs for a timeout.
+An error completion (no data) of a read with a held tail takes the tail's byte count and lower address, so it covers
+every byte not yet sent, and frees the tail's descriptor with its cells unsent. The store keeps exactly the bytes
+after the last boundary ``R`` of the data queued toward the requester, so this header is the one that the tracker logs
+for a timeout.
 
 Marked completions
 ^^^^^^^^^^^^^^^^^^
 
-The egress marks a completion that was stamped behind a posted write purged by a peer's containment
-and converts it to an abort or drops it. Two inputs tell the piece register about it.
+Two inputs tell the piece register about a completion that the egress marks (see "Purge" below).
 
-.. table:: Mark inputs of a completion piece register
+.. list-table:: Mark inputs of a completion piece register
+   :header-rows: 1
 
-   ======================== =====================================================================
-   Signal                   Meaning
-   ======================== =====================================================================
-   ``sched_reseg_marked``   The head is marked. Valid from the second cycle after the head loads.
-   ``sched_reseg_drop``     The head leaves without its pieces being granted to the piece
-                            register, in the cycle it is popped (a dropped head, or a converted
-                            one after its abort).
-   ======================== =====================================================================
+   * - Signal
+     - Meaning
+   * - ``sched_reseg_marked``
+     - The head is marked. Valid from the second cycle after the head loads.
+   * - ``sched_reseg_drop``
+     - The head leaves without its pieces being granted to the piece register, in the cycle it is popped
+   * - ``sched_reseg_armed``
+     - Marks may be pending for the source, so a head cannot be popped in its first cycle
 
-A marked completion that is a tail as a whole is not taken into the store. It is worked out again
-without a tail and left to the egress. A marked head that leaves a tail writes nothing, because no
-last piece of it is granted as data. A marked head that joins a tail is converted or dropped together
-with it, in one of two ways:
+A marked completion that is a tail as a whole is not taken into the store. A marked head that leaves a tail writes
+nothing, because no last piece of it is granted as data. A marked head that joins a tail either has its joined piece
+granted to the piece register as it sends the abort, which then frees the tail through ``join_free`` (the joined piece
+must not leave a new tail), or leaves with ``sched_reseg_drop`` and no grant, which makes the tail an orphan. The
+abort carries the byte count and lower address of the tail in both cases.
 
-* The egress grants the joined piece to the piece register as it sends the abort. The slot is cleared
-  as for any joined piece, and the abort keeps ``join_free`` and ``join_desc_idx``, so the data side
-  frees the tail with its cells, as it does for an error completion. The joined piece must then not
-  leave a new tail, because the grant would write it.
-* The head leaves with ``sched_reseg_drop`` and no grant. Its tail becomes an orphan, and the abort,
-  if one is sent, carries no ``join_free``. This covers every marked head, also one whose joined
-  piece would leave a new tail and a later head of a read already answered.
-
-In both cases the abort carries the byte count and lower address of the joined piece, which are
-those of the tail. An orphan is freed with its cells on ``reseg_tail_free_valid`` ahead of any other
-tail, in a cycle in which neither the data side nor the purge frees a descriptor to that source. The
-orphan is marked a cycle after its head leaves, because the load that can name it follows the grant,
-and the lookup takes the entry as an orphan in that cycle already. A head whose entry holds an orphan
-waits in the check stage until the orphan is freed. The entry to free next is picked from the orphan
-and valid flops by two trees of pairs, orphans first, and registered. The take
-(``sched_reseg_tail_taken``) arrives late from the egress, so it is registered before it clears the
-entry, and the pick made in the cycle of a take is not offered. A tail therefore leaves at most every
-other cycle. A pick made from the held tails lapses when the flush ends. A head that loads after a
-joined head that got neither a grant nor a drop also makes the tail an orphan, so the store stays
-consistent while the drop input is tied low.
-
-A tail that was granted with its joined piece, error completion or abort is freed by the data side
-through ``join_free``. Its slot is still valid in the cycle after the grant, while the clear is
-pending. The entry of a pending clear is therefore masked from both pick trees, and a registered pick
-is offered only while the valid flop of its entry is set and no clear of that entry is pending.
-Without this, a flush that starts in the cycle after the grant frees the descriptor and its cells a
-second time, and two later TLPs can share cells.
+An orphan is freed with its cells on ``reseg_tail_free_valid`` ahead of any other tail, in a cycle in which neither the
+data side nor the purge frees a descriptor to that source. The orphan is marked a cycle after its head leaves, and the
+lookup takes the entry as an orphan in that cycle already. A head whose entry holds an orphan waits in the check stage
+until the orphan is freed. The entry to free next is picked from the orphan and valid flops by two trees of pairs,
+orphans first, and registered. The take (``sched_reseg_tail_taken``) is registered before it clears the entry, so a
+tail leaves at most every other cycle. The entry of a pending clear is masked from both trees, and a registered pick
+is offered only while its valid flop is set and no clear of it is pending, so a descriptor is never freed twice. A
+head that loads after a joined head that got neither a grant nor a drop also makes the tail an orphan.
 
 Purge
-^^^^^
+^^^^^^^^^^^^^^^^^^^^^^^
 
-While a purge of this port drops the completion heads of a source, its held tails are freed too,
-with their cells, one every other cycle at most, in cycles in which neither the data side nor the
-purge frees a descriptor to that source. The at most 192 tails of one store (the 32 reserved and 160
-shared entries a source can hold in a tracker) take at least 384 cycles. The purge answers done only
-after the store is empty. Other purges leave the store alone, because the completions that join the
-tails are kept.
+While a purge of this port drops the completion heads of a source, its held tails are freed with their cells, one
+every other cycle at most, in cycles in which neither the data side nor the purge frees a descriptor to that source.
+The at most 192 tails of one store (the 32 reserved and 160 shared entries a source can hold in a tracker) take at
+least 384 cycles. The purge answers done only after the store is empty. Other purges leave the store alone, because
+the completions that join the tails are kept.
 
 Cells held by tails
 ^^^^^^^^^^^^^^^^^^^
 
-A held tail keeps every cell of its completion, at most eight, and its descriptor until it is joined
-or freed. These stay charged to the completion class of the completer's buffer, and the completion
-that frees them can only arrive while that class has room for it. Only a read of a requester with
-``rcb_128`` set toward a completer with ``rcb_128`` clear can leave a tail, because every other
-completer ends its completions on the requester's boundary, and the tracker takes a completion that
-ends off the completer's own boundary as a CA. The tracker of the completer's port caps the entries
-of such reads (see "Allocation" under "Non-posted tracker"), so that the completion room of its
-buffer can always take one more full completion.
+A held tail keeps every cell of its completion, at most eight, and its descriptor until it is joined or freed. These
+stay charged to the completion class of the completer's buffer, and the completion that frees them can arrive only
+while that class has room for it. Only a read of a requester with ``rcb_128`` set toward a completer with ``rcb_128``
+clear can leave a tail, because every other completer ends its completions on the requester's boundary, and the
+tracker takes a completion that ends off the completer's own boundary as a CA. The tracker of the completer's port
+caps the entries of such reads (see "Allocation"), so that the completion room of its buffer can always take one more
+full completion. The cap is derived as follows for buffer ``d``.
 
-The cap is derived as follows for buffer d. An idle buffer is still charged for the credits that
-host d holds, at most 120 cells and 24 descriptors of posted credits (96 cells of data and one cell of
-rounding a header) and 12 cells and 8 descriptors of non-posted credits. With the posted and
-non-posted classes at the larger of that charge and their reserve, the completion class can hold
+An idle buffer is still charged for the credits that host ``d`` holds, at most 120 cells and 24 descriptors of posted
+credits (96 cells of data and one cell of rounding per header) and 12 cells and 8 descriptors of non-posted credits.
+With the posted and non-posted classes at the larger of that charge and their reserve, the completion class can hold
 
 * C = 512 − ``SPLIT_POOL`` − max(``CELL_RESERVE(0)``, 120) − max(``CELL_RESERVE(1)``, 12) cells, and
 * D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``, 8) descriptors
 
-(256 descriptors less the 16 kept for built completions and one for every cell of the split-read
-pool). A read holds at most one tail, under the entry of the sub-request whose completions are being
-queued, so N capped entries hold at most 8N cells and N descriptors in tails. A further completion
-needs one descriptor and, because the grant bound counts min(h + floor(d / 4), d, 8h) cells for h
-headers and d data credits outstanding, up to 32 cells while the 28 completion headers are out. The
-room takes it whenever 8N + 32 <= C and N + 1 <= D, which gives the cap
+(256 descriptors less the 16 kept for built completions and one for every cell of the split-read pool), where a
+reserve field of zero counts as its reset value. A read holds at most one tail, so N capped entries hold at most 8N
+cells and N descriptors in tails. A further completion needs one descriptor and, by the grant bound
+``min(h + floor(d/4), d, 8h)``, up to 32 cells while the 28 completion headers are out. The room takes it whenever
+8N + 32 <= C and N + 1 <= D, which gives the cap
 
-  N = min(floor((C − 32) / 8), D − 1), and at least 1.
+   N = min(floor((C − 32) / 8), D − 1), and at least 1.
 
-At the reset values C is 360, D is 200 and N is 41. Everything else in the completion class drains
-without help from the completer: completions queued toward a requester leave as it returns credits,
-and a requester that stops returning them is blocked and its completions are discarded. The posted
-and non-posted classes drain above their reserves in the same way. At least C − 8N >= 8 cells and
-D − N >= 1 descriptors therefore become free for the next completion, however many answers the
-completer holds back. The destination cap does not change this, because it withholds credits only
-while TLPs toward the requester are queued, and a held tail is no longer queued. Every sub-request of a split read counts as an entry, which is conservative,
-because only one of them holds the tail of its read. With C below 40 or D below 2 the cap of 1 does
+At the reset values C is 360, D is 200 and N is 41. Everything else in the completion class drains without help from
+the completer, because completions queued toward a requester leave as it returns credits, and a requester that stops
+returning them is blocked and its completions are discarded. The posted and non-posted classes drain above their
+reserves in the same way. At least C − 8N >= 8 cells and D − N >= 1 descriptors therefore become free for the next
+completion, however many answers the completer holds back. The destination cap does not change this, because it
+withholds credits only while TLPs toward the requester are queued, and a held tail is no longer queued. Every
+sub-request of a split read counts as an entry, which is conservative. With C below 40 or D below 2 the cap of 1 does
 not give this guarantee, and management must not program such reserves.
 
-The cap costs read throughput toward such a requester. Each capped entry holds a read for one
-completion latency, so at 1.5 µs (863 cycles) the 41 reads of 512 bytes at the reset values carry
-about 328 beats per 870 cycles, about 38% of the completion beat rate, where the 90% target needs
-about 100 reads in flight. The three requesters share the cap, and the scheduler shares it among
-them as it shares the tags. Reads toward a completer with ``rcb_128`` set, and reads of requesters
-with ``rcb_128`` clear, are not capped. Freeing the cells before the tail once the last piece has
-read them would leave three cells a tail and a cap of 109, above the reads the target needs, but it
-needs a partial free in the cell buffer and is not built.
+Each capped entry holds a read for one completion latency, so at 1.5 µs (863 cycles) the 41 reads of 512 bytes at the
+reset values carry about 328 beats per 870 cycles, about 38% of the completion beat rate, where the 90% target needs
+about 100 reads in flight. The three requesters share the cap as they share the tags.
 
 Completion rate
 ^^^^^^^^^^^^^^^
 
-While the store holds any tail, a completion head of that source is held for a check cycle, and a
-join takes one more. Completions of 64 bytes toward a requester with ``rcb_128`` set come in pairs,
-the first a tail as a whole and the second joining it, and would leave in five cycles a pair. The
-piece register therefore works out the head behind the current one (``prefetch_reseg_second``, the
-second flop entry of the prefetch, with ``prefetch_reseg_second_valid``) a cycle ahead, in which
-cycle
+While the store holds any tail, a completion head of that source is held for a check cycle, and a join takes one
+more. To keep 64-byte completions toward a requester with ``rcb_128`` set at one a cycle, the piece register works out
+the head behind the current one (``prefetch_reseg_second``, with ``prefetch_reseg_second_valid``) a cycle ahead. In
+that cycle the store is looked up by its ``trk_entry`` and tag, and the answer is registered and updated in the next
+cycle with the write, the join clear and the orphan of that cycle. The head is also worked out as a tail as a whole,
+with its own limits, and registered.
 
-* the store is looked up by its ``trk_entry`` and tag (the lookup ahead). The answer is registered
-  and, in the next cycle, takes in the write, the join clear and the orphan of that cycle, so it is
-  the answer a lookup of the same entry would give then. This extends the write bypass by one cycle.
-* it is worked out as a tail as a whole, with its own limits, and registered.
-
-A head that is a tail as a whole, was the entry behind the head in the cycle it loaded, and whose
-read has no tail and no orphan in the store is popped in its first cycle as the head, its check
-cycle, and its tail is written from the registered word. This needs ``sched_reseg_armed`` low, because the mark of
-a head is only known in its third cycle. The egress drives it from the mark unit, which holds it from
-the fence of the source until the marks end, and a head with it high is absorbed a cycle later as
-described above. When the entry behind it then belongs to the same read, has data, fits with the tail
-in one piece and leaves no tail of its own, it loads in that cycle with the joined piece, worked out
-from the registered tail and its own fields, and is not held. It frees the tail with ``join_free`` as
-any joined piece does. Every other head takes the check and join cycles above.
-
-.. table:: Completion rate of 64-byte completions, 16 reads of 512 bytes, each completion granted as
-   soon as it is offered (``reseg_unit``)
-
-   =================== ============= =========== ==============================
-   Requester boundary  Completions   Cycles      Rate
-   =================== ============= =========== ==============================
-   64 bytes            128           128         one completion per cycle
-   128 bytes           128           128         one completion per cycle
-   =================== ============= =========== ==============================
-
-Before the lookup ahead the second row took 320 cycles. The pair leaves in two cycles only when
-the completions of a read follow each other in the queue of the source. Completions of interleaved
-reads take the check and join cycles, two completions in five cycles at worst. Toward a requester
-with ``rcb_128`` set the completer's reads are also capped (see "Cells held by tails"), which bounds
-the read throughput more than the piece register does.
+A head that is a tail as a whole, was the entry behind the head in the cycle it loaded, and whose read has no tail and
+no orphan in the store is popped in its first cycle as the head, and its tail is written from the registered word.
+This needs ``sched_reseg_armed`` low, which the mark unit holds high from the fence of the source until its marks end.
+When the entry behind it then belongs to the same read, has data, fits with the tail in one piece and leaves no tail
+of its own, it loads in that cycle with the joined piece worked out from the registered tail, and is not held. Every
+other head takes the check and join cycles, so completions of interleaved reads leave at two in five cycles at worst.
 
 Completers off their boundary
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A completer that ends a completion other than its last off its own read completion boundary could
-end two completions of one read inside one block of the requester. The second would join the tail
-and end off the requester's boundary. The tracker takes such a completion as a CA (see "Completion
-lookup"), so the piece register never sees it. An error completion that joins a tail covers the tail,
-and the tracker's timeout log names the same bytes as the error completion. The checker asserts that
-every granted data piece that does not end its read ends on the requester's boundary.
+A completer that ends a completion other than its last off its own read completion boundary could end two
+completions of one read inside one block of the requester, and the second would join the tail and end off the
+requester's boundary. The tracker takes such a completion as a CA (see "Completion lookup"), so the piece register
+never sees it.
 
 Issue
 ~~~~~
 
-Requests carry requester ID = bdf of the port. A read sub-request carries trk_egr_free_tag
-({generation, index}, or the index alone when tag10_enable is clear) and writes its tracker entry in
-the grant cycle. Completions keep the restored requester ID and tag, carry completer ID = bdf and the
-byte count and lower address of their piece. The internal source's header is taken as built, with
-the completer ID (completions) or requester ID (requests) set to bdf. Nothing is granted while the
-issue stage is full and the data side is not ready.
+Requests carry requester ID = ``bdf`` of the port. A read sub-request carries ``trk_egr_free_tag`` (``{generation,
+index}``, or the index alone when ``tag10_enable`` is clear) and writes its tracker entry in the grant cycle.
+Completions keep the restored requester ID and tag, and carry completer ID = ``bdf`` and the byte count and lower
+address of their piece. The internal source's header is taken as built, with the completer ID (completions) or
+requester ID (requests) set to ``bdf``. Nothing is granted while the issue stage is full and the data side is not
+ready.
 
 Stall score and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A candidate is held by credits alone when it is valid and met, its tag and reservation are available
-and its source's tokens are not negative, but the header or data credits of its class do not cover
-it. kntb_sched_stall keeps a 16-bit score per class. In every cycle the score of a class rises by one
-when some candidate of that class was held by credits alone, and falls by ``stall_weight`` when a
-transmit beat carried that class, never below zero and saturating at its maximum. A beat carries the
-class of every TLP that starts in it and, when its lower half starts none, the class of the TLP still
-open. ``egr_ctn_stall`` is set while any score is above ``stall_threshold``. The candidate state and
-the beats are registered first, so the flag follows two cycles after the cycle it counts. While the
-own port is unavailable (``ctn_egr_unavail[PORT]``, registered) every score is held at zero, so a host
-that was blocked is not blocked again at its release by a score that no beat could lower.
+A candidate is held by credits alone when it is valid and met, its tag and reservation are available and its source's
+tokens are not negative, but the header or data credits of its class do not cover it. ``kntb_sched_stall`` keeps a
+16-bit score per class. In every cycle the score of a class rises by one when some candidate of that class was held by
+credits alone, and falls by ``stall_weight`` (reset value 8) when a transmit beat carried that class, never below zero
+and saturating at its maximum. A beat carries the class of every TLP that starts in it and, when its lower half starts
+none, the class of the TLP still open. ``egr_ctn_stall`` is set while any score is above ``stall_threshold`` (reset
+value 4,096). The candidate state and the beats are registered first, so the flag follows two cycles after the cycle
+it counts. While the own port is unavailable every score is held at zero, so a host is not blocked again at its
+release by a score that no beat could lower.
 
-``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle
-after the data side takes it from the issue stage, in grant order, with its payload bytes (length × 4,
-0 for a piece without data). Taking them from the issue stage keeps one source of truth for the
-header of internal TLPs.
-``egr_stats_stall[source]`` is set for every cycle in which some head of that source was held by
-credits alone.
+``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle after the data
+side takes it from the issue stage, in grant order, with its payload bytes (0 for a piece without data). Pieces of a
+purged head are not reported. ``egr_stats_stall[source]`` is set for every cycle in which some head of that source was
+held by credits alone.
 
 Purge
 ~~~~~
 
-The purge logic sits in kntb_egress_purge, and the marks of stale completions in kntb_egress_mark
-below it. The egress registers ``ctn_egr_purge``, ``ctn_egr_purge_fence`` and ``ctn_egr_unavail``
-(one bit per port each) on entry. Purges of several ports may be open at once, and every purge of
-port x is answered by exactly one pulse of ``egr_ctn_purge_done[x]``. Several done bits may pulse in
-one cycle. A purge of port x covers these heads:
+The egress registers ``ctn_egr_purge``, ``ctn_egr_purge_fence`` and ``ctn_egr_unavail`` (one bit per port each) on
+entry. Purges of several ports may be open at once, and every purge of port ``x`` is answered by exactly one pulse of
+``egr_ctn_purge_done[x]``.
 
-.. table:: Heads dropped by a purge of port x
+.. list-table:: Heads dropped by a purge of port x
+   :header-rows: 1
 
-   ================================ ==================================================================
-   Purge                            Heads dropped
-   ================================ ==================================================================
-   x is this port, fence or block   every class of every peer source
-   x is a peer, fence               posted writes and reads of source x (completions are kept)
-   x is a peer, block               none
-   ================================ ==================================================================
+   * - Purge
+     - Heads dropped
+   * - ``x`` is this port, fence or block
+     - every class of every peer source
+   * - ``x`` is a peer, fence
+     - posted writes and reads of source ``x`` (completions are kept)
+   * - ``x`` is a peer, block
+     - none
 
-The heads dropped at any time are the union of those covered by the open purges. A covered head is
-masked from the scheduler and popped from its prefetch class, one per source per cycle, in a cycle
-in which the data side frees nothing to that source. Its descriptor is freed in the source buffer. A
-head with data of which no piece has been granted is freed with ``egr_cbuf_free_cells``, so the
-buffer also releases its cells, none of which has been read. A dropped posted write counts as
-retired for the ordering engine, like one that was sent. A read dropped by a purge of this port is
-freed with ``egr_cbuf_free_answer``, so the local unit of its source answers it with a CA
-completion, unless its first sub-request has already left, because the tracker then owns the answer,
-or a fence purge of its source has been registered. The walk of that source may already have
-detached its local queue, so such a read is freed without an answer. Frees of the data side and of
-the purge leave through one register per source.
+The heads dropped at any time are the union of those covered by the open purges. A covered head is masked from the
+scheduler and popped from its prefetch class, one per source per cycle, in a cycle in which the data side frees
+nothing to that source, and its descriptor is freed in the source buffer. A head with data of which no piece has been
+granted is freed with ``egr_cbuf_free_cells``. A dropped posted write counts as retired. A read dropped by a purge of
+this port is freed with ``egr_cbuf_free_answer``, so the local unit of its source answers it with a CA, unless its
+first sub-request has already left (the tracker then owns the answer) or a fence purge of its source has been
+registered (its local queue may already be detached). Frees of the data side and of the purge leave through one
+register per source.
 
-A head of which some pieces were already granted (a posted write cut at the Max Payload Size, or a
-cut completion) still holds cells that no read has freed. Its remaining pieces are therefore handed
-to the data side, one per cycle, exactly as they would have been granted, and the data side reads
-their cells without keep and frees the descriptor after the last one. Their TLPs are removed at the
-transmit port (see below), and they take no credits. While such a rest is handed over, the scheduler
-grants nothing, and one such head is handled at a time. A completion whose pieces keep their cells
-for a tail is handed over as one piece without data that frees its descriptor with every cell, once
-the reads of its granted pieces have been taken.
+A head of which some pieces were already granted still holds cells that no read has freed. Its remaining pieces are
+handed to the data side, one per cycle, exactly as they would have been granted, take no credits and are removed at
+the transmit port. While such a rest is handed over the scheduler grants nothing, and one such head is handled at a
+time. A completion whose pieces keep their cells for a tail is handed over as one piece without data that frees its
+descriptor with every cell.
 
-The done bit of port x pulses once the purge was registered at least four cycles ago, every class
-covered by the purge of x is empty, counting descriptors requested and not yet answered, and no rest
-is being handed over. The wait lets pops that were in flight at the purge reach that count. The rule
-is evaluated for every port on its own, so a purge that joins while another is open is answered as
-soon as its own heads are gone. Covered heads are still dropped after the done pulse, until
-``ctn_egr_unavail[x]`` falls, so a descriptor that arrives late is freed and never sent. After a
-purge of this port the scheduler grants nothing, the internal source included, until
-``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent by the data side,
-and those of a fenced port are stopped as described below.
+The done bit of port ``x`` pulses once the purge was registered at least four cycles ago, every class covered by the
+purge of ``x`` is empty (counting descriptors requested and not yet answered) and no rest is being handed over. The
+rule is evaluated for every port on its own. Covered heads are still dropped after the done pulse, until
+``ctn_egr_unavail[x]`` falls. After a purge of this port the scheduler grants nothing, the internal source included,
+until ``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are still sent.
 
-A fence purge of a peer x also marks the completions of x that waited for a purged write. The egress
-keeps two sets of marks for x, one for each value of the epoch of x (``ing_egr_contain_epoch``). Each
-set holds an armed flag, a window and an answered record. In the cycle the purge is registered, the
-egress arms the set of the current epoch of x and latches into it the retire count of x (with a write
-granted in that cycle counted) and the enqueue count of x. The set of the other epoch is not changed.
-A completion head of x is checked against the set of its own ``contain_epoch``. It is marked when
-that set is armed, its stamp lies in the latched window, that is when it was unmet at the purge, and
-it does not have order_free set. The
-mark is worked out from the registered head, so while x is armed a new completion head of x, and
-every one in the cycle after the latch, is held for one cycle until its mark is known. Working it out
-from the next head instead put the grant in front of the window check and a 1,024-to-1 select, 331 ps
-over the clock in unit synthesis.
+A fence purge of a peer ``x`` also marks the completions of ``x`` that waited for a purged write. The egress keeps two
+sets of marks for ``x``, one for each value of the epoch of ``x`` (``ing_egr_contain_epoch``). Each set holds an armed
+flag, a window and an answered record. In the cycle the purge is registered, the egress arms the set of the current
+epoch of ``x`` and latches into it the retire count of ``x`` (with a write granted in that cycle counted) and the
+enqueue count of ``x``. The set of the other epoch is not changed. A completion head of ``x`` is marked when the set of
+its own ``contain_epoch`` is armed, its stamp lies in the latched window (it was unmet at the purge) and it does not
+have ``order_free`` set. The mark is worked out from the registered head, so while ``x`` is armed a new completion head
+of ``x`` is held for one cycle until its mark is known.
 
-Both sets of x are disarmed when x is available again and, from then on, the completion class of x
-is seen empty in the prefetch and in the buffer's queue hint. Every completion stamped behind a purged
-write was queued before the fence, and x queues nothing while it is fenced, so each of them has then
-left as its CA or been dropped. The set of the older epoch is also disarmed when a completion head of
-x carries the current epoch of x, because the completion queue of x holds the epochs in arrival order.
-A completion that x queues after its release while the marks are still kept can carry a stamp inside
-the latched window: the latched enqueue count itself until x queues its next posted write toward this
-port, and the same count again after every 1,024 posted writes. It carries the epoch that started at
-the release, whose set is not armed, so it is never marked.
+.. list-table:: Outcome of a marked completion head
+   :header-rows: 1
 
-A second fence of x can come while completions queued before the first release are still waiting
-for completion credits of this port. The second purge arms the set of the new epoch and leaves the
-set of the first one armed with its answered record, so the waiting completions are still marked
-and later completions of a read already answered are still dropped. The two sets cost one window,
-one flag and 256 answered bits per peer, and they need no new signal between the slices.
+   * - Head
+     - Outcome
+   * - first marked completion of its read, status SC
+     - sent as a Cpl with status CA and length 0, with the byte count and lower address of its first piece, then
+       dropped
+   * - the same, joining a held tail of its read
+     - as above, with the byte count and lower address of the tail, and the tail is freed with its cells
+   * - first marked completion of its read, error status
+     - sent unchanged
+   * - a later completion of a read already answered
+     - dropped, never sent, also when it is not marked
 
-.. table:: Outcome of a marked completion head
+A later completion of an answered read is dropped also when its own stamp was met at the purge, while the set of its
+epoch is armed, because a completion that the tracker parked before the purged write arrived carries an older stamp
+than the completions linked ahead of it. A read is named by the tracker entry of its first sub-request, carried in
+``trk_first`` by every completion of the read and by the CA that the tracker of ``x`` queues for it. Each set has one
+answered bit per tracker entry, 256 bits in flops, cleared when a fence purge of that peer arms the set. The bit is set
+when a marked completion that does not finish the read is sent as CA, and cleared when the completion that finishes
+the read is dropped. A completion finishes its read when it is an error completion, has no data, or its byte count is
+not larger than its payload bytes less lower address[1:0]. A converted head needs header credits only. It is handed to
+the data side as a piece without cells that is not the last, and the head is then dropped like a covered head.
+Dropped marked heads are freed with their cells.
 
-   =============================================== ==========================================================
-   Marked head                                     Outcome
-   =============================================== ==========================================================
-   first marked completion of its read, status SC  sent as a Cpl with status CA and length 0, with the byte
-                                                   count and lower address of its first piece, then dropped
-   the same, joining a held tail of its read       as above, with the byte count and lower address of the
-                                                   tail, and the tail is freed with its cells
-   first marked completion of its read, error      sent unchanged
-   a later completion of a read already answered   dropped, never sent, also when it is not marked
-   =============================================== ==========================================================
-
-A later completion of an answered read is dropped also when its own stamp was met at the purge. A
-completion of a later sub-request that the tracker parked before the purged write arrived carries an
-older stamp than the completions linked ahead of it, and it would otherwise follow the CA as data.
-The drop applies while the set of the epoch of the completion is armed.
-
-A read is named by the tracker entry of its first sub-request, which every completion of the read
-carries in ``trk_first``, the CA completion that the tracker of x queues for it included. Each set
-of a peer has one answered bit per entry of its tracker, 256 bits in flops, all cleared when a fence
-purge of that peer arms the set. The bit of a read is set when a marked completion that does not finish the read is sent
-as CA, and cleared when the completion that finishes the read is dropped. That is the last data
-completion of the read or the CA completion of its tracker. The registered head selects its bit by
-``trk_first``, so the lookup holds no search, no add and no RAM read. Marked completions of a split
-read share one bit whichever sub-requests they belong to, two reads with one tag under different
-requester IDs are kept apart, and any number of reads can be answered at once. The tracker releases
-the first entry once the first sub-request has finished, which limits the record as described under
-Limitations. A completion finishes its read when it is an error completion, has no data, or its byte
-count is not larger than its payload bytes less lower address[1:0]. A converted head needs header
-credits only. It is handed to the data side as a piece without cells that is not the last, so the
-data side does not free it, and the head is then dropped like a covered head. The abort carries no
-``join_free``, and no grant reaches the piece register. Dropped marked heads are freed with their
-cells.
-
-The piece register of the completion class is told that its head is marked (``sched_reseg_marked``,
-from the second cycle of the head) so that it takes no marked completion into its tail store, and it
-is told when a marked head is popped without a grant (``sched_reseg_drop``), converted or not. A
-tail that such a head joined becomes an orphan and is freed with its cells by the piece register, so
-a marked head is converted or dropped whether or not its joined piece would leave a new tail.
-
+Both sets of ``x`` are disarmed when ``x`` is available again and the completion class of ``x`` is seen empty in the
+prefetch and in the buffer's queue hint. The set of the older epoch is also disarmed when a completion head of ``x``
+carries the current epoch, because the completion queue of ``x`` holds the epochs in arrival order. A completion that
+``x`` queues after its release carries the epoch that started at the release, whose set is not armed, so it is never
+marked, even with a stamp inside the latched window. A second fence of ``x`` arms the set of the new epoch and leaves
+the set of the first one armed with its answered record.
 
 Transmit stop
 ~~~~~~~~~~~~~
 
-While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises.
-Pieces granted before that can wait in the data side for their cells for tens of cycles, so the
-egress also stops them at its transmit port. It follows the TLP boundaries of the beats leaving the
-data side (a TLP takes ceil(length / 8) beat halves, or one half without data) and removes from a beat
-every TLP that starts in it while the stop is set, clearing its start, header and data half. A beat
-left empty is taken from the data side and not sent. The TLP in progress is finished. The stop is the
-registered fence, sampled when the data side loads a beat, so a beat that waits for
-``ctl_ntb_tx_ready`` is never changed, and no TLP starts later than the third cycle after
-``ctn_egr_fenced`` rises at the egress while the controller is ready. The stopped pieces have taken
-their credits and, for reads, their tracker entries, which the purge of the tracker answers. Their
-descriptors are freed by the data side as usual. A block without fence stops nothing, and its
-granted pieces are sent.
+While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises. Pieces granted
+before that can wait in the data side for tens of cycles, so the egress also stops them at its transmit port. It
+follows the TLP boundaries of the beats leaving the data side (a TLP takes ``ceil(length / 8)`` beat halves, or one
+half without data) and removes from a beat every TLP that starts in it while the stop is set. A beat left empty is
+taken from the data side and not sent, and the TLP in progress is finished. The stop is sampled when the data side
+loads a beat, so a beat that waits for ``ctl_ntb_tx_ready`` is never changed, and no TLP starts later than the third
+cycle after ``ctn_egr_fenced`` rises at the egress while the controller is ready. The stopped pieces have taken their
+credits and tracker entries, which the purge of the tracker answers. A block without fence stops nothing.
 
-A register-read completion or an interrupt write that the egress took before the fence can be stopped
-the same way. The local unit marks such a completion on ``local_egr_read``, and every TLP taken by
-``egr_msix_pop`` is an interrupt write. Both marks travel in the ring next to the discard bit. Every
-marked TLP removed from a beat gives one bit on ``egr_regs_read_drop`` or ``egr_regs_msix_drop`` (one per
-slot) from a flop in the next cycle. The register file counts these in ``PURGE_DROPS.READ_CPL`` and
-``PURGE_DROPS.MSIX``, because the local unit or the MSI-X unit no longer holds the TLP and cannot count it
-again.
-
-The rest of a purged head is removed the same way. Every piece that enters the issue stage carries a
-discard bit in a ring of 32 entries, written in issue order and read once when the piece leaves the
-issue stage (``egr_stats_*`` skip it) and once when its TLP starts at the transmit port. The data side
-starts exactly one TLP per piece in the order it accepted them. The ring is deeper than the issue
-stage and the piece queue of the data side together, and kntb_egress_stop_checker checks that it
-never overflows and that no TLP starts without an entry.
+Every piece that enters the issue stage carries a discard bit, with a register-read mark (``local_egr_read``) and an
+interrupt-write mark (every TLP taken by ``egr_msix_pop``), in a ring of 32 entries written in issue order. The ring is
+read once when the piece leaves the issue stage and once when its TLP starts at the transmit port. Every marked TLP
+removed from a beat gives one bit on ``egr_regs_read_drop`` or ``egr_regs_msix_drop`` (one per slot) from a flop in
+the next cycle, which the register file counts in ``PURGE_DROPS``.
 
 Tracker cancel
 ~~~~~~~~~~~~~~
 
-When a split read ends in error the tracker sends ``trk_egr_cancel_valid`` with the source and the
-entry of the read's first sub-request. The egress registers it and keeps, per source, the entry that
-the first sub-request of the current read was given. If the non-posted head of that source is still
-the read named, with sub-requests left, it is masked from the scheduler and freed without an answer
-in the next cycle in which the data side frees nothing to that source. A cancel for a read that has
-already sent its last sub-request, or that names another entry, is ignored.
-
-Verification
-~~~~~~~~~~~~
-
-The bound checkers (kntb_egress_checker, kntb_egress_mark_checker, kntb_egress_stop_checker,
-kntb_sched_checker, kntb_order_checker, kntb_egress_prefetch_checker, kntb_reseg_checker) hold the handshake, queue and invariant assertions, including bounded service
-(SERVICE_BOUND cycles, 32,768 by default, which covers the full-size worst case of 4-byte heads at
-weight 15), the window rule, that a granted piece never reserves more cells than the room, that a
-read never exceeds the Max Read Request Size and every sub-request but the last ends on a multiple of
-it, and that every completion piece fits the Max Payload Size and every piece of a cut completion but
-the last ends on the read completion boundary. kntb_egress_checker checks that every purge is
-answered by one done pulse of its own port within 2,048 cycles and that, after the done pulse and until the port is
-available again, a fenced peer source has nothing but completions granted and a purged own port has
-nothing granted at all.
-
-.. table:: Formal proofs (formal/, abc pdr, unbounded)
-
-   ============== =============================================== ========================
-   Proof          Configuration                                   Time
-   ============== =============================================== ========================
-   order_window   SEQ_W 3, one pair, one read head                about 10 s
-   sched_service  weights 1, heads of 256 or 512 bytes            about 75 s
-   sched_split    one read piece register, every size, any read   about 5 min
-   cellbuf_cells  cell free lists, four banks of two cells        about 2 min
-   cellbuf_descs  descriptor free list of four, five free sources about 90 s
-   ============== =============================================== ========================
-
-order_window proves that no read or completion is granted while an earlier posted write of its pair
-is not retired, that any stamp is met once nothing is outstanding, and that a stamp whose writes have
-retired stays met while fewer than 2^SEQ_W writes follow it. The harness keeps fewer than 2^SEQ_W
-writes outstanding, as the descriptor count does in the design.
-
-sched_service runs with infinite credits, no caps and free valid, met, tracker and cost inputs. It
-proves that a head eligible for 24 consecutive cycles has been granted, that only eligible heads are
-granted, and that a grant is made in every cycle with an eligible head.
-
-cellbuf_cells and cellbuf_descs run ``kntb_cellbuf_alloc`` with ``ROWS`` 2 and
-``kntb_cellbuf_desc_free`` with ``DESCS`` 4 in ``cellbuf_free_harness``, each proof with one of the two.
-The harness writes cells only on offered pointers and frees any cell it holds, each once, through
-the read frees of any bank and the drop free in any combination per cycle, and it takes a
-descriptor in any cycle in which one is counted and gives back any taken ones, up to one per free
-source and cycle. The proofs show that an offered pointer never names a held cell, that the two
-offered pointers differ, that in every bank the free count, the held cells and the read frees on
-their way add up to the bank, that a taken index is never one already taken, and that the free
-count, the taken indexes and the pushes on their way add up to four. A cover task of each proof
-reaches every cell held at once and a freed cell written again (steps 9 and 10), and every index
-taken at once, four indexes given back in one cycle and a freed index taken again (step 11). The
-descriptor links, pops, keep reads and the purge walk of ``kntb_cellbuf_queues`` are not
-parameterized and are not in the proofs. They are checked in simulation by ``a_cell_owned_once``,
-``a_cell_conservation``, ``a_link_names_held`` and ``a_walked_queue_answered_empty``.
-
-Every property of these proofs is also a concurrent assertion of a bound checker, as follows.
-order_window maps to ``a_met_outside_window``, ``a_wrap_never_hangs`` and ``a_retired_stamp_met``
-of ``kntb_order_checker``. sched_service maps to ``a_grant_eligible``, ``a_bounded_service`` (with
-``SERVICE_BOUND`` for the full configuration), ``a_grant_onehot`` and ``a_work_conserving`` of
-``kntb_sched_checker``. sched_split maps to the ``a_read_*`` assertions of
-``kntb_reseg_piece_checker``, which follow each read from its load while the Max Read Request Size
-stays the one it was loaded with. The tracker properties of ``kntb_tracker_props`` are those of
-``kntb_tracker_checker``, and the cell buffer properties are those listed with
-``kntb_cellbuf_checker``.
-
-sched_split drives the read piece register with any read inside one 4 KB page, any byte enables,
-any Max Read Request Size held while the read is in the register, and any pattern of grants and
-pops. It proves that the sub-requests follow each other without gap or overlap, that none exceeds the
-size, that a read above the size is never sent whole and one at or below it always is, that every
-sub-request but the last ends on a multiple of the size and the last ends with the read, that only
-the first has chain_first set, and that every later one reserves ceil(length / 16) cells. The byte
-counts of the sub-requests are checked in simulation only, because the proof with their sum did not
-finish in 15 minutes.
-
-The unit testbench (dv/unit/egress, kntb_egress_tb) drives behavioral source buffers, a tracker, a
-split-read pool, an internal source and a controller, and uses the real data side. It checks shares
-at weights 4:2:1 with 256-byte writes over 40,000 cycles, then two runs of random mixed traffic with
-tight credits, random backpressure and one capped source: Max Payload Size 128, Max Read Request Size
-128 and a 64-byte boundary, then 256, 512 (reads up to 4 KB) and 128 bytes against a pool that holds
-one sub-request. Every header is checked against the testbench's own model, including the posted
-split, the read sub-requests with their tracker entries and reservations, the completion pieces with
-their cells, posted order per pair, credits never exceeded and the statistics outputs. A stall run
-checks that reads waiting for tags never raise the stall flag, that reads held by withheld
-non-posted credits raise it within 16 cycles of the threshold while posted writes keep flowing, that
-one header credit every 50 cycles still raises it, and that it falls once a long run of reads finds
-credits. Further
-runs purge queued posted writes under a waiting read and completion. A fence purge of source 3 is applied while all credits are withheld, with posted writes
-and reads of source 3 prefetched and a completion of source 3 held. Every prefetched posted write
-and read of source 3 must be freed and never sent, a head with data of which no piece was sent must
-be freed with its cells, none of which may have been read, the completion and the other sources must drain
-after the credits return, and exactly one done pulse must follow. A stale run then fences source 2
-with four of its posted writes held by credits and six completions stamped behind them: two of a
-read A, two of a read B that carries the tag of A under another requester ID, an error completion
-and one of a third read. The first completion of A, of B and of the third read must leave as CA
-without data with their own byte count and lower address, the second of A and of B must be freed
-with its cells and never sent, and the error completion must leave unchanged. The same run is
-repeated late in the test with source 2 released while the marked completions still wait for
-credits, followed by a posted write and a completion of source 2 that must leave as data. An
-answered run then fences source 2 behind one posted write with ten marked completions, each the
-first of its read and of its own tracker entry: nine that do not finish their reads (tags 1 to 9)
-and one that finishes a read carrying tag 9 under another requester ID. A CA for the ninth read,
-queued after the purge with its entry, stands for the answer of the tracker. Each of the ten reads
-must get exactly one CA, and the tracker's CA must be dropped. A split answered run fences source 2
-behind one posted write with three reads: read A answered in two completions from each of its two
-sub-requests (entries 40 and 41, first entry 40), read B on entry 40 again after every completion of
-A, and read C with one completion of its first sub-request, whose tracker CA names its second
-sub-request and is queued after the purge. A fourth read D has its second completion on a later
-sub-request stamped before the purged write and queued behind its marked first completion. Each
-read must get exactly one CA, and every other completion must be dropped with its cells. A wrap run
-then releases source 2 while two marked reads still wait for completion credits, and queues a
-completion of source 2 before any new posted write and another after 1,024 posted writes, both
-stamped with the latched enqueue count. Both must leave as data, and each marked read must still get
-its one CA. A refence run fences source 2 twice. Between the fences the first completion of a split read
-leaves as its CA, and its second completion and a marked read wait for data credits behind a completion
-stamped before the purged write. After the second fence that completion must leave as data, the rest of
-the split read must be dropped, and the marked read and a read stamped behind a write of the new epoch
-must each get one CA. A fill run queues 24 posted writes
-of source 1 beyond the posted credits already given, with further posted credits withheld for 1,000
-cycles. Once the given credits are used up, the descriptors popped and not answered empty must never
-exceed the depth of twelve, the prefetch must reach eleven (three flops and the ring), and writes must
-remain in the buffer. Source 1 must be reported on ``egr_stats_stall`` for at least 500 of the 1,000
-cycles and no other source at all. After the credits return every write must leave once, in order, with its
-header. The stall flag is then raised under
-withheld credits, and the own port is marked unavailable. The flag must fall and stay low for 600
-cycles with the heads still held. A purge of the own port follows, which must free every prefetched
-head of the three sources (reads with an answer, the rest without), send one done pulse and send
-nothing, an internal completion included, until the port is available again. A concurrent run fences sources 3 and 2, the second purge one
-cycle after the first, with prefetched posted writes and reads of both held by credits. Each port
-must get exactly one done pulse and every prefetched head of both must be freed unsent. A partial
-run gives credits for one 128-byte piece of each class, sends the first piece of a 512-byte posted
-write and of a 480-byte completion starting at lower address 32, and then purges the own port. Both
-descriptors must be freed, every one of their cells must be freed once, and the rests must be read
-by the data side without reaching the link. A crowded run sends the first piece of a 512-byte
-posted write, stops the transmit port, grants 24 one-piece completions into the data side until the
-issue stage is full, and then purges the own port, so the rest of the write waits for room in the
-issue stage. A marked join run leaves a 64-byte tail of a read of
-source 2 held toward a requester with a 128-byte boundary, then stamps its next two completions
-behind posted writes that a fence purge of source 2 removes. The first must leave as one CA with
-the tail's byte count and lower address, and the tail and both completions must be freed with all
-their cells. The run is repeated with the first of them ending at byte 448, so that its joined piece
-would leave a new tail. A last run holds
-a 512-byte read at its first 128-byte sub-request with an empty reservation pool, checks that a
-cancel naming another entry leaves it alone, and that a cancel naming its first entry frees it
-without an answer and stops its sub-requests. A join run then sends 40 rounds of one to eight reads
-of up to 1 KB from every peer source toward a requester with a 128-byte boundary, at a random Max
-Payload Size. Each read is answered in completions cut on 64 bytes, interleaved with those of the
-other reads of its source, and one read in ten ends with a CA completion. Every piece handed to the
-data side must continue its read in address order through its cells, every header must carry the
-read's byte count and lower address, every piece but the last must end on the boundary (a tail sent
-alone ahead of a CA is counted), every descriptor must be freed once after all its DWs were handed
-over, and every cell of the run must be freed. A last round leaves one tail held for each of one to
-eight reads of every peer source, and a purge of the own port must free each tail descriptor once,
-before its done pulse. The buffer model registers every request, keeps the pop and read slots, takes one pop
-and one read per source per cycle at random, answers a pop of an empty queue as empty, and fails a
-read of a cell that an earlier read has freed. The internal source model sends MSI-X writes through
-their own queue and checks that no internal completion passes an MSI-X write queued before it. A
-burst run sends 128 one-DW TLPs of one source and class and requires 0.95 TLPs per cycle. The
-last run fences the port in mid-traffic with granted pieces waiting in the data side, and requires
-that no TLP starts later than three cycles after the fence and that the waiting pieces are never
-sent. Cell reads are stalled while six one-DW peer TLPs and then four register-read completions and
-four interrupt writes of the internal source are granted, so the internal TLPs wait behind peer
-pieces. The rest of the peer traffic is then queued and cell reads resume five cycles before the
-fence. Every register-read completion granted in the test must either be sent or give one bit on
-``egr_regs_read_drop``, and every interrupt write either be sent or give one bit on
-``egr_regs_msix_drop``, with at least one of each stopped. Completions
-that will be cut start on a boundary in this test, so their pieces share no cell. The test
-egress_shifted runs the same testbench with cut completions at every start.
-
-kntb_reseg_tb drives the read and completion piece registers alone, with random gaps between grants.
-It sends 4,000 random reads at random Max Read Request Sizes, and every completion of 1 to 128 DWs at
-every lower address, Max Payload Size and boundary. Every sub-request and piece, including those that
-start inside a cell, is checked against the testbench's own model. It then runs 600 rounds of one to
-eight reads of up to 2 KB, each cut by a completer on 64 or 128 bytes at its own max payload size,
-with the completions of the reads interleaved at random and one read in ten ended by a CA completion.
-The next head is loaded in the cycle its predecessor's last piece is granted. For every granted piece
-the testbench finds each DW through its cell and checks that the DWs continue the read in address
-order, the byte count and lower address, the boundary rule, the max payload size, the cell count,
-and that every descriptor is freed exactly once, after all its DWs were sent. One round in five
-stops its completions at a random point and flushes the store, and every tail must be freed once.
-``kntb_reseg_piece_checker`` is bound to every piece register. It counts the held tails from the
-pieces that leave, join and flush them and compares the count with ``reseg_tail_held``, and it
-checks the shape of a joined piece and that a held head is never granted.
+When a split read ends early the tracker sends ``trk_egr_cancel_valid`` with the source and the entry of the read's
+first sub-request. The egress registers it and keeps, per source, the entry that the first sub-request of the current
+read was given. If the non-posted head of that source is still the read named, with sub-requests left, it is masked
+from the scheduler and freed without an answer in the next cycle in which the data side frees nothing to that source.
+A cancel for a read that has sent its last sub-request, or that names another entry, is ignored. Sub-requests granted
+before the cancel arrived still leave, and the tracker drops their completions.
 
 Limitations
 ~~~~~~~~~~~
 
-The answered record names a read by the entry of its first sub-request, and the tracker returns that
-entry to its free FIFO when the last completion of the first sub-request is queued, while later
-sub-requests of the read can still be in flight. A second read that takes the entry before the
-fence, and has completions queued ahead of the completion that finishes the first read, shares its
-bit. When the first read has been answered, the completions of the second read that the
-peer queued before its release are dropped and it gets no completion from the egress, and once its
-finishing completion has cleared the bit, the next marked completion of the first read is sent as a
-second CA. The entry is issued again only after every entry that was free when it was released, so
-this needs a nearly full tracker and a split read whose later sub-requests are still in flight after
-that many allocations. Closing it needs the tracker to hold the first entry of a split read until
-the read ends.
+The answered record names a read by the entry of its first sub-request, and the tracker returns that entry to its free
+FIFO when the last completion of the first sub-request is queued, while later sub-requests can still be in flight. A
+second read that takes the entry before the fence, and has completions queued ahead of the completion that finishes
+the first read, shares its bit. It can then lose its answer, or the first read can get a second CA. The entry is issued
+again only after every entry that was free when it was released, so this needs a nearly full tracker and a split read
+whose later sub-requests are still in flight after that many allocations.
 
-The epoch is one bit. When x is released a second time while completions queued before its first release
-are still waiting, and no completion of the epoch between the two releases has reached the head, the set
-of the first epoch is still armed when x queues new completions of that same epoch. Such a new
-completion is marked when its stamp lies in the first window, and dropped when its read shares a tracker
-entry with a read answered under the first set. A completion of the middle epoch that is still queued
-behind the old ones at the second release is no longer protected, because an old completion at the head
-then carries the current epoch value and disarms the middle set. This needs completions of x held back
-by credits of this port across two full containments of x, each at least one purge long.
+The epoch is one bit. When ``x`` is released a second time while completions queued before its first release are still
+waiting, and no completion of the middle epoch has reached the head, the set of the first epoch is still armed when
+``x`` queues new completions of that same epoch value, which can then be marked or dropped. A middle-epoch completion
+still queued behind the old ones at the second release is no longer protected. This needs completions of ``x`` held
+back by credits of this port across two full containments of ``x``.
 
-MSI-X writes of the internal source stamped behind a purged write are not cancelled by the egress.
-The internal source sends at most one TLP every two cycles.
-
-The credit inputs, the infinite flags, the sizes and boundary of the port, and the weights, bucket and
-stall settings are registered at the egress boundary, and the issue stage holds two pieces so that
-the data side's ready reaches the scheduler from a flop. The tracker allocation and the split-pool
-take are still driven combinationally from the grant, and the tracker availability enters the grant
-without a register of its own.
+MSI-X writes of the internal source stamped behind a purged write are not cancelled by the egress. The MSI-X queue
+marks and drops them itself (see "MSI-X").
 
 Egress data side
 ----------------
 
-The data side of each egress port (``kntb_egress_xmit``) takes the pieces granted by the scheduler, reads their cells from the source buffers, stages them with the payload aligned to DW 0 and packs them into transmit beats. Pieces leave in exactly the order they were accepted. The unit contains a piece queue, one cell reader for each peer buffer, a return stage that rotates cells into place, a staging buffer of 16 cells and the transmit packer (``kntb_txpack``).
+The data side of each egress port (``kntb_egress_xmit``) takes the pieces granted by the scheduler, reads their cells
+from the source buffers, stages them with the payload aligned to DW 0 and packs them into transmit beats. Pieces leave
+in exactly the order they were accepted. The unit contains a piece queue, one cell reader per peer buffer, a return
+stage that rotates cells into place, a staging buffer of 16 cells and the transmit packer (``kntb_txpack``).
 
 Piece queue and staging
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a running cell sequence, which numbers the staging slots modulo 64. A cell with sequence number *n* is read into slot *n* mod 16. The reservation pointer advances by the number of cells of each accepted piece, and the release pointer advances as the packer sends the last half of each cell.
+Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a running cell sequence, and a cell with
+sequence number *n* is read into staging slot *n* mod 16. The reservation pointer advances by the cells of each
+accepted piece, and the release pointer as the packer sends the last half of each cell. ``xmit_sched_ready`` depends
+on registered state only. It is asserted when the piece queue has a free entry, no reader job queue is full and no
+more than 24 cells are reserved and not yet sent, so a piece of up to eight cells can always be taken and the
+reservation never exceeds 32 cells.
 
-``xmit_sched_ready`` depends on registered state only. It is asserted when the piece queue has a free entry, no cell reader job queue is full, and no more than 24 cells are reserved and not yet sent. A piece of up to eight cells can therefore always be taken, and the reservation never exceeds 32 cells.
-
-The oldest two pieces of the queue are also held in registers, with their arrival and poison flags, so the packer starts from flops. When pieces leave, these registers load from the third and fourth entries or from the piece being written. The entry at the write pointer holds nothing until a piece is accepted, so it is written whenever a piece is offered and the queue is not full. The ready of the controller and the acceptance of a piece then reach only the queue pointers and the last selection of those registers.
-
-The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for the upper half of every cell. Each array stays within the 4,096-bit limit for flop arrays. Every DW has its own write enable.
+The oldest two pieces of the queue are also held in registers, with their arrival and poison flags, so the packer
+starts from flops. The staging buffer is held in flops as two arrays of 16 x 256 bits, one for the lower and one for
+the upper half of every cell, each within the 4,096-bit flop limit, with a write enable per DW.
 
 Cell reads
 ~~~~~~~~~~
 
-Every peer buffer has its own reader with an eight-entry job queue. A piece is handed to the reader of its source when it has cells, when it is the last piece of a peer descriptor, or when it frees a joined tail. The reader issues one request per cycle for the head job, in cell order, with the staging slot as tag, and drives the request, pointer and tag from a register. A request is only raised once its staging slot has been released by the packer, so a read never overwrites data that has not been sent, and only while the reader holds one of the eight read slots of the buffer. The buffer gives a slot back in the cycle after it takes a read, so eight slots cover the four-cycle loop from a request to the credit that follows it. Readers of different buffers work in parallel.
-
-When a read is granted, the owning piece and the placement of the cell (below) are stored by staging slot. Returned data, tag and uncorrectable flag are registered on entry together with the owner and placement of their slot. In the following cycle the cell is rotated and written, the arrival count of the owning piece is decremented, and an uncorrectable flag marks the piece for poisoning. A piece is ready for transmission when every cell has been written.
+Every peer buffer has its own reader with an eight-entry job queue. A piece is handed to the reader of its source when
+it has cells, when it is the last piece of a peer descriptor, or when it frees a joined tail. The reader issues one
+request per cycle for the head job, in cell order, with the staging slot as tag, from a register. A request is raised
+only once its staging slot has been released by the packer and only while the reader holds one of the eight read slots
+of the buffer, which cover the four-cycle loop from a request to its credit. Returned data is registered on entry with
+the owner and placement of its slot. In the following cycle the cell is rotated and written, the arrival count of the
+owning piece is decremented, and an uncorrectable flag marks the piece for poisoning.
 
 DW realignment
 ~~~~~~~~~~~~~~
 
-The payload of a piece starts at DW ``first_dw`` of its first cell. A completion piece that joins the tail of the previous completion of the same read holds that tail in its first ``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and the rest of its payload from DW 0 of the next cell. Posted writes and internal pieces have ``first_dw`` and ``join_cells`` zero. The number of cells must be exactly what the payload needs, and a piece never holds more than eight.
+The payload of a piece starts at DW ``first_dw`` of its first cell. A completion piece that joins a tail holds that
+tail in its first ``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and the rest of its payload from
+DW 0 of the next cell. Posted writes and internal pieces have ``first_dw`` and ``join_cells`` zero. The number of cells
+must be exactly what the payload needs, and a piece never holds more than eight or more than 512 bytes.
 
-The data side stages every piece so that payload DW *i* lies in DW *i* mod 16 of staging slot base + *i* / 16. Every DW of one cell moves by the same distance, so a returned cell is rotated toward higher DW positions and written into at most two adjacent slots of its own piece.
+The data side stages every piece so that payload DW *i* lies in DW *i* mod 16 of staging slot base + *i* / 16. Every
+DW of one cell moves by the same distance, so a returned cell is rotated toward higher DW positions and written into at
+most two adjacent slots of its own piece.
 
 .. list-table:: Placement of cell *k* of a piece, with slot *s* = base + *k*
    :header-rows: 1
@@ -1593,190 +1274,95 @@ The data side stages every piece so that payload DW *i* lies in DW *i* mod 16 of
      - slot *s* − ``join_cells`` + *J* / 16, from DW *J* mod 16 on
      - the slot after it, below DW *J* mod 16
 
-Each piece keeps both rotations and slot offsets, computed at acceptance, so the grant of a read only compares the cell index with ``join_cells`` and adds an offset to the slot. The rotation is two levels of 4:1 selection on each bit and stands alone in the cycle after the return register, so it never meets the packer's own selection. The DWs that follow a joined tail in its last cell are written into the slots of the rest of the payload, and are overwritten there by the next cell. That cell always returns later, because a piece reads all its cells from one buffer and every buffer answers in request order. DWs that follow the end of the payload land in slots of the same piece and are never sent.
+Rotations and slot offsets are computed at acceptance. The rotation is two levels of 4:1 selection and stands alone in
+the cycle after the return register. The DWs that follow a joined tail in its last cell are overwritten by the next
+cell, which always returns later because a piece reads all its cells from one buffer and every buffer answers in
+order. DWs after the end of the payload land in slots of the same piece and are never sent.
 
 Shared cells
 ~~~~~~~~~~~~
 
-The pieces of a cut completion do not end on cell boundaries, so a piece that ends inside a cell shares that cell with the next piece of its descriptor. A 512-byte completion at lower address 0x20 cut at 128 bytes, for example, gives a first piece of DWs 0 to 23 in cells 0 and 1 and a second piece that starts at DW 8 of cell 1. The reader sets ``egr_cbuf_rd_keep`` on the read of the last cell of a piece when all of the following hold:
+The pieces of a cut completion do not end on cell boundaries, so a piece that ends inside a cell shares that cell with
+the next piece of its descriptor. A 512-byte completion at lower address 0x20 cut at 128 bytes, for example, gives a
+first piece of DWs 0 to 23 in cells 0 and 1 and a second piece that starts at DW 8 of cell 1. The reader sets
+``egr_cbuf_rd_keep`` on the read of the last cell of a piece when all of the following hold:
 
-* ``last_piece`` is low,
-* the piece has payload and at least one cell of its own descriptor (``num_cells`` greater than ``join_cells``),
-* the payload ends inside a cell, which is (``first_dw`` + length) mod 16 ≠ 0 without a join and (length − ``join_dws``) mod 16 ≠ 0 with one.
+* ``last_piece`` is low;
+* the piece has payload and at least one cell of its own descriptor (``num_cells`` greater than ``join_cells``);
+* the payload ends inside a cell, that is (``first_dw`` + length) mod 16 ≠ 0 without a join and
+  (length − ``join_dws``) mod 16 ≠ 0 with one.
 
-The buffer returns the data of a read with keep and leaves the cell allocated. The next piece reads the cell again as its first cell, without keep unless it also ends there, and that read frees it. Every other read is sent without keep. The flag is computed when the piece is accepted and stored with the job, so the reader only combines it with its last-cell compare.
-
-A piece also reads its first ``keep_cells`` cells with keep, whatever the rule above gives. The egress sets it for every piece of a completion that leaves a tail and for the tail cells of the piece that joins it, so that no cell of a tail descriptor is freed by a read. A joined tail is then freed with ``join_free_cells`` set, and the buffer frees its cells with the descriptor. Without ``join_free_cells`` the cells of a joined tail are read for the last time by the piece that joins them and are not kept. The rule relies on the pieces of one descriptor being accepted in order, which holds because a source offers one completion head at a time. Posted writes are cut at multiples of the Max Payload Size from a cell boundary and never share a cell.
+The next piece reads the cell again as its first cell, and that read frees it. A piece also reads its first
+``keep_cells`` cells with keep, which the egress sets for every piece of a completion that leaves a tail and for the
+tail cells of the piece that joins it. A joined tail is then freed with ``join_free_cells`` set, so the buffer frees
+its cells with the descriptor. The rule relies on the pieces of one descriptor being accepted in order. Posted writes
+never share a cell.
 
 Descriptor free
 ~~~~~~~~~~~~~~~
 
-A piece with ``last_piece`` set frees its descriptor, and a piece with ``join_free`` set frees the tail descriptor ``join_desc_idx`` first, with ``egr_cbuf_free_cells`` set when ``join_free_cells`` is set. The frees enter an eight-entry free queue when the job's last cell is requested, or when a job without cells reaches the head of the reader queue, each with the number of reads requested so far. A free leaves on ``egr_cbuf_free_valid`` once the buffer has given back the slots of that many reads, so the buffer never sees a free ahead of a read of the same descriptor. Frees leave one per cycle, in job order, with ``egr_cbuf_free_answer`` low. A job that needs more room in the free queue than is left waits. Internal pieces never free a descriptor.
+A piece with ``last_piece`` set frees its descriptor, and a piece with ``join_free`` set frees the tail descriptor
+``join_desc_idx`` first, with ``egr_cbuf_free_cells`` set when ``join_free_cells`` is set. The frees enter an
+eight-entry free queue when the job's last cell is requested, or when a job without cells reaches the head of the
+reader queue, each with the number of reads requested so far. A free leaves once the buffer has given back the slots
+of that many reads, so the buffer never sees a free ahead of a read of the same descriptor. Frees leave one per cycle,
+in job order, with ``egr_cbuf_free_answer`` low. Internal pieces free no descriptor.
 
 Transmit packer
 ~~~~~~~~~~~~~~~
 
-The packer looks at the oldest two pieces of the queue and builds one beat per cycle from two 32-byte halves. A TLP occupies one half for every 32 bytes of payload, and one half when it has no payload. An internal piece carries its inline data in the first eight bytes of its half. Because every piece is staged from DW 0, the packer selects whole halves and never shifts.
+The packer looks at the oldest two pieces of the queue and builds one beat per cycle from two 32-byte halves. A TLP
+occupies one half for every 32 bytes of payload, or one half without payload. An internal piece carries its inline
+data in the first eight bytes of its half. Because every piece is staged from DW 0, the packer selects whole halves
+and never shifts. The lower half continues the current TLP, or starts the oldest piece with ``sop[0]`` when all its
+cells are present. When the TLP in the lower half ends there, the next piece starts in the upper half with ``sop[1]``
+if it is ready. Every data word outside a TLP's payload is sent as zero, and the output registers hold the beat while
+``ctl_ntb_tx_ready`` is low.
 
-The lower half continues the current TLP, or starts the oldest piece with ``sop[0]`` when all its cells are present. When the TLP in the lower half ends there, the next piece starts in the upper half with ``sop[1]`` if it is ready. Otherwise the upper half stays empty. Every data word outside a TLP's payload is sent as zero, so no stale data of an earlier TLP leaves in a beat, and a header slot without a start is zero. Each queued piece carries the mask of the data words its last half uses. The output registers hold the beat while ``ctl_ntb_tx_ready`` is low.
-
-The header of a piece with an uncorrectable cell is sent with ``poisoned`` set, and ``xmit_regs_err`` reports ``ERR_ECC_UNCORR`` with that header in the cycle the beat is built. Two poisoned TLPs are never started in the same beat, so that every poisoned piece gives exactly one error event. The second one then starts in the lower half of the next beat.
+The header of a piece with an uncorrectable cell is sent with ``poisoned`` set, and ``xmit_regs_err`` reports
+``ERR_ECC_UNCORR`` with that header in the cycle the beat is built. Two poisoned TLPs are never started in the same
+beat, so every poisoned piece gives exactly one error event.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A piece without cells reaches the transmit registers two cycles after it is accepted. A piece with cells needs three cycles after its last cell has returned: one in the return register, one to write the staging buffer, and one to build the beat. The packer sends one beat per cycle as long as the next piece is ready when the current one ends. For 512-byte pieces read at one cell per cycle, this holds for a cell return latency of up to four cycles, because the reads of the piece after next start as soon as the cells of the current piece are sent. The cell buffer returns data two cycles after the grant.
+A piece without cells reaches the transmit registers two cycles after it is accepted. A piece with cells needs three
+cycles after its last cell has returned (the return register, the staging write and the beat). The packer sends one
+beat per cycle while the next piece is ready when the current one ends. For 512-byte pieces read at one cell per cycle
+this holds for a cell return latency of up to four cycles, and the cell buffer returns data two cycles after the
+grant.
 
-.. list-table:: Measured utilisation (unit testbench, grants and transmit ready always high)
+.. list-table:: Utilisation of the data side (``xmit_unit``, grants and transmit ready always high)
    :header-rows: 1
 
    * - Traffic
      - Return latency
-     - Beats
-     - Cycles
      - Utilisation
-   * - 128 posted writes of 512 bytes from one source
+   * - 128 posted writes of 512 bytes, one source or sources in rotation
      - 4
-     - 1,024
-     - 1,024
      - 1.000
-   * - 128 posted writes of 512 bytes, sources in rotation
+   * - 128 completions of eight cells at DW offsets 0 to 7, or with a joined tail of 25 to 31 DWs
      - 4
-     - 1,024
-     - 1,024
      - 1.000
-   * - 128 completions of eight cells at DW offsets 0 to 7, one source
-     - 4
-     - 1,024
-     - 1,024
-     - 1.000
-   * - 128 completions of eight cells with a joined tail of 25 to 31 DWs in two cells, one source
-     - 4
-     - 1,024
-     - 1,024
-     - 1.000
-   * - 128 posted writes of 512 bytes from one source
+   * - 128 posted writes of 512 bytes, one source
      - 5
-     - 1,024
-     - 1,087
      - 0.942
-   * - 128 posted writes of 512 bytes from one source
+   * - 128 posted writes of 512 bytes, one source
      - 6
-     - 1,024
-     - 1,150
      - 0.890
-
-Limits
-~~~~~~
-
-A piece holds at most 512 bytes of payload and at most eight cells, so a piece that starts inside a cell carries less than 512 bytes. Longer pieces are flagged by the checker. The free of a joined tail's descriptor (``join_free``, ``join_desc_idx``) is left to the cell reader.
-
-Checker
-~~~~~~~
-
-``kntb_egress_xmit_checker`` is bound to every instance. It checks the handshake stability of the piece input and the transmit output, that every piece has exactly the cells its payload, offset and joined tail need, that reservations and the piece queue stay within their limits, that every read targets a released staging slot and every return an outstanding one, that each source gets exactly the reads and descriptor frees of its pieces, that headers leave in acceptance order, and the start rules of the beat format with the payload length of every TLP. ``kntb_egress_xmit_reader_checker`` is bound to every reader and checks that its read slots never number more than eight and match the reads the buffer has not yet taken, that a read is sent only with a slot, that a free leaves only after the reads before it were taken, and that no cell is read after a read without keep has freed it. A cell marked as freed is cleared only by a job pushed after that read, because only such a job can name the cell again once the buffer has reused it.
-
-The unit testbench (``dv/unit/xmit``) drives behavioral source buffers with random return latency and grants, and random transmit backpressure. About 30% of its data pieces start at a DW offset of 1 to 15 and a quarter join a tail of 1 to 31 DWs at any offset. In about 5% of the remaining picks, a completion of up to 256 DWs is placed from DW 0 of fresh cells and cut at random lengths into pieces that are offered back to back. The first of these is the 0x20 example above. The source buffer model counts the pieces that read each cell, expects keep on every read of a cell but the last, frees the cell on that read and flags any read of a cell it does not hold. Every TLP is compared byte by byte with the testbench's own payload, including zero fill. The unit is reset once in mid-traffic, with a piece offered in the first cycle after release. The bulk phases measure the table above, with the return latency set by the plusarg ``bulk_latency`` (4 by default).
-
-Statistics
-----------
-
-The statistics unit (``kntb_stats``) is shared by the four slices. For every source and destination pair it keeps
-three 48-bit counters: payload bytes sent, TLPs sent, and credit-stall cycles. Source ``d`` toward destination
-``d`` counts the TLPs of the internal source of port ``d``. The counters are reset to zero by ``rst_n`` only. They
-wrap at 2^48, which takes more than five days of bytes at the full beat rate, so software takes differences.
-
-.. list-table:: Ports
-   :header-rows: 1
-
-   * - Signal
-     - Dir
-     - Width or type
-     - Meaning
-   * - ``egr_stats_valid[d]``
-     - in
-     - 1
-     - Egress ``d`` granted a piece in the previous cycle
-   * - ``egr_stats_source[d]``
-     - in
-     - ``kntb_port_t``
-     - Source of that piece (``d`` for the internal source)
-   * - ``egr_stats_bytes[d]``
-     - in
-     - ``STATS_BYTES_W``
-     - Payload bytes of that piece, zero for a TLP without data
-   * - ``egr_stats_stall[d]``
-     - in
-     - ``NUM_PORTS``
-     - Bit ``s``: the head of source ``s`` waited for the credits of ``d`` alone in the previous cycle
-   * - ``regs_stats_rd_valid``
-     - in
-     - 1
-     - Read request
-   * - ``regs_stats_rd_req``
-     - in
-     - ``kntb_stats_rd_req_t``
-     - Reader (hosts 0 to 3, management 4), pair, counter and word of the read
-   * - ``stats_regs_rd_valid``
-     - out
-     - 1
-     - Answer, exactly ``STATS_RD_LATENCY`` (3) cycles after the request
-   * - ``stats_regs_rd_data``
-     - out
-     - 32
-     - Counter word
-
-Every input is registered on entry, and every output leaves a flop. The unit takes one request in every cycle and
-has no ready signal. Each egress output is driven from a flop of its own slice, so a piece is counted two cycles
-after its grant.
-
-A counter is kept as two 24-bit halves, because a 48-bit add does not fit in one cycle. The lower half adds the
-increment and registers its carry, and the upper half adds that carry one cycle later. The value of a counter is
-therefore the upper half plus the pending carry, followed by the lower half, and a read adds the carry in its own
-pipeline stage.
-
-.. list-table:: Read pipeline
-   :header-rows: 1
-
-   * - Cycle
-     - Step
-   * - t
-     - ``regs_stats_rd_valid`` and the request, registered at the end of the cycle
-   * - t + 1
-     - The counter is selected and its halves and pending carry are registered
-   * - t + 2
-     - The upper half and the carry are added. A read of the low word returns bits 31:0 and latches bits 47:32 for
-       its reader. A read of the high word returns the latch of its reader.
-   * - t + 3
-     - ``stats_regs_rd_valid`` and ``stats_regs_rd_data``
-
-A reader that reads the low word and then the high word of one counter gets one coherent 48-bit value, whatever
-other readers do in between, because each reader has its own latch. The high word sits in bits 15:0 of the
-answer, and bits 31:16 are zero. A read of the high word without an earlier read of the low word returns the
-latch as it stands, which is zero after reset. Counting and reading never stall each other, and a read sees every
-increment that was registered before its cycle t + 1.
-
-The unit testbench (``dv/unit/stats``) drives random grants, byte counts and stall bits from four destinations
-with random reads from all five readers, and compares every answer with counters and latches that the testbench
-keeps itself. After each reset it presets the upper halves through the hierarchy, so that high-word reads see
-nonzero values. The unit is reset once under traffic, with a read and a grant in the first cycle after release, and
-a final run of 512-byte pieces on one pair carries the lower half into the upper half and bit 31 into the high word.
 
 Non-posted tracker
 ------------------
 
-Each egress port has one tracker (``kntb_tracker``) that holds the reads sent out of that port,
-matches the completions its ingress receives for them, and decides for each completion whether
-it is queued toward the requester, held until the earlier part of its read has been queued, or
-dropped. The tracker has 256 entries, one for every read or sub-request in flight. The static
-fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a
-256 x 59 one-read one-write register file. The dynamic state of every entry is held in flops, so a
-completion lookup reads it without a RAM access and without a search. ``kntb_tracker`` holds the
-entry state, the static field RAM and the job FIFO. The free FIFO, the chains being issued and the
-reservation counts are in ``kntb_tracker_alloc``, the match and decision of a lookup in
-``kntb_tracker_lookup``, and the lists of held completions in ``kntb_tracker_park``. A sequencer
-(the engine, ``kntb_tracker_engine``) links and frees held completions, ends reads and ages
-entries.
+Each egress port has one tracker (``kntb_tracker``) that holds the reads sent out of that port, matches the
+completions its ingress receives for them, and decides for each completion whether it is queued toward the requester,
+held until the earlier part of its read has been queued, or dropped. The tracker has 256 entries, one for every read
+or sub-request in flight. The static fields of an entry (``kntb_trk_static_t``) are written once, two cycles after
+allocation, into a 256 x 59 one-read one-write register file, and the dynamic state of every entry is held in flops, so
+a lookup reads it without a RAM access and without a search. The free FIFO, the open chains and the reservation counts
+are in ``kntb_tracker_alloc``, the match and decision of a lookup in ``kntb_tracker_lookup``, and the lists of held
+completions in ``kntb_tracker_park``. The engine (``kntb_tracker_engine``) links and frees held completions, ends reads
+and ages entries.
 
 Entry state
 ~~~~~~~~~~~
@@ -1813,8 +1399,8 @@ Entry state
      - an error completion is held at the end of the entry's list
    * - ``crossed``
      - 1
-     - the bytes of the read queued so far reach a read completion boundary of the requester (set
-       from allocation on every sub-request but the first)
+     - the bytes of the read queued so far reach a read completion boundary of the requester (set from allocation on
+       every sub-request but the first)
    * - ``has_successor``, ``successor``
      - 1 + 8
      - next sub-request of the same read
@@ -1825,70 +1411,46 @@ Entry state
      - 7
      - cells of the split-read pool taken for this sub-request and not used by held completions
 
-The static fields are the original requester ID and tag, the attributes and traffic class,
-``bytes_after`` (the bytes of the original read that follow this sub-request),
-``start_lower_addr`` (the original lower address), ``end_lower_addr`` (the low seven bits of
-the address after the last byte of the original read) and ``first`` (the entry of the first
-sub-request of the read, taken from the open chain of the source). ``first`` is kept in 256 x 8
-bits of flops beside the register file and read and written with it, because one more byte in the
-59-bit word would take the register file from two macros to sixteen.
+The static fields are the original requester ID and tag, the attributes and traffic class, ``bytes_after`` (the bytes
+of the original read that follow this sub-request), ``start_lower_addr`` (the original lower address),
+``end_lower_addr`` (the low seven bits of the address after the last byte of the original read) and ``first`` (the
+entry of the first sub-request of the read). ``first`` is kept in 256 x 8 bits of flops beside the register file,
+because one more byte in the 59-bit word would take the register file from two macros to sixteen.
 
 Allocation
 ~~~~~~~~~~
 
-Free entries wait in a free FIFO of 256 tags held in flops. Each FIFO word carries the entry
-index and the generation that the entry will be issued with, so ``trk_egr_free_tag`` is the FIFO
-head as it stands. After reset the FIFO holds every index with generation 01.
+Free entries wait in a free FIFO of 256 tags in flops. Each word carries the entry index and the generation that the
+entry will be issued with, so ``trk_egr_free_tag`` is the FIFO head. After reset the FIFO holds every index with
+generation 01. The egress allocates by raising ``egr_trk_alloc_valid`` with ``kntb_trk_entry_t``, once per sub-request
+in address order. The tracker links the sub-requests of a read through one open-chain register per source, which holds
+the last entry allocated and the running byte offset. The first sub-request of a read is its head. A later one becomes
+the head when all the sub-requests before it have finished, and one allocated after that starts as the head. The free
+FIFO is popped in the cycle of the allocation. The allocation is registered, and the entry state, the link and the
+source counts are written in the next cycle, so the grant reaches only the FIFO pointer and these registers.
 
-The egress allocates by raising ``egr_trk_alloc_valid`` with ``kntb_trk_entry_t``. A read that
-is not split is allocated once with ``chain_first`` and ``chain_last`` set and ``sub_bytes``
-equal to its byte count. A split read is allocated once per sub-request, in address order, with
-``chain_first`` on the first and ``chain_last`` on the last. ``byte_count`` and ``lower_addr``
-are those of the original read on every sub-request, and ``sub_bytes`` is the byte count of the
-sub-request. The allocations of one source never interleave two reads, so the tracker links the
-sub-requests through one open-chain register per source, which holds the last entry allocated
-and the running byte offset. The first sub-request of a read is its head. A later one becomes
-the head when all the sub-requests before it have finished, and one allocated after that starts
-as the head.
+Each peer source owns 32 entries (``TRK_RESERVED_PER_SOURCE``), and the other 160 are shared. ``trk_egr_avail[s]`` is
+high when ``s`` is a peer, the free FIFO is not empty, and ``s`` holds fewer than 32 entries or fewer than 160 shared
+entries are in use. In the cycle after an allocation, whose charge is not yet counted, it requires fewer than 31 or
+fewer than 159. Both forms are registered from the counts of the cycle before, and the pending allocation only selects
+between them. A released entry leaves the counts one cycle later, so it is offered again one cycle late but never
+early. ``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in quarantine are charged to no
+source.
 
-The free FIFO is popped in the cycle of the allocation. The allocation is registered, and the
-entry state, the link from the open chain and the source counts are written in the next cycle,
-so the scheduler's grant reaches only the FIFO pointer and these registers. The decisions that
-depend on the chain (head, link, quarantine at allocation) are made in that next cycle from the
-chain state of that cycle.
-
-Each peer source owns 32 entries. The other 160 are shared. The tracker counts the active entries
-of each source and the shared entries in use (the sum over sources of the count above 32).
-``trk_egr_avail[s]`` is high when source ``s`` is a peer, the free FIFO is not empty, and the
-source holds fewer than 32 entries or fewer than 160 shared entries are in use. In the cycle
-after an allocation, whose charge is not yet counted, it requires one entry more of each
-(fewer than 31 or fewer than 159). Both forms are registered from the counts after the charge and
-release of the cycle before, and the pending allocation only selects between them, so an
-allocation made while it is high always finds a free entry. An entry that stops being active
-leaves the counts one cycle later, which keeps the lookup's decision off the counters, so a
-released entry is offered again one cycle late but never early. ``trk_egr_avail`` is low during
-reset and in the first cycle after it. The own port never allocates. Entries in quarantine are
-charged to no source.
-
-When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped
-together at N entries, the cap derived in "Cells held by tails" from ``SPLIT_POOL``,
-``CELL_RESERVE`` and ``DESC_RESERVE`` of the own port. ``trk_egr_avail[s]`` of such a source also
-requires their active entries to be fewer than N, or fewer than N − 1 in the cycle after an
-allocation. The count is the registered sum of their source counts after the charge and release of
-the cycle, so a change of a boundary setting never leaves it stale. It takes the allocation of the
-cycle before its cancel is known, so an allocation cancelled at once is counted for one cycle too
-many, which only makes the cap late. The cap is worked out from the
-registered configuration in two registered stages, and it is applied to new allocations only, so a
-cap lowered below the entries in use takes effect as they finish.
+When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped together at N entries,
+the tail cap derived in "Cells held by tails" from ``SPLIT_POOL``, ``CELL_RESERVE`` and ``DESC_RESERVE`` of the own
+port. ``trk_egr_avail[s]`` of such a source also requires their active entries to be fewer than N, or fewer than
+N − 1 in the cycle after an allocation. The count is the registered sum of their source counts. An allocation
+cancelled at once is counted for one cycle too many, which only makes the cap late. The cap is worked out from the
+registered configuration in two registered stages and applies to new allocations only.
 
 Completion lookup
 ~~~~~~~~~~~~~~~~~
 
-The ingress presents every received completion header on ``ing_trk_lookup_valid``. The tracker
-accepts at most one lookup per cycle and returns one result per lookup, in order, two cycles
-after acceptance, with no ready. ``trk_ing_lookup_ready`` is registered. It is low in the first
-cycle after reset, while the engine queue is nearly full, and in every other cycle while the
-engine waits for a cycle without a lookup or a purge walk is open.
+The ingress presents every received completion header on ``ing_trk_lookup_valid``. The tracker accepts at most one
+lookup per cycle and returns one result per lookup, in order, two cycles after acceptance. ``trk_ing_lookup_ready`` is
+registered. It is low in the first cycle after reset, while the engine queue is nearly full, and while the engine
+waits for a cycle without a lookup or a purge walk is open.
 
 .. list-table::
    :header-rows: 1
@@ -1902,45 +1464,29 @@ engine waits for a cycle without a lookup or a purge walk is open.
    * - 2
      - ``trk_ing_result_valid`` with ``lookup`` set
 
-The entry state is registered in cycle 0 to keep the 256-way read off the decision path. Every
-write to that entry in cycle 0 (the decision of the lookup before, the engine, the sweep, an
-allocation or link, a dropped report and a promotion) is applied to the registered copy in the
-same order as to the entry, so the decision in cycle 1 sees exactly the state it would have read
-then. The tracker checker asserts that the copy equals the entry whenever a lookup is in cycle 1.
+The entry state is registered in cycle 0, and every write to that entry in cycle 0 is applied to the registered copy
+in the same order as to the entry. A completion matches when all of the following hold:
 
-A completion matches when all of the following hold:
+* the tag's index bits select an entry that is active or in quarantine;
+* the tag's generation bits are 00 or equal the entry's generation (a host with 10-bit tags disabled returns the 8-bit
+  index, which is matched by index alone);
+* the completion is a CplD, or a Cpl with a status other than SC;
+* its byte count equals the entry's ``remaining``, which is not zero;
+* no purge is running whose scope holds the entry;
+* the entry was not allocated in the cycle the lookup was accepted or in the two cycles before.
 
-- the tag's index bits select an entry that is active or in quarantine;
-- the tag's generation bits are 00 or equal the entry's generation (a host with 10-bit tags
-  disabled returns the 8-bit index, which is matched by index alone);
-- the completion is a CplD, or a Cpl with a status other than SC;
-- its byte count equals the entry's ``remaining``, which is not zero;
-- no purge is running whose scope holds the entry;
-- the entry was not allocated in the cycle the lookup was accepted or in the two cycles before,
-  because the static fields are then not yet written. A completion cannot return that soon.
+A matched completion delivers min(byte count, length x 4 − lower address[1:0]) bytes, where a length of 0 stands for
+1,024 DWs. It is the last of its sub-request when it delivers the whole byte count or its status is not SC. Poisoned
+completions are matched and counted like any other.
 
-A matched completion delivers min(byte count, length x 4 - lower address[1:0]) bytes, where a
-length of 0 stands for 1,024 DW. It is the last of its sub-request when it delivers the whole
-byte count or its status is not SC. Poisoned completions are matched and counted like any
-other.
-
-A CplD with status SC that is not the last of its sub-request and whose lower address plus the
-bytes it delivers is not a multiple of the completer's own read completion boundary (from
-``ctl_trk_rcb_128`` of the tracker's port) is malformed. This is checked from the header as the
-lookup is accepted, and the lookup decides on it as on a Cpl
-with status CA: it is the last of its sub-request, it uses none of the entry's split-read pool
-cells, and its result carries status CA and ``malformed``, so the ingress stores a CA in its place
-and drops its data. Because a completer that keeps its own boundary can end at most one completion
-inside a boundary block of the requester, the egress then never builds a joined piece that ends
-off the requester's boundary.
-
-The completer does not know that its completion was refused and goes on sending the rest of the
-sub-request. The entry of a malformed completion is therefore not released. When the completion is
-queued, the entry is put in quarantine (charged to no source, age 0) with ``remaining`` lowered by
-the bytes the completion carried. When it is held, the entry keeps ``errored`` and the lowered
-``remaining``, and the splice puts it in quarantine once its held completions are linked. The rest
-of the read is handled as for an error completion (one CA, the source uncharged, an end job for
-the successor). The later completions of the sub-request match the entry and are dropped.
+A CplD with status SC that is not the last of its sub-request, and whose lower address plus the bytes it delivers is
+not a multiple of the completer's own read completion boundary (``ctl_trk_rcb_128`` of the tracker's port), is
+malformed. The lookup decides on it as on a Cpl with status CA. It is the last of its sub-request, uses none of the
+entry's split-read pool cells, and its result carries status CA and ``malformed``, so the ingress stores a CA in its
+place. The completer goes on sending the rest of the sub-request, so the entry is not released. When the completion is
+queued, the entry is put in quarantine with ``remaining`` lowered by the bytes the completion carried. When it is
+held, the entry keeps ``errored`` and the lowered ``remaining``, and the splice puts it in quarantine once its held
+completions are linked. The later completions of the sub-request match the entry and are dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1954,45 +1500,33 @@ the successor). The later completions of the sub-request match the entry and are
    * - in quarantine, active with ``errored`` set, or no match
      - ``TRK_DO_DROP``
 
-A queued or held completion carries the original requester ID and tag, the entry of the first
-sub-request of its read (``first``), and the byte count ``byte count + bytes_after``, which is the
-byte count relative to the original read. Its lower address is passed unchanged, because a
-translated address keeps the low 12 bits of the original and every sub-request starts where the one
-before it ended. A dropped completion is logged by the ingress as ``ERR_UNEXPECTED`` with its
-header.
+A queued or held completion carries the original requester ID and tag, ``first``, and the byte count
+``byte count + bytes_after``, which is relative to the original read. Its lower address is passed unchanged, because a
+translated address keeps the low 12 bits of the original and every sub-request starts where the one before it ended. A
+dropped completion is logged by the ingress as ``ERR_UNEXPECTED``.
 
-When the last completion of the head is queued, the entry is released, its generation advances
-(01, 10, 11, 01) and its tag is written to the tail of the free FIFO. Its successor becomes the
-head, and when the successor holds completions, a splice job is queued for the engine.
-
-An error completion (UR or CA) of the head is queued at once with the byte count of every byte
-not yet queued. The head is released, and an end job quarantines the rest of the read. An error
-completion of a later sub-request is held like data and marks its entry ``errored``. It is
-linked when that sub-request becomes the head, so the requester receives the data before it and
-then the error completion, which covers every byte not yet queued. Nothing of the read follows
-it.
+When the last completion of the head is queued, the entry is released, its generation advances (01, 10, 11, 01) and
+its tag is written to the tail of the free FIFO. Its successor becomes the head, and when the successor holds
+completions a splice job is queued for the engine. An error completion (UR or CA) of the head is queued at once with
+the byte count of every byte not yet queued, the head is released, and an end job quarantines the rest of the read. An
+error completion of a later sub-request is held like data and marks its entry ``errored``. It is linked when that
+sub-request becomes the head, so the requester receives the data before it and then the error completion, and nothing
+of the read follows it.
 
 Held completions and operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ingress turns ``TRK_DO_HOLD`` into an ``ENQ_HOLD`` operation on its cell buffer. The buffer
-returns the descriptor index in the cycle it accepts the operation, and the ingress reports it one
-cycle later on ``ing_trk_held_valid`` with the entry (``ing_trk_held_entry``,
-``ing_trk_held_desc``). The tracker registers the report, and ``kntb_tracker_park`` appends the
-index to the entry's list. The lists
-are linked lists over descriptor indices, with a head and a tail per entry and a next pointer per
-descriptor, all in flops. ``held`` counts a completion from its lookup, so an entry whose index
-has not come back yet is never taken as empty. A completion that the tracker held but that the
-outcome decision of the ingress dropped (toward a contained requester, for example) is reported
-with ``ing_trk_held_dropped`` and its cell count (``ing_trk_held_cells``). The entry's count falls
-without a list entry, and the cells go back to the split-read pool at once. A head whose bytes
-have all arrived in such a way is finished by a splice job like any other.
+The ingress turns ``TRK_DO_HOLD`` into an ``ENQ_HOLD`` and reports the descriptor index one cycle after the buffer
+accepts it, on ``ing_trk_held_valid`` with ``ing_trk_held_entry`` and ``ing_trk_held_desc``. ``kntb_tracker_park``
+appends it to the entry's list. The lists are linked lists over descriptor indexes, with a head and a tail per entry
+and a next pointer per descriptor, all in flops. ``held`` counts a completion from its lookup, so an entry whose index
+has not come back yet is never taken as empty. A held completion that the ingress dropped is reported with
+``ing_trk_held_dropped`` and its cell count (``ing_trk_held_cells``). The entry's count falls without a list entry and
+the cells go back to the split-read pool at once.
 
-The engine emits its operations on the same result port as the lookup results, with ``lookup``
-low, in the cycles that carry no lookup result. The ingress executes results in the order they
-arrive, so an operation and a lookup result never pass each other between the tracker and the
-buffer. The engine holds four operation credits and gets one back on every
-``ing_trk_op_credit`` pulse. The ingress keeps room for four lookup results and four operations.
+The engine emits its operations on the result port with ``lookup`` low, in cycles that carry no lookup result, so an
+operation and a lookup result never pass each other. The engine holds four operation credits and gets one back on
+every ``ing_trk_op_credit`` pulse.
 
 .. list-table::
    :header-rows: 1
@@ -2007,152 +1541,95 @@ buffer. The engine holds four operation credits and gets one back on every
      - ``source``, ``desc_idx``
      - ``ENQ_FREE``
    * - ``TRK_DO_SYNTH``
-     - ``source``, requester ID, tag, ``first``, byte count, lower address, status, attributes,
-       traffic class
+     - ``source``, requester ID, tag, ``first``, byte count, lower address, status, attributes, traffic class
      - ``ENQ_SYNTH`` of a Cpl without data, stamped like a completion toward ``source``
 
-A splice job links the held completions of a new head one per cycle, oldest first. While it
-runs, completions of that entry are held behind them. When the list is empty the entry queues
-its completions at once, or, when all its bytes have arrived, it is released and the splice
-moves on to its successor. When the linked list ends in an error completion, the read ends as
-above.
+A splice job links the held completions of a new head one per cycle, oldest first, while completions of that entry are
+held behind them. When the list is empty the entry queues its completions at once, or, when all its bytes have
+arrived, it is released and the splice moves on to its successor. An end job walks the rest of a read from the entry
+it names. Each entry is put in quarantine (charged to no source, age 0), its held completions are freed, and it is
+released at once when it expects no more bytes. When the walk reaches the last allocated sub-request and that is not
+the last of the read, the egress is told to stop the read with ``trk_egr_cancel_valid``, ``trk_egr_cancel_source``
+and ``trk_egr_cancel_index`` (the entry of the first sub-request). A sub-request allocated after its read ended is put
+in quarantine at allocation.
 
-An end job walks the rest of a read from the entry it names, one entry per step. Each entry is
-put in quarantine (charged to no source, age 0), its held completions are freed, and it is
-released at once when it expects no more bytes. When the walk reaches the last allocated
-sub-request and that is not the last of the read, the egress is told to stop the read.
-
-The engine decides from a registered copy of the state of its current entry, which keeps the
-256-way selection apart from the count, availability and entry updates that follow the
-decision. The copy is refreshed every cycle and folds in the engine's own write. It can be used
-from the second cycle on an entry, and not in the cycle after any other write to the entry (a
-lookup of the entry or of its predecessor, an allocation or link, a dropped report or a sweep
-visit). The engine waits while its copy cannot be used, so a job is checked and starts two
-cycles after it is taken at the earliest, and each further entry of a splice or a walk costs
-one cycle more. A timeout or purge answer that meets such a cycle reads the static fields
-again.
-
-.. list-table:: Cancel toward the egress
-   :header-rows: 1
-
-   * - Signal
-     - Meaning
-   * - ``trk_egr_cancel_valid``
-     - One-cycle pulse, registered. The read named below has ended and its unissued sub-requests
-       must not be issued.
-   * - ``trk_egr_cancel_source``
-     - Source port of the read
-   * - ``trk_egr_cancel_index``
-     - Entry index of the first sub-request of the read
-
-The egress stops the read it is splitting for that source if its first sub-request took that
-index, and frees the read's descriptor. A sub-request allocated after the read ended, whether
-before or after the cancel arrives, is put in quarantine at allocation.
+The engine decides from a registered copy of the state of its current entry, refreshed every cycle. The copy can be
+used from the second cycle on an entry, and not in the cycle after any other write to the entry. The engine waits while
+its copy cannot be used, so a job starts two cycles after it is taken at the earliest, and each further entry of a
+splice or walk costs one cycle more.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
 
-The egress takes cells from the split-read pool of the buffer for every sub-request after the
-first, one cell per 64 bytes, because such a sub-request starts on an aligned address and its
-completions are cut on read completion boundaries. The entry keeps ``reserve_left`` (7 bits),
-which starts at that count and falls by the cells of every completion held for the entry. When
-the entry stops being active (it is released, or put in quarantine by an end job or a timeout),
-``reserve_left`` is given back on ``trk_cbuf_split_return_valid`` and
-``trk_cbuf_split_return_cells`` two cycles later, because the parts of a return are registered
-before they are added. A sub-request put in quarantine at allocation gives
-back its whole reservation in the same way. The cells of held completions stay charged to the
-pool until the buffer frees their descriptors.
+The egress takes one cell of the split-read pool per 64 bytes for every sub-request after the first. The entry keeps
+``reserve_left``, which starts at that count and falls by the cells of every completion held for the entry. When the
+entry stops being active, ``reserve_left`` is given back on ``trk_cbuf_split_return_valid`` and
+``trk_cbuf_split_return_cells`` two cycles later. A sub-request put in quarantine at allocation gives back its whole
+reservation. The cells of held completions stay charged to the pool until the buffer frees their descriptors.
 
-``trk_egr_head_next[s]`` (from flops) is set while the read that source ``s`` is issuing has
-sub-requests left, none of its sub-requests is in flight and the read has not ended. A sub-request
-allocated while it is set starts as the head and reserves nothing, and the egress takes nothing
-from the pool for it. A split read therefore always completes, one sub-request at a time when the
-pool has no room (``SPLIT_POOL`` of 0, for example).
+``trk_egr_head_next[s]`` (from flops) is set while the read that source ``s`` is issuing has sub-requests left, none of
+its sub-requests is in flight and the read has not ended. A sub-request allocated while it is set starts as the head
+and reserves nothing.
 
-The pool bounds the read throughput of split reads, because every later sub-request keeps its
-cells for a whole completion latency. With ``L`` cycles of latency and a pool of ``C`` cells, 4 KB
-reads split at 512 bytes reach about ``C x 8 / (7 x L)`` beats per cycle. At 1.5 us (863 cycles)
-a pool of 128 cells gives about 0.17 (``read_throughput_split`` measures 0.16), and 90% would need
-about 680 cells, more than the 512 cells of the buffer. Unsplit reads of 512 bytes do not use the pool.
+The pool bounds the read throughput of split reads, because every later sub-request keeps its cells for a whole
+completion latency. With ``L`` cycles of latency and a pool of ``C`` cells, 4 KB reads split at 512 bytes reach about
+``C x 8 / (7 x L)`` beats per cycle. At 1.5 µs (863 cycles) a pool of 128 cells gives about 0.17, and 90% would need
+about 680 cells, more than the buffer holds. Unsplit reads do not use the pool.
 
 Timeouts
 ~~~~~~~~
 
-The tick counter is cleared by reset and counts every cycle. A tick comes exactly every
-``timeout_cycles >> 2`` cycles (1,024 cycles for a ``timeout_cycles`` of 4,096). Each tick starts a
-sweep that visits one entry per cycle, in index order. The sweep advances the age of
-every active or quarantined entry, up to 3. An active head with bytes outstanding, nothing held
-and age 3 times out. An entry in quarantine with age 3 is released. A tick that comes during a
-sweep starts the next sweep as soon as it ends. Engine jobs take priority over the sweep, which
-resumes where it stopped, and the sweep waits a cycle at an entry whose lookup is accepted in that
-cycle. A read therefore times out between three and four ticks after its head
-was allocated, plus the sweep latency, so between 0.75 and about 1.0 times the programmed
-timeout. Only heads time out, because every later sub-request was allocated after the head.
+The tick counter is cleared by reset and counts every cycle. A tick comes every ``timeout_cycles >> 2`` cycles. Each
+tick starts a sweep that visits one entry per cycle, in index order, and advances the age of every active or
+quarantined entry up to 3. An active head with bytes outstanding, nothing held and age 3 times out. An entry in
+quarantine with age 3 is released. A tick during a sweep starts the next sweep as soon as it ends. Engine jobs take
+priority over the sweep, which resumes where it stopped, and the sweep waits a cycle at an entry whose lookup is
+accepted in that cycle. A read therefore times out between three and four ticks after its head was allocated, plus the
+sweep latency, that is between 0.75 and about 1.0 times the programmed timeout. Only heads time out. In a sweep that
+meets no lookup and no engine job, entry ``i`` is visited a fixed number of cycles plus ``i`` after its tick.
 
-In a sweep that meets no lookup and no engine job, entry ``i`` is visited a fixed number of cycles
-plus ``i`` after its tick, and a timeout found there is emitted after a fixed latency. Such timeouts
-keep one phase of the tick period once their entry index is subtracted.
+A timeout emits ``TRK_DO_SYNTH`` with status CA, byte count ``remaining + bytes_after`` (the bytes not yet queued) and
+lower address ``end_lower_addr`` minus that byte count, raises ``trk_regs_err`` with ``ERR_TIMEOUT`` one cycle later,
+puts the head in quarantine and starts an end job at its successor. The error event carries a memory read header with
+the original requester ID, tag, attributes and traffic class, and the byte count and lower address of the error
+completion that the requester receives. The egress still holds the queued bytes after the requester's last boundary
+``R`` and sends them in that completion, so the logged lower address is the last multiple of ``R`` at or below the end
+of the queued bytes (or ``start_lower_addr`` when the queued bytes reach no such boundary, that is while ``crossed`` is
+clear), and the logged byte count is the bytes not yet queued plus the bytes between that address and the end of the
+queued bytes. For a 512-byte read at 0x00 toward a requester with ``R`` of 128, of which one 64-byte completion was
+queued, the operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00. The logged fields are computed in the
+cycle after the operation, from registered operands.
 
-A timeout reads the head's static fields in a cycle without a lookup, emits ``TRK_DO_SYNTH``
-with status CA, byte count ``remaining + bytes_after`` (the bytes not yet queued) and lower address
-``end_lower_addr`` minus that byte count (the end of the queued bytes), raises ``trk_regs_err``
-with ``ERR_TIMEOUT``, puts the head in quarantine and starts an end job at its successor.
-
-The error event follows the CA operation by one cycle. It carries a memory read header with the
-original requester ID, tag, attributes and traffic class, and the byte count and lower address of the error completion that the requester
-receives. The egress still holds the queued bytes after the requester's last read completion
-boundary R (64 or 128 bytes, from ``ctl_trk_rcb_128`` of the source) and sends them in that
-completion, so the logged lower address is the last multiple of R at or below the end of the
-queued bytes, or ``start_lower_addr`` when the queued bytes reach no such boundary, and the logged
-byte count is the bytes not yet queued plus the bytes between that address and the end of the
-queued bytes. For a 512-byte read at 0x00 toward a requester with R of 128, of which one 64-byte
-completion was queued, the operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00.
-``crossed`` is set by every matched completion whose lower address, taken modulo R, plus the bytes
-it delivers reaches R. Only the first sub-request needs it, because every later one starts on a
-boundary of the Max Read Request Size.
-
-An entry enters quarantine when its read times out, when its requester is contained or blocked,
-or when a completion of it is malformed. It is released when the bytes it expected have arrived
-(late completions are matched by index, generation and byte count, and dropped), or at the sweep
-after its age reaches 3, which is between three and four ticks after it entered quarantine. A late
-completion is the last when it delivers its whole byte count or its status is not SC. A late
-completion that ends off the completer's boundary only lowers ``remaining``. Because of this a late
-completion can never match a reused entry whose generation has come round again, nor, with 8-bit
-tags, a reused entry with the same index.
+An entry enters quarantine when its read times out, when its requester is contained or blocked, or when a completion
+of it is malformed. It is released when the bytes it expected have arrived (late completions are matched by index,
+generation and byte count, and dropped), or at the sweep after its age reaches 3, between three and four ticks after
+it entered quarantine. A late completion that ends off the completer's boundary only lowers ``remaining``. A late
+completion therefore never matches a reused entry whose generation has come round again, nor, with 8-bit tags, a
+reused entry with the same index.
 
 Status counts
 ~~~~~~~~~~~~~
 
-``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the entries that are
-active and the entries that are in quarantine. Both leave flops that are loaded in every cycle
-from the entry state, so they follow the entries one cycle late. An entry is counted as active
-from the cycle after its allocation is written until it is released or put in quarantine. The
-two counts never include the same entry, and the free entries are 256 minus their sum, less an
-allocation that has been taken from the free FIFO and not yet written.
+``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the active entries and the entries in
+quarantine. Both leave flops loaded in every cycle from the entry state, so they follow the entries one cycle late. The
+two counts never include the same entry, and the free entries are 256 minus their sum, less an allocation taken from
+the free FIFO and not yet written.
 
 Containment
 ~~~~~~~~~~~
 
-The tracker registers ``ctn_purge`` and ``ctn_purge_fence`` (one bit per port each) and answers
-every pulse of ``ctn_purge[x]`` with exactly one pulse of ``trk_ctn_purge_done[x]``. Purges of
-several ports may be open at once. The engine takes purges before any job. From the pulse of
-``x`` until its answer, the lookup matches no entry in the scope of ``x`` (the entries whose
-source is ``x``, or every entry for a fence purge of the own port), so no read of that scope
-moves on and the walk sees a fixed set of reads. A block of the own port freezes only the source
-whose read it is ending, as described below.
+The tracker registers ``ctn_purge`` and ``ctn_purge_fence`` and answers every pulse of ``ctn_purge[x]`` with exactly
+one pulse of ``trk_ctn_purge_done[x]``. Purges of several ports may be open at once, and the engine takes purges before
+any job. From the pulse of ``x`` until its answer the lookup matches no entry in the scope of ``x`` (the entries whose
+source is ``x``, or every entry for a fence purge of the own port), so the walk sees a fixed set of reads.
 
-There is one walk, which visits the entries in index order, wrapping at the last, and takes each
-read at its head, following the successors to the last sub-request. A purge joins the walk between
-two entries, or starts it at the index where the last walk stopped, and records that index. The
-scope of an entry's check is the union of the ports in the walk. A port leaves the walk when the
-walk comes back to its recorded index, which is after exactly one full pass, and is then answered
-after a pass over the reads being issued (four steps, one per source, plus the chains of a
-block). Ports that leave at the same step share that pass. A purge is therefore never held until
-another one ends, and each port is answered within the time of its own purge alone, plus at most
-the pass over the reads being issued of the ports that leave ahead of it. A block of the own port
-has no walk and is taken at the next step. When a fence purge of the own port is in the walk, every
-entry is in scope and gets the own-port treatment below, except the reads of a source whose own
-purge is open as well (pending, in the walk or in its last pass).
+There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
+following the successors to the last sub-request. A purge joins the walk between two entries, or starts it where the
+last walk stopped, and records that index. A port leaves the walk when the walk comes back to its recorded index,
+after exactly one full pass, and is then answered after a pass over the reads being issued (four steps, one per
+source, plus the chains of a block). Ports that leave at the same step share that pass. A block of the own port has no
+walk and is taken at the next step. When a fence purge of the own port is in the walk, every entry gets the own-port
+treatment below, except the reads of a source whose own purge is open as well.
 
 .. list-table::
    :header-rows: 1
@@ -2160,45 +1637,34 @@ purge is open as well (pending, in the walk or in its last pass).
    * - Purge
      - Work
    * - Another port ``x``
-     - Every read whose source is ``x`` is ended as after an error, without an error completion:
-       its entries go to quarantine (charged to no source), their held completions are freed,
-       and the read that ``x`` is issuing is cancelled.
+     - Every read whose source is ``x`` is ended as after an error, without an error completion. Its entries go to
+       quarantine, their held completions are freed, and the read that ``x`` is issuing is cancelled.
    * - The own port, ``ctn_purge_fence`` set
-     - Every read gets its answer. The head's held completions are linked, then one CA
-       completion covers the bytes not yet queued. Every other entry has its held completions
-       freed. Every entry is released with its generation advanced, without quarantine, because
-       the ingress of the port drops everything until the port is readmitted. A read being
-       issued with no sub-request left in flight is answered from the fields of its last
-       sub-request, which the tracker keeps per source. Every read being issued is cancelled.
+     - Every read gets its answer. The head's held completions are linked, then one CA covers the bytes not yet
+       queued. Every other entry has its held completions freed. Every entry is released with its generation
+       advanced, without quarantine, because the ingress drops everything until the port is readmitted. A read being
+       issued with no sub-request in flight is answered from the fields of its last sub-request, which the tracker
+       keeps per source. Every read being issued is cancelled.
    * - The own port, ``ctn_purge_fence`` set, for a read whose source has an open purge
-     - The read gets no answer. Its held completions are freed and its entries are released
-       without a CA completion, and a read of that source still being issued is cancelled
-       without one. The queues toward that source were detached by its own purge, so nothing
-       may be added to them.
+     - The read gets no answer. Its held completions are freed and its entries released without a CA, and a read of
+       that source still being issued is cancelled without one, because the queues toward that source were detached
+       by its own purge.
    * - The own port, ``ctn_purge_fence`` clear (stall block)
-     - There is no walk. Every read still being issued gets one CA completion for the bytes
-       not yet queued and is cancelled. A read with no sub-request left in flight is answered
-       from the fields of its last sub-request. Otherwise the engine reads the current head,
-       and unless an error completion has already ended the read (its own end job then
-       follows), cancels the read, so no further sub-request joins it. The head's held
-       completions are linked, the CA follows, and the head and every later entry go to
-       quarantine with their held completions freed, because the blocked host may still
-       answer them. Reads whose sub-requests were all issued are left to complete or time out.
+     - No walk. Every read still being issued gets one CA for the bytes not yet queued and is cancelled. A read with no
+       sub-request in flight is answered from the fields of its last sub-request. Otherwise the engine reads the
+       current head and, unless an error completion has already ended the read, cancels it, links the head's held
+       completions, sends the CA, and puts the head and every later entry in quarantine with their held completions
+       freed, because the blocked host may still answer them. Reads whose sub-requests were all issued are left to
+       complete or time out.
 
-The tracker keeps the current head of the read each source is issuing, moved on at every
-promotion, so a block finds that read without a walk. While a block ends the read of one
-source, the lookup matches no entry of that source, so that no completion finishes the head in
-the cycle the engine selects it. A completion of that source arriving in those few cycles is
-dropped as unexpected, and its read ends by its timeout.
+The tracker keeps the current head of the read each source is issuing, so a block finds that read without a walk.
+While a block ends the read of one source, the lookup matches no entry of that source, and a completion of that source
+arriving in those few cycles is dropped as unexpected and its read ends by its timeout.
 
-The walk takes one step per entry, and on a read in its scope one step for the head, one per
-held completion, one per error completion and one to release or quarantine each entry. A step
-needs a copy of its entry that no lookup changed in the cycle before, and a step that writes the
-entry also needs a cycle without a lookup result. While a walk is open the lookup is therefore
-accepted in at most every other cycle, and a lookup of a purged source does not spoil the
-engine's copy, because it changes no entry. A sweep in progress yields to a new purge and
-resumes after it. Apart from waits for operation credits, a pass then takes at most the cycles
-below.
+The walk takes one step per entry, and on a read in its scope one step for the head, one per held completion, one per
+error completion and one to release or quarantine each entry. While a walk is open the lookup is accepted in at most
+every other cycle. A sweep in progress yields to a new purge and resumes after it. Apart from waits for operation
+credits, a pass takes at most the cycles below.
 
 .. list-table:: Walk cycles with a lookup offered in every cycle
    :header-rows: 1
@@ -2214,182 +1680,14 @@ below.
    * - Held completion or error completion
      - 2
 
-For another port ``x`` holding 192 entries (its reservation and the whole shared pool) in
-single-entry reads, 64 other entries and 256 held completions, a pass takes at most 1,856
-cycles, within the 2,048 cycles the purge may take. If those 192 entries are later entries of
-long reads, the bound is 2,048 cycles before the pass over the reads being issued, so that load
-is not covered with margin.
+For another port ``x`` holding 192 entries (its reservation and the whole shared pool) in single-entry reads, 64 other
+entries and 256 held completions, a pass takes at most 1,856 cycles, within the 2,048 cycles of the containment
+limit. If those 192 entries are later entries of long reads, the bound is 2,048 cycles before the pass over the reads
+being issued, so that load is not covered with margin.
 
-In the unit testbench, with lookups in every other cycle, overlapping purges were answered 519 to
-605 cycles after their pulses in the two simulators. With 60 short reads of the purged requester in flight and a
-completion offered in every cycle the tracker accepts one, each naming the entry the walk holds,
-they were answered after 933 to 988 cycles.
-
-Timing
-~~~~~~
-
-Synthesis of ``kntb_tracker`` alone (``PORT`` 0, slow corner) gives 119,227 cells, 22,482 of them
-flops, and 18,276 um2. With ideal clocks and before repair the worst setup slack is 46.2 ps, on the
-path from the sweep index through the sweep's decision to the free FIFO, and the synthesis tool's
-estimate of the layout meets the 1,739 ps clock with 9 ps to spare. Three changes keep the engine's
-entry register and the sweep off the longest paths:
-
-- The park keeps the list head of the engine's entry in flops, with the pop and append of the
-  cycle applied, so a pop writes the list heads from flops instead of through two chained 256-way
-  selections.
-- The sweep leaves an entry alone in a cycle that accepts a lookup of it, so the copy of the entry
-  taken for the lookup carries none of the sweep's writes, and a promotion moves the head of an
-  open chain by the index of the entry released with it rather than by the selected release.
-- The logged byte count and lower address of a timeout are computed in the cycle after the error
-  completion, from registered operands.
-
-.. list-table:: Unit synthesis before and after these changes
-   :header-rows: 1
-
-   * - Run
-     - Worst slack
-     - Total negative slack
-     - Worst endpoints
-   * - Before
-     - -111.4 ps
-     - -44,814 ps
-     - ``u_park.list_head_q`` from ``u_engine.engine_entry_q``
-   * - Park head in flops
-     - -138.0 ps
-     - not recorded
-     - ``status_l1`` and ``u_alloc.open_head_q`` from ``u_engine.sweep_index_q``
-   * - Sweep kept off the lookup copy
-     - -55.9 ps
-     - -337 ps
-     - ``u_engine.err_hdr_q`` and ``result_q`` from the static RAM
-   * - Log in a cycle of its own
-     - 46.2 ps
-     - 0 ps
-     - ``u_alloc.free_fifo_q`` from ``u_engine.sweep_index_q``
-
-The path from the static RAM through the two adds of the error completion's byte count and lower
-address to ``result_q`` was 11 ps short in the third run and is not among the reported paths in the
-last. The allocation input
-has an input delay, so the path from the egress scheduler through the allocation is not seen. The
-allocation is registered to cut that path.
-
-Verification
-~~~~~~~~~~~~
-
-The checker ``kntb_tracker_checker`` is bound to every tracker. It checks that an allocation is
-made only while ``trk_egr_avail`` allows it and takes a free entry, that every entry is either in
-the free FIFO exactly once or held, that no free entry holds completions, that the successor of an
-active entry is alive and not a head, that no quarantined entry is a head, that the entry of a
-malformed completion is not released but put in quarantine with bytes still expected, that the source and
-shared counts match the active entries, that ``trk_egr_avail`` follows the reservation rule, that
-no generation 00 is held or issued, that each lookup gets its result two cycles later and every
-other result is an operation within the credits, and that every error event is a timeout.
-
-The formal check (SymbiYosys, ``formal/tracker.sby``) runs the tracker against any sequence of
-split reads within ``trk_egr_avail``, any completion headers, any timing of the credits and held
-reports the ingress owes (dropped or not), and overlapping purges of any ports. The age limit is 1
-and the timeout is any value from 4 to 15 cycles that stays constant, so a tick comes every one to
-three cycles. Purges of any set of ports may start in the same cycle or while others are open, and
-a port is purged again only after its purge has been answered. A held descriptor is reported again
-only after the tracker has linked or freed it, because the buffer does not give out a descriptor it
-still holds. The check covers the entry,
-generation, reservation, tail cap, chain, credit, job and malformed-completion properties of the
-checker, written as immediate assertions in ``kntb_tracker_props``, in the tasks below. The
-availability rule of the tail cap is asserted only while the tail count has matched the sum of
-its sources for two cycles, because the flags are set from the count of the cycle before and a
-cancelled allocation leaves that count one too high for a cycle.
-
-.. list-table:: Tasks of the tracker check
-   :header-rows: 1
-
-   * - Task
-     - Size
-     - Engine
-     - Result
-   * - ``entries4``
-     - 4 entries, one reserved per peer, 4 descriptors
-     - ``abc bmc3``
-     - bounded, depth 14, about 12 minutes
-   * - ``entries2``
-     - 2 entries, none reserved, 2 descriptors
-     - ``abc bmc3``
-     - bounded, depth 17, about 3 minutes
-   * - ``reach4``, ``reach2``
-     - 4 and 2 entries, as above
-     - ``smtbmc`` cover
-     - every cover point reached by step 13
-
-The cover points, at the steps of the 4-entry task, are a cancelled chain (step 6), a malformed
-completion that puts its entry in quarantine (step 6), a purge done (step 8), a purge done while
-another purge is open (step 8), the release of a quarantined entry by a late completion (step 7),
-also after a malformed completion (step 7), the end of a quarantine (step 8) and the reuse of that
-entry (step 10), the release of a quarantined entry by the timeout sweep (step 11), a splice of held
-completions (step 13) and a timeout error event in the cycle after its completion (step 13). Both bounded
-tasks therefore reach timeouts, quarantine and split chains from reset. The cover tasks run to depth
-18 and fail on any point not reached.
-
-Neither task is unbounded. With 2 entries, the property-directed engine (``abc pdr``) gave no
-result within 15 minutes, also with byte counts below 16. k-induction (``smtbmc``, depth 6) fails
-in its induction step on the bound of the operation credits, because nothing ties the operations
-the harness owes to the state of the tracker. Closing it needs invariants over the job FIFO, the
-park lists, the engine state and the open chains. The 4-entry task did not finish depth 15 within
-10 minutes. The times are those of the tasks run by hand on an 8-core machine with a load average
-of 40 to 60. Run beside the other tracker tasks, unit synthesis and simulations, the 2-entry task
-took about 15 minutes, the limit of the ``formal`` target.
-
-The unit testbench ``kntb_tracker_tb`` models the egress, the completers and the ingress. The
-egress issues reads of 1 to 4,096 bytes split at 128, 256 or 512 bytes, and continues a read
-after its end until the cancel arrives. The completers answer any issued sub-request in pieces
-cut at 64- and 128-byte boundaries, later sub-requests often first, with 8-bit tags, poisoned
-pieces, error status on 8% of sub-requests, held completions of some reads dropped by the
-ingress model, and completions that no entry expects (free index,
-wrong generation, wrong byte count, SC without data). In a third phase the timeout is 4,096
-cycles and 6% of sub-requests are never answered until their read has timed out, half of them
-after their first piece. The logged header of every timeout is checked against the requester's read
-completion boundary (128 bytes for sources 0 and 2, 64 bytes for source 3). The ingress model
-returns held indices and credits after random delays, and counts the cells reserved, held and
-given back to the split-read pool, which must balance at the end. Its egress reserves nothing for a
-sub-request allocated while ``trk_egr_head_next`` is set, and such a sub-request must never have a
-completion held. The testbench keeps, per original read, the
-bytes queued in stream order, and checks every queued or linked completion against it (requester
-ID, tag, byte count and lower address relative to the original read), that nothing follows an
-error completion, that held completions are linked or freed exactly once, that timeouts come no
-earlier than three ticks after the head was issued, that no entry is reused while its
-sub-request is outstanding or before its quarantine ends, and that generations advance 01, 10,
-11. It then purges a requester with six reads in flight, checking that the purge is done within
-2,048 cycles and that no completion of those reads is taken after it, and purges the own port,
-checking that every read in flight gets its answer and nothing stays held. A stall block of the
-own port follows while the completer leaves the sub-requests of one source unanswered, and every
-read being issued must get one CA for its bytes not yet queued and be cancelled, with its issued
-entries kept in quarantine. A read with a sub-request in flight must be cancelled before its CA
-leaves. The egress goes on issuing the read of that source until the cancel arrives, and the
-completer answers those sub-requests after the block, which the tracker must drop. Overlapping purges follow: a requester purged 40 cycles into the
-purge of another, then two requesters purged in the same cycle and joined by a fence purge of the
-own port 60 cycles later. Each port must be answered exactly once, within three cycles per entry
-plus two per completion held at its pulse. Two more overlapping cases follow. In the first, a
-requester with 60 single-entry reads in flight is purged and joined by another 30 cycles later,
-while a completion that names the entry the engine holds is offered in every cycle the tracker
-accepts one, and each port must be answered within 2,048 cycles. In the second, a requester with
-six reads in flight is purged and the own port is fenced five cycles later. From eight cycles
-after a requester's pulse on, no completion may be linked and no error completion sent toward
-it, in any phase. After the drain it lets
-single reads time out in a tracker without lookups and checks that they keep one phase of the tick
-period. Finally it exhausts the shared pool from one source, allocating in every other cycle, and then
-the reserves of the others, allocating back to back, and compares ``trk_egr_avail`` with its own
-count of the entries held in every cycle.
-It then answers one read of a source at its reservation and one of the source in the shared pool,
-and checks ``trk_egr_avail`` one cycle after each result against its own count of the entries held.
-With two entries free, a read of source 3 is answered with an 8-bit tag and a completion that ends
-off the completer's boundary. Every entry offered in the next 40 cycles is taken by a read whose
-byte count equals the rest of the refused sub-request, and exactly two must be offered. The rest
-then arrives in one completion with the old index and must be dropped, which returns the
-quarantined entry. In the random phases the completer sends the rest of every sub-request that
-had such a completion, which must be dropped, and no entry may be reused while those bytes are
-outstanding, until its quarantine has run out.
-The status counts must read 256 active entries with the table full, 253 active and one in
-quarantine after the off-boundary completion, 255 active and none after its rest, and zero after
-each purge of the own port, after the drain and at the end. The checker compares them in every cycle with the entries
-of the cycle before.
+The list head of the engine's entry is kept in flops with the pop and append of the cycle applied, and the sweep leaves
+an entry alone in a cycle that accepts a lookup of it, so neither the park nor the sweep adds a 256-way selection to
+the engine's path.
 
 Local unit
 ----------
@@ -2939,6 +2237,91 @@ every clock after reset ends.
 
 No register whose power-up value can reach a decision is left without a reset. Synthesis checks this for the whole
 design, and a place where such a value is harmless must be named with its reason in a waiver list, which is empty.
+
+Statistics
+----------
+
+The statistics unit (``kntb_stats``) is shared by the four slices. For every source and destination pair it keeps
+three 48-bit counters: payload bytes sent, TLPs sent, and credit-stall cycles. Source ``d`` toward destination
+``d`` counts the TLPs of the internal source of port ``d``. The counters are reset to zero by ``rst_n`` only. They
+wrap at 2^48, which takes more than five days of bytes at the full beat rate, so software takes differences.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width or type
+     - Meaning
+   * - ``egr_stats_valid[d]``
+     - in
+     - 1
+     - Egress ``d`` granted a piece in the previous cycle
+   * - ``egr_stats_source[d]``
+     - in
+     - ``kntb_port_t``
+     - Source of that piece (``d`` for the internal source)
+   * - ``egr_stats_bytes[d]``
+     - in
+     - ``STATS_BYTES_W``
+     - Payload bytes of that piece, zero for a TLP without data
+   * - ``egr_stats_stall[d]``
+     - in
+     - ``NUM_PORTS``
+     - Bit ``s``: the head of source ``s`` waited for the credits of ``d`` alone in the previous cycle
+   * - ``regs_stats_rd_valid``
+     - in
+     - 1
+     - Read request
+   * - ``regs_stats_rd_req``
+     - in
+     - ``kntb_stats_rd_req_t``
+     - Reader (hosts 0 to 3, management 4), pair, counter and word of the read
+   * - ``stats_regs_rd_valid``
+     - out
+     - 1
+     - Answer, exactly ``STATS_RD_LATENCY`` (3) cycles after the request
+   * - ``stats_regs_rd_data``
+     - out
+     - 32
+     - Counter word
+
+Every input is registered on entry, and every output leaves a flop. The unit takes one request in every cycle and
+has no ready signal. Each egress output is driven from a flop of its own slice, so a piece is counted two cycles
+after its grant.
+
+A counter is kept as two 24-bit halves, because a 48-bit add does not fit in one cycle. The lower half adds the
+increment and registers its carry, and the upper half adds that carry one cycle later. The value of a counter is
+therefore the upper half plus the pending carry, followed by the lower half, and a read adds the carry in its own
+pipeline stage.
+
+.. list-table:: Read pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - ``regs_stats_rd_valid`` and the request, registered at the end of the cycle
+   * - t + 1
+     - The counter is selected and its halves and pending carry are registered
+   * - t + 2
+     - The upper half and the carry are added. A read of the low word returns bits 31:0 and latches bits 47:32 for
+       its reader. A read of the high word returns the latch of its reader.
+   * - t + 3
+     - ``stats_regs_rd_valid`` and ``stats_regs_rd_data``
+
+A reader that reads the low word and then the high word of one counter gets one coherent 48-bit value, whatever
+other readers do in between, because each reader has its own latch. The high word sits in bits 15:0 of the
+answer, and bits 31:16 are zero. A read of the high word without an earlier read of the low word returns the
+latch as it stands, which is zero after reset. Counting and reading never stall each other, and a read sees every
+increment that was registered before its cycle t + 1.
+
+The unit testbench (``dv/unit/stats``) drives random grants, byte counts and stall bits from four destinations
+with random reads from all five readers, and compares every answer with counters and latches that the testbench
+keeps itself. After each reset it presets the upper halves through the hierarchy, so that high-word reads see
+nonzero values. The unit is reset once under traffic, with a read and a grant in the first cycle after release, and
+a final run of 512-byte pieces on one pair carries the lower half into the upper half and bit 31 into the high word.
+
 
 Containment
 -----------
