@@ -1,135 +1,87 @@
 Ordering and containment rules
 ==============================
 
-Ordering is kept per source and destination pair by sequence stamps. The
-ingress of source s counts the posted writes it enqueues toward destination d
-(the enqueued count), and the egress of d counts those it has finished (the
-retired count). Every non-posted request and completion of the pair carries
-the stamp of the last posted write it must not pass, and the egress holds it
-until that stamp is met. The rules below were confirmed by the ordering models
-(Ordering models, Results), and each counterexample the models found is
-listed with the rule that removes it under Model findings.
+Ordering is kept per source and destination pair by sequence stamps. The ingress of source s counts the posted writes
+it enqueues toward destination d (the enqueued count), and the egress of d counts those it has finished (the retired
+count). Every non-posted request and completion of the pair carries the stamp of the last posted write it must not
+pass, and the egress holds it until that stamp is met. The rules below were checked by two Murphi models before the
+RTL was written, and each counterexample that the models found is listed with the rule that removes it.
 
 Stamps and the outstanding window
 ---------------------------------
 
-The enqueued and retired counts of a pair are ``SEQ_W`` bits wide. A posted
-write takes the next enqueued value when it is enqueued. A non-posted request
-or completion is stamped with the enqueued count at its own enqueue. The
-ingress enqueues TLPs in the order they arrived on the link, so a stamp covers
-every posted write of the pair that arrived before the TLP.
-
+The enqueued and retired counts of a pair are ``SEQ_W`` bits wide. A posted write takes the next enqueued value when
+it is enqueued, and a non-posted request or completion is stamped with the enqueued count at its own enqueue. The
+ingress enqueues TLPs in arrival order, so a stamp covers every posted write of the pair that arrived before the TLP.
 A stamp is unmet only while
 
 ``0 < (stamp - retired) mod 2^SEQ_W <= (enqueued - retired) mod 2^SEQ_W``
 
-and met otherwise. A stamp older than every outstanding posted write is met,
-however long the TLP waited, so counter wrap cannot hang a queue.
+and met otherwise, so a stamp older than every outstanding posted write is met however long the TLP waited.
 
-A pair must never hold more than ``2^SEQ_W - 1`` posted writes that are
-enqueued and not retired. At ``2^SEQ_W`` outstanding writes the window reads
-as empty and a read passes them. A buffer holds at most 256 descriptors, so
-``SEQ_W`` must be at least 9. It is 10.
+A pair must never hold more than ``2^SEQ_W - 1`` posted writes that are enqueued and not retired, because at
+``2^SEQ_W`` the window reads as empty and a read passes them. A buffer holds at most 256 descriptors, so ``SEQ_W``
+must be at least 9. It is 10.
 
-A completion with Relaxed Ordering set is marked order-free and never waits
-for posted writes. Reads never use Relaxed Ordering to pass a posted write.
-
-A completion that the tracker parks is stamped when it arrives, as if it were
-queued at once, and keeps that stamp when it is spliced into the queue.
+A completion with Relaxed Ordering set is marked order-free and never waits for posted writes. Reads never use Relaxed
+Ordering to pass a posted write. A completion that the tracker parks is stamped when it arrives and keeps that stamp
+when it is spliced into the queue.
 
 ID-based ordering table
 -----------------------
 
-With ID-based ordering, a read is stamped with the sequence of the last
-posted write of the pair from its requester ID, and a completion with that of
-its completer ID. Each pair keeps a table of recent IDs with the sequence of
-their last write and a floor. When a posted write enqueues, the entry of its
-ID is updated or, on a miss, the least recently written entry is evicted,
-its sequence becomes the floor, and the new ID takes the entry. Because the
-victim always holds the oldest sequence in the table, the floor never moves
-back. A TLP whose ID misses is stamped with the floor. A table entry or floor
-that the retired count has overtaken is met by the window rule, so stale
-entries need no clearing.
+With ID-based ordering a read is stamped with the sequence of the last posted write of the pair from its requester ID,
+and a completion with that of its completer ID. Each pair keeps a table of recent IDs with the sequence of their last
+write, and a floor. When a posted write enqueues, the entry of its ID is updated or, on a miss, the least recently
+written entry is evicted, its sequence becomes the floor, and the new ID takes the entry. The victim holds the oldest
+sequence in the table, so the floor never moves back. A TLP whose ID misses is stamped with the floor. An entry or
+floor that the retired count has overtaken is met by the window rule, so stale entries need no clearing.
 
 Egress timing
 -------------
 
-The retired count of a pair advances when the last beat of the last piece of
-a posted write is sent. It may instead advance when that last piece is
-granted, because the transmit path keeps grant order. Both give the same
-order at the destination port.
+The retired count of a pair may advance when the last piece of a posted write is granted rather than sent, because the
+transmit path keeps grant order for every TLP, including TLPs without data. A TLP without data never bypasses a piece
+whose cells are still being read or checked.
 
-The staging buffer and the transmit packer keep grant order for every TLP,
-including TLPs without data. A TLP without data never bypasses a piece whose
-cells are still being read or checked. Such a bypass lets a Completer Abort
-overtake the data of its own read, and, with the retired count advanced at
-grant, a read overtake a posted write.
+The copy of the enqueued count that the scheduler of d compares with must show a posted write no later than the first
+cycle in which a TLP stamped after that write can be granted. A TLP enqueued in cycle t is granted in cycle t+3 at the
+earliest, so at most three register stages may lie between the ingress counter and the scheduler.
 
-The copy of the enqueued count that the scheduler of d compares with must
-show a posted write no later than the first cycle in which a TLP stamped after
-that write can be granted. In the planned descriptor path a TLP enqueued in
-cycle t is read from the descriptor store in cycle t+1, held in the prefetch
-register in cycle t+2 and granted in cycle t+3 at the earliest. At most three
-register stages may therefore lie between the ingress counter and the
-scheduler. With four stages a read stamped behind a write is granted while the
-scheduler still sees the old count, which places the stamp outside the window.
-
-Credits are taken in the grant cycle and returned credits reach the scheduler
-one cycle later through the accumulator. A late return only delays a grant,
-and no piece is sent without a credit.
+Credits are taken in the grant cycle and returned credits reach the scheduler one cycle later. A late return only
+delays a grant.
 
 Internal source
 ---------------
 
-The internal source of port d keeps two queues. MSI-X writes are in the
-posted queue. Register-read, Unsupported Request and Completer Abort
-completions are in the completion queue. An MSI-X write may pass internal
-completions, and an internal completion never passes an MSI-X write queued
-before it. With a single queue, a register-read completion held by the
-completion credits of host d blocks every MSI-X write behind it, and posted
-traffic must never wait for a completion.
-
-Every internal TLP is stamped at creation with the enqueued count of every
-peer pair toward d, and it leaves only when all those stamps are met.
+The internal source of port d keeps two queues. MSI-X writes are in the posted queue, and register-read, Unsupported
+Request and Completer Abort completions in the completion queue. An MSI-X write may pass internal completions, and an
+internal completion never passes an MSI-X write queued before it. Every internal TLP is stamped at creation with the
+enqueued count of every peer pair toward d, and leaves only when all those stamps are met.
 
 Split reads that end in error
 -----------------------------
 
-An original read ends in error when a completer returns Unsupported Request
-or Completer Abort status for any of its sub-requests, or when any
-sub-request times out. The tracker then does the following:
-
-- It queues exactly one error completion toward the requester, behind the
-  data already queued. Its status is the status received, or Completer Abort
-  for a timeout. Its byte count covers every byte of the original read not
-  yet queued, and its lower address is that of the first such byte.
-- It discards the parked completions of the read.
-- It releases outstanding sub-requests into quarantine, so their late
-  completions are discarded and counted as unexpected.
-- It cancels sub-requests not yet issued.
-
-A poisoned completion does not end the read. It passes marked and counts
-toward the byte count.
+An original read ends in error when a completer returns Unsupported Request or Completer Abort status for any of its
+sub-requests, or when any sub-request times out. The tracker then queues exactly one error completion toward the
+requester, behind the data already queued. Its status is the status received, or Completer Abort for a timeout, its
+byte count covers every byte of the original read not yet queued, and its lower address is that of the first such
+byte. The tracker discards the parked completions of the read, releases its outstanding sub-requests into quarantine,
+so their late completions are discarded and counted as unexpected, and cancels the sub-requests not yet issued. A
+poisoned completion does not end the read. It passes marked and counts toward the byte count.
 
 Purge at containment
 --------------------
 
-A purge frees the posted writes of a pair that are still queued and advances
-the retired count of the pair by the number it frees. A posted write whose
-last piece has been granted is not freed. It is sent and retires then. The
-purge never sets the retired count to the enqueued count, because the
-in-flight write would then retire a second time and the retired count would pass
-the enqueued count. The window of the pair would then show almost every stamp
-as unmet, and the completions that a contained host had already returned would
-never leave. The purge may count the freed writes retired before an older
-write in flight, because that write is already ahead in the transmit stream.
+A purge frees the posted writes of a pair that are still queued and advances the retired count by the number it frees.
+A posted write whose last piece has been granted is not freed. It is sent and retires then, so the purge never sets
+the retired count to the enqueued count. The freed writes may be counted retired before an older write in flight,
+because that write is already ahead in the transmit stream.
 
-When host x is contained, the purge of the pair from x to each destination d
-first marks every queued TLP that has an unmet stamp for that pair, and only
-then advances the retired count. The TLPs concerned are the completions of
-host x in its own buffer and the TLPs in the internal source of d. The marks
-are set at the purge and not derived later from the purged range of sequences.
-TLPs created after the purge are stamped with the unchanged enqueued count of
+When host x is contained, the purge of the pair from x to each destination d first marks every queued TLP with an
+unmet stamp for that pair, and only then advances the retired count. The TLPs concerned are the completions of host x
+in its own buffer and the TLPs of the internal source of d. The marks are set at the purge and not derived later from
+the purged range of sequences, because TLPs created after the purge are stamped with the unchanged enqueued count of
 x, which lies inside that range.
 
 .. list-table::
@@ -138,42 +90,27 @@ x, which lies inside that range.
    * - Marked TLP
      - Outcome
    * - Completion with data
-     - The first marked completion of an original read is sent as one
-       Completer Abort without data, with its own byte count and lower
-       address. Every later completion of the same read is discarded,
-       including the Completer Abort that the tracker queues for that read at
-       containment.
+     - The first marked completion of an original read is sent as one Completer Abort without data, with its own byte
+       count and lower address. Every later completion of the same read is discarded, including the Completer Abort
+       that the tracker queues for that read at containment.
    * - Error completion
-     - Sent unchanged.
+     - Sent unchanged
    * - Register-read completion of the internal source
-     - Sent as a Completer Abort without data.
+     - Sent as a Completer Abort without data
    * - MSI-X write
-     - Discarded and counted. The doorbell bits stay as written, so host d
-       can still read them, and the pending bit is not set.
+     - Discarded and counted. The doorbell bits stay as written, and the pending bit is not set.
 
-Purges of two ports can run at the same time, and a port can be purged
-while the purge of another is in progress. For the pair from s to d this
-gives two rules:
+A completion with Relaxed Ordering set has no stamp to meet, so it is never marked. The completions of one read form a
+run of increasing stamps in the queue, so the marked ones are the tail of that run.
 
-- The queues of buffer s toward d are named by the purge of s and by the
-  purge of d. They are freed once, and each posted write freed is counted
-  retired once. Counted by both purges, the retired count passes the enqueued
-  count.
-- Once d is purged, nothing more is queued toward d. Tracker s releases the
-  entries of every read of host d into quarantine when d is purged, also
-  while a purge of s is in progress and has not answered yet, and no unit
-  answers a read of host d after that (the internal source queues no CA for
-  it, and an egress frees such a read without an answer). An answer queued
-  after the purge of d stays queued toward a contained host, where no later
-  walk removes it.
+Purges of two ports can run at the same time, and a port can be purged while the purge of another is in progress. For
+the pair from s to d this gives two rules:
 
-A completion with Relaxed Ordering set has no stamp to meet, so it is never
-marked. The completions of one read form a run of increasing stamps in the
-queue, so the marked ones are the tail of that run. The walk identifies reads
-by their restored requester ID and tag, which stay unique among queued
-completions until the final completion of the read has left. It continues to the tail of the queue as it
-moves, so it also sees the Completer Abort completions that the tracker walk
-appends.
+* the queues of buffer s toward d are named by the purge of s and by the purge of d, and they are freed once, with
+  each posted write freed counted retired once;
+* once d is purged nothing more is queued toward d, so tracker s releases the entries of every read of host d into
+  quarantine when d is purged, also while a purge of s has not answered yet, and no unit answers a read of host d
+  after that.
 
 Model findings
 --------------
@@ -184,61 +121,130 @@ Model findings
    * - Case
      - Outcome without the rule
      - Rule
-   * - A completer returns Unsupported Request for the first sub-request of a
-       split read before the second is issued.
-     - The requester receives the error completion, and later the data of the
-       second sub-request or a second error completion, on a tag it has
-       retired.
+   * - A completer returns Unsupported Request for the first sub-request of a split read before the second is issued.
+     - The requester receives the error completion and later the data or a second error completion of the second
+       sub-request, on a tag it has retired.
      - Split reads that end in error
-   * - Host x writes to d, a completion of x (or an MSI-X write from a
-       doorbell of x, or a register-read completion toward d) is stamped
-       behind that write, and x is contained before the write is sent.
-     - The write is purged and the later TLP is delivered as success, so d
-       acts on data that never arrived.
+   * - Host x writes to d, a completion of x, an MSI-X write from a doorbell of x or a register-read completion toward d
+       is stamped behind that write, and x is contained before the write is sent.
+     - The write is purged and the later TLP is delivered as a success.
      - Purge at containment
-   * - A register-read completion waits at the head of the internal source
-       while host d withholds completion credits, and an MSI-X write is queued
-       behind it.
+   * - A register-read completion waits at the head of a single internal queue while host d withholds completion
+       credits, and an MSI-X write is queued behind it.
      - The MSI-X write never leaves.
      - Internal source
    * - A pair holds ``2^SEQ_W`` outstanding posted writes.
      - A read stamped behind them reads as met and passes them.
      - Stamps and the outstanding window
-   * - The enqueued count reaches the scheduler through four register stages,
-       and a read follows a posted write in the next cycle.
+   * - The enqueued count reaches the scheduler through four register stages, and a read follows a posted write in the
+       next cycle.
      - The read is granted before the write is sent.
      - Egress timing
-   * - A completion with data is granted, its cell read is stalled, and a
-       Completer Abort without data is granted behind it and bypasses the
-       staging buffer.
+   * - A completion with data is granted and its cell read stalled, and a Completer Abort without data granted behind
+       it bypasses the staging buffer.
      - The requester receives the Completer Abort before the data.
      - Egress timing
-   * - The retired count advances at grant, and a read without data bypasses
-       the staging buffer right after the last piece of a posted write.
+   * - The retired count advances at grant, and a read without data bypasses the staging buffer right after the last
+       piece of a posted write.
      - The read is sent before the write.
      - Egress timing
-   * - Host x is contained while the last piece of one of its posted writes
-       is granted and not yet sent, and the purge sets the retired count to
-       the enqueued count.
+   * - Host x is contained while the last piece of one of its posted writes is granted and not yet sent, and the purge
+       sets the retired count to the enqueued count.
      - The retired count passes the enqueued count when the piece is sent.
      - Purge at containment
-   * - Host s and host d are both purged, and the purge of d counts the
-       posted writes of the queue from s to d that the purge of s already
-       freed.
+   * - Hosts s and d are both purged, and the purge of d counts the posted writes of the queue from s to d that the
+       purge of s already freed.
      - The retired count passes the enqueued count.
      - Purge at containment
-   * - Host d is purged while the purge of s has marked and freed but not yet
-       answered, and tracker s keeps the split read of host d for that
-       answer.
-     - A CA completion toward d is queued after the purge of d and stays
-       there.
+   * - Host d is purged while the purge of s has marked and freed but not yet answered, and tracker s keeps the split
+       read of host d for that answer.
+     - A CA completion toward d is queued after the purge of d and stays there.
      - Purge at containment
 
-Model size
-----------
+Ordering models
+---------------
 
-The purge of d makes the egress pipeline model too large to check for
-draining within five minutes, so it is run twice: with the purge of d and
-safety only (``CHECK_DRAIN=false``), and with the drain check and without the
-purge of d. No run checks that the pipeline drains after a purge of d. The
-message model checks both containments with its drain check.
+Both models are in ``model/`` and run with ``make model``, which calls ``model/check.sh all``. It checks the adopted
+design, every counterexample above as a variant that must report its error, and two safe alternatives. rumur (Debian
+package ``rumur``) generates the checker, which is compiled with ``-O2 -mcx16``. The run times below were measured
+with ``model/check.sh`` on an eight-core machine shared with other jobs at a load average of 50 to 100, and they were
+not measured again for this document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Model and settings
+     - States
+     - Time
+   * - ``ordering_ids``
+     - message model, ``NUM_SUBS=1``
+     - 5,056,682
+     - 350 s (63 s on an idle machine)
+   * - ``ordering_split``
+     - message model, ``NUM_IDS=1 MAX_PIECES=2``
+     - 1,798,057
+     - 184 s
+   * - ``egress_pipeline``
+     - egress pipeline model, ``PURGE_D=false``
+     - 2,918,160
+     - 1,561 s (201 s on an idle machine)
+   * - ``egress_two_purges``
+     - egress pipeline model, ``CHECK_DRAIN=false``
+     - 3,130,368
+     - 222 s
+
+Every variant that must report an error found it within 27 s, and the two safe alternatives
+(``slowest_enqueued_count`` with three register stages and ``retire_at_grant``) passed in 47 s and 205 s. Apart from
+``plan_answer_purged`` and ``purge_counts_shared_twice``, the variants were timed on the models before the purge of d
+was added to them.
+
+Message model
+~~~~~~~~~~~~~
+
+``model/ordering.m`` holds one pair (host s toward host d) and the internal source of egress d. Host s posts writes to
+d, reads from d and rings a doorbell that makes an MSI-X write toward d. Host d reads from s, whose egress splits the
+read into two sub-requests that tracker s matches, parks and splices, and reads a register of its own BAR0. Host s can
+be contained at any moment, and so can host d, before, during or after the containment of s. Host d either returns
+every credit or withholds its non-posted and completion credits for good. Each TLP carries the stamp the hardware
+would compute and a reference record of the posted writes queued ahead of it, and delivery checks the reference.
+
+It checks that reads, non-relaxed completions and internal TLPs never pass a posted write they must follow (with
+ID-based ordering honoured), that posted writes arrive in order and once unless purged, that every read of host d ends
+in exactly its bytes in address order or one error completion for the rest, that no success completion, MSI-X write or
+register completion follows a purged write, that nothing is queued toward or delivered to host d once d is purged,
+that the tracker receives no completion in a state that does not expect one, and that posted and MSI-X writes drain
+while d withholds credits and everything drains otherwise.
+
+Its size is a posted counter modulo 3, at most two writes queued in the pair, one or two pieces a write, two requester
+IDs and an ID table of one entry with its floor, one read of host s at a time, one read of host d split in two, one
+MSI-X write and one register read. The declared size, with a split read and two IDs together, ran past ten minutes, so
+the model runs in the two settings of the table and no run combines a split read with ID-based ordering. It leaves out
+the other peers and the reverse pair, buffer capacity, caps and the split-read pool, weights and token buckets (a free
+choice of the next TLP stands in), tag generations and reuse, completers that split one sub-request, the re-split to
+the requester's Max Payload Size, readmission after containment, the purge toward a blocked destination, the choice of
+victim in a larger ID table, and the quarantine of the reads of host s in other trackers.
+
+Egress pipeline model
+~~~~~~~~~~~~~~~~~~~~~
+
+``model/egress_pipeline.m`` runs egress d serving source s cycle by cycle. In one cycle the ingress of s may enqueue
+one TLP, the prefetch reads one descriptor, the scheduler grants at most one piece from registered state, one cell is
+read unless a write takes its bank, the decode stage checks the cell read before, the transmit stage sends one beat,
+and host d may free one posted credit. The enqueued and retired counts reach the scheduler through ``ENQUEUED_DELAY``
+and ``RETIRED_DELAY`` register stages. The only stalls are cell reads that yield to writes, a full staging buffer and
+missing credits. Containment of s purges the pair between two cycles, and a purge of d can come between any two
+cycles.
+
+It checks that a read or completion leaves only after every posted write queued before it has sent its last beat, that
+posted writes and completions stay in order, that no posted piece is sent without a credit, that the retired count
+never passes the enqueued count, and that the pipeline drains. The purge of d makes the drain check too large for five
+minutes, so the model runs once with the purge of d and safety only and once with the drain check without that purge.
+No run checks that the pipeline drains after a purge of d.
+
+Its size is a posted counter modulo 3, two writes of two one-cell pieces, one read, one completion, a staging buffer
+of two pieces and two posted credits. It leaves out the other sources and the internal source, weights, token buckets
+and the class round robin (a free choice that may also grant nothing stands in), non-posted and completion credits,
+the two-start packing of the beat, the other egress ports on the descriptor read port (so the prefetch reads in every
+cycle, the worst case for the enqueued count), split reads, Relaxed and ID-based ordering, multi-cell pieces, and the
+transmit stop of a fenced d.
