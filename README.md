@@ -16,14 +16,13 @@ errors away from the others.
  |    translation, partition, aperture, firewall,   |
  |    completion lookup, fence                      |
  |  cell buffer: 512 x 64 B cells, SECDED, queues   |
- |    per destination and class, registered link   |
- |    to its clients, purge walk                    |
+ |    per destination and class, purge walk         |
  |  egress: prefetch, ordering, weighted deficit    |
  |    round robin, token buckets, read and payload  |
  |    splitting, stall score, data side, packer     |
  |  tracker: 256 tags, split chains, held           |
  |    completions, timeouts, quarantine             |
- |  local unit and MSI-X sender: internal source    |
+ |  local unit and MSI-X queue: internal source     |
  +--------------------------------------------------+
  | shared: register file (AXI4-Lite, four BAR0),    |
  |   doorbells, messages, scratchpads, MSI-X        |
@@ -34,84 +33,34 @@ errors away from the others.
 ```
 
 The specification is in `doc/interface.rst` (ports, formats and the outcome of every TLP), `doc/registers.rst`
-(register map, with the C header `include/kntb_regs.h`) and `doc/architecture.rst` (units, pipelines and
-storage). `doc/ordering_model.rst` gives the ordering and containment rules that the Murphi models in `model/`
-checked, and `doc/design_review.rst` lists the faults found in the plan and in the slice boundary, and what covers
-each. The tool flow is described in `tools/README.rst`.
+(register map, with the C header `include/kntb_regs.h`) and `doc/architecture.rst` (units, pipelines, storage and
+budgets). `doc/ordering_model.rst` gives the ordering and containment rules and the Murphi models in `model/` that
+checked them, `doc/design_review.rst` the faults found in review and what covers each, and `dv/testplan.rst` the
+test plan. The tools that run each step, with their versions, are listed in `tools/README.rst`.
 
 ## Features
 
-Working in this build, each exercised by the tests named:
-
-- Four ports with straddled receive and transmit beats, two TLP starts per beat (`two_start_beats`).
-- BAR2 direct windows per peer and 256 BAR4 segments per port, translated by OR, checked against the partition
-  matrix, the destination aperture and a 32-entry requester-ID firewall (`random_traffic`, `errors`,
-  `aperture_half`).
-- Segment rewrite by a host through its own BAR0, applied to the host's next TLP (`segment_rewrite`).
-- Cell buffer of 32 KB per port in four single-port banks with SECDED, per-class reserves, per-destination caps,
-  held descriptors for split reads and a split-read pool of at most 172 cells, with cell conservation and single
-  ownership asserted in every cycle and its cell and descriptor free lists proved (`cellbuf_unit`,
-  `read_throughput_split_max`, formal proofs `cellbuf_cells` and `cellbuf_descs`).
-- Cell error injection from management (`ECC_INJECT`): a corrected cell leaves unchanged and is counted, an
-  uncorrectable one leaves poisoned and is counted, logged and raises the management interrupt (`ecc_inject`).
-- Every signal between port slices, and between a slice and a shared unit, leaves a flop and enters a flop.
-  Buffer clients pop descriptors and read cells against slots they count themselves (`cellbuf_unit`,
-  `egress_unit`, `local_unit`, `regs_unit`).
-- PCIe ordering per source and destination pair with windowed sequence stamps, relaxed and ID-based ordering
-  (`ordering_wrap`, formal proof `order_window`).
-- Weighted deficit round robin between sources with token-bucket caps, checked against transmit credits
-  (`fair_share`, formal proof `sched_service`).
-- Posted writes split at the destination's Max Payload Size. Reads split at its Max Read Request Size into
-  tracked sub-requests that end on aligned addresses, with later sub-requests issued against the split-read pool
-  or, without room, once the earlier ones have finished (`split_read_park`, `read_sizes`, `split_backpressure`,
-  `tag8_split_reads`, formal proof `sched_split`).
-- Completions re-split to the requester's Max Payload Size on its read completion boundary and on 4 KB, with DW
-  realignment, and an off-boundary completion tail joined to the next completion of the same read from a store
-  with one slot per tracker entry, one completion a cycle when the next completion of the read follows its tail
-  (`completion_rcb`, `random_config`, `completion_4k`, `poisoned_join`, `join_error`, `tail_store`,
-  `tail_store_contain`, `tail_store_limit`, `reseg_unit`, `xmit_unit`).
-- Reads that can leave a tail (requester with `rcb_128` set, completer with it clear) capped at the completer's
-  tracker so that its completion room always takes one more completion (41 at the reset values), and a completion
-  that ends off its completer's own boundary taken as the read's CA, its entry held in quarantine until the rest
-  of that sub-request has arrived (`tail_room_hold`, `tail_cap_three`, `completion_off_boundary`,
-  `tracker_unit`).
-- 256-entry non-posted tracker per port with 10-bit tags of generation 01, 10, 11, 32 entries reserved per
-  source, split chains, completions held until the earlier bytes of their read are queued, one error completion
-  per read, timeouts with one CA per read and the header of that CA logged, quarantine, and the allocated and
-  quarantined counts in `TRK_COUNT` (`split_read_error`, `split_read_errors`, `timeout_middle`,
-  `late_completion`, `late_completion_churn`, `completion_log`, `join_timeout`, `tracker_unit`, bounded proof
-  `tracker`).
-- Containment of one port on link down, hot reset or function-level reset: fence, transmit stop, unavailable
-  marking, purge of buffers, egress, tracker, local unit and MSI-X queue, CA answers for the bytes still due,
-  completions and interrupt writes stamped behind purged writes marked and kept marked until they have left, one
-  CA per read keyed by the entry of its first sub-request, marks kept per release epoch across a second fence,
-  partly sent heads freed with all their cells, function-level reset done pulse, management release, and the
-  dropped interrupt writes, register-read completions and BAR0 requests each counted once (`reset_containment`,
-  `contain_link_down`, `contain_hot_reset`, `contain_flr`, `containment_stale_completion`, `contain_stale_msix`,
-  `contain_stale_register`, `contain_write_in_flight`, `contain_late_completion`, `containment_split_read`,
-  `contain_overlap`, `contain_mark_same_tag`, `contain_mark_release`, `contain_cut_write`, `contain_mark_split`,
-  `contain_mark_wrap`, `contain_mark_refence`, `purge_drops`, `bar0_drops`, `irq_contained`, `contain_unit`).
-- Purges of several ports at once: each port's purge is granted without waiting for the others, a walk in
-  progress covers a port that joins it by one full pass from where it joined, and every unit answers each port
-  on its own done bit (`contain_two_ports`, `contain_random_1` to `contain_random_3`, `contain_phases_0` to
-  `contain_phases_3`, `contain_unit`, `tracker_unit`). The buffer walk takes the cell release every other cycle
-  against drops, so a full buffer walks within 2 × max(D, C) + 32 cycles (`purge_walk_full`, `tracker_walk_full`,
-  `cellbuf_unit`).
-- Every top-level test ends by checking that each port holds the receive credits it advertised after reset and
-  that no tracker entry is allocated or in quarantine.
-- Stall blocking of a host that withholds credits, from a stall score per class, with the split reads of a
-  blocked host ended by one CA and its own dropped reads counted (`stall_isolation`, `stall_isolation_np`,
-  `stall_isolation_cpl`, `stall_isolation_trickle`, `stall_slow_host`, `stall_split_read`,
-  `contain_blocked_event`, `block_drops`).
-- Doorbells, messages and scratchpads per host pair, MSI-X tables and pending bits per host with interrupt
-  writes ordered behind earlier posted writes (`doorbell_msix`, `doorbell_race`, `message_race`, `scratchpad`,
-  `msix_mask`, `msix_order`, `msix_unit`).
-- 48-bit pair counters of bytes, TLPs and credit-stall cycles, read coherently over 32 bits (`stats_unit`,
-  `stats_counters`, `pair_counters`).
-- Register file with lock bits, staged 64-bit entries, first-error capture with header log, error counters and
-  the management interrupt with enable and write-one-to-clear status (`regs_unit`, `regs_lock`, `irq_causes`,
-  `regs_reset_values`).
-- Every register whose power-up value could reach a decision is reset (`make elab` fails on any such place).
+- Four ports with straddled receive and transmit beats, at most two TLP starts per beat.
+- BAR2 direct windows per peer and 256 BAR4 segments per port, checked against the partition matrix, the destination
+  aperture and a 32-entry requester-ID firewall, with entry rewrites applied to the next TLP.
+- Cell buffer of 32 KB per port in four single-port banks with SECDED, per-class reserves, per-destination caps and a
+  split-read pool, and injection of cell errors from management.
+- PCIe ordering per source and destination pair with windowed sequence stamps, relaxed and ID-based ordering, and
+  MSI-X writes ordered behind the posted writes that preceded their doorbell.
+- Weighted deficit round robin between sources with token-bucket caps, checked against the destination's credits.
+- Posted writes split at the destination's Max Payload Size, reads split at its Max Read Request Size into tracked
+  sub-requests, and completions re-split to the requester's Max Payload Size on its read completion boundary and on
+  4 KB, with completion tails joined to the next completion of the read.
+- Non-posted tracker of 256 entries per port with 10-bit tags, 32 entries reserved per source, split chains, held
+  completions, one error completion per read, timeouts from 50 µs to 64 ms and quarantine of late completions.
+- Containment of a port on link down, hot reset or function-level reset (fence, purge of every queue, CA answers,
+  marks of completions behind purged writes, tag reclaim, management release), also of several ports at once, and
+  blocking of a host that withholds credits.
+- Register file with lock bits and staged 64-bit entries, doorbells, messages and scratchpads per host pair, MSI-X
+  tables and pending bits per host, 48-bit pair counters, first-error capture with header log, and the management
+  interrupt.
+- Bound checkers on every unit, formal proofs of the ordering window, scheduler service, read splitting, the cell
+  buffer free lists and the tracker, and a reference model that predicts every TLP and the final memory of each host.
 
 ## Measured results
 
@@ -162,21 +111,24 @@ the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`. CI calls it
-through `.ci/run`.
+`make ci` runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`, and CI calls it through `.ci/run`. The
+other targets run outside CI.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, the RAM wrapper configurations and the statistics unit |
-| `make test` | every test of `dv/tests/testlist.txt` in the simulator, then the same testbench in Verilator, built with coverage when `COVERAGE=1` (as `make ci` sets it) |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, the RAM wrapper configurations, the reset synchronizer and the statistics unit |
+| `make test` | every test of `dv/tests/testlist.txt` in the simulator, then the same list in Verilator, built with coverage when `COVERAGE=1` (as `make ci` sets it); tests named in `dv/tests/known_failures.txt` do not fail the run |
 | `make elab` | the synthesis tool's lint with chip rules (no latch, combinational loop, undriven or multiply driven net), and the design read as synthesis reads it, failing on a power-up value that reaches a decision |
-| `make coverage` | judges the Verilator line, branch and cover-point data of the test run against 90% of lines and branches and every bin of `dv/testplan.rst`, less the bins of `dv/coverage/known_misses.txt` |
-| `make formal` | the SymbiYosys proofs in `formal/`, side by side, each stopped and failed after 900 s: `order_window`, `sched_service`, `sched_split`, `cellbuf_cells` and `cellbuf_descs` (abc pdr, unbounded) and `tracker` (bounded, depth 14 with 4 entries and depth 17 with 2 entries, with cover runs) |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/table.rst`, each run on a copy against its test |
-| `make model` | the Murphi ordering models in `model/` (outside CI; needs the Debian package rumur) |
-| `make synth` | synthesis of the full design at 575 MHz on ASAP7 (outside CI) |
-| `make gate` | `smoke` on the netlist of `make synth`, started from unknown values, with the control outputs checked after reset (outside CI) |
-| `make pnr` | synthesis, layout at the slow and fast corners and equivalence of the routed netlist, unit by unit from one configuration (`syn/`), with the gate-level start from unknown values on the containment unit (outside CI) |
+| `make coverage` | judges the line, branch and cover-point data of the Verilator run against 90% of lines and branches and every bin of `dv/testplan.rst`, less the bins of `dv/coverage/known_misses.txt`; it runs no test |
+| `make formal` | the SymbiYosys proofs in `formal/`, side by side, each failed after 900 s |
+| `make mutants` | every row of `dv/mutants/table.rst`, applied to its own copy of the RTL and run against its test |
+| `make model` | the Murphi ordering models in `model/` (needs the Debian package rumur) |
+| `make synth` | synthesis of the full design at 575 MHz at the slow corner of ASAP7, or of one unit with `SYNTH_TOP` and `SYNTH_PARAMS` |
+| `make gate` | the top-level test `smoke` on the netlist of `make synth`, started from unknown values, with the control outputs checked after reset |
+| `make pnr` | synthesis, layout at the slow and fast corners and equivalence of the routed netlist, unit by unit from `syn/config.mk`, `syn/kntb.sdc` and `syn/units.mk`, with the containment unit's test on its routed netlist |
+
+A single test runs with `python3 tools/run_tests.py --only NAME --build build/tests`, and `--simulator` limits it to
+one of the two simulators. Every output goes to `build/`.
 
 ## Known issues
 
