@@ -66,7 +66,7 @@ queue only after all its cells are in the banks.
 
 The egress hands the data side one piece per grant. A piece is one TLP as it will be sent, with its final header and
 its cell list, or with inline data for an internal TLP. The data side transmits pieces in exactly the order it
-received them, so the ordering engine may count a posted write as retired when its last piece is granted.
+received them. The ordering engine may count a posted write as retired when its last piece is granted.
 
 The tracker offers a registered availability flag per source that already accounts for the previous cycle's
 allocation, and the tag of its next free entry. Completion lookups are pipelined and answered in order.
@@ -77,14 +77,14 @@ Ordering
 Each ingress keeps a posted sequence counter of ``SEQ_W`` (10) bits per destination. A posted write takes the next
 value as its stamp. A read or completion takes the counter's current value, which is the sequence of the last posted
 write it must not pass. The egress of ``d`` counts, per source ``q``, the posted writes retired. A stamp ``s`` is
-unmet only while ``0 < (s - retired) <= (enqueued - retired)`` modulo 2^10, so a stamp older than every outstanding
+unmet only while ``0 < (s - retired) <= (enqueued - retired)`` modulo 2^10. A stamp older than every outstanding
 posted write is met however long it waited. A completion with Relaxed Ordering set is marked order-free and never
 waits.
 
 With ID-based ordering the stamp is the sequence of the last posted write toward that destination from the same
 requester ID (the completer ID for a completion). It comes from a table of ``IDO_TABLE_ENTRIES`` (4) IDs per
 destination. An ID not in the table takes the table's floor, which is raised to the counter value whenever an entry is
-evicted, so a miss is never unsafe.
+evicted. A miss is never unsafe.
 
 An internal TLP (register-read, UR and CA completions of the local unit, MSI-X writes) carries one stamp per peer,
 taken from the enqueue counts of every peer toward its port when it was built, and waits until each is met. This
@@ -106,7 +106,7 @@ holds the translation (``kntb_xlate``), the firewall (``kntb_firewall``) and the
 Receive stage
 ~~~~~~~~~~~~~
 
-The receive side has no ready signal, so the stage accepts a beat in every cycle. The beat is registered once and then
+The receive side has no ready signal. The stage accepts a beat in every cycle. The beat is registered once and then
 split into the TLPs it carries. A TLP that starts at byte 0 fills its cells beat by beat. A TLP that starts at byte 32
 has its payload shifted down by 32 bytes, with the upper half of each beat held and joined to the lower half of the
 next one. One beat completes at most two cells, which are written in payload order on ``ing_cbuf_cell_wr_valid`` slot
@@ -121,15 +121,15 @@ written, its later beats are absorbed, and it is dropped with ``ERR_MALFORMED`` 
 
 While ``ctn_ing_fenced`` is high every beat is ignored. A TLP that was partly received when the fence rose is pushed
 once, with the cells it has and its ``discard`` flag set, so that the lookup frees them. After the fence falls the
-stage has no open TLP, so the rest of a TLP that began during the fence is ignored.
+stage has no open TLP. The rest of a TLP that began during the fence is ignored.
 
 Header queue
 ~~~~~~~~~~~~
 
 The header queue holds ``HDR_QUEUE_DEPTH`` (64) entries in two one-read one-write RAMs of 32 entries, one for even and
-one for odd entries, so two pushes in one cycle land in different RAMs. An entry holds the header, BAR-hit flags, cell
+one for odd entries. Two pushes in one cycle land in different RAMs. An entry holds the header, BAR-hit flags, cell
 list, cell count, the first 64 payload bits and the malformed flag. The cell buffer keeps at most 64 headers in
-flight, so the queue cannot overflow. The head is read again in every cycle it waits.
+flight. The queue cannot overflow. The head is read again in every cycle it waits.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~
@@ -151,7 +151,7 @@ Stage  Work
 Translation ORs the base, with the bits below the window cleared, into the offset. A request whose last byte lies in
 another slot or segment is found without an adder, because windows are 4 KB or larger and a request spans at most two
 4 KB pages. Every stage advances when the stage after it is empty or advancing. Stage 4 waits for the cell buffer to
-accept both its requests and, for a completion, for its tracker result, so back-to-back headers leave at one per cycle
+accept both its requests and, for a completion, for its tracker result. Back-to-back headers leave at one per cycle
 while the buffer is ready.
 
 The tracker results arrive in one ordered stream with the tracker's own operations. An operation at the head of the
@@ -188,7 +188,7 @@ Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_
 registered at the ingress input. The rules are applied in this order.
 
 1. A header with the discard flag, and while fenced every header other than a completion, is dropped with its cells
-   and no error event. A header with the discard flag takes the malformed route in stage 1, so a completion cut by the
+   and no error event. A header with the discard flag takes the malformed route in stage 1. A completion cut by the
    fence is never looked up. A completion received whole before the fence is looked up and queued as usual. One whose
    entry the purge has already released is dropped without an error event.
 2. While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
@@ -213,7 +213,7 @@ Ordering stamps
 Stage 4 keeps a posted counter per destination, advanced when a posted write toward it leaves stage 4. A posted write
 is stamped with the counter after the increment, and a non-posted request or completion with the counter of its
 destination. ``ing_egr_posted_enq_seq`` is a second counter per destination that advances when the cell buffer accepts
-the posted write, so it never runs ahead of the queue. The egress, local unit and MSI-X queue of the destination take
+the posted write. It never runs ahead of the queue. The egress, local unit and MSI-X queue of the destination take
 their enqueue counts from it. A completion with Relaxed Ordering set has ``order_free`` set. The ID-based table keys a
 non-posted request by its requester ID and a completion by its completer ID. Every posted write updates its ID's entry
 or replaces one in round-robin order, and a replaced entry raises the floor to the counter value before the write.
@@ -225,11 +225,11 @@ A TLP is looked up once. It takes the segment entry, window and firewall state o
 2, and keeps its translation however long it waits afterwards.
 
 A BAR0 write of one or two DWs into page ``BAR0_LOOKUP_PAGE`` is counted when it leaves stage 1. While the count is
-not zero no header leaves stage 1, and each pulse of ``regs_ing_lookup_commit`` lowers it by one, so the host's next
-TLP sees the new entry. The register file must pulse the commit once for every such write it receives, also for a
-write that a lock bit ignores, or the port stays held. While the port is fenced the count is held at zero, because a
-counted write may be dropped by the fence or freed by the purge and would never commit, and a later commit is ignored.
-A segment write on ``regs_ing_seg_wr`` to the entry being read in the same cycle is forwarded to the read.
+not zero no header leaves stage 1, and each pulse of ``regs_ing_lookup_commit`` lowers it by one. The host's next TLP
+sees the new entry. The register file must pulse the commit once for every such write it receives, also for a write
+that a lock bit ignores, or the port stays held. While the port is fenced the count is held at zero, because a counted
+write may be dropped by the fence or freed by the purge and would never commit, and a later commit is ignored. A
+segment write on ``regs_ing_seg_wr`` to the entry being read in the same cycle is forwarded to the read.
 
 Segment read-back
 ~~~~~~~~~~~~~~~~~
@@ -255,8 +255,8 @@ Cells
 ~~~~~
 
 The 512 cells are held in four single-port banks of 128 words. A cell pointer is ``{bank, row}`` with the bank in the
-two upper bits. Every 64-bit word of a cell carries a (72,64) SECDED code, so a bank word is 576 bits, with word ``i``
-of the cell in bits ``72i+71:72i`` (data in the low 64 bits, then seven Hamming bits and the overall parity bit).
+two upper bits. Every 64-bit word of a cell carries a (72,64) SECDED code. A bank word is 576 bits, with word ``i`` of
+the cell in bits ``72i+71:72i`` (data in the low 64 bits, then seven Hamming bits and the overall parity bit).
 
 Each bank has its own free list, a 128-entry FIFO in flops that takes two pushes and two pops per cycle and is filled
 with every row in 128 cycles after reset. The allocator keeps two pre-allocated pointers. Slot 0 always holds the
@@ -269,16 +269,15 @@ is already written in that cycle, in which case it enters the write queue of eig
 which source is planned one cycle ahead, from the write queue, the pointers the ingress writes and the reads expected
 in the next cycle. The queue head is written first in every cycle, ahead of new writes to the same bank. While the
 write queue holds fewer than two entries, a new write whose bank a read head wants goes to the queue instead, and the
-queue head gives way to such a read once before it is written, so a read does not lose its bank in every cycle in
-which the allocation follows the reads.
+queue head gives way to such a read once before it is written. A read does not lose its bank in every cycle in which
+the allocation follows the reads.
 
 Reads yield to every write. The head of every client's read queue competes for its bank, and up to three reads are
 granted per cycle, one per bank that is not written. Among clients that want the same bank the one nearest a rotating
-first position wins, and the position advances every cycle.  A granted read frees its cell, which reaches the free
-list one cycle later. A read with ``egr_cbuf_rd_keep`` set returns the same data and leaves the cell allocated. Every
-cell must be read exactly once without keep, and no read may follow that one. Data is decoded in the cycle after the
-bank read and registered per client, with ``cbuf_egr_rd_uncorrectable`` set when any of the eight words was
-uncorrectable.
+first position wins, and the position advances every cycle. A granted read frees its cell, which reaches the free list
+one cycle later. A read with ``egr_cbuf_rd_keep`` set returns the same data and leaves the cell allocated. Every cell
+must be read exactly once without keep, and no read may follow that one. Data is decoded in the cycle after the bank
+read and registered per client, with ``cbuf_egr_rd_uncorrectable`` set when any of the eight words was uncorrectable.
 
 An injection request (``regs_cbuf_ecc_inject``) arms a register in the write stage. The first cell that the ingress
 writes on slot 0 while it is armed takes the hit, its word inverted at the named bits after the encoder, and
@@ -295,12 +294,12 @@ one cycle late. The own-port client sends no cell reads.
 
 Every client request enters an input register and then a queue of its own, ``CBUF_POP_SLOTS`` (4) pops or
 ``CBUF_RD_SLOTS`` (8) cell reads per client. The client starts with that many slots, spends one per request and gets
-one back with every credit pulse, which comes in the cycle after the request is granted, so the queue never overflows.
-Requests of one client are granted in order and every answer has a fixed delay after its grant, two cycles. A pop that
-meets no other is answered three cycles after it was sent and a read four cycles after. A pop of an empty queue is
-answered with ``empty`` set, so correctness never depends on the hint. One pop is granted per cycle, so the three
-egress ports share one descriptor per cycle, and a read is granted in every cycle in which its bank is neither written
-nor won by another client.
+one back with every credit pulse, which comes in the cycle after the request is granted, and the queue never
+overflows. Requests of one client are granted in order and every answer has a fixed delay after its grant, two cycles.
+A pop that meets no other is answered three cycles after it was sent and a read four cycles after. A pop of an empty
+queue is answered with ``empty`` set, and correctness never depends on the hint. One pop is granted per cycle, which
+the three egress ports share, and a read is granted in every cycle in which its bank is neither written nor won by
+another client.
 
 Frees are registered on entry. A freed index is back in the free list, and its charges are released, in the third
 cycle after the free. A client must free a descriptor only after the read credit of its last cell read has come back.
@@ -311,8 +310,8 @@ answered descriptor stays charged to its destination and class until the local u
 
 A client that drops a descriptor without reading its cells frees it with ``cells`` set, and ``answer`` must then be
 clear. Every cell of such a descriptor must still be allocated. The free waits in a vector of one bit per descriptor
-until the store read port is free, its cell list is then read and handed to the cell release, so the cells are free
-some cycles later, one per cycle.
+until the store read port is free, its cell list is then read and handed to the cell release. The cells are free some
+cycles later, one per cycle.
 
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -324,7 +323,7 @@ bit. Descriptor indexes come from a free FIFO that takes one pop and up to five 
 one from the buffer.
 
 The store read port serves, in order of priority, the purge walk, the cell read of an ``ENQ_FREE``, the cell read of a
-client free with cells, and the client pops, which are granted round robin, one per cycle.  A corrected descriptor
+client free with cells, and the client pops, which are granted round robin, one per cycle. A corrected descriptor
 error is counted. An uncorrectable descriptor error or a link parity error is fatal, and the buffer stops granting
 credits until the global reset and reports ``ERR_ECC_UNCORR``.
 
@@ -360,7 +359,7 @@ operation entered has reached its bank, then writes the store, links the descrip
                                                            tail of ``[dest][CLS_CPL]``  completions
    =============  ===========================  ==========  ===========================  ===========================
 
-A header end releases the arrival charge of the TLP, so the credits of a held completion come back as if it had been
+A header end releases the arrival charge of the TLP, and the credits of a held completion come back as if it had been
 dropped. Sixteen descriptors (``SYNTH_DESCS``) are kept for built completions and are not offered as receive credits.
 ``cbuf_ing_synth_ready`` is set while fewer than sixteen are in use, counting one accepted in the same cycle. A built
 completion carries no data.
@@ -373,12 +372,12 @@ from it for a sub-request (``egr_cbuf_split_take_valid``, ``egr_cbuf_split_take_
 the grant), and must not take more than ``cbuf_egr_split_room``, which already counts a take of the cycle before. The
 tracker gives back what held descriptors did not use (``trk_cbuf_split_return_*``). The cells of a held descriptor
 stay taken until it is freed, by ``ENQ_FREE`` or by the client that sends it after ``ENQ_LINK``. A held descriptor
-counts neither against its class nor against the destination cap. Every held completion carries at least one cell, so
-the pool also keeps one descriptor for each of its cells out of the receive credits.
+counts neither against its class nor against the destination cap. Because every held completion carries at least one
+cell, the pool also keeps one descriptor for each of its cells out of the receive credits.
 
 The largest pool is the one that the buffer can back while idle with its host still holding every credit it may have
-been granted. Granted credits are never taken back, and each class is charged the larger of its use and its reserve,
-so an idle buffer with the reserves at their reset values can be charged as follows.
+been granted. Granted credits are never taken back, and each class is charged the larger of its use and its reserve.
+An idle buffer with the reserves at their reset values can be charged as follows.
 
 .. table:: Charges of an idle buffer
 
@@ -403,7 +402,7 @@ Receive credits
 The buffer tracks, per class, the header and data credits it has granted and not yet seen consumed, the headers that
 have arrived and not yet ended, and the cells and descriptors held by queued descriptors. A class is charged for its
 cells and descriptor at arrival. The charge moves to the descriptor at the enqueue and is released when the header is
-dropped or held or its descriptor is freed.  The accounting relies on these rules of the ingress:
+dropped or held or its descriptor is freed. The accounting relies on these rules of the ingress:
 
 * enqueues, holds and header-ending drops come in arrival order;
 * a header never ends in its arrival cycle;
@@ -438,15 +437,15 @@ cycle. The header limits add up to 60, which leaves four headers of the header q
 
 The room of every class is computed by a pipeline of nine registered stages. The decision grants one class per cycle,
 round robin over the classes whose grant fits, at most 12 headers and 64 data credits at a time. A grant reaches the
-accounting state one cycle after its decision, so the stages work on state that is ten decisions old. A class that was
+accounting state one cycle after its decision. The stages work on state that is ten decisions old. A class that was
 granted is therefore not granted again for ten cycles, and the decision keeps the worst-case cells and headers of the
 last grant of every class while its hold runs, granting a class only when the sums over the held grants fit the
-margins of its candidate. Arrivals and frees only lower the use, so stale stages are conservative. A destination over
-its cap stops the credits of the class after at most 13 cycles.
+margins of its candidate. Arrivals and frees only lower the use. Stale stages are conservative. A destination over its
+cap stops the credits of the class after at most 13 cycles.
 
 No credits are granted before both free lists are built (256 cycles after reset), after a fatal error or while the
-port is fenced. When the fence falls the outstanding credits are void, because the controller starts again from zero,
-so the outstanding counts are cleared and credits are granted again from the state the buffer holds.
+port is fenced. When the fence falls the outstanding credits are void, because the controller starts again from zero.
+The outstanding counts are cleared and credits are granted again from the state the buffer holds.
 
 A configuration field left at zero is taken as its reset value: 32 cells for ``cell_reserve``, 16 descriptors for
 ``desc_reserve``, 256 cells for ``dest_cap`` and no split-read pool.
@@ -506,8 +505,8 @@ ports. Whether a list is answered or freed is kept per queue. When buffer ``q`` 
 freed, also if it was detached for ``x`` earlier, because its requester has been reset.
 
 The walk cursor goes round the twelve queues without stopping and stays on a queue while its list is live. The walk
-frees or answers the list under the cursor, one descriptor at a time, ahead of every client pop, so a port that joins
-is covered by one full pass from where the cursor stands. The walk steps at most every other cycle, because the link
+frees or answers the list under the cursor, one descriptor at a time, ahead of every client pop. A port that joins is
+covered by one full pass from where the cursor stands. The walk steps at most every other cycle, because the link
 after a walked descriptor is read in the cycle after the step. Client frees with cells and ``ENQ_FREE`` share the
 store read port and the waiting register, and the walk comes first on both. Ingress drops share only the release,
 which gives the walk every other cycle while both hold cells. Every posted write freed toward ``d`` is reported on
@@ -521,12 +520,12 @@ the drain. A client free with cells or an ``ENQ_FREE`` that reaches the release 
 and ``C`` as well.
 
 Port ``x`` is answered on bit ``x`` of ``cbuf_ctn_purge_done`` once none of the lists it named is live and the
-descriptors, answers and cells in flight have drained, so the answer does not wait for the lists of other ports. The
+descriptors, answers and cells in flight have drained. The answer does not wait for the lists of other ports. The
 queues walked must receive no enqueues after the detach cycle. The unavailability of ``x`` and the fence of its
 ingress ensure this for new TLPs, and the ingress frees a held completion that the tracker links toward ``x``.
-Answered reads wait a few cycles for the link port, so from the detach cycle of the fence purge of the buffer's own
-port until its done pulse every answer still waiting is freed like a client free with cells, and the drain of that
-purge waits for these frees.
+Answered reads wait a few cycles for the link port. From the detach cycle of the fence purge of the buffer's own port
+until its done pulse every answer still waiting is freed like a client free with cells, and the drain of that purge
+waits for these frees.
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
@@ -553,8 +552,8 @@ Module                             Function
 =================================  =================================================================================
 
 The credit inputs, infinite flags, port sizes and boundary, weights, bucket and stall settings are registered at the
-egress boundary, and the issue stage holds two pieces, so the data side's ready reaches the scheduler from a flop. The
-tracker allocation and the split-pool take are driven from the grant.
+egress boundary, and the issue stage holds two pieces, which lets the data side's ready reach the scheduler from a
+flop. The tracker allocation and the split-pool take are driven from the grant.
 
 Prefetch
 ~~~~~~~~
@@ -568,17 +567,17 @@ due. After an empty answer it sends one pop at a time until its hint falls.
 
 An answer goes straight to the flops of its class (the feed) when nothing of the class waits in the ring and the third
 flop entry is free, and to the ring otherwise. The ring is read for a class whose flops will hold at most two entries
-after the cycle, so one blocked class never holds up another. The second flop entry of each class also goes to the
-piece register of that class (see "Completion rate"). A descriptor reaches the head nine cycles after its pop, so one
-class needs nine descriptors held or requested to send a one-beat TLP in every cycle, and the depth of twelve leaves
-three cycles for pops that wait at the buffer's pop port.
+after the cycle, and one blocked class never holds up another. The second flop entry of each class also goes to the
+piece register of that class (see "Completion rate"). Because a descriptor reaches the head nine cycles after its pop,
+one class needs nine descriptors held or requested to send a one-beat TLP in every cycle, and the depth of twelve
+leaves three cycles for pops that wait at the buffer's pop port.
 
 The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of
 the port (``msix_egr_*``, posted). It offers an MSI-X write whenever one waits, also in place of a completion that has
-not been granted, so a completion held by credits never blocks an MSI-X write. A completion is offered only while no
-MSI-X write waits, so it never passes one queued before it, provided the MSI-X queue shows a write within two cycles
-of queueing it. The offered TLP is registered one cycle after it appears and is not eligible in the cycle after a pop
-or a change of the offer, so the internal source sends at most one TLP every two cycles.
+not been granted. A completion held by credits never blocks an MSI-X write. A completion is offered only while no
+MSI-X write waits. It never passes one queued before it, provided the MSI-X queue shows a write within two cycles of
+queueing it. The offered TLP is registered one cycle after it appears and is not eligible in the cycle after a pop or
+a change of the offer. The internal source sends at most one TLP every two cycles.
 
 Ordering
 ~~~~~~~~
@@ -586,7 +585,7 @@ Ordering
 ``retired[q]`` counts the posted writes of source ``q`` whose last piece has been granted, and those toward this port
 that a purge freed in buffer ``q`` (one per pulse of ``cbuf_egr_purged_posted[q]``). Posted writes check no stamp. The
 met bit is registered. It is computed for the three possible next heads (the head kept, the entry behind it, the
-descriptor on the return bus) from this cycle's retire count, so a retirement is seen one cycle late, which can only
+descriptor on the return bus) from this cycle's retire count. A retirement is seen one cycle late, which can only
 delay a head. A head keeps its met bit once it is set, because after enough later posted writes its stamp can wrap
 back into the window. An internal TLP is met when the window check passes for every peer's stamp.
 
@@ -596,7 +595,7 @@ Scheduling
 A candidate (source, class) is eligible when it is valid and met, the credits of its class cover its current piece
 (unless that type is infinite), the tracker can allocate for its source if it is a read, the split-read pool covers
 the cells the piece reserves, the source's tokens are not negative, and the issue stage can take a piece. Every term
-is the sign bit of a value precomputed from registers, so the grant only selects.
+is the sign bit of a value precomputed from registers. The grant only selects.
 
 ===================  ================================================================
 State                Precomputed per candidate
@@ -608,13 +607,12 @@ split room           room − reserved cells, less the takes of the two previous
 ===================  ================================================================
 
 The cost of a piece is its payload in bytes, or 32 bytes without data. The quantum is the weight times 512 bytes, with
-weight 0 acting as 1. Each source offers the head of its next class in round-robin order among its eligible classes,
-so a large head is never skipped forever by smaller heads of its own source. The current source keeps the grant while
-that head fits its deficit. Otherwise the next eligible source in ring order is granted with a fresh quantum, which
-always covers one piece. A source that leaves the turn with nothing eligible loses its deficit. Credits are debited at
-the grant of each piece, and returns are seen by the compare in the cycle after they arrive. Token refills enter one
-cycle after they are registered, a rate of 0 disables the bucket, and tokens can exceed the depth by at most two
-refills.
+weight 0 acting as 1. Each source offers the head of its next class in round-robin order among its eligible classes. A
+large head is never skipped forever by smaller heads of its own source. The current source keeps the grant while that
+head fits its deficit. Otherwise the next eligible source in ring order is granted with a fresh quantum, which always
+covers one piece. A source that leaves the turn with nothing eligible loses its deficit. Credits are debited at the
+grant of each piece, and returns are seen by the compare in the cycle after they arrive. Token refills enter one cycle
+after they are registered, a rate of 0 disables the bucket, and tokens can exceed the depth by at most two refills.
 
 Re-segmentation
 ~~~~~~~~~~~~~~~
@@ -622,7 +620,7 @@ Re-segmentation
 Every head has a piece register (``kntb_reseg_piece``, one per source and class) that holds the piece offered next.
 The first piece is loaded when the head changes, and each following piece is worked out from the register alone. The
 head descriptor carries the index of its last DW within the 4 KB page and its length compared with every Max Read
-Request Size. A head that is cut is loaded with its figures less one unit and corrected in the next cycle, so it waits
+Request Size. A head that is cut is loaded with its figures less one unit and corrected in the next cycle. It waits
 one cycle after it becomes the head. A head is popped, and a posted write counted as retired, when its last piece is
 granted. Pieces of different heads and sources may interleave.
 
@@ -638,10 +636,10 @@ granted. Pieces of different heads and sources may interleave.
    last, one DW           original ``last_be``   0000
    =====================  =====================  =====================
 
-A posted write longer than the destination's Max Payload Size is cut at payload offsets that are multiples of it, so
-every piece starts on a cell boundary. A read longer than the destination's Max Read Request Size ``M`` is sent as
+A posted write longer than the destination's Max Payload Size is cut at payload offsets that are multiples of it.
+Every piece starts on a cell boundary. A read longer than the destination's Max Read Request Size ``M`` is sent as
 sub-requests. The first ends at the next multiple of ``M``, every further one covers ``M`` bytes and the last ends
-with the read. A read of ``M`` bytes or less leaves whole, so zero-length reads and sparse byte enables keep their
+with the read. A read of ``M`` bytes or less leaves whole. Zero-length reads and sparse byte enables keep their
 meaning. Each sub-request allocates a tracker entry in its grant cycle with the source, the original requester ID,
 tag, attributes and traffic class, the byte count and lower address of the whole read, ``chain_first`` and
 ``chain_last``, and ``sub_bytes`` (the byte count of a completion carrying the whole sub-request).
@@ -650,20 +648,20 @@ The sub-requests of a read are granted in address order, and the next read of th
 the last one. The first sub-request needs only a tag. Every later one reserves its completion data in the split-read
 pool of the egress's own buffer. It is eligible only while ``cbuf_egr_split_room`` covers ``ceil(length / 16)`` cells
 and takes them in the cycle after its grant. While ``trk_egr_head_next`` of the source is set, every earlier
-sub-request has finished, so the sub-request is eligible without room and takes nothing. A split read therefore always
-completes, one sub-request at a time when the pool has no room.
+sub-request has finished, and the sub-request is eligible without room and takes nothing. A split read therefore
+always completes, one sub-request at a time when the pool has no room.
 
 A completion whose payload exceeds the requester's Max Payload Size ``P`` is cut. Its first piece ends on the last
 read completion boundary ``R`` (64 or 128 bytes, from ``rcb_128``) at or below ``P`` bytes from its first DW, and
-every further piece is ``P`` bytes long except the last, so every piece but the last ends on ``R``. Each piece carries
+every further piece is ``P`` bytes long except the last. Every piece but the last ends on ``R``. Each piece carries
 the byte count and lower address of its first byte:
 
 * byte count of the next piece = byte count − 4 × length + lower address[1:0];
 * lower address of the next piece = (lower address[6:2] + length[4:0]) × 4.
 
 A piece after the first starts at DW ``first_dw`` of ``cells[0]``, and ``num_cells`` counts every cell it touches. A
-source offers one completion head at a time, so no other completion piece of the source is granted between two pieces
-of one completion. No original read and no translated address crosses 4 KB, so no piece does either.
+source offers one completion head at a time, and no other completion piece of the source is granted between two pieces
+of one completion. No original read and no translated address crosses 4 KB, and neither does any piece.
 
 Completion tail join
 ~~~~~~~~~~~~~~~~~~~~
@@ -680,7 +678,7 @@ as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of the n
 and lower address of the tail, the OR of both poisoned bits, reads the tail cells with keep and frees the tail's
 descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). It is cut as if the completion
 started at the tail, and where the tail takes two or three cells it ends at the last boundary that keeps the piece
-within eight cells. A tail is at most ``R`` − 4 bytes, so the joined piece always reaches the boundary after it.
+within eight cells. Because a tail is at most ``R`` − 4 bytes, the joined piece always reaches the boundary after it.
 
 Tail store
 ^^^^^^^^^^
@@ -689,9 +687,9 @@ Each completion piece register has a tail store with one slot for every tracker 
 ``trk_entry`` of the completion and never searched. A read holds at most one tail, under the entry of the sub-request
 whose completions are being queued, because completions of a later sub-request are parked until every earlier one has
 finished and every sub-request but the last ends on a multiple of ``M``, itself a multiple of ``R``. That entry stays
-allocated while the tail is held, so the store cannot overflow. The tracker gives an error completion the entry of the
-oldest unfinished sub-request of its read, or of the last one when none is in flight. A slot hits only when its tag
-also equals the tag of the head.
+allocated while the tail is held, which keeps the store from overflowing. The tracker gives an error completion the
+entry of the oldest unfinished sub-request of its read, or of the last one when none is in flight. A slot hits only
+when its tag also equals the tag of the head.
 
 The valid and orphan flags, the 10-bit tag and the 8-bit descriptor index of every slot are flops. The 109-bit tail
 fields are held in a one-read one-write RAM whose data comes one cycle after the read. They are the key of the read
@@ -713,7 +711,7 @@ data is undefined while the same word is written, and does not see a slot that i
 Error completions
 ^^^^^^^^^^^^^^^^^
 
-An error completion (no data) of a read with a held tail takes the tail's byte count and lower address, so it covers
+An error completion (no data) of a read with a held tail takes the tail's byte count and lower address, which cover
 every byte not yet sent, and frees the tail's descriptor with its cells unsent. This header is the one that the
 tracker logs for a timeout.
 
@@ -731,8 +729,8 @@ a drop also makes the tail an orphan.
 An orphan is freed with its cells on ``reseg_tail_free_valid`` ahead of any other tail, in a cycle in which neither
 the data side nor the purge frees a descriptor to that source, and a head whose entry holds an orphan waits in its
 check until then. The entry to free is picked by two trees of pairs, orphans first, and registered. The take
-(``sched_reseg_tail_taken``) is registered before it clears the entry, so a tail leaves at most every other cycle, and
-an entry with a pending clear is masked from the pick, so no descriptor is freed twice.
+(``sched_reseg_tail_taken``) is registered before it clears the entry, which limits the tails to one every other
+cycle. An entry with a pending clear is masked from the pick, so that no descriptor is freed twice.
 
 Purge
 ^^^^^
@@ -769,13 +767,13 @@ headers are out. The room takes it whenever 8N + 32 <= C and N + 1 <= D, which g
 
 At the reset values C is 360, D is 200 and N is 41. Everything else in the completion class drains without help from
 the completer, because completions toward a requester leave as it returns credits and a requester that stops is
-blocked, and the posted and non-posted classes drain above their reserves. So at least C − 8N >= 8 cells and D − N >=
-1 descriptors become free for the next completion, however many answers the completer holds back. The destination cap
+blocked, and the posted and non-posted classes drain above their reserves. At least C − 8N >= 8 cells and D − N >= 1
+descriptors become free for the next completion, however many answers the completer holds back. The destination cap
 does not change this, because a held tail is no longer queued. Every sub-request counts as an entry, which is
 conservative. With C below 40 or D below 2 the cap of 1 gives no guarantee, and management must not program such
 reserves.
 
-Each capped entry holds a read for one completion latency, so at 1.5 µs (863 cycles) the 41 reads of 512 bytes carry
+Each capped entry holds a read for one completion latency. At 1.5 µs (863 cycles) the 41 reads of 512 bytes carry
 about 328 beats per 870 cycles, about 38% of the completion beat rate, where the 90% target needs about 100 reads in
 flight. The three requesters share the cap as they share the tags.
 
@@ -788,7 +786,7 @@ tag, the answer is registered and updated in the next cycle with that cycle's wr
 also worked out as a tail as a whole. A head that is a tail as a whole, was the entry behind the head when it loaded,
 and whose read has no tail and no orphan in the store is popped in its first cycle, with ``sched_reseg_armed`` low.
 When the entry behind it then belongs to the same read, has data, fits with the tail in one piece and leaves no tail,
-it loads in that cycle with the joined piece and is not held. Every other head takes the check and join cycles, so
+it loads in that cycle with the joined piece and is not held. Every other head takes the check and join cycles, and
 completions of interleaved reads leave at two in five cycles at worst.
 
 Completers off their boundary
@@ -796,7 +794,7 @@ Completers off their boundary
 
 A completer that ended a completion other than its last off its own boundary could end two completions of one read
 inside one block of the requester, and the second would join the tail and end off the requester's boundary. The
-tracker takes such a completion as a CA (see "Completion lookup"), so the piece register never sees it.
+tracker takes such a completion as a CA (see "Completion lookup"), and the piece register never sees it.
 
 Issue
 ~~~~~
@@ -839,7 +837,7 @@ a peer, block              none
 A covered head is masked from the scheduler and popped, one per source per cycle in a cycle in which the data side
 frees nothing to that source, and its descriptor is freed, with ``egr_cbuf_free_cells`` when no piece of it was
 granted. A dropped posted write counts as retired. A read dropped by a purge of this port is freed with
-``egr_cbuf_free_answer``, so the local unit of its source answers it with a CA, unless its first sub-request has left
+``egr_cbuf_free_answer`` for the local unit of its source to answer with a CA, unless its first sub-request has left
 (the tracker owns the answer) or a fence purge of its source has been registered. A head of which some pieces were
 granted hands its remaining pieces to the data side, one per cycle and without credits, and they are removed at the
 transmit port. The scheduler grants nothing meanwhile. A completion whose pieces keep their cells for a tail is handed
@@ -856,8 +854,8 @@ sets of marks for ``x``, one for each value of the epoch of ``x`` (``ing_egr_con
 flag, a window and an answered record. When the purge is registered, the egress arms the set of the current epoch and
 latches into it the retire count (with a write granted in that cycle counted) and the enqueue count of ``x``. A
 completion head of ``x`` is marked when the set of its own ``contain_epoch`` is armed, its stamp lies in the latched
-window and ``order_free`` is clear. The mark is worked out from the registered head, so while ``x`` is armed a new
-completion head of ``x`` is held one cycle.
+window and ``order_free`` is clear. Because the mark is worked out from the registered head, a new completion head of
+``x`` is held one cycle while ``x`` is armed.
 
 =================================================  =================================================================
 Head                                               Outcome
@@ -881,7 +879,7 @@ data side as a piece without cells, and dropped marked heads are freed with thei
 Both sets of ``x`` are disarmed when ``x`` is available again and its completion class is seen empty in the prefetch
 and the queue hint. The set of the older epoch is also disarmed when a completion head of ``x`` carries the current
 epoch, because the queue holds the epochs in arrival order. A completion that ``x`` queues after its release carries
-the epoch that started then, whose set is not armed, so it is never marked. A second fence of ``x`` arms the set of
+the epoch that started then, whose set is not armed, and it is never marked. A second fence of ``x`` arms the set of
 the new epoch and leaves the first set armed with its answered record.
 
 Transmit stop
@@ -890,9 +888,9 @@ Transmit stop
 While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises. Pieces granted
 before then are stopped at the transmit port. The egress follows the TLP boundaries of the beats leaving the data side
 (``ceil(length / 8)`` beat halves, or one half without data) and removes from a beat every TLP that starts in it while
-the stop is set, taking an empty beat without sending it and finishing the TLP in progress. The stop is sampled when
-the data side loads a beat, so a beat that waits for ``ctl_ntb_tx_ready`` is never changed, and no TLP starts later
-than the third cycle after ``ctn_egr_fenced`` rises at the egress. A block stops nothing.
+the stop is set, taking an empty beat without sending it and finishing the TLP in progress. Because the stop is
+sampled when the data side loads a beat, a beat that waits for ``ctl_ntb_tx_ready`` is never changed, and no TLP
+starts later than the third cycle after ``ctn_egr_fenced`` rises at the egress. A block stops nothing.
 
 Every piece that enters the issue stage carries a discard bit, a register-read mark (``local_egr_read``) and an
 interrupt-write mark (every TLP taken by ``egr_msix_pop``) in a ring of 32 entries, read when the piece leaves the
@@ -935,9 +933,9 @@ Piece queue and staging
 Accepted pieces enter a 16-entry piece queue. Each piece reserves its cells in a running cell sequence, and a cell
 with sequence number *n* is read into staging slot *n* mod 16 of a staging buffer of 16 cells, held in flops as two
 arrays of 16 x 256 bits with a write enable per DW. ``xmit_sched_ready`` comes from registers. It is asserted when the
-piece queue has a free entry, no reader job queue is full and no more than 24 cells are reserved and not yet sent, so
-a piece of up to eight cells can always be taken. The oldest two pieces are also held in registers, so the packer
-starts from flops.
+piece queue has a free entry, no reader job queue is full and no more than 24 cells are reserved and not yet sent,
+which always leaves room for a piece of eight cells. The oldest two pieces are also held in registers, from which the
+packer starts.
 
 Cell reads
 ~~~~~~~~~~
@@ -956,8 +954,8 @@ The payload of a piece starts at DW ``first_dw`` of its first cell. A piece that
 first ``join_cells`` cells, as ``join_dws`` DWs from ``first_dw`` on, and the rest of its payload from DW 0 of the
 next cell. Posted writes and internal pieces have ``first_dw`` and ``join_cells`` zero. The number of cells must be
 exactly what the payload needs, and a piece never holds more than eight cells or 512 bytes. Payload DW *i* is staged
-in DW *i* mod 16 of slot base + *i* / 16, so a returned cell is rotated toward higher DW positions and written into at
-most two adjacent slots of its own piece.
+in DW *i* mod 16 of slot base + *i* / 16, and a returned cell is rotated toward higher DW positions and written into
+at most two adjacent slots of its own piece.
 
 .. table:: Placement of cell *k* of a piece, with slot *s* = base + *k*
 
@@ -979,7 +977,7 @@ overwritten by the next cell, which always returns later because every buffer an
 Shared cells
 ~~~~~~~~~~~~
 
-The pieces of a cut completion do not end on cell boundaries, so a piece that ends inside a cell shares it with the
+The pieces of a cut completion do not end on cell boundaries, and a piece that ends inside a cell shares it with the
 next piece of its descriptor. A 512-byte completion at lower address 0x20 cut at 128 bytes, for example, gives a first
 piece of DWs 0 to 23 in cells 0 and 1 and a second piece that starts at DW 8 of cell 1. The reader sets
 ``egr_cbuf_rd_keep`` on the read of the last cell of a piece when all of the following hold:
@@ -999,7 +997,7 @@ Descriptor free
 A piece with ``last_piece`` set frees its descriptor, and a piece with ``join_free`` set frees the tail descriptor
 ``join_desc_idx`` first, with ``egr_cbuf_free_cells`` when ``join_free_cells`` is set. The frees enter an eight-entry
 queue with the number of reads requested so far, and each leaves once the buffer has given back the slots of that many
-reads, one per cycle in job order, so the buffer never sees a free ahead of a read of the same descriptor. Internal
+reads, one per cycle in job order, and the buffer never sees a free ahead of a read of the same descriptor. Internal
 pieces free nothing.
 
 Transmit packer
@@ -1011,8 +1009,8 @@ half. The lower half continues the current TLP, or starts the oldest piece with 
 present. When the TLP in the lower half ends there, the next piece starts in the upper half with ``sop[1]`` if it is
 ready. Every byte outside a payload is sent as zero, and the output registers hold the beat while ``ctl_ntb_tx_ready``
 is low. The header of a piece with an uncorrectable cell is sent with ``poisoned`` set, and ``xmit_regs_err`` reports
-``ERR_ECC_UNCORR`` with that header. Two poisoned TLPs never start in one beat, so every poisoned piece gives exactly
-one error event.
+``ERR_ECC_UNCORR`` with that header. Two poisoned TLPs never start in one beat, which gives every poisoned piece
+exactly one error event.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1031,7 +1029,7 @@ Each egress port has one tracker (``kntb_tracker``) that holds the reads sent ou
 completions its ingress receives for them, and decides for each completion whether it is queued toward the requester,
 held until the earlier part of its read has been queued, or dropped. Its 256 entries hold one read or sub-request
 each. The static fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a 256
-x 59 one-read one-write register file, and the dynamic state is held in flops, so a lookup reads it without a search.
+x 59 one-read one-write register file, and the dynamic state is held in flops, which a lookup reads without a search.
 The free FIFO, open chains and counts are in ``kntb_tracker_alloc``, the match and decision in
 ``kntb_tracker_lookup``, the lists of held completions in ``kntb_tracker_park``, and the engine that links, frees,
 ends reads and ages entries in ``kntb_tracker_engine``.
@@ -1076,9 +1074,8 @@ in the allocation cycle, and the entry, the link and the counts are written in t
 Each peer source owns 32 entries (``TRK_RESERVED_PER_SOURCE``), and the other 160 are shared. ``trk_egr_avail[s]`` is
 high when ``s`` is a peer, the FIFO is not empty, and ``s`` holds fewer than 32 entries or fewer than 160 shared
 entries are in use. In the cycle after an allocation it requires fewer than 31 or fewer than 159. Both forms are
-registered and the pending allocation only selects, so a released entry is offered again one cycle late but never
-early. ``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in quarantine are charged to no
-source.
+registered and the pending allocation only selects. A released entry is offered again one cycle late but never early.
+``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in quarantine are charged to no source.
 
 When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped together at N
 entries, the tail cap of "Cells held by tails" worked out from the registered ``SPLIT_POOL``, ``CELL_RESERVE`` and
@@ -1109,7 +1106,7 @@ completions are matched like any other.
 A CplD with status SC that is not the last of its sub-request, and whose lower address plus the bytes it delivers is
 not a multiple of the completer's own boundary (``ctl_trk_rcb_128`` of the tracker's port), is malformed. It is
 decided as a Cpl with status CA, uses no split-pool cells, and its result carries ``malformed``. The completer goes on
-sending the rest of the sub-request, so the entry goes to quarantine with ``remaining`` lowered (at once when the
+sending the rest of the sub-request. The entry goes to quarantine with ``remaining`` lowered (at once when the
 completion is queued, after the splice when it is held), and the later completions of the sub-request are dropped.
 
 ===================================================  ================
@@ -1153,7 +1150,7 @@ entry are held behind them. An end job walks the rest of a read, putting each en
 held completions freed, or releasing it when it expects no more bytes. When the walk ends before the last sub-request
 of the read, the egress is told to stop the read (``trk_egr_cancel_valid``, ``_source``, ``_index``), and a
 sub-request allocated after its read ended is put in quarantine at allocation. The engine decides from a registered
-copy of its entry, usable from its second cycle on the entry and not in the cycle after another write to it, so a job
+copy of its entry, usable from its second cycle on the entry and not in the cycle after another write to it. A job
 starts two cycles after it is taken at the earliest.
 
 Split-read pool
@@ -1165,7 +1162,7 @@ back on ``trk_cbuf_split_return_valid`` and ``trk_cbuf_split_return_cells`` two 
 (from flops) is set while the read that source ``s`` is issuing has sub-requests left, none in flight and has not
 ended, and a sub-request allocated then starts as the head and reserves nothing.
 
-Every later sub-request keeps its cells for a whole completion latency, so with ``L`` cycles of latency and a pool of
+Every later sub-request keeps its cells for a whole completion latency. With ``L`` cycles of latency and a pool of
 ``C`` cells, 4 KB reads split at 512 bytes reach about ``C x 8 / (7 x L)`` beats per cycle. At 1.5 µs (863 cycles) a
 pool of 128 cells gives about 0.17, and 90% would need about 680 cells, more than the buffer holds.
 
@@ -1207,7 +1204,7 @@ Containment
 
 The tracker answers every pulse of ``ctn_purge[x]`` with exactly one pulse of ``trk_ctn_purge_done[x]``, and the
 engine takes purges before any job. From the pulse until the answer the lookup matches no entry in the scope of ``x``
-(the entries whose source is ``x``, or every entry for a fence purge of the own port), so the walk sees a fixed set of
+(the entries whose source is ``x``, or every entry for a fence purge of the own port). The walk sees a fixed set of
 reads.
 
 There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
@@ -1244,13 +1241,13 @@ The own port, block                                       Every read still being
 ========================================================  ==========================================================
 
 While a block ends the read of one source, the lookup matches no entry of that source, and a completion arriving in
-those few cycles is dropped as unexpected, so its read ends by its timeout. While a walk is open the lookup is
-accepted in at most every other cycle, and a sweep yields to a purge. Apart from waits for operation credits, a pass
-takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later entry of a read in the scope, and 2 per
-held or error completion. For another port holding 192 entries (its reservation and the whole shared pool) in
-single-entry reads, 64 other entries and 256 held completions, a pass takes at most 1,856 cycles. If those 192 entries
-are later entries of long reads the bound is 2,048 cycles before the pass over the reads being issued, so that load is
-not covered with margin.
+those few cycles is dropped as unexpected. Its read ends by its timeout. While a walk is open the lookup is accepted
+in at most every other cycle, and a sweep yields to a purge. Apart from waits for operation credits, a pass takes at
+most 3 cycles per entry outside the scope, 6 per head and 7 per later entry of a read in the scope, and 2 per held or
+error completion. For another port holding 192 entries (its reservation and the whole shared pool) in single-entry
+reads, 64 other entries and 256 held completions, a pass takes at most 1,856 cycles. If those 192 entries are later
+entries of long reads the bound is 2,048 cycles before the pass over the reads being issued, so that load is not
+covered with margin.
 
 Local unit
 ----------
@@ -1264,7 +1261,7 @@ Flow
 
 The unit pops the local queue while its registered hint says the queue is not empty, it holds a pop slot and fewer
 than eight descriptors are in flight. A descriptor is in flight from its pop request until its free has left the unit,
-or until the buffer answers the pop as empty. Every queue inside the unit has eight entries, so none can overflow,
+or until the buffer answers the pop as empty. Every queue inside the unit has eight entries. None can overflow,
 including the queue of register responses, which has no ready.
 
 ========  ==============================================================================
@@ -1299,12 +1296,12 @@ bit ``x`` of ``local_ctn_purge_done`` pulses in the next cycle. Purges of severa
 completion that any of them finds unmet. A block purge marks nothing and is answered in the same way. A marked
 register-read completion with data is presented as a Cpl with status CA, length 0 and no data, keeping its byte count
 and lower address, and error completions stay unchanged. The mark is set exactly when the egress holds the completion
-unmet in the next cycle, so a completion is never taken in the cycle its content changes.
+unmet in the next cycle. A completion is never taken in the cycle its content changes.
 
 While its own port is fenced (``ctn_local_fenced``, registered) the unit offers nothing to the egress and sends no
 register access. Every internal TLP that reaches the head of its queue and every request leaving its request queue is
 dropped and its descriptor freed once. A purge of the own port while it is fenced is answered only once no descriptor
-is in flight, so it can be answered long after the purge when a register read is still outstanding. Every BAR0 request
+is in flight. It can be answered long after the purge when a register read is still outstanding. Every BAR0 request
 dropped from the request queue gives one pulse on ``local_regs_bar0_drop``, and every register-read completion dropped
 at the head of the internal queue one pulse on ``local_regs_read_drop``, both in the next cycle. Rejects give none.
 ``local_egr_read`` marks the offered internal TLP as a register-read completion, so that the egress can count one that
@@ -1336,8 +1333,8 @@ segment read data, tracker counts, drop pulses, injection done) enters an input 
 ``kntb_regs_status`` or ``kntb_regs_contain``. The BAR0 requests of the local unit and the MSI-X requests toward
 ``kntb_msix`` are flow controlled by slots that the sender counts.
 
-The copies in ``kntb_regs_slice`` have no reset. They load in every cycle, also while the reset is asserted, so from
-the first clock edge of the reset on they hold the reset values of the register file. Only the pulses (segment write
+The copies in ``kntb_regs_slice`` have no reset. They load in every cycle, also while the reset is asserted. From the
+first clock edge of the reset on they hold the reset values of the register file. Only the pulses (segment write
 valid, segment read request and lookup commit) are reset.
 
 A BAR0 request enters a queue of ``REGS_BAR0_SLOTS`` (4) entries per port. The local unit starts with four slots and
@@ -1349,7 +1346,7 @@ Access engine
 
 Five requesters (hosts 0 to 3 and management) are arbitrated round robin, the hosts through the heads of their BAR0
 request queues. A grant loads the access register, which holds one access of one or two DWs, pops the queue and
-returns a slot. A new access is granted in the cycle the previous one finishes, so single-DW accesses run at one per
+returns a slot. A new access is granted in the cycle the previous one finishes. Single-DW accesses run at one per
 cycle and a two-DW access takes two cycles.
 
 The engine has three stages. The DW about to execute sits in a register of its own. In the execute stage its offset is
@@ -1388,7 +1385,7 @@ proceeds in the cycle after ``stats_regs_rd_valid``.
 Doorbells and messages
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The doorbell state is written only by register accesses, so it changes at most once per cycle, in the execute stage.
+The doorbell state is written only by register accesses. It changes at most once per cycle, in the execute stage.
 Doorbells, masks and vector maps are kept per ordered pair, messages and their full flags per ordered pair, and
 scratchpads per unordered pair (six blocks of eight). The decode gives the view port and the peer, and the block of
 the view port itself is unmapped. An access that raises an interrupt registers one raise (host and vector) at the end
@@ -1431,7 +1428,7 @@ clearing cycle to zero, saturating at ``0xFFFF``. A fenced BAR0 request is count
 ``PURGE_DROPS.MSIX`` adds ``msix_regs_write_drop`` and the two bits of ``egr_regs_msix_drop``,
 ``PURGE_DROPS.READ_CPL`` adds ``local_regs_read_drop`` and the two bits of ``egr_regs_read_drop``, and ``BAR0_DROPS``
 adds the ``bar0`` bit of ``ing_regs_drops``, ``local_regs_bar0_drop``, ``cbuf_regs_bar0_drop`` and
-``engine_bar0_drop``, so each can add up to three or four in one cycle.
+``engine_bar0_drop``. Each can add up to three or four in one cycle.
 
 A write to ``ECC_INJECT`` that sets ``ARM`` while it is clear loads the fields and sends one request on
 ``regs_cbuf_ecc_inject[p]`` from a flop. ``ARM`` clears on ``cbuf_regs_ecc_inject_done[p]``, and writes while it is
@@ -1445,85 +1442,58 @@ reports ``ERR_BAR0_ACCESS`` for unmapped and locked host accesses. Three more so
 egress ``p`` read from each peer buffer (``cbuf_regs_cell_corrected[q][p]``, lowest in the capture order), each as
 ``ERR_ECC_CORR`` with a zero header. Every source may report once per cycle. Counters add the number of reports of
 their code in that cycle and saturate. The first-error capture takes the lowest source of the first cycle with a
-report. Clears are registered after the decode, so they reach ``kntb_regs_err`` one cycle after their write executes.
+report. Clears are registered after the decode and reach ``kntb_regs_err`` one cycle after their write executes.
 ``ntb_mgmt_irq`` is registered from the enabled status bits.
 
 Timing
 ~~~~~~
 
-Writes of the MSI-X tables, messages and firewall entries go by byte lane, so no write path reads the entry it
+Writes of the MSI-X tables, messages and firewall entries go by byte lane, and no write path reads the entry it
 changes. The MSI-X send path is a 32-bit priority encoder followed by a 32:1 selection of the 94-bit table entry, both
 from flops, and no adder is wider than the 17-bit saturating counters.
 
 Statistics
 ----------
 
-The statistics unit (``kntb_stats``) keeps three 48-bit counters for every source and destination pair: payload bytes
-sent, TLPs sent and credit-stall cycles. Source ``d`` toward destination ``d`` counts the TLPs of the internal source
-of port ``d``. The counters are reset to zero by ``rst_n`` only and wrap at 2^48. Every input is registered on entry
-and every output leaves a flop. The unit takes one read request in every cycle and has no ready signal. Each egress
-drives ``egr_stats_valid``, ``egr_stats_source``, ``egr_stats_bytes`` and ``egr_stats_stall`` from a flop of its
-slice, so a piece is counted two cycles after its grant.
-
-A counter is kept as two 24-bit halves. The lower half adds the increment and registers its carry, and the upper half
-adds that carry one cycle later.
-
-.. table:: Read pipeline
-
-   =====  ==========================================================================================================
-   Cycle  Step
-   =====  ==========================================================================================================
-   t      ``regs_stats_rd_valid`` and ``regs_stats_rd_req`` (reader 0 to 4, pair, counter, word), registered
-   t + 1  the counter is selected and its halves and pending carry are registered
-   t + 2  the upper half and the carry are added. A read of the low word returns bits 31:0 and latches bits 47:32
-          for its reader. A read of the high word returns the latch of its reader.
-   t + 3  ``stats_regs_rd_valid`` and ``stats_regs_rd_data`` (``STATS_RD_LATENCY``)
-   =====  ==========================================================================================================
-
-A reader that reads the low word and then the high word of one counter gets one coherent 48-bit value, because each
-reader has its own latch. The high word sits in bits 15:0 of the answer. A read of the high word without an earlier
-read of the low word returns the latch as it stands, zero after reset. A read sees every increment that was registered
-before its cycle t + 1.
+The statistics unit (``kntb_stats``) keeps the pair counters of the register manual (section Per-port management
+registers). Every input is registered on entry and every output leaves a flop. Each egress drives ``egr_stats_valid``,
+``egr_stats_source``, ``egr_stats_bytes`` and ``egr_stats_stall`` from a flop of its slice, so a piece is counted two
+cycles after its grant. A counter is kept as two 24-bit halves, and the upper half adds the registered carry of the
+lower half one cycle later. The unit takes one read request per cycle without a ready signal and answers it exactly
+``STATS_RD_LATENCY`` (3) cycles later. The request names the reader (hosts 0 to 3, management 4), the pair, the
+counter and the word. In the second cycle the counter is selected and registered with its pending carry, and in the
+third the carry is added. A read of the low word returns bits 31:0 and latches bits 47:32 for its reader, and a read
+of the high word returns that reader's latch in bits 15:0. A read sees every increment registered before its second
+cycle.
 
 Containment
 -----------
 
-Link down, hot reset or function-level reset of port ``x`` fences ingress ``x``, lets egress ``x`` finish the TLP it
-is sending, and marks ``x`` unavailable in every slice. Every queue is then purged of the TLPs of ``x``. Requests
-toward ``x`` that have not started get CA completions from the local unit of their own port, posted writes and
-completions toward ``x`` are freed, and posted writes of ``x`` are freed and counted as retired. A completion or
-interrupt write stamped behind a purged posted write is not delivered as a success. Every original read in tracker
-``x`` gets one CA completion for the bytes not yet queued, and entries in other trackers whose requester was ``x`` go
-to quarantine. Port ``x`` reports contained and stays fenced until management releases it. The outcomes at the ports,
-and those of overlapping events, are given in the interface specification, sections Reset and Containment.
-
-A host that withholds credits is blocked by the same machinery, from the stall score of its egress (see "Stall score
-and statistics"). A blocked port is purged without the fence. Requests toward it are answered with CA, posted writes
-and completions toward it are dropped, its entries in other trackers go to quarantine, its new non-posted requests are
-dropped, and every read in its own tracker that still has unissued sub-requests is ended with one CA while its issued
-entries go to quarantine.
-
-Every cell buffer, egress, tracker and local unit answers a purge with its own done bit. The purge work of each unit
-is described in its own section under Purge or Containment.
+Link down, hot reset or function-level reset of port ``x`` fences ingress ``x`` and marks ``x`` unavailable in every
+slice. Every queue is then purged of the TLPs of ``x`` by the cell buffers, egresses, trackers and local units, each
+as described under Purge or Containment in its own section, and each answers with its own done bit. A host that
+withholds credits is blocked by the same machinery from the stall score of its egress, and a blocked port is purged
+without the fence. The outcomes at the ports, and those of overlapping events, are those of the interface
+specification, sections Reset and Containment.
 
 Containment unit
 ~~~~~~~~~~~~~~~~
 
 ``kntb_contain`` is one shared unit with a sequencer per port (``kntb_contain_seq``) and a purge arbiter. It registers
 every input (the port event pins, ``egr_ctn_stall``, ``regs_ctn_release`` and the done vectors of the sixteen units)
-and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals again, so a change reaches
+and drives every output from a flop. Each receiving unit registers the ``ctn_*`` signals again, and a change reaches
 the logic of a slice two cycles after the sequencer decides it.
 
 A falling edge of ``ctl_ntb_link_up``, a rising edge of ``ctl_ntb_hot_reset`` or a pulse of ``ctl_ntb_flr`` is an
-event. The edges are taken between two registered samples, and both samples reset to the inactive level, so a level
-that is already present when ``rst_n`` is released is not an event.
+event. The edges are taken between two registered samples, and both samples reset to the inactive level, so that a
+level already present when ``rst_n`` is released is not an event.
 
 =========  ===================================================  ===================================================
 State      Outputs of port x                                    Leaves when
 =========  ===================================================  ===================================================
 Idle       none                                                 an event (fenced) or ``egr_ctn_stall[x]`` (blocked)
                                                                 arrives
-Settle     ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or          16 cycles have passed, so every lookup in flight
+Settle     ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or          16 cycles have passed and every lookup in flight
            ``ctn_blocked[x]``                                   has seen ``ctn_unavail[x]``
 Request    as above                                             the arbiter grants the purge, in the next cycle
 Purge      ``ctn_purge[x]`` for one cycle with                  every unit has returned its done bit for ``x``
@@ -1540,7 +1510,7 @@ for a block purge) and keeps its value until the next grant of ``x``. Every unit
 ``x`` of its done vector (``cbuf_ctn_purge_done``, ``egr_ctn_purge_done``, ``trk_ctn_purge_done``,
 ``local_ctn_purge_done``), exactly once per pulse, also when it has nothing to free. The arbiter keeps a mask of
 sixteen done bits per port, clears it at the grant and completes the purge of ``x`` when its mask is full. A sequencer
-asks again only after its open purge is complete, so no unit sees a second pulse for ``x`` before it has answered the
+asks again only after its open purge is complete, and no unit sees a second pulse for ``x`` before it has answered the
 first. Each unit answers the purge of ``x`` within the time that a purge of ``x`` alone takes, and a unit that is
 already walking for other ports covers ``x`` by one full pass from the point where ``x`` joined.
 
@@ -1548,8 +1518,8 @@ The sequencer decides the overlapping events of the interface specification. An 
 once and clears ``ctn_blocked``. If the block purge has not been granted yet, the settle time starts again and a
 single purge with the fence follows. If it has been granted, a second purge with the fence follows once every unit has
 answered the first, and the port reports contained only after the second. A stall that is still present when a blocked
-port is released blocks it again, so the egress clears its stall score while its host is unavailable. A release is
-taken only in the contained state.
+port is released blocks it again, which is why the egress holds its stall score at zero while its host is unavailable.
+A release is taken only in the contained state.
 
 Containment budget
 ~~~~~~~~~~~~~~~~~~
@@ -1564,7 +1534,7 @@ longest.
    * - Step
      - Bound
    * - Event to unavailable in every slice, settle, request and purge pulse
-     - 16 cycles of settle and a few registered cycles
+          - the 16-cycle settle time and the registered stages of the containment unit
    * - Buffer walk of ``D`` descriptors holding ``C`` cells
      - ``2 x max(D, C) + 32`` cycles
    * - Tracker walk, another port with 192 single-entry reads, 64 other entries and 256 held completions
@@ -1574,8 +1544,8 @@ longest.
    * - Egress transmit stop after ``ctn_egr_fenced``
      - no TLP starts after the third cycle
 
-A fence purge that follows a block purge of the same port starts only when every unit has answered the block purge, so
-a blocked port that is reset just after its block purge was granted holds both walks in a row. The figures below
+A fence purge that follows a block purge of the same port starts only when every unit has answered the block purge,
+and a blocked port that is reset just after its block purge was granted holds both walks in a row. The figures below
 assume 256 one-cell TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with between
 none and 192 entries in another tracker and 256 single-entry reads in the own tracker.
 
@@ -1718,13 +1688,13 @@ Tail store fields      256 x 109 bits per peer source of an egress  one-read one
 =====================  ===========================================  ================================================
 
 Arrays of 4,096 bits or less are flops. The RAM wrappers (``kntb_ram_sp`` and ``kntb_ram_1r1w``) pick the macros. The
-macros have no write mask, so every write is a whole word. A read of the address written in the same cycle is
-undefined in the one-read one-write macros, so every user bypasses or avoids it.
+macros have no write mask. Every write is a whole word. A read of the address written in the same cycle is undefined
+in the one-read one-write macros. Every user bypasses or avoids it.
 
 Layout
 ------
 
-The full design is too large for one layout run, so every unit is synthesized, placed and routed on its own at 575 MHz
+The full design is too large for one layout run. Every unit is synthesized, placed and routed on its own at 575 MHz
 from one configuration (``syn/config.mk``), one set of constraints (``syn/kntb.sdc``) and the list of units and their
 parameters in ``syn/units.mk``. A port slice unit is laid out at ``PORT`` 0, because the slices differ only in that
 parameter, and the tracker at 64 entries with 8 reserved per source, because at 256 entries it is over 110,000 cells.
@@ -1732,8 +1702,8 @@ Every unit has the same port budget of 30% of the period as maximum delay and 20
 clock uncertainty, which holds because every path across a unit boundary starts or ends at a flop. The port delays
 refer to a virtual clock and are moved after clock-tree synthesis to the clock arrival nearest the mean insertion
 delay of the unit's tree, because a port stands for a flop of a neighbouring unit on the same balanced tree. The reset
-input is a false path only until clock-tree synthesis, so recovery and removal are repaired and reported at both
-corners. The macros have one timing model, used at both corners.
+input is a false path only until clock-tree synthesis. Recovery and removal are repaired and reported at both corners.
+The macros have one timing model, used at both corners.
 
 =====================  =============================================================================================
 Setting                Value
