@@ -1534,7 +1534,7 @@ longest.
    * - Step
      - Bound
    * - Event to unavailable in every slice, settle, request and purge pulse
-          - the 16-cycle settle time and the registered stages of the containment unit
+     - the 16-cycle settle time and the registered stages of the containment unit
    * - Buffer walk of ``D`` descriptors holding ``C`` cells
      - ``2 x max(D, C) + 32`` cycles
    * - Tracker walk, another port with 192 single-entry reads, 64 other entries and 256 held completions
