@@ -1593,72 +1593,38 @@ simulation.
 
 .. table:: Formal proofs (``make formal``, each stopped and failed after 900 s)
 
-   ========================================  ==========================  ======================  =======================
-   Proof                                     Configuration               Engine                  What it proves
-   ========================================  ==========================  ======================  =======================
-   ``order_window``                          ``SEQ_W`` 3, one pair, one  abc pdr, unbounded      no read or completion
-                                             read head                                           is granted while an
-                                                                                                 earlier posted write of
-                                                                                                 its pair is not
-                                                                                                 retired, any stamp is
-                                                                                                 met once nothing is
-                                                                                                 outstanding, and a
-                                                                                                 stamp whose writes have
-                                                                                                 retired stays met while
-                                                                                                 fewer than 2^``SEQ_W``
-                                                                                                 writes follow it
-   ``sched_service``                         weights 1, heads of 256 or  abc pdr, unbounded      a head eligible for 24
-                                             512 bytes, infinite                                 consecutive cycles has
-                                             credits, free valid, met                            been granted, only
-                                             and tracker inputs                                  eligible heads are
-                                                                                                 granted, and a grant is
-                                                                                                 made in every cycle
-                                                                                                 with an eligible head
-   ``sched_split``                           one read piece register,    abc pdr, unbounded      sub-requests follow
-                                             any read inside one 4 KB                            each other without gap
-                                             page, any byte enables and                          or overlap, none
-                                             Max Read Request Size                               exceeds the size, a
-                                                                                                 read above the size is
-                                                                                                 never sent whole and
-                                                                                                 one at or below it
-                                                                                                 always is, alignment,
-                                                                                                 ``chain_first`` on the
-                                                                                                 first only, and
-                                                                                                 ``ceil(length / 16)``
-                                                                                                 cells reserved by every
-                                                                                                 later one (byte counts
-                                                                                                 are checked in
-                                                                                                 simulation only)
-   ``cellbuf_cells``                         ``kntb_cellbuf_alloc``      abc pdr, unbounded      an offered pointer
-                                             with ``ROWS`` 2                                     never names a held
-                                                                                                 cell, the two offered
-                                                                                                 pointers differ, and
-                                                                                                 free, held and freed
-                                                                                                 cells add up to the
-                                                                                                 bank
-   ``cellbuf_descs``                         ``kntb_cellbuf_desc_free``  abc pdr, unbounded      a taken index is never
-                                             with ``DESCS`` 4, five                              taken again, and free,
-                                             free sources                                        taken and returned
-                                                                                                 indexes add up to four
-   ``tracker`` (``entries4``, ``entries2``)  4 entries with one          abc bmc3, bounded       the entry, generation,
-                                             reserved per peer, and 2                            reservation, tail cap,
-                                             entries with none, age                              chain, credit, job and
-                                             limit 1, timeout 4 to 15                            malformed-completion
-                                             cycles, any overlapping                             properties of
-                                             purges                                              ``kntb_tracker_props``,
-                                                                                                 to depth 14 (4 entries)
-                                                                                                 and 17 (2 entries)
-   ``tracker`` (``reach4``, ``reach2``)      as above                    smtbmc cover, depth 18  every cover point
-                                                                                                 reached by step 13,
-                                                                                                 among them a cancelled
-                                                                                                 chain, a purge done
-                                                                                                 while another is open,
-                                                                                                 a late completion
-                                                                                                 ending a quarantine,
-                                                                                                 reuse of that entry, a
-                                                                                                 sweep release, a splice
-                                                                                                 and a timeout
-   ========================================  ==========================  ======================  =======================
+   =================  =================================================================  ========================
+   Proof              Configuration                                                      Engine
+   =================  =================================================================  ========================
+   ``order_window``   ``SEQ_W`` 3, one pair, one read head                               abc pdr, unbounded
+   ``sched_service``  weights 1, heads of 256 or 512 bytes, infinite credits             abc pdr, unbounded
+   ``sched_split``    one read piece register, any read inside a 4 KB page, any byte     abc pdr, unbounded
+                      enables and Max Read Request Size
+   ``cellbuf_cells``  ``kntb_cellbuf_alloc`` with ``ROWS`` 2                             abc pdr, unbounded
+   ``cellbuf_descs``  ``kntb_cellbuf_desc_free`` with ``DESCS`` 4, five free sources     abc pdr, unbounded
+   ``tracker``        4 entries with one reserved per peer (``entries4``), 2 entries     abc bmc3, depth 14 and
+                      with none (``entries2``), age limit 1, timeout 4 to 15 cycles,     17, and smtbmc cover to
+                      any overlapping purges                                             depth 18
+   =================  =================================================================  ========================
+
+The proofs show the following:
+
+* ``order_window``: no read or completion is granted while an earlier posted write of its pair is not retired, any
+  stamp is met once nothing is outstanding, and a stamp whose writes have retired stays met while fewer than
+  2^``SEQ_W`` writes follow it;
+* ``sched_service``: a head eligible for 24 consecutive cycles has been granted, only eligible heads are granted, and
+  a grant is made in every cycle with an eligible head;
+* ``sched_split``: sub-requests follow each other without gap or overlap, none exceeds the size, a read above the size
+  is never sent whole and one at or below it always is, every sub-request but the last is aligned, only the first has
+  ``chain_first``, and every later one reserves ``ceil(length / 16)`` cells (the byte counts are checked in simulation
+  only);
+* ``cellbuf_cells`` and ``cellbuf_descs``: an offered pointer never names a held cell, the two offered pointers
+  differ, free, held and freed cells add up to the bank, a taken index is never taken again, and free, taken and
+  returned indexes add up to the list;
+* ``tracker``: the entry, generation, reservation, tail cap, chain, credit, job and malformed-completion properties of
+  ``kntb_tracker_props`` to the depths above, and every cover point by step 13 (among them a cancelled chain, a purge
+  done while another is open, a late completion that ends a quarantine, reuse of that entry, a sweep release, a splice
+  and a timeout).
 
 The descriptor links, pops, keep reads and purge walk of ``kntb_cellbuf_queues`` are checked in simulation only. The
 tracker proof is bounded, because neither abc pdr nor k-induction closed it. The ingress, cell buffer, egress (with
@@ -1669,27 +1635,21 @@ statistics, containment unit and RAM wrappers also have unit testbenches of thei
 Memories
 --------
 
-=====================  ===========================================  ================================================
-Array                  Size                                         Organization
-=====================  ===========================================  ================================================
-Cell data              4 x 128 x 576 bits per port                  four single-port banks, each nine
-                                                                    ``fakeram7_128x64`` macros
-Descriptors            256 x 256 bits per port                      one-read one-write, eight ``fakeregfile_128x64``
-                                                                    macros
-Header queue           2 x 32 entries per port                      one-read one-write register-file macros
-BAR4 segments          256 x 64 bits per port                       one-read one-write, two ``fakeregfile_128x64``
-                                                                    macros
-Tracker static fields  256 x 59 bits per port                       one-read one-write, two ``fakeregfile_128x64``
-                                                                    macros
-Prefetch rings         32 x 250 bits per peer source of an egress   one-read one-write, six ``fakeregfile_32x46``
-                                                                    macros
-Tail store fields      256 x 109 bits per peer source of an egress  one-read one-write, four ``fakeregfile_128x64``
-                                                                    macros
-=====================  ===========================================  ================================================
+=====================  ======================================  ===========================================
+Array                  Size                                    Macros
+=====================  ======================================  ===========================================
+Cell data              4 banks of 128 x 576 bits, per port     nine single-port ``fakeram7_128x64`` a bank
+Descriptors            256 x 256 bits, per port                eight ``fakeregfile_128x64``
+Header queue           2 x 32 entries, per port                one-read one-write register files
+BAR4 segments          256 x 64 bits, per port                 two ``fakeregfile_128x64``
+Tracker static fields  256 x 59 bits, per port                 two ``fakeregfile_128x64``
+Prefetch rings         32 x 250 bits, per peer source          six ``fakeregfile_32x46``
+Tail store fields      256 x 109 bits, per peer source         four ``fakeregfile_128x64``
+=====================  ======================================  ===========================================
 
-Arrays of 4,096 bits or less are flops. The RAM wrappers (``kntb_ram_sp`` and ``kntb_ram_1r1w``) pick the macros. The
-macros have no write mask. Every write is a whole word. A read of the address written in the same cycle is undefined
-in the one-read one-write macros. Every user bypasses or avoids it.
+Arrays of 4,096 bits or less are flops. The RAM wrappers (``kntb_ram_sp`` and ``kntb_ram_1r1w``) pick the macros,
+which have no write mask, so every write is a whole word. A read of the address written in the same cycle is undefined
+in the one-read one-write macros, and every user bypasses or avoids it.
 
 Layout
 ------
