@@ -129,7 +129,7 @@ Header queue
 The header queue holds ``HDR_QUEUE_DEPTH`` (64) entries in two one-read one-write RAMs of 32 entries, one for even and
 one for odd entries. Two pushes in one cycle land in different RAMs. An entry holds the header, BAR-hit flags, cell
 list, cell count, the first 64 payload bits and the malformed flag. The cell buffer keeps at most 64 headers in
-flight. The queue cannot overflow. The head is read again in every cycle it waits.
+flight, which keeps the queue from overflowing. The head is read again in every cycle it waits.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~
@@ -188,9 +188,9 @@ Containment changes the outcome in stage 4, from ``ctn_ing_unavail``, ``ctn_ing_
 registered at the ingress input. The rules are applied in this order.
 
 1. A header with the discard flag, and while fenced every header other than a completion, is dropped with its cells
-   and no error event. A header with the discard flag takes the malformed route in stage 1. A completion cut by the
-   fence is never looked up. A completion received whole before the fence is looked up and queued as usual. One whose
-   entry the purge has already released is dropped without an error event.
+   and no error event. A header with the discard flag takes the malformed route in stage 1, and a completion cut by
+   the fence is never looked up. A completion received whole before the fence is looked up and queued as usual. One
+   whose entry the purge has already released is dropped without an error event.
 2. While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
 3. A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes to the
    local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped with its
@@ -269,8 +269,8 @@ is already written in that cycle, in which case it enters the write queue of eig
 which source is planned one cycle ahead, from the write queue, the pointers the ingress writes and the reads expected
 in the next cycle. The queue head is written first in every cycle, ahead of new writes to the same bank. While the
 write queue holds fewer than two entries, a new write whose bank a read head wants goes to the queue instead, and the
-queue head gives way to such a read once before it is written. A read does not lose its bank in every cycle in which
-the allocation follows the reads.
+queue head gives way to such a read once before it is written, so that a read does not lose its bank in every cycle in
+which the allocation follows the reads.
 
 Reads yield to every write. The head of every client's read queue competes for its bank, and up to three reads are
 granted per cycle, one per bank that is not written. Among clients that want the same bank the one nearest a rotating
@@ -437,15 +437,15 @@ cycle. The header limits add up to 60, which leaves four headers of the header q
 
 The room of every class is computed by a pipeline of nine registered stages. The decision grants one class per cycle,
 round robin over the classes whose grant fits, at most 12 headers and 64 data credits at a time. A grant reaches the
-accounting state one cycle after its decision. The stages work on state that is ten decisions old. A class that was
-granted is therefore not granted again for ten cycles, and the decision keeps the worst-case cells and headers of the
-last grant of every class while its hold runs, granting a class only when the sums over the held grants fit the
-margins of its candidate. Arrivals and frees only lower the use. Stale stages are conservative. A destination over its
-cap stops the credits of the class after at most 13 cycles.
+accounting state one cycle after its decision, and the stages work on state that is ten decisions old. A class that
+was granted is therefore not granted again for ten cycles, and the decision keeps the worst-case cells and headers of
+the last grant of every class while its hold runs, granting a class only when the sums over the held grants fit the
+margins of its candidate. Arrivals and frees only lower the use, which makes stale stages conservative. A destination
+over its cap stops the credits of the class after at most 13 cycles.
 
 No credits are granted before both free lists are built (256 cycles after reset), after a fatal error or while the
 port is fenced. When the fence falls the outstanding credits are void, because the controller starts again from zero.
-The outstanding counts are cleared and credits are granted again from the state the buffer holds.
+The outstanding counts are therefore cleared and credits are granted again from the state the buffer holds.
 
 A configuration field left at zero is taken as its reset value: 32 cells for ``cell_reserve``, 16 descriptors for
 ``desc_reserve``, 256 cells for ``dest_cap`` and no split-read pool.
@@ -522,8 +522,8 @@ and ``C`` as well.
 Port ``x`` is answered on bit ``x`` of ``cbuf_ctn_purge_done`` once none of the lists it named is live and the
 descriptors, answers and cells in flight have drained. The answer does not wait for the lists of other ports. The
 queues walked must receive no enqueues after the detach cycle. The unavailability of ``x`` and the fence of its
-ingress ensure this for new TLPs, and the ingress frees a held completion that the tracker links toward ``x``.
-Answered reads wait a few cycles for the link port. From the detach cycle of the fence purge of the buffer's own port
+ingress ensure this for new TLPs, and the ingress frees a held completion that the tracker links toward ``x``. Because
+answered reads wait a few cycles for the link port, from the detach cycle of the fence purge of the buffer's own port
 until its done pulse every answer still waiting is freed like a client free with cells, and the drain of that purge
 waits for these frees.
 
