@@ -236,8 +236,8 @@ Segment read-back
 
 A pulse of ``regs_ing_seg_rd_req`` with an index starts one read-back, answered by a one-cycle pulse of
 ``ing_regs_seg_rd_valid`` with the entry. The register file starts no other read-back before the answer. The read uses
-a cycle in which the lookup does not read the segment RAM. After 8 cycles of waiting, stage 1 is held for one cycle to
-give it the port, unless stage 2 holds a BAR4 request that is reading its entry again.
+a cycle in which the lookup does not read the segment RAM. After more than 8 cycles of waiting, stage 1 is held for
+one cycle to give it the port, unless stage 2 holds a BAR4 request that is reading its entry again.
 
 Cell buffer
 -----------
@@ -835,8 +835,8 @@ a peer, block              none
 =========================  ==============================================================
 
 A covered head is masked from the scheduler and popped, one per source per cycle in a cycle in which the data side
-frees nothing to that source, and its descriptor is freed, with ``egr_cbuf_free_cells`` when no piece of it was
-granted. A dropped posted write counts as retired. A read dropped by a purge of this port is freed with
+frees nothing to that source, and its descriptor is freed, with ``egr_cbuf_free_cells`` for a head with data of which
+no piece was granted. A dropped posted write counts as retired. A read dropped by a purge of this port is freed with
 ``egr_cbuf_free_answer`` for the local unit of its source to answer with a CA, unless its first sub-request has left
 (the tracker owns the answer) or a fence purge of its source has been registered. A head of which some pieces were
 granted hands its remaining pieces to the data side, one per cycle and without credits, and they are removed at the
