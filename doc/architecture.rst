@@ -55,21 +55,8 @@ Unit boundaries
 The four slices are placed apart. Every signal between two slices, or between a slice and a shared unit, leaves a flop
 on one side and enters a flop on the other, and no request is granted in the same cycle across such a boundary. A
 client that reads a buffer in another slice does so with registered requests, a fixed return latency and slots that it
-counts itself.
-
-Every header that reaches an ingress ends in exactly one enqueue into its cell buffer or exactly one header-ending
-drop. A drop frees the TLP's cells. The cell buffer counts the headers in flight (credited or arrived, not yet
-enqueued or dropped) and never lets them exceed the header queue depth of 64.
-
-Cells are allocated before they arrive. The buffer offers two pointers per cycle, and a descriptor is linked into its
-queue only after all its cells are in the banks.
-
-The egress hands the data side one piece per grant. A piece is one TLP as it will be sent, with its final header and
-its cell list, or with inline data for an internal TLP. The data side transmits pieces in exactly the order it
-received them. The ordering engine may count a posted write as retired when its last piece is granted.
-
-The tracker offers a registered availability flag per source that already accounts for the previous cycle's
-allocation, and the tag of its next free entry. Completion lookups are pipelined and answered in order.
+counts itself. Within a unit, a grant or decision selects among values precomputed from registers wherever the clock
+leaves no room for an add after it.
 
 Ordering
 --------
@@ -1264,15 +1251,9 @@ than eight descriptors are in flight. A descriptor is in flight from its pop req
 or until the buffer answers the pop as empty. Every queue inside the unit has eight entries. None can overflow,
 including the queue of register responses, which has no ready.
 
-========  ==============================================================================
-Queue     Holds
-========  ==============================================================================
-request   returned descriptors, decoded into a BAR0 access and the completion fields
-pending   BAR0 reads and rejects awaiting their completion, in order
-response  register read responses, in order
-internal  built internal TLPs with their descriptor index and purge mark
-free      descriptor indexes to free, one queue for answered requests and one for writes
-========  ==============================================================================
+The queues hold the returned descriptors (request), the BAR0 reads and rejects awaiting their completion (pending),
+the register read responses (response), the built internal TLPs with their descriptor index and purge mark (internal),
+and the descriptor indexes to free, answered requests apart from writes (free).
 
 A BAR0 descriptor becomes a ``kntb_bar0_req_t`` (write for a MWr, offset from address bits 15:2, two DWs for a length
 of 2, the byte enables, and data from the low 64 bits of the cell list). It is sent from a flop while the unit holds
@@ -1569,24 +1550,12 @@ Verification
 ------------
 
 Assertions are placed in checker modules bound to every unit (``kntb_<unit>_checker``), and the top-level checkers in
-``dv/checkers`` hold the invariants across units. The properties that verification relies on are these:
-
-* every header ends in exactly one enqueue or header-ending drop, and at most 64 are in flight;
-* every cell and descriptor of a buffer is owned once and conserved (512 cells and 256 descriptors in every cycle),
-  the write queue stays within eight entries, and the credits granted never exceed the cells, pools, descriptors or
-  headers;
-* every pop and cell read is answered once, in order and within the slots of its client, and the oldest pop within 24
-  cycles in which the store serves pops;
-* no read or completion is granted with its stamp unmet, every eligible head is served within ``SERVICE_BOUND`` cycles
-  (32,768, the full-size worst case of 4-byte heads at weight 15), and every piece respects the sizes, alignment and
-  boundaries of "Re-segmentation";
-* every tracker entry is free exactly once or held, generation 00 is never issued, the source, shared and tail-cap
-  counts follow the entries, and each lookup is answered two cycles later;
-* a port reports contained only after all sixteen units answered its purge, which comes at least 16 cycles after it
-  became unavailable, every unit answers each purge once and within 2,048 cycles, and after a purge of ``x`` nothing
-  is enqueued or charged toward ``x`` in any buffer (``kntb_containment_checker``, eight cycles after the done pulse);
-* nothing is offered, granted or sent from a fenced port, and no TLP starts at a fenced egress after the third cycle
-  of the fence.
+``dv/checkers`` hold the invariants across units. Besides the rules stated in the unit sections, they assert that
+every cell and descriptor of a buffer is owned once and conserved (512 cells and 256 descriptors in every cycle), that
+the oldest pop of a client is answered within 24 cycles in which the store serves pops, that every eligible head is
+served within ``SERVICE_BOUND`` cycles (32,768, the full-size worst case of 4-byte heads at weight 15), that every
+unit answers each purge once and within 2,048 cycles, and that eight cycles after the done pulse of a purge of ``x``
+nothing toward ``x`` is charged in any buffer (``kntb_containment_checker``).
 
 Every property of the proofs below is also written as a concurrent assertion of a bound checker and runs in
 simulation.
