@@ -44,7 +44,7 @@ elab-kntb_reset_sync:
 	tools/elab_check.sh $(BUILD)/elab/kntb_reset_sync.log $(GATESYN_LINT) --top kntb_reset_sync \
 		rtl/kntb_reset_sync.sv
 
-# the statistics unit is checked on its own until the top level instantiates it
+# the statistics unit also alone, as lint checks it
 elab-units: elab-kntb_stats
 .PHONY: elab-kntb_stats
 elab-kntb_stats:

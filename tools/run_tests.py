@@ -154,6 +154,29 @@ def run_logged(command, log_path, timeout):
             return 127
 
 
+# processor slots shared by builds and runs, with builds served first
+class Slots:
+    def __init__(self, count):
+        self.free = count
+        self.builds_waiting = 0
+        self.condition = threading.Condition()
+
+    def acquire(self, count, build):
+        with self.condition:
+            if build:
+                self.builds_waiting += 1
+            while self.free < count or (not build and self.builds_waiting):
+                self.condition.wait()
+            if build:
+                self.builds_waiting -= 1
+            self.free -= count
+
+    def release(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
 class Runner:
     def __init__(self, options):
         self.options = options
@@ -165,6 +188,17 @@ class Runner:
         # testbenches compile at once, sharing the processors between them
         self.compile_slots = threading.Semaphore(2)
         self.compile_jobs = max(1, options.jobs // 2)
+        # a build holds fewer slots than its compiler jobs, because its front end runs alone
+        # for minutes, and runs take the rest, so the processors stay busy while it builds
+        self.build_share = max(1, self.compile_jobs // 2)
+        self.slots = Slots(max(1, options.jobs))
+
+    def run_in_slot(self, command, log_path):
+        self.slots.acquire(1, build=False)
+        try:
+            return run_logged(command, log_path, self.options.timeout)
+        finally:
+            self.slots.release(1)
 
     def poppy(self, test):
         log_path = os.path.join(self.build, "poppy", test.name + ".log")
@@ -175,7 +209,7 @@ class Runner:
         for dut in duts:
             command += ["--two-state-module", dut]
         command += [f"+TEST={test.name}"] + test.plusargs
-        returncode = run_logged(command, log_path, self.options.timeout)
+        returncode = self.run_in_slot(command, log_path)
         return judge(log_path, returncode) + (log_path,)
 
     def verilator_build(self, test):
@@ -203,7 +237,11 @@ class Runner:
                         "--output-split-cfuncs", str(SPLIT_STATEMENTS)]
             log_path = os.path.join(folder, "build.log")
             with self.compile_slots:
-                returncode = run_logged(command, log_path, self.options.timeout)
+                self.slots.acquire(self.build_share, build=True)
+                try:
+                    returncode = run_logged(command, log_path, self.options.timeout)
+                finally:
+                    self.slots.release(self.build_share)
             result = (returncode == 0, os.path.join(folder, "simulation"), log_path)
             self.build_results[key] = result
             return result
@@ -226,7 +264,7 @@ class Runner:
             os.makedirs(os.path.dirname(coverage_file), exist_ok=True)
             command.append(f"+verilator+coverage+file+{coverage_file}")
         command += test.plusargs
-        returncode = run_logged(command, log_path, self.options.timeout)
+        returncode = self.run_in_slot(command, log_path)
         return judge(log_path, returncode) + (log_path,)
 
     def missing_duts(self, test):
@@ -279,7 +317,18 @@ def main():
     runner = Runner(options)
     jobs = [(simulator, test) for test in tests for simulator in simulators]
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+    # Every Verilator build starts at once, the largest first, while the first simulator's runs
+    # use the processors that the builds leave. The slots, not the threads, bound the load.
+    builds = {}
+    if "verilator" in simulators:
+        for test in tests:
+            if os.path.exists(test.filelist) and not runner.missing_duts(test):
+                builds.setdefault((test.top, test.filelist), []).append(test)
+    build_order = sorted(builds.values(), key=lambda group: -len(group))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(jobs))) as pool:
+        for group in build_order:
+            build_pool.submit(runner.verilator_build, group[0])
         futures = [pool.submit(runner.run, simulator, test) for simulator, test in jobs]
         for future in concurrent.futures.as_completed(futures):
             simulator, test, passed, reason, log_path, seconds = future.result()
