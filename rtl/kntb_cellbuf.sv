@@ -68,6 +68,7 @@ module kntb_cellbuf
     input logic ctn_fenced,
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] ctn_unavail,
     output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
 
@@ -234,6 +235,7 @@ module kntb_cellbuf
       .egr_cbuf_free_cells   (egr_cbuf_free_cells),
       .ctn_purge             (ctn_purge),
       .ctn_purge_fence       (ctn_purge_fence),
+      .ctn_unavail           (ctn_unavail),
       .cbuf_ctn_purge_done   (cbuf_ctn_purge_done),
       .cbuf_egr_purged_posted(cbuf_egr_purged_posted),
       .walk_bar0_free        (walk_bar0_free),

@@ -13,6 +13,9 @@ module kntb_cellbuf_purge
     input logic [NUM_PORTS-1:0] ctn_purge_fence,
     output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
 
+    // registered by the queues
+    input logic [NUM_PORTS-1:0] port_unavail,
+
     // live queue state and the link of this cycle
     input logic [QUEUE_SLOTS-1:0] queue_nonempty,
     input kntb_desc_idx_t queue_head[NUM_QUEUES],
@@ -22,6 +25,14 @@ module kntb_cellbuf_purge
     input kntb_desc_idx_t link_idx,
     input logic list_free,
     input logic internal_busy,
+
+    // queues of ports still unavailable after their purge began; a link into
+    // one of them joins its detached list, or starts one, and never the live queue
+    output logic [QUEUE_SLOTS-1:0] closed,
+    input logic [QUEUE_SLOTS-1:0] join_hit,
+    input kntb_desc_idx_t join_idx,
+    output logic join_append,
+    output kntb_desc_idx_t join_tail,
 
     // queues taken over by the walk in this cycle; the live queues are empty
     // from the next cycle on
@@ -56,6 +67,7 @@ module kntb_cellbuf_purge
   logic [QUEUE_SLOTS-1:0] cursor_q;
   logic [NUM_PORTS-1:0] done_q;
   logic local_closed_q;
+  logic [NUM_PORTS-1:0] closed_port_q;
 
   // detached lists
   logic [QUEUE_SLOTS-1:0] list_live_q;
@@ -71,11 +83,16 @@ module kntb_cellbuf_purge
   logic [NUM_PORTS-1:0] port_walk_q;
   logic [NUM_PORTS-1:0] port_drain_q;
   logic [NUM_PORTS-1:0] port_walked;
+  logic [NUM_PORTS-1:0] port_rejoined;
   logic drain_hold;
 
   logic [NUM_PORTS-1:0][QUEUE_SLOTS-1:0] join_target;
   logic [QUEUE_SLOTS-1:0] answer_target;
   logic [QUEUE_SLOTS-1:0] free_target;
+  logic [QUEUE_SLOTS-1:0] closed_answer;
+  logic [QUEUE_SLOTS-1:0] closed_free;
+  logic [QUEUE_SLOTS-1:0] join_start;
+  logic join_cursor;
   logic cursor_live;
   logic cursor_last;
   kntb_desc_idx_t cursor_tail;
@@ -120,6 +137,47 @@ module kntb_cellbuf_purge
     end
   end
 
+  // A TLP whose enqueue was decided before its port became unavailable can
+  // reach the links after the purge detached its queue. Such a port stays
+  // closed until it is available again, so the walk takes every late link.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_port_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!port_unavail[port]) begin
+          closed_port_q[port] <= 1'b0;
+        end else if (join_target[port] != '0) begin
+          closed_port_q[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    closed_answer = '0;
+    closed_free   = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port != PORT) begin
+        closed_answer = closed_answer | (closed_port_q[port] ? port_lists_q[port] : '0);
+      end else begin
+        closed_free = closed_port_q[port] ? port_lists_q[port] : '0;
+      end
+    end
+  end
+
+  assign closed = closed_answer | closed_free;
+  assign join_start = join_hit & ~list_live_q & ~detach;
+  assign join_append = (join_hit & list_live_q) != '0;
+  assign join_cursor = (join_hit & cursor_q) != '0;
+
+  always_comb begin
+    join_tail = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      join_tail = join_tail | (list_tail_q[queue] & {DESC_W{join_hit[queue]}});
+    end
+  end
+
   // A queue that an earlier purge still holds detached is shared, not taken
   // again. Its live queue is empty, because both ports are unavailable.
   assign detach = (answer_target | free_target) & ~list_live_q;
@@ -134,6 +192,8 @@ module kntb_cellbuf_purge
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         if (detach[queue]) begin
           list_live_q[queue] <= queue_nonempty[queue] || (link_valid && link_hit[queue]);
+        end else if (join_start[queue]) begin
+          list_live_q[queue] <= 1'b1;
         end else if (walk_valid && cursor_q[queue] && walk_last) begin
           list_live_q[queue] <= 1'b0;
         end
@@ -145,6 +205,8 @@ module kntb_cellbuf_purge
           list_answer_q[queue] <= 1'b0;
         end else if (detach[queue]) begin
           list_answer_q[queue] <= answer_target[queue];
+        end else if (join_start[queue]) begin
+          list_answer_q[queue] <= closed_answer[queue] && !closed_free[queue];
         end
       end
     end
@@ -159,15 +221,23 @@ module kntb_cellbuf_purge
         if (detach[queue]) begin
           list_head_q[queue] <= queue_nonempty[queue] ? queue_head[queue] : link_idx;
           list_tail_q[queue] <= (link_valid && link_hit[queue]) ? link_idx : queue_tail[queue];
-        end else if (step_more_q && cursor_q[queue]) begin
-          list_head_q[queue] <= walk_link;
+        end else begin
+          if (join_start[queue]) begin
+            list_head_q[queue] <= join_idx;
+          end else if (step_more_q && cursor_q[queue]) begin
+            list_head_q[queue] <= walk_link;
+          end
+          if (join_hit[queue]) begin
+            list_tail_q[queue] <= join_idx;
+          end
         end
       end
     end
   end
 
   // the head of the walked list moves in the cycle after the step, when its
-  // link has been read; the walk takes no step in that cycle
+  // link has been read; the walk takes no step in that cycle, nor in a cycle
+  // that appends to the walked list
   always_comb begin
     walk_idx = '0;
     cursor_tail = '0;
@@ -180,7 +250,7 @@ module kntb_cellbuf_purge
 
   assign cursor_live = (cursor_q & list_live_q) != '0;
   assign cursor_last = cursor_q[NUM_QUEUES-1];
-  assign walk_valid = cursor_live && list_free && !step_q && !drain_hold;
+  assign walk_valid = cursor_live && list_free && !step_q && !drain_hold && !join_cursor;
   assign walk_hit = walk_valid ? cursor_q : '0;
   assign walk_answer_reads = (cursor_q & list_answer_q) != '0;
   assign walk_link_idx = step_idx_q;
@@ -214,10 +284,13 @@ module kntb_cellbuf_purge
 
   // A port is walked once none of its lists is live. It is answered when the
   // descriptors and cells in flight have drained. The walk takes no step while
-  // a port drains, so the drain ends whatever other purges are open.
+  // a port drains, so the drain ends whatever other purges are open. A late
+  // link that makes one of its lists live again sends the port back to the walk.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_walked[port] = port_walk_q[port] && (port_lists_q[port] & list_live_q) == '0;
+      port_rejoined[port] = port_drain_q[port]
+          && (port_lists_q[port] & (list_live_q | join_hit)) != '0;
     end
   end
 
@@ -238,6 +311,9 @@ module kntb_cellbuf_purge
         end else if (port_walked[port]) begin
           port_walk_q[port] <= 1'b0;
           port_drain_q[port] <= 1'b1;
+        end else if (port_rejoined[port]) begin
+          port_walk_q[port]  <= 1'b1;
+          port_drain_q[port] <= 1'b0;
         end else if (port_drain_q[port] && !step_q && !internal_busy) begin
           port_drain_q[port] <= 1'b0;
           done_q[port] <= 1'b1;

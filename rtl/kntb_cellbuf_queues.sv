@@ -44,6 +44,7 @@ module kntb_cellbuf_queues
     // purge
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] ctn_unavail,
     output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
     output logic walk_bar0_free,
@@ -212,7 +213,10 @@ module kntb_cellbuf_queues
   logic e2_advance;
 
   logic enq_fire;
+  logic enq_load;
   logic enq_takes;
+  logic [NUM_PORTS-1:0] unavail_q;
+  logic synth_discard;
   logic synth_ready_q;
   logic side_read;
   logic walk_valid;
@@ -236,11 +240,16 @@ module kntb_cellbuf_queues
   assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
   assign side_read = e2_advance && e2_reads;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
-  assign cbuf_ing_enq_ready = init_done && (!e1_valid || e1_advance)
+  // A built completion toward a port that has become unavailable is taken and
+  // discarded at once. It may have waited here for many cycles behind a free
+  // that yields the store to a purge walk.
+  assign synth_discard = ing_cbuf_enq_op == ENQ_SYNTH && unavail_q[ing_cbuf_enq_dest];
+  assign cbuf_ing_enq_ready = init_done && (synth_discard || ((!e1_valid || e1_advance)
       && (!enq_takes || free_count != '0)
-      && (ing_cbuf_enq_op != ENQ_SYNTH || synth_ready_q);
+      && (ing_cbuf_enq_op != ENQ_SYNTH || synth_ready_q)));
   assign enq_fire = ing_cbuf_enq_valid && cbuf_ing_enq_ready;
-  assign take = enq_fire && enq_takes;
+  assign enq_load = enq_fire && !synth_discard;
+  assign take = enq_load && enq_takes;
   assign cbuf_ing_enq_idx = take_idx;
   assign header_end = enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD};
   assign header_queued = ing_cbuf_enq_op == ENQ_QUEUE;
@@ -251,7 +260,7 @@ module kntb_cellbuf_queues
       e2_valid <= 1'b0;
       e2_wait_mask <= '0;
     end else begin
-      if (enq_fire) begin
+      if (enq_load) begin
         e1_valid <= 1'b1;
       end else if (e1_advance) begin
         e1_valid <= 1'b0;
@@ -270,7 +279,7 @@ module kntb_cellbuf_queues
 
   // held descriptors are linked and freed by the index the ingress names
   always_ff @(posedge clk) begin
-    if (enq_fire) begin
+    if (enq_load) begin
       e1_op    <= ing_cbuf_enq_op;
       e1_dest  <= ing_cbuf_enq_dest;
       e1_class <= ing_cbuf_enq_class;
@@ -308,6 +317,14 @@ module kntb_cellbuf_queues
     end else begin
       synth_held_q  <= synth_held_next;
       synth_ready_q <= init_done && synth_held_next < SYNTH_W'(SYNTH_DESCS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unavail_q <= '0;
+    end else begin
+      unavail_q <= ctn_unavail;
     end
   end
 
@@ -487,9 +504,16 @@ module kntb_cellbuf_queues
   logic p1_walk;
   logic p1_side;
   logic p1_cells_read;
+  logic link_fire;
   logic link_valid;
   queue_t link_queue;
   kntb_desc_idx_t link_idx;
+  logic [QUEUE_SLOTS-1:0] closed;
+  queue_t e2_queue;
+  logic link_join;
+  logic [QUEUE_SLOTS-1:0] join_hit;
+  logic join_append;
+  kntb_desc_idx_t join_tail;
 
   assign internal_busy = p1_walk || p1_side || p1_cells_read || list_busy || answer_found
       || relink_fire || drop_busy;
@@ -497,7 +521,18 @@ module kntb_cellbuf_queues
 
   always_comb begin
     link_hit = '0;
-    link_hit[link_queue] = link_valid;
+    link_hit[link_queue] = link_fire;
+  end
+
+  // An enqueue link into a closed queue goes to the purge walk. It is found
+  // apart from e2_advance, which hangs on the walk for reads, because the walk
+  // yields to a link into the list it is on.
+  assign e2_queue  = queue_of(e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL);
+  assign link_join = e2_valid && e2_links && e2_cells_written && !relink_fire && closed[e2_queue];
+
+  always_comb begin
+    join_hit = '0;
+    join_hit[e2_queue] = link_join;
   end
 
   kntb_cellbuf_purge #(
@@ -509,14 +544,20 @@ module kntb_cellbuf_queues
       .ctn_purge          (ctn_purge),
       .ctn_purge_fence    (ctn_purge_fence),
       .cbuf_ctn_purge_done(cbuf_ctn_purge_done),
+      .port_unavail       (unavail_q),
       .queue_nonempty     (nonempty_q),
       .queue_head         (head_q),
       .queue_tail         (tail_q),
-      .link_valid         (link_valid),
+      .link_valid         (link_fire),
       .link_hit           (link_hit),
       .link_idx           (link_idx),
       .list_free          (list_path_free),
       .internal_busy      (internal_busy),
+      .closed             (closed),
+      .join_hit           (join_hit),
+      .join_idx           (e2_idx),
+      .join_append        (join_append),
+      .join_tail          (join_tail),
       .detach             (detach),
       .pop_hold           (pop_hold),
       .walk_valid         (walk_valid),
@@ -605,10 +646,9 @@ module kntb_cellbuf_queues
   logic link_second;
   kntb_desc_idx_t link_tail;
 
-  assign link_valid = relink_fire || (e2_advance && e2_links);
-  assign link_queue = relink_fire ? LOCAL_QUEUE : queue_of(
-      e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL
-  );
+  assign link_fire = relink_fire || (e2_advance && e2_links);
+  assign link_valid = link_fire && !link_join;
+  assign link_queue = relink_fire ? LOCAL_QUEUE : e2_queue;
   assign link_idx = relink_fire ? relink_idx : e2_idx;
   assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
   // the appended entry becomes the link after the head
@@ -668,6 +708,9 @@ module kntb_cellbuf_queues
       if (!link_append) begin
         head_q[link_queue] <= link_idx;
       end
+    end else if (join_append) begin
+      next_q[join_tail] <= link_idx;
+      next_parity_q[join_tail] <= ^link_idx;
     end
   end
 

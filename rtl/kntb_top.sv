@@ -432,6 +432,7 @@ module kntb_top
       .ctn_fenced                   (ctn_fenced[port]),
       .ctn_purge                    (ctn_purge),
       .ctn_purge_fence              (ctn_purge_fence),
+      .ctn_unavail                  (ctn_unavail),
       .cbuf_ctn_purge_done          (cbuf_ctn_purge_done[port]),
       .cbuf_egr_purged_posted       (cbuf_egr_purged_posted[port]),
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
