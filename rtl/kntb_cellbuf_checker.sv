@@ -58,6 +58,8 @@ module kntb_cellbuf_checker
     input logic take_internal,
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] ctn_unavail,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cbuf_egr_voq_nonempty,
     input logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     input logic purge_busy,
     input logic [$clog2(kntb_cellbuf_pkg::SYNTH_DESCS+1)-1:0] synth_held,
@@ -477,6 +479,48 @@ module kntb_cellbuf_checker
       end
     end
   end
+
+  // A queue walked by the purge of a port stays empty while that port is unavailable, also
+  // for TLPs whose enqueue was decided before the purge. The hint shows the detach three
+  // cycles after the pulse.
+  logic [NUM_PORTS-1:0] closed_q;
+  logic [NUM_PORTS-1:0][1:0] closed_delay_q;
+  logic closed_queue_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= '0;
+      closed_delay_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!ctn_unavail[port]) begin
+          closed_q[port] <= 1'b0;
+        end else if (ctn_purge[port] && (port != PORT || ctn_purge_fence[port])) begin
+          closed_q[port] <= 1'b1;
+        end
+        closed_delay_q[port] <= {closed_delay_q[port][0], closed_q[port] && ctn_unavail[port]};
+      end
+    end
+  end
+
+  always_comb begin
+    closed_queue_used = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (closed_delay_q[port][1] && ctn_unavail[port]) begin
+          if (port != PORT) begin
+            closed_queue_used |= dest == port && cbuf_egr_voq_nonempty[dest] != '0;
+          end else begin
+            closed_queue_used |= dest != PORT && (cbuf_egr_voq_nonempty[dest][CLS_P]
+                || cbuf_egr_voq_nonempty[dest][CLS_NP]);
+          end
+        end
+      end
+    end
+  end
+
+  a_purged_queue_stays_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !closed_queue_used);
 
   // a free with answer set keeps the descriptor, so it cannot free cells
   logic [NUM_PORTS-1:0] free_cells_answered_q;
