@@ -36,6 +36,12 @@ module kntb_cellbuf_tb;
   localparam int PURGE_CYCLES_MAX = 2048;
   localparam int PURGE_POP_DESCS = 40;
   localparam int ANSWER_FENCE_READS = 24;
+  // late links: writes queued toward the peer whose purge stays open, the cycles of traffic
+  // toward the second peer after its purge starts, and the purge starts between the two
+  localparam int LATE_LINK_WALK_DESCS = 40;
+  localparam int LATE_LINK_EARLY_CYCLES = 30;
+  localparam int LATE_LINK_CYCLES = 40;
+  localparam int LATE_LINK_LEADS[3] = '{1, 6, 24};
   // walk budget: two cycles per descriptor or per cell, whichever is more, and a fixed allowance
   // for the pulse, the cursor, the last list and the done pulse
   localparam int WALK_CYCLES_PER_ITEM = 2;
@@ -155,6 +161,7 @@ module kntb_cellbuf_tb;
   logic fenced;
   logic [NUM_PORTS-1:0] purge;
   logic [NUM_PORTS-1:0] purge_fence;
+  logic [NUM_PORTS-1:0] unavail = '0;
   logic [NUM_PORTS-1:0] purge_done;
   logic [NUM_PORTS-1:0] purged_posted;
 
@@ -220,6 +227,7 @@ module kntb_cellbuf_tb;
       .ctn_fenced                   (fenced),
       .ctn_purge                    (purge),
       .ctn_purge_fence              (purge_fence),
+      .ctn_unavail                  (unavail),
       .cbuf_ctn_purge_done          (purge_done),
       .cbuf_egr_purged_posted       (purged_posted),
       .ntb_ctl_rx_credit            (rx_credit),
@@ -277,6 +285,9 @@ module kntb_cellbuf_tb;
   int hold_budget;
   bit hold_only;
   int synth_accepted;
+  int synth_discarded = 0;
+  // offer built completions without waiting for a descriptor kept for them
+  bit synth_force = 1'b0;
   // descriptors answered by a free with answer, waiting in the local queue
   tlp_t answered[$];
   int answer_percent;
@@ -642,6 +653,8 @@ module kntb_cellbuf_tb;
   tlp_t sent_free_tlp[NUM_PORTS];
   int purge_cycles;
   int drops_done;
+  int posted_purged_seen[NUM_PORTS] = '{default: 0};
+  int purge_done_seen[NUM_PORTS] = '{default: 0};
 
   // one clock of the testbench: check what happened, then drive the next cycle
   task automatic step();
@@ -664,10 +677,16 @@ module kntb_cellbuf_tb;
     logic [NUM_PORTS-1:0] next_free_cells;
     kntb_cell_ptr_t written_ptr[NUM_SLOTS];
     bit pair_ready;
+    bit enq_taken;
+    bit drop_taken;
 
     @(posedge clk);
     cycle++;
     inject_next = '{default: 1'b0};
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      posted_purged_seen[port] += int'(purged_posted[port]);
+      purge_done_seen[port] += int'(purge_done[port]);
+    end
 
     // receive credits
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -713,7 +732,9 @@ module kntb_cellbuf_tb;
     end
 
     // header ends and operations on held descriptors
-    if (enq_valid && enq_ready) begin
+    enq_taken  = enq_valid && enq_ready;
+    drop_taken = drop_valid && drop_ready;
+    if (enq_taken) begin
       tlp_t tlp;
       if (enq_op inside {ENQ_QUEUE, ENQ_HOLD}) begin
         tlp = ending.pop_front();
@@ -747,13 +768,18 @@ module kntb_cellbuf_tb;
           tlps_done++;
         end
         default: begin
-          voq[tlp.dest][CLS_CPL].push_back(tlp);
-          descs_held++;
-          synth_accepted++;
+          // a built completion toward an unavailable port is discarded
+          if (unavail[tlp.dest]) begin
+            synth_discarded++;
+          end else begin
+            voq[tlp.dest][CLS_CPL].push_back(tlp);
+            descs_held++;
+            synth_accepted++;
+          end
         end
       endcase
     end
-    if (drop_valid && drop_ready) begin
+    if (drop_taken) begin
       tlp_t tlp;
       if (drop_cells_only) begin
         tlp = cells_only_drops.pop_front();
@@ -1136,8 +1162,9 @@ module kntb_cellbuf_tb;
       bit hold_enq;
       bit hold_drop;
       bit drop_used;
-      hold_enq  = enq_valid && !enq_ready;
-      hold_drop = drop_valid && !drop_ready;
+      // a request stays until the edge that takes it, whatever its ready shows after that edge
+      hold_enq  = enq_valid && !enq_taken;
+      hold_drop = drop_valid && !drop_taken;
       drop_used = hold_drop;
       if (!hold_enq) begin
         enq_valid = 1'b0;
@@ -1147,7 +1174,7 @@ module kntb_cellbuf_tb;
       end
       if (!hold_enq && side_ops.size() > 0 && (ending.size() == 0 || $urandom_range(
               1
-          ) == 0) && (side_ops[0].op != ENQ_SYNTH || synth_ready)) begin
+          ) == 0) && (side_ops[0].op != ENQ_SYNTH || synth_ready || synth_force)) begin
         enq_valid = 1'b1;
         enq_op = side_ops[0].op;
         enq_dest = side_ops[0].tlp.dest;
@@ -1769,6 +1796,8 @@ module kntb_cellbuf_tb;
     drain(40000);
     purge_with_pops();
     answer_fence_phase();
+    late_link_phase();
+    late_synth_phase();
     drop_percent = 5;
     local_percent = 5;
     inject_percent = 3;
@@ -1922,6 +1951,210 @@ module kntb_cellbuf_tb;
       drain(40000);
     end
     $display("  answers freed by the own fence purge: %0d", freed_answers);
+  endtask
+
+  // The host keeps sending toward peer 1 in the cycles around the start of its purge, while
+  // the purge of peer 2 is still walking, as the ingress does with TLPs whose lookup ended
+  // before the peer became unavailable. A TLP linked after its queue was detached would stay
+  // in the live queue, so every TLP toward peer 1 must be walked, and the read among them
+  // answered.
+  task automatic late_link_phase();
+    int start;
+    int pulse_cycle;
+    int early_links;
+    int late_links;
+    int total_free;
+    int expected_posted[NUM_PORTS];
+    int posted_before[NUM_PORTS];
+    int dones_before[NUM_PORTS];
+    $display("phase: enqueues around a purge start");
+    foreach (LATE_LINK_LEADS[lead]) begin
+      all_clients(1'b0);
+      drop_percent = 0;
+      local_percent = 0;
+      inject_percent = 0;
+      np_data_percent = 0;
+      dest_enable = '{1'b0, 1'b0, 1'b1, 1'b0};
+      class_enable = '{1'b1, 1'b0, 1'b0};
+      set_traffic(1'b1, 60, 1, 16);
+      start = cycle;
+      while (voq[2][CLS_P].size() + ending.size() + arriving.size() < LATE_LINK_WALK_DESCS
+             && cycle - start < 20000) begin
+        step();
+      end
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      if (voq[2][CLS_P].size() < LATE_LINK_WALK_DESCS)
+        fail("the writes toward port 2 were not queued");
+
+      posted_before = posted_purged_seen;
+      dones_before = purge_done_seen;
+      unavail = (NUM_PORTS'(1) << 1) | (NUM_PORTS'(1) << 2);
+      dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+      class_enable = '{1'b1, 1'b1, 1'b0};
+      set_traffic(1'b1, 90, 1, 4);
+      run(LATE_LINK_EARLY_CYCLES);
+      purge = NUM_PORTS'(1) << 2;
+      step();
+      purge = '0;
+      run(LATE_LINK_LEADS[lead]);
+      purge = NUM_PORTS'(1) << 1;
+      step();
+      purge = '0;
+      pulse_cycle = cycle;
+      run(LATE_LINK_CYCLES);
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      start = cycle;
+      while (purge_done_seen[1] == dones_before[1] || purge_done_seen[2] == dones_before[2]) begin
+        if (cycle - start > PURGE_CYCLES_MAX) begin
+          fail("the purges of ports 1 and 2 did not end");
+          break;
+        end
+        step();
+      end
+      run(DROP_SETTLE_CYCLES);
+
+      // everything toward the two peers is gone, the reads toward port 1 as answers
+      early_links = 0;
+      late_links = 0;
+      expected_posted = '{default: 0};
+      for (int dest = 1; dest <= 2; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          while (voq[dest][cls].size() > 0) begin
+            tlp_t tlp;
+            tlp = voq[dest][cls].pop_front();
+            early_links += int'(dest == 1 && tlp.enq_cycle <= pulse_cycle);
+            late_links += int'(dest == 1 && tlp.enq_cycle > pulse_cycle);
+            if (cls == CLS_NP) begin
+              tlp.desc.local_kind = LOCAL_REJECT_CA;
+              tlp.dest = PORT;
+              tlp.queue_class = LOCAL_QUEUE_CLASS;
+              tlp.enq_cycle = cycle;
+              answered.push_back(tlp);
+              continue;
+            end
+            expected_posted[dest] += int'(cls == CLS_P);
+            for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+              cell_memory.delete(int'(tlp.cells[cell_num]));
+              cells_held--;
+            end
+            descs_held--;
+            tlps_done++;
+          end
+        end
+      end
+      $display(
+          "  purge starts %0d cycles apart: %0d TLPs toward port 1 enqueued before its purge began, %0d after",
+          LATE_LINK_LEADS[lead] + 1, early_links, late_links);
+      if (early_links == 0 || late_links == 0)
+        fail("the enqueues around the purge start were not set up");
+      if (voq_nonempty[1] != '0 || voq_nonempty[2] != '0) begin
+        fail("a queue toward a purged port still holds a descriptor");
+      end
+      for (int dest = 1; dest <= 2; dest++) begin
+        if (purge_done_seen[dest] - dones_before[dest] != 1) begin
+          fail($sformatf(
+               "the purge of port %0d ended with %0d done pulses",
+               dest,
+               purge_done_seen[dest] - dones_before[dest]
+               ));
+        end
+        if (posted_purged_seen[dest] - posted_before[dest] != expected_posted[dest]) begin
+          fail($sformatf(
+               "purge reported %0d posted writes toward %0d, expected %0d",
+               posted_purged_seen[dest] - posted_before[dest],
+               dest,
+               expected_posted[dest]
+               ));
+        end
+      end
+      total_free = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        total_free += int'(dut.bank_free_count[bank]);
+      end
+      if (total_free != NUM_CELLS - cells_held) begin
+        fail($sformatf(
+             "%0d cells free after the purges, expected %0d", total_free, NUM_CELLS - cells_held));
+      end
+
+      // the answers leave through the local client
+      client_enable[PORT]  = 1'b1;
+      pop_only_class[PORT] = int'(LOCAL_QUEUE_CLASS);
+      run(300);
+      if (answered.size() != 0) fail("answered reads did not reach the local queue");
+      if (int'(dut.desc_free_count) != NUM_DESCS - descs_held) begin
+        fail($sformatf(
+             "%0d descriptors free after the purges, expected %0d",
+             dut.desc_free_count,
+             NUM_DESCS - descs_held
+             ));
+      end
+
+      unavail = '0;
+      dest_enable = '{default: 1'b1};
+      class_enable = '{default: 1'b1};
+      all_clients(1'b1);
+      drain(40000);
+    end
+  endtask
+
+  function automatic tlp_t built_completion(input kntb_port_t dest, input int tag);
+    tlp_t tlp;
+    tlp.id = next_id++;
+    tlp.num_cells = 0;
+    tlp.written = 0;
+    tlp.cells = '{default: '0};
+    tlp.cell_read = '{default: 1'b0};
+    tlp.desc = '0;
+    tlp.desc_flips = 0;
+    tlp.enq_cycle = 0;
+    tlp.idx = '0;
+    tlp.tlp_class = CLS_CPL;
+    tlp.dest = dest;
+    tlp.queue_class = CLS_CPL;
+    tlp.end_kind = END_ENQ;
+    tlp.desc.tlp_type = TLP_CPL;
+    tlp.desc.cpl_status = CPL_CA;
+    tlp.desc.requester_id = ID_W'($urandom);
+    tlp.desc.tag = TAG_W'(tag);
+    tlp.desc.byte_count = BC_W'($urandom);
+    return tlp;
+  endfunction
+
+  // A built completion that the ingress took while a descriptor was kept for it can still be
+  // waiting when its requester becomes unavailable, and then must not wait for a descriptor
+  // that only the purge of that requester would free.
+  task automatic late_synth_phase();
+    $display("phase: built completion toward a port that becomes unavailable");
+    all_clients(1'b0);
+    synth_accepted  = 0;
+    synth_discarded = 0;
+    for (int index = 0; index < SYNTH_DESCS; index++) begin
+      side_ops.push_back('{ENQ_SYNTH, built_completion(3, index)});
+    end
+    run(100);
+    if (synth_accepted != SYNTH_DESCS || synth_ready) begin
+      fail("the descriptors kept for built completions were not all taken");
+    end
+    synth_force = 1'b1;
+    side_ops.push_back('{ENQ_SYNTH, built_completion(1, SYNTH_DESCS)});
+    run(50);
+    if (side_ops.size() != 1) begin
+      fail("a built completion was accepted with no descriptor kept for it");
+    end
+    unavail = NUM_PORTS'(1) << 1;
+    run(10);
+    if (side_ops.size() != 0 || synth_discarded != 1) begin
+      fail("a built completion toward an unavailable port waited for a descriptor");
+    end
+    if (voq_nonempty[1] != '0 || int'(dut.synth_held) != SYNTH_DESCS) begin
+      fail("a built completion toward an unavailable port was queued");
+    end
+    synth_force = 1'b0;
+    unavail = '0;
+    all_clients(1'b1);
+    drain(20000);
   endtask
 
   // descriptors and cells that the purge of a port will walk, from the model queues
