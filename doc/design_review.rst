@@ -9,7 +9,8 @@ to 31 and 44 are faults found by the unit tests and checkers while those changes
 were found while failures of overlapping containments were traced, row 53 was stated as a limitation of the
 egress marks before it was fixed, and row 54 was found by a random containment test at the top level after the
 fix of row 50. Rows 55 to 63 were found by one reviewer who had only the requirements and the changed sections of
-the tail cap, the completion boundary rule, the egress marks and the purge walk. Each row below is a fault shown
+the tail cap, the completion boundary rule, the egress marks and the purge walk. Row 64 was found by a top-level
+test of a port reset during the purge of another port. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -542,3 +543,16 @@ given. It stays in the suite and in the known-issues list of the README.
      - The architecture states that a list without cells frees its descriptor without entering the cell
        release.
      - ``cellbuf_unit`` (walks of reads)
+   * - 64
+     - Port x is reset while the purge of port y is open. Ingress y took a built completion or a TLP toward x
+       before x became unavailable, and it waits at the enqueue port of buffer y or in its enqueue stages
+       behind an ``ENQ_FREE`` that yields the store to the walk (76 cycles in the case found). It reaches the
+       links more than 16 cycles later, after the purge of x has detached the queues toward x, so it stays in
+       a live queue that nothing reads, and its descriptor and cells are not freed while x is contained.
+     - high
+     - A buffer keeps the queues of a purged port closed until the port is available again. A link into a
+       closed queue joins the list that the walk holds, or starts one, and the walk frees or answers it. A
+       built completion toward an unavailable port is accepted at once and discarded, without waiting for the
+       enqueue stages.
+     - ``contain_during_purge`` (top level), ``cellbuf_unit`` (enqueues around a purge start, and a built
+       completion toward a port that becomes unavailable)

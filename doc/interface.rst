@@ -490,17 +490,19 @@ release) is given in the architecture section on containment, with the rules bel
 Containment
 -----------
 
-An event on port x is seen by the bridge two cycles after it appears on the pins. From the third cycle on,
-port x ignores every receive beat, and a TLP that it had partly received is discarded. Port x is then
-unavailable to the other ports, with the outcomes given in the table of received TLPs. At least 16 cycles
-later the bridge purges x's TLPs from every queue. When every unit has finished its purge, port x reports
-contained: ``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when the
-cause includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until
-management writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a
-TLP whose first beats arrived before the release is ignored. Toward the other hosts, x is available again for
-every request whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is
-forwarded to x. A request whose header arrived up to 64 cycles before that response may be forwarded or answered
-with CA, because the release reaches the lookup stages a few cycles after the register write executes.
+An event on port x is seen by the bridge two cycles after it appears on the pins. From the third cycle on, port x
+ignores every receive beat, and a TLP that it had partly received is discarded. Port x is then unavailable to the
+other ports, with the outcomes given in the table of received TLPs. At least 16 cycles later the bridge purges x's
+TLPs from every queue. A TLP toward x that a port accepted before x became unavailable, and that reaches its queue
+only after the purge has begun, is purged in the same way as the TLPs already queued, so it never reaches x, also
+not after the release. When every unit has finished its purge, port x reports contained:
+``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when the cause
+includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until management
+writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a TLP whose
+first beats arrived before the release is ignored. Toward the other hosts, x is available again for every request
+whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is forwarded to x. A
+request whose header arrived up to 64 cycles before that response may be forwarded or answered with CA, because
+the release reaches the lookup stages a few cycles after the register write executes.
 
 A completion that host x queued before a release keeps the outcome of the containment before that release when
 x is contained again, also when its read has already been answered. The answer given before the release still
