@@ -316,25 +316,27 @@ module kntb_tracker
   logic lookup_usable_l1;
   logic lookup_malformed_l1;
 
+  // a read of an entry written or allocated in the same cycle is undefined, so such a lookup misses
+  // The stage is reset although its valid qualifies every use, because the entry read of the
+  // next lookup compares with its tag, and in the netlist an unknown there reached the entry state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid_l1 <= 1'b0;
+      lookup_hdr_l1 <= '0;
+      lookup_malformed_l1 <= 1'b0;
+      lookup_usable_l1 <= 1'b0;
     end else begin
       lookup_valid_l1 <= lookup_fire;
-    end
-  end
-
-  // a read of an entry written or allocated in the same cycle is undefined, so such a lookup misses
-  always_ff @(posedge clk) begin
-    if (lookup_fire) begin
-      lookup_hdr_l1 <= ing_trk_lookup_hdr;
-      lookup_malformed_l1 <= trk_off_boundary(
-          ing_trk_lookup_hdr.tlp_type, ing_trk_lookup_hdr.cpl_status, ing_trk_lookup_hdr.length,
-          ing_trk_lookup_hdr.lower_addr, ing_trk_lookup_hdr.byte_count, rcb_128_q[PORT]);
-      lookup_usable_l1 <= lookup_in_range &&
-          !(static_write_q && static_index_q == lookup_index) &&
-          !(alloc_fire && alloc_index == lookup_index) &&
-          !(issue_fire && issue_index == lookup_index);
+      if (lookup_fire) begin
+        lookup_hdr_l1 <= ing_trk_lookup_hdr;
+        lookup_malformed_l1 <= trk_off_boundary(
+            ing_trk_lookup_hdr.tlp_type, ing_trk_lookup_hdr.cpl_status, ing_trk_lookup_hdr.length,
+            ing_trk_lookup_hdr.lower_addr, ing_trk_lookup_hdr.byte_count, rcb_128_q[PORT]);
+        lookup_usable_l1 <= lookup_in_range &&
+            !(static_write_q && static_index_q == lookup_index) &&
+            !(alloc_fire && alloc_index == lookup_index) &&
+            !(issue_fire && issue_index == lookup_index);
+      end
     end
   end
 
@@ -466,17 +468,18 @@ module kntb_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid_q <= 1'b0;
+      held_dropped_q <= 1'b0;
+      held_entry_q <= '0;
+      held_desc_q <= '0;
+      held_cells_q <= '0;
     end else begin
       held_valid_q <= ing_trk_held_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ing_trk_held_valid) begin
-      held_dropped_q <= ing_trk_held_dropped;
-      held_entry_q <= ing_trk_held_entry[INDEX_W-1:0];
-      held_desc_q <= ing_trk_held_desc;
-      held_cells_q <= ing_trk_held_cells;
+      if (ing_trk_held_valid) begin
+        held_dropped_q <= ing_trk_held_dropped;
+        held_entry_q <= ing_trk_held_entry[INDEX_W-1:0];
+        held_desc_q <= ing_trk_held_desc;
+        held_cells_q <= ing_trk_held_cells;
+      end
     end
   end
 
@@ -778,8 +781,10 @@ module kntb_tracker
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (lookup_fire) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_l1 <= '0;
+    end else if (lookup_fire) begin
       status_l1 <= status_lookup;
     end
   end

@@ -105,19 +105,20 @@ module kntb_tracker_alloc
 
   // The entry and chain writes are registered, so that the scheduler's grant reaches only the
   // free FIFO pointer and these flops.
+  // the allocation stage is reset because the lookup compares its index in every cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_valid_q <= 1'b0;
+      alloc_tag_q <= '0;
+      alloc_entry_q <= '0;
+      alloc_unreserved_q <= 1'b0;
     end else begin
       alloc_valid_q <= issue_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_fire) begin
-      alloc_tag_q <= issue_tag;
-      alloc_entry_q <= egr_trk_alloc_entry;
-      alloc_unreserved_q <= trk_egr_head_next[egr_trk_alloc_entry.source];
+      if (issue_fire) begin
+        alloc_tag_q <= issue_tag;
+        alloc_entry_q <= egr_trk_alloc_entry;
+        alloc_unreserved_q <= trk_egr_head_next[egr_trk_alloc_entry.source];
+      end
     end
   end
 
@@ -155,20 +156,24 @@ module kntb_tracker_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       static_write_q <= 1'b0;
+      static_index_q <= '0;
+      static_entry_q <= '0;
+      static_offset_q <= '0;
+      static_first_q <= '0;
     end else begin
       static_write_q <= alloc_fire;
+      if (alloc_fire) begin
+        static_index_q  <= alloc_index;
+        static_entry_q  <= alloc_entry_q;
+        static_offset_q <= alloc_offset;
+        static_first_q  <= alloc_continues ? open_first_q[alloc_source] : alloc_index;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (static_write_q) begin
       open_static_q[static_entry_q.source] <= static_write_data;
-    end
-    if (alloc_fire) begin
-      static_index_q  <= alloc_index;
-      static_entry_q  <= alloc_entry_q;
-      static_offset_q <= alloc_offset;
-      static_first_q  <= alloc_continues ? open_first_q[alloc_source] : alloc_index;
     end
   end
 
@@ -271,15 +276,14 @@ module kntb_tracker_alloc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cancel_valid_q <= 1'b0;
+      cancel_source_q <= '0;
+      cancel_index_q <= '0;
     end else begin
       cancel_valid_q <= |cancel_open;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|cancel_open) begin
-      cancel_source_q <= cancel_source;
-      cancel_index_q  <= open_first_q[cancel_source];
+      if (|cancel_open) begin
+        cancel_source_q <= cancel_source;
+        cancel_index_q  <= open_first_q[cancel_source];
+      end
     end
   end
 
