@@ -104,8 +104,7 @@ module kntb_tracker_alloc
   assign issue_fire = egr_trk_alloc_valid;
 
   // The entry and chain writes are registered, so that the scheduler's grant reaches only the
-  // free FIFO pointer and these flops.
-  // the allocation stage is reset because the lookup compares its index in every cycle
+  // free FIFO pointer and these flops. The stage is reset, because every lookup compares its index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_valid_q <= 1'b0;
@@ -155,11 +154,11 @@ module kntb_tracker_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      static_write_q <= 1'b0;
-      static_index_q <= '0;
-      static_entry_q <= '0;
+      static_write_q  <= 1'b0;
+      static_index_q  <= '0;
+      static_entry_q  <= '0;
       static_offset_q <= '0;
-      static_first_q <= '0;
+      static_first_q  <= '0;
     end else begin
       static_write_q <= alloc_fire;
       if (alloc_fire) begin
@@ -275,9 +274,9 @@ module kntb_tracker_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cancel_valid_q <= 1'b0;
+      cancel_valid_q  <= 1'b0;
       cancel_source_q <= '0;
-      cancel_index_q <= '0;
+      cancel_index_q  <= '0;
     end else begin
       cancel_valid_q <= |cancel_open;
       if (|cancel_open) begin
