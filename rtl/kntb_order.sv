@@ -58,15 +58,26 @@ module kntb_order
   endfunction
 
   // retire counters
+  // Both sums are formed from flops before the grant settles, so the retire
+  // of this cycle only selects one of them.
+  logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_purged;
+  logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_granted;
+
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      retired_purged[source]  = retired_q[source] + SEQ_BITS'(cbuf_order_purged[source]);
+      retired_granted[source] = retired_q[source] + SEQ_BITS'(cbuf_order_purged[source]) +
+          SEQ_BITS'(1);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retired_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (sched_order_retire[source] || cbuf_order_purged[source]) begin
-          retired_q[source] <= retired_q[source] + SEQ_BITS'(sched_order_retire[source]) +
-              SEQ_BITS'(cbuf_order_purged[source]);
-        end
+        retired_q[source] <= sched_order_retire[source] ? retired_granted[source] :
+            retired_purged[source];
       end
     end
   end
