@@ -72,16 +72,17 @@ module kntb_egress_prefetch_internal
     end
   end
 
+  // Only the valid is decoded from the class. The scheduler reads no other
+  // field of an invalid candidate, and the cost then reaches the deficit
+  // compare without passing the decode.
   always_comb begin
     prefetch_sched_cand = '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      if (class_q == kntb_class_e'(cls)) begin
-        prefetch_sched_cand[cls].valid = seen_q;
-        prefetch_sched_cand[cls].met = order_prefetch_met;
-        prefetch_sched_cand[cls].needs_tag = 1'b0;
-        prefetch_sched_cand[cls].data_need = data_need_q;
-        prefetch_sched_cand[cls].cost = cost_q;
-      end
+      prefetch_sched_cand[cls].valid = seen_q && (class_q == kntb_class_e'(cls));
+      prefetch_sched_cand[cls].met = order_prefetch_met;
+      prefetch_sched_cand[cls].needs_tag = 1'b0;
+      prefetch_sched_cand[cls].data_need = data_need_q;
+      prefetch_sched_cand[cls].cost = cost_q;
     end
   end
 

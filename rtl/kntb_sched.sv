@@ -105,6 +105,26 @@ module kntb_sched
     return pick;
   endfunction
 
+  // Deficit covers cost, by a prefix tree of greater and equal terms. The
+  // subtract of the same operands feeds the deficit update, and a compare
+  // written as its sign would share that ripple carry on the grant path.
+  function automatic logic covers(input logic [DEFICIT_W-1:0] deficit,
+                                  input logic [COST_W-1:0] cost);
+    logic [DEFICIT_W-1:0] above;
+    logic [DEFICIT_W-1:0] level;
+    logic [DEFICIT_W-1:0] wide_cost;
+    wide_cost = DEFICIT_W'(cost);
+    above = deficit & ~wide_cost;
+    level = ~(deficit ^ wide_cost);
+    for (int span = 1; span < DEFICIT_W; span = span * 2) begin
+      for (int low = 0; low + span < DEFICIT_W; low += 2 * span) begin
+        above[low] = above[low+span] || (level[low+span] && above[low]);
+        level[low] = level[low+span] && level[low];
+      end
+    end
+    return above[0] || level[0];
+  endfunction
+
   // candidate results in parallel
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -148,7 +168,7 @@ module kntb_sched
             (!cand.needs_tag || trk_sched_avail[source]) && room_ok && issue_sched_ready;
         sched_credit_stall[source][cls] = cand.valid && cand.met && !credit_ok &&
             token_ok[source] && (!cand.needs_tag || trk_sched_avail[source]) && room_ok;
-        fits[source][cls] = eligible[source][cls] && !deficit_left[source][cls][DEFICIT_W];
+        fits[source][cls] = eligible[source][cls] && covers(deficit_q[source], cand.cost);
       end
 
       source_eligible[source] = |eligible[source];
