@@ -263,11 +263,16 @@ module kntb_cellbuf_alloc
   logic [NUM_BANKS-1:0] multiple_next;
   logic [NUM_BANKS-1:0][NUM_BANKS-1:0] more_next;
 
+  // The flags during the free list fill are compared on a count of their own,
+  // so that no timing path runs from the pops through the add to a compare.
+  logic [NUM_BANKS-1:0][BANK_CNT_W-1:0] init_count_next;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      init_count_next[bank] = (init_row_q == POINTER_W'(ROWS - 1)) ? BANK_CNT_W'(ROWS)
+          : count_q[bank];
       if (!init_done_q) begin
-        count_next[bank] = (init_row_q == POINTER_W'(ROWS - 1)) ? BANK_CNT_W'(ROWS)
-            : count_q[bank];
+        count_next[bank] = init_count_next[bank];
       end else begin
         count_next[bank] = count_q[bank] + BANK_CNT_W'(push_count[bank])
             - BANK_CNT_W'(pop_count[bank]);
@@ -281,7 +286,6 @@ module kntb_cellbuf_alloc
   localparam int unsigned MAX_STEP = 2;
   localparam int unsigned STEPS = 2 * MAX_STEP + 1;
   localparam int unsigned SPREAD = 2 * STEPS - 1;
-  localparam int unsigned SPREAD_W = $clog2(SPREAD);
 
   typedef logic signed [BANK_CNT_W+1:0] bank_diff_t;
 
@@ -307,20 +311,21 @@ module kntb_cellbuf_alloc
       end
     end
 
+    // the spread of two changes is decoded one-hot and picks with and-or, so
+    // that the select is no chain of priority muxes
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       nonempty_next[bank] = |(nonempty_by_step[bank] & step_hit[bank]);
       multiple_next[bank] = |(multiple_by_step[bank] & step_hit[bank]);
       for (int other = 0; other < NUM_BANKS; other++) begin
-        more_next[bank][other] = 1'b0;
+        logic [SPREAD-1:0] spread_hit;
+        spread_hit = '0;
         for (int step = 0; step < STEPS; step++) begin
           for (int other_step = 0; other_step < STEPS; other_step++) begin
-            logic [SPREAD_W-1:0] spread;
-            spread = SPREAD_W'(other_step - step + 2 * MAX_STEP);
-            if (step_hit[bank][step] && step_hit[other][other_step]) begin
-              more_next[bank][other] = more_by_spread[bank][other][spread];
-            end
+            spread_hit[other_step-step+2*MAX_STEP] = spread_hit[other_step-step+2*MAX_STEP] ||
+                (step_hit[bank][step] && step_hit[other][other_step]);
           end
         end
+        more_next[bank][other] = |(spread_hit & more_by_spread[bank][other]);
       end
     end
   end
@@ -345,10 +350,10 @@ module kntb_cellbuf_alloc
           bank_multiple_q[bank] <= multiple_next[bank];
           bank_more_q[bank] <= more_next[bank];
         end else begin
-          bank_nonempty_q[bank] <= count_next[bank] != '0;
-          bank_multiple_q[bank] <= count_next[bank] > BANK_CNT_W'(1);
+          bank_nonempty_q[bank] <= init_count_next[bank] != '0;
+          bank_multiple_q[bank] <= init_count_next[bank] > BANK_CNT_W'(1);
           for (int other = 0; other < NUM_BANKS; other++) begin
-            bank_more_q[bank][other] <= count_next[bank] > count_next[other];
+            bank_more_q[bank][other] <= init_count_next[bank] > init_count_next[other];
           end
         end
       end
