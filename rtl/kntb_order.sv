@@ -76,8 +76,10 @@ module kntb_order
       retired_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
-        retired_q[source] <= sched_order_retire[source] ? retired_granted[source] :
-            retired_purged[source];
+        if (sched_order_retire[source] || cbuf_order_purged[source]) begin
+          retired_q[source] <= sched_order_retire[source] ? retired_granted[source] :
+              retired_purged[source];
+        end
       end
     end
   end
