@@ -42,7 +42,6 @@ module sched_harness
         cand[source][cls].data_need = '0;
         cand[source][cls].cost = cand_long[source][cls] ? COST_W'(512) : COST_W'(256);
         cand[source][cls].reserve_cells = '0;
-        cand[source][cls].header_only = 1'b0;
         eligible[source][cls] = cand_valid[source][cls] && cand_met[source][cls] &&
             ((cls != int'(CLS_NP)) || trk_avail[source]);
       end

@@ -387,7 +387,11 @@ module kntb_egress
           head_cand[source][cls].cost = head_cost[source][cls];
           head_cand[source][cls].reserve_cells = trk_egr_head_next[source] ? '0 :
               head_piece[source][cls].reserve_cells;
-          head_cand[source][cls].header_only = (cls == int'(CLS_CPL)) && mark_convert[source];
+          if ((cls == int'(CLS_CPL)) && mark_convert[source]) begin
+            head_cand[source][cls].data_need = '0;
+            head_cand[source][cls].cost = HEADER_ONLY_COST;
+            head_cand[source][cls].reserve_cells = '0;
+          end
         end
       end
     end

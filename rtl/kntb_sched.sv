@@ -70,7 +70,6 @@ module kntb_sched
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_choice;
   logic [NUM_PORTS-1:0] source_fits;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] quantum;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_W-1:0] reserve_used;
 
   // decision
   logic stay;
@@ -144,46 +143,32 @@ module kntb_sched
 
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         kntb_sched_cand_t cand;
-        logic [DATA_NEED_W-1:0] used_need;
-        logic [COST_W-1:0] used_cost;
         logic credit_ok;
         logic room_ok;
-        logic cost_ok;
         room_diff_t room_left;
         cand = head_sched_cand[source][cls];
-
-        // A header-only head carries no data, the cost of a header and no
-        // reserve, whatever its fields say. The flag arrives late, so each
-        // compare is made on the fields and on those constants, and the flag
-        // picks last.
-        used_need = cand.header_only ? '0 : cand.data_need;
-        used_cost = cand.header_only ? HEADER_ONLY_COST : cand.cost;
-        reserve_used[source][cls] = cand.header_only ? '0 : cand.reserve_cells;
 
         data_left[source][cls] = credit_diff_t'({1'b0, credit_data_q[cls]}) -
             credit_diff_t'(cand.data_need);
         data_taken_sum[source][cls] = credit_data_q[cls] + CREDIT_W'(ctl_sched_credit[cls].data) -
-            CREDIT_W'(used_need);
-        room_taken[source][cls] = room_none - room_diff_t'({1'b0, reserve_used[source][cls]});
+            CREDIT_W'(cand.data_need);
+        room_taken[source][cls] = room_none - room_diff_t'({1'b0, cand.reserve_cells});
         deficit_left[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) -
-            deficit_diff_t'(used_cost);
+            deficit_diff_t'(cand.cost);
         deficit_fresh[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) +
-            deficit_diff_t'({1'b0, quantum[source]}) - deficit_diff_t'(used_cost);
+            deficit_diff_t'({1'b0, quantum[source]}) - deficit_diff_t'(cand.cost);
         token_left[source][cls] = tokens_q[source] + token_t'(refill_q[source]) -
-            token_t'({used_cost, 2'b00});
+            token_t'({cand.cost, 2'b00});
 
         credit_ok = (ctl_sched_credit_infinite[cls].hdr || hdr_ok[cls]) &&
-            (ctl_sched_credit_infinite[cls].data || cand.header_only ||
-             !data_left[source][cls][CREDIT_W]);
+            (ctl_sched_credit_infinite[cls].data || !data_left[source][cls][CREDIT_W]);
         room_left = room_q - room_diff_t'({1'b0, cand.reserve_cells});
-        room_ok = cand.header_only ? !room_q[CELL_CNT_W+1] : !room_left[CELL_CNT_W+1];
-        cost_ok = cand.header_only ? covers(deficit_q[source], HEADER_ONLY_COST) :
-            covers(deficit_q[source], cand.cost);
+        room_ok = !room_left[CELL_CNT_W+1];
         eligible[source][cls] = cand.valid && cand.met && credit_ok && token_ok[source] &&
             (!cand.needs_tag || trk_sched_avail[source]) && room_ok && issue_sched_ready;
         sched_credit_stall[source][cls] = cand.valid && cand.met && !credit_ok &&
             token_ok[source] && (!cand.needs_tag || trk_sched_avail[source]) && room_ok;
-        fits[source][cls] = eligible[source][cls] && cost_ok;
+        fits[source][cls] = eligible[source][cls] && covers(deficit_q[source], cand.cost);
       end
 
       source_eligible[source] = |eligible[source];
@@ -262,7 +247,7 @@ module kntb_sched
           data_granted[cls] = data_granted[cls] | data_taken_sum[source][cls];
           token_granted[source] = token_granted[source] | token_left[source][cls];
           room_granted = room_granted | room_taken[source][cls];
-          taken_granted = taken_granted | reserve_used[source][cls];
+          taken_granted = taken_granted | head_sched_cand[source][cls].reserve_cells;
         end
       end
     end

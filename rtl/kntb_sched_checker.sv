@@ -55,7 +55,7 @@ module kntb_sched_checker
       // holds while the buffer's room reflects a take from the next cycle
       a_split_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sched_grant[source][cls] && !head_sched_cand[source][cls].header_only |->
+          sched_grant[source][cls] |->
           head_sched_cand[source][cls].reserve_cells <= cbuf_sched_split_room);
 
       a_stall_not_eligible :
@@ -64,8 +64,7 @@ module kntb_sched_checker
 
       a_data_credit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sched_grant[source][cls] && !ctl_sched_credit_infinite[cls].data &&
-          !head_sched_cand[source][cls].header_only |->
+          sched_grant[source][cls] && !ctl_sched_credit_infinite[cls].data |->
           (CREDIT_W + 1)'(credit_data_q[cls]) >=
           (CREDIT_W + 1)'(head_sched_cand[source][cls].data_need));
     end

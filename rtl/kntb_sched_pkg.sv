@@ -30,7 +30,6 @@ package kntb_sched_pkg;
     logic [DATA_NEED_W-1:0] data_need;
     logic [COST_W-1:0] cost;
     logic [CELL_CNT_W-1:0] reserve_cells;
-    logic header_only;
   } kntb_sched_cand_t;
 
   // current piece of a head, kept ahead of the grant
