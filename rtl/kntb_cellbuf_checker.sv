@@ -339,18 +339,33 @@ module kntb_cellbuf_checker
   logic list_overwrite_q;
   logic purge_overlap_q;
   logic split_overdrawn_q;
-  logic [NUM_PORTS-1:0] purge_open_q;
+  logic [NUM_PORTS-1:0][1:0] purge_owed_q;
+  logic [NUM_PORTS-1:0] purge_overdrawn;
+  logic [NUM_PORTS-1:0] purge_last_done;
+
+  // a fence may follow a block of its port before the block is answered, so
+  // a port owes at most two answers, and none is given that is not owed
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purge_overdrawn[port] = (ctn_purge[port] && purge_owed_q[port] > 2'd1)
+          || (cbuf_ctn_purge_done[port] && purge_owed_q[port] == '0);
+      purge_last_done[port] = cbuf_ctn_purge_done[port] && purge_owed_q[port] == 2'd1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       list_overwrite_q  <= 1'b0;
       purge_overlap_q   <= 1'b0;
-      purge_open_q      <= '0;
+      purge_owed_q      <= '0;
       split_overdrawn_q <= 1'b0;
     end else begin
       list_overwrite_q <= list_valid && internal_list_valid_q && !take_internal;
-      purge_overlap_q <= (ctn_purge & purge_open_q) != '0;
-      purge_open_q <= (purge_open_q & ~cbuf_ctn_purge_done) | ctn_purge;
+      purge_overlap_q  <= purge_overdrawn != '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        purge_owed_q[port] <= purge_owed_q[port] + 2'(ctn_purge[port])
+            - 2'(cbuf_ctn_purge_done[port]);
+      end
       split_overdrawn_q <= egr_cbuf_split_take_valid
           && egr_cbuf_split_take_cells > cbuf_egr_split_room;
     end
@@ -462,7 +477,7 @@ module kntb_cellbuf_checker
         walk_window_q[port] <= {walk_window_q[port][1:0], 1'b0};
         if (ctn_purge[port]) begin
           walk_window_q[port][0] <= 1'b1;
-        end else if (cbuf_ctn_purge_done[port]) begin
+        end else if (purge_last_done[port]) begin
           walk_window_q[port][0] <= 1'b0;
         end else begin
           walk_window_q[port][0] <= walk_window_q[port][0];

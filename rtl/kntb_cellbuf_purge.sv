@@ -71,6 +71,8 @@ module kntb_cellbuf_purge
   logic [NUM_PORTS-1:0] port_walk_q;
   logic [NUM_PORTS-1:0] port_drain_q;
   logic [NUM_PORTS-1:0] port_walked;
+  logic [NUM_PORTS-1:0][1:0] port_owed_q;
+  logic [NUM_PORTS-1:0] port_repeat;
   logic drain_hold;
 
   logic [NUM_PORTS-1:0][QUEUE_SLOTS-1:0] join_target;
@@ -223,15 +225,26 @@ module kntb_cellbuf_purge
 
   assign drain_hold = port_drain_q != '0;
 
+  // A fence pulse that arrives while the block purge of its port is walked
+  // takes the walk over, and both pulses are answered after it.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_repeat[port] = !purge_q[port] && !port_walk_q[port] && !port_drain_q[port] &&
+          port_owed_q[port] != {1'b0, done_q[port]};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_lists_q <= '0;
       port_walk_q <= '0;
       port_drain_q <= '0;
+      port_owed_q <= '0;
       done_q <= '0;
     end else begin
-      done_q <= '0;
+      done_q <= port_repeat;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        port_owed_q[port] <= port_owed_q[port] + 2'(purge_q[port]) - 2'(done_q[port]);
         if (purge_q[port]) begin
           port_lists_q[port] <= join_target[port];
           port_walk_q[port] <= 1'b1;

@@ -24,7 +24,7 @@ module kntb_egress_checker
 
   localparam int unsigned PURGE_LIMIT = 2048;
 
-  logic [NUM_PORTS-1:0] owed_q;
+  logic [NUM_PORTS-1:0][1:0] owed_q;
   logic [NUM_PORTS-1:0] closed_q;
   logic own_closed_q;
   logic [NUM_PORTS-1:0][$clog2(PURGE_LIMIT+1)-1:0] age_q;
@@ -34,7 +34,9 @@ module kntb_egress_checker
     if (!rst_n) begin
       owed_q <= '0;
     end else begin
-      owed_q <= (owed_q | ctn_egr_purge) & ~egr_ctn_purge_done;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        owed_q[port] <= owed_q[port] + 2'(ctn_egr_purge[port]) - 2'(egr_ctn_purge_done[port]);
+      end
     end
   end
 
@@ -62,16 +64,14 @@ module kntb_egress_checker
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    // one done per purge, and no second purge of a port before its done
+    // one done per purge, and at most the fence that follows a block before its done
     a_done_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) egr_ctn_purge_done[port] |-> owed_q[port]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      egr_ctn_purge_done[port] |-> owed_q[port] != '0);
 
     a_purge_not_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) ctn_egr_purge[port] |-> !owed_q[port]);
-
-    // a port is purged again only after its last purge was answered
-    a_purge_not_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) purge_q[port] |-> !purge_busy_q[port]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctn_egr_purge[port] |-> owed_q[port] <= 2'd1);
 
     a_purge_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) age_q[port] < PURGE_LIMIT);
@@ -106,6 +106,9 @@ module kntb_egress_checker
 
   c_concurrent_purge :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(purge_busy_q) > 1);
+
+  c_purge_joins_open :
+  cover property (@(posedge clk) disable iff (!rst_n) (purge_q & purge_busy_q) != '0);
 
   c_discard :
   cover property (@(posedge clk) disable iff (!rst_n) discard_valid_q);

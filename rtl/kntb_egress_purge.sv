@@ -87,6 +87,8 @@ module kntb_egress_purge
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_cover;
   logic [NUM_PORTS-1:0] purge_clear;
   logic [NUM_PORTS-1:0] purge_finish;
+  logic [NUM_PORTS-1:0][1:0] purge_owed_q;
+  logic [NUM_PORTS-1:0] purge_repeat;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] flush;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain_pop;
@@ -324,16 +326,27 @@ module kntb_egress_purge
   end
 
   // done per port
+  // A fence pulse that arrives while the block purge of its port is open
+  // restarts it, and both pulses are answered when it finishes.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purge_repeat[port] = !purge_q[port] && !purge_busy_q[port] &&
+          purge_owed_q[port] != {1'b0, egr_ctn_purge_done[port]};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_busy_q <= '0;
       purge_fence_held_q <= '0;
       purge_wait_q <= '0;
+      purge_owed_q <= '0;
       egr_ctn_purge_done <= '0;
       purge_active_q <= '0;
     end else begin
-      egr_ctn_purge_done <= purge_finish;
+      egr_ctn_purge_done <= purge_finish | purge_repeat;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        purge_owed_q[port] <= purge_owed_q[port] + 2'(purge_q[port]) - 2'(egr_ctn_purge_done[port]);
         if (purge_q[port]) begin
           purge_active_q[port] <= 1'b1;
         end else if (!unavail_q[port] && !purge_busy_q[port]) begin

@@ -390,19 +390,22 @@ module kntb_local
   // purge done
   // A purge of the own port while it is fenced is answered only when every
   // descriptor in flight has been dropped and its free has left the unit, so
-  // the port cannot be released with a completion still queued for it.
-  logic drain_wait_q;
+  // the port cannot be released with a completion still queued for it. A
+  // block and its fence can both wait here, and each is answered.
+  logic [1:0] drain_owed_q;
+  logic drain_answer;
   logic drained;
   logic own_fence_purge;
 
   assign own_fence_purge = purge_q[PORT] && fenced_q;
   assign drained = inflight_q == '0 && !pop_issue;
+  assign drain_answer = drain_owed_q != '0 && drained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
       purge_fence_q <= '0;
-      drain_wait_q <= 1'b0;
+      drain_owed_q <= '0;
       local_ctn_purge_done <= '0;
       out_valid_q <= '0;
       out_mark_q <= '0;
@@ -411,15 +414,10 @@ module kntb_local
     end else begin
       purge_q <= ctn_local_purge;
       purge_fence_q <= ctn_local_purge_fence;
-      if (own_fence_purge) begin
-        drain_wait_q <= 1'b1;
-      end else if (drained) begin
-        drain_wait_q <= 1'b0;
-      end
+      drain_owed_q <= drain_owed_q + 2'(own_fence_purge) - 2'(drain_answer);
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (port == PORT) begin
-          local_ctn_purge_done[port] <= (purge_q[port] && !own_fence_purge)
-              || (drain_wait_q && drained);
+          local_ctn_purge_done[port] <= (purge_q[port] && !own_fence_purge) || drain_answer;
         end else begin
           local_ctn_purge_done[port] <= purge_q[port];
         end
