@@ -97,12 +97,20 @@ module kntb_tracker_formal
   // the egress: one read at a time per source, sub-requests of it until its last
   logic [NUM_PORTS-1:0] open_q;
   logic [NUM_PORTS-1:0] purging_q;
+  logic [NUM_PORTS-1:0][1:0] purge_owed_q;
+  logic [NUM_PORTS-1:0] block_open_q;
   logic [2:0] ops_owed_q;
   logic [ENTRIES-1:0][2:0] holds_owed_q;
   logic [DESCS-1:0] desc_parked_q;
   logic park_result;
   logic hold_result;
   logic [INDEX_W-1:0] hold_entry;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purging_q[port] = purge_owed_q[port] != '0;
+    end
+  end
 
   assign hold_result = trk_ing_result_valid && trk_ing_result.action == TRK_DO_HOLD;
   assign hold_entry  = trk_ing_result.entry[INDEX_W-1:0];
@@ -112,7 +120,8 @@ module kntb_tracker_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q <= '0;
-      purging_q <= '0;
+      purge_owed_q <= '0;
+      block_open_q <= '0;
       ops_owed_q <= '0;
       holds_owed_q <= '0;
       desc_parked_q <= '0;
@@ -120,7 +129,13 @@ module kntb_tracker_formal
       if (egr_trk_alloc_valid) begin
         open_q[egr_trk_alloc_entry.source] <= !egr_trk_alloc_entry.chain_last;
       end
-      purging_q <= (purging_q | ctn_purge) & ~trk_ctn_purge_done;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        purge_owed_q[port] <= purge_owed_q[port] + 2'(ctn_purge[port]) -
+            2'(trk_ctn_purge_done[port]);
+        if (ctn_purge[port]) begin
+          block_open_q[port] <= !ctn_purge_fence[port];
+        end
+      end
       ops_owed_q <= ops_owed_q + 3'(trk_ing_result_valid && !trk_ing_result.lookup) -
           3'(ing_trk_op_credit);
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -161,8 +176,13 @@ module kntb_tracker_formal
     if (started_q) begin
       assume (timeout_cycles == timeout_before_q);
     end
-    // a port is purged again only after its purge is done, and any others may be open
-    assume ((ctn_purge & purging_q) == '0);
+    // a port is purged again only after its purge is done, or fenced while its block is
+    // open, and any others may be open
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (ctn_purge[port] && purging_q[port]) begin
+        assume (purge_owed_q[port] == 2'd1 && block_open_q[port] && ctn_purge_fence[port]);
+      end
+    end
     assume (ing_trk_lookup_hdr.tag[TRK_W-1:INDEX_W] == '0);
   end
 

@@ -299,22 +299,36 @@ module kntb_tracker_checker
       settled_q |-> int'(trk_regs_quarantined) == $past(quarantine_count));
 
   // purges, one answer per pulse of each port
-  logic [NUM_PORTS-1:0] purge_open_q;
+  // A fence may follow a block of the same port before the block is answered, so a port owes
+  // at most two answers.
+  logic [NUM_PORTS-1:0][1:0] purge_owed_q;
+  logic [NUM_PORTS-1:0] purge_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      purge_open_q <= '0;
+      purge_owed_q <= '0;
     end else begin
-      purge_open_q <= (purge_open_q & ~trk_ctn_purge_done) | ctn_purge;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        purge_owed_q[port] <= purge_owed_q[port] + 2'(ctn_purge[port]) -
+            2'(trk_ctn_purge_done[port]);
+      end
     end
   end
 
-  a_purge_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctn_purge & purge_open_q) == '0);
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purge_owed[port] = purge_owed_q[port] != '0;
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_purge
+    a_purge_at_most_twice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctn_purge[port] |-> purge_owed_q[port] <= 2'd1);
+  end : g_purge
 
   a_purge_done_answers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (trk_ctn_purge_done & ~purge_open_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_ctn_purge_done & ~purge_owed) == '0);
 
   // a malformed completion keeps its entry out of the free list while bytes are due
   a_malformed_not_released :

@@ -87,11 +87,16 @@ module kntb_tracker_engine
   logic [TRK_GEN_W-1:0] job_generation_q;
   logic job_stale;
   logic [NUM_PORTS-1:0] purge_pending_q;
+  logic [NUM_PORTS-1:0] pending_fence_q;
   logic [NUM_PORTS-1:0] purge_fence_q;
+  logic [NUM_PORTS-1:0][1:0] purge_owed_q;
+  logic [NUM_PORTS-1:0] purge_busy;
+  logic [NUM_PORTS-1:0] purge_repeat;
   logic [NUM_PORTS-1:0] walk_scope_q;
   index_t walk_start_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] open_scope_q;
   logic [NUM_PORTS-1:0] walker;
+  logic [NUM_PORTS-1:0] open_walker;
   logic [NUM_PORTS-1:0] pending_walk;
   logic [NUM_PORTS-1:0] purged_source;
   logic [NUM_PORTS-1:0] pending_block;
@@ -138,10 +143,14 @@ module kntb_tracker_engine
 
   // purge scopes
   // A block of the own port has no walk. Every other purge joins the walk where it stands and
-  // leaves it after one full pass, so a purge never waits for another to finish.
+  // leaves it after one full pass, so a purge never waits for another to finish. The fence of a
+  // pending purge is kept apart from that of the purge being worked on, because the fence of the
+  // own port can arrive while its block is still ending the reads being issued.
   always_comb begin
     walker = '1;
-    walker[PORT] = purge_fence_q[PORT];
+    walker[PORT] = pending_fence_q[PORT];
+    open_walker = '1;
+    open_walker[PORT] = purge_fence_q[PORT];
   end
 
   assign pending_walk = purge_pending_q & walker;
@@ -539,7 +548,9 @@ module kntb_tracker_engine
       job_fresh_q <= 1'b0;
       job_generation_q <= '0;
       purge_pending_q <= '0;
+      pending_fence_q <= '0;
       purge_fence_q <= '0;
+      purge_owed_q <= '0;
       walk_scope_q <= '0;
       open_scope_q <= '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -559,8 +570,12 @@ module kntb_tracker_engine
       // purge requests wait for the engine to be idle or between two walk steps
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (purge_request[port]) begin
-          purge_fence_q[port] <= purge_fence[port];
+          pending_fence_q[port] <= purge_fence[port];
         end
+        if ((purge_take || walk_exit) && purge_pending_q[port]) begin
+          purge_fence_q[port] <= pending_fence_q[port];
+        end
+        purge_owed_q[port] <= purge_owed_q[port] + 2'(purge_request[port]) - 2'(purge_done_q[port]);
         if ((purge_take || walk_exit) && pending_walk[port]) begin
           walk_start_q[port] <= walk_exit ? purge_index_q + 1'b1 : purge_index_q;
         end
@@ -600,7 +615,7 @@ module kntb_tracker_engine
       if (purge_source_advance) begin
         purge_source_q <= purge_source_q + 1'b1;
       end
-      purge_done_q <= purge_done_next ? open_scope_q : '0;
+      purge_done_q <= (purge_done_next ? open_scope_q : '0) | purge_repeat;
       job_fresh_q  <= job_pop || (job_fresh_q && !status_fresh_q);
       if (job_pop) begin
         job_generation_q <= job_head.generation;
@@ -666,8 +681,18 @@ module kntb_tracker_engine
     end
   end
 
+  // A pulse that arrives while a purge of its port is pending or in the walk joins that purge,
+  // and its answer follows the first one once nothing of the port is left open.
+  assign purge_busy = purge_pending_q | walk_scope_q | open_scope_q | purge_request;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      purge_repeat[port] = !purge_busy[port] && purge_owed_q[port] != {1'b0, purge_done_q[port]};
+    end
+  end
+
   assign purge_done = purge_done_q;
-  assign purge_frozen = walk_scope_q | ((purge_pending_q | open_scope_q) & walker);
+  assign purge_frozen = walk_scope_q | (purge_pending_q & walker) | (open_scope_q & open_walker);
 
   // A stall block does not stop the lookup, except for the source whose read it is ending, so
   // that no completion finishes that read's head in the cycle the engine selects it.

@@ -178,6 +178,7 @@ module kntb_tracker_tb;
   bit own_purge;
   bit block_purge;
   logic [NUM_PORTS-1:0] purge_request;
+  logic [NUM_PORTS-1:0] purge_block_request;
   logic [NUM_PORTS-1:0] excluded_sources;
   int quiet_source;
   bit quiet_all;
@@ -1027,8 +1028,9 @@ module kntb_tracker_tb;
     @(negedge clk);
     end_strobes();
     ctn_purge = purge_request;
-    ctn_purge_fence = {NUM_PORTS{!block_purge}};
+    ctn_purge_fence = {NUM_PORTS{!block_purge}} & ~purge_block_request;
     purge_request = '0;
+    purge_block_request = '0;
     if (block_issue) drive_block_sub();
     else if (allocs_on && $urandom_range(0, 2) != 0) drive_alloc();
     if (lookups_on && trk_ing_lookup_ready && ($urandom_range(0, 3) != 0 || lookups_every_cycle))
@@ -1500,13 +1502,15 @@ module kntb_tracker_tb;
   endtask
 
   // Purges of several ports that overlap, each started the given number of cycles after the
-  // first. Every port must be answered exactly once and within the time of one pass over the
-  // entries, with lookups taking every other cycle. Waiting for the walk of another port to end
-  // would take close to two passes. A case that loads the walk with many reads of a purged
-  // source is held to the containment limit instead.
+  // first. Every pulse must be answered exactly once and within the time of one pass over the
+  // entries from the last pulse of its port, with lookups taking every other cycle. Waiting for
+  // the walk of another port to end would take close to two passes. A case that loads the walk
+  // with many reads of a purged source is held to the containment limit instead. A port listed
+  // twice is first blocked and then fenced while its block walk is open.
   task automatic contain_overlap(int ports[$], int delays[$], int fixed_limit);
     longint pulse_time[NUM_PORTS];
     int done_count[NUM_PORTS];
+    int pulse_count[NUM_PORTS];
     int held_at_pulse[NUM_PORTS];
     int limit;
     int elapsed;
@@ -1515,6 +1519,8 @@ module kntb_tracker_tb;
     #0.5;
     purge_finished = 1'b0;
     foreach (done_count[p]) done_count[p] = 0;
+    foreach (pulse_count[p]) pulse_count[p] = 0;
+    foreach (ports[i]) pulse_count[ports[i]]++;
     elapsed = 0;
     all_done = 1'b0;
     purge_open = 1'b1;
@@ -1527,6 +1533,10 @@ module kntb_tracker_tb;
       end
       foreach (ports[i]) begin
         if (delays[i] == elapsed) begin
+          if (pulse_count[ports[i]] > 1 && i == ports.find_first_index(x) with (x == ports[i])[0])
+              begin
+            purge_block_request[ports[i]] = 1'b1;
+          end
           contain_start(ports[i]);
           pulse_time[ports[i]] = now;
           held_at_pulse[ports[i]] = held.size();
@@ -1549,7 +1559,7 @@ module kntb_tracker_tb;
       end
       all_done = 1'b1;
       foreach (ports[i]) begin
-        if (done_count[ports[i]] == 0) all_done = 1'b0;
+        if (done_count[ports[i]] < pulse_count[ports[i]]) all_done = 1'b0;
       end
     end
     purge_open = 1'b0;
@@ -1559,10 +1569,10 @@ module kntb_tracker_tb;
         if (trk_ctn_purge_done[p]) done_count[p]++;
       end
     end
-    foreach (ports[i]) begin
-      if (done_count[ports[i]] != 1) begin
-        error($sformatf(
-              "overlapping purge of port %0d answered %0d times", ports[i], done_count[ports[i]]));
+    foreach (pulse_count[p]) begin
+      if (done_count[p] != pulse_count[p]) begin
+        error($sformatf("overlapping purge of port %0d answered %0d times for %0d pulses", p,
+                        done_count[p], pulse_count[p]));
       end
     end
     foreach (ports[i]) begin
@@ -1694,6 +1704,7 @@ module kntb_tracker_tb;
     ctn_purge = '0;
     ctn_purge_fence = '0;
     purge_request = '0;
+    purge_block_request = '0;
     for (int s = 0; s < NUM_PORTS; s++) contained_first[s] = -1;
     abandon_percent = 0;
     abandoned_reads = 0;
@@ -1836,6 +1847,22 @@ module kntb_tracker_tb;
     quiet_source = -1;
     contained_sources = excluded_sources;
     contain_overlap('{3, PORT}, '{0, 5}, 0);
+    excluded_sources = contained_sources;
+    repeat (2000) cycle();
+
+    // a requester with reads in flight is blocked, and fenced 40 cycles later while the walk of
+    // its block is open
+    repeat (3000) cycle();
+    quiet_source = 2;
+    stall = 0;
+    while (live_reads_of(2) < 6 && stall < 5000) begin
+      cycle();
+      stall++;
+    end
+    quiet_source = -1;
+    $display("reads of source 2 in flight at its block %0d", live_reads_of(2));
+    contained_sources = excluded_sources;
+    contain_overlap('{2, 2}, '{0, 40}, 0);
     excluded_sources = contained_sources;
     repeat (2000) cycle();
 
@@ -2026,7 +2053,7 @@ module kntb_tracker_tb;
              refused_sent, reuse_allocs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 12 && overlap_purges == 9 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
+        abandoned_reads > 5 && purges == 14 && overlap_purges == 11 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2)
