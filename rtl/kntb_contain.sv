@@ -36,6 +36,7 @@ module kntb_contain
 
   localparam int unsigned UNIT_GROUPS = 4;
   localparam int unsigned DONE_W = UNIT_GROUPS * NUM_PORTS;
+  localparam int unsigned OWED_W = 2;
 
   logic [NUM_PORTS-1:0] link_up_q;
   logic [NUM_PORTS-1:0] link_up_prev_q;
@@ -54,7 +55,8 @@ module kntb_contain
   logic [NUM_PORTS-1:0] purge_complete;
   logic [NUM_PORTS-1:0] seq_fenced;
   logic [NUM_PORTS-1:0] purge_open_q;
-  logic [NUM_PORTS-1:0][DONE_W-1:0] done_mask_q;
+  logic [NUM_PORTS-1:0][DONE_W-1:0][OWED_W-1:0] owed_q;
+  logic [NUM_PORTS-1:0] owed_none;
 
   // input registers
   // a level already present when reset ends is not an event
@@ -117,21 +119,40 @@ module kntb_contain
   assign ctn_fenced = seq_fenced;
 
   // purge grants
-  // A port is granted as soon as it asks, whatever other purges are open. Its
-  // sequencer asks again only after the open purge is complete, so no unit sees
-  // a second pulse for a port before it has answered the first.
-  assign purge_grant = purge_request & ~purge_open_q;
+  // A port is granted as soon as it asks, whatever purges are open. Its
+  // sequencer asks again before its open purge is complete only for the fence
+  // that follows a block, so a unit owes at most two answers for a port.
+  assign purge_grant = purge_request;
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      purge_complete[port] = purge_open_q[port] && (&done_mask_q[port]);
+      owed_none[port] = 1'b1;
+      for (int unit = 0; unit < DONE_W; unit++) begin
+        if (owed_q[port][unit] != '0) begin
+          owed_none[port] = 1'b0;
+        end
+      end
+      purge_complete[port] = purge_open_q[port] && owed_none[port];
+    end
+  end
+
+  // answers owed per unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int unit = 0; unit < DONE_W; unit++) begin
+          owed_q[port][unit] <= owed_q[port][unit] + OWED_W'(purge_grant[port]) -
+              OWED_W'(done_q[port][unit]);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_open_q <= '0;
-      done_mask_q <= '0;
       ctn_purge <= '0;
       ctn_purge_fence <= '0;
     end else begin
@@ -139,13 +160,9 @@ module kntb_contain
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (purge_grant[port]) begin
           purge_open_q[port] <= 1'b1;
-          done_mask_q[port] <= '0;
           ctn_purge_fence[port] <= seq_fenced[port];
         end else if (purge_complete[port]) begin
           purge_open_q[port] <= 1'b0;
-          done_mask_q[port] <= '0;
-        end else if (purge_open_q[port]) begin
-          done_mask_q[port] <= done_mask_q[port] | done_q[port];
         end
       end
     end

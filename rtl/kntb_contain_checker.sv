@@ -25,10 +25,13 @@ module kntb_contain_checker
 
   localparam int unsigned DONE_W = 4 * NUM_PORTS;
   localparam int unsigned AGE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned OWED_W = 2;
 
   logic [NUM_PORTS-1:0][DONE_W-1:0] done_in;
-  logic [NUM_PORTS-1:0][DONE_W-1:0] seen_q;
+  logic [NUM_PORTS-1:0][DONE_W-1:0][OWED_W-1:0] owed_q;
+  logic [NUM_PORTS-1:0][DONE_W-1:0] owed_any;
   logic [NUM_PORTS-1:0] purge_open_q;
+  logic [NUM_PORTS-1:0] last_fence_q;
   logic [NUM_PORTS-1:0][AGE_W-1:0] unavail_age_q;
   logic [NUM_PORTS-1:0] done_rise;
   logic [NUM_PORTS-1:0] purge_done_prev_q;
@@ -44,22 +47,32 @@ module kntb_contain_checker
     end
   end
 
-  // done pulses seen since the last purge of each port, independent of the design's own mask
+  // answers owed by every unit, independent of the design's own counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seen_q <= '0;
+      owed_q <= '0;
       purge_open_q <= '0;
+      last_fence_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (ctn_purge[port]) begin
-          seen_q[port] <= '0;
-          purge_open_q[port] <= 1'b1;
-        end else begin
-          seen_q[port] <= seen_q[port] | done_in[port];
-          if (done_rise[port]) begin
-            purge_open_q[port] <= 1'b0;
-          end
+        for (int unit = 0; unit < DONE_W; unit++) begin
+          owed_q[port][unit] <= owed_q[port][unit] + OWED_W'(ctn_purge[port]) -
+              OWED_W'(done_in[port][unit]);
         end
+        if (ctn_purge[port]) begin
+          purge_open_q[port] <= 1'b1;
+          last_fence_q[port] <= ctn_purge_fence[port];
+        end else if (done_rise[port]) begin
+          purge_open_q[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int unit = 0; unit < DONE_W; unit++) begin
+        owed_any[port][unit] = owed_q[port][unit] != '0;
       end
     end
   end
@@ -88,7 +101,12 @@ module kntb_contain_checker
     // containment ends only after every unit answered its purge
     contained_after_every_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-      done_rise[port] |-> purge_open_q[port] && (&seen_q[port]));
+      done_rise[port] |-> purge_open_q[port] && owed_any[port] == '0);
+
+    // a fenced port is contained only by a fence purge
+    contained_by_fence :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_rise[port] && ctn_fenced[port] |-> last_fence_q[port]);
 
     purge_after_settle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,17 +142,18 @@ module kntb_contain_checker
         ctn_regs_status[port].purge_done
     ));
 
-    // a second purge of a port waits for the answers to its first
+    // only the fence that follows a block is granted before the block is answered
     purge_after_previous_done :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ctn_purge[port] |-> !purge_open_q[port] || (&seen_q[port]));
+      ctn_purge[port] && owed_any[port] != '0 |-> ctn_purge_fence[port] && !last_fence_q[port]);
 
-    done_only_in_purge :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      done_in[port] != '0 |-> purge_open_q[port] && !ctn_purge[port]);
+    done_only_when_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) (done_in[port] & ~owed_any[port]) == '0);
 
-    done_once_per_purge :
-    assert property (@(posedge clk) disable iff (!rst_n) (done_in[port] & seen_q[port]) == '0);
+    for (genvar unit = 0; unit < DONE_W; unit++) begin : g_unit
+      at_most_two_owed :
+      assert property (@(posedge clk) disable iff (!rst_n) owed_q[port][unit] != '1);
+    end : g_unit
 
     purge_fence_stable :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -51,8 +51,6 @@ module kntb_contain_seq
   kntb_ctn_cause_t cause_d;
   logic flr_pending_q;
   logic flr_pending_d;
-  logic rerun_q;
-  logic rerun_d;
   logic event_pulse_d;
   logic flr_done_d;
 
@@ -79,7 +77,6 @@ module kntb_contain_seq
     purge_done_d = purge_done_q;
     cause_d = cause_q;
     flr_pending_d = flr_pending_q;
-    rerun_d = rerun_q;
     event_pulse_d = 1'b0;
     flr_done_d = 1'b0;
 
@@ -116,44 +113,34 @@ module kntb_contain_seq
         end
       end
 
-      // a grant in the cycle of an escalation has already taken the block purge, so a
-      // fence purge follows it
+      // An escalation takes a new settle time and a fence purge, which is granted
+      // while the block purge may still be open, so its walks join those of the
+      // block instead of waiting for its answers.
       CTN_REQUEST: begin
         flr_pending_d = flr_pending_q || event_flr;
-        if (purge_grant) begin
-          state_d = CTN_PURGE;
-          if (escalate) begin
-            fenced_d  = 1'b1;
-            blocked_d = 1'b0;
-            rerun_d   = 1'b1;
-          end
-        end else if (escalate) begin
+        if (escalate) begin
           state_d   = CTN_SETTLE;
           settle_d  = '0;
           fenced_d  = 1'b1;
           blocked_d = 1'b0;
+        end else if (purge_grant) begin
+          state_d = CTN_PURGE;
         end
       end
 
       CTN_PURGE: begin
         flr_pending_d = flr_pending_q || event_flr;
         if (escalate) begin
+          state_d   = CTN_SETTLE;
+          settle_d  = '0;
           fenced_d  = 1'b1;
           blocked_d = 1'b0;
-          rerun_d   = 1'b1;
-        end
-        if (purge_complete) begin
-          if (rerun_d) begin
-            state_d  = CTN_SETTLE;
-            settle_d = '0;
-            rerun_d  = 1'b0;
-          end else begin
-            state_d = CTN_DONE;
-            purge_done_d = 1'b1;
-            event_pulse_d = 1'b1;
-            flr_done_d = flr_pending_d;
-            flr_pending_d = 1'b0;
-          end
+        end else if (purge_complete) begin
+          state_d = CTN_DONE;
+          purge_done_d = 1'b1;
+          event_pulse_d = 1'b1;
+          flr_done_d = flr_pending_d;
+          flr_pending_d = 1'b0;
         end
       end
 
@@ -193,7 +180,6 @@ module kntb_contain_seq
       purge_done_q <= 1'b0;
       cause_q <= '0;
       flr_pending_q <= 1'b0;
-      rerun_q <= 1'b0;
       contained_event <= 1'b0;
       flr_done <= 1'b0;
     end else begin
@@ -205,7 +191,6 @@ module kntb_contain_seq
       purge_done_q <= purge_done_d;
       cause_q <= cause_d;
       flr_pending_q <= flr_pending_d;
-      rerun_q <= rerun_d;
       contained_event <= event_pulse_d;
       flr_done <= flr_done_d;
     end

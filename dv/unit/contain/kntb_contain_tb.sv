@@ -96,9 +96,10 @@ module kntb_contain_tb;
   int slow_unit = -1;
   int slow_delay[NUM_PORTS] = '{default: 0};
   int unit_countdown[NUM_PORTS][UNITS];
+  int unit_owed[NUM_PORTS][UNITS];
   longint last_done_cycle[NUM_PORTS];
-  int dones_this_purge[NUM_PORTS];
   bit purge_open[NUM_PORTS];
+  bit last_purge_fence[NUM_PORTS];
   longint purge_cycle[NUM_PORTS];
 
   int flr_done_seen[NUM_PORTS];
@@ -128,7 +129,8 @@ module kntb_contain_tb;
 
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (purge[port]) begin
-          check(!purge_open[port], $sformatf(
+          // only the fence that follows a block may come before the block is answered
+          check(!purge_open[port] || (purge_fence[port] && !last_purge_fence[port]), $sformatf(
                 "purge of port %0d before its previous purge was answered", port));
           check(unavail_since[port] >= 0 && cycle - unavail_since[port] >= SETTLE_CYCLES,
                 $sformatf(
@@ -139,12 +141,16 @@ module kntb_contain_tb;
           purges_seen.push_back('{port: port, fence: purge_fence[port], cycle: cycle});
           if (!purge_fence[port]) model[port].block_purged = 1;
           purge_open[port] = 1;
+          last_purge_fence[port] = purge_fence[port];
           purge_cycle[port] = cycle;
-          dones_this_purge[port] = 0;
+          // a unit answers the purges of one port in order, each after its own delay
           for (int unit = 0; unit < UNITS; unit++) begin
-            unit_countdown[port][unit] = (unit == slow_unit && slow_delay[port] != 0) ?
-                slow_delay[port] :
-                $urandom_range(unit_delay_min, unit_delay_max);
+            unit_owed[port][unit]++;
+            if (unit_countdown[port][unit] == 0) begin
+              unit_countdown[port][unit] = (unit == slow_unit && slow_delay[port] != 0) ?
+                  slow_delay[port] :
+                  $urandom_range(unit_delay_min, unit_delay_max);
+            end
           end
         end
       end
@@ -168,11 +174,17 @@ module kntb_contain_tb;
                 2: trk_done[unit%NUM_PORTS][port] <= 1'b1;
                 default: local_done[unit%NUM_PORTS][port] <= 1'b1;
               endcase
-              dones_this_purge[port]++;
               last_done_cycle[port] = cycle + 1;
-              if (dones_this_purge[port] == UNITS) purge_open[port] = 0;
+              unit_owed[port][unit]--;
+              if (unit_owed[port][unit] > 0) begin
+                unit_countdown[port][unit] = $urandom_range(unit_delay_min, unit_delay_max);
+              end
             end
           end
+        end
+        purge_open[port] = 0;
+        for (int unit = 0; unit < UNITS; unit++) begin
+          if (unit_owed[port][unit] > 0) purge_open[port] = 1;
         end
       end
     end
@@ -411,7 +423,9 @@ module kntb_contain_tb;
       purge_open[p] = 0;
       purge_cycle[p] = -1;
       last_done_cycle[p] = 0;
+      last_purge_fence[p] = 0;
       foreach (unit_countdown[p][i]) unit_countdown[p][i] = 0;
+      foreach (unit_owed[p][i]) unit_owed[p][i] = 0;
     end
     foreach (model[p]) begin
       model[p].unavail = 0;
@@ -494,7 +508,7 @@ module kntb_contain_tb;
     compare("release of the joining port");
 
     // a block purge and then a fence purge of one port while another port is purged:
-    // the fence purge waits for the block purge alone
+    // neither waits for port 1
     slow_unit = 14;
     slow_delay[1] = 600;
     slow_delay[3] = 200;
@@ -522,6 +536,46 @@ module kntb_contain_tb;
     pin_release(3);
     repeat (4) @(negedge clk);
     compare("release after block then fence");
+
+    // a fence while a unit still walks the block purge of the same port: the fence purge
+    // follows its settle time at once, and the port is contained when the unit has
+    // answered both purges
+    begin
+      longint block_cycle;
+      longint event_cycle;
+      slow_unit = 10;
+      slow_delay[2] = 500;
+      @(negedge clk);
+      stall[2] = 1'b1;
+      model_stall(2);
+      wait_purge_of(2);
+      block_cycle = purges_seen[$].cycle;
+      repeat (3) @(negedge clk);
+      stall[2] = 1'b0;
+      pin_event(2, KIND_HOT_RESET);
+      event_cycle = cycle;
+      pin_restore(2);
+      while (!(purges_seen[$].port == 2 && purges_seen[$].fence) &&
+             cycle - event_cycle < 4 * SETTLE_CYCLES) begin
+        @(negedge clk);
+      end
+      check(purges_seen[$].port == 2 && purges_seen[$].fence &&
+                purges_seen[$].cycle - event_cycle <= SETTLE_CYCLES + 4,
+            $sformatf("fence joins block: no fence purge of port 2 within %0d cycles of the event",
+                      SETTLE_CYCLES + 4));
+      check(unit_owed[2][10] == 2, "fence joins block: the slow unit was not owed two answers");
+      slow_delay[2] = 0;
+      while (!status[2].purge_done) @(negedge clk);
+      check(unit_owed[2][10] == 0, "fence joins block: contained before the slow unit answered");
+      check(cycle - block_cycle <= 500 + unit_delay_max + DONE_LATENCY + 2, $sformatf(
+            "fence joins block: contained %0d cycles after the block purge", cycle - block_cycle));
+      wait_quiet();
+      slow_unit = -1;
+      compare("fence joining an open block purge");
+      pin_release(2);
+      repeat (4) @(negedge clk);
+      compare("release after the fence joined the block");
+    end
 
     // a second event while the first is settling, and a third while its purge runs
     pin_event(2, KIND_FLR);
