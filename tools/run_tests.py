@@ -172,6 +172,9 @@ class Runner:
         command = ["poppy", "sim", "-f", test.filelist, "--top", test.top,
                    "--seed", str(test.seed), "--timescale", TIMESCALE,
                    f"--two-state=random:{test.seed}"]
+        # the first failed assertion or $error ends the run, as in Verilator, so a fault that
+        # fires a checker in every cycle does not run on into the time limit
+        command += ["--stop-after-errors", "1"]
         for dut in duts:
             command += ["--two-state-module", dut]
         command += [f"+TEST={test.name}"] + test.plusargs
