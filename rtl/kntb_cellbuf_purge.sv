@@ -259,12 +259,13 @@ module kntb_cellbuf_purge
     end
   end
 
+  // the answer to a block purge that drains under the fence leaves it closed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_closed_q <= 1'b0;
     end else if (purge_q[PORT] && fence_q[PORT]) begin
       local_closed_q <= 1'b1;
-    end else if (done_q[PORT]) begin
+    end else if (done_q[PORT] && port_owed_q[PORT] == 2'd1) begin
       local_closed_q <= 1'b0;
     end
   end
