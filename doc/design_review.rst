@@ -507,10 +507,13 @@ given. It stays in the suite and in the known-issues list of the README.
        answered the block purge. The block walks of the other trackers take 768 to 1,856 cycles and the fence
        walk of tracker x takes 1,536 more, so the containment takes at least 2,336 cycles.
      - medium
-     - None in this build. A fence purge of x must join the walks still open for its block purge, or every unit must
-       start its fence walk without waiting for the block answers of the other units.
-     - ``contain_block_fence_trackers`` (top level, fails, purge done 2,140 and 2,126 cycles after the event
-       in the two simulators)
+     - The fence purge of x is granted after its settle time also while the block purge is open. Every unit
+       answers each pulse once, and a unit still purging x when the fence pulse arrives covers the fence by
+       one pass from where it stands and then answers both. The arbiter counts the answers owed by every
+       unit and completes the purge of x when none is owed.
+     - ``contain_block_fence_trackers`` (top level, purge done 1,213 and 1,216 cycles after the
+       event in the two simulators), ``contain_unit`` and ``tracker_unit`` (a fence during an open block
+       purge), all three failed before the fix
    * - 60
      - Management sets ``rcb_128`` of host s while 150 reads of s that were not capped are outstanding at d,
        or raises ``CELL_RESERVE(0)`` or ``SPLIT_POOL`` of port d while 55 tails hold 440 cells. The tails

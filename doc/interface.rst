@@ -551,7 +551,9 @@ contained and waits for the release in the same way.
      - ``ntb_ctl_flr_done[x]`` pulses two cycles later
    * - An event on x while x is blocked
      - x is fenced at once and is no longer blocked. If the block purge had already begun, a second purge
-       with the fence follows it. x reports contained once, after the last purge.
+       with the fence begins 16 cycles after the event, also while the block purge is still running, and
+       x reports contained once, when both purges have ended. The 2,048-cycle limits are measured from
+       the event.
    * - A stall of x while x is unavailable
      - Ignored
    * - Events on two ports at once
@@ -561,7 +563,7 @@ contained and waits for the release in the same way.
      - y is purged after its own settle time, without waiting for the purge of x. Each port reports contained
        when its own purge ends.
    * - An event on x while x is blocked and another port is being purged
-     - As for an event on a blocked port. The fence purge of x waits only for the block purge of x.
+     - As for an event on a blocked port. The fence purge of x waits for no other purge.
    * - ``CONTAIN_RELEASE`` of x before x reports contained
      - Ignored. Management must write it again once ``PURGE_DONE`` is set.
    * - An event on x in the cycle in which the release of x takes effect
