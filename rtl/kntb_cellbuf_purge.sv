@@ -84,6 +84,8 @@ module kntb_cellbuf_purge
   logic [NUM_PORTS-1:0] port_drain_q;
   logic [NUM_PORTS-1:0] port_walked;
   logic [NUM_PORTS-1:0] port_rejoined;
+  logic [NUM_PORTS-1:0][1:0] port_owed_q;
+  logic [NUM_PORTS-1:0] port_repeat;
   logic drain_hold;
 
   logic [NUM_PORTS-1:0][QUEUE_SLOTS-1:0] join_target;
@@ -296,15 +298,26 @@ module kntb_cellbuf_purge
 
   assign drain_hold = port_drain_q != '0;
 
+  // A fence pulse that arrives while the block purge of its port is walked
+  // takes the walk over, and both pulses are answered after it.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_repeat[port] = !purge_q[port] && !port_walk_q[port] && !port_drain_q[port] &&
+          port_owed_q[port] != {1'b0, done_q[port]};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_lists_q <= '0;
       port_walk_q <= '0;
       port_drain_q <= '0;
+      port_owed_q <= '0;
       done_q <= '0;
     end else begin
-      done_q <= '0;
+      done_q <= port_repeat;
       for (int port = 0; port < NUM_PORTS; port++) begin
+        port_owed_q[port] <= port_owed_q[port] + 2'(purge_q[port]) - 2'(done_q[port]);
         if (purge_q[port]) begin
           port_lists_q[port] <= join_target[port];
           port_walk_q[port] <= 1'b1;
@@ -322,12 +335,13 @@ module kntb_cellbuf_purge
     end
   end
 
+  // the answer to a block purge that drains under the fence leaves it closed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_closed_q <= 1'b0;
     end else if (purge_q[PORT] && fence_q[PORT]) begin
       local_closed_q <= 1'b1;
-    end else if (done_q[PORT]) begin
+    end else if (done_q[PORT] && port_owed_q[PORT] == 2'd1) begin
       local_closed_q <= 1'b0;
     end
   end
