@@ -50,6 +50,9 @@ class kntb_controller;
   // from a port event to its release the controller starts again from zero, so credits returned in the cycles
   // before the fence took hold are void
   bit credits_void;
+  // the controller goes on sending after a port event with the credits it held, and starts again from zero at
+  // the release
+  bit keep_credits;
 
   // transmit side state
   kntb_beat_monitor tx_monitor;
@@ -136,6 +139,7 @@ class kntb_controller;
     end
     last_credit_cycle = -1;
     credits_void = 1'b0;
+    keep_credits = 1'b0;
     initial_granted = 1'b0;
     reset_release_cycle = -1;
     tx_monitor.reset();
@@ -175,6 +179,10 @@ class kntb_controller;
 
   // a reset of the link or function: the partly sent tlp is cut and receive credits start again from zero
   function void restart_rx();
+    credits_void = 1'b1;
+    if (keep_credits) begin
+      return;
+    end
     rx_current = null;
     rx_offset = 0;
     credits_void = 1'b1;
@@ -186,10 +194,24 @@ class kntb_controller;
 
   // tlps not started yet are lost, as on a link that goes down
   function void drop_pending();
+    if (keep_credits) begin
+      return;
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pending[c].delete();
       pending_order[c].delete();
     end
+  endfunction
+
+  // the release starts the credits of the link again
+  function void readmit_rx();
+    if (keep_credits) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        rx_hdr_avail[c] = 0;
+        rx_data_avail[c] = 0;
+      end
+    end
+    credits_void = 1'b0;
   endfunction
 
   function int unsigned pending_count();

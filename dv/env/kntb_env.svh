@@ -274,7 +274,9 @@ class kntb_env;
   task automatic port_event(int port, kntb_port_event_e kind);
     controller[port].drop_pending();
     controller[port].restart_rx();
-    rx_monitor[port].reset();
+    if (!controller[port].keep_credits) begin
+      rx_monitor[port].reset();
+    end
     host[port].reset_state();
     host[port].contained = 1'b1;
     model.port_event(port);
@@ -294,7 +296,7 @@ class kntb_env;
   task automatic release_port(int port);
     controller[port].link_up = 1'b1;
     wait_cycles(2);
-    controller[port].credits_void = 1'b0;
+    controller[port].readmit_rx();
     mgmt.contain_release(port);
     model.port_release(port);
     host[port].contained = 1'b0;

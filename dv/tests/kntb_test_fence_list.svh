@@ -1,11 +1,13 @@
 `include "kntb_test_contain_reuse.svh"
 `include "kntb_test_contain_epochs.svh"
 `include "kntb_test_msix_stop.svh"
+`include "kntb_test_fence_drops.svh"
 
 function automatic kntb_test create_fence_test(string name);
   kntb_test_contain_mark_entry_reuse contain_mark_entry_reuse_test;
   kntb_test_contain_mark_two_releases contain_mark_two_releases_test;
   kntb_test_msix_stop_drop msix_stop_drop_test;
+  kntb_test_fence_drops fence_drops_test;
   case (name)
     "contain_mark_entry_reuse": begin
       contain_mark_entry_reuse_test = new();
@@ -18,6 +20,10 @@ function automatic kntb_test create_fence_test(string name);
     "msix_stop_drop": begin
       msix_stop_drop_test = new();
       return msix_stop_drop_test;
+    end
+    "fence_drops": begin
+      fence_drops_test = new();
+      return fence_drops_test;
     end
     default: return null;
   endcase
