@@ -196,6 +196,7 @@ module kntb_coverage
       bins doorbell_set_and_clear = {4};
       bins segment_rewrite_by_host = {5};
       bins segment_rewrite_by_management = {6};
+      bins start_while_fenced = {7};
     }
   endgroup
 
@@ -216,6 +217,9 @@ module kntb_coverage
   localparam int unsigned CORNER_DOORBELL = 4;
   localparam int unsigned CORNER_SEGMENT_HOST = 5;
   localparam int unsigned CORNER_SEGMENT_MGMT = 6;
+  localparam int unsigned CORNER_START_FENCED = 7;
+  // a port ignores receive beats from the third cycle after its event on the pins
+  localparam int unsigned FENCE_CYCLES = 3;
 
   tlp_cg tlp_cover = new();
   start_cg start_cover = new();
@@ -259,6 +263,7 @@ module kntb_coverage
   bit starved[NUM_PORTS][NUM_CLASSES];
 
   bit contained[NUM_PORTS];
+  longint unsigned fence_cycle[NUM_PORTS];
   int unsigned contain_cause[NUM_PORTS];
   bit purge_done_seen[NUM_PORTS];
   longint release_start[NUM_PORTS];
@@ -709,6 +714,7 @@ module kntb_coverage
     end
     if (!contained[port]) begin
       contain_cause[port] = kind;
+      fence_cycle[port] = cycle + FENCE_CYCLES;
     end
     contained[port] = 1'b1;
     purge_done_seen[port] = 1'b0;
@@ -825,6 +831,9 @@ module kntb_coverage
             if (ctl_ntb_rx_sop[p][k]) begin
               rx_beats_left[p] = beats_left(k, ctl_ntb_rx_hdr[p][k]);
               receive_start(p, k);
+              if (contained[p] && cycle >= fence_cycle[p]) begin
+                corner_cover.sample(CORNER_START_FENCED);
+              end
             end
           end
         end
