@@ -176,6 +176,8 @@ class kntb_model_item;
   kntb_model_outcome candidates[$];
   kntb_model_outcome chosen;
   bit retired;
+  // a posted write that was sure to leave until a fence of its own port, the serial that fence got
+  int unsigned purge_fence;
 
   // a non-posted request of the host at source
   bit request;
@@ -222,6 +224,7 @@ class kntb_model_item;
     source = tlp.port;
     chosen = null;
     retired = 1'b0;
+    purge_fence = 0;
     request = 1'b0;
     bytes_requested = 0;
     bytes_answered = 0;

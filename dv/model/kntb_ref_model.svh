@@ -37,6 +37,8 @@ class kntb_ref_model;
   longint contain_grace_cycles;
   // a forwarded completion may be poisoned without poisoned data, when the test injects memory errors
   bit allow_poison;
+  // reads toward a fenced port end as the containment rules give, not in data or a CA at will
+  bit strict_containment;
   // interrupt writes toward a host are accepted inside the message address window its test opened; their
   // number and order are checked by that test
   bit [63:0] interrupt_base[NUM_PORTS];
@@ -70,6 +72,13 @@ class kntb_ref_model;
   longint contained_cycle[NUM_PORTS];
   // cycles of every port event, because a write can wait in its ingress while any purge walks its buffer
   longint purge_starts[$];
+  // serial of the first tlp received after each fence of a port, and the cycle of the fence
+  int unsigned fence_serials[NUM_PORTS][$];
+  longint fence_cycles[NUM_PORTS][$];
+  // cycle in which each forwarded completion was received
+  longint completion_cycle[int unsigned];
+  // the write that behind_purged_write last found, for the report
+  kntb_model_item last_purged;
   bit may_block[NUM_PORTS];
 
   int unsigned received_count;
@@ -88,6 +97,7 @@ class kntb_ref_model;
     timeout_floor_cycles = 21562;
     contain_grace_cycles = 9;
     allow_poison = 1'b0;
+    strict_containment = 1'b1;
     count_failures = 1'b0;
     failure_count = 0;
     now = 0;
@@ -579,6 +589,8 @@ class kntb_ref_model;
     contained[port] = 1'b1;
     contained_cycle[port] = now;
     purge_starts.push_back(now);
+    fence_serials[port].push_back(next_serial);
+    fence_cycles[port].push_back(now);
     memory.forget(port);
 
     for (int source = 0; source < NUM_PORTS; source++) begin
@@ -614,6 +626,9 @@ class kntb_ref_model;
         for (int index = 0; index < posted[source][dest].size(); index++) begin
           item = posted[source][dest][index];
           if (!item.has_drop()) begin
+            if (source == port && item.chosen == null && queued_before(item, now)) begin
+              item.purge_fence = next_serial;
+            end
             drop = new(ACTION_DROP, -1, ERR_NONE);
             add_candidate(item, drop);
           end
@@ -633,6 +648,24 @@ class kntb_ref_model;
       end
     end
     tags[port].delete();
+  endfunction
+
+  // a write leaves its ingress within internal_order_margin cycles unless a purge walks its buffer meanwhile, and
+  // one still in the ingress at the fence is dropped there, so nothing is queued behind it
+  function bit queued_before(kntb_model_item item, longint fence_cycle);
+    return left_ingress(item.tlp.cycle, fence_cycle);
+  endfunction
+
+  function bit left_ingress(longint arrival, longint fence_cycle);
+    if (arrival + internal_order_margin >= fence_cycle) begin
+      return 1'b0;
+    end
+    for (int index = 0; index < purge_starts.size(); index++) begin
+      if (purge_starts[index] < fence_cycle && purge_starts[index] + CONTAINMENT_LIMIT >= arrival) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function bit has_request(kntb_tlp t);
@@ -1037,6 +1070,7 @@ class kntb_ref_model;
       read.data_tc[start+index] = hdr.tc;
       read.data_completer[start+index] = hdr.completer_id;
     end
+    completion_cycle[item.serial] = item.tlp.cycle;
     sub.host_remaining -= bytes;
     if (sub.host_remaining == 0) begin
       sub.host_done = 1'b1;
@@ -1441,6 +1475,84 @@ class kntb_ref_model;
     return text;
   endfunction
 
+  function int unsigned fence_after(int port, int unsigned serial);
+    for (int index = 0; index < fence_serials[port].size(); index++) begin
+      if (fence_serials[port][index] > serial) begin
+        return fence_serials[port][index];
+      end
+    end
+    return 0;
+  endfunction
+
+  // whether the completion that brought byte offset of read was stamped behind a posted write of its completer
+  // toward the requester that the next fence of the completer purged: 2 surely, 1 perhaps, 0 not. A write that
+  // is still due when such a completion leaves has been purged, because the completion could not pass it.
+  function int behind_purged_write(kntb_model_item read, int unsigned offset);
+    kntb_model_item write;
+    int unsigned serial;
+    int unsigned fence;
+    int result;
+    bit certain;
+
+    if (offset >= read.data_valid.size() || !read.data_valid[offset]) begin
+      return 0;
+    end
+    serial = read.data_serial[offset];
+    result = 0;
+    for (int index = 0; index < posted[read.dest][read.source].size(); index++) begin
+      write = posted[read.dest][read.source][index];
+      if (write.serial >= serial) begin
+        break;
+      end
+      fence = fence_after(read.dest, write.serial);
+      if (!write.has_drop() || fence == 0 || serial >= fence) begin
+        continue;
+      end
+
+      // a write that may have been dropped before the fence, or partly sent, or that may have gone elsewhere,
+      // and a completion that may pass it
+      certain = write.purge_fence == fence && write.chosen == null && !read.data_attr[offset].ro &&
+                !(read.data_attr[offset].ido && write.tlp.hdr.requester_id != read.data_completer[offset]);
+      foreach (write.candidates[choice]) begin
+        if (write.candidates[choice].sends() &&
+            (write.candidates[choice].action != ACTION_POSTED || write.candidates[choice].dest != read.source)) begin
+          certain = 1'b0;
+        end
+      end
+      if (certain) begin
+        last_purged = write;
+        return 2;
+      end
+      result = 1;
+    end
+    return result;
+  endfunction
+
+  // a completer abort that only the containment of the destination can explain must answer a byte that the
+  // destination did not return before its fence, or one whose completion was stamped behind a purged write
+  function bit containment_abort_due(kntb_model_item read);
+    int unsigned offset;
+    if (!strict_containment || may_block[read.dest]) begin
+      return 1'b1;
+    end
+    offset = read.bytes_answered;
+    if (offset >= read.data_valid.size() || !read.data_valid[offset]) begin
+      return 1'b1;
+    end
+
+    // a completion still in its ingress when the tracker purge released its entry is dropped there
+    for (int index = 0; index < fence_serials[read.dest].size(); index++) begin
+      if (fence_serials[read.dest][index] > read.data_serial[offset]) begin
+        if (!completion_cycle.exists(read.data_serial[offset]) ||
+            !left_ingress(completion_cycle[read.data_serial[offset]], fence_cycles[read.dest][index])) begin
+          return 1'b1;
+        end
+        break;
+      end
+    end
+    return behind_purged_write(read, offset) != 0;
+  endfunction
+
   // an error completion of a forwarded read is due after an error status from the destination, after a
   // timeout of an outstanding sub-request, or after containment of the destination
   function string error_problem(kntb_model_item read, kntb_tlp t);
@@ -1464,6 +1576,9 @@ class kntb_ref_model;
     if (!read.error_statuses[t.hdr.cpl_status] &&
         !(t.hdr.cpl_status == CPL_CA && (timeout_due || read.may_abort))) begin
       text = {text, $sformatf(" status %s, no such error due", t.hdr.cpl_status.name())};
+    end else if (!read.error_statuses[t.hdr.cpl_status] && !timeout_due && !containment_abort_due(read)) begin
+      text = {text, $sformatf(" CA, but byte %0d of the read came from port %0d in #%0d before its fence behind no purged write",
+                              read.bytes_answered, read.dest, read.data_serial[read.bytes_answered])};
     end
     return text;
   endfunction
@@ -1597,6 +1712,9 @@ class kntb_ref_model;
         fail($sformatf("wrong completion for #%0d at port %0d (want/got)%s: %s", request.serial, port, problem,
                        t.sprint()));
       end
+      if (t.hdr.cpl_status == CPL_SC && strict_containment) begin
+        check_unmarked(request, t);
+      end
       matched_count++;
       count_pair(request.dest, port, t);
       if (t.hdr.cpl_status == CPL_SC) begin
@@ -1633,6 +1751,21 @@ class kntb_ref_model;
       fail($sformatf("completion at port %0d that no answer was due for: %s", port, t.sprint()));
     end else begin
       fail($sformatf("completion at port %0d for no outstanding request: %s", port, t.sprint()));
+    end
+  endfunction
+
+  // no byte stamped behind a write that a fence of its completer purged leaves as data
+  function void check_unmarked(kntb_model_item request, kntb_tlp t);
+    int unsigned bytes;
+    bytes = completion_bytes(t.hdr);
+    for (int unsigned index = 0; index < bytes && request.bytes_answered + index < request.bytes_requested; index++) begin
+      if (behind_purged_write(request, request.bytes_answered + index) == 2) begin
+        fail($sformatf("completion for #%0d at port %0d delivers byte %0d of #%0d as data, stamped behind write #%0d (%s) that the fence of port %0d purged: %s",
+                       request.serial, t.port, request.bytes_answered + index,
+                       request.data_serial[request.bytes_answered + index], last_purged.serial,
+                       last_purged.tlp.sprint(), request.dest, t.sprint()));
+        return;
+      end
     end
   endfunction
 
