@@ -490,7 +490,8 @@ given. It stays in the suite and in the known-issues list of the README.
      - high
      - None in this build. Keeping the first entry of a split read out of the free list until its last
        sub-request ends would close it.
-     - none, known issue
+     - ``contain_mark_entry_reuse`` (top level, fails, read B gets a CA for the bytes the completer never sent
+       and its marked completion is dropped)
    * - 58
      - Host x is fenced, and a read of host d toward x gets its CA from the first marked completion while its
        second completion waits for completion credits of d. x is released and fenced again. The second purge
