@@ -1,11 +1,15 @@
 // host x answers two reads of d while d withholds its completion credits: the first before x sends posted writes
-// toward d, the second behind them. x is fenced and released twice while both completions wait, and then answers
-// a third read. The first must leave as data, the second as one CA from the first fence, and the third as data
+// toward d, the second behind them. x is fenced and released, and fenced again. Its second release must wait while
+// the completions from before the first release are queued, and take effect once d's credits let them leave. The
+// first read must end as data, the second as one CA, and a third read answered after the release as data
 class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
   localparam int unsigned READ_BYTES = 64;
   localparam int unsigned ANSWER_CYCLES = 400;
   localparam int unsigned HOLD_AFTER_RELEASE = 200;
   localparam int unsigned ARRIVAL_LIMIT = 5000;
+  localparam int unsigned FENCED_BIT = 0;
+  localparam int unsigned RELEASE_HELD_BIT = 3;
+  localparam int unsigned HELD_RELEASE_LIMIT = 400;
 
   virtual function void configure();
     super.configure();
@@ -13,15 +17,38 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
     env.controller[REQUESTER].tx_data_capacity[CLS_CPL] = 0;
   endfunction
 
-  task automatic fence_and_release(kntb_port_event_e kind, string what);
+  task automatic fence(kntb_port_event_e kind, string what);
     longint seen;
     contain(TARGET, kind);
     env.wait_purge_done(TARGET, MEASURE_LIMIT, seen);
     if (seen < 0) begin
       kntb_error($sformatf("%s: port %0d did not report contained", what, TARGET));
     end
-    readmit(TARGET);
-    wait_cycles(HOLD_AFTER_RELEASE);
+  endtask
+
+  // the release write, which the bridge holds while completions of an earlier epoch wait
+  task automatic write_release();
+    env.controller[TARGET].link_up = 1'b1;
+    wait_cycles(2);
+    env.controller[TARGET].readmit_rx();
+    env.mgmt.contain_release(TARGET);
+  endtask
+
+  // the release has taken effect once FENCED is clear, and the models follow it then
+  task automatic wait_released(int unsigned limit, string what);
+    logic [31:0] status;
+    longint start;
+    start = env.cycle;
+    do begin
+      env.mgmt.contain_status(TARGET, status);
+    end while (status[FENCED_BIT] === 1'b1 && env.cycle - start < limit);
+    if (status[FENCED_BIT] !== 1'b0 || status[RELEASE_HELD_BIT] !== 1'b0) begin
+      kntb_error($sformatf("%s: CONTAIN_STATUS of port %0d reads %h %0d cycles after the held release could leave",
+                           what, TARGET, status, limit));
+    end
+    env.model.port_release(TARGET);
+    env.host[TARGET].contained = 1'b0;
+    unavailable[TARGET] = 1'b0;
   endtask
 
   // a read of d whose data is x's fill
@@ -57,6 +84,7 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
     kntb_read marked;
     kntb_read fresh;
     byte unsigned data[$];
+    logic [31:0] status;
     longint unsigned answered_before;
     string what;
 
@@ -87,25 +115,41 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
     end
     marked.expect_status = CPL_CA;
 
-    fence_and_release(EVENT_FLR, what);
+    fence(EVENT_FLR, what);
+    readmit(TARGET);
+    wait_cycles(HOLD_AFTER_RELEASE);
     clean.status_free = 1'b0;
     clean.expect_status = CPL_SC;
     marked.status_free = 1'b0;
     marked.expect_status = CPL_CA;
-    fence_and_release(EVENT_LINK_DOWN, what);
+
+    // the second release waits for the completions queued before the first
+    fence(EVENT_LINK_DOWN, what);
+    clean.status_free = 1'b0;
+    marked.status_free = 1'b0;
+    write_release();
+    wait_cycles(HOLD_AFTER_RELEASE);
+    env.mgmt.contain_status(TARGET, status);
+    $display("%s: CONTAIN_STATUS of port %0d reads %h while completions from before the first release wait", what,
+             TARGET, status);
+    if (status[FENCED_BIT] !== 1'b1 || status[RELEASE_HELD_BIT] !== 1'b1) begin
+      kntb_error($sformatf("%s: CONTAIN_STATUS reads %h, the release must be held with FENCED and RELEASE_HELD set",
+                           what, status));
+    end
     if (clean.done || marked.done) begin
       kntb_error($sformatf("%s: a read ended while its completion credits were withheld", what));
     end
-
-    // a read answered after the second release, queued behind the old completions
     env.controller[REQUESTER].withhold[CLS_P] = 1'b0;
+    env.controller[REQUESTER].return_hdr[CLS_CPL] += 64;
+    env.controller[REQUESTER].return_data[CLS_CPL] += 1024;
+    wait_read(clean, CONTAINMENT_CYCLES);
+    wait_read(marked, CONTAINMENT_CYCLES);
+    wait_released(HELD_RELEASE_LIMIT, what);
+
+    // a read answered after the second release
     answered_before = env.host[TARGET].reads_answered;
     fill_read('h6000, fresh);
     wait_answered(answered_before, what);
-    wait_cycles(ANSWER_CYCLES);
-
-    env.controller[REQUESTER].return_hdr[CLS_CPL] += 64;
-    env.controller[REQUESTER].return_data[CLS_CPL] += 1024;
     wait_read(clean, CONTAINMENT_CYCLES);
     expect_read(clean, CPL_SC, {what, ", read answered before the posted writes"});
     wait_read(marked, CONTAINMENT_CYCLES);
