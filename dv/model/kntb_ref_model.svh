@@ -1529,28 +1529,41 @@ class kntb_ref_model;
   endfunction
 
   // a completer abort that only the containment of the destination can explain must answer a byte that the
-  // destination did not return before its fence, or one whose completion was stamped behind a purged write
+  // destination did not return before its fence, or one whose completion was stamped behind a purged write. The
+  // bytes up to the next read completion boundary of the requester leave in one piece, because a tail that ends
+  // off it is joined to the next completion, so any of them decides.
   function bit containment_abort_due(kntb_model_item read);
-    int unsigned offset;
+    longint unsigned first_addr;
+    int unsigned limit;
+    int unsigned rcb;
     if (!strict_containment || may_block[read.dest]) begin
       return 1'b1;
     end
-    offset = read.bytes_answered;
-    if (offset >= read.data_valid.size() || !read.data_valid[offset]) begin
-      return 1'b1;
+    rcb = cfg[read.source].rcb_128 ? 128 : 64;
+    first_addr = read.tlp.first_byte_addr();
+    limit = int'(((first_addr + read.bytes_answered) / rcb + 1) * rcb - first_addr);
+    if (limit > read.bytes_requested) begin
+      limit = read.bytes_requested;
     end
-
-    // a completion still in its ingress when the tracker purge released its entry is dropped there
-    for (int index = 0; index < fence_serials[read.dest].size(); index++) begin
-      if (fence_serials[read.dest][index] > read.data_serial[offset]) begin
-        if (!completion_cycle.exists(read.data_serial[offset]) ||
-            !left_ingress(completion_cycle[read.data_serial[offset]], fence_cycles[read.dest][index])) begin
-          return 1'b1;
-        end
-        break;
+    for (int unsigned offset = read.bytes_answered; offset < limit; offset++) begin
+      if (offset >= read.data_valid.size() || !read.data_valid[offset] || !queued_completion(read, offset) ||
+          behind_purged_write(read, offset) != 0) begin
+        return 1'b1;
       end
     end
-    return behind_purged_write(read, offset) != 0;
+    return read.bytes_answered >= read.bytes_requested;
+  endfunction
+
+  // a completion still in its ingress when the tracker purge released its entry is dropped there
+  function bit queued_completion(kntb_model_item read, int unsigned offset);
+    int unsigned serial;
+    serial = read.data_serial[offset];
+    for (int index = 0; index < fence_serials[read.dest].size(); index++) begin
+      if (fence_serials[read.dest][index] > serial) begin
+        return completion_cycle.exists(serial) && left_ingress(completion_cycle[serial], fence_cycles[read.dest][index]);
+      end
+    end
+    return 1'b1;
   endfunction
 
   // an error completion of a forwarded read is due after an error status from the destination, after a
