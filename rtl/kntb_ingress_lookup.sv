@@ -70,35 +70,6 @@ module kntb_ingress_lookup
   localparam int unsigned TRK_IDX_W = TRK_RESULT_DEPTH_W;
   localparam int unsigned PAGE_HALF_W = PAGE_W / 2;
 
-  // headers in flight between the lookup stages
-  typedef struct packed {
-    kntb_hq_entry_t entry;
-    kntb_route_e route;
-    logic page_cross;
-    logic firewall_pass;
-    logic bar2;
-    logic [SEG_W-1:0] segment;
-  } kntb_stage2_t;
-
-  typedef struct packed {
-    kntb_stage2_t base;
-    logic xlate_hit;
-    kntb_port_t peer;
-    logic [ADDR_W-1:0] addr;
-    logic partition_pass;
-  } kntb_stage3_t;
-
-  typedef struct packed {
-    kntb_stage3_t base;
-    logic base_high_above;
-    logic base_high_equal;
-    logic base_low_reached;
-    logic limit_high_below;
-    logic limit_high_equal;
-    logic limit_low_below;
-    logic limit_low_equal;
-  } kntb_stage4_t;
-
   kntb_port_regs_t own_regs;
   assign own_regs = regs_ing_cfg.port[PORT];
 
@@ -116,13 +87,12 @@ module kntb_ingress_lookup
   logic stage1_trk_ok;
   logic stage5_free;
 
-  kntb_stage2_t stage1_next;
-  kntb_stage2_t stage2;
-  kntb_stage3_t stage2_next;
-  kntb_stage3_t stage3;
-  kntb_stage4_t stage3_next;
-  kntb_stage4_t stage4;
-  logic aperture_pass;
+  kntb_lookup_stage2_t stage1_next;
+  kntb_lookup_stage2_t stage2;
+  kntb_lookup_stage3_t stage2_next;
+  kntb_lookup_stage3_t stage3;
+  kntb_lookup_stage4_t stage3_next;
+  kntb_lookup_stage4_t stage4;
 
   logic xlate_steal;
   logic [SEG_W-1:0] stage1_segment;
@@ -322,186 +292,31 @@ module kntb_ingress_lookup
     stage3_next.limit_low_equal = page[PAGE_HALF_W-1:0] == limit[PAGE_HALF_W-1:0];
   end
 
-  // a request that crosses into the next page must start below the limit page
-  assign aperture_pass = (stage4.base_high_above ||
-      (stage4.base_high_equal && stage4.base_low_reached)) &&
-      (stage4.limit_high_below || (stage4.limit_high_equal &&
-      (stage4.limit_low_below || (!stage4.base.base.page_cross && stage4.limit_low_equal))));
-
   // stage 4: outcome, ordering stamp and tracker result
   assign stage4_needs_trk = stage4.base.base.route == ROUTE_CPL;
   assign trk_fifo_empty = trk_fifo_write == trk_fifo_read;
   assign trk_head = trk_fifo[trk_fifo_read[TRK_IDX_W-1:0]];
 
-  always_comb begin
-    // stage fields used by earlier stages only
-    /* verilator lint_off UNUSEDSIGNAL */
-    kntb_stage2_t info;
-    /* verilator lint_on UNUSEDSIGNAL */
-    // only some header fields matter here
-    /* verilator lint_off UNUSEDSIGNAL */
-    kntb_tlp_hdr_t hdr;
-    /* verilator lint_on UNUSEDSIGNAL */
-    kntb_class_e own_class;
-    logic rejected;
-
-    info = stage4.base.base;
-    hdr = info.entry.hdr;
-    own_class = tlp_class(hdr.tlp_type);
-
-    decide_desc = '0;
-    decide_desc.tlp_type = hdr.tlp_type;
-    decide_desc.addr = hdr.addr[ADDR_W-1:2];
-    decide_desc.requester_id = hdr.requester_id;
-    decide_desc.tag = hdr.tag;
-    decide_desc.length = hdr.length;
-    decide_desc.first_be = hdr.first_be;
-    decide_desc.last_be = hdr.last_be;
-    decide_desc.attr = hdr.attr;
-    decide_desc.tc = hdr.tc;
-    decide_desc.poisoned = hdr.poisoned;
-    decide_desc.cpl_status = hdr.cpl_status;
-    decide_desc.byte_count = hdr.byte_count;
-    decide_desc.lower_addr = hdr.lower_addr;
-    decide_desc.local_kind = LOCAL_NONE;
-    decide_desc.cells = info.entry.cells;
-
-    decide_enq = 1'b0;
-    decide_dest = PORT_W'(PORT);
-    decide_class = LOCAL_QUEUE_CLASS;
-    decide_drop = 1'b0;
-    decide_cells_only = 1'b0;
-    decide_err = ERR_NONE;
-    decide_peer_order = 1'b0;
-    rejected = 1'b0;
-
-
-    case (info.route)
-      ROUTE_PEER_REQ: begin
-        if (!stage4.base.xlate_hit) begin
-          decide_err = ERR_XLATE_MISS;
-        end else if (!stage4.base.partition_pass) begin
-          decide_err = ERR_PARTITION;
-        end else if (!aperture_pass) begin
-          decide_err = ERR_APERTURE;
-        end else if (!info.firewall_pass) begin
-          decide_err = ERR_FIREWALL;
-        end
-        if (decide_err == ERR_NONE) begin
-          decide_enq = 1'b1;
-          decide_dest = stage4.base.peer;
-          decide_class = own_class;
-          decide_desc.addr = stage4.base.addr[ADDR_W-1:2];
-          decide_peer_order = 1'b1;
-        end else begin
-          rejected = 1'b1;
-          decide_desc.local_kind = LOCAL_REJECT_UR;
-        end
-      end
-      ROUTE_BAR0: begin
-        decide_enq = 1'b1;
-        decide_desc.local_kind = LOCAL_BAR0;
-        decide_desc.cells = '0;
-        if (hdr.tlp_type == TLP_MWR) begin
-          decide_desc.cells = {8'd0, info.entry.first_data};
-          decide_drop = 1'b1;
-          decide_cells_only = 1'b1;
-        end
-      end
-      ROUTE_BAR0_BAD: begin
-        decide_err = ERR_BAR0_ACCESS;
-        rejected = 1'b1;
-        decide_desc.local_kind = LOCAL_REJECT_CA;
-      end
-      ROUTE_CPL: begin
-        if (trk_head.action inside {TRK_DO_QUEUE, TRK_DO_HOLD}) begin
-          decide_enq = 1'b1;
-          decide_dest = trk_head.source;
-          decide_class = CLS_CPL;
-          decide_desc.requester_id = trk_head.requester_id;
-          decide_desc.tag = trk_head.tag;
-          decide_desc.byte_count = trk_head.byte_count;
-          decide_desc.lower_addr = trk_head.lower_addr;
-          decide_desc.trk_entry = trk_head.entry;
-          decide_desc.trk_first = trk_head.first;
-          decide_desc.order_free = hdr.attr.ro;
-          decide_peer_order = 1'b1;
-          if (trk_head.malformed) begin
-            decide_desc.tlp_type = TLP_CPL;
-            decide_desc.cpl_status = CPL_CA;
-            decide_desc.length = '0;
-            decide_desc.poisoned = 1'b0;
-            decide_desc.cells = '0;
-            decide_drop = info.entry.num_cells != '0;
-            decide_cells_only = 1'b1;
-            decide_err = ERR_MALFORMED;
-          end
-        end else begin
-          decide_drop = 1'b1;
-          decide_err  = ERR_UNEXPECTED;
-        end
-      end
-      ROUTE_UNSUPPORTED: begin
-        decide_err = ERR_UNSUPPORTED;
-        rejected = 1'b1;
-        decide_desc.local_kind = LOCAL_REJECT_UR;
-      end
-      default: begin
-        decide_drop = 1'b1;
-        decide_err  = ERR_MALFORMED;
-      end
-    endcase
-
-    // rejected requests: non-posted ones wait in the local queue for their
-    // completion, posted ones end here
-    if (rejected) begin
-      if (own_class == CLS_NP) begin
-        decide_enq = 1'b1;
-        decide_desc.cells = '0;
-        decide_drop = info.entry.num_cells != '0;
-        decide_cells_only = 1'b1;
-      end else begin
-        decide_drop = 1'b1;
-      end
-    end
-
-    // containment: a fenced port keeps only the completions it had received, a blocked
-    // host loses its non-posted requests, and nothing is queued toward an unavailable port
-    decide_peer_lookup = decide_peer_order;
-    decide_fence_drop  = 1'b0;
-    decide_block_drop  = 1'b0;
-    if (info.entry.discard || (ctn_lookup_fenced && info.route != ROUTE_CPL)) begin
-      decide_fence_drop = 1'b1;
-    end else if (ctn_lookup_fenced && decide_err == ERR_UNEXPECTED) begin
-      // the tracker purge released the entry, so this is not a fault of the host
-      decide_fence_drop = 1'b1;
-    end else if (ctn_lookup_blocked && own_class == CLS_NP && info.route != ROUTE_CPL) begin
-      decide_block_drop = 1'b1;
-    end else if (decide_peer_order && ctn_lookup_unavail[decide_dest]) begin
-      decide_err = ERR_UNAVAILABLE;
-      decide_peer_order = 1'b0;
-      if (own_class == CLS_NP) begin
-        decide_dest = PORT_W'(PORT);
-        decide_class = LOCAL_QUEUE_CLASS;
-        decide_desc.addr = hdr.addr[ADDR_W-1:2];
-        decide_desc.local_kind = LOCAL_REJECT_CA;
-        decide_desc.cells = '0;
-        decide_drop = info.entry.num_cells != '0;
-        decide_cells_only = 1'b1;
-      end else begin
-        decide_enq = 1'b0;
-        decide_drop = 1'b1;
-        decide_cells_only = 1'b0;
-      end
-    end
-    if (decide_fence_drop || decide_block_drop) begin
-      decide_enq = 1'b0;
-      decide_drop = 1'b1;
-      decide_cells_only = 1'b0;
-      decide_err = ERR_NONE;
-      decide_peer_order = 1'b0;
-    end
-  end
+  kntb_ingress_decide #(
+      .PORT(PORT)
+  ) u_decide (
+      .lookup_decide_stage      (stage4),
+      .lookup_decide_trk_head   (trk_head),
+      .ctn_lookup_fenced        (ctn_lookup_fenced),
+      .ctn_lookup_unavail       (ctn_lookup_unavail),
+      .ctn_lookup_blocked       (ctn_lookup_blocked),
+      .decide_lookup_enq        (decide_enq),
+      .decide_lookup_dest       (decide_dest),
+      .decide_lookup_class      (decide_class),
+      .decide_lookup_desc       (decide_desc),
+      .decide_lookup_drop       (decide_drop),
+      .decide_lookup_cells_only (decide_cells_only),
+      .decide_lookup_err        (decide_err),
+      .decide_lookup_peer_order (decide_peer_order),
+      .decide_lookup_peer_lookup(decide_peer_lookup),
+      .decide_lookup_fence_drop (decide_fence_drop),
+      .decide_lookup_block_drop (decide_block_drop)
+  );
 
   assign lookup_fence_drop = stage4_advance && decide_fence_drop;
   assign lookup_bar0_fence_drop = lookup_fence_drop && stage4.base.base.route == ROUTE_BAR0;

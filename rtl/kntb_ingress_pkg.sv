@@ -35,6 +35,35 @@ package kntb_ingress_pkg;
     ROUTE_MALFORMED
   } kntb_route_e;
 
+  // headers in flight between the lookup stages
+  typedef struct packed {
+    kntb_hq_entry_t entry;
+    kntb_route_e route;
+    logic page_cross;
+    logic firewall_pass;
+    logic bar2;
+    logic [SEG_W-1:0] segment;
+  } kntb_lookup_stage2_t;
+
+  typedef struct packed {
+    kntb_lookup_stage2_t base;
+    logic xlate_hit;
+    kntb_port_t peer;
+    logic [ADDR_W-1:0] addr;
+    logic partition_pass;
+  } kntb_lookup_stage3_t;
+
+  typedef struct packed {
+    kntb_lookup_stage3_t base;
+    logic base_high_above;
+    logic base_high_equal;
+    logic base_low_reached;
+    logic limit_high_below;
+    logic limit_high_equal;
+    logic limit_low_below;
+    logic limit_low_equal;
+  } kntb_lookup_stage4_t;
+
   function automatic logic [PAYLOAD_BYTES_W-1:0] payload_bytes(input kntb_tlp_type_e tlp_type,
                                                                input logic [LEN_W-1:0] length);
     if (!tlp_has_data(tlp_type)) return '0;

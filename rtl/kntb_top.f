@@ -15,6 +15,7 @@ rtl/kntb_secded_dec.sv
 rtl/kntb_ingress_rx.sv
 rtl/kntb_ingress_hdrq.sv
 rtl/kntb_ingress_order.sv
+rtl/kntb_ingress_decide.sv
 rtl/kntb_ingress_lookup.sv
 rtl/kntb_xlate.sv
 rtl/kntb_firewall.sv

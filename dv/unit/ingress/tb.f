@@ -9,6 +9,7 @@ rtl/kntb_ingress_hdrq.sv
 rtl/kntb_firewall.sv
 rtl/kntb_xlate.sv
 rtl/kntb_ingress_order.sv
+rtl/kntb_ingress_decide.sv
 rtl/kntb_ingress_lookup.sv
 rtl/kntb_ingress.sv
 rtl/kntb_ingress_checker.sv
