@@ -70,6 +70,7 @@ module kntb_regs_cfg
   // 64-bit values are staged per requester and committed by the write of their high word
   always_comb begin
     logic [63:0] staged;
+    logic [63:0] committed;
     cfg_d = cfg_q;
     lock_d = lock_q;
     stage_d = stage_q;
@@ -81,6 +82,7 @@ module kntb_regs_cfg
     err_count_clear_code_d = kntb_err_code_e'(index[3:0]);
     err_irq_clear_d = '0;
     staged = stage_padded[engine_requester];
+    committed = {merge(staged[63:32], engine_wdata, engine_be), staged[31:0]};
     merged = '0;
     if (engine_write) begin
       case (engine_sel.kind)
@@ -88,31 +90,27 @@ module kntb_regs_cfg
           stage_d[engine_requester][31:0] = merge(staged[31:0], engine_wdata, engine_be);
         end
         REG_SEG_HI: begin
-          staged[63:32] = merge(staged[63:32], engine_wdata, engine_be);
-          stage_d[engine_requester] = staged;
+          stage_d[engine_requester] = committed;
           seg_wr_d[port].valid = 1'b1;
           seg_wr_d[port].index = index;
           seg_wr_d[port].entry = kntb_segment_t'{
-            valid: staged[0],
-            peer: staged[5:4],
-            base: staged[63:12],
+            valid: committed[0],
+            peer: committed[5:4],
+            base: committed[63:12],
             reserved: '0
           };
         end
         REG_BAR2_HI: begin
-          staged[63:32] = merge(staged[63:32], engine_wdata, engine_be);
-          stage_d[engine_requester] = staged;
-          cfg_d.port[port].bar2_window_base[index[1:0]] = staged[63:20];
+          stage_d[engine_requester] = committed;
+          cfg_d.port[port].bar2_window_base[index[1:0]] = committed[63:20];
         end
         REG_APERTURE_BASE_HI: begin
-          staged[63:32] = merge(staged[63:32], engine_wdata, engine_be);
-          stage_d[engine_requester] = staged;
-          cfg_d.port[port].aperture_base = staged[63:12];
+          stage_d[engine_requester] = committed;
+          cfg_d.port[port].aperture_base = committed[63:12];
         end
         REG_APERTURE_LIMIT_HI: begin
-          staged[63:32] = merge(staged[63:32], engine_wdata, engine_be);
-          stage_d[engine_requester] = staged;
-          cfg_d.port[port].aperture_limit = staged[63:12];
+          stage_d[engine_requester] = committed;
+          cfg_d.port[port].aperture_limit = committed[63:12];
         end
         REG_BAR2_SLOT: begin
           merged = merge({26'd0, cfg_q.port[port].bar2_slot_log2}, engine_wdata, engine_be);
