@@ -113,7 +113,7 @@ module kntb_egress_xmit
   kntb_staged_piece_t pack_head;
   kntb_staged_piece_t pack_next;
 
-  // cell index within the piece picks the leading or the rest placement
+  // placement per cell
   function automatic kntb_cell_place_t cell_place(input logic [STAGE_W-1:0] slot,
                                                   input kntb_piece_shape_t shape);
     logic [STAGE_W-1:0] index;
@@ -165,9 +165,8 @@ module kntb_egress_xmit
       (reserve_distance <= CELL_SEQ_W'(RESERVE_LIMIT - MAX_TLP_CELLS)) && !(|reader_full);
   assign piece_accept = sched_xmit_valid && xmit_sched_ready;
 
-  // The entry at the write pointer holds nothing until a piece is accepted,
-  // so it and the registers that mirror it are written whenever a piece is
-  // offered. Only the pointers then wait for the ready.
+  // write the free entry and its mirror registers on every offer, because only the pointers
+  // need to wait for the ready
   assign piece_offer = sched_xmit_valid && (piece_count != (PIECE_W + 1)'(PIECE_DEPTH));
 
   assign piece_internal = sched_xmit_piece.internal;
@@ -184,9 +183,7 @@ module kntb_egress_xmit
   assign piece_last_keep = !piece_has_payload ? '0 :
       (piece_tail_dws == '0) ? '1 : HALF_DWS'((HALF_DWS'(1) << piece_tail_dws) - 1'b1);
 
-  // The next piece of the descriptor starts in the last cell when the
-  // payload ends inside it, so that read keeps the cell. Cells of a joined
-  // tail are read for the last time by the joining piece.
+  // keep the last cell when the payload ends inside it, because the next piece starts there
   assign piece_end_dw = (sched_xmit_piece.join_cells == '0) ?
       sched_xmit_piece.first_dw + piece_dws[DW_POS_W-1:0] :
       piece_dws[DW_POS_W-1:0] - sched_xmit_piece.join_dws[DW_POS_W-1:0];
@@ -277,7 +274,7 @@ module kntb_egress_xmit
     end
   end
 
-  // placement of every granted read, kept by staging slot until its data returns
+  // placement of granted reads
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_place
     assign read_granted[source] = egr_cbuf_rd_valid[source] && (source != PORT);
     assign read_place[source] = cell_place(
@@ -365,7 +362,7 @@ module kntb_egress_xmit
     end
   end
 
-  // arrival count and poison of every queued piece
+  // piece arrival and poison
   always_comb begin
     pending_next = piece_pending;
     ecc_next = piece_ecc;
@@ -408,9 +405,7 @@ module kntb_egress_xmit
     end
   end
 
-  // The oldest two pieces are kept in registers so that the packer starts
-  // from flops. They load from the third and fourth entries or, when the
-  // entry is written in the same cycle, from the accepted piece.
+  // hold the oldest two pieces in registers, so the packer starts from flops
   assign pack_pop = pack_advance ? pack_pop_sent : 2'd0;
   assign piece_new_rd_ptr = piece_rd_ptr + PIECE_W'(pack_pop);
   assign piece_move_rd_ptr = piece_rd_ptr + PIECE_W'(pack_pop_sent);

@@ -53,10 +53,7 @@ package kntb_egress_xmit_pkg;
     logic [STAGE_W-1:0] rest_offset;
   } kntb_piece_shape_t;
 
-  // a returned cell is rotated toward higher dw positions and written to
-  // slot target from position rotate on and to slot target + 1 below it.
-  // drop_first drops the part for slot target, which holds the dws before
-  // the payload of the first cell.
+  // placement of a returned cell in slots target and target + 1
   typedef struct packed {
     logic [STAGE_W-1:0] target;
     logic [DW_POS_W-1:0] rotate;

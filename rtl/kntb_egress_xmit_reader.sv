@@ -83,7 +83,7 @@ module kntb_egress_xmit_reader
   assign job_no_cells = head_job.num_cells == '0;
   assign reader_xmit_full = job_count == (JOB_W + 1)'(JOB_DEPTH);
 
-  // a cell is read only once its staging slot has been sent
+  // read after the slot is sent
   assign cell_seq = head_job.base + CELL_SEQ_W'(cell_index);
   assign cell_distance = cell_seq - pack_reader_free_seq;
   assign cell_slot_free = cell_distance < CELL_SEQ_W'(STAGE_CELLS);
@@ -92,8 +92,7 @@ module kntb_egress_xmit_reader
   // read slots held at the buffer
   assign slot_free = (slots_q != '0) || credit_q;
 
-  // The last cell of a job, or a job without cells, needs room in the free
-  // queue for the tail descriptor it joins and for its own descriptor.
+  // room for the joined tail and own descriptor frees
   assign free_need = (FREE_PTR_W + 1)'(head_job.free_desc) + (FREE_PTR_W + 1)'(head_job.join_free);
   assign free_short = free_count + free_need > (FREE_PTR_W + 1)'(FREE_DEPTH);
   assign issue = !job_empty && !job_no_cells && cell_slot_free && slot_free &&
@@ -186,9 +185,8 @@ module kntb_egress_xmit_reader
   end
 
   // descriptor frees in job order
-  // Each free records the read count after the last cell of its job and
-  // leaves once the buffer has given back that many read slots, so the
-  // buffer never sees a free ahead of the reads of the same descriptor.
+  // hold a free until the buffer has given back the read slots of its job, so no free
+  // overtakes a read of the same descriptor
   assign free_head = free_mem[free_rd_ptr];
   assign free_lag = free_head.after - taken_q;
   assign free_release = (free_count != '0) && ((free_lag == '0) || free_lag[READ_CNT_W-1]);

@@ -65,9 +65,7 @@ module kntb_egress_xmit_reader_checker
   a_free_registered :
   assert property (@(posedge clk) disable iff (!rst_n) free_release |=> egr_cbuf_free_valid);
 
-  // A read without keep frees its cell. The cell can only come back in a
-  // job pushed after that read, so a job pushed later clears the mark and
-  // a read of a marked cell is one of an older job.
+  // a read without keep frees its cell, which only a later job can read again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cell_freed <= '0;

@@ -93,7 +93,7 @@ module kntb_ingress
   logic lookup_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the port configuration and the allocation flags are watched by the checker only
+  // watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
   kntb_port_cfg_t [NUM_PORTS-1:0] port_cfg_unused;
   logic [NUM_SLOTS-1:0] alloc_valid_unused;

@@ -170,8 +170,8 @@ module kntb_ingress_lookup
     stage1_next.bar2 = hq_lookup_entry.bar_hit.bar2;
     stage1_next.page_cross = ({1'b0, hdr.addr[PAGE_LOG2-1:2]} + request_dws) > (LEN_W + 1)'(1024);
 
-    // A completion cut short by the fence must not reach the tracker, which would count
-    // its bytes as queued although the fence drops it.
+    // keep a completion cut short by the fence from the tracker, which would count its bytes
+    // as queued although the fence drops them
     if (hq_lookup_entry.malformed || hq_lookup_entry.discard) begin
       stage1_next.route = ROUTE_MALFORMED;
     end else if (hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) begin
@@ -268,8 +268,8 @@ module kntb_ingress_lookup
   end
 
   // stage 3: destination aperture
-  // the page is compared in two halves here and the halves are joined in stage 4, which
-  // keeps a compare of the full page off the path from the register values.
+  // compare the page in two halves and join them in stage 4, to keep a full-page compare off
+  // the path from the register values
   always_comb begin
     logic [PAGE_W-1:0] page;
     // only the aperture of the peer is read
@@ -322,7 +322,7 @@ module kntb_ingress_lookup
   assign lookup_bar0_fence_drop = lookup_fence_drop && stage4.base.base.route == ROUTE_BAR0;
   assign lookup_block_drop = stage4_advance && decide_block_drop;
 
-  // ordering key of the tlp in stage 4
+  // stage 4 ordering key
   always_comb begin
     // only some header fields matter here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -363,8 +363,8 @@ module kntb_ingress_lookup
 
   assign ing_egr_contain_epoch = epoch_q;
 
-  // only posted writes move the counters, and they always go to the translated peer, so the
-  // containment terms are taken from that peer directly and not from the completion path.
+  // only posted writes move the counters and they always go to the translated peer, so the
+  // containment terms come from that peer and not from the completion path
   assign order_valid = stage4_advance && decide_peer_lookup && !ctn_lookup_fenced &&
       !stage4.base.base.entry.discard && !ctn_lookup_unavail[stage4.base.peer];
 
@@ -506,18 +506,16 @@ module kntb_ingress_lookup
 
   assign ing_regs_err = '{valid: err_valid, code: err_code, hdr: err_hdr};
 
-  // tracker operations: link or free a held completion, or queue an error completion
+  // tracker operations
   assign trk_op_head = !trk_fifo_empty && !trk_head.lookup;
   assign synth_ok = cbuf_ing_synth_ready && !synth_recent_q &&
       !(ing_cbuf_enq_valid && ing_cbuf_enq_op == ENQ_SYNTH);
-  // An error completion toward an unavailable requester is dropped here, as every other completion
-  // toward it is. Queued, it would hold one of the buffer's synthesized descriptors until that
-  // port's own purge, which can wait for this one.
+  // drop an error completion toward an unavailable requester, because queued it would hold a
+  // synthesized descriptor until that port's purge, which can wait for this one
   assign trk_op_skip = trk_op_head && trk_head.action == TRK_DO_SYNTH &&
       ctn_lookup_unavail[trk_head.source];
-  // A held completion that the tracker links toward an unavailable requester is freed instead.
-  // The purge may already have detached that queue, and a descriptor linked behind the detach
-  // would stay there until the requester is readmitted.
+  // free a held completion that the tracker links toward an unavailable requester, because the
+  // purge may have detached that queue and a descriptor linked behind it would stay there
   assign trk_op_unavail = trk_head.action == TRK_DO_LINK && ctn_lookup_unavail[trk_head.source];
   assign trk_op_take = trk_op_head && !trk_op_skip && stage5_free &&
       (trk_head.action != TRK_DO_SYNTH || synth_ok);

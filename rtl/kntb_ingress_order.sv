@@ -57,7 +57,7 @@ module kntb_ingress_order
     end
   end
 
-  // posted writes update the counter and the table of their destination
+  // counter and table update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       assigned_seq <= '0;

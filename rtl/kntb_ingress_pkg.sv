@@ -13,7 +13,7 @@ package kntb_ingress_pkg;
   localparam int unsigned READBACK_WAIT_W = 4;
   localparam int unsigned LOOKUP_WRITES_W = 7;
 
-  // one received tlp, complete with its cells, as held in the header queue
+  // header queue entry
   typedef struct packed {
     kntb_tlp_hdr_t hdr;
     kntb_bar_hit_t bar_hit;
@@ -35,7 +35,7 @@ package kntb_ingress_pkg;
     ROUTE_MALFORMED
   } kntb_route_e;
 
-  // headers in flight between the lookup stages
+  // lookup stage contents
   typedef struct packed {
     kntb_hq_entry_t entry;
     kntb_route_e route;

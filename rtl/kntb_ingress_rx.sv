@@ -23,7 +23,7 @@ module kntb_ingress_rx
     output kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
     output logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
 
-    // completed tlps toward the header queue, slot 0 first
+    // completed tlps, slot 0 first
     output logic [NUM_SLOTS-1:0] rx_hq_push_valid,
     output kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry
 );

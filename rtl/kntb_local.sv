@@ -96,10 +96,7 @@ module kntb_local
   assign desc_item = desc_valid_q && !desc_empty_q;
 
   // own port fenced
-  // The host of a fenced port has been reset, so nothing queued for it or
-  // popped for it is ever sent. The level is registered as in the egress of
-  // this port, which stops granting in the same cycle, so a head dropped here
-  // is never granted.
+  // register the level as the egress of this port does, so a head dropped here is never granted
   logic fenced_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,9 +107,8 @@ module kntb_local
     end
   end
 
-  // Every descriptor counts as in flight from its pop until its free leaves this unit, or until
-  // the buffer answers the pop as empty. With that count capped at the depth of every queue
-  // below, no queue can overflow, including the response queue, which has no ready.
+  // count a descriptor in flight from its pop until its free leaves or the pop is answered empty,
+  // because that cap is what keeps the response queue, which has no ready, from overflowing
   logic active_q;
   inflight_t inflight_q;
   logic [SLOT_CNT_W-1:0] slots_q;
@@ -122,8 +118,7 @@ module kntb_local
   logic free_fire;
   logic empty_answer;
 
-  // A pop after an empty answer waits for the answers before it until the hint
-  // falls, so a stale hint wastes at most one pop per round trip.
+  // a pop after an empty answer waits for the earlier answers, so a stale hint wastes one pop
   assign pop_issue = active_q && nonempty_q && inflight_q < inflight_t'(LOCAL_INFLIGHT) &&
       ((slots_q != '0) || credit_q) && (!probe_q || pending_q == '0);
   assign empty_answer = desc_valid_q && desc_empty_q;
@@ -213,7 +208,7 @@ module kntb_local
       .head_data (req_head)
   );
 
-  // register access, sent from a flop while the register file has a free slot for it
+  // register access
   localparam int unsigned REGS_SLOT_CNT_W = $clog2(REGS_BAR0_SLOTS + 1);
 
   logic [REGS_SLOT_CNT_W-1:0] regs_slots_q;
@@ -342,9 +337,7 @@ module kntb_local
     built.tlp.stamp = ing_local_posted_enq_seq;
   end
 
-  // internal queue
-  // The queue is kept as a ring with a valid and a mark bit per entry, so a
-  // purge can mark every queued completion in one cycle.
+  // internal queue, a ring with a valid and a mark bit per entry
   localparam int unsigned OUT_PTR_W = $clog2(LOCAL_INFLIGHT);
 
   kntb_local_out_t out_mem[LOCAL_INFLIGHT];
@@ -359,12 +352,8 @@ module kntb_local
   logic out_remove;
 
   // purge marks
-  // A completion queued while a purge of port x arrives is marked when its
-  // stamp for x lies in the outstanding window of x, which is exactly when
-  // the egress holds it unmet in the next cycle, so a marked completion is
-  // never granted before its mark shows.
-  // A block purge frees no posted write of the blocked port, so only fence
-  // purges mark.
+  // mark a completion whose stamp for the purged port lies in its outstanding window, because
+  // the egress holds exactly those unmet in the next cycle. Block purges free no posted write.
   logic [NUM_PORTS-1:0] purge_q;
   logic [NUM_PORTS-1:0] purge_fence_q;
   logic [NUM_PORTS-1:0] mark_purge;
@@ -383,14 +372,13 @@ module kntb_local
                           ing_local_posted_enq_seq);
   end
 
-  // the head leaves to the egress, or is dropped while fenced
+  // head leaves or drops
   assign out_drop = fenced_q && out_head_valid;
   assign out_remove = egr_local_pop || out_drop;
 
   // purge done
-  // A purge of the own port while it is fenced is answered only when every
-  // descriptor in flight has been dropped and its free has left the unit, so
-  // the port cannot be released with a completion still queued for it.
+  // answer a fence purge of this port only once every descriptor in flight has been freed, so
+  // the port is never released with a completion still queued for it
   logic drain_wait_q;
   logic drained;
   logic own_fence_purge;
@@ -462,9 +450,7 @@ module kntb_local
   assign local_egr_read = out_head.read;
 
   // drop counts
-  // A bar0 request dropped before it reached the register file counts as a
-  // bar0 drop only. A read completion dropped at the head counts as a read
-  // drop, also when the fence had kept its access from executing.
+  // a bar0 request dropped before the register file counts as a bar0 drop only
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_regs_bar0_drop <= 1'b0;

@@ -73,9 +73,7 @@ module kntb_msix
     built.stamp = ing_msix_posted_enq_seq;
   end
 
-  // Writes toward a fenced host are dropped at the head and their slots given
-  // back, because the host has been reset. The level is registered as in the
-  // egress of this port, which stops granting in the same cycle.
+  // own port fenced, registered as in the egress of this port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fenced_q <= 1'b0;
@@ -92,11 +90,8 @@ module kntb_msix
   logic [SLOT_W-1:0] rd_ptr_q;
 
   // purge marks
-  // A write queued while a purge of port x arrives is marked when its stamp
-  // for x lies in the outstanding window of x, as in the local unit. The
-  // egress holds such a stamp unmet in the next cycle, when the mark takes
-  // the write off the offer, so a marked write is never granted.
-  // only fence purges mark, because a block frees no posted write of its port
+  // mark a write whose stamp for the purged port lies in its outstanding window, because the
+  // egress holds exactly those unmet in the next cycle. Block purges free no posted write.
   logic [NUM_PORTS-1:0] purge_q;
   logic [NUM_PORTS-1:0] purge_fence_q;
   logic [NUM_PORTS-1:0] mark_purge;
@@ -114,7 +109,7 @@ module kntb_msix
     built_hit = purge_hit(mark_purge, built.stamp, egr_msix_retired_seq, ing_msix_posted_enq_seq);
   end
 
-  // head leaves, or is dropped while fenced or marked
+  // head leaves or drops
   assign head_valid = slot_valid_q[rd_ptr_q];
   assign head_mark = slot_mark_q[rd_ptr_q];
   assign msix_egr_tlp = slot_mem[rd_ptr_q];

@@ -12,8 +12,7 @@ package kntb_ram_macro_pkg;
   localparam int SINGLE_PORT_COUNT = 15;
   localparam int ONE_READ_ONE_WRITE_COUNT = 3;
 
-  // macro catalogs of the PDK, by index; the case items of the RAM wrappers
-  // use the same indexes, evaluated only during elaboration
+  // macro catalogs of the PDK, indexed as the case items of the RAM wrappers
   // verilator coverage_off
   function automatic int macro_count(input macro_kind_e kind);
     return (kind == MACRO_SINGLE_PORT) ? SINGLE_PORT_COUNT : ONE_READ_ONE_WRITE_COUNT;

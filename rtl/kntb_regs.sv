@@ -355,7 +355,7 @@ module kntb_regs
     .msix_regs_credit    (msix_regs_credit)
   );
 
-  // errors, the slices first, then the register file and the corrected cells each egress read
+  // error sources
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int source = 0; source < NUM_ERR_SOURCES - 1; source++) begin

@@ -168,9 +168,8 @@ module kntb_regs_engine
 
   assign regs_local_req_credit = credit_q;
 
-  // A host access granted while its port is fenced is dropped. A read still gets a response of zero, because the
-  // local unit pairs responses with its reads, and the local unit drops and counts that completion, so only
-  // dropped writes are counted here.
+  // drop a host access granted while its port is fenced, but still answer a read with zero,
+  // because the local unit pairs responses with its reads and counts that drop itself
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bar0_drop_q <= '0;
@@ -255,7 +254,7 @@ module kntb_regs_engine
       access_d.offset[1] = axil_engine_req_addr[15:2];
       access_d.be[0] = axil_engine_req_write ? axil_engine_req_wstrb : '1;
       access_d.data[0] = axil_engine_req_wdata;
-      // segment words of BAR0 page 1 and pair counters are read from other units
+      // reads from other units
       access_d.remote[0] = !axil_engine_req_write && !access_d.bad_space
           && (access_d.global_space ?
               axil_engine_req_addr[15:9] == 7'h10 && axil_engine_req_addr[4:3] != 2'd3 :
@@ -409,7 +408,7 @@ module kntb_regs_engine
 
   assign engine_read_sel = stage2_q.sel;
 
-  // third stage, the read data arrives from its registers
+  // third stage, read data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage3_q <= '0;

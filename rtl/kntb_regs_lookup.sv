@@ -5,7 +5,7 @@ module kntb_regs_lookup
   input logic clk,
   input logic rst_n,
 
-  // a read of a segment word or a pair counter executes and waits for its data
+  // segment and counter reads
   input logic engine_remote_read,
   input kntb_reg_sel_t engine_sel,
   input logic [REQUESTER_W-1:0] engine_requester,

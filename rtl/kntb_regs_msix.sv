@@ -18,7 +18,7 @@ module kntb_regs_msix
 
   input kntb_raise_t doorbell_msix_raise,
 
-  // interrupt writes toward the msix unit of each port
+  // interrupt writes
   output logic [NUM_PORTS-1:0] regs_msix_req_valid,
   output kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req,
   input logic [NUM_PORTS-1:0] msix_regs_credit
@@ -111,7 +111,7 @@ module kntb_regs_msix
     end
   end
 
-  // pending vectors are served round robin, from the one above the last sent
+  // round robin over pending vectors
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       vectors_t ready;

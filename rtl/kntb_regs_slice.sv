@@ -27,8 +27,8 @@ module kntb_regs_slice
     $error("kntb_regs_slice: PORT %0d out of range", PORT);
   end
 
-  // Programmed values load in every cycle, also in reset, so they hold the register file's reset
-  // values from the first clock edge of the reset on. Only the pulses need a reset.
+  // load programmed values in every cycle, also in reset, so they hold the register file's reset
+  // values from the first clock edge of reset on
   logic seg_wr_valid_q;
   logic [SEG_W-1:0] seg_wr_index_q;
   logic [63:0] seg_wr_entry_q;

@@ -126,7 +126,7 @@ module kntb_regs_status
     );
   end
 
-  // injection control; a write while armed is ignored, so a done pulse always answers the last arm
+  // injection control, which ignores a write while armed so a done pulse answers the last arm
   logic [NUM_PORTS-1:0] inject_write;
   logic [NUM_PORTS-1:0][REG_DATA_W-1:0] inject_value;
 
