@@ -55,6 +55,7 @@ module kntb_cellbuf
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+    input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead,
 
     // split-read reservation pool, taken by the egress and returned by the
     // tracker of this port
@@ -180,11 +181,17 @@ module kntb_cellbuf
   logic list_valid;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells;
   logic [TLP_CELL_CNT_W-1:0] list_num_cells;
+  // read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic list_partial;
+  kntb_desc_idx_t list_idx;
+  // verilator lint_on UNUSEDSIGNAL
   logic list_free;
   logic list_busy;
   logic header_end;
   logic header_queued;
   logic [FREE_SOURCES-1:0] release_valid;
+  logic [FREE_SOURCES-1:0] release_desc;
   kntb_class_e [FREE_SOURCES-1:0] release_credit_class;
   logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells;
   kntb_port_t [FREE_SOURCES-1:0] release_dest;
@@ -232,6 +239,7 @@ module kntb_cellbuf
       .egr_cbuf_free_idx     (egr_cbuf_free_idx),
       .egr_cbuf_free_answer  (egr_cbuf_free_answer),
       .egr_cbuf_free_cells   (egr_cbuf_free_cells),
+      .egr_cbuf_free_lead    (egr_cbuf_free_lead),
       .ctn_purge             (ctn_purge),
       .ctn_purge_fence       (ctn_purge_fence),
       .cbuf_ctn_purge_done   (cbuf_ctn_purge_done),
@@ -240,11 +248,14 @@ module kntb_cellbuf
       .list_valid            (list_valid),
       .list_cells            (list_cells),
       .list_num_cells        (list_num_cells),
+      .list_partial          (list_partial),
+      .list_idx              (list_idx),
       .list_free             (list_free),
       .list_busy             (list_busy),
       .header_end            (header_end),
       .header_queued         (header_queued),
       .release_valid         (release_valid),
+      .release_desc          (release_desc),
       .release_credit_class  (release_credit_class),
       .release_cells         (release_cells),
       .release_dest          (release_dest),
@@ -423,6 +434,7 @@ module kntb_cellbuf
       .enq_length          (ing_cbuf_enq_desc.length),
       .header_drop_fire    (drop_fire && !ing_cbuf_drop_cells_only),
       .release_valid       (release_valid),
+      .release_desc        (release_desc),
       .release_credit_class(release_credit_class),
       .release_cells       (release_cells),
       .release_dest        (release_dest),

@@ -22,6 +22,9 @@ module kntb_cellbuf_checker
     input logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+    input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead,
+    input logic list_partial,
+    input kntb_desc_idx_t list_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_rd_valid,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] egr_cbuf_rd_tag,
     input logic [NUM_PORTS-1:0] cbuf_egr_rd_credit,
@@ -656,6 +659,8 @@ module kntb_cellbuf_checker
   } cell_state_e;
 
   cell_state_e cell_state_q[NUM_CELLS];
+  logic [NUM_DESCS-1:0] partial_asked_q;
+  logic [TLP_CELL_CNT_W-1:0] lead_asked_q[NUM_DESCS];
   cell_state_e cell_state_d[NUM_CELLS];
   kntb_desc_idx_t cell_owner_q[NUM_CELLS];
   kntb_desc_idx_t cell_owner_d[NUM_CELLS];
@@ -762,11 +767,15 @@ module kntb_cellbuf_checker
       end
     end
 
-    // a client free without cells comes after every cell of the descriptor was read
+    // A client free without cells comes after every cell of the descriptor was read. The leading cells of a
+    // partial free that the buffer has not yet released are left to that free.
     for (int client = 0; client < NUM_PORTS; client++) begin
-      if (egr_cbuf_free_valid[client] && !egr_cbuf_free_cells[client]) begin
+      if (egr_cbuf_free_valid[client] && !egr_cbuf_free_cells[client] &&
+          egr_cbuf_free_lead[client] == '0) begin
         for (int number = 0; number < MAX_TLP_CELLS; number++) begin
-          if (TLP_CELL_CNT_W'(number) < desc_num_cells_q[egr_cbuf_free_idx[client]]) begin
+          if (TLP_CELL_CNT_W'(number) < desc_num_cells_q[egr_cbuf_free_idx[client]] &&
+              !(partial_asked_q[egr_cbuf_free_idx[client]]
+              && TLP_CELL_CNT_W'(number) < lead_asked_q[egr_cbuf_free_idx[client]])) begin
             logic [CELL_W-1:0] named_cell;
             named_cell = desc_cells_q[egr_cbuf_free_idx[client]][number];
             ownership_error |= cell_state_q[named_cell] inside {CELL_OWNED, CELL_HELD}
@@ -808,8 +817,108 @@ module kntb_cellbuf_checker
         desc_cells_q[cbuf_ing_enq_idx] <= ing_cbuf_enq_desc.cells;
         desc_num_cells_q[cbuf_ing_enq_idx] <= enq_owns ? enq_num_cells : '0;
       end
+      if (list_valid && list_partial) begin
+        desc_cells_q[list_idx] <= desc_cells_q[list_idx] >> (CELL_W * list_num_cells);
+        desc_num_cells_q[list_idx] <= desc_num_cells_q[list_idx] - list_num_cells;
+      end
     end
   end
+
+  // partial frees
+  // A partial free names a descriptor that holds more cells than it gives back, and its list is exactly the
+  // leading cells. From then on the descriptor owns only the cells after them, and its last free lists exactly
+  // those.
+  logic [NUM_DESCS-1:0] partial_q;
+  logic partial_error;
+  logic partial_error_q;
+  logic kept_error;
+  logic kept_error_q;
+
+  always_comb begin
+    partial_error = 1'b0;
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (egr_cbuf_free_valid[client] && egr_cbuf_free_lead[client] != '0) begin
+        partial_error |= egr_cbuf_free_cells[client] || egr_cbuf_free_answer[client];
+        partial_error |= client == PORT;
+        partial_error |= egr_cbuf_free_lead[client] >= desc_num_cells_q[egr_cbuf_free_idx[client]];
+      end
+    end
+    // a descriptor goes back to the free list only after its partial free has been released
+    for (int source = 0; source < kntb_cellbuf_pkg::FREE_SOURCES; source++) begin
+      partial_error |= desc_push[source] && partial_asked_q[desc_push_idx[source]];
+    end
+    if (list_valid) begin
+      if (list_partial) begin
+        partial_error |= list_num_cells != lead_asked_q[list_idx];
+      end else begin
+        partial_error |= partial_q[list_idx] && list_num_cells != desc_num_cells_q[list_idx];
+      end
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        if (TLP_CELL_CNT_W'(number) < list_num_cells) begin
+          partial_error |= (list_partial || partial_q[list_idx])
+              && list_cells[number] != desc_cells_q[list_idx][number];
+        end
+      end
+    end
+  end
+
+  // every cell a partly freed descriptor owns is one of its kept cells; a kept cell may be given back earlier
+  // by its last read
+  always_comb begin
+    kept_error = 1'b0;
+    for (int cell_index = 0; cell_index < NUM_CELLS; cell_index++) begin
+      kntb_desc_idx_t owner;
+      logic kept;
+      owner = cell_owner_q[cell_index];
+      kept  = 1'b0;
+      for (int number = 0; number < MAX_TLP_CELLS; number++) begin
+        kept |= TLP_CELL_CNT_W'(number) < desc_num_cells_q[owner]
+            && desc_cells_q[owner][number] == CELL_W'(cell_index);
+      end
+      kept_error |= partial_q[owner] && cell_state_q[cell_index] inside {CELL_OWNED, CELL_HELD} && !kept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_q <= '0;
+      partial_asked_q <= '0;
+      partial_error_q <= 1'b0;
+      kept_error_q <= 1'b0;
+    end else begin
+      partial_error_q <= partial_error;
+      kept_error_q <= kept_error;
+      if (enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH}) begin
+        partial_q[cbuf_ing_enq_idx] <= 1'b0;
+      end
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        if (egr_cbuf_free_valid[client] && egr_cbuf_free_lead[client] != '0) begin
+          partial_asked_q[egr_cbuf_free_idx[client]] <= 1'b1;
+        end
+      end
+      if (list_valid && list_partial) begin
+        partial_q[list_idx] <= 1'b1;
+        partial_asked_q[list_idx] <= 1'b0;
+      end
+      if (list_valid && !list_partial) begin
+        partial_q[list_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (egr_cbuf_free_valid[client] && egr_cbuf_free_lead[client] != '0) begin
+        lead_asked_q[egr_cbuf_free_idx[client]] <= egr_cbuf_free_lead[client];
+      end
+    end
+  end
+
+  a_partial_free_leading :
+  assert property (@(posedge clk) disable iff (!rst_n) !partial_error_q);
+
+  a_partial_owns_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !kept_error_q);
 
   a_cell_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,6 +31,7 @@ module kntb_cellbuf_credit
 
     // descriptor frees
     input logic [FREE_SOURCES-1:0] release_valid,
+    input logic [FREE_SOURCES-1:0] release_desc,
     input kntb_class_e [FREE_SOURCES-1:0] release_credit_class,
     input logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells,
     input kntb_port_t [FREE_SOURCES-1:0] release_dest,
@@ -117,6 +118,7 @@ module kntb_cellbuf_credit
       .enq_length          (enq_length),
       .header_drop_fire    (header_drop_fire),
       .release_valid       (release_valid),
+      .release_desc        (release_desc),
       .release_credit_class(release_credit_class),
       .release_cells       (release_cells),
       .release_dest        (release_dest),

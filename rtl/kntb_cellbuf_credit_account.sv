@@ -22,6 +22,8 @@ module kntb_cellbuf_credit_account
 
     // descriptor frees
     input logic [FREE_SOURCES-1:0] release_valid,
+    // clear for the leading cells of a partial free, whose descriptor stays
+    input logic [FREE_SOURCES-1:0] release_desc,
     input kntb_class_e [FREE_SOURCES-1:0] release_credit_class,
     input logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells,
     input kntb_port_t [FREE_SOURCES-1:0] release_dest,
@@ -232,7 +234,7 @@ module kntb_cellbuf_credit_account
         for (int source = 0; source < FREE_SOURCES; source++) begin
           if (release_valid[source] && release_credit_class[source] == kntb_class_e'(cls)) begin
             queued_cells_next = queued_cells_next - COUNT_W'(release_cells[source]);
-            queued_descs_next = queued_descs_next - COUNT_W'(1);
+            queued_descs_next = queued_descs_next - COUNT_W'(release_desc[source]);
           end
         end
         if (credit_restart) begin
@@ -267,7 +269,7 @@ module kntb_cellbuf_credit_account
             dest_descs_next = dest_descs_next + COUNT_W'(1);
           end
           for (int source = 0; source < FREE_SOURCES; source++) begin
-            if (release_valid[source] && release_dest[source] == kntb_port_t'(dest)
+            if (release_valid[source] && release_desc[source] && release_dest[source] == kntb_port_t'(dest)
                 && release_queue_class[source] == kntb_class_e'(cls)) begin
               dest_descs_next = dest_descs_next - COUNT_W'(1);
             end

@@ -7,6 +7,8 @@ module kntb_cellbuf_pending
     // client frees registered on entry, walked reads and index takes
     input logic [NUM_PORTS-1:0] free_answer_f1,
     input logic [NUM_PORTS-1:0] free_cells_f1,
+    input logic [NUM_PORTS-1:0] free_part_f1,
+    input logic [NUM_PORTS-1:0] free_bare_f1,
     input kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1,
     input logic walk_answer,
     input kntb_desc_idx_t walk_answer_idx,
@@ -24,6 +26,11 @@ module kntb_cellbuf_pending
     input logic cells_read,
     output logic cells_valid,
     output kntb_desc_idx_t cells_idx,
+    output logic cells_part,
+    output logic cells_bare,
+    input logic p1_part,
+    input kntb_desc_idx_t p1_idx,
+    output logic [NUM_DESCS-1:0] part_open,
     output logic drop_busy
 );
 
@@ -113,23 +120,45 @@ module kntb_cellbuf_pending
     end
   end
 
-  // client frees with cells wait here for a read of their cell list
+  // Client frees with cells and partial frees wait here for a read of their
+  // cell list. Partial frees go first, because the free of a descriptor can
+  // arrive while its partial free still waits. A free without cells of a
+  // descriptor whose partial free is open waits here too, behind it, and
+  // takes the read port only to keep that order.
   logic [NUM_DESCS-1:0] cells_pending_q;
+  logic [NUM_DESCS-1:0] part_pending_q;
+  logic [NUM_DESCS-1:0] part_open_q;
+  logic [NUM_DESCS-1:0] bare_pending_q;
+  logic bare_found;
+  kntb_desc_idx_t bare_next;
+  logic cells_bare_q;
   logic cells_found;
   kntb_desc_idx_t cells_next;
+  logic part_found;
+  kntb_desc_idx_t part_next;
+  kntb_desc_idx_t load_idx;
   logic cells_valid_q;
   kntb_desc_idx_t cells_idx_q;
+  logic cells_part_q;
   logic cells_load;
   logic [NUM_DESCS-1:0] dropped_q;
   logic cells_dropped_q;
 
   assign {cells_found, cells_next} = first_pending(cells_pending_q);
-  assign cells_load = cells_found && (!cells_valid_q || cells_read);
+  assign {part_found, part_next} = first_pending(part_pending_q);
+  assign {bare_found, bare_next} = first_pending(bare_pending_q & ~part_open_q);
+  assign load_idx = part_found ? part_next : cells_found ? cells_next : bare_next;
+  assign cells_load = (part_found || cells_found || bare_found) && (!cells_valid_q || cells_read);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cells_pending_q <= '0;
+      part_pending_q  <= '0;
+      part_open_q     <= '0;
+      bare_pending_q  <= '0;
       cells_valid_q   <= 1'b0;
+      cells_part_q    <= 1'b0;
+      cells_bare_q    <= 1'b0;
       dropped_q       <= '0;
       cells_dropped_q <= 1'b0;
     end else begin
@@ -137,6 +166,16 @@ module kntb_cellbuf_pending
         if (free_cells_f1[client]) begin
           cells_pending_q[free_idx_f1[client]] <= 1'b1;
         end
+        if (free_part_f1[client]) begin
+          part_pending_q[free_idx_f1[client]] <= 1'b1;
+          part_open_q[free_idx_f1[client]] <= 1'b1;
+        end
+        if (free_bare_f1[client]) begin
+          bare_pending_q[free_idx_f1[client]] <= 1'b1;
+        end
+      end
+      if (p1_part) begin
+        part_open_q[p1_idx] <= 1'b0;
       end
       if (drop_found) begin
         cells_pending_q[answer_idx] <= 1'b1;
@@ -146,13 +185,29 @@ module kntb_cellbuf_pending
         cells_pending_q[relink_idx_q] <= 1'b1;
         dropped_q[relink_idx_q] <= 1'b1;
       end
-      if (cells_load) begin
+      if (cells_load && part_found) begin
+        part_pending_q[part_next] <= 1'b0;
+        cells_valid_q <= 1'b1;
+        cells_part_q <= 1'b1;
+        cells_bare_q <= 1'b0;
+        cells_dropped_q <= 1'b0;
+      end else if (cells_load && cells_found) begin
         cells_pending_q[cells_next] <= 1'b0;
         dropped_q[cells_next] <= 1'b0;
         cells_valid_q <= 1'b1;
+        cells_part_q <= 1'b0;
+        cells_bare_q <= 1'b0;
         cells_dropped_q <= dropped_q[cells_next];
+      end else if (cells_load) begin
+        bare_pending_q[bare_next] <= 1'b0;
+        cells_valid_q <= 1'b1;
+        cells_part_q <= 1'b0;
+        cells_bare_q <= 1'b1;
+        cells_dropped_q <= 1'b0;
       end else if (cells_read) begin
         cells_valid_q   <= 1'b0;
+        cells_part_q    <= 1'b0;
+        cells_bare_q    <= 1'b0;
         cells_dropped_q <= 1'b0;
       end
     end
@@ -160,7 +215,7 @@ module kntb_cellbuf_pending
 
   always_ff @(posedge clk) begin
     if (cells_load) begin
-      cells_idx_q <= cells_next;
+      cells_idx_q <= load_idx;
     end
   end
 
@@ -169,6 +224,9 @@ module kntb_cellbuf_pending
   assign reject = reject_q;
   assign cells_valid = cells_valid_q;
   assign cells_idx = cells_idx_q;
+  assign cells_part = cells_part_q;
+  assign cells_bare = cells_bare_q;
+  assign part_open = part_open_q;
   assign drop_busy = dropped_q != '0 || cells_dropped_q;
 
 endmodule

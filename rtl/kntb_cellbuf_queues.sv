@@ -40,6 +40,7 @@ module kntb_cellbuf_queues
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+    input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead,
 
     // purge
     input logic [NUM_PORTS-1:0] ctn_purge,
@@ -52,6 +53,8 @@ module kntb_cellbuf_queues
     output logic list_valid,
     output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
     output logic [TLP_CELL_CNT_W-1:0] list_num_cells,
+    output logic list_partial,
+    output kntb_desc_idx_t list_idx,
     input logic list_free,
     input logic list_busy,
 
@@ -61,6 +64,7 @@ module kntb_cellbuf_queues
 
     // charges released by descriptor frees, two cycles after the free
     output logic [FREE_SOURCES-1:0] release_valid,
+    output logic [FREE_SOURCES-1:0] release_desc,
     output kntb_class_e [FREE_SOURCES-1:0] release_credit_class,
     output logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells,
     output kntb_port_t [FREE_SOURCES-1:0] release_dest,
@@ -146,13 +150,22 @@ module kntb_cellbuf_queues
       .free_count(free_count)
   );
 
-  // client frees are registered on entry and pushed one cycle later; a free
+  // Client frees are registered on entry and pushed one cycle later. A free
   // with answer set is not pushed but linked into the local queue, and a free
-  // with cells is pushed once its cell list has been read
+  // with cells is pushed once its cell list has been read. A partial free
+  // (lead set) frees the leading cells once the cell list has been read and
+  // leaves the descriptor held.
   logic [NUM_PORTS-1:0] free_valid_f1;
   logic [NUM_PORTS-1:0] free_answer_f1;
   logic [NUM_PORTS-1:0] free_cells_f1;
+  logic [NUM_PORTS-1:0] free_part_f1;
+  logic [NUM_PORTS-1:0] free_bare_f1;
+  logic [NUM_DESCS-1:0] part_open;
   kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] free_lead_f1;
+  logic [TLP_CELL_CNT_W-1:0] lead_q[NUM_DESCS];
+  logic p1_part;
+  kntb_desc_idx_t p1_idx;
   logic internal_free;
   kntb_desc_idx_t internal_free_idx;
 
@@ -161,25 +174,33 @@ module kntb_cellbuf_queues
       free_valid_f1  <= '0;
       free_answer_f1 <= '0;
       free_cells_f1  <= '0;
+      free_part_f1   <= '0;
     end else begin
       free_valid_f1  <= egr_cbuf_free_valid;
       free_answer_f1 <= egr_cbuf_free_valid & egr_cbuf_free_answer;
       free_cells_f1  <= egr_cbuf_free_valid & ~egr_cbuf_free_answer & egr_cbuf_free_cells;
+      for (int client = 0; client < NUM_PORTS; client++) begin
+        free_part_f1[client] <= egr_cbuf_free_valid[client] && !egr_cbuf_free_answer[client]
+            && !egr_cbuf_free_cells[client] && egr_cbuf_free_lead[client] != '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int client = 0; client < NUM_PORTS; client++) begin
       if (egr_cbuf_free_valid[client]) begin
-        free_idx_f1[client] <= egr_cbuf_free_idx[client];
+        free_idx_f1[client]  <= egr_cbuf_free_idx[client];
+        free_lead_f1[client] <= egr_cbuf_free_lead[client];
       end
     end
   end
 
   always_comb begin
     for (int client = 0; client < NUM_PORTS; client++) begin
+      free_bare_f1[client] = free_valid_f1[client] && !free_answer_f1[client]
+          && !free_cells_f1[client] && !free_part_f1[client] && part_open[free_idx_f1[client]];
       free_push[client] = free_valid_f1[client] && !free_answer_f1[client]
-          && !free_cells_f1[client];
+          && !free_cells_f1[client] && !free_part_f1[client] && !part_open[free_idx_f1[client]];
       free_push_idx[client] = free_idx_f1[client];
     end
     free_push[INTERNAL_FREE] = internal_free;
@@ -336,32 +357,65 @@ module kntb_cellbuf_queues
           queue_class: e1_class
       };
     end
+    if (p1_part) begin
+      meta_q[p1_idx].cells <= meta_q[p1_idx].cells - lead_q[p1_idx];
+    end
   end
 
-  // charges released one cycle after the push
+  // leading cells a partial free gave back, cleared when the index is taken
+  always_ff @(posedge clk) begin
+    if (e1_advance && e1_op != ENQ_LINK && e1_op != ENQ_FREE) begin
+      lead_q[e1_idx] <= '0;
+    end
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      if (free_part_f1[client]) begin
+        lead_q[free_idx_f1[client]] <= free_lead_f1[client];
+      end
+    end
+  end
+
+  // Charges are released one cycle after the push. The leading cells of a
+  // partial free are released on the internal source, whose push the same
+  // cell list read excludes, and with the index that push would name.
+  logic [FREE_SOURCES-1:0] release_push;
+  logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_amount;
+
+  always_comb begin
+    for (int source = 0; source < FREE_SOURCES; source++) begin
+      release_push[source]   = free_push[source];
+      release_amount[source] = meta_q[free_push_idx[source]].cells;
+    end
+    if (p1_part) begin
+      release_push[INTERNAL_FREE]   = 1'b1;
+      release_amount[INTERNAL_FREE] = lead_q[p1_idx];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid   <= '0;
+      release_desc    <= '0;
       synth_release_q <= '0;
       split_release_cells <= '0;
     end else begin
       for (int source = 0; source < FREE_SOURCES; source++) begin
-        release_valid[source] <= free_push[source]
+        release_valid[source] <= release_push[source]
             && meta_q[free_push_idx[source]].charge == CHARGE_CLASS;
+        release_desc[source] <= free_push[source];
         synth_release_q[source] <= free_push[source]
             && meta_q[free_push_idx[source]].charge == CHARGE_SYNTH;
-        split_release_cells[source] <= (free_push[source]
+        split_release_cells[source] <= (release_push[source]
             && meta_q[free_push_idx[source]].charge == CHARGE_SPLIT)
-            ? meta_q[free_push_idx[source]].cells : '0;
+            ? release_amount[source] : '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int source = 0; source < FREE_SOURCES; source++) begin
-      if (free_push[source]) begin
+      if (release_push[source]) begin
         release_credit_class[source] <= meta_q[free_push_idx[source]].credit_class;
-        release_cells[source] <= meta_q[free_push_idx[source]].cells;
+        release_cells[source] <= release_amount[source];
         release_dest[source] <= meta_q[free_push_idx[source]].dest;
         release_queue_class[source] <= meta_q[free_push_idx[source]].queue_class;
       end
@@ -379,12 +433,16 @@ module kntb_cellbuf_queues
   logic cells_valid;
   kntb_desc_idx_t cells_idx;
   logic cells_read;
+  logic cells_part;
+  logic cells_bare;
 
   kntb_cellbuf_pending u_pending (
       .clk            (clk),
       .rst_n          (rst_n),
       .free_answer_f1 (free_answer_f1),
       .free_cells_f1  (free_cells_f1),
+      .free_part_f1   (free_part_f1),
+      .free_bare_f1   (free_bare_f1),
       .free_idx_f1    (free_idx_f1),
       .walk_answer    (walk_answer),
       .walk_answer_idx(walk_answer_idx),
@@ -398,6 +456,11 @@ module kntb_cellbuf_queues
       .cells_read     (cells_read),
       .cells_valid    (cells_valid),
       .cells_idx      (cells_idx),
+      .cells_part     (cells_part),
+      .cells_bare     (cells_bare),
+      .p1_part        (p1_part),
+      .p1_idx         (p1_idx),
+      .part_open      (part_open),
       .drop_busy      (drop_busy)
   );
 
@@ -700,7 +763,6 @@ module kntb_cellbuf_queues
   );
 
   // return pipeline
-  kntb_desc_idx_t p1_idx;
   logic link_error;
 
   assign link_error = (refill_write && (^refill_link != next_parity_q[refill_idx_q]))
@@ -724,11 +786,15 @@ module kntb_cellbuf_queues
       .side_idx              (e2_idx),
       .cells_read            (cells_read),
       .cells_idx             (cells_idx),
+      .cells_part            (cells_part),
+      .cells_bare            (cells_bare),
       .link_error            (link_error),
       .store_rd_code         (store_rd_data[DESC_CODE_W-1:0]),
       .p1_idx                (p1_idx),
       .p1_reject             (reject[p1_idx]),
       .p1_holds_cells        (holds_cells(meta_q[p1_idx].cells, meta_q[p1_idx].dest)),
+      .p1_lead               (lead_q[p1_idx]),
+      .p1_part               (p1_part),
       .p1_walk               (p1_walk),
       .p1_side               (p1_side),
       .p1_cells_read         (p1_cells_read),
@@ -749,7 +815,9 @@ module kntb_cellbuf_queues
       .desc_uncorrectable    (desc_uncorrectable)
   );
 
-  assign list_num_cells = meta_q[p1_idx].cells;
+  assign list_num_cells = p1_part ? lead_q[p1_idx] : meta_q[p1_idx].cells;
+  assign list_partial = p1_part;
+  assign list_idx = p1_idx;
   // a read that may free cells waits until the list of the one before is
   // taken, without looking at the cells of either
   assign list_path_free = list_free && !p1_walk && !p1_side && !p1_cells_read;

@@ -23,6 +23,8 @@ module kntb_cellbuf_return
     input kntb_desc_idx_t side_idx,
     input logic cells_read,
     input kntb_desc_idx_t cells_idx,
+    input logic cells_part,
+    input logic cells_bare,
     input logic link_error,
 
     // store data and the state of the descriptor read in the cycle before
@@ -30,6 +32,8 @@ module kntb_cellbuf_return
     output kntb_desc_idx_t p1_idx,
     input logic p1_reject,
     input logic p1_holds_cells,
+    input logic [TLP_CELL_CNT_W-1:0] p1_lead,
+    output logic p1_part,
 
     // walked and freed descriptors
     output logic p1_walk,
@@ -63,6 +67,7 @@ module kntb_cellbuf_return
   queue_t p1_queue;
   logic p1_answer_reads;
   logic p1_link_error;
+  logic p1_bare;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,6 +76,8 @@ module kntb_cellbuf_return
       p1_walk <= 1'b0;
       p1_side <= 1'b0;
       p1_cells_read <= 1'b0;
+      p1_part <= 1'b0;
+      p1_bare <= 1'b0;
       p1_link_error <= 1'b0;
     end else begin
       p1_valid <= pop_valid;
@@ -78,6 +85,8 @@ module kntb_cellbuf_return
       p1_walk <= walk_valid;
       p1_side <= side_read;
       p1_cells_read <= cells_read;
+      p1_part <= cells_read && cells_part;
+      p1_bare <= cells_read && cells_bare;
       p1_link_error <= link_error;
     end
   end
@@ -117,8 +126,9 @@ module kntb_cellbuf_return
     end
   end
 
-  // walked and freed descriptors; a read in another port's queue is answered
-  // from the local queue, every other descriptor is freed with its cells
+  // Walked and freed descriptors. A read in another port's queue is answered
+  // from the local queue, every other descriptor is freed with its cells. A
+  // partial free frees the leading cells alone, and a later free the rest.
   logic p1_queue_read;
   logic p1_queue_posted;
   kntb_port_t p1_queue_dest;
@@ -140,17 +150,17 @@ module kntb_cellbuf_return
     end
     walk_answer = p1_walk && p1_queue_read && p1_answer_reads;
     walk_answer_idx = p1_idx;
-    p1_frees = p1_side || p1_cells_read || (p1_walk && !walk_answer);
-    p1_cells = p1_frees && p1_holds_cells;
+    p1_frees = p1_side || (p1_cells_read && !p1_part) || (p1_walk && !walk_answer);
+    p1_cells = p1_frees && p1_holds_cells && !p1_bare;
     internal_free = p1_frees;
     internal_free_idx = p1_idx;
   end
 
-  assign list_valid = p1_cells;
+  assign list_valid = p1_cells || p1_part;
   assign walk_bar0_free = p1_walk && !walk_answer
       && p1_queue == queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS))
       && p1_desc.local_kind == LOCAL_BAR0;
-  assign list_cells = p1_desc.cells;
+  assign list_cells = p1_part ? p1_desc.cells : p1_desc.cells >> (CELL_W * p1_lead);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

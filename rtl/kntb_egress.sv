@@ -31,6 +31,7 @@ module kntb_egress
   output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
   output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
   output logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+  output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead,
 
   // posted enqueue counts of every source toward this port, and posted
   // writes toward it that a purge freed in the source buffers
@@ -167,6 +168,9 @@ module kntb_egress
   kntb_desc_idx_t [NUM_PORTS-1:0] xmit_free_idx;
   logic [NUM_PORTS-1:0] xmit_free_answer;
   logic [NUM_PORTS-1:0] xmit_free_cells;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] xmit_free_lead;
+  logic [NUM_PORTS-1:0] part_done;
+  logic [NUM_PORTS-1:0] part_busy;
   logic [NUM_PORTS-1:0] cancel_drop;
 
   logic discard_valid;
@@ -285,6 +289,7 @@ module kntb_egress
           .sched_reseg_marked   ((cls == int'(CLS_CPL)) && mark_reseg_marked[source]),
           .sched_reseg_drop     ((cls == int'(CLS_CPL)) && mark_reseg_drop[source]),
           .sched_reseg_armed    ((cls != int'(CLS_CPL)) || mark_reseg_armed[source]),
+          .issue_reseg_part_busy(part_busy[source]),
           .prefetch_reseg_second_valid(second_valid[source][cls]),
           .prefetch_reseg_second(second_head[source][cls]),
           .reseg_piece          (head_piece[source][cls]),
@@ -299,6 +304,9 @@ module kntb_egress
         );
       end
     end else begin : g_internal
+      // the internal source leaves no tail
+      logic unused_part_busy;
+      assign unused_part_busy = part_busy[source];
       assign egr_cbuf_pop_valid[source] = 1'b0;
       assign egr_cbuf_pop_class[source] = CLS_P;
       assign head_valid[source] = '0;
@@ -598,7 +606,9 @@ module kntb_egress
     .issue_sched_ready   (issue_ready),
     .issue_xmit_valid    (issue_valid),
     .issue_xmit_piece    (issue_piece),
-    .xmit_issue_ready    (xmit_ready)
+    .xmit_issue_ready    (xmit_ready),
+    .xmit_issue_part_done(part_done),
+    .issue_reseg_part_busy(part_busy)
   );
 
   // data side
@@ -623,6 +633,7 @@ module kntb_egress
     .egr_cbuf_free_idx          (xmit_free_idx),
     .egr_cbuf_free_answer       (xmit_free_answer),
     .egr_cbuf_free_cells        (xmit_free_cells),
+    .egr_cbuf_free_lead         (xmit_free_lead),
     .ntb_ctl_tx_valid           (xmit_tx_valid),
     .ntb_ctl_tx_data            (xmit_tx_data),
     .ntb_ctl_tx_sop             (xmit_tx_sop),
@@ -713,11 +724,20 @@ module kntb_egress
     .xmit_purge_free_idx       (xmit_free_idx),
     .xmit_purge_free_answer    (xmit_free_answer),
     .xmit_purge_free_cells     (xmit_free_cells),
+    .xmit_purge_free_lead      (xmit_free_lead),
     .egr_cbuf_free_valid       (egr_cbuf_free_valid),
     .egr_cbuf_free_idx         (egr_cbuf_free_idx),
     .egr_cbuf_free_answer      (egr_cbuf_free_answer),
-    .egr_cbuf_free_cells       (egr_cbuf_free_cells)
+    .egr_cbuf_free_cells       (egr_cbuf_free_cells),
+    .egr_cbuf_free_lead        (egr_cbuf_free_lead)
   );
+
+  // a partial free leaves the data side toward the purge flop in this cycle
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      part_done[source] = xmit_free_valid[source] && (xmit_free_lead[source] != '0);
+    end
+  end
 
   always_comb begin
     grant_convert = 1'b0;

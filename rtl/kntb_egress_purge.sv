@@ -68,10 +68,12 @@ module kntb_egress_purge
   input kntb_desc_idx_t [NUM_PORTS-1:0] xmit_purge_free_idx,
   input logic [NUM_PORTS-1:0] xmit_purge_free_answer,
   input logic [NUM_PORTS-1:0] xmit_purge_free_cells,
+  input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] xmit_purge_free_lead,
   output logic [NUM_PORTS-1:0] egr_cbuf_free_valid,
   output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
   output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
-  output logic [NUM_PORTS-1:0] egr_cbuf_free_cells
+  output logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+  output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead
 );
 
   localparam int unsigned PURGE_WAIT = 4;
@@ -476,6 +478,7 @@ module kntb_egress_purge
       egr_cbuf_free_idx <= '0;
       egr_cbuf_free_answer <= '0;
       egr_cbuf_free_cells <= '0;
+      egr_cbuf_free_lead <= '0;
     end else begin
       egr_cbuf_free_valid <= xmit_purge_free_valid | drain_free | tail_free;
       for (int source = 0; source < NUM_PORTS; source++) begin
@@ -486,6 +489,8 @@ module kntb_egress_purge
         egr_cbuf_free_cells[source] <= xmit_purge_free_valid[source] ?
             xmit_purge_free_cells[source] : drain_free[source] ? (drain_free_cells[source] &&
             !(drain_free_answer[source] && purge_own_hold)) : tail_free[source];
+        egr_cbuf_free_lead[source] <= xmit_purge_free_valid[source] ? xmit_purge_free_lead[source] :
+            '0;
       end
     end
   end

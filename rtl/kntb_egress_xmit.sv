@@ -27,6 +27,7 @@ module kntb_egress_xmit
     output kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     output logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
     output logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+    output logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead,
 
     output logic ntb_ctl_tx_valid,
     output kntb_beat_t ntb_ctl_tx_data,
@@ -226,6 +227,7 @@ module kntb_egress_xmit
     piece_job.join_free = sched_xmit_piece.join_free && !piece_internal;
     piece_job.join_desc_idx = sched_xmit_piece.join_desc_idx;
     piece_job.join_free_cells = sched_xmit_piece.join_free_cells;
+    piece_job.lead_cells = piece_internal ? '0 : sched_xmit_piece.lead_cells;
   end
 
   always_ff @(posedge clk) begin
@@ -248,6 +250,7 @@ module kntb_egress_xmit
       assign egr_cbuf_free_idx[source] = '0;
       assign egr_cbuf_free_answer[source] = 1'b0;
       assign egr_cbuf_free_cells[source] = 1'b0;
+      assign egr_cbuf_free_lead[source] = '0;
 
       logic unused_own;
       assign unused_own = cbuf_egr_rd_credit[source];
@@ -272,7 +275,8 @@ module kntb_egress_xmit
           .egr_cbuf_free_valid          (egr_cbuf_free_valid[source]),
           .egr_cbuf_free_idx            (egr_cbuf_free_idx[source]),
           .egr_cbuf_free_answer         (egr_cbuf_free_answer[source]),
-          .egr_cbuf_free_cells          (egr_cbuf_free_cells[source])
+          .egr_cbuf_free_cells          (egr_cbuf_free_cells[source]),
+          .egr_cbuf_free_lead           (egr_cbuf_free_lead[source])
       );
     end
   end

@@ -19,6 +19,7 @@ module kntb_egress_xmit_checker
     input logic [NUM_PORTS-1:0] cbuf_egr_cell_valid,
     input logic [NUM_PORTS-1:0][CELL_RD_TAG_W-1:0] cbuf_egr_cell_tag,
     input logic [NUM_PORTS-1:0] egr_cbuf_desc_free_valid,
+    input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_desc_free_lead,
 
     input logic ntb_ctl_tx_valid,
     input kntb_beat_t ntb_ctl_tx_data,
@@ -52,6 +53,8 @@ module kntb_egress_xmit_checker
   logic [NUM_PORTS-1:0][15:0] cells_granted;
   logic [NUM_PORTS-1:0][15:0] frees_expected;
   logic [NUM_PORTS-1:0][15:0] frees_seen;
+  logic [NUM_PORTS-1:0][15:0] partials_expected;
+  logic [NUM_PORTS-1:0][15:0] partials_seen;
   logic [4:0] queue_empty_run;
   kntb_tlp_hdr_t order_mem[ORDER_DEPTH];
   logic [ORDER_W-1:0] order_wr_ptr;
@@ -243,7 +246,7 @@ module kntb_egress_xmit_checker
       end
     end
 
-    // one free per last piece of a peer
+    // one free per last piece of a peer and per joined tail
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         frees_expected[source] <= '0;
@@ -254,9 +257,38 @@ module kntb_egress_xmit_checker
             (sched_xmit_piece.source == PORT_W'(source))) + 16'(piece_accept &&
             sched_xmit_piece.join_free && !sched_xmit_piece.internal &&
             (sched_xmit_piece.source == PORT_W'(source)));
-        frees_seen[source] <= frees_seen[source] + 16'(egr_cbuf_desc_free_valid[source]);
+        frees_seen[source] <= frees_seen[source] + 16'(egr_cbuf_desc_free_valid[source] &&
+            egr_cbuf_desc_free_lead[source] == '0);
       end
     end
+
+    // one partial free per piece that names leading cells, never with cells or for its own port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        partials_expected[source] <= '0;
+        partials_seen[source] <= '0;
+      end else begin
+        partials_expected[source] <= partials_expected[source] + 16'(piece_accept &&
+            (sched_xmit_piece.lead_cells != '0) && !sched_xmit_piece.internal &&
+            (sched_xmit_piece.source == PORT_W'(source)));
+        partials_seen[source] <= partials_seen[source] + 16'(egr_cbuf_desc_free_valid[source] &&
+            egr_cbuf_desc_free_lead[source] != '0);
+      end
+    end
+
+    a_partials_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      16'(partials_expected[source] - partials_seen[source]) <= 16'(PIECE_DEPTH));
+
+    a_partial_only_lead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      egr_cbuf_desc_free_valid[source] && egr_cbuf_desc_free_lead[source] != '0 |->
+        source != PORT && egr_cbuf_desc_free_lead[source] < TLP_CELL_CNT_W'(MAX_TLP_CELLS));
+
+    a_partial_piece :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      piece_accept && (sched_xmit_piece.lead_cells != '0) |->
+        !sched_xmit_piece.last_piece && !sched_xmit_piece.internal && sched_xmit_piece.num_cells != '0);
 
     a_frees_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -371,6 +403,7 @@ bind kntb_egress_xmit kntb_egress_xmit_checker #(
     .cbuf_egr_cell_valid     (cbuf_egr_rd_valid),
     .cbuf_egr_cell_tag       (cbuf_egr_rd_tag),
     .egr_cbuf_desc_free_valid(egr_cbuf_free_valid),
+    .egr_cbuf_desc_free_lead (egr_cbuf_free_lead),
     .ntb_ctl_tx_valid        (ntb_ctl_tx_valid),
     .ntb_ctl_tx_data         (ntb_ctl_tx_data),
     .ntb_ctl_tx_sop          (ntb_ctl_tx_sop),

@@ -39,6 +39,7 @@ package kntb_egress_xmit_pkg;
     logic join_free;
     logic join_free_cells;
     kntb_desc_idx_t join_desc_idx;
+    logic [TLP_CELL_CNT_W-1:0] lead_cells;
   } kntb_read_job_t;
 
   // rotation and slot offset of the leading cells (the joined tail, or

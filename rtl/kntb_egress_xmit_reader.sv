@@ -22,20 +22,24 @@ module kntb_egress_xmit_reader
     output logic egr_cbuf_free_valid,
     output kntb_desc_idx_t egr_cbuf_free_idx,
     output logic egr_cbuf_free_answer,
-    output logic egr_cbuf_free_cells
+    output logic egr_cbuf_free_cells,
+    output logic [TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead
 );
 
   localparam int unsigned SLOT_CNT_W = $clog2(CBUF_RD_SLOTS + 1);
   localparam int unsigned READ_CNT_W = 6;
   localparam int unsigned FREE_DEPTH = 8;
   localparam int unsigned FREE_PTR_W = $clog2(FREE_DEPTH);
+  localparam int unsigned OWED_W = $clog2(PIECE_DEPTH + 1) + 1;
 
   typedef logic [READ_CNT_W-1:0] read_count_t;
 
-  // a descriptor free waits until the read of its last cell has been taken
+  // A descriptor free waits until the read of its last cell has been taken.
+  // With lead set it is a partial free of the cells before a held tail.
   typedef struct packed {
     kntb_desc_idx_t idx;
     logic cells;
+    logic [TLP_CELL_CNT_W-1:0] lead;
     read_count_t after;
   } free_entry_t;
 
@@ -43,6 +47,8 @@ module kntb_egress_xmit_reader
   logic [JOB_W-1:0] job_wr_ptr;
   logic [JOB_W-1:0] job_rd_ptr;
   logic [JOB_W:0] job_count;
+  logic [OWED_W-1:0] job_frees_q;
+  logic owed_full_q;
   logic [TLP_CELL_CNT_W-2:0] cell_index;
 
   kntb_read_job_t head_job;
@@ -58,6 +64,8 @@ module kntb_egress_xmit_reader
   logic [1:0] free_push;
   kntb_desc_idx_t [1:0] free_push_idx;
   logic [1:0] free_push_cells;
+  logic [1:0][TLP_CELL_CNT_W-1:0] free_push_lead;
+  logic own_free;
   logic [FREE_PTR_W:0] free_need;
   logic [FREE_PTR_W:0] free_push_count;
   read_count_t free_push_after;
@@ -81,7 +89,10 @@ module kntb_egress_xmit_reader
   assign head_job = job_mem[job_rd_ptr];
   assign job_empty = job_count == '0;
   assign job_no_cells = head_job.num_cells == '0;
-  assign reader_xmit_full = job_count == (JOB_W + 1)'(JOB_DEPTH);
+  // A job may carry two frees, so a run of joined pieces behind a stalled
+  // transmit could leave more frees owed than there are pieces in flight.
+  // The reader takes a job only while every free it owes fits in that bound.
+  assign reader_xmit_full = (job_count == (JOB_W + 1)'(JOB_DEPTH)) || owed_full_q;
 
   // a cell is read only once its staging slot has been sent
   assign cell_seq = head_job.base + CELL_SEQ_W'(cell_index);
@@ -94,7 +105,8 @@ module kntb_egress_xmit_reader
 
   // The last cell of a job, or a job without cells, needs room in the free
   // queue for the tail descriptor it joins and for its own descriptor.
-  assign free_need = (FREE_PTR_W + 1)'(head_job.free_desc) + (FREE_PTR_W + 1)'(head_job.join_free);
+  assign own_free = head_job.free_desc || (head_job.lead_cells != '0);
+  assign free_need = (FREE_PTR_W + 1)'(own_free) + (FREE_PTR_W + 1)'(head_job.join_free);
   assign free_short = free_count + free_need > (FREE_PTR_W + 1)'(FREE_DEPTH);
   assign issue = !job_empty && !job_no_cells && cell_slot_free && slot_free &&
       !(cell_last && free_short);
@@ -106,17 +118,20 @@ module kntb_egress_xmit_reader
     free_push = '0;
     free_push_idx = '0;
     free_push_cells = '0;
+    free_push_lead = '0;
     if (job_pop && head_job.join_free) begin
       free_push[0] = 1'b1;
       free_push_idx[0] = head_job.join_desc_idx;
       free_push_cells[0] = head_job.join_free_cells;
-      if (head_job.free_desc) begin
+      if (own_free) begin
         free_push[1] = 1'b1;
         free_push_idx[1] = head_job.desc_idx;
+        free_push_lead[1] = head_job.lead_cells;
       end
-    end else if (job_pop && head_job.free_desc) begin
+    end else if (job_pop && own_free) begin
       free_push[0] = 1'b1;
       free_push_idx[0] = head_job.desc_idx;
+      free_push_lead[0] = head_job.lead_cells;
     end
   end
 
@@ -197,11 +212,13 @@ module kntb_egress_xmit_reader
     if (free_push[0]) begin
       free_mem[free_wr_ptr].idx <= free_push_idx[0];
       free_mem[free_wr_ptr].cells <= free_push_cells[0];
+      free_mem[free_wr_ptr].lead  <= free_push_lead[0];
       free_mem[free_wr_ptr].after <= free_push_after;
     end
     if (free_push[1]) begin
       free_mem[free_wr_ptr+1'b1].idx <= free_push_idx[1];
       free_mem[free_wr_ptr+1'b1].cells <= free_push_cells[1];
+      free_mem[free_wr_ptr+1'b1].lead  <= free_push_lead[1];
       free_mem[free_wr_ptr+1'b1].after <= free_push_after;
     end
   end
@@ -214,6 +231,7 @@ module kntb_egress_xmit_reader
       egr_cbuf_free_valid <= 1'b0;
       egr_cbuf_free_idx <= '0;
       egr_cbuf_free_cells <= 1'b0;
+      egr_cbuf_free_lead <= '0;
     end else begin
       free_wr_ptr <= free_wr_ptr + FREE_PTR_W'(free_push_count);
       if (free_release) begin
@@ -222,9 +240,29 @@ module kntb_egress_xmit_reader
       free_count <= free_count + free_push_count - (FREE_PTR_W + 1)'(free_release);
       egr_cbuf_free_valid <= free_release;
       egr_cbuf_free_cells <= free_release && free_head.cells;
+      egr_cbuf_free_lead <= free_release ? free_head.lead : '0;
       if (free_release) begin
         egr_cbuf_free_idx <= free_head.idx;
       end
+    end
+  end
+
+  // frees owed by queued jobs and by the free queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_frees_q <= '0;
+      owed_full_q <= 1'b0;
+    end else begin
+      logic [OWED_W-1:0] job_frees;
+      logic [OWED_W-1:0] push_frees;
+      logic [OWED_W-1:0] queued_frees;
+      push_frees = OWED_W'(xmit_reader_push_job.free_desc || (xmit_reader_push_job.lead_cells != '0))
+          + OWED_W'(xmit_reader_push_job.join_free);
+      job_frees = job_frees_q + (xmit_reader_push_valid ? push_frees : '0)
+          - (job_pop ? OWED_W'(free_need) : '0);
+      queued_frees = OWED_W'(free_count) + OWED_W'(free_push_count) - OWED_W'(free_release);
+      job_frees_q <= job_frees;
+      owed_full_q <= job_frees + queued_frees > OWED_W'(PIECE_DEPTH - 2);
     end
   end
 

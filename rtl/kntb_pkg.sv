@@ -295,6 +295,7 @@ package kntb_pkg;
     logic join_free;
     logic [TLP_CELL_CNT_W-1:0] keep_cells;
     logic join_free_cells;
+    logic [TLP_CELL_CNT_W-1:0] lead_cells;
   } kntb_piece_t;
 
   // operations of the ingress on its own buffer, in lookup order

@@ -16,6 +16,7 @@ module kntb_reseg_cpl
   input logic sched_reseg_marked,
   input logic sched_reseg_drop,
   input logic sched_reseg_armed,
+  input logic issue_reseg_part_busy,
 
   // head behind the current one
   input logic prefetch_reseg_second_valid,
@@ -235,6 +236,7 @@ module kntb_reseg_cpl
     .cpl_tail_join_entry     (head_entry_q),
     .sched_reseg_flush       (sched_reseg_flush),
     .sched_reseg_tail_taken  (sched_reseg_tail_taken),
+    .issue_reseg_part_busy   (issue_reseg_part_busy),
     .reseg_tail_free_valid   (reseg_tail_free_valid),
     .reseg_tail_free_idx     (reseg_tail_free_idx),
     .reseg_tail_held         (reseg_tail_held)
@@ -266,6 +268,7 @@ module kntb_reseg_cpl
     tail_start = whole_tail ? '0 : head_own_dws - CPL_DW_W'(tail_end);
     tail_dws = whole_tail ? TAIL_DW_W'(head_own_dws) : tail_end;
 
+    tail_cell = tail_start[6:4];
     check_keep_plain = tail_cond;
     check_keep_join = tail_cond && !whole_tail;
     check_own_join = check_keep_join ? tail_start : head_own_dws;
@@ -287,6 +290,7 @@ module kntb_reseg_cpl
       check_piece.num_cells = TLP_CELL_CNT_W'((dws_plain + CPL_DW_W'(15)) >> 4);
       check_piece.last = last_plain;
       check_piece.desc_keep = check_keep_plain;
+      check_piece.lead_cells = (check_keep_plain && last_plain) ? TLP_CELL_CNT_W'(tail_cell) : '0;
       check_data_need = DATA_NEED_W'((dws_plain + CPL_DW_W'(3)) >> 2);
       check_cost = COST_W'({dws_plain, 2'b00});
     end else begin
@@ -296,7 +300,6 @@ module kntb_reseg_cpl
     check_total = own_plain;
 
     // tail fields, the same with and without a join whenever a tail is kept
-    tail_cell = tail_start[6:4];
     check_tail = '0;
     check_tail.requester_id = head_requester_q;
     check_tail.tag = head_tag_q;
@@ -369,6 +372,7 @@ module kntb_reseg_cpl
       join_piece.num_cells = tail_cells + TLP_CELL_CNT_W'((own_first + CPL_DW_W'(15)) >> 4);
       join_piece.last = last;
       join_piece.desc_keep = pend_valid_q;
+      join_piece.lead_cells = (last && pend_valid_q) ? TLP_CELL_CNT_W'(join_own_dws_q[6:4]) : '0;
       join_data_need = DATA_NEED_W'((dws + CPL_DW_W'(3)) >> 2);
       join_cost = COST_W'({dws, 2'b00});
     end else begin
@@ -413,6 +417,8 @@ module kntb_reseg_cpl
     cpl_piece_advance.join_desc_idx = '0;
     cpl_piece_advance.join_free = 1'b0;
     cpl_piece_advance.join_poisoned = 1'b0;
+    cpl_piece_advance.lead_cells = (last && piece_cpl_piece_q.desc_keep) ?
+        TLP_CELL_CNT_W'(total_q[6:4]) : '0;
     if (last) begin
       cpl_piece_advance.num_cells = TLP_CELL_CNT_W'(end_cell - start_cell) + TLP_CELL_CNT_W'(1);
       cpl_piece_advance_data_need = DATA_NEED_W'((rest + CPL_DW_W'(3)) >> 2);

@@ -21,11 +21,16 @@ module kntb_reseg_issue
   // transmit side
   output logic issue_xmit_valid,
   output kntb_piece_t issue_xmit_piece,
-  input logic xmit_issue_ready
+  input logic xmit_issue_ready,
+
+  // partial frees between the issue and the buffer, per source
+  input logic [NUM_PORTS-1:0] xmit_issue_part_done,
+  output logic [NUM_PORTS-1:0] issue_reseg_part_busy
 );
 
   localparam int unsigned ISSUE_DEPTH = 2;
   localparam int unsigned ISSUE_CNT_W = 2;
+  localparam int unsigned PART_CNT_W = 6;
 
   kntb_piece_t piece_d;
   kntb_piece_t piece_q;
@@ -88,10 +93,15 @@ module kntb_reseg_issue
           piece_d.join_cells = head_issue_piece.join_cells;
           piece_d.join_dws = head_issue_piece.join_dws;
           piece_d.join_desc_idx = head_issue_piece.join_desc_idx;
+          // A joined piece that leaves no tail reads the tail cells for the last time and frees
+          // the tail descriptor without cells, because the partial free has already taken the
+          // cells before them. This keeps the descriptor store's read port for pops.
           piece_d.join_free = head_issue_piece.join_free;
-          piece_d.join_free_cells = head_issue_piece.join_free;
-          piece_d.keep_cells = head_issue_piece.desc_keep ? head_issue_piece.num_cells :
-              head_issue_piece.join_cells;
+          piece_d.join_free_cells = head_issue_piece.join_free &&
+              (head_issue_piece.desc_keep || head_issue_piece.join_cells == '0);
+          piece_d.keep_cells = head_issue_piece.desc_keep ? head_issue_piece.num_cells : '0;
+          piece_d.lead_cells = (head_issue_piece.desc_keep && head_issue_piece.last) ?
+              head_issue_piece.lead_cells : '0;
           piece_d.hdr.poisoned = head_issue_desc.poisoned || head_issue_piece.join_poisoned;
         end
         default: begin
@@ -154,6 +164,30 @@ module kntb_reseg_issue
     end
     if (skid_load) begin
       skid_q <= piece_d;
+    end
+  end
+
+  // Partial frees issued and not yet sent to the buffer. The count is
+  // busy from the second cycle after the grant, before the tail it follows
+  // can be picked for a free.
+  logic [NUM_PORTS-1:0] part_issue_q;
+  logic [NUM_PORTS-1:0][PART_CNT_W-1:0] part_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_issue_q <= '0;
+      part_count_q <= '0;
+      issue_reseg_part_busy <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        logic [PART_CNT_W-1:0] count;
+        part_issue_q[source] <= load && (piece_d.lead_cells != '0) &&
+            (piece_d.source == kntb_port_t'(source));
+        count = part_count_q[source] + PART_CNT_W'(part_issue_q[source]) -
+            PART_CNT_W'(xmit_issue_part_done[source]);
+        part_count_q[source] <= count;
+        issue_reseg_part_busy[source] <= count != '0;
+      end
     end
   end
 

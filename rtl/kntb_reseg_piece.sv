@@ -19,6 +19,7 @@ module kntb_reseg_piece
   input logic sched_reseg_marked = 1'b0,
   input logic sched_reseg_drop = 1'b0,
   input logic sched_reseg_armed = 1'b1,
+  input logic issue_reseg_part_busy = 1'b0,
   input logic prefetch_reseg_second_valid = 1'b0,
   input kntb_head_t prefetch_reseg_second = '0,
 
@@ -135,7 +136,7 @@ module kntb_reseg_piece
     assign unused_posted = ^{ctl_reseg_max_read, ctl_reseg_rcb_128, sched_reseg_grant,
                             sched_reseg_flush, sched_reseg_tail_taken, sched_reseg_marked,
                             sched_reseg_drop, sched_reseg_armed, prefetch_reseg_second_valid,
-                            prefetch_reseg_second};
+                            prefetch_reseg_second, issue_reseg_part_busy};
 
   end else if (CLASS == CLS_NP) begin : g_read
     // A read above the max read request size is cut so that every sub-request
@@ -256,7 +257,7 @@ module kntb_reseg_piece
     assign unused_read = ^{ctl_reseg_rcb_128, piece_limit_dws, piece_limit_cells, sched_reseg_grant,
                           sched_reseg_flush, sched_reseg_tail_taken, sched_reseg_marked,
                           sched_reseg_drop, sched_reseg_armed, prefetch_reseg_second_valid,
-                          prefetch_reseg_second};
+                          prefetch_reseg_second, issue_reseg_part_busy};
 
   end else begin : g_completion
     kntb_reseg_cpl u_cpl (
@@ -273,6 +274,7 @@ module kntb_reseg_piece
       .sched_reseg_marked         (sched_reseg_marked),
       .sched_reseg_drop           (sched_reseg_drop),
       .sched_reseg_armed          (sched_reseg_armed),
+      .issue_reseg_part_busy      (issue_reseg_part_busy),
       .prefetch_reseg_second_valid(prefetch_reseg_second_valid),
       .prefetch_reseg_second      (prefetch_reseg_second),
       .piece_cpl_piece_q          (piece_q),

@@ -34,6 +34,7 @@ module kntb_reseg_tail
   // frees toward the source buffer
   input logic sched_reseg_flush,
   input logic sched_reseg_tail_taken,
+  input logic issue_reseg_part_busy,
   output logic reseg_tail_free_valid,
   output kntb_desc_idx_t reseg_tail_free_idx,
   output logic reseg_tail_held
@@ -256,10 +257,12 @@ module kntb_reseg_tail
     end
   end
 
-  // a flush pick lapses when the flush ends
+  // A flush pick lapses when the flush ends. No tail is offered while the data side still owes
+  // the buffer a partial free of this source, because the partial free must reach the buffer
+  // before the free of the same descriptor, which takes the other way.
   assign free_live = valid_q[free_entry_q] && !(join_clear_q && (join_entry_q == free_entry_q));
   assign reseg_tail_free_valid = free_valid_q && !take_q && free_live &&
-      (free_orphan_q || sched_reseg_flush);
+      (free_orphan_q || sched_reseg_flush) && !issue_reseg_part_busy;
   assign reseg_tail_free_idx = idx_q[free_entry_q];
   assign reseg_tail_held = (|valid_q) || write_q;
 

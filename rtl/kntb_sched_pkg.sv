@@ -53,6 +53,7 @@ package kntb_sched_pkg;
     kntb_desc_idx_t join_desc_idx;
     logic join_free;
     logic join_poisoned;
+    logic [TLP_CELL_CNT_W-1:0] lead_cells;
   } kntb_reseg_piece_t;
 
   // completion tail held for the next completion of the same read

@@ -100,6 +100,7 @@ module kntb_top
   kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_free_idx;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_free_answer;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_free_cells;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead;
 
   // the same client signals seen from the client side, indexed [client][buffer]
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_pop_valid;
@@ -124,6 +125,7 @@ module kntb_top
   kntb_desc_idx_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_free_idx;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_free_answer;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_free_cells;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_free_lead;
   logic [NUM_PORTS-1:0] local_pop_valid;
   kntb_class_e [NUM_PORTS-1:0] local_pop_class;
   logic [NUM_PORTS-1:0] local_free_valid;
@@ -280,6 +282,7 @@ module kntb_top
         egr_cbuf_free_answer[buffer][client] = (client == buffer) ? local_free_answer[client] :
             egr_free_answer[client][buffer];
         egr_cbuf_free_cells[buffer][client] = (client != buffer) && egr_free_cells[client][buffer];
+        egr_cbuf_free_lead[buffer][client] = (client == buffer) ? '0 : egr_free_lead[client][buffer];
         egr_posted_enq_seq[client][buffer] = ing_egr_posted_enq_seq[buffer][client];
         egr_purged_posted[client][buffer] = cbuf_egr_purged_posted[buffer][client];
       end
@@ -424,6 +427,7 @@ module kntb_top
       .egr_cbuf_free_idx            (egr_cbuf_free_idx[port]),
       .egr_cbuf_free_answer         (egr_cbuf_free_answer[port]),
       .egr_cbuf_free_cells          (egr_cbuf_free_cells[port]),
+      .egr_cbuf_free_lead           (egr_cbuf_free_lead[port]),
       .cbuf_egr_split_room          (cbuf_egr_split_room[port]),
       .egr_cbuf_split_take_valid    (egr_cbuf_split_take_valid[port]),
       .egr_cbuf_split_take_cells    (egr_cbuf_split_take_cells[port]),
@@ -472,6 +476,7 @@ module kntb_top
       .egr_cbuf_free_idx          (egr_free_idx[port]),
       .egr_cbuf_free_answer       (egr_free_answer[port]),
       .egr_cbuf_free_cells        (egr_free_cells[port]),
+      .egr_cbuf_free_lead         (egr_free_lead[port]),
       .ing_egr_posted_enq_seq     (egr_posted_enq_seq[port]),
       .ing_egr_contain_epoch      (ing_egr_contain_epoch),
       .cbuf_egr_purged_posted     (egr_purged_posted[port]),

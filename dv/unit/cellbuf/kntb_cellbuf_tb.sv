@@ -75,7 +75,27 @@ module kntb_cellbuf_tb;
     int desc_flips;
     int enq_cycle;
     kntb_desc_idx_t idx;
+    int lead;
+    int lead_gone;
   } tlp_t;
+
+  // A partly freed descriptor has its leading cells read with keep, then a partial free, then its
+  // kept cells read with keep and a free with cells. A quick one gets the free with cells right
+  // behind the partial free, as a held tail does when a purge flushes it. A plain one has its kept
+  // cells read without keep and is freed without cells, as a joined tail is, often before the
+  // buffer has taken the partial free.
+  typedef struct {
+    int lead;
+    int phase;
+    int done;
+    bit quick;
+    bit plain;
+  } partial_t;
+
+  localparam int PARTIAL_LEADING = 0;
+  localparam int PARTIAL_QUEUED = 1;
+  localparam int PARTIAL_SENT = 2;
+  localparam int PARTIAL_ENDING = 3;
 
   typedef struct {
     kntb_cell_ptr_t ptr;
@@ -145,6 +165,7 @@ module kntb_cellbuf_tb;
   kntb_desc_idx_t [NUM_PORTS-1:0] desc_free_idx;
   logic [NUM_PORTS-1:0] desc_free_answer;
   logic [NUM_PORTS-1:0] desc_free_cells;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] desc_free_lead;
   kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
   kntb_err_event_t err_event;
   logic [CELL_CNT_W-1:0] split_room;
@@ -212,6 +233,7 @@ module kntb_cellbuf_tb;
       .egr_cbuf_free_idx            (desc_free_idx),
       .egr_cbuf_free_answer         (desc_free_answer),
       .egr_cbuf_free_cells          (desc_free_cells),
+      .egr_cbuf_free_lead           (desc_free_lead),
       .cbuf_egr_split_room          (split_room),
       .egr_cbuf_split_take_valid    (split_take_valid),
       .egr_cbuf_split_take_cells    (split_take_cells),
@@ -292,6 +314,20 @@ module kntb_cellbuf_tb;
   int same_bank_pairs;
   int keep_percent;
   int drop_unread_percent;
+  partial_t partial_state[int];
+  tlp_t quick_tlp[NUM_PORTS][$];
+  int partial_percent;
+  int quick_percent;
+  int partial_frees_sent;
+  int partial_final_frees;
+  int partial_quick_frees;
+  int partial_plain_frees;
+  int bare_waits;
+
+  // frees without cells that the buffer holds behind an open partial free
+  always @(posedge clk) begin
+    if (rst_n && |dut.u_queues.free_bare_f1) bare_waits++;
+  end
   int dropped_unread;
   int keep_reads_sent;
   int plain_reads_sent;
@@ -462,6 +498,10 @@ module kntb_cellbuf_tb;
   endfunction
 
   function automatic void reset_model();
+    partial_state.delete();
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      quick_tlp[client].delete();
+    end
     expected_corrected = 0;
     expected_cell_corrected = 0;
     seen_cell_corrected = 0;
@@ -557,6 +597,8 @@ module kntb_cellbuf_tb;
     tlp.cell_read = '{default: 1'b0};
     tlp.cell_keeps = '{default: 0};
     tlp.dropped = 1'b0;
+    tlp.lead = 0;
+    tlp.lead_gone = 0;
     tlp.end_kind = END_ENQ;
     tlp.desc_flips = 0;
     tlp.desc = '0;
@@ -644,6 +686,66 @@ module kntb_cellbuf_tb;
   int drops_done;
 
   // one clock of the testbench: check what happened, then drive the next cycle
+  function automatic void forget_returned(input int client, input int idx);
+    for (int index = 0; index < returned_idx[client].size(); index++) begin
+      if (int'(returned_idx[client][index]) == idx) begin
+        returned[client].delete(index);
+        returned_idx[client].delete(index);
+        returned_ready_cycle[client].delete(index);
+        returned_cells_left[client].delete(index);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void queue_last_free(input int client, input tlp_t tlp, input int delay);
+    tlp_t last;
+    last = tlp;
+    last.lead_gone = partial_state[int'(tlp.idx)].lead;
+    last.lead = 0;
+    last.dropped = !partial_state[int'(tlp.idx)].plain;
+    if (partial_state[int'(tlp.idx)].plain) begin
+      partial_plain_frees++;
+    end
+    partial_state[int'(tlp.idx)].phase = PARTIAL_ENDING;
+    forget_returned(client, int'(tlp.idx));
+    free_pending[client].push_back(tlp.idx);
+    free_ready_cycle[client].push_back(cycle + delay);
+    free_tlp[client].push_back(last);
+  endfunction
+
+  // a keep read of a partly freed descriptor has returned
+  function automatic void partial_progress(input int client, input tlp_t tlp);
+    int key;
+    key = int'(tlp.idx);
+    partial_state[key].done++;
+    if (partial_state[key].phase == PARTIAL_LEADING
+        && partial_state[key].done == partial_state[key].lead) begin
+      tlp_t part;
+      part = tlp;
+      part.lead = partial_state[key].lead;
+      part.dropped = 1'b0;
+      partial_state[key].phase = PARTIAL_QUEUED;
+      free_pending[client].push_back(tlp.idx);
+      free_ready_cycle[client].push_back(cycle + $urandom_range(5));
+      free_tlp[client].push_back(part);
+    end else if (partial_state[key].phase == PARTIAL_SENT
+        && partial_state[key].done == tlp.num_cells) begin
+      queue_last_free(client, tlp, $urandom_range(5));
+    end
+  endfunction
+
+  // the partial free leaves now, and the kept cells may be read
+  function automatic void partial_sent(input int client, input tlp_t tlp);
+    int key;
+    key = int'(tlp.idx);
+    partial_state[key].phase = PARTIAL_SENT;
+    if (partial_state[key].quick) begin
+      partial_quick_frees++;
+      quick_tlp[client].push_back(tlp);
+    end
+  endfunction
+
   task automatic step();
     logic [NUM_SLOTS-1:0] next_wr_valid;
     kntb_beat_t [NUM_SLOTS-1:0] next_wr_data;
@@ -662,6 +764,7 @@ module kntb_cellbuf_tb;
     kntb_desc_idx_t [NUM_PORTS-1:0] next_free_idx;
     logic [NUM_PORTS-1:0] next_free_answer;
     logic [NUM_PORTS-1:0] next_free_cells;
+    logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] next_free_lead;
     kntb_cell_ptr_t written_ptr[NUM_SLOTS];
     bit pair_ready;
 
@@ -884,6 +987,16 @@ module kntb_cellbuf_tb;
             free_ready_cycle[client].push_back(cycle + $urandom_range(4));
             free_tlp[client].push_back(tlp);
           end else begin
+            if (client != PORT && partial_percent > 0 && tlp.num_cells >= 2
+                && $urandom_range(99) < partial_percent) begin
+              partial_t part;
+              part.lead = $urandom_range(tlp.num_cells - 1, 1);
+              part.phase = PARTIAL_LEADING;
+              part.done = 0;
+              part.quick = $urandom_range(99) < quick_percent;
+              part.plain = !part.quick && $urandom_range(1) == 0;
+              partial_state[int'(desc_idx[client])] = part;
+            end
             returned[client].push_back(tlp);
             returned_idx[client].push_back(desc_idx[client]);
             returned_ready_cycle[client].push_back(cycle + 3);
@@ -906,7 +1019,9 @@ module kntb_cellbuf_tb;
         index = pending_read_desc[client];
         if (cell_rd_keep[client]) begin
           returned[client][index].cell_keeps[pending_read_pick[client]]++;
-          keep_reads_sent++;
+          if (!partial_state.exists(int'(returned_idx[client][index]))) begin
+            keep_reads_sent++;
+          end
         end else begin
           returned[client][index].cell_read[pending_read_pick[client]] = 1'b1;
           returned_cells_left[client][index]--;
@@ -958,6 +1073,9 @@ module kntb_cellbuf_tb;
               fail($sformatf("cell %0d data mismatch (flips %0d)", read.ptr, read.flips));
             end
           end
+          if (partial_state.exists(int'(read.tlp.idx))) begin
+            partial_progress(client, read.tlp);
+          end
           if (read.keep) begin
             continue;
           end
@@ -970,6 +1088,13 @@ module kntb_cellbuf_tb;
             free_tlp[client].push_back(read.tlp);
           end
         end
+      end
+    end
+
+    // quick frees of the kept cells, queued once this cycle's reads have used their picks
+    for (int client = 0; client < NUM_PORTS; client++) begin
+      while (quick_tlp[client].size() > 0) begin
+        queue_last_free(client, quick_tlp[client].pop_front(), 0);
       end
     end
 
@@ -997,14 +1122,27 @@ module kntb_cellbuf_tb;
           tlp.enq_cycle = cycle;
           answered.push_back(tlp);
           answers_sent++;
+        end else if (desc_free_lead[client] != '0) begin
+          for (int cell_num = 0; cell_num < tlp.lead; cell_num++) begin
+            cell_memory.delete(int'(tlp.cells[cell_num]));
+            cell_flips.delete(int'(tlp.cells[cell_num]));
+            cells_held--;
+          end
+          partial_frees_sent++;
         end else begin
           if (desc_free_cells[client]) begin
-            for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+            for (int cell_num = tlp.lead_gone; cell_num < tlp.num_cells; cell_num++) begin
               cell_memory.delete(int'(tlp.cells[cell_num]));
               cell_flips.delete(int'(tlp.cells[cell_num]));
               cells_held--;
             end
-            dropped_unread++;
+            if (tlp.lead_gone == 0) begin
+              dropped_unread++;
+            end
+          end
+          if (tlp.lead_gone > 0) begin
+            partial_final_frees++;
+            partial_state.delete(int'(tlp.idx));
           end
           descs_held--;
           tlps_done++;
@@ -1203,6 +1341,7 @@ module kntb_cellbuf_tb;
     next_free_idx = '0;
     next_free_answer = '0;
     next_free_cells = '0;
+    next_free_lead = '0;
     for (int client = 0; client < NUM_PORTS; client++) begin
       int cls;
       read_pick[client] = -1;
@@ -1231,8 +1370,20 @@ module kntb_cellbuf_tb;
           if (returned_ready_cycle[client][index] <= cycle) begin
             for (int cell_num = 0; cell_num < returned[client][index].num_cells; cell_num++) begin
               kntb_cell_ptr_t ptr;
+              bit eligible;
+              int key;
               ptr = returned[client][index].cells[cell_num];
-              if (!returned[client][index].cell_read[cell_num] && (read_bank_only[client] < 0
+              key = int'(returned_idx[client][index]);
+              if (partial_state.exists(key)) begin
+                eligible = returned[client][index].cell_keeps[cell_num] == 0 &&
+                    !returned[client][index].cell_read[cell_num] &&
+                    ((partial_state[key].phase == PARTIAL_LEADING && cell_num < partial_state[key].lead)
+                    || (partial_state[key].phase == PARTIAL_SENT && cell_num >= partial_state[key].lead
+                    && !partial_state[key].quick));
+              end else begin
+                eligible = !returned[client][index].cell_read[cell_num];
+              end
+              if (eligible && (read_bank_only[client] < 0
                   || int'(ptr[CELL_W-1-:BANK_W]) == read_bank_only[client])
                   && read_limit[client] != 0) begin
                 read_pick[client] = cell_num;
@@ -1246,8 +1397,11 @@ module kntb_cellbuf_tb;
           next_cell_rd_valid[client] = 1'b1;
           next_cell_rd_ptr[client] = returned[client][read_desc[client]].cells[read_pick[client]];
           next_cell_rd_tag[client] = CELL_RD_TAG_W'(next_tag[client]);
-          next_cell_rd_keep[client] = keep_percent > 0 && $urandom_range(99) < keep_percent &&
-              returned[client][read_desc[client]].cell_keeps[read_pick[client]] < KEEP_READS_MAX;
+          next_cell_rd_keep[client] = partial_state.exists(int'(returned_idx[client][read_desc[client]]))
+              ? !(partial_state[int'(returned_idx[client][read_desc[client]])].plain
+              && partial_state[int'(returned_idx[client][read_desc[client]])].phase == PARTIAL_SENT)
+              : (keep_percent > 0 && $urandom_range(99) < keep_percent &&
+              returned[client][read_desc[client]].cell_keeps[read_pick[client]] < KEEP_READS_MAX);
         end
       end
       if (free_pending[client].size() > 0 && free_ready_cycle[client][0] <= cycle) begin
@@ -1259,6 +1413,10 @@ module kntb_cellbuf_tb;
         next_free_answer[client] = client != PORT && sent_free_tlp[client].tlp_class == CLS_NP
             && sent_free_tlp[client].num_cells == 0 && $urandom_range(99) < answer_percent;
         next_free_cells[client] = sent_free_tlp[client].dropped;
+        next_free_lead[client] = TLP_CELL_CNT_W'(sent_free_tlp[client].lead);
+        if (sent_free_tlp[client].lead > 0) begin
+          partial_sent(client, sent_free_tlp[client]);
+        end
       end
     end
 
@@ -1274,6 +1432,7 @@ module kntb_cellbuf_tb;
     desc_free_idx = next_free_idx;
     desc_free_answer = next_free_answer;
     desc_free_cells = next_free_cells;
+    desc_free_lead = next_free_lead;
     wr_valid = next_wr_valid;
     wr_data = next_wr_data;
     arrival_valid = next_arrival_valid;
@@ -2271,6 +2430,55 @@ module kntb_cellbuf_tb;
     inject_percent = 3;
   endtask
 
+  task automatic partial_phase();
+    int total_free;
+    $display("phase: partial frees");
+    partial_frees_sent = 0;
+    partial_final_frees = 0;
+    partial_quick_frees = 0;
+    partial_plain_frees = 0;
+    bare_waits = 0;
+    partial_percent = 60;
+    quick_percent = 30;
+    inject_percent = 0;
+    all_clients(1'b1);
+    set_traffic(1'b1, 60, 17, 128);
+    run(KEEP_CYCLES);
+    set_traffic(1'b0, 0, 1, 128);
+    drain(20000);
+    partial_percent = 0;
+    quick_percent = 0;
+    run(DROP_SETTLE_CYCLES);
+    total_free = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      total_free += int'(dut.bank_free_count[bank]);
+    end
+    $display("  %0d partial frees, %0d last frees, %0d of them right behind the partial free, %0d without cells",
+             partial_frees_sent, partial_final_frees, partial_quick_frees, partial_plain_frees);
+    $display("  %0d cells free, %0d descriptors free", total_free, dut.desc_free_count);
+    if (partial_frees_sent == 0 || partial_final_frees != partial_frees_sent) begin
+      fail("partial frees and frees of the kept cells do not pair up");
+    end
+    $display("  %0d frees without cells held behind their partial free", bare_waits);
+    if (bare_waits == 0) begin
+      fail("no free without cells met an open partial free");
+    end
+    if (partial_quick_frees == 0 || partial_plain_frees == 0
+        || partial_quick_frees + partial_plain_frees == partial_final_frees) begin
+      fail("partial frees were not followed in every way");
+    end
+    if (partial_state.size() != 0) begin
+      fail($sformatf("%0d partly freed descriptors left", partial_state.size()));
+    end
+    if (total_free != NUM_CELLS) begin
+      fail($sformatf("%0d cells free after partial frees, expected %0d", total_free, NUM_CELLS));
+    end
+    if (int'(dut.desc_free_count) != NUM_DESCS) begin
+      fail($sformatf("%0d descriptors free after partial frees", dut.desc_free_count));
+    end
+    inject_percent = 3;
+  endtask
+
   int p_credits_before;
   int np_before;
 
@@ -2311,6 +2519,9 @@ module kntb_cellbuf_tb;
     desc_free_valid = '0;
     desc_free_answer = '0;
     desc_free_cells = '0;
+    desc_free_lead = '0;
+    partial_percent = 0;
+    quick_percent = 0;
     drop_unread_percent = 0;
     dropped_unread = 0;
     answer_percent = 0;
@@ -2551,6 +2762,7 @@ module kntb_cellbuf_tb;
     walk_load_phase();
     keep_phase();
     drop_unread_phase();
+    partial_phase();
     inject_phase();
 
     // descriptor errors: one bit is corrected, two bits stop the credits

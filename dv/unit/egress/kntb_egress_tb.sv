@@ -50,6 +50,7 @@ module kntb_egress_tb;
   kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx;
   logic [NUM_PORTS-1:0] egr_cbuf_free_answer;
   logic [NUM_PORTS-1:0] egr_cbuf_free_cells;
+  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead;
   kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq;
   logic [NUM_PORTS-1:0] ing_egr_contain_epoch;
   logic local_egr_valid;
@@ -120,6 +121,7 @@ module kntb_egress_tb;
     .egr_cbuf_free_idx          (egr_cbuf_free_idx),
     .egr_cbuf_free_answer       (egr_cbuf_free_answer),
     .egr_cbuf_free_cells        (egr_cbuf_free_cells),
+    .egr_cbuf_free_lead         (egr_cbuf_free_lead),
     .ing_egr_posted_enq_seq     (ing_egr_posted_enq_seq),
     .ing_egr_contain_epoch      (ing_egr_contain_epoch),
     .cbuf_egr_purged_posted     (cbuf_egr_purged_posted),
@@ -345,11 +347,13 @@ module kntb_egress_tb;
     kntb_desc_idx_t idx;
     kntb_cell_ptr_t cells[MAX_TLP_CELLS];
     int cell_live_before[MAX_TLP_CELLS];
+    int lead;
   } tb_join_cpl_t;
 
   tb_join_read_t join_read[int];
   tb_join_hdr_t join_expect[int][$];
   tb_join_cpl_t join_cpl[int];
+  int partial_frees;
   int join_cell_owner[NUM_PORTS][NUM_CELLS];
   int join_cell_index[NUM_PORTS][NUM_CELLS];
   int join_idx_owner[NUM_PORTS][NUM_DESCS];
@@ -1132,6 +1136,7 @@ module kntb_egress_tb;
     cpl.issued = 0;
     cpl.freed = 1'b0;
     cpl.freed_cycle = -1;
+    cpl.lead = 0;
     if (error) begin
       desc.tlp_type = TLP_CPL;
       desc.cpl_status = CPL_CA;
@@ -1532,8 +1537,32 @@ module kntb_egress_tb;
         for (int c = 0; c < NUM_CLASSES; c++)
         cbuf_egr_voq_nonempty[q][c] <= voq[q][c].size() > 0;
 
-        // descriptor frees
-        if (egr_cbuf_free_valid[q]) begin
+        // A partial free gives back the cells of a held completion before the cell of its
+        // tail, which starts on the last boundary of the requester inside the completion.
+        if (egr_cbuf_free_valid[q] && egr_cbuf_free_lead[q] != '0) begin
+          int serial;
+          int tail_start;
+          int want;
+          serial = join_idx_owner[q][egr_cbuf_free_idx[q]];
+          if (egr_cbuf_free_answer[q] || egr_cbuf_free_cells[q])
+            fail("partial free with answer or cells");
+          if (!idx_busy[q][egr_cbuf_free_idx[q]] || serial < 0 || join_cpl[serial].freed_cycle >= 0)
+            fail($sformatf("partial free of descriptor %0d of source %0d, which keeps no tail",
+                           egr_cbuf_free_idx[q], q));
+          tail_start = (join_cpl[serial].addr + join_cpl[serial].dws * 4) & ~(rcb_bytes() - 1);
+          want = (tail_start > join_cpl[serial].addr) ?
+              (tail_start - join_cpl[serial].addr) / 64 : 0;
+          if (join_cpl[serial].lead != 0 || int'(egr_cbuf_free_lead[q]) != want)
+            fail($sformatf("partial free of %0d cells of descriptor %0d of source %0d, expected %0d",
+                           egr_cbuf_free_lead[q], egr_cbuf_free_idx[q], q, want));
+          for (int c = 0; c < int'(egr_cbuf_free_lead[q]); c++) begin
+            if (cell_live[q][join_cpl[serial].cells[c]] == 0)
+              fail($sformatf("cell %0d of source %0d freed twice", join_cpl[serial].cells[c], q));
+            else cell_live[q][join_cpl[serial].cells[c]]--;
+          end
+          join_cpl[serial].lead = int'(egr_cbuf_free_lead[q]);
+          partial_frees++;
+        end else if (egr_cbuf_free_valid[q]) begin
           if (egr_cbuf_free_answer[q] &&
               !(answer_allowed && idx_class[q][egr_cbuf_free_idx[q]] == CLS_NP))
             fail("descriptor answered instead of freed");
@@ -1561,7 +1590,7 @@ module kntb_egress_tb;
           if (egr_cbuf_free_cells[q] && join_idx_owner[q][egr_cbuf_free_idx[q]] >= 0) begin
             int serial;
             serial = join_idx_owner[q][egr_cbuf_free_idx[q]];
-            for (int c = 0; c < (join_cpl[serial].dws + 15) / 16; c++) begin
+            for (int c = join_cpl[serial].lead; c < (join_cpl[serial].dws + 15) / 16; c++) begin
               if (cell_live[q][join_cpl[serial].cells[c]] == 0)
                 fail($sformatf("cell %0d of source %0d freed twice", join_cpl[serial].cells[c], q));
               else cell_live[q][join_cpl[serial].cells[c]]--;
@@ -3078,6 +3107,7 @@ module kntb_egress_tb;
     data_completions = 1'b0;
     join_read_next = 0;
     join_cpl_next = 0;
+    partial_frees = 0;
     joined_pieces = 0;
     join_tail_dropped = 0;
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -3315,6 +3345,8 @@ module kntb_egress_tb;
     $display("split completions %0d pieces starting inside a cell %0d", split_completions,
              shifted_pieces);
     if (split_writes == 0) fail("no posted write was split");
+    $display("partial frees of held completions %0d", partial_frees);
+    if (partial_frees == 0) fail("no held completion was partly freed");
     fence_phase();
     $display("TEST PASSED");
     $finish;

@@ -35,6 +35,10 @@ module kntb_reseg_tb;
   logic [NUM_CLASSES-1:0] armed;
   logic [NUM_CLASSES-1:0] second_valid;
   kntb_head_t [NUM_CLASSES-1:0] second;
+  logic [NUM_CLASSES-1:0] part_busy;
+  int busy_percent;
+  int busy_held_cycles;
+  int partial_pieces;
 
   for (genvar cls = int'(CLS_NP); cls <= int'(CLS_CPL); cls++) begin : g_piece
     kntb_reseg_piece #(
@@ -56,6 +60,7 @@ module kntb_reseg_tb;
       .sched_reseg_armed    (armed[cls]),
       .prefetch_reseg_second_valid(second_valid[cls]),
       .prefetch_reseg_second(second[cls]),
+      .issue_reseg_part_busy(part_busy[cls]),
       .reseg_piece          (piece[cls]),
       .reseg_data_need      (data_need[cls]),
       .reseg_cost           (cost[cls]),
@@ -70,6 +75,18 @@ module kntb_reseg_tb;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // a partial free still owed by the data side holds back every tail free of the source; it changes
+  // at the clock edge, so a take decided at the falling edge sees the free it takes
+  always @(posedge clk) begin
+    part_busy[CLS_CPL] <= busy_percent > 0 && $urandom_range(99) < busy_percent;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && part_busy[CLS_CPL] && tail_held[CLS_CPL]) busy_held_cycles++;
+    if (rst_n && part_busy[CLS_CPL] && tail_free_valid[CLS_CPL])
+      fail("tail free offered while a partial free is owed");
+  end
 
   typedef struct {
     int addr;
@@ -611,6 +628,18 @@ module kntb_reseg_tb;
     bytes = int'(got.dws) * 4 - (next_byte % 4);
     if (bytes > remaining) bytes = remaining;
     join_reads[read].answered += bytes;
+
+    // the last piece before a kept tail names the cells before the one the tail starts in
+    begin
+      int want_lead;
+      want_lead = 0;
+      if (got.desc_keep && got.last)
+        want_lead = ((join_reads[read].start + join_reads[read].answered) / 4 - head.addr / 4) / 16;
+      if (int'(got.lead_cells) != want_lead)
+        fail($sformatf("read %0d piece of completion %0d frees %0d leading cells, want %0d", read,
+                       serial, got.lead_cells, want_lead));
+      if (want_lead != 0) partial_pieces++;
+    end
     if (join_reads[read].answered < join_reads[read].bytes && (address % rcb) != 0)
       fail($sformatf("read %0d: a piece that is not the last ends at %h, off the %0d-byte boundary",
                      read, address, rcb));
@@ -1205,6 +1234,9 @@ module kntb_reseg_tb;
     second = '0;
     early_pops = 0;
     quick_joins = 0;
+    busy_percent = 0;
+    busy_held_cycles = 0;
+    partial_pieces = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     // random reads, and every completion start, length, payload size and
@@ -1246,9 +1278,13 @@ module kntb_reseg_tb;
         fail("completion rate below the stated figure");
     end
 
-    // joins of interleaved reads, some rounds ending in a flush
-    for (int round = 0; round < JOIN_ROUNDS; round++)
-    run_join_round($urandom_range(0, 4) == 0, round % 5 == 1, round % 5 == 2);
+    // joins of interleaved reads, some rounds ending in a flush, and every third round with partial
+    // frees owed at random
+    for (int round = 0; round < JOIN_ROUNDS; round++) begin
+      busy_percent = (round % 3 == 0) ? 30 : 0;
+      run_join_round($urandom_range(0, 4) == 0, round % 5 == 1, round % 5 == 2);
+    end
+    busy_percent = 0;
     $display("join rounds %0d: completions %0d, joined pieces %0d, tails dropped at an error %0d",
              JOIN_ROUNDS, join_cpl_count, joined_pieces, dropped_tails);
     $display("heads kept whole as a tail %0d, tails flushed %0d", absorbed_heads, flushed_tails);
@@ -1265,6 +1301,9 @@ module kntb_reseg_tb;
         granted_marks == 0)
       fail("too few held tails, marks or late loads");
     if (early_pops == 0 || quick_joins == 0) fail("too few heads taken ahead");
+    $display("pieces ahead of a kept tail with leading cells %0d, cycles a tail free waited on a partial free %0d",
+             partial_pieces, busy_held_cycles);
+    if (partial_pieces == 0 || busy_held_cycles == 0) fail("too few partial frees");
     $display("TEST PASSED");
     $finish;
   end
