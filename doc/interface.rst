@@ -278,13 +278,14 @@ When ``rcb_128`` of port d is clear, the reads of every host s with ``rcb_128`` 
 because their completions can leave tails that the bridge holds. At most N of their reads and sub-requests are
 outstanding at host d at a time, counted over all such hosts and not counting those that have already ended with an
 error or a timeout. Further ones wait in the bridge until one is answered, ends with an error or times out. N is
-min(floor((C − 32) / 8), D − 1) and at least 1, with C = 512 − ``SPLIT_POOL`` − max(``CELL_RESERVE(0)``, 120) −
+min(floor((C − 32) / 3), D − 1) and at least 1, with C = 512 − ``SPLIT_POOL`` − max(``CELL_RESERVE(0)``, 120) −
 max(``CELL_RESERVE(1)``, 12) and D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``,
-8), all of port d, where a reserve field of zero counts as its reset value. It is 41 at the reset values. The
+8), all of port d, where a reserve field of zero counts as its reset value. It is 109 at the reset values. The
 figures 120, 12, 24 and 8 are the cells and descriptors that host d's own posted and non-posted credits can claim in
-an idle buffer, and 32 cells are what one more completion can need while 28 completion headers are outstanding. The
-cap leaves the completion room of port d one
-full completion however many answers host d holds back, so host d can always return one more completion. It also
+an idle buffer, 32 cells are what one more completion can need while 28 completion headers are outstanding, and 3
+cells are the most that a held tail keeps once the pieces before it have left. The cap leaves the completion room
+of port d one full completion however many answers host d holds back, so host d can always return one more
+completion. It also
 bounds the read throughput of such a host toward host d to about N reads per completion latency. Reads of hosts
 with ``rcb_128`` clear, and every read when ``rcb_128`` of port d is set, are not capped. Because tails already held are
 not given back, ``rcb_128`` of a host and ``SPLIT_POOL``, ``CELL_RESERVE`` and ``DESC_RESERVE`` of port d must be

@@ -191,9 +191,10 @@ module kntb_tracker
   end
 
   // Cap on the reads that can leave a completion tail: those of a requester with a 128-byte
-  // boundary toward this completer when it cuts on 64 bytes. A tail keeps every cell of its
-  // completion, so the cap leaves the completion room of this port's buffer one full completion
-  // above the tails it can hold. An idle buffer is still charged for the posted and non-posted
+  // boundary toward this completer when it cuts on 64 bytes. Once the last full piece of its
+  // completion has been read, a tail keeps only the one to three cells that hold it, so the cap
+  // leaves the completion room of this port's buffer one full completion above the tails it can
+  // hold. An idle buffer is still charged for the posted and non-posted
   // credits its host holds, so each of those classes takes the larger of its reserve and that
   // charge, and one more completion needs 32 cells against the grant bound of 28 outstanding
   // completion headers. Zero reserve fields act as the buffer's defaults, and the floor of one
@@ -207,6 +208,11 @@ module kntb_tracker
   localparam int unsigned HELD_DESCS_P = OUT_HDR_MAX_P;
   localparam int unsigned HELD_DESCS_NP = OUT_HDR_MAX_NP;
   localparam int unsigned COMPLETION_MARGIN_CELLS = 32;
+  localparam int unsigned TAIL_KEPT_CELLS = 3;
+  // floor(x / 3) as (x * 683) >> 11, exact for x below 2,046
+  localparam int unsigned KEPT_SHIFT = 11;
+  localparam int unsigned KEPT_FACTOR = ((1 << KEPT_SHIFT) + TAIL_KEPT_CELLS - 1) / TAIL_KEPT_CELLS;
+  localparam int unsigned SCALED_W = ROOM_W + KEPT_SHIFT;
 
   typedef logic signed [ROOM_W-1:0] room_t;
 
@@ -220,22 +226,31 @@ module kntb_tracker
     return room_t'((value > held) ? value : held);
   endfunction
 
-  // floor((cells - 32) / 8) tails of eight cells, and one descriptor each, leave room for one more
-  function automatic count_t tail_cap_from(input room_t cells, input room_t descs);
-    room_t by_cells;
+  // floor((cells - 32) / 3) tails of three cells, and one descriptor each, leave room for one more
+  function automatic room_t tails_by_cells(input room_t cells);
+    room_t spare;
+    logic [SCALED_W-1:0] scaled;
+    spare  = cells - room_t'(COMPLETION_MARGIN_CELLS);
+    scaled = SCALED_W'(spare[ROOM_W-2:0]) * SCALED_W'(KEPT_FACTOR);
+    return spare[ROOM_W-1] ? spare : room_t'(scaled >> KEPT_SHIFT);
+  endfunction
+
+  function automatic count_t tail_cap_from(input room_t by_cells, input room_t descs);
     room_t by_descs;
     room_t cap;
-    by_cells = (cells - room_t'(COMPLETION_MARGIN_CELLS)) >>> 3;
     by_descs = descs - room_t'(1);
     cap = (by_cells < by_descs) ? by_cells : by_descs;
     return (cap < room_t'(1)) ? count_t'(1) : count_t'(cap);
   endfunction
+
+  room_t tail_by_cells_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_sources_q <= '0;
       tail_room_cells_q <= '0;
       tail_room_descs_q <= '0;
+      tail_by_cells_q <= '0;
       tail_cap_q <= count_t'(1);
     end else begin
       tail_sources_q <= rcb_128_q[PORT] ? '0 : rcb_128_q;
@@ -250,7 +265,8 @@ module kntb_tracker
                        HELD_DESCS_P) -
           class_charge(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_NP]), DESC_RESERVE_DEFAULT,
                        HELD_DESCS_NP);
-      tail_cap_q <= tail_cap_from(tail_room_cells_q, tail_room_descs_q);
+      tail_by_cells_q <= tails_by_cells(tail_room_cells_q);
+      tail_cap_q <= tail_cap_from(tail_by_cells_q, tail_room_descs_q);
     end
   end
 

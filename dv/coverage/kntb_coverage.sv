@@ -42,7 +42,7 @@ module kntb_coverage
   localparam int unsigned RELEASE_WINDOW = 8;
   localparam int unsigned TAILS_PER_REQUESTER = 8;
   // the tail cap of a completer at the reset values
-  localparam int unsigned TAIL_STORE_LIMIT = 41;
+  localparam int unsigned TAIL_STORE_LIMIT = 109;
   localparam int unsigned TIMEOUT_SMALLEST = 28750;
   localparam int unsigned TIMEOUT_LARGEST = 36800000;
 

@@ -228,8 +228,8 @@ endclass
 // as many reads as the tail cap lets one requester hold toward one completer, each read with a tail held:
 // reads of 128 bytes toward a requester with a 128-byte boundary, each answered first with its lower 64 bytes
 class kntb_test_tail_store_limit extends kntb_test_tail_store_base;
-  // the tail cap of the completer at the reset values
-  localparam int unsigned STORE_LIMIT = 41;
+  // the tail cap of the completer at the reset values, min(floor((360 - 32) / 3), 200 - 1)
+  localparam int unsigned STORE_LIMIT = 109;
   localparam int unsigned READ_BYTES = 128;
   localparam int unsigned SETTLE_CYCLES = 400;
 

@@ -198,10 +198,11 @@ class kntb_test_tail_room_base extends kntb_test_tail_store_base;
   endtask
 endclass
 
-// sixty 512-byte reads, each answered first with 448 bytes, which leaves a 64-byte tail, and only then with the
-// last 64 bytes of every read; hosts 2 and 3 keep reading from the same completer all the while
+// 120 reads of 512 bytes, more than the tail cap of 109 at the reset values lets reach the completer, each
+// answered first with 448 bytes, which leaves a 64-byte tail, and only then with the last 64 bytes of every read;
+// hosts 2 and 3 keep reading from the same completer all the while
 class kntb_test_tail_room_hold extends kntb_test_tail_room_base;
-  localparam int unsigned HELD_READS = 60;
+  localparam int unsigned HELD_READS = 120;
   localparam int unsigned READ_BYTES = 512;
   localparam int unsigned FIRST_BYTES = 448;
   localparam longint unsigned READ_REGION = 'h8000;

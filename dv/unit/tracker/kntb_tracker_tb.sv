@@ -1148,7 +1148,7 @@ module kntb_tracker_tb;
   // Reads that can leave a tail leave the completion room, all cells but the split-read pool and
   // the posted and non-posted charges (the larger of the reserve and what the host's credits can
   // claim, 120 and 12 cells, 24 and 8 descriptors), room for one more completion of 32 cells and
-  // one descriptor, with eight cells and one descriptor a tail.
+  // one descriptor, with three cells and one descriptor a tail.
   function automatic int expected_tail_cap();
     int cell_charge[2];
     int desc_charge[2];
@@ -1169,7 +1169,7 @@ module kntb_tracker_tb;
         cell_charge[1];
     descs = NUM_DESCS - 16 - int'(regs_trk_cfg.port[PORT].split_pool) - desc_charge[0] -
         desc_charge[1];
-    cap = (cells - 32) / 8;
+    cap = (cells - 32) / 3;
     if (cells < 32) cap = -1;
     if (descs - 1 < cap) cap = descs - 1;
     if (cap < 1) cap = 1;
