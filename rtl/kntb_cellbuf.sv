@@ -181,6 +181,7 @@ module kntb_cellbuf
   logic list_valid;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells;
   logic [TLP_CELL_CNT_W-1:0] list_num_cells;
+  logic [TLP_CELL_CNT_W-1:0] list_first;
   // read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   logic list_partial;
@@ -248,6 +249,7 @@ module kntb_cellbuf
       .list_valid            (list_valid),
       .list_cells            (list_cells),
       .list_num_cells        (list_num_cells),
+      .list_first            (list_first),
       .list_partial          (list_partial),
       .list_idx              (list_idx),
       .list_free             (list_free),
@@ -283,6 +285,7 @@ module kntb_cellbuf
   logic internal_list_valid_q;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_list_cells_q;
   logic [TLP_CELL_CNT_W-1:0] internal_list_num_q;
+  logic [TLP_CELL_CNT_W-1:0] internal_list_first_q;
 
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells_q;
   logic [TLP_CELL_CNT_W-1:0] drop_left_q;
@@ -328,7 +331,7 @@ module kntb_cellbuf
       end
       if (take_internal) begin
         internal_left_q <= internal_list_num_q;
-        internal_next_q <= '0;
+        internal_next_q <= internal_list_first_q;
       end else if (internal_grant) begin
         internal_left_q <= internal_left_q - TLP_CELL_CNT_W'(1);
         internal_next_q <= internal_next_q + TLP_CELL_CNT_W'(1);
@@ -356,6 +359,7 @@ module kntb_cellbuf
     if (list_valid) begin
       internal_list_cells_q <= list_cells;
       internal_list_num_q   <= list_num_cells;
+      internal_list_first_q <= list_first;
     end
   end
 

@@ -79,6 +79,7 @@ module kntb_cellbuf_checker
     input logic [TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells,
     input logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
     input logic [TLP_CELL_CNT_W-1:0] list_num_cells,
+    input logic [TLP_CELL_CNT_W-1:0] list_first,
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic desc_take,
     input kntb_desc_idx_t desc_take_idx,
@@ -722,12 +723,14 @@ module kntb_cellbuf_checker
       end
     end
 
-    // cells of descriptors freed with their cells
+    // cells of descriptors freed with their cells, from the first one the descriptor still owns
     if (list_valid) begin
       for (int number = 0; number < MAX_TLP_CELLS; number++) begin
         if (TLP_CELL_CNT_W'(number) < list_num_cells) begin
-          ownership_error |= !(cell_state_d[list_cells[number]] inside {CELL_OWNED, CELL_HELD});
-          cell_state_d[list_cells[number]] = CELL_RELEASING;
+          logic [CELL_W-1:0] listed_cell;
+          listed_cell = list_cells[3'(list_first)+3'(number)];
+          ownership_error |= !(cell_state_d[listed_cell] inside {CELL_OWNED, CELL_HELD});
+          cell_state_d[listed_cell] = CELL_RELEASING;
         end
       end
     end
@@ -853,10 +856,12 @@ module kntb_cellbuf_checker
       end else begin
         partial_error |= partial_q[list_idx] && list_num_cells != desc_num_cells_q[list_idx];
       end
+      partial_error |= list_partial && list_first != '0;
+      partial_error |= list_first + list_num_cells > TLP_CELL_CNT_W'(MAX_TLP_CELLS);
       for (int number = 0; number < MAX_TLP_CELLS; number++) begin
         if (TLP_CELL_CNT_W'(number) < list_num_cells) begin
           partial_error |= (list_partial || partial_q[list_idx])
-              && list_cells[number] != desc_cells_q[list_idx][number];
+              && list_cells[3'(list_first)+3'(number)] != desc_cells_q[list_idx][number];
         end
       end
     end

@@ -45,6 +45,7 @@ module kntb_cellbuf_return
     output kntb_desc_idx_t internal_free_idx,
     output logic list_valid,
     output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
+    output logic [TLP_CELL_CNT_W-1:0] list_first,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
     output logic walk_bar0_free,
 
@@ -160,7 +161,9 @@ module kntb_cellbuf_return
   assign walk_bar0_free = p1_walk && !walk_answer
       && p1_queue == queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS))
       && p1_desc.local_kind == LOCAL_BAR0;
-  assign list_cells = p1_part ? p1_desc.cells : p1_desc.cells >> (CELL_W * p1_lead);
+  // the release starts after the leading cells that a partial free took, so the list is not shifted
+  assign list_cells = p1_desc.cells;
+  assign list_first = p1_part ? '0 : p1_lead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
