@@ -281,11 +281,10 @@ given. It stays in the suite and in the known-issues list of the README.
        256 tails of three requesters can hold cells of one buffer.
      - high
      - The tracker of the completer caps the entries of reads that can leave a tail (requester with ``rcb_128``
-       set, completer with it clear) at min(floor((C − 32) / 8), D − 1), where C and D are the cells and
-       descriptors the completion class of the completer's buffer can hold (row 55). A tail keeps at most eight
-       cells and one descriptor, so the room always takes one more full completion. The cap is 41 at the reset
-       values, which bounds reads from such a requester to about 38% of the completion beat rate at 1.5 µs
-       (row 61).
+       set, completer with it clear) at min(floor((C − 32) / 3), D − 1), where C and D are the cells and
+       descriptors the completion class of the completer's buffer can hold (row 55). Once the pieces ahead of
+       it have been read, a tail keeps at most three cells and one descriptor (row 61), so the room always
+       takes one more full completion. The cap is 109 at the reset values.
      - ``tracker_unit`` (cap at two settings), ``tail_room_hold`` and ``tail_cap_three`` (top level)
    * - 33
      - A joined piece is granted with ``join_free`` in cycle g, and a purge flush of its source starts in
@@ -315,7 +314,7 @@ given. It stays in the suite and in the known-issues list of the README.
        first cycle as the head, while no fence has armed the marks of its source, and the next completion
        of its read loads with the joined piece and is not held.
      - ``reseg_unit`` measures the rate (128 completions in 128 cycles) and fails if it drops below the
-       stated figure, ``read_throughput_64b_rcb`` (top level, fails at 0.37 because of the tail cap, row 61)
+       stated figure, ``read_throughput_64b_rcb`` (top level, row 61)
    * - 38
      - Host x stops returning credits and is blocked while a register-read completion and an MSI-X write of
        host p are stamped behind a posted write of x toward p. The local unit and the MSI-X queue mark both
@@ -525,9 +524,15 @@ given. It stays in the suite and in the known-issues list of the README.
        so 41 reads of 512 bytes per completion latency carry about 38% of the completion beat rate, against
        the 90% read-throughput target.
      - medium
-     - None in this build. Freeing the cells before the tail once the last full piece has read them would
-       allow a cap of about 109.
-     - ``read_throughput_64b_rcb`` (fails)
+     - The data side frees the cells ahead of a held tail once the last piece before it has read them, with
+       a partial free that leaves the descriptor and the tail cells held, so the cap becomes 109. A joined
+       piece reads the tail cells for the last time and frees the tail without a read of its cell list,
+       because that read gave every pair of 64-byte completions a third descriptor store read. The prefetch
+       keeps four heads in flops, so the completion behind the next head is in place after a pair leaves in
+       two cycles.
+     - ``read_throughput_64b_rcb`` (0.94 of the completion beat rate), ``cellbuf_unit`` (partial frees followed
+       by reads with keep, by a free with cells at once, and by a free without cells held behind the partial
+       free), ``egress_unit`` and ``reseg_unit`` (cells named by every partial free), ``tail_room_hold``
    * - 62
      - ``SPLIT_POOL`` at 172 with ``CELL_RESERVE(2)`` at 200 charges 120 + 32 + 200 cells against the 340 that
        the pool leaves, and credits stop while the descriptor rule of the register manual is met.
