@@ -47,7 +47,7 @@ module kntb_egress_xmit_reader
   logic [JOB_W-1:0] job_wr_ptr;
   logic [JOB_W-1:0] job_rd_ptr;
   logic [JOB_W:0] job_count;
-  logic [OWED_W-1:0] job_frees_q;
+  logic [OWED_W-1:0] owed_q;
   logic owed_full_q;
   logic [TLP_CELL_CNT_W-2:0] cell_index;
 
@@ -247,22 +247,21 @@ module kntb_egress_xmit_reader
     end
   end
 
-  // frees owed by queued jobs and by the free queue
+  // Frees owed by queued jobs and by the free queue. A job's frees move to
+  // the queue when it pops, so the count follows the pushes and the releases
+  // alone and never waits for the read of the head job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_frees_q <= '0;
+      owed_q <= '0;
       owed_full_q <= 1'b0;
     end else begin
-      logic [OWED_W-1:0] job_frees;
       logic [OWED_W-1:0] push_frees;
-      logic [OWED_W-1:0] queued_frees;
+      logic [OWED_W-1:0] owed;
       push_frees = OWED_W'(xmit_reader_push_job.free_desc || (xmit_reader_push_job.lead_cells != '0))
           + OWED_W'(xmit_reader_push_job.join_free);
-      job_frees = job_frees_q + (xmit_reader_push_valid ? push_frees : '0)
-          - (job_pop ? OWED_W'(free_need) : '0);
-      queued_frees = OWED_W'(free_count) + OWED_W'(free_push_count) - OWED_W'(free_release);
-      job_frees_q <= job_frees;
-      owed_full_q <= job_frees + queued_frees > OWED_W'(PIECE_DEPTH - 2);
+      owed = owed_q + (xmit_reader_push_valid ? push_frees : '0) - OWED_W'(free_release);
+      owed_q <= owed;
+      owed_full_q <= owed > OWED_W'(PIECE_DEPTH - 2);
     end
   end
 
