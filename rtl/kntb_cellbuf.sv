@@ -55,6 +55,7 @@ module kntb_cellbuf
     input kntb_desc_idx_t [NUM_PORTS-1:0] egr_cbuf_free_idx,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_answer,
     input logic [NUM_PORTS-1:0] egr_cbuf_free_cells,
+    input logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] egr_cbuf_free_lead,
 
     // split-read reservation pool, taken by the egress and returned by the
     // tracker of this port
@@ -181,11 +182,18 @@ module kntb_cellbuf
   logic list_valid;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells;
   logic [TLP_CELL_CNT_W-1:0] list_num_cells;
+  logic [TLP_CELL_CNT_W-1:0] list_first;
+  // read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic list_partial;
+  kntb_desc_idx_t list_idx;
+  // verilator lint_on UNUSEDSIGNAL
   logic list_free;
   logic list_busy;
   logic header_end;
   logic header_queued;
   logic [FREE_SOURCES-1:0] release_valid;
+  logic [FREE_SOURCES-1:0] release_desc;
   kntb_class_e [FREE_SOURCES-1:0] release_credit_class;
   logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells;
   kntb_port_t [FREE_SOURCES-1:0] release_dest;
@@ -233,6 +241,7 @@ module kntb_cellbuf
       .egr_cbuf_free_idx     (egr_cbuf_free_idx),
       .egr_cbuf_free_answer  (egr_cbuf_free_answer),
       .egr_cbuf_free_cells   (egr_cbuf_free_cells),
+      .egr_cbuf_free_lead    (egr_cbuf_free_lead),
       .ctn_purge             (ctn_purge),
       .ctn_purge_fence       (ctn_purge_fence),
       .ctn_unavail           (ctn_unavail),
@@ -242,11 +251,15 @@ module kntb_cellbuf
       .list_valid            (list_valid),
       .list_cells            (list_cells),
       .list_num_cells        (list_num_cells),
+      .list_first            (list_first),
+      .list_partial          (list_partial),
+      .list_idx              (list_idx),
       .list_free             (list_free),
       .list_busy             (list_busy),
       .header_end            (header_end),
       .header_queued         (header_queued),
       .release_valid         (release_valid),
+      .release_desc          (release_desc),
       .release_credit_class  (release_credit_class),
       .release_cells         (release_cells),
       .release_dest          (release_dest),
@@ -274,6 +287,7 @@ module kntb_cellbuf
   logic internal_list_valid_q;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_list_cells_q;
   logic [TLP_CELL_CNT_W-1:0] internal_list_num_q;
+  logic [TLP_CELL_CNT_W-1:0] internal_list_first_q;
 
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells_q;
   logic [TLP_CELL_CNT_W-1:0] drop_left_q;
@@ -319,7 +333,7 @@ module kntb_cellbuf
       end
       if (take_internal) begin
         internal_left_q <= internal_list_num_q;
-        internal_next_q <= '0;
+        internal_next_q <= internal_list_first_q;
       end else if (internal_grant) begin
         internal_left_q <= internal_left_q - TLP_CELL_CNT_W'(1);
         internal_next_q <= internal_next_q + TLP_CELL_CNT_W'(1);
@@ -347,6 +361,7 @@ module kntb_cellbuf
     if (list_valid) begin
       internal_list_cells_q <= list_cells;
       internal_list_num_q   <= list_num_cells;
+      internal_list_first_q <= list_first;
     end
   end
 
@@ -425,6 +440,7 @@ module kntb_cellbuf
       .enq_length          (ing_cbuf_enq_desc.length),
       .header_drop_fire    (drop_fire && !ing_cbuf_drop_cells_only),
       .release_valid       (release_valid),
+      .release_desc        (release_desc),
       .release_credit_class(release_credit_class),
       .release_cells       (release_cells),
       .release_dest        (release_dest),

@@ -9,9 +9,9 @@ package kntb_sched_pkg;
   localparam int unsigned TOKEN_W = 21;
   localparam int unsigned CREDIT_W = CREDIT_CNT_W + 2;
   localparam int unsigned DATA_NEED_W = 8;
-  localparam int unsigned PREFETCH_DEPTH = 12;
+  localparam int unsigned PREFETCH_DEPTH = 13;
   localparam int unsigned PREFETCH_CNT_W = 4;
-  localparam int unsigned PREFETCH_FLOPS = 3;
+  localparam int unsigned PREFETCH_FLOPS = 4;
   localparam int unsigned PREFETCH_TAIL = 8;
   localparam int unsigned PAGE_DW_W = PAGE_LOG2 - 2;
   localparam int unsigned CPL_DW_W = 8;
@@ -53,6 +53,7 @@ package kntb_sched_pkg;
     kntb_desc_idx_t join_desc_idx;
     logic join_free;
     logic join_poisoned;
+    logic [TLP_CELL_CNT_W-1:0] lead_cells;
   } kntb_reseg_piece_t;
 
   // completion tail held for the next completion of the same read
