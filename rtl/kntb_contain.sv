@@ -19,6 +19,8 @@ module kntb_contain
     // purge done pulses of every unit, indexed [unit port][purged port]
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done,
+    // marks that each egress keeps for the next epoch of each peer, indexed [egress port][peer]
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
 
@@ -45,6 +47,7 @@ module kntb_contain
   logic [NUM_PORTS-1:0] stall_q;
   logic [NUM_PORTS-1:0] release_q;
   logic [NUM_PORTS-1:0][DONE_W-1:0] done_q;
+  logic [NUM_PORTS-1:0] marks_held_q;
 
   logic [NUM_PORTS-1:0] event_link_down;
   logic [NUM_PORTS-1:0] event_hot_reset;
@@ -68,6 +71,7 @@ module kntb_contain
       stall_q <= '0;
       release_q <= '0;
       done_q <= '0;
+      marks_held_q <= '0;
     end else begin
       link_up_q <= ctl_ntb_link_up;
       link_up_prev_q <= link_up_q;
@@ -76,6 +80,14 @@ module kntb_contain
       flr_q <= ctl_ntb_flr;
       stall_q <= egr_ctn_stall;
       release_q <= regs_ctn_release;
+      for (int peer = 0; peer < NUM_PORTS; peer++) begin
+        logic held;
+        held = 1'b0;
+        for (int egress = 0; egress < NUM_PORTS; egress++) begin
+          held = held || egr_ctn_marks_held[egress][peer];
+        end
+        marks_held_q[peer] <= held;
+      end
       for (int purged = 0; purged < NUM_PORTS; purged++) begin
         for (int unit = 0; unit < NUM_PORTS; unit++) begin
           done_q[purged][0*NUM_PORTS+unit] <= cbuf_ctn_purge_done[unit][purged];
@@ -102,6 +114,7 @@ module kntb_contain
         .event_flr      (flr_q[port]),
         .stall          (stall_q[port]),
         .release_request(release_q[port]),
+        .marks_held     (marks_held_q[port]),
         .purge_request  (purge_request[port]),
         .purge_grant    (purge_grant[port]),
         .purge_complete (purge_complete[port]),

@@ -12,6 +12,7 @@ module kntb_contain_checker
     input logic [NUM_PORTS-1:0] regs_ctn_release,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
     input logic [NUM_PORTS-1:0] ctn_fenced,
@@ -32,6 +33,16 @@ module kntb_contain_checker
   logic [NUM_PORTS-1:0][AGE_W-1:0] unavail_age_q;
   logic [NUM_PORTS-1:0] done_rise;
   logic [NUM_PORTS-1:0] purge_done_prev_q;
+  logic [NUM_PORTS-1:0] marks_held;
+
+  always_comb begin
+    for (int peer = 0; peer < NUM_PORTS; peer++) begin
+      marks_held[peer] = 1'b0;
+      for (int egress = 0; egress < NUM_PORTS; egress++) begin
+        marks_held[peer] = marks_held[peer] || egr_ctn_marks_held[egress][peer];
+      end
+    end
+  end
 
   always_comb begin
     for (int purged = 0; purged < NUM_PORTS; purged++) begin
@@ -114,15 +125,34 @@ module kntb_contain_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       ctn_regs_event[port] |-> ctn_regs_status[port].purge_done);
 
-    // only a release readmits a port
+    // only a release readmits a port, at once or once it is no longer held
     unavailable_until_release :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
         ctn_unavail[port]
-    ) |-> $past(
+    ) |-> ($past(
         regs_ctn_release[port], 2
-    ) && $past(
+    ) || $past(
+        ctn_regs_status[port].release_held
+    )) && $past(
         ctn_regs_status[port].purge_done
     ));
+
+    // a fence ends only when no egress keeps marks for the epoch it starts
+    fence_ends_without_marks :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        ctn_fenced[port]
+    ) |-> !$past(
+        marks_held[port], 2
+    ));
+
+    release_held_when_fenced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctn_regs_status[port].release_held |-> ctn_fenced[port] && ctn_regs_status[port].purge_done);
+
+    release_held_cover :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(
+        ctn_regs_status[port].release_held
+    ) && !ctn_fenced[port]);
 
     // a second purge of a port waits for the answers to its first
     purge_after_previous_done :
@@ -152,6 +182,7 @@ bind kntb_contain kntb_contain_checker #(
     .regs_ctn_release    (regs_ctn_release),
     .cbuf_ctn_purge_done (cbuf_ctn_purge_done),
     .egr_ctn_purge_done  (egr_ctn_purge_done),
+    .egr_ctn_marks_held  (egr_ctn_marks_held),
     .trk_ctn_purge_done  (trk_ctn_purge_done),
     .local_ctn_purge_done(local_ctn_purge_done),
     .ctn_fenced          (ctn_fenced),

@@ -12,6 +12,7 @@ module kntb_contain_seq
     input logic event_flr,
     input logic stall,
     input logic release_request,
+    input logic marks_held,
 
     // purge arbiter
     output logic purge_request,
@@ -53,6 +54,8 @@ module kntb_contain_seq
   logic flr_pending_d;
   logic rerun_q;
   logic rerun_d;
+  logic release_held_q;
+  logic release_held_d;
   logic event_pulse_d;
   logic flr_done_d;
 
@@ -80,6 +83,7 @@ module kntb_contain_seq
     cause_d = cause_q;
     flr_pending_d = flr_pending_q;
     rerun_d = rerun_q;
+    release_held_d = release_held_q;
     event_pulse_d = 1'b0;
     flr_done_d = 1'b0;
 
@@ -157,7 +161,10 @@ module kntb_contain_seq
         end
       end
 
-      // an event in the cycle of a release wins, and the release is ignored
+      // An event in the cycle of a release wins, and the release is ignored.
+      // The release of a fence toggles the epoch of the port, so it is held
+      // while an egress still keeps marks for the epoch it would start. An
+      // event cancels a held release.
       CTN_DONE: begin
         if (escalate) begin
           state_d = CTN_SETTLE;
@@ -168,12 +175,18 @@ module kntb_contain_seq
           flr_pending_d = event_flr;
         end else if (any_event) begin
           flr_done_d = event_flr;
-        end else if (release_request) begin
-          state_d = CTN_IDLE;
-          fenced_d = 1'b0;
-          blocked_d = 1'b0;
-          purge_done_d = 1'b0;
-          cause_d = '0;
+          release_held_d = 1'b0;
+        end else if (release_request || release_held_q) begin
+          if (fenced_q && marks_held) begin
+            release_held_d = 1'b1;
+          end else begin
+            state_d = CTN_IDLE;
+            fenced_d = 1'b0;
+            blocked_d = 1'b0;
+            purge_done_d = 1'b0;
+            cause_d = '0;
+            release_held_d = 1'b0;
+          end
         end
       end
 
@@ -194,6 +207,7 @@ module kntb_contain_seq
       cause_q <= '0;
       flr_pending_q <= 1'b0;
       rerun_q <= 1'b0;
+      release_held_q <= 1'b0;
       contained_event <= 1'b0;
       flr_done <= 1'b0;
     end else begin
@@ -206,6 +220,7 @@ module kntb_contain_seq
       cause_q <= cause_d;
       flr_pending_q <= flr_pending_d;
       rerun_q <= rerun_d;
+      release_held_q <= release_held_d;
       contained_event <= event_pulse_d;
       flr_done <= flr_done_d;
     end
@@ -219,6 +234,7 @@ module kntb_contain_seq
           fenced: fenced_q,
           blocked: blocked_q,
           purge_done: purge_done_q,
+          release_held: release_held_q,
           cause: cause_q
       };
 

@@ -31,7 +31,8 @@ module kntb_egress_mark
   output logic [NUM_PORTS-1:0] mark_drop,
   output logic [NUM_PORTS-1:0] mark_reseg_marked,
   output logic [NUM_PORTS-1:0] mark_reseg_drop,
-  output logic [NUM_PORTS-1:0] mark_reseg_armed
+  output logic [NUM_PORTS-1:0] mark_reseg_armed,
+  output logic [NUM_PORTS-1:0] egr_ctn_marks_held
 );
 
   localparam int unsigned EPOCHS = 2;
@@ -43,6 +44,8 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] nonempty_q;
   logic [NUM_PORTS-1:0] head_armed;
   logic [NUM_PORTS-1:0] drained;
+  logic [NUM_PORTS-1:0] idle;
+  logic [NUM_PORTS-1:0] marks_held_q;
   logic [NUM_PORTS-1:0] current_head;
   logic [NUM_PORTS-1:0] mark_hit_q;
   logic [NUM_PORTS-1:0] mark_stale_q;
@@ -65,13 +68,16 @@ module kntb_egress_mark
   // credits. A set is kept until the peer is available again and its
   // completion queue has been seen empty. The set of the older epoch also
   // ends when a completion of the current epoch reaches the head, because the
-  // queue holds the epochs in order.
+  // queue holds the epochs in order. Nothing of the older epoch is queued
+  // after the release that ended it, so its set also ends once the queue is
+  // seen empty, while the peer is still contained.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_armed_q <= '0;
       mark_retired_q <= '0;
       mark_enq_q <= '0;
       nonempty_q <= '0;
+      marks_held_q <= '0;
     end else begin
       nonempty_q <= cbuf_mark_nonempty;
       for (int source = 0; source < NUM_PORTS; source++) begin
@@ -82,11 +88,14 @@ module kntb_egress_mark
             mark_retired_q[source][epoch] <=
                 order_mark_retired[source] + SEQ_W'(sched_mark_retire[source]);
             mark_enq_q[source][epoch] <= ing_egr_posted_enq_seq[source];
-          end else if (drained[source] ||
-                       (current_head[source] && (ing_egr_contain_epoch[source] != 1'(epoch)))) begin
+          end else if (drained[source] || ((current_head[source] || idle[source]) &&
+                                           (ing_egr_contain_epoch[source] != 1'(epoch)))) begin
             mark_armed_q[source][epoch] <= 1'b0;
           end
         end
+
+        // the set that the next release of the peer would reuse
+        marks_held_q[source] <= mark_armed_q[source][!ing_egr_contain_epoch[source]];
       end
     end
   end
@@ -95,8 +104,8 @@ module kntb_egress_mark
     for (int source = 0; source < NUM_PORTS; source++) begin
       mark_reseg_armed[source] = |mark_armed_q[source];
       head_armed[source] = mark_armed_q[source][head_mark_desc[source].contain_epoch];
-      drained[source] = !purge_mark_unavail[source] && head_mark_empty[source] &&
-          !nonempty_q[source];
+      idle[source] = head_mark_empty[source] && !nonempty_q[source];
+      drained[source] = !purge_mark_unavail[source] && idle[source];
       current_head[source] = head_mark_valid[source] &&
           (head_mark_desc[source].contain_epoch == ing_egr_contain_epoch[source]);
     end
@@ -160,6 +169,8 @@ module kntb_egress_mark
           mark_answered_q[source] && mark_final_q[source];
     end
   end
+
+  assign egr_ctn_marks_held = marks_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -40,6 +40,7 @@ module kntb_egress_purge
   output logic [NUM_PORTS-1:0] purge_mark_reseg_marked,
   output logic [NUM_PORTS-1:0] purge_mark_reseg_drop,
   output logic [NUM_PORTS-1:0] purge_mark_reseg_armed,
+  output logic [NUM_PORTS-1:0] egr_ctn_marks_held,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_flush,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain_pop,
@@ -403,7 +404,8 @@ module kntb_egress_purge
     .mark_drop             (mark_drop),
     .mark_reseg_marked     (purge_mark_reseg_marked),
     .mark_reseg_drop       (purge_mark_reseg_drop),
-    .mark_reseg_armed      (purge_mark_reseg_armed)
+    .mark_reseg_armed      (purge_mark_reseg_armed),
+    .egr_ctn_marks_held    (egr_ctn_marks_held)
   );
 
   // tracker cancel of a split read

@@ -431,6 +431,7 @@ package kntb_pkg;
     logic fenced;
     logic blocked;
     logic purge_done;
+    logic release_held;
     kntb_ctn_cause_t cause;
   } kntb_ctn_status_t;
 

@@ -125,7 +125,8 @@ module kntb_regs_read
           contain_read_status[engine_read_sel.port].cause.flr,
           contain_read_status[engine_read_sel.port].cause.hot_reset,
           contain_read_status[engine_read_sel.port].cause.link_down,
-          5'd0,
+          4'd0,
+          contain_read_status[engine_read_sel.port].release_held,
           contain_read_status[engine_read_sel.port].purge_done,
           contain_read_status[engine_read_sel.port].blocked,
           contain_read_status[engine_read_sel.port].fenced

@@ -231,6 +231,7 @@ module kntb_top
   logic [NUM_PORTS-1:0] regs_ctn_release;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done;
   logic [NUM_PORTS-1:0] local_regs_read_drop;
@@ -506,6 +507,7 @@ module kntb_top
       .ctn_egr_purge              (ctn_purge),
       .ctn_egr_purge_fence        (ctn_purge_fence),
       .egr_ctn_purge_done         (egr_ctn_purge_done[port]),
+      .egr_ctn_marks_held         (egr_ctn_marks_held[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
       .egr_stats_valid            (egr_stats_valid[port]),
       .egr_stats_source           (egr_stats_source[port]),
@@ -699,6 +701,7 @@ module kntb_top
     .regs_ctn_release    (regs_ctn_release),
     .cbuf_ctn_purge_done (cbuf_ctn_purge_done),
     .egr_ctn_purge_done  (egr_ctn_purge_done),
+    .egr_ctn_marks_held  (egr_ctn_marks_held),
     .trk_ctn_purge_done  (trk_ctn_purge_done),
     .local_ctn_purge_done(local_ctn_purge_done),
     .ctn_fenced          (ctn_fenced),

@@ -14,6 +14,7 @@ module kntb_contain
     input logic [NUM_PORTS-1:0] regs_ctn_release,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
     output logic [NUM_PORTS-1:0] ctn_fenced,

@@ -46,6 +46,7 @@ module kntb_contain_tb;
   logic [NUM_PORTS-1:0] release_pulse;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_done;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] marks_held;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_done;
   logic [NUM_PORTS-1:0] fenced;
@@ -69,6 +70,7 @@ module kntb_contain_tb;
       .regs_ctn_release    (release_pulse),
       .cbuf_ctn_purge_done (cbuf_done),
       .egr_ctn_purge_done  (egr_done),
+      .egr_ctn_marks_held  (marks_held),
       .trk_ctn_purge_done  (trk_done),
       .local_ctn_purge_done(local_done),
       .ctn_fenced          (fenced),
@@ -295,6 +297,17 @@ module kntb_contain_tb;
     release_pulse[port] = 1'b0;
   endtask
 
+  // a release that an egress holds back with marks of the epoch it would start
+  task automatic pin_release_held(int port);
+    @(negedge clk);
+    release_pulse[port] = 1'b1;
+    @(negedge clk);
+    release_pulse[port] = 1'b0;
+    repeat (6) @(negedge clk);
+    check(status[port].release_held && fenced[port] && status[port].purge_done,
+          $sformatf("release of port %0d not held by the marks of egress", port));
+  endtask
+
   // wait until no purge is pending or running anywhere
   task automatic wait_quiet();
     int quiet;
@@ -405,6 +418,7 @@ module kntb_contain_tb;
     release_pulse = '0;
     cbuf_done = '0;
     egr_done = '0;
+    marks_held = '0;
     trk_done = '0;
     local_done = '0;
     foreach (purge_open[p]) begin
@@ -645,6 +659,55 @@ module kntb_contain_tb;
     pin_release(3);
     repeat (4) @(negedge clk);
     compare("release of the escalated ports");
+
+    // a release of a fence waits for the marks of the epoch it starts
+    pin_event(2, KIND_LINK_DOWN);
+    pin_restore(2);
+    wait_quiet();
+    @(negedge clk);
+    marks_held[0][2] = 1'b1;
+    pin_release_held(2);
+    compare("release held by marks");
+    repeat (40) @(negedge clk);
+    check(status[2].release_held && fenced[2], "held release taken with marks still kept");
+    @(negedge clk);
+    marks_held[0][2] = 1'b0;
+    model_release(2);
+    repeat (4) @(negedge clk);
+    check(!status[2].release_held, "release still held after the marks ended");
+    compare("held release taken");
+
+    // an event cancels a held release
+    pin_event(1, KIND_HOT_RESET);
+    pin_restore(1);
+    wait_quiet();
+    @(negedge clk);
+    marks_held[3][1] = 1'b1;
+    pin_release_held(1);
+    pin_event(1, KIND_FLR);
+    @(negedge clk);
+    marks_held[3][1] = 1'b0;
+    wait_quiet();
+    repeat (8) @(negedge clk);
+    check(!status[1].release_held, "held release kept after an event");
+    compare("held release cancelled by an event");
+    pin_release(1);
+    repeat (4) @(negedge clk);
+    compare("release after the cancelled one");
+
+    // the release of a block is never held
+    @(negedge clk);
+    stall[3] = 1'b1;
+    model_stall(3);
+    repeat (2) @(negedge clk);
+    stall[3] = 1'b0;
+    wait_quiet();
+    @(negedge clk);
+    marks_held[0][3] = 1'b1;
+    pin_release(3);
+    repeat (4) @(negedge clk);
+    compare("release of a block with marks kept");
+    marks_held[0][3] = 1'b0;
 
     // random events, stalls and releases on every port
     for (int round = 0; round < 300; round++) begin

@@ -83,6 +83,7 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] ctn_egr_purge;
   logic [NUM_PORTS-1:0] ctn_egr_purge_fence;
   logic [NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0] egr_ctn_marks_held;
   logic trk_egr_cancel_valid;
   kntb_port_t trk_egr_cancel_source;
   logic [TRK_W-1:0] trk_egr_cancel_index;
@@ -153,6 +154,7 @@ module kntb_egress_tb;
     .ctn_egr_purge              (ctn_egr_purge),
     .ctn_egr_purge_fence        (ctn_egr_purge_fence),
     .egr_ctn_purge_done         (egr_ctn_purge_done),
+    .egr_ctn_marks_held         (egr_ctn_marks_held),
     .egr_ctn_stall              (egr_ctn_stall),
     .egr_stats_valid            (egr_stats_valid),
     .egr_stats_source           (egr_stats_source),
@@ -2488,6 +2490,8 @@ module kntb_egress_tb;
     walk_queue(2, CLS_P);
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
+    // the next release of the peer would reuse the epoch of the waiting completions
+    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown while its completions wait");
 
     index = by_id[read_r[1]].idx;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
@@ -2501,6 +2505,62 @@ module kntb_egress_tb;
     stale_convert.delete();
     $display("refence phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 3) fail("refence phase sent the wrong number of aborts");
+    repeat (8) @(posedge clk);
+    #0.1;
+    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after its completions left");
+    release_peer(2);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // A peer fenced twice while only a completion of its first epoch waits.
+  // The marks of that epoch end once it has left, while the peer is still
+  // contained, so that the next release of the peer is not held for ever.
+  task automatic refence_idle_phase();
+    int read_c;
+    int dropped;
+    int dones;
+    int stale_before;
+    stale_before = stale_converted;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 35, 128, CPL_SC, -1, 94, 94, read_c);
+    data_completions = 1'b0;
+    stale_convert[read_c] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    for (int fence = 0; fence < 2; fence++) begin
+      ctn_egr_unavail[2] = 1'b1;
+      repeat (4) @(posedge clk);
+      #0.1;
+      dones = purge_dones;
+      pulse_purge(2, 1'b1);
+      walk_queue(2, CLS_P);
+      wait_purge_done(dones);
+      settle_purged(4'b0100, 1'b0, dropped);
+      if (fence == 0) begin
+        release_peer(2);
+        repeat (40) @(posedge clk);
+        #0.1;
+      end
+    end
+    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown while its completion waits");
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("marked completion of a twice fenced peer not answered");
+    stale_convert.delete();
+    if (stale_converted - stale_before != 1) fail("twice fenced peer sent the wrong number of aborts");
+    repeat (8) @(posedge clk);
+    #0.1;
+    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after its completion left");
     release_peer(2);
     drain_score();
     stall_expected = 1'b0;
@@ -3295,6 +3355,7 @@ module kntb_egress_tb;
     // the random state is put back so the later phases draw the stimulus they had without this one
     random_state = process::self().get_randstate();
     refence_phase();
+    refence_idle_phase();
     process::self().set_randstate(random_state);
     check_stats();
     concurrent_phase();

@@ -291,7 +291,8 @@ module kntb_regs_tb;
       ctn_regs_status[p].cause.flr,
       ctn_regs_status[p].cause.hot_reset,
       ctn_regs_status[p].cause.link_down,
-      5'd0,
+      4'd0,
+      ctn_regs_status[p].release_held,
       ctn_regs_status[p].purge_done,
       ctn_regs_status[p].blocked,
       ctn_regs_status[p].fenced
