@@ -500,14 +500,24 @@ management writes ``CONTAIN_RELEASE``. The first TLP that starts after the relea
 TLP whose first beats arrived before the release is ignored. Toward the other hosts, x is available again for
 every request whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is
 forwarded to x. A request whose header arrived up to 64 cycles before that response may be forwarded or answered
-with CA, because the release reaches the lookup stages a few cycles after the register write executes.
+with CA, because the release reaches the lookup stages a few cycles after the register write executes. A held
+release (below) takes effect when ``RELEASE_HELD`` falls instead of at the write, with the same window of 64
+cycles around that cycle.
 
 A completion that host x queued before a release keeps the outcome of the containment before that release when
-x is contained again, also when its read has already been answered. The answer given before the release still
-counts as the one completion of the read. This holds while no more than one release of x passes before the
-completion reaches the head of its queue. A completion still queued after a second release of x may be sent as
-data, answered with CA or dropped, and a completion that x sends after that second release may be answered with
-CA or dropped while such a completion is still queued.
+x is contained again, also when its read has already been answered, and whatever the number of later releases.
+The answer given before the release still counts as the one completion of the read. A completion that x sends
+after a release is delivered as usual. To keep these outcomes apart, a release of x from a fence is held while
+any completion that x queued before its previous release from a fence is still waiting in the bridge. Such a
+held release sets ``CONTAIN_STATUS.RELEASE_HELD`` of port x and takes effect without another write, at most 16
+cycles after the last of those completions has left its queue (sent, converted to CA or dropped). Until then x
+stays contained with ``PURGE_DONE`` set. An event on x while its release is held cancels the release, so management must write
+``CONTAIN_RELEASE`` again. The release of a block is never held.
+
+The wait is bounded. Every completion of x that the release waits for was queued before the previous release,
+so it waits only for the ordering stamps and credits of its requester. A requester that keeps withholding
+those credits is blocked by its stall score, and the block drops every completion queued toward it, as does a
+containment of the requester.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
@@ -564,6 +574,9 @@ contained and waits for the release in the same way.
      - As for an event on a blocked port. The fence purge of x waits only for the block purge of x.
    * - ``CONTAIN_RELEASE`` of x before x reports contained
      - Ignored. Management must write it again once ``PURGE_DONE`` is set.
+   * - ``CONTAIN_RELEASE`` of a fenced x while completions that x queued before its previous release from a
+       fence still wait
+     - Held, with ``RELEASE_HELD`` set, until the last of them has left. An event on x cancels it.
    * - An event on x in the cycle in which the release of x takes effect
      - The release is ignored and the event is handled as an event on a contained port
    * - An event on x in any later cycle

@@ -520,8 +520,8 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      -
    * - ``0x70``
      - ``CONTAIN_STATUS``
-     - 0 ``FENCED``, 1 ``BLOCKED``, 2 ``PURGE_DONE``, 8 ``LINK_DOWN``, 9 ``HOT_RESET``, 10 ``FLR``,
-       11 ``STALL``
+     - 0 ``FENCED``, 1 ``BLOCKED``, 2 ``PURGE_DONE``, 3 ``RELEASE_HELD``, 8 ``LINK_DOWN``, 9 ``HOT_RESET``,
+       10 ``FLR``, 11 ``STALL``
      - 0
      - Read only. Containment state of port p and every cause seen since the containment began.
    * - ``0x74``
@@ -560,7 +560,11 @@ Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kn
 
 ``CONTAIN_STATUS`` follows the containment unit with a delay of one cycle. A write of 1 to ``CONTAIN_RELEASE``
 reaches the containment unit as one release of port p two cycles after the write executes, and the containment
-specification (interface specification, section Containment) says when it is taken.
+specification (interface specification, section Containment) says when it is taken. ``RELEASE_HELD`` is set
+while a release of a fenced port p waits for completions that p queued before its previous release from a fence.
+The release then takes effect by itself when they have left, and ``FENCED``, ``PURGE_DONE`` and
+``RELEASE_HELD`` fall together. Software that needs port p back polls ``CONTAIN_STATUS`` until ``FENCED`` is
+clear.
 
 .. list-table:: Pair counters
    :header-rows: 1
