@@ -1,6 +1,7 @@
 `include "kntb_test_tail_room.svh"
 `include "kntb_test_contain_mark_limits.svh"
 `include "kntb_test_walk.svh"
+`include "kntb_test_fence_list.svh"
 
 function automatic kntb_test create_limit_test(string name);
   kntb_test_tail_room_hold tail_room_hold_test;
@@ -54,6 +55,6 @@ function automatic kntb_test create_limit_test(string name);
       contain_block_fence_trackers_test = new();
       return contain_block_fence_trackers_test;
     end
-    default: return null;
+    default: return create_fence_test(name);
   endcase
 endfunction
