@@ -1,11 +1,17 @@
 `include "kntb_test_contain_reuse.svh"
+`include "kntb_test_contain_epochs.svh"
 
 function automatic kntb_test create_fence_test(string name);
   kntb_test_contain_mark_entry_reuse contain_mark_entry_reuse_test;
+  kntb_test_contain_mark_two_releases contain_mark_two_releases_test;
   case (name)
     "contain_mark_entry_reuse": begin
       contain_mark_entry_reuse_test = new();
       return contain_mark_entry_reuse_test;
+    end
+    "contain_mark_two_releases": begin
+      contain_mark_two_releases_test = new();
+      return contain_mark_two_releases_test;
     end
     default: return null;
   endcase
