@@ -37,7 +37,10 @@ module kntb_tracker_props
     input logic l1_release_valid,
     input logic lookup_valid_l1,
     input logic [INDEX_W-1:0] index_l1,
-    input kntb_trk_status_t status_l1
+    input kntb_trk_status_t status_l1,
+    input logic [INDEX_W-1:0] entry_first_q[ENTRIES],
+    input logic retain,
+    input logic end_valid_q
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -171,6 +174,8 @@ module kntb_tracker_props
       cover (late_release_l1);
       cover (quarantine_l1);
       cover (refused_seen_q && late_release_l1);
+      cover (retain);
+      cover (end_valid_q);
     end
   end
 
@@ -203,7 +208,14 @@ module kntb_tracker_props
         assert (listed[entry] + count_t'(status_q[entry].state != TRK_FREE) +
             count_t'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == index_t'(entry)) ==
             count_t'(1));
-        assert (status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE});
+        assert (status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE, TRK_RETAIN});
+        if (status_q[entry].state == TRK_RETAIN) begin
+          assert (status_q[entry].held == '0);
+        end
+        // the first entry of a read is not free while a later entry of the read is active
+        if (status_q[entry].state == TRK_ACTIVE) begin
+          assert (status_q[entry_first_q[entry]].state != TRK_FREE);
+        end
         if (status_q[entry].state == TRK_FREE) begin
           assert (status_q[entry].held == '0);
         end
@@ -295,5 +307,8 @@ bind kntb_tracker kntb_tracker_props #(
     .l1_release_valid   (l1_release_valid),
     .lookup_valid_l1    (lookup_valid_l1),
     .index_l1           (index_l1),
-    .status_l1          (status_l1)
+    .status_l1          (status_l1),
+    .entry_first_q      (entry_first_q),
+    .retain             (retain),
+    .end_valid_q        (end_valid_q)
 );

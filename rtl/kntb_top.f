@@ -50,6 +50,7 @@ rtl/kntb_egress_purge.sv
 rtl/kntb_egress_mark.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
+rtl/kntb_tracker_first.sv
 rtl/kntb_tracker_engine.sv
 rtl/kntb_tracker_alloc.sv
 rtl/kntb_tracker_lookup.sv

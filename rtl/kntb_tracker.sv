@@ -107,6 +107,7 @@ module kntb_tracker
   logic [NUM_PORTS-1:0] open_head_next_q;
   kntb_trk_static_t open_static_q[NUM_PORTS];
   index_t open_head_q[NUM_PORTS];
+  index_t open_first_q[NUM_PORTS];
 
   // engine state
   kntb_trk_engine_e engine_q;
@@ -116,6 +117,15 @@ module kntb_tracker
   logic release_valid;
   index_t release_index;
   logic [TRK_GEN_W-1:0] release_generation;
+  logic free_push_valid;
+  logic retain;
+  logic end_valid_q;
+  index_t end_index_q;
+  index_t alloc_first;
+  logic [TRK_GEN_W-1:0] end_generation;
+  logic alloc_active;
+  kntb_port_t alloc_source;
+  logic alloc_last;
   logic uncharge_valid;
   kntb_port_t uncharge_source;
   logic [NUM_PORTS-1:0] finish_open;
@@ -139,7 +149,7 @@ module kntb_tracker
       .trk_egr_cancel_valid (trk_egr_cancel_valid),
       .trk_egr_cancel_source(trk_egr_cancel_source),
       .trk_egr_cancel_index (trk_egr_cancel_index),
-      .release_valid        (release_valid),
+      .release_valid        (free_push_valid),
       .release_index        (release_index),
       .release_generation   (release_generation),
       .uncharge_valid       (uncharge_valid),
@@ -149,10 +159,14 @@ module kntb_tracker
       .promote_valid        (promote_valid),
       .promote_index        (promote_index),
       .promote_from         (promote_from),
+      .end_valid            (end_valid_q),
+      .end_index            (end_index_q),
+      .end_generation       (end_generation),
       .issue_index          (issue_index),
       .alloc_valid_q        (alloc_valid_q),
       .alloc_tag_q          (alloc_tag_q),
       .alloc_index          (alloc_index),
+      .alloc_first          (alloc_first),
       .alloc_status         (alloc_status),
       .alloc_links          (alloc_links),
       .link_index           (link_index),
@@ -164,6 +178,7 @@ module kntb_tracker
       .open_head_next_q     (open_head_next_q),
       .open_static_q        (open_static_q),
       .open_head_q          (open_head_q),
+      .open_first_q         (open_first_q),
       .uncharge_valid_q     (uncharge_valid_q),
       .uncharge_source_q    (uncharge_source_q),
       .free_fifo_q          (free_fifo_q),
@@ -522,6 +537,58 @@ module kntb_tracker
   assign release_generation = engine_release_valid ? engine_release_generation :
       status_l1.generation;
   assign uncharge_valid = l1_uncharge_valid || engine_uncharge_valid;
+
+  // The first entry of a split read is held out of the free FIFO until the read has ended,
+  // because the answered record of the egress marks names the read by that entry.
+  logic leave_valid;
+  index_t leave_index;
+  logic [ENTRIES-1:0] retained;
+  // read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  index_t entry_first_q[ENTRIES];
+  logic [TRK_LIVE_W-1:0] live_q[ENTRIES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign leave_valid = done_l1 || (engine_status_write && engine_status.state == TRK_ACTIVE &&
+                                   engine_status_next.state != TRK_ACTIVE);
+  assign leave_index = done_l1 ? index_l1 : engine_entry_q;
+  assign free_push_valid = release_valid && !retain;
+  assign alloc_active = alloc_status.state == TRK_ACTIVE;
+  assign alloc_source = alloc_status.source;
+  assign alloc_last = alloc_status.chain_last;
+  assign end_generation = status_q[end_index_q].generation;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      retained[entry] = status_q[entry].state == TRK_RETAIN;
+    end
+  end
+
+  kntb_tracker_first #(
+      .ENTRIES(ENTRIES)
+  ) u_first (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_fire   (alloc_fire),
+      .alloc_index  (alloc_index),
+      .alloc_first  (alloc_first),
+      .alloc_active (alloc_active),
+      .alloc_source (alloc_source),
+      .alloc_last   (alloc_last),
+      .leave_valid  (leave_valid),
+      .leave_index  (leave_index),
+      .open_chain   (open_chain),
+      .open_first   (open_first_q),
+      .cancel_open  (cancel_open),
+      .release_valid(release_valid),
+      .release_index(release_index),
+      .retained     (retained),
+      .retain       (retain),
+      .end_valid_q  (end_valid_q),
+      .end_index_q  (end_index_q),
+      .entry_first_q(entry_first_q),
+      .live_q       (live_q)
+  );
   assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
 
   assign finish_open = l1_finish_open | engine_finish_open;
@@ -644,7 +711,9 @@ module kntb_tracker
       (alloc_fire && alloc_index == engine_entry_q) ||
       (alloc_links && link_index == engine_entry_q) ||
       ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||
-      (held_valid_q && held_dropped_q && dropped_index == engine_entry_q);
+      (held_valid_q && held_dropped_q && dropped_index == engine_entry_q) ||
+      (retain && release_index == engine_entry_q) ||
+      (end_valid_q && end_index_q == engine_entry_q);
 
   // entry state
 
@@ -699,6 +768,12 @@ module kntb_tracker
       if (age_write) begin
         status_q[sweep_index_q].age <= age_next;
       end
+      if (retain) begin
+        status_q[release_index].state <= TRK_RETAIN;
+      end
+      if (end_valid_q) begin
+        status_q[end_index_q].state <= TRK_FREE;
+      end
     end
   end
 
@@ -712,7 +787,8 @@ module kntb_tracker
     allocated_count = '0;
     quarantined_count = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      allocated_count = allocated_count + (TRK_W + 1)'(status_q[entry].state == TRK_ACTIVE);
+      allocated_count = allocated_count + (TRK_W + 1)'(status_q[entry].state inside {TRK_ACTIVE,
+                                                                                    TRK_RETAIN});
       quarantined_count = quarantined_count + (TRK_W + 1)'(status_q[entry].state == TRK_QUARANTINE);
     end
   end
@@ -775,6 +851,12 @@ module kntb_tracker
     end
     if (promote_valid && promote_index == lookup_index) begin
       status_lookup.head = 1'b1;
+    end
+    if (retain && release_index == lookup_index) begin
+      status_lookup.state = TRK_RETAIN;
+    end
+    if (end_valid_q && end_index_q == lookup_index) begin
+      status_lookup.state = TRK_FREE;
     end
   end
 

@@ -33,12 +33,17 @@ module kntb_tracker_alloc
     input logic promote_valid,
     input logic [INDEX_W-1:0] promote_index,
     input logic [INDEX_W-1:0] promote_from,
+    // first entry of a read, returned once the read has ended
+    input logic end_valid,
+    input logic [INDEX_W-1:0] end_index,
+    input logic [TRK_GEN_W-1:0] end_generation,
 
     // entry written by the allocation, and the link from its predecessor
     output logic [INDEX_W-1:0] issue_index,
     output logic alloc_valid_q,
     output kntb_trk_tag_t alloc_tag_q,
     output logic [INDEX_W-1:0] alloc_index,
+    output logic [INDEX_W-1:0] alloc_first,
     output kntb_trk_status_t alloc_status,
     output logic alloc_links,
     output logic [INDEX_W-1:0] link_index,
@@ -54,6 +59,7 @@ module kntb_tracker_alloc
     output logic [NUM_PORTS-1:0] open_head_next_q,
     output kntb_trk_static_t open_static_q[NUM_PORTS],
     output logic [INDEX_W-1:0] open_head_q[NUM_PORTS],
+    output logic [INDEX_W-1:0] open_first_q[NUM_PORTS],
 
     // counts and free list
     output logic uncharge_valid_q,
@@ -81,7 +87,6 @@ module kntb_tracker_alloc
   logic [NUM_PORTS-1:0] open_valid_q;
   logic [NUM_PORTS-1:0] open_cancelled_q;
   index_t open_tail_q[NUM_PORTS];
-  index_t open_first_q[NUM_PORTS];
   logic [BC_W-1:0] open_offset_q[NUM_PORTS];
 
   // allocation, taken from the free FIFO at issue and written one cycle later
@@ -125,6 +130,7 @@ module kntb_tracker_alloc
   assign alloc_fire = alloc_valid_q;
   assign alloc_source = alloc_entry_q.source;
   assign alloc_continues = !alloc_entry_q.chain_first;
+  assign alloc_first = alloc_continues ? open_first_q[alloc_source] : alloc_index;
 
   always_comb begin
     alloc_pending = '0;
@@ -168,7 +174,7 @@ module kntb_tracker_alloc
       static_index_q  <= alloc_index;
       static_entry_q  <= alloc_entry_q;
       static_offset_q <= alloc_offset;
-      static_first_q  <= alloc_continues ? open_first_q[alloc_source] : alloc_index;
+      static_first_q  <= alloc_first;
     end
   end
 
@@ -288,6 +294,10 @@ module kntb_tracker_alloc
   assign trk_egr_cancel_index  = TRK_W'(cancel_index_q);
 
   // free fifo
+  index_t free_end_ptr;
+
+  assign free_end_ptr = free_wr_ptr_q[INDEX_W-1:0] + index_t'(release_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -299,13 +309,20 @@ module kntb_tracker_alloc
       if (issue_fire) begin
         free_rd_ptr_q <= free_rd_ptr_q + 1'b1;
       end
+      // the first entry of an ended read follows the release of the cycle
       if (release_valid) begin
         free_fifo_q[free_wr_ptr_q[INDEX_W-1:0]] <= '{
             generation: trk_next_generation(release_generation),
             index: TRK_W'(release_index)
         };
-        free_wr_ptr_q <= free_wr_ptr_q + 1'b1;
       end
+      if (end_valid) begin
+        free_fifo_q[free_end_ptr] <= '{
+            generation: trk_next_generation(end_generation),
+            index: TRK_W'(end_index)
+        };
+      end
+      free_wr_ptr_q <= free_wr_ptr_q + pointer_t'(release_valid) + pointer_t'(end_valid);
     end
   end
 
@@ -337,7 +354,7 @@ module kntb_tracker_alloc
   logic free_nonempty_next;
 
   assign free_count = free_wr_ptr_q - free_rd_ptr_q;
-  assign free_nonempty_next = release_valid || free_count > pointer_t'(issue_fire);
+  assign free_nonempty_next = release_valid || end_valid || free_count > pointer_t'(issue_fire);
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin

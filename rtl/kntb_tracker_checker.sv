@@ -50,7 +50,14 @@ module kntb_tracker_checker
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] trk_ctn_purge_done,
     input logic [TRK_W:0] trk_regs_allocated,
-    input logic [TRK_W:0] trk_regs_quarantined
+    input logic [TRK_W:0] trk_regs_quarantined,
+    input logic [INDEX_W-1:0] entry_first_q[ENTRIES],
+    input logic [TRK_LIVE_W-1:0] live_q[ENTRIES],
+    input logic retain,
+    input logic end_valid_q,
+    input logic [INDEX_W-1:0] end_index_q,
+    input logic [NUM_PORTS-1:0] open_chain,
+    input logic [INDEX_W-1:0] open_first_q[NUM_PORTS]
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -177,6 +184,16 @@ module kntb_tracker_checker
   a_avail_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) |trk_egr_avail |-> free_count > 0);
 
+  // chains being issued hold their first entry
+  logic [ENTRIES-1:0] open_held;
+
+  always_comb begin
+    open_held = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (open_chain[source]) open_held[open_first_q[source]] = 1'b1;
+    end
+  end
+
   // no entry lost or listed twice
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     a_free_or_held :
@@ -186,8 +203,39 @@ module kntb_tracker_checker
 
     a_state_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-        status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE});
+        status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE, TRK_RETAIN});
+
+    // The first entry of a read is never free while a later entry of the read is active, so
+    // the egress marks can name the read by it.
+    a_first_not_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        status_q[entry].state == TRK_ACTIVE |->
+            status_q[entry_first_q[entry]].state != TRK_FREE);
+
+    // a held first entry belongs to a read that is alive, or is returned in this cycle
+    a_retained_alive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        status_q[entry].state == TRK_RETAIN |->
+            live_q[entry] != '0 || open_held[entry] ||
+            (end_valid_q && end_index_q == INDEX_W'(entry)));
+
+    a_retained_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        status_q[entry].state == TRK_RETAIN |-> status_q[entry].held == '0);
+
+    a_live_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q[entry] != '1);
   end
+
+  a_first_returned_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid_q |-> status_q[end_index_q].state == TRK_RETAIN);
+
+  c_first_retained :
+  cover property (@(posedge clk) disable iff (!rst_n) retain);
+
+  c_first_returned :
+  cover property (@(posedge clk) disable iff (!rst_n) end_valid_q);
 
   a_count_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -285,7 +333,7 @@ module kntb_tracker_checker
     active_count = 0;
     quarantine_count = 0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (status_q[entry].state == TRK_ACTIVE) active_count++;
+      if (status_q[entry].state inside {TRK_ACTIVE, TRK_RETAIN}) active_count++;
       if (status_q[entry].state == TRK_QUARANTINE) quarantine_count++;
     end
   end
@@ -373,5 +421,12 @@ bind kntb_tracker kntb_tracker_checker #(
     .ctn_purge           (ctn_purge),
     .trk_ctn_purge_done  (trk_ctn_purge_done),
     .trk_regs_allocated  (trk_regs_allocated),
-    .trk_regs_quarantined(trk_regs_quarantined)
+    .trk_regs_quarantined(trk_regs_quarantined),
+    .entry_first_q       (entry_first_q),
+    .live_q              (live_q),
+    .retain              (retain),
+    .end_valid_q         (end_valid_q),
+    .end_index_q         (end_index_q),
+    .open_chain          (open_chain),
+    .open_first_q        (open_first_q)
 );

@@ -9,11 +9,14 @@ package kntb_tracker_pkg;
   localparam int unsigned TRK_TICK_W = TIMEOUT_W - 2;
   localparam int unsigned TRK_OP_CREDITS = 4;
   localparam int unsigned TRK_JOB_DEPTH = 8;
+  // sub-requests of one read in flight at once, 32 for 4 KB at a 128-byte Max Read Request Size
+  localparam int unsigned TRK_LIVE_W = 6;
 
   typedef enum logic [1:0] {
     TRK_FREE       = 2'd0,
     TRK_ACTIVE     = 2'd1,
-    TRK_QUARANTINE = 2'd2
+    TRK_QUARANTINE = 2'd2,
+    TRK_RETAIN     = 2'd3
   } kntb_trk_state_e;
 
   // dynamic part of a tracker entry, held in flops

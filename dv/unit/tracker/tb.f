@@ -7,6 +7,7 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/kntb_ram_macro_pkg.sv
 rtl/kntb_ram_1r1w.sv
 rtl/kntb_tracker_park.sv
+rtl/kntb_tracker_first.sv
 rtl/kntb_tracker_engine.sv
 rtl/kntb_tracker_alloc.sv
 rtl/kntb_tracker_lookup.sv
