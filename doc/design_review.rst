@@ -9,7 +9,8 @@ to 31 and 44 are faults found by the unit tests and checkers while those changes
 were found while failures of overlapping containments were traced, row 53 was stated as a limitation of the
 egress marks before it was fixed, and row 54 was found by a random containment test at the top level after the
 fix of row 50. Rows 55 to 63 were found by one reviewer who had only the requirements and the changed sections of
-the tail cap, the completion boundary rule, the egress marks and the purge walk. Each row below is a fault shown
+the tail cap, the completion boundary rule, the egress marks and the purge walk. Row 64 was stated as a limitation
+of the egress marks before it was fixed. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -488,9 +489,11 @@ given. It stays in the suite and in the known-issues list of the README.
        write and is reset. The first completion of A sets answered bit 40, B's completions and its tracker CA
        are dropped and clear it, and A's next completion leaves as a second CA.
      - high
-     - None in this build. Keeping the first entry of a split read out of the free list until its last
-       sub-request ends would close it.
-     - none, known issue
+     - The tracker keeps the first entry of a split read out of its free FIFO, retained and charged to no
+       source, until the read has ended, so no two reads in flight share the entry that names them.
+     - ``contain_mark_entry_reuse`` (top level, failed before the fix), ``tracker_unit`` (checker rule that
+       the first entry of an active entry's read is never free, which fails there without the fix), formal
+       proof ``tracker``
    * - 58
      - Host x is fenced, and a read of host d toward x gets its CA from the first marked completion while its
        second completion waits for completion credits of d. x is released and fenced again. The second purge
@@ -542,3 +545,15 @@ given. It stays in the suite and in the known-issues list of the README.
      - The architecture states that a list without cells frees its descriptor without entering the cell
        release.
      - ``cellbuf_unit`` (walks of reads)
+   * - 64
+     - Host x is fenced and released while its completions of the first epoch wait for completion credits
+       of host d, then fenced and released again. The epoch of x is one bit, so the completions x sends
+       after the second release carry the epoch of the first containment, meet its armed marks and leave
+       as CA or are dropped, although x answered them.
+     - high
+     - A release of x from a fence is held, and shown in ``CONTAIN_STATUS.RELEASE_HELD``, while any egress
+       keeps the marks of the epoch that the release would start. Those marks end when the completions of
+       that epoch have left, also while x is still contained.
+     - ``contain_mark_two_releases`` (top level, failed before the fix), ``egress_unit`` (refence run and
+       the run with only old completions waiting, which failed without the second rule), ``contain_unit``
+       (held, cancelled and block releases)

@@ -272,7 +272,10 @@ clear), the translated address and the original traffic class and attributes. A 
 Read Request Size leaves as one MRd with the original length and byte enables. A larger read leaves as
 sub-requests, each with its own tag: every sub-request but the last ends at an address aligned to the Max Read
 Request Size, the first keeps the first byte enable, the last keeps the last byte enable, and the others use all
-ones. A later sub-request may leave before the earlier ones are answered.
+ones. A later sub-request may leave before the earlier ones are answered. The index of the first sub-request's tag
+is not given to another read until every sub-request of the read has been answered or the read has ended with an
+error, a timeout or a containment, so a split read holds one index more than its sub-requests in flight once its
+first sub-request is answered.
 
 When ``rcb_128`` of port d is clear, the reads of every host s with ``rcb_128`` set are capped together at port d,
 because their completions can leave tails that the bridge holds. At most N of their reads and sub-requests are

@@ -624,7 +624,7 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
      - 8:0 ``ALLOCATED``, 24:16 ``QUARANTINE``
      - 0
      - Read only. Entries of tracker p (reads sent to host p) that are allocated, and entries that are in
-       quarantine.
+       quarantine. The first entry of a split read counts as allocated until the whole read has ended.
    * - ``0x04``
      - ``PURGE_DROPS``
      - 15:0 ``MSIX``, 31:16 ``READ_CPL``
