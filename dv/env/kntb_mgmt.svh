@@ -290,7 +290,9 @@ class kntb_mgmt;
   // containment of a port
   localparam int unsigned CONTAIN_STATUS = 32'h70;
   localparam int unsigned CONTAIN_RELEASE = 32'h74;
+  localparam int unsigned CONTAIN_FENCED_BIT = 0;
   localparam int unsigned CONTAIN_PURGE_DONE_BIT = 2;
+  localparam int unsigned CONTAIN_RELEASE_HELD_BIT = 3;
 
   task automatic contain_status(int port, output logic [31:0] status);
     read(AXIL_ADDR_W'(port_block(port) + CONTAIN_STATUS), status);

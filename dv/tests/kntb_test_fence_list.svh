@@ -1,9 +1,11 @@
 `include "kntb_test_contain_reuse.svh"
 `include "kntb_test_contain_epochs.svh"
+`include "kntb_test_contain_held.svh"
 
 function automatic kntb_test create_fence_test(string name);
   kntb_test_contain_mark_entry_reuse contain_mark_entry_reuse_test;
   kntb_test_contain_mark_two_releases contain_mark_two_releases_test;
+  kntb_test_contain_release_held contain_release_held_test;
   case (name)
     "contain_mark_entry_reuse": begin
       contain_mark_entry_reuse_test = new();
@@ -12,6 +14,10 @@ function automatic kntb_test create_fence_test(string name);
     "contain_mark_two_releases": begin
       contain_mark_two_releases_test = new();
       return contain_mark_two_releases_test;
+    end
+    "contain_release_held": begin
+      contain_release_held_test = new();
+      return contain_release_held_test;
     end
     default: return null;
   endcase
