@@ -73,32 +73,18 @@ module kntb_tracker_first
     end
   end
 
-  // A read stays alive while one of its entries is active or it is still being issued, both
-  // taken after the events of this cycle.
-  function automatic logic alive_after(input index_t first);
-    logic open;
-    logic [TRK_LIVE_W:0] count;
-    open = 1'b0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      if (open_chain[source] && open_first[source] == first && !cancel_open[source] &&
-          !(alloc_fire && alloc_source == kntb_port_t'(source) && alloc_last)) begin
-        open = 1'b1;
-      end
-    end
-    count = (TRK_LIVE_W + 1)'(live_q[first]) + (TRK_LIVE_W + 1)'(live_inc[first]) -
-        (TRK_LIVE_W + 1)'(live_dec[first]);
-    return open || count != '0;
-  endfunction
-
-  // the first entry of a read that is still alive is held instead of released
-  assign retain = release_valid && entry_first_q[release_index] == release_index && alive_after(
-      release_index
-  );
-
   // a held first entry goes back to the free FIFO in the cycle after its read ends
-  logic   end_by_leave;
-  logic   end_by_cancel;
+  localparam int unsigned CANDIDATES = 3;
+  localparam int unsigned BY_RELEASE = 0;
+  localparam int unsigned BY_LEAVE = 1;
+  localparam int unsigned BY_CANCEL = 2;
+
   index_t cancel_first;
+  index_t candidate[CANDIDATES];
+  logic [NUM_PORTS-1:0] open_after;
+  logic [CANDIDATES-1:0] alive;
+  logic end_by_leave;
+  logic end_by_cancel;
 
   always_comb begin
     cancel_first = '0;
@@ -107,8 +93,33 @@ module kntb_tracker_first
     end
   end
 
-  assign end_by_leave  = leave_valid && retained[leave_first] && !alive_after(leave_first);
-  assign end_by_cancel = |cancel_open && retained[cancel_first] && !alive_after(cancel_first);
+  // A read stays alive while one of its entries is active or it is still being issued, both
+  // taken after the events of this cycle.
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      open_after[source] = open_chain[source] && !cancel_open[source] &&
+          !(alloc_fire && alloc_source == kntb_port_t'(source) && alloc_last);
+    end
+    candidate[BY_RELEASE] = release_index;
+    candidate[BY_LEAVE]   = leave_first;
+    candidate[BY_CANCEL]  = cancel_first;
+    for (int k = 0; k < CANDIDATES; k++) begin
+      logic [TRK_LIVE_W:0] count;
+      count = (TRK_LIVE_W + 1)'(live_q[candidate[k]]) + (TRK_LIVE_W + 1)'(live_inc[candidate[k]]) -
+          (TRK_LIVE_W + 1)'(live_dec[candidate[k]]);
+      alive[k] = count != '0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (open_after[source] && open_first[source] == candidate[k]) alive[k] = 1'b1;
+      end
+    end
+  end
+
+  // the first entry of a read that is still alive is held instead of released
+  assign retain = release_valid && entry_first_q[release_index] == release_index &&
+      alive[BY_RELEASE];
+
+  assign end_by_leave = leave_valid && retained[leave_first] && !alive[BY_LEAVE];
+  assign end_by_cancel = |cancel_open && retained[cancel_first] && !alive[BY_CANCEL];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
