@@ -1786,6 +1786,16 @@ module kntb_egress_tb;
     regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
   endtask
 
+  // once traffic has drained, every cell of the peer buffers has been freed
+  task automatic check_cells_free(input string what);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      int live;
+      live = 0;
+      for (int c = 0; c < NUM_CELLS; c++) if (cell_live[q][c] != 0) live++;
+      if (live != 0) fail($sformatf("%0d cells of source %0d still held after %s", live, q, what));
+    end
+  endtask
+
   // Posted writes purged from a source buffer count as retired, so a read and
   // a completion stamped behind them leave without them.
   task automatic purge_phase();
@@ -1802,6 +1812,10 @@ module kntb_egress_tb;
       @(posedge clk);
       #0.1;
       desc = voq[3][CLS_P].pop_front();
+      // the walk of the source buffer frees the cells with the descriptor
+      foreach (idx_cells[3][voq_idx[3][CLS_P][0]][c])
+      cell_live[3][idx_cells[3][voq_idx[3][CLS_P][0]][c]]--;
+      idx_cells[3][voq_idx[3][CLS_P][0]].delete();
       free_idx[3].push_back(voq_idx[3][CLS_P].pop_front());
       by_id.delete(id_of(3, int'(desc.addr[55:40])));
       outstanding--;
@@ -3289,9 +3303,11 @@ module kntb_egress_tb;
     stall_phases();
     check_stats();
     purge_phase();
+    check_cells_free("the purge of posted writes");
     contain_peer_phase();
     stale_phase(1'b0);
     contain_own_phase();
+    check_cells_free("the purge of the own port");
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
     $display("purged heads freed with their cells: %0d", cells_reclaimed);
@@ -3368,6 +3384,7 @@ module kntb_egress_tb;
     join_mark_phase(384);
     check_stats();
     join_mark_phase(448);
+    check_cells_free("the marked joins");
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
