@@ -1,11 +1,13 @@
 `include "kntb_test_contain_reuse.svh"
 `include "kntb_test_contain_epochs.svh"
 `include "kntb_test_contain_held.svh"
+`include "kntb_test_contain_first.svh"
 
 function automatic kntb_test create_fence_test(string name);
   kntb_test_contain_mark_entry_reuse contain_mark_entry_reuse_test;
   kntb_test_contain_mark_two_releases contain_mark_two_releases_test;
   kntb_test_contain_release_held contain_release_held_test;
+  kntb_test_contain_mark_first_held contain_mark_first_held_test;
   case (name)
     "contain_mark_entry_reuse": begin
       contain_mark_entry_reuse_test = new();
@@ -18,6 +20,10 @@ function automatic kntb_test create_fence_test(string name);
     "contain_release_held": begin
       contain_release_held_test = new();
       return contain_release_held_test;
+    end
+    "contain_mark_first_held": begin
+      contain_mark_first_held_test = new();
+      return contain_mark_first_held_test;
     end
     default: return null;
   endcase
