@@ -520,7 +520,8 @@ stays contained with ``PURGE_DONE`` set. An event on x while its release is held
 The wait is bounded. Every completion of x that the release waits for was queued before the previous release,
 so it waits only for the ordering stamps and credits of its requester. A requester that keeps withholding
 those credits is blocked by its stall score, and the block drops every completion queued toward it, as does a
-containment of the requester.
+containment of the requester. With ``STALL_THRESHOLD`` of the requester at ``0xFFFF`` it is never blocked, and
+the release then waits for as long as the requester withholds its credits.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
