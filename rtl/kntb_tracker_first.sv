@@ -118,8 +118,12 @@ module kntb_tracker_first
   assign retain = release_valid && entry_first_q[release_index] == release_index &&
       alive[BY_RELEASE];
 
-  assign end_by_leave = leave_valid && retained[leave_first] && !alive[BY_LEAVE];
-  assign end_by_cancel = |cancel_open && retained[cancel_first] && !alive[BY_CANCEL];
+  // A cancel can come in the cycle after the last entry of the read stopped being active, so an
+  // entry returned in this cycle is not taken again.
+  assign end_by_leave = leave_valid && retained[leave_first] && !alive[BY_LEAVE] &&
+      !(end_valid_q && end_index_q == leave_first);
+  assign end_by_cancel = |(cancel_open & open_chain) && retained[cancel_first] &&
+      !alive[BY_CANCEL] && !(end_valid_q && end_index_q == cancel_first);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
