@@ -272,7 +272,10 @@ clear), the translated address and the original traffic class and attributes. A 
 Read Request Size leaves as one MRd with the original length and byte enables. A larger read leaves as
 sub-requests, each with its own tag: every sub-request but the last ends at an address aligned to the Max Read
 Request Size, the first keeps the first byte enable, the last keeps the last byte enable, and the others use all
-ones. A later sub-request may leave before the earlier ones are answered.
+ones. A later sub-request may leave before the earlier ones are answered. The index of the first sub-request's tag
+is not given to another read until every sub-request of the read has been answered or the read has ended with an
+error, a timeout or a containment, so a split read holds one index more than its sub-requests in flight once its
+first sub-request is answered.
 
 When ``rcb_128`` of port d is clear, the reads of every host s with ``rcb_128`` set are capped together at port d,
 because their completions can leave tails that the bridge holds. At most N of their reads and sub-requests are
@@ -503,14 +506,25 @@ writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken
 first beats arrived before the release is ignored. Toward the other hosts, x is available again for every request
 whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is forwarded to x. A
 request whose header arrived up to 64 cycles before that response may be forwarded or answered with CA, because
-the release reaches the lookup stages a few cycles after the register write executes.
+the release reaches the lookup stages a few cycles after the register write executes. A held
+release (below) takes effect when ``RELEASE_HELD`` falls instead of at the write, with the same window of 64
+cycles around that cycle.
 
 A completion that host x queued before a release keeps the outcome of the containment before that release when
-x is contained again, also when its read has already been answered. The answer given before the release still
-counts as the one completion of the read. This holds while no more than one release of x passes before the
-completion reaches the head of its queue. A completion still queued after a second release of x may be sent as
-data, answered with CA or dropped, and a completion that x sends after that second release may be answered with
-CA or dropped while such a completion is still queued.
+x is contained again, also when its read has already been answered, and whatever the number of later releases.
+The answer given before the release still counts as the one completion of the read. A completion that x sends
+after a release is delivered as usual. To keep these outcomes apart, a release of x from a fence is held while
+any completion that x queued before its previous release from a fence is still waiting in the bridge. Such a
+held release sets ``CONTAIN_STATUS.RELEASE_HELD`` of port x and takes effect without another write, at most 16
+cycles after the last of those completions has left its queue (sent, converted to CA or dropped). Until then x
+stays contained with ``PURGE_DONE`` set. An event on x while its release is held cancels the release, so
+management must write ``CONTAIN_RELEASE`` again. The release of a block is never held.
+
+The wait is bounded. Every completion of x that the release waits for was queued before the previous release,
+so it waits only for the ordering stamps and credits of its requester. A requester that keeps withholding
+those credits is blocked by its stall score, and the block drops every completion queued toward it, as does a
+containment of the requester. With ``STALL_THRESHOLD`` of the requester at ``0xFFFF`` it is never blocked, and
+the release then waits for as long as the requester withholds its credits.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
@@ -569,6 +583,9 @@ contained and waits for the release in the same way.
      - As for an event on a blocked port. The fence purge of x waits for no other purge.
    * - ``CONTAIN_RELEASE`` of x before x reports contained
      - Ignored. Management must write it again once ``PURGE_DONE`` is set.
+   * - ``CONTAIN_RELEASE`` of a fenced x while completions that x queued before its previous release from a
+       fence still wait
+     - Held, with ``RELEASE_HELD`` set, until the last of them has left. An event on x cancels it.
    * - An event on x in the cycle in which the release of x takes effect
      - The release is ignored and the event is handled as an event on a contained port
    * - An event on x in any later cycle

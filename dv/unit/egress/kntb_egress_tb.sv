@@ -84,6 +84,7 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] ctn_egr_purge;
   logic [NUM_PORTS-1:0] ctn_egr_purge_fence;
   logic [NUM_PORTS-1:0] egr_ctn_purge_done;
+  logic [NUM_PORTS-1:0] egr_ctn_marks_held;
   logic trk_egr_cancel_valid;
   kntb_port_t trk_egr_cancel_source;
   logic [TRK_W-1:0] trk_egr_cancel_index;
@@ -155,6 +156,7 @@ module kntb_egress_tb;
     .ctn_egr_purge              (ctn_egr_purge),
     .ctn_egr_purge_fence        (ctn_egr_purge_fence),
     .egr_ctn_purge_done         (egr_ctn_purge_done),
+    .egr_ctn_marks_held         (egr_ctn_marks_held),
     .egr_ctn_stall              (egr_ctn_stall),
     .egr_stats_valid            (egr_stats_valid),
     .egr_stats_source           (egr_stats_source),
@@ -1813,6 +1815,16 @@ module kntb_egress_tb;
     regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
   endtask
 
+  // once traffic has drained, every cell of the peer buffers has been freed
+  task automatic check_cells_free(input string what);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      int live;
+      live = 0;
+      for (int c = 0; c < NUM_CELLS; c++) if (cell_live[q][c] != 0) live++;
+      if (live != 0) fail($sformatf("%0d cells of source %0d still held after %s", live, q, what));
+    end
+  endtask
+
   // Posted writes purged from a source buffer count as retired, so a read and
   // a completion stamped behind them leave without them.
   task automatic purge_phase();
@@ -1829,6 +1841,10 @@ module kntb_egress_tb;
       @(posedge clk);
       #0.1;
       desc = voq[3][CLS_P].pop_front();
+      // the walk of the source buffer frees the cells with the descriptor
+      foreach (idx_cells[3][voq_idx[3][CLS_P][0]][c])
+      cell_live[3][idx_cells[3][voq_idx[3][CLS_P][0]][c]]--;
+      idx_cells[3][voq_idx[3][CLS_P][0]].delete();
       free_idx[3].push_back(voq_idx[3][CLS_P].pop_front());
       by_id.delete(id_of(3, int'(desc.addr[55:40])));
       outstanding--;
@@ -2517,6 +2533,8 @@ module kntb_egress_tb;
     walk_queue(2, CLS_P);
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
+    // the next release of the peer would reuse the epoch of the waiting completions
+    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown while its completions wait");
 
     index = by_id[read_r[1]].idx;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
@@ -2530,6 +2548,62 @@ module kntb_egress_tb;
     stale_convert.delete();
     $display("refence phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 3) fail("refence phase sent the wrong number of aborts");
+    repeat (8) @(posedge clk);
+    #0.1;
+    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after its completions left");
+    release_peer(2);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // A peer fenced twice while only a completion of its first epoch waits.
+  // The marks of that epoch end once it has left, while the peer is still
+  // contained, so that the next release of the peer is not held for ever.
+  task automatic refence_idle_phase();
+    int read_c;
+    int dropped;
+    int dones;
+    int stale_before;
+    stale_before = stale_converted;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 35, 128, CPL_SC, -1, 94, 94, read_c);
+    data_completions = 1'b0;
+    stale_convert[read_c] = 1'b1;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    for (int fence = 0; fence < 2; fence++) begin
+      ctn_egr_unavail[2] = 1'b1;
+      repeat (4) @(posedge clk);
+      #0.1;
+      dones = purge_dones;
+      pulse_purge(2, 1'b1);
+      walk_queue(2, CLS_P);
+      wait_purge_done(dones);
+      settle_purged(4'b0100, 1'b0, dropped);
+      if (fence == 0) begin
+        release_peer(2);
+        repeat (40) @(posedge clk);
+        #0.1;
+      end
+    end
+    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown while its completion waits");
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("marked completion of a twice fenced peer not answered");
+    stale_convert.delete();
+    if (stale_converted - stale_before != 1) fail("twice fenced peer sent the wrong number of aborts");
+    repeat (8) @(posedge clk);
+    #0.1;
+    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after its completion left");
     release_peer(2);
     drain_score();
     stall_expected = 1'b0;
@@ -3259,9 +3333,11 @@ module kntb_egress_tb;
     stall_phases();
     check_stats();
     purge_phase();
+    check_cells_free("the purge of posted writes");
     contain_peer_phase();
     stale_phase(1'b0);
     contain_own_phase();
+    check_cells_free("the purge of the own port");
     check_stats();
     if (purged_writes == 0) fail("no posted write was purged");
     $display("purged heads freed with their cells: %0d", cells_reclaimed);
@@ -3325,6 +3401,7 @@ module kntb_egress_tb;
     // the random state is put back so the later phases draw the stimulus they had without this one
     random_state = process::self().get_randstate();
     refence_phase();
+    refence_idle_phase();
     process::self().set_randstate(random_state);
     check_stats();
     concurrent_phase();
@@ -3337,6 +3414,7 @@ module kntb_egress_tb;
     join_mark_phase(384);
     check_stats();
     join_mark_phase(448);
+    check_cells_free("the marked joins");
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
