@@ -87,8 +87,10 @@ Port ingress
 The ingress of a port (``kntb_ingress``) takes every receive beat of its controller, writes the payload into its own
 cell buffer and decides for each TLP where its descriptor goes. It is split into a receive stage
 (``kntb_ingress_rx``), a header queue (``kntb_ingress_hdrq``) and a lookup pipeline (``kntb_ingress_lookup``) that
-holds the translation (``kntb_xlate``), the firewall (``kntb_firewall``) and the ordering stamps
-(``kntb_ingress_order``).
+holds the translation (``kntb_xlate``), the requester-ID firewall (``kntb_firewall``), the ordering stamps
+(``kntb_ingress_order``) and the outcome decision of stage 4 (``kntb_ingress_decide``). The decision is combinational
+and reads the registered stage 4 contents, the head of the tracker result queue and the registered containment levels.
+``kntb_ingress_checker`` is bound to ``kntb_ingress``.
 
 Receive stage
 ~~~~~~~~~~~~~
@@ -249,7 +251,11 @@ Each bank has its own free list, a 128-entry FIFO in flops that takes two pushes
 with every row in 128 cycles after reset. The allocator keeps two pre-allocated pointers. Slot 0 always holds the
 pointer whose bank has the most free cells, and the two slots are in different banks whenever two banks have free
 cells. A slot used by the ingress is refilled in the same cycle from the fullest bank other than the bank of the slot
-that was kept. Banks are ranked by their free counts, lower bank first on a tie.
+that was kept. Banks are ranked by their free counts, lower bank first on a tie. The change of a count in a cycle is
+decoded one-hot per bank, and each pairwise flag is picked from its nine precomputed spreads with an and-or on the
+decoded spread of the two banks. While the free lists are filled after reset, the flags are compared on the fill count
+alone, which does not include the pops, so no timing path runs from the write valids through the count add to a
+compare.
 
 Writes are registered, encoded and written in the following cycle. A write goes straight to its bank unless the bank
 is already written in that cycle, in which case it enters the write queue of eight entries. Which bank is written from
@@ -350,6 +356,11 @@ A header end releases the arrival charge of the TLP, and the credits of a held c
 dropped. Sixteen descriptors (``SYNTH_DESCS``) are kept for built completions and are not offered as receive credits.
 ``cbuf_ing_synth_ready`` is set while fewer than sixteen are in use, counting one accepted in the same cycle. A built
 completion carries no data.
+
+An ``ENQ_SYNTH`` toward a port whose bit of ``ctn_unavail`` (registered on entry) is set is accepted in any cycle,
+without waiting for the enqueue stages. It takes no descriptor and is discarded, because its requester will never take
+it. The ingress skips built completions toward unavailable ports, so this arises only for one that it sent earlier and
+that was still waiting at the enqueue port, for example behind an ``ENQ_FREE`` that yields to a purge walk.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
@@ -491,6 +502,11 @@ A queue still detached for an earlier purge is not detached again when another p
 ports. Whether a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is
 freed, also if it was detached for ``x`` earlier, because its requester has been reset.
 
+The fence pulse of a port whose block purge is still open is taken as a second purge of that port. It detaches the
+queues that the fence names and that are not detached already, and the walk covers them by one pass from where the
+cursor stands. When the block purge is still being walked, the buffer answers both pulses, in two cycles, once the
+lists of the fence are walked and drained. When the block purge is already draining, its answer comes first.
+
 The walk cursor goes round the twelve queues without stopping and stays on a queue while its list is live. The walk
 frees or answers the list under the cursor, one descriptor at a time, ahead of every client pop. A port that joins is
 covered by one full pass from where the cursor stands. The walk steps at most every other cycle, because the link
@@ -504,15 +520,37 @@ A pass over lists of ``D`` descriptors that hold ``C`` cells takes at most ``2 x
 purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the lists belong to. The 32
 cycles cover the registered pulse, the detach, the cursor reaching the first list, the last list in the release and
 the drain. A client free with cells or an ``ENQ_FREE`` that reaches the release while a port drains counts in ``D``
-and ``C`` as well.
+and ``C`` as well, as does every TLP that joins a list of the walk (see below). A list started after the cursor has
+passed its queue waits at most one more turn of the cursor (12 cycles), and a port that such a join sends back from its
+drain takes 12 cycles more.
 
-Port ``x`` is answered on bit ``x`` of ``cbuf_ctn_purge_done`` once none of the lists it named is live and the
-descriptors, answers and cells in flight have drained. The answer does not wait for the lists of other ports. The
-queues walked must receive no enqueues after the detach cycle. The unavailability of ``x`` and the fence of its
-ingress ensure this for new TLPs, and the ingress frees a held completion that the tracker links toward ``x``. Because
-answered reads wait a few cycles for the link port, from the detach cycle of the fence purge of the buffer's own port
-until its done pulse every answer still waiting is freed like a client free with cells, and the drain of that purge
-waits for these frees.
+Port ``x`` is walked once none of the lists it named is live. The walk then takes no step for ``x`` until the
+descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The drain can
+end while other ports are still being walked, so the answer to ``x`` does not wait for their lists. A list of ``x``
+that becomes live again during the drain sends ``x`` back to the walk.
+
+The unavailability of ``x`` and the fence of its ingress keep new TLPs out of the queues walked for ``x``, but not a TLP
+whose enqueue was decided before ``x`` became unavailable. Such a TLP can reach the links later than the 16 cycles of
+the settle time, because it waits at the enqueue port or in the two enqueue stages behind an ``ENQ_FREE`` that yields
+the store read port and the cell release to the walk. Built completions have waited 78 cycles in this way and
+``ENQ_FREE`` operations 213 cycles. A purge therefore keeps the queues it detached closed from the cycle after the
+detach until the registered ``ctn_unavail[x]`` falls. A fence purge of the buffer's own port closes its queues in the
+same way, and a block purge of it closes none. A link of the enqueue path into a closed queue never reaches the live
+queue. It is appended to the list that the walk holds for that queue, or starts a new list there when the walk has
+already passed, and is answered when one of the closing ports is another port and freed otherwise. Because the cursor
+goes round without stopping, the new list is walked within one pass, also when ``x`` has already been answered. The
+walk takes no step in a cycle that appends to the list under the cursor, so the tail it compares against is never the
+one being replaced. The join is found from the enqueue stage alone, apart from the store read port that the walk
+shares, so the yield forms no combinational loop.
+
+Answered reads are the other source of late links. They wait a few cycles for the link port before they are linked
+into the local queue, so when buffer ``x`` is fenced while the walk of another port answers the reads of host ``x``,
+some answers arrive after the local queue was detached. From the detach cycle of the fence purge of the buffer's own
+port until its done pulse, every answer still waiting is therefore freed like a client free with cells, and the drain
+of that purge also waits for these frees.
+
+``kntb_cellbuf_checker`` asserts (``a_purged_queue_stays_empty``) that from the third cycle after the pulse of ``x``
+and while ``ctn_unavail[x]`` is set, ``cbuf_egr_voq_nonempty`` shows no queue that the purge walked.
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
@@ -559,12 +597,14 @@ piece register of that class (see "Completion rate"). Because a descriptor reach
 one class needs nine descriptors held or requested to send a one-beat TLP in every cycle, and the depth of twelve
 leaves three cycles for pops that wait at the buffer's pop port.
 
-The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of
-the port (``msix_egr_*``, posted). It offers an MSI-X write whenever one waits, also in place of a completion that has
-not been granted. A completion held by credits never blocks an MSI-X write. A completion is offered only while no
-MSI-X write waits. It never passes one queued before it, provided the MSI-X queue shows a write within two cycles of
-queueing it. The offered TLP is registered one cycle after it appears and is not eligible in the cycle after a pop or
-a change of the offer. The internal source sends at most one TLP every two cycles.
+The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of the
+port (``msix_egr_*``, posted). It offers an MSI-X write whenever one waits, also in place of a completion that has not
+been granted. A completion held by credits never blocks an MSI-X write. A completion is offered only while no MSI-X
+write waits. It never passes one queued before it, provided the MSI-X queue shows a write within two cycles of queueing
+it. The offered TLP is registered one cycle after it appears and is not eligible in the cycle after a pop or a change of
+the offer. Only the valid of the internal candidate is decoded from its class. Its cost and credit need are offered in
+every class, and the scheduler ignores them while the valid is clear. The internal source sends at most one TLP every
+two cycles.
 
 Ordering
 ~~~~~~~~
@@ -574,7 +614,9 @@ that a purge freed in buffer ``q`` (one per pulse of ``cbuf_egr_purged_posted[q]
 met bit is registered. It is computed for the three possible next heads (the head kept, the entry behind it, the
 descriptor on the return bus) from this cycle's retire count. A retirement is seen one cycle late, which can only
 delay a head. A head keeps its met bit once it is set, because after enough later posted writes its stamp can wrap
-back into the window. An internal TLP is met when the window check passes for every peer's stamp.
+back into the window. An internal TLP is met when the window check passes for every peer's stamp. Both possible next
+counts (``retired[q]`` plus the purge pulse, and that sum plus one) are formed from flops, and the retire of the cycle,
+which follows the grant, only selects one of them.
 
 Scheduling
 ~~~~~~~~~~
@@ -582,13 +624,16 @@ Scheduling
 A candidate (source, class) is eligible when it is valid and met, the credits of its class cover its current piece
 (unless that type is infinite), the tracker can allocate for its source if it is a read, the split-read pool covers
 the cells the piece reserves, the source's tokens are not negative, and the issue stage can take a piece. Every term
-is the sign bit of a value precomputed from registers. The grant only selects.
+is the sign bit of an add computed from registered values, so the grant only selects. Whether a head fits the deficit
+of its source is decided by a separate compare, a prefix tree of greater and equal terms on deficit and cost, rather
+than by the sign of deficit − cost. Synthesis would otherwise share the ripple carry of that subtract, which also feeds
+the deficit update, with the grant decision.
 
 ===================  ================================================================
 State                Precomputed per candidate
 ===================  ================================================================
 ``credits[class]``   credits − need (header and data)
-``deficit[source]``  deficit − cost, and deficit + quantum − cost
+``deficit[source]``  deficit ≥ cost, deficit − cost, and deficit + quantum − cost
 ``tokens[source]``   tokens + pending refill − 4 × cost (quarter bytes)
 split room           room − reserved cells, less the takes of the two previous grants
 ===================  ================================================================
@@ -835,6 +880,10 @@ The done bit of ``x`` pulses once the purge was registered at least four cycles 
 dropped after the done pulse, until ``ctn_egr_unavail[x]`` falls. After a purge of this port the scheduler grants
 nothing, the internal source included, until ``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are
 still sent.
+
+A fence pulse of a port whose block purge is still open restarts the purge of that port with the heads the fence
+covers and the four-cycle wait. Both pulses are answered when it finishes, the fence in the cycle after the block. A
+purge that finishes in the cycle of the new pulse is answered in that cycle, and the new purge is answered on its own.
 
 A fence purge of a peer ``x`` also marks the completions of ``x`` that waited for a purged write. The egress keeps two
 sets of marks for ``x``, one for each value of the epoch of ``x`` (``ing_egr_contain_epoch``), each with an armed
@@ -1201,6 +1250,15 @@ being issued (four steps, one per source, plus the chains of a block), shared by
 step. A block of the own port has no walk. When a fence purge of the own port is in the walk, every entry gets the
 own-port treatment, except the reads of a source whose own purge is open as well.
 
+A pulse of a port that is still pending or in the walk joins that purge. A port in the walk is given a new start index
+at the next step, so its pass goes round until it comes back to the point where the second pulse joined. Its two
+answers come one cycle apart once the port has left the walk and its pass over the reads being issued. A pulse that
+arrives while the port is only in that last pass starts a purge of its own. The fence flag of a pending pulse is kept
+apart from the flag of the purge being worked on and is taken over only when the pulse leaves the pending set, because
+the fence of the own port can arrive while a block of the own port is still ending the reads being issued. A fence
+that joins a pending block of the own port turns it into a walk. A port is purged again only after its purge has been
+answered, or once with the fence while its block purge is open.
+
 ========================================================  ==========================================================
 Purge                                                     Work
 ========================================================  ==========================================================
@@ -1282,7 +1340,9 @@ unmet in the next cycle. A completion is never taken in the cycle its content ch
 While its own port is fenced (``ctn_local_fenced``, registered) the unit offers nothing to the egress and sends no
 register access. Every internal TLP that reaches the head of its queue and every request leaving its request queue is
 dropped and its descriptor freed once. A purge of the own port while it is fenced is answered only once no descriptor
-is in flight. It can be answered long after the purge when a register read is still outstanding. Every BAR0 request
+is in flight. It can be answered long after the purge when a register read is still outstanding. A block purge of the
+own port granted in the cycle the fence rose waits in the same way, so the unit counts the purges of the own port that
+wait for the drain and answers each of them, one per cycle. Every BAR0 request
 dropped from the request queue gives one pulse on ``local_regs_bar0_drop``, and every register-read completion dropped
 at the head of the internal queue one pulse on ``local_regs_read_drop``, both in the next cycle. Rejects give none.
 ``local_egr_read`` marks the offered internal TLP as a register-read completion, so that the egress can count one that
@@ -1486,21 +1546,37 @@ Contained  as above, ``purge_done`` in the status, one          ``regs_ctn_relea
 =========  ===================================================  ===================================================
 
 Purges of different ports run at the same time. The arbiter grants a port in the cycle after its sequencer asks,
-whatever purges of other ports are open. ``ctn_purge_fence[x]`` is set at the grant of ``x`` (1 for a fence purge, 0
-for a block purge) and keeps its value until the next grant of ``x``. Every unit answers the purge of ``x`` on bit
-``x`` of its done vector (``cbuf_ctn_purge_done``, ``egr_ctn_purge_done``, ``trk_ctn_purge_done``,
-``local_ctn_purge_done``), exactly once per pulse, also when it has nothing to free. The arbiter keeps a mask of
-sixteen done bits per port, clears it at the grant and completes the purge of ``x`` when its mask is full. A sequencer
-asks again only after its open purge is complete, and no unit sees a second pulse for ``x`` before it has answered the
-first. Each unit answers the purge of ``x`` within the time that a purge of ``x`` alone takes, and a unit that is
-already walking for other ports covers ``x`` by one full pass from the point where ``x`` joined.
+whatever purges are open, so several bits of ``ctn_purge`` can be set in one cycle and a bit can be set while other
+ports are still being purged. ``ctn_purge_fence[x]`` is set at the grant of ``x`` (1 for a fence purge, 0 for a block
+purge) and keeps its value until the next grant of ``x``.
+
+Every unit answers the purge of ``x`` on bit ``x`` of its done vector (``cbuf_ctn_purge_done``,
+``egr_ctn_purge_done``, ``trk_ctn_purge_done``, ``local_ctn_purge_done``), exactly once per pulse of
+``ctn_purge[x]``, also when it has nothing to free. Bits for several ports can pulse in one cycle. A sequencer asks
+again before its open purge is complete only for the fence purge that follows a block purge of the same port, so a
+unit owes at most two answers for a port. A unit that is still working on the block purge of ``x`` when the fence
+pulse arrives covers the fence from where it stands and answers both pulses once it has finished, the second in a
+later cycle than the first. The arbiter keeps a two-bit count of the answers owed by each of the sixteen units for
+each port, raised at every grant and lowered at every done bit, and tells the sequencer of ``x`` that its purge is
+complete when every count of ``x`` is zero. Each unit answers the purge of ``x`` within the time that a purge of ``x``
+alone takes, and a unit that is already walking for other ports covers ``x`` by one full pass from the point where
+``x`` joined.
 
 The sequencer decides the overlapping events of the interface specification. An event on a blocked port fences it at
-once and clears ``ctn_blocked``. If the block purge has not been granted yet, the settle time starts again and a
-single purge with the fence follows. If it has been granted, a second purge with the fence follows once every unit has
-answered the first, and the port reports contained only after the second. A stall that is still present when a blocked
+once and clears ``ctn_blocked``. The settle time starts again and a purge with the fence follows it. If the block purge
+has already been granted, the fence purge is granted while the block purge may still be open, so the walks of the
+fence join those of the block instead of following them, and the port reports contained once every unit has answered
+both purges. A stall that is still present when a blocked
 port is released blocks it again, which is why the egress holds its stall score at zero while its host is unavailable.
 A release is taken only in the contained state.
+
+``kntb_contain_checker`` keeps its own count, per port and unit, of the answers owed. It asserts that a port reports
+contained only when no answer is owed and, if it is fenced, only after a fence purge, that a purge comes at least 16
+cycles after the port became unavailable, that a port is purged again before every unit has answered only with the
+fence after a block, that no unit answers a purge it does not owe and none owes three, that ``ctn_purge_fence[x]``
+changes only at a purge pulse of ``x``, that fenced and blocked are exclusive and imply unavailable, that
+``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with ``purge_done``, and that a port becomes available again only
+after a release.
 
 Containment budget
 ~~~~~~~~~~~~~~~~~~
@@ -1525,26 +1601,38 @@ longest.
    * - Egress transmit stop after ``ctn_egr_fenced``
      - no TLP starts after the third cycle
 
-A fence purge that follows a block purge of the same port starts only when every unit has answered the block purge,
-and a blocked port that is reset just after its block purge was granted holds both walks in a row. The figures below
-assume 256 one-cell TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with between
-none and 192 entries in another tracker and 256 single-entry reads in the own tracker.
+A fence purge that follows a block purge of the same port is granted 16 cycles after the event, whether or not the
+block purge has been answered, so the fence walks of every buffer and tracker start while the block walks are still
+open. The trackers take longest. In a tracker ``q != x`` the fence joins the walk of the block and is answered after
+one pass from its joining point, which is no longer than a purge of ``x`` alone. The figures below assume 256 one-cell
+TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with the tracker figures of
+"Non-posted tracker".
 
 .. table:: Walks of a blocked port reset after its block purge was granted
 
-   ============================================================================  ==============
-   Step                                                                          Cycles
-   ============================================================================  ==============
-   Block walks of the other buffers, with their hosts streaming writes toward x  544
-   Block walks of the other trackers                                             768 to 1,856
-   Block purge answered, settle time, request, grant and fence purge pulse       32
-   Fence walk of buffer x, with its ingress fenced                               544
-   Fence walk of tracker x                                                       1,536
-   Total, against the containment limit of 2,048 cycles                          2,336 to 3,424
-   ============================================================================  ==============
+   ==============================================================================  ==========================
+   Step                                                                            Cycles
+   ==============================================================================  ==========================
+   Event to the fence purge pulse (registered event, settle time, request, grant)  32
+   Fence walk of buffer x and joined walks of the other buffers, from the pulse    544
+   Joined walks of the other trackers, from the fence pulse                        768 to 1,856
+   Fence walk of tracker x, from the fence pulse                                   1,536
+   Event to purge done, against the containment limit of 2,048 cycles              1,888 and the last answers
+   ==============================================================================  ==========================
 
-This case does not meet the containment limit. ``contain_block_fence_trackers`` builds it with tracker ``x`` nearly
-full and host ``x`` holding 256 reads at hosts 0 and 1.
+``contain_block_fence_trackers`` builds this case with tracker ``x`` nearly full and host ``x`` holding 256 reads at
+hosts 0 and 1.
+
+.. table:: Measured walks of a blocked port reset after its block purge (simulator, seed 313)
+
+   ==========================================================================  =====================================
+   Step                                                                        Cycles
+   ==========================================================================  =====================================
+   Event at the inputs of the containment unit to the fence purge pulse        19
+   Block purge pulse to the answers of tracker 0 to both purges (205 entries)  1,004 and 1,005
+   Fence purge pulse to the answer of tracker x (222 entries)                  1,181
+   Event to purge done, as the reset containment target measures it            1,213 (1,216 in the second simulator)
+   ==========================================================================  =====================================
 
 Verification
 ------------
@@ -1651,4 +1739,12 @@ also runs on its routed netlist from unknown values, with a checker that every c
 The full design is synthesized at the slow corner but not laid out. Its netlist runs the top-level testbench from
 unknown values, with a checker that the credit returns, transmit valids and starts, function-level reset done outputs,
 AXI4-Lite handshakes and responses and the interrupt are known on every clock after reset. No register whose power-up
-value can reach a decision is left without a reset, and synthesis checks this against a waiver list, which is empty.
+value can reach a decision is left without a reset. Synthesis checks this for the whole design, and a place where such
+a value is harmless must be named with its reason in a waiver list, which is empty.
+
+The check follows the RTL, in which a valid bit that is low masks the unknown fields of its stage. The netlist does not
+always keep that mask, because synthesis may share the field compare of a same-entry bypass between the terms that the
+valid bit selects. A pipeline stage whose index or source field feeds such a compare is therefore reset with its valid
+bit, although the valid bit qualifies every use. In the tracker this covers the lookup stage (``lookup_hdr_l1``,
+``lookup_malformed_l1``, ``lookup_usable_l1`` and ``status_l1``), the held report, and the allocation, static write
+and cancel stages of ``kntb_tracker_alloc``. Payload registers that no compare or select reads stay without a reset.
