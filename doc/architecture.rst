@@ -532,16 +532,16 @@ that becomes live again during the drain sends ``x`` back to the walk.
 The unavailability of ``x`` and the fence of its ingress keep new TLPs out of the queues walked for ``x``, but not a TLP
 whose enqueue was decided before ``x`` became unavailable. Such a TLP can reach the links later than the 16 cycles of
 the settle time, because it waits at the enqueue port or in the two enqueue stages behind an ``ENQ_FREE`` that yields
-the store read port and the cell release to the walk. Built completions have waited 78 cycles in this way and
-``ENQ_FREE`` operations 213 cycles. A purge therefore keeps the queues it detached closed from the cycle after the
-detach until the registered ``ctn_unavail[x]`` falls. A fence purge of the buffer's own port closes its queues in the
-same way, and a block purge of it closes none. A link of the enqueue path into a closed queue never reaches the live
-queue. It is appended to the list that the walk holds for that queue, or starts a new list there when the walk has
-already passed, and is answered when one of the closing ports is another port and freed otherwise. Because the cursor
-goes round without stopping, the new list is walked within one pass, also when ``x`` has already been answered. The
-walk takes no step in a cycle that appends to the list under the cursor, so the tail it compares against is never the
-one being replaced. The join is found from the enqueue stage alone, apart from the store read port that the walk
-shares, so the yield forms no combinational loop.
+the store read port and the cell release to the walk. Built completions have waited 39 cycles at the enqueue port and 78
+cycles in the first enqueue stage in this way, and ``ENQ_FREE`` operations up to 213 cycles. A purge therefore keeps the
+queues it detached closed from the cycle after the detach until the registered ``ctn_unavail[x]`` falls. A fence purge
+of the buffer's own port closes its queues in the same way, and a block purge of it closes none. A link of the enqueue
+path into a closed queue never reaches the live queue. It is appended to the list that the walk holds for that queue, or
+starts a new list there when the walk has already passed, and is answered when one of the closing ports is another port
+and freed otherwise. Because the cursor goes round without stopping, the new list is walked within one pass, also when
+``x`` has already been answered. The walk takes no step in a cycle that appends to the list under the cursor, so the
+tail it compares against is never the one being replaced. The join is found from the enqueue stage alone, apart from the
+store read port that the walk shares, so the yield forms no combinational loop.
 
 Answered reads are the other source of late links. They wait a few cycles for the link port before they are linked
 into the local queue, so when buffer ``x`` is fenced while the walk of another port answers the reads of host ``x``,
