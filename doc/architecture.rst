@@ -904,19 +904,35 @@ a later completion of a read already answered      dropped, also when it is not 
 =================================================  =================================================================
 
 A read is named by the tracker entry of its first sub-request, carried in ``trk_first`` by every completion of the
-read and by the CA that tracker ``x`` queues for it. Each set has one answered bit per entry, 256 flops, cleared when
-the set is armed. The bit is set when a marked completion that does not finish the read is sent as CA, and cleared
+read and by the CA that tracker ``x`` queues for it. The tracker keeps that entry out of its free FIFO until the read
+has ended, so no two reads in flight share a bit. Each set has one answered bit per entry, 256 flops, cleared when the
+set is armed. The bit is set when a marked completion that does not finish the read is sent as CA, and cleared
 when the completion that finishes the read is dropped. A completion finishes its read when it is an error completion,
 has no data, or its byte count is not larger than its payload bytes less lower address[1:0]. A later completion of an
 answered read is dropped even when its stamp was met, because a completion parked before the purged write arrived
 carries an older stamp than those linked ahead of it. A converted head needs header credits only and is handed to the
 data side as a piece without cells, and dropped marked heads are freed with their cells.
 
-Both sets of ``x`` are disarmed when ``x`` is available again and its completion class is seen empty in the prefetch
-and the queue hint. The set of the older epoch is also disarmed when a completion head of ``x`` carries the current
-epoch, because the queue holds the epochs in arrival order. A completion that ``x`` queues after its release carries
-the epoch that started then, whose set is not armed, and it is never marked. A second fence of ``x`` arms the set of
-the new epoch and leaves the first set armed with its answered record.
+Both sets of ``x`` are disarmed when ``x`` is available again and, from then on, its completion class is seen empty in
+the prefetch and in the queue hint. Every completion stamped behind a purged write was queued before the fence, and
+``x`` queues nothing while it is fenced, so each of them has then left as its CA or been dropped. The set of the older
+epoch is also disarmed when a completion head of ``x`` carries the current epoch of ``x``, because the completion queue
+of ``x`` holds the epochs in arrival order, and when the completion class of ``x`` is seen empty while ``x`` is still
+contained, because nothing of the older epoch is queued after the release that ended it. A completion that ``x``
+queues after its release while the marks are still kept can carry a stamp inside the latched window (the latched
+enqueue count itself until ``x`` queues its next posted write toward this port, and the same count again after every
+1,024 posted writes). It carries the epoch that started at the release, whose set is not armed, so it is never marked.
+
+A second fence of ``x`` can come while completions queued before the first release still wait for completion credits
+of this port. The second purge arms the set of the new epoch and leaves the set of the first one armed with its
+answered record, so the waiting completions are still marked and later completions of a read already answered are
+still dropped. The two sets cost one window, one flag and 256 answered bits per peer.
+
+The epoch is one bit, so the set of the older epoch is the one that the next release of ``x`` would start again. The
+egress shows it on ``egr_ctn_marks_held[x]``, registered, and the containment unit holds a release of ``x`` from a
+fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
+completion of the same epoch value again, and every completion is checked only against the marks of its own
+containment, whatever the number of releases.
 
 Transmit stop
 ~~~~~~~~~~~~~
@@ -940,21 +956,6 @@ A pulse of ``trk_egr_cancel_valid`` names a source and the entry of a read's fir
 head of that source is still that read, with sub-requests left, it is masked and freed without an answer in the next
 cycle in which the data side frees nothing to that source. Other cancels are ignored. Sub-requests granted before the
 cancel still leave, and the tracker drops their completions.
-
-Limitations
-~~~~~~~~~~~
-
-The tracker returns the first entry of a split read to its free FIFO once the first sub-request has finished, while
-later sub-requests can still be in flight. A second read that takes that entry before the fence, and has completions
-queued ahead of the one that finishes the first read, shares its answered bit. It can then lose its answer, or the
-first read can get a second CA. This needs a nearly full tracker, because the entry is issued again only after every
-entry that was free when it was released.
-
-The epoch is one bit. When ``x`` is released a second time while completions queued before the first release still
-wait, and no completion of the middle epoch has reached the head, new completions of ``x`` carry the epoch value of
-the first set, which is still armed, and can be marked or dropped. A middle-epoch completion still queued at the
-second release is then no longer protected. This needs completions of ``x`` held back by credits of this port across
-two full containments of ``x``.
 
 Egress data side
 ----------------
@@ -1076,7 +1077,7 @@ Entry state
 ================  =====  ===========================================================================================
 Field             Width  Use
 ================  =====  ===========================================================================================
-``state``         2      free, active or quarantine
+``state``         2      free, active, quarantine or retained
 ``generation``    2      generation of the issued tag (01, 10 or 11)
 ``source``        2      peer port of the original read
 ``remaining``     13     bytes of this sub-request still expected
@@ -1162,6 +1163,31 @@ once with the byte count of every byte not yet queued, the head is released and 
 read. An error completion of a later sub-request is held like data, marks its entry ``errored``, and is linked when
 that sub-request becomes the head, after the data before it. Nothing of the read follows it.
 
+The first entry of a split read is not written to the free FIFO while the read is alive, because the egress marks name
+a read by that entry (``trk_first``) and a second read must not take it while a later sub-request can still queue a
+completion. A read is alive while one of its entries is active or the egress is still issuing it. When the first
+entry would be released while its read is alive, it is retained instead. A retained entry is uncharged from its source
+and from the tail cap as at a release, matches no completion, is not aged out and holds nothing. It is charged to no
+source, like an entry in quarantine, so the reservations and the tail cap count exactly the active entries.
+
+``kntb_tracker_first`` keeps, per entry, the first entry of its read (written at allocation) and, per first entry, a
+count of the active entries of its read. The count is raised by every allocation that is not quarantined at once and
+lowered whenever an entry stops being active. A retained entry goes to the free FIFO in the cycle after its read ends,
+that is after the count has reached zero with the chain closed, or after the chain is cancelled with a count of zero.
+The FIFO takes that write after the release of the cycle, so it accepts two writes in one cycle. At most one read ends
+per cycle, because the entries of a read stop being active in chain order and a cancel comes only from the lookup or
+the engine acting on that read. A cancel of a chain can come in the cycle after the last entry of its read stopped
+being active, so an entry that is being returned is not taken as ended a second time, and only a cancel of a chain
+still open can end a read.
+
+A read therefore keeps its first entry from its allocation until the cycle after its last completion or its error
+completion has been queued, or until the purge of its requester has ended it. This costs the split read one entry of
+the free FIFO between the end of its first sub-request and the end of the read. Progress is kept, because only the
+read that a source is issuing can have sub-requests still to allocate, and every other retained entry belongs to a read
+whose sub-requests are all issued and end by their completions or their timeout. The checker asserts that the first
+entry of the read of every active entry is not free, that a retained entry holds no completion and belongs to a read
+that is alive or is returned in that cycle, and that the count of a read never reaches its upper bound.
+
 Held completions and operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1231,9 +1257,9 @@ index.
 Status counts
 ~~~~~~~~~~~~~
 
-``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the active and the quarantined entries, from
-flops loaded every cycle, one cycle late. They never count one entry twice, and the free entries are 256 minus their
-sum, less an allocation taken from the FIFO and not yet written.
+``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the entries that are active or retained and the
+entries in quarantine, from flops loaded every cycle, one cycle late. They never count one entry twice, and the free
+entries are 256 minus their sum, less an allocation taken from the FIFO and not yet written.
 
 Containment
 ~~~~~~~~~~~
@@ -1539,7 +1565,7 @@ Settle     ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or          16 cycles have p
 Request    as above                                             the arbiter grants the purge, in the next cycle
 Purge      ``ctn_purge[x]`` for one cycle with                  every unit has returned its done bit for ``x``
            ``ctn_purge_fence[x]``, then as above
-Contained  as above, ``purge_done`` in the status, one          ``regs_ctn_release[x]``
+Contained  as above, ``purge_done`` in the status, one          ``regs_ctn_release[x]``, or a held release
            ``ctn_regs_event[x]`` pulse,
            ``ntb_ctl_flr_done[x]`` when an FLR is part of the
            cause
@@ -1570,13 +1596,23 @@ both purges. A stall that is still present when a blocked
 port is released blocks it again, which is why the egress holds its stall score at zero while its host is unavailable.
 A release is taken only in the contained state.
 
+``egr_ctn_marks_held`` (one bit per peer from every egress, indexed [egress][peer]) is registered on entry and ORed
+per peer. A sequencer that is contained with its fence up takes a release only while the bit of its port is low.
+Otherwise it keeps the release as held (``CONTAIN_STATUS.RELEASE_HELD``) and takes it, with no further write, in the
+first cycle in which the bit is low. An event on the port clears a held release. A block is released at once, because
+its release does not change the epoch. A held release waits until the completions of the older epoch have left or
+have been dropped by a block or containment of their requester. With ``STALL_THRESHOLD`` of the requester at
+``0xFFFF`` the requester is never blocked, and the release then waits for as long as it withholds its credits.
+
 ``kntb_contain_checker`` keeps its own count, per port and unit, of the answers owed. It asserts that a port reports
 contained only when no answer is owed and, if it is fenced, only after a fence purge, that a purge comes at least 16
 cycles after the port became unavailable, that a port is purged again before every unit has answered only with the
 fence after a block, that no unit answers a purge it does not owe and none owes three, that ``ctn_purge_fence[x]``
 changes only at a purge pulse of ``x``, that fenced and blocked are exclusive and imply unavailable, that
 ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with ``purge_done``, and that a port becomes available again only
-after a release.
+after a release. It also asserts that a fence falls only when no egress showed marks for the port two cycles before,
+that a held release is shown only while the port is fenced and contained, and that a port becomes available again two
+cycles after a release pulse or one cycle after its held release.
 
 Containment budget
 ~~~~~~~~~~~~~~~~~~
@@ -1678,10 +1714,11 @@ The proofs show the following:
 * ``cellbuf_cells`` and ``cellbuf_descs``: an offered pointer never names a held cell, the two offered pointers
   differ, free, held and freed cells add up to the bank, a taken index is never taken again, and free, taken and
   returned indexes add up to the list;
-* ``tracker``: the entry, generation, reservation, tail cap, chain, credit, job and malformed-completion properties of
-  ``kntb_tracker_props`` to the depths above, and every cover point by step 13 (among them a cancelled chain, a purge
-  done while another is open, a late completion that ends a quarantine, reuse of that entry, a sweep release, a splice
-  and a timeout).
+* ``tracker``: the entry, generation, reservation, tail cap, chain, credit, job, malformed-completion and first-entry
+  properties of ``kntb_tracker_props`` to the depths above (the first entry of an active entry's read is not free, and
+  a retained entry holds no completion), and every cover point by step 13 (among them a cancelled chain, a purge done
+  while another is open, a late completion that ends a quarantine, reuse of that entry, a sweep release, a splice, a
+  timeout, and a retained entry and its return).
 
 The descriptor links, pops, keep reads and purge walk of ``kntb_cellbuf_queues`` are checked in simulation only. The
 tracker proof is bounded, because neither abc pdr nor k-induction closed it. The ingress, cell buffer, egress (with
