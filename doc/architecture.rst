@@ -281,9 +281,9 @@ Client link
 
 Each client has a pop port (``egr_cbuf_pop_*``, answered on ``cbuf_egr_desc_*``), a cell read port (``egr_cbuf_rd_*``
 with ``keep``, answered on ``cbuf_egr_rd_*`` with the data corrected and an uncorrectable flag), a free port
-(``egr_cbuf_free_*`` with ``answer`` and ``cells``, one per cycle and without handshake), a credit pulse per port
-(``cbuf_egr_pop_credit``, ``cbuf_egr_rd_credit``) and the queue hint ``cbuf_egr_voq_nonempty``, which shows the queues
-one cycle late. The own-port client sends no cell reads.
+(``egr_cbuf_free_*`` with ``answer``, ``cells`` and ``lead``, one per cycle and without handshake), a credit pulse per
+port (``cbuf_egr_pop_credit``, ``cbuf_egr_rd_credit``) and the queue hint ``cbuf_egr_voq_nonempty``, which shows the
+queues one cycle late. The own-port client sends no cell reads.
 
 Every client request enters an input register and then a queue of its own, ``CBUF_POP_SLOTS`` (4) pops or
 ``CBUF_RD_SLOTS`` (8) cell reads per client. The client starts with that many slots, spends one per request and gets
@@ -306,6 +306,27 @@ clear. Every cell of such a descriptor must still be allocated. The free waits i
 until the store read port is free, its cell list is then read and handed to the cell release. The cells are free some
 cycles later, one per cycle.
 
+A free with ``egr_cbuf_free_lead`` not zero is a partial free. It gives back the first ``lead`` payload cells of a
+descriptor that the client keeps, and leaves the descriptor and its other cells held. ``answer`` and ``cells`` must be
+clear with it, ``lead`` must be below the cell count of the descriptor, and the own-port client always sends zero. Only
+egress clients send partial frees, for completion descriptors that hold a tail, and only after the read credits of
+every read of those cells have come back. A partial free waits in a vector of one bit per descriptor like a free with
+cells, and the buffer records ``lead`` for the descriptor. When the store read port is free, the cell list is read and
+its first ``lead`` cells are handed to the cell release. In the same cycle the class and destination charges of those
+cells are released on the release port of the buffer's own frees, which that read leaves unused. The descriptor charge
+stays, and the cell count of the descriptor is lowered by ``lead``. A later free with cells hands only the cells after
+the first ``lead`` to the release, and a later free without cells releases the charges of those cells alone. The
+release list keeps the cells of the descriptor in place and starts at the first cell it still owns, so no shift
+follows the descriptor decoder.
+
+Partial frees are read ahead of frees with cells, because a free of the same descriptor can reach the buffer while its
+partial free still waits. A free without cells of a descriptor whose partial free is still open waits in a third
+vector behind it and takes the read port only to keep that order, because it must release the charges of the kept
+cells alone and must not return the descriptor while its leading cells are still owned. The checker asserts that the
+cell list released for a partial free is exactly the first ``lead`` cells of the descriptor and that a later free with
+cells releases exactly the kept cells (``a_partial_free_leading``), and that every cell owned by a partly freed
+descriptor is one of its kept cells (``a_partial_owns_kept``).
+
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -316,9 +337,9 @@ bit. Descriptor indexes come from a free FIFO that takes one pop and up to five 
 one from the buffer.
 
 The store read port serves, in order of priority, the purge walk, the cell read of an ``ENQ_FREE``, the cell read of a
-client free with cells, and the client pops, which are granted round robin, one per cycle. A corrected descriptor
-error is counted. An uncorrectable descriptor error or a link parity error is fatal, and the buffer stops granting
-credits until the global reset and reports ``ERR_ECC_UNCORR``.
+client partial free, the cell read of a client free with cells, and the client pops, which are granted round robin, one
+per cycle. A corrected descriptor error is counted. An uncorrectable descriptor error or a link parity error is fatal,
+and the buffer stops granting credits until the global reset and reports ``ERR_ECC_UNCORR``.
 
 Drops, client frees with cells and the descriptors that the buffer frees itself hand their cells to one cell release
 that frees one cell per cycle. The release holds two lists, the cells of one drop and the cells of one descriptor
@@ -583,19 +604,20 @@ flop. The tracker allocation and the split-pool take are driven from the grant.
 Prefetch
 ~~~~~~~~
 
-For every peer source and class the prefetch holds up to twelve descriptors, counting those requested and not yet
-received. The first three of a class are flops, because the scheduler and the ordering engine look at the head and the
-entry behind it. The others wait in a ring of eight entries per class in a register file of 32 rows of 250 bits per
-source. The classes of one source take turns on the pop port, one request per cycle while the source holds a pop slot.
-A class requests while its hint is set, it holds fewer than twelve descriptors and its ring has room for every answer
-due. After an empty answer it sends one pop at a time until its hint falls.
+For every peer source and class the prefetch holds up to ``PREFETCH_DEPTH`` (13) descriptors, counting those requested
+and not yet received. The first ``PREFETCH_FLOPS`` (4) of a class are flops, because the scheduler and the ordering
+engine look at the head and the entry behind it, and the head behind those must be in place after a tail as a whole and
+its joined piece leave in two cycles. The others wait in a ring of ``PREFETCH_TAIL`` (8) entries per class in a register
+file of 32 rows of 250 bits per source. The classes of one source take turns on the pop port, one request per cycle
+while the source holds a pop slot. A class requests while its hint is set, it holds fewer than 13 descriptors and its
+ring has room for every answer due. After an empty answer it sends one pop at a time until its hint falls.
 
-An answer goes straight to the flops of its class (the feed) when nothing of the class waits in the ring and the third
-flop entry is free, and to the ring otherwise. The ring is read for a class whose flops will hold at most two entries
+An answer goes straight to the flops of its class (the feed) when nothing of the class waits in the ring and the last
+flop entry is free, and to the ring otherwise. The ring is read for a class whose flops will hold at most three entries
 after the cycle, and one blocked class never holds up another. The second flop entry of each class also goes to the
 piece register of that class (see "Completion rate"). Because a descriptor reaches the head nine cycles after its pop,
-one class needs nine descriptors held or requested to send a one-beat TLP in every cycle, and the depth of twelve
-leaves three cycles for pops that wait at the buffer's pop port.
+one class needs nine descriptors held or requested to send a one-beat TLP in every cycle, and the depth of 13 leaves
+four cycles for pops that wait at the buffer's pop port.
 
 The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of the
 port (``msix_egr_*``, posted). It offers an MSI-X write whenever one waits, also in place of a completion that has not
@@ -702,13 +724,21 @@ A completion that is not the last of its read and ends off the requester's bound
 every DW after the last boundary inside the completion, or the whole completion. This happens when a completer cuts on
 64 bytes and the requester has ``rcb_128`` set. The pieces before the tail are sent, the last of them with
 ``last_piece`` low, and every piece of the completion reads all its cells with keep (``keep_cells`` equal to
-``num_cells``). The tail is written into the tail store of the source. A completion that is a tail as a whole sends
-nothing.
+``num_cells``). The last piece before the tail carries ``lead_cells``, the number of cells before the cell that holds
+the first tail DW (the tail start in DWs from the start of the completion, divided by 16). Once the buffer has taken
+the reads of that piece, the data side sends a partial free of those cells (``egr_cbuf_free_lead``) through the same
+free queue as its other frees of that buffer, and the tail descriptor then owns only the one to three cells of the
+tail. The tail is written into the tail store of the source at the grant of that piece. A completion that is a tail as
+a whole sends nothing, and its ``lead_cells`` is zero.
 
 The next completion of the same read joins the tail. Its first piece holds the tail in its first ``join_cells`` cells,
 as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of the next cell. It carries the byte count
-and lower address of the tail, the OR of both poisoned bits, reads the tail cells with keep and frees the tail's
-descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). It is cut as if the completion
+and lower address of the tail and the OR of both poisoned bits. It reads the tail cells for the last time, without
+keep, and frees the tail's descriptor without cells (``join_free`` and ``join_desc_idx``, with ``join_free_cells``
+clear). A joined piece that leaves a tail of its own reads every cell with keep, so it frees the old tail with
+``join_free_cells`` set, as do an error completion and an abort that cover a tail without reading it. A free without
+cells takes no read of the descriptor store, so a pair of 64-byte completions costs the source buffer two pops and no
+cell list read. It is cut as if the completion
 started at the tail, and where the tail takes two or three cells it ends at the last boundary that keeps the piece
 within eight cells. Because a tail is at most ``R`` − 4 bytes, the joined piece always reaches the boundary after it.
 
@@ -739,6 +769,15 @@ worked out with the tail in front. A tail is written at the grant of the last pi
 piece, the write winning when that piece leaves a new tail. Writes and clears are registered and take effect in the
 next cycle. A lookup in that cycle takes a pending write to its entry from the registered word, because the RAM read
 data is undefined while the same word is written, and does not see a slot that is being cleared.
+
+A partial free leaves the data side through the free queue of the reader, and an orphan or flushed tail leaves the
+piece register through the purge flop. The two ways are not ordered, and a tail freed early could reach the buffer
+ahead of its partial free, which would then name a descriptor that may have been taken again. The issue stage
+therefore counts, per source, the partial frees it has issued and the data side has not yet sent
+(``issue_reseg_part_busy``, from a flop). The count rises in the second cycle after the grant, before the written tail
+can be picked, and falls as the partial free enters the purge flop. While it is not zero, the piece register offers no
+tail free of that source. A joined tail and an error completion that covers a tail are freed by the data side after
+the partial free, through the same queue, and do not wait.
 
 Error completions
 ^^^^^^^^^^^^^^^^^
@@ -775,13 +814,16 @@ alone.
 Cells held by tails
 ^^^^^^^^^^^^^^^^^^^
 
-A held tail keeps every cell of its completion, at most eight, and its descriptor, charged to the completion class of
-the completer's buffer, and the completion that frees them can arrive only while that class has room. Only a read of a
-requester with ``rcb_128`` set toward a completer with ``rcb_128`` clear can leave a tail, because every other
-completer ends its completions on the requester's boundary and the tracker takes one that ends off the completer's own
-boundary as a CA. The tracker of the completer's port therefore caps the entries of such reads (see "Allocation"), so
-that the completion room of its buffer can always take one more full completion. The cap is derived as follows for
-buffer ``d``.
+A held tail keeps its descriptor and, from the partial free on, only the cells that hold the tail. A tail is at most
+``R`` − 4 bytes from the last boundary of the completion, so it takes at most three cells (``TAIL_CELLS``). Between
+the grant of the last piece before the tail and the partial free, a completion keeps every cell, at most eight, for as
+long as the data side takes to read them. These stay charged to the completion class of the completer's buffer, and
+the completion that frees them can arrive only while that class has room. Only a read of a requester with
+``rcb_128`` set toward a completer with ``rcb_128`` clear can leave a tail, because every other completer ends its
+completions on the requester's boundary and the tracker takes one that ends off the completer's own boundary as a CA.
+The tracker of the completer's port therefore caps the entries of such reads (see "Allocation"), so that the
+completion room of its buffer can always take one more full completion. The cap is derived as follows for buffer
+``d``.
 
 An idle buffer is still charged for the credits that host ``d`` holds, at most 120 cells and 24 descriptors of posted
 credits (96 cells of data and one cell of rounding per header) and 12 cells and 8 descriptors of non-posted credits.
@@ -791,23 +833,33 @@ With those classes at the larger of that charge and their reserve, the completio
 * D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``, 8) descriptors
 
 (256 descriptors less the 16 kept for built completions and one for every cell of the pool), where a reserve of zero
-counts as its reset value. N capped entries hold at most 8N cells and N descriptors in tails. A further completion
-needs one descriptor and, by the grant bound ``min(h + floor(d/4), d, 8h)``, up to 32 cells while the 28 completion
-headers are out. The room takes it whenever 8N + 32 <= C and N + 1 <= D, which gives the cap
+counts as its reset value. A read holds at most one tail, so N capped entries hold at most 3N cells and N descriptors
+in tails. A further completion needs one descriptor and, by the grant bound ``min(h + floor(d/4), d, 8h)``, up to 32
+cells while the 28 completion headers are out. The room takes it whenever 3N + 32 <= C and N + 1 <= D, which gives the
+cap
 
-   N = min(floor((C − 32) / 8), D − 1), and at least 1.
+   N = min(floor((C − 32) / 3), D − 1), and at least 1.
 
-At the reset values C is 360, D is 200 and N is 41. Everything else in the completion class drains without help from
-the completer, because completions toward a requester leave as it returns credits and a requester that stops is
-blocked, and the posted and non-posted classes drain above their reserves. At least C − 8N >= 8 cells and D − N >= 1
-descriptors become free for the next completion, however many answers the completer holds back. The destination cap
-does not change this, because a held tail is no longer queued. Every sub-request counts as an entry, which is
-conservative. With C below 40 or D below 2 the cap of 1 gives no guarantee, and management must not program such
-reserves.
+At the reset values C is 360, D is 200 and N is 109. The leading cells of a completion whose tail is held are given
+back by the data side as it sends the pieces toward the requester, without help from the completer, and the rest of
+the completion class drains in the same way, because completions toward a requester leave as it returns credits and a
+requester that stops is blocked and its completions are discarded. The posted and non-posted classes drain above their
+reserves. At least C − 3N >= 32 cells and D − N >= 1 descriptors therefore become free for the next completion,
+however many answers the completer holds back. The destination cap does not change this, because it withholds
+credits only while TLPs toward the requester are queued, and a held tail is no longer queued. Every sub-request of a
+split read counts as an entry, which is conservative, because only one of them holds the tail of its read. With C
+below 35 or D below 2 the cap of 1 gives no guarantee, and management must not program such reserves.
 
-Each capped entry holds a read for one completion latency. At 1.5 µs (863 cycles) the 41 reads of 512 bytes carry
-about 328 beats per 870 cycles, about 38% of the completion beat rate, where the 90% target needs about 100 reads in
-flight. The three requesters share the cap as they share the tags.
+A completer ends every completion but the last of a sub-request on its own 64-byte boundary, so a tail that does not
+take its whole completion is exactly 64 bytes and one that does is shorter, and in practice a tail keeps one or two
+cells. The cap still counts three, the most the tail store holds, so that it does not rest on the tracker's check of
+the completer's boundary.
+
+The tracker registers floor((C − 32) / 3) as ((C − 32) × 683) >> 11, which is exact for every C below 2,078, and takes
+the smaller of that and D − 1 in a second stage. Each capped entry holds a read for one completion latency, so at 1.5 µs
+the 109 reads of 512 bytes at the reset values cover the 100 reads that the 90% target needs. Reads toward a completer
+with ``rcb_128`` set, and reads of requesters with ``rcb_128`` clear, are not capped. The three requesters share the cap
+as they share the tags.
 
 Completion rate
 ^^^^^^^^^^^^^^^
@@ -819,7 +871,11 @@ also worked out as a tail as a whole. A head that is a tail as a whole, was the 
 and whose read has no tail and no orphan in the store is popped in its first cycle, with ``sched_reseg_armed`` low.
 When the entry behind it then belongs to the same read, has data, fits with the tail in one piece and leaves no tail,
 it loads in that cycle with the joined piece and is not held. Every other head takes the check and join cycles, and
-completions of interleaved reads leave at two in five cycles at worst.
+completions of interleaved reads leave at two in five cycles at worst. Because the joined piece frees the tail without
+a read of the descriptor store and the prefetch keeps four heads in flops, a pair of 64-byte completions needs two
+store reads and no extra check cycle. With 512-byte reads answered in 64-byte completions at 1.5 µs toward a
+requester with ``rcb_128`` set, the completion beats reach 0.9382 per cycle (``read_throughput_64b_rcb``, seed 303,
+12,000-cycle window).
 
 Completers off their boundary
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1036,6 +1092,14 @@ A piece with ``last_piece`` set frees its descriptor, and a piece with ``join_fr
 queue with the number of reads requested so far, and each leaves once the buffer has given back the slots of that many
 reads, one per cycle in job order, and the buffer never sees a free ahead of a read of the same descriptor. Internal
 pieces free nothing.
+
+A job can carry two frees, a joined tail and its own descriptor, or a joined tail and a partial free. The reader takes
+a new job only while the frees owed by its queued jobs and its free queue stay within ``PIECE_DEPTH`` − 2, so the
+frees a source owes never exceed ``PIECE_DEPTH`` (16), which the checker asserts. The count rises with the frees of
+each pushed job and falls with each free released. A job's frees move to the free queue only when it pops, so the
+count never waits for the read of the head job. Partial frees are counted apart from descriptor frees, and the
+checker asserts that each comes from a piece that names leading cells and is not the last piece of its descriptor, and
+that none goes to the own port.
 
 Transmit packer
 ~~~~~~~~~~~~~~~
