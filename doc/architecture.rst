@@ -87,8 +87,10 @@ Port ingress
 The ingress of a port (``kntb_ingress``) takes every receive beat of its controller, writes the payload into its own
 cell buffer and decides for each TLP where its descriptor goes. It is split into a receive stage
 (``kntb_ingress_rx``), a header queue (``kntb_ingress_hdrq``) and a lookup pipeline (``kntb_ingress_lookup``) that
-holds the translation (``kntb_xlate``), the firewall (``kntb_firewall``) and the ordering stamps
-(``kntb_ingress_order``).
+holds the translation (``kntb_xlate``), the requester-ID firewall (``kntb_firewall``), the ordering stamps
+(``kntb_ingress_order``) and the outcome decision of stage 4 (``kntb_ingress_decide``). The decision is combinational
+and reads the registered stage 4 contents, the head of the tracker result queue and the registered containment levels.
+``kntb_ingress_checker`` is bound to ``kntb_ingress``.
 
 Receive stage
 ~~~~~~~~~~~~~
@@ -249,7 +251,11 @@ Each bank has its own free list, a 128-entry FIFO in flops that takes two pushes
 with every row in 128 cycles after reset. The allocator keeps two pre-allocated pointers. Slot 0 always holds the
 pointer whose bank has the most free cells, and the two slots are in different banks whenever two banks have free
 cells. A slot used by the ingress is refilled in the same cycle from the fullest bank other than the bank of the slot
-that was kept. Banks are ranked by their free counts, lower bank first on a tie.
+that was kept. Banks are ranked by their free counts, lower bank first on a tie. The change of a count in a cycle is
+decoded one-hot per bank, and each pairwise flag is picked from its nine precomputed spreads with an and-or on the
+decoded spread of the two banks. While the free lists are filled after reset, the flags are compared on the fill count
+alone, which does not include the pops, so no timing path runs from the write valids through the count add to a
+compare.
 
 Writes are registered, encoded and written in the following cycle. A write goes straight to its bank unless the bank
 is already written in that cycle, in which case it enters the write queue of eight entries. Which bank is written from
@@ -275,9 +281,9 @@ Client link
 
 Each client has a pop port (``egr_cbuf_pop_*``, answered on ``cbuf_egr_desc_*``), a cell read port (``egr_cbuf_rd_*``
 with ``keep``, answered on ``cbuf_egr_rd_*`` with the data corrected and an uncorrectable flag), a free port
-(``egr_cbuf_free_*`` with ``answer`` and ``cells``, one per cycle and without handshake), a credit pulse per port
-(``cbuf_egr_pop_credit``, ``cbuf_egr_rd_credit``) and the queue hint ``cbuf_egr_voq_nonempty``, which shows the queues
-one cycle late. The own-port client sends no cell reads.
+(``egr_cbuf_free_*`` with ``answer``, ``cells`` and ``lead``, one per cycle and without handshake), a credit pulse per
+port (``cbuf_egr_pop_credit``, ``cbuf_egr_rd_credit``) and the queue hint ``cbuf_egr_voq_nonempty``, which shows the
+queues one cycle late. The own-port client sends no cell reads.
 
 Every client request enters an input register and then a queue of its own, ``CBUF_POP_SLOTS`` (4) pops or
 ``CBUF_RD_SLOTS`` (8) cell reads per client. The client starts with that many slots, spends one per request and gets
@@ -300,6 +306,27 @@ clear. Every cell of such a descriptor must still be allocated. The free waits i
 until the store read port is free, its cell list is then read and handed to the cell release. The cells are free some
 cycles later, one per cycle.
 
+A free with ``egr_cbuf_free_lead`` not zero is a partial free. It gives back the first ``lead`` payload cells of a
+descriptor that the client keeps, and leaves the descriptor and its other cells held. ``answer`` and ``cells`` must be
+clear with it, ``lead`` must be below the cell count of the descriptor, and the own-port client always sends zero. Only
+egress clients send partial frees, for completion descriptors that hold a tail, and only after the read credits of
+every read of those cells have come back. A partial free waits in a vector of one bit per descriptor like a free with
+cells, and the buffer records ``lead`` for the descriptor. When the store read port is free, the cell list is read and
+its first ``lead`` cells are handed to the cell release. In the same cycle the class and destination charges of those
+cells are released on the release port of the buffer's own frees, which that read leaves unused. The descriptor charge
+stays, and the cell count of the descriptor is lowered by ``lead``. A later free with cells hands only the cells after
+the first ``lead`` to the release, and a later free without cells releases the charges of those cells alone. The
+release list keeps the cells of the descriptor in place and starts at the first cell it still owns, so no shift
+follows the descriptor decoder.
+
+Partial frees are read ahead of frees with cells, because a free of the same descriptor can reach the buffer while its
+partial free still waits. A free without cells of a descriptor whose partial free is still open waits in a third
+vector behind it and takes the read port only to keep that order, because it must release the charges of the kept
+cells alone and must not return the descriptor while its leading cells are still owned. The checker asserts that the
+cell list released for a partial free is exactly the first ``lead`` cells of the descriptor and that a later free with
+cells releases exactly the kept cells (``a_partial_free_leading``), and that every cell owned by a partly freed
+descriptor is one of its kept cells (``a_partial_owns_kept``).
+
 Descriptors and queues
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -310,9 +337,9 @@ bit. Descriptor indexes come from a free FIFO that takes one pop and up to five 
 one from the buffer.
 
 The store read port serves, in order of priority, the purge walk, the cell read of an ``ENQ_FREE``, the cell read of a
-client free with cells, and the client pops, which are granted round robin, one per cycle. A corrected descriptor
-error is counted. An uncorrectable descriptor error or a link parity error is fatal, and the buffer stops granting
-credits until the global reset and reports ``ERR_ECC_UNCORR``.
+client partial free, the cell read of a client free with cells, and the client pops, which are granted round robin, one
+per cycle. A corrected descriptor error is counted. An uncorrectable descriptor error or a link parity error is fatal,
+and the buffer stops granting credits until the global reset and reports ``ERR_ECC_UNCORR``.
 
 Drops, client frees with cells and the descriptors that the buffer frees itself hand their cells to one cell release
 that frees one cell per cycle. The release holds two lists, the cells of one drop and the cells of one descriptor
@@ -350,6 +377,11 @@ A header end releases the arrival charge of the TLP, and the credits of a held c
 dropped. Sixteen descriptors (``SYNTH_DESCS``) are kept for built completions and are not offered as receive credits.
 ``cbuf_ing_synth_ready`` is set while fewer than sixteen are in use, counting one accepted in the same cycle. A built
 completion carries no data.
+
+An ``ENQ_SYNTH`` toward a port whose bit of ``ctn_unavail`` (registered on entry) is set is accepted in any cycle,
+without waiting for the enqueue stages. It takes no descriptor and is discarded, because its requester will never take
+it. The ingress skips built completions toward unavailable ports, so this arises only for one that it sent earlier and
+that was still waiting at the enqueue port, for example behind an ``ENQ_FREE`` that yields to a purge walk.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
@@ -491,6 +523,11 @@ A queue still detached for an earlier purge is not detached again when another p
 ports. Whether a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is
 freed, also if it was detached for ``x`` earlier, because its requester has been reset.
 
+The fence pulse of a port whose block purge is still open is taken as a second purge of that port. It detaches the
+queues that the fence names and that are not detached already, and the walk covers them by one pass from where the
+cursor stands. When the block purge is still being walked, the buffer answers both pulses, in two cycles, once the
+lists of the fence are walked and drained. When the block purge is already draining, its answer comes first.
+
 The walk cursor goes round the twelve queues without stopping and stays on a queue while its list is live. The walk
 frees or answers the list under the cursor, one descriptor at a time, ahead of every client pop. A port that joins is
 covered by one full pass from where the cursor stands. The walk steps at most every other cycle, because the link
@@ -504,15 +541,37 @@ A pass over lists of ``D`` descriptors that hold ``C`` cells takes at most ``2 x
 purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the lists belong to. The 32
 cycles cover the registered pulse, the detach, the cursor reaching the first list, the last list in the release and
 the drain. A client free with cells or an ``ENQ_FREE`` that reaches the release while a port drains counts in ``D``
-and ``C`` as well.
+and ``C`` as well, as does every TLP that joins a list of the walk (see below). A list started after the cursor has
+passed its queue waits at most one more turn of the cursor (12 cycles), and a port that such a join sends back from its
+drain takes 12 cycles more.
 
-Port ``x`` is answered on bit ``x`` of ``cbuf_ctn_purge_done`` once none of the lists it named is live and the
-descriptors, answers and cells in flight have drained. The answer does not wait for the lists of other ports. The
-queues walked must receive no enqueues after the detach cycle. The unavailability of ``x`` and the fence of its
-ingress ensure this for new TLPs, and the ingress frees a held completion that the tracker links toward ``x``. Because
-answered reads wait a few cycles for the link port, from the detach cycle of the fence purge of the buffer's own port
-until its done pulse every answer still waiting is freed like a client free with cells, and the drain of that purge
-waits for these frees.
+Port ``x`` is walked once none of the lists it named is live. The walk then takes no step for ``x`` until the
+descriptors, answers and cells in flight have drained, and bit ``x`` of ``cbuf_ctn_purge_done`` pulses. The drain can
+end while other ports are still being walked, so the answer to ``x`` does not wait for their lists. A list of ``x``
+that becomes live again during the drain sends ``x`` back to the walk.
+
+The unavailability of ``x`` and the fence of its ingress keep new TLPs out of the queues walked for ``x``, but not a TLP
+whose enqueue was decided before ``x`` became unavailable. Such a TLP can reach the links later than the 16 cycles of
+the settle time, because it waits at the enqueue port or in the two enqueue stages behind an ``ENQ_FREE`` that yields
+the store read port and the cell release to the walk. Built completions have waited 39 cycles at the enqueue port and 78
+cycles in the first enqueue stage in this way, and ``ENQ_FREE`` operations up to 213 cycles. A purge therefore keeps the
+queues it detached closed from the cycle after the detach until the registered ``ctn_unavail[x]`` falls. A fence purge
+of the buffer's own port closes its queues in the same way, and a block purge of it closes none. A link of the enqueue
+path into a closed queue never reaches the live queue. It is appended to the list that the walk holds for that queue, or
+starts a new list there when the walk has already passed, and is answered when one of the closing ports is another port
+and freed otherwise. Because the cursor goes round without stopping, the new list is walked within one pass, also when
+``x`` has already been answered. The walk takes no step in a cycle that appends to the list under the cursor, so the
+tail it compares against is never the one being replaced. The join is found from the enqueue stage alone, apart from the
+store read port that the walk shares, so the yield forms no combinational loop.
+
+Answered reads are the other source of late links. They wait a few cycles for the link port before they are linked
+into the local queue, so when buffer ``x`` is fenced while the walk of another port answers the reads of host ``x``,
+some answers arrive after the local queue was detached. From the detach cycle of the fence purge of the buffer's own
+port until its done pulse, every answer still waiting is therefore freed like a client free with cells, and the drain
+of that purge also waits for these frees.
+
+``kntb_cellbuf_checker`` asserts (``a_purged_queue_stays_empty``) that from the third cycle after the pulse of ``x``
+and while ``ctn_unavail[x]`` is set, ``cbuf_egr_voq_nonempty`` shows no queue that the purge walked.
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
@@ -545,26 +604,29 @@ flop. The tracker allocation and the split-pool take are driven from the grant.
 Prefetch
 ~~~~~~~~
 
-For every peer source and class the prefetch holds up to twelve descriptors, counting those requested and not yet
-received. The first three of a class are flops, because the scheduler and the ordering engine look at the head and the
-entry behind it. The others wait in a ring of eight entries per class in a register file of 32 rows of 250 bits per
-source. The classes of one source take turns on the pop port, one request per cycle while the source holds a pop slot.
-A class requests while its hint is set, it holds fewer than twelve descriptors and its ring has room for every answer
-due. After an empty answer it sends one pop at a time until its hint falls.
+For every peer source and class the prefetch holds up to ``PREFETCH_DEPTH`` (13) descriptors, counting those requested
+and not yet received. The first ``PREFETCH_FLOPS`` (4) of a class are flops, because the scheduler and the ordering
+engine look at the head and the entry behind it, and the head behind those must be in place after a tail as a whole and
+its joined piece leave in two cycles. The others wait in a ring of ``PREFETCH_TAIL`` (8) entries per class in a register
+file of 32 rows of 250 bits per source. The classes of one source take turns on the pop port, one request per cycle
+while the source holds a pop slot. A class requests while its hint is set, it holds fewer than 13 descriptors and its
+ring has room for every answer due. After an empty answer it sends one pop at a time until its hint falls.
 
-An answer goes straight to the flops of its class (the feed) when nothing of the class waits in the ring and the third
-flop entry is free, and to the ring otherwise. The ring is read for a class whose flops will hold at most two entries
+An answer goes straight to the flops of its class (the feed) when nothing of the class waits in the ring and the last
+flop entry is free, and to the ring otherwise. The ring is read for a class whose flops will hold at most three entries
 after the cycle, and one blocked class never holds up another. The second flop entry of each class also goes to the
 piece register of that class (see "Completion rate"). Because a descriptor reaches the head nine cycles after its pop,
-one class needs nine descriptors held or requested to send a one-beat TLP in every cycle, and the depth of twelve
-leaves three cycles for pops that wait at the buffer's pop port.
+one class needs nine descriptors held or requested to send a one-beat TLP in every cycle, and the depth of 13 leaves
+four cycles for pops that wait at the buffer's pop port.
 
-The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of
-the port (``msix_egr_*``, posted). It offers an MSI-X write whenever one waits, also in place of a completion that has
-not been granted. A completion held by credits never blocks an MSI-X write. A completion is offered only while no
-MSI-X write waits. It never passes one queued before it, provided the MSI-X queue shows a write within two cycles of
-queueing it. The offered TLP is registered one cycle after it appears and is not eligible in the cycle after a pop or
-a change of the offer. The internal source sends at most one TLP every two cycles.
+The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of the
+port (``msix_egr_*``, posted). It offers an MSI-X write whenever one waits, also in place of a completion that has not
+been granted. A completion held by credits never blocks an MSI-X write. A completion is offered only while no MSI-X
+write waits. It never passes one queued before it, provided the MSI-X queue shows a write within two cycles of queueing
+it. The offered TLP is registered one cycle after it appears and is not eligible in the cycle after a pop or a change of
+the offer. Only the valid of the internal candidate is decoded from its class. Its cost and credit need are offered in
+every class, and the scheduler ignores them while the valid is clear. The internal source sends at most one TLP every
+two cycles.
 
 Ordering
 ~~~~~~~~
@@ -574,7 +636,9 @@ that a purge freed in buffer ``q`` (one per pulse of ``cbuf_egr_purged_posted[q]
 met bit is registered. It is computed for the three possible next heads (the head kept, the entry behind it, the
 descriptor on the return bus) from this cycle's retire count. A retirement is seen one cycle late, which can only
 delay a head. A head keeps its met bit once it is set, because after enough later posted writes its stamp can wrap
-back into the window. An internal TLP is met when the window check passes for every peer's stamp.
+back into the window. An internal TLP is met when the window check passes for every peer's stamp. Both possible next
+counts (``retired[q]`` plus the purge pulse, and that sum plus one) are formed from flops, and the retire of the cycle,
+which follows the grant, only selects one of them.
 
 Scheduling
 ~~~~~~~~~~
@@ -582,13 +646,16 @@ Scheduling
 A candidate (source, class) is eligible when it is valid and met, the credits of its class cover its current piece
 (unless that type is infinite), the tracker can allocate for its source if it is a read, the split-read pool covers
 the cells the piece reserves, the source's tokens are not negative, and the issue stage can take a piece. Every term
-is the sign bit of a value precomputed from registers. The grant only selects.
+is the sign bit of an add computed from registered values, so the grant only selects. Whether a head fits the deficit
+of its source is decided by a separate compare, a prefix tree of greater and equal terms on deficit and cost, rather
+than by the sign of deficit − cost. Synthesis would otherwise share the ripple carry of that subtract, which also feeds
+the deficit update, with the grant decision.
 
 ===================  ================================================================
 State                Precomputed per candidate
 ===================  ================================================================
 ``credits[class]``   credits − need (header and data)
-``deficit[source]``  deficit − cost, and deficit + quantum − cost
+``deficit[source]``  deficit ≥ cost, deficit − cost, and deficit + quantum − cost
 ``tokens[source]``   tokens + pending refill − 4 × cost (quarter bytes)
 split room           room − reserved cells, less the takes of the two previous grants
 ===================  ================================================================
@@ -657,13 +724,21 @@ A completion that is not the last of its read and ends off the requester's bound
 every DW after the last boundary inside the completion, or the whole completion. This happens when a completer cuts on
 64 bytes and the requester has ``rcb_128`` set. The pieces before the tail are sent, the last of them with
 ``last_piece`` low, and every piece of the completion reads all its cells with keep (``keep_cells`` equal to
-``num_cells``). The tail is written into the tail store of the source. A completion that is a tail as a whole sends
-nothing.
+``num_cells``). The last piece before the tail carries ``lead_cells``, the number of cells before the cell that holds
+the first tail DW (the tail start in DWs from the start of the completion, divided by 16). Once the buffer has taken
+the reads of that piece, the data side sends a partial free of those cells (``egr_cbuf_free_lead``) through the same
+free queue as its other frees of that buffer, and the tail descriptor then owns only the one to three cells of the
+tail. The tail is written into the tail store of the source at the grant of that piece. A completion that is a tail as
+a whole sends nothing, and its ``lead_cells`` is zero.
 
 The next completion of the same read joins the tail. Its first piece holds the tail in its first ``join_cells`` cells,
 as ``join_dws`` DWs from ``first_dw`` on, and its own payload from DW 0 of the next cell. It carries the byte count
-and lower address of the tail, the OR of both poisoned bits, reads the tail cells with keep and frees the tail's
-descriptor with all its cells (``join_free``, ``join_free_cells``, ``join_desc_idx``). It is cut as if the completion
+and lower address of the tail and the OR of both poisoned bits. It reads the tail cells for the last time, without
+keep, and frees the tail's descriptor without cells (``join_free`` and ``join_desc_idx``, with ``join_free_cells``
+clear). A joined piece that leaves a tail of its own reads every cell with keep, so it frees the old tail with
+``join_free_cells`` set, as do an error completion and an abort that cover a tail without reading it. A free without
+cells takes no read of the descriptor store, so a pair of 64-byte completions costs the source buffer two pops and no
+cell list read. It is cut as if the completion
 started at the tail, and where the tail takes two or three cells it ends at the last boundary that keeps the piece
 within eight cells. Because a tail is at most ``R`` − 4 bytes, the joined piece always reaches the boundary after it.
 
@@ -694,6 +769,15 @@ worked out with the tail in front. A tail is written at the grant of the last pi
 piece, the write winning when that piece leaves a new tail. Writes and clears are registered and take effect in the
 next cycle. A lookup in that cycle takes a pending write to its entry from the registered word, because the RAM read
 data is undefined while the same word is written, and does not see a slot that is being cleared.
+
+A partial free leaves the data side through the free queue of the reader, and an orphan or flushed tail leaves the
+piece register through the purge flop. The two ways are not ordered, and a tail freed early could reach the buffer
+ahead of its partial free, which would then name a descriptor that may have been taken again. The issue stage
+therefore counts, per source, the partial frees it has issued and the data side has not yet sent
+(``issue_reseg_part_busy``, from a flop). The count rises in the second cycle after the grant, before the written tail
+can be picked, and falls as the partial free enters the purge flop. While it is not zero, the piece register offers no
+tail free of that source. A joined tail and an error completion that covers a tail are freed by the data side after
+the partial free, through the same queue, and do not wait.
 
 Error completions
 ^^^^^^^^^^^^^^^^^
@@ -730,13 +814,16 @@ alone.
 Cells held by tails
 ^^^^^^^^^^^^^^^^^^^
 
-A held tail keeps every cell of its completion, at most eight, and its descriptor, charged to the completion class of
-the completer's buffer, and the completion that frees them can arrive only while that class has room. Only a read of a
-requester with ``rcb_128`` set toward a completer with ``rcb_128`` clear can leave a tail, because every other
-completer ends its completions on the requester's boundary and the tracker takes one that ends off the completer's own
-boundary as a CA. The tracker of the completer's port therefore caps the entries of such reads (see "Allocation"), so
-that the completion room of its buffer can always take one more full completion. The cap is derived as follows for
-buffer ``d``.
+A held tail keeps its descriptor and, from the partial free on, only the cells that hold the tail. A tail is at most
+``R`` − 4 bytes from the last boundary of the completion, so it takes at most three cells (``TAIL_CELLS``). Between
+the grant of the last piece before the tail and the partial free, a completion keeps every cell, at most eight, for as
+long as the data side takes to read them. These stay charged to the completion class of the completer's buffer, and
+the completion that frees them can arrive only while that class has room. Only a read of a requester with
+``rcb_128`` set toward a completer with ``rcb_128`` clear can leave a tail, because every other completer ends its
+completions on the requester's boundary and the tracker takes one that ends off the completer's own boundary as a CA.
+The tracker of the completer's port therefore caps the entries of such reads (see "Allocation"), so that the
+completion room of its buffer can always take one more full completion. The cap is derived as follows for buffer
+``d``.
 
 An idle buffer is still charged for the credits that host ``d`` holds, at most 120 cells and 24 descriptors of posted
 credits (96 cells of data and one cell of rounding per header) and 12 cells and 8 descriptors of non-posted credits.
@@ -746,23 +833,33 @@ With those classes at the larger of that charge and their reserve, the completio
 * D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``, 8) descriptors
 
 (256 descriptors less the 16 kept for built completions and one for every cell of the pool), where a reserve of zero
-counts as its reset value. N capped entries hold at most 8N cells and N descriptors in tails. A further completion
-needs one descriptor and, by the grant bound ``min(h + floor(d/4), d, 8h)``, up to 32 cells while the 28 completion
-headers are out. The room takes it whenever 8N + 32 <= C and N + 1 <= D, which gives the cap
+counts as its reset value. A read holds at most one tail, so N capped entries hold at most 3N cells and N descriptors
+in tails. A further completion needs one descriptor and, by the grant bound ``min(h + floor(d/4), d, 8h)``, up to 32
+cells while the 28 completion headers are out. The room takes it whenever 3N + 32 <= C and N + 1 <= D, which gives the
+cap
 
-   N = min(floor((C − 32) / 8), D − 1), and at least 1.
+   N = min(floor((C − 32) / 3), D − 1), and at least 1.
 
-At the reset values C is 360, D is 200 and N is 41. Everything else in the completion class drains without help from
-the completer, because completions toward a requester leave as it returns credits and a requester that stops is
-blocked, and the posted and non-posted classes drain above their reserves. At least C − 8N >= 8 cells and D − N >= 1
-descriptors become free for the next completion, however many answers the completer holds back. The destination cap
-does not change this, because a held tail is no longer queued. Every sub-request counts as an entry, which is
-conservative. With C below 40 or D below 2 the cap of 1 gives no guarantee, and management must not program such
-reserves.
+At the reset values C is 360, D is 200 and N is 109. The leading cells of a completion whose tail is held are given
+back by the data side as it sends the pieces toward the requester, without help from the completer, and the rest of
+the completion class drains in the same way, because completions toward a requester leave as it returns credits and a
+requester that stops is blocked and its completions are discarded. The posted and non-posted classes drain above their
+reserves. At least C − 3N >= 32 cells and D − N >= 1 descriptors therefore become free for the next completion,
+however many answers the completer holds back. The destination cap does not change this, because it withholds
+credits only while TLPs toward the requester are queued, and a held tail is no longer queued. Every sub-request of a
+split read counts as an entry, which is conservative, because only one of them holds the tail of its read. With C
+below 35 or D below 2 the cap of 1 gives no guarantee, and management must not program such reserves.
 
-Each capped entry holds a read for one completion latency. At 1.5 µs (863 cycles) the 41 reads of 512 bytes carry
-about 328 beats per 870 cycles, about 38% of the completion beat rate, where the 90% target needs about 100 reads in
-flight. The three requesters share the cap as they share the tags.
+A completer ends every completion but the last of a sub-request on its own 64-byte boundary, so a tail that does not
+take its whole completion is exactly 64 bytes and one that does is shorter, and in practice a tail keeps one or two
+cells. The cap still counts three, the most the tail store holds, so that it does not rest on the tracker's check of
+the completer's boundary.
+
+The tracker registers floor((C − 32) / 3) as ((C − 32) × 683) >> 11, which is exact for every C below 2,078, and takes
+the smaller of that and D − 1 in a second stage. Each capped entry holds a read for one completion latency, so at 1.5 µs
+the 109 reads of 512 bytes at the reset values cover the 100 reads that the 90% target needs. Reads toward a completer
+with ``rcb_128`` set, and reads of requesters with ``rcb_128`` clear, are not capped. The three requesters share the cap
+as they share the tags.
 
 Completion rate
 ^^^^^^^^^^^^^^^
@@ -774,7 +871,11 @@ also worked out as a tail as a whole. A head that is a tail as a whole, was the 
 and whose read has no tail and no orphan in the store is popped in its first cycle, with ``sched_reseg_armed`` low.
 When the entry behind it then belongs to the same read, has data, fits with the tail in one piece and leaves no tail,
 it loads in that cycle with the joined piece and is not held. Every other head takes the check and join cycles, and
-completions of interleaved reads leave at two in five cycles at worst.
+completions of interleaved reads leave at two in five cycles at worst. Because the joined piece frees the tail without
+a read of the descriptor store and the prefetch keeps four heads in flops, a pair of 64-byte completions needs two
+store reads and no extra check cycle. With 512-byte reads answered in 64-byte completions at 1.5 µs toward a
+requester with ``rcb_128`` set, the completion beats reach 0.9382 per cycle (``read_throughput_64b_rcb``, seed 303,
+12,000-cycle window).
 
 Completers off their boundary
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -836,6 +937,10 @@ dropped after the done pulse, until ``ctn_egr_unavail[x]`` falls. After a purge 
 nothing, the internal source included, until ``ctn_egr_unavail[PORT]`` falls. Pieces granted before a block purge are
 still sent.
 
+A fence pulse of a port whose block purge is still open restarts the purge of that port with the heads the fence
+covers and the four-cycle wait. Both pulses are answered when it finishes, the fence in the cycle after the block. A
+purge that finishes in the cycle of the new pulse is answered in that cycle, and the new purge is answered on its own.
+
 A fence purge of a peer ``x`` also marks the completions of ``x`` that waited for a purged write. The egress keeps two
 sets of marks for ``x``, one for each value of the epoch of ``x`` (``ing_egr_contain_epoch``), each with an armed
 flag, a window and an answered record. When the purge is registered, the egress arms the set of the current epoch and
@@ -855,19 +960,35 @@ a later completion of a read already answered      dropped, also when it is not 
 =================================================  =================================================================
 
 A read is named by the tracker entry of its first sub-request, carried in ``trk_first`` by every completion of the
-read and by the CA that tracker ``x`` queues for it. Each set has one answered bit per entry, 256 flops, cleared when
-the set is armed. The bit is set when a marked completion that does not finish the read is sent as CA, and cleared
+read and by the CA that tracker ``x`` queues for it. The tracker keeps that entry out of its free FIFO until the read
+has ended, so no two reads in flight share a bit. Each set has one answered bit per entry, 256 flops, cleared when the
+set is armed. The bit is set when a marked completion that does not finish the read is sent as CA, and cleared
 when the completion that finishes the read is dropped. A completion finishes its read when it is an error completion,
 has no data, or its byte count is not larger than its payload bytes less lower address[1:0]. A later completion of an
 answered read is dropped even when its stamp was met, because a completion parked before the purged write arrived
 carries an older stamp than those linked ahead of it. A converted head needs header credits only and is handed to the
 data side as a piece without cells, and dropped marked heads are freed with their cells.
 
-Both sets of ``x`` are disarmed when ``x`` is available again and its completion class is seen empty in the prefetch
-and the queue hint. The set of the older epoch is also disarmed when a completion head of ``x`` carries the current
-epoch, because the queue holds the epochs in arrival order. A completion that ``x`` queues after its release carries
-the epoch that started then, whose set is not armed, and it is never marked. A second fence of ``x`` arms the set of
-the new epoch and leaves the first set armed with its answered record.
+Both sets of ``x`` are disarmed when ``x`` is available again and, from then on, its completion class is seen empty in
+the prefetch and in the queue hint. Every completion stamped behind a purged write was queued before the fence, and
+``x`` queues nothing while it is fenced, so each of them has then left as its CA or been dropped. The set of the older
+epoch is also disarmed when a completion head of ``x`` carries the current epoch of ``x``, because the completion queue
+of ``x`` holds the epochs in arrival order, and when the completion class of ``x`` is seen empty while ``x`` is still
+contained, because nothing of the older epoch is queued after the release that ended it. A completion that ``x``
+queues after its release while the marks are still kept can carry a stamp inside the latched window (the latched
+enqueue count itself until ``x`` queues its next posted write toward this port, and the same count again after every
+1,024 posted writes). It carries the epoch that started at the release, whose set is not armed, so it is never marked.
+
+A second fence of ``x`` can come while completions queued before the first release still wait for completion credits
+of this port. The second purge arms the set of the new epoch and leaves the set of the first one armed with its
+answered record, so the waiting completions are still marked and later completions of a read already answered are
+still dropped. The two sets cost one window, one flag and 256 answered bits per peer.
+
+The epoch is one bit, so the set of the older epoch is the one that the next release of ``x`` would start again. The
+egress shows it on ``egr_ctn_marks_held[x]``, registered, and the containment unit holds a release of ``x`` from a
+fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
+completion of the same epoch value again, and every completion is checked only against the marks of its own
+containment, whatever the number of releases.
 
 Transmit stop
 ~~~~~~~~~~~~~
@@ -891,21 +1012,6 @@ A pulse of ``trk_egr_cancel_valid`` names a source and the entry of a read's fir
 head of that source is still that read, with sub-requests left, it is masked and freed without an answer in the next
 cycle in which the data side frees nothing to that source. Other cancels are ignored. Sub-requests granted before the
 cancel still leave, and the tracker drops their completions.
-
-Limitations
-~~~~~~~~~~~
-
-The tracker returns the first entry of a split read to its free FIFO once the first sub-request has finished, while
-later sub-requests can still be in flight. A second read that takes that entry before the fence, and has completions
-queued ahead of the one that finishes the first read, shares its answered bit. It can then lose its answer, or the
-first read can get a second CA. This needs a nearly full tracker, because the entry is issued again only after every
-entry that was free when it was released.
-
-The epoch is one bit. When ``x`` is released a second time while completions queued before the first release still
-wait, and no completion of the middle epoch has reached the head, new completions of ``x`` carry the epoch value of
-the first set, which is still armed, and can be marked or dropped. A middle-epoch completion still queued at the
-second release is then no longer protected. This needs completions of ``x`` held back by credits of this port across
-two full containments of ``x``.
 
 Egress data side
 ----------------
@@ -987,6 +1093,14 @@ queue with the number of reads requested so far, and each leaves once the buffer
 reads, one per cycle in job order, and the buffer never sees a free ahead of a read of the same descriptor. Internal
 pieces free nothing.
 
+A job can carry two frees, a joined tail and its own descriptor, or a joined tail and a partial free. The reader takes
+a new job only while the frees owed by its queued jobs and its free queue stay within ``PIECE_DEPTH`` − 2, so the
+frees a source owes never exceed ``PIECE_DEPTH`` (16), which the checker asserts. The count rises with the frees of
+each pushed job and falls with each free released. A job's frees move to the free queue only when it pops, so the
+count never waits for the read of the head job. Partial frees are counted apart from descriptor frees, and the
+checker asserts that each comes from a piece that names leading cells and is not the last piece of its descriptor, and
+that none goes to the own port.
+
 Transmit packer
 ~~~~~~~~~~~~~~~
 
@@ -1027,7 +1141,7 @@ Entry state
 ================  =====  ===========================================================================================
 Field             Width  Use
 ================  =====  ===========================================================================================
-``state``         2      free, active or quarantine
+``state``         2      free, active, quarantine or retained
 ``generation``    2      generation of the issued tag (01, 10 or 11)
 ``source``        2      peer port of the original read
 ``remaining``     13     bytes of this sub-request still expected
@@ -1113,6 +1227,31 @@ once with the byte count of every byte not yet queued, the head is released and 
 read. An error completion of a later sub-request is held like data, marks its entry ``errored``, and is linked when
 that sub-request becomes the head, after the data before it. Nothing of the read follows it.
 
+The first entry of a split read is not written to the free FIFO while the read is alive, because the egress marks name
+a read by that entry (``trk_first``) and a second read must not take it while a later sub-request can still queue a
+completion. A read is alive while one of its entries is active or the egress is still issuing it. When the first
+entry would be released while its read is alive, it is retained instead. A retained entry is uncharged from its source
+and from the tail cap as at a release, matches no completion, is not aged out and holds nothing. It is charged to no
+source, like an entry in quarantine, so the reservations and the tail cap count exactly the active entries.
+
+``kntb_tracker_first`` keeps, per entry, the first entry of its read (written at allocation) and, per first entry, a
+count of the active entries of its read. The count is raised by every allocation that is not quarantined at once and
+lowered whenever an entry stops being active. A retained entry goes to the free FIFO in the cycle after its read ends,
+that is after the count has reached zero with the chain closed, or after the chain is cancelled with a count of zero.
+The FIFO takes that write after the release of the cycle, so it accepts two writes in one cycle. At most one read ends
+per cycle, because the entries of a read stop being active in chain order and a cancel comes only from the lookup or
+the engine acting on that read. A cancel of a chain can come in the cycle after the last entry of its read stopped
+being active, so an entry that is being returned is not taken as ended a second time, and only a cancel of a chain
+still open can end a read.
+
+A read therefore keeps its first entry from its allocation until the cycle after its last completion or its error
+completion has been queued, or until the purge of its requester has ended it. This costs the split read one entry of
+the free FIFO between the end of its first sub-request and the end of the read. Progress is kept, because only the
+read that a source is issuing can have sub-requests still to allocate, and every other retained entry belongs to a read
+whose sub-requests are all issued and end by their completions or their timeout. The checker asserts that the first
+entry of the read of every active entry is not free, that a retained entry holds no completion and belongs to a read
+that is alive or is returned in that cycle, and that the count of a read never reaches its upper bound.
+
 Held completions and operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1182,9 +1321,9 @@ index.
 Status counts
 ~~~~~~~~~~~~~
 
-``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the active and the quarantined entries, from
-flops loaded every cycle, one cycle late. They never count one entry twice, and the free entries are 256 minus their
-sum, less an allocation taken from the FIFO and not yet written.
+``trk_regs_allocated`` and ``trk_regs_quarantined`` (9 bits each) count the entries that are active or retained and the
+entries in quarantine, from flops loaded every cycle, one cycle late. They never count one entry twice, and the free
+entries are 256 minus their sum, less an allocation taken from the FIFO and not yet written.
 
 Containment
 ~~~~~~~~~~~
@@ -1200,6 +1339,15 @@ records that index. A port leaves the walk after exactly one full pass and is an
 being issued (four steps, one per source, plus the chains of a block), shared by the ports that leave at the same
 step. A block of the own port has no walk. When a fence purge of the own port is in the walk, every entry gets the
 own-port treatment, except the reads of a source whose own purge is open as well.
+
+A pulse of a port that is still pending or in the walk joins that purge. A port in the walk is given a new start index
+at the next step, so its pass goes round until it comes back to the point where the second pulse joined. Its two
+answers come one cycle apart once the port has left the walk and its pass over the reads being issued. A pulse that
+arrives while the port is only in that last pass starts a purge of its own. The fence flag of a pending pulse is kept
+apart from the flag of the purge being worked on and is taken over only when the pulse leaves the pending set, because
+the fence of the own port can arrive while a block of the own port is still ending the reads being issued. A fence
+that joins a pending block of the own port turns it into a walk. A port is purged again only after its purge has been
+answered, or once with the fence while its block purge is open.
 
 ========================================================  ==========================================================
 Purge                                                     Work
@@ -1282,7 +1430,9 @@ unmet in the next cycle. A completion is never taken in the cycle its content ch
 While its own port is fenced (``ctn_local_fenced``, registered) the unit offers nothing to the egress and sends no
 register access. Every internal TLP that reaches the head of its queue and every request leaving its request queue is
 dropped and its descriptor freed once. A purge of the own port while it is fenced is answered only once no descriptor
-is in flight. It can be answered long after the purge when a register read is still outstanding. Every BAR0 request
+is in flight. It can be answered long after the purge when a register read is still outstanding. A block purge of the
+own port granted in the cycle the fence rose waits in the same way, so the unit counts the purges of the own port that
+wait for the drain and answers each of them, one per cycle. Every BAR0 request
 dropped from the request queue gives one pulse on ``local_regs_bar0_drop``, and every register-read completion dropped
 at the head of the internal queue one pulse on ``local_regs_read_drop``, both in the next cycle. Rejects give none.
 ``local_egr_read`` marks the offered internal TLP as a register-read completion, so that the egress can count one that
@@ -1479,28 +1629,54 @@ Settle     ``ctn_unavail[x]`` and ``ctn_fenced[x]`` or          16 cycles have p
 Request    as above                                             the arbiter grants the purge, in the next cycle
 Purge      ``ctn_purge[x]`` for one cycle with                  every unit has returned its done bit for ``x``
            ``ctn_purge_fence[x]``, then as above
-Contained  as above, ``purge_done`` in the status, one          ``regs_ctn_release[x]``
+Contained  as above, ``purge_done`` in the status, one          ``regs_ctn_release[x]``, or a held release
            ``ctn_regs_event[x]`` pulse,
            ``ntb_ctl_flr_done[x]`` when an FLR is part of the
            cause
 =========  ===================================================  ===================================================
 
 Purges of different ports run at the same time. The arbiter grants a port in the cycle after its sequencer asks,
-whatever purges of other ports are open. ``ctn_purge_fence[x]`` is set at the grant of ``x`` (1 for a fence purge, 0
-for a block purge) and keeps its value until the next grant of ``x``. Every unit answers the purge of ``x`` on bit
-``x`` of its done vector (``cbuf_ctn_purge_done``, ``egr_ctn_purge_done``, ``trk_ctn_purge_done``,
-``local_ctn_purge_done``), exactly once per pulse, also when it has nothing to free. The arbiter keeps a mask of
-sixteen done bits per port, clears it at the grant and completes the purge of ``x`` when its mask is full. A sequencer
-asks again only after its open purge is complete, and no unit sees a second pulse for ``x`` before it has answered the
-first. Each unit answers the purge of ``x`` within the time that a purge of ``x`` alone takes, and a unit that is
-already walking for other ports covers ``x`` by one full pass from the point where ``x`` joined.
+whatever purges are open, so several bits of ``ctn_purge`` can be set in one cycle and a bit can be set while other
+ports are still being purged. ``ctn_purge_fence[x]`` is set at the grant of ``x`` (1 for a fence purge, 0 for a block
+purge) and keeps its value until the next grant of ``x``.
+
+Every unit answers the purge of ``x`` on bit ``x`` of its done vector (``cbuf_ctn_purge_done``,
+``egr_ctn_purge_done``, ``trk_ctn_purge_done``, ``local_ctn_purge_done``), exactly once per pulse of
+``ctn_purge[x]``, also when it has nothing to free. Bits for several ports can pulse in one cycle. A sequencer asks
+again before its open purge is complete only for the fence purge that follows a block purge of the same port, so a
+unit owes at most two answers for a port. A unit that is still working on the block purge of ``x`` when the fence
+pulse arrives covers the fence from where it stands and answers both pulses once it has finished, the second in a
+later cycle than the first. The arbiter keeps a two-bit count of the answers owed by each of the sixteen units for
+each port, raised at every grant and lowered at every done bit, and tells the sequencer of ``x`` that its purge is
+complete when every count of ``x`` is zero. Each unit answers the purge of ``x`` within the time that a purge of ``x``
+alone takes, and a unit that is already walking for other ports covers ``x`` by one full pass from the point where
+``x`` joined.
 
 The sequencer decides the overlapping events of the interface specification. An event on a blocked port fences it at
-once and clears ``ctn_blocked``. If the block purge has not been granted yet, the settle time starts again and a
-single purge with the fence follows. If it has been granted, a second purge with the fence follows once every unit has
-answered the first, and the port reports contained only after the second. A stall that is still present when a blocked
+once and clears ``ctn_blocked``. The settle time starts again and a purge with the fence follows it. If the block purge
+has already been granted, the fence purge is granted while the block purge may still be open, so the walks of the
+fence join those of the block instead of following them, and the port reports contained once every unit has answered
+both purges. A stall that is still present when a blocked
 port is released blocks it again, which is why the egress holds its stall score at zero while its host is unavailable.
 A release is taken only in the contained state.
+
+``egr_ctn_marks_held`` (one bit per peer from every egress, indexed [egress][peer]) is registered on entry and ORed
+per peer. A sequencer that is contained with its fence up takes a release only while the bit of its port is low.
+Otherwise it keeps the release as held (``CONTAIN_STATUS.RELEASE_HELD``) and takes it, with no further write, in the
+first cycle in which the bit is low. An event on the port clears a held release. A block is released at once, because
+its release does not change the epoch. A held release waits until the completions of the older epoch have left or
+have been dropped by a block or containment of their requester. With ``STALL_THRESHOLD`` of the requester at
+``0xFFFF`` the requester is never blocked, and the release then waits for as long as it withholds its credits.
+
+``kntb_contain_checker`` keeps its own count, per port and unit, of the answers owed. It asserts that a port reports
+contained only when no answer is owed and, if it is fenced, only after a fence purge, that a purge comes at least 16
+cycles after the port became unavailable, that a port is purged again before every unit has answered only with the
+fence after a block, that no unit answers a purge it does not owe and none owes three, that ``ctn_purge_fence[x]``
+changes only at a purge pulse of ``x``, that fenced and blocked are exclusive and imply unavailable, that
+``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with ``purge_done``, and that a port becomes available again only
+after a release. It also asserts that a fence falls only when no egress showed marks for the port two cycles before,
+that a held release is shown only while the port is fenced and contained, and that a port becomes available again two
+cycles after a release pulse or one cycle after its held release.
 
 Containment budget
 ~~~~~~~~~~~~~~~~~~
@@ -1525,26 +1701,38 @@ longest.
    * - Egress transmit stop after ``ctn_egr_fenced``
      - no TLP starts after the third cycle
 
-A fence purge that follows a block purge of the same port starts only when every unit has answered the block purge,
-and a blocked port that is reset just after its block purge was granted holds both walks in a row. The figures below
-assume 256 one-cell TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with between
-none and 192 entries in another tracker and 256 single-entry reads in the own tracker.
+A fence purge that follows a block purge of the same port is granted 16 cycles after the event, whether or not the
+block purge has been answered, so the fence walks of every buffer and tracker start while the block walks are still
+open. The trackers take longest. In a tracker ``q != x`` the fence joins the walk of the block and is answered after
+one pass from its joining point, which is no longer than a purge of ``x`` alone. The figures below assume 256 one-cell
+TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with the tracker figures of
+"Non-posted tracker".
 
 .. table:: Walks of a blocked port reset after its block purge was granted
 
-   ============================================================================  ==============
-   Step                                                                          Cycles
-   ============================================================================  ==============
-   Block walks of the other buffers, with their hosts streaming writes toward x  544
-   Block walks of the other trackers                                             768 to 1,856
-   Block purge answered, settle time, request, grant and fence purge pulse       32
-   Fence walk of buffer x, with its ingress fenced                               544
-   Fence walk of tracker x                                                       1,536
-   Total, against the containment limit of 2,048 cycles                          2,336 to 3,424
-   ============================================================================  ==============
+   ==============================================================================  ==========================
+   Step                                                                            Cycles
+   ==============================================================================  ==========================
+   Event to the fence purge pulse (registered event, settle time, request, grant)  32
+   Fence walk of buffer x and joined walks of the other buffers, from the pulse    544
+   Joined walks of the other trackers, from the fence pulse                        768 to 1,856
+   Fence walk of tracker x, from the fence pulse                                   1,536
+   Event to purge done, against the containment limit of 2,048 cycles              1,888 and the last answers
+   ==============================================================================  ==========================
 
-This case does not meet the containment limit. ``contain_block_fence_trackers`` builds it with tracker ``x`` nearly
-full and host ``x`` holding 256 reads at hosts 0 and 1.
+``contain_block_fence_trackers`` builds this case with tracker ``x`` nearly full and host ``x`` holding 256 reads at
+hosts 0 and 1.
+
+.. table:: Measured walks of a blocked port reset after its block purge (simulator, seed 313)
+
+   ==========================================================================  =====================================
+   Step                                                                        Cycles
+   ==========================================================================  =====================================
+   Event at the inputs of the containment unit to the fence purge pulse        19
+   Block purge pulse to the answers of tracker 0 to both purges (205 entries)  1,004 and 1,005
+   Fence purge pulse to the answer of tracker x (222 entries)                  1,181
+   Event to purge done, as the reset containment target measures it            1,213 (1,216 in the second simulator)
+   ==========================================================================  =====================================
 
 Verification
 ------------
@@ -1590,10 +1778,11 @@ The proofs show the following:
 * ``cellbuf_cells`` and ``cellbuf_descs``: an offered pointer never names a held cell, the two offered pointers
   differ, free, held and freed cells add up to the bank, a taken index is never taken again, and free, taken and
   returned indexes add up to the list;
-* ``tracker``: the entry, generation, reservation, tail cap, chain, credit, job and malformed-completion properties of
-  ``kntb_tracker_props`` to the depths above, and every cover point by step 13 (among them a cancelled chain, a purge
-  done while another is open, a late completion that ends a quarantine, reuse of that entry, a sweep release, a splice
-  and a timeout).
+* ``tracker``: the entry, generation, reservation, tail cap, chain, credit, job, malformed-completion and first-entry
+  properties of ``kntb_tracker_props`` to the depths above (the first entry of an active entry's read is not free, and
+  a retained entry holds no completion), and every cover point by step 13 (among them a cancelled chain, a purge done
+  while another is open, a late completion that ends a quarantine, reuse of that entry, a sweep release, a splice, a
+  timeout, and a retained entry and its return).
 
 The descriptor links, pops, keep reads and purge walk of ``kntb_cellbuf_queues`` are checked in simulation only. The
 tracker proof is bounded, because neither abc pdr nor k-induction closed it. The ingress, cell buffer, egress (with
@@ -1651,4 +1840,12 @@ also runs on its routed netlist from unknown values, with a checker that every c
 The full design is synthesized at the slow corner but not laid out. Its netlist runs the top-level testbench from
 unknown values, with a checker that the credit returns, transmit valids and starts, function-level reset done outputs,
 AXI4-Lite handshakes and responses and the interrupt are known on every clock after reset. No register whose power-up
-value can reach a decision is left without a reset, and synthesis checks this against a waiver list, which is empty.
+value can reach a decision is left without a reset. Synthesis checks this for the whole design, and a place where such
+a value is harmless must be named with its reason in a waiver list, which is empty.
+
+The check follows the RTL, in which a valid bit that is low masks the unknown fields of its stage. The netlist does not
+always keep that mask, because synthesis may share the field compare of a same-entry bypass between the terms that the
+valid bit selects. A pipeline stage whose index or source field feeds such a compare is therefore reset with its valid
+bit, although the valid bit qualifies every use. In the tracker this covers the lookup stage (``lookup_hdr_l1``,
+``lookup_malformed_l1``, ``lookup_usable_l1`` and ``status_l1``), the held report, and the allocation, static write
+and cancel stages of ``kntb_tracker_alloc``. Payload registers that no compare or select reads stay without a reset.
