@@ -28,6 +28,7 @@ function automatic kntb_test create_fence_test(string name);
     "fence_drops": begin
       fence_drops_test = new();
       return fence_drops_test;
+    end
     "contain_release_held": begin
       contain_release_held_test = new();
       return contain_release_held_test;
