@@ -26,6 +26,18 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
     end
   endtask
 
+  // a release with no completions of an earlier epoch waiting takes effect at the write
+  task automatic fence_and_release(kntb_port_event_e kind, string what);
+    logic [31:0] status;
+    fence(kind, what);
+    readmit(TARGET);
+    env.mgmt.contain_status(TARGET, status);
+    if (status[FENCED_BIT] !== 1'b0 || status[RELEASE_HELD_BIT] !== 1'b0) begin
+      kntb_error($sformatf("%s: CONTAIN_STATUS of port %0d reads %h after a release that nothing holds", what, TARGET,
+                           status));
+    end
+  endtask
+
   // the release write, which the bridge holds while completions of an earlier epoch wait
   task automatic write_release();
     env.controller[TARGET].link_up = 1'b1;
@@ -115,8 +127,7 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
     end
     marked.expect_status = CPL_CA;
 
-    fence(EVENT_FLR, what);
-    readmit(TARGET);
+    fence_and_release(EVENT_FLR, what);
     wait_cycles(HOLD_AFTER_RELEASE);
     clean.status_free = 1'b0;
     clean.expect_status = CPL_SC;
