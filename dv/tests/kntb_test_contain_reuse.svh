@@ -1,7 +1,7 @@
 // host d reads 1 KB from host x, split at x's 512-byte max read request size. x answers the first sub-request at
-// once and holds the second, and d's reads then bring the entry of the first sub-request round the free fifo to a
-// new read B. x queues completions of both reads behind a posted write toward d and is reset: A must deliver the
-// bytes of its first sub-request and one CA, and B one CA
+// once and holds the second, and d's reads then bring the free fifo round to where A's first entry would be when a
+// new read B is issued. x queues completions of both reads behind a posted write toward d and is reset: B must
+// leave with another entry, A must deliver the bytes of its first sub-request and one CA, and B one CA
 class kntb_test_contain_mark_entry_reuse extends kntb_test_contain_mark_base;
   localparam int unsigned READ_BYTES = 1024;
   localparam int unsigned SUB_BYTES = 512;
@@ -128,9 +128,10 @@ class kntb_test_contain_mark_entry_reuse extends kntb_test_contain_mark_base;
     longint unsigned base;
     int destination;
     longint unsigned addr;
+    int unsigned first_pieces;
     string what;
 
-    what = "entry of a split read taken again by a later read";
+    what = "first entry of a split read held from a later read";
     base = kntb_env::bar2_target(REQUESTER, TARGET);
     env.program_default();
     env.mgmt.stall_threshold(REQUESTER, STALL_NEVER);
@@ -158,7 +159,7 @@ class kntb_test_contain_mark_entry_reuse extends kntb_test_contain_mark_base;
     first_rest = new(env.host[TARGET].ignored_reads.pop_front());
     wait_cycles(20);
 
-    // every other free entry is allocated once, so the next read takes the entry of the first sub-request
+    // every other free entry is allocated once, so A's first entry would be next
     cycle_entries(TRACKER_ENTRIES - 2);
     tracked_read(REQUESTER, BAR_2, env.bar2_offset(TARGET, SECOND_OFFSET), SECOND_BYTES, second);
     wait_ignored(1, what);
@@ -166,20 +167,22 @@ class kntb_test_contain_mark_entry_reuse extends kntb_test_contain_mark_base;
     second_read = second_job.request;
     $display("%s: first sub-request of A had tag %h, B has tag %h, A's second sub-request %h", what, first_sub.hdr.tag,
              second_read.hdr.tag, first_rest.request.hdr.tag);
-    if (second_read.hdr.tag[INDEX_BITS-1:0] != first_sub.hdr.tag[INDEX_BITS-1:0]) begin
-      kntb_error($sformatf("%s: B took entry %0d, not entry %0d of A's first sub-request", what,
-                           second_read.hdr.tag[INDEX_BITS-1:0], first_sub.hdr.tag[INDEX_BITS-1:0]));
+    if (second_read.hdr.tag[INDEX_BITS-1:0] == first_sub.hdr.tag[INDEX_BITS-1:0] ||
+        second_read.hdr.tag[INDEX_BITS-1:0] == first_rest.request.hdr.tag[INDEX_BITS-1:0]) begin
+      kntb_error($sformatf("%s: B took entry %0d while A held entries %0d and %0d", what,
+                           second_read.hdr.tag[INDEX_BITS-1:0], first_sub.hdr.tag[INDEX_BITS-1:0],
+                           first_rest.request.hdr.tag[INDEX_BITS-1:0]));
     end
-    if (second_read.hdr.tag == first_sub.hdr.tag) begin
-      kntb_error($sformatf("%s: the entry was issued again with the same generation", what));
-    end
+
+    // A's held first entry, its second sub-request and B
     wait_cycles(8);
     env.mgmt.trk_count(TARGET, count, resp);
     $display("%s: TRK_COUNT of port %0d reads %h", what, TARGET, count);
-    if (count[TRK_ALLOCATED_LSB+:9] != 2 || count[TRK_QUARANTINE_LSB+:9] != 0) begin
-      kntb_error($sformatf("%s: tracker %0d holds %0d allocated and %0d quarantined entries, 2 and 0 expected", what,
+    if (count[TRK_ALLOCATED_LSB+:9] != 3 || count[TRK_QUARANTINE_LSB+:9] != 0) begin
+      kntb_error($sformatf("%s: tracker %0d holds %0d allocated and %0d quarantined entries, 3 and 0 expected", what,
                            TARGET, count[TRK_ALLOCATED_LSB+:9], count[TRK_QUARANTINE_LSB+:9]));
     end
+    first_pieces = first.completions;
 
     // completions of both reads behind posted writes of x toward d, which d's credits hold
     env.controller[REQUESTER].withhold[CLS_P] = 1'b1;
@@ -210,13 +213,23 @@ class kntb_test_contain_mark_entry_reuse extends kntb_test_contain_mark_base;
     wait_cycles(1000);
     $display("%s: A ended with %0d completions and %0d bytes, B with %0d completions and %0d bytes", what,
              first.completions, first.data.size(), second.completions, second.data.size());
-    if (first.data.size() != SUB_BYTES || first.completions < 2) begin
-      kntb_error($sformatf("%s: A delivered %0d bytes in %0d completions, the %0d bytes of its first sub-request and one CA expected",
-                           what, first.data.size(), first.completions, SUB_BYTES));
+    if (first.data.size() != SUB_BYTES || first.completions != first_pieces + 1) begin
+      kntb_error($sformatf("%s: A delivered %0d bytes in %0d completions, the %0d bytes of its first sub-request in %0d and one CA expected",
+                           what, first.data.size(), first.completions, SUB_BYTES, first_pieces));
     end
     if (second.completions != 1 || second.data.size() != 0) begin
       kntb_error($sformatf("%s: B got %0d completions and %0d bytes, one CA expected", what, second.completions,
                            second.data.size()));
+    end
+
+    // every entry of x free, the held first one included
+    while (env.cycle < event_cycle + CONTAINMENT_CYCLES) begin
+      wait_cycles(1);
+    end
+    env.mgmt.trk_count(TARGET, count, resp);
+    if (count[TRK_ALLOCATED_LSB+:9] != 0 || count[TRK_QUARANTINE_LSB+:9] != 0) begin
+      kntb_error($sformatf("%s: tracker %0d still holds %0d allocated and %0d quarantined entries after the reset",
+                           what, TARGET, count[TRK_ALLOCATED_LSB+:9], count[TRK_QUARANTINE_LSB+:9]));
     end
   endtask
 endclass
