@@ -21,7 +21,8 @@ module kntb_egress_xmit_reader_checker
   input kntb_cell_ptr_t egr_cbuf_rd_ptr,
   input logic egr_cbuf_rd_keep,
   input logic egr_cbuf_free_valid,
-  input logic [1:0] free_push
+  input logic [1:0] free_push,
+  input logic job_full
 );
 
   logic [5:0] outstanding;
@@ -65,6 +66,26 @@ module kntb_egress_xmit_reader_checker
   a_free_registered :
   assert property (@(posedge clk) disable iff (!rst_n) free_release |=> egr_cbuf_free_valid);
 
+  // frees owed to the buffer: a job brings its own or partial free and the tail it joins
+  int unsigned owed_frees;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_frees <= 0;
+    end else begin
+      owed_frees <= owed_frees
+          + (xmit_reader_push_valid ? int'(xmit_reader_push_job.free_desc
+              || xmit_reader_push_job.lead_cells != '0) + int'(xmit_reader_push_job.join_free) : 0)
+          - int'(free_release);
+    end
+  end
+
+  // the reader refuses a job only when its job queue is full or it owes more than
+  // PIECE_DEPTH - 2 frees
+  a_full_only_at_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reader_xmit_full == (job_full || owed_frees > PIECE_DEPTH - 2));
+
   // a read without keep frees its cell, which only a later job can read again
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,5 +128,6 @@ bind kntb_egress_xmit_reader kntb_egress_xmit_reader_checker u_reader_checker (
   .egr_cbuf_rd_ptr       (egr_cbuf_rd_ptr),
   .egr_cbuf_rd_keep      (egr_cbuf_rd_keep),
   .egr_cbuf_free_valid   (egr_cbuf_free_valid),
-  .free_push             (free_push)
+  .free_push             (free_push),
+  .job_full              (job_count == (JOB_W + 1)'(JOB_DEPTH))
 );
