@@ -491,7 +491,8 @@ given. It stays in the suite and in the known-issues list of the README.
      - high
      - The tracker keeps the first entry of a split read out of its free FIFO, retained and charged to no
        source, until the read has ended, so no two reads in flight share the entry that names them.
-     - ``contain_mark_entry_reuse`` (top level, failed before the fix), ``tracker_unit`` (checker rule that
+     - ``contain_mark_entry_reuse`` and ``contain_mark_first_held`` (top level, the first failed before the
+       fix), ``tracker_unit`` (checker rule that
        the first entry of an active entry's read is never free, which fails there without the fix), formal
        proof ``tracker``
    * - 58
@@ -576,6 +577,7 @@ given. It stays in the suite and in the known-issues list of the README.
      - A release of x from a fence is held, and shown in ``CONTAIN_STATUS.RELEASE_HELD``, while any egress
        keeps the marks of the epoch that the release would start. Those marks end when the completions of
        that epoch have left, also while x is still contained.
-     - ``contain_mark_two_releases`` (top level, failed before the fix), ``egress_unit`` (refence run and
+     - ``contain_mark_two_releases`` (top level, failed before the fix), ``contain_release_held`` (top
+       level), ``egress_unit`` (refence run and
        the run with only old completions waiting, which failed without the second rule), ``contain_unit``
        (held, cancelled and block releases)
