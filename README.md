@@ -50,12 +50,14 @@ test plan. The tools that run each step, with their versions, are listed in `too
 - Weighted deficit round robin between sources with token-bucket caps, checked against the destination's credits.
 - Posted writes split at the destination's Max Payload Size, reads split at its Max Read Request Size into tracked
   sub-requests, and completions re-split to the requester's Max Payload Size on its read completion boundary and on
-  4 KB, with completion tails joined to the next completion of the read.
+  4 KB, with completion tails joined to the next completion of the read and the cells ahead of a held tail freed
+  once the pieces before it have been read.
 - Non-posted tracker of 256 entries per port with 10-bit tags, 32 entries reserved per source, split chains, held
-  completions, one error completion per read, timeouts from 50 µs to 64 ms and quarantine of late completions.
+  completions, one error completion per read, the first entry of a split read held until the read ends,
+  timeouts from 50 µs to 64 ms and quarantine of late completions.
 - Containment of a port on link down, hot reset or function-level reset (fence, purge of every queue, CA answers,
-  marks of completions behind purged writes, tag reclaim, management release), also of several ports at once, and
-  blocking of a host that withholds credits.
+  marks of completions behind purged writes, tag reclaim, management release held while completions of the
+  previous containment wait), also of several ports at once, and blocking of a host that withholds credits.
 - Register file with lock bits and staged 64-bit entries, doorbells, messages and scratchpads per host pair, MSI-X
   tables and pending bits per host, 48-bit pair counters, first-error capture with header log, and the management
   interrupt.
