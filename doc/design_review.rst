@@ -565,8 +565,9 @@ given. It stays in the suite and in the known-issues list of the README.
        closed queue joins the list that the walk holds, or starts one, and the walk frees or answers it. A
        built completion toward an unavailable port is accepted at once and discarded, without waiting for the
        enqueue stages.
-     - ``contain_during_purge`` (top level), ``cellbuf_unit`` (enqueues around a purge start, and a built
-       completion toward a port that becomes unavailable)
+     - ``contain_during_purge`` (top level), ``cellbuf_unit`` (enqueues around a purge start, a held
+       completion linked 0 to 39 cycles after the purge of its port starts, some of them while the port
+       drains, and a built completion toward a port that becomes unavailable)
    * - 65
      - Host x is fenced and released while its completions of the first epoch wait for completion credits
        of host d, then fenced and released again. The epoch of x is one bit, so the completions x sends

@@ -42,6 +42,12 @@ module kntb_cellbuf_tb;
   localparam int LATE_LINK_EARLY_CYCLES = 30;
   localparam int LATE_LINK_CYCLES = 40;
   localparam int LATE_LINK_LEADS[3] = '{1, 6, 24};
+  // late link after the walk: writes queued toward the purged peer, held completions toward it,
+  // and the cycles from the purge pulse to the link, swept from zero
+  localparam int REJOIN_QUEUED_DESCS = 4;
+  localparam int REJOIN_HELD_TLPS = 2;
+  localparam int REJOIN_HOLD_CELLS = 8;
+  localparam int REJOIN_DELAYS = 40;
   // walk budget: two cycles per descriptor or per cell, whichever is more, and a fixed allowance
   // for the pulse, the cursor, the last list and the done pulse
   localparam int WALK_CYCLES_PER_ITEM = 2;
@@ -1956,6 +1962,7 @@ module kntb_cellbuf_tb;
     purge_with_pops();
     answer_fence_phase();
     late_link_phase();
+    rejoin_phase();
     late_synth_phase();
     drop_percent = 5;
     local_percent = 5;
@@ -2256,6 +2263,151 @@ module kntb_cellbuf_tb;
       all_clients(1'b1);
       drain(40000);
     end
+  endtask
+
+  // A completion held before the purge of its requester and linked in the cycles after the walk
+  // has taken every list of that port must send the port back to the walk, so the purge is still
+  // answered and the completion is freed with the writes already queued.
+  task automatic rejoin_phase();
+    int start;
+    int drain_starts;
+    int drain_hits;
+    int expected_posted;
+    int total_free;
+    int posted_before;
+    int dones_before;
+    bit draining;
+    tlp_t late_tlp;
+    $display("phase: late link while a purge drains");
+    cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
+    run(4);
+    drain_hits = 0;
+    for (int delay = 0; delay < REJOIN_DELAYS; delay++) begin
+      all_clients(1'b0);
+      drop_percent = 0;
+      local_percent = 0;
+      inject_percent = 0;
+      np_data_percent = 0;
+
+      // completions toward port 1 held at the enqueue port, in cells taken from the split pool
+      dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+      class_enable = '{1'b0, 1'b0, 1'b1};
+      split_take(REJOIN_HOLD_CELLS);
+      hold_budget = REJOIN_HOLD_CELLS;
+      hold_only = 1'b1;
+      set_traffic(1'b1, 80, 1, 8);
+      start = cycle;
+      while (held.size() + ending.size() + arriving.size() < REJOIN_HELD_TLPS
+             && cycle - start < 20000) begin
+        step();
+      end
+      hold_only = 1'b0;
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      split_return(hold_budget);
+      hold_budget = 0;
+      if (held.size() == 0) begin
+        fail("no completion toward port 1 was held");
+        break;
+      end
+
+      // a few writes queued toward port 1
+      class_enable = '{1'b1, 1'b0, 1'b0};
+      set_traffic(1'b1, 60, 1, 16);
+      start = cycle;
+      while (voq[1][CLS_P].size() + ending.size() + arriving.size() < REJOIN_QUEUED_DESCS
+             && cycle - start < 20000) begin
+        step();
+      end
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      if (voq[1][CLS_P].size() < REJOIN_QUEUED_DESCS) begin
+        fail("the writes toward port 1 were not queued");
+      end
+
+      // purge, then the link after a swept delay and the frees of the other held completions
+      posted_before = posted_purged_seen[1];
+      dones_before = purge_done_seen[1];
+      unavail = NUM_PORTS'(1) << 1;
+      purge = NUM_PORTS'(1) << 1;
+      step();
+      purge = '0;
+      run(delay);
+      late_tlp = held.pop_back();
+      side_ops.push_back('{ENQ_LINK, late_tlp});
+      while (held.size() > 0) begin
+        side_ops.push_back('{ENQ_FREE, held.pop_front()});
+      end
+
+      // the purge must be answered within the walk budget
+      drain_starts = 0;
+      draining = 1'b0;
+      start = cycle;
+      while (purge_done_seen[1] == dones_before || side_ops.size() > 0) begin
+        if (cycle - start > PURGE_CYCLES_MAX) begin
+          fail($sformatf("the purge of port 1 was not answered, link %0d cycles after the pulse",
+                         delay));
+          break;
+        end
+        step();
+        drain_starts += int'(dut.u_queues.u_purge.port_drain_q[1] && !draining);
+        draining = dut.u_queues.u_purge.port_drain_q[1];
+      end
+      drain_hits += int'(drain_starts > 1);
+      run(DROP_SETTLE_CYCLES);
+
+      // the writes and the late completion are gone, none of them popped
+      if (voq[1][CLS_CPL].size() != 1 || voq[1][CLS_CPL][0].id != late_tlp.id) begin
+        fail("the late completion is not the one linked toward port 1");
+      end
+      expected_posted = 0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        while (voq[1][cls].size() > 0) begin
+          tlp_t tlp;
+          tlp = voq[1][cls].pop_front();
+          expected_posted += int'(cls == CLS_P);
+          for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+            cell_memory.delete(int'(tlp.cells[cell_num]));
+            cells_held--;
+          end
+          descs_held--;
+          tlps_done++;
+        end
+      end
+      if (voq_nonempty[1] != '0) fail("a queue toward port 1 still holds a descriptor");
+      if (purge_done_seen[1] - dones_before != 1) begin
+        fail($sformatf("the purge of port 1 ended with %0d done pulses",
+                       purge_done_seen[1] - dones_before));
+      end
+      if (posted_purged_seen[1] - posted_before != expected_posted) begin
+        fail($sformatf("purge reported %0d posted writes toward 1, expected %0d",
+                       posted_purged_seen[1] - posted_before, expected_posted));
+      end
+      total_free = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        total_free += int'(dut.bank_free_count[bank]);
+      end
+      if (total_free != NUM_CELLS - cells_held) begin
+        fail($sformatf("%0d cells free after the purge, expected %0d", total_free,
+                       NUM_CELLS - cells_held));
+      end
+      if (int'(dut.desc_free_count) != NUM_DESCS - descs_held) begin
+        fail($sformatf("%0d descriptors free after the purge, expected %0d", dut.desc_free_count,
+                       NUM_DESCS - descs_held));
+      end
+
+      // port 1 pops again and must find its queues empty
+      unavail = '0;
+      client_enable[1] = 1'b1;
+      run(300);
+      dest_enable = '{default: 1'b1};
+      class_enable = '{default: 1'b1};
+      all_clients(1'b1);
+      drain(40000);
+    end
+    $display("  %0d of %0d late links landed while port 1 drained", drain_hits, REJOIN_DELAYS);
+    check_split_room(SPLIT_POOL_CELLS);
+    cfg.port[PORT].split_pool = '0;
   endtask
 
   function automatic tlp_t built_completion(input kntb_port_t dest, input int tag);
