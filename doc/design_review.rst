@@ -11,7 +11,9 @@ egress marks before it was fixed, and row 54 was found by a random containment t
 fix of row 50. Rows 55 to 63 were found by one reviewer who had only the requirements and the changed sections of
 the tail cap, the completion boundary rule, the egress marks and the purge walk. Row 64 was found by a top-level
 test of a port reset during the purge of another port, and row 65 was stated as a limitation of the egress
-marks before it was fixed. Each row below is a fault shown
+marks before it was fixed. Rows 66 to 74 were found by one reviewer who had only the requirements and the changed
+sections of the late links toward a purged port, the fence that joins a block purge, the held first entry and
+held release, and the partial free. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -579,6 +581,80 @@ given. It stays in the suite and in the known-issues list of the README.
        keeps the marks of the epoch that the release would start. Those marks end when the completions of
        that epoch have left, also while x is still contained.
      - ``contain_mark_two_releases`` (top level, failed before the fix), ``contain_release_held`` (top
-       level), ``egress_unit`` (refence run and
-       the run with only old completions waiting, which failed without the second rule), ``contain_unit``
+       level), ``egress_unit`` (refence run and the run with only old completions waiting, which failed without the second rule), ``contain_unit``
        (held, cancelled and block releases)
+   * - 66
+     - Buffer q holds a long purge walk of port y. Ingress q accepts a posted write toward x, which waits behind
+       an ``ENQ_FREE`` that yields to the walk. x is reset, its short purge ends and management releases it, so
+       ``ctn_unavail[x]`` falls and x's queues reopen. The write then links into the live queue toward x and is
+       delivered after the reset. A built completion waiting in the same place does the same.
+     - high
+     - None in this build. The buffer should keep x's done bit, or its closed queues, until every operation
+       toward x that its enqueue port and stages held when x became unavailable has linked.
+     - none, known issue
+   * - 67
+     - Port y is purged, a read of host x toward y waits at the enqueue port of buffer x, and x is fenced and
+       its buffer reports done. The read links late into a queue closed by both purges, and the walk of y
+       answers it because y is another port. The CA goes to the local queue of x after x's done and is not
+       freed, so host x can receive a completion for a tag from before its reset.
+     - high
+     - None in this build. A late link whose requester is the buffer's own fenced port should always be freed,
+       and the window in which answers toward it are freed should last until the port is available again.
+     - none, known issue
+   * - 68
+     - Host A issues 128 reads of 1 KB to host x at a Max Read Request Size of 512, and x answers every first
+       sub-request and holds the second. Tracker x then holds 128 active and 128 retained entries, and its free
+       FIFO is empty while A is charged 128 and host B has its 32 reserved entries intact in the counts. B
+       cannot allocate until A's reads end or time out.
+     - high
+     - None in this build. A retained entry should be charged to its source like an allocated one, or a shared
+       allocation allowed only while the free FIFO holds more than the unused reservations.
+     - none, known issue
+   * - 69
+     - Requester r withholds completion credits with ``STALL_THRESHOLD`` at 0xFFFF while completions of x from
+       before its previous release wait toward r. The release of x is held for as long as r withholds, so one
+       host keeps another contained.
+     - medium
+     - None in this build. A bound on the hold, after which the older completions toward r are dropped and the
+       release taken, would close it.
+     - none, known issue
+   * - 70
+     - Read R1's last completion is queued toward r, which withholds credits, and its retained first entry i
+       returns to the free FIFO. Read R3 takes i, and x is fenced. Completions of R1 and R3 then share answered
+       bit i in the egress marks.
+     - medium
+     - None in this build. The first entry should return only once the egress reports that the read's last
+       completion has left, or the answered state should travel with each queued completion.
+     - none, known issue
+   * - 71
+     - The start of a fence purge after a block is stated as 16 cycles after the event in the overlapping-events
+       table, as 32 in the containment budget and as the settle time and four cycles in the containment unit
+       test, and was measured at 19.
+     - medium
+     - None in this build. One bound should be stated in the specification and the budget and used by the tests.
+     - none, known issue
+   * - 72
+     - Read R2's last entry stops with its chain open, and in the next cycle its chain is cancelled by a purge
+       while the lookup queues the last completion of read R1 with its chain closed. Both retained first entries
+       return in the following cycle with that cycle's release, three writes to a free FIFO that takes two, and
+       one entry is lost.
+     - medium
+     - None in this build. It should be shown that the lookup, the engine and the purge step never end two reads
+       in one cycle, or the returns of retained entries should be queued.
+     - none, known issue
+   * - 73
+     - The count that holds tail frees behind a partial free falls when the partial free enters the purge flop,
+       while the partial free leaves through the reader's free queue. If the flushed tail's free with cells
+       reaches the buffer first, the descriptor is returned and reused, and the partial free then releases cells
+       of a new TLP.
+     - low
+     - None in this build. The count should fall when the buffer takes the partial free, or both frees should
+       pass through one ordered path.
+     - none, known issue
+   * - 74
+     - The containment checker requires a purge at least 16 cycles after its port became unavailable. A blocked
+       port has been unavailable since its block, so a fence purge granted one cycle after the event passes the
+       check.
+     - low
+     - None in this build. The settle time should be measured from the latest event of the port.
+     - none, known issue
