@@ -125,6 +125,11 @@ def random_start_modules(test):
     return duts, missing
 
 
+def source_bytes(test):
+    sources, _ = expand_filelist(test.filelist)
+    return sum(os.path.getsize(source) for source in sources if os.path.exists(source))
+
+
 def judge(log_path, returncode):
     with open(log_path, errors="replace") as handle:
         lines = handle.read().splitlines()
@@ -320,14 +325,15 @@ def main():
     runner = Runner(options)
     jobs = [(simulator, test) for test in tests for simulator in simulators]
     results = []
-    # Every Verilator build starts at once, the largest first, while the first simulator's runs
-    # use the processors that the builds leave. The slots, not the threads, bound the load.
+    # Every Verilator build starts at once, the largest source first, because the largest builds
+    # end last, while the first simulator's runs use the processors that the builds leave. The
+    # slots, not the threads, bound the load.
     builds = {}
     if "verilator" in simulators:
         for test in tests:
             if os.path.exists(test.filelist) and not runner.missing_duts(test):
                 builds.setdefault((test.top, test.filelist), []).append(test)
-    build_order = sorted(builds.values(), key=lambda group: -len(group))
+    build_order = sorted(builds.values(), key=lambda group: -source_bytes(group[0]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(jobs))) as pool:
         for group in build_order:
