@@ -66,38 +66,38 @@ test plan. The tools that run each step, with their versions, are listed in `too
 
 ## Measured results
 
-Figures of the simulator are from the first simulator on this build.
+Figures of the simulator are from the first simulator on this build, in the run of `.ci/run`.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Fair sharing, 256-byte writes from three hosts at weights 4:2:1, 200,000 cycles | each share within 5% of its weight | 0.5715, 0.2857, 0.1428 (weights give 0.5714, 0.2857, 0.1429) | `make test` (`fair_share`) |
 | Destination utilisation on cycles with credits | at least 95% | 100.00% | `make test` (`fair_share`) |
 | Stall isolation, one host withholding all credits | at most 5% loss | 0.15% | `make test` (`stall_isolation`) |
-| Stall isolation, one host withholding non-posted credits | at most 5% loss | 2.09% | `make test` (`stall_isolation_np`) |
+| Stall isolation, one host withholding non-posted credits | at most 5% loss | 2.04% | `make test` (`stall_isolation_np`) |
 | Stall isolation, credits returned in a trickle | at most 5% loss | 0.01% | `make test` (`stall_isolation_trickle`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
-| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 36.8% (known issue 4) | `make test` (`read_throughput_64b_rcb`) |
+| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 93.8% | `make test` (`read_throughput_64b_rcb`) |
 | Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
 | Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
 | Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
-| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,249 and 1,236, hot reset 1,183 and 1,163, link down 1,070 and 1,068 | `make test` (`reset_containment`) |
-| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,213 and 1,206, hot reset 1,306 and 1,294, FLR 1,167 and 1,155 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
-| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,180, hot reset 1,110, FLR 1,144 | `make test` (`contain_two_ports`) |
-| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,161, hot reset 1,046, FLR 1,210 (the test fails on another check, known issue 5) | `make test` (`contain_during_purge`) |
-| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,303, hot reset 1,047, FLR 1,158 | `make test` (`contain_random_1` to `contain_random_3`) |
-| Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 1,082 | `make test` (`purge_walk_full`) |
-| Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,315 | `make test` (`tracker_walk_full`) |
-| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 2,140 (known issue 3) | `make test` (`contain_block_fence_trackers`) |
+| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,252 and 1,235, hot reset 1,153 and 1,141, link down 1,045 and 1,048 | `make test` (`reset_containment`) |
+| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,314 and 1,296, hot reset 1,296 and 1,290, FLR 1,223 and 1,211 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
+| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,192, hot reset 1,098, FLR 1,147 | `make test` (`contain_two_ports`) |
+| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,143, hot reset 1,049, FLR 1,171 | `make test` (`contain_during_purge`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,107, hot reset 1,118, FLR 1,101 | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 572 | `make test` (`purge_walk_full`) |
+| Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,304 | `make test` (`tracker_walk_full`) |
+| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,210 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.3% (4,147 of 4,217), branches 97.6% (6,830 of 7,000), 213 of 214 bins (known issue 8), on the build before the quarantine of a malformed completion's entry | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
-| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,266,101 cells, 474,111 registers, 368 macros, 421,860 um2, worst slack -213.6 ps before repair with 7 endpoints beyond -174 ps, layout estimate met with 19 ps to spare (known issue 6) | `make synth` |
-| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | fails on this build: transmit valids and other control outputs turn unknown 1,629 cycles after reset (known issue 19) | `make gate` |
-| Formal proofs | every proof passes within 900 s | all pass, the longest (`sched_split`) in about 8 minutes | `make formal` |
-| Mutation run, 80 rows | every row killed, proved equivalent or waived, at most two waivers | 74 killed, 4 proved equivalent (`M19`, `M32`, `M56`, `M64`), 2 waived (`M24`, `M37`); rows `M89` and `M90` and the rows whose lines moved last were run on their own | `make mutants` |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.1% (4,330 of 4,413), branches 97.4% (7,143 of 7,330), 214 of 215 bins (known issue 10) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,441,256 cells, 506,708 registers, 368 macros, 449,154 um2, worst slack -577.8 ps before repair, layout estimate misses the clock by 61 ps (known issue 1) | `make synth` |
+| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.1 GB, 3 minutes | `make gate` |
+| Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 8.5 minutes | `make formal` |
+| Mutation run, 92 rows | every row killed, proved equivalent or waived, at most two waivers | 86 killed, 4 proved equivalent (`M19`, `M32`, `M56`, `M64`), 2 waived (`M24`, `M37`) | `make mutants` |
 
-Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL as it stood three
-builds ago, before the split-read, tail-join and containment changes and the two builds since). Slack in ps at
+Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL as it stood four
+builds ago, before the split-read, tail-join and containment changes and the three builds since). Slack in ps at
 the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
@@ -135,73 +135,61 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: items 1, 2 and 5 are wrong answers,
-item 3 is a missed containment figure, item 4 a missed read-throughput figure, timing and layout are not closed,
-and the gate-level start from unknown values fails (item 19).
+they run in every CI pass without failing it. This build is not a release: items 3 to 5 are wrong answers or a
+starvation found by review that no test drives yet, items 6 to 8 may be, timing is not closed and the layouts
+were not made on this build.
 
-1. The answered record of the egress marks is keyed by the tracker entry of a read's first sub-request, and the
-   tracker can issue that entry again once the first sub-request has finished. A read that takes it while the
-   earlier split read is still in flight can lose its answer or give the other read a second CA after a fence
-   (row 57). No test drives the case.
-2. A peer released twice while completions it queued before the first release still wait for credits shares one
-   epoch bit with its newest completions, so a new completion can be sent as CA or dropped and an old one sent
-   as data. No test drives the case.
-3. A blocked port that is reset just after its block purge waits for every block answer before its fence purge
-   starts, so the tracker walks run one after the other: `contain_block_fence_trackers` measures 2,140 cycles
-   from the event to purge done against 2,048 (row 59).
-4. Reads of a requester with `rcb_128` set toward a completer with `rcb_128` clear are held to the tail cap (41 at
-   the reset values), so 512-byte reads answered in 64-byte completions reach 0.37 of the completion beat rate
-   against 0.90 (`read_throughput_64b_rcb`, row 61). Freeing a held completion's cells before its tail would
-   allow a cap of about 109 and needs partial frees in the cell buffer.
-5. `contain_during_purge` fails: a buffer links a descriptor toward a port after its purge when a port is reset
-   during the purge of another (buffer and containment checkers) in the first simulator. The second simulator
-   passes on the same seed.
-6. Timing is not closed. The full design's worst slack before repair is -213.6 ps against the -174 ps limit, with
-   seven endpoints beyond it (`make synth` on this build, the best full-design figure so far). They are the
-   retired counts of the ordering engine in the egress, reached from the class register of the internal source's
-   prefetch (-213.6 ps), the bank order flags of the cell buffer allocator from its pointer registers (-185.9 ps)
-   and a completion piece register from the scheduler's deficit (-179.0 ps). The layout estimate is met by 19 ps.
-7. `make pnr` fails, because the router leaves 257 violations in the cell buffer on M4 beside the register-file
-   macros of the descriptor store. The layouts of the other units were made several builds ago, and no layout was
-   run on this build.
-8. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
-   cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`). A known
-   failure that stops on an assertion leaves no coverage data, so it adds nothing to the figures.
-   No bin covers a TLP that starts while its port is fenced, because the controller model restarts its credits at
-   every port event, and `FENCE_DROPS` is read but not checked.
-9. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
-    split chain, held completions, a timeout, quarantine, release and reuse of an entry). Unbounded attempts (abc
-    pdr at 2 entries, and k-induction at depth 6 with an invariant on the operation credits) did not close; the
-    next failing step is a free entry's held count. The cell buffer proofs cover its cell and descriptor free
-    lists; its links, pops, keep reads and purge walk are checked in simulation only.
-10. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
+1. Timing is not closed. The full design's worst slack before repair is -577.8 ps against the -174 ps limit, and
+   the layout estimate misses the clock by 61 ps (`make synth`). The failing endpoints are the tracker's free
+   FIFO, reached from the engine's sweep index through the return of a held first entry, which was not yet
+   registered. The best full-design figure, -173.0 ps with no endpoint beyond the limit, was measured on the
+   build before the partial free and the held first entry.
+2. `make pnr` fails, because the router leaves 257 violations in the cell buffer on M4 beside the register-file
+   macros of the descriptor store (three placement and halo attempts did no better). The layouts of the other
+   units were made several builds ago, and no layout was run on this build.
+3. A TLP toward port x whose enqueue waits in a buffer behind another port's purge walk can link after x has
+   reported contained and been released, and then reaches x (design review row 66). No test drives it.
+4. A read of a fenced host that links late into a queue closed by another port's purge is answered with a CA
+   that its own buffer no longer frees, so the host can receive it after its release (row 67). No test drives it.
+5. A held first entry of a split read is charged to no source, so one host's split reads can take every tracker
+   entry of a peer while another host's reserved entries are intact in the counts (row 68). No test drives it.
+6. A first entry returns when the read's last completion is queued, not when it has left, so two reads can share
+   an answered bit of the egress marks while that completion waits (row 70), and three entry returns can meet in
+   one cycle of a free FIFO that takes two (row 71). Neither has a test.
+7. A held release waits without bound while its requester withholds completion credits with `STALL_THRESHOLD` at
+   0xFFFF, as the specification states (row 69), and the tail frees held behind a partial free are released by a
+   count that falls before the buffer has taken it (row 72).
+8. A completion that an ingress received whole before its completer's fence, but that still waits in that ingress
+   behind another port's purge, can end in the read's CA where the specification forwards it. The reference
+   model accepts either outcome, so no test fails on it (seen in `contain_random_2`).
+9. The start of a fence purge after a block is stated as 16, 32 and 20 cycles in three places (row 73), and the
+   containment checker measures the settle time from the first event of a blocked port (row 74). The checker
+   also fails an enqueue toward a port once its purge has been issued, which a TLP held more than about 16
+   cycles at the enqueue port across the purge start would trip without a fault of the design.
+10. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
+    cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`).
+11. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
+    split chain, held completions, a timeout, quarantine, release and reuse of an entry), because unbounded
+    attempts (abc pdr at 2 entries, and k-induction at depth 6) did not close. The cell buffer proofs cover its
+    free lists only, and its links, pops, keep reads, partial frees and purge walk are checked in simulation.
+12. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
     the sums given in `doc/registers.rst`, and `rcb_128` of a host, `SPLIT_POOL`, `CELL_RESERVE` and
     `DESC_RESERVE` of a port may change only while the port is contained or holds no read that can leave a tail
     (rows 60 and 62).
-11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
+13. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected.
-12. Two mutant survivors are waived with the reason argued but not proved (`M24`, `M37`), and the draw on this
-    build's lines came out four rows short for the local unit, register file, top level and data side, because
-    few of their changed lines take an operator.
-13. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
+14. Two mutant survivors are waived with the reason argued but not proved (`M24`, `M37`).
+15. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
     of a read that has already ended can still leave toward the completer when they were granted before the
     cancel reached the egress. Their completions are discarded.
-14. The egress unit testbench counts 13 cells of sources 1 and 2 as live after its own-port purge phase, in this
-    build and the one before. Whether that is a leak of the testbench's bookkeeping or of the egress was not
-    found; the top-level leak checks of credits and tracker entries pass.
-15. An interrupt write that the egress has taken and then removes at its transmit stop is counted in
-    `PURGE_DROPS.MSIX` (`egress_unit`), but no top-level test drives that case.
-16. `.ci/run` on a clean clone with an empty home took 51 minutes on this machine, above the half-hour aim, while
-    other runs loaded it: about 1 minute of lint, 46 of tests in both simulators (the Verilator builds of the
-    unit testbenches take up to 19 minutes each, and the build of the top-level testbench with coverage about
-    12), 5 seconds of elaboration, 8 of coverage, 3 minutes of proofs and 6 of mutants. No step was shortened.
-17. The tracker unit testbench goes on after a checker assertion fails, so a fault that fires a checker in every
-    cycle runs into the mutation run's time limit there. Rows `M89` and `M90` are therefore run against
-    `completion_off_boundary`, which kills both.
-18. The reference model accepts data or a CA for any read toward a contained port, so it does not predict the
-    outcome of a second fence of one peer. `contain_mark_refence` checks that outcome with its own expectations.
-19. The synthesized netlist of this build, started from unknown values, leaves reset with every control output
-    known, but 1,629 cycles later the transmit valids of the ports and other control outputs turn unknown and
-    `smoke` fails (`make gate`). The netlist of the build before the tail cap, the marks per epoch, the purge and
-    drop-count changes passed the same check, and the RTL started from unknown values passes `smoke`, so a
-    register without reset that one of those changes reads is the likely source. It was not traced.
+16. `.ci/run` on a clean clone with an empty home took 52 minutes on this machine, above the half-hour aim:
+    about 1 minute of packages and lint, 40.5 of tests in both simulators, 5 seconds of elaboration, 15 of
+    coverage, 8.5 minutes of proofs and 1.5 of mutants. The tests ended on the Verilator build of the cell
+    buffer unit testbench, which started late. Builds now start at once with the largest sources first and share
+    the processors with the runs, which was not measured in a whole run.
+17. `make model` fails, because the variant `shared_internal_queue`, which plants the fault of one internal queue
+    shared by every source, no longer finds its liveness violation (1,798,057 states, no error). The models
+    `ordering_ids` and `egress_pipeline` took 820 s and 1,159 s on a loaded machine, past the five-minute aim.
+18. `contain_mark_first_held` and `contain_mark_entry_reuse` drive nearly the same case, `contain_mark_two_releases`
+    allows 400 cycles for a held release to take effect where the specification gives 16, and the cell buffer
+    unit test lands a late link inside a draining purge in only 2 to 6 of its 40 tries, depending on the seed.
