@@ -341,7 +341,7 @@ given. It stays in the suite and in the known-issues list of the README.
        unit answer the two purges in turn.
      - ``cellbuf_unit`` (block walks of a full buffer while the ingress drops, and a fence walk right after a
        block purge, each checked against its budget and their sum against 2,048 cycles), ``purge_walk_full``
-       (top level, 204 one-cell writes, contained 1,082 cycles after the event)
+       (top level, 204 one-cell writes, contained 572 cycles after the event)
    * - 40
      - x is blocked and contained, then reset before management releases it, and management writes
        ``CONTAIN_RELEASE`` during the fence purge.
