@@ -332,12 +332,12 @@ def main():
     if "verilator" in simulators:
         for test in tests:
             if os.path.exists(test.filelist) and not runner.missing_duts(test):
-                builds.setdefault((test.top, test.filelist), []).append(test)
-    build_order = sorted(builds.values(), key=lambda group: -source_bytes(group[0]))
+                builds.setdefault((test.top, test.filelist), test)
+    build_order = sorted(builds.values(), key=lambda test: -source_bytes(test))
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(jobs))) as pool:
-        for group in build_order:
-            build_pool.submit(runner.verilator_build, group[0])
+        for test in build_order:
+            build_pool.submit(runner.verilator_build, test)
         futures = [pool.submit(runner.run, simulator, test) for simulator, test in jobs]
         for future in concurrent.futures.as_completed(futures):
             simulator, test, passed, reason, log_path, seconds = future.result()
