@@ -117,10 +117,14 @@ module kntb_tracker
   logic release_valid;
   index_t release_index;
   logic [TRK_GEN_W-1:0] release_generation;
-  logic free_push_valid;
   logic retain;
+  logic push_valid_q;
+  index_t push_index_q;
+  logic [TRK_GEN_W-1:0] push_generation_q;
   logic end_valid_q;
   index_t end_index_q;
+  logic charge_uncharge_valid;
+  kntb_port_t charge_uncharge_source;
   index_t alloc_first;
   logic [TRK_GEN_W-1:0] end_generation;
   logic alloc_active;
@@ -149,11 +153,11 @@ module kntb_tracker
       .trk_egr_cancel_valid (trk_egr_cancel_valid),
       .trk_egr_cancel_source(trk_egr_cancel_source),
       .trk_egr_cancel_index (trk_egr_cancel_index),
-      .release_valid        (free_push_valid),
-      .release_index        (release_index),
-      .release_generation   (release_generation),
-      .uncharge_valid       (uncharge_valid),
-      .uncharge_source      (uncharge_source),
+      .release_valid        (push_valid_q),
+      .release_index        (push_index_q),
+      .release_generation   (push_generation_q),
+      .uncharge_valid       (charge_uncharge_valid),
+      .uncharge_source      (charge_uncharge_source),
       .finish_open          (finish_open),
       .cancel_open          (cancel_open),
       .promote_valid        (promote_valid),
@@ -566,16 +570,21 @@ module kntb_tracker
   /* verilator lint_off UNUSEDSIGNAL */
   index_t entry_first_q[ENTRIES];
   logic [TRK_LIVE_W-1:0] live_q[ENTRIES];
+  logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q;
+  logic [ENTRIES-1:0] return_listed;
+  logic [ENTRIES-1:0] retain_charged_q;
+  logic [TRK_W:0] end_uncharge_q[NUM_PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
+  kntb_port_t end_source;
 
   assign leave_valid = done_l1 || (engine_status_write && engine_status.state == TRK_ACTIVE &&
                                    engine_status_next.state != TRK_ACTIVE);
   assign leave_index = done_l1 ? index_l1 : engine_entry_q;
-  assign free_push_valid = release_valid && !retain;
   assign alloc_active = alloc_status.state == TRK_ACTIVE;
   assign alloc_source = alloc_status.source;
   assign alloc_last = alloc_status.chain_last;
   assign end_generation = status_q[end_index_q].generation;
+  assign end_source = status_q[end_index_q].source;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -601,10 +610,23 @@ module kntb_tracker
       .cancel_open  (cancel_open),
       .release_valid(release_valid),
       .release_index(release_index),
+      .release_generation(release_generation),
       .retained     (retained),
+      .uncharge_valid(uncharge_valid),
+      .uncharge_source(uncharge_source),
+      .end_source(end_source),
       .retain       (retain),
+      .push_valid_q(push_valid_q),
+      .push_index_q(push_index_q),
+      .push_generation_q(push_generation_q),
       .end_valid_q  (end_valid_q),
       .end_index_q  (end_index_q),
+      .return_count_q(return_count_q),
+      .return_listed(return_listed),
+      .retain_charged_q(retain_charged_q),
+      .end_uncharge_q(end_uncharge_q),
+      .charge_uncharge_valid(charge_uncharge_valid),
+      .charge_uncharge_source(charge_uncharge_source),
       .entry_first_q(entry_first_q),
       .live_q       (live_q)
   );

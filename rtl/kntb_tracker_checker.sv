@@ -56,6 +56,12 @@ module kntb_tracker_checker
     input logic retain,
     input logic end_valid_q,
     input logic [INDEX_W-1:0] end_index_q,
+    input logic push_valid_q,
+    input logic [INDEX_W-1:0] push_index_q,
+    input logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q,
+    input logic [ENTRIES-1:0] return_listed,
+    input logic [ENTRIES-1:0] retain_charged_q,
+    input logic [TRK_W:0] end_uncharge_q[NUM_PORTS],
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [INDEX_W-1:0] open_first_q[NUM_PORTS]
 );
@@ -103,6 +109,9 @@ module kntb_tracker_checker
       end else if (status_q[entry].held != '0) begin
         free_entries_clean = 1'b0;
       end
+      if (status_q[entry].state == TRK_RETAIN && retain_charged_q[entry]) begin
+        active_by[status_q[entry].source]++;
+      end
       if (status_q[entry].state == TRK_ACTIVE) begin
         active_by[status_q[entry].source]++;
         // a later sub-request is alive and never a head while an earlier one is
@@ -116,6 +125,9 @@ module kntb_tracker_checker
     end
     // an entry that stopped being active in the cycle before is still counted
     if (uncharge_valid_q) active_by[uncharge_source_q]++;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      active_by[source] += int'(end_uncharge_q[source]);
+    end
     for (int source = 0; source < NUM_PORTS; source++) begin
       if (active_by[source] > int'(RESERVED)) expected_shared += active_by[source] - int'(RESERVED);
     end
@@ -199,7 +211,12 @@ module kntb_tracker_checker
     a_free_or_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         listed[entry] + int'(status_q[entry].state != TRK_FREE) +
-        int'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == INDEX_W'(entry)) == 1);
+        int'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == INDEX_W'(entry)) +
+        int'(push_valid_q && push_index_q == INDEX_W'(entry)) == 1);
+
+    a_returned_entry_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        return_listed[entry] |-> status_q[entry].state == TRK_RETAIN);
 
     a_state_known :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -212,12 +229,12 @@ module kntb_tracker_checker
         status_q[entry].state == TRK_ACTIVE |->
             status_q[entry_first_q[entry]].state != TRK_FREE);
 
-    // a held first entry belongs to a read that is alive, or is returned in this cycle
+    // A held first entry belongs to a read that is alive, or waits in the return queue, so an
+    // ended read whose return was dropped fails here.
     a_retained_alive :
     assert property (@(posedge clk) disable iff (!rst_n)
         status_q[entry].state == TRK_RETAIN |->
-            live_q[entry] != '0 || open_held[entry] ||
-            (end_valid_q && end_index_q == INDEX_W'(entry)));
+            live_q[entry] != '0 || open_held[entry] || return_listed[entry]);
 
     a_retained_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -237,9 +254,16 @@ module kntb_tracker_checker
   c_first_returned :
   cover property (@(posedge clk) disable iff (!rst_n) end_valid_q);
 
+  a_return_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(return_count_q) <= int'(TRK_RETURN_DEPTH));
+
+  c_return_queue_two :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(return_count_q) >= 2);
+
   a_count_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_count + held_count + int'(alloc_valid_q) == int'(ENTRIES));
+      free_count + held_count + int'(alloc_valid_q) + int'(push_valid_q) == int'(ENTRIES));
 
   a_free_entries_hold_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) free_entries_clean);
@@ -441,6 +465,12 @@ bind kntb_tracker kntb_tracker_checker #(
     .retain              (retain),
     .end_valid_q         (end_valid_q),
     .end_index_q         (end_index_q),
+    .push_valid_q        (push_valid_q),
+    .push_index_q        (push_index_q),
+    .return_count_q      (return_count_q),
+    .return_listed       (return_listed),
+    .retain_charged_q    (retain_charged_q),
+    .end_uncharge_q      (end_uncharge_q),
     .open_chain          (open_chain),
     .open_first_q        (open_first_q)
 );

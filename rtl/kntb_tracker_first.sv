@@ -2,8 +2,9 @@ module kntb_tracker_first
   import kntb_pkg::*;
   import kntb_tracker_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = TRK_ENTRIES,
-    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+    parameter int unsigned ENTRIES = TRK_ENTRIES,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES),
+    localparam int unsigned RETURN_COUNT_W = $clog2(TRK_RETURN_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,11 +29,29 @@ module kntb_tracker_first
     // release of the cycle, and the entries held for their reads
     input logic release_valid,
     input logic [INDEX_W-1:0] release_index,
+    input logic [TRK_GEN_W-1:0] release_generation,
     input logic [ENTRIES-1:0] retained,
+    input logic uncharge_valid,
+    input kntb_port_t uncharge_source,
+    input kntb_port_t end_source,
 
     output logic retain,
+
+    // returns to the free FIFO, all from flops
+    output logic push_valid_q,
+    output logic [INDEX_W-1:0] push_index_q,
+    output logic [TRK_GEN_W-1:0] push_generation_q,
     output logic end_valid_q,
     output logic [INDEX_W-1:0] end_index_q,
+    output logic [RETURN_COUNT_W-1:0] return_count_q,
+    output logic [ENTRIES-1:0] return_listed,
+    output logic [ENTRIES-1:0] retain_charged_q,
+    output logic [TRK_W:0] end_uncharge_q[NUM_PORTS],
+
+    // uncharge toward the counts
+    output logic charge_uncharge_valid,
+    output kntb_port_t charge_uncharge_source,
+
     output logic [INDEX_W-1:0] entry_first_q[ENTRIES],
     output logic [TRK_LIVE_W-1:0] live_q[ENTRIES]
 );
@@ -73,36 +92,35 @@ module kntb_tracker_first
     end
   end
 
-  // a held first entry goes back to the free FIFO in the cycle after its read ends
-  localparam int unsigned CANDIDATES = 3;
-  localparam int unsigned BY_RELEASE = 0;
-  localparam int unsigned BY_LEAVE = 1;
-  localparam int unsigned BY_CANCEL = 2;
-
-  index_t cancel_first;
-  index_t candidate[CANDIDATES];
-  logic [NUM_PORTS-1:0] open_after;
-  logic [CANDIDATES-1:0] alive;
-  logic end_by_leave;
-  logic end_by_cancel;
-
-  always_comb begin
-    cancel_first = '0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      if (cancel_open[source]) cancel_first = open_first[source];
-    end
-  end
-
   // A read stays alive while one of its entries is active or it is still being issued, both
   // taken after the events of this cycle.
+  localparam int unsigned ENDS = 1 + NUM_PORTS;
+  localparam int unsigned CANDIDATES = ENDS + 1;
+  localparam int unsigned BY_LEAVE = 0;
+  localparam int unsigned BY_RELEASE = ENDS;
+  localparam int unsigned RETURN_PTR_W = $clog2(TRK_RETURN_DEPTH) + 1;
+
+  typedef logic [RETURN_PTR_W-1:0] return_ptr_t;
+
+  logic [NUM_PORTS-1:0] open_after;
+  index_t candidate[CANDIDATES];
+  logic [CANDIDATES-1:0] candidate_valid;
+  logic [CANDIDATES-1:0] alive;
+  logic [ENDS-1:0] ends;
+
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       open_after[source] = open_chain[source] && !cancel_open[source] &&
           !(alloc_fire && alloc_source == kntb_port_t'(source) && alloc_last);
     end
+    candidate[BY_LEAVE] = leave_first;
+    candidate_valid[BY_LEAVE] = leave_valid;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      candidate[1+source] = open_first[source];
+      candidate_valid[1+source] = cancel_open[source] && open_chain[source];
+    end
     candidate[BY_RELEASE] = release_index;
-    candidate[BY_LEAVE]   = leave_first;
-    candidate[BY_CANCEL]  = cancel_first;
+    candidate_valid[BY_RELEASE] = release_valid;
     for (int k = 0; k < CANDIDATES; k++) begin
       logic [TRK_LIVE_W:0] count;
       count = (TRK_LIVE_W + 1)'(live_q[candidate[k]]) + (TRK_LIVE_W + 1)'(live_inc[candidate[k]]) -
@@ -118,20 +136,121 @@ module kntb_tracker_first
   assign retain = release_valid && entry_first_q[release_index] == release_index &&
       alive[BY_RELEASE];
 
-  // A cancel can come in the cycle after the last entry of the read stopped being active, so an
-  // entry returned in this cycle is not taken again.
-  assign end_by_leave = leave_valid && retained[leave_first] && !alive[BY_LEAVE] &&
-      !(end_valid_q && end_index_q == leave_first);
-  assign end_by_cancel = |(cancel_open & open_chain) && retained[cancel_first] &&
-      !alive[BY_CANCEL] && !(end_valid_q && end_index_q == cancel_first);
+  // Every release reaches the free FIFO a cycle later from this flop, so that the retain decision
+  // ends here and not in the FIFO pointers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_valid_q <= 1'b0;
+      push_index_q <= '0;
+      push_generation_q <= '0;
+    end else begin
+      push_valid_q <= release_valid && !retain;
+      if (release_valid) begin
+        push_index_q <= release_index;
+        push_generation_q <= release_generation;
+      end
+    end
+  end
+
+  // return queue
+  // A leave and the cancels of the cycle can end several reads at once, while the free FIFO
+  // takes one of them per cycle, so the ended first entries wait here. An entry is listed until
+  // the cycle in which it leaves the queue, so no later event of its read returns it again.
+  index_t return_slot_q[TRK_RETURN_DEPTH];
+  return_ptr_t return_rd_ptr_q;
+  return_ptr_t return_wr_ptr_q;
+  logic [TRK_RETURN_DEPTH-1:0] slot_listed;
+
+  always_comb begin
+    return_listed = '0;
+    for (int slot = 0; slot < TRK_RETURN_DEPTH; slot++) begin
+      return_ptr_t offset;
+      offset = return_ptr_t'(slot) - return_rd_ptr_q;
+      slot_listed[slot] = (offset & return_ptr_t'(TRK_RETURN_DEPTH - 1)) <
+          return_ptr_t'(return_count_q);
+      if (slot_listed[slot]) return_listed[return_slot_q[slot]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < ENDS; k++) begin
+      ends[k] = candidate_valid[k] && retained[candidate[k]] && !alive[k] &&
+          !return_listed[candidate[k]];
+      for (int earlier = 0; earlier < k; earlier++) begin
+        if (ends[earlier] && candidate[earlier] == candidate[k]) ends[k] = 1'b0;
+      end
+    end
+  end
+
+  assign return_count_q = RETURN_COUNT_W'(return_wr_ptr_q - return_rd_ptr_q);
+  assign end_valid_q = return_count_q != '0;
+  assign end_index_q = return_slot_q[return_rd_ptr_q[RETURN_PTR_W-2:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_valid_q <= 1'b0;
-      end_index_q <= '0;
+      for (int slot = 0; slot < TRK_RETURN_DEPTH; slot++) begin
+        return_slot_q[slot] <= '0;
+      end
+      return_rd_ptr_q <= '0;
+      return_wr_ptr_q <= '0;
     end else begin
-      end_valid_q <= end_by_leave || end_by_cancel;
-      end_index_q <= end_by_leave ? leave_first : cancel_first;
+      return_ptr_t write_ptr;
+      write_ptr = return_wr_ptr_q;
+      for (int k = 0; k < ENDS; k++) begin
+        if (ends[k]) begin
+          return_slot_q[write_ptr[RETURN_PTR_W-2:0]] <= candidate[k];
+          write_ptr = write_ptr + 1'b1;
+        end
+      end
+      return_wr_ptr_q <= write_ptr;
+      if (end_valid_q) begin
+        return_rd_ptr_q <= return_rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // charge of held first entries
+  // A first entry that stops being active keeps its charge while it is held, so that a source's
+  // held entries come out of its own reservation and the shared pool. The uncharge of a returned
+  // entry waits for a cycle without another uncharge, which only makes availability late.
+  logic [NUM_PORTS-1:0] end_uncharge_pending;
+  logic end_uncharge_take;
+  kntb_port_t end_uncharge_source;
+  logic end_charged;
+
+  assign end_charged = end_valid_q && retain_charged_q[end_index_q];
+
+  always_comb begin
+    end_uncharge_source = '0;
+    for (int source = NUM_PORTS - 1; source >= 0; source--) begin
+      end_uncharge_pending[source] = end_uncharge_q[source] != '0;
+      if (end_uncharge_pending[source]) end_uncharge_source = kntb_port_t'(source);
+    end
+  end
+
+  assign end_uncharge_take = !(uncharge_valid && !retain) && |end_uncharge_pending;
+  assign charge_uncharge_valid = (uncharge_valid && !retain) || end_uncharge_take;
+  assign charge_uncharge_source = end_uncharge_take ? end_uncharge_source : uncharge_source;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retain_charged_q <= '0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        end_uncharge_q[source] <= '0;
+      end
+    end else begin
+      if (retain) begin
+        retain_charged_q[release_index] <= uncharge_valid;
+      end
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (end_charged && end_source == kntb_port_t'(source) &&
+            !(end_uncharge_take && end_uncharge_source == kntb_port_t'(source))) begin
+          end_uncharge_q[source] <= end_uncharge_q[source] + 1'b1;
+        end else if (!(end_charged && end_source == kntb_port_t'(source)) &&
+                     end_uncharge_take && end_uncharge_source == kntb_port_t'(source)) begin
+          end_uncharge_q[source] <= end_uncharge_q[source] - 1'b1;
+        end
+      end
     end
   end
 

@@ -11,6 +11,8 @@ package kntb_tracker_pkg;
   localparam int unsigned TRK_JOB_DEPTH = 8;
   // sub-requests of one read in flight at once, 32 for 4 KB at a 128-byte Max Read Request Size
   localparam int unsigned TRK_LIVE_W = 6;
+  // held first entries whose reads ended and that wait for the free FIFO, a power of two
+  localparam int unsigned TRK_RETURN_DEPTH = 8;
 
   typedef enum logic [1:0] {
     TRK_FREE       = 2'd0,
