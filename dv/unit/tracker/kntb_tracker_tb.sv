@@ -1276,6 +1276,99 @@ module kntb_tracker_tb;
     @(negedge clk);
   endtask
 
+  // a read of two 128-byte sub-requests, so its first entry is held once the first is answered
+  function automatic read_c new_pair_read(int source);
+    read_c r;
+    r = new_read(source);
+    r.addr = 0;
+    r.bytes = 256;
+    r.subs = 2;
+    r.sub_start = '{0, 128};
+    r.sub_bytes = '{128, 128};
+    r.sub_entry = '{-1, -1};
+    r.sub_generation = '{2'b00, 2'b00};
+    r.sub_short = '{1'b0, 1'b0};
+    r.sub_alloc_time = '{0, 0};
+    r.sub_sent = '{0, 0};
+    r.sub_held_cells = '{0, 0};
+    r.sub_lost = '{1'b0, 1'b0};
+    r.sub_answered = '{1'b0, 1'b0};
+    r.sub_refused = '{1'b0, 1'b0};
+    r.sub_unreserved = '{1'b0, 1'b0};
+    r.sub_error = '{CPL_SC, CPL_SC};
+    r.sub_cut = '{1'b0, 1'b0};
+    r.any_lost = 1'b0;
+    r.any_error = 1'b0;
+    r.abandon = 1'b0;
+    return r;
+  endfunction
+
+  // answer the first sub-request of a read in one completion
+  task automatic answer_first(read_c r);
+    int pick;
+    lookup_item_t item;
+    pick = -1;
+    foreach (pending_read[i]) begin
+      if (pick < 0 && pending_read[i] == r.id && pending_sub[i] == 0) pick = i;
+    end
+    if (pick < 0) begin
+      error($sformatf("first sub-request of read %0d is not pending", r.id));
+      return;
+    end
+    pending_read.delete(pick);
+    pending_sub.delete(pick);
+    pending_time.delete(pick);
+    item.expected = 1'b1;
+    item.read_id = r.id;
+    item.sub = 0;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, 0);
+    item.hdr.byte_count = 13'(r.sub_bytes[0]);
+    item.hdr.lower_addr = 7'(r.addr);
+    item.hdr.cpl_status = CPL_SC;
+    item.hdr.length = 10'(r.sub_bytes[0] / 4);
+    r.sub_sent[0] = r.sub_bytes[0];
+    r.sub_answered[0] = 1'b1;
+    send_lookup(item);
+  endtask
+
+  // One source issues reads of two sub-requests whenever it is offered an entry, and the
+  // completer answers only the first of each. The held first entries count against that source,
+  // so it stops at its reserve and the shared pool and the other sources keep their reserves.
+  task automatic split_reads_hold_firsts(int source);
+    read_c r;
+    int pairs;
+    int wait_cycles;
+    pairs = 0;
+    while (trk_egr_avail[source] && pairs < int'(ENTRIES)) begin
+      r = new_pair_read(source);
+      open_read[source] = r.id;
+      drive_sub(r);
+      idle_cycles(1);
+      wait_cycles = 0;
+      while (!trk_egr_avail[source] && wait_cycles < 8) begin
+        idle_cycles(1);
+        wait_cycles++;
+      end
+      if (!trk_egr_avail[source]) begin
+        error($sformatf("source %0d was refused the second sub-request of read %0d", source, r.id));
+        break;
+      end
+      drive_sub(r);
+      idle_cycles(1);
+      answer_first(r);
+      pairs++;
+      idle_cycles(3);
+    end
+    used[source] = 2 * pairs;
+    $display("source %0d holds %0d reads with their first sub-requests answered", source, pairs);
+    if (used[source] != int'(RESERVED + SHARED)) begin
+      error($sformatf("source %0d took %0d entries with held first entries, expected %0d", source,
+                      used[source], RESERVED + SHARED));
+    end
+  endtask
+
   // one lookup driven alone, with its result checked before the next step
   task automatic send_lookup(lookup_item_t item);
     idle_cycles(1);
@@ -2020,6 +2113,29 @@ module kntb_tracker_tb;
       if (!all_settled()) error("reads still outstanding after the tail cap run");
       repeat (20) cycle();
     end
+    // Held first entries of split reads count against their source, so a source whose reads
+    // are answered only in their first sub-requests leaves the reserves of the others intact.
+    answers_on = 1'b0;
+    rcb_128 = '0;
+    idle_cycles(6);
+    for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
+    split_reads_hold_firsts(0);
+    exhaust(2, 1'b0);
+    exhaust(3, 1'b1);
+    idle_cycles(3);
+    if (used[2] != int'(RESERVED) || used[3] != int'(RESERVED)) begin
+      error($sformatf("sources 2 and 3 took %0d and %0d entries beside held first entries, expected %0d",
+                      used[2], used[3], RESERVED));
+    end
+    answers_on = 1'b1;
+    stall = 0;
+    while (!all_settled() && stall < 20000) begin
+      cycle();
+      stall++;
+    end
+    if (!all_settled()) error("reads still outstanding after the held first entries");
+    repeat (20) cycle();
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
