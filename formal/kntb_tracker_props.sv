@@ -40,7 +40,16 @@ module kntb_tracker_props
     input kntb_trk_status_t status_l1,
     input logic [INDEX_W-1:0] entry_first_q[ENTRIES],
     input logic retain,
-    input logic end_valid_q
+    input logic end_valid_q,
+    input logic push_valid_q,
+    input logic [INDEX_W-1:0] push_index_q,
+    input logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q,
+    input logic [ENTRIES-1:0] return_listed,
+    input logic [ENTRIES-1:0] retain_charged_q,
+    input logic [TRK_W:0] end_uncharge_q[NUM_PORTS],
+    input logic [TRK_LIVE_W-1:0] live_q[ENTRIES],
+    input logic [NUM_PORTS-1:0] open_chain,
+    input logic [INDEX_W-1:0] open_first_q[NUM_PORTS]
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -59,6 +68,16 @@ module kntb_tracker_props
   logic free_generations_ok;
   logic held_generations_ok;
   logic settled_q;
+
+  // chains being issued hold their first entry
+  logic [ENTRIES-1:0] open_held;
+
+  always_comb begin
+    open_held = '0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (open_chain[source]) open_held[open_first_q[source]] = 1'b1;
+    end
+  end
 
   always_comb begin
     free_span = free_wr_ptr_q - free_rd_ptr_q;
@@ -84,12 +103,17 @@ module kntb_tracker_props
         held_count += 1'b1;
         if (status_q[entry].generation == '0) held_generations_ok = 1'b0;
       end
-      if (status_q[entry].state == TRK_ACTIVE) begin
+      if (status_q[entry].state == TRK_ACTIVE ||
+          (status_q[entry].state == TRK_RETAIN && retain_charged_q[entry])) begin
         active_by[status_q[entry].source] += 1'b1;
       end
     end
-    // an entry that stopped being active in the cycle before is still counted
+    // an entry that stopped being active in the cycle before is still counted, and so is a
+    // returned first entry whose uncharge waits
     if (uncharge_valid_q) active_by[uncharge_source_q] += 1'b1;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      active_by[source] += count_t'(end_uncharge_q[source]);
+    end
     for (int source = 0; source < NUM_PORTS; source++) begin
       if (active_by[source] > count_t'(RESERVED)) begin
         expected_shared += active_by[source] - count_t'(RESERVED);
@@ -203,11 +227,18 @@ module kntb_tracker_props
         assert (free_count != '0);
       end
 
-      // no entry lost or listed twice, whether active, quarantined or free
+      // no entry lost or listed twice, whether active, quarantined, held, returning or free
       for (int entry = 0; entry < ENTRIES; entry++) begin
         assert (listed[entry] + count_t'(status_q[entry].state != TRK_FREE) +
-            count_t'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == index_t'(entry)) ==
-            count_t'(1));
+            count_t'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == index_t'(entry)) +
+            count_t'(push_valid_q && push_index_q == index_t'(entry)) == count_t'(1));
+        // a held first entry belongs to a live read or waits in the return queue
+        if (status_q[entry].state == TRK_RETAIN) begin
+          assert (live_q[entry] != '0 || open_held[entry] || return_listed[entry]);
+        end
+        if (return_listed[entry]) begin
+          assert (status_q[entry].state == TRK_RETAIN);
+        end
         assert (status_q[entry].state inside {TRK_FREE, TRK_ACTIVE, TRK_QUARANTINE, TRK_RETAIN});
         if (status_q[entry].state == TRK_RETAIN) begin
           assert (status_q[entry].held == '0);
@@ -228,7 +259,9 @@ module kntb_tracker_props
           assert (!status_q[status_q[entry].successor[INDEX_W-1:0]].head);
         end
       end
-      assert (free_count + held_count + count_t'(alloc_valid_q) == count_t'(ENTRIES));
+      assert (free_count + held_count + count_t'(alloc_valid_q) + count_t'(push_valid_q) ==
+          count_t'(ENTRIES));
+      assert (return_count_q <= ($clog2(TRK_RETURN_DEPTH + 1))'(TRK_RETURN_DEPTH));
 
       // generation never 00
       assert (free_generations_ok && held_generations_ok);
@@ -310,5 +343,14 @@ bind kntb_tracker kntb_tracker_props #(
     .status_l1          (status_l1),
     .entry_first_q      (entry_first_q),
     .retain             (retain),
-    .end_valid_q        (end_valid_q)
+    .end_valid_q        (end_valid_q),
+    .push_valid_q       (push_valid_q),
+    .push_index_q       (push_index_q),
+    .return_count_q     (return_count_q),
+    .return_listed      (return_listed),
+    .retain_charged_q   (retain_charged_q),
+    .end_uncharge_q     (end_uncharge_q),
+    .live_q             (live_q),
+    .open_chain         (open_chain),
+    .open_first_q       (open_first_q)
 );
