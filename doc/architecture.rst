@@ -1172,11 +1172,14 @@ sub-requests through one open-chain register per source. The first sub-request o
 becomes the head when all before it have finished, and one allocated after that starts as the head. The FIFO is popped
 in the allocation cycle, and the entry, the link and the counts are written in the next cycle.
 
-Each peer source owns 32 entries (``TRK_RESERVED_PER_SOURCE``), and the other 160 are shared. ``trk_egr_avail[s]`` is
-high when ``s`` is a peer, the FIFO is not empty, and ``s`` holds fewer than 32 entries or fewer than 160 shared
-entries are in use. In the cycle after an allocation it requires fewer than 31 or fewer than 159. Both forms are
-registered and the pending allocation only selects. A released entry is offered again one cycle late but never early.
-``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in quarantine are charged to no source.
+Each peer source owns 32 entries (``TRK_RESERVED_PER_SOURCE``), and the other 160 are shared. A source is charged for
+its active entries and for the retained first entries of its split reads. ``trk_egr_avail[s]`` is high when ``s`` is
+a peer, the FIFO is not empty, and ``s`` is charged for fewer than 32 entries or fewer than 160 shared entries are in
+use. In the cycle after an allocation it requires fewer than 31 or fewer than 159. Both forms are registered and the
+pending allocation only selects. A source that is charged for fewer than 32 entries can therefore always allocate,
+whatever the other sources hold, unless entries in quarantine fill the FIFO. A released entry is offered again two
+cycles late but never early. ``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in
+quarantine are charged to no source.
 
 When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped together at N
 entries, the tail cap of "Cells held by tails" worked out from the registered ``SPLIT_POOL``, ``CELL_RESERVE`` and
@@ -1222,7 +1225,7 @@ A queued or held completion carries the original requester ID and tag, ``first``
 bytes_after``. Its lower address passes unchanged, because a translated address keeps the low 12 bits and every
 sub-request starts where the one before it ended. When the last completion of the head is queued, the entry is
 released, its generation advances (01, 10, 11, 01) and its tag goes to the tail of the free FIFO. Its successor
-becomes the head, with a splice job when it holds completions. An error completion (UR or CA) of the head is queued at
+becomes the head, with a splice job when it holds completions. The tag reaches the FIFO one cycle after the release. An error completion (UR or CA) of the head is queued at
 once with the byte count of every byte not yet queued, the head is released and an end job quarantines the rest of the
 read. An error completion of a later sub-request is held like data, marks its entry ``errored``, and is linked when
 that sub-request becomes the head, after the data before it. Nothing of the read follows it.
@@ -1230,27 +1233,43 @@ that sub-request becomes the head, after the data before it. Nothing of the read
 The first entry of a split read is not written to the free FIFO while the read is alive, because the egress marks name
 a read by that entry (``trk_first``) and a second read must not take it while a later sub-request can still queue a
 completion. A read is alive while one of its entries is active or the egress is still issuing it. When the first
-entry would be released while its read is alive, it is retained instead. A retained entry is uncharged from its source
-and from the tail cap as at a release, matches no completion, is not aged out and holds nothing. It is charged to no
-source, like an entry in quarantine, so the reservations and the tail cap count exactly the active entries.
+entry would be released while its read is alive, it is retained instead. A retained entry matches no completion, is
+not aged out and holds nothing. It stays charged to its source, and to the tail cap when its source is capped, until
+it is returned to the free FIFO, so split reads answered only in their first sub-requests cannot take the entries
+that other sources have reserved. A first entry released from quarantine was uncharged when it entered quarantine and
+is retained uncharged. The uncharge of a returned entry is applied in a cycle without another uncharge, which makes
+availability late but never early.
 
 ``kntb_tracker_first`` keeps, per entry, the first entry of its read (written at allocation) and, per first entry, a
 count of the active entries of its read. The count is raised by every allocation that is not quarantined at once and
-lowered whenever an entry stops being active. A retained entry goes to the free FIFO in the cycle after its read ends,
-that is after the count has reached zero with the chain closed, or after the chain is cancelled with a count of zero.
-The FIFO takes that write after the release of the cycle, so it accepts two writes in one cycle. At most one read ends
-per cycle, because the entries of a read stop being active in chain order and a cancel comes only from the lookup or
-the engine acting on that read. A cancel of a chain can come in the cycle after the last entry of its read stopped
-being active, so an entry that is being returned is not taken as ended a second time, and only a cancel of a chain
-still open can end a read.
+lowered whenever an entry stops being active. A read ends when its count reaches zero with the chain closed, or when
+its chain is cancelled with a count of zero. Only a cancel of a chain still open can end a read.
 
-A read therefore keeps its first entry from its allocation until the cycle after its last completion or its error
-completion has been queued, or until the purge of its requester has ended it. This costs the split read one entry of
-the free FIFO between the end of its first sub-request and the end of the read. Progress is kept, because only the
+Every release is registered before it is written to the free FIFO, so the retain decision, which reads the 256 counts,
+ends in a flop and not in the FIFO pointers. The retained first entries of the reads that end in a cycle are written to
+a return queue of ``TRK_RETURN_DEPTH`` (8) indexes in flops, and the queue writes its head to the free FIFO once per
+cycle, beside the registered release. The FIFO thus takes at most two writes per cycle. An entry stays in the retained
+state until it leaves the queue, and one that is in the queue is not taken as ended a second time, so an entry is never
+returned twice.
+
+In one cycle, the lookup or the engine can end one read, by the last entry of the read stopping or by a cancel of its
+chain, and both events of one cycle then belong to the same read. The lookup and the engine never act together, except
+that a pass of a purge over the open chains cancels the chain of one source per cycle without taking the engine's
+cycle. So at most two reads end in a cycle, and the queue grows by one entry only in a cycle of such a pass. A pass
+visits each source once, and only the three peer sources have open chains, so one pass adds at most three entries to
+what the queue held. A chain cancelled by a pass is opened again only by a new read, whose first sub-request must be
+answered before a later pass can end it, while the queue drains one entry per cycle. The depth of eight is twice the
+four that one pass can leave, and the checker asserts that it is never exceeded.
+
+A read therefore keeps its first entry from its allocation until at least two cycles after its last completion or its
+error completion has been queued, or until the purge of its requester has ended it. This costs the split read one entry
+of the free FIFO between the end of its first sub-request and the end of the read. Progress is kept, because only the
 read that a source is issuing can have sub-requests still to allocate, and every other retained entry belongs to a read
-whose sub-requests are all issued and end by their completions or their timeout. The checker asserts that the first
-entry of the read of every active entry is not free, that a retained entry holds no completion and belongs to a read
-that is alive or is returned in that cycle, and that the count of a read never reaches its upper bound.
+whose sub-requests are all issued and end by their completions or their timeout. The checker asserts that every entry is
+exactly once free, active, in quarantine, retained, in the registered release or being allocated, that the first entry
+of the read of every active entry is not free, that a retained entry holds no completion and belongs to a read that is
+alive or waits in the return queue, that the queue never holds more than its depth, and that the count of a read never
+reaches its upper bound.
 
 Held completions and operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -607,9 +607,10 @@ given. It stays in the suite and in the known-issues list of the README.
        FIFO is empty while A is charged 128 and host B has its 32 reserved entries intact in the counts. B
        cannot allocate until A's reads end or time out.
      - high
-     - None in this build. A retained entry should be charged to its source like an allocated one, or a shared
-       allocation allowed only while the free FIFO holds more than the unused reservations.
-     - none, known issue
+     - A retained first entry stays charged to its source, and to the tail cap, until it returns to the free FIFO.
+       A's reads stop at its 32 reserved and 160 shared entries, and B keeps its 32.
+     - ``tracker_unit`` (source 0 issues reads of two sub-requests with only the first answered until it is
+       refused, and sources 2 and 3 then each take 32 entries, failed before the fix)
    * - 69
      - Requester r withholds completion credits with ``STALL_THRESHOLD`` at 0xFFFF while completions of x from
        before its previous release wait toward r. The release of x is held for as long as r withholds, so one
@@ -639,9 +640,12 @@ given. It stays in the suite and in the known-issues list of the README.
        return in the following cycle with that cycle's release, three writes to a free FIFO that takes two, and
        one entry is lost.
      - medium
-     - None in this build. It should be shown that the lookup, the engine and the purge step never end two reads
-       in one cycle, or the returns of retained entries should be queued.
-     - none, known issue
+     - The retained first entries of every read that ends in a cycle go into a return queue of eight indexes,
+       which writes one of them per cycle to the free FIFO beside the registered release. An entry in the queue is
+       never taken as ended again. The checker asserts that the queue stays within its depth and that every
+       retained entry belongs to a live read or waits in the queue.
+     - ``tracker_first_unit`` (a leave and a cancel that end two reads in one cycle, a leave and a cancel of one
+       read, and three reads ended in one cycle, failed before the fix), ``tracker_unit``, the tracker proof
    * - 73
      - The count that holds tail frees behind a partial free falls when the partial free enters the purge flop,
        while the partial free leaves through the reader's free queue. If the flushed tail's free with cells
