@@ -53,6 +53,7 @@ module kntb_tracker_props
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
+  localparam int unsigned RETURN_DEPTH = (ENTRIES < TRK_RETURN_DEPTH) ? ENTRIES : TRK_RETURN_DEPTH;
 
   // bookkeeping recomputed from the entries
   typedef logic [COUNT_W-1:0] count_t;
@@ -261,7 +262,7 @@ module kntb_tracker_props
       end
       assert (free_count + held_count + count_t'(alloc_valid_q) + count_t'(push_valid_q) ==
           count_t'(ENTRIES));
-      assert (return_count_q <= ($clog2(TRK_RETURN_DEPTH + 1))'(TRK_RETURN_DEPTH));
+      assert (return_count_q <= ($clog2(TRK_RETURN_DEPTH + 1))'(RETURN_DEPTH));
 
       // generation never 00
       assert (free_generations_ok && held_generations_ok);

@@ -67,6 +67,7 @@ module kntb_tracker_checker
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
+  localparam int unsigned RETURN_DEPTH = (ENTRIES < TRK_RETURN_DEPTH) ? ENTRIES : TRK_RETURN_DEPTH;
 
   // bookkeeping recomputed from the entries
   logic [INDEX_W:0] free_span;
@@ -256,7 +257,7 @@ module kntb_tracker_checker
 
   a_return_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(return_count_q) <= int'(TRK_RETURN_DEPTH));
+      int'(return_count_q) <= int'(RETURN_DEPTH));
 
   c_return_queue_two :
   cover property (@(posedge clk) disable iff (!rst_n) int'(return_count_q) >= 2);

@@ -98,7 +98,9 @@ module kntb_tracker_first
   localparam int unsigned CANDIDATES = ENDS + 1;
   localparam int unsigned BY_LEAVE = 0;
   localparam int unsigned BY_RELEASE = ENDS;
-  localparam int unsigned RETURN_PTR_W = $clog2(TRK_RETURN_DEPTH) + 1;
+  // the queue never lists an entry twice, so a small tracker needs no more slots than entries
+  localparam int unsigned RETURN_DEPTH = (ENTRIES < TRK_RETURN_DEPTH) ? ENTRIES : TRK_RETURN_DEPTH;
+  localparam int unsigned RETURN_PTR_W = $clog2(RETURN_DEPTH) + 1;
 
   typedef logic [RETURN_PTR_W-1:0] return_ptr_t;
 
@@ -156,18 +158,18 @@ module kntb_tracker_first
   // A leave and the cancels of the cycle can end several reads at once, while the free FIFO
   // takes one of them per cycle, so the ended first entries wait here. An entry is listed until
   // the cycle in which it leaves the queue, so no later event of its read returns it again.
-  index_t return_slot_q[TRK_RETURN_DEPTH];
+  index_t return_slot_q[RETURN_DEPTH];
   return_ptr_t return_rd_ptr_q;
   return_ptr_t return_wr_ptr_q;
-  logic [TRK_RETURN_DEPTH-1:0] slot_listed;
+  return_ptr_t return_count;
+  logic [RETURN_DEPTH-1:0] slot_listed;
 
   always_comb begin
     return_listed = '0;
-    for (int slot = 0; slot < TRK_RETURN_DEPTH; slot++) begin
+    for (int slot = 0; slot < RETURN_DEPTH; slot++) begin
       return_ptr_t offset;
       offset = return_ptr_t'(slot) - return_rd_ptr_q;
-      slot_listed[slot] = (offset & return_ptr_t'(TRK_RETURN_DEPTH - 1)) <
-          return_ptr_t'(return_count_q);
+      slot_listed[slot] = (offset & return_ptr_t'(RETURN_DEPTH - 1)) < return_count;
       if (slot_listed[slot]) return_listed[return_slot_q[slot]] = 1'b1;
     end
   end
@@ -182,13 +184,14 @@ module kntb_tracker_first
     end
   end
 
-  assign return_count_q = RETURN_COUNT_W'(return_wr_ptr_q - return_rd_ptr_q);
-  assign end_valid_q = return_count_q != '0;
+  assign return_count = return_wr_ptr_q - return_rd_ptr_q;
+  assign return_count_q = RETURN_COUNT_W'(return_count);
+  assign end_valid_q = return_count != '0;
   assign end_index_q = return_slot_q[return_rd_ptr_q[RETURN_PTR_W-2:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int slot = 0; slot < TRK_RETURN_DEPTH; slot++) begin
+      for (int slot = 0; slot < RETURN_DEPTH; slot++) begin
         return_slot_q[slot] <= '0;
       end
       return_rd_ptr_q <= '0;
