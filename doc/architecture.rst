@@ -1245,8 +1245,10 @@ count of the active entries of its read. The count is raised by every allocation
 lowered whenever an entry stops being active. A read ends when its count reaches zero with the chain closed, or when
 its chain is cancelled with a count of zero. Only a cancel of a chain still open can end a read.
 
-Every release is registered before it is written to the free FIFO, so the retain decision, which reads the 256 counts,
-ends in a flop and not in the FIFO pointers. The retained first entries of the reads that end in a cycle are written to
+Every release is registered before it is written to the free FIFO, and a retained entry is marked retained from the
+same register one cycle after its release, so the retain decision, which reads the 256 counts, ends in a flop and not
+in the FIFO pointers or the entry state. In that cycle the entry is free in the entry state but in neither the FIFO
+nor the queue, and a read that ends then finds it through the register. The retained first entries of the reads that end in a cycle are written to
 a return queue of ``TRK_RETURN_DEPTH`` (8) indexes in flops, and the queue writes its head to the free FIFO once per
 cycle, beside the registered release. The FIFO thus takes at most two writes per cycle. An entry stays in the retained
 state until it leaves the queue, and one that is in the queue is not taken as ended a second time, so an entry is never

@@ -42,6 +42,7 @@ module kntb_tracker_props
     input logic retain,
     input logic end_valid_q,
     input logic push_valid_q,
+    input logic retain_q,
     input logic [INDEX_W-1:0] push_index_q,
     input logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q,
     input logic [ENTRIES-1:0] return_listed,
@@ -112,6 +113,9 @@ module kntb_tracker_props
     // an entry that stopped being active in the cycle before is still counted, and so is a
     // returned first entry whose uncharge waits
     if (uncharge_valid_q) active_by[uncharge_source_q] += 1'b1;
+    if (retain_q && retain_charged_q[push_index_q]) begin
+      active_by[status_q[push_index_q].source] += 1'b1;
+    end
     for (int source = 0; source < NUM_PORTS; source++) begin
       active_by[source] += count_t'(end_uncharge_q[source]);
     end
@@ -232,7 +236,8 @@ module kntb_tracker_props
       for (int entry = 0; entry < ENTRIES; entry++) begin
         assert (listed[entry] + count_t'(status_q[entry].state != TRK_FREE) +
             count_t'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == index_t'(entry)) +
-            count_t'(push_valid_q && push_index_q == index_t'(entry)) == count_t'(1));
+            count_t'((push_valid_q || retain_q) && push_index_q == index_t'(entry)) ==
+            count_t'(1));
         // a held first entry belongs to a live read or waits in the return queue
         if (status_q[entry].state == TRK_RETAIN) begin
           assert (live_q[entry] != '0 || open_held[entry] || return_listed[entry]);
@@ -246,7 +251,8 @@ module kntb_tracker_props
         end
         // the first entry of a read is not free while a later entry of the read is active
         if (status_q[entry].state == TRK_ACTIVE) begin
-          assert (status_q[entry_first_q[entry]].state != TRK_FREE);
+          assert (status_q[entry_first_q[entry]].state != TRK_FREE ||
+              (retain_q && push_index_q == entry_first_q[entry]));
         end
         if (status_q[entry].state == TRK_FREE) begin
           assert (status_q[entry].held == '0);
@@ -260,8 +266,8 @@ module kntb_tracker_props
           assert (!status_q[status_q[entry].successor[INDEX_W-1:0]].head);
         end
       end
-      assert (free_count + held_count + count_t'(alloc_valid_q) + count_t'(push_valid_q) ==
-          count_t'(ENTRIES));
+      assert (free_count + held_count + count_t'(alloc_valid_q) +
+          count_t'(push_valid_q || retain_q) == count_t'(ENTRIES));
       assert (return_count_q <= ($clog2(TRK_RETURN_DEPTH + 1))'(RETURN_DEPTH));
 
       // generation never 00
@@ -346,6 +352,7 @@ bind kntb_tracker kntb_tracker_props #(
     .retain             (retain),
     .end_valid_q        (end_valid_q),
     .push_valid_q       (push_valid_q),
+    .retain_q           (retain_q),
     .push_index_q       (push_index_q),
     .return_count_q     (return_count_q),
     .return_listed      (return_listed),

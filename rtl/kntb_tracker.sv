@@ -118,6 +118,7 @@ module kntb_tracker
   index_t release_index;
   logic [TRK_GEN_W-1:0] release_generation;
   logic retain;
+  logic retain_q;
   logic push_valid_q;
   index_t push_index_q;
   logic [TRK_GEN_W-1:0] push_generation_q;
@@ -616,6 +617,7 @@ module kntb_tracker
       .uncharge_source(uncharge_source),
       .end_source(end_source),
       .retain       (retain),
+      .retain_q(retain_q),
       .push_valid_q(push_valid_q),
       .push_index_q(push_index_q),
       .push_generation_q(push_generation_q),
@@ -753,7 +755,7 @@ module kntb_tracker
       (alloc_links && link_index == engine_entry_q) ||
       ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||
       (held_valid_q && held_dropped_q && dropped_index == engine_entry_q) ||
-      (retain && release_index == engine_entry_q) ||
+      (retain_q && push_index_q == engine_entry_q) ||
       (end_valid_q && end_index_q == engine_entry_q);
 
   // entry state
@@ -809,8 +811,8 @@ module kntb_tracker
       if (age_write) begin
         status_q[sweep_index_q].age <= age_next;
       end
-      if (retain) begin
-        status_q[release_index].state <= TRK_RETAIN;
+      if (retain_q) begin
+        status_q[push_index_q].state <= TRK_RETAIN;
       end
       if (end_valid_q) begin
         status_q[end_index_q].state <= TRK_FREE;
@@ -893,7 +895,7 @@ module kntb_tracker
     if (promote_valid && promote_index == lookup_index) begin
       status_lookup.head = 1'b1;
     end
-    if (retain && release_index == lookup_index) begin
+    if (retain_q && push_index_q == lookup_index) begin
       status_lookup.state = TRK_RETAIN;
     end
     if (end_valid_q && end_index_q == lookup_index) begin

@@ -57,6 +57,7 @@ module kntb_tracker_checker
     input logic end_valid_q,
     input logic [INDEX_W-1:0] end_index_q,
     input logic push_valid_q,
+    input logic retain_q,
     input logic [INDEX_W-1:0] push_index_q,
     input logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q,
     input logic [ENTRIES-1:0] return_listed,
@@ -126,6 +127,7 @@ module kntb_tracker_checker
     end
     // an entry that stopped being active in the cycle before is still counted
     if (uncharge_valid_q) active_by[uncharge_source_q]++;
+    if (retain_q && retain_charged_q[push_index_q]) active_by[status_q[push_index_q].source]++;
     for (int source = 0; source < NUM_PORTS; source++) begin
       active_by[source] += int'(end_uncharge_q[source]);
     end
@@ -213,7 +215,7 @@ module kntb_tracker_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         listed[entry] + int'(status_q[entry].state != TRK_FREE) +
         int'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == INDEX_W'(entry)) +
-        int'(push_valid_q && push_index_q == INDEX_W'(entry)) == 1);
+        int'((push_valid_q || retain_q) && push_index_q == INDEX_W'(entry)) == 1);
 
     a_returned_entry_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -228,7 +230,8 @@ module kntb_tracker_checker
     a_first_not_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         status_q[entry].state == TRK_ACTIVE |->
-            status_q[entry_first_q[entry]].state != TRK_FREE);
+            status_q[entry_first_q[entry]].state != TRK_FREE ||
+            (retain_q && push_index_q == entry_first_q[entry]));
 
     // A held first entry belongs to a read that is alive, or waits in the return queue, so an
     // ended read whose return was dropped fails here.
@@ -264,7 +267,8 @@ module kntb_tracker_checker
 
   a_count_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_count + held_count + int'(alloc_valid_q) + int'(push_valid_q) == int'(ENTRIES));
+      free_count + held_count + int'(alloc_valid_q) + int'(push_valid_q || retain_q) ==
+          int'(ENTRIES));
 
   a_free_entries_hold_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) free_entries_clean);
@@ -467,6 +471,7 @@ bind kntb_tracker kntb_tracker_checker #(
     .end_valid_q         (end_valid_q),
     .end_index_q         (end_index_q),
     .push_valid_q        (push_valid_q),
+    .retain_q            (retain_q),
     .push_index_q        (push_index_q),
     .return_count_q      (return_count_q),
     .return_listed       (return_listed),

@@ -36,6 +36,7 @@ module kntb_tracker_first
     input kntb_port_t end_source,
 
     output logic retain,
+    output logic retain_q,
 
     // returns to the free FIFO, all from flops
     output logic push_valid_q,
@@ -138,15 +139,17 @@ module kntb_tracker_first
   assign retain = release_valid && entry_first_q[release_index] == release_index &&
       alive[BY_RELEASE];
 
-  // Every release reaches the free FIFO a cycle later from this flop, so that the retain decision
-  // ends here and not in the FIFO pointers.
+  // Every release reaches the free FIFO, or the retained state, a cycle later from these flops, so
+  // that the retain decision ends here and not in the FIFO pointers or the entry state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_valid_q <= 1'b0;
+      retain_q <= 1'b0;
       push_index_q <= '0;
       push_generation_q <= '0;
     end else begin
       push_valid_q <= release_valid && !retain;
+      retain_q <= retain;
       if (release_valid) begin
         push_index_q <= release_index;
         push_generation_q <= release_generation;
@@ -174,10 +177,11 @@ module kntb_tracker_first
     end
   end
 
+  // an entry retained in the cycle before is not marked in the entry state yet
   always_comb begin
     for (int k = 0; k < ENDS; k++) begin
-      ends[k] = candidate_valid[k] && retained[candidate[k]] && !alive[k] &&
-          !return_listed[candidate[k]];
+      ends[k] = candidate_valid[k] && !alive[k] && !return_listed[candidate[k]] &&
+          (retained[candidate[k]] || (retain_q && push_index_q == candidate[k]));
       for (int earlier = 0; earlier < k; earlier++) begin
         if (ends[earlier] && candidate[earlier] == candidate[k]) ends[k] = 1'b0;
       end

@@ -28,6 +28,7 @@ module kntb_tracker_first_tb;
   kntb_port_t uncharge_source;
   kntb_port_t end_source;
   logic retain;
+  logic retain_q;
   logic push_valid_q;
   index_t push_index_q;
   logic [TRK_GEN_W-1:0] push_generation_q;
@@ -66,6 +67,7 @@ module kntb_tracker_first_tb;
       .uncharge_source       (uncharge_source),
       .end_source            (end_source),
       .retain                (retain),
+      .retain_q              (retain_q),
       .push_valid_q          (push_valid_q),
       .push_index_q          (push_index_q),
       .push_generation_q     (push_generation_q),
