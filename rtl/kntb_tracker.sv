@@ -117,7 +117,6 @@ module kntb_tracker
   logic release_valid;
   index_t release_index;
   logic [TRK_GEN_W-1:0] release_generation;
-  logic retain;
   logic retain_q;
   logic push_valid_q;
   index_t push_index_q;
@@ -569,6 +568,7 @@ module kntb_tracker
   logic [ENTRIES-1:0] retained;
   // read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
+  logic retain;
   index_t entry_first_q[ENTRIES];
   logic [TRK_LIVE_W-1:0] live_q[ENTRIES];
   logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q;
@@ -596,41 +596,41 @@ module kntb_tracker
   kntb_tracker_first #(
       .ENTRIES(ENTRIES)
   ) u_first (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_fire   (alloc_fire),
-      .alloc_index  (alloc_index),
-      .alloc_first  (alloc_first),
-      .alloc_active (alloc_active),
-      .alloc_source (alloc_source),
-      .alloc_last   (alloc_last),
-      .leave_valid  (leave_valid),
-      .leave_index  (leave_index),
-      .open_chain   (open_chain),
-      .open_first   (open_first_q),
-      .cancel_open  (cancel_open),
-      .release_valid(release_valid),
-      .release_index(release_index),
-      .release_generation(release_generation),
-      .retained     (retained),
-      .uncharge_valid(uncharge_valid),
-      .uncharge_source(uncharge_source),
-      .end_source(end_source),
-      .retain       (retain),
-      .retain_q(retain_q),
-      .push_valid_q(push_valid_q),
-      .push_index_q(push_index_q),
-      .push_generation_q(push_generation_q),
-      .end_valid_q  (end_valid_q),
-      .end_index_q  (end_index_q),
-      .return_count_q(return_count_q),
-      .return_listed(return_listed),
-      .retain_charged_q(retain_charged_q),
-      .end_uncharge_q(end_uncharge_q),
-      .charge_uncharge_valid(charge_uncharge_valid),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .alloc_fire            (alloc_fire),
+      .alloc_index           (alloc_index),
+      .alloc_first           (alloc_first),
+      .alloc_active          (alloc_active),
+      .alloc_source          (alloc_source),
+      .alloc_last            (alloc_last),
+      .leave_valid           (leave_valid),
+      .leave_index           (leave_index),
+      .open_chain            (open_chain),
+      .open_first            (open_first_q),
+      .cancel_open           (cancel_open),
+      .release_valid         (release_valid),
+      .release_index         (release_index),
+      .release_generation    (release_generation),
+      .retained              (retained),
+      .uncharge_valid        (uncharge_valid),
+      .uncharge_source       (uncharge_source),
+      .end_source            (end_source),
+      .retain                (retain),
+      .retain_q              (retain_q),
+      .push_valid_q          (push_valid_q),
+      .push_index_q          (push_index_q),
+      .push_generation_q     (push_generation_q),
+      .end_valid_q           (end_valid_q),
+      .end_index_q           (end_index_q),
+      .return_count_q        (return_count_q),
+      .return_listed         (return_listed),
+      .retain_charged_q      (retain_charged_q),
+      .end_uncharge_q        (end_uncharge_q),
+      .charge_uncharge_valid (charge_uncharge_valid),
       .charge_uncharge_source(charge_uncharge_source),
-      .entry_first_q(entry_first_q),
-      .live_q       (live_q)
+      .entry_first_q         (entry_first_q),
+      .live_q                (live_q)
   );
   assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
 
