@@ -280,7 +280,8 @@ first sub-request is answered.
 When ``rcb_128`` of port d is clear, the reads of every host s with ``rcb_128`` set are capped together at port d,
 because their completions can leave tails that the bridge holds. At most N of their reads and sub-requests are
 outstanding at host d at a time, counted over all such hosts and not counting those that have already ended with an
-error or a timeout. Further ones wait in the bridge until one is answered, ends with an error or times out. N is
+error or a timeout. The first sub-request of a split read counts until the whole read has ended, like its index
+above. Further ones wait in the bridge until one is answered, ends with an error or times out. N is
 min(floor((C − 32) / 3), D − 1) and at least 1, with C = 512 − ``SPLIT_POOL`` − max(``CELL_RESERVE(0)``, 120) −
 max(``CELL_RESERVE(1)``, 12) and D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``,
 8), all of port d, where a reserve field of zero counts as its reset value. It is 109 at the reset values. The
