@@ -45,9 +45,18 @@ module kntb_cellbuf_tb;
   // late link after the walk: writes queued toward the purged peer, held completions toward it,
   // and the cycles from the purge pulse to the link, swept from zero
   localparam int REJOIN_QUEUED_DESCS = 4;
-  localparam int REJOIN_HELD_TLPS = 2;
-  localparam int REJOIN_HOLD_CELLS = 8;
+  localparam int REJOIN_HELD_TLPS = 4;
+  localparam int REJOIN_HOLD_CELLS = 32;
+  localparam int REJOIN_WRITE_DWS = 128;
   localparam int REJOIN_DELAYS = 40;
+  // link toward a peer released during the walk of another: completions without data queued
+  // toward the walked peer, completions held toward the released one (all but one freed ahead of
+  // the link), and the cycles from the first purge pulse to the link, swept from zero
+  localparam int RELEASE_WALK_DESCS = 24;
+  localparam int RELEASE_HELD_TLPS = 3;
+  localparam int RELEASE_DELAYS = 8;
+  localparam int RELEASE_SETTLE_CYCLES = 16;
+  localparam int OWN_ANSWER_READS = 8;
   // walk budget: two cycles per descriptor or per cell, whichever is more, and a fixed allowance
   // for the pulse, the cursor, the last list and the done pulse
   localparam int WALK_CYCLES_PER_ITEM = 2;
@@ -319,6 +328,7 @@ module kntb_cellbuf_tb;
   // descriptors answered by a free with answer, waiting in the local queue
   tlp_t answered[$];
   int answer_percent;
+  bit free_stall[NUM_PORTS];
   int answers_sent;
   int answers_returned;
   int empty_answers;
@@ -376,6 +386,7 @@ module kntb_cellbuf_tb;
   int min_length;
   int max_length;
   bit one_dw_pairs;
+  bit cpl_without_data;
   int drop_percent;
   int local_percent;
   int inject_percent;
@@ -586,7 +597,8 @@ module kntb_cellbuf_tb;
       return 1'b0;
     end
     cls = kntb_class_e'(classes[$urandom_range(classes.size()-1)]);
-    has_data = (cls == CLS_P) || (cls == CLS_CPL && (one_dw_pairs || $urandom_range(9) != 0)) ||
+    has_data = (cls == CLS_P) || (cls == CLS_CPL && !cpl_without_data
+        && (one_dw_pairs || $urandom_range(9) != 0)) ||
         (cls == CLS_NP && $urandom_range(99) < np_data_percent);
     length = (one_dw_pairs || (cls == CLS_NP && has_data)) ? 1 :
         $urandom_range(max_length, min_length);
@@ -1437,7 +1449,8 @@ module kntb_cellbuf_tb;
               returned[client][read_desc[client]].cell_keeps[read_pick[client]] < KEEP_READS_MAX);
         end
       end
-      if (free_pending[client].size() > 0 && free_ready_cycle[client][0] <= cycle) begin
+      if (!free_stall[client] && free_pending[client].size() > 0
+          && free_ready_cycle[client][0] <= cycle) begin
         next_free_valid[client] = 1'b1;
         next_free_idx[client]   = free_pending[client].pop_front();
         void'(free_ready_cycle[client].pop_front());
@@ -1964,6 +1977,8 @@ module kntb_cellbuf_tb;
     late_link_phase();
     rejoin_phase();
     late_synth_phase();
+    release_hold_phase();
+    own_answer_phase();
     drop_percent = 5;
     local_percent = 5;
     inject_percent = 3;
@@ -2295,7 +2310,7 @@ module kntb_cellbuf_tb;
       split_take(REJOIN_HOLD_CELLS);
       hold_budget = REJOIN_HOLD_CELLS;
       hold_only = 1'b1;
-      set_traffic(1'b1, 80, 1, 8);
+      set_traffic(1'b1, 80, REJOIN_WRITE_DWS, REJOIN_WRITE_DWS);
       start = cycle;
       while (held.size() + ending.size() + arriving.size() < REJOIN_HELD_TLPS
              && cycle - start < 20000) begin
@@ -2311,9 +2326,9 @@ module kntb_cellbuf_tb;
         break;
       end
 
-      // a few writes queued toward port 1
+      // a few long writes queued toward port 1, so the drain lasts while their cells are released
       class_enable = '{1'b1, 1'b0, 1'b0};
-      set_traffic(1'b1, 60, 1, 16);
+      set_traffic(1'b1, 60, REJOIN_WRITE_DWS, REJOIN_WRITE_DWS);
       start = cycle;
       while (voq[1][CLS_P].size() + ending.size() + arriving.size() < REJOIN_QUEUED_DESCS
              && cycle - start < 20000) begin
@@ -2325,7 +2340,8 @@ module kntb_cellbuf_tb;
         fail("the writes toward port 1 were not queued");
       end
 
-      // purge, then the link after a swept delay and the frees of the other held completions
+      // purge, then after a swept delay the frees of the other held completions, whose cells
+      // keep the port draining, and the link behind them
       posted_before = posted_purged_seen[1];
       dones_before = purge_done_seen[1];
       unavail = NUM_PORTS'(1) << 1;
@@ -2334,10 +2350,10 @@ module kntb_cellbuf_tb;
       purge = '0;
       run(delay);
       late_tlp = held.pop_back();
-      side_ops.push_back('{ENQ_LINK, late_tlp});
       while (held.size() > 0) begin
         side_ops.push_back('{ENQ_FREE, held.pop_front()});
       end
+      side_ops.push_back('{ENQ_LINK, late_tlp});
 
       // the purge must be answered within the walk budget
       drain_starts = 0;
@@ -2408,6 +2424,283 @@ module kntb_cellbuf_tb;
     $display("  %0d of %0d late links landed while port 1 drained", drain_hits, REJOIN_DELAYS);
     check_split_room(SPLIT_POOL_CELLS);
     cfg.port[PORT].split_pool = '0;
+  endtask
+
+  function automatic bit link_waiting();
+    return (enq_valid && enq_op == ENQ_LINK)
+        || (dut.u_queues.e1_valid && dut.u_queues.e1_op == ENQ_LINK)
+        || (dut.u_queues.e2_valid && dut.u_queues.e2_op == ENQ_LINK);
+  endfunction
+
+  // A completion toward peer 1 waits in the enqueue stages behind frees that yield to the long
+  // walk of peer 2. Peer 1 becomes unavailable, its short purge is answered and it is released at
+  // once. One free passes while port 1 drains, and the walk takes the store again before the next. The completion must still be freed, and never reach the live queue toward peer 1.
+  task automatic release_hold_phase();
+    int start;
+    int waited;
+    int expected_posted;
+    int total_free;
+    int posted_before;
+    int dones_before[NUM_PORTS];
+    bit link_held;
+    tlp_t late_tlp;
+    $display("phase: link toward a peer released during the walk of another");
+    cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
+    run(4);
+    waited = 0;
+    for (int delay = 0; delay < RELEASE_DELAYS; delay++) begin
+      all_clients(1'b0);
+      drop_percent = 0;
+      local_percent = 0;
+      inject_percent = 0;
+      np_data_percent = 0;
+
+      // completions toward port 1 held at the enqueue port
+      dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+      class_enable = '{1'b0, 1'b0, 1'b1};
+      split_take(REJOIN_HOLD_CELLS);
+      hold_budget = REJOIN_HOLD_CELLS;
+      hold_only = 1'b1;
+      set_traffic(1'b1, 80, 1, 8);
+      start = cycle;
+      while (held.size() + ending.size() + arriving.size() < RELEASE_HELD_TLPS
+             && cycle - start < 20000) begin
+        step();
+      end
+      hold_only = 1'b0;
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      split_return(hold_budget);
+      hold_budget = 0;
+      if (held.size() < RELEASE_HELD_TLPS) begin
+        fail("the completions toward port 1 were not held");
+        break;
+      end
+
+      // completions without data toward port 2, whose walk leaves the cell release idle
+      dest_enable = '{1'b0, 1'b0, 1'b1, 1'b0};
+      class_enable = '{1'b0, 1'b0, 1'b1};
+      cpl_without_data = 1'b1;
+      set_traffic(1'b1, 60, 1, 16);
+      start = cycle;
+      while (voq[2][CLS_CPL].size() + ending.size() + arriving.size() < RELEASE_WALK_DESCS
+             && cycle - start < 20000) begin
+        step();
+      end
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      cpl_without_data = 1'b0;
+      if (voq[2][CLS_CPL].size() < RELEASE_WALK_DESCS) begin
+        fail("the completions toward port 2 were not queued");
+      end
+
+      // the frees yield to the walk of port 2 and the link waits behind them
+      posted_before = posted_purged_seen[2];
+      dones_before = purge_done_seen;
+      unavail = NUM_PORTS'(1) << 2;
+      purge = NUM_PORTS'(1) << 2;
+      step();
+      purge = '0;
+      run(delay);
+      late_tlp = held.pop_back();
+      for (int index = 0; index < RELEASE_HELD_TLPS - 1; index++) begin
+        side_ops.push_back('{ENQ_FREE, held.pop_front()});
+      end
+      side_ops.push_back('{ENQ_LINK, late_tlp});
+      while (held.size() > 0) begin
+        side_ops.push_back('{ENQ_FREE, held.pop_front()});
+      end
+      run(RELEASE_SETTLE_CYCLES);
+
+      // port 1 is purged and released as soon as this buffer answers
+      unavail[1] = 1'b1;
+      link_held = link_waiting();
+      run(RELEASE_SETTLE_CYCLES);
+      purge = NUM_PORTS'(1) << 1;
+      step();
+      purge = '0;
+      start = cycle;
+      while (purge_done_seen[1] == dones_before[1]) begin
+        if (cycle - start > PURGE_CYCLES_MAX) begin
+          fail("the purge of port 1 was not answered");
+          break;
+        end
+        step();
+      end
+      unavail[1] = 1'b0;
+      waited += int'(link_held);
+      start = cycle;
+      while (purge_done_seen[2] == dones_before[2] || side_ops.size() > 0 || link_waiting()) begin
+        if (cycle - start > PURGE_CYCLES_MAX) begin
+          fail("the purge of port 2 was not answered");
+          break;
+        end
+        step();
+      end
+      run(DROP_SETTLE_CYCLES);
+
+      if (voq_nonempty[1] != '0) begin
+        fail($sformatf("a completion reached the queue toward port 1 after its release, link %0d cycles after the pulse",
+                       delay));
+      end
+      if (voq[1][CLS_CPL].size() != 1 || voq[1][CLS_CPL][0].id != late_tlp.id) begin
+        fail("the late completion is not the one linked toward port 1");
+      end
+      expected_posted = 0;
+      for (int dest = 1; dest <= 2; dest++) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          while (voq[dest][cls].size() > 0) begin
+            tlp_t tlp;
+            tlp = voq[dest][cls].pop_front();
+            expected_posted += int'(dest == 2 && cls == CLS_P);
+            for (int cell_num = 0; cell_num < tlp.num_cells; cell_num++) begin
+              cell_memory.delete(int'(tlp.cells[cell_num]));
+              cells_held--;
+            end
+            descs_held--;
+            tlps_done++;
+          end
+        end
+      end
+      if (voq_nonempty[2] != '0) fail("a queue toward port 2 still holds a descriptor");
+      for (int dest = 1; dest <= 2; dest++) begin
+        if (purge_done_seen[dest] - dones_before[dest] != 1) begin
+          fail($sformatf("the purge of port %0d ended with %0d done pulses", dest,
+                         purge_done_seen[dest] - dones_before[dest]));
+        end
+      end
+      if (posted_purged_seen[2] - posted_before != expected_posted) begin
+        fail($sformatf("purge reported %0d posted writes toward 2, expected %0d",
+                       posted_purged_seen[2] - posted_before, expected_posted));
+      end
+      total_free = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        total_free += int'(dut.bank_free_count[bank]);
+      end
+      if (total_free != NUM_CELLS - cells_held) begin
+        fail($sformatf("%0d cells free after the purges, expected %0d", total_free,
+                       NUM_CELLS - cells_held));
+      end
+
+      if (int'(dut.desc_free_count) != NUM_DESCS - descs_held) begin
+        fail($sformatf("%0d descriptors free after the purges, expected %0d", dut.desc_free_count,
+                       NUM_DESCS - descs_held));
+      end
+
+      unavail = '0;
+      client_enable[1] = 1'b1;
+      run(300);
+      dest_enable = '{default: 1'b1};
+      class_enable = '{default: 1'b1};
+      all_clients(1'b1);
+      drain(40000);
+    end
+    $display("  %0d of %0d links still waited when port 1 was purged", waited, RELEASE_DELAYS);
+    if (waited == 0) fail("no link waited for the walk of port 2");
+    check_split_room(SPLIT_POOL_CELLS);
+    cfg.port[PORT].split_pool = '0;
+  endtask
+
+  // A peer egress popped reads of the host before the host was fenced and answers them only after
+  // the own fence purge was answered. Every such answer is freed until the port is available
+  // again, because the reads were sent before the host was reset.
+  task automatic own_answer_phase();
+    int start;
+    int dones_before[NUM_PORTS];
+    int returned_before;
+    $display("phase: answers toward the own port after its fence purge");
+    all_clients(1'b0);
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    np_data_percent = 0;
+    dest_enable = '{1'b0, 1'b0, 1'b1, 1'b0};
+    class_enable = '{1'b0, 1'b1, 1'b0};
+    set_traffic(1'b1, 60, 1, 16);
+    start = cycle;
+    while (voq[2][CLS_NP].size() + ending.size() + arriving.size() < OWN_ANSWER_READS
+           && cycle - start < 20000) begin
+      step();
+    end
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+    if (voq[2][CLS_NP].size() < OWN_ANSWER_READS) fail("the reads toward port 2 were not queued");
+
+    // client 2 pops every read and holds its frees
+    free_stall[2] = 1'b1;
+    client_enable[2] = 1'b1;
+    pop_only_class[2] = int'(CLS_NP);
+    start = cycle;
+    while (voq[2][CLS_NP].size() > 0 && cycle - start < 2000) begin
+      step();
+    end
+    run(20);
+    if (free_pending[2].size() < OWN_ANSWER_READS) fail("client 2 did not pop the reads");
+
+    // port 2 and the own port are purged and answered while the frees wait
+    dones_before = purge_done_seen;
+    unavail = (NUM_PORTS'(1) << PORT) | (NUM_PORTS'(1) << 2);
+    fenced = 1'b1;
+    run(RELEASE_SETTLE_CYCLES);
+    purge = NUM_PORTS'(1) << 2;
+    step();
+    purge = NUM_PORTS'(1) << PORT;
+    purge_fence = purge;
+    step();
+    purge = '0;
+    purge_fence = '0;
+    start = cycle;
+    while (purge_done_seen[PORT] == dones_before[PORT] || purge_done_seen[2] == dones_before[2])
+    begin
+      if (cycle - start > PURGE_CYCLES_MAX) begin
+        fail("the purges of port 2 and the own port did not end");
+        break;
+      end
+      step();
+    end
+    run(4);
+
+    // the answers come after the done pulse and must all be freed
+    answer_percent = 100;
+    free_stall[2] = 1'b0;
+    start = cycle;
+    while (free_pending[2].size() > 0 && cycle - start < 2000) begin
+      step();
+    end
+    run(100);
+    if (answered.size() != OWN_ANSWER_READS) fail("client 2 did not answer every read");
+    if (voq_nonempty[PORT] != '0) begin
+      fail("an answer reached the local queue while its port was unavailable");
+    end
+    foreach (answered[index]) begin
+      descs_held--;
+      tlps_done++;
+    end
+    answered.delete();
+    if (int'(dut.desc_free_count) != NUM_DESCS - descs_held) begin
+      fail($sformatf("%0d descriptors free after the answers, expected %0d", dut.desc_free_count,
+                     NUM_DESCS - descs_held));
+    end
+    returned_before = answers_returned;
+    client_enable[PORT] = 1'b1;
+    pop_only_class[PORT] = int'(LOCAL_QUEUE_CLASS);
+    run(100);
+    if (answers_returned != returned_before) fail("the local client popped an answer");
+
+    answer_percent = 0;
+    fenced = 1'b0;
+    unavail = '0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_balance[cls]  = 0;
+      data_balance[cls] = 0;
+      delayed_hdr[cls]  = 0;
+      delayed_data[cls] = 0;
+    end
+    delayed_credits.delete();
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    all_clients(1'b1);
+    drain(40000);
   endtask
 
   function automatic tlp_t built_completion(input kntb_port_t dest, input int tag);
