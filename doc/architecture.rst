@@ -521,7 +521,8 @@ cycle. Several ports can join in one cycle, and a port can join while the lists 
 
 A queue still detached for an earlier purge is not detached again when another port names it, and counts for both
 ports. Whether a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is
-freed, also if it was detached for ``x`` earlier, because its requester has been reset.
+freed, also if it was detached for ``x`` earlier or is detached for ``x`` later while ``q`` is still unavailable,
+because its requester has been reset.
 
 The fence pulse of a port whose block purge is still open is taken as a second purge of that port. It detaches the
 queues that the fence names and that are not detached already, and the walk covers them by one pass from where the
@@ -558,17 +559,29 @@ cycles in the first enqueue stage in this way, and ``ENQ_FREE`` operations up to
 queues it detached closed from the cycle after the detach until the registered ``ctn_unavail[x]`` falls. A fence purge
 of the buffer's own port closes its queues in the same way, and a block purge of it closes none. A link of the enqueue
 path into a closed queue never reaches the live queue. It is appended to the list that the walk holds for that queue, or
-starts a new list there when the walk has already passed, and is answered when one of the closing ports is another port
-and freed otherwise. Because the cursor goes round without stopping, the new list is walked within one pass, also when
-``x`` has already been answered. The walk takes no step in a cycle that appends to the list under the cursor, so the
-tail it compares against is never the one being replaced. The join is found from the enqueue stage alone, apart from the
-store read port that the walk shares, so the yield forms no combinational loop.
+starts a new list there when the walk has already passed. The walk answers a read in such a list unless the fence
+purge of the buffer's own port also closed the queue, and frees every other descriptor. Because the cursor goes
+round without stopping, the new list is walked within one pass, also when ``x`` has already been answered. The walk
+takes no step in a cycle that appends to the list under the cursor, so the tail it compares against is never the one
+being replaced. The join is found from the enqueue stage alone, apart from the store read port that the walk shares, so
+the yield forms no combinational loop.
+
+The closed queues alone do not cover a short purge of ``x`` during a long walk of another port, because ``x`` can be
+answered and released, and its queues reopened, while the late TLP still waits behind an ``ENQ_FREE``. Port ``x``
+therefore counts as walked only while neither the enqueue port nor an enqueue stage holds a link toward ``x``
+(``ENQ_QUEUE``, ``ENQ_LINK``, or an ``ENQ_SYNTH`` that is not discarded), as registered in the cycle before. The
+ingress decides nothing toward an unavailable port, so every such link was decided before ``x`` became unavailable. It
+joins a closed list when it reaches the links, and the walk frees or answers it before ``x`` is answered. An
+``ENQ_FREE`` ahead of it yields only to the walk, so the purge of ``x`` is answered at the latest shortly after the
+lists of the other purges are walked.
 
 Answered reads are the other source of late links. They wait a few cycles for the link port before they are linked
 into the local queue, so when buffer ``x`` is fenced while the walk of another port answers the reads of host ``x``,
-some answers arrive after the local queue was detached. From the detach cycle of the fence purge of the buffer's own
-port until its done pulse, every answer still waiting is therefore freed like a client free with cells, and the drain
-of that purge also waits for these frees.
+some answers arrive after the local queue was detached. A peer egress can also answer a read of host ``x`` that it
+popped before the fence at any time before ``x`` is released. From the detach cycle of the fence purge of the buffer's
+own port until its done pulse, or until the registered ``ctn_unavail[x]`` falls when that is later, every answer
+toward the local queue is therefore freed like a client free with cells. The drain of that purge also waits for the
+answers already waiting.
 
 ``kntb_cellbuf_checker`` asserts (``a_purged_queue_stays_empty``) that from the third cycle after the pulse of ``x``
 and while ``ctn_unavail[x]`` is set, ``cbuf_egr_voq_nonempty`` shows no queue that the purge walked.

@@ -589,18 +589,23 @@ given. It stays in the suite and in the known-issues list of the README.
        ``ctn_unavail[x]`` falls and x's queues reopen. The write then links into the live queue toward x and is
        delivered after the reset. A built completion waiting in the same place does the same.
      - high
-     - None in this build. The buffer should keep x's done bit, or its closed queues, until every operation
-       toward x that its enqueue port and stages held when x became unavailable has linked.
-     - none, known issue
+     - A buffer counts x as walked only while its enqueue port and stages hold no link toward x. Every such
+       link was decided before x became unavailable, joins a closed list of x and is walked before the buffer
+       answers x.
+     - ``cellbuf_unit`` (a completion toward a port that waits behind two frees during the walk of another
+       port, while that port is purged and released at its done pulse, failed before the fix),
+       ``contain_during_purge``
    * - 67
      - Port y is purged, a read of host x toward y waits at the enqueue port of buffer x, and x is fenced and
        its buffer reports done. The read links late into a queue closed by both purges, and the walk of y
        answers it because y is another port. The CA goes to the local queue of x after x's done and is not
        freed, so host x can receive a completion for a tag from before its reset.
      - high
-     - None in this build. A late link whose requester is the buffer's own fenced port should always be freed,
-       and the window in which answers toward it are freed should last until the port is available again.
-     - none, known issue
+     - A read in a queue closed by the fence purge of the buffer's own port is freed, also when a later purge
+       of its destination detaches that queue. Answers toward the local queue are freed from the fence purge
+       until its done pulse or until the port is available again, whichever is later.
+     - ``cellbuf_unit`` (answers of reads that a peer egress popped before the fence, sent after the done pulse
+       while the port is unavailable, failed before the fix)
    * - 68
      - Host A issues 128 reads of 1 KB to host x at a Max Read Request Size of 512, and x answers every first
        sub-request and holds the second. Tracker x then holds 128 active and 128 retained entries, and its free

@@ -25,6 +25,8 @@ module kntb_cellbuf_purge
     input kntb_desc_idx_t link_idx,
     input logic list_free,
     input logic internal_busy,
+    // links toward each port still in the enqueue port and stages, registered
+    input logic [NUM_PORTS-1:0] enq_pending,
 
     // queues of ports still unavailable after their purge began; a link into
     // one of them joins its detached list, or starts one, and never the live queue
@@ -201,12 +203,13 @@ module kntb_cellbuf_purge
         end
       end
 
-      // reads of a port that is itself fenced are freed, not answered
+      // reads of a port that is itself fenced are freed, not answered, also
+      // when a later purge of their destination detaches the queue again
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         if (free_target[queue]) begin
           list_answer_q[queue] <= 1'b0;
         end else if (detach[queue]) begin
-          list_answer_q[queue] <= answer_target[queue];
+          list_answer_q[queue] <= answer_target[queue] && !closed_free[queue];
         end else if (join_start[queue]) begin
           list_answer_q[queue] <= closed_answer[queue] && !closed_free[queue];
         end
@@ -284,13 +287,16 @@ module kntb_cellbuf_purge
     end
   end
 
-  // A port is walked once none of its lists is live. It is answered when the
-  // descriptors and cells in flight have drained. The walk takes no step while
-  // a port drains, so the drain ends whatever other purges are open. A late
-  // link that makes one of its lists live again sends the port back to the walk.
+  // A port is walked once none of its lists is live and no link toward it
+  // waits in the enqueue stages, because the queues of the port reopen after
+  // its release. It is answered when the descriptors and cells in flight have
+  // drained. The walk takes no step while a port drains, so the drain ends
+  // whatever other purges are open. A late link that makes one of its lists
+  // live again sends the port back to the walk.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      port_walked[port] = port_walk_q[port] && (port_lists_q[port] & list_live_q) == '0;
+      port_walked[port] = port_walk_q[port] && (port_lists_q[port] & list_live_q) == '0
+          && !enq_pending[port];
       port_rejoined[port] = port_drain_q[port]
           && (port_lists_q[port] & (list_live_q | join_hit)) != '0;
     end
@@ -335,13 +341,17 @@ module kntb_cellbuf_purge
     end
   end
 
-  // the answer to a block purge that drains under the fence leaves it closed
+  // Answers toward the fenced port are freed until the port is available
+  // again, because a peer egress can still answer reads of the host from
+  // before its reset after this purge was answered. The answer to a block
+  // purge that drains under the fence leaves it closed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_closed_q <= 1'b0;
     end else if (purge_q[PORT] && fence_q[PORT]) begin
       local_closed_q <= 1'b1;
-    end else if (done_q[PORT] && port_owed_q[PORT] == 2'd1) begin
+    end else if (!port_unavail[PORT] && (port_owed_q[PORT] == '0
+        || (done_q[PORT] && port_owed_q[PORT] == 2'd1))) begin
       local_closed_q <= 1'b0;
     end
   end

@@ -353,6 +353,34 @@ module kntb_cellbuf_queues
   assign cbuf_ing_synth_ready = synth_ready_q;
   assign synth_held = synth_held_q;
 
+  // Links still to be made toward each port from the enqueue port and stages.
+  // Such a link was decided before its port became unavailable, and the purge
+  // of that port is not answered until it has joined the walk.
+  logic [NUM_PORTS-1:0] enq_toward;
+  logic [NUM_PORTS-1:0] enq_toward_q;
+
+  always_comb begin
+    enq_toward = '0;
+    if (ing_cbuf_enq_valid && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_LINK, ENQ_SYNTH}
+        && !synth_discard) begin
+      enq_toward[ing_cbuf_enq_dest] = 1'b1;
+    end
+    if (e1_valid && e1_op inside {ENQ_QUEUE, ENQ_LINK, ENQ_SYNTH}) begin
+      enq_toward[e1_dest] = 1'b1;
+    end
+    if (e2_valid && e2_links) begin
+      enq_toward[e2_dest] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_toward_q <= '0;
+    end else begin
+      enq_toward_q <= enq_toward;
+    end
+  end
+
   // descriptor metadata; an answered descriptor keeps the destination and
   // class it was charged to until it is freed
   always_ff @(posedge clk) begin
@@ -617,6 +645,7 @@ module kntb_cellbuf_queues
       .link_idx           (link_idx),
       .list_free          (list_path_free),
       .internal_busy      (internal_busy),
+      .enq_pending        (enq_toward_q),
       .closed             (closed),
       .join_hit           (join_hit),
       .join_idx           (e2_idx),
