@@ -42,6 +42,12 @@ package kntb_egress_xmit_pkg;
     logic [TLP_CELL_CNT_W-1:0] lead_cells;
   } kntb_read_job_t;
 
+  // a job frees its own descriptor, or partly frees it ahead of a held tail
+  function automatic logic job_own_free(input logic free_desc,
+                                        input logic [TLP_CELL_CNT_W-1:0] lead_cells);
+    return free_desc || (lead_cells != '0);
+  endfunction
+
   // rotation and slot offset of the leading cells (the joined tail, or
   // every cell without a join) and of the cells after a joined tail
   typedef struct packed {

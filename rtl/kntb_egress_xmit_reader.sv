@@ -104,7 +104,7 @@ module kntb_egress_xmit_reader
   assign slot_free = (slots_q != '0) || credit_q;
 
   // room for the joined tail and own descriptor frees, where a partial free counts as the own one
-  assign own_free = head_job.free_desc || (head_job.lead_cells != '0);
+  assign own_free = job_own_free(head_job.free_desc, head_job.lead_cells);
   assign free_need = (FREE_PTR_W + 1)'(own_free) + (FREE_PTR_W + 1)'(head_job.join_free);
   assign free_short = free_count + free_need > (FREE_PTR_W + 1)'(FREE_DEPTH);
   assign issue = !job_empty && !job_no_cells && cell_slot_free && slot_free &&
@@ -255,8 +255,9 @@ module kntb_egress_xmit_reader
     end else begin
       logic [OWED_W-1:0] push_frees;
       logic [OWED_W-1:0] owed;
-      push_frees = OWED_W'(xmit_reader_push_job.free_desc || (xmit_reader_push_job.lead_cells != '0))
-          + OWED_W'(xmit_reader_push_job.join_free);
+      push_frees =
+          OWED_W'(job_own_free(xmit_reader_push_job.free_desc, xmit_reader_push_job.lead_cells)) +
+          OWED_W'(xmit_reader_push_job.join_free);
       owed = owed_q + (xmit_reader_push_valid ? push_frees : '0) - OWED_W'(free_release);
       owed_q <= owed;
       owed_full_q <= owed > OWED_W'(PIECE_DEPTH - 2);
