@@ -2433,8 +2433,10 @@ module kntb_cellbuf_tb;
   endfunction
 
   // A completion toward peer 1 waits in the enqueue stages behind frees that yield to the long
-  // walk of peer 2. Peer 1 becomes unavailable, its short purge is answered and it is released at
-  // once. One free passes while port 1 drains, and the walk takes the store again before the next. The completion must still be freed, and never reach the live queue toward peer 1.
+  // walk of peer 2. Peer 1 becomes unavailable, is purged and is released as soon as the buffer
+  // answers. The walked completions hold no cells, so one free can pass in the cycle the drain of
+  // port 1 ends, and the walk takes the store again before the next. The late completion must
+  // still be freed, and never reach the live queue toward peer 1.
   task automatic release_hold_phase();
     int start;
     int waited;
@@ -2540,8 +2542,9 @@ module kntb_cellbuf_tb;
       run(DROP_SETTLE_CYCLES);
 
       if (voq_nonempty[1] != '0) begin
-        fail($sformatf("a completion reached the queue toward port 1 after its release, link %0d cycles after the pulse",
-                       delay));
+        fail($sformatf(
+             "a completion reached the queue toward port 1 after its release, link %0d cycles late",
+             delay));
       end
       if (voq[1][CLS_CPL].size() != 1 || voq[1][CLS_CPL][0].id != late_tlp.id) begin
         fail("the late completion is not the one linked toward port 1");
