@@ -784,12 +784,14 @@ next cycle. A lookup in that cycle takes a pending write to its entry from the r
 data is undefined while the same word is written, and does not see a slot that is being cleared.
 
 A partial free leaves the data side through the free queue of the reader, and an orphan or flushed tail leaves the
-piece register through the purge flop. The two ways are not ordered, and a tail freed early could reach the buffer
-ahead of its partial free, which would then name a descriptor that may have been taken again. The issue stage
-therefore counts, per source, the partial frees it has issued and the data side has not yet sent
-(``issue_reseg_part_busy``, from a flop). The count rises in the second cycle after the grant, before the written tail
-can be picked, and falls as the partial free enters the purge flop. While it is not zero, the piece register offers no
-tail free of that source. A joined tail and an error completion that covers a tail are freed by the data side after
+piece register. Both enter the one free register of the egress toward each buffer (in ``kntb_egress_purge``), which
+sends them in the order they enter it, and the buffer takes its frees in that order and reads a waiting partial free
+ahead of a free with cells. A tail freed while its partial free still waits in the data side would reach the buffer
+first, and the partial free would then name a descriptor that may have been taken again. The issue stage therefore
+counts, per source, the partial frees it has issued and the data side has not yet sent (``issue_reseg_part_busy``,
+from a flop). The count rises in the second cycle after the grant, before the written tail can be picked, and falls
+as the partial free enters the free register. While it is not zero, the piece register offers no tail free of that
+source, so a tail free enters the free register at least one cycle after the partial free. A joined tail and an error completion that covers a tail are freed by the data side after
 the partial free, through the same queue, and do not wait.
 
 Error completions

@@ -653,9 +653,13 @@ given. It stays in the suite and in the known-issues list of the README.
        reaches the buffer first, the descriptor is returned and reused, and the partial free then releases cells
        of a new TLP.
      - low
-     - None in this build. The count should fall when the buffer takes the partial free, or both frees should
-       pass through one ordered path.
-     - none, known issue
+     - Both frees already pass through one ordered path. The free queue of the reader and the tail frees of the
+       piece register meet in the one free register of the egress toward each buffer, and the count falls as
+       the partial free enters that register, so the tail free follows it at least one cycle later. The
+       buffer reads a waiting partial free ahead of a free with cells. The architecture text that called the
+       two ways unordered was corrected.
+     - ``egress_unit`` (tails flushed by a purge of the own port while every partial free waits for its cell
+       reads, passed before the text was corrected and fails when the tail free ignores the count)
    * - 74
      - The containment checker requires a purge at least 16 cycles after its port became unavailable. A blocked
        port has been unavailable since its block, so a fence purge granted one cycle after the event passes the

@@ -21,6 +21,9 @@ module kntb_egress_tb;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
   localparam int unsigned JOIN_ROUNDS = 40;
   localparam int unsigned JOIN_READS_MAX = 8;
+  // tails flushed while their partial frees wait for the cell reads
+  localparam int unsigned PARTIAL_FLUSH_READS = 3;
+  localparam int unsigned PARTIAL_FLUSH_HOLD_CYCLES = 300;
 
   logic clk;
   logic rst_n;
@@ -1241,6 +1244,80 @@ module kntb_egress_tb;
     #0.1;
   endtask
 
+  // As above, but the buffers grant no cell read from the start, so the partial free of every
+  // tail waits in the data side, in the free queue of the reader or in a job behind it, while
+  // the purge of the own port flushes the tails. Each tail must still reach its buffer after
+  // its partial free, which the free monitor checks.
+  task automatic partial_flush_round();
+    int tails[$];
+    int dones_before;
+    int partials_before;
+    int gnt_percent;
+    int start;
+    @(posedge clk);
+    #0.1;
+    gnt_percent = cell_gnt_percent;
+    cell_gnt_percent = 0;
+    partials_before = partial_frees;
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      for (int r = 0; r < PARTIAL_FLUSH_READS; r++) begin
+        tb_join_read_t read;
+        int key;
+        int first_end;
+        read = '{default: 0};
+        read.source = q;
+        read.start = 128 * $urandom_range(0, 27) + $urandom_range(0, 63);
+        read.bytes = 512;
+        read.abandoned = 1'b1;
+        key = id_of(q, serial_next);
+        serial_next++;
+        join_read[key] = read;
+        first_end = (read.start / 128) * 128 + 192 + 128 * $urandom_range(0, 1);
+        while (free_idx[q].size() < 16) @(posedge clk);
+        #0.1;
+        enqueue_join(q, key, 0, read.start, read.start + read.bytes, first_end, 1'b0);
+        join_read[key].sent = first_end - read.start;
+        tails.push_back(join_cpl_next - 1);
+      end
+    end
+
+    // every piece ahead of a tail is granted and its reads issued, none answered
+    start = cycle;
+    while (cycle - start < 20000) begin
+      logic busy;
+      busy = 1'b0;
+      for (int q = 1; q < NUM_PORTS; q++) if (voq[q][CLS_CPL].size() != 0) busy = 1'b1;
+      if (!busy) break;
+      @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    #0.1;
+    if (partial_frees != partials_before)
+      fail("a partial free left before its reads were answered");
+
+    // the tails are flushed while the partial frees wait, then the reads are answered
+    dones_before = purge_dones;
+    pulse_purge(PORT, 1'b1);
+    repeat (PARTIAL_FLUSH_HOLD_CYCLES) @(posedge clk);
+    #0.1;
+    cell_gnt_percent = gnt_percent;
+    start = cycle;
+    while (purge_dones == dones_before && cycle - start < 4000) @(posedge clk);
+    wait_purge_done(dones_before);
+    foreach (tails[i]) begin
+      if (join_cpl[tails[i]].freed_cycle < 0)
+        fail($sformatf("completion %0d not freed by the purge", tails[i]));
+      join_cpl[tails[i]].freed = 1'b1;
+    end
+    $display("purge of the own port freed %0d completions, %0d tails behind waiting partial frees",
+             tails.size(), partial_frees - partials_before);
+    if (partial_frees == partials_before)
+      fail("no partial free waited while the tails were flushed");
+    ctn_egr_unavail[PORT] = 1'b0;
+    repeat (20) @(posedge clk);
+    #0.1;
+  endtask
+
   // Reads of every peer source, answered by a completer that cuts on 64
   // bytes, with their completions interleaved in each source buffer, toward
   // a requester with a 128-byte boundary. One read in ten ends with a CA.
@@ -1345,6 +1422,7 @@ module kntb_egress_tb;
     if (!join_read[read].done || join_expect[read].size() != 0)
       fail($sformatf("read %0d of the join phase not finished", read));
     join_flush_round();
+    partial_flush_round();
     foreach (join_cpl[serial]) begin
       int source;
       source = join_read[join_cpl[serial].read].source;
