@@ -500,8 +500,8 @@ module kntb_cellbuf_checker
   end
 
   // A queue walked by the purge of a port stays empty while that port is unavailable, also
-  // for TLPs whose enqueue was decided before the purge. The hint shows the detach three
-  // cycles after the pulse.
+  // for TLPs whose enqueue was decided before the purge and, for the local queue of a fenced
+  // port, for answers of its reads. The hint shows the detach three cycles after the pulse.
   logic [NUM_PORTS-1:0] closed_q;
   logic [NUM_PORTS-1:0][1:0] closed_delay_q;
   logic closed_queue_used;
@@ -529,9 +529,11 @@ module kntb_cellbuf_checker
         if (closed_delay_q[port][1] && ctn_unavail[port]) begin
           if (port != PORT) begin
             closed_queue_used |= dest == port && cbuf_egr_voq_nonempty[dest] != '0;
+          end else if (dest != PORT) begin
+            closed_queue_used |= cbuf_egr_voq_nonempty[dest][CLS_P]
+                || cbuf_egr_voq_nonempty[dest][CLS_NP];
           end else begin
-            closed_queue_used |= dest != PORT && (cbuf_egr_voq_nonempty[dest][CLS_P]
-                || cbuf_egr_voq_nonempty[dest][CLS_NP]);
+            closed_queue_used |= cbuf_egr_voq_nonempty[dest][LOCAL_QUEUE_CLASS];
           end
         end
       end
