@@ -1669,8 +1669,9 @@ have been dropped by a block or containment of their requester. With ``STALL_THR
 ``0xFFFF`` the requester is never blocked, and the release then waits for as long as it withholds its credits.
 
 ``kntb_contain_checker`` keeps its own count, per port and unit, of the answers owed. It asserts that a port reports
-contained only when no answer is owed and, if it is fenced, only after a fence purge, that a purge comes at least 16
-cycles after the port became unavailable, that a port is purged again before every unit has answered only with the
+contained only when no answer is owed and, if it is fenced, only after a fence purge, that a block purge pulses
+exactly 17 cycles after the port became unavailable and a fence purge exactly 17 cycles after the port was fenced
+(19 cycles after the event on the pins, also when the port was blocked before), that a port is purged again before every unit has answered only with the
 fence after a block, that no unit answers a purge it does not owe and none owes three, that ``ctn_purge_fence[x]``
 changes only at a purge pulse of ``x``, that fenced and blocked are exclusive and imply unavailable, that
 ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with ``purge_done``, and that a port becomes available again only
@@ -1690,8 +1691,8 @@ longest.
 
    * - Step
      - Bound
-   * - Event to unavailable in every slice, settle, request and purge pulse
-     - the 16-cycle settle time and the registered stages of the containment unit
+   * - Event on the pins to the purge pulse (registered event, 16-cycle settle time, request, grant)
+     - 19 cycles
    * - Buffer walk of ``D`` descriptors holding ``C`` cells
      - ``2 x max(D, C) + 32`` cycles
    * - Tracker walk, another port with 192 single-entry reads, 64 other entries and 256 held completions
@@ -1701,8 +1702,8 @@ longest.
    * - Egress transmit stop after ``ctn_egr_fenced``
      - no TLP starts after the third cycle
 
-A fence purge that follows a block purge of the same port is granted 16 cycles after the event, whether or not the
-block purge has been answered, so the fence walks of every buffer and tracker start while the block walks are still
+A fence purge that follows a block purge of the same port pulses 19 cycles after the event, as every purge does,
+whether or not the block purge has been answered, so the fence walks of every buffer and tracker start while the block walks are still
 open. The trackers take longest. In a tracker ``q != x`` the fence joins the walk of the block and is answered after
 one pass from its joining point, which is no longer than a purge of ``x`` alone. The figures below assume 256 one-cell
 TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with the tracker figures of
@@ -1713,11 +1714,11 @@ TLPs in each buffer and a completion lookup offered to every tracker in every cy
    ==============================================================================  ==========================
    Step                                                                            Cycles
    ==============================================================================  ==========================
-   Event to the fence purge pulse (registered event, settle time, request, grant)  32
+   Event to the fence purge pulse (registered event, settle time, request, grant)  19
    Fence walk of buffer x and joined walks of the other buffers, from the pulse    544
    Joined walks of the other trackers, from the fence pulse                        768 to 1,856
    Fence walk of tracker x, from the fence pulse                                   1,536
-   Event to purge done, against the containment limit of 2,048 cycles              1,888 and the last answers
+   Event to purge done, against the containment limit of 2,048 cycles              1,875 and the last answers
    ==============================================================================  ==========================
 
 ``contain_block_fence_trackers`` builds this case with tracker ``x`` nearly full and host ``x`` holding 256 reads at

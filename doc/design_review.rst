@@ -631,8 +631,11 @@ given. It stays in the suite and in the known-issues list of the README.
        table, as 32 in the containment budget and as the settle time and four cycles in the containment unit
        test, and was measured at 19.
      - medium
-     - None in this build. One bound should be stated in the specification and the budget and used by the tests.
-     - none, known issue
+     - Every purge pulse, the fence purge after a block included, comes 19 cycles after the event on the pins
+       (17 cycles after the port became unavailable or was fenced). The interface specification and the budget
+       state this one figure, which the sequencer already met.
+     - ``contain_unit`` (every fence purge exactly 19 cycles after the pins, every purge exactly 17 cycles after
+       its block or fence), and ``purge_after_settle`` of the containment checker
    * - 72
      - Read R2's last entry stops with its chain open, and in the next cycle its chain is cancelled by a purge
        while the lookup queues the last completion of read R1 with its chain closed. Both retained first entries
@@ -656,5 +659,8 @@ given. It stays in the suite and in the known-issues list of the README.
        port has been unavailable since its block, so a fence purge granted one cycle after the event passes the
        check.
      - low
-     - None in this build. The settle time should be measured from the latest event of the port.
-     - none, known issue
+     - The checker counts the cycles since the port became unavailable and since it was fenced, each from zero
+       at the change, and requires a block purge exactly 17 cycles after the first and a fence purge exactly 17
+       cycles after the second.
+     - ``contain_unit``, whose assertion fails when the sequencer skips the settle time after an event on a
+       blocked port

@@ -496,10 +496,10 @@ Containment
 
 An event on port x is seen by the bridge two cycles after it appears on the pins. From the third cycle on, port x
 ignores every receive beat, and a TLP that it had partly received is discarded. Port x is then unavailable to the
-other ports, with the outcomes given in the table of received TLPs. At least 16 cycles later the bridge purges x's
-TLPs from every queue. A TLP toward x that a port accepted before x became unavailable, and that reaches its queue
-only after the purge has begun, is purged in the same way as the TLPs already queued, so it never reaches x, also
-not after the release. When every unit has finished its purge, port x reports contained:
+other ports, with the outcomes given in the table of received TLPs. Nineteen cycles after the event appears on the
+pins the bridge starts to purge x's TLPs from every queue. A TLP toward x that a port accepted before x became
+unavailable, and that reaches its queue only after the purge has begun, is purged in the same way as the TLPs
+already queued, so it never reaches x, also not after the release. When every unit has finished its purge, port x reports contained:
 ``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when the cause
 includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until management
 writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a TLP whose
@@ -568,7 +568,7 @@ contained and waits for the release in the same way.
      - ``ntb_ctl_flr_done[x]`` pulses two cycles later
    * - An event on x while x is blocked
      - x is fenced at once and is no longer blocked. If the block purge had already begun, a second purge
-       with the fence begins 16 cycles after the event, also while the block purge is still running, and
+       with the fence begins 19 cycles after the event, also while the block purge is still running, and
        x reports contained once, when both purges have ended. The 2,048-cycle limits are measured from
        the event.
    * - A stall of x while x is unavailable

@@ -25,7 +25,8 @@ module kntb_contain_checker
 );
 
   localparam int unsigned DONE_W = 4 * NUM_PORTS;
-  localparam int unsigned AGE_W = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned PURGE_AGE = SETTLE_CYCLES + 1;
+  localparam int unsigned AGE_W = $clog2(PURGE_AGE + 2);
   localparam int unsigned OWED_W = 2;
 
   logic [NUM_PORTS-1:0][DONE_W-1:0] done_in;
@@ -33,7 +34,12 @@ module kntb_contain_checker
   logic [NUM_PORTS-1:0][DONE_W-1:0] owed_any;
   logic [NUM_PORTS-1:0] purge_open_q;
   logic [NUM_PORTS-1:0] last_fence_q;
+  logic [NUM_PORTS-1:0] unavail_prev_q;
+  logic [NUM_PORTS-1:0] fenced_prev_q;
   logic [NUM_PORTS-1:0][AGE_W-1:0] unavail_age_q;
+  logic [NUM_PORTS-1:0][AGE_W-1:0] fenced_age_q;
+  logic [NUM_PORTS-1:0][AGE_W-1:0] unavail_age;
+  logic [NUM_PORTS-1:0][AGE_W-1:0] fenced_age;
   logic [NUM_PORTS-1:0] done_rise;
   logic [NUM_PORTS-1:0] purge_done_prev_q;
   logic [NUM_PORTS-1:0] marks_held;
@@ -88,20 +94,29 @@ module kntb_contain_checker
     end
   end
 
+  // cycles since the port became unavailable, and since it was fenced, counting
+  // from 0 in the cycle of the change, so a fence after a block starts again
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      unavail_age[port] = (ctn_unavail[port] && !unavail_prev_q[port]) ? '0 : unavail_age_q[port];
+      fenced_age[port]  = (ctn_fenced[port] && !fenced_prev_q[port]) ? '0 : fenced_age_q[port];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      unavail_prev_q <= '0;
+      fenced_prev_q <= '0;
       unavail_age_q <= '0;
+      fenced_age_q <= '0;
       purge_done_prev_q <= '0;
     end else begin
+      unavail_prev_q <= ctn_unavail;
+      fenced_prev_q  <= ctn_fenced;
       for (int port = 0; port < NUM_PORTS; port++) begin
         purge_done_prev_q[port] <= ctn_regs_status[port].purge_done;
-      end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (!ctn_unavail[port]) begin
-          unavail_age_q[port] <= '0;
-        end else if (unavail_age_q[port] != AGE_W'(SETTLE_CYCLES)) begin
-          unavail_age_q[port] <= unavail_age_q[port] + 1'b1;
-        end
+        unavail_age_q[port] <= unavail_age[port] + AGE_W'(unavail_age[port] != '1);
+        fenced_age_q[port] <= fenced_age[port] + AGE_W'(fenced_age[port] != '1);
       end
     end
   end
@@ -119,9 +134,11 @@ module kntb_contain_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       done_rise[port] && ctn_fenced[port] |-> last_fence_q[port]);
 
+    // a block purge follows the block, and a fence purge the event that fenced the port
     purge_after_settle :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ctn_purge[port] |-> ctn_unavail[port] && unavail_age_q[port] == AGE_W'(SETTLE_CYCLES));
+      ctn_purge[port] |-> ctn_unavail[port] &&
+        (ctn_purge_fence[port] ? fenced_age[port] : unavail_age[port]) == AGE_W'(PURGE_AGE));
 
     fenced_is_unavailable :
     assert property (@(posedge clk) disable iff (!rst_n)

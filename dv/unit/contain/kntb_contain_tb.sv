@@ -2,6 +2,8 @@ module kntb_contain_tb;
   import kntb_pkg::*;
 
   localparam int unsigned SETTLE_CYCLES = 16;
+  localparam int unsigned SEEN_CYCLES = 2;
+  localparam int unsigned PURGE_CYCLES = 19;
   localparam int unsigned UNITS = 4 * NUM_PORTS;
   localparam int unsigned FENCE_LATENCY = 3;
   localparam int unsigned DONE_LATENCY = 4;
@@ -107,6 +109,8 @@ module kntb_contain_tb;
   int flr_done_seen[NUM_PORTS];
   int events_seen[NUM_PORTS];
   longint unavail_since[NUM_PORTS];
+  longint fenced_since[NUM_PORTS];
+  longint fence_pin_cycle[NUM_PORTS];
 
   task automatic fail(string msg);
     errors++;
@@ -125,6 +129,8 @@ module kntb_contain_tb;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (unavail[port] && unavail_since[port] < 0) unavail_since[port] = cycle;
         if (!unavail[port]) unavail_since[port] = -1;
+        if (fenced[port] && fenced_since[port] < 0) fenced_since[port] = cycle;
+        if (!fenced[port]) fenced_since[port] = -1;
         if (flr_done[port]) flr_done_seen[port]++;
         if (status_event[port]) events_seen[port]++;
       end
@@ -134,12 +140,25 @@ module kntb_contain_tb;
           // only the fence that follows a block may come before the block is answered
           check(!purge_open[port] || (purge_fence[port] && !last_purge_fence[port]), $sformatf(
                 "purge of port %0d before its previous purge was answered", port));
-          check(unavail_since[port] >= 0 && cycle - unavail_since[port] >= SETTLE_CYCLES,
-                $sformatf(
-                "purge of port %0d only %0d cycles after it became unavailable",
-                port,
-                cycle - unavail_since[port]
-                ));
+          // a fence purge follows the event that fenced the port, a block purge the block
+          begin
+            longint since;
+            since = purge_fence[port] ? fenced_since[port] : unavail_since[port];
+            check(since >= 0 && cycle - since == PURGE_CYCLES - SEEN_CYCLES, $sformatf(
+                  "purge of port %0d %0d cycles after it became %s",
+                  port,
+                  cycle - since,
+                  purge_fence[port] ? "fenced" : "unavailable"
+                  ));
+          end
+          if (purge_fence[port] && fence_pin_cycle[port] >= 0) begin
+            check(cycle - fence_pin_cycle[port] == PURGE_CYCLES, $sformatf(
+                  "fence purge of port %0d %0d cycles after the event on its pins",
+                  port,
+                  cycle - fence_pin_cycle[port]
+                  ));
+            fence_pin_cycle[port] = -1;
+          end
           purges_seen.push_back('{port: port, fence: purge_fence[port], cycle: cycle});
           if (!purge_fence[port]) model[port].block_purged = 1;
           purge_open[port] = 1;
@@ -284,6 +303,7 @@ module kntb_contain_tb;
   // stimulus
   task automatic pin_event(int port, event_kind_e kind);
     @(negedge clk);
+    if (!model[port].fenced) fence_pin_cycle[port] = cycle + 1;
     case (kind)
       KIND_LINK_DOWN: link_up[port] = 1'b0;
       KIND_HOT_RESET: hot_reset[port] = 1'b1;
@@ -455,6 +475,8 @@ module kntb_contain_tb;
       flr_done_seen[p] = 0;
       events_seen[p] = 0;
       unavail_since[p] = -1;
+      fenced_since[p] = -1;
+      fence_pin_cycle[p] = -1;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -506,7 +528,7 @@ module kntb_contain_tb;
     pin_event(2, KIND_HOT_RESET);
     pin_restore(2);
     wait_purge_of(2);
-    check(purges_seen[$].cycle - unavail_since[2] <= SETTLE_CYCLES + 2, $sformatf(
+    check(purges_seen[$].cycle - unavail_since[2] == PURGE_CYCLES - SEEN_CYCLES, $sformatf(
           "joining port: purge of port 2 %0d cycles after it became unavailable",
           purges_seen[$].cycle - unavail_since[2]));
     while (!status[2].purge_done) @(negedge clk);
@@ -574,9 +596,9 @@ module kntb_contain_tb;
         @(negedge clk);
       end
       check(purges_seen[$].port == 2 && purges_seen[$].fence &&
-                purges_seen[$].cycle - event_cycle <= SETTLE_CYCLES + 4,
-            $sformatf("fence joins block: no fence purge of port 2 within %0d cycles of the event",
-                      SETTLE_CYCLES + 4));
+                purges_seen[$].cycle - event_cycle == PURGE_CYCLES,
+            $sformatf("fence joins block: no fence purge of port 2 %0d cycles after the event",
+                      PURGE_CYCLES));
       check(unit_owed[2][10] == 2, "fence joins block: the slow unit was not owed two answers");
       slow_delay[2] = 0;
       while (!status[2].purge_done) @(negedge clk);
