@@ -594,6 +594,7 @@ Module                             Function
 ``kntb_reseg_issue``               final header and the two-entry issue stage toward the data side
 ``kntb_egress_purge``              purges, tracker cancels and the merged buffer frees
 ``kntb_egress_mark``               marks of completions stamped behind purged writes
+``kntb_egress_stale``              drop of the completions that hold the release of a peer too long
 ``kntb_egress_stop``               transmit stop and removal of discarded pieces
 =================================  =================================================================================
 
@@ -1549,7 +1550,9 @@ gives one pulse on ``msix_regs_write_drop`` in the next cycle.
 Statistics and containment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``kntb_regs_contain`` registers ``ctn_regs_status``, ``ctn_regs_event`` and ``ing_regs_drops`` on entry. A write of 1
+``kntb_regs_contain`` registers ``ctn_regs_status``, ``ctn_regs_event``, ``ing_regs_drops`` and
+``egr_regs_stale_drop`` on entry. ``FENCE_DROPS`` of port ``p`` adds the ``fenced`` count of ``ing_regs_drops[p]`` and
+bit ``p`` of ``egr_regs_stale_drop`` of the other egresses, up to six in one cycle. A write of 1
 to ``CONTAIN_RELEASE`` of port ``p`` leaves on ``regs_ctn_release[p]`` from a flop in the next cycle. A containment
 event sets interrupt class 7 of its port in ``kntb_regs_err``.
 
@@ -1665,19 +1668,28 @@ per peer. A sequencer that is contained with its fence up takes a release only w
 Otherwise it keeps the release as held (``CONTAIN_STATUS.RELEASE_HELD``) and takes it, with no further write, in the
 first cycle in which the bit is low. An event on the port clears a held release. A block is released at once, because
 its release does not change the epoch. A held release waits until the completions of the older epoch have left or
-have been dropped by a block or containment of their requester. With ``STALL_THRESHOLD`` of the requester at
-``0xFFFF`` the requester is never blocked, and the release then waits for as long as it withholds its credits.
+have been dropped by a block or containment of their requester. A requester with ``STALL_THRESHOLD`` at ``0xFFFF``
+is never blocked, so the sequencer counts the cycles of a held release (``HOLD_CYCLES``, 65,536) and then sets
+``ctn_stale_drop[x]`` from a flop until the release is taken or an event on x clears it. Every egress registers it
+and drops the completion heads of x whose ``contain_epoch`` differs from the current epoch of x, through the purge
+drain, from the second cycle of each head as a marked head is dropped. The completion queue of x holds the epochs
+in arrival order, so the marks of the older epoch then end at the first head of the current epoch or when the queue
+is seen empty, and the release follows. Each dropped completion pulses ``egr_regs_stale_drop[source]`` from a flop,
+and ``kntb_regs_contain`` adds these pulses of the three other egresses to the fence drops of the source.
 
 ``kntb_contain_checker`` keeps its own count, per port and unit, of the answers owed. It asserts that a port reports
 contained only when no answer is owed and, if it is fenced, only after a fence purge, that a block purge pulses
-exactly 17 cycles after the port became unavailable and a fence purge exactly 17 cycles after the port was fenced
-(19 cycles after the event on the pins, also when the port was blocked before), that a port is purged again before every unit has answered only with the
-fence after a block, that no unit answers a purge it does not owe and none owes three, that ``ctn_purge_fence[x]``
-changes only at a purge pulse of ``x``, that fenced and blocked are exclusive and imply unavailable, that
-``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with ``purge_done``, and that a port becomes available again only
-after a release. It also asserts that a fence falls only when no egress showed marks for the port two cycles before,
-that a held release is shown only while the port is fenced and contained, and that a port becomes available again two
-cycles after a release pulse or one cycle after its held release.
+exactly 17 cycles after the port became unavailable and a fence purge exactly 17 cycles after the port was fenced (19
+cycles after the event on the pins, also when the port was blocked before), that a port is purged again before every
+unit has answered only with the fence after a block, that no unit answers a purge it does not owe and none owes three,
+that ``ctn_purge_fence[x]`` changes only at a purge pulse of ``x``, that fenced and blocked are exclusive and imply
+unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with ``purge_done``, and that a port becomes
+available again only after a release. It also asserts that a fence falls only when no egress showed marks for the port
+two cycles before, that a held release is shown only while the port is fenced and contained, that a port becomes
+available again two cycles after a release pulse or one cycle after its held release, and that ``ctn_stale_drop`` is
+set exactly while a release has been held for ``HOLD_CYCLES`` cycles or more. ``kntb_egress_stale_checker`` asserts
+that an egress drops only completions of the older epoch of a peer under ``ctn_egr_stale_drop``, never of its own
+port, and counts only those.
 
 Containment budget
 ~~~~~~~~~~~~~~~~~~
@@ -1703,11 +1715,11 @@ longest.
      - no TLP starts after the third cycle
 
 A fence purge that follows a block purge of the same port pulses 19 cycles after the event, as every purge does,
-whether or not the block purge has been answered, so the fence walks of every buffer and tracker start while the block walks are still
-open. The trackers take longest. In a tracker ``q != x`` the fence joins the walk of the block and is answered after
-one pass from its joining point, which is no longer than a purge of ``x`` alone. The figures below assume 256 one-cell
-TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with the tracker figures of
-"Non-posted tracker".
+whether or not the block purge has been answered, so the fence walks of every buffer and tracker start while the block
+walks are still open. The trackers take longest. In a tracker ``q != x`` the fence joins the walk of the block and is
+answered after one pass from its joining point, which is no longer than a purge of ``x`` alone. The figures below
+assume 256 one-cell TLPs in each buffer and a completion lookup offered to every tracker in every cycle, with the
+tracker figures of "Non-posted tracker".
 
 .. table:: Walks of a blocked port reset after its block purge was granted
 

@@ -615,9 +615,11 @@ given. It stays in the suite and in the known-issues list of the README.
        before its previous release wait toward r. The release of x is held for as long as r withholds, so one
        host keeps another contained.
      - medium
-     - None in this build. A bound on the hold, after which the older completions toward r are dropped and the
-       release taken, would close it.
-     - none, known issue
+     - A release held for 65,536 cycles has every egress drop the completions of the older epoch of x, counted
+       in ``FENCE_DROPS`` of x, and is taken once they have gone. The reads concerned end by the completion
+       timeout of r.
+     - ``contain_unit`` (drop exactly at the bound, release taken after the marks end, drop ended by an event),
+       ``egress_unit`` (stale drop phase) and ``regs_unit`` (drops counted in ``FENCE_DROPS``)
    * - 70
      - Read R1's last completion is queued toward r, which withholds credits, and its retained first entry i
        returns to the free FIFO. Read R3 takes i, and x is fenced. Completions of R1 and R3 then share answered

@@ -499,16 +499,15 @@ ignores every receive beat, and a TLP that it had partly received is discarded. 
 other ports, with the outcomes given in the table of received TLPs. Nineteen cycles after the event appears on the
 pins the bridge starts to purge x's TLPs from every queue. A TLP toward x that a port accepted before x became
 unavailable, and that reaches its queue only after the purge has begun, is purged in the same way as the TLPs
-already queued, so it never reaches x, also not after the release. When every unit has finished its purge, port x reports contained:
-``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when the cause
-includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until management
-writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a TLP whose
-first beats arrived before the release is ignored. Toward the other hosts, x is available again for every request
-whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is forwarded to x. A
-request whose header arrived up to 64 cycles before that response may be forwarded or answered with CA, because
-the release reaches the lookup stages a few cycles after the register write executes. A held
-release (below) takes effect when ``RELEASE_HELD`` falls instead of at the write, with the same window of 64
-cycles around that cycle.
+already queued, so it never reaches x, also not after the release. When every unit has finished its purge, port x
+reports contained: ``CONTAIN_STATUS.PURGE_DONE`` of port x is set, interrupt class 7 of port x is raised, and, when
+the cause includes a function-level reset, ``ntb_ctl_flr_done[x]`` pulses once. Port x stays contained until
+management writes ``CONTAIN_RELEASE``. The first TLP that starts after the release is taken, and the rest of a TLP
+whose first beats arrived before the release is ignored. Toward the other hosts, x is available again for every
+request whose header arrives after the write response of ``CONTAIN_RELEASE``, and such a request is forwarded to x.
+A request whose header arrived up to 64 cycles before that response may be forwarded or answered with CA, because
+the release reaches the lookup stages a few cycles after the register write executes. A held release (below) takes
+effect when ``RELEASE_HELD`` falls instead of at the write, with the same window of 64 cycles around that cycle.
 
 A completion that host x queued before a release keeps the outcome of the containment before that release when
 x is contained again, also when its read has already been answered, and whatever the number of later releases.
@@ -521,10 +520,17 @@ stays contained with ``PURGE_DONE`` set. An event on x while its release is held
 management must write ``CONTAIN_RELEASE`` again. The release of a block is never held.
 
 The wait is bounded. Every completion of x that the release waits for was queued before the previous release,
-so it waits only for the ordering stamps and credits of its requester. A requester that keeps withholding
+so it waits only for the ordering stamps and credits of its requester r. A requester that keeps withholding
 those credits is blocked by its stall score, and the block drops every completion queued toward it, as does a
-containment of the requester. With ``STALL_THRESHOLD`` of the requester at ``0xFFFF`` it is never blocked, and
-the release then waits for as long as the requester withholds its credits.
+containment of r. A requester with ``STALL_THRESHOLD`` at ``0xFFFF`` is never blocked, so the hold itself is
+limited. Once a release has been held for 65,536 cycles, the bridge drops every completion that x queued
+before its previous release from a fence and that still waits, counts each once in ``FENCE_DROPS`` of x, and
+takes the release at most 16 cycles after the last of them has been dropped. The limit is the longest hold that
+a requester with the largest finite threshold (``0xFFFE``) can cause before its own block ends it. It is also
+far longer than the 2,048 cycles within which the containment before the previous release delivered its
+answers to every requester that returned credits, so only completions that r kept waiting by withholding its
+credits are dropped. Requester r receives nothing more for the reads whose completions were dropped, and the
+part of each such read not yet delivered ends by r's own completion timeout.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
@@ -585,7 +591,8 @@ contained and waits for the release in the same way.
      - Ignored. Management must write it again once ``PURGE_DONE`` is set.
    * - ``CONTAIN_RELEASE`` of a fenced x while completions that x queued before its previous release from a
        fence still wait
-     - Held, with ``RELEASE_HELD`` set, until the last of them has left. An event on x cancels it.
+     - Held, with ``RELEASE_HELD`` set, until the last of them has left or has been dropped at the end of the
+       hold. An event on x cancels it.
    * - An event on x in the cycle in which the release of x takes effect
      - The release is ignored and the event is handled as an event on a contained port
    * - An event on x in any later cycle

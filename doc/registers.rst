@@ -562,8 +562,9 @@ Type codes and completion status codes are those of ``kntb_tlp_type_e`` and ``kn
 reaches the containment unit as one release of port p two cycles after the write executes, and the containment
 specification (interface specification, section Containment) says when it is taken. ``RELEASE_HELD`` is set
 while a release of a fenced port p waits for completions that p queued before its previous release from a fence.
-The release then takes effect by itself when they have left, and ``FENCED``, ``PURGE_DONE`` and
-``RELEASE_HELD`` fall together. Software that needs port p back polls ``CONTAIN_STATUS`` until ``FENCED`` is
+The release then takes effect by itself when they have left, or when the bridge has dropped them at the end of
+the hold that the interface specification allows, and ``FENCED``, ``PURGE_DONE`` and ``RELEASE_HELD`` fall
+together. Completions dropped at the end of the hold count in ``FENCE_DROPS`` of port p. Software that needs port p back polls ``CONTAIN_STATUS`` until ``FENCED`` is
 clear.
 
 .. list-table:: Pair counters

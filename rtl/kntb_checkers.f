@@ -2,6 +2,7 @@ rtl/kntb_cellbuf_checker.sv
 rtl/kntb_contain_checker.sv
 rtl/kntb_egress_checker.sv
 rtl/kntb_egress_mark_checker.sv
+rtl/kntb_egress_stale_checker.sv
 rtl/kntb_egress_stop_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
 rtl/kntb_egress_xmit_checker.sv

@@ -1,7 +1,8 @@
 module kntb_contain
   import kntb_pkg::*;
 #(
-    parameter int unsigned SETTLE_CYCLES = 16
+    parameter int unsigned SETTLE_CYCLES = 16,
+    parameter int unsigned HOLD_CYCLES   = 65536
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,7 @@ module kntb_contain
     output logic [NUM_PORTS-1:0] ctn_blocked,
     output logic [NUM_PORTS-1:0] ctn_purge,
     output logic [NUM_PORTS-1:0] ctn_purge_fence,
+    output logic [NUM_PORTS-1:0] ctn_stale_drop,
 
     // register file
     output kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
@@ -107,7 +109,8 @@ module kntb_contain
   // one sequencer per port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_seq
     kntb_contain_seq #(
-        .SETTLE_CYCLES(SETTLE_CYCLES)
+        .SETTLE_CYCLES(SETTLE_CYCLES),
+        .HOLD_CYCLES  (HOLD_CYCLES)
     ) u_seq (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -125,7 +128,8 @@ module kntb_contain
         .unavail        (ctn_unavail[port]),
         .status         (ctn_regs_status[port]),
         .contained_event(ctn_regs_event[port]),
-        .flr_done       (ntb_ctl_flr_done[port])
+        .flr_done       (ntb_ctl_flr_done[port]),
+        .stale_drop     (ctn_stale_drop[port])
     );
   end : g_seq
 

@@ -3,7 +3,8 @@
 module kntb_contain_checker
   import kntb_pkg::*;
 #(
-    parameter int unsigned SETTLE_CYCLES = 16
+    parameter int unsigned SETTLE_CYCLES = 16,
+    parameter int unsigned HOLD_CYCLES   = 65536
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,7 @@ module kntb_contain_checker
     input logic [NUM_PORTS-1:0] ctn_blocked,
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] ctn_purge_fence,
+    input logic [NUM_PORTS-1:0] ctn_stale_drop,
     input kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
     input logic [NUM_PORTS-1:0] ctn_regs_event
 );
@@ -28,6 +30,7 @@ module kntb_contain_checker
   localparam int unsigned PURGE_AGE = SETTLE_CYCLES + 1;
   localparam int unsigned AGE_W = $clog2(PURGE_AGE + 2);
   localparam int unsigned OWED_W = 2;
+  localparam int unsigned HELD_W = $clog2(HOLD_CYCLES + 1);
 
   logic [NUM_PORTS-1:0][DONE_W-1:0] done_in;
   logic [NUM_PORTS-1:0][DONE_W-1:0][OWED_W-1:0] owed_q;
@@ -43,6 +46,9 @@ module kntb_contain_checker
   logic [NUM_PORTS-1:0] done_rise;
   logic [NUM_PORTS-1:0] purge_done_prev_q;
   logic [NUM_PORTS-1:0] marks_held;
+  logic [NUM_PORTS-1:0] held_prev_q;
+  logic [NUM_PORTS-1:0][HELD_W-1:0] held_age_q;
+  logic [NUM_PORTS-1:0][HELD_W-1:0] held_age;
 
   always_comb begin
     for (int peer = 0; peer < NUM_PORTS; peer++) begin
@@ -121,6 +127,29 @@ module kntb_contain_checker
     end
   end
 
+  // cycles a release has been held, from 0 in its first held cycle
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      held_age[port] = held_prev_q[port] ? held_age_q[port] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_prev_q <= '0;
+      held_age_q  <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        held_prev_q[port] <= ctn_regs_status[port].release_held;
+        if (held_age[port] != HELD_W'(HOLD_CYCLES)) begin
+          held_age_q[port] <= held_age[port] + 1'b1;
+        end else begin
+          held_age_q[port] <= held_age[port];
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign done_rise[port] = ctn_regs_status[port].purge_done && !purge_done_prev_q[port];
 
@@ -184,6 +213,12 @@ module kntb_contain_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       ctn_regs_status[port].release_held |-> ctn_fenced[port] && ctn_regs_status[port].purge_done);
 
+    // the older completions are dropped exactly from HOLD_CYCLES after the hold began
+    stale_drop_after_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctn_stale_drop[port] == (ctn_regs_status[port].release_held &&
+        held_age[port] == HELD_W'(HOLD_CYCLES)));
+
     release_held_cover :
     cover property (@(posedge clk) disable iff (!rst_n) $fell(
         ctn_regs_status[port].release_held
@@ -210,7 +245,8 @@ module kntb_contain_checker
 endmodule
 
 bind kntb_contain kntb_contain_checker #(
-    .SETTLE_CYCLES(SETTLE_CYCLES)
+    .SETTLE_CYCLES(SETTLE_CYCLES),
+    .HOLD_CYCLES  (HOLD_CYCLES)
 ) u_contain_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -226,6 +262,7 @@ bind kntb_contain kntb_contain_checker #(
     .ctn_blocked         (ctn_blocked),
     .ctn_purge           (ctn_purge),
     .ctn_purge_fence     (ctn_purge_fence),
+    .ctn_stale_drop      (ctn_stale_drop),
     .ctn_regs_status     (ctn_regs_status),
     .ctn_regs_event      (ctn_regs_event)
 );

@@ -1,7 +1,8 @@
 module kntb_contain_seq
   import kntb_pkg::*;
 #(
-    parameter int unsigned SETTLE_CYCLES = 16
+    parameter int unsigned SETTLE_CYCLES = 16,
+    parameter int unsigned HOLD_CYCLES   = 65536
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +25,12 @@ module kntb_contain_seq
     output logic unavail,
     output kntb_ctn_status_t status,
     output logic contained_event,
-    output logic flr_done
+    output logic flr_done,
+    output logic stale_drop
 );
 
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
 
   typedef enum logic [2:0] {
     CTN_IDLE,
@@ -54,6 +57,10 @@ module kntb_contain_seq
   logic flr_pending_d;
   logic release_held_q;
   logic release_held_d;
+  logic [HOLD_W-1:0] hold_q;
+  logic [HOLD_W-1:0] hold_d;
+  logic stale_drop_q;
+  logic stale_drop_d;
   logic event_pulse_d;
   logic flr_done_d;
 
@@ -81,6 +88,8 @@ module kntb_contain_seq
     cause_d = cause_q;
     flr_pending_d = flr_pending_q;
     release_held_d = release_held_q;
+    hold_d = '0;
+    stale_drop_d = 1'b0;
     event_pulse_d = 1'b0;
     flr_done_d = 1'b0;
 
@@ -151,7 +160,9 @@ module kntb_contain_seq
       // An event in the cycle of a release wins, and the release is ignored.
       // The release of a fence toggles the epoch of the port, so it is held
       // while an egress still keeps marks for the epoch it would start. An
-      // event cancels a held release.
+      // event cancels a held release. A release held for HOLD_CYCLES has every
+      // egress drop the completions of the older epoch, because a requester
+      // with the stall score off could otherwise hold it for ever.
       CTN_DONE: begin
         if (escalate) begin
           state_d = CTN_SETTLE;
@@ -166,6 +177,10 @@ module kntb_contain_seq
         end else if (release_request || release_held_q) begin
           if (fenced_q && marks_held) begin
             release_held_d = 1'b1;
+            if (release_held_q) begin
+              stale_drop_d = stale_drop_q || (hold_q == HOLD_W'(HOLD_CYCLES - 1));
+              hold_d = stale_drop_d ? hold_q : hold_q + 1'b1;
+            end
           end else begin
             state_d = CTN_IDLE;
             fenced_d = 1'b0;
@@ -194,6 +209,8 @@ module kntb_contain_seq
       cause_q <= '0;
       flr_pending_q <= 1'b0;
       release_held_q <= 1'b0;
+      hold_q <= '0;
+      stale_drop_q <= 1'b0;
       contained_event <= 1'b0;
       flr_done <= 1'b0;
     end else begin
@@ -206,6 +223,8 @@ module kntb_contain_seq
       cause_q <= cause_d;
       flr_pending_q <= flr_pending_d;
       release_held_q <= release_held_d;
+      hold_q <= hold_d;
+      stale_drop_q <= stale_drop_d;
       contained_event <= event_pulse_d;
       flr_done <= flr_done_d;
     end
@@ -215,6 +234,7 @@ module kntb_contain_seq
   assign fenced = fenced_q;
   assign blocked = blocked_q;
   assign unavail = unavail_q;
+  assign stale_drop = stale_drop_q;
   assign status = '{
           fenced: fenced_q,
           blocked: blocked_q,

@@ -78,6 +78,7 @@ module kntb_egress
   input logic [NUM_PORTS-1:0] ctn_egr_unavail,
   input logic [NUM_PORTS-1:0] ctn_egr_purge,
   input logic [NUM_PORTS-1:0] ctn_egr_purge_fence,
+  input logic [NUM_PORTS-1:0] ctn_egr_stale_drop,
   output logic [NUM_PORTS-1:0] egr_ctn_purge_done,
   output logic [NUM_PORTS-1:0] egr_ctn_marks_held,
   output logic egr_ctn_stall,
@@ -88,7 +89,8 @@ module kntb_egress
 
   output kntb_err_event_t egr_regs_err,
   output logic [NUM_SLOTS-1:0] egr_regs_read_drop,
-  output logic [NUM_SLOTS-1:0] egr_regs_msix_drop
+  output logic [NUM_SLOTS-1:0] egr_regs_msix_drop,
+  output logic [NUM_PORTS-1:0] egr_regs_stale_drop
 );
 
   import kntb_sched_pkg::*;
@@ -195,6 +197,13 @@ module kntb_egress
   logic [NUM_PORTS-1:0] mark_reseg_marked;
   logic [NUM_PORTS-1:0] mark_reseg_drop;
   logic [NUM_PORTS-1:0] mark_reseg_armed;
+  logic [NUM_PORTS-1:0] stale_drop;
+  logic [NUM_PORTS-1:0] stale_reseg_drop;
+  logic [NUM_PORTS-1:0] cpl_valid;
+  logic [NUM_PORTS-1:0] cpl_load;
+  logic [NUM_PORTS-1:0] cpl_epoch;
+  logic [NUM_PORTS-1:0] cpl_drain_pop;
+  logic [NUM_PORTS-1:0] cpl_discard_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_valid;
   kntb_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_head;
   logic grant_convert;
@@ -287,8 +296,10 @@ module kntb_egress
           .sched_reseg_grant    (reseg_grant[source][cls]),
           .sched_reseg_flush    (flush[source][cls]),
           .sched_reseg_tail_taken(tail_free[source]),
-          .sched_reseg_marked   ((cls == int'(CLS_CPL)) && mark_reseg_marked[source]),
-          .sched_reseg_drop     ((cls == int'(CLS_CPL)) && mark_reseg_drop[source]),
+          .sched_reseg_marked   ((cls == int'(CLS_CPL)) &&
+                                 (mark_reseg_marked[source] || stale_drop[source])),
+          .sched_reseg_drop     ((cls == int'(CLS_CPL)) &&
+                                 (mark_reseg_drop[source] || stale_reseg_drop[source])),
           .sched_reseg_armed    ((cls != int'(CLS_CPL)) || mark_reseg_armed[source]),
           .issue_reseg_part_busy(part_busy[source]),
           .prefetch_reseg_second_valid(second_valid[source][cls]),
@@ -505,7 +516,8 @@ module kntb_egress
                            reseg_grant[PORT],
                            head_advance[PORT],
                            mark_reseg_marked[PORT],
-                           mark_reseg_drop[PORT]};
+                           mark_reseg_drop[PORT],
+                           stale_reseg_drop[PORT]};
 
   // tracker entry of a read
   assign egr_trk_alloc_valid = grant_valid && !grant_internal && (grant_class == CLS_NP);
@@ -704,6 +716,7 @@ module kntb_egress
     .purge_mark_reseg_drop     (mark_reseg_drop),
     .purge_mark_reseg_armed    (mark_reseg_armed),
     .egr_ctn_marks_held        (egr_ctn_marks_held),
+    .stale_purge_drop          (stale_drop),
     .purge_drain               (drain),
     .purge_flush               (flush),
     .purge_drain_pop           (drain_pop),
@@ -732,6 +745,35 @@ module kntb_egress
     .egr_cbuf_free_answer      (egr_cbuf_free_answer),
     .egr_cbuf_free_cells       (egr_cbuf_free_cells),
     .egr_cbuf_free_lead        (egr_cbuf_free_lead)
+  );
+
+  // completions of the older epoch of a peer whose release is held too long
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      cpl_valid[source] = head_valid[source][CLS_CPL];
+      cpl_load[source] = head_load[source][CLS_CPL];
+      cpl_epoch[source] = head_desc[source][CLS_CPL].contain_epoch;
+      cpl_drain_pop[source] = drain_pop[source][CLS_CPL];
+      cpl_discard_pop[source] = discard_pop[source][CLS_CPL];
+    end
+  end
+
+  kntb_egress_stale #(
+      .PORT(PORT)
+  ) u_stale (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctn_egr_stale_drop     (ctn_egr_stale_drop),
+    .ing_egr_contain_epoch  (ing_egr_contain_epoch),
+    .head_stale_valid       (cpl_valid),
+    .head_stale_load        (cpl_load),
+    .head_stale_epoch       (cpl_epoch),
+    .purge_stale_drain_pop  (cpl_drain_pop),
+    .purge_stale_discard_pop(cpl_discard_pop),
+    .purge_stale_mark_drop  (mark_reseg_drop),
+    .stale_drop             (stale_drop),
+    .stale_reseg_drop       (stale_reseg_drop),
+    .egr_regs_stale_drop    (egr_regs_stale_drop)
   );
 
   // a partial free leaves the data side toward the purge flop in this cycle

@@ -41,6 +41,7 @@ module kntb_egress_purge
   output logic [NUM_PORTS-1:0] purge_mark_reseg_drop,
   output logic [NUM_PORTS-1:0] purge_mark_reseg_armed,
   output logic [NUM_PORTS-1:0] egr_ctn_marks_held,
+  input logic [NUM_PORTS-1:0] stale_purge_drop,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_flush,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] purge_drain_pop,
@@ -168,7 +169,7 @@ module kntb_egress_purge
     end
     drain = flush;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port];
+      drain[port][CLS_CPL] = drain[port][CLS_CPL] | mark_drop[port] | stale_purge_drop[port];
     end
 
     for (int port = 0; port < NUM_PORTS; port++) begin

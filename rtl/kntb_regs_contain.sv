@@ -11,10 +11,11 @@ module kntb_regs_contain
   input logic [BE_W-1:0] engine_be,
   input logic [REG_DATA_W-1:0] engine_wdata,
 
-  // containment unit and ingress drop counts
+  // containment unit, ingress drop counts and stale completions dropped per egress and source
   input kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
   input logic [NUM_PORTS-1:0] ctn_regs_event,
   input kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops,
+  input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_regs_stale_drop,
   output logic [NUM_PORTS-1:0] regs_ctn_release,
 
   // toward the read multiplexer and the interrupt status
@@ -27,6 +28,8 @@ module kntb_regs_contain
   kntb_ctn_status_t [NUM_PORTS-1:0] status_q;
   logic [NUM_PORTS-1:0] event_q;
   kntb_ing_drops_t [NUM_PORTS-1:0] drops_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] stale_q;
+  logic [NUM_PORTS-1:0][2:0] fence_step;
   logic [NUM_PORTS-1:0] release_q;
   logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] fence_drops;
   logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] block_drops;
@@ -38,10 +41,23 @@ module kntb_regs_contain
       status_q <= '0;
       event_q  <= '0;
       drops_q  <= '0;
+      stale_q  <= '0;
     end else begin
       status_q <= ctn_regs_status;
       event_q  <= ctn_regs_event;
       drops_q  <= ing_regs_drops;
+      stale_q  <= egr_regs_stale_drop;
+    end
+  end
+
+  // TLPs of host p dropped while p was contained: those of its ingress, and its
+  // completions that the egresses dropped because its release was held too long
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      fence_step[port] = 3'(drops_q[port].fenced);
+      for (int egress = 0; egress < NUM_PORTS; egress++) begin
+        fence_step[port] = fence_step[port] + 3'(stale_q[egress][port]);
+      end
     end
   end
 
@@ -69,12 +85,12 @@ module kntb_regs_contain
         && engine_sel.port == kntb_port_t'(port);
 
     kntb_regs_drop_counter #(
-      .STEP_W(2)
+      .STEP_W(3)
     ) u_fence_drops (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear_write(fence_clear),
-      .step       (drops_q[port].fenced),
+      .step       (fence_step[port]),
       .count      (fence_drops[port])
     );
 

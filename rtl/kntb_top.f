@@ -49,6 +49,7 @@ rtl/kntb_egress_xmit.sv
 rtl/kntb_egress_stop.sv
 rtl/kntb_egress_purge.sv
 rtl/kntb_egress_mark.sv
+rtl/kntb_egress_stale.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_first.sv

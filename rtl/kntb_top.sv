@@ -206,6 +206,7 @@ module kntb_top
   kntb_err_event_t [NUM_PORTS-1:0] egr_regs_err;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_msix_drop;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_regs_stale_drop;
   kntb_err_event_t [NUM_PORTS-1:0] trk_regs_err;
   logic [NUM_PORTS-1:0] regs_msix_req_valid;
   kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
@@ -227,6 +228,7 @@ module kntb_top
   logic [NUM_PORTS-1:0] ctn_blocked;
   logic [NUM_PORTS-1:0] ctn_purge;
   logic [NUM_PORTS-1:0] ctn_purge_fence;
+  logic [NUM_PORTS-1:0] ctn_stale_drop;
   kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
   logic [NUM_PORTS-1:0] ctn_regs_event;
   logic [NUM_PORTS-1:0] egr_ctn_stall;
@@ -512,6 +514,7 @@ module kntb_top
       .ctn_egr_unavail            (ctn_unavail),
       .ctn_egr_purge              (ctn_purge),
       .ctn_egr_purge_fence        (ctn_purge_fence),
+      .ctn_egr_stale_drop         (ctn_stale_drop),
       .egr_ctn_purge_done         (egr_ctn_purge_done[port]),
       .egr_ctn_marks_held         (egr_ctn_marks_held[port]),
       .egr_ctn_stall              (egr_ctn_stall[port]),
@@ -521,7 +524,8 @@ module kntb_top
       .egr_stats_stall            (egr_stats_stall[port]),
       .egr_regs_err               (egr_regs_err[port]),
       .egr_regs_read_drop         (egr_regs_read_drop[port]),
-      .egr_regs_msix_drop         (egr_regs_msix_drop[port])
+      .egr_regs_msix_drop         (egr_regs_msix_drop[port]),
+      .egr_regs_stale_drop        (egr_regs_stale_drop[port])
     );
 
     kntb_tracker #(
@@ -661,6 +665,7 @@ module kntb_top
     .ctn_regs_status       (ctn_regs_status),
     .ctn_regs_event        (ctn_regs_event),
     .ing_regs_drops        (ing_regs_drops),
+    .egr_regs_stale_drop   (egr_regs_stale_drop),
     .regs_ctn_release      (regs_ctn_release),
     .regs_stats_rd_valid   (regs_stats_rd_valid),
     .regs_stats_rd_req     (regs_stats_rd_req),
@@ -715,6 +720,7 @@ module kntb_top
     .ctn_blocked         (ctn_blocked),
     .ctn_purge           (ctn_purge),
     .ctn_purge_fence     (ctn_purge_fence),
+    .ctn_stale_drop      (ctn_stale_drop),
     .ctn_regs_status     (ctn_regs_status),
     .ctn_regs_event      (ctn_regs_event)
   );

@@ -2,7 +2,8 @@
 module kntb_contain
   import kntb_pkg::*;
 #(
-    parameter int unsigned SETTLE_CYCLES = 16
+    parameter int unsigned SETTLE_CYCLES = 16,
+    parameter int unsigned HOLD_CYCLES = 65536
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,12 +23,14 @@ module kntb_contain
     output logic [NUM_PORTS-1:0] ctn_blocked,
     output logic [NUM_PORTS-1:0] ctn_purge,
     output logic [NUM_PORTS-1:0] ctn_purge_fence,
+    output logic [NUM_PORTS-1:0] ctn_stale_drop,
     output kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status,
     output logic [NUM_PORTS-1:0] ctn_regs_event
 );
 
-  if (SETTLE_CYCLES != 16) begin : g_settle_check
-    $error("the netlist is built for SETTLE_CYCLES 16, not %0d", SETTLE_CYCLES);
+  if (SETTLE_CYCLES != 16 || HOLD_CYCLES != 65536) begin : g_settle_check
+    $error("the netlist is built for SETTLE_CYCLES 16 and HOLD_CYCLES 65536, not %0d and %0d",
+           SETTLE_CYCLES, HOLD_CYCLES);
   end
 
   kntb_contain_netlist u_netlist (.*);

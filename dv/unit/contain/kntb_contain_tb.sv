@@ -4,10 +4,11 @@ module kntb_contain_tb;
   localparam int unsigned SETTLE_CYCLES = 16;
   localparam int unsigned SEEN_CYCLES = 2;
   localparam int unsigned PURGE_CYCLES = 19;
+  localparam int unsigned HOLD_CYCLES = 65536;
   localparam int unsigned UNITS = 4 * NUM_PORTS;
   localparam int unsigned FENCE_LATENCY = 3;
   localparam int unsigned DONE_LATENCY = 4;
-  localparam int unsigned WATCHDOG_CYCLES = 60000;
+  localparam int unsigned WATCHDOG_CYCLES = 300000;
 
   typedef enum {
     KIND_LINK_DOWN,
@@ -56,6 +57,7 @@ module kntb_contain_tb;
   logic [NUM_PORTS-1:0] blocked;
   logic [NUM_PORTS-1:0] purge;
   logic [NUM_PORTS-1:0] purge_fence;
+  logic [NUM_PORTS-1:0] stale_drop;
   kntb_ctn_status_t [NUM_PORTS-1:0] status;
   logic [NUM_PORTS-1:0] status_event;
 
@@ -80,6 +82,7 @@ module kntb_contain_tb;
       .ctn_blocked         (blocked),
       .ctn_purge           (purge),
       .ctn_purge_fence     (purge_fence),
+      .ctn_stale_drop      (stale_drop),
       .ctn_regs_status     (status),
       .ctn_regs_event      (status_event)
   );
@@ -111,6 +114,9 @@ module kntb_contain_tb;
   longint unavail_since[NUM_PORTS];
   longint fenced_since[NUM_PORTS];
   longint fence_pin_cycle[NUM_PORTS];
+  longint held_since[NUM_PORTS];
+  longint stale_since[NUM_PORTS];
+  int stale_drops_seen[NUM_PORTS];
 
   task automatic fail(string msg);
     errors++;
@@ -131,6 +137,22 @@ module kntb_contain_tb;
         if (!unavail[port]) unavail_since[port] = -1;
         if (fenced[port] && fenced_since[port] < 0) fenced_since[port] = cycle;
         if (!fenced[port]) fenced_since[port] = -1;
+        if (status[port].release_held && held_since[port] < 0) held_since[port] = cycle;
+        if (!status[port].release_held) held_since[port] = -1;
+
+        // the older completions are dropped only for a release held for HOLD_CYCLES
+        if (stale_drop[port] && stale_since[port] < 0) begin
+          stale_since[port] = cycle;
+          stale_drops_seen[port]++;
+          check(held_since[port] >= 0 && cycle - held_since[port] == HOLD_CYCLES, $sformatf(
+                "stale drop of port %0d %0d cycles after its release was held",
+                port,
+                cycle - held_since[port]
+                ));
+        end
+        if (!stale_drop[port]) stale_since[port] = -1;
+        check(!stale_drop[port] || (status[port].release_held && fenced[port]), $sformatf(
+              "stale drop of port %0d without a held release", port));
         if (flr_done[port]) flr_done_seen[port]++;
         if (status_event[port]) events_seen[port]++;
       end
@@ -477,6 +499,9 @@ module kntb_contain_tb;
       unavail_since[p] = -1;
       fenced_since[p] = -1;
       fence_pin_cycle[p] = -1;
+      held_since[p] = -1;
+      stale_since[p] = -1;
+      stale_drops_seen[p] = 0;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -771,6 +796,50 @@ module kntb_contain_tb;
     repeat (4) @(negedge clk);
     compare("release after the cancelled one");
 
+    // A release held for HOLD_CYCLES drops the older completions, and is taken once
+    // the marks end. It is not taken while they are still shown.
+    pin_event(3, KIND_LINK_DOWN);
+    pin_restore(3);
+    wait_quiet();
+    @(negedge clk);
+    marks_held[1][3] = 1'b1;
+    pin_release_held(3);
+    check(!stale_drop[3], "stale drop at the start of a held release");
+    repeat (HOLD_CYCLES - 16) @(negedge clk);
+    check(!stale_drop[3] && status[3].release_held, "stale drop before the hold bound");
+    repeat (16) @(negedge clk);
+    check(stale_drop[3] && stale_drops_seen[3] == 1, "no stale drop at the hold bound");
+    repeat (40) @(negedge clk);
+    check(stale_drop[3] && status[3].release_held && fenced[3],
+          "held release taken at the bound with marks still kept");
+    compare("stale drop of a held release");
+    marks_held[1][3] = 1'b0;
+    model_release(3);
+    repeat (4) @(negedge clk);
+    check(!stale_drop[3] && !status[3].release_held, "stale drop kept after the release");
+    compare("held release taken after the stale drop");
+
+    // an event during the stale drop ends it with the held release
+    pin_event(0, KIND_HOT_RESET);
+    pin_restore(0);
+    wait_quiet();
+    @(negedge clk);
+    marks_held[2][0] = 1'b1;
+    pin_release_held(0);
+    while (!stale_drop[0] && held_since[0] >= 0) @(negedge clk);
+    repeat (8) @(negedge clk);
+    check(stale_drop[0] && stale_drops_seen[0] == 1, "no stale drop of port 0 at the hold bound");
+    pin_event(0, KIND_FLR);
+    repeat (4) @(negedge clk);
+    check(!stale_drop[0] && !status[0].release_held && fenced[0],
+          "stale drop or held release kept after an event");
+    marks_held[2][0] = 1'b0;
+    wait_quiet();
+    compare("stale drop ended by an event");
+    pin_release(0);
+    repeat (4) @(negedge clk);
+    compare("release after the ended stale drop");
+
     // the release of a block is never held
     @(negedge clk);
     stall[3] = 1'b1;
@@ -817,6 +886,9 @@ module kntb_contain_tb;
     end
     wait_quiet();
     compare("end of random rounds");
+    check(stale_drops_seen[0] == 1 && stale_drops_seen[1] == 0 && stale_drops_seen[2] == 0 &&
+              stale_drops_seen[3] == 1,
+          "stale drops outside the held releases that reached the bound");
 
     $display("cycles %0d purges %0d checks %0d errors %0d", cycle, purges_seen.size(), checks,
              errors);

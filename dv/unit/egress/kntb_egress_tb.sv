@@ -85,6 +85,8 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] ctn_egr_purge_fence;
   logic [NUM_PORTS-1:0] egr_ctn_purge_done;
   logic [NUM_PORTS-1:0] egr_ctn_marks_held;
+  logic [NUM_PORTS-1:0] ctn_egr_stale_drop;
+  logic [NUM_PORTS-1:0] egr_regs_stale_drop;
   logic trk_egr_cancel_valid;
   kntb_port_t trk_egr_cancel_source;
   logic [TRK_W-1:0] trk_egr_cancel_index;
@@ -155,6 +157,7 @@ module kntb_egress_tb;
     .ctn_egr_unavail            (ctn_egr_unavail),
     .ctn_egr_purge              (ctn_egr_purge),
     .ctn_egr_purge_fence        (ctn_egr_purge_fence),
+    .ctn_egr_stale_drop         (ctn_egr_stale_drop),
     .egr_ctn_purge_done         (egr_ctn_purge_done),
     .egr_ctn_marks_held         (egr_ctn_marks_held),
     .egr_ctn_stall              (egr_ctn_stall),
@@ -164,7 +167,8 @@ module kntb_egress_tb;
     .egr_stats_stall            (egr_stats_stall),
     .egr_regs_err               (egr_regs_err),
     .egr_regs_read_drop         (egr_regs_read_drop),
-    .egr_regs_msix_drop         (egr_regs_msix_drop)
+    .egr_regs_msix_drop         (egr_regs_msix_drop),
+    .egr_regs_stale_drop        (egr_regs_stale_drop)
   );
 
   initial clk = 1'b0;
@@ -370,6 +374,7 @@ module kntb_egress_tb;
   logic idx_freed_cells[NUM_PORTS][NUM_DESCS];
   logic answer_allowed;
   int purge_dones;
+  int stale_drops[NUM_PORTS];
   int discards_taken;
   int port_dones[NUM_PORTS];
   logic [NUM_PORTS-1:0] source_closed;
@@ -1650,6 +1655,7 @@ module kntb_egress_tb;
           purge_dones++;
           port_dones[q]++;
         end
+        if (egr_regs_stale_drop[q]) stale_drops[q]++;
       end
       if (egr_ctn_stall && !stall_expected)
         fail("stall flag raised while the destination returned credits");
@@ -2609,6 +2615,75 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // A peer fenced twice while a completion of its first epoch waits for
+  // withheld credits, with a completion of its second epoch behind it. The
+  // stale drop of the peer frees the first unsent, with its cells and one
+  // count, which ends the marks of that epoch, and leaves the second queued.
+  task automatic stale_drop_phase();
+    int read_c;
+    int read_n;
+    int dropped;
+    int dones;
+    int stale_before;
+    int drops_before;
+    stale_before = stale_converted;
+    drops_before = stale_drops[2];
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    #0.1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 37, 128, CPL_SC, -1, 97, 97, read_c);
+    data_completions = 1'b0;
+    repeat (100) @(posedge clk);
+    #0.1;
+
+    for (int fence = 0; fence < 2; fence++) begin
+      ctn_egr_unavail[2] = 1'b1;
+      repeat (4) @(posedge clk);
+      #0.1;
+      dones = purge_dones;
+      pulse_purge(2, 1'b1);
+      walk_queue(2, CLS_P);
+      wait_purge_done(dones);
+      settle_purged(4'b0100, 1'b0, dropped);
+      if (fence == 0) begin
+        release_peer(2);
+        repeat (40) @(posedge clk);
+        #0.1;
+        data_completions = 1'b1;
+        enqueue(2, CLS_CPL, 32, 1'b1);
+        restamp_sub_request(2, 38, 128, CPL_SC, -1, 98, 98, read_n);
+        data_completions = 1'b0;
+        repeat (40) @(posedge clk);
+        #0.1;
+      end
+    end
+    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown before the stale drop");
+    if (stale_drops[2] != drops_before) fail("completion dropped before the stale drop");
+
+    ctn_egr_stale_drop[2] = 1'b1;
+    expect_dropped(2, read_c, "completion of the first epoch under the stale drop");
+    repeat (8) @(posedge clk);
+    #0.1;
+    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after the stale drop");
+    if (stale_drops[2] - drops_before != 1)
+      fail($sformatf("stale drop counted %0d completions, 1 expected", stale_drops[2] - drops_before));
+    if (!idx_busy[2][by_id[read_n].idx]) fail("completion of the second epoch freed by the stale drop");
+    ctn_egr_stale_drop[2] = 1'b0;
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    if (by_id.exists(read_n)) fail("completion of the second epoch not sent after the stale drop");
+    if (stale_converted != stale_before) fail("stale drop phase sent a completer abort");
+    release_peer(2);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   // While its own port is unavailable the egress keeps no stall score. A purge
   // of the own port drops the heads of every source, reads with an answer,
   // and nothing leaves until the port is available again.
@@ -3252,6 +3327,8 @@ module kntb_egress_tb;
     empty_answers = 0;
     ing_egr_posted_enq_seq = '0;
     ing_egr_contain_epoch = '0;
+    ctn_egr_stale_drop = '0;
+    stale_drops = '{default: 0};
     peer_fenced = '0;
     local_egr_valid = 1'b0;
     local_egr_tlp = '0;
@@ -3402,6 +3479,7 @@ module kntb_egress_tb;
     random_state = process::self().get_randstate();
     refence_phase();
     refence_idle_phase();
+    stale_drop_phase();
     process::self().set_randstate(random_state);
     check_stats();
     concurrent_phase();
@@ -3426,6 +3504,7 @@ module kntb_egress_tb;
     $display("partial frees of held completions %0d", partial_frees);
     if (partial_frees == 0) fail("no held completion was partly freed");
     fence_phase();
+    if (stale_drops.sum() != 1) fail($sformatf("%0d stale drops counted, 1 expected", stale_drops.sum()));
     $display("TEST PASSED");
     $finish;
   end

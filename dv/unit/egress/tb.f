@@ -22,9 +22,11 @@ rtl/kntb_egress_xmit.sv
 rtl/kntb_egress_stop.sv
 rtl/kntb_egress_purge.sv
 rtl/kntb_egress_mark.sv
+rtl/kntb_egress_stale.sv
 rtl/kntb_egress.sv
 rtl/kntb_egress_checker.sv
 rtl/kntb_egress_mark_checker.sv
+rtl/kntb_egress_stale_checker.sv
 rtl/kntb_egress_stop_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv

@@ -54,6 +54,7 @@ module kntb_regs_tb;
   kntb_ctn_status_t [NUM_PORTS-1:0] ctn_regs_status;
   logic [NUM_PORTS-1:0] ctn_regs_event;
   kntb_ing_drops_t [NUM_PORTS-1:0] ing_regs_drops;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_regs_stale_drop;
   logic [NUM_PORTS-1:0] regs_ctn_release;
   logic regs_stats_rd_valid;
   kntb_stats_rd_req_t regs_stats_rd_req;
@@ -114,6 +115,7 @@ module kntb_regs_tb;
     .ctn_regs_status       (ctn_regs_status),
     .ctn_regs_event        (ctn_regs_event),
     .ing_regs_drops        (ing_regs_drops),
+    .egr_regs_stale_drop   (egr_regs_stale_drop),
     .regs_ctn_release      (regs_ctn_release),
     .regs_stats_rd_valid   (regs_stats_rd_valid),
     .regs_stats_rd_req     (regs_stats_rd_req),
@@ -1060,6 +1062,14 @@ module kntb_regs_tb;
         ing_regs_drops[p] <= drops;
         ctn_regs_event[p] <= contained;
         if (contained) m_irq_status[8*p+7] = 1'b1;
+        // completions of host p that the other egresses drop count with its fence drops
+        for (int egress = 0; egress < NUM_PORTS; egress++) begin
+          bit stale;
+          stale = egress != p && $urandom_range(2, 0) == 0;
+          egr_regs_stale_drop[egress][p] <= stale;
+          m_fence_drops[p] = m_fence_drops[p] + 32'(stale) > 32'hFFFF ? 32'hFFFF :
+              m_fence_drops[p] + 32'(stale);
+        end
         m_fence_drops[p] = m_fence_drops[p] + drops.fenced > 32'hFFFF ? 32'hFFFF :
             m_fence_drops[p] + drops.fenced;
         m_block_drops[p] = m_block_drops[p] + drops.blocked > 32'hFFFF ? 32'hFFFF :
@@ -1091,6 +1101,7 @@ module kntb_regs_tb;
     end
     @(posedge clk);
     ing_regs_drops <= '0;
+    egr_regs_stale_drop <= '0;
     ctn_regs_event <= '0;
     ing_regs_err  <= '0;
     cbuf_regs_err <= '0;
@@ -1921,6 +1932,7 @@ module kntb_regs_tb;
     ctl_regs_port_cfg = '0;
     msix_regs_credit = '0;
     ing_regs_drops = '0;
+    egr_regs_stale_drop = '0;
     ctn_regs_event = '0;
     cbuf_regs_cell_corrected = '0;
     trk_regs_allocated = '0;
