@@ -2,10 +2,13 @@ module kntb_contain_tb;
   import kntb_pkg::*;
 
   localparam int unsigned SETTLE_CYCLES = 16;
+  localparam int unsigned SEEN_CYCLES = 2;
+  localparam int unsigned PURGE_CYCLES = 19;
+  localparam int unsigned HOLD_CYCLES = 65536;
   localparam int unsigned UNITS = 4 * NUM_PORTS;
   localparam int unsigned FENCE_LATENCY = 3;
   localparam int unsigned DONE_LATENCY = 4;
-  localparam int unsigned WATCHDOG_CYCLES = 60000;
+  localparam int unsigned WATCHDOG_CYCLES = 300000;
 
   typedef enum {
     KIND_LINK_DOWN,
@@ -54,6 +57,7 @@ module kntb_contain_tb;
   logic [NUM_PORTS-1:0] blocked;
   logic [NUM_PORTS-1:0] purge;
   logic [NUM_PORTS-1:0] purge_fence;
+  logic [NUM_PORTS-1:0] stale_drop;
   kntb_ctn_status_t [NUM_PORTS-1:0] status;
   logic [NUM_PORTS-1:0] status_event;
 
@@ -78,6 +82,7 @@ module kntb_contain_tb;
       .ctn_blocked         (blocked),
       .ctn_purge           (purge),
       .ctn_purge_fence     (purge_fence),
+      .ctn_stale_drop      (stale_drop),
       .ctn_regs_status     (status),
       .ctn_regs_event      (status_event)
   );
@@ -107,6 +112,11 @@ module kntb_contain_tb;
   int flr_done_seen[NUM_PORTS];
   int events_seen[NUM_PORTS];
   longint unavail_since[NUM_PORTS];
+  longint fenced_since[NUM_PORTS];
+  longint fence_pin_cycle[NUM_PORTS];
+  longint held_since[NUM_PORTS];
+  longint stale_since[NUM_PORTS];
+  int stale_drops_seen[NUM_PORTS];
 
   task automatic fail(string msg);
     errors++;
@@ -125,6 +135,24 @@ module kntb_contain_tb;
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (unavail[port] && unavail_since[port] < 0) unavail_since[port] = cycle;
         if (!unavail[port]) unavail_since[port] = -1;
+        if (fenced[port] && fenced_since[port] < 0) fenced_since[port] = cycle;
+        if (!fenced[port]) fenced_since[port] = -1;
+        if (status[port].release_held && held_since[port] < 0) held_since[port] = cycle;
+        if (!status[port].release_held) held_since[port] = -1;
+
+        // the older completions are dropped only for a release held for HOLD_CYCLES
+        if (stale_drop[port] && stale_since[port] < 0) begin
+          stale_since[port] = cycle;
+          stale_drops_seen[port]++;
+          check(held_since[port] >= 0 && cycle - held_since[port] == HOLD_CYCLES, $sformatf(
+                "stale drop of port %0d %0d cycles after its release was held",
+                port,
+                cycle - held_since[port]
+                ));
+        end
+        if (!stale_drop[port]) stale_since[port] = -1;
+        check(!stale_drop[port] || (status[port].release_held && fenced[port]), $sformatf(
+              "stale drop of port %0d without a held release", port));
         if (flr_done[port]) flr_done_seen[port]++;
         if (status_event[port]) events_seen[port]++;
       end
@@ -134,12 +162,25 @@ module kntb_contain_tb;
           // only the fence that follows a block may come before the block is answered
           check(!purge_open[port] || (purge_fence[port] && !last_purge_fence[port]), $sformatf(
                 "purge of port %0d before its previous purge was answered", port));
-          check(unavail_since[port] >= 0 && cycle - unavail_since[port] >= SETTLE_CYCLES,
-                $sformatf(
-                "purge of port %0d only %0d cycles after it became unavailable",
-                port,
-                cycle - unavail_since[port]
-                ));
+          // a fence purge follows the event that fenced the port, a block purge the block
+          begin
+            longint since;
+            since = purge_fence[port] ? fenced_since[port] : unavail_since[port];
+            check(since >= 0 && cycle - since == PURGE_CYCLES - SEEN_CYCLES, $sformatf(
+                  "purge of port %0d %0d cycles after it became %s",
+                  port,
+                  cycle - since,
+                  purge_fence[port] ? "fenced" : "unavailable"
+                  ));
+          end
+          if (purge_fence[port] && fence_pin_cycle[port] >= 0) begin
+            check(cycle - fence_pin_cycle[port] == PURGE_CYCLES, $sformatf(
+                  "fence purge of port %0d %0d cycles after the event on its pins",
+                  port,
+                  cycle - fence_pin_cycle[port]
+                  ));
+            fence_pin_cycle[port] = -1;
+          end
           purges_seen.push_back('{port: port, fence: purge_fence[port], cycle: cycle});
           if (!purge_fence[port]) model[port].block_purged = 1;
           purge_open[port] = 1;
@@ -284,6 +325,7 @@ module kntb_contain_tb;
   // stimulus
   task automatic pin_event(int port, event_kind_e kind);
     @(negedge clk);
+    if (!model[port].fenced) fence_pin_cycle[port] = cycle + 1;
     case (kind)
       KIND_LINK_DOWN: link_up[port] = 1'b0;
       KIND_HOT_RESET: hot_reset[port] = 1'b1;
@@ -455,6 +497,11 @@ module kntb_contain_tb;
       flr_done_seen[p] = 0;
       events_seen[p] = 0;
       unavail_since[p] = -1;
+      fenced_since[p] = -1;
+      fence_pin_cycle[p] = -1;
+      held_since[p] = -1;
+      stale_since[p] = -1;
+      stale_drops_seen[p] = 0;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -506,7 +553,7 @@ module kntb_contain_tb;
     pin_event(2, KIND_HOT_RESET);
     pin_restore(2);
     wait_purge_of(2);
-    check(purges_seen[$].cycle - unavail_since[2] <= SETTLE_CYCLES + 2, $sformatf(
+    check(purges_seen[$].cycle - unavail_since[2] == PURGE_CYCLES - SEEN_CYCLES, $sformatf(
           "joining port: purge of port 2 %0d cycles after it became unavailable",
           purges_seen[$].cycle - unavail_since[2]));
     while (!status[2].purge_done) @(negedge clk);
@@ -574,9 +621,9 @@ module kntb_contain_tb;
         @(negedge clk);
       end
       check(purges_seen[$].port == 2 && purges_seen[$].fence &&
-                purges_seen[$].cycle - event_cycle <= SETTLE_CYCLES + 4,
-            $sformatf("fence joins block: no fence purge of port 2 within %0d cycles of the event",
-                      SETTLE_CYCLES + 4));
+                purges_seen[$].cycle - event_cycle == PURGE_CYCLES,
+            $sformatf("fence joins block: no fence purge of port 2 %0d cycles after the event",
+                      PURGE_CYCLES));
       check(unit_owed[2][10] == 2, "fence joins block: the slow unit was not owed two answers");
       slow_delay[2] = 0;
       while (!status[2].purge_done) @(negedge clk);
@@ -749,6 +796,50 @@ module kntb_contain_tb;
     repeat (4) @(negedge clk);
     compare("release after the cancelled one");
 
+    // A release held for HOLD_CYCLES drops the older completions, and is taken once
+    // the marks end. It is not taken while they are still shown.
+    pin_event(3, KIND_LINK_DOWN);
+    pin_restore(3);
+    wait_quiet();
+    @(negedge clk);
+    marks_held[1][3] = 1'b1;
+    pin_release_held(3);
+    check(!stale_drop[3], "stale drop at the start of a held release");
+    repeat (HOLD_CYCLES - 16) @(negedge clk);
+    check(!stale_drop[3] && status[3].release_held, "stale drop before the hold bound");
+    repeat (16) @(negedge clk);
+    check(stale_drop[3] && stale_drops_seen[3] == 1, "no stale drop at the hold bound");
+    repeat (40) @(negedge clk);
+    check(stale_drop[3] && status[3].release_held && fenced[3],
+          "held release taken at the bound with marks still kept");
+    compare("stale drop of a held release");
+    marks_held[1][3] = 1'b0;
+    model_release(3);
+    repeat (4) @(negedge clk);
+    check(!stale_drop[3] && !status[3].release_held, "stale drop kept after the release");
+    compare("held release taken after the stale drop");
+
+    // an event during the stale drop ends it with the held release
+    pin_event(0, KIND_HOT_RESET);
+    pin_restore(0);
+    wait_quiet();
+    @(negedge clk);
+    marks_held[2][0] = 1'b1;
+    pin_release_held(0);
+    while (!stale_drop[0] && held_since[0] >= 0) @(negedge clk);
+    repeat (8) @(negedge clk);
+    check(stale_drop[0] && stale_drops_seen[0] == 1, "no stale drop of port 0 at the hold bound");
+    pin_event(0, KIND_FLR);
+    repeat (4) @(negedge clk);
+    check(!stale_drop[0] && !status[0].release_held && fenced[0],
+          "stale drop or held release kept after an event");
+    marks_held[2][0] = 1'b0;
+    wait_quiet();
+    compare("stale drop ended by an event");
+    pin_release(0);
+    repeat (4) @(negedge clk);
+    compare("release after the ended stale drop");
+
     // the release of a block is never held
     @(negedge clk);
     stall[3] = 1'b1;
@@ -795,6 +886,9 @@ module kntb_contain_tb;
     end
     wait_quiet();
     compare("end of random rounds");
+    check(stale_drops_seen[0] == 1 && stale_drops_seen[1] == 0 && stale_drops_seen[2] == 0 &&
+              stale_drops_seen[3] == 1,
+          "stale drops outside the held releases that reached the bound");
 
     $display("cycles %0d purges %0d checks %0d errors %0d", cycle, purges_seen.size(), checks,
              errors);
