@@ -51,6 +51,16 @@ module kntb_cellbuf_credit_room
     return (first < second) ? first : second;
   endfunction
 
+  // hand-offs to later stages
+  per_class_t [3:1] out_headers_carry;
+  per_class_t [3:2] out_data_cells_carry;
+  per_class_t [7:5] unlock_carry;
+  per_class_t [8:6] header_room_carry;
+  per_class_t [8:6] data_limit_carry;
+  per_class_t [8:7] room_carry;
+  logic [7:6][NUM_CLASSES-1:0] no_headers_carry;
+  logic [8:2][NUM_CLASSES-1:0] capped_carry;
+
   // stage 1: the two bounds on the cells that outstanding credits can bring.
   // Every tlp with data takes a header, at least one data credit and at most
   // MAX_TLP_CELLS cells.
@@ -59,7 +69,6 @@ module kntb_cellbuf_credit_room
   per_class_t held_cells_s1;
   per_class_t desc_use_s1;
   per_class_t out_data_cells_s1;
-  per_class_t out_headers_s1;
   count_t headers_used_s1;
   count_t owed_cells_s1;
   logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_s1;
@@ -72,7 +81,6 @@ module kntb_cellbuf_credit_room
       held_cells_s1 <= '0;
       desc_use_s1 <= '0;
       out_data_cells_s1 <= '0;
-      out_headers_s1 <= '0;
       headers_used_s1 <= '0;
       owed_cells_s1 <= '0;
       bank_free_s1 <= '0;
@@ -86,7 +94,6 @@ module kntb_cellbuf_credit_room
         held_cells_s1[cls] <= flight_cells[cls] + queued_cells[cls];
         desc_use_s1[cls] <= flight_headers[cls] + queued_descs[cls] + out_headers[cls];
         out_data_cells_s1[cls] <= out_data[cls] >>> 2;
-        out_headers_s1[cls] <= out_headers[cls];
         headers_used = headers_used + flight_headers[cls] + out_headers[cls];
       end
       headers_used_s1 <= headers_used;
@@ -110,26 +117,20 @@ module kntb_cellbuf_credit_room
   per_class_t cell_use_s2;
   per_class_t desc_use_s2;
   per_class_t out_cells_s2;
-  per_class_t out_data_cells_s2;
-  per_class_t out_headers_s2;
   count_t headers_used_s2;
   count_t owed_cells_s2;
   count_t bank_total_s2;
   count_t bank_most_s2;
-  logic [NUM_CLASSES-1:0] capped_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cell_use_s2 <= '0;
       desc_use_s2 <= '0;
       out_cells_s2 <= '0;
-      out_data_cells_s2 <= '0;
-      out_headers_s2 <= '0;
       headers_used_s2 <= '0;
       owed_cells_s2 <= '0;
       bank_total_s2 <= '0;
       bank_most_s2 <= '0;
-      capped_s2 <= '0;
     end else begin
       count_t bank_total;
       count_t bank_most;
@@ -140,8 +141,6 @@ module kntb_cellbuf_credit_room
         cell_use_s2[cls]  <= held_cells_s1[cls] + out_cells;
       end
       desc_use_s2 <= desc_use_s1;
-      out_data_cells_s2 <= out_data_cells_s1;
-      out_headers_s2 <= out_headers_s1;
       headers_used_s2 <= headers_used_s1;
       owed_cells_s2 <= owed_cells_s1;
       bank_total = '0;
@@ -152,7 +151,6 @@ module kntb_cellbuf_credit_room
       end
       bank_total_s2 <= bank_total;
       bank_most_s2 <= bank_most;
-      capped_s2 <= capped_s1;
     end
   end
 
@@ -161,14 +159,11 @@ module kntb_cellbuf_credit_room
   per_class_t desc_use_s3;
   per_class_t cell_charge_s3;
   per_class_t desc_charge_s3;
-  per_class_t out_data_cells_s3;
-  per_class_t out_headers_s3;
   count_t header_slack_s3;
   count_t pending_cells_s3;
   count_t bank_total_s3;
   count_t bank_rest_s3;
   count_t bank_excess_s3;
-  logic [NUM_CLASSES-1:0] capped_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,14 +171,11 @@ module kntb_cellbuf_credit_room
       desc_use_s3 <= '0;
       cell_charge_s3 <= '0;
       desc_charge_s3 <= '0;
-      out_data_cells_s3 <= '0;
-      out_headers_s3 <= '0;
       header_slack_s3 <= '0;
       pending_cells_s3 <= '0;
       bank_total_s3 <= '0;
       bank_rest_s3 <= '0;
       bank_excess_s3 <= '0;
-      capped_s3 <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         cell_charge_s3[cls] <= max_count(cell_use_s2[cls], cell_reserve[cls]);
@@ -191,15 +183,12 @@ module kntb_cellbuf_credit_room
       end
       cell_use_s3 <= cell_use_s2;
       desc_use_s3 <= desc_use_s2;
-      out_data_cells_s3 <= out_data_cells_s2;
-      out_headers_s3 <= out_headers_s2;
       header_slack_s3 <= COUNT_W'(HDR_QUEUE_DEPTH) - headers_used_s2;
       pending_cells_s3 <= owed_cells_s2 + out_cells_s2[CLS_P] + out_cells_s2[CLS_NP]
           + out_cells_s2[CLS_CPL];
       bank_total_s3 <= bank_total_s2;
       bank_rest_s3 <= bank_total_s2 - bank_most_s2;
       bank_excess_s3 <= (bank_most_s2 <<< 1) - bank_total_s2;
-      capped_s3 <= capped_s2;
     end
   end
 
@@ -215,7 +204,6 @@ module kntb_cellbuf_credit_room
   per_class_t unlock_s4;
   per_class_t out_headers_s4;
   per_class_t header_cap_s4;
-  logic [NUM_CLASSES-1:0] capped_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,7 +218,6 @@ module kntb_cellbuf_credit_room
       unlock_s4 <= '0;
       out_headers_s4 <= '0;
       header_cap_s4 <= '0;
-      capped_s4 <= '0;
     end else begin
       count_t cell_charge;
       count_t desc_charge;
@@ -242,12 +229,12 @@ module kntb_cellbuf_credit_room
         cell_own_s4[cls] <= cell_charge_s3[cls] - cell_use_s3[cls];
         desc_own_s4[cls] <= desc_charge_s3[cls] - desc_use_s3[cls];
         cell_cap_s4[cls] <= COUNT_W'((cls == int'(CLS_NP)) ? OUT_CELL_MAX_NP : OUT_CELL_MAX)
-            - out_data_cells_s3[cls];
-        unlock_s4[cls] <= out_data_cells_s3[cls];
-        out_headers_s4[cls] <= out_headers_s3[cls];
+            - out_data_cells_carry[3][cls];
+        unlock_s4[cls] <= out_data_cells_carry[3][cls];
+        out_headers_s4[cls] <= out_headers_carry[3][cls];
         header_cap_s4[cls] <= COUNT_W'((cls == int'(CLS_NP)) ? OUT_HDR_MAX_NP
             : (cls == int'(CLS_CPL)) ? OUT_HDR_MAX_CPL : OUT_HDR_MAX_P)
-            - out_headers_s3[cls];
+            - out_headers_carry[3][cls];
       end
       cell_slack_s4 <= cell_pool - cell_charge;
       desc_slack_s4 <= desc_pool - desc_charge;
@@ -258,7 +245,6 @@ module kntb_cellbuf_credit_room
       );
       pending_cells_s4 <= pending_cells_s3;
       header_slack_s4 <= header_slack_s3;
-      capped_s4 <= capped_s3;
     end
   end
 
@@ -266,20 +252,16 @@ module kntb_cellbuf_credit_room
   per_class_t cell_room_s5;
   per_class_t header_room_s5;
   per_class_t data_limit_s5;
-  per_class_t unlock_s5;
   logic [NUM_CLASSES-1:0] no_headers_s5;
   count_t bank_slack_s5;
-  logic [NUM_CLASSES-1:0] capped_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cell_room_s5 <= '0;
       header_room_s5 <= '0;
       data_limit_s5 <= '0;
-      unlock_s5 <= '0;
       no_headers_s5 <= '0;
       bank_slack_s5 <= '0;
-      capped_s5 <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         cell_room_s5[cls] <= cell_slack_s4 + cell_own_s4[cls];
@@ -287,11 +269,9 @@ module kntb_cellbuf_credit_room
             desc_slack_s4 + desc_own_s4[cls], min_count(header_slack_s4, header_cap_s4[cls])
         );
         data_limit_s5[cls] <= max_count(min_count(cell_cap_s4[cls] <<< 2, COUNT_W'(DATA_STEP)), '0);
-        unlock_s5[cls] <= unlock_s4[cls];
         no_headers_s5[cls] <= out_headers_s4[cls] == '0;
       end
       bank_slack_s5 <= bank_usable_s4 - pending_cells_s4;
-      capped_s5 <= capped_s4;
     end
   end
 
@@ -300,59 +280,32 @@ module kntb_cellbuf_credit_room
   per_class_t room_s6;
   per_class_t room_less_data_s6;
   per_class_t header_step_s6;
-  per_class_t header_room_s6;
-  per_class_t data_limit_s6;
-  per_class_t unlock_s6;
-  logic [NUM_CLASSES-1:0] no_headers_s6;
-  logic [NUM_CLASSES-1:0] capped_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_s6 <= '0;
       room_less_data_s6 <= '0;
       header_step_s6 <= '0;
-      header_room_s6 <= '0;
-      data_limit_s6 <= '0;
-      unlock_s6 <= '0;
-      no_headers_s6 <= '0;
-      capped_s6 <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         room_s6[cls] <= min_count(cell_room_s5[cls], bank_slack_s5);
         room_less_data_s6[cls] <= min_count(
-            cell_room_s5[cls] - unlock_s5[cls], bank_slack_s5 - unlock_s5[cls]
+            cell_room_s5[cls] - unlock_carry[5][cls], bank_slack_s5 - unlock_carry[5][cls]
         );
         header_step_s6[cls] <= min_count(header_room_s5[cls], COUNT_W'(HDR_STEP));
       end
-      header_room_s6 <= header_room_s5;
-      data_limit_s6 <= data_limit_s5;
-      unlock_s6 <= unlock_s5;
-      no_headers_s6 <= no_headers_s5;
-      capped_s6 <= capped_s5;
     end
   end
 
   // stage 7: headers; one header lets at most one more tlp of up to
   // MAX_TLP_CELLS cells use the data credits already held
   per_class_t headers_s7;
-  per_class_t room_s7;
   per_class_t room_less_data_s7;
-  per_class_t header_room_s7;
-  per_class_t data_limit_s7;
-  per_class_t unlock_s7;
-  logic [NUM_CLASSES-1:0] no_headers_s7;
-  logic [NUM_CLASSES-1:0] capped_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       headers_s7 <= '0;
-      room_s7 <= '0;
       room_less_data_s7 <= '0;
-      header_room_s7 <= '0;
-      data_limit_s7 <= '0;
-      unlock_s7 <= '0;
-      no_headers_s7 <= '0;
-      capped_s7 <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         headers_s7[cls] <= max_count(
@@ -365,13 +318,7 @@ module kntb_cellbuf_credit_room
             '0
         );
       end
-      room_s7 <= room_s6;
       room_less_data_s7 <= room_less_data_s6;
-      header_room_s7 <= header_room_s6;
-      data_limit_s7 <= data_limit_s6;
-      unlock_s7 <= unlock_s6;
-      no_headers_s7 <= no_headers_s6;
-      capped_s7 <= capped_s6;
     end
   end
 
@@ -382,11 +329,7 @@ module kntb_cellbuf_credit_room
   per_class_t header_cost_s8;
   per_class_t header_cost_limit_s8;
   per_class_t room_after_headers_s8;
-  per_class_t room_s8;
-  per_class_t header_room_s8;
-  per_class_t data_limit_s8;
   logic [NUM_CLASSES-1:0] free_data_s8;
-  logic [NUM_CLASSES-1:0] capped_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,34 +337,49 @@ module kntb_cellbuf_credit_room
       header_cost_s8 <= '0;
       header_cost_limit_s8 <= '0;
       room_after_headers_s8 <= '0;
-      room_s8 <= '0;
-      header_room_s8 <= '0;
-      data_limit_s8 <= '0;
       free_data_s8 <= '0;
-      capped_s8 <= '0;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         logic free_data;
-        free_data = no_headers_s7[cls] && headers_s7[cls] == '0;
+        free_data = no_headers_carry[7][cls] && headers_s7[cls] == '0;
         free_data_s8[cls] <= free_data;
         header_cost_s8[cls] <= free_data ? '0 : min_count(
-            headers_s7[cls] <<< TLP_CELLS_LOG2, headers_s7[cls] + unlock_s7[cls]
+            headers_s7[cls] <<< TLP_CELLS_LOG2, headers_s7[cls] + unlock_carry[7][cls]
         );
         header_cost_limit_s8[cls] <= min_count(
-            (headers_s7[cls] <<< TLP_CELLS_LOG2) + data_limit_s7[cls],
-            headers_s7[cls] + unlock_s7[cls] + data_limit_s7[cls]
+            (headers_s7[cls] <<< TLP_CELLS_LOG2) + data_limit_carry[7][cls],
+            headers_s7[cls] + unlock_carry[7][cls] + data_limit_carry[7][cls]
         );
         // room less min(8h, h + unlock), with room less unlock taken from stage 6
         room_after_headers_s8[cls] <= max_count(
-            room_s7[cls] - (headers_s7[cls] <<< TLP_CELLS_LOG2),
+            room_carry[7][cls] - (headers_s7[cls] <<< TLP_CELLS_LOG2),
             room_less_data_s7[cls] - headers_s7[cls]
         );
       end
       headers_s8 <= headers_s7;
-      room_s8 <= room_s7;
-      header_room_s8 <= header_room_s7;
-      data_limit_s8 <= data_limit_s7;
-      capped_s8 <= capped_s7;
+    end
+  end
+
+  // hand-off shift
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_headers_carry <= '0;
+      out_data_cells_carry <= '0;
+      unlock_carry <= '0;
+      header_room_carry <= '0;
+      data_limit_carry <= '0;
+      room_carry <= '0;
+      no_headers_carry <= '0;
+      capped_carry <= '0;
+    end else begin
+      out_headers_carry <= {out_headers_carry[2:1], out_headers};
+      out_data_cells_carry <= {out_data_cells_carry[2], out_data_cells_s1};
+      unlock_carry <= {unlock_carry[6:5], unlock_s4};
+      header_room_carry <= {header_room_carry[7:6], header_room_s5};
+      data_limit_carry <= {data_limit_carry[7:6], data_limit_s5};
+      room_carry <= {room_carry[7], room_s6};
+      no_headers_carry <= {no_headers_carry[6], no_headers_s5};
+      capped_carry <= {capped_carry[7:2], capped_s1};
     end
   end
 
@@ -448,20 +406,20 @@ module kntb_cellbuf_credit_room
         count_t limit;
         count_t data;
         after = room_after_headers_s8[cls];
-        limit = data_limit_s8[cls];
+        limit = data_limit_carry[8][cls];
         data  = free_data_s8[cls] ? limit : max_count(min_count(after, limit), '0);
         header_grant_s9[cls] <= headers_s8[cls];
         data_grant_s9[cls] <= data;
         // the header cost plus the data grant, with room less the header cost
         // clamped to the data limit, written without an add after the clamp
         cost_s9[cls] <= free_data_s8[cls] ? '0 : min_count(
-            max_count(room_s8[cls], header_cost_s8[cls]), header_cost_limit_s8[cls]
+            max_count(room_carry[8][cls], header_cost_s8[cls]), header_cost_limit_s8[cls]
         );
-        cell_margin_s9[cls] <= free_data_s8[cls] ? room_s8[cls] : max_count(
+        cell_margin_s9[cls] <= free_data_s8[cls] ? room_carry[8][cls] : max_count(
             after - limit, min_count(after, '0)
         );
-        header_margin_s9[cls] <= header_room_s8[cls] - headers_s8[cls];
-        wanted_s9[cls] <= !capped_s8[cls] && (headers_s8[cls] != '0 || data != '0);
+        header_margin_s9[cls] <= header_room_carry[8][cls] - headers_s8[cls];
+        wanted_s9[cls] <= !capped_carry[8][cls] && (headers_s8[cls] != '0 || data != '0);
       end
     end
   end
