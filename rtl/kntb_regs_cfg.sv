@@ -250,9 +250,9 @@ module kntb_regs_cfg
   end
 
   // firewall entries are written by byte lane, so a write never reads the entry it changes
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int entry = 0; entry < FW_ENTRIES; entry++) begin
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_fw_port
+    for (genvar entry = 0; entry < FW_ENTRIES; entry++) begin : g_fw_entry
+      always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fw_q[p][entry] <= '0;
         end else if (fw_en && port == kntb_port_t'(p) && index[FW_W-1:0] == FW_W'(entry)) begin
@@ -268,24 +268,12 @@ module kntb_regs_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_q <= '0;
-    end else if (lock_en) begin
-      lock_q <= lock_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       stage_q <= '0;
-    end else if (stage_en) begin
-      stage_q <= stage_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       irq_enable_q <= '0;
-    end else if (irq_enable_en) begin
-      irq_enable_q <= irq_enable_d;
+    end else begin
+      if (lock_en) lock_q <= lock_d;
+      if (stage_en) stage_q <= stage_d;
+      if (irq_enable_en) irq_enable_q <= irq_enable_d;
     end
   end
 
