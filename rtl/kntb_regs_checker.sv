@@ -68,8 +68,8 @@ module kntb_regs_checker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bar0_reads_open
+    always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bar0_reads_open_q[port] <= '0;
       end else begin

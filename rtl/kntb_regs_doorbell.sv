@@ -129,9 +129,9 @@ module kntb_regs_doorbell
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int receiver = 0; receiver < NUM_PORTS; receiver++) begin
-      for (int sender = 0; sender < NUM_PORTS; sender++) begin
+  for (genvar receiver = 0; receiver < NUM_PORTS; receiver++) begin : g_bell
+    for (genvar sender = 0; sender < NUM_PORTS; sender++) begin : g_bell_sender
+      always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bell_q[receiver][sender] <= '0;
         end else if (bell_en[receiver][sender]) begin
@@ -192,8 +192,8 @@ module kntb_regs_doorbell
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int row = 0; row < NUM_PAIRS; row++) begin
+  for (genvar row = 0; row < NUM_PAIRS; row++) begin : g_scratchpad
+    always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         scratchpad_q[row] <= '0;
       end else if (scratchpad_en && pair == PAIR_W'(row)) begin

@@ -76,8 +76,8 @@ module kntb_regs_err
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_log
+    always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         log_q[port] <= '0;
       end else if (log_en[port]) begin
@@ -108,9 +108,9 @@ module kntb_regs_err
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int code = 0; code < NUM_CODES; code++) begin
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_count
+    for (genvar code = 0; code < NUM_CODES; code++) begin : g_count_code
+      always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q[port][code] <= '0;
         end else if (count_en[port][code]) begin

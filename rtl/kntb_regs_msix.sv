@@ -73,9 +73,9 @@ module kntb_regs_msix
   assign table_write = engine_msix_write && !engine_msix_sel.index[7];
 
   // each byte lane is written on its own, so a write never reads the entry it changes
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < MSIX_VECTORS; v++) begin
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_table
+    for (genvar v = 0; v < MSIX_VECTORS; v++) begin : g_table_vector
+      always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           address_q[p][v] <= '0;
           data_q[p][v] <= '0;
@@ -135,8 +135,8 @@ module kntb_regs_msix
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_after
+    always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         after_q[p] <= '1;
       end else if (send[p]) begin
@@ -167,8 +167,8 @@ module kntb_regs_msix
   end
 
   // one slot per write queued in the msix unit, returned when the egress takes it
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slots
+    always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slots_q[p] <= slots_t'(MSIX_SLOTS);
       end else if (send[p] != credit_q[p]) begin

@@ -140,8 +140,8 @@ module kntb_regs_status
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_inject
+    always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         arm_q[port] <= 1'b0;
         two_q[port] <= 1'b0;
