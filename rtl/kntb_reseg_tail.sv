@@ -204,38 +204,9 @@ module kntb_reseg_tail
     end
   end
 
-  // lowest entry of each kind, found by trees of pairs TRK_W muxes deep
-  always_comb begin
-    logic [TRK_ENTRIES-1:0] found;
-    logic [TRK_ENTRIES-1:0][TRK_W-1:0] lowest;
-    found = orphan_pick;
-    lowest = '0;
-    for (int level = 1; level <= TRK_W; level++) begin
-      for (int pair = 0; pair < (TRK_ENTRIES >> level); pair++) begin
-        lowest[pair] = found[2*pair] ? lowest[2*pair] :
-            (lowest[2*pair+1] | TRK_W'(1 << (level - 1)));
-        found[pair] = found[2*pair] || found[2*pair+1];
-      end
-    end
-    orphan_found = found[0];
-    orphan_entry = lowest[0];
-  end
-
-  always_comb begin
-    logic [TRK_ENTRIES-1:0] found;
-    logic [TRK_ENTRIES-1:0][TRK_W-1:0] lowest;
-    found = held_pick;
-    lowest = '0;
-    for (int level = 1; level <= TRK_W; level++) begin
-      for (int pair = 0; pair < (TRK_ENTRIES >> level); pair++) begin
-        lowest[pair] = found[2*pair] ? lowest[2*pair] :
-            (lowest[2*pair+1] | TRK_W'(1 << (level - 1)));
-        found[pair] = found[2*pair] || found[2*pair+1];
-      end
-    end
-    held_found = found[0];
-    held_entry = lowest[0];
-  end
+  // lowest entry of each kind
+  assign {orphan_found, orphan_entry} = lowest_entry(orphan_pick);
+  assign {held_found, held_entry} = lowest_entry(held_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

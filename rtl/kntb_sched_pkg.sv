@@ -161,4 +161,20 @@ package kntb_sched_pkg;
     return DEFICIT_W'(effective) << $clog2(QUANTUM_BYTES);
   endfunction
 
+  // found flag and lowest set entry of a mask, by a tree of pairs TRK_W muxes deep
+  function automatic logic [TRK_W:0] lowest_entry(input logic [TRK_ENTRIES-1:0] pick);
+    logic [TRK_ENTRIES-1:0] found;
+    logic [TRK_ENTRIES-1:0][TRK_W-1:0] lowest;
+    found  = pick;
+    lowest = '0;
+    for (int level = 1; level <= TRK_W; level++) begin
+      for (int pair = 0; pair < (TRK_ENTRIES >> level); pair++) begin
+        lowest[pair] = found[2*pair] ? lowest[2*pair] :
+            (lowest[2*pair+1] | TRK_W'(1 << (level - 1)));
+        found[pair] = found[2*pair] || found[2*pair+1];
+      end
+    end
+    return {found[0], lowest[0]};
+  endfunction
+
 endpackage
