@@ -45,8 +45,7 @@ module kntb_reseg_cpl
 
   localparam int unsigned CPL_CELL_IDX_W = $clog2(MAX_TLP_CELLS);
 
-  // own dws a later joined piece may take, within the max payload size and
-  // eight cells, and the part of them that ends it on the last boundary
+  // own dws limits of a joined piece
   function automatic logic [2*CPL_DW_W-1:0] own_limits(
       input logic [TAIL_DW_W-1:0] dws, input logic [1:0] num_cells, input logic [LA_W-3:0] start_dw,
       input logic [CPL_DW_W-1:0] limit, input logic [TAIL_DW_W-1:0] mask);
@@ -109,7 +108,7 @@ module kntb_reseg_cpl
   logic [CPL_DW_W-1:0] join_own_dws_q;
   logic join_live_q;
 
-  // tail this head leaves, written at the grant of its last piece
+  // tail left by this head
   logic pend_valid_q;
   kntb_reseg_tail_t pend_tail_q;
   logic [CPL_DW_W-1:0] pend_own_limit;
@@ -127,7 +126,7 @@ module kntb_reseg_cpl
   logic [CPL_DW_W-1:0] check_own_join;
   kntb_reseg_tail_t check_tail;
 
-  // head behind the current one, worked out a cycle ahead
+  // next head, a cycle ahead
   logic [CPL_DW_W-1:0] second_own_dws;
   logic [TAIL_DW_W-1:0] second_tail_end;
   logic second_whole;
@@ -156,7 +155,7 @@ module kntb_reseg_cpl
   assign rcb_mask  = ctl_reseg_rcb_128 ? 5'h1f : 5'h0f;
   assign head_own_dws = CPL_DW_W'(head_dws_q);
 
-  // the whole completion, or its first piece when nothing can cut or join it
+  // first piece
   always_comb begin
     logic tail_possible;
     logic store_busy;
@@ -208,9 +207,7 @@ module kntb_reseg_cpl
     end
   end
 
-  // The store is read by the tracker entry of the head, which every
-  // completion of a read and its error completion carry, so it holds a tail
-  // for every read that can have one.
+  // tail store, indexed by tracker entry
   kntb_reseg_tail u_tail (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -243,10 +240,8 @@ module kntb_reseg_cpl
   );
 
   // check stage
-  // The tail is every dw after the last boundary. It is the whole
-  // completion when no boundary lies inside it. A joining head that ends
-  // in the block it started in keeps no tail, because a piece can join
-  // only one tail descriptor.
+  // a joining head that ends in the block it started in keeps no tail, because a piece can join
+  // only one tail descriptor
   always_comb begin
     logic [TAIL_DW_W-1:0] start_in;
     logic [TAIL_DW_W-1:0] tail_end;
@@ -299,7 +294,7 @@ module kntb_reseg_cpl
     check_next_start = dws_plain;
     check_total = own_plain;
 
-    // tail fields, the same with and without a join whenever a tail is kept
+    // tail fields
     check_tail = '0;
     check_tail.requester_id = head_requester_q;
     check_tail.tag = head_tag_q;
@@ -323,9 +318,7 @@ module kntb_reseg_cpl
     end
   end
 
-  // The data registers of the hold stages are written in every check cycle,
-  // also when a new head loads in it, so the grant reaches none of their
-  // enables. The flags below them still follow the load.
+  // hold stage data flops load in every check cycle, so the grant reaches none of their enables
   assign check_stage = piece_cpl_fix_q && !join_q && !absorb_q;
   assign check = check_stage && !prefetch_reseg_load;
   assign check_wait = check && store_orphan;
@@ -337,8 +330,6 @@ module kntb_reseg_cpl
       (check_wait || check_hit || (check_go && check_absorb) || absorb_back);
 
   // join stage
-  // The joined piece holds the whole tail, so only the dws of the own
-  // descriptor are compared with the limits kept in the store.
   always_comb begin
     logic last;
     logic [CPL_DW_W-1:0] own_first;
@@ -394,7 +385,7 @@ module kntb_reseg_cpl
   assign cpl_piece_fix_data_need = join_q ? join_data_need : check_data_need;
   assign cpl_piece_fix_cost = join_q ? join_cost : check_cost;
 
-  // following pieces are max payload size long and start on a boundary
+  // following pieces
   always_comb begin
     logic [CPL_DW_W-1:0] rest;
     logic [CPL_DW_W-1:0] dws;
@@ -435,8 +426,7 @@ module kntb_reseg_cpl
     };
   end
 
-  // A head that is not held is sent whole in one piece and never advances,
-  // so the piece counters are set by the hold stages alone.
+  // piece counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       total_q <= '0;
@@ -496,16 +486,12 @@ module kntb_reseg_cpl
     end
   end
 
-  // limits of a later joined piece, worked out as the tail is written
+  // joined piece limits
   assign {pend_own_limit, pend_own_first} = own_limits(
       pend_tail_q.dws, pend_tail_q.num_cells, pend_tail_q.lower_addr[LA_W-1:2], limit_dws, rcb_mask
   );
 
   // next head, taken whole as a tail
-  // A completion that is a tail as a whole is worked out while it waits
-  // behind the head, with the lookup of its slot. It is then popped in its
-  // first cycle as the head, and the next completion of its read, when it
-  // follows at once, loads with the joined piece and is not held.
   always_comb begin
     second_own_dws = CPL_DW_W'(length_dws(prefetch_reseg_second.desc.length));
     second_tail_end = prefetch_reseg_second.cpl_end_dw & rcb_mask;
@@ -544,12 +530,12 @@ module kntb_reseg_cpl
                                                      rcb_mask);
   end
 
-  // The mark of a head is known only in its third cycle, so a head is taken
-  // early only while no fence of the source has armed the marks.
+  // take a head early only while no fence has armed the marks, because its mark is known only in
+  // its third cycle
   assign fast_absorb = check_stage && loaded_q && pre_valid_q && (pre_idx_q == head_idx_q) &&
       !ahead_hit && !ahead_orphan && !sched_reseg_armed && !sched_reseg_flush;
 
-  // the next completion of the read joins the tail in one piece and leaves none
+  // next completion joins whole
   always_comb begin
     logic [TAIL_DW_W-1:0] pair_end;
     pair_end = prefetch_reseg_second.cpl_end_dw & rcb_mask;
@@ -590,11 +576,8 @@ module kntb_reseg_cpl
   end
 
   // store writes and frees
-  // A marked head that is a tail as a whole is not absorbed, because the
-  // egress drops it or sends it as an abort. A head that leaves without its
-  // joined piece being granted was dropped or converted for its mark, so its
-  // tail is freed with its cells. The drop names it at once, and a load that
-  // follows without a grant catches it otherwise.
+  // a head that leaves without a grant of its joined piece was dropped or converted for its mark,
+  // so its tail is freed with its cells
   assign tail_write = fast_absorb || (!sched_reseg_flush && pend_valid_q &&
       ((sched_reseg_grant && piece_cpl_piece_q.last) || (absorb_q && !sched_reseg_marked)));
   assign store_join = join_live_q && sched_reseg_grant;

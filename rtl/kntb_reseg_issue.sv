@@ -93,9 +93,8 @@ module kntb_reseg_issue
           piece_d.join_cells = head_issue_piece.join_cells;
           piece_d.join_dws = head_issue_piece.join_dws;
           piece_d.join_desc_idx = head_issue_piece.join_desc_idx;
-          // A joined piece that leaves no tail reads the tail cells for the last time and frees
-          // the tail descriptor without cells, because the partial free has already taken the
-          // cells before them. This keeps the descriptor store's read port for pops.
+          // a joined piece that leaves no tail frees the tail descriptor without cells, because
+          // the partial free has already taken them
           piece_d.join_free = head_issue_piece.join_free;
           piece_d.join_free_cells = head_issue_piece.join_free &&
               (head_issue_piece.desc_keep || head_issue_piece.join_cells == '0);
@@ -114,8 +113,7 @@ module kntb_reseg_issue
   logic unused_fields;
   assign unused_fields = ^{ctl_issue_port_cfg, head_issue_desc, head_issue_piece, local_issue_tlp};
 
-  // two entries, so the ready toward the scheduler is a flop and the data
-  // side's ready never reaches the grant
+  // two-entry skid, so the ready toward the scheduler is a flop
   assign xmit_pop = valid_q[0] && xmit_issue_ready;
   assign load = sched_issue_valid && issue_sched_ready;
   assign count_d = count_q + ISSUE_CNT_W'(load) - ISSUE_CNT_W'(xmit_pop);
@@ -167,9 +165,7 @@ module kntb_reseg_issue
     end
   end
 
-  // Partial frees issued and not yet sent to the buffer. The count is
-  // busy from the second cycle after the grant, before the tail it follows
-  // can be picked for a free.
+  // partial frees owed to the buffer
   logic [NUM_PORTS-1:0] part_issue_q;
   logic [NUM_PORTS-1:0][PART_CNT_W-1:0] part_count_q;
 

@@ -59,9 +59,8 @@ module kntb_reseg_piece
   assign piece_limit_dws   = PIECE_DW_W'(max_payload_bytes(ctl_reseg_max_payload) >> 2);
   assign piece_limit_cells = LIMIT_CELLS_W'(max_payload_bytes(ctl_reseg_max_payload) >> 6);
 
-  // Every following piece is worked out from registered state alone, and the
-  // first piece of a new head only from bit masks and one increment, because
-  // the load is selected by the grant of the same cycle.
+  // the first piece of a new head uses only bit masks and one increment, because the grant of
+  // the same cycle selects the load
   if (CLASS == CLS_P) begin : g_posted
     assign fix_d = 1'b0;
     assign fix_piece = piece_q;
@@ -139,11 +138,9 @@ module kntb_reseg_piece
                             prefetch_reseg_second, issue_reseg_part_busy};
 
   end else if (CLASS == CLS_NP) begin : g_read
-    // A read above the max read request size is cut so that every sub-request
-    // but the last ends on an address aligned to that size. Only the last dw
-    // of the read is kept, so the end of every sub-request is a mask of its
-    // address and no count is subtracted. The length is compared with every
-    // size when the descriptor returns.
+    // read cut
+    // only the last dw of the read is kept, so a sub-request ends at a mask of its address and no
+    // count is subtracted
     logic [PAGE_DW_W-1:0] read_mask;
     logic [PAGE_DW_W-1:0] end_dw_q;
     logic [BE_W-1:0] last_be_q;
@@ -151,7 +148,7 @@ module kntb_reseg_piece
 
     assign read_mask = PAGE_DW_W'((max_read_bytes(ctl_reseg_max_read) >> 2) - 13'd1);
 
-    // one bit per size below 4 KB, against the length compares of the head
+    // cut per size
     always_comb begin
       for (int size = 0; size < READ_SIZES; size++) begin
         read_size[size] = ctl_reseg_max_read == 3'(size);
@@ -191,9 +188,8 @@ module kntb_reseg_piece
       load_cost = HEADER_ONLY_COST;
     end
 
-    // The first sub-request of a cut read is loaded with its length and byte
-    // count less one, and both are incremented in the next cycle, in which the
-    // head is held, so that no carry chain follows the grant.
+    // the first sub-request loads its length and byte count less one and adds one in the next
+    // cycle, in which the head is held, so that no carry chain follows the grant
     always_comb begin
       fix_piece = piece_q;
       fix_piece.dws = piece_q.dws + PIECE_DW_W'(1);
@@ -203,7 +199,7 @@ module kntb_reseg_piece
     assign fix_data_need = reseg_data_need;
     assign fix_cost = reseg_cost;
 
-    // later sub-requests start on the next aligned block
+    // later sub-requests
     always_comb begin
       logic [PAGE_DW_W-1:0] start_dw;
       logic [PAGE_DW_W-1:0] tail_dw;

@@ -99,8 +99,7 @@ module kntb_reseg_piece_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (CLASS != CLS_CPL) |-> !reseg_piece.join_free && !reseg_piece.desc_keep && !reseg_tail_held);
 
-  // sub-requests of a read, as the formal harness states them, while the max read request size is the one the
-  // read was loaded with
+  // sub-requests of a read, under the max read request size it was loaded with
   if (CLASS == CLS_NP) begin : g_read
     logic active_q;
     logic [2:0] max_read_q;

@@ -15,7 +15,7 @@ module kntb_reseg_tail
   output logic [CPL_DW_W-1:0] tail_cpl_own_limit,
   output logic [CPL_DW_W-1:0] tail_cpl_own_first,
 
-  // lookup ahead by the entry of the next head, answered a cycle later
+  // lookup ahead for the next head
   input logic [TRK_W-1:0] cpl_tail_ahead_entry,
   input logic [TAG_W-1:0] cpl_tail_ahead_tag,
   output logic tail_cpl_ahead_hit,
@@ -80,16 +80,14 @@ module kntb_reseg_tail
   logic [TRK_W-1:0] ahead_entry_q;
   logic [TAG_W-1:0] ahead_tag_q;
 
-  // An orphan is marked a cycle after the head leaves, because the load that
-  // names it follows the grant. Until then the lookup treats its entry as an
-  // orphan already, so a later head of the read cannot join the tail.
+  // an orphan is marked a cycle after the head leaves, so the lookup treats its entry as an orphan
+  // until then to keep a later head of the read off the tail
   assign lookup_orphan = orphan_q[cpl_tail_lookup_entry] ||
       (orphan_q_set && (orphan_entry_q == cpl_tail_lookup_entry));
   assign tail_cpl_orphan = lookup_orphan;
 
-  // Writes and join clears take effect a cycle after the grant, so the grant
-  // reaches two flops here and not the entry decode. The lookup in that cycle
-  // sees the pending write, and not the slot being cleared.
+  // writes and join clears land a cycle after the grant, so the grant reaches two flops and not
+  // the entry decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
@@ -114,10 +112,8 @@ module kntb_reseg_tail
   assign pending_hit = write_tail.tag == cpl_tail_lookup_tag;
   assign tail_cpl_hit = !lookup_orphan && (pending_write ? pending_hit : stored_hit);
 
-  // The lookup ahead reads the flops as the lookup does and is registered. In
-  // the next cycle it takes in the write, the join clear and the orphan of
-  // that cycle, which its read could not see, so its answer is the one a
-  // lookup of the same entry would give then.
+  // the registered lookup ahead takes in the write, join clear and orphan of the next cycle, which
+  // its read could not see
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_hit_q <= 1'b0;
@@ -148,7 +144,7 @@ module kntb_reseg_tail
     end
   end
 
-  // tail fields, read in the cycle after the lookup
+  // tail fields
   kntb_ram_1r1w #(
       .DEPTH(TRK_ENTRIES),
       .WIDTH(WORD_W)
@@ -180,17 +176,13 @@ module kntb_reseg_tail
   assign {tail_cpl_tail, tail_cpl_own_limit, tail_cpl_own_first} = bypass_q ? bypass_word_q :
       read_word;
 
-  // Orphans are freed first and at any time, held tails only while the
-  // source is flushed. Both leave through the free port of the source, in a
-  // cycle in which nothing else frees there. The take is registered before it
-  // clears its entry, because it arrives late from the egress, and the pick
-  // made in the cycle of a take is not offered, so a tail leaves at most every
-  // other cycle.
+  // tail frees
+  // the take arrives late from the egress and is registered before it clears its entry, so the
+  // pick of a take cycle is not offered and a tail leaves at most every other cycle
   assign free_take = reseg_tail_free_valid && sched_reseg_tail_taken;
 
-  // A joined tail is freed by the data side. Its entry is masked from the
-  // picks while its clear is pending, and a pick whose entry has been cleared
-  // or is being cleared is not offered, to avoid freeing the descriptor twice.
+  // a pick whose entry is cleared or being cleared is not offered, to avoid freeing the
+  // descriptor twice
   always_comb begin
     orphan_pick = orphan_q;
     held_pick = valid_q;
@@ -228,9 +220,8 @@ module kntb_reseg_tail
     end
   end
 
-  // A flush pick lapses when the flush ends. No tail is offered while the data side still owes
-  // the buffer a partial free of this source, because the partial free must reach the buffer
-  // before the free of the same descriptor, which takes the other way.
+  // no tail is offered while a partial free of this source is owed, because that free must reach
+  // the buffer first by another path
   assign free_live = valid_q[free_entry_q] && !(join_clear_q && (join_entry_q == free_entry_q));
   assign reseg_tail_free_valid = free_valid_q && !take_q && free_live &&
       (free_orphan_q || sched_reseg_flush) && !issue_reseg_part_busy;
