@@ -14,8 +14,7 @@ module kntb_order
   input logic [NUM_PORTS-1:0] sched_order_retire,
   input logic [NUM_PORTS-1:0] cbuf_order_purged,
 
-  // peer heads, the entries behind them and the return buses, with the
-  // choice of the next head made by the pops
+  // peer heads and their successors
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_valid_next,
   input kntb_sched_pkg::kntb_head_select_e [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_select,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] head_order_stamp,
@@ -58,8 +57,6 @@ module kntb_order
   endfunction
 
   // retire counters
-  // Both sums are formed from flops before the grant settles, so the retire
-  // of this cycle only selects one of them.
   logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_purged;
   logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_granted;
 
@@ -85,17 +82,15 @@ module kntb_order
   end
 
   // peer heads
-  // Every possible next head is checked in parallel against this cycle's retire
-  // count, and the pops only pick one result. A retirement in this cycle is
-  // seen one cycle later, which can only delay a head.
+  // a retirement is seen one cycle late, which can only delay a head
   always_comb begin
     met_d = '0;
     for (int source = 0; source < NUM_PORTS; source++) begin
       return_met[source] = return_order_free[source] ||
           window_met(return_order_stamp[source], retired_q[source], ing_order_enq_seq[source]);
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        // A head that was met stays met. Once enough later posted writes have retired, its stamp
-        // can wrap back into the outstanding window, which must not hold it again.
+        // a met head stays met, because its stamp can wrap back into the window once enough later
+        // posted writes have retired
         keep_met[source][cls] = head_order_free[source][cls] || met_q[source][cls] ||
             window_met(head_order_stamp[source][cls], retired_q[source], ing_order_enq_seq[source]);
         second_met[source][cls] = second_order_free[source][cls] || window_met(
@@ -103,8 +98,8 @@ module kntb_order
         if (cls == int'(CLS_P)) begin
           met_d[source][cls] = head_order_valid_next[source][cls];
         end else begin
-          // and-or rather than a case, so that synthesis does not share one
-          // window check behind the select
+          // and-or rather than a case, so that synthesis does not share one window check behind
+          // the select
           met_d[source][cls] = head_order_valid_next[source][cls] &&
               ((head_order_select[source][cls] == kntb_sched_pkg::HEAD_SECOND &&
                 second_met[source][cls]) ||

@@ -29,7 +29,7 @@ module kntb_order_checker
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] free_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] kept_q;
 
-  // stamp of the next head, as chosen by the pops
+  // stamp of the next head
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -74,8 +74,8 @@ module kntb_order_checker
         sched_order_retire[source] |-> ing_order_enq_seq[source] != retired_q[source]);
 
     for (genvar cls = 1; cls < NUM_CLASSES; cls++) begin : g_class
-      // a head that becomes met was outside the window of the cycle it was judged in; a head that
-      // stays met may wrap back into the window later, after all its own writes retired
+      // a head that becomes met was outside the window when judged, except one that stays met,
+      // whose stamp may wrap back into it
       a_met_outside_window :
       assert property (@(posedge clk) disable iff (!rst_n)
           order_sched_met[source][cls] && !free_q[source][cls] &&

@@ -37,8 +37,6 @@ module kntb_sched
   typedef logic signed [CELL_CNT_W+1:0] room_diff_t;
 
   // registered state
-  // The credit counters already hold the returns of the previous cycle, so
-  // each candidate compares its need with one flop value and no add.
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_hdr_q;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_data_q;
   token_t [NUM_PORTS-1:0] tokens_q;
@@ -105,9 +103,8 @@ module kntb_sched
     return pick;
   endfunction
 
-  // Deficit covers cost, by a prefix tree of greater and equal terms. The
-  // subtract of the same operands feeds the deficit update, and a compare
-  // written as its sign would share that ripple carry on the grant path.
+  // deficit covers cost, by a prefix tree of greater and equal terms, because a compare written as
+  // the sign of the deficit subtract would share its ripple carry on the grant path
   function automatic logic covers(input logic [DEFICIT_W-1:0] deficit,
                                   input logic [COST_W-1:0] cost);
     logic [DEFICIT_W-1:0] above;
@@ -178,12 +175,8 @@ module kntb_sched
   end
 
   // deficit round robin between sources
-  // Each source offers the head of its next class in round robin order. The
-  // current source keeps the grant while that head fits its deficit. Otherwise
-  // the next eligible source in ring order takes a fresh quantum, which always
-  // covers one head because a quantum is at least the largest piece. Offering
-  // only the class in turn keeps a large head from being skipped forever by
-  // smaller heads of its own source.
+  // each source offers only the class in turn, so smaller heads of a source never skip a large
+  // one forever
   always_comb begin
     stay = source_fits[source_ptr_q];
 
@@ -230,9 +223,8 @@ module kntb_sched
   assign sched_grant_source = grant_source;
   assign sched_grant_class  = grant_class;
 
-  // Results of the winner are picked with and-or on the one-hot grant rather
-  // than by index, so that synthesis does not share one subtract behind the
-  // grant mux.
+  // pick the winner's results with and-or on the one-hot grant, so that synthesis does not share
+  // one subtract behind the grant mux
   always_comb begin
     deficit_granted = '0;
     data_granted = '0;
@@ -253,10 +245,8 @@ module kntb_sched
     end
   end
 
-  // The pool room is registered here, so it is one cycle older than the
-  // buffer's count. The buffer takes a reservation one cycle after its
-  // grant, so the room misses the takes of the two grants before, which are
-  // subtracted before it is registered.
+  // split pool room
+  // subtract the takes of the two grants before, because the registered room misses them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q  <= '0;

@@ -22,7 +22,7 @@ package kntb_sched_pkg;
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
 
-  // head of one source and class as the scheduler sees it
+  // head of one source and class
   typedef struct packed {
     logic valid;
     logic met;
@@ -32,7 +32,7 @@ package kntb_sched_pkg;
     logic [CELL_CNT_W-1:0] reserve_cells;
   } kntb_sched_cand_t;
 
-  // current piece of a head, kept ahead of the grant
+  // current piece of a head
   typedef struct packed {
     logic [ADDR_W-1:2] addr;
     logic [PIECE_DW_W-1:0] dws;
@@ -56,7 +56,7 @@ package kntb_sched_pkg;
     logic [TLP_CELL_CNT_W-1:0] lead_cells;
   } kntb_reseg_piece_t;
 
-  // completion tail held for the next completion of the same read
+  // held completion tail
   typedef struct packed {
     logic [ID_W-1:0] requester_id;
     logic [TAG_W-1:0] tag;
@@ -70,13 +70,13 @@ package kntb_sched_pkg;
     logic poisoned;
   } kntb_reseg_tail_t;
 
-  // tracker fields of a read, computed when it becomes a head
+  // tracker fields of a read
   typedef struct packed {
     logic [LA_W-1:0] lower_addr;
     logic [BC_W-1:0] byte_count;
   } kntb_read_span_t;
 
-  // a descriptor with the fields of its first piece, worked out as it returns
+  // descriptor with its first piece
   typedef struct packed {
     kntb_desc_idx_t idx;
     kntb_desc_t desc;
@@ -109,7 +109,7 @@ package kntb_sched_pkg;
     return TLP_CELL_CNT_W'(rounded >> 4);
   endfunction
 
-  // byte count and lower address of a memory read per the pcie base specification
+  // byte count and lower address of a read
   function automatic kntb_read_span_t read_span(
       input logic [LA_W-1:2] addr, input logic [LEN_W-1:0] length, input logic [BE_W-1:0] first_be,
       input logic [BE_W-1:0] last_be);
@@ -119,8 +119,7 @@ package kntb_sched_pkg;
     return span;
   endfunction
 
-  // first piece of a descriptor; posted writes are cut here, reads and
-  // completions when they become the head
+  // first piece of a descriptor
   function automatic kntb_head_t head_info(input kntb_desc_idx_t idx, input kntb_desc_t desc,
                                            input logic [2:0] max_payload, input logic split);
     kntb_head_t head;
@@ -161,7 +160,7 @@ package kntb_sched_pkg;
     return DEFICIT_W'(effective) << $clog2(QUANTUM_BYTES);
   endfunction
 
-  // found flag and lowest set entry of a mask, by a tree of pairs TRK_W muxes deep
+  // lowest set entry of a mask
   function automatic logic [TRK_W:0] lowest_entry(input logic [TRK_ENTRIES-1:0] pick);
     logic [TRK_ENTRIES-1:0] found;
     logic [TRK_ENTRIES-1:0][TRK_W-1:0] lowest;

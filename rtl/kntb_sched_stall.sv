@@ -52,9 +52,9 @@ module kntb_sched_stall
     end
   end
 
-  // Classes carried by a beat: the tlp still open in its lower half and every
-  // tlp that starts in it. A beat whose lower half is idle is still counted for
-  // the open class, which only lowers that score early.
+  // classes carried by a beat
+  // a beat with an idle lower half still counts for the open class, which only lowers its score
+  // early
   always_comb begin
     beat_class = '0;
     if (beat_q) begin
@@ -81,7 +81,7 @@ module kntb_sched_stall
     end
   end
 
-  // score per class, three results in parallel and one select
+  // score per class
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       score_q <= '0;
