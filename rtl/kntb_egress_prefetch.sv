@@ -27,7 +27,7 @@ module kntb_egress_prefetch
   output logic [NUM_CLASSES-1:0] prefetch_head_valid_next,
   output kntb_head_t [NUM_CLASSES-1:0] prefetch_head_next,
 
-  // ordering fields of the head, the entry behind it and the feed
+  // ordering fields
   output kntb_head_select_e [NUM_CLASSES-1:0] prefetch_head_select,
   output logic [NUM_CLASSES-1:0][SEQ_W-1:0] prefetch_head_stamp,
   output logic [NUM_CLASSES-1:0] prefetch_head_free,
@@ -98,7 +98,7 @@ module kntb_egress_prefetch
     end
   end
 
-  // per class: head entries in flops, the rest in a ring of the tail memory
+  // head flops and tail ring per class
   kntb_head_t [NUM_CLASSES-1:0][PREFETCH_FLOPS-1:0] entry_q;
   kntb_head_t [NUM_CLASSES-1:0][PREFETCH_FLOPS-1:0] entry_d;
   logic [NUM_CLASSES-1:0][PREFETCH_FLOPS-1:0] entry_load;
@@ -133,9 +133,8 @@ module kntb_egress_prefetch
   logic [CLASS_IDX_W-1:0] tail_ptr_q;
 
   // where the answer goes
-  // Every placement below is decided from registered state, so neither the
-  // tail memory nor the feed waits for the scheduler's pop. A descriptor goes
-  // straight to the flops only when it finds room there without a pop.
+  // placement uses registered state only, so neither the tail memory nor the feed waits for the
+  // scheduler's pop
   assign answer_item = answer_valid_q && !answer_empty_q;
 
   always_comb begin
@@ -158,17 +157,17 @@ module kntb_egress_prefetch
 
   assign tail_write = answer_item && !link_direct;
 
-  // feed: the tail memory output or a direct answer, never both
+  // feed
   assign feed_valid = out_valid_q || link_direct;
   assign feed_class = out_valid_q ? out_class_q : answer_class_q;
   assign feed_word = out_valid_q ? out_word : answer_q;
 
-  // first piece worked out from the registered feed
+  // first piece of the feed
   assign feed_entry = head_info(
       feed_word.idx, feed_word.desc, ctl_prefetch_max_payload, feed_class == CLS_P
   );
 
-  // fields a class never uses are dropped, so their flops go away
+  // fields per class
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       class_entry[cls] = feed_entry;
@@ -203,8 +202,6 @@ module kntb_egress_prefetch
   end
 
   // head flops per class, entry 0 is the head
-  // A fed descriptor goes to the first free entry after the pop, so its
-  // position is chosen between two precomputed places by the pop alone.
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       for (int slot = 0; slot < PREFETCH_FLOPS; slot++) begin
@@ -254,10 +251,8 @@ module kntb_egress_prefetch
   end
 
   // tail reads
-  // A class is read only when its flops hold at most two entries after this
-  // cycle's feed, so the word finds room in the next cycle even without a
-  // pop. The output register is therefore emptied in every cycle and one
-  // blocked class can never hold up another.
+  // read a class only when its flops hold at most two entries after this feed, so the word finds
+  // room without a pop and a blocked class never holds up another
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       int held;
@@ -350,10 +345,9 @@ module kntb_egress_prefetch
 
   assign slot_free = (slots_q != '0) || credit_q;
 
-  // A class whose last answer was empty probes with one pop at a time until
-  // its hint falls, so a stale hint costs at most one wasted pop per round
-  // trip. A pop also needs room in the tail for every answer still due, so
-  // the tail holds fewer entries than the depth.
+  // pop requests
+  // a class whose last answer was empty probes with one pop at a time until its hint falls, so a
+  // stale hint wastes at most one pop per round trip
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       class_request[cls] = nonempty_q[cls] && room_q[cls] && (!probe_q[cls] || pending_q[cls] == '0)
@@ -394,8 +388,7 @@ module kntb_egress_prefetch
     end
   end
 
-  // descriptors held or requested and not yet answered; room is registered
-  // so the pop request starts at flops
+  // descriptors held or owed
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       occupancy_d[cls] = occupancy_q[cls] + PREFETCH_CNT_W'(class_issue[cls]) -
@@ -425,7 +418,7 @@ module kntb_egress_prefetch
     end
   end
 
-  // next head and the ordering inputs
+  // next head
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       prefetch_head_desc[cls] = entry_q[cls][0].desc;

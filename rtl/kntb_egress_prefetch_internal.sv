@@ -15,7 +15,7 @@ module kntb_egress_prefetch_internal
   input kntb_internal_tlp_t msix_egr_tlp,
   output logic egr_msix_pop,
 
-  // the one internal tlp offered to ordering, scheduling and issue
+  // offered internal tlp
   output logic prefetch_internal_valid,
   output kntb_internal_tlp_t prefetch_internal_tlp,
   input logic sched_prefetch_pop,
@@ -25,10 +25,8 @@ module kntb_egress_prefetch_internal
 );
 
   // offered queue
-  // An msi-x write is offered whenever one waits, and it takes the place of
-  // an offered completion that has not been granted, so a completion held by
-  // credits never blocks posted traffic. A completion is offered only while
-  // no msi-x write waits, so it never passes one queued before it.
+  // a waiting msi-x write takes the place of an ungranted completion, so a completion held by
+  // credits never blocks posted traffic
   logic offer_msix_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -44,10 +42,9 @@ module kntb_egress_prefetch_internal
   assign egr_msix_pop = sched_prefetch_pop && offer_msix_q;
   assign egr_local_pop = sched_prefetch_pop && !offer_msix_q;
 
-  // The candidate is built from the offered tlp one cycle after it appears
-  // and is dropped for the cycle after a pop or a change of the offer, so the
-  // scheduler only ever compares registered fields. Both queues hold valid
-  // and the tlp stable until popped, so a registered valid is enough.
+  // candidate
+  // the candidate is dropped for the cycle after a pop or a change of the offer, so the scheduler
+  // compares registered fields only
   logic seen_q;
   kntb_class_e class_q;
   logic [DATA_NEED_W-1:0] data_need_q;
@@ -72,9 +69,8 @@ module kntb_egress_prefetch_internal
     end
   end
 
-  // Only the valid is decoded from the class. The scheduler reads no other
-  // field of an invalid candidate, and the cost then reaches the deficit
-  // compare without passing the decode.
+  // only the valid is decoded from the class, to keep the decode off the cost's path to the
+  // deficit compare
   always_comb begin
     prefetch_sched_cand = '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin

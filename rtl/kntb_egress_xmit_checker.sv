@@ -112,8 +112,7 @@ module kntb_egress_xmit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     piece_accept && !sched_xmit_piece.internal |-> sched_xmit_piece.source != PORT_W'(PORT));
 
-  // cells of a piece: the payload from first_dw on, or the joined tail in
-  // join_cells cells followed by the rest from dw 0 of the next cell
+  // cells of a piece
   assign shape_dws = length_dws(sched_xmit_piece.hdr.length);
   assign shape_tail_end = (LEN_W + 2)'(sched_xmit_piece.first_dw) +
       (LEN_W + 2)'(sched_xmit_piece.join_dws);

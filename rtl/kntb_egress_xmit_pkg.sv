@@ -42,8 +42,7 @@ package kntb_egress_xmit_pkg;
     logic [TLP_CELL_CNT_W-1:0] lead_cells;
   } kntb_read_job_t;
 
-  // rotation and slot offset of the leading cells (the joined tail, or
-  // every cell without a join) and of the cells after a joined tail
+  // cell placement of a piece
   typedef struct packed {
     logic [STAGE_W-1:0] base;
     logic [TLP_CELL_CNT_W-1:0] join_cells;

@@ -93,8 +93,7 @@ module kntb_txpack
       !(head_error && next_error);
   assign next_end_high = xmit_pack_next.halves == HALF_CNT_W'(1);
 
-  // pieces that leave if the beat advances, so that the transmit ready only
-  // enters at the last selection of the queue registers
+  // pieces that leave if the beat advances, so the transmit ready enters only at the last select
   assign pack_xmit_advance = beat_advance;
 
   always_comb begin
