@@ -66,16 +66,15 @@ package kntb_pkg;
   localparam int unsigned BAR4_SEG_LOG2_MIN = 12;
   localparam int unsigned BAR4_SEG_LOG2_MAX = 28;
   // outstanding receive credit limits per class
-  // Completions of 64 bytes need one header per cycle, so they get the most
-  // outstanding headers. The three limits add up to 60 of the 64 headers of
-  // the header queue.
+  // the header limits fill 60 of the 64 header queue entries, most of them for completions because
+  // 64-byte completions need one header per cycle
   localparam int unsigned OUT_HDR_MAX_P = 24;
   localparam int unsigned OUT_HDR_MAX_NP = 8;
   localparam int unsigned OUT_HDR_MAX_CPL = 28;
   localparam int unsigned OUT_CELL_MAX = 96;
   localparam int unsigned OUT_CELL_MAX_NP = 4;
-  // An idle buffer can still owe the header credits it granted (24 posted, 28 completion) and keeps the
-  // non-posted reserve of 16, so 256 descriptors less 16 for built completions and those 68 leave 172.
+  // 256 descriptors less 16 for built completions, the non-posted reserve of 16 and the 52 posted
+  // and completion headers an idle buffer may still owe
   localparam int unsigned SPLIT_POOL_MAX = 172;
   localparam int unsigned PAGE_LOG2 = 12;
   localparam int unsigned FW_ENTRIES = 32;
@@ -206,8 +205,8 @@ package kntb_pkg;
     LOCAL_REJECT_CA = 2'd3
   } kntb_local_kind_e;
 
-  // one tlp as held in a cell buffer; local descriptors carry up to two
-  // payload dws in the cell list field
+  // one tlp as held in a cell buffer
+  // local descriptors carry up to two payload dws in the cell list field
   typedef struct packed {
     kntb_tlp_type_e tlp_type;
     logic [ADDR_W-1:2] addr;
@@ -250,7 +249,7 @@ package kntb_pkg;
     logic [BC_W-1:0] sub_bytes;
   } kntb_trk_entry_t;
 
-  // what the ingress does with a completion, or an operation of the tracker itself
+  // tracker action on a completion
   typedef enum logic [2:0] {
     TRK_DO_DROP  = 3'd0,
     TRK_DO_QUEUE = 3'd1,
@@ -446,7 +445,7 @@ package kntb_pkg;
     logic [ECC_BIT_W-1:0] bit_a;
   } kntb_ecc_inject_t;
 
-  // tlps an ingress discarded for containment in one cycle, and whether the fence dropped a bar0 request
+  // tlps an ingress discarded for containment in one cycle
   typedef struct packed {
     logic [1:0] fenced;
     logic bar0;

@@ -76,8 +76,7 @@ package kntb_ram_macro_pkg;
     endcase
   endfunction
 
-  // the macro whose depth divides the array depth with the fewest padded
-  // bits, then the fewest tiles; NO_MACRO for an array that stays in flops
+  // macro with the fewest padded bits, then the fewest tiles
   function automatic int select_macro(input macro_kind_e kind, input int depth, input int width);
     int best;
     int best_bits;
