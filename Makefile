@@ -82,8 +82,7 @@ coverage:
 		--known-failures $(KNOWN_FAILURES) --known-misses $(KNOWN_MISSES) --out $(BUILD)/coverage \
 		--goal $(COVERAGE_GOAL)
 
-# The proofs name their files relative to formal/ and run side by side. One that has not
-# decided within the wall budget is stopped and fails.
+# proofs run side by side from formal/, and one still undecided at the wall budget is stopped and fails
 FORMAL_WALL_SECONDS := 900
 
 formal:
