@@ -1759,6 +1759,9 @@ simulation.
                       enables and Max Read Request Size
    ``cellbuf_cells``  ``kntb_cellbuf_alloc`` with ``ROWS`` 2                             abc pdr, unbounded
    ``cellbuf_descs``  ``kntb_cellbuf_desc_free`` with ``DESCS`` 4, five free sources     abc pdr, unbounded
+   ``cellbuf_owner``  ``kntb_cellbuf`` with ``ROWS`` 2 and ``DESCS`` 2 (8 cells and 2     abc bmc3, depth 11,
+                      descriptors), four clients, purges of any ports                    and smtbmc cover to
+                                                                                         depth 11
    ``tracker``        4 entries with one reserved per peer (``entries4``), 2 entries     abc bmc3, depth 14 and
                       with none (``entries2``), age limit 1, timeout 4 to 15 cycles,     17, and smtbmc cover to
                       any overlapping purges                                             depth 18
@@ -1778,17 +1781,36 @@ The proofs show the following:
 * ``cellbuf_cells`` and ``cellbuf_descs``: an offered pointer never names a held cell, the two offered pointers
   differ, free, held and freed cells add up to the bank, a taken index is never taken again, and free, taken and
   returned indexes add up to the list;
+* ``cellbuf_owner``: every cell is free, written and not yet enqueued, owned by one descriptor, being read or in the
+  release, and every descriptor is free, on its way into a queue, held, in one live queue or one list of the purge
+  walk, with one client, walked, answered or on its way back to the free list. An offered pointer names a free cell, a
+  granted read names a cell of a descriptor that its client was given, a read without keep and the release free only
+  cells in those states, a released list holds exactly the cells that its descriptor still owns in their places, a pop
+  and a walk step take the oldest descriptor of their list, a link takes a descriptor on its way into that queue or an
+  answered one into the local queue, every answer to a pop goes once to the client that was granted it, an index goes
+  back to the free list once, from the source that freed it, owning no cell, every live queue's flag, head and tail
+  agree with the shadow, and free and used cells and descriptors add up in every cycle. The cover run reaches the
+  walk of both descriptors of a live queue that a purge detached by step 10;
 * ``tracker``: the entry, generation, reservation, tail cap, chain, credit, job, malformed-completion and first-entry
   properties of ``kntb_tracker_props`` to the depths above (the first entry of an active entry's read is not free, and
   a retained entry holds no completion), and every cover point by step 13 (among them a cancelled chain, a purge done
   while another is open, a late completion that ends a quarantine, reuse of that entry, a sweep release, a splice, a
   timeout, and a retained entry and its return).
 
-The descriptor links, pops, keep reads and purge walk of ``kntb_cellbuf_queues`` are checked in simulation only. The
-tracker proof is bounded, because neither abc pdr nor k-induction closed it. The ingress, cell buffer, egress (with
-``kntb_reseg_tb`` for the piece registers alone), data side, tracker, local unit, MSI-X queue, register file,
-statistics, containment unit and RAM wrappers also have unit testbenches of their own (``dv/unit``), which run as the
-``*_unit`` tests of the test list.
+The cell buffer proof (``formal/cellbuf_owner_harness.sv``) drives ``kntb_cellbuf`` itself, with its free lists cut
+to their smallest sizes from the harness and every input free except for what the other units promise: cell writes on
+offered pointers, enqueues that name the cells written for them, drops of written cells only, peer queues that hold
+only the TLP types the ingress forwards, links and frees of held descriptors only, clients that keep within their
+slots and read, free and partly free only what they were given (section Client link), and purges as the containment
+unit sends them. Header fields that the buffer only carries are held at zero, and each descriptor store macro is
+modeled by the four words that the indexes of the proof reach. Its properties are the ``a_owner_*`` assertions of
+``kntb_cellbuf_checker``, which keep the same shadow at full size. The proof is bounded and was run with abc bmc3
+only, whose time per step about doubles past the eighth step. Depth 11 takes the steps 0 to 10, which include the
+covered walk. The tracker proof is bounded, because neither abc pdr nor k-induction closed it.
+
+The ingress, cell buffer, egress (with ``kntb_reseg_tb`` for the piece registers alone), data side, tracker, local
+unit, MSI-X queue, register file, statistics, containment unit and RAM wrappers also have unit testbenches of their
+own (``dv/unit``), which run as the ``*_unit`` tests of the test list.
 
 Memories
 --------
