@@ -56,8 +56,9 @@ Internal source
 
 The internal source of port d keeps two queues. MSI-X writes are in the posted queue, and register-read, Unsupported
 Request and Completer Abort completions in the completion queue. An MSI-X write may pass internal completions, and an
-internal completion never passes an MSI-X write queued before it. Every internal TLP is stamped at creation with the
-enqueued count of every peer pair toward d, and leaves only when all those stamps are met.
+internal completion is offered only while no MSI-X write waits, so it never passes one queued before it. Every
+internal TLP is stamped at creation with the enqueued count of every peer pair toward d, and leaves only when all
+those stamps are met.
 
 Split reads that end in error
 -----------------------------
@@ -78,11 +79,17 @@ A posted write whose last piece has been granted is not freed. It is sent and re
 the retired count to the enqueued count. The freed writes may be counted retired before an older write in flight,
 because that write is already ahead in the transmit stream.
 
-When host x is contained, the purge of the pair from x to each destination d first marks every queued TLP with an
-unmet stamp for that pair, and only then advances the retired count. The TLPs concerned are the completions of host x
-in its own buffer and the TLPs of the internal source of d. The marks are set at the purge and not derived later from
-the purged range of sequences, because TLPs created after the purge are stamped with the unchanged enqueued count of
-x, which lies inside that range.
+A TLP whose enqueue was decided before the purge can reach its queue after the purge has begun. It is freed by the same
+purge. A posted write among these late links was counted in the enqueued count before the purge, and it is counted
+retired once, when it is freed, whichever purges named its queue.
+
+When host x is contained, the purge of the pair from x to each destination d marks every TLP with an unmet stamp for
+that pair, and only then advances the retired count. The TLPs concerned are the completions of host x in its own
+buffer and the TLPs of the internal source of d. The internal source marks its queued TLPs at the purge. The egress
+latches the outstanding window of the pair at the purge and marks a completion of x at the head when its stamp lies
+in that window, which also covers completions linked late. Completions that x queues after its release are stamped
+with the unchanged enqueued count of x, which lies inside that window, so each completion carries the containment
+epoch of x and only those of the epoch that the purge ended are marked.
 
 .. list-table::
    :header-rows: 1
@@ -166,38 +173,134 @@ Ordering models
 
 Both models are in ``model/`` and run with ``make model``, which calls ``model/check.sh all``. It checks the adopted
 design, every counterexample above as a variant that must report its error, and two safe alternatives. rumur (Debian
-package ``rumur``) generates the checker, which is compiled with ``-O2 -mcx16``. The run times below were measured
-with ``model/check.sh`` on an eight-core machine shared with other jobs at a load average of 50 to 100, and they were
-not measured again for this document.
+package ``rumur``) generates the checker, which is compiled with ``-O2 -mcx16``.
 
-.. list-table::
+The drain property of a model holds when a drained state can be reached from every state. A purge frees queues, so
+from a state in which a purge can still come a drained state is always reachable, however the normal path behaves.
+Each model therefore checks its drain property twice, once without purges and once with the purge of s alone, and
+checks safety with both purges in a third run. Once d is purged nothing is left toward d, so the purge of d adds no
+state from which a drain has to be shown.
+
+.. list-table:: Runs of ``make model``
    :header-rows: 1
 
    * - Run
      - Model and settings
+     - Expected
      - States
-     - Time
+     - Time (s)
    * - ``ordering_ids``
-     - message model, ``NUM_SUBS=1``
-     - 5,056,682
-     - 350 s (63 s on an idle machine)
+     - message model, ``NUM_SUBS=1 PURGE_S=false PURGE_D=false``
+     - no error
+     - 2,363,852
+     - 149
+   * - ``ordering_ids_purge_s``
+     - message model, ``NUM_SUBS=1 PURGE_D=false``
+     - no error
+     - 2,527,225
+     - 232
+   * - ``ordering_ids_two_purges``
+     - message model, ``NUM_SUBS=1 CHECK_DRAIN=false``
+     - no error
+     - 2,528,716
+     - 53
    * - ``ordering_split``
-     - message model, ``NUM_IDS=1 MAX_PIECES=2``
+     - message model, ``NUM_IDS=1 MAX_PIECES=2 PURGE_S=false PURGE_D=false``
+     - no error
+     - 1,668,212
+     - 109
+   * - ``ordering_split_purge_s``
+     - message model, ``NUM_IDS=1 MAX_PIECES=2 PURGE_D=false``
+     - no error
+     - 1,796,986
+     - 66
+   * - ``ordering_split_two_purges``
+     - message model, ``NUM_IDS=1 MAX_PIECES=2 CHECK_DRAIN=false``
+     - no error
      - 1,798,057
-     - 184 s
+     - 25
    * - ``egress_pipeline``
+     - egress pipeline model, ``PURGE_S=false PURGE_D=false``
+     - no error
+     - 463,464
+     - 129
+   * - ``egress_purge_s``
      - egress pipeline model, ``PURGE_D=false``
-     - 2,918,160
-     - 1,561 s (201 s on an idle machine)
+     - no error
+     - 620,802
+     - 146
    * - ``egress_two_purges``
      - egress pipeline model, ``CHECK_DRAIN=false``
-     - 3,130,368
-     - 222 s
+     - no error
+     - 694,323
+     - 37
+   * - ``plan_sub_error``
+     - message model, ``NUM_IDS=1 MAX_PIECES=2 PLAN_SUB_ERROR=true``
+     - completion after the read was answered
+     - 18,472
+     - 0
+   * - ``plan_purge``
+     - message model, ``NUM_SUBS=1 PLAN_PURGE=true``
+     - success completion, MSI-X write and register completion behind a purged write
+     - 80,413
+     - 1
+   * - ``shared_internal_queue``
+     - message model, ``NUM_IDS=1 MAX_PIECES=2 SHARED_INTERNAL_QUEUE=true PURGE_D=false``
+     - queues do not drain
+     - 1,796,986
+     - 104
+   * - ``narrow_counter``
+     - message model, ``NUM_SUBS=1 SEQ_MOD=2``
+     - read passes a posted write
+     - 561
+     - 0
+   * - ``plan_answer_purged``
+     - message model, ``NUM_IDS=1 PLAN_ANSWER_PURGED=true``
+     - something queued toward a contained host
+     - 562
+     - 0
+   * - ``late_enqueued_count``
+     - egress pipeline model, ``ENQUEUED_DELAY=4``
+     - read passes a posted write
+     - 2,791
+     - 0
+   * - ``slowest_enqueued_count``
+     - egress pipeline model, ``ENQUEUED_DELAY=3 CHECK_DRAIN=false``
+     - no error
+     - 1,203,165
+     - 64
+   * - ``retire_at_grant``
+     - egress pipeline model, ``RETIRE_AT_GRANT=true``
+     - no error
+     - 743,274
+     - 142
+   * - ``retire_at_grant_bypass``
+     - egress pipeline model, ``RETIRE_AT_GRANT=true DATALESS_BYPASS=true``
+     - read passes a posted write
+     - 11,771
+     - 0
+   * - ``dataless_bypass``
+     - egress pipeline model, ``DATALESS_BYPASS=true``
+     - completions out of order
+     - 11,692
+     - 1
+   * - ``purge_sets_retired``
+     - egress pipeline model, ``PURGE_SETS_RETIRED=true``
+     - retired count passes the enqueued count
+     - 37
+     - 0
+   * - ``purge_counts_shared_twice``
+     - egress pipeline model, ``PURGE_COUNTS_SHARED_TWICE=true``
+     - retired count passes the enqueued count
+     - 71
+     - 0
 
-Every variant that must report an error found it within 27 s, and the two safe alternatives
-(``slowest_enqueued_count`` with three register stages and ``retire_at_grant``) passed in 47 s and 205 s. Apart from
-``plan_answer_purged`` and ``purge_counts_shared_twice``, the variants were timed on the models before the purge of d
-was added to them.
+The states and times above come from one ``make model`` (rumur 2025.02.02, GCC 12), which took 1,670 s in all on an
+eight-core machine shared with other jobs at a load average of 50 to 60. Runs that expect an assertion or invariant
+error use one checker thread, so that the same trace is found every time, and the others use eight. The checker
+proves the drain property after the search, and that step takes most of the time of the runs that check it. The safe
+alternative ``retire_at_grant`` runs with both purges, so its drain property is shown only for the states in which
+both purges have come.
 
 Message model
 ~~~~~~~~~~~~~
@@ -218,12 +321,16 @@ while d withholds credits and everything drains otherwise.
 
 Its size is a posted counter modulo 3, at most two writes queued in the pair, one or two pieces a write, two requester
 IDs and an ID table of one entry with its floor, one read of host s at a time, one read of host d split in two, one
-MSI-X write and one register read. The declared size, with a split read and two IDs together, ran past ten minutes, so
-the model runs in the two settings of the table and no run combines a split read with ID-based ordering. It leaves out
-the other peers and the reverse pair, buffer capacity, caps and the split-read pool, weights and token buckets (a free
-choice of the next TLP stands in), tag generations and reuse, completers that split one sub-request, the re-split to
-the requester's Max Payload Size, readmission after containment, the purge toward a blocked destination, the choice of
-victim in a larger ID table, and the quarantine of the reads of host s in other trackers.
+MSI-X write and one register read. The requester IDs are a scalarset, so the checker keeps one state for every two that
+differ only in the naming of the IDs, and a TLP without ID-based ordering holds no ID. The declared size, with a split
+read and two IDs together, ran past ten minutes, so the model runs in the two settings of the table and no run
+combines a split read with ID-based ordering. It leaves out the other peers and the reverse pair, buffer capacity, caps
+and the split-read pool, weights and token buckets (a free choice of the next TLP stands in), tag generations and
+reuse, completers that split one sub-request, the re-split to the requester's Max Payload Size, readmission after
+containment with its epochs and held release, the purge toward a blocked destination, the choice of victim in a larger
+ID table, and the quarantine of the reads of host s in other trackers. It links every TLP in the step that stamps it.
+A completion of s linked after the purge of s began is marked like one queued before it, because s queues nothing in
+between, and the late link of a posted write is checked in the egress pipeline model.
 
 Egress pipeline model
 ~~~~~~~~~~~~~~~~~~~~~
@@ -234,17 +341,18 @@ read unless a write takes its bank, the decode stage checks the cell read before
 and host d may free one posted credit. The enqueued and retired counts reach the scheduler through ``ENQUEUED_DELAY``
 and ``RETIRED_DELAY`` register stages. The only stalls are cell reads that yield to writes, a full staging buffer and
 missing credits. Containment of s purges the pair between two cycles, and a purge of d can come between any two
-cycles.
+cycles. The first purge can find one more posted write counted by ingress s and not yet linked, which a later step
+frees as a late link.
 
 It checks that a read or completion leaves only after every posted write queued before it has sent its last beat, that
 posted writes and completions stay in order, that no posted piece is sent without a credit, that the retired count
-never passes the enqueued count, and that the pipeline drains. The purge of d makes the drain check too large for five
-minutes, so the model runs once with the purge of d and safety only and once with the drain check without that purge.
-No run checks that the pipeline drains after a purge of d.
+never passes the enqueued count, also with a late link freed after one or both purges, and that the pipeline drains.
 
 Its size is a posted counter modulo 3, two writes of two one-cell pieces, one read, one completion, a staging buffer
-of two pieces and two posted credits. It leaves out the other sources and the internal source, weights, token buckets
-and the class round robin (a free choice that may also grant nothing stands in), non-posted and completion credits,
-the two-start packing of the beat, the other egress ports on the descriptor read port (so the prefetch reads in every
-cycle, the worst case for the enqueued count), split reads, Relaxed and ID-based ordering, multi-cell pieces, and the
-transmit stop of a fenced d.
+of two pieces and two posted credits. The serial numbers that check the order of delivery count modulo 3, because at
+most three TLPs of one class (one queued and two staged) are in flight at once and any overtaking among them shows a
+wrong serial. It leaves out the other sources and the internal source, weights, token buckets and the class round
+robin (a free choice that may also grant nothing stands in), non-posted and completion credits, the two-start packing
+of the beat, the other egress ports on the descriptor read port (so the prefetch reads in every cycle, the worst case
+for the enqueued count), split reads, Relaxed and ID-based ordering, multi-cell pieces, and the transmit stop of a
+fenced d, so the pieces granted before the purge of d are still sent as after a block.

@@ -75,10 +75,17 @@ run() {
   fi
 }
 
+# A purge empties queues, so the drain property is checked once without purges and once
+# with the purge of s alone, and the run with both purges checks safety only.
 adopted() {
-  run ordering_ids ordering.m 0 pass NUM_SUBS=1
-  run ordering_split ordering.m 0 pass NUM_IDS=1 MAX_PIECES=2
-  run egress_pipeline egress_pipeline.m 0 pass PURGE_D=false
+  run ordering_ids ordering.m 0 pass NUM_SUBS=1 PURGE_S=false PURGE_D=false
+  run ordering_ids_purge_s ordering.m 0 pass NUM_SUBS=1 PURGE_D=false
+  run ordering_ids_two_purges ordering.m 0 pass NUM_SUBS=1 CHECK_DRAIN=false
+  run ordering_split ordering.m 0 pass NUM_IDS=1 MAX_PIECES=2 PURGE_S=false PURGE_D=false
+  run ordering_split_purge_s ordering.m 0 pass NUM_IDS=1 MAX_PIECES=2 PURGE_D=false
+  run ordering_split_two_purges ordering.m 0 pass NUM_IDS=1 MAX_PIECES=2 CHECK_DRAIN=false
+  run egress_pipeline egress_pipeline.m 0 pass PURGE_S=false PURGE_D=false
+  run egress_purge_s egress_pipeline.m 0 pass PURGE_D=false
   run egress_two_purges egress_pipeline.m 0 pass CHECK_DRAIN=false
 }
 
@@ -90,7 +97,7 @@ variants() {
     "success completion behind a purged posted write|msi-x write behind a purged posted write|register completion behind a purged posted write" \
     NUM_SUBS=1 PLAN_PURGE=true
   run shared_internal_queue ordering.m 0 'liveness property "queues drain and reads are answered" violated' \
-    NUM_IDS=1 MAX_PIECES=2 SHARED_INTERNAL_QUEUE=true
+    NUM_IDS=1 MAX_PIECES=2 SHARED_INTERNAL_QUEUE=true PURGE_D=false
   run narrow_counter ordering.m 1 "read passed a posted write" NUM_SUBS=1 SEQ_MOD=2
   run plan_answer_purged ordering.m 1 'invariant "nothing is queued toward a contained host" failed' \
     NUM_IDS=1 PLAN_ANSWER_PURGED=true

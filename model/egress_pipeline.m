@@ -3,7 +3,8 @@ const
   POSTED_DEPTH: 2;
   CPL_DEPTH: 1;
   STAGING_DEPTH: 2;
-  SERIAL_MOD: 4;
+  -- serial numbers tell apart the tlps of one class in flight, three at most
+  SERIAL_MOD: 3;
   MAX_CELLS: 2;
 
   -- register stages from the ingress posted counter to the scheduler
@@ -15,7 +16,9 @@ const
 
   -- false for a run that checks safety only
   CHECK_DRAIN: true;
-  -- false to leave out the purge of d
+  -- false to leave out the purge of s or d, either of which frees queues and so
+  -- reaches a drained state from where the normal path may hang
+  PURGE_S: true;
   PURGE_D: true;
 
   -- plan variants, each false in the adopted design
@@ -71,6 +74,8 @@ var
   -- purge of d itself, which frees the same queues of buffer s toward d
   d_purged: boolean;
   s_freed: ahead_t;
+  -- a write counted by ingress s before a purge and linked after the purge began
+  late_write: boolean;
 
   -- ingress s
   enqueued: seq_t;
@@ -245,6 +250,9 @@ end;
 procedure purge_writes();
 begin
   writes_open := writes_in_flight;
+  if late_write then
+    writes_open := writes_open + 1;
+  end;
   for i: 0..CPL_DEPTH-1 do
     if i < cpl_count & cpl_queue[i].ahead > writes_in_flight then
       cpl_queue[i].ahead := writes_in_flight;
@@ -263,6 +271,21 @@ end;
 procedure retire_one();
 begin
   retired := (retired + 1) % SEQ_MOD;
+end;
+
+-- The write was counted before the purge, behind every queued tlp, and nothing is
+-- enqueued behind it once the purge has begun.
+function late_write_ok(): boolean;
+begin
+  return !fenced & !d_purged & !late_write & writes_open < POSTED_DEPTH;
+end;
+
+procedure count_late_write();
+begin
+  enqueued := (enqueued + 1) % SEQ_MOD;
+  write_serial_next := (write_serial_next + 1) % SERIAL_MOD;
+  writes_open := writes_open + 1;
+  late_write := true;
 end;
 
 -- host d takes one complete piece
@@ -333,6 +356,7 @@ begin
   fenced := false;
   d_purged := false;
   s_freed := 0;
+  late_write := false;
   enqueued := 0;
   for i: enqueued_stage_t do
     enqueued_pipe[i] := 0;
@@ -531,11 +555,15 @@ end;
 end;
 
 -- purge of the pair when host s is contained, between two cycles
+ruleset late: boolean do
 rule "host s is contained"
-  !fenced
+  PURGE_S & !fenced & (!late | late_write_ok())
 ==>
 var freed_writes: ahead_t;
 begin
+  if late then
+    count_late_write();
+  end;
   fenced := true;
 
   -- writes with a granted last piece finish, the rest are freed
@@ -557,14 +585,19 @@ begin
     retired := (retired + freed_writes) % SEQ_MOD;
   end;
 end;
+end;
 
 -- Purge of d, before, with or after that of s. The queues of buffer s toward d
 -- are shared by both purges, and a write is freed and counted once.
+ruleset late: boolean do
 rule "host d is purged"
-  PURGE_D & !d_purged
+  PURGE_D & !d_purged & (!late | late_write_ok())
 ==>
 var freed_writes: ahead_t;
 begin
+  if late then
+    count_late_write();
+  end;
   d_purged := true;
 
   freed_writes := posted_count;
@@ -584,12 +617,24 @@ begin
     retired := (retired + s_freed) % SEQ_MOD;
   end;
 end;
+end;
+
+-- The walk frees the late write once, whichever purges named its queue, and it
+-- counts as retired like the writes freed at the purge.
+rule "the purge frees the late write"
+  late_write
+==>
+begin
+  late_write := false;
+  writes_open := writes_open - 1;
+  retire_one();
+end;
 
 invariant "retired never passes enqueued"
   distance(retired, enqueued) <= writes_open;
 
 invariant "open writes are queued or in flight"
-  writes_open = posted_count + writes_in_flight;
+  writes_open = posted_count + writes_in_flight + (late_write ? 1 : 0);
 
 liveness "pipeline drains"
-  !CHECK_DRAIN | posted_count = 0 & read_count = 0 & cpl_count = 0 & staging_count = 0 & !bypass_valid;
+  !CHECK_DRAIN | !late_write & posted_count = 0 & read_count = 0 & cpl_count = 0 & staging_count = 0 & !bypass_valid;

@@ -7,6 +7,13 @@ const
   CPL_DEPTH: 3;
   INTERNAL_DEPTH: 3;
 
+  -- false for a run that checks safety only
+  CHECK_DRAIN: true;
+  -- false to leave out the containment of s or d, either of which empties queues and so
+  -- reaches a drained state from where the normal path may hang
+  PURGE_S: true;
+  PURGE_D: true;
+
   -- plan variants, each false in the adopted design
   PLAN_SUB_ERROR: false;
   PLAN_PURGE: false;
@@ -15,7 +22,7 @@ const
 
 type
   seq_t: 0..SEQ_MOD-1;
-  id_t: 0..NUM_IDS-1;
+  id_t: scalarset(NUM_IDS);
   posted_count_t: 0..POSTED_DEPTH;
   posted_index_t: 0..POSTED_DEPTH-1;
   piece_t: 1..MAX_PIECES;
@@ -146,36 +153,50 @@ begin
   return stamp.free | !unmet(stamp.seq);
 end;
 
-function stamp_of(attr: attr_t; id: id_t): stamp_t;
+-- stamps and references without id-based ordering, whose id is left undefined
+function stamp_of(attr: attr_t): stamp_t;
 var s: stamp_t;
 begin
-  s.free := false;
+  s.free := attr = ATTR_RO;
   s.seq := enqueued;
   if attr = ATTR_RO then
-    s.free := true;
     s.seq := 0;
-  elsif attr = ATTR_IDO then
-    if ido_valid & ido_id = id then
-      s.seq := ido_seq;
-    else
-      s.seq := ido_floor;
-    end;
   end;
   return s;
 end;
 
-function follow_of(attr: attr_t; id: id_t): follow_t;
+function stamp_by_id(id: id_t): stamp_t;
+var s: stamp_t;
+begin
+  s.free := false;
+  if ido_valid & ido_id = id then
+    s.seq := ido_seq;
+  else
+    s.seq := ido_floor;
+  end;
+  return s;
+end;
+
+function follow_of(attr: attr_t): follow_t;
 var f: follow_t;
 begin
   f.ahead := posted_count;
-  f.by_id := attr = ATTR_IDO;
-  f.id := 0;
-  f.stale := false;
   if attr = ATTR_RO then
     f.ahead := 0;
-  elsif attr = ATTR_IDO then
-    f.id := id;
   end;
+  f.by_id := false;
+  undefine f.id;
+  f.stale := false;
+  return f;
+end;
+
+function follow_by_id(id: id_t): follow_t;
+var f: follow_t;
+begin
+  f.ahead := posted_count;
+  f.by_id := true;
+  f.id := id;
+  f.stale := false;
   return f;
 end;
 
@@ -269,8 +290,8 @@ var t: internal_t;
 begin
   assert internal_count < INTERNAL_DEPTH "internal queue overflow";
   t.kind := kind;
-  t.stamp := stamp_of(ATTR_NONE, 0);
-  t.follow := follow_of(ATTR_NONE, 0);
+  t.stamp := stamp_of(ATTR_NONE);
+  t.follow := follow_of(ATTR_NONE);
   t.abort := false;
   internal[internal_count] := t;
   internal_count := internal_count + 1;
@@ -293,8 +314,13 @@ var c: cpl_t;
 begin
   c.kind := kind;
   c.first := first;
-  c.stamp := stamp_of(split_attr, split_completer);
-  c.follow := follow_of(split_attr, split_completer);
+  if split_attr = ATTR_IDO then
+    c.stamp := stamp_by_id(split_completer);
+    c.follow := follow_by_id(split_completer);
+  else
+    c.stamp := stamp_of(split_attr);
+    c.follow := follow_of(split_attr);
+  end;
   c.abort := false;
   return c;
 end;
@@ -401,6 +427,13 @@ begin
   end;
 end;
 
+function msix_queued(): boolean;
+begin
+  return exists i: internal_index_t do
+    i < internal_count & internal[i].kind = INTERNAL_MSIX
+  end;
+end;
+
 function internal_ready(i: internal_index_t): boolean;
 begin
   if i >= internal_count then
@@ -416,20 +449,13 @@ begin
     return i = 0;
   end;
 
-  -- msi-x writes pass internal completions, never the reverse
+  -- msi-x writes pass internal completions, which wait while any msi-x write is queued
   if internal[i].kind = INTERNAL_MSIX then
     return forall j: internal_index_t do
       j >= i | internal[j].kind != INTERNAL_MSIX
     end;
   end;
-  return i = 0;
-end;
-
-function msix_queued(): boolean;
-begin
-  return exists i: internal_index_t do
-    i < internal_count & internal[i].kind = INTERNAL_MSIX
-  end;
+  return i = 0 & !msix_queued();
 end;
 
 ruleset withhold: boolean do
@@ -495,14 +521,23 @@ begin
 end;
 end;
 
-ruleset attr: attr_t; id: id_t do
 rule "host s reads from d"
-  !contained & !contained_d & !s_read_valid & attr != ATTR_RO & (attr = ATTR_IDO | id = 0) & (attr != ATTR_IDO | NUM_IDS > 1)
+  !contained & !contained_d & !s_read_valid
 ==>
 begin
   s_read_valid := true;
-  s_read.stamp := stamp_of(attr, id);
-  s_read.follow := follow_of(attr, id);
+  s_read.stamp := stamp_of(ATTR_NONE);
+  s_read.follow := follow_of(ATTR_NONE);
+end;
+
+ruleset id: id_t do
+rule "host s reads from d with id-based ordering"
+  !contained & !contained_d & !s_read_valid & NUM_IDS > 1
+==>
+begin
+  s_read_valid := true;
+  s_read.stamp := stamp_by_id(id);
+  s_read.follow := follow_by_id(id);
 end;
 end;
 
@@ -533,17 +568,31 @@ begin
   push_internal(INTERNAL_REGISTER);
 end;
 
-ruleset attr: attr_t; id: id_t do
-rule "host d reads from s"
-  !contained & !contained_d & split_state = SPLIT_IDLE & (attr = ATTR_IDO | id = 0) & (attr != ATTR_IDO | NUM_IDS > 1)
-==>
+procedure start_split(attr: attr_t);
 begin
   split_state := SPLIT_WAITING;
   split_attr := attr;
-  split_completer := id;
   for k: sub_t do
     sub_state[k] := SUB_UNISSUED;
   end;
+end;
+
+ruleset attr: attr_t do
+rule "host d reads from s"
+  !contained & !contained_d & split_state = SPLIT_IDLE & attr != ATTR_IDO
+==>
+begin
+  start_split(attr);
+end;
+end;
+
+ruleset id: id_t do
+rule "host d reads from s with id-based ordering"
+  !contained & !contained_d & split_state = SPLIT_IDLE & NUM_IDS > 1
+==>
+begin
+  start_split(ATTR_IDO);
+  split_completer := id;
 end;
 end;
 
@@ -588,7 +637,7 @@ end;
 -- containment of host s
 
 rule "host s is contained"
-  !contained
+  PURGE_S & !contained
 ==>
 begin
   contained := true;
@@ -664,7 +713,7 @@ end;
 -- containment of host d, before, during or after that of s
 
 rule "host d is contained"
-  !contained_d
+  PURGE_D & !contained_d
 ==>
 begin
   contained_d := true;
@@ -771,6 +820,6 @@ invariant "nothing is queued toward a contained host"
 
 -- posted writes must drain even while d withholds non-posted and completion credits
 liveness "queues drain and reads are answered"
-  posted_count = 0 & !msix_queued()
+  !CHECK_DRAIN | posted_count = 0 & !msix_queued()
   & (stall | contained_d | (!s_read_valid & !register_read_pending
                & (answered | split_state = SPLIT_IDLE)));
