@@ -3,6 +3,8 @@
 import argparse
 import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import os
 import re
 import shlex
@@ -21,6 +23,8 @@ OUTPUT_GROUPS = 32
 # large functions split up, because one function of the top-level testbench took the
 # compiler over a quarter of an hour, and with the split the whole build takes minutes
 SPLIT_STATEMENTS = 5000
+# options of the C++ compile of every Verilator model
+COMPILE_OPTIONS = []
 
 
 class Test:
@@ -130,6 +134,28 @@ def source_bytes(test):
     return sum(os.path.getsize(source) for source in sources if os.path.exists(source))
 
 
+# seconds of each Verilator run (test name) and build (testbench top), from an earlier run
+def read_durations(path):
+    durations = {}
+    if not path or not os.path.exists(path):
+        return durations
+    with open(path) as handle:
+        for raw in handle:
+            fields = raw.split("#", 1)[0].split()
+            if len(fields) == 2:
+                try:
+                    durations[fields[0]] = float(fields[1])
+                except ValueError:
+                    pass
+    return durations
+
+
+def write_durations(path, durations):
+    with open(path, "w") as handle:
+        for name in sorted(durations):
+            handle.write(f"{name} {durations[name]:.0f}\n")
+
+
 def judge(log_path, returncode):
     with open(log_path, errors="replace") as handle:
         lines = handle.read().splitlines()
@@ -143,8 +169,8 @@ def judge(log_path, returncode):
     return True, ""
 
 
-def run_logged(command, log_path, timeout):
-    with open(log_path, "w") as log:
+def run_logged(command, log_path, timeout, mode="w"):
+    with open(log_path, mode) as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
         try:
@@ -159,22 +185,24 @@ def run_logged(command, log_path, timeout):
             return 127
 
 
-# processor slots shared by builds and runs, with builds served first
+# Processor slots shared by builds and runs, given out in order of priority and then of
+# request. A waiter that needs more slots than are free holds up the ones behind it.
 class Slots:
     def __init__(self, count):
         self.free = count
-        self.builds_waiting = 0
+        self.waiting = []
+        self.order = itertools.count()
         self.condition = threading.Condition()
 
-    def acquire(self, count, build):
+    def acquire(self, count, priority):
         with self.condition:
-            if build:
-                self.builds_waiting += 1
-            while self.free < count or (not build and self.builds_waiting):
+            entry = (-priority, next(self.order))
+            heapq.heappush(self.waiting, entry)
+            while self.free < count or self.waiting[0] != entry:
                 self.condition.wait()
-            if build:
-                self.builds_waiting -= 1
+            heapq.heappop(self.waiting)
             self.free -= count
+            self.condition.notify_all()
 
     def release(self, count):
         with self.condition:
@@ -189,19 +217,32 @@ class Runner:
         self.build_locks = {}
         self.build_results = {}
         self.lock = threading.Lock()
-        # each compiler process of a large testbench takes over a gigabyte, so at most two
-        # testbenches compile at once, sharing the processors between them
-        self.compile_slots = threading.Semaphore(2)
+        # Every front end starts at once on one slot, because the longest of them (unit testbenches
+        # among them) take longer than the whole top-level build.
+        # Each compiler process of a large testbench takes over a gigabyte, so at most two
+        # testbenches compile at once, sharing the processors between them.
+        self.compile_slots = Slots(2)
         self.compile_jobs = max(1, options.jobs // 2)
-        # a build holds fewer slots than its compiler jobs, because its front end runs alone
-        # for minutes, and runs take the rest, so the processors stay busy while it builds
+        # a compile holds fewer slots than its jobs, and runs take the rest, so the processors stay
+        # busy through the compile's serial stretches
         self.build_share = max(1, self.compile_jobs // 2)
         self.slots = Slots(max(1, options.jobs))
+        self.durations = read_durations(getattr(options, "durations", None))
+        # a test or testbench not measured yet goes first, as if it were the longest
+        self.unknown_duration = max(self.durations.values(), default=0.0) + 1.0
+        self.measured = {}
+        # builds come ahead of every run
+        self.build_priority = 1e9
 
-    def run_in_slot(self, command, log_path):
-        self.slots.acquire(1, build=False)
+    def expected(self, name):
+        return self.durations.get(name, self.unknown_duration)
+
+    def run_in_slot(self, command, log_path, priority):
+        self.slots.acquire(1, priority)
         try:
-            return run_logged(command, log_path, self.options.timeout)
+            start = time.monotonic()
+            returncode = run_logged(command, log_path, self.options.timeout)
+            return returncode, time.monotonic() - start
         finally:
             self.slots.release(1)
 
@@ -217,7 +258,7 @@ class Runner:
         for dut in duts:
             command += ["--two-state-module", dut]
         command += [f"+TEST={test.name}"] + test.plusargs
-        returncode = self.run_in_slot(command, log_path)
+        returncode, _ = self.run_in_slot(command, log_path, self.expected(test.name))
         return judge(log_path, returncode) + (log_path,)
 
     def verilator_build(self, test):
@@ -233,23 +274,38 @@ class Runner:
             folder = os.path.join(self.build, "verilator", f"{test.top}-{digest}")
             os.makedirs(folder, exist_ok=True)
             # testbench code is linted elsewhere, so its warnings do not stop the build
-            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+            command = ["verilator", "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
                        "-Wno-lint", "-Wno-style", "--timescale", TIMESCALE,
                        "--x-assign", "unique", "--x-initial", "unique"]
             if self.options.coverage:
                 # toggle and expression coverage are not judged and would slow every run
                 command += ["--coverage-line", "--coverage-user", self.options.coverage_config]
             command += ["-f", test.filelist, "--top-module", test.top,
-                        "-Mdir", folder, "-o", "simulation", "-j", str(self.compile_jobs),
+                        "-Mdir", folder, "-o", "simulation",
                         "--output-groups", str(OUTPUT_GROUPS),
                         "--output-split-cfuncs", str(SPLIT_STATEMENTS)]
+            compile_command = ["make", "-C", folder, "-f", f"V{test.top}.mk",
+                               "-j", str(self.compile_jobs)] + COMPILE_OPTIONS
             log_path = os.path.join(folder, "build.log")
-            with self.compile_slots:
-                self.slots.acquire(self.build_share, build=True)
+            priority = self.build_priority + self.expected(test.top)
+            start = time.monotonic()
+            self.slots.acquire(1, priority)
+            try:
+                returncode = run_logged(command, log_path, self.options.timeout)
+            finally:
+                self.slots.release(1)
+            if returncode == 0:
+                self.compile_slots.acquire(1, priority)
+                self.slots.acquire(self.build_share, priority)
                 try:
-                    returncode = run_logged(command, log_path, self.options.timeout)
+                    returncode = run_logged(compile_command, log_path, self.options.timeout,
+                                            mode="a")
                 finally:
                     self.slots.release(self.build_share)
+                    self.compile_slots.release(1)
+            if returncode == 0:
+                with self.lock:
+                    self.measured[test.top] = time.monotonic() - start
             result = (returncode == 0, os.path.join(folder, "simulation"), log_path)
             self.build_results[key] = result
             return result
@@ -272,7 +328,9 @@ class Runner:
             os.makedirs(os.path.dirname(coverage_file), exist_ok=True)
             command.append(f"+verilator+coverage+file+{coverage_file}")
         command += test.plusargs
-        returncode = self.run_in_slot(command, log_path)
+        returncode, seconds = self.run_in_slot(command, log_path, self.expected(test.name))
+        with self.lock:
+            self.measured[test.name] = seconds
         return judge(log_path, returncode) + (log_path,)
 
     def missing_duts(self, test):
@@ -311,6 +369,10 @@ def main():
                         help="build Verilator with coverage and keep one .dat per test")
     parser.add_argument("--coverage-config", default="rtl/lint/coverage.vlt",
                         help="Verilator configuration with the coverage exclusions")
+    parser.add_argument("--durations", default="dv/tests/durations.txt",
+                        help="seconds of each Verilator run and build, longest started first")
+    parser.add_argument("--record-durations", action="store_true",
+                        help="write the measured Verilator seconds into the durations file")
     options = parser.parse_args()
 
     tests, problems = read_testlist(options.testlist)
@@ -323,18 +385,20 @@ def main():
         os.makedirs(os.path.join(options.build, simulator), exist_ok=True)
 
     runner = Runner(options)
-    jobs = [(simulator, test) for test in tests for simulator in simulators]
+    # longest first, so that no long run starts late and ends the list alone
+    tests_by_length = sorted(tests, key=lambda test: -runner.expected(test.name))
+    jobs = [(simulator, test) for test in tests_by_length for simulator in simulators]
     results = []
-    # Every Verilator build starts at once, the largest source first, because the largest builds
-    # end last, while the first simulator's runs use the processors that the builds leave. The
-    # slots, not the threads, bound the load.
+    # Every Verilator build starts at once, the longest first, while the first simulator's runs
+    # use the processors that the builds leave. The slots, not the threads, bound the load.
     builds = {}
     if "verilator" in simulators:
         for test in tests:
             if os.path.exists(test.filelist) and not runner.missing_duts(test):
                 builds.setdefault((test.top, test.filelist), test)
-    build_order = sorted(builds.values(), key=lambda test: -source_bytes(test))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
+    build_order = sorted(builds.values(),
+                         key=lambda test: (-runner.expected(test.top), -source_bytes(test)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(builds))) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(jobs))) as pool:
         for test in build_order:
             build_pool.submit(runner.verilator_build, test)
@@ -349,6 +413,9 @@ def main():
             detail = f" ({reason})" if reason else ""
             print(f"{verdict:5} {simulator:9} {test.name} {seconds:.1f} s {log_path}{detail}",
                   flush=True)
+
+    if options.record_durations and runner.measured:
+        write_durations(options.durations, {**runner.durations, **runner.measured})
 
     for problem in problems:
         print(f"FAIL  {problem}")
