@@ -23,8 +23,6 @@ OUTPUT_GROUPS = 32
 # large functions split up, because one function of the top-level testbench took the
 # compiler over a quarter of an hour, and with the split the whole build takes minutes
 SPLIT_STATEMENTS = 5000
-# options of the C++ compile of every Verilator model
-COMPILE_OPTIONS = []
 
 
 class Test:
@@ -285,7 +283,7 @@ class Runner:
                         "--output-groups", str(OUTPUT_GROUPS),
                         "--output-split-cfuncs", str(SPLIT_STATEMENTS)]
             compile_command = ["make", "-C", folder, "-f", f"V{test.top}.mk",
-                               "-j", str(self.compile_jobs)] + COMPILE_OPTIONS
+                               "-j", str(self.compile_jobs)]
             log_path = os.path.join(folder, "build.log")
             priority = self.build_priority + self.expected(test.top)
             start = time.monotonic()
