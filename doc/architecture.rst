@@ -1789,8 +1789,9 @@ The proofs show the following:
   and a walk step take the oldest descriptor of their list, a link takes a descriptor on its way into that queue or an
   answered one into the local queue, every answer to a pop goes once to the client that was granted it, an index goes
   back to the free list once, from the source that freed it, owning no cell, every live queue's flag, head and tail
-  agree with the shadow, and free and used cells and descriptors add up in every cycle. The cover run reaches the
-  walk of both descriptors of a live queue that a purge detached by step 10;
+  agree with the shadow, and free and used cells and descriptors add up in every cycle. With enqueues and purges alone
+  (``reach``) the cover run reaches the walk of both descriptors of a live queue that a purge detached by step 10,
+  and with every input free (``events``) a pop answered to its client and a walked descriptor freed;
 * ``tracker``: the entry, generation, reservation, tail cap, chain, credit, job, malformed-completion and first-entry
   properties of ``kntb_tracker_props`` to the depths above (the first entry of an active entry's read is not free, and
   a retained entry holds no completion), and every cover point by step 13 (among them a cancelled chain, a purge done
@@ -1806,7 +1807,10 @@ unit sends them. Header fields that the buffer only carries are held at zero, an
 modeled by the four words that the indexes of the proof reach. Its properties are the ``a_owner_*`` assertions of
 ``kntb_cellbuf_checker``, which keep the same shadow at full size. The proof is bounded and was run with abc bmc3
 only, whose time per step about doubles past the eighth step. Depth 11 takes the steps 0 to 10, which include the
-covered walk. The tracker proof is bounded, because neither abc pdr nor k-induction closed it.
+covered walk. A client free with cells or a partial free releases its list in the fourth cycle after the free at the
+earliest, and the free follows the answer to a pop, so neither lies within the depth. Those paths, and the frees that
+follow cell reads, are checked by the same properties in simulation only. The tracker proof is bounded, because
+neither abc pdr nor k-induction closed it.
 
 The ingress, cell buffer, egress (with ``kntb_reseg_tb`` for the piece registers alone), data side, tracker, local
 unit, MSI-X queue, register file, statistics, containment unit and RAM wrappers also have unit testbenches of their

@@ -962,20 +962,26 @@ module cellbuf_owner_harness
     end
   end
 
+`ifdef REACH
+  // The reach run drives enqueues and purges alone, to find its trace quickly. The events run keeps
+  // every input free.
   always_comb begin
+    assume (ing_cbuf_cell_wr_valid == '0 && !ing_cbuf_drop_valid);
+    assume (egr_cbuf_pop_valid == '0 && egr_cbuf_rd_valid == '0 && egr_cbuf_free_valid == '0);
+    if (ing_cbuf_enq_valid) assume (ing_cbuf_enq_op == ENQ_QUEUE);
     if (rst_n) begin
       cover (walked_pair_q && walk_valid);
       cover (detached_pair_q && walked_pair_q && walk_valid);
       cover (detached_pair_q && walked_pair_q && cbuf_ctn_purge_done != '0);
     end
   end
-
-`ifdef REACH
-  // the reach run drives enqueues and purges alone, to find its trace quickly
+`else
+  // a pop answered to its client, and a walked descriptor freed, with every input free
   always_comb begin
-    assume (ing_cbuf_cell_wr_valid == '0 && !ing_cbuf_drop_valid);
-    assume (egr_cbuf_pop_valid == '0 && egr_cbuf_rd_valid == '0 && egr_cbuf_free_valid == '0);
-    if (ing_cbuf_enq_valid) assume (ing_cbuf_enq_op == ENQ_QUEUE);
+    if (rst_n) begin
+      cover ((cbuf_egr_desc_valid & ~cbuf_egr_desc_empty) != '0);
+      cover (desc_push[INTERNAL_FREE] && desc_state_q[desc_push_idx[INTERNAL_FREE]] == DESC_WALKED);
+    end
   end
 `endif
 
