@@ -1805,9 +1805,9 @@ only the TLP types the ingress forwards, links and frees of held descriptors onl
 slots and read, free and partly free only what they were given (section Client link), and purges as the containment
 unit sends them. Header fields that the buffer only carries are held at zero, and each descriptor store macro is
 modeled by the four words that the indexes of the proof reach. Its properties are the ``a_owner_*`` assertions of
-``kntb_cellbuf_checker``, which keep the same shadow at full size. The proof is bounded and was run with abc bmc3
-only, whose time per step about doubles past the eighth step. Depth 11 takes the steps 0 to 10, which include the
-covered walk. A client free with cells or a partial free releases its list in the fourth cycle after the free at the
+``kntb_cellbuf_checker``, which keep the same shadow at full size with the order of each list kept as links. The
+proof is bounded, and no unbounded engine was tried. With abc bmc3 the time per step about doubles past the eighth
+step. Depth 11 takes the steps 0 to 10, which include the covered walk. A client free with cells or a partial free releases its list in the fourth cycle after the free at the
 earliest, and the free follows the answer to a pop, so neither lies within the depth. Those paths, and the frees that
 follow cell reads, are checked by the same properties in simulation only. The tracker proof is bounded, because
 neither abc pdr nor k-induction closed it.
