@@ -1756,7 +1756,11 @@ every cell and descriptor of a buffer is owned once and conserved (512 cells and
 the oldest pop of a client is answered within 24 cycles in which the store serves pops, that every eligible head is
 served within ``SERVICE_BOUND`` cycles (32,768, the full-size worst case of 4-byte heads at weight 15), that every
 unit answers each purge once and within 2,048 cycles, and that eight cycles after the done pulse of a purge of ``x``
-nothing toward ``x`` is charged in any buffer (``kntb_containment_checker``).
+nothing toward ``x`` is charged in any buffer (``kntb_containment_checker``). The same checker accepts a link toward
+``x`` after the purge of ``x`` only for an enqueue operation that its ingress decided while ``x`` was available, that
+is one first presented no later than the cycle after ``ctn_unavail[x]`` rose and waiting at the enqueue port since,
+and asserts that no queue toward ``x`` shows a descriptor from the third cycle after the purge pulse while ``x`` is
+unavailable. A request of a fenced port is judged against ``ctn_fenced`` in the same way.
 
 Every property of the proofs below is also written as a concurrent assertion of a bound checker and runs in
 simulation.

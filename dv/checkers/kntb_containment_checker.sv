@@ -46,8 +46,53 @@ module kntb_containment_checker
   logic [NUM_PORTS-1:0] done_rise;
   logic [NUM_PORTS-1:0] done_prev_q;
   logic [NUM_PORTS-1:0][NUM_DESCS-1:0] held_q;
+  logic [NUM_PORTS-1:0] enq_waiting_q;
+  logic [NUM_PORTS-1:0] unavail_d1_q;
+  logic [NUM_PORTS-1:0] unavail_d2_q;
+  logic [NUM_PORTS-1:0] fenced_d1_q;
+  logic [NUM_PORTS-1:0] fenced_d2_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] op_unavail_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] op_unavail;
+  logic [NUM_PORTS-1:0] op_fenced_q;
+  logic [NUM_PORTS-1:0] op_fenced;
+  logic [NUM_PORTS-1:0][2:0] closed_q;
 
   assign enq_fire = ing_cbuf_enq_valid & cbuf_ing_enq_ready;
+
+  // A TLP toward x that a port accepted before x became unavailable may reach its queue after the
+  // purge of x has begun, when it waited at the enqueue port. The ingress takes ctn_unavail and
+  // ctn_fenced through one register before it decides, so an operation first presented in cycle L
+  // was decided with the values of cycle L - 2 and keeps them while it waits.
+  always_comb begin
+    for (int buffer = 0; buffer < NUM_PORTS; buffer++) begin
+      op_unavail[buffer] = enq_waiting_q[buffer] ? op_unavail_q[buffer] : unavail_d2_q;
+      op_fenced[buffer]  = enq_waiting_q[buffer] ? op_fenced_q[buffer] : fenced_d2_q[buffer];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_waiting_q <= '0;
+      unavail_d1_q <= '0;
+      unavail_d2_q <= '0;
+      fenced_d1_q <= '0;
+      fenced_d2_q <= '0;
+      op_unavail_q <= '0;
+      op_fenced_q <= '0;
+      closed_q <= '0;
+    end else begin
+      enq_waiting_q <= ing_cbuf_enq_valid & ~cbuf_ing_enq_ready;
+      unavail_d1_q <= ctn_unavail;
+      unavail_d2_q <= unavail_d1_q;
+      fenced_d1_q <= ctn_fenced;
+      fenced_d2_q <= fenced_d1_q;
+      op_unavail_q <= op_unavail;
+      op_fenced_q <= op_fenced;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        closed_q[port] <= {closed_q[port][1:0], purge_issued[port]} & {3{ctn_unavail[port]}};
+      end
+    end
+  end
 
   // purges of a port since it became unavailable, and fence purges since it was fenced
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,6 +136,7 @@ module kntb_containment_checker
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic [NUM_PORTS-1:0] linked_toward;
+    logic [NUM_PORTS-1:0] decided_unavailable;
     logic linked_walked_own;
     logic [NUM_PORTS-1:0] queues_toward;
     logic own_queues;
@@ -105,6 +151,7 @@ module kntb_containment_checker
         queues_toward[buffer] = buffer != port && cbuf_egr_voq_nonempty[buffer][port] != '0;
         charged_toward[buffer] = buffer != port && (buffer_dest_queued[buffer][port][P] ||
             buffer_dest_queued[buffer][port][CPL]);
+        decided_unavailable[buffer] = op_unavail[buffer][port];
       end
       linked_walked_own = enq_fire[port] &&
           ((ing_cbuf_enq_op[port] == ENQ_QUEUE && ing_cbuf_enq_class[port] != CLS_CPL) ||
@@ -119,16 +166,23 @@ module kntb_containment_checker
           buffer_queued_cells[port][P] != '0 || buffer_queued_cells[port][NP] != '0;
     end
 
-    // A purge detaches the walked queues once, so a descriptor linked into one of them later
-    // would stay there after the port reports contained.
+    // After the purge only a TLP decided while the port was available may still be linked toward
+    // it, and it must never show in a queue toward the port, which the purge keeps closed from
+    // the third cycle after its pulse.
     assert property (@(posedge clk) disable iff (!rst_n)
-        purge_issued[port] && ctn_unavail[port] |-> linked_toward == '0)
-    else $error("containment: a buffer linked a descriptor toward port %0d after its purge (%b)",
-                port, linked_toward);
+        purge_issued[port] && ctn_unavail[port] |-> (linked_toward & decided_unavailable) == '0)
+    else $error({"containment: a buffer linked a descriptor toward port %0d that it took after the ",
+                 "port became unavailable (%b)"}, port, linked_toward & decided_unavailable);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        fence_purge_issued[port] && ctn_fenced[port] |-> !linked_walked_own)
-    else $error("containment: buffer %0d linked a request of its fenced port after the purge", port);
+        closed_q[port][2] && ctn_unavail[port] |-> queues_toward == '0)
+    else $error("containment: a queue toward port %0d is in use after its purge (%b)", port,
+                queues_toward);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fence_purge_issued[port] && ctn_fenced[port] |-> !(linked_walked_own && op_fenced[port]))
+    else $error("containment: buffer %0d linked a request of its fenced port taken after the fence",
+                port);
 
     // once contained, a fenced port has nothing left to add, free or answer in its own buffer
     assert property (@(posedge clk) disable iff (!rst_n)
