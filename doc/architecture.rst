@@ -573,7 +573,8 @@ therefore counts as walked only while neither the enqueue port nor an enqueue st
 ingress decides nothing toward an unavailable port, so every such link was decided before ``x`` became unavailable. It
 joins a closed list when it reaches the links, and the walk frees or answers it before ``x`` is answered. An
 ``ENQ_FREE`` ahead of it yields only to the walk, so the purge of ``x`` is answered at the latest shortly after the
-lists of the other purges are walked.
+lists of the other purges are walked. A block purge of the buffer's own port is not held in this way, because it walks
+no list and its blocked host can still send BAR0 requests toward the local queue.
 
 Answered reads are the other source of late links. They wait a few cycles for the link port before they are linked
 into the local queue, so when buffer ``x`` is fenced while the walk of another port answers the reads of host ``x``,

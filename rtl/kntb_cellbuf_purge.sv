@@ -289,14 +289,16 @@ module kntb_cellbuf_purge
 
   // A port is walked once none of its lists is live and no link toward it
   // waits in the enqueue stages, because the queues of the port reopen after
-  // its release. It is answered when the descriptors and cells in flight have
-  // drained. The walk takes no step while a port drains, so the drain ends
-  // whatever other purges are open. A late link that makes one of its lists
-  // live again sends the port back to the walk.
+  // its release. A block of this port walks no list, and its host may still
+  // send toward its local queue, so links toward it do not hold the block.
+  // A port is answered when the descriptors and cells in flight have drained.
+  // The walk takes no step while a port drains, so the drain ends whatever
+  // other purges are open. A late link that makes one of its lists live again
+  // sends the port back to the walk.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_walked[port] = port_walk_q[port] && (port_lists_q[port] & list_live_q) == '0
-          && !enq_pending[port];
+          && !(enq_pending[port] && (port != PORT || port_lists_q[port] != '0));
       port_rejoined[port] = port_drain_q[port]
           && (port_lists_q[port] & (list_live_q | join_hit)) != '0;
     end
