@@ -1177,8 +1177,9 @@ its active entries and for the retained first entries of its split reads. ``trk_
 a peer, the FIFO is not empty, and ``s`` is charged for fewer than 32 entries or fewer than 160 shared entries are in
 use. In the cycle after an allocation it requires fewer than 31 or fewer than 159. Both forms are registered and the
 pending allocation only selects. A source that is charged for fewer than 32 entries can therefore always allocate,
-whatever the other sources hold, unless entries in quarantine fill the FIFO. A released entry is offered again two
-cycles late but never early. ``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in
+whatever the other sources hold, unless entries in quarantine fill the FIFO. A released entry is offered again, and
+its charge is given back, two cycles later than it would be without the registers of "Completion lookup", but never
+early. ``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in
 quarantine are charged to no source.
 
 When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped together at N
@@ -1225,7 +1226,7 @@ A queued or held completion carries the original requester ID and tag, ``first``
 bytes_after``. Its lower address passes unchanged, because a translated address keeps the low 12 bits and every
 sub-request starts where the one before it ended. When the last completion of the head is queued, the entry is
 released, its generation advances (01, 10, 11, 01) and its tag goes to the tail of the free FIFO. Its successor
-becomes the head, with a splice job when it holds completions. The tag reaches the FIFO one cycle after the release. An error completion (UR or CA) of the head is queued at
+becomes the head, with a splice job when it holds completions. The tag reaches the FIFO two cycles after the release. An error completion (UR or CA) of the head is queued at
 once with the byte count of every byte not yet queued, the head is released and an end job quarantines the rest of the
 read. An error completion of a later sub-request is held like data, marks its entry ``errored``, and is linked when
 that sub-request becomes the head, after the data before it. Nothing of the read follows it.
@@ -1245,10 +1246,13 @@ count of the active entries of its read. The count is raised by every allocation
 lowered whenever an entry stops being active. A read ends when its count reaches zero with the chain closed, or when
 its chain is cancelled with a count of zero. Only a cancel of a chain still open can end a read.
 
-Every release is registered before it is written to the free FIFO, and a retained entry is marked retained from the
-same register one cycle after its release, so the retain decision, which reads the 256 counts, ends in a flop and not
-in the FIFO pointers or the entry state. In that cycle the entry is free in the entry state but in neither the FIFO
-nor the queue, and a read that ends then finds it through the register. The retained first entries of the reads that end in a cycle are written to
+Releases, uncharges, leaves and cancels are registered on entry to ``kntb_tracker_first``, and the decisions on them
+are taken in the next cycle from the counts and chains as they stand, so nothing indexes the 256 counts behind the
+lookup's decision. A released first entry whose read is alive then is retained, and every other released entry is
+registered once more and written to the free FIFO from that register. A read that ends in the cycle of the decision
+sends its own end event, so a first entry retained for it is still returned. A retained entry is marked retained from
+the second register, and until then it is free in the entry state but in neither the FIFO nor the queue. Its uncharge
+is dropped, and the uncharges of other entries reach the counts one cycle later than the release. The retained first entries of the reads that end in a cycle are written to
 a return queue of ``TRK_RETURN_DEPTH`` (8) indexes in flops, and the queue writes its head to the free FIFO once per
 cycle, beside the registered release. The FIFO thus takes at most two writes per cycle. An entry stays in the retained
 state until it leaves the queue, and one that is in the queue is not taken as ended a second time, so an entry is never

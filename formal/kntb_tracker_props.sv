@@ -41,6 +41,11 @@ module kntb_tracker_props
     input logic [INDEX_W-1:0] entry_first_q[ENTRIES],
     input logic retain,
     input logic end_valid_q,
+    input logic stage_valid_q,
+    input logic [INDEX_W-1:0] stage_index_q,
+    input logic stage_uncharge_valid_q,
+    input kntb_port_t stage_uncharge_source_q,
+    input logic [ENTRIES-1:0] ending,
     input logic push_valid_q,
     input logic retain_q,
     input logic [INDEX_W-1:0] push_index_q,
@@ -113,6 +118,7 @@ module kntb_tracker_props
     // an entry that stopped being active in the cycle before is still counted, and so is a
     // returned first entry whose uncharge waits
     if (uncharge_valid_q) active_by[uncharge_source_q] += 1'b1;
+    if (stage_uncharge_valid_q) active_by[stage_uncharge_source_q] += 1'b1;
     if (retain_q && retain_charged_q[push_index_q]) begin
       active_by[status_q[push_index_q].source] += 1'b1;
     end
@@ -236,11 +242,12 @@ module kntb_tracker_props
       for (int entry = 0; entry < ENTRIES; entry++) begin
         assert (listed[entry] + count_t'(status_q[entry].state != TRK_FREE) +
             count_t'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == index_t'(entry)) +
-            count_t'((push_valid_q || retain_q) && push_index_q == index_t'(entry)) ==
-            count_t'(1));
+            count_t'((push_valid_q || retain_q) && push_index_q == index_t'(entry)) +
+            count_t'(stage_valid_q && stage_index_q == index_t'(entry)) == count_t'(1));
         // a held first entry belongs to a live read or waits in the return queue
         if (status_q[entry].state == TRK_RETAIN) begin
-          assert (live_q[entry] != '0 || open_held[entry] || return_listed[entry]);
+          assert (live_q[entry] != '0 || open_held[entry] || ending[entry] ||
+              return_listed[entry]);
         end
         if (return_listed[entry]) begin
           assert (status_q[entry].state == TRK_RETAIN);
@@ -252,7 +259,8 @@ module kntb_tracker_props
         // the first entry of a read is not free while a later entry of the read is active
         if (status_q[entry].state == TRK_ACTIVE) begin
           assert (status_q[entry_first_q[entry]].state != TRK_FREE ||
-              (retain_q && push_index_q == entry_first_q[entry]));
+              (retain_q && push_index_q == entry_first_q[entry]) ||
+              (stage_valid_q && stage_index_q == entry_first_q[entry]));
         end
         if (status_q[entry].state == TRK_FREE) begin
           assert (status_q[entry].held == '0);
@@ -267,7 +275,7 @@ module kntb_tracker_props
         end
       end
       assert (free_count + held_count + count_t'(alloc_valid_q) +
-          count_t'(push_valid_q || retain_q) == count_t'(ENTRIES));
+          count_t'(push_valid_q || retain_q) + count_t'(stage_valid_q) == count_t'(ENTRIES));
       assert (return_count_q <= ($clog2(TRK_RETURN_DEPTH + 1))'(RETURN_DEPTH));
 
       // generation never 00
@@ -320,45 +328,50 @@ bind kntb_tracker kntb_tracker_props #(
     .ENTRIES (ENTRIES),
     .RESERVED(RESERVED)
 ) u_tracker_props (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .trk_egr_avail      (trk_egr_avail),
-    .trk_egr_free_tag   (trk_egr_free_tag),
-    .egr_trk_alloc_valid(egr_trk_alloc_valid),
-    .alloc_valid_q      (alloc_valid_q),
-    .alloc_tag_q        (alloc_tag_q),
-    .uncharge_valid_q   (uncharge_valid_q),
-    .uncharge_source_q  (uncharge_source_q),
-    .status_q           (status_q),
-    .free_fifo_q        (free_fifo_q),
-    .free_rd_ptr_q      (free_rd_ptr_q),
-    .free_wr_ptr_q      (free_wr_ptr_q),
-    .source_used_q      (source_used_q),
-    .shared_used_q      (shared_used_q),
-    .tail_sources_q     (tail_sources_q),
-    .tail_cap_q         (tail_cap_q),
-    .tail_used_q        (tail_used_q),
-    .job_count          (job_count),
-    .op_credits_q       (op_credits_q),
-    .engine_emit        (engine_emit),
-    .sweep_release      (sweep_release),
-    .late_release_l1    (late_release_l1),
-    .quarantine_l1      (quarantine_l1),
-    .l1_release_valid   (l1_release_valid),
-    .lookup_valid_l1    (lookup_valid_l1),
-    .index_l1           (index_l1),
-    .status_l1          (status_l1),
-    .entry_first_q      (entry_first_q),
-    .retain             (retain),
-    .end_valid_q        (end_valid_q),
-    .push_valid_q       (push_valid_q),
-    .retain_q           (retain_q),
-    .push_index_q       (push_index_q),
-    .return_count_q     (return_count_q),
-    .return_listed      (return_listed),
-    .retain_charged_q   (retain_charged_q),
-    .end_uncharge_q     (end_uncharge_q),
-    .live_q             (live_q),
-    .open_chain         (open_chain),
-    .open_first_q       (open_first_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .trk_egr_avail          (trk_egr_avail),
+    .trk_egr_free_tag       (trk_egr_free_tag),
+    .egr_trk_alloc_valid    (egr_trk_alloc_valid),
+    .alloc_valid_q          (alloc_valid_q),
+    .alloc_tag_q            (alloc_tag_q),
+    .uncharge_valid_q       (uncharge_valid_q),
+    .uncharge_source_q      (uncharge_source_q),
+    .status_q               (status_q),
+    .free_fifo_q            (free_fifo_q),
+    .free_rd_ptr_q          (free_rd_ptr_q),
+    .free_wr_ptr_q          (free_wr_ptr_q),
+    .source_used_q          (source_used_q),
+    .shared_used_q          (shared_used_q),
+    .tail_sources_q         (tail_sources_q),
+    .tail_cap_q             (tail_cap_q),
+    .tail_used_q            (tail_used_q),
+    .job_count              (job_count),
+    .op_credits_q           (op_credits_q),
+    .engine_emit            (engine_emit),
+    .sweep_release          (sweep_release),
+    .late_release_l1        (late_release_l1),
+    .quarantine_l1          (quarantine_l1),
+    .l1_release_valid       (l1_release_valid),
+    .lookup_valid_l1        (lookup_valid_l1),
+    .index_l1               (index_l1),
+    .status_l1              (status_l1),
+    .entry_first_q          (entry_first_q),
+    .retain                 (retain),
+    .end_valid_q            (end_valid_q),
+    .stage_valid_q          (stage_valid_q),
+    .stage_index_q          (stage_index_q),
+    .stage_uncharge_valid_q (stage_uncharge_valid_q),
+    .stage_uncharge_source_q(stage_uncharge_source_q),
+    .ending                 (ending),
+    .push_valid_q           (push_valid_q),
+    .retain_q               (retain_q),
+    .push_index_q           (push_index_q),
+    .return_count_q         (return_count_q),
+    .return_listed          (return_listed),
+    .retain_charged_q       (retain_charged_q),
+    .end_uncharge_q         (end_uncharge_q),
+    .live_q                 (live_q),
+    .open_chain             (open_chain),
+    .open_first_q           (open_first_q)
 );

@@ -564,7 +564,6 @@ module kntb_tracker
   // The first entry of a split read is held out of the free FIFO until the read has ended,
   // because the answered record of the egress marks names the read by that entry.
   logic leave_valid;
-  index_t leave_index;
   logic [ENTRIES-1:0] retained;
   // read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -573,6 +572,11 @@ module kntb_tracker
   logic [TRK_LIVE_W-1:0] live_q[ENTRIES];
   logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q;
   logic [ENTRIES-1:0] return_listed;
+  logic [ENTRIES-1:0] ending;
+  logic stage_valid_q;
+  index_t stage_index_q;
+  logic stage_uncharge_valid_q;
+  kntb_port_t stage_uncharge_source_q;
   logic [ENTRIES-1:0] retain_charged_q;
   logic [TRK_W:0] end_uncharge_q[NUM_PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -580,7 +584,6 @@ module kntb_tracker
 
   assign leave_valid = done_l1 || (engine_status_write && engine_status.state == TRK_ACTIVE &&
                                    engine_status_next.state != TRK_ACTIVE);
-  assign leave_index = done_l1 ? index_l1 : engine_entry_q;
   assign alloc_active = alloc_status.state == TRK_ACTIVE;
   assign alloc_source = alloc_status.source;
   assign alloc_last = alloc_status.chain_last;
@@ -596,41 +599,48 @@ module kntb_tracker
   kntb_tracker_first #(
       .ENTRIES(ENTRIES)
   ) u_first (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .alloc_fire            (alloc_fire),
-      .alloc_index           (alloc_index),
-      .alloc_first           (alloc_first),
-      .alloc_active          (alloc_active),
-      .alloc_source          (alloc_source),
-      .alloc_last            (alloc_last),
-      .leave_valid           (leave_valid),
-      .leave_index           (leave_index),
-      .open_chain            (open_chain),
-      .open_first            (open_first_q),
-      .cancel_open           (cancel_open),
-      .release_valid         (release_valid),
-      .release_index         (release_index),
-      .release_generation    (release_generation),
-      .retained              (retained),
-      .uncharge_valid        (uncharge_valid),
-      .uncharge_source       (uncharge_source),
-      .end_source            (end_source),
-      .retain                (retain),
-      .retain_q              (retain_q),
-      .push_valid_q          (push_valid_q),
-      .push_index_q          (push_index_q),
-      .push_generation_q     (push_generation_q),
-      .end_valid_q           (end_valid_q),
-      .end_index_q           (end_index_q),
-      .return_count_q        (return_count_q),
-      .return_listed         (return_listed),
-      .retain_charged_q      (retain_charged_q),
-      .end_uncharge_q        (end_uncharge_q),
-      .charge_uncharge_valid (charge_uncharge_valid),
-      .charge_uncharge_source(charge_uncharge_source),
-      .entry_first_q         (entry_first_q),
-      .live_q                (live_q)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .alloc_fire             (alloc_fire),
+      .alloc_index            (alloc_index),
+      .alloc_first            (alloc_first),
+      .alloc_active           (alloc_active),
+      .alloc_source           (alloc_source),
+      .alloc_last             (alloc_last),
+      .leave_valid            (leave_valid),
+      .leave_by_lookup        (done_l1),
+      .lookup_index           (index_l1),
+      .engine_index           (engine_entry_q),
+      .open_chain             (open_chain),
+      .open_first             (open_first_q),
+      .cancel_open            (cancel_open),
+      .release_valid          (release_valid),
+      .release_index          (release_index),
+      .release_generation     (release_generation),
+      .retained               (retained),
+      .uncharge_valid         (uncharge_valid),
+      .uncharge_source        (uncharge_source),
+      .end_source             (end_source),
+      .stage_valid_q          (stage_valid_q),
+      .stage_index_q          (stage_index_q),
+      .stage_uncharge_valid_q (stage_uncharge_valid_q),
+      .stage_uncharge_source_q(stage_uncharge_source_q),
+      .retain                 (retain),
+      .retain_q               (retain_q),
+      .push_valid_q           (push_valid_q),
+      .push_index_q           (push_index_q),
+      .push_generation_q      (push_generation_q),
+      .end_valid_q            (end_valid_q),
+      .end_index_q            (end_index_q),
+      .return_count_q         (return_count_q),
+      .return_listed          (return_listed),
+      .ending                 (ending),
+      .retain_charged_q       (retain_charged_q),
+      .end_uncharge_q         (end_uncharge_q),
+      .charge_uncharge_valid  (charge_uncharge_valid),
+      .charge_uncharge_source (charge_uncharge_source),
+      .entry_first_q          (entry_first_q),
+      .live_q                 (live_q)
   );
   assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
 

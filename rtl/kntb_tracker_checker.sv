@@ -56,6 +56,11 @@ module kntb_tracker_checker
     input logic retain,
     input logic end_valid_q,
     input logic [INDEX_W-1:0] end_index_q,
+    input logic stage_valid_q,
+    input logic [INDEX_W-1:0] stage_index_q,
+    input logic stage_uncharge_valid_q,
+    input kntb_port_t stage_uncharge_source_q,
+    input logic [ENTRIES-1:0] ending,
     input logic push_valid_q,
     input logic retain_q,
     input logic [INDEX_W-1:0] push_index_q,
@@ -127,6 +132,7 @@ module kntb_tracker_checker
     end
     // an entry that stopped being active in the cycle before is still counted
     if (uncharge_valid_q) active_by[uncharge_source_q]++;
+    if (stage_uncharge_valid_q) active_by[stage_uncharge_source_q]++;
     if (retain_q && retain_charged_q[push_index_q]) active_by[status_q[push_index_q].source]++;
     for (int source = 0; source < NUM_PORTS; source++) begin
       active_by[source] += int'(end_uncharge_q[source]);
@@ -215,7 +221,8 @@ module kntb_tracker_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         listed[entry] + int'(status_q[entry].state != TRK_FREE) +
         int'(alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == INDEX_W'(entry)) +
-        int'((push_valid_q || retain_q) && push_index_q == INDEX_W'(entry)) == 1);
+        int'((push_valid_q || retain_q) && push_index_q == INDEX_W'(entry)) +
+        int'(stage_valid_q && stage_index_q == INDEX_W'(entry)) == 1);
 
     a_returned_entry_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,14 +238,15 @@ module kntb_tracker_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         status_q[entry].state == TRK_ACTIVE |->
             status_q[entry_first_q[entry]].state != TRK_FREE ||
-            (retain_q && push_index_q == entry_first_q[entry]));
+            (retain_q && push_index_q == entry_first_q[entry]) ||
+            (stage_valid_q && stage_index_q == entry_first_q[entry]));
 
-    // A held first entry belongs to a read that is alive, or waits in the return queue, so an
-    // ended read whose return was dropped fails here.
+    // A held first entry belongs to a read that is alive, has an end event being decided, or
+    // waits in the return queue, so an ended read whose return was dropped fails here.
     a_retained_alive :
     assert property (@(posedge clk) disable iff (!rst_n)
         status_q[entry].state == TRK_RETAIN |->
-            live_q[entry] != '0 || open_held[entry] || return_listed[entry]);
+            live_q[entry] != '0 || open_held[entry] || ending[entry] || return_listed[entry]);
 
     a_retained_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -267,8 +275,8 @@ module kntb_tracker_checker
 
   a_count_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_count + held_count + int'(alloc_valid_q) + int'(push_valid_q || retain_q) ==
-          int'(ENTRIES));
+      free_count + held_count + int'(alloc_valid_q) + int'(push_valid_q || retain_q) +
+          int'(stage_valid_q) == int'(ENTRIES));
 
   a_free_entries_hold_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) free_entries_clean);
@@ -426,57 +434,62 @@ bind kntb_tracker kntb_tracker_checker #(
     .ENTRIES (ENTRIES),
     .RESERVED(RESERVED)
 ) u_tracker_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .trk_egr_avail       (trk_egr_avail),
-    .trk_egr_free_tag    (trk_egr_free_tag),
-    .egr_trk_alloc_valid (egr_trk_alloc_valid),
-    .alloc_source        (egr_trk_alloc_entry.source),
-    .alloc_valid_q       (alloc_valid_q),
-    .alloc_tag_q         (alloc_tag_q),
-    .uncharge_valid_q    (uncharge_valid_q),
-    .uncharge_source_q   (uncharge_source_q),
-    .ing_trk_lookup_valid(ing_trk_lookup_valid),
-    .trk_ing_lookup_ready(trk_ing_lookup_ready),
-    .trk_ing_result_valid(trk_ing_result_valid),
-    .result_lookup       (trk_ing_result.lookup),
-    .result_action       (trk_ing_result.action),
-    .ing_trk_op_credit   (ing_trk_op_credit),
-    .err_valid           (trk_regs_err.valid),
-    .err_code            (trk_regs_err.code),
-    .status_q            (status_q),
-    .lookup_valid_l1     (lookup_valid_l1),
-    .index_l1            (index_l1),
-    .status_l1           (status_l1),
-    .quarantine_l1       (quarantine_l1),
-    .l1_release_valid    (l1_release_valid),
-    .free_fifo_q         (free_fifo_q),
-    .free_rd_ptr_q       (free_rd_ptr_q),
-    .free_wr_ptr_q       (free_wr_ptr_q),
-    .source_used_q       (source_used_q),
-    .shared_used_q       (shared_used_q),
-    .tail_sources_q      (tail_sources_q),
-    .tail_cap_q          (tail_cap_q),
-    .tail_used_q         (tail_used_q),
-    .job_count           (job_count),
-    .op_credits_q        (op_credits_q),
-    .engine_emit         (engine_emit),
-    .ctn_purge           (ctn_purge),
-    .trk_ctn_purge_done  (trk_ctn_purge_done),
-    .trk_regs_allocated  (trk_regs_allocated),
-    .trk_regs_quarantined(trk_regs_quarantined),
-    .entry_first_q       (entry_first_q),
-    .live_q              (live_q),
-    .retain              (retain),
-    .end_valid_q         (end_valid_q),
-    .end_index_q         (end_index_q),
-    .push_valid_q        (push_valid_q),
-    .retain_q            (retain_q),
-    .push_index_q        (push_index_q),
-    .return_count_q      (return_count_q),
-    .return_listed       (return_listed),
-    .retain_charged_q    (retain_charged_q),
-    .end_uncharge_q      (end_uncharge_q),
-    .open_chain          (open_chain),
-    .open_first_q        (open_first_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .trk_egr_avail          (trk_egr_avail),
+    .trk_egr_free_tag       (trk_egr_free_tag),
+    .egr_trk_alloc_valid    (egr_trk_alloc_valid),
+    .alloc_source           (egr_trk_alloc_entry.source),
+    .alloc_valid_q          (alloc_valid_q),
+    .alloc_tag_q            (alloc_tag_q),
+    .uncharge_valid_q       (uncharge_valid_q),
+    .uncharge_source_q      (uncharge_source_q),
+    .ing_trk_lookup_valid   (ing_trk_lookup_valid),
+    .trk_ing_lookup_ready   (trk_ing_lookup_ready),
+    .trk_ing_result_valid   (trk_ing_result_valid),
+    .result_lookup          (trk_ing_result.lookup),
+    .result_action          (trk_ing_result.action),
+    .ing_trk_op_credit      (ing_trk_op_credit),
+    .err_valid              (trk_regs_err.valid),
+    .err_code               (trk_regs_err.code),
+    .status_q               (status_q),
+    .lookup_valid_l1        (lookup_valid_l1),
+    .index_l1               (index_l1),
+    .status_l1              (status_l1),
+    .quarantine_l1          (quarantine_l1),
+    .l1_release_valid       (l1_release_valid),
+    .free_fifo_q            (free_fifo_q),
+    .free_rd_ptr_q          (free_rd_ptr_q),
+    .free_wr_ptr_q          (free_wr_ptr_q),
+    .source_used_q          (source_used_q),
+    .shared_used_q          (shared_used_q),
+    .tail_sources_q         (tail_sources_q),
+    .tail_cap_q             (tail_cap_q),
+    .tail_used_q            (tail_used_q),
+    .job_count              (job_count),
+    .op_credits_q           (op_credits_q),
+    .engine_emit            (engine_emit),
+    .ctn_purge              (ctn_purge),
+    .trk_ctn_purge_done     (trk_ctn_purge_done),
+    .trk_regs_allocated     (trk_regs_allocated),
+    .trk_regs_quarantined   (trk_regs_quarantined),
+    .entry_first_q          (entry_first_q),
+    .live_q                 (live_q),
+    .retain                 (retain),
+    .end_valid_q            (end_valid_q),
+    .end_index_q            (end_index_q),
+    .stage_valid_q          (stage_valid_q),
+    .stage_index_q          (stage_index_q),
+    .stage_uncharge_valid_q (stage_uncharge_valid_q),
+    .stage_uncharge_source_q(stage_uncharge_source_q),
+    .ending                 (ending),
+    .push_valid_q           (push_valid_q),
+    .retain_q               (retain_q),
+    .push_index_q           (push_index_q),
+    .return_count_q         (return_count_q),
+    .return_listed          (return_listed),
+    .retain_charged_q       (retain_charged_q),
+    .end_uncharge_q         (end_uncharge_q),
+    .open_chain             (open_chain),
+    .open_first_q           (open_first_q)
 );

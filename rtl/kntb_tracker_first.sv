@@ -17,16 +17,18 @@ module kntb_tracker_first
     input kntb_port_t alloc_source,
     input logic alloc_last,
 
-    // entry that stops being active in this cycle
+    // entry that stops being active in this cycle, from the lookup or the engine
     input logic leave_valid,
-    input logic [INDEX_W-1:0] leave_index,
+    input logic leave_by_lookup,
+    input logic [INDEX_W-1:0] lookup_index,
+    input logic [INDEX_W-1:0] engine_index,
 
     // chains being issued
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [  INDEX_W-1:0] open_first [NUM_PORTS],
     input logic [NUM_PORTS-1:0] cancel_open,
 
-    // release of the cycle, and the entries held for their reads
+    // release and uncharge of the cycle, and the entries held for their reads
     input logic release_valid,
     input logic [INDEX_W-1:0] release_index,
     input logic [TRK_GEN_W-1:0] release_generation,
@@ -35,6 +37,11 @@ module kntb_tracker_first
     input kntb_port_t uncharge_source,
     input kntb_port_t end_source,
 
+    // release registered on entry, and the decision taken on it
+    output logic stage_valid_q,
+    output logic [INDEX_W-1:0] stage_index_q,
+    output logic stage_uncharge_valid_q,
+    output kntb_port_t stage_uncharge_source_q,
     output logic retain,
     output logic retain_q,
 
@@ -46,6 +53,7 @@ module kntb_tracker_first
     output logic [INDEX_W-1:0] end_index_q,
     output logic [RETURN_COUNT_W-1:0] return_count_q,
     output logic [ENTRIES-1:0] return_listed,
+    output logic [ENTRIES-1:0] ending,
     output logic [ENTRIES-1:0] retain_charged_q,
     output logic [TRK_W:0] end_uncharge_q[NUM_PORTS],
 
@@ -64,7 +72,8 @@ module kntb_tracker_first
   logic [ENTRIES-1:0] live_dec;
   index_t leave_first;
 
-  assign leave_first = entry_first_q[leave_index];
+  // both indexes are flops, so only the choice between their reads waits for the decision
+  assign leave_first = leave_by_lookup ? entry_first_q[lookup_index] : entry_first_q[engine_index];
 
   always_comb begin
     live_inc = '0;
@@ -93,8 +102,10 @@ module kntb_tracker_first
     end
   end
 
-  // A read stays alive while one of its entries is active or it is still being issued, both
-  // taken after the events of this cycle.
+  // Releases, uncharges, leaves and cancels are registered on entry, and every decision below is
+  // taken on the flops in the next cycle from the counts and chains as they stand, so that nothing
+  // indexes the 256 counts behind the lookup's decision. A read that ends in the cycle of such a
+  // decision sends its own end event, so a first entry retained for it is still returned.
   localparam int unsigned ENDS = 1 + NUM_PORTS;
   localparam int unsigned CANDIDATES = ENDS + 1;
   localparam int unsigned BY_LEAVE = 0;
@@ -105,42 +116,74 @@ module kntb_tracker_first
 
   typedef logic [RETURN_PTR_W-1:0] return_ptr_t;
 
-  logic [NUM_PORTS-1:0] open_after;
+  logic [TRK_GEN_W-1:0] stage_generation_q;
+  logic leave_valid_q;
+  index_t leave_first_q;
+  logic [NUM_PORTS-1:0] cancel_q;
+  index_t cancel_first_q[NUM_PORTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_index_q <= '0;
+      stage_generation_q <= '0;
+      stage_uncharge_valid_q <= 1'b0;
+      stage_uncharge_source_q <= '0;
+      leave_valid_q <= 1'b0;
+      leave_first_q <= '0;
+      cancel_q <= '0;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        cancel_first_q[source] <= '0;
+      end
+    end else begin
+      stage_valid_q <= release_valid;
+      if (release_valid) begin
+        stage_index_q <= release_index;
+        stage_generation_q <= release_generation;
+      end
+      stage_uncharge_valid_q <= uncharge_valid;
+      if (uncharge_valid) begin
+        stage_uncharge_source_q <= uncharge_source;
+      end
+      leave_valid_q <= leave_valid;
+      if (leave_valid) begin
+        leave_first_q <= leave_first;
+      end
+      cancel_q <= cancel_open & open_chain;
+      for (int source = 0; source < NUM_PORTS; source++) begin
+        if (cancel_open[source]) cancel_first_q[source] <= open_first[source];
+      end
+    end
+  end
+
+  // A read is alive while one of its entries is active or it is still being issued.
   index_t candidate[CANDIDATES];
   logic [CANDIDATES-1:0] candidate_valid;
   logic [CANDIDATES-1:0] alive;
   logic [ENDS-1:0] ends;
 
   always_comb begin
+    candidate[BY_LEAVE] = leave_first_q;
+    candidate_valid[BY_LEAVE] = leave_valid_q;
     for (int source = 0; source < NUM_PORTS; source++) begin
-      open_after[source] = open_chain[source] && !cancel_open[source] &&
-          !(alloc_fire && alloc_source == kntb_port_t'(source) && alloc_last);
+      candidate[1+source] = cancel_first_q[source];
+      candidate_valid[1+source] = cancel_q[source];
     end
-    candidate[BY_LEAVE] = leave_first;
-    candidate_valid[BY_LEAVE] = leave_valid;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      candidate[1+source] = open_first[source];
-      candidate_valid[1+source] = cancel_open[source] && open_chain[source];
-    end
-    candidate[BY_RELEASE] = release_index;
-    candidate_valid[BY_RELEASE] = release_valid;
+    candidate[BY_RELEASE] = stage_index_q;
+    candidate_valid[BY_RELEASE] = stage_valid_q;
     for (int k = 0; k < CANDIDATES; k++) begin
-      logic [TRK_LIVE_W:0] count;
-      count = (TRK_LIVE_W + 1)'(live_q[candidate[k]]) + (TRK_LIVE_W + 1)'(live_inc[candidate[k]]) -
-          (TRK_LIVE_W + 1)'(live_dec[candidate[k]]);
-      alive[k] = count != '0;
+      alive[k] = live_q[candidate[k]] != '0;
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (open_after[source] && open_first[source] == candidate[k]) alive[k] = 1'b1;
+        if (open_chain[source] && open_first[source] == candidate[k]) alive[k] = 1'b1;
       end
     end
   end
 
   // the first entry of a read that is still alive is held instead of released
-  assign retain = release_valid && entry_first_q[release_index] == release_index &&
+  assign retain = stage_valid_q && entry_first_q[stage_index_q] == stage_index_q &&
       alive[BY_RELEASE];
 
-  // Every release reaches the free FIFO, or the retained state, a cycle later from these flops, so
-  // that the retain decision ends here and not in the FIFO pointers or the entry state.
+  // The release goes to the free FIFO, or to the retained state, from these flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_valid_q <= 1'b0;
@@ -148,17 +191,17 @@ module kntb_tracker_first
       push_index_q <= '0;
       push_generation_q <= '0;
     end else begin
-      push_valid_q <= release_valid && !retain;
+      push_valid_q <= stage_valid_q && !retain;
       retain_q <= retain;
-      if (release_valid) begin
-        push_index_q <= release_index;
-        push_generation_q <= release_generation;
+      if (stage_valid_q) begin
+        push_index_q <= stage_index_q;
+        push_generation_q <= stage_generation_q;
       end
     end
   end
 
   // return queue
-  // A leave and the cancels of the cycle can end several reads at once, while the free FIFO
+  // A leave and the cancels of a cycle can end several reads at once, while the free FIFO
   // takes one of them per cycle, so the ended first entries wait here. An entry is listed until
   // the cycle in which it leaves the queue, so no later event of its read returns it again.
   index_t return_slot_q[RETURN_DEPTH];
@@ -179,12 +222,14 @@ module kntb_tracker_first
 
   // an entry retained in the cycle before is not marked in the entry state yet
   always_comb begin
+    ending = '0;
     for (int k = 0; k < ENDS; k++) begin
       ends[k] = candidate_valid[k] && !alive[k] && !return_listed[candidate[k]] &&
           (retained[candidate[k]] || (retain_q && push_index_q == candidate[k]));
       for (int earlier = 0; earlier < k; earlier++) begin
         if (ends[earlier] && candidate[earlier] == candidate[k]) ends[k] = 1'b0;
       end
+      if (candidate_valid[k]) ending[candidate[k]] = 1'b1;
     end
   end
 
@@ -224,8 +269,10 @@ module kntb_tracker_first
   logic end_uncharge_take;
   kntb_port_t end_uncharge_source;
   logic end_charged;
+  logic stage_uncharge;
 
   assign end_charged = end_valid_q && retain_charged_q[end_index_q];
+  assign stage_uncharge = stage_uncharge_valid_q && !retain;
 
   always_comb begin
     end_uncharge_source = '0;
@@ -235,9 +282,9 @@ module kntb_tracker_first
     end
   end
 
-  assign end_uncharge_take = !(uncharge_valid && !retain) && |end_uncharge_pending;
-  assign charge_uncharge_valid = (uncharge_valid && !retain) || end_uncharge_take;
-  assign charge_uncharge_source = end_uncharge_take ? end_uncharge_source : uncharge_source;
+  assign end_uncharge_take = !stage_uncharge && |end_uncharge_pending;
+  assign charge_uncharge_valid = stage_uncharge || end_uncharge_take;
+  assign charge_uncharge_source = end_uncharge_take ? end_uncharge_source : stage_uncharge_source_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,7 +294,7 @@ module kntb_tracker_first
       end
     end else begin
       if (retain) begin
-        retain_charged_q[release_index] <= uncharge_valid;
+        retain_charged_q[stage_index_q] <= stage_uncharge_valid_q;
       end
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (end_charged && end_source == kntb_port_t'(source) &&

@@ -16,7 +16,9 @@ module kntb_tracker_first_tb;
   kntb_port_t alloc_source;
   logic alloc_last;
   logic leave_valid;
-  index_t leave_index;
+  logic leave_by_lookup;
+  index_t lookup_index;
+  index_t engine_index;
   logic [NUM_PORTS-1:0] open_chain;
   index_t open_first[NUM_PORTS];
   logic [NUM_PORTS-1:0] cancel_open;
@@ -27,6 +29,10 @@ module kntb_tracker_first_tb;
   logic uncharge_valid;
   kntb_port_t uncharge_source;
   kntb_port_t end_source;
+  logic stage_valid_q;
+  index_t stage_index_q;
+  logic stage_uncharge_valid_q;
+  kntb_port_t stage_uncharge_source_q;
   logic retain;
   logic retain_q;
   logic push_valid_q;
@@ -36,6 +42,7 @@ module kntb_tracker_first_tb;
   index_t end_index_q;
   logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q;
   logic [ENTRIES-1:0] return_listed;
+  logic [ENTRIES-1:0] ending;
   logic [ENTRIES-1:0] retain_charged_q;
   logic [TRK_W:0] end_uncharge_q[NUM_PORTS];
   logic charge_uncharge_valid;
@@ -46,41 +53,48 @@ module kntb_tracker_first_tb;
   kntb_tracker_first #(
       .ENTRIES(ENTRIES)
   ) u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .alloc_fire            (alloc_fire),
-      .alloc_index           (alloc_index),
-      .alloc_first           (alloc_first),
-      .alloc_active          (alloc_active),
-      .alloc_source          (alloc_source),
-      .alloc_last            (alloc_last),
-      .leave_valid           (leave_valid),
-      .leave_index           (leave_index),
-      .open_chain            (open_chain),
-      .open_first            (open_first),
-      .cancel_open           (cancel_open),
-      .release_valid         (release_valid),
-      .release_index         (release_index),
-      .release_generation    (release_generation),
-      .retained              (retained),
-      .uncharge_valid        (uncharge_valid),
-      .uncharge_source       (uncharge_source),
-      .end_source            (end_source),
-      .retain                (retain),
-      .retain_q              (retain_q),
-      .push_valid_q          (push_valid_q),
-      .push_index_q          (push_index_q),
-      .push_generation_q     (push_generation_q),
-      .end_valid_q           (end_valid_q),
-      .end_index_q           (end_index_q),
-      .return_count_q        (return_count_q),
-      .return_listed         (return_listed),
-      .retain_charged_q      (retain_charged_q),
-      .end_uncharge_q        (end_uncharge_q),
-      .charge_uncharge_valid (charge_uncharge_valid),
-      .charge_uncharge_source(charge_uncharge_source),
-      .entry_first_q         (entry_first_q),
-      .live_q                (live_q)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .alloc_fire             (alloc_fire),
+      .alloc_index            (alloc_index),
+      .alloc_first            (alloc_first),
+      .alloc_active           (alloc_active),
+      .alloc_source           (alloc_source),
+      .alloc_last             (alloc_last),
+      .leave_valid            (leave_valid),
+      .leave_by_lookup        (leave_by_lookup),
+      .lookup_index           (lookup_index),
+      .engine_index           (engine_index),
+      .open_chain             (open_chain),
+      .open_first             (open_first),
+      .cancel_open            (cancel_open),
+      .release_valid          (release_valid),
+      .release_index          (release_index),
+      .release_generation     (release_generation),
+      .retained               (retained),
+      .uncharge_valid         (uncharge_valid),
+      .uncharge_source        (uncharge_source),
+      .end_source             (end_source),
+      .stage_valid_q          (stage_valid_q),
+      .stage_index_q          (stage_index_q),
+      .stage_uncharge_valid_q (stage_uncharge_valid_q),
+      .stage_uncharge_source_q(stage_uncharge_source_q),
+      .retain                 (retain),
+      .retain_q               (retain_q),
+      .push_valid_q           (push_valid_q),
+      .push_index_q           (push_index_q),
+      .push_generation_q      (push_generation_q),
+      .end_valid_q            (end_valid_q),
+      .end_index_q            (end_index_q),
+      .return_count_q         (return_count_q),
+      .return_listed          (return_listed),
+      .ending                 (ending),
+      .retain_charged_q       (retain_charged_q),
+      .end_uncharge_q         (end_uncharge_q),
+      .charge_uncharge_valid  (charge_uncharge_valid),
+      .charge_uncharge_source (charge_uncharge_source),
+      .entry_first_q          (entry_first_q),
+      .live_q                 (live_q)
   );
 
   initial clk = 1'b0;
@@ -108,14 +122,16 @@ module kntb_tracker_first_tb;
         end
         retained[end_index_q] <= 1'b0;
       end
-      if (retain) retained[release_index] <= 1'b1;
+      if (retain) retained[stage_index_q] <= 1'b1;
     end
   end
 
   assign end_source = kntb_port_t'(source_of[end_index_q]);
 
+  // a cancelled chain is closed from the next cycle on, as the allocation unit does
   task automatic idle();
     @(negedge clk);
+    open_chain = open_chain & ~cancel_open;
     alloc_fire = 1'b0;
     leave_valid = 1'b0;
     release_valid = 1'b0;
@@ -143,7 +159,8 @@ module kntb_tracker_first_tb;
   // an entry that stops being active and is released in the same cycle
   function automatic void finish(int index);
     leave_valid = 1'b1;
-    leave_index = index_t'(index);
+    leave_by_lookup = 1'b1;
+    lookup_index = index_t'(index);
     release_valid = 1'b1;
     release_index = index_t'(index);
     release_generation = 2'b01;
@@ -175,7 +192,9 @@ module kntb_tracker_first_tb;
     alloc_source = '0;
     alloc_last = 1'b0;
     leave_valid = 1'b0;
-    leave_index = '0;
+    leave_by_lookup = 1'b0;
+    lookup_index = '0;
+    engine_index = '0;
     open_chain = '0;
     for (int source = 0; source < NUM_PORTS; source++) open_first[source] = '0;
     cancel_open = '0;
@@ -203,6 +222,7 @@ module kntb_tracker_first_tb;
     finish(0);
     idle();
     finish(2);
+    idle();
     idle();
     if (retained != 16'h0005) error($sformatf("held entries %b, expected 0 and 2", retained));
 

@@ -1217,7 +1217,7 @@ module kntb_tracker_tb;
   endtask
 
   // answer one whole read of a source in a single completion, and check trk_egr_avail in the
-  // cycle of its result, which follows the release by one cycle
+  // cycle after its result, since the release is registered twice before it reaches the counts
   task automatic release_one(int source);
     int pick;
     read_c r;
@@ -1260,7 +1260,12 @@ module kntb_tracker_tb;
     @(negedge clk);
     ing_trk_lookup_valid = 1'b0;
     while (!(trk_ing_result_valid && trk_ing_result.lookup)) @(negedge clk);
-    // the release reaches the counts one cycle after the result
+    // the release reaches the counts two cycles after the result
+    @(negedge clk);
+    if (trk_egr_avail != expected_avail(used)) begin
+      error($sformatf("source %0d: trk_egr_avail %b changed a cycle early, expected %b", source,
+                      trk_egr_avail, expected_avail(used)));
+    end
     @(negedge clk);
     used[source]--;
     if (trk_egr_avail != expected_avail(used)) begin
