@@ -128,8 +128,6 @@ module kntb_tracker
   index_t alloc_first;
   logic [TRK_GEN_W-1:0] end_generation;
   logic alloc_active;
-  kntb_port_t alloc_source;
-  logic alloc_last;
   logic uncharge_valid;
   kntb_port_t uncharge_source;
   logic [NUM_PORTS-1:0] finish_open;
@@ -585,8 +583,6 @@ module kntb_tracker
   assign leave_valid = done_l1 || (engine_status_write && engine_status.state == TRK_ACTIVE &&
                                    engine_status_next.state != TRK_ACTIVE);
   assign alloc_active = alloc_status.state == TRK_ACTIVE;
-  assign alloc_source = alloc_status.source;
-  assign alloc_last = alloc_status.chain_last;
   assign end_generation = status_q[end_index_q].generation;
   assign end_source = status_q[end_index_q].source;
 
@@ -605,8 +601,6 @@ module kntb_tracker
       .alloc_index            (alloc_index),
       .alloc_first            (alloc_first),
       .alloc_active           (alloc_active),
-      .alloc_source           (alloc_source),
-      .alloc_last             (alloc_last),
       .leave_valid            (leave_valid),
       .leave_by_lookup        (done_l1),
       .lookup_index           (index_l1),

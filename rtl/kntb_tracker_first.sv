@@ -14,8 +14,6 @@ module kntb_tracker_first
     input logic [INDEX_W-1:0] alloc_index,
     input logic [INDEX_W-1:0] alloc_first,
     input logic alloc_active,
-    input kntb_port_t alloc_source,
-    input logic alloc_last,
 
     // entry that stops being active in this cycle, from the lookup or the engine
     input logic leave_valid,

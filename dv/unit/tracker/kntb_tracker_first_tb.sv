@@ -59,8 +59,6 @@ module kntb_tracker_first_tb;
       .alloc_index            (alloc_index),
       .alloc_first            (alloc_first),
       .alloc_active           (alloc_active),
-      .alloc_source           (alloc_source),
-      .alloc_last             (alloc_last),
       .leave_valid            (leave_valid),
       .leave_by_lookup        (leave_by_lookup),
       .lookup_index           (lookup_index),
