@@ -4,6 +4,7 @@
 `include "kntb_test_fence_drops.svh"
 `include "kntb_test_contain_held.svh"
 `include "kntb_test_contain_first.svh"
+`include "kntb_test_fault_list.svh"
 
 function automatic kntb_test create_fence_test(string name);
   kntb_test_contain_mark_entry_reuse contain_mark_entry_reuse_test;
@@ -37,6 +38,6 @@ function automatic kntb_test create_fence_test(string name);
       contain_mark_first_held_test = new();
       return contain_mark_first_held_test;
     end
-    default: return null;
+    default: return create_fault_test(name);
   endcase
 endfunction

@@ -1,0 +1,28 @@
+`include "kntb_test_tracker_faults.svh"
+`include "kntb_test_contain_faults.svh"
+
+function automatic kntb_test create_fault_test(string name);
+  kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
+  kntb_test_tracker_read_end_collision tracker_read_end_collision_test;
+  kntb_test_contain_mark_shared_first contain_mark_shared_first_test;
+  kntb_test_contain_late_link_release contain_late_link_release_test;
+  case (name)
+    "tracker_retained_reservation": begin
+      tracker_retained_reservation_test = new();
+      return tracker_retained_reservation_test;
+    end
+    "tracker_read_end_collision": begin
+      tracker_read_end_collision_test = new();
+      return tracker_read_end_collision_test;
+    end
+    "contain_mark_shared_first": begin
+      contain_mark_shared_first_test = new();
+      return contain_mark_shared_first_test;
+    end
+    "contain_late_link_release": begin
+      contain_late_link_release_test = new();
+      return contain_late_link_release_test;
+    end
+    default: return null;
+  endcase
+endfunction
