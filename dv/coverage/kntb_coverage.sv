@@ -197,6 +197,8 @@ module kntb_coverage
       bins segment_rewrite_by_host = {5};
       bins segment_rewrite_by_management = {6};
       bins start_while_fenced = {7};
+      bins release_during_other_purge = {8};
+      bins release_held = {9};
     }
   endgroup
 
@@ -218,6 +220,8 @@ module kntb_coverage
   localparam int unsigned CORNER_SEGMENT_HOST = 5;
   localparam int unsigned CORNER_SEGMENT_MGMT = 6;
   localparam int unsigned CORNER_START_FENCED = 7;
+  localparam int unsigned CORNER_RELEASE_OTHER_PURGE = 8;
+  localparam int unsigned CORNER_RELEASE_HELD = 9;
   // a port ignores receive beats from the third cycle after its event on the pins
   localparam int unsigned FENCE_CYCLES = 3;
 
@@ -416,6 +420,11 @@ module kntb_coverage
           if (data[0] && purge_done_seen[port]) begin
             release_end[port] = cycle + RELEASE_WINDOW;
             release_response[port] = cycle;
+            for (int p = 0; p < NUM_PORTS; p++) begin
+              if (p != int'(port) && contained[p] && !purge_done_seen[p]) begin
+                corner_cover.sample(CORNER_RELEASE_OTHER_PURGE);
+              end
+            end
           end
         end
         default: ;
@@ -455,6 +464,9 @@ module kntb_coverage
       port = int'((addr - 20'h00100) >> 7);
       if (addr[6:0] == 7'h70 && data[2]) begin
         purge_done_seen[port] = 1'b1;
+      end
+      if (addr[6:0] == 7'h70 && data[3]) begin
+        corner_cover.sample(CORNER_RELEASE_HELD);
       end
       if (addr[6:0] == 7'h50 && data[0]) begin
         error_seen(port, int'(data[7:4]));

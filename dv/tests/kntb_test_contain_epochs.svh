@@ -10,6 +10,8 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
   localparam int unsigned FENCED_BIT = 0;
   localparam int unsigned RELEASE_HELD_BIT = 3;
   localparam int unsigned HELD_RELEASE_LIMIT = 400;
+  // cycles from the last waiting completion leaving its queue to the held release taking effect
+  localparam int unsigned HELD_RELEASE_CYCLES = 16;
 
   virtual function void configure();
     super.configure();
@@ -98,6 +100,7 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
     byte unsigned data[$];
     logic [31:0] status;
     longint unsigned answered_before;
+    longint last_left;
     string what;
 
     what = "completions queued across two releases of their completer";
@@ -155,6 +158,21 @@ class kntb_test_contain_mark_two_releases extends kntb_test_contain_mark_base;
     env.controller[REQUESTER].return_data[CLS_CPL] += 1024;
     wait_read(clean, CONTAINMENT_CYCLES);
     wait_read(marked, CONTAINMENT_CYCLES);
+
+    // The requester has received both completions, so they left their queue no later than that cycle, and a
+    // status read issued 16 cycles later must find the release taken. This bounds the release from the arrival
+    // at the requester, which is looser than the bound from the queue by the egress pipeline.
+    last_left = (clean.done_cycle > marked.done_cycle) ? clean.done_cycle : marked.done_cycle;
+    while (env.cycle < last_left + HELD_RELEASE_CYCLES) begin
+      wait_cycles(1);
+    end
+    env.mgmt.contain_status(TARGET, status);
+    $display("%s: CONTAIN_STATUS of port %0d reads %h %0d cycles after the last old completion reached port %0d",
+             what, TARGET, status, env.cycle - last_left, REQUESTER);
+    if (status[FENCED_BIT] !== 1'b0 || status[RELEASE_HELD_BIT] !== 1'b0) begin
+      kntb_error($sformatf("%s: the held release had not taken effect %0d cycles after the last old completion left",
+                           what, HELD_RELEASE_CYCLES));
+    end
     wait_released(HELD_RELEASE_LIMIT, what);
 
     // a read answered after the second release

@@ -338,7 +338,8 @@ class kntb_test_late_link_base extends kntb_test_containment;
     wait_cycles(1);
   endtask
 
-  task automatic end_walk(string what);
+  task automatic end_walk(string what, bit answer_held = 1'b1);
+    bit held_addr[longint unsigned];
     longint seen;
     env.wait_purge_done(W, MEASURE_LIMIT, seen);
     if (seen < 0) begin
@@ -346,9 +347,13 @@ class kntb_test_late_link_base extends kntb_test_containment;
     end else begin
       $display("%s: purge of port %0d done %0d cycles after its event", what, W, seen - walk_event);
     end
-    while (env.host[Q].ignored_reads.size() != 0) begin
+    held_addr = env.host[Q].ignore_addr;
+    env.host[Q].ignore_addr.delete();
+    while (answer_held && env.host[Q].ignored_reads.size() != 0) begin
       env.host[Q].accept_read(env.host[Q].ignored_reads.pop_front());
     end
+    env.host[Q].ignored_reads.delete();
+    env.host[Q].ignore_addr = held_addr;
     wait_quiet(Q);
     env.controller[W].withhold[CLS_CPL] = 1'b0;
     readmit(W);
@@ -395,5 +400,313 @@ class kntb_test_contain_late_link_release extends kntb_test_late_link_base;
       end_walk(what);
       wait_hosts_idle();
     end
+  endtask
+endclass
+
+// a read of host x toward host y waits at the enqueue port of buffer x behind the walk of port w, y is purged, and x
+// is reset. x's buffer has reported its purge done when the walk of y answers the read, and host x, once released,
+// must receive no completion for a tag from before its reset
+class kntb_test_contain_late_answer_fenced extends kntb_test_late_link_base;
+  localparam int Y = 2;
+  localparam int unsigned FIRST_DELAY = 30;
+  localparam int unsigned DELAY_STEP = 10;
+  localparam int unsigned FENCE_AFTER = 20;
+  localparam int unsigned HOST_QUIET = 1000;
+
+  virtual task body();
+    longint released;
+    longint y_event;
+    longint x_event;
+    longint seen;
+    longint unsigned received;
+    string what;
+
+    setup();
+    for (int round = 0; round < rounds; round++) begin
+      what = $sformatf("late answer toward a fenced port, round %0d", round);
+      fill_walk();
+      start_late(Y, 1'b1);
+      wait_cycles(20);
+      start_walk();
+      wait_cycles(FIRST_DELAY + DELAY_STEP * round);
+      y_event = env.cycle;
+      fork
+        contain(Y, EVENT_LINK_DOWN);
+      join_none
+      wait_cycles(FENCE_AFTER);
+      late_sending = 1'b0;
+      x_event = env.cycle;
+      contain(Q, kntb_port_event_e'(round % 3));
+      fence_and_release(Q, what, released);
+      received = env.host[Q].completions_received;
+      $display("%s: port %0d contained %0d cycles after port %0d and %0d after port %0d, released %0d cycles later",
+               what, Q, x_event - walk_event, W, x_event - y_event, Y, released - x_event);
+
+      // the released host issues nothing, so any completion it receives answers a read from before its reset
+      wait_cycles(HOST_QUIET);
+      env.wait_purge_done(Y, MEASURE_LIMIT, seen);
+      readmit(Y);
+      end_walk(what, 1'b0);
+      wait_hosts_idle();
+      if (env.host[Q].completions_received != received) begin
+        kntb_error($sformatf("%s: host %0d received %0d completions after its release without a read of its own",
+                             what, Q, env.host[Q].completions_received - received));
+      end
+    end
+  endtask
+endclass
+
+// the case of contain_release_held, with requester r withholding its credits for good at a STALL_THRESHOLD of
+// 0xFFFF. The second release of x must stay held for 65,536 cycles, then the two completions from before the first
+// release are dropped and counted in FENCE_DROPS of x, and the release follows within 16 cycles of the drops. The
+// reads of r get nothing more and end by r's own timeout, which the test stands in for
+class kntb_test_contain_release_hold_bound extends kntb_test_contain_mark_two_releases;
+  localparam int unsigned FENCE_DROPS = 'h78;
+  localparam int unsigned HOLD_CYCLES = 65536;
+  localparam int unsigned HOLD_EARLY_CHECK = 1024;
+  localparam int unsigned DROP_WAIT = CONTAINMENT_CYCLES;
+  localparam int unsigned OLD_COMPLETIONS = 2;
+
+  function new();
+    super.new();
+    watchdog_cycles = 120000;
+  endfunction
+
+  task automatic fence_drops(output logic [31:0] value);
+    env.mgmt.read(AXIL_ADDR_W'(kntb_mgmt::port_block(TARGET) + FENCE_DROPS), value);
+  endtask
+
+  // the read ends at the requester without a completion, so neither the host nor the model waits for one
+  function void abandon(kntb_read entry);
+    env.host[entry.port].finish_read(entry, CPL_CA);
+    for (int index = 0; index < env.model.requests[entry.port].size(); index++) begin
+      if (env.model.requests[entry.port][index].tlp.hdr.tag == entry.request.hdr.tag) begin
+        env.model.requests[entry.port][index].optional = 1'b1;
+      end
+    end
+  endfunction
+
+  virtual task body();
+    kntb_read clean;
+    kntb_read marked;
+    kntb_read fresh;
+    byte unsigned data[$];
+    logic [31:0] status;
+    logic [31:0] drops_before;
+    logic [31:0] drops;
+    longint unsigned answered_before;
+    longint release_cycle;
+    longint drops_seen;
+    string what;
+
+    what = "held release of a requester that withholds its credits for good";
+    env.program_default();
+    env.mgmt.stall_threshold(REQUESTER, STALL_NEVER);
+    wait_credits();
+
+    // answered before x's posted writes, then one answered behind them
+    answered_before = env.host[TARGET].reads_answered;
+    fill_read('h4000, clean);
+    wait_answered(answered_before, what);
+    wait_cycles(50);
+    env.controller[REQUESTER].withhold[CLS_P] = 1'b1;
+    wait_cycles(50);
+    for (int n = 0; n < WRITES; n++) begin
+      random_bytes(256, data);
+      void'(env.host[TARGET].write(BAR_2, env.bar2_offset(REQUESTER, 'h100 * n), data));
+    end
+    skip_memory[REQUESTER] = 1'b1;
+    wait_cycles(200);
+    answered_before = env.host[TARGET].reads_answered;
+    tracked_read(REQUESTER, BAR_2, env.bar2_offset(TARGET, 'h5000), READ_BYTES, marked);
+    wait_answered(answered_before, what);
+    wait_cycles(ANSWER_CYCLES);
+
+    // the first release, then a second fence whose release the old completions hold
+    fence_and_release(EVENT_FLR, what);
+    clean.status_free = 1'b0;
+    marked.status_free = 1'b0;
+    fence(EVENT_LINK_DOWN, what);
+    clean.status_free = 1'b0;
+    marked.status_free = 1'b0;
+    fence_drops(drops_before);
+    write_release();
+    release_cycle = env.cycle;
+    wait_cycles(HOLD_AFTER_RELEASE);
+    env.mgmt.contain_status(TARGET, status);
+    if (status[FENCED_BIT] !== 1'b1 || status[RELEASE_HELD_BIT] !== 1'b1) begin
+      kntb_error($sformatf("%s: CONTAIN_STATUS reads %h, the release must be held", what, status));
+    end
+
+    // still held shortly before the bound
+    while (env.cycle < release_cycle + HOLD_CYCLES - HOLD_EARLY_CHECK) begin
+      wait_cycles(64);
+    end
+    env.mgmt.contain_status(TARGET, status);
+    $display("%s: CONTAIN_STATUS of port %0d reads %h %0d cycles after the release write", what, TARGET, status,
+             env.cycle - release_cycle);
+    if (status[FENCED_BIT] !== 1'b1 || status[RELEASE_HELD_BIT] !== 1'b1) begin
+      kntb_error($sformatf("%s: the release was taken %0d cycles after its write, before the hold of %0d cycles ended",
+                           what, env.cycle - release_cycle, HOLD_CYCLES));
+    end
+
+    // the old completions are dropped at the bound, and the release follows them within 16 cycles
+    drops_seen = -1;
+    while (env.cycle < release_cycle + HOLD_CYCLES + DROP_WAIT) begin
+      fence_drops(drops);
+      if (drops[15:0] - drops_before[15:0] >= OLD_COMPLETIONS) begin
+        drops_seen = env.cycle;
+        break;
+      end
+    end
+    if (drops_seen < 0) begin
+      kntb_error($sformatf("%s: FENCE_DROPS of port %0d rose by %0d within %0d cycles after the release write, %0d expected",
+                           what, TARGET, drops[15:0] - drops_before[15:0], HOLD_CYCLES + DROP_WAIT, OLD_COMPLETIONS));
+      return;
+    end
+    if (drops_seen < release_cycle + HOLD_CYCLES) begin
+      kntb_error($sformatf("%s: the old completions were dropped %0d cycles after the release write", what,
+                           drops_seen - release_cycle));
+    end
+    while (env.cycle < drops_seen + HELD_RELEASE_CYCLES) begin
+      wait_cycles(1);
+    end
+    env.mgmt.contain_status(TARGET, status);
+    $display("%s: FENCE_DROPS rose by %0d %0d cycles after the release write, CONTAIN_STATUS reads %h %0d cycles later",
+             what, drops[15:0] - drops_before[15:0], drops_seen - release_cycle, status, env.cycle - drops_seen);
+    if (status[FENCED_BIT] !== 1'b0 || status[RELEASE_HELD_BIT] !== 1'b0) begin
+      kntb_error($sformatf("%s: the release had not been taken %0d cycles after the old completions were dropped",
+                           what, HELD_RELEASE_CYCLES));
+    end
+    if (drops[15:0] - drops_before[15:0] != OLD_COMPLETIONS) begin
+      kntb_error($sformatf("%s: FENCE_DROPS of port %0d rose by %0d, %0d expected", what, TARGET,
+                           drops[15:0] - drops_before[15:0], OLD_COMPLETIONS));
+    end
+    env.model.port_release(TARGET);
+    env.host[TARGET].contained = 1'b0;
+    unavailable[TARGET] = 1'b0;
+
+    // r takes its traffic again and receives nothing for the two reads
+    abandon(clean);
+    abandon(marked);
+    env.controller[REQUESTER].withhold[CLS_P] = 1'b0;
+    env.controller[REQUESTER].return_hdr[CLS_CPL] += 64;
+    env.controller[REQUESTER].return_data[CLS_CPL] += 1024;
+    toward[TARGET].delete();
+    answered_before = env.host[TARGET].reads_answered;
+    fill_read('h6000, fresh);
+    wait_answered(answered_before, what);
+    wait_read(fresh, CONTAINMENT_CYCLES);
+    expect_read(fresh, CPL_SC, {what, ", read answered after the release"});
+    if (clean.completions != 0 || marked.completions != 0) begin
+      kntb_error($sformatf("%s: the reads whose completions were dropped got %0d and %0d completions", what,
+                           clean.completions, marked.completions));
+    end
+  endtask
+endclass
+
+// requester s with a 128-byte boundary reads from completer d, which cuts its completions at 64-byte boundaries,
+// so the egress of s holds tails and frees the cells ahead of them. s is reset at a different moment in every round,
+// which flushes its held tails, while d writes to a third host so that freed descriptors and cells are taken again
+// at once. The model checks the data of every write, and the leak checks every cell and tag
+class kntb_test_contain_tail_partial_free extends kntb_test_containment;
+  localparam int S = 0;
+  localparam int D = 1;
+  localparam int SINK = 2;
+  localparam int unsigned READ_BYTES = 512;
+  localparam int unsigned READ_DEPTH = 16;
+  localparam int unsigned PIECE_BYTES = 192;
+  localparam int unsigned DEFAULT_ROUNDS = 24;
+
+  int unsigned rounds;
+  bit reading;
+  bit writing;
+
+  function new();
+    super.new();
+    watchdog_cycles = 400000;
+    rounds = DEFAULT_ROUNDS;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+  endfunction
+
+  virtual function void configure();
+    kntb_port_cfg_t cfg;
+    cfg = env.controller[S].cfg;
+    cfg.rcb_128 = 1'b1;
+    env.set_port_cfg(S, cfg);
+    env.host[D].cpl_piece_max = PIECE_BYTES;
+    env.host[D].split_percent = 100;
+    env.host[D].set_latency(20, 120);
+    skip_memory[S] = 1'b1;
+    skip_memory[D] = 1'b1;
+    skip_memory[3] = 1'b1;
+  endfunction
+
+  task automatic keep_reading();
+    kntb_read entry;
+    int n;
+    n = 0;
+    while (reading) begin
+      while (env.host[S].outstanding_reads() >= READ_DEPTH && reading) begin
+        wait_cycles(1);
+      end
+      if (!reading) begin
+        break;
+      end
+      tracked_read(S, BAR_2, env.bar2_offset(D, READ_BYTES * (n % 512) + 64 * (n % 3)), READ_BYTES - 64 * (n % 3),
+                   entry);
+      entry.status_free = 1'b1;
+      n++;
+    end
+  endtask
+
+  task automatic keep_writing();
+    byte unsigned data[$];
+    int n;
+    n = 0;
+    while (writing) begin
+      throttle(D, 4);
+      random_bytes($urandom_range(256, 4), data);
+      void'(write_tracked(D, BAR_2, env.bar2_offset(SINK, 256 * (n % 1024)), data));
+      n++;
+    end
+  endtask
+
+  function void start_reading();
+    reading = 1'b1;
+    fork
+      keep_reading();
+    join_none
+  endfunction
+
+  virtual task body();
+    longint seen;
+    string what;
+
+    env.program_default();
+    wait_credits();
+    writing = 1'b1;
+    fork
+      keep_writing();
+    join_none
+    start_reading();
+    for (int round = 0; round < rounds; round++) begin
+      what = $sformatf("tails flushed by a purge of their requester, round %0d", round);
+      wait_cycles($urandom_range(600, 150));
+      reading = 1'b0;
+      $display("%s: %s of port %0d at cycle %0d", what, kntb_port_event_e'(round % 3), S, env.cycle);
+      contain(S, kntb_port_event_e'(round % 3));
+      env.wait_purge_done(S, MEASURE_LIMIT, seen);
+      if (seen < 0) begin
+        kntb_error($sformatf("%s: port %0d did not report contained", what, S));
+        break;
+      end
+      readmit(S);
+      start_reading();
+    end
+    reading = 1'b0;
+    writing = 1'b0;
+    wait_hosts_idle();
+    pair_check("after the flushed tails");
   endtask
 endclass

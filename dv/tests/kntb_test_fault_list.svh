@@ -6,6 +6,9 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_read_end_collision tracker_read_end_collision_test;
   kntb_test_contain_mark_shared_first contain_mark_shared_first_test;
   kntb_test_contain_late_link_release contain_late_link_release_test;
+  kntb_test_contain_late_answer_fenced contain_late_answer_fenced_test;
+  kntb_test_contain_release_hold_bound contain_release_hold_bound_test;
+  kntb_test_contain_tail_partial_free contain_tail_partial_free_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -22,6 +25,18 @@ function automatic kntb_test create_fault_test(string name);
     "contain_late_link_release": begin
       contain_late_link_release_test = new();
       return contain_late_link_release_test;
+    end
+    "contain_late_answer_fenced": begin
+      contain_late_answer_fenced_test = new();
+      return contain_late_answer_fenced_test;
+    end
+    "contain_release_hold_bound": begin
+      contain_release_hold_bound_test = new();
+      return contain_release_hold_bound_test;
+    end
+    "contain_tail_partial_free": begin
+      contain_tail_partial_free_test = new();
+      return contain_tail_partial_free_test;
     end
     default: return null;
   endcase
