@@ -75,6 +75,8 @@ class kntb_ref_model;
   // serial of the first tlp received after each fence of a port, and the cycle of the fence
   int unsigned fence_serials[NUM_PORTS][$];
   longint fence_cycles[NUM_PORTS][$];
+  // serial of the first tlp received after the fence that the last release of a port ended
+  int unsigned closed_serial[NUM_PORTS];
   // cycle in which each forwarded completion was received
   longint completion_cycle[int unsigned];
   // the write that behind_purged_write last found, for the report
@@ -112,6 +114,7 @@ class kntb_ref_model;
       cfg[port] = '0;
       contained[port] = 1'b0;
       contained_cycle[port] = 0;
+      closed_serial[port] = 0;
       may_block[port] = 1'b0;
       interrupt_base[port] = '0;
       interrupt_size[port] = '0;
@@ -759,7 +762,19 @@ class kntb_ref_model;
 
   function void port_release(int port);
     contained[port] = 1'b0;
+    if (fence_serials[port].size() != 0) begin
+      closed_serial[port] = fence_serials[port][$];
+    end
     revisit_released(port);
+  endfunction
+
+  // a write or read toward a port that reached the bridge before the last fence of that port is purged, also
+  // when it reaches its queue late, so none of it leaves once the port has been released
+  function void check_closed(kntb_model_item item, int dest, kntb_tlp t);
+    if (!contained[dest] && item.serial < closed_serial[dest]) begin
+      fail($sformatf("#%0d reached port %0d after its release, but arrived before its containment at cycle %0d: %s",
+                     item.serial, dest, contained_cycle[dest], t.sprint()));
+    end
   endfunction
 
   // a request or write toward the port whose header came shortly before the release may be looked up after the
@@ -1289,6 +1304,7 @@ class kntb_ref_model;
       add_candidate(found, drop);
     end
     check_purged_source(found, t);
+    check_closed(found, dest, t);
     count_pair(found.source, dest, t);
     found_outcome.pieces[found_outcome.next_piece].matched = 1'b1;
     found_outcome.next_piece++;
@@ -1369,6 +1385,7 @@ class kntb_ref_model;
       remove_item(reads[dest], found);
     end
     check_purged_source(found, t);
+    check_closed(found, dest, t);
     count_pair(found.source, dest, t);
     check_posted_ahead(found.source, dest, found.serial, t, 1'b0, found.tlp.hdr.attr.ido, found.tlp.hdr.requester_id);
 
@@ -1554,13 +1571,15 @@ class kntb_ref_model;
     return read.bytes_answered >= read.bytes_requested;
   endfunction
 
-  // a completion still in its ingress when the tracker purge released its entry is dropped there
+  // a completion received whole before the fence of its completer is forwarded, also when it then waits in its
+  // ingress behind the purge of another port. One whose last beat came after port_event may have been cut by the
+  // fence, because the pins change a cycle later and the ingress takes beats for two more cycles.
   function bit queued_completion(kntb_model_item read, int unsigned offset);
     int unsigned serial;
     serial = read.data_serial[offset];
     for (int index = 0; index < fence_serials[read.dest].size(); index++) begin
       if (fence_serials[read.dest][index] > serial) begin
-        return completion_cycle.exists(serial) && left_ingress(completion_cycle[serial], fence_cycles[read.dest][index]);
+        return completion_cycle.exists(serial) && completion_cycle[serial] < fence_cycles[read.dest][index];
       end
     end
     return 1'b1;
