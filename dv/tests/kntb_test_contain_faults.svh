@@ -680,6 +680,7 @@ class kntb_test_contain_tail_partial_free extends kntb_test_containment;
   endfunction
 
   virtual task body();
+    kntb_port_event_e kind;
     longint seen;
     string what;
 
@@ -694,8 +695,9 @@ class kntb_test_contain_tail_partial_free extends kntb_test_containment;
       what = $sformatf("tails flushed by a purge of their requester, round %0d", round);
       wait_cycles($urandom_range(600, 150));
       reading = 1'b0;
-      $display("%s: %s of port %0d at cycle %0d", what, kntb_port_event_e'(round % 3), S, env.cycle);
-      contain(S, kntb_port_event_e'(round % 3));
+      kind = kntb_port_event_e'(round % 3);
+      $display("%s: %s of port %0d at cycle %0d", what, kind.name(), S, env.cycle);
+      contain(S, kind);
       env.wait_purge_done(S, MEASURE_LIMIT, seen);
       if (seen < 0) begin
         kntb_error($sformatf("%s: port %0d did not report contained", what, S));

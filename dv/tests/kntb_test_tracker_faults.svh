@@ -287,6 +287,7 @@ class kntb_test_tracker_read_end_collision extends kntb_test_containment;
   endtask
 
   virtual task body();
+    kntb_port_event_e kind;
     longint seen;
     string what;
 
@@ -301,9 +302,9 @@ class kntb_test_tracker_read_end_collision extends kntb_test_containment;
     for (int round = 0; round < rounds; round++) begin
       wait_cycles($urandom_range(120, 40));
       running[CANCELLED] = 1'b0;
-      $display("%s: round %0d, %s of port %0d at cycle %0d", what, round, kntb_port_event_e'(round % 3),
-               CANCELLED, env.cycle);
-      contain(CANCELLED, kntb_port_event_e'(round % 3));
+      kind = kntb_port_event_e'(round % 3);
+      $display("%s: round %0d, %s of port %0d at cycle %0d", what, round, kind.name(), CANCELLED, env.cycle);
+      contain(CANCELLED, kind);
       env.wait_purge_done(CANCELLED, MEASURE_LIMIT, seen);
       if (seen < 0) begin
         kntb_error($sformatf("%s: port %0d did not report contained in round %0d", what, CANCELLED, round));
