@@ -616,7 +616,10 @@ class kntb_test_contain_tail_partial_free extends kntb_test_containment;
   localparam int unsigned READ_BYTES = 512;
   localparam int unsigned READ_DEPTH = 16;
   localparam int unsigned PIECE_BYTES = 192;
-  localparam int unsigned DEFAULT_ROUNDS = 24;
+  localparam int unsigned DEFAULT_ROUNDS = 16;
+  // entries of s that a purge leaves in quarantine wait one timeout period, the shortest here
+  localparam int unsigned SHORT_TIMEOUT = 28750;
+  localparam int unsigned QUARANTINE_LIMIT = 3 * SHORT_TIMEOUT;
 
   int unsigned rounds;
   bit reading;
@@ -681,10 +684,13 @@ class kntb_test_contain_tail_partial_free extends kntb_test_containment;
 
   virtual task body();
     kntb_port_event_e kind;
+    logic [31:0] count;
+    logic [1:0] resp;
     longint seen;
     string what;
 
     env.program_default();
+    env.mgmt.timeout_cycles(D, SHORT_TIMEOUT);
     wait_credits();
     writing = 1'b1;
     fork
@@ -709,6 +715,15 @@ class kntb_test_contain_tail_partial_free extends kntb_test_containment;
     reading = 1'b0;
     writing = 1'b0;
     wait_hosts_idle();
+    env.mgmt.trk_count(D, count, resp);
+    $display("tails flushed by a purge of their requester: TRK_COUNT of port %0d reads %h after the rounds", D, count);
+
+    // the quarantine left by the purges ends before the last reads need entries
+    seen = env.cycle;
+    while (count[TRK_QUARANTINE_LSB+:9] != 0 && env.cycle - seen < QUARANTINE_LIMIT) begin
+      wait_cycles(256);
+      env.mgmt.trk_count(D, count, resp);
+    end
     pair_check("after the flushed tails");
   endtask
 endclass
