@@ -39,7 +39,7 @@ export PRE_CTS_TCL = $(SYN_DIR)reset_timing.tcl
 
 # timing is repaired after global routing, once the port delays follow the clock tree
 export SKIP_CTS_REPAIR_TIMING = 1
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)io_latency.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)pre_global_route.tcl
 
 # per-corner figures and the routing checks for the result table
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_report.tcl
