@@ -1821,7 +1821,9 @@ clock uncertainty, which holds because every path across a unit boundary starts 
 refer to a virtual clock and are moved after clock-tree synthesis to the clock arrival nearest the mean insertion
 delay of the unit's tree, because a port stands for a flop of a neighbouring unit on the same balanced tree. The reset
 input is a false path only until clock-tree synthesis. Recovery and removal are repaired and reported at both corners.
-The macros have one timing model, used at both corners.
+The macros have one timing model, used at both corners. Because every port enters or leaves a flop, most paths of a
+small unit need hold buffers, more than the one buffer in five cells that the repair after global routing may add,
+so the hold paths are padded once more before global routing without that limit.
 
 =====================  =============================================================================================
 Setting                Value
@@ -1830,7 +1832,8 @@ Slow and fast corners  ASAP7 RVT, SS at 0.63 V and 100 C (``WC``), FF at 0.77 V 
 Floorplan              core utilization 40% (30% for the ingress), aspect ratio 1, placement density 0.60, macro
                        halo 5 um
 Clock tree             at most 40 ps of skew
-Hold repair            40 ps of margin at both corners, after global routing
+Hold repair            40 ps of margin at both corners, once before global routing with no limit on the
+                       buffers added and once after it
 Signoff timing         setup and hold at both corners after extraction
 =====================  =============================================================================================
 
