@@ -14,8 +14,6 @@ export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 # a narrower channel between two register-file macros left the router with spacing faults
 export MACRO_PLACE_HALO = $(or $($(DESIGN_NAME)_MACRO_HALO),5 5)
-# macros that a unit places itself before the macro placer runs
-export MACRO_PLACEMENT_TCL = $($(DESIGN_NAME)_MACRO_PLACEMENT)
 
 # setup is repaired at the slow corner and both corners are timed
 export CORNER = WC

@@ -13,10 +13,9 @@ kntb_regs_PARAMS :=
 
 kntb_ingress_UTILIZATION := 30
 
-# the cell banks keep 15 um clear of their pin edges, and the descriptor store's register files are placed on the
-# routing tracks, because 5 um channels and an M3 track 0.02 um outside a pin edge left the router with spacing faults
+# the descriptor store's register files bring 210 M4 pins each to one edge, and a 5 um channel in front of that
+# edge left the router crossing it with spacing faults
 kntb_cellbuf_MACRO_HALO := 15 15
-kntb_cellbuf_MACRO_PLACEMENT = $(SYN_DIR)regfile_place.tcl
 
 # unit testbenches that also run on the routed netlist from unknown values (name, top, file list, seed)
 kntb_contain_GATE_TEST := contain_unit kntb_contain_tb dv/unit/contain/gate.f 1
