@@ -1825,12 +1825,17 @@ The macros have one timing model, used at both corners. Because every port enter
 small unit need hold buffers, more than the one buffer in five cells that the repair after global routing may add,
 so the hold paths are padded once more before global routing without that limit.
 
+A register-file macro has all its signal pins on one edge, on M4 at every third track, next to M4 supply pins that
+end 0.048 um inside that edge. Where another macro stands within about 6 um of the pin edge, the router runs out of
+room to leave it and leaves spacing faults there, so the cell buffer keeps 15 um clear of every pin edge. Its layout
+still fails, because the router leaves faults on M3 and M4 at the pin edge of one register file even in open space.
+
 =====================  =============================================================================================
 Setting                Value
 =====================  =============================================================================================
 Slow and fast corners  ASAP7 RVT, SS at 0.63 V and 100 C (``WC``), FF at 0.77 V and 25 C (``BC``)
 Floorplan              core utilization 40% (30% for the ingress), aspect ratio 1, placement density 0.60, macro
-                       halo 5 um
+                       halo 5 um (15 um for the cell buffer)
 Clock tree             at most 40 ps of skew
 Hold repair            40 ps of margin at both corners, once before global routing with no limit on the
                        buffers added and once after it
