@@ -13,7 +13,7 @@ export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(nam
 export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 export GDS_ALLOW_EMPTY = fake.*
 # a narrower channel between two register-file macros left the router with spacing faults
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = $(or $($(DESIGN_NAME)_MACRO_HALO),5 5)
 
 # setup is repaired at the slow corner and both corners are timed
 export CORNER = WC
@@ -39,7 +39,7 @@ export PRE_CTS_TCL = $(SYN_DIR)reset_timing.tcl
 
 # timing is repaired after global routing, once the port delays follow the clock tree
 export SKIP_CTS_REPAIR_TIMING = 1
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)io_latency.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)pre_global_route.tcl
 
 # per-corner figures and the routing checks for the result table
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)layout_report.tcl
