@@ -169,10 +169,14 @@ module kntb_tracker_first
     end
     candidate[BY_RELEASE] = stage_index_q;
     candidate_valid[BY_RELEASE] = stage_valid_q;
+    // A cancelled chain is closed by now and no other chain starts at its first entry, so only
+    // the leave and the release are checked against the open chains.
     for (int k = 0; k < CANDIDATES; k++) begin
       alive[k] = live_q[candidate[k]] != '0;
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        if (open_chain[source] && open_first[source] == candidate[k]) alive[k] = 1'b1;
+      if (k == BY_LEAVE || k == BY_RELEASE) begin
+        for (int source = 0; source < NUM_PORTS; source++) begin
+          if (open_chain[source] && open_first[source] == candidate[k]) alive[k] = 1'b1;
+        end
       end
     end
   end
