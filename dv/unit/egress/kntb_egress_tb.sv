@@ -3124,10 +3124,16 @@ module kntb_egress_tb;
   // stamped behind posted writes that a fence purge of source 2 removes. The
   // first of them joins the tail and must leave as one completer abort with
   // the byte count and lower address of the tail, the tail must be freed with
-  // its cells, and the last completion must be dropped. When the first ends
-  // at 448 its joined piece would leave a new tail, and it must still leave
-  // as the abort.
-  task automatic join_mark_phase(input int second_end);
+  // its cells, and the last completion must be dropped. When the first ends at
+  // 448 its joined piece would leave a new tail, and it must still leave as
+  // the abort. With stale_pulse set the credits of every class are withheld
+  // instead, so the marked completion still waits after a release and a second
+  // fence. A stale drop then lasts one cycle, as when an event on the peer
+  // cancels its held release, and it falls in a cycle in which late posted
+  // writes of the peer are drained ahead of the completion. The completion is
+  // not dropped, so it must still leave as the abort, and its tail must stay
+  // held until then because the abort is what frees it.
+  task automatic join_mark_phase(input int second_end, input logic stale_pulse);
     tb_join_read_t read;
     int key;
     int tail;
@@ -3138,6 +3144,7 @@ module kntb_egress_tb;
     int dones;
     int dropped;
     int fill;
+    int drops_before;
     kntb_desc_t desc;
     hdr_limit = credit_limit_hdr;
     data_limit = credit_limit_data;
@@ -3169,12 +3176,17 @@ module kntb_egress_tb;
     // posted writes of source 2 held by credits, completions behind them
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
     stall_expected = 1'b1;
-    fill = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + 8;
-    if ((credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8 > fill)
-      fill = (credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8;
-    for (int n = 0; n < fill; n++) enqueue(1, CLS_P, 16, 1'b0);
-    repeat (300) @(posedge clk);
-    #0.1;
+    if (stale_pulse) begin
+      #0.1;
+      fill_credits();
+    end else begin
+      fill = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + 8;
+      if ((credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8 > fill)
+        fill = (credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8;
+      for (int n = 0; n < fill; n++) enqueue(1, CLS_P, 16, 1'b0);
+      repeat (300) @(posedge clk);
+      #0.1;
+    end
     for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
     enqueue_join(2, key, 77, 192, 512, second_end, 1'b0);
     later[0] = join_cpl_next - 1;
@@ -3197,6 +3209,43 @@ module kntb_egress_tb;
     walk_queue(2, CLS_P);
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
+    if (stale_pulse) begin
+      release_peer(2);
+      repeat (40) @(posedge clk);
+      #0.1;
+      ctn_egr_unavail[2] = 1'b1;
+      repeat (4) @(posedge clk);
+      #0.1;
+      dones = purge_dones;
+      pulse_purge(2, 1'b1);
+      wait_purge_done(dones);
+      settle_purged(4'b0100, 1'b0, dropped);
+      if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown before the stale drop");
+      if (join_cpl[later[0]].freed_cycle >= 0 || join_cpl[tail].freed_cycle >= 0)
+        fail("marked join left before the stale drop");
+
+      // late writes of the peer, drained one per cycle ahead of its completions
+      drops_before = stale_drops[2];
+      for (int n = 0; n < 8; n++) enqueue(2, CLS_P, 16, 1'b0);
+      start = cycle;
+      while (!u_dut.drain_pop[2][CLS_P] && cycle - start < 400) begin
+        @(posedge clk);
+        #0.1;
+      end
+      repeat (2) @(posedge clk);
+      #0.1;
+      ctn_egr_stale_drop[2] = 1'b1;
+      @(posedge clk);
+      #0.1;
+      ctn_egr_stale_drop[2] = 1'b0;
+      if (!u_dut.stale_drop[2] || !u_dut.drain_pop[2][CLS_P])
+        fail("stale drop did not meet the drain of a late write");
+      repeat (40) @(posedge clk);
+      #0.1;
+      settle_purged(4'b0100, 1'b0, dropped);
+      if (stale_drops[2] != drops_before) fail("cancelled stale drop counted a completion");
+      if (join_cpl[tail].freed_cycle >= 0) fail("held tail freed by a cancelled stale drop");
+    end
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     start = cycle;
     while ((join_cpl[later[0]].freed_cycle < 0 || join_cpl[later[1]].freed_cycle < 0 ||
@@ -3206,6 +3255,8 @@ module kntb_egress_tb;
     if (!join_read[key].done || join_read[key].issued != 128)
       fail("marked completion joining a held tail was not sent as a completer abort");
     if (join_cpl[tail].freed_cycle < 0) fail("held tail of the marked read never freed");
+    else if (join_cpl[tail].freed_cycle < join_cpl[later[0]].freed_cycle)
+      fail("held tail freed before the abort of the completion that joins it");
     foreach (later[i])
     if (join_cpl[later[i]].freed_cycle < 0)
       fail($sformatf("marked completion %0d of the read never freed", i));
@@ -3567,10 +3618,13 @@ module kntb_egress_tb;
     check_stats();
     join_phase(JOIN_ROUNDS);
     check_stats();
-    join_mark_phase(384);
+    join_mark_phase(384, 1'b0);
     check_stats();
-    join_mark_phase(448);
+    join_mark_phase(448, 1'b0);
     check_cells_free("the marked joins");
+    check_stats();
+    join_mark_phase(384, 1'b1);
+    check_cells_free("the marked join after a cancelled stale drop");
     check_stats();
     $display("cycles %0d tlps %0d pieces %0d split writes %0d", cycle, tlps_sent, pieces_sent,
              split_writes);
