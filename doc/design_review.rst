@@ -594,7 +594,7 @@ given. It stays in the suite and in the known-issues list of the README.
        answers x.
      - ``cellbuf_unit`` (a completion toward a port that waits behind two frees during the walk of another
        port, while that port is purged and released at its done pulse, failed before the fix),
-       ``contain_during_purge``
+       ``contain_during_purge``, ``contain_late_link_release``
    * - 67
      - Port y is purged, a read of host x toward y waits at the enqueue port of buffer x, and x is fenced and
        its buffer reports done. The read links late into a queue closed by both purges, and the walk of y
@@ -605,7 +605,7 @@ given. It stays in the suite and in the known-issues list of the README.
        of its destination detaches that queue. Answers toward the local queue are freed from the fence purge
        until its done pulse or until the port is available again, whichever is later.
      - ``cellbuf_unit`` (answers of reads that a peer egress popped before the fence, sent after the done pulse
-       while the port is unavailable, failed before the fix)
+       while the port is unavailable, failed before the fix), ``contain_late_answer_fenced``
    * - 68
      - Host A issues 128 reads of 1 KB to host x at a Max Read Request Size of 512, and x answers every first
        sub-request and holds the second. Tracker x then holds 128 active and 128 retained entries, and its free
@@ -615,7 +615,8 @@ given. It stays in the suite and in the known-issues list of the README.
      - A retained first entry stays charged to its source, and to the tail cap, until it returns to the free FIFO.
        A's reads stop at its 32 reserved and 160 shared entries, and B keeps its 32.
      - ``tracker_unit`` (source 0 issues reads of two sub-requests with only the first answered until it is
-       refused, and sources 2 and 3 then each take 32 entries, failed before the fix)
+       refused, and sources 2 and 3 then each take 32 entries, failed before the fix),
+       ``tracker_retained_reservation``
    * - 69
      - Requester r withholds completion credits with ``STALL_THRESHOLD`` at 0xFFFF while completions of x from
        before its previous release wait toward r. The release of x is held for as long as r withholds, so one
@@ -625,7 +626,8 @@ given. It stays in the suite and in the known-issues list of the README.
        in ``FENCE_DROPS`` of x, and is taken once they have gone. The reads concerned end by the completion
        timeout of r.
      - ``contain_unit`` (drop exactly at the bound, release taken after the marks end, drop ended by an event),
-       ``egress_unit`` (stale drop phase) and ``regs_unit`` (drops counted in ``FENCE_DROPS``)
+       ``egress_unit`` (stale drop phase), ``regs_unit`` (drops counted in ``FENCE_DROPS``),
+       ``contain_release_hold_bound``
    * - 70
      - Read R1's last completion is queued toward r, which withholds credits, and its retained first entry i
        returns to the free FIFO. Read R3 takes i, and x is fenced. Completions of R1 and R3 then share answered
@@ -633,7 +635,8 @@ given. It stays in the suite and in the known-issues list of the README.
      - medium
      - None in this build. The first entry should return only once the egress reports that the read's last
        completion has left, or the answered state should travel with each queued completion.
-     - none, known issue
+     - none, known issue (``contain_mark_shared_first`` takes the shared entry and passes, because the one
+       queue toward the requester sends R1's completions first)
    * - 71
      - The start of a fence purge after a block is stated as 16 cycles after the event in the overlapping-events
        table, as 32 in the containment budget and as the settle time and four cycles in the containment unit
@@ -655,7 +658,8 @@ given. It stays in the suite and in the known-issues list of the README.
        never taken as ended again. The checker asserts that the queue stays within its depth and that every
        retained entry belongs to a live read or waits in the queue.
      - ``tracker_first_unit`` (a leave and a cancel that end two reads in one cycle, a leave and a cancel of one
-       read, and three reads ended in one cycle, failed before the fix), ``tracker_unit``, the tracker proof
+       read, and three reads ended in one cycle, failed before the fix), ``tracker_unit``,
+       ``tracker_read_end_collision``, the tracker proof
    * - 73
      - The count that holds tail frees behind a partial free falls when the partial free enters the purge flop,
        while the partial free leaves through the reader's free queue. If the flushed tail's free with cells
@@ -668,7 +672,8 @@ given. It stays in the suite and in the known-issues list of the README.
        buffer reads a waiting partial free ahead of a free with cells. The architecture text that called the
        two ways unordered was corrected.
      - ``egress_unit`` (tails flushed by a purge of the own port while every partial free waits for its cell
-       reads, passed before the text was corrected and fails when the tail free ignores the count)
+       reads, passed before the text was corrected and fails when the tail free ignores the count),
+       ``contain_tail_partial_free``
    * - 74
      - The containment checker requires a purge at least 16 cycles after its port became unavailable. A blocked
        port has been unavailable since its block, so a fence purge granted one cycle after the event passes the
