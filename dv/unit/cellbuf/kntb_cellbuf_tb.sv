@@ -2436,7 +2436,9 @@ module kntb_cellbuf_tb;
   // walk of peer 2. Peer 1 becomes unavailable, is purged and is released as soon as the buffer
   // answers. The walked completions hold no cells, so one free can pass in the cycle the drain of
   // port 1 ends, and the walk takes the store again before the next. The late completion must
-  // still be freed, and never reach the live queue toward peer 1.
+  // reach the links before port 1 is answered, be freed, and never reach the live queue toward
+  // peer 1. Every other pass has one free ahead of it instead of two, so it waits in the first
+  // enqueue stage with no link at the enqueue port.
   task automatic release_hold_phase();
     int start;
     int waited;
@@ -2445,12 +2447,18 @@ module kntb_cellbuf_tb;
     int posted_before;
     int dones_before[NUM_PORTS];
     bit link_held;
+    bit link_late;
     tlp_t late_tlp;
     $display("phase: link toward a peer released during the walk of another");
     cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
     run(4);
     waited = 0;
-    for (int delay = 0; delay < RELEASE_DELAYS; delay++) begin
+    for (int pass = 0; pass < 2 * RELEASE_DELAYS; pass++) begin
+      int delay;
+      int ahead;
+
+      delay = pass / 2;
+      ahead = (pass % 2 == 0) ? RELEASE_HELD_TLPS - 1 : 1;
       all_clients(1'b0);
       drop_percent = 0;
       local_percent = 0;
@@ -2505,7 +2513,7 @@ module kntb_cellbuf_tb;
       purge = '0;
       run(delay);
       late_tlp = held.pop_back();
-      for (int index = 0; index < RELEASE_HELD_TLPS - 1; index++) begin
+      for (int index = 0; index < ahead; index++) begin
         side_ops.push_back('{ENQ_FREE, held.pop_front()});
       end
       side_ops.push_back('{ENQ_LINK, late_tlp});
@@ -2522,13 +2530,16 @@ module kntb_cellbuf_tb;
       step();
       purge = '0;
       start = cycle;
+      link_late = 1'b0;
       while (purge_done_seen[1] == dones_before[1]) begin
         if (cycle - start > PURGE_CYCLES_MAX) begin
           fail("the purge of port 1 was not answered");
           break;
         end
+        link_late = link_waiting();
         step();
       end
+      if (link_late) fail("port 1 was answered before the late completion reached the links");
       unavail[1] = 1'b0;
       waited += int'(link_held);
       start = cycle;
@@ -2598,7 +2609,7 @@ module kntb_cellbuf_tb;
       all_clients(1'b1);
       drain(40000);
     end
-    $display("  %0d of %0d links still waited when port 1 was purged", waited, RELEASE_DELAYS);
+    $display("  %0d of %0d links still waited when port 1 was purged", waited, 2 * RELEASE_DELAYS);
     if (waited == 0) fail("no link waited for the walk of port 2");
     check_split_room(SPLIT_POOL_CELLS);
     cfg.port[PORT].split_pool = '0;
