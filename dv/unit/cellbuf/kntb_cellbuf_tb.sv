@@ -50,9 +50,11 @@ module kntb_cellbuf_tb;
   localparam int REJOIN_WRITE_DWS = 128;
   localparam int REJOIN_DELAYS = 40;
   // link toward a peer released during the walk of another: completions without data queued
-  // toward the walked peer, completions held toward the released one (all but one freed ahead of
-  // the link), and the cycles from the first purge pulse to the link, swept from zero
+  // toward the walked peer (more when no link follows), completions held toward the released one
+  // (all but one freed ahead of the link or around it), and the cycles from the first purge pulse
+  // to the link, swept from zero
   localparam int RELEASE_WALK_DESCS = 24;
+  localparam int RELEASE_LONG_WALK_DESCS = 96;
   localparam int RELEASE_HELD_TLPS = 3;
   localparam int RELEASE_DELAYS = 8;
   localparam int RELEASE_SETTLE_CYCLES = 16;
@@ -2437,8 +2439,9 @@ module kntb_cellbuf_tb;
   // answers. The walked completions hold no cells, so one free can pass in the cycle the drain of
   // port 1 ends, and the walk takes the store again before the next. The late completion must
   // reach the links before port 1 is answered, be freed, and never reach the live queue toward
-  // peer 1. Every other pass has one free ahead of it instead of two, so it waits in the first
-  // enqueue stage with no link at the enqueue port.
+  // peer 1. A second kind of pass has one free ahead of it instead of two, so it waits in the
+  // first enqueue stage with no link at the enqueue port. A third has no link at all and a longer
+  // walk of peer 2, and the frees toward peer 1 must not hold its purge past the walk budget.
   task automatic release_hold_phase();
     int start;
     int waited;
@@ -2448,17 +2451,23 @@ module kntb_cellbuf_tb;
     int dones_before[NUM_PORTS];
     bit link_held;
     bit link_late;
+    bit linked;
     tlp_t late_tlp;
     $display("phase: link toward a peer released during the walk of another");
     cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
     run(4);
     waited = 0;
-    for (int pass = 0; pass < 2 * RELEASE_DELAYS; pass++) begin
+    for (int pass = 0; pass < 3 * RELEASE_DELAYS; pass++) begin
       int delay;
       int ahead;
+      int walk_descs;
+      int held_descs;
+      int held_cells;
 
-      delay = pass / 2;
-      ahead = (pass % 2 == 0) ? RELEASE_HELD_TLPS - 1 : 1;
+      delay = pass / 3;
+      ahead = RELEASE_HELD_TLPS - 1 - pass % 3;
+      linked = ahead > 0;
+      walk_descs = linked ? RELEASE_WALK_DESCS : RELEASE_LONG_WALK_DESCS;
       all_clients(1'b0);
       drop_percent = 0;
       local_percent = 0;
@@ -2493,14 +2502,14 @@ module kntb_cellbuf_tb;
       cpl_without_data = 1'b1;
       set_traffic(1'b1, 60, 1, 16);
       start = cycle;
-      while (voq[2][CLS_CPL].size() + ending.size() + arriving.size() < RELEASE_WALK_DESCS
+      while (voq[2][CLS_CPL].size() + ending.size() + arriving.size() < walk_descs
              && cycle - start < 20000) begin
         step();
       end
       set_traffic(1'b0, 0, 1, 128);
       settle_ingress(2000);
       cpl_without_data = 1'b0;
-      if (voq[2][CLS_CPL].size() < RELEASE_WALK_DESCS) begin
+      if (voq[2][CLS_CPL].size() < walk_descs) begin
         fail("the completions toward port 2 were not queued");
       end
 
@@ -2512,11 +2521,16 @@ module kntb_cellbuf_tb;
       step();
       purge = '0;
       run(delay);
-      late_tlp = held.pop_back();
-      for (int index = 0; index < ahead; index++) begin
-        side_ops.push_back('{ENQ_FREE, held.pop_front()});
+      held_descs = held.size();
+      held_cells = 0;
+      foreach (held[index]) held_cells += held[index].num_cells;
+      if (linked) begin
+        late_tlp = held.pop_back();
+        for (int index = 0; index < ahead; index++) begin
+          side_ops.push_back('{ENQ_FREE, held.pop_front()});
+        end
+        side_ops.push_back('{ENQ_LINK, late_tlp});
       end
-      side_ops.push_back('{ENQ_LINK, late_tlp});
       while (held.size() > 0) begin
         side_ops.push_back('{ENQ_FREE, held.pop_front()});
       end
@@ -2540,6 +2554,10 @@ module kntb_cellbuf_tb;
         step();
       end
       if (link_late) fail("port 1 was answered before the late completion reached the links");
+      if (!linked) begin
+        purge_cycles = cycle - start;
+        check_walk("purge of port 1 behind frees toward it", held_descs, held_cells);
+      end
       unavail[1] = 1'b0;
       waited += int'(link_held);
       start = cycle;
@@ -2557,9 +2575,10 @@ module kntb_cellbuf_tb;
              "a completion reached the queue toward port 1 after its release, link %0d cycles late",
              delay));
       end
-      if (voq[1][CLS_CPL].size() != 1 || voq[1][CLS_CPL][0].id != late_tlp.id) begin
+      if (linked && (voq[1][CLS_CPL].size() != 1 || voq[1][CLS_CPL][0].id != late_tlp.id)) begin
         fail("the late completion is not the one linked toward port 1");
       end
+      if (!linked && voq[1][CLS_CPL].size() != 0) fail("a completion was linked toward port 1");
       expected_posted = 0;
       for (int dest = 1; dest <= 2; dest++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -2609,7 +2628,7 @@ module kntb_cellbuf_tb;
       all_clients(1'b1);
       drain(40000);
     end
-    $display("  %0d of %0d links still waited when port 1 was purged", waited, 2 * RELEASE_DELAYS);
+    $display("  %0d of %0d links still waited when port 1 was purged", waited, 3 * RELEASE_DELAYS);
     if (waited == 0) fail("no link waited for the walk of port 2");
     check_split_room(SPLIT_POOL_CELLS);
     cfg.port[PORT].split_pool = '0;
