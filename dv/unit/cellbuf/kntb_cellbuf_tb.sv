@@ -59,6 +59,10 @@ module kntb_cellbuf_tb;
   localparam int RELEASE_DELAYS = 8;
   localparam int RELEASE_SETTLE_CYCLES = 16;
   localparam int OWN_ANSWER_READS = 8;
+  // fenced read: pulse offsets swept on either side of the measured link, and rounds of the sweep
+  localparam int FENCED_READ_SPREAD = 12;
+  localparam int FENCED_READ_ROUNDS = 3;
+  localparam int FENCED_READ_WALK_WAIT = 64;
   // walk budget: two cycles per descriptor or per cell, whichever is more, and a fixed allowance
   // for the pulse, the cursor, the last list and the done pulse
   localparam int WALK_CYCLES_PER_ITEM = 2;
@@ -356,6 +360,21 @@ module kntb_cellbuf_tb;
   // frees without cells that the buffer holds behind an open partial free
   always @(posedge clk) begin
     if (rst_n && |dut.u_queues.free_bare_f1) bare_waits++;
+  end
+
+  // reads linked toward peer 1, purge pulse of peer 1 and first walk step, in edges
+  int edge_count = 0;
+  int fenced_read_links[$];
+  int fenced_read_pulse_edge;
+  int fenced_read_walk_edge;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_queues.link_fire && !dut.u_queues.relink_fire
+        && int'(dut.u_queues.e2_queue) == NUM_CLASSES + int'(CLS_NP)) begin
+      fenced_read_links.push_back(edge_count);
+    end
+    if (purge[1]) fenced_read_pulse_edge = edge_count;
+    if (dut.u_queues.walk_valid && fenced_read_walk_edge < 0) fenced_read_walk_edge = edge_count;
+    edge_count++;
   end
   int dropped_unread;
   int keep_reads_sent;
@@ -1981,6 +2000,7 @@ module kntb_cellbuf_tb;
     late_synth_phase();
     release_hold_phase();
     own_answer_phase();
+    fenced_read_phase();
     drop_percent = 5;
     local_percent = 5;
     inject_percent = 3;
@@ -2734,6 +2754,221 @@ module kntb_cellbuf_tb;
     class_enable = '{default: 1'b1};
     all_clients(1'b1);
     drain(40000);
+  endtask
+
+  // Reads of the host wait behind frees that yield to the walk of peer 2 while the own port is
+  // fenced and purged, and the own port is released in the cycle of the purge pulse of peer 1.
+  // A read that links up to the detach cycle of peer 1 was closed by the own fence and must be
+  // freed. One that links later is answered toward the released host.
+  task automatic fenced_read_phase();
+    int start;
+    int walk_start;
+    int link_offset;
+    int pulse_offset;
+    int reads;
+    int hits;
+    int answers;
+    bit answer_due;
+    int dones_before[NUM_PORTS];
+    tlp_t read;
+    $display("phase: read of the fenced host linked as peer 1 is purged");
+    cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
+    run(4);
+    link_offset = -1;
+    hits = 0;
+    answers = 0;
+    for (int pass = 0; pass <= FENCED_READ_ROUNDS * (2 * FENCED_READ_SPREAD + 1); pass++) begin
+      bit calibrate;
+      calibrate = pass == 0;
+      if (!calibrate && link_offset < 0) break;
+      // a pulse set k cycles into the walk detaches at edge k + 2 of the walk
+      pulse_offset = link_offset - 2 - FENCED_READ_SPREAD
+          + (pass - 1) % (2 * FENCED_READ_SPREAD + 1);
+      all_clients(1'b0);
+      drop_percent = 0;
+      local_percent = 0;
+      inject_percent = 0;
+      np_data_percent = 0;
+
+      // completions toward port 1 held at the enqueue port
+      dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+      class_enable = '{1'b0, 1'b0, 1'b1};
+      split_take(REJOIN_HOLD_CELLS);
+      hold_budget = REJOIN_HOLD_CELLS;
+      hold_only = 1'b1;
+      set_traffic(1'b1, 80, 1, 8);
+      start = cycle;
+      while (held.size() + ending.size() + arriving.size() < RELEASE_HELD_TLPS
+             && cycle - start < 20000) begin
+        step();
+      end
+      hold_only = 1'b0;
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      split_return(hold_budget);
+      hold_budget = 0;
+      if (held.size() < RELEASE_HELD_TLPS) begin
+        fail("the completions toward port 1 were not held");
+        break;
+      end
+
+      // completions without data toward port 2
+      dest_enable = '{1'b0, 1'b0, 1'b1, 1'b0};
+      class_enable = '{1'b0, 1'b0, 1'b1};
+      cpl_without_data = 1'b1;
+      set_traffic(1'b1, 60, 1, 16);
+      start = cycle;
+      while (voq[2][CLS_CPL].size() + ending.size() + arriving.size() < RELEASE_WALK_DESCS
+             && cycle - start < 20000) begin
+        step();
+      end
+      set_traffic(1'b0, 0, 1, 128);
+      settle_ingress(2000);
+      cpl_without_data = 1'b0;
+
+      // frees behind the walk of port 2, and reads toward port 1 behind them
+      dones_before = purge_done_seen;
+      unavail = NUM_PORTS'(1) << 2;
+      purge = NUM_PORTS'(1) << 2;
+      fenced_read_walk_edge = -1;
+      step();
+      purge = '0;
+      start = cycle;
+      while (fenced_read_walk_edge < 0 && cycle - start < FENCED_READ_WALK_WAIT) step();
+      walk_start = cycle;
+      if (fenced_read_walk_edge < 0) fail("the walk of port 2 did not start");
+      for (int index = 0; index < RELEASE_HELD_TLPS; index++) begin
+        side_ops.push_back('{ENQ_FREE, held.pop_front()});
+      end
+      start = cycle;
+      while (!(side_ops.size() == 1 && enq_valid) && cycle - start < RELEASE_SETTLE_CYCLES) begin
+        step();
+      end
+      if (side_ops.size() != 1) fail("the frees did not wait for the walk of port 2");
+      dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+      class_enable = '{1'b0, 1'b1, 1'b0};
+      set_traffic(1'b1, 30, 1, 16);
+      while (ending.size() + arriving.size() == 0 && cycle - start < 2000) step();
+      set_traffic(1'b0, 0, 1, 128);
+      while (arriving.size() > 0 && cycle - start < 2000) step();
+      reads = ending.size();
+      if (reads == 0 || side_ops.size() != 1) begin
+        fail("the reads toward port 1 did not wait behind the frees");
+      end
+
+      // the own port is fenced and purged while the reads wait
+      fenced_read_links.delete();
+      fenced_read_pulse_edge = -1;
+      unavail = (NUM_PORTS'(1) << PORT) | (NUM_PORTS'(1) << 1) | (NUM_PORTS'(1) << 2);
+      fenced = 1'b1;
+      purge = NUM_PORTS'(1) << PORT;
+      purge_fence = purge;
+      step();
+      purge = '0;
+      purge_fence = '0;
+
+      // release of the own port in the cycle of the pulse of port 1, after the link when measuring
+      start = cycle;
+      while (purge_done_seen[PORT] == dones_before[PORT]
+             || (calibrate ? fenced_read_links.size() == 0 : cycle - walk_start < pulse_offset))
+      begin
+        if (cycle - start > PURGE_CYCLES_MAX) begin
+          fail("the own fence purge did not end");
+          break;
+        end
+        step();
+      end
+      if (!calibrate && cycle - walk_start != pulse_offset) begin
+        fail($sformatf("the own fence purge ended after the pulse offset %0d", pulse_offset));
+      end
+      unavail[PORT] = 1'b0;
+      fenced = 1'b0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        hdr_balance[cls]  = 0;
+        data_balance[cls] = 0;
+        delayed_hdr[cls]  = 0;
+        delayed_data[cls] = 0;
+      end
+      delayed_credits.delete();
+      purge = NUM_PORTS'(1) << 1;
+      step();
+      purge = '0;
+      if (calibrate) begin
+        link_offset = fenced_read_links[0] - fenced_read_walk_edge;
+        $display("  read linked %0d cycles after the walk of port 2 began", link_offset);
+      end
+
+      // held completions left over are freed behind the reads
+      start = cycle;
+      while (fenced_read_links.size() < reads && cycle - start < PURGE_CYCLES_MAX) step();
+      while (held.size() > 0 || purge_done_seen[1] == dones_before[1]
+             || purge_done_seen[2] == dones_before[2] || side_ops.size() > 0 || link_waiting())
+      begin
+        if (cycle - start > PURGE_CYCLES_MAX) begin
+          fail("the purges of port 1 and port 2 did not end");
+          break;
+        end
+        while (held.size() > 0) begin
+          side_ops.push_back('{ENQ_FREE, held.pop_front()});
+        end
+        step();
+      end
+      run(DROP_SETTLE_CYCLES);
+
+      // freed up to the detach cycle, answered after it
+      if (voq[1][CLS_NP].size() != reads || fenced_read_links.size() != reads) begin
+        fail($sformatf("%0d reads queued toward port 1 and %0d linked, expected %0d",
+                       voq[1][CLS_NP].size(), fenced_read_links.size(), reads));
+      end
+      answer_due = 1'b0;
+      while (voq[1][CLS_NP].size() > 0 && fenced_read_links.size() > 0) begin
+        int link_edge;
+        read = voq[1][CLS_NP].pop_front();
+        link_edge = fenced_read_links.pop_front();
+        hits += int'(link_edge == fenced_read_pulse_edge + 1);
+        if (link_edge > fenced_read_pulse_edge + 1) begin
+          read.desc.local_kind = LOCAL_REJECT_CA;
+          read.dest = PORT;
+          read.queue_class = LOCAL_QUEUE_CLASS;
+          read.enq_cycle = cycle;
+          answered.push_back(read);
+          answers++;
+          answer_due = 1'b1;
+        end else begin
+          descs_held--;
+          tlps_done++;
+        end
+      end
+      if (answer_due && voq_nonempty[PORT] != (NUM_CLASSES'(1) << LOCAL_QUEUE_CLASS)) begin
+        fail("a read linked after the detach was not answered");
+      end
+      if (!answer_due && voq_nonempty[PORT] != '0) begin
+        fail($sformatf("a read of the fenced host was answered, pulse %0d cycles into the walk",
+                       pulse_offset));
+      end
+      while (voq[2][CLS_CPL].size() > 0) begin
+        void'(voq[2][CLS_CPL].pop_front());
+        descs_held--;
+        tlps_done++;
+      end
+      if (voq_nonempty[1] != '0 || voq_nonempty[2] != '0) begin
+        fail("a queue toward port 1 or port 2 still holds a descriptor");
+      end
+      if (int'(dut.desc_free_count) != NUM_DESCS - descs_held) begin
+        fail($sformatf("%0d descriptors free after the purges, expected %0d", dut.desc_free_count,
+                       NUM_DESCS - descs_held));
+      end
+
+      unavail = '0;
+      dest_enable = '{default: 1'b1};
+      class_enable = '{default: 1'b1};
+      all_clients(1'b1);
+      drain(40000);
+    end
+    $display("  %0d reads linked in the detach cycle, %0d answered after it", hits, answers);
+    if (hits == 0) fail("no read linked in the cycle port 1 detached its queue");
+    check_split_room(SPLIT_POOL_CELLS);
+    cfg.port[PORT].split_pool = '0;
   endtask
 
   function automatic tlp_t built_completion(input kntb_port_t dest, input int tag);
