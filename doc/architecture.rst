@@ -1817,7 +1817,7 @@ simulation.
                       enables and Max Read Request Size
    ``cellbuf_cells``  ``kntb_cellbuf_alloc`` with ``ROWS`` 2                             abc pdr, unbounded
    ``cellbuf_descs``  ``kntb_cellbuf_desc_free`` with ``DESCS`` 4, five free sources     abc pdr, unbounded
-   ``cellbuf_owner``  ``kntb_cellbuf`` with ``ROWS`` 2 and ``DESCS`` 2 (8 cells and 2     abc bmc3, depth 11,
+   ``cellbuf_owner``  ``kntb_cellbuf`` with ``ROWS`` 2 and ``DESCS`` 2 (8 cells and 2    abc bmc3, depth 11,
                       descriptors), four clients, purges of any ports                    and smtbmc cover to
                                                                                          depth 11
    ``tracker``        4 entries with one reserved per peer (``entries4``), 2 entries     abc bmc3, depth 14 and
