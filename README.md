@@ -53,16 +53,17 @@ test plan. The tools that run each step, with their versions, are listed in `too
   4 KB, with completion tails joined to the next completion of the read and the cells ahead of a held tail freed
   once the pieces before it have been read.
 - Non-posted tracker of 256 entries per port with 10-bit tags, 32 entries reserved per source, split chains, held
-  completions, one error completion per read, the first entry of a split read held until the read ends,
+  completions, one error completion per read, the first entry of a split read held until the read ends and
+  charged to its source, returns of ended reads through a registered queue,
   timeouts from 50 µs to 64 ms and quarantine of late completions.
 - Containment of a port on link down, hot reset or function-level reset (fence, purge of every queue, CA answers,
   marks of completions behind purged writes, tag reclaim, management release held while completions of the
-  previous containment wait), also of several ports at once, and blocking of a host that withholds credits.
+  previous containment wait, for at most 65,536 cycles), also of several ports at once, and blocking of a host that withholds credits.
 - Register file with lock bits and staged 64-bit entries, doorbells, messages and scratchpads per host pair, MSI-X
   tables and pending bits per host, 48-bit pair counters, first-error capture with header log, and the management
   interrupt.
 - Bound checkers on every unit, formal proofs of the ordering window, scheduler service, read splitting, the cell
-  buffer free lists and the tracker, and a reference model that predicts every TLP and the final memory of each host.
+  buffer free lists and the ownership of its cells and descriptors, and the tracker, and a reference model that predicts every TLP and the final memory of each host.
 
 ## Measured results
 
@@ -91,25 +92,26 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,210 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
 | Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.1% (4,330 of 4,413), branches 97.4% (7,143 of 7,330), 214 of 215 bins (known issue 10) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
-| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,441,256 cells, 506,708 registers, 368 macros, 449,154 um2, worst slack -577.8 ps before repair, layout estimate misses the clock by 61 ps (known issue 1) | `make synth` |
-| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.1 GB, 3 minutes | `make gate` |
+| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
+| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
 | Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 8.5 minutes | `make formal` |
-| Mutation run, 92 rows | every row killed, proved equivalent or waived, at most two waivers | 86 killed, 4 proved equivalent (`M19`, `M32`, `M56`, `M64`), 2 waived (`M24`, `M37`) | `make mutants` |
+| Mutation run, 104 rows | every row killed, proved equivalent or waived, at most two waivers | 97 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 1 waived (`M24`) | `make mutants` |
+| Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
-Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL as it stood four
-builds ago, before the split-read, tail-join and containment changes and the three builds since). Slack in ps at
-the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL before this build's
+tracker, cell buffer and containment changes, with this build's layout settings). Slack in ps at the slow (WC) and
+fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `kntb_contain` | 563 | 115 | 931.3 | 38.0 | 1,099.3 | 17.7 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
-| `kntb_stats` | 9,162 | 1,996 | 406.0 | 77.8 | 931.6 | 34.5 | 0, 0 | equivalent | pass |
-| `kntb_local`, port 0 | 16,162 | 2,956 | 312.9 | 72.3 | 760.7 | 22.4 | 0, 0 | equivalent | pass |
-| `kntb_tracker`, port 0, 64 entries | 46,962 | 8,287 | 200.8 | 76.0 | 726.8 | 33.5 | 0, 0 | equivalent | pass |
-| `kntb_ingress`, port 0 | 26,096 | 6,932 | 211.5 | 52.0 | 482.2 | 18.5 | 0, 0 | equivalent | pass |
-| `kntb_egress`, port 0 | 126,567 | 24,123 | 77.3 | 54.4 | 381.5 | 31.0 | 0, 0 | equivalent | pass |
-| `kntb_regs` | 125,810 | 25,134 | 269.0 | 24.7 | 777.1 | 23.4 | 0, 0 | equivalent | pass |
-| `kntb_cellbuf`, port 0 | 139,819 | | | | | | 257 router violations | not run | fails (known issue 2) |
+| `kntb_contain` | 889 | 229 | 915.0 | 90.6 | 1,068.4 | 39.6 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
+| `kntb_stats` | 9,162 | 1,982 | 423.4 | 82.3 | 927.2 | 39.2 | 0, 0 | equivalent | pass |
+| `kntb_local`, port 0 | 15,624 | 3,033 | 291.0 | 89.5 | 751.1 | 38.9 | 0, 0 | equivalent | pass |
+| `kntb_tracker`, port 0, 64 entries | 60,614 | 9,978 | 119.5 | 80.6 | 672.8 | 34.6 | 0, 0 | equivalent | pass |
+| `kntb_ingress`, port 0 | 25,934 | 6,873 | 200.1 | 72.2 | 480.5 | 31.8 | 0, 0 | equivalent | pass |
+| `kntb_regs` | 127,610 | 24,974 | 203.9 | 59.4 | 700.1 | 32.2 | 0, 0 | equivalent | pass |
+| `kntb_cellbuf`, port 0 | 160,272 | | | | | | 154 router violations | not run | fails (known issue 2) |
+| `kntb_egress`, port 0 | | | | | | | | | not run (known issue 2) |
 
 ## Building and testing
 
@@ -135,61 +137,61 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: items 3 to 5 are wrong answers or a
-starvation found by review that no test drives yet, items 6 to 8 may be, timing is not closed and the layouts
-were not made on this build.
+they run in every CI pass without failing it. This build is not a release: timing is not closed, the cell buffer
+does not route and the other layouts were not all made on this build, a wrong answer found by review (item 3) and
+a possible hang found by reasoning (item 5) have no fix, and the files in item 14 are not yet split.
 
-1. Timing is not closed. The full design's worst slack before repair is -577.8 ps against the -174 ps limit, and
-   the layout estimate misses the clock by 61 ps (`make synth`). The failing endpoints are the tracker's free
-   FIFO, reached from the engine's sweep index through the return of a held first entry, which was not yet
-   registered. The best full-design figure, -173.0 ps with no endpoint beyond the limit, was measured on the
-   build before the partial free and the held first entry.
-2. `make pnr` fails, because the router leaves 257 violations in the cell buffer on M4 beside the register-file
-   macros of the descriptor store (three placement and halo attempts did no better). The layouts of the other
-   units were made several builds ago, and no layout was run on this build.
-3. A TLP toward port x whose enqueue waits in a buffer behind another port's purge walk can link after x has
-   reported contained and been released, and then reaches x (design review row 66). No test drives it.
-4. A read of a fenced host that links late into a queue closed by another port's purge is answered with a CA
-   that its own buffer no longer frees, so the host can receive it after its release (row 67). No test drives it.
-5. A held first entry of a split read is charged to no source, so one host's split reads can take every tracker
-   entry of a peer while another host's reserved entries are intact in the counts (row 68). No test drives it.
-6. A first entry returns when the read's last completion is queued, not when it has left, so two reads can share
-   an answered bit of the egress marks while that completion waits (row 70), and three entry returns can meet in
-   one cycle of a free FIFO that takes two (row 71). Neither has a test.
-7. A held release waits without bound while its requester withholds completion credits with `STALL_THRESHOLD` at
-   0xFFFF, as the specification states (row 69), and the tail frees held behind a partial free are released by a
-   count that falls before the buffer has taken it (row 72).
-8. A completion that an ingress received whole before its completer's fence, but that still waits in that ingress
-   behind another port's purge, can end in the read's CA where the specification forwards it. The reference
-   model accepts either outcome, so no test fails on it (seen in `contain_random_2`).
-9. The start of a fence purge after a block is stated as 16, 32 and 20 cycles in three places (row 73), and the
-   containment checker measures the settle time from the first event of a blocked port (row 74). The checker
-   also fails an enqueue toward a port once its purge has been issued, which a TLP held more than about 16
-   cycles at the enqueue port across the purge start would trip without a fault of the design.
-10. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
-    cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`).
-11. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
-    split chain, held completions, a timeout, quarantine, release and reuse of an entry), because unbounded
-    attempts (abc pdr at 2 entries, and k-induction at depth 6) did not close. The cell buffer proofs cover its
-    free lists only, and its links, pops, keep reads, partial frees and purge walk are checked in simulation.
-12. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
+1. Timing is not closed. The full design's worst slack before repair is -300.2 ps against the -174 ps limit,
+   with at least 200 endpoints beyond it, and the layout estimate meets the clock by 48 ps (`make synth`). Every
+   failing endpoint is in the tracker's first-entry unit: the per-entry counts of live sub-requests reached from
+   the engine's entry register and the lookup (to -283.2 ps), the uncharge register of ended reads (-300.2 ps) and
+   the return queue (about -190 ps). The best full-design figure, -173.0 ps with no endpoint beyond the limit, was
+   measured on a build before the held first entry, and two attempts at the first-entry unit did not reach it.
+2. `make pnr` fails, because the router leaves 154 violations in the cell buffer (89 on M4, 38 on V3), 133 of them
+   at the pin edge of one register file of its descriptor store. A 15 um macro halo brought them down from 1,012
+   with the 5 um halo, and placing the register files on the routing tracks by hand gave 2,824. The layouts in the
+   table were made on the RTL before this build's tracker, cell buffer and containment changes, and the egress was
+   not laid out.
+3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
+   share an answered bit of the egress marks while that completion waits toward a requester that withholds
+   credits (design review row 70). `contain_mark_shared_first` takes the shared entry and passes, because the one
+   queue toward the requester sends the first read's completions first, so no test shows a wrong answer.
+4. A completion that an ingress received whole before its completer's fence, but that still waits in that ingress
+   behind another port's purge, ends its read in a CA where the specification forwards it (`contain_random_2`
+   fails in the first simulator and passes in the second).
+5. Found by reasoning and not examined: the issue stage's count of partial frees may never fall when a piece that
+   carries leading cells is discarded before its partial free is sent, which would hold that source's tail frees.
+   No test drives it.
+6. Entries in quarantine are charged to no source, so quarantined entries alone can use up another source's
+   reserve until they leave quarantine. The uncharge of a returned first entry waits for a cycle without another
+   uncharge, so a constant stream of uncharges delays it (availability comes late, never early).
+7. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
+   `contain_late_answer_fenced`, `contain_tail_partial_free`) pass but do not reach the race they name, which the
+   cell buffer and egress unit tests drive. The second part of the fix of row 67 (a later detach of a queue that
+   the own fence closed) is driven only by one phase of `cellbuf_unit`, which meets the detach cycle at one offset
+   of its sweep on the test list's seed.
+8. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
+   cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`).
+9. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
+   split chain, held completions, a timeout, quarantine, release and reuse of an entry), because unbounded
+   attempts (abc pdr at 2 entries, and k-induction at depth 6) did not close. The cell buffer ownership proof is
+   bounded at depth 11 with 8 cells and 2 descriptors: it reaches pops, purge walks of two descriptors and walk
+   frees, but not frees with cells or partial frees, which the same assertions check in simulation only. The
+   return queue of the tracker is bounded by an argument and a checker assertion, not a proof.
+10. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
     the sums given in `doc/registers.rst`, and `rcb_128` of a host, `SPLIT_POOL`, `CELL_RESERVE` and
     `DESC_RESERVE` of a port may change only while the port is contained or holds no read that can leave a tail
     (rows 60 and 62).
-13. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
+11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected.
-14. Two mutant survivors are waived with the reason argued but not proved (`M24`, `M37`).
-15. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
+12. One mutant survivor is waived with the reason argued but not proved (`M24`).
+13. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
     of a read that has already ended can still leave toward the completer when they were granted before the
     cancel reached the egress. Their completions are discarded.
-16. `.ci/run` on a clean clone with an empty home took 52 minutes on this machine, above the half-hour aim:
-    about 1 minute of packages and lint, 40.5 of tests in both simulators, 5 seconds of elaboration, 15 of
-    coverage, 8.5 minutes of proofs and 1.5 of mutants. The tests ended on the Verilator build of the cell
-    buffer unit testbench, which started late. Builds now start at once with the largest sources first and share
-    the processors with the runs, which was not measured in a whole run.
-17. `make model` fails, because the variant `shared_internal_queue`, which plants the fault of one internal queue
-    shared by every source, no longer finds its liveness violation (1,798,057 states, no error). The models
-    `ordering_ids` and `egress_pipeline` took 820 s and 1,159 s on a loaded machine, past the five-minute aim.
-18. `contain_mark_first_held` and `contain_mark_entry_reuse` drive nearly the same case, `contain_mark_two_releases`
-    allows 400 cycles for a held release to take effect where the specification gives 16, and the cell buffer
-    unit test lands a late link inside a draining purge in only 2 to 6 of its 40 tries, depending on the seed.
+14. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
+    `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
+    still written twice.
+15. CI_TIME
+16. The egress unit testbench is sensitive to the order in which the simulator runs its processes: a monitor
+    block placed before the unit instance made it fail. The stimulus of its stale drop phase and of the fenced
+    read phase of `cellbuf_unit` is timed from internal signals (no expected value comes from them).
