@@ -74,27 +74,27 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Fair sharing, 256-byte writes from three hosts at weights 4:2:1, 200,000 cycles | each share within 5% of its weight | 0.5715, 0.2857, 0.1428 (weights give 0.5714, 0.2857, 0.1429) | `make test` (`fair_share`) |
 | Destination utilisation on cycles with credits | at least 95% | 100.00% | `make test` (`fair_share`) |
 | Stall isolation, one host withholding all credits | at most 5% loss | 0.15% | `make test` (`stall_isolation`) |
-| Stall isolation, one host withholding non-posted credits | at most 5% loss | 2.04% | `make test` (`stall_isolation_np`) |
+| Stall isolation, one host withholding non-posted credits | at most 5% loss | 2.12% | `make test` (`stall_isolation_np`) |
 | Stall isolation, credits returned in a trickle | at most 5% loss | 0.01% | `make test` (`stall_isolation_trickle`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
-| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 93.8% | `make test` (`read_throughput_64b_rcb`) |
+| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 95.4% | `make test` (`read_throughput_64b_rcb`) |
 | Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
 | Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
 | Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
-| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,252 and 1,235, hot reset 1,153 and 1,141, link down 1,045 and 1,048 | `make test` (`reset_containment`) |
-| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,314 and 1,296, hot reset 1,296 and 1,290, FLR 1,223 and 1,211 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
-| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,192, hot reset 1,098, FLR 1,147 | `make test` (`contain_two_ports`) |
-| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,143, hot reset 1,049, FLR 1,171 | `make test` (`contain_during_purge`) |
-| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,107, hot reset 1,118, FLR 1,101 | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,265 and 1,239, hot reset 1,193 and 1,183, link down 1,094 and 1,098 | `make test` (`reset_containment`) |
+| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,258 and 1,241, hot reset 1,300 and 1,287, FLR 1,229 and 1,211 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
+| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,189, hot reset 1,078, FLR 1,140 | `make test` (`contain_two_ports`) |
+| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,126, hot reset 1,225, FLR 1,142 | `make test` (`contain_during_purge`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,158, hot reset 1,151, FLR 1,149 (`contain_random_2` from the second simulator, because it fails in the first, known issue 4) | `make test` (`contain_random_1` to `contain_random_3`) |
 | Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 572 | `make test` (`purge_walk_full`) |
-| Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,304 | `make test` (`tracker_walk_full`) |
-| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,210 | `make test` (`contain_block_fence_trackers`) |
+| Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,323 | `make test` (`tracker_walk_full`) |
+| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.1% (4,330 of 4,413), branches 97.4% (7,143 of 7,330), 214 of 215 bins (known issue 10) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,327 of 7,510), 216 of 217 bins (known issue 8) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 8.5 minutes | `make formal` |
+| Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 13.8 minutes of the 15 allowed, on a machine loaded by other runs | `make formal` |
 | Mutation run, 104 rows | every row killed, proved equivalent or waived, at most two waivers | 97 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 1 waived (`M24`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
@@ -138,14 +138,15 @@ one of the two simulators. Every output goes to `build/`.
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed, the cell buffer
-does not route and the other layouts were not all made on this build, a wrong answer found by review (item 3) and
-a possible hang found by reasoning (item 5) have no fix, and the files in item 14 are not yet split.
+does not route and the other layouts were not all made on this build, wrong answers found by review and by the
+reference model (items 3 and 4) and a possible hang found by reasoning (item 5) have no fix, and the files in
+item 14 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -300.2 ps against the -174 ps limit,
-   with at least 200 endpoints beyond it, and the layout estimate meets the clock by 48 ps (`make synth`). Every
-   failing endpoint is in the tracker's first-entry unit: the per-entry counts of live sub-requests reached from
+   with at least 200 endpoints beyond it, and the layout estimate meets the clock by 48 ps (`make synth`). The
+   200 worst endpoints that synthesis reports are all in the tracker's first-entry unit: the per-entry counts of live sub-requests reached from
    the engine's entry register and the lookup (to -283.2 ps), the uncharge register of ended reads (-300.2 ps) and
-   the return queue (about -190 ps). The best full-design figure, -173.0 ps with no endpoint beyond the limit, was
+   the return queue (to -223.5 ps). The best full-design figure, -173.0 ps with no endpoint beyond the limit, was
    measured on a build before the held first entry, and two attempts at the first-entry unit did not reach it.
 2. `make pnr` fails, because the router leaves 154 violations in the cell buffer (89 on M4, 38 on V3), 133 of them
    at the pin edge of one register file of its descriptor store. A 15 um macro halo brought them down from 1,012
@@ -191,7 +192,13 @@ a possible hang found by reasoning (item 5) have no fix, and the files in item 1
 14. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
     `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
     still written twice.
-15. CI_TIME
+15. `.ci/run` is above the half-hour aim. The previous build's run took 40 minutes on the CI machine. On this
+    machine, loaded by other runs, this build's test step took 68 minutes and ended on the Verilator build of the
+    cell buffer unit testbench, which now carries the ownership checker (its largest generated file, 14.6 MB,
+    compiled for about 27 minutes). The front end of the register unit testbench spends about 25 minutes in one
+    optimisation pass of Verilator. The runner starts the longest builds and runs first (`dv/tests/durations.txt`),
+    which an estimate from measured durations puts at about 30 minutes for the test step, not measured on a quiet
+    machine.
 16. The egress unit testbench is sensitive to the order in which the simulator runs its processes: a monitor
     block placed before the unit instance made it fail. The stimulus of its stale drop phase and of the fenced
     read phase of `cellbuf_unit` is timed from internal signals (no expected value comes from them).
