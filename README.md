@@ -94,7 +94,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,327 of 7,510), 216 of 217 bins (known issue 8) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 13.8 minutes of the 15 allowed, on a machine loaded by other runs | `make formal` |
+| Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 251 s in the run of `.ci/run`, and in 827 s on a machine loaded by other runs | `make formal` |
 | Mutation run, 104 rows | every row killed, proved equivalent or waived, at most two waivers | 97 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 1 waived (`M24`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
