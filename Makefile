@@ -82,24 +82,13 @@ coverage:
 		--known-failures $(KNOWN_FAILURES) --known-misses $(KNOWN_MISSES) --out $(BUILD)/coverage \
 		--goal $(COVERAGE_GOAL)
 
-# proofs run side by side from formal/, and one still undecided at the wall budget is stopped and fails
+# every task of every proof file runs as its own job, the longest first, and a proof without a PASS
+# in its own log when the wall budget ends fails
 FORMAL_WALL_SECONDS := 900
 
 formal:
-	@ls formal/*.sby >/dev/null 2>&1 || { echo "$@: no formal/*.sby yet"; exit 1; }
-	mkdir -p $(BUILD)/formal
-	status=0; \
-	for proof in formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
-	  (cd formal && timeout $(FORMAL_WALL_SECONDS) sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name \
-	    $$name.sby > $(CURDIR)/$(BUILD)/formal/$$name.log 2>&1) & \
-	done; \
-	for job in $$(jobs -p); do wait $$job || status=1; done; \
-	for proof in formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
-	  grep -E "DONE \(" $(BUILD)/formal/$$name.log || { echo "$$name: no result"; status=1; }; \
-	done; \
-	exit $$status
+	python3 formal/run_proofs.py --folder formal --build $(BUILD)/formal --jobs $(JOBS) \
+		--wall-seconds $(FORMAL_WALL_SECONDS)
 
 model:
 	@ls model/*.m >/dev/null 2>&1 || { echo "$@: no model/*.m yet"; exit 1; }
