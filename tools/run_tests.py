@@ -127,6 +127,17 @@ def random_start_modules(test):
     return duts, missing
 
 
+# options of one testbench's Verilator build, from lines "// verilator: <options>" of its file list
+def verilator_options(filelist):
+    options = []
+    with open(filelist) as handle:
+        for raw in handle:
+            match = re.match(r"\s*//\s*verilator:\s*(.*)", raw)
+            if match:
+                options.extend(shlex.split(match.group(1)))
+    return options
+
+
 def source_bytes(test):
     sources, _ = expand_filelist(test.filelist)
     return sum(os.path.getsize(source) for source in sources if os.path.exists(source))
@@ -278,6 +289,7 @@ class Runner:
             if self.options.coverage:
                 # toggle and expression coverage are not judged and would slow every run
                 command += ["--coverage-line", "--coverage-user", self.options.coverage_config]
+            command += verilator_options(test.filelist)
             command += ["-f", test.filelist, "--top-module", test.top,
                         "-Mdir", folder, "-o", "simulation",
                         "--output-groups", str(OUTPUT_GROUPS),
