@@ -1,4 +1,11 @@
 // dut: kntb_regs
+// gate deduplication ran for more than 15 minutes of processor time on this testbench without
+// finishing, and the whole front end takes about one minute without it
+// verilator: -fno-dedup
+// the bus and model tasks are inlined at every call site of the initial process into C++ files of
+// up to 4 MB, which compile in 7 minutes of processor time in all without optimization, and the test
+// then runs in about 73 s of processor time
+// verilator: -CFLAGS -O0
 rtl/kntb_pkg.sv
 rtl/kntb_regs_pkg.sv
 rtl/kntb_local_fifo.sv
