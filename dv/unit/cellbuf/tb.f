@@ -1,4 +1,11 @@
 // dut: kntb_cellbuf
+// gate deduplication ran for more than 11 minutes of processor time on this testbench without
+// finishing, and the whole front end takes about two minutes without it
+// verilator: -fno-dedup
+// a loop of the initial process holds 18 inlined copies of the cycle task and becomes one C++
+// function of 14.6 MB that no split option divides, which took about 27 minutes to compile at -Os
+// and takes under a minute without optimization, and the test then runs in about 78 s
+// verilator: -CFLAGS -O0
 rtl/kntb_pkg.sv
 rtl/kntb_secded_pkg.sv
 rtl/kntb_secded_enc.sv
