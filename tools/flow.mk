@@ -79,6 +79,8 @@ gate:
 include syn/units.mk
 PNR_DIR := $(BUILD)/pnr
 NUM_CORES ?= 2
+# 1 keeps each unit's netlist and finished flow stages, so only removed stages and the checks run again
+PNR_RESUME ?= 0
 PNR_HEADER := unit cells area_um2 util wc_setup wc_hold bc_setup bc_hold unrouted drc equivalence gate wall result
 # laypnr's tree may skew by 10% of the period, which the port budget cannot absorb
 PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 40
@@ -91,7 +93,7 @@ pnr:
 	mkdir -p $(PNR_DIR)
 	export SYNTH_LIST=$(SYNTH_LIST) SDC=syn/kntb.sdc CONFIG=$(CURDIR)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
 	  NUM_CORES=$(NUM_CORES) DONT_USE="$(subst ',,$(DONT_USE))" CELL_MODELS="$(CELL_MODELS)" \
-	  CTS_ARGS="$(PNR_CTS_ARGS)"; \
+	  CTS_ARGS="$(PNR_CTS_ARGS)" PNR_RESUME=$(PNR_RESUME); \
 	status=0; \
 	$(foreach unit,$(PNR_UNITS),tools/pnr_unit.sh $(unit) $(PNR_DIR)/$(unit) "$($(unit)_PARAMS)" \
 	  "$(SLOW_LIBS) $(MACRO_LIBS)" "$($(unit)_GATE_TEST)" || status=1;) \

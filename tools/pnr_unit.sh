@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: pnr_unit.sh UNIT DIR "PARAMS" "LIBS" ["TEST TOP LIST SEED"]
 #   runs synthesis, layout, the equivalence check and, when a test is given, the gate-level test of one unit
-# environment: SYNTH_LIST, SDC, CONFIG, FLOW_HOME, NUM_CORES, DONT_USE, CELL_MODELS, CTS_ARGS
+# environment: SYNTH_LIST, SDC, CONFIG, FLOW_HOME, NUM_CORES, DONT_USE, CELL_MODELS, CTS_ARGS, PNR_RESUME
 set -uo pipefail
 set -f
 
@@ -10,9 +10,18 @@ dir=$(realpath -m "$2")
 params=$3
 libs=$4
 gate_test=${5:-}
+resume=${PNR_RESUME:-0}
 status=0
 mkdir -p "$dir"
-: > "$dir/times.txt"
+
+# a resumed unit keeps its netlist, the time of its synthesis and every flow stage still in place
+if [[ $resume == 1 && -s $dir/synth/$unit.v ]]; then
+  grep '^synthesis ' "$dir/times.txt" > "$dir/times.kept" 2>/dev/null
+  mv "$dir/times.kept" "$dir/times.txt"
+else
+  resume=0
+  : > "$dir/times.txt"
+fi
 
 step() {
   local name=$1
@@ -38,11 +47,16 @@ synthesize() {
 
 # layout under the stock flow with laypnr in place of openroad
 layout() {
-  rm -rf "$dir/flow"
+  [[ $resume == 1 ]] || rm -rf "$dir/flow"
   mkdir -p "$dir/flow"
   local command=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$CONFIG" DESIGN_NAME="$unit"
     SYNTH_NETLIST_FILES="$dir/synth/$unit.v" WORK_HOME="$dir/flow"
     OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$NUM_CORES" CTS_ARGS="$CTS_ARGS")
+  # the flow remakes every stage after the netlist copy unless make takes the copy as old
+  local results=$dir/flow/results/asap7/$unit/base
+  if [[ $resume == 1 && -s $results/1_2_yosys.v && -s $results/1_2_yosys.sdc ]]; then
+    command+=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
+  fi
   echo "${command[*]} finish" > "$dir/layout.log"
   "${command[@]}" finish >> "$dir/layout.log" 2>&1
   local result=$?
@@ -81,7 +95,11 @@ equivalence() {
   return $result
 }
 
-step synthesis synthesize || status=1
+if [[ $resume == 1 ]]; then
+  grep -q '^synthesis .* 0$' "$dir/times.txt" || status=1
+else
+  step synthesis synthesize || status=1
+fi
 if [[ $status -eq 0 ]]; then
   step layout layout || status=1
 fi
