@@ -14,6 +14,8 @@ export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 # a narrower channel between two register-file macros left the router with spacing faults
 export MACRO_PLACE_HALO = $(or $($(DESIGN_NAME)_MACRO_HALO),5 5)
+# rows end this far beside a macro, 2 um unless the unit list gives more
+export MACRO_ROWS_HALO_X = $(or $($(DESIGN_NAME)_ROWS_HALO),2)
 
 # setup is repaired at the slow corner and both corners are timed
 export CORNER = WC

@@ -16,6 +16,8 @@ kntb_ingress_UTILIZATION := 30
 # the descriptor store's register files bring 210 M4 pins each to one edge, and a 5 um channel in front of that
 # edge left the router crossing it with spacing faults
 kntb_cellbuf_MACRO_HALO := 15 15
+# no rows in that channel, so no rail and no M2 to M5 via stack of the power grid stands in front of a pin edge
+kntb_cellbuf_ROWS_HALO := 15
 
 # unit testbenches that also run on the routed netlist from unknown values (name, top, file list, seed)
 kntb_contain_GATE_TEST := contain_unit kntb_contain_tb dv/unit/contain/gate.f 1
