@@ -795,6 +795,10 @@ from a flop). The count rises in the second cycle after the grant, before the wr
 as the partial free enters the free register. While it is not zero, the piece register offers no tail free of that
 source, so a tail free enters the free register at least one cycle after the partial free. A joined tail and an error completion that covers a tail are freed by the data side after
 the partial free, through the same queue, and do not wait.
+The count never stays above zero without a free owed, because no piece is dropped once the issue stage has taken
+it. Pieces behind a fence and the rest of a purged head are read and freed by the data side like any other and only
+left out of the beat at the transmit port, and a head that a purge, a stale drop, a blocked requester or its mark
+removes before its last piece is granted leaves with ``desc_keep`` clear, so it names no leading cells.
 
 Error completions
 ^^^^^^^^^^^^^^^^^

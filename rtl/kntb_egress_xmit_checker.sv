@@ -299,6 +299,11 @@ module kntb_egress_xmit_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       queue_empty_run == 5'd16 && piece_count == '0 |-> frees_expected[source] == frees_seen[source]);
 
+    a_partials_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_empty_run == 5'd16 && piece_count == '0 |->
+        partials_expected[source] == partials_seen[source]);
+
     a_reads_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
       16'(cells_pushed[source] - cells_granted[source]) <= 16'(RESERVE_LIMIT));

@@ -91,7 +91,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,323 | `make test` (`tracker_walk_full`) |
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,327 of 7,510), 216 of 217 bins (known issue 8) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,327 of 7,510), 216 of 217 bins (known issue 7) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
 | Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 251 s in the run of `.ci/run`, and in 827 s on a machine loaded by other runs | `make formal` |
@@ -139,8 +139,7 @@ one of the two simulators. Every output goes to `build/`.
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed, the cell buffer
 does not route and the other layouts were not all made on this build, wrong answers found by review and by the
-reference model (items 3 and 4) and a possible hang found by reasoning (item 5) have no fix, and the files in
-item 14 are not yet split.
+reference model (items 3 and 4) have no fix, and the files in item 13 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -300.2 ps against the -174 ps limit,
    with at least 200 endpoints beyond it, and the layout estimate meets the clock by 48 ps (`make synth`). The
@@ -160,45 +159,42 @@ item 14 are not yet split.
 4. A completion that an ingress received whole before its completer's fence, but that still waits in that ingress
    behind another port's purge, ends its read in a CA where the specification forwards it (`contain_random_2`
    fails in the first simulator and passes in the second).
-5. Found by reasoning and not examined: the issue stage's count of partial frees may never fall when a piece that
-   carries leading cells is discarded before its partial free is sent, which would hold that source's tail frees.
-   No test drives it.
-6. Entries in quarantine are charged to no source, so quarantined entries alone can use up another source's
+5. Entries in quarantine are charged to no source, so quarantined entries alone can use up another source's
    reserve until they leave quarantine. The uncharge of a returned first entry waits for a cycle without another
    uncharge, so a constant stream of uncharges delays it (availability comes late, never early).
-7. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
+6. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
    `contain_late_answer_fenced`, `contain_tail_partial_free`) pass but do not reach the race they name, which the
    cell buffer and egress unit tests drive. The second part of the fix of row 67 (a later detach of a queue that
    the own fence closed) is driven only by one phase of `cellbuf_unit`, which meets the detach cycle at one offset
    of its sweep on the test list's seed.
-8. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
+7. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
    cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`).
-9. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
+8. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
    split chain, held completions, a timeout, quarantine, release and reuse of an entry), because unbounded
    attempts (abc pdr at 2 entries, and k-induction at depth 6) did not close. The cell buffer ownership proof is
    bounded at depth 11 with 8 cells and 2 descriptors: it reaches pops, purge walks of two descriptors and walk
    frees, but not frees with cells or partial frees, which the same assertions check in simulation only. The
    return queue of the tracker is bounded by an argument and a checker assertion, not a proof.
-10. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
+9. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
     the sums given in `doc/registers.rst`, and `rcb_128` of a host, `SPLIT_POOL`, `CELL_RESERVE` and
     `DESC_RESERVE` of a port may change only while the port is contained or holds no read that can leave a tail
     (rows 60 and 62).
-11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
+10. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected.
-12. One mutant survivor is waived with the reason argued but not proved (`M24`).
-13. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
+11. One mutant survivor is waived with the reason argued but not proved (`M24`).
+12. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
     of a read that has already ended can still leave toward the completer when they were granted before the
     cancel reached the egress. Their completions are discarded.
-14. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
+13. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
     `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
     still written twice.
-15. `.ci/run` is above the half-hour aim. The previous build's run took 40 minutes on the CI machine. On this
+14. `.ci/run` is above the half-hour aim. The previous build's run took 40 minutes on the CI machine. On this
     machine, loaded by other runs, this build's test step took 68 minutes and ended on the Verilator build of the
     cell buffer unit testbench, which now carries the ownership checker (its largest generated file, 14.6 MB,
     compiled for about 27 minutes). The front end of the register unit testbench spends about 25 minutes in one
     optimisation pass of Verilator. The runner starts the longest builds and runs first (`dv/tests/durations.txt`),
     which an estimate from measured durations puts at about 30 minutes for the test step, not measured on a quiet
     machine.
-16. The egress unit testbench is sensitive to the order in which the simulator runs its processes: a monitor
+15. The egress unit testbench is sensitive to the order in which the simulator runs its processes: a monitor
     block placed before the unit instance made it fail. The stimulus of its stale drop phase and of the fenced
     read phase of `cellbuf_unit` is timed from internal signals (no expected value comes from them).
