@@ -98,6 +98,29 @@ module kntb_egress_tb;
   logic [STATS_BYTES_W-1:0] egr_stats_bytes;
   logic [NUM_PORTS-1:0] egr_stats_stall;
 
+  // values the phases set, driven onto the ports by the monitor after the next edge
+  logic rst_n_next;
+  kntb_port_cfg_t ctl_egr_port_cfg_next;
+  kntb_cfg_t regs_egr_cfg_next;
+  kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq_next;
+  logic [NUM_PORTS-1:0] ing_egr_contain_epoch_next;
+  logic [NUM_PORTS-1:0] cbuf_egr_purged_posted_next;
+  logic ctn_egr_fenced_next;
+  logic [NUM_PORTS-1:0] ctn_egr_unavail_next;
+  logic [NUM_PORTS-1:0] ctn_egr_purge_next;
+  logic [NUM_PORTS-1:0] ctn_egr_purge_fence_next;
+  logic [NUM_PORTS-1:0] ctn_egr_stale_drop_next;
+  logic trk_egr_cancel_valid_next;
+  kntb_port_t trk_egr_cancel_source_next;
+  logic [TRK_W-1:0] trk_egr_cancel_index_next;
+
+  // outputs the phases wait on, as sampled at the last edge
+  logic egr_ctn_stall_seen;
+  logic [NUM_PORTS-1:0] egr_ctn_marks_held_seen;
+
+  // the phases resume once the monitor has sampled and driven an edge
+  event cycle_done;
+
   kntb_egress #(
       .PORT(PORT)
   ) u_dut (
@@ -303,6 +326,12 @@ module kntb_egress_tb;
   logic shifted_completions;
   int cell_live[NUM_PORTS][NUM_CELLS];
   int fence_cycle;
+  int fence_queued;
+  logic stale_on_drain;
+  logic desc_steady;
+  int stale_pulse_cycle;
+  logic stale_met_drain;
+  int desc_given_cycle[NUM_PORTS][NUM_DESCS];
   int fenced_starts;
   logic internal_hold;
   int internal_reads_popped;
@@ -414,7 +443,7 @@ module kntb_egress_tb;
   endfunction
 
   function automatic int mps_bytes();
-    case (ctl_egr_port_cfg.max_payload)
+    case (ctl_egr_port_cfg_next.max_payload)
       3'd0: return 128;
       3'd1: return 256;
       default: return 512;
@@ -422,12 +451,12 @@ module kntb_egress_tb;
   endfunction
 
   function automatic int mrrs_bytes();
-    return 128 << ((ctl_egr_port_cfg.max_read_request > 3'd5) ? 5 :
-        int'(ctl_egr_port_cfg.max_read_request));
+    return 128 << ((ctl_egr_port_cfg_next.max_read_request > 3'd5) ? 5 :
+        int'(ctl_egr_port_cfg_next.max_read_request));
   endfunction
 
   function automatic int rcb_bytes();
-    return ctl_egr_port_cfg.rcb_128 ? 128 : 64;
+    return ctl_egr_port_cfg_next.rcb_128 ? 128 : 64;
   endfunction
 
   function automatic int dws_of(input logic [LEN_W-1:0] length);
@@ -548,13 +577,13 @@ module kntb_egress_tb;
     desc.attr.ns = 1'($urandom_range(0, 1));
     desc.requester_id = {2'(source), 14'(serial)};
     desc.tag = 10'($urandom_range(0, 1023));
-    desc.contain_epoch = ing_egr_contain_epoch[source];
+    desc.contain_epoch = ing_egr_contain_epoch_next[source];
 
     case (cls)
       CLS_P: begin
         desc.tlp_type = TLP_MWR;
         writes_enqueued[source]++;
-        ing_egr_posted_enq_seq[source] = kntb_seq_t'(writes_enqueued[source]);
+        ing_egr_posted_enq_seq_next[source] = kntb_seq_t'(writes_enqueued[source]);
         desc.stamp = kntb_seq_t'(writes_enqueued[source]);
       end
       CLS_NP: begin
@@ -1136,7 +1165,7 @@ module kntb_egress_tb;
     desc.tag = 10'(tag);
     desc.trk_entry = TRK_W'(read);
     desc.trk_first = desc.trk_entry;
-    desc.contain_epoch = ing_egr_contain_epoch[source];
+    desc.contain_epoch = ing_egr_contain_epoch_next[source];
     desc.order_free = 1'b1;
     desc.attr.ro = 1'b1;
     desc.byte_count = BC_W'(stop - current);
@@ -1188,8 +1217,7 @@ module kntb_egress_tb;
     int dones_before;
     int done_cycle;
     int start;
-    @(posedge clk);
-    #0.1;
+    @(cycle_done);
     for (int q = 1; q < NUM_PORTS; q++) begin
       int count;
       count = $urandom_range(1, JOIN_READS_MAX);
@@ -1206,8 +1234,7 @@ module kntb_egress_tb;
         serial_next++;
         join_read[key] = read;
         first_end = (read.start / 128) * 128 + 64 + 128 * $urandom_range(0, 2);
-        while (free_idx[q].size() < 16) @(posedge clk);
-        #0.1;
+        while (free_idx[q].size() < 16) @(cycle_done);
         enqueue_join(q, key, 0, read.start, read.start + read.bytes, first_end, 1'b0);
         join_read[key].sent = first_end - read.start;
         tails.push_back(join_cpl_next - 1);
@@ -1223,17 +1250,16 @@ module kntb_egress_tb;
       for (int q = 1; q < NUM_PORTS; q++) if (voq[q][CLS_CPL].size() != 0) busy = 1'b1;
       if (!busy && cycle - start > 400) break;
       if (cycle - start > 20000) fail("pieces ahead of the held tails never left");
-      @(posedge clk);
+      @(cycle_done);
     end
     foreach (tails[i])
     if (join_cpl[tails[i]].freed_cycle >= 0)
       fail($sformatf("completion %0d freed while its tail is held", tails[i]));
 
-    #0.1;
     dones_before = purge_dones;
     pulse_purge(PORT, 1'b1);
     start = cycle;
-    while (purge_dones == dones_before && cycle - start < 2000) @(posedge clk);
+    while (purge_dones == dones_before && cycle - start < 2000) @(cycle_done);
     done_cycle = cycle;
     wait_purge_done(dones_before);
     foreach (tails[i]) begin
@@ -1244,9 +1270,8 @@ module kntb_egress_tb;
       join_cpl[tails[i]].freed = 1'b1;
     end
     $display("purge of the own port freed %0d held tails", tails.size());
-    ctn_egr_unavail[PORT] = 1'b0;
-    repeat (20) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[PORT] = 1'b0;
+    repeat (20) @(cycle_done);
   endtask
 
   // As above, but the buffers grant no cell read from the start, so the partial free of every
@@ -1259,8 +1284,7 @@ module kntb_egress_tb;
     int partials_before;
     int gnt_percent;
     int start;
-    @(posedge clk);
-    #0.1;
+    @(cycle_done);
     gnt_percent = cell_gnt_percent;
     cell_gnt_percent = 0;
     partials_before = partial_frees;
@@ -1278,8 +1302,7 @@ module kntb_egress_tb;
         serial_next++;
         join_read[key] = read;
         first_end = (read.start / 128) * 128 + 192 + 128 * $urandom_range(0, 1);
-        while (free_idx[q].size() < 16) @(posedge clk);
-        #0.1;
+        while (free_idx[q].size() < 16) @(cycle_done);
         enqueue_join(q, key, 0, read.start, read.start + read.bytes, first_end, 1'b0);
         join_read[key].sent = first_end - read.start;
         tails.push_back(join_cpl_next - 1);
@@ -1293,21 +1316,19 @@ module kntb_egress_tb;
       busy = 1'b0;
       for (int q = 1; q < NUM_PORTS; q++) if (voq[q][CLS_CPL].size() != 0) busy = 1'b1;
       if (!busy) break;
-      @(posedge clk);
+      @(cycle_done);
     end
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     if (partial_frees != partials_before)
       fail("a partial free left before its reads were answered");
 
     // the tails are flushed while the partial frees wait, then the reads are answered
     dones_before = purge_dones;
     pulse_purge(PORT, 1'b1);
-    repeat (PARTIAL_FLUSH_HOLD_CYCLES) @(posedge clk);
-    #0.1;
+    repeat (PARTIAL_FLUSH_HOLD_CYCLES) @(cycle_done);
     cell_gnt_percent = gnt_percent;
     start = cycle;
-    while (purge_dones == dones_before && cycle - start < 4000) @(posedge clk);
+    while (purge_dones == dones_before && cycle - start < 4000) @(cycle_done);
     wait_purge_done(dones_before);
     foreach (tails[i]) begin
       if (join_cpl[tails[i]].freed_cycle < 0)
@@ -1318,9 +1339,8 @@ module kntb_egress_tb;
              tails.size(), partial_frees - partials_before);
     if (partial_frees == partials_before)
       fail("no partial free waited while the tails were flushed");
-    ctn_egr_unavail[PORT] = 1'b0;
-    repeat (20) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[PORT] = 1'b0;
+    repeat (20) @(cycle_done);
   endtask
 
   // Reads of every peer source, answered by a completer that cuts on 64
@@ -1334,14 +1354,13 @@ module kntb_egress_tb;
     data_limit = credit_limit_data;
     credit_limit_hdr = 8;
     credit_limit_data = 40;
-    ctl_egr_port_cfg.rcb_128 = 1'b1;
+    ctl_egr_port_cfg_next.rcb_128 = 1'b1;
     for (int round = 0; round < rounds; round++) begin
       int cut[NUM_PORTS][$][$];
       int reads_of[NUM_PORTS][$];
-      @(posedge clk);
-      ctl_egr_port_cfg.max_payload = 3'($urandom_range(0, 2));
-      repeat (4) @(posedge clk);
-      #0.1;
+      @(cycle_done);
+      ctl_egr_port_cfg_next.max_payload = 3'($urandom_range(0, 2));
+      repeat (4) @(cycle_done);
       for (int q = 1; q < NUM_PORTS; q++) begin
         int count;
         count = $urandom_range(1, JOIN_READS_MAX);
@@ -1410,19 +1429,17 @@ module kntb_egress_tb;
         piece_end = cut[q][r].pop_front();
         current = join_read[read].start + join_read[read].sent;
         stop = join_read[read].start + join_read[read].bytes;
-        while (free_idx[q].size() < 16) @(posedge clk);
-        #0.1;
+        while (free_idx[q].size() < 16) @(cycle_done);
         enqueue_join(q, read, (read * 7) % 1024, current, stop, piece_end, piece_end < 0);
         if (piece_end >= 0) join_read[read].sent = ((piece_end > stop) ? stop : piece_end) -
             join_read[read].start;
-        repeat ($urandom_range(0, 3)) @(posedge clk);
-        #0.1;
+        repeat ($urandom_range(0, 3)) @(cycle_done);
       end
       wait_drain(TIMEOUT_CYCLES);
     end
 
     // every read answered, and every descriptor and cell freed once
-    repeat (200) @(posedge clk);
+    repeat (200) @(cycle_done);
     foreach (join_read[read])
     if (!join_read[read].done || join_expect[read].size() != 0)
       fail($sformatf("read %0d of the join phase not finished", read));
@@ -1441,7 +1458,7 @@ module kntb_egress_tb;
     $display("join phase: reads %0d, completions %0d, joined pieces %0d, tails dropped %0d",
              join_read.size(), join_cpl.size(), joined_pieces, join_tail_dropped);
     if (joined_pieces == 0 || join_tail_dropped == 0) fail("join phase joined no tail");
-    ctl_egr_port_cfg.rcb_128 = 1'b0;
+    ctl_egr_port_cfg_next.rcb_128 = 1'b0;
     credit_limit_hdr = hdr_limit;
     credit_limit_data = data_limit;
   endtask
@@ -1490,7 +1507,7 @@ module kntb_egress_tb;
       take_expect_cells = subs[index].reserve_cells;
       if (!trk_egr_avail[egr_trk_alloc_entry.source])
         fail("tracker allocation without an available entry");
-      alloc_by_tag[int'(ctl_egr_port_cfg.tag10_enable ? trk_egr_free_tag :
+      alloc_by_tag[int'(ctl_egr_port_cfg_next.tag10_enable ? trk_egr_free_tag :
                         TAG_W'(trk_egr_free_tag.index))] = egr_trk_alloc_entry;
       if (trk_egr_free_tag.index == '1) begin
         trk_egr_free_tag.generation <= (trk_egr_free_tag.generation == 2'd3) ? 2'd1 :
@@ -1582,6 +1599,7 @@ module kntb_egress_tb;
         if (desc_pipe[q].size() > 0 && desc_pipe[q][0].delay == 0) begin
           tb_return_t ret;
           ret = desc_pipe[q].pop_front();
+          if (!ret.empty) desc_given_cycle[q][ret.idx] = cycle;
           cbuf_egr_desc_valid[q] <= 1'b1;
           cbuf_egr_desc_empty[q] <= ret.empty;
           cbuf_egr_desc_class[q] <= ret.tlp_class;
@@ -1607,6 +1625,7 @@ module kntb_egress_tb;
             idx_busy[q][ret.idx] = 1'b1;
           end
           ret.delay = DESC_LATENCY - 1 + $urandom_range(0, 1);
+          if (desc_steady) ret.delay = DESC_LATENCY;
           if (desc_pipe[q].size() > 0 && desc_pipe[q][$].delay > ret.delay)
             ret.delay = desc_pipe[q][$].delay;
           desc_pipe[q].push_back(ret);
@@ -1720,6 +1739,16 @@ module kntb_egress_tb;
         end
       end
 
+      // stale drop of one cycle on the first drained late write of source 2
+      if (stale_pulse_cycle >= 0 && cycle == stale_pulse_cycle + 1) ctn_egr_stale_drop_next[2] = 1'b0;
+      if (stale_pulse_cycle >= 0 && cycle == stale_pulse_cycle + 3)
+        stale_met_drain = egr_cbuf_free_valid[2] && idx_class[2][egr_cbuf_free_idx[2]] == CLS_P;
+      if (stale_on_drain && egr_cbuf_free_valid[2] && idx_class[2][egr_cbuf_free_idx[2]] == CLS_P) begin
+        stale_on_drain = 1'b0;
+        stale_pulse_cycle = cycle;
+        ctn_egr_stale_drop_next[2] = 1'b1;
+      end
+
       // statistics and the stall flag
       if (egr_stats_valid) begin
         stats_pieces++;
@@ -1767,12 +1796,37 @@ module kntb_egress_tb;
       tracker_step();
       controller_step();
     end
+
+    egr_ctn_stall_seen = egr_ctn_stall;
+    egr_ctn_marks_held_seen = egr_ctn_marks_held;
+
+    // phase stimulus
+    if (ctn_egr_fenced_next && !ctn_egr_fenced) begin
+      fence_cycle = cycle;
+      fence_queued = pieces_taken - pieces_sent;
+      fenced_starts = 0;
+    end
+    rst_n <= rst_n_next;
+    ctl_egr_port_cfg <= ctl_egr_port_cfg_next;
+    regs_egr_cfg <= regs_egr_cfg_next;
+    ing_egr_posted_enq_seq <= ing_egr_posted_enq_seq_next;
+    ing_egr_contain_epoch <= ing_egr_contain_epoch_next;
+    cbuf_egr_purged_posted <= cbuf_egr_purged_posted_next;
+    ctn_egr_fenced <= ctn_egr_fenced_next;
+    ctn_egr_unavail <= ctn_egr_unavail_next;
+    ctn_egr_purge <= ctn_egr_purge_next;
+    ctn_egr_purge_fence <= ctn_egr_purge_fence_next;
+    ctn_egr_stale_drop <= ctn_egr_stale_drop_next;
+    trk_egr_cancel_valid <= trk_egr_cancel_valid_next;
+    trk_egr_cancel_source <= trk_egr_cancel_source_next;
+    trk_egr_cancel_index <= trk_egr_cancel_index_next;
+    -> cycle_done;
   end
 
   task automatic wait_drain(input int limit);
     int start;
     start = cycle;
-    while (outstanding > 0 && cycle - start < limit) @(posedge clk);
+    while (outstanding > 0 && cycle - start < limit) @(cycle_done);
     if (outstanding > 0) fail($sformatf("%0d tlps never sent", outstanding));
   endtask
 
@@ -1786,8 +1840,7 @@ module kntb_egress_tb;
       for (int q = 1; q < NUM_PORTS; q++) begin
         int pick;
         pick = $urandom_range(0, 9);
-        while (free_idx[q].size() < 16) @(posedge clk);
-        #0.1;
+        while (free_idx[q].size() < 16) @(cycle_done);
         if (pick < 5) enqueue(q, CLS_P, $urandom_range(1, 128), 1'b0);
         else if (pick < 7)
           enqueue(q, CLS_NP, ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(2, read_max_dws),
@@ -1795,14 +1848,14 @@ module kntb_egress_tb;
         else enqueue(q, CLS_CPL, $urandom_range(1, 128), pick == 9);
       end
       if (n % (MIXED_PER_SOURCE / MIXED_INTERNAL) == 0) enqueue_internal($urandom_range(0, 1));
-      repeat ($urandom_range(0, 6)) @(posedge clk);
+      repeat ($urandom_range(0, 6)) @(cycle_done);
     end
     wait_drain(TIMEOUT_CYCLES);
   endtask
 
   // statistics outputs against the pieces seen at the transmit port
   task automatic check_stats();
-    repeat (4) @(posedge clk);
+    repeat (4) @(cycle_done);
     if (stats_pieces != pieces_sent)
       fail($sformatf("statistics counted %0d pieces, %0d were sent", stats_pieces, pieces_sent));
     for (int q = 0; q < NUM_PORTS; q++)
@@ -1814,10 +1867,9 @@ module kntb_egress_tb;
   // Two reads can share a beat, which lowers the score once, so the flag
   // is cleared by a long run of reads that find credits.
   task automatic drain_score();
-    #0.1;
     for (int n = 0; n < 128; n++) enqueue(1, CLS_NP, 1, 1'b0);
     wait_drain(20000);
-    repeat (8) @(posedge clk);
+    repeat (8) @(cycle_done);
   endtask
 
   // A read that waits for tags never raises the stall flag. A read held by
@@ -1836,30 +1888,28 @@ module kntb_egress_tb;
     gnt_percent = 100;
     ready_percent = 100;
     cell_gnt_percent = 100;
-    regs_egr_cfg.port[PORT].stall_threshold = 16'(THRESHOLD);
-    regs_egr_cfg.port[PORT].bucket_rate = '0;
+    regs_egr_cfg_next.port[PORT].stall_threshold = 16'(THRESHOLD);
+    regs_egr_cfg_next.port[PORT].bucket_rate = '0;
     pool_cells = 64;
     pool_room = 64;
 
     avail_percent = 0;
-    repeat (4) @(posedge clk);
-    #0.1;
+    repeat (4) @(cycle_done);
     for (int n = 0; n < 8; n++) enqueue(1, CLS_NP, 1, 1'b0);
-    repeat (4 * THRESHOLD) @(posedge clk);
+    repeat (4 * THRESHOLD) @(cycle_done);
     avail_percent = 100;
     wait_drain(20000);
 
     credit_hold[CLS_NP] = 1'b1;
     stall_expected = 1'b1;
     start = stats_stall_cycles[1];
-    #0.1;
     for (int n = 0; n < 40; n++) enqueue(1, CLS_NP, 1, 1'b0);
     writes_before = writes_sent[2];
     for (int n = 0; n < 20; n++) enqueue(2, CLS_P, 64, 1'b0);
     rise = 0;
     for (int n = 0; n < 20 * THRESHOLD && rise == 0; n++) begin
-      @(posedge clk);
-      if (egr_ctn_stall) rise = cycle;
+      @(cycle_done);
+      if (egr_ctn_stall_seen) rise = cycle;
     end
     if (rise == 0) fail("stall flag never raised while non-posted credits were withheld");
     $display("stall flag raised %0d cycles after the last read left", rise - last_np_beat);
@@ -1874,18 +1924,17 @@ module kntb_egress_tb;
     credit_hold[CLS_NP] = 1'b0;
     wait_drain(20000);
     drain_score();
-    if (egr_ctn_stall) fail("stall flag still raised after reads left with credits");
+    if (egr_ctn_stall_seen) fail("stall flag still raised after reads left with credits");
 
     // one header credit every 50 cycles: 49 held cycles against one beat of
     // weight 8 per credit, so the score still passes the threshold
     credit_trickle[CLS_NP] = TRICKLE_PERIOD;
-    #0.1;
     for (int n = 0; n < 40; n++) enqueue(1, CLS_NP, 1, 1'b0);
     start = cycle;
     rise = 0;
     for (int n = 0; n < 20 * THRESHOLD && rise == 0; n++) begin
-      @(posedge clk);
-      if (egr_ctn_stall) rise = cycle;
+      @(cycle_done);
+      if (egr_ctn_stall_seen) rise = cycle;
     end
     $display("stall flag raised %0d cycles into a trickle of credits", rise - start);
     if (rise == 0 || rise - start < int'(THRESHOLD) ||
@@ -1894,9 +1943,9 @@ module kntb_egress_tb;
     credit_trickle[CLS_NP] = 0;
     wait_drain(20000);
     drain_score();
-    if (egr_ctn_stall) fail("stall flag still raised after reads left with credits");
+    if (egr_ctn_stall_seen) fail("stall flag still raised after reads left with credits");
     stall_expected = 1'b0;
-    regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
+    regs_egr_cfg_next.port[PORT].stall_threshold = 16'd4096;
   endtask
 
   // once traffic has drained, every cell of the peer buffers has been freed
@@ -1914,16 +1963,14 @@ module kntb_egress_tb;
   task automatic purge_phase();
     int purged;
     pop_block[3] = 1'b1;
-    repeat (8) @(posedge clk);
-    #0.1;
+    repeat (8) @(cycle_done);
     for (int n = 0; n < 5; n++) enqueue(3, CLS_P, 16, 1'b0);
     enqueue(3, CLS_NP, 8, 1'b0);
     enqueue(3, CLS_CPL, 4, 1'b0);
     purged = 0;
     while (voq[3][CLS_P].size() > 0) begin
       kntb_desc_t desc;
-      @(posedge clk);
-      #0.1;
+      @(cycle_done);
       desc = voq[3][CLS_P].pop_front();
       // the walk of the source buffer frees the cells with the descriptor
       foreach (idx_cells[3][voq_idx[3][CLS_P][0]][c])
@@ -1934,10 +1981,9 @@ module kntb_egress_tb;
       outstanding--;
       writes_sent[3]++;
       purged++;
-      cbuf_egr_purged_posted[3] = 1'b1;
-      @(posedge clk);
-      #0.1;
-      cbuf_egr_purged_posted[3] = 1'b0;
+      cbuf_egr_purged_posted_next[3] = 1'b1;
+      @(cycle_done);
+      cbuf_egr_purged_posted_next[3] = 1'b0;
     end
     purged_writes += purged;
     pop_block[3] = 1'b0;
@@ -1952,7 +1998,6 @@ module kntb_egress_tb;
   task automatic fence_phase();
     int queued;
     int cell_gnt_saved;
-    #0.1;
     // Cell reads stop while six one-dw peer tlps and then the held register-read completions and interrupt writes
     // are granted, so the internal tlps wait behind peer pieces. The rest of the traffic is queued and the data
     // side moves again just before the fence.
@@ -1966,11 +2011,10 @@ module kntb_egress_tb;
       enqueue(q, CLS_P, 1, 1'b0);
       enqueue(q, CLS_NP, 1, 1'b0);
     end
-    repeat (10) @(posedge clk);
+    repeat (10) @(cycle_done);
     internal_hold = 1'b0;
     msix_hold = 1'b0;
-    repeat (30) @(posedge clk);
-    #0.1;
+    repeat (30) @(cycle_done);
     for (int q = 1; q < NUM_PORTS; q++) begin
       for (int n = 0; n < 11; n++) begin
         enqueue(q, CLS_P, $urandom_range(1, 128), 1'b0);
@@ -1978,13 +2022,10 @@ module kntb_egress_tb;
       end
     end
     cell_gnt_percent = cell_gnt_saved;
-    repeat (FENCE_LEAD_CYCLES) @(posedge clk);
-    #0.1;
-    queued = pieces_taken - pieces_sent;
-    fence_cycle = cycle;
-    fenced_starts = 0;
-    ctn_egr_fenced = 1'b1;
-    repeat (300) @(posedge clk);
+    repeat (FENCE_LEAD_CYCLES) @(cycle_done);
+    ctn_egr_fenced_next = 1'b1;
+    repeat (300) @(cycle_done);
+    queued = fence_queued;
     $display("fenced with %0d pieces in the data side, %0d tlps started after the fence", queued,
              fenced_starts);
     if (queued < 2) fail("the data side held no pieces at the fence");
@@ -2018,42 +2059,37 @@ module kntb_egress_tb;
       outstanding--;
       if (cls == CLS_P) begin
         writes_sent[source]++;
-        @(posedge clk);
-        #0.1;
-        cbuf_egr_purged_posted[source] = 1'b1;
-        @(posedge clk);
-        #0.1;
-        cbuf_egr_purged_posted[source] = 1'b0;
+        @(cycle_done);
+        cbuf_egr_purged_posted_next[source] = 1'b1;
+        @(cycle_done);
+        cbuf_egr_purged_posted_next[source] = 1'b0;
       end
     end
   endtask
 
   task automatic pulse_purge(input int port, input logic fence);
     if (fence) peer_fenced[port] = 1'b1;
-    ctn_egr_unavail[port] = 1'b1;
-    repeat (16) @(posedge clk);
-    #0.1;
-    ctn_egr_purge[port] = 1'b1;
-    ctn_egr_purge_fence[port] = fence;
-    @(posedge clk);
-    #0.1;
-    ctn_egr_purge = '0;
+    ctn_egr_unavail_next[port] = 1'b1;
+    repeat (16) @(cycle_done);
+    ctn_egr_purge_next[port] = 1'b1;
+    ctn_egr_purge_fence_next[port] = fence;
+    @(cycle_done);
+    ctn_egr_purge_next = '0;
   endtask
 
   // the ingress of a peer starts a new epoch when it is released from a fence
   task automatic release_peer(input int port);
-    if (ctn_egr_unavail[port] && peer_fenced[port])
-      ing_egr_contain_epoch[port] = !ing_egr_contain_epoch[port];
-    ctn_egr_unavail[port] = 1'b0;
+    if (ctn_egr_unavail_next[port] && peer_fenced[port])
+      ing_egr_contain_epoch_next[port] = !ing_egr_contain_epoch_next[port];
+    ctn_egr_unavail_next[port] = 1'b0;
     peer_fenced[port] = 1'b0;
   endtask
 
   task automatic wait_purge_done(input int dones_before);
     int start;
     start = cycle;
-    while (purge_dones == dones_before && cycle - start < 1000) @(posedge clk);
-    repeat (40) @(posedge clk);
-    #0.1;
+    while (purge_dones == dones_before && cycle - start < 1000) @(cycle_done);
+    repeat (40) @(cycle_done);
     if (purge_dones != dones_before + 1)
       fail($sformatf("purge answered by %0d done pulses", purge_dones - dones_before));
   endtask
@@ -2092,21 +2128,18 @@ module kntb_egress_tb;
     int freed;
     stall_expected = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     enqueue(3, CLS_CPL, 4, 1'b0);
     for (int n = 0; n < 40; n++) begin
       enqueue(1, CLS_P, 16, 1'b0);
       enqueue(1, CLS_NP, 8, 1'b0);
       enqueue(2, CLS_CPL, 8, 1'b1);
     end
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
     for (int n = 0; n < 8; n++) begin
       enqueue(3, CLS_P, 16, 1'b0);
       enqueue(3, CLS_NP, 8, 1'b0);
     end
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     pulse_purge(3, 1'b1);
     walk_queue(3, CLS_P);
     walk_queue(3, CLS_NP);
@@ -2171,7 +2204,6 @@ module kntb_egress_tb;
     int fill;
     stale_before = stale_converted;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     // enough traffic of source 1 to use up every credit already given
     fill = 40;
     for (int c = 0; c < NUM_CLASSES && release_early; c++) begin
@@ -2185,8 +2217,7 @@ module kntb_egress_tb;
       enqueue(1, CLS_P, 16, 1'b0);
       enqueue(1, CLS_CPL, 8, 1'b1);
     end
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
     for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
     data_completions = 1'b1;
     // whole 128-byte blocks, so that no completion keeps a tail to join
@@ -2206,11 +2237,9 @@ module kntb_egress_tb;
     stale_convert[keys[0]] = 1'b1;
     stale_convert[keys[4]] = 1'b1;
     stale_convert[keys[3]] = 1'b1;
-    repeat (100) @(posedge clk);
-    #0.1;
-    ctn_egr_unavail[2] = 1'b1;
-    repeat (4) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
     dones = purge_dones;
     pulse_purge(2, 1'b1);
     walk_queue(2, CLS_P);
@@ -2221,25 +2250,22 @@ module kntb_egress_tb;
       // left, so the later completion of its read waits across the release
       for (int tries = 0; tries < 20 && stale_converted == stale_before; tries++) begin
         credit_extra_hdr[CLS_CPL]++;
-        repeat (50) @(posedge clk);
-        #0.1;
+        repeat (50) @(cycle_done);
       end
       if (stale_converted - stale_before != 1)
         fail("first marked completion did not leave alone before the release");
       release_peer(2);
-      repeat (40) @(posedge clk);
-      #0.1;
+      repeat (40) @(cycle_done);
       enqueue(2, CLS_P, 16, 1'b0);
       fresh = serial_next;
       enqueue(2, CLS_CPL, 8, 1'b0);
-      repeat (40) @(posedge clk);
-      #0.1;
+      repeat (40) @(cycle_done);
     end
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     foreach (keys[i]) begin
       if (i != 1 && i != 5) continue;
       start = cycle;
-      while (idx_busy[2][by_id[keys[i]].idx] && cycle - start < 2000) @(posedge clk);
+      while (idx_busy[2][by_id[keys[i]].idx] && cycle - start < 2000) @(cycle_done);
       if (idx_busy[2][by_id[keys[i]].idx]) fail("later stale completion of a read never dropped");
       else if (!idx_freed_cells[2][by_id[keys[i]].idx])
         fail("dropped stale completion freed without its cells");
@@ -2253,7 +2279,7 @@ module kntb_egress_tb;
     if (release_early && by_id.exists(id_of(2, fresh)))
       fail("completion after the release was not sent");
     release_peer(2);
-    repeat (4) @(posedge clk);
+    repeat (4) @(cycle_done);
   endtask
 
   // Nine reads answered at once, tags 1 to 9, and a read of another requester
@@ -2271,7 +2297,6 @@ module kntb_egress_tb;
     int fill;
     stale_before = stale_converted;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
 
     // use up the credits already given with traffic of source 1
     fill = 40;
@@ -2286,8 +2311,7 @@ module kntb_egress_tb;
       enqueue(1, CLS_P, 16, 1'b0);
       enqueue(1, CLS_CPL, 8, 1'b1);
     end
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
 
     enqueue(2, CLS_P, 16, 1'b0);
     data_completions = 1'b1;
@@ -2299,13 +2323,11 @@ module kntb_egress_tb;
     restamp_completion(2, 9, 128, CPL_SC, -1, reads[9]);
     data_completions = 1'b0;
     foreach (reads[i]) stale_convert[reads[i]] = 1'b1;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
 
     // fence purge of source 2
-    ctn_egr_unavail[2] = 1'b1;
-    repeat (4) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
     dones = purge_dones;
     pulse_purge(2, 1'b1);
     walk_queue(2, CLS_P);
@@ -2315,12 +2337,11 @@ module kntb_egress_tb;
     // abort of the ninth read from the tracker of source 2
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_completion(2, 9, 384, CPL_CA, reads[8], tracker_abort);
-    repeat (20) @(posedge clk);
-    #0.1;
+    repeat (20) @(cycle_done);
 
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     start = cycle;
-    while (idx_busy[2][by_id[tracker_abort].idx] && cycle - start < 2000) @(posedge clk);
+    while (idx_busy[2][by_id[tracker_abort].idx] && cycle - start < 2000) @(cycle_done);
     if (idx_busy[2][by_id[tracker_abort].idx]) fail("tracker abort of an answered read never dropped");
     by_id.delete(tracker_abort);
     outstanding--;
@@ -2332,7 +2353,7 @@ module kntb_egress_tb;
     $display("answered phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 10) fail("answered phase sent the wrong number of aborts");
     release_peer(2);
-    repeat (4) @(posedge clk);
+    repeat (4) @(cycle_done);
   endtask
 
   // the last completion enqueued, as a piece of the sub-request on tracker
@@ -2361,15 +2382,14 @@ module kntb_egress_tb;
       enqueue(1, CLS_P, 16, 1'b0);
       enqueue(1, CLS_CPL, 8, 1'b1);
     end
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
   endtask
 
   // a completion the egress must drop: freed with its cells and never sent
   task automatic expect_dropped(input int source, input int key, input string what);
     int start;
     start = cycle;
-    while (idx_busy[source][by_id[key].idx] && cycle - start < 4000) @(posedge clk);
+    while (idx_busy[source][by_id[key].idx] && cycle - start < 4000) @(cycle_done);
     if (idx_busy[source][by_id[key].idx]) fail($sformatf("%s never dropped", what));
     else if (tlp_has_data(by_id[key].desc.tlp_type) && !idx_freed_cells[source][by_id[key].idx])
       fail($sformatf("%s dropped without its cells", what));
@@ -2396,7 +2416,6 @@ module kntb_egress_tb;
     int stale_before;
     stale_before = stale_converted;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     fill_credits();
 
     enqueue(2, CLS_P, 16, 1'b0);
@@ -2426,12 +2445,10 @@ module kntb_egress_tb;
     stale_convert[read_b[0]] = 1'b1;
     stale_convert[read_c] = 1'b1;
     stale_convert[read_d[0]] = 1'b1;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
 
-    ctn_egr_unavail[2] = 1'b1;
-    repeat (4) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
     dones = purge_dones;
     pulse_purge(2, 1'b1);
     walk_queue(2, CLS_P);
@@ -2440,8 +2457,7 @@ module kntb_egress_tb;
 
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_sub_request(2, 13, 384, CPL_CA, read_c, 61, 60, tracker_abort);
-    repeat (20) @(posedge clk);
-    #0.1;
+    repeat (20) @(cycle_done);
 
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     for (int i = 1; i < 4; i++)
@@ -2454,7 +2470,7 @@ module kntb_egress_tb;
     $display("split answered phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 4) fail("split reads got the wrong number of aborts");
     release_peer(2);
-    repeat (4) @(posedge clk);
+    repeat (4) @(cycle_done);
   endtask
 
   // Source 2 is released while marked completions still wait for completion
@@ -2472,7 +2488,6 @@ module kntb_egress_tb;
     stale_before = stale_converted;
     stall_expected = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     fill_credits();
 
     enqueue(2, CLS_P, 16, 1'b0);
@@ -2486,12 +2501,10 @@ module kntb_egress_tb;
     data_completions = 1'b0;
     stale_convert[read_d[0]] = 1'b1;
     stale_convert[read_e] = 1'b1;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
 
-    ctn_egr_unavail[2] = 1'b1;
-    repeat (4) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
     dones = purge_dones;
     latched = kntb_seq_t'(writes_enqueued[2]);
     pulse_purge(2, 1'b1);
@@ -2503,16 +2516,14 @@ module kntb_egress_tb;
     release_peer(2);
     credit_hold[CLS_P] = 1'b0;
     credit_hold[CLS_NP] = 1'b0;
-    repeat (20) @(posedge clk);
-    #0.1;
+    repeat (20) @(cycle_done);
     data_completions = 1'b1;
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_sub_request(2, 23, 128, CPL_SC, -1, 72, 72, fresh[0]);
     if (voq[2][CLS_CPL][$].stamp != latched)
       fail("completion after the release not on the latched count");
     for (int n = 0; n < 1 << SEQ_W; n++) begin
-      while (writes_enqueued[2] - writes_sent[2] >= 64 || free_idx[2].size() < 16) @(posedge clk);
-      #0.1;
+      while (writes_enqueued[2] - writes_sent[2] >= 64 || free_idx[2].size() < 16) @(cycle_done);
       enqueue(2, CLS_P, 16, 1'b0);
     end
     enqueue(2, CLS_CPL, 32, 1'b0);
@@ -2521,9 +2532,8 @@ module kntb_egress_tb;
     if (voq[2][CLS_CPL][$].stamp != latched) fail("wrapped stamp not on the latched count");
     send_as_data[fresh[0]] = 1'b1;
     send_as_data[fresh[1]] = 1'b1;
-    while (writes_sent[2] != writes_enqueued[2]) @(posedge clk);
-    repeat (20) @(posedge clk);
-    #0.1;
+    while (writes_sent[2] != writes_enqueued[2]) @(cycle_done);
+    repeat (20) @(cycle_done);
 
     credit_hold[CLS_CPL] = 1'b0;
     expect_dropped(2, read_d[1], "second completion of read D");
@@ -2556,7 +2566,6 @@ module kntb_egress_tb;
     stale_before = stale_converted;
     stall_expected = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     fill_credits();
 
     enqueue(2, CLS_P, 16, 1'b0);
@@ -2574,13 +2583,11 @@ module kntb_egress_tb;
     data_completions = 1'b0;
     stale_convert[read_r[0]] = 1'b1;
     stale_convert[read_s] = 1'b1;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
 
     // first fence
-    ctn_egr_unavail[2] = 1'b1;
-    repeat (4) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
     dones = purge_dones;
     pulse_purge(2, 1'b1);
     walk_queue(2, CLS_P);
@@ -2590,40 +2597,36 @@ module kntb_egress_tb;
     // header credits one at a time until the abort of R has left
     for (int tries = 0; tries < 20 && stale_converted == stale_before; tries++) begin
       credit_extra_hdr[CLS_CPL]++;
-      repeat (50) @(posedge clk);
-      #0.1;
+      repeat (50) @(cycle_done);
     end
     if (stale_converted - stale_before != 1) fail("first completion of read R did not leave alone");
 
     // release, then a write and a completion of the new epoch
     release_peer(2);
-    repeat (40) @(posedge clk);
-    #0.1;
+    repeat (40) @(cycle_done);
     enqueue(2, CLS_P, 16, 1'b0);
     data_completions = 1'b1;
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_sub_request(2, 33, 128, CPL_SC, -1, 92, 92, read_f);
     data_completions = 1'b0;
     stale_convert[read_f] = 1'b1;
-    repeat (40) @(posedge clk);
-    #0.1;
+    repeat (40) @(cycle_done);
 
     // second fence
-    ctn_egr_unavail[2] = 1'b1;
-    repeat (4) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
     dones = purge_dones;
     pulse_purge(2, 1'b1);
     walk_queue(2, CLS_P);
     wait_purge_done(dones);
     settle_purged(4'b0100, 1'b0, dropped);
     // the next release of the peer would reuse the epoch of the waiting completions
-    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown while its completions wait");
+    if (!egr_ctn_marks_held_seen[2]) fail("marks of the first epoch not shown while its completions wait");
 
     index = by_id[read_r[1]].idx;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     start = cycle;
-    while (idx_busy[2][index] && cycle - start < 4000) @(posedge clk);
+    while (idx_busy[2][index] && cycle - start < 4000) @(cycle_done);
     if (!by_id.exists(read_r[1])) fail("second completion of read R sent after its abort");
     else expect_dropped(2, read_r[1], "second completion of read R");
     wait_drain(20000);
@@ -2632,9 +2635,8 @@ module kntb_egress_tb;
     stale_convert.delete();
     $display("refence phase: completer aborts %0d", stale_converted - stale_before);
     if (stale_converted - stale_before != 3) fail("refence phase sent the wrong number of aborts");
-    repeat (8) @(posedge clk);
-    #0.1;
-    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after its completions left");
+    repeat (8) @(cycle_done);
+    if (egr_ctn_marks_held_seen[2]) fail("marks of the first epoch kept after its completions left");
     release_peer(2);
     drain_score();
     stall_expected = 1'b0;
@@ -2651,7 +2653,6 @@ module kntb_egress_tb;
     stale_before = stale_converted;
     stall_expected = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     fill_credits();
 
     enqueue(2, CLS_P, 16, 1'b0);
@@ -2660,13 +2661,11 @@ module kntb_egress_tb;
     restamp_sub_request(2, 35, 128, CPL_SC, -1, 94, 94, read_c);
     data_completions = 1'b0;
     stale_convert[read_c] = 1'b1;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
 
     for (int fence = 0; fence < 2; fence++) begin
-      ctn_egr_unavail[2] = 1'b1;
-      repeat (4) @(posedge clk);
-      #0.1;
+      ctn_egr_unavail_next[2] = 1'b1;
+      repeat (4) @(cycle_done);
       dones = purge_dones;
       pulse_purge(2, 1'b1);
       walk_queue(2, CLS_P);
@@ -2674,20 +2673,18 @@ module kntb_egress_tb;
       settle_purged(4'b0100, 1'b0, dropped);
       if (fence == 0) begin
         release_peer(2);
-        repeat (40) @(posedge clk);
-        #0.1;
+        repeat (40) @(cycle_done);
       end
     end
-    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown while its completion waits");
+    if (!egr_ctn_marks_held_seen[2]) fail("marks of the first epoch not shown while its completion waits");
 
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     wait_drain(20000);
     if (stale_convert.size() != 0) fail("marked completion of a twice fenced peer not answered");
     stale_convert.delete();
     if (stale_converted - stale_before != 1) fail("twice fenced peer sent the wrong number of aborts");
-    repeat (8) @(posedge clk);
-    #0.1;
-    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after its completion left");
+    repeat (8) @(cycle_done);
+    if (egr_ctn_marks_held_seen[2]) fail("marks of the first epoch kept after its completion left");
     release_peer(2);
     drain_score();
     stall_expected = 1'b0;
@@ -2708,7 +2705,6 @@ module kntb_egress_tb;
     drops_before = stale_drops[2];
     stall_expected = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     fill_credits();
 
     enqueue(2, CLS_P, 16, 1'b0);
@@ -2716,13 +2712,11 @@ module kntb_egress_tb;
     enqueue(2, CLS_CPL, 32, 1'b0);
     restamp_sub_request(2, 37, 128, CPL_SC, -1, 97, 97, read_c);
     data_completions = 1'b0;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
 
     for (int fence = 0; fence < 2; fence++) begin
-      ctn_egr_unavail[2] = 1'b1;
-      repeat (4) @(posedge clk);
-      #0.1;
+      ctn_egr_unavail_next[2] = 1'b1;
+      repeat (4) @(cycle_done);
       dones = purge_dones;
       pulse_purge(2, 1'b1);
       walk_queue(2, CLS_P);
@@ -2730,28 +2724,25 @@ module kntb_egress_tb;
       settle_purged(4'b0100, 1'b0, dropped);
       if (fence == 0) begin
         release_peer(2);
-        repeat (40) @(posedge clk);
-        #0.1;
+        repeat (40) @(cycle_done);
         data_completions = 1'b1;
         enqueue(2, CLS_CPL, 32, 1'b1);
         restamp_sub_request(2, 38, 128, CPL_SC, -1, 98, 98, read_n);
         data_completions = 1'b0;
-        repeat (40) @(posedge clk);
-        #0.1;
+        repeat (40) @(cycle_done);
       end
     end
-    if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown before the stale drop");
+    if (!egr_ctn_marks_held_seen[2]) fail("marks of the first epoch not shown before the stale drop");
     if (stale_drops[2] != drops_before) fail("completion dropped before the stale drop");
 
-    ctn_egr_stale_drop[2] = 1'b1;
+    ctn_egr_stale_drop_next[2] = 1'b1;
     expect_dropped(2, read_c, "completion of the first epoch under the stale drop");
-    repeat (8) @(posedge clk);
-    #0.1;
-    if (egr_ctn_marks_held[2]) fail("marks of the first epoch kept after the stale drop");
+    repeat (8) @(cycle_done);
+    if (egr_ctn_marks_held_seen[2]) fail("marks of the first epoch kept after the stale drop");
     if (stale_drops[2] - drops_before != 1)
       fail($sformatf("stale drop counted %0d completions, 1 expected", stale_drops[2] - drops_before));
     if (!idx_busy[2][by_id[read_n].idx]) fail("completion of the second epoch freed by the stale drop");
-    ctn_egr_stale_drop[2] = 1'b0;
+    ctn_egr_stale_drop_next[2] = 1'b0;
 
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     wait_drain(20000);
@@ -2770,9 +2761,8 @@ module kntb_egress_tb;
     int freed;
     int dones;
     stall_expected = 1'b1;
-    regs_egr_cfg.port[PORT].stall_threshold = 16'd200;
+    regs_egr_cfg_next.port[PORT].stall_threshold = 16'd200;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     for (int q = 1; q < NUM_PORTS; q++) begin
       for (int n = 0; n < 30; n++) begin
         enqueue(q, CLS_P, 16, 1'b0);
@@ -2781,23 +2771,21 @@ module kntb_egress_tb;
       end
     end
     start = cycle;
-    while (!egr_ctn_stall && cycle - start < 4000) @(posedge clk);
-    if (!egr_ctn_stall) fail("stall flag never raised under held credits");
-    #0.1;
-    ctn_egr_unavail[PORT] = 1'b1;
-    repeat (4) @(posedge clk);
+    while (!egr_ctn_stall_seen && cycle - start < 4000) @(cycle_done);
+    if (!egr_ctn_stall_seen) fail("stall flag never raised under held credits");
+    ctn_egr_unavail_next[PORT] = 1'b1;
+    // the port changes a cycle after the write, and the flag must fall within four cycles of it
+    repeat (5) @(cycle_done);
     start = cycle;
     while (cycle - start < 600) begin
-      @(posedge clk);
-      if (egr_ctn_stall) fail("stall flag raised while the own port is unavailable");
+      @(cycle_done);
+      if (egr_ctn_stall_seen) fail("stall flag raised while the own port is unavailable");
     end
-    #0.1;
     answer_allowed = 1'b1;
     dones = purge_dones;
-    ctn_egr_purge[PORT] = 1'b1;
-    @(posedge clk);
-    #0.1;
-    ctn_egr_purge = '0;
+    ctn_egr_purge_next[PORT] = 1'b1;
+    @(cycle_done);
+    ctn_egr_purge_next = '0;
     for (int q = 1; q < NUM_PORTS; q++) begin
       walk_queue(q, CLS_P);
       walk_queue(q, CLS_NP);
@@ -2811,13 +2799,12 @@ module kntb_egress_tb;
     own_closed = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     enqueue_internal(1'b0);
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
     own_closed = 1'b0;
-    ctn_egr_unavail[PORT] = 1'b0;
+    ctn_egr_unavail_next[PORT] = 1'b0;
     wait_drain(20000);
     drain_score();
-    regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
+    regs_egr_cfg_next.port[PORT].stall_threshold = 16'd4096;
     stall_expected = 1'b0;
   endtask
 
@@ -2839,8 +2826,7 @@ module kntb_egress_tb;
     stall_expected = 1'b1;
     credit_hold[CLS_P] = 1'b1;
     for (int q = 0; q < NUM_PORTS; q++) stalls_before[q] = stats_stall_cycles[q];
-    repeat (4) @(posedge clk);
-    #0.1;
+    repeat (4) @(cycle_done);
     queued = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + PREFETCH_FILL_EXTRA;
     requests_before = pop_requests[1][CLS_P];
     empties_before = pop_empties[1][CLS_P];
@@ -2850,8 +2836,7 @@ module kntb_egress_tb;
     most = 0;
     start = cycle;
     while (cycle - start < 1000) begin
-      @(posedge clk);
-      #0.1;
+      @(cycle_done);
       if (credit_used_hdr[CLS_P] == credit_given_hdr[CLS_P]) begin
         held = (pop_requests[1][CLS_P] - requests_before) -
             (pop_empties[1][CLS_P] - empties_before) - (sent_by_class[1][CLS_P] - sent_before);
@@ -2893,7 +2878,6 @@ module kntb_egress_tb;
     int dones_before[NUM_PORTS];
     stall_expected = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
-    #0.1;
     // traffic of source 1 uses up every credit already given
     fill = 8;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -2907,36 +2891,31 @@ module kntb_egress_tb;
       enqueue(1, CLS_P, 16, 1'b0);
       enqueue(1, CLS_NP, 8, 1'b0);
     end
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
     for (int n = 0; n < 8; n++) begin
       for (int q = 2; q < NUM_PORTS; q++) begin
         enqueue(q, CLS_P, 16, 1'b0);
         enqueue(q, CLS_NP, 8, 1'b0);
       end
     end
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     for (int q = 0; q < NUM_PORTS; q++) dones_before[q] = port_dones[q];
-    ctn_egr_unavail[2] = 1'b1;
+    ctn_egr_unavail_next[2] = 1'b1;
     pulse_purge(3, 1'b1);
-    @(posedge clk);
-    #0.1;
-    ctn_egr_purge[2] = 1'b1;
-    ctn_egr_purge_fence[2] = 1'b1;
+    @(cycle_done);
+    ctn_egr_purge_next[2] = 1'b1;
+    ctn_egr_purge_fence_next[2] = 1'b1;
     peer_fenced[2] = 1'b1;
-    @(posedge clk);
-    #0.1;
-    ctn_egr_purge = '0;
+    @(cycle_done);
+    ctn_egr_purge_next = '0;
     walk_queue(3, CLS_P);
     walk_queue(3, CLS_NP);
     walk_queue(2, CLS_P);
     walk_queue(2, CLS_NP);
     start = cycle;
     while ((port_dones[2] == dones_before[2] || port_dones[3] == dones_before[3]) && cycle - start < 1000)
-      @(posedge clk);
-    repeat (40) @(posedge clk);
-    #0.1;
+      @(cycle_done);
+    repeat (40) @(cycle_done);
     for (int q = 0; q < NUM_PORTS; q++) begin
       if (port_dones[q] != dones_before[q] + ((q >= 2) ? 1 : 0))
         fail($sformatf("port %0d purge answered by %0d done pulses", q, port_dones[q] - dones_before[q]));
@@ -2971,9 +2950,8 @@ module kntb_egress_tb;
     hdr_limit = credit_limit_hdr;
     data_limit = credit_limit_data;
     wait_drain(20000);
-    @(posedge clk);
-    #0.1;
-    ctl_egr_port_cfg.max_payload = 3'd0;
+    @(cycle_done);
+    ctl_egr_port_cfg_next.max_payload = 3'd0;
     credit_limit_hdr = 1;
     credit_limit_data = 8;
     for (int n = 0; n < 80; n++) begin
@@ -2981,8 +2959,7 @@ module kntb_egress_tb;
       enqueue(1, CLS_CPL, 4, 1'b1);
     end
     wait_drain(40000);
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
     stall_expected = 1'b1;
     keys[0] = id_of(1, serial_next);
@@ -2998,22 +2975,18 @@ module kntb_egress_tb;
     desc.byte_count = BC_W'(480);
     voq[2][CLS_CPL][$] = desc;
     by_id[keys[1]].desc = desc;
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
     if (!write_piece.exists(keys[0]) || !cpl_piece.exists(keys[1]))
       fail("no piece of the cut write and completion was sent before the purge");
     discards_before = discards_taken;
-    ctn_egr_unavail[PORT] = 1'b1;
-    repeat (16) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[PORT] = 1'b1;
+    repeat (16) @(cycle_done);
     dones = purge_dones;
-    ctn_egr_purge[PORT] = 1'b1;
-    @(posedge clk);
-    #0.1;
-    ctn_egr_purge = '0;
+    ctn_egr_purge_next[PORT] = 1'b1;
+    @(cycle_done);
+    ctn_egr_purge_next = '0;
     wait_purge_done(dones);
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     foreach (keys[i]) begin
       tb_tlp_t tlp;
       tlp = by_id[keys[i]];
@@ -3030,13 +3003,12 @@ module kntb_egress_tb;
     settle_purged(4'b1110, 1'b1, freed);
     own_closed = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     own_closed = 1'b0;
-    ctn_egr_unavail[PORT] = 1'b0;
+    ctn_egr_unavail_next[PORT] = 1'b0;
     credit_limit_hdr = hdr_limit;
     credit_limit_data = data_limit;
-    ctl_egr_port_cfg.max_payload = 3'd1;
+    ctl_egr_port_cfg_next.max_payload = 3'd1;
     wait_drain(20000);
     drain_score();
     stall_expected = 1'b0;
@@ -3055,9 +3027,8 @@ module kntb_egress_tb;
     hdr_limit = credit_limit_hdr;
     data_limit = credit_limit_data;
     wait_drain(20000);
-    @(posedge clk);
-    #0.1;
-    ctl_egr_port_cfg.max_payload = 3'd0;
+    @(cycle_done);
+    ctl_egr_port_cfg_next.max_payload = 3'd0;
     credit_limit_hdr = 1;
     credit_limit_data = 8;
     for (int n = 0; n < 80; n++) begin
@@ -3065,14 +3036,12 @@ module kntb_egress_tb;
       enqueue(1, CLS_CPL, 4, 1'b1);
     end
     wait_drain(40000);
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
     stall_expected = 1'b1;
     key = id_of(1, serial_next);
     enqueue(1, CLS_P, 128, 1'b0);
-    repeat (300) @(posedge clk);
-    #0.1;
+    repeat (300) @(cycle_done);
     if (!write_piece.exists(key)) fail("no piece of the cut write was sent before the purge");
 
     ready_percent = 0;
@@ -3080,26 +3049,21 @@ module kntb_egress_tb;
     credit_limit_data = 256;
     credit_hold[CLS_CPL] = 1'b0;
     for (int n = 0; n < 24; n++) enqueue(3, CLS_CPL, 4, 1'b1);
-    repeat (200) @(posedge clk);
-    #0.1;
+    repeat (200) @(cycle_done);
     credit_hold[CLS_CPL] = 1'b1;
     if (u_dut.issue_ready) fail("the issue stage still had room before the purge");
 
     discards_before = discards_taken;
-    ctn_egr_unavail[PORT] = 1'b1;
-    repeat (16) @(posedge clk);
-    #0.1;
+    ctn_egr_unavail_next[PORT] = 1'b1;
+    repeat (16) @(cycle_done);
     dones = purge_dones;
-    ctn_egr_purge[PORT] = 1'b1;
-    @(posedge clk);
-    #0.1;
-    ctn_egr_purge = '0;
-    repeat (100) @(posedge clk);
-    #0.1;
+    ctn_egr_purge_next[PORT] = 1'b1;
+    @(cycle_done);
+    ctn_egr_purge_next = '0;
+    repeat (100) @(cycle_done);
     ready_percent = 100;
     wait_purge_done(dones);
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     if (idx_busy[1][by_id[key].idx]) fail("cut write not freed after the purge");
     $display("rest of a cut write purged behind a full piece queue, %0d pieces read by the data side",
              discards_taken - discards_before);
@@ -3107,13 +3071,12 @@ module kntb_egress_tb;
     settle_purged(4'b1110, 1'b1, freed);
     own_closed = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
-    repeat (100) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
     own_closed = 1'b0;
-    ctn_egr_unavail[PORT] = 1'b0;
+    ctn_egr_unavail_next[PORT] = 1'b0;
     credit_limit_hdr = hdr_limit;
     credit_limit_data = data_limit;
-    ctl_egr_port_cfg.max_payload = 3'd1;
+    ctl_egr_port_cfg_next.max_payload = 3'd1;
     wait_drain(20000);
     drain_score();
     stall_expected = 1'b0;
@@ -3145,16 +3108,16 @@ module kntb_egress_tb;
     int dropped;
     int fill;
     int drops_before;
+    logic marked_epoch;
     kntb_desc_t desc;
     hdr_limit = credit_limit_hdr;
     data_limit = credit_limit_data;
     credit_limit_hdr = 8;
     credit_limit_data = 40;
-    ctl_egr_port_cfg.rcb_128 = 1'b1;
-    ctl_egr_port_cfg.max_payload = 3'd1;
+    ctl_egr_port_cfg_next.rcb_128 = 1'b1;
+    ctl_egr_port_cfg_next.max_payload = 3'd1;
     wait_drain(20000);
-    repeat (8) @(posedge clk);
-    #0.1;
+    repeat (8) @(cycle_done);
     read = '{default: 0};
     read.source = 2;
     read.start = 0;
@@ -3167,9 +3130,8 @@ module kntb_egress_tb;
     tail = join_cpl_next - 1;
     start = cycle;
     while ((join_expect[key].size() != 0 || join_read[key].issued == 0) && cycle - start < 2000)
-      @(posedge clk);
-    repeat (40) @(posedge clk);
-    #0.1;
+      @(cycle_done);
+    repeat (40) @(cycle_done);
     if (join_read[key].issued != 128 || join_cpl[tail].freed_cycle >= 0)
       fail("first completion of the marked read did not leave its tail held");
 
@@ -3177,19 +3139,18 @@ module kntb_egress_tb;
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
     stall_expected = 1'b1;
     if (stale_pulse) begin
-      #0.1;
       fill_credits();
     end else begin
       fill = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P] + 8;
       if ((credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8 > fill)
         fill = (credit_given_data[CLS_P] - credit_used_data[CLS_P]) / 4 + 8;
       for (int n = 0; n < fill; n++) enqueue(1, CLS_P, 16, 1'b0);
-      repeat (300) @(posedge clk);
-      #0.1;
+      repeat (300) @(cycle_done);
     end
     for (int n = 0; n < 4; n++) enqueue(2, CLS_P, 16, 1'b0);
     enqueue_join(2, key, 77, 192, 512, second_end, 1'b0);
     later[0] = join_cpl_next - 1;
+    marked_epoch = ing_egr_contain_epoch_next[2];
     enqueue_join(2, key, 77, second_end, 512, 512, 1'b0);
     later[1] = join_cpl_next - 1;
     for (int i = 0; i < 2; i++) begin
@@ -3199,11 +3160,9 @@ module kntb_egress_tb;
       desc.stamp = kntb_seq_t'(writes_enqueued[2]);
       voq[2][CLS_CPL][i - 2 + voq[2][CLS_CPL].size()] = desc;
     end
-    repeat (100) @(posedge clk);
-    #0.1;
-    ctn_egr_unavail[2] = 1'b1;
-    repeat (4) @(posedge clk);
-    #0.1;
+    repeat (100) @(cycle_done);
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
     dones = purge_dones;
     pulse_purge(2, 1'b1);
     walk_queue(2, CLS_P);
@@ -3211,37 +3170,37 @@ module kntb_egress_tb;
     settle_purged(4'b0100, 1'b0, dropped);
     if (stale_pulse) begin
       release_peer(2);
-      repeat (40) @(posedge clk);
-      #0.1;
-      ctn_egr_unavail[2] = 1'b1;
-      repeat (4) @(posedge clk);
-      #0.1;
+      repeat (40) @(cycle_done);
+      ctn_egr_unavail_next[2] = 1'b1;
+      repeat (4) @(cycle_done);
       dones = purge_dones;
       pulse_purge(2, 1'b1);
       wait_purge_done(dones);
       settle_purged(4'b0100, 1'b0, dropped);
-      if (!egr_ctn_marks_held[2]) fail("marks of the first epoch not shown before the stale drop");
+      if (!egr_ctn_marks_held_seen[2]) fail("marks of the first epoch not shown before the stale drop");
       if (join_cpl[later[0]].freed_cycle >= 0 || join_cpl[tail].freed_cycle >= 0)
         fail("marked join left before the stale drop");
 
-      // late writes of the peer, drained one per cycle ahead of its completions
+      // Late writes of the peer are drained one per cycle ahead of its completions, with their
+      // descriptors returned at a fixed latency so that the drains have no gap. The monitor
+      // pulses the stale drop as it sees the first of them freed, so the unit samples the pulse
+      // in the cycle it drains the fourth, and the free of that one must follow.
       drops_before = stale_drops[2];
+      stale_pulse_cycle = -1;
+      stale_met_drain = 1'b0;
+      stale_on_drain = 1'b1;
+      desc_steady = 1'b1;
       for (int n = 0; n < 8; n++) enqueue(2, CLS_P, 16, 1'b0);
       start = cycle;
-      while (!u_dut.drain_pop[2][CLS_P] && cycle - start < 400) begin
-        @(posedge clk);
-        #0.1;
-      end
-      repeat (2) @(posedge clk);
-      #0.1;
-      ctn_egr_stale_drop[2] = 1'b1;
-      @(posedge clk);
-      #0.1;
-      ctn_egr_stale_drop[2] = 1'b0;
-      if (!u_dut.stale_drop[2] || !u_dut.drain_pop[2][CLS_P])
+      while ((stale_pulse_cycle < 0 || cycle < stale_pulse_cycle + 3) && cycle - start < 400)
+        @(cycle_done);
+      stale_on_drain = 1'b0;
+      desc_steady = 1'b0;
+      if (stale_pulse_cycle < 0 || !stale_met_drain || marked_epoch == ing_egr_contain_epoch_next[2] ||
+          !idx_busy[2][join_cpl[later[0]].idx] || desc_given_cycle[2][join_cpl[later[0]].idx] < 0 ||
+          desc_given_cycle[2][join_cpl[later[0]].idx] > stale_pulse_cycle - 4)
         fail("stale drop did not meet the drain of a late write");
-      repeat (40) @(posedge clk);
-      #0.1;
+      repeat (40) @(cycle_done);
       settle_purged(4'b0100, 1'b0, dropped);
       if (stale_drops[2] != drops_before) fail("cancelled stale drop counted a completion");
       if (join_cpl[tail].freed_cycle >= 0) fail("held tail freed by a cancelled stale drop");
@@ -3250,7 +3209,7 @@ module kntb_egress_tb;
     start = cycle;
     while ((join_cpl[later[0]].freed_cycle < 0 || join_cpl[later[1]].freed_cycle < 0 ||
             join_expect[key].size() != 0 || !join_read[key].done) && cycle - start < 4000)
-      @(posedge clk);
+      @(cycle_done);
     wait_drain(20000);
     if (!join_read[key].done || join_read[key].issued != 128)
       fail("marked completion joining a held tail was not sent as a completer abort");
@@ -3271,22 +3230,20 @@ module kntb_egress_tb;
       fail($sformatf("cell %0d of the held tail never freed", c));
     $display("marked completion joined its tail and left as a completer abort");
     release_peer(2);
-    repeat (40) @(posedge clk);
-    #0.1;
+    repeat (40) @(cycle_done);
     drain_score();
     stall_expected = 1'b0;
-    ctl_egr_port_cfg.rcb_128 = 1'b0;
+    ctl_egr_port_cfg_next.rcb_128 = 1'b0;
     credit_limit_hdr = hdr_limit;
     credit_limit_data = data_limit;
   endtask
 
   task automatic pulse_cancel(input int source, input int index);
-    trk_egr_cancel_valid = 1'b1;
-    trk_egr_cancel_source = kntb_port_t'(source);
-    trk_egr_cancel_index = TRK_W'(index);
-    @(posedge clk);
-    #0.1;
-    trk_egr_cancel_valid = 1'b0;
+    trk_egr_cancel_valid_next = 1'b1;
+    trk_egr_cancel_source_next = kntb_port_t'(source);
+    trk_egr_cancel_index_next = TRK_W'(index);
+    @(cycle_done);
+    trk_egr_cancel_valid_next = 1'b0;
   endtask
 
   // A split read cancelled by the tracker stops after the sub-requests it
@@ -3299,29 +3256,25 @@ module kntb_egress_tb;
     int pool_before;
     kntb_desc_idx_t idx;
     pool_before = pool_cells;
-    @(posedge clk);
-    ctl_egr_port_cfg.max_read_request = 3'd0;
+    @(cycle_done);
+    ctl_egr_port_cfg_next.max_read_request = 3'd0;
     pool_cells = 0;
     pool_room = 0;
     wait_drain(20000);
-    #0.1;
     serial = serial_next;
     enqueue(1, CLS_NP, 128, 1'b0);
     key = id_of(1, serial);
     idx = by_id[key].idx;
     start = cycle;
-    while (!read_sub.exists(key) && cycle - start < 2000) @(posedge clk);
-    repeat (40) @(posedge clk);
-    #0.1;
+    while (!read_sub.exists(key) && cycle - start < 2000) @(cycle_done);
+    repeat (40) @(cycle_done);
     if (!read_sub.exists(key) || read_sub[key] != 1 || !first_entry.exists(key))
       fail("split read did not stop after its first sub-request");
     pulse_cancel(1, first_entry[key] + 1);
-    repeat (20) @(posedge clk);
-    #0.1;
+    repeat (20) @(cycle_done);
     if (!idx_busy[1][idx]) fail("read freed by a cancel of another entry");
     pulse_cancel(1, first_entry[key]);
-    repeat (20) @(posedge clk);
-    #0.1;
+    repeat (20) @(cycle_done);
     if (idx_busy[1][idx]) fail("cancelled split read not freed");
     if (read_sub[key] != 1) fail("cancelled split read issued another sub-request");
     by_id.delete(key);
@@ -3336,7 +3289,7 @@ module kntb_egress_tb;
   endtask
 
   initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    repeat (WATCHDOG_CYCLES) @(cycle_done);
     fail($sformatf("watchdog expired with %0d tlps outstanding", outstanding));
   end
 
@@ -3379,6 +3332,11 @@ module kntb_egress_tb;
     shifted_completions = $test$plusargs("shifted_completions");
     for (int q = 0; q < NUM_PORTS; q++) for (int c = 0; c < NUM_CELLS; c++) cell_live[q][c] = 0;
     fence_cycle = 0;
+    stale_on_drain = 1'b0;
+    desc_steady = 1'b0;
+    stale_pulse_cycle = -1;
+    stale_met_drain = 1'b0;
+    for (int q = 0; q < NUM_PORTS; q++) for (int i = 0; i < NUM_DESCS; i++) desc_given_cycle[q][i] = -1;
     purged_writes = 0;
     cells_reclaimed = 0;
     stale_converted = 0;
@@ -3392,20 +3350,20 @@ module kntb_egress_tb;
       for (int c = 0; c < NUM_CELLS; c++) join_cell_owner[q][c] = -1;
       for (int i = 0; i < NUM_DESCS; i++) join_idx_owner[q][i] = -1;
     end
-    cbuf_egr_purged_posted = '0;
-    ctn_egr_fenced = 1'b0;
-    ctn_egr_unavail = '0;
-    ctn_egr_purge = '0;
-    ctn_egr_purge_fence = '0;
+    cbuf_egr_purged_posted_next = '0;
+    ctn_egr_fenced_next = 1'b0;
+    ctn_egr_unavail_next = '0;
+    ctn_egr_purge_next = '0;
+    ctn_egr_purge_fence_next = '0;
     answer_allowed = 1'b0;
     purge_dones = 0;
     discards_taken = 0;
     for (int q = 0; q < NUM_PORTS; q++) port_dones[q] = 0;
     source_closed = '0;
     own_closed = 1'b0;
-    trk_egr_cancel_valid = 1'b0;
-    trk_egr_cancel_source = '0;
-    trk_egr_cancel_index = '0;
+    trk_egr_cancel_valid_next = 1'b0;
+    trk_egr_cancel_source_next = '0;
+    trk_egr_cancel_index_next = '0;
     for (int q = 0; q < NUM_PORTS; q++) begin
       chain_open[q] = 0;
       model_bytes[q] = 0;
@@ -3430,16 +3388,17 @@ module kntb_egress_tb;
     end
 
     rst_n = 1'b0;
-    ctl_egr_port_cfg = '0;
-    ctl_egr_port_cfg.bdf = BRIDGE_BDF;
-    ctl_egr_port_cfg.max_payload = 3'd1;
-    ctl_egr_port_cfg.tag10_enable = 1'b1;
-    regs_egr_cfg = '0;
-    regs_egr_cfg.port[PORT].weight[1] = 4'd4;
-    regs_egr_cfg.port[PORT].weight[2] = 4'd2;
-    regs_egr_cfg.port[PORT].weight[3] = 4'd1;
-    regs_egr_cfg.port[PORT].stall_weight = 8'd8;
-    regs_egr_cfg.port[PORT].stall_threshold = 16'd4096;
+    rst_n_next = 1'b0;
+    ctl_egr_port_cfg_next = '0;
+    ctl_egr_port_cfg_next.bdf = BRIDGE_BDF;
+    ctl_egr_port_cfg_next.max_payload = 3'd1;
+    ctl_egr_port_cfg_next.tag10_enable = 1'b1;
+    regs_egr_cfg_next = '0;
+    regs_egr_cfg_next.port[PORT].weight[1] = 4'd4;
+    regs_egr_cfg_next.port[PORT].weight[2] = 4'd2;
+    regs_egr_cfg_next.port[PORT].weight[3] = 4'd1;
+    regs_egr_cfg_next.port[PORT].stall_weight = 8'd8;
+    regs_egr_cfg_next.port[PORT].stall_threshold = 16'd4096;
     cbuf_egr_split_room = CELL_CNT_W'(pool_room);
     cbuf_egr_voq_nonempty = '0;
     cbuf_egr_pop_credit = '0;
@@ -3454,9 +3413,9 @@ module kntb_egress_tb;
     cbuf_egr_rd_data = '0;
     cbuf_egr_rd_uncorrectable = '0;
     empty_answers = 0;
-    ing_egr_posted_enq_seq = '0;
-    ing_egr_contain_epoch = '0;
-    ctn_egr_stale_drop = '0;
+    ing_egr_posted_enq_seq_next = '0;
+    ing_egr_contain_epoch_next = '0;
+    ctn_egr_stale_drop_next = '0;
     stale_drops = '{default: 0};
     peer_fenced = '0;
     local_egr_valid = 1'b0;
@@ -3479,13 +3438,12 @@ module kntb_egress_tb;
     ctl_ntb_tx_credit_infinite = '0;
     desc_gnt_allow = '1;
     cell_gnt_allow = '1;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (5) @(cycle_done);
+    rst_n_next = 1'b1;
 
     // shares at weights 4:2:1, 256-byte writes
     for (int n = 0; n < FAIR_WARMUP + FAIR_CYCLES; n++) begin
-      @(posedge clk);
-      #0.1;
+      @(cycle_done);
       for (int q = 1; q < NUM_PORTS; q++) keep_backlog(q, 256, 6);
       measuring = (n >= FAIR_WARMUP);
     end
@@ -3498,7 +3456,7 @@ module kntb_egress_tb;
       real share;
       real want;
       share = real'(fair_bytes[q]) / real'(total);
-      want  = real'(regs_egr_cfg.port[PORT].weight[q]) / 7.0;
+      want  = real'(regs_egr_cfg_next.port[PORT].weight[q]) / 7.0;
       $display("source %0d share %.4f want %.4f", q, share, want);
       if (share > want * 1.05 || share < want * 0.95) share_errors++;
     end
@@ -3508,13 +3466,13 @@ module kntb_egress_tb;
 
     // mixed traffic, max payload 128, tight credits and backpressure, reads
     // cut at 128 bytes and completions on a 64-byte boundary
-    @(posedge clk);
-    ctl_egr_port_cfg.max_payload = 3'd0;
-    ctl_egr_port_cfg.max_read_request = 3'd0;
-    ctl_egr_port_cfg.rcb_128 = 1'b0;
-    regs_egr_cfg.port[PORT].weight = '0;
-    regs_egr_cfg.port[PORT].bucket_rate[2] = 8'd64;
-    regs_egr_cfg.port[PORT].bucket_depth[2] = 16'd1024;
+    @(cycle_done);
+    ctl_egr_port_cfg_next.max_payload = 3'd0;
+    ctl_egr_port_cfg_next.max_read_request = 3'd0;
+    ctl_egr_port_cfg_next.rcb_128 = 1'b0;
+    regs_egr_cfg_next.port[PORT].weight = '0;
+    regs_egr_cfg_next.port[PORT].bucket_rate[2] = 8'd64;
+    regs_egr_cfg_next.port[PORT].bucket_depth[2] = 16'd1024;
     credit_limit_hdr = 6;
     credit_limit_data = 20;
     gnt_percent = 70;
@@ -3525,10 +3483,10 @@ module kntb_egress_tb;
 
     // reads up to 4 KB cut at 512 bytes against a pool that holds one
     // sub-request, completions at max payload 256 on a 128-byte boundary
-    @(posedge clk);
-    ctl_egr_port_cfg.max_payload = 3'd1;
-    ctl_egr_port_cfg.max_read_request = 3'd2;
-    ctl_egr_port_cfg.rcb_128 = 1'b1;
+    @(cycle_done);
+    ctl_egr_port_cfg_next.max_payload = 3'd1;
+    ctl_egr_port_cfg_next.max_read_request = 3'd2;
+    ctl_egr_port_cfg_next.rcb_128 = 1'b1;
     pool_cells = 12;
     pool_room = 12;
     mixed_phase(1024);
@@ -3556,11 +3514,10 @@ module kntb_egress_tb;
     ready_percent = 100;
     avail_percent = 100;
     cell_gnt_percent = 100;
-    repeat (64) @(posedge clk);
+    repeat (64) @(cycle_done);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       real rate;
-      @(posedge clk);
-      #0.1;
+      @(cycle_done);
       burst_count  = 0;
       burst_active = 1'b1;
       for (int n = 0; n < BURST_TLPS; n++) enqueue(1, kntb_class_e'(c), 1, 1'b0);
@@ -3576,21 +3533,19 @@ module kntb_egress_tb;
     // msi-x writes pass internal completions held by their credits
     credit_hold[CLS_CPL] = 1'b1;
     stall_expected = 1'b1;
-    #0.1;
     msix_before = writes_sent[PORT];
     for (int n = 0; n < 80; n++) enqueue_internal(1'b0);
-    repeat (400) @(posedge clk);
+    repeat (400) @(cycle_done);
     if (internal_queue.size() == 0) fail("internal completions were not held by their credits");
-    #0.1;
     for (int n = 0; n < 4; n++) enqueue_internal(1'b1);
-    repeat (100) @(posedge clk);
+    repeat (100) @(cycle_done);
     $display("%0d msi-x writes passed %0d held internal completions", writes_sent[PORT] - msix_before,
              internal_queue.size());
     if (writes_sent[PORT] - msix_before != 4 || internal_queue.size() == 0)
       fail("msi-x writes waited behind completions held by their credits");
     credit_hold[CLS_CPL] = 1'b0;
     wait_drain(20000);
-    repeat (8) @(posedge clk);
+    repeat (8) @(cycle_done);
     stall_expected = 1'b0;
 
     prefetch_fill_phase();

@@ -195,6 +195,9 @@ reference model (items 3 and 4) have no fix, and the files in item 13 are not ye
     optimisation pass of Verilator. The runner starts the longest builds and runs first (`dv/tests/durations.txt`),
     which an estimate from measured durations puts at about 30 minutes for the test step, not measured on a quiet
     machine.
-15. The egress unit testbench is sensitive to the order in which the simulator runs its processes: a monitor
-    block placed before the unit instance made it fail. The stimulus of its stale drop phase and of the fenced
-    read phase of `cellbuf_unit` is timed from internal signals (no expected value comes from them).
+15. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
+    comes from them). The first simulator seeds the two random processes of the egress unit testbench in the
+    order in which the module declares its processes, so a block declared ahead of them changes the stimulus of
+    `egress_unit`. With such a block the burst of 128 one-DW completions of one source took 135 cycles (0.948
+    TLPs a cycle) against the 0.95 that the test requires, and the test fails. A block declared after them
+    leaves it passing.
