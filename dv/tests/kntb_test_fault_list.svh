@@ -1,5 +1,6 @@
 `include "kntb_test_tracker_faults.svh"
 `include "kntb_test_contain_faults.svh"
+`include "kntb_test_contain_races.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -9,6 +10,11 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_late_answer_fenced contain_late_answer_fenced_test;
   kntb_test_contain_release_hold_bound contain_release_hold_bound_test;
   kntb_test_contain_tail_partial_free contain_tail_partial_free_test;
+  kntb_test_contain_mark_entry_alias contain_mark_entry_alias_test;
+  kntb_test_contain_late_link_sweep contain_late_link_sweep_test;
+  kntb_test_contain_late_answer_sweep contain_late_answer_sweep_test;
+  kntb_test_contain_tail_partial_sweep contain_tail_partial_sweep_test;
+  kntb_test_contain_tail_discard contain_tail_discard_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -37,6 +43,26 @@ function automatic kntb_test create_fault_test(string name);
     "contain_tail_partial_free": begin
       contain_tail_partial_free_test = new();
       return contain_tail_partial_free_test;
+    end
+    "contain_mark_entry_alias": begin
+      contain_mark_entry_alias_test = new();
+      return contain_mark_entry_alias_test;
+    end
+    "contain_late_link_sweep": begin
+      contain_late_link_sweep_test = new();
+      return contain_late_link_sweep_test;
+    end
+    "contain_late_answer_sweep": begin
+      contain_late_answer_sweep_test = new();
+      return contain_late_answer_sweep_test;
+    end
+    "contain_tail_partial_sweep": begin
+      contain_tail_partial_sweep_test = new();
+      return contain_tail_partial_sweep_test;
+    end
+    "contain_tail_discard": begin
+      contain_tail_discard_test = new();
+      return contain_tail_discard_test;
     end
     default: return null;
   endcase
