@@ -69,6 +69,15 @@ class kntb_test;
     credit_leak_reason[port] = reason;
   endfunction
 
+  function bit holds_credits(int port);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (env.controller[port].rx_hdr_avail[c] != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // once traffic has drained, every port holds the receive credits it advertised after reset, so every cell and
   // descriptor of its buffer is free, and no tracker holds an entry
   task automatic check_leaks();
@@ -98,6 +107,15 @@ class kntb_test;
     start = env.cycle;
     for (int p = 0; p < NUM_PORTS; p++) begin
       while (released[p] && env.controller[p].last_credit_cycle == granted[p] &&
+             env.cycle - start < kntb_env::FIRST_CREDIT_LIMIT) begin
+        wait_cycles(1);
+      end
+    end
+
+    // a port that the test released just before gets its credits again within the first-credit limit
+    start = env.cycle;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (credit_leak_reason[p] == "" && !env.host[p].contained && !holds_credits(p) &&
              env.cycle - start < kntb_env::FIRST_CREDIT_LIMIT) begin
         wait_cycles(1);
       end
