@@ -1,19 +1,23 @@
 // read R1 of host r ends at host x while all its completions wait toward r behind posted writes of x, then reads of
 // the filler host and of r take most of tracker x, so that a read of r that is still open at the fence is likely to
 // hold an entry of R1 whatever order the free list gives entries out in. x answers part of the open reads and is
-// fenced, once for each event type, and every read must end in its byte count or one error completion
+// fenced, once for each event type with r's read completion boundary at 64 bytes and again at 128 bytes, and every
+// read must end in its byte count or one error completion
 class kntb_test_contain_mark_entry_alias extends kntb_test_contain_mark_shared_first;
   localparam int unsigned ALIAS_READ_BYTES = 1024;
   localparam int unsigned HELD_BYTES = 128;
   localparam int unsigned PIECE_BYTES = 64;
   localparam int unsigned TRACKER_ENTRIES = 256;
   localparam int unsigned OWN_HELD = 160;
+  // below the cap of 109 reads that a requester with a 128-byte boundary may hold at x
+  localparam int unsigned OWN_HELD_CAPPED = 96;
   localparam int unsigned FILLER_HELD = 32;
   localparam int unsigned CHURN_MARGIN = 8;
   localparam longint unsigned READ_OFFSET = 'h4000;
   localparam longint unsigned HELD_OFFSET = 'h20000;
   localparam longint unsigned FILLER_HELD_OFFSET = 'h40000;
   localparam int unsigned HOLD_LIMIT = 20000;
+  localparam string EVENT_NAMES[3] = '{"link down", "hot reset", "function-level reset"};
 
   int unsigned filler_count;
 
@@ -75,7 +79,7 @@ class kntb_test_contain_mark_entry_alias extends kntb_test_contain_mark_shared_f
     int unsigned count;
     int unsigned last_serial;
     count = 0;
-    foreach (env.model.requests[REQUESTER][index]) begin
+    for (int index = 0; index < env.model.requests[REQUESTER].size(); index++) begin
       request = env.model.requests[REQUESTER][index];
       if (!request.issued || request.dest != TARGET) begin
         continue;
@@ -94,7 +98,7 @@ class kntb_test_contain_mark_entry_alias extends kntb_test_contain_mark_shared_f
   function int unsigned open_reads(int source);
     int unsigned count;
     count = 0;
-    foreach (toward[TARGET][i]) begin
+    for (int i = 0; i < toward[TARGET].size(); i++) begin
       if (toward[TARGET][i].port == source && !toward[TARGET][i].done) begin
         count++;
       end
@@ -102,7 +106,7 @@ class kntb_test_contain_mark_entry_alias extends kntb_test_contain_mark_shared_f
     return count;
   endfunction
 
-  task automatic alias_case(kntb_port_event_e kind);
+  task automatic alias_case(kntb_port_event_e kind, bit tails);
     kntb_read alias_read;
     kntb_read entry;
     kntb_read held[$];
@@ -119,10 +123,17 @@ class kntb_test_contain_mark_entry_alias extends kntb_test_contain_mark_shared_f
     int source;
     int taken_by_own;
     int taken_by_filler;
+    int unsigned own_held;
     int unsigned waited;
+    kntb_port_cfg_t cfg;
     string what;
 
-    what = $sformatf("entry of an ended read taken again before a %s of its completer", kind.name());
+    what = $sformatf("entry of an ended read taken again, %s of its completer, requester boundary %0d",
+                     EVENT_NAMES[kind], tails ? 128 : 64);
+    own_held = tails ? OWN_HELD_CAPPED : OWN_HELD;
+    cfg = env.controller[REQUESTER].cfg;
+    cfg.rcb_128 = tails;
+    env.set_port_cfg(REQUESTER, cfg);
     base = kntb_env::bar2_target(REQUESTER, TARGET);
 
     // posted writes of x that r's credits hold, then R1 answered in full behind them
@@ -145,23 +156,23 @@ class kntb_test_contain_mark_entry_alias extends kntb_test_contain_mark_shared_f
 
     // under a fifo the entries of R1 come out again after every other free entry, so the held reads are issued
     // once the free list has gone round that far
-    churn(TRACKER_ENTRIES + CHURN_MARGIN - OWN_HELD - FILLER_HELD, what);
+    churn(TRACKER_ENTRIES + CHURN_MARGIN - own_held - FILLER_HELD, what);
     for (int n = 0; n < FILLER_HELD; n++) begin
       held_read(FILLER, FILLER_HELD_OFFSET + HELD_BYTES * n, entry);
       held.push_back(entry);
     end
-    for (int n = 0; n < OWN_HELD; n++) begin
+    for (int n = 0; n < own_held; n++) begin
       held_read(REQUESTER, HELD_OFFSET + HELD_BYTES * n, entry);
       held.push_back(entry);
     end
     waited = 0;
-    while (env.host[TARGET].ignored_reads.size() < FILLER_HELD + OWN_HELD && waited < HOLD_LIMIT) begin
+    while (env.host[TARGET].ignored_reads.size() < FILLER_HELD + own_held && waited < HOLD_LIMIT) begin
       wait_cycles(1);
       waited++;
     end
-    if (env.host[TARGET].ignored_reads.size() < FILLER_HELD + OWN_HELD) begin
+    if (env.host[TARGET].ignored_reads.size() < FILLER_HELD + own_held) begin
       kntb_error($sformatf("%s: %0d of %0d held reads reached host %0d", what, env.host[TARGET].ignored_reads.size(),
-                           FILLER_HELD + OWN_HELD, TARGET));
+                           FILLER_HELD + own_held, TARGET));
     end
 
     // the reads on an entry of R1 are answered first, so that their completions follow R1's in the queue toward r,
@@ -230,8 +241,11 @@ class kntb_test_contain_mark_entry_alias extends kntb_test_contain_mark_shared_f
     env.program_default();
     env.mgmt.stall_threshold(REQUESTER, STALL_NEVER);
     wait_credits();
-    foreach (kinds[i]) begin
-      alias_case(kinds[i]);
+    // with a 128-byte boundary at r the bridge also holds the tails of x's 64-byte completions
+    for (int tails = 0; tails < 2; tails++) begin
+      foreach (kinds[i]) begin
+        alias_case(kinds[i], 1'(tails));
+      end
     end
   endtask
 endclass
