@@ -79,8 +79,9 @@ class kntb_test;
   endfunction
 
   // once traffic has drained, every port holds the receive credits it advertised after reset, so every cell and
-  // descriptor of its buffer is free, and no tracker holds an entry
-  task automatic check_leaks();
+  // descriptor of its buffer is free, and no tracker holds an entry. Between the steps of a sweep the quarantine may
+  // be left to the check at the end, because it lasts up to a timeout period after each purge
+  task automatic check_leaks(bit wait_quarantine = 1'b1);
     longint start;
     bit quiet;
     logic [31:0] count[NUM_PORTS];
@@ -165,7 +166,7 @@ class kntb_test;
             kntb_error($sformatf("leak check: TRK_COUNT of port %0d could not be read (response %0d)", p, resp));
             return;
           end
-          if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+          if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || (wait_quarantine && count[p][TRK_QUARANTINE_LSB+:9] != 0)) begin
             held = 1'b1;
           end
         end
@@ -177,7 +178,7 @@ class kntb_test;
 
       // quarantine ends one timeout period after the release, so a port whose entries are only in
       // quarantine gets the shortest period, and its entries must then leave within two such periods
-      if (held && !shortened) begin
+      if (held && !shortened && wait_quarantine) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (count[p][TRK_ALLOCATED_LSB+:9] == 0 && count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
             $display("leak check: TIMEOUT of port %0d set to %0d cycles for %0d quarantined entries", p,
@@ -194,7 +195,7 @@ class kntb_test;
       end
     end while (retry);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+      if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || (wait_quarantine && count[p][TRK_QUARANTINE_LSB+:9] != 0)) begin
         kntb_error($sformatf("leak check: tracker %0d holds %0d allocated and %0d quarantined entries %0d cycles after the traffic drained",
                              p, count[p][TRK_ALLOCATED_LSB+:9], count[p][TRK_QUARANTINE_LSB+:9], env.cycle - start));
       end

@@ -292,7 +292,7 @@ class kntb_test_contain_late_link_sweep extends kntb_test_late_link_base;
       late_sending = 1'b0;
       end_walk(what);
       wait_hosts_idle();
-      check_leaks();
+      check_leaks(1'b0);
       $display("%s: round took %0d cycles", what, env.cycle - start);
     end
   endtask
@@ -359,7 +359,7 @@ class kntb_test_contain_late_answer_sweep extends kntb_test_late_link_base;
         kntb_error($sformatf("%s: host %0d received %0d completions after its release without a read of its own",
                              what, Q, env.host[Q].completions_received - received));
       end
-      check_leaks();
+      check_leaks(1'b0);
       $display("%s: round took %0d cycles", what, env.cycle - start);
     end
   endtask
@@ -420,7 +420,7 @@ class kntb_test_contain_tail_partial_sweep extends kntb_test_contain_tail_partia
       start = env.cycle;
       contain_at(S, kntb_port_event_e'(step % 3), first_offset + step, what);
       wait_hosts_idle();
-      check_leaks();
+      check_leaks(1'b0);
       $display("%s: round took %0d cycles", what, env.cycle - start);
     end
     pair_check("after the flushed tails");
@@ -495,7 +495,7 @@ class kntb_test_contain_tail_discard extends kntb_test_contain_tail_partial_swee
         wait_hosts_idle();
         full_reads(what);
         wait_hosts_idle();
-        check_leaks();
+        check_leaks(1'b0);
         $display("%s: round took %0d cycles", what, env.cycle - start);
       end
     end
