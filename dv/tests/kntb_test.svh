@@ -69,9 +69,19 @@ class kntb_test;
     credit_leak_reason[port] = reason;
   endfunction
 
+  function bit holds_credits(int port);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (env.controller[port].rx_hdr_avail[c] != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // once traffic has drained, every port holds the receive credits it advertised after reset, so every cell and
-  // descriptor of its buffer is free, and no tracker holds an entry
-  task automatic check_leaks();
+  // descriptor of its buffer is free, and no tracker holds an entry. Between the steps of a sweep the quarantine may
+  // be left to the check at the end, because it lasts up to a timeout period after each purge
+  task automatic check_leaks(bit wait_quarantine = 1'b1);
     longint start;
     bit quiet;
     logic [31:0] count[NUM_PORTS];
@@ -98,6 +108,15 @@ class kntb_test;
     start = env.cycle;
     for (int p = 0; p < NUM_PORTS; p++) begin
       while (released[p] && env.controller[p].last_credit_cycle == granted[p] &&
+             env.cycle - start < kntb_env::FIRST_CREDIT_LIMIT) begin
+        wait_cycles(1);
+      end
+    end
+
+    // a port that the test released just before gets its credits again within the first-credit limit
+    start = env.cycle;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (credit_leak_reason[p] == "" && !env.host[p].contained && !holds_credits(p) &&
              env.cycle - start < kntb_env::FIRST_CREDIT_LIMIT) begin
         wait_cycles(1);
       end
@@ -147,7 +166,7 @@ class kntb_test;
             kntb_error($sformatf("leak check: TRK_COUNT of port %0d could not be read (response %0d)", p, resp));
             return;
           end
-          if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+          if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || (wait_quarantine && count[p][TRK_QUARANTINE_LSB+:9] != 0)) begin
             held = 1'b1;
           end
         end
@@ -159,7 +178,7 @@ class kntb_test;
 
       // quarantine ends one timeout period after the release, so a port whose entries are only in
       // quarantine gets the shortest period, and its entries must then leave within two such periods
-      if (held && !shortened) begin
+      if (held && !shortened && wait_quarantine) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (count[p][TRK_ALLOCATED_LSB+:9] == 0 && count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
             $display("leak check: TIMEOUT of port %0d set to %0d cycles for %0d quarantined entries", p,
@@ -176,7 +195,7 @@ class kntb_test;
       end
     end while (retry);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || count[p][TRK_QUARANTINE_LSB+:9] != 0) begin
+      if (count[p][TRK_ALLOCATED_LSB+:9] != 0 || (wait_quarantine && count[p][TRK_QUARANTINE_LSB+:9] != 0)) begin
         kntb_error($sformatf("leak check: tracker %0d holds %0d allocated and %0d quarantined entries %0d cycles after the traffic drained",
                              p, count[p][TRK_ALLOCATED_LSB+:9], count[p][TRK_QUARANTINE_LSB+:9], env.cycle - start));
       end
