@@ -91,16 +91,16 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,323 | `make test` (`tracker_walk_full`) |
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,327 of 7,510), 216 of 217 bins (known issue 7) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,327 of 7,510), 216 of 217 bins (known issue 8) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | all pass, the longest (the tracker with 2 entries) in 251 s in the run of `.ci/run`, and in 827 s on a machine loaded by other runs | `make formal` |
-| Mutation run, 104 rows | every row killed, proved equivalent or waived, at most two waivers | 97 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 1 waived (`M24`) | `make mutants` |
+| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 803 s with the test step running alongside | `make formal` |
+| Mutation run, 104 rows | every row killed, proved equivalent or waived, at most two waivers | 97 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 1 waived (`M24`) | `make mutants`, on the previous build, whose RTL differs from this one only in the bound checkers |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
-Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, measured on the RTL before this build's
-tracker, cell buffer and containment changes, with this build's layout settings). Slack in ps at the slow (WC) and
-fast (BC) corners, area in um2 of standard cells.
+Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`). The cell buffer was laid out on this
+build's RTL and the other units on the RTL before the previous build's tracker, cell buffer and containment
+changes. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -110,8 +110,8 @@ fast (BC) corners, area in um2 of standard cells.
 | `kntb_tracker`, port 0, 64 entries | 60,614 | 9,978 | 119.5 | 80.6 | 672.8 | 34.6 | 0, 0 | equivalent | pass |
 | `kntb_ingress`, port 0 | 25,934 | 6,873 | 200.1 | 72.2 | 480.5 | 31.8 | 0, 0 | equivalent | pass |
 | `kntb_regs` | 127,610 | 24,974 | 203.9 | 59.4 | 700.1 | 32.2 | 0, 0 | equivalent | pass |
-| `kntb_cellbuf`, port 0 | 160,272 | | | | | | 154 router violations | not run | fails (known issue 2) |
-| `kntb_egress`, port 0 | | | | | | | | | not run (known issue 2) |
+| `kntb_cellbuf`, port 0 | 160,238 | 40,891 | 219.3 | 20.3 | 474.5 | 20.3 | 0, 0 | equivalent | pass |
+| `kntb_egress`, port 0 | 226,441 | 37,505 | | | | | | | synthesized only, not laid out (known issue 2) |
 
 ## Building and testing
 
@@ -137,9 +137,9 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: timing is not closed, the cell buffer
-does not route and the other layouts were not all made on this build, wrong answers found by review and by the
-reference model (items 3 and 4) have no fix, and the files in item 13 are not yet split.
+they run in every CI pass without failing it. This build is not a release: timing is not closed, not every unit
+is laid out on this build, wrong answers found by review, by the reference model and by reasoning (items 3 to 5)
+have no fix, and the files in item 14 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -300.2 ps against the -174 ps limit,
    with at least 200 endpoints beyond it, and the layout estimate meets the clock by 48 ps (`make synth`). The
@@ -147,57 +147,76 @@ reference model (items 3 and 4) have no fix, and the files in item 13 are not ye
    the engine's entry register and the lookup (to -283.2 ps), the uncharge register of ended reads (-300.2 ps) and
    the return queue (to -223.5 ps). The best full-design figure, -173.0 ps with no endpoint beyond the limit, was
    measured on a build before the held first entry, and two attempts at the first-entry unit did not reach it.
-2. `make pnr` fails, because the router leaves 154 violations in the cell buffer (89 on M4, 38 on V3), 133 of them
-   at the pin edge of one register file of its descriptor store. A 15 um macro halo brought them down from 1,012
-   with the 5 um halo, and placing the register files on the routing tracks by hand gave 2,824. The layouts in the
-   table were made on the RTL before this build's tracker, cell buffer and containment changes, and the egress was
-   not laid out.
+2. `make pnr` has not passed for every unit on this build. The cell buffer routes clean on this build's RTL,
+   with M5 kept off the signal-pin column of every register file (the router had dropped M5-to-M4 vias onto the
+   pins, whose M4 ends broke spacing to the macro's own supply pins) and its rows kept 15 um from its macros.
+   The egress was synthesized (226,441 cells, worst setup -329.8 ps before layout, layout estimate missing the
+   clock by 37 ps) but not laid out. The other units were laid out on the RTL before the previous build's
+   tracker, cell buffer and containment changes, and not yet with the M5 keep-out.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks while that completion waits toward a requester that withholds
-   credits (design review row 70). `contain_mark_shared_first` takes the shared entry and passes, because the one
-   queue toward the requester sends the first read's completions first, so no test shows a wrong answer.
-4. A completion that an ingress received whole before its completer's fence, but that still waits in that ingress
-   behind another port's purge, ends its read in a CA where the specification forwards it (`contain_random_2`
-   fails in the first simulator and passes in the second).
-5. Entries in quarantine are charged to no source, so quarantined entries alone can use up another source's
+   credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
+   entry and pass, because the one queue toward the requester sends the first read's completions first, so no
+   test shows a wrong answer.
+4. A split read's held completions of later sub-requests wait for a splice that the tracker serves after another
+   port's purge walk. When the completer is fenced meanwhile, its fence walk sends a CA for bytes that the
+   completer sent before the fence, where the specification forwards them (`contain_random_2` fails in the first
+   simulator and passes in the second). Found by reasoning, with no test: a completion still in the ingress
+   header queue when the tracker starts its own fence purge is dropped the same way.
+5. Found by reasoning, with no test: a fence of a tracker's own port that reaches a head whose error completion
+   is held, on a read with later sub-requests, links that error completion and also builds a CA for the
+   remaining bytes, so the requester would get two error completions.
+6. Entries in quarantine are charged to no source, so quarantined entries alone can use up another source's
    reserve until they leave quarantine. The uncharge of a returned first entry waits for a cycle without another
    uncharge, so a constant stream of uncharges delays it (availability comes late, never early).
-6. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
+7. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
    `contain_late_answer_fenced`, `contain_tail_partial_free`) pass but do not reach the race they name, which the
    cell buffer and egress unit tests drive. The second part of the fix of row 67 (a later detach of a queue that
    the own fence closed) is driven only by one phase of `cellbuf_unit`, which meets the detach cycle at one offset
-   of its sweep on the test list's seed.
-7. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
+   of its sweep on the test list's seed. The sweeps `contain_late_link_sweep`,
+   `contain_late_answer_sweep` and `contain_tail_partial_sweep` repeat each scenario at 64 offsets one cycle
+   apart, which covers only part of the purge, and whether a step meets the race cannot be seen at the ports.
+   `contain_late_answer_sweep` passes in both simulators, and the other two fail with the hangs of item 18.
+8. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
    cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`).
-8. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
+9. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
    split chain, held completions, a timeout, quarantine, release and reuse of an entry), because unbounded
    attempts (abc pdr at 2 entries, and k-induction at depth 6) did not close. The cell buffer ownership proof is
    bounded at depth 11 with 8 cells and 2 descriptors: it reaches pops, purge walks of two descriptors and walk
    frees, but not frees with cells or partial frees, which the same assertions check in simulation only. The
    return queue of the tracker is bounded by an argument and a checker assertion, not a proof.
-9. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
+10. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
     the sums given in `doc/registers.rst`, and `rcb_128` of a host, `SPLIT_POOL`, `CELL_RESERVE` and
     `DESC_RESERVE` of a port may change only while the port is contained or holds no read that can leave a tail
     (rows 60 and 62).
-10. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
+11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected.
-11. One mutant survivor is waived with the reason argued but not proved (`M24`).
-12. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
+12. One mutant survivor is waived with the reason argued but not proved (`M24`).
+13. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
     of a read that has already ended can still leave toward the completer when they were granted before the
     cancel reached the egress. Their completions are discarded.
-13. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
+14. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
     `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
     still written twice.
-14. `.ci/run` is above the half-hour aim. The previous build's run took 40 minutes on the CI machine. On this
-    machine, loaded by other runs, this build's test step took 68 minutes and ended on the Verilator build of the
-    cell buffer unit testbench, which now carries the ownership checker (its largest generated file, 14.6 MB,
-    compiled for about 27 minutes). The front end of the register unit testbench spends about 25 minutes in one
-    optimisation pass of Verilator. The runner starts the longest builds and runs first (`dv/tests/durations.txt`),
-    which an estimate from measured durations puts at about 30 minutes for the test step, not measured on a quiet
-    machine.
-15. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
+15. `.ci/run` is above the half-hour aim. In a clean-clone run of this build with an empty home on this machine,
+    the test step took 83 minutes for its 268 runs. Its length is set by the first simulator's top-level runs and
+    by the two sweeps of item 18, which hang and run until the runner's one-hour limit in Verilator. The Verilator
+    builds of the cell buffer and register unit testbenches, which ended the previous build's test step, now build
+    without gate deduplication and without C++ optimization (front ends of 118 s and 54 s of processor time,
+    where each had run more than 11 minutes unfinished), and the proofs run side by side.
+16. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
     comes from them). The first simulator seeds the two random processes of the egress unit testbench in the
     order in which the module declares its processes, so a block declared ahead of them changes the stimulus of
     `egress_unit`. With such a block the burst of 128 one-DW completions of one source took 135 cycles (0.948
     TLPs a cycle) against the 0.95 that the test requires, and the test fails. A block declared after them
-    leaves it passing.
+    leaves it passing. A block declared ahead of the main block of the cell buffer unit testbench made its
+    fenced read phase fail the same way (a read linked after the detach was not answered).
+17. In one run of `contain_tail_discard`, 13 entries of the completer's tracker stayed in quarantine after a
+    requester reset although every byte had been answered. The specification lets them stay until one more
+    timeout, and the test leaves quarantine to its final check, so this is not known to be wrong. It was not
+    examined.
+18. Two hangs shown by new sweeps and not yet examined. In `contain_late_link_sweep`, from offset 9 of the
+    late-link scenario on, traffic toward port 3 never drains after its release (port 3 sends no beat after
+    cycle 20,719). In `contain_tail_partial_sweep`, after the link down of port 0 at offset 363 of the
+    partial-free scenario, reads of host 0 toward port 1 get no completion. Both are in
+    `dv/tests/known_failures.txt`.
