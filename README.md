@@ -91,7 +91,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,323 | `make test` (`tracker_walk_full`) |
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,327 of 7,510), 216 of 217 bins (known issue 8) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,331 of 7,510), 216 of 217 bins (known issue 8) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
 | Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 803 s with the test step running alongside | `make formal` |
