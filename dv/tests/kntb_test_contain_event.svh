@@ -165,8 +165,7 @@ class kntb_test_contain_overlap extends kntb_test_containment;
     expect_fenced(1, what);
     back_in_service(1, what);
 
-    // events on two ports in one cycle: both fenced at once and purged one after the other, so the second may take
-    // up to one more purge time
+    // events on two ports in one cycle
     what = "link down of port 0 and hot reset of port 3 in one cycle";
     flr_before[0] = env.controller[0].flr_done_count;
     flr_before[3] = env.controller[3].flr_done_count;
@@ -178,8 +177,8 @@ class kntb_test_contain_overlap extends kntb_test_containment;
       kntb_error($sformatf("%s: the test raised the events at cycles %0d and %0d", what, event_at[0], event_at[3]));
     end
     wait_purges(4'b1001, MEASURE_LIMIT);
-    measure_containment(0, EVENT_LINK_DOWN, flr_before[0], {what, ", port 0"}, 2 * CONTAINMENT_CYCLES);
-    measure_containment(3, EVENT_HOT_RESET, flr_before[3], {what, ", port 3"}, 2 * CONTAINMENT_CYCLES);
+    measure_containment(0, EVENT_LINK_DOWN, flr_before[0], {what, ", port 0"});
+    measure_containment(3, EVENT_HOT_RESET, flr_before[3], {what, ", port 3"});
     expect_status(0, (32'h1 << FENCED_BIT) | (32'h1 << PURGE_DONE_BIT) | (32'h1 << LINK_DOWN_BIT), what);
     expect_status(3, (32'h1 << FENCED_BIT) | (32'h1 << PURGE_DONE_BIT) | (32'h1 << HOT_RESET_BIT), what);
     expect_fenced(0, what);
