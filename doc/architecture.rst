@@ -442,13 +442,13 @@ Credits of a class are granted only while all of the following hold after the gr
 
 .. table:: Outstanding credit limits per class
 
-   ====================================================  ==============  ==============
+   ====================================================  ==============  ====================================
    Class                                                 Header credits  Data credits
-   ====================================================  ==============  ==============
-   Posted (``OUT_HDR_MAX_P``, ``OUT_CELL_MAX``)          24              384 (96 cells)
-   Non-posted (``OUT_HDR_MAX_NP``, ``OUT_CELL_MAX_NP``)  8               16 (4 cells)
-   Completion (``OUT_HDR_MAX_CPL``, ``OUT_CELL_MAX``)    28              384 (96 cells)
-   ====================================================  ==============  ==============
+   ====================================================  ==============  ====================================
+   Posted (``OUT_HDR_MAX_P``, ``OUT_CELL_MAX``)          24              96 cells (up to 387 data credits)
+   Non-posted (``OUT_HDR_MAX_NP``, ``OUT_CELL_MAX_NP``)  8               4 cells (up to 19 data credits)
+   Completion (``OUT_HDR_MAX_CPL``, ``OUT_CELL_MAX``)    28              96 cells (up to 387 data credits)
+   ====================================================  ==============  ====================================
 
 The limits let one class receive one beat per cycle of 256-byte and 512-byte TLPs when credits take up to 64 cycles to
 reach the controller and be used. Completions get the most headers, because 64-byte completions need one header per
