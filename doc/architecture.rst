@@ -923,6 +923,9 @@ In every cycle the score rises by one when some candidate of the class was held 
 carries the class of every TLP that starts in it and, when its lower half starts none, the class of the TLP still
 open. ``egr_ctn_stall`` is set while any score is above ``stall_threshold`` (reset value 4,096), two cycles after the
 cycle it counts. While the own port is unavailable every score is held at zero.
+A host whose egress sends at least one beat of a class per ``stall_weight`` cycles in which that class is held by
+credits alone is never blocked while ``stall_threshold`` is at least ``stall_weight``, and sources that send to it are
+limited to its rate.
 
 ``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle after the data
 side takes it, in grant order, with its payload bytes. Pieces of a purged head are not reported.

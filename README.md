@@ -75,7 +75,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Destination utilisation on cycles with credits | at least 95% | 100.00% | `make test` (`fair_share`) |
 | Stall isolation, one host withholding all credits | at most 5% loss | 0.15% | `make test` (`stall_isolation`) |
 | Stall isolation, one host withholding non-posted credits | at most 5% loss | 2.12% | `make test` (`stall_isolation_np`) |
-| Stall isolation, credits returned in a trickle | at most 5% loss | 0.01% | `make test` (`stall_isolation_trickle`) |
+| Stall isolation, credits returned in a trickle, the stalled host taking a TLP of each class in 1% of the cycles | at most 5% loss | 0.01% | `make test` (`stall_isolation_trickle`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
 | Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 95.4% | `make test` (`read_throughput_64b_rcb`) |
