@@ -256,7 +256,8 @@ Outcome of every received TLP
 
 Completions that the bridge itself builds (register reads, UR and CA) carry the request's requester ID, tag and
 traffic class, completer ID = ``bdf`` of port s, and the byte count and lower address of the request as the PCIe
-base specification defines them for a memory read.
+base specification defines them for a memory read, and byte count 4 and lower address 0 for I/O, configuration and
+atomic requests.
 
 Forwarded TLPs
 --------------
