@@ -67,7 +67,9 @@ An original read ends in error when a completer returns Unsupported Request or C
 sub-requests, or when any sub-request times out. The tracker then queues exactly one error completion toward the
 requester, behind the data already queued. Its status is the status received, or Completer Abort for a timeout, its
 byte count covers every byte of the original read not yet queued, and its lower address is that of the first such
-byte. The tracker discards the parked completions of the read, releases its outstanding sub-requests into quarantine,
+byte. The error completion waits for the data of the sub-requests before it, and the read ends when it is queued. A
+sub-request before it that is never answered ends the read by its timeout, with CA. When the read ends, the tracker
+discards the parked completions of the read, releases its outstanding sub-requests into quarantine,
 so their late completions are discarded and counted as unexpected, and cancels the sub-requests not yet issued. A
 poisoned completion does not end the read. It passes marked and counts toward the byte count.
 
