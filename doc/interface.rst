@@ -252,7 +252,9 @@ Outcome of every received TLP
      - Dropped without a completion and without an error, counted
    * - Any TLP that starts while port s is contained, and every TLP other than a completion still waiting in
        the bridge when the containment starts
-     - Dropped without an error, counted. Completions received before the containment are forwarded.
+     - Dropped without an error. A TLP that starts while port s is contained, or that ingress s drops, is counted in
+       ``FENCE_DROPS``, and one that the purge frees from a queue is not. Completions received before the
+       containment are forwarded.
 
 Completions that the bridge itself builds (register reads, UR and CA) carry the request's requester ID, tag and
 traffic class, completer ID = ``bdf`` of port s, and the byte count and lower address of the request as the PCIe

@@ -533,7 +533,9 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - ``FENCE_DROPS``
      - 15:0
      - 0
-     - TLPs of host p dropped while p was contained, saturating. Any write clears it.
+     - TLP starts that ingress p ignores and headers that it drops while port p is fenced, and completions dropped
+       at the end of a held release, saturating. TLPs that the purge frees from the queues are not counted. Any
+       write clears it.
    * - ``0x7C``
      - ``BLOCK_DROPS``
      - 15:0
