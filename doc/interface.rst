@@ -493,12 +493,13 @@ release) is given in the architecture section on containment, with the rules bel
 * a completion for a request of host x, whether another host returned it or the bridge builds it, or an
   interrupt write toward host x, that has not started when port x stops transmitting is dropped and never
   reaches host x, also not after the release;
-* port x takes no TLP and returns no credits until management releases it.
+* counting the cycle in which the event appears on the pins as cycle 0, port x ignores every receive beat from
+  cycle 3 and returns no credits from cycle 4 until management releases it.
 
 Containment
 -----------
 
-An event on port x is seen by the bridge two cycles after it appears on the pins. From the third cycle on, port x
+An event on port x that appears on the pins in cycle 0 is seen by the bridge in cycle 2. From cycle 3 on, port x
 ignores every receive beat, and a TLP that it had partly received is discarded. Port x is then unavailable to the
 other ports, with the outcomes given in the table of received TLPs. Nineteen cycles after the event appears on the
 pins the bridge starts to purge x's TLPs from every queue. A TLP toward x that a port accepted before x became
