@@ -246,8 +246,8 @@ Outcome of every received TLP
      - Cpl with status CA. Logged as ``ERR_UNAVAILABLE``.
    * - MWr that passes every check toward a host d that is contained or blocked, or a Cpl or CplD whose
        original requester is contained or blocked
-     - Dropped. Logged as ``ERR_UNAVAILABLE``. A dropped write does not count toward the ordering of later
-       TLPs of the pair.
+     - Dropped. Logged as ``ERR_UNAVAILABLE``, or ``ERR_UNEXPECTED`` once the purge of the requester has ended its
+       read. A dropped write does not count toward the ordering of later TLPs of the pair.
    * - Non-posted request from host s while s is blocked
      - Dropped without a completion and without an error, counted
    * - Any TLP that starts while port s is contained, and every TLP other than a completion still waiting in
