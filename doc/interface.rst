@@ -197,7 +197,7 @@ the offset within the slot.
 BAR4 is divided into 256 segments of 2^``bar4_segment_log2`` bytes (4 KB to 256 MB). Segment ``i`` of port ``s``
 uses entry ``i`` of port ``s``'s segment table. A valid entry names a peer other than ``s`` and a base, and the
 translated address is the base, with its bits below the segment size cleared, ORed with the offset within the
-segment. Entries are invalid after reset.
+segment. An entry that names ``s`` itself is a translation miss. Entries are invalid after reset.
 
 A request whose last byte lies in another slot or segment than its first byte is a translation miss. A translated
 request is then checked, in this order: the partition matrix must allow source ``s`` to reach destination ``d``;
