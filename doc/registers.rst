@@ -486,7 +486,8 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - ``ERR_STATUS``
      - 0 ``VALID``, 7:4 ``CODE``
      - 0
-     - First error of port p since the last clear. Write 1 to ``VALID`` to clear it and rearm the capture.
+     - First error of port p since the last clear. Write 1 to ``VALID`` to clear it and rearm the capture. A
+       clear sets ``VALID`` to 0, and ``CODE`` and the header log keep their values until the next capture.
    * - ``0x54``
      - ``ERR_HDR0``
      - 3:0 type, 13:4 length, 17:14 first BE, 21:18 last BE, 24:22 TC, 25 NS, 26 RO, 27 IDO, 28 poisoned,
