@@ -536,12 +536,13 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - 0
      - TLP starts that ingress p ignores and headers that it drops while port p is fenced, and completions dropped
        at the end of a held release, saturating. TLPs that the purge frees from the queues are not counted. Any
-       write clears it.
+       write clears it, also one with no byte enable set.
    * - ``0x7C``
      - ``BLOCK_DROPS``
      - 15:0
      - 0
-     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
+     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it, also one with
+       no byte enable set.
 
 The split-read pool keeps one descriptor out of the receive credits for each of its cells, because every held
 completion carries at least one cell. Of the 256 descriptors of a buffer, 16 are kept for built completions, and
@@ -608,7 +609,8 @@ register read.
      - ``ERR_COUNT(p, e)``
      - 15:0
      - 0
-     - Errors of code e reported for port p, saturating at ``0xFFFF``. Any write clears the counter.
+     - Errors of code e reported for port p, saturating at ``0xFFFF``. Any write clears the counter, also one
+       with no byte enable set.
 
 Port status and test registers
 ------------------------------
@@ -634,12 +636,13 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
      - 15:0 ``MSIX``, 31:16 ``READ_CPL``
      - 0
      - Interrupt writes toward host p, and register-read completions toward host p, dropped by a purge. Each
-       saturates at ``0xFFFF``. Any write clears both.
+       saturates at ``0xFFFF``. Any write clears both, also one with no byte enable set.
    * - ``0x08``
      - ``BAR0_DROPS``
      - 15:0
      - 0
-     - BAR0 requests of host p dropped because port p was fenced, saturating at ``0xFFFF``. Any write clears it.
+     - BAR0 requests of host p dropped because port p was fenced, saturating at ``0xFFFF``. Any write clears it,
+       also one with no byte enable set.
    * - ``0x0C``
      - ``ECC_INJECT``
      - 9:0 ``BIT_A``, 25:16 ``BIT_B``, 30 ``TWO``, 31 ``ARM``
