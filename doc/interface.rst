@@ -413,7 +413,8 @@ data. It is sent only after every posted write toward host h that the ringing ho
 that raised it, and after every posted write of another host that the bridge had enqueued when that register write
 executed. A write of another host still in the ingress at that moment may be sent before or after the MSI-X write,
 and the order is free. A host that reads its doorbell or message in its interrupt handler therefore finds the data
-that the peer wrote before ringing. Up to four MSI-X writes per host wait in the bridge at a time. Further
+that the peer wrote before ringing. A raise whose posted writes have not all been sent when the vector's write
+leaves is served by a later write of the vector. Up to four MSI-X writes per host wait in the bridge at a time. Further
 interrupts stay in the pending bits until one leaves.
 
 Errors and logging
