@@ -442,13 +442,13 @@ Credits of a class are granted only while all of the following hold after the gr
 
 .. table:: Outstanding credit limits per class
 
-   ====================================================  ==============  ==============
+   ====================================================  ==============  ====================================
    Class                                                 Header credits  Data credits
-   ====================================================  ==============  ==============
-   Posted (``OUT_HDR_MAX_P``, ``OUT_CELL_MAX``)          24              384 (96 cells)
-   Non-posted (``OUT_HDR_MAX_NP``, ``OUT_CELL_MAX_NP``)  8               16 (4 cells)
-   Completion (``OUT_HDR_MAX_CPL``, ``OUT_CELL_MAX``)    28              384 (96 cells)
-   ====================================================  ==============  ==============
+   ====================================================  ==============  ====================================
+   Posted (``OUT_HDR_MAX_P``, ``OUT_CELL_MAX``)          24              96 cells (up to 387 data credits)
+   Non-posted (``OUT_HDR_MAX_NP``, ``OUT_CELL_MAX_NP``)  8               4 cells (up to 19 data credits)
+   Completion (``OUT_HDR_MAX_CPL``, ``OUT_CELL_MAX``)    28              96 cells (up to 387 data credits)
+   ====================================================  ==============  ====================================
 
 The limits let one class receive one beat per cycle of 256-byte and 512-byte TLPs when credits take up to 64 cycles to
 reach the controller and be used. Completions get the most headers, because 64-byte completions need one header per
@@ -923,6 +923,9 @@ In every cycle the score rises by one when some candidate of the class was held 
 carries the class of every TLP that starts in it and, when its lower half starts none, the class of the TLP still
 open. ``egr_ctn_stall`` is set while any score is above ``stall_threshold`` (reset value 4,096), two cycles after the
 cycle it counts. While the own port is unavailable every score is held at zero.
+A host whose egress sends at least one beat of a class per ``stall_weight`` cycles in which that class is held by
+credits alone is never blocked while ``stall_threshold`` is at least ``stall_weight``, and sources that send to it are
+limited to its rate.
 
 ``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle after the data
 side takes it, in grant order, with its payload bytes. Pieces of a purged head are not reported.

@@ -197,7 +197,7 @@ the offset within the slot.
 BAR4 is divided into 256 segments of 2^``bar4_segment_log2`` bytes (4 KB to 256 MB). Segment ``i`` of port ``s``
 uses entry ``i`` of port ``s``'s segment table. A valid entry names a peer other than ``s`` and a base, and the
 translated address is the base, with its bits below the segment size cleared, ORed with the offset within the
-segment. Entries are invalid after reset.
+segment. An entry that names ``s`` itself is a translation miss. Entries are invalid after reset.
 
 A request whose last byte lies in another slot or segment than its first byte is a translation miss. A translated
 request is then checked, in this order: the partition matrix must allow source ``s`` to reach destination ``d``;
@@ -246,17 +246,20 @@ Outcome of every received TLP
      - Cpl with status CA. Logged as ``ERR_UNAVAILABLE``.
    * - MWr that passes every check toward a host d that is contained or blocked, or a Cpl or CplD whose
        original requester is contained or blocked
-     - Dropped. Logged as ``ERR_UNAVAILABLE``. A dropped write does not count toward the ordering of later
-       TLPs of the pair.
+     - Dropped. Logged as ``ERR_UNAVAILABLE``, or ``ERR_UNEXPECTED`` once the purge of the requester has ended its
+       read. A dropped write does not count toward the ordering of later TLPs of the pair.
    * - Non-posted request from host s while s is blocked
      - Dropped without a completion and without an error, counted
    * - Any TLP that starts while port s is contained, and every TLP other than a completion still waiting in
        the bridge when the containment starts
-     - Dropped without an error, counted. Completions received before the containment are forwarded.
+     - Dropped without an error. A TLP that starts while port s is contained, or that ingress s drops, is counted in
+       ``FENCE_DROPS``, and one that the purge frees from a queue is not. Completions received before the
+       containment are forwarded.
 
 Completions that the bridge itself builds (register reads, UR and CA) carry the request's requester ID, tag and
 traffic class, completer ID = ``bdf`` of port s, and the byte count and lower address of the request as the PCIe
-base specification defines them for a memory read.
+base specification defines them for a memory read, and byte count 4 and lower address 0 for I/O, configuration and
+atomic requests.
 
 Forwarded TLPs
 --------------
@@ -410,7 +413,8 @@ data. It is sent only after every posted write toward host h that the ringing ho
 that raised it, and after every posted write of another host that the bridge had enqueued when that register write
 executed. A write of another host still in the ingress at that moment may be sent before or after the MSI-X write,
 and the order is free. A host that reads its doorbell or message in its interrupt handler therefore finds the data
-that the peer wrote before ringing. Up to four MSI-X writes per host wait in the bridge at a time. Further
+that the peer wrote before ringing. A raise whose posted writes have not all been sent when the vector's write
+leaves is served by a later write of the vector. Up to four MSI-X writes per host wait in the bridge at a time. Further
 interrupts stay in the pending bits until one leaves.
 
 Errors and logging
@@ -486,16 +490,17 @@ release) is given in the architecture section on containment, with the rules bel
   Every later completion of that read that host x sent before the release is dropped, also when it was not
   itself queued behind such a write and when the bridge split the read toward x and it answers another part of
   it. An interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
-* every cell and tag belonging to x is free within 2,048 cycles;
+* every cell and tag belonging to x is free within 2,048 cycles while the requesters return completion credits;
 * a completion for a request of host x, whether another host returned it or the bridge builds it, or an
   interrupt write toward host x, that has not started when port x stops transmitting is dropped and never
   reaches host x, also not after the release;
-* port x takes no TLP and returns no credits until management releases it.
+* counting the cycle in which the event appears on the pins as cycle 0, port x ignores every receive beat from
+  cycle 3 and returns no credits from cycle 4 until management releases it.
 
 Containment
 -----------
 
-An event on port x is seen by the bridge two cycles after it appears on the pins. From the third cycle on, port x
+An event on port x that appears on the pins in cycle 0 is seen by the bridge in cycle 2. From cycle 3 on, port x
 ignores every receive beat, and a TLP that it had partly received is discarded. Port x is then unavailable to the
 other ports, with the outcomes given in the table of received TLPs. Nineteen cycles after the event appears on the
 pins the bridge starts to purge x's TLPs from every queue. A TLP toward x that a port accepted before x became
