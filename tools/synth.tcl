@@ -82,6 +82,8 @@ puts "#### section paths"
 report_checks -path_count 10 -digits 1
 puts "#### section endpoints"
 report_checks -path_count 200 -format end -digits 1
+puts "#### section registers"
+report_checks -path_count 10 -to [all_registers -data_pins] -digits 1
 puts "#### section end"
 
 write_netlist -flat $out_dir/$top.v

@@ -28,6 +28,7 @@ declare -A expected=(
   [estimate]='.'
   [paths]='^Endpoint '
   [endpoints]='^Endpoint '
+  [registers]='^Endpoint '
 )
 for name in "${!expected[@]}"; do
   grep -q "^#### section $name\$" "$log" || { fail "report '$name' is missing"; continue; }
@@ -48,9 +49,11 @@ cells=$(section cells | awk '$3 == "cells" { print $1; exit }')
 area=$(section cells | awk '$3 == "cells" { print $2; exit }')
 macros=$(section cells | awk '$3 ~ /^fake(ram|regfile)/ { count += $1 } END { print count + 0 }')
 slack=$(section worst | awk '$1 == "worst" { print $3; exit }')
+register_slack=$(section registers | awk '$1 == "Endpoint" { print $NF; exit }')
 estimate=$(grep -o '\[FLOW-04[02]\].*' "$log" | head -n 1)
 
 echo "synth: cells ${cells:-none}, macros $macros, area ${area:-none} um2, worst setup slack ${slack:-none} ps"
+echo "synth: worst setup slack at register inputs ${register_slack:-none} ps"
 [[ -n $estimate ]] && echo "synth: layout estimate $estimate"
 if [[ $status -ne 0 ]]; then
   echo "synth: FAILED (log $log)"
