@@ -1908,7 +1908,11 @@ from one configuration (``syn/config.mk``), one set of constraints (``syn/kntb.s
 parameters in ``syn/units.mk``. A port slice unit is laid out at ``PORT`` 0, because the slices differ only in that
 parameter, and the tracker at 64 entries with 8 reserved per source, because at 256 entries it is over 110,000 cells.
 Every unit has the same port budget of 30% of the period as maximum delay and 20 ps as minimum delay, with 20 ps of
-clock uncertainty, which holds because every path across a unit boundary starts or ends at a flop. The port delays
+clock uncertainty, which holds because every path across a unit boundary starts or ends at a flop. Every data port
+carries, for setup, the load of a route to a neighbouring slice, 530 um of M4 at 0.189 fF/um and four flop D pins of
+0.52 fF (102 fF in all), and for hold the four pins alone (2.1 fF). The 530 um is half the side of the assembled
+core, about 452,000 um2 of cells at 40% utilization. Every data input is driven by a BUFx8, which keeps the slew of
+that load within the library's 320 ps limit at the slow corner. The port delays
 refer to a virtual clock and are moved after clock-tree synthesis to the clock arrival nearest the mean insertion
 delay of the unit's tree, because a port stands for a flop of a neighbouring unit on the same balanced tree. The reset
 input is a false path only until clock-tree synthesis. Recovery and removal are repaired and reported at both corners.
@@ -1918,8 +1922,9 @@ so the hold paths are padded once more before global routing without that limit.
 
 A register-file macro has all its signal pins on one edge, on M4 at every third track, next to M4 supply pins that
 end 0.048 um inside that edge. Where another macro stands within about 6 um of the pin edge, the router runs out of
-room to leave it and leaves spacing faults there, so the cell buffer keeps 15 um clear of every pin edge. Its layout
-still fails, because the router leaves faults on M3 and M4 at the pin edge of one register file even in open space.
+room to leave it and leaves spacing faults there, so the cell buffer keeps 15 um clear of every pin edge. M5 is
+kept off the signal-pin column of every register file before global routing (``syn/pin_column.tcl``), because the
+router otherwise drops M5-to-M4 vias onto those pins, whose M4 ends then break spacing to the supply pins.
 
 =====================  =============================================================================================
 Setting                Value
@@ -1928,6 +1933,7 @@ Slow and fast corners  ASAP7 RVT, SS at 0.63 V and 100 C (``WC``), FF at 0.77 V 
 Floorplan              core utilization 40% (30% for the ingress), aspect ratio 1, placement density 0.60, macro
                        halo 5 um (15 um for the cell buffer)
 Clock tree             at most 40 ps of skew
+Port load and drive    102 fF on every data port for setup and 2.1 fF for hold, inputs driven by a BUFx8
 Hold repair            40 ps of margin at both corners, once before global routing with no limit on the
                        buffers added and once after it
 Signoff timing         setup and hold at both corners after extraction
