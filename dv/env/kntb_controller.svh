@@ -222,8 +222,9 @@ class kntb_controller;
     return pending[cls].size();
   endfunction
 
+  // counted here from the length, with 0 as 1,024 dws, so that a tlp of 256 data credits waits for all of them
   static function int unsigned credit_data(kntb_tlp tlp);
-    return tlp.has_data() ? int'(data_credits(tlp.hdr.length)) : 0;
+    return tlp.has_data() ? (tlp.length_dws() + 3) / 4 : 0;
   endfunction
 
   function bit rx_credit_ok(kntb_tlp tlp);
