@@ -15,6 +15,9 @@ class kntb_env;
   process run_process;
   bit credit_late_reported[NUM_PORTS];
   bit trace;
+  // tlps each port received, kept while the test asks for them
+  bit log_rx[NUM_PORTS];
+  kntb_tlp rx_log[NUM_PORTS][$];
 
   // address plan
   int unsigned bar2_slot_log2;
@@ -194,6 +197,9 @@ class kntb_env;
     foreach (done[i]) begin
       if (trace) begin
         $display("receive %s", done[i].sprint());
+      end
+      if (log_rx[p]) begin
+        rx_log[p].push_back(done[i]);
       end
       model.observe_rx(done[i]);
     end

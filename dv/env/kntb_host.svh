@@ -64,6 +64,8 @@ class kntb_host extends kntb_host_if;
   int unsigned cpl_queue_limit;
   int unsigned cpl_interleave_window;
   kntb_cpl_status_e status_for_addr[longint unsigned];
+  // answer latency of the read at this dw address, in place of the random one
+  int unsigned latency_for_addr[longint unsigned];
   bit poison_for_addr[longint unsigned];
   // a piece that starts at this byte address is poisoned
   bit poison_piece_at[longint unsigned];
@@ -383,6 +385,9 @@ class kntb_host extends kntb_host_if;
       read_log.push_back(tlp);
     end
     latency = (latency_max > latency_min) ? $urandom_range(latency_max, latency_min) : latency_min;
+    if (latency_for_addr.exists(addr)) begin
+      latency = latency_for_addr[addr];
+    end
     job.ready_cycle = cycle + latency;
     jobs.push_back(job);
   endfunction
