@@ -7,6 +7,7 @@ class kntb_ref_model;
   localparam int unsigned RECENT_LIMIT = 4096;
   localparam int unsigned ERROR_CODES = 16;
   localparam int unsigned FORBIDDEN_KEPT = 64;
+  localparam int unsigned MAX_TLP_PAYLOAD = 512;
   localparam longint CONTAINMENT_LIMIT = 2048;
   // a sub-request granted before the cancel of its ended read reached the egress may still leave after the
   // read's error completion. The specification sets no bound, because the completer's credits can hold it, so
@@ -827,6 +828,10 @@ class kntb_ref_model;
       outcome = new(ACTION_DROP, -1, ERR_UNSUPPORTED);
       item.candidates.push_back(outcome);
       item.candidates.push_back(local_outcome(item.tlp, CPL_UR, ERR_UNSUPPORTED));
+    end else if (item.tlp.has_data() && dws_of(item.tlp.hdr) * 4 > MAX_TLP_PAYLOAD) begin
+      // dropped at the receive stage, before any lookup
+      outcome = new(ACTION_DROP, -1, ERR_MALFORMED);
+      item.candidates.push_back(outcome);
     end else begin
       foreach (states[index]) begin
         outcome = decide(item, states[index]);
