@@ -35,6 +35,10 @@ module kntb_stream_checker
 
   assign violations = stream_violations + reset_violations;
 
+  // a test that sends malformed tlps on purpose lets the controller exceed the max payload size
+  bit oversize_allowed;
+  initial oversize_allowed = $test$plusargs("RX_OVERSIZE");
+
   function automatic void flag(string text);
     stream_violations++;
     if (FATAL) begin
@@ -52,7 +56,7 @@ module kntb_stream_checker
 
     tlp_class_value = tlp_class(start.tlp_type);
     bytes = tlp_has_data(start.tlp_type) ? ((start.length == 0) ? 4096 : 4 * start.length) : 0;
-    need = tlp_has_data(start.tlp_type) ? data_credits(start.length) : 0;
+    need = (bytes + 15) / 16;
 
     if (!credit_infinite[tlp_class_value].hdr && !credit_unknown) begin
       if (header_credits[tlp_class_value] < 1) begin
@@ -69,8 +73,13 @@ module kntb_stream_checker
     end
 
     if (bytes > max_payload_bytes(port_cfg.max_payload)) begin
-      flag($sformatf("%s of %0d bytes over the max payload size %0d", start.tlp_type.name(), bytes,
-                     max_payload_bytes(port_cfg.max_payload)));
+      if (!BRIDGE_SENDS && oversize_allowed) begin
+        $display("%s, cycle %0d after reset: %s of %0d bytes over the max payload size, sent as malformed", NAME,
+                 cycle, start.tlp_type.name(), bytes);
+      end else begin
+        flag($sformatf("%s of %0d bytes over the max payload size %0d", start.tlp_type.name(), bytes,
+                       max_payload_bytes(port_cfg.max_payload)));
+      end
     end
 
     if (BRIDGE_SENDS) begin
