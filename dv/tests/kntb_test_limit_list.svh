@@ -2,6 +2,9 @@
 `include "kntb_test_contain_mark_limits.svh"
 `include "kntb_test_walk.svh"
 `include "kntb_test_fence_list.svh"
+`include "kntb_test_quarantine.svh"
+`include "kntb_test_split_cancel.svh"
+`include "kntb_test_long_tlp.svh"
 
 function automatic kntb_test create_limit_test(string name);
   kntb_test_tail_room_hold tail_room_hold_test;
@@ -14,6 +17,10 @@ function automatic kntb_test create_limit_test(string name);
   kntb_test_tracker_walk_full tracker_walk_full_test;
   kntb_test_completion_off_boundary completion_off_boundary_test;
   kntb_test_contain_block_fence_trackers contain_block_fence_trackers_test;
+  kntb_test_quarantine_answered quarantine_answered_test;
+  kntb_test_quarantine_reserve quarantine_reserve_test;
+  kntb_test_split_cancel split_cancel_test;
+  kntb_test_long_write_credits long_write_credits_test;
   case (name)
     "tail_room_hold": begin
       tail_room_hold_test = new();
@@ -54,6 +61,22 @@ function automatic kntb_test create_limit_test(string name);
     "contain_block_fence_trackers": begin
       contain_block_fence_trackers_test = new();
       return contain_block_fence_trackers_test;
+    end
+    "quarantine_answered": begin
+      quarantine_answered_test = new();
+      return quarantine_answered_test;
+    end
+    "quarantine_reserve": begin
+      quarantine_reserve_test = new();
+      return quarantine_reserve_test;
+    end
+    "split_cancel": begin
+      split_cancel_test = new();
+      return split_cancel_test;
+    end
+    "long_write_credits": begin
+      long_write_credits_test = new();
+      return long_write_credits_test;
     end
     default: return create_fence_test(name);
   endcase
