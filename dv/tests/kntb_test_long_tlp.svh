@@ -109,7 +109,11 @@ class kntb_test_long_write_credits extends kntb_test;
                              POSTED_DATA_GRANT));
       end
 
-      env.mgmt.error_count(SOURCE, ERR_MALFORMED_CODE, errors_after);
+      // the drop is logged once the header leaves the lookup, which can be after the grant is back
+      start = env.cycle;
+      do begin
+        env.mgmt.error_count(SOURCE, ERR_MALFORMED_CODE, errors_after);
+      end while (errors_after == errors_before && env.cycle - start < RETURN_CYCLES);
       if (errors_after != errors_before + 1) begin
         kntb_error($sformatf("%s: ERR_COUNT(%0d, MALFORMED) went from %0d to %0d, expected one more", what, SOURCE,
                              errors_before, errors_after));
