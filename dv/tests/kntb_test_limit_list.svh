@@ -19,6 +19,7 @@ function automatic kntb_test create_limit_test(string name);
   kntb_test_contain_block_fence_trackers contain_block_fence_trackers_test;
   kntb_test_quarantine_answered quarantine_answered_test;
   kntb_test_quarantine_reserve quarantine_reserve_test;
+  kntb_test_quarantine_reserve_unanswered quarantine_reserve_unanswered_test;
   kntb_test_split_cancel split_cancel_test;
   kntb_test_long_write_credits long_write_credits_test;
   case (name)
@@ -69,6 +70,10 @@ function automatic kntb_test create_limit_test(string name);
     "quarantine_reserve": begin
       quarantine_reserve_test = new();
       return quarantine_reserve_test;
+    end
+    "quarantine_reserve_unanswered": begin
+      quarantine_reserve_unanswered_test = new();
+      return quarantine_reserve_unanswered_test;
     end
     "split_cancel": begin
       split_cancel_test = new();

@@ -105,7 +105,6 @@ endclass
 class kntb_test_quarantine_reserve extends kntb_test_quarantine_answered;
   localparam int RESET_HOST = 1;
   localparam int OTHER = 3;
-  localparam int unsigned ROUNDS = 8;
   localparam int unsigned ROUND_READS = 60;
   localparam int unsigned ROUND_READ_BYTES = 512;
   localparam int unsigned ROUND_CYCLES = 1500;
@@ -115,9 +114,15 @@ class kntb_test_quarantine_reserve extends kntb_test_quarantine_answered;
   // the bound is half the answer latency, so that no read can have used an entry that an answer freed
   localparam longint ISSUE_CYCLES = 1500;
 
+  int unsigned rounds;
+  // host 2 never answers host 1's reads, so their entries stay in quarantine until the sweep
+  bit unanswered;
+
   function new();
     super.new();
     watchdog_cycles = 120000;
+    rounds = 8;
+    unanswered = 1'b0;
   endfunction
 
   virtual function void configure();
@@ -175,8 +180,13 @@ class kntb_test_quarantine_reserve extends kntb_test_quarantine_answered;
       kntb_error($sformatf("%s: %0d of host %0d's %0d single-dw reads left port %0d within %0d cycles, expected all",
                            what, left, OTHER, OTHER_READS, COMPLETER, ISSUE_CYCLES));
     end
+    // one deadline for all, so that reads held for a sweep do not each wait it out
+    for (int i = 0; i < entries.size(); i++) begin
+      while (!entries[i].done && env.cycle - first_arrival < 4 * OTHER_LATENCY) begin
+        wait_cycles(1);
+      end
+    end
     foreach (entries[i]) begin
-      wait_read(entries[i], 4 * OTHER_LATENCY);
       expect_read(entries[i], CPL_SC, what);
     end
   endtask
@@ -197,7 +207,8 @@ class kntb_test_quarantine_reserve extends kntb_test_quarantine_answered;
     other_reads("reads on an idle bridge");
     env.host[COMPLETER].set_latency(200, 2500);
 
-    for (int round = 0; round < ROUNDS; round++) begin
+    env.host[COMPLETER].ignore_percent = unanswered ? 100 : 0;
+    for (int round = 0; round < rounds; round++) begin
       start = env.cycle;
       for (int n = 0; n < ROUND_READS; n++) begin
         offset = env.bar2_offset(COMPLETER, longint'(n % 16) * PAGE_BYTES + ROUND_READ_BYTES * (n / 16));
@@ -227,9 +238,20 @@ class kntb_test_quarantine_reserve extends kntb_test_quarantine_answered;
       wait_cycles(1);
     end
     wait_cycles(LEAVE_CYCLES);
+    env.host[COMPLETER].ignore_percent = 0;
     read_count(COMPLETER, allocated, quarantined);
     $display("after %0d resets of port %0d, tracker %0d holds %0d allocated and %0d in quarantine at cycle %0d",
-             ROUNDS, RESET_HOST, COMPLETER, allocated, quarantined, env.cycle);
+             rounds, RESET_HOST, COMPLETER, allocated, quarantined, env.cycle);
     other_reads("reads after the resets");
   endtask
+endclass
+
+// as above with host 1's reads never answered, so quarantine stays until the sweep and only its charge to host 1
+// keeps host 3's reserve free
+class kntb_test_quarantine_reserve_unanswered extends kntb_test_quarantine_reserve;
+  function new();
+    super.new();
+    rounds = 3;
+    unanswered = 1'b1;
+  endfunction
 endclass
