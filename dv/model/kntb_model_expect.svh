@@ -176,7 +176,8 @@ class kntb_model_item;
   kntb_model_outcome candidates[$];
   kntb_model_outcome chosen;
   bit retired;
-  // a posted write that was sure to leave until a fence of its own port, the serial that fence got
+  // a posted write that was sure to leave until a fence of its own port dropped or purged it, the serial that
+  // fence got
   int unsigned purge_fence;
 
   // a non-posted request of the host at source

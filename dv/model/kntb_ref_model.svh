@@ -629,7 +629,9 @@ class kntb_ref_model;
         for (int index = 0; index < posted[source][dest].size(); index++) begin
           item = posted[source][dest][index];
           if (!item.has_drop()) begin
-            if (source == port && item.chosen == null && queued_before(item, now)) begin
+            // a write still in the ingress at the fence is dropped there, and a completion received after it
+            // is then treated as one queued behind a purged write, so both cases count
+            if (source == port && item.chosen == null) begin
               item.purge_fence = next_serial;
             end
             drop = new(ACTION_DROP, -1, ERR_NONE);
@@ -651,24 +653,6 @@ class kntb_ref_model;
       end
     end
     tags[port].delete();
-  endfunction
-
-  // a write leaves its ingress within internal_order_margin cycles unless a purge walks its buffer meanwhile, and
-  // one still in the ingress at the fence is dropped there, so nothing is queued behind it
-  function bit queued_before(kntb_model_item item, longint fence_cycle);
-    return left_ingress(item.tlp.cycle, fence_cycle);
-  endfunction
-
-  function bit left_ingress(longint arrival, longint fence_cycle);
-    if (arrival + internal_order_margin >= fence_cycle) begin
-      return 1'b0;
-    end
-    for (int index = 0; index < purge_starts.size(); index++) begin
-      if (purge_starts[index] < fence_cycle && purge_starts[index] + CONTAINMENT_LIMIT >= arrival) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
   endfunction
 
   function bit has_request(kntb_tlp t);
