@@ -1398,7 +1398,8 @@ class kntb_ref_model;
       found.dest = dest;
       found.issue_cycle = now;
     end
-    if (contained[dest]) begin
+    // a block of the destination may end the read with a completer abort whenever it comes
+    if (contained[dest] || may_block[dest]) begin
       found.may_abort = 1'b1;
     end
   endfunction
