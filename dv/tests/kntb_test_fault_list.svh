@@ -1,6 +1,8 @@
 `include "kntb_test_tracker_faults.svh"
 `include "kntb_test_contain_faults.svh"
 `include "kntb_test_contain_races.svh"
+`include "kntb_test_fence_order.svh"
+`include "kntb_test_block_reads.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -15,6 +17,9 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_late_answer_sweep contain_late_answer_sweep_test;
   kntb_test_contain_tail_partial_sweep contain_tail_partial_sweep_test;
   kntb_test_contain_tail_discard contain_tail_discard_test;
+  kntb_test_fence_write_completion fence_write_completion_test;
+  kntb_test_block_read_answer block_read_answer_test;
+  kntb_test_block_own_reads block_own_reads_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -63,6 +68,18 @@ function automatic kntb_test create_fault_test(string name);
     "contain_tail_discard": begin
       contain_tail_discard_test = new();
       return contain_tail_discard_test;
+    end
+    "fence_write_completion": begin
+      fence_write_completion_test = new();
+      return fence_write_completion_test;
+    end
+    "block_read_answer": begin
+      block_read_answer_test = new();
+      return block_read_answer_test;
+    end
+    "block_own_reads": begin
+      block_own_reads_test = new();
+      return block_own_reads_test;
     end
     default: return null;
   endcase
