@@ -1053,6 +1053,44 @@ module kntb_model_selftest;
     expect_failure(model, "tlp toward a contained port", "after its containment");
   endfunction
 
+  // a write of the completer toward the requester and the completion after it, both received just before the
+  // completer's fence: the completion follows the write or ends the read in a completer abort
+  function automatic kntb_ref_model fenced_write_model(output kntb_tlp write);
+    kntb_ref_model model;
+    model = build_model();
+    model.reg_write(2, 'h1800, 32'h4000_0000, 4'hF);
+    model.reg_write(2, 'h1804, 32'h0000_0000, 4'hF);
+    model.reg_write(2, 'h1824, 32'h1, 4'hF);
+    model.observe_rx(request(0, TLP_MRD, BAR2_BASE + 2 * SLOT + 'h200, HOST_RID, 10'h0D0, 2, 4'hF, 4'hF, HIT_BAR2,
+                             1010, 0));
+    model.observe_tx(request(2, TLP_MRD, 64'h2000_0200, BDF[2], 10'h035, 2, 4'hF, 4'hF, HIT_NONE, 1015, 0));
+    write = request(2, TLP_MWR, BAR2_BASE + 'h500, PEER_RID, 0, 2, 4'hF, 4'hF, HIT_BAR2, 1100, 9);
+    model.observe_rx(write);
+    model.observe_rx(completion(2, BDF[2], 10'h035, PEER_RID, CPL_SC, 8, 'h00, 2, 1100, 11));
+    model.set_cycle(1101);
+    model.port_event(2);
+    return model;
+  endfunction
+
+  function automatic void case_fenced_write_completion();
+    kntb_ref_model model;
+    kntb_tlp write;
+
+    model = fenced_write_model(write);
+    model.observe_tx(completion(0, HOST_RID, 10'h0D0, BDF[0], CPL_SC, 8, 'h00, 2, 1130, 11));
+    expect_failure(model, "completion passes a write that the fence dropped", "fence of port 2 purged");
+
+    model = fenced_write_model(write);
+    model.observe_tx(completion(0, HOST_RID, 10'h0D0, BDF[0], CPL_CA, 8, 'h00, 0, 1130, 0));
+    expect_clean(model, "completion behind a dropped write aborted");
+    check(model.idle(), "fenced write and completion: idle after the abort");
+
+    model = fenced_write_model(write);
+    model.observe_tx(write_piece(0, 64'h4000_0500, 2, 4'hF, 4'hF, write, 0, 1120));
+    model.observe_tx(completion(0, HOST_RID, 10'h0D0, BDF[0], CPL_SC, 8, 'h00, 2, 1130, 11));
+    expect_clean(model, "completion behind its delivered write");
+  endfunction
+
   function automatic void case_unanswered();
     kntb_ref_model model;
     kntb_tlp read;
@@ -1261,6 +1299,7 @@ module kntb_model_selftest;
     case_block();
     case_timeout();
     case_containment();
+    case_fenced_write_completion();
     case_unanswered();
     case_checker();
 
