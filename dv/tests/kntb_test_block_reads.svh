@@ -267,6 +267,8 @@ class kntb_test_block_own_reads extends kntb_test_block_base;
   localparam int unsigned FIRST_RELEASE = 200;
   localparam int unsigned RELEASE_STEP = 400;
   localparam int unsigned ANSWER_LIMIT = 20000;
+  // the sub-requests leave within a few hundred cycles of the credits, unless the bridge has dropped their reads
+  localparam int unsigned SEND_LIMIT = 3000;
   localparam int unsigned SETTLE_CYCLES = 500;
 
   int unsigned rounds;
@@ -369,7 +371,7 @@ class kntb_test_block_own_reads extends kntb_test_block_base;
     release_block(REQUESTER, what);
     waited = 0;
     while (env.controller[COMPLETER].tx_monitor.tlp_count - sent_before < (READS - ISSUED_READS) * SUB_REQUESTS &&
-           waited < ANSWER_LIMIT) begin
+           waited < SEND_LIMIT) begin
       wait_cycles(1);
       waited++;
     end
