@@ -102,11 +102,12 @@ next one. One beat completes at most two cells, which are written in payload ord
 0 first, taking ``cbuf_ing_cell_alloc_ptr[0]`` and then ``[1]``. The pointers are recorded in the cell list of the
 TLP.
 
-The arrival of each header is reported on ``ing_cbuf_arrival_*`` in the cycle of its sop beat, with the data credits
-of ``data_credits()`` for a TLP with data. A TLP is pushed into the header queue in the cycle its last cell is
-written, or in the cycle after its sop beat was registered when it carries no data. Up to two TLPs are pushed per
-cycle, in arrival order. A TLP whose payload is larger than 512 bytes is malformed. Only its first eight cells are
-written, its later beats are absorbed, and it is dropped with ``ERR_MALFORMED`` and no completion.
+The arrival of each header is reported on ``ing_cbuf_arrival_*`` in the cycle of its sop beat, with the data credits of
+``data_credits()`` for a TLP with data. These are nine bits wide, because a TLP of 1,024 DWs takes 256. A TLP is pushed
+into the header queue in the cycle its last cell is written, or in the cycle after its sop beat was registered when it
+carries no data. Up to two TLPs are pushed per cycle, in arrival order. A TLP whose payload is larger than 512 bytes is
+malformed. Only its first eight cells are written, its later beats are absorbed, and it is dropped with
+``ERR_MALFORMED`` and no completion.
 
 While ``ctn_ing_fenced`` is high every beat is ignored. A TLP that was partly received when the fence rose is pushed
 once, with the cells it has and its ``discard`` flag set, so that the lookup frees them. After the fence falls the
@@ -425,7 +426,8 @@ dropped or held or its descriptor is freed. The accounting relies on these rules
 
 * enqueues, holds and header-ending drops come in arrival order;
 * a header never ends in its arrival cycle;
-* the ingress writes exactly ``ceil(data_credits/4)`` cells for every TLP;
+* the ingress writes exactly ``min(ceil(data_credits/4), 8)`` cells for every TLP, which is the cell charge of its
+  arrival;
 * ``ing_cbuf_cell_wr_valid[1]`` is only asserted together with ``ing_cbuf_cell_wr_valid[0]``.
 
 Outstanding credits of ``h`` headers and ``d`` data credits can bring at most ``min(h + floor(d/4), d, 8h)`` cells,

@@ -13,7 +13,7 @@ module cellbuf_owner_harness
   input kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
   input logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
   input kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
-  input logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
+  input logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] ing_cbuf_arrival_data_credits,
   input logic ing_cbuf_enq_valid,
   input kntb_enq_op_e ing_cbuf_enq_op,
   input kntb_port_t ing_cbuf_enq_dest,

@@ -12,7 +12,7 @@ module kntb_cellbuf_checker
     input logic [NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid,
     input logic [NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid,
     input logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
-    input logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
+    input logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] ing_cbuf_arrival_data_credits,
     input logic [NUM_PORTS-1:0] egr_cbuf_pop_valid,
     input kntb_class_e [NUM_PORTS-1:0] egr_cbuf_pop_class,
     input logic [NUM_PORTS-1:0] cbuf_egr_pop_credit,
@@ -106,7 +106,7 @@ module kntb_cellbuf_checker
   logic [NUM_SLOTS-1:0] wr_valid_q;
   logic [NUM_SLOTS-1:0] alloc_valid_q;
   logic [NUM_SLOTS-1:0] arrival_valid_q;
-  logic [NUM_SLOTS-1:0][7:0] arrival_credits_q;
+  logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] arrival_credits_q;
   logic [NUM_PORTS-1:0] pop_grant_q;
   logic [NUM_PORTS-1:0] read_grant_q;
   logic [NUM_PORTS-1:0] read_keep_q;
@@ -312,7 +312,7 @@ module kntb_cellbuf_checker
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : gen_slot
     a_arrival_within_tlp_size :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arrival_valid_q[slot] |-> arrival_credits_q[slot] <= 8'(MAX_TLP_CELLS * 4));
+        arrival_valid_q[slot] |-> arrival_credits_q[slot] <= TLP_DATA_CREDIT_W'(1024 / 4));
   end
 
   a_write_plan_consistent :
@@ -739,7 +739,7 @@ module kntb_cellbuf_checker
   logic [TLP_CELL_CNT_W-1:0] enq_num_cells;
 
   function automatic logic [TLP_CELL_CNT_W-1:0] cells_of(input kntb_desc_t desc);
-    logic [7:0] credits;
+    logic [TLP_DATA_CREDIT_W-1:0] credits;
     credits = data_credits(desc.length);
     return tlp_has_data(desc.tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
   endfunction
@@ -1096,7 +1096,7 @@ module kntb_cellbuf_checker
   endfunction
 
   function automatic logic [TLP_CELL_CNT_W-1:0] own_cells_of(input kntb_desc_t desc);
-    logic [7:0] credits;
+    logic [TLP_DATA_CREDIT_W-1:0] credits;
     credits = data_credits(desc.length);
     return tlp_has_data(desc.tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
   endfunction

@@ -17,7 +17,7 @@ module kntb_cellbuf_credit
     // header arrivals and cell writes
     input logic [NUM_SLOTS-1:0] arrival_valid,
     input kntb_class_e [NUM_SLOTS-1:0] arrival_class,
-    input logic [NUM_SLOTS-1:0][7:0] arrival_data_credits,
+    input logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] arrival_data_credits,
     input logic [NUM_SLOTS-1:0] cell_write,
 
     // header ends; a queued one is charged to its class and destination

@@ -8,7 +8,7 @@ module kntb_cellbuf_credit_account
     // header arrivals and cell writes
     input logic [NUM_SLOTS-1:0] arrival_valid,
     input kntb_class_e [NUM_SLOTS-1:0] arrival_class,
-    input logic [NUM_SLOTS-1:0][7:0] arrival_data_credits,
+    input logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] arrival_data_credits,
     input logic [NUM_SLOTS-1:0] cell_write,
 
     // header ends; a queued one is charged to its class and destination
@@ -58,15 +58,19 @@ module kntb_cellbuf_credit_account
     cells_t cells;
   } header_charge_t;
 
-  function automatic cells_t charge_cells(input logic [7:0] credits);
-    return cells_t'((10'(credits) + 10'd3) >> 2);
+  // A malformed tlp writes only its first cells, so its charge stops there to keep the cells owed
+  // in step with the writes.
+  function automatic cells_t charge_cells(input logic [TLP_DATA_CREDIT_W-1:0] credits);
+    logic [TLP_DATA_CREDIT_W-1:0] cells;
+    cells = (credits + TLP_DATA_CREDIT_W'(3)) >> 2;
+    return (cells > TLP_DATA_CREDIT_W'(MAX_TLP_CELLS)) ? cells_t'(MAX_TLP_CELLS) : cells_t'(cells);
   endfunction
 
   // arrivals and header ends are registered once; the ends stay behind the
   // arrivals because both take the same delay
   logic [NUM_SLOTS-1:0] arrival_valid_q;
   kntb_class_e [NUM_SLOTS-1:0] arrival_class_q;
-  logic [NUM_SLOTS-1:0][7:0] arrival_credits_q;
+  logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] arrival_credits_q;
   cells_t [NUM_SLOTS-1:0] arrival_cells_q;
   logic enq_fire_q;
   logic enq_queued_q;

@@ -127,7 +127,7 @@ module kntb_cellbuf_queues
   // cells a descriptor is charged for, from its own header
   function automatic logic [TLP_CELL_CNT_W-1:0] desc_cells(input kntb_tlp_type_e tlp_type,
                                                            input logic [LEN_W-1:0] length);
-    logic [7:0] credits;
+    logic [TLP_DATA_CREDIT_W-1:0] credits;
     credits = data_credits(length);
     return tlp_has_data(tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
   endfunction

@@ -62,7 +62,7 @@ module kntb_egress_prefetch_internal
     end else begin
       seen_q <= prefetch_internal_valid && !sched_prefetch_pop && (msix_egr_valid == offer_msix_q);
       class_q <= tlp_class(prefetch_internal_tlp.hdr.tlp_type);
-      data_need_q <= has_data ? data_credits(prefetch_internal_tlp.hdr.length) : '0;
+      data_need_q <= has_data ? DATA_NEED_W'(data_credits(prefetch_internal_tlp.hdr.length)) : '0;
       cost_q <= has_data ? COST_W'({length_dws(
           prefetch_internal_tlp.hdr.length
       ), 2'b00}) : HEADER_ONLY_COST;

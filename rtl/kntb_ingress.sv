@@ -31,7 +31,7 @@ module kntb_ingress
     output kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
     output logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
     output kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
-    output logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
+    output logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] ing_cbuf_arrival_data_credits,
     output logic ing_cbuf_enq_valid,
     input logic cbuf_ing_enq_ready,
     output kntb_port_t ing_cbuf_enq_dest,

@@ -21,7 +21,7 @@ module kntb_ingress_rx
     output kntb_beat_t [NUM_SLOTS-1:0] ing_cbuf_cell_wr_data,
     output logic [NUM_SLOTS-1:0] ing_cbuf_arrival_valid,
     output kntb_class_e [NUM_SLOTS-1:0] ing_cbuf_arrival_class,
-    output logic [NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits,
+    output logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] ing_cbuf_arrival_data_credits,
 
     // completed tlps, slot 0 first
     output logic [NUM_SLOTS-1:0] rx_hq_push_valid,
@@ -92,7 +92,7 @@ module kntb_ingress_rx
       ing_cbuf_arrival_valid[slot] = rx_accept && ctl_ntb_rx_sop[slot];
       ing_cbuf_arrival_class[slot] = tlp_class(ctl_ntb_rx_hdr[slot].tlp_type);
       ing_cbuf_arrival_data_credits[slot] = tlp_has_data(ctl_ntb_rx_hdr[slot].tlp_type) ?
-          data_credits(ctl_ntb_rx_hdr[slot].length) : 8'd0;
+          data_credits(ctl_ntb_rx_hdr[slot].length) : '0;
     end
   end
 

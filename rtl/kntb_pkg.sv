@@ -55,6 +55,8 @@ package kntb_pkg;
   // credits
   localparam int unsigned HDR_CREDIT_INC_W = 4;
   localparam int unsigned DATA_CREDIT_INC_W = 8;
+  // data credits of one tlp, up to 256 for 1,024 dws
+  localparam int unsigned TLP_DATA_CREDIT_W = 9;
   localparam int unsigned CREDIT_CNT_W = 12;
   localparam int unsigned FC_UNIT_BYTES = 16;
 
@@ -458,9 +460,9 @@ package kntb_pkg;
   endfunction
 
   // credit size of a tlp payload in flow control units
-  function automatic logic [7:0] data_credits(input logic [LEN_W-1:0] length);
-    return 8'((length_dws(length) + (LEN_W + 1)'(FC_UNIT_BYTES / 4 - 1)) >>
-              $clog2(FC_UNIT_BYTES / 4));
+  function automatic logic [TLP_DATA_CREDIT_W-1:0] data_credits(input logic [LEN_W-1:0] length);
+    return TLP_DATA_CREDIT_W'((length_dws(length) + (LEN_W + 1)'(FC_UNIT_BYTES / 4 - 1)) >>
+                              $clog2(FC_UNIT_BYTES / 4));
   endfunction
 
   function automatic logic tlp_has_data(input kntb_tlp_type_e tlp_type);

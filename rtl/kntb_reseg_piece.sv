@@ -106,7 +106,7 @@ module kntb_reseg_piece
       end
 
       // later pieces of a posted write always carry data
-      advance_data_need = data_credits(LEN_W'(advance_piece.dws));
+      advance_data_need = DATA_NEED_W'(data_credits(LEN_W'(advance_piece.dws)));
       advance_cost = COST_W'({advance_piece.dws, 2'b00});
       rest_d = prefetch_reseg_load ? prefetch_reseg_head.rest_dws : advance_rest;
     end

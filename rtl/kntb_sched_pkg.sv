@@ -139,7 +139,7 @@ package kntb_sched_pkg;
     head.first_cells = head.has_data ? dws_cells(head.first_dws) : '0;
     head.first_last = !several;
     head.rest_dws = several ? payload_dws - limit_dws : '0;
-    head.data_need = head.has_data ? data_credits(LEN_W'(head.first_dws)) : '0;
+    head.data_need = head.has_data ? DATA_NEED_W'(data_credits(LEN_W'(head.first_dws))) : '0;
     head.cost = head.has_data ? COST_W'({head.first_dws, 2'b00}) : HEADER_ONLY_COST;
     head.read_span = read_span(desc.addr[LA_W-1:2], desc.length, desc.first_be, desc.last_be);
     head.over_payload = head.has_data && (payload_dws > limit_dws);

@@ -60,7 +60,7 @@ module kntb_top
   kntb_beat_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_cell_wr_data;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_arrival_valid;
   kntb_class_e [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_arrival_class;
-  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0][7:0] ing_cbuf_arrival_data_credits;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] ing_cbuf_arrival_data_credits;
   logic [NUM_PORTS-1:0] ing_cbuf_enq_valid;
   logic [NUM_PORTS-1:0] cbuf_ing_enq_ready;
   kntb_port_t [NUM_PORTS-1:0] ing_cbuf_enq_dest;

@@ -155,7 +155,7 @@ module kntb_cellbuf_tb;
   kntb_beat_t [NUM_SLOTS-1:0] wr_data;
   logic [NUM_SLOTS-1:0] arrival_valid;
   kntb_class_e [NUM_SLOTS-1:0] arrival_class;
-  logic [NUM_SLOTS-1:0][7:0] arrival_credits;
+  logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] arrival_credits;
   logic enq_valid;
   logic enq_ready;
   kntb_enq_op_e enq_op;
@@ -803,7 +803,7 @@ module kntb_cellbuf_tb;
     kntb_beat_t [NUM_SLOTS-1:0] next_wr_data;
     logic [NUM_SLOTS-1:0] next_arrival_valid;
     kntb_class_e [NUM_SLOTS-1:0] next_arrival_class;
-    logic [NUM_SLOTS-1:0][7:0] next_arrival_credits;
+    logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] next_arrival_credits;
     logic [NUM_PORTS-1:0] next_pop_valid;
     kntb_class_e [NUM_PORTS-1:0] next_pop_class;
     logic [NUM_PORTS-1:0] next_cell_rd_valid;
@@ -1323,7 +1323,7 @@ module kntb_cellbuf_tb;
         if ((one_dw_pairs || $urandom_range(99) < send_percent) && make_tlp(tlp)) begin
           next_arrival_valid[slot]   = 1'b1;
           next_arrival_class[slot]   = tlp.tlp_class;
-          next_arrival_credits[slot] = (tlp.num_cells > 0) ? data_credits(tlp.desc.length) : 8'd0;
+          next_arrival_credits[slot] = (tlp.num_cells > 0) ? data_credits(tlp.desc.length) : '0;
           arriving.push_back(tlp);
         end
       end

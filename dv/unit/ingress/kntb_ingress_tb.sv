@@ -103,7 +103,7 @@ module kntb_ingress_tb;
   kntb_beat_t [NUM_SLOTS-1:0] cell_wr_data;
   logic [NUM_SLOTS-1:0] arrival_valid;
   kntb_class_e [NUM_SLOTS-1:0] arrival_class;
-  logic [NUM_SLOTS-1:0][7:0] arrival_data_credits;
+  logic [NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] arrival_data_credits;
   logic enq_valid;
   logic enq_ready;
   kntb_port_t enq_dest;
@@ -636,8 +636,9 @@ module kntb_ingress_tb;
           arrival_index++;
           check(arrival_class[slot] == tlp_class(t.hdr.tlp_type), $sformatf(
                 "arrival class of tlp %0d", t.id));
-          check(arrival_data_credits[slot] == 8'((t.payload.size() + 15) / 16), $sformatf(
-                "arrival credits of tlp %0d", t.id));
+          check(int'(arrival_data_credits[slot]) == (t.payload.size() + 15) / 16, $sformatf(
+                "arrival credits of tlp %0d: %0d for %0d bytes", t.id, arrival_data_credits[slot],
+                t.payload.size()));
         end
       end
 
@@ -1470,6 +1471,13 @@ module kntb_ingress_tb;
     t.force_upper = 1;
     send(t);
     send(make_tlp(TLP_MWR, slot_addr(0, 64'h7000), 256, GOOD_ID_0, HIT_BAR2));
+
+    // the largest lengths, 1,024 dws among them, report up to 256 data credits at arrival
+    for (int dws = 1020; dws <= 1024; dws++) begin
+      t = make_tlp(TLP_MWR, slot_addr(0, 64'h1_0000), dws, GOOD_ID_0, HIT_BAR2);
+      t.force_upper = dws % 2 == 1;
+      send(t);
+    end
 
     // id-based ordering after writes from the same requester
     send(make_tlp(TLP_MWR, seg_addr(5, 0), 2, GOOD_ID_1, HIT_BAR4));
