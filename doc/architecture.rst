@@ -179,8 +179,10 @@ registered at the ingress input. The rules are applied in this order.
 
 1. A header with the discard flag, and while fenced every header other than a completion, is dropped with its cells
    and no error event. A header with the discard flag takes the malformed route in stage 1, and a completion cut by
-   the fence is never looked up. A completion received whole before the fence is looked up and queued as usual. One
-   whose entry the purge has already released is dropped without an error event.
+   the fence is never looked up. A completion received whole before the fence is looked up and queued as usual. It
+   has ``behind_fence_drop`` set when Relaxed Ordering is clear and the fence has already dropped a posted write
+   toward its requester that would have been queued, because its stamp does not cover that write. One whose entry
+   the purge has already released is dropped without an error event.
 2. While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
 3. A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes to the
    local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped with its
@@ -969,8 +971,9 @@ sets of marks for ``x``, one for each value of the epoch of ``x`` (``ing_egr_con
 flag, a window and an answered record. When the purge is registered, the egress arms the set of the current epoch and
 latches into it the retire count (with a write granted in that cycle counted) and the enqueue count of ``x``. A
 completion head of ``x`` is marked when the set of its own ``contain_epoch`` is armed, its stamp lies in the latched
-window and ``order_free`` is clear. Because the mark is worked out from the registered head, a new completion head of
-``x`` is held one cycle while ``x`` is armed.
+window or its ``behind_fence_drop`` is set, and ``order_free`` is clear. Because the mark is worked out from the
+registered head, a new completion head of ``x`` is held one cycle while ``x`` is armed. A head with
+``behind_fence_drop`` can arrive before the purge is registered, and it is held while its set is not armed.
 
 =================================================  =================================================================
 Head                                               Outcome
@@ -993,14 +996,14 @@ carries an older stamp than those linked ahead of it. A converted head needs hea
 data side as a piece without cells, and dropped marked heads are freed with their cells.
 
 Both sets of ``x`` are disarmed when ``x`` is available again and, from then on, its completion class is seen empty in
-the prefetch and in the queue hint. Every completion stamped behind a purged write was queued before the fence, and
-``x`` queues nothing while it is fenced, so each of them has then left as its CA or been dropped. The set of the older
-epoch is also disarmed when a completion head of ``x`` carries the current epoch of ``x``, because the completion queue
-of ``x`` holds the epochs in arrival order, and when the completion class of ``x`` is seen empty while ``x`` is still
-contained, because nothing of the older epoch is queued after the release that ended it. A completion that ``x``
-queues after its release while the marks are still kept can carry a stamp inside the latched window (the latched
-enqueue count itself until ``x`` queues its next posted write toward this port, and the same count again after every
-1,024 posted writes). It carries the epoch that started at the release, whose set is not armed, so it is never marked.
+the prefetch and in the queue hint. Every marked completion was queued before the release of ``x``, so each of them has
+then left as its CA or been dropped. The set of the older epoch is also disarmed when a completion head of ``x`` carries
+the current epoch of ``x``, because the completion queue of ``x`` holds the epochs in arrival order, and when the
+completion class of ``x`` is seen empty while ``x`` is still contained, because nothing of the older epoch is queued
+after the release that ended it. A completion that ``x`` queues after its release while the marks are still kept can
+carry a stamp inside the latched window (the latched enqueue count itself until ``x`` queues its next posted write
+toward this port, and the same count again after every 1,024 posted writes). It carries the epoch that started at the
+release, whose set is not armed, so it is never marked.
 
 A second fence of ``x`` can come while completions queued before the first release still wait for completion credits
 of this port. The second purge arms the set of the new epoch and leaves the set of the first one armed with its

@@ -252,7 +252,9 @@ Outcome of every received TLP
      - Dropped without a completion and without an error, counted
    * - Any TLP that starts while port s is contained, and every TLP other than a completion still waiting in
        the bridge when the containment starts
-     - Dropped without an error, counted. Completions received before the containment are forwarded.
+     - Dropped without an error, counted. Completions received before the containment are forwarded, but one
+       received after a posted write of s toward its requester that is dropped here is handled as one queued
+       behind a purged write (section Reset).
 
 Completions that the bridge itself builds (register reads, UR and CA) carry the request's requester ID, tag and
 traffic class, completer ID = ``bdf`` of port s, and the byte count and lower address of the request as the PCIe
@@ -480,9 +482,11 @@ release) is given in the architecture section on containment, with the rules bel
   cycles while the requesters return completion credits;
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
   not delivered as a success, also when it is still queued after x is released and when x is contained again
-  while it is still queued. The first such completion of a
-  read, named by its requester ID and tag, becomes one CA completion without data that carries the byte count and
-  lower address of the first byte not yet delivered, or is delivered unchanged when it is an error completion.
+  while it is still queued. The same holds for a completion without relaxed ordering that x sent after a posted
+  write toward the same requester that the fence dropped, with or without ID-based ordering. The first such
+  completion of a read, named by its requester ID and tag, becomes one CA completion without data that carries the
+  byte count and lower address of the first byte not yet delivered, or is delivered unchanged when it is an error
+  completion.
   Every later completion of that read that host x sent before the release is dropped, also when it was not
   itself queued behind such a write and when the bridge split the read toward x and it answers another part of
   it. An interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;

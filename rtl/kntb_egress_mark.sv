@@ -133,7 +133,8 @@ module kntb_egress_mark
         in_window = stamp_unmet(head_mark_desc[source].stamp, mark_retired_q[source][epoch],
                                 mark_enq_q[source][epoch]);
         mark_hit_q[source] <= head_armed[source] && (source != PORT) &&
-            !head_mark_desc[source].order_free && in_window;
+            !head_mark_desc[source].order_free &&
+            (in_window || head_mark_desc[source].behind_fence_drop);
         mark_stale_q[source] <= head_mark_load[source] ||
             (purge_mark_pulse[source] && purge_mark_fence[source]);
         mark_error_q[source] <= error;
@@ -152,9 +153,13 @@ module kntb_egress_mark
   // piece is never granted to the piece register, so the head leaves with a
   // drop and the tail becomes an orphan that the piece register frees with
   // its cells.
+  // A completion that the ingress flagged behind a write dropped by the fence can reach the head
+  // before the fence purge of its source arms the marks, and waits for them.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      mark_wait[source] = mark_reseg_armed[source] && mark_stale_q[source] && !mark_sent_q[source];
+      mark_wait[source] = (mark_reseg_armed[source] && mark_stale_q[source] && !mark_sent_q[source])
+          || (head_mark_valid[source] && head_mark_desc[source].behind_fence_drop &&
+          !head_armed[source] && (source != PORT));
       mark_drop[source] = head_mark_valid[source] && (mark_sent_q[source] ||
           (head_armed[source] && !mark_stale_q[source] && mark_answered_q[source] &&
           !head_mark_hold[source]));

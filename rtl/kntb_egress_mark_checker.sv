@@ -27,6 +27,16 @@ module kntb_egress_mark_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         mark_convert[port] |-> head_armed[port] && (port != PORT));
 
+    // a completion behind a write that the fence dropped never leaves as a success
+    a_mark_fence_drop_converted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_mark_grant[port] && head_mark_valid[port] && head_mark_desc[port].behind_fence_drop
+        |-> head_armed[port] && (mark_convert[port] || head_mark_desc[port].cpl_status != CPL_SC));
+
+    c_mark_fence_drop :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        sched_mark_grant[port] && mark_convert[port] && head_mark_desc[port].behind_fence_drop);
+
     a_mark_drop_not_granted :
     assert property (@(posedge clk) disable iff (!rst_n) mark_drop[port] |-> !sched_mark_grant[port]);
 

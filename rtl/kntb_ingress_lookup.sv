@@ -363,6 +363,23 @@ module kntb_ingress_lookup
 
   assign ing_egr_contain_epoch = epoch_q;
 
+  // A posted write that the fence drops is counted nowhere, so the stamps of later completions
+  // toward the same requester do not cover it and the purge marks of the egress would miss them.
+  // Such completions are flagged instead, and the egress treats them as if their stamp lay
+  // behind a purged write.
+  logic [NUM_PORTS-1:0] fence_write_drop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_write_drop_q <= '0;
+    end else if (!ctn_lookup_fenced) begin
+      fence_write_drop_q <= '0;
+    end else if (stage4_advance && decide_fence_drop && decide_peer_lookup &&
+                 (stage4.base.base.entry.hdr.tlp_type == TLP_MWR)) begin
+      fence_write_drop_q[stage4.base.peer] <= 1'b1;
+    end
+  end
+
   // only posted writes move the counters and they always go to the translated peer, so the
   // containment terms come from that peer and not from the completion path
   assign order_valid = stage4_advance && decide_peer_lookup && !ctn_lookup_fenced &&
@@ -496,6 +513,9 @@ module kntb_ingress_lookup
         ing_cbuf_enq_desc.stamp <= order_stamp;
       end
       ing_cbuf_enq_desc.contain_epoch <= epoch_q;
+      ing_cbuf_enq_desc.behind_fence_drop <= ctn_lookup_fenced &&
+          (stage4.base.base.route == ROUTE_CPL) && !stage4.base.base.entry.hdr.attr.ro &&
+          fence_write_drop_q[trk_head.source];
       ing_cbuf_drop_cells <= stage4.base.base.entry.cells;
       ing_cbuf_drop_num_cells <= stage4.base.base.entry.num_cells;
       ing_cbuf_drop_cells_only <= decide_cells_only;

@@ -229,6 +229,8 @@ package kntb_pkg;
     logic [TRK_W-1:0] trk_entry;
     logic [TRK_W-1:0] trk_first;
     logic contain_epoch;
+    // a completion received after a posted write toward its requester that the fence dropped
+    logic behind_fence_drop;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
   } kntb_desc_t;
 

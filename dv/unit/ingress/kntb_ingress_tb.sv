@@ -48,6 +48,7 @@ module kntb_ingress_tb;
     bit hold;
     bit completion;
     bit malformed;
+    bit behind_fence_drop;
   } expect_t;
 
   // a tracker operation put into the result stream
@@ -211,6 +212,9 @@ module kntb_ingress_tb;
   logic [NUM_PORTS-1:0] model_unavail = '0;
   bit model_blocked = 0;
   int expected_fence_drops = 0;
+  // destinations of posted writes that the current fence dropped
+  bit model_fence_write[NUM_PORTS] = '{default: 0};
+  int flagged_enqueues = 0;
   int expected_block_drops = 0;
   int observed_fence_drops = 0;
   int observed_block_drops = 0;
@@ -280,6 +284,9 @@ module kntb_ingress_tb;
     completion = (t.hdr.tlp_type == TLP_CPL || t.hdr.tlp_type == TLP_CPLD) &&
         t.payload.size() <= MAX_PAYLOAD_BYTES;
     if (t.partial || (t.fence_queued && (!completion || e.err == ERR_UNEXPECTED))) begin
+      if (!t.partial && e.enq && e.local_kind == LOCAL_NONE && t.hdr.tlp_type == TLP_MWR) begin
+        model_fence_write[e.dest] = 1;
+      end
       e.enq = 0;
       e.drop = 1;
       e.cells_only = 0;
@@ -314,6 +321,15 @@ module kntb_ingress_tb;
     return e;
   endfunction
 
+  // completions that the fence lets through are flagged behind a dropped write toward their requester
+  function automatic expect_t predict_flag(tlp_c t);
+    expect_t e;
+    e = predict(t);
+    e.behind_fence_drop = t.fence_queued && e.enq && e.completion && !t.hdr.attr.ro &&
+        model_fence_write[e.dest];
+    return e;
+  endfunction
+
   // independent translation model
   function automatic expect_t predict_lookup(tlp_c t);
     expect_t e;
@@ -343,7 +359,8 @@ module kntb_ingress_tb;
         err: ERR_NONE,
         hold: 0,
         completion: 0,
-        malformed: 0
+        malformed: 0,
+        behind_fence_drop: 0
     };
     e.dest = PORT;
     e.cls = LOCAL_QUEUE_CLASS;
@@ -536,7 +553,7 @@ module kntb_ingress_tb;
     if (!current_valid) begin
       check(pending.size() != 0, "event without a pending header");
       current_tlp = pending.pop_front();
-      current_expect = predict(current_tlp);
+      current_expect = predict_flag(current_tlp);
       current_valid = 1;
       current_enq_seen = 0;
       current_drop_seen = 0;
@@ -726,6 +743,10 @@ module kntb_ingress_tb;
                 "tlp %0d carries first entry %0d", current_tlp.id, enq_desc.trk_first));
         end
         check(enq_desc.order_free == e.order_free, $sformatf("tlp %0d order free", current_tlp.id));
+        check(enq_desc.behind_fence_drop == e.behind_fence_drop, $sformatf(
+              "tlp %0d flagged behind a write the fence dropped: %b, expected %b", current_tlp.id,
+              enq_desc.behind_fence_drop, e.behind_fence_drop));
+        flagged_enqueues += int'(e.behind_fence_drop);
         check(enq_op == (e.hold ? ENQ_HOLD : ENQ_QUEUE), $sformatf(
               "tlp %0d enqueue operation %s", current_tlp.id, enq_op.name()));
         if (enq_op == ENQ_HOLD) begin
@@ -1137,6 +1158,7 @@ module kntb_ingress_tb;
     blocked = block;
     model_unavail = unavailable;
     model_blocked = block;
+    if (!fence) model_fence_write = '{default: 0};
     repeat (2) @(negedge clk);
     inject_hold = 0;
   endtask
@@ -1203,6 +1225,8 @@ module kntb_ingress_tb;
     set_containment(0, 4'b0000, 0);
     hold_ready = 1;
     repeat (2) @(negedge clk);
+    // a completion ahead of the first dropped write toward its requester is not flagged
+    send(make_cpl(1, TAG_W'(0), 4));
     for (int i = 0; i < 12; i++) begin
       // a write to the lookup page holds the lookup until its commit, which never comes
       // once the fence drops it
@@ -1214,6 +1238,15 @@ module kntb_ingress_tb;
         default: send(make_cpl(1, TAG_W'(1 + 2 * (i % 8)), 4));
       endcase
     end
+    // one with relaxed ordering and one toward port 2 are not flagged, until a write toward
+    // port 2 is dropped as well
+    t = make_cpl(1, TAG_W'(8), 4);
+    t.hdr.attr.ro = 1;
+    send(t);
+    send(make_cpl(1, TAG_W'(6), 4));
+    send(make_tlp(TLP_MWR, slot_addr(2, 64'h1000), 4, GOOD_ID_0, HIT_BAR2));
+    send(make_cpl(1, TAG_W'(6), 4));
+    send(make_cpl(1, TAG_W'(8), 4));
     flush_beat();
     while (beat_queue.size() != 0) @(negedge clk);
     repeat (16) @(negedge clk);
@@ -1560,6 +1593,8 @@ module kntb_ingress_tb;
           ));
 
     check(epoch_flips > 0, "no release from a fence");
+    check(flagged_enqueues >= 4, $sformatf(
+          "%0d completions flagged behind a write the fence dropped", flagged_enqueues));
     $display("cycles %0d tlps %0d enqueues %0d drops %0d checks %0d errors %0d", $time / 2,
              sent.size(), enq_count, drop_count, checks, errors);
     $display("fence drops %0d blocked drops %0d unavailable %0d", observed_fence_drops,
