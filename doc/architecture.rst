@@ -1222,7 +1222,8 @@ is open. A completion matches when all of the following hold:
 * the tag's generation bits are 00 (an 8-bit tag) or equal the entry's generation;
 * the completion is a CplD, or a Cpl with a status other than SC;
 * its byte count equals the entry's ``remaining``, which is not zero;
-* no purge is running whose scope holds the entry;
+* no purge is running whose scope holds the entry, and the entry is not the one that a stall block of the own port
+  holds while it ends a read being issued;
 * the entry was not allocated in the acceptance cycle or the two cycles before.
 
 A matched completion delivers min(byte count, length x 4 − lower address[1:0]) bytes, a length of 0 standing for 1,024
@@ -1421,8 +1422,10 @@ The own port, block                                       Every read still being
                                                           complete or time out.
 ========================================================  ==========================================================
 
-While a block ends the read of one source, the lookup matches no entry of that source, and a completion arriving in
-those few cycles is dropped as unexpected. Its read ends by its timeout. While a walk is open the lookup is accepted
+A block takes the head of a read being issued only in a cycle without a lookup result, so that no completion finishes
+the head as it is selected. While it ends that read, the lookup drops every completion of the entry the engine holds,
+whose bytes the CA covers, so that no error completion is held behind that CA. Completions of every other entry,
+including those of reads of the same source whose sub-requests were all issued, are matched as usual. While a walk is open the lookup is accepted
 in at most every other cycle, and a sweep yields to a purge. Apart from waits for operation credits, a pass takes at
 most 3 cycles per entry outside the scope, 6 per head and 7 per later entry of a read in the scope, and 2 per held or
 error completion. For another port holding 192 entries (its reservation and the whole shared pool) in single-entry

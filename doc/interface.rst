@@ -560,7 +560,10 @@ counts nothing.
 
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
-contained and waits for the release in the same way.
+contained and waits for the release in the same way. A read toward x that was sent before the block ends with x's
+answer or with one CA. When the bridge is still splitting it into sub-requests as the block begins, the CA follows
+within 2,048 cycles of the block, after the data that x returned before it. A read whose sub-requests have all been
+sent gets x's answer as usual, also while the block purge runs, or the CA of its completion timeout.
 
 .. list-table:: Overlapping events
    :header-rows: 1

@@ -392,7 +392,6 @@ module kntb_tracker
   kntb_trk_result_t lookup_result;
   logic [NUM_PORTS-1:0] purge_frozen;
   logic purge_block_hold;
-  kntb_port_t purge_block_source;
   logic l1_release_valid;
   logic l1_uncharge_valid;
   logic [NUM_PORTS-1:0] l1_finish_open;
@@ -419,7 +418,6 @@ module kntb_tracker
       .engine_entry_q       (engine_entry_q),
       .purge_frozen         (purge_frozen),
       .purge_block_hold     (purge_block_hold),
-      .purge_block_source   (purge_block_source),
       .index_l1             (index_l1),
       .error_l1             (error_l1),
       .active_hit_l1        (active_hit_l1),
@@ -715,7 +713,6 @@ module kntb_tracker
       .purge_done         (trk_ctn_purge_done),
       .purge_frozen       (purge_frozen),
       .purge_block_hold   (purge_block_hold),
-      .purge_block_source (purge_block_source),
       .trk_regs_err       (trk_regs_err)
   );
 

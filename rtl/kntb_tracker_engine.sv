@@ -71,7 +71,6 @@ module kntb_tracker_engine
     output logic [NUM_PORTS-1:0] purge_done,
     output logic [NUM_PORTS-1:0] purge_frozen,
     output logic purge_block_hold,
-    output kntb_port_t purge_block_source,
 
     output kntb_err_event_t trk_regs_err
 );
@@ -447,11 +446,15 @@ module kntb_tracker_engine
               purge_source_advance = 1'b1;
             end
           end else if (open_block && open_chain[purge_source_q] && !purge_chain_done_q) begin
-            // a stall block ends the read being issued from its head, then comes back here
-            // for the same source
-            purge_chain_start = 1'b1;
-            engine_entry_next = open_head[purge_source_q];
-            engine_next = ENG_PURGE_LINK;
+            // A stall block ends the read being issued from its head, then comes back here for
+            // the same source. The head is taken in a cycle without a lookup result, so that no
+            // completion finishes it as it is selected.
+            engine_wants_slot = 1'b1;
+            if (engine_slot) begin
+              purge_chain_start = 1'b1;
+              engine_entry_next = open_head[purge_source_q];
+              engine_next = ENG_PURGE_LINK;
+            end
           end else begin
             cancel_open[purge_source_q] = open_chain[purge_source_q] &&
                 (open_own || open_scope_q[purge_source_q]);
@@ -694,10 +697,9 @@ module kntb_tracker_engine
   assign purge_done = purge_done_q;
   assign purge_frozen = walk_scope_q | (purge_pending_q & walker) | (open_scope_q & open_walker);
 
-  // A stall block does not stop the lookup, except for the source whose read it is ending, so
-  // that no completion finishes that read's head in the cycle the engine selects it.
-  assign purge_block_hold = open_block && (engine_q == ENG_PURGE_OPEN || purge_chain_q);
-  assign purge_block_source = purge_source_q;
+  // While a stall block ends a read, the lookup drops the completions of the entry the engine
+  // holds, so that no error completion is held behind the CA that the block builds.
+  assign purge_block_hold = open_block && purge_chain_q;
 
   assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};
 

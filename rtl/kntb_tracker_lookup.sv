@@ -21,7 +21,6 @@ module kntb_tracker_lookup
     input logic [INDEX_W-1:0] engine_entry_q,
     input logic [NUM_PORTS-1:0] purge_frozen,
     input logic purge_block_hold,
-    input kntb_port_t purge_block_source,
 
     // decision
     output logic [INDEX_W-1:0] index_l1,
@@ -72,18 +71,19 @@ module kntb_tracker_lookup
   assign completion_ok_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD ||
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
-  // a purge owns every entry in its scope until it is done, so their completions are dropped
+  // A purge owns every entry in its scope until it is done, so their completions are dropped,
+  // and so does a stall block for the entry it holds.
   // the sources a purge holds, decoded from flops so the lookup only selects one bit
   logic [NUM_PORTS-1:0] purged_sources;
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      purged_sources[source] = purge_frozen[PORT] || purge_frozen[source] ||
-          (purge_block_hold && purge_block_source == kntb_port_t'(source));
+      purged_sources[source] = purge_frozen[PORT] || purge_frozen[source];
     end
   end
 
-  assign purged_l1 = purged_sources[status_l1.source];
+  assign purged_l1 = purged_sources[status_l1.source] ||
+      (purge_block_hold && index_l1 == engine_entry_q);
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
       lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
   // A completion that is not the last of its sub-request must end on the completer's own

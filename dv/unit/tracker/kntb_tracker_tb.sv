@@ -217,6 +217,7 @@ module kntb_tracker_tb;
   int contained_reads;
   int purge_answers;
   int block_answers;
+  int block_other_answers;
   int block_chains;
   int block_subs;
   bit block_issue;
@@ -1389,6 +1390,34 @@ module kntb_tracker_tb;
     @(negedge clk);
   endtask
 
+  // the whole of one pending sub-request in one completion, taken off the pending list
+  function automatic lookup_item_t whole_answer(int pick);
+    read_c r;
+    int k;
+    int address;
+    lookup_item_t item;
+    r = reads[pending_read[pick]];
+    k = pending_sub[pick];
+    address = r.addr + r.sub_start[k];
+    item.expected = 1'b1;
+    item.malformed = 1'b0;
+    item.read_id = r.id;
+    item.sub = k;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, k);
+    item.hdr.byte_count = 13'(r.sub_bytes[k]);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.cpl_status = CPL_SC;
+    item.hdr.length = 10'((address + r.sub_bytes[k] + 3) / 4 - address / 4);
+    r.sub_sent[k] = r.sub_bytes[k];
+    r.sub_answered[k] = 1'b1;
+    pending_read.delete(pick);
+    pending_sub.delete(pick);
+    pending_time.delete(pick);
+    return item;
+  endfunction
+
   // With the table full, a completion that ends off the completer's boundary ends its read with a
   // CA. Its entry must stay out of the free list until the rest of that sub-request has arrived,
   // so a new read given the same 8-bit tag and the same byte count cannot take that rest.
@@ -1693,6 +1722,21 @@ module kntb_tracker_tb;
     return issued_in_flight(r) && r.issued < r.subs - 1 && !r.ended;
   endfunction
 
+  // a read of the blocked source issued in full and not answered at all, which the block leaves
+  // to its completions
+  function automatic int block_other();
+    read_c r;
+    foreach (pending_read[i]) begin
+      r = reads[pending_read[i]];
+      if (r.source == BLOCK_SOURCE && r.id != open_read[BLOCK_SOURCE] && r.issued == r.subs &&
+          !r.ended && !r.complete && !r.abandoned && pending_sub[i] == 0 && r.queued == 0 &&
+          r.sub_sent[0] == 0 && now - r.sub_alloc_time[0] < 2000) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
   // A stall block of the own port, with a source issuing a split read whose issued
   // sub-requests the blocked host never answers. Every read still being issued gets one CA
   // for the bytes not yet queued, and its issued entries stay in quarantine. The egress keeps
@@ -1704,6 +1748,8 @@ module kntb_tracker_tb;
     read_c ending[$];
     int wait_cycles;
     bit ready;
+    int other;
+    lookup_item_t item;
     quiet_source = BLOCK_SOURCE;
 
     // results and allocations still in flight can change the read, so it is checked again once
@@ -1713,14 +1759,14 @@ module kntb_tracker_tb;
       allocs_on  = 1'b1;
       lookups_on = 1'b1;
       wait_cycles = 0;
-      while (wait_cycles < 20000 && !block_ready()) begin
+      while (wait_cycles < 20000 && !(block_ready() && block_other() >= 0)) begin
         cycle();
         wait_cycles++;
       end
       allocs_on  = 1'b0;
       lookups_on = 1'b0;
       repeat (16) cycle();
-      ready = block_ready();
+      ready = block_ready() && block_other() >= 0;
     end
     if (!ready) begin
       error("no split read with a sub-request in flight for the block");
@@ -1744,6 +1790,11 @@ module kntb_tracker_tb;
       end
     end
 
+    // A read of the same source whose sub-requests were all issued is answered while the block
+    // ends the read being issued. Its answer must reach the requester.
+    other = block_other();
+    if (other < 0) error("no read of the blocked source issued in full before the block");
+
     @(posedge clk);
     #0.5;
     block_purge = 1'b1;
@@ -1754,7 +1805,19 @@ module kntb_tracker_tb;
     while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
       cycle();
       wait_cycles++;
+      // the walk state only times the stimulus
+      if (other >= 0 && trk_ing_lookup_ready && u_dut.u_engine.purge_chain_q &&
+          int'(u_dut.u_engine.purge_source_q) == BLOCK_SOURCE) begin
+        item = whole_answer(other);
+        other = -1;
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+        block_other_answers++;
+      end
     end
+    if (other >= 0) error("the block ended no read of the blocked source");
     if (!trk_ctn_purge_done[PORT]) error("block purge not done");
     if (wait_cycles > 2048) error($sformatf("block purge took %0d cycles", wait_cycles));
     repeat (16) cycle();
@@ -1776,6 +1839,7 @@ module kntb_tracker_tb;
 
   initial begin
     errors = 0;
+    block_other_answers = 0;
     malformed_sent = 0;
     malformed_taken = 0;
     refused_sent = 0;
@@ -2166,7 +2230,8 @@ module kntb_tracker_tb;
              purges, contained_reads, purge_answers);
     $display("reads answered by the block of the own port %0d, with a sub-request in flight %0d",
              block_answers, block_chains);
-    $display("sub-requests issued during the block %0d", block_subs);
+    $display("sub-requests issued during the block %0d, reads of the blocked source answered meanwhile %0d",
+             block_subs, block_other_answers);
     $display("timeouts logged with a held tail %0d", held_logs);
     $display("completions off the completer's boundary %0d, taken as CA %0d", malformed_sent,
              malformed_taken);
@@ -2175,6 +2240,7 @@ module kntb_tracker_tb;
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 14 && overlap_purges == 11 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
+        block_other_answers == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2)
