@@ -1194,20 +1194,21 @@ becomes the head when all before it have finished, and one allocated after that 
 in the allocation cycle, and the entry, the link and the counts are written in the next cycle.
 
 Each peer source owns 32 entries (``TRK_RESERVED_PER_SOURCE``), and the other 160 are shared. A source is charged for
-its active entries and for the retained first entries of its split reads. ``trk_egr_avail[s]`` is high when ``s`` is
-a peer, the FIFO is not empty, and ``s`` is charged for fewer than 32 entries or fewer than 160 shared entries are in
-use. In the cycle after an allocation it requires fewer than 31 or fewer than 159. Both forms are registered and the
-pending allocation only selects. A source that is charged for fewer than 32 entries can therefore always allocate,
-whatever the other sources hold, unless entries in quarantine fill the FIFO. A released entry is offered again, and
-its charge is given back, two cycles later than it would be without the registers of "Completion lookup", but never
-early. ``trk_egr_avail`` is low during reset and in the first cycle after it. Entries in
-quarantine are charged to no source.
+its active entries, its entries in quarantine and the retained first entries of its split reads. An entry is charged
+from its allocation, also when it is put in quarantine at once, until it is free again or, as a retained first entry,
+returned to the free FIFO. ``trk_egr_avail[s]`` is high when ``s`` is a peer, the FIFO is not empty, and ``s`` is
+charged for fewer than 32 entries or fewer than 160 shared entries are in use. In the cycle after an allocation it
+requires fewer than 31 or fewer than 159. Both forms are registered and the pending allocation only selects. Every
+entry that is not free is charged, so a source that is charged for fewer than 32 entries can always allocate,
+whatever the other sources hold and whatever sits in quarantine. A released entry is offered again, and its charge
+is given back, two cycles later than it would be without the registers of "Completion lookup", but never early.
+``trk_egr_avail`` is low during reset and in the first cycle after it.
 
 When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped together at N
 entries, the tail cap of "Cells held by tails" worked out from the registered ``SPLIT_POOL``, ``CELL_RESERVE`` and
 ``DESC_RESERVE`` of the own port in two registered stages. ``trk_egr_avail`` of such a source also requires their
-active entries to be fewer than N, or fewer than N − 1 in the cycle after an allocation. An allocation cancelled at
-once is counted one cycle too long, which only makes the cap late, and a lowered cap applies to new allocations only.
+charged entries to be fewer than N, or fewer than N − 1 in the cycle after an allocation, and a lowered cap applies
+to new allocations only. Entries of such sources in quarantine count against the cap until they leave it.
 
 Completion lookup
 ~~~~~~~~~~~~~~~~~
@@ -1222,8 +1223,8 @@ is open. A completion matches when all of the following hold:
 * the tag's generation bits are 00 (an 8-bit tag) or equal the entry's generation;
 * the completion is a CplD, or a Cpl with a status other than SC;
 * its byte count equals the entry's ``remaining``, which is not zero;
-* no purge is running whose scope holds the entry, and the entry is not the one that a stall block of the own port
-  holds while it ends a read being issued;
+* no fence purge of the own port is running, and the entry is not the one that a stall block of the own port holds
+  while it ends a read being issued;
 * the entry was not allocated in the acceptance cycle or the two cycles before.
 
 A matched completion delivers min(byte count, length x 4 − lower address[1:0]) bytes, a length of 0 standing for 1,024
@@ -1236,13 +1237,16 @@ decided as a Cpl with status CA, uses no split-pool cells, and its result carrie
 sending the rest of the sub-request. The entry goes to quarantine with ``remaining`` lowered (at once when the
 completion is queued, after the splice when it is held), and the later completions of the sub-request are dropped.
 
-===================================================  ================
-Entry and completion                                 Action
-===================================================  ================
-active, head, nothing held, not being spliced        ``TRK_DO_QUEUE``
-active, any other case                               ``TRK_DO_HOLD``
-in quarantine, active with ``errored``, or no match  ``TRK_DO_DROP``
-===================================================  ================
+===========================================================  ================
+Entry and completion                                         Action
+===========================================================  ================
+active, head, nothing held, not being spliced, not purged    ``TRK_DO_QUEUE``
+active, not purged, any other case                           ``TRK_DO_HOLD``
+in quarantine, active with ``errored`` or purged, no match    ``TRK_DO_DROP``
+===========================================================  ================
+
+An entry is purged while it lies in the scope of a purge of another port. A matched completion that is dropped lowers
+``remaining`` as late bytes, and releases an entry in quarantine when it is the last of its sub-request.
 
 A queued or held completion carries the original requester ID and tag, ``first``, and the byte count ``byte count +
 bytes_after``. Its lower address passes unchanged, because a translated address keeps the low 12 bits and every
@@ -1259,9 +1263,9 @@ completion. A read is alive while one of its entries is active or the egress is 
 entry would be released while its read is alive, it is retained instead. A retained entry matches no completion, is
 not aged out and holds nothing. It stays charged to its source, and to the tail cap when its source is capped, until
 it is returned to the free FIFO, so split reads answered only in their first sub-requests cannot take the entries
-that other sources have reserved. A first entry released from quarantine was uncharged when it entered quarantine and
-is retained uncharged. The uncharge of a returned entry is applied in a cycle without another uncharge, which makes
-availability late but never early.
+that other sources have reserved. A first entry released from quarantine is retained charged in the same way. The
+uncharge of a returned entry is applied in a cycle without another uncharge, which makes availability late but never
+early.
 
 ``kntb_tracker_first`` keeps, per entry, the first entry of its read (written at allocation) and, per first entry, a
 count of the active entries of its read. The count is raised by every allocation that is not quarantined at once and
@@ -1361,9 +1365,12 @@ operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00.
 
 An entry enters quarantine when its read times out, when its requester is contained or blocked, or when a completion
 of it is malformed. It leaves when the bytes it expected have arrived (late completions are matched by index,
-generation and byte count, and dropped) or at the sweep after its age reaches 3. A late completion therefore never
-matches a reused entry whose generation has come round again, nor, with 8-bit tags, a reused entry with the same
-index.
+generation and byte count, and dropped) or at the sweep after its age reaches 3. The bytes of a completion that
+arrives while the purge of the entry's requester is open count in the same way, whether the walk has reached the
+entry or not, so an entry whose bytes all arrive leaves quarantine without waiting for the sweep. A late completion
+never matches a reused entry whose generation has come round again, nor, with 8-bit tags, a reused entry with the
+same index. An entry in quarantine stays charged to its source until it leaves (see "Allocation"), so quarantine
+uses the source's own reservation and the shared pool and never the entries reserved for the other sources.
 
 Status counts
 ~~~~~~~~~~~~~
@@ -1376,9 +1383,12 @@ Containment
 ~~~~~~~~~~~
 
 The tracker answers every pulse of ``ctn_purge[x]`` with exactly one pulse of ``trk_ctn_purge_done[x]``, and the
-engine takes purges before any job. From the pulse until the answer the lookup matches no entry in the scope of ``x``
-(the entries whose source is ``x``, or every entry for a fence purge of the own port). The walk sees a fixed set of
-reads.
+engine takes purges before any job. From the pulse until the answer no completion of an entry in the scope of ``x``
+(the entries whose source is ``x``, or every entry for a fence purge of the own port) is queued or held. For another
+port ``x``, a completion that matches its entry is taken as late bytes: its bytes are taken from ``remaining`` and it
+is dropped. A lookup of the entry the engine holds then makes the engine read the entry again, and one that matches
+nothing changes nothing, so the walk keeps its copy through a stream of such completions. For a fence purge of the own
+port every completion is dropped unmatched, because every entry is released. The walk sees a fixed set of reads.
 
 There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
 following the successors. A purge joins the walk between two entries, or starts it where the last walk stopped, and

@@ -277,11 +277,16 @@ is not given to another read until every sub-request of the read has been answer
 error, a timeout or a containment, so a split read holds one index more than its sub-requests in flight once its
 first sub-request is answered.
 
+Each other host has 32 of the 256 tags of port d reserved, and the other 160 are shared. A tag counts against host s
+from the issue of its sub-request until it is given out again, also while it is withheld after an error, a timeout or
+a containment of s. Apart from the cap below, a read of host s therefore waits for a tag only while s holds 32 tags
+or more and the shared tags are all in use, whatever the other hosts hold.
+
 When ``rcb_128`` of port d is clear, the reads of every host s with ``rcb_128`` set are capped together at port d,
 because their completions can leave tails that the bridge holds. At most N of their reads and sub-requests are
-outstanding at host d at a time, counted over all such hosts and not counting those that have already ended with an
-error or a timeout. The first sub-request of a split read counts until the whole read has ended, like its index
-above. Further ones wait in the bridge until one is answered, ends with an error or times out. N is
+outstanding at host d at a time, counted over all such hosts and by their tags as above, so one that has ended with
+an error, a timeout or a containment counts until its tag is given out again. Further ones wait in the bridge until
+a tag of such a host is free again. N is
 min(floor((C − 32) / 3), D − 1) and at least 1, with C = 512 − ``SPLIT_POOL`` − max(``CELL_RESERVE(0)``, 120) −
 max(``CELL_RESERVE(1)``, 12) and D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``,
 8), all of port d, where a reserve field of zero counts as its reset value. It is 109 at the reset values. The

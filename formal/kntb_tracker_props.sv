@@ -110,13 +110,13 @@ module kntb_tracker_props
         held_count += 1'b1;
         if (status_q[entry].generation == '0) held_generations_ok = 1'b0;
       end
-      if (status_q[entry].state == TRK_ACTIVE ||
+      if (status_q[entry].state inside {TRK_ACTIVE, TRK_QUARANTINE} ||
           (status_q[entry].state == TRK_RETAIN && retain_charged_q[entry])) begin
         active_by[status_q[entry].source] += 1'b1;
       end
     end
-    // an entry that stopped being active in the cycle before is still counted, and so is a
-    // returned first entry whose uncharge waits
+    // an entry that became free in the cycle before is still counted, and so is a returned
+    // first entry whose uncharge waits
     if (uncharge_valid_q) active_by[uncharge_source_q] += 1'b1;
     if (stage_uncharge_valid_q) active_by[stage_uncharge_source_q] += 1'b1;
     if (retain_q && retain_charged_q[push_index_q]) begin
@@ -150,8 +150,8 @@ module kntb_tracker_props
   logic tail_matched;
   logic tail_matched_q;
 
-  // The flags are set from the count of the cycle before, and a cancelled allocation leaves
-  // that count one too high for a cycle, so the rule holds once the count matched twice.
+  // The flags are set from the count of the cycle before, so the rule holds once the count
+  // matched twice.
   assign tail_matched = tail_sum == (COUNT_W + 1)'(tail_used_q);
 
   assign tail_same = tail_sources_q == tail_sources_last_q && tail_cap_q == tail_cap_last_q;
@@ -304,10 +304,8 @@ module kntb_tracker_props
       end
       assert (active_by[PORT] == '0);
 
-      // a cancelled allocation is counted for one cycle too many
       if (tail_steady) begin
-        assert (tail_sum == (COUNT_W + 1)'(tail_used_q) ||
-            tail_sum + 1'b1 == (COUNT_W + 1)'(tail_used_q));
+        assert (tail_sum == (COUNT_W + 1)'(tail_used_q));
       end
       assert (tail_cap_q != '0);
       assert (shared_used_q == expected_shared && expected_shared <= count_t'(SHARED));

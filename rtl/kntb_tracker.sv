@@ -129,7 +129,8 @@ module kntb_tracker
   logic [TRK_GEN_W-1:0] end_generation;
   logic alloc_active;
   logic uncharge_valid;
-  kntb_port_t uncharge_source;
+  logic charge_release_valid;
+  kntb_port_t charge_release_source;
   logic [NUM_PORTS-1:0] finish_open;
   logic [NUM_PORTS-1:0] cancel_open;
   logic promote_valid;
@@ -610,8 +611,8 @@ module kntb_tracker
       .release_index          (release_index),
       .release_generation     (release_generation),
       .retained               (retained),
-      .uncharge_valid         (uncharge_valid),
-      .uncharge_source        (uncharge_source),
+      .uncharge_valid         (charge_release_valid),
+      .uncharge_source        (charge_release_source),
       .end_source             (end_source),
       .stage_valid_q          (stage_valid_q),
       .stage_index_q          (stage_index_q),
@@ -634,7 +635,22 @@ module kntb_tracker
       .entry_first_q          (entry_first_q),
       .live_q                 (live_q)
   );
-  assign uncharge_source = engine_uncharge_valid ? engine_uncharge_source : status_l1.source;
+
+  // An entry stays charged to its source while it is in quarantine, so that quarantine never
+  // takes the entries another source has reserved. The charge is released when the entry
+  // becomes free, together with its release, and an entry that stops being active only gives
+  // back its split-read cells.
+  logic engine_quarantine_release;
+  logic engine_charge_release;
+
+  assign engine_quarantine_release = engine_release_valid &&
+      (sweep_release || engine_status.state == TRK_QUARANTINE);
+  assign engine_charge_release = engine_uncharge_valid ?
+      engine_status_next.state != TRK_QUARANTINE : engine_quarantine_release;
+  assign charge_release_valid = l1_release_valid || engine_charge_release;
+  assign charge_release_source = sweep_release ? sweep_status.source :
+      ((engine_uncharge_valid || engine_release_valid) ? engine_uncharge_source :
+                                                         status_l1.source);
 
   assign finish_open = l1_finish_open | engine_finish_open;
   assign cancel_open = l1_cancel_open | engine_cancel_open;
@@ -747,11 +763,12 @@ module kntb_tracker
   // writes to the engine's entry other than its own
   // The successor of a lookup counts whether or not the lookup promotes it, to keep the
   // lookup's decision off this path. The engine's own promotion moves it to that entry.
-  // A lookup of a purged source changes nothing, so the walk keeps its copy through a stream of
-  // such completions.
+  // A lookup of a purged source changes at most the remaining bytes of a matched entry, so the
+  // walk keeps its copy through a stream of completions that match nothing.
   assign engine_entry_touched =
       (lookup_valid_l1 && !purged_l1 && (index_l1 == engine_entry_q ||
                            status_l1.successor[INDEX_W-1:0] == engine_entry_q)) ||
+      (late_hit_l1 && index_l1 == engine_entry_q) ||
       (alloc_fire && alloc_index == engine_entry_q) ||
       (alloc_links && link_index == engine_entry_q) ||
       ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||

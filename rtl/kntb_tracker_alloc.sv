@@ -143,7 +143,8 @@ module kntb_tracker_alloc
   assign alloc_head = !alloc_continues ||
       open_head_next_q[alloc_source] || finish_open[alloc_source];
   assign alloc_links = alloc_fire && !alloc_cancelled && !alloc_head;
-  assign charge_valid = alloc_fire && !alloc_cancelled;
+  // a sub-request put in quarantine at once is charged until it leaves quarantine like any other
+  assign charge_valid = alloc_fire;
   // A sub-request that starts as the head never holds a completion, so the egress issues it
   // without a reservation while its predecessors are all finished.
   assign trk_egr_head_next = open_valid_q & ~open_cancelled_q & open_head_next_q & ~alloc_pending;
@@ -382,9 +383,7 @@ module kntb_tracker_alloc
     shared_inc = |(source_inc & source_at_or_above);
     shared_dec = |(source_dec & source_above);
     // The tail count is the sum of the counts of the capped sources, so that a change of a
-    // boundary setting never leaves it stale. Its compares follow the shared ones. An allocation
-    // is counted before its cancel is known, which keeps the cancel off this path. A cancelled
-    // one is then counted for a cycle too many, which only makes the cap late.
+    // boundary setting never leaves it stale. Its compares follow the shared ones.
     tail_inc = alloc_fire && tail_sources[alloc_source] &&
         !(uncharge_valid_q && uncharge_source_q == alloc_source);
     tail_dec = uncharge_valid_q && tail_sources[uncharge_source_q] &&

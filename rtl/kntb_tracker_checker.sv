@@ -119,6 +119,7 @@ module kntb_tracker_checker
       if (status_q[entry].state == TRK_RETAIN && retain_charged_q[entry]) begin
         active_by[status_q[entry].source]++;
       end
+      if (status_q[entry].state == TRK_QUARANTINE) active_by[status_q[entry].source]++;
       if (status_q[entry].state == TRK_ACTIVE) begin
         active_by[status_q[entry].source]++;
         // a later sub-request is alive and never a head while an earlier one is
@@ -130,7 +131,7 @@ module kntb_tracker_checker
       end
       if (status_q[entry].state == TRK_QUARANTINE && status_q[entry].head) quarantine_ok = 1'b0;
     end
-    // an entry that stopped being active in the cycle before is still counted
+    // an entry that became free in the cycle before is still counted
     if (uncharge_valid_q) active_by[uncharge_source_q]++;
     if (stage_uncharge_valid_q) active_by[stage_uncharge_source_q]++;
     if (retain_q && retain_charged_q[push_index_q]) active_by[status_q[push_index_q].source]++;
@@ -180,10 +181,9 @@ module kntb_tracker_checker
     end
   end
 
-  // a cancelled allocation is counted for one cycle too many
   a_tail_used_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tail_steady |-> int'(tail_used_q) == tail_sum || int'(tail_used_q) == tail_sum + 1);
+      tail_steady |-> int'(tail_used_q) == tail_sum);
 
   a_tail_cap_positive :
   assert property (@(posedge clk) disable iff (!rst_n) tail_cap_q != '0);
@@ -296,7 +296,7 @@ module kntb_tracker_checker
   a_quarantine_never_head :
   assert property (@(posedge clk) disable iff (!rst_n) quarantine_ok);
 
-  // reservations, quarantine charged to no source
+  // reservations, with entries in quarantine charged to their source
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
     a_used_matches_entries :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -71,9 +71,11 @@ module kntb_tracker_lookup
   assign completion_ok_l1 = lookup_hdr_l1.tlp_type == TLP_CPLD ||
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
-  // A purge owns every entry in its scope until it is done, so their completions are dropped,
-  // and so does a stall block for the entry it holds.
-  // the sources a purge holds, decoded from flops so the lookup only selects one bit
+  // A purge owns every entry in its scope until it is done, so none of their completions is
+  // forwarded. Those of a requester's purge still have their bytes counted, so that an entry
+  // the walk puts in quarantine leaves it once its bytes have arrived. The own fence releases
+  // every entry, and the entry a stall block holds is not touched at all.
+  logic ignored_l1;
   logic [NUM_PORTS-1:0] purged_sources;
 
   always_comb begin
@@ -82,10 +84,10 @@ module kntb_tracker_lookup
     end
   end
 
-  assign purged_l1 = purged_sources[status_l1.source] ||
-      (purge_block_hold && index_l1 == engine_entry_q);
+  assign ignored_l1 = purge_frozen[PORT] || (purge_block_hold && index_l1 == engine_entry_q);
+  assign purged_l1 = purged_sources[status_l1.source] || ignored_l1;
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
-      lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !purged_l1;
+      lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !ignored_l1;
   // A completion that is not the last of its sub-request must end on the completer's own
   // boundary. One that does not is taken as a CA in its place, so that no joined piece ends off
   // the requester's boundary. The check is made as the lookup is accepted.
@@ -104,10 +106,13 @@ module kntb_tracker_lookup
   assign owned_l1 = engine_q inside {ENG_SPLICE, ENG_END, ENG_PURGE_LINK, ENG_PURGE_READ,
                                      ENG_PURGE_SYNTH} && engine_entry_q == index_l1;
   assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1;
-  // an entry ended by a malformed completion and not yet spliced takes the rest as late bytes
-  assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored;
+  // an entry ended by a malformed completion and not yet spliced, or one a purge holds, takes
+  // the completion as late bytes
+  assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored &&
+      !purged_l1;
   assign late_hit_l1 = match_l1 && (status_l1.state == TRK_QUARANTINE ||
-                                    (status_l1.state == TRK_ACTIVE && status_l1.errored));
+                                    (status_l1.state == TRK_ACTIVE &&
+                                     (status_l1.errored || purged_l1)));
   assign queue_l1 = active_hit_l1 && direct_l1;
   assign hold_l1 = active_hit_l1 && !direct_l1;
   assign done_l1 = queue_l1 && last_l1;

@@ -218,6 +218,8 @@ module kntb_tracker_tb;
   int purge_answers;
   int block_answers;
   int block_other_answers;
+  int purge_counted_reads;
+  int quarantine_reserve_rounds;
   int block_chains;
   int block_subs;
   bit block_issue;
@@ -1837,9 +1839,100 @@ module kntb_tracker_tb;
     lookups_on = 1'b1;
   endtask
 
+  // Run until every read issued is answered, ended or abandoned and every answer is looked up.
+  task automatic drain_answers(string when);
+    stall = 0;
+    while ((!all_settled() || pending_read.size() != 0) && stall < 20000) begin
+      cycle();
+      stall++;
+    end
+    if (!all_settled() || pending_read.size() != 0) begin
+      error($sformatf("reads still outstanding %s", when));
+    end
+    repeat (20) cycle();
+  endtask
+
+  task automatic purge_counted_phase();
+    int wait_cycles;
+    int contained_before;
+    allocs_on = 1'b0;
+    answers_on = 1'b0;
+    lookups_on = 1'b1;
+    quiet_source = -1;
+    for (int n = 0; n < 16; n++) issue_single(3, 1'b0);
+    idle_cycles(8);
+    check_counts(16, 0, "before the purge of a requester");
+
+    // the answers start once the purge holds the requester's entries
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contained_before = contained_reads;
+    contain_start(3);
+    purge_counted_reads = contained_reads - contained_before;
+    cycle();
+    wait_cycles = 0;
+    while (!u_dut.purge_frozen[3] && wait_cycles < 16) begin
+      cycle();
+      wait_cycles++;
+    end
+    answers_on = 1'b1;
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[3] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done[3]) error("purge of port 3 not done");
+    if (wait_cycles > CONTAIN_LIMIT) begin
+      error($sformatf("purge of port 3 took %0d cycles", wait_cycles));
+    end
+    purges++;
+    repeat (4) cycle();
+    contain_finish();
+    drain_answers("after the purge of an answering requester");
+    check_counts(0, 0, "after the purge of an answering requester");
+    excluded_sources[3] = 1'b0;
+    contained_first[3] = -1;
+  endtask
+
+  task automatic quarantine_reserve_phase();
+    answers_on = 1'b0;
+    lookups_on = 1'b0;
+    allocs_on = 1'b0;
+    rcb_128 = '0;
+    idle_cycles(6);
+    for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
+    exhaust(0, 1'b0);
+    if (used[0] != int'(RESERVED + SHARED)) begin
+      error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
+    end
+    contain(0);
+    idle_cycles(2);
+    check_counts(0, RESERVED + SHARED, "after the purge of a requester holding the shared pool");
+    exhaust(2, 1'b0);
+    exhaust(3, 1'b1);
+    idle_cycles(3);
+    if (used[2] != int'(RESERVED) || used[3] != int'(RESERVED)) begin
+      error($sformatf(
+            "sources 2 and 3 took %0d and %0d entries beside a purged requester, expected %0d",
+            used[2], used[3], RESERVED));
+    end
+    quarantine_reserve_rounds++;
+
+    // the late answers of the purged requester free its entries
+    answers_on = 1'b1;
+    lookups_on = 1'b1;
+    drain_answers("after the late answers of a purged requester");
+    check_counts(0, 0, "after the late answers of a purged requester");
+    excluded_sources[0] = 1'b0;
+    contained_first[0] = -1;
+  endtask
+
   initial begin
     errors = 0;
     block_other_answers = 0;
+    purge_counted_reads = 0;
+    quarantine_reserve_rounds = 0;
     malformed_sent = 0;
     malformed_taken = 0;
     refused_sent = 0;
@@ -2205,6 +2298,14 @@ module kntb_tracker_tb;
     if (!all_settled()) error("reads still outstanding after the held first entries");
     repeat (20) cycle();
 
+    // Completions of a requester's reads that arrive during its purge are dropped, but their
+    // bytes count, so every entry the walk puts in quarantine leaves it with its last byte.
+    purge_counted_phase();
+
+    // A requester holding its reserve and the whole shared pool is purged, and its entries stay
+    // charged to it in quarantine, so the other sources still get their reserves.
+    quarantine_reserve_phase();
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -2230,17 +2331,20 @@ module kntb_tracker_tb;
              purges, contained_reads, purge_answers);
     $display("reads answered by the block of the own port %0d, with a sub-request in flight %0d",
              block_answers, block_chains);
-    $display("sub-requests issued during the block %0d, reads of the blocked source answered meanwhile %0d",
+    $display("sub-requests issued during the block %0d, other reads of its source answered %0d",
              block_subs, block_other_answers);
     $display("timeouts logged with a held tail %0d", held_logs);
+    $display("reads answered during their requester's purge %0d, reserve rounds %0d",
+             purge_counted_reads, quarantine_reserve_rounds);
     $display("completions off the completer's boundary %0d, taken as CA %0d", malformed_sent,
              malformed_taken);
     $display("rest of refused sub-requests %0d, entries offered after an off-boundary CA %0d",
              refused_sent, reuse_allocs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 14 && overlap_purges == 11 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
-        block_other_answers == 1 &&
+        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 12 &&
+        held_logs > 5 && block_answers > 0 && block_chains > 0 &&
+        block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2)
