@@ -1242,7 +1242,7 @@ Entry and completion                                         Action
 ===========================================================  ================
 active, head, nothing held, not being spliced, not purged    ``TRK_DO_QUEUE``
 active, not purged, any other case                           ``TRK_DO_HOLD``
-in quarantine, active with ``errored`` or purged, no match    ``TRK_DO_DROP``
+in quarantine, active with ``errored`` or purged, no match   ``TRK_DO_DROP``
 ===========================================================  ================
 
 An entry is purged while it lies in the scope of a purge of another port. A matched completion that is dropped lowers
@@ -1435,13 +1435,14 @@ The own port, block                                       Every read still being
 A block takes the head of a read being issued only in a cycle without a lookup result, so that no completion finishes
 the head as it is selected. While it ends that read, the lookup drops every completion of the entry the engine holds,
 whose bytes the CA covers, so that no error completion is held behind that CA. Completions of every other entry,
-including those of reads of the same source whose sub-requests were all issued, are matched as usual. While a walk is open the lookup is accepted
-in at most every other cycle, and a sweep yields to a purge. Apart from waits for operation credits, a pass takes at
-most 3 cycles per entry outside the scope, 6 per head and 7 per later entry of a read in the scope, and 2 per held or
-error completion. For another port holding 192 entries (its reservation and the whole shared pool) in single-entry
-reads, 64 other entries and 256 held completions, a pass takes at most 1,856 cycles. If those 192 entries are later
-entries of long reads the bound is 2,048 cycles before the pass over the reads being issued, so that load is not
-covered with margin.
+including those of reads of the same source whose sub-requests were all issued, are matched as usual.
+
+While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
+waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later
+entry of a read in the scope, and 2 per held or error completion. For another port holding 192 entries (its
+reservation and the whole shared pool) in single-entry reads, 64 other entries and 256 held completions, a pass takes
+at most 1,856 cycles. If those 192 entries are later entries of long reads the bound is 2,048 cycles before the pass
+over the reads being issued, so that load is not covered with margin.
 
 Local unit
 ----------
