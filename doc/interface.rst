@@ -281,11 +281,16 @@ is not given to another read until every sub-request of the read has been answer
 error, a timeout or a containment, so a split read holds one index more than its sub-requests in flight once its
 first sub-request is answered.
 
+Each other host has 32 of the 256 tags of port d reserved, and the other 160 are shared. A tag counts against host s
+from the issue of its sub-request until it is given out again, also while it is withheld after an error, a timeout or
+a containment of s. Apart from the cap below, a read of host s therefore waits for a tag only while s holds 32 tags
+or more and the shared tags are all in use, whatever the other hosts hold.
+
 When ``rcb_128`` of port d is clear, the reads of every host s with ``rcb_128`` set are capped together at port d,
 because their completions can leave tails that the bridge holds. At most N of their reads and sub-requests are
-outstanding at host d at a time, counted over all such hosts and not counting those that have already ended with an
-error or a timeout. The first sub-request of a split read counts until the whole read has ended, like its index
-above. Further ones wait in the bridge until one is answered, ends with an error or times out. N is
+outstanding at host d at a time, counted over all such hosts and by their tags as above, so one that has ended with
+an error, a timeout or a containment counts until its tag is given out again. Further ones wait in the bridge until
+a tag of such a host is free again. N is
 min(floor((C − 32) / 3), D − 1) and at least 1, with C = 512 − ``SPLIT_POOL`` − max(``CELL_RESERVE(0)``, 120) −
 max(``CELL_RESERVE(1)``, 12) and D = 240 − ``SPLIT_POOL`` − max(``DESC_RESERVE(0)``, 24) − max(``DESC_RESERVE(1)``,
 8), all of port d, where a reserve field of zero counts as its reset value. It is 109 at the reset values. The
@@ -568,7 +573,10 @@ counts nothing.
 
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
-contained and waits for the release in the same way.
+contained and waits for the release in the same way. A read toward x that was sent before the block ends with x's
+answer or with one CA. When the bridge is still splitting it into sub-requests as the block begins, the CA follows
+within 2,048 cycles of the block, after the data that x returned before it. A read whose sub-requests have all been
+sent gets x's answer as usual, also while the block purge runs, or the CA of its completion timeout.
 
 .. list-table:: Overlapping events
    :header-rows: 1

@@ -217,6 +217,9 @@ module kntb_tracker_tb;
   int contained_reads;
   int purge_answers;
   int block_answers;
+  int block_other_answers;
+  int purge_counted_reads;
+  int quarantine_reserve_rounds;
   int block_chains;
   int block_subs;
   bit block_issue;
@@ -1389,6 +1392,34 @@ module kntb_tracker_tb;
     @(negedge clk);
   endtask
 
+  // the whole of one pending sub-request in one completion, taken off the pending list
+  function automatic lookup_item_t whole_answer(int pick);
+    read_c r;
+    int k;
+    int address;
+    lookup_item_t item;
+    r = reads[pending_read[pick]];
+    k = pending_sub[pick];
+    address = r.addr + r.sub_start[k];
+    item.expected = 1'b1;
+    item.malformed = 1'b0;
+    item.read_id = r.id;
+    item.sub = k;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, k);
+    item.hdr.byte_count = 13'(r.sub_bytes[k]);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.cpl_status = CPL_SC;
+    item.hdr.length = 10'((address + r.sub_bytes[k] + 3) / 4 - address / 4);
+    r.sub_sent[k] = r.sub_bytes[k];
+    r.sub_answered[k] = 1'b1;
+    pending_read.delete(pick);
+    pending_sub.delete(pick);
+    pending_time.delete(pick);
+    return item;
+  endfunction
+
   // With the table full, a completion that ends off the completer's boundary ends its read with a
   // CA. Its entry must stay out of the free list until the rest of that sub-request has arrived,
   // so a new read given the same 8-bit tag and the same byte count cannot take that rest.
@@ -1693,6 +1724,21 @@ module kntb_tracker_tb;
     return issued_in_flight(r) && r.issued < r.subs - 1 && !r.ended;
   endfunction
 
+  // a read of the blocked source issued in full and not answered at all, which the block leaves
+  // to its completions
+  function automatic int block_other();
+    read_c r;
+    foreach (pending_read[i]) begin
+      r = reads[pending_read[i]];
+      if (r.source == BLOCK_SOURCE && r.id != open_read[BLOCK_SOURCE] && r.issued == r.subs &&
+          !r.ended && !r.complete && !r.abandoned && pending_sub[i] == 0 && r.queued == 0 &&
+          r.sub_sent[0] == 0 && now - r.sub_alloc_time[0] < 2000) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
   // A stall block of the own port, with a source issuing a split read whose issued
   // sub-requests the blocked host never answers. Every read still being issued gets one CA
   // for the bytes not yet queued, and its issued entries stay in quarantine. The egress keeps
@@ -1704,6 +1750,8 @@ module kntb_tracker_tb;
     read_c ending[$];
     int wait_cycles;
     bit ready;
+    int other;
+    lookup_item_t item;
     quiet_source = BLOCK_SOURCE;
 
     // results and allocations still in flight can change the read, so it is checked again once
@@ -1713,14 +1761,14 @@ module kntb_tracker_tb;
       allocs_on  = 1'b1;
       lookups_on = 1'b1;
       wait_cycles = 0;
-      while (wait_cycles < 20000 && !block_ready()) begin
+      while (wait_cycles < 20000 && !(block_ready() && block_other() >= 0)) begin
         cycle();
         wait_cycles++;
       end
       allocs_on  = 1'b0;
       lookups_on = 1'b0;
       repeat (16) cycle();
-      ready = block_ready();
+      ready = block_ready() && block_other() >= 0;
     end
     if (!ready) begin
       error("no split read with a sub-request in flight for the block");
@@ -1744,6 +1792,11 @@ module kntb_tracker_tb;
       end
     end
 
+    // A read of the same source whose sub-requests were all issued is answered while the block
+    // ends the read being issued. Its answer must reach the requester.
+    other = block_other();
+    if (other < 0) error("no read of the blocked source issued in full before the block");
+
     @(posedge clk);
     #0.5;
     block_purge = 1'b1;
@@ -1754,7 +1807,19 @@ module kntb_tracker_tb;
     while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
       cycle();
       wait_cycles++;
+      // the walk state only times the stimulus
+      if (other >= 0 && trk_ing_lookup_ready && u_dut.u_engine.purge_chain_q &&
+          int'(u_dut.u_engine.purge_source_q) == BLOCK_SOURCE) begin
+        item = whole_answer(other);
+        other = -1;
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+        block_other_answers++;
+      end
     end
+    if (other >= 0) error("the block ended no read of the blocked source");
     if (!trk_ctn_purge_done[PORT]) error("block purge not done");
     if (wait_cycles > 2048) error($sformatf("block purge took %0d cycles", wait_cycles));
     repeat (16) cycle();
@@ -1774,8 +1839,100 @@ module kntb_tracker_tb;
     lookups_on = 1'b1;
   endtask
 
+  // Run until every read issued is answered, ended or abandoned and every answer is looked up.
+  task automatic drain_answers(string when);
+    stall = 0;
+    while ((!all_settled() || pending_read.size() != 0) && stall < 20000) begin
+      cycle();
+      stall++;
+    end
+    if (!all_settled() || pending_read.size() != 0) begin
+      error($sformatf("reads still outstanding %s", when));
+    end
+    repeat (20) cycle();
+  endtask
+
+  task automatic purge_counted_phase();
+    int wait_cycles;
+    int contained_before;
+    allocs_on = 1'b0;
+    answers_on = 1'b0;
+    lookups_on = 1'b1;
+    quiet_source = -1;
+    for (int n = 0; n < 16; n++) issue_single(3, 1'b0);
+    idle_cycles(8);
+    check_counts(16, 0, "before the purge of a requester");
+
+    // the answers start once the purge holds the requester's entries
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contained_before = contained_reads;
+    contain_start(3);
+    purge_counted_reads = contained_reads - contained_before;
+    cycle();
+    wait_cycles = 0;
+    while (!u_dut.purge_frozen[3] && wait_cycles < 16) begin
+      cycle();
+      wait_cycles++;
+    end
+    answers_on = 1'b1;
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[3] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done[3]) error("purge of port 3 not done");
+    if (wait_cycles > CONTAIN_LIMIT) begin
+      error($sformatf("purge of port 3 took %0d cycles", wait_cycles));
+    end
+    purges++;
+    repeat (4) cycle();
+    contain_finish();
+    drain_answers("after the purge of an answering requester");
+    check_counts(0, 0, "after the purge of an answering requester");
+    excluded_sources[3] = 1'b0;
+    contained_first[3] = -1;
+  endtask
+
+  task automatic quarantine_reserve_phase();
+    answers_on = 1'b0;
+    lookups_on = 1'b0;
+    allocs_on = 1'b0;
+    rcb_128 = '0;
+    idle_cycles(6);
+    for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
+    exhaust(0, 1'b0);
+    if (used[0] != int'(RESERVED + SHARED)) begin
+      error($sformatf("source 0 took %0d entries, expected %0d", used[0], RESERVED + SHARED));
+    end
+    contain(0);
+    idle_cycles(2);
+    check_counts(0, RESERVED + SHARED, "after the purge of a requester holding the shared pool");
+    exhaust(2, 1'b0);
+    exhaust(3, 1'b1);
+    idle_cycles(3);
+    if (used[2] != int'(RESERVED) || used[3] != int'(RESERVED)) begin
+      error($sformatf(
+            "sources 2 and 3 took %0d and %0d entries beside a purged requester, expected %0d",
+            used[2], used[3], RESERVED));
+    end
+    quarantine_reserve_rounds++;
+
+    // the late answers of the purged requester free its entries
+    answers_on = 1'b1;
+    lookups_on = 1'b1;
+    drain_answers("after the late answers of a purged requester");
+    check_counts(0, 0, "after the late answers of a purged requester");
+    excluded_sources[0] = 1'b0;
+    contained_first[0] = -1;
+  endtask
+
   initial begin
     errors = 0;
+    block_other_answers = 0;
+    purge_counted_reads = 0;
+    quarantine_reserve_rounds = 0;
     malformed_sent = 0;
     malformed_taken = 0;
     refused_sent = 0;
@@ -2141,6 +2298,14 @@ module kntb_tracker_tb;
     if (!all_settled()) error("reads still outstanding after the held first entries");
     repeat (20) cycle();
 
+    // Completions of a requester's reads that arrive during its purge are dropped, but their
+    // bytes count, so every entry the walk puts in quarantine leaves it with its last byte.
+    purge_counted_phase();
+
+    // A requester holding its reserve and the whole shared pool is purged, and its entries stay
+    // charged to it in quarantine, so the other sources still get their reserves.
+    quarantine_reserve_phase();
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -2166,15 +2331,20 @@ module kntb_tracker_tb;
              purges, contained_reads, purge_answers);
     $display("reads answered by the block of the own port %0d, with a sub-request in flight %0d",
              block_answers, block_chains);
-    $display("sub-requests issued during the block %0d", block_subs);
+    $display("sub-requests issued during the block %0d, other reads of its source answered %0d",
+             block_subs, block_other_answers);
     $display("timeouts logged with a held tail %0d", held_logs);
+    $display("reads answered during their requester's purge %0d, reserve rounds %0d",
+             purge_counted_reads, quarantine_reserve_rounds);
     $display("completions off the completer's boundary %0d, taken as CA %0d", malformed_sent,
              malformed_taken);
     $display("rest of refused sub-requests %0d, entries offered after an off-boundary CA %0d",
              refused_sent, reuse_allocs);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 14 && overlap_purges == 11 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
+        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 12 &&
+        held_logs > 5 && block_answers > 0 && block_chains > 0 &&
+        block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2)
