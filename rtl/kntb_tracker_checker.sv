@@ -69,7 +69,9 @@ module kntb_tracker_checker
     input logic [ENTRIES-1:0] retain_charged_q,
     input logic [TRK_W:0] end_uncharge_q[NUM_PORTS],
     input logic [NUM_PORTS-1:0] open_chain,
-    input logic [INDEX_W-1:0] open_first_q[NUM_PORTS]
+    input logic [INDEX_W-1:0] open_first_q[NUM_PORTS],
+    input logic alloc_links,
+    input logic [INDEX_W-1:0] link_index
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -296,6 +298,11 @@ module kntb_tracker_checker
   a_quarantine_never_head :
   assert property (@(posedge clk) disable iff (!rst_n) quarantine_ok);
 
+  // a read is cancelled before a walk puts any of it in quarantine
+  a_no_link_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_links |-> status_q[link_index].state != TRK_QUARANTINE);
+
   // reservations, quarantine charged to no source
   for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
     a_used_matches_entries :
@@ -491,5 +498,7 @@ bind kntb_tracker kntb_tracker_checker #(
     .retain_charged_q       (retain_charged_q),
     .end_uncharge_q         (end_uncharge_q),
     .open_chain             (open_chain),
-    .open_first_q           (open_first_q)
+    .open_first_q           (open_first_q),
+    .alloc_links            (alloc_links),
+    .link_index             (link_index)
 );
