@@ -1774,6 +1774,266 @@ module kntb_tracker_tb;
     lookups_on = 1'b1;
   endtask
 
+  // A split read that ends in error while later sub-requests are in flight. The egress issues
+  // the next sub-request whenever the split-read pool has cells for it, a few cycles after the
+  // tracker gives cells back, and stops at the cancel. No sub-request may leave after the read
+  // has ended, except one granted before the cancel reached the egress. The head is answered
+  // late and every later sub-request with UR, so the read ends at the splice of the second
+  // (case 0), or the head is answered with UR (case 1), or it is never answered and times out
+  // (case 2), or the second is made the head and answered with UR (case 3). In case 4 nothing
+  // is answered and the source is blocked, which ends the read by the purge walk without an
+  // error completion, while the egress of this port goes on issuing it. The sub-requests still
+  // in flight at the end are answered afterwards, and the tracker must drop those answers and
+  // empty its quarantine.
+  localparam int CHASE_SOURCE = 2;
+  localparam int CHASE_SUBS = 32;
+  localparam int CHASE_SUB_BYTES = 128;
+  localparam int CHASE_POOL = 16;
+  localparam int CHASE_POOL_DELAY = 3;
+  localparam int CHASE_HEAD_DELAY = 300;
+
+  int chase_cases;
+  int chase_after_end;
+
+  function automatic read_c new_chase_read(int source);
+    read_c r;
+    r = new_read(source);
+    r.addr = 0;
+    r.bytes = CHASE_SUBS * CHASE_SUB_BYTES;
+    r.subs = CHASE_SUBS;
+    r.sub_start.delete();
+    r.sub_bytes.delete();
+    r.sub_entry.delete();
+    r.sub_generation.delete();
+    r.sub_short.delete();
+    r.sub_alloc_time.delete();
+    r.sub_sent.delete();
+    r.sub_held_cells.delete();
+    r.sub_lost.delete();
+    r.sub_answered.delete();
+    r.sub_refused.delete();
+    r.sub_unreserved.delete();
+    r.sub_error.delete();
+    r.sub_cut.delete();
+    // every sub-request is answered by the phase itself, none from the pending list
+    for (int k = 0; k < CHASE_SUBS; k++) begin
+      r.sub_start.push_back(k * CHASE_SUB_BYTES);
+      r.sub_bytes.push_back(CHASE_SUB_BYTES);
+      r.sub_entry.push_back(-1);
+      r.sub_generation.push_back(2'b00);
+      r.sub_short.push_back(1'b0);
+      r.sub_alloc_time.push_back(0);
+      r.sub_sent.push_back(0);
+      r.sub_held_cells.push_back(0);
+      r.sub_lost.push_back(1'b1);
+      r.sub_answered.push_back(1'b0);
+      r.sub_refused.push_back(1'b0);
+      r.sub_unreserved.push_back(1'b0);
+      r.sub_error.push_back(CPL_SC);
+      r.sub_cut.push_back(1'b0);
+    end
+    r.any_lost = 1'b0;
+    r.any_error = 1'b1;
+    r.abandon = 1'b0;
+    return r;
+  endfunction
+
+  function automatic lookup_item_t chase_answer(read_c r, int k, kntb_cpl_status_e status);
+    lookup_item_t item;
+    int address;
+    address = r.addr + r.sub_start[k];
+    item.expected = 1'b1;
+    item.malformed = 1'b0;
+    item.read_id = r.id;
+    item.sub = k;
+    item.hdr = '0;
+    item.hdr.tag = wire_tag(r, k);
+    item.hdr.byte_count = 13'(r.sub_bytes[k]);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.cpl_status = status;
+    if (status == CPL_SC) begin
+      item.hdr.tlp_type = TLP_CPLD;
+      item.hdr.length = 10'(r.sub_bytes[k] / 4);
+    end else begin
+      item.hdr.tlp_type = TLP_CPL;
+    end
+    r.sub_sent[k] = r.sub_bytes[k];
+    r.sub_answered[k] = 1'b1;
+    return item;
+  endfunction
+
+  task automatic split_error_chase(int variant);
+    read_c r;
+    int pool_free;
+    int cells;
+    int k;
+    int after_end;
+    int wait_cycles;
+    longint cancel_time;
+    longint pool_back_time[$];
+    int pool_back_cells[$];
+    longint answer_time[CHASE_SUBS];
+    kntb_cpl_status_e answer_status[CHASE_SUBS];
+    bit answer_sent[CHASE_SUBS];
+    bit answered_all;
+    bit ended;
+    bit purge_done;
+    longint end_time;
+    longint last_issue_time;
+    allocs_on  = 1'b0;
+    lookups_on = 1'b0;
+    if (variant == 2) set_timeout(TIMEOUT_SHORT);
+    repeat (8) cycle();
+    r = new_chase_read(CHASE_SOURCE);
+    r.any_lost = variant == 2;
+    open_read[CHASE_SOURCE] = r.id;
+    pool_free = CHASE_POOL;
+    cancel_time = -1;
+    ended = 1'b0;
+    purge_done = variant != 4;
+    end_time = 0;
+    last_issue_time = now;
+    foreach (answer_time[i]) begin
+      answer_time[i] = -1;
+      answer_sent[i] = 1'b0;
+    end
+
+    wait_cycles = 0;
+    answered_all = 1'b0;
+    while (wait_cycles < 12000 && !(ended && now > end_time + 300 && answered_all)) begin
+      cycle();
+      wait_cycles++;
+      if (r.cancelled && cancel_time < 0) cancel_time = now;
+      if (variant != 4 && r.ended && !ended) begin
+        ended = 1'b1;
+        end_time = r.end_time;
+      end
+      if (trk_ctn_purge_done[CHASE_SOURCE]) begin
+        purge_done = 1'b1;
+        purge_finished = 1'b1;
+      end
+
+      // a block of the source once the pool is used up, answered by the purge alone
+      if (variant == 4 && !ended && now > last_issue_time + 100) begin
+        r.abandon = 1'b1;
+        r.abandoned = 1'b1;
+        r.contained = 1'b1;
+        r.contain_time = now;
+        live_reads--;
+        purge_finished = 1'b0;
+        purge_request[CHASE_SOURCE] = 1'b1;
+        purge_block_request[CHASE_SOURCE] = 1'b1;
+        ended = 1'b1;
+        end_time = now + 1;
+      end
+
+      // split-read pool of the egress
+      if (trk_cbuf_split_return_valid) begin
+        pool_back_time.push_back(now + CHASE_POOL_DELAY);
+        pool_back_cells.push_back(int'(trk_cbuf_split_return_cells));
+      end
+      while (pool_back_time.size() != 0 && pool_back_time[0] <= now) begin
+        void'(pool_back_time.pop_front());
+        pool_free += pool_back_cells.pop_front();
+      end
+
+      // egress: the next sub-request once it has an entry and its pool cells
+      if (open_read[CHASE_SOURCE] == r.id && trk_egr_avail[CHASE_SOURCE]) begin
+        k = r.issued;
+        cells = (k == 0 || trk_egr_head_next[CHASE_SOURCE]) ? 0 :
+            (r.sub_bytes[k] + 63) / 64;
+        if (cells <= pool_free) begin
+          pool_free -= cells;
+          drive_sub(r);
+          last_issue_time = now;
+          if (!ended) begin
+            case (variant)
+              0: begin
+                answer_time[k] = (k == 0) ? now + CHASE_HEAD_DELAY : now + $urandom_range(40, 80);
+                answer_status[k] = (k == 0) ? CPL_SC : CPL_UR;
+              end
+              1: begin
+                answer_time[k] = (k == 0) ? now + CHASE_HEAD_DELAY : -1;
+                answer_status[k] = CPL_UR;
+              end
+              3: begin
+                answer_time[k] = (k == 0) ? now + CHASE_HEAD_DELAY / 2 :
+                    ((k == 1) ? now + CHASE_HEAD_DELAY : -1);
+                answer_status[k] = (k == 0) ? CPL_SC : CPL_UR;
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+
+      // once the read has ended, and its purge is done, everything issued is answered
+      if (ended && now > end_time + 300 && purge_done) begin
+        answered_all = 1'b1;
+        for (int i = 0; i < r.issued; i++) begin
+          if (answer_time[i] < 0) begin
+            answer_time[i] = now;
+            answer_status[i] = CPL_SC;
+          end
+          if (!answer_sent[i]) answered_all = 1'b0;
+        end
+      end
+
+      // completer: one answer a cycle
+      if (trk_ing_lookup_ready) begin
+        for (int i = 0; i < CHASE_SUBS; i++) begin
+          if (answer_time[i] >= 0 && answer_time[i] <= now && !answer_sent[i]) begin
+            lookup_item_t item;
+            item = chase_answer(r, i, answer_status[i]);
+            answer_sent[i] = 1'b1;
+            lookups.push_back(item);
+            ing_trk_lookup_valid = 1'b1;
+            ing_trk_lookup_hdr   = item.hdr;
+            lookups_sent++;
+            break;
+          end
+        end
+      end
+    end
+
+    // the tracker empties once the late answers are in
+    wait_cycles = 0;
+    while (wait_cycles < 4000 && (held.size() != 0 || lookups.size() != 0 ||
+                                  trk_regs_allocated != '0 || trk_regs_quarantined != '0)) begin
+      cycle();
+      wait_cycles++;
+      if (r.cancelled && cancel_time < 0) cancel_time = now;
+    end
+
+    after_end = 0;
+    for (int i = 0; i < r.issued; i++) begin
+      if (r.sub_alloc_time[i] > end_time) after_end++;
+    end
+    $display(
+        "split read ended, case %0d: %0d of %0d sub-requests issued, %0d after its end, cancel %0d cycles after it",
+        variant, r.issued, r.subs, after_end, (cancel_time < 0) ? -1 : cancel_time - end_time);
+    if (!ended) begin
+      error($sformatf("split read %0d of case %0d never ended", r.id, variant));
+    end else begin
+      if (after_end > 1) begin
+        error($sformatf("split read %0d of case %0d: %0d sub-requests issued after its end", r.id,
+                        variant, after_end));
+      end
+      if (r.issued < r.subs && !r.cancelled) begin
+        error($sformatf("split read %0d of case %0d ended without a cancel", r.id, variant));
+      end
+    end
+    if (held.size() != 0 || trk_regs_allocated != '0 || trk_regs_quarantined != '0) begin
+      error($sformatf(
+            "split read %0d of case %0d: %0d held, %0d entries allocated and %0d in quarantine at the end",
+            r.id, variant, held.size(), trk_regs_allocated, trk_regs_quarantined));
+    end
+    if (open_read[CHASE_SOURCE] == r.id) open_read[CHASE_SOURCE] = -1;
+    if (variant == 2) set_timeout(TIMEOUT_LONG);
+    chase_cases++;
+    chase_after_end += after_end;
+  endtask
+
   initial begin
     errors = 0;
     malformed_sent = 0;
@@ -2141,6 +2401,11 @@ module kntb_tracker_tb;
     if (!all_settled()) error("reads still outstanding after the held first entries");
     repeat (20) cycle();
 
+    // split reads that end in error while later sub-requests are in flight
+    chase_cases = 0;
+    chase_after_end = 0;
+    for (int variant = 0; variant < 5; variant++) split_error_chase(variant);
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -2177,7 +2442,7 @@ module kntb_tracker_tb;
         abandoned_reads > 5 && purges == 14 && overlap_purges == 11 && count_checks == 8 && held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
-        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2)
+        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5)
         begin
       $display("TEST PASSED");
     end else begin
