@@ -431,15 +431,7 @@ module kntb_tracker_engine
             end
           end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
                        (walk_own || walk_scope_q[engine_status.source])) begin
-            if (walk_own && !purged_source[engine_status.source]) begin
-              engine_next = ENG_PURGE_LINK;
-            end else begin
-              engine_wants_slot = head_open;
-              if (engine_slot || !head_open) begin
-                cancel_open[engine_status.source] = head_open;
-                engine_next = ENG_END;
-              end
-            end
+            engine_next = (walk_own && !purged_source[engine_status.source]) ? ENG_PURGE_LINK : ENG_END;
           end else begin
             purge_exit = 1'b1;
           end
@@ -662,6 +654,8 @@ module kntb_tracker_engine
       // kept until the first entry of the ended read goes to quarantine
       if (engine_q == ENG_END_CHECK && engine_next == ENG_END) begin
         end_cancel_q <= end_open;
+      end else if (engine_q == ENG_PURGE && engine_next == ENG_END) begin
+        end_cancel_q <= head_open;
       end else if (quarantine_entry || engine_next == ENG_IDLE) begin
         end_cancel_q <= 1'b0;
       end
