@@ -1319,11 +1319,18 @@ Operation         Fields                                                       B
 
 A splice job links the held completions of a new head one per cycle, oldest first, while later completions of that
 entry are held behind them. An end job walks the rest of a read, putting each entry in quarantine (age 0) with its
-held completions freed, or releasing it when it expects no more bytes. When the walk ends before the last sub-request
-of the read, the egress is told to stop the read (``trk_egr_cancel_valid``, ``_source``, ``_index``), and a
-sub-request allocated after its read ended is put in quarantine at allocation. The engine decides from a registered
-copy of its entry, usable from its second cycle on the entry and not in the cycle after another write to it. A job
-starts two cycles after it is taken at the earliest.
+held completions freed, or releasing it when it expects no more bytes. Every entry it puts in quarantine gives its
+split-pool cells back, and the egress would issue the next sub-request with them, so a read that is still being issued
+is cancelled no later than the cycle in which its first entry goes to quarantine. The egress is then told to stop the
+read (``trk_egr_cancel_valid``, ``_source``, ``_index``), and a sub-request allocated after the cancel is put in
+quarantine at allocation. A walk that starts at a head (an errored head being spliced, a timeout, a purge) matches it
+with the head of its source's open chain. An end job from the lookup starts at the entry after the released head, so
+the engine first reads that entry's ``first`` and compares it with the ``first`` of the source's last allocation,
+taken only from a chain that was also open in the cycle before, because its static fields are written a cycle after
+the chain opens. The head that the lookup released has already given its cells back by then, so the egress can
+issue one more sub-request with them before the cancel. The engine decides from a registered copy of its entry,
+usable from its second cycle on the entry and not in the cycle after another write to it. A job starts two cycles
+after it is taken at the earliest, and an end job a cycle later, or more while lookups hold the static read port.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
@@ -1350,13 +1357,13 @@ allocated plus the sweep latency, between 0.75 and about 1.0 times the programme
 
 A timeout emits ``TRK_DO_SYNTH`` with status CA, byte count ``remaining + bytes_after`` and lower address
 ``end_lower_addr`` minus that byte count, raises ``trk_regs_err`` with ``ERR_TIMEOUT`` one cycle later, puts the head
-in quarantine and starts an end job at its successor. The error event carries a memory read header with the original
-requester ID, tag, attributes and traffic class, and the byte count and lower address of the error completion that the
-requester receives. Because the egress still holds the queued bytes after the requester's last boundary ``R`` and
-sends them in that completion, the logged lower address is the last multiple of ``R`` at or below the end of the
-queued bytes (``start_lower_addr`` while ``crossed`` is clear), and the logged byte count runs from there to the end
-of the read. For a 512-byte read at 0x00 toward a requester with ``R`` of 128, after one 64-byte completion, the
-operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00.
+in quarantine, cancels the read if it is still being issued, and walks the rest of the read as an end job does. The
+error event carries a memory read header with the original requester ID, tag, attributes and traffic class, and the
+byte count and lower address of the error completion that the requester receives. Because the egress still holds the
+queued bytes after the requester's last boundary ``R`` and sends them in that completion, the logged lower address is
+the last multiple of ``R`` at or below the end of the queued bytes (``start_lower_addr`` while ``crossed`` is clear),
+and the logged byte count runs from there to the end of the read. For a 512-byte read at 0x00 toward a requester with
+``R`` of 128, after one 64-byte completion, the operation carries 448 bytes at 0x40 and the log 512 bytes at 0x00.
 
 An entry enters quarantine when its read times out, when its requester is contained or blocked, or when a completion
 of it is malformed. It leaves when the bytes it expected have arrived (late completions are matched by index,
