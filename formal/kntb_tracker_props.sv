@@ -55,7 +55,9 @@ module kntb_tracker_props
     input logic [TRK_W:0] end_uncharge_q[NUM_PORTS],
     input logic [TRK_LIVE_W-1:0] live_q[ENTRIES],
     input logic [NUM_PORTS-1:0] open_chain,
-    input logic [INDEX_W-1:0] open_first_q[NUM_PORTS]
+    input logic [INDEX_W-1:0] open_first_q[NUM_PORTS],
+    input logic alloc_links,
+    input logic [INDEX_W-1:0] link_index
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -312,6 +314,11 @@ module kntb_tracker_props
       assert (tail_cap_q != '0);
       assert (shared_used_q == expected_shared && expected_shared <= count_t'(SHARED));
 
+      // a read is cancelled before a walk puts any of it in quarantine
+      if (alloc_links) begin
+        assert (status_q[link_index].state != TRK_QUARANTINE);
+      end
+
       // operations within their credits, jobs within their queue
       if (engine_emit) begin
         assert (op_credits_q != '0);
@@ -373,5 +380,7 @@ bind kntb_tracker kntb_tracker_props #(
     .end_uncharge_q         (end_uncharge_q),
     .live_q                 (live_q),
     .open_chain             (open_chain),
-    .open_first_q           (open_first_q)
+    .open_first_q           (open_first_q),
+    .alloc_links            (alloc_links),
+    .link_index             (link_index)
 );
