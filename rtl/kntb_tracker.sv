@@ -420,6 +420,8 @@ module kntb_tracker
       .purge_frozen         (purge_frozen),
       .purge_block_hold     (purge_block_hold),
       .purge_block_source   (purge_block_source),
+      .open_chain           (open_chain),
+      .open_head            (open_head_q),
       .index_l1             (index_l1),
       .error_l1             (error_l1),
       .active_hit_l1        (active_hit_l1),

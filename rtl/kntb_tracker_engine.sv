@@ -135,10 +135,8 @@ module kntb_tracker_engine
   kntb_trk_static_t abort_fields;
   logic quarantine_entry;
   logic release_entry;
-  logic [NUM_PORTS-1:0] open_chain_q;
   logic [NUM_PORTS-1:0] head_open_q;
   logic head_open;
-  logic end_open;
   logic end_cancel_q;
 
   assign engine_slot = !lookup_valid_l1;
@@ -149,16 +147,13 @@ module kntb_tracker_engine
   // reads still being issued
   // A walk that ends a read being issued cancels it before any of its cells go back to the
   // split-read pool, or the egress issues the next sub-request with them and the walk follows it
-  // to the end of the read. A head is matched with the head of the source's open chain, from
-  // flops, and a later entry by the first entry read from the static fields. The chain must have
-  // been open in the cycle before, because the static fields of a new chain are written a cycle
-  // after it opens.
+  // to the end of the read. The head it starts from is matched with the head of the source's
+  // open chain, from flops. An end job needs no cancel, because the lookup that ended the head
+  // has cancelled the read already.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_chain_q <= '0;
-      head_open_q  <= '0;
+      head_open_q <= '0;
     end else begin
-      open_chain_q <= open_chain;
       for (int port = 0; port < NUM_PORTS; port++) begin
         head_open_q[port] <= open_chain[port] && open_head[port] == engine_entry_q;
       end
@@ -166,8 +161,6 @@ module kntb_tracker_engine
   end
 
   assign head_open = head_open_q[engine_status.source] && open_chain[engine_status.source];
-  assign end_open = open_chain[engine_status.source] && open_chain_q[engine_status.source] &&
-      open_static[engine_status.source].first == ram_static.first;
 
   // purge scopes
   // A block of the own port has no walk. Every other purge joins the walk where it stands and
@@ -266,18 +259,14 @@ module kntb_tracker_engine
     // finished or released the entry in the cycle it was taken, before the engine owned it.
     if (job_stale) begin
       engine_next = ENG_IDLE;
-    end else if (!status_fresh_q && engine_q inside {ENG_SPLICE, ENG_END, ENG_END_CHECK,
-                                                    ENG_TIMEOUT, ENG_PURGE, ENG_PURGE_LINK,
-                                                    ENG_PURGE_SYNTH}) begin
+    end else if (!status_fresh_q && engine_q inside {ENG_SPLICE, ENG_END, ENG_TIMEOUT, ENG_PURGE,
+                                                    ENG_PURGE_LINK, ENG_PURGE_SYNTH}) begin
       // The copy of the entry is a cycle old, so the engine waits for a clean one. The static
-      // fields read for a timeout, a purge answer or an ended read are not kept, so they are
-      // read again.
+      // fields read for a timeout or a purge answer are not kept, so they are read again.
       if (engine_q == ENG_TIMEOUT) begin
         engine_next = ENG_TIMEOUT_READ;
       end else if (engine_q == ENG_PURGE_SYNTH) begin
         engine_next = ENG_PURGE_READ;
-      end else if (engine_q == ENG_END_CHECK) begin
-        engine_next = ENG_END_READ;
       end
     end else begin
       case (engine_q)
@@ -289,7 +278,7 @@ module kntb_tracker_engine
           end else if (job_valid) begin
             job_pop = 1'b1;
             engine_entry_next = job_head.entry[INDEX_W-1:0];
-            engine_next = (job_head.kind == JOB_END) ? ENG_END_READ : ENG_SPLICE;
+            engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
           end else if (sweep_active_q) begin
             engine_next = ENG_SWEEP;
           end
@@ -320,19 +309,6 @@ module kntb_tracker_engine
               end
             end
           end
-        end
-
-        // the first entry of a read that the lookup ended, for the cancel
-        ENG_END_READ: begin
-          engine_wants_slot = 1'b1;
-          if (!lookup_fire) begin
-            engine_ram_read = 1'b1;
-            engine_next = ENG_END_CHECK;
-          end
-        end
-
-        ENG_END_CHECK: begin
-          engine_next = ENG_END;
         end
 
         // quarantine the rest of an ended read and free its held completions
@@ -652,9 +628,7 @@ module kntb_tracker_engine
         purge_chain_done_q <= 1'b0;
       end
       // kept until the first entry of the ended read goes to quarantine
-      if (engine_q == ENG_END_CHECK && engine_next == ENG_END) begin
-        end_cancel_q <= end_open;
-      end else if (engine_q == ENG_PURGE && engine_next == ENG_END) begin
+      if (engine_q == ENG_PURGE && engine_next == ENG_END) begin
         end_cancel_q <= head_open;
       end else if (quarantine_entry || engine_next == ENG_IDLE) begin
         end_cancel_q <= 1'b0;

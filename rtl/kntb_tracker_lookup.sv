@@ -23,6 +23,10 @@ module kntb_tracker_lookup
     input logic purge_block_hold,
     input kntb_port_t purge_block_source,
 
+    // chains being issued
+    input logic [NUM_PORTS-1:0] open_chain,
+    input logic [  INDEX_W-1:0] open_head [NUM_PORTS],
+
     // decision
     output logic [INDEX_W-1:0] index_l1,
     output logic error_l1,
@@ -156,6 +160,10 @@ module kntb_tracker_lookup
             successor_l1.errored;
         job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
         l1_promote_valid = !error_l1;
+        // an error end of the head of a read still being issued cancels it with the return of
+        // the head's pool cells, before the egress can issue another sub-request with them
+        l1_cancel_open[status_l1.source] = error_l1 && open_chain[status_l1.source] &&
+            open_head[status_l1.source] == index_l1;
       end else if (!status_l1.chain_last) begin
         l1_finish_open[status_l1.source] = !error_l1;
         l1_cancel_open[status_l1.source] = error_l1;

@@ -72,9 +72,7 @@ package kntb_tracker_pkg;
     ENG_PURGE_LINK   = 4'd7,
     ENG_PURGE_READ   = 4'd8,
     ENG_PURGE_SYNTH  = 4'd9,
-    ENG_PURGE_OPEN   = 4'd10,
-    ENG_END_READ     = 4'd11,
-    ENG_END_CHECK    = 4'd12
+    ENG_PURGE_OPEN   = 4'd10
   } kntb_trk_engine_e;
 
   // 01, 10, 11, 01: a 10-bit tag never carries 00 above its index
