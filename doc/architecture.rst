@@ -1321,16 +1321,13 @@ A splice job links the held completions of a new head one per cycle, oldest firs
 entry are held behind them. An end job walks the rest of a read, putting each entry in quarantine (age 0) with its
 held completions freed, or releasing it when it expects no more bytes. Every entry it puts in quarantine gives its
 split-pool cells back, and the egress would issue the next sub-request with them, so a read that is still being issued
-is cancelled no later than the cycle in which its first entry goes to quarantine. The egress is then told to stop the
-read (``trk_egr_cancel_valid``, ``_source``, ``_index``), and a sub-request allocated after the cancel is put in
-quarantine at allocation. A walk that starts at a head (an errored head being spliced, a timeout, a purge) matches it
-with the head of its source's open chain. An end job from the lookup starts at the entry after the released head, so
-the engine first reads that entry's ``first`` and compares it with the ``first`` of the source's last allocation,
-taken only from a chain that was also open in the cycle before, because its static fields are written a cycle after
-the chain opens. The head that the lookup released has already given its cells back by then, so the egress can
-issue one more sub-request with them before the cancel. The engine decides from a registered copy of its entry,
-usable from its second cycle on the entry and not in the cycle after another write to it. A job starts two cycles
-after it is taken at the earliest, and an end job a cycle later, or more while lookups hold the static read port.
+is cancelled no later than the cycle in which the first of its entries goes to quarantine or is released. The egress is
+then told to stop the read (``trk_egr_cancel_valid``, ``_source``, ``_index``), and a sub-request allocated after the
+cancel is put in quarantine at allocation. The lookup, the splice of an errored head, a timeout and a purge walk each
+end a read at its head, and the read is still being issued when that head is the head of its source's open chain,
+which the allocation keeps in flops and moves with every promotion. The engine decides from a registered copy of its
+entry, usable from its second cycle on the entry and not in the cycle after another write to it. A job starts two
+cycles after it is taken at the earliest.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
