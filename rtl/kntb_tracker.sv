@@ -419,6 +419,8 @@ module kntb_tracker
       .engine_entry_q       (engine_entry_q),
       .purge_frozen         (purge_frozen),
       .purge_block_hold     (purge_block_hold),
+      .open_chain           (open_chain),
+      .open_head            (open_head_q),
       .index_l1             (index_l1),
       .error_l1             (error_l1),
       .active_hit_l1        (active_hit_l1),
