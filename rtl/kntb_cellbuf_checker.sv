@@ -460,9 +460,10 @@ module kntb_cellbuf_checker
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           if (port != PORT) begin
             walked_next[port][dest][cls] = dest == port;
-          end else if (ctn_purge_fence[port]) begin
-            walked_next[port][dest][cls] = (dest != PORT && cls != int'(CLS_CPL))
-                || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS));
+          end else begin
+            walked_next[port][dest][cls] = (dest != PORT && cls == int'(CLS_NP))
+                || (ctn_purge_fence[port] && dest != PORT && cls == int'(CLS_P))
+                || (ctn_purge_fence[port] && dest == PORT && cls == int'(LOCAL_QUEUE_CLASS));
           end
         end
       end
@@ -502,23 +503,34 @@ module kntb_cellbuf_checker
   // A queue walked by the purge of a port stays empty while that port is unavailable, also
   // for TLPs whose enqueue was decided before the purge and, for the local queue of a fenced
   // port, for answers of its reads. The hint shows the detach three cycles after the pulse.
+  // A block of this port closes its non-posted queues, and a fence its posted queues too.
   logic [NUM_PORTS-1:0] closed_q;
   logic [NUM_PORTS-1:0][1:0] closed_delay_q;
+  logic closed_fence_q;
+  logic [1:0] closed_fence_delay_q;
   logic closed_queue_used;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closed_q <= '0;
       closed_delay_q <= '0;
+      closed_fence_q <= 1'b0;
+      closed_fence_delay_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (!ctn_unavail[port]) begin
           closed_q[port] <= 1'b0;
-        end else if (ctn_purge[port] && (port != PORT || ctn_purge_fence[port])) begin
+        end else if (ctn_purge[port]) begin
           closed_q[port] <= 1'b1;
         end
         closed_delay_q[port] <= {closed_delay_q[port][0], closed_q[port] && ctn_unavail[port]};
       end
+      if (!ctn_unavail[PORT]) begin
+        closed_fence_q <= 1'b0;
+      end else if (ctn_purge[PORT] && ctn_purge_fence[PORT]) begin
+        closed_fence_q <= 1'b1;
+      end
+      closed_fence_delay_q <= {closed_fence_delay_q[0], closed_fence_q && ctn_unavail[PORT]};
     end
   end
 
@@ -530,10 +542,11 @@ module kntb_cellbuf_checker
           if (port != PORT) begin
             closed_queue_used |= dest == port && cbuf_egr_voq_nonempty[dest] != '0;
           end else if (dest != PORT) begin
-            closed_queue_used |= cbuf_egr_voq_nonempty[dest][CLS_P]
-                || cbuf_egr_voq_nonempty[dest][CLS_NP];
+            closed_queue_used |= cbuf_egr_voq_nonempty[dest][CLS_NP]
+                || (closed_fence_delay_q[1] && cbuf_egr_voq_nonempty[dest][CLS_P]);
           end else begin
-            closed_queue_used |= cbuf_egr_voq_nonempty[dest][LOCAL_QUEUE_CLASS];
+            closed_queue_used |= closed_fence_delay_q[1]
+                && cbuf_egr_voq_nonempty[dest][LOCAL_QUEUE_CLASS];
           end
         end
       end

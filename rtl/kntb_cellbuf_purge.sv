@@ -61,6 +61,7 @@ module kntb_cellbuf_purge
 );
 
   localparam logic [QUEUE_SLOTS-1:0] FIRST_QUEUE = QUEUE_SLOTS'(1);
+  localparam int unsigned LOCAL_QUEUE = PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS);
 
   logic [NUM_PORTS-1:0] purge_q;
   logic [NUM_PORTS-1:0] fence_q;
@@ -116,7 +117,8 @@ module kntb_cellbuf_purge
   end
 
   // queues of a purged port in every other buffer; in the port's own buffer,
-  // for an event, its posted and non-posted queues and the local queue
+  // its non-posted queues, and for an event also its posted queues and the
+  // local queue
   always_comb begin
     join_target = '0;
     answer_target = '0;
@@ -127,9 +129,10 @@ module kntb_cellbuf_purge
           if (port != PORT) begin
             join_target[port][dest*NUM_CLASSES+cls] = purge_q[port] && dest == port;
           end else begin
-            join_target[port][dest*NUM_CLASSES+cls] = purge_q[port] && fence_q[port] && (
-                (dest != PORT && cls != int'(CLS_CPL))
-                || (dest == PORT && cls == int'(LOCAL_QUEUE_CLASS)));
+            join_target[port][dest*NUM_CLASSES+cls] = purge_q[port] && (
+                (dest != PORT && cls == int'(CLS_NP))
+                || (fence_q[port] && dest != PORT && cls == int'(CLS_P))
+                || (fence_q[port] && dest == PORT && cls == int'(LOCAL_QUEUE_CLASS)));
           end
         end
       end
@@ -289,8 +292,8 @@ module kntb_cellbuf_purge
 
   // A port is walked once none of its lists is live and no link toward it
   // waits in the enqueue stages, because the queues of the port reopen after
-  // its release. A block of this port walks no list, and its host may still
-  // send toward its local queue, so links toward it do not hold the block.
+  // its release. A block of this port leaves the local queue open, and its
+  // host may still send toward it, so links toward it do not hold the block.
   // A port is answered when the descriptors and cells in flight have drained.
   // The walk takes no step while a port drains, so the drain ends whatever
   // other purges are open. A late link that makes one of its lists live again
@@ -298,7 +301,7 @@ module kntb_cellbuf_purge
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_walked[port] = port_walk_q[port] && (port_lists_q[port] & list_live_q) == '0
-          && !(enq_pending[port] && (port != PORT || port_lists_q[port] != '0));
+          && !(enq_pending[port] && (port != PORT || port_lists_q[port][LOCAL_QUEUE]));
       port_rejoined[port] = port_drain_q[port]
           && (port_lists_q[port] & (list_live_q | join_hit)) != '0;
     end

@@ -392,6 +392,8 @@ module kntb_egress
   );
 
   // candidates
+  // A read of an unavailable source is not granted, so no sub-request of it
+  // is allocated after its tracker purge has begun. The purge drops it.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -399,7 +401,8 @@ module kntb_egress
           head_cand[source][cls] = internal_cand[cls];
         end else begin
           head_cand[source][cls].valid = head_valid[source][cls] && !head_hold[source][cls] &&
-              !drain[source][cls] && !((cls == int'(CLS_NP)) && cancel_drop[source]) &&
+              !drain[source][cls] &&
+              !((cls == int'(CLS_NP)) && (cancel_drop[source] || unavail_q[source])) &&
               !((cls == int'(CLS_CPL)) && mark_wait[source]);
           head_cand[source][cls].met = order_met[source][cls];
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));

@@ -122,11 +122,11 @@ module kntb_egress_purge
   logic [NUM_PORTS-1:0] cancel_hold_q;
   logic [NUM_PORTS-1:0] cancel_drop;
 
-  // A read of a source whose fence purge has been registered is freed without
-  // an answer, because the walk of that source may already have detached its
-  // local queue and nobody is left to take the completion.
-  logic [NUM_PORTS-1:0] source_fenced;
-  assign source_fenced = (purge_active_q & purge_fence_held_q) | (purge_q & purge_fence_q);
+  // A read of a source that is unavailable is freed without an answer. A
+  // fenced host has been reset, and a blocked host gets no part of its reads
+  // issued before the block.
+  logic [NUM_PORTS-1:0] source_gone;
+  assign source_gone = unavail_q | purge_active_q | purge_q;
 
   // purge inputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,18 +145,18 @@ module kntb_egress_purge
   assign purge_own_hold = purge_active_q[PORT];
 
   // heads each purge covers
-  // A purge of this port drops the heads of every source. A fence purge of
-  // a peer drops its posted and non-posted heads, and its completions stay.
-  // Covered heads are dropped until the port is available again, so a late
-  // descriptor is freed rather than sent. Open purges of several ports
-  // cover the union of their heads.
+  // A purge of this port drops the heads of every source. A purge of a peer
+  // drops its reads, and a fence purge its posted writes as well. Its
+  // completions stay. Covered heads are dropped until the port is available
+  // again, so a late descriptor is freed rather than sent. Open purges of
+  // several ports cover the union of their heads.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         for (int cls = 0; cls < NUM_CLASSES; cls++) begin
           purge_cover[port][source][cls] = (source != PORT) &&
-              ((port == PORT) || (purge_fence_held_q[port] && (source == port) &&
-              (cls != int'(CLS_CPL))));
+              ((port == PORT) || ((source == port) && ((cls == int'(CLS_NP)) ||
+              (purge_fence_held_q[port] && (cls == int'(CLS_P))))));
         end
       end
     end
@@ -293,7 +293,7 @@ module kntb_egress_purge
           partial = piece_sent_q[source][cls] && cells;
           idx = head_purge_idx[source][cls];
           answer = (cls == int'(CLS_NP)) && head_purge_piece[source][cls].chain_first &&
-              !source_fenced[source];
+              !source_gone[source];
         end
       end
 

@@ -410,6 +410,7 @@ module kntb_egress_tb;
   int discards_taken;
   int port_dones[NUM_PORTS];
   logic [NUM_PORTS-1:0] source_closed;
+  logic [NUM_PORTS-1:0] source_blocked;
   logic own_closed;
   int first_entry[int];
 
@@ -726,6 +727,8 @@ module kntb_egress_tb;
     if (own_closed) fail("tlp sent while the port is purged and unavailable");
     if (source_closed[source] && cls != CLS_CPL)
       fail($sformatf("request of source %0d sent after its fence purge", source));
+    if (source_blocked[source] && cls == CLS_NP)
+      fail($sformatf("read of source %0d sent while it is blocked", source));
 
     if (stale_convert.exists(key)) begin
       if (hdr.tlp_type != TLP_CPL || hdr.cpl_status != CPL_CA || hdr.length != '0 ||
@@ -2156,6 +2159,64 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // A block of a peer frees its reads, those prefetched and those granted
+  // credits only after it became unavailable, and sends its posted writes and
+  // completions. None of its reads is answered.
+  task automatic block_peer_phase();
+    int dones;
+    int freed;
+    int keys[$];
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    // the reads of source 1 use up the read credits given
+    for (int n = 0; n < credit_limit_hdr + 8; n++) enqueue(1, CLS_NP, 8, 1'b0);
+    for (int n = 0; n < 40; n++) begin
+      enqueue(1, CLS_P, 16, 1'b0);
+      enqueue(3, CLS_CPL, 8, 1'b1);
+    end
+    repeat (300) @(cycle_done);
+    for (int n = 0; n < 8; n++) enqueue(3, CLS_NP, 8, 1'b0);
+    for (int n = 0; n < 8; n++) enqueue(3, CLS_P, 16, 1'b0);
+    repeat (300) @(cycle_done);
+
+    // the reads of source 3 find credits while it settles
+    ctn_egr_unavail_next[3] = 1'b1;
+    repeat (4) @(cycle_done);
+    source_blocked[3] = 1'b1;
+    credit_hold[CLS_NP] = 1'b0;
+    repeat (12) @(cycle_done);
+    dones = purge_dones;
+    ctn_egr_purge_next[3] = 1'b1;
+    ctn_egr_purge_fence_next[3] = 1'b0;
+    @(cycle_done);
+    ctn_egr_purge_next = '0;
+    walk_queue(3, CLS_NP);
+    wait_purge_done(dones);
+
+    freed = 0;
+    foreach (by_id[key]) begin
+      if (!by_id[key].internal && by_id[key].source == 3 && by_id[key].tlp_class == CLS_NP)
+        keys.push_back(key);
+    end
+    foreach (keys[i]) begin
+      if (idx_busy[3][by_id[keys[i]].idx])
+        fail($sformatf("read %0d of the blocked source not freed", by_id[keys[i]].serial));
+      by_id.delete(keys[i]);
+      outstanding--;
+      freed++;
+    end
+    $display("block of source 3 freed %0d prefetched reads", freed);
+    if (freed == 0) fail("no prefetched read of the blocked source was purged");
+
+    // its writes and completions still leave
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    release_peer(3);
+    source_blocked[3] = 1'b0;
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   // the last completion enqueued, made part of a read named by its requester
   // ID and tag; a read key of -1 keeps the completion's own requester ID
   task automatic restamp_completion(input int source, input int tag, input int byte_count,
@@ -3360,6 +3421,7 @@ module kntb_egress_tb;
     discards_taken = 0;
     for (int q = 0; q < NUM_PORTS; q++) port_dones[q] = 0;
     source_closed = '0;
+    source_blocked = '0;
     own_closed = 1'b0;
     trk_egr_cancel_valid_next = 1'b0;
     trk_egr_cancel_source_next = '0;
@@ -3590,6 +3652,10 @@ module kntb_egress_tb;
     if (split_writes == 0) fail("no posted write was split");
     $display("partial frees of held completions %0d", partial_frees);
     if (partial_frees == 0) fail("no held completion was partly freed");
+    random_state = process::self().get_randstate();
+    block_peer_phase();
+    process::self().set_randstate(random_state);
+    check_stats();
     fence_phase();
     if (stale_drops.sum() != 1) fail($sformatf("%0d stale drops counted, 1 expected", stale_drops.sum()));
     $display("TEST PASSED");
