@@ -516,13 +516,13 @@ cycle. Several ports can join in one cycle, and a port can join while the lists 
                                                                        as ``LOCAL_REJECT_CA``
    ``x``, with fence     ``[d][P]`` and ``[d][NP]`` of every ``d !=    none
                          x``, and the local queue
-   ``x``, without fence  none                                          none
+   ``x``, without fence  ``[d][NP]`` of every ``d != x``               none
    ====================  ============================================  ============================================
 
 A queue still detached for an earlier purge is not detached again when another port names it, and counts for both
-ports. Whether a list is answered or freed is kept per queue. When buffer ``q`` is fenced itself, ``[x][NP]`` is
+ports. Whether a list is answered or freed is kept per queue. When buffer ``q`` is purged itself, ``[x][NP]`` is
 freed, also if it was detached for ``x`` earlier or is detached for ``x`` later while ``q`` is still unavailable,
-because its requester has been reset.
+because its requester has been reset or blocked.
 
 The fence pulse of a port whose block purge is still open is taken as a second purge of that port. It detaches the
 queues that the fence names and that are not detached already, and the walk covers them by one pass from where the
@@ -556,11 +556,11 @@ whose enqueue was decided before ``x`` became unavailable. Such a TLP can reach 
 the settle time, because it waits at the enqueue port or in the two enqueue stages behind an ``ENQ_FREE`` that yields
 the store read port and the cell release to the walk. Built completions have waited 39 cycles at the enqueue port and 78
 cycles in the first enqueue stage in this way, and ``ENQ_FREE`` operations up to 213 cycles. A purge therefore keeps the
-queues it detached closed from the cycle after the detach until the registered ``ctn_unavail[x]`` falls. A fence purge
-of the buffer's own port closes its queues in the same way, and a block purge of it closes none. A link of the enqueue
+queues it detached closed from the cycle after the detach until the registered ``ctn_unavail[x]`` falls. A purge of
+the buffer's own port closes the queues it detached in the same way. A link of the enqueue
 path into a closed queue never reaches the live queue. It is appended to the list that the walk holds for that queue, or
-starts a new list there when the walk has already passed. The walk answers a read in such a list unless the fence
-purge of the buffer's own port also closed the queue, and frees every other descriptor. Because the cursor goes
+starts a new list there when the walk has already passed. The walk answers a read in such a list unless a purge of
+the buffer's own port also closed the queue, and frees every other descriptor. Because the cursor goes
 round without stopping, the new list is walked within one pass, also when ``x`` has already been answered. The walk
 takes no step in a cycle that appends to the list under the cursor, so the tail it compares against is never the one
 being replaced. The join is found from the enqueue stage alone, apart from the store read port that the walk shares, so
@@ -573,8 +573,8 @@ therefore counts as walked only while neither the enqueue port nor an enqueue st
 ingress decides nothing toward an unavailable port, so every such link was decided before ``x`` became unavailable. It
 joins a closed list when it reaches the links, and the walk frees or answers it before ``x`` is answered. An
 ``ENQ_FREE`` ahead of it yields only to the walk, so the purge of ``x`` is answered at the latest shortly after the
-lists of the other purges are walked. A block purge of the buffer's own port is not held in this way, because it walks
-no list and its blocked host can still send BAR0 requests toward the local queue.
+lists of the other purges are walked. A block purge of the buffer's own port is not held in this way, because it leaves
+the local queue open and its blocked host can still send BAR0 requests toward it.
 
 Answered reads are the other source of late links. They wait a few cycles for the link port before they are linked
 into the local queue, so when buffer ``x`` is fenced while the walk of another port answers the reads of host ``x``,
@@ -940,14 +940,16 @@ Purge of port x            Heads dropped
 =========================  ==============================================================
 this port, fence or block  every class of every peer source
 a peer, fence              posted writes and reads of source ``x`` (completions are kept)
-a peer, block              none
+a peer, block              reads of source ``x``
 =========================  ==============================================================
 
 A covered head is masked from the scheduler and popped, one per source per cycle in a cycle in which the data side
 frees nothing to that source, and its descriptor is freed, with ``egr_cbuf_free_cells`` for a head with data of which
 no piece was granted. A dropped posted write counts as retired. A read dropped by a purge of this port is freed with
 ``egr_cbuf_free_answer`` for the local unit of its source to answer with a CA, unless its first sub-request has left
-(the tracker owns the answer) or a fence purge of its source has been registered. A head of which some pieces were
+(the tracker owns the answer) or its source is unavailable. A read of an unavailable source is not granted from the
+cycle after ``ctn_egr_unavail`` of the source is registered, so every sub-request of it that a tracker holds was
+allocated before the purge pulse and is ended by the tracker walk. A head of which some pieces were
 granted hands its remaining pieces to the data side, one per cycle and without credits, and they are removed at the
 transmit port. The scheduler grants nothing meanwhile. A completion whose pieces keep their cells for a tail is handed
 over as one piece without data that frees its descriptor with every cell.

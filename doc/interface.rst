@@ -562,6 +562,15 @@ A host whose egress reports a stall is blocked. A blocked port keeps receiving, 
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
 contained and waits for the release in the same way.
 
+The block also ends the reads that host x sent before it. A read of x that is still waiting in the bridge when x
+becomes unavailable is dropped without a completion and without an error, and a split read of x sends no further
+sub-request. Every completion of another host toward x that port x has not started to send when the block purge
+reaches it is dropped, and so is every completion for a read of x that reaches the bridge later, also after the
+release. Host x therefore receives nothing more of any read it sent before the block, and a read of which it has
+received no completion by then gets none. Such reads end by the completion timeout of host x. Register-read
+completions, the UR and CA completions that port x builds for requests of x, and interrupt writes toward x wait
+while x is blocked and are sent after the release.
+
 .. list-table:: Overlapping events
    :header-rows: 1
 

@@ -538,7 +538,8 @@ The block of port p starts at ``0x00100 + 0x80*p``.
      - ``BLOCK_DROPS``
      - 15:0
      - 0
-     - Non-posted requests of host p dropped while p was blocked, saturating. Any write clears it.
+     - Non-posted requests that host p sent while it was blocked, dropped, saturating. Reads that p sent
+       before the block and that the block purge drops are not counted. Any write clears it.
 
 The split-read pool keeps one descriptor out of the receive credits for each of its cells, because every held
 completion carries at least one cell. Of the 256 descriptors of a buffer, 16 are kept for built completions, and
