@@ -1851,8 +1851,9 @@ module kntb_cellbuf_tb;
         if (target != PORT) begin
           freed = dest == target && !answered_read;
         end else begin
-          freed = with_fence && ((dest != PORT && cls != CLS_CPL)
-              || (dest == PORT && cls == LOCAL_QUEUE_CLASS));
+          freed = (dest != PORT && cls == CLS_NP)
+              || (with_fence && dest != PORT && cls == CLS_P)
+              || (with_fence && dest == PORT && cls == LOCAL_QUEUE_CLASS);
         end
         while (voq[dest][cls].size() > 0 && (freed || answered_read)) begin
           tlp_t tlp;
@@ -1935,6 +1936,32 @@ module kntb_cellbuf_tb;
       fail($sformatf(
            "%0d cells free after the purge, expected %0d", total_free, NUM_CELLS - cells_held));
     end
+  endtask
+
+  // A block of the own port frees the reads its host queued toward every
+  // peer and keeps its posted writes, completions and local queue. The queues
+  // it walked stay empty until the port is available again.
+  task automatic block_phase();
+    int reads;
+    $display("phase: block of the own port");
+    fill_queues();
+    reads = 0;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (dest != PORT) reads += voq[dest][CLS_NP].size();
+    end
+    if (reads == 0) fail("no read was queued at the block");
+    unavail[PORT] = 1'b1;
+    purge_port(PORT, 1'b0);
+    run(20);
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (dest != PORT && voq_nonempty[dest][CLS_NP]) begin
+        fail($sformatf("a read toward port %0d is still queued after the block purge", dest));
+      end
+    end
+    $display("  block purge freed %0d queued reads", reads);
+    unavail[PORT] = 1'b0;
+    all_clients(1'b1);
+    drain(40000);
   endtask
 
   task automatic purge_phase();
@@ -3429,6 +3456,7 @@ module kntb_cellbuf_tb;
   int np_before;
 
   initial begin
+    string random_state;
     errors = 0;
     cycle = 0;
     next_id = 0;
@@ -3710,6 +3738,9 @@ module kntb_cellbuf_tb;
     drop_unread_phase();
     partial_phase();
     inject_phase();
+    random_state = process::self().get_randstate();
+    block_phase();
+    process::self().set_randstate(random_state);
 
     // descriptor errors: one bit is corrected, two bits stop the credits
     $display("phase: descriptor ecc");
