@@ -81,6 +81,11 @@ module kntb_egress_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         closed_q[port] |-> !grant[port][CLS_P] && !grant[port][CLS_NP]);
 
+    // no read of an unavailable peer is granted
+    a_unavailable_source_no_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (port != PORT) && unavail_q[port] |-> !grant[port][CLS_NP]);
+
     // a free with cells is a plain free
     a_free_cells_plain :
     assert property (@(posedge clk) disable iff (!rst_n)
