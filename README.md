@@ -94,17 +94,18 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.2% (4,386 of 4,467), branches 97.6% (7,331 of 7,510), 216 of 217 bins (known issue 8) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 803 s with the test step running alongside | `make formal` |
+| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 440 s with four mutant runs alongside | `make formal` |
 | Mutation run, 104 rows | every row killed, proved equivalent or waived, at most two waivers | 97 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 1 waived (`M24`) | `make mutants`, on the previous build, whose RTL differs from this one only in the bound checkers |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
-Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`). The cell buffer was laid out on this
-build's RTL and the other units on the RTL before the previous build's tracker, cell buffer and containment
-changes. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`). The containment unit was laid out on
+this build's RTL with the port loads and input drive of the constraints, the cell buffer on the previous build's RTL
+and the other units on the RTL before the previous build's tracker, cell buffer and containment changes, both
+without port loads. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `kntb_contain` | 889 | 229 | 915.0 | 90.6 | 1,068.4 | 39.6 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
+| `kntb_contain` | 1,166 | 284 | 690.4 | 83.0 | 962.0 | 39.5 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
 | `kntb_stats` | 9,162 | 1,982 | 423.4 | 82.3 | 927.2 | 39.2 | 0, 0 | equivalent | pass |
 | `kntb_local`, port 0 | 15,624 | 3,033 | 291.0 | 89.5 | 751.1 | 38.9 | 0, 0 | equivalent | pass |
 | `kntb_tracker`, port 0, 64 entries | 60,614 | 9,978 | 119.5 | 80.6 | 672.8 | 34.6 | 0, 0 | equivalent | pass |
@@ -147,12 +148,17 @@ have no fix, and the files in item 14 are not yet split.
    the engine's entry register and the lookup (to -283.2 ps), the uncharge register of ended reads (-300.2 ps) and
    the return queue (to -223.5 ps). The best full-design figure, -173.0 ps with no endpoint beyond the limit, was
    measured on a build before the held first entry, and two attempts at the first-entry unit did not reach it.
+   These figures are from the previous build. This build, with its ingress, egress purge, cell buffer purge and
+   tracker changes and with the port loads of the constraints, was not synthesized as a whole, because the run
+   was stopped when the machine ran out of memory.
 2. `make pnr` has not passed for every unit on this build. The cell buffer routes clean on this build's RTL,
    with M5 kept off the signal-pin column of every register file (the router had dropped M5-to-M4 vias onto the
    pins, whose M4 ends broke spacing to the macro's own supply pins) and its rows kept 15 um from its macros.
    The egress was synthesized (226,441 cells, worst setup -329.8 ps before layout, layout estimate missing the
-   clock by 37 ps) but not laid out. The other units were laid out on the RTL before the previous build's
-   tracker, cell buffer and containment changes, and not yet with the M5 keep-out.
+   clock by 37 ps) but not laid out. Only the containment unit was laid out with the port loads and input drive
+   that the constraints now give every port. The other units were laid out on older RTL, without the port loads,
+   and not yet with the M5 keep-out. A port load models the capacitance of a 530 um slice-to-slice route but not
+   its resistance, so the assembled chip needs repeaters on such routes.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks while that completion waits toward a requester that withholds
    credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
@@ -166,9 +172,8 @@ have no fix, and the files in item 14 are not yet split.
 5. Found by reasoning, with no test: a fence of a tracker's own port that reaches a head whose error completion
    is held, on a read with later sub-requests, links that error completion and also builds a CA for the
    remaining bytes, so the requester would get two error completions.
-6. Entries in quarantine are charged to no source, so quarantined entries alone can use up another source's
-   reserve until they leave quarantine. The uncharge of a returned first entry waits for a cycle without another
-   uncharge, so a constant stream of uncharges delays it (availability comes late, never early).
+6. The uncharge of a returned first entry waits for a cycle without another uncharge, so a constant stream of
+   uncharges delays it (availability comes late, never early).
 7. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
    `contain_late_answer_fenced`, `contain_tail_partial_free`) pass but do not reach the race they name, which the
    cell buffer and egress unit tests drive. The second part of the fix of row 67 (a later detach of a queue that
@@ -191,10 +196,13 @@ have no fix, and the files in item 14 are not yet split.
     (rows 60 and 62).
 11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
     corrected.
-12. One mutant survivor is waived with the reason argued but not proved (`M24`).
-13. A blocked host's own new reads are dropped without an answer, as the architecture chooses, and sub-requests
-    of a read that has already ended can still leave toward the completer when they were granted before the
-    cancel reached the egress. Their completions are discarded.
+12. Two mutant survivors are waived with the reason argued but not proved (`M24` and `M116`).
+13. A blocked host's reads get no answer, as the architecture chooses. Reads it sends while blocked, reads still
+    queued in the bridge when it becomes unavailable and the later sub-requests of its split reads are dropped,
+    and completions for its reads that arrive afterwards are dropped, also after the release. A read of which some
+    completions reached the host before the block gets nothing more and ends by the host's own completion
+    timeout. Sub-requests of a read that has already ended can still leave toward the completer when they were
+    granted before the cancel reached the egress. Their completions are discarded.
 14. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
     `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
     still written twice.
@@ -211,12 +219,22 @@ have no fix, and the files in item 14 are not yet split.
     TLPs a cycle) against the 0.95 that the test requires, and the test fails. A block declared after them
     leaves it passing. A block declared ahead of the main block of the cell buffer unit testbench made its
     fenced read phase fail the same way (a read linked after the detach was not answered).
-17. In one run of `contain_tail_discard`, 13 entries of the completer's tracker stayed in quarantine after a
-    requester reset although every byte had been answered. The specification lets them stay until one more
-    timeout, and the test leaves quarantine to its final check, so this is not known to be wrong. It was not
-    examined.
+17. Completions of the one entry that a block holds while it ends a read being issued are dropped unmatched,
+    because the read's CA covers them, so that entry can stay in quarantine until the sweep. Completions for
+    entries in the scope of another port's purge now count toward the bytes the entry expects.
 18. Two hangs shown by new sweeps and not yet examined. In `contain_late_link_sweep`, from offset 9 of the
     late-link scenario on, traffic toward port 3 never drains after its release (port 3 sends no beat after
     cycle 20,719). In `contain_tail_partial_sweep`, after the link down of port 0 at offset 363 of the
     partial-free scenario, reads of host 0 toward port 1 get no completion. Both are in
     `dv/tests/known_failures.txt`.
+19. A read sent to a host before its block, whose sub-requests were all issued, ends with the host's answer or at
+    its completion timeout. It gets no CA within 2,048 cycles when the host stays silent, because the block ends
+    only the read still being issued. A tracker walk that answers every open read at a block would close this.
+20. Found by reasoning, with no test: a TLP with data that a fence cuts short is charged at arrival for all its
+    cells but writes only some of them, and the cells owed are not corrected, so every such cut lowers the port's
+    receive-credit headroom by up to seven cells until a global reset.
+21. A CA that the bridge builds for a read toward a contained port waits behind the posted writes already queued
+    toward the requester, which leave only as fast as the requester returns posted credits and the token buckets
+    of their sources allow. With a low `SCHED_RATE` and a full cap of such writes the CA comes later than 2,048
+    cycles after the event, against the requirements' figure. The tests measure the figure with the reset
+    values of the token buckets.
