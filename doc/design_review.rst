@@ -13,7 +13,10 @@ the tail cap, the completion boundary rule, the egress marks and the purge walk.
 test of a port reset during the purge of another port, and row 65 was stated as a limitation of the egress
 marks before it was fixed. Rows 66 to 74 were found by one reviewer who had only the requirements and the changed
 sections of the late links toward a purged port, the fence that joins a block purge, the held first entry and
-held release, and the partial free. Each row below is a fault shown
+held release, and the partial free. Rows 75 to 83 were found by one reviewer who had only the requirements and the
+changed sections of the completion behind a write that the fence dropped, the block purge of a blocked host's reads,
+the late bytes of purged entries, the quarantine charge and the cancel of a split read ended in error. They have no
+fix and no test yet and are in the known-issues list of the README. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -684,3 +687,70 @@ given. It stays in the suite and in the known-issues list of the README.
        cycles after the second.
      - ``contain_unit``, whose assertion fails when the sequencer skips the settle time after an event on a
        blocked port
+   * - 75
+     - A completion flagged behind a write that the fence dropped waits in buffer x's enqueue stages while the
+       purge ends and x is released. Egress y has disarmed the marks of that epoch, and the flagged head is held
+       while its marks are not armed, so it and every later completion of x toward y wait until the next
+       containment of x.
+     - high
+     - No fix yet. The fix suggested is to hold the release, or the disarm, until no completion of x waits in the enqueue
+       stages of buffer x, or mark a flagged head of an older, disarmed epoch instead of holding it.
+     - No test yet
+   * - 76
+     - Completions for the entry that the tracker walk holds are matched as late bytes and make the engine read
+       the entry again. A completer answering the walked reads in 64-byte pieces in walk order stalls the walk on
+       every entry, and a pass over 192 entries can take about 3,000 cycles.
+     - high
+     - No fix yet. The fix suggested is to forward the lookup's new remaining count into the engine's copy instead of reading
+       the entry again, and add the cost to the containment budget.
+     - No test yet
+   * - 77
+     - A read of host x that the fence walk of its completer answered with a CA before x was blocked, or a
+       register read of x, is answered after x's release, while the interface says x receives nothing more of any
+       read sent before the block. If x has reused the tag by then, the late completion ends a new read.
+     - medium
+     - No fix yet. The fix suggested is to at a block, drop every completion toward x for a request sent before the block,
+       built ones included, and count them.
+     - No test yet
+   * - 78
+     - An MSI-X write toward a blocked host waits and is sent after the release, although the posted writes it was
+       ordered behind were purged by the block, so the handler reads stale data.
+     - medium
+     - No fix yet. The fix suggested is to cancel an interrupt write toward x whose ordering window holds a write that the
+       block purged, as the fence does.
+     - No test yet
+   * - 79
+     - A block ends the earlier reads of the blocked host with no completion at all, which the invariant of
+       exactly its byte count or one error completion does not allow.
+     - medium
+     - No fix yet. The fix suggested is to state the exception in the requirements' terms and in the invariant checks, or
+       answer each dropped read with one CA at the release within the completion timeout.
+     - No test yet
+   * - 80
+     - Completions that a contained port x queued toward a requester that withholds completion credits keep their
+       cells until that requester is blocked, after up to STALL_THRESHOLD (4,096) cycles, so the cells of x are
+       free only after more than 2,048 cycles.
+     - medium
+     - No fix yet. The fix suggested is to block such a requester sooner while a port is contained, or accept the condition
+       that the specification now states.
+     - No test yet
+   * - 81
+     - A host that takes one beat per STALL_WEIGHT held cycles is never blocked, and a source that alternates
+       writes to it and to another host falls to the slow host's rate, because posted credits are per class and
+       the cap toward the slow host fills.
+     - medium
+     - No fix yet. The fix suggested is to also block on a queue held at its per-destination cap for longer than the threshold.
+     - No test yet
+   * - 82
+     - With no other write of x toward y in the window, a completion flagged behind a dropped write becomes a CA
+       for the whole read, and the fence walk of tracker x builds a second CA for the bytes still expected.
+     - medium
+     - No fix yet. The fix suggested is to let the answered record drop every later completion of that requester ID and tag,
+       received or built.
+     - No test yet
+   * - 83
+     - The last completion of the head that a block holds is dropped unmatched, so its bytes are not counted and
+       the entry stays in quarantine until the sweep.
+     - low
+     - No fix yet. The fix suggested is to take these completions as late bytes, as for the entries of another port's purge.
+     - No test yet

@@ -139,7 +139,7 @@ one of the two simulators. Every output goes to `build/`.
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed, not every unit
-is laid out on this build, wrong answers found by review, by the reference model and by reasoning (items 3 to 5)
+is laid out on this build, wrong answers found by review, by the reference model and by reasoning (items 3 to 5 and 22)
 have no fix, and the files in item 14 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -300.2 ps against the -174 ps limit,
@@ -238,3 +238,11 @@ have no fix, and the files in item 14 are not yet split.
     of their sources allow. With a low `SCHED_RATE` and a full cap of such writes the CA comes later than 2,048
     cycles after the event, against the requirements' figure. The tests measure the figure with the reset
     values of the token buckets.
+22. Design review rows 75 to 83, found in the review of this build's changes, have no fix and no test yet. The
+    two of high severity are a completion flagged behind a write that the fence dropped, held without end when it
+    reaches the egress after its marks were disarmed (row 75), and a tracker walk slowed past the containment
+    figure by a completer answering the walked reads in small pieces (row 76). The others are answers and an
+    interrupt write that reach a blocked host after its release (rows 77 and 78), the reads a block ends without
+    a completion (row 79), cells of a contained port held by a requester that withholds credits (row 80), a slow
+    host that limits a source's traffic to other hosts (row 81), a second CA for a read (row 82) and an entry left
+    in quarantine by a block (row 83).
