@@ -150,7 +150,13 @@ have no fix, and the files in item 14 are not yet split.
    measured on a build before the held first entry, and two attempts at the first-entry unit did not reach it.
    These figures are from the previous build. This build, with its ingress, egress purge, cell buffer purge and
    tracker changes and with the port loads of the constraints, was not synthesized as a whole, because the run
-   was stopped when the machine ran out of memory.
+   was stopped when the machine ran out of memory. Two changed units were synthesized alone with the new
+   constraints (`make synth SYNTH_TOP=...`). The tracker at 64 entries has 62,148 cells and a worst slack of
+   -103.4 ps before repair (the read of its flop static table from the lookup's ready flag), and the layout
+   estimate meets the clock by 20 ps. The ingress has 26,031 cells and a worst slack of -951.6 ps before repair,
+   all of it on the lookup header that leaves the unit as a port and also feeds its own second lookup stage, so
+   the 102 fF port load sits on one small driver in the report. The layout estimate, which buffers the ports,
+   meets the clock by 6 ps.
 2. `make pnr` has not passed for every unit on this build. The cell buffer routes clean on this build's RTL,
    with M5 kept off the signal-pin column of every register file (the router had dropped M5-to-M4 vias onto the
    pins, whose M4 ends broke spacing to the macro's own supply pins) and its rows kept 15 um from its macros.
