@@ -252,3 +252,9 @@ have no fix, and the files in item 14 are not yet split.
     a completion (row 79), cells of a contained port held by a requester that withholds credits (row 80), a slow
     host that limits a source's traffic to other hosts (row 81), a second CA for a read (row 82) and an entry left
     in quarantine by a block (row 83).
+23. `cellbuf_unit` fails in the second simulator and passes in the first. Its fenced read phase, which sweeps the
+    cycle of a read's link across the detach of its queue, finds a read linked after the detach that is not
+    answered. The block purge of the own port earlier in the test now frees the host's reads, so the phase starts
+    from a different state than on the previous build, where the test passed in both simulators. Whether the
+    miss is the race of items 7 and 16 in the RTL or the phase's timing from internal signals was not examined.
+    The test is in `dv/tests/known_failures.txt`.
