@@ -213,7 +213,7 @@ have no fix, and the files in item 14 are not yet split.
     `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
     still written twice.
 15. `.ci/run` is above the half-hour aim. In a clean-clone run of this build with an empty home on this machine,
-    the test step took 83 minutes for its 268 runs. Its length is set by the first simulator's top-level runs and
+    the test step took about 78 minutes for its 284 runs. Its length is set by the first simulator's top-level runs and
     by the two sweeps of item 18, which hang and run until the runner's one-hour limit in Verilator. The Verilator
     builds of the cell buffer and register unit testbenches, which ended the previous build's test step, now build
     without gate deduplication and without C++ optimization (front ends of 118 s and 54 s of processor time,
