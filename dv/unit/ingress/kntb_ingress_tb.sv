@@ -24,6 +24,8 @@ module kntb_ingress_tb;
     bit force_upper;
     bit fence_queued;
     bit partial;
+    // cells written before the fence, where the cut is timed exactly
+    int cut_cells = -1;
     int id;
   endclass
 
@@ -263,6 +265,48 @@ module kntb_ingress_tb;
   int commit_countdown = -1;
   int commit_segment = -1;
   logic [63:0] commit_entry;
+
+  // receive-credit account of the port, fed as the cell buffer feeds it
+  typedef struct {
+    kntb_class_e credit_class;
+    kntb_class_e queue_class;
+    kntb_port_t dest;
+    int cells;
+    int cycle;
+  } queued_desc_t;
+
+  int bank_free[NUM_BANKS] = '{default: NUM_CELLS / NUM_BANKS};
+  logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count;
+  logic credit_fenced_q;
+  logic credit_fenced_prev_q;
+  logic credit_enable;
+  logic credit_restart;
+  logic enq_header_end;
+  logic header_drop_fire;
+  logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0] release_valid;
+  logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0] release_desc;
+  kntb_class_e [kntb_cellbuf_pkg::FREE_SOURCES-1:0] release_credit_class;
+  logic [kntb_cellbuf_pkg::FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_cells;
+  kntb_port_t [kntb_cellbuf_pkg::FREE_SOURCES-1:0] release_dest;
+  kntb_class_e [kntb_cellbuf_pkg::FREE_SOURCES-1:0] release_queue_class;
+  kntb_credit_inc_t [NUM_CLASSES-1:0] rx_credit;
+  kntb_cellbuf_pkg::count_t committed_cells;
+  kntb_cellbuf_pkg::count_t committed_headers;
+  logic [kntb_cellbuf_pkg::COUNT_W-1:0] headers_in_flight;
+  logic pool_overcommitted;
+  queued_desc_t queued_descs[$];
+  int credit_cycle = 0;
+  // credits granted since reset or since the last release from a fence
+  int granted_hdr[NUM_CLASSES] = '{default: 0};
+  int granted_data[NUM_CLASSES] = '{default: 0};
+  int reset_hdr[NUM_CLASSES];
+  int reset_data[NUM_CLASSES];
+  // the driver raises the fence with the beat of this number
+  int cut_at_beat = -1;
+
+  function automatic int bank_of(int ptr);
+    return int'(kntb_cell_ptr_t'(ptr) >> ROW_W);
+  endfunction
 
   task automatic fail(string msg);
     errors++;
@@ -529,6 +573,11 @@ module kntb_ingress_tb;
     if (t.partial) begin
       check(count < want, $sformatf("%s tlp %0d cut by the fence has %0d cells", what, t.id, count
             ));
+      if (t.cut_cells >= 0) begin
+        check(count == t.cut_cells, $sformatf(
+              "%s tlp %0d cut by the fence has %0d cells, expected %0d", what, t.id, count,
+              t.cut_cells));
+      end
     end else begin
       check(count == want, $sformatf(
             "%s tlp %0d cell count %0d, expected %0d", what, t.id, count, want));
@@ -546,6 +595,7 @@ module kntb_ingress_tb;
       end
       cell_live[ptr] = 0;
       free_cells.push_back(ptr);
+      bank_free[bank_of(ptr)]++;
     end
   endtask
 
@@ -638,6 +688,7 @@ module kntb_ingress_tb;
           check(!cell_live[ptr], $sformatf("cell %0d written twice", ptr));
           cell_store[ptr] = cell_wr_data[slot];
           cell_live[ptr]  = 1;
+          bank_free[bank_of(ptr)]--;
         end
       end
       void'(free_cells.size());
@@ -945,6 +996,10 @@ module kntb_ingress_tb;
       beat_t b;
       b = beat_queue.pop_front();
       beats_driven++;
+      if (beats_driven == cut_at_beat) begin
+        fenced = 1'b1;
+        cut_at_beat = -1;
+      end
       rx_valid <= 1'b1;
       rx_data <= b.data;
       rx_sop <= b.sop;
@@ -1317,6 +1372,90 @@ module kntb_ingress_tb;
     check(sent.size() > sent_before, "no tlp after the release");
   endtask
 
+  // cycles for the credits of an idle port to reach their limits
+  localparam int unsigned CREDIT_SETTLE_CYCLES = 300;
+
+  function automatic int header_limit(int cls);
+    case (kntb_class_e'(cls))
+      CLS_P:   return OUT_HDR_MAX_P;
+      CLS_NP:  return OUT_HDR_MAX_NP;
+      default: return OUT_HDR_MAX_CPL;
+    endcase
+  endfunction
+
+  task automatic record_reset_credits();
+    repeat (CREDIT_SETTLE_CYCLES) @(negedge clk);
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      reset_hdr[cls]  = granted_hdr[cls];
+      reset_data[cls] = granted_data[cls];
+      check(reset_hdr[cls] == header_limit(cls), $sformatf(
+            "class %0d: %0d header credits after reset, expected %0d", cls, reset_hdr[cls],
+            header_limit(cls)));
+      check(reset_data[cls] > 0, $sformatf("class %0d: no data credits after reset", cls));
+    end
+  endtask
+
+  // one tlp of the given cells cut by the fence after the given beats were received
+  task automatic cut_one(bit completion, bit upper, int cells, int beats);
+    tlp_c t;
+    set_containment(0, 4'b0000, 0);
+    if (completion) begin
+      t = make_cpl(1, TAG_W'(4), 16 * cells);
+      t.hdr.byte_count = CUT_BYTE_COUNT;
+    end else begin
+      t = make_tlp(TLP_MWR, slot_addr(0, 64'h2_0000), 16 * cells, GOOD_ID_0, HIT_BAR2);
+    end
+    t.force_upper = upper;
+    t.partial = 1;
+    // a tlp that starts at byte 32 completes its first cell with its second beat
+    t.cut_cells = upper ? beats - 1 : beats;
+    flush_beat();
+    cut_at_beat = beats_driven + beats;
+    send(t);
+    flush_beat();
+    wait_drained();
+  endtask
+
+  // Writes and completions of 2 to 8 cells, starting in either half of a beat, are cut at
+  // every cell. Once released, the port must advertise what it did after reset.
+  task automatic cut_sweep_phase();
+    int cuts;
+    cuts = 0;
+    for (int completion = 0; completion < 2; completion++) begin
+      for (int upper = 0; upper < 2; upper++) begin
+        for (int cells = 2; cells <= MAX_TLP_CELLS; cells++) begin
+          for (int beats = 1; beats < cells + upper; beats++) begin
+            cut_one(completion[0], upper[0], cells, beats);
+            cuts++;
+          end
+        end
+      end
+    end
+    set_containment(0, 4'b0000, 0);
+    wait_drained();
+    while (queued_descs.size() != 0) @(negedge clk);
+    repeat (CREDIT_SETTLE_CYCLES) @(negedge clk);
+
+    check(tb_credit.u_account.owed_cells == '0, $sformatf(
+          "%0d cells owed after %0d cuts", tb_credit.u_account.owed_cells, cuts));
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      check(tb_credit.u_account.flight_cells[cls] == '0 &&
+            tb_credit.u_account.flight_headers[cls] == '0 &&
+            tb_credit.u_account.queued_cells[cls] == '0 &&
+            tb_credit.u_account.queued_descs[cls] == '0, $sformatf(
+            "class %0d: %0d cells and %0d headers in flight, %0d cells and %0d descriptors queued",
+            cls, tb_credit.u_account.flight_cells[cls], tb_credit.u_account.flight_headers[cls],
+            tb_credit.u_account.queued_cells[cls], tb_credit.u_account.queued_descs[cls]));
+      check(granted_hdr[cls] == reset_hdr[cls] && granted_data[cls] == reset_data[cls],
+            $sformatf(
+            "class %0d: %0d header and %0d data credits after %0d cuts, %0d and %0d after reset",
+            cls, granted_hdr[cls], granted_data[cls], cuts, reset_hdr[cls], reset_data[cls]));
+    end
+    $display("credits after %0d cuts: posted %0d/%0d non-posted %0d/%0d completion %0d/%0d", cuts,
+             granted_hdr[CLS_P], granted_data[CLS_P], granted_hdr[CLS_NP], granted_data[CLS_NP],
+             granted_hdr[CLS_CPL], granted_data[CLS_CPL]);
+  endtask
+
   localparam int unsigned WATCHDOG_CYCLES = 80000;
 
   initial begin
@@ -1411,6 +1550,7 @@ module kntb_ingress_tb;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
+    record_reset_credits();
 
     write_segment(0, 1, 0, 64'h0000_0005_0000_0000);
     write_segment(1, 1, 2, 64'h0000_0020_0000_3000);
@@ -1560,6 +1700,7 @@ module kntb_ingress_tb;
     repeat (10) @(negedge clk);
 
     containment_phase();
+    cut_sweep_phase();
 
     check(arrival_index == sent.size(), "arrival count");
     check(observed_fence_drops == expected_fence_drops, $sformatf(
@@ -1609,6 +1750,105 @@ module kntb_ingress_tb;
     end else begin
       $display("TEST FAILED");
       $fatal(1);
+    end
+  end
+
+  kntb_cellbuf_credit #(
+      .PORT(PORT)
+  ) tb_credit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_dest_cap        (cfg.port[PORT].dest_cap),
+      .cfg_cell_reserve    (cfg.port[PORT].cell_reserve),
+      .cfg_desc_reserve    (cfg.port[PORT].desc_reserve),
+      .cfg_split_pool      (cfg.port[PORT].split_pool),
+      .enable              (credit_enable),
+      .restart             (credit_restart),
+      .arrival_valid       (arrival_valid),
+      .arrival_class       (arrival_class),
+      .arrival_data_credits(arrival_data_credits),
+      .cell_write          (cell_wr_valid),
+      .enq_fire            (enq_header_end),
+      .enq_queued          (enq_op == ENQ_QUEUE),
+      .enq_dest            (enq_dest),
+      .enq_queue_class     (enq_class),
+      .enq_tlp_type        (enq_desc.tlp_type),
+      .enq_length          (enq_desc.length),
+      .header_drop_fire    (header_drop_fire),
+      .release_valid       (release_valid),
+      .release_desc        (release_desc),
+      .release_credit_class(release_credit_class),
+      .release_cells       (release_cells),
+      .release_dest        (release_dest),
+      .release_queue_class (release_queue_class),
+      .bank_free_count     (bank_free_count),
+      .ntb_ctl_rx_credit   (rx_credit),
+      .committed_cells     (committed_cells),
+      .committed_headers   (committed_headers),
+      .headers_in_flight   (headers_in_flight),
+      .pool_overcommitted  (pool_overcommitted)
+  );
+
+  assign enq_header_end = enq_valid && enq_ready && enq_op inside {ENQ_QUEUE, ENQ_HOLD};
+  assign header_drop_fire = drop_valid && drop_ready && !drop_cells_only;
+  assign credit_enable = !credit_fenced_q;
+  assign credit_restart = credit_fenced_prev_q && !credit_fenced_q;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_free_count[bank] = CELL_CNT_W'(bank_free[bank]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_fenced_q <= 1'b0;
+      credit_fenced_prev_q <= 1'b0;
+    end else begin
+      credit_fenced_q <= fenced;
+      credit_fenced_prev_q <= credit_fenced_q;
+    end
+  end
+
+  // queued descriptors are freed a few cycles later, one per cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      credit_cycle++;
+      if (enq_valid && enq_ready && enq_op == ENQ_QUEUE) begin
+        queued_descs.push_back('{
+            credit_class: tlp_class(enq_desc.tlp_type),
+            queue_class: enq_class,
+            dest: enq_dest,
+            cells: tlp_has_data(enq_desc.tlp_type) ?
+                (int'(data_credits(enq_desc.length)) + 3) / 4 : 0,
+            cycle: credit_cycle
+        });
+      end
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        if (credit_restart) begin
+          granted_hdr[cls]  = 0;
+          granted_data[cls] = 0;
+        end else begin
+          granted_hdr[cls]  += int'(rx_credit[cls].hdr);
+          granted_data[cls] += int'(rx_credit[cls].data);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    release_valid <= '0;
+    release_desc <= '0;
+    if (rst_n && queued_descs.size() != 0 && credit_cycle - queued_descs[0].cycle > 8) begin
+      queued_desc_t released;
+      released = queued_descs.pop_front();
+      release_valid[kntb_cellbuf_pkg::INTERNAL_FREE] <= 1'b1;
+      release_desc[kntb_cellbuf_pkg::INTERNAL_FREE] <= 1'b1;
+      release_credit_class[kntb_cellbuf_pkg::INTERNAL_FREE] <= released.credit_class;
+      release_cells[kntb_cellbuf_pkg::INTERNAL_FREE] <= TLP_CELL_CNT_W'(
+          released.cells > MAX_TLP_CELLS ? MAX_TLP_CELLS : released.cells);
+      release_dest[kntb_cellbuf_pkg::INTERNAL_FREE] <= released.dest;
+      release_queue_class[kntb_cellbuf_pkg::INTERNAL_FREE] <= released.queue_class;
     end
   end
 

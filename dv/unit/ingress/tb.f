@@ -13,4 +13,9 @@ rtl/kntb_ingress_decide.sv
 rtl/kntb_ingress_lookup.sv
 rtl/kntb_ingress.sv
 rtl/kntb_ingress_checker.sv
+rtl/kntb_cellbuf_pkg.sv
+rtl/kntb_cellbuf_credit_account.sv
+rtl/kntb_cellbuf_credit_room.sv
+rtl/kntb_cellbuf_credit_grant.sv
+rtl/kntb_cellbuf_credit.sv
 dv/unit/ingress/kntb_ingress_tb.sv
