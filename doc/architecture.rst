@@ -426,11 +426,16 @@ have arrived and not yet ended, and the cells and descriptors held by queued des
 cells and descriptor at arrival. The charge moves to the descriptor at the enqueue and is released when the header is
 dropped or held or its descriptor is freed. The accounting relies on these rules of the ingress:
 
-* enqueues, holds and header-ending drops come in arrival order;
+* enqueues, holds and header-ending drops come in arrival order, at most one in a cycle;
 * a header never ends in its arrival cycle;
-* the ingress writes exactly ``min(ceil(data_credits/4), 8)`` cells for every TLP, which is the cell charge of its
-  arrival;
+* the ingress writes exactly ``min(ceil(data_credits/4), 8)`` cells for every TLP that the fence does not cut short,
+  which is the cell charge of its arrival, and the header drop of a TLP that the fence cuts short carries the cells it
+  wrote;
 * ``ing_cbuf_cell_wr_valid[1]`` is only asserted together with ``ing_cbuf_cell_wr_valid[0]``.
+
+The cells that an arrived header still owes are its charge less the cells written. When a header drop releases its
+arrival charge, the part of the charge beyond the cells that the drop carries is no longer owed, which returns the
+cells of a TLP cut short by the fence.
 
 Outstanding credits of ``h`` headers and ``d`` data credits can bring at most ``min(h + floor(d/4), d, 8h)`` cells,
 because every TLP with data takes one header, at least one data credit and at most eight cells. Granting ``a`` more

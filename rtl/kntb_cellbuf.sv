@@ -439,6 +439,7 @@ module kntb_cellbuf
       .enq_tlp_type        (ing_cbuf_enq_desc.tlp_type),
       .enq_length          (ing_cbuf_enq_desc.length),
       .header_drop_fire    (drop_fire && !ing_cbuf_drop_cells_only),
+      .header_drop_cells   (ing_cbuf_drop_num_cells),
       .release_valid       (release_valid),
       .release_desc        (release_desc),
       .release_credit_class(release_credit_class),

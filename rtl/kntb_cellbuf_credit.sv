@@ -28,6 +28,7 @@ module kntb_cellbuf_credit
     input kntb_tlp_type_e enq_tlp_type,
     input logic [LEN_W-1:0] enq_length,
     input logic header_drop_fire,
+    input logic [TLP_CELL_CNT_W-1:0] header_drop_cells,
 
     // descriptor frees
     input logic [FREE_SOURCES-1:0] release_valid,
@@ -117,6 +118,7 @@ module kntb_cellbuf_credit
       .enq_tlp_type        (enq_tlp_type),
       .enq_length          (enq_length),
       .header_drop_fire    (header_drop_fire),
+      .header_drop_cells   (header_drop_cells),
       .release_valid       (release_valid),
       .release_desc        (release_desc),
       .release_credit_class(release_credit_class),

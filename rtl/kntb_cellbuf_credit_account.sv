@@ -19,6 +19,7 @@ module kntb_cellbuf_credit_account
     input kntb_tlp_type_e enq_tlp_type,
     input logic [LEN_W-1:0] enq_length,
     input logic header_drop_fire,
+    input logic [TLP_CELL_CNT_W-1:0] header_drop_cells,
 
     // descriptor frees
     input logic [FREE_SOURCES-1:0] release_valid,
@@ -79,6 +80,7 @@ module kntb_cellbuf_credit_account
   kntb_class_e enq_credit_class_q;
   cells_t enq_cells_q;
   logic header_drop_fire_q;
+  cells_t header_drop_cells_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,6 +108,9 @@ module kntb_cellbuf_credit_account
       enq_queue_class_q <= enq_queue_class;
       enq_credit_class_q <= tlp_class(enq_tlp_type);
       enq_cells_q <= tlp_has_data(enq_tlp_type) ? charge_cells(data_credits(enq_length)) : '0;
+    end
+    if (header_drop_fire) begin
+      header_drop_cells_q <= header_drop_cells;
     end
   end
 
@@ -144,6 +149,27 @@ module kntb_cellbuf_credit_account
     end
     charge_release_q[0] <= charge_fifo_q[charge_head_q];
     charge_release_q[1] <= charge_fifo_q[charge_head_q+HDR_FIFO_W'(1)];
+  end
+
+  // A tlp cut by the fence was charged at arrival for cells it never wrote. Its drop carries the
+  // cells it has, and the rest go back to the cells owed as the charge is released. Only one
+  // header ends per cycle, so a drop ending alone owns the head of the charges.
+  logic owed_return_valid_q;
+  cells_t owed_return_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_return_valid_q <= 1'b0;
+    end else begin
+      owed_return_valid_q <= header_drop_fire_q && !enq_fire_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_drop_fire_q) begin
+      owed_return_q <= (charge_fifo_q[charge_head_q].cells > header_drop_cells_q)
+          ? charge_fifo_q[charge_head_q].cells - header_drop_cells_q : '0;
+    end
   end
 
   logic enq_fire_release_q;
@@ -194,6 +220,9 @@ module kntb_cellbuf_credit_account
     end else begin
       count_t owed;
       owed = owed_cells_q;
+      if (owed_return_valid_q) begin
+        owed = owed - COUNT_W'(owed_return_q);
+      end
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         owed = owed - COUNT_W'(cell_write[slot]);
         if (arrival_valid_q[slot]) begin

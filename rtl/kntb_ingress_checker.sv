@@ -81,6 +81,12 @@ module kntb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     stage4_advance |-> (decide_enq != (decide_drop && !decide_cells_only)));
 
+  // the credit account pairs a header drop with the oldest arrival charge
+  header_end_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD} &&
+      ing_cbuf_drop_valid && cbuf_ing_drop_ready && !ing_cbuf_drop_cells_only));
+
   cells_only_with_enqueue :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage4_advance && decide_drop && decide_cells_only |-> decide_enq);

@@ -1775,6 +1775,7 @@ module kntb_ingress_tb;
       .enq_tlp_type        (enq_desc.tlp_type),
       .enq_length          (enq_desc.length),
       .header_drop_fire    (header_drop_fire),
+      .header_drop_cells   (drop_num_cells),
       .release_valid       (release_valid),
       .release_desc        (release_desc),
       .release_credit_class(release_credit_class),
