@@ -397,26 +397,11 @@ stay taken until it is freed, by ``ENQ_FREE`` or by the client that sends it aft
 counts neither against its class nor against the destination cap. Because every held completion carries at least one
 cell, the pool also keeps one descriptor for each of its cells out of the receive credits.
 
-The largest pool is the one that the buffer can back while idle with its host still holding every credit it may have
-been granted. Granted credits are never taken back, and each class is charged the larger of its use and its reserve.
-An idle buffer with the reserves at their reset values can be charged as follows.
-
-.. table:: Charges of an idle buffer
-
-   ==========  ================================  ======================================================
-   Class       Descriptors                       Cells
-   ==========  ================================  ======================================================
-   Posted      24, the outstanding header limit  120, the worst case of 24 headers and 384 data credits
-   Non-posted  16, the reserve                   32, the reserve
-   Completion  28, the outstanding header limit  124, the worst case of 28 headers and 384 data credits
-   Total       68                                276
-   ==========  ================================  ======================================================
-
-Of the 256 descriptors, 16 are kept for built completions and 68 can be charged as above, which leaves 172 for the
-pool. The cells do not limit it, because 512 cells less 172 leave 340 for the 276. The register file therefore holds
-``split_pool`` at 172 or below (``SPLIT_POOL_MAX``). A reserve raised above the figure in the table lowers the usable
-pool by the same amount, which the register manual leaves to management. At 172 the posted class can hold at most 36
-descriptors, the 68 less the reserves of the two other classes.
+The register file holds ``split_pool`` at or below ``SPLIT_POOL_MAX`` (172), the largest pool that an idle buffer
+can back while its host still holds every credit it may have been granted. The register manual derives the figure
+(section Per-port management registers). A reserve raised above the charge of its class in that derivation lowers
+the usable pool by the same amount, which the register manual leaves to management. At 172 the classes can be charged
+68 descriptors, and the posted class can hold at most 36 of them, the 68 less the reserves of the two other classes.
 
 Receive credits
 ~~~~~~~~~~~~~~~

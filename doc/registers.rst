@@ -546,9 +546,24 @@ The block of port p starts at ``0x00100 + 0x80*p``.
        byte enable set.
 
 The split-read pool keeps one descriptor out of the receive credits for each of its cells, because every held
-completion carries at least one cell. Of the 256 descriptors of a buffer, 16 are kept for built completions, and
-an idle buffer can still be charged 68 by the credits its host holds and the reserves (24 posted and 28
-completion header credits, and the non-posted reserve of 16), which leaves 172 for the pool. Management must keep
+completion carries at least one cell. ``SPLIT_POOL`` is held at 172 (``KNTB_SPLIT_POOL_MAX``), the largest pool
+that buffer p can back while idle with its host still holding every credit it may have been granted. Granted
+credits are never taken back, and each class is charged the larger of its use and its reserve. With the reserves
+at their reset values an idle buffer can be charged as follows.
+
+.. table:: Charges of an idle buffer
+
+   ==========  ================================  ======================================================
+   Class       Descriptors                       Cells
+   ==========  ================================  ======================================================
+   Posted      24, the outstanding header limit  120, the worst case of 24 headers and 384 data credits
+   Non-posted  16, the reserve                   32, the reserve
+   Completion  28, the outstanding header limit  124, the worst case of 28 headers and 384 data credits
+   Total       68                                276
+   ==========  ================================  ======================================================
+
+Of the 256 descriptors, 16 are kept for built completions and 68 can be charged as above, which leaves 172 for
+the pool. The cells do not limit it, because 512 cells less 172 leave 340 for the 276. Management must keep
 ``SPLIT_POOL`` plus, for each class, the larger of its ``DESC_RESERVE`` and its header credit limit (24 posted, 8
 non-posted, 28 completion) at or below 240. In the same way ``SPLIT_POOL`` plus, for each class, the larger of its
 ``CELL_RESERVE`` and the cells its credit limits can bring (120 posted, 12 non-posted, 124 completion) must stay

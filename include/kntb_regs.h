@@ -112,6 +112,7 @@
 #define KNTB_DEST_CAP(p, d) (KNTB_PORT_BLOCK(p) + 0x10u + 4u * (uint32_t)(d))
 #define KNTB_CELL_RESERVE(p, c) (KNTB_PORT_BLOCK(p) + 0x20u + 4u * (uint32_t)(c))
 #define KNTB_SPLIT_POOL(p) (KNTB_PORT_BLOCK(p) + 0x2Cu)
+#define KNTB_SPLIT_POOL_MAX 172u
 #define KNTB_DESC_RESERVE(p, c) (KNTB_PORT_BLOCK(p) + 0x30u + 4u * (uint32_t)(c))
 #define KNTB_STALL_WEIGHT(p) (KNTB_PORT_BLOCK(p) + 0x3Cu)
 #define KNTB_STALL_THRESHOLD(p) (KNTB_PORT_BLOCK(p) + 0x40u)
