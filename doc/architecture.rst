@@ -449,8 +449,9 @@ reach the controller and be used. Completions get the most headers, because 64-b
 cycle. The header limits add up to 60, which leaves four headers of the header queue for TLPs in flight.
 
 The room of every class is computed by a pipeline of nine registered stages. The decision grants one class per cycle,
-round robin over the classes whose grant fits, at most 12 headers and 64 data credits at a time. A grant reaches the
-accounting state one cycle after its decision, and the stages work on state that is ten decisions old. A class that
+round robin over the classes whose grant fits, at most 12 headers and 64 data credits at a time. The grant register
+is duplicated, one copy driving ``ntb_ctl_rx_credit`` and one the accounting, to keep the port load off the adders of
+the accounting. A grant reaches the accounting state one cycle after its decision, and the stages work on state that is ten decisions old. A class that
 was granted is therefore not granted again for ten cycles, and the decision keeps the worst-case cells and headers of
 the last grant of every class while its hold runs, granting a class only when the sums over the held grants fit the
 margins of its candidate. Arrivals and frees only lower the use, which makes stale stages conservative. A destination

@@ -189,10 +189,9 @@ module kntb_cellbuf_credit
       .cell_margin  (cell_margin),
       .header_margin(header_margin),
       .grant_wanted (grant_wanted),
-      .grant        (grant)
+      .grant        (grant),
+      .grant_port   (ntb_ctl_rx_credit)
   );
-
-  assign ntb_ctl_rx_credit = grant;
 
   // checker view, with the grant of the last cycle counted as outstanding
   count_t [NUM_CLASSES-1:0] out_headers_all;

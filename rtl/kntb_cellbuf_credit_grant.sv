@@ -16,7 +16,8 @@ module kntb_cellbuf_credit_grant
     input count_t [NUM_CLASSES-1:0] header_margin,
     input logic   [NUM_CLASSES-1:0] grant_wanted,
 
-    output kntb_credit_inc_t [NUM_CLASSES-1:0] grant
+    output kntb_credit_inc_t [NUM_CLASSES-1:0] grant,
+    output kntb_credit_inc_t [NUM_CLASSES-1:0] grant_port
 );
 
   localparam int unsigned HOLD_W = $clog2(WINDOW + 1);
@@ -79,11 +80,14 @@ module kntb_cellbuf_credit_grant
     if (!rst_n) begin
       next_class_q <= '0;
       grant <= '0;
+      grant_port <= '0;
       hold_q <= '0;
       held_cells_q <= '0;
       held_headers_q <= '0;
     end else begin
       grant <= grant_next;
+      // a copy of the grant for the controller, so that the port load stays off the account's adders
+      grant_port <= grant_next;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (grant_found && grant_class == kntb_class_e'(cls)) begin
           hold_q[cls] <= HOLD_W'(WINDOW);
