@@ -22,6 +22,14 @@ module kntb_cellbuf_credit_grant
 
   localparam int unsigned HOLD_W = $clog2(WINDOW + 1);
 
+  // The controller takes its own copy of the grant, so that the port load stays off the account's
+  // adders. Both are kept, because synthesis would otherwise join the two equal registers.
+  (* keep *) kntb_credit_inc_t [NUM_CLASSES-1:0] grant_q;
+  (* keep *) kntb_credit_inc_t [NUM_CLASSES-1:0] grant_port_q;
+
+  assign grant = grant_q;
+  assign grant_port = grant_port_q;
+
   // grants of the last WINDOW decisions, which the candidates have not seen. A
   // class is granted at most once in WINDOW cycles, so the window holds at
   // most one grant per class, kept with the class while its hold runs.
@@ -79,15 +87,14 @@ module kntb_cellbuf_credit_grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_class_q <= '0;
-      grant <= '0;
-      grant_port <= '0;
+      grant_q <= '0;
+      grant_port_q <= '0;
       hold_q <= '0;
       held_cells_q <= '0;
       held_headers_q <= '0;
     end else begin
-      grant <= grant_next;
-      // a copy of the grant for the controller, so that the port load stays off the account's adders
-      grant_port <= grant_next;
+      grant_q <= grant_next;
+      grant_port_q <= grant_next;
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (grant_found && grant_class == kntb_class_e'(cls)) begin
           hold_q[cls] <= HOLD_W'(WINDOW);
