@@ -570,6 +570,12 @@ takes no step in a cycle that appends to the list under the cursor, so the tail 
 being replaced. The join is found from the enqueue stage alone, apart from the store read port that the walk shares, so
 the yield forms no combinational loop.
 
+Whether the reads of a list are answered or freed is decided once for the list. A non-posted queue that a purge of the
+buffer's own port closed can stay closed by the purge of its destination after the own port is released, while
+the walk still holds a list of freed reads for it. A read that links in that state must be answered, so it waits in the
+second enqueue stage until the walk has finished that list, and then starts a new one. The wait is bounded by the length
+of that list, and the link toward ``x`` keeps ``x`` from counting as walked in the meantime.
+
 The closed queues alone do not cover a short purge of ``x`` during a long walk of another port, because ``x`` can be
 answered and released, and its queues reopened, while the late TLP still waits behind an ``ENQ_FREE``. Port ``x``
 therefore counts as walked only while neither the enqueue port nor an enqueue stage holds a link toward ``x``

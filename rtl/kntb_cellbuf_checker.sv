@@ -556,6 +556,23 @@ module kntb_cellbuf_checker
   a_purged_queue_stays_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !closed_queue_used);
 
+  // A read that joins a list of the walk takes the outcome that the closure of its queue gives
+  // in that cycle. The fence pulse of this port turns every list it names to freed reads, also
+  // the one that a read joins in that cycle.
+  int read_join_queue;
+  logic read_join_outcome_error;
+
+  assign read_join_queue = int'(u_queues.e2_queue);
+  assign read_join_outcome_error = u_queues.link_join && u_queues.e2_op == ENQ_QUEUE
+      && u_queues.e2_class == CLS_NP && u_queues.u_purge.list_live_q[read_join_queue]
+      && !u_queues.u_purge.free_target[read_join_queue]
+      && u_queues.u_purge.list_answer_q[read_join_queue]
+      != (u_queues.u_purge.closed_answer[read_join_queue]
+      && !u_queues.u_purge.closed_free[read_join_queue]);
+
+  a_read_join_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_join_outcome_error);
+
   // a free with answer set keeps the descriptor, so it cannot free cells
   logic [NUM_PORTS-1:0] free_cells_answered_q;
 

@@ -35,6 +35,8 @@ module kntb_cellbuf_purge
     input kntb_desc_idx_t join_idx,
     output logic join_append,
     output kntb_desc_idx_t join_tail,
+    // a read that would join a live list of the other outcome waits until that list is walked
+    output logic [QUEUE_SLOTS-1:0] join_wait,
 
     // queues taken over by the walk in this cycle; the live queues are empty
     // from the next cycle on
@@ -97,6 +99,7 @@ module kntb_cellbuf_purge
   logic [QUEUE_SLOTS-1:0] closed_answer;
   logic [QUEUE_SLOTS-1:0] closed_free;
   logic [QUEUE_SLOTS-1:0] join_start;
+  logic [QUEUE_SLOTS-1:0] read_queues;
   logic join_cursor;
   logic cursor_live;
   logic cursor_last;
@@ -174,6 +177,20 @@ module kntb_cellbuf_purge
   end
 
   assign closed = closed_answer | closed_free;
+
+  always_comb begin
+    read_queues = '0;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      read_queues[dest*NUM_CLASSES+int'(CLS_NP)] = 1'b1;
+    end
+  end
+
+  // Whether a read is answered or freed is kept per list, but a queue closed by a purge of this
+  // port stays closed by the purge of its destination after this port is released. A read that
+  // links then must be answered, so it may not join a list of freed reads that the walk has not
+  // finished.
+  assign join_wait = closed & read_queues & list_live_q
+      & (list_answer_q ^ (closed_answer & ~closed_free));
   assign join_start = join_hit & ~list_live_q & ~detach;
   assign join_append = (join_hit & list_live_q) != '0;
   assign join_cursor = (join_hit & cursor_q) != '0;

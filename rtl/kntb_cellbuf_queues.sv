@@ -233,6 +233,8 @@ module kntb_cellbuf_queues
   logic e2_reads;
   logic e2_port_free;
   logic e2_advance;
+  queue_t e2_queue;
+  logic [QUEUE_SLOTS-1:0] join_wait;
 
   logic enq_fire;
   logic enq_load;
@@ -258,7 +260,8 @@ module kntb_cellbuf_queues
   assign e2_writes = e2_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
   assign e2_reads = e2_op == ENQ_FREE;
   // a relink takes the link port and the purge walk takes the read port first
-  assign e2_port_free = e2_links ? !relink_fire : e2_reads ? !walk_valid && list_path_free : 1'b1;
+  assign e2_port_free = e2_links ? !relink_fire && !join_wait[e2_queue]
+      : e2_reads ? !walk_valid && list_path_free : 1'b1;
   assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
   assign side_read = e2_advance && e2_reads;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
@@ -601,7 +604,6 @@ module kntb_cellbuf_queues
   queue_t link_queue;
   kntb_desc_idx_t link_idx;
   logic [QUEUE_SLOTS-1:0] closed;
-  queue_t e2_queue;
   logic link_join;
   logic [QUEUE_SLOTS-1:0] join_hit;
   logic join_append;
@@ -620,7 +622,8 @@ module kntb_cellbuf_queues
   // apart from e2_advance, which hangs on the walk for reads, because the walk
   // yields to a link into the list it is on.
   assign e2_queue  = queue_of(e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL);
-  assign link_join = e2_valid && e2_links && e2_cells_written && !relink_fire && closed[e2_queue];
+  assign link_join = e2_valid && e2_links && e2_cells_written && !relink_fire && closed[e2_queue]
+      && !join_wait[e2_queue];
 
   always_comb begin
     join_hit = '0;
@@ -651,6 +654,7 @@ module kntb_cellbuf_queues
       .join_idx           (e2_idx),
       .join_append        (join_append),
       .join_tail          (join_tail),
+      .join_wait          (join_wait),
       .detach             (detach),
       .pop_hold           (pop_hold),
       .walk_valid         (walk_valid),

@@ -59,8 +59,10 @@ module kntb_cellbuf_tb;
   localparam int RELEASE_DELAYS = 8;
   localparam int RELEASE_SETTLE_CYCLES = 16;
   localparam int OWN_ANSWER_READS = 8;
-  // fenced read: pulse offsets swept on either side of the measured link, and rounds of the sweep
+  // fenced read: pulse offsets swept on either side of the measured link, rounds of the sweep,
+  // and reads that link back to back, so that some passes link reads on both sides of the detach
   localparam int FENCED_READ_SPREAD = 12;
+  localparam int FENCED_READ_BURST = 4;
   localparam int FENCED_READ_ROUNDS = 3;
   localparam int FENCED_READ_WALK_WAIT = 64;
   // walk budget: two cycles per descriptor or per cell, whichever is more, and a fixed allowance
@@ -2795,6 +2797,8 @@ module kntb_cellbuf_tb;
     int reads;
     int hits;
     int answers;
+    int straddles;
+    int freed_here;
     bit answer_due;
     int dones_before[NUM_PORTS];
     tlp_t read;
@@ -2804,6 +2808,7 @@ module kntb_cellbuf_tb;
     link_offset = -1;
     hits = 0;
     answers = 0;
+    straddles = 0;
     for (int pass = 0; pass <= FENCED_READ_ROUNDS * (2 * FENCED_READ_SPREAD + 1); pass++) begin
       bit calibrate;
       calibrate = pass == 0;
@@ -2875,11 +2880,11 @@ module kntb_cellbuf_tb;
       dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
       class_enable = '{1'b0, 1'b1, 1'b0};
       set_traffic(1'b1, 30, 1, 16);
-      while (ending.size() + arriving.size() == 0 && cycle - start < 2000) step();
+      while (ending.size() + arriving.size() < FENCED_READ_BURST && cycle - start < 2000) step();
       set_traffic(1'b0, 0, 1, 128);
       while (arriving.size() > 0 && cycle - start < 2000) step();
       reads = ending.size();
-      if (reads == 0 || side_ops.size() != 1) begin
+      if (reads < FENCED_READ_BURST || side_ops.size() != 1) begin
         fail("the reads toward port 1 did not wait behind the frees");
       end
 
@@ -2948,6 +2953,7 @@ module kntb_cellbuf_tb;
                        voq[1][CLS_NP].size(), fenced_read_links.size(), reads));
       end
       answer_due = 1'b0;
+      freed_here = 0;
       while (voq[1][CLS_NP].size() > 0 && fenced_read_links.size() > 0) begin
         int link_edge;
         read = voq[1][CLS_NP].pop_front();
@@ -2964,8 +2970,10 @@ module kntb_cellbuf_tb;
         end else begin
           descs_held--;
           tlps_done++;
+          freed_here++;
         end
       end
+      straddles += int'(answer_due && freed_here > 0);
       if (answer_due && voq_nonempty[PORT] != (NUM_CLASSES'(1) << LOCAL_QUEUE_CLASS)) begin
         fail("a read linked after the detach was not answered");
       end
@@ -2992,8 +3000,10 @@ module kntb_cellbuf_tb;
       all_clients(1'b1);
       drain(40000);
     end
-    $display("  %0d reads linked in the detach cycle, %0d answered after it", hits, answers);
+    $display("  %0d reads linked in the detach cycle, %0d answered after it, %0d passes on both sides",
+             hits, answers, straddles);
     if (hits == 0) fail("no read linked in the cycle port 1 detached its queue");
+    if (straddles == 0) fail("no pass linked reads on both sides of the detach");
     check_split_room(SPLIT_POOL_CELLS);
     cfg.port[PORT].split_pool = '0;
   endtask
