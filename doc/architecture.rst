@@ -978,7 +978,13 @@ latches into it the retire count (with a write granted in that cycle counted) an
 completion head of ``x`` is marked when the set of its own ``contain_epoch`` is armed, its stamp lies in the latched
 window or its ``behind_fence_drop`` is set, and ``order_free`` is clear. Because the mark is worked out from the
 registered head, a new completion head of ``x`` is held one cycle while ``x`` is armed. A head with
-``behind_fence_drop`` can arrive before the purge is registered, and it is held while its set is not armed.
+``behind_fence_drop`` can arrive before the purge is registered, and it is held while its set is not armed and its
+``contain_epoch`` equals the epoch of ``x``, registered once more in the egress. Such a head can also wait in the
+enqueue stages of buffer ``x`` until after the release of ``x``, when its set has already been disarmed. A head with
+``behind_fence_drop`` whose ``contain_epoch`` differs from the epoch of ``x`` is therefore marked as if its set were
+armed, using the answered record of its own epoch, because the fence purge of that epoch was registered before the
+release. Every new flagged head is held one cycle like the heads of an armed ``x``, so that its mark is known before
+the piece register can take it as a tail.
 
 =================================================  =================================================================
 Head                                               Outcome
@@ -1001,8 +1007,8 @@ carries an older stamp than those linked ahead of it. A converted head needs hea
 data side as a piece without cells, and dropped marked heads are freed with their cells.
 
 Both sets of ``x`` are disarmed when ``x`` is available again and, from then on, its completion class is seen empty in
-the prefetch and in the queue hint. Every marked completion was queued before the release of ``x``, so each of them has
-then left as its CA or been dropped. The set of the older epoch is also disarmed when a completion head of ``x`` carries
+the prefetch and in the queue hint. Every completion marked through a window was queued before the release of ``x``,
+so each of them has then left as its CA or been dropped. The set of the older epoch is also disarmed when a completion head of ``x`` carries
 the current epoch of ``x``, because the completion queue of ``x`` holds the epochs in arrival order, and when the
 completion class of ``x`` is seen empty while ``x`` is still contained, because nothing of the older epoch is queued
 after the release that ended it. A completion that ``x`` queues after its release while the marks are still kept can
@@ -1016,8 +1022,8 @@ answered record, so the waiting completions are still marked and later completio
 still dropped. The two sets cost one window, one flag and 256 answered bits per peer.
 
 The epoch is one bit, so the set of the older epoch is the one that the next release of ``x`` would start again. The
-egress shows it on ``egr_ctn_marks_held[x]``, registered, and the containment unit holds a release of ``x`` from a
-fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
+egress shows it on ``egr_ctn_marks_held[x]``, registered, also while a flagged head of the older epoch waits, and the
+containment unit holds a release of ``x`` from a fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
 completion of the same epoch value again, and every completion is checked only against the marks of its own
 containment, whatever the number of releases.
 

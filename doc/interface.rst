@@ -491,7 +491,8 @@ release) is given in the architecture section on containment, with the rules bel
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
   not delivered as a success, also when it is still queued after x is released and when x is contained again
   while it is still queued. The same holds for a completion without relaxed ordering that x sent after a posted
-  write toward the same requester that the fence dropped, with or without ID-based ordering. The first such
+  write toward the same requester that the fence dropped, with or without ID-based ordering, also when the bridge
+  queues it only after x is released. The first such
   completion of a read, named by its requester ID and tag, becomes one CA completion without data that carries the
   byte count and lower address of the first byte not yet delivered, or is delivered unchanged when it is an error
   completion.

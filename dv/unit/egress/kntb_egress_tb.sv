@@ -2814,6 +2814,66 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
+  // the last completion enqueued, flagged by the ingress behind a posted write that the fence
+  // dropped while the peer was in the given epoch
+  task automatic flag_fence_drop(input int source, input logic epoch, input int key);
+    voq[source][CLS_CPL][$].behind_fence_drop = 1'b1;
+    voq[source][CLS_CPL][$].contain_epoch = epoch;
+    by_id[key].desc = voq[source][CLS_CPL][$];
+  endtask
+
+  // Completions of source 2 flagged behind a write that the fence dropped reach the queue only
+  // after the purge has ended and the peer has been released, so the marks of their epoch are
+  // already disarmed. The first of the read must leave as a completer abort, the second is
+  // dropped, and a completion of the new epoch behind them leaves as data. While the first
+  // waits for credits the egress shows the older epoch as held.
+  task automatic late_flag_phase();
+    int read_l[2];
+    int fresh;
+    int dones;
+    int stale_before;
+    logic old_epoch;
+    stale_before = stale_converted;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    fill_credits();
+
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    wait_purge_done(dones);
+    old_epoch = ing_egr_contain_epoch_next[2];
+    release_peer(2);
+    repeat (40) @(cycle_done);
+    if (egr_ctn_marks_held_seen[2]) fail("marks kept after an idle fence and release");
+
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 41, 256, CPL_SC, -1, 101, 101, read_l[0]);
+    flag_fence_drop(2, old_epoch, read_l[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 41, 128, CPL_SC, read_l[0], 101, 101, read_l[1]);
+    flag_fence_drop(2, old_epoch, read_l[1]);
+    fresh = serial_next;
+    enqueue(2, CLS_CPL, 8, 1'b0);
+    data_completions = 1'b0;
+    stale_convert[read_l[0]] = 1'b1;
+    repeat (100) @(cycle_done);
+    if (!egr_ctn_marks_held_seen[2]) fail("flagged completion of the older epoch not shown as held");
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    expect_dropped(2, read_l[1], "second flagged completion of a read answered after the release");
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("flagged completion queued after the release not answered");
+    if (stale_converted - stale_before != 1) fail("late flagged read sent the wrong number of aborts");
+    if (by_id.exists(id_of(2, fresh))) fail("completion of the new epoch not sent");
+    repeat (8) @(cycle_done);
+    if (egr_ctn_marks_held_seen[2]) fail("older epoch shown as held after its flagged completions left");
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   // While its own port is unavailable the egress keeps no stall score. A purge
   // of the own port drops the heads of every source, reads with an answer,
   // and nothing leaves until the port is available again.
@@ -3626,6 +3686,7 @@ module kntb_egress_tb;
     refence_phase();
     refence_idle_phase();
     stale_drop_phase();
+    late_flag_phase();
     process::self().set_randstate(random_state);
     check_stats();
     concurrent_phase();
