@@ -1037,6 +1037,12 @@ the stop is set, taking an empty beat without sending it and finishing the TLP i
 sampled when the data side loads a beat, a beat that waits for ``ctl_ntb_tx_ready`` is never changed, and no TLP
 starts later than the third cycle after ``ctn_egr_fenced`` rises at the egress. A block stops nothing.
 
+A TLP removed for the stop took its header and data credits from the scheduler at its grant, and the controller
+never sees it. The stop gives those credits back, registered, in the cycle after the beat is taken, as one more
+increment per class that the scheduler adds to the controller's own. Discarded pieces were granted without credits
+and give nothing back. Without the refund every containment would lose the credits of the TLPs it removed, and a
+port contained often enough would stop sending completions for good.
+
 Every piece that enters the issue stage carries a discard bit, a register-read mark (``local_egr_read``) and an
 interrupt-write mark (every TLP taken by ``egr_msix_pop``) in a ring of 32 entries, read when the piece leaves the
 issue stage and when its TLP starts. Every marked TLP removed from a beat gives one bit on ``egr_regs_read_drop`` or

@@ -154,7 +154,9 @@ reset. The bridge returns its initial receive credits within 1,024 cycles after 
 before, and the controller model grants the bridge its transmit credits the same way. Receive credits come back as
 the bridge frees descriptors and cells, so a destination that stops taking TLPs eventually stops the credits of its
 source's class (per-destination caps, see the architecture). The bridge never sends a TLP without the credits for
-it unless the credit type is infinite.
+it unless the credit type is infinite. Transmit credits are kept across link down, hot reset and function-level
+reset of the port. A TLP that the bridge removes at the transmit port when the port is fenced (section
+Containment) uses no credit, so the controller must not count it.
 
 Port configuration
 ------------------

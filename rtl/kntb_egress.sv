@@ -213,6 +213,7 @@ module kntb_egress
   logic [NUM_SLOTS-1:0] xmit_tx_sop;
   kntb_tlp_hdr_t [NUM_SLOTS-1:0] xmit_tx_hdr;
   logic xmit_tx_ready;
+  kntb_credit_refund_t [NUM_CLASSES-1:0] stop_refund;
 
   // configuration and static credit flags, registered at the boundary so no
   // grant path starts at a port
@@ -436,6 +437,7 @@ module kntb_egress
     .issue_sched_ready        (sched_ready),
     .ctl_sched_credit         (ctl_ntb_tx_credit),
     .ctl_sched_credit_infinite(credit_infinite_q),
+    .stop_sched_refund        (stop_refund),
     .sched_grant_valid        (grant_valid),
     .sched_grant              (grant),
     .sched_grant_source       (grant_source),
@@ -680,7 +682,8 @@ module kntb_egress
     .ntb_ctl_tx_hdr     (ntb_ctl_tx_hdr),
     .ctl_ntb_tx_ready   (ctl_ntb_tx_ready),
     .stop_regs_read_drop(egr_regs_read_drop),
-    .stop_regs_msix_drop(egr_regs_msix_drop)
+    .stop_regs_msix_drop(egr_regs_msix_drop),
+    .stop_sched_refund  (stop_refund)
   );
 
   // purges, marks, cancels and buffer frees

@@ -1,5 +1,6 @@
 module kntb_egress_stop
   import kntb_pkg::*;
+  import kntb_sched_pkg::*;
 (
   input logic clk,
   input logic rst_n,
@@ -28,7 +29,10 @@ module kntb_egress_stop
 
   // register-read completions and interrupt writes removed from a beat
   output logic [NUM_SLOTS-1:0] stop_regs_read_drop,
-  output logic [NUM_SLOTS-1:0] stop_regs_msix_drop
+  output logic [NUM_SLOTS-1:0] stop_regs_msix_drop,
+
+  // credits of granted tlps removed from a beat
+  output kntb_credit_refund_t [NUM_CLASSES-1:0] stop_sched_refund
 );
 
   // The ring covers the issue stage, the piece queue of the data side and
@@ -51,6 +55,8 @@ module kntb_egress_stop
   logic [NUM_SLOTS-1:0] slot_keep;
   logic [NUM_SLOTS-1:0] slot_read;
   logic [NUM_SLOTS-1:0] slot_msix;
+  logic [NUM_SLOTS-1:0] slot_refund;
+  kntb_credit_refund_t [NUM_CLASSES-1:0] refund;
 
   // discard flag of every piece in grant order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -101,6 +107,7 @@ module kntb_egress_stop
     slot_keep = '0;
     slot_read = '0;
     slot_msix = '0;
+    slot_refund = '0;
 
     // lower half, then upper half
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -109,6 +116,7 @@ module kntb_egress_stop
         halves = halves - 1'b1;
       end else if (xmit_tx_sop[slot]) begin
         stopped = stop_beat_q || discard_q[pointer];
+        slot_refund[slot] = stop_beat_q && !discard_q[pointer];
         slot_read[slot] = read_q[pointer];
         slot_msix[slot] = msix_q[pointer];
         pointer = pointer + 1'b1;
@@ -120,6 +128,28 @@ module kntb_egress_stop
     open_halves_next = halves;
     open_stopped_next = stopped;
     sent_ptr_next = pointer;
+  end
+
+  // credit refund
+  // A tlp removed for the stop had its credits taken at its grant and never reaches the
+  // controller, which keeps counting them as held by the bridge across the event. They are given
+  // back to the scheduler, or every containment would lose them for good. Discarded pieces were
+  // granted without credits and give nothing back.
+  always_comb begin
+    refund = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_refund[slot]) begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          if (tlp_class(xmit_tx_hdr[slot].tlp_type) == kntb_class_e'(cls)) begin
+            refund[cls].hdr = refund[cls].hdr + 2'd1;
+            if (tlp_has_data(xmit_tx_hdr[slot].tlp_type)) begin
+              refund[cls].data = refund[cls].data +
+                  REFUND_DATA_W'(data_credits(xmit_tx_hdr[slot].length));
+            end
+          end
+        end
+      end
+    end
   end
 
   assign ntb_ctl_tx_valid = xmit_tx_valid && (slot_keep != '0);
@@ -140,7 +170,9 @@ module kntb_egress_stop
       sent_ptr_q <= '0;
       stop_regs_read_drop <= '0;
       stop_regs_msix_drop <= '0;
+      stop_sched_refund <= '0;
     end else begin
+      stop_sched_refund <= (xmit_tx_valid && xmit_tx_ready) ? refund : '0;
       stop_regs_read_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_read & xmit_tx_sop & ~slot_keep : '0;
       stop_regs_msix_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_msix & xmit_tx_sop & ~slot_keep : '0;
       if (!xmit_tx_valid || xmit_tx_ready) begin

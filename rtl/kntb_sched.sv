@@ -16,9 +16,10 @@ module kntb_sched
   input logic [CELL_CNT_W-1:0] cbuf_sched_split_room,
   input logic issue_sched_ready,
 
-  // destination credits
+  // destination credits, and those of granted tlps that the transmit stop removed
   input kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_sched_credit,
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_sched_credit_infinite,
+  input kntb_credit_refund_t [NUM_CLASSES-1:0] stop_sched_refund = '0,
 
   output logic sched_grant_valid,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_grant,
@@ -48,6 +49,8 @@ module kntb_sched
   logic [CELL_CNT_W-1:0] taken_q;
 
   // precomputed per candidate
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] hdr_inc;
+  logic [NUM_CLASSES-1:0][CREDIT_W-1:0] data_inc;
   logic [NUM_CLASSES-1:0] hdr_ok;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] hdr_sum;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] hdr_taken_sum;
@@ -125,10 +128,13 @@ module kntb_sched
   // candidate results in parallel
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      hdr_inc[cls] = CREDIT_W'(ctl_sched_credit[cls].hdr) + CREDIT_W'(stop_sched_refund[cls].hdr);
+      data_inc[cls] = CREDIT_W'(ctl_sched_credit[cls].data) +
+          CREDIT_W'(stop_sched_refund[cls].data);
       hdr_ok[cls] = credit_hdr_q[cls] != '0;
-      hdr_sum[cls] = credit_hdr_q[cls] + CREDIT_W'(ctl_sched_credit[cls].hdr);
-      hdr_taken_sum[cls] = credit_hdr_q[cls] + CREDIT_W'(ctl_sched_credit[cls].hdr) - CREDIT_W'(1);
-      data_sum[cls] = credit_data_q[cls] + CREDIT_W'(ctl_sched_credit[cls].data);
+      hdr_sum[cls] = credit_hdr_q[cls] + hdr_inc[cls];
+      hdr_taken_sum[cls] = credit_hdr_q[cls] + hdr_inc[cls] - CREDIT_W'(1);
+      data_sum[cls] = credit_data_q[cls] + data_inc[cls];
     end
     room_none = room_diff_t'({1'b0, cbuf_sched_split_room}) - room_diff_t'({1'b0, taken_q});
 
@@ -147,7 +153,7 @@ module kntb_sched
 
         data_left[source][cls] = credit_diff_t'({1'b0, credit_data_q[cls]}) -
             credit_diff_t'(cand.data_need);
-        data_taken_sum[source][cls] = credit_data_q[cls] + CREDIT_W'(ctl_sched_credit[cls].data) -
+        data_taken_sum[source][cls] = credit_data_q[cls] + data_inc[cls] -
             CREDIT_W'(cand.data_need);
         room_taken[source][cls] = room_none - room_diff_t'({1'b0, cand.reserve_cells});
         deficit_left[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) -

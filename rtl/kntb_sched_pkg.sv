@@ -19,6 +19,14 @@ package kntb_sched_pkg;
   localparam int unsigned TAIL_CELLS = 3;
   localparam int unsigned TAIL_DW_W = 5;
 
+  // credits of the tlps of one beat that the transmit stop removed, up to two starts
+  localparam int unsigned REFUND_DATA_W = DATA_NEED_W + 2;
+
+  typedef struct packed {
+    logic [1:0] hdr;
+    logic [REFUND_DATA_W-1:0] data;
+  } kntb_credit_refund_t;
+
   // a tlp without payload costs the half beat its header occupies
   localparam logic [COST_W-1:0] HEADER_ONLY_COST = COST_W'(SLOT_BYTES);
 

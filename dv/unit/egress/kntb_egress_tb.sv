@@ -2047,6 +2047,59 @@ module kntb_egress_tb;
     if (internal_writes_stopped == 0) fail("no interrupt write was waiting at the fence");
   endtask
 
+  // Posted writes of source 1 are granted while their cell reads are held, so that they still
+  // wait in the data side when the port is fenced, and each is removed at the transmit port. The
+  // controller never saw them, so once the fence ends the bridge must still hold every credit
+  // that the controller counts as given and not used. With credits withheld it sends exactly that
+  // many one-dw writes.
+  task automatic fence_credit_phase();
+    int removed[$];
+    int held;
+    int sent_before;
+    int sent;
+    int cell_gnt_saved;
+    stall_expected = 1'b1;
+    wait_drain(20000);
+    repeat (64) @(cycle_done);
+
+    cell_gnt_saved = cell_gnt_percent;
+    cell_gnt_percent = 0;
+    for (int n = 0; n < 6; n++) begin
+      removed.push_back(id_of(1, serial_next));
+      enqueue(1, CLS_P, 16, 1'b0);
+    end
+    repeat (40) @(cycle_done);
+    ctn_egr_fenced_next = 1'b1;
+    repeat (FENCE_LEAD_CYCLES) @(cycle_done);
+    cell_gnt_percent = cell_gnt_saved;
+    repeat (300) @(cycle_done);
+    foreach (removed[i]) begin
+      if (!by_id.exists(removed[i])) fail("write sent although its cells were held until the fence");
+      else if (idx_busy[1][by_id[removed[i]].idx]) fail("write removed at the fence not freed");
+      by_id.delete(removed[i]);
+      outstanding--;
+      writes_sent[1]++;
+    end
+    ctn_egr_fenced_next = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    repeat (10) @(cycle_done);
+
+    held = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P];
+    if (credit_given_data[CLS_P] - credit_used_data[CLS_P] < held)
+      held = credit_given_data[CLS_P] - credit_used_data[CLS_P];
+    sent_before = writes_sent[2];
+    for (int n = 0; n < held + 4; n++) enqueue(2, CLS_P, 1, 1'b0);
+    repeat (600) @(cycle_done);
+    sent = writes_sent[2] - sent_before;
+    $display("after the fence: %0d one-dw writes sent on %0d credits held", sent, held);
+    if (sent != held)
+      fail($sformatf("bridge sent %0d writes after the fence on the %0d credits it holds", sent, held));
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   // The buffer walk as the model sees it. Queued tlps of the source and class
   // are freed there, and every freed posted write is reported retired.
   task automatic walk_queue(input int source, input kntb_class_e cls);
@@ -3717,6 +3770,7 @@ module kntb_egress_tb;
     block_peer_phase();
     process::self().set_randstate(random_state);
     check_stats();
+    fence_credit_phase();
     fence_phase();
     if (stale_drops.sum() != 1) fail($sformatf("%0d stale drops counted, 1 expected", stale_drops.sum()));
     $display("TEST PASSED");
