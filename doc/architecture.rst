@@ -979,12 +979,16 @@ completion head of ``x`` is marked when the set of its own ``contain_epoch`` is 
 window or its ``behind_fence_drop`` is set, and ``order_free`` is clear. Because the mark is worked out from the
 registered head, a new completion head of ``x`` is held one cycle while ``x`` is armed. A head with
 ``behind_fence_drop`` can arrive before the purge is registered, and it is held while its set is not armed and its
-``contain_epoch`` equals the epoch of ``x``, registered once more in the egress. Such a head can also wait in the
-enqueue stages of buffer ``x`` until after the release of ``x``, when its set has already been disarmed. A head with
-``behind_fence_drop`` whose ``contain_epoch`` differs from the epoch of ``x`` is therefore marked as if its set were
-armed, using the answered record of its own epoch, because the fence purge of that epoch was registered before the
-release. Every new flagged head is held one cycle like the heads of an armed ``x``, so that its mark is known before
-the piece register can take it as a tail.
+``contain_epoch`` equals the epoch of ``x``.
+
+A completion of ``x`` can also wait in the enqueue stages of buffer ``x`` until after the release of ``x``, when the
+set of its epoch has already been disarmed. This holds for a flagged completion and for the CA that the fence walk
+of tracker ``x`` queued behind it. A completion head whose ``contain_epoch`` differs from the epoch of ``x``, both as
+``ing_egr_contain_epoch`` shows it and as the egress registered it a cycle earlier, is therefore marked as if its
+set were armed, with the window and the answered record of its own epoch. The fence purge of that epoch was
+registered before the release, so the set holds its values. Every such head, and every flagged head, is held one
+cycle like the heads of an armed ``x``, so that its mark is known before the piece register can take it as a
+tail.
 
 =================================================  =================================================================
 Head                                               Outcome
@@ -1022,8 +1026,8 @@ answered record, so the waiting completions are still marked and later completio
 still dropped. The two sets cost one window, one flag and 256 answered bits per peer.
 
 The epoch is one bit, so the set of the older epoch is the one that the next release of ``x`` would start again. The
-egress shows it on ``egr_ctn_marks_held[x]``, registered, also while a flagged head of the older epoch waits, and the
-containment unit holds a release of ``x`` from a fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
+egress shows it on ``egr_ctn_marks_held[x]``, registered, also while a head of the older epoch waits after its set
+was disarmed, and the containment unit holds a release of ``x`` from a fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
 completion of the same epoch value again, and every completion is checked only against the marks of its own
 containment, whatever the number of releases.
 

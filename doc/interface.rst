@@ -493,14 +493,14 @@ release) is given in the architecture section on containment, with the rules bel
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
   not delivered as a success, also when it is still queued after x is released and when x is contained again
   while it is still queued. The same holds for a completion without relaxed ordering that x sent after a posted
-  write toward the same requester that the fence dropped, with or without ID-based ordering, also when the bridge
-  queues it only after x is released. The first such
+  write toward the same requester that the fence dropped, with or without ID-based ordering. Both rules hold also
+  for a completion that the bridge queues only after x is released. The first such
   completion of a read, named by its requester ID and tag, becomes one CA completion without data that carries the
   byte count and lower address of the first byte not yet delivered, or is delivered unchanged when it is an error
   completion.
   Every later completion of that read that host x sent before the release is dropped, also when it was not
   itself queued behind such a write and when the bridge split the read toward x and it answers another part of
-  it. An interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
+  it. So is the CA that the bridge builds at the containment for the bytes of that read still expected. An interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
 * every cell and tag belonging to x is free within 2,048 cycles while the requesters return completion credits;
 * a completion for a request of host x, whether another host returned it or the bridge builds it, or an
   interrupt write toward host x, that has not started when port x stops transmitting is dropped and never

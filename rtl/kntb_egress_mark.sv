@@ -55,7 +55,7 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] mark_sent_q;
   logic [NUM_PORTS-1:0] epoch_q;
   logic [NUM_PORTS-1:0] flagged;
-  logic [NUM_PORTS-1:0] flagged_late;
+  logic [NUM_PORTS-1:0] late;
 
   // reads already answered, by epoch and the tracker entry of their first sub-request
   logic [NUM_PORTS-1:0][EPOCHS-1:0][TRK_ENTRIES-1:0] answered_q;
@@ -71,9 +71,9 @@ module kntb_egress_mark
   // credits. A set is kept until the peer is available again and its
   // completion queue has been seen empty. The set of the older epoch also
   // ends when a completion of the current epoch reaches the head, because the
-  // queue holds the epochs in order. Only a flagged completion of the older
-  // epoch is queued after the release that ended it, and it needs no set, so
-  // the set also ends once the queue is seen empty, while the peer is still
+  // queue holds the epochs in order. A completion of the older epoch that is
+  // queued after the release that ended it is checked without its set, so the
+  // set also ends once the queue is seen empty, while the peer is still
   // contained.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,7 +100,7 @@ module kntb_egress_mark
 
         // the set that the next release of the peer would reuse
         marks_held_q[source] <= mark_armed_q[source][!ing_egr_contain_epoch[source]] ||
-            flagged_late[source];
+            late[source];
       end
     end
   end
@@ -113,18 +113,22 @@ module kntb_egress_mark
     end
   end
 
-  // A flagged completion can still be in the enqueue stages of the peer buffer when the peer
-  // is released and its set is disarmed. A flagged head of an older epoch is therefore marked as
-  // if its set were armed, because the fence purge of that epoch has certainly been registered.
+  // A completion of the peer, a flagged one or an abort of its tracker walk among them, can
+  // still be in the enqueue stages of the peer buffer when the peer is released and the set of
+  // its epoch is disarmed. A head of an older epoch is therefore checked as if its set were still
+  // armed, with the window and answered record of that epoch. Its epoch must differ from the
+  // peer epoch both before and after the register, so a head of a new epoch is never taken for
+  // an old one.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       flagged[source] = head_mark_valid[source] && head_mark_desc[source].behind_fence_drop &&
           (source != PORT);
-      flagged_late[source] = flagged[source] &&
+      late[source] = head_mark_valid[source] && (source != PORT) &&
+          (head_mark_desc[source].contain_epoch != ing_egr_contain_epoch[source]) &&
           (head_mark_desc[source].contain_epoch != epoch_q[source]);
-      mark_reseg_armed[source] = (|mark_armed_q[source]) || flagged[source];
+      mark_reseg_armed[source] = (|mark_armed_q[source]) || flagged[source] || late[source];
       head_armed[source] = mark_armed_q[source][head_mark_desc[source].contain_epoch] ||
-          flagged_late[source];
+          late[source];
       idle[source] = head_mark_empty[source] && !nonempty_q[source];
       drained[source] = !purge_mark_unavail[source] && idle[source];
       current_head[source] = head_mark_valid[source] &&

@@ -2867,21 +2867,24 @@ module kntb_egress_tb;
     stall_expected = 1'b0;
   endtask
 
-  // the last completion enqueued, flagged by the ingress behind a posted write that the fence
-  // dropped while the peer was in the given epoch
-  task automatic flag_fence_drop(input int source, input logic epoch, input int key);
-    voq[source][CLS_CPL][$].behind_fence_drop = 1'b1;
+  // the last completion enqueued, as received in the given epoch of the peer, and flagged by the
+  // ingress behind a posted write that the fence dropped when 'flagged' is set
+  task automatic restamp_epoch(input int source, input logic epoch, input logic flagged,
+                               input int key);
+    voq[source][CLS_CPL][$].behind_fence_drop = flagged;
     voq[source][CLS_CPL][$].contain_epoch = epoch;
     by_id[key].desc = voq[source][CLS_CPL][$];
   endtask
 
-  // Completions of source 2 flagged behind a write that the fence dropped reach the queue only
-  // after the purge has ended and the peer has been released, so the marks of their epoch are
-  // already disarmed. The first of the read must leave as a completer abort, the second is
-  // dropped, and a completion of the new epoch behind them leaves as data. While the first
-  // waits for credits the egress shows the older epoch as held.
+  // Completions of source 2 received before its fence reach the queue only after the purge has
+  // ended and the peer has been released, so the marks of their epoch are already disarmed. Two
+  // of a read are flagged behind a write that the fence dropped, and the abort that the tracker
+  // walk built for the rest of the read follows them unflagged. The first must leave as a
+  // completer abort, the other two are dropped, and a completion of the new epoch behind them
+  // leaves as data. While the first waits for credits the egress shows the older epoch as held.
   task automatic late_flag_phase();
     int read_l[2];
+    int walk_abort;
     int fresh;
     int dones;
     int stale_before;
@@ -2903,11 +2906,14 @@ module kntb_egress_tb;
 
     data_completions = 1'b1;
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_sub_request(2, 41, 256, CPL_SC, -1, 101, 101, read_l[0]);
-    flag_fence_drop(2, old_epoch, read_l[0]);
+    restamp_sub_request(2, 41, 320, CPL_SC, -1, 101, 101, read_l[0]);
+    restamp_epoch(2, old_epoch, 1'b1, read_l[0]);
     enqueue(2, CLS_CPL, 32, 1'b0);
-    restamp_sub_request(2, 41, 128, CPL_SC, read_l[0], 101, 101, read_l[1]);
-    flag_fence_drop(2, old_epoch, read_l[1]);
+    restamp_sub_request(2, 41, 192, CPL_SC, read_l[0], 101, 101, read_l[1]);
+    restamp_epoch(2, old_epoch, 1'b1, read_l[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 41, 64, CPL_CA, read_l[0], 101, 101, walk_abort);
+    restamp_epoch(2, old_epoch, 1'b0, walk_abort);
     fresh = serial_next;
     enqueue(2, CLS_CPL, 8, 1'b0);
     data_completions = 1'b0;
@@ -2917,6 +2923,7 @@ module kntb_egress_tb;
 
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     expect_dropped(2, read_l[1], "second flagged completion of a read answered after the release");
+    expect_dropped(2, walk_abort, "tracker abort of a read answered after the release");
     wait_drain(20000);
     if (stale_convert.size() != 0) fail("flagged completion queued after the release not answered");
     if (stale_converted - stale_before != 1) fail("late flagged read sent the wrong number of aborts");
@@ -2925,6 +2932,42 @@ module kntb_egress_tb;
     if (egr_ctn_marks_held_seen[2]) fail("older epoch shown as held after its flagged completions left");
     drain_score();
     stall_expected = 1'b0;
+  endtask
+
+  // A completion of source 2 flagged behind a write that the fence dropped, with no write of
+  // source 2 in the window, and the unflagged abort that the tracker walk builds for the bytes of
+  // its read still expected. The completion leaves as the one completer abort of the read, and the
+  // answered record must drop the walk abort behind it.
+  task automatic flagged_answer_phase();
+    int read_f;
+    int walk_abort;
+    int dones;
+    int dropped;
+    int stale_before;
+    stale_before = stale_converted;
+
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 44, 512, CPL_SC, -1, 104, 104, read_f);
+    restamp_epoch(2, ing_egr_contain_epoch_next[2], 1'b1, read_f);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 44, 384, CPL_CA, read_f, 104, 104, walk_abort);
+    data_completions = 1'b0;
+    stale_convert[read_f] = 1'b1;
+
+    expect_dropped(2, walk_abort, "walk abort of a read answered by its flagged completion");
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("flagged completion with an empty window not answered");
+    if (stale_converted - stale_before != 1) fail("flagged read sent the wrong number of aborts");
+    release_peer(2);
+    repeat (40) @(cycle_done);
   endtask
 
   // While its own port is unavailable the egress keeps no stall score. A purge
@@ -3740,6 +3783,7 @@ module kntb_egress_tb;
     refence_idle_phase();
     stale_drop_phase();
     late_flag_phase();
+    flagged_answer_phase();
     process::self().set_randstate(random_state);
     check_stats();
     concurrent_phase();
