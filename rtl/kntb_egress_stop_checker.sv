@@ -14,6 +14,9 @@ module kntb_egress_stop_checker
   input logic xmit_tx_valid,
   input logic xmit_tx_ready,
   input logic [NUM_SLOTS-1:0] xmit_tx_sop,
+  input logic [NUM_SLOTS-1:0] slot_keep,
+  input logic [NUM_SLOTS-1:0] slot_refund,
+  input logic stop_beat_q,
   input logic [PTR_W-1:0] load_ptr_q,
   input logic [PTR_W-1:0] take_ptr_q,
   input logic [PTR_W-1:0] sent_ptr_q
@@ -59,6 +62,16 @@ module kntb_egress_stop_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (load_ptr_q - sent_ptr_q) == PTR_W'(pending_q) && (load_ptr_q - take_ptr_q) == PTR_W'(untaken_q));
 
+  // credits come back only for starts removed while the stop is set
+  a_refund_removed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_refund != '0 |-> stop_beat_q && ((slot_refund & ~xmit_tx_sop) == '0) &&
+      ((slot_refund & slot_keep) == '0));
+
+  c_refund :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      xmit_tx_valid && xmit_tx_ready && (slot_refund != '0));
+
 endmodule
 
 bind kntb_egress_stop kntb_egress_stop_checker #(
@@ -73,6 +86,9 @@ bind kntb_egress_stop kntb_egress_stop_checker #(
   .xmit_tx_valid  (xmit_tx_valid),
   .xmit_tx_ready  (xmit_tx_ready),
   .xmit_tx_sop    (xmit_tx_sop),
+  .slot_keep      (slot_keep),
+  .slot_refund    (slot_refund),
+  .stop_beat_q    (stop_beat_q),
   .load_ptr_q     (load_ptr_q),
   .take_ptr_q     (take_ptr_q),
   .sent_ptr_q     (sent_ptr_q)
