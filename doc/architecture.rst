@@ -1011,11 +1011,11 @@ carries an older stamp than those linked ahead of it. A converted head needs hea
 data side as a piece without cells, and dropped marked heads are freed with their cells.
 
 Both sets of ``x`` are disarmed when ``x`` is available again and, from then on, its completion class is seen empty in
-the prefetch and in the queue hint. Every completion marked through a window was queued before the release of ``x``,
-so each of them has then left as its CA or been dropped. The set of the older epoch is also disarmed when a completion head of ``x`` carries
-the current epoch of ``x``, because the completion queue of ``x`` holds the epochs in arrival order, and when the
-completion class of ``x`` is seen empty while ``x`` is still contained, because nothing of the older epoch is queued
-after the release that ended it. A completion that ``x`` queues after its release while the marks are still kept can
+the prefetch and in the queue hint. A completion queued before the release of ``x`` has then left as its CA or been
+dropped, and one that reaches the queue later is checked as above without its set. The set of the older epoch is
+also disarmed when a completion head of ``x`` carries the current epoch of ``x``, because the completion queue of
+``x`` holds the epochs in arrival order, and when the completion class of ``x`` is seen empty while ``x`` is still
+contained. A completion that ``x`` queues after its release while the marks are still kept can
 carry a stamp inside the latched window (the latched enqueue count itself until ``x`` queues its next posted write
 toward this port, and the same count again after every 1,024 posted writes). It carries the epoch that started at the
 release, whose set is not armed, so it is never marked.
@@ -1027,8 +1027,8 @@ still dropped. The two sets cost one window, one flag and 256 answered bits per 
 
 The epoch is one bit, so the set of the older epoch is the one that the next release of ``x`` would start again. The
 egress shows it on ``egr_ctn_marks_held[x]``, registered, also while a head of the older epoch waits after its set
-was disarmed, and the containment unit holds a release of ``x`` from a fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
-completion of the same epoch value again, and every completion is checked only against the marks of its own
+was disarmed, and the containment unit holds a release of ``x`` from a fence while any egress shows it. The set of
+the older epoch is therefore always disarmed before ``x`` queues a completion of the same epoch value again, and every completion is checked only against the marks of its own
 containment, whatever the number of releases.
 
 Transmit stop

@@ -500,7 +500,8 @@ release) is given in the architecture section on containment, with the rules bel
   completion.
   Every later completion of that read that host x sent before the release is dropped, also when it was not
   itself queued behind such a write and when the bridge split the read toward x and it answers another part of
-  it. So is the CA that the bridge builds at the containment for the bytes of that read still expected. An interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
+  it. So is the CA that the bridge builds at the containment for the bytes of that read still expected. An
+  interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
 * every cell and tag belonging to x is free within 2,048 cycles while the requesters return completion credits;
 * a completion for a request of host x, whether another host returned it or the bridge builds it, or an
   interrupt write toward host x, that has not started when port x stops transmitting is dropped and never
