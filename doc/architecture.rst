@@ -975,7 +975,17 @@ latches into it the retire count (with a write granted in that cycle counted) an
 completion head of ``x`` is marked when the set of its own ``contain_epoch`` is armed, its stamp lies in the latched
 window or its ``behind_fence_drop`` is set, and ``order_free`` is clear. Because the mark is worked out from the
 registered head, a new completion head of ``x`` is held one cycle while ``x`` is armed. A head with
-``behind_fence_drop`` can arrive before the purge is registered, and it is held while its set is not armed.
+``behind_fence_drop`` can arrive before the purge is registered, and it is held while its set is not armed and its
+``contain_epoch`` equals the epoch of ``x``.
+
+A completion of ``x`` can also wait in the enqueue stages of buffer ``x`` until after the release of ``x``, when the
+set of its epoch has already been disarmed. This holds for a flagged completion and for the CA that the fence walk
+of tracker ``x`` queued behind it. A completion head whose ``contain_epoch`` differs from the epoch of ``x``, both as
+``ing_egr_contain_epoch`` shows it and as the egress registered it a cycle earlier, is therefore marked as if its
+set were armed, with the window and the answered record of its own epoch. The fence purge of that epoch was
+registered before the release, so the set holds its values. Every such head, and every flagged head, is held one
+cycle like the heads of an armed ``x``, so that its mark is known before the piece register can take it as a
+tail.
 
 =================================================  =================================================================
 Head                                               Outcome
@@ -998,11 +1008,11 @@ carries an older stamp than those linked ahead of it. A converted head needs hea
 data side as a piece without cells, and dropped marked heads are freed with their cells.
 
 Both sets of ``x`` are disarmed when ``x`` is available again and, from then on, its completion class is seen empty in
-the prefetch and in the queue hint. Every marked completion was queued before the release of ``x``, so each of them has
-then left as its CA or been dropped. The set of the older epoch is also disarmed when a completion head of ``x`` carries
-the current epoch of ``x``, because the completion queue of ``x`` holds the epochs in arrival order, and when the
-completion class of ``x`` is seen empty while ``x`` is still contained, because nothing of the older epoch is queued
-after the release that ended it. A completion that ``x`` queues after its release while the marks are still kept can
+the prefetch and in the queue hint. A completion queued before the release of ``x`` has then left as its CA or been
+dropped, and one that reaches the queue later is checked as above without its set. The set of the older epoch is
+also disarmed when a completion head of ``x`` carries the current epoch of ``x``, because the completion queue of
+``x`` holds the epochs in arrival order, and when the completion class of ``x`` is seen empty while ``x`` is still
+contained. A completion that ``x`` queues after its release while the marks are still kept can
 carry a stamp inside the latched window (the latched enqueue count itself until ``x`` queues its next posted write
 toward this port, and the same count again after every 1,024 posted writes). It carries the epoch that started at the
 release, whose set is not armed, so it is never marked.
@@ -1013,9 +1023,9 @@ answered record, so the waiting completions are still marked and later completio
 still dropped. The two sets cost one window, one flag and 256 answered bits per peer.
 
 The epoch is one bit, so the set of the older epoch is the one that the next release of ``x`` would start again. The
-egress shows it on ``egr_ctn_marks_held[x]``, registered, and the containment unit holds a release of ``x`` from a
-fence while any egress shows it. The set of the older epoch is therefore always disarmed before ``x`` queues a
-completion of the same epoch value again, and every completion is checked only against the marks of its own
+egress shows it on ``egr_ctn_marks_held[x]``, registered, also while a head of the older epoch waits after its set
+was disarmed, and the containment unit holds a release of ``x`` from a fence while any egress shows it. The set of
+the older epoch is therefore always disarmed before ``x`` queues a completion of the same epoch value again, and every completion is checked only against the marks of its own
 containment, whatever the number of releases.
 
 Transmit stop
@@ -1027,6 +1037,12 @@ before then are stopped at the transmit port. The egress follows the TLP boundar
 the stop is set, taking an empty beat without sending it and finishing the TLP in progress. Because the stop is
 sampled when the data side loads a beat, a beat that waits for ``ctl_ntb_tx_ready`` is never changed, and no TLP
 starts later than the third cycle after ``ctn_egr_fenced`` rises at the egress. A block stops nothing.
+
+A TLP removed for the stop took its header and data credits from the scheduler at its grant, and the controller
+never sees it. The stop gives those credits back, registered, in the cycle after the beat is taken, as one more
+increment per class that the scheduler adds to the controller's own. Discarded pieces were granted without credits
+and give nothing back. Without the refund every containment would lose the credits of the TLPs it removed, and a
+port contained often enough would stop sending completions for good.
 
 Every piece that enters the issue stage carries a discard bit, a register-read mark (``local_egr_read``) and an
 interrupt-write mark (every TLP taken by ``egr_msix_pop``) in a ring of 32 entries, read when the piece leaves the

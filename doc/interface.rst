@@ -154,7 +154,9 @@ reset. The bridge returns its initial receive credits within 1,024 cycles after 
 before, and the controller model grants the bridge its transmit credits the same way. Receive credits come back as
 the bridge frees descriptors and cells, so a destination that stops taking TLPs eventually stops the credits of its
 source's class (per-destination caps, see the architecture). The bridge never sends a TLP without the credits for
-it unless the credit type is infinite.
+it unless the credit type is infinite. Transmit credits are kept across link down, hot reset and function-level
+reset of the port. A TLP that the bridge removes at the transmit port when the port is fenced (section
+Containment) uses no credit, so the controller must not count it.
 
 Port configuration
 ------------------
@@ -491,13 +493,15 @@ release) is given in the architecture section on containment, with the rules bel
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
   not delivered as a success, also when it is still queued after x is released and when x is contained again
   while it is still queued. The same holds for a completion without relaxed ordering that x sent after a posted
-  write toward the same requester that the fence dropped, with or without ID-based ordering. The first such
+  write toward the same requester that the fence dropped, with or without ID-based ordering. Both rules hold also
+  for a completion that the bridge queues only after x is released. The first such
   completion of a read, named by its requester ID and tag, becomes one CA completion without data that carries the
   byte count and lower address of the first byte not yet delivered, or is delivered unchanged when it is an error
   completion.
   Every later completion of that read that host x sent before the release is dropped, also when it was not
   itself queued behind such a write and when the bridge split the read toward x and it answers another part of
-  it. An interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
+  it. So is the CA that the bridge builds at the containment for the bytes of that read still expected. An
+  interrupt write is cancelled. A completion that host x sends after the release is delivered as usual;
 * every cell and tag belonging to x is free within 2,048 cycles while the requesters return completion credits;
 * a completion for a request of host x, whether another host returned it or the bridge builds it, or an
   interrupt write toward host x, that has not started when port x stops transmitting is dropped and never

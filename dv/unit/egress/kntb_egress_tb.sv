@@ -2047,6 +2047,59 @@ module kntb_egress_tb;
     if (internal_writes_stopped == 0) fail("no interrupt write was waiting at the fence");
   endtask
 
+  // Posted writes of source 1 are granted while their cell reads are held, so that they still
+  // wait in the data side when the port is fenced, and each is removed at the transmit port. The
+  // controller never saw them, so once the fence ends the bridge must still hold every credit
+  // that the controller counts as given and not used. With credits withheld it sends exactly that
+  // many one-dw writes.
+  task automatic fence_credit_phase();
+    int removed[$];
+    int held;
+    int sent_before;
+    int sent;
+    int cell_gnt_saved;
+    stall_expected = 1'b1;
+    wait_drain(20000);
+    repeat (64) @(cycle_done);
+
+    cell_gnt_saved = cell_gnt_percent;
+    cell_gnt_percent = 0;
+    for (int n = 0; n < 6; n++) begin
+      removed.push_back(id_of(1, serial_next));
+      enqueue(1, CLS_P, 16, 1'b0);
+    end
+    repeat (40) @(cycle_done);
+    ctn_egr_fenced_next = 1'b1;
+    repeat (FENCE_LEAD_CYCLES) @(cycle_done);
+    cell_gnt_percent = cell_gnt_saved;
+    repeat (300) @(cycle_done);
+    foreach (removed[i]) begin
+      if (!by_id.exists(removed[i])) fail("write sent although its cells were held until the fence");
+      else if (idx_busy[1][by_id[removed[i]].idx]) fail("write removed at the fence not freed");
+      by_id.delete(removed[i]);
+      outstanding--;
+      writes_sent[1]++;
+    end
+    ctn_egr_fenced_next = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    repeat (10) @(cycle_done);
+
+    held = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P];
+    if (credit_given_data[CLS_P] - credit_used_data[CLS_P] < held)
+      held = credit_given_data[CLS_P] - credit_used_data[CLS_P];
+    sent_before = writes_sent[2];
+    for (int n = 0; n < held + 4; n++) enqueue(2, CLS_P, 1, 1'b0);
+    repeat (600) @(cycle_done);
+    sent = writes_sent[2] - sent_before;
+    $display("after the fence: %0d one-dw writes sent on %0d credits held", sent, held);
+    if (sent != held)
+      fail($sformatf("bridge sent %0d writes after the fence on the %0d credits it holds", sent, held));
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
   // The buffer walk as the model sees it. Queued tlps of the source and class
   // are freed there, and every freed posted write is reported retired.
   task automatic walk_queue(input int source, input kntb_class_e cls);
@@ -2812,6 +2865,109 @@ module kntb_egress_tb;
     release_peer(2);
     drain_score();
     stall_expected = 1'b0;
+  endtask
+
+  // the last completion enqueued, as received in the given epoch of the peer, and flagged by the
+  // ingress behind a posted write that the fence dropped when 'flagged' is set
+  task automatic restamp_epoch(input int source, input logic epoch, input logic flagged,
+                               input int key);
+    voq[source][CLS_CPL][$].behind_fence_drop = flagged;
+    voq[source][CLS_CPL][$].contain_epoch = epoch;
+    by_id[key].desc = voq[source][CLS_CPL][$];
+  endtask
+
+  // Completions of source 2 received before its fence reach the queue only after the purge has
+  // ended and the peer has been released, so the marks of their epoch are already disarmed. Two
+  // of a read are flagged behind a write that the fence dropped, and the abort that the tracker
+  // walk built for the rest of the read follows them unflagged. The first must leave as a
+  // completer abort, the other two are dropped, and a completion of the new epoch behind them
+  // leaves as data. While the first waits for credits the egress shows the older epoch as held.
+  task automatic late_flag_phase();
+    int read_l[2];
+    int walk_abort;
+    int fresh;
+    int dones;
+    int stale_before;
+    logic old_epoch;
+    stale_before = stale_converted;
+    stall_expected = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    fill_credits();
+
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    wait_purge_done(dones);
+    old_epoch = ing_egr_contain_epoch_next[2];
+    release_peer(2);
+    repeat (40) @(cycle_done);
+    if (egr_ctn_marks_held_seen[2]) fail("marks kept after an idle fence and release");
+
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 41, 320, CPL_SC, -1, 101, 101, read_l[0]);
+    restamp_epoch(2, old_epoch, 1'b1, read_l[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 41, 192, CPL_SC, read_l[0], 101, 101, read_l[1]);
+    restamp_epoch(2, old_epoch, 1'b1, read_l[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 41, 64, CPL_CA, read_l[0], 101, 101, walk_abort);
+    restamp_epoch(2, old_epoch, 1'b0, walk_abort);
+    fresh = serial_next;
+    enqueue(2, CLS_CPL, 8, 1'b0);
+    data_completions = 1'b0;
+    stale_convert[read_l[0]] = 1'b1;
+    repeat (100) @(cycle_done);
+    if (!egr_ctn_marks_held_seen[2]) fail("flagged completion of the older epoch not shown as held");
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    expect_dropped(2, read_l[1], "second flagged completion of a read answered after the release");
+    expect_dropped(2, walk_abort, "tracker abort of a read answered after the release");
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("flagged completion queued after the release not answered");
+    if (stale_converted - stale_before != 1) fail("late flagged read sent the wrong number of aborts");
+    if (by_id.exists(id_of(2, fresh))) fail("completion of the new epoch not sent");
+    repeat (8) @(cycle_done);
+    if (egr_ctn_marks_held_seen[2]) fail("older epoch shown as held after its flagged completions left");
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // A completion of source 2 flagged behind a write that the fence dropped, with no write of
+  // source 2 in the window, and the unflagged abort that the tracker walk builds for the bytes of
+  // its read still expected. The completion leaves as the one completer abort of the read, and the
+  // answered record must drop the walk abort behind it.
+  task automatic flagged_answer_phase();
+    int read_f;
+    int walk_abort;
+    int dones;
+    int dropped;
+    int stale_before;
+    stale_before = stale_converted;
+
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 44, 512, CPL_SC, -1, 104, 104, read_f);
+    restamp_epoch(2, ing_egr_contain_epoch_next[2], 1'b1, read_f);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 44, 384, CPL_CA, read_f, 104, 104, walk_abort);
+    data_completions = 1'b0;
+    stale_convert[read_f] = 1'b1;
+
+    expect_dropped(2, walk_abort, "walk abort of a read answered by its flagged completion");
+    wait_drain(20000);
+    if (stale_convert.size() != 0) fail("flagged completion with an empty window not answered");
+    if (stale_converted - stale_before != 1) fail("flagged read sent the wrong number of aborts");
+    release_peer(2);
+    repeat (40) @(cycle_done);
   endtask
 
   // While its own port is unavailable the egress keeps no stall score. A purge
@@ -3626,6 +3782,8 @@ module kntb_egress_tb;
     refence_phase();
     refence_idle_phase();
     stale_drop_phase();
+    late_flag_phase();
+    flagged_answer_phase();
     process::self().set_randstate(random_state);
     check_stats();
     concurrent_phase();
@@ -3656,6 +3814,7 @@ module kntb_egress_tb;
     block_peer_phase();
     process::self().set_randstate(random_state);
     check_stats();
+    fence_credit_phase();
     fence_phase();
     if (stale_drops.sum() != 1) fail($sformatf("%0d stale drops counted, 1 expected", stale_drops.sum()));
     $display("TEST PASSED");
