@@ -1233,8 +1233,7 @@ is open. A completion matches when all of the following hold:
 * the tag's generation bits are 00 (an 8-bit tag) or equal the entry's generation;
 * the completion is a CplD, or a Cpl with a status other than SC;
 * its byte count equals the entry's ``remaining``, which is not zero;
-* no fence purge of the own port is running, and the entry is not the one that a stall block of the own port holds
-  while it ends a read being issued;
+* no fence purge of the own port is running;
 * the entry was not allocated in the acceptance cycle or the two cycles before.
 
 A matched completion delivers min(byte count, length x 4 − lower address[1:0]) bytes, a length of 0 standing for 1,024
@@ -1255,8 +1254,9 @@ active, not purged, any other case                           ``TRK_DO_HOLD``
 in quarantine, active with ``errored`` or purged, no match   ``TRK_DO_DROP``
 ===========================================================  ================
 
-An entry is purged while it lies in the scope of a purge of another port. A matched completion that is dropped lowers
-``remaining`` as late bytes, and releases an entry in quarantine when it is the last of its sub-request.
+An entry is purged while it lies in the scope of a purge of another port, and while a stall block of the own port
+holds it to end a read being issued. A matched completion that is dropped lowers ``remaining`` as late bytes, and
+releases an entry in quarantine when it is the last of its sub-request.
 
 A queued or held completion carries the original requester ID and tag, ``first``, and the byte count ``byte count +
 bytes_after``. Its lower address passes unchanged, because a translated address keeps the low 12 bits and every
@@ -1381,7 +1381,8 @@ An entry enters quarantine when its read times out, when its requester is contai
 of it is malformed. It leaves when the bytes it expected have arrived (late completions are matched by index,
 generation and byte count, and dropped) or at the sweep after its age reaches 3. The bytes of a completion that
 arrives while the purge of the entry's requester is open count in the same way, whether the walk has reached the
-entry or not, so an entry whose bytes all arrive leaves quarantine without waiting for the sweep. A late completion
+entry or not, and so do those of an entry that a block holds, so an entry whose bytes all arrive leaves quarantine
+without waiting for the sweep. A late completion
 never matches a reused entry whose generation has come round again, nor, with 8-bit tags, a reused entry with the
 same index. An entry in quarantine stays charged to its source until it leaves (see "Allocation"), so quarantine
 uses the source's own reservation and the shared pool and never the entries reserved for the other sources.
@@ -1447,9 +1448,12 @@ The own port, block                                       Every read still being
 ========================================================  ==========================================================
 
 A block takes the head of a read being issued only in a cycle without a lookup result, so that no completion finishes
-the head as it is selected. While it ends that read, the lookup drops every completion of the entry the engine holds,
-whose bytes the CA covers, so that no error completion is held behind that CA. Completions of every other entry,
-including those of reads of the same source whose sub-requests were all issued, are matched as usual.
+the head as it is selected. While it ends that read, every completion of the entry the engine holds is dropped as
+late bytes, so that no error completion is held behind the CA. The CA still covers those bytes, because they were
+not queued. The engine is therefore shown the head's ``remaining`` as it stood before the first such completion, and
+a head whose bytes have all arrived by the time the engine would put it in quarantine is released instead.
+Completions of every other entry, including those of reads of the same source whose sub-requests were all issued,
+are matched as usual.
 
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later

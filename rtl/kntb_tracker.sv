@@ -448,7 +448,9 @@ module kntb_tracker
   logic sweep_blocked;
   logic [CREDIT_W-1:0] op_credits_q;
   kntb_trk_status_t engine_status;
+  kntb_trk_status_t engine_entry_raw;
   kntb_trk_status_t engine_entry_status;
+  kntb_trk_status_t engine_write_status;
   logic engine_entry_touched;
   kntb_trk_status_t sweep_status;
   logic park_valid;
@@ -464,6 +466,7 @@ module kntb_tracker
   logic sweep_release;
   logic job_pop;
   logic engine_release_valid;
+  logic entry_release_valid;
   index_t engine_release_index;
   logic [TRK_GEN_W-1:0] engine_release_generation;
   logic engine_uncharge_valid;
@@ -489,7 +492,7 @@ module kntb_tracker
   // The sweep leaves an entry alone in a cycle that accepts a lookup of it, so the lookup's copy
   // of the entry needs none of the sweep's writes.
   assign sweep_blocked = lookup_fire && lookup_index == sweep_index_q;
-  assign engine_entry_status = status_q[engine_entry_q];
+  assign engine_entry_raw = status_q[engine_entry_q];
   assign sweep_status = status_q[sweep_index_q];
 
   // held reports are registered on entry, which the held count allows for
@@ -548,15 +551,68 @@ module kntb_tracker
   always_comb begin
     dropped_held_base = status_q[dropped_index].held;
     if (engine_status_write && engine_entry_q == dropped_index) begin
-      dropped_held_base = engine_status_next.held;
+      dropped_held_base = engine_write_status.held;
+    end
+  end
+
+  // answer of a stall block
+  // Completions of the head that a block holds are counted as late bytes, but the block's CA
+  // still covers them, because they were dropped. The engine is therefore shown the head's
+  // remaining bytes as they stood before the first of them. A head whose bytes have all arrived
+  // by the time the engine puts it in quarantine is released instead.
+  logic block_head;
+  logic block_late_hit;
+  logic block_taken_q;
+  logic block_spent_q;
+  logic [BC_W-1:0] block_remaining_q;
+  logic block_release;
+
+  assign block_head = purge_block_hold &&
+      engine_q inside {ENG_PURGE_LINK, ENG_PURGE_READ, ENG_PURGE_SYNTH};
+  assign block_late_hit = block_head && late_hit_l1 && index_l1 == engine_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_taken_q <= 1'b0;
+      block_spent_q <= 1'b0;
+    end else if (!block_head) begin
+      block_taken_q <= 1'b0;
+      block_spent_q <= 1'b0;
+    end else if (block_late_hit) begin
+      block_taken_q <= 1'b1;
+      block_spent_q <= remaining_next_l1 == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_late_hit && !block_taken_q) begin
+      block_remaining_q <= status_l1.remaining;
+    end
+  end
+
+  always_comb begin
+    engine_entry_status = engine_entry_raw;
+    if (block_taken_q && block_head) begin
+      engine_entry_status.remaining = block_remaining_q;
+    end
+  end
+
+  assign block_release = block_spent_q && block_head && engine_status_write &&
+      engine_status_next.state == TRK_QUARANTINE;
+  assign entry_release_valid = engine_release_valid || block_release;
+
+  always_comb begin
+    engine_write_status = engine_status_next;
+    if (block_release) begin
+      engine_write_status.state = TRK_FREE;
     end
   end
 
   // the engine acts only in cycles without a lookup in stage 1, so the two never collide
-  assign release_valid = l1_release_valid || engine_release_valid;
-  assign release_index = engine_release_valid ? engine_release_index : index_l1;
+  assign release_valid = l1_release_valid || entry_release_valid;
+  assign release_index = entry_release_valid ? engine_release_index : index_l1;
   // the generation comes with the release, so the push needs no second read of the entries
-  assign release_generation = engine_release_valid ? engine_release_generation :
+  assign release_generation = entry_release_valid ? engine_release_generation :
       status_l1.generation;
   assign uncharge_valid = l1_uncharge_valid || engine_uncharge_valid;
 
@@ -582,7 +638,7 @@ module kntb_tracker
   kntb_port_t end_source;
 
   assign leave_valid = done_l1 || (engine_status_write && engine_status.state == TRK_ACTIVE &&
-                                   engine_status_next.state != TRK_ACTIVE);
+                                   engine_write_status.state != TRK_ACTIVE);
   assign alloc_active = alloc_status.state == TRK_ACTIVE;
   assign end_generation = status_q[end_index_q].generation;
   assign end_source = status_q[end_index_q].source;
@@ -645,13 +701,13 @@ module kntb_tracker
   logic engine_quarantine_release;
   logic engine_charge_release;
 
-  assign engine_quarantine_release = engine_release_valid &&
+  assign engine_quarantine_release = entry_release_valid &&
       (sweep_release || engine_status.state == TRK_QUARANTINE);
   assign engine_charge_release = engine_uncharge_valid ?
-      engine_status_next.state != TRK_QUARANTINE : engine_quarantine_release;
+      engine_write_status.state != TRK_QUARANTINE : engine_quarantine_release;
   assign charge_release_valid = l1_release_valid || engine_charge_release;
   assign charge_release_source = sweep_release ? sweep_status.source :
-      ((engine_uncharge_valid || engine_release_valid) ? engine_uncharge_source :
+      ((engine_uncharge_valid || entry_release_valid) ? engine_uncharge_source :
                                                          status_l1.source);
 
   assign finish_open = l1_finish_open | engine_finish_open;
@@ -775,7 +831,7 @@ module kntb_tracker
       (alloc_links && link_index == engine_entry_q) ||
       ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||
       (held_valid_q && held_dropped_q && dropped_index == engine_entry_q) ||
-      (retain_q && push_index_q == engine_entry_q) ||
+      (retain_q && push_index_q == engine_entry_q) || block_release ||
       (end_valid_q && end_index_q == engine_entry_q);
 
   // entry state
@@ -814,10 +870,10 @@ module kntb_tracker
       end
       // the successor fields may take an allocation link in the same cycle
       if (engine_status_write) begin
-        status_q[engine_entry_q].state <= engine_status_next.state;
-        status_q[engine_entry_q].head  <= engine_status_next.head;
-        status_q[engine_entry_q].age   <= engine_status_next.age;
-        status_q[engine_entry_q].held  <= engine_status_next.held;
+        status_q[engine_entry_q].state <= engine_write_status.state;
+        status_q[engine_entry_q].head  <= engine_write_status.head;
+        status_q[engine_entry_q].age   <= engine_write_status.age;
+        status_q[engine_entry_q].held  <= engine_write_status.held;
       end
       if (sweep_release) begin
         status_q[sweep_index_q].state <= TRK_FREE;
@@ -904,10 +960,10 @@ module kntb_tracker
       end
     end
     if (engine_status_write && engine_entry_q == lookup_index) begin
-      status_lookup.state = engine_status_next.state;
-      status_lookup.head  = engine_status_next.head;
-      status_lookup.age   = engine_status_next.age;
-      status_lookup.held  = engine_status_next.held;
+      status_lookup.state = engine_write_status.state;
+      status_lookup.head  = engine_write_status.head;
+      status_lookup.age   = engine_write_status.age;
+      status_lookup.held  = engine_write_status.held;
     end
     if (dropped_valid && !(hold_l1 && dropped_at_l1) && dropped_index == lookup_index) begin
       status_lookup.held = dropped_held_base - 1'b1;

@@ -76,9 +76,9 @@ module kntb_tracker_lookup
       (lookup_hdr_l1.tlp_type == TLP_CPL && lookup_hdr_l1.cpl_status != CPL_SC);
 
   // A purge owns every entry in its scope until it is done, so none of their completions is
-  // forwarded. Those of a requester's purge still have their bytes counted, so that an entry
-  // the walk puts in quarantine leaves it once its bytes have arrived. The own fence releases
-  // every entry, and the entry a stall block holds is not touched at all.
+  // forwarded. Those of a requester's purge, and those of the entry a stall block holds, still
+  // have their bytes counted, so that an entry put in quarantine leaves it once its bytes have
+  // arrived. The own fence releases every entry and counts nothing.
   logic ignored_l1;
   logic [NUM_PORTS-1:0] purged_sources;
 
@@ -88,8 +88,9 @@ module kntb_tracker_lookup
     end
   end
 
-  assign ignored_l1 = purge_frozen[PORT] || (purge_block_hold && index_l1 == engine_entry_q);
-  assign purged_l1 = purged_sources[status_l1.source] || ignored_l1;
+  assign ignored_l1 = purge_frozen[PORT];
+  assign purged_l1 = purged_sources[status_l1.source] ||
+      (purge_block_hold && index_l1 == engine_entry_q);
   assign match_l1 = lookup_valid_l1 && lookup_usable_l1 && generation_ok_l1 && completion_ok_l1 &&
       lookup_hdr_l1.byte_count == status_l1.remaining && status_l1.remaining != '0 && !ignored_l1;
   // A completion that is not the last of its sub-request must end on the completer's own
