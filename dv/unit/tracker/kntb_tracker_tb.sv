@@ -2016,6 +2016,169 @@ module kntb_tracker_tb;
     return item;
   endfunction
 
+  // A block of the own port holds the head of a split read being issued while the completer
+  // answers that head. The answer is dropped, because the block's CA covers its bytes, but the
+  // bytes count, so the head leaves quarantine with its last byte instead of at the sweep. In
+  // case 0 the whole head arrives while the block holds it, in case 1 only its first half, and
+  // the rest follows the CA.
+  localparam int BLOCK_LATE_SUBS = 3;
+  localparam int BLOCK_LATE_SUB_BYTES = 128;
+  localparam int BLOCK_LATE_SETTLE = 64;
+
+  int block_late_rounds;
+
+  function automatic read_c new_block_late_read(int source);
+    read_c r;
+    r = new_read(source);
+    r.addr = 0;
+    r.bytes = BLOCK_LATE_SUBS * BLOCK_LATE_SUB_BYTES;
+    r.subs = BLOCK_LATE_SUBS;
+    r.sub_start.delete();
+    r.sub_bytes.delete();
+    r.sub_entry.delete();
+    r.sub_generation.delete();
+    r.sub_short.delete();
+    r.sub_alloc_time.delete();
+    r.sub_sent.delete();
+    r.sub_held_cells.delete();
+    r.sub_lost.delete();
+    r.sub_answered.delete();
+    r.sub_refused.delete();
+    r.sub_unreserved.delete();
+    r.sub_error.delete();
+    r.sub_cut.delete();
+    // the phase answers every sub-request itself
+    for (int k = 0; k < BLOCK_LATE_SUBS; k++) begin
+      r.sub_start.push_back(k * BLOCK_LATE_SUB_BYTES);
+      r.sub_bytes.push_back(BLOCK_LATE_SUB_BYTES);
+      r.sub_entry.push_back(-1);
+      r.sub_generation.push_back(2'b00);
+      r.sub_short.push_back(1'b0);
+      r.sub_alloc_time.push_back(0);
+      r.sub_sent.push_back(0);
+      r.sub_held_cells.push_back(0);
+      r.sub_lost.push_back(1'b1);
+      r.sub_answered.push_back(1'b0);
+      r.sub_refused.push_back(1'b0);
+      r.sub_unreserved.push_back(1'b0);
+      r.sub_error.push_back(CPL_SC);
+      r.sub_cut.push_back(1'b0);
+    end
+    r.any_lost = 1'b0;
+    r.any_error = 1'b0;
+    r.abandon = 1'b0;
+    return r;
+  endfunction
+
+  // the next bytes of a sub-request in one CplD
+  function automatic lookup_item_t block_late_piece(read_c r, int k, int bytes, bit expected);
+    lookup_item_t item;
+    int address;
+    address = r.addr + r.sub_start[k] + r.sub_sent[k];
+    item.expected = expected;
+    item.malformed = 1'b0;
+    item.read_id = expected ? r.id : -1;
+    item.sub = k;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, k);
+    item.hdr.byte_count = 13'(r.sub_bytes[k] - r.sub_sent[k]);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.length = 10'(bytes / 4);
+    item.hdr.cpl_status = CPL_SC;
+    r.sub_sent[k] += bytes;
+    r.sub_answered[k] = r.sub_sent[k] == r.sub_bytes[k];
+    return item;
+  endfunction
+
+  task automatic block_late_phase(int variant);
+    read_c r;
+    lookup_item_t item;
+    lookup_item_t rest[$];
+    int head;
+    int wait_cycles;
+    bit sent;
+    allocs_on  = 1'b0;
+    lookups_on = 1'b0;
+    answers_on = 1'b0;
+    idle_cycles(8);
+    r = new_block_late_read(BLOCK_SOURCE);
+    open_read[BLOCK_SOURCE] = r.id;
+
+    // two sub-requests issued and the third kept back, so the read is still being issued
+    wait_cycles = 0;
+    while (r.issued < BLOCK_LATE_SUBS - 1 && wait_cycles < 100) begin
+      cycle();
+      wait_cycles++;
+      if (r.issued < BLOCK_LATE_SUBS - 1 && trk_egr_avail[BLOCK_SOURCE]) drive_sub(r);
+    end
+    if (r.issued != BLOCK_LATE_SUBS - 1) begin
+      error($sformatf("block late case %0d: %0d sub-requests issued", variant, r.issued));
+      return;
+    end
+    idle_cycles(8);
+    head = r.sub_entry[0];
+
+    // the answer of the head is offered while the block holds it, as timed by the walk state
+    @(posedge clk);
+    #0.5;
+    block_purge   = 1'b1;
+    purge_request = NUM_PORTS'(1) << PORT;
+    sent = 1'b0;
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+      if (!sent && trk_ing_lookup_ready && u_dut.u_engine.purge_chain_q &&
+          u_dut.engine_q == kntb_tracker_pkg::ENG_PURGE_LINK && int'(u_dut.engine_entry_q) == head) begin
+        item = block_late_piece(r, 0, (variant == 0) ? BLOCK_LATE_SUB_BYTES :
+                                BLOCK_LATE_SUB_BYTES / 2, 1'b0);
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+        sent = 1'b1;
+      end
+    end
+    if (!sent) error($sformatf("block late case %0d: the block never held the head", variant));
+    if (!trk_ctn_purge_done[PORT]) error($sformatf("block late case %0d: block not done", variant));
+    repeat (16) cycle();
+    block_purge = 1'b0;
+    if (!r.ended) error($sformatf("block late case %0d: read %0d has no CA", variant, r.id));
+    if (open_read[BLOCK_SOURCE] == r.id) begin
+      error($sformatf("block late case %0d: read %0d was not cancelled", variant, r.id));
+      open_read[BLOCK_SOURCE] = -1;
+    end
+
+    // the completer sends the rest of what was issued, which is dropped
+    if (r.sub_sent[0] < r.sub_bytes[0]) begin
+      rest.push_back(block_late_piece(r, 0, r.sub_bytes[0] - r.sub_sent[0], 1'b1));
+    end
+    rest.push_back(block_late_piece(r, 1, r.sub_bytes[1], 1'b1));
+    wait_cycles = 0;
+    while ((rest.size() != 0 || lookups.size() != 0) && wait_cycles < 200) begin
+      cycle();
+      wait_cycles++;
+      if (rest.size() != 0 && trk_ing_lookup_ready) begin
+        item = rest.pop_front();
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+      end
+    end
+
+    // far short of a sweep, every entry of the read is free again
+    repeat (BLOCK_LATE_SETTLE) cycle();
+    if (trk_regs_allocated != '0 || trk_regs_quarantined != '0 || held.size() != 0) begin
+      error($sformatf(
+            "block late case %0d: %0d entries allocated and %0d in quarantine after the last byte, head entry %0d %s",
+            variant, trk_regs_allocated, trk_regs_quarantined, head,
+            u_dut.status_q[head].state.name()));
+    end
+    block_late_rounds++;
+  endtask
+
   task automatic split_error_chase(int variant);
     read_c r;
     int pool_free;
@@ -2571,6 +2734,10 @@ module kntb_tracker_tb;
     chase_after_end = 0;
     for (int variant = 0; variant < 5; variant++) split_error_chase(variant);
 
+    // answers of a head that a block of the own port holds
+    block_late_rounds = 0;
+    for (int variant = 0; variant < 2; variant++) block_late_phase(variant);
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -2605,6 +2772,7 @@ module kntb_tracker_tb;
              malformed_taken);
     $display("rest of refused sub-requests %0d, entries offered after an off-boundary CA %0d",
              refused_sent, reuse_allocs);
+    $display("block rounds with answers of the held head %0d", block_late_rounds);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 12 &&
@@ -2612,7 +2780,8 @@ module kntb_tracker_tb;
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
-        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5)
+        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5 &&
+        block_late_rounds == 2)
         begin
       $display("TEST PASSED");
     end else begin
