@@ -1052,6 +1052,7 @@ module kntb_tracker
 
   // whole status words are read where only some fields matter, and the checker reads the credits
   logic unused_fields;
-  assign unused_fields = ^{regs_trk_cfg, engine_status, engine_status_next, op_credits_q};
+  assign unused_fields = ^{regs_trk_cfg, engine_status, engine_status_next, engine_write_status,
+                           op_credits_q};
 
 endmodule
