@@ -1274,8 +1274,11 @@ entry would be released while its read is alive, it is retained instead. A retai
 not aged out and holds nothing. It stays charged to its source, and to the tail cap when its source is capped, until
 it is returned to the free FIFO, so split reads answered only in their first sub-requests cannot take the entries
 that other sources have reserved. A first entry released from quarantine is retained charged in the same way. The
-uncharge of a returned entry is applied in a cycle without another uncharge, which makes availability late but never
-early.
+uncharge of a returned entry is owed to its source. While any source is owed one, an owed uncharge is applied in
+every cycle, the sources taken in turn, and an uncharge of another entry that arrives meanwhile is added to what its
+own source is owed. An owed uncharge is therefore applied within three cycles for every uncharge that its source is
+owed when it joins, its own included, so within 576 cycles for a source charged for 192 entries. Availability is
+late, never early.
 
 ``kntb_tracker_first`` keeps, per entry, the first entry of its read (written at allocation) and, per first entry, a
 count of the active entries of its read. The count is raised by every allocation that is not quarantined at once and

@@ -266,31 +266,55 @@ module kntb_tracker_first
   // charge of held first entries
   // A first entry that stops being active keeps its charge while it is held, so that a source's
   // held entries come out of its own reservation and the shared pool. The uncharge of a returned
-  // entry waits for a cycle without another uncharge, which only makes availability late.
+  // entry is owed to its source. While anything is owed, one owed uncharge is applied in every
+  // cycle, the sources taken in turn, and an uncharge staged meanwhile joins what its source is
+  // owed. Each owed uncharge then waits at most one turn of the sources for every uncharge of its
+  // source ahead of it, and availability is late, never early.
   logic [NUM_PORTS-1:0] end_uncharge_pending;
   logic end_uncharge_take;
   kntb_port_t end_uncharge_source;
+  kntb_port_t owed_turn_q;
   logic end_charged;
   logic stage_uncharge;
+  logic stage_owed;
+  logic [TRK_W:0] owed_plus_one[NUM_PORTS];
+  logic [TRK_W:0] owed_plus_two[NUM_PORTS];
+  logic [TRK_W:0] owed_less_one[NUM_PORTS];
 
   assign end_charged = end_valid_q && retain_charged_q[end_index_q];
   assign stage_uncharge = stage_uncharge_valid_q && !retain;
 
+  // round robin from the source after the one served last
   always_comb begin
     end_uncharge_source = '0;
-    for (int source = NUM_PORTS - 1; source >= 0; source--) begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
       end_uncharge_pending[source] = end_uncharge_q[source] != '0;
-      if (end_uncharge_pending[source]) end_uncharge_source = kntb_port_t'(source);
+    end
+    for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
+      kntb_port_t turn;
+      turn = owed_turn_q + kntb_port_t'(offset);
+      if (end_uncharge_pending[turn]) end_uncharge_source = turn;
     end
   end
 
-  assign end_uncharge_take = !stage_uncharge && |end_uncharge_pending;
+  assign end_uncharge_take = |end_uncharge_pending;
+  assign stage_owed = stage_uncharge && end_uncharge_take;
   assign charge_uncharge_valid = stage_uncharge || end_uncharge_take;
   assign charge_uncharge_source = end_uncharge_take ? end_uncharge_source : stage_uncharge_source_q;
+
+  // the sums come from flops, and the events of the cycle only select among them
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      owed_plus_one[source] = end_uncharge_q[source] + 1'b1;
+      owed_plus_two[source] = end_uncharge_q[source] + (TRK_W + 1)'(2);
+      owed_less_one[source] = end_uncharge_q[source] - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retain_charged_q <= '0;
+      owed_turn_q <= '0;
       for (int source = 0; source < NUM_PORTS; source++) begin
         end_uncharge_q[source] <= '0;
       end
@@ -298,13 +322,21 @@ module kntb_tracker_first
       if (retain) begin
         retain_charged_q[stage_index_q] <= stage_uncharge_valid_q;
       end
+      if (end_uncharge_take) begin
+        owed_turn_q <= end_uncharge_source + 1'b1;
+      end
       for (int source = 0; source < NUM_PORTS; source++) begin
-        if (end_charged && end_source == kntb_port_t'(source) &&
-            !(end_uncharge_take && end_uncharge_source == kntb_port_t'(source))) begin
-          end_uncharge_q[source] <= end_uncharge_q[source] + 1'b1;
-        end else if (!(end_charged && end_source == kntb_port_t'(source)) &&
-                     end_uncharge_take && end_uncharge_source == kntb_port_t'(source)) begin
-          end_uncharge_q[source] <= end_uncharge_q[source] - 1'b1;
+        logic [1:0] added;
+        logic taken;
+        added = 2'(end_charged && end_source == kntb_port_t'(source)) +
+            2'(stage_owed && stage_uncharge_source_q == kntb_port_t'(source));
+        taken = end_uncharge_take && end_uncharge_source == kntb_port_t'(source);
+        if (added == 2'd2 && !taken) begin
+          end_uncharge_q[source] <= owed_plus_two[source];
+        end else if (added == 2'd2 || (added == 2'd1 && !taken)) begin
+          end_uncharge_q[source] <= owed_plus_one[source];
+        end else if (added == 2'd0 && taken) begin
+          end_uncharge_q[source] <= owed_less_one[source];
         end
       end
     end

@@ -98,7 +98,11 @@ module kntb_tracker_first_tb;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  localparam int STREAM_CYCLES = 64;
+  localparam int STREAM_SOURCE = 0;
+
   int errors;
+  int uncharged[NUM_PORTS];
   int returned[ENTRIES];
   int source_of[ENTRIES];
   bit read_ended[ENTRIES];
@@ -125,6 +129,10 @@ module kntb_tracker_first_tb;
   end
 
   assign end_source = kntb_port_t'(source_of[end_index_q]);
+
+  always @(posedge clk) begin
+    if (rst_n && charge_uncharge_valid) uncharged[charge_uncharge_source]++;
+  end
 
   // a cancelled chain is closed from the next cycle on, as the allocation unit does
   task automatic idle();
@@ -202,6 +210,7 @@ module kntb_tracker_first_tb;
     retained = '0;
     uncharge_valid = 1'b0;
     uncharge_source = '0;
+    foreach (uncharged[source]) uncharged[source] = 0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       returned[entry] = 0;
       source_of[entry] = 0;
@@ -282,6 +291,60 @@ module kntb_tracker_first_tb;
     idle();
     expect_returns(8, 10, "three reads in one cycle");
     if (returned[12] != 1) error($sformatf("entry 12 returned %0d times", returned[12]));
+
+    // A held first entry of source 3 is returned while another entry is uncharged in every
+    // cycle. Its owed uncharge must still reach the counts, within three cycles of the return
+    // since nothing else is owed to source 3, and no uncharge may be lost or repeated.
+    begin
+      int expected[NUM_PORTS];
+      int source_3_before;
+      longint cycle_count;
+      longint returned_at;
+      longint uncharged_at;
+      repeat (4) idle();
+      foreach (expected[source]) expected[source] = uncharged[source];
+      allocate(3, 14, 14, 1'b0);
+      allocate(3, 15, 14, 1'b1);
+      finish(14);
+      idle();
+      idle();
+      if (!retained[14]) error("entry 14 not held for its read");
+      source_3_before = uncharged[3];
+      returned_at = -1;
+      uncharged_at = -1;
+      for (cycle_count = 0; cycle_count < STREAM_CYCLES; cycle_count++) begin
+        if (cycle_count == 0) begin
+          finish(15);
+          read_ended[14] = 1'b1;
+          expected[3] += 2;
+        end else begin
+          uncharge_valid = 1'b1;
+          uncharge_source = kntb_port_t'(STREAM_SOURCE);
+          expected[STREAM_SOURCE]++;
+        end
+        idle();
+        if (end_valid_q && end_index_q == index_t'(14)) returned_at = cycle_count;
+        if (returned_at >= 0 && uncharged_at < 0 && uncharged[3] == source_3_before + 2) begin
+          uncharged_at = cycle_count;
+        end
+      end
+      if (returned_at < 0) begin
+        error("entry 14 not returned during the stream of uncharges");
+      end else if (uncharged_at < 0 || uncharged_at - returned_at > 3) begin
+        error($sformatf("uncharge of returned entry 14 %s, returned %0d cycles into the stream",
+                        (uncharged_at < 0) ? "never applied during the stream" :
+                        $sformatf("applied %0d cycles after its return", uncharged_at - returned_at),
+                        returned_at));
+      end
+      repeat (8) idle();
+      foreach (expected[source]) begin
+        if (uncharged[source] != expected[source]) begin
+          error($sformatf("source %0d: %0d uncharges, expected %0d", source, uncharged[source],
+                          expected[source]));
+        end
+      end
+      if (returned[14] != 1) error($sformatf("entry 14 returned %0d times", returned[14]));
+    end
 
     foreach (returned[entry]) begin
       if (returned[entry] > 1) error($sformatf("entry %0d returned %0d times", entry,
