@@ -431,6 +431,19 @@ module kntb_tracker_checker
       quarantine_l1 |=> status_q[$past(index_l1)].state == TRK_QUARANTINE &&
       status_q[$past(index_l1)].remaining != '0);
 
+  // an owed uncharge of a returned first entry takes the uncharge of every cycle
+  logic owed_uncharge;
+
+  always_comb begin
+    owed_uncharge = 1'b0;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (end_uncharge_q[source] != '0) owed_uncharge = 1'b1;
+    end
+  end
+
+  a_owed_uncharge_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_uncharge |=> uncharge_valid_q);
+
   a_error_is_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code == ERR_TIMEOUT);
 
