@@ -66,9 +66,13 @@ module kntb_tracker_first
   typedef logic [INDEX_W-1:0] index_t;
 
   // active entries of every read, counted at the entry of its first sub-request
+  // A leave is taken off the count from its register, a cycle late, to keep the lookup's
+  // decision off the 256 counts. Every reader below subtracts the leave still pending.
   logic [ENTRIES-1:0] live_inc;
   logic [ENTRIES-1:0] live_dec;
   index_t leave_first;
+  logic leave_valid_q;
+  index_t leave_first_q;
 
   // both indexes are flops, so only the choice between their reads waits for the decision
   assign leave_first = leave_by_lookup ? entry_first_q[lookup_index] : entry_first_q[engine_index];
@@ -77,7 +81,7 @@ module kntb_tracker_first
     live_inc = '0;
     live_dec = '0;
     if (alloc_fire && alloc_active) live_inc[alloc_first] = 1'b1;
-    if (leave_valid) live_dec[leave_first] = 1'b1;
+    if (leave_valid_q) live_dec[leave_first_q] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,8 +119,6 @@ module kntb_tracker_first
   typedef logic [RETURN_PTR_W-1:0] return_ptr_t;
 
   logic [TRK_GEN_W-1:0] stage_generation_q;
-  logic leave_valid_q;
-  index_t leave_first_q;
   logic [NUM_PORTS-1:0] cancel_q;
   index_t cancel_first_q[NUM_PORTS];
 
@@ -172,7 +174,8 @@ module kntb_tracker_first
     // A cancelled chain is closed by now and no other chain starts at its first entry, so only
     // the leave and the release are checked against the open chains.
     for (int k = 0; k < CANDIDATES; k++) begin
-      alive[k] = live_q[candidate[k]] != '0;
+      alive[k] = live_q[candidate[k]] != '0 && !(leave_valid_q && leave_first_q == candidate[k] &&
+                                                  live_q[candidate[k]] == TRK_LIVE_W'(1));
       if (k == BY_LEAVE || k == BY_RELEASE) begin
         for (int source = 0; source < NUM_PORTS; source++) begin
           if (open_chain[source] && open_first[source] == candidate[k]) alive[k] = 1'b1;
