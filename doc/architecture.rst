@@ -1428,8 +1428,11 @@ Another port ``x``                                        Every read of source `
                                                           their held completions are freed, and the read that ``x``
                                                           is issuing is cancelled.
 The own port, fence                                       Every read gets its answer. The head's held completions
-                                                          are linked, then one CA covers the bytes not yet queued.
-                                                          Other held completions are freed, and every entry is
+                                                          are linked, and so are those of each later sub-request
+                                                          whose predecessor the linked data has finished, as a
+                                                          splice would do. One CA then covers the bytes not yet
+                                                          queued, unless a linked error completion has answered
+                                                          them. Other held completions are freed, and every entry is
                                                           released with its generation advanced, without quarantine,
                                                           because the ingress drops everything until the release. A
                                                           read being issued with none in flight is answered from the

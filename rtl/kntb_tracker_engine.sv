@@ -136,6 +136,7 @@ module kntb_tracker_engine
   logic release_entry;
   logic [NUM_PORTS-1:0] head_open_q;
   logic head_open;
+  logic fence_splice;
   logic end_cancel_q;
 
   assign engine_slot = !lookup_valid_l1;
@@ -160,6 +161,8 @@ module kntb_tracker_engine
   end
 
   assign head_open = head_open_q[engine_status.source] && open_chain[engine_status.source];
+  assign fence_splice = !purge_chain_q && engine_status.remaining == '0 &&
+      !engine_status.errored && engine_status.has_successor;
 
   // purge scopes
   // A block of the own port has no walk. Every other purge joins the walk where it stands and
@@ -437,18 +440,21 @@ module kntb_tracker_engine
           end
         end
 
+        // A fence goes on linking down the chain while the held data finishes each entry, because
+        // the host sent those completions before the fence and a splice job may still be waiting
+        // behind the walk. A linked error completion already answers the rest of the read.
         ENG_PURGE_SYNTH: begin
           if (engine_status.held != '0) begin
             engine_next = ENG_PURGE_LINK;
           end else begin
-            abort_emit = timeout_bytes != '0;
+            abort_emit = timeout_bytes != '0 && !engine_status.errored && !fence_splice;
             // a blocked host may still answer the head, so its tag waits in quarantine
             release_entry = !purge_chain_q || engine_status.remaining == '0;
             quarantine_entry = !release_entry;
             uncharge_valid = 1'b1;
             if (engine_status.has_successor) begin
               engine_entry_next = engine_status.successor[INDEX_W-1:0];
-              engine_next = ENG_END;
+              engine_next = fence_splice ? ENG_PURGE_LINK : ENG_END;
             end else begin
               purge_exit = 1'b1;
             end
