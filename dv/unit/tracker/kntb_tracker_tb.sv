@@ -2188,6 +2188,204 @@ module kntb_tracker_tb;
     chase_after_end += after_end;
   endtask
 
+  // A split read whose later sub-requests were answered first finishes its head while the walk
+  // of another port's purge holds the engine, so the splice of the held completions waits behind
+  // the walk. The own port is then fenced. The host sent every held completion before its fence,
+  // so the fence forwards them all (case 0), forwards the held start of the last sub-request and
+  // covers only its missing bytes with a CA (case 1), or ends the read with exactly one error
+  // completion when an error completion is held, at the new head (case 2) or at a later
+  // sub-request (case 3).
+  localparam int FENCE_SOURCE = 2;
+  localparam int FENCE_WALKER = 0;
+  localparam int FENCE_SUBS = 3;
+  localparam int FENCE_SUB_BYTES = 128;
+
+  int fence_splice_cases;
+
+  function automatic read_c new_fence_read(int source);
+    read_c r;
+    r = new_read(source);
+    r.addr = 0;
+    r.bytes = FENCE_SUBS * FENCE_SUB_BYTES;
+    r.subs = FENCE_SUBS;
+    r.sub_start.delete();
+    r.sub_bytes.delete();
+    r.sub_entry.delete();
+    r.sub_generation.delete();
+    r.sub_short.delete();
+    r.sub_alloc_time.delete();
+    r.sub_sent.delete();
+    r.sub_held_cells.delete();
+    r.sub_lost.delete();
+    r.sub_answered.delete();
+    r.sub_refused.delete();
+    r.sub_unreserved.delete();
+    r.sub_error.delete();
+    r.sub_cut.delete();
+    // answered by the phase alone, so nothing goes on the pending list
+    for (int k = 0; k < FENCE_SUBS; k++) begin
+      r.sub_start.push_back(k * FENCE_SUB_BYTES);
+      r.sub_bytes.push_back(FENCE_SUB_BYTES);
+      r.sub_entry.push_back(-1);
+      r.sub_generation.push_back(2'b00);
+      r.sub_short.push_back(1'b0);
+      r.sub_alloc_time.push_back(0);
+      r.sub_sent.push_back(0);
+      r.sub_held_cells.push_back(0);
+      r.sub_lost.push_back(1'b1);
+      r.sub_answered.push_back(1'b0);
+      r.sub_refused.push_back(1'b0);
+      r.sub_unreserved.push_back(1'b0);
+      r.sub_error.push_back(CPL_SC);
+      r.sub_cut.push_back(1'b0);
+    end
+    r.any_lost = 1'b0;
+    r.any_error = 1'b0;
+    r.abandon = 1'b0;
+    return r;
+  endfunction
+
+  // the first 64 bytes of a sub-request, ending on the completer's boundary
+  function automatic lookup_item_t fence_piece(read_c r, int k);
+    lookup_item_t item;
+    int address;
+    address = r.addr + r.sub_start[k];
+    item.expected = 1'b1;
+    item.malformed = 1'b0;
+    item.read_id = r.id;
+    item.sub = k;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, k);
+    item.hdr.byte_count = 13'(r.sub_bytes[k]);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.cpl_status = CPL_SC;
+    item.hdr.length = 10'd16;
+    r.sub_sent[k] = 64;
+    return item;
+  endfunction
+
+  task automatic fence_splice_case(int variant);
+    read_c r;
+    int wait_cycles;
+    int links_before;
+    int synths_before;
+    int frees_before;
+    int want_links;
+    int want_synths;
+    int want_queued;
+    int done_count[NUM_PORTS];
+    bit want_ended;
+    allocs_on  = 1'b0;
+    lookups_on = 1'b0;
+    answers_on = 1'b0;
+    repeat (8) cycle();
+    foreach (done_count[p]) done_count[p] = 0;
+
+    // the egress issues all three sub-requests
+    r = new_fence_read(FENCE_SOURCE);
+    open_read[FENCE_SOURCE] = r.id;
+    for (int k = 0; k < FENCE_SUBS; k++) begin
+      wait_cycles = 0;
+      while (!trk_egr_avail[FENCE_SOURCE] && wait_cycles < 16) begin
+        idle_cycles(1);
+        wait_cycles++;
+      end
+      drive_sub(r);
+      idle_cycles(1);
+    end
+    idle_cycles(4);
+
+    // the later sub-requests are answered first and held
+    case (variant)
+      0: begin
+        send_lookup(chase_answer(r, 1, CPL_SC));
+        send_lookup(chase_answer(r, 2, CPL_SC));
+      end
+      1: begin
+        send_lookup(chase_answer(r, 1, CPL_SC));
+        send_lookup(fence_piece(r, 2));
+      end
+      2: send_lookup(chase_answer(r, 1, CPL_UR));
+      default: begin
+        send_lookup(chase_answer(r, 1, CPL_SC));
+        send_lookup(chase_answer(r, 2, CPL_UR));
+      end
+    endcase
+    repeat (10) cycle();
+    links_before  = links;
+    synths_before = synths;
+    frees_before  = frees;
+
+    // another port's walk starts, and the head is answered while it runs
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contain_start(FENCE_WALKER);
+    cycle();
+    wait_cycles = 0;
+    while (!u_dut.purge_frozen[FENCE_WALKER] && wait_cycles < 16) begin
+      cycle();
+      wait_cycles++;
+    end
+    send_lookup(chase_answer(r, 0, CPL_SC));
+    repeat (4) cycle();
+    if (u_dut.job_count == 0 || u_dut.purge_frozen[FENCE_WALKER] == 1'b0) begin
+      error($sformatf("fence case %0d: no splice waits behind the walk at the fence", variant));
+    end
+
+    // the own port is fenced while the splice waits
+    @(posedge clk);
+    #0.5;
+    contain_start(PORT);
+    cycle();
+    wait_cycles = 0;
+    while ((done_count[FENCE_WALKER] == 0 || done_count[PORT] == 0) && wait_cycles < 6000) begin
+      cycle();
+      wait_cycles++;
+      foreach (done_count[p]) done_count[p] += int'(trk_ctn_purge_done[p]);
+    end
+    repeat (40) begin
+      cycle();
+      foreach (done_count[p]) done_count[p] += int'(trk_ctn_purge_done[p]);
+    end
+    purge_finished = 1'b1;
+
+    // what the requester received
+    want_links = (variant == 2) ? 1 : 2;
+    want_synths = (variant == 1) ? 1 : 0;
+    want_queued = (variant == 0) ? 384 : ((variant == 1) ? 320 : ((variant == 2) ? 128 : 256));
+    want_ended = variant != 0;
+    foreach (done_count[p]) begin
+      if (done_count[p] != int'(p == FENCE_WALKER || p == PORT)) begin
+        error($sformatf("fence case %0d: %0d purge answers for port %0d", variant,
+                        done_count[p], p));
+      end
+    end
+    if (links - links_before != want_links || synths - synths_before != want_synths ||
+        frees != frees_before) begin
+      error($sformatf(
+            "fence case %0d: %0d held completions linked, %0d freed and %0d CA built, expected %0d, 0 and %0d",
+            variant, links - links_before, frees - frees_before, synths - synths_before,
+            want_links, want_synths));
+    end
+    if (r.queued != want_queued || r.ended != want_ended || r.complete == want_ended) begin
+      error($sformatf("fence case %0d: read %0d got %0d bytes, ended %b, complete %b", variant,
+                      r.id, r.queued, r.ended, r.complete));
+    end
+    if (held.size() != 0 || live_reads != 0 || trk_regs_allocated != '0 ||
+        trk_regs_quarantined != '0) begin
+      error($sformatf(
+            "fence case %0d: %0d held, %0d reads live, %0d entries allocated and %0d in quarantine after the purges",
+            variant, held.size(), live_reads, trk_regs_allocated, trk_regs_quarantined));
+    end
+    own_purge = 1'b0;
+    excluded_sources[FENCE_WALKER] = 1'b0;
+    contained_first[FENCE_WALKER] = -1;
+    foreach (open_read[s]) open_read[s] = -1;
+    fence_splice_cases++;
+  endtask
+
   initial begin
     errors = 0;
     block_other_answers = 0;
@@ -2571,6 +2769,10 @@ module kntb_tracker_tb;
     chase_after_end = 0;
     for (int variant = 0; variant < 5; variant++) split_error_chase(variant);
 
+    // a fence of the own port while a splice waits behind another port's walk
+    fence_splice_cases = 0;
+    for (int variant = 0; variant < 4; variant++) fence_splice_case(variant);
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -2612,7 +2814,8 @@ module kntb_tracker_tb;
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
-        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5)
+        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5 &&
+        fence_splice_cases == 4)
         begin
       $display("TEST PASSED");
     end else begin
