@@ -1400,9 +1400,11 @@ The tracker answers every pulse of ``ctn_purge[x]`` with exactly one pulse of ``
 engine takes purges before any job. From the pulse until the answer no completion of an entry in the scope of ``x``
 (the entries whose source is ``x``, or every entry for a fence purge of the own port) is queued or held. For another
 port ``x``, a completion that matches its entry is taken as late bytes: its bytes are taken from ``remaining`` and it
-is dropped. A lookup of the entry the engine holds then makes the engine read the entry again, and one that matches
-nothing changes nothing, so the walk keeps its copy through a stream of such completions. For a fence purge of the own
-port every completion is dropped unmatched, because every entry is released. The walk sees a fixed set of reads.
+is dropped. When that entry is the one the engine holds, the new ``remaining`` is also written into the engine's copy,
+and a completion that matches nothing changes nothing, so the walk keeps its copy through a stream of such
+completions. Only a late completion that releases the held entry from quarantine makes the engine read it again, which
+happens at most once per entry and costs one cycle. For a fence purge of the own port every completion is dropped
+unmatched, because every entry is released. The walk sees a fixed set of reads.
 
 There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
 following the successors. A purge joins the walk between two entries, or starts it where the last walk stopped, and
