@@ -18,6 +18,8 @@ module kntb_tracker_engine
     output logic [INDEX_W-1:0] sweep_index_q,
     input kntb_trk_status_t entry_status,
     input logic entry_touched,
+    input logic late_valid,
+    input logic [BC_W-1:0] late_remaining,
     input logic sweep_blocked,
     output kntb_trk_status_t engine_status,
     input kntb_trk_status_t sweep_status,
@@ -136,6 +138,7 @@ module kntb_tracker_engine
   logic release_entry;
   logic [NUM_PORTS-1:0] head_open_q;
   logic head_open;
+  logic fence_splice;
   logic end_cancel_q;
 
   assign engine_slot = !lookup_valid_l1;
@@ -160,6 +163,8 @@ module kntb_tracker_engine
   end
 
   assign head_open = head_open_q[engine_status.source] && open_chain[engine_status.source];
+  assign fence_splice = !purge_chain_q && engine_status.remaining == '0 &&
+      !engine_status.errored && engine_status.has_successor;
 
   // purge scopes
   // A block of the own port has no walk. Every other purge joins the walk where it stands and
@@ -437,18 +442,21 @@ module kntb_tracker_engine
           end
         end
 
+        // A fence goes on linking down the chain while the held data finishes each entry, because
+        // the host sent those completions before the fence and a splice job may still be waiting
+        // behind the walk. A linked error completion already answers the rest of the read.
         ENG_PURGE_SYNTH: begin
           if (engine_status.held != '0) begin
             engine_next = ENG_PURGE_LINK;
           end else begin
-            abort_emit = timeout_bytes != '0;
+            abort_emit = timeout_bytes != '0 && !engine_status.errored && !fence_splice;
             // a blocked host may still answer the head, so its tag waits in quarantine
             release_entry = !purge_chain_q || engine_status.remaining == '0;
             quarantine_entry = !release_entry;
             uncharge_valid = 1'b1;
             if (engine_status.has_successor) begin
               engine_entry_next = engine_status.successor[INDEX_W-1:0];
-              engine_next = ENG_END;
+              engine_next = fence_splice ? ENG_PURGE_LINK : ENG_END;
             end else begin
               purge_exit = 1'b1;
             end
@@ -551,12 +559,23 @@ module kntb_tracker_engine
   // state of the selected entry, registered
   // The copy is good when the entry did not change and nothing but the engine wrote it in the
   // cycle before. The engine's own write is folded in, so a splice still links one per cycle.
+  // Late bytes that the lookup takes from the entry are folded in as well, so a completer that
+  // answers the walked entry in small pieces does not hold the walk on it.
+  kntb_trk_status_t status_load;
+
+  always_comb begin
+    status_load = engine_status_write ? engine_status_next : entry_status;
+    if (late_valid) begin
+      status_load.remaining = late_remaining;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_status <= '0;
       status_fresh_q <= 1'b0;
     end else begin
-      engine_status <= engine_status_write ? engine_status_next : entry_status;
+      engine_status <= status_load;
       status_fresh_q <= engine_entry_next == engine_entry_q && !entry_touched;
     end
   end
