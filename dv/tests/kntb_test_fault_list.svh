@@ -3,6 +3,7 @@
 `include "kntb_test_contain_races.svh"
 `include "kntb_test_fence_order.svh"
 `include "kntb_test_block_reads.svh"
+`include "kntb_test_fence_cuts.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -20,6 +21,11 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_fence_write_completion fence_write_completion_test;
   kntb_test_block_read_answer block_read_answer_test;
   kntb_test_block_own_reads block_own_reads_test;
+  kntb_test_fence_cut_credits fence_cut_credits_test;
+  kntb_test_fence_held_error fence_held_error_test;
+  kntb_test_fence_flag_release fence_flag_release_test;
+  kntb_test_fence_flag_lone_write fence_flag_lone_write_test;
+  kntb_test_block_issue_answers block_issue_answers_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -80,6 +86,26 @@ function automatic kntb_test create_fault_test(string name);
     "block_own_reads": begin
       block_own_reads_test = new();
       return block_own_reads_test;
+    end
+    "fence_cut_credits": begin
+      fence_cut_credits_test = new();
+      return fence_cut_credits_test;
+    end
+    "fence_held_error": begin
+      fence_held_error_test = new();
+      return fence_held_error_test;
+    end
+    "fence_flag_release": begin
+      fence_flag_release_test = new();
+      return fence_flag_release_test;
+    end
+    "fence_flag_lone_write": begin
+      fence_flag_lone_write_test = new();
+      return fence_flag_lone_write_test;
+    end
+    "block_issue_answers": begin
+      block_issue_answers_test = new();
+      return block_issue_answers_test;
     end
     default: return null;
   endcase
