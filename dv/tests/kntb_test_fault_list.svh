@@ -26,6 +26,7 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_fence_flag_release fence_flag_release_test;
   kntb_test_fence_flag_lone_write fence_flag_lone_write_test;
   kntb_test_block_issue_answers block_issue_answers_test;
+  kntb_test_fence_cpl_in_ingress fence_cpl_in_ingress_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -106,6 +107,10 @@ function automatic kntb_test create_fault_test(string name);
     "block_issue_answers": begin
       block_issue_answers_test = new();
       return block_issue_answers_test;
+    end
+    "fence_cpl_in_ingress": begin
+      fence_cpl_in_ingress_test = new();
+      return fence_cpl_in_ingress_test;
     end
     default: return null;
   endcase

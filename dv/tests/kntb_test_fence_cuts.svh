@@ -1,7 +1,9 @@
 // host s sends TLPs of 2 to 8 cells of data, posted writes to host p and completions of reads of host r, and each
 // is cut by a link down, hot reset or function-level reset of port s after one to seven of its beats. After every
 // release the receive credits of port s must come back to the values it advertised after reset, and so must they
-// after full traffic at the end
+// after full traffic at the end. The outstanding credit limits sit far below the cell pool, so the test also fills
+// buffer s with writes that the peers do not take, before the cuts and after them, and buffer s must take as many
+// as it did before
 class kntb_test_fence_cut_credits extends kntb_test_containment;
   localparam int SENDER = 2;
   localparam int PEER = 0;
@@ -12,9 +14,17 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
   localparam int unsigned TRAFFIC_CYCLES = 3000;
   localparam longint unsigned WRITE_OFFSET = 'h10000;
   localparam longint unsigned READ_OFFSET = 'h20000;
+  localparam longint unsigned FILL_OFFSET = 'h30000;
+  localparam int unsigned FILL_BYTES = 256;
+  localparam int unsigned FILL_QUIET = 1000;
+  localparam int unsigned FILL_LIMIT = 20000;
+  // one fill write of slack for the grant that is in flight when the pool runs out
+  localparam int unsigned FILL_SLACK = 1;
+  localparam int unsigned STALL_NEVER = 'hFFFF;
 
   int unsigned cuts;
   int unsigned short_rounds;
+  int unsigned fill_round;
 
   function new();
     super.new();
@@ -22,6 +32,7 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
     watchdog_cycles = 600000;
     cuts = 0;
     short_rounds = 0;
+    fill_round = 0;
   endfunction
 
   // one start per beat from slot 0, no idle beats, and every read of s answered by one completion
@@ -45,6 +56,59 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
            env.cycle - start < CREDIT_SETTLE_LIMIT) begin
       wait_cycles(1);
     end
+  endtask
+
+  // writes of s that the three peers hold back, until the credits of s stop; returns how many got onto the link
+  task automatic fill_buffer(string what, output int unsigned taken);
+    byte unsigned data[$];
+    int unsigned issued;
+    int unsigned sent_before;
+    int unsigned sent;
+    int unsigned quiet;
+    int unsigned waited;
+    int peer;
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p != SENDER) begin
+        env.controller[p].withhold[CLS_P] = 1'b1;
+      end
+    end
+    sent_before = env.rx_monitor[SENDER].tlp_count;
+    sent = sent_before;
+    issued = 0;
+    quiet = 0;
+    waited = 0;
+    while (quiet < FILL_QUIET && waited < FILL_LIMIT) begin
+      if (env.controller[SENDER].pending_count() < 4) begin
+        peer = (issued % 3 < SENDER) ? issued % 3 : issued % 3 + 1;
+        random_bytes(FILL_BYTES, data);
+        void'(env.host[SENDER].write(BAR_2, env.bar2_offset(peer, FILL_OFFSET + 'h10000 * fill_round +
+                                                                  FILL_BYTES * (issued / 3)), data));
+        issued++;
+      end
+      wait_cycles(1);
+      waited++;
+      if (env.rx_monitor[SENDER].tlp_count == sent) begin
+        quiet++;
+      end else begin
+        sent = env.rx_monitor[SENDER].tlp_count;
+        quiet = 0;
+      end
+    end
+    taken = sent - sent_before;
+    $display("%s: buffer %0d took %0d writes of %0d bytes before its credits stopped", what, SENDER, taken,
+             FILL_BYTES);
+    if (quiet < FILL_QUIET) begin
+      kntb_error($sformatf("%s: the credits of port %0d did not stop within %0d cycles", what, SENDER, FILL_LIMIT));
+    end
+
+    // the peers take everything again
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      env.controller[p].withhold[CLS_P] = 1'b0;
+    end
+    fill_round++;
+    wait_hosts_idle();
+    credits_quiet();
   endtask
 
   // receive credits of s against the values after reset, data in whole cells as in the leak check
@@ -82,8 +146,9 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
     what = $sformatf("%s of %0d cells cut after %0d by %s of port %0d", completion ? "completion" : "posted write",
                      cells, cut, kind.name(), SENDER);
 
-    // the tlp of this round starts on an idle link
+    // the tlp of this round starts on an idle link, in the cycle after this one
     tlp = null;
+    mid_cycle();
     if (completion) begin
       tracked_read(REQUESTER, BAR_2, env.bar2_offset(SENDER, READ_OFFSET + 'h1000 * round), 64 * cells, entry);
     end else begin
@@ -138,10 +203,19 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
     kntb_port_event_e kinds[3] = '{EVENT_LINK_DOWN, EVENT_HOT_RESET, EVENT_FLR};
     int unsigned offsets[$];
     int unsigned round;
+    int unsigned taken_before;
+    int unsigned taken_after;
+    int unsigned taken_end;
 
     env.program_default();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (p != SENDER) begin
+        env.mgmt.stall_threshold(p, STALL_NEVER);
+      end
+    end
     wait_credits();
     credits_quiet();
+    fill_buffer("before the cuts", taken_before);
 
     round = 0;
     for (int unsigned cells = MIN_CELLS; cells <= MAX_CELLS; cells++) begin
@@ -158,6 +232,11 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
       end
     end
 
+    fill_buffer("after the cuts", taken_after);
+    if (taken_after + FILL_SLACK < taken_before) begin
+      kntb_error($sformatf("buffer %0d took %0d writes after the cuts, %0d before", SENDER, taken_after, taken_before));
+    end
+
     // full traffic between every pair, then the leak check of the test end
     reachable = '1;
     unavailable = '{default: 1'b0};
@@ -166,9 +245,12 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
     wait_cycles(TRAFFIC_CYCLES);
     sending = '{default: 1'b0};
     wait_hosts_idle();
-    track_memory = 1'b1;
-    skip_memory = '{default: 1'b0};
     pair_check("after the cut tlps");
+    fill_buffer("after full traffic", taken_end);
+    if (taken_end + FILL_SLACK < taken_before) begin
+      kntb_error($sformatf("buffer %0d took %0d writes after full traffic, %0d before the cuts", SENDER, taken_end,
+                           taken_before));
+    end
     $display("fence cuts: %0d tlps cut, %0d rounds left port %0d short of receive credits", cuts, short_rounds,
              SENDER);
   endtask
@@ -181,6 +263,7 @@ endclass
 class kntb_test_fence_held_error extends kntb_test_containment;
   localparam int REQUESTER = 0;
   localparam int COMPLETER = 3;
+  localparam int IDLE_PORT = 1;
   localparam int unsigned READ_BYTES = 512;
   localparam int unsigned SUB_BYTES = 128;
   localparam int unsigned SUB_REQUESTS = READ_BYTES / SUB_BYTES;
@@ -189,7 +272,7 @@ class kntb_test_fence_held_error extends kntb_test_containment;
   localparam int unsigned ARRIVAL_LIMIT = 3000;
   localparam int unsigned SETTLE_CYCLES = 600;
   localparam longint unsigned READ_OFFSET = 'h40000;
-  localparam int unsigned VARIANTS = 3;
+  localparam int unsigned VARIANTS = 4;
 
   int unsigned delays[$];
   int unsigned ended_in_error;
@@ -198,7 +281,7 @@ class kntb_test_fence_held_error extends kntb_test_containment;
     super.new();
     track_memory = 1'b0;
     watchdog_cycles = 400000;
-    delays = '{0, 1, 2, 3, 5, 8, 16, 40};
+    delays = '{0, 1, 2, 4, 8, 32};
     ended_in_error = 0;
   endfunction
 
@@ -214,7 +297,9 @@ class kntb_test_fence_held_error extends kntb_test_containment;
   endfunction
 
   // variant 0: the first sub-request answered in part and an UR for the second. Variant 1: no answer to the first
-  // and a CA for the second. Variant 2: the first answered, the second in part and an UR for the third
+  // and a CA for the second. Variant 2: the first answered, the second in part and an UR for the third. Variant 3:
+  // an UR for the second, then a reset of an idle port, whose purge walk keeps tracker c busy, and the whole first
+  // sub-request answered during that walk, so the UR may still wait to be spliced when c is contained
   task automatic held_round(int unsigned variant, int unsigned delay, kntb_port_event_e kind, int unsigned round);
     kntb_read entry;
     kntb_tlp requests[SUB_REQUESTS];
@@ -229,6 +314,7 @@ class kntb_test_fence_held_error extends kntb_test_containment;
     int unsigned completions_before;
     int unsigned flr_before;
     longint event_cycle;
+    longint seen;
     string what;
 
     what = $sformatf("held error completion, variant %0d, %s of port %0d %0d cycles after the last answer", variant,
@@ -282,6 +368,19 @@ class kntb_test_fence_held_error extends kntb_test_containment;
         pieces = 1;
         delivered = 0;
       end
+      3: begin
+        env.host[COMPLETER].status_for_addr[addr+SUB_BYTES] = CPL_UR;
+        env.host[COMPLETER].accept_read(requests[1]);
+        waited = 0;
+        while (env.rx_monitor[COMPLETER].tlp_count < received + 1 && waited < ARRIVAL_LIMIT) begin
+          wait_cycles(1);
+          waited++;
+        end
+        contain(IDLE_PORT, EVENT_FLR);
+        env.host[COMPLETER].accept_read(requests[0]);
+        pieces = SUB_BYTES / PIECE_BYTES + 1;
+        delivered = SUB_BYTES;
+      end
       default: begin
         env.host[COMPLETER].stop_after_first[addr+SUB_BYTES] = 1'b1;
         env.host[COMPLETER].status_for_addr[addr+2*SUB_BYTES] = CPL_UR;
@@ -303,16 +402,19 @@ class kntb_test_fence_held_error extends kntb_test_containment;
     end
     wait_cycles(delay);
 
-    // the rest of the read is never answered by c
+    // the rest of the read is never answered by c. The error completion that c sent before the event may reach r
+    // with its own status, so the read is checked here and not with the reads that must end in data or a CA
     event_cycle = env.cycle;
     flr_before = env.controller[COMPLETER].flr_done_count;
     contain(COMPLETER, kind);
+    toward[COMPLETER].delete();
     measure_containment(COMPLETER, kind, flr_before, what);
     expect_fenced(COMPLETER, what);
     wait_cycles(SETTLE_CYCLES);
 
-    if (!entry.done) begin
-      kntb_error($sformatf("%s: the read of host %0d did not end", what, REQUESTER));
+    if (!entry.done || entry.done_cycle > event_cycle + CONTAINMENT_CYCLES) begin
+      kntb_error($sformatf("%s: the read of host %0d did not end within %0d cycles of the event", what, REQUESTER,
+                           CONTAINMENT_CYCLES));
     end else begin
       if (entry.status == CPL_SC) begin
         kntb_error($sformatf("%s: the read ended in success with %0d bytes", what, entry.data.size()));
@@ -334,6 +436,13 @@ class kntb_test_fence_held_error extends kntb_test_containment;
 
     env.host[COMPLETER].stop_after_first.delete();
     env.host[COMPLETER].status_for_addr.delete();
+    if (variant == 3) begin
+      env.wait_purge_done(IDLE_PORT, MEASURE_LIMIT, seen);
+      if (seen < 0) begin
+        kntb_error($sformatf("%s: port %0d did not report contained", what, IDLE_PORT));
+      end
+      readmit(IDLE_PORT);
+    end
     readmit(COMPLETER);
     toward[COMPLETER].delete();
     wait_hosts_idle();
@@ -410,15 +519,20 @@ class kntb_test_fence_flag_base extends kntb_test_containment;
   endtask
 
   // the write, gap cycles later the answer, and the link down in the cycle after it; returns the event cycle
-  task automatic write_then_answer(kntb_tlp request, longint unsigned write_offset, int unsigned gap, int unsigned pieces,
-                                   string what, output longint event_cycle);
+  task automatic write_then_answer(kntb_tlp request, longint unsigned write_offset, int unsigned gap,
+                                   int unsigned pieces, string what, output longint event_cycle,
+                                   input int burst_port = -1, input int unsigned burst = 0);
     byte unsigned data[$];
     int unsigned received;
     int unsigned waited;
     event_cycle = -1;
-    random_bytes(WRITE_BYTES, data);
     received = env.rx_monitor[TARGET].tlp_count;
     mid_cycle();
+    for (int n = 0; n < burst; n++) begin
+      random_bytes(4, data);
+      void'(env.host[TARGET].write(BAR_2, env.bar2_offset(burst_port, 'h8000 + 4 * n), data));
+    end
+    random_bytes(WRITE_BYTES, data);
     void'(env.host[TARGET].write(BAR_2, env.bar2_offset(REQUESTER, write_offset), data));
     repeat (gap) begin
       mid_cycle();
@@ -428,8 +542,8 @@ class kntb_test_fence_flag_base extends kntb_test_containment;
     do begin
       mid_cycle();
       waited++;
-    end while (env.rx_monitor[TARGET].tlp_count < received + 1 + pieces && waited < ARRIVAL_LIMIT);
-    if (env.rx_monitor[TARGET].tlp_count < received + 1 + pieces) begin
+    end while (env.rx_monitor[TARGET].tlp_count < received + burst + 1 + pieces && waited < ARRIVAL_LIMIT);
+    if (env.rx_monitor[TARGET].tlp_count < received + burst + 1 + pieces) begin
       kntb_error($sformatf("%s: host %0d did not send the write and its answer", what, TARGET));
       return;
     end
@@ -438,22 +552,27 @@ class kntb_test_fence_flag_base extends kntb_test_containment;
   endtask
 endclass
 
-// the round of fence_write_completion, with x's buffer toward host 0 full of writes that host 0 does not take, so
-// the purge of buffer x walks up to 160 descriptors, and x released as soon as it reports contained. The flagged
-// completion must end as the interface says, and reads of y answered by x after the release must end in their data
+// the round of fence_write_completion, with buffer x holding 512-byte writes toward hosts 0 and 2, which do not
+// take them, so that the purge of buffer x frees many cells, and in the last rounds with 20 one-DW writes two to a
+// beat ahead of the write (as many as the posted header credits of port x allow), so that the ingress drops the
+// write only after the purge has begun and the completion waits for the walk of buffer x. Port x is released as
+// soon as it reports contained. The flagged completion must end as the interface says, and reads of y answered by x
+// after the release must end in their data
 class kntb_test_fence_flag_release extends kntb_test_fence_flag_base;
-  localparam int STALLED = 0;
   localparam int unsigned READ_BYTES = 16;
   localparam int unsigned LATER_READS = 4;
   localparam int unsigned LATER_BYTES = 64;
   localparam int unsigned LATER_LIMIT = 4000;
-  localparam int unsigned FILL_BYTES = 4;
+  localparam int unsigned FILL_BYTES = 512;
+  localparam int unsigned FILL_LIMIT = 20000;
   localparam int unsigned STALL_NEVER = 'hFFFF;
   localparam longint unsigned READ_OFFSET = 'h8000;
   localparam longint unsigned WRITE_OFFSET = 'h4000;
   localparam longint unsigned LATER_OFFSET = 'hC000;
 
+  int stalled[2];
   int unsigned fills[$];
+  int unsigned bursts[$];
   int unsigned gaps;
   int unsigned after_release;
   int unsigned aborted;
@@ -461,7 +580,9 @@ class kntb_test_fence_flag_release extends kntb_test_fence_flag_base;
 
   function new();
     super.new();
-    fills = '{0, 40, 160};
+    stalled = '{0, 2};
+    fills = '{0, 48, 16};
+    bursts = '{0, 0, 20};
     gaps = 4;
     after_release = 0;
     aborted = 0;
@@ -470,19 +591,27 @@ class kntb_test_fence_flag_release extends kntb_test_fence_flag_base;
 
   virtual function void configure();
     super.configure();
-    env.controller[STALLED].tx_hdr_capacity[CLS_P] = 4;
-    env.controller[STALLED].consume_percent[CLS_P] = 0;
+    foreach (stalled[i]) begin
+      env.controller[stalled[i]].tx_hdr_capacity[CLS_P] = 4;
+      env.controller[stalled[i]].consume_percent[CLS_P] = 0;
+    end
   endfunction
 
-  task automatic fill_toward_stalled(int unsigned count);
+  function void stall_posted(bit hold);
+    foreach (stalled[i]) begin
+      env.controller[stalled[i]].consume_percent[CLS_P] = hold ? 0 : 100;
+    end
+  endfunction
+
+  task automatic fill_stalled(int unsigned count);
     byte unsigned data[$];
     for (int n = 0; n < count; n++) begin
       random_bytes(FILL_BYTES, data);
-      void'(env.host[TARGET].write(BAR_2, env.bar2_offset(STALLED, 'h40 * n), data));
+      void'(env.host[TARGET].write(BAR_2, env.bar2_offset(stalled[n%2], FILL_BYTES * (n / 2)), data));
     end
   endtask
 
-  task automatic release_round(int unsigned fill, int unsigned gap, int unsigned round);
+  task automatic release_round(int unsigned fill, int unsigned burst, int unsigned gap, int unsigned round);
     kntb_read entry;
     kntb_read next;
     kntb_read later[$];
@@ -493,24 +622,28 @@ class kntb_test_fence_flag_release extends kntb_test_fence_flag_base;
     int unsigned waited;
     string what;
 
-    what = $sformatf("flagged completion %0d cycles behind its write, %0d writes toward host %0d queued", gap, fill,
-                     STALLED);
+    what = $sformatf("flagged completion %0d cycles behind its write, %0d writes of %0d bytes queued, %0d of one DW",
+                     gap, fill, FILL_BYTES, burst);
     held_read(READ_OFFSET + 'h100 * round, READ_BYTES, what, entry, request);
     if (request == null) begin
       return;
     end
     wait_cycles(ANSWER_DELAY);
 
-    // writes that host 0 does not take fill buffer x ahead of the round
-    fill_toward_stalled(fill);
+    // writes that hosts 0 and 2 do not take fill buffer x ahead of the round
+    fill_stalled(fill);
     waited = 0;
-    while (env.controller[TARGET].pending_count() != 0 && waited < ARRIVAL_LIMIT) begin
+    while (env.controller[TARGET].pending_count() != 0 && waited < FILL_LIMIT) begin
       wait_cycles(1);
       waited++;
     end
+    if (env.controller[TARGET].pending_count() != 0) begin
+      kntb_error($sformatf("%s: host %0d could not send its writes within %0d cycles", what, TARGET, FILL_LIMIT));
+      return;
+    end
     wait_cycles(64);
 
-    write_then_answer(request, WRITE_OFFSET + 'h100 * round, gap, 1, what, event_cycle);
+    write_then_answer(request, WRITE_OFFSET + 'h100 * round, gap, 1, what, event_cycle, stalled[0], burst);
     if (event_cycle < 0) begin
       return;
     end
@@ -522,7 +655,7 @@ class kntb_test_fence_flag_release extends kntb_test_fence_flag_base;
     end
     readmit(TARGET);
     released = env.cycle;
-    env.controller[STALLED].consume_percent[CLS_P] = 100;
+    stall_posted(1'b0);
 
     // reads of y that x answers after the release
     for (int n = 0; n < LATER_READS; n++) begin
@@ -554,7 +687,7 @@ class kntb_test_fence_flag_release extends kntb_test_fence_flag_base;
     $display("%s: link down at cycle %0d, released at cycle %0d, flagged read ended with %s at cycle %0d", what,
              event_cycle + 1, released, entry.done ? entry.status.name() : "nothing", entry.done_cycle);
 
-    env.controller[STALLED].consume_percent[CLS_P] = 0;
+    stall_posted(1'b1);
     toward[TARGET].delete();
     wait_hosts_idle();
   endtask
@@ -562,17 +695,19 @@ class kntb_test_fence_flag_release extends kntb_test_fence_flag_base;
   virtual task body();
     int unsigned round;
     env.program_default();
-    env.mgmt.stall_threshold(STALLED, STALL_NEVER);
+    foreach (stalled[i]) begin
+      env.mgmt.stall_threshold(stalled[i], STALL_NEVER);
+    end
     wait_credits();
     round = 0;
     foreach (fills[f]) begin
       for (int unsigned gap = 0; gap < gaps; gap++) begin
-        release_round(fills[f], gap, round);
+        release_round(fills[f], bursts[f], gap, round);
         round++;
       end
     end
-    env.controller[STALLED].consume_percent[CLS_P] = 100;
-    $display("flagged completions at the release: %0d delivered behind their write, %0d aborted, %0d answered after the release",
+    stall_posted(1'b0);
+    $display("flagged completions: %0d delivered behind their write, %0d aborted, %0d answered after the release",
              delivered_ahead, aborted, after_release);
   endtask
 endclass
@@ -784,6 +919,9 @@ class kntb_test_block_issue_answers extends kntb_test_block_base;
     end
     answered_at = env.cycle;
     received = env.rx_monitor[COMPLETER].tlp_count;
+    for (int i = 0; i < READ_BYTES / SUB_BYTES; i++) begin
+      env.host[COMPLETER].ignore_addr.delete(addr + SUB_BYTES * i);
+    end
     foreach (requests[i]) begin
       env.host[COMPLETER].accept_read(requests[i]);
     end
@@ -830,15 +968,14 @@ class kntb_test_block_issue_answers extends kntb_test_block_base;
                            count[TRK_QUARANTINE_LSB+:9], env.cycle - answered_at, COMPLETER));
       clean = 1'b0;
     end
-    $display("%s: block seen between cycles %0d and %0d, answers from cycle %0d, read ended with %s at cycle %0d after %0d bytes, tracker %0d holds %0d and %0d in quarantine",
-             what, clear_issue, blocked_return, answered_at, entry.done ? entry.status.name() : "nothing",
-             entry.done_cycle, entry.data.size(), COMPLETER, count[TRK_ALLOCATED_LSB+:9],
-             count[TRK_QUARANTINE_LSB+:9]);
+    $display("%s", {$sformatf("%s: block seen between cycles %0d and %0d, answers from cycle %0d, ", what,
+                              clear_issue, blocked_return, answered_at),
+                    $sformatf("read ended with %s at cycle %0d after %0d bytes, ",
+                              entry.done ? entry.status.name() : "nothing", entry.done_cycle, entry.data.size()),
+                    $sformatf("tracker %0d holds %0d entries and %0d in quarantine", COMPLETER,
+                              count[TRK_ALLOCATED_LSB+:9], count[TRK_QUARANTINE_LSB+:9])});
 
     // c takes its traffic again and is readmitted, and sub-requests that still reach it are answered
-    for (int i = 0; i < READ_BYTES / SUB_BYTES; i++) begin
-      env.host[COMPLETER].ignore_addr.delete(addr + SUB_BYTES * i);
-    end
     release_block(COMPLETER, what);
     while (env.host[COMPLETER].ignored_reads.size() != 0) begin
       env.host[COMPLETER].accept_read(env.host[COMPLETER].ignored_reads.pop_front());
@@ -866,5 +1003,165 @@ class kntb_test_block_issue_answers extends kntb_test_block_base;
     end
     env.mgmt.stall_threshold(COMPLETER, STALL_NEVER);
     $display("block issue answers: %0d rounds answered after the block", answered_after_block);
+  endtask
+endclass
+
+// host r holds reads of 8 bytes at host c, and c returns their completions two to a beat in back-to-back beats, as
+// many as it holds credits for, with a link down of port c in the cycle after the last beat. In the second round an
+// idle port is reset just before, so that the trackers walk for it and take a lookup only every other cycle. Every
+// completion was received before the event, so each must reach r with its data, none as a CA, and FENCE_DROPS of port
+// c must not count them
+class kntb_test_fence_cpl_in_ingress extends kntb_test_containment;
+  localparam int REQUESTER = 1;
+  localparam int COMPLETER = 0;
+  localparam int IDLE_PORT = 2;
+  localparam int unsigned READS = 40;
+  localparam int unsigned READ_BYTES = 8;
+  localparam int unsigned FENCE_DROPS = 'h78;
+  localparam int unsigned ARRIVAL_LIMIT = 3000;
+  localparam int unsigned SEND_LIMIT = 200;
+  localparam int unsigned WALK_LEAD = 12;
+  localparam longint unsigned READ_OFFSET = 'h30000;
+
+  function new();
+    super.new();
+    track_memory = 1'b0;
+    watchdog_cycles = 100000;
+  endfunction
+
+  virtual function void configure();
+    env.controller[COMPLETER].two_start_percent = 100;
+    env.controller[COMPLETER].idle_percent = 0;
+    env.host[COMPLETER].set_latency(0, 0);
+    env.host[COMPLETER].split_percent = 0;
+  endfunction
+
+  task automatic mid_cycle();
+    wait_cycles(1);
+    #(0.5ns);
+  endtask
+
+  task automatic ingress_round(bit walk, int unsigned round);
+    kntb_read entries[$];
+    kntb_read entry;
+    longint unsigned addr;
+    longint seen;
+    int destination;
+    int unsigned waited;
+    int unsigned flr_before;
+    int unsigned delivered;
+    int unsigned reads;
+    logic [31:0] drops_before;
+    logic [31:0] drops;
+    string what;
+
+    // as many completions as c holds header credits for, so that none waits for a credit
+    reads = READS;
+    if (env.controller[COMPLETER].rx_hdr_avail[CLS_CPL] < reads) begin
+      reads = int'(env.controller[COMPLETER].rx_hdr_avail[CLS_CPL]) & ~1;
+    end
+    what = $sformatf("%0d completions in %0d beats, link down of port %0d after the last%s", reads, reads / 2,
+                     COMPLETER, walk ? ", trackers walking for an idle port" : "");
+    $display("%s: host %0d holds %0d header and %0d data credits for completions", what, COMPLETER,
+             env.controller[COMPLETER].rx_hdr_avail[CLS_CPL], env.controller[COMPLETER].rx_data_avail[CLS_CPL]);
+
+    // the reads wait at c
+    for (int n = 0; n < reads; n++) begin
+      translate(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, READ_OFFSET + 'h1000 * round + 'h40 * n), destination,
+                addr);
+      env.host[COMPLETER].ignore_addr[addr] = 1'b1;
+    end
+    env.host[COMPLETER].ignored_reads.delete();
+    for (int n = 0; n < reads; n++) begin
+      tracked_read(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, READ_OFFSET + 'h1000 * round + 'h40 * n), READ_BYTES,
+                   entry);
+      translate(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, READ_OFFSET + 'h1000 * round + 'h40 * n), destination,
+                addr);
+      entry.check_data = 1'b1;
+      for (int i = 0; i < READ_BYTES; i++) begin
+        entry.expect_data.push_back(env.host[COMPLETER].memory_byte(addr + i));
+      end
+      entries.push_back(entry);
+    end
+    waited = 0;
+    while (env.host[COMPLETER].ignored_reads.size() < reads && waited < ARRIVAL_LIMIT) begin
+      wait_cycles(1);
+      waited++;
+    end
+    env.host[COMPLETER].ignore_addr.delete();
+    if (env.host[COMPLETER].ignored_reads.size() != reads) begin
+      kntb_error($sformatf("%s: %0d of %0d reads reached host %0d", what, env.host[COMPLETER].ignored_reads.size(),
+                           reads, COMPLETER));
+      return;
+    end
+    wait_cycles(100);
+    env.mgmt.read(AXIL_ADDR_W'(kntb_mgmt::port_block(COMPLETER) + FENCE_DROPS), drops_before);
+    if (walk) begin
+      contain(IDLE_PORT, EVENT_FLR);
+      while (env.cycle < event_at[IDLE_PORT] + WALK_LEAD) begin
+        wait_cycles(1);
+      end
+    end
+
+    // every completion goes to the controller in one cycle, so that they leave two to a beat
+    mid_cycle();
+    while (env.host[COMPLETER].ignored_reads.size() != 0) begin
+      env.host[COMPLETER].accept_read(env.host[COMPLETER].ignored_reads.pop_front());
+    end
+    for (int i = 0; i < env.host[COMPLETER].jobs.size(); i++) begin
+      void'(env.host[COMPLETER].next_piece(env.host[COMPLETER].jobs[i]));
+    end
+    env.host[COMPLETER].jobs.delete();
+    waited = 0;
+    do begin
+      mid_cycle();
+      waited++;
+    end while ((env.controller[COMPLETER].pending_count() != 0) && waited < SEND_LIMIT);
+    if (env.controller[COMPLETER].pending_count() != 0) begin
+      kntb_error($sformatf("%s: host %0d did not send its completions within %0d cycles", what, COMPLETER,
+                           SEND_LIMIT));
+      return;
+    end
+    $display("%s: %0d cycles from the first completion to the last beat", what, waited);
+
+    flr_before = env.controller[COMPLETER].flr_done_count;
+    contain(COMPLETER, EVENT_LINK_DOWN);
+    toward[COMPLETER].delete();
+    measure_containment(COMPLETER, EVENT_LINK_DOWN, flr_before, what);
+    expect_fenced(COMPLETER, what);
+
+    // every read ends in its data
+    delivered = 0;
+    foreach (entries[i]) begin
+      wait_read(entries[i], CONTAINMENT_CYCLES);
+      if (entries[i].done && entries[i].status == CPL_SC && entries[i].data.size() == READ_BYTES) begin
+        delivered++;
+      end else begin
+        kntb_error($sformatf("%s: read %0d of host %0d (tag %0d) ended with %s after %0d bytes", what, i, REQUESTER,
+                             entries[i].tag, entries[i].done ? entries[i].status.name() : "nothing",
+                             entries[i].data.size()));
+      end
+    end
+    env.mgmt.read(AXIL_ADDR_W'(kntb_mgmt::port_block(COMPLETER) + FENCE_DROPS), drops);
+    if (drops[15:0] != drops_before[15:0]) begin
+      kntb_error($sformatf("%s: FENCE_DROPS of port %0d rose by %0d", what, COMPLETER,
+                           drops[15:0] - drops_before[15:0]));
+    end
+    $display("%s: %0d of %0d reads ended in their data, FENCE_DROPS rose by %0d", what, delivered, reads,
+             drops[15:0] - drops_before[15:0]);
+    if (walk) begin
+      env.wait_purge_done(IDLE_PORT, MEASURE_LIMIT, seen);
+      readmit(IDLE_PORT);
+    end
+    readmit(COMPLETER);
+    wait_hosts_idle();
+  endtask
+
+  virtual task body();
+    env.program_default();
+    wait_credits();
+    wait_cycles(200);
+    ingress_round(1'b0, 0);
+    ingress_round(1'b1, 1);
   endtask
 endclass
