@@ -164,10 +164,15 @@ module kntb_tb;
     fork
       begin
         // the leak check may add the time a shortened quarantine takes to end
-        while (env.cycle < watchdog + test.leak_cycles) begin
+        while (env.cycle < watchdog + test.leak_cycles && !test.step_overdue()) begin
           @(negedge sys.clk);
         end
-        kntb_error($sformatf("watchdog: test %s still running after %0d cycles", name, watchdog + test.leak_cycles));
+        if (test.step_overdue()) begin
+          kntb_error($sformatf("watchdog: test %s still in step \"%s\" %0d cycles after it began at cycle %0d", name,
+                               test.step_name, test.step_limit, test.step_start));
+        end else begin
+          kntb_error($sformatf("watchdog: test %s still running after %0d cycles", name, watchdog + test.leak_cycles));
+        end
         env.report_stuck();
         verdict(name);
       end

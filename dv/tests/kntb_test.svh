@@ -24,6 +24,13 @@ class kntb_test;
   longint unsigned quarantine_wait;
   longint leak_cycles;
 
+  // one round of a sweep, ended by the watchdog when it runs past its own limit. Passing rounds take at most about
+  // 3,000 cycles, so a hung round ends the test at once instead of spending the drain limit at every later offset
+  localparam longint unsigned ROUND_LIMIT = 20000;
+  string step_name;
+  longint step_start;
+  longint step_limit;
+
   function new();
     watchdog_cycles = 100000;
     reset_cycles = 20;
@@ -38,6 +45,21 @@ class kntb_test;
     reads_status_free = 1'b0;
     quarantine_wait = 4096;
     leak_cycles = 0;
+    step_limit = 0;
+  endfunction
+
+  function void begin_step(string what, longint limit);
+    step_name = what;
+    step_start = env.cycle;
+    step_limit = limit;
+  endfunction
+
+  function void end_step();
+    step_limit = 0;
+  endfunction
+
+  function bit step_overdue();
+    return step_limit > 0 && env.cycle - step_start >= step_limit;
   endfunction
 
   // knobs that must be set before reset ends

@@ -278,6 +278,7 @@ class kntb_test_contain_late_link_sweep extends kntb_test_late_link_base;
     for (int step = 0; step < offsets; step++) begin
       what = $sformatf("late link toward a released port, offset %0d", first_offset + step);
       start = env.cycle;
+      begin_step(what, ROUND_LIMIT);
       fill_walk();
       start_late(X, 1'b0);
       wait_cycles(20);
@@ -295,6 +296,7 @@ class kntb_test_contain_late_link_sweep extends kntb_test_late_link_base;
       check_leaks(1'b0);
       $display("%s: round took %0d cycles", what, env.cycle - start);
     end
+    end_step();
   endtask
 endclass
 
@@ -331,6 +333,7 @@ class kntb_test_contain_late_answer_sweep extends kntb_test_late_link_base;
     for (int step = 0; step < offsets; step++) begin
       what = $sformatf("late answer toward a fenced port, offset %0d", first_offset + step);
       start = env.cycle;
+      begin_step(what, ROUND_LIMIT);
       fill_walk();
       start_late(Y, 1'b1);
       wait_cycles(20);
@@ -362,6 +365,7 @@ class kntb_test_contain_late_answer_sweep extends kntb_test_late_link_base;
       check_leaks(1'b0);
       $display("%s: round took %0d cycles", what, env.cycle - start);
     end
+    end_step();
   endtask
 endclass
 
@@ -370,6 +374,8 @@ endclass
 class kntb_test_contain_tail_partial_sweep extends kntb_test_contain_tail_partial_free;
   localparam int unsigned DEFAULT_OFFSETS = 64;
   localparam int unsigned DEFAULT_FIRST = 300;
+  // no longer than one read of the pair check may wait on its own
+  localparam longint unsigned PAIR_CHECK_LIMIT = 50000;
 
   int unsigned first_offset;
   int unsigned offsets;
@@ -418,12 +424,15 @@ class kntb_test_contain_tail_partial_sweep extends kntb_test_contain_tail_partia
     for (int step = 0; step < offsets; step++) begin
       what = $sformatf("tails flushed by a purge of their requester, offset %0d", first_offset + step);
       start = env.cycle;
+      begin_step(what, ROUND_LIMIT);
       contain_at(S, kntb_port_event_e'(step % 3), first_offset + step, what);
       wait_hosts_idle();
       check_leaks(1'b0);
       $display("%s: round took %0d cycles", what, env.cycle - start);
     end
+    begin_step("pair check after the flushed tails", PAIR_CHECK_LIMIT);
     pair_check("after the flushed tails");
+    end_step();
   endtask
 endclass
 
@@ -491,6 +500,7 @@ class kntb_test_contain_tail_discard extends kntb_test_contain_tail_partial_swee
         what = $sformatf("held tails of a %s at port %0d, offset %0d", (ports[i] == S) ? "requester" : "completer",
                          ports[i], first_offset + step);
         start = env.cycle;
+        begin_step(what, ROUND_LIMIT);
         contain_at(ports[i], kntb_port_event_e'((2 * step + i) % 3), first_offset + step, what);
         wait_hosts_idle();
         full_reads(what);
@@ -499,5 +509,6 @@ class kntb_test_contain_tail_discard extends kntb_test_contain_tail_partial_swee
         $display("%s: round took %0d cycles", what, env.cycle - start);
       end
     end
+    end_step();
   endtask
 endclass
