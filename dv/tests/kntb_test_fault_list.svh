@@ -3,6 +3,7 @@
 `include "kntb_test_contain_races.svh"
 `include "kntb_test_fence_order.svh"
 `include "kntb_test_block_reads.svh"
+`include "kntb_test_block_silent.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -20,6 +21,8 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_fence_write_completion fence_write_completion_test;
   kntb_test_block_read_answer block_read_answer_test;
   kntb_test_block_own_reads block_own_reads_test;
+  kntb_test_block_silent_reads block_silent_reads_test;
+  kntb_test_block_stale_msix block_stale_msix_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -80,6 +83,14 @@ function automatic kntb_test create_fault_test(string name);
     "block_own_reads": begin
       block_own_reads_test = new();
       return block_own_reads_test;
+    end
+    "block_silent_reads": begin
+      block_silent_reads_test = new();
+      return block_silent_reads_test;
+    end
+    "block_stale_msix": begin
+      block_stale_msix_test = new();
+      return block_stale_msix_test;
     end
     default: return null;
   endcase
