@@ -4,6 +4,7 @@
 `include "kntb_test_fence_order.svh"
 `include "kntb_test_block_reads.svh"
 `include "kntb_test_fence_cuts.svh"
+`include "kntb_test_block_silent.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -27,6 +28,8 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_fence_flag_lone_write fence_flag_lone_write_test;
   kntb_test_block_issue_answers block_issue_answers_test;
   kntb_test_fence_cpl_in_ingress fence_cpl_in_ingress_test;
+  kntb_test_block_silent_reads block_silent_reads_test;
+  kntb_test_block_stale_msix block_stale_msix_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -111,6 +114,14 @@ function automatic kntb_test create_fault_test(string name);
     "fence_cpl_in_ingress": begin
       fence_cpl_in_ingress_test = new();
       return fence_cpl_in_ingress_test;
+    end
+    "block_silent_reads": begin
+      block_silent_reads_test = new();
+      return block_silent_reads_test;
+    end
+    "block_stale_msix": begin
+      block_stale_msix_test = new();
+      return block_stale_msix_test;
     end
     default: return null;
   endcase
