@@ -152,6 +152,11 @@ buffer returns goes back to the tracker with the entry. The descriptor of a matc
 tracker entry of the result in ``trk_entry`` (which indexes the tail store of the egress) and the entry of the first
 sub-request of its read in ``trk_first`` (which names the read in the egress marks).
 
+``ing_trk_lookup_idle`` tells the tracker that no completion is left to look up. The flop is set in the cycle after
+one in which the receive stage took no beat, held none and had no open TLP, nothing was pushed into the header
+queue, the queue was empty and no lookup was offered. While the port is fenced nothing enters the ingress, so once
+set the flag stays set until the fence falls.
+
 Every descriptor also carries the epoch of the ingress in ``contain_epoch``. The epoch is one flop that toggles when
 ``ctn_lookup_fenced`` falls, that is at every release of the port from a fence, and it leaves the ingress as
 ``ing_egr_contain_epoch`` toward the egress of every port.

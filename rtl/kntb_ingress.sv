@@ -59,6 +59,7 @@ module kntb_ingress
     output logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     output logic [TRK_W-1:0] ing_trk_held_entry,
     output kntb_desc_idx_t ing_trk_held_desc,
+    output logic ing_trk_lookup_idle,
 
     // containment
     input logic ctn_ing_fenced,
@@ -87,9 +88,11 @@ module kntb_ingress
   logic lookup_block_drop;
   logic [1:0] rx_fence_drops;
 
+  logic [HQ_IDX_W:0] hq_occupancy;
+  logic rx_idle;
+
   // observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [HQ_IDX_W:0] hq_occupancy;
   logic lookup_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -118,6 +121,16 @@ module kntb_ingress
     end
   end
 
+  // No completion is left to look up once the receive stage, the header queue and stage 1 are
+  // empty. While the port is fenced nothing enters, so the flag then stays high.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_trk_lookup_idle <= 1'b0;
+    end else begin
+      ing_trk_lookup_idle <= rx_idle && (hq_occupancy == '0) && !ing_trk_lookup_valid;
+    end
+  end
+
   assign rx_fence_drops = (ctl_ntb_rx_valid && fenced_q) ?
       2'(ctl_ntb_rx_sop[0]) + 2'(ctl_ntb_rx_sop[1]) : 2'd0;
 
@@ -137,7 +150,8 @@ module kntb_ingress
       .ing_cbuf_arrival_class       (ing_cbuf_arrival_class),
       .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits),
       .rx_hq_push_valid             (rx_hq_push_valid),
-      .rx_hq_push_entry             (rx_hq_push_entry)
+      .rx_hq_push_entry             (rx_hq_push_entry),
+      .rx_idle                      (rx_idle)
   );
 
   kntb_ingress_hdrq u_hdrq (

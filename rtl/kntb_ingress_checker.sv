@@ -38,6 +38,7 @@ module kntb_ingress_checker
     input logic [TRK_RESULT_DEPTH_W:0] trk_fifo_count,
 
     input logic fenced_q,
+    input logic ing_trk_lookup_idle,
     input logic [NUM_PORTS-1:0] unavail_q,
     input logic blocked_q,
     input logic rx_hq_push_discard,
@@ -186,6 +187,14 @@ module kntb_ingress_checker
       stage4_type
   ) == CLS_NP |-> !decide_enq);
 
+  lookup_idle_held_while_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_lookup_idle && fenced_q |=> ing_trk_lookup_idle);
+
+  lookup_idle_without_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_lookup_idle && fenced_q |-> hq_occupancy == '0 && !ing_trk_lookup_valid);
+
   nothing_toward_unavailable :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage4_advance && decide_enq && decide_local_kind == LOCAL_NONE |-> !unavail_q[decide_dest]);
@@ -228,6 +237,7 @@ bind kntb_ingress kntb_ingress_checker u_ingress_checker (
     .decide_cells_only        (u_lookup.decide_cells_only),
     .trk_fifo_count           (u_lookup.trk_fifo_write - u_lookup.trk_fifo_read),
     .fenced_q                 (fenced_q),
+    .ing_trk_lookup_idle      (ing_trk_lookup_idle),
     .unavail_q                (unavail_q),
     .blocked_q                (blocked_q),
     .rx_hq_push_discard       (rx_hq_push_entry[0].discard),

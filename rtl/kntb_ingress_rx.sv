@@ -25,7 +25,10 @@ module kntb_ingress_rx
 
     // completed tlps, slot 0 first
     output logic [NUM_SLOTS-1:0] rx_hq_push_valid,
-    output kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry
+    output kntb_hq_entry_t [NUM_SLOTS-1:0] rx_hq_push_entry,
+
+    // no tlp in the stage and none on its way into it
+    output logic rx_idle
 );
 
   localparam int unsigned HALF_W = DATA_W / 2;
@@ -251,6 +254,8 @@ module kntb_ingress_rx
       start_entry_b[1] <= start_entry_a[1];
     end
   end
+
+  assign rx_idle = !rx_accept && !rx_valid_a && !open_active_a && (rx_hq_push_valid == '0);
 
   // cell writes and cell lists
   assign ing_cbuf_cell_wr_valid = cell_valid_b;

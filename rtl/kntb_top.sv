@@ -165,6 +165,7 @@ module kntb_top
   logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
   logic [NUM_PORTS-1:0][TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t [NUM_PORTS-1:0] ing_trk_held_desc;
+  logic [NUM_PORTS-1:0] ing_trk_lookup_idle;
   logic [NUM_PORTS-1:0] trk_egr_cancel_valid;
   kntb_port_t [NUM_PORTS-1:0] trk_egr_cancel_source;
   logic [NUM_PORTS-1:0][TRK_W-1:0] trk_egr_cancel_index;
@@ -376,6 +377,7 @@ module kntb_top
       .ing_trk_held_cells           (ing_trk_held_cells[port]),
       .ing_trk_held_entry           (ing_trk_held_entry[port]),
       .ing_trk_held_desc            (ing_trk_held_desc[port]),
+      .ing_trk_lookup_idle          (ing_trk_lookup_idle[port]),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
       .ing_egr_contain_epoch        (ing_egr_contain_epoch[port]),
       .ing_regs_err                 (ing_regs_err[port])

@@ -139,6 +139,7 @@ module kntb_ingress_tb;
   logic [NUM_PORTS-1:0] unavail;
   logic blocked;
   kntb_ing_drops_t drops;
+  logic lookup_idle;
 
   kntb_ingress #(
       .PORT(PORT)
@@ -195,6 +196,7 @@ module kntb_ingress_tb;
       .ing_trk_held_cells           (trk_held_cells),
       .ing_trk_held_entry           (trk_held_entry),
       .ing_trk_held_desc            (trk_held_desc),
+      .ing_trk_lookup_idle          (lookup_idle),
       .ing_egr_posted_enq_seq       (posted_enq_seq),
       .ing_egr_contain_epoch        (contain_epoch),
       .ing_regs_err                 (err)
@@ -303,6 +305,9 @@ module kntb_ingress_tb;
   int reset_data[NUM_CLASSES];
   // the driver raises the fence with the beat of this number
   int cut_at_beat = -1;
+  // completions received whole, each of which the tracker must see
+  int expected_lookups = 0;
+  int idle_checks = 0;
 
   function automatic int bank_of(int ptr);
     return int'(kntb_cell_ptr_t'(ptr) >> ROW_W);
@@ -707,6 +712,10 @@ module kntb_ingress_tb;
           check(int'(arrival_data_credits[slot]) == (t.payload.size() + 15) / 16, $sformatf(
                 "arrival credits of tlp %0d: %0d for %0d bytes", t.id, arrival_data_credits[slot],
                 t.payload.size()));
+          if (t.hdr.tlp_type inside {TLP_CPL, TLP_CPLD} && !t.partial &&
+              t.payload.size() <= MAX_PAYLOAD_BYTES) begin
+            expected_lookups++;
+          end
         end
       end
 
@@ -1414,6 +1423,8 @@ module kntb_ingress_tb;
     send(t);
     flush_beat();
     wait_drained();
+    check(lookup_idle, $sformatf("tracker not told that the fenced ingress is idle after tlp %0d",
+                                 t.id));
   endtask
 
   // Writes and completions of 2 to 8 cells, starting in either half of a beat, are cut at
@@ -1436,6 +1447,7 @@ module kntb_ingress_tb;
     while (queued_descs.size() != 0) @(negedge clk);
     repeat (CREDIT_SETTLE_CYCLES) @(negedge clk);
 
+    check(idle_checks > 0, "the idle flag was never checked while fenced");
     check(tb_credit.u_account.owed_cells == '0, $sformatf(
           "%0d cells owed after %0d cuts", tb_credit.u_account.owed_cells, cuts));
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
@@ -1834,6 +1846,16 @@ module kntb_ingress_tb;
           granted_data[cls] += int'(rx_credit[cls].data);
         end
       end
+    end
+  end
+
+  // while fenced, the idle flag means every completion received whole was looked up
+  always @(negedge clk) begin
+    if (rst_n && lookup_idle && credit_fenced_q && credit_fenced_prev_q) begin
+      idle_checks++;
+      check(lookups_pushed == expected_lookups, $sformatf(
+            "ingress idle toward the tracker with %0d of %0d completions looked up",
+            lookups_pushed, expected_lookups));
     end
   end
 
