@@ -1401,7 +1401,10 @@ Containment
 ~~~~~~~~~~~
 
 The tracker answers every pulse of ``ctn_purge[x]`` with exactly one pulse of ``trk_ctn_purge_done[x]``, and the
-engine takes purges before any job. From the pulse until the answer no completion of an entry in the scope of ``x``
+engine takes purges before any job. A fence pulse of the own port is held until ``ing_trk_lookup_idle`` shows that
+the ingress has passed on every completion it received before the fence, because those completions are forwarded.
+Until then they are matched as usual, and the walk answers only the bytes that are still missing. The ingress takes
+nothing new while fenced, so the wait is the time it needs to empty its header queue. From the pulse until the answer no completion of an entry in the scope of ``x``
 (the entries whose source is ``x``, or every entry for a fence purge of the own port) is queued or held. For another
 port ``x``, a completion that matches its entry is taken as late bytes: its bytes are taken from ``remaining`` and it
 is dropped. A lookup of the entry the engine holds then makes the engine read the entry again, and one that matches

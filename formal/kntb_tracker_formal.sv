@@ -18,6 +18,7 @@ module kntb_tracker_formal
     input logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
+    input logic ing_trk_lookup_idle,
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] ctn_purge_fence
 );
@@ -72,6 +73,7 @@ module kntb_tracker_formal
       .ing_trk_held_cells         (ing_trk_held_cells),
       .ing_trk_held_entry         (ing_trk_held_entry),
       .ing_trk_held_desc          (ing_trk_held_desc),
+      .ing_trk_lookup_idle        (ing_trk_lookup_idle),
       .ctn_purge                  (ctn_purge),
       .ctn_purge_fence            (ctn_purge_fence),
       .trk_ctn_purge_done         (trk_ctn_purge_done),

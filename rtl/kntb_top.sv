@@ -554,6 +554,7 @@ module kntb_top
       .ing_trk_held_cells         (ing_trk_held_cells[port]),
       .ing_trk_held_entry         (ing_trk_held_entry[port]),
       .ing_trk_held_desc          (ing_trk_held_desc[port]),
+      .ing_trk_lookup_idle        (ing_trk_lookup_idle[port]),
       .ctn_purge                  (ctn_purge),
       .ctn_purge_fence            (ctn_purge_fence),
       .trk_ctn_purge_done         (trk_ctn_purge_done[port]),

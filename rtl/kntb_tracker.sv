@@ -35,6 +35,7 @@ module kntb_tracker
     input logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
+    input logic ing_trk_lookup_idle,
 
     // containment
     input logic [NUM_PORTS-1:0] ctn_purge,
@@ -719,16 +720,42 @@ module kntb_tracker
       status_l1.successor[INDEX_W-1:0];
 
   // containment requests, registered on entry
+  // The fence pulse of the own port is held until the ingress has passed on every completion
+  // it received before the fence, because those are forwarded, and the purge drops every
+  // completion from its pulse on. The ingress takes nothing new while fenced.
   logic [NUM_PORTS-1:0] purge_q;
   logic [NUM_PORTS-1:0] purge_fence_q;
+  logic lookup_idle_q;
+  logic fence_wait_q;
+  logic fence_go;
+
+  logic [NUM_PORTS-1:0] purge_next;
+  logic [NUM_PORTS-1:0] purge_fence_next;
+
+  assign fence_go = fence_wait_q && lookup_idle_q;
+
+  always_comb begin
+    purge_next = ctn_purge;
+    purge_fence_next = ctn_purge_fence;
+    purge_next[PORT] = (ctn_purge[PORT] && !ctn_purge_fence[PORT]) || fence_go;
+    purge_fence_next[PORT] = fence_go;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       purge_q <= '0;
       purge_fence_q <= '0;
+      lookup_idle_q <= 1'b0;
+      fence_wait_q <= 1'b0;
     end else begin
-      purge_q <= ctn_purge;
-      purge_fence_q <= ctn_purge_fence;
+      purge_q <= purge_next;
+      purge_fence_q <= purge_fence_next;
+      lookup_idle_q <= ing_trk_lookup_idle;
+      if (ctn_purge[PORT] && ctn_purge_fence[PORT]) begin
+        fence_wait_q <= 1'b1;
+      end else if (fence_go) begin
+        fence_wait_q <= 1'b0;
+      end
     end
   end
 

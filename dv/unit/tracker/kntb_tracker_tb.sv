@@ -39,6 +39,7 @@ module kntb_tracker_tb;
   logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
   logic [TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t ing_trk_held_desc;
+  logic ing_trk_lookup_idle;
   logic [NUM_PORTS-1:0] ctn_purge;
   logic [NUM_PORTS-1:0] ctn_purge_fence;
   logic [NUM_PORTS-1:0] trk_ctn_purge_done;
@@ -74,6 +75,7 @@ module kntb_tracker_tb;
       .ing_trk_held_cells         (ing_trk_held_cells),
       .ing_trk_held_entry         (ing_trk_held_entry),
       .ing_trk_held_desc          (ing_trk_held_desc),
+      .ing_trk_lookup_idle        (ing_trk_lookup_idle),
       .ctn_purge                  (ctn_purge),
       .ctn_purge_fence            (ctn_purge_fence),
       .trk_ctn_purge_done         (trk_ctn_purge_done),
@@ -2179,6 +2181,75 @@ module kntb_tracker_tb;
     block_late_rounds++;
   endtask
 
+  // Completions that the host sent before its fence, and that still wait in the ingress when
+  // the tracker takes the pulse of its own fence purge, are forwarded. The ingress model holds
+  // its drain flag low until it has offered them all, one in every cycle the tracker takes one.
+  localparam int FENCE_DRAIN_SOURCE = 3;
+  localparam int FENCE_DRAIN_READS = 6;
+
+  int fence_drain_rounds;
+
+  task automatic fence_drain_phase();
+    lookup_item_t backlog[$];
+    lookup_item_t item;
+    int first_read;
+    int wait_cycles;
+    int pick;
+    allocs_on  = 1'b0;
+    lookups_on = 1'b0;
+    answers_on = 1'b0;
+    idle_cycles(8);
+    first_read = reads.size();
+    for (int n = 0; n < FENCE_DRAIN_READS; n++) issue_single(FENCE_DRAIN_SOURCE, 1'b0);
+    idle_cycles(8);
+
+    // the answers are in the header queue of the ingress as the fence rises
+    pick = 0;
+    while (pick < pending_read.size()) begin
+      if (pending_read[pick] >= first_read) backlog.push_back(whole_answer(pick));
+      else pick++;
+    end
+    if (backlog.size() != FENCE_DRAIN_READS) begin
+      error($sformatf("fence drain: %0d answers waiting, expected %0d", backlog.size(),
+                      FENCE_DRAIN_READS));
+    end
+    ing_trk_lookup_idle = 1'b0;
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contain_start(PORT);
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+      if (backlog.size() != 0 && trk_ing_lookup_ready) begin
+        item = backlog.pop_front();
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+      end else if (backlog.size() == 0) begin
+        ing_trk_lookup_idle = 1'b1;
+      end
+    end
+    if (!trk_ctn_purge_done[PORT]) error("fence drain: purge of the own port not done");
+    repeat (8) cycle();
+    for (int id = first_read; id < reads.size(); id++) begin
+      if (!reads[id].complete) begin
+        error($sformatf("fence drain: read %0d %s although its answer was sent before the fence",
+                        id, reads[id].ended ? "answered with a CA" : "not answered"));
+      end
+    end
+    if (trk_regs_allocated != '0 || trk_regs_quarantined != '0) begin
+      error($sformatf("fence drain: %0d entries allocated and %0d in quarantine after the purge",
+                      trk_regs_allocated, trk_regs_quarantined));
+    end
+    purge_finished = 1'b1;
+    own_purge = 1'b0;
+    foreach (open_read[s]) open_read[s] = -1;
+    fence_drain_rounds++;
+  endtask
+
   task automatic split_error_chase(int variant);
     read_c r;
     int pool_free;
@@ -2417,6 +2488,7 @@ module kntb_tracker_tb;
     ing_trk_held_cells = '0;
     ing_trk_held_entry = '0;
     ing_trk_held_desc = '0;
+    ing_trk_lookup_idle = 1'b1;
     for (int i = 0; i < ENTRIES; i++) begin
       entry_read[i] = -1;
       entry_generation[i] = 2'b11;
@@ -2738,6 +2810,10 @@ module kntb_tracker_tb;
     block_late_rounds = 0;
     for (int variant = 0; variant < 2; variant++) block_late_phase(variant);
 
+    // completions still in the ingress at the fence of the own port
+    fence_drain_rounds = 0;
+    fence_drain_phase();
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -2773,6 +2849,7 @@ module kntb_tracker_tb;
     $display("rest of refused sub-requests %0d, entries offered after an off-boundary CA %0d",
              refused_sent, reuse_allocs);
     $display("block rounds with answers of the held head %0d", block_late_rounds);
+    $display("fence rounds with completions still in the ingress %0d", fence_drain_rounds);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 12 &&
@@ -2781,7 +2858,7 @@ module kntb_tracker_tb;
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5 &&
-        block_late_rounds == 2)
+        block_late_rounds == 2 && fence_drain_rounds == 1)
         begin
       $display("TEST PASSED");
     end else begin
