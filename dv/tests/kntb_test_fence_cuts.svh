@@ -2,8 +2,8 @@
 // is cut by a link down, hot reset or function-level reset of port s after one to seven of its beats. After every
 // release the receive credits of port s must come back to the values it advertised after reset, and so must they
 // after full traffic at the end. The outstanding credit limits sit far below the cell pool, so the test also fills
-// buffer s with writes that the peers do not take, before the cuts and after them, and buffer s must take as many
-// as it did before
+// buffer s with writes that the peers do not take, before the cuts (once more after a containment that cuts
+// nothing) and after them, and buffer s must take as many as it did at first
 class kntb_test_fence_cut_credits extends kntb_test_containment;
   localparam int SENDER = 2;
   localparam int PEER = 0;
@@ -204,7 +204,10 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
     int unsigned offsets[$];
     int unsigned round;
     int unsigned taken_before;
+    int unsigned taken_control;
     int unsigned taken_after;
+    int unsigned flr_before;
+    int unsigned waited;
     int unsigned taken_end;
 
     env.program_default();
@@ -216,6 +219,23 @@ class kntb_test_fence_cut_credits extends kntb_test_containment;
     wait_credits();
     credits_quiet();
     fill_buffer("before the cuts", taken_before);
+
+    // the same fill after a containment of an idle port s, which cuts nothing
+    flr_before = env.controller[SENDER].flr_done_count;
+    contain(SENDER, EVENT_FLR);
+    measure_containment(SENDER, EVENT_FLR, flr_before, "idle port, no tlp cut");
+    readmit(SENDER);
+    waited = 0;
+    while (!holds_credits(SENDER) && waited < kntb_env::FIRST_CREDIT_LIMIT) begin
+      wait_cycles(1);
+      waited++;
+    end
+    credits_quiet();
+    fill_buffer("after a containment without a cut", taken_control);
+    if (taken_control + FILL_SLACK < taken_before) begin
+      kntb_error($sformatf("buffer %0d took %0d writes after a containment without a cut, %0d before", SENDER,
+                           taken_control, taken_before));
+    end
 
     round = 0;
     for (int unsigned cells = MIN_CELLS; cells <= MAX_CELLS; cells++) begin
@@ -1016,6 +1036,7 @@ class kntb_test_fence_cpl_in_ingress extends kntb_test_containment;
   localparam int COMPLETER = 0;
   localparam int IDLE_PORT = 2;
   localparam int unsigned READS = 40;
+  localparam int unsigned MIN_READS = 20;
   localparam int unsigned READ_BYTES = 8;
   localparam int unsigned FENCE_DROPS = 'h78;
   localparam int unsigned ARRIVAL_LIMIT = 3000;
@@ -1051,11 +1072,21 @@ class kntb_test_fence_cpl_in_ingress extends kntb_test_containment;
     int unsigned flr_before;
     int unsigned delivered;
     int unsigned reads;
+    longint start;
     logic [31:0] drops_before;
     logic [31:0] drops;
     string what;
 
     // as many completions as c holds header credits for, so that none waits for a credit
+    start = env.cycle;
+    while (!holds_credits(COMPLETER) && env.cycle - start < kntb_env::FIRST_CREDIT_LIMIT) begin
+      wait_cycles(1);
+    end
+    start = env.cycle;
+    while (env.controller[COMPLETER].last_credit_cycle + CREDIT_QUIET_CYCLES > env.cycle &&
+           env.cycle - start < CREDIT_SETTLE_LIMIT) begin
+      wait_cycles(1);
+    end
     reads = READS;
     if (env.controller[COMPLETER].rx_hdr_avail[CLS_CPL] < reads) begin
       reads = int'(env.controller[COMPLETER].rx_hdr_avail[CLS_CPL]) & ~1;
@@ -1064,6 +1095,10 @@ class kntb_test_fence_cpl_in_ingress extends kntb_test_containment;
                      COMPLETER, walk ? ", trackers walking for an idle port" : "");
     $display("%s: host %0d holds %0d header and %0d data credits for completions", what, COMPLETER,
              env.controller[COMPLETER].rx_hdr_avail[CLS_CPL], env.controller[COMPLETER].rx_data_avail[CLS_CPL]);
+    if (reads < MIN_READS) begin
+      kntb_error($sformatf("%s: fewer than %0d completion credits", what, MIN_READS));
+      return;
+    end
 
     // the reads wait at c
     for (int n = 0; n < reads; n++) begin
