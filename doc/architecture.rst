@@ -1341,8 +1341,10 @@ then told to stop the read (``trk_egr_cancel_valid``, ``_source``, ``_index``), 
 cancel is put in quarantine at allocation. The lookup, the splice of an errored head, a timeout and a purge walk each
 end a read at its head, and the read is still being issued when that head is the head of its source's open chain,
 which the allocation keeps in flops and moves with every promotion. The engine decides from a registered copy of its
-entry, usable from its second cycle on the entry and not in the cycle after another write to it. A job starts two
-cycles after it is taken at the earliest.
+entry, usable from its second cycle on the entry and not in the cycle after another write to it. Late bytes of the
+entry are the exception, because their new ``remaining`` is written into the copy as well (see "Containment").
+``kntb_tracker_engine_checker`` asserts that a copy the engine acts on equals its entry. A job starts two cycles after
+it is taken at the earliest.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
@@ -1400,9 +1402,11 @@ The tracker answers every pulse of ``ctn_purge[x]`` with exactly one pulse of ``
 engine takes purges before any job. From the pulse until the answer no completion of an entry in the scope of ``x``
 (the entries whose source is ``x``, or every entry for a fence purge of the own port) is queued or held. For another
 port ``x``, a completion that matches its entry is taken as late bytes: its bytes are taken from ``remaining`` and it
-is dropped. A lookup of the entry the engine holds then makes the engine read the entry again, and one that matches
-nothing changes nothing, so the walk keeps its copy through a stream of such completions. For a fence purge of the own
-port every completion is dropped unmatched, because every entry is released. The walk sees a fixed set of reads.
+is dropped. When that entry is the one the engine holds, the new ``remaining`` is also written into the engine's copy,
+and a completion that matches nothing changes nothing, so the walk keeps its copy through a stream of such
+completions. Only a late completion that releases the held entry from quarantine makes the engine read it again, which
+happens at most once per entry and costs one cycle. For a fence purge of the own port every completion is dropped
+unmatched, because every entry is released. The walk sees a fixed set of reads.
 
 There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
 following the successors. A purge joins the walk between two entries, or starts it where the last walk stopped, and

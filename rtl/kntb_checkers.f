@@ -22,3 +22,4 @@ rtl/kntb_sched_checker.sv
 rtl/kntb_sched_stall_checker.sv
 rtl/kntb_stats_checker.sv
 rtl/kntb_tracker_checker.sv
+rtl/kntb_tracker_engine_checker.sv

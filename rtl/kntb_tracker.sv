@@ -450,6 +450,7 @@ module kntb_tracker
   kntb_trk_status_t engine_status;
   kntb_trk_status_t engine_entry_status;
   logic engine_entry_touched;
+  logic engine_entry_late;
   kntb_trk_status_t sweep_status;
   logic park_valid;
   kntb_desc_idx_t park_desc;
@@ -689,6 +690,8 @@ module kntb_tracker
       .sweep_index_q      (sweep_index_q),
       .entry_status       (engine_entry_status),
       .entry_touched      (engine_entry_touched),
+      .late_valid         (engine_entry_late),
+      .late_remaining     (remaining_next_l1),
       .sweep_blocked      (sweep_blocked),
       .engine_status      (engine_status),
       .sweep_status       (sweep_status),
@@ -762,15 +765,19 @@ module kntb_tracker
     end
   end
 
+  // the head that a stall block holds is read again instead
+  assign engine_entry_late = late_hit_l1 && index_l1 == engine_entry_q && !purge_block_hold;
+
   // writes to the engine's entry other than its own
   // The successor of a lookup counts whether or not the lookup promotes it, to keep the
   // lookup's decision off this path. The engine's own promotion moves it to that entry.
-  // A lookup of a purged source changes at most the remaining bytes of a matched entry, so the
-  // walk keeps its copy through a stream of completions that match nothing.
+  // A lookup of a purged source changes at most the remaining bytes of a matched entry, which
+  // the engine takes into its copy, or releases it from quarantine, so the walk keeps its copy
+  // through a stream of completions for the entry it holds.
   assign engine_entry_touched =
       (lookup_valid_l1 && !purged_l1 && (index_l1 == engine_entry_q ||
                            status_l1.successor[INDEX_W-1:0] == engine_entry_q)) ||
-      (late_hit_l1 && index_l1 == engine_entry_q) ||
+      (late_hit_l1 && index_l1 == engine_entry_q && (late_release_l1 || purge_block_hold)) ||
       (alloc_fire && alloc_index == engine_entry_q) ||
       (alloc_links && link_index == engine_entry_q) ||
       ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||

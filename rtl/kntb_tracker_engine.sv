@@ -18,6 +18,8 @@ module kntb_tracker_engine
     output logic [INDEX_W-1:0] sweep_index_q,
     input kntb_trk_status_t entry_status,
     input logic entry_touched,
+    input logic late_valid,
+    input logic [BC_W-1:0] late_remaining,
     input logic sweep_blocked,
     output kntb_trk_status_t engine_status,
     input kntb_trk_status_t sweep_status,
@@ -557,12 +559,23 @@ module kntb_tracker_engine
   // state of the selected entry, registered
   // The copy is good when the entry did not change and nothing but the engine wrote it in the
   // cycle before. The engine's own write is folded in, so a splice still links one per cycle.
+  // Late bytes that the lookup takes from the entry are folded in as well, so a completer that
+  // answers the walked entry in small pieces does not hold the walk on it.
+  kntb_trk_status_t status_load;
+
+  always_comb begin
+    status_load = engine_status_write ? engine_status_next : entry_status;
+    if (late_valid) begin
+      status_load.remaining = late_remaining;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_status <= '0;
       status_fresh_q <= 1'b0;
     end else begin
-      engine_status <= engine_status_write ? engine_status_next : entry_status;
+      engine_status <= status_load;
       status_fresh_q <= engine_entry_next == engine_entry_q && !entry_touched;
     end
   end

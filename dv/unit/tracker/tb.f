@@ -13,4 +13,5 @@ rtl/kntb_tracker_alloc.sv
 rtl/kntb_tracker_lookup.sv
 rtl/kntb_tracker.sv
 rtl/kntb_tracker_checker.sv
+rtl/kntb_tracker_engine_checker.sv
 dv/unit/tracker/kntb_tracker_tb.sv
