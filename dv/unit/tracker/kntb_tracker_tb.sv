@@ -2386,6 +2386,131 @@ module kntb_tracker_tb;
     fence_splice_cases++;
   endtask
 
+  // A requester holding its reserve and the whole shared pool in single reads is purged, and the
+  // completer answers the entry that the walk holds in 64-byte pieces whenever the tracker takes
+  // a lookup. Those bytes count as late bytes, and the walk must still end within the
+  // containment figure.
+  localparam int WALK_SOURCE = 2;
+  localparam int WALK_READ_BYTES = 512;
+
+  int walk_piece_rounds;
+
+  function automatic lookup_item_t walked_piece(read_c r);
+    lookup_item_t item;
+    int address;
+    int remaining;
+    int piece_end;
+    address = r.addr + r.sub_start[0] + r.sub_sent[0];
+    remaining = r.sub_bytes[0] - r.sub_sent[0];
+    piece_end = (address / 64 + 1) * 64;
+    if (piece_end > address + remaining) piece_end = address + remaining;
+    item.expected = 1'b1;
+    item.malformed = 1'b0;
+    item.read_id = r.id;
+    item.sub = 0;
+    item.hdr = '0;
+    item.hdr.tlp_type = TLP_CPLD;
+    item.hdr.tag = wire_tag(r, 0);
+    item.hdr.byte_count = 13'(remaining);
+    item.hdr.lower_addr = 7'(address);
+    item.hdr.cpl_status = CPL_SC;
+    item.hdr.length = 10'((piece_end + 3) / 4 - address / 4);
+    r.sub_sent[0] += piece_end - address;
+    if (r.sub_sent[0] == r.sub_bytes[0]) r.sub_answered[0] = 1'b1;
+    return item;
+  endfunction
+
+  task automatic walk_late_pieces_phase();
+    int wait_cycles;
+    int pieces;
+    int index;
+    read_c r;
+    lookup_item_t item;
+    answers_on = 1'b0;
+    lookups_on = 1'b0;
+    allocs_on = 1'b0;
+    rcb_128 = '0;
+    idle_cycles(6);
+    for (int s = 0; s < NUM_PORTS; s++) used[s] = 0;
+    // 512-byte reads, so each walked entry takes eight pieces
+    for (int n = 0; n < 1000 && used[WALK_SOURCE] < int'(RESERVED + SHARED); n++) begin
+      idle_cycles(1);
+      if (!trk_egr_avail[WALK_SOURCE]) continue;
+      drive_single(WALK_SOURCE, 1'b0);
+      r = reads[$];
+      r.addr = 0;
+      r.bytes = WALK_READ_BYTES;
+      r.sub_bytes[0] = WALK_READ_BYTES;
+      egr_trk_alloc_entry.lower_addr = '0;
+      egr_trk_alloc_entry.byte_count = 13'(WALK_READ_BYTES);
+      egr_trk_alloc_entry.sub_bytes = 13'(WALK_READ_BYTES);
+      used[WALK_SOURCE]++;
+    end
+    idle_cycles(4);
+    if (used[WALK_SOURCE] != int'(RESERVED + SHARED)) begin
+      error($sformatf("source %0d took %0d entries, expected %0d", WALK_SOURCE,
+                      used[WALK_SOURCE], RESERVED + SHARED));
+    end
+
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contain_start(WALK_SOURCE);
+    cycle();
+    wait_cycles = 0;
+    pieces = 0;
+    while (!trk_ctn_purge_done[WALK_SOURCE] && wait_cycles < 6000) begin
+      cycle();
+      wait_cycles++;
+      if (!trk_ing_lookup_ready || !u_dut.purge_frozen[WALK_SOURCE]) continue;
+      index = int'(u_dut.u_engine.engine_entry_q);
+      if (entry_read[index] < 0) continue;
+      r = reads[entry_read[index]];
+      if (r.source != WALK_SOURCE || r.sub_entry[0] != index || r.sub_sent[0] >= r.sub_bytes[0])
+        continue;
+      item = walked_piece(r);
+      if (r.sub_answered[0]) begin
+        foreach (pending_read[i]) begin
+          if (pending_read[i] == r.id) begin
+            pending_read.delete(i);
+            pending_sub.delete(i);
+            pending_time.delete(i);
+            break;
+          end
+        end
+      end
+      lookups.push_back(item);
+      ing_trk_lookup_valid = 1'b1;
+      ing_trk_lookup_hdr   = item.hdr;
+      lookups_sent++;
+      pieces++;
+    end
+    $display("purge of a requester answered in walk order in 64-byte pieces: done after %0d cycles, %0d pieces",
+             wait_cycles, pieces);
+    if (!trk_ctn_purge_done[WALK_SOURCE]) begin
+      error($sformatf("purge of port %0d not done", WALK_SOURCE));
+    end else if (wait_cycles > CONTAIN_LIMIT) begin
+      error($sformatf("purge of port %0d answered in walk order took %0d cycles", WALK_SOURCE,
+                      wait_cycles));
+    end
+    if (pieces < int'(RESERVED + SHARED)) begin
+      error($sformatf("only %0d pieces reached the walked entries", pieces));
+    end
+    purge_finished = 1'b1;
+
+    // the rest of the answers end the quarantine of every entry
+    answers_on = 1'b1;
+    lookups_on = 1'b1;
+    drain_answers("after the walk answered in pieces");
+    if (trk_regs_allocated != '0 || trk_regs_quarantined != '0) begin
+      error($sformatf("%0d entries allocated and %0d in quarantine after the walk answered in pieces",
+                      trk_regs_allocated, trk_regs_quarantined));
+    end
+    excluded_sources[WALK_SOURCE] = 1'b0;
+    contained_first[WALK_SOURCE] = -1;
+    walk_piece_rounds++;
+  endtask
+
   initial begin
     errors = 0;
     block_other_answers = 0;
@@ -2773,6 +2898,10 @@ module kntb_tracker_tb;
     fence_splice_cases = 0;
     for (int variant = 0; variant < 4; variant++) fence_splice_case(variant);
 
+    // late bytes for the entry the walk holds
+    walk_piece_rounds = 0;
+    walk_late_pieces_phase();
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -2815,7 +2944,7 @@ module kntb_tracker_tb;
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5 &&
-        fence_splice_cases == 4)
+        fence_splice_cases == 4 && walk_piece_rounds == 1)
         begin
       $display("TEST PASSED");
     end else begin
