@@ -1362,8 +1362,10 @@ then told to stop the read (``trk_egr_cancel_valid``, ``_source``, ``_index``), 
 cancel is put in quarantine at allocation. The lookup, the splice of an errored head, a timeout and a purge walk each
 end a read at its head, and the read is still being issued when that head is the head of its source's open chain,
 which the allocation keeps in flops and moves with every promotion. The engine decides from a registered copy of its
-entry, usable from its second cycle on the entry and not in the cycle after another write to it. A job starts two
-cycles after it is taken at the earliest.
+entry, usable from its second cycle on the entry and not in the cycle after another write to it. Late bytes of the
+entry are the exception, because their new ``remaining`` is written into the copy as well (see "Containment").
+``kntb_tracker_engine_checker`` asserts that a copy the engine acts on equals its entry. A job starts two cycles after
+it is taken at the earliest.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
