@@ -53,6 +53,7 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] mark_final_q;
   logic [NUM_PORTS-1:0] mark_answered_q;
   logic [NUM_PORTS-1:0] mark_sent_q;
+  logic [NUM_PORTS-1:0] peer_epoch_q;
   logic [NUM_PORTS-1:0] epoch_q;
   logic [NUM_PORTS-1:0] flagged;
   logic [NUM_PORTS-1:0] late;
@@ -87,29 +88,34 @@ module kntb_egress_mark
       for (int source = 0; source < NUM_PORTS; source++) begin
         for (int epoch = 0; epoch < EPOCHS; epoch++) begin
           if (purge_mark_pulse[source] && purge_mark_fence[source] && (source != PORT) &&
-              (ing_egr_contain_epoch[source] == 1'(epoch))) begin
+              (peer_epoch_q[source] == 1'(epoch))) begin
             mark_armed_q[source][epoch] <= 1'b1;
             mark_retired_q[source][epoch] <=
                 order_mark_retired[source] + SEQ_W'(sched_mark_retire[source]);
             mark_enq_q[source][epoch] <= ing_egr_posted_enq_seq[source];
           end else if (drained[source] || ((current_head[source] || idle[source]) &&
-                                           (ing_egr_contain_epoch[source] != 1'(epoch)))) begin
+                                           (peer_epoch_q[source] != 1'(epoch)))) begin
             mark_armed_q[source][epoch] <= 1'b0;
           end
         end
 
         // the set that the next release of the peer would reuse
-        marks_held_q[source] <= mark_armed_q[source][!ing_egr_contain_epoch[source]] ||
+        marks_held_q[source] <= mark_armed_q[source][!peer_epoch_q[source]] ||
             late[source];
       end
     end
   end
 
+  // peer epochs
+  // The epoch comes from the peer's slice, so every decision here takes it from a register. A
+  // descriptor of a new epoch needs many more cycles to reach the head than the register adds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      peer_epoch_q <= '0;
       epoch_q <= '0;
     end else begin
-      epoch_q <= ing_egr_contain_epoch;
+      peer_epoch_q <= ing_egr_contain_epoch;
+      epoch_q <= peer_epoch_q;
     end
   end
 
@@ -117,14 +123,14 @@ module kntb_egress_mark
   // still be in the enqueue stages of the peer buffer when the peer is released and the set of
   // its epoch is disarmed. A head of an older epoch is therefore checked as if its set were still
   // armed, with the window and answered record of that epoch. Its epoch must differ from the
-  // peer epoch both before and after the register, so a head of a new epoch is never taken for
+  // peer epoch both before and after the second register, so a head of a new epoch is never taken for
   // an old one.
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
       flagged[source] = head_mark_valid[source] && head_mark_desc[source].behind_fence_drop &&
           (source != PORT);
       late[source] = head_mark_valid[source] && (source != PORT) &&
-          (head_mark_desc[source].contain_epoch != ing_egr_contain_epoch[source]) &&
+          (head_mark_desc[source].contain_epoch != peer_epoch_q[source]) &&
           (head_mark_desc[source].contain_epoch != epoch_q[source]);
       mark_reseg_armed[source] = (|mark_armed_q[source]) || flagged[source] || late[source];
       head_armed[source] = mark_armed_q[source][head_mark_desc[source].contain_epoch] ||
@@ -132,7 +138,7 @@ module kntb_egress_mark
       idle[source] = head_mark_empty[source] && !nonempty_q[source];
       drained[source] = !purge_mark_unavail[source] && idle[source];
       current_head[source] = head_mark_valid[source] &&
-          (head_mark_desc[source].contain_epoch == ing_egr_contain_epoch[source]);
+          (head_mark_desc[source].contain_epoch == peer_epoch_q[source]);
     end
   end
 
@@ -216,7 +222,7 @@ module kntb_egress_mark
 
         for (int epoch = 0; epoch < EPOCHS; epoch++) begin
           if (purge_mark_pulse[source] && purge_mark_fence[source] &&
-              (ing_egr_contain_epoch[source] == 1'(epoch))) begin
+              (peer_epoch_q[source] == 1'(epoch))) begin
             answered_q[source][epoch] <= '0;
           end else if (head_mark_desc[source].contain_epoch == 1'(epoch)) begin
             if (remember[source]) begin
