@@ -214,6 +214,7 @@ module kntb_egress
   kntb_tlp_hdr_t [NUM_SLOTS-1:0] xmit_tx_hdr;
   logic xmit_tx_ready;
   kntb_credit_refund_t [NUM_CLASSES-1:0] stop_refund;
+  kntb_seq_t [NUM_PORTS-1:0] purge_retired;
 
   // configuration and static credit flags, registered at the boundary so no
   // grant path starts at a port
@@ -389,7 +390,8 @@ module kntb_egress
     .sched_order_local_pop(grant_internal),
     .order_sched_met      (order_met),
     .order_sched_local_met(order_local_met),
-    .order_local_retired  (egr_local_retired_seq)
+    .order_local_retired  (egr_local_retired_seq),
+    .order_purge_retired  (purge_retired)
   );
 
   // candidates
@@ -709,7 +711,7 @@ module kntb_egress
     .sched_purge_grant         (grant),
     .sched_purge_advance       (head_advance),
     .sched_purge_pop           (head_pop),
-    .order_purge_retired       (egr_local_retired_seq),
+    .order_purge_retired       (purge_retired),
     .sched_purge_retire        (retire),
     .ing_egr_posted_enq_seq    (ing_egr_posted_enq_seq),
     .ing_egr_contain_epoch     (ing_egr_contain_epoch),

@@ -32,11 +32,14 @@ module kntb_order
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_sched_met,
   output logic order_sched_local_met,
 
-  // retire counts for the purge marks of the local unit
-  output logic [NUM_PORTS-1:0][SEQ_BITS-1:0] order_local_retired
+  // retire counts for the purge marks of the local unit and of the egress
+  output logic [NUM_PORTS-1:0][SEQ_BITS-1:0] order_local_retired,
+  output logic [NUM_PORTS-1:0][SEQ_BITS-1:0] order_purge_retired
 );
 
   logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_q;
+  // copy for the internal source, which sits in another part of the chip
+  (* keep *) logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_port_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] met_d;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] met_q;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] keep_met;
@@ -71,10 +74,13 @@ module kntb_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retired_q <= '0;
+      retired_port_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (sched_order_retire[source] || cbuf_order_purged[source]) begin
           retired_q[source] <= sched_order_retire[source] ? retired_granted[source] :
+              retired_purged[source];
+          retired_port_q[source] <= sched_order_retire[source] ? retired_granted[source] :
               retired_purged[source];
         end
       end
@@ -139,6 +145,7 @@ module kntb_order
 
   assign order_sched_met = met_q;
   assign order_sched_local_met = local_met_q;
-  assign order_local_retired = retired_q;
+  assign order_local_retired = retired_port_q;
+  assign order_purge_retired = retired_q;
 
 endmodule
