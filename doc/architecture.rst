@@ -595,7 +595,9 @@ toward the local queue is therefore freed like a client free with cells. The dra
 answers already waiting.
 
 ``kntb_cellbuf_checker`` asserts (``a_purged_queue_stays_empty``) that from the third cycle after the pulse of ``x``
-and while ``ctn_unavail[x]`` is set, ``cbuf_egr_voq_nonempty`` shows no queue that the purge walked.
+and while ``ctn_unavail[x]`` is set, ``cbuf_egr_voq_nonempty`` shows no queue that the purge walked. It also asserts
+(``a_read_join_outcome``) that a read joining a live list of the walk is answered or freed as the closure of its queue
+in that cycle requires.
 
 Egress scheduler, ordering and re-segmentation
 ----------------------------------------------
