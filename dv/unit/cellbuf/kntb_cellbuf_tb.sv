@@ -862,7 +862,9 @@ module kntb_cellbuf_tb;
         if (cell_memory.exists(int'(alloc_ptr[slot]))) begin
           fail($sformatf("cell %0d allocated while held", alloc_ptr[slot]));
         end
+        // a write clears a flip left from the cell's previous contents, which some free paths keep
         cell_memory[int'(alloc_ptr[slot])] = wr_data[slot];
+        cell_flips.delete(int'(alloc_ptr[slot]));
         cells_written++;
         cells_held++;
         cells_owed--;
