@@ -15,8 +15,9 @@ marks before it was fixed. Rows 66 to 74 were found by one reviewer who had only
 sections of the late links toward a purged port, the fence that joins a block purge, the held first entry and
 held release, and the partial free. Rows 75 to 83 were found by one reviewer who had only the requirements and the
 changed sections of the completion behind a write that the fence dropped, the block purge of a blocked host's reads,
-the late bytes of purged entries, the quarantine charge and the cancel of a split read ended in error. They have no
-fix and no test yet and are in the known-issues list of the README. Each row below is a fault shown
+the late bytes of purged entries, the quarantine charge and the cancel of a split read ended in error. Rows 75, 76, 82
+and 83 have since been fixed, and the others are in the known-issues list of the README. Row 84 was found by the
+cell buffer unit test in the second simulator, and row 85 by two top-level sweeps of containment races that hung. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -693,17 +694,22 @@ given. It stays in the suite and in the known-issues list of the README.
        while its marks are not armed, so it and every later completion of x toward y wait until the next
        containment of x.
      - high
-     - No fix yet. The fix suggested is to hold the release, or the disarm, until no completion of x waits in the enqueue
-       stages of buffer x, or mark a flagged head of an older, disarmed epoch instead of holding it.
-     - No test yet
+     - A completion head of an older epoch of x, whose set of marks was disarmed at the release, is checked as if
+       the set were still armed, with the window, flag and answered record of its own epoch. Such a head waits one
+       cycle for its mark and holds the next release of x while it waits.
+     - ``egress_unit`` (two flagged completions of one read and the walk's CA reaching the head after the release,
+       then a completion of the new epoch; held without end before the fix). ``fence_flag_release`` passes but does
+       not reach the race, because every flagged completion left before the release.
    * - 76
      - Completions for the entry that the tracker walk holds are matched as late bytes and make the engine read
        the entry again. A completer answering the walked reads in 64-byte pieces in walk order stalls the walk on
        every entry, and a pass over 192 entries can take about 3,000 cycles.
      - high
-     - No fix yet. The fix suggested is to forward the lookup's new remaining count into the engine's copy instead of reading
-       the entry again, and add the cost to the containment budget.
-     - No test yet
+     - The engine takes the lookup's new remaining count of the entry it holds into its copy. Only a late
+       completion that releases the entry from quarantine, or one for the head a block holds, makes the engine read
+       the entry again.
+     - ``tracker_unit`` (192 entries of 512-byte reads answered in 64-byte pieces in walk order: the purge answered
+       after 1,287 cycles, 3,975 before the fix)
    * - 77
      - A read of host x that the fence walk of its completer answered with a CA before x was blocked, or a
        register read of x, is answered after x's release, while the interface says x receives nothing more of any
@@ -716,9 +722,10 @@ given. It stays in the suite and in the known-issues list of the README.
      - An MSI-X write toward a blocked host waits and is sent after the release, although the posted writes it was
        ordered behind were purged by the block, so the handler reads stale data.
      - medium
-     - No fix yet. The fix suggested is to cancel an interrupt write toward x whose ordering window holds a write that the
-       block purged, as the fence does.
-     - No test yet
+     - No fix yet. The fix suggested is to cancel an interrupt write toward x whose ordering window holds a write
+       that the block purged, as the fence does.
+     - ``block_stale_msix`` fails: the interrupt write reaches the host after its release without the four writes
+       that the block purged.
    * - 79
      - A block ends the earlier reads of the blocked host with no completion at all, which the invariant of
        exactly its byte count or one error completion does not allow.
@@ -745,12 +752,41 @@ given. It stays in the suite and in the known-issues list of the README.
      - With no other write of x toward y in the window, a completion flagged behind a dropped write becomes a CA
        for the whole read, and the fence walk of tracker x builds a second CA for the bytes still expected.
      - medium
-     - No fix yet. The fix suggested is to let the answered record drop every later completion of that requester ID and tag,
-       received or built.
-     - No test yet
+     - The second CA came from the walk's CA reaching egress y behind the flagged completion after the marks of its
+       epoch were disarmed. With the fix of row 75 it is checked against the answered record of its epoch and
+       dropped.
+     - ``egress_unit`` (the walk's CA of an older epoch behind a flagged completion, a second CA before the fix),
+       ``fence_flag_lone_write`` (4 of 12 rounds reach a flagged completion that becomes the CA of the whole read
+       while tracker x still expects bytes)
    * - 83
      - The last completion of the head that a block holds is dropped unmatched, so its bytes are not counted and
        the entry stays in quarantine until the sweep.
      - low
-     - No fix yet. The fix suggested is to take these completions as late bytes, as for the entries of another port's purge.
-     - No test yet
+     - Completions of the head that a block holds are matched as late bytes and dropped. The CA of the block is
+       built from the head's remaining bytes before the first of them, and a head whose bytes have all arrived by
+       then is released instead of quarantined.
+     - ``tracker_unit`` (the head answered in full and in half while the block holds it; stayed in quarantine
+       before the fix), ``block_issue_answers`` (an entry left in quarantine 1,046 cycles after the answers before
+       the fix)
+   * - 84
+     - A read of host x waits in the enqueue stages of buffer x while x is fenced and purged. x is released in the
+       cycle in which the purge of the read's destination detaches its queue, which the own fence had closed. The
+       read links after the release into the list of freed reads that the walk is still working through, so it is
+       freed and never answered.
+     - high
+     - A read that would join a list of freed reads after the own port's release waits in enqueue stage 2 until the
+       walk has finished that list, and then starts a list of answered reads. The wait is bounded by the length of
+       the list.
+     - ``cellbuf_unit`` (four reads back to back across the detach cycle; a read linked after the detach was not
+       answered before the fix, in both simulators), checker assertion ``a_read_join_outcome``
+   * - 85
+     - Egress y grants a TLP toward host y and takes its transmit credits, and the port of y is fenced before the
+       TLP starts on the wire. The transmit stop removes the TLP, the controller never sees it and keeps counting
+       those credits as held by the bridge, so every containment of y loses a few credits, and after enough of them
+       no TLP of that class reaches y.
+     - high
+     - The transmit stop gives the header and data credits of every TLP it removes back to the scheduler one cycle
+       after the beat. Pieces discarded by a purge were granted without credits and give nothing back.
+     - ``egress_unit`` (64 one-DW writes after a fence on the credits held; 58 before the fix, in both simulators),
+       ``contain_tail_partial_sweep`` and ``contain_late_link_sweep`` (hung after the release of the port at
+       offsets 363 and 9 before the fix)
