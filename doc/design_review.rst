@@ -17,7 +17,10 @@ held release, and the partial free. Rows 75 to 83 were found by one reviewer who
 changed sections of the completion behind a write that the fence dropped, the block purge of a blocked host's reads,
 the late bytes of purged entries, the quarantine charge and the cancel of a split read ended in error. Rows 75, 76, 82
 and 83 have since been fixed, and the others are in the known-issues list of the README. Row 84 was found by the
-cell buffer unit test in the second simulator, and row 85 by two top-level sweeps of containment races that hung. Each row below is a fault shown
+cell buffer unit test in the second simulator, and row 85 by two top-level sweeps of containment races that hung. Rows 86 to 95 were found by one
+reviewer who had only the requirements and the changed sections of the fence that waits for the ingress, the
+transmit-credit refund, the late bytes of a blocked head and of the walked entry, the marks of an older epoch, the
+read that waits for a walked list, the fence-cut charge and the split-read pool limit. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -790,3 +793,85 @@ given. It stays in the suite and in the known-issues list of the README.
      - ``egress_unit`` (64 one-DW writes after a fence on the credits held; 58 before the fix, in both simulators),
        ``contain_tail_partial_sweep`` and ``contain_late_link_sweep`` (hung after the release of the port at
        offsets 363 and 9 before the fix)
+   * - 86
+     - A fenced host keeps sending on the credits it holds, so the ingress flag that the tracker waits for before
+       its own fence walk (nothing received, nothing in the header queue, no lookup offered) stays clear while
+       beats arrive. The walk starts only once the host has spent its credits, and the 2,048-cycle figure is not
+       derived for that wait.
+     - high
+     - No fix yet. The wait is bounded, because a fenced port returns no credits, so at most the credits granted
+       before the fence arrive (about 288 cells and 64 headers at the reset values). The fix suggested is to end
+       the wait when every header received before the fence has had its lookup, rather than when the ingress is
+       idle, and to add the wait to the containment budget.
+     - No test yet
+   * - 87
+     - Transmit credits are kept across link down and hot reset, and the stop gives back only the credits of TLPs
+       it removed itself. The interface does not say what the controller does with the credits of TLPs it had
+       accepted and flushed at the link reset, so they are either granted twice or lost.
+     - high
+     - No fix yet. The fix suggested is to state the controller's behaviour in the interface, or to clear the
+       transmit credits at a link reset and take the controller's initial grant after link up.
+     - No test yet
+   * - 88
+     - The block paragraph shows the engine the head's remaining bytes from before the first late completion, while
+       the engine copy rule writes the lookup's new count into the copy, so the two texts give different CAs for a
+       head that a block holds.
+     - high
+     - Text only. The RTL keeps the two apart (read, not proved): a late completion for the head that a block holds
+       is not forwarded into the engine copy, the engine is shown the count from before the first such completion,
+       and the engine writes only the state, head, age and held fields of the entry, so the entry keeps the lowered
+       count. The architecture text is to say so.
+     - ``tracker_unit`` (the head answered in full and in half while the block holds it)
+   * - 89
+     - A flagged completion and the walk's CA of x wait in the enqueue stages of buffer x across two releases of x,
+       so the one-bit epoch comes round, the completion is taken for one of the current epoch, and it is held until
+       a third fence of x.
+     - high
+     - No fix yet. The fix suggested is to hold the release of x while any enqueue stage of buffer x holds a TLP of
+       x of an older epoch, or to bound the enqueue wait below the shortest containment.
+     - No test yet
+   * - 90
+     - A read that waits in enqueue stage 2 for the walk to finish a list of freed reads, and a walk that yields to
+       an append to the list under its cursor, could wait on each other.
+     - medium
+     - Text only. The RTL does not count the waiting read as a link into the list (read, not proved): the join and
+       the walk's yield both exclude it, so the walk goes on and the wait ends with the list. The architecture text
+       is to say so.
+     - ``cellbuf_unit`` (four reads back to back across the detach cycle)
+   * - 91
+     - The 2,048-cycle figure is not derived again for the fence walk that now links held completions of later sub-
+       requests, nor for the wait for the ingress flag. With 4 KB reads split at 128 bytes and a one-cycle link
+       step, the walk and the wait come to about 2,160 cycles.
+     - medium
+     - No fix yet. The sum is to be written out once with the link step and the wait.
+     - No test yet at the worst load. ``tracker_walk_full`` measures 1,323 cycles
+   * - 92
+     - A late completion for the entry the walk holds can be written in the cycle in which the engine loads its
+       copy, so the copy takes the old count and the entry is put in quarantine waiting for bytes that have already
+       arrived.
+     - medium
+     - Not examined. The engine checker asserts that a copy the engine acts on equals its entry, and it did not
+       fire in ``tracker_unit``, whose last phase answers the walked entries in 64-byte pieces. Whether the phase
+       meets the load cycle was not checked.
+     - ``tracker_unit`` (checker ``a_copy_current``)
+   * - 93
+     - The text says that every header drop gives up the part of its charge beyond the cells it carries. A drop
+       that came before the last cell of its TLP is written would give up cells that are still to be written.
+     - medium
+     - Text only. A header reaches the header queue only with the last cell of its TLP or with the cut of a fence,
+       so no drop comes before its cells are written. The architecture text is to say so.
+     - ``ingress_unit`` (fence cuts of 2 to 8 cells at every cell offset)
+   * - 94
+     - The ingress flag can read idle from the cycle before the fence in the cycle in which the tracker takes its
+       own fence pulse.
+     - low
+     - No change. The pulse reaches the tracker 16 cycles after the fence, so the flag is taken from cycles in
+       which the fence was in force.
+     - ``fence_cpl_in_ingress``
+   * - 95
+     - The register manual says that ``SPLIT_POOL`` is held at 172 and the architecture says at or below 172, and
+       the limit has two names.
+     - low
+     - The register manual now says that the register is clamped to at most 172 and gives both names, the
+       package constant ``SPLIT_POOL_MAX`` and ``KNTB_SPLIT_POOL_MAX`` of the C header.
+     - ``regs_unit`` (writes of 0x3FF, 173 and partial writes read back as at most 172)

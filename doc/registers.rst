@@ -546,7 +546,7 @@ The block of port p starts at ``0x00100 + 0x80*p``.
        byte enable set.
 
 The split-read pool keeps one descriptor out of the receive credits for each of its cells, because every held
-completion carries at least one cell. ``SPLIT_POOL`` is held at 172 (``KNTB_SPLIT_POOL_MAX``), the largest pool
+completion carries at least one cell. ``SPLIT_POOL`` is clamped to at most 172 (``SPLIT_POOL_MAX``, ``KNTB_SPLIT_POOL_MAX`` in the C header), the largest pool
 that buffer p can back while idle with its host still holding every credit it may have been granted. Granted
 credits are never taken back, and each class is charged the larger of its use and its reserve. With the reserves
 at their reset values an idle buffer can be charged as follows.
