@@ -4,6 +4,7 @@
 `include "kntb_test_fence_order.svh"
 `include "kntb_test_block_reads.svh"
 `include "kntb_test_block_silent.svh"
+`include "kntb_test_walk_answers.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -23,6 +24,8 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_block_own_reads block_own_reads_test;
   kntb_test_block_silent_reads block_silent_reads_test;
   kntb_test_block_stale_msix block_stale_msix_test;
+  kntb_test_contain_walk_pieces contain_walk_pieces_test;
+  kntb_test_block_walk_abort_release block_walk_abort_release_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -91,6 +94,14 @@ function automatic kntb_test create_fault_test(string name);
     "block_stale_msix": begin
       block_stale_msix_test = new();
       return block_stale_msix_test;
+    end
+    "contain_walk_pieces": begin
+      contain_walk_pieces_test = new();
+      return contain_walk_pieces_test;
+    end
+    "block_walk_abort_release": begin
+      block_walk_abort_release_test = new();
+      return block_walk_abort_release_test;
     end
     default: return null;
   endcase
