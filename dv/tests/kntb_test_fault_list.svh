@@ -103,6 +103,11 @@ function automatic kntb_test create_fault_test(string name);
       block_walk_abort_release_test = new();
       return block_walk_abort_release_test;
     end
+    "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
+        "block_walk_abort_at_block": begin
+      block_walk_abort_release_test = new();
+      return block_walk_abort_release_test;
+    end
     default: return null;
   endcase
 endfunction

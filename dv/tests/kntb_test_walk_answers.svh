@@ -138,30 +138,61 @@ class kntb_test_contain_walk_pieces extends kntb_test_containment;
   endtask
 endclass
 
-// host x reads from host c, which holds the reads, and x then stops taking completions with no completion credit left
-// in the bridge. A link down of c makes its tracker walk answer every read of x with a CA, which waits toward x.
-// x is then blocked by its stall score while host w writes to it, and released. x must receive nothing more of the
-// reads it sent before the block, so the CA never reaches it
+// host x reads from host c and then stops taking completions with no completion credit left in the bridge. c holds
+// every read (variant 0), answers the first 64 bytes of each (variant 1), or, splitting at 128 bytes, answers only
+// the first sub-request (variant 2). A link down of c makes its tracker walk answer what is left of every read with a
+// CA, which waits toward x behind any data. c holds every read and is released before the block in variant 3. x is
+// then blocked by its stall score while host w writes to it, and released. In variant 4 c holds every read and its
+// link goes down a set number of cycles (plusarg LEAD) before the block is due. x must receive nothing more of the
+// reads it sent before the block
 class kntb_test_block_walk_abort_release extends kntb_test_block_base;
   localparam int REQUESTER = 0;
   localparam int COMPLETER = 1;
   localparam int WRITER = 2;
   localparam int SPENDER = 3;
   localparam int unsigned READS = 4;
-  localparam int unsigned READ_BYTES = 64;
+  localparam int unsigned PIECE_BYTES = 64;
+  localparam int unsigned SUB_REQUEST_BYTES = 128;
+  localparam int unsigned SPLIT_POOL_CELLS = 128;
   localparam int unsigned ISSUE_LIMIT = 5000;
   localparam int unsigned RELEASE_WAIT = 4 * CONTAINMENT_CYCLES;
+  localparam int HELD = 0;
+  localparam int FIRST_PIECE = 1;
+  localparam int FIRST_SUB_REQUEST = 2;
+  localparam int COMPLETER_RELEASED = 3;
+  localparam int FENCE_AT_BLOCK = 4;
+  localparam int unsigned READ_BYTES[5] = '{64, 128, 512, 64, 64};
+  localparam int unsigned STALL_THRESHOLD = 1024;
+  localparam int unsigned DEFAULT_LEAD = 40;
+
+  int variant;
+  int unsigned lead;
 
   function new();
     super.new();
     watchdog_cycles = 100000;
+    variant = HELD;
+    lead = DEFAULT_LEAD;
+    void'($value$plusargs("VARIANT=%d", variant));
+    void'($value$plusargs("LEAD=%d", lead));
   endfunction
 
   // one completion header credit, which the read of the spender uses up once x stops returning credits
   virtual function void configure();
+    kntb_port_cfg_t cfg;
     env.controller[REQUESTER].tx_hdr_capacity[CLS_CPL] = 1;
-    env.host[COMPLETER].ignore_percent = 100;
     env.host[SPENDER].set_latency(20, 40);
+    env.host[COMPLETER].set_latency(20, 40);
+    env.host[COMPLETER].cpl_piece_max = PIECE_BYTES;
+    env.host[COMPLETER].split_percent = 0;
+    if (variant inside {HELD, COMPLETER_RELEASED, FENCE_AT_BLOCK}) begin
+      env.host[COMPLETER].ignore_percent = 100;
+    end
+    if (variant == FIRST_SUB_REQUEST) begin
+      cfg = env.controller[COMPLETER].cfg;
+      cfg.max_read_request = 3'd0;
+      env.set_port_cfg(COMPLETER, cfg);
+    end
   endfunction
 
   virtual task body();
@@ -169,36 +200,31 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     kntb_read entry;
     kntb_read spent;
     logic [31:0] status;
+    longint unsigned offset;
+    longint unsigned addr;
     bit blocked;
     longint fenced;
+    longint stalled;
     longint purged;
     longint released;
+    int destination;
+    int unsigned held_reads;
+    int unsigned answered_reads;
     int unsigned waited;
     int unsigned delivered;
     string what;
 
-    what = "CA of a fence walk toward a host blocked before it was sent";
+    what = $sformatf("CA of a fence walk toward a host blocked before it was sent, variant %0d", variant);
     env.program_default();
+    if (variant == FIRST_SUB_REQUEST) begin
+      env.mgmt.split_pool(COMPLETER, SPLIT_POOL_CELLS);
+    end
+    if (variant == FENCE_AT_BLOCK) begin
+      env.mgmt.stall_threshold(REQUESTER, STALL_THRESHOLD);
+    end
     wait_credits();
     env.model.port_may_block(REQUESTER);
     skip_memory[REQUESTER] = 1'b1;
-
-    // reads of x held at c
-    for (int n = 0; n < READS; n++) begin
-      tracked_read(REQUESTER, BAR_2, env.bar2_offset(COMPLETER, 'h1000 * n), READ_BYTES, entry);
-      entry.status_free = 1'b1;
-      entries.push_back(entry);
-    end
-    waited = 0;
-    while (env.host[COMPLETER].ignored_reads.size() < READS && waited < ISSUE_LIMIT) begin
-      wait_cycles(1);
-      waited++;
-    end
-    if (env.host[COMPLETER].ignored_reads.size() != READS) begin
-      kntb_error($sformatf("%s: %0d of %0d reads reached host %0d, so the case was not reached", what,
-                           env.host[COMPLETER].ignored_reads.size(), READS, COMPLETER));
-      return;
-    end
 
     // x spends its only completion credit and returns none
     env.controller[REQUESTER].withhold[CLS_CPL] = 1'b1;
@@ -212,32 +238,92 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
       return;
     end
 
-    // the fence walk of c answers the reads with CA, which wait for x's credits
-    contain(COMPLETER, EVENT_LINK_DOWN);
-    env.wait_purge_done(COMPLETER, MEASURE_LIMIT, fenced);
-    if (fenced < 0) begin
-      kntb_error($sformatf("%s: port %0d did not report contained after its link down", what, COMPLETER));
+    // reads of x at c, answered in part or not at all
+    held_reads = 0;
+    answered_reads = 0;
+    for (int n = 0; n < READS; n++) begin
+      offset = env.bar2_offset(COMPLETER, 'h1000 * n);
+      translate(REQUESTER, BAR_2, offset, destination, addr);
+      case (variant)
+        FIRST_PIECE: begin
+          env.host[COMPLETER].stop_after_first[addr] = 1'b1;
+          answered_reads++;
+        end
+        FIRST_SUB_REQUEST: begin
+          for (int unsigned sub = SUB_REQUEST_BYTES; sub < READ_BYTES[variant]; sub += SUB_REQUEST_BYTES) begin
+            env.host[COMPLETER].ignore_addr[addr+sub] = 1'b1;
+            held_reads++;
+          end
+          answered_reads++;
+        end
+        default: held_reads++;
+      endcase
+      tracked_read(REQUESTER, BAR_2, offset, READ_BYTES[variant], entry);
+      entry.status_free = 1'b1;
+      entries.push_back(entry);
+    end
+    waited = 0;
+    while ((env.host[COMPLETER].ignored_reads.size() < held_reads ||
+            env.host[COMPLETER].reads_answered < answered_reads) && waited < ISSUE_LIMIT) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (env.host[COMPLETER].ignored_reads.size() != held_reads ||
+        env.host[COMPLETER].reads_answered != answered_reads) begin
+      kntb_error($sformatf("%s: host %0d holds %0d reads and answered %0d, expected %0d and %0d, so the case was not reached",
+                           what, COMPLETER, env.host[COMPLETER].ignored_reads.size(),
+                           env.host[COMPLETER].reads_answered, held_reads, answered_reads));
       return;
     end
-    env.mgmt.contain_status(REQUESTER, status);
-    if (status[BLOCKED_BIT] !== 1'b0) begin
-      kntb_error($sformatf("%s: host %0d was blocked before the purge of port %0d ended, so the case was not reached",
-                           what, REQUESTER, COMPLETER));
-    end
-    foreach (entries[i]) begin
-      if (entries[i].completions != 0) begin
-        kntb_error($sformatf("%s: read at %h reached host %0d with no completion credit", what, entries[i].addr,
-                             REQUESTER));
+    wait_cycles(100);
+
+    // the fence walk of c answers what is left with CA, which waits for the credits of x
+    if (variant != FENCE_AT_BLOCK) begin
+      contain(COMPLETER, EVENT_LINK_DOWN);
+      env.wait_purge_done(COMPLETER, MEASURE_LIMIT, fenced);
+      if (fenced < 0) begin
+        kntb_error($sformatf("%s: port %0d did not report contained after its link down", what, COMPLETER));
+        return;
+      end
+      env.mgmt.contain_status(REQUESTER, status);
+      if (status[BLOCKED_BIT] !== 1'b0) begin
+        kntb_error($sformatf("%s: host %0d was blocked before the purge of port %0d ended, so the case was not reached",
+                             what, REQUESTER, COMPLETER));
+      end
+      foreach (entries[i]) begin
+        if (entries[i].completions != 0) begin
+          kntb_error($sformatf("%s: read at %h reached host %0d with no completion credit", what, entries[i].addr,
+                               REQUESTER));
+        end
+      end
+      $display("%s: port %0d contained at cycle %0d with %0d reads of host %0d in its tracker", what, COMPLETER,
+               fenced, READS, REQUESTER);
+      if (variant == COMPLETER_RELEASED) begin
+        readmit(COMPLETER);
       end
     end
-    $display("%s: port %0d contained at cycle %0d with %0d reads of host %0d in its tracker", what, COMPLETER,
-             fenced, READS, REQUESTER);
 
     // x withholds every credit while w writes to it
     for (int c = 0; c < NUM_CLASSES; c++) begin
       env.controller[REQUESTER].withhold[c] = 1'b1;
     end
     start_writing(WRITER, REQUESTER);
+
+    // the stall score of x rises from the cycle its posted credits run out, so the link down of c can be placed
+    // a set number of cycles ahead of the block
+    if (variant == FENCE_AT_BLOCK) begin
+      waited = 0;
+      while (env.controller[REQUESTER].bridge_hdr_avail[CLS_P] != 0 &&
+             env.controller[REQUESTER].bridge_data_avail[CLS_P] >= WRITE_BYTES / 16 && waited < ISSUE_LIMIT) begin
+        wait_cycles(1);
+        waited++;
+      end
+      stalled = env.cycle;
+      while (env.cycle < stalled + STALL_THRESHOLD - lead) begin
+        wait_cycles(1);
+      end
+      contain(COMPLETER, EVENT_LINK_DOWN);
+    end
     wait_blocked(REQUESTER, blocked);
     writing = 1'b0;
     if (!blocked) begin
@@ -245,6 +331,14 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
       return;
     end
     $display("%s: host %0d blocked between cycles %0d and %0d", what, REQUESTER, clear_issue, blocked_return);
+    if (variant == FENCE_AT_BLOCK) begin
+      env.wait_purge_done(COMPLETER, MEASURE_LIMIT, fenced);
+      if (fenced < 0) begin
+        kntb_error($sformatf("%s: port %0d did not report contained after its link down", what, COMPLETER));
+      end
+      $display("%s: posted credits of host %0d ran out at cycle %0d, link down of port %0d at cycle %0d, contained at cycle %0d",
+               what, REQUESTER, stalled, COMPLETER, event_at[COMPLETER], fenced);
+    end
 
     // x keeps withholding until the block purge has ended, so that no CA can leave before the purge reaches it
     env.wait_purge_done(REQUESTER, MEASURE_LIMIT, purged);
