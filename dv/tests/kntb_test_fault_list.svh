@@ -104,7 +104,7 @@ function automatic kntb_test create_fault_test(string name);
       return block_walk_abort_release_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
-        "block_walk_abort_at_block": begin
+        "block_walk_abort_at_block", "block_register_read_release": begin
       block_walk_abort_release_test = new();
       return block_walk_abort_release_test;
     end

@@ -144,7 +144,8 @@ endclass
 // CA, which waits toward x behind any data. c holds every read and is released before the block in variant 3. x is
 // then blocked by its stall score while host w writes to it, and released. In variant 4 c holds every read and its
 // link goes down a set number of cycles (plusarg LEAD) before the block is due. x must receive nothing more of the
-// reads it sent before the block
+// reads it sent before the block. In variant 5 x reads its own BAR0_ID instead, and that completion must be sent
+// after the release
 class kntb_test_block_walk_abort_release extends kntb_test_block_base;
   localparam int REQUESTER = 0;
   localparam int COMPLETER = 1;
@@ -161,7 +162,10 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
   localparam int FIRST_SUB_REQUEST = 2;
   localparam int COMPLETER_RELEASED = 3;
   localparam int FENCE_AT_BLOCK = 4;
-  localparam int unsigned READ_BYTES[5] = '{64, 128, 512, 64, 64};
+  localparam int REGISTER_READ = 5;
+  localparam int unsigned READ_BYTES[6] = '{64, 128, 512, 64, 64, 4};
+  localparam logic [31:0] BAR0_ID = 32'h4B4E_5442;
+  localparam int unsigned REGISTER_WAIT = 200;
   localparam int unsigned STALL_THRESHOLD = 1024;
   localparam int unsigned DEFAULT_LEAD = 40;
 
@@ -214,7 +218,8 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     int unsigned delivered;
     string what;
 
-    what = $sformatf("CA of a fence walk toward a host blocked before it was sent, variant %0d", variant);
+    what = $sformatf("%s, variant %0d", (variant == REGISTER_READ) ? "register read of a host blocked before its completion was sent" :
+                     "CA of a fence walk toward a host blocked before it was sent", variant);
     env.program_default();
     if (variant == FIRST_SUB_REQUEST) begin
       env.mgmt.split_pool(COMPLETER, SPLIT_POOL_CELLS);
@@ -238,10 +243,20 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
       return;
     end
 
+    // a register read of x, whose completion waits for the credits of x
+    if (variant == REGISTER_READ) begin
+      read(REQUESTER, BAR_0, 0, READ_BYTES[variant], entry);
+      entries.push_back(entry);
+      wait_cycles(REGISTER_WAIT);
+      if (entry.completions != 0) begin
+        kntb_error($sformatf("%s: the register read reached host %0d with no completion credit", what, REQUESTER));
+      end
+    end
+
     // reads of x at c, answered in part or not at all
     held_reads = 0;
     answered_reads = 0;
-    for (int n = 0; n < READS; n++) begin
+    for (int n = 0; n < READS && variant != REGISTER_READ; n++) begin
       offset = env.bar2_offset(COMPLETER, 'h1000 * n);
       translate(REQUESTER, BAR_2, offset, destination, addr);
       case (variant)
@@ -278,7 +293,7 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     wait_cycles(100);
 
     // the fence walk of c answers what is left with CA, which waits for the credits of x
-    if (variant != FENCE_AT_BLOCK) begin
+    if (!(variant inside {FENCE_AT_BLOCK, REGISTER_READ})) begin
       contain(COMPLETER, EVENT_LINK_DOWN);
       env.wait_purge_done(COMPLETER, MEASURE_LIMIT, fenced);
       if (fenced < 0) begin
@@ -357,14 +372,29 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     foreach (entries[i]) begin
       if (entries[i].completions != 0) begin
         delivered++;
-        kntb_error($sformatf({"%s: read of %0d bytes at %h (tag %0d) sent before the block got %0d completions, ",
-                              "status %s, at cycle %0d, release at cycle %0d"}, what, entries[i].size,
-                             entries[i].addr, entries[i].tag, entries[i].completions, entries[i].status.name(),
-                             entries[i].done_cycle, released));
+      end
+    end
+    if (variant == REGISTER_READ) begin
+      entry = entries[0];
+      if (!entry.done || entry.completions != 1 || entry.status != CPL_SC || entry.data.size() != 4 ||
+          {entry.data[3], entry.data[2], entry.data[1], entry.data[0]} != BAR0_ID || entry.done_cycle < released) begin
+        kntb_error($sformatf({"%s: the register read of host %0d ended %0d with %0d completions, status %s, %0d bytes, ",
+                              "release at cycle %0d, expected one successful completion of %h after the release"},
+                             what, REQUESTER, entry.done_cycle, entry.completions, entry.status.name(),
+                             entry.data.size(), released, BAR0_ID));
+      end
+    end else begin
+      foreach (entries[i]) begin
+        if (entries[i].completions != 0) begin
+          kntb_error($sformatf({"%s: read of %0d bytes at %h (tag %0d) sent before the block got %0d completions, ",
+                                "status %s, at cycle %0d, release at cycle %0d"}, what, entries[i].size,
+                               entries[i].addr, entries[i].tag, entries[i].completions, entries[i].status.name(),
+                               entries[i].done_cycle, released));
+        end
       end
     end
     $display("%s: block purge done at cycle %0d, %0d of %0d reads of host %0d answered after its release at cycle %0d",
-             what, purged, delivered, READS, REQUESTER, released);
+             what, purged, delivered, entries.size(), REQUESTER, released);
 
     // reads that got nothing end by the host's own timeout, which the host model does not run
     foreach (entries[i]) begin
