@@ -122,16 +122,17 @@ class kntb_test_contain_walk_pieces extends kntb_test_containment;
     answers_done = env.cycle;
     wait_cycles(SETTLE_CYCLES);
     env.mgmt.trk_count(COMPLETER, count, resp);
-    $display("%s: containment figure %0d cycles (limit %0d), last answer of host %0d sent %0d cycles after the event, tracker %0d then %0d allocated, %0d in quarantine",
-             what, figure[REQUESTER], CONTAINMENT_CYCLES, COMPLETER, answers_done - event_at[REQUESTER], COMPLETER,
-             allocated(count), quarantined(count));
+    $display("%s", $sformatf({"%s: containment figure %0d cycles (limit %0d), last answer of host %0d sent %0d ",
+                              "cycles after the event, tracker %0d then %0d allocated, %0d in quarantine"}, what,
+                             figure[REQUESTER], CONTAINMENT_CYCLES, COMPLETER, answers_done - event_at[REQUESTER],
+                             COMPLETER, allocated(count), quarantined(count)));
     if (env.host[COMPLETER].jobs.size() != 0) begin
       kntb_error($sformatf("%s: host %0d still has %0d reads to answer after %0d cycles", what, COMPLETER,
                            env.host[COMPLETER].jobs.size(), ANSWER_LIMIT));
     end
     if (resp != 2'b00 || allocated(count) != 0 || quarantined(count) != 0) begin
-      kntb_error($sformatf("%s: tracker %0d holds %0d allocated and %0d quarantined entries once every read is answered",
-                           what, COMPLETER, allocated(count), quarantined(count)));
+      kntb_error($sformatf({"%s: tracker %0d holds %0d allocated and %0d quarantined entries once every read is ",
+                            "answered"}, what, COMPLETER, allocated(count), quarantined(count)));
     end
     wait_hosts_idle();
     expect_fenced(REQUESTER, what);
@@ -218,8 +219,9 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     int unsigned delivered;
     string what;
 
-    what = $sformatf("%s, variant %0d", (variant == REGISTER_READ) ? "register read of a host blocked before its completion was sent" :
-                     "CA of a fence walk toward a host blocked before it was sent", variant);
+    what = (variant == REGISTER_READ) ? "register read of a host blocked before its completion was sent" :
+        "CA of a fence walk toward a host blocked before it was sent";
+    what = $sformatf("%s, variant %0d", what, variant);
     env.program_default();
     if (variant == FIRST_SUB_REQUEST) begin
       env.mgmt.split_pool(COMPLETER, SPLIT_POOL_CELLS);
@@ -285,8 +287,8 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     end
     if (env.host[COMPLETER].ignored_reads.size() != held_reads ||
         env.host[COMPLETER].reads_answered != answered_reads) begin
-      kntb_error($sformatf("%s: host %0d holds %0d reads and answered %0d, expected %0d and %0d, so the case was not reached",
-                           what, COMPLETER, env.host[COMPLETER].ignored_reads.size(),
+      kntb_error($sformatf({"%s: host %0d holds %0d reads and answered %0d, expected %0d and %0d, so the case was ",
+                            "not reached"}, what, COMPLETER, env.host[COMPLETER].ignored_reads.size(),
                            env.host[COMPLETER].reads_answered, held_reads, answered_reads));
       return;
     end
@@ -351,8 +353,9 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
       if (fenced < 0) begin
         kntb_error($sformatf("%s: port %0d did not report contained after its link down", what, COMPLETER));
       end
-      $display("%s: posted credits of host %0d ran out at cycle %0d, link down of port %0d at cycle %0d, contained at cycle %0d",
-               what, REQUESTER, stalled, COMPLETER, event_at[COMPLETER], fenced);
+      $display("%s", $sformatf({"%s: posted credits of host %0d ran out at cycle %0d, link down of port %0d at ",
+                                "cycle %0d, contained at cycle %0d"}, what, REQUESTER, stalled, COMPLETER,
+                               event_at[COMPLETER], fenced));
     end
 
     // x keeps withholding until the block purge has ended, so that no CA can leave before the purge reaches it
@@ -377,9 +380,11 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     if (variant == REGISTER_READ) begin
       entry = entries[0];
       if (!entry.done || entry.completions != 1 || entry.status != CPL_SC || entry.data.size() != 4 ||
-          {entry.data[3], entry.data[2], entry.data[1], entry.data[0]} != BAR0_ID || entry.done_cycle < released) begin
-        kntb_error($sformatf({"%s: the register read of host %0d ended %0d with %0d completions, status %s, %0d bytes, ",
-                              "release at cycle %0d, expected one successful completion of %h after the release"},
+          {entry.data[3], entry.data[2], entry.data[1], entry.data[0]} != BAR0_ID ||
+          entry.done_cycle < released) begin
+        kntb_error($sformatf({"%s: the register read of host %0d ended %0d with %0d completions, status %s, ",
+                              "%0d bytes, release at cycle %0d, expected one successful completion of %h after ",
+                              "the release"},
                              what, REQUESTER, entry.done_cycle, entry.completions, entry.status.name(),
                              entry.data.size(), released, BAR0_ID));
       end
