@@ -86,33 +86,34 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,258 and 1,241, hot reset 1,300 and 1,287, FLR 1,229 and 1,211 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
 | Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,189, hot reset 1,078, FLR 1,140 | `make test` (`contain_two_ports`) |
 | Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,126, hot reset 1,225, FLR 1,142 | `make test` (`contain_during_purge`) |
-| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,158, hot reset 1,151, FLR 1,149 (`contain_random_2` from the second simulator, because it fails in the first, known issue 4) | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,158, hot reset 1,151, FLR 1,149 | `make test` (`contain_random_1` to `contain_random_3`) |
 | Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 572 | `make test` (`purge_walk_full`) |
 | Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,323 | `make test` (`tracker_walk_full`) |
+| Reset containment of a requester while its completer answers 192 walked reads in 64-byte pieces in walk order | within 2,048 cycles | 1,314 | `make test` (`contain_walk_pieces`) |
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.1% (4,107 of 4,188), branches 97.3% (6,889 of 7,080), 216 of 217 bins (known issue 8), without the data of `cellbuf_unit` (known issue 23) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
-| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,675 cells, 508,222 registers, 452,136 um2, worst slack -300.2 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 48 ps (known issue 1) | `make synth` |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.1% (4,107 of 4,188), branches 97.3% (6,889 of 7,080), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,868 cells, 502,902 registers, 450,713 um2, worst slack -296.8 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 18 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 5.2 GB, 68 s | `make gate` |
 | Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 607 s | `make formal` |
 | Mutation run, 107 rows | every row killed, proved equivalent or waived, at most two waivers | 99 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
-Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`). The containment unit was laid out on
-this build's RTL with the port loads and input drive of the constraints, the cell buffer on the previous build's RTL
-and the other units on the RTL before the previous build's tracker, cell buffer and containment changes, both
-without port loads. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
+drive of the constraints). The ingress, tracker, cell buffer and egress were laid out on the previous build's RTL,
+which this build changes, and the containment, statistics, local and register units on RTL that this build does
+not change. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `kntb_contain` | 1,166 | 284 | 690.4 | 83.0 | 962.0 | 39.5 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
-| `kntb_stats` | 9,162 | 1,982 | 423.4 | 82.3 | 927.2 | 39.2 | 0, 0 | equivalent | pass |
-| `kntb_local`, port 0 | 15,624 | 3,033 | 291.0 | 89.5 | 751.1 | 38.9 | 0, 0 | equivalent | pass |
-| `kntb_tracker`, port 0, 64 entries | 60,614 | 9,978 | 119.5 | 80.6 | 672.8 | 34.6 | 0, 0 | equivalent | pass |
-| `kntb_ingress`, port 0 | 25,934 | 6,873 | 200.1 | 72.2 | 480.5 | 31.8 | 0, 0 | equivalent | pass |
-| `kntb_regs` | 127,610 | 24,974 | 203.9 | 59.4 | 700.1 | 32.2 | 0, 0 | equivalent | pass |
-| `kntb_cellbuf`, port 0 | 160,238 | 40,891 | 219.3 | 20.3 | 474.5 | 20.3 | 0, 0 | equivalent | pass |
-| `kntb_egress`, port 0 | 226,441 | 37,505 | | | | | | | synthesized only, not laid out (known issue 2) |
+| `kntb_stats` | 9,162 | 1,997 | 430.1 | 81.0 | 906.0 | 38.6 | 0, 0 | equivalent | pass |
+| `kntb_local`, port 0 | 15,637 | 3,039 | 213.0 | 93.0 | 723.0 | 39.2 | 0, 0 | equivalent | pass |
+| `kntb_ingress`, port 0 | 26,031 | 7,041 | 188.7 | 55.0 | 469.0 | 28.7 | 0, 0 | equivalent | pass |
+| `kntb_tracker`, port 0, 64 entries | 62,148 | 10,331 | 130.6 | 89.0 | 687.4 | 36.5 | 0, 0 | equivalent | pass |
+| `kntb_regs` | 127,723 | 25,592 | 205.3 | 62.0 | 743.8 | 34.4 | 0, 0 | equivalent | pass |
+| `kntb_cellbuf`, port 0 | 160,764 | 41,123 | 91.9 | 54.8 | 410.1 | 24.2 | 0, 0 | equivalent | pass |
+| `kntb_egress`, port 0 | 225,494 | 42,848 | -178.4 | 68.6 | 246.6 | 28.3 | 0, 0 | equivalent | fail, setup at the slow corner (known issue 2) |
 
 ## Building and testing
 
@@ -138,123 +139,102 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: timing is not closed, not every unit
-is laid out on this build, wrong answers found by review, by the reference model and by reasoning (items 3 to 5 and 22)
-have no fix, and the files in item 14 are not yet split.
+they run in every CI pass without failing it. This build is not a release: timing is not closed, the egress does
+not pass layout, faults found by review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11
+are not yet split.
 
-1. Timing is not closed. The full design's worst slack before repair is -300.2 ps against the -174 ps limit,
-   with at least 200 endpoints beyond it, and the layout estimate meets the clock by 48 ps (`make synth`). The
-   200 worst endpoints that synthesis reports are all in the tracker's first-entry unit: the per-entry counts of live sub-requests reached from
-   the engine's entry register and the lookup (to -283.2 ps), the uncharge register of ended reads (-300.2 ps) and
-   the return queue (to -223.5 ps). The best full-design figure, -173.0 ps with no endpoint beyond the limit, was
-   measured on a build before the held first entry, and two attempts at the first-entry unit did not reach it.
-   These figures are from the previous build. This build, with its ingress, egress purge, cell buffer purge and
-   tracker changes and with the port loads of the constraints, was not synthesized as a whole, because the run
-   was stopped when the machine ran out of memory. Two changed units were synthesized alone with the new
-   constraints (`make synth SYNTH_TOP=...`). The tracker at 64 entries has 62,148 cells and a worst slack of
-   -103.4 ps before repair (the read of its flop static table from the lookup's ready flag), and the layout
-   estimate meets the clock by 20 ps. The ingress has 26,031 cells and a worst slack of -951.6 ps before repair,
-   all of it on the lookup header that leaves the unit as a port and also feeds its own second lookup stage, so
-   the 102 fF port load sits on one small driver in the report. The layout estimate, which buffers the ports,
-   meets the clock by 6 ps.
-2. `make pnr` has not passed for every unit on this build. The cell buffer routes clean on this build's RTL,
-   with M5 kept off the signal-pin column of every register file (the router had dropped M5-to-M4 vias onto the
-   pins, whose M4 ends broke spacing to the macro's own supply pins) and its rows kept 15 um from its macros.
-   The egress was synthesized (226,441 cells, worst setup -329.8 ps before layout, layout estimate missing the
-   clock by 37 ps) but not laid out. Only the containment unit was laid out with the port loads and input drive
-   that the constraints now give every port. The other units were laid out on older RTL, without the port loads,
-   and not yet with the M5 keep-out. A port load models the capacitance of a 530 um slice-to-slice route but not
-   its resistance, so the assembled chip needs repeaters on such routes.
+1. Timing is not closed. The full design's worst slack before repair is -296.8 ps against the -174 ps limit, with
+   at least 200 endpoints beyond it (the report lists 200, all beyond), and the layout estimate meets the clock by
+   18 ps (`make synth`). The worst endpoints are the count of uncharges of ended reads in the tracker's first-entry
+   unit, reached from the read pointer of its return queue (to -296.8 ps), the piece registers of the egress,
+   reached from the registered peer epoch of the completion marks (to -289.9 ps, with the register of one
+   port's epoch shared by the four egresses after synthesis joined the equal copies), the transmit data and
+   header ports behind the transmit stop and packer (to -254.4 ps) and the held-cell count of the receive-credit
+   grant (to -230.5 ps). The previous build's worst path, from the receive-credit grant through its 102 fF port
+   load into the credit account (-409.7 ps), is gone, because a copy of the grant register now drives the port.
+2. `make pnr` fails for the egress. Laid out on the previous build's RTL with the port loads and input drive of
+   the constraints, it routes with no unrouted net or router violation and its routed netlist is equivalent to the
+   RTL, but it misses setup at the slow corner by 178.4 ps (total -9,946.7 ps) on paths from its inputs
+   (`trk_egr_head_next`, `ing_egr_contain_epoch`) through the scheduler grant to its output
+   `egr_trk_alloc_entry`, with no register between. This build registers the contain epoch in the egress, and a
+   synthesis of the egress alone on this build (`make synth SYNTH_TOP=kntb_egress`) has a worst slack of -461.4 ps
+   from its prefetch registers to that output, with the layout estimate missing the clock by 379 ps, against
+   434 ps on the previous build. The other units pass layout, the ingress, tracker and cell buffer on the previous
+   build's RTL (this build changes them) and the statistics, local and register units on this build's. A port
+   load models the capacitance of a 530 um slice-to-slice route but not its resistance, so the assembled chip
+   needs repeaters on such routes. None of the units has a gate-level test of its routed netlist except the
+   containment unit.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks while that completion waits toward a requester that withholds
    credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
    entry and pass, because the one queue toward the requester sends the first read's completions first, so no
    test shows a wrong answer.
-4. A split read's held completions of later sub-requests wait for a splice that the tracker serves after another
-   port's purge walk. When the completer is fenced meanwhile, its fence walk sends a CA for bytes that the
-   completer sent before the fence, where the specification forwards them (`contain_random_2` fails in the first
-   simulator and passes in the second). Found by reasoning, with no test: a completion still in the ingress
-   header queue when the tracker starts its own fence purge is dropped the same way.
-5. Found by reasoning, with no test: a fence of a tracker's own port that reaches a head whose error completion
-   is held, on a read with later sub-requests, links that error completion and also builds a CA for the
-   remaining bytes, so the requester would get two error completions.
-6. The uncharge of a returned first entry waits for a cycle without another uncharge, so a constant stream of
-   uncharges delays it (availability comes late, never early).
-7. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
+4. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
    `contain_late_answer_fenced`, `contain_tail_partial_free`) pass but do not reach the race they name, which the
    cell buffer and egress unit tests drive. The second part of the fix of row 67 (a later detach of a queue that
-   the own fence closed) is driven only by one phase of `cellbuf_unit`, which meets the detach cycle at one offset
-   of its sweep on the test list's seed. The sweeps `contain_late_link_sweep`,
-   `contain_late_answer_sweep` and `contain_tail_partial_sweep` repeat each scenario at 64 offsets one cycle
-   apart, which covers only part of the purge, and whether a step meets the race cannot be seen at the ports.
-   `contain_late_answer_sweep` passes in both simulators, and the other two fail with the hangs of item 18.
-8. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
+   the own fence closed) and the fix of row 84 are driven by one phase of `cellbuf_unit`, which sends four reads
+   back to back behind the frees, so that 10 passes in the first simulator and 15 in the second link reads on
+   both sides of the detach. The sweeps `contain_late_link_sweep`, `contain_late_answer_sweep` and
+   `contain_tail_partial_sweep` repeat each scenario at 64 offsets one cycle apart, which covers only part of the
+   purge, and whether a step meets the race cannot be seen at the ports. `fence_flag_release` does not reach the
+   race of row 75 either: every flagged completion left about 30 cycles after the link down, long before the
+   release. `egress_unit` drives it.
+5. One cover-point bin is not hit: a read timing out at the largest `TIMEOUT`, which needs at least 27,600,000
    cycles, about eight hours of the top-level testbench in Verilator (`dv/coverage/known_misses.txt`).
-9. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
+6. The tracker proof is bounded (depth 14 with 4 entries, depth 17 with 2 entries, which covers allocation, a
    split chain, held completions, a timeout, quarantine, release and reuse of an entry), because unbounded
    attempts (abc pdr at 2 entries, and k-induction at depth 6) did not close. The cell buffer ownership proof is
    bounded at depth 11 with 8 cells and 2 descriptors: it reaches pops, purge walks of two descriptors and walk
    frees, but not frees with cells or partial frees, which the same assertions check in simulation only. The
    return queue of the tracker is bounded by an argument and a checker assertion, not a proof.
-10. Software rules that the hardware does not check: `SPLIT_POOL` (at most 172) and the class reserves must keep
-    the sums given in `doc/registers.rst`, and `rcb_128` of a host, `SPLIT_POOL`, `CELL_RESERVE` and
-    `DESC_RESERVE` of a port may change only while the port is contained or holds no read that can leave a tail
-    (rows 60 and 62).
-11. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
-    corrected.
-12. Two mutant survivors are waived with the reason argued but not proved (`M24` and `M116`).
-13. A blocked host's reads get no answer, as the architecture chooses. Reads it sends while blocked, reads still
+7. Software rules that the hardware does not check: the class reserves must keep the sums with `SPLIT_POOL` given
+   in `doc/registers.rst` (the register file clamps `SPLIT_POOL` itself to at most 172), and `rcb_128` of a host,
+   `SPLIT_POOL`, `CELL_RESERVE` and `DESC_RESERVE` of a port may change only while the port is contained or holds
+   no read that can leave a tail (rows 60 and 62).
+8. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
+   corrected.
+9. Two mutant survivors are waived with the reason argued but not proved (`M24` and `M116`).
+10. A blocked host's reads get no answer, as the architecture chooses. Reads it sends while blocked, reads still
     queued in the bridge when it becomes unavailable and the later sub-requests of its split reads are dropped,
     and completions for its reads that arrive afterwards are dropped, also after the release. A read of which some
     completions reached the host before the block gets nothing more and ends by the host's own completion
     timeout. Sub-requests of a read that has already ended can still leave toward the completer when they were
     granted before the cancel reached the egress. Their completions are discarded.
-14. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
+11. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
     `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
     still written twice.
-15. `.ci/run` is above the half-hour aim. In a clean-clone run of this build with an empty home on this machine,
-    the test step took about 78 minutes for its 284 runs. Its length is set by the first simulator's top-level runs and
-    by the two sweeps of item 18, which hang and run until the runner's one-hour limit in Verilator. The Verilator
-    builds of the cell buffer and register unit testbenches, which ended the previous build's test step, now build
-    without gate deduplication and without C++ optimization (front ends of 118 s and 54 s of processor time,
-    where each had run more than 11 minutes unfinished), and the proofs run side by side.
-16. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
+12. `.ci/run` is above the half-hour aim. Its test step runs every test in both simulators, and the first
+    simulator's top-level runs set its length. The two sweeps that hung before this build, and ran until the
+    testbench's limit of 600,000 cycles, now pass, and a round of a sweep that hangs ends at a step watchdog of
+    20,000 cycles.
+13. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
     comes from them). The first simulator seeds the two random processes of the egress unit testbench in the
     order in which the module declares its processes, so a block declared ahead of them changes the stimulus of
     `egress_unit`. With such a block the burst of 128 one-DW completions of one source took 135 cycles (0.948
     TLPs a cycle) against the 0.95 that the test requires, and the test fails. A block declared after them
-    leaves it passing. A block declared ahead of the main block of the cell buffer unit testbench made its
-    fenced read phase fail the same way (a read linked after the detach was not answered).
-17. Completions of the one entry that a block holds while it ends a read being issued are dropped unmatched,
-    because the read's CA covers them, so that entry can stay in quarantine until the sweep. Completions for
-    entries in the scope of another port's purge now count toward the bytes the entry expects.
-18. Two hangs shown by new sweeps and not yet examined. In `contain_late_link_sweep`, from offset 9 of the
-    late-link scenario on, traffic toward port 3 never drains after its release (port 3 sends no beat after
-    cycle 20,719). In `contain_tail_partial_sweep`, after the link down of port 0 at offset 363 of the
-    partial-free scenario, reads of host 0 toward port 1 get no completion. Both are in
-    `dv/tests/known_failures.txt`.
-19. A read sent to a host before its block, whose sub-requests were all issued, ends with the host's answer or at
+    leaves it passing.
+14. A read sent to a host before its block, whose sub-requests were all issued, ends with the host's answer or at
     its completion timeout. It gets no CA within 2,048 cycles when the host stays silent, because the block ends
-    only the read still being issued. A tracker walk that answers every open read at a block would close this.
-20. Found by reasoning, with no test: a TLP with data that a fence cuts short is charged at arrival for all its
-    cells but writes only some of them, and the cells owed are not corrected, so every such cut lowers the port's
-    receive-credit headroom by up to seven cells until a global reset.
-21. A CA that the bridge builds for a read toward a contained port waits behind the posted writes already queued
+    only the read still being issued. `block_silent_reads` shows it: seven reads of host 0 toward a silent host
+    2 end by their completion timeout, the last 22,819 cycles after the block. A tracker walk that answers every
+    open read at a block would close this.
+15. A CA that the bridge builds for a read toward a contained port waits behind the posted writes already queued
     toward the requester, which leave only as fast as the requester returns posted credits and the token buckets
     of their sources allow. With a low `SCHED_RATE` and a full cap of such writes the CA comes later than 2,048
     cycles after the event, against the requirements' figure. The tests measure the figure with the reset
     values of the token buckets.
-22. Design review rows 75 to 83, found in the review of this build's changes, have no fix and no test yet. The
-    two of high severity are a completion flagged behind a write that the fence dropped, held without end when it
-    reaches the egress after its marks were disarmed (row 75), and a tracker walk slowed past the containment
-    figure by a completer answering the walked reads in small pieces (row 76). The others are answers and an
-    interrupt write that reach a blocked host after its release (rows 77 and 78), the reads a block ends without
-    a completion (row 79), cells of a contained port held by a requester that withholds credits (row 80), a slow
-    host that limits a source's traffic to other hosts (row 81), a second CA for a read (row 82) and an entry left
-    in quarantine by a block (row 83).
-23. `cellbuf_unit` fails in the second simulator and passes in the first. Its fenced read phase, which sweeps the
-    cycle of a read's link across the detach of its queue, finds a read linked after the detach that is not
-    answered. The block purge of the own port earlier in the test now frees the host's reads, so the phase starts
-    from a different state than on the previous build, where the test passed in both simulators. Whether the
-    miss is the race of items 7 and 16 in the RTL or the phase's timing from internal signals was not examined.
-    The test is in `dv/tests/known_failures.txt`.
+16. Design review rows without a fix. Rows 79 to 81 and 86 to 95 were found in reviews of the changed sections and
+    have no test unless one is named. Row 78 (an interrupt write toward a blocked host sent after its release,
+    although the writes it was ordered behind were purged) is shown by `block_stale_msix`, which fails. Row 77 is
+    not shown by the five `block_walk_abort_*` tests or `block_register_read_release`, which pass. The faults of
+    high severity without a test are: the tracker's own fence walk waits for the ingress to be idle while a fenced
+    host still spends the credits it holds, and the containment figure is not derived with that wait (row 86);
+    the interface does not say what the controller does with the credits of TLPs it had accepted and flushed at
+    a link down or hot reset, while the bridge keeps its transmit credits across them (row 87); and a flagged
+    completion that waits in the enqueue stages of its buffer across two releases of its port is taken for one of
+    the current epoch and held until the next fence (row 89). Rows 88, 90, 93 and 94 are sound in the RTL as
+    read, and their text is still to be corrected. The medium rows are the containment figure not derived again
+    for the fence walk's new link step (row 91), and a late completion that may meet the engine's copy load
+    (row 92, not examined).
+17. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
+    is counted although it was never sent. The specification does not say which is meant, and no test checks it.
