@@ -1970,7 +1970,9 @@ from one configuration (``syn/config.mk``), one set of constraints (``syn/kntb.s
 parameters in ``syn/units.mk``. A port slice unit is laid out at ``PORT`` 0, because the slices differ only in that
 parameter, and the tracker at 64 entries with 8 reserved per source, because at 256 entries it is over 110,000 cells.
 Every unit has the same port budget of 30% of the period as maximum delay and 20 ps as minimum delay, with 20 ps of
-clock uncertainty, which holds because every path across a unit boundary starts or ends at a flop. Every data port
+clock uncertainty, which holds because every path across a unit boundary starts or ends at a flop. The egress is
+the exception: its tracker allocation outputs are reached from its tracker inputs through the scheduler grant with
+no flop between, and its layout misses setup at the slow corner on those paths. Every data port
 carries, for setup, the load of a route to a neighbouring slice, 530 um of M4 at 0.189 fF/um and four flop D pins of
 0.52 fF (102 fF in all), and for hold the four pins alone (2.1 fF). The 530 um is half the side of the assembled
 core, about 452,000 um2 of cells at 40% utilization. Every data input is driven by a BUFx8, which keeps the slew of
