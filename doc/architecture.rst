@@ -1365,9 +1365,11 @@ cancel is put in quarantine at allocation. The lookup, the splice of an errored 
 end a read at its head, and the read is still being issued when that head is the head of its source's open chain,
 which the allocation keeps in flops and moves with every promotion. The engine decides from a registered copy of its
 entry, usable from its second cycle on the entry and not in the cycle after another write to it. Late bytes of the
-entry are the exception, because their new ``remaining`` is written into the copy as well (see "Containment").
-``kntb_tracker_engine_checker`` asserts that a copy the engine acts on equals its entry. A job starts two cycles after
-it is taken at the earliest.
+entry are the one write of the lookup that can be taken into the copy, as "Containment" describes. The engine itself
+writes only the ``state``, ``head``, ``age`` and ``held`` fields of an entry, never ``remaining``.
+``kntb_tracker_engine_checker`` asserts that a copy the engine acts on equals its entry as the engine is shown it.
+That is the entry itself, except for the head that a stall block holds, which is shown with the ``remaining`` it had
+before its first late completion. A job starts two cycles after it is taken at the earliest.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
@@ -1432,8 +1434,9 @@ port ``x``, a completion that matches its entry is taken as late bytes: its byte
 is dropped. When that entry is the one the engine holds, the new ``remaining`` is also written into the engine's copy,
 and a completion that matches nothing changes nothing, so the walk keeps its copy through a stream of such
 completions. Only a late completion that releases the held entry from quarantine makes the engine read it again, which
-happens at most once per entry and costs one cycle. For a fence purge of the own port every completion is dropped
-unmatched, because every entry is released. The walk sees a fixed set of reads.
+happens at most once per entry and costs one cycle. A stall block of the own port is the exception (below). For a
+fence purge of the own port every completion is dropped unmatched, because every entry is released. The walk sees a
+fixed set of reads.
 
 There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
 following the successors. A purge joins the walk between two entries, or starts it where the last walk stopped, and
@@ -1482,11 +1485,13 @@ The own port, block                                       Every read still being
 
 A block takes the head of a read being issued only in a cycle without a lookup result, so that no completion finishes
 the head as it is selected. While it ends that read, every completion of the entry the engine holds is dropped as
-late bytes, so that no error completion is held behind the CA. The CA still covers those bytes, because they were
-not queued. The engine is therefore shown the head's ``remaining`` as it stood before the first such completion, and
-a head whose bytes have all arrived by the time the engine would put it in quarantine is released instead.
-Completions of every other entry, including those of reads of the same source whose sub-requests were all issued,
-are matched as usual.
+late bytes, so that no error completion is held behind the CA. The lookup lowers ``remaining`` in the entry, but such
+a completion is not forwarded into the engine's copy. The engine reads the entry again in the next cycle instead, and
+for the head it is shown the ``remaining`` from before the first such completion of the block. The CA is built from
+that count, so it still covers the dropped bytes, which were never queued. The entry keeps the lowered count, and a
+head whose bytes have all arrived by the time the engine would put it in quarantine is released instead. Completions
+of every other entry, including those of reads of the same source whose sub-requests were all issued, are matched as
+usual.
 
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later
