@@ -569,8 +569,10 @@ the yield forms no combinational loop.
 Whether the reads of a list are answered or freed is decided once for the list. A non-posted queue that a purge of the
 buffer's own port closed can stay closed by the purge of its destination after the own port is released, while
 the walk still holds a list of freed reads for it. A read that links in that state must be answered, so it waits in the
-second enqueue stage until the walk has finished that list, and then starts a new one. The wait is bounded by the length
-of that list, and the link toward ``x`` keeps ``x`` from counting as walked in the meantime.
+second enqueue stage until the walk has finished that list, and then starts a new one. The waiting read is not a link
+into the list, neither for the join nor for the yield of the walk, so the walk goes on stepping through the list and
+the wait ends with it. The wait is therefore bounded by the length of that list, and the link toward ``x`` keeps ``x``
+from counting as walked in the meantime.
 
 The closed queues alone do not cover a short purge of ``x`` during a long walk of another port, because ``x`` can be
 answered and released, and its queues reopened, while the late TLP still waits behind an ``ENQ_FREE``. Port ``x``
