@@ -421,11 +421,14 @@ dropped or held or its descriptor is freed. The accounting relies on these rules
 * the ingress writes exactly ``min(ceil(data_credits/4), 8)`` cells for every TLP that the fence does not cut short,
   which is the cell charge of its arrival, and the header drop of a TLP that the fence cuts short carries the cells it
   wrote;
+* a header with data enters the header queue only with the last cell of its TLP or with the cut of the fence (see
+  "Receive stage"), so its enqueue or drop always comes after every cell it carries has been written;
 * ``ing_cbuf_cell_wr_valid[1]`` is only asserted together with ``ing_cbuf_cell_wr_valid[0]``.
 
 The cells that an arrived header still owes are its charge less the cells written. When a header drop releases its
-arrival charge, the part of the charge beyond the cells that the drop carries is no longer owed, which returns the
-cells of a TLP cut short by the fence.
+arrival charge, the part of the charge beyond the cells that the drop carries is no longer owed. The drop of a TLP
+that the fence did not cut short carries its whole charge, so cells are given up in this way only for a TLP cut short
+by the fence, and they are the cells that it never wrote.
 
 Outstanding credits of ``h`` headers and ``d`` data credits can bring at most ``min(h + floor(d/4), d, 8h)`` cells,
 because every TLP with data takes one header, at least one data credit and at most eight cells. Granting ``a`` more
