@@ -1505,6 +1505,12 @@ reservation and the whole shared pool) in single-entry reads, 64 other entries a
 at most 1,856 cycles. If those 192 entries are later entries of long reads the bound is 2,048 cycles before the pass
 over the reads being issued, so that load is not covered with margin.
 
+The fence walk of the own port runs without lookups, because the ingress is idle by then. Apart from waits for
+operation credits it takes at most 2 cycles for every entry that the walk index passes and that is not a head, 5 for a
+head, 4 for each later sub-request that the walk moves on to from the one before it, and 1 for each held completion
+that it links or frees. A later sub-request therefore costs 6 cycles in all, counting the step of the walk index over
+it.
+
 Local unit
 ----------
 
@@ -1834,6 +1840,37 @@ longest.
    * - Egress transmit stop after ``ctn_egr_fenced``
      - no TLP starts after the third cycle
 
+The fence purge of tracker ``x`` by its own port takes longer than these, because it first waits for the ingress. The
+receive stage is fenced from cycle 3 after the event and takes no beat after that, whatever the host sends, so the
+wait covers only the headers that the ingress holds at that point. Each leaves stage 1 within two cycles, because the
+tracker accepts a lookup in at least every other cycle while its job queue has room, but a header that the fence drops
+with cells holds the drop port for up to two cycles per cell, because the cell release gives the fence walk of buffer
+``x`` every other cycle. These headers arrived on credits granted before the fence, which are at most 64 headers with
+the 256 cells that the credit limits of the three classes can bring (register manual, section Per-port management
+registers). Completions are counted as dropped as well, because their requesters can be unavailable. The 256 cells
+fill at least 32 headers, so the other 32 take two cycles each. The split-read pool holds at most 172 cells, and a
+held completion with data takes at least one, so at most 172 of them are held.
+
+.. table:: Fence purge of tracker x by its own port, all 256 entries in scope as 4 KB reads split at 128 bytes
+
+   ==============================================================================  ==========================
+   Step                                                                            Cycles
+   ==============================================================================  ==========================
+   Event on the pins to the fence of the receive stage                             3
+   Ingress drain of 64 headers with 256 dropped cells (2 x 256 + 2 x 32)           576
+   Idle flag, its register in the tracker, the held pulse and the first walk step  5
+   Walk of 8 reads of 32 sub-requests (8 x 5 + 248 x 6) with 172 held completions  1,700
+   Pass over the reads being issued and the answer                                 5
+   Event to the answer of tracker x                                                2,289
+   ==============================================================================  ==========================
+
+The sum misses the containment limit by 241 cycles. The load of the table cannot be fully reached, because the
+split-read pool keeps at most 86 later sub-requests of 128 bytes active at a time. The walk is then at most 86 x 6 +
+170 x 5 + 172 = 1,538 cycles, and the sum 2,127 cycles, which still misses the limit. A backlog larger than the
+credits, built up while the lookup was held before the fence, adds two cycles to the wait for each further dropped
+cell. The figures assume that no walk of another port is open in tracker ``x`` during the wait. Such a walk runs no
+job, and once six jobs wait the tracker takes no lookup, so the wait can then last until that walk has ended.
+
 A fence purge that follows a block purge of the same port pulses 19 cycles after the event, as every purge does,
 whether or not the block purge has been answered, so the fence walks of every buffer and tracker start while the block
 walks are still open. The trackers take longest. In a tracker ``q != x`` the fence joins the walk of the block and is
@@ -1849,8 +1886,8 @@ tracker figures of "Non-posted tracker".
    Event to the fence purge pulse (registered event, settle time, request, grant)  19
    Fence walk of buffer x and joined walks of the other buffers, from the pulse    544
    Joined walks of the other trackers, from the fence pulse                        768 to 1,856
-   Fence walk of tracker x, from the fence pulse                                   1,536
-   Event to purge done, against the containment limit of 2,048 cycles              1,875 and the last answers
+   Wait for the ingress and fence walk of tracker x                                as in the table above
+   Event to purge done, against the containment limit of 2,048 cycles              set by tracker x
    ==============================================================================  ==========================
 
 ``contain_block_fence_trackers`` builds this case with tracker ``x`` nearly full and host ``x`` holding 256 reads at
