@@ -421,11 +421,14 @@ dropped or held or its descriptor is freed. The accounting relies on these rules
 * the ingress writes exactly ``min(ceil(data_credits/4), 8)`` cells for every TLP that the fence does not cut short,
   which is the cell charge of its arrival, and the header drop of a TLP that the fence cuts short carries the cells it
   wrote;
+* a header with data enters the header queue only with the last cell of its TLP or with the cut of the fence (see
+  "Receive stage"), so its enqueue or drop always comes after every cell it carries has been written;
 * ``ing_cbuf_cell_wr_valid[1]`` is only asserted together with ``ing_cbuf_cell_wr_valid[0]``.
 
 The cells that an arrived header still owes are its charge less the cells written. When a header drop releases its
-arrival charge, the part of the charge beyond the cells that the drop carries is no longer owed, which returns the
-cells of a TLP cut short by the fence.
+arrival charge, the part of the charge beyond the cells that the drop carries is no longer owed. The drop of a TLP
+that the fence did not cut short carries its whole charge, so cells are given up in this way only for a TLP cut short
+by the fence, and they are the cells that it never wrote.
 
 Outstanding credits of ``h`` headers and ``d`` data credits can bring at most ``min(h + floor(d/4), d, 8h)`` cells,
 because every TLP with data takes one header, at least one data credit and at most eight cells. Granting ``a`` more
@@ -569,8 +572,10 @@ the yield forms no combinational loop.
 Whether the reads of a list are answered or freed is decided once for the list. A non-posted queue that a purge of the
 buffer's own port closed can stay closed by the purge of its destination after the own port is released, while
 the walk still holds a list of freed reads for it. A read that links in that state must be answered, so it waits in the
-second enqueue stage until the walk has finished that list, and then starts a new one. The wait is bounded by the length
-of that list, and the link toward ``x`` keeps ``x`` from counting as walked in the meantime.
+second enqueue stage until the walk has finished that list, and then starts a new one. The waiting read is not a link
+into the list, neither for the join nor for the yield of the walk, so the walk goes on stepping through the list and
+the wait ends with it. The wait is therefore bounded by the length of that list, and the link toward ``x`` keeps ``x``
+from counting as walked in the meantime.
 
 The closed queues alone do not cover a short purge of ``x`` during a long walk of another port, because ``x`` can be
 answered and released, and its queues reopened, while the late TLP still waits behind an ``ENQ_FREE``. Port ``x``
@@ -1365,9 +1370,11 @@ cancel is put in quarantine at allocation. The lookup, the splice of an errored 
 end a read at its head, and the read is still being issued when that head is the head of its source's open chain,
 which the allocation keeps in flops and moves with every promotion. The engine decides from a registered copy of its
 entry, usable from its second cycle on the entry and not in the cycle after another write to it. Late bytes of the
-entry are the exception, because their new ``remaining`` is written into the copy as well (see "Containment").
-``kntb_tracker_engine_checker`` asserts that a copy the engine acts on equals its entry. A job starts two cycles after
-it is taken at the earliest.
+entry are the one write of the lookup that can be taken into the copy, as "Containment" describes. The engine itself
+writes only the ``state``, ``head``, ``age`` and ``held`` fields of an entry, never ``remaining``.
+``kntb_tracker_engine_checker`` asserts that a copy the engine acts on equals its entry as the engine is shown it.
+That is the entry itself, except for the head that a stall block holds, which is shown with the ``remaining`` it had
+before its first late completion. A job starts two cycles after it is taken at the earliest.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
@@ -1432,8 +1439,9 @@ port ``x``, a completion that matches its entry is taken as late bytes: its byte
 is dropped. When that entry is the one the engine holds, the new ``remaining`` is also written into the engine's copy,
 and a completion that matches nothing changes nothing, so the walk keeps its copy through a stream of such
 completions. Only a late completion that releases the held entry from quarantine makes the engine read it again, which
-happens at most once per entry and costs one cycle. For a fence purge of the own port every completion is dropped
-unmatched, because every entry is released. The walk sees a fixed set of reads.
+happens at most once per entry and costs one cycle. A stall block of the own port is the exception (below). For a
+fence purge of the own port every completion is dropped unmatched, because every entry is released. The walk sees a
+fixed set of reads.
 
 There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
 following the successors. A purge joins the walk between two entries, or starts it where the last walk stopped, and
@@ -1482,11 +1490,13 @@ The own port, block                                       Every read still being
 
 A block takes the head of a read being issued only in a cycle without a lookup result, so that no completion finishes
 the head as it is selected. While it ends that read, every completion of the entry the engine holds is dropped as
-late bytes, so that no error completion is held behind the CA. The CA still covers those bytes, because they were
-not queued. The engine is therefore shown the head's ``remaining`` as it stood before the first such completion, and
-a head whose bytes have all arrived by the time the engine would put it in quarantine is released instead.
-Completions of every other entry, including those of reads of the same source whose sub-requests were all issued,
-are matched as usual.
+late bytes, so that no error completion is held behind the CA. The lookup lowers ``remaining`` in the entry, but such
+a completion is not forwarded into the engine's copy. The engine reads the entry again in the next cycle instead, and
+for the head it is shown the ``remaining`` from before the first such completion of the block. The CA is built from
+that count, so it still covers the dropped bytes, which were never queued. The entry keeps the lowered count, and a
+head whose bytes have all arrived by the time the engine would put it in quarantine is released instead. Completions
+of every other entry, including those of reads of the same source whose sub-requests were all issued, are matched as
+usual.
 
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later
@@ -1494,6 +1504,12 @@ entry of a read in the scope, and 2 per held or error completion. For another po
 reservation and the whole shared pool) in single-entry reads, 64 other entries and 256 held completions, a pass takes
 at most 1,856 cycles. If those 192 entries are later entries of long reads the bound is 2,048 cycles before the pass
 over the reads being issued, so that load is not covered with margin.
+
+The fence walk of the own port runs without lookups, because the ingress is idle by then. Apart from waits for
+operation credits it takes at most 2 cycles for every entry that the walk index passes and that is not a head, 5 for a
+head, 4 for each later sub-request that the walk moves on to from the one before it, and 1 for each held completion
+that it links or frees. A later sub-request therefore costs 6 cycles in all, counting the step of the walk index over
+it.
 
 Local unit
 ----------
@@ -1824,6 +1840,37 @@ longest.
    * - Egress transmit stop after ``ctn_egr_fenced``
      - no TLP starts after the third cycle
 
+The fence purge of tracker ``x`` by its own port takes longer than these, because it first waits for the ingress. The
+receive stage is fenced from cycle 3 after the event and takes no beat after that, whatever the host sends, so the
+wait covers only the headers that the ingress holds at that point. Each leaves stage 1 within two cycles, because the
+tracker accepts a lookup in at least every other cycle while its job queue has room, but a header that the fence drops
+with cells holds the drop port for up to two cycles per cell, because the cell release gives the fence walk of buffer
+``x`` every other cycle. These headers arrived on credits granted before the fence, which are at most 64 headers with
+the 256 cells that the credit limits of the three classes can bring (register manual, section Per-port management
+registers). Completions are counted as dropped as well, because their requesters can be unavailable. The 256 cells
+fill at least 32 headers, so the other 32 take two cycles each. The split-read pool holds at most 172 cells, and a
+held completion with data takes at least one, so at most 172 of them are held.
+
+.. table:: Fence purge of tracker x by its own port, all 256 entries in scope as 4 KB reads split at 128 bytes
+
+   ==============================================================================  ==========================
+   Step                                                                            Cycles
+   ==============================================================================  ==========================
+   Event on the pins to the fence of the receive stage                             3
+   Ingress drain of 64 headers with 256 dropped cells (2 x 256 + 2 x 32)           576
+   Idle flag, its register in the tracker, the held pulse and the first walk step  5
+   Walk of 8 reads of 32 sub-requests (8 x 5 + 248 x 6) with 172 held completions  1,700
+   Pass over the reads being issued and the answer                                 5
+   Event to the answer of tracker x                                                2,289
+   ==============================================================================  ==========================
+
+The sum misses the containment limit by 241 cycles. The load of the table cannot be fully reached, because the
+split-read pool keeps at most 86 later sub-requests of 128 bytes active at a time. The walk is then at most 86 x 6 +
+170 x 5 + 172 = 1,538 cycles, and the sum 2,127 cycles, which still misses the limit. A backlog larger than the
+credits, built up while the lookup was held before the fence, adds two cycles to the wait for each further dropped
+cell. The figures assume that no walk of another port is open in tracker ``x`` during the wait. Such a walk runs no
+job, and once six jobs wait the tracker takes no lookup, so the wait can then last until that walk has ended.
+
 A fence purge that follows a block purge of the same port pulses 19 cycles after the event, as every purge does,
 whether or not the block purge has been answered, so the fence walks of every buffer and tracker start while the block
 walks are still open. The trackers take longest. In a tracker ``q != x`` the fence joins the walk of the block and is
@@ -1839,8 +1886,8 @@ tracker figures of "Non-posted tracker".
    Event to the fence purge pulse (registered event, settle time, request, grant)  19
    Fence walk of buffer x and joined walks of the other buffers, from the pulse    544
    Joined walks of the other trackers, from the fence pulse                        768 to 1,856
-   Fence walk of tracker x, from the fence pulse                                   1,536
-   Event to purge done, against the containment limit of 2,048 cycles              1,875 and the last answers
+   Wait for the ingress and fence walk of tracker x                                as in the table above
+   Event to purge done, against the containment limit of 2,048 cycles              set by tracker x
    ==============================================================================  ==========================
 
 ``contain_block_fence_trackers`` builds this case with tracker ``x`` nearly full and host ``x`` holding 256 reads at
