@@ -799,10 +799,10 @@ given. It stays in the suite and in the known-issues list of the README.
        beats arrive. The walk starts only once the host has spent its credits, and the 2,048-cycle figure is not
        derived for that wait.
      - high
-     - No fix yet. The wait is bounded, because a fenced port returns no credits, so at most the credits granted
-       before the fence arrive (about 288 cells and 64 headers at the reset values). The fix suggested is to end
-       the wait when every header received before the fence has had its lookup, rather than when the ingress is
-       idle, and to add the wait to the containment budget.
+     - No fix yet. The receive stage takes no beat once fenced, so the wait covers only the headers that the
+       ingress held at the fence, up to 64 headers with 256 cells on the credits granted before it, at up to two
+       cycles a cell where the fence drops it. The architecture's containment budget now includes the wait (row
+       91). The fix suggested is to end the wait when every header received before the fence has had its lookup.
      - No test yet
    * - 87
      - Transmit credits are kept across link down and hot reset, and the stop gives back only the credits of TLPs
@@ -820,7 +820,7 @@ given. It stays in the suite and in the known-issues list of the README.
      - Text only. The RTL keeps the two apart (read, not proved): a late completion for the head that a block holds
        is not forwarded into the engine copy, the engine is shown the count from before the first such completion,
        and the engine writes only the state, head, age and held fields of the entry, so the entry keeps the lowered
-       count. The architecture text is to say so.
+       count. The architecture now says so.
      - ``tracker_unit`` (the head answered in full and in half while the block holds it)
    * - 89
      - A flagged completion and the walk's CA of x wait in the enqueue stages of buffer x across two releases of x,
@@ -843,8 +843,11 @@ given. It stays in the suite and in the known-issues list of the README.
        requests, nor for the wait for the ingress flag. With 4 KB reads split at 128 bytes and a one-cycle link
        step, the walk and the wait come to about 2,160 cycles.
      - medium
-     - No fix yet. The sum is to be written out once with the link step and the wait.
-     - No test yet at the worst load. ``tracker_walk_full`` measures 1,323 cycles
+     - No fix yet. The architecture now gives the sum: at its worst load (all 256 entries of the port as 4 KB reads
+       split at 128 bytes, 172 held completions, a full ingress backlog) the fence purge of the own port takes
+       2,289 cycles from the event, and 2,127 cycles at the load the split-read pool allows, both past the limit. A
+       walk of another port open during the wait lengthens it further.
+     - No test yet. ``tracker_walk_full`` measures 1,323 cycles at a lighter load
    * - 92
      - A late completion for the entry the walk holds can be written in the cycle in which the engine loads its
        copy, so the copy takes the old count and the entry is put in quarantine waiting for bytes that have already
@@ -859,7 +862,7 @@ given. It stays in the suite and in the known-issues list of the README.
        that came before the last cell of its TLP is written would give up cells that are still to be written.
      - medium
      - Text only. A header reaches the header queue only with the last cell of its TLP or with the cut of a fence,
-       so no drop comes before its cells are written. The architecture text is to say so.
+       so no drop comes before its cells are written. The architecture now says so.
      - ``ingress_unit`` (fence cuts of 2 to 8 cells at every cell offset)
    * - 94
      - The ingress flag can read idle from the cycle before the fence in the cycle in which the tracker takes its

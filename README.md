@@ -227,14 +227,15 @@ are not yet split.
     have no test unless one is named. Row 78 (an interrupt write toward a blocked host sent after its release,
     although the writes it was ordered behind were purged) is shown by `block_stale_msix`, which fails. Row 77 is
     not shown by the five `block_walk_abort_*` tests or `block_register_read_release`, which pass. The faults of
-    high severity without a test are: the tracker's own fence walk waits for the ingress to be idle while a fenced
-    host still spends the credits it holds, and the containment figure is not derived with that wait (row 86);
+    high severity without a test are: the tracker's own fence walk waits until the ingress has passed on every header it held at
+    the fence, which the containment figure does not allow for (row 86, and the sum of row 91);
     the interface does not say what the controller does with the credits of TLPs it had accepted and flushed at
     a link down or hot reset, while the bridge keeps its transmit credits across them (row 87); and a flagged
     completion that waits in the enqueue stages of its buffer across two releases of its port is taken for one of
     the current epoch and held until the next fence (row 89). Rows 88, 90, 93 and 94 are sound in the RTL as
-    read, and their text is still to be corrected. The medium rows are the containment figure not derived again
-    for the fence walk's new link step (row 91), and a late completion that may meet the engine's copy load
-    (row 92, not examined).
+    read, and the architecture now states what the RTL does. The medium rows are the containment figure of the fence purge of
+    a tracker's own port (row 91: by the architecture's budget 2,289 cycles at its worst load and 2,127 at the load
+    the split-read pool allows, against 2,048, with no test), and a late completion that may meet the engine's copy
+    load (row 92, not examined).
 17. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
     is counted although it was never sent. The specification does not say which is meant, and no test checks it.
