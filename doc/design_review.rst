@@ -835,8 +835,8 @@ given. It stays in the suite and in the known-issues list of the README.
        an append to the list under its cursor, could wait on each other.
      - medium
      - Text only. The RTL does not count the waiting read as a link into the list (read, not proved): the join and
-       the walk's yield both exclude it, so the walk goes on and the wait ends with the list. The architecture text
-       is to say so.
+       the walk's yield both exclude it, so the walk goes on and the wait ends with the list. The architecture now
+       says so.
      - ``cellbuf_unit`` (four reads back to back across the detach cycle)
    * - 91
      - The 2,048-cycle figure is not derived again for the fence walk that now links held completions of later sub-
