@@ -10,6 +10,7 @@ module kntb_egress_mark_checker
   input logic [NUM_PORTS-1:0][1:0] mark_armed_q,
   input logic [NUM_PORTS-1:0] head_armed,
   input logic [NUM_PORTS-1:0] head_mark_valid,
+  input logic [NUM_PORTS-1:0] late,
   input kntb_desc_t [NUM_PORTS-1:0] head_mark_desc,
   input logic [NUM_PORTS-1:0] mark_convert,
   input logic [NUM_PORTS-1:0] mark_drop,
@@ -69,6 +70,15 @@ module kntb_egress_mark_checker
     c_mark_both_epochs :
     cover property (@(posedge clk) disable iff (!rst_n) &mark_armed_q[port]);
 
+    // a set stays armed while a head of its epoch that is not checked as late waits at the marks
+    for (genvar epoch = 0; epoch < 2; epoch++) begin : g_epoch
+      a_mark_kept_under_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mark_armed_q[port][epoch] && head_mark_valid[port] && !late[port] &&
+          (head_mark_desc[port].contain_epoch == 1'(epoch))
+          |=> mark_armed_q[port][epoch]);
+    end
+
     c_mark_forget :
     cover property (@(posedge clk) disable iff (!rst_n) forget[port]);
   end
@@ -83,6 +93,7 @@ bind kntb_egress_mark kntb_egress_mark_checker #(
   .mark_armed_q    (mark_armed_q),
   .head_armed      (head_armed),
   .head_mark_valid (head_mark_valid),
+  .late            (late),
   .head_mark_desc  (head_mark_desc),
   .mark_convert    (mark_convert),
   .mark_drop       (mark_drop),
