@@ -82,21 +82,21 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
 | Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
 | Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
-| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,265 and 1,239, hot reset 1,193 and 1,183, link down 1,094 and 1,098 | `make test` (`reset_containment`) |
-| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,258 and 1,241, hot reset 1,300 and 1,287, FLR 1,229 and 1,211 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
-| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,189, hot reset 1,078, FLR 1,140 | `make test` (`contain_two_ports`) |
-| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,126, hot reset 1,225, FLR 1,142 | `make test` (`contain_during_purge`) |
-| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,158, hot reset 1,151, FLR 1,149 | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,259 and 1,239, hot reset 1,216 and 1,201, link down 1,131 and 1,123 | `make test` (`reset_containment`) |
+| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,257 and 1,241, hot reset 1,301 and 1,287, FLR 1,233 and 1,211 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
+| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,188, hot reset 1,167, FLR 1,208 | `make test` (`contain_two_ports`) |
+| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,223, hot reset 1,227, FLR 1,226 | `make test` (`contain_during_purge`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,358, hot reset 1,191, FLR 1,171 | `make test` (`contain_random_1` to `contain_random_3`) |
 | Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 572 | `make test` (`purge_walk_full`) |
 | Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,323 | `make test` (`tracker_walk_full`) |
 | Reset containment of a requester while its completer answers 192 walked reads in 64-byte pieces in walk order | within 2,048 cycles | 1,314 | `make test` (`contain_walk_pieces`) |
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.1% (4,107 of 4,188), branches 97.3% (6,889 of 7,080), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.4% (4,574 of 4,648), branches 97.4% (7,623 of 7,826), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,868 cells, 502,902 registers, 450,713 um2, worst slack -296.8 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 18 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 4.5 GB, 41 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 607 s | `make formal` |
-| Mutation run, 107 rows | every row killed, proved equivalent or waived, at most two waivers | 99 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
+| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 511 s | `make formal` |
+| Mutation run, 111 rows | every row killed, proved equivalent or waived, at most two waivers | 103 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
@@ -203,10 +203,11 @@ are not yet split.
 11. Files past about 600 lines of logic are not yet split: `kntb_cellbuf_queues.sv`, `kntb_tracker.sv`,
     `kntb_tracker_engine.sv`, `kntb_egress.sv` and `kntb_top.sv`, and the two job blocks of the tracker engine are
     still written twice.
-12. `.ci/run` is above the half-hour aim. Its test step runs every test in both simulators, and the first
-    simulator's top-level runs set its length. The two sweeps that hung before this build, and ran until the
-    testbench's limit of 600,000 cycles, now pass, and a round of a sweep that hangs ends at a step watchdog of
-    20,000 cycles.
+12. `.ci/run` is above the half-hour aim. In a clean-clone run of this build's tests with an empty home on this
+    machine, the whole run took 86 minutes and its test step about 71 minutes for its 314 runs, most of it in the
+    top-level runs of both simulators, which share the eight processors. The two sweeps that hung before this
+    build, and ran until the testbench's limit of 600,000 cycles, now pass, and a round of a sweep that hangs ends
+    at a step watchdog of 20,000 cycles.
 13. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
     comes from them). The first simulator seeds the two random processes of the egress unit testbench in the
     order in which the module declares its processes, so a block declared ahead of them changes the stimulus of
