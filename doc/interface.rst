@@ -251,7 +251,8 @@ Outcome of every received TLP
      - Dropped. Logged as ``ERR_UNAVAILABLE``, or ``ERR_UNEXPECTED`` once the purge of the requester has ended its
        read. A dropped write does not count toward the ordering of later TLPs of the pair.
    * - Non-posted request from host s while s is blocked
-     - Dropped without a completion and without an error, counted
+     - Dropped without a completion and without an error, counted. One whose header arrives up to 64 cycles before
+       the write response of ``CONTAIN_RELEASE`` may be forwarded instead.
    * - Any TLP that starts while port s is contained, and every TLP other than a completion still waiting in
        the bridge when the containment starts
      - Dropped without an error. A TLP that starts while port s is contained, or that ingress s drops, is counted in
