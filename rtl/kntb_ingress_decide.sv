@@ -113,6 +113,8 @@ module kntb_ingress_decide
           decide_dest = stage4.base.peer;
           decide_class = own_class;
           decide_desc.addr = stage4.base.addr[ADDR_W-1:2];
+          decide_desc.peer_valid = 1'b1;
+          decide_desc.peer_port = stage4.base.peer;
           decide_peer_order = 1'b1;
         end else begin
           rejected = 1'b1;

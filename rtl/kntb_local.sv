@@ -175,6 +175,9 @@ module kntb_local
     return_req.cpl.attr = desc_q.attr;
     return_req.cpl.tc = desc_q.tc;
     return_req.cpl.status = desc_q.local_kind == LOCAL_REJECT_CA ? CPL_CA : CPL_UR;
+    return_req.cpl.stand_in = desc_q.local_kind == LOCAL_REJECT_CA && desc_q.peer_valid &&
+        desc_q.peer_port != kntb_port_t'(PORT);
+    return_req.cpl.stand_in_port = desc_q.peer_port;
 
     // non-memory requests complete with byte count 4 at lower address 0
     if (memory_read) begin
@@ -309,6 +312,21 @@ module kntb_local
   assign pending_pop = pending_head_valid && (!pending_head.read || rsp_head_valid);
   assign rsp_pop = pending_pop && pending_head.read;
 
+  // build stamps
+  // A completer abort standing in for peer x follows only the posted writes of x. Its stamp for
+  // every other peer is that peer's retire count, which the egress finds met at once.
+  kntb_seq_t [NUM_PORTS-1:0] built_stamp;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (pending_head.cpl.stand_in && pending_head.cpl.stand_in_port != kntb_port_t'(port)) begin
+        built_stamp[port] = egr_local_retired_seq[port];
+      end else begin
+        built_stamp[port] = ing_local_posted_enq_seq[port];
+      end
+    end
+  end
+
   // completion build
   kntb_local_out_t built;
   logic with_data;
@@ -333,8 +351,8 @@ module kntb_local
     end else begin
       built.tlp.hdr.cpl_status = pending_head.cpl.status;
     end
-    built.tlp.data  = with_data ? rsp_head.data : '0;
-    built.tlp.stamp = ing_local_posted_enq_seq;
+    built.tlp.data = with_data ? rsp_head.data : '0;
+    built.tlp.stamp = built_stamp;
   end
 
   // internal queue, a ring with a valid and a mark bit per entry

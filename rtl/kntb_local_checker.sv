@@ -31,7 +31,11 @@ module kntb_local_checker
     input logic regs_send,
     input logic out_head_valid,
     input logic own_fence_purge,
-    input logic [NUM_PORTS-1:0] local_ctn_purge_done
+    input logic [NUM_PORTS-1:0] local_ctn_purge_done,
+    input kntb_local_cpl_t built_cpl,
+    input kntb_seq_t [NUM_PORTS-1:0] built_stamp,
+    input kntb_seq_t [NUM_PORTS-1:0] ing_local_posted_enq_seq,
+    input kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq
 );
 
   // pops sent and not yet answered, reads sent and not yet answered
@@ -142,6 +146,33 @@ module kntb_local_checker
   a_pop_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) egr_local_pop |-> local_egr_valid);
 
+  // build stamps
+  logic stand_in_ordered;
+  logic stamp_all_peers;
+
+  always_comb begin
+    stand_in_ordered = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port == int'(built_cpl.stand_in_port)) begin
+        stand_in_ordered &= built_stamp[port] == ing_local_posted_enq_seq[port];
+      end else if (port != PORT) begin
+        stand_in_ordered &= !stamp_unmet(built_stamp[port], egr_local_retired_seq[port],
+                                         ing_local_posted_enq_seq[port]);
+      end
+    end
+    stamp_all_peers = built_stamp == ing_local_posted_enq_seq;
+  end
+
+  // a completer abort in place of peer x waits for the posted writes of x alone
+  a_stand_in_follows_its_peer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_push && built_cpl.stand_in |->
+      stand_in_ordered && built_cpl.stand_in_port != PORT_W'(PORT));
+
+  a_built_follows_every_peer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_push && !built_cpl.stand_in |-> stamp_all_peers);
+
 endmodule
 
 bind kntb_local kntb_local_checker #(
@@ -172,5 +203,9 @@ bind kntb_local kntb_local_checker #(
     .regs_send                 (regs_send),
     .out_head_valid            (out_head_valid),
     .own_fence_purge           (own_fence_purge),
-    .local_ctn_purge_done      (local_ctn_purge_done)
+    .local_ctn_purge_done      (local_ctn_purge_done),
+    .built_cpl                 (pending_head.cpl),
+    .built_stamp               (built_stamp),
+    .ing_local_posted_enq_seq  (ing_local_posted_enq_seq),
+    .egr_local_retired_seq     (egr_local_retired_seq)
 );

@@ -14,6 +14,9 @@ package kntb_local_pkg;
     kntb_cpl_status_e status;
     logic [BC_W-1:0] byte_count;
     logic [LA_W-1:0] lower_addr;
+    // a completer abort in place of the answer of an unavailable peer
+    logic stand_in;
+    kntb_port_t stand_in_port;
   } kntb_local_cpl_t;
 
   typedef struct packed {

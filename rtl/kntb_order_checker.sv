@@ -20,7 +20,11 @@ module kntb_order_checker
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] return_order_stamp,
   input logic [NUM_PORTS-1:0] return_order_free,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_sched_met,
-  input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_q
+  input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] retired_q,
+  input logic local_order_valid,
+  input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] local_order_stamp,
+  input logic sched_order_local_pop,
+  input logic order_sched_local_met
 );
 
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] stamp_next;
@@ -99,6 +103,29 @@ module kntb_order_checker
     end
   end
 
+  // internal source
+  logic local_outside_window;
+
+  always_comb begin
+    local_outside_window = 1'b1;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (source != PORT) begin
+        local_outside_window &= !in_window(local_order_stamp[source], retired_q[source],
+                                           ing_order_enq_seq[source]);
+      end
+    end
+  end
+
+  a_local_met_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_sched_local_met |-> $past(local_order_valid && local_outside_window));
+
+  // a stamp at the retire count of its peer, as a stand-in completer abort carries, is met at once
+  a_local_retired_stamp_met :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      local_order_valid && !sched_order_local_pop && local_outside_window |=>
+      order_sched_local_met);
+
   a_own_port_never_retires :
   assert property (@(posedge clk) disable iff (!rst_n) !sched_order_retire[PORT]);
 
@@ -122,5 +149,9 @@ bind kntb_order kntb_order_checker #(
   .return_order_stamp   (return_order_stamp),
   .return_order_free    (return_order_free),
   .order_sched_met      (order_sched_met),
-  .retired_q            (retired_q)
+  .retired_q            (retired_q),
+  .local_order_valid    (local_order_valid),
+  .local_order_stamp    (local_order_stamp),
+  .sched_order_local_pop(sched_order_local_pop),
+  .order_sched_local_met(order_sched_local_met)
 );

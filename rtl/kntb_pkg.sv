@@ -231,6 +231,9 @@ package kntb_pkg;
     logic contain_epoch;
     // a completion received after a posted write toward its requester that the fence dropped
     logic behind_fence_drop;
+    // a request that passed its checks, and the peer it was sent toward
+    logic peer_valid;
+    kntb_port_t peer_port;
     logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] cells;
   } kntb_desc_t;
 

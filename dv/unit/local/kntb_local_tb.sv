@@ -100,6 +100,8 @@ module kntb_local_tb;
     logic [63:0] data;
     int ready_cycle;
     bit read;
+    bit stand_in;
+    int stand_in_port;
   } answer_t;
 
   typedef struct {
@@ -125,6 +127,9 @@ module kntb_local_tb;
   answer_t read_answers[$];
   rsp_t responses[$];
   kntb_seq_t [NUM_PORTS-1:0] seq_history[$];
+  kntb_seq_t [NUM_PORTS-1:0] retired_history[$];
+  logic [NUM_PORTS-1:0] retire_frozen;
+  int stand_in_pops;
   int cycle_count;
   int errors;
   int created;
@@ -248,6 +253,11 @@ module kntb_local_tb;
         desc.local_kind = LOCAL_REJECT_CA;
         desc.tlp_type = TLP_MRD;
         desc.length = 10'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(3, 64));
+        // a read toward an unavailable peer, or a bad bar0 access of the own host
+        if ($urandom_range(0, 2) != 0) begin
+          desc.peer_valid = 1'b1;
+          desc.peer_port = PORT_W'((PORT + $urandom_range(1, NUM_PORTS - 1)) % NUM_PORTS);
+        end
       end
       default: begin
         desc.local_kind = LOCAL_REJECT_UR;
@@ -342,6 +352,8 @@ module kntb_local_tb;
           answer.data = '0;
           answer.ready_cycle = -1;
           answer.read = 1'b1;
+          answer.stand_in = 1'b0;
+          answer.stand_in_port = 0;
           answers.push_back(answer);
         end
       end else begin
@@ -352,6 +364,8 @@ module kntb_local_tb;
         answer.data = '0;
         answer.ready_cycle = cycle_count;
         answer.read = 1'b0;
+        answer.stand_in = item.desc.local_kind == LOCAL_REJECT_CA && item.desc.peer_valid;
+        answer.stand_in_port = int'(item.desc.peer_port);
         answers.push_back(answer);
         rejects++;
       end
@@ -388,10 +402,12 @@ module kntb_local_tb;
     for (int q = 0; q < NUM_PORTS; q++) begin
       if ($urandom_range(0, 9) == 0)
         ing_local_posted_enq_seq[q] = ing_local_posted_enq_seq[q] + 1'b1;
-      if (egr_local_retired_seq[q] != ing_local_posted_enq_seq[q] && $urandom_range(0, 5) == 0)
+      if (egr_local_retired_seq[q] != ing_local_posted_enq_seq[q] && !retire_frozen[q] &&
+          $urandom_range(0, 5) == 0)
         egr_local_retired_seq[q] = egr_local_retired_seq[q] + 1'b1;
     end
     seq_history.push_back(ing_local_posted_enq_seq);
+    retired_history.push_back(egr_local_retired_seq);
 
     // the egress takes only a tlp whose stamps are all met in this cycle
     egr_local_pop = local_egr_valid && !egress_hold && $urandom_range(0, 9) < 5 &&
@@ -546,12 +562,27 @@ module kntb_local_tb;
         if (local_egr_tlp.hdr.tlp_type == TLP_CPLD && local_egr_tlp.data !== answer.data) begin
           error("internal data mismatch");
         end
+        // a completer abort standing in for peer x follows the posted writes of x queued when it
+        // was built, and no write of another peer
         stamp_seen = 1'b0;
         for (int t = answer.ready_cycle; t <= cycle_count; t++) begin
-          if (seq_history[t] == local_egr_tlp.stamp) stamp_seen = 1'b1;
+          if (!answer.stand_in) begin
+            if (seq_history[t] == local_egr_tlp.stamp) stamp_seen = 1'b1;
+          end else if (seq_history[t][answer.stand_in_port] ==
+                       local_egr_tlp.stamp[answer.stand_in_port]) begin
+            bit others_met;
+            others_met = 1'b1;
+            for (int q = 0; q < NUM_PORTS; q++) begin
+              if (q != PORT && q != answer.stand_in_port &&
+                  window_unmet(local_egr_tlp.stamp[q], retired_history[t][q], seq_history[t][q]))
+                others_met = 1'b0;
+            end
+            if (others_met) stamp_seen = 1'b1;
+          end
         end
         if (!stamp_seen)
           error($sformatf("stamp %p not seen while the answer was built", local_egr_tlp.stamp));
+        if (answer.stand_in) stand_in_pops++;
         popped_answers.push_back(int'(answer.idx));
       end
     end
@@ -594,6 +625,74 @@ module kntb_local_tb;
     popped_answers = {};
     fence_seen = ctn_local_fenced;
     cycle_count++;
+  endtask
+
+  // Completer aborts standing in for one peer leave while every other peer keeps posted writes
+  // outstanding toward the own port, and a reject and a register read built behind them wait.
+  task automatic stand_in_case();
+    kntb_desc_t desc;
+    queued_t item;
+    int idx;
+    int peer;
+    int start_pops;
+    int start_cycle;
+    int stand_ins;
+
+    egress_hold = 1'b0;
+    for (int round = 0; round < 2; round++) begin
+      peer = (PORT + 1 + 2 * round) % NUM_PORTS;
+      retire_frozen = '0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (q != PORT && q != peer) begin
+          retire_frozen[q] = 1'b1;
+          ing_local_posted_enq_seq[q] = ing_local_posted_enq_seq[q] + kntb_seq_t'(4);
+        end
+      end
+      start_pops = stand_in_pops;
+      start_cycle = cycle_count;
+      stand_ins = 5;
+      for (int n = 0; n < stand_ins + 2; n++) begin
+        idx = 40 + n;
+        desc = random_desc();
+        desc.tlp_type = TLP_MRD;
+        desc.length = 10'(4 + n);
+        desc.last_be = 4'hf;
+        desc.peer_valid = 1'b0;
+        desc.peer_port = '0;
+        if (n < stand_ins) begin
+          desc.local_kind = LOCAL_REJECT_CA;
+          desc.peer_valid = 1'b1;
+          desc.peer_port = PORT_W'(peer);
+        end else begin
+          desc.local_kind = n == stand_ins ? LOCAL_REJECT_UR : LOCAL_BAR0;
+          desc.length = n == stand_ins ? desc.length : 10'd1;
+          desc.last_be = n == stand_ins ? desc.last_be : 4'h0;
+        end
+        owner[idx] = OWN_QUEUED;
+        item.idx = kntb_desc_idx_t'(idx);
+        item.desc = desc;
+        item.due = 0;
+        item.empty = 1'b0;
+        local_queue.push_back(item);
+        created++;
+      end
+      while (stand_in_pops - start_pops < stand_ins && cycle_count < start_cycle + 400) cycle();
+      $display("stand-in case, peer %0d: %0d of %0d completer aborts left in %0d cycles", peer,
+               stand_in_pops - start_pops, stand_ins, cycle_count - start_cycle);
+      if (stand_in_pops - start_pops != stand_ins) begin
+        error($sformatf("completer aborts for peer %0d held by the posted writes of other peers",
+                        peer));
+      end
+
+      // the reject and the register read still wait for the writes of the other peers
+      repeat (100) cycle();
+      if (answers.size() != 2 || !local_egr_valid) begin
+        error("a reject or register read left before the posted writes it follows");
+      end
+      retire_frozen = '0;
+      while (freed < created && cycle_count < start_cycle + 2000) cycle();
+      if (freed != created) error("stand-in case did not drain");
+    end
   endtask
 
   // own port fenced with work at every stage: a completion queued, a register
@@ -760,6 +859,8 @@ module kntb_local_tb;
     purges_sent = 0;
     purge_dones = 0;
     marked_answers = 0;
+    retire_frozen = '0;
+    stand_in_pops = 0;
     purging = 1'b1;
     egress_hold = 1'b0;
     own_purge = 1'b0;
@@ -783,6 +884,7 @@ module kntb_local_tb;
     while (freed < created && cycle_count < MAX_CYCLES) cycle();
     purging = 1'b0;
     repeat (10) cycle();
+    stand_in_case();
     fence_case();
 
     // the unit serves the host again after the release
@@ -810,6 +912,7 @@ module kntb_local_tb;
       end
     end
     if (marked_answers == 0) error("no register-read completion was aborted by a purge");
+    $display("completer aborts standing in for a peer %0d", stand_in_pops);
     if (errors == 0 && reg_writes > 500 && reg_reads > 500 && rejects > 500 && empty_answers > 0)
     begin
       $display("TEST PASSED");
