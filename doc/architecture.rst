@@ -75,7 +75,9 @@ evicted. A miss is never unsafe.
 
 An internal TLP (register-read, UR and CA completions of the local unit, MSI-X writes) carries one stamp per peer,
 taken from the enqueue counts of every peer toward its port when it was built, and waits until each is met. This
-places an MSI-X write behind every posted write that preceded the register write that raised it.
+places an MSI-X write behind every posted write that preceded the register write that raised it. A CA that stands in
+for the answer of an unavailable peer x takes the enqueue count of x alone. Its stamp for every other peer is that
+peer's retire count, which lies outside the outstanding window and is met at once.
 
 The rules for purges, split reads, the internal source and the counter width were model checked before the RTL was
 written. They are given, with the cases that the models found, in "Ordering and containment rules". The outcomes at
@@ -190,8 +192,8 @@ registered at the ingress input. The rules are applied in this order.
    the purge has already released is dropped without an error event.
 2. While blocked, a non-posted request of the port's own host is dropped with its cells and no error event.
 3. A TLP that would be queued toward an unavailable peer gets ``ERR_UNAVAILABLE``. A non-posted request goes to the
-   local queue as ``LOCAL_REJECT_CA`` with its original address. A posted write or completion is dropped with its
-   cells, and neither posted counter counts a dropped write.
+   local queue as ``LOCAL_REJECT_CA`` with its original address, keeping ``peer_port``. A posted write or completion
+   is dropped with its cells, and neither posted counter counts a dropped write.
 4. A tracker error completion toward an unavailable requester is dropped at the head of the result stream and its
    operation credit returned, because queued it would hold a built-completion descriptor until the requester's own
    purge.
@@ -1541,9 +1543,13 @@ has arrived. A read answered without error gets a CplD with the response data. A
 The completion carries the requester ID, tag, attributes and traffic class of the request and
 ``ctl_local_port_cfg.bdf`` as completer ID. For a memory read (MRd or MRdLk) the byte count and lower address are
 those of a completion carrying the whole request, and for any other request they are 4 and 0. Every internal TLP is
-stamped, in the cycle it is built, with ``ing_local_posted_enq_seq`` of every port. A BAR0 write descriptor is freed
-after the write has been sent, and a read or reject descriptor after the egress pops its internal TLP. Answered
-requests are freed ahead of writes.
+stamped, in the cycle it is built, with ``ing_local_posted_enq_seq`` of every port, except a ``LOCAL_REJECT_CA`` whose
+descriptor has ``peer_valid`` set. The ingress sets ``peer_valid`` and ``peer_port`` on every request that passes its
+checks toward a peer, so such a CA answers a read toward an unavailable peer, refused at the ingress or answered by a
+purge of its queue. It takes ``ing_local_posted_enq_seq`` of ``peer_port`` and ``egr_local_retired_seq`` of every other
+port. A CA for a BAR0 read of another length has ``peer_valid`` clear. A BAR0 write descriptor is freed after the
+write has been sent, and a read or reject descriptor after the egress pops its internal TLP. Answered requests are
+freed ahead of writes.
 
 The internal queue is a ring with a valid and a mark bit per entry. When a fence purge of port ``x`` arrives
 (``ctn_local_purge`` with ``ctn_local_purge_fence``, registered), every queued completion, and the one built in that

@@ -359,12 +359,26 @@ For one source and destination pair the bridge keeps the PCIe ordering rules:
 Between different sources the order at a destination is free. Two hosts writing the same address of host d see
 their writes applied in any order, and the scheduler's weights decide the share, not the order.
 
-A completion that the bridge builds for host s (a register read, UR or CA) is sent only after every posted write
-toward host s that was already queued in the cell buffer of its source port when the completion was built. A write
-that has reached the bridge but is still in the ingress of its port may be sent before or after the completion
-(section Containment gives how long that wait can last during a purge). A peer's writes pass through its ingress in
-order ahead of its own register write, so a host that reads a doorbell or scratchpad register still sees, in its
-memory, all data that peers wrote before they wrote that register.
+A completion that the bridge builds for host s is sent only after the posted writes toward host s that the table
+names and that were already queued in the cell buffer of their source port when the completion was built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Completion built for host s
+     - Posted writes it follows
+   * - Register-read completion, UR completion, CA for a BAR0 read of another length
+     - those of every other host
+   * - CA for a read toward an unavailable host x, refused at the ingress or freed from its queue by a purge of x
+     - those of host x alone
+
+A CA of the second row stands in for the answer of host x, which would follow only the writes of x, so the traffic
+of other hosts toward s never delays it. A write that has reached the bridge but is still in the ingress of its port
+may be sent before or after a built completion (section Containment gives how long that wait can last during a
+purge). Completions built for host s leave in the order they were built, so a CA can still wait behind a
+register-read completion built before it. A peer's writes pass through its ingress in order ahead of its own register
+write, so a host that reads a doorbell or scratchpad register still sees, in its memory, all data that peers wrote
+before they wrote that register.
 
 Register accesses execute one per cycle in round-robin order among management and the four hosts. Two writers of
 one register at the same time leave the value of whichever executes last, and the order is free. A host's own
@@ -555,10 +569,9 @@ every port x, measured from the event on x, whatever happens on the other ports 
 purges and releases of other ports in the same cycle as the event on x, during its settle time or during its
 purge. Any number of ports can be purged at the same time.
 
-A completion that the bridge builds toward host s (a register read, UR or CA) follows every posted write toward
-s that was already queued in the cell buffer of its source port when the completion was built. A write that has
-reached the bridge but is still in the ingress of its port at that moment may be sent before or after the
-completion, as for an interrupt write. While a port is being purged this wait can be long: an ingress drops
+A completion that the bridge builds toward host s follows the posted writes that section Ordering names. A write
+that has reached the bridge but is still in the ingress of its port when the completion is built may be sent before
+or after it, as for an interrupt write. While a port is being purged this wait can be long: an ingress drops
 every TLP toward an unavailable port and frees its cells, those frees share the cell release of the buffer with
 the purge walk, and the TLPs behind them wait in arrival order until the walk of that buffer has ended. The
 order between a host's own writes and its own register accesses is kept, because both pass through its ingress

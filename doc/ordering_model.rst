@@ -58,7 +58,11 @@ The internal source of port d keeps two queues. MSI-X writes are in the posted q
 Request and Completer Abort completions in the completion queue. An MSI-X write may pass internal completions, and an
 internal completion is offered only while no MSI-X write waits, so it never passes one queued before it. Every
 internal TLP is stamped at creation with the enqueued count of every peer pair toward d, and leaves only when all
-those stamps are met.
+those stamps are met. A Completer Abort that stands in for the answer of an unavailable peer x is the exception. It is
+stamped with the enqueued count of the pair from x alone and with the retired count of every other pair, so it
+follows the writes of x as an answer of x would. When x is contained its writes are purged and counted retired, and
+when x is blocked they keep flowing, so the writes of other hosts toward d never delay it. The models hold one pair,
+so this exception is not model checked.
 
 Split reads that end in error
 -----------------------------
