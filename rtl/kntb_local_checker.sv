@@ -32,7 +32,8 @@ module kntb_local_checker
     input logic out_head_valid,
     input logic own_fence_purge,
     input logic [NUM_PORTS-1:0] local_ctn_purge_done,
-    input kntb_local_cpl_t built_cpl,
+    input logic built_stand_in,
+    input kntb_port_t built_stand_in_port,
     input kntb_seq_t [NUM_PORTS-1:0] built_stamp,
     input kntb_seq_t [NUM_PORTS-1:0] ing_local_posted_enq_seq,
     input kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq
@@ -153,7 +154,7 @@ module kntb_local_checker
   always_comb begin
     stand_in_ordered = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port == int'(built_cpl.stand_in_port)) begin
+      if (port == int'(built_stand_in_port)) begin
         stand_in_ordered &= built_stamp[port] == ing_local_posted_enq_seq[port];
       end else if (port != PORT) begin
         stand_in_ordered &= !stamp_unmet(built_stamp[port], egr_local_retired_seq[port],
@@ -166,12 +167,11 @@ module kntb_local_checker
   // a completer abort in place of peer x waits for the posted writes of x alone
   a_stand_in_follows_its_peer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_push && built_cpl.stand_in |->
-      stand_in_ordered && built_cpl.stand_in_port != PORT_W'(PORT));
+      out_push && built_stand_in |-> stand_in_ordered && built_stand_in_port != PORT_W'(PORT));
 
   a_built_follows_every_peer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_push && !built_cpl.stand_in |-> stamp_all_peers);
+      out_push && !built_stand_in |-> stamp_all_peers);
 
 endmodule
 
@@ -204,7 +204,8 @@ bind kntb_local kntb_local_checker #(
     .out_head_valid            (out_head_valid),
     .own_fence_purge           (own_fence_purge),
     .local_ctn_purge_done      (local_ctn_purge_done),
-    .built_cpl                 (pending_head.cpl),
+    .built_stand_in            (pending_head.cpl.stand_in),
+    .built_stand_in_port       (pending_head.cpl.stand_in_port),
     .built_stamp               (built_stamp),
     .ing_local_posted_enq_seq  (ing_local_posted_enq_seq),
     .egr_local_retired_seq     (egr_local_retired_seq)
