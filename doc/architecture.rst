@@ -244,8 +244,9 @@ cells, keeps one descriptor per TLP in linked-list queues per destination and cl
 registered link, and returns receive credits to its controller as cells and descriptors free. Client ``c`` of buffer
 ``q`` is egress ``c`` for ``c != q`` and local unit ``q`` for ``c == q``. The banks and reads are in
 ``kntb_cellbuf_cells``, the bank free lists in ``kntb_cellbuf_alloc``, the client request queues in
-``kntb_cellbuf_request_queue``, the descriptor store and lists in ``kntb_cellbuf_queues`` with
-``kntb_cellbuf_pending``, ``kntb_cellbuf_return`` and ``kntb_cellbuf_desc_free``, the purge walk in
+``kntb_cellbuf_request_queue``, the descriptor store and enqueue stages in ``kntb_cellbuf_queues`` with
+``kntb_cellbuf_pending``, ``kntb_cellbuf_return`` and ``kntb_cellbuf_desc_free``, the linked lists and pop
+arbitration in ``kntb_cellbuf_lists``, the descriptor charges in ``kntb_cellbuf_release``, the purge walk in
 ``kntb_cellbuf_purge`` and the credits in ``kntb_cellbuf_credit``. Constants and types are in ``kntb_cellbuf_pkg``.
 
 Cells

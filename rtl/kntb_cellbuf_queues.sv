@@ -105,14 +105,6 @@ module kntb_cellbuf_queues
 
   typedef logic [QUEUE_W-1:0] queue_t;
 
-  typedef struct packed {
-    charge_e charge;
-    kntb_class_e credit_class;
-    logic [TLP_CELL_CNT_W-1:0] cells;
-    kntb_port_t dest;
-    kntb_class_e queue_class;
-  } desc_meta_t;
-
   // a descriptor of the local queue gave its payload cells back when it was
   // enqueued, though it stays charged for them
   function automatic logic holds_cells(input logic [TLP_CELL_CNT_W-1:0] cells,
@@ -122,14 +114,6 @@ module kntb_cellbuf_queues
 
   function automatic queue_t queue_of(input kntb_port_t dest, input kntb_class_e queue_class);
     return queue_t'(int'(dest) * NUM_CLASSES + int'(queue_class));
-  endfunction
-
-  // cells a descriptor is charged for, from its own header
-  function automatic logic [TLP_CELL_CNT_W-1:0] desc_cells(input kntb_tlp_type_e tlp_type,
-                                                           input logic [LEN_W-1:0] length);
-    logic [TLP_DATA_CREDIT_W-1:0] credits;
-    credits = data_credits(length);
-    return tlp_has_data(tlp_type) ? TLP_CELL_CNT_W'((10'(credits) + 10'd3) >> 2) : '0;
   endfunction
 
   localparam queue_t LOCAL_QUEUE = queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS));
@@ -165,7 +149,6 @@ module kntb_cellbuf_queues
   logic [NUM_DESCS-1:0] part_open;
   kntb_desc_idx_t [NUM_PORTS-1:0] free_idx_f1;
   logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] free_lead_f1;
-  logic [TLP_CELL_CNT_W-1:0] lead_q[NUM_DESCS];
   logic p1_part;
   kntb_desc_idx_t p1_idx;
   logic internal_free;
@@ -245,7 +228,6 @@ module kntb_cellbuf_queues
   logic side_read;
   logic walk_valid;
   logic list_path_free;
-  desc_meta_t meta_q[NUM_DESCS];
 
   kntb_secded_enc #(
       .DATA_W(DESC_BITS)
@@ -384,92 +366,40 @@ module kntb_cellbuf_queues
     end
   end
 
-  // descriptor metadata; an answered descriptor keeps the destination and
-  // class it was charged to until it is freed
-  always_ff @(posedge clk) begin
-    if (e1_advance && e1_op != ENQ_LINK && e1_op != ENQ_FREE) begin
-      meta_q[e1_idx] <= '{
-          charge:
-          (
-          e1_op == ENQ_HOLD
-          ) ?
-          CHARGE_SPLIT
-          : (
-          e1_op == ENQ_SYNTH
-          ) ?
-          CHARGE_SYNTH
-          :
-          CHARGE_CLASS,
-          credit_class: tlp_class(e1_desc.tlp_type),
-          cells: desc_cells(e1_desc.tlp_type, e1_desc.length),
-          dest: e1_dest,
-          queue_class: e1_class
-      };
-    end
-    if (p1_part) begin
-      meta_q[p1_idx].cells <= meta_q[p1_idx].cells - lead_q[p1_idx];
-    end
-  end
+  // descriptor metadata and charge releases
+  logic [TLP_CELL_CNT_W-1:0] p1_cells;
+  kntb_port_t p1_dest;
+  logic [TLP_CELL_CNT_W-1:0] p1_lead;
 
-  // leading cells a partial free gave back, cleared when the index is taken
-  always_ff @(posedge clk) begin
-    if (e1_advance && e1_op != ENQ_LINK && e1_op != ENQ_FREE) begin
-      lead_q[e1_idx] <= '0;
-    end
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      if (free_part_f1[client]) begin
-        lead_q[free_idx_f1[client]] <= free_lead_f1[client];
-      end
-    end
-  end
-
-  // Charges are released one cycle after the push. The leading cells of a
-  // partial free are released on the internal source, whose push the same
-  // cell list read excludes, and with the index that push would name.
-  logic [FREE_SOURCES-1:0] release_push;
-  logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] release_amount;
-
-  always_comb begin
-    for (int source = 0; source < FREE_SOURCES; source++) begin
-      release_push[source]   = free_push[source];
-      release_amount[source] = meta_q[free_push_idx[source]].cells;
-    end
-    if (p1_part) begin
-      release_push[INTERNAL_FREE]   = 1'b1;
-      release_amount[INTERNAL_FREE] = lead_q[p1_idx];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid   <= '0;
-      release_desc    <= '0;
-      synth_release_q <= '0;
-      split_release_cells <= '0;
-    end else begin
-      for (int source = 0; source < FREE_SOURCES; source++) begin
-        release_valid[source] <= release_push[source]
-            && meta_q[free_push_idx[source]].charge == CHARGE_CLASS;
-        release_desc[source] <= free_push[source];
-        synth_release_q[source] <= free_push[source]
-            && meta_q[free_push_idx[source]].charge == CHARGE_SYNTH;
-        split_release_cells[source] <= (release_push[source]
-            && meta_q[free_push_idx[source]].charge == CHARGE_SPLIT)
-            ? release_amount[source] : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int source = 0; source < FREE_SOURCES; source++) begin
-      if (release_push[source]) begin
-        release_credit_class[source] <= meta_q[free_push_idx[source]].credit_class;
-        release_cells[source] <= release_amount[source];
-        release_dest[source] <= meta_q[free_push_idx[source]].dest;
-        release_queue_class[source] <= meta_q[free_push_idx[source]].queue_class;
-      end
-    end
-  end
+  kntb_cellbuf_release u_release (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .e1_advance          (e1_advance),
+      .e1_op               (e1_op),
+      .e1_idx              (e1_idx),
+      .e1_dest             (e1_dest),
+      .e1_class            (e1_class),
+      .e1_tlp_type         (e1_desc.tlp_type),
+      .e1_length           (e1_desc.length),
+      .free_part_f1        (free_part_f1),
+      .free_idx_f1         (free_idx_f1),
+      .free_lead_f1        (free_lead_f1),
+      .p1_part             (p1_part),
+      .p1_idx              (p1_idx),
+      .free_push           (free_push),
+      .free_push_idx       (free_push_idx),
+      .p1_cells            (p1_cells),
+      .p1_dest             (p1_dest),
+      .p1_lead             (p1_lead),
+      .release_valid       (release_valid),
+      .release_desc        (release_desc),
+      .release_credit_class(release_credit_class),
+      .release_cells       (release_cells),
+      .release_dest        (release_dest),
+      .release_queue_class (release_queue_class),
+      .split_release_cells (split_release_cells),
+      .synth_release       (synth_release_q)
+  );
 
   // answered descriptors and client frees with cells, waiting for a port
   kntb_desc_idx_t relink_idx;
@@ -513,77 +443,18 @@ module kntb_cellbuf_queues
       .drop_busy      (drop_busy)
   );
 
-  // pop requests, one queue per client
-  logic [NUM_PORTS-1:0] pop_head_valid;
-  kntb_class_e [NUM_PORTS-1:0] pop_head_class;
-
-  for (genvar client = 0; client < NUM_PORTS; client++) begin : gen_pop_queue
-    logic [1:0] head_class;
-    // the pop queues keep the input register as their head
-    logic unused_follow_valid;
-    logic [1:0] unused_follow_class;
-
-    kntb_cellbuf_request_queue #(
-        .WIDTH(2),
-        .DEPTH(CBUF_POP_SLOTS)
-    ) u_pop_queue (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .request_valid(egr_cbuf_pop_valid[client]),
-        .request_data (egr_cbuf_pop_class[client]),
-        .head_valid   (pop_head_valid[client]),
-        .head_data    (head_class),
-        .head_take    (pop_grant[client]),
-        .follow_valid (unused_follow_valid),
-        .follow_data  (unused_follow_class),
-        .slot_credit  (cbuf_egr_pop_credit[client]),
-        .held_count   (pop_held[client])
-    );
-
-    assign pop_head_class[client] = kntb_class_e'(head_class);
-  end
-
-  // linked lists; every link carries a parity bit. The link after the head is
-  // kept in flops and refilled in the cycle after a pop, so a pop reads no
-  // link. A second pop of the same queue in that cycle takes the refill value.
+  // queue lists and pop arbitration
   logic [QUEUE_SLOTS-1:0] nonempty_q;
   kntb_desc_idx_t head_q[NUM_QUEUES];
-  kntb_desc_idx_t head_next_q[NUM_QUEUES];
   kntb_desc_idx_t tail_q[NUM_QUEUES];
-  kntb_desc_idx_t next_q[NUM_DESCS];
-  logic next_parity_q[NUM_DESCS];
-
-  logic refill_valid_q;
-  queue_t refill_queue_q;
-  kntb_desc_idx_t refill_idx_q;
-  kntb_desc_idx_t refill_link;
-  kntb_desc_idx_t refill_tail;
-  logic refill_write;
-
-  // the tail is selected by compare, because the queue index can name a slot past the last queue
-  always_comb begin
-    refill_tail = '0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      refill_tail = refill_tail | (tail_q[queue] & {DESC_W{refill_queue_q == queue_t'(queue)}});
-    end
-  end
-
-  assign refill_link  = next_q[refill_idx_q];
-  assign refill_write = refill_valid_q && refill_idx_q != refill_tail;
-
-  // what a pop of each queue would do, from registered state only, so the
-  // arbiter only selects
-  kntb_desc_idx_t queue_new_head[NUM_QUEUES];
-  logic [QUEUE_SLOTS-1:0] queue_last;
-
-  always_comb begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      queue_new_head[queue] = (refill_valid_q && refill_queue_q == queue_t'(queue)) ? refill_link
-          : head_next_q[queue];
-      queue_last[queue] = head_q[queue] == tail_q[queue];
-    end
-    queue_last[QUEUE_SLOTS-1:NUM_QUEUES] = '0;
-  end
+  logic pop_valid;
+  kntb_port_t pop_client;
+  kntb_class_e pop_class;
+  logic pop_read;
+  logic client_read;
+  queue_t pop_queue;
+  kntb_desc_idx_t pop_idx;
+  logic link_error;
 
   // purge walk over the queues it detached
   logic walk_answer_reads;
@@ -611,7 +482,6 @@ module kntb_cellbuf_queues
 
   assign internal_busy = p1_walk || p1_side || p1_cells_read || list_busy || answer_found
       || relink_fire || drop_busy;
-  assign walk_link = next_q[walk_link_idx];
 
   always_comb begin
     link_hit = '0;
@@ -621,7 +491,7 @@ module kntb_cellbuf_queues
   // An enqueue link into a closed queue goes to the purge walk. It is found
   // apart from e2_advance, which hangs on the walk for reads, because the walk
   // yields to a link into the list it is on.
-  assign e2_queue  = queue_of(e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL);
+  assign e2_queue = queue_of(e2_dest, (e2_op == ENQ_QUEUE) ? e2_class : CLS_CPL);
   assign link_join = e2_valid && e2_links && e2_cells_written && !relink_fire && closed[e2_queue]
       && !join_wait[e2_queue];
 
@@ -629,6 +499,12 @@ module kntb_cellbuf_queues
     join_hit = '0;
     join_hit[e2_queue] = link_join;
   end
+
+  // link of this cycle
+  assign link_fire  = relink_fire || (e2_advance && e2_links);
+  assign link_valid = link_fire && !link_join;
+  assign link_queue = relink_fire ? LOCAL_QUEUE : e2_queue;
+  assign link_idx   = relink_fire ? relink_idx : e2_idx;
 
   kntb_cellbuf_purge #(
       .PORT       (PORT),
@@ -668,160 +544,49 @@ module kntb_cellbuf_queues
       .busy               (purge_busy)
   );
 
-  // pop arbitration: the walk first, then the cell reads of an enqueue free and
-  // of a client free, then the clients round robin. A request for an empty
-  // queue is answered empty.
   assign cells_read = cells_valid && !walk_valid && list_path_free && !side_read;
 
-  logic [PORT_W-1:0] pop_first_q;
-  logic pop_valid;
-  kntb_port_t pop_client;
-  kntb_class_e pop_class;
-  logic pop_read;
-  logic client_read;
-  logic [QUEUE_SLOTS-1:0] pop_hit;
-  queue_t pop_queue;
-  kntb_desc_idx_t pop_idx;
-  kntb_desc_idx_t pop_new_head;
-  logic pop_last;
-
-  always_comb begin
-    pop_valid  = 1'b0;
-    pop_client = '0;
-    for (int offset = NUM_PORTS - 1; offset >= 0; offset--) begin
-      if (pop_head_valid[PORT_W'(pop_first_q+PORT_W'(offset))]) begin
-        pop_valid  = 1'b1;
-        pop_client = PORT_W'(pop_first_q + PORT_W'(offset));
-      end
-    end
-    pop_valid = pop_valid && !walk_valid && !side_read && !cells_read && !pop_hold;
-    pop_grant = '0;
-    pop_grant[pop_client] = pop_valid;
-    pop_class = pop_head_class[pop_client];
-  end
-
-  // the popped queue as a one-hot vector, so the queue state is updated
-  // without a decode of the arbiter result
-  always_comb begin
-    pop_hit = '0;
-    for (int client = 0; client < NUM_PORTS; client++) begin
-      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        pop_hit[client*NUM_CLASSES+cls] = pop_grant[client]
-            && pop_head_class[client] == kntb_class_e'(cls)
-            && nonempty_q[client*NUM_CLASSES+cls];
-      end
-    end
-    client_read = pop_hit != '0;
-    pop_read = client_read || walk_valid;
-    pop_queue = '0;
-    pop_idx = '0;
-    pop_new_head = '0;
-    pop_last = 1'b0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      pop_queue = pop_queue | (queue_t'(queue) & {QUEUE_W{pop_hit[queue] || walk_hit[queue]}});
-      pop_idx = pop_idx | (head_q[queue] & {DESC_W{pop_hit[queue]}});
-      pop_new_head = pop_new_head | (queue_new_head[queue] & {DESC_W{pop_hit[queue]}});
-      pop_last = pop_last | (queue_last[queue] && pop_hit[queue]);
-    end
-    pop_idx = pop_idx | (walk_idx & {DESC_W{walk_valid}});
-  end
+  kntb_cellbuf_lists #(
+      .QUEUE_SLOTS(QUEUE_SLOTS)
+  ) u_lists (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .egr_cbuf_pop_valid   (egr_cbuf_pop_valid),
+      .egr_cbuf_pop_class   (egr_cbuf_pop_class),
+      .cbuf_egr_pop_credit  (cbuf_egr_pop_credit),
+      .cbuf_egr_voq_nonempty(cbuf_egr_voq_nonempty),
+      .pop_held             (pop_held),
+      .pop_grant            (pop_grant),
+      .walk_valid           (walk_valid),
+      .walk_hit             (walk_hit),
+      .walk_idx             (walk_idx),
+      .side_read            (side_read),
+      .cells_read           (cells_read),
+      .pop_hold             (pop_hold),
+      .pop_valid            (pop_valid),
+      .pop_client           (pop_client),
+      .pop_class            (pop_class),
+      .pop_read             (pop_read),
+      .client_read          (client_read),
+      .pop_queue            (pop_queue),
+      .pop_idx              (pop_idx),
+      .link_valid           (link_valid),
+      .link_queue           (link_queue),
+      .link_idx             (link_idx),
+      .detach               (detach),
+      .join_append          (join_append),
+      .join_tail            (join_tail),
+      .walk_link_idx        (walk_link_idx),
+      .walk_link_read       (walk_link_read),
+      .walk_link            (walk_link),
+      .link_error           (link_error),
+      .queue_nonempty       (nonempty_q),
+      .queue_head           (head_q),
+      .queue_tail           (tail_q)
+  );
 
   assign pop_on_nonempty = client_read;
   assign pop_stalled = walk_valid || side_read || cells_read || pop_hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_first_q <= '0;
-    end else if (pop_valid) begin
-      pop_first_q <= pop_client + PORT_W'(1);
-    end
-  end
-
-  // appends; a link written behind a tail that is popped in the same cycle
-  // is never read, so the link write does not wait for the pop
-  logic link_append;
-  logic link_second;
-  kntb_desc_idx_t link_tail;
-
-  assign link_fire = relink_fire || (e2_advance && e2_links);
-  assign link_valid = link_fire && !link_join;
-  assign link_queue = relink_fire ? LOCAL_QUEUE : e2_queue;
-  assign link_idx = relink_fire ? relink_idx : e2_idx;
-  assign link_append = nonempty_q[link_queue] && !(pop_hit[link_queue] && queue_last[link_queue]);
-  // the appended entry becomes the link after the head
-  assign link_second = link_append && queue_last[link_queue] && !pop_hit[link_queue];
-
-  always_comb begin
-    link_tail = '0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      link_tail = link_tail | (tail_q[queue] & {DESC_W{link_queue == queue_t'(queue)}});
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nonempty_q <= '0;
-      refill_valid_q <= 1'b0;
-    end else begin
-      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (pop_hit[queue] && queue_last[queue]) begin
-          nonempty_q[queue] <= 1'b0;
-        end
-      end
-      if (link_valid) begin
-        nonempty_q[link_queue] <= 1'b1;
-      end
-      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (detach[queue]) begin
-          nonempty_q[queue] <= 1'b0;
-        end
-      end
-      refill_valid_q <= client_read && !pop_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (client_read && !pop_last) begin
-      refill_queue_q <= pop_queue;
-      refill_idx_q   <= pop_new_head;
-    end
-    if (refill_write) begin
-      head_next_q[refill_queue_q] <= refill_link;
-    end
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (pop_hit[queue] && !queue_last[queue]) begin
-        head_q[queue] <= queue_new_head[queue];
-      end
-    end
-    if (link_valid) begin
-      tail_q[link_queue] <= link_idx;
-      if (nonempty_q[link_queue]) begin
-        next_q[link_tail] <= link_idx;
-        next_parity_q[link_tail] <= ^link_idx;
-      end
-      if (link_second) begin
-        head_next_q[link_queue] <= link_idx;
-      end
-      if (!link_append) begin
-        head_q[link_queue] <= link_idx;
-      end
-    end else if (join_append) begin
-      next_q[join_tail] <= link_idx;
-      next_parity_q[join_tail] <= ^link_idx;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cbuf_egr_voq_nonempty <= '0;
-    end else begin
-      for (int dest = 0; dest < NUM_PORTS; dest++) begin
-        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-          cbuf_egr_voq_nonempty[dest][cls] <= nonempty_q[dest*NUM_CLASSES+cls];
-        end
-      end
-    end
-  end
 
   // descriptor store
   logic [DESC_RAM_W-1:0] store_rd_data;
@@ -838,12 +603,6 @@ module kntb_cellbuf_queues
       .wr_addr(e2_idx),
       .wr_data(DESC_RAM_W'(e2_code))
   );
-
-  // return pipeline
-  logic link_error;
-
-  assign link_error = (refill_write && (^refill_link != next_parity_q[refill_idx_q]))
-      || (walk_link_read && (^walk_link != next_parity_q[walk_link_idx]));
 
   kntb_cellbuf_return #(
       .PORT(PORT)
@@ -869,8 +628,8 @@ module kntb_cellbuf_queues
       .store_rd_code         (store_rd_data[DESC_CODE_W-1:0]),
       .p1_idx                (p1_idx),
       .p1_reject             (reject[p1_idx]),
-      .p1_holds_cells        (holds_cells(meta_q[p1_idx].cells, meta_q[p1_idx].dest)),
-      .p1_lead               (lead_q[p1_idx]),
+      .p1_holds_cells        (holds_cells(p1_cells, p1_dest)),
+      .p1_lead               (p1_lead),
       .p1_part               (p1_part),
       .p1_walk               (p1_walk),
       .p1_side               (p1_side),
@@ -893,7 +652,7 @@ module kntb_cellbuf_queues
       .desc_uncorrectable    (desc_uncorrectable)
   );
 
-  assign list_num_cells = p1_part ? lead_q[p1_idx] : meta_q[p1_idx].cells;
+  assign list_num_cells = p1_part ? p1_lead : p1_cells;
   assign list_partial = p1_part;
   assign list_idx = p1_idx;
   // a read that may free cells waits until the list of the one before is
