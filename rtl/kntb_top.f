@@ -78,4 +78,5 @@ rtl/kntb_regs_slice.sv
 rtl/kntb_contain_seq.sv
 rtl/kntb_contain.sv
 rtl/kntb_stats.sv
+rtl/kntb_port_slice.sv
 rtl/kntb_top.sv

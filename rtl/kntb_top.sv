@@ -53,30 +53,6 @@ module kntb_top
 
   logic rst_sync_n;
 
-  // ingress to cell buffer
-  kntb_cell_ptr_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] cbuf_ing_cell_alloc_ptr;
-  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] cbuf_ing_cell_alloc_valid;
-  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_cell_wr_valid;
-  kntb_beat_t [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_cell_wr_data;
-  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_arrival_valid;
-  kntb_class_e [NUM_PORTS-1:0][NUM_SLOTS-1:0] ing_cbuf_arrival_class;
-  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0][TLP_DATA_CREDIT_W-1:0] ing_cbuf_arrival_data_credits;
-  logic [NUM_PORTS-1:0] ing_cbuf_enq_valid;
-  logic [NUM_PORTS-1:0] cbuf_ing_enq_ready;
-  kntb_port_t [NUM_PORTS-1:0] ing_cbuf_enq_dest;
-  kntb_class_e [NUM_PORTS-1:0] ing_cbuf_enq_class;
-  kntb_desc_t [NUM_PORTS-1:0] ing_cbuf_enq_desc;
-  kntb_enq_op_e [NUM_PORTS-1:0] ing_cbuf_enq_op;
-  kntb_desc_idx_t [NUM_PORTS-1:0] ing_cbuf_enq_link_idx;
-  kntb_desc_idx_t [NUM_PORTS-1:0] cbuf_ing_enq_idx;
-  logic [NUM_PORTS-1:0] cbuf_ing_synth_ready;
-  logic [NUM_PORTS-1:0] ing_cbuf_drop_valid;
-  logic [NUM_PORTS-1:0] cbuf_ing_drop_ready;
-  logic [NUM_PORTS-1:0][MAX_TLP_CELLS-1:0][CELL_W-1:0] ing_cbuf_drop_cells;
-  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_cbuf_drop_num_cells;
-  logic [NUM_PORTS-1:0] ing_cbuf_drop_cells_only;
-
-
   // cell buffer clients, indexed [buffer][client]; client equal to buffer is the local unit
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_pop_valid;
   kntb_class_e [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_cbuf_pop_class;
@@ -138,39 +114,12 @@ module kntb_top
   kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_posted_enq_seq;
   logic [NUM_PORTS-1:0] ing_egr_contain_epoch;
 
-  // tracker
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_avail;
-  kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_free_tag;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_head_next;
-  logic [NUM_PORTS-1:0] egr_trk_alloc_valid;
-  kntb_trk_entry_t [NUM_PORTS-1:0] egr_trk_alloc_entry;
-
-  // split-read pool, stall flags and statistics of each egress
-  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] cbuf_egr_split_room;
-  logic [NUM_PORTS-1:0] egr_cbuf_split_take_valid;
-  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] egr_cbuf_split_take_cells;
+  // purge marks and statistics of each slice
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_egr_purged_posted;
   logic [NUM_PORTS-1:0] egr_stats_valid;
   kntb_port_t [NUM_PORTS-1:0] egr_stats_source;
   logic [NUM_PORTS-1:0][STATS_BYTES_W-1:0] egr_stats_bytes;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_stats_stall;
-  logic [NUM_PORTS-1:0] ing_trk_lookup_valid;
-  logic [NUM_PORTS-1:0] trk_ing_lookup_ready;
-  kntb_tlp_hdr_t [NUM_PORTS-1:0] ing_trk_lookup_hdr;
-  logic [NUM_PORTS-1:0] trk_ing_result_valid;
-  kntb_trk_result_t [NUM_PORTS-1:0] trk_ing_result;
-  logic [NUM_PORTS-1:0] ing_trk_op_credit;
-  logic [NUM_PORTS-1:0] ing_trk_held_valid;
-  logic [NUM_PORTS-1:0] ing_trk_held_dropped;
-  logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
-  logic [NUM_PORTS-1:0][TRK_W-1:0] ing_trk_held_entry;
-  kntb_desc_idx_t [NUM_PORTS-1:0] ing_trk_held_desc;
-  logic [NUM_PORTS-1:0] ing_trk_lookup_idle;
-  logic [NUM_PORTS-1:0] trk_egr_cancel_valid;
-  kntb_port_t [NUM_PORTS-1:0] trk_egr_cancel_source;
-  logic [NUM_PORTS-1:0][TRK_W-1:0] trk_egr_cancel_index;
-  logic [NUM_PORTS-1:0] trk_cbuf_split_return_valid;
-  logic [NUM_PORTS-1:0][CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
   logic [NUM_PORTS-1:0] ctl_trk_rcb_128;
 
   always_comb begin
@@ -178,15 +127,6 @@ module kntb_top
       ctl_trk_rcb_128[port] = ctl_ntb_port_cfg[port].rcb_128;
     end
   end
-
-  // internal source
-  logic [NUM_PORTS-1:0] local_egr_valid;
-  kntb_internal_tlp_t [NUM_PORTS-1:0] local_egr_tlp;
-  logic [NUM_PORTS-1:0] local_egr_read;
-  logic [NUM_PORTS-1:0] egr_local_pop;
-
-  // msi-x writes toward each egress, idle until the msi-x unit is built
-  kntb_seq_t [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_local_retired_seq;
 
   // register file
   kntb_cfg_t regs_cfg;
@@ -212,9 +152,6 @@ module kntb_top
   logic [NUM_PORTS-1:0] regs_msix_req_valid;
   kntb_msix_req_t [NUM_PORTS-1:0] regs_msix_req;
   logic [NUM_PORTS-1:0] msix_regs_credit;
-  logic [NUM_PORTS-1:0] msix_egr_valid;
-  kntb_internal_tlp_t [NUM_PORTS-1:0] msix_egr_tlp;
-  logic [NUM_PORTS-1:0] egr_msix_pop;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_regs_cell_corrected;
   kntb_ecc_inject_t [NUM_PORTS-1:0] regs_cbuf_ecc_inject;
   logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
@@ -295,332 +232,132 @@ module kntb_top
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
 
-    kntb_cfg_t slice_cfg;
-    kntb_fw_entry_t [FW_ENTRIES-1:0] slice_fw_table;
-    kntb_table_wr_t slice_seg_wr;
-    logic slice_seg_rd_req;
-    logic [SEG_W-1:0] slice_seg_rd_index;
-    logic slice_lookup_commit;
-
-    // register file values enter the slice through a flop
-    kntb_regs_slice #(
+    kntb_port_slice #(
       .PORT(port)
-    ) u_regs_slice (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .regs_cfg              (regs_cfg),
-      .regs_ing_fw_table     (regs_ing_fw_table[port]),
-      .regs_ing_seg_wr       (regs_ing_seg_wr[port]),
-      .regs_ing_seg_rd_req   (regs_ing_seg_rd_req[port]),
-      .regs_ing_seg_rd_index (regs_ing_seg_rd_index[port]),
-      .regs_ing_lookup_commit(regs_ing_lookup_commit[port]),
-      .slice_cfg             (slice_cfg),
-      .slice_fw_table        (slice_fw_table),
-      .slice_seg_wr          (slice_seg_wr),
-      .slice_seg_rd_req      (slice_seg_rd_req),
-      .slice_seg_rd_index    (slice_seg_rd_index),
-      .slice_lookup_commit   (slice_lookup_commit)
-    );
-
-    kntb_ingress #(
-      .PORT(port)
-    ) u_ingress (
-      .clk                          (clk),
-      .rst_n                        (rst_sync_n),
-      .ctl_ntb_rx_valid             (ctl_ntb_rx_valid[port]),
-      .ctl_ntb_rx_data              (ctl_ntb_rx_data[port]),
-      .ctl_ntb_rx_sop               (ctl_ntb_rx_sop[port]),
-      .ctl_ntb_rx_hdr               (ctl_ntb_rx_hdr[port]),
-      .ctl_ntb_rx_bar_hit           (ctl_ntb_rx_bar_hit[port]),
-      .ctl_ing_port_cfg             (ctl_ntb_port_cfg),
-      .regs_ing_cfg                 (slice_cfg),
-      .regs_ing_fw_table            (slice_fw_table),
-      .regs_ing_seg_wr              (slice_seg_wr),
-      .regs_ing_seg_rd_req          (slice_seg_rd_req),
-      .regs_ing_seg_rd_index        (slice_seg_rd_index),
-      .ing_regs_seg_rd_valid        (ing_regs_seg_rd_valid[port]),
-      .ing_regs_seg_rd_data         (ing_regs_seg_rd_data[port]),
-      .regs_ing_lookup_commit       (slice_lookup_commit),
-      .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
-      .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
-      .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
-      .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data[port]),
-      .ing_cbuf_arrival_valid       (ing_cbuf_arrival_valid[port]),
-      .ing_cbuf_arrival_class       (ing_cbuf_arrival_class[port]),
-      .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits[port]),
-      .ing_cbuf_enq_valid           (ing_cbuf_enq_valid[port]),
-      .cbuf_ing_enq_ready           (cbuf_ing_enq_ready[port]),
-      .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
-      .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
-      .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
-      .ing_cbuf_enq_op              (ing_cbuf_enq_op[port]),
-      .ing_cbuf_enq_link_idx        (ing_cbuf_enq_link_idx[port]),
-      .cbuf_ing_enq_idx             (cbuf_ing_enq_idx[port]),
-      .cbuf_ing_synth_ready         (cbuf_ing_synth_ready[port]),
-      .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
-      .cbuf_ing_drop_ready          (cbuf_ing_drop_ready[port]),
-      .ing_cbuf_drop_cells          (ing_cbuf_drop_cells[port]),
-      .ing_cbuf_drop_num_cells      (ing_cbuf_drop_num_cells[port]),
-      .ing_cbuf_drop_cells_only     (ing_cbuf_drop_cells_only[port]),
-      .ing_trk_lookup_valid         (ing_trk_lookup_valid[port]),
-      .trk_ing_lookup_ready         (trk_ing_lookup_ready[port]),
-      .ing_trk_lookup_hdr           (ing_trk_lookup_hdr[port]),
-      .trk_ing_result_valid         (trk_ing_result_valid[port]),
-      .trk_ing_result               (trk_ing_result[port]),
-      .ctn_ing_fenced               (ctn_fenced[port]),
-      .ctn_ing_unavail              (ctn_unavail),
-      .ctn_ing_blocked              (ctn_blocked[port]),
-      .ing_regs_drops               (ing_regs_drops[port]),
-      .ing_trk_op_credit            (ing_trk_op_credit[port]),
-      .ing_trk_held_valid           (ing_trk_held_valid[port]),
-      .ing_trk_held_dropped         (ing_trk_held_dropped[port]),
-      .ing_trk_held_cells           (ing_trk_held_cells[port]),
-      .ing_trk_held_entry           (ing_trk_held_entry[port]),
-      .ing_trk_held_desc            (ing_trk_held_desc[port]),
-      .ing_trk_lookup_idle          (ing_trk_lookup_idle[port]),
-      .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq[port]),
-      .ing_egr_contain_epoch        (ing_egr_contain_epoch[port]),
-      .ing_regs_err                 (ing_regs_err[port])
-    );
-
-    kntb_cellbuf #(
-      .PORT(port)
-    ) u_cellbuf (
-      .clk                          (clk),
-      .rst_n                        (rst_sync_n),
-      .regs_cbuf_cfg                (slice_cfg),
-      .cbuf_ing_cell_alloc_ptr      (cbuf_ing_cell_alloc_ptr[port]),
-      .cbuf_ing_cell_alloc_valid    (cbuf_ing_cell_alloc_valid[port]),
-      .ing_cbuf_cell_wr_valid       (ing_cbuf_cell_wr_valid[port]),
-      .ing_cbuf_cell_wr_data        (ing_cbuf_cell_wr_data[port]),
-      .ing_cbuf_arrival_valid       (ing_cbuf_arrival_valid[port]),
-      .ing_cbuf_arrival_class       (ing_cbuf_arrival_class[port]),
-      .ing_cbuf_arrival_data_credits(ing_cbuf_arrival_data_credits[port]),
-      .ing_cbuf_enq_valid           (ing_cbuf_enq_valid[port]),
-      .cbuf_ing_enq_ready           (cbuf_ing_enq_ready[port]),
-      .ing_cbuf_enq_op              (ing_cbuf_enq_op[port]),
-      .ing_cbuf_enq_dest            (ing_cbuf_enq_dest[port]),
-      .ing_cbuf_enq_class           (ing_cbuf_enq_class[port]),
-      .ing_cbuf_enq_desc            (ing_cbuf_enq_desc[port]),
-      .ing_cbuf_enq_link_idx        (ing_cbuf_enq_link_idx[port]),
-      .cbuf_ing_enq_idx             (cbuf_ing_enq_idx[port]),
-      .cbuf_ing_synth_ready         (cbuf_ing_synth_ready[port]),
-      .ing_cbuf_drop_valid          (ing_cbuf_drop_valid[port]),
-      .cbuf_ing_drop_ready          (cbuf_ing_drop_ready[port]),
-      .ing_cbuf_drop_cells          (ing_cbuf_drop_cells[port]),
-      .ing_cbuf_drop_num_cells      (ing_cbuf_drop_num_cells[port]),
-      .ing_cbuf_drop_cells_only     (ing_cbuf_drop_cells_only[port]),
-      .egr_cbuf_pop_valid           (egr_cbuf_pop_valid[port]),
-      .egr_cbuf_pop_class           (egr_cbuf_pop_class[port]),
-      .cbuf_egr_pop_credit          (cbuf_egr_pop_credit[port]),
-      .cbuf_egr_desc_valid          (cbuf_egr_desc_valid[port]),
-      .cbuf_egr_desc_empty          (cbuf_egr_desc_empty[port]),
-      .cbuf_egr_desc_class          (cbuf_egr_desc_class[port]),
-      .cbuf_egr_desc_idx            (cbuf_egr_desc_idx[port]),
-      .cbuf_egr_desc                (cbuf_egr_desc[port]),
-      .cbuf_egr_voq_nonempty        (cbuf_egr_voq_nonempty[port]),
-      .egr_cbuf_rd_valid            (egr_cbuf_rd_valid[port]),
-      .egr_cbuf_rd_ptr              (egr_cbuf_rd_ptr[port]),
-      .egr_cbuf_rd_tag              (egr_cbuf_rd_tag[port]),
-      .egr_cbuf_rd_keep             (egr_cbuf_rd_keep[port]),
-      .cbuf_egr_rd_credit           (cbuf_egr_rd_credit[port]),
-      .cbuf_egr_rd_valid            (cbuf_egr_rd_valid[port]),
-      .cbuf_egr_rd_tag              (cbuf_egr_rd_tag[port]),
-      .cbuf_egr_rd_data             (cbuf_egr_rd_data[port]),
-      .cbuf_egr_rd_uncorrectable    (cbuf_egr_rd_uncorrectable[port]),
-      .egr_cbuf_free_valid          (egr_cbuf_free_valid[port]),
-      .egr_cbuf_free_idx            (egr_cbuf_free_idx[port]),
-      .egr_cbuf_free_answer         (egr_cbuf_free_answer[port]),
-      .egr_cbuf_free_cells          (egr_cbuf_free_cells[port]),
-      .egr_cbuf_free_lead           (egr_cbuf_free_lead[port]),
-      .cbuf_egr_split_room          (cbuf_egr_split_room[port]),
-      .egr_cbuf_split_take_valid    (egr_cbuf_split_take_valid[port]),
-      .egr_cbuf_split_take_cells    (egr_cbuf_split_take_cells[port]),
-      .trk_cbuf_split_return_valid  (trk_cbuf_split_return_valid[port]),
-      .trk_cbuf_split_return_cells  (trk_cbuf_split_return_cells[port]),
-      .ctn_fenced                   (ctn_fenced[port]),
-      .ctn_purge                    (ctn_purge),
-      .ctn_purge_fence              (ctn_purge_fence),
-      .ctn_unavail                  (ctn_unavail),
-      .cbuf_ctn_purge_done          (cbuf_ctn_purge_done[port]),
-      .cbuf_egr_purged_posted       (cbuf_egr_purged_posted[port]),
-      .ntb_ctl_rx_credit            (ntb_ctl_rx_credit[port]),
-      .cbuf_regs_err                (cbuf_regs_err[port]),
-      .cbuf_regs_cell_corrected     (cbuf_regs_cell_corrected[port]),
-      .cbuf_regs_bar0_drop          (cbuf_regs_bar0_drop[port]),
-      .regs_cbuf_ecc_inject         (regs_cbuf_ecc_inject[port]),
-      .cbuf_regs_ecc_inject_done    (cbuf_regs_ecc_inject_done[port])
-    );
-
-
-    kntb_egress #(
-      .PORT(port)
-    ) u_egress (
-      .clk                        (clk),
-      .rst_n                      (rst_sync_n),
-      .ctl_egr_port_cfg           (ctl_ntb_port_cfg[port]),
-      .regs_egr_cfg               (slice_cfg),
-      .cbuf_egr_voq_nonempty      (egr_voq_nonempty[port]),
-      .egr_cbuf_pop_valid         (egr_pop_valid[port]),
-      .egr_cbuf_pop_class         (egr_pop_class[port]),
-      .cbuf_egr_pop_credit        (egr_pop_credit[port]),
-      .cbuf_egr_desc_valid        (egr_desc_valid[port]),
-      .cbuf_egr_desc_empty        (egr_desc_empty[port]),
-      .cbuf_egr_desc_class        (egr_desc_class[port]),
-      .cbuf_egr_desc_idx          (egr_desc_idx[port]),
-      .cbuf_egr_desc              (egr_desc[port]),
-      .egr_cbuf_rd_valid          (egr_rd_valid[port]),
-      .egr_cbuf_rd_ptr            (egr_rd_ptr[port]),
-      .egr_cbuf_rd_tag            (egr_rd_tag[port]),
-      .egr_cbuf_rd_keep           (egr_rd_keep[port]),
-      .cbuf_egr_rd_credit         (egr_rd_credit[port]),
-      .cbuf_egr_rd_valid          (egr_ret_valid[port]),
-      .cbuf_egr_rd_tag            (egr_ret_tag[port]),
-      .cbuf_egr_rd_data           (egr_ret_data[port]),
-      .cbuf_egr_rd_uncorrectable  (egr_ret_uncorrectable[port]),
-      .egr_cbuf_free_valid        (egr_free_valid[port]),
-      .egr_cbuf_free_idx          (egr_free_idx[port]),
-      .egr_cbuf_free_answer       (egr_free_answer[port]),
-      .egr_cbuf_free_cells        (egr_free_cells[port]),
-      .egr_cbuf_free_lead         (egr_free_lead[port]),
-      .ing_egr_posted_enq_seq     (egr_posted_enq_seq[port]),
-      .ing_egr_contain_epoch      (ing_egr_contain_epoch),
-      .cbuf_egr_purged_posted     (egr_purged_posted[port]),
-      .local_egr_valid            (local_egr_valid[port]),
-      .local_egr_tlp              (local_egr_tlp[port]),
-      .local_egr_read             (local_egr_read[port]),
-      .egr_local_pop              (egr_local_pop[port]),
-      .egr_local_retired_seq      (egr_local_retired_seq[port]),
-      .msix_egr_valid             (msix_egr_valid[port]),
-      .msix_egr_tlp               (msix_egr_tlp[port]),
-      .egr_msix_pop               (egr_msix_pop[port]),
-      .trk_egr_avail              (trk_egr_avail[port]),
-      .trk_egr_free_tag           (trk_egr_free_tag[port]),
-      .trk_egr_head_next          (trk_egr_head_next[port]),
-      .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
-      .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
-      .trk_egr_cancel_valid       (trk_egr_cancel_valid[port]),
-      .trk_egr_cancel_source      (trk_egr_cancel_source[port]),
-      .trk_egr_cancel_index       (trk_egr_cancel_index[port]),
-      .cbuf_egr_split_room        (cbuf_egr_split_room[port]),
-      .egr_cbuf_split_take_valid  (egr_cbuf_split_take_valid[port]),
-      .egr_cbuf_split_take_cells  (egr_cbuf_split_take_cells[port]),
-      .ntb_ctl_tx_valid           (ntb_ctl_tx_valid[port]),
-      .ntb_ctl_tx_data            (ntb_ctl_tx_data[port]),
-      .ntb_ctl_tx_sop             (ntb_ctl_tx_sop[port]),
-      .ntb_ctl_tx_hdr             (ntb_ctl_tx_hdr[port]),
-      .ctl_ntb_tx_ready           (ctl_ntb_tx_ready[port]),
-      .ctl_ntb_tx_credit          (ctl_ntb_tx_credit[port]),
-      .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite[port]),
-      .ctn_egr_fenced             (ctn_fenced[port]),
-      .ctn_egr_unavail            (ctn_unavail),
-      .ctn_egr_purge              (ctn_purge),
-      .ctn_egr_purge_fence        (ctn_purge_fence),
-      .ctn_egr_stale_drop         (ctn_stale_drop),
-      .egr_ctn_purge_done         (egr_ctn_purge_done[port]),
-      .egr_ctn_marks_held         (egr_ctn_marks_held[port]),
-      .egr_ctn_stall              (egr_ctn_stall[port]),
-      .egr_stats_valid            (egr_stats_valid[port]),
-      .egr_stats_source           (egr_stats_source[port]),
-      .egr_stats_bytes            (egr_stats_bytes[port]),
-      .egr_stats_stall            (egr_stats_stall[port]),
-      .egr_regs_err               (egr_regs_err[port]),
-      .egr_regs_read_drop         (egr_regs_read_drop[port]),
-      .egr_regs_msix_drop         (egr_regs_msix_drop[port]),
-      .egr_regs_stale_drop        (egr_regs_stale_drop[port])
-    );
-
-    kntb_tracker #(
-      .PORT(port)
-    ) u_tracker (
-      .clk                        (clk),
-      .rst_n                      (rst_sync_n),
-      .regs_trk_cfg               (slice_cfg),
-      .ctl_trk_rcb_128            (ctl_trk_rcb_128),
-      .trk_egr_avail              (trk_egr_avail[port]),
-      .trk_egr_free_tag           (trk_egr_free_tag[port]),
-      .trk_egr_head_next          (trk_egr_head_next[port]),
-      .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
-      .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
-      .trk_egr_cancel_valid       (trk_egr_cancel_valid[port]),
-      .trk_egr_cancel_source      (trk_egr_cancel_source[port]),
-      .trk_egr_cancel_index       (trk_egr_cancel_index[port]),
-      .ing_trk_lookup_valid       (ing_trk_lookup_valid[port]),
-      .trk_ing_lookup_ready       (trk_ing_lookup_ready[port]),
-      .ing_trk_lookup_hdr         (ing_trk_lookup_hdr[port]),
-      .trk_ing_result_valid       (trk_ing_result_valid[port]),
-      .trk_ing_result             (trk_ing_result[port]),
-      .ing_trk_op_credit          (ing_trk_op_credit[port]),
-      .ing_trk_held_valid         (ing_trk_held_valid[port]),
-      .ing_trk_held_dropped       (ing_trk_held_dropped[port]),
-      .ing_trk_held_cells         (ing_trk_held_cells[port]),
-      .ing_trk_held_entry         (ing_trk_held_entry[port]),
-      .ing_trk_held_desc          (ing_trk_held_desc[port]),
-      .ing_trk_lookup_idle        (ing_trk_lookup_idle[port]),
-      .ctn_purge                  (ctn_purge),
-      .ctn_purge_fence            (ctn_purge_fence),
-      .trk_ctn_purge_done         (trk_ctn_purge_done[port]),
-      .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid[port]),
-      .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells[port]),
-      .trk_regs_err               (trk_regs_err[port]),
-      .trk_regs_allocated         (trk_regs_allocated[port]),
-      .trk_regs_quarantined       (trk_regs_quarantined[port])
-    );
-
-    kntb_local #(
-      .PORT(port)
-    ) u_local (
+    ) u_slice (
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
-      .ctl_local_port_cfg        (ctl_ntb_port_cfg[port]),
-      .local_cbuf_pop_valid      (local_pop_valid[port]),
-      .local_cbuf_pop_class      (local_pop_class[port]),
-      .cbuf_local_pop_credit     (egr_pop_credit[port][port]),
-      .cbuf_local_voq_nonempty   (egr_voq_nonempty[port][port]),
-      .cbuf_local_desc_valid     (egr_desc_valid[port][port]),
-      .cbuf_local_desc_empty     (egr_desc_empty[port][port]),
-      .cbuf_local_desc_idx       (egr_desc_idx[port][port]),
-      .cbuf_local_desc           (egr_desc[port][port]),
-      .local_cbuf_free_valid     (local_free_valid[port]),
-      .local_cbuf_free_idx       (local_free_idx[port]),
-      .local_cbuf_free_answer    (local_free_answer[port]),
-      .ing_local_posted_enq_seq  (egr_posted_enq_seq[port]),
+      .ctl_ntb_rx_valid          (ctl_ntb_rx_valid[port]),
+      .ctl_ntb_rx_data           (ctl_ntb_rx_data[port]),
+      .ctl_ntb_rx_sop            (ctl_ntb_rx_sop[port]),
+      .ctl_ntb_rx_hdr            (ctl_ntb_rx_hdr[port]),
+      .ctl_ntb_rx_bar_hit        (ctl_ntb_rx_bar_hit[port]),
+      .ntb_ctl_rx_credit         (ntb_ctl_rx_credit[port]),
+      .ntb_ctl_tx_valid          (ntb_ctl_tx_valid[port]),
+      .ntb_ctl_tx_data           (ntb_ctl_tx_data[port]),
+      .ntb_ctl_tx_sop            (ntb_ctl_tx_sop[port]),
+      .ntb_ctl_tx_hdr            (ntb_ctl_tx_hdr[port]),
+      .ctl_ntb_tx_ready          (ctl_ntb_tx_ready[port]),
+      .ctl_ntb_tx_credit         (ctl_ntb_tx_credit[port]),
+      .ctl_ntb_tx_credit_infinite(ctl_ntb_tx_credit_infinite[port]),
+      .ctl_ntb_port_cfg          (ctl_ntb_port_cfg),
+      .egr_cbuf_pop_valid        (egr_cbuf_pop_valid[port]),
+      .egr_cbuf_pop_class        (egr_cbuf_pop_class[port]),
+      .cbuf_egr_pop_credit       (cbuf_egr_pop_credit[port]),
+      .cbuf_egr_desc_valid       (cbuf_egr_desc_valid[port]),
+      .cbuf_egr_desc_empty       (cbuf_egr_desc_empty[port]),
+      .cbuf_egr_desc_class       (cbuf_egr_desc_class[port]),
+      .cbuf_egr_desc_idx         (cbuf_egr_desc_idx[port]),
+      .cbuf_egr_desc             (cbuf_egr_desc[port]),
+      .cbuf_egr_voq_nonempty     (cbuf_egr_voq_nonempty[port]),
+      .egr_cbuf_rd_valid         (egr_cbuf_rd_valid[port]),
+      .egr_cbuf_rd_ptr           (egr_cbuf_rd_ptr[port]),
+      .egr_cbuf_rd_tag           (egr_cbuf_rd_tag[port]),
+      .egr_cbuf_rd_keep          (egr_cbuf_rd_keep[port]),
+      .cbuf_egr_rd_credit        (cbuf_egr_rd_credit[port]),
+      .cbuf_egr_rd_valid         (cbuf_egr_rd_valid[port]),
+      .cbuf_egr_rd_tag           (cbuf_egr_rd_tag[port]),
+      .cbuf_egr_rd_data          (cbuf_egr_rd_data[port]),
+      .cbuf_egr_rd_uncorrectable (cbuf_egr_rd_uncorrectable[port]),
+      .egr_cbuf_free_valid       (egr_cbuf_free_valid[port]),
+      .egr_cbuf_free_idx         (egr_cbuf_free_idx[port]),
+      .egr_cbuf_free_answer      (egr_cbuf_free_answer[port]),
+      .egr_cbuf_free_cells       (egr_cbuf_free_cells[port]),
+      .egr_cbuf_free_lead        (egr_cbuf_free_lead[port]),
+      .egr_pop_valid             (egr_pop_valid[port]),
+      .egr_pop_class             (egr_pop_class[port]),
+      .egr_pop_credit            (egr_pop_credit[port]),
+      .egr_desc_valid            (egr_desc_valid[port]),
+      .egr_desc_empty            (egr_desc_empty[port]),
+      .egr_desc_class            (egr_desc_class[port]),
+      .egr_desc_idx              (egr_desc_idx[port]),
+      .egr_desc                  (egr_desc[port]),
+      .egr_voq_nonempty          (egr_voq_nonempty[port]),
+      .egr_rd_valid              (egr_rd_valid[port]),
+      .egr_rd_ptr                (egr_rd_ptr[port]),
+      .egr_rd_tag                (egr_rd_tag[port]),
+      .egr_rd_keep               (egr_rd_keep[port]),
+      .egr_rd_credit             (egr_rd_credit[port]),
+      .egr_ret_valid             (egr_ret_valid[port]),
+      .egr_ret_tag               (egr_ret_tag[port]),
+      .egr_ret_data              (egr_ret_data[port]),
+      .egr_ret_uncorrectable     (egr_ret_uncorrectable[port]),
+      .egr_free_valid            (egr_free_valid[port]),
+      .egr_free_idx              (egr_free_idx[port]),
+      .egr_free_answer           (egr_free_answer[port]),
+      .egr_free_cells            (egr_free_cells[port]),
+      .egr_free_lead             (egr_free_lead[port]),
+      .local_pop_valid           (local_pop_valid[port]),
+      .local_pop_class           (local_pop_class[port]),
+      .local_free_valid          (local_free_valid[port]),
+      .local_free_idx            (local_free_idx[port]),
+      .local_free_answer         (local_free_answer[port]),
+      .egr_purged_posted         (egr_purged_posted[port]),
+      .ing_egr_posted_enq_seq    (ing_egr_posted_enq_seq[port]),
+      .egr_posted_enq_seq        (egr_posted_enq_seq[port]),
+      .ing_egr_contain_epoch     (ing_egr_contain_epoch[port]),
+      .ing_egr_contain_epochs    (ing_egr_contain_epoch),
+      .cbuf_egr_purged_posted    (cbuf_egr_purged_posted[port]),
+      .egr_stats_valid           (egr_stats_valid[port]),
+      .egr_stats_source          (egr_stats_source[port]),
+      .egr_stats_bytes           (egr_stats_bytes[port]),
+      .egr_stats_stall           (egr_stats_stall[port]),
+      .ctl_trk_rcb_128           (ctl_trk_rcb_128),
+      .regs_cfg                  (regs_cfg),
+      .regs_ing_fw_table         (regs_ing_fw_table[port]),
+      .regs_ing_seg_wr           (regs_ing_seg_wr[port]),
+      .regs_ing_seg_rd_req       (regs_ing_seg_rd_req[port]),
+      .regs_ing_seg_rd_index     (regs_ing_seg_rd_index[port]),
+      .ing_regs_seg_rd_valid     (ing_regs_seg_rd_valid[port]),
+      .ing_regs_seg_rd_data      (ing_regs_seg_rd_data[port]),
+      .regs_ing_lookup_commit    (regs_ing_lookup_commit[port]),
       .local_regs_req_valid      (local_regs_req_valid[port]),
       .regs_local_req_credit     (regs_local_req_credit[port]),
       .local_regs_req            (local_regs_req[port]),
       .regs_local_rsp_valid      (regs_local_rsp_valid[port]),
       .regs_local_rsp            (regs_local_rsp[port]),
-      .local_egr_valid           (local_egr_valid[port]),
-      .local_egr_tlp             (local_egr_tlp[port]),
-      .local_egr_read            (local_egr_read[port]),
-      .egr_local_pop             (egr_local_pop[port]),
-      .ctn_local_fenced          (ctn_fenced[port]),
-      .ctn_local_purge           (ctn_purge),
-      .ctn_local_purge_fence     (ctn_purge_fence),
-      .egr_local_retired_seq     (egr_local_retired_seq[port]),
+      .ing_regs_err              (ing_regs_err[port]),
+      .cbuf_regs_err             (cbuf_regs_err[port]),
+      .egr_regs_err              (egr_regs_err[port]),
+      .egr_regs_read_drop        (egr_regs_read_drop[port]),
+      .egr_regs_msix_drop        (egr_regs_msix_drop[port]),
+      .egr_regs_stale_drop       (egr_regs_stale_drop[port]),
+      .trk_regs_err              (trk_regs_err[port]),
+      .regs_msix_req_valid       (regs_msix_req_valid[port]),
+      .regs_msix_req             (regs_msix_req[port]),
+      .msix_regs_credit          (msix_regs_credit[port]),
+      .cbuf_regs_cell_corrected  (cbuf_regs_cell_corrected[port]),
+      .regs_cbuf_ecc_inject      (regs_cbuf_ecc_inject[port]),
+      .cbuf_regs_ecc_inject_done (cbuf_regs_ecc_inject_done[port]),
+      .trk_regs_allocated        (trk_regs_allocated[port]),
+      .trk_regs_quarantined      (trk_regs_quarantined[port]),
+      .local_regs_bar0_drop      (local_regs_bar0_drop[port]),
+      .cbuf_regs_bar0_drop       (cbuf_regs_bar0_drop[port]),
+      .ctn_fenced                (ctn_fenced[port]),
+      .ctn_unavail               (ctn_unavail),
+      .ctn_blocked               (ctn_blocked[port]),
+      .ctn_purge                 (ctn_purge),
+      .ctn_purge_fence           (ctn_purge_fence),
+      .ctn_stale_drop            (ctn_stale_drop),
+      .egr_ctn_stall             (egr_ctn_stall[port]),
+      .cbuf_ctn_purge_done       (cbuf_ctn_purge_done[port]),
+      .egr_ctn_purge_done        (egr_ctn_purge_done[port]),
+      .egr_ctn_marks_held        (egr_ctn_marks_held[port]),
+      .trk_ctn_purge_done        (trk_ctn_purge_done[port]),
       .local_ctn_purge_done      (local_ctn_purge_done[port]),
       .local_regs_read_drop      (local_regs_read_drop[port]),
-      .local_regs_bar0_drop      (local_regs_bar0_drop[port])
-    );
-
-    kntb_msix #(
-      .PORT(port)
-    ) u_msix (
-      .clk                    (clk),
-      .rst_n                  (rst_sync_n),
-      .ctl_msix_port_cfg      (ctl_ntb_port_cfg[port]),
-      .regs_msix_req_valid    (regs_msix_req_valid[port]),
-      .regs_msix_req          (regs_msix_req[port]),
-      .msix_regs_credit       (msix_regs_credit[port]),
-      .ing_msix_posted_enq_seq(egr_posted_enq_seq[port]),
-      .msix_egr_valid         (msix_egr_valid[port]),
-      .msix_egr_tlp           (msix_egr_tlp[port]),
-      .egr_msix_pop           (egr_msix_pop[port]),
-      .ctn_msix_fenced        (ctn_fenced[port]),
-      .ctn_msix_purge         (ctn_purge),
-      .ctn_msix_purge_fence   (ctn_purge_fence),
-      .egr_msix_retired_seq   (egr_local_retired_seq[port]),
-      .msix_regs_write_drop   (msix_regs_write_drop[port])
+      .msix_regs_write_drop      (msix_regs_write_drop[port]),
+      .ing_regs_drops            (ing_regs_drops[port])
     );
 
   end : g_port

@@ -24,35 +24,70 @@ bind kntb_top kntb_top_checker top_checker (
   .ntb_mgmt_rvalid(ntb_mgmt_rvalid)
 );
 
-// the charges of each buffer are read from its credit accounting
+// the enqueue port and the charges of each buffer are read inside its port slice
 bind kntb_top kntb_containment_checker containment_checker (
   .clk(clk),
   .rst_n(rst_sync_n),
-  .ing_cbuf_enq_valid(ing_cbuf_enq_valid),
-  .cbuf_ing_enq_ready(cbuf_ing_enq_ready),
-  .ing_cbuf_enq_op(ing_cbuf_enq_op),
-  .ing_cbuf_enq_dest(ing_cbuf_enq_dest),
-  .ing_cbuf_enq_class(ing_cbuf_enq_class),
-  .ing_cbuf_enq_link_idx(ing_cbuf_enq_link_idx),
-  .cbuf_ing_enq_idx(cbuf_ing_enq_idx),
+  .ing_cbuf_enq_valid('{
+    g_port[3].u_slice.ing_cbuf_enq_valid,
+    g_port[2].u_slice.ing_cbuf_enq_valid,
+    g_port[1].u_slice.ing_cbuf_enq_valid,
+    g_port[0].u_slice.ing_cbuf_enq_valid
+  }),
+  .cbuf_ing_enq_ready('{
+    g_port[3].u_slice.cbuf_ing_enq_ready,
+    g_port[2].u_slice.cbuf_ing_enq_ready,
+    g_port[1].u_slice.cbuf_ing_enq_ready,
+    g_port[0].u_slice.cbuf_ing_enq_ready
+  }),
+  .ing_cbuf_enq_op('{
+    g_port[3].u_slice.ing_cbuf_enq_op,
+    g_port[2].u_slice.ing_cbuf_enq_op,
+    g_port[1].u_slice.ing_cbuf_enq_op,
+    g_port[0].u_slice.ing_cbuf_enq_op
+  }),
+  .ing_cbuf_enq_dest('{
+    g_port[3].u_slice.ing_cbuf_enq_dest,
+    g_port[2].u_slice.ing_cbuf_enq_dest,
+    g_port[1].u_slice.ing_cbuf_enq_dest,
+    g_port[0].u_slice.ing_cbuf_enq_dest
+  }),
+  .ing_cbuf_enq_class('{
+    g_port[3].u_slice.ing_cbuf_enq_class,
+    g_port[2].u_slice.ing_cbuf_enq_class,
+    g_port[1].u_slice.ing_cbuf_enq_class,
+    g_port[0].u_slice.ing_cbuf_enq_class
+  }),
+  .ing_cbuf_enq_link_idx('{
+    g_port[3].u_slice.ing_cbuf_enq_link_idx,
+    g_port[2].u_slice.ing_cbuf_enq_link_idx,
+    g_port[1].u_slice.ing_cbuf_enq_link_idx,
+    g_port[0].u_slice.ing_cbuf_enq_link_idx
+  }),
+  .cbuf_ing_enq_idx('{
+    g_port[3].u_slice.cbuf_ing_enq_idx,
+    g_port[2].u_slice.cbuf_ing_enq_idx,
+    g_port[1].u_slice.cbuf_ing_enq_idx,
+    g_port[0].u_slice.cbuf_ing_enq_idx
+  }),
   .cbuf_egr_voq_nonempty(cbuf_egr_voq_nonempty),
   .buffer_dest_queued({
-    g_port[3].u_cellbuf.u_credit.dest_queued,
-    g_port[2].u_cellbuf.u_credit.dest_queued,
-    g_port[1].u_cellbuf.u_credit.dest_queued,
-    g_port[0].u_cellbuf.u_credit.dest_queued
+    g_port[3].u_slice.u_cellbuf.u_credit.dest_queued,
+    g_port[2].u_slice.u_cellbuf.u_credit.dest_queued,
+    g_port[1].u_slice.u_cellbuf.u_credit.dest_queued,
+    g_port[0].u_slice.u_cellbuf.u_credit.dest_queued
   }),
   .buffer_queued_descs({
-    g_port[3].u_cellbuf.u_credit.queued_descs,
-    g_port[2].u_cellbuf.u_credit.queued_descs,
-    g_port[1].u_cellbuf.u_credit.queued_descs,
-    g_port[0].u_cellbuf.u_credit.queued_descs
+    g_port[3].u_slice.u_cellbuf.u_credit.queued_descs,
+    g_port[2].u_slice.u_cellbuf.u_credit.queued_descs,
+    g_port[1].u_slice.u_cellbuf.u_credit.queued_descs,
+    g_port[0].u_slice.u_cellbuf.u_credit.queued_descs
   }),
   .buffer_queued_cells({
-    g_port[3].u_cellbuf.u_credit.queued_cells,
-    g_port[2].u_cellbuf.u_credit.queued_cells,
-    g_port[1].u_cellbuf.u_credit.queued_cells,
-    g_port[0].u_cellbuf.u_credit.queued_cells
+    g_port[3].u_slice.u_cellbuf.u_credit.queued_cells,
+    g_port[2].u_slice.u_cellbuf.u_credit.queued_cells,
+    g_port[1].u_slice.u_cellbuf.u_credit.queued_cells,
+    g_port[0].u_slice.u_cellbuf.u_credit.queued_cells
   }),
   .ctn_fenced(ctn_fenced),
   .ctn_unavail(ctn_unavail),
