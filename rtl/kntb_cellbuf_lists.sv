@@ -268,6 +268,7 @@ module kntb_cellbuf_lists
     end
   end
 
+  // link reads and parity
   assign walk_link = next_q[walk_link_idx];
   assign link_error = (refill_write && (^refill_link != next_parity_q[refill_idx_q]))
       || (walk_link_read && (^walk_link != next_parity_q[walk_link_idx]));

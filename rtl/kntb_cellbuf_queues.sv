@@ -604,6 +604,7 @@ module kntb_cellbuf_queues
       .wr_data(DESC_RAM_W'(e2_code))
   );
 
+  // return pipeline
   kntb_cellbuf_return #(
       .PORT(PORT)
   ) u_return (
