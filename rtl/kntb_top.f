@@ -28,6 +28,8 @@ rtl/kntb_cellbuf_desc_free.sv
 rtl/kntb_cellbuf_purge.sv
 rtl/kntb_cellbuf_pending.sv
 rtl/kntb_cellbuf_return.sv
+rtl/kntb_cellbuf_release.sv
+rtl/kntb_cellbuf_lists.sv
 rtl/kntb_cellbuf_queues.sv
 rtl/kntb_cellbuf_credit_account.sv
 rtl/kntb_cellbuf_credit_room.sv
@@ -76,4 +78,5 @@ rtl/kntb_regs_slice.sv
 rtl/kntb_contain_seq.sv
 rtl/kntb_contain.sv
 rtl/kntb_stats.sv
+rtl/kntb_port_slice.sv
 rtl/kntb_top.sv
