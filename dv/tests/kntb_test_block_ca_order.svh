@@ -1,7 +1,7 @@
 // host 2 keeps reads of 1 to 64 dws queued toward host 0 while hosts 1 and 3 write to host 2 in most cycles, with
 // the token buckets at their reset values. Host 2 takes posted writes slower than they come, so the writes back up
 // to the caps of buffers 1 and 3 and into hosts 1 and 3. Host 0 then withholds every credit and is blocked at a low
-// stall threshold, or is reset. Every read of host 2 toward host 0 that ends in a completer abort must get it within
+// stall threshold, in three rounds at 64, 96 and 128, or is reset. Every read of host 2 toward host 0 that ends in a completer abort must get it within
 // the containment limit of the block or the event, because a completion the bridge builds waits only for the posted
 // writes of its own source toward the requester
 class kntb_test_block_ca_order extends kntb_test_block_base;
@@ -9,7 +9,8 @@ class kntb_test_block_ca_order extends kntb_test_block_base;
   localparam int WRITER_LOW = 1;
   localparam int REQUESTER = 2;
   localparam int WRITER_HIGH = 3;
-  localparam int unsigned BLOCK_THRESHOLD = 64;
+  localparam int unsigned BLOCK_ROUNDS = 3;
+  localparam int unsigned BLOCK_THRESHOLDS[BLOCK_ROUNDS] = '{64, 96, 128};
   localparam int unsigned READ_DEPTH = 24;
   localparam int unsigned MAX_READ_DWS = 64;
   localparam int unsigned WARM_CYCLES = 1500;
@@ -22,12 +23,15 @@ class kntb_test_block_ca_order extends kntb_test_block_base;
   kntb_port_event_e kind;
   bit reading;
   kntb_read reads[$];
+  int unsigned rounds;
+  longint worst;
 
   function new(bit reset_instead = 1'b0, kntb_port_event_e kind = EVENT_FLR);
     super.new();
     this.reset_instead = reset_instead;
     this.kind = kind;
-    watchdog_cycles = 300000;
+    rounds = reset_instead ? 1 : BLOCK_ROUNDS;
+    watchdog_cycles = 600000;
   endfunction
 
   virtual function void configure();
@@ -77,6 +81,28 @@ class kntb_test_block_ca_order extends kntb_test_block_base;
   endtask
 
   virtual task body();
+    string what;
+    env.program_default();
+    env.mgmt.timeout_cycles(COMPLETER, SHORT_TIMEOUT);
+    env.mgmt.stall_threshold(REQUESTER, STALL_NEVER);
+    wait_credits();
+    if (!reset_instead) begin
+      env.model.port_may_block(COMPLETER);
+    end
+    skip_memory[COMPLETER] = 1'b1;
+    skip_memory[REQUESTER] = 1'b1;
+    worst = 0;
+    for (int round = 0; round < rounds; round++) begin
+      what = reset_instead ? $sformatf("reads toward a host reset by %s under writes toward the requester", kind.name()) :
+          $sformatf("reads toward a host blocked at stall threshold %0d under writes toward the requester",
+                    BLOCK_THRESHOLDS[round]);
+      one_round(round, what);
+    end
+    $display("worst CA of %0d rounds: %0d cycles after the %s (limit %0d)", rounds, worst,
+             reset_instead ? "event" : "block", CONTAINMENT_CYCLES);
+  endtask
+
+  task automatic one_round(int round, string what);
     longint from;
     longint reference;
     longint deadline;
@@ -87,22 +113,12 @@ class kntb_test_block_ca_order extends kntb_test_block_base;
     int unsigned answered;
     int unsigned open_at_deadline;
     int unsigned queued_writes;
-    string what;
 
-    what = reset_instead ? $sformatf("reads toward a host reset by %s under writes toward the requester", kind.name()) :
-        "reads toward a blocked host under writes toward the requester";
-    env.program_default();
-    env.mgmt.timeout_cycles(COMPLETER, SHORT_TIMEOUT);
-    env.mgmt.stall_threshold(REQUESTER, STALL_NEVER);
+    reads.delete();
+    toward[COMPLETER].delete();
     if (!reset_instead) begin
-      env.mgmt.stall_threshold(COMPLETER, BLOCK_THRESHOLD);
+      env.mgmt.stall_threshold(COMPLETER, BLOCK_THRESHOLDS[round]);
     end
-    wait_credits();
-    if (!reset_instead) begin
-      env.model.port_may_block(COMPLETER);
-    end
-    skip_memory[COMPLETER] = 1'b1;
-    skip_memory[REQUESTER] = 1'b1;
 
     // writes toward host 2 and reads toward host 0
     writing = 1'b1;
@@ -197,6 +213,9 @@ class kntb_test_block_ca_order extends kntb_test_block_base;
                               aborted, open_at_deadline),
                     $sformatf("worst CA %0d cycles after the %s (limit %0d)", figure_worst,
                               reset_instead ? "event" : "block", CONTAINMENT_CYCLES)});
+    if (figure_worst > worst) begin
+      worst = figure_worst;
+    end
     if (aborted == 0) begin
       kntb_error($sformatf("%s: no read ended in a CA, so the case was not reached", what));
     end
