@@ -6,6 +6,7 @@
 `include "kntb_test_fence_cuts.svh"
 `include "kntb_test_block_silent.svh"
 `include "kntb_test_walk_answers.svh"
+`include "kntb_test_fence_worst.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -33,6 +34,8 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_block_stale_msix block_stale_msix_test;
   kntb_test_contain_walk_pieces contain_walk_pieces_test;
   kntb_test_block_walk_abort_release block_walk_abort_release_test;
+  kntb_test_tracker_fence_worst tracker_fence_worst_test;
+  kntb_test_tracker_fence_backlog tracker_fence_backlog_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -133,6 +136,14 @@ function automatic kntb_test create_fault_test(string name);
     "block_walk_abort_release": begin
       block_walk_abort_release_test = new();
       return block_walk_abort_release_test;
+    end
+    "tracker_fence_worst": begin
+      tracker_fence_worst_test = new();
+      return tracker_fence_worst_test;
+    end
+    "tracker_fence_backlog": begin
+      tracker_fence_backlog_test = new();
+      return tracker_fence_backlog_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
