@@ -19,6 +19,8 @@ class kntb_test_fence_purge extends kntb_test_containment;
   localparam int unsigned BURST_LIMIT = 200;
   localparam int unsigned CPL_LIMIT = 50;
   localparam int unsigned REFUSED_CYCLES = 8;
+  localparam int unsigned BOUNDARY_LIMIT = 64;
+  localparam int unsigned EVENT_IDLE_CYCLES = 3;
   localparam int unsigned POSTED_BURST = 32;
   localparam int unsigned NP_BURST = 12;
   localparam int unsigned NP_BYTES = 64;
@@ -39,13 +41,14 @@ class kntb_test_fence_purge extends kntb_test_containment;
   int unsigned big_reads;
   logic [2:0] x_max_read_request;
   bit need_full;
+  bit send_after_event;
 
   bit head_addr[longint unsigned];
   int unsigned requesters_done;
   bit bursting;
 
   function new(string label, int unsigned small_reads, int unsigned small_bytes, int unsigned big_reads,
-               logic [2:0] x_max_read_request, bit need_full);
+               logic [2:0] x_max_read_request, bit need_full, bit send_after_event);
     super.new();
     this.label = label;
     this.small_reads = small_reads;
@@ -53,6 +56,7 @@ class kntb_test_fence_purge extends kntb_test_containment;
     this.big_reads = big_reads;
     this.x_max_read_request = x_max_read_request;
     this.need_full = need_full;
+    this.send_after_event = send_after_event;
     track_memory = 1'b0;
     watchdog_cycles = 250000;
   endfunction
@@ -195,6 +199,7 @@ class kntb_test_fence_purge extends kntb_test_containment;
     int unsigned idle_beats;
     bit spent;
     bit refused;
+    bit keep_sending;
     string what;
 
     what = $sformatf("%s, %s of port %0d", label, kind.name(), X);
@@ -336,11 +341,32 @@ class kntb_test_fence_purge extends kntb_test_containment;
       kntb_error($sformatf("%s: host %0d sent nothing in the burst before the event", what, X));
     end
 
-    // the event with the burst in the ingress
+    // the event with the burst in the ingress. A host that goes on sending takes its event in an idle beat after
+    // a tlp has ended, because the receive checker forgets a tlp that is in flight at the event
+    keep_sending = send_after_event && kind != EVENT_LINK_DOWN;
+    if (keep_sending) begin
+      env.controller[X].idle_percent = 100;
+      start = env.cycle;
+      while (env.controller[X].rx_current != null && env.cycle - start < BOUNDARY_LIMIT) begin
+        wait_cycles(1);
+      end
+      fork
+        begin
+          wait_cycles(EVENT_IDLE_CYCLES);
+          env.controller[X].idle_percent = 0;
+        end
+      join_none
+    end
+    env.controller[X].keep_credits = keep_sending;
     flr_before = env.controller[X].flr_done_count;
+    received_before = env.rx_monitor[X].tlp_count;
     contain(X, kind);
     bursting = 1'b0;
     measure_containment(X, kind, flr_before, what);
+    if (keep_sending) begin
+      $display("fence purge burst: %s, host %0d sent %0d tlps on the credits it held after the event", what, X,
+               env.rx_monitor[X].tlp_count - received_before);
+    end
     for (int d = 0; d < NUM_PORTS; d++) begin
       env.controller[d].withhold[CLS_P] = 1'b0;
       env.controller[d].withhold[CLS_NP] = 1'b0;
@@ -377,8 +403,12 @@ class kntb_test_fence_purge extends kntb_test_containment;
 
     round(EVENT_FLR, 0);
 
-    // readmitted, then the same load toward fresh addresses and a link down
+    // readmitted with nothing left to send, then the same load toward fresh addresses and a link down
+    env.controller[X].keep_credits = 1'b0;
+    env.controller[X].drop_pending();
+    env.controller[X].keep_credits = send_after_event;
     readmit(X);
+    env.controller[X].keep_credits = 1'b0;
     load_knobs();
     start = env.cycle;
     while (!holds_credits(X) && env.cycle - start < CREDIT_LIMIT) begin
@@ -390,6 +420,8 @@ class kntb_test_fence_purge extends kntb_test_containment;
       return;
     end
     round(EVENT_LINK_DOWN, ROUND_STRIDE);
+    env.controller[X].keep_credits = 1'b0;
+    env.controller[X].drop_pending();
 
     wait_hosts_idle();
     skip_memory = '{default: 1'b1};
@@ -400,14 +432,14 @@ endclass
 // 128 bytes until tracker 3 is full
 class kntb_test_tracker_fence_worst extends kntb_test_fence_purge;
   function new();
-    super.new("fence purge at the worst tracker load", 56, 32, 4, 3'd0, 1'b1);
+    super.new("fence purge at the worst tracker load", 56, 32, 4, 3'd0, 1'b1, 1'b0);
   endfunction
 endclass
 
-// a lighter tracker load (72 reads of 128 bytes and one 4 KB read per peer split at 512 bytes), with the largest
-// burst of host 3 in the ingress at the fence
+// a lighter tracker load (72 reads of 128 bytes and one 4 KB read per peer split at 512 bytes), with the burst of
+// host 3 in the ingress at the fence and, at the FLR, host 3 sending on the credits it still holds after the event
 class kntb_test_tracker_fence_backlog extends kntb_test_fence_purge;
   function new();
-    super.new("fence purge with a full ingress backlog", 24, 128, 1, 3'd2, 1'b0);
+    super.new("fence purge with a full ingress backlog", 24, 128, 1, 3'd2, 1'b0, 1'b1);
   endfunction
 endclass
