@@ -209,19 +209,25 @@ module kntb_tracker_first
   // A leave and the cancels of a cycle can end several reads at once, while the free FIFO
   // takes one of them per cycle, so the ended first entries wait here. An entry is listed until
   // the cycle in which it leaves the queue, so no later event of its read returns it again.
+  // The ends are registered before they reach the slots, and the first of them leaves from that
+  // register when the slots are empty, so the return is as early as a direct write would give.
+  // The listed entries, the head slot and the charge of every slot are kept in flops, so that
+  // neither the ends nor the uncharge decode the slots behind the read pointer.
   index_t return_slot_q[RETURN_DEPTH];
+  logic [RETURN_DEPTH-1:0] return_charged_q;
+  logic [ENTRIES-1:0] return_listed_q;
   return_ptr_t return_rd_ptr_q;
   return_ptr_t return_wr_ptr_q;
   return_ptr_t return_count;
-  logic [RETURN_DEPTH-1:0] slot_listed;
+  logic [ENDS-1:0] ended_valid_q;
+  index_t ended_index_q[ENDS];
+  logic [ENDS-1:0] ended_charged_q;
+  logic [ENDS-1:0] ended_before;
 
   always_comb begin
-    return_listed = '0;
-    for (int slot = 0; slot < RETURN_DEPTH; slot++) begin
-      return_ptr_t offset;
-      offset = return_ptr_t'(slot) - return_rd_ptr_q;
-      slot_listed[slot] = (offset & return_ptr_t'(RETURN_DEPTH - 1)) < return_count;
-      if (slot_listed[slot]) return_listed[return_slot_q[slot]] = 1'b1;
+    return_listed = return_listed_q;
+    for (int k = 0; k < ENDS; k++) begin
+      if (ended_valid_q[k]) return_listed[ended_index_q[k]] = 1'b1;
     end
   end
 
@@ -229,7 +235,12 @@ module kntb_tracker_first
   always_comb begin
     ending = '0;
     for (int k = 0; k < ENDS; k++) begin
-      ends[k] = candidate_valid[k] && !alive[k] && !return_listed[candidate[k]] &&
+      ended_before[k] = 1'b0;
+      for (int held = 0; held < ENDS; held++) begin
+        if (ended_valid_q[held] && ended_index_q[held] == candidate[k]) ended_before[k] = 1'b1;
+      end
+      ends[k] = candidate_valid[k] && !alive[k] && !return_listed_q[candidate[k]] &&
+          !ended_before[k] &&
           (retained[candidate[k]] || (retain_q && push_index_q == candidate[k]));
       for (int earlier = 0; earlier < k; earlier++) begin
         if (ends[earlier] && candidate[earlier] == candidate[k]) ends[k] = 1'b0;
@@ -238,31 +249,106 @@ module kntb_tracker_first
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_valid_q <= '0;
+      ended_charged_q <= '0;
+      for (int k = 0; k < ENDS; k++) begin
+        ended_index_q[k] <= '0;
+      end
+    end else begin
+      ended_valid_q <= ends;
+      for (int k = 0; k < ENDS; k++) begin
+        ended_index_q[k] <= candidate[k];
+        ended_charged_q[k] <= retain_charged_q[candidate[k]];
+      end
+    end
+  end
+
+  // head of the queue, from the slots or from the first registered end
+  index_t head_index_q;
+  logic head_charged_q;
+  logic queue_valid;
+  logic [ENDS-1:0] ended_first;
+  logic [ENDS-1:0] ended_written;
+  index_t first_index;
+  logic first_charged;
+  logic [$clog2(ENDS+1)-1:0] ended_count;
+
+  always_comb begin
+    ended_first = '0;
+    first_index = ended_index_q[0];
+    first_charged = ended_charged_q[0];
+    ended_count = '0;
+    for (int k = ENDS - 1; k >= 0; k--) begin
+      if (ended_valid_q[k]) begin
+        ended_first = ENDS'(1) << k;
+        first_index = ended_index_q[k];
+        first_charged = ended_charged_q[k];
+      end
+    end
+    for (int k = 0; k < ENDS; k++) begin
+      ended_count = ended_count + ($clog2(ENDS + 1))'(ended_valid_q[k]);
+    end
+  end
+
   assign return_count = return_wr_ptr_q - return_rd_ptr_q;
-  assign return_count_q = RETURN_COUNT_W'(return_count);
-  assign end_valid_q = return_count != '0;
-  assign end_index_q = return_slot_q[return_rd_ptr_q[RETURN_PTR_W-2:0]];
+  assign queue_valid = return_wr_ptr_q != return_rd_ptr_q;
+  assign ended_written = queue_valid ? ended_valid_q : ended_valid_q & ~ended_first;
+  assign return_count_q = RETURN_COUNT_W'(return_count) + RETURN_COUNT_W'(ended_count);
+  assign end_valid_q = queue_valid || ended_valid_q != '0;
+  assign end_index_q = queue_valid ? head_index_q : first_index;
+
+  // the head of the next cycle is the slot after the head or, when that is empty, the first
+  // end written in this cycle
+  index_t head_index_next;
+  logic head_charged_next;
+  logic [RETURN_PTR_W-2:0] head_next_slot;
+
+  always_comb begin
+    head_next_slot = return_rd_ptr_q[RETURN_PTR_W-2:0] + (RETURN_PTR_W - 1)'(queue_valid);
+    head_index_next = return_slot_q[head_next_slot];
+    head_charged_next = return_charged_q[head_next_slot];
+    if (return_count == return_ptr_t'(queue_valid)) begin
+      for (int k = ENDS - 1; k >= 0; k--) begin
+        if (ended_written[k]) begin
+          head_index_next = ended_index_q[k];
+          head_charged_next = ended_charged_q[k];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int slot = 0; slot < RETURN_DEPTH; slot++) begin
         return_slot_q[slot] <= '0;
       end
+      return_charged_q <= '0;
+      return_listed_q <= '0;
+      head_index_q <= '0;
+      head_charged_q <= 1'b0;
       return_rd_ptr_q <= '0;
       return_wr_ptr_q <= '0;
     end else begin
       return_ptr_t write_ptr;
       write_ptr = return_wr_ptr_q;
+      // the entry at the head is listed, so it never ends in the cycle it leaves
+      if (queue_valid) begin
+        return_rd_ptr_q <= return_rd_ptr_q + 1'b1;
+        return_listed_q[head_index_q] <= 1'b0;
+      end
       for (int k = 0; k < ENDS; k++) begin
-        if (ends[k]) begin
-          return_slot_q[write_ptr[RETURN_PTR_W-2:0]] <= candidate[k];
+        if (ended_written[k]) begin
+          return_slot_q[write_ptr[RETURN_PTR_W-2:0]] <= ended_index_q[k];
+          return_charged_q[write_ptr[RETURN_PTR_W-2:0]] <= ended_charged_q[k];
+          return_listed_q[ended_index_q[k]] <= 1'b1;
           write_ptr = write_ptr + 1'b1;
         end
       end
       return_wr_ptr_q <= write_ptr;
-      if (end_valid_q) begin
-        return_rd_ptr_q <= return_rd_ptr_q + 1'b1;
-      end
+      head_index_q <= head_index_next;
+      head_charged_q <= head_charged_next;
     end
   end
 
@@ -279,12 +365,20 @@ module kntb_tracker_first
   kntb_port_t owed_turn_q;
   logic end_charged;
   logic stage_uncharge;
-  logic stage_owed;
-  logic [TRK_W:0] owed_plus_one[NUM_PORTS];
-  logic [TRK_W:0] owed_plus_two[NUM_PORTS];
-  logic [TRK_W:0] owed_less_one[NUM_PORTS];
+  // Every count is kept with three neighbours of it in flops, so that the events of the cycle
+  // select the next values among registered sums. The selection sits after the late release
+  // decision, where a shared adder would add a carry chain.
+  localparam int unsigned LADDER = 7;
+  localparam int unsigned LADDER_ZERO = 2;
 
-  assign end_charged = end_valid_q && retain_charged_q[end_index_q];
+  typedef logic [TRK_W:0] owed_t;
+
+  owed_t owed_plus_one_q[NUM_PORTS];
+  owed_t owed_plus_two_q[NUM_PORTS];
+  owed_t owed_less_one_q[NUM_PORTS];
+  owed_t owed_ladder[NUM_PORTS][LADDER];
+
+  assign end_charged = queue_valid ? head_charged_q : ended_valid_q != '0 && first_charged;
   assign stage_uncharge = stage_uncharge_valid_q && !retain;
 
   // round robin from the source after the one served last
@@ -301,16 +395,19 @@ module kntb_tracker_first
   end
 
   assign end_uncharge_take = |end_uncharge_pending;
-  assign stage_owed = stage_uncharge && end_uncharge_take;
   assign charge_uncharge_valid = stage_uncharge || end_uncharge_take;
   assign charge_uncharge_source = end_uncharge_take ? end_uncharge_source : stage_uncharge_source_q;
 
-  // the sums come from flops, and the events of the cycle only select among them
+  // counts from two below to four above the owed count
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
-      owed_plus_one[source] = end_uncharge_q[source] + 1'b1;
-      owed_plus_two[source] = end_uncharge_q[source] + (TRK_W + 1)'(2);
-      owed_less_one[source] = end_uncharge_q[source] - 1'b1;
+      owed_ladder[source][0] = owed_less_one_q[source] - 1'b1;
+      owed_ladder[source][1] = owed_less_one_q[source];
+      owed_ladder[source][2] = end_uncharge_q[source];
+      owed_ladder[source][3] = owed_plus_one_q[source];
+      owed_ladder[source][4] = owed_plus_two_q[source];
+      owed_ladder[source][5] = owed_plus_two_q[source] + 1'b1;
+      owed_ladder[source][6] = owed_plus_two_q[source] + owed_t'(2);
     end
   end
 
@@ -320,6 +417,9 @@ module kntb_tracker_first
       owed_turn_q <= '0;
       for (int source = 0; source < NUM_PORTS; source++) begin
         end_uncharge_q[source] <= '0;
+        owed_plus_one_q[source] <= owed_t'(1);
+        owed_plus_two_q[source] <= owed_t'(2);
+        owed_less_one_q[source] <= '1;
       end
     end else begin
       if (retain) begin
@@ -328,19 +428,41 @@ module kntb_tracker_first
       if (end_uncharge_take) begin
         owed_turn_q <= end_uncharge_source + 1'b1;
       end
+      // The release decision and the source of the returned entry arrive late, the source
+      // through the tracker, so they only select among four sets of counts formed without them.
       for (int source = 0; source < NUM_PORTS; source++) begin
-        logic [1:0] added;
+        logic owed_here;
         logic taken;
-        added = 2'(end_charged && end_source == kntb_port_t'(source)) +
-            2'(stage_owed && stage_uncharge_source_q == kntb_port_t'(source));
+        logic staged;
+        logic end_here;
+        int unsigned step;
+        owed_t next_owed[4];
+        owed_here = stage_uncharge_valid_q && end_uncharge_take &&
+            stage_uncharge_source_q == kntb_port_t'(source);
         taken = end_uncharge_take && end_uncharge_source == kntb_port_t'(source);
-        if (added == 2'd2 && !taken) begin
-          end_uncharge_q[source] <= owed_plus_two[source];
-        end else if (added == 2'd2 || (added == 2'd1 && !taken)) begin
-          end_uncharge_q[source] <= owed_plus_one[source];
-        end else if (added == 2'd0 && taken) begin
-          end_uncharge_q[source] <= owed_less_one[source];
+        staged = owed_here && !retain;
+        end_here = end_charged && end_source == kntb_port_t'(source);
+        for (int neighbour = 0; neighbour < 4; neighbour++) begin
+          owed_t no_stage;
+          owed_t one_stage;
+          owed_t no_stage_end;
+          owed_t one_stage_end;
+          step = taken ? LADDER_ZERO - 1 : LADDER_ZERO;
+          no_stage = owed_ladder[source][step+neighbour-1];
+          no_stage_end = owed_ladder[source][step+neighbour];
+          one_stage = owed_ladder[source][step+neighbour];
+          one_stage_end = owed_ladder[source][step+neighbour+1];
+          case ({staged, end_here})
+            2'b11: next_owed[neighbour] = one_stage_end;
+            2'b10: next_owed[neighbour] = one_stage;
+            2'b01: next_owed[neighbour] = no_stage_end;
+            default: next_owed[neighbour] = no_stage;
+          endcase
         end
+        owed_less_one_q[source] <= next_owed[0];
+        end_uncharge_q[source] <= next_owed[1];
+        owed_plus_one_q[source] <= next_owed[2];
+        owed_plus_two_q[source] <= next_owed[3];
       end
     end
   end
