@@ -43,12 +43,47 @@ module kntb_cellbuf_credit_grant
   count_t window_headers;
 
   always_comb begin
-    window_cells   = '0;
-    window_headers = '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       in_window[cls] = hold_q[cls] != '0;
-      window_cells   = window_cells + (in_window[cls] ? held_cells_q[cls] : '0);
-      window_headers = window_headers + (in_window[cls] ? held_headers_q[cls] : '0);
+    end
+  end
+
+  // The window sums of the next cycle are registered for the holds that stay open and, for
+  // every class, with its own grant added. The decision only registers which class it granted,
+  // and the sums are selected from flops in the next cycle, so no adder follows the decision.
+  count_t staying_cells;
+  count_t staying_headers;
+  count_t [NUM_CLASSES-1:0] granted_cells;
+  count_t [NUM_CLASSES-1:0] granted_headers;
+  count_t staying_cells_q;
+  count_t staying_headers_q;
+  count_t [NUM_CLASSES-1:0] granted_cells_q;
+  count_t [NUM_CLASSES-1:0] granted_headers_q;
+  logic [NUM_CLASSES-1:0] granted_q;
+
+  always_comb begin
+    staying_cells   = '0;
+    staying_headers = '0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (hold_q[cls] > HOLD_W'(1)) begin
+        staying_cells   = staying_cells + held_cells_q[cls];
+        staying_headers = staying_headers + held_headers_q[cls];
+      end
+    end
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      granted_cells[cls]   = staying_cells + grant_cost[cls];
+      granted_headers[cls] = staying_headers + header_grant[cls];
+    end
+  end
+
+  always_comb begin
+    window_cells   = staying_cells_q;
+    window_headers = staying_headers_q;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (granted_q[cls]) begin
+        window_cells   = granted_cells_q[cls];
+        window_headers = granted_headers_q[cls];
+      end
     end
   end
 
@@ -92,17 +127,33 @@ module kntb_cellbuf_credit_grant
       hold_q <= '0;
       held_cells_q <= '0;
       held_headers_q <= '0;
+      staying_cells_q <= '0;
+      staying_headers_q <= '0;
+      granted_cells_q <= '0;
+      granted_headers_q <= '0;
+      granted_q <= '0;
     end else begin
       grant_q <= grant_next;
       grant_port_q <= grant_next;
+      // A class out of the window loads its candidate in every cycle, which is the grant's own
+      // value in the cycle it is granted, so the decision enables none of these counts.
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        if (grant_found && grant_class == kntb_class_e'(cls)) begin
-          hold_q[cls] <= HOLD_W'(WINDOW);
+        if (!in_window[cls]) begin
           held_cells_q[cls] <= grant_cost[cls];
           held_headers_q[cls] <= header_grant[cls];
+        end
+        if (grant_found && grant_class == kntb_class_e'(cls)) begin
+          hold_q[cls] <= HOLD_W'(WINDOW);
         end else if (hold_q[cls] != '0) begin
           hold_q[cls] <= hold_q[cls] - HOLD_W'(1);
         end
+      end
+      staying_cells_q <= staying_cells;
+      staying_headers_q <= staying_headers;
+      granted_cells_q <= granted_cells;
+      granted_headers_q <= granted_headers;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        granted_q[cls] <= grant_found && grant_class == kntb_class_e'(cls);
       end
       if (grant_found) begin
         next_class_q <= (grant_class == CLS_CPL) ? 2'd0 : 2'(grant_class) + 2'd1;
