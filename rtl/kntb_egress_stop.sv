@@ -47,7 +47,6 @@ module kntb_egress_stop
   logic [DISCARD_PTR_W-1:0] take_ptr_q;
   logic [DISCARD_PTR_W-1:0] sent_ptr_q;
   logic [DISCARD_PTR_W-1:0] sent_ptr_next;
-  logic stop_beat_q;
   logic [LEN_W:0] open_halves_q;
   logic open_stopped_q;
   logic [LEN_W:0] open_halves_next;
@@ -87,8 +86,8 @@ module kntb_egress_stop
   // the port is fenced is therefore removed from the beat here, and so is
   // every discarded piece. A beat left empty is taken from the data side
   // without being sent. The TLP in progress is finished. The decision is
-  // taken when the data side loads a beat, so a beat that is waiting for
-  // ready is never changed.
+  // taken when a beat enters the transmit register, so a beat that is
+  // waiting for ready is never changed.
   function automatic logic [LEN_W:0] tlp_halves(input kntb_tlp_type_e tlp_type,
                                                 input logic [LEN_W-1:0] length);
     if (!tlp_has_data(tlp_type)) begin
@@ -115,8 +114,8 @@ module kntb_egress_stop
         slot_keep[slot] = !stopped;
         halves = halves - 1'b1;
       end else if (xmit_tx_sop[slot]) begin
-        stopped = stop_beat_q || discard_q[pointer];
-        slot_refund[slot] = stop_beat_q && !discard_q[pointer];
+        stopped = ctn_stop_fenced || discard_q[pointer];
+        slot_refund[slot] = ctn_stop_fenced && !discard_q[pointer];
         slot_read[slot] = read_q[pointer];
         slot_msix[slot] = msix_q[pointer];
         pointer = pointer + 1'b1;
@@ -152,19 +151,43 @@ module kntb_egress_stop
     end
   end
 
-  assign ntb_ctl_tx_valid = xmit_tx_valid && (slot_keep != '0);
-  assign ntb_ctl_tx_data = {
-    slot_keep[1] ? xmit_tx_data[DATA_W-1:DATA_W/2] : (DATA_W / 2)'(0),
-    slot_keep[0] ? xmit_tx_data[DATA_W/2-1:0] : (DATA_W / 2)'(0)
-  };
-  assign ntb_ctl_tx_sop = xmit_tx_sop & slot_keep;
-  assign ntb_ctl_tx_hdr[0] = slot_keep[0] ? xmit_tx_hdr[0] : '0;
-  assign ntb_ctl_tx_hdr[1] = slot_keep[1] ? xmit_tx_hdr[1] : '0;
-  assign xmit_tx_ready = ctl_ntb_tx_ready || (slot_keep == '0);
+  // transmit register
+  // The kept beat is registered before the port, so that the stop decision and the select of
+  // the kept halves stay off the port. A beat left empty is still taken while the register waits.
+  logic tx_load;
+  logic tx_register_ready;
+
+  assign tx_register_ready = !ntb_ctl_tx_valid || ctl_ntb_tx_ready;
+  assign xmit_tx_ready = tx_register_ready || (slot_keep == '0);
+  assign tx_load = xmit_tx_valid && tx_register_ready && (slot_keep != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stop_beat_q <= 1'b0;
+      ntb_ctl_tx_valid <= 1'b0;
+      ntb_ctl_tx_sop <= '0;
+    end else begin
+      if (tx_register_ready) begin
+        ntb_ctl_tx_valid <= tx_load;
+      end
+      if (tx_load) begin
+        ntb_ctl_tx_sop <= xmit_tx_sop & slot_keep;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_load) begin
+      ntb_ctl_tx_data <= {
+        slot_keep[1] ? xmit_tx_data[DATA_W-1:DATA_W/2] : (DATA_W / 2)'(0),
+        slot_keep[0] ? xmit_tx_data[DATA_W/2-1:0] : (DATA_W / 2)'(0)
+      };
+      ntb_ctl_tx_hdr[0] <= slot_keep[0] ? xmit_tx_hdr[0] : '0;
+      ntb_ctl_tx_hdr[1] <= slot_keep[1] ? xmit_tx_hdr[1] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       open_halves_q <= '0;
       open_stopped_q <= 1'b0;
       sent_ptr_q <= '0;
@@ -175,9 +198,6 @@ module kntb_egress_stop
       stop_sched_refund <= (xmit_tx_valid && xmit_tx_ready) ? refund : '0;
       stop_regs_read_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_read & xmit_tx_sop & ~slot_keep : '0;
       stop_regs_msix_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_msix & xmit_tx_sop & ~slot_keep : '0;
-      if (!xmit_tx_valid || xmit_tx_ready) begin
-        stop_beat_q <= ctn_stop_fenced;
-      end
       if (xmit_tx_valid && xmit_tx_ready) begin
         open_halves_q <= open_halves_next;
         open_stopped_q <= open_stopped_next;

@@ -16,10 +16,15 @@ module kntb_egress_stop_checker
   input logic [NUM_SLOTS-1:0] xmit_tx_sop,
   input logic [NUM_SLOTS-1:0] slot_keep,
   input logic [NUM_SLOTS-1:0] slot_refund,
-  input logic stop_beat_q,
+  input logic stop_fenced,
   input logic [PTR_W-1:0] load_ptr_q,
   input logic [PTR_W-1:0] take_ptr_q,
-  input logic [PTR_W-1:0] sent_ptr_q
+  input logic [PTR_W-1:0] sent_ptr_q,
+  input logic ntb_ctl_tx_valid,
+  input kntb_beat_t ntb_ctl_tx_data,
+  input logic [NUM_SLOTS-1:0] ntb_ctl_tx_sop,
+  input kntb_tlp_hdr_t [NUM_SLOTS-1:0] ntb_ctl_tx_hdr,
+  input logic ctl_ntb_tx_ready
 );
 
   localparam int unsigned DEPTH = 1 << PTR_W;
@@ -65,8 +70,17 @@ module kntb_egress_stop_checker
   // credits come back only for starts removed while the stop is set
   a_refund_removed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_refund != '0 |-> stop_beat_q && ((slot_refund & ~xmit_tx_sop) == '0) &&
+      slot_refund != '0 |-> stop_fenced && ((slot_refund & ~xmit_tx_sop) == '0) &&
       ((slot_refund & slot_keep) == '0));
+
+  // a beat offered at the port stays as it is until it is taken
+  a_tx_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ntb_ctl_tx_valid && !ctl_ntb_tx_ready |=> ntb_ctl_tx_valid && $stable(ntb_ctl_tx_data) &&
+      $stable(ntb_ctl_tx_sop) && $stable(ntb_ctl_tx_hdr));
+
+  c_tx_held :
+  cover property (@(posedge clk) disable iff (!rst_n) ntb_ctl_tx_valid && !ctl_ntb_tx_ready);
 
   c_refund :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -77,19 +91,24 @@ endmodule
 bind kntb_egress_stop kntb_egress_stop_checker #(
     .PTR_W(DISCARD_PTR_W)
 ) u_stop_checker (
-  .clk            (clk),
-  .rst_n          (rst_n),
-  .issue_stop_load(issue_stop_load),
-  .issue_stop_read(issue_stop_read),
-  .issue_stop_msix(issue_stop_msix),
-  .issue_stop_take(issue_stop_take),
-  .xmit_tx_valid  (xmit_tx_valid),
-  .xmit_tx_ready  (xmit_tx_ready),
-  .xmit_tx_sop    (xmit_tx_sop),
-  .slot_keep      (slot_keep),
-  .slot_refund    (slot_refund),
-  .stop_beat_q    (stop_beat_q),
-  .load_ptr_q     (load_ptr_q),
-  .take_ptr_q     (take_ptr_q),
-  .sent_ptr_q     (sent_ptr_q)
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .issue_stop_load  (issue_stop_load),
+  .issue_stop_read  (issue_stop_read),
+  .issue_stop_msix  (issue_stop_msix),
+  .issue_stop_take  (issue_stop_take),
+  .xmit_tx_valid    (xmit_tx_valid),
+  .xmit_tx_ready    (xmit_tx_ready),
+  .xmit_tx_sop      (xmit_tx_sop),
+  .slot_keep        (slot_keep),
+  .slot_refund      (slot_refund),
+  .stop_fenced      (ctn_stop_fenced),
+  .load_ptr_q       (load_ptr_q),
+  .take_ptr_q       (take_ptr_q),
+  .sent_ptr_q       (sent_ptr_q),
+  .ntb_ctl_tx_valid (ntb_ctl_tx_valid),
+  .ntb_ctl_tx_data  (ntb_ctl_tx_data),
+  .ntb_ctl_tx_sop   (ntb_ctl_tx_sop),
+  .ntb_ctl_tx_hdr   (ntb_ctl_tx_hdr),
+  .ctl_ntb_tx_ready (ctl_ntb_tx_ready)
 );
