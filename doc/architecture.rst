@@ -1046,9 +1046,10 @@ Transmit stop
 While ``ctn_egr_fenced`` is set the scheduler grants nothing, from the second cycle after it rises. Pieces granted
 before then are stopped at the transmit port. The egress follows the TLP boundaries of the beats leaving the data side
 (``ceil(length / 8)`` beat halves, or one half without data) and removes from a beat every TLP that starts in it while
-the stop is set, taking an empty beat without sending it and finishing the TLP in progress. Because the stop is
-sampled when the data side loads a beat, a beat that waits for ``ctl_ntb_tx_ready`` is never changed, and no TLP
-starts later than the third cycle after ``ctn_egr_fenced`` rises at the egress. A block stops nothing.
+the stop is set, taking an empty beat without sending it and finishing the TLP in progress. The kept beat is
+registered before the transmit port, which holds it while ``ctl_ntb_tx_ready`` is low, so a beat that waits for
+ready is never changed. The stop is read in the cycle a beat enters that register, and no TLP starts later than the
+third cycle after ``ctn_egr_fenced`` rises at the egress. A block stops nothing.
 
 A TLP removed for the stop took its header and data credits from the scheduler at its grant, and the controller
 never sees it. The stop gives those credits back, registered, in the cycle after the beat is taken, as one more
@@ -1164,16 +1165,16 @@ The packer (``kntb_txpack``) builds one beat per cycle from two 32-byte halves. 
 of payload, or one half without payload, and an internal piece carries its inline data in the first eight bytes of its
 half. The lower half continues the current TLP, or starts the oldest piece with ``sop[0]`` when all its cells are
 present. When the TLP in the lower half ends there, the next piece starts in the upper half with ``sop[1]`` if it is
-ready. Every byte outside a payload is sent as zero, and the output registers hold the beat while ``ctl_ntb_tx_ready``
-is low. The header of a piece with an uncorrectable cell is sent with ``poisoned`` set, and ``xmit_regs_err`` reports
+ready. Every byte outside a payload is sent as zero, and the output registers hold the beat until the transmit stop
+takes it. The header of a piece with an uncorrectable cell is sent with ``poisoned`` set, and ``xmit_regs_err`` reports
 ``ERR_ECC_UNCORR`` with that header. Two poisoned TLPs never start in one beat, which gives every poisoned piece
 exactly one error event.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A piece without cells reaches the transmit registers two cycles after it is accepted, and a piece with cells three
-cycles after its last cell returned. For 512-byte pieces read at one cell per cycle the packer sends one beat per
+A piece without cells reaches the packer's output registers two cycles after it is accepted, and a piece with cells
+three cycles after its last cell returned. The transmit stop adds one more register before the port. For 512-byte pieces read at one cell per cycle the packer sends one beat per
 cycle for a cell return latency of up to four cycles, and the cell buffer answers two cycles after the grant. The unit
 test (``xmit_unit``, grants and ready always high) measured a utilisation of 1.000 for 128 writes of 512 bytes and for
 128 completions of eight cells with offsets or joined tails at a latency of 4, and 0.942 and 0.890 for writes at 5 and
@@ -1318,7 +1319,8 @@ sends its own end event, so a first entry retained for it is still returned. A r
 the second register, and until then it is free in the entry state but in neither the FIFO nor the queue. Its uncharge
 is dropped, and the uncharges of other entries reach the counts one cycle later than the release. The retained first entries of the reads that end in a cycle are written to
 a return queue of ``TRK_RETURN_DEPTH`` (8) indexes in flops, and the queue writes its head to the free FIFO once per
-cycle, beside the registered release. The FIFO thus takes at most two writes per cycle. An entry stays in the retained
+cycle, beside the registered release. The ends are registered before they reach the queue, and when the queue is
+empty the first of them goes to the free FIFO from that register, in the cycle a direct write would have given. The FIFO thus takes at most two writes per cycle. An entry stays in the retained
 state until it leaves the queue, and one that is in the queue is not taken as ended a second time, so an entry is never
 returned twice.
 
