@@ -293,7 +293,12 @@ module kntb_tracker_first
   end
 
   assign return_count = return_wr_ptr_q - return_rd_ptr_q;
-  assign queue_valid = return_wr_ptr_q != return_rd_ptr_q;
+  // queue_valid_q is a kept copy of a count above zero, to keep the pointers off the select of
+  // the returned entry
+  (* keep *) logic queue_valid_q;
+  return_ptr_t queue_count_next;
+
+  assign queue_valid = queue_valid_q;
   assign ended_written = queue_valid ? ended_valid_q : ended_valid_q & ~ended_first;
   assign return_count_q = RETURN_COUNT_W'(return_count) + RETURN_COUNT_W'(ended_count);
   assign end_valid_q = queue_valid || ended_valid_q != '0;
@@ -306,6 +311,10 @@ module kntb_tracker_first
   logic [RETURN_PTR_W-2:0] head_next_slot;
 
   always_comb begin
+    queue_count_next = return_count - return_ptr_t'(queue_valid);
+    for (int k = 0; k < ENDS; k++) begin
+      queue_count_next = queue_count_next + return_ptr_t'(ended_written[k]);
+    end
     head_next_slot = return_rd_ptr_q[RETURN_PTR_W-2:0] + (RETURN_PTR_W - 1)'(queue_valid);
     head_index_next = return_slot_q[head_next_slot];
     head_charged_next = return_charged_q[head_next_slot];
@@ -328,6 +337,7 @@ module kntb_tracker_first
       return_listed_q <= '0;
       head_index_q <= '0;
       head_charged_q <= 1'b0;
+      queue_valid_q <= 1'b0;
       return_rd_ptr_q <= '0;
       return_wr_ptr_q <= '0;
     end else begin
@@ -347,6 +357,7 @@ module kntb_tracker_first
         end
       end
       return_wr_ptr_q <= write_ptr;
+      queue_valid_q <= queue_count_next != '0;
       head_index_q <= head_index_next;
       head_charged_q <= head_charged_next;
     end
