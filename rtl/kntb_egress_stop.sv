@@ -154,20 +154,25 @@ module kntb_egress_stop
   // transmit register
   // The kept beat is registered before the port, so that the stop decision and the select of
   // the kept halves stay off the port. A beat left empty is still taken while the register waits.
+  // The valid that drives the port has a kept copy for the ready, so that the port load stays
+  // off the data side's ready. Synthesis would otherwise join the two equal registers.
   logic tx_load;
   logic tx_register_ready;
+  (* keep *) logic tx_valid_q;
 
-  assign tx_register_ready = !ntb_ctl_tx_valid || ctl_ntb_tx_ready;
+  assign tx_register_ready = !tx_valid_q || ctl_ntb_tx_ready;
   assign xmit_tx_ready = tx_register_ready || (slot_keep == '0);
   assign tx_load = xmit_tx_valid && tx_register_ready && (slot_keep != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ntb_ctl_tx_valid <= 1'b0;
+      tx_valid_q <= 1'b0;
       ntb_ctl_tx_sop <= '0;
     end else begin
       if (tx_register_ready) begin
         ntb_ctl_tx_valid <= tx_load;
+        tx_valid_q <= tx_load;
       end
       if (tx_load) begin
         ntb_ctl_tx_sop <= xmit_tx_sop & slot_keep;
