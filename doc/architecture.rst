@@ -1366,9 +1366,12 @@ held completions freed, or releasing it when it expects no more bytes. Every ent
 split-pool cells back, and the egress would issue the next sub-request with them, so a read that is still being issued
 is cancelled no later than the cycle in which the first of its entries goes to quarantine or is released. The egress is
 then told to stop the read (``trk_egr_cancel_valid``, ``_source``, ``_index``), and a sub-request allocated after the
-cancel is put in quarantine at allocation. The lookup, the splice of an errored head, a timeout and a purge walk each
-end a read at its head, and the read is still being issued when that head is the head of its source's open chain,
-which the allocation keeps in flops and moves with every promotion. The engine decides from a registered copy of its
+cancel is put in quarantine at allocation. The lookup ends a read at its head, and cancels it when that head is the
+head of its source's open chain, which the allocation keeps in flops and moves with every promotion. The splice of an
+errored entry, an end job, a timeout and a purge walk cancel the read of the entry they put in quarantine when the
+first entry of that read (``entry_first_q``) is the first entry of its source's open chain, compared from flops. An end
+job checks this at every entry, whether or not an earlier step cancelled the read, so an error held behind a head that
+ended with data also stops the egress before any cells go back. The engine decides from a registered copy of its
 entry, usable from its second cycle on the entry and not in the cycle after another write to it. Late bytes of the
 entry are the one write of the lookup that can be taken into the copy, as "Containment" describes. The engine itself
 writes only the ``state``, ``head``, ``age`` and ``held`` fields of an entry, never ``remaining``.

@@ -760,6 +760,10 @@ module kntb_tracker
     end
   end
 
+  index_t engine_entry_first;
+
+  assign engine_entry_first = entry_first_q[engine_entry_q];
+
   kntb_tracker_engine #(
       .PORT     (PORT),
       .ENTRIES  (ENTRIES),
@@ -814,6 +818,8 @@ module kntb_tracker
       .open_head_next     (open_head_next_q),
       .open_static        (open_static_q),
       .open_head          (open_head_q),
+      .open_first         (open_first_q),
+      .entry_first        (engine_entry_first),
       .purge_done         (trk_ctn_purge_done),
       .purge_frozen       (purge_frozen),
       .purge_block_hold   (purge_block_hold),

@@ -70,6 +70,8 @@ module kntb_tracker_engine
     input logic [NUM_PORTS-1:0] open_head_next,
     input kntb_trk_static_t open_static[NUM_PORTS],
     input logic [INDEX_W-1:0] open_head[NUM_PORTS],
+    input logic [INDEX_W-1:0] open_first[NUM_PORTS],
+    input logic [INDEX_W-1:0] entry_first,
     output logic [NUM_PORTS-1:0] purge_done,
     output logic [NUM_PORTS-1:0] purge_frozen,
     output logic purge_block_hold,
@@ -136,10 +138,9 @@ module kntb_tracker_engine
   kntb_trk_static_t abort_fields;
   logic quarantine_entry;
   logic release_entry;
-  logic [NUM_PORTS-1:0] head_open_q;
-  logic head_open;
+  logic [NUM_PORTS-1:0] read_open_q;
+  logic read_open;
   logic fence_splice;
-  logic end_cancel_q;
 
   assign engine_slot = !lookup_valid_l1;
   assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
@@ -147,22 +148,22 @@ module kntb_tracker_engine
   assign credit_ok = op_credits_q != '0;
 
   // reads still being issued
-  // A walk that ends a read being issued cancels it before any of its cells go back to the
-  // split-read pool, or the egress issues the next sub-request with them and the walk follows it
-  // to the end of the read. The head it starts from is matched with the head of the source's
-  // open chain, from flops. An end job needs no cancel, because the lookup that ended the head
-  // has cancelled the read already.
+  // Every walk and job that ends a read being issued cancels it before any of its cells go back
+  // to the split-read pool, or the egress issues the next sub-request with them and the job
+  // follows it to the end of the read. The entry is matched with the source's open chain by the
+  // first entry of its read, from flops, because an end job walks entries that are not the head
+  // of that chain and may find the read not yet cancelled.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_open_q <= '0;
+      read_open_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        head_open_q[port] <= open_chain[port] && open_head[port] == engine_entry_q;
+        read_open_q[port] <= open_chain[port] && open_first[port] == entry_first;
       end
     end
   end
 
-  assign head_open = head_open_q[engine_status.source] && open_chain[engine_status.source];
+  assign read_open = read_open_q[engine_status.source] && open_chain[engine_status.source];
   assign fence_splice = !purge_chain_q && engine_status.remaining == '0 &&
       !engine_status.errored && engine_status.has_successor;
 
@@ -305,7 +306,7 @@ module kntb_tracker_engine
                   engine_next = engine_status.errored ? ENG_END : ENG_SPLICE;
                   promote_valid = !engine_status.errored;
                   promote_index = engine_status.successor[INDEX_W-1:0];
-                  cancel_open[engine_status.source] = engine_status.errored && head_open;
+                  cancel_open[engine_status.source] = engine_status.errored && read_open;
                 end else if (!engine_status.chain_last) begin
                   finish_open[engine_status.source] = !engine_status.errored;
                   cancel_open[engine_status.source] = engine_status.errored;
@@ -322,7 +323,7 @@ module kntb_tracker_engine
             if (engine_slot) begin
               quarantine_entry = 1'b1;
               uncharge_valid = 1'b1;
-              cancel_open[engine_status.source] = end_cancel_q;
+              cancel_open[engine_status.source] = read_open;
             end
           end else if (engine_status.held != '0) begin
             park_step = 1'b1;
@@ -391,7 +392,7 @@ module kntb_tracker_engine
             if (engine_status.has_successor) begin
               engine_entry_next = engine_status.successor[INDEX_W-1:0];
               engine_next = ENG_END;
-              cancel_open[engine_status.source] = head_open;
+              cancel_open[engine_status.source] = read_open;
             end else if (!engine_status.chain_last) begin
               cancel_open[engine_status.source] = 1'b1;
             end
@@ -603,7 +604,6 @@ module kntb_tracker_engine
       purge_chain_q <= 1'b0;
       purge_chain_check_q <= 1'b0;
       purge_chain_done_q <= 1'b0;
-      end_cancel_q <= 1'b0;
       purge_source_q <= '0;
       purge_index_q <= '0;
       purge_done_q <= '0;
@@ -648,12 +648,6 @@ module kntb_tracker_engine
         purge_chain_done_q <= 1'b1;
       end else if (purge_source_advance) begin
         purge_chain_done_q <= 1'b0;
-      end
-      // kept until the first entry of the ended read goes to quarantine
-      if (engine_q == ENG_PURGE && engine_next == ENG_END) begin
-        end_cancel_q <= head_open;
-      end else if (quarantine_entry || engine_next == ENG_IDLE) begin
-        end_cancel_q <= 1'b0;
       end
       if (purge_chain_start) begin
         purge_chain_q <= 1'b1;

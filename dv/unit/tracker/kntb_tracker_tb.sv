@@ -1938,15 +1938,21 @@ module kntb_tracker_tb;
   // (case 0), or the head is answered with UR (case 1), or it is never answered and times out
   // (case 2), or the second is made the head and answered with UR (case 3). In case 4 nothing
   // is answered and the source is blocked, which ends the read by the purge walk without an
-  // error completion, while the egress of this port goes on issuing it. The sub-requests still
-  // in flight at the end are answered afterwards, and the tracker must drop those answers and
-  // empty its quarantine.
+  // error completion, while the egress of this port goes on issuing it. In case 5 the second
+  // sub-request is answered in full and the third sends 64 bytes and then a completion off its
+  // boundary, all held, so the head ends with data and the error sits two entries behind it.
+  // The sub-requests still in flight at the end are answered afterwards, and the tracker must
+  // drop those answers and empty its quarantine. No split-read cells may come back between the
+  // end of the read and its cancel.
   localparam int CHASE_SOURCE = 2;
   localparam int CHASE_SUBS = 32;
   localparam int CHASE_SUB_BYTES = 128;
   localparam int CHASE_POOL = 16;
   localparam int CHASE_POOL_DELAY = 3;
   localparam int CHASE_HEAD_DELAY = 300;
+  localparam int CHASE_EARLY_DELAY = 40;
+  localparam int CHASE_FIRST_PIECE = 64;
+  localparam int CHASE_MALFORMED_PIECE = 36;
 
   int chase_cases;
   int chase_after_end;
@@ -2015,6 +2021,17 @@ module kntb_tracker_tb;
     end
     r.sub_sent[k] = r.sub_bytes[k];
     r.sub_answered[k] = 1'b1;
+    return item;
+  endfunction
+
+  // a completion of a sub-request that ends off the completer's boundary, taken as a CA
+  function automatic lookup_item_t chase_malformed(read_c r, int k, int bytes);
+    lookup_item_t item;
+    item = block_late_piece(r, k, bytes, 1'b1);
+    item.malformed = 1'b1;
+    r.sub_refused[k] = 1'b1;
+    r.sub_answered[k] = 1'b1;
+    malformed_sent++;
     return item;
   endfunction
 
@@ -2268,6 +2285,10 @@ module kntb_tracker_tb;
     bit purge_done;
     longint end_time;
     longint last_issue_time;
+    lookup_item_t extra_item[$];
+    longint extra_time[$];
+    bit rest_sent;
+    int early_returns;
     allocs_on  = 1'b0;
     lookups_on = 1'b0;
     if (variant == 2) set_timeout(TIMEOUT_SHORT);
@@ -2281,6 +2302,8 @@ module kntb_tracker_tb;
     purge_done = variant != 4;
     end_time = 0;
     last_issue_time = now;
+    rest_sent = 1'b0;
+    early_returns = 0;
     foreach (answer_time[i]) begin
       answer_time[i] = -1;
       answer_sent[i] = 1'b0;
@@ -2316,6 +2339,9 @@ module kntb_tracker_tb;
       end
 
       // split-read pool of the egress
+      if (trk_cbuf_split_return_valid && r.ended && !r.cancelled && r.issued < r.subs) begin
+        early_returns++;
+      end
       if (trk_cbuf_split_return_valid) begin
         pool_back_time.push_back(now + CHASE_POOL_DELAY);
         pool_back_cells.push_back(int'(trk_cbuf_split_return_cells));
@@ -2349,6 +2375,11 @@ module kntb_tracker_tb;
                     ((k == 1) ? now + CHASE_HEAD_DELAY : -1);
                 answer_status[k] = (k == 0) ? CPL_SC : CPL_UR;
               end
+              5: begin
+                answer_time[k] = (k == 0) ? now + CHASE_HEAD_DELAY :
+                    ((k < 3) ? now + CHASE_EARLY_DELAY : -1);
+                answer_status[k] = CPL_SC;
+              end
               default: ;
             endcase
           end
@@ -2357,7 +2388,13 @@ module kntb_tracker_tb;
 
       // once the read has ended, and its purge is done, everything issued is answered
       if (ended && now > end_time + 300 && purge_done) begin
-        answered_all = 1'b1;
+        answered_all = extra_item.size() == 0;
+        if (variant == 5 && !rest_sent) begin
+          extra_item.push_back(block_late_piece(r, 2, r.sub_bytes[2] - r.sub_sent[2], 1'b0));
+          extra_time.push_back(now);
+          rest_sent = 1'b1;
+          answered_all = 1'b0;
+        end
         for (int i = 0; i < r.issued; i++) begin
           if (answer_time[i] < 0) begin
             answer_time[i] = now;
@@ -2368,11 +2405,26 @@ module kntb_tracker_tb;
       end
 
       // completer: one answer a cycle
-      if (trk_ing_lookup_ready) begin
+      if (trk_ing_lookup_ready && extra_item.size() != 0 && extra_time[0] <= now) begin
+        lookups.push_back(extra_item[0]);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = extra_item[0].hdr;
+        if (extra_item[0].expected) lookups_sent++;
+        else refused_sent++;
+        void'(extra_item.pop_front());
+        void'(extra_time.pop_front());
+      end else if (trk_ing_lookup_ready) begin
         for (int i = 0; i < CHASE_SUBS; i++) begin
           if (answer_time[i] >= 0 && answer_time[i] <= now && !answer_sent[i]) begin
             lookup_item_t item;
-            item = chase_answer(r, i, answer_status[i]);
+            if (variant == 5 && i == 2) begin
+              // the rest of the third sub-request follows as a completion off its boundary
+              item = block_late_piece(r, i, CHASE_FIRST_PIECE, 1'b1);
+              extra_item.push_back(chase_malformed(r, i, CHASE_MALFORMED_PIECE));
+              extra_time.push_back(now + 6);
+            end else begin
+              item = chase_answer(r, i, answer_status[i]);
+            end
             answer_sent[i] = 1'b1;
             lookups.push_back(item);
             ing_trk_lookup_valid = 1'b1;
@@ -2398,8 +2450,9 @@ module kntb_tracker_tb;
       if (r.sub_alloc_time[i] > end_time) after_end++;
     end
     $display(
-        "split read ended, case %0d: %0d of %0d sub-requests issued, %0d after its end, cancel %0d cycles after it",
-        variant, r.issued, r.subs, after_end, (cancel_time < 0) ? -1 : cancel_time - end_time);
+        "split read ended, case %0d: %0d of %0d sub-requests issued, %0d after its end, cancel %0d cycles after it, %0d returns between",
+        variant, r.issued, r.subs, after_end, (cancel_time < 0) ? -1 : cancel_time - end_time,
+        early_returns);
     if (!ended) begin
       error($sformatf("split read %0d of case %0d never ended", r.id, variant));
     end else begin
@@ -2409,6 +2462,11 @@ module kntb_tracker_tb;
       end
       if (r.issued < r.subs && !r.cancelled) begin
         error($sformatf("split read %0d of case %0d ended without a cancel", r.id, variant));
+      end
+      if (early_returns != 0) begin
+        error($sformatf(
+              "split read %0d of case %0d: %0d split-read returns after its end and before its cancel",
+              r.id, variant, early_returns));
       end
     end
     if (held.size() != 0 || trk_regs_allocated != '0 || trk_regs_quarantined != '0) begin
@@ -3127,7 +3185,7 @@ module kntb_tracker_tb;
     // split reads that end in error while later sub-requests are in flight
     chase_cases = 0;
     chase_after_end = 0;
-    for (int variant = 0; variant < 5; variant++) split_error_chase(variant);
+    for (int variant = 0; variant < 6; variant++) split_error_chase(variant);
 
     // answers of a head that a block of the own port holds
     block_late_rounds = 0;
@@ -3188,7 +3246,7 @@ module kntb_tracker_tb;
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
-        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 5 &&
+        refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 6 &&
         block_late_rounds == 2 && fence_splice_cases == 4 && walk_piece_rounds == 1 &&
         fence_drain_rounds == 1)
         begin
