@@ -627,7 +627,8 @@ Module                             Function
 
 The credit inputs, infinite flags, port sizes and boundary, weights, bucket and stall settings are registered at the
 egress boundary, and the issue stage holds two pieces, which lets the data side's ready reach the scheduler from a
-flop. The tracker allocation and the split-pool take are driven from the grant.
+flop. The tracker allocation and the split-pool take are loaded into flops at the grant and leave the egress in the
+next cycle.
 
 Prefetch
 ~~~~~~~~
@@ -729,9 +730,11 @@ tag, attributes and traffic class, the byte count and lower address of the whole
 The sub-requests of a read are granted in address order, and the next read of the source becomes the head only after
 the last one. The first sub-request needs only a tag. Every later one reserves its completion data in the split-read
 pool of the egress's own buffer. It is eligible only while ``cbuf_egr_split_room`` covers ``ceil(length / 16)`` cells
-and takes them in the cycle after its grant. While ``trk_egr_head_next`` of the source is set, every earlier
-sub-request has finished, and the sub-request is eligible without room and takes nothing. A split read therefore
-always completes, one sub-request at a time when the pool has no room.
+and takes them in the cycle after its grant. While ``trk_egr_head_next`` of the source is set in the grant cycle,
+every earlier sub-request has finished, and the sub-request is eligible without room and takes nothing. The flag is
+ignored while the allocation of the source granted in the cycle before is still on its way to the tracker, because
+the tracker has not cleared it yet. The flag only selects between room results formed from flops. A split read
+therefore always completes, one sub-request at a time when the pool has no room.
 
 A completion whose payload exceeds the requester's Max Payload Size ``P`` is cut. Its first piece ends on the last
 read completion boundary ``R`` (64 or 128 bytes, from ``rcb_128``) at or below ``P`` bytes from its first DW, and
@@ -921,8 +924,8 @@ tracker takes such a completion as a CA (see "Completion lookup"), and the piece
 Issue
 ~~~~~
 
-Requests carry requester ID = ``bdf`` of the port. A read sub-request carries ``trk_egr_free_tag`` (``{generation,
-index}``, or the index alone when ``tag10_enable`` is clear). Completions keep the restored requester ID and tag, and
+Requests carry requester ID = ``bdf`` of the port. A read sub-request carries the free tag that its allocation takes
+(``{generation, index}``, or the index alone when ``tag10_enable`` is clear, see "Allocation"). Completions keep the restored requester ID and tag, and
 carry completer ID = ``bdf`` and the byte count and lower address of their piece. The internal source's header is
 taken as built, with the completer ID or requester ID set to ``bdf``.
 
@@ -1222,18 +1225,28 @@ Allocation
 ~~~~~~~~~~
 
 Free entries wait in a free FIFO of 256 tags in flops, each with the generation it will be issued with, so
-``trk_egr_free_tag`` is the FIFO head. After reset it holds every index with generation 01. The egress allocates with
-``egr_trk_alloc_valid`` and ``kntb_trk_entry_t``, once per sub-request in address order, and the tracker links the
-sub-requests through one open-chain register per source. The first sub-request of a read is its head, a later one
-becomes the head when all before it have finished, and one allocated after that starts as the head. The FIFO is popped
-in the allocation cycle, and the entry, the link and the counts are written in the next cycle.
+``trk_egr_free_tag`` is the FIFO head and ``trk_egr_second_tag`` the entry behind it. After reset the FIFO holds
+every index with generation 01. The egress allocates with ``egr_trk_alloc_valid`` and ``kntb_trk_entry_t``, once per
+sub-request in address order, and the tracker links the sub-requests through one open-chain register per source. The
+first sub-request of a read is its head, a later one becomes the head when all before it have finished, and one
+allocated after that starts as the head.
+
+The allocation leaves a flop of the egress, so it reaches the tracker one cycle after its grant. The FIFO is popped in
+the cycle the allocation arrives, and the entry, the link and the counts are written in the next cycle. A grant takes
+``trk_egr_free_tag``, or ``trk_egr_second_tag`` while the allocation of the cycle before is still in flight, so a
+source can be granted a sub-request in every cycle. A later sub-request reserves pool cells unless
+``trk_egr_head_next`` of its source was set in its grant cycle and no allocation of the source arrived in that cycle.
+The tracker takes this decision from a registered copy of the flag, so it always agrees with the take of the egress.
 
 Each peer source owns 32 entries (``TRK_RESERVED_PER_SOURCE``), and the other 160 are shared. A source is charged for
 its active entries, its entries in quarantine and the retained first entries of its split reads. An entry is charged
 from its allocation, also when it is put in quarantine at once, until it is free again or, as a retained first entry,
 returned to the free FIFO. ``trk_egr_avail[s]`` is high when ``s`` is a peer, the FIFO is not empty, and ``s`` is
 charged for fewer than 32 entries or fewer than 160 shared entries are in use. In the cycle after an allocation it
-requires fewer than 31 or fewer than 159. Both forms are registered and the pending allocation only selects. Every
+requires fewer than 31 or fewer than 159. Both forms are registered and the pending allocation only selects. The egress
+uses ``trk_egr_avail_second`` instead while its own allocation of the cycle before is in flight. That form needs two
+entries in the FIFO and room for one more allocation than ``trk_egr_avail``, so fewer than 30 or fewer than 158 entries
+in the cycle after an allocation. Every
 entry that is not free is charged, so a source that is charged for fewer than 32 entries can always allocate,
 whatever the other sources hold and whatever sits in quarantine. A released entry is offered again, and its charge
 is given back, two cycles later than it would be without the registers of "Completion lookup", but never early.
@@ -1242,8 +1255,8 @@ is given back, two cycles later than it would be without the registers of "Compl
 When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped together at N
 entries, the tail cap of "Cells held by tails" worked out from the registered ``SPLIT_POOL``, ``CELL_RESERVE`` and
 ``DESC_RESERVE`` of the own port in two registered stages. ``trk_egr_avail`` of such a source also requires their
-charged entries to be fewer than N, or fewer than N − 1 in the cycle after an allocation, and a lowered cap applies
-to new allocations only. Entries of such sources in quarantine count against the cap until they leave it.
+charged entries to be fewer than N, or fewer than N − 1 in the cycle after an allocation (one less again in
+``trk_egr_avail_second``), and a lowered cap applies to new allocations only. Entries of such sources in quarantine count against the cap until they leave it.
 
 Completion lookup
 ~~~~~~~~~~~~~~~~~
@@ -2017,9 +2030,7 @@ from one configuration (``syn/config.mk``), one set of constraints (``syn/kntb.s
 parameters in ``syn/units.mk``. A port slice unit is laid out at ``PORT`` 0, because the slices differ only in that
 parameter, and the tracker at 64 entries with 8 reserved per source, because at 256 entries it is over 110,000 cells.
 Every unit has the same port budget of 30% of the period as maximum delay and 20 ps as minimum delay, with 20 ps of
-clock uncertainty, which holds because every path across a unit boundary starts or ends at a flop. The egress is
-the exception: its tracker allocation outputs are reached from its tracker inputs through the scheduler grant with
-no flop between, and its layout misses setup at the slow corner on those paths. Every data port
+clock uncertainty, which holds because every path across a unit boundary starts or ends at a flop. Every data port
 carries, for setup, the load of a route to a neighbouring slice, 530 um of M4 at 0.189 fF/um and four flop D pins of
 0.52 fF (102 fF in all), and for hold the four pins alone (2.1 fF). The 530 um is half the side of the assembled
 core, about 452,000 um2 of cells at 40% utilization. Every data input is driven by a BUFx8, which keeps the slew of

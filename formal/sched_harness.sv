@@ -60,6 +60,7 @@ module sched_harness
     .regs_sched_bucket_depth  ('0),
     .head_sched_cand          (cand),
     .trk_sched_avail          (trk_avail),
+    .trk_sched_head_next      ('0),
     .cbuf_sched_split_room    ('0),
     .issue_sched_ready        (1'b1),
     .ctl_sched_credit         (credit),

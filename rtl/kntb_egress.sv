@@ -51,7 +51,9 @@ module kntb_egress
 
   // tracker
   input logic [NUM_PORTS-1:0] trk_egr_avail,
+  input logic [NUM_PORTS-1:0] trk_egr_avail_second,
   input kntb_trk_tag_t trk_egr_free_tag,
+  input kntb_trk_tag_t trk_egr_second_tag,
   input logic [NUM_PORTS-1:0] trk_egr_head_next,
   output logic egr_trk_alloc_valid,
   output kntb_trk_entry_t egr_trk_alloc_entry,
@@ -161,6 +163,13 @@ module kntb_egress
 
   logic [NUM_PORTS-1:0] unavail_q;
   logic own_hold;
+  logic alloc_grant;
+  (* keep *) logic alloc_valid_q;
+  (* keep *) kntb_port_t alloc_source_q;
+  logic [NUM_PORTS-1:0] alloc_pending;
+  logic [NUM_PORTS-1:0] head_next_granted;
+  logic [NUM_PORTS-1:0] avail_granted;
+  kntb_trk_tag_t tag_granted;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_empty;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] drain;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] flush;
@@ -411,8 +420,7 @@ module kntb_egress
           head_cand[source][cls].needs_tag = (cls == int'(CLS_NP));
           head_cand[source][cls].data_need = head_data_need[source][cls];
           head_cand[source][cls].cost = head_cost[source][cls];
-          head_cand[source][cls].reserve_cells = trk_egr_head_next[source] ? '0 :
-              head_piece[source][cls].reserve_cells;
+          head_cand[source][cls].reserve_cells = head_piece[source][cls].reserve_cells;
           if ((cls == int'(CLS_CPL)) && mark_convert[source]) begin
             head_cand[source][cls].data_need = '0;
             head_cand[source][cls].cost = HEADER_ONLY_COST;
@@ -434,7 +442,8 @@ module kntb_egress
     .regs_sched_bucket_rate   (sched_bucket_rate_q),
     .regs_sched_bucket_depth  (sched_bucket_depth_q),
     .head_sched_cand          (head_cand),
-    .trk_sched_avail          (trk_egr_avail),
+    .trk_sched_avail          (avail_granted),
+    .trk_sched_head_next      (head_next_granted),
     .cbuf_sched_split_room    (cbuf_egr_split_room),
     .issue_sched_ready        (sched_ready),
     .ctl_sched_credit         (ctl_ntb_tx_credit),
@@ -526,21 +535,45 @@ module kntb_egress
                            mark_reseg_drop[PORT],
                            stale_reseg_drop[PORT]};
 
-  // tracker entry of a read
-  assign egr_trk_alloc_valid = grant_valid && !grant_internal && (grant_class == CLS_NP);
+  // tracker allocation
+  // The allocation leaves a flop, so the tracker takes a granted sub-request one cycle late.
+  // Until then the grant uses the FIFO entry behind the head and the stricter availability, and
+  // the source's head_next is masked because the tracker has not yet cleared it.
+  // The grant reads its own copy of the valid and source, to keep the port load off the grant.
+  assign alloc_grant = grant_valid && !grant_internal && (grant_class == CLS_NP);
 
   always_comb begin
-    egr_trk_alloc_entry = '0;
-    egr_trk_alloc_entry.source = grant_source;
-    egr_trk_alloc_entry.requester_id = grant_desc.requester_id;
-    egr_trk_alloc_entry.tag = grant_desc.tag;
-    egr_trk_alloc_entry.lower_addr = grant_read_span.lower_addr;
-    egr_trk_alloc_entry.byte_count = grant_read_span.byte_count;
-    egr_trk_alloc_entry.attr = grant_desc.attr;
-    egr_trk_alloc_entry.tc = grant_desc.tc;
-    egr_trk_alloc_entry.chain_first = grant_piece.chain_first;
-    egr_trk_alloc_entry.chain_last = grant_piece.last;
-    egr_trk_alloc_entry.sub_bytes = grant_piece.sub_bytes;
+    alloc_pending = '0;
+    alloc_pending[alloc_source_q] = alloc_valid_q;
+  end
+
+  assign head_next_granted = trk_egr_head_next & ~alloc_pending;
+  assign avail_granted = alloc_valid_q ? trk_egr_avail_second : trk_egr_avail;
+  assign tag_granted = alloc_valid_q ? trk_egr_second_tag : trk_egr_free_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+      alloc_source_q <= '0;
+      egr_trk_alloc_valid <= 1'b0;
+      egr_trk_alloc_entry <= '0;
+    end else begin
+      alloc_valid_q <= alloc_grant;
+      egr_trk_alloc_valid <= alloc_grant;
+      if (alloc_grant) begin
+        alloc_source_q <= grant_source;
+        egr_trk_alloc_entry.source <= grant_source;
+        egr_trk_alloc_entry.requester_id <= grant_desc.requester_id;
+        egr_trk_alloc_entry.tag <= grant_desc.tag;
+        egr_trk_alloc_entry.lower_addr <= grant_read_span.lower_addr;
+        egr_trk_alloc_entry.byte_count <= grant_read_span.byte_count;
+        egr_trk_alloc_entry.attr <= grant_desc.attr;
+        egr_trk_alloc_entry.tc <= grant_desc.tc;
+        egr_trk_alloc_entry.chain_first <= grant_piece.chain_first;
+        egr_trk_alloc_entry.chain_last <= grant_piece.last;
+        egr_trk_alloc_entry.sub_bytes <= grant_piece.sub_bytes;
+      end
+    end
   end
 
   // reservation for the completions of a later sub-request
@@ -551,8 +584,8 @@ module kntb_egress
       egr_cbuf_split_take_valid <= 1'b0;
       egr_cbuf_split_take_cells <= '0;
     end else begin
-      egr_cbuf_split_take_valid <= egr_trk_alloc_valid && (grant_piece.reserve_cells != '0) &&
-          !trk_egr_head_next[grant_source];
+      egr_cbuf_split_take_valid <= alloc_grant && (grant_piece.reserve_cells != '0) &&
+          !head_next_granted[grant_source];
       egr_cbuf_split_take_cells <= grant_piece.reserve_cells;
     end
   end
@@ -622,7 +655,7 @@ module kntb_egress
     .head_issue_idx      (issue_load_idx),
     .head_issue_piece    (issue_load_piece),
     .local_issue_tlp     (internal_tlp),
-    .trk_issue_tag       (trk_egr_free_tag),
+    .trk_issue_tag       (tag_granted),
     .issue_sched_ready   (issue_ready),
     .issue_xmit_valid    (issue_valid),
     .issue_xmit_piece    (issue_piece),
@@ -729,7 +762,7 @@ module kntb_egress
     .purge_flush               (flush),
     .purge_drain_pop           (drain_pop),
     .purge_tail_free           (tail_free),
-    .trk_purge_free_index      (trk_egr_free_tag.index),
+    .trk_purge_free_index      (tag_granted.index),
     .trk_egr_cancel_valid      (trk_egr_cancel_valid),
     .trk_egr_cancel_source     (trk_egr_cancel_source),
     .trk_egr_cancel_index      (trk_egr_cancel_index),

@@ -13,6 +13,7 @@ module kntb_sched
   // heads, the internal source in its own port's row
   input kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_sched_cand,
   input logic [NUM_PORTS-1:0] trk_sched_avail,
+  input logic [NUM_PORTS-1:0] trk_sched_head_next,
   input logic [CELL_CNT_W-1:0] cbuf_sched_split_room,
   input logic issue_sched_ready,
 
@@ -85,6 +86,7 @@ module kntb_sched
   token_t [NUM_PORTS-1:0] token_granted;
   room_diff_t room_granted;
   logic [CELL_CNT_W-1:0] taken_granted;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_W-1:0] reserved;
 
   function automatic logic [NUM_CLASSES-1:0] pick_class(input logic [NUM_CLASSES-1:0] request,
                                                         input logic [CLASS_IDX_W-1:0] pointer);
@@ -155,7 +157,11 @@ module kntb_sched
             credit_diff_t'(cand.data_need);
         data_taken_sum[source][cls] = credit_data_q[cls] + data_inc[cls] -
             CREDIT_W'(cand.data_need);
-        room_taken[source][cls] = room_none - room_diff_t'({1'b0, cand.reserve_cells});
+        // A sub-request whose predecessors have all finished reserves nothing. The tracker's
+        // flag only selects between results formed from flops.
+        reserved[source][cls] = trk_sched_head_next[source] ? '0 : cand.reserve_cells;
+        room_taken[source][cls] = trk_sched_head_next[source] ? room_none :
+            room_none - room_diff_t'({1'b0, cand.reserve_cells});
         deficit_left[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) -
             deficit_diff_t'(cand.cost);
         deficit_fresh[source][cls] = deficit_diff_t'({1'b0, deficit_q[source]}) +
@@ -166,7 +172,7 @@ module kntb_sched
         credit_ok = (ctl_sched_credit_infinite[cls].hdr || hdr_ok[cls]) &&
             (ctl_sched_credit_infinite[cls].data || !data_left[source][cls][CREDIT_W]);
         room_left = room_q - room_diff_t'({1'b0, cand.reserve_cells});
-        room_ok = !room_left[CELL_CNT_W+1];
+        room_ok = trk_sched_head_next[source] || !room_left[CELL_CNT_W+1];
         eligible[source][cls] = cand.valid && cand.met && credit_ok && token_ok[source] &&
             (!cand.needs_tag || trk_sched_avail[source]) && room_ok && issue_sched_ready;
         sched_credit_stall[source][cls] = cand.valid && cand.met && !credit_ok &&
@@ -245,7 +251,7 @@ module kntb_sched
           data_granted[cls] = data_granted[cls] | data_taken_sum[source][cls];
           token_granted[source] = token_granted[source] | token_left[source][cls];
           room_granted = room_granted | room_taken[source][cls];
-          taken_granted = taken_granted | head_sched_cand[source][cls].reserve_cells;
+          taken_granted = taken_granted | reserved[source][cls];
         end
       end
     end

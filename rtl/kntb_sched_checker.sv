@@ -17,6 +17,7 @@ module kntb_sched_checker
   input kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_sched_cand,
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_sched_credit_infinite,
   input logic [CELL_CNT_W-1:0] cbuf_sched_split_room,
+  input logic [NUM_PORTS-1:0] trk_sched_head_next,
   input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_credit_stall
 );
 
@@ -55,7 +56,7 @@ module kntb_sched_checker
       // holds while the buffer's room reflects a take from the next cycle
       a_split_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sched_grant[source][cls] |->
+          sched_grant[source][cls] && !trk_sched_head_next[source] |->
           head_sched_cand[source][cls].reserve_cells <= cbuf_sched_split_room);
 
       a_stall_not_eligible :
@@ -112,5 +113,6 @@ bind kntb_sched kntb_sched_checker u_sched_checker (
   .head_sched_cand          (head_sched_cand),
   .ctl_sched_credit_infinite(ctl_sched_credit_infinite),
   .cbuf_sched_split_room    (cbuf_sched_split_room),
+  .trk_sched_head_next      (trk_sched_head_next),
   .sched_credit_stall       (sched_credit_stall)
 );

@@ -15,7 +15,9 @@ module kntb_tracker
 
     // egress allocation
     output logic [NUM_PORTS-1:0] trk_egr_avail,
+    output logic [NUM_PORTS-1:0] trk_egr_avail_second,
     output kntb_trk_tag_t trk_egr_free_tag,
+    output kntb_trk_tag_t trk_egr_second_tag,
     output logic [NUM_PORTS-1:0] trk_egr_head_next,
     input logic egr_trk_alloc_valid,
     input kntb_trk_entry_t egr_trk_alloc_entry,
@@ -146,7 +148,9 @@ module kntb_tracker
       .clk                  (clk),
       .rst_n                (rst_n),
       .trk_egr_avail        (trk_egr_avail),
+      .trk_egr_avail_second (trk_egr_avail_second),
       .trk_egr_free_tag     (trk_egr_free_tag),
+      .trk_egr_second_tag   (trk_egr_second_tag),
       .trk_egr_head_next    (trk_egr_head_next),
       .egr_trk_alloc_valid  (egr_trk_alloc_valid),
       .egr_trk_alloc_entry  (egr_trk_alloc_entry),

@@ -14,7 +14,9 @@ module kntb_tracker_alloc
 
     // egress allocation
     output logic [NUM_PORTS-1:0] trk_egr_avail,
+    output logic [NUM_PORTS-1:0] trk_egr_avail_second,
     output kntb_trk_tag_t trk_egr_free_tag,
+    output kntb_trk_tag_t trk_egr_second_tag,
     output logic [NUM_PORTS-1:0] trk_egr_head_next,
     input logic egr_trk_alloc_valid,
     input kntb_trk_entry_t egr_trk_alloc_entry,
@@ -84,6 +86,7 @@ module kntb_tracker_alloc
   typedef logic [COUNT_W-1:0] count_t;
 
   logic [NUM_PORTS-1:0] avail_q;
+  logic [NUM_PORTS-1:0] head_next_granted_q;
   logic [NUM_PORTS-1:0] open_valid_q;
   logic [NUM_PORTS-1:0] open_cancelled_q;
   index_t open_tail_q[NUM_PORTS];
@@ -105,23 +108,29 @@ module kntb_tracker_alloc
   logic [TRK_RESERVE_W-1:0] alloc_reserve;
 
   assign issue_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
+  assign trk_egr_second_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]+index_t'(1)];
   assign issue_index = issue_tag.index[INDEX_W-1:0];
   assign issue_fire = egr_trk_alloc_valid;
 
-  // The entry and chain writes are registered, so that the scheduler's grant reaches only the
-  // free FIFO pointer and these flops. The stage is reset, because every lookup compares its index.
+  // The egress grants a sub-request one cycle before its allocation arrives, and it decides
+  // the reservation from trk_egr_head_next of the grant cycle, masked by its allocation of that
+  // cycle. The same decision is taken here from a registered copy. The stage is reset, because
+  // every lookup compares its index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_next_granted_q <= '0;
       alloc_valid_q <= 1'b0;
       alloc_tag_q <= '0;
       alloc_entry_q <= '0;
       alloc_unreserved_q <= 1'b0;
     end else begin
+      head_next_granted_q <= trk_egr_head_next;
       alloc_valid_q <= issue_fire;
       if (issue_fire) begin
         alloc_tag_q <= issue_tag;
         alloc_entry_q <= egr_trk_alloc_entry;
-        alloc_unreserved_q <= trk_egr_head_next[egr_trk_alloc_entry.source];
+        alloc_unreserved_q <= head_next_granted_q[egr_trk_alloc_entry.source] &&
+            !alloc_pending[egr_trk_alloc_entry.source];
       end
     end
   end
@@ -344,21 +353,30 @@ module kntb_tracker_alloc
   logic [NUM_PORTS-1:0] source_below_two_next;
   logic shared_below_two_next;
   logic [NUM_PORTS-1:0] avail_two_q;
+  logic [NUM_PORTS-1:0] source_below_three_next;
+  logic shared_below_three_next;
+  logic [NUM_PORTS-1:0] avail_pair_q;
+  logic [NUM_PORTS-1:0] avail_three_q;
   logic tail_inc;
   logic tail_dec;
   logic tail_below_next;
   logic tail_below_two_next;
+  logic tail_below_three_next;
   count_t tail_used_next;
   count_t tail_sum;
   count_t tail_sum_up;
   count_t tail_sum_down;
   count_t tail_cap_less_one_q;
   count_t tail_cap_less_two_q;
+  count_t tail_cap_less_three_q;
   pointer_t free_count;
   logic free_nonempty_next;
+  logic free_pair_next;
 
   assign free_count = free_wr_ptr_q - free_rd_ptr_q;
   assign free_nonempty_next = release_valid || end_valid || free_count > pointer_t'(issue_fire);
+  assign free_pair_next = int'(free_count) + int'(release_valid) + int'(end_valid) >=
+      2 + int'(issue_fire);
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
@@ -372,12 +390,15 @@ module kntb_tracker_alloc
         source_below_next[source] = source_used_q[source] < count_t'(RESERVED) - 1'b1 &&
             source_used_q[source] < count_t'(RESERVED);
         source_below_two_next[source] = int'(source_used_q[source]) + 2 < int'(RESERVED);
+        source_below_three_next[source] = int'(source_used_q[source]) + 3 < int'(RESERVED);
       end else if (source_dec[source]) begin
         source_below_next[source] = source_used_q[source] <= count_t'(RESERVED);
         source_below_two_next[source] = source_used_q[source] < count_t'(RESERVED);
+        source_below_three_next[source] = int'(source_used_q[source]) + 1 < int'(RESERVED);
       end else begin
         source_below_next[source] = source_used_q[source] < count_t'(RESERVED);
         source_below_two_next[source] = int'(source_used_q[source]) + 1 < int'(RESERVED);
+        source_below_three_next[source] = int'(source_used_q[source]) + 2 < int'(RESERVED);
       end
     end
     shared_inc = |(source_inc & source_at_or_above);
@@ -392,12 +413,18 @@ module kntb_tracker_alloc
       tail_below_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
       tail_below_two_next = tail_used_q < tail_cap_less_two_q && tail_used_q < tail_cap_less_one_q &&
           tail_used_q < tail_cap;
+      tail_below_three_next = tail_used_q < tail_cap_less_three_q &&
+          tail_used_q < tail_cap_less_two_q && tail_used_q < tail_cap_less_one_q &&
+          tail_used_q < tail_cap;
     end else if (tail_dec && !tail_inc) begin
       tail_below_next = tail_used_q <= tail_cap;
       tail_below_two_next = tail_used_q < tail_cap;
+      tail_below_three_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
     end else begin
       tail_below_next = tail_used_q < tail_cap;
       tail_below_two_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
+      tail_below_three_next = tail_used_q < tail_cap_less_two_q &&
+          tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
     end
     // the charge and release of the cycle, which arrive late, only pick among sums of flops
     tail_sum = '0;
@@ -417,18 +444,23 @@ module kntb_tracker_alloc
       shared_below_next = shared_used_q < count_t'(SHARED) - 1'b1 &&
           shared_used_q < count_t'(SHARED);
       shared_below_two_next = int'(shared_used_q) + 2 < int'(SHARED);
+      shared_below_three_next = int'(shared_used_q) + 3 < int'(SHARED);
     end else if (shared_dec && !shared_inc) begin
       shared_below_next = shared_used_q <= count_t'(SHARED);
       shared_below_two_next = shared_used_q < count_t'(SHARED);
+      shared_below_three_next = int'(shared_used_q) + 1 < int'(SHARED);
     end else begin
       shared_below_next = shared_used_q < count_t'(SHARED);
       shared_below_two_next = int'(shared_used_q) + 1 < int'(SHARED);
+      shared_below_three_next = int'(shared_used_q) + 2 < int'(SHARED);
     end
   end
 
   // An allocation written in this cycle is not in the counts yet, so the egress then needs room
-  // for two.
+  // for two. The second form is for a grant while the egress's own allocation of the cycle
+  // before is taken from the FIFO, and it also needs two free entries in the FIFO.
   assign trk_egr_avail = alloc_fire ? avail_two_q : avail_q;
+  assign trk_egr_avail_second = alloc_fire ? avail_three_q : avail_pair_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,8 +471,11 @@ module kntb_tracker_alloc
       tail_used_q <= '0;
       tail_cap_less_one_q <= '0;
       tail_cap_less_two_q <= '0;
+      tail_cap_less_three_q <= '0;
       avail_q <= '0;
       avail_two_q <= '0;
+      avail_pair_q <= '0;
+      avail_three_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (source_inc[source]) begin
@@ -454,10 +489,17 @@ module kntb_tracker_alloc
         avail_two_q[source] <= source != PORT && free_nonempty_next &&
             (source_below_two_next[source] || shared_below_two_next) &&
             (!tail_sources[source] || tail_below_two_next);
+        avail_pair_q[source] <= source != PORT && free_pair_next &&
+            (source_below_two_next[source] || shared_below_two_next) &&
+            (!tail_sources[source] || tail_below_two_next);
+        avail_three_q[source] <= source != PORT && free_pair_next &&
+            (source_below_three_next[source] || shared_below_three_next) &&
+            (!tail_sources[source] || tail_below_three_next);
       end
       tail_used_q <= tail_used_next;
       tail_cap_less_one_q <= tail_cap - count_t'(1);
       tail_cap_less_two_q <= tail_cap - count_t'(2);
+      tail_cap_less_three_q <= tail_cap - count_t'(3);
       if (shared_inc && !shared_dec) begin
         shared_used_q <= shared_used_q + 1'b1;
       end else if (shared_dec && !shared_inc) begin

@@ -64,7 +64,9 @@ module kntb_egress_tb;
   logic egr_msix_pop;
   logic egr_local_pop;
   logic [NUM_PORTS-1:0] trk_egr_avail;
+  logic [NUM_PORTS-1:0] trk_egr_avail_second;
   kntb_trk_tag_t trk_egr_free_tag;
+  kntb_trk_tag_t trk_egr_second_tag;
   logic egr_trk_alloc_valid;
   kntb_trk_entry_t egr_trk_alloc_entry;
   logic ntb_ctl_tx_valid;
@@ -162,7 +164,9 @@ module kntb_egress_tb;
     .egr_msix_pop               (egr_msix_pop),
     .egr_local_pop              (egr_local_pop),
     .trk_egr_avail              (trk_egr_avail),
+    .trk_egr_avail_second       (trk_egr_avail_second),
     .trk_egr_free_tag           (trk_egr_free_tag),
+    .trk_egr_second_tag         (trk_egr_second_tag),
     .trk_egr_head_next          ('0),
     .egr_trk_alloc_valid        (egr_trk_alloc_valid),
     .egr_trk_alloc_entry        (egr_trk_alloc_entry),
@@ -314,6 +318,7 @@ module kntb_egress_tb;
   int pool_takes;
   bit take_expect_valid = 1'b0;
   int take_expect_cells = 0;
+  logic [NUM_PORTS-1:0] avail_offered = '0;
   int pool_short_cycles;
   longint model_bytes[NUM_PORTS];
   longint stats_bytes[NUM_PORTS];
@@ -1472,21 +1477,23 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] cell_gnt_allow;
 
   // tracker: one allocation per cycle, generations 1 to 3
+  function automatic kntb_trk_tag_t tag_after(input kntb_trk_tag_t tag);
+    kntb_trk_tag_t next;
+    next = tag;
+    if (tag.index == '1) next.generation = (tag.generation == 2'd3) ? 2'd1 : tag.generation + 2'd1;
+    next.index = tag.index + 1'b1;
+    return next;
+  endfunction
+
+  // The allocation arrives one cycle after its grant, together with the take of its reservation.
+  // The grant was made on the FIFO entry behind the head and on the second availability while an
+  // allocation was in flight, which here is the allocation of the cycle before.
   task automatic tracker_step();
-    // a reservation reaches the buffer one cycle after the allocation of its sub-request
-    if (egr_cbuf_split_take_valid != take_expect_valid ||
-        (take_expect_valid && int'(egr_cbuf_split_take_cells) != take_expect_cells))
-      fail($sformatf("took %0d reserved cells after an allocation, want %0d",
-                     egr_cbuf_split_take_valid ? int'(egr_cbuf_split_take_cells) : 0,
-                     take_expect_valid ? take_expect_cells : 0));
-    if (egr_cbuf_split_take_valid) begin
-      if (int'(egr_cbuf_split_take_cells) > int'(cbuf_egr_split_room))
-        fail("reservation taken beyond the room of the pool");
-      pool_room -= int'(egr_cbuf_split_take_cells);
-      pool_takes++;
-    end
+    logic [NUM_PORTS-1:0] avail_next;
+    kntb_trk_tag_t free_next;
     take_expect_valid = 1'b0;
     take_expect_cells = 0;
+    free_next = trk_egr_free_tag;
     if (egr_trk_alloc_valid) begin
       int key;
       int index;
@@ -1508,17 +1515,32 @@ module kntb_egress_tb;
       else alloc_sub[key] = index + 1;
       take_expect_valid = subs[index].reserve_cells != 0;
       take_expect_cells = subs[index].reserve_cells;
-      if (!trk_egr_avail[egr_trk_alloc_entry.source])
-        fail("tracker allocation without an available entry");
+      if (!avail_offered[egr_trk_alloc_entry.source])
+        fail("tracker allocation without an available entry at its grant");
       alloc_by_tag[int'(ctl_egr_port_cfg_next.tag10_enable ? trk_egr_free_tag :
                         TAG_W'(trk_egr_free_tag.index))] = egr_trk_alloc_entry;
-      if (trk_egr_free_tag.index == '1) begin
-        trk_egr_free_tag.generation <= (trk_egr_free_tag.generation == 2'd3) ? 2'd1 :
-            trk_egr_free_tag.generation + 2'd1;
-      end
-      trk_egr_free_tag.index <= trk_egr_free_tag.index + 1'b1;
+      free_next = tag_after(trk_egr_free_tag);
     end
-    for (int q = 0; q < NUM_PORTS; q++) trk_egr_avail[q] <= ($urandom_range(0, 99) < avail_percent);
+    if (egr_cbuf_split_take_valid != take_expect_valid ||
+        (take_expect_valid && int'(egr_cbuf_split_take_cells) != take_expect_cells))
+      fail($sformatf("took %0d reserved cells with an allocation, want %0d",
+                     egr_cbuf_split_take_valid ? int'(egr_cbuf_split_take_cells) : 0,
+                     take_expect_valid ? take_expect_cells : 0));
+    if (egr_cbuf_split_take_valid) begin
+      if (int'(egr_cbuf_split_take_cells) > int'(cbuf_egr_split_room))
+        fail("reservation taken beyond the room of the pool");
+      pool_room -= int'(egr_cbuf_split_take_cells);
+      pool_takes++;
+    end
+    avail_offered = egr_trk_alloc_valid ? trk_egr_avail_second : trk_egr_avail;
+    trk_egr_free_tag <= free_next;
+    trk_egr_second_tag <= tag_after(free_next);
+    for (int q = 0; q < NUM_PORTS; q++) avail_next[q] = ($urandom_range(0, 99) < avail_percent);
+    // the second form is stricter, and drops in every third cycle of a source while the first
+    // one is below 100%
+    for (int q = 0; q < NUM_PORTS; q++)
+      trk_egr_avail_second[q] <= avail_next[q] && (avail_percent >= 100 || (cycle + q) % 3 != 0);
+    trk_egr_avail <= avail_next;
 
     // the tracker gives reservations back as sub-requests finish
     if (pool_room < pool_cells && $urandom_range(0, 7) == 0)
@@ -3650,7 +3672,10 @@ module kntb_egress_tb;
     msix_egr_valid = 1'b0;
     msix_egr_tlp = '0;
     trk_egr_avail = '1;
+    trk_egr_avail_second = '1;
     trk_egr_free_tag = '{generation: 2'd1, index: '0};
+    trk_egr_second_tag = '{generation: 2'd1, index: TRK_W'(1)};
+    avail_offered = '0;
     ctl_ntb_tx_ready = 1'b1;
     ctl_ntb_tx_credit = '0;
     ctl_ntb_tx_credit_infinite = '0;

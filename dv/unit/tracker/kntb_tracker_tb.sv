@@ -188,6 +188,7 @@ module kntb_tracker_tb;
   int pool_held;
   int pool_returned;
   int head_next_allocs;
+  logic [NUM_PORTS-1:0] head_next_granted = '0;
   int last_ended_first[NUM_PORTS];
   int live_reads;
   int malformed_sent;
@@ -426,7 +427,7 @@ module kntb_tracker_tb;
     r.sub_alloc_time[k] = now;
     // a later sub-request starts aligned and reserves a cell per 64 bytes of the split-read pool,
     // unless every sub-request before it has finished
-    if (k != 0 && trk_egr_head_next[source]) begin
+    if (k != 0 && head_next_granted[source]) begin
       r.sub_unreserved[k] = 1'b1;
       head_next_allocs++;
     end else if (k != 0) begin
@@ -985,6 +986,9 @@ module kntb_tracker_tb;
         else check_operation();
       end
       if (egr_trk_alloc_valid) record_alloc();
+      // the egress grants one cycle ahead of its allocation, on the head_next of that cycle
+      head_next_granted = trk_egr_head_next;
+      if (egr_trk_alloc_valid) head_next_granted[egr_trk_alloc_entry.source] = 1'b0;
       if (trk_egr_cancel_valid) check_cancel();
       if (trk_cbuf_split_return_valid) begin
         pool_returned += int'(trk_cbuf_split_return_cells);
@@ -2328,7 +2332,7 @@ module kntb_tracker_tb;
       // egress: the next sub-request once it has an entry and its pool cells
       if (open_read[CHASE_SOURCE] == r.id && trk_egr_avail[CHASE_SOURCE]) begin
         k = r.issued;
-        cells = (k == 0 || trk_egr_head_next[CHASE_SOURCE]) ? 0 :
+        cells = (k == 0 || head_next_granted[CHASE_SOURCE]) ? 0 :
             (r.sub_bytes[k] + 63) / 64;
         if (cells <= pool_free) begin
           pool_free -= cells;
