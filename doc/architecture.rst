@@ -627,8 +627,8 @@ Module                             Function
 
 The credit inputs, infinite flags, port sizes and boundary, weights, bucket and stall settings are registered at the
 egress boundary, and the issue stage holds two pieces, which lets the data side's ready reach the scheduler from a
-flop. The tracker allocation and the split-pool take are loaded into flops at the grant and leave the egress in the
-next cycle.
+flop. The tracker's offer (availability, free tags and ``trk_egr_head_next``) is registered on entry, and the tracker
+allocation and the split-pool take are loaded into flops at the grant and leave the egress in the next cycle.
 
 Prefetch
 ~~~~~~~~
@@ -730,11 +730,11 @@ tag, attributes and traffic class, the byte count and lower address of the whole
 The sub-requests of a read are granted in address order, and the next read of the source becomes the head only after
 the last one. The first sub-request needs only a tag. Every later one reserves its completion data in the split-read
 pool of the egress's own buffer. It is eligible only while ``cbuf_egr_split_room`` covers ``ceil(length / 16)`` cells
-and takes them in the cycle after its grant. While ``trk_egr_head_next`` of the source is set in the grant cycle,
-every earlier sub-request has finished, and the sub-request is eligible without room and takes nothing. The flag is
-ignored while the allocation of the source granted in the cycle before is still on its way to the tracker, because
-the tracker has not cleared it yet. The flag only selects between room results formed from flops. A split read
-therefore always completes, one sub-request at a time when the pool has no room.
+and takes them in the cycle after its grant. While the registered ``trk_egr_head_next`` of the source is set, every
+earlier sub-request has finished, and the sub-request is eligible without room and takes nothing. The flag is
+ignored while an allocation of the source granted in one of the two cycles before has not yet reached the tracker's
+flag, and it only selects between room results formed from flops. A split read therefore always completes, one
+sub-request at a time when the pool has no room.
 
 A completion whose payload exceeds the requester's Max Payload Size ``P`` is cut. Its first piece ends on the last
 read completion boundary ``R`` (64 or 128 bytes, from ``rcb_128``) at or below ``P`` bytes from its first DW, and
@@ -1224,39 +1224,41 @@ sixteen.
 Allocation
 ~~~~~~~~~~
 
-Free entries wait in a free FIFO of 256 tags in flops, each with the generation it will be issued with, so
-``trk_egr_free_tag`` is the FIFO head and ``trk_egr_second_tag`` the entry behind it. After reset the FIFO holds
-every index with generation 01. The egress allocates with ``egr_trk_alloc_valid`` and ``kntb_trk_entry_t``, once per
+Free entries wait in a free FIFO of 256 tags in flops, each with the generation it will be issued with. After reset
+it holds every index with generation 01. The egress allocates with ``egr_trk_alloc_valid`` and ``kntb_trk_entry_t``, once per
 sub-request in address order, and the tracker links the sub-requests through one open-chain register per source. The
 first sub-request of a read is its head, a later one becomes the head when all before it have finished, and one
 allocated after that starts as the head.
 
-The allocation leaves a flop of the egress, so it reaches the tracker one cycle after its grant. The FIFO is popped in
-the cycle the allocation arrives, and the entry, the link and the counts are written in the next cycle. A grant takes
-``trk_egr_free_tag``, or ``trk_egr_second_tag`` while the allocation of the cycle before is still in flight, so a
-source can be granted a sub-request in every cycle. A later sub-request reserves pool cells unless
-``trk_egr_head_next`` of its source was set in its grant cycle and no allocation of the source arrived in that cycle.
-The tracker takes this decision from a registered copy of the flag, so it always agrees with the take of the egress.
+The egress registers the tracker's offer, and the allocation leaves a flop of the egress, so it reaches the tracker
+one cycle after its grant. The FIFO is popped in the cycle the allocation arrives, and the entry, the link and the
+counts are written in the next cycle. A grant therefore sees an offer that misses the egress's allocations of the two
+cycles before. With none, one or two of them it takes ``trk_egr_free_tag``, ``trk_egr_second_tag`` or
+``trk_egr_third_tag`` (the first three FIFO entries) and checks ``trk_egr_avail``, ``trk_egr_avail_second`` or
+``trk_egr_avail_third``, so a source can be granted a sub-request in every cycle. A later sub-request reserves pool
+cells unless ``trk_egr_head_next`` of its source was set two cycles before its allocation arrives and no allocation
+of the source arrived in the two cycles before. The tracker takes this decision from two registered copies of the
+flag, so it always agrees with the take of the egress.
 
 Each peer source owns 32 entries (``TRK_RESERVED_PER_SOURCE``), and the other 160 are shared. A source is charged for
 its active entries, its entries in quarantine and the retained first entries of its split reads. An entry is charged
 from its allocation, also when it is put in quarantine at once, until it is free again or, as a retained first entry,
 returned to the free FIFO. ``trk_egr_avail[s]`` is high when ``s`` is a peer, the FIFO is not empty, and ``s`` is
 charged for fewer than 32 entries or fewer than 160 shared entries are in use. In the cycle after an allocation it
-requires fewer than 31 or fewer than 159. Both forms are registered and the pending allocation only selects. The egress
-uses ``trk_egr_avail_second`` instead while its own allocation of the cycle before is in flight. That form needs two
-entries in the FIFO and room for one more allocation than ``trk_egr_avail``, so fewer than 30 or fewer than 158 entries
-in the cycle after an allocation. Every
-entry that is not free is charged, so a source that is charged for fewer than 32 entries can always allocate,
-whatever the other sources hold and whatever sits in quarantine. A released entry is offered again, and its charge
+requires fewer than 31 or fewer than 159. Both forms are registered and the pending allocation only selects.
+``trk_egr_avail_second`` and ``trk_egr_avail_third`` are built the same way with room for one and two more
+allocations and at least two and three entries in the FIFO. Every entry that is not free is charged, so a source
+that is charged for fewer than 32 entries can always allocate, whatever the other sources hold and whatever sits in
+quarantine. A released entry is offered again, and its charge
 is given back, two cycles later than it would be without the registers of "Completion lookup", but never early.
 ``trk_egr_avail`` is low during reset and in the first cycle after it.
 
 When ``rcb_128`` of the tracker's own port is clear, the sources with ``rcb_128`` set are capped together at N
 entries, the tail cap of "Cells held by tails" worked out from the registered ``SPLIT_POOL``, ``CELL_RESERVE`` and
 ``DESC_RESERVE`` of the own port in two registered stages. ``trk_egr_avail`` of such a source also requires their
-charged entries to be fewer than N, or fewer than N − 1 in the cycle after an allocation (one less again in
-``trk_egr_avail_second``), and a lowered cap applies to new allocations only. Entries of such sources in quarantine count against the cap until they leave it.
+charged entries to be fewer than N, or fewer than N − 1 in the cycle after an allocation (one and two less in the
+second and third forms), and a lowered cap applies to new allocations only. Entries of such sources in quarantine
+count against the cap until they leave it.
 
 Completion lookup
 ~~~~~~~~~~~~~~~~~
@@ -1810,8 +1812,8 @@ its release does not change the epoch. A held release waits until the completion
 have been dropped by a block or containment of their requester. A requester with ``STALL_THRESHOLD`` at ``0xFFFF``
 is never blocked, so the sequencer counts the cycles of a held release (``HOLD_CYCLES``, 65,536) and then sets
 ``ctn_stale_drop[x]`` from a flop until the release is taken or an event on x clears it. Every egress registers it
-and drops the completion heads of x whose ``contain_epoch`` differs from the current epoch of x, through the purge
-drain, from the second cycle of each head as a marked head is dropped. The completion queue of x holds the epochs
+and drops the completion heads of x whose ``contain_epoch`` differs from the epoch of x as the egress registered it,
+through the purge drain, from the second cycle of each head as a marked head is dropped. The completion queue of x holds the epochs
 in arrival order, so the marks of the older epoch then end at the first head of the current epoch or when the queue
 is seen empty, and the release follows. Each dropped completion pulses ``egr_regs_stale_drop[source]`` from a flop,
 and ``kntb_regs_contain`` adds these pulses of the three other egresses to the fence drops of the source.

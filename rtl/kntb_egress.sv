@@ -52,8 +52,10 @@ module kntb_egress
   // tracker
   input logic [NUM_PORTS-1:0] trk_egr_avail,
   input logic [NUM_PORTS-1:0] trk_egr_avail_second,
+  input logic [NUM_PORTS-1:0] trk_egr_avail_third,
   input kntb_trk_tag_t trk_egr_free_tag,
   input kntb_trk_tag_t trk_egr_second_tag,
+  input kntb_trk_tag_t trk_egr_third_tag,
   input logic [NUM_PORTS-1:0] trk_egr_head_next,
   output logic egr_trk_alloc_valid,
   output kntb_trk_entry_t egr_trk_alloc_entry,
@@ -166,7 +168,17 @@ module kntb_egress
   logic alloc_grant;
   (* keep *) logic alloc_valid_q;
   (* keep *) kntb_port_t alloc_source_q;
+  logic alloc_older_valid_q;
+  kntb_port_t alloc_older_source_q;
   logic [NUM_PORTS-1:0] alloc_pending;
+  logic [NUM_PORTS-1:0] avail_q;
+  logic [NUM_PORTS-1:0] avail_second_q;
+  logic [NUM_PORTS-1:0] avail_third_q;
+  logic [NUM_PORTS-1:0] head_next_q;
+  kntb_trk_tag_t free_tag_q;
+  kntb_trk_tag_t second_tag_q;
+  kntb_trk_tag_t third_tag_q;
+  logic [NUM_PORTS-1:0] contain_epoch_q;
   logic [NUM_PORTS-1:0] head_next_granted;
   logic [NUM_PORTS-1:0] avail_granted;
   kntb_trk_tag_t tag_granted;
@@ -536,29 +548,69 @@ module kntb_egress
                            stale_reseg_drop[PORT]};
 
   // tracker allocation
-  // The allocation leaves a flop, so the tracker takes a granted sub-request one cycle late.
-  // Until then the grant uses the FIFO entry behind the head and the stricter availability, and
-  // the source's head_next is masked because the tracker has not yet cleared it.
+  // The tracker's offer is registered here and the allocation leaves a flop, so the tracker has
+  // not seen the grants of the two cycles before. The grant then takes the FIFO entry and the
+  // availability that leave room for them, and ignores head_next of their sources.
   // The grant reads its own copy of the valid and source, to keep the port load off the grant.
   assign alloc_grant = grant_valid && !grant_internal && (grant_class == CLS_NP);
 
-  always_comb begin
-    alloc_pending = '0;
-    alloc_pending[alloc_source_q] = alloc_valid_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q <= '0;
+      avail_second_q <= '0;
+      avail_third_q <= '0;
+      head_next_q <= '0;
+      free_tag_q <= '0;
+      second_tag_q <= '0;
+      third_tag_q <= '0;
+    end else begin
+      avail_q <= trk_egr_avail;
+      avail_second_q <= trk_egr_avail_second;
+      avail_third_q <= trk_egr_avail_third;
+      head_next_q <= trk_egr_head_next;
+      free_tag_q <= trk_egr_free_tag;
+      second_tag_q <= trk_egr_second_tag;
+      third_tag_q <= trk_egr_third_tag;
+    end
   end
 
-  assign head_next_granted = trk_egr_head_next & ~alloc_pending;
-  assign avail_granted = alloc_valid_q ? trk_egr_avail_second : trk_egr_avail;
-  assign tag_granted = alloc_valid_q ? trk_egr_second_tag : trk_egr_free_tag;
+  always_comb begin
+    alloc_pending = '0;
+    alloc_pending[alloc_older_source_q] = alloc_older_valid_q;
+    alloc_pending[alloc_source_q] = alloc_pending[alloc_source_q] || alloc_valid_q;
+  end
+
+  assign head_next_granted = head_next_q & ~alloc_pending;
+
+  always_comb begin
+    case ({alloc_older_valid_q, alloc_valid_q})
+      2'b00: begin
+        avail_granted = avail_q;
+        tag_granted = free_tag_q;
+      end
+      2'b11: begin
+        avail_granted = avail_third_q;
+        tag_granted = third_tag_q;
+      end
+      default: begin
+        avail_granted = avail_second_q;
+        tag_granted = second_tag_q;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_valid_q <= 1'b0;
       alloc_source_q <= '0;
+      alloc_older_valid_q <= 1'b0;
+      alloc_older_source_q <= '0;
       egr_trk_alloc_valid <= 1'b0;
       egr_trk_alloc_entry <= '0;
     end else begin
       alloc_valid_q <= alloc_grant;
+      alloc_older_valid_q <= alloc_valid_q;
+      alloc_older_source_q <= alloc_source_q;
       egr_trk_alloc_valid <= alloc_grant;
       if (alloc_grant) begin
         alloc_source_q <= grant_source;
@@ -573,6 +625,16 @@ module kntb_egress
         egr_trk_alloc_entry.chain_last <= grant_piece.last;
         egr_trk_alloc_entry.sub_bytes <= grant_piece.sub_bytes;
       end
+    end
+  end
+
+  // peer epochs for the stale drop
+  // A descriptor of a new epoch needs many more cycles to reach the head than this register adds.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      contain_epoch_q <= '0;
+    end else begin
+      contain_epoch_q <= ing_egr_contain_epoch;
     end
   end
 
@@ -805,7 +867,7 @@ module kntb_egress
     .clk                    (clk),
     .rst_n                  (rst_n),
     .ctn_egr_stale_drop     (ctn_egr_stale_drop),
-    .ing_egr_contain_epoch  (ing_egr_contain_epoch),
+    .ing_egr_contain_epoch  (contain_epoch_q),
     .head_stale_valid       (cpl_valid),
     .head_stale_load        (cpl_load),
     .head_stale_epoch       (cpl_epoch),

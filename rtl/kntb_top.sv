@@ -141,8 +141,10 @@ module kntb_top
   // tracker
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_avail;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_avail_second;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_avail_third;
   kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_free_tag;
   kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_second_tag;
+  kntb_trk_tag_t [NUM_PORTS-1:0] trk_egr_third_tag;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_egr_head_next;
   logic [NUM_PORTS-1:0] egr_trk_alloc_valid;
   kntb_trk_entry_t [NUM_PORTS-1:0] egr_trk_alloc_entry;
@@ -498,8 +500,10 @@ module kntb_top
       .egr_msix_pop               (egr_msix_pop[port]),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_avail_second       (trk_egr_avail_second[port]),
+      .trk_egr_avail_third        (trk_egr_avail_third[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .trk_egr_second_tag         (trk_egr_second_tag[port]),
+      .trk_egr_third_tag          (trk_egr_third_tag[port]),
       .trk_egr_head_next          (trk_egr_head_next[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),
@@ -543,8 +547,10 @@ module kntb_top
       .ctl_trk_rcb_128            (ctl_trk_rcb_128),
       .trk_egr_avail              (trk_egr_avail[port]),
       .trk_egr_avail_second       (trk_egr_avail_second[port]),
+      .trk_egr_avail_third        (trk_egr_avail_third[port]),
       .trk_egr_free_tag           (trk_egr_free_tag[port]),
       .trk_egr_second_tag         (trk_egr_second_tag[port]),
+      .trk_egr_third_tag          (trk_egr_third_tag[port]),
       .trk_egr_head_next          (trk_egr_head_next[port]),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid[port]),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry[port]),

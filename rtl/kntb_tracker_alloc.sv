@@ -15,8 +15,10 @@ module kntb_tracker_alloc
     // egress allocation
     output logic [NUM_PORTS-1:0] trk_egr_avail,
     output logic [NUM_PORTS-1:0] trk_egr_avail_second,
+    output logic [NUM_PORTS-1:0] trk_egr_avail_third,
     output kntb_trk_tag_t trk_egr_free_tag,
     output kntb_trk_tag_t trk_egr_second_tag,
+    output kntb_trk_tag_t trk_egr_third_tag,
     output logic [NUM_PORTS-1:0] trk_egr_head_next,
     input logic egr_trk_alloc_valid,
     input kntb_trk_entry_t egr_trk_alloc_entry,
@@ -86,6 +88,7 @@ module kntb_tracker_alloc
   typedef logic [COUNT_W-1:0] count_t;
 
   logic [NUM_PORTS-1:0] avail_q;
+  logic [NUM_PORTS-1:0] head_next_seen_q;
   logic [NUM_PORTS-1:0] head_next_granted_q;
   logic [NUM_PORTS-1:0] open_valid_q;
   logic [NUM_PORTS-1:0] open_cancelled_q;
@@ -109,22 +112,25 @@ module kntb_tracker_alloc
 
   assign issue_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]];
   assign trk_egr_second_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]+index_t'(1)];
+  assign trk_egr_third_tag = free_fifo_q[free_rd_ptr_q[INDEX_W-1:0]+index_t'(2)];
   assign issue_index = issue_tag.index[INDEX_W-1:0];
   assign issue_fire = egr_trk_alloc_valid;
 
-  // The egress grants a sub-request one cycle before its allocation arrives, and it decides
-  // the reservation from trk_egr_head_next of the grant cycle, masked by its allocation of that
-  // cycle. The same decision is taken here from a registered copy. The stage is reset, because
-  // every lookup compares its index.
+  // The egress registers trk_egr_head_next and grants a sub-request one cycle before its
+  // allocation arrives, masking the flag with its two allocations still in flight. The same
+  // reservation decision is taken here from two registered copies of the flag. The stage is
+  // reset, because every lookup compares its index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_next_seen_q <= '0;
       head_next_granted_q <= '0;
       alloc_valid_q <= 1'b0;
       alloc_tag_q <= '0;
       alloc_entry_q <= '0;
       alloc_unreserved_q <= 1'b0;
     end else begin
-      head_next_granted_q <= trk_egr_head_next;
+      head_next_seen_q <= trk_egr_head_next;
+      head_next_granted_q <= head_next_seen_q & ~alloc_pending;
       alloc_valid_q <= issue_fire;
       if (issue_fire) begin
         alloc_tag_q <= issue_tag;
@@ -357,11 +363,16 @@ module kntb_tracker_alloc
   logic shared_below_three_next;
   logic [NUM_PORTS-1:0] avail_pair_q;
   logic [NUM_PORTS-1:0] avail_three_q;
+  logic [NUM_PORTS-1:0] source_below_four_next;
+  logic shared_below_four_next;
+  logic [NUM_PORTS-1:0] avail_triple_q;
+  logic [NUM_PORTS-1:0] avail_four_q;
   logic tail_inc;
   logic tail_dec;
   logic tail_below_next;
   logic tail_below_two_next;
   logic tail_below_three_next;
+  logic tail_below_four_next;
   count_t tail_used_next;
   count_t tail_sum;
   count_t tail_sum_up;
@@ -369,14 +380,18 @@ module kntb_tracker_alloc
   count_t tail_cap_less_one_q;
   count_t tail_cap_less_two_q;
   count_t tail_cap_less_three_q;
+  count_t tail_cap_less_four_q;
   pointer_t free_count;
   logic free_nonempty_next;
   logic free_pair_next;
+  logic free_triple_next;
 
   assign free_count = free_wr_ptr_q - free_rd_ptr_q;
   assign free_nonempty_next = release_valid || end_valid || free_count > pointer_t'(issue_fire);
   assign free_pair_next = int'(free_count) + int'(release_valid) + int'(end_valid) >=
       2 + int'(issue_fire);
+  assign free_triple_next = int'(free_count) + int'(release_valid) + int'(end_valid) >=
+      3 + int'(issue_fire);
 
   always_comb begin
     for (int source = 0; source < NUM_PORTS; source++) begin
@@ -391,14 +406,17 @@ module kntb_tracker_alloc
             source_used_q[source] < count_t'(RESERVED);
         source_below_two_next[source] = int'(source_used_q[source]) + 2 < int'(RESERVED);
         source_below_three_next[source] = int'(source_used_q[source]) + 3 < int'(RESERVED);
+        source_below_four_next[source] = int'(source_used_q[source]) + 4 < int'(RESERVED);
       end else if (source_dec[source]) begin
         source_below_next[source] = source_used_q[source] <= count_t'(RESERVED);
         source_below_two_next[source] = source_used_q[source] < count_t'(RESERVED);
         source_below_three_next[source] = int'(source_used_q[source]) + 1 < int'(RESERVED);
+        source_below_four_next[source] = int'(source_used_q[source]) + 2 < int'(RESERVED);
       end else begin
         source_below_next[source] = source_used_q[source] < count_t'(RESERVED);
         source_below_two_next[source] = int'(source_used_q[source]) + 1 < int'(RESERVED);
         source_below_three_next[source] = int'(source_used_q[source]) + 2 < int'(RESERVED);
+        source_below_four_next[source] = int'(source_used_q[source]) + 3 < int'(RESERVED);
       end
     end
     shared_inc = |(source_inc & source_at_or_above);
@@ -416,15 +434,23 @@ module kntb_tracker_alloc
       tail_below_three_next = tail_used_q < tail_cap_less_three_q &&
           tail_used_q < tail_cap_less_two_q && tail_used_q < tail_cap_less_one_q &&
           tail_used_q < tail_cap;
+      tail_below_four_next = tail_used_q < tail_cap_less_four_q &&
+          tail_used_q < tail_cap_less_three_q && tail_used_q < tail_cap_less_two_q &&
+          tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
     end else if (tail_dec && !tail_inc) begin
       tail_below_next = tail_used_q <= tail_cap;
       tail_below_two_next = tail_used_q < tail_cap;
       tail_below_three_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
+      tail_below_four_next = tail_used_q < tail_cap_less_two_q &&
+          tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
     end else begin
       tail_below_next = tail_used_q < tail_cap;
       tail_below_two_next = tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
       tail_below_three_next = tail_used_q < tail_cap_less_two_q &&
           tail_used_q < tail_cap_less_one_q && tail_used_q < tail_cap;
+      tail_below_four_next = tail_used_q < tail_cap_less_three_q &&
+          tail_used_q < tail_cap_less_two_q && tail_used_q < tail_cap_less_one_q &&
+          tail_used_q < tail_cap;
     end
     // the charge and release of the cycle, which arrive late, only pick among sums of flops
     tail_sum = '0;
@@ -445,22 +471,26 @@ module kntb_tracker_alloc
           shared_used_q < count_t'(SHARED);
       shared_below_two_next = int'(shared_used_q) + 2 < int'(SHARED);
       shared_below_three_next = int'(shared_used_q) + 3 < int'(SHARED);
+      shared_below_four_next = int'(shared_used_q) + 4 < int'(SHARED);
     end else if (shared_dec && !shared_inc) begin
       shared_below_next = shared_used_q <= count_t'(SHARED);
       shared_below_two_next = shared_used_q < count_t'(SHARED);
       shared_below_three_next = int'(shared_used_q) + 1 < int'(SHARED);
+      shared_below_four_next = int'(shared_used_q) + 2 < int'(SHARED);
     end else begin
       shared_below_next = shared_used_q < count_t'(SHARED);
       shared_below_two_next = int'(shared_used_q) + 1 < int'(SHARED);
       shared_below_three_next = int'(shared_used_q) + 2 < int'(SHARED);
+      shared_below_four_next = int'(shared_used_q) + 3 < int'(SHARED);
     end
   end
 
   // An allocation written in this cycle is not in the counts yet, so the egress then needs room
-  // for two. The second form is for a grant while the egress's own allocation of the cycle
-  // before is taken from the FIFO, and it also needs two free entries in the FIFO.
+  // for two. The second and third forms leave room and FIFO entries for one and two more
+  // allocations, which the egress has granted but the tracker has not seen yet.
   assign trk_egr_avail = alloc_fire ? avail_two_q : avail_q;
   assign trk_egr_avail_second = alloc_fire ? avail_three_q : avail_pair_q;
+  assign trk_egr_avail_third = alloc_fire ? avail_four_q : avail_triple_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,6 +506,9 @@ module kntb_tracker_alloc
       avail_two_q <= '0;
       avail_pair_q <= '0;
       avail_three_q <= '0;
+      avail_triple_q <= '0;
+      avail_four_q <= '0;
+      tail_cap_less_four_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (source_inc[source]) begin
@@ -495,11 +528,18 @@ module kntb_tracker_alloc
         avail_three_q[source] <= source != PORT && free_pair_next &&
             (source_below_three_next[source] || shared_below_three_next) &&
             (!tail_sources[source] || tail_below_three_next);
+        avail_triple_q[source] <= source != PORT && free_triple_next &&
+            (source_below_three_next[source] || shared_below_three_next) &&
+            (!tail_sources[source] || tail_below_three_next);
+        avail_four_q[source] <= source != PORT && free_triple_next &&
+            (source_below_four_next[source] || shared_below_four_next) &&
+            (!tail_sources[source] || tail_below_four_next);
       end
       tail_used_q <= tail_used_next;
       tail_cap_less_one_q <= tail_cap - count_t'(1);
       tail_cap_less_two_q <= tail_cap - count_t'(2);
       tail_cap_less_three_q <= tail_cap - count_t'(3);
+      tail_cap_less_four_q <= tail_cap - count_t'(4);
       if (shared_inc && !shared_dec) begin
         shared_used_q <= shared_used_q + 1'b1;
       end else if (shared_dec && !shared_inc) begin

@@ -65,8 +65,10 @@ module kntb_egress_tb;
   logic egr_local_pop;
   logic [NUM_PORTS-1:0] trk_egr_avail;
   logic [NUM_PORTS-1:0] trk_egr_avail_second;
+  logic [NUM_PORTS-1:0] trk_egr_avail_third;
   kntb_trk_tag_t trk_egr_free_tag;
   kntb_trk_tag_t trk_egr_second_tag;
+  kntb_trk_tag_t trk_egr_third_tag;
   logic egr_trk_alloc_valid;
   kntb_trk_entry_t egr_trk_alloc_entry;
   logic ntb_ctl_tx_valid;
@@ -165,8 +167,10 @@ module kntb_egress_tb;
     .egr_local_pop              (egr_local_pop),
     .trk_egr_avail              (trk_egr_avail),
     .trk_egr_avail_second       (trk_egr_avail_second),
+    .trk_egr_avail_third        (trk_egr_avail_third),
     .trk_egr_free_tag           (trk_egr_free_tag),
     .trk_egr_second_tag         (trk_egr_second_tag),
+    .trk_egr_third_tag          (trk_egr_third_tag),
     .trk_egr_head_next          ('0),
     .egr_trk_alloc_valid        (egr_trk_alloc_valid),
     .egr_trk_alloc_entry        (egr_trk_alloc_entry),
@@ -318,7 +322,12 @@ module kntb_egress_tb;
   int pool_takes;
   bit take_expect_valid = 1'b0;
   int take_expect_cells = 0;
-  logic [NUM_PORTS-1:0] avail_offered = '0;
+  // the tracker's offers of the last two cycles (one form per allocation in flight) and its
+  // allocations then
+  logic [2:0][NUM_PORTS-1:0] offer_last = '0;
+  logic [2:0][NUM_PORTS-1:0] offer_before = '0;
+  bit alloc_last = 1'b0;
+  bit alloc_before = 1'b0;
   int pool_short_cycles;
   longint model_bytes[NUM_PORTS];
   longint stats_bytes[NUM_PORTS];
@@ -1485,9 +1494,9 @@ module kntb_egress_tb;
     return next;
   endfunction
 
-  // The allocation arrives one cycle after its grant, together with the take of its reservation.
-  // The grant was made on the FIFO entry behind the head and on the second availability while an
-  // allocation was in flight, which here is the allocation of the cycle before.
+  // The egress registers the offer, and its allocation arrives one cycle after the grant,
+  // together with the take of its reservation. The grant was made on the offer of two cycles
+  // before, in the form for the allocations that arrived since.
   task automatic tracker_step();
     logic [NUM_PORTS-1:0] avail_next;
     kntb_trk_tag_t free_next;
@@ -1515,7 +1524,7 @@ module kntb_egress_tb;
       else alloc_sub[key] = index + 1;
       take_expect_valid = subs[index].reserve_cells != 0;
       take_expect_cells = subs[index].reserve_cells;
-      if (!avail_offered[egr_trk_alloc_entry.source])
+      if (!offer_before[int'(alloc_last) + int'(alloc_before)][egr_trk_alloc_entry.source])
         fail("tracker allocation without an available entry at its grant");
       alloc_by_tag[int'(ctl_egr_port_cfg_next.tag10_enable ? trk_egr_free_tag :
                         TAG_W'(trk_egr_free_tag.index))] = egr_trk_alloc_entry;
@@ -1532,14 +1541,21 @@ module kntb_egress_tb;
       pool_room -= int'(egr_cbuf_split_take_cells);
       pool_takes++;
     end
-    avail_offered = egr_trk_alloc_valid ? trk_egr_avail_second : trk_egr_avail;
+    offer_before = offer_last;
+    offer_last = {trk_egr_avail_third, trk_egr_avail_second, trk_egr_avail};
+    alloc_before = alloc_last;
+    alloc_last = egr_trk_alloc_valid;
     trk_egr_free_tag <= free_next;
     trk_egr_second_tag <= tag_after(free_next);
+    trk_egr_third_tag <= tag_after(tag_after(free_next));
     for (int q = 0; q < NUM_PORTS; q++) avail_next[q] = ($urandom_range(0, 99) < avail_percent);
-    // the second form is stricter, and drops in every third cycle of a source while the first
-    // one is below 100%
-    for (int q = 0; q < NUM_PORTS; q++)
+    // the later forms are stricter, and drop in every third and every fifth cycle of a source
+    // while the first one is below 100%
+    for (int q = 0; q < NUM_PORTS; q++) begin
       trk_egr_avail_second[q] <= avail_next[q] && (avail_percent >= 100 || (cycle + q) % 3 != 0);
+      trk_egr_avail_third[q] <= avail_next[q] &&
+          (avail_percent >= 100 || ((cycle + q) % 3 != 0 && (cycle + q) % 5 != 0));
+    end
     trk_egr_avail <= avail_next;
 
     // the tracker gives reservations back as sub-requests finish
@@ -3673,9 +3689,14 @@ module kntb_egress_tb;
     msix_egr_tlp = '0;
     trk_egr_avail = '1;
     trk_egr_avail_second = '1;
+    trk_egr_avail_third = '1;
     trk_egr_free_tag = '{generation: 2'd1, index: '0};
     trk_egr_second_tag = '{generation: 2'd1, index: TRK_W'(1)};
-    avail_offered = '0;
+    trk_egr_third_tag = '{generation: 2'd1, index: TRK_W'(2)};
+    offer_last = '0;
+    offer_before = '0;
+    alloc_last = 1'b0;
+    alloc_before = 1'b0;
     ctl_ntb_tx_ready = 1'b1;
     ctl_ntb_tx_credit = '0;
     ctl_ntb_tx_credit_infinite = '0;

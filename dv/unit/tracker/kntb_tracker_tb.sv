@@ -189,6 +189,8 @@ module kntb_tracker_tb;
   int pool_returned;
   int head_next_allocs;
   logic [NUM_PORTS-1:0] head_next_granted = '0;
+  logic [NUM_PORTS-1:0] head_next_before = '0;
+  logic [NUM_PORTS-1:0] alloc_before = '0;
   int last_ended_first[NUM_PORTS];
   int live_reads;
   int malformed_sent;
@@ -986,9 +988,17 @@ module kntb_tracker_tb;
         else check_operation();
       end
       if (egr_trk_alloc_valid) record_alloc();
-      // the egress grants one cycle ahead of its allocation, on the head_next of that cycle
-      head_next_granted = trk_egr_head_next;
-      if (egr_trk_alloc_valid) head_next_granted[egr_trk_alloc_entry.source] = 1'b0;
+      // The egress registers head_next and grants one cycle ahead of its allocation, so the
+      // next allocation follows the flag of the cycle before this one, less the sources of the
+      // allocations of both cycles.
+      begin
+        logic [NUM_PORTS-1:0] alloc_now;
+        alloc_now = '0;
+        if (egr_trk_alloc_valid) alloc_now[egr_trk_alloc_entry.source] = 1'b1;
+        head_next_granted = head_next_before & ~alloc_before & ~alloc_now;
+        head_next_before = trk_egr_head_next;
+        alloc_before = alloc_now;
+      end
       if (trk_egr_cancel_valid) check_cancel();
       if (trk_cbuf_split_return_valid) begin
         pool_returned += int'(trk_cbuf_split_return_cells);
