@@ -78,7 +78,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Stall isolation, credits returned in a trickle, the stalled host taking a TLP of each class in 1% of the cycles | at most 5% loss | 0.01% | `make test` (`stall_isolation_trickle`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
-| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 95.4% | `make test` (`read_throughput_64b_rcb`) |
+| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 93.5% | `make test` (`read_throughput_64b_rcb`) |
 | Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
 | Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
 | Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
@@ -139,8 +139,8 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: timing is not closed, the egress does
-not pass layout, faults found by review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11
+they run in every CI pass without failing it. This build is not a release: timing is not closed, the egress has
+not passed layout, faults found by review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11
 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -296.8 ps against the -174 ps limit, with
@@ -152,18 +152,21 @@ are not yet split.
    header ports behind the transmit stop and packer (to -254.4 ps) and the held-cell count of the receive-credit
    grant (to -230.5 ps). The previous build's worst path, from the receive-credit grant through its 102 fF port
    load into the credit account (-409.7 ps), is gone, because a copy of the grant register now drives the port.
-2. `make pnr` fails for the egress. Laid out on the previous build's RTL with the port loads and input drive of
-   the constraints, it routes with no unrouted net or router violation and its routed netlist is equivalent to the
-   RTL, but it misses setup at the slow corner by 178.4 ps (total -9,946.7 ps) on paths from its inputs
-   (`trk_egr_head_next`, `ing_egr_contain_epoch`) through the scheduler grant to its output
-   `egr_trk_alloc_entry`, with no register between. This build registers the contain epoch in the egress, and a
-   synthesis of the egress alone on this build (`make synth SYNTH_TOP=kntb_egress`) has a worst slack of -461.4 ps
-   from its prefetch registers to that output, with the layout estimate missing the clock by 379 ps, against
-   434 ps on the previous build. The other units pass layout, the ingress, tracker and cell buffer on the previous
-   build's RTL (this build changes them) and the statistics, local and register units on this build's. A port
-   load models the capacitance of a 530 um slice-to-slice route but not its resistance, so the assembled chip
-   needs repeaters on such routes. None of the units has a gate-level test of its routed netlist except the
-   containment unit.
+2. `make pnr` has not passed for the egress. Laid out on the previous build's RTL with the port loads and input drive
+   of the constraints, it routed with no unrouted net or router violation and its routed netlist was equivalent to
+   the RTL, but it missed setup at the slow corner by 178.4 ps (total -9,946.7 ps) on paths from its tracker inputs
+   through the scheduler grant to `egr_trk_alloc_entry`, with no register between. This build registers the tracker
+   allocation, the tracker's offer on entry to the egress and the peer epoch of the stale drop. A synthesis of the
+   egress alone on this build (`make synth SYNTH_TOP=kntb_egress SYNTH_PARAMS=PORT=0`) has a worst slack of
+   -232.4 ps before repair (from the packer's header register to the transmit data port), -212.8 ps at register
+   inputs (the data side's stage, from the read tags of its readers), and a layout estimate that meets the clock by
+   16 ps (from a prefetch entry to `egr_local_pop`), against a miss of 379 ps before. The layout of this build's
+   egress was not finished when this was written. Registering the tracker's offer costs read throughput toward a
+   requester with `rcb_128` set (93.5% against 95.4% before, with the same 90% target). The other units pass layout,
+   the ingress, tracker and cell buffer on the previous build's RTL (this build changes them) and the statistics,
+   local and register units on this build's. A port load models the capacitance of a 530 um slice-to-slice route
+   but not its resistance, so the assembled chip needs repeaters on such routes. None of the units has a gate-level
+   test of its routed netlist except the containment unit.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks while that completion waits toward a requester that withholds
    credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
