@@ -100,9 +100,8 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
-drive of the constraints). The ingress, tracker, cell buffer and egress were laid out on the previous build's RTL,
-which this build changes, and the containment, statistics, local and register units on RTL that this build does
-not change. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+drive of the constraints). The ingress, tracker and cell buffer were laid out on the previous build's RTL, which
+this build changes, and the egress, containment, statistics, local and register units on this build's RTL. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -113,7 +112,7 @@ not change. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of s
 | `kntb_tracker`, port 0, 64 entries | 62,148 | 10,331 | 130.6 | 89.0 | 687.4 | 36.5 | 0, 0 | equivalent | pass |
 | `kntb_regs` | 127,723 | 25,592 | 205.3 | 62.0 | 743.8 | 34.4 | 0, 0 | equivalent | pass |
 | `kntb_cellbuf`, port 0 | 160,764 | 41,123 | 91.9 | 54.8 | 410.1 | 24.2 | 0, 0 | equivalent | pass |
-| `kntb_egress`, port 0 | 225,494 | 42,848 | -178.4 | 68.6 | 246.6 | 28.3 | 0, 0 | equivalent | fail, setup at the slow corner (known issue 2) |
+| `kntb_egress`, port 0 | 226,879 | 42,875 | 121.1 | 53.1 | 676.4 | 27.4 | 0, 0 | equivalent | pass |
 
 ## Building and testing
 
@@ -139,9 +138,8 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: timing is not closed, the egress has
-not passed layout, faults found by review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11
-are not yet split.
+they run in every CI pass without failing it. This build is not a release: timing is not closed, faults found by
+review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -296.8 ps against the -174 ps limit, with
    at least 200 endpoints beyond it (the report lists 200, all beyond), and the layout estimate meets the clock by
@@ -152,21 +150,15 @@ are not yet split.
    header ports behind the transmit stop and packer (to -254.4 ps) and the held-cell count of the receive-credit
    grant (to -230.5 ps). The previous build's worst path, from the receive-credit grant through its 102 fF port
    load into the credit account (-409.7 ps), is gone, because a copy of the grant register now drives the port.
-2. `make pnr` has not passed for the egress. Laid out on the previous build's RTL with the port loads and input drive
-   of the constraints, it routed with no unrouted net or router violation and its routed netlist was equivalent to
-   the RTL, but it missed setup at the slow corner by 178.4 ps (total -9,946.7 ps) on paths from its tracker inputs
-   through the scheduler grant to `egr_trk_alloc_entry`, with no register between. This build registers the tracker
-   allocation, the tracker's offer on entry to the egress and the peer epoch of the stale drop. A synthesis of the
-   egress alone on this build (`make synth SYNTH_TOP=kntb_egress SYNTH_PARAMS=PORT=0`) has a worst slack of
-   -232.4 ps before repair (from the packer's header register to the transmit data port), -212.8 ps at register
-   inputs (the data side's stage, from the read tags of its readers), and a layout estimate that meets the clock by
-   16 ps (from a prefetch entry to `egr_local_pop`), against a miss of 379 ps before. The layout of this build's
-   egress was not finished when this was written. Registering the tracker's offer costs read throughput toward a
-   requester with `rcb_128` set (93.5% against 95.4% before, with the same 90% target). The other units pass layout,
-   the ingress, tracker and cell buffer on the previous build's RTL (this build changes them) and the statistics,
-   local and register units on this build's. A port load models the capacitance of a 530 um slice-to-slice route
-   but not its resistance, so the assembled chip needs repeaters on such routes. None of the units has a gate-level
-   test of its routed netlist except the containment unit.
+2. The layouts leave gaps. The ingress, tracker and cell buffer were laid out on the previous build's RTL, which
+   this build changes. The egress passes layout because it now registers the tracker allocation, the tracker's
+   offer on entry and the peer epoch of the stale drop, but its synthesis alone (`make synth SYNTH_TOP=kntb_egress
+   SYNTH_PARAMS=PORT=0`) still has a worst slack of -232.4 ps before repair (from the packer's header register to
+   the transmit data port) and -212.8 ps at register inputs (the data side's stage, from the read tags of its
+   readers), which the layout repairs. Registering the tracker's offer costs read throughput toward a requester with
+   `rcb_128` set (93.5% against 95.4% before, with the same 90% target). A port load models the capacitance of a
+   530 um slice-to-slice route but not its resistance, so the assembled chip needs repeaters on such routes. None
+   of the units has a gate-level test of its routed netlist except the containment unit.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks while that completion waits toward a requester that withholds
    credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
