@@ -175,7 +175,11 @@ module kntb_port_slice
 
   // tracker
   logic [NUM_PORTS-1:0] trk_egr_avail;
+  logic [NUM_PORTS-1:0] trk_egr_avail_second;
+  logic [NUM_PORTS-1:0] trk_egr_avail_third;
   kntb_trk_tag_t trk_egr_free_tag;
+  kntb_trk_tag_t trk_egr_second_tag;
+  kntb_trk_tag_t trk_egr_third_tag;
   logic [NUM_PORTS-1:0] trk_egr_head_next;
   logic egr_trk_alloc_valid;
   kntb_trk_entry_t egr_trk_alloc_entry;
@@ -412,7 +416,11 @@ module kntb_port_slice
       .msix_egr_tlp              (msix_egr_tlp),
       .egr_msix_pop              (egr_msix_pop),
       .trk_egr_avail             (trk_egr_avail),
+      .trk_egr_avail_second      (trk_egr_avail_second),
+      .trk_egr_avail_third       (trk_egr_avail_third),
       .trk_egr_free_tag          (trk_egr_free_tag),
+      .trk_egr_second_tag        (trk_egr_second_tag),
+      .trk_egr_third_tag         (trk_egr_third_tag),
       .trk_egr_head_next         (trk_egr_head_next),
       .egr_trk_alloc_valid       (egr_trk_alloc_valid),
       .egr_trk_alloc_entry       (egr_trk_alloc_entry),
@@ -455,7 +463,11 @@ module kntb_port_slice
       .regs_trk_cfg               (slice_cfg),
       .ctl_trk_rcb_128            (ctl_trk_rcb_128),
       .trk_egr_avail              (trk_egr_avail),
+      .trk_egr_avail_second       (trk_egr_avail_second),
+      .trk_egr_avail_third        (trk_egr_avail_third),
       .trk_egr_free_tag           (trk_egr_free_tag),
+      .trk_egr_second_tag         (trk_egr_second_tag),
+      .trk_egr_third_tag          (trk_egr_third_tag),
       .trk_egr_head_next          (trk_egr_head_next),
       .egr_trk_alloc_valid        (egr_trk_alloc_valid),
       .egr_trk_alloc_entry        (egr_trk_alloc_entry),

@@ -188,6 +188,9 @@ module kntb_tracker_tb;
   int pool_held;
   int pool_returned;
   int head_next_allocs;
+  logic [NUM_PORTS-1:0] head_next_granted = '0;
+  logic [NUM_PORTS-1:0] head_next_before = '0;
+  logic [NUM_PORTS-1:0] alloc_before = '0;
   int last_ended_first[NUM_PORTS];
   int live_reads;
   int malformed_sent;
@@ -426,7 +429,7 @@ module kntb_tracker_tb;
     r.sub_alloc_time[k] = now;
     // a later sub-request starts aligned and reserves a cell per 64 bytes of the split-read pool,
     // unless every sub-request before it has finished
-    if (k != 0 && trk_egr_head_next[source]) begin
+    if (k != 0 && head_next_granted[source]) begin
       r.sub_unreserved[k] = 1'b1;
       head_next_allocs++;
     end else if (k != 0) begin
@@ -985,6 +988,17 @@ module kntb_tracker_tb;
         else check_operation();
       end
       if (egr_trk_alloc_valid) record_alloc();
+      // The egress registers head_next and grants one cycle ahead of its allocation, so the
+      // next allocation follows the flag of the cycle before this one, less the sources of the
+      // allocations of both cycles.
+      begin
+        logic [NUM_PORTS-1:0] alloc_now;
+        alloc_now = '0;
+        if (egr_trk_alloc_valid) alloc_now[egr_trk_alloc_entry.source] = 1'b1;
+        head_next_granted = head_next_before & ~alloc_before & ~alloc_now;
+        head_next_before = trk_egr_head_next;
+        alloc_before = alloc_now;
+      end
       if (trk_egr_cancel_valid) check_cancel();
       if (trk_cbuf_split_return_valid) begin
         pool_returned += int'(trk_cbuf_split_return_cells);
@@ -2354,7 +2368,7 @@ module kntb_tracker_tb;
       // egress: the next sub-request once it has an entry and its pool cells
       if (open_read[CHASE_SOURCE] == r.id && trk_egr_avail[CHASE_SOURCE]) begin
         k = r.issued;
-        cells = (k == 0 || trk_egr_head_next[CHASE_SOURCE]) ? 0 :
+        cells = (k == 0 || head_next_granted[CHASE_SOURCE]) ? 0 :
             (r.sub_bytes[k] + 63) / 64;
         if (cells <= pool_free) begin
           pool_free -= cells;
