@@ -1188,8 +1188,10 @@ held until the earlier part of its read has been queued, or dropped. Its 256 ent
 each. The static fields of an entry (``kntb_trk_static_t``) are written once, two cycles after allocation, into a 256
 x 59 one-read one-write register file, and the dynamic state is held in flops, which a lookup reads without a search.
 The free FIFO, open chains and counts are in ``kntb_tracker_alloc``, the match and decision in
-``kntb_tracker_lookup``, the lists of held completions in ``kntb_tracker_park``, and the engine that links, frees,
-ends reads and ages entries in ``kntb_tracker_engine``.
+``kntb_tracker_lookup``, the entry state with the lookup's copy of it and the status counts in
+``kntb_tracker_entries``, the lists of held completions in ``kntb_tracker_park``, the cap on reads that can leave a
+completion tail in ``kntb_tracker_tail_cap``, and the engine that links, frees, ends reads and ages entries in
+``kntb_tracker_engine``, with its timeout tick and error log in ``kntb_tracker_timeout``.
 
 Entry state
 ~~~~~~~~~~~

@@ -53,9 +53,12 @@ rtl/kntb_egress_stale.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_first.sv
+rtl/kntb_tracker_timeout.sv
 rtl/kntb_tracker_engine.sv
 rtl/kntb_tracker_alloc.sv
 rtl/kntb_tracker_lookup.sv
+rtl/kntb_tracker_tail_cap.sv
+rtl/kntb_tracker_entries.sv
 rtl/kntb_tracker.sv
 rtl/kntb_local_fifo.sv
 rtl/kntb_local.sv

@@ -209,85 +209,19 @@ module kntb_tracker
     end
   end
 
-  // Cap on the reads that can leave a completion tail: those of a requester with a 128-byte
-  // boundary toward this completer when it cuts on 64 bytes. Once the last full piece of its
-  // completion has been read, a tail keeps only the one to three cells that hold it, so the cap
-  // leaves the completion room of this port's buffer one full completion above the tails it can
-  // hold. An idle buffer is still charged for the posted and non-posted
-  // credits its host holds, so each of those classes takes the larger of its reserve and that
-  // charge, and one more completion needs 32 cells against the grant bound of 28 outstanding
-  // completion headers. Zero reserve fields act as the buffer's defaults, and the floor of one
-  // keeps such reads moving under any setting.
-  localparam int unsigned ROOM_W = 11;
-  localparam int unsigned CELL_RESERVE_DEFAULT = 32;
-  localparam int unsigned DESC_RESERVE_DEFAULT = 16;
-  localparam int unsigned BUILT_DESCS = 16;
-  localparam int unsigned HELD_CELLS_P = OUT_CELL_MAX + OUT_HDR_MAX_P;
-  localparam int unsigned HELD_CELLS_NP = OUT_CELL_MAX_NP + OUT_HDR_MAX_NP;
-  localparam int unsigned HELD_DESCS_P = OUT_HDR_MAX_P;
-  localparam int unsigned HELD_DESCS_NP = OUT_HDR_MAX_NP;
-  localparam int unsigned COMPLETION_MARGIN_CELLS = 32;
-  localparam int unsigned TAIL_KEPT_CELLS = 3;
-  // floor(x / 3) as (x * 683) >> 11, exact for x below 2,046
-  localparam int unsigned KEPT_SHIFT = 11;
-  localparam int unsigned KEPT_FACTOR = ((1 << KEPT_SHIFT) + TAIL_KEPT_CELLS - 1) / TAIL_KEPT_CELLS;
-  localparam int unsigned SCALED_W = ROOM_W + KEPT_SHIFT;
-
-  typedef logic signed [ROOM_W-1:0] room_t;
-
-  room_t tail_room_cells_q;
-  room_t tail_room_descs_q;
-
-  function automatic room_t class_charge(input int unsigned reserve, input int unsigned fallback,
-                                         input int unsigned held);
-    int unsigned value;
-    value = (reserve == 0) ? fallback : reserve;
-    return room_t'((value > held) ? value : held);
-  endfunction
-
-  // floor((cells - 32) / 3) tails of three cells, and one descriptor each, leave room for one more
-  function automatic room_t tails_by_cells(input room_t cells);
-    room_t spare;
-    logic [SCALED_W-1:0] scaled;
-    spare  = cells - room_t'(COMPLETION_MARGIN_CELLS);
-    scaled = SCALED_W'(spare[ROOM_W-2:0]) * SCALED_W'(KEPT_FACTOR);
-    return spare[ROOM_W-1] ? spare : room_t'(scaled >> KEPT_SHIFT);
-  endfunction
-
-  function automatic count_t tail_cap_from(input room_t by_cells, input room_t descs);
-    room_t by_descs;
-    room_t cap;
-    by_descs = descs - room_t'(1);
-    cap = (by_cells < by_descs) ? by_cells : by_descs;
-    return (cap < room_t'(1)) ? count_t'(1) : count_t'(cap);
-  endfunction
-
-  room_t tail_by_cells_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_sources_q <= '0;
-      tail_room_cells_q <= '0;
-      tail_room_descs_q <= '0;
-      tail_by_cells_q <= '0;
-      tail_cap_q <= count_t'(1);
-    end else begin
-      tail_sources_q <= rcb_128_q[PORT] ? '0 : rcb_128_q;
-      tail_room_cells_q <= room_t'(NUM_CELLS) - room_t'(regs_trk_cfg.port[PORT].split_pool) -
-          class_charge(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_P]), CELL_RESERVE_DEFAULT,
-                       HELD_CELLS_P) -
-          class_charge(int'(regs_trk_cfg.port[PORT].cell_reserve[CLS_NP]), CELL_RESERVE_DEFAULT,
-                       HELD_CELLS_NP);
-      tail_room_descs_q <= room_t'(DESCS - BUILT_DESCS) -
-          room_t'(regs_trk_cfg.port[PORT].split_pool) -
-          class_charge(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_P]), DESC_RESERVE_DEFAULT,
-                       HELD_DESCS_P) -
-          class_charge(int'(regs_trk_cfg.port[PORT].desc_reserve[CLS_NP]), DESC_RESERVE_DEFAULT,
-                       HELD_DESCS_NP);
-      tail_by_cells_q <= tails_by_cells(tail_room_cells_q);
-      tail_cap_q <= tail_cap_from(tail_by_cells_q, tail_room_descs_q);
-    end
-  end
+  // cap on the reads that can leave a completion tail
+  kntb_tracker_tail_cap #(
+      .PORT   (PORT),
+      .ENTRIES(ENTRIES),
+      .DESCS  (DESCS)
+  ) u_tail_cap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_trk_cfg  (regs_trk_cfg),
+      .rcb_128       (rcb_128_q),
+      .tail_sources_q(tail_sources_q),
+      .tail_cap_q    (tail_cap_q)
+  );
 
   // lookup accept
   logic   lookup_fire;
@@ -377,7 +311,6 @@ module kntb_tracker
 
   // match and decision
   kntb_trk_status_t status_l1;
-  kntb_trk_status_t status_lookup;
   kntb_trk_status_t successor_l1;
   index_t index_l1;
   logic error_l1;
@@ -875,157 +808,51 @@ module kntb_tracker
       (end_valid_q && end_index_q == engine_entry_q);
 
   // entry state
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        status_q[entry] <= '{state: TRK_FREE, generation: TRK_GEN_FIRST, default: '0};
-      end
-    end else begin
-      if (alloc_fire) begin
-        status_q[alloc_index] <= alloc_status;
-      end
-      if (alloc_links) begin
-        status_q[link_index].has_successor <= 1'b1;
-        status_q[link_index].successor <= TRK_W'(alloc_index);
-      end
-      if (active_hit_l1 || late_hit_l1) begin
-        status_q[index_l1].remaining <= remaining_next_l1;
-      end
-      if (active_hit_l1) begin
-        status_q[index_l1].crossed <= crossed_l1;
-      end
-      if (hold_l1) begin
-        status_q[index_l1].held <= status_l1.held + TRK_HELD_W'(!dropped_at_l1);
-        status_q[index_l1].reserve_left <= reserve_after_hold_l1;
-        status_q[index_l1].errored <= error_l1;
-      end
-      if ((done_l1 && !quarantine_l1) || late_release_l1) begin
-        status_q[index_l1].state <= TRK_FREE;
-      end
-      if (quarantine_l1) begin
-        status_q[index_l1].state <= TRK_QUARANTINE;
-        status_q[index_l1].head  <= 1'b0;
-        status_q[index_l1].age   <= '0;
-      end
-      // the successor fields may take an allocation link in the same cycle
-      if (engine_status_write) begin
-        status_q[engine_entry_q].state <= engine_write_status.state;
-        status_q[engine_entry_q].head  <= engine_write_status.head;
-        status_q[engine_entry_q].age   <= engine_write_status.age;
-        status_q[engine_entry_q].held  <= engine_write_status.held;
-      end
-      if (sweep_release) begin
-        status_q[sweep_index_q].state <= TRK_FREE;
-      end
-      if (dropped_valid && !(hold_l1 && dropped_at_l1)) begin
-        status_q[dropped_index].held <= dropped_held_base - 1'b1;
-      end
-      if (promote_valid) begin
-        status_q[promote_index].head <= 1'b1;
-      end
-      if (age_write) begin
-        status_q[sweep_index_q].age <= age_next;
-      end
-      if (retain_q) begin
-        status_q[push_index_q].state <= TRK_RETAIN;
-      end
-      if (end_valid_q) begin
-        status_q[end_index_q].state <= TRK_FREE;
-      end
-    end
-  end
-
-  // entry counts for the status register, a cycle behind the entries
-  logic [TRK_W:0] allocated_q;
-  logic [TRK_W:0] quarantined_q;
-  logic [TRK_W:0] allocated_count;
-  logic [TRK_W:0] quarantined_count;
-
-  always_comb begin
-    allocated_count = '0;
-    quarantined_count = '0;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      allocated_count = allocated_count + (TRK_W + 1)'(status_q[entry].state inside {TRK_ACTIVE,
-                                                                                    TRK_RETAIN});
-      quarantined_count = quarantined_count + (TRK_W + 1)'(status_q[entry].state == TRK_QUARANTINE);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      allocated_q <= '0;
-      quarantined_q <= '0;
-    end else begin
-      allocated_q <= allocated_count;
-      quarantined_q <= quarantined_count;
-    end
-  end
-
-  assign trk_regs_allocated = allocated_q;
-  assign trk_regs_quarantined = quarantined_q;
-
-  // lookup read of the entry state
-  // The entry is read in the accept cycle and this cycle's writes are applied to the copy, in
-  // the order of the block above, so stage 1 starts its decision from a flop instead of a
-  // 256-way read. The checker compares the copy with the entries.
-  always_comb begin
-    status_lookup = status_q[lookup_index];
-    if (alloc_fire && alloc_index == lookup_index) begin
-      status_lookup = alloc_status;
-    end
-    if (alloc_links && link_index == lookup_index) begin
-      status_lookup.has_successor = 1'b1;
-      status_lookup.successor = TRK_W'(alloc_index);
-    end
-    if (index_l1 == lookup_index) begin
-      if (active_hit_l1 || late_hit_l1) begin
-        status_lookup.remaining = remaining_next_l1;
-      end
-      if (active_hit_l1) begin
-        status_lookup.crossed = crossed_l1;
-      end
-      if (hold_l1) begin
-        status_lookup.held = status_l1.held + TRK_HELD_W'(!dropped_at_l1);
-        status_lookup.reserve_left = reserve_after_hold_l1;
-        status_lookup.errored = error_l1;
-      end
-      if ((done_l1 && !quarantine_l1) || late_release_l1) begin
-        status_lookup.state = TRK_FREE;
-      end
-      if (quarantine_l1) begin
-        status_lookup.state = TRK_QUARANTINE;
-        status_lookup.head  = 1'b0;
-        status_lookup.age   = '0;
-      end
-    end
-    if (engine_status_write && engine_entry_q == lookup_index) begin
-      status_lookup.state = engine_write_status.state;
-      status_lookup.head  = engine_write_status.head;
-      status_lookup.age   = engine_write_status.age;
-      status_lookup.held  = engine_write_status.held;
-    end
-    if (dropped_valid && !(hold_l1 && dropped_at_l1) && dropped_index == lookup_index) begin
-      status_lookup.held = dropped_held_base - 1'b1;
-    end
-    if (promote_valid && promote_index == lookup_index) begin
-      status_lookup.head = 1'b1;
-    end
-    if (retain_q && push_index_q == lookup_index) begin
-      status_lookup.state = TRK_RETAIN;
-    end
-    if (end_valid_q && end_index_q == lookup_index) begin
-      status_lookup.state = TRK_FREE;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_l1 <= '0;
-    end else if (lookup_fire) begin
-      status_l1 <= status_lookup;
-    end
-  end
+  kntb_tracker_entries #(
+      .ENTRIES(ENTRIES)
+  ) u_entries (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .alloc_fire           (alloc_fire),
+      .alloc_index          (alloc_index),
+      .alloc_status         (alloc_status),
+      .alloc_links          (alloc_links),
+      .link_index           (link_index),
+      .lookup_fire          (lookup_fire),
+      .lookup_index         (lookup_index),
+      .index_l1             (index_l1),
+      .active_hit_l1        (active_hit_l1),
+      .late_hit_l1          (late_hit_l1),
+      .hold_l1              (hold_l1),
+      .done_l1              (done_l1),
+      .quarantine_l1        (quarantine_l1),
+      .late_release_l1      (late_release_l1),
+      .remaining_next_l1    (remaining_next_l1),
+      .crossed_l1           (crossed_l1),
+      .reserve_after_hold_l1(reserve_after_hold_l1),
+      .error_l1             (error_l1),
+      .dropped_at_l1        (dropped_at_l1),
+      .dropped_valid        (dropped_valid),
+      .dropped_index        (dropped_index),
+      .dropped_held_base    (dropped_held_base),
+      .engine_status_write  (engine_status_write),
+      .engine_entry_q       (engine_entry_q),
+      .engine_write_status  (engine_write_status),
+      .sweep_release        (sweep_release),
+      .sweep_index_q        (sweep_index_q),
+      .age_write            (age_write),
+      .age_next             (age_next),
+      .promote_valid        (promote_valid),
+      .promote_index        (promote_index),
+      .retain_q             (retain_q),
+      .push_index_q         (push_index_q),
+      .end_valid_q          (end_valid_q),
+      .end_index_q          (end_index_q),
+      .status_q             (status_q),
+      .status_l1            (status_l1),
+      .trk_regs_allocated   (trk_regs_allocated),
+      .trk_regs_quarantined (trk_regs_quarantined)
+  );
 
   // split-read pool: a sub-request gives back what its held pieces did not use when it stops
   // being active, one quarantined at allocation gives back all of it, and the cells of a held

@@ -194,22 +194,22 @@ module kntb_tracker_engine
     end
   end
 
-  // timeout tick, a quarter of the programmed timeout
-  logic [TRK_TICK_W-1:0] tick_period_q;
-  logic [TRK_TICK_W-1:0] tick_count_q;
+  // timeout tick and error event
   logic tick;
 
-  assign tick = tick_count_q >= tick_period_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_period_q <= '1;
-      tick_count_q  <= '0;
-    end else begin
-      tick_period_q <= regs_timeout_cycles[TIMEOUT_W-1:2] - 1'b1;
-      tick_count_q  <= tick ? '0 : tick_count_q + 1'b1;
-    end
-  end
+  kntb_tracker_timeout u_timeout (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_timeout_cycles(regs_timeout_cycles),
+      .tick               (tick),
+      .timeout_event      (timeout_event),
+      .timeout_bytes      (timeout_bytes),
+      .timeout_lower_addr (timeout_lower_addr),
+      .ram_static         (ram_static),
+      .crossed            (engine_status.crossed),
+      .rcb_128            (rcb_128[engine_status.source]),
+      .trk_regs_err       (trk_regs_err)
+  );
 
   always_comb begin
     engine_next = engine_q;
@@ -684,48 +684,6 @@ module kntb_tracker_engine
     end
   end
 
-  // timeout error event with the header of the read
-  // The byte count and lower address of the log take a cycle of their own, because the bytes
-  // not yet queued already come from two adds behind the static RAM.
-  logic log_valid_q;
-  logic [BC_W-1:0] log_not_queued_q;
-  logic [LA_W-1:0] log_queued_end_q;
-  logic [LA_W-1:0] log_start_q;
-  logic log_crossed_q;
-  logic log_rcb_128_q;
-  logic err_valid_q;
-  kntb_tlp_hdr_t err_hdr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_valid_q <= 1'b0;
-      err_valid_q <= 1'b0;
-    end else begin
-      log_valid_q <= timeout_event;
-      err_valid_q <= log_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (timeout_event) begin
-      err_hdr_q <= '0;
-      err_hdr_q.tlp_type <= TLP_MRD;
-      err_hdr_q.requester_id <= ram_static.requester_id;
-      err_hdr_q.tag <= ram_static.tag;
-      err_hdr_q.attr <= ram_static.attr;
-      err_hdr_q.tc <= ram_static.tc;
-      log_not_queued_q <= timeout_bytes;
-      log_queued_end_q <= timeout_lower_addr;
-      log_start_q <= ram_static.start_lower_addr;
-      log_crossed_q <= engine_status.crossed;
-      log_rcb_128_q <= rcb_128[engine_status.source];
-    end
-    if (log_valid_q) begin
-      {err_hdr_q.lower_addr, err_hdr_q.byte_count} <= trk_timeout_log(
-          log_not_queued_q, log_queued_end_q, log_start_q, log_crossed_q, log_rcb_128_q);
-    end
-  end
-
   // A pulse that arrives while a purge of its port is pending or in the walk joins that purge,
   // and its answer follows the first one once nothing of the port is left open.
   assign purge_busy = purge_pending_q | walk_scope_q | open_scope_q | purge_request;
@@ -743,11 +701,8 @@ module kntb_tracker_engine
   // holds, so that no error completion is held behind the CA that the block builds.
   assign purge_block_hold = open_block && purge_chain_q;
 
-  assign trk_regs_err = '{valid: err_valid_q, code: ERR_TIMEOUT, hdr: err_hdr_q};
-
   // whole status words are read where only some fields matter
   logic unused_fields;
-  assign unused_fields = ^{sweep_status, engine_status_next, regs_timeout_cycles[1:0],
-                           abort_fields};
+  assign unused_fields = ^{sweep_status, engine_status_next, abort_fields};
 
 endmodule
