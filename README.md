@@ -195,8 +195,8 @@ review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 
     completions reached the host before the block gets nothing more and ends by the host's own completion
     timeout. Sub-requests of a read that has already ended can still leave toward the completer when they were
     granted before the cancel reached the egress. Their completions are discarded.
-11. Files past about 600 lines of logic are not yet split: `kntb_tracker.sv`, `kntb_tracker_engine.sv` and
-    `kntb_egress.sv`, and the two job blocks of the tracker engine are still written twice.
+11. Two files are still past about 600 lines of logic: `kntb_tracker.sv` (787 lines that are neither blank nor a
+    comment) and `kntb_egress.sv` (800). The two job blocks of the tracker engine are still written twice.
 12. `.ci/run` is above the half-hour aim. In a clean-clone run of this build's tests with an empty home on this
     machine, the whole run took 86 minutes and its test step about 71 minutes for its 314 runs, most of it in the
     top-level runs of both simulators, which share the eight processors. The two sweeps that hung before this
