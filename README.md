@@ -93,7 +93,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
 | Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.4% (4,574 of 4,648), branches 97.4% (7,623 of 7,826), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
-| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,461,868 cells, 502,902 registers, 450,713 um2, worst slack -296.8 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 18 ps (known issue 1) | `make synth` |
+| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,500,532 cells, 515,102 registers, 458,114 um2, worst slack -244.9 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 23 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 4.5 GB, 41 s | `make gate` |
 | Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 511 s | `make formal` |
 | Mutation run, 111 rows | every row killed, proved equivalent or waived, at most two waivers | 103 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
@@ -141,15 +141,16 @@ Each item gives the gap and its reason. Tests named here fail and are listed in 
 they run in every CI pass without failing it. This build is not a release: timing is not closed, faults found by
 review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11 are not yet split.
 
-1. Timing is not closed. The full design's worst slack before repair is -296.8 ps against the -174 ps limit, with
-   at least 200 endpoints beyond it (the report lists 200, all beyond), and the layout estimate meets the clock by
-   18 ps (`make synth`). The worst endpoints are the count of uncharges of ended reads in the tracker's first-entry
-   unit, reached from the read pointer of its return queue (to -296.8 ps), the piece registers of the egress,
-   reached from the registered peer epoch of the completion marks (to -289.9 ps, with the register of one
-   port's epoch shared by the four egresses after synthesis joined the equal copies), the transmit data and
-   header ports behind the transmit stop and packer (to -254.4 ps) and the held-cell count of the receive-credit
-   grant (to -230.5 ps). The previous build's worst path, from the receive-credit grant through its 102 fF port
-   load into the credit account (-409.7 ps), is gone, because a copy of the grant register now drives the port.
+1. Timing is not closed. The full design's worst slack before repair is -244.9 ps against the -174 ps limit, with
+   at least 200 endpoints beyond it (the report lists 210, all beyond), and the layout estimate meets the clock by
+   23 ps (`make synth`). The worst endpoints are the piece registers of the egress, reached from the entries of
+   its prefetch queues (to -244.9 ps), the answered bits of the egress completion marks, reached from the data
+   credits of the scheduler (to -239.2 ps), and the live counts of the tracker's first-entry unit, reached from
+   the lookup header (to -235.9 ps). The uncharge count of the first-entry unit, the transmit ports behind the
+   transmit stop and the held-cell count of the receive-credit grant, the worst groups of the previous build, are
+   no longer among them, because the return queue, the transmit beat and the grant's window sums are now
+   registered. Two full syntheses of nearly equal RTL differed by about 80 ps in the worst slack of unchanged
+   logic (the ingress lookup), so a single run's figure is rough.
 2. The layouts leave gaps. The ingress, tracker and cell buffer were laid out on the previous build's RTL, which
    this build changes. The egress passes layout because it now registers the tracker allocation, the tracker's
    offer on entry and the peer epoch of the stale drop, but its synthesis alone (`make synth SYNTH_TOP=kntb_egress
