@@ -189,6 +189,8 @@ class kntb_model_item;
   // a request of a host that may be blocked, whose answer can be discarded
   bit optional;
 
+  // the peer a request that passed its checks was sent toward
+  int toward;
   // a request forwarded to dest in sub-requests under tags of the bridge
   int dest;
   bit issued;
@@ -232,6 +234,7 @@ class kntb_model_item;
     error_answers = 0;
     answered = 1'b0;
     optional = 1'b0;
+    toward = -1;
     dest = -1;
     issued = 1'b0;
     issue_cycle = 0;

@@ -366,6 +366,9 @@ class kntb_ref_model;
     if (tlp.hdr.tlp_type inside {TLP_MRD, TLP_MWR} && (tlp.bar_hit.bar2 || tlp.bar_hit.bar4)) begin
       state.lookup(item.source, !tlp.bar_hit.bar2, tlp.hdr.addr, dws_of(tlp.hdr), tlp.hdr.requester_id, dest,
                    translated, error, target);
+      if (error == ERR_NONE) begin
+        item.toward = dest;
+      end
       if (error == ERR_NONE && contained[dest]) begin
         if (posted_request) begin
           drop = new(ACTION_DROP, -1, ERR_NONE);
@@ -1180,11 +1183,16 @@ class kntb_ref_model;
     return 1'b0;
   endfunction
 
+  // a CA that stands in for the answer of the peer a request was sent toward follows that peer's writes alone
   function void check_local_order(kntb_model_item request, kntb_tlp sent);
     longint built;
+    bit stand_in;
+    int peer_port;
     built = (request.built_floor > request.tlp.start_cycle) ? request.built_floor : request.tlp.start_cycle;
+    peer_port = request.toward;
+    stand_in = sent.hdr.cpl_status == CPL_CA && peer_port >= 0 && peer_port != request.source;
     for (int peer = 0; peer < NUM_PORTS; peer++) begin
-      if (peer == request.source) begin
+      if (peer == request.source || (stand_in && peer != peer_port)) begin
         continue;
       end
       for (int index = 0; index < posted[peer][request.source].size(); index++) begin
