@@ -15,6 +15,8 @@ module kntb_tracker_checker
     input logic clk,
     input logic rst_n,
     input logic [NUM_PORTS-1:0] trk_egr_avail,
+    input logic [NUM_PORTS-1:0] trk_egr_avail_second,
+    input logic [NUM_PORTS-1:0] trk_egr_avail_third,
     input kntb_trk_tag_t trk_egr_free_tag,
     input logic egr_trk_alloc_valid,
     input kntb_port_t alloc_source,
@@ -317,6 +319,25 @@ module kntb_tracker_checker
              int'(shared_used_q) + int'(alloc_valid_q) < int'(SHARED)) &&
             (!tail_sources_q[source] || tail_sum + int'(alloc_valid_q) < int'(tail_cap_q))));
 
+    // room for one and two more allocations granted ahead of the tracker
+    a_avail_second_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q && tail_steady && int'(tail_used_q) == tail_sum |->
+            trk_egr_avail_second[source] == (source != PORT && free_count > 1 &&
+            (int'(source_used_q[source]) + int'(alloc_valid_q) + 1 < int'(RESERVED) ||
+             int'(shared_used_q) + int'(alloc_valid_q) + 1 < int'(SHARED)) &&
+            (!tail_sources_q[source] ||
+             tail_sum + int'(alloc_valid_q) + 1 < int'(tail_cap_q))));
+
+    a_avail_third_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q && tail_steady && int'(tail_used_q) == tail_sum |->
+            trk_egr_avail_third[source] == (source != PORT && free_count > 2 &&
+            (int'(source_used_q[source]) + int'(alloc_valid_q) + 2 < int'(RESERVED) ||
+             int'(shared_used_q) + int'(alloc_valid_q) + 2 < int'(SHARED)) &&
+            (!tail_sources_q[source] ||
+             tail_sum + int'(alloc_valid_q) + 2 < int'(tail_cap_q))));
+
     a_avail_never_early :
     assert property (@(posedge clk) disable iff (!rst_n)
         settled_q && tail_steady && trk_egr_avail[source] |->
@@ -457,6 +478,8 @@ bind kntb_tracker kntb_tracker_checker #(
     .clk                    (clk),
     .rst_n                  (rst_n),
     .trk_egr_avail          (trk_egr_avail),
+    .trk_egr_avail_second   (trk_egr_avail_second),
+    .trk_egr_avail_third    (trk_egr_avail_third),
     .trk_egr_free_tag       (trk_egr_free_tag),
     .egr_trk_alloc_valid    (egr_trk_alloc_valid),
     .alloc_source           (egr_trk_alloc_entry.source),
