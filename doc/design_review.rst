@@ -847,7 +847,9 @@ given. It stays in the suite and in the known-issues list of the README.
        split at 128 bytes, 172 held completions, a full ingress backlog) the fence purge of the own port takes
        2,289 cycles from the event, and 2,127 cycles at the load the split-read pool allows, both past the limit. A
        walk of another port open during the wait lengthens it further.
-     - No test yet. ``tracker_walk_full`` measures 1,323 cycles at a lighter load
+     - ``contain_ca_order`` fails: purge done 2,059 cycles after a function-level reset of a port with 256 reads
+       toward it (known failure). ``tracker_fence_worst`` (256 entries, 170 held completions) passes at 1,367
+       cycles and ``tracker_fence_backlog`` at 884, neither with the ingress backlog of the budget
    * - 92
      - A late completion for the entry the walk holds can be written in the cycle in which the engine loads its
        copy, so the copy takes the old count and the entry is put in quarantine waiting for bytes that have already

@@ -139,7 +139,8 @@ one of the two simulators. Every output goes to `build/`.
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed, faults found by
-review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11 are not yet split.
+review and by reasoning (items 3, 14 and 16) have no fix, one test misses the containment figure (item 17), and the
+files in item 11 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -244.9 ps against the -174 ps limit, with
    at least 200 endpoints beyond it (the report lists 210, all beyond), and the layout estimate meets the clock by
@@ -233,7 +234,12 @@ review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 
     the current epoch and held until the next fence (row 89). Rows 88, 90, 93 and 94 are sound in the RTL as
     read, and the architecture now states what the RTL does. The medium rows are the containment figure of the fence purge of
     a tracker's own port (row 91: by the architecture's budget 2,289 cycles at its worst load and 2,127 at the load
-    the split-read pool allows, against 2,048, with no test), and a late completion that may meet the engine's copy
+    the split-read pool allows, against 2,048), and a late completion that may meet the engine's copy
     load (row 92, not examined).
-17. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
+17. The containment figure is missed in `contain_ca_order`: port 0 reports its purge done 2,059 cycles after a
+    function-level reset with 256 reads of host 2 outstanding toward it, against 2,048 (the CAs themselves come
+    within 1,842 cycles). The cause is not traced. The load is that of row 91, which `tracker_fence_worst` (1,367
+    cycles) and `tracker_fence_backlog` (884 cycles) do not reach, because the ports cannot make the ingress hold
+    the backlog of the budget.
+18. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
     is counted although it was never sent. The specification does not say which is meant, and no test checks it.
