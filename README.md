@@ -74,34 +74,35 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Fair sharing, 256-byte writes from three hosts at weights 4:2:1, 200,000 cycles | each share within 5% of its weight | 0.5715, 0.2857, 0.1428 (weights give 0.5714, 0.2857, 0.1429) | `make test` (`fair_share`) |
 | Destination utilisation on cycles with credits | at least 95% | 100.00% | `make test` (`fair_share`) |
 | Stall isolation, one host withholding all credits | at most 5% loss | 0.15% | `make test` (`stall_isolation`) |
-| Stall isolation, one host withholding non-posted credits | at most 5% loss | 2.12% | `make test` (`stall_isolation_np`) |
-| Stall isolation, credits returned in a trickle, the stalled host taking a TLP of each class in 1% of the cycles | at most 5% loss | 0.01% | `make test` (`stall_isolation_trickle`) |
+| Stall isolation, one host withholding non-posted credits | at most 5% loss | 1.87% | `make test` (`stall_isolation_np`) |
+| Stall isolation, credits returned in a trickle, the stalled host taking a TLP of each class in 1% of the cycles | at most 5% loss | 0.58% | `make test` (`stall_isolation_trickle`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
-| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 93.5% | `make test` (`read_throughput_64b_rcb`) |
+| Read throughput with 64-byte completions toward a requester with `rcb_128` set | at least 90% | 94.2% | `make test` (`read_throughput_64b_rcb`) |
 | Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
 | Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
 | Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
-| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,259 and 1,239, hot reset 1,216 and 1,201, link down 1,131 and 1,123 | `make test` (`reset_containment`) |
-| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,257 and 1,241, hot reset 1,301 and 1,287, FLR 1,233 and 1,211 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
-| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,188, hot reset 1,167, FLR 1,208 | `make test` (`contain_two_ports`) |
-| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,223, hot reset 1,227, FLR 1,226 | `make test` (`contain_during_purge`) |
-| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,358, hot reset 1,191, FLR 1,171 | `make test` (`contain_random_1` to `contain_random_3`) |
-| Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 572 | `make test` (`purge_walk_full`) |
-| Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,323 | `make test` (`tracker_walk_full`) |
+| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,285 and 1,264, hot reset 1,227 and 1,219, link down 1,123 and 1,120 | `make test` (`reset_containment`) |
+| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,213 and 1,191, hot reset 1,296 and 1,281, FLR 1,213 and 1,199 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
+| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,165, hot reset 1,220, FLR 1,190 | `make test` (`contain_two_ports`) |
+| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,242, hot reset 1,225, FLR 1,225 | `make test` (`contain_during_purge`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,257, hot reset 1,195, FLR 1,241 | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 573 | `make test` (`purge_walk_full`) |
+| Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,321 | `make test` (`tracker_walk_full`) |
 | Reset containment of a requester while its completer answers 192 walked reads in 64-byte pieces in walk order | within 2,048 cycles | 1,314 | `make test` (`contain_walk_pieces`) |
-| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,218 | `make test` (`contain_block_fence_trackers`) |
+| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,217 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.4% (4,574 of 4,648), branches 97.4% (7,623 of 7,826), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.4% (4,543 of 4,617), branches 97.6% (7,427 of 7,608), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,500,532 cells, 515,102 registers, 458,114 um2, worst slack -244.9 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 23 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 4.5 GB, 41 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 511 s | `make formal` |
-| Mutation run, 111 rows | every row killed, proved equivalent or waived, at most two waivers | 103 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
+| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 342 s | `make formal` |
+| Mutation run, 119 rows | every row killed, proved equivalent or waived, at most two waivers | 111 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
-drive of the constraints). The ingress, tracker and cell buffer were laid out on the previous build's RTL, which
-this build changes, and the egress, containment, statistics, local and register units on this build's RTL. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+drive of the constraints). The egress was laid out on this build's RTL, the containment, statistics and register
+units on RTL that this build does not change, and the ingress, tracker, cell buffer and local unit on earlier RTL,
+which this build changes. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -112,7 +113,7 @@ this build changes, and the egress, containment, statistics, local and register 
 | `kntb_tracker`, port 0, 64 entries | 62,148 | 10,331 | 130.6 | 89.0 | 687.4 | 36.5 | 0, 0 | equivalent | pass |
 | `kntb_regs` | 127,723 | 25,592 | 205.3 | 62.0 | 743.8 | 34.4 | 0, 0 | equivalent | pass |
 | `kntb_cellbuf`, port 0 | 160,764 | 41,123 | 91.9 | 54.8 | 410.1 | 24.2 | 0, 0 | equivalent | pass |
-| `kntb_egress`, port 0 | 226,879 | 42,875 | 121.1 | 53.1 | 676.4 | 27.4 | 0, 0 | equivalent | pass |
+| `kntb_egress`, port 0 | 229,415 | 44,046 | 65.2 | 46.5 | 657.5 | 30.8 | 0, 0 | equivalent | pass |
 
 ## Building and testing
 
@@ -152,15 +153,15 @@ files in item 11 are not yet split.
    no longer among them, because the return queue, the transmit beat and the grant's window sums are now
    registered. Two full syntheses of nearly equal RTL differed by about 80 ps in the worst slack of unchanged
    logic (the ingress lookup), so a single run's figure is rough.
-2. The layouts leave gaps. The ingress, tracker and cell buffer were laid out on the previous build's RTL, which
-   this build changes. The egress passes layout because it now registers the tracker allocation, the tracker's
-   offer on entry and the peer epoch of the stale drop, but its synthesis alone (`make synth SYNTH_TOP=kntb_egress
-   SYNTH_PARAMS=PORT=0`) still has a worst slack of -232.4 ps before repair (from the packer's header register to
-   the transmit data port) and -212.8 ps at register inputs (the data side's stage, from the read tags of its
-   readers), which the layout repairs. Registering the tracker's offer costs read throughput toward a requester with
-   `rcb_128` set (93.5% against 95.4% before, with the same 90% target). A port load models the capacitance of a
-   530 um slice-to-slice route but not its resistance, so the assembled chip needs repeaters on such routes. None
-   of the units has a gate-level test of its routed netlist except the containment unit.
+2. The layouts leave gaps. The ingress, tracker, cell buffer and local unit were laid out on earlier RTL, which
+   this build changes. The egress passes layout on this build's RTL because it now registers the tracker
+   allocation, the tracker's offer on entry and the peer epoch of the stale drop, but its synthesis alone
+   (`make synth SYNTH_TOP=kntb_egress SYNTH_PARAMS=PORT=0`) still has a worst slack of -278.9 ps before repair,
+   at register inputs, with the layout estimate meeting the clock by only 5 ps. Registering the tracker's offer
+   costs read throughput toward a requester with `rcb_128` set (94.2% against 95.4% before, with the same 90%
+   target). A port load models the capacitance of a 530 um slice-to-slice route but not its resistance, so the
+   assembled chip needs repeaters on such routes. None of the units has a gate-level test of its routed netlist
+   except the containment unit.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks while that completion waits toward a requester that withholds
    credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
@@ -200,10 +201,9 @@ files in item 11 are not yet split.
 11. Two files are still past about 600 lines of logic: `kntb_tracker.sv` (787 lines that are neither blank nor a
     comment) and `kntb_egress.sv` (800). The two job blocks of the tracker engine are still written twice.
 12. `.ci/run` is above the half-hour aim. In a clean-clone run of this build's tests with an empty home on this
-    machine, the whole run took 86 minutes and its test step about 71 minutes for its 314 runs, most of it in the
-    top-level runs of both simulators, which share the eight processors. The two sweeps that hung before this
-    build, and ran until the testbench's limit of 600,000 cycles, now pass, and a round of a sweep that hangs ends
-    at a step watchdog of 20,000 cycles.
+    machine, the whole run took 54 minutes, most of it in the 324 test runs, whose top-level runs in both
+    simulators share the eight processors. A round of a containment sweep that hangs ends at a step watchdog of
+    20,000 cycles.
 13. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
     comes from them). The first simulator seeds the two random processes of the egress unit testbench in the
     order in which the module declares its processes, so a block declared ahead of them changes the stimulus of
