@@ -454,20 +454,11 @@ module kntb_tracker_first
         staged = owed_here && !retain;
         end_here = end_charged && end_source == kntb_port_t'(source);
         for (int neighbour = 0; neighbour < 4; neighbour++) begin
-          owed_t no_stage;
-          owed_t one_stage;
-          owed_t no_stage_end;
-          owed_t one_stage_end;
           step = taken ? LADDER_ZERO - 1 : LADDER_ZERO;
-          no_stage = owed_ladder[source][step+neighbour-1];
-          no_stage_end = owed_ladder[source][step+neighbour];
-          one_stage = owed_ladder[source][step+neighbour];
-          one_stage_end = owed_ladder[source][step+neighbour+1];
           case ({staged, end_here})
-            2'b11: next_owed[neighbour] = one_stage_end;
-            2'b10: next_owed[neighbour] = one_stage;
-            2'b01: next_owed[neighbour] = no_stage_end;
-            default: next_owed[neighbour] = no_stage;
+            2'b11: next_owed[neighbour] = owed_ladder[source][step+neighbour+1];
+            2'b00: next_owed[neighbour] = owed_ladder[source][step+neighbour-1];
+            default: next_owed[neighbour] = owed_ladder[source][step+neighbour];
           endcase
         end
         owed_less_one_q[source] <= next_owed[0];
