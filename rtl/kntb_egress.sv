@@ -628,7 +628,7 @@ module kntb_egress
     end
   end
 
-  // peer epochs for the stale drop
+  // peer epochs for the stale drop and the completion marks
   // A descriptor of a new epoch needs many more cycles to reach the head than this register adds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -809,7 +809,7 @@ module kntb_egress
     .order_purge_retired       (purge_retired),
     .sched_purge_retire        (retire),
     .ing_egr_posted_enq_seq    (ing_egr_posted_enq_seq),
-    .ing_egr_contain_epoch     (ing_egr_contain_epoch),
+    .ing_egr_contain_epoch     (contain_epoch_q),
     .cbuf_egr_voq_nonempty     (cbuf_egr_voq_nonempty),
     .head_purge_load           (head_load),
     .head_purge_hold           (head_hold),

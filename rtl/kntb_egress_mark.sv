@@ -53,7 +53,6 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0] mark_final_q;
   logic [NUM_PORTS-1:0] mark_answered_q;
   logic [NUM_PORTS-1:0] mark_sent_q;
-  logic [NUM_PORTS-1:0] peer_epoch_q;
   logic [NUM_PORTS-1:0] epoch_q;
   logic [NUM_PORTS-1:0] flagged;
   logic [NUM_PORTS-1:0] late;
@@ -88,34 +87,32 @@ module kntb_egress_mark
       for (int source = 0; source < NUM_PORTS; source++) begin
         for (int epoch = 0; epoch < EPOCHS; epoch++) begin
           if (purge_mark_pulse[source] && purge_mark_fence[source] && (source != PORT) &&
-              (peer_epoch_q[source] == 1'(epoch))) begin
+              (ing_egr_contain_epoch[source] == 1'(epoch))) begin
             mark_armed_q[source][epoch] <= 1'b1;
             mark_retired_q[source][epoch] <=
                 order_mark_retired[source] + SEQ_W'(sched_mark_retire[source]);
             mark_enq_q[source][epoch] <= ing_egr_posted_enq_seq[source];
           end else if (drained[source] || ((current_head[source] || idle[source]) &&
-                                           (peer_epoch_q[source] != 1'(epoch)))) begin
+                                           (ing_egr_contain_epoch[source] != 1'(epoch)))) begin
             mark_armed_q[source][epoch] <= 1'b0;
           end
         end
 
         // the set that the next release of the peer would reuse
-        marks_held_q[source] <= mark_armed_q[source][!peer_epoch_q[source]] ||
+        marks_held_q[source] <= mark_armed_q[source][!ing_egr_contain_epoch[source]] ||
             late[source];
       end
     end
   end
 
-  // peer epochs
-  // The epoch comes from the peer's slice, so every decision here takes it from a register. A
-  // descriptor of a new epoch needs many more cycles to reach the head than the register adds.
+  // previous peer epochs
+  // The egress registers the epoch that comes from the peer's slice, so every decision here
+  // takes it from a flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peer_epoch_q <= '0;
       epoch_q <= '0;
     end else begin
-      peer_epoch_q <= ing_egr_contain_epoch;
-      epoch_q <= peer_epoch_q;
+      epoch_q <= ing_egr_contain_epoch;
     end
   end
 
@@ -130,7 +127,7 @@ module kntb_egress_mark
       flagged[source] = head_mark_valid[source] && head_mark_desc[source].behind_fence_drop &&
           (source != PORT);
       late[source] = head_mark_valid[source] && (source != PORT) &&
-          (head_mark_desc[source].contain_epoch != peer_epoch_q[source]) &&
+          (head_mark_desc[source].contain_epoch != ing_egr_contain_epoch[source]) &&
           (head_mark_desc[source].contain_epoch != epoch_q[source]);
       mark_reseg_armed[source] = (|mark_armed_q[source]) || flagged[source] || late[source];
       head_armed[source] = mark_armed_q[source][head_mark_desc[source].contain_epoch] ||
@@ -138,7 +135,7 @@ module kntb_egress_mark
       idle[source] = head_mark_empty[source] && !nonempty_q[source];
       drained[source] = !purge_mark_unavail[source] && idle[source];
       current_head[source] = head_mark_valid[source] &&
-          (head_mark_desc[source].contain_epoch == peer_epoch_q[source]);
+          (head_mark_desc[source].contain_epoch == ing_egr_contain_epoch[source]);
     end
   end
 
@@ -222,7 +219,7 @@ module kntb_egress_mark
 
         for (int epoch = 0; epoch < EPOCHS; epoch++) begin
           if (purge_mark_pulse[source] && purge_mark_fence[source] &&
-              (peer_epoch_q[source] == 1'(epoch))) begin
+              (ing_egr_contain_epoch[source] == 1'(epoch))) begin
             answered_q[source][epoch] <= '0;
           end else if (head_mark_desc[source].contain_epoch == 1'(epoch)) begin
             if (remember[source]) begin
