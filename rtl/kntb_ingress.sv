@@ -70,7 +70,8 @@ module kntb_ingress
     // ordering and errors
     output kntb_seq_t [NUM_PORTS-1:0] ing_egr_posted_enq_seq,
     output logic ing_egr_contain_epoch,
-    output kntb_err_event_t ing_regs_err
+    output kntb_err_event_t ing_regs_err,
+    output logic ing_ctn_enq_busy
 );
 
   import kntb_ingress_pkg::*;
@@ -95,6 +96,7 @@ module kntb_ingress
   /* verilator lint_off UNUSEDSIGNAL */
   logic lookup_hold;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic lookup_busy;
 
   // watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,6 +130,15 @@ module kntb_ingress
       ing_trk_lookup_idle <= 1'b0;
     end else begin
       ing_trk_lookup_idle <= rx_idle && (hq_occupancy == '0) && !ing_trk_lookup_valid;
+    end
+  end
+
+  // headers still on their way into the cell buffer, which hold a fence release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ctn_enq_busy <= 1'b0;
+    end else begin
+      ing_ctn_enq_busy <= (hq_occupancy != '0) || lookup_busy;
     end
   end
 
@@ -215,7 +226,8 @@ module kntb_ingress
       .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),
       .ing_egr_contain_epoch   (ing_egr_contain_epoch),
       .ing_regs_err            (ing_regs_err),
-      .lookup_hold             (lookup_hold)
+      .lookup_hold             (lookup_hold),
+      .lookup_busy             (lookup_busy)
   );
 
 endmodule

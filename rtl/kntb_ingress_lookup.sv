@@ -64,7 +64,8 @@ module kntb_ingress_lookup
     output logic ing_egr_contain_epoch,
     output kntb_err_event_t ing_regs_err,
 
-    output logic lookup_hold
+    output logic lookup_hold,
+    output logic lookup_busy
 );
 
   localparam int unsigned TRK_IDX_W = TRK_RESULT_DEPTH_W;
@@ -400,6 +401,10 @@ module kntb_ingress_lookup
       .lookup_order_enq_dest(ing_cbuf_enq_dest),
       .ing_egr_posted_enq_seq(ing_egr_posted_enq_seq)
   );
+
+  // TLPs and tracker operations still to be stamped or enqueued
+  assign lookup_busy = stage2_valid || stage3_valid || stage4_valid || !trk_fifo_empty ||
+      trk_ing_result_valid || ing_cbuf_enq_valid;
 
   // stage advance, from the output backwards
   assign stage5_free = (!ing_cbuf_enq_valid || cbuf_ing_enq_ready) &&
