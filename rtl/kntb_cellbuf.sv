@@ -72,6 +72,7 @@ module kntb_cellbuf
     input logic [NUM_PORTS-1:0] ctn_unavail,
     output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
+    output logic cbuf_ctn_enq_busy,
 
     // receive credits and errors
     output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
@@ -209,6 +210,7 @@ module kntb_cellbuf
   logic desc_corrected;
   logic desc_uncorrectable;
   logic walk_bar0_free;
+  logic enq_busy;
 
   kntb_cellbuf_queues #(
       .PORT    (PORT),
@@ -248,6 +250,7 @@ module kntb_cellbuf
       .cbuf_ctn_purge_done   (cbuf_ctn_purge_done),
       .cbuf_egr_purged_posted(cbuf_egr_purged_posted),
       .walk_bar0_free        (walk_bar0_free),
+      .enq_busy              (enq_busy),
       .list_valid            (list_valid),
       .list_cells            (list_cells),
       .list_num_cells        (list_num_cells),
@@ -280,6 +283,15 @@ module kntb_cellbuf
       .desc_corrected        (desc_corrected),
       .desc_uncorrectable    (desc_uncorrectable)
   );
+
+  // enqueues in flight, which hold a fence release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbuf_ctn_enq_busy <= 1'b0;
+    end else begin
+      cbuf_ctn_enq_busy <= enq_busy;
+    end
+  end
 
   // Cells of ingress drops and of descriptors freed inside the buffer are freed one per cycle, from
   // two lists that take turns cycle by cycle while both hold cells. The purge walk then keeps at

@@ -49,6 +49,7 @@ module kntb_cellbuf_queues
     output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
     output logic walk_bar0_free,
+    output logic enq_busy,
 
     // cells of descriptors freed inside the buffer, one list at a time
     output logic list_valid,
@@ -259,6 +260,7 @@ module kntb_cellbuf_queues
   assign take = enq_load && enq_takes;
   assign cbuf_ing_enq_idx = take_idx;
   assign header_end = enq_fire && ing_cbuf_enq_op inside {ENQ_QUEUE, ENQ_HOLD};
+  assign enq_busy = ing_cbuf_enq_valid || e1_valid || e2_valid;
   assign header_queued = ing_cbuf_enq_op == ENQ_QUEUE;
 
   always_ff @(posedge clk or negedge rst_n) begin

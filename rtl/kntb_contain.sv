@@ -2,7 +2,8 @@ module kntb_contain
   import kntb_pkg::*;
 #(
     parameter int unsigned SETTLE_CYCLES = 16,
-    parameter int unsigned HOLD_CYCLES   = 65536
+    parameter int unsigned HOLD_CYCLES   = 65536,
+    parameter int unsigned QUIET_CYCLES  = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +25,9 @@ module kntb_contain
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
+    // headers and enqueues still on their way into the own buffer of each port
+    input logic [NUM_PORTS-1:0] ing_ctn_enq_busy,
+    input logic [NUM_PORTS-1:0] cbuf_ctn_enq_busy,
 
     // to every slice
     output logic [NUM_PORTS-1:0] ctn_fenced,
@@ -41,6 +45,7 @@ module kntb_contain
   localparam int unsigned UNIT_GROUPS = 4;
   localparam int unsigned DONE_W = UNIT_GROUPS * NUM_PORTS;
   localparam int unsigned OWED_W = 2;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
 
   logic [NUM_PORTS-1:0] link_up_q;
   logic [NUM_PORTS-1:0] link_up_prev_q;
@@ -51,6 +56,9 @@ module kntb_contain
   logic [NUM_PORTS-1:0] release_q;
   logic [NUM_PORTS-1:0][DONE_W-1:0] done_q;
   logic [NUM_PORTS-1:0] marks_held_q;
+  logic [NUM_PORTS-1:0] enq_busy_q;
+  logic [NUM_PORTS-1:0][QUIET_W-1:0] enq_quiet_q;
+  logic [NUM_PORTS-1:0] enq_held;
 
   logic [NUM_PORTS-1:0] event_link_down;
   logic [NUM_PORTS-1:0] event_hot_reset;
@@ -76,6 +84,7 @@ module kntb_contain
       release_q <= '0;
       done_q <= '0;
       marks_held_q <= '0;
+      enq_busy_q <= '0;
     end else begin
       link_up_q <= ctl_ntb_link_up;
       link_up_prev_q <= link_up_q;
@@ -84,6 +93,7 @@ module kntb_contain
       flr_q <= ctl_ntb_flr;
       stall_q <= egr_ctn_stall;
       release_q <= regs_ctn_release;
+      enq_busy_q <= ing_ctn_enq_busy | cbuf_ctn_enq_busy;
       for (int peer = 0; peer < NUM_PORTS; peer++) begin
         logic held;
         held = 1'b0;
@@ -100,6 +110,28 @@ module kntb_contain
           done_q[purged][3*NUM_PORTS+unit] <= local_ctn_purge_done[unit][purged];
         end
       end
+    end
+  end
+
+  // A fence release waits QUIET_CYCLES past the last busy cycle of the port's enqueue path, so
+  // that the queue hint of its last link reaches every egress before the port is available again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_quiet_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (enq_busy_q[port]) begin
+          enq_quiet_q[port] <= QUIET_W'(QUIET_CYCLES);
+        end else if (enq_quiet_q[port] != '0) begin
+          enq_quiet_q[port] <= enq_quiet_q[port] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      enq_held[port] = enq_busy_q[port] || (enq_quiet_q[port] != '0);
     end
   end
 
@@ -120,6 +152,7 @@ module kntb_contain
         .stall          (stall_q[port]),
         .release_request(release_q[port]),
         .marks_held     (marks_held_q[port]),
+        .enq_busy       (enq_held[port]),
         .purge_request  (purge_request[port]),
         .purge_grant    (purge_grant[port]),
         .purge_complete (purge_complete[port]),

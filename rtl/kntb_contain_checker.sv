@@ -4,7 +4,8 @@ module kntb_contain_checker
   import kntb_pkg::*;
 #(
     parameter int unsigned SETTLE_CYCLES = 16,
-    parameter int unsigned HOLD_CYCLES   = 65536
+    parameter int unsigned HOLD_CYCLES   = 65536,
+    parameter int unsigned QUIET_CYCLES  = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +17,8 @@ module kntb_contain_checker
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ing_ctn_enq_busy,
+    input logic [NUM_PORTS-1:0] cbuf_ctn_enq_busy,
     input logic [NUM_PORTS-1:0] ctn_fenced,
     input logic [NUM_PORTS-1:0] ctn_unavail,
     input logic [NUM_PORTS-1:0] ctn_blocked,
@@ -31,6 +34,8 @@ module kntb_contain_checker
   localparam int unsigned AGE_W = $clog2(PURGE_AGE + 2);
   localparam int unsigned OWED_W = 2;
   localparam int unsigned HELD_W = $clog2(HOLD_CYCLES + 1);
+  localparam int unsigned QUIET_AGE = QUIET_CYCLES + 2;
+  localparam int unsigned QUIET_W = $clog2(QUIET_AGE + 1);
 
   logic [NUM_PORTS-1:0][DONE_W-1:0] done_in;
   logic [NUM_PORTS-1:0][DONE_W-1:0][OWED_W-1:0] owed_q;
@@ -49,6 +54,7 @@ module kntb_contain_checker
   logic [NUM_PORTS-1:0] held_prev_q;
   logic [NUM_PORTS-1:0][HELD_W-1:0] held_age_q;
   logic [NUM_PORTS-1:0][HELD_W-1:0] held_age;
+  logic [NUM_PORTS-1:0][QUIET_W-1:0] quiet_age_q;
 
   always_comb begin
     for (int peer = 0; peer < NUM_PORTS; peer++) begin
@@ -201,6 +207,24 @@ module kntb_contain_checker
         ctn_regs_status[port].purge_done
     ));
 
+    // cycles since the enqueue path of the port was last seen busy, saturated
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiet_age_q[port] <= '0;
+      end else if (ing_ctn_enq_busy[port] || cbuf_ctn_enq_busy[port]) begin
+        quiet_age_q[port] <= '0;
+      end else if (quiet_age_q[port] != QUIET_W'(QUIET_AGE)) begin
+        quiet_age_q[port] <= quiet_age_q[port] + 1'b1;
+      end
+    end
+
+    // a fence ends only once nothing is on its way into the own buffer, so
+    // nothing that the port sent before the fence takes the epoch it starts
+    fence_ends_enq_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        ctn_fenced[port]
+    ) |-> quiet_age_q[port] == QUIET_W'(QUIET_AGE));
+
     // a fence ends only when no egress keeps marks for the epoch it starts
     fence_ends_without_marks :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -246,7 +270,8 @@ endmodule
 
 bind kntb_contain kntb_contain_checker #(
     .SETTLE_CYCLES(SETTLE_CYCLES),
-    .HOLD_CYCLES  (HOLD_CYCLES)
+    .HOLD_CYCLES  (HOLD_CYCLES),
+    .QUIET_CYCLES (QUIET_CYCLES)
 ) u_contain_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -257,6 +282,8 @@ bind kntb_contain kntb_contain_checker #(
     .egr_ctn_marks_held  (egr_ctn_marks_held),
     .trk_ctn_purge_done  (trk_ctn_purge_done),
     .local_ctn_purge_done(local_ctn_purge_done),
+    .ing_ctn_enq_busy    (ing_ctn_enq_busy),
+    .cbuf_ctn_enq_busy   (cbuf_ctn_enq_busy),
     .ctn_fenced          (ctn_fenced),
     .ctn_unavail         (ctn_unavail),
     .ctn_blocked         (ctn_blocked),

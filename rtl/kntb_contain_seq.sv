@@ -14,6 +14,7 @@ module kntb_contain_seq
     input logic stall,
     input logic release_request,
     input logic marks_held,
+    input logic enq_busy,
 
     // purge arbiter
     output logic purge_request,
@@ -159,8 +160,10 @@ module kntb_contain_seq
 
       // An event in the cycle of a release wins, and the release is ignored.
       // The release of a fence toggles the epoch of the port, so it is held
-      // while an egress still keeps marks for the epoch it would start. An
-      // event cancels a held release. A release held for HOLD_CYCLES has every
+      // while an egress still keeps marks for the epoch it would start, and
+      // while a TLP or tracker operation of the port is still on its way into
+      // its buffer, because it would otherwise be stamped or queued after the
+      // toggle. An event cancels a held release. A release held for HOLD_CYCLES has every
       // egress drop the completions of the older epoch, because a requester
       // with the stall score off could otherwise hold it for ever.
       CTN_DONE: begin
@@ -175,7 +178,7 @@ module kntb_contain_seq
           flr_done_d = event_flr;
           release_held_d = 1'b0;
         end else if (release_request || release_held_q) begin
-          if (fenced_q && marks_held) begin
+          if (fenced_q && (marks_held || enq_busy)) begin
             release_held_d = 1'b1;
             if (release_held_q) begin
               stale_drop_d = stale_drop_q || (hold_q == HOLD_W'(HOLD_CYCLES - 1));

@@ -144,6 +144,8 @@ module kntb_port_slice
     input logic [NUM_PORTS-1:0] ctn_stale_drop,
     output logic egr_ctn_stall,
     output logic [NUM_PORTS-1:0] cbuf_ctn_purge_done,
+    output logic ing_ctn_enq_busy,
+    output logic cbuf_ctn_enq_busy,
     output logic [NUM_PORTS-1:0] egr_ctn_purge_done,
     output logic [NUM_PORTS-1:0] egr_ctn_marks_held,
     output logic [NUM_PORTS-1:0] trk_ctn_purge_done,
@@ -301,7 +303,8 @@ module kntb_port_slice
       .ing_trk_lookup_idle          (ing_trk_lookup_idle),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq),
       .ing_egr_contain_epoch        (ing_egr_contain_epoch),
-      .ing_regs_err                 (ing_regs_err)
+      .ing_regs_err                 (ing_regs_err),
+      .ing_ctn_enq_busy             (ing_ctn_enq_busy)
   );
 
   kntb_cellbuf #(
@@ -365,6 +368,7 @@ module kntb_port_slice
       .ctn_unavail                  (ctn_unavail),
       .cbuf_ctn_purge_done          (cbuf_ctn_purge_done),
       .cbuf_egr_purged_posted       (cbuf_egr_purged_posted),
+      .cbuf_ctn_enq_busy            (cbuf_ctn_enq_busy),
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit),
       .cbuf_regs_err                (cbuf_regs_err),
       .cbuf_regs_cell_corrected     (cbuf_regs_cell_corrected),

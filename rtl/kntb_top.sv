@@ -172,6 +172,8 @@ module kntb_top
   logic [NUM_PORTS-1:0] egr_ctn_stall;
   logic [NUM_PORTS-1:0] regs_ctn_release;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_ctn_purge_done;
+  logic [NUM_PORTS-1:0] ing_ctn_enq_busy;
+  logic [NUM_PORTS-1:0] cbuf_ctn_enq_busy;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_purge_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done;
@@ -351,6 +353,8 @@ module kntb_top
       .ctn_stale_drop            (ctn_stale_drop),
       .egr_ctn_stall             (egr_ctn_stall[port]),
       .cbuf_ctn_purge_done       (cbuf_ctn_purge_done[port]),
+      .ing_ctn_enq_busy          (ing_ctn_enq_busy[port]),
+      .cbuf_ctn_enq_busy         (cbuf_ctn_enq_busy[port]),
       .egr_ctn_purge_done        (egr_ctn_purge_done[port]),
       .egr_ctn_marks_held        (egr_ctn_marks_held[port]),
       .trk_ctn_purge_done        (trk_ctn_purge_done[port]),
@@ -455,6 +459,8 @@ module kntb_top
     .egr_ctn_marks_held  (egr_ctn_marks_held),
     .trk_ctn_purge_done  (trk_ctn_purge_done),
     .local_ctn_purge_done(local_ctn_purge_done),
+    .ing_ctn_enq_busy    (ing_ctn_enq_busy),
+    .cbuf_ctn_enq_busy   (cbuf_ctn_enq_busy),
     .ctn_fenced          (ctn_fenced),
     .ctn_unavail         (ctn_unavail),
     .ctn_blocked         (ctn_blocked),

@@ -207,6 +207,7 @@ module kntb_cellbuf_tb;
   logic [NUM_PORTS-1:0] purge_fence;
   logic [NUM_PORTS-1:0] unavail = '0;
   logic [NUM_PORTS-1:0] purge_done;
+  logic enq_busy_out;
   logic [NUM_PORTS-1:0] purged_posted;
 
   logic [NUM_PORTS-1:0] cell_corrected_out;
@@ -275,6 +276,7 @@ module kntb_cellbuf_tb;
       .ctn_unavail                  (unavail),
       .cbuf_ctn_purge_done          (purge_done),
       .cbuf_egr_purged_posted       (purged_posted),
+      .cbuf_ctn_enq_busy            (enq_busy_out),
       .ntb_ctl_rx_credit            (rx_credit),
       .cbuf_regs_err                (err_event),
       .cbuf_regs_cell_corrected     (cell_corrected_out),
@@ -1541,6 +1543,27 @@ module kntb_cellbuf_tb;
     end
   endtask
 
+  // The enqueue path shows busy for every cycle that an enqueue is offered, one cycle later, and
+  // is idle once the model holds nothing on its way to the queues.
+  int enq_offered_cycles = 0;
+  int enq_busy_cycles = 0;
+  int enq_uncovered = 0;
+  logic enq_valid_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && enq_valid_q && !enq_busy_out) enq_uncovered++;
+    enq_offered_cycles += int'(rst_n && enq_valid);
+    enq_busy_cycles += int'(enq_busy_out);
+    enq_valid_q <= rst_n && enq_valid;
+  end
+
+  task automatic check_enq_idle();
+    repeat (4) step();
+    if (enq_busy_out) begin
+      fail("enqueue path busy with nothing on its way to the queues");
+    end
+  endtask
+
   // run until every queue, read and free has drained
   task automatic drain(input int limit);
     int start;
@@ -1555,6 +1578,7 @@ module kntb_cellbuf_tb;
             || pops_sent[client].size() > 0 || side_ops.size() > 0;
       end
       if (!busy) begin
+        if (!send_enable) check_enq_idle();
         break;
       end
       if (cycle - start > limit) begin
@@ -3804,6 +3828,10 @@ module kntb_cellbuf_tb;
     end
     if (seen_corrected == 0 || seen_uncorrectable == 0) begin
       fail("no ecc error events reported");
+    end
+    if (enq_uncovered != 0 || enq_offered_cycles == 0 || enq_busy_cycles < enq_offered_cycles) begin
+      fail($sformatf("enqueue path busy in %0d cycles, offered in %0d, %0d offers not shown",
+                     enq_busy_cycles, enq_offered_cycles, enq_uncovered));
     end
     $display("tlps %0d, corrected %0d, uncorrectable %0d", tlps_done, seen_corrected,
              seen_uncorrectable);

@@ -3,7 +3,8 @@ module kntb_contain
   import kntb_pkg::*;
 #(
     parameter int unsigned SETTLE_CYCLES = 16,
-    parameter int unsigned HOLD_CYCLES = 65536
+    parameter int unsigned HOLD_CYCLES = 65536,
+    parameter int unsigned QUIET_CYCLES = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,8 @@ module kntb_contain
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] egr_ctn_marks_held,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_ctn_purge_done,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_ctn_purge_done,
+    input logic [NUM_PORTS-1:0] ing_ctn_enq_busy,
+    input logic [NUM_PORTS-1:0] cbuf_ctn_enq_busy,
     output logic [NUM_PORTS-1:0] ctn_fenced,
     output logic [NUM_PORTS-1:0] ctn_unavail,
     output logic [NUM_PORTS-1:0] ctn_blocked,
@@ -28,9 +31,8 @@ module kntb_contain
     output logic [NUM_PORTS-1:0] ctn_regs_event
 );
 
-  if (SETTLE_CYCLES != 16 || HOLD_CYCLES != 65536) begin : g_settle_check
-    $error("the netlist is built for SETTLE_CYCLES 16 and HOLD_CYCLES 65536, not %0d and %0d",
-           SETTLE_CYCLES, HOLD_CYCLES);
+  if (SETTLE_CYCLES != 16 || HOLD_CYCLES != 65536 || QUIET_CYCLES != 8) begin : g_settle_check
+    $error("the netlist is built for SETTLE_CYCLES 16, HOLD_CYCLES 65536 and QUIET_CYCLES 8");
   end
 
   kntb_contain_netlist u_netlist (.*);

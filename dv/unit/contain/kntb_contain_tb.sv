@@ -5,6 +5,7 @@ module kntb_contain_tb;
   localparam int unsigned SEEN_CYCLES = 2;
   localparam int unsigned PURGE_CYCLES = 19;
   localparam int unsigned HOLD_CYCLES = 65536;
+  localparam int unsigned ENQ_RELEASE_CYCLES = 16;
   localparam int unsigned UNITS = 4 * NUM_PORTS;
   localparam int unsigned FENCE_LATENCY = 3;
   localparam int unsigned DONE_LATENCY = 4;
@@ -52,6 +53,8 @@ module kntb_contain_tb;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] marks_held;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] trk_done;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] local_done;
+  logic [NUM_PORTS-1:0] ing_enq_busy;
+  logic [NUM_PORTS-1:0] cbuf_enq_busy;
   logic [NUM_PORTS-1:0] fenced;
   logic [NUM_PORTS-1:0] unavail;
   logic [NUM_PORTS-1:0] blocked;
@@ -77,6 +80,8 @@ module kntb_contain_tb;
       .egr_ctn_marks_held  (marks_held),
       .trk_ctn_purge_done  (trk_done),
       .local_ctn_purge_done(local_done),
+      .ing_ctn_enq_busy    (ing_enq_busy),
+      .cbuf_ctn_enq_busy   (cbuf_enq_busy),
       .ctn_fenced          (fenced),
       .ctn_unavail         (unavail),
       .ctn_blocked         (blocked),
@@ -362,6 +367,18 @@ module kntb_contain_tb;
           $sformatf("release of port %0d not held by the marks of egress", port));
   endtask
 
+  // A held release is taken within ENQ_RELEASE_CYCLES of the end of what held it.
+  task automatic expect_release_within(int port, string what);
+    int waited;
+    waited = 0;
+    while (fenced[port] && waited < ENQ_RELEASE_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!fenced[port] && !unavail[port] && !status[port].release_held, $sformatf(
+          "%s: port %0d still fenced %0d cycles after its enqueue path emptied", what, port, waited));
+  endtask
+
   // wait until no purge is pending or running anywhere
   task automatic wait_quiet();
     int quiet;
@@ -473,6 +490,8 @@ module kntb_contain_tb;
     cbuf_done = '0;
     egr_done = '0;
     marks_held = '0;
+    ing_enq_busy = '0;
+    cbuf_enq_busy = '0;
     trk_done = '0;
     local_done = '0;
     foreach (purge_open[p]) begin
@@ -853,6 +872,66 @@ module kntb_contain_tb;
     repeat (4) @(negedge clk);
     compare("release of a block with marks kept");
     marks_held[0][3] = 1'b0;
+
+    // A flagged completion waits in the enqueue stages of buffer 1 across the
+    // release of its fence. The release is held until the stages are empty, so
+    // the completion is queued before the epoch of port 1 turns.
+    pin_event(1, KIND_FLR);
+    wait_quiet();
+    @(negedge clk);
+    cbuf_enq_busy[1] = 1'b1;
+    @(negedge clk);
+    release_pulse[1] = 1'b1;
+    @(negedge clk);
+    release_pulse[1] = 1'b0;
+    repeat (6) @(negedge clk);
+    check(status[1].release_held && fenced[1] && status[1].purge_done,
+          "release of port 1 not held by its enqueue stages");
+    repeat (200) @(negedge clk);
+    check(status[1].release_held && fenced[1], "release taken with the enqueue stages busy");
+    cbuf_enq_busy[1] = 1'b0;
+    model_release(1);
+    expect_release_within(1, "enqueue stages");
+    compare("release held by the enqueue stages");
+
+    // The second fence of port 1 finds the fence walk's CA still in the
+    // ingress, and its release waits too. Marks of the older epoch end while
+    // the ingress is still busy, so the release follows the ingress alone.
+    pin_event(1, KIND_LINK_DOWN);
+    pin_restore(1);
+    wait_quiet();
+    @(negedge clk);
+    ing_enq_busy[1] = 1'b1;
+    marks_held[2][1] = 1'b1;
+    pin_release_held(1);
+    repeat (30) @(negedge clk);
+    marks_held[2][1] = 1'b0;
+    repeat (30) @(negedge clk);
+    check(status[1].release_held && fenced[1], "release taken with the ingress still busy");
+    ing_enq_busy[1] = 1'b0;
+    model_release(1);
+    expect_release_within(1, "ingress");
+    compare("second release held by the ingress");
+
+    // a busy enqueue path of another port, or of a blocked port, holds nothing
+    pin_event(2, KIND_HOT_RESET);
+    pin_restore(2);
+    @(negedge clk);
+    stall[0] = 1'b1;
+    model_stall(0);
+    repeat (2) @(negedge clk);
+    stall[0] = 1'b0;
+    wait_quiet();
+    @(negedge clk);
+    cbuf_enq_busy[3] = 1'b1;
+    ing_enq_busy[0] = 1'b1;
+    cbuf_enq_busy[0] = 1'b1;
+    pin_release(2);
+    pin_release(0);
+    repeat (4) @(negedge clk);
+    compare("releases beside busy enqueue paths");
+    cbuf_enq_busy = '0;
+    ing_enq_busy = '0;
 
     // random events, stalls and releases on every port
     for (int round = 0; round < 300; round++) begin
