@@ -598,7 +598,7 @@ own port until its done pulse, or until the registered ``ctn_unavail[x]`` falls 
 toward the local queue is therefore freed like a client free with cells. The drain of that purge also waits for the
 answers already waiting.
 
-``kntb_cellbuf_checker`` asserts (``a_purged_queue_stays_empty``) that from the third cycle after the pulse of ``x``
+``kntb_cellbuf_queue_checker`` asserts (``a_purged_queue_stays_empty``) that from the third cycle after the pulse of ``x``
 and while ``ctn_unavail[x]`` is set, ``cbuf_egr_voq_nonempty`` shows no queue that the purge walked. It also asserts
 (``a_read_join_outcome``) that a read joining a live list of the walk is answered or freed as the closure of its queue
 in that cycle requires.
@@ -1937,7 +1937,10 @@ Verification
 ------------
 
 Assertions are placed in checker modules bound to every unit (``kntb_<unit>_checker``), and the top-level checkers in
-``dv/checkers`` hold the invariants across units. Besides the rules stated in the unit sections, they assert that
+``dv/checkers`` hold the invariants across units. The cell buffer has four, bound side by side:
+``kntb_cellbuf_checker`` (cells, free lists, credits and bank use), ``kntb_cellbuf_queue_checker`` (purge answers,
+held descriptors, purged queues and the client link), ``kntb_cellbuf_conserve_checker`` (cell conservation and
+partial frees) and ``kntb_cellbuf_owner_checker`` (ownership of every cell and descriptor). Besides the rules stated in the unit sections, they assert that
 every cell and descriptor of a buffer is owned once and conserved (512 cells and 256 descriptors in every cycle), that
 the oldest pop of a client is answered within 24 cycles in which the store serves pops, that every eligible head is
 served within ``SERVICE_BOUND`` cycles (32,768, the full-size worst case of 4-byte heads at weight 15), that every
@@ -2008,7 +2011,7 @@ only the TLP types the ingress forwards, links and frees of held descriptors onl
 slots and read, free and partly free only what they were given (section Client link), and purges as the containment
 unit sends them. Header fields that the buffer only carries are held at zero, and each descriptor store macro is
 modeled by the four words that the indexes of the proof reach. Its properties are the ``a_owner_*`` assertions of
-``kntb_cellbuf_checker``, which keep the same shadow at full size with the order of each list kept as links. The
+``kntb_cellbuf_owner_checker``, which keep the same shadow at full size with the order of each list kept as links. The
 proof is bounded, and no unbounded engine was tried. With abc bmc3 the time per step about doubles past the eighth
 step. Depth 11 takes the steps 0 to 10, which include the covered walk. A client free with cells or a partial free releases its list in the fourth cycle after the free at the
 earliest, and the free follows the answer to a pop, so neither lies within the depth. Those paths, and the frees that

@@ -1,4 +1,7 @@
 rtl/kntb_cellbuf_checker.sv
+rtl/kntb_cellbuf_queue_checker.sv
+rtl/kntb_cellbuf_conserve_checker.sv
+rtl/kntb_cellbuf_owner_checker.sv
 rtl/kntb_contain_checker.sv
 rtl/kntb_egress_checker.sv
 rtl/kntb_egress_mark_checker.sv

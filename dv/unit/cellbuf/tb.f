@@ -31,4 +31,7 @@ rtl/kntb_cellbuf_credit_grant.sv
 rtl/kntb_cellbuf_credit.sv
 rtl/kntb_cellbuf.sv
 rtl/kntb_cellbuf_checker.sv
+rtl/kntb_cellbuf_queue_checker.sv
+rtl/kntb_cellbuf_conserve_checker.sv
+rtl/kntb_cellbuf_owner_checker.sv
 dv/unit/cellbuf/kntb_cellbuf_tb.sv
