@@ -394,6 +394,10 @@ without waiting for the enqueue stages. It takes no descriptor and is discarded,
 it. The ingress skips built completions toward unavailable ports, so this arises only for one that it sent earlier and
 that was still waiting at the enqueue port, for example behind an ``ENQ_FREE`` that yields to a purge walk.
 
+``cbuf_ctn_enq_busy`` is set, from a flop, in the cycle after one in which the enqueue port offers an operation or
+either stage holds one. The containment unit holds a fence release of the own port while it is set (section
+Containment unit).
+
 Split-read pool
 ~~~~~~~~~~~~~~~
 
@@ -1821,7 +1825,22 @@ A release is taken only in the contained state.
 ``egr_ctn_marks_held`` (one bit per peer from every egress, indexed [egress][peer]) is registered on entry and ORed
 per peer. A sequencer that is contained with its fence up takes a release only while the bit of its port is low.
 Otherwise it keeps the release as held (``CONTAIN_STATUS.RELEASE_HELD``) and takes it, with no further write, in the
-first cycle in which the bit is low. An event on the port clears a held release. A block is released at once, because
+first cycle in which the bit is low.
+
+A fence release is held in the same way while anything of the port is still on its way into its own buffer. The
+ingress stamps ``contain_epoch`` and ``behind_fence_drop`` as a TLP leaves lookup stage 4, and a tracker operation
+as it is taken, and the buffer links the TLP two stages after its enqueue port. A flagged completion, or the CA of
+the fence walk of tracker ``x``, can wait there behind an ``ENQ_FREE`` that yields to a purge walk or for a
+descriptor kept for built completions. Released past such a wait, it would take the epoch that the release starts,
+and across two releases the one-bit epoch would come round and the completion would be taken for one of the current
+epoch. ``ing_ctn_enq_busy`` (header queue, stages 2 to 4, tracker results and operations, enqueue port) and
+``cbuf_ctn_enq_busy`` (enqueue port and both stages) come from flops of the slice and are registered and ORed on
+entry. The release waits until both have been low for ``QUIET_CYCLES`` (8) cycles, so that the queue hint of the
+last link has reached every egress before ``ctn_unavail[x]`` falls there and the set of marks of that epoch cannot be
+disarmed with the completion still in the queue. Every completion of a containment is therefore queued before the
+release that ends it. It then holds the marks of its epoch armed until it has left, and those marks hold the next
+release. The wait ends with the walks and built completions that the path waits for, and ``HOLD_CYCLES`` does not
+end it. An event on the port clears a held release. A block is released at once, because
 its release does not change the epoch. A held release waits until the completions of the older epoch have left or
 have been dropped by a block or containment of their requester. A requester with ``STALL_THRESHOLD`` at ``0xFFFF``
 is never blocked, so the sequencer counts the cycles of a held release (``HOLD_CYCLES``, 65,536) and then sets
@@ -1842,7 +1861,8 @@ unavailable, that ``ntb_ctl_flr_done`` and ``ctn_regs_event`` come only with ``p
 available again only after a release. It also asserts that a fence falls only when no egress showed marks for the port
 two cycles before, that a held release is shown only while the port is fenced and contained, that a port becomes
 available again two cycles after a release pulse or one cycle after its held release, and that ``ctn_stale_drop`` is
-set exactly while a release has been held for ``HOLD_CYCLES`` cycles or more. ``kntb_egress_stale_checker`` asserts
+set exactly while a release has been held for ``HOLD_CYCLES`` cycles or more, and that a fence falls only when
+neither enqueue flag of its port was set in the last ``QUIET_CYCLES`` + 2 cycles (``fence_ends_enq_quiet``). ``kntb_egress_stale_checker`` asserts
 that an egress drops only completions of the older epoch of a peer under ``ctn_egr_stale_drop``, never of its own
 port, and counts only those.
 

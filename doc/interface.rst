@@ -549,8 +549,11 @@ after a release is delivered as usual. To keep these outcomes apart, a release o
 any completion that x queued before its previous release from a fence is still waiting in the bridge. Such a
 held release sets ``CONTAIN_STATUS.RELEASE_HELD`` of port x and takes effect without another write, at most 16
 cycles after the last of those completions has left its queue (sent, converted to CA or dropped). Until then x
-stays contained with ``PURGE_DONE`` set. An event on x while its release is held cancels the release, so
-management must write ``CONTAIN_RELEASE`` again. The release of a block is never held.
+stays contained with ``PURGE_DONE`` set. A release of x from a fence is held in the same way while a TLP that x
+sent before the fence, or a CA that the containment built for a request toward x, is still on its way into the
+buffer of x, so that every completion is queued before the release that ends its containment. That hold takes
+effect at most 16 cycles after the last of them has been queued or dropped. An event on x while its release is held
+cancels the release, so management must write ``CONTAIN_RELEASE`` again. The release of a block is never held.
 
 The wait is bounded. Every completion of x that the release waits for was queued before the previous release,
 so it waits only for the ordering stamps and credits of its requester r. A requester that keeps withholding
@@ -563,7 +566,9 @@ a requester with the largest finite threshold (``0xFFFE``) can cause before its 
 far longer than the 2,048 cycles within which the containment before the previous release delivered its
 answers to every requester that returned credits, so only completions that r kept waiting by withholding its
 credits are dropped. Requester r receives nothing more for the reads whose completions were dropped, and the
-part of each such read not yet delivered ends by r's own completion timeout.
+part of each such read not yet delivered ends by r's own completion timeout. The wait for TLPs on their way into
+the buffer of x lasts while they yield to the purge walks of that buffer or wait for a descriptor kept for built
+completions, and the limit of 65,536 cycles does not end it.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
@@ -637,6 +642,10 @@ while x is blocked and are sent after the release.
        fence still wait
      - Held, with ``RELEASE_HELD`` set, until the last of them has left or has been dropped at the end of the
        hold. An event on x cancels it.
+   * - ``CONTAIN_RELEASE`` of a fenced x while a TLP of x, or a CA built by its containment, is still on its way
+       into the buffer of x
+     - Held, with ``RELEASE_HELD`` set, until the last of them has been queued or dropped. An event on x cancels
+       it.
    * - An event on x in the cycle in which the release of x takes effect
      - The release is ignored and the event is handled as an event on a contained port
    * - An event on x in any later cycle
