@@ -827,9 +827,14 @@ given. It stays in the suite and in the known-issues list of the README.
        so the one-bit epoch comes round, the completion is taken for one of the current epoch, and it is held until
        a third fence of x.
      - high
-     - No fix yet. The fix suggested is to hold the release of x while any enqueue stage of buffer x holds a TLP of
-       x of an older epoch, or to bound the enqueue wait below the shortest containment.
-     - No test yet
+     - A release of x from a fence is held, with ``RELEASE_HELD`` set, while the ingress of x (header queue, lookup
+       stages 2 to 4, tracker results and operations, enqueue port) or the enqueue stages of buffer x hold anything,
+       and for eight cycles after. Every completion of a containment is then queued before the release that ends it,
+       and the marks of its epoch stay armed until it has left and hold the next release. The hold is not ended by
+       the 65,536-cycle limit.
+     - ``contain_unit`` (buffer x busy across the first release and ingress x across the second; checker assertion
+       ``fence_ends_enq_quiet`` fires without the hold), ``cellbuf_unit`` (the flag covers every offered enqueue and
+       falls once the path is empty). No top-level test reaches the race.
    * - 90
      - A read that waits in enqueue stage 2 for the walk to finish a list of freed reads, and a walk that yields to
        an append to the list under its cursor, could wait on each other.

@@ -58,7 +58,8 @@ test plan. The tools that run each step, with their versions, are listed in `too
   timeouts from 50 µs to 64 ms and quarantine of late completions.
 - Containment of a port on link down, hot reset or function-level reset (fence, purge of every queue, CA answers,
   marks of completions behind purged writes, tag reclaim, management release held while completions of the
-  previous containment wait, for at most 65,536 cycles), also of several ports at once, and blocking of a host that withholds credits.
+  previous containment wait, for at most 65,536 cycles, and while TLPs of the port are still on their way into its
+  buffer), also of several ports at once, and blocking of a host that withholds credits.
 - Register file with lock bits and staged 64-bit entries, doorbells, messages and scratchpads per host pair, MSI-X
   tables and pending bits per host, 48-bit pair counters, first-error capture with header log, and the management
   interrupt.
@@ -100,9 +101,9 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
-drive of the constraints). The egress was laid out on this build's RTL, the containment, statistics and register
-units on RTL that this build does not change, and the ingress, tracker, cell buffer and local unit on earlier RTL,
-which this build changes. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+drive of the constraints). The egress was laid out on this build's RTL, the statistics and register units on RTL
+that this build does not change, and the ingress, tracker, cell buffer, local unit and containment unit on earlier
+RTL, which this build changes. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -153,15 +154,15 @@ files in item 11 are not yet split.
    no longer among them, because the return queue, the transmit beat and the grant's window sums are now
    registered. Two full syntheses of nearly equal RTL differed by about 80 ps in the worst slack of unchanged
    logic (the ingress lookup), so a single run's figure is rough.
-2. The layouts leave gaps. The ingress, tracker, cell buffer and local unit were laid out on earlier RTL, which
-   this build changes. The egress passes layout on this build's RTL because it now registers the tracker
+2. The layouts leave gaps. The ingress, tracker, cell buffer, local unit and containment unit were laid out on
+   earlier RTL, which this build changes. The egress passes layout on this build's RTL because it now registers the tracker
    allocation, the tracker's offer on entry and the peer epoch of the stale drop, but its synthesis alone
    (`make synth SYNTH_TOP=kntb_egress SYNTH_PARAMS=PORT=0`) still has a worst slack of -278.9 ps before repair,
    at register inputs, with the layout estimate meeting the clock by only 5 ps. Registering the tracker's offer
    costs read throughput toward a requester with `rcb_128` set (94.2% against 95.4% before, with the same 90%
    target). A port load models the capacitance of a 530 um slice-to-slice route but not its resistance, so the
    assembled chip needs repeaters on such routes. None of the units has a gate-level test of its routed netlist
-   except the containment unit.
+   except the containment unit, whose netlist predates the hold of a release for its enqueue path.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks while that completion waits toward a requester that withholds
    credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
@@ -229,9 +230,9 @@ files in item 11 are not yet split.
     high severity without a test are: the tracker's own fence walk waits until the ingress has passed on every header it held at
     the fence, which the containment figure does not allow for (row 86, and the sum of row 91);
     the interface does not say what the controller does with the credits of TLPs it had accepted and flushed at
-    a link down or hot reset, while the bridge keeps its transmit credits across them (row 87); and a flagged
-    completion that waits in the enqueue stages of its buffer across two releases of its port is taken for one of
-    the current epoch and held until the next fence (row 89). Rows 88, 90, 93 and 94 are sound in the RTL as
+    a link down or hot reset, while the bridge keeps its transmit credits across them (row 87). Row 89 is fixed by
+    holding a fence release while TLPs of the port are on their way into its buffer, and only the unit tests drive
+    it. Rows 88, 90, 93 and 94 are sound in the RTL as
     read, and the architecture now states what the RTL does. The medium rows are the containment figure of the fence purge of
     a tracker's own port (row 91: by the architecture's budget 2,289 cycles at its worst load and 2,127 at the load
     the split-read pool allows, against 2,048), and a late completion that may meet the engine's copy
