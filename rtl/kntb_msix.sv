@@ -20,8 +20,9 @@ module kntb_msix
   output kntb_internal_tlp_t msix_egr_tlp,
   input logic egr_msix_pop,
 
-  // own port fenced by containment
+  // own port fenced by containment, or unavailable to the other ports
   input logic ctn_msix_fenced,
+  input logic ctn_msix_unavail,
 
   // purge of a contained or blocked port, with the posted writes the egress has retired
   input logic [NUM_PORTS-1:0] ctn_msix_purge,
@@ -33,6 +34,7 @@ module kntb_msix
 );
 
   localparam int unsigned SLOT_W = $clog2(MSIX_SLOTS);
+  localparam logic [NUM_PORTS-1:0] OWN_PORT = NUM_PORTS'(1) << PORT;
 
   if (PORT >= NUM_PORTS) begin : g_port_check
     $error("kntb_msix: PORT %0d out of range", PORT);
@@ -91,14 +93,39 @@ module kntb_msix
 
   // purge marks
   // mark a write whose stamp for the purged port lies in its outstanding window, because the
-  // egress holds exactly those unmet in the next cycle. Block purges free no posted write.
+  // egress holds exactly those unmet in the next cycle. A block purge of a peer frees no posted write.
   logic [NUM_PORTS-1:0] purge_q;
   logic [NUM_PORTS-1:0] purge_fence_q;
   logic [NUM_PORTS-1:0] mark_purge;
   logic [MSIX_SLOTS-1:0] slot_hit;
   logic built_hit;
 
-  assign mark_purge = purge_q & purge_fence_q;
+  // own block
+  // A block purge of this port frees every posted write toward it, and the egress keeps freeing
+  // those that reach their queues later until the release. Writes are therefore marked against
+  // every peer from the purge until the port is available again.
+  logic unavail_q;
+  logic block_start;
+  logic block_q;
+
+  assign block_start = purge_q[PORT] && !purge_fence_q[PORT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unavail_q <= 1'b0;
+      block_q <= 1'b0;
+    end else begin
+      unavail_q <= ctn_msix_unavail;
+      if (block_start) begin
+        block_q <= 1'b1;
+      end else if (!unavail_q) begin
+        block_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mark_purge = (purge_q & purge_fence_q) |
+      ({NUM_PORTS{block_start || block_q}} & ~OWN_PORT);
 
   always_comb begin
     for (int slot = 0; slot < MSIX_SLOTS; slot++) begin

@@ -23,6 +23,7 @@ module kntb_msix_tb;
   kntb_internal_tlp_t msix_egr_tlp;
   logic egr_msix_pop;
   logic ctn_msix_fenced;
+  logic ctn_msix_unavail;
   logic [NUM_PORTS-1:0] ctn_msix_purge;
   logic [NUM_PORTS-1:0] ctn_msix_purge_fence;
   kntb_seq_t [NUM_PORTS-1:0] egr_msix_retired_seq;
@@ -45,6 +46,7 @@ module kntb_msix_tb;
     .msix_egr_tlp           (msix_egr_tlp),
     .egr_msix_pop           (egr_msix_pop),
     .ctn_msix_fenced        (ctn_msix_fenced),
+    .ctn_msix_unavail       (ctn_msix_unavail),
     .ctn_msix_purge         (ctn_msix_purge),
     .ctn_msix_purge_fence   (ctn_msix_purge_fence),
     .egr_msix_retired_seq   (egr_msix_retired_seq),
@@ -368,6 +370,103 @@ module kntb_msix_tb;
     seq_hold = 1'b0;
   endtask
 
+  // A block of the own port purges every posted write toward it, also those that reach their
+  // queues after the purge has begun. A write is dropped when its stamp for a peer is unmet at the
+  // purge or at any later cycle until the release, and the stamp for the own port never counts.
+  task automatic own_block_phase(kntb_seq_t base);
+    localparam int LATE = 3;
+    int popped_before;
+    int drops_before;
+    int dropped;
+    bit cancel[$];
+    sent_t kept[$];
+    popped_before = popped_count;
+    drops_before = write_drops;
+    seq_hold = 1'b1;
+    pop_percent = 0;
+    traffic_on = 1'b0;
+    @(negedge clk);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      ing_msix_posted_enq_seq[q] = base + 10'(9 * q);
+      egr_msix_retired_seq[q] = base + 10'(9 * q);
+    end
+    ing_msix_posted_enq_seq[PORT] = egr_msix_retired_seq[PORT] + 10'd3;
+
+    // one write behind nothing, one behind two writes of port 0
+    send_request();
+    @(negedge clk);
+    ing_msix_posted_enq_seq[0] = ing_msix_posted_enq_seq[0] + 10'd2;
+    send_request();
+
+    // unavailable, then purged
+    @(negedge clk);
+    ctn_msix_unavail = 1'b1;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    ctn_msix_purge[PORT] = 1'b1;
+    ctn_msix_purge_fence[PORT] = 1'b0;
+    @(negedge clk);
+    ctn_msix_purge = '0;
+    foreach (sent[i]) begin
+      cancel.push_back(1'b0);
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (q != PORT && model_unmet(sent[i].seq[q], egr_msix_retired_seq[q], ing_msix_posted_enq_seq[q]))
+          cancel[i] = 1'b1;
+      end
+    end
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    egr_msix_retired_seq[0] = ing_msix_posted_enq_seq[0];
+
+    // a late write of the last port reaches its queue during the block
+    @(negedge clk);
+    ing_msix_posted_enq_seq[LATE] = ing_msix_posted_enq_seq[LATE] + 10'd1;
+    send_request();
+    cancel.push_back(model_unmet(sent[sent.size()-1].seq[LATE], egr_msix_retired_seq[LATE],
+                                 ing_msix_posted_enq_seq[LATE]));
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    egr_msix_retired_seq[LATE] = ing_msix_posted_enq_seq[LATE];
+
+    // after the release a write waits for its stamp as usual
+    @(negedge clk);
+    ctn_msix_unavail = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    ing_msix_posted_enq_seq[0] = ing_msix_posted_enq_seq[0] + 10'd1;
+    send_request();
+    cancel.push_back(1'b0);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    egr_msix_retired_seq[0] = ing_msix_posted_enq_seq[0];
+
+    if (sent.size() != 4) fail($sformatf("own block phase: %0d writes queued", sent.size()));
+    dropped = 0;
+    foreach (sent[i]) begin
+      if (cancel[i]) begin
+        dropped++;
+      end else begin
+        kept.push_back(sent[i]);
+      end
+    end
+    if (dropped != 2) fail($sformatf("own block phase: model drops %0d writes", dropped));
+    sent = kept;
+
+    pop_percent = 100;
+    repeat (20) @(posedge clk);
+    if (sent.size() != 0) fail($sformatf("own block phase: %0d writes not delivered", sent.size()));
+    if (popped_count - popped_before != 4 - dropped)
+      fail($sformatf("own block phase: %0d writes offered, expected %0d", popped_count - popped_before,
+                     4 - dropped));
+    if (write_drops - drops_before != dropped)
+      fail($sformatf("own block phase: %0d drop pulses for %0d writes dropped", write_drops - drops_before,
+                     dropped));
+    if (slots != int'(MSIX_SLOTS))
+      fail($sformatf("own block phase: %0d slots back of %0d", slots, MSIX_SLOTS));
+    $display("block of the own port: %0d writes dropped", dropped);
+    seq_hold = 1'b0;
+  endtask
+
   task automatic run_phase(string name, int requests, int send_rate, int pop_rate);
     int target = sent_count + requests;
     send_percent = send_rate;
@@ -394,6 +493,7 @@ module kntb_msix_tb;
     ctl_msix_port_cfg.bdf = 16'h2A10;
     regs_msix_req = '0;
     ctn_msix_fenced = 1'b0;
+    ctn_msix_unavail = 1'b0;
     ctn_msix_purge = '0;
     ctn_msix_purge_fence = '0;
     egr_msix_retired_seq = '0;
@@ -420,6 +520,8 @@ module kntb_msix_tb;
     run_phase("after pair purge", 200, 100, 100);
     purge_phase(3, 10'd300, 1'b0);
     run_phase("after block purge", 200, 100, 100);
+    own_block_phase(10'd1019);
+    run_phase("after own block", 200, 100, 100);
 
     // reset in mid-traffic, then a request in the first cycle after it
     send_percent = 100;
