@@ -546,6 +546,7 @@ module kntb_port_slice
       .msix_egr_tlp           (msix_egr_tlp),
       .egr_msix_pop           (egr_msix_pop),
       .ctn_msix_fenced        (ctn_fenced),
+      .ctn_msix_unavail       (ctn_unavail[PORT]),
       .ctn_msix_purge         (ctn_purge),
       .ctn_msix_purge_fence   (ctn_purge_fence),
       .egr_msix_retired_seq   (egr_local_retired_seq),
