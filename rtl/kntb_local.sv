@@ -54,6 +54,7 @@ module kntb_local
   localparam int unsigned PENDING_W = $bits(kntb_local_pending_t);
   localparam int unsigned RSP_W = $bits(kntb_bar0_rsp_t);
   localparam int unsigned IDX_W = $bits(kntb_desc_idx_t);
+  localparam int unsigned STAND_IN_W = $bits(kntb_local_stand_in_t);
 
   typedef logic [LOCAL_INFLIGHT_W-1:0] inflight_t;
 
@@ -358,6 +359,12 @@ module kntb_local
   // internal queue, a ring with a valid and a mark bit per entry
   localparam int unsigned OUT_PTR_W = $clog2(LOCAL_INFLIGHT);
 
+  logic out_push;
+  logic stand_in_push;
+
+  assign out_push = pending_pop && !pending_head.cpl.stand_in;
+  assign stand_in_push = pending_pop && pending_head.cpl.stand_in;
+
   kntb_local_out_t out_mem[LOCAL_INFLIGHT];
   logic [LOCAL_INFLIGHT-1:0] out_valid_q;
   logic [LOCAL_INFLIGHT-1:0] out_mark_q;
@@ -390,9 +397,103 @@ module kntb_local
                           ing_local_posted_enq_seq);
   end
 
+  // stand-in queue
+  // A completer abort for an unavailable peer waits in a queue of its own, so it can leave ahead of
+  // earlier completions that still wait for the posted writes of every peer.
+  kntb_local_stand_in_t stand_in_entry;
+  logic stand_in_valid;
+  kntb_local_stand_in_t stand_in_head;
+  logic stand_in_pop;
+  kntb_internal_tlp_t stand_in_tlp;
+
+  assign stand_in_entry.desc_idx = pending_head.desc_idx;
+  assign stand_in_entry.cpl = pending_head.cpl;
+  assign stand_in_entry.stamp = built_stamp;
+
+  kntb_local_fifo #(
+      .WIDTH(STAND_IN_W),
+      .DEPTH(LOCAL_INFLIGHT)
+  ) u_stand_in_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(stand_in_push),
+      .push_data (stand_in_entry),
+      .pop       (stand_in_pop),
+      .head_valid(stand_in_valid),
+      .head_data (stand_in_head)
+  );
+
+  always_comb begin
+    stand_in_tlp.hdr = '0;
+    stand_in_tlp.hdr.tlp_type = TLP_CPL;
+    stand_in_tlp.hdr.requester_id = stand_in_head.cpl.requester_id;
+    stand_in_tlp.hdr.tag = stand_in_head.cpl.tag;
+    stand_in_tlp.hdr.attr = stand_in_head.cpl.attr;
+    stand_in_tlp.hdr.tc = stand_in_head.cpl.tc;
+    stand_in_tlp.hdr.completer_id = ctl_local_port_cfg.bdf;
+    stand_in_tlp.hdr.cpl_status = stand_in_head.cpl.status;
+    stand_in_tlp.hdr.byte_count = stand_in_head.cpl.byte_count;
+    stand_in_tlp.hdr.lower_addr = stand_in_head.cpl.lower_addr;
+    stand_in_tlp.data = '0;
+    stand_in_tlp.stamp = stand_in_head.stamp;
+  end
+
+  // offered head
+  // The offer moves to the other queue only when its head leaves, is absent or waits for its
+  // stamp. The egress computes the same window check one cycle later, so it never grants a head
+  // that is withdrawn.
+  logic offer_stand_in_q;
+  logic offer_next;
+  logic offer_free;
+  logic offer_valid;
+  logic offer_unmet;
+  logic out_unmet;
+  logic stand_in_unmet;
+
+  function automatic logic internal_unmet(input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp,
+                                          input kntb_seq_t [NUM_PORTS-1:0] retired,
+                                          input kntb_seq_t [NUM_PORTS-1:0] enqueued);
+    logic unmet;
+    unmet = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port != PORT) begin
+        unmet = unmet || stamp_unmet(stamp[port], retired[port], enqueued[port]);
+      end
+    end
+    return unmet;
+  endfunction
+
+  assign out_unmet = out_head_valid && internal_unmet(
+      out_head.tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
+  );
+  assign stand_in_unmet = stand_in_valid && internal_unmet(
+      stand_in_head.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
+  );
+  assign offer_valid = offer_stand_in_q ? stand_in_valid : out_head_valid;
+  assign offer_unmet = offer_stand_in_q ? stand_in_unmet : out_unmet;
+  assign offer_free = out_remove || !offer_valid || offer_unmet;
+
+  // while fenced both queues drop, the ring first
+  always_comb begin
+    if (fenced_q) begin
+      offer_next = stand_in_valid && !out_head_valid;
+    end else begin
+      offer_next = stand_in_valid && !stand_in_unmet && (!out_head_valid || out_unmet);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_stand_in_q <= 1'b0;
+    end else if (offer_free) begin
+      offer_stand_in_q <= offer_next;
+    end
+  end
+
   // head leaves or drops
-  assign out_drop = fenced_q && out_head_valid;
+  assign out_drop = fenced_q && offer_valid;
   assign out_remove = egr_local_pop || out_drop;
+  assign stand_in_pop = out_remove && offer_stand_in_q;
 
   // purge done
   // answer each own-port purge while fenced only once every descriptor in flight has been freed, so
@@ -428,11 +529,11 @@ module kntb_local
         end
       end
       out_mark_q <= out_mark_q | entry_hit;
-      if (out_remove) begin
+      if (out_remove && !offer_stand_in_q) begin
         out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
         out_valid_q[out_rd_ptr_q] <= 1'b0;
       end
-      if (pending_pop) begin
+      if (out_push) begin
         out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
         out_valid_q[out_wr_ptr_q] <= 1'b1;
         out_mark_q[out_wr_ptr_q] <= built_hit;
@@ -441,7 +542,7 @@ module kntb_local
   end
 
   always_ff @(posedge clk) begin
-    if (pending_pop) begin
+    if (out_push) begin
       out_mem[out_wr_ptr_q] <= built;
     end
   end
@@ -459,10 +560,13 @@ module kntb_local
       local_egr_tlp.hdr.cpl_status = CPL_CA;
       local_egr_tlp.data = '0;
     end
+    if (offer_stand_in_q) begin
+      local_egr_tlp = stand_in_tlp;
+    end
   end
 
-  assign local_egr_valid = out_head_valid && !fenced_q;
-  assign local_egr_read = out_head.read;
+  assign local_egr_valid = offer_valid && !fenced_q;
+  assign local_egr_read = out_head.read && !offer_stand_in_q;
 
   // drop counts
   // a bar0 request dropped before the register file counts as a bar0 drop only
@@ -472,7 +576,7 @@ module kntb_local
       local_regs_read_drop <= 1'b0;
     end else begin
       local_regs_bar0_drop <= req_pop && fenced_q && req_is_bar0;
-      local_regs_read_drop <= out_drop && out_head.read;
+      local_regs_read_drop <= out_drop && local_egr_read;
     end
   end
 
@@ -489,7 +593,7 @@ module kntb_local
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(out_remove),
-      .push_data (out_head.desc_idx),
+      .push_data (offer_stand_in_q ? stand_in_head.desc_idx : out_head.desc_idx),
       .pop       (answer_free_valid),
       .head_valid(answer_free_valid),
       .head_data (answer_free_idx)

@@ -25,11 +25,16 @@ module kntb_local_checker
     input logic out_head_mark,
     input logic head_hit,
     input logic out_push,
+    input logic build_push,
     input logic out_slot_busy,
     input logic [LOCAL_INFLIGHT_W-1:0] inflight_q,
     input logic fenced_q,
     input logic regs_send,
     input logic out_head_valid,
+    input logic offer_unmet,
+    input logic offer_stand_in_q,
+    input logic stand_in_ready,
+    input logic out_unmet,
     input logic own_fence_purge,
     input logic [NUM_PORTS-1:0] local_ctn_purge_done,
     input logic built_stand_in,
@@ -105,13 +110,19 @@ module kntb_local_checker
 
   // handshakes
 
+  // an offer is withdrawn or changed only while its stamp keeps the egress from taking it
   a_internal_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      local_egr_valid && !egr_local_pop |=> fenced_q || local_egr_valid && ($stable(
+      local_egr_valid && !egr_local_pop && !offer_unmet |=> fenced_q || local_egr_valid && ($stable(
       local_egr_tlp
   ) || $rose(
       out_head_mark
   )));
+
+  // a stand-in completer abort whose writes have left is not held behind an unmet completion
+  a_stand_in_passes_unmet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stand_in_ready && out_unmet && !fenced_q |=> offer_stand_in_q);
 
   // own port fenced
   a_fenced_nothing_offered :
@@ -167,11 +178,11 @@ module kntb_local_checker
   // a completer abort in place of peer x waits for the posted writes of x alone
   a_stand_in_follows_its_peer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_push && built_stand_in |-> stand_in_ordered && built_stand_in_port != PORT_W'(PORT));
+      build_push && built_stand_in |-> stand_in_ordered && built_stand_in_port != PORT_W'(PORT));
 
   a_built_follows_every_peer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_push && !built_stand_in |-> stamp_all_peers);
+      build_push && !built_stand_in |-> stamp_all_peers);
 
 endmodule
 
@@ -195,13 +206,18 @@ bind kntb_local kntb_local_checker #(
     .local_egr_tlp             (local_egr_tlp),
     .egr_local_pop             (egr_local_pop),
     .out_head_mark             (out_head_mark),
-    .head_hit                  (entry_hit[out_rd_ptr_q]),
-    .out_push                  (pending_pop),
+    .head_hit                  (entry_hit[out_rd_ptr_q] && !offer_stand_in_q),
+    .out_push                  (out_push),
+    .build_push                (pending_pop),
     .out_slot_busy             (out_valid_q[out_wr_ptr_q]),
     .inflight_q                (inflight_q),
     .fenced_q                  (fenced_q),
     .regs_send                 (regs_send),
-    .out_head_valid            (out_head_valid),
+    .out_head_valid            (out_head_valid || stand_in_valid),
+    .offer_unmet               (offer_unmet),
+    .offer_stand_in_q          (offer_stand_in_q),
+    .stand_in_ready            (stand_in_valid && !stand_in_unmet),
+    .out_unmet                 (out_unmet),
     .own_fence_purge           (own_fence_purge),
     .local_ctn_purge_done      (local_ctn_purge_done),
     .built_stand_in            (pending_head.cpl.stand_in),

@@ -38,4 +38,10 @@ package kntb_local_pkg;
     kntb_internal_tlp_t tlp;
   } kntb_local_out_t;
 
+  typedef struct packed {
+    kntb_desc_idx_t desc_idx;
+    kntb_local_cpl_t cpl;
+    logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp;
+  } kntb_local_stand_in_t;
+
 endpackage

@@ -130,6 +130,7 @@ module kntb_local_tb;
   kntb_seq_t [NUM_PORTS-1:0] retired_history[$];
   logic [NUM_PORTS-1:0] retire_frozen;
   int stand_in_pops;
+  int stand_in_passes;
   int cycle_count;
   int errors;
   int created;
@@ -522,16 +523,32 @@ module kntb_local_tb;
       end
     end
 
-    // internal tlps, in order
+    // internal tlps in build order, but a stand-in completer abort may pass the others
     if (egr_local_pop) begin
-      if (answers.size() == 0 || answers[0].ready_cycle < 0) begin
+      int first_built;
+      int first_stand_in;
+      int taken;
+      first_built = -1;
+      first_stand_in = -1;
+      foreach (answers[i]) begin
+        if (answers[i].stand_in && first_stand_in < 0) first_stand_in = i;
+        if (!answers[i].stand_in && first_built < 0) first_built = i;
+      end
+      if (first_stand_in >= 0 && local_egr_tlp.hdr === answers[first_stand_in].hdr) begin
+        taken = first_stand_in;
+        if (first_built >= 0 && first_built < first_stand_in) stand_in_passes++;
+      end else begin
+        taken = first_built;
+      end
+      if (taken < 0 || answers[taken].ready_cycle < 0) begin
         error("internal tlp with no answer due");
       end else begin
         answer_t answer;
         bit stamp_seen;
         int marks;
         int builds;
-        answer = answers.pop_front();
+        answer = answers[taken];
+        answers.delete(taken);
         if (local_egr_read !== answer.read) error("register-read flag of the internal tlp is wrong");
 
         // a register-read completion built before a purge that found its stamp
@@ -693,6 +710,63 @@ module kntb_local_tb;
       while (freed < created && cycle_count < start_cycle + 2000) cycle();
       if (freed != created) error("stand-in case did not drain");
     end
+  endtask
+
+  // A register read waits for the posted writes of every other peer, and a completer abort for a
+  // peer whose writes have all left is built behind it. The abort must leave first.
+  task automatic stand_in_pass_case();
+    kntb_desc_t desc;
+    queued_t item;
+    int peer;
+    int start_pops;
+    int start_cycle;
+
+    egress_hold = 1'b0;
+    peer = (PORT + 3) % NUM_PORTS;
+    retire_frozen = '0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (q != PORT && q != peer) begin
+        retire_frozen[q] = 1'b1;
+        ing_local_posted_enq_seq[q] = ing_local_posted_enq_seq[q] + kntb_seq_t'(3);
+      end
+    end
+    for (int n = 0; n < 2; n++) begin
+      desc = random_desc();
+      desc.tlp_type = TLP_MRD;
+      desc.peer_valid = 1'b0;
+      desc.peer_port = '0;
+      if (n == 0) begin
+        desc.local_kind = LOCAL_BAR0;
+        desc.length = 10'd1;
+        desc.last_be = 4'h0;
+      end else begin
+        desc.local_kind = LOCAL_REJECT_CA;
+        desc.length = 10'd8;
+        desc.last_be = 4'hf;
+        desc.peer_valid = 1'b1;
+        desc.peer_port = PORT_W'(peer);
+      end
+      owner[60+n] = OWN_QUEUED;
+      item.idx = kntb_desc_idx_t'(60 + n);
+      item.desc = desc;
+      item.due = 0;
+      item.empty = 1'b0;
+      local_queue.push_back(item);
+      created++;
+    end
+
+    start_pops = stand_in_pops;
+    start_cycle = cycle_count;
+    while (stand_in_pops == start_pops && cycle_count < start_cycle + 400) cycle();
+    $display("stand-in pass case: completer abort left %0d cycles after its request, %0d answers behind",
+             cycle_count - start_cycle, answers.size());
+    if (stand_in_pops == start_pops)
+      error("a completer abort waited behind a register-read completion with an unmet stamp");
+    else if (answers.size() != 1 || !answers[0].read)
+      error("the register-read completion left before the posted writes it follows");
+    retire_frozen = '0;
+    while (freed < created && cycle_count < start_cycle + 2000) cycle();
+    if (freed != created) error("stand-in pass case did not drain");
   endtask
 
   // own port fenced with work at every stage: a completion queued, a register
@@ -861,6 +935,7 @@ module kntb_local_tb;
     marked_answers = 0;
     retire_frozen = '0;
     stand_in_pops = 0;
+    stand_in_passes = 0;
     purging = 1'b1;
     egress_hold = 1'b0;
     own_purge = 1'b0;
@@ -885,6 +960,7 @@ module kntb_local_tb;
     purging = 1'b0;
     repeat (10) cycle();
     stand_in_case();
+    stand_in_pass_case();
     fence_case();
 
     // the unit serves the host again after the release
@@ -912,7 +988,9 @@ module kntb_local_tb;
       end
     end
     if (marked_answers == 0) error("no register-read completion was aborted by a purge");
-    $display("completer aborts standing in for a peer %0d", stand_in_pops);
+    $display("completer aborts standing in for a peer %0d, %0d of them ahead of an earlier completion",
+             stand_in_pops, stand_in_passes);
+    if (stand_in_passes == 0) error("no completer abort left ahead of an earlier completion");
     if (errors == 0 && reg_writes > 500 && reg_reads > 500 && rejects > 500 && empty_answers > 0)
     begin
       $display("TEST PASSED");
