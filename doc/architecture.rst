@@ -1553,7 +1553,7 @@ including the queue of register responses, which has no ready.
 
 The queues hold the returned descriptors (request), the BAR0 reads and rejects awaiting their completion (pending),
 the register read responses (response), the built internal TLPs with their descriptor index and purge mark (internal),
-and the descriptor indexes to free, answered requests apart from writes (free).
+the built stand-in CAs (stand-in), and the descriptor indexes to free, answered requests apart from writes (free).
 
 A BAR0 descriptor becomes a ``kntb_bar0_req_t`` (write for a MWr, offset from address bits 15:2, two DWs for a length
 of 2, the byte enables, and data from the low 64 bits of the cell list). It is sent from a flop while the unit holds
@@ -1574,7 +1574,18 @@ port. A CA for a BAR0 read of another length has ``peer_valid`` clear. A BAR0 wr
 write has been sent, and a read or reject descriptor after the egress pops its internal TLP. Answered requests are
 freed ahead of writes.
 
-The internal queue is a ring with a valid and a mark bit per entry. When a fence purge of port ``x`` arrives
+A CA built with ``peer_valid`` set (a stand-in CA) enters the stand-in queue, which holds the index, the completion
+fields and the stamp, and every other built completion enters the internal queue. A register flag
+(``offer_stand_in_q``) selects which head is offered on ``local_egr_*``. The stand-in head is selected when its stamp
+is met against ``egr_local_retired_seq`` and ``ing_local_posted_enq_seq`` and the internal queue is empty or its head
+is unmet, and the internal head otherwise. Stamps for the own port are ignored, as in the egress. The flag changes only
+in a cycle in which the offered head is popped or dropped, is absent, or is unmet. The egress evaluates the same window
+check on the offered TLP and registers it, so an offer that was unmet in the cycle before it changed is never granted,
+and the egress sees the new head one cycle later. The internal queue therefore keeps build order, and a stand-in CA
+leaves behind an earlier completion only while that completion is met.
+
+The internal queue is a ring with a valid and a mark bit per entry. The stand-in queue has no marks, because a CA
+keeps its content at a purge. When a fence purge of port ``x`` arrives
 (``ctn_local_purge`` with ``ctn_local_purge_fence``, registered), every queued completion, and the one built in that
 cycle, whose stamp for ``x`` lies in the outstanding window of ``x`` against ``egr_local_retired_seq`` is marked, and
 bit ``x`` of ``local_ctn_purge_done`` pulses in the next cycle. Purges of several ports in one cycle mark every
@@ -1585,7 +1596,8 @@ unmet in the next cycle. A completion is never taken in the cycle its content ch
 
 While its own port is fenced (``ctn_local_fenced``, registered) the unit offers nothing to the egress and sends no
 register access. Every internal TLP that reaches the head of its queue and every request leaving its request queue is
-dropped and its descriptor freed once. A purge of the own port while it is fenced is answered only once no descriptor
+dropped and its descriptor freed once. The internal queue is dropped first and the stand-in queue after it, one TLP per
+cycle. A purge of the own port while it is fenced is answered only once no descriptor
 is in flight. It can be answered long after the purge when a register read is still outstanding. A block purge of the
 own port granted in the cycle the fence rose waits in the same way, so the unit counts the purges of the own port that
 wait for the drain and answers each of them, one per cycle. Every BAR0 request
@@ -1698,7 +1710,12 @@ fenced (``ctn_msix_fenced``) nothing is offered and the head is dropped in every
 
 The queue is a ring of ``MSIX_SLOTS`` entries with a valid and a mark bit each, marked at a fence purge of port ``x``
 (``ctn_msix_purge`` with ``ctn_msix_purge_fence``) like the internal queue of the local unit, against
-``egr_msix_retired_seq``. A marked write is never offered. It is popped at the head in the cycle it gets there and its
+``egr_msix_retired_seq``. A block purge of the own port (``ctn_msix_purge[PORT]`` with ``ctn_msix_purge_fence[PORT]``
+clear) marks every queued write, and the one registered in that cycle, whose stamp for any peer lies in its outstanding
+window. The unit then keeps marking in this way, in every cycle, every write queued or registered until
+``ctn_msix_unavail`` (registered) falls at the release. The egress frees every posted write toward the blocked port,
+also one that reaches its queue after the purge began, so each marked write would otherwise leave after the release
+without the writes it was ordered behind. A block purge of a peer marks nothing. A marked write is never offered. It is popped at the head in the cycle it gets there and its
 slot is given back. The unit sends no done pulse to containment. Every write dropped at the head, fenced or marked,
 gives one pulse on ``msix_regs_write_drop`` in the next cycle.
 

@@ -376,8 +376,11 @@ names and that were already queued in the cell buffer of their source port when 
 A CA of the second row stands in for the answer of host x, which would follow only the writes of x, so the traffic
 of other hosts toward s never delays it. A write that has reached the bridge but is still in the ingress of its port
 may be sent before or after a built completion (section Containment gives how long that wait can last during a
-purge). Completions built for host s leave in the order they were built, so a CA can still wait behind a
-register-read completion built before it. A peer's writes pass through its ingress in order ahead of its own register
+purge). Completions of the first row built for host s leave in the order they were built. A CA of the second row
+leaves in build order among the CAs of that row, and ahead of every completion of the first row built before it that
+still waits for its posted writes, so it is sent once the writes of x that it follows have been sent and the
+destination's credits allow. It never waits behind a completion of the first row that is itself waiting for posted
+writes. A peer's writes pass through its ingress in order ahead of its own register
 write, so a host that reads a doorbell or scratchpad register still sees, in its memory, all data that peers wrote
 before they wrote that register.
 
@@ -584,8 +587,8 @@ Every register-read completion toward host x that is built but never sent becaus
 after the fence, and a completion that egress x had already taken but not started when it stopped. A BAR0 read
 dropped before it reached the register file builds no completion and counts in ``BAR0_DROPS`` instead (section
 Errors and logging). Every
-interrupt write toward host x that is dropped, because x is fenced or because a purge cancelled it, counts
-once in ``PURGE_DROPS.MSIX`` of port x. This includes an interrupt write that egress x had already taken but
+interrupt write toward host x that is dropped, because x is fenced or because a fence purge of a peer or a block of x
+cancelled it, counts once in ``PURGE_DROPS.MSIX`` of port x. This includes an interrupt write that egress x had already taken but
 not started when it stopped. A register-read completion that is sent as CA in place of its data
 counts nothing.
 
@@ -603,7 +606,11 @@ reaches it is dropped, and so is every completion for a read of x that reaches t
 release. Host x therefore receives nothing more of any read it sent before the block, and a read of which it has
 received no completion by then gets none. Such reads end by the completion timeout of host x. Register-read
 completions, the UR and CA completions that port x builds for requests of x, and interrupt writes toward x wait
-while x is blocked and are sent after the release.
+while x is blocked and are sent after the release, with one exception. An interrupt write toward x that still waits,
+at any cycle from the start of the block purge of x until the release, for a posted write toward x that the block
+frees is cancelled and never sent. This includes a write that reached its queue after the purge began and an
+interrupt write raised during the block. An interrupt write whose posted writes had all been sent to x before the
+block purge began is sent after the release.
 
 .. list-table:: Overlapping events
    :header-rows: 1
