@@ -725,10 +725,12 @@ given. It stays in the suite and in the known-issues list of the README.
      - An MSI-X write toward a blocked host waits and is sent after the release, although the posted writes it was
        ordered behind were purged by the block, so the handler reads stale data.
      - medium
-     - No fix yet. The fix suggested is to cancel an interrupt write toward x whose ordering window holds a write
-       that the block purged, as the fence does.
-     - ``block_stale_msix`` fails: the interrupt write reaches the host after its release without the four writes
-       that the block purged.
+     - The MSI-X queue of x marks every interrupt write whose stamp for a peer is unmet at the block purge of x
+       and in every later cycle until the release, and drops it as a fence purge does, counted in
+       ``PURGE_DROPS.MSIX``.
+     - ``msix_unit`` (writes built before and during the block and after the release, failing without the marks
+       and with marks at the purge only), ``block_stale_msix`` (the interrupt write is cancelled, four of eight
+       writes reached the host)
    * - 79
      - A block ends the earlier reads of the blocked host with no completion at all, which the invariant of
        exactly its byte count or one error completion does not allow.

@@ -216,15 +216,15 @@ files in item 11 are not yet split.
     2 end by their completion timeout, the last 22,819 cycles after the block. A tracker walk that answers every
     open read at a block would close this.
 15. A CA that the bridge builds for a read toward a contained or blocked port follows only the posted writes of that
-    port, but it leaves the internal queue of the requester's port in build order. It can therefore wait behind a
-    register-read or UR completion built before it, which follows the posted writes of every peer toward the
-    requester. Those leave only as fast as the requester returns posted credits and the token buckets of their
-    sources allow, so with a low `SCHED_RATE`, a full cap of such writes and a register read ahead of it, the CA comes
-    later than 2,048 cycles after the event, against the requirements' figure. The tests measure the figure with the
-    reset values of the token buckets.
+    port and leaves ahead of earlier built completions that still wait for theirs. It does not pass an interrupt
+    write toward the requester queued before it, because a completion never passes a posted write of its source,
+    and that write follows the posted writes of every peer toward the requester. Those leave only as fast as the
+    requester returns posted credits and the token buckets of their sources allow, so with a low `SCHED_RATE`, a
+    full cap of such writes and an interrupt write ahead of it, the CA can come later than 2,048 cycles after the
+    event, against the requirements' figure. No test shows it, and the tests measure the figure with the reset values
+    of the token buckets.
 16. Design review rows without a fix. Rows 79 to 81 and 86 to 95 were found in reviews of the changed sections and
-    have no test unless one is named. Row 78 (an interrupt write toward a blocked host sent after its release,
-    although the writes it was ordered behind were purged) is shown by `block_stale_msix`, which fails. Row 77 is
+    have no test unless one is named. Row 77 is
     not shown by the five `block_walk_abort_*` tests or `block_register_read_release`, which pass. The faults of
     high severity without a test are: the tracker's own fence walk waits until the ingress has passed on every header it held at
     the fence, which the containment figure does not allow for (row 86, and the sum of row 91);
