@@ -5,6 +5,7 @@
 `include "kntb_test_quarantine.svh"
 `include "kntb_test_split_cancel.svh"
 `include "kntb_test_split_cancel_late.svh"
+`include "kntb_test_split_cancel_sweep.svh"
 `include "kntb_test_long_tlp.svh"
 
 function automatic kntb_test create_limit_test(string name);
@@ -23,6 +24,7 @@ function automatic kntb_test create_limit_test(string name);
   kntb_test_quarantine_reserve_unanswered quarantine_reserve_unanswered_test;
   kntb_test_split_cancel split_cancel_test;
   kntb_test_split_cancel_late_error split_cancel_late_error_test;
+  kntb_test_split_cancel_sweep split_cancel_sweep_test;
   kntb_test_long_write_credits long_write_credits_test;
   case (name)
     "tail_room_hold": begin
@@ -84,6 +86,10 @@ function automatic kntb_test create_limit_test(string name);
     "split_cancel_late_error": begin
       split_cancel_late_error_test = new();
       return split_cancel_late_error_test;
+    end
+    "split_cancel_sweep": begin
+      split_cancel_sweep_test = new();
+      return split_cancel_sweep_test;
     end
     "long_write_credits": begin
       long_write_credits_test = new();
