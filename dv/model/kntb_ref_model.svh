@@ -748,6 +748,17 @@ class kntb_ref_model;
     end
   endfunction
 
+  // the host gives up every read it still waits for, as at its own completion timeout, and may send new reads on
+  // their tags. A blocked host receives nothing more of a read it sent before the block, so once the host has let
+  // such a read go any completion for it is wrong
+  function void abandon_requests(int port);
+    for (int index = requests[port].size() - 1; index >= 0; index--) begin
+      if (!requests[port][index].answered) begin
+        requests[port].delete(index);
+      end
+    end
+  endfunction
+
   function void port_release(int port);
     contained[port] = 1'b0;
     if (fence_serials[port].size() != 0) begin

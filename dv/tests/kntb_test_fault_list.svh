@@ -9,6 +9,7 @@
 `include "kntb_test_block_ca_order.svh"
 `include "kntb_test_fence_worst.svh"
 `include "kntb_test_block_slow.svh"
+`include "kntb_test_block_tag_reuse.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -41,6 +42,7 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_fence_worst tracker_fence_worst_test;
   kntb_test_tracker_fence_backlog tracker_fence_backlog_test;
   kntb_test_block_slow_alternating block_slow_alternating_test;
+  kntb_test_block_release_tag_reuse block_release_tag_reuse_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -161,6 +163,10 @@ function automatic kntb_test create_fault_test(string name);
     "block_slow_alternating": begin
       block_slow_alternating_test = new();
       return block_slow_alternating_test;
+    end
+    "block_release_tag_reuse": begin
+      block_release_tag_reuse_test = new();
+      return block_release_tag_reuse_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
