@@ -11,7 +11,7 @@ class kntb_test_split_cancel_sweep extends kntb_test_split_cancel_late_error;
   localparam int unsigned SLOW_LATENCY_MIN = 300;
   localparam int unsigned SLOW_LATENCY_MAX = 600;
   localparam int unsigned SWEEP_ISSUE_LIMIT = 8000;
-  // more sub-requests than this after the last answer are counted, as in the probe, but allowed
+  // rounds with more sub-requests than this after the last answer are counted, but not failed
   localparam int unsigned SWEEP_LATE_LIMIT = 2 * SWEEP_NP_CREDITS;
   localparam int unsigned SETTLE_CYCLES = 64;
 
@@ -218,7 +218,7 @@ class kntb_test_split_cancel_sweep extends kntb_test_split_cancel_late_error;
       answered[int'(answers[i].hdr.tag)] = 1'b1;
     end
 
-    // the read ends inside the bridge with the last answer
+    // the last answer reaches the bridge
     waited = 0;
     while (arrival(answers[answers.size()-1], rx_before) < 0 && waited < ARRIVAL_LIMIT) begin
       wait_cycles(1);
@@ -241,8 +241,8 @@ class kntb_test_split_cancel_sweep extends kntb_test_split_cancel_late_error;
     end
 
     // sub-requests at port 2 after the last answer reached the bridge and after the ca reached host 1. The read ends
-    // when its ca is queued, which can be well after the last answer while the engine is busy, so only a
-    // sub-request that leaves after the ca has reached host 1 has surely left after the end
+    // when its ca is queued, which can be well after the last answer, so only a sub-request that leaves after the ca
+    // has reached host 1 has surely left after the end
     issued_at_end = 0;
     late = 0;
     after_ca = 0;
@@ -343,6 +343,7 @@ class kntb_test_split_cancel_sweep extends kntb_test_split_cancel_late_error;
   virtual task body();
     int unsigned gaps[3];
     int unsigned window;
+    order_e order_value;
     string what;
     env.program_default();
     env.mgmt.timeout_cycles(COMPLETER, SHORT_TIMEOUT);
@@ -377,9 +378,10 @@ class kntb_test_split_cancel_sweep extends kntb_test_split_cancel_late_error;
             for (int g = 0; g < 3; g++) begin
               gaps[g] = (timing == 0) ? PROBE_GAPS[g] : (timing == 1) ? 0 : $urandom_range(48);
             end
-            what = $sformatf("split-read pool %0d, %s, %s, gaps %0d %0d %0d", POOL_SIZES[pool],
-                             share_e'(kind).name(), order_e'(order).name(), gaps[0], gaps[1], gaps[2]);
-            sweep_round(what, env.bar2_offset(COMPLETER, 'h2000 * (window % 120 + 1)), order_e'(order), gaps);
+            order_value = order_e'(order);
+            what = $sformatf("split-read pool %0d, %s, %s, gaps %0d %0d %0d", POOL_SIZES[pool], share.name(),
+                             order_value.name(), gaps[0], gaps[1], gaps[2]);
+            sweep_round(what, env.bar2_offset(COMPLETER, 'h2000 * (window % 120 + 1)), order_value, gaps);
             window++;
           end
         end
