@@ -161,15 +161,24 @@ class kntb_test_block_ca_order extends kntb_test_block_base;
         deadline = reads[i].request.start_cycle + CONTAINMENT_CYCLES;
       end
     end
-    while (env.cycle <= deadline) begin
-      wait_cycles(1);
-    end
-    open_at_deadline = 0;
-    foreach (reads[i]) begin
-      if (!reads[i].done) begin
-        open_at_deadline++;
+    // CONTAIN_STATUS is polled from the event on, because a first poll after the limit can only
+    // show the purge done later than the limit
+    fork
+      if (reset_instead) begin
+        wait_purges(NUM_PORTS'(1) << COMPLETER, MEASURE_LIMIT);
       end
-    end
+      begin
+        while (env.cycle <= deadline) begin
+          wait_cycles(1);
+        end
+        open_at_deadline = 0;
+        foreach (reads[i]) begin
+          if (!reads[i].done) begin
+            open_at_deadline++;
+          end
+        end
+      end
+    join
     writing = 1'b0;
     foreach (reads[i]) begin
       wait_read(reads[i], 2 * SHORT_TIMEOUT);
