@@ -88,11 +88,11 @@ module kntb_ingress
   logic lookup_block_drop;
   logic [1:0] rx_fence_drops;
 
-  logic [HQ_IDX_W:0] hq_occupancy;
   logic rx_idle;
 
   // observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [HQ_IDX_W:0] hq_occupancy;
   logic lookup_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -121,13 +121,34 @@ module kntb_ingress
     end
   end
 
-  // No completion is left to look up once the receive stage, the header queue and stage 1 are
-  // empty. While the port is fenced nothing enters, so the flag then stays high.
+  // completions queued whose lookup is not yet sent
+  logic [HQ_IDX_W:0] cpl_unsent_q;
+  logic [HQ_IDX_W:0] cpl_unsent_next;
+
+  always_comb begin
+    cpl_unsent_next = cpl_unsent_q;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (rx_hq_push_valid[slot] &&
+          (rx_hq_push_entry[slot].hdr.tlp_type inside {TLP_CPL, TLP_CPLD}) &&
+          !rx_hq_push_entry[slot].malformed && !rx_hq_push_entry[slot].discard) begin
+        cpl_unsent_next = cpl_unsent_next + 1'b1;
+      end
+    end
+    if (ing_trk_lookup_valid && trk_ing_lookup_ready) begin
+      cpl_unsent_next = cpl_unsent_next - 1'b1;
+    end
+  end
+
+  // The flag rises once every completion received has had its lookup, although requests that
+  // the fence drops may still wait for the drop port behind it. The fenced receive stage takes
+  // nothing new, so the flag then stays high.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cpl_unsent_q <= '0;
       ing_trk_lookup_idle <= 1'b0;
     end else begin
-      ing_trk_lookup_idle <= rx_idle && (hq_occupancy == '0) && !ing_trk_lookup_valid;
+      cpl_unsent_q <= cpl_unsent_next;
+      ing_trk_lookup_idle <= rx_idle && (cpl_unsent_next == '0);
     end
   end
 

@@ -28,6 +28,7 @@ module kntb_ingress_checker
 
     input logic [NUM_SLOTS-1:0] rx_hq_push_valid,
     input logic [HQ_IDX_W:0] hq_occupancy,
+    input logic [HQ_IDX_W:0] cpl_unsent_q,
     input logic lookup_hq_advance,
     input logic lookup_hold,
     input logic regs_ing_lookup_commit,
@@ -191,9 +192,16 @@ module kntb_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_trk_lookup_idle && fenced_q |=> ing_trk_lookup_idle);
 
-  lookup_idle_without_header :
+  lookup_idle_without_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_trk_lookup_idle && fenced_q |-> hq_occupancy == '0 && !ing_trk_lookup_valid);
+    ing_trk_lookup_idle && fenced_q |-> cpl_unsent_q == '0 && !ing_trk_lookup_valid);
+
+  // completions waiting for their lookup
+  cpl_unsent_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_unsent_q <= hq_occupancy);
+
+  cpl_unsent_counts_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_lookup_valid |-> cpl_unsent_q != '0);
 
   nothing_toward_unavailable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -228,6 +236,7 @@ bind kntb_ingress kntb_ingress_checker u_ingress_checker (
     .ing_regs_err_code        (ing_regs_err.code),
     .rx_hq_push_valid         (rx_hq_push_valid),
     .hq_occupancy             (hq_occupancy),
+    .cpl_unsent_q             (cpl_unsent_q),
     .lookup_hq_advance        (lookup_hq_advance),
     .lookup_hold              (lookup_hold),
     .regs_ing_lookup_commit   (regs_ing_lookup_commit),

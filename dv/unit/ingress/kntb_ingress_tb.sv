@@ -1381,6 +1381,44 @@ module kntb_ingress_tb;
     check(sent.size() > sent_before, "no tlp after the release");
   endtask
 
+  // A completion received ahead of writes that the fence drops has had its lookup once it
+  // leaves stage 1, so the tracker is told that the fenced ingress is idle while the writes
+  // still wait for the drop port.
+  localparam int unsigned BACKLOG_WRITES = 6;
+  localparam int unsigned BACKLOG_IDLE_CYCLES = 8;
+
+  task automatic fence_backlog_phase();
+    int waited;
+    int first_behind;
+    wait_drained();
+    set_containment(0, 4'b0000, 0);
+    hold_ready = 1;
+    repeat (2) @(negedge clk);
+    send(make_cpl(1, TAG_W'(0), 4));
+    for (int i = 0; i < BACKLOG_WRITES; i++) begin
+      send(make_tlp(TLP_MWR, slot_addr(0, 64'h4000 + 64'(i) * 512), 128, GOOD_ID_0, HIT_BAR2));
+    end
+    flush_beat();
+    while (beat_queue.size() != 0) @(negedge clk);
+    repeat (16) @(negedge clk);
+    first_behind = ((enq_valid || drop_valid) && !current_valid) ? 1 : 0;
+    for (int i = first_behind; i < pending.size(); i++) pending[i].fence_queued = 1;
+    set_containment(1, 4'b0000, 0);
+
+    waited = 0;
+    while (!lookup_idle && waited < BACKLOG_IDLE_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(lookup_idle, $sformatf(
+          "fenced ingress not idle toward the tracker %0d cycles after the fence, with its completion looked up",
+          waited));
+    check(pending.size() >= BACKLOG_WRITES, $sformatf(
+          "only %0d headers still in the ingress, so the backlog was not reached", pending.size()));
+    hold_ready = 0;
+    wait_drained();
+  endtask
+
   // cycles for the credits of an idle port to reach their limits
   localparam int unsigned CREDIT_SETTLE_CYCLES = 300;
 
@@ -1712,6 +1750,7 @@ module kntb_ingress_tb;
     repeat (10) @(negedge clk);
 
     containment_phase();
+    fence_backlog_phase();
     cut_sweep_phase();
 
     check(arrival_index == sent.size(), "arrival count");
