@@ -283,7 +283,9 @@ module kntb_cellbuf
 
   // Cells of ingress drops and of descriptors freed inside the buffer are freed one per cycle, from
   // two lists that take turns cycle by cycle while both hold cells. The purge walk then keeps at
-  // least every other cycle of the release, however fast the ingress drops.
+  // least every other cycle of the release, however fast the ingress drops. While the own port is
+  // fenced the drops take every cycle, because a completion held behind them delays the fence
+  // walk of the own tracker, and the fenced ingress drops only the cells it held at the fence.
   logic internal_list_valid_q;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_list_cells_q;
   logic [TLP_CELL_CNT_W-1:0] internal_list_num_q;
@@ -296,12 +298,14 @@ module kntb_cellbuf
   logic [TLP_CELL_CNT_W-1:0] internal_left_q;
   logic [TLP_CELL_CNT_W-1:0] internal_next_q;
   logic internal_turn_q;
+  logic fenced_q;
+  logic fenced_prev_q;
   logic drop_grant;
   logic internal_grant;
   logic drop_fire;
   logic take_internal;
 
-  assign drop_grant = drop_left_q != '0 && (internal_left_q == '0 || !internal_turn_q);
+  assign drop_grant = drop_left_q != '0 && (internal_left_q == '0 || !internal_turn_q || fenced_q);
   assign internal_grant = internal_left_q != '0 && !drop_grant;
   assign drop_free_valid = drop_grant || internal_grant;
   assign drop_free_ptr = drop_grant ? drop_cells_q[drop_next_q[2:0]]
@@ -395,9 +399,6 @@ module kntb_cellbuf
 
   // no credits while the port is fenced; the credits outstanding are void
   // once it is released
-  logic fenced_q;
-  logic fenced_prev_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fenced_q <= 1'b0;
