@@ -154,10 +154,13 @@ buffer returns goes back to the tracker with the entry. The descriptor of a matc
 tracker entry of the result in ``trk_entry`` (which indexes the tail store of the egress) and the entry of the first
 sub-request of its read in ``trk_first`` (which names the read in the egress marks).
 
-``ing_trk_lookup_idle`` tells the tracker that no completion is left to look up. The flop is set in the cycle after
-one in which the receive stage took no beat, held none and had no open TLP, nothing was pushed into the header
-queue, the queue was empty and no lookup was offered. While the port is fenced nothing enters the ingress, so once
-set the flag stays set until the fence falls.
+``ing_trk_lookup_idle`` tells the tracker that no completion is left to look up. The ingress counts the completions
+pushed into the header queue whose lookup has not been sent (malformed ones and those cut by the fence are not
+counted, because they get no lookup), and a lookup taken by the tracker lowers the count. The flop is set in the cycle
+after one in which the receive stage took no beat, held none and had no open TLP, nothing was pushed into the header
+queue and the count came to zero. Requests behind the last completion may then still wait in the header queue or at
+the drop port. While the port is fenced nothing enters the ingress, so once set the flag stays set until the fence
+falls.
 
 Every descriptor also carries the epoch of the ingress in ``contain_epoch``. The epoch is one flop that toggles when
 ``ctn_lookup_fenced`` falls, that is at every release of the port from a fence, and it leaves the ingress as
@@ -354,7 +357,9 @@ and the buffer stops granting credits until the global reset and reports ``ERR_E
 
 Drops, client frees with cells and the descriptors that the buffer frees itself hand their cells to one cell release
 that frees one cell per cycle. The release holds two lists, the cells of one drop and the cells of one descriptor
-freed by the buffer, and while both hold cells they take turns cycle by cycle. A further list waits in a register and
+freed by the buffer, and while both hold cells they take turns cycle by cycle. While the own port is fenced the drop
+list is served first, because the fence walk of the own tracker can wait for a completion held behind the drops, and
+the fenced ingress drops only the cells it held at the fence. A further list waits in a register and
 is taken in the cycle the last cell of the list before it is freed, so ``cbuf_ing_drop_ready`` can stay low for up to
 15 cycles. A descriptor without cells frees its descriptor without entering the release, and a local-queue descriptor
 has returned its payload cells with a cells-only drop.
@@ -540,12 +545,13 @@ frees or answers the list under the cursor, one descriptor at a time, ahead of e
 covered by one full pass from where the cursor stands. The walk steps at most every other cycle, because the link
 after a walked descriptor is read in the cycle after the step. Client frees with cells and ``ENQ_FREE`` share the
 store read port and the waiting register, and the walk comes first on both. Ingress drops share only the release,
-which gives the walk every other cycle while both hold cells. Every posted write freed toward ``d`` is reported on
+which gives the walk every other cycle while both hold cells, and none while the own port is fenced. Every posted write freed toward ``d`` is reported on
 ``cbuf_egr_purged_posted[d]`` one cycle after it is freed, and every BAR0 request freed from the local queue on
 ``cbuf_regs_bar0_drop``.
 
 A pass over lists of ``D`` descriptors that hold ``C`` cells takes at most ``2 x max(D, C) + 32`` cycles from the
-purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the lists belong to. The 32
+purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the lists belong to, plus one
+cycle for each cell that the ingress drops while the own port is fenced (at most 256 per fence). The 32
 cycles cover the registered pulse, the detach, the cursor reaching the first list, the last list in the release and
 the drain. A client free with cells or an ``ENQ_FREE`` that reaches the release while a port drains counts in ``D``
 and ``C`` as well, as does every TLP that joins a list of the walk (see below). A list started after the cursor has
@@ -1458,7 +1464,7 @@ The tracker answers every pulse of ``ctn_purge[x]`` with exactly one pulse of ``
 engine takes purges before any job. A fence pulse of the own port is held until ``ing_trk_lookup_idle`` shows that
 the ingress has passed on every completion it received before the fence, because those completions are forwarded.
 Until then they are matched as usual, and the walk answers only the bytes that are still missing. The ingress takes
-nothing new while fenced, so the wait is the time it needs to empty its header queue. From the pulse until the answer no completion of an entry in the scope of ``x``
+nothing new while fenced, so the wait lasts until the last completion in its header queue has had its lookup. From the pulse until the answer no completion of an entry in the scope of ``x``
 (the entries whose source is ``x``, or every entry for a fence purge of the own port) is queued or held. For another
 port ``x``, a completion that matches its entry is taken as late bytes: its bytes are taken from ``remaining`` and it
 is dropped. When that entry is the one the engine holds, the new ``remaining`` is also written into the engine's copy,
@@ -1861,7 +1867,7 @@ longest.
    * - Event on the pins to the purge pulse (registered event, 16-cycle settle time, request, grant)
      - 19 cycles
    * - Buffer walk of ``D`` descriptors holding ``C`` cells
-     - ``2 x max(D, C) + 32`` cycles
+     - ``2 x max(D, C) + 32`` cycles, and for the own port one more per cell the fenced ingress drops
    * - Tracker walk, another port with 192 single-entry reads, 64 other entries and 256 held completions
      - 1,856 cycles
    * - Egress tail store of one source, 192 tails
@@ -1871,14 +1877,17 @@ longest.
 
 The fence purge of tracker ``x`` by its own port takes longer than these, because it first waits for the ingress. The
 receive stage is fenced from cycle 3 after the event and takes no beat after that, whatever the host sends, so the
-wait covers only the headers that the ingress holds at that point. Each leaves stage 1 within two cycles, because the
-tracker accepts a lookup in at least every other cycle while its job queue has room, but a header that the fence drops
-with cells holds the drop port for up to two cycles per cell, because the cell release gives the fence walk of buffer
-``x`` every other cycle. These headers arrived on credits granted before the fence, which are at most 64 headers with
-the 256 cells that the credit limits of the three classes can bring (register manual, section Per-port management
-registers). Completions are counted as dropped as well, because their requesters can be unavailable. The 256 cells
-fill at least 32 headers, so the other 32 take two cycles each. The split-read pool holds at most 172 cells, and a
-held completion with data takes at least one, so at most 172 of them are held.
+wait covers only the headers that the ingress holds at that point, and it ends with the lookup of the last completion
+among them. Each header leaves stage 1 within two cycles, because the tracker accepts a lookup in at least every
+other cycle while its job queue has room, but a header that the fence drops with cells holds the drop port for one
+cycle per cell, because the drops take every cycle of the cell release while the port is fenced. These headers
+arrived on credits granted before the fence, which are at most 64 headers with the 256 cells that the credit limits
+of the three classes can bring (register manual, section Per-port management registers). Completions are counted as
+dropped as well, because their requesters can be unavailable, and the last completion is taken to follow every drop.
+The 256 cells fill at least 32 headers, so the other 32 take two cycles each. Drops that follow the last completion
+shorten the wait by their cells and can delay the operations of the walk at stage 5 by no more than that, so they
+leave the sum unchanged. The split-read pool holds at most 172 cells, and a held completion with data takes at least
+one, so at most 172 of them are held.
 
 .. table:: Fence purge of tracker x by its own port, all 256 entries in scope as 4 KB reads split at 128 bytes
 
@@ -1886,19 +1895,20 @@ held completion with data takes at least one, so at most 172 of them are held.
    Step                                                                            Cycles
    ==============================================================================  ==========================
    Event on the pins to the fence of the receive stage                             3
-   Ingress drain of 64 headers with 256 dropped cells (2 x 256 + 2 x 32)           576
+   Ingress drain of 64 headers with 256 dropped cells (256 + 2 x 32)               320
    Idle flag, its register in the tracker, the held pulse and the first walk step  5
    Walk of 8 reads of 32 sub-requests (8 x 5 + 248 x 6) with 172 held completions  1,700
    Pass over the reads being issued and the answer                                 5
-   Event to the answer of tracker x                                                2,289
+   Event to the answer of tracker x                                                2,033
    ==============================================================================  ==========================
 
-The sum misses the containment limit by 241 cycles. The load of the table cannot be fully reached, because the
-split-read pool keeps at most 86 later sub-requests of 128 bytes active at a time. The walk is then at most 86 x 6 +
-170 x 5 + 172 = 1,538 cycles, and the sum 2,127 cycles, which still misses the limit. A backlog larger than the
-credits, built up while the lookup was held before the fence, adds two cycles to the wait for each further dropped
-cell. The figures assume that no walk of another port is open in tracker ``x`` during the wait. Such a walk runs no
-job, and once six jobs wait the tracker takes no lookup, so the wait can then last until that walk has ended.
+The sum meets the containment limit with 15 cycles to spare. The load of the table cannot be fully reached, because
+the split-read pool keeps at most 86 later sub-requests of 128 bytes active at a time. The walk is then at most 86 x 6
++ 170 x 5 + 172 = 1,538 cycles, and the sum 1,871 cycles. A backlog larger than the credits, built up while the
+lookup was held before the fence, adds one cycle to the wait for each further dropped cell, so more than 15 such
+cells at the worst load would miss the limit. The figures assume that no walk of another port is open in tracker
+``x`` during the wait. Such a walk runs no job, and once six jobs wait the tracker takes no lookup, so the wait can
+then last until that walk has ended.
 
 A fence purge that follows a block purge of the same port pulses 19 cycles after the event, as every purge does,
 whether or not the block purge has been answered, so the fence walks of every buffer and tracker start while the block
@@ -1913,7 +1923,7 @@ tracker figures of "Non-posted tracker".
    Step                                                                            Cycles
    ==============================================================================  ==========================
    Event to the fence purge pulse (registered event, settle time, request, grant)  19
-   Fence walk of buffer x and joined walks of the other buffers, from the pulse    544
+   Fence walk of buffer x and joined walks of the other buffers, from the pulse    544, in buffer x up to 800
    Joined walks of the other trackers, from the fence pulse                        768 to 1,856
    Wait for the ingress and fence walk of tracker x                                as in the table above
    Event to purge done, against the containment limit of 2,048 cycles              set by tracker x

@@ -799,11 +799,12 @@ given. It stays in the suite and in the known-issues list of the README.
        beats arrive. The walk starts only once the host has spent its credits, and the 2,048-cycle figure is not
        derived for that wait.
      - high
-     - No fix yet. The receive stage takes no beat once fenced, so the wait covers only the headers that the
-       ingress held at the fence, up to 64 headers with 256 cells on the credits granted before it, at up to two
-       cycles a cell where the fence drops it. The architecture's containment budget now includes the wait (row
-       91). The fix suggested is to end the wait when every header received before the fence has had its lookup.
-     - No test yet
+     - The receive stage takes no beat once fenced, so the wait covers only the headers that the ingress held at
+       the fence, up to 64 headers with 256 cells on the credits granted before it. The idle flag now rises with the
+       lookup of the last completion among them, and while the port is fenced its drops take every cycle of the
+       cell release, so the wait is at most 320 cycles (row 91).
+     - ``ingress_unit`` (a completion ahead of six fenced 512-byte writes held at the drop port, flag still low 8
+       cycles after the fence before the fix)
    * - 87
      - Transmit credits are kept across link down and hot reset, and the stop gives back only the credits of TLPs
        it removed itself. The interface does not say what the controller does with the credits of TLPs it had
@@ -843,13 +844,13 @@ given. It stays in the suite and in the known-issues list of the README.
        requests, nor for the wait for the ingress flag. With 4 KB reads split at 128 bytes and a one-cycle link
        step, the walk and the wait come to about 2,160 cycles.
      - medium
-     - No fix yet. The architecture now gives the sum: at its worst load (all 256 entries of the port as 4 KB reads
-       split at 128 bytes, 172 held completions, a full ingress backlog) the fence purge of the own port takes
-       2,289 cycles from the event, and 2,127 cycles at the load the split-read pool allows, both past the limit. A
-       walk of another port open during the wait lengthens it further.
-     - ``contain_ca_order`` fails: purge done 2,059 cycles after a function-level reset of a port with 256 reads
-       toward it (known failure). ``tracker_fence_worst`` (256 entries, 170 held completions) passes at 1,367
-       cycles and ``tracker_fence_backlog`` at 884, neither with the ingress backlog of the budget
+     - The architecture gives the sum: at its worst load (all 256 entries of the port as 4 KB reads split at 128
+       bytes, 172 held completions, a full ingress backlog) the fence purge of the own port takes 2,033 cycles from
+       the event with the fix of row 86, and 1,871 cycles at the load the split-read pool allows. A walk of another
+       port open during the wait, or a backlog beyond the credits, lengthens it further.
+     - ``contain_ca_order`` (purge done 1,838 cycles after a function-level reset of a port with 256 reads toward
+       it), ``tracker_fence_worst`` (256 entries, 170 held completions, 1,367 cycles) and
+       ``tracker_fence_backlog`` (884 cycles), none with the ingress backlog of the budget
    * - 92
      - A late completion for the entry the walk holds can be written in the cycle in which the engine loads its
        copy, so the copy takes the old count and the entry is put in quarantine waiting for bytes that have already

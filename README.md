@@ -140,8 +140,7 @@ one of the two simulators. Every output goes to `build/`.
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed, faults found by
-review and by reasoning (items 3, 14 and 16) have no fix, one test misses the containment figure (item 17), and the
-files in item 11 are not yet split.
+review and by reasoning (items 3, 14 and 16) have no fix, and the files in item 11 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -244.9 ps against the -174 ps limit, with
    at least 200 endpoints beyond it (the report lists 210, all beyond), and the layout estimate meets the clock by
@@ -222,24 +221,17 @@ files in item 11 are not yet split.
     sources allow, so with a low `SCHED_RATE`, a full cap of such writes and a register read ahead of it, the CA comes
     later than 2,048 cycles after the event, against the requirements' figure. The tests measure the figure with the
     reset values of the token buckets.
-16. Design review rows without a fix. Rows 79 to 81 and 86 to 95 were found in reviews of the changed sections and
+16. Design review rows without a fix. Rows 79 to 81 and 87 to 95 were found in reviews of the changed sections and
     have no test unless one is named. Row 78 (an interrupt write toward a blocked host sent after its release,
     although the writes it was ordered behind were purged) is shown by `block_stale_msix`, which fails. Row 77 is
     not shown by the five `block_walk_abort_*` tests or `block_register_read_release`, which pass. The faults of
-    high severity without a test are: the tracker's own fence walk waits until the ingress has passed on every header it held at
-    the fence, which the containment figure does not allow for (row 86, and the sum of row 91);
-    the interface does not say what the controller does with the credits of TLPs it had accepted and flushed at
-    a link down or hot reset, while the bridge keeps its transmit credits across them (row 87); and a flagged
-    completion that waits in the enqueue stages of its buffer across two releases of its port is taken for one of
+    high severity without a test are: the interface does not say what the controller does with the credits of TLPs
+    it had accepted and flushed at a link down or hot reset, while the bridge keeps its transmit credits across
+    them (row 87); and a flagged completion that waits in the enqueue stages of its buffer across two releases of its port is taken for one of
     the current epoch and held until the next fence (row 89). Rows 88, 90, 93 and 94 are sound in the RTL as
     read, and the architecture now states what the RTL does. The medium rows are the containment figure of the fence purge of
-    a tracker's own port (row 91: by the architecture's budget 2,289 cycles at its worst load and 2,127 at the load
-    the split-read pool allows, against 2,048), and a late completion that may meet the engine's copy
-    load (row 92, not examined).
-17. The containment figure is missed in `contain_ca_order`: port 0 reports its purge done 2,059 cycles after a
-    function-level reset with 256 reads of host 2 outstanding toward it, against 2,048 (the CAs themselves come
-    within 1,842 cycles). The cause is not traced. The load is that of row 91, which `tracker_fence_worst` (1,367
-    cycles) and `tracker_fence_backlog` (884 cycles) do not reach, because the ports cannot make the ingress hold
-    the backlog of the budget.
-18. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
+    a tracker's own port (row 91: within 2,048 by the architecture's budget, 2,033 cycles at its worst load and 1,871
+    at the load the split-read pool allows, but no top-level test reaches the ingress backlog of the budget), and a
+    late completion that may meet the engine's copy load (row 92, not examined).
+17. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
     is counted although it was never sent. The specification does not say which is meant, and no test checks it.
