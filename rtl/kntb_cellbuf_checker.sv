@@ -43,6 +43,7 @@ module kntb_cellbuf_checker
     input logic [TLP_CELL_CNT_W-1:0] internal_left_q,
     input logic drop_grant,
     input logic internal_grant,
+    input logic fenced_q,
     input logic [NUM_BANKS-1:0][CELL_CNT_W-1:0] bank_free_count,
     input logic [$clog2(WQ_DEPTH):0] wq_count,
     input logic write_plan_error,
@@ -430,7 +431,8 @@ module kntb_cellbuf_checker
   a_cell_list_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !list_overwrite_q);
 
-  // the two lists of the cell release take turns, so neither waits two cycles in a row
+  // the two lists of the cell release take turns, so neither waits two cycles in a row, except
+  // that the drops go first while the own port is fenced
   a_release_one_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(drop_grant && internal_grant));
 
@@ -440,7 +442,10 @@ module kntb_cellbuf_checker
 
   a_release_turns_internal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      internal_left_q != '0 && !internal_grant |=> internal_grant);
+      internal_left_q != '0 && !internal_grant |=> internal_grant || fenced_q);
+
+  a_release_fenced_drop_first :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_left_q != '0 && fenced_q |-> drop_grant);
 
   a_purge_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) !purge_overlap_q);
