@@ -1903,8 +1903,8 @@ one, so at most 172 of them are held.
    ==============================================================================  ==========================
 
 The sum meets the containment limit with 15 cycles to spare. The load of the table cannot be fully reached, because
-the split-read pool keeps at most 86 later sub-requests of 128 bytes active at a time. The walk is then at most 86 x 6
-+ 170 x 5 + 172 = 1,538 cycles, and the sum 1,871 cycles. A backlog larger than the credits, built up while the
+the split-read pool keeps at most 86 later sub-requests of 128 bytes active at a time. The walk is then at most
+86 x 6 + 170 x 5 + 172 = 1,538 cycles, and the sum 1,871 cycles. A backlog larger than the credits, built up while the
 lookup was held before the fence, adds one cycle to the wait for each further dropped cell, so more than 15 such
 cells at the worst load would miss the limit. The figures assume that no walk of another port is open in tracker
 ``x`` during the wait. Such a walk runs no job, and once six jobs wait the tracker takes no lookup, so the wait can
