@@ -89,11 +89,11 @@ module kntb_ingress
   logic lookup_block_drop;
   logic [1:0] rx_fence_drops;
 
+  logic [HQ_IDX_W:0] hq_occupancy;
   logic rx_idle;
 
   // observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [HQ_IDX_W:0] hq_occupancy;
   logic lookup_hold;
   /* verilator lint_on UNUSEDSIGNAL */
   logic lookup_busy;
