@@ -61,6 +61,12 @@ module kntb_egress_mark
   logic [NUM_PORTS-1:0][EPOCHS-1:0][TRK_ENTRIES-1:0] answered_q;
   logic [NUM_PORTS-1:0] remember;
   logic [NUM_PORTS-1:0] forget;
+  logic [NUM_PORTS-1:0] arm_head_epoch;
+  logic [NUM_PORTS-1:0] answer_write_q;
+  logic [NUM_PORTS-1:0] answer_value_q;
+  logic [NUM_PORTS-1:0] answer_epoch_q;
+  logic [NUM_PORTS-1:0][TRK_W-1:0] answer_index_q;
+  logic [NUM_PORTS-1:0] answer_pending_hit;
 
   // stale completions of a fenced peer
   // The outstanding window of the peer is latched at its fence purge, with a
@@ -168,7 +174,8 @@ module kntb_egress_mark
         mark_error_q[source] <= error;
         mark_final_q[source] <= error || !tlp_has_data(head_mark_desc[source].tlp_type) ||
             ((BC_W + 2)'(head_mark_desc[source].byte_count) <= payload_bytes);
-        mark_answered_q[source] <= answered_q[source][epoch][head_mark_desc[source].trk_first];
+        mark_answered_q[source] <= answer_pending_hit[source] ? answer_value_q[source] :
+            answered_q[source][epoch][head_mark_desc[source].trk_first];
       end
     end
   end
@@ -205,10 +212,27 @@ module kntb_egress_mark
 
   assign egr_ctn_marks_held = marks_held_q;
 
+  // answered record
+  // A remember or forget is registered and written to its bit in the next cycle, so the grant
+  // does not reach the 256 bits of every set. A head that reads the bit while the write waits
+  // takes the registered value, and a fence purge that clears the set drops a write of its epoch.
+  always_comb begin
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      arm_head_epoch[source] = purge_mark_pulse[source] && purge_mark_fence[source] &&
+          (ing_egr_contain_epoch[source] == head_mark_desc[source].contain_epoch);
+      answer_pending_hit[source] = answer_write_q[source] &&
+          (answer_epoch_q[source] == head_mark_desc[source].contain_epoch) &&
+          (answer_index_q[source] == head_mark_desc[source].trk_first);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_sent_q <= '0;
-      answered_q <= '0;
+      answer_write_q <= '0;
+      answer_value_q <= '0;
+      answer_epoch_q <= '0;
+      answer_index_q <= '0;
     end else begin
       for (int source = 0; source < NUM_PORTS; source++) begin
         if (sched_mark_pop[source]) begin
@@ -217,16 +241,27 @@ module kntb_egress_mark
           mark_sent_q[source] <= 1'b1;
         end
 
+        answer_write_q[source] <= (remember[source] || forget[source]) && !arm_head_epoch[source];
+        if (remember[source] || forget[source]) begin
+          answer_value_q[source] <= remember[source];
+          answer_epoch_q[source] <= head_mark_desc[source].contain_epoch;
+          answer_index_q[source] <= head_mark_desc[source].trk_first;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= '0;
+    end else begin
+      for (int source = 0; source < NUM_PORTS; source++) begin
         for (int epoch = 0; epoch < EPOCHS; epoch++) begin
           if (purge_mark_pulse[source] && purge_mark_fence[source] &&
               (ing_egr_contain_epoch[source] == 1'(epoch))) begin
             answered_q[source][epoch] <= '0;
-          end else if (head_mark_desc[source].contain_epoch == 1'(epoch)) begin
-            if (remember[source]) begin
-              answered_q[source][epoch][head_mark_desc[source].trk_first] <= 1'b1;
-            end else if (forget[source]) begin
-              answered_q[source][epoch][head_mark_desc[source].trk_first] <= 1'b0;
-            end
+          end else if (answer_write_q[source] && (answer_epoch_q[source] == 1'(epoch))) begin
+            answered_q[source][epoch][answer_index_q[source]] <= answer_value_q[source];
           end
         end
       end
