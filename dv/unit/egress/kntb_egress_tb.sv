@@ -2625,6 +2625,100 @@ module kntb_egress_tb;
     repeat (4) @(cycle_done);
   endtask
 
+  // Reads R1 and R3 of source 2 share the tracker entry of their first sub-request, because R1
+  // had queued its last completion when R3 took the entry. Both wait behind a write that a fence
+  // purge of source 2 removes, R3 queued right behind R1, so that a head of R3 reads the
+  // answered record in the cycles in which R1's last completion updates it. In pair A, R1 is
+  // answered and its last completion dropped, and R3 sends one completion with relaxed ordering
+  // as data, one CA and drops its last. In pair B, R1 sends data with relaxed ordering and then
+  // its last completion as CA, and R3 is answered by its first. In pair C, R1's last completion
+  // is the tracker's CA, dropped behind R1's answer, and R3 sends its only completion as data.
+  // In pair E, R3's only completion is marked and must leave as its CA.
+  task automatic shared_first_phase();
+    int pair_a[5];
+    int pair_b[4];
+    int pair_c[3];
+    int pair_e[3];
+    int dropped;
+    int dones;
+    int stale_before;
+    stale_before = stale_converted;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    fill_credits();
+
+    enqueue(2, CLS_P, 16, 1'b0);
+    data_completions = 1'b1;
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 51, 256, CPL_SC, -1, 120, 120, pair_a[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 51, 128, CPL_SC, pair_a[0], 120, 120, pair_a[1]);
+    enqueue(2, CLS_CPL, 32, 1'b1);
+    restamp_sub_request(2, 52, 384, CPL_SC, -1, 120, 120, pair_a[2]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 52, 256, CPL_SC, -1, 120, 120, pair_a[3]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 52, 128, CPL_SC, pair_a[3], 120, 120, pair_a[4]);
+
+    enqueue(2, CLS_CPL, 32, 1'b1);
+    restamp_sub_request(2, 53, 256, CPL_SC, -1, 121, 121, pair_b[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 53, 128, CPL_SC, -1, 121, 121, pair_b[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 54, 256, CPL_SC, -1, 121, 121, pair_b[2]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 54, 128, CPL_SC, pair_b[2], 121, 121, pair_b[3]);
+
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 55, 512, CPL_SC, -1, 122, 122, pair_c[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 55, 384, CPL_CA, pair_c[0], 122, 122, pair_c[1]);
+    enqueue(2, CLS_CPL, 32, 1'b1);
+    restamp_sub_request(2, 56, 128, CPL_SC, -1, 122, 122, pair_c[2]);
+
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 57, 256, CPL_SC, -1, 123, 123, pair_e[0]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 57, 128, CPL_SC, pair_e[0], 123, 123, pair_e[1]);
+    enqueue(2, CLS_CPL, 32, 1'b0);
+    restamp_sub_request(2, 58, 128, CPL_SC, -1, 123, 123, pair_e[2]);
+    data_completions = 1'b0;
+    stale_convert[pair_a[0]] = 1'b1;
+    stale_convert[pair_a[3]] = 1'b1;
+    stale_convert[pair_b[1]] = 1'b1;
+    stale_convert[pair_b[2]] = 1'b1;
+    stale_convert[pair_c[0]] = 1'b1;
+    stale_convert[pair_e[0]] = 1'b1;
+    stale_convert[pair_e[2]] = 1'b1;
+    send_as_data[pair_a[2]] = 1'b1;
+    send_as_data[pair_b[0]] = 1'b1;
+    send_as_data[pair_c[2]] = 1'b1;
+    repeat (100) @(cycle_done);
+
+    ctn_egr_unavail_next[2] = 1'b1;
+    repeat (4) @(cycle_done);
+    dones = purge_dones;
+    pulse_purge(2, 1'b1);
+    walk_queue(2, CLS_P);
+    wait_purge_done(dones);
+    settle_purged(4'b0100, 1'b0, dropped);
+
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    expect_dropped(2, pair_a[1], "last completion of read R1 of pair A");
+    expect_dropped(2, pair_a[4], "last completion of read R3 of pair A");
+    expect_dropped(2, pair_b[3], "last completion of read R3 of pair B");
+    expect_dropped(2, pair_c[1], "tracker abort of read R1 of pair C");
+    expect_dropped(2, pair_e[1], "last completion of read R1 of pair E");
+    wait_drain(20000);
+    foreach (stale_convert[key]) fail($sformatf("completion %0d of a shared first entry got no completer abort", key));
+    foreach (send_as_data[key]) fail($sformatf("completion %0d of a shared first entry not sent as data", key));
+    stale_convert.delete();
+    send_as_data.delete();
+    $display("shared first phase: completer aborts %0d", stale_converted - stale_before);
+    if (stale_converted - stale_before != 7) fail("reads on a shared first entry got the wrong number of aborts");
+    release_peer(2);
+    repeat (4) @(cycle_done);
+  endtask
+
   // Source 2 is released while marked completions still wait for completion
   // credits. A completion queued before any new posted write carries the
   // latched enqueue count as its stamp, and one queued after 1,024 more
@@ -3820,6 +3914,10 @@ module kntb_egress_tb;
     answered_phase();
     check_stats();
     split_answered_phase();
+    check_stats();
+    random_state = process::self().get_randstate();
+    shared_first_phase();
+    process::self().set_randstate(random_state);
     check_stats();
     wrap_phase();
     check_stats();
