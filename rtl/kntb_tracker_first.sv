@@ -60,19 +60,24 @@ module kntb_tracker_first
     output kntb_port_t charge_uncharge_source,
 
     output logic [INDEX_W-1:0] entry_first_q[ENTRIES],
-    output logic [TRK_LIVE_W-1:0] live_q[ENTRIES]
+    output logic [TRK_LIVE_W-1:0] live_q[ENTRIES],
+    output logic [ENTRIES-1:0] live_pending
 );
 
   typedef logic [INDEX_W-1:0] index_t;
 
   // active entries of every read, counted at the entry of its first sub-request
-  // A leave is taken off the count from its register, a cycle late, to keep the lookup's
-  // decision off the 256 counts. Every reader below subtracts the leave still pending.
+  // An allocation and a leave are added to the count from their registers, a cycle late, to keep
+  // the lookup's decision off the 256 counts (a cancel in the allocation cycle decides whether
+  // the new entry is active). Every reader below adds the allocation and subtracts the leave
+  // still pending.
   logic [ENTRIES-1:0] live_inc;
   logic [ENTRIES-1:0] live_dec;
   index_t leave_first;
   logic leave_valid_q;
   index_t leave_first_q;
+  logic alloc_live_q;
+  index_t alloc_first_q;
 
   // both indexes are flops, so only the choice between their reads waits for the decision
   assign leave_first = leave_by_lookup ? entry_first_q[lookup_index] : entry_first_q[engine_index];
@@ -80,9 +85,11 @@ module kntb_tracker_first
   always_comb begin
     live_inc = '0;
     live_dec = '0;
-    if (alloc_fire && alloc_active) live_inc[alloc_first] = 1'b1;
+    if (alloc_live_q) live_inc[alloc_first_q] = 1'b1;
     if (leave_valid_q) live_dec[leave_first_q] = 1'b1;
   end
+
+  assign live_pending = live_inc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,6 +138,8 @@ module kntb_tracker_first
       stage_uncharge_source_q <= '0;
       leave_valid_q <= 1'b0;
       leave_first_q <= '0;
+      alloc_live_q <= 1'b0;
+      alloc_first_q <= '0;
       cancel_q <= '0;
       for (int source = 0; source < NUM_PORTS; source++) begin
         cancel_first_q[source] <= '0;
@@ -148,6 +157,10 @@ module kntb_tracker_first
       leave_valid_q <= leave_valid;
       if (leave_valid) begin
         leave_first_q <= leave_first;
+      end
+      alloc_live_q <= alloc_fire && alloc_active;
+      if (alloc_fire) begin
+        alloc_first_q <= alloc_first;
       end
       cancel_q <= cancel_open & open_chain;
       for (int source = 0; source < NUM_PORTS; source++) begin
@@ -172,10 +185,12 @@ module kntb_tracker_first
     candidate[BY_RELEASE] = stage_index_q;
     candidate_valid[BY_RELEASE] = stage_valid_q;
     // A cancelled chain is closed by now and no other chain starts at its first entry, so only
-    // the leave and the release are checked against the open chains.
+    // the leave and the release are checked against the open chains. A pending allocation keeps
+    // its read alive whatever leaves in the same cycle, because the leaving entry was counted.
     for (int k = 0; k < CANDIDATES; k++) begin
-      alive[k] = live_q[candidate[k]] != '0 && !(leave_valid_q && leave_first_q == candidate[k] &&
-                                                  live_q[candidate[k]] == TRK_LIVE_W'(1));
+      alive[k] = (live_q[candidate[k]] != '0 && !(leave_valid_q && leave_first_q == candidate[k] &&
+                                                   live_q[candidate[k]] == TRK_LIVE_W'(1))) ||
+          (alloc_live_q && alloc_first_q == candidate[k]);
       if (k == BY_LEAVE || k == BY_RELEASE) begin
         for (int source = 0; source < NUM_PORTS; source++) begin
           if (open_chain[source] && open_first[source] == candidate[k]) alive[k] = 1'b1;

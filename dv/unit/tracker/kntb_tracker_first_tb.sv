@@ -49,6 +49,7 @@ module kntb_tracker_first_tb;
   kntb_port_t charge_uncharge_source;
   index_t entry_first_q[ENTRIES];
   logic [TRK_LIVE_W-1:0] live_q[ENTRIES];
+  logic [ENTRIES-1:0] live_pending;
 
   kntb_tracker_first #(
       .ENTRIES(ENTRIES)
@@ -92,7 +93,8 @@ module kntb_tracker_first_tb;
       .charge_uncharge_valid  (charge_uncharge_valid),
       .charge_uncharge_source (charge_uncharge_source),
       .entry_first_q          (entry_first_q),
-      .live_q                 (live_q)
+      .live_q                 (live_q),
+      .live_pending           (live_pending)
   );
 
   initial clk = 1'b0;
@@ -105,6 +107,7 @@ module kntb_tracker_first_tb;
   int uncharged[NUM_PORTS];
   int returned[ENTRIES];
   int source_of[ENTRIES];
+  int first_of[ENTRIES];
   bit read_ended[ENTRIES];
 
   function automatic void error(string message);
@@ -125,6 +128,11 @@ module kntb_tracker_first_tb;
         retained[end_index_q] <= 1'b0;
       end
       if (retain) retained[stage_index_q] <= 1'b1;
+      if (push_valid_q && first_of[push_index_q] == int'(push_index_q) &&
+          !read_ended[push_index_q]) begin
+        error($sformatf("first entry %0d written to the free FIFO while its read is alive",
+                        push_index_q));
+      end
     end
   end
 
@@ -154,6 +162,7 @@ module kntb_tracker_first_tb;
     alloc_source = kntb_port_t'(source);
     alloc_last = last;
     source_of[index] = source;
+    first_of[index] = first;
     if (index == first) begin
       open_chain[source] = 1'b1;
       open_first[source] = index_t'(first);
@@ -214,6 +223,7 @@ module kntb_tracker_first_tb;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       returned[entry] = 0;
       source_of[entry] = 0;
+      first_of[entry] = -1;
       read_ended[entry] = 1'b0;
     end
     repeat (3) @(negedge clk);
@@ -345,6 +355,37 @@ module kntb_tracker_first_tb;
       end
       if (returned[14] != 1) error($sformatf("entry 14 returned %0d times", returned[14]));
     end
+
+    // The last sub-request of read E of source 2 is allocated in the cycle in which the only
+    // other active entry of the read stops, and the last sub-request of read F of source 0 in
+    // the cycle in which its first entry stops and is released. Each read is still alive in
+    // the next cycle, when its chain is closed and the new entry is not yet in its count.
+    repeat (4) idle();
+    for (int entry = 0; entry < 5; entry++) begin
+      returned[entry] = 0;
+      read_ended[entry] = 1'b0;
+    end
+    allocate(2, 0, 0, 1'b0);
+    allocate(2, 1, 0, 1'b0);
+    finish(0);
+    idle();
+    finish(1);
+    allocate(2, 2, 0, 1'b1);
+    repeat (4) idle();
+    if (!retained[0]) error("read E ended while its last sub-request was active");
+    if (returned[0] != 0) error("entry 0 returned before read E ended");
+    allocate(0, 3, 3, 1'b0);
+    finish(3);
+    allocate(0, 4, 3, 1'b1);
+    repeat (4) idle();
+    if (!retained[3]) error("first entry of read F not held for its last sub-request");
+    finish(2);
+    read_ended[0] = 1'b1;
+    idle();
+    finish(4);
+    read_ended[3] = 1'b1;
+    idle();
+    expect_returns(0, 3, "allocation in the cycle of a leave");
 
     foreach (returned[entry]) begin
       if (returned[entry] > 1) error($sformatf("entry %0d returned %0d times", entry,
