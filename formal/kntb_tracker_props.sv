@@ -54,6 +54,7 @@ module kntb_tracker_props
     input logic [ENTRIES-1:0] retain_charged_q,
     input logic [TRK_W:0] end_uncharge_q[NUM_PORTS],
     input logic [TRK_LIVE_W-1:0] live_q[ENTRIES],
+    input logic [ENTRIES-1:0] live_pending,
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [INDEX_W-1:0] open_first_q[NUM_PORTS],
     input logic alloc_links,
@@ -248,7 +249,7 @@ module kntb_tracker_props
             count_t'(stage_valid_q && stage_index_q == index_t'(entry)) == count_t'(1));
         // a held first entry belongs to a live read or waits in the return queue
         if (status_q[entry].state == TRK_RETAIN) begin
-          assert (live_q[entry] != '0 || open_held[entry] || ending[entry] ||
+          assert (live_q[entry] != '0 || live_pending[entry] || open_held[entry] || ending[entry] ||
               return_listed[entry]);
         end
         if (return_listed[entry]) begin
@@ -377,6 +378,7 @@ bind kntb_tracker kntb_tracker_props #(
     .retain_charged_q       (retain_charged_q),
     .end_uncharge_q         (end_uncharge_q),
     .live_q                 (live_q),
+    .live_pending           (live_pending),
     .open_chain             (open_chain),
     .open_first_q           (open_first_q),
     .alloc_links            (alloc_links),

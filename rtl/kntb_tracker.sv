@@ -568,6 +568,7 @@ module kntb_tracker
   logic retain;
   index_t entry_first_q[ENTRIES];
   logic [TRK_LIVE_W-1:0] live_q[ENTRIES];
+  logic [ENTRIES-1:0] live_pending;
   logic [$clog2(TRK_RETURN_DEPTH+1)-1:0] return_count_q;
   logic [ENTRIES-1:0] return_listed;
   logic [ENTRIES-1:0] ending;
@@ -634,7 +635,8 @@ module kntb_tracker
       .charge_uncharge_valid  (charge_uncharge_valid),
       .charge_uncharge_source (charge_uncharge_source),
       .entry_first_q          (entry_first_q),
-      .live_q                 (live_q)
+      .live_q                 (live_q),
+      .live_pending           (live_pending)
   );
 
   // An entry stays charged to its source while it is in quarantine, so that quarantine never

@@ -55,6 +55,7 @@ module kntb_tracker_checker
     input logic [TRK_W:0] trk_regs_quarantined,
     input logic [INDEX_W-1:0] entry_first_q[ENTRIES],
     input logic [TRK_LIVE_W-1:0] live_q[ENTRIES],
+    input logic [ENTRIES-1:0] live_pending,
     input logic retain,
     input logic end_valid_q,
     input logic [INDEX_W-1:0] end_index_q,
@@ -250,7 +251,8 @@ module kntb_tracker_checker
     a_retained_alive :
     assert property (@(posedge clk) disable iff (!rst_n)
         status_q[entry].state == TRK_RETAIN |->
-            live_q[entry] != '0 || open_held[entry] || ending[entry] || return_listed[entry]);
+            live_q[entry] != '0 || live_pending[entry] || open_held[entry] || ending[entry] ||
+            return_listed[entry]);
 
     a_retained_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -518,6 +520,7 @@ bind kntb_tracker kntb_tracker_checker #(
     .trk_regs_quarantined   (trk_regs_quarantined),
     .entry_first_q          (entry_first_q),
     .live_q                 (live_q),
+    .live_pending           (live_pending),
     .retain                 (retain),
     .end_valid_q            (end_valid_q),
     .end_index_q            (end_index_q),
