@@ -1017,13 +1017,42 @@ a later completion of a read already answered      dropped, also when it is not 
 
 A read is named by the tracker entry of its first sub-request, carried in ``trk_first`` by every completion of the
 read and by the CA that tracker ``x`` queues for it. The tracker keeps that entry out of its free FIFO until the read
-has ended, so no two reads in flight share a bit. Each set has one answered bit per entry, 256 flops, cleared when the
-set is armed. The bit is set when a marked completion that does not finish the read is sent as CA, and cleared
-when the completion that finishes the read is dropped. A completion finishes its read when it is an error completion,
-has no data, or its byte count is not larger than its payload bytes less lower address[1:0]. A later completion of an
-answered read is dropped even when its stamp was met, because a completion parked before the purged write arrived
-carries an older stamp than those linked ahead of it. A converted head needs header credits only and is handed to the
-data side as a piece without cells, and dropped marked heads are freed with their cells.
+has ended, so no two reads share a bit while either can still queue a completion. Each set has one answered bit per
+entry, 256 flops, cleared when the set is armed. The bit is set when a marked completion that does not finish the
+read is sent as CA, and cleared when the completion that finishes the read is dropped. A completion finishes its read
+when it is an error completion, has no data, or its byte count is not larger than its payload bytes less lower
+address[1:0]. A later completion of an answered read is dropped even when its stamp was met, because a completion
+parked before the purged write arrived carries an older stamp than those linked ahead of it. A converted head needs
+header credits only and is handed to the data side as a piece without cells, and dropped marked heads are freed with
+their cells.
+
+The set or clear of a bit is registered with its epoch and entry and written in the next cycle, to keep the grant off
+the 256 bits of every set. A head that reads its bit while such a write waits takes the registered value, and a fence
+purge that arms a set drops a write for that set taken in the same cycle, so every head sees the record as if the write
+had landed at once. The head behind a dropped last completion reads its bit in the cycle after that drop, so without
+the bypass it would find the bit of the read before it still set.
+
+A read ends in the tracker when its last completion is queued, not when it leaves, so its first entry can be taken by
+a later read of the same requester while that completion still waits for the requester's credits. Both reads then use
+one bit. No wrong answer follows, for these reasons:
+
+* Both reads ask the same completer for the same requester, so all their completions, the CAs of tracker ``x``
+  included, pass through one completion queue of buffer ``x`` in the order they were linked. The later read is
+  allocated only after every completion of the earlier one was linked, so every completion of the earlier read
+  reaches the head first.
+* The earlier read sets the bit only with a marked completion that does not finish it, and the completion that
+  finishes it follows in the queue and clears the bit as it is dropped. The later read therefore finds the bit clear
+  at its first completion, also when that completion comes straight behind the earlier read's last.
+* A completion of the earlier read leaves the queue in another way only when every completion toward the requester
+  is freed (a purge or block of the requester), or when the stale drop frees every completion of its epoch. The
+  completions of the later read then go too, because they wait toward the same requester in the same epoch. No read
+  allocated after the fence of ``x`` uses the set, because ``x`` gets no request while it is contained, and its
+  release starts the other epoch.
+* A set is armed once per epoch. The containment sequencer fences ``x`` again only after a release from the fence,
+  which toggles the epoch, so no second purge clears a set while completions of its epoch still wait.
+
+``egress_unit`` drives four such pairs on one entry, the later read queued straight behind the earlier one, and checks
+that each read gets one answer and that an unmarked completion of the later read leaves as data.
 
 Both sets of ``x`` are disarmed when ``x`` is available again and, from then on, its completion class is seen empty in
 the prefetch and in the queue hint. A completion queued before the release of ``x`` has then left as its CA or been
@@ -1331,9 +1360,14 @@ count of the active entries of its read. The count is raised by every allocation
 lowered whenever an entry stops being active. A read ends when its count reaches zero with the chain closed, or when
 its chain is cancelled with a count of zero. Only a cancel of a chain still open can end a read.
 
-Releases, uncharges, leaves and cancels are registered on entry to ``kntb_tracker_first``, and the decisions on them
-are taken in the next cycle from the counts and chains as they stand, so nothing indexes the 256 counts behind the
-lookup's decision. A released first entry whose read is alive then is retained, and every other released entry is
+Allocations, releases, uncharges, leaves and cancels are registered on entry to ``kntb_tracker_first``, and the
+decisions on them are taken in the next cycle from the counts and chains as they stand, so nothing indexes the 256
+counts behind the lookup's decision. A cancel decided by the lookup in the cycle of an allocation decides whether the
+new entry is active, which is why the allocation also waits a cycle before it reaches the count. Every decision adds
+the allocation and takes off the leave still in their registers. A read with an allocation pending is alive, whatever
+leaves in the same cycle, because the leaving entry was already counted. This covers the last sub-request of a read
+allocated in the cycle its chain closes, when neither the count nor the open chain shows it yet, and the checker takes
+the pending allocation as keeping a retained entry's read alive. A released first entry whose read is alive then is retained, and every other released entry is
 registered once more and written to the free FIFO from that register. A read that ends in the cycle of the decision
 sends its own end event, so a first entry retained for it is still returned. A retained entry is marked retained from
 the second register, and until then it is free in the entry state but in neither the FIFO nor the queue. Its uncharge

@@ -640,10 +640,16 @@ given. It stays in the suite and in the known-issues list of the README.
        returns to the free FIFO. Read R3 takes i, and x is fenced. Completions of R1 and R3 then share answered
        bit i in the egress marks.
      - medium
-     - None in this build. The first entry should return only once the egress reports that the read's last
-       completion has left, or the answered state should travel with each queued completion.
-     - none, known issue (``contain_mark_shared_first`` takes the shared entry and passes, because the one
-       queue toward the requester sends R1's completions first)
+     - None needed. Every completion of R1 and R3, the tracker's CAs included, waits in the one completion queue
+       of buffer x toward r, and R3 is allocated only after R1's last completion was linked, so R1's completions
+       reach the head first. R1 sets the bit only with a completion that does not finish it, and its finishing
+       completion clears the bit as it is dropped, so R3 starts with the bit clear. R1's completions leave
+       otherwise only with every completion toward r (a purge or block of r) or of their epoch (the stale drop),
+       which takes R3's with them. The architecture states the argument, and that the registered write of the
+       bit is seen by the next head through a bypass.
+     - ``egress_unit`` (four pairs of reads on one entry, R3 queued straight behind R1, which fails when the
+       bit is written a cycle late without the bypass), ``contain_mark_shared_first`` and
+       ``contain_mark_entry_alias`` (top level)
    * - 71
      - The start of a fence purge after a block is stated as 16 cycles after the event in the overlapping-events
        table, as 32 in the containment budget and as the settle time and four cycles in the containment unit
