@@ -140,7 +140,7 @@ one of the two simulators. Every output goes to `build/`.
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed, faults found by
-review and by reasoning (items 3, 14 and 16) have no fix, one test misses the containment figure (item 17), and the
+review and by reasoning (items 14 and 16) have no fix, one test misses the containment figure (item 17), and the
 files in item 11 are not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -244.9 ps against the -174 ps limit, with
@@ -148,7 +148,10 @@ files in item 11 are not yet split.
    23 ps (`make synth`). The worst endpoints are the piece registers of the egress, reached from the entries of
    its prefetch queues (to -244.9 ps), the answered bits of the egress completion marks, reached from the data
    credits of the scheduler (to -239.2 ps), and the live counts of the tracker's first-entry unit, reached from
-   the lookup header (to -235.9 ps). The uncharge count of the first-entry unit, the transmit ports behind the
+   the lookup header (to -235.9 ps). The writes of those answered bits and the allocations into those live counts
+   are now registered, which unit synthesis of the egress and the tracker shows (no path from the data credits to
+   the answered bits, none from the lookup header to the live counts), but the full design has not been
+   synthesized again. The uncharge count of the first-entry unit, the transmit ports behind the
    transmit stop and the held-cell count of the receive-credit grant, the worst groups of the previous build, are
    no longer among them, because the return queue, the transmit beat and the grant's window sums are now
    registered. Two full syntheses of nearly equal RTL differed by about 80 ps in the worst slack of unchanged
@@ -163,10 +166,9 @@ files in item 11 are not yet split.
    assembled chip needs repeaters on such routes. None of the units has a gate-level test of its routed netlist
    except the containment unit.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
-   share an answered bit of the egress marks while that completion waits toward a requester that withholds
-   credits (design review row 70). `contain_mark_shared_first` and `contain_mark_entry_alias` take the shared
-   entry and pass, because the one queue toward the requester sends the first read's completions first, so no
-   test shows a wrong answer.
+   share an answered bit of the egress marks (design review row 70). That this gives no wrong answer rests on an
+   argument (`doc/architecture.rst`, marked completions) and on four pairs of such reads in `egress_unit`, not on a
+   proof.
 4. The top-level tests of design review rows 66, 67 and 73 (`contain_late_link_release`,
    `contain_late_answer_fenced`, `contain_tail_partial_free`) pass but do not reach the race they name, which the
    cell buffer and egress unit tests drive. The second part of the fix of row 67 (a later detach of a queue that
