@@ -19,8 +19,40 @@ module kntb_egress_mark_checker
   input logic [NUM_PORTS-1:0] remember,
   input logic [NUM_PORTS-1:0] forget,
   input logic [NUM_PORTS-1:0] sched_mark_grant,
-  input logic [NUM_PORTS-1:0] mark_sent_q
+  input logic [NUM_PORTS-1:0] mark_sent_q,
+  input logic [NUM_PORTS-1:0] purge_mark_pulse,
+  input logic [NUM_PORTS-1:0] purge_mark_fence,
+  input logic [NUM_PORTS-1:0] ing_egr_contain_epoch,
+  input logic [NUM_PORTS-1:0] mark_answered_q
 );
+
+  // answered record written in the cycle of its remember or forget
+  logic [NUM_PORTS-1:0][1:0][TRK_ENTRIES-1:0] shadow_answered_q;
+  logic [NUM_PORTS-1:0] shadow_head_answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_answered_q <= '0;
+      shadow_head_answered_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        shadow_head_answered_q[port] <=
+            shadow_answered_q[port][head_mark_desc[port].contain_epoch][head_mark_desc[port].trk_first];
+        for (int epoch = 0; epoch < 2; epoch++) begin
+          if (purge_mark_pulse[port] && purge_mark_fence[port] &&
+              (ing_egr_contain_epoch[port] == 1'(epoch))) begin
+            shadow_answered_q[port][epoch] <= '0;
+          end else if (head_mark_desc[port].contain_epoch == 1'(epoch)) begin
+            if (remember[port]) begin
+              shadow_answered_q[port][epoch][head_mark_desc[port].trk_first] <= 1'b1;
+            end else if (forget[port]) begin
+              shadow_answered_q[port][epoch][head_mark_desc[port].trk_first] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     // aborts only while armed by a fence purge of that peer
@@ -81,6 +113,11 @@ module kntb_egress_mark_checker
 
     c_mark_forget :
     cover property (@(posedge clk) disable iff (!rst_n) forget[port]);
+
+    // the registered write of the record is never seen late by a head
+    a_mark_answered_at_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mark_answered_q[port] == shadow_head_answered_q[port]);
   end
 
 endmodule
@@ -102,5 +139,9 @@ bind kntb_egress_mark kntb_egress_mark_checker #(
   .remember        (remember),
   .forget          (forget),
   .sched_mark_grant(sched_mark_grant),
-  .mark_sent_q     (mark_sent_q)
+  .mark_sent_q     (mark_sent_q),
+  .purge_mark_pulse(purge_mark_pulse),
+  .purge_mark_fence(purge_mark_fence),
+  .ing_egr_contain_epoch(ing_egr_contain_epoch),
+  .mark_answered_q (mark_answered_q)
 );
