@@ -2709,12 +2709,15 @@ module kntb_egress_tb;
     expect_dropped(2, pair_c[1], "tracker abort of read R1 of pair C");
     expect_dropped(2, pair_e[1], "last completion of read R1 of pair E");
     wait_drain(20000);
-    foreach (stale_convert[key]) fail($sformatf("completion %0d of a shared first entry got no completer abort", key));
-    foreach (send_as_data[key]) fail($sformatf("completion %0d of a shared first entry not sent as data", key));
+    foreach (stale_convert[key])
+    fail($sformatf("completion %0d of a shared first entry got no completer abort", key));
+    foreach (send_as_data[key])
+    fail($sformatf("completion %0d of a shared first entry not sent as data", key));
     stale_convert.delete();
     send_as_data.delete();
     $display("shared first phase: completer aborts %0d", stale_converted - stale_before);
-    if (stale_converted - stale_before != 7) fail("reads on a shared first entry got the wrong number of aborts");
+    if (stale_converted - stale_before != 7)
+      fail("reads on a shared first entry got the wrong number of aborts");
     release_peer(2);
     repeat (4) @(cycle_done);
   endtask
