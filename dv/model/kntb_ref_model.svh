@@ -83,6 +83,11 @@ class kntb_ref_model;
   // the write that behind_purged_write last found, for the report
   kntb_model_item last_purged;
   bit may_block[NUM_PORTS];
+  // reads toward a blocked port that reached the bridge before the block, and the cycle by which each must end
+  kntb_model_item block_reads[$];
+  longint block_deadlines[$];
+  int block_ports[$];
+  longint block_seen[$];
 
   int unsigned received_count;
   int unsigned sent_count;
@@ -146,6 +151,9 @@ class kntb_ref_model;
   function void set_cycle(longint cycle);
     if (cycle > now) begin
       now = cycle;
+      if (block_reads.size() != 0) begin
+        check_block_reads();
+      end
     end
   endfunction
 
@@ -720,6 +728,48 @@ class kntb_ref_model;
       for (int index = 0; index < posted[source][port].size(); index++) begin
         blocked_outcomes(posted[source][port][index]);
       end
+    end
+  endfunction
+
+  // the test has seen host x blocked by this cycle. Every read toward x that reached the bridge before then ends
+  // with x's answer or one CA within the containment limit, also when all its sub-requests had left
+  function void port_blocked(int port, longint seen_cycle);
+    kntb_model_item item;
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      if (source == port) begin
+        continue;
+      end
+      for (int index = 0; index < requests[source].size(); index++) begin
+        item = requests[source][index];
+        if (item.answered || item.tlp.hdr.tlp_type != TLP_MRD || item.tlp.bar_hit.bar0) begin
+          continue;
+        end
+        if ((item.issued && item.dest == port) || (!item.issued && item.may_go_to(port, ACTION_READ))) begin
+          block_reads.push_back(item);
+          block_deadlines.push_back(seen_cycle + CONTAINMENT_LIMIT);
+          block_ports.push_back(port);
+          block_seen.push_back(seen_cycle);
+        end
+      end
+    end
+  endfunction
+
+  function void check_block_reads();
+    for (int index = block_reads.size() - 1; index >= 0; index--) begin
+      if (!block_reads[index].answered && now <= block_deadlines[index]) begin
+        continue;
+      end
+      if (!block_reads[index].answered) begin
+        fail($sformatf({"read #%0d of port %0d toward port %0d, outstanding at the block seen at cycle %0d, ",
+                        "not ended %0d cycles later (%0d of %0d bytes answered): %s"}, block_reads[index].serial,
+                       block_reads[index].source, block_ports[index], block_seen[index], CONTAINMENT_LIMIT,
+                       block_reads[index].bytes_answered, block_reads[index].bytes_requested,
+                       block_reads[index].describe()));
+      end
+      block_reads.delete(index);
+      block_deadlines.delete(index);
+      block_ports.delete(index);
+      block_seen.delete(index);
     end
   endfunction
 

@@ -56,6 +56,7 @@ class kntb_test_block_base extends kntb_test_containment;
       if (status[BLOCKED_BIT] === 1'b1) begin
         blocked_return = env.cycle;
         blocked = 1'b1;
+        env.model.port_blocked(port, blocked_return);
         break;
       end
       clear_issue = issued;
