@@ -8,6 +8,7 @@
 `include "kntb_test_walk_answers.svh"
 `include "kntb_test_block_ca_order.svh"
 `include "kntb_test_fence_worst.svh"
+`include "kntb_test_contain_flr_sending.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -39,6 +40,7 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_ca_order contain_ca_order_test;
   kntb_test_tracker_fence_worst tracker_fence_worst_test;
   kntb_test_tracker_fence_backlog tracker_fence_backlog_test;
+  kntb_test_contain_flr_sending contain_flr_sending_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -155,6 +157,10 @@ function automatic kntb_test create_fault_test(string name);
     "tracker_fence_backlog": begin
       tracker_fence_backlog_test = new();
       return tracker_fence_backlog_test;
+    end
+    "contain_flr_sending": begin
+      contain_flr_sending_test = new();
+      return contain_flr_sending_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
