@@ -9,6 +9,7 @@
 `include "kntb_test_block_ca_order.svh"
 `include "kntb_test_fence_worst.svh"
 `include "kntb_test_contain_flr_sending.svh"
+`include "kntb_test_tx_credit_link_reset.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -41,6 +42,7 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_fence_worst tracker_fence_worst_test;
   kntb_test_tracker_fence_backlog tracker_fence_backlog_test;
   kntb_test_contain_flr_sending contain_flr_sending_test;
+  kntb_test_tx_credit_link_reset tx_credit_link_reset_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -161,6 +163,10 @@ function automatic kntb_test create_fault_test(string name);
     "contain_flr_sending": begin
       contain_flr_sending_test = new();
       return contain_flr_sending_test;
+    end
+    "tx_credit_link_reset": begin
+      tx_credit_link_reset_test = new();
+      return tx_credit_link_reset_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
