@@ -10,6 +10,7 @@
 `include "kntb_test_fence_worst.svh"
 `include "kntb_test_contain_flr_sending.svh"
 `include "kntb_test_tx_credit_link_reset.svh"
+`include "kntb_test_stats_stop_removed.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -43,6 +44,7 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_fence_backlog tracker_fence_backlog_test;
   kntb_test_contain_flr_sending contain_flr_sending_test;
   kntb_test_tx_credit_link_reset tx_credit_link_reset_test;
+  kntb_test_stats_stop_removed stats_stop_removed_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -167,6 +169,10 @@ function automatic kntb_test create_fault_test(string name);
     "tx_credit_link_reset": begin
       tx_credit_link_reset_test = new();
       return tx_credit_link_reset_test;
+    end
+    "stats_stop_removed": begin
+      stats_stop_removed_test = new();
+      return stats_stop_removed_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
