@@ -486,6 +486,28 @@ module kntb_model_selftest;
     expect_clean(model, "read toward a blocked host aborted");
     model.final_check();
     expect_clean(model, "write toward a blocked host dropped and its own read unanswered");
+
+    // a read whose only sub-request left before the block still ends within the containment limit of the block
+    model = build_model();
+    model.observe_rx(read);
+    model.observe_tx(request(2, TLP_MRD, 64'h2000_0200, BDF[2], 10'h007, 2, 4'hF, 4'hF, HIT_NONE, 1015, 0));
+    model.set_cycle(1020);
+    model.port_may_block(2);
+    model.port_blocked(2, 1100);
+    model.set_cycle(1100 + 2048);
+    expect_clean(model, "issued read toward a blocked host open at the limit");
+    model.set_cycle(1100 + 2049);
+    expect_failure(model, "issued read toward a blocked host open past the limit", "not ended");
+
+    model = build_model();
+    model.observe_rx(read);
+    model.observe_tx(request(2, TLP_MRD, 64'h2000_0200, BDF[2], 10'h007, 2, 4'hF, 4'hF, HIT_NONE, 1015, 0));
+    model.set_cycle(1020);
+    model.port_may_block(2);
+    model.port_blocked(2, 1100);
+    model.observe_tx(completion(0, HOST_RID, 10'h0C0, BDF[0], CPL_CA, 8, 'h00, 0, 3000, 0));
+    model.set_cycle(4000);
+    expect_clean(model, "issued read toward a blocked host aborted within the limit");
   endfunction
 
   // interrupt writes inside the opened window, and the pair counters of what was sent
