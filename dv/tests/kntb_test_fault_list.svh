@@ -10,6 +10,9 @@
 `include "kntb_test_fence_worst.svh"
 `include "kntb_test_block_slow.svh"
 `include "kntb_test_block_tag_reuse.svh"
+`include "kntb_test_contain_flr_sending.svh"
+`include "kntb_test_tx_credit_link_reset.svh"
+`include "kntb_test_stats_stop_removed.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -43,6 +46,9 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_fence_backlog tracker_fence_backlog_test;
   kntb_test_block_slow_alternating block_slow_alternating_test;
   kntb_test_block_release_tag_reuse block_release_tag_reuse_test;
+  kntb_test_contain_flr_sending contain_flr_sending_test;
+  kntb_test_tx_credit_link_reset tx_credit_link_reset_test;
+  kntb_test_stats_stop_removed stats_stop_removed_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -167,6 +173,18 @@ function automatic kntb_test create_fault_test(string name);
     "block_release_tag_reuse": begin
       block_release_tag_reuse_test = new();
       return block_release_tag_reuse_test;
+    end
+    "contain_flr_sending": begin
+      contain_flr_sending_test = new();
+      return contain_flr_sending_test;
+    end
+    "tx_credit_link_reset": begin
+      tx_credit_link_reset_test = new();
+      return tx_credit_link_reset_test;
+    end
+    "stats_stop_removed": begin
+      stats_stop_removed_test = new();
+      return stats_stop_removed_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
