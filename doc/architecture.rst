@@ -1301,7 +1301,7 @@ in quarantine, active with ``errored`` or purged, no match   ``TRK_DO_DROP``
 ===========================================================  ================
 
 An entry is purged while it lies in the scope of a purge of another port, and while a stall block of the own port
-holds it to end a read being issued. A matched completion that is dropped lowers ``remaining`` as late bytes, and
+holds it to end its read. A matched completion that is dropped lowers ``remaining`` as late bytes, and
 releases an entry in quarantine when it is the last of its sub-request.
 
 A queued or held completion carries the original requester ID and tag, ``first``, and the byte count ``byte count +
@@ -1472,16 +1472,16 @@ There is one walk, which visits the entries in index order, wrapping at the last
 following the successors. A purge joins the walk between two entries, or starts it where the last walk stopped, and
 records that index. A port leaves the walk after exactly one full pass and is answered after a pass over the reads
 being issued (four steps, one per source, plus the chains of a block), shared by the ports that leave at the same
-step. A block of the own port has no walk. When a fence purge of the own port is in the walk, every entry gets the
-own-port treatment, except the reads of a source whose own purge is open as well.
+step. When a fence or a block of the own port is in the walk, every entry gets the own-port treatment of that purge,
+except the reads of a source whose own purge is open as well.
 
 A pulse of a port that is still pending or in the walk joins that purge. A port in the walk is given a new start index
 at the next step, so its pass goes round until it comes back to the point where the second pulse joined. Its two
 answers come one cycle apart once the port has left the walk and its pass over the reads being issued. A pulse that
 arrives while the port is only in that last pass starts a purge of its own. The fence flag of a pending pulse is kept
 apart from the flag of the purge being worked on and is taken over only when the pulse leaves the pending set, because
-the fence of the own port can arrive while a block of the own port is still ending the reads being issued. A fence
-that joins a pending block of the own port turns it into a walk. A port is purged again only after its purge has been
+the fence of the own port can arrive while a block walk of the own port is still open. A fence
+that joins a pending block of the own port turns it into a fence walk. A port is purged again only after its purge has been
 answered, or once with the fence while its block purge is open.
 
 ========================================================  ==========================================================
@@ -1504,24 +1504,31 @@ The own port, fence                                       Every read gets its an
                                                           read being issued is cancelled.
 The own port, fence, read of a source with an open purge  No answer, because that source's queues are detached. Held
                                                           completions are freed and entries released.
-The own port, block                                       Every read still being issued is cancelled and gets one CA
-                                                          for the bytes not yet queued, after the head's held
-                                                          completions are linked, unless an error completion has
-                                                          already ended it. Its head and later entries go to
+The own port, block                                       Every read gets one CA for the bytes not yet queued, after
+                                                          the head's held completions are linked, unless an error
+                                                          completion has already ended it. A read still being issued
+                                                          is cancelled first. The head and later entries go to
                                                           quarantine, because the blocked host may still answer
-                                                          them. Reads whose sub-requests were all issued are left to
-                                                          complete or time out.
+                                                          them.
 ========================================================  ==========================================================
 
-A block takes the head of a read being issued only in a cycle without a lookup result, so that no completion finishes
-the head as it is selected. While it ends that read, every completion of the entry the engine holds is dropped as
-late bytes, so that no error completion is held behind the CA. The lookup lowers ``remaining`` in the entry, but such
-a completion is not forwarded into the engine's copy. The engine reads the entry again in the next cycle instead, and
-for the head it is shown the ``remaining`` from before the first such completion of the block. The CA is built from
-that count, so it still covers the dropped bytes, which were never queued. The entry keeps the lowered count, and a
-head whose bytes have all arrived by the time the engine would put it in quarantine is released instead. Completions
-of every other entry, including those of reads of the same source whose sub-requests were all issued, are matched as
-usual.
+A block freezes no lookup, so a completion of a read that the walk has not reached is delivered as usual and the
+walk later answers only the bytes still missing. The walk takes a head only in a cycle without a lookup result, so
+that no completion finishes the head as it is selected. While it ends that read, every completion of the entry the
+engine holds is dropped as late bytes, so that no error completion is held behind the CA. The lookup lowers
+``remaining`` in the entry, but such a completion is not forwarded into the engine's copy. The engine reads the entry
+again in the next cycle instead, and for the head it is shown the ``remaining`` from before the first such completion
+of the block. The CA is built from that count, so it still covers the dropped bytes, which were never queued. The
+entry keeps the lowered count, and a head whose bytes have all arrived by the time the engine would put it in
+quarantine is released instead.
+
+Because the lookup still promotes successors during a block walk, a read could move its head onto an entry that the
+walk has already passed and so miss its CA. The last completion of a head whose successor lies between the walk's
+start and its current index is therefore queued, but the head is neither released nor promoted and is left with no
+bytes expected. The walk reaches that head later in the same pass and answers the rest of the read. The pass over the
+reads being issued follows the walk, as for the other purges, and a fence that joins the block turns the rest of the
+walk into a fence walk, which releases the entries that the block put in quarantine. Management cannot release the
+block before its purge has been answered.
 
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later
@@ -1529,6 +1536,12 @@ entry of a read in the scope, and 2 per held or error completion. For another po
 reservation and the whole shared pool) in single-entry reads, 64 other entries and 256 held completions, a pass takes
 at most 1,856 cycles. If those 192 entries are later entries of long reads the bound is 2,048 cycles before the pass
 over the reads being issued, so that load is not covered with margin.
+
+A block walk of the own port takes at most 8 cycles per head of a read with nothing held (6 without the waits for a
+lookup-free cycle and for the static-field read), 5 per later sub-request in the end job and 3 more when the walk
+index passes it, 3 per entry that is not a head, and 2 per held completion, apart from waits for operation credits.
+192 single-entry reads toward a silent host, with 64 free entries, take at most 1,728 cycles before the pass over the
+reads being issued. A tracker full of such reads can take 2,048 cycles, so that load is not covered with margin.
 
 The fence walk of the own port runs without lookups, because the ingress is idle by then. Apart from waits for
 operation credits it takes at most 2 cycles for every entry that the walk index passes and that is not a head, 5 for a

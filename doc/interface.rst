@@ -592,9 +592,10 @@ counts nothing.
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
 contained and waits for the release in the same way. A read toward x that was sent before the block ends with x's
-answer or with one CA. When the bridge is still splitting it into sub-requests as the block begins, the CA follows
-within 2,048 cycles of the block, after the data that x returned before it. A read whose sub-requests have all been
-sent gets x's answer as usual, also while the block purge runs, or the CA of its completion timeout.
+answer or with exactly one CA within 2,048 cycles of the block, whether or not all its sub-requests had been sent.
+The CA covers every byte not yet queued toward the requester and follows the data that x returned before it. A
+completion of x that arrives before the block purge reaches its read is delivered as usual, so a read can end with
+x's whole answer, or with part of it and then the CA. Completions that x sends for a read after its CA are dropped.
 
 The block also ends the reads that host x sent before it. A read of x that is still waiting in the bridge when x
 becomes unavailable is dropped without a completion and without an error, and a split read of x sends no further

@@ -335,6 +335,9 @@ module kntb_tracker
   kntb_trk_result_t lookup_result;
   logic [NUM_PORTS-1:0] purge_frozen;
   logic purge_block_hold;
+  logic block_walk;
+  logic [INDEX_W-1:0] block_walk_start;
+  logic [INDEX_W-1:0] block_walk_index;
   logic l1_release_valid;
   logic l1_uncharge_valid;
   logic [NUM_PORTS-1:0] l1_finish_open;
@@ -361,6 +364,9 @@ module kntb_tracker
       .engine_entry_q       (engine_entry_q),
       .purge_frozen         (purge_frozen),
       .purge_block_hold     (purge_block_hold),
+      .block_walk           (block_walk),
+      .block_walk_start     (block_walk_start),
+      .block_walk_index     (block_walk_index),
       .open_chain           (open_chain),
       .open_head            (open_head_q),
       .index_l1             (index_l1),
@@ -764,6 +770,9 @@ module kntb_tracker
       .purge_done         (trk_ctn_purge_done),
       .purge_frozen       (purge_frozen),
       .purge_block_hold   (purge_block_hold),
+      .block_walk         (block_walk),
+      .block_walk_start   (block_walk_start),
+      .block_walk_index   (block_walk_index),
       .trk_regs_err       (trk_regs_err)
   );
 
@@ -774,7 +783,7 @@ module kntb_tracker
       lookup_ready_q <= 1'b0;
     end else begin
       lookup_ready_q <= job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) &&
-          !((engine_wants_slot || purge_frozen != '0) && lookup_ready_q);
+          !((engine_wants_slot || purge_frozen != '0 || block_walk) && lookup_ready_q);
     end
   end
 

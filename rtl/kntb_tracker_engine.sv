@@ -75,6 +75,9 @@ module kntb_tracker_engine
     output logic [NUM_PORTS-1:0] purge_done,
     output logic [NUM_PORTS-1:0] purge_frozen,
     output logic purge_block_hold,
+    output logic block_walk,
+    output logic [INDEX_W-1:0] block_walk_start,
+    output logic [INDEX_W-1:0] block_walk_index,
 
     output kntb_err_event_t trk_regs_err
 );
@@ -98,19 +101,20 @@ module kntb_tracker_engine
   logic [NUM_PORTS-1:0] walk_scope_q;
   index_t walk_start_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] open_scope_q;
-  logic [NUM_PORTS-1:0] walker;
-  logic [NUM_PORTS-1:0] open_walker;
-  logic [NUM_PORTS-1:0] pending_walk;
+  logic [NUM_PORTS-1:0] pending_freeze;
+  logic [NUM_PORTS-1:0] purge_freeze;
   logic [NUM_PORTS-1:0] purged_source;
-  logic [NUM_PORTS-1:0] pending_block;
   logic [NUM_PORTS-1:0] walk_finish;
-  logic walk_own;
+  logic walk_fence;
+  logic walk_block;
+  logic walk_chain_q;
+  logic walk_chain_start;
+  logic chain_mode;
   logic open_own;
   logic open_block;
   logic purge_take;
   logic walk_exit;
   logic open_start;
-  logic [NUM_PORTS-1:0] open_scope_next;
   logic purge_chain_q;
   logic purge_chain_check_q;
   logic purge_chain_done_q;
@@ -164,25 +168,26 @@ module kntb_tracker_engine
   end
 
   assign read_open = read_open_q[engine_status.source] && open_chain[engine_status.source];
-  assign fence_splice = !purge_chain_q && engine_status.remaining == '0 &&
+  assign chain_mode = purge_chain_q || walk_chain_q;
+  assign fence_splice = !chain_mode && engine_status.remaining == '0 &&
       !engine_status.errored && engine_status.has_successor;
 
   // purge scopes
-  // A block of the own port has no walk. Every other purge joins the walk where it stands and
-  // leaves it after one full pass, so a purge never waits for another to finish. The fence of a
+  // Every purge joins the walk where it stands and leaves it after one full pass, so a purge
+  // never waits for another to finish. A block of the own port freezes no lookup, because a
+  // completion that arrives before the walk reaches its read is still delivered. The fence of a
   // pending purge is kept apart from that of the purge being worked on, because the fence of the
-  // own port can arrive while its block is still ending the reads being issued.
+  // own port can arrive while its block walk is still open.
   always_comb begin
-    walker = '1;
-    walker[PORT] = pending_fence_q[PORT];
-    open_walker = '1;
-    open_walker[PORT] = purge_fence_q[PORT];
+    pending_freeze = '1;
+    pending_freeze[PORT] = pending_fence_q[PORT];
+    purge_freeze = '1;
+    purge_freeze[PORT] = purge_fence_q[PORT];
   end
 
-  assign pending_walk = purge_pending_q & walker;
   assign purged_source = walk_scope_q | open_scope_q | purge_pending_q;
-  assign pending_block = purge_pending_q & ~walker;
-  assign walk_own = walk_scope_q[PORT];
+  assign walk_fence = walk_scope_q[PORT] && purge_fence_q[PORT];
+  assign walk_block = walk_scope_q[PORT] && !purge_fence_q[PORT];
   assign open_own = open_scope_q[PORT];
   assign open_block = open_own && !purge_fence_q[PORT];
   assign walk_exit = purge_exit && !purge_chain_q;
@@ -248,6 +253,7 @@ module kntb_tracker_engine
     purge_done_next = 1'b0;
     purge_source_advance = 1'b0;
     purge_chain_start = 1'b0;
+    walk_chain_start = 1'b0;
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
@@ -279,7 +285,7 @@ module kntb_tracker_engine
           if (purge_pending_q != '0 || walk_scope_q != '0) begin
             purge_take = 1'b1;
             engine_entry_next = purge_index_q;
-            engine_next = (pending_block != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
+            engine_next = ENG_PURGE;
           end else if (job_valid) begin
             job_pop = 1'b1;
             engine_entry_next = job_head.entry[INDEX_W-1:0];
@@ -332,8 +338,8 @@ module kntb_tracker_engine
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               engine_next = ENG_IDLE;
-              // the purge of the own port releases every entry, since nothing more is looked up
-              release_entry = engine_status.remaining == '0 || walk_own;
+              // the fence of the own port releases every entry, since nothing more is looked up
+              release_entry = engine_status.remaining == '0 || walk_fence;
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
@@ -401,18 +407,30 @@ module kntb_tracker_engine
 
         // Reads are taken from their heads and walked to their last sub-request, so that no
         // chain is left with an active entry behind a released one. The lookup does not touch
-        // the entries in the purge's scope while it runs. A read whose source is purged too gets
-        // no answer, even from the fence of the own port, because its queues are detached.
+        // the entries in a fence's or a requester's scope while it runs. A read whose source is
+        // purged too gets no answer, even from the own port, because its queues are detached.
         ENG_PURGE: begin
-          if (walk_own && engine_status.state == TRK_QUARANTINE) begin
+          if (walk_fence && engine_status.state == TRK_QUARANTINE) begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               release_entry = 1'b1;
               purge_exit = 1'b1;
             end
           end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
-                       (walk_own || walk_scope_q[engine_status.source])) begin
-            engine_next = (walk_own && !purged_source[engine_status.source]) ? ENG_PURGE_LINK : ENG_END;
+                       (walk_scope_q[PORT] || walk_scope_q[engine_status.source])) begin
+            if (purged_source[engine_status.source] || !walk_scope_q[PORT]) begin
+              engine_next = ENG_END;
+            end else if (walk_fence) begin
+              engine_next = ENG_PURGE_LINK;
+            end else begin
+              // A block still looks the head up, so it is taken in a cycle without a lookup
+              // result and held from the next cycle on, as the chain of a read being issued is.
+              engine_wants_slot = 1'b1;
+              if (engine_slot) begin
+                walk_chain_start = 1'b1;
+                engine_next = ENG_PURGE_LINK;
+              end
+            end
           end else begin
             purge_exit = 1'b1;
           end
@@ -424,7 +442,11 @@ module kntb_tracker_engine
             // A read that an error completion has ended already waits for its own end job, so
             // the block leaves it alone. Otherwise it is cancelled here, before its answer.
             if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored) begin
-              cancel_open[purge_source_q] = 1'b1;
+              if (walk_chain_q) begin
+                cancel_open[engine_status.source] = read_open;
+              end else begin
+                cancel_open[purge_source_q] = 1'b1;
+              end
             end else begin
               purge_exit = 1'b1;
             end
@@ -452,7 +474,7 @@ module kntb_tracker_engine
           end else begin
             abort_emit = timeout_bytes != '0 && !engine_status.errored && !fence_splice;
             // a blocked host may still answer the head, so its tag waits in quarantine
-            release_entry = !purge_chain_q || engine_status.remaining == '0;
+            release_entry = !chain_mode || engine_status.remaining == '0;
             quarantine_entry = !release_entry;
             uncharge_valid = 1'b1;
             if (engine_status.has_successor) begin
@@ -548,14 +570,12 @@ module kntb_tracker_engine
       engine_next = ENG_PURGE_OPEN;
     end else if (walk_exit) begin
       engine_entry_next = purge_index_q + 1'b1;
-      engine_next = (walk_finish != '0 || pending_block != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
+      engine_next = (walk_finish != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
     end
   end
 
   // ports answered by the next pass over the open chains
-  assign open_start = purge_take ? pending_block != '0 :
-      (walk_exit && (walk_finish != '0 || pending_block != '0));
-  assign open_scope_next = pending_block | walk_finish;
+  assign open_start = walk_exit && walk_finish != '0;
 
   // state of the selected entry, registered
   // The copy is good when the entry did not change and nothing but the engine wrote it in the
@@ -604,6 +624,7 @@ module kntb_tracker_engine
       purge_chain_q <= 1'b0;
       purge_chain_check_q <= 1'b0;
       purge_chain_done_q <= 1'b0;
+      walk_chain_q <= 1'b0;
       purge_source_q <= '0;
       purge_index_q <= '0;
       purge_done_q <= '0;
@@ -621,23 +642,23 @@ module kntb_tracker_engine
           purge_fence_q[port] <= pending_fence_q[port];
         end
         purge_owed_q[port] <= purge_owed_q[port] + 2'(purge_request[port]) - 2'(purge_done_q[port]);
-        if ((purge_take || walk_exit) && pending_walk[port]) begin
+        if ((purge_take || walk_exit) && purge_pending_q[port]) begin
           walk_start_q[port] <= walk_exit ? purge_index_q + 1'b1 : purge_index_q;
         end
       end
       if (purge_take || walk_exit) begin
         purge_pending_q <= purge_request;
-        walk_scope_q <= (walk_scope_q & ~walk_finish) | pending_walk;
+        walk_scope_q <= (walk_scope_q & ~walk_finish) | purge_pending_q;
       end else begin
         purge_pending_q <= purge_pending_q | purge_request;
       end
       if (open_start) begin
-        open_scope_q <= open_scope_next;
+        open_scope_q <= walk_finish;
         purge_source_q <= '0;
       end else if (purge_done_next) begin
         open_scope_q <= '0;
       end
-      if (purge_chain_start) begin
+      if (purge_chain_start || walk_chain_start) begin
         purge_chain_check_q <= 1'b1;
       end else if (engine_q == ENG_PURGE_LINK && status_fresh_q && !job_stale) begin
         purge_chain_check_q <= 1'b0;
@@ -653,6 +674,11 @@ module kntb_tracker_engine
         purge_chain_q <= 1'b1;
       end else if (purge_exit && purge_chain_q) begin
         purge_chain_q <= 1'b0;
+      end
+      if (walk_chain_start) begin
+        walk_chain_q <= 1'b1;
+      end else if (purge_exit) begin
+        walk_chain_q <= 1'b0;
       end
       if (walk_exit) begin
         purge_index_q <= purge_index_q + 1'b1;
@@ -695,11 +721,16 @@ module kntb_tracker_engine
   end
 
   assign purge_done = purge_done_q;
-  assign purge_frozen = walk_scope_q | (purge_pending_q & walker) | (open_scope_q & open_walker);
+  assign purge_frozen = ((walk_scope_q | open_scope_q) & purge_freeze) |
+      (purge_pending_q & pending_freeze);
 
   // While a stall block ends a read, the lookup drops the completions of the entry the engine
   // holds, so that no error completion is held behind the CA that the block builds.
-  assign purge_block_hold = open_block && purge_chain_q;
+  assign purge_block_hold = (open_block && purge_chain_q) || walk_chain_q;
+
+  assign block_walk = walk_block;
+  assign block_walk_start = walk_start_q[PORT];
+  assign block_walk_index = purge_index_q;
 
   // whole status words are read where only some fields matter
   logic unused_fields;

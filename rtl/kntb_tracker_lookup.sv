@@ -21,6 +21,9 @@ module kntb_tracker_lookup
     input logic [INDEX_W-1:0] engine_entry_q,
     input logic [NUM_PORTS-1:0] purge_frozen,
     input logic purge_block_hold,
+    input logic block_walk,
+    input logic [INDEX_W-1:0] block_walk_start,
+    input logic [INDEX_W-1:0] block_walk_index,
 
     // chains being issued
     input logic [NUM_PORTS-1:0] open_chain,
@@ -120,7 +123,18 @@ module kntb_tracker_lookup
                                      (status_l1.errored || purged_l1)));
   assign queue_l1 = active_hit_l1 && direct_l1;
   assign hold_l1 = active_hit_l1 && !direct_l1;
-  assign done_l1 = queue_l1 && last_l1;
+  // A block walk takes each read at its head. A head that finishes while its successor lies
+  // where the walk has already been is queued but kept as the head with no bytes left, so that
+  // the read cannot move behind the walk and miss its CA. The walk then answers the rest.
+  logic [INDEX_W-1:0] successor_offset_l1;
+  logic [INDEX_W-1:0] walk_offset_l1;
+  logic deferred_l1;
+
+  assign successor_offset_l1 = status_l1.successor[INDEX_W-1:0] - block_walk_start;
+  assign walk_offset_l1 = block_walk_index - block_walk_start;
+  assign deferred_l1 = block_walk && status_l1.has_successor && !error_l1 &&
+      successor_offset_l1 <= walk_offset_l1;
+  assign done_l1 = queue_l1 && last_l1 && !deferred_l1;
   assign quarantine_l1 = done_l1 && malformed_l1;
   assign late_release_l1 = late_hit_l1 && status_l1.state == TRK_QUARANTINE && completer_last_l1 &&
       !owned_l1;

@@ -1732,6 +1732,16 @@ module kntb_tracker_tb;
     return r.queued < r.sub_start[r.issued-1] + r.sub_bytes[r.issued-1];
   endfunction
 
+  // whether an issued sub-request of one of the reads sits on the entry
+  function automatic bit holds_entry(read_c list[$], int entry);
+    foreach (list[i]) begin
+      for (int sub = 0; sub < list[i].issued; sub++) begin
+        if (list[i].sub_entry[sub] == entry) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // the read of the blocked source has a sub-request in flight and at least two left to issue
   function automatic bit block_ready();
     read_c r;
@@ -1809,7 +1819,7 @@ module kntb_tracker_tb;
     end
 
     // A read of the same source whose sub-requests were all issued is answered while the block
-    // ends the read being issued. Its answer must reach the requester.
+    // ends the read being issued. It gets that answer unless the walk has already given it a CA.
     other = block_other();
     if (other < 0) error("no read of the blocked source issued in full before the block");
 
@@ -1824,8 +1834,8 @@ module kntb_tracker_tb;
       cycle();
       wait_cycles++;
       // the walk state only times the stimulus
-      if (other >= 0 && trk_ing_lookup_ready && u_dut.u_engine.purge_chain_q &&
-          int'(u_dut.u_engine.purge_source_q) == BLOCK_SOURCE) begin
+      if (other >= 0 && trk_ing_lookup_ready && u_dut.purge_block_hold &&
+          holds_entry(ending, int'(u_dut.engine_entry_q))) begin
         item = whole_answer(other);
         other = -1;
         lookups.push_back(item);
@@ -2162,7 +2172,7 @@ module kntb_tracker_tb;
     while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
       cycle();
       wait_cycles++;
-      if (!sent && trk_ing_lookup_ready && u_dut.u_engine.purge_chain_q &&
+      if (!sent && trk_ing_lookup_ready && u_dut.u_engine.chain_mode &&
           u_dut.engine_q == kntb_tracker_pkg::ENG_PURGE_LINK && int'(u_dut.engine_entry_q) == head) begin
         item = block_late_piece(r, 0, (variant == 0) ? BLOCK_LATE_SUB_BYTES :
                                 BLOCK_LATE_SUB_BYTES / 2, 1'b0);
@@ -2210,6 +2220,120 @@ module kntb_tracker_tb;
             u_dut.status_q[head].state.name()));
     end
     block_late_rounds++;
+  endtask
+
+  // Reads toward the own port whose sub-requests were all issued, and which the host leaves
+  // unanswered, each get one CA from the block within the containment limit. Their entries
+  // wait in quarantine until the host answers after all. In the second round the host starts
+  // answering as the block begins, so a read gets its data when it arrives before the walk.
+  localparam int SILENT_SINGLES = 12;
+  localparam int SILENT_SPLITS = 3;
+  localparam int SILENT_SOURCES[3] = '{0, 2, 3};
+
+  int block_silent_rounds;
+  int block_silent_cycles;
+  int block_silent_answered;
+
+  task automatic block_silent_phase(int variant);
+    read_c silent[$];
+    read_c splits[$];
+    read_c r;
+    lookup_item_t rest[$];
+    lookup_item_t item;
+    int source;
+    int wait_cycles;
+    int quarantined;
+    allocs_on  = 1'b0;
+    answers_on = 1'b0;
+    lookups_on = 1'b1;
+    quiet_source = -1;
+    idle_cycles(8);
+
+    // single reads answered later by the host model, and split reads answered by the phase
+    for (int n = 0; n < SILENT_SINGLES; n++) begin
+      source = SILENT_SOURCES[n % 3];
+      issue_single(source, 1'b0);
+      silent.push_back(reads[open_read[source]]);
+    end
+    for (int n = 0; n < SILENT_SPLITS; n++) begin
+      source = SILENT_SOURCES[n];
+      idle_cycles(2);
+      r = new_block_late_read(source);
+      open_read[source] = r.id;
+      wait_cycles = 0;
+      while (r.issued < BLOCK_LATE_SUBS && wait_cycles < 100) begin
+        if (trk_egr_avail[source]) drive_sub(r);
+        cycle();
+        wait_cycles++;
+      end
+      if (r.issued != BLOCK_LATE_SUBS) begin
+        error($sformatf("silent block %0d: %0d sub-requests of read %0d issued", variant, r.issued,
+                        r.id));
+      end
+      silent.push_back(r);
+      splits.push_back(r);
+    end
+    idle_cycles(8);
+    check_counts(SILENT_SINGLES + SILENT_SPLITS * BLOCK_LATE_SUBS, 0, "before the silent block");
+
+    @(posedge clk);
+    #0.5;
+    block_purge   = 1'b1;
+    purge_request = NUM_PORTS'(1) << PORT;
+    if (variant == 1) answers_on = 1'b1;
+    cycle();
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done[PORT]) error($sformatf("silent block %0d: block not done", variant));
+    if (wait_cycles > CONTAIN_LIMIT) begin
+      error($sformatf("silent block %0d: block took %0d cycles", variant, wait_cycles));
+    end
+    if (wait_cycles > block_silent_cycles) block_silent_cycles = wait_cycles;
+    repeat (16) cycle();
+    block_purge = 1'b0;
+
+    // every read is answered in full or ended by exactly one CA, which the model counts
+    quarantined = 0;
+    foreach (silent[i]) begin
+      if (!silent[i].ended && !silent[i].complete) begin
+        error($sformatf("silent block %0d: read %0d has no CA after the block", variant,
+                        silent[i].id));
+      end
+      if (silent[i].complete) block_silent_answered++;
+      if (silent[i].ended) quarantined += silent[i].issued;
+    end
+    if (variant == 0) begin
+      check_counts(0, quarantined, "after the silent block");
+    end
+
+    // the host answers after all, and every byte is dropped as late
+    answers_on = 1'b1;
+    foreach (splits[i]) begin
+      for (int k = 0; k < BLOCK_LATE_SUBS; k++) begin
+        rest.push_back(block_late_piece(splits[i], k, BLOCK_LATE_SUB_BYTES, 1'b1));
+      end
+      if (open_read[splits[i].source] == splits[i].id) open_read[splits[i].source] = -1;
+    end
+    wait_cycles = 0;
+    while ((rest.size() != 0 || lookups.size() != 0) && wait_cycles < 400) begin
+      cycle();
+      wait_cycles++;
+      if (rest.size() != 0 && trk_ing_lookup_ready && !ing_trk_lookup_valid) begin
+        item = rest.pop_front();
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+      end
+    end
+    drain_answers("after the silent block");
+    repeat (BLOCK_LATE_SETTLE) cycle();
+    check_counts(0, 0, "after the late answers of the silent block");
+    allocs_on = 1'b1;
+    block_silent_rounds++;
   endtask
 
   // Completions that the host sent before its fence, and that still wait in the ingress when
@@ -3217,6 +3341,12 @@ module kntb_tracker_tb;
     fence_drain_rounds = 0;
     fence_drain_phase();
 
+    // reads issued in full toward the own port, then blocked with the host silent
+    block_silent_rounds = 0;
+    block_silent_cycles = 0;
+    block_silent_answered = 0;
+    for (int variant = 0; variant < 2; variant++) block_silent_phase(variant);
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -3253,16 +3383,18 @@ module kntb_tracker_tb;
              refused_sent, reuse_allocs);
     $display("block rounds with answers of the held head %0d", block_late_rounds);
     $display("fence rounds with completions still in the ingress %0d", fence_drain_rounds);
+    $display("silent block rounds %0d, longest block %0d cycles, reads answered in full %0d",
+             block_silent_rounds, block_silent_cycles, block_silent_answered);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 12 &&
+        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 17 &&
         held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 6 &&
         block_late_rounds == 2 && fence_splice_cases == 4 && walk_piece_rounds == 1 &&
-        fence_drain_rounds == 1)
+        fence_drain_rounds == 1 && block_silent_rounds == 2)
         begin
       $display("TEST PASSED");
     end else begin
