@@ -104,6 +104,7 @@ module kntb_tracker_engine
   logic [NUM_PORTS-1:0] pending_freeze;
   logic [NUM_PORTS-1:0] purge_freeze;
   logic [NUM_PORTS-1:0] purged_source;
+  logic [NUM_PORTS-1:0] walk_last;
   logic [NUM_PORTS-1:0] walk_finish;
   logic walk_fence;
   logic walk_block;
@@ -145,6 +146,8 @@ module kntb_tracker_engine
   logic [NUM_PORTS-1:0] read_open_q;
   logic read_open;
   logic fence_splice;
+  logic head_leave;
+  logic head_ended;
 
   assign engine_slot = !lookup_valid_l1;
   assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
@@ -194,8 +197,8 @@ module kntb_tracker_engine
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      walk_finish[port] = walk_exit && walk_scope_q[port] &&
-          walk_start_q[port] == purge_index_q + 1'b1;
+      walk_last[port] = walk_scope_q[port] && walk_start_q[port] == purge_index_q + 1'b1;
+      walk_finish[port] = walk_exit && walk_last[port];
     end
   end
 
@@ -254,6 +257,8 @@ module kntb_tracker_engine
     purge_source_advance = 1'b0;
     purge_chain_start = 1'b0;
     walk_chain_start = 1'b0;
+    head_leave = 1'b0;
+    head_ended = 1'b0;
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
@@ -295,29 +300,32 @@ module kntb_tracker_engine
           end
         end
 
-        // link the held completions of a new head in arrival order
-        ENG_SPLICE: begin
-          if (engine_status.held != '0) begin
+        // Link the held completions of a head in arrival order. A splice then ends the head
+        // when its bytes are in or an error completion was linked, and a purge builds the answer
+        // of the head's read.
+        ENG_SPLICE, ENG_PURGE_LINK: begin
+          if (engine_q == ENG_PURGE_LINK && purge_chain_check_q) begin
+            // A read that an error completion has ended already waits for its own end job, so
+            // the block leaves it alone. Otherwise it is cancelled here, before its answer.
+            if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored) begin
+              if (walk_chain_q) begin
+                cancel_open[engine_status.source] = read_open;
+              end else begin
+                cancel_open[purge_source_q] = 1'b1;
+              end
+            end else begin
+              purge_exit = 1'b1;
+            end
+          end else if (engine_status.held != '0) begin
             park_step = 1'b1;
+          end else if (engine_q == ENG_PURGE_LINK) begin
+            engine_next = ENG_PURGE_READ;
           end else begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               engine_next = ENG_IDLE;
-              if (engine_status.errored || engine_status.remaining == '0) begin
-                release_entry = engine_status.remaining == '0;
-                quarantine_entry = !release_entry;
-                uncharge_valid = 1'b1;
-                if (engine_status.has_successor) begin
-                  engine_entry_next = engine_status.successor[INDEX_W-1:0];
-                  engine_next = engine_status.errored ? ENG_END : ENG_SPLICE;
-                  promote_valid = !engine_status.errored;
-                  promote_index = engine_status.successor[INDEX_W-1:0];
-                  cancel_open[engine_status.source] = engine_status.errored && read_open;
-                end else if (!engine_status.chain_last) begin
-                  finish_open[engine_status.source] = !engine_status.errored;
-                  cancel_open[engine_status.source] = engine_status.errored;
-                end
-              end
+              head_leave = engine_status.errored || engine_status.remaining == '0;
+              head_ended = engine_status.errored;
             end
           end
         end
@@ -393,15 +401,8 @@ module kntb_tracker_engine
             engine_status.generation == timeout_generation_q) begin
             abort_emit = 1'b1;
             timeout_event = 1'b1;
-            quarantine_entry = 1'b1;
-            uncharge_valid = 1'b1;
-            if (engine_status.has_successor) begin
-              engine_entry_next = engine_status.successor[INDEX_W-1:0];
-              engine_next = ENG_END;
-              cancel_open[engine_status.source] = read_open;
-            end else if (!engine_status.chain_last) begin
-              cancel_open[engine_status.source] = 1'b1;
-            end
+            head_leave = 1'b1;
+            head_ended = 1'b1;
           end
         end
 
@@ -433,27 +434,6 @@ module kntb_tracker_engine
             end
           end else begin
             purge_exit = 1'b1;
-          end
-        end
-
-        // the head keeps its held data, then one error completion covers the rest of the read
-        ENG_PURGE_LINK: begin
-          if (purge_chain_check_q) begin
-            // A read that an error completion has ended already waits for its own end job, so
-            // the block leaves it alone. Otherwise it is cancelled here, before its answer.
-            if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored) begin
-              if (walk_chain_q) begin
-                cancel_open[engine_status.source] = read_open;
-              end else begin
-                cancel_open[purge_source_q] = 1'b1;
-              end
-            end else begin
-              purge_exit = 1'b1;
-            end
-          end else if (engine_status.held != '0) begin
-            park_step = 1'b1;
-          end else begin
-            engine_next = ENG_PURGE_READ;
           end
         end
 
@@ -523,6 +503,23 @@ module kntb_tracker_engine
       endcase
     end
 
+    // A head leaves its read, released when its bytes are in and quarantined otherwise. An
+    // ended read is walked by an end job, and the successor of a finished head is spliced.
+    if (head_leave) begin
+      release_entry = engine_status.remaining == '0;
+      quarantine_entry = !release_entry;
+      uncharge_valid = 1'b1;
+      if (engine_status.has_successor) begin
+        engine_entry_next = engine_status.successor[INDEX_W-1:0];
+        engine_next = head_ended ? ENG_END : ENG_SPLICE;
+        promote_valid = !head_ended;
+        cancel_open[engine_status.source] = head_ended && read_open;
+      end else if (!engine_status.chain_last) begin
+        finish_open[engine_status.source] = !head_ended;
+        cancel_open[engine_status.source] = head_ended;
+      end
+    end
+
     // link or free the oldest held completion of the entry
     if (park_step) begin
       engine_wants_slot = park_valid && credit_ok;
@@ -568,9 +565,9 @@ module kntb_tracker_engine
 
     if (purge_exit && purge_chain_q) begin
       engine_next = ENG_PURGE_OPEN;
-    end else if (walk_exit) begin
+    end else if (purge_exit) begin
       engine_entry_next = purge_index_q + 1'b1;
-      engine_next = (walk_finish != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
+      engine_next = (walk_last != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
     end
   end
 
