@@ -619,7 +619,7 @@ module kntb_tracker_tb;
     item.hdr = '0;
     item.hdr.tlp_type = TLP_CPL;
     item.hdr.byte_count = 13'd4;
-    item.hdr.tag = {2'b00, 8'(u_dut.u_engine.engine_entry_q)};
+    item.hdr.tag = {2'b00, 8'(u_dut.u_control.u_engine.engine_entry_q)};
     lookups.push_back(item);
     ing_trk_lookup_valid = 1'b1;
     ing_trk_lookup_hdr   = item.hdr;
@@ -2172,7 +2172,7 @@ module kntb_tracker_tb;
     while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
       cycle();
       wait_cycles++;
-      if (!sent && trk_ing_lookup_ready && u_dut.u_engine.chain_mode &&
+      if (!sent && trk_ing_lookup_ready && u_dut.u_control.u_engine.chain_mode &&
           u_dut.engine_q == kntb_tracker_pkg::ENG_PURGE_LINK && int'(u_dut.engine_entry_q) == head) begin
         item = block_late_piece(r, 0, (variant == 0) ? BLOCK_LATE_SUB_BYTES :
                                 BLOCK_LATE_SUB_BYTES / 2, 1'b0);
@@ -2893,7 +2893,7 @@ module kntb_tracker_tb;
       cycle();
       wait_cycles++;
       if (!trk_ing_lookup_ready || !u_dut.purge_frozen[WALK_SOURCE]) continue;
-      index = int'(u_dut.u_engine.engine_entry_q);
+      index = int'(u_dut.u_control.u_engine.engine_entry_q);
       if (entry_read[index] < 0) continue;
       r = reads[entry_read[index]];
       if (r.source != WALK_SOURCE || r.sub_entry[0] != index || r.sub_sent[0] >= r.sub_bytes[0])
