@@ -2336,6 +2336,141 @@ module kntb_tracker_tb;
     block_silent_rounds++;
   endtask
 
+  // A head that finishes after the block walk has passed its successor must not move its read
+  // behind the walk. Its data is queued and the walk answers the rest of the read when it
+  // reaches the head, which free entries scattered by the earlier phases let the phase find.
+  localparam int BEHIND_READS = 16;
+
+  int block_behind_rounds;
+
+  task automatic block_behind_phase();
+    read_c candidates[$];
+    read_c r;
+    read_c pick;
+    lookup_item_t item;
+    lookup_item_t rest[$];
+    int source;
+    int start;
+    int walked;
+    int head_offset;
+    int next_offset;
+    int gap;
+    int wait_cycles;
+    bit sent;
+    allocs_on  = 1'b0;
+    answers_on = 1'b0;
+    lookups_on = 1'b1;
+    quiet_source = -1;
+    idle_cycles(8);
+    for (int n = 0; n < BEHIND_READS; n++) begin
+      source = SILENT_SOURCES[n % 3];
+      idle_cycles(2);
+      r = new_block_late_read(source);
+      open_read[source] = r.id;
+      wait_cycles = 0;
+      while (r.issued < BLOCK_LATE_SUBS && wait_cycles < 100) begin
+        if (trk_egr_avail[source]) drive_sub(r);
+        cycle();
+        wait_cycles++;
+      end
+      if (r.issued != BLOCK_LATE_SUBS) error($sformatf("behind block: read %0d not issued", r.id));
+      candidates.push_back(r);
+    end
+    idle_cycles(8);
+
+    @(posedge clk);
+    #0.5;
+    block_purge   = 1'b1;
+    purge_request = NUM_PORTS'(1) << PORT;
+    cycle();
+
+    // the walk state only times the stimulus
+    wait_cycles = 0;
+    while (!u_dut.u_control.u_engine.walk_scope_q[PORT] && wait_cycles < 50) begin
+      cycle();
+      wait_cycles++;
+    end
+    start = int'(u_dut.u_control.u_engine.walk_start_q[PORT]);
+    pick = null;
+    gap = 0;
+    foreach (candidates[i]) begin
+      head_offset = (candidates[i].sub_entry[0] - start + int'(ENTRIES)) % int'(ENTRIES);
+      next_offset = (candidates[i].sub_entry[1] - start + int'(ENTRIES)) % int'(ENTRIES);
+      if (head_offset - next_offset > gap) begin
+        gap = head_offset - next_offset;
+        pick = candidates[i];
+      end
+    end
+    if (pick == null || gap < 16) begin
+      error($sformatf("behind block: no second sub-request lies well ahead of its head, gap %0d", gap
+            ));
+    end
+    sent = 1'b0;
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+      if (pick != null && !sent && trk_ing_lookup_ready && !ing_trk_lookup_valid) begin
+        walked = (int'(u_dut.u_control.u_engine.purge_index_q) - start + int'(ENTRIES)) %
+            int'(ENTRIES);
+        head_offset = (pick.sub_entry[0] - start + int'(ENTRIES)) % int'(ENTRIES);
+        next_offset = (pick.sub_entry[1] - start + int'(ENTRIES)) % int'(ENTRIES);
+        if (walked > next_offset + 2 && walked + 8 < head_offset) begin
+          item = block_late_piece(pick, 0, BLOCK_LATE_SUB_BYTES, 1'b1);
+          lookups.push_back(item);
+          ing_trk_lookup_valid = 1'b1;
+          ing_trk_lookup_hdr   = item.hdr;
+          lookups_sent++;
+          sent = 1'b1;
+        end
+      end
+    end
+    if (!trk_ctn_purge_done[PORT]) error("behind block: block not done");
+    if (wait_cycles > CONTAIN_LIMIT) begin
+      error($sformatf("behind block: block took %0d cycles", wait_cycles));
+    end
+    repeat (16) cycle();
+    block_purge = 1'b0;
+    if (!sent) error("behind block: the head's answer was never sent behind the walk");
+
+    // the head's data first, then one CA for the rest
+    if (pick != null && (pick.queued != BLOCK_LATE_SUB_BYTES || !pick.ended)) begin
+      error($sformatf("behind block: read %0d queued %0d bytes and ended %b", pick.id, pick.queued,
+                      pick.ended));
+    end
+    foreach (candidates[i]) begin
+      if (!candidates[i].ended) begin
+        error($sformatf("behind block: read %0d has no CA after the block", candidates[i].id));
+      end
+    end
+
+    // the rest comes late and is dropped
+    foreach (candidates[i]) begin
+      for (int k = (candidates[i] == pick) ? 1 : 0; k < BLOCK_LATE_SUBS; k++) begin
+        rest.push_back(block_late_piece(candidates[i], k, BLOCK_LATE_SUB_BYTES, 1'b1));
+      end
+      if (open_read[candidates[i].source] == candidates[i].id) begin
+        open_read[candidates[i].source] = -1;
+      end
+    end
+    wait_cycles = 0;
+    while ((rest.size() != 0 || lookups.size() != 0) && wait_cycles < 1000) begin
+      cycle();
+      wait_cycles++;
+      if (rest.size() != 0 && trk_ing_lookup_ready && !ing_trk_lookup_valid) begin
+        item = rest.pop_front();
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+      end
+    end
+    repeat (BLOCK_LATE_SETTLE) cycle();
+    check_counts(0, 0, "after the late answers of the behind block");
+    allocs_on = 1'b1;
+    block_behind_rounds++;
+  endtask
+
   // Completions that the host sent before its fence, and that still wait in the ingress when
   // the tracker takes the pulse of its own fence purge, are forwarded. The ingress model holds
   // its drain flag low until it has offered them all, one in every cycle the tracker takes one.
@@ -3347,6 +3482,10 @@ module kntb_tracker_tb;
     block_silent_answered = 0;
     for (int variant = 0; variant < 2; variant++) block_silent_phase(variant);
 
+    // a head finished after the block walk has passed its successor
+    block_behind_rounds = 0;
+    block_behind_phase();
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -3385,16 +3524,18 @@ module kntb_tracker_tb;
     $display("fence rounds with completions still in the ingress %0d", fence_drain_rounds);
     $display("silent block rounds %0d, longest block %0d cycles, reads answered in full %0d",
              block_silent_rounds, block_silent_cycles, block_silent_answered);
+    $display("block rounds with a head finished behind the walk %0d", block_behind_rounds);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 17 &&
+        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 18 &&
         held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
         quiet_timeouts == 6 && head_next_allocs > 10 && malformed_taken > 10 &&
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 6 &&
         block_late_rounds == 2 && fence_splice_cases == 4 && walk_piece_rounds == 1 &&
-        fence_drain_rounds == 1 && block_silent_rounds == 2)
+        fence_drain_rounds == 1 && block_silent_rounds == 2 &&
+        block_behind_rounds == 1)
         begin
       $display("TEST PASSED");
     end else begin
