@@ -1539,11 +1539,13 @@ reservation and the whole shared pool) in single-entry reads, 64 other entries a
 at most 1,856 cycles. If those 192 entries are later entries of long reads the bound is 2,048 cycles before the pass
 over the reads being issued, so that load is not covered with margin.
 
-A block walk of the own port takes at most 8 cycles per head of a read with nothing held (6 without the waits for a
-lookup-free cycle and for the static-field read), 5 per later sub-request in the end job and 3 more when the walk
-index passes it, 3 per entry that is not a head, and 2 per held completion, apart from waits for operation credits.
-192 single-entry reads toward a silent host, with 64 free entries, take at most 1,728 cycles before the pass over the
-reads being issued. A tracker full of such reads can take 2,048 cycles, so that load is not covered with margin.
+Counted from the engine's states, a block walk of the own port takes up to 8 cycles per head of a read with nothing
+held (6 without the waits for a lookup-free cycle and for the static-field read), 5 per later sub-request in the end
+job and 3 more when the walk index passes it, 3 per entry that is not a head, and 2 per held completion, apart from
+waits for operation credits. 192 single-entry reads toward a silent host, with 64 free entries, then take up to 1,728
+cycles before the pass over the reads being issued. A tracker full of such reads can take 2,048 cycles, so that load
+is not covered with margin. The largest load measured is 15 reads in 21 entries, whose block purge took under 600
+cycles.
 
 The fence walk of the own port runs without lookups, because the ingress is idle by then. Apart from waits for
 operation credits it takes at most 2 cycles for every entry that the walk index passes and that is not a head, 5 for a
