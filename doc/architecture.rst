@@ -614,12 +614,15 @@ transmits the piece and frees the descriptor.
 =================================  =================================================================================
 Module                             Function
 =================================  =================================================================================
+``kntb_egress_heads``              prefetch and current piece of every peer source
 ``kntb_egress_prefetch``           head descriptors of one peer source, twelve per class
 ``kntb_egress_prefetch_internal``  internal candidate, from the completion queue or the MSI-X queue
 ``kntb_order``                     retire counters and the stamp window check
 ``kntb_reseg_piece``               current piece of one head, with ``kntb_reseg_cpl`` and its tail store
                                    ``kntb_reseg_tail`` for completions
 ``kntb_sched``                     credits, token buckets and deficit round robin
+``kntb_egress_alloc``              registered tracker offer, tracker allocation and split-pool take
+``kntb_egress_output``             issue stage, data side, transmit stop, stall score and statistics
 ``kntb_sched_stall``               stall score per class and the stall flag
 ``kntb_reseg_issue``               final header and the two-entry issue stage toward the data side
 ``kntb_egress_purge``              purges, tracker cancels and the merged buffer frees

@@ -104,7 +104,6 @@ module kntb_egress
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_load;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid_next;
-  kntb_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_next;
   kntb_head_select_e [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_select;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_W-1:0] head_stamp;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_order_free;
@@ -156,28 +155,10 @@ module kntb_egress
   kntb_reseg_piece_t grant_piece;
   kntb_read_span_t grant_read_span;
   logic issue_ready;
-  logic issue_valid;
-  kntb_piece_t issue_piece;
-  logic xmit_ready;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] credit_stall;
-  logic [NUM_CLASSES-1:0] class_stall;
-  logic piece_taken;
 
   logic [NUM_PORTS-1:0] unavail_q;
   logic own_hold;
-  logic alloc_grant;
-  (* keep *) logic alloc_valid_q;
-  (* keep *) kntb_port_t alloc_source_q;
-  logic alloc_older_valid_q;
-  kntb_port_t alloc_older_source_q;
-  logic [NUM_PORTS-1:0] alloc_pending;
-  logic [NUM_PORTS-1:0] avail_q;
-  logic [NUM_PORTS-1:0] avail_second_q;
-  logic [NUM_PORTS-1:0] avail_third_q;
-  logic [NUM_PORTS-1:0] head_next_q;
-  kntb_trk_tag_t free_tag_q;
-  kntb_trk_tag_t second_tag_q;
-  kntb_trk_tag_t third_tag_q;
   logic [NUM_PORTS-1:0] contain_epoch_q;
   logic [NUM_PORTS-1:0] head_next_granted;
   logic [NUM_PORTS-1:0] avail_granted;
@@ -193,7 +174,6 @@ module kntb_egress
   logic [NUM_PORTS-1:0] xmit_free_answer;
   logic [NUM_PORTS-1:0] xmit_free_cells;
   logic [NUM_PORTS-1:0][TLP_CELL_CNT_W-1:0] xmit_free_lead;
-  logic [NUM_PORTS-1:0] part_done;
   logic [NUM_PORTS-1:0] part_busy;
   logic [NUM_PORTS-1:0] cancel_drop;
 
@@ -205,13 +185,6 @@ module kntb_egress
   kntb_reseg_piece_t discard_piece;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_pop;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] discard_advance;
-  logic issue_load_valid;
-  kntb_port_t issue_load_source;
-  kntb_class_e issue_load_class;
-  kntb_desc_t issue_load_desc;
-  kntb_desc_idx_t issue_load_idx;
-  kntb_reseg_piece_t issue_load_piece;
-  logic issue_discard;
 
   logic [NUM_PORTS-1:0] mark_wait;
   logic [NUM_PORTS-1:0] mark_convert;
@@ -225,15 +198,8 @@ module kntb_egress
   logic [NUM_PORTS-1:0] cpl_epoch;
   logic [NUM_PORTS-1:0] cpl_drain_pop;
   logic [NUM_PORTS-1:0] cpl_discard_pop;
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_valid;
-  kntb_head_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] second_head;
   logic grant_convert;
 
-  logic xmit_tx_valid;
-  kntb_beat_t xmit_tx_data;
-  logic [NUM_SLOTS-1:0] xmit_tx_sop;
-  kntb_tlp_hdr_t [NUM_SLOTS-1:0] xmit_tx_hdr;
-  logic xmit_tx_ready;
   kntb_credit_refund_t [NUM_CLASSES-1:0] stop_refund;
   kntb_seq_t [NUM_PORTS-1:0] purge_retired;
 
@@ -270,107 +236,57 @@ module kntb_egress
   end
 
   // peer sources
-  for (genvar source = 0; source < NUM_PORTS; source++) begin : g_source
-    if (source != PORT) begin : g_peer
-      kntb_egress_prefetch u_prefetch (
-        .clk                     (clk),
-        .rst_n                   (rst_n),
-        .ctl_prefetch_max_payload(max_payload_q),
-        .egr_cbuf_pop_valid      (egr_cbuf_pop_valid[source]),
-        .egr_cbuf_pop_class      (egr_cbuf_pop_class[source]),
-        .cbuf_egr_pop_credit     (cbuf_egr_pop_credit[source]),
-        .cbuf_egr_voq_nonempty   (cbuf_egr_voq_nonempty[source]),
-        .cbuf_egr_desc_valid     (cbuf_egr_desc_valid[source]),
-        .cbuf_egr_desc_empty     (cbuf_egr_desc_empty[source]),
-        .cbuf_egr_desc_class     (cbuf_egr_desc_class[source]),
-        .cbuf_egr_desc_idx       (cbuf_egr_desc_idx[source]),
-        .cbuf_egr_desc           (cbuf_egr_desc[source]),
-        .sched_prefetch_pop      (head_pop[source]),
-        .prefetch_head_valid     (head_valid[source]),
-        .prefetch_class_empty    (class_empty[source]),
-        .prefetch_head_desc      (head_desc[source]),
-        .prefetch_head_idx       (head_idx[source]),
-        .prefetch_head_load      (head_load[source]),
-        .prefetch_head_valid_next(head_valid_next[source]),
-        .prefetch_head_next      (head_next[source]),
-        .prefetch_head_select    (head_select[source]),
-        .prefetch_head_stamp     (head_stamp[source]),
-        .prefetch_head_free      (head_order_free[source]),
-        .prefetch_second_stamp   (second_stamp[source]),
-        .prefetch_second_free    (second_order_free[source]),
-        .prefetch_second_valid   (second_valid[source]),
-        .prefetch_second         (second_head[source]),
-        .prefetch_return_stamp   (return_stamp[source]),
-        .prefetch_return_free    (return_order_free[source])
-      );
-
-      for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
-        kntb_reseg_piece #(
-            .CLASS(kntb_class_e'(cls))
-        ) u_piece (
-          .clk                  (clk),
-          .rst_n                (rst_n),
-          .ctl_reseg_max_payload(max_payload_q),
-          .ctl_reseg_max_read   (max_read_q),
-          .ctl_reseg_rcb_128    (rcb_128_q),
-          .prefetch_reseg_load  (head_load[source][cls]),
-          .prefetch_reseg_head  (head_next[source][cls]),
-          .sched_reseg_advance  (head_advance[source][cls]),
-          .sched_reseg_grant    (reseg_grant[source][cls]),
-          .sched_reseg_flush    (flush[source][cls]),
-          .sched_reseg_tail_taken(tail_free[source]),
-          .sched_reseg_marked   ((cls == int'(CLS_CPL)) &&
-                                 (mark_reseg_marked[source] || stale_drop[source])),
-          .sched_reseg_drop     ((cls == int'(CLS_CPL)) &&
-                                 (mark_reseg_drop[source] || stale_reseg_drop[source])),
-          .sched_reseg_armed    ((cls != int'(CLS_CPL)) || mark_reseg_armed[source]),
-          .issue_reseg_part_busy(part_busy[source]),
-          .prefetch_reseg_second_valid(second_valid[source][cls]),
-          .prefetch_reseg_second(second_head[source][cls]),
-          .reseg_piece          (head_piece[source][cls]),
-          .reseg_data_need      (head_data_need[source][cls]),
-          .reseg_cost           (head_cost[source][cls]),
-          .reseg_read_span      (head_read_span[source][cls]),
-          .reseg_hold           (head_hold[source][cls]),
-          .reseg_pop            (head_absorb[source][cls]),
-          .reseg_tail_free_valid(tail_free_valid[source][cls]),
-          .reseg_tail_free_idx  (tail_free_idx[source][cls]),
-          .reseg_tail_held      (tail_held[source][cls])
-        );
-      end
-    end else begin : g_internal
-      // the internal source leaves no tail
-      logic unused_part_busy;
-      assign unused_part_busy = part_busy[source];
-      assign egr_cbuf_pop_valid[source] = 1'b0;
-      assign egr_cbuf_pop_class[source] = CLS_P;
-      assign head_valid[source] = '0;
-      assign class_empty[source] = '1;
-      assign head_desc[source] = '0;
-      assign head_idx[source] = '0;
-      assign head_load[source] = '0;
-      assign head_valid_next[source] = '0;
-      assign head_next[source] = '0;
-      assign head_select[source] = {NUM_CLASSES{HEAD_KEEP}};
-      assign head_stamp[source] = '0;
-      assign head_order_free[source] = '0;
-      assign second_stamp[source] = '0;
-      assign second_order_free[source] = '0;
-      assign second_valid[source] = '0;
-      assign second_head[source] = '0;
-      assign return_stamp[source] = '0;
-      assign return_order_free[source] = '0;
-      assign head_piece[source] = '0;
-      assign head_data_need[source] = '0;
-      assign head_cost[source] = '0;
-      assign head_read_span[source] = '0;
-      assign head_hold[source] = '0;
-      assign head_absorb[source] = '0;
-      assign tail_free_valid[source] = '0;
-      assign tail_free_idx[source] = '0;
-      assign tail_held[source] = '0;
-    end
-  end
+  kntb_egress_heads #(
+      .PORT(PORT)
+  ) u_heads (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctl_heads_max_payload  (max_payload_q),
+    .ctl_heads_max_read     (max_read_q),
+    .ctl_heads_rcb_128      (rcb_128_q),
+    .cbuf_egr_voq_nonempty  (cbuf_egr_voq_nonempty),
+    .egr_cbuf_pop_valid     (egr_cbuf_pop_valid),
+    .egr_cbuf_pop_class     (egr_cbuf_pop_class),
+    .cbuf_egr_pop_credit    (cbuf_egr_pop_credit),
+    .cbuf_egr_desc_valid    (cbuf_egr_desc_valid),
+    .cbuf_egr_desc_empty    (cbuf_egr_desc_empty),
+    .cbuf_egr_desc_class    (cbuf_egr_desc_class),
+    .cbuf_egr_desc_idx      (cbuf_egr_desc_idx),
+    .cbuf_egr_desc          (cbuf_egr_desc),
+    .sched_heads_pop        (head_pop),
+    .sched_heads_advance    (head_advance),
+    .sched_heads_grant      (reseg_grant),
+    .purge_heads_flush      (flush),
+    .purge_heads_tail_free  (tail_free),
+    .purge_heads_marked     (mark_reseg_marked),
+    .purge_heads_drop       (mark_reseg_drop),
+    .purge_heads_armed      (mark_reseg_armed),
+    .stale_heads_drop       (stale_drop),
+    .stale_heads_reseg_drop (stale_reseg_drop),
+    .issue_heads_part_busy  (part_busy),
+    .heads_valid            (head_valid),
+    .heads_class_empty      (class_empty),
+    .heads_desc             (head_desc),
+    .heads_idx              (head_idx),
+    .heads_load             (head_load),
+    .heads_valid_next       (head_valid_next),
+    .heads_select           (head_select),
+    .heads_stamp            (head_stamp),
+    .heads_order_free       (head_order_free),
+    .heads_second_stamp     (second_stamp),
+    .heads_second_order_free(second_order_free),
+    .heads_return_stamp     (return_stamp),
+    .heads_return_order_free(return_order_free),
+    .heads_piece            (head_piece),
+    .heads_data_need        (head_data_need),
+    .heads_cost             (head_cost),
+    .heads_read_span        (head_read_span),
+    .heads_hold             (head_hold),
+    .heads_absorb           (head_absorb),
+    .heads_tail_free_valid  (tail_free_valid),
+    .heads_tail_free_idx    (tail_free_idx),
+    .heads_tail_held        (tail_held)
+  );
 
   // internal source
   kntb_egress_prefetch_internal u_prefetch_internal (
@@ -526,107 +442,34 @@ module kntb_egress
 
   // own-port entries and fields other units use
   logic unused_inputs;
-  assign unused_inputs = ^{regs_egr_cfg,
-                           cbuf_egr_voq_nonempty[PORT],
-                           cbuf_egr_pop_credit[PORT],
-                           cbuf_egr_desc_valid[PORT],
-                           cbuf_egr_desc_empty[PORT],
-                           cbuf_egr_desc_class[PORT],
-                           cbuf_egr_desc_idx[PORT],
-                           cbuf_egr_desc[PORT],
-                           head_load[PORT],
-                           head_next[PORT],
-                           second_valid[PORT],
-                           second_head[PORT],
-                           mark_reseg_armed[PORT],
-                           tail_free[PORT],
-                           flush[PORT],
-                           reseg_grant[PORT],
-                           head_advance[PORT],
-                           mark_reseg_marked[PORT],
-                           mark_reseg_drop[PORT],
-                           stale_reseg_drop[PORT]};
+  assign unused_inputs = ^{regs_egr_cfg, head_load[PORT]};
 
   // tracker allocation
-  // The tracker's offer is registered here and the allocation leaves a flop, so the tracker has
-  // not seen the grants of the two cycles before. The grant then takes the FIFO entry and the
-  // availability that leave room for them, and ignores head_next of their sources.
-  // The grant reads its own copy of the valid and source, to keep the port load off the grant.
-  assign alloc_grant = grant_valid && !grant_internal && (grant_class == CLS_NP);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      avail_q <= '0;
-      avail_second_q <= '0;
-      avail_third_q <= '0;
-      head_next_q <= '0;
-      free_tag_q <= '0;
-      second_tag_q <= '0;
-      third_tag_q <= '0;
-    end else begin
-      avail_q <= trk_egr_avail;
-      avail_second_q <= trk_egr_avail_second;
-      avail_third_q <= trk_egr_avail_third;
-      head_next_q <= trk_egr_head_next;
-      free_tag_q <= trk_egr_free_tag;
-      second_tag_q <= trk_egr_second_tag;
-      third_tag_q <= trk_egr_third_tag;
-    end
-  end
-
-  always_comb begin
-    alloc_pending = '0;
-    alloc_pending[alloc_older_source_q] = alloc_older_valid_q;
-    alloc_pending[alloc_source_q] = alloc_pending[alloc_source_q] || alloc_valid_q;
-  end
-
-  assign head_next_granted = head_next_q & ~alloc_pending;
-
-  always_comb begin
-    case ({alloc_older_valid_q, alloc_valid_q})
-      2'b00: begin
-        avail_granted = avail_q;
-        tag_granted = free_tag_q;
-      end
-      2'b11: begin
-        avail_granted = avail_third_q;
-        tag_granted = third_tag_q;
-      end
-      default: begin
-        avail_granted = avail_second_q;
-        tag_granted = second_tag_q;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_valid_q <= 1'b0;
-      alloc_source_q <= '0;
-      alloc_older_valid_q <= 1'b0;
-      alloc_older_source_q <= '0;
-      egr_trk_alloc_valid <= 1'b0;
-      egr_trk_alloc_entry <= '0;
-    end else begin
-      alloc_valid_q <= alloc_grant;
-      alloc_older_valid_q <= alloc_valid_q;
-      alloc_older_source_q <= alloc_source_q;
-      egr_trk_alloc_valid <= alloc_grant;
-      if (alloc_grant) begin
-        alloc_source_q <= grant_source;
-        egr_trk_alloc_entry.source <= grant_source;
-        egr_trk_alloc_entry.requester_id <= grant_desc.requester_id;
-        egr_trk_alloc_entry.tag <= grant_desc.tag;
-        egr_trk_alloc_entry.lower_addr <= grant_read_span.lower_addr;
-        egr_trk_alloc_entry.byte_count <= grant_read_span.byte_count;
-        egr_trk_alloc_entry.attr <= grant_desc.attr;
-        egr_trk_alloc_entry.tc <= grant_desc.tc;
-        egr_trk_alloc_entry.chain_first <= grant_piece.chain_first;
-        egr_trk_alloc_entry.chain_last <= grant_piece.last;
-        egr_trk_alloc_entry.sub_bytes <= grant_piece.sub_bytes;
-      end
-    end
-  end
+  kntb_egress_alloc u_alloc (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .trk_egr_avail            (trk_egr_avail),
+    .trk_egr_avail_second     (trk_egr_avail_second),
+    .trk_egr_avail_third      (trk_egr_avail_third),
+    .trk_egr_free_tag         (trk_egr_free_tag),
+    .trk_egr_second_tag       (trk_egr_second_tag),
+    .trk_egr_third_tag        (trk_egr_third_tag),
+    .trk_egr_head_next        (trk_egr_head_next),
+    .sched_alloc_valid        (grant_valid),
+    .sched_alloc_internal     (grant_internal),
+    .sched_alloc_source       (grant_source),
+    .sched_alloc_class        (grant_class),
+    .head_alloc_desc          (grant_desc),
+    .head_alloc_read_span     (grant_read_span),
+    .head_alloc_piece         (grant_piece),
+    .alloc_sched_avail        (avail_granted),
+    .alloc_sched_head_next    (head_next_granted),
+    .alloc_issue_tag          (tag_granted),
+    .egr_trk_alloc_valid      (egr_trk_alloc_valid),
+    .egr_trk_alloc_entry      (egr_trk_alloc_entry),
+    .egr_cbuf_split_take_valid(egr_cbuf_split_take_valid),
+    .egr_cbuf_split_take_cells(egr_cbuf_split_take_cells)
+  );
 
   // peer epochs for the stale drop and the completion marks
   // A descriptor of a new epoch needs many more cycles to reach the head than this register adds.
@@ -638,103 +481,37 @@ module kntb_egress
     end
   end
 
-  // reservation for the completions of a later sub-request
-  // The take is registered on its way to the buffer, which therefore counts it one cycle after
-  // the grant, and the scheduler also subtracts the take of the grant before.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_cbuf_split_take_valid <= 1'b0;
-      egr_cbuf_split_take_cells <= '0;
-    end else begin
-      egr_cbuf_split_take_valid <= alloc_grant && (grant_piece.reserve_cells != '0) &&
-          !head_next_granted[grant_source];
-      egr_cbuf_split_take_cells <= grant_piece.reserve_cells;
-    end
-  end
-
-  // stall score per class
-  always_comb begin
-    class_stall = '0;
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      class_stall = class_stall | credit_stall[source];
-    end
-  end
-
-  kntb_sched_stall u_stall (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .regs_stall_weight   (stall_weight_q),
-    .regs_stall_threshold(stall_threshold_q),
-    .sched_stall_held    (class_stall),
-    .ctn_stall_clear     (unavail_q[PORT]),
-    .ntb_ctl_tx_valid    (ntb_ctl_tx_valid),
-    .ctl_ntb_tx_ready    (ctl_ntb_tx_ready),
-    .ntb_ctl_tx_sop      (ntb_ctl_tx_sop),
-    .ntb_ctl_tx_hdr      (ntb_ctl_tx_hdr),
-    .egr_ctn_stall       (egr_ctn_stall)
-  );
-
-  // statistics of every piece as the data side takes it, in grant order
-  assign piece_taken = issue_valid && xmit_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_stats_valid  <= 1'b0;
-      egr_stats_source <= '0;
-      egr_stats_bytes  <= '0;
-      egr_stats_stall  <= '0;
-    end else begin
-      egr_stats_valid  <= piece_taken && !issue_discard;
-      egr_stats_source <= issue_piece.source;
-      egr_stats_bytes  <= '0;
-      if (piece_taken && tlp_has_data(issue_piece.hdr.tlp_type)) begin
-        egr_stats_bytes <= STATS_BYTES_W'({length_dws(issue_piece.hdr.length), 2'b00});
-      end
-      for (int source = 0; source < NUM_PORTS; source++) begin
-        egr_stats_stall[source] <= |credit_stall[source];
-      end
-    end
-  end
-
-  // final header, of the granted piece or the rest of a purged head, which
-  // like a grant is offered only while the issue stage has room
-  assign issue_load_valid = grant_valid || (discard_valid && issue_ready);
-  assign issue_load_source = discard_valid ? discard_source : grant_source;
-  assign issue_load_class = discard_valid ? discard_class : grant_class;
-  assign issue_load_desc = discard_valid ? discard_desc : grant_desc;
-  assign issue_load_idx = discard_valid ? discard_idx : grant_idx;
-  assign issue_load_piece = discard_valid ? discard_piece : grant_piece;
-
-  kntb_reseg_issue u_issue (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctl_issue_port_cfg  (ctl_egr_port_cfg),
-    .sched_issue_valid   (issue_load_valid),
-    .sched_issue_source  (issue_load_source),
-    .sched_issue_class   (issue_load_class),
-    .sched_issue_internal(grant_internal),
-    .head_issue_desc     (issue_load_desc),
-    .head_issue_idx      (issue_load_idx),
-    .head_issue_piece    (issue_load_piece),
-    .local_issue_tlp     (internal_tlp),
-    .trk_issue_tag       (tag_granted),
-    .issue_sched_ready   (issue_ready),
-    .issue_xmit_valid    (issue_valid),
-    .issue_xmit_piece    (issue_piece),
-    .xmit_issue_ready    (xmit_ready),
-    .xmit_issue_part_done(part_done),
-    .issue_reseg_part_busy(part_busy)
-  );
-
-  // data side
-  kntb_egress_xmit #(
+  // issue stage, data side, transmit stop, stall score and statistics
+  kntb_egress_output #(
       .PORT(PORT)
-  ) u_xmit (
+  ) u_output (
     .clk                        (clk),
     .rst_n                      (rst_n),
-    .sched_xmit_valid           (issue_valid),
-    .sched_xmit_piece           (issue_piece),
-    .xmit_sched_ready           (xmit_ready),
+    .ctl_egr_port_cfg           (ctl_egr_port_cfg),
+    .regs_output_stall_weight   (stall_weight_q),
+    .regs_output_stall_threshold(stall_threshold_q),
+    .sched_output_valid         (grant_valid),
+    .sched_output_source        (grant_source),
+    .sched_output_class         (grant_class),
+    .sched_output_internal      (grant_internal),
+    .head_output_desc           (grant_desc),
+    .head_output_idx            (grant_idx),
+    .head_output_piece          (grant_piece),
+    .local_output_tlp           (internal_tlp),
+    .alloc_output_tag           (tag_granted),
+    .purge_output_discard_valid (discard_valid),
+    .purge_output_discard_source(discard_source),
+    .purge_output_discard_class (discard_class),
+    .purge_output_discard_desc  (discard_desc),
+    .purge_output_discard_idx   (discard_idx),
+    .purge_output_discard_piece (discard_piece),
+    .output_sched_ready         (issue_ready),
+    .output_reseg_part_busy     (part_busy),
+    .ctn_output_fenced          (fenced_q),
+    .local_output_read          (egr_local_pop && local_egr_read),
+    .msix_output_pop            (egr_msix_pop),
+    .sched_output_credit_stall  (credit_stall),
+    .ctn_output_stall_clear     (unavail_q[PORT]),
     .egr_cbuf_rd_valid          (egr_cbuf_rd_valid),
     .egr_cbuf_rd_ptr            (egr_cbuf_rd_ptr),
     .egr_cbuf_rd_tag            (egr_cbuf_rd_tag),
@@ -744,43 +521,25 @@ module kntb_egress
     .cbuf_egr_rd_tag            (cbuf_egr_rd_tag),
     .cbuf_egr_rd_data           (cbuf_egr_rd_data),
     .cbuf_egr_rd_uncorrectable  (cbuf_egr_rd_uncorrectable),
-    .egr_cbuf_free_valid        (xmit_free_valid),
-    .egr_cbuf_free_idx          (xmit_free_idx),
-    .egr_cbuf_free_answer       (xmit_free_answer),
-    .egr_cbuf_free_cells        (xmit_free_cells),
-    .egr_cbuf_free_lead         (xmit_free_lead),
-    .ntb_ctl_tx_valid           (xmit_tx_valid),
-    .ntb_ctl_tx_data            (xmit_tx_data),
-    .ntb_ctl_tx_sop             (xmit_tx_sop),
-    .ntb_ctl_tx_hdr             (xmit_tx_hdr),
-    .ctl_ntb_tx_ready           (xmit_tx_ready),
-    .xmit_regs_err              (egr_regs_err)
-  );
-
-  // transmit stop and discarded pieces
-  kntb_egress_stop u_stop (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ctn_stop_fenced    (fenced_q),
-    .issue_stop_load    (issue_load_valid && issue_ready),
-    .issue_stop_discard (discard_valid),
-    .issue_stop_read    (egr_local_pop && local_egr_read),
-    .issue_stop_msix    (egr_msix_pop),
-    .issue_stop_take    (piece_taken),
-    .stop_issue_discard (issue_discard),
-    .xmit_tx_valid      (xmit_tx_valid),
-    .xmit_tx_data       (xmit_tx_data),
-    .xmit_tx_sop        (xmit_tx_sop),
-    .xmit_tx_hdr        (xmit_tx_hdr),
-    .xmit_tx_ready      (xmit_tx_ready),
-    .ntb_ctl_tx_valid   (ntb_ctl_tx_valid),
-    .ntb_ctl_tx_data    (ntb_ctl_tx_data),
-    .ntb_ctl_tx_sop     (ntb_ctl_tx_sop),
-    .ntb_ctl_tx_hdr     (ntb_ctl_tx_hdr),
-    .ctl_ntb_tx_ready   (ctl_ntb_tx_ready),
-    .stop_regs_read_drop(egr_regs_read_drop),
-    .stop_regs_msix_drop(egr_regs_msix_drop),
-    .stop_sched_refund  (stop_refund)
+    .output_purge_free_valid    (xmit_free_valid),
+    .output_purge_free_idx      (xmit_free_idx),
+    .output_purge_free_answer   (xmit_free_answer),
+    .output_purge_free_cells    (xmit_free_cells),
+    .output_purge_free_lead     (xmit_free_lead),
+    .ntb_ctl_tx_valid           (ntb_ctl_tx_valid),
+    .ntb_ctl_tx_data            (ntb_ctl_tx_data),
+    .ntb_ctl_tx_sop             (ntb_ctl_tx_sop),
+    .ntb_ctl_tx_hdr             (ntb_ctl_tx_hdr),
+    .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
+    .output_sched_refund        (stop_refund),
+    .egr_ctn_stall              (egr_ctn_stall),
+    .egr_stats_valid            (egr_stats_valid),
+    .egr_stats_source           (egr_stats_source),
+    .egr_stats_bytes            (egr_stats_bytes),
+    .egr_stats_stall            (egr_stats_stall),
+    .egr_regs_err               (egr_regs_err),
+    .egr_regs_read_drop         (egr_regs_read_drop),
+    .egr_regs_msix_drop         (egr_regs_msix_drop)
   );
 
   // purges, marks, cancels and buffer frees
@@ -878,13 +637,6 @@ module kntb_egress
     .stale_reseg_drop       (stale_reseg_drop),
     .egr_regs_stale_drop    (egr_regs_stale_drop)
   );
-
-  // a partial free leaves the data side toward the purge flop in this cycle
-  always_comb begin
-    for (int source = 0; source < NUM_PORTS; source++) begin
-      part_done[source] = xmit_free_valid[source] && (xmit_free_lead[source] != '0);
-    end
-  end
 
   always_comb begin
     grant_convert = 1'b0;

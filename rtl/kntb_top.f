@@ -52,6 +52,9 @@ rtl/kntb_egress_stop.sv
 rtl/kntb_egress_purge.sv
 rtl/kntb_egress_mark.sv
 rtl/kntb_egress_stale.sv
+rtl/kntb_egress_heads.sv
+rtl/kntb_egress_alloc.sv
+rtl/kntb_egress_output.sv
 rtl/kntb_egress.sv
 rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_first.sv

@@ -1604,9 +1604,9 @@ module kntb_egress_tb;
 
       // pieces toward the data side, then the transmit port
       // the rest of a purged head is read by the data side and never sent
-      if (u_dut.issue_valid && u_dut.xmit_ready && u_dut.issue_discard) discards_taken++;
-      if (u_dut.issue_valid && u_dut.xmit_ready && !u_dut.issue_discard) begin
-        check_issue(u_dut.issue_piece);
+      if (u_dut.u_output.piece_taken && u_dut.u_output.issue_discard) discards_taken++;
+      if (u_dut.u_output.piece_taken && !u_dut.u_output.issue_discard) begin
+        check_issue(u_dut.u_output.issue_piece);
         pieces_taken++;
       end
       if (ntb_ctl_tx_valid && ctl_ntb_tx_ready) begin

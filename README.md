@@ -141,7 +141,7 @@ one of the two simulators. Every output goes to `build/`.
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed, faults found by
 review and by reasoning (items 3, 14 and 16) have no fix, one test misses the containment figure (item 17), and the
-files in item 11 are not yet split.
+file in item 11 is not yet split.
 
 1. Timing is not closed. The full design's worst slack before repair is -244.9 ps against the -174 ps limit, with
    at least 200 endpoints beyond it (the report lists 210, all beyond), and the layout estimate meets the clock by
@@ -198,8 +198,8 @@ files in item 11 are not yet split.
     completions reached the host before the block gets nothing more and ends by the host's own completion
     timeout. Sub-requests of a read that has already ended can still leave toward the completer when they were
     granted before the cancel reached the egress. Their completions are discarded.
-11. Two files are still past about 600 lines of logic: `kntb_tracker.sv` (787 lines that are neither blank nor a
-    comment) and `kntb_egress.sv` (800). The two job blocks of the tracker engine are still written twice.
+11. One file is still past about 600 lines of logic: `kntb_tracker.sv` (787 lines that are neither blank nor a
+    comment). The two job blocks of the tracker engine are still written twice.
 12. `.ci/run` is above the half-hour aim. In a clean-clone run of this build's tests with an empty home on this
     machine, the whole run took 54 minutes, most of it in the 324 test runs, whose top-level runs in both
     simulators share the eight processors. A round of a containment sweep that hangs ends at a step watchdog of
