@@ -703,6 +703,13 @@ covers one piece. A source that leaves the turn with nothing eligible loses its 
 grant of each piece, and returns are seen by the compare in the cycle after they arrive. Token refills enter one cycle
 after they are registered, a rate of 0 disables the bucket, and tokens can exceed the depth by at most two refills.
 
+``ctl_ntb_link_up`` and ``ctl_ntb_hot_reset`` of the port are registered on entry as one restart bit, set while the
+link is down or hot reset is high. While it is set, the scheduler holds the header and data credits of every class
+that is not infinite at zero, so they are zero from the second cycle after a link-down or hot-reset event, and the
+increments of the cycles from the event up to the first cycle after it has ended are lost. This is the restart of
+flow control that the interface specifies. The credits of the TLPs that the stop removes are dealt with under
+"Transmit stop".
+
 Re-segmentation
 ~~~~~~~~~~~~~~~
 
@@ -1065,6 +1072,12 @@ never sees it. The stop gives those credits back, registered, in the cycle after
 increment per class that the scheduler adds to the controller's own. Discarded pieces were granted without credits
 and give nothing back. Without the refund every containment would lose the credits of the TLPs it removed, and a
 port contained often enough would stop sending completions for good.
+
+A link reset clears the credits instead, and a refund of a piece granted before it would add credits that the
+controller no longer counts. Each ring entry therefore carries a charged bit. It is set when the piece is loaded,
+unless the restart bit is set in that cycle, and every charged bit is cleared in each cycle in which the restart
+bit is set. Only a removed TLP whose entry holds the bit gives its credits back, and no refund leaves the stop in a cycle with
+the restart bit set. After a function-level reset alone every removed TLP still gives its credits back.
 
 Every piece that enters the issue stage carries a discard bit, a register-read mark (``local_egr_read``) and an
 interrupt-write mark (every TLP taken by ``egr_msix_pop``) in a ring of 32 entries, read when the piece leaves the

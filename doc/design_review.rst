@@ -809,9 +809,14 @@ given. It stays in the suite and in the known-issues list of the README.
        it removed itself. The interface does not say what the controller does with the credits of TLPs it had
        accepted and flushed at the link reset, so they are either granted twice or lost.
      - high
-     - No fix yet. The fix suggested is to state the controller's behaviour in the interface, or to clear the
-       transmit credits at a link reset and take the controller's initial grant after link up.
-     - No test yet
+     - The interface now states that a link down or hot reset restarts flow control: the controller discards the
+       TLPs it holds and those that start up to cycle 8, and grants its initial credits again after the event. The
+       egress holds its transmit credits at zero while the link is down or in hot reset and up to the first cycle
+       after, and a TLP that the stop removes gives its credits back only when it was granted after the last such
+       cycle.
+     - ``egress_unit`` (a link down and a hot reset with six writes waiting in the data side; 64 one-DW writes
+       sent on 64 credits granted after the event, while before the fix the bridge sent more than the controller
+       had granted and the test failed on exceeded header credits, in the first simulator)
    * - 88
      - The block paragraph shows the engine the head's remaining bytes from before the first late completion, while
        the engine copy rule writes the lookup's new count into the copy, so the two texts give different CAs for a

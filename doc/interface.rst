@@ -154,9 +154,23 @@ reset. The bridge returns its initial receive credits within 1,024 cycles after 
 before, and the controller model grants the bridge its transmit credits the same way. Receive credits come back as
 the bridge frees descriptors and cells, so a destination that stops taking TLPs eventually stops the credits of its
 source's class (per-destination caps, see the architecture). The bridge never sends a TLP without the credits for
-it unless the credit type is infinite. Transmit credits are kept across link down, hot reset and function-level
-reset of the port. A TLP that the bridge removes at the transmit port when the port is fenced (section
-Containment) uses no credit, so the controller must not count it.
+it unless the credit type is infinite. A TLP that the bridge removes at the transmit port when the port is fenced
+(section Containment) uses no credit, so the controller must not count it.
+
+A link-down event (falling edge of ``ctl_ntb_link_up[p]``) or a hot-reset event (rising edge of
+``ctl_ntb_hot_reset[p]``) restarts the flow control of the transmit side of port p. Counting the cycle in which the
+event appears on the pins as cycle 0, the following applies:
+
+* the controller discards every TLP of the bridge that it holds and has not sent, and every TLP that starts on the
+  transmit port of p from cycle 0 to cycle 8, and counts no credit for them. The transmit port of p starts no TLP
+  after cycle 8 until management releases p;
+* the bridge ignores every increment of ``ctl_ntb_tx_credit[p]`` from cycle 0 up to and including the first cycle
+  in which ``ctl_ntb_link_up[p]`` is high and ``ctl_ntb_hot_reset[p]`` is low again, and its transmit credits of
+  every class that is not infinite are zero from cycle 2 until it takes increments again;
+* the controller grants its initial transmit credits again, as increments, in the cycles after that first cycle
+  and not before cycle 9.
+
+A function-level reset leaves the transmit credits as they are. The infinite flags are static.
 
 Port configuration
 ------------------

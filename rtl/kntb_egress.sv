@@ -76,6 +76,8 @@ module kntb_egress
   input logic ctl_ntb_tx_ready,
   input kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit,
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite,
+  input logic ctl_ntb_link_up,
+  input logic ctl_ntb_hot_reset,
 
   // containment and statistics
   input logic ctn_egr_fenced,
@@ -144,6 +146,7 @@ module kntb_egress
   logic [NUM_PORTS-1:0][TB_RATE_W-1:0] sched_bucket_rate_q;
   logic [NUM_PORTS-1:0][TB_DEPTH_W-1:0] sched_bucket_depth_q;
   kntb_credit_infinite_t [NUM_CLASSES-1:0] credit_infinite_q;
+  logic credit_restart_q;
   logic grant_valid;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] grant;
   kntb_port_t grant_source;
@@ -203,8 +206,8 @@ module kntb_egress
   kntb_credit_refund_t [NUM_CLASSES-1:0] stop_refund;
   kntb_seq_t [NUM_PORTS-1:0] purge_retired;
 
-  // configuration and static credit flags, registered at the boundary so no
-  // grant path starts at a port
+  // configuration, static credit flags and link state, registered at the
+  // boundary so no grant path starts at a port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       max_payload_q <= '0;
@@ -216,6 +219,7 @@ module kntb_egress
       sched_bucket_rate_q <= '0;
       sched_bucket_depth_q <= '0;
       credit_infinite_q <= '0;
+      credit_restart_q <= 1'b0;
       purged_q <= '0;
       fenced_q <= 1'b0;
     end else begin
@@ -230,6 +234,7 @@ module kntb_egress
         sched_bucket_depth_q[source] <= regs_egr_cfg.port[PORT].bucket_depth[source];
       end
       credit_infinite_q <= ctl_ntb_tx_credit_infinite;
+      credit_restart_q <= !ctl_ntb_link_up || ctl_ntb_hot_reset;
       purged_q <= cbuf_egr_purged_posted;
       fenced_q <= ctn_egr_fenced;
     end
@@ -376,6 +381,7 @@ module kntb_egress
     .issue_sched_ready        (sched_ready),
     .ctl_sched_credit         (ctl_ntb_tx_credit),
     .ctl_sched_credit_infinite(credit_infinite_q),
+    .ctl_sched_restart        (credit_restart_q),
     .stop_sched_refund        (stop_refund),
     .sched_grant_valid        (grant_valid),
     .sched_grant              (grant),
@@ -508,6 +514,7 @@ module kntb_egress
     .output_sched_ready         (issue_ready),
     .output_reseg_part_busy     (part_busy),
     .ctn_output_fenced          (fenced_q),
+    .ctl_output_restart         (credit_restart_q),
     .local_output_read          (egr_local_pop && local_egr_read),
     .msix_output_pop            (egr_msix_pop),
     .sched_output_credit_stall  (credit_stall),

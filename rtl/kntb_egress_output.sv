@@ -31,6 +31,7 @@ module kntb_egress_output
 
   // marks of the transmit stop
   input logic ctn_output_fenced,
+  input logic ctl_output_restart,
   input logic local_output_read,
   input logic msix_output_pop,
 
@@ -187,6 +188,7 @@ module kntb_egress_output
     .clk                (clk),
     .rst_n              (rst_n),
     .ctn_stop_fenced    (ctn_output_fenced),
+    .ctl_stop_restart   (ctl_output_restart),
     .issue_stop_load    (issue_load_valid && issue_ready),
     .issue_stop_discard (purge_output_discard_valid),
     .issue_stop_read    (local_output_read),

@@ -5,6 +5,7 @@ module kntb_egress_stop
   input logic clk,
   input logic rst_n,
   input logic ctn_stop_fenced,
+  input logic ctl_stop_restart,
 
   // pieces entering and leaving the issue stage, with their discard flag
   input logic issue_stop_load,
@@ -43,6 +44,7 @@ module kntb_egress_stop
   logic [DISCARD_DEPTH-1:0] discard_q;
   logic [DISCARD_DEPTH-1:0] read_q;
   logic [DISCARD_DEPTH-1:0] msix_q;
+  logic [DISCARD_DEPTH-1:0] charged_q;
   logic [DISCARD_PTR_W-1:0] load_ptr_q;
   logic [DISCARD_PTR_W-1:0] take_ptr_q;
   logic [DISCARD_PTR_W-1:0] sent_ptr_q;
@@ -65,12 +67,17 @@ module kntb_egress_stop
       discard_q <= '0;
       read_q <= '0;
       msix_q <= '0;
+      charged_q <= '0;
     end else begin
+      if (ctl_stop_restart) begin
+        charged_q <= '0;
+      end
       if (issue_stop_load) begin
         load_ptr_q <= load_ptr_q + 1'b1;
         discard_q[load_ptr_q] <= issue_stop_discard;
         read_q[load_ptr_q] <= issue_stop_read;
         msix_q[load_ptr_q] <= issue_stop_msix;
+        charged_q[load_ptr_q] <= !ctl_stop_restart;
       end
       if (issue_stop_take) begin
         take_ptr_q <= take_ptr_q + 1'b1;
@@ -115,7 +122,7 @@ module kntb_egress_stop
         halves = halves - 1'b1;
       end else if (xmit_tx_sop[slot]) begin
         stopped = ctn_stop_fenced || discard_q[pointer];
-        slot_refund[slot] = ctn_stop_fenced && !discard_q[pointer];
+        slot_refund[slot] = ctn_stop_fenced && !discard_q[pointer] && charged_q[pointer];
         slot_read[slot] = read_q[pointer];
         slot_msix[slot] = msix_q[pointer];
         pointer = pointer + 1'b1;
@@ -133,7 +140,9 @@ module kntb_egress_stop
   // A tlp removed for the stop had its credits taken at its grant and never reaches the
   // controller, which keeps counting them as held by the bridge across the event. They are given
   // back to the scheduler, or every containment would lose them for good. Discarded pieces were
-  // granted without credits and give nothing back.
+  // granted without credits and give nothing back. A link reset restarts the flow control and
+  // clears the scheduler's credits, so a piece granted before it gives nothing back either, and no
+  // refund leaves in a cycle that clears them.
   always_comb begin
     refund = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -200,7 +209,7 @@ module kntb_egress_stop
       stop_regs_msix_drop <= '0;
       stop_sched_refund <= '0;
     end else begin
-      stop_sched_refund <= (xmit_tx_valid && xmit_tx_ready) ? refund : '0;
+      stop_sched_refund <= (xmit_tx_valid && xmit_tx_ready && !ctl_stop_restart) ? refund : '0;
       stop_regs_read_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_read & xmit_tx_sop & ~slot_keep : '0;
       stop_regs_msix_drop <= (xmit_tx_valid && xmit_tx_ready) ? slot_msix & xmit_tx_sop & ~slot_keep : '0;
       if (xmit_tx_valid && xmit_tx_ready) begin

@@ -22,6 +22,8 @@ module kntb_port_slice
     input logic ctl_ntb_tx_ready,
     input kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit,
     input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_ntb_tx_credit_infinite,
+    input logic ctl_ntb_link_up,
+    input logic ctl_ntb_hot_reset,
 
     // controller configuration
     input kntb_port_cfg_t [NUM_PORTS-1:0] ctl_ntb_port_cfg,
@@ -437,6 +439,8 @@ module kntb_port_slice
       .ctl_ntb_tx_ready          (ctl_ntb_tx_ready),
       .ctl_ntb_tx_credit         (ctl_ntb_tx_credit),
       .ctl_ntb_tx_credit_infinite(ctl_ntb_tx_credit_infinite),
+      .ctl_ntb_link_up           (ctl_ntb_link_up),
+      .ctl_ntb_hot_reset         (ctl_ntb_hot_reset),
       .ctn_egr_fenced            (ctn_fenced),
       .ctn_egr_unavail           (ctn_unavail),
       .ctn_egr_purge             (ctn_purge),

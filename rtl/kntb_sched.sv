@@ -21,6 +21,7 @@ module kntb_sched
   input kntb_credit_inc_t [NUM_CLASSES-1:0] ctl_sched_credit,
   input kntb_credit_infinite_t [NUM_CLASSES-1:0] ctl_sched_credit_infinite,
   input kntb_credit_refund_t [NUM_CLASSES-1:0] stop_sched_refund = '0,
+  input logic ctl_sched_restart = 1'b0,
 
   output logic sched_grant_valid,
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] sched_grant,
@@ -294,6 +295,8 @@ module kntb_sched
   end
 
   // credits, returns entering one cycle late
+  // A link reset restarts the flow control of the link, so the credits are held at zero until the
+  // controller grants its initial credits again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_hdr_q  <= '0;
@@ -302,6 +305,8 @@ module kntb_sched
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (ctl_sched_credit_infinite[cls].hdr) begin
           credit_hdr_q[cls] <= CREDIT_W'(ctl_sched_credit[cls].hdr);
+        end else if (ctl_sched_restart) begin
+          credit_hdr_q[cls] <= '0;
         end else if (grant_valid && (grant_class == kntb_class_e'(cls))) begin
           credit_hdr_q[cls] <= hdr_taken_sum[cls];
         end else begin
@@ -310,6 +315,8 @@ module kntb_sched
 
         if (ctl_sched_credit_infinite[cls].data) begin
           credit_data_q[cls] <= CREDIT_W'(ctl_sched_credit[cls].data);
+        end else if (ctl_sched_restart) begin
+          credit_data_q[cls] <= '0;
         end else if (grant_valid && (grant_class == kntb_class_e'(cls))) begin
           credit_data_q[cls] <= data_granted[cls];
         end else begin

@@ -250,6 +250,8 @@ module kntb_top
       .ctl_ntb_tx_ready          (ctl_ntb_tx_ready[port]),
       .ctl_ntb_tx_credit         (ctl_ntb_tx_credit[port]),
       .ctl_ntb_tx_credit_infinite(ctl_ntb_tx_credit_infinite[port]),
+      .ctl_ntb_link_up           (ctl_ntb_link_up[port]),
+      .ctl_ntb_hot_reset         (ctl_ntb_hot_reset[port]),
       .ctl_ntb_port_cfg          (ctl_ntb_port_cfg),
       .egr_cbuf_pop_valid        (egr_cbuf_pop_valid[port]),
       .egr_cbuf_pop_class        (egr_cbuf_pop_class[port]),

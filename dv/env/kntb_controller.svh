@@ -67,6 +67,14 @@ class kntb_controller;
   // synchronized reset still holds the bridge
   localparam int unsigned LOST_GRANT_CYCLES = 1;
   int unsigned lost_grants;
+  // A link down or hot reset restarts the flow control: the bridge's credits are void, the tlps that start in
+  // the cycles before its transmit stop are discarded, and the initial credits are granted again once the link
+  // is up, from the second cycle after both have ended and never before cycle 9 of the event.
+  localparam int unsigned RESTART_STOP_CYCLES = 8;
+  localparam int unsigned RESTART_GRANT_CYCLES = 9;
+  bit link_hold_driven;
+  longint restart_cycle;
+  longint relink_cycle;
   bit tx_ready_now;
   int unsigned credit_violations;
 
@@ -142,6 +150,9 @@ class kntb_controller;
     keep_credits = 1'b0;
     initial_granted = 1'b0;
     reset_release_cycle = -1;
+    link_hold_driven = 1'b0;
+    restart_cycle = -1;
+    relink_cycle = -1;
     tx_monitor.reset();
     rx_beats = 0;
     rx_two_start_beats = 0;
@@ -381,6 +392,8 @@ class kntb_controller;
     kntb_credit_infinite_t [NUM_CLASSES-1:0] infinite;
     int unsigned hdr_inc;
     int unsigned data_inc;
+    bit hold;
+    bit granting;
 
     grant = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -391,7 +404,29 @@ class kntb_controller;
     if (!vif.rst_n) begin
       tx_ready_now = 1'b0;
     end else begin
-      if (!initial_granted && reset_release_cycle >= 0 && cycle >= reset_release_cycle + credit_start_delay) begin
+      hold = !link_up || hot_reset;
+      if (hold && !link_hold_driven) begin
+        restart_cycle = cycle;
+        relink_cycle = -1;
+        initial_granted = 1'b0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          return_hdr[c] = 0;
+          return_data[c] = 0;
+          bridge_hdr_avail[c] = 0;
+          bridge_data_avail[c] = 0;
+        end
+      end
+      if (!hold && link_hold_driven) begin
+        relink_cycle = cycle;
+      end
+      link_hold_driven = hold;
+      if (restart_cycle < 0) begin
+        granting = reset_release_cycle >= 0 && cycle >= reset_release_cycle + credit_start_delay;
+      end else begin
+        granting = relink_cycle >= 0 && cycle > relink_cycle && cycle >= relink_cycle + credit_start_delay &&
+                   cycle >= restart_cycle + RESTART_GRANT_CYCLES;
+      end
+      if (!initial_granted && granting) begin
         initial_granted = 1'b1;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           return_hdr[c] += tx_hdr_capacity[c];
@@ -400,6 +435,10 @@ class kntb_controller;
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (withhold[c] || !percent(return_percent[c])) begin
+          continue;
+        end
+        // the bridge ignores increments until the initial credits after a link reset
+        if (restart_cycle >= 0 && !initial_granted) begin
           continue;
         end
         hdr_inc = (return_hdr[c] > HDR_INC_MAX) ? HDR_INC_MAX : int'(return_hdr[c]);
@@ -508,9 +547,10 @@ class kntb_controller;
     tx_beats++;
     last_tx_cycle = cycle;
 
-    // credits are charged at the start of each tlp
+    // credits are charged at the start of each tlp, except for those the controller discards at a link reset
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (vif.tx_sop[slot] !== 1'b1) begin
+      if (vif.tx_sop[slot] !== 1'b1 || link_hold_driven ||
+          (restart_cycle >= 0 && cycle <= restart_cycle + RESTART_STOP_CYCLES)) begin
         continue;
       end
       cls = tlp_class(vif.tx_hdr[slot].tlp_type);

@@ -16,6 +16,7 @@ module kntb_egress_tb;
   localparam int unsigned BURST_TLPS = 128;
   localparam int unsigned FENCE_STOP_CYCLES = 3;
   localparam int unsigned FENCE_LEAD_CYCLES = 5;
+  localparam int unsigned LINK_HOT_RESET_CYCLES = 21;
   localparam real BURST_RATE_MIN = 0.95;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned PREFETCH_FILL_EXTRA = 24;
@@ -87,6 +88,8 @@ module kntb_egress_tb;
   logic egr_ctn_stall;
   logic [NUM_PORTS-1:0] cbuf_egr_purged_posted;
   logic ctn_egr_fenced;
+  logic ctl_ntb_link_up;
+  logic ctl_ntb_hot_reset;
   logic [NUM_PORTS-1:0] ctn_egr_unavail;
   logic [NUM_PORTS-1:0] ctn_egr_purge;
   logic [NUM_PORTS-1:0] ctn_egr_purge_fence;
@@ -110,6 +113,8 @@ module kntb_egress_tb;
   logic [NUM_PORTS-1:0] ing_egr_contain_epoch_next;
   logic [NUM_PORTS-1:0] cbuf_egr_purged_posted_next;
   logic ctn_egr_fenced_next;
+  logic ctl_ntb_link_up_next;
+  logic ctl_ntb_hot_reset_next;
   logic [NUM_PORTS-1:0] ctn_egr_unavail_next;
   logic [NUM_PORTS-1:0] ctn_egr_purge_next;
   logic [NUM_PORTS-1:0] ctn_egr_purge_fence_next;
@@ -187,6 +192,8 @@ module kntb_egress_tb;
     .ctl_ntb_tx_ready           (ctl_ntb_tx_ready),
     .ctl_ntb_tx_credit          (ctl_ntb_tx_credit),
     .ctl_ntb_tx_credit_infinite (ctl_ntb_tx_credit_infinite),
+    .ctl_ntb_link_up            (ctl_ntb_link_up),
+    .ctl_ntb_hot_reset          (ctl_ntb_hot_reset),
     .ctn_egr_fenced             (ctn_egr_fenced),
     .ctn_egr_unavail            (ctn_egr_unavail),
     .ctn_egr_purge              (ctn_egr_purge),
@@ -336,6 +343,9 @@ module kntb_egress_tb;
   logic credit_hold[NUM_CLASSES];
   int credit_trickle[NUM_CLASSES];
   int credit_extra_hdr[NUM_CLASSES];
+  // link reset as driven in the last cycle, and the first cycle after it whose increments count
+  logic link_hold_driven = 1'b0;
+  logic link_probe_due = 1'b0;
   logic [NUM_PORTS-1:0] pop_block;
   logic shifted_completions;
   int cell_live[NUM_PORTS][NUM_CELLS];
@@ -1566,7 +1576,17 @@ module kntb_egress_tb;
   endtask
 
   // controller: credits come back some cycles after each tlp
+  // From a link reset to the first cycle after it ends the increments are driven but not counted,
+  // because the bridge must ignore them, and the first increment that counts again is never zero.
   task automatic controller_step();
+    logic hold_now;
+    hold_now = !ctl_ntb_link_up_next || ctl_ntb_hot_reset_next;
+    if (hold_now && !link_hold_driven) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        credit_given_hdr[c]  = credit_used_hdr[c];
+        credit_given_data[c] = credit_used_data[c];
+      end
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       int hdr_inc;
       int data_inc;
@@ -1590,11 +1610,22 @@ module kntb_egress_tb;
         hdr_inc = hdr_inc + 1;
         credit_extra_hdr[c]--;
       end
-      credit_given_hdr[c] += hdr_inc;
-      credit_given_data[c] += data_inc;
+      if (hold_now || link_hold_driven) begin
+        hdr_inc  = 3;
+        data_inc = 8;
+      end else begin
+        if (link_probe_due) begin
+          if (hdr_inc == 0) hdr_inc = 1;
+          if (data_inc == 0) data_inc = 1;
+        end
+        credit_given_hdr[c] += hdr_inc;
+        credit_given_data[c] += data_inc;
+      end
       ctl_ntb_tx_credit[c].hdr  <= HDR_CREDIT_INC_W'(hdr_inc);
       ctl_ntb_tx_credit[c].data <= DATA_CREDIT_INC_W'(data_inc);
     end
+    link_probe_due = link_hold_driven && !hold_now;
+    link_hold_driven = hold_now;
     ctl_ntb_tx_ready <= ($urandom_range(0, 99) < ready_percent);
   endtask
 
@@ -1854,6 +1885,8 @@ module kntb_egress_tb;
     ing_egr_contain_epoch <= ing_egr_contain_epoch_next;
     cbuf_egr_purged_posted <= cbuf_egr_purged_posted_next;
     ctn_egr_fenced <= ctn_egr_fenced_next;
+    ctl_ntb_link_up <= ctl_ntb_link_up_next;
+    ctl_ntb_hot_reset <= ctl_ntb_hot_reset_next;
     ctn_egr_unavail <= ctn_egr_unavail_next;
     ctn_egr_purge <= ctn_egr_purge_next;
     ctn_egr_purge_fence <= ctn_egr_purge_fence_next;
@@ -2132,6 +2165,80 @@ module kntb_egress_tb;
     $display("after the fence: %0d one-dw writes sent on %0d credits held", sent, held);
     if (sent != held)
       fail($sformatf("bridge sent %0d writes after the fence on the %0d credits it holds", sent, held));
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    wait_drain(20000);
+    drain_score();
+    stall_expected = 1'b0;
+  endtask
+
+  // Posted writes of source 1 are granted while their cell reads are held, so that they still
+  // wait in the data side at a link down or hot reset, and each is removed at the transmit port
+  // once the port is fenced. The event restarts the flow control, so the bridge must then hold
+  // exactly the credits granted after the event has ended, none of those it held before, none of
+  // the removed writes and none of the increments driven from the event to the first cycle after
+  // it. The hot reset ends before the writes are removed, so only the removal decides there. With
+  // credits withheld the bridge sends exactly that many one-dw writes.
+  task automatic link_reset_phase(input logic hot_reset);
+    int removed[$];
+    int held;
+    int sent_before;
+    int sent;
+    int cell_gnt_saved;
+    stall_expected = 1'b1;
+    wait_drain(20000);
+    repeat (64) @(cycle_done);
+
+    cell_gnt_saved = cell_gnt_percent;
+    cell_gnt_percent = 0;
+    for (int n = 0; n < 6; n++) begin
+      removed.push_back(id_of(1, serial_next));
+      enqueue(1, CLS_P, 16, 1'b0);
+    end
+    repeat (40) @(cycle_done);
+
+    // event, then the fence the containment unit raises a few cycles later
+    if (hot_reset) ctl_ntb_hot_reset_next = 1'b1;
+    else ctl_ntb_link_up_next = 1'b0;
+    repeat (3) @(cycle_done);
+    ctn_egr_fenced_next = 1'b1;
+    if (hot_reset) begin
+      repeat (LINK_HOT_RESET_CYCLES) @(cycle_done);
+      ctl_ntb_hot_reset_next = 1'b0;
+      repeat (40) @(cycle_done);
+    end else begin
+      repeat (FENCE_LEAD_CYCLES) @(cycle_done);
+    end
+    cell_gnt_percent = cell_gnt_saved;
+    repeat (300) @(cycle_done);
+    foreach (removed[i]) begin
+      if (!by_id.exists(removed[i])) fail("write sent although its cells were held until the fence");
+      else if (idx_busy[1][by_id[removed[i]].idx]) fail("write removed at the fence not freed");
+      by_id.delete(removed[i]);
+      outstanding--;
+      writes_sent[1]++;
+    end
+
+    // the link comes up, the controller grants its credits again and the port is released
+    ctl_ntb_link_up_next = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
+    repeat (40) @(cycle_done);
+    for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b1;
+    repeat (4) @(cycle_done);
+    ctn_egr_fenced_next = 1'b0;
+    repeat (10) @(cycle_done);
+
+    held = credit_given_hdr[CLS_P] - credit_used_hdr[CLS_P];
+    if (credit_given_data[CLS_P] - credit_used_data[CLS_P] < held)
+      held = credit_given_data[CLS_P] - credit_used_data[CLS_P];
+    sent_before = writes_sent[2];
+    for (int n = 0; n < held + 4; n++) enqueue(2, CLS_P, 1, 1'b0);
+    repeat (600) @(cycle_done);
+    sent = writes_sent[2] - sent_before;
+    $display("after the %s: %0d one-dw writes sent on %0d credits granted since",
+             hot_reset ? "hot reset" : "link down", sent, held);
+    if (sent != held)
+      fail($sformatf("bridge sent %0d writes after the link reset on the %0d credits granted since",
+                     sent, held));
     for (int c = 0; c < NUM_CLASSES; c++) credit_hold[c] = 1'b0;
     wait_drain(20000);
     drain_score();
@@ -3700,6 +3807,10 @@ module kntb_egress_tb;
     ctl_ntb_tx_ready = 1'b1;
     ctl_ntb_tx_credit = '0;
     ctl_ntb_tx_credit_infinite = '0;
+    ctl_ntb_link_up = 1'b1;
+    ctl_ntb_hot_reset = 1'b0;
+    ctl_ntb_link_up_next = 1'b1;
+    ctl_ntb_hot_reset_next = 1'b0;
     desc_gnt_allow = '1;
     cell_gnt_allow = '1;
     repeat (5) @(cycle_done);
@@ -3861,6 +3972,10 @@ module kntb_egress_tb;
     process::self().set_randstate(random_state);
     check_stats();
     fence_credit_phase();
+    random_state = process::self().get_randstate();
+    link_reset_phase(1'b0);
+    link_reset_phase(1'b1);
+    process::self().set_randstate(random_state);
     fence_phase();
     if (stale_drops.sum() != 1) fail($sformatf("%0d stale drops counted, 1 expected", stale_drops.sum()));
     $display("TEST PASSED");

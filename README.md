@@ -223,13 +223,11 @@ file in item 11 is not yet split.
     later than 2,048 cycles after the event, against the requirements' figure. The tests measure the figure with the
     reset values of the token buckets.
 16. Design review rows without a fix. Rows 79 to 81 and 86 to 95 were found in reviews of the changed sections and
-    have no test unless one is named. Row 78 (an interrupt write toward a blocked host sent after its release,
+    have no test unless one is named. Row 87 is fixed. Row 78 (an interrupt write toward a blocked host sent after its release,
     although the writes it was ordered behind were purged) is shown by `block_stale_msix`, which fails. Row 77 is
     not shown by the five `block_walk_abort_*` tests or `block_register_read_release`, which pass. The faults of
     high severity without a test are: the tracker's own fence walk waits until the ingress has passed on every header it held at
-    the fence, which the containment figure does not allow for (row 86, and the sum of row 91);
-    the interface does not say what the controller does with the credits of TLPs it had accepted and flushed at
-    a link down or hot reset, while the bridge keeps its transmit credits across them (row 87); and a flagged
+    the fence, which the containment figure does not allow for (row 86, and the sum of row 91), and a flagged
     completion that waits in the enqueue stages of its buffer across two releases of its port is taken for one of
     the current epoch and held until the next fence (row 89). Rows 88, 90, 93 and 94 are sound in the RTL as
     read, and the architecture now states what the RTL does. The medium rows are the containment figure of the fence purge of
