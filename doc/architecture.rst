@@ -956,8 +956,13 @@ A host whose egress sends at least one beat of a class per ``stall_weight`` cycl
 credits alone is never blocked while ``stall_threshold`` is at least ``stall_weight``, and sources that send to it are
 limited to its rate.
 
-``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle after the data
-side takes it, in grant order, with its payload bytes. Pieces of a purged head are not reported.
+``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report every TLP whose first beat the controller
+has taken, in grant order and one a cycle, with its payload bytes. The transmit stop keeps the source and bytes of
+each piece in its ring entry when the data side takes the piece. The entry is settled when its start is removed
+from a beat or when the controller takes the beat that holds it, and settled entries are reported in ring order, so
+two TLPs that start in one beat are reported in two cycles. A removed TLP and a piece of a purged head settle
+without a report. An entry is reported before the ring is loaded over it (``a_report_room``), so a report follows
+the controller's take by at most 34 cycles.
 ``egr_stats_stall[source]`` is set in every cycle in which some head of the source was held by credits alone.
 
 Purge
@@ -1762,8 +1767,8 @@ Statistics
 
 The statistics unit (``kntb_stats``) keeps the pair counters of the register manual (section Per-port management
 registers). Every input is registered on entry and every output leaves a flop. Each egress drives ``egr_stats_valid``,
-``egr_stats_source``, ``egr_stats_bytes`` and ``egr_stats_stall`` from a flop of its slice, so a piece is counted two
-cycles after its grant. A counter is kept as two 24-bit halves, and the upper half adds the registered carry of the
+``egr_stats_source``, ``egr_stats_bytes`` and ``egr_stats_stall`` from a flop of its slice, and reports a TLP once
+the controller has taken its first beat (section "Stall score and statistics"). A report is counted two cycles later. A counter is kept as two 24-bit halves, and the upper half adds the registered carry of the
 lower half one cycle later. The unit takes one read request per cycle without a ready signal and answers it exactly
 ``STATS_RD_LATENCY`` (3) cycles later. The request names the reader (hosts 0 to 3, management 4), the pair, the
 counter and the word. In the second cycle the counter is selected and registered with its pending carry, and in the

@@ -607,7 +607,10 @@ clear.
      - Bits 47:32 latched by the last ``STATS_LO`` read of management, whichever counter it was
 
 Counter c is 0 for payload bytes, 1 for TLPs and 2 for cycles in which the head of source s waited for the
-credits of d alone. Source d toward destination d counts the internal source of port d. The counters are 48 bits
+credits of d alone. Source d toward destination d counts the internal source of port d. A TLP that port d sends
+and its payload bytes are counted when the controller takes its first beat, so a TLP that the transmit stop removes
+at a containment of d is never counted, and each piece of a TLP that the bridge splits counts as one TLP. The count
+reaches the counter at most 40 cycles after that beat. The counters are 48 bits
 wide, count from reset and wrap. Software reads ``STATS_LO`` and then ``STATS_HI`` of the same counter and gets the
 48-bit value of the moment of the low read, even if the counter moved on between the two reads. Writes are ignored.
 Offsets with c = 3 are unmapped. Each read waits for the statistics unit, which takes a few cycles longer than a

@@ -83,9 +83,9 @@ module kntb_egress_output
   logic issue_ready;
   logic issue_valid;
   kntb_piece_t issue_piece;
-  logic issue_discard;
   logic xmit_ready;
   logic piece_taken;
+  logic [STATS_BYTES_W-1:0] piece_bytes;
   logic [NUM_CLASSES-1:0] class_stall;
 
   logic xmit_tx_valid;
@@ -181,8 +181,10 @@ module kntb_egress_output
     end
   end
 
-  // transmit stop and discarded pieces
+  // transmit stop, discarded pieces and statistics
   assign piece_taken = issue_valid && xmit_ready;
+  assign piece_bytes = tlp_has_data(issue_piece.hdr.tlp_type) ?
+      STATS_BYTES_W'({length_dws(issue_piece.hdr.length), 2'b00}) : '0;
 
   kntb_egress_stop u_stop (
     .clk                (clk),
@@ -194,7 +196,8 @@ module kntb_egress_output
     .issue_stop_read    (local_output_read),
     .issue_stop_msix    (msix_output_pop),
     .issue_stop_take    (piece_taken),
-    .stop_issue_discard (issue_discard),
+    .issue_stop_source  (issue_piece.source),
+    .issue_stop_bytes   (piece_bytes),
     .xmit_tx_valid      (xmit_tx_valid),
     .xmit_tx_data       (xmit_tx_data),
     .xmit_tx_sop        (xmit_tx_sop),
@@ -207,7 +210,10 @@ module kntb_egress_output
     .ctl_ntb_tx_ready   (ctl_ntb_tx_ready),
     .stop_regs_read_drop(egr_regs_read_drop),
     .stop_regs_msix_drop(egr_regs_msix_drop),
-    .stop_sched_refund  (output_sched_refund)
+    .stop_sched_refund  (output_sched_refund),
+    .stop_stats_valid   (egr_stats_valid),
+    .stop_stats_source  (egr_stats_source),
+    .stop_stats_bytes   (egr_stats_bytes)
   );
 
   // stall score per class
@@ -232,20 +238,11 @@ module kntb_egress_output
     .egr_ctn_stall       (egr_ctn_stall)
   );
 
-  // statistics of every piece as the data side takes it, in grant order
+  // credit stalls of every source
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egr_stats_valid  <= 1'b0;
-      egr_stats_source <= '0;
-      egr_stats_bytes  <= '0;
-      egr_stats_stall  <= '0;
+      egr_stats_stall <= '0;
     end else begin
-      egr_stats_valid  <= piece_taken && !issue_discard;
-      egr_stats_source <= issue_piece.source;
-      egr_stats_bytes  <= '0;
-      if (piece_taken && tlp_has_data(issue_piece.hdr.tlp_type)) begin
-        egr_stats_bytes <= STATS_BYTES_W'({length_dws(issue_piece.hdr.length), 2'b00});
-      end
       for (int source = 0; source < NUM_PORTS; source++) begin
         egr_stats_stall[source] <= |sched_output_credit_stall[source];
       end

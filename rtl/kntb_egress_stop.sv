@@ -13,7 +13,8 @@ module kntb_egress_stop
   input logic issue_stop_read,
   input logic issue_stop_msix,
   input logic issue_stop_take,
-  output logic stop_issue_discard,
+  input kntb_port_t issue_stop_source,
+  input logic [STATS_BYTES_W-1:0] issue_stop_bytes,
 
   // beats of the data side
   input logic xmit_tx_valid,
@@ -33,11 +34,16 @@ module kntb_egress_stop
   output logic [NUM_SLOTS-1:0] stop_regs_msix_drop,
 
   // credits of granted tlps removed from a beat
-  output kntb_credit_refund_t [NUM_CLASSES-1:0] stop_sched_refund
+  output kntb_credit_refund_t [NUM_CLASSES-1:0] stop_sched_refund,
+
+  // every tlp the controller took, in grant order
+  output logic stop_stats_valid,
+  output kntb_port_t stop_stats_source,
+  output logic [STATS_BYTES_W-1:0] stop_stats_bytes
 );
 
-  // The ring covers the issue stage, the piece queue of the data side and
-  // the pieces its packer holds.
+  // The ring covers the issue stage, the piece queue of the data side, the
+  // pieces its packer holds and the starts waiting for their statistics.
   localparam int unsigned DISCARD_DEPTH = 32;
   localparam int unsigned DISCARD_PTR_W = $clog2(DISCARD_DEPTH);
 
@@ -45,6 +51,14 @@ module kntb_egress_stop
   logic [DISCARD_DEPTH-1:0] read_q;
   logic [DISCARD_DEPTH-1:0] msix_q;
   logic [DISCARD_DEPTH-1:0] charged_q;
+  kntb_port_t [DISCARD_DEPTH-1:0] source_q;
+  logic [DISCARD_DEPTH-1:0][STATS_BYTES_W-1:0] bytes_q;
+  logic [DISCARD_DEPTH-1:0] settled_q;
+  logic [DISCARD_DEPTH-1:0] sent_q;
+  logic [DISCARD_PTR_W-1:0] report_ptr_q;
+  logic [NUM_SLOTS-1:0][DISCARD_PTR_W-1:0] slot_entry;
+  logic [NUM_SLOTS-1:0][DISCARD_PTR_W-1:0] tx_entry_q;
+  logic tx_taken;
   logic [DISCARD_PTR_W-1:0] load_ptr_q;
   logic [DISCARD_PTR_W-1:0] take_ptr_q;
   logic [DISCARD_PTR_W-1:0] sent_ptr_q;
@@ -85,8 +99,6 @@ module kntb_egress_stop
     end
   end
 
-  assign stop_issue_discard = discard_q[take_ptr_q];
-
   // transmit stop
   // Pieces granted before the fence can wait in the data side for their
   // cells for tens of cycles. Every TLP that starts in a beat loaded while
@@ -114,6 +126,7 @@ module kntb_egress_stop
     slot_read = '0;
     slot_msix = '0;
     slot_refund = '0;
+    slot_entry = '0;
 
     // lower half, then upper half
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -125,6 +138,7 @@ module kntb_egress_stop
         slot_refund[slot] = ctn_stop_fenced && !discard_q[pointer] && charged_q[pointer];
         slot_read[slot] = read_q[pointer];
         slot_msix[slot] = msix_q[pointer];
+        slot_entry[slot] = pointer;
         pointer = pointer + 1'b1;
         slot_keep[slot] = !stopped;
         halves = tlp_halves(xmit_tx_hdr[slot].tlp_type, xmit_tx_hdr[slot].length) - 1'b1;
@@ -178,6 +192,7 @@ module kntb_egress_stop
       ntb_ctl_tx_valid <= 1'b0;
       tx_valid_q <= 1'b0;
       ntb_ctl_tx_sop <= '0;
+      tx_entry_q <= '0;
     end else begin
       if (tx_register_ready) begin
         ntb_ctl_tx_valid <= tx_load;
@@ -185,6 +200,7 @@ module kntb_egress_stop
       end
       if (tx_load) begin
         ntb_ctl_tx_sop <= xmit_tx_sop & slot_keep;
+        tx_entry_q <= slot_entry;
       end
     end
   end
@@ -216,6 +232,50 @@ module kntb_egress_stop
         open_halves_q <= open_halves_next;
         open_stopped_q <= open_stopped_next;
         sent_ptr_q <= sent_ptr_next;
+      end
+    end
+  end
+
+  // statistics
+  // A tlp is counted once the controller has taken its first beat, so a tlp that the stop removes
+  // is never counted. Two tlps can start in one beat, and the statistics take one a cycle, so
+  // every entry is settled when its start is removed or taken and reported from the ring in
+  // order. The entry is not loaded again before it is reported, which the checker asserts.
+  always_ff @(posedge clk) begin
+    if (issue_stop_take) begin
+      source_q[take_ptr_q] <= issue_stop_source;
+      bytes_q[take_ptr_q] <= issue_stop_bytes;
+    end
+  end
+
+  assign tx_taken = ntb_ctl_tx_valid && ctl_ntb_tx_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+      sent_q <= '0;
+      report_ptr_q <= '0;
+      stop_stats_valid <= 1'b0;
+      stop_stats_source <= '0;
+      stop_stats_bytes <= '0;
+    end else begin
+      stop_stats_valid <= 1'b0;
+      if (settled_q[report_ptr_q]) begin
+        settled_q[report_ptr_q] <= 1'b0;
+        report_ptr_q <= report_ptr_q + 1'b1;
+        stop_stats_valid <= sent_q[report_ptr_q];
+        stop_stats_source <= source_q[report_ptr_q];
+        stop_stats_bytes <= bytes_q[report_ptr_q];
+      end
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (xmit_tx_valid && xmit_tx_ready && xmit_tx_sop[slot] && !slot_keep[slot]) begin
+          settled_q[slot_entry[slot]] <= 1'b1;
+          sent_q[slot_entry[slot]] <= 1'b0;
+        end
+        if (tx_taken && ntb_ctl_tx_sop[slot]) begin
+          settled_q[tx_entry_q[slot]] <= 1'b1;
+          sent_q[tx_entry_q[slot]] <= 1'b1;
+        end
       end
     end
   end

@@ -20,6 +20,7 @@ module kntb_egress_stop_checker
   input logic [PTR_W-1:0] load_ptr_q,
   input logic [PTR_W-1:0] take_ptr_q,
   input logic [PTR_W-1:0] sent_ptr_q,
+  input logic report_step,
   input logic ntb_ctl_tx_valid,
   input kntb_beat_t ntb_ctl_tx_data,
   input logic [NUM_SLOTS-1:0] ntb_ctl_tx_sop,
@@ -31,6 +32,7 @@ module kntb_egress_stop_checker
 
   logic [PTR_W:0] pending_q;
   logic [PTR_W:0] untaken_q;
+  logic [PTR_W:0] unreported_q;
   logic [1:0] starts;
 
   assign starts = (xmit_tx_valid && xmit_tx_ready) ? 2'($countones(xmit_tx_sop)) : 2'd0;
@@ -40,14 +42,23 @@ module kntb_egress_stop_checker
     if (!rst_n) begin
       pending_q <= '0;
       untaken_q <= '0;
+      unreported_q <= '0;
     end else begin
       pending_q <= pending_q + (PTR_W + 1)'(issue_stop_load) - (PTR_W + 1)'(starts);
       untaken_q <= untaken_q + (PTR_W + 1)'(issue_stop_load) - (PTR_W + 1)'(issue_stop_take);
+      unreported_q <= unreported_q + (PTR_W + 1)'(issue_stop_load) - (PTR_W + 1)'(report_step);
     end
   end
 
   a_ring_room :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q < (PTR_W + 1)'(DEPTH));
+
+  // an entry stays until its statistics are reported
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n) unreported_q < (PTR_W + 1)'(DEPTH));
+
+  a_report_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) report_step |-> unreported_q != '0);
 
   a_start_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -82,6 +93,10 @@ module kntb_egress_stop_checker
   c_tx_held :
   cover property (@(posedge clk) disable iff (!rst_n) ntb_ctl_tx_valid && !ctl_ntb_tx_ready);
 
+  c_two_counted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ntb_ctl_tx_valid && ctl_ntb_tx_ready && (ntb_ctl_tx_sop == '1));
+
   c_refund :
   cover property (@(posedge clk) disable iff (!rst_n)
       xmit_tx_valid && xmit_tx_ready && (slot_refund != '0));
@@ -106,6 +121,7 @@ bind kntb_egress_stop kntb_egress_stop_checker #(
   .load_ptr_q       (load_ptr_q),
   .take_ptr_q       (take_ptr_q),
   .sent_ptr_q       (sent_ptr_q),
+  .report_step      (settled_q[report_ptr_q]),
   .ntb_ctl_tx_valid (ntb_ctl_tx_valid),
   .ntb_ctl_tx_data  (ntb_ctl_tx_data),
   .ntb_ctl_tx_sop   (ntb_ctl_tx_sop),

@@ -294,6 +294,7 @@ module kntb_egress_tb;
   logic burst_active;
   logic stall_expected;
   int burst_count;
+  logic piece_discard;
   int burst_first;
   int burst_last;
   int msix_before;
@@ -1635,8 +1636,9 @@ module kntb_egress_tb;
 
       // pieces toward the data side, then the transmit port
       // the rest of a purged head is read by the data side and never sent
-      if (u_dut.u_output.piece_taken && u_dut.u_output.issue_discard) discards_taken++;
-      if (u_dut.u_output.piece_taken && !u_dut.u_output.issue_discard) begin
+      piece_discard = u_dut.u_output.u_stop.discard_q[u_dut.u_output.u_stop.take_ptr_q];
+      if (u_dut.u_output.piece_taken && piece_discard) discards_taken++;
+      if (u_dut.u_output.piece_taken && !piece_discard) begin
         check_issue(u_dut.u_output.issue_piece);
         pieces_taken++;
       end
@@ -3976,6 +3978,8 @@ module kntb_egress_tb;
     link_reset_phase(1'b0);
     link_reset_phase(1'b1);
     process::self().set_randstate(random_state);
+    // the writes removed at the transmit port in the phases above are not counted
+    check_stats();
     fence_phase();
     if (stale_drops.sum() != 1) fail($sformatf("%0d stale drops counted, 1 expected", stale_drops.sum()));
     $display("TEST PASSED");

@@ -239,5 +239,3 @@ file in item 11 is not yet split.
     within 1,842 cycles). The cause is not traced. The load is that of row 91, which `tracker_fence_worst` (1,367
     cycles) and `tracker_fence_backlog` (884 cycles) do not reach, because the ports cannot make the ingress hold
     the backlog of the budget.
-18. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
-    is counted although it was never sent. The specification does not say which is meant, and no test checks it.
