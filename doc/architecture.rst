@@ -624,12 +624,15 @@ transmits the piece and frees the descriptor.
 =================================  =================================================================================
 Module                             Function
 =================================  =================================================================================
+``kntb_egress_heads``              prefetch and current piece of every peer source
 ``kntb_egress_prefetch``           head descriptors of one peer source, twelve per class
 ``kntb_egress_prefetch_internal``  internal candidate, from the completion queue or the MSI-X queue
 ``kntb_order``                     retire counters and the stamp window check
 ``kntb_reseg_piece``               current piece of one head, with ``kntb_reseg_cpl`` and its tail store
                                    ``kntb_reseg_tail`` for completions
 ``kntb_sched``                     credits, token buckets and deficit round robin
+``kntb_egress_alloc``              registered tracker offer, tracker allocation and split-pool take
+``kntb_egress_output``             issue stage, data side, transmit stop, stall score and statistics
 ``kntb_sched_stall``               stall score per class and the stall flag
 ``kntb_reseg_issue``               final header and the two-entry issue stage toward the data side
 ``kntb_egress_purge``              purges, tracker cancels and the merged buffer frees
@@ -709,6 +712,13 @@ head fits its deficit. Otherwise the next eligible source in ring order is grant
 covers one piece. A source that leaves the turn with nothing eligible loses its deficit. Credits are debited at the
 grant of each piece, and returns are seen by the compare in the cycle after they arrive. Token refills enter one cycle
 after they are registered, a rate of 0 disables the bucket, and tokens can exceed the depth by at most two refills.
+
+``ctl_ntb_link_up`` and ``ctl_ntb_hot_reset`` of the port are registered on entry as one restart bit, set while the
+link is down or hot reset is high. While it is set, the scheduler holds the header and data credits of every class
+that is not infinite at zero, so they are zero from the second cycle after a link-down or hot-reset event, and the
+increments of the cycles from the event up to the first cycle after it has ended are lost. This is the restart of
+flow control that the interface specifies. The credits of the TLPs that the stop removes are dealt with under
+"Transmit stop".
 
 Re-segmentation
 ~~~~~~~~~~~~~~~
@@ -956,8 +966,13 @@ A host whose egress sends at least one beat of a class per ``stall_weight`` cycl
 credits alone is never blocked while ``stall_threshold`` is at least ``stall_weight``, and sources that send to it are
 limited to its rate.
 
-``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report each granted piece one cycle after the data
-side takes it, in grant order, with its payload bytes. Pieces of a purged head are not reported.
+``egr_stats_valid``, ``egr_stats_source`` and ``egr_stats_bytes`` report every TLP whose first beat the controller
+has taken, in grant order and one a cycle, with its payload bytes. The transmit stop keeps the source and bytes of
+each piece in its ring entry when the data side takes the piece. The entry is settled when its start is removed
+from a beat or when the controller takes the beat that holds it, and settled entries are reported in ring order, so
+two TLPs that start in one beat are reported in two cycles. A removed TLP and a piece of a purged head settle
+without a report. An entry is reported before the ring is loaded over it (``a_report_room``), so a report follows
+the controller's take by at most 34 cycles.
 ``egr_stats_stall[source]`` is set in every cycle in which some head of the source was held by credits alone.
 
 Purge
@@ -1101,6 +1116,12 @@ never sees it. The stop gives those credits back, registered, in the cycle after
 increment per class that the scheduler adds to the controller's own. Discarded pieces were granted without credits
 and give nothing back. Without the refund every containment would lose the credits of the TLPs it removed, and a
 port contained often enough would stop sending completions for good.
+
+A link reset clears the credits instead, and a refund of a piece granted before it would add credits that the
+controller no longer counts. Each ring entry therefore carries a charged bit. It is set when the piece is loaded,
+unless the restart bit is set in that cycle, and every charged bit is cleared in each cycle in which the restart
+bit is set. Only a removed TLP whose entry holds the bit gives its credits back, and no refund leaves the stop in a cycle with
+the restart bit set. After a function-level reset alone every removed TLP still gives its credits back.
 
 Every piece that enters the issue stage carries a discard bit, a register-read mark (``local_egr_read``) and an
 interrupt-write mark (every TLP taken by ``egr_msix_pop``) in a ring of 32 entries, read when the piece leaves the
@@ -1824,8 +1845,8 @@ Statistics
 
 The statistics unit (``kntb_stats``) keeps the pair counters of the register manual (section Per-port management
 registers). Every input is registered on entry and every output leaves a flop. Each egress drives ``egr_stats_valid``,
-``egr_stats_source``, ``egr_stats_bytes`` and ``egr_stats_stall`` from a flop of its slice, so a piece is counted two
-cycles after its grant. A counter is kept as two 24-bit halves, and the upper half adds the registered carry of the
+``egr_stats_source``, ``egr_stats_bytes`` and ``egr_stats_stall`` from a flop of its slice, and reports a TLP once
+the controller has taken its first beat (section "Stall score and statistics"). A report is counted two cycles later. A counter is kept as two 24-bit halves, and the upper half adds the registered carry of the
 lower half one cycle later. The unit takes one read request per cycle without a ready signal and answers it exactly
 ``STATS_RD_LATENCY`` (3) cycles later. The request names the reader (hosts 0 to 3, management 4), the pair, the
 counter and the word. In the second cycle the counter is selected and registered with its pending carry, and in the
