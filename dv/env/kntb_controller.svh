@@ -73,6 +73,11 @@ class kntb_controller;
   localparam int unsigned RESTART_STOP_CYCLES = 8;
   localparam int unsigned RESTART_GRANT_CYCLES = 9;
   bit link_hold_driven;
+  // tlps at the front of each sink that a link reset discarded, whose consumption returns no credit
+  int unsigned void_hdr[NUM_CLASSES];
+  // tlps of each class started and finished on the transmit side, so those in flight at a link reset are known
+  longint unsigned tx_started[NUM_CLASSES];
+  longint unsigned tx_finished[NUM_CLASSES];
   longint restart_cycle;
   longint relink_cycle;
   bit tx_ready_now;
@@ -151,6 +156,11 @@ class kntb_controller;
     initial_granted = 1'b0;
     reset_release_cycle = -1;
     link_hold_driven = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      void_hdr[c] = 0;
+      tx_started[c] = 0;
+      tx_finished[c] = 0;
+    end
     restart_cycle = -1;
     relink_cycle = -1;
     tx_monitor.reset();
@@ -414,6 +424,7 @@ class kntb_controller;
           return_data[c] = 0;
           bridge_hdr_avail[c] = 0;
           bridge_data_avail[c] = 0;
+          void_hdr[c] = sink[c].size() + int'(tx_started[c] - tx_finished[c]);
         end
       end
       if (!hold && link_hold_driven) begin
@@ -549,12 +560,16 @@ class kntb_controller;
 
     // credits are charged at the start of each tlp, except for those the controller discards at a link reset
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (vif.tx_sop[slot] !== 1'b1 || link_hold_driven ||
-          (restart_cycle >= 0 && cycle <= restart_cycle + RESTART_STOP_CYCLES)) begin
+      if (vif.tx_sop[slot] !== 1'b1) begin
         continue;
       end
       cls = tlp_class(vif.tx_hdr[slot].tlp_type);
       units = tlp_has_data(vif.tx_hdr[slot].tlp_type) ? int'(data_credits(vif.tx_hdr[slot].length)) : 0;
+      tx_started[cls] += 1;
+      if (link_hold_driven || (restart_cycle >= 0 && cycle <= restart_cycle + RESTART_STOP_CYCLES)) begin
+        void_hdr[cls] += 1;
+        continue;
+      end
       if (!bridge_has_credit(cls, units)) begin
         credit_violations++;
         kntb_error($sformatf("port %0d cycle %0d: bridge sent %s without credits (%0d headers, %0d data units held)",
@@ -568,6 +583,7 @@ class kntb_controller;
     tx_monitor.take_beat(vif.tx_data, vif.tx_sop, vif.tx_hdr, '0, cycle, finished);
     foreach (finished[i]) begin
       cls = finished[i].tlp_class_of();
+      tx_finished[cls] += 1;
       if (measuring) begin
         measure_bytes[cls] += finished[i].payload.size();
       end
@@ -584,8 +600,12 @@ class kntb_controller;
         continue;
       end
       tlp = sink[c].pop_front();
-      return_hdr[c] += 1;
-      return_data[c] += credit_data(tlp);
+      if (void_hdr[c] > 0) begin
+        void_hdr[c] -= 1;
+      end else begin
+        return_hdr[c] += 1;
+        return_data[c] += credit_data(tlp);
+      end
       consumed.push_back(tlp);
     end
   endfunction
