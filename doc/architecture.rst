@@ -1610,6 +1610,18 @@ at the head of the internal queue one pulse on ``local_regs_read_drop``, both in
 ``local_egr_read`` marks the offered internal TLP as a register-read completion, so that the egress can count one that
 it stops at its transmit port.
 
+A block of the own port drops the completions built for the earlier requests of its host. The unit registers
+``ctn_local_unavail`` and sets a drop flag in the cycle after the registered block purge of the own port
+(``ctn_local_purge`` without ``ctn_local_purge_fence``). The flag stays set until the registered level falls at the
+release. While it is set the unit offers nothing to the egress and drops the head of either queue, the internal
+queue first, whatever its stamp, as while fenced. Each dropped TLP frees its descriptor and gives one pulse on
+``local_regs_read_drop``, a reject or stand-in CA included. Requests keep leaving the request queue and BAR0
+accesses keep reaching the register file, because the blocked host can still send BAR0 writes, and a read that
+returns during the block is built and then dropped. The egress holds its grants over the same cycles, from the cycle
+after its registered purge pulse until the cycle after its registered ``ctn_egr_unavail`` falls, so a dropped head is
+never granted. The block purge is still answered in the cycle after it arrives. A descriptor that
+the unit pops after the release is answered as usual, also when its host sent it before the block.
+
 Register file and partition manager
 -----------------------------------
 

@@ -595,7 +595,8 @@ Errors and logging). Every
 interrupt write toward host x that is dropped, because x is fenced or because a fence purge of a peer or a block of x
 cancelled it, counts once in ``PURGE_DROPS.MSIX`` of port x. This includes an interrupt write that egress x had already taken but
 not started when it stopped. A register-read completion that is sent as CA in place of its data
-counts nothing.
+counts nothing. Every completion that port x built for a request of x and that a block of x drops counts once in
+``PURGE_DROPS.READ_CPL`` of port x, UR and CA completions as well as register-read completions.
 
 A host whose egress reports a stall is blocked. A blocked port keeps receiving, but its own non-posted requests
 are dropped, it is unavailable to the other ports, and it is purged as above without the fence. It reports
@@ -604,14 +605,26 @@ answer or with one CA. When the bridge is still splitting it into sub-requests a
 within 2,048 cycles of the block, after the data that x returned before it. A read whose sub-requests have all been
 sent gets x's answer as usual, also while the block purge runs, or the CA of its completion timeout.
 
-The block also ends the reads that host x sent before it. A read of x that is still waiting in the bridge when x
+The block also ends the requests that host x sent before it. A read of x that is still waiting in the bridge when x
 becomes unavailable is dropped without a completion and without an error, and a split read of x sends no further
 sub-request. Every completion of another host toward x that port x has not started to send when the block purge
 reaches it is dropped, and so is every completion for a read of x that reaches the bridge later, also after the
-release. Host x therefore receives nothing more of any read it sent before the block, and a read of which it has
-received no completion by then gets none. Such reads end by the completion timeout of host x. Register-read
-completions, the UR and CA completions that port x builds for requests of x, and interrupt writes toward x wait
-while x is blocked and are sent after the release, with one exception. An interrupt write toward x that still waits,
+release. The completions that port x builds itself for requests of x are dropped in the same way: register-read
+completions, UR completions, and CA completions, including those that stand in for an unavailable peer. Each one
+that port x has not started to send when the block purge reaches it, or that is built after that cycle and before
+the release takes effect, is dropped, and its descriptor and cells are freed as it is dropped. A register read of x
+still executes in the register file. Host x therefore receives nothing more of any request it sent before the block,
+and a read of which it has received no completion by then gets none. Such reads end by the completion timeout of
+host x.
+
+A request that x sends after the release is answered as usual, and so is a non-posted request of x that is forwarded
+because its header arrived within 64 cycles of the write response of ``CONTAIN_RELEASE``. A BAR0 read or rejected
+request of x that port x has not yet taken from its own buffer when the release takes effect is also answered after
+the release, although x sent it before the block. This can happen only while BAR0 requests of x are still queued at
+the release.
+
+Interrupt writes toward x wait while x is blocked and are sent after the release, with one exception. An interrupt
+write toward x that still waits,
 at any cycle from the start of the block purge of x until the release, for a posted write toward x that the block
 frees is cancelled and never sent. This includes a write that reached its queue after the purge began and an
 interrupt write raised during the block. An interrupt write whose posted writes had all been sent to x before the

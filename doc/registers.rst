@@ -651,7 +651,7 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
      - ``PURGE_DROPS``
      - 15:0 ``MSIX``, 31:16 ``READ_CPL``
      - 0
-     - Interrupt writes toward host p, and register-read completions toward host p, dropped by a purge. Each
+     - Interrupt writes toward host p, and completions that port p built toward host p, dropped by a purge. Each
        saturates at ``0xFFFF``. Any write clears both, also one with no byte enable set.
    * - ``0x08``
      - ``BAR0_DROPS``
@@ -674,7 +674,8 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
 which they are cleared, so no drop is lost to a clear.
 
 ``BAR0_DROPS`` counts the BAR0 requests of host p that are dropped unexecuted because port p is fenced, once each,
-and ``PURGE_DROPS.READ_CPL`` counts the register-read completions toward host p that are dropped.
+and ``PURGE_DROPS.READ_CPL`` counts the register-read completions toward host p that are dropped, and during a
+block of p also the UR and CA completions that port p built for requests of p.
 ``PURGE_DROPS.MSIX`` counts every interrupt write toward host p that is dropped, once, whether the MSI-X queue
 drops it or egress p has already taken it and removes it when port p stops transmitting. The interface
 specification gives the rules in its sections Errors and logging, and Containment.

@@ -39,6 +39,7 @@ module kntb_local
 
     // purge of a contained or blocked port, with the posted writes the egress has retired
     input logic ctn_local_fenced,
+    input logic ctn_local_unavail,
     input logic [NUM_PORTS-1:0] ctn_local_purge,
     input logic [NUM_PORTS-1:0] ctn_local_purge_fence,
     input kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
@@ -99,12 +100,15 @@ module kntb_local
   // own port fenced
   // register the level as the egress of this port does, so a head dropped here is never granted
   logic fenced_q;
+  logic unavail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fenced_q <= 1'b0;
+      fenced_q  <= 1'b0;
+      unavail_q <= 1'b0;
     end else begin
-      fenced_q <= ctn_local_fenced;
+      fenced_q  <= ctn_local_fenced;
+      unavail_q <= ctn_local_unavail;
     end
   end
 
@@ -443,6 +447,7 @@ module kntb_local
   // stamp. The egress computes the same window check one cycle later, so it never grants a head
   // that is withdrawn.
   logic offer_stand_in_q;
+  logic block_drop_q;
   logic offer_next;
   logic offer_free;
   logic offer_valid;
@@ -473,9 +478,9 @@ module kntb_local
   assign offer_unmet = offer_stand_in_q ? stand_in_unmet : out_unmet;
   assign offer_free = out_remove || !offer_valid || offer_unmet;
 
-  // while fenced both queues drop, the ring first
+  // while fenced or blocked both queues drop, the ring first
   always_comb begin
-    if (fenced_q) begin
+    if (fenced_q || block_drop_q) begin
       offer_next = stand_in_valid && !out_head_valid;
     end else begin
       offer_next = stand_in_valid && !stand_in_unmet && (!out_head_valid || out_unmet);
@@ -491,7 +496,9 @@ module kntb_local
   end
 
   // head leaves or drops
-  assign out_drop = fenced_q && offer_valid;
+  // From the registered block purge of the own port until the release, every completion at a head
+  // answers a request the host sent before its block, and the egress grants nothing meanwhile.
+  assign out_drop = (fenced_q || block_drop_q) && offer_valid && !egr_local_pop;
   assign out_remove = egr_local_pop || out_drop;
   assign stand_in_pop = out_remove && offer_stand_in_q;
 
@@ -511,6 +518,7 @@ module kntb_local
     if (!rst_n) begin
       purge_q <= '0;
       purge_fence_q <= '0;
+      block_drop_q <= 1'b0;
       drain_owed_q <= '0;
       local_ctn_purge_done <= '0;
       out_valid_q <= '0;
@@ -520,6 +528,7 @@ module kntb_local
     end else begin
       purge_q <= ctn_local_purge;
       purge_fence_q <= ctn_local_purge_fence;
+      block_drop_q <= unavail_q && (block_drop_q || (purge_q[PORT] && !purge_fence_q[PORT]));
       drain_owed_q <= drain_owed_q + 2'(own_fence_purge) - 2'(drain_answer);
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (port == PORT) begin
@@ -565,18 +574,19 @@ module kntb_local
     end
   end
 
-  assign local_egr_valid = offer_valid && !fenced_q;
+  assign local_egr_valid = offer_valid && !fenced_q && !block_drop_q;
   assign local_egr_read = out_head.read && !offer_stand_in_q;
 
   // drop counts
-  // a bar0 request dropped before the register file counts as a bar0 drop only
+  // a bar0 request dropped before the register file counts as a bar0 drop only, and a block counts
+  // its dropped rejects and completer aborts with the register reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_regs_bar0_drop <= 1'b0;
       local_regs_read_drop <= 1'b0;
     end else begin
       local_regs_bar0_drop <= req_pop && fenced_q && req_is_bar0;
-      local_regs_read_drop <= out_drop && local_egr_read;
+      local_regs_read_drop <= out_drop && (local_egr_read || (block_drop_q && !fenced_q));
     end
   end
 

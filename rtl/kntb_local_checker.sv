@@ -29,6 +29,7 @@ module kntb_local_checker
     input logic out_slot_busy,
     input logic [LOCAL_INFLIGHT_W-1:0] inflight_q,
     input logic fenced_q,
+    input logic block_drop_q,
     input logic regs_send,
     input logic out_head_valid,
     input logic offer_unmet,
@@ -113,7 +114,8 @@ module kntb_local_checker
   // an offer is withdrawn or changed only while its stamp keeps the egress from taking it
   a_internal_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      local_egr_valid && !egr_local_pop && !offer_unmet |=> fenced_q || local_egr_valid && ($stable(
+      local_egr_valid && !egr_local_pop && !offer_unmet |=> fenced_q || block_drop_q ||
+      local_egr_valid && ($stable(
       local_egr_tlp
   ) || $rose(
       out_head_mark
@@ -122,11 +124,15 @@ module kntb_local_checker
   // a stand-in completer abort whose writes have left is not held behind an unmet completion
   a_stand_in_passes_unmet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stand_in_ready && out_unmet && !fenced_q |=> offer_stand_in_q);
+      stand_in_ready && out_unmet && !fenced_q && !block_drop_q |=> offer_stand_in_q);
 
   // own port fenced
   a_fenced_nothing_offered :
   assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> !local_egr_valid);
+
+  // own port blocked
+  a_blocked_nothing_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) block_drop_q |-> !local_egr_valid);
 
   a_fenced_no_register_access :
   assert property (@(posedge clk) disable iff (!rst_n) fenced_q |-> !regs_send);
@@ -212,6 +218,7 @@ bind kntb_local kntb_local_checker #(
     .out_slot_busy             (out_valid_q[out_wr_ptr_q]),
     .inflight_q                (inflight_q),
     .fenced_q                  (fenced_q),
+    .block_drop_q              (block_drop_q),
     .regs_send                 (regs_send),
     .out_head_valid            (out_head_valid || stand_in_valid),
     .offer_unmet               (offer_unmet),

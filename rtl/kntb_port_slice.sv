@@ -528,6 +528,7 @@ module kntb_port_slice
       .local_egr_read          (local_egr_read),
       .egr_local_pop           (egr_local_pop),
       .ctn_local_fenced        (ctn_fenced),
+      .ctn_local_unavail       (ctn_unavail[PORT]),
       .ctn_local_purge         (ctn_purge),
       .ctn_local_purge_fence   (ctn_purge_fence),
       .egr_local_retired_seq   (egr_local_retired_seq),

@@ -31,6 +31,7 @@ module kntb_local_tb;
   logic local_egr_read;
   logic egr_local_pop;
   logic ctn_local_fenced;
+  logic ctn_local_unavail;
   logic [NUM_PORTS-1:0] ctn_local_purge;
   logic [NUM_PORTS-1:0] ctn_local_purge_fence;
   logic [NUM_PORTS-1:0] purge_fence_pending;
@@ -67,6 +68,7 @@ module kntb_local_tb;
       .local_egr_read            (local_egr_read),
       .egr_local_pop             (egr_local_pop),
       .ctn_local_fenced          (ctn_local_fenced),
+      .ctn_local_unavail         (ctn_local_unavail),
       .ctn_local_purge           (ctn_local_purge),
       .ctn_local_purge_fence     (ctn_local_purge_fence),
       .egr_local_retired_seq     (egr_local_retired_seq),
@@ -172,6 +174,10 @@ module kntb_local_tb;
   int block_purge_cycle;
   int expected_read_drops;
   int late_offers;
+  bit block_seen;
+  bit block_offer_check;
+  int block_frees;
+  int block_offers;
 
   function automatic void error(string message);
     errors++;
@@ -324,6 +330,7 @@ module kntb_local_tb;
   task automatic cycle();
     @(negedge clk);
     if (fence_seen && local_egr_valid) error("internal tlp offered while the own port is fenced");
+    if (block_offer_check && local_egr_valid) block_offers++;
     if (fence_seen && local_regs_req_valid && cycle_count > fence_rise_cycle + 1) begin
       error("register access sent while the own port is fenced");
     end
@@ -629,6 +636,10 @@ module kntb_local_tb;
         owner[idx] = OWN_DONE;
         freed++;
         fence_frees++;
+      end else if (found < 0 && block_seen && owner[idx] == OWN_POPPED) begin
+        owner[idx] = OWN_DONE;
+        freed++;
+        block_frees++;
       end else if (found < 0) begin
         error($sformatf("free of descriptor %0d that is not done", idx));
       end else begin
@@ -887,6 +898,107 @@ module kntb_local_tb;
     if (late_offers != 0) error("a dropped completion was offered after the fence fell");
   endtask
 
+  // own port blocked with a stand-in CA, a UR, a CA and two register-read completions waiting toward
+  // it, and a register read of the host still in the local queue when the block purge arrives
+  task automatic block_case();
+    int read_drops_before;
+    int bar0_drops_before;
+    int descriptors;
+    int purge_cycle;
+    kntb_desc_t desc;
+    queued_t item;
+    int idx;
+
+    egress_hold = 1'b1;
+    rsp_delay = 30;
+    read_drops_before = read_drops;
+    bar0_drops_before = bar0_drops;
+    block_frees = 0;
+    block_offers = 0;
+    for (int n = 0; n < 6; n++) begin
+      idx = 48 + n;
+      desc = random_desc();
+      desc.tlp_type = TLP_MRD;
+      desc.peer_valid = 1'b0;
+      case (n)
+        0: begin
+          desc.local_kind = LOCAL_REJECT_CA;
+          desc.peer_valid = 1'b1;
+          desc.peer_port = kntb_port_t'((PORT + 1) % NUM_PORTS);
+        end
+        1: desc.local_kind = LOCAL_REJECT_UR;
+        2: desc.local_kind = LOCAL_REJECT_CA;
+        default: begin
+          desc.local_kind = LOCAL_BAR0;
+          desc.length = 10'd1;
+          desc.last_be = '0;
+        end
+      endcase
+      owner[idx] = OWN_QUEUED;
+      item.idx = kntb_desc_idx_t'(idx);
+      item.desc = desc;
+      item.due = 0;
+      item.empty = 1'b0;
+      if (n < 5) begin
+        local_queue.push_back(item);
+        created++;
+      end
+    end
+    while ((local_queue.size() != 0 || returns.size() != 0 || !local_egr_valid) &&
+           cycle_count < MAX_CYCLES) begin
+      cycle();
+    end
+    if (!local_egr_valid) error("block case did not reach its start");
+
+    // the block rises a settle time ahead of its purge, and the read arrives in between
+    ctn_local_unavail = 1'b1;
+    block_seen = 1'b1;
+    repeat (16) cycle();
+    local_queue.push_back(item);
+    created++;
+    own_purge = 1'b1;
+    purge_cycle = cycle_count;
+    repeat (2) cycle();
+    block_offer_check = 1'b1;
+    repeat (2) cycle();
+    if (port_done_cycle[PORT] < purge_cycle || port_done_cycle[PORT] > purge_cycle + 3) begin
+      error("the block purge of the own port was not answered at once");
+    end
+
+    // every completion of the host is dropped, counted once and its descriptor freed
+    descriptors = 6;
+    while (descriptors != 0 && cycle_count < purge_cycle + 500) begin
+      cycle();
+      descriptors = 0;
+      for (int i = 48; i < 54; i++) if (owner[i] != OWN_DONE) descriptors++;
+    end
+    repeat (4) cycle();
+    $display("block case: %0d descriptors freed, %0d completions counted as dropped, %0d offered",
+             block_frees, read_drops - read_drops_before, block_offers);
+    if (descriptors != 0) error($sformatf("%0d descriptors of the blocked host not freed", descriptors));
+    if (read_drops - read_drops_before != 6) begin
+      error($sformatf("%0d completions counted as dropped by the block, expected 6",
+                      read_drops - read_drops_before));
+    end
+    if (bar0_drops != bar0_drops_before) error("a BAR0 request was dropped by the block");
+    if (block_offers != 0) error("a completion was offered to the egress while the own port was blocked");
+    if (bar0_expected.size() != 0) error("a register read of the blocked host was not executed");
+
+    // release: the dropped completions stay gone
+    answers = {};
+    block_offer_check = 1'b0;
+    ctn_local_unavail = 1'b0;
+    egress_hold = 1'b0;
+    rsp_delay = 0;
+    late_offers = 0;
+    repeat (40) begin
+      cycle();
+      if (local_egr_valid) late_offers++;
+    end
+    block_seen = 1'b0;
+    if (late_offers != 0) error("a completion of the blocked host was offered after the release");
+  endtask
+
   initial begin
     errors = 0;
     created = 0;
@@ -941,6 +1053,11 @@ module kntb_local_tb;
     own_purge = 1'b0;
     rsp_delay = 0;
     ctn_local_fenced = 1'b0;
+    ctn_local_unavail = 1'b0;
+    block_seen = 1'b0;
+    block_offer_check = 1'b0;
+    block_frees = 0;
+    block_offers = 0;
     fence_seen = 1'b0;
     fence_frees = 0;
     fence_dones = 0;
@@ -962,6 +1079,7 @@ module kntb_local_tb;
     stand_in_case();
     stand_in_pass_case();
     fence_case();
+    block_case();
 
     // the unit serves the host again after the release
     repeat (200) begin
