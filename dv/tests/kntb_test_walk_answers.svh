@@ -145,8 +145,8 @@ endclass
 // CA, which waits toward x behind any data. c holds every read and is released before the block in variant 3. x is
 // then blocked by its stall score while host w writes to it, and released. In variant 4 c holds every read and its
 // link goes down a set number of cycles (plusarg LEAD) before the block is due. x must receive nothing more of the
-// reads it sent before the block. In variant 5 x reads its own BAR0_ID instead, and that completion must be sent
-// after the release
+// reads it sent before the block. In variant 5 x reads its own BAR0_ID instead, and the block drops that
+// completion and counts it once in PURGE_DROPS.READ_CPL of x
 class kntb_test_block_walk_abort_release extends kntb_test_block_base;
   localparam int REQUESTER = 0;
   localparam int COMPLETER = 1;
@@ -165,10 +165,11 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
   localparam int FENCE_AT_BLOCK = 4;
   localparam int REGISTER_READ = 5;
   localparam int unsigned READ_BYTES[6] = '{64, 128, 512, 64, 64, 4};
-  localparam logic [31:0] BAR0_ID = 32'h4B4E_5442;
   localparam int unsigned REGISTER_WAIT = 200;
   localparam int unsigned STALL_THRESHOLD = 1024;
   localparam int unsigned DEFAULT_LEAD = 40;
+  localparam int unsigned PURGE_DROPS_ADDR = 'h3004;
+  localparam int unsigned STATUS_STRIDE = 'h40;
 
   int variant;
   int unsigned lead;
@@ -217,6 +218,7 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     int unsigned answered_reads;
     int unsigned waited;
     int unsigned delivered;
+    logic [31:0] purge_drops;
     string what;
 
     what = (variant == REGISTER_READ) ? "register read of a host blocked before its completion was sent" :
@@ -379,14 +381,14 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
     end
     if (variant == REGISTER_READ) begin
       entry = entries[0];
-      if (!entry.done || entry.completions != 1 || entry.status != CPL_SC || entry.data.size() != 4 ||
-          {entry.data[3], entry.data[2], entry.data[1], entry.data[0]} != BAR0_ID ||
-          entry.done_cycle < released) begin
-        kntb_error($sformatf({"%s: the register read of host %0d ended %0d with %0d completions, status %s, ",
-                              "%0d bytes, release at cycle %0d, expected one successful completion of %h after ",
-                              "the release"},
-                             what, REQUESTER, entry.done_cycle, entry.completions, entry.status.name(),
-                             entry.data.size(), released, BAR0_ID));
+      env.mgmt.read(AXIL_ADDR_W'(PURGE_DROPS_ADDR + STATUS_STRIDE * REQUESTER), purge_drops);
+      $display("%s: PURGE_DROPS.READ_CPL of port %0d is %0d", what, REQUESTER, purge_drops[31:16]);
+      if (entry.done || entry.completions != 0 || purge_drops[31:16] != 1) begin
+        kntb_error($sformatf({"%s: the register read of host %0d %s with %0d completions, status %s, at cycle ",
+                              "%0d, release at cycle %0d, PURGE_DROPS.READ_CPL %0d, expected no completion ",
+                              "and one drop"},
+                             what, REQUESTER, entry.done ? "ended" : "did not end", entry.completions,
+                             entry.status.name(), entry.done_cycle, released, purge_drops[31:16]));
       end
     end else begin
       foreach (entries[i]) begin
@@ -407,6 +409,9 @@ class kntb_test_block_walk_abort_release extends kntb_test_block_base;
         env.host[REQUESTER].outstanding.delete(entries[i].tag);
         env.host[REQUESTER].free_tags.push_back(entries[i].tag);
       end
+    end
+    if (variant == REGISTER_READ) begin
+      env.model.abandon_requests(REQUESTER);
     end
     wait_hosts_idle();
   endtask
