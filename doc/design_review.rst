@@ -718,9 +718,12 @@ given. It stays in the suite and in the known-issues list of the README.
        register read of x, is answered after x's release, while the interface says x receives nothing more of any
        read sent before the block. If x has reused the tag by then, the late completion ends a new read.
      - medium
-     - No fix yet. The fix suggested is to at a block, drop every completion toward x for a request sent before the block,
-       built ones included, and count them.
-     - No test yet
+     - At a block of x, every completion toward x that answers a request x sent before the block and that port x
+       has not started to send is dropped, the completions port x built itself included. Each of those is counted
+       once in ``PURGE_DROPS.READ_CPL``, and its descriptor is freed as it is dropped.
+     - ``local_unit`` (a stand-in CA, a UR, a CA and three register reads of a blocked host, offered after the
+       release before the fix), ``block_release_tag_reuse``, ``block_register_read_release`` (no completion, one
+       drop counted)
    * - 78
      - An MSI-X write toward a blocked host waits and is sent after the release, although the posted writes it was
        ordered behind were purged by the block, so the handler reads stale data.

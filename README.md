@@ -225,8 +225,7 @@ files in item 11 are not yet split.
     event, against the requirements' figure. No test shows it, and the tests measure the figure with the reset values
     of the token buckets.
 16. Design review rows without a fix. Rows 79 to 81 and 86 to 95 were found in reviews of the changed sections and
-    have no test unless one is named. Row 77 is
-    not shown by the five `block_walk_abort_*` tests or `block_register_read_release`, which pass. The faults of
+    have no test unless one is named. The faults of
     high severity without a test are: the tracker's own fence walk waits until the ingress has passed on every header it held at
     the fence, which the containment figure does not allow for (row 86, and the sum of row 91);
     the interface does not say what the controller does with the credits of TLPs it had accepted and flushed at
