@@ -611,9 +611,10 @@ sub-request. Every completion of another host toward x that port x has not start
 reaches it is dropped, and so is every completion for a read of x that reaches the bridge later, also after the
 release. The completions that port x builds itself for requests of x are dropped in the same way: register-read
 completions, UR completions, and CA completions, including those that stand in for an unavailable peer. Each one
-that port x has not started to send when the block purge reaches it, or that is built after that cycle and before
-the release takes effect, is dropped, and its descriptor and cells are freed as it is dropped. A register read of x
-still executes in the register file. Host x therefore receives nothing more of any request it sent before the block,
+that port x has not started to send when the block purge reaches it, or that port x builds later while x is still
+blocked, is dropped, and its descriptor and cells are freed as it is dropped. A completion that port x builds within
+16 cycles before the release takes effect may be sent after the release instead. A register read of x still
+executes in the register file. Host x therefore receives nothing more of any request it sent before the block,
 and a read of which it has received no completion by then gets none. Such reads end by the completion timeout of
 host x.
 
@@ -624,9 +625,8 @@ the release, although x sent it before the block. This can happen only while BAR
 the release.
 
 Interrupt writes toward x wait while x is blocked and are sent after the release, with one exception. An interrupt
-write toward x that still waits,
-at any cycle from the start of the block purge of x until the release, for a posted write toward x that the block
-frees is cancelled and never sent. This includes a write that reached its queue after the purge began and an
+write toward x that still waits, at any cycle from the start of the block purge of x until the release, for a
+posted write toward x that the block frees is cancelled and never sent. This includes a write that reached its queue after the purge began and an
 interrupt write raised during the block. An interrupt write whose posted writes had all been sent to x before the
 block purge began is sent after the release.
 
