@@ -100,14 +100,22 @@ module kntb_local
   // own port fenced
   // register the level as the egress of this port does, so a head dropped here is never granted
   logic fenced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced_q <= 1'b0;
+    end else begin
+      fenced_q <= ctn_local_fenced;
+    end
+  end
+
+  // own port unavailable
   logic unavail_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fenced_q  <= 1'b0;
       unavail_q <= 1'b0;
     end else begin
-      fenced_q  <= ctn_local_fenced;
       unavail_q <= ctn_local_unavail;
     end
   end
