@@ -1576,6 +1576,14 @@ reads being issued follows the walk, as for the other purges, and a fence that j
 walk into a fence walk, which releases the entries that the block put in quarantine. Management cannot release the
 block before its purge has been answered.
 
+The egress of the own port registers the block pulse of ``ctn_purge`` and grants nothing from the second cycle after
+it, so its last read toward the blocked host is granted in the cycle after the pulse. That read reaches the tracker
+two cycles after the pulse and is written three cycles after it. The tracker registers the pulse and an idle engine
+takes it a cycle later, so the walk can act on its start entry in the third cycle after the pulse, the cycle in which
+that allocation is written there. The engine therefore takes an entry as changed from the cycle it leaves the free
+FIFO and reads it again once it is written. The walk reaches every other entry later, so no read that the egress
+grants before it stops can lie behind the walk.
+
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later
 entry of a read in the scope, and 2 per held or error completion. For another port holding 192 entries (its

@@ -566,6 +566,8 @@ module kntb_tracker
       .lookup_result              (lookup_result),
       .job_push                   (job_push),
       .job_push_data              (job_push_data),
+      .issue_fire                 (issue_fire),
+      .issue_index                (issue_index),
       .alloc_fire                 (alloc_fire),
       .alloc_index                (alloc_index),
       .alloc_links                (alloc_links),

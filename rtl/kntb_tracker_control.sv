@@ -46,6 +46,8 @@ module kntb_tracker_control
     input kntb_trk_job_t job_push_data,
 
     // allocation and chains being issued
+    input logic issue_fire,
+    input logic [INDEX_W-1:0] issue_index,
     input logic alloc_fire,
     input logic [INDEX_W-1:0] alloc_index,
     input logic alloc_links,
@@ -401,6 +403,9 @@ module kntb_tracker_control
   // writes to the engine's entry other than its own
   // The successor of a lookup counts whether or not the lookup promotes it, to keep the
   // lookup's decision off this path. The engine's own promotion moves it to that entry.
+  // An entry taken from the free FIFO counts from that cycle on, a cycle before it is written.
+  // A block walk taken from idle can start on the entry that the last grant of the egress takes,
+  // and would otherwise pass it as free in the cycle of the write.
   // A lookup of a purged source changes at most the remaining bytes of a matched entry, which
   // the engine takes into its copy, or releases it from quarantine, so the walk keeps its copy
   // through a stream of completions for the entry it holds.
@@ -408,6 +413,7 @@ module kntb_tracker_control
       (lookup_valid_l1 && !purged_l1 && (index_l1 == engine_entry_q ||
                            status_l1.successor[INDEX_W-1:0] == engine_entry_q)) ||
       (late_hit_l1 && index_l1 == engine_entry_q && (late_release_l1 || purge_block_hold)) ||
+      (issue_fire && issue_index == engine_entry_q) ||
       (alloc_fire && alloc_index == engine_entry_q) ||
       (alloc_links && link_index == engine_entry_q) ||
       ((sweep_release || age_write) && sweep_index_q == engine_entry_q) ||
