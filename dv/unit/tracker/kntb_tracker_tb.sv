@@ -2471,6 +2471,102 @@ module kntb_tracker_tb;
     block_behind_rounds++;
   endtask
 
+  // The egress makes its last grant toward a blocked host in the cycle after it registers the
+  // block pulse, so that allocation reaches the tracker two cycles after the pulse. It is driven
+  // at the entry the walk starts from, with the engine already holding that entry from the last
+  // walk, and the walk must still answer it. An empty block puts the engine on the walk's index,
+  // and single reads then bring that entry to the head of the free FIFO.
+  localparam int ALLOC_SOURCE = 0;
+  localparam int ALLOC_DELAYS = 3;
+
+  int block_alloc_rounds;
+
+  task automatic block_alloc_phase(int delay);
+    read_c r;
+    int start;
+    int wait_cycles;
+    bit placed;
+    allocs_on  = 1'b0;
+    answers_on = 1'b1;
+    lookups_on = 1'b1;
+    quiet_source = -1;
+    drain_answers("before the block allocation");
+
+    // empty block
+    @(posedge clk);
+    #0.5;
+    block_purge   = 1'b1;
+    purge_request = NUM_PORTS'(1) << PORT;
+    cycle();
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done[PORT]) begin
+      error($sformatf("block allocation %0d: empty block not done", delay));
+    end
+    repeat (16) cycle();
+    block_purge = 1'b0;
+
+    // the walk state only times the stimulus
+    placed = 1'b0;
+    start = -1;
+    for (int n = 0; n < 2 * int'(ENTRIES) && !placed; n++) begin
+      start = int'(u_dut.u_control.u_engine.purge_index_q);
+      placed = int'(trk_egr_free_tag.index) == start && int'(u_dut.engine_entry_q) == start &&
+          u_dut.engine_q == kntb_tracker_pkg::ENG_IDLE &&
+          !u_dut.u_control.u_engine.sweep_active_q && trk_egr_avail[ALLOC_SOURCE];
+      if (!placed) begin
+        if (trk_egr_avail[ALLOC_SOURCE]) issue_single(ALLOC_SOURCE, 1'b0);
+        drain_answers("while placing the block allocation");
+      end
+    end
+    if (!placed) begin
+      error($sformatf("block allocation %0d: walk start never reached the free FIFO head", delay));
+    end
+
+    // the block, and the allocation delay cycles after its pulse
+    @(posedge clk);
+    #0.5;
+    block_purge   = 1'b1;
+    purge_request = NUM_PORTS'(1) << PORT;
+    lookups_on = 1'b0;
+    answers_on = 1'b0;
+    cycle();
+    repeat (delay) cycle();
+    drive_single(ALLOC_SOURCE, 1'b0);
+    r = reads[open_read[ALLOC_SOURCE]];
+    wait_cycles = 0;
+    while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
+      cycle();
+      wait_cycles++;
+    end
+    if (!trk_ctn_purge_done[PORT]) error($sformatf("block allocation %0d: block not done", delay));
+    if (wait_cycles > CONTAIN_LIMIT) begin
+      error($sformatf("block allocation %0d: block took %0d cycles", delay, wait_cycles));
+    end
+    repeat (16) cycle();
+    block_purge = 1'b0;
+    if (r.sub_entry[0] != start) begin
+      error($sformatf("block allocation %0d: read %0d took entry %0d, the walk started at %0d",
+                      delay, r.id, r.sub_entry[0], start));
+    end
+    if (!r.ended) begin
+      error($sformatf("block allocation %0d: read %0d at entry %0d has no CA after the block",
+                      delay, r.id, r.sub_entry[0]));
+    end
+
+    // the host answers after all, and the bytes are dropped as late
+    lookups_on = 1'b1;
+    answers_on = 1'b1;
+    drain_answers("after the block allocation");
+    repeat (BLOCK_LATE_SETTLE) cycle();
+    check_counts(0, 0, "after the late answer of the block allocation");
+    allocs_on = 1'b1;
+    block_alloc_rounds++;
+  endtask
+
   // Completions that the host sent before its fence, and that still wait in the ingress when
   // the tracker takes the pulse of its own fence purge, are forwarded. The ingress model holds
   // its drain flag low until it has offered them all, one in every cycle the tracker takes one.
@@ -3486,6 +3582,10 @@ module kntb_tracker_tb;
     block_behind_rounds = 0;
     block_behind_phase();
 
+    // an allocation in the cycles around a block's pulse, at the entry its walk starts from
+    block_alloc_rounds = 0;
+    for (int delay = 0; delay < ALLOC_DELAYS; delay++) block_alloc_phase(delay);
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -3525,9 +3625,11 @@ module kntb_tracker_tb;
     $display("silent block rounds %0d, longest block %0d cycles, reads answered in full %0d",
              block_silent_rounds, block_silent_cycles, block_silent_answered);
     $display("block rounds with a head finished behind the walk %0d", block_behind_rounds);
+    $display("block rounds with an allocation at the walk's start %0d", block_alloc_rounds);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
-        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 && count_checks == 18 &&
+        abandoned_reads > 5 && purges == 16 && overlap_purges == 11 &&
+        count_checks == 18 + ALLOC_DELAYS &&
         held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
@@ -3535,7 +3637,7 @@ module kntb_tracker_tb;
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 6 &&
         block_late_rounds == 2 && fence_splice_cases == 4 && walk_piece_rounds == 1 &&
         fence_drain_rounds == 1 && block_silent_rounds == 2 &&
-        block_behind_rounds == 1)
+        block_behind_rounds == 1 && block_alloc_rounds == ALLOC_DELAYS)
         begin
       $display("TEST PASSED");
     end else begin
