@@ -74,7 +74,9 @@ module kntb_tracker_checker
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [INDEX_W-1:0] open_first_q[NUM_PORTS],
     input logic alloc_links,
-    input logic [INDEX_W-1:0] link_index
+    input logic [INDEX_W-1:0] link_index,
+    input logic block_walk,
+    input logic [INDEX_W-1:0] block_walk_index
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -470,6 +472,12 @@ module kntb_tracker_checker
   a_error_is_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code == ERR_TIMEOUT);
 
+  // the block walk of the own port never moves on from an entry that an allocation is writing
+  a_block_walk_waits_for_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_walk && alloc_valid_q && alloc_tag_q.index[INDEX_W-1:0] == block_walk_index |=>
+      block_walk_index == $past(block_walk_index));
+
 endmodule
 
 bind kntb_tracker kntb_tracker_checker #(
@@ -539,5 +547,7 @@ bind kntb_tracker kntb_tracker_checker #(
     .open_chain             (open_chain),
     .open_first_q           (open_first_q),
     .alloc_links            (alloc_links),
-    .link_index             (link_index)
+    .link_index             (link_index),
+    .block_walk             (block_walk),
+    .block_walk_index       (block_walk_index)
 );
