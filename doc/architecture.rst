@@ -1237,9 +1237,9 @@ The free FIFO, open chains and counts are in ``kntb_tracker_alloc``, the match a
 ``kntb_tracker_lookup``, the entry state with the lookup's copy of it and the status counts in
 ``kntb_tracker_entries``, the lists of held completions in ``kntb_tracker_park``, the cap on reads that can leave a
 completion tail in ``kntb_tracker_tail_cap``, and the engine that links, frees, ends reads and ages entries in
-``kntb_tracker_engine``, with its timeout tick and error log in ``kntb_tracker_timeout``. The engine sits in
-``kntb_tracker_control`` together with its job queue, the registered held reports of the ingress, the purge requests,
-the lookup's ready and the split-read returns.
+``kntb_tracker_engine``, with its timeout tick and error log in ``kntb_tracker_timeout`` and its purge scopes and walk
+position in ``kntb_tracker_scope``. The engine sits in ``kntb_tracker_control`` together with its job queue, the
+registered held reports of the ingress, the purge requests, the lookup's ready and the split-read returns.
 
 Entry state
 ~~~~~~~~~~~

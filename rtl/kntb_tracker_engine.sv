@@ -93,19 +93,10 @@ module kntb_tracker_engine
   logic [TRK_GEN_W-1:0] job_generation_q;
   logic job_stale;
   logic [NUM_PORTS-1:0] purge_pending_q;
-  logic [NUM_PORTS-1:0] pending_fence_q;
-  logic [NUM_PORTS-1:0] purge_fence_q;
-  logic [NUM_PORTS-1:0][1:0] purge_owed_q;
-  logic [NUM_PORTS-1:0] purge_busy;
-  logic [NUM_PORTS-1:0] purge_repeat;
   logic [NUM_PORTS-1:0] walk_scope_q;
-  index_t walk_start_q[NUM_PORTS];
   logic [NUM_PORTS-1:0] open_scope_q;
-  logic [NUM_PORTS-1:0] pending_freeze;
-  logic [NUM_PORTS-1:0] purge_freeze;
   logic [NUM_PORTS-1:0] purged_source;
   logic [NUM_PORTS-1:0] walk_last;
-  logic [NUM_PORTS-1:0] walk_finish;
   logic walk_fence;
   logic walk_block;
   logic walk_chain_q;
@@ -115,7 +106,6 @@ module kntb_tracker_engine
   logic open_block;
   logic purge_take;
   logic walk_exit;
-  logic open_start;
   logic purge_chain_q;
   logic purge_chain_check_q;
   logic purge_chain_done_q;
@@ -125,7 +115,6 @@ module kntb_tracker_engine
   logic purge_exit;
   logic purge_done_next;
   logic purge_source_advance;
-  logic [NUM_PORTS-1:0] purge_done_q;
   logic [BC_W-1:0] open_bytes;
   logic [LA_W-1:0] open_lower_addr;
   kntb_trk_static_t open_fields;
@@ -175,32 +164,39 @@ module kntb_tracker_engine
   assign fence_splice = !chain_mode && engine_status.remaining == '0 &&
       !engine_status.errored && engine_status.has_successor;
 
-  // purge scopes
+  // purge scopes and walk position
   // Every purge joins the walk where it stands and leaves it after one full pass, so a purge
   // never waits for another to finish. A block of the own port freezes no lookup, because a
-  // completion that arrives before the walk reaches its read is still delivered. The fence of a
-  // pending purge is kept apart from that of the purge being worked on, because the fence of the
-  // own port can arrive while its block walk is still open.
-  always_comb begin
-    pending_freeze = '1;
-    pending_freeze[PORT] = pending_fence_q[PORT];
-    purge_freeze = '1;
-    purge_freeze[PORT] = purge_fence_q[PORT];
-  end
-
-  assign purged_source = walk_scope_q | open_scope_q | purge_pending_q;
-  assign walk_fence = walk_scope_q[PORT] && purge_fence_q[PORT];
-  assign walk_block = walk_scope_q[PORT] && !purge_fence_q[PORT];
-  assign open_own = open_scope_q[PORT];
-  assign open_block = open_own && !purge_fence_q[PORT];
+  // completion that arrives before the walk reaches its read is still delivered.
   assign walk_exit = purge_exit && !purge_chain_q;
 
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      walk_last[port] = walk_scope_q[port] && walk_start_q[port] == purge_index_q + 1'b1;
-      walk_finish[port] = walk_exit && walk_last[port];
-    end
-  end
+  kntb_tracker_scope #(
+      .PORT   (PORT),
+      .ENTRIES(ENTRIES)
+  ) u_scope (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .purge_request       (purge_request),
+      .purge_fence         (purge_fence),
+      .purge_take          (purge_take),
+      .walk_exit           (walk_exit),
+      .purge_source_advance(purge_source_advance),
+      .purge_done_next     (purge_done_next),
+      .purge_pending_q     (purge_pending_q),
+      .walk_scope_q        (walk_scope_q),
+      .open_scope_q        (open_scope_q),
+      .purged_source       (purged_source),
+      .walk_fence          (walk_fence),
+      .walk_block          (walk_block),
+      .open_own            (open_own),
+      .open_block          (open_block),
+      .walk_last           (walk_last),
+      .purge_index_q       (purge_index_q),
+      .purge_source_q      (purge_source_q),
+      .block_walk_start    (block_walk_start),
+      .purge_done          (purge_done),
+      .purge_frozen        (purge_frozen)
+  );
 
   // timeout tick and error event
   logic tick;
@@ -571,9 +567,6 @@ module kntb_tracker_engine
     end
   end
 
-  // ports answered by the next pass over the open chains
-  assign open_start = walk_exit && walk_finish != '0;
-
   // state of the selected entry, registered
   // The copy is good when the entry did not change and nothing but the engine wrote it in the
   // cycle before. The engine's own write is folded in, so a splice still links one per cycle.
@@ -609,52 +602,14 @@ module kntb_tracker_engine
       sweep_again_q <= 1'b0;
       job_fresh_q <= 1'b0;
       job_generation_q <= '0;
-      purge_pending_q <= '0;
-      pending_fence_q <= '0;
-      purge_fence_q <= '0;
-      purge_owed_q <= '0;
-      walk_scope_q <= '0;
-      open_scope_q <= '0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        walk_start_q[port] <= '0;
-      end
       purge_chain_q <= 1'b0;
       purge_chain_check_q <= 1'b0;
       purge_chain_done_q <= 1'b0;
       walk_chain_q <= 1'b0;
-      purge_source_q <= '0;
-      purge_index_q <= '0;
-      purge_done_q <= '0;
       op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
     end else begin
       engine_q <= engine_next;
       engine_entry_q <= engine_entry_next;
-
-      // purge requests wait for the engine to be idle or between two walk steps
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (purge_request[port]) begin
-          pending_fence_q[port] <= purge_fence[port];
-        end
-        if ((purge_take || walk_exit) && purge_pending_q[port]) begin
-          purge_fence_q[port] <= pending_fence_q[port];
-        end
-        purge_owed_q[port] <= purge_owed_q[port] + 2'(purge_request[port]) - 2'(purge_done_q[port]);
-        if ((purge_take || walk_exit) && purge_pending_q[port]) begin
-          walk_start_q[port] <= walk_exit ? purge_index_q + 1'b1 : purge_index_q;
-        end
-      end
-      if (purge_take || walk_exit) begin
-        purge_pending_q <= purge_request;
-        walk_scope_q <= (walk_scope_q & ~walk_finish) | purge_pending_q;
-      end else begin
-        purge_pending_q <= purge_pending_q | purge_request;
-      end
-      if (open_start) begin
-        open_scope_q <= walk_finish;
-        purge_source_q <= '0;
-      end else if (purge_done_next) begin
-        open_scope_q <= '0;
-      end
       if (purge_chain_start || walk_chain_start) begin
         purge_chain_check_q <= 1'b1;
       end else if (engine_q == ENG_PURGE_LINK && status_fresh_q && !job_stale) begin
@@ -677,13 +632,6 @@ module kntb_tracker_engine
       end else if (purge_exit) begin
         walk_chain_q <= 1'b0;
       end
-      if (walk_exit) begin
-        purge_index_q <= purge_index_q + 1'b1;
-      end
-      if (purge_source_advance) begin
-        purge_source_q <= purge_source_q + 1'b1;
-      end
-      purge_done_q <= (purge_done_next ? open_scope_q : '0) | purge_repeat;
       job_fresh_q  <= job_pop || (job_fresh_q && !status_fresh_q);
       if (job_pop) begin
         job_generation_q <= job_head.generation;
@@ -707,26 +655,11 @@ module kntb_tracker_engine
     end
   end
 
-  // A pulse that arrives while a purge of its port is pending or in the walk joins that purge,
-  // and its answer follows the first one once nothing of the port is left open.
-  assign purge_busy = purge_pending_q | walk_scope_q | open_scope_q | purge_request;
-
-  always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      purge_repeat[port] = !purge_busy[port] && purge_owed_q[port] != {1'b0, purge_done_q[port]};
-    end
-  end
-
-  assign purge_done = purge_done_q;
-  assign purge_frozen = ((walk_scope_q | open_scope_q) & purge_freeze) |
-      (purge_pending_q & pending_freeze);
-
   // While a stall block ends a read, the lookup drops the completions of the entry the engine
   // holds, so that no error completion is held behind the CA that the block builds.
   assign purge_block_hold = (open_block && purge_chain_q) || walk_chain_q;
 
   assign block_walk = walk_block;
-  assign block_walk_start = walk_start_q[PORT];
   assign block_walk_index = purge_index_q;
 
   // whole status words are read where only some fields matter

@@ -2386,11 +2386,11 @@ module kntb_tracker_tb;
 
     // the walk state only times the stimulus
     wait_cycles = 0;
-    while (!u_dut.u_control.u_engine.walk_scope_q[PORT] && wait_cycles < 50) begin
+    while (!u_dut.u_control.u_engine.u_scope.walk_scope_q[PORT] && wait_cycles < 50) begin
       cycle();
       wait_cycles++;
     end
-    start = int'(u_dut.u_control.u_engine.walk_start_q[PORT]);
+    start = int'(u_dut.u_control.u_engine.u_scope.block_walk_start);
     pick = null;
     gap = 0;
     foreach (candidates[i]) begin
@@ -2411,7 +2411,7 @@ module kntb_tracker_tb;
       cycle();
       wait_cycles++;
       if (pick != null && !sent && trk_ing_lookup_ready && !ing_trk_lookup_valid) begin
-        walked = (int'(u_dut.u_control.u_engine.purge_index_q) - start + int'(ENTRIES)) %
+        walked = (int'(u_dut.u_control.u_engine.u_scope.purge_index_q) - start + int'(ENTRIES)) %
             int'(ENTRIES);
         head_offset = (pick.sub_entry[0] - start + int'(ENTRIES)) % int'(ENTRIES);
         next_offset = (pick.sub_entry[1] - start + int'(ENTRIES)) % int'(ENTRIES);
@@ -2513,7 +2513,7 @@ module kntb_tracker_tb;
     placed = 1'b0;
     start = -1;
     for (int n = 0; n < 2 * int'(ENTRIES) && !placed; n++) begin
-      start = int'(u_dut.u_control.u_engine.purge_index_q);
+      start = int'(u_dut.u_control.u_engine.u_scope.purge_index_q);
       placed = int'(trk_egr_free_tag.index) == start && int'(u_dut.engine_entry_q) == start &&
           u_dut.engine_q == kntb_tracker_pkg::ENG_IDLE &&
           !u_dut.u_control.u_engine.sweep_active_q && trk_egr_avail[ALLOC_SOURCE];
