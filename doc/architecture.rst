@@ -1258,9 +1258,9 @@ The free FIFO, open chains and counts are in ``kntb_tracker_alloc``, the match a
 ``kntb_tracker_lookup``, the entry state with the lookup's copy of it and the status counts in
 ``kntb_tracker_entries``, the lists of held completions in ``kntb_tracker_park``, the cap on reads that can leave a
 completion tail in ``kntb_tracker_tail_cap``, and the engine that links, frees, ends reads and ages entries in
-``kntb_tracker_engine``, with its timeout tick and error log in ``kntb_tracker_timeout``. The engine sits in
-``kntb_tracker_control`` together with its job queue, the registered held reports of the ingress, the purge requests,
-the lookup's ready and the split-read returns.
+``kntb_tracker_engine``, with its timeout tick and error log in ``kntb_tracker_timeout`` and its purge scopes and walk
+position in ``kntb_tracker_scope``. The engine sits in ``kntb_tracker_control`` together with its job queue, the
+registered held reports of the ingress, the purge requests, the lookup's ready and the split-read returns.
 
 Entry state
 ~~~~~~~~~~~
@@ -1596,6 +1596,14 @@ bytes expected. The walk reaches that head later in the same pass and answers th
 reads being issued follows the walk, as for the other purges, and a fence that joins the block turns the rest of the
 walk into a fence walk, which releases the entries that the block put in quarantine. Management cannot release the
 block before its purge has been answered.
+
+The egress of the own port registers the block pulse of ``ctn_purge`` and grants nothing from the second cycle after
+it, so its last read toward the blocked host is granted in the cycle after the pulse. That read reaches the tracker
+two cycles after the pulse and is written three cycles after it. The tracker registers the pulse and an idle engine
+takes it a cycle later, so the walk can act on its start entry in the third cycle after the pulse, the cycle in which
+that allocation is written there. The engine therefore takes an entry as changed from the cycle it leaves the free
+FIFO and reads it again once it is written. The walk reaches every other entry later, so no read that the egress
+grants before it stops can lie behind the walk.
 
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later
