@@ -16,11 +16,16 @@ sections of the late links toward a purged port, the fence that joins a block pu
 held release, and the partial free. Rows 75 to 83 were found by one reviewer who had only the requirements and the
 changed sections of the completion behind a write that the fence dropped, the block purge of a blocked host's reads,
 the late bytes of purged entries, the quarantine charge and the cancel of a split read ended in error. Rows 75, 76, 82
-and 83 have since been fixed, and the others are in the known-issues list of the README. Row 84 was found by the
+and 83 and later 77 and 78 have since been fixed, and the others are in the known-issues list of the README. Row 84 was found by the
 cell buffer unit test in the second simulator, and row 85 by two top-level sweeps of containment races that hung. Rows 86 to 95 were found by one
 reviewer who had only the requirements and the changed sections of the fence that waits for the ingress, the
 transmit-credit refund, the late bytes of a blocked head and of the walked entry, the marks of an older epoch, the
-read that waits for a walked list, the fence-cut charge and the split-read pool limit. Each row below is a fault shown
+read that waits for a walked list, the fence-cut charge and the split-read pool limit. Rows 96 and 97 were found
+by the tracker unit test while the walk that answers every read toward a blocked host was built. Rows 98 to 107
+were found by one reviewer who had only the requirements and the changed sections of that walk, the release hold
+for TLPs on their way into a buffer, the transmit credits at a link reset, the pair counters, the stand-in CA
+queue, the completions and interrupt writes dropped at a block, the ingress flag of the fence walk and the
+priority of fenced drops at the cell release, and have no fix yet. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -761,7 +766,9 @@ given. It stays in the suite and in the known-issues list of the README.
        the cap toward the slow host fills.
      - medium
      - No fix yet. The fix suggested is to also block on a queue held at its per-destination cap for longer than the threshold.
-     - No test yet
+     - ``block_slow_alternating`` fails: host 1 writing alternately to a host that takes one write every 28
+       cycles and to host 2 sends 71% less to host 2 than without the slow host (hosts 0 and 1 together lose
+       0.4%, within the 5% of the stall-isolation figure)
    * - 82
      - With no other write of x toward y in the window, a completion flagged behind a dropped write becomes a CA
        for the whole read, and the fence walk of tracker x builds a second CA for the bytes still expected.
@@ -815,7 +822,8 @@ given. It stays in the suite and in the known-issues list of the README.
        lookup of the last completion among them, and while the port is fenced its drops take every cycle of the
        cell release, so the wait is at most 320 cycles (row 91).
      - ``ingress_unit`` (a completion ahead of six fenced 512-byte writes held at the drop port, flag still low 8
-       cycles after the fence before the fix)
+       cycles after the fence before the fix), ``contain_flr_sending`` (a host that keeps sending on its grant
+       through its function-level reset, purge done within 1,319 cycles, which the ports cannot make longer)
    * - 87
      - Transmit credits are kept across link down and hot reset, and the stop gives back only the credits of TLPs
        it removed itself. The interface does not say what the controller does with the credits of TLPs it had
@@ -828,7 +836,8 @@ given. It stays in the suite and in the known-issues list of the README.
        cycle.
      - ``egress_unit`` (a link down and a hot reset with six writes waiting in the data side; 64 one-DW writes
        sent on 64 credits granted after the event, while before the fix the bridge sent more than the controller
-       had granted and the test failed on exceeded header credits, in the first simulator)
+       had granted and the test failed on exceeded header credits, in the first simulator), ``tx_credit_link_reset`` (eight link downs and hot resets of a port under traffic, no TLP
+       without credits; fails on the previous RTL with the controller model that grants its credits again)
    * - 88
      - The block paragraph shows the engine the head's remaining bytes from before the first late completion, while
        the engine copy rule writes the lookup's new count into the copy, so the two texts give different CAs for a
@@ -902,3 +911,102 @@ given. It stays in the suite and in the known-issues list of the README.
      - The register manual now says that the register is clamped to at most 172 and gives both names, the
        package constant ``SPLIT_POOL_MAX`` and ``KNTB_SPLIT_POOL_MAX`` of the C header.
      - ``regs_unit`` (writes of 0x3FF, 173 and partial writes read back as at most 172)
+   * - 96
+     - A block walk passes an entry that is not a head. The head of its read then receives its last completion,
+       and its successor, which the walk has passed, becomes the head. The walk never returns to it, so the read
+       gets part of its data and no CA.
+     - high
+     - While a block walk is open, the last completion of a head whose successor lies between the walk's start and
+       its current index is queued, but the head stays in place with no bytes expected, and the walk answers the
+       rest of the read when it reaches it.
+     - ``tracker_unit`` (a head finished behind the walk; "queued 128 bytes and ended 0" without the rule)
+   * - 97
+     - Egress x grants a read toward x in the cycle before it registers the block purge of x, and the read is
+       allocated in tracker x in the cycle in which the block walk decides on its start entry. When that entry is
+       the one allocated and the engine still holds a copy of it from the previous walk, the walk takes it for
+       free and passes it, and the read ends only by its completion timeout.
+     - high
+     - The engine counts an entry as changed from the cycle it leaves the free FIFO, so it reads the entry again
+       after the allocation is written.
+     - ``tracker_unit`` (reads allocated at the walk's start entry 0, 1 and 2 cycles after the purge pulse; no CA
+       for the 2-cycle case before the fix), checker assertion ``a_block_walk_waits_for_alloc``
+   * - 98
+     - Tracker x's fence walk frees held completions through the release of buffer x, which the fence walk of
+       buffer x keeps busy. With 85 posted writes of 256 bytes from host x in buffer x, the first free waits about
+       712 cycles, the ordered operations behind it stop, and the last answer comes about 2,270 cycles after the
+       event. A purge of another port stalls the tracker walk the same way.
+     - high
+     - No fix yet. The fix suggested is to give the tracker's frees a slot of the release ahead of the walk, or to
+       budget the wait.
+     - No test yet
+   * - 99
+     - A requester that withholds completion credits holds the 16 built-completion descriptors with the CAs of a
+       fence walk, and the ordered operation stream stops, so the CAs of every other requester wait until that
+       requester is blocked (after about 4,100 cycles). With ``STALL_THRESHOLD`` at 0xFFFF it is never blocked, the
+       other requesters' reads are never answered, and the release hold of row 89 never ends.
+     - high
+     - No fix yet. The fix suggested is to reserve built-completion descriptors per requester, or to drop or stand
+       in for a CA whose requester has been held longer than a bound.
+     - No test yet
+   * - 100
+     - A block walk of x is open when x is reset. Completions that x sent before the event finish heads whose
+       successors hold completions, and six splice jobs fill the job queue, which jobs do not leave while a walk is
+       open, so the tracker takes no lookup and the ingress flag that the fence walk waits for stays low until the
+       block walk ends. The fence purge then ends more than 2,500 cycles after the event.
+     - high
+     - No fix yet. The fix suggested is to let the jobs run or to let lookups of the own port's completions pass
+       the job limit while the own fence waits.
+     - No test yet
+   * - 101
+     - The block walk of a full tracker (256 entries as eight 4 KB reads of each peer split at 128 bytes, 86 held
+       completions) takes about 2,242 cycles from the block by the costs the architecture gives, and 256
+       single-entry reads take 2,070, against the 2,048 cycles within which the interface answers every read.
+     - high
+     - No fix yet. The fix suggested is to shorten the cost per entry, for example by skipping sub-requests that
+       the end job has already put in quarantine.
+     - No test yet (the largest block walk run is 15 reads in 21 entries, 598 cycles)
+   * - 102
+     - The block walk judges entry c as no head over three cycles, and in the second of them the last completion
+       of head H arrives, whose successor is c. If the interval of row 96 excludes the entry under the walk, c is
+       promoted after it was judged and gets no CA.
+     - medium
+     - No fix yet. The architecture should state that the interval includes the entry under the walk until the
+       walk's decision on it is written, and the RTL be checked against it.
+     - No test yet
+   * - 103
+     - A hot reset high for one cycle sets the transmit restart for one cycle. A piece granted in that cycle on the
+       old credits is loaded once the restart has fallen, counts as charged, and its credits come back when the
+       stop removes it, so after the release the bridge can send one TLP beyond the controller's credits.
+     - medium
+     - No fix yet. The fix suggested is to tag each grant with a restart epoch and give back only pieces granted
+       in the current epoch.
+     - No test yet
+   * - 104
+     - A write of peer y toward blocked host x is freed by the block purge and counted as retired, and y rings the
+       doorbell of x 100 cycles later. The interrupt write's stamp is met, so it is not cancelled, and it reaches x
+       after the release without the write, as may one behind a write that the ingress dropped during the block.
+     - medium
+     - No fix yet. The fix suggested is to cancel every interrupt write toward x that depends on a peer with a
+       write freed or dropped during the block, until the release.
+     - No test yet
+   * - 105
+     - The ingress flag that starts the fence walk rises when every completion received has had its lookup. The
+       text does not say that the fence closes a completion whose header is in the header queue and whose payload
+       beats were cut, or takes it off the count, so the flag could stay low and the walk never start.
+     - medium
+     - No fix yet. The interface and architecture should state what the fence does with such a completion, and
+       the RTL be checked against it.
+     - No test yet
+   * - 106
+     - The controller discards TLPs that start in cycles 0 to 8 after a link down, but the pair counters count
+       them, while the register manual counts only TLPs the controller takes.
+     - low
+     - No fix yet. The register manual should say that such TLPs count, or the counters skip them.
+     - No test yet
+   * - 107
+     - The cell buffer text bounds the dropped cells of a fence at 256, while the tracker budget allows a backlog
+       beyond the credits, and the drop priority of a fenced port delays every walk of its buffer, not only the
+       walk of the own port.
+     - low
+     - No fix yet. Wording.
+     - No test yet
