@@ -1538,8 +1538,9 @@ fixed set of reads.
 There is one walk, which visits the entries in index order, wrapping at the last, and takes each read at its head,
 following the successors. A purge joins the walk between two entries, or starts it where the last walk stopped, and
 records that index. A port leaves the walk after exactly one full pass and is answered after a pass over the reads
-being issued (four steps, one per source, plus the chains of a block), shared by the ports that leave at the same
-step. When a fence or a block of the own port is in the walk, every entry gets the own-port treatment of that purge,
+being issued (four steps, one per source), shared by the ports that leave at the same step. The walk of a block
+answers a read being issued when it takes the read's head, so after a block the pass answers only a read being
+issued with no sub-request in flight, as after a fence, and cancels any other chain still open. When a fence or a block of the own port is in the walk, every entry gets the own-port treatment of that purge,
 except the reads of a source whose own purge is open as well.
 
 A pulse of a port that is still pending or in the walk joins that purge. A port in the walk is given a new start index

@@ -575,7 +575,6 @@ module kntb_tracker
       .open_chain                 (open_chain),
       .open_head_next_q           (open_head_next_q),
       .open_static_q              (open_static_q),
-      .open_head_q                (open_head_q),
       .open_first_q               (open_first_q),
       .retain_q                   (retain_q),
       .push_index_q               (push_index_q),

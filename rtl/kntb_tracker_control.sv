@@ -55,7 +55,6 @@ module kntb_tracker_control
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [NUM_PORTS-1:0] open_head_next_q,
     input kntb_trk_static_t open_static_q[NUM_PORTS],
-    input logic [INDEX_W-1:0] open_head_q[NUM_PORTS],
     input logic [INDEX_W-1:0] open_first_q[NUM_PORTS],
 
     // first-entry unit
@@ -357,7 +356,6 @@ module kntb_tracker_control
       .open_chain         (open_chain),
       .open_head_next     (open_head_next_q),
       .open_static        (open_static_q),
-      .open_head          (open_head_q),
       .open_first         (open_first_q),
       .entry_first        (engine_entry_first),
       .purge_done         (trk_ctn_purge_done),

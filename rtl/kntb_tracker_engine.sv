@@ -69,7 +69,6 @@ module kntb_tracker_engine
     input logic [NUM_PORTS-1:0] open_chain,
     input logic [NUM_PORTS-1:0] open_head_next,
     input kntb_trk_static_t open_static[NUM_PORTS],
-    input logic [INDEX_W-1:0] open_head[NUM_PORTS],
     input logic [INDEX_W-1:0] open_first[NUM_PORTS],
     input logic [INDEX_W-1:0] entry_first,
     output logic [NUM_PORTS-1:0] purge_done,
@@ -103,13 +102,9 @@ module kntb_tracker_engine
   logic walk_chain_start;
   logic chain_mode;
   logic open_own;
-  logic open_block;
   logic purge_take;
   logic walk_exit;
-  logic purge_chain_q;
-  logic purge_chain_check_q;
-  logic purge_chain_done_q;
-  logic purge_chain_start;
+  logic walk_chain_check_q;
   index_t purge_index_q;
   kntb_port_t purge_source_q;
   logic purge_exit;
@@ -160,7 +155,7 @@ module kntb_tracker_engine
   end
 
   assign read_open = read_open_q[engine_status.source] && open_chain[engine_status.source];
-  assign chain_mode = purge_chain_q || walk_chain_q;
+  assign chain_mode = walk_chain_q;
   assign fence_splice = !chain_mode && engine_status.remaining == '0 &&
       !engine_status.errored && engine_status.has_successor;
 
@@ -168,7 +163,7 @@ module kntb_tracker_engine
   // Every purge joins the walk where it stands and leaves it after one full pass, so a purge
   // never waits for another to finish. A block of the own port freezes no lookup, because a
   // completion that arrives before the walk reaches its read is still delivered.
-  assign walk_exit = purge_exit && !purge_chain_q;
+  assign walk_exit = purge_exit;
 
   kntb_tracker_scope #(
       .PORT   (PORT),
@@ -189,7 +184,6 @@ module kntb_tracker_engine
       .walk_fence          (walk_fence),
       .walk_block          (walk_block),
       .open_own            (open_own),
-      .open_block          (open_block),
       .walk_last           (walk_last),
       .purge_index_q       (purge_index_q),
       .purge_source_q      (purge_source_q),
@@ -251,7 +245,6 @@ module kntb_tracker_engine
     purge_exit = 1'b0;
     purge_done_next = 1'b0;
     purge_source_advance = 1'b0;
-    purge_chain_start = 1'b0;
     walk_chain_start = 1'b0;
     head_leave = 1'b0;
     head_ended = 1'b0;
@@ -300,15 +293,11 @@ module kntb_tracker_engine
         // when its bytes are in or an error completion was linked, and a purge builds the answer
         // of the head's read.
         ENG_SPLICE, ENG_PURGE_LINK: begin
-          if (engine_q == ENG_PURGE_LINK && purge_chain_check_q) begin
+          if (engine_q == ENG_PURGE_LINK && walk_chain_check_q) begin
             // A read that an error completion has ended already waits for its own end job, so
             // the block leaves it alone. Otherwise it is cancelled here, before its answer.
             if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored) begin
-              if (walk_chain_q) begin
-                cancel_open[engine_status.source] = read_open;
-              end else begin
-                cancel_open[purge_source_q] = 1'b1;
-              end
+              cancel_open[engine_status.source] = read_open;
             end else begin
               purge_exit = 1'b1;
             end
@@ -347,7 +336,7 @@ module kntb_tracker_engine
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
-              end else if (walk_scope_q != '0 || purge_chain_q) begin
+              end else if (walk_scope_q != '0) begin
                 purge_exit = 1'b1;
               end
             end
@@ -474,16 +463,6 @@ module kntb_tracker_engine
               cancel_open[purge_source_q] = 1'b1;
               purge_source_advance = 1'b1;
             end
-          end else if (open_block && open_chain[purge_source_q] && !purge_chain_done_q) begin
-            // A stall block ends the read being issued from its head, then comes back here for
-            // the same source. The head is taken in a cycle without a lookup result, so that no
-            // completion finishes it as it is selected.
-            engine_wants_slot = 1'b1;
-            if (engine_slot) begin
-              purge_chain_start = 1'b1;
-              engine_entry_next = open_head[purge_source_q];
-              engine_next = ENG_PURGE_LINK;
-            end
           end else begin
             cancel_open[purge_source_q] = open_chain[purge_source_q] &&
                 (open_own || open_scope_q[purge_source_q]);
@@ -559,9 +538,7 @@ module kntb_tracker_engine
       release_valid = 1'b1;
     end
 
-    if (purge_exit && purge_chain_q) begin
-      engine_next = ENG_PURGE_OPEN;
-    end else if (purge_exit) begin
+    if (purge_exit) begin
       engine_entry_next = purge_index_q + 1'b1;
       engine_next = (walk_last != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
     end
@@ -602,30 +579,16 @@ module kntb_tracker_engine
       sweep_again_q <= 1'b0;
       job_fresh_q <= 1'b0;
       job_generation_q <= '0;
-      purge_chain_q <= 1'b0;
-      purge_chain_check_q <= 1'b0;
-      purge_chain_done_q <= 1'b0;
+      walk_chain_check_q <= 1'b0;
       walk_chain_q <= 1'b0;
       op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
     end else begin
       engine_q <= engine_next;
       engine_entry_q <= engine_entry_next;
-      if (purge_chain_start || walk_chain_start) begin
-        purge_chain_check_q <= 1'b1;
+      if (walk_chain_start) begin
+        walk_chain_check_q <= 1'b1;
       end else if (engine_q == ENG_PURGE_LINK && status_fresh_q && !job_stale) begin
-        purge_chain_check_q <= 1'b0;
-      end
-      if (purge_chain_start) begin
-        purge_chain_done_q <= 1'b0;
-      end else if (purge_exit && purge_chain_q) begin
-        purge_chain_done_q <= 1'b1;
-      end else if (purge_source_advance) begin
-        purge_chain_done_q <= 1'b0;
-      end
-      if (purge_chain_start) begin
-        purge_chain_q <= 1'b1;
-      end else if (purge_exit && purge_chain_q) begin
-        purge_chain_q <= 1'b0;
+        walk_chain_check_q <= 1'b0;
       end
       if (walk_chain_start) begin
         walk_chain_q <= 1'b1;
@@ -657,7 +620,7 @@ module kntb_tracker_engine
 
   // While a stall block ends a read, the lookup drops the completions of the entry the engine
   // holds, so that no error completion is held behind the CA that the block builds.
-  assign purge_block_hold = (open_block && purge_chain_q) || walk_chain_q;
+  assign purge_block_hold = walk_chain_q;
 
   assign block_walk = walk_block;
   assign block_walk_index = purge_index_q;

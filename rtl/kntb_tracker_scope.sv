@@ -24,7 +24,6 @@ module kntb_tracker_scope
     output logic walk_fence,
     output logic walk_block,
     output logic open_own,
-    output logic open_block,
 
     // walk position
     output logic [NUM_PORTS-1:0] walk_last,
@@ -64,7 +63,6 @@ module kntb_tracker_scope
   assign walk_fence = walk_scope_q[PORT] && purge_fence_q[PORT];
   assign walk_block = walk_scope_q[PORT] && !purge_fence_q[PORT];
   assign open_own = open_scope_q[PORT];
-  assign open_block = open_own && !purge_fence_q[PORT];
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
