@@ -59,7 +59,9 @@ test plan. The tools that run each step, with their versions, are listed in `too
 - Containment of a port on link down, hot reset or function-level reset (fence, purge of every queue, CA answers,
   marks of completions behind purged writes, tag reclaim, management release held while completions of the
   previous containment wait, for at most 65,536 cycles, and while TLPs of the port are still on their way into its
-  buffer), also of several ports at once, and blocking of a host that withholds credits.
+  buffer), also of several ports at once, transmit flow control started again at a link down or hot reset, and
+  blocking of a host that withholds credits, with one CA for every read toward it and its own earlier reads,
+  built completions and stale interrupt writes dropped.
 - Register file with lock bits and staged 64-bit entries, doorbells, messages and scratchpads per host pair, MSI-X
   tables and pending bits per host, 48-bit pair counters, first-error capture with header log, and the management
   interrupt.
@@ -140,32 +142,20 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: timing is not closed, faults found by
-review and by reasoning (items 14 and 16) have no fix, one test misses the containment figure (item 17), and the
-files in item 11 are not yet split.
+they run in every CI pass without failing it. This build is not a release: the tracker and cell buffer are not
+laid out on it (item 2), and faults found by review and by reasoning (items 14 and 16) have no fix, among them four
+of high severity that miss the containment figure or hang a readmission.
 
-1. Timing is not closed. The full design's worst slack before repair is -244.9 ps against the -174 ps limit, with
-   at least 200 endpoints beyond it (the report lists 210, all beyond), and the layout estimate meets the clock by
-   23 ps (`make synth`). The worst endpoints are the piece registers of the egress, reached from the entries of
-   its prefetch queues (to -244.9 ps), the answered bits of the egress completion marks, reached from the data
-   credits of the scheduler (to -239.2 ps), and the live counts of the tracker's first-entry unit, reached from
-   the lookup header (to -235.9 ps). The writes of those answered bits and the allocations into those live counts
-   are now registered, which unit synthesis of the egress and the tracker shows (no path from the data credits to
-   the answered bits, none from the lookup header to the live counts), but the full design has not been
-   synthesized again. The uncharge count of the first-entry unit, the transmit ports behind the
-   transmit stop and the held-cell count of the receive-credit grant, the worst groups of the previous build, are
-   no longer among them, because the return queue, the transmit beat and the grant's window sums are now
-   registered. Two full syntheses of nearly equal RTL differed by about 80 ps in the worst slack of unchanged
-   logic (the ingress lookup), so a single run's figure is rough.
-2. The layouts leave gaps. The ingress, tracker, cell buffer, local unit and containment unit were laid out on
-   earlier RTL, which this build changes. The egress passes layout on this build's RTL because it now registers the tracker
-   allocation, the tracker's offer on entry and the peer epoch of the stale drop, but its synthesis alone
-   (`make synth SYNTH_TOP=kntb_egress SYNTH_PARAMS=PORT=0`) still has a worst slack of -278.9 ps before repair,
-   at register inputs, with the layout estimate meeting the clock by only 5 ps. Registering the tracker's offer
-   costs read throughput toward a requester with `rcb_128` set (94.2% against 95.4% before, with the same 90%
-   target). A port load models the capacitance of a 530 um slice-to-slice route but not its resistance, so the
-   assembled chip needs repeaters on such routes. None of the units has a gate-level test of its routed netlist
-   except the containment unit, whose netlist predates the hold of a release for its enqueue path.
+1. Timing of the full design rests on the synthesis estimate. `make synth` on this build's RTL before the last
+   tracker change gave a worst slack of -143.9 ps before repair, within the -174 ps limit, and a layout estimate
+   that meets the clock by 42 ps. The worst endpoints are the stand-in offer flag of the local unit (-143.9 ps),
+   the bank flags of the cell buffer's allocator (-133.4 ps) and the return index of its queues (-121.6 ps). Two
+   full syntheses of nearly equal RTL have differed by about 80 ps in unchanged logic, so a single run's figure is
+   rough.
+2. The layouts leave gaps. The tracker and the cell buffer were not laid out on this build's RTL, the tracker only
+   at a quarter of its entries on earlier RTL. A port load models the capacitance of a 530 um slice-to-slice route
+   but not its resistance, so the assembled chip needs repeaters on such routes. None of the units but the
+   containment unit has a gate-level test of its routed netlist.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
    share an answered bit of the egress marks (design review row 70). That this gives no wrong answer rests on an
    argument (`doc/architecture.rst`, marked completions) and on four pairs of such reads in `egress_unit`, not on a
@@ -195,14 +185,17 @@ files in item 11 are not yet split.
 8. The cell buffer keeps parity on the descriptor links, so a link error is detected and fatal rather than
    corrected.
 9. Two mutant survivors are waived with the reason argued but not proved (`M24` and `M116`).
-10. A blocked host's reads get no answer, as the architecture chooses. Reads it sends while blocked, reads still
-    queued in the bridge when it becomes unavailable and the later sub-requests of its split reads are dropped,
-    and completions for its reads that arrive afterwards are dropped, also after the release. A read of which some
+10. A blocked host's reads get no answer, as the architecture chooses (design review row 79). Reads it sends while
+    blocked, reads still queued in the bridge when it becomes unavailable and the later sub-requests of its split
+    reads are dropped, and completions for its reads that arrive afterwards or that its own port built are
+    dropped, also after the release. A BAR0 read or rejected request of the host still in its port's local queue
+    at the release is answered after it. A read of which some
     completions reached the host before the block gets nothing more and ends by the host's own completion
     timeout. Sub-requests of a read that has already ended can still leave toward the completer when they were
     granted before the cancel reached the egress. Their completions are discarded.
-11. Two files are still past about 600 lines of logic: `kntb_tracker.sv` (787 lines that are neither blank nor a
-    comment) and `kntb_egress.sv` (800). The two job blocks of the tracker engine are still written twice.
+11. The tracker's room checks for one to four more allocations are written as near copies, one for each count,
+    because one indexed form would rewrite lines that carry mutation rows (M02, M62, M74, M128, M131) on a
+    timing-sensitive path.
 12. `.ci/run` is above the half-hour aim. In a clean-clone run of this build's tests with an empty home on this
     machine, the whole run took 54 minutes, most of it in the 324 test runs, whose top-level runs in both
     simulators share the eight processors. A round of a containment sweep that hangs ends at a step watchdog of
@@ -213,11 +206,11 @@ files in item 11 are not yet split.
     `egress_unit`. With such a block the burst of 128 one-DW completions of one source took 135 cycles (0.948
     TLPs a cycle) against the 0.95 that the test requires, and the test fails. A block declared after them
     leaves it passing.
-14. A read sent to a host before its block, whose sub-requests were all issued, ends with the host's answer or at
-    its completion timeout. It gets no CA within 2,048 cycles when the host stays silent, because the block ends
-    only the read still being issued. `block_silent_reads` shows it: seven reads of host 0 toward a silent host
-    2 end by their completion timeout, the last 22,819 cycles after the block. A tracker walk that answers every
-    open read at a block would close this.
+14. The walk that answers every read toward a blocked host has no margin at its worst load. By the costs the
+    architecture gives, a full tracker of split reads takes about 2,242 cycles from the block and one of 256
+    single-entry reads about 2,070, against the 2,048 cycles within which the interface answers every read
+    (design review row 101). The largest block walk run is 15 reads in 21 entries, answered within 598 cycles.
+    While a block walk is open the tracker takes a completion lookup at most every other cycle.
 15. A CA that the bridge builds for a read toward a contained or blocked port follows only the posted writes of that
     port and leaves ahead of earlier built completions that still wait for theirs. It does not pass an interrupt
     write toward the requester queued before it, because a completion never passes a posted write of its source,
@@ -226,22 +219,21 @@ files in item 11 are not yet split.
     full cap of such writes and an interrupt write ahead of it, the CA can come later than 2,048 cycles after the
     event, against the requirements' figure. No test shows it, and the tests measure the figure with the reset values
     of the token buckets.
-16. Design review rows without a fix. Rows 79 to 81 and 86 to 95 were found in reviews of the changed sections and
-    have no test unless one is named. The faults of
-    high severity without a test are: the tracker's own fence walk waits until the ingress has passed on every header it held at
-    the fence, which the containment figure does not allow for (row 86, and the sum of row 91);
-    the interface does not say what the controller does with the credits of TLPs it had accepted and flushed at
-    a link down or hot reset, while the bridge keeps its transmit credits across them (row 87). Row 89 is fixed by
-    holding a fence release while TLPs of the port are on their way into its buffer, and only the unit tests drive
-    it. Rows 88, 90, 93 and 94 are sound in the RTL as
-    read, and the architecture now states what the RTL does. The medium rows are the containment figure of the fence purge of
-    a tracker's own port (row 91: by the architecture's budget 2,289 cycles at its worst load and 2,127 at the load
-    the split-read pool allows, against 2,048), and a late completion that may meet the engine's copy
-    load (row 92, not examined).
-17. The containment figure is missed in `contain_ca_order`: port 0 reports its purge done 2,059 cycles after a
-    function-level reset with 256 reads of host 2 outstanding toward it, against 2,048 (the CAs themselves come
-    within 1,842 cycles). The cause is not traced. The load is that of row 91, which `tracker_fence_worst` (1,367
-    cycles) and `tracker_fence_backlog` (884 cycles) do not reach, because the ports cannot make the ingress hold
-    the backlog of the budget.
-18. The egress statistics count a piece when the data side takes it, so a TLP that the transmit stop then removes
-    is counted although it was never sent. The specification does not say which is meant, and no test checks it.
+16. Design review rows without a fix. The high ones are rows 98 to 101: the tracker's own fence walk waits behind
+    the walk of its buffer at the cell release (about 2,270 cycles with 85 writes of 256 bytes of the fenced host
+    in its buffer), a requester that withholds completion credits holds every built-completion descriptor so the
+    other requesters' CAs wait for its block and, with `STALL_THRESHOLD` at 0xFFFF, for ever, which also holds the
+    release of the fenced port for ever (the release hold for TLPs on their way into a buffer has no time limit),
+    a block walk open when the port is reset keeps the fence walk waiting for the ingress (over 2,500 cycles), and
+    the block walk of row 101 (item 14). None of them has a test. The medium rows are 79 and 80 (item 10, and the
+    cells of a contained port held by a requester that withholds credits, which the specification's condition
+    that requesters return credits covers), 81 (a host that takes one write every 28 cycles is never blocked, so
+    a host writing alternately to it and to another loses 71% of its rate to the other one, while the three other
+    hosts together lose 0.4%, shown by `block_slow_alternating`, which fails), 92 (not examined), 102 (a successor
+    promoted on the entry under the block walk), 103 (a one-cycle hot reset leaving one refund of transmit
+    credits), 104 (an interrupt write toward a blocked host whose write was purged before the doorbell) and 105 (a
+    completion cut by the fence in the count of the ingress flag). Rows 106 and 107 are wording. Rows 88, 90, 93
+    and 94 are sound in the RTL as read, and the architecture states what the RTL does.
+17. The testbench's controller model still delivers to its host the TLPs that, by the interface, it discards at a
+    link down or hot reset, and gives no credit back for them. Row 89 (a TLP of a fenced port on its way into its
+    buffer across two releases) and the release hold that fixes it are driven by the unit tests only.
