@@ -96,27 +96,26 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,217 | `make test` (`contain_block_fence_trackers`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
 | Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.4% (4,543 of 4,617), branches 97.6% (7,427 of 7,608), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
-| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,500,532 cells, 515,102 registers, 458,114 um2, worst slack -244.9 ps before repair with at least 200 endpoints beyond -174 ps, layout estimate meets the clock by 23 ps (known issue 1) | `make synth` |
-| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,916 cycles checked after reset, 4.5 GB, 41 s | `make gate` |
+| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,515,065 cells, 520,353 registers, 460,891 um2, worst slack -262.0 ps before repair with 43 of the 220 listed endpoints beyond -174 ps, layout estimate meets the clock by 35 ps (known issue 1) | `make synth` |
+| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,914 cycles checked after reset, 5.4 GB, 126 s | `make gate` |
 | Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 342 s | `make formal` |
 | Mutation run, 119 rows | every row killed, proved equivalent or waived, at most two waivers | 111 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
-drive of the constraints). The egress was laid out on this build's RTL, the statistics and register units on RTL
-that this build does not change, and the ingress, tracker, cell buffer, local unit and containment unit on earlier
-RTL, which this build changes. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+drive of the constraints). Every unit was laid out on this build's RTL, the statistics and register units on RTL
+that this build does not change. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `kntb_contain` | 1,166 | 284 | 690.4 | 83.0 | 962.0 | 39.5 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
+| `kntb_contain` | 1,238 | 301 | 820.5 | 93.6 | 1,027.4 | 39.3 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
 | `kntb_stats` | 9,162 | 1,997 | 430.1 | 81.0 | 906.0 | 38.6 | 0, 0 | equivalent | pass |
-| `kntb_local`, port 0 | 15,637 | 3,039 | 213.0 | 93.0 | 723.0 | 39.2 | 0, 0 | equivalent | pass |
-| `kntb_ingress`, port 0 | 26,031 | 7,041 | 188.7 | 55.0 | 469.0 | 28.7 | 0, 0 | equivalent | pass |
-| `kntb_tracker`, port 0, 64 entries | 62,148 | 10,331 | 130.6 | 89.0 | 687.4 | 36.5 | 0, 0 | equivalent | pass |
+| `kntb_local`, port 0 | 19,501 | 3,612 | 150.9 | 86.8 | 523.8 | 38.7 | 0, 0 | equivalent | pass |
+| `kntb_ingress`, port 0 | 26,621 | 7,146 | 127.3 | 77.8 | 461.5 | 34.2 | 0, 0 | equivalent | pass |
+| `kntb_tracker`, port 0, 64 entries | 64,472 | 10,556 | 35.5 | 74.7 | 649.1 | 33.8 | 0, 0 | equivalent | pass |
 | `kntb_regs` | 127,723 | 25,592 | 205.3 | 62.0 | 743.8 | 34.4 | 0, 0 | equivalent | pass |
-| `kntb_cellbuf`, port 0 | 160,764 | 41,123 | 91.9 | 54.8 | 410.1 | 24.2 | 0, 0 | equivalent | pass |
-| `kntb_egress`, port 0 | 229,415 | 44,046 | 65.2 | 46.5 | 657.5 | 30.8 | 0, 0 | equivalent | pass |
+| `kntb_cellbuf`, port 0 | 161,657 | 41,405 | 162.5 | 59.0 | 447.3 | 27.9 | 0, 0 | equivalent | pass |
+| `kntb_egress`, port 0 | 233,381 | 43,959 | 122.4 | 65.8 | 684.6 | 26.6 | 0, 0 | equivalent | pass |
 
 ## Building and testing
 
@@ -142,18 +141,20 @@ one of the two simulators. Every output goes to `build/`.
 ## Known issues
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
-they run in every CI pass without failing it. This build is not a release: the tracker and cell buffer are not
-laid out on it (item 2), and faults found by review and by reasoning (items 14 and 16) have no fix, among them four
-of high severity that miss the containment figure or hang a readmission.
+they run in every CI pass without failing it. This build is not a release: timing is not closed (item 1), and faults found by
+review and by reasoning (items 14 and 16) have no fix, among them four of high severity that miss the containment figure or hang a
+readmission.
 
-1. Timing of the full design rests on the synthesis estimate. `make synth` on this build's RTL before the last
-   tracker change gave a worst slack of -143.9 ps before repair, within the -174 ps limit, and a layout estimate
-   that meets the clock by 42 ps. The worst endpoints are the stand-in offer flag of the local unit (-143.9 ps),
-   the bank flags of the cell buffer's allocator (-133.4 ps) and the return index of its queues (-121.6 ps). Two
-   full syntheses of nearly equal RTL have differed by about 80 ps in unchanged logic, so a single run's figure is
-   rough.
-2. The layouts leave gaps. The tracker and the cell buffer were not laid out on this build's RTL, the tracker only
-   at a quarter of its entries on earlier RTL. A port load models the capacitance of a 530 um slice-to-slice route
+1. Timing is not closed. `make synth` on this build's RTL gives a worst slack of -262.0 ps before repair against
+   the -174 ps limit, with 43 of the 220 listed endpoints beyond it, and a layout estimate that meets the clock by
+   35 ps. The worst endpoints are the ready and ECC flags of the egress data side, reached from the open-halves
+   count of the transmit stop (to -262.0 ps), and the piece registers and cost of the egress heads, reached from
+   the entries of the prefetch queues (to -217.1 ps). A synthesis of RTL that differed only in the tracker gave
+   -143.9 ps with no endpoint beyond the limit, its worst at the stand-in offer flag of the local unit, so the run
+   to run spread in unchanged logic is now over 100 ps and a single run's figure is rough. Every unit meets timing
+   in its own layout (item 2).
+2. The layouts leave gaps. The tracker is laid out at a quarter of its entries, and the units are not laid out
+   together. A port load models the capacitance of a 530 um slice-to-slice route
    but not its resistance, so the assembled chip needs repeaters on such routes. None of the units but the
    containment unit has a gate-level test of its routed netlist.
 3. A first tracker entry returns when its read's last completion is queued, not when it has left, so two reads can
