@@ -77,7 +77,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Fair sharing, 256-byte writes from three hosts at weights 4:2:1, 200,000 cycles | each share within 5% of its weight | 0.5715, 0.2857, 0.1428 (weights give 0.5714, 0.2857, 0.1429) | `make test` (`fair_share`) |
 | Destination utilisation on cycles with credits | at least 95% | 100.00% | `make test` (`fair_share`) |
 | Stall isolation, one host withholding all credits | at most 5% loss | 0.15% | `make test` (`stall_isolation`) |
-| Stall isolation, one host withholding non-posted credits | at most 5% loss | 1.87% | `make test` (`stall_isolation_np`) |
+| Stall isolation, one host withholding non-posted credits | at most 5% loss | 1.73% | `make test` (`stall_isolation_np`) |
 | Stall isolation, credits returned in a trickle, the stalled host taking a TLP of each class in 1% of the cycles | at most 5% loss | 0.58% | `make test` (`stall_isolation_trickle`) |
 | Read throughput, 512-byte reads at 1.5 us completion latency | at least 90% of the completion beat rate | 100.0% | `make test` (`read_throughput`) |
 | Read throughput with 64-byte completions | at least 90% | 100.0% | `make test` (`read_throughput_64b`) |
@@ -85,21 +85,25 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
 | Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
 | Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
-| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,285 and 1,264, hot reset 1,227 and 1,219, link down 1,123 and 1,120 | `make test` (`reset_containment`) |
-| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,213 and 1,191, hot reset 1,296 and 1,281, FLR 1,213 and 1,199 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
-| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,165, hot reset 1,220, FLR 1,190 | `make test` (`contain_two_ports`) |
-| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,242, hot reset 1,225, FLR 1,225 | `make test` (`contain_during_purge`) |
-| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,257, hot reset 1,195, FLR 1,241 | `make test` (`contain_random_1` to `contain_random_3`) |
-| Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 573 | `make test` (`purge_walk_full`) |
+| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,288 and 1,264, hot reset 1,226 and 1,215, link down 1,125 and 1,124 | `make test` (`reset_containment`) |
+| Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,205 and 1,191, hot reset 1,293 and 1,281, FLR 1,215 and 1,199 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
+| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,161, hot reset 1,192, FLR 1,175 | `make test` (`contain_two_ports`) |
+| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,250, hot reset 1,204, FLR 1,275 | `make test` (`contain_during_purge`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,300, hot reset 1,252, FLR 1,334 | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 558 | `make test` (`purge_walk_full`) |
 | Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,321 | `make test` (`tracker_walk_full`) |
 | Reset containment of a requester while its completer answers 192 walked reads in 64-byte pieces in walk order | within 2,048 cycles | 1,314 | `make test` (`contain_walk_pieces`) |
-| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,217 | `make test` (`contain_block_fence_trackers`) |
+| Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,233 | `make test` (`contain_block_fence_trackers`) |
+| Reset containment with 256 reads of one host toward the reset port, under writes toward that host | within 2,048 cycles | last CA 1,842, purge done 1,838 | `make test` (`contain_ca_order`) |
+| Reset containment of a host that keeps sending on its receive grant through its function-level reset, worst of three loads | within 2,048 cycles | 1,324 | `make test` (`contain_flr_sending`) |
+| Reads toward a host blocked under writes toward the requester, worst of three stall thresholds | one CA within 2,048 cycles of the block | 1,326 | `make test` (`block_ca_order`) |
+| Reads toward a silent host blocked after all their sub-requests left | one CA each within 2,048 cycles of the block | last read ended 120 cycles after the block | `make test` (`block_silent_reads`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.4% (4,543 of 4,617), branches 97.6% (7,427 of 7,608), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.8% (4,632 of 4,688), branches 97.9% (7,551 of 7,712), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,515,065 cells, 520,353 registers, 460,891 um2, worst slack -262.0 ps before repair with 43 of the 220 listed endpoints beyond -174 ps, layout estimate meets the clock by 35 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,914 cycles checked after reset, 5.4 GB, 126 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 342 s | `make formal` |
-| Mutation run, 119 rows | every row killed, proved equivalent or waived, at most two waivers | 111 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
+| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 198 s | `make formal` |
+| Mutation run, 132 rows | every row killed, proved equivalent or waived, at most two waivers | 124 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
@@ -198,7 +202,7 @@ readmission.
     because one indexed form would rewrite lines that carry mutation rows (M02, M62, M74, M128, M131) on a
     timing-sensitive path.
 12. `.ci/run` is above the half-hour aim. In a clean-clone run of this build's tests with an empty home on this
-    machine, the whole run took 54 minutes, most of it in the 324 test runs, whose top-level runs in both
+    machine, the whole run took 48 minutes, most of it in the 336 test runs, whose top-level runs in both
     simulators share the eight processors. A round of a containment sweep that hangs ends at a step watchdog of
     20,000 cycles.
 13. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
