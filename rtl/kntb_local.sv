@@ -463,24 +463,14 @@ module kntb_local
   logic out_unmet;
   logic stand_in_unmet;
 
-  function automatic logic internal_unmet(input logic [NUM_PORTS-1:0][SEQ_W-1:0] stamp,
-                                          input kntb_seq_t [NUM_PORTS-1:0] retired,
-                                          input kntb_seq_t [NUM_PORTS-1:0] enqueued);
-    logic unmet;
-    unmet = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port != PORT) begin
-        unmet = unmet || stamp_unmet(stamp[port], retired[port], enqueued[port]);
-      end
-    end
-    return unmet;
-  endfunction
+  // a stamp unmet for any peer
+  localparam logic [NUM_PORTS-1:0] PEERS = ~(NUM_PORTS'(1) << PORT);
 
-  assign out_unmet = out_head_valid && internal_unmet(
-      out_head.tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
+  assign out_unmet = out_head_valid && purge_hit(
+      PEERS, out_head.tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
   );
-  assign stand_in_unmet = stand_in_valid && internal_unmet(
-      stand_in_head.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
+  assign stand_in_unmet = stand_in_valid && purge_hit(
+      PEERS, stand_in_head.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
   );
   assign offer_valid = offer_stand_in_q ? stand_in_valid : out_head_valid;
   assign offer_unmet = offer_stand_in_q ? stand_in_unmet : out_unmet;

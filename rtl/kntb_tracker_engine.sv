@@ -100,10 +100,8 @@ module kntb_tracker_engine
   logic walk_block;
   logic walk_chain_q;
   logic walk_chain_start;
-  logic chain_mode;
   logic open_own;
   logic purge_take;
-  logic walk_exit;
   logic walk_chain_check_q;
   index_t purge_index_q;
   kntb_port_t purge_source_q;
@@ -155,15 +153,13 @@ module kntb_tracker_engine
   end
 
   assign read_open = read_open_q[engine_status.source] && open_chain[engine_status.source];
-  assign chain_mode = walk_chain_q;
-  assign fence_splice = !chain_mode && engine_status.remaining == '0 &&
+  assign fence_splice = !walk_chain_q && engine_status.remaining == '0 &&
       !engine_status.errored && engine_status.has_successor;
 
   // purge scopes and walk position
   // Every purge joins the walk where it stands and leaves it after one full pass, so a purge
   // never waits for another to finish. A block of the own port freezes no lookup, because a
   // completion that arrives before the walk reaches its read is still delivered.
-  assign walk_exit = purge_exit;
 
   kntb_tracker_scope #(
       .PORT   (PORT),
@@ -174,7 +170,7 @@ module kntb_tracker_engine
       .purge_request       (purge_request),
       .purge_fence         (purge_fence),
       .purge_take          (purge_take),
-      .walk_exit           (walk_exit),
+      .walk_exit           (purge_exit),
       .purge_source_advance(purge_source_advance),
       .purge_done_next     (purge_done_next),
       .purge_pending_q     (purge_pending_q),
@@ -439,7 +435,7 @@ module kntb_tracker_engine
           end else begin
             abort_emit = timeout_bytes != '0 && !engine_status.errored && !fence_splice;
             // a blocked host may still answer the head, so its tag waits in quarantine
-            release_entry = !chain_mode || engine_status.remaining == '0;
+            release_entry = !walk_chain_q || engine_status.remaining == '0;
             quarantine_entry = !release_entry;
             uncharge_valid = 1'b1;
             if (engine_status.has_successor) begin

@@ -97,11 +97,9 @@ module kntb_tracker_scope
         end
         if ((purge_take || walk_exit) && purge_pending_q[port]) begin
           purge_fence_q[port] <= pending_fence_q[port];
-        end
-        purge_owed_q[port] <= purge_owed_q[port] + 2'(purge_request[port]) - 2'(purge_done_q[port]);
-        if ((purge_take || walk_exit) && purge_pending_q[port]) begin
           walk_start_q[port] <= walk_exit ? purge_index_q + 1'b1 : purge_index_q;
         end
+        purge_owed_q[port] <= purge_owed_q[port] + 2'(purge_request[port]) - 2'(purge_done_q[port]);
       end
       if (purge_take || walk_exit) begin
         purge_pending_q <= purge_request;

@@ -2172,7 +2172,7 @@ module kntb_tracker_tb;
     while (!trk_ctn_purge_done[PORT] && wait_cycles < 4000) begin
       cycle();
       wait_cycles++;
-      if (!sent && trk_ing_lookup_ready && u_dut.u_control.u_engine.chain_mode &&
+      if (!sent && trk_ing_lookup_ready && u_dut.u_control.u_engine.walk_chain_q &&
           u_dut.engine_q == kntb_tracker_pkg::ENG_PURGE_LINK && int'(u_dut.engine_entry_q) == head) begin
         item = block_late_piece(r, 0, (variant == 0) ? BLOCK_LATE_SUB_BYTES :
                                 BLOCK_LATE_SUB_BYTES / 2, 1'b0);
