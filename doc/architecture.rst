@@ -77,7 +77,8 @@ An internal TLP (register-read, UR and CA completions of the local unit, MSI-X w
 taken from the enqueue counts of every peer toward its port when it was built, and waits until each is met. This
 places an MSI-X write behind every posted write that preceded the register write that raised it. A CA that stands in
 for the answer of an unavailable peer x takes the enqueue count of x alone. Its stamp for every other peer is that
-peer's retire count, which lies outside the outstanding window and is met at once.
+peer's retire count, which lies outside the outstanding window and is met at once. It may also pass MSI-X writes, which
+are posted writes of the bridge and not of x.
 
 The rules for purges, split reads, the internal source and the counter width were model checked before the RTL was
 written. They are given, with the cases that the models found, in "Ordering and containment rules". The outcomes at
@@ -665,13 +666,14 @@ one class needs nine descriptors held or requested to send a one-beat TLP in eve
 four cycles for pops that wait at the buffer's pop port.
 
 The internal source has two queues, the completion queue of the local unit (``local_egr_*``) and the MSI-X queue of the
-port (``msix_egr_*``, posted). It offers an MSI-X write whenever one waits, also in place of a completion that has not
-been granted. A completion held by credits never blocks an MSI-X write. A completion is offered only while no MSI-X
-write waits. It never passes one queued before it, provided the MSI-X queue shows a write within two cycles of queueing
-it. The offered TLP is registered one cycle after it appears and is not eligible in the cycle after a pop or a change of
-the offer. Only the valid of the internal candidate is decoded from its class. Its cost and credit need are offered in
-every class, and the scheduler ignores them while the valid is clear. The internal source sends at most one TLP every
-two cycles.
+port (``msix_egr_*``, posted). Their heads are two candidates of the internal source, the MSI-X write in the posted
+class and the completion in the completion class, and the scheduler serves them round robin as it serves the classes
+of a peer. A completion held by credits therefore never blocks an MSI-X write. A completion is offered only while no
+MSI-X write waits, so it never passes one queued before it, provided the MSI-X queue shows a write within two cycles of
+queueing it. A stand-in CA (``local_egr_stand_in`` set) is offered also while an MSI-X write waits, because it follows
+only the posted writes of its unavailable peer and an MSI-X write is not one of them. Each candidate is registered one
+cycle after its head appears and is not eligible in the cycle after its own pop. The class of the grant selects which
+head goes to the issue stage. Each of the two queues sends at most one TLP every two cycles.
 
 Ordering
 ~~~~~~~~
@@ -681,7 +683,8 @@ that a purge freed in buffer ``q`` (one per pulse of ``cbuf_egr_purged_posted[q]
 met bit is registered. It is computed for the three possible next heads (the head kept, the entry behind it, the
 descriptor on the return bus) from this cycle's retire count. A retirement is seen one cycle late, which can only
 delay a head. A head keeps its met bit once it is set, because after enough later posted writes its stamp can wrap
-back into the window. An internal TLP is met when the window check passes for every peer's stamp. Both possible next
+back into the window. An internal head is met when the window check passes for every peer's stamp, and the two heads
+of the internal source have a met bit each. Both possible next
 counts (``retired[q]`` plus the purge pulse, and that sum plus one) are formed from flops, and the retire of the cycle,
 which follows the grant, only selects one of them.
 
@@ -1668,12 +1671,15 @@ freed ahead of writes.
 A CA built with ``peer_valid`` set (a stand-in CA) enters the stand-in queue, which holds the index, the completion
 fields and the stamp, and every other built completion enters the internal queue. A register flag
 (``offer_stand_in_q``) selects which head is offered on ``local_egr_*``. The stand-in head is selected when its stamp
-is met against ``egr_local_retired_seq`` and ``ing_local_posted_enq_seq`` and the internal queue is empty or its head
-is unmet, and the internal head otherwise. Stamps for the own port are ignored, as in the egress. The flag changes only
-in a cycle in which the offered head is popped or dropped, is absent, or is unmet. The egress evaluates the same window
-check on the offered TLP and registers it, so an offer that was unmet in the cycle before it changed is never granted,
-and the egress sees the new head one cycle later. The internal queue therefore keeps build order, and a stand-in CA
-leaves behind an earlier completion only while that completion is met.
+is met against ``egr_local_retired_seq`` and ``ing_local_posted_enq_seq`` and the internal queue is empty, its head is
+unmet or an MSI-X write waits (``msix_local_waiting``, the ``msix_egr_valid`` of the port), and the internal head
+otherwise. Stamps for the own port are ignored, as in the egress. The flag changes only in a cycle in which the offered
+head is popped or dropped, is absent, or is unmet, and an internal head counts as unmet while an MSI-X write waits. The
+egress evaluates the same window check on the offered TLP and registers it, and it does not offer an internal head
+while ``msix_egr_valid`` is set, so an offer that was held in the cycle before it changed is never granted, and the
+egress sees the new head one cycle later. ``local_egr_stand_in`` is set while the stand-in head is offered. The
+internal queue therefore keeps build order, and a stand-in CA leaves behind an earlier completion only while that
+completion is met and no MSI-X write waits.
 
 The internal queue is a ring with a valid and a mark bit per entry. The stand-in queue has no marks, because a CA
 keeps its content at a purge. When a fence purge of port ``x`` arrives

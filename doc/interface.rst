@@ -394,7 +394,9 @@ purge). Completions of the first row built for host s leave in the order they we
 leaves in build order among the CAs of that row, and ahead of every completion of the first row built before it that
 still waits for its posted writes, so it is sent once the writes of x that it follows have been sent and the
 destination's credits allow. It never waits behind a completion of the first row that is itself waiting for posted
-writes. A peer's writes pass through its ingress in order ahead of its own register
+writes. An interrupt write toward s is a posted write of the bridge and not of x, so a CA of the second row may pass
+it. A completion of the first row is sent only after every interrupt write toward s that was queued before it was
+built. A peer's writes pass through its ingress in order ahead of its own register
 write, so a host that reads a doorbell or scratchpad register still sees, in its memory, all data that peers wrote
 before they wrote that register.
 

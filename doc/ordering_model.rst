@@ -61,8 +61,9 @@ internal TLP is stamped at creation with the enqueued count of every peer pair t
 those stamps are met. A Completer Abort that stands in for the answer of an unavailable peer x is the exception. It is
 stamped with the enqueued count of the pair from x alone and with the retired count of every other pair, so it
 follows the writes of x as an answer of x would. When x is contained its writes are purged and counted retired, and
-when x is blocked they keep flowing, so the writes of other hosts toward d never delay it. The models hold one pair,
-so this exception is not model checked.
+when x is blocked they keep flowing, so the writes of other hosts toward d never delay it. It is also offered while
+an MSI-X write waits, because that write follows the writes of every peer. The models hold one pair, so this exception
+is not model checked.
 
 Split reads that end in error
 -----------------------------

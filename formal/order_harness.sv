@@ -54,6 +54,7 @@ module order_harness
   logic [NUM_PORTS-1:0] return_free_vec;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] met_vec;
   logic local_met;
+  logic msix_met;
 
   always_ff @(posedge clk) begin
     if (reset_count != 2'd3) reset_count <= reset_count + 2'd1;
@@ -181,8 +182,12 @@ module order_harness
     .local_order_valid    (1'b0),
     .local_order_stamp    ('0),
     .sched_order_local_pop(1'b0),
+    .msix_order_valid     (1'b0),
+    .msix_order_stamp     ('0),
+    .sched_order_msix_pop (1'b0),
     .order_sched_met      (met_vec),
-    .order_sched_local_met(local_met)
+    .order_sched_local_met(local_met),
+    .order_sched_msix_met (msix_met)
   );
 
   assign met = met_vec[SOURCE][CLS_NP];

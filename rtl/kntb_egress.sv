@@ -43,6 +43,7 @@ module kntb_egress
   input logic local_egr_valid,
   input kntb_internal_tlp_t local_egr_tlp,
   input logic local_egr_read,
+  input logic local_egr_stand_in,
   output logic egr_local_pop,
   output kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq,
   input logic msix_egr_valid,
@@ -127,11 +128,13 @@ module kntb_egress
   logic [NUM_PORTS-1:0] tail_free;
   kntb_sched_cand_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_cand;
   kntb_sched_cand_t [NUM_CLASSES-1:0] internal_cand;
-  logic internal_valid;
+  logic internal_local_valid;
+  logic internal_msix_valid;
   kntb_internal_tlp_t internal_tlp;
 
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_met;
   logic order_local_met;
+  logic order_msix_met;
   logic [NUM_PORTS-1:0] retire;
   logic [NUM_PORTS-1:0] purged_q;
   logic fenced_q;
@@ -297,17 +300,20 @@ module kntb_egress
   kntb_egress_prefetch_internal u_prefetch_internal (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .local_egr_valid        (local_egr_valid),
-    .local_egr_tlp          (local_egr_tlp),
-    .egr_local_pop          (egr_local_pop),
-    .msix_egr_valid         (msix_egr_valid),
-    .msix_egr_tlp           (msix_egr_tlp),
-    .egr_msix_pop           (egr_msix_pop),
-    .prefetch_internal_valid(internal_valid),
-    .prefetch_internal_tlp  (internal_tlp),
-    .sched_prefetch_pop     (grant_internal),
-    .order_prefetch_met     (order_local_met),
-    .prefetch_sched_cand    (internal_cand)
+    .local_egr_valid         (local_egr_valid),
+    .local_egr_tlp           (local_egr_tlp),
+    .local_egr_stand_in      (local_egr_stand_in),
+    .egr_local_pop           (egr_local_pop),
+    .msix_egr_valid          (msix_egr_valid),
+    .msix_egr_tlp            (msix_egr_tlp),
+    .egr_msix_pop            (egr_msix_pop),
+    .prefetch_local_valid    (internal_local_valid),
+    .prefetch_msix_valid     (internal_msix_valid),
+    .sched_prefetch_grant    (grant[PORT]),
+    .order_prefetch_local_met(order_local_met),
+    .order_prefetch_msix_met (order_msix_met),
+    .prefetch_internal_tlp   (internal_tlp),
+    .prefetch_sched_cand     (internal_cand)
   );
 
   // ordering
@@ -327,11 +333,15 @@ module kntb_egress
     .second_order_free    (second_order_free),
     .return_order_stamp   (return_stamp),
     .return_order_free    (return_order_free),
-    .local_order_valid    (internal_valid),
-    .local_order_stamp    (internal_tlp.stamp),
-    .sched_order_local_pop(grant_internal),
+    .local_order_valid    (internal_local_valid),
+    .local_order_stamp    (local_egr_tlp.stamp),
+    .sched_order_local_pop(egr_local_pop),
+    .msix_order_valid     (internal_msix_valid),
+    .msix_order_stamp     (msix_egr_tlp.stamp),
+    .sched_order_msix_pop (egr_msix_pop),
     .order_sched_met      (order_met),
     .order_sched_local_met(order_local_met),
+    .order_sched_msix_met (order_msix_met),
     .order_local_retired  (egr_local_retired_seq),
     .order_purge_retired  (purge_retired)
   );

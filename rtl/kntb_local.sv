@@ -35,7 +35,11 @@ module kntb_local
     output logic local_egr_valid,
     output kntb_internal_tlp_t local_egr_tlp,
     output logic local_egr_read,
+    output logic local_egr_stand_in,
     input logic egr_local_pop,
+
+    // an interrupt write waits at the head of the msi-x queue of this port
+    input logic msix_local_waiting,
 
     // purge of a contained or blocked port, with the posted writes the egress has retired
     input logic ctn_local_fenced,
@@ -452,8 +456,9 @@ module kntb_local
 
   // offered head
   // The offer moves to the other queue only when its head leaves, is absent or waits for its
-  // stamp. The egress computes the same window check one cycle later, so it never grants a head
-  // that is withdrawn.
+  // stamp or an interrupt write. The egress computes the same window check one cycle later and
+  // holds the completion on the same valid of the msi-x queue, so it never grants a head that is
+  // withdrawn.
   logic offer_stand_in_q;
   logic block_drop_q;
   logic offer_next;
@@ -466,9 +471,11 @@ module kntb_local
   // a stamp unmet for any peer
   localparam logic [NUM_PORTS-1:0] PEERS = ~(NUM_PORTS'(1) << PORT);
 
-  assign out_unmet = out_head_valid && purge_hit(
+  // The egress holds every completion but a stand-in CA while an interrupt write waits, so the
+  // internal head counts as unmet meanwhile and a stand-in CA behind it is offered in its place.
+  assign out_unmet = out_head_valid && (msix_local_waiting || purge_hit(
       PEERS, out_head.tlp.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
-  );
+  ));
   assign stand_in_unmet = stand_in_valid && purge_hit(
       PEERS, stand_in_head.stamp, egr_local_retired_seq, ing_local_posted_enq_seq
   );
@@ -574,6 +581,7 @@ module kntb_local
 
   assign local_egr_valid = offer_valid && !fenced_q && !block_drop_q;
   assign local_egr_read = out_head.read && !offer_stand_in_q;
+  assign local_egr_stand_in = offer_stand_in_q;
 
   // drop counts
   // a bar0 request dropped before the register file counts as a bar0 drop only, and a block counts

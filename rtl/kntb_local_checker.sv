@@ -36,6 +36,7 @@ module kntb_local_checker
     input logic offer_stand_in_q,
     input logic stand_in_ready,
     input logic out_unmet,
+    input logic msix_local_waiting,
     input logic own_fence_purge,
     input logic [NUM_PORTS-1:0] local_ctn_purge_done,
     input logic built_stand_in,
@@ -125,6 +126,11 @@ module kntb_local_checker
   a_stand_in_passes_unmet :
   assert property (@(posedge clk) disable iff (!rst_n)
       stand_in_ready && out_unmet && !fenced_q && !block_drop_q |=> offer_stand_in_q);
+
+  // the egress holds every other completion while an interrupt write waits, but not a stand-in CA
+  a_stand_in_passes_interrupt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stand_in_ready && msix_local_waiting && !fenced_q && !block_drop_q |=> offer_stand_in_q);
 
   // own port fenced
   a_fenced_nothing_offered :
@@ -225,6 +231,7 @@ bind kntb_local kntb_local_checker #(
     .offer_stand_in_q          (offer_stand_in_q),
     .stand_in_ready            (stand_in_valid && !stand_in_unmet),
     .out_unmet                 (out_unmet),
+    .msix_local_waiting        (msix_local_waiting),
     .own_fence_purge           (own_fence_purge),
     .local_ctn_purge_done      (local_ctn_purge_done),
     .built_stand_in            (pending_head.cpl.stand_in),

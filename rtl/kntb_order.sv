@@ -24,13 +24,17 @@ module kntb_order
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] return_order_stamp,
   input logic [NUM_PORTS-1:0] return_order_free,
 
-  // internal source
+  // internal source, completions of the local unit and msi-x writes
   input logic local_order_valid,
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] local_order_stamp,
   input logic sched_order_local_pop,
+  input logic msix_order_valid,
+  input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] msix_order_stamp,
+  input logic sched_order_msix_pop,
 
   output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] order_sched_met,
   output logic order_sched_local_met,
+  output logic order_sched_msix_met,
 
   // retire counts for the purge marks of the local unit and of the egress
   output logic [NUM_PORTS-1:0][SEQ_BITS-1:0] order_local_retired,
@@ -48,6 +52,9 @@ module kntb_order
   logic [NUM_PORTS-1:0] local_peer_met;
   logic local_met_d;
   logic local_met_q;
+  logic [NUM_PORTS-1:0] msix_peer_met;
+  logic msix_met_d;
+  logic msix_met_q;
 
   function automatic logic window_met(input logic [SEQ_BITS-1:0] stamp,
                                       input logic [SEQ_BITS-1:0] retired,
@@ -131,20 +138,26 @@ module kntb_order
     for (int source = 0; source < NUM_PORTS; source++) begin
       local_peer_met[source] = (source == PORT) ||
           window_met(local_order_stamp[source], retired_q[source], ing_order_enq_seq[source]);
+      msix_peer_met[source] = (source == PORT) ||
+          window_met(msix_order_stamp[source], retired_q[source], ing_order_enq_seq[source]);
     end
     local_met_d = local_order_valid && !sched_order_local_pop && (&local_peer_met);
+    msix_met_d = msix_order_valid && !sched_order_msix_pop && (&msix_peer_met);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_met_q <= 1'b0;
+      msix_met_q <= 1'b0;
     end else begin
       local_met_q <= local_met_d;
+      msix_met_q <= msix_met_d;
     end
   end
 
   assign order_sched_met = met_q;
   assign order_sched_local_met = local_met_q;
+  assign order_sched_msix_met = msix_met_q;
   assign order_local_retired = retired_port_q;
   assign order_purge_retired = retired_q;
 

@@ -24,7 +24,11 @@ module kntb_order_checker
   input logic local_order_valid,
   input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] local_order_stamp,
   input logic sched_order_local_pop,
-  input logic order_sched_local_met
+  input logic order_sched_local_met,
+  input logic msix_order_valid,
+  input logic [NUM_PORTS-1:0][SEQ_BITS-1:0] msix_order_stamp,
+  input logic sched_order_msix_pop,
+  input logic order_sched_msix_met
 );
 
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][SEQ_BITS-1:0] stamp_next;
@@ -105,13 +109,17 @@ module kntb_order_checker
 
   // internal source
   logic local_outside_window;
+  logic msix_outside_window;
 
   always_comb begin
     local_outside_window = 1'b1;
+    msix_outside_window = 1'b1;
     for (int source = 0; source < NUM_PORTS; source++) begin
       if (source != PORT) begin
         local_outside_window &= !in_window(local_order_stamp[source], retired_q[source],
                                            ing_order_enq_seq[source]);
+        msix_outside_window &= !in_window(msix_order_stamp[source], retired_q[source],
+                                          ing_order_enq_seq[source]);
       end
     end
   end
@@ -125,6 +133,14 @@ module kntb_order_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       local_order_valid && !sched_order_local_pop && local_outside_window |=>
       order_sched_local_met);
+
+  a_msix_met_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_sched_msix_met |-> $past(msix_order_valid && msix_outside_window));
+
+  a_msix_met_when_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msix_order_valid && !sched_order_msix_pop && msix_outside_window |=> order_sched_msix_met);
 
   a_own_port_never_retires :
   assert property (@(posedge clk) disable iff (!rst_n) !sched_order_retire[PORT]);
@@ -153,5 +169,9 @@ bind kntb_order kntb_order_checker #(
   .local_order_valid    (local_order_valid),
   .local_order_stamp    (local_order_stamp),
   .sched_order_local_pop(sched_order_local_pop),
-  .order_sched_local_met(order_sched_local_met)
+  .order_sched_local_met(order_sched_local_met),
+  .msix_order_valid     (msix_order_valid),
+  .msix_order_stamp     (msix_order_stamp),
+  .sched_order_msix_pop (sched_order_msix_pop),
+  .order_sched_msix_met (order_sched_msix_met)
 );

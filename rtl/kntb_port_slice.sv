@@ -214,6 +214,7 @@ module kntb_port_slice
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
   logic local_egr_read;
+  logic local_egr_stand_in;
   logic egr_local_pop;
   kntb_seq_t [NUM_PORTS-1:0] egr_local_retired_seq;
   logic msix_egr_valid;
@@ -416,6 +417,7 @@ module kntb_port_slice
       .local_egr_valid           (local_egr_valid),
       .local_egr_tlp             (local_egr_tlp),
       .local_egr_read            (local_egr_read),
+      .local_egr_stand_in        (local_egr_stand_in),
       .egr_local_pop             (egr_local_pop),
       .egr_local_retired_seq     (egr_local_retired_seq),
       .msix_egr_valid            (msix_egr_valid),
@@ -530,7 +532,9 @@ module kntb_port_slice
       .local_egr_valid         (local_egr_valid),
       .local_egr_tlp           (local_egr_tlp),
       .local_egr_read          (local_egr_read),
+      .local_egr_stand_in      (local_egr_stand_in),
       .egr_local_pop           (egr_local_pop),
+      .msix_local_waiting      (msix_egr_valid),
       .ctn_local_fenced        (ctn_fenced),
       .ctn_local_unavail       (ctn_unavail[PORT]),
       .ctn_local_purge         (ctn_purge),

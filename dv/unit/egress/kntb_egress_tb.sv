@@ -60,6 +60,7 @@ module kntb_egress_tb;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
   logic local_egr_read;
+  logic local_egr_stand_in;
   logic msix_egr_valid;
   kntb_internal_tlp_t msix_egr_tlp;
   logic egr_msix_pop;
@@ -166,6 +167,7 @@ module kntb_egress_tb;
     .local_egr_valid            (local_egr_valid),
     .local_egr_tlp              (local_egr_tlp),
     .local_egr_read             (local_egr_read),
+    .local_egr_stand_in         (local_egr_stand_in),
     .msix_egr_valid             (msix_egr_valid),
     .msix_egr_tlp               (msix_egr_tlp),
     .egr_msix_pop               (egr_msix_pop),
@@ -277,6 +279,7 @@ module kntb_egress_tb;
   logic idx_busy[NUM_PORTS][NUM_DESCS];
   tb_tlp_t by_id[int];
   kntb_internal_tlp_t internal_queue[$];
+  logic internal_stand_in[$];
   kntb_internal_tlp_t msix_queue[$];
   int internal_ids[$];
   int writes_enqueued[NUM_PORTS];
@@ -710,7 +713,38 @@ module kntb_egress_tb;
       msix_queue.push_back(tlp);
     end else begin
       internal_queue.push_back(tlp);
+      internal_stand_in.push_back(1'b0);
     end
+  endtask
+
+  // a completer abort standing in for peer x follows the posted writes of x alone, and its stamp
+  // for every other peer is one the egress has already retired
+  task automatic enqueue_stand_in(input int peer, output int serial);
+    kntb_internal_tlp_t tlp;
+    tb_tlp_t model;
+
+    serial = serial_next;
+    serial_next++;
+    tlp = '0;
+    tlp.hdr.tlp_type = TLP_CPL;
+    tlp.hdr.requester_id = {2'(PORT), 14'(serial)};
+    tlp.hdr.cpl_status = CPL_CA;
+    tlp.hdr.byte_count = BC_W'(64);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      tlp.stamp[q] = SEQ_W'(q == peer ? writes_enqueued[q] : writes_sent[q]);
+    end
+
+    model.source = PORT;
+    model.serial = serial;
+    model.tlp_class = CLS_CPL;
+    model.desc = '0;
+    model.internal = 1'b1;
+    model.internal_hdr = tlp.hdr;
+    for (int q = 0; q < NUM_PORTS; q++) model.writes_before[q] = q == peer ? writes_enqueued[q] : 0;
+    by_id[id_of(PORT, serial)] = model;
+    outstanding++;
+    internal_queue.push_back(tlp);
+    internal_stand_in.push_back(1'b1);
   endtask
 
   // the first error ends the run, so a broken design cannot flood the log
@@ -1843,8 +1877,12 @@ module kntb_egress_tb;
 
       // internal source
       if (egr_local_pop) begin
-        if (internal_queue.size() == 0) fail("internal source popped while empty");
-        else void'(internal_queue.pop_front());
+        if (internal_queue.size() == 0) begin
+          fail("internal source popped while empty");
+        end else begin
+          void'(internal_queue.pop_front());
+          void'(internal_stand_in.pop_front());
+        end
         if (local_egr_read) internal_reads_popped++;
       end
       internal_reads_stopped += $countones(egr_regs_read_drop);
@@ -1852,6 +1890,7 @@ module kntb_egress_tb;
       // every internal completion with data stands for a register read here
       local_egr_valid <= internal_queue.size() > 0 && !internal_hold;
       local_egr_read <= internal_queue.size() > 0 && internal_queue[0].hdr.tlp_type == TLP_CPLD;
+      local_egr_stand_in <= internal_queue.size() > 0 && internal_stand_in[0];
       if (internal_queue.size() > 0) local_egr_tlp <= internal_queue[0];
 
       if (egr_msix_pop) begin
@@ -2067,6 +2106,43 @@ module kntb_egress_tb;
   endtask
 
   // A fenced port grants nothing after the fence, and resumes on release.
+  // Source 2 rings with three writes of 512 bytes queued that its token bucket paces, so the
+  // interrupt write waits for them. A stand-in CA for peer 3 queued after the write must pass it,
+  // and a register-read completion queued after both must still wait for it.
+  task automatic stand_in_interrupt_phase();
+    logic [TB_RATE_W-1:0] rate_saved;
+    logic [TB_DEPTH_W-1:0] depth_saved;
+    int msix_sent_before;
+    int serial;
+    int start;
+
+    wait_drain(20000);
+    rate_saved = regs_egr_cfg_next.port[PORT].bucket_rate[2];
+    depth_saved = regs_egr_cfg_next.port[PORT].bucket_depth[2];
+    regs_egr_cfg_next.port[PORT].bucket_rate[2] = TB_RATE_W'(1);
+    regs_egr_cfg_next.port[PORT].bucket_depth[2] = TB_DEPTH_W'(512);
+    repeat (8) @(cycle_done);
+    for (int n = 0; n < 3; n++) enqueue(2, CLS_P, 128, 1'b0);
+    repeat (4) @(cycle_done);
+    msix_sent_before = writes_sent[PORT];
+    enqueue_internal(1'b1);
+    repeat (2) @(cycle_done);
+    enqueue_stand_in(3, serial);
+    enqueue_internal(1'b0);
+    start = cycle;
+    while (by_id.exists(id_of(PORT, serial)) && cycle - start < 1000) @(cycle_done);
+    $display("stand-in completer abort: %0d cycles in the queue, %0d of 3 writes of source 2 sent, interrupt write %0s",
+             cycle - start, writes_sent[2] - (writes_enqueued[2] - 3),
+             writes_sent[PORT] == msix_sent_before ? "waiting" : "sent");
+    if (by_id.exists(id_of(PORT, serial)))
+      fail("a stand-in completer abort waited behind an interrupt write");
+    if (writes_sent[PORT] != msix_sent_before)
+      fail("the interrupt write did not wait for the writes of source 2");
+    regs_egr_cfg_next.port[PORT].bucket_rate[2] = rate_saved;
+    regs_egr_cfg_next.port[PORT].bucket_depth[2] = depth_saved;
+    wait_drain(20000);
+  endtask
+
   // The port is fenced with pieces granted and waiting in the data side.
   // Nothing may start after the first few cycles of the fence, and the
   // pieces still queued are never sent. The testbench's model does not
@@ -4022,6 +4098,9 @@ module kntb_egress_tb;
     repeat (8) @(cycle_done);
     stall_expected = 1'b0;
 
+    random_state = process::self().get_randstate();
+    stand_in_interrupt_phase();
+    process::self().set_randstate(random_state);
     prefetch_fill_phase();
     cancel_phase();
     check_stats();

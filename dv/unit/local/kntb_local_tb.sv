@@ -29,7 +29,9 @@ module kntb_local_tb;
   logic local_egr_valid;
   kntb_internal_tlp_t local_egr_tlp;
   logic local_egr_read;
+  logic local_egr_stand_in;
   logic egr_local_pop;
+  logic msix_local_waiting;
   logic ctn_local_fenced;
   logic ctn_local_unavail;
   logic [NUM_PORTS-1:0] ctn_local_purge;
@@ -66,7 +68,9 @@ module kntb_local_tb;
       .local_egr_valid           (local_egr_valid),
       .local_egr_tlp             (local_egr_tlp),
       .local_egr_read            (local_egr_read),
+      .local_egr_stand_in        (local_egr_stand_in),
       .egr_local_pop             (egr_local_pop),
+      .msix_local_waiting        (msix_local_waiting),
       .ctn_local_fenced          (ctn_local_fenced),
       .ctn_local_unavail         (ctn_local_unavail),
       .ctn_local_purge           (ctn_local_purge),
@@ -133,6 +137,8 @@ module kntb_local_tb;
   logic [NUM_PORTS-1:0] retire_frozen;
   int stand_in_pops;
   int stand_in_passes;
+  int interrupt_passes;
+  bit interrupt_random;
   int cycle_count;
   int errors;
   int created;
@@ -417,9 +423,13 @@ module kntb_local_tb;
     seq_history.push_back(ing_local_posted_enq_seq);
     retired_history.push_back(egr_local_retired_seq);
 
-    // the egress takes only a tlp whose stamps are all met in this cycle
+    // interrupt writes wait at the egress in bursts
+    if (interrupt_random && $urandom_range(0, 19) == 0) msix_local_waiting = !msix_local_waiting;
+
+    // the egress takes only a tlp whose stamps are all met in this cycle, and no completion but
+    // a stand-in CA while an interrupt write waits
     egr_local_pop = local_egr_valid && !egress_hold && $urandom_range(0, 9) < 5 &&
-        all_met(local_egr_tlp.stamp);
+        all_met(local_egr_tlp.stamp) && (!msix_local_waiting || local_egr_stand_in);
 
     // a purge reaches the unit's register in the cycle after it is driven; two
     // ports may be purged in one cycle, and another port while the own one drains
@@ -543,7 +553,10 @@ module kntb_local_tb;
       end
       if (first_stand_in >= 0 && local_egr_tlp.hdr === answers[first_stand_in].hdr) begin
         taken = first_stand_in;
-        if (first_built >= 0 && first_built < first_stand_in) stand_in_passes++;
+        if (first_built >= 0 && first_built < first_stand_in) begin
+          stand_in_passes++;
+          if (msix_local_waiting) interrupt_passes++;
+        end
       end else begin
         taken = first_built;
       end
@@ -557,6 +570,7 @@ module kntb_local_tb;
         answer = answers[taken];
         answers.delete(taken);
         if (local_egr_read !== answer.read) error("register-read flag of the internal tlp is wrong");
+        if (local_egr_stand_in !== answer.stand_in) error("stand-in flag of the internal tlp is wrong");
 
         // a register-read completion built before a purge that found its stamp
         // unmet leaves as a completer abort without data; where the build cycle
@@ -778,6 +792,67 @@ module kntb_local_tb;
     retire_frozen = '0;
     while (freed < created && cycle_count < start_cycle + 2000) cycle();
     if (freed != created) error("stand-in pass case did not drain");
+  endtask
+
+  // An interrupt write waits at the egress, which then holds every completion but a stand-in CA.
+  // Completer aborts built behind a register-read completion whose stamps are met must leave while
+  // the write waits, and the register-read completion only once it has left.
+  task automatic interrupt_case();
+    kntb_desc_t desc;
+    queued_t item;
+    int peer;
+    int start_pops;
+    int start_cycle;
+    int stand_ins;
+
+    egress_hold = 1'b0;
+    retire_frozen = '0;
+    interrupt_random = 1'b0;
+    msix_local_waiting = 1'b1;
+    peer = (PORT + 1) % NUM_PORTS;
+    stand_ins = 4;
+    for (int n = 0; n <= stand_ins; n++) begin
+      desc = random_desc();
+      desc.tlp_type = TLP_MRD;
+      desc.peer_valid = 1'b0;
+      desc.peer_port = '0;
+      if (n == 0) begin
+        desc.local_kind = LOCAL_BAR0;
+        desc.length = 10'd1;
+        desc.last_be = 4'h0;
+      end else begin
+        desc.local_kind = LOCAL_REJECT_CA;
+        desc.length = 10'(8 + n);
+        desc.last_be = 4'hf;
+        desc.peer_valid = 1'b1;
+        desc.peer_port = PORT_W'(peer);
+      end
+      owner[64+n] = OWN_QUEUED;
+      item.idx = kntb_desc_idx_t'(64 + n);
+      item.desc = desc;
+      item.due = 0;
+      item.empty = 1'b0;
+      local_queue.push_back(item);
+      created++;
+    end
+
+    start_pops = stand_in_pops;
+    start_cycle = cycle_count;
+    while (stand_in_pops - start_pops < stand_ins && cycle_count < start_cycle + 400) cycle();
+    $display("interrupt case: %0d of %0d completer aborts left in %0d cycles, %0d answers behind",
+             stand_in_pops - start_pops, stand_ins, cycle_count - start_cycle, answers.size());
+    if (stand_in_pops - start_pops != stand_ins) begin
+      error("completer aborts held behind a completion that waits for an interrupt write");
+    end else if (answers.size() != 1 || !answers[0].read || answers[0].ready_cycle < 0) begin
+      error("the register-read completion was not built ahead of the completer aborts");
+    end
+    repeat (20) cycle();
+    if (answers.size() != 1 || !local_egr_valid || local_egr_stand_in) begin
+      error("the register-read completion is not offered behind the interrupt write");
+    end
+    msix_local_waiting = 1'b0;
+    while (freed < created && cycle_count < start_cycle + 2000) cycle();
+    if (freed != created) error("interrupt case did not drain");
   endtask
 
   // own port fenced with work at every stage: a completion queued, a register
@@ -1048,6 +1123,9 @@ module kntb_local_tb;
     retire_frozen = '0;
     stand_in_pops = 0;
     stand_in_passes = 0;
+    interrupt_passes = 0;
+    interrupt_random = 1'b1;
+    msix_local_waiting = 1'b0;
     purging = 1'b1;
     egress_hold = 1'b0;
     own_purge = 1'b0;
@@ -1075,9 +1153,12 @@ module kntb_local_tb;
     end
     while (freed < created && cycle_count < MAX_CYCLES) cycle();
     purging = 1'b0;
+    interrupt_random = 1'b0;
+    msix_local_waiting = 1'b0;
     repeat (10) cycle();
     stand_in_case();
     stand_in_pass_case();
+    interrupt_case();
     fence_case();
     block_case();
 
@@ -1109,6 +1190,9 @@ module kntb_local_tb;
     $display("completer aborts standing in for a peer %0d, %0d of them ahead of an earlier completion",
              stand_in_pops, stand_in_passes);
     if (stand_in_passes == 0) error("no completer abort left ahead of an earlier completion");
+    $display("completer aborts ahead of an earlier completion while an interrupt write waited %0d",
+             interrupt_passes);
+    if (interrupt_passes == 0) error("no completer abort passed a waiting interrupt write");
     if (errors == 0 && reg_writes > 500 && reg_reads > 500 && rejects > 500 && empty_answers > 0)
     begin
       $display("TEST PASSED");
