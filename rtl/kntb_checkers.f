@@ -8,6 +8,7 @@ rtl/kntb_egress_mark_checker.sv
 rtl/kntb_egress_stale_checker.sv
 rtl/kntb_egress_stop_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
+rtl/kntb_egress_prefetch_internal_checker.sv
 rtl/kntb_egress_xmit_checker.sv
 rtl/kntb_egress_xmit_reader_checker.sv
 rtl/kntb_ingress_checker.sv

@@ -33,6 +33,7 @@ rtl/kntb_egress_stale_checker.sv
 rtl/kntb_egress_stop_checker.sv
 rtl/kntb_order_checker.sv
 rtl/kntb_egress_prefetch_checker.sv
+rtl/kntb_egress_prefetch_internal_checker.sv
 rtl/kntb_reseg_checker.sv
 rtl/kntb_reseg_piece_checker.sv
 rtl/kntb_reseg_cpl_checker.sv
