@@ -674,6 +674,8 @@ queueing it. A stand-in CA (``local_egr_stand_in`` set) is offered also while an
 only the posted writes of its unavailable peer and an MSI-X write is not one of them. Each candidate is registered one
 cycle after its head appears and is not eligible in the cycle after its own pop. The class of the grant selects which
 head goes to the issue stage. Each of the two queues sends at most one TLP every two cycles.
+``kntb_egress_prefetch_internal_checker`` asserts that a completion other than a stand-in CA is never taken in the
+cycle after an MSI-X write waited.
 
 Ordering
 ~~~~~~~~
