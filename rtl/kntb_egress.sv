@@ -298,8 +298,8 @@ module kntb_egress
 
   // internal source
   kntb_egress_prefetch_internal u_prefetch_internal (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
+    .clk                     (clk),
+    .rst_n                   (rst_n),
     .local_egr_valid         (local_egr_valid),
     .local_egr_tlp           (local_egr_tlp),
     .local_egr_stand_in      (local_egr_stand_in),
