@@ -13,6 +13,7 @@
 `include "kntb_test_contain_flr_sending.svh"
 `include "kntb_test_tx_credit_link_reset.svh"
 `include "kntb_test_stats_stop_removed.svh"
+`include "kntb_test_standin_msix.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -49,6 +50,9 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_flr_sending contain_flr_sending_test;
   kntb_test_tx_credit_link_reset tx_credit_link_reset_test;
   kntb_test_stats_stop_removed stats_stop_removed_test;
+  kntb_test_contain_standin_msix contain_standin_msix_test;
+  kntb_test_contain_standin_msix_link contain_standin_msix_link_test;
+  kntb_test_contain_standin_msix_hot contain_standin_msix_hot_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -185,6 +189,18 @@ function automatic kntb_test create_fault_test(string name);
     "stats_stop_removed": begin
       stats_stop_removed_test = new();
       return stats_stop_removed_test;
+    end
+    "contain_standin_msix": begin
+      contain_standin_msix_test = new();
+      return contain_standin_msix_test;
+    end
+    "contain_standin_msix_link": begin
+      contain_standin_msix_link_test = new();
+      return contain_standin_msix_link_test;
+    end
+    "contain_standin_msix_hot": begin
+      contain_standin_msix_hot_test = new();
+      return contain_standin_msix_hot_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
