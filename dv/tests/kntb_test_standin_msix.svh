@@ -135,6 +135,7 @@ class kntb_test_contain_standin_msix extends kntb_test_doorbell_base;
     int unsigned count;
     int interrupt_index;
     int landed;
+    int landed_at;
     string what;
 
     what = $sformatf("stand-in CAs behind an interrupt write, %s of port %0d", kind.name(), COMPLETER);
@@ -174,17 +175,17 @@ class kntb_test_contain_standin_msix extends kntb_test_doorbell_base;
       end
     end
     reached = mark_reached();
-    $display("%s: %0d reads received by port %0d, %0d reached host %0d, %0d non-posted credits left toward it, doorbell received at cycle %0d",
-             what, arrived, REQUESTER, reached, COMPLETER, env.controller[COMPLETER].bridge_hdr_avail[CLS_NP],
-             doorbell.start_cycle);
+    $display("%s: %0d reads received by port %0d, %0d reached host %0d, %0d %s, doorbell received at cycle %0d", what,
+             arrived, REQUESTER, reached, COMPLETER, env.controller[COMPLETER].bridge_hdr_avail[CLS_NP],
+             "non-posted credits left toward it", doorbell.start_cycle);
     if (arrived != READS || reached != COMPLETER_NP_CREDITS ||
         env.controller[COMPLETER].bridge_hdr_avail[CLS_NP] != 0) begin
-      kntb_error($sformatf("%s: expected all %0d reads in the bridge and %0d of them at host %0d, so the case was not reached",
-                           what, READS, COMPLETER_NP_CREDITS, COMPLETER));
+      kntb_error($sformatf("%s: expected all %0d reads in the bridge and %0d of them at host %0d, %s", what, READS,
+                           COMPLETER_NP_CREDITS, COMPLETER, "so the case was not reached"));
     end
     if (doorbell.start_cycle <= 0 || env.model.interrupt_writes[REQUESTER] != 0) begin
-      kntb_error($sformatf("%s: the doorbell was not received or its interrupt write already left, so the case was not reached",
-                           what));
+      kntb_error($sformatf("%s: the doorbell was not received or its interrupt write already left, %s", what,
+                           "so the case was not reached"));
     end
 
     // reset of host 3
@@ -201,8 +202,8 @@ class kntb_test_contain_standin_msix extends kntb_test_doorbell_base;
       if (!reads[n].done) begin
         open_at_limit++;
         if (open_at_limit <= 4) begin
-          kntb_error($sformatf("%s: read of %0d bytes at %h (tag %0d, %s) not answered %0d cycles after the event", what,
-                               reads[n].size, reads[n].addr, reads[n].tag,
+          kntb_error($sformatf("%s: read of %0d bytes at %h (tag %0d, %s) not answered %0d cycles after the event",
+                               what, reads[n].size, reads[n].addr, reads[n].tag,
                                reached_completer[n] ? "sent to host 3" : "held in buffer 1", CONTAINMENT_CYCLES));
         end
       end
@@ -229,8 +230,11 @@ class kntb_test_contain_standin_msix extends kntb_test_doorbell_base;
       end
     end
     figure = (worst_sent > worst_waiting) ? worst_sent : worst_waiting;
-    $display("%s: %0d of %0d reads ended in a CA, %0d open at the limit, last CA %0d cycles after the event for reads sent to host %0d and %0d for reads held in buffer %0d",
-             what, aborted, READS, open_at_limit, worst_sent, COMPLETER, worst_waiting, REQUESTER);
+    $display("%s", {$sformatf("%s: %0d of %0d reads ended in a CA, %0d open at the limit, ", what, aborted, READS,
+                              open_at_limit),
+                    $sformatf("last CA %0d cycles after the event for reads sent to host %0d and %0d for reads held ",
+                              worst_sent, COMPLETER, worst_waiting),
+                    $sformatf("in buffer %0d", REQUESTER)});
     $display("worst containment figure, %s: %0d cycles (limit %0d)", kind.name(), figure, CONTAINMENT_CYCLES);
     if (figure > CONTAINMENT_CYCLES) begin
       kntb_error($sformatf("%s: last CA %0d cycles after the event, above %0d", what, figure, CONTAINMENT_CYCLES));
@@ -260,13 +264,17 @@ class kntb_test_contain_standin_msix extends kntb_test_doorbell_base;
         landed++;
       end
     end
-    $display("%s: %0d of %0d writes of host %0d reached host %0d, %0d interrupt writes of vector %0d, the last at log index %0d",
-             what, landed, WRITES, WRITER, REQUESTER, count, bell_vector(WRITER), interrupt_index);
+    $display("%s: %0d of %0d writes of host %0d reached host %0d, %0d interrupt writes of vector %0d, %s", what,
+             landed, WRITES, WRITER, REQUESTER, count, bell_vector(WRITER),
+             (interrupt_index < 0) ? "none received" :
+             $sformatf("the last at log index %0d, %0d cycles after the event", interrupt_index,
+                       env.host[REQUESTER].write_log[interrupt_index].cycle - event_cycle));
     if (count != 1) begin
       kntb_error($sformatf("%s: host %0d received %0d interrupt writes for one doorbell", what, REQUESTER, count));
     end else begin
       foreach (write_targets[n]) begin
-        if (arrival(write_targets[n], WRITE_BYTES) < 0 || arrival(write_targets[n], WRITE_BYTES) > interrupt_index) begin
+        landed_at = arrival(write_targets[n], WRITE_BYTES);
+        if (landed_at < 0 || landed_at > interrupt_index) begin
           kntb_error($sformatf("%s: the interrupt write reached host %0d ahead of the write of %0d bytes at %h", what,
                                REQUESTER, WRITE_BYTES, write_targets[n]));
         end
