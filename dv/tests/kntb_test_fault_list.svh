@@ -13,6 +13,8 @@
 `include "kntb_test_contain_flr_sending.svh"
 `include "kntb_test_tx_credit_link_reset.svh"
 `include "kntb_test_stats_stop_removed.svh"
+`include "kntb_test_walk_release.svh"
+`include "kntb_test_block_fence.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -49,6 +51,9 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_flr_sending contain_flr_sending_test;
   kntb_test_tx_credit_link_reset tx_credit_link_reset_test;
   kntb_test_stats_stop_removed stats_stop_removed_test;
+  kntb_test_contain_walk_release contain_walk_release_test;
+  kntb_test_contain_walk_release_other contain_walk_release_other_test;
+  kntb_test_contain_block_then_fence contain_block_then_fence_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -185,6 +190,18 @@ function automatic kntb_test create_fault_test(string name);
     "stats_stop_removed": begin
       stats_stop_removed_test = new();
       return stats_stop_removed_test;
+    end
+    "contain_walk_release": begin
+      contain_walk_release_test = new();
+      return contain_walk_release_test;
+    end
+    "contain_walk_release_other": begin
+      contain_walk_release_other_test = new();
+      return contain_walk_release_other_test;
+    end
+    "contain_block_then_fence": begin
+      contain_block_then_fence_test = new();
+      return contain_block_then_fence_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
