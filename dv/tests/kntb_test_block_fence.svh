@@ -9,7 +9,7 @@ class kntb_test_contain_block_then_fence extends kntb_test_block_base;
   localparam int unsigned TRACKER_ENTRIES = 256;
   localparam int unsigned STALL_THRESHOLD = 64;
   localparam int unsigned SPLIT_POOL_MAX = 172;
-  localparam int unsigned SHORT_READS = 46;
+  localparam int unsigned SHORT_READS = 48;
   localparam int unsigned SHORT_BYTES = 32;
   localparam int unsigned SPLIT_READS = 28;
   localparam int unsigned READ_BYTES = 512;
@@ -27,7 +27,7 @@ class kntb_test_contain_block_then_fence extends kntb_test_block_base;
   // just after its walk has opened
   localparam int unsigned HEAD_DELAY = 20;
   localparam int unsigned HEAD_SPACING = 1;
-  localparam int unsigned EVENT_DELAY = 70;
+  localparam int unsigned EVENT_DELAY = 50;
   localparam longint unsigned SHORT_BASE = 'h0;
   localparam longint unsigned SPLIT_BASE = 'h20000;
 

@@ -3,7 +3,7 @@
 // that host 3 holds. Buffer 3 holds as many posted writes of host 3 toward host 2 as it takes, because host 2 gives
 // no posted credits. Then port 3 goes link down, so the frees of the held completions meet the walk of buffer 3 at
 // its cell release. The variant also queues completions of host 3 toward host 2, which gives no completion credits,
-// and resets host 2 during the purge of port 3, so that the purge of port 2 walks them in buffer 3
+// and takes port 2 link down during the purge of port 3, so that the purge of port 2 walks them in buffer 3
 class kntb_test_contain_walk_release extends kntb_test_containment;
   localparam int X = 3;
   localparam int SPLIT_REQUESTER = 0;
@@ -28,8 +28,7 @@ class kntb_test_contain_walk_release extends kntb_test_containment;
   localparam int unsigned WRITE_QUIET = 300;
   localparam int unsigned WRITES_OFFERED = 128;
   localparam int unsigned OTHER_READS = 64;
-  localparam int unsigned OTHER_EVENT_DELAY = 64;
-  localparam int unsigned CELL_RESERVE = 32'h20;
+  localparam int unsigned OTHER_EVENT_DELAY = 8;
   localparam int unsigned CAPACITY_HDR = 64;
   localparam int unsigned CAPACITY_DATA = 1024;
   localparam longint unsigned SPLIT_BASE = 'h10000;
@@ -40,10 +39,12 @@ class kntb_test_contain_walk_release extends kntb_test_containment;
   bit other_event;
   int unsigned split_pool_cells;
   int unsigned split_read_count;
-  int unsigned np_cell_reserve;
+  int unsigned other_delay;
+  int unsigned writes_offered;
   int short_requesters[$];
   bit split_head[longint unsigned];
   bit loading;
+  bit other_contained;
 
   function new(bit other_event = 1'b0);
     super.new();
@@ -52,10 +53,12 @@ class kntb_test_contain_walk_release extends kntb_test_containment;
     watchdog_cycles = 250000;
     split_pool_cells = SPLIT_POOL_CELLS;
     split_read_count = SPLIT_READS_MAX;
-    np_cell_reserve = 0;
+    other_delay = OTHER_EVENT_DELAY;
+    writes_offered = WRITES_OFFERED;
+    void'($value$plusargs("WRITES=%d", writes_offered));
+    void'($value$plusargs("OTHER_DELAY=%d", other_delay));
     void'($value$plusargs("SPLIT_POOL=%d", split_pool_cells));
     void'($value$plusargs("SPLIT_READS=%d", split_read_count));
-    void'($value$plusargs("NP_RESERVE=%d", np_cell_reserve));
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (p != X && p != SPLIT_REQUESTER && !(other_event && p == WRITE_TARGET)) begin
         short_requesters.push_back(p);
@@ -229,9 +232,6 @@ class kntb_test_contain_walk_release extends kntb_test_containment;
       env.mgmt.stall_threshold(p, STALL_NEVER);
     end
     env.mgmt.split_pool(X, split_pool_cells);
-    if (np_cell_reserve != 0) begin
-      env.mgmt.write(AXIL_ADDR_W'(kntb_mgmt::port_block(X) + CELL_RESERVE + 4 * CLS_NP), np_cell_reserve);
-    end
     wait_credits();
 
     // split reads of host 0 take the first entries and the whole split-read pool
@@ -261,20 +261,6 @@ class kntb_test_contain_walk_release extends kntb_test_containment;
       kntb_error($sformatf("%s: host %0d answered no later sub-request, so no completion is held", what, X));
     end
 
-    // posted writes of host x toward a peer that gives no posted credits, as many as buffer x takes
-    env.controller[WRITE_TARGET].withhold[CLS_P] = 1'b1;
-    write_bytes = max_payload_bytes(env.controller[X].cfg.max_payload);
-    for (int n = 0; n < WRITES_OFFERED; n++) begin
-      random_bytes(write_bytes, data);
-      void'(env.host[X].write(BAR_2, env.bar2_offset(WRITE_TARGET, WRITE_BASE + n * write_bytes), data));
-    end
-    wait_taken(writes);
-    $display("walk release load: buffer %0d holds %0d posted writes of %0d bytes toward host %0d (%0d cells)", X,
-             writes, write_bytes, WRITE_TARGET, writes * write_bytes / 64);
-    if (writes == 0) begin
-      kntb_error($sformatf("%s: buffer %0d took no posted write of host %0d", what, X, X));
-    end
-
     // completions of host x toward a peer that gives no completion credits, on the credits host x still holds
     completions = 0;
     if (other_event) begin
@@ -287,8 +273,23 @@ class kntb_test_contain_walk_release extends kntb_test_containment;
         entry.status_free = 1'b1;
       end
       wait_taken(completions);
+      env.host[X].cpl_piece_max = PIECE_BYTES;
       $display("walk release load: %0d completions of host %0d toward host %0d queued in buffer %0d", completions, X,
                WRITE_TARGET, X);
+    end
+
+    // posted writes of host x toward a peer that gives no posted credits, as many as buffer x takes
+    env.controller[WRITE_TARGET].withhold[CLS_P] = 1'b1;
+    write_bytes = max_payload_bytes(env.controller[X].cfg.max_payload);
+    for (int n = 0; n < writes_offered; n++) begin
+      random_bytes(write_bytes, data);
+      void'(env.host[X].write(BAR_2, env.bar2_offset(WRITE_TARGET, WRITE_BASE + n * write_bytes), data));
+    end
+    wait_taken(writes);
+    $display("walk release load: buffer %0d holds %0d posted writes of %0d bytes toward host %0d (%0d cells)", X,
+             writes, write_bytes, WRITE_TARGET, writes * write_bytes / 64);
+    if (writes == 0 && writes_offered != 0) begin
+      kntb_error($sformatf("%s: buffer %0d took no posted write of host %0d", what, X, X));
     end
 
     // the link down, and in the variant the second port's a little later
@@ -297,12 +298,21 @@ class kntb_test_contain_walk_release extends kntb_test_containment;
     if (other_event) begin
       fork
         begin
-          wait_cycles(OTHER_EVENT_DELAY);
+          wait_cycles(other_delay);
           contain(WRITE_TARGET, EVENT_LINK_DOWN);
+          other_contained = 1'b1;
         end
       join_none
     end
     contain(X, EVENT_LINK_DOWN);
+
+    // both ports are polled from here on, so that the purge done of the second is not seen late
+    if (other_event) begin
+      while (!other_contained) begin
+        wait_cycles(1);
+      end
+      wait_purges((NUM_PORTS'(1) << X) | (NUM_PORTS'(1) << WRITE_TARGET), MEASURE_LIMIT);
+    end
     measure_containment(X, EVENT_LINK_DOWN, flr_before, what);
     worst = figure[X];
     $display("walk release answers: port %0d, %s", X, answer_times(X, event_at[X]));
