@@ -14,6 +14,8 @@
 `include "kntb_test_tx_credit_link_reset.svh"
 `include "kntb_test_stats_stop_removed.svh"
 `include "kntb_test_standin_msix.svh"
+`include "kntb_test_walk_release.svh"
+`include "kntb_test_block_fence.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -53,6 +55,9 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_standin_msix contain_standin_msix_test;
   kntb_test_contain_standin_msix_link contain_standin_msix_link_test;
   kntb_test_contain_standin_msix_hot contain_standin_msix_hot_test;
+  kntb_test_contain_walk_release contain_walk_release_test;
+  kntb_test_contain_walk_release_other contain_walk_release_other_test;
+  kntb_test_contain_block_then_fence contain_block_then_fence_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -201,6 +206,18 @@ function automatic kntb_test create_fault_test(string name);
     "contain_standin_msix_hot": begin
       contain_standin_msix_hot_test = new();
       return contain_standin_msix_hot_test;
+    end
+    "contain_walk_release": begin
+      contain_walk_release_test = new();
+      return contain_walk_release_test;
+    end
+    "contain_walk_release_other": begin
+      contain_walk_release_other_test = new();
+      return contain_walk_release_other_test;
+    end
+    "contain_block_then_fence": begin
+      contain_block_then_fence_test = new();
+      return contain_block_then_fence_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
