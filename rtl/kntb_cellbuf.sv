@@ -92,6 +92,8 @@ module kntb_cellbuf
   logic cells_ready;
   logic descs_ready;
   logic fatal_q;
+  logic fenced_q;
+  logic fenced_prev_q;
 
   // cell allocation
   logic [NUM_BANKS-1:0] read_free_valid;
@@ -181,6 +183,7 @@ module kntb_cellbuf
 
   // descriptors and queues
   logic list_valid;
+  logic list_side;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells;
   logic [TLP_CELL_CNT_W-1:0] list_num_cells;
   logic [TLP_CELL_CNT_W-1:0] list_first;
@@ -190,6 +193,7 @@ module kntb_cellbuf
   kntb_desc_idx_t list_idx;
   // verilator lint_on UNUSEDSIGNAL
   logic list_free;
+  logic side_list_free;
   logic list_busy;
   logic header_end;
   logic header_queued;
@@ -252,12 +256,14 @@ module kntb_cellbuf
       .walk_bar0_free        (walk_bar0_free),
       .enq_busy              (enq_busy),
       .list_valid            (list_valid),
+      .list_side             (list_side),
       .list_cells            (list_cells),
       .list_num_cells        (list_num_cells),
       .list_first            (list_first),
       .list_partial          (list_partial),
       .list_idx              (list_idx),
       .list_free             (list_free),
+      .side_list_free        (side_list_free),
       .list_busy             (list_busy),
       .header_end            (header_end),
       .header_queued         (header_queued),
@@ -293,15 +299,22 @@ module kntb_cellbuf
     end
   end
 
-  // Cells of ingress drops and of descriptors freed inside the buffer are freed one per cycle, from
-  // two lists that take turns cycle by cycle while both hold cells. The purge walk then keeps at
-  // least every other cycle of the release, however fast the ingress drops. While the own port is
-  // fenced the drops take every cycle, because a completion held behind them delays the fence
-  // walk of the own tracker, and the fenced ingress drops only the cells it held at the fence.
+  // Cells of ingress drops and of descriptors freed inside the buffer are freed one per cycle.
+  // The drops take turns with the buffer's own lists cycle by cycle while both hold cells, so the
+  // purge walk keeps at least every other cycle however fast the ingress drops. The cells of an
+  // ENQ_FREE have a list of their own, which takes turns with the list of the walk and the client
+  // frees in the same way, so that the tracker operations behind an ENQ_FREE do not wait for the
+  // walk. While the own port is fenced the drops go first and the ENQ_FREE list next, because
+  // the fence walk of the own tracker waits for both, and the fenced ingress drops and the
+  // tracker frees only what was held at the fence.
   logic internal_list_valid_q;
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_list_cells_q;
   logic [TLP_CELL_CNT_W-1:0] internal_list_num_q;
   logic [TLP_CELL_CNT_W-1:0] internal_list_first_q;
+  logic side_list_valid_q;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] side_list_cells_q;
+  logic [TLP_CELL_CNT_W-1:0] side_list_num_q;
+  logic [TLP_CELL_CNT_W-1:0] side_list_first_q;
 
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] drop_cells_q;
   logic [TLP_CELL_CNT_W-1:0] drop_left_q;
@@ -309,27 +322,41 @@ module kntb_cellbuf
   logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] internal_cells_q;
   logic [TLP_CELL_CNT_W-1:0] internal_left_q;
   logic [TLP_CELL_CNT_W-1:0] internal_next_q;
+  logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] side_cells_q;
+  logic [TLP_CELL_CNT_W-1:0] side_left_q;
+  logic [TLP_CELL_CNT_W-1:0] side_next_q;
   logic internal_turn_q;
-  logic fenced_q;
-  logic fenced_prev_q;
+  logic side_turn_q;
+  logic own_left;
   logic drop_grant;
+  logic own_grant;
+  logic side_grant;
   logic internal_grant;
   logic drop_fire;
   logic take_internal;
+  logic take_side;
 
-  assign drop_grant = drop_left_q != '0 && (internal_left_q == '0 || !internal_turn_q || fenced_q);
-  assign internal_grant = internal_left_q != '0 && !drop_grant;
-  assign drop_free_valid = drop_grant || internal_grant;
+  assign own_left = internal_left_q != '0 || side_left_q != '0;
+  assign drop_grant = drop_left_q != '0 && (!own_left || !internal_turn_q || fenced_q);
+  assign own_grant = own_left && !drop_grant;
+  assign side_grant = own_grant && side_left_q != '0
+      && (internal_left_q == '0 || side_turn_q || fenced_q);
+  assign internal_grant = own_grant && !side_grant;
+  assign drop_free_valid = drop_grant || own_grant;
   assign drop_free_ptr = drop_grant ? drop_cells_q[drop_next_q[2:0]]
-      : internal_cells_q[internal_next_q[2:0]];
+      : side_grant ? side_cells_q[side_next_q[2:0]] : internal_cells_q[internal_next_q[2:0]];
   assign cbuf_ing_drop_ready = cells_ready
       && (drop_left_q == '0 || (drop_left_q == TLP_CELL_CNT_W'(1) && drop_grant));
   assign drop_fire = ing_cbuf_drop_valid && cbuf_ing_drop_ready;
   assign take_internal = internal_list_valid_q
       && (internal_left_q == '0 || (internal_left_q == TLP_CELL_CNT_W'(1) && internal_grant));
+  assign take_side = side_list_valid_q
+      && (side_left_q == '0 || (side_left_q == TLP_CELL_CNT_W'(1) && side_grant));
   // the store read that makes the next list may start in the cycle the waiting one is taken
   assign list_free = !internal_list_valid_q || take_internal;
-  assign list_busy = internal_list_valid_q || internal_left_q != '0;
+  assign side_list_free = !side_list_valid_q || take_side;
+  assign list_busy = internal_list_valid_q || internal_left_q != '0 || side_list_valid_q
+      || side_left_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,8 +364,12 @@ module kntb_cellbuf
       drop_next_q <= '0;
       internal_left_q <= '0;
       internal_next_q <= '0;
+      side_left_q <= '0;
+      side_next_q <= '0;
       internal_turn_q <= 1'b0;
+      side_turn_q <= 1'b1;
       internal_list_valid_q <= 1'b0;
+      side_list_valid_q <= 1'b0;
     end else begin
       if (drop_fire) begin
         drop_left_q <= ing_cbuf_drop_num_cells;
@@ -354,15 +385,32 @@ module kntb_cellbuf
         internal_left_q <= internal_left_q - TLP_CELL_CNT_W'(1);
         internal_next_q <= internal_next_q + TLP_CELL_CNT_W'(1);
       end
+      if (take_side) begin
+        side_left_q <= side_list_num_q;
+        side_next_q <= side_list_first_q;
+      end else if (side_grant) begin
+        side_left_q <= side_left_q - TLP_CELL_CNT_W'(1);
+        side_next_q <= side_next_q + TLP_CELL_CNT_W'(1);
+      end
       if (drop_grant) begin
         internal_turn_q <= 1'b1;
-      end else if (internal_grant) begin
+      end else if (own_grant) begin
         internal_turn_q <= 1'b0;
       end
-      if (list_valid) begin
+      if (side_grant) begin
+        side_turn_q <= 1'b0;
+      end else if (internal_grant) begin
+        side_turn_q <= 1'b1;
+      end
+      if (list_valid && !list_side) begin
         internal_list_valid_q <= 1'b1;
       end else if (take_internal) begin
         internal_list_valid_q <= 1'b0;
+      end
+      if (list_valid && list_side) begin
+        side_list_valid_q <= 1'b1;
+      end else if (take_side) begin
+        side_list_valid_q <= 1'b0;
       end
     end
   end
@@ -374,10 +422,18 @@ module kntb_cellbuf
     if (take_internal) begin
       internal_cells_q <= internal_list_cells_q;
     end
-    if (list_valid) begin
+    if (take_side) begin
+      side_cells_q <= side_list_cells_q;
+    end
+    if (list_valid && !list_side) begin
       internal_list_cells_q <= list_cells;
       internal_list_num_q   <= list_num_cells;
       internal_list_first_q <= list_first;
+    end
+    if (list_valid && list_side) begin
+      side_list_cells_q <= list_cells;
+      side_list_num_q   <= list_num_cells;
+      side_list_first_q <= list_first;
     end
   end
 

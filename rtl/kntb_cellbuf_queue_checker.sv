@@ -24,8 +24,10 @@ module kntb_cellbuf_queue_checker
     input logic pop_stalled,
     input logic [TLP_CELL_CNT_W-1:0] drop_left_q,
     input logic [TLP_CELL_CNT_W-1:0] internal_left_q,
+    input logic [TLP_CELL_CNT_W-1:0] side_left_q,
     input logic drop_grant,
     input logic internal_grant,
+    input logic side_grant,
     input logic fenced_q,
     input logic ing_cbuf_enq_valid,
     input logic cbuf_ing_enq_ready,
@@ -33,8 +35,11 @@ module kntb_cellbuf_queue_checker
     input kntb_desc_idx_t ing_cbuf_enq_link_idx,
     input kntb_desc_idx_t cbuf_ing_enq_idx,
     input logic list_valid,
+    input logic list_side,
     input logic internal_list_valid_q,
     input logic take_internal,
+    input logic side_list_valid_q,
+    input logic take_side,
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] ctn_purge_fence,
     input logic [NUM_PORTS-1:0] ctn_unavail,
@@ -83,7 +88,8 @@ module kntb_cellbuf_queue_checker
       purge_owed_q      <= '0;
       split_overdrawn_q <= 1'b0;
     end else begin
-      list_overwrite_q <= list_valid && internal_list_valid_q && !take_internal;
+      list_overwrite_q <= list_valid && (list_side ? side_list_valid_q && !take_side
+          : internal_list_valid_q && !take_internal);
       purge_overlap_q  <= purge_overdrawn != '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         purge_owed_q[port] <= purge_owed_q[port] + 2'(ctn_purge[port])
@@ -147,21 +153,50 @@ module kntb_cellbuf_queue_checker
   a_cell_list_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !list_overwrite_q);
 
-  // the two lists of the cell release take turns, so neither waits two cycles in a row, except
-  // that the drops go first while the own port is fenced
+  // The drops and the buffer's own lists take turns at the cell release, and so do the ENQ_FREE
+  // list and the other own list, so no list waits two turns in a row. While the own port is
+  // fenced the drops go first and the ENQ_FREE list next.
+  logic side_served_q;
+  logic internal_served_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_served_q <= 1'b0;
+      internal_served_q <= 1'b0;
+    end else if (side_grant || internal_grant) begin
+      side_served_q <= side_grant;
+      internal_served_q <= internal_grant;
+    end
+  end
+
   a_release_one_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drop_grant && internal_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {drop_grant, internal_grant, side_grant}
+  ));
 
   a_release_turns_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_left_q != '0 && !drop_grant |=> drop_grant);
 
+  a_release_turns_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (internal_left_q != '0 || side_left_q != '0) && !internal_grant && !side_grant
+      |=> internal_grant || side_grant || fenced_q);
+
+  a_release_turns_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(side_grant && side_served_q && internal_left_q != '0 && !fenced_q));
+
   a_release_turns_internal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      internal_left_q != '0 && !internal_grant |=> internal_grant || fenced_q);
+      !(internal_grant && internal_served_q && side_left_q != '0));
 
   a_release_fenced_drop_first :
   assert property (@(posedge clk) disable iff (!rst_n) drop_left_q != '0 && fenced_q |-> drop_grant);
+
+  a_release_fenced_side_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_left_q != '0 && fenced_q |-> !internal_grant);
 
   a_purge_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) !purge_overlap_q);

@@ -51,14 +51,17 @@ module kntb_cellbuf_queues
     output logic walk_bar0_free,
     output logic enq_busy,
 
-    // cells of descriptors freed inside the buffer, one list at a time
+    // cells of descriptors freed inside the buffer, one list at a time, and
+    // apart from them those of ENQ_FREE
     output logic list_valid,
+    output logic list_side,
     output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
     output logic [TLP_CELL_CNT_W-1:0] list_num_cells,
     output logic [TLP_CELL_CNT_W-1:0] list_first,
     output logic list_partial,
     output kntb_desc_idx_t list_idx,
     input logic list_free,
+    input logic side_list_free,
     input logic list_busy,
 
     // header ends for the credit accounting
@@ -228,7 +231,9 @@ module kntb_cellbuf_queues
   logic synth_ready_q;
   logic side_read;
   logic walk_valid;
+  logic p1_walk;
   logic list_path_free;
+  logic side_path_free;
 
   kntb_secded_enc #(
       .DATA_W(DESC_BITS)
@@ -242,9 +247,11 @@ module kntb_cellbuf_queues
   assign e2_links = e2_op inside {ENQ_QUEUE, ENQ_LINK, ENQ_SYNTH};
   assign e2_writes = e2_op inside {ENQ_QUEUE, ENQ_HOLD, ENQ_SYNTH};
   assign e2_reads = e2_op == ENQ_FREE;
-  // a relink takes the link port and the purge walk takes the read port first
+  // A relink takes the link port first. An ENQ_FREE has a cell list of its own and takes the read
+  // port in the cycles that the purge walk leaves while it waits for its own list, so the tracker
+  // operations behind it do not wait for the whole walk.
   assign e2_port_free = e2_links ? !relink_fire && !join_wait[e2_queue]
-      : e2_reads ? !walk_valid && list_path_free : 1'b1;
+      : e2_reads ? side_path_free && !walk_valid && !p1_walk : 1'b1;
   assign e2_advance = e2_valid && e2_cells_written && e2_port_free;
   assign side_read = e2_advance && e2_reads;
   assign e1_advance = e1_valid && (!e2_valid || e2_advance);
@@ -469,7 +476,6 @@ module kntb_cellbuf_queues
   kntb_desc_idx_t walk_link;
   logic [QUEUE_SLOTS-1:0] link_hit;
   logic internal_busy;
-  logic p1_walk;
   logic p1_side;
   logic p1_cells_read;
   logic link_fire;
@@ -642,6 +648,7 @@ module kntb_cellbuf_queues
       .internal_free         (internal_free),
       .internal_free_idx     (internal_free_idx),
       .list_valid            (list_valid),
+      .list_side             (list_side),
       .list_cells            (list_cells),
       .list_first            (list_first),
       .cbuf_egr_purged_posted(cbuf_egr_purged_posted),
@@ -660,7 +667,8 @@ module kntb_cellbuf_queues
   assign list_idx = p1_idx;
   // a read that may free cells waits until the list of the one before is
   // taken, without looking at the cells of either
-  assign list_path_free = list_free && !p1_walk && !p1_side && !p1_cells_read;
+  assign list_path_free = list_free && !p1_walk && !p1_cells_read;
+  assign side_path_free = side_list_free && !p1_side;
   assign desc_free_count = free_count;
   assign desc_take = take;
   assign desc_take_idx = take_idx;

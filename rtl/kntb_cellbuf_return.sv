@@ -44,6 +44,7 @@ module kntb_cellbuf_return
     output logic internal_free,
     output kntb_desc_idx_t internal_free_idx,
     output logic list_valid,
+    output logic list_side,
     output logic [MAX_TLP_CELLS-1:0][CELL_W-1:0] list_cells,
     output logic [TLP_CELL_CNT_W-1:0] list_first,
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
@@ -158,6 +159,7 @@ module kntb_cellbuf_return
   end
 
   assign list_valid = p1_cells || p1_part;
+  assign list_side = p1_side;
   assign walk_bar0_free = p1_walk && !walk_answer
       && p1_queue == queue_t'(PORT * NUM_CLASSES + int'(LOCAL_QUEUE_CLASS))
       && p1_desc.local_kind == LOCAL_BAR0;

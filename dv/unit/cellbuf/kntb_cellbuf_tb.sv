@@ -80,6 +80,14 @@ module kntb_cellbuf_tb;
   localparam int KEEP_CYCLES = 3000;
   // cells of a descriptor freed with its cells reach the free lists one per cycle
   localparam int DROP_SETTLE_CYCLES = 32;
+  // frees of held completions beside a purge walk: the length of the posted writes the walk
+  // frees, in DWs, and what an ENQ_FREE may wait. Each one takes the larger of two cycles and
+  // its cells, twice that while the walk list takes turns with it, and two more for a step of
+  // the walk on the read port. The enqueue stages and the list the release holds at the pulse
+  // add a fixed allowance.
+  localparam int FREE_WALK_WRITE_DWS = 64;
+  localparam int FREE_STEP_CYCLES = 2;
+  localparam int FREE_FIXED_CYCLES = 32;
 
   typedef enum int {
     END_ENQ,
@@ -738,6 +746,7 @@ module kntb_cellbuf_tb;
   tlp_t sent_free_tlp[NUM_PORTS];
   int purge_cycles;
   int drops_done;
+  int side_taken_cycle;
   int posted_purged_seen[NUM_PORTS] = '{default: 0};
   int purge_done_seen[NUM_PORTS] = '{default: 0};
 
@@ -890,6 +899,7 @@ module kntb_cellbuf_tb;
         descs_held++;
       end else begin
         tlp = side_ops.pop_front().tlp;
+        side_taken_cycle = cycle;
       end
       tlp.enq_cycle = cycle;
       case (enq_op)
@@ -3237,6 +3247,117 @@ module kntb_cellbuf_tb;
     np_data_percent = 20;
   endtask
 
+  // Held completions are freed, and one linked behind them, from the cycle of a purge pulse, while
+  // the walk frees 256-byte posted writes. The tracker sends such frees during its own walks, and
+  // its operations behind them must not wait for the walk of the buffer.
+  task automatic free_beside_walk(input int target, input bit with_fence);
+    int frees;
+    int free_cells;
+    int walk_descs;
+    int walk_cells;
+    int pulse_cycle;
+    int wait_cycles;
+    int budget;
+    tlp_t linked;
+    cfg.port[PORT].split_pool = CELL_CNT_W'(SPLIT_POOL_CELLS);
+    cfg.port[PORT].cell_reserve = {CELL_CNT_W'(0), CELL_CNT_W'(1), CELL_CNT_W'(1)};
+    drop_percent = 0;
+    local_percent = 0;
+    inject_percent = 0;
+    check_split_room(SPLIT_POOL_CELLS);
+    split_take(SPLIT_TAKE_CELLS);
+    all_clients(1'b0);
+    class_enable = '{1'b0, 1'b0, 1'b1};
+    dest_enable = '{1'b0, 1'b0, 1'b1, 1'b1};
+    hold_budget = SPLIT_HELD_CELLS;
+    hold_only = 1'b1;
+    set_traffic(1'b1, 80, 1, 16);
+    run_until_quiet(40000);
+    hold_only = 1'b0;
+    set_traffic(1'b0, 0, 1, 128);
+    settle_ingress(2000);
+    run(QUIET_CYCLES);
+    if (held.size() < 2) begin
+      fail($sformatf("only %0d completions held", held.size()));
+    end
+
+    class_enable = '{1'b1, 1'b0, 1'b0};
+    if (target == PORT) begin
+      dest_enable = '{1'b0, 1'b1, 1'b1, 1'b1};
+    end else begin
+      dest_enable = '{1'b0, 1'b1, 1'b0, 1'b0};
+    end
+    fill_tlps(FREE_WALK_WRITE_DWS, FREE_WALK_WRITE_DWS);
+    walk_load(target, with_fence, walk_descs, walk_cells);
+
+    // every held completion is freed but the last, which is linked behind them
+    frees = 0;
+    free_cells = 0;
+    budget = FREE_FIXED_CYCLES;
+    linked = held.pop_back();
+    foreach (held[index]) begin
+      side_ops.push_back('{ENQ_FREE, held[index]});
+      frees++;
+      free_cells += held[index].num_cells;
+      budget += (with_fence ? 1 : 2) * ((held[index].num_cells > 2) ? held[index].num_cells : 2)
+          + FREE_STEP_CYCLES;
+    end
+    side_ops.push_back('{ENQ_LINK, linked});
+    held.delete();
+    fenced = with_fence;
+    pulse_cycle = cycle;
+    side_taken_cycle = 0;
+    purge_port(target, with_fence);
+    wait_cycles = side_taken_cycle - pulse_cycle;
+    $display("  %0s: %0d frees of %0d cells and a link taken %0d cycles after the pulse, budget %0d",
+             with_fence ? "fence walk of the own port" : "block walk of a peer", frees, free_cells,
+             wait_cycles, budget);
+    $display("  the walk freed %0d descriptors of %0d cells in %0d cycles", walk_descs, walk_cells,
+             purge_cycles);
+    if (walk_cells < 4 * (frees + 1)) begin
+      fail("the walk held too few cells to compete with the frees");
+    end
+    if (side_ops.size() != 0 || wait_cycles > budget) begin
+      fail($sformatf(
+           "the frees of held completions waited %0d cycles for the walk, budget %0d",
+           wait_cycles,
+           budget
+           ));
+    end
+    check_walk(with_fence ? "fence walk beside the frees" : "block walk beside the frees",
+               walk_descs + frees, walk_cells + free_cells);
+
+    // the credits outstanding at the fence are void once it falls
+    if (with_fence) begin
+      fenced = 1'b0;
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        hdr_balance[cls]  = 0;
+        data_balance[cls] = 0;
+        delayed_hdr[cls]  = 0;
+        delayed_data[cls] = 0;
+      end
+      delayed_credits.delete();
+    end
+    split_return(SPLIT_TAKE_CELLS - SPLIT_HELD_CELLS + hold_budget);
+    hold_budget = 0;
+    dest_enable = '{default: 1'b1};
+    class_enable = '{default: 1'b1};
+    all_clients(1'b1);
+    drain(40000);
+    check_split_room(SPLIT_POOL_CELLS);
+    cfg.port[PORT].split_pool = '0;
+    cfg.port[PORT].cell_reserve = '0;
+    drop_percent = 5;
+    local_percent = 5;
+    inject_percent = 3;
+  endtask
+
+  task automatic free_walk_phase();
+    $display("phase: frees of held completions beside a purge walk");
+    free_beside_walk(PORT, 1'b1);
+    free_beside_walk(1, 1'b0);
+  endtask
+
   // cells read with keep return their data and stay allocated until the
   // read without keep, so the free count comes back to every cell
   task automatic keep_phase();
@@ -3776,6 +3897,8 @@ module kntb_cellbuf_tb;
     inject_phase();
     random_state = process::self().get_randstate();
     block_phase();
+    process::self().set_randstate(random_state);
+    free_walk_phase();
     process::self().set_randstate(random_state);
 
     // descriptor errors: one bit is corrected, two bits stop the credits
