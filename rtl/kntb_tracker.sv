@@ -335,6 +335,7 @@ module kntb_tracker
   kntb_trk_result_t lookup_result;
   logic [NUM_PORTS-1:0] purge_frozen;
   logic purge_block_hold;
+  logic own_fence_wait;
   logic block_walk;
   logic [INDEX_W-1:0] block_walk_start;
   logic [INDEX_W-1:0] block_walk_index;
@@ -364,6 +365,7 @@ module kntb_tracker
       .engine_entry_q       (engine_entry_q),
       .purge_frozen         (purge_frozen),
       .purge_block_hold     (purge_block_hold),
+      .own_fence_wait       (own_fence_wait),
       .block_walk           (block_walk),
       .block_walk_start     (block_walk_start),
       .block_walk_index     (block_walk_index),
@@ -615,6 +617,7 @@ module kntb_tracker
       .trk_ctn_purge_done         (trk_ctn_purge_done),
       .purge_frozen               (purge_frozen),
       .purge_block_hold           (purge_block_hold),
+      .own_fence_wait             (own_fence_wait),
       .block_walk                 (block_walk),
       .block_walk_start           (block_walk_start),
       .block_walk_index           (block_walk_index),

@@ -107,6 +107,7 @@ module kntb_tracker_control
     output logic [NUM_PORTS-1:0] trk_ctn_purge_done,
     output logic [NUM_PORTS-1:0] purge_frozen,
     output logic purge_block_hold,
+    output logic own_fence_wait,
     output logic block_walk,
     output logic [INDEX_W-1:0] block_walk_start,
     output logic [INDEX_W-1:0] block_walk_index,
@@ -273,6 +274,7 @@ module kntb_tracker_control
   logic [NUM_PORTS-1:0] purge_fence_next;
 
   assign fence_go = fence_wait_q && lookup_idle_q;
+  assign own_fence_wait = fence_wait_q;
 
   always_comb begin
     purge_next = ctn_purge;
@@ -368,12 +370,14 @@ module kntb_tracker_control
   );
 
   // Every other cycle is left free of lookups while a walk is open or the engine waits for one,
-  // so that a stream of completions cannot hold a purge past its limit.
+  // so that a stream of completions cannot hold a purge past its limit. While the own fence
+  // waits, lookups pass the job limit, because no lookup makes a job then and the jobs queued
+  // cannot run while a block walk is open.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_ready_q <= 1'b0;
     end else begin
-      lookup_ready_q <= job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) &&
+      lookup_ready_q <= (job_count_next < (JOB_W + 1)'(TRK_JOB_DEPTH - 2) || fence_wait_q) &&
           !((engine_wants_slot || purge_frozen != '0 || block_walk) && lookup_ready_q);
     end
   end

@@ -21,6 +21,7 @@ module kntb_tracker_lookup
     input logic [INDEX_W-1:0] engine_entry_q,
     input logic [NUM_PORTS-1:0] purge_frozen,
     input logic purge_block_hold,
+    input logic own_fence_wait,
     input logic block_walk,
     input logic [INDEX_W-1:0] block_walk_start,
     input logic [INDEX_W-1:0] block_walk_index,
@@ -113,7 +114,13 @@ module kntb_tracker_lookup
   // completion for it is held and a late one does not release it.
   assign owned_l1 = engine_q inside {ENG_SPLICE, ENG_END, ENG_PURGE_LINK, ENG_PURGE_READ,
                                      ENG_PURGE_SYNTH} && engine_entry_q == index_l1;
-  assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1;
+  // While the own fence waits for the ingress, no completion makes a job, because the jobs
+  // queued may not run before a block walk ends. An error completion that would end a head with
+  // a successor is held instead, and the fence walk links it and ends the read.
+  logic fence_held_l1;
+
+  assign fence_held_l1 = own_fence_wait && error_l1 && status_l1.has_successor;
+  assign direct_l1 = status_l1.head && status_l1.held == '0 && !owned_l1 && !fence_held_l1;
   // an entry ended by a malformed completion and not yet spliced, or one a purge holds, takes
   // the completion as late bytes
   assign active_hit_l1 = match_l1 && status_l1.state == TRK_ACTIVE && !status_l1.errored &&
@@ -125,15 +132,20 @@ module kntb_tracker_lookup
   assign hold_l1 = active_hit_l1 && !direct_l1;
   // A block walk takes each read at its head. A head that finishes while its successor lies
   // where the walk has already been is queued but kept as the head with no bytes left, so that
-  // the read cannot move behind the walk and miss its CA. The walk then answers the rest.
+  // the read cannot move behind the walk and miss its CA. The walk then answers the rest. While
+  // the own fence waits, a head whose successor would need a splice is kept in the same way, and
+  // the fence walk links what the successor holds.
   logic [INDEX_W-1:0] successor_offset_l1;
   logic [INDEX_W-1:0] walk_offset_l1;
+  logic splice_l1;
   logic deferred_l1;
 
   assign successor_offset_l1 = status_l1.successor[INDEX_W-1:0] - block_walk_start;
   assign walk_offset_l1 = block_walk_index - block_walk_start;
-  assign deferred_l1 = block_walk && status_l1.has_successor && !error_l1 &&
-      successor_offset_l1 <= walk_offset_l1;
+  assign splice_l1 = successor_l1.held != '0 || successor_l1.remaining == '0 ||
+      successor_l1.errored;
+  assign deferred_l1 = status_l1.has_successor && !error_l1 &&
+      ((block_walk && successor_offset_l1 <= walk_offset_l1) || (own_fence_wait && splice_l1));
   assign done_l1 = queue_l1 && last_l1 && !deferred_l1;
   assign quarantine_l1 = done_l1 && malformed_l1;
   assign late_release_l1 = late_hit_l1 && status_l1.state == TRK_QUARANTINE && completer_last_l1 &&
@@ -176,8 +188,7 @@ module kntb_tracker_lookup
       if (status_l1.has_successor) begin
         // a successor that holds completions, has all its bytes because the ingress dropped
         // what was held for it, or was ended by a malformed completion is finished by a job
-        job_push = error_l1 || successor_l1.held != '0 || successor_l1.remaining == '0 ||
-            successor_l1.errored;
+        job_push = error_l1 || splice_l1;
         job_push_data.kind = error_l1 ? JOB_END : JOB_SPLICE;
         l1_promote_valid = !error_l1;
         // an error end of the head of a read still being issued cancels it with the return of

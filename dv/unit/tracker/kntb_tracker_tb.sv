@@ -2636,6 +2636,178 @@ module kntb_tracker_tb;
     fence_drain_rounds++;
   endtask
 
+  // A block walk of the own port is open when the port is reset. Before the fence the host has
+  // answered the second sub-request and then the head of six reads, so six splice jobs wait
+  // behind the walk, and the ingress still holds the same answers for more reads when the fence
+  // pulse comes. The tracker must take that backlog in at least every other cycle, so that its
+  // fence walk does not wait for the block walk to end. Every answered read then gets its two
+  // sub-requests and one CA for the third.
+  localparam int BACKLOG_SOURCE = 2;
+  localparam int BACKLOG_READS = 24;
+  localparam int BACKLOG_JOBS = kntb_tracker_pkg::TRK_JOB_DEPTH - 2;
+  localparam int BACKLOG_AHEAD = 64;
+  localparam int BACKLOG_ALLOWANCE = 16;
+
+  int block_backlog_rounds;
+  int block_backlog_wait;
+
+  // entries the walk still has to reach before the first two sub-requests of the read
+  function automatic int backlog_margin(read_c r, int start);
+    int walked;
+    int first;
+    int second;
+    walked = (int'(u_dut.u_control.u_engine.u_scope.purge_index_q) - start + int'(ENTRIES)) %
+        int'(ENTRIES);
+    first = (r.sub_entry[0] - start + int'(ENTRIES)) % int'(ENTRIES);
+    second = (r.sub_entry[1] - start + int'(ENTRIES)) % int'(ENTRIES);
+    return ((first < second) ? first : second) - walked;
+  endfunction
+
+  task automatic block_backlog_phase();
+    read_c candidates[$];
+    read_c early[$];
+    read_c late[$];
+    read_c r;
+    bit answered[int];
+    lookup_item_t backlog[$];
+    lookup_item_t item;
+    int start;
+    int wait_cycles;
+    int done_count;
+    int backlog_size;
+    longint pulse_time;
+    longint last_taken;
+    longint done_time;
+    allocs_on  = 1'b0;
+    answers_on = 1'b0;
+    lookups_on = 1'b0;
+    quiet_source = -1;
+    idle_cycles(8);
+    for (int n = 0; n < BACKLOG_READS; n++) begin
+      idle_cycles(2);
+      r = new_block_late_read(BACKLOG_SOURCE);
+      open_read[BACKLOG_SOURCE] = r.id;
+      wait_cycles = 0;
+      while (r.issued < BLOCK_LATE_SUBS && wait_cycles < 100) begin
+        if (trk_egr_avail[BACKLOG_SOURCE]) drive_sub(r);
+        cycle();
+        wait_cycles++;
+      end
+      if (r.issued != BLOCK_LATE_SUBS) error($sformatf("block backlog: read %0d not issued", r.id));
+      candidates.push_back(r);
+    end
+    open_read[BACKLOG_SOURCE] = -1;
+    idle_cycles(8);
+
+    // the block
+    @(posedge clk);
+    #0.5;
+    purge_block_request[PORT] = 1'b1;
+    contain_start(PORT);
+    cycle();
+    wait_cycles = 0;
+    while (!u_dut.u_control.u_engine.u_scope.walk_scope_q[PORT] && wait_cycles < 50) begin
+      cycle();
+      wait_cycles++;
+    end
+
+    // the walk state only picks reads that it will not reach before the fence joins it
+    start = int'(u_dut.u_control.u_engine.u_scope.block_walk_start);
+    foreach (candidates[i]) begin
+      if (backlog_margin(candidates[i], start) >= BACKLOG_AHEAD) begin
+        if (early.size() < BACKLOG_JOBS) early.push_back(candidates[i]);
+        else late.push_back(candidates[i]);
+        answered[candidates[i].id] = 1'b1;
+      end
+    end
+    if (early.size() != BACKLOG_JOBS || late.size() == 0) begin
+      error($sformatf("block backlog: %0d and %0d reads lie ahead of the walk", early.size(),
+                      late.size()));
+    end
+    foreach (early[i]) send_lookup(chase_answer(early[i], 1, CPL_SC));
+    foreach (early[i]) send_lookup(chase_answer(early[i], 0, CPL_SC));
+    repeat (2) cycle();
+    if (int'(u_dut.job_count) != BACKLOG_JOBS || trk_ing_lookup_ready) begin
+      error($sformatf("block backlog: %0d jobs wait behind the walk at the fence, lookup ready %b",
+                      u_dut.job_count, trk_ing_lookup_ready));
+    end
+
+    // the fence, with the answers of the other reads still in the ingress
+    foreach (late[i]) backlog.push_back(chase_answer(late[i], 1, CPL_SC));
+    foreach (late[i]) backlog.push_back(chase_answer(late[i], 0, CPL_SC));
+    backlog_size = backlog.size();
+    ing_trk_lookup_idle = 1'b0;
+    @(posedge clk);
+    #0.5;
+    contain_start(PORT);
+    pulse_time = now;
+    last_taken = now;
+    done_time = now;
+    done_count = 0;
+    wait_cycles = 0;
+    while (done_count < 2 && wait_cycles < 6000) begin
+      cycle();
+      wait_cycles++;
+      if (trk_ctn_purge_done[PORT]) begin
+        done_count++;
+        done_time = now;
+      end
+      if (backlog.size() != 0 && trk_ing_lookup_ready) begin
+        item = backlog.pop_front();
+        lookups.push_back(item);
+        ing_trk_lookup_valid = 1'b1;
+        ing_trk_lookup_hdr   = item.hdr;
+        lookups_sent++;
+        last_taken = now;
+      end else if (backlog.size() == 0) begin
+        ing_trk_lookup_idle = 1'b1;
+      end
+    end
+    repeat (40) begin
+      cycle();
+      if (trk_ctn_purge_done[PORT]) done_count++;
+    end
+    block_backlog_wait = int'(last_taken - pulse_time);
+    $display("block backlog: %0d completions taken %0d cycles after the fence pulse, limit %0d",
+             backlog_size, block_backlog_wait, 2 * backlog_size + BACKLOG_ALLOWANCE);
+    $display("block backlog: both purges answered %0d cycles after the fence pulse",
+             done_time - pulse_time);
+    if (block_backlog_wait > 2 * backlog_size + BACKLOG_ALLOWANCE) begin
+      error($sformatf("block backlog: the ingress drained %0d completions in %0d cycles",
+                      backlog_size, block_backlog_wait));
+    end
+    if (done_count != 2) error($sformatf("block backlog: %0d answers to two purges", done_count));
+    if (done_time - pulse_time > CONTAIN_LIMIT) begin
+      error($sformatf("block backlog: fence answered %0d cycles after its pulse",
+                      done_time - pulse_time));
+    end
+
+    // the answered reads get both sub-requests and one CA, the others one CA
+    foreach (candidates[i]) begin
+      r = candidates[i];
+      if (!r.ended || r.complete) begin
+        error($sformatf("block backlog: read %0d ended %b, complete %b", r.id, r.ended,
+                        r.complete));
+      end
+      if (answered.exists(r.id) && r.queued != 2 * BLOCK_LATE_SUB_BYTES) begin
+        error($sformatf("block backlog: read %0d got %0d bytes before its CA", r.id, r.queued));
+      end
+    end
+    if (held.size() != 0 || live_reads != 0 || trk_regs_allocated != '0 ||
+        trk_regs_quarantined != '0) begin
+      error($sformatf(
+            "block backlog: %0d held, %0d reads live, %0d entries allocated and %0d in quarantine after the purges",
+            held.size(), live_reads, trk_regs_allocated, trk_regs_quarantined));
+    end
+    purge_finished = 1'b1;
+    own_purge = 1'b0;
+    allocs_on = 1'b1;
+    answers_on = 1'b1;
+    lookups_on = 1'b1;
+    foreach (open_read[s]) open_read[s] = -1;
+    block_backlog_rounds++;
+  endtask
+
   task automatic split_error_chase(int variant);
     read_c r;
     int pool_free;
@@ -3586,6 +3758,10 @@ module kntb_tracker_tb;
     block_alloc_rounds = 0;
     for (int delay = 0; delay < ALLOC_DELAYS; delay++) block_alloc_phase(delay);
 
+    // a reset of the own port while its block walk is open and splice jobs wait behind it
+    block_backlog_rounds = 0;
+    block_backlog_phase();
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -3626,6 +3802,7 @@ module kntb_tracker_tb;
              block_silent_rounds, block_silent_cycles, block_silent_answered);
     $display("block rounds with a head finished behind the walk %0d", block_behind_rounds);
     $display("block rounds with an allocation at the walk's start %0d", block_alloc_rounds);
+    $display("block rounds reset with a backlog of completions %0d", block_backlog_rounds);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 16 && overlap_purges == 11 &&
@@ -3637,7 +3814,8 @@ module kntb_tracker_tb;
         refused_sent > 10 && reuse_allocs == 2 && tail_rounds == 2 && chase_cases == 6 &&
         block_late_rounds == 2 && fence_splice_cases == 4 && walk_piece_rounds == 1 &&
         fence_drain_rounds == 1 && block_silent_rounds == 2 &&
-        block_behind_rounds == 1 && block_alloc_rounds == ALLOC_DELAYS)
+        block_behind_rounds == 1 && block_alloc_rounds == ALLOC_DELAYS &&
+        block_backlog_rounds == 1)
         begin
       $display("TEST PASSED");
     end else begin
