@@ -352,17 +352,28 @@ one from the buffer.
 
 The store read port serves, in order of priority, the purge walk, the cell read of an ``ENQ_FREE``, the cell read of a
 client partial free, the cell read of a client free with cells, and the client pops, which are granted round robin, one
-per cycle. A corrected descriptor error is counted. An uncorrectable descriptor error or a link parity error is fatal,
+per cycle. An ``ENQ_FREE`` takes the port only in a cycle in which the walk neither steps nor stepped in the cycle
+before. A corrected descriptor error is counted. An uncorrectable descriptor error or a link parity error is fatal,
 and the buffer stops granting credits until the global reset and reports ``ERR_ECC_UNCORR``.
 
 Drops, client frees with cells and the descriptors that the buffer frees itself hand their cells to one cell release
-that frees one cell per cycle. The release holds two lists, the cells of one drop and the cells of one descriptor
-freed by the buffer, and while both hold cells they take turns cycle by cycle. While the own port is fenced the drop
-list is served first, because the fence walk of the own tracker can wait for a completion held behind the drops, and
-the fenced ingress drops only the cells it held at the fence. A further list waits in a register and
-is taken in the cycle the last cell of the list before it is freed, so ``cbuf_ing_drop_ready`` can stay low for up to
-15 cycles. A descriptor without cells frees its descriptor without entering the release, and a local-queue descriptor
-has returned its payload cells with a cells-only drop.
+that frees one cell per cycle. The release holds three lists: the cells of one drop, the cells of one ``ENQ_FREE``, and
+the cells of one other descriptor freed by the buffer (walked, or freed by a client). The drop list takes turns cycle by
+cycle with the two others, and the ``ENQ_FREE`` list takes turns with the third in the cycles they get. While the own
+port is fenced the order is strict instead: the drop list first, then the ``ENQ_FREE`` list, then the third. The fence
+walk of the own tracker waits for a completion held behind the drops and for the ``ENQ_FREE`` operations it sends, and
+under the fence both are bounded, because the fenced ingress drops only the cells it held at the fence and no
+completion is held after it. Each list except the drop list has a second list waiting in a register, which is taken
+in the cycle the last cell of the list before it is freed, so ``cbuf_ing_drop_ready`` can stay low for up to 15 cycles.
+A descriptor without cells frees its descriptor without entering the release, and a local-queue descriptor has
+returned its payload cells with a cells-only drop.
+
+Because the walk steps only when the list of the descriptor before it has been taken, it leaves the read port free
+in most cycles while it frees descriptors with cells, and an ``ENQ_FREE`` then waits for at most one step of the walk
+(two cycles) before it reads its descriptor. Consecutive ``ENQ_FREE`` operations are taken one every
+``max(2, cells)`` cycles plus such a step while the own port is fenced, and their cells take up to two cycles each
+otherwise, four while the ingress also drops. A walk of descriptors without cells steps every other cycle and holds
+an ``ENQ_FREE`` until those lists are walked, two cycles per descriptor.
 
 Enqueue operations
 ~~~~~~~~~~~~~~~~~~
@@ -397,7 +408,7 @@ completion carries no data.
 An ``ENQ_SYNTH`` toward a port whose bit of ``ctn_unavail`` (registered on entry) is set is accepted in any cycle,
 without waiting for the enqueue stages. It takes no descriptor and is discarded, because its requester will never take
 it. The ingress skips built completions toward unavailable ports, so this arises only for one that it sent earlier and
-that was still waiting at the enqueue port, for example behind an ``ENQ_FREE`` that yields to a purge walk.
+that was still waiting at the enqueue port, for example behind ``ENQ_FREE`` operations that wait for a purge walk.
 
 ``cbuf_ctn_enq_busy`` is set, from a flop, in the cycle after one in which the enqueue port offers an operation or
 either stage holds one. The containment unit holds a fence release of the own port while it is set (section
@@ -547,9 +558,10 @@ lists of the fence are walked and drained. When the block purge is already drain
 The walk cursor goes round the twelve queues without stopping and stays on a queue while its list is live. The walk
 frees or answers the list under the cursor, one descriptor at a time, ahead of every client pop. A port that joins is
 covered by one full pass from where the cursor stands. The walk steps at most every other cycle, because the link
-after a walked descriptor is read in the cycle after the step. Client frees with cells and ``ENQ_FREE`` share the
-store read port and the waiting register, and the walk comes first on both. Ingress drops share only the release,
-which gives the walk every other cycle while both hold cells, and none while the own port is fenced. Every posted write freed toward ``d`` is reported on
+after a walked descriptor is read in the cycle after the step. Client frees with cells share the store read port and
+the waiting register with the walk, and the walk comes first on both. An ``ENQ_FREE`` has its own waiting register
+and list in the release and shares the read port and the release with the walk as described under "Descriptors and
+queues". Every posted write freed toward ``d`` is reported on
 ``cbuf_egr_purged_posted[d]`` one cycle after it is freed, and every BAR0 request freed from the local queue on
 ``cbuf_regs_bar0_drop``.
 
@@ -557,8 +569,10 @@ A pass over lists of ``D`` descriptors that hold ``C`` cells takes at most ``2 x
 purge pulse to the done pulse, whatever the ingress drops and whatever number of ports the lists belong to, plus one
 cycle for each cell that the ingress drops while the own port is fenced (at most 256 per fence). The 32
 cycles cover the registered pulse, the detach, the cursor reaching the first list, the last list in the release and
-the drain. A client free with cells or an ``ENQ_FREE`` that reaches the release while a port drains counts in ``D``
-and ``C`` as well, as does every TLP that joins a list of the walk (see below). A list started after the cursor has
+the drain. A client free with cells that reaches the release while a port drains counts in ``D`` and ``C`` as well,
+as does every ``ENQ_FREE`` that reaches the release while the walk is open and every TLP that joins a list of the walk
+(see below). An ``ENQ_FREE`` frees a held completion, so these add at most the descriptors and cells held for the
+split-read pool (172 cells) and those of completions held while the walk runs. A list started after the cursor has
 passed its queue waits at most one more turn of the cursor (12 cycles), and a port that such a join sends back from its
 drain takes 12 cycles more.
 
@@ -569,12 +583,11 @@ that becomes live again during the drain sends ``x`` back to the walk.
 
 The unavailability of ``x`` and the fence of its ingress keep new TLPs out of the queues walked for ``x``, but not a TLP
 whose enqueue was decided before ``x`` became unavailable. Such a TLP can reach the links later than the 16 cycles of
-the settle time, because it waits at the enqueue port or in the two enqueue stages behind an ``ENQ_FREE`` that yields
-the store read port and the cell release to the walk. Built completions have waited 39 cycles at the enqueue port and 78
-cycles in the first enqueue stage in this way, and ``ENQ_FREE`` operations up to 213 cycles. A purge therefore keeps the
-queues it detached closed from the cycle after the detach until the registered ``ctn_unavail[x]`` falls. A purge of
-the buffer's own port closes the queues it detached in the same way. A link of the enqueue
-path into a closed queue never reaches the live queue. It is appended to the list that the walk holds for that queue, or
+the settle time, because it waits at the enqueue port or in the two enqueue stages behind ``ENQ_FREE`` operations,
+which share the read port and the release with the walk. A purge therefore keeps the queues it detached closed from
+the cycle after the detach until the registered ``ctn_unavail[x]`` falls. A purge of the buffer's own port closes the
+queues it detached in the same way. A link of the enqueue path into a closed queue never reaches the live queue. It
+is appended to the list that the walk holds for that queue, or
 starts a new list there when the walk has already passed. The walk answers a read in such a list unless a purge of
 the buffer's own port also closed the queue, and frees every other descriptor. Because the cursor goes
 round without stopping, the new list is walked within one pass, also when ``x`` has already been answered. The walk
@@ -595,9 +608,10 @@ answered and released, and its queues reopened, while the late TLP still waits b
 therefore counts as walked only while neither the enqueue port nor an enqueue stage holds a link toward ``x``
 (``ENQ_QUEUE``, ``ENQ_LINK``, or an ``ENQ_SYNTH`` that is not discarded), as registered in the cycle before. The
 ingress decides nothing toward an unavailable port, so every such link was decided before ``x`` became unavailable. It
-joins a closed list when it reaches the links, and the walk frees or answers it before ``x`` is answered. An
-``ENQ_FREE`` ahead of it yields only to the walk, so the purge of ``x`` is answered at the latest shortly after the
-lists of the other purges are walked. A block purge of the buffer's own port is not held in this way, because it leaves
+joins a closed list when it reaches the links, and the walk frees or answers it before ``x`` is answered. The
+``ENQ_FREE`` operations ahead of it wait only for the walk, so the purge of ``x`` is answered at the latest shortly
+after the lists of the other purges are walked. A block purge of the buffer's own port is not held in this way,
+because it leaves
 the local queue open and its blocked host can still send BAR0 requests toward it.
 
 Answered reads are the other source of late links. They wait a few cycles for the link port before they are linked
@@ -1334,7 +1348,8 @@ Completion lookup
 The tracker accepts at most one lookup (``ing_trk_lookup_valid``) per cycle and answers each, in order, two cycles
 after acceptance, reading the static fields and the entry state in cycle 0 and deciding in cycle 1. Every write to the
 entry in cycle 0 is also applied to the registered copy. ``trk_ing_lookup_ready`` is registered and low in the first
-cycle after reset, while the engine queue is nearly full, and while the engine waits for a free cycle or a purge walk
+cycle after reset, while the engine queue is nearly full (except while the own fence waits, see "Containment"), and
+while the engine waits for a free cycle or a purge walk
 is open. A completion matches when all of the following hold:
 
 * the tag's index bits select an entry that is active or in quarantine;
@@ -1525,7 +1540,19 @@ The tracker answers every pulse of ``ctn_purge[x]`` with exactly one pulse of ``
 engine takes purges before any job. A fence pulse of the own port is held until ``ing_trk_lookup_idle`` shows that
 the ingress has passed on every completion it received before the fence, because those completions are forwarded.
 Until then they are matched as usual, and the walk answers only the bytes that are still missing. The ingress takes
-nothing new while fenced, so the wait lasts until the last completion in its header queue has had its lookup. From the pulse until the answer no completion of an entry in the scope of ``x``
+nothing new while fenced, so the wait lasts until the last completion in its header queue has had its lookup.
+
+No lookup makes an engine job while the own fence waits, because the jobs already queued do not run while a walk is
+open, and a block walk of the own port can be open for most of the containment limit. The lookup is therefore
+accepted whatever the number of jobs queued, in every other cycle while a walk is open. Two decisions change for this:
+
+* The last completion of a head whose successor would need a splice (it holds completions, has no bytes left or is
+  ended by an error completion) is queued, but the head is neither released nor promoted and is left with no bytes
+  expected, as at a block walk (below). The fence walk links what the successor holds.
+* An error completion of a head with a successor is held like one of a later sub-request and marks the head
+  ``errored``. The fence walk links it, which answers the rest of the read, and releases the chain.
+
+From the pulse until the answer no completion of an entry in the scope of ``x``
 (the entries whose source is ``x``, or every entry for a fence purge of the own port) is queued or held. For another
 port ``x``, a completion that matches its entry is taken as late bytes: its bytes are taken from ``remaining`` and it
 is dropped. When that entry is the one the engine holds, the new ``remaining`` is also written into the engine's copy,
@@ -1611,7 +1638,12 @@ waits for operation credits, a pass takes at most 3 cycles per entry outside the
 entry of a read in the scope, and 2 per held or error completion. For another port holding 192 entries (its
 reservation and the whole shared pool) in single-entry reads, 64 other entries and 256 held completions, a pass takes
 at most 1,856 cycles. If those 192 entries are later entries of long reads the bound is 2,048 cycles before the pass
-over the reads being issued, so that load is not covered with margin.
+over the reads being issued, so that load is not covered with margin. The held completions that the walk frees reach
+the buffer as ``ENQ_FREE``, which shares the read port and the release with the walk of the buffer for the same purge
+(section Cell buffer, Descriptors and queues). A buffer walk of descriptors without cells holds the first
+``ENQ_FREE`` until its lists are walked, at most ``2 x D + 32`` cycles, and a one-cell ``ENQ_FREE`` takes up to four
+cycles while the ingress also drops at full rate, twice what the tracker walk spends on it. These waits for operation
+credits are not in the figures above.
 
 Counted from the engine's states, a block walk of the own port takes up to 8 cycles per head of a read with nothing
 held (6 without the waits for a lookup-free cycle and for the static-field read), 5 per later sub-request in the end
@@ -1946,7 +1978,7 @@ first cycle in which the bit is low.
 A fence release is held in the same way while anything of the port is still on its way into its own buffer. The
 ingress stamps ``contain_epoch`` and ``behind_fence_drop`` as a TLP leaves lookup stage 4, and a tracker operation
 as it is taken, and the buffer links the TLP two stages after its enqueue port. A flagged completion, or the CA of
-the fence walk of tracker ``x``, can wait there behind an ``ENQ_FREE`` that yields to a purge walk or for a
+the fence walk of tracker ``x``, can wait there behind ``ENQ_FREE`` operations that wait for a purge walk or for a
 descriptor kept for built completions. Released past such a wait, it would take the epoch that the release starts,
 and across two releases the one-bit epoch would come round and the completion would be taken for one of the current
 epoch. ``ing_ctn_enq_busy`` (header queue, stages 2 to 4, tracker results and operations, enqueue port) and
@@ -2009,8 +2041,9 @@ The fence purge of tracker ``x`` by its own port takes longer than these, becaus
 receive stage is fenced from cycle 3 after the event and takes no beat after that, whatever the host sends, so the
 wait covers only the headers that the ingress holds at that point, and it ends with the lookup of the last completion
 among them. Each header leaves stage 1 within two cycles, because the tracker accepts a lookup in at least every
-other cycle while its job queue has room, but a header that the fence drops with cells holds the drop port for one
-cycle per cell, because the drops take every cycle of the cell release while the port is fenced. These headers
+other cycle while the own fence waits, whatever its job queue holds, but a header that the fence drops with cells
+holds the drop port for one cycle per cell, because the drops take every cycle of the cell release while the port is
+fenced. These headers
 arrived on credits granted before the fence, which are at most 64 headers with the 256 cells that the credit limits
 of the three classes can bring (register manual, section Per-port management registers). Completions are counted as
 dropped as well, because their requesters can be unavailable, and the last completion is taken to follow every drop.
@@ -2018,6 +2051,17 @@ The 256 cells fill at least 32 headers, so the other 32 take two cycles each. Dr
 shorten the wait by their cells and can delay the operations of the walk at stage 5 by no more than that, so they
 leave the sum unchanged. The split-read pool holds at most 172 cells, and a held completion with data takes at least
 one, so at most 172 of them are held.
+
+The walk sends the held completions to buffer ``x`` as ``ENQ_LINK`` and ``ENQ_FREE``. While ``x`` is fenced an
+``ENQ_FREE`` waits in the release only for the drops, which the drain already counts, and on the read port for one
+step of the fence walk of buffer ``x`` (section Cell buffer, Descriptors and queues). The buffer then takes one
+``ENQ_FREE`` every ``max(2, cells) + 2`` cycles. A later sub-request of 128 bytes holds at most two completions in its
+two reserved cells, which the buffer frees in at most 8 cycles while the walk spends 8 on the entry (6, and 1 for each
+held completion), so the walk does not wait for operation credits at this load. The walk
+of buffer ``x`` can hold an ``ENQ_FREE`` for longer only while it walks descriptors without cells, two cycles each.
+With the split-read pool at 172 cells the classes can be charged at most 68 descriptors, so this adds at most 136
+cycles, and only when the buffer walk reaches such descriptors after the tracker walk has started. The sum below
+does not include it.
 
 .. table:: Fence purge of tracker x by its own port, all 256 entries in scope as 4 KB reads split at 128 bytes
 
@@ -2036,9 +2080,9 @@ The sum meets the containment limit with 15 cycles to spare. The load of the tab
 the split-read pool keeps at most 86 later sub-requests of 128 bytes active at a time. The walk is then at most
 86 x 6 + 170 x 5 + 172 = 1,538 cycles, and the sum 1,871 cycles. A backlog larger than the credits, built up while the
 lookup was held before the fence, adds one cycle to the wait for each further dropped cell, so more than 15 such
-cells at the worst load would miss the limit. The figures assume that no walk of another port is open in tracker
-``x`` during the wait. Such a walk runs no job, and once six jobs wait the tracker takes no lookup, so the wait can
-then last until that walk has ended.
+cells at the worst load would miss the limit. The figures also hold when a walk of another port or a block walk of
+``x`` is open in tracker ``x`` during the wait, because the lookups pass the job limit while the own fence waits. An
+open block walk of ``x`` is joined by the fence, whose walk covers every entry in one pass from the joining point.
 
 A fence purge that follows a block purge of the same port pulses 19 cycles after the event, as every purge does,
 whether or not the block purge has been answered, so the fence walks of every buffer and tracker start while the block

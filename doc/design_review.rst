@@ -25,8 +25,9 @@ by the tracker unit test while the walk that answers every read toward a blocked
 were found by one reviewer who had only the requirements and the changed sections of that walk, the release hold
 for TLPs on their way into a buffer, the transmit credits at a link reset, the pair counters, the stand-in CA
 queue, the completions and interrupt writes dropped at a block, the ingress flag of the fence walk and the
-priority of fenced drops at the cell release, and have no fix yet. Each row below is a fault shown
-with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
+priority of fenced drops at the cell release. Rows 98 and 100 have since been fixed, and the others have no fix
+yet. Each row below is a fault shown with a concrete case, the fix taken into the architecture, and the test or run
+that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
 
@@ -936,9 +937,14 @@ given. It stays in the suite and in the known-issues list of the README.
        712 cycles, the ordered operations behind it stop, and the last answer comes about 2,270 cycles after the
        event. A purge of another port stalls the tracker walk the same way.
      - high
-     - No fix yet. The fix suggested is to give the tracker's frees a slot of the release ahead of the walk, or to
-       budget the wait.
-     - No test yet
+     - An ``ENQ_FREE`` has a list of its own in the cell release and takes the read port in the cycles that the
+       walk leaves while it waits for its cells. While the own port is fenced its list comes after the drops and
+       before the walk, and otherwise the two take turns. The fence walk of the own tracker then waits for one walk
+       step per ``ENQ_FREE``, and the sum of the containment budget stays 2,033 cycles. A buffer walk of
+       descriptors without cells still holds an ``ENQ_FREE``, two cycles per descriptor (at most 136 cycles at the
+       budget's load, and up to ``2 x 256 + 32`` for another port's purge, README known issues).
+     - ``cellbuf_unit`` (phase "frees of held completions beside a purge walk", fence walk of the own port and block
+       walk of a peer), ``contain_walk_release``
    * - 99
      - A requester that withholds completion credits holds the 16 built-completion descriptors with the CAs of a
        fence walk, and the ordered operation stream stops, so the CAs of every other requester wait until that
@@ -954,9 +960,11 @@ given. It stays in the suite and in the known-issues list of the README.
        open, so the tracker takes no lookup and the ingress flag that the fence walk waits for stays low until the
        block walk ends. The fence purge then ends more than 2,500 cycles after the event.
      - high
-     - No fix yet. The fix suggested is to let the jobs run or to let lookups of the own port's completions pass
-       the job limit while the own fence waits.
-     - No test yet
+     - While the own fence waits, lookups pass the job limit and no lookup makes a job. A head whose successor would
+       need a splice is kept with no bytes expected, as at a block walk (row 96), and an error completion of a head
+       with a successor is held, so the fence walk answers both. The walk invariants of rows 96, 97 and 102 are
+       unchanged, because the fence walk covers every entry in one pass from where it joins.
+     - ``tracker_unit`` (phase "block rounds reset with a backlog of completions"), ``contain_block_then_fence``
    * - 101
      - The block walk of a full tracker (256 entries as eight 4 KB reads of each peer split at 128 bytes, 86 held
        completions) takes about 2,242 cycles from the block by the costs the architecture gives, and 256

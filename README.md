@@ -224,14 +224,15 @@ readmission.
     full cap of such writes and an interrupt write ahead of it, the CA can come later than 2,048 cycles after the
     event, against the requirements' figure. No test shows it, and the tests measure the figure with the reset values
     of the token buckets.
-16. Design review rows without a fix. The high ones are rows 98 to 101: the tracker's own fence walk waits behind
-    the walk of its buffer at the cell release (about 2,270 cycles with 85 writes of 256 bytes of the fenced host
-    in its buffer), a requester that withholds completion credits holds every built-completion descriptor so the
-    other requesters' CAs wait for its block and, with `STALL_THRESHOLD` at 0xFFFF, for ever, which also holds the
-    release of the fenced port for ever (the release hold for TLPs on their way into a buffer has no time limit),
-    a block walk open when the port is reset keeps the fence walk waiting for the ingress (over 2,500 cycles), and
-    the block walk of row 101 (item 14). None of them has a test. The medium rows are 79 and 80 (item 10, and the
-    cells of a contained port held by a requester that withholds credits, which the specification's condition
+16. Design review rows without a fix. The high ones are rows 99 and 101: a requester that withholds completion
+    credits holds every built-completion descriptor so the other requesters' CAs wait for its block and, with
+    `STALL_THRESHOLD` at 0xFFFF, for ever, which also holds the release of the fenced port for ever (the release
+    hold for TLPs on their way into a buffer has no time limit), and the block walk of row 101 (item 14). Neither
+    has a test. After the fix of row 98 an `ENQ_FREE` still waits for a buffer walk of descriptors without cells,
+    two cycles per descriptor: up to 136 cycles for the fence walk of the own tracker at the budget's load, and up
+    to 2 x 256 + 32 for a tracker walk of another port's purge, which also waits up to four cycles per freed cell
+    while the ingress drops at full rate. None of these waits is in the architecture's sums, and no test shows them.
+    The medium rows are 79 and 80 (item 10, and the cells of a contained port held by a requester that withholds credits, which the specification's condition
     that requesters return credits covers), 81 (a host that takes one write every 28 cycles is never blocked, so
     a host writing alternately to it and to another loses 71% of its rate to the other one, while the three other
     hosts together lose 0.4%, shown by `block_slow_alternating`, which fails), 92 (not examined), 102 (a successor
