@@ -232,14 +232,15 @@ readmission.
     two cycles per descriptor: up to 136 cycles for the fence walk of the own tracker at the budget's load, and up
     to 2 x 256 + 32 for a tracker walk of another port's purge, which also waits up to four cycles per freed cell
     while the ingress drops at full rate. None of these waits is in the architecture's sums, and no test shows them.
-    The medium rows are 79 and 80 (item 10, and the cells of a contained port held by a requester that withholds credits, which the specification's condition
-    that requesters return credits covers), 81 (a host that takes one write every 28 cycles is never blocked, so
-    a host writing alternately to it and to another loses 71% of its rate to the other one, while the three other
-    hosts together lose 0.4%, shown by `block_slow_alternating`, which fails), 92 (not examined), 102 (a successor
-    promoted on the entry under the block walk), 103 (a one-cycle hot reset leaving one refund of transmit
-    credits), 104 (an interrupt write toward a blocked host whose write was purged before the doorbell) and 105 (a
-    completion cut by the fence in the count of the ingress flag). Rows 106 and 107 are wording. Rows 88, 90, 93
-    and 94 are sound in the RTL as read, and the architecture states what the RTL does.
+    The medium rows are 79 and 80 (item 10, and the cells of a contained port held by a requester that withholds
+    credits, which the specification's condition that requesters return credits covers), 81 (a host that takes one
+    write every 28 cycles is never blocked, so a host writing alternately to it and to another loses 71% of its rate
+    to the other one, while the three other hosts together lose 0.4%, shown by `block_slow_alternating`, which
+    fails), 92 (not examined), 102 (a successor promoted on the entry under the block walk), 103 (a one-cycle hot
+    reset leaving one refund of transmit credits), 104 (an interrupt write toward a blocked host whose write was
+    purged before the doorbell) and 105 (a completion cut by the fence in the count of the ingress flag). Rows 106
+    and 107 are wording. Rows 88, 90, 93 and 94 are sound in the RTL as read, and the architecture states what the
+    RTL does.
 17. The testbench's controller model still delivers to its host the TLPs that, by the interface, it discards at a
     link down or hot reset, and gives no credit back for them. Row 89 (a TLP of a fenced port on its way into its
     buffer across two releases) and the release hold that fixes it are driven by the unit tests only.
