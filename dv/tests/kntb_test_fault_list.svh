@@ -13,6 +13,7 @@
 `include "kntb_test_contain_flr_sending.svh"
 `include "kntb_test_tx_credit_link_reset.svh"
 `include "kntb_test_stats_stop_removed.svh"
+`include "kntb_test_contain_withheld.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -49,6 +50,10 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_flr_sending contain_flr_sending_test;
   kntb_test_tx_credit_link_reset tx_credit_link_reset_test;
   kntb_test_stats_stop_removed stats_stop_removed_test;
+  kntb_test_contain_withheld_cas contain_withheld_cas_test;
+  kntb_test_contain_withheld_cas_hot contain_withheld_cas_hot_test;
+  kntb_test_contain_withheld_cas_flr contain_withheld_cas_flr_test;
+  kntb_test_contain_withheld_cas_threshold contain_withheld_cas_threshold_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -185,6 +190,22 @@ function automatic kntb_test create_fault_test(string name);
     "stats_stop_removed": begin
       stats_stop_removed_test = new();
       return stats_stop_removed_test;
+    end
+    "contain_withheld_cas": begin
+      contain_withheld_cas_test = new();
+      return contain_withheld_cas_test;
+    end
+    "contain_withheld_cas_hot": begin
+      contain_withheld_cas_hot_test = new();
+      return contain_withheld_cas_hot_test;
+    end
+    "contain_withheld_cas_flr": begin
+      contain_withheld_cas_flr_test = new();
+      return contain_withheld_cas_flr_test;
+    end
+    "contain_withheld_cas_threshold": begin
+      contain_withheld_cas_threshold_test = new();
+      return contain_withheld_cas_threshold_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
