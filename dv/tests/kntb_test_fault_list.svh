@@ -14,6 +14,7 @@
 `include "kntb_test_tx_credit_link_reset.svh"
 `include "kntb_test_stats_stop_removed.svh"
 `include "kntb_test_contain_withheld.svh"
+`include "kntb_test_withheld_timeout.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -54,6 +55,7 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_withheld_cas_hot contain_withheld_cas_hot_test;
   kntb_test_contain_withheld_cas_flr contain_withheld_cas_flr_test;
   kntb_test_contain_withheld_cas_threshold contain_withheld_cas_threshold_test;
+  kntb_test_withheld_timeout_cas withheld_timeout_cas_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -206,6 +208,10 @@ function automatic kntb_test create_fault_test(string name);
     "contain_withheld_cas_threshold": begin
       contain_withheld_cas_threshold_test = new();
       return contain_withheld_cas_threshold_test;
+    end
+    "withheld_timeout_cas": begin
+      withheld_timeout_cas_test = new();
+      return withheld_timeout_cas_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
