@@ -129,8 +129,11 @@ class kntb_test_contain_withheld_cas extends kntb_test_block_base;
     int unsigned withheld_after;
     int unsigned dropped;
 
-    what = $sformatf("%s of port %0d while host %0d withholds completion credits%s", kind.name(), COMPLETER,
-                     WITHHOLDER, reset_threshold ? " at the reset stall threshold" : "");
+    what = $sformatf("%s of port %0d while host %0d withholds completion credits", kind.name(), COMPLETER,
+                     WITHHOLDER);
+    if (reset_threshold) begin
+      what = {what, " at the reset stall threshold"};
+    end
     env.program_default();
     if (!reset_threshold) begin
       env.mgmt.stall_threshold(WITHHOLDER, STALL_NEVER);
