@@ -16,6 +16,8 @@
 `include "kntb_test_standin_msix.svh"
 `include "kntb_test_walk_release.svh"
 `include "kntb_test_block_fence.svh"
+`include "kntb_test_contain_withheld.svh"
+`include "kntb_test_withheld_timeout.svh"
 
 function automatic kntb_test create_fault_test(string name);
   kntb_test_tracker_retained_reservation tracker_retained_reservation_test;
@@ -58,6 +60,11 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_walk_release contain_walk_release_test;
   kntb_test_contain_walk_release_other contain_walk_release_other_test;
   kntb_test_contain_block_then_fence contain_block_then_fence_test;
+  kntb_test_contain_withheld_cas contain_withheld_cas_test;
+  kntb_test_contain_withheld_cas_hot contain_withheld_cas_hot_test;
+  kntb_test_contain_withheld_cas_flr contain_withheld_cas_flr_test;
+  kntb_test_contain_withheld_cas_threshold contain_withheld_cas_threshold_test;
+  kntb_test_withheld_timeout_cas withheld_timeout_cas_test;
   case (name)
     "tracker_retained_reservation": begin
       tracker_retained_reservation_test = new();
@@ -218,6 +225,26 @@ function automatic kntb_test create_fault_test(string name);
     "contain_block_then_fence": begin
       contain_block_then_fence_test = new();
       return contain_block_then_fence_test;
+    end
+    "contain_withheld_cas": begin
+      contain_withheld_cas_test = new();
+      return contain_withheld_cas_test;
+    end
+    "contain_withheld_cas_hot": begin
+      contain_withheld_cas_hot_test = new();
+      return contain_withheld_cas_hot_test;
+    end
+    "contain_withheld_cas_flr": begin
+      contain_withheld_cas_flr_test = new();
+      return contain_withheld_cas_flr_test;
+    end
+    "contain_withheld_cas_threshold": begin
+      contain_withheld_cas_threshold_test = new();
+      return contain_withheld_cas_threshold_test;
+    end
+    "withheld_timeout_cas": begin
+      withheld_timeout_cas_test = new();
+      return withheld_timeout_cas_test;
     end
     "block_walk_abort_piece", "block_walk_abort_split", "block_walk_abort_readmit",
         "block_walk_abort_at_block", "block_register_read_release": begin
