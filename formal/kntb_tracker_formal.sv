@@ -19,6 +19,7 @@ module kntb_tracker_formal
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
     input logic ing_trk_lookup_idle,
+    input logic [NUM_PORTS-1:0] synth_back,
     input logic [NUM_PORTS-1:0] ctn_purge,
     input logic [NUM_PORTS-1:0] ctn_purge_fence
 );
@@ -39,6 +40,7 @@ module kntb_tracker_formal
   logic [NUM_PORTS-1:0] trk_ctn_purge_done;
   logic trk_cbuf_split_return_valid;
   logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells;
+  logic trk_regs_unanswered;
 
   always_comb begin
     regs_trk_cfg = '0;
@@ -74,12 +76,17 @@ module kntb_tracker_formal
       .ing_trk_held_entry         (ing_trk_held_entry),
       .ing_trk_held_desc          (ing_trk_held_desc),
       .ing_trk_lookup_idle        (ing_trk_lookup_idle),
+      .ing_trk_synth_skip         (synth_back),
+      .cbuf_trk_synth_release     ('0),
+      .cbuf_trk_synth_dest        ('0),
+      .cbuf_trk_synth_discard     ('0),
       .ctn_purge                  (ctn_purge),
       .ctn_purge_fence            (ctn_purge_fence),
       .trk_ctn_purge_done         (trk_ctn_purge_done),
       .trk_cbuf_split_return_valid(trk_cbuf_split_return_valid),
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
-      .trk_regs_err               (trk_regs_err)
+      .trk_regs_err               (trk_regs_err),
+      .trk_regs_unanswered        (trk_regs_unanswered)
   );
 
   // reset in the first cycle only
@@ -102,6 +109,7 @@ module kntb_tracker_formal
   logic [NUM_PORTS-1:0][1:0] purge_owed_q;
   logic [NUM_PORTS-1:0] block_open_q;
   logic [2:0] ops_owed_q;
+  logic [NUM_PORTS-1:0][4:0] synth_owed_q;
   logic [ENTRIES-1:0][2:0] holds_owed_q;
   logic [DESCS-1:0] desc_parked_q;
   logic park_result;
@@ -125,6 +133,7 @@ module kntb_tracker_formal
       purge_owed_q <= '0;
       block_open_q <= '0;
       ops_owed_q <= '0;
+      synth_owed_q <= '0;
       holds_owed_q <= '0;
       desc_parked_q <= '0;
     end else begin
@@ -140,6 +149,11 @@ module kntb_tracker_formal
       end
       ops_owed_q <= ops_owed_q + 3'(trk_ing_result_valid && !trk_ing_result.lookup) -
           3'(ing_trk_op_credit);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        synth_owed_q[port] <= synth_owed_q[port] + 5'(trk_ing_result_valid &&
+            trk_ing_result.action == TRK_DO_SYNTH && trk_ing_result.source == kntb_port_t'(port)) -
+            5'(synth_back[port]);
+      end
       for (int entry = 0; entry < ENTRIES; entry++) begin
         holds_owed_q[entry] <= holds_owed_q[entry] +
             3'(hold_result && hold_entry == INDEX_W'(entry)) -
@@ -163,6 +177,13 @@ module kntb_tracker_formal
     // the ingress returns a credit per operation and reports each hold once, after it
     if (rst_n && ing_trk_op_credit) begin
       assume (ops_owed_q != '0);
+    end
+    // the buffer gives back a built completion only after it was emitted, whenever its
+    // requester takes it
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rst_n && synth_back[port]) begin
+        assume (synth_owed_q[port] != '0);
+      end
     end
     if (rst_n && ing_trk_held_valid) begin
       assume (ing_trk_held_entry[TRK_W-1:INDEX_W] == '0);
@@ -209,6 +230,6 @@ module kntb_tracker_formal
   assign unused_outputs = ^{trk_egr_cancel_valid, trk_egr_cancel_source, trk_egr_cancel_index,
                             trk_ing_lookup_ready, trk_regs_err, trk_ing_result,
                             trk_cbuf_split_return_valid, trk_cbuf_split_return_cells,
-                            trk_ctn_purge_done};
+                            trk_ctn_purge_done, trk_regs_unanswered};
 
 endmodule

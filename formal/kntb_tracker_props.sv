@@ -31,6 +31,10 @@ module kntb_tracker_props
     input logic [JOB_W:0] job_count,
     input logic [CREDIT_W-1:0] op_credits_q,
     input logic engine_emit,
+    input logic engine_synth,
+    input kntb_port_t engine_synth_source,
+    input logic [NUM_PORTS-1:0] room_q,
+    input logic [TRK_SYNTH_W-1:0] synth_used_q[NUM_PORTS],
     input logic sweep_release,
     input logic late_release_l1,
     input logic quarantine_l1,
@@ -78,6 +82,16 @@ module kntb_tracker_props
   logic free_generations_ok;
   logic held_generations_ok;
   logic settled_q;
+
+  // built-completion descriptors in use toward every requester
+  logic [TRK_SYNTH_W+1:0] synth_total;
+
+  always_comb begin
+    synth_total = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      synth_total = synth_total + (TRK_SYNTH_W + 2)'(synth_used_q[port]);
+    end
+  end
 
   // chains being issued hold their first entry
   logic [ENTRIES-1:0] open_held;
@@ -324,6 +338,12 @@ module kntb_tracker_props
       end
       assert (op_credits_q <= CREDIT_W'(TRK_OP_CREDITS));
       assert (job_count <= (JOB_W + 1)'(TRK_JOB_DEPTH));
+
+      // an error completion only with room for it, so the buffer never runs out
+      if (engine_synth) begin
+        assert (room_q[engine_synth_source]);
+      end
+      assert (synth_total <= (TRK_SYNTH_W + 2)'(TRK_SYNTH_DESCS));
     end
   end
 
@@ -355,6 +375,10 @@ bind kntb_tracker kntb_tracker_props #(
     .job_count              (job_count),
     .op_credits_q           (op_credits_q),
     .engine_emit            (engine_emit),
+    .engine_synth           (engine_synth),
+    .engine_synth_source    (engine_synth_source),
+    .room_q                 (room_q),
+    .synth_used_q           (synth_used_q),
     .sweep_release          (sweep_release),
     .late_release_l1        (late_release_l1),
     .quarantine_l1          (quarantine_l1),

@@ -157,6 +157,7 @@
 #define KNTB_ECC_INJECT_BIT_B_MASK 0x03FF0000u
 #define KNTB_ECC_INJECT_TWO (1u << 30)
 #define KNTB_ECC_INJECT_ARM (1u << 31)
+#define KNTB_TRK_UNANSWERED(p) (KNTB_STATUS_BLOCK(p) + 0x10u)
 
 /* bit b of codeword k of a stored cell: data 0..63, hamming check 64..70, parity 71 */
 #define KNTB_ECC_CODEWORDS 8u

@@ -74,6 +74,11 @@ module kntb_cellbuf
     output logic [NUM_PORTS-1:0] cbuf_egr_purged_posted,
     output logic cbuf_ctn_enq_busy,
 
+    // built-completion descriptors given back, toward the tracker of this port
+    output logic [FREE_SOURCES-1:0] cbuf_trk_synth_release,
+    output kntb_port_t [FREE_SOURCES-1:0] cbuf_trk_synth_dest,
+    output logic [NUM_PORTS-1:0] cbuf_trk_synth_discard,
+
     // receive credits and errors
     output kntb_credit_inc_t [NUM_CLASSES-1:0] ntb_ctl_rx_credit,
     output kntb_err_event_t cbuf_regs_err,
@@ -268,6 +273,8 @@ module kntb_cellbuf
       .release_dest          (release_dest),
       .release_queue_class   (release_queue_class),
       .split_release_cells   (split_release_cells),
+      .synth_release         (cbuf_trk_synth_release),
+      .synth_discarded       (cbuf_trk_synth_discard),
       .pop_held              (pop_held),
       .pop_grant             (pop_grant),
       .pop_on_nonempty       (pop_on_nonempty),
@@ -283,6 +290,8 @@ module kntb_cellbuf
       .desc_corrected        (desc_corrected),
       .desc_uncorrectable    (desc_uncorrectable)
   );
+
+  assign cbuf_trk_synth_dest = release_dest;
 
   // enqueues in flight, which hold a fence release
   always_ff @(posedge clk or negedge rst_n) begin

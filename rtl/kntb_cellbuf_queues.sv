@@ -74,6 +74,10 @@ module kntb_cellbuf_queues
     output kntb_class_e [FREE_SOURCES-1:0] release_queue_class,
     output logic [FREE_SOURCES-1:0][TLP_CELL_CNT_W-1:0] split_release_cells,
 
+    // built-completion descriptors freed, with release_dest, and those discarded on entry
+    output logic [FREE_SOURCES-1:0] synth_release,
+    output logic [NUM_PORTS-1:0] synth_discarded,
+
     // view for the bound checker
     output logic [NUM_PORTS-1:0][POP_COUNT_W-1:0] pop_held,
     output logic [NUM_PORTS-1:0] pop_grant,
@@ -339,6 +343,15 @@ module kntb_cellbuf_queues
 
   assign cbuf_ing_synth_ready = synth_ready_q;
   assign synth_held = synth_held_q;
+  assign synth_release = synth_release_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synth_discarded <= '0;
+    end else begin
+      synth_discarded <= NUM_PORTS'(enq_fire && synth_discard) << ing_cbuf_enq_dest;
+    end
+  end
 
   // Links still to be made toward each port from the enqueue port and stages.
   // Such a link was decided before its port became unavailable, and the purge

@@ -26,3 +26,4 @@ rtl/kntb_sched_stall_checker.sv
 rtl/kntb_stats_checker.sv
 rtl/kntb_tracker_checker.sv
 rtl/kntb_tracker_engine_checker.sv
+rtl/kntb_port_slice_checker.sv

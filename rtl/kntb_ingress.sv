@@ -59,6 +59,7 @@ module kntb_ingress
     output logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     output logic [TRK_W-1:0] ing_trk_held_entry,
     output kntb_desc_idx_t ing_trk_held_desc,
+    output logic [NUM_PORTS-1:0] ing_trk_synth_skip,
     output logic ing_trk_lookup_idle,
 
     // containment
@@ -244,6 +245,7 @@ module kntb_ingress
       .ing_trk_held_cells      (ing_trk_held_cells),
       .ing_trk_held_entry      (ing_trk_held_entry),
       .ing_trk_held_desc       (ing_trk_held_desc),
+      .ing_trk_synth_skip      (ing_trk_synth_skip),
       .ing_egr_posted_enq_seq  (ing_egr_posted_enq_seq),
       .ing_egr_contain_epoch   (ing_egr_contain_epoch),
       .ing_regs_err            (ing_regs_err),

@@ -50,6 +50,7 @@ module kntb_ingress_lookup
     output logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells,
     output logic [TRK_W-1:0] ing_trk_held_entry,
     output kntb_desc_idx_t ing_trk_held_desc,
+    output logic [NUM_PORTS-1:0] ing_trk_synth_skip,
 
     // containment, already registered
     input logic ctn_lookup_fenced,
@@ -127,6 +128,7 @@ module kntb_ingress_lookup
   logic [TRK_W-1:0] held_entry_q;
   kntb_desc_idx_t held_desc_q;
   logic op_credit_q;
+  logic [NUM_PORTS-1:0] synth_skip_q;
 
   kntb_seq_t order_stamp;
   logic order_valid;
@@ -574,10 +576,13 @@ module kntb_ingress_lookup
       held_dropped_q <= 1'b0;
       op_credit_q <= 1'b0;
       synth_recent_q <= 1'b0;
+      synth_skip_q <= '0;
     end else begin
       held_valid_q <= hold_end || hold_drop_end;
       held_dropped_q <= hold_drop_end;
       op_credit_q <= trk_op_take || trk_op_skip;
+      // the tracker counts a skipped error completion as a built-completion descriptor given back
+      synth_skip_q <= NUM_PORTS'(trk_op_skip) << trk_head.source;
       synth_recent_q <= ing_cbuf_enq_valid && cbuf_ing_enq_ready && ing_cbuf_enq_op == ENQ_SYNTH;
     end
   end
@@ -597,5 +602,6 @@ module kntb_ingress_lookup
   assign ing_trk_held_entry = held_entry_q;
   assign ing_trk_held_desc = held_desc_q;
   assign ing_trk_op_credit = op_credit_q;
+  assign ing_trk_synth_skip = synth_skip_q;
 
 endmodule

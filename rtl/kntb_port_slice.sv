@@ -131,6 +131,7 @@ module kntb_port_slice
     output logic cbuf_regs_ecc_inject_done,
     output logic [TRK_COUNT_W-1:0] trk_regs_allocated,
     output logic [TRK_COUNT_W-1:0] trk_regs_quarantined,
+    output logic trk_regs_unanswered,
     output logic local_regs_bar0_drop,
     output logic cbuf_regs_bar0_drop,
     output logic local_regs_read_drop,
@@ -193,6 +194,16 @@ module kntb_port_slice
   logic trk_ing_result_valid;
   kntb_trk_result_t trk_ing_result;
   logic ing_trk_op_credit;
+  logic [NUM_PORTS-1:0] ing_trk_synth_skip;
+  logic [NUM_PORTS:0] cbuf_trk_synth_release;
+  kntb_port_t [NUM_PORTS:0] cbuf_trk_synth_dest;
+  logic [NUM_PORTS-1:0] cbuf_trk_synth_discard;
+
+  // the tracker shares out exactly the buffer's built-completion descriptors
+  if (kntb_tracker_pkg::TRK_SYNTH_DESCS != kntb_cellbuf_pkg::SYNTH_DESCS) begin : g_synth_check
+    $error("kntb_port_slice: the tracker counts %0d built-completion descriptors, the buffer keeps %0d",
+           kntb_tracker_pkg::TRK_SYNTH_DESCS, kntb_cellbuf_pkg::SYNTH_DESCS);
+  end
   logic ing_trk_held_valid;
   logic ing_trk_held_dropped;
   logic [TLP_CELL_CNT_W-1:0] ing_trk_held_cells;
@@ -302,6 +313,7 @@ module kntb_port_slice
       .ing_trk_held_cells           (ing_trk_held_cells),
       .ing_trk_held_entry           (ing_trk_held_entry),
       .ing_trk_held_desc            (ing_trk_held_desc),
+      .ing_trk_synth_skip           (ing_trk_synth_skip),
       .ing_trk_lookup_idle          (ing_trk_lookup_idle),
       .ing_egr_posted_enq_seq       (ing_egr_posted_enq_seq),
       .ing_egr_contain_epoch        (ing_egr_contain_epoch),
@@ -371,6 +383,9 @@ module kntb_port_slice
       .cbuf_ctn_purge_done          (cbuf_ctn_purge_done),
       .cbuf_egr_purged_posted       (cbuf_egr_purged_posted),
       .cbuf_ctn_enq_busy            (cbuf_ctn_enq_busy),
+      .cbuf_trk_synth_release       (cbuf_trk_synth_release),
+      .cbuf_trk_synth_dest          (cbuf_trk_synth_dest),
+      .cbuf_trk_synth_discard       (cbuf_trk_synth_discard),
       .ntb_ctl_rx_credit            (ntb_ctl_rx_credit),
       .cbuf_regs_err                (cbuf_regs_err),
       .cbuf_regs_cell_corrected     (cbuf_regs_cell_corrected),
@@ -494,6 +509,10 @@ module kntb_port_slice
       .ing_trk_held_entry         (ing_trk_held_entry),
       .ing_trk_held_desc          (ing_trk_held_desc),
       .ing_trk_lookup_idle        (ing_trk_lookup_idle),
+      .ing_trk_synth_skip         (ing_trk_synth_skip),
+      .cbuf_trk_synth_release     (cbuf_trk_synth_release),
+      .cbuf_trk_synth_dest        (cbuf_trk_synth_dest),
+      .cbuf_trk_synth_discard     (cbuf_trk_synth_discard),
       .ctn_purge                  (ctn_purge),
       .ctn_purge_fence            (ctn_purge_fence),
       .trk_ctn_purge_done         (trk_ctn_purge_done),
@@ -501,7 +520,8 @@ module kntb_port_slice
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
       .trk_regs_err               (trk_regs_err),
       .trk_regs_allocated         (trk_regs_allocated),
-      .trk_regs_quarantined       (trk_regs_quarantined)
+      .trk_regs_quarantined       (trk_regs_quarantined),
+      .trk_regs_unanswered        (trk_regs_unanswered)
   );
 
   kntb_local #(

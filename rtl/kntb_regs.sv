@@ -74,6 +74,7 @@ module kntb_regs
   // port status and test block
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated,
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined,
+  input logic [NUM_PORTS-1:0] trk_regs_unanswered,
   input logic [NUM_PORTS-1:0] local_regs_read_drop,
   input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop,
   input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_msix_drop,
@@ -315,6 +316,7 @@ module kntb_regs
     .engine_wdata             (engine_wdata),
     .trk_regs_allocated       (trk_regs_allocated),
     .trk_regs_quarantined     (trk_regs_quarantined),
+    .trk_regs_unanswered      (trk_regs_unanswered),
     .local_regs_read_drop     (local_regs_read_drop),
     .egr_regs_read_drop       (egr_regs_read_drop),
     .egr_regs_msix_drop       (egr_regs_msix_drop),

@@ -9,7 +9,7 @@ package kntb_regs_pkg;
   localparam int unsigned NUM_ERR_SOURCES = 5;
   // corrected cells read by an egress, one source per peer buffer
   localparam int unsigned NUM_CELL_SOURCES = NUM_PORTS - 1;
-  localparam int unsigned STATUS_WORDS = 4;
+  localparam int unsigned STATUS_WORDS = 5;
   localparam int unsigned NUM_ERR_CODES = 13;
   localparam int unsigned DROP_COUNT_W = 16;
   localparam int unsigned ERR_COUNT_W = 16;
@@ -83,7 +83,8 @@ package kntb_regs_pkg;
     REG_TRK_COUNT,
     REG_PURGE_DROPS,
     REG_BAR0_DROPS,
-    REG_ECC_INJECT
+    REG_ECC_INJECT,
+    REG_TRK_UNANSWERED
   } kntb_reg_kind_e;
 
   typedef struct packed {
@@ -266,6 +267,7 @@ package kntb_regs_pkg;
         6'h04: sel.kind = REG_PURGE_DROPS;
         6'h08: sel.kind = REG_BAR0_DROPS;
         6'h0C: sel.kind = REG_ECC_INJECT;
+        6'h10: sel.kind = REG_TRK_UNANSWERED;
         default: sel.kind = REG_UNMAPPED;
       endcase
     end else if (addr[15:9] == 7'h10) begin

@@ -139,6 +139,7 @@ module kntb_regs_read
       REG_PURGE_DROPS: read_engine_data = status_read_word[engine_read_sel.port][1];
       REG_BAR0_DROPS: read_engine_data = status_read_word[engine_read_sel.port][2];
       REG_ECC_INJECT: read_engine_data = status_read_word[engine_read_sel.port][3];
+      REG_TRK_UNANSWERED: read_engine_data = status_read_word[engine_read_sel.port][4];
       default: read_engine_data = '0;
     endcase
   end

@@ -14,6 +14,7 @@ module kntb_regs_status
   // status of the slices
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated,
   input logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined,
+  input logic [NUM_PORTS-1:0] trk_regs_unanswered,
   input logic [NUM_PORTS-1:0] local_regs_read_drop,
   input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop,
   input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_msix_drop,
@@ -43,10 +44,12 @@ module kntb_regs_status
   logic [NUM_PORTS-1:0] walk_drop_q;
   logic [NUM_PORTS-1:0] ingress_drop_q;
   logic [NUM_PORTS-1:0] inject_done_q;
+  logic [NUM_PORTS-1:0] unanswered_q;
 
   logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] msix_drops;
   logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] read_drops;
   logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] bar0_drops;
+  logic [NUM_PORTS-1:0][DROP_COUNT_W-1:0] unanswered;
 
   logic [NUM_PORTS-1:0] arm_q;
   logic [NUM_PORTS-1:0] two_q;
@@ -67,6 +70,7 @@ module kntb_regs_status
       walk_drop_q <= '0;
       ingress_drop_q <= '0;
       inject_done_q <= '0;
+      unanswered_q <= '0;
     end else begin
       allocated_q <= trk_regs_allocated;
       quarantined_q <= trk_regs_quarantined;
@@ -78,6 +82,7 @@ module kntb_regs_status
       walk_drop_q <= cbuf_regs_bar0_drop;
       ingress_drop_q <= ing_regs_bar0_drop;
       inject_done_q <= cbuf_regs_ecc_inject_done;
+      unanswered_q <= trk_regs_unanswered;
     end
   end
 
@@ -85,10 +90,13 @@ module kntb_regs_status
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_drops
     logic purge_clear;
     logic bar0_clear;
+    logic unanswered_clear;
 
     assign purge_clear = engine_write && engine_sel.kind == REG_PURGE_DROPS
         && engine_sel.port == kntb_port_t'(port);
     assign bar0_clear = engine_write && engine_sel.kind == REG_BAR0_DROPS
+        && engine_sel.port == kntb_port_t'(port);
+    assign unanswered_clear = engine_write && engine_sel.kind == REG_TRK_UNANSWERED
         && engine_sel.port == kntb_port_t'(port);
 
     // interrupt writes dropped at the msi-x head, and those the egress removed at its transmit stop
@@ -123,6 +131,16 @@ module kntb_regs_status
       .step       (3'(ingress_drop_q[port]) + 3'(bar0_drop_q[port]) + 3'(walk_drop_q[port])
                    + 3'(engine_bar0_drop[port])),
       .count      (bar0_drops[port])
+    );
+
+    kntb_regs_drop_counter #(
+      .STEP_W(1)
+    ) u_unanswered (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_write(unanswered_clear),
+      .step       (unanswered_q[port]),
+      .count      (unanswered[port])
     );
   end
 
@@ -180,6 +198,7 @@ module kntb_regs_status
       status_read_word[port][3] = {
         arm_q[port], two_q[port], 4'd0, bit_b_q[port], 6'd0, bit_a_q[port]
       };
+      status_read_word[port][4] = 32'(unanswered[port]);
     end
   end
 

@@ -60,6 +60,7 @@ rtl/kntb_tracker_park.sv
 rtl/kntb_tracker_first.sv
 rtl/kntb_tracker_timeout.sv
 rtl/kntb_tracker_scope.sv
+rtl/kntb_tracker_room.sv
 rtl/kntb_tracker_engine.sv
 rtl/kntb_tracker_control.sv
 rtl/kntb_tracker_alloc.sv

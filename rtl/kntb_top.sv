@@ -157,6 +157,7 @@ module kntb_top
   logic [NUM_PORTS-1:0] cbuf_regs_ecc_inject_done;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
+  logic [NUM_PORTS-1:0] trk_regs_unanswered;
   logic [NUM_PORTS-1:0] local_regs_bar0_drop;
   logic [NUM_PORTS-1:0] cbuf_regs_bar0_drop;
 
@@ -345,6 +346,7 @@ module kntb_top
       .cbuf_regs_ecc_inject_done (cbuf_regs_ecc_inject_done[port]),
       .trk_regs_allocated        (trk_regs_allocated[port]),
       .trk_regs_quarantined      (trk_regs_quarantined[port]),
+      .trk_regs_unanswered       (trk_regs_unanswered[port]),
       .local_regs_bar0_drop      (local_regs_bar0_drop[port]),
       .cbuf_regs_bar0_drop       (cbuf_regs_bar0_drop[port]),
       .ctn_fenced                (ctn_fenced[port]),
@@ -424,6 +426,7 @@ module kntb_top
     .cbuf_regs_cell_corrected(cbuf_regs_cell_corrected),
     .trk_regs_allocated    (trk_regs_allocated),
     .trk_regs_quarantined  (trk_regs_quarantined),
+    .trk_regs_unanswered   (trk_regs_unanswered),
     .local_regs_read_drop  (local_regs_read_drop),
     .egr_regs_read_drop    (egr_regs_read_drop),
     .egr_regs_msix_drop    (egr_regs_msix_drop),

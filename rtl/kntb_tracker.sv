@@ -6,7 +6,8 @@ module kntb_tracker
     parameter int unsigned ENTRIES = TRK_ENTRIES,
     parameter int unsigned RESERVED = TRK_RESERVED_PER_SOURCE,
     parameter int unsigned DESCS = NUM_DESCS,
-    parameter logic [TRK_AGE_W-1:0] AGE_LIMIT = TRK_AGE_LIMIT
+    parameter logic [TRK_AGE_W-1:0] AGE_LIMIT = TRK_AGE_LIMIT,
+    parameter int unsigned ROOM_HOLD = TRK_ROOM_HOLD
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,6 +41,12 @@ module kntb_tracker
     input logic [TRK_W-1:0] ing_trk_held_entry,
     input kntb_desc_idx_t ing_trk_held_desc,
     input logic ing_trk_lookup_idle,
+    input logic [NUM_PORTS-1:0] ing_trk_synth_skip,
+
+    // built-completion descriptors given back by the buffer
+    input logic [NUM_PORTS:0] cbuf_trk_synth_release,
+    input kntb_port_t [NUM_PORTS:0] cbuf_trk_synth_dest,
+    input logic [NUM_PORTS-1:0] cbuf_trk_synth_discard,
 
     // containment
     input logic [NUM_PORTS-1:0] ctn_purge,
@@ -51,6 +58,7 @@ module kntb_tracker
     output logic [CELL_CNT_W-1:0] trk_cbuf_split_return_cells,
 
     output kntb_err_event_t trk_regs_err,
+    output logic trk_regs_unanswered,
     output logic [TRK_W:0] trk_regs_allocated,
     output logic [TRK_W:0] trk_regs_quarantined
 );
@@ -531,6 +539,43 @@ module kntb_tracker
   assign promote_index = engine_promote_valid ? engine_promote_index :
       status_l1.successor[INDEX_W-1:0];
 
+  // room for built completions toward each requester
+  logic engine_synth;
+  kntb_port_t engine_synth_source;
+  logic engine_unanswered;
+  logic [NUM_PORTS-1:0] room_q;
+  logic [NUM_PORTS-1:0] slow_q;
+  logic [NUM_PORTS-1:0] stuck_q;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TRK_SYNTH_W-1:0] synth_used_q[NUM_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kntb_tracker_room #(
+      .HOLD_CYCLES(ROOM_HOLD)
+  ) u_room (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .synth_emit            (engine_synth),
+      .synth_source          (engine_synth_source),
+      .cbuf_trk_synth_release(cbuf_trk_synth_release),
+      .cbuf_trk_synth_dest   (cbuf_trk_synth_dest),
+      .cbuf_trk_synth_discard(cbuf_trk_synth_discard),
+      .ing_trk_synth_skip    (ing_trk_synth_skip),
+      .used_q                (synth_used_q),
+      .room_q                (room_q),
+      .slow_q                (slow_q),
+      .stuck_q               (stuck_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_regs_unanswered <= 1'b0;
+    end else begin
+      trk_regs_unanswered <= engine_unanswered;
+    end
+  end
+
   // engine, jobs, held reports and purges
   kntb_tracker_control #(
       .PORT     (PORT),
@@ -594,6 +639,12 @@ module kntb_tracker
       .engine_emit                (engine_emit),
       .op_credits_q               (op_credits_q),
       .job_count                  (job_count),
+      .room_q                     (room_q),
+      .slow_q                     (slow_q),
+      .stuck_q                    (stuck_q),
+      .engine_unanswered          (engine_unanswered),
+      .engine_synth               (engine_synth),
+      .engine_synth_source        (engine_synth_source),
       .lookup_ready_q             (lookup_ready_q),
       .entry_release_valid        (entry_release_valid),
       .engine_release_index       (engine_release_index),

@@ -76,7 +76,11 @@ module kntb_tracker_checker
     input logic alloc_links,
     input logic [INDEX_W-1:0] link_index,
     input logic block_walk,
-    input logic [INDEX_W-1:0] block_walk_index
+    input logic [INDEX_W-1:0] block_walk_index,
+    input logic engine_synth,
+    input kntb_port_t engine_synth_source,
+    input logic [NUM_PORTS-1:0] room_q,
+    input logic [TRK_SYNTH_W-1:0] synth_used_q[NUM_PORTS]
 );
 
   localparam int unsigned SHARED = ENTRIES - (NUM_PORTS - 1) * RESERVED;
@@ -472,6 +476,22 @@ module kntb_tracker_checker
   a_error_is_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_code == ERR_TIMEOUT);
 
+  // An error completion is emitted only with room for it, so the descriptors counted toward the
+  // requesters never exceed those the buffer keeps for built completions.
+  int synth_total;
+
+  always_comb begin
+    synth_total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) synth_total += int'(synth_used_q[port]);
+  end
+
+  a_synth_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_synth |-> room_q[engine_synth_source]);
+
+  a_synth_within_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) synth_total <= int'(TRK_SYNTH_DESCS));
+
   // the block walk of the own port never moves on from an entry that an allocation is writing
   a_block_walk_waits_for_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -549,5 +569,9 @@ bind kntb_tracker kntb_tracker_checker #(
     .alloc_links            (alloc_links),
     .link_index             (link_index),
     .block_walk             (block_walk),
-    .block_walk_index       (block_walk_index)
+    .block_walk_index       (block_walk_index),
+    .engine_synth           (engine_synth),
+    .engine_synth_source    (engine_synth_source),
+    .room_q                 (room_q),
+    .synth_used_q           (synth_used_q)
 );

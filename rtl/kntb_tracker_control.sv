@@ -84,6 +84,12 @@ module kntb_tracker_control
     output logic engine_emit,
     output logic [CREDIT_W-1:0] op_credits_q,
     output logic [JOB_W:0] job_count,
+    input logic [NUM_PORTS-1:0] room_q,
+    input logic [NUM_PORTS-1:0] slow_q,
+    input logic [NUM_PORTS-1:0] stuck_q,
+    output logic engine_unanswered,
+    output logic engine_synth,
+    output kntb_port_t engine_synth_source,
     output logic lookup_ready_q,
 
     // events of the engine
@@ -350,6 +356,10 @@ module kntb_tracker_control
       .engine_op          (engine_op),
       .ing_trk_op_credit  (ing_trk_op_credit),
       .op_credits_q       (op_credits_q),
+      .room_q             (room_q),
+      .slow_q             (slow_q),
+      .stuck_q            (stuck_q),
+      .unanswered         (engine_unanswered),
       .rcb_128            (rcb_128),
       .purge_request      (purge_q),
       .purge_fence        (purge_fence_q),
@@ -438,6 +448,9 @@ module kntb_tracker_control
       result_q <= engine_op;
     end
   end
+
+  assign engine_synth = engine_emit && engine_op.action == TRK_DO_SYNTH;
+  assign engine_synth_source = engine_op.source;
 
   assign trk_ing_result_valid = result_valid_q;
   assign trk_ing_result = result_q;

@@ -61,6 +61,12 @@ module kntb_tracker_engine
     input logic ing_trk_op_credit,
     output logic [CREDIT_W-1:0] op_credits_q,
 
+    // room for one more built completion toward each requester, or none for the hold time
+    input logic [NUM_PORTS-1:0] room_q,
+    input logic [NUM_PORTS-1:0] slow_q,
+    input logic [NUM_PORTS-1:0] stuck_q,
+    output logic unanswered,
+
     input logic [NUM_PORTS-1:0] rcb_128,
 
     // containment purges, any number at once
@@ -130,6 +136,11 @@ module kntb_tracker_engine
   logic fence_splice;
   logic head_leave;
   logic head_ended;
+  logic [NUM_PORTS-1:0] left_q;
+  logic [NUM_PORTS-1:0] leave_source;
+  logic own_join;
+  logic room_given_up;
+  logic timeout_room;
 
   assign engine_slot = !lookup_valid_l1;
   assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
@@ -173,6 +184,8 @@ module kntb_tracker_engine
       .walk_exit           (purge_exit),
       .purge_source_advance(purge_source_advance),
       .purge_done_next     (purge_done_next),
+      .own_left            ((left_q | leave_source) != '0),
+      .own_again           ((left_q & (room_q | stuck_q)) != '0),
       .purge_pending_q     (purge_pending_q),
       .walk_scope_q        (walk_scope_q),
       .open_scope_q        (open_scope_q),
@@ -180,6 +193,7 @@ module kntb_tracker_engine
       .walk_fence          (walk_fence),
       .walk_block          (walk_block),
       .open_own            (open_own),
+      .own_join            (own_join),
       .walk_last           (walk_last),
       .purge_index_q       (purge_index_q),
       .purge_source_q      (purge_source_q),
@@ -244,6 +258,10 @@ module kntb_tracker_engine
     walk_chain_start = 1'b0;
     head_leave = 1'b0;
     head_ended = 1'b0;
+    leave_source = '0;
+    unanswered = 1'b0;
+    room_given_up = !room_q[engine_status.source] && stuck_q[engine_status.source];
+    timeout_room = room_q[sweep_status.source] || stuck_q[sweep_status.source];
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
@@ -346,7 +364,7 @@ module kntb_tracker_engine
           end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
                      !sweep_status.errored && sweep_status.remaining != '0 &&
                      sweep_status.held == '0 &&
-                     sweep_status.age == AGE_LIMIT) begin
+                     sweep_status.age == AGE_LIMIT && timeout_room) begin
             engine_entry_next = sweep_index_q;
             engine_next = ENG_TIMEOUT_READ;
             sweep_advance = 1'b1;
@@ -380,7 +398,8 @@ module kntb_tracker_engine
           if (engine_status.state == TRK_ACTIVE && engine_status.head && !engine_status.errored &&
             engine_status.remaining != '0 && engine_status.held == '0 &&
             engine_status.generation == timeout_generation_q) begin
-            abort_emit = 1'b1;
+            abort_emit = room_q[engine_status.source];
+            unanswered = !room_q[engine_status.source];
             timeout_event = 1'b1;
             head_leave = 1'b1;
             head_ended = 1'b1;
@@ -402,6 +421,17 @@ module kntb_tracker_engine
                        (walk_scope_q[PORT] || walk_scope_q[engine_status.source])) begin
             if (purged_source[engine_status.source] || !walk_scope_q[PORT]) begin
               engine_next = ENG_END;
+            end else if (room_given_up) begin
+              unanswered = 1'b1;
+              engine_next = ENG_END;
+            end else if (!room_q[engine_status.source]) begin
+              // A requester that takes its CAs gets room again within a round trip, so the walk
+              // waits for it, but only until it has gone without room for TRK_ROOM_WAIT cycles.
+              // From then on in this pass its reads are left at once.
+              if (slow_q[engine_status.source] || left_q[engine_status.source]) begin
+                leave_source[engine_status.source] = 1'b1;
+                purge_exit = 1'b1;
+              end
             end else if (walk_fence) begin
               engine_next = ENG_PURGE_LINK;
             end else begin
@@ -450,8 +480,17 @@ module kntb_tracker_engine
         // a read of the own port with no sub-request left in flight is answered from the
         // fields of its last sub-request, and every read still being issued is stopped
         ENG_PURGE_OPEN: begin
-          if (open_own && !purged_source[purge_source_q] && open_head_next[purge_source_q] &&
-              open_chain[purge_source_q]) begin
+          if (open_own && left_q[purge_source_q] && !purged_source[purge_source_q]) begin
+            purge_source_advance = 1'b1;
+          end else if (open_own && !purged_source[purge_source_q] &&
+                       open_head_next[purge_source_q] && open_chain[purge_source_q] &&
+                       open_bytes != '0 && !room_q[purge_source_q]) begin
+            leave_source[purge_source_q] = !stuck_q[purge_source_q];
+            unanswered = stuck_q[purge_source_q];
+            cancel_open[purge_source_q] = stuck_q[purge_source_q];
+            purge_source_advance = 1'b1;
+          end else if (open_own && !purged_source[purge_source_q] &&
+                       open_head_next[purge_source_q] && open_chain[purge_source_q]) begin
             engine_wants_slot = credit_ok;
             if (engine_slot && credit_ok) begin
               abort_emit = open_bytes != '0;
@@ -578,7 +617,9 @@ module kntb_tracker_engine
       walk_chain_check_q <= 1'b0;
       walk_chain_q <= 1'b0;
       op_credits_q <= CREDIT_W'(TRK_OP_CREDITS);
+      left_q <= '0;
     end else begin
+      left_q <= own_join ? '0 : left_q | leave_source;
       engine_q <= engine_next;
       engine_entry_q <= engine_entry_next;
       if (walk_chain_start) begin

@@ -13,6 +13,14 @@ package kntb_tracker_pkg;
   localparam int unsigned TRK_LIVE_W = 6;
   // held first entries whose reads ended and that wait for the free FIFO, a power of two
   localparam int unsigned TRK_RETURN_DEPTH = 8;
+  // built-completion descriptors of the buffer, a share per peer requester and the rest shared
+  localparam int unsigned TRK_SYNTH_DESCS = 16;
+  localparam int unsigned TRK_SYNTH_OWN = 2;
+  localparam int unsigned TRK_SYNTH_W = $clog2(TRK_SYNTH_DESCS + 1);
+  // cycles without room after which a walk stops waiting for a requester, and after which the
+  // answers owed to it are given up
+  localparam int unsigned TRK_ROOM_WAIT = 1024;
+  localparam int unsigned TRK_ROOM_HOLD = 65536;
 
   typedef enum logic [1:0] {
     TRK_FREE       = 2'd0,

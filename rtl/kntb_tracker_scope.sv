@@ -16,6 +16,10 @@ module kntb_tracker_scope
     input logic purge_source_advance,
     input logic purge_done_next,
 
+    // reads of the own port's purge left for want of room, and room for one of them
+    input logic own_left,
+    input logic own_again,
+
     // scopes
     output logic [NUM_PORTS-1:0] purge_pending_q,
     output logic [NUM_PORTS-1:0] walk_scope_q,
@@ -24,6 +28,7 @@ module kntb_tracker_scope
     output logic walk_fence,
     output logic walk_block,
     output logic open_own,
+    output logic own_join,
 
     // walk position
     output logic [NUM_PORTS-1:0] walk_last,
@@ -48,6 +53,9 @@ module kntb_tracker_scope
   logic [NUM_PORTS-1:0] walk_finish;
   logic [NUM_PORTS-1:0] purge_done_q;
   logic open_start;
+  logic own_wait_q;
+  logic own_stays;
+  logic [NUM_PORTS-1:0] own_again_mask;
 
   // The fence of a pending purge is kept apart from that of the purge being worked on, because
   // the fence of the own port can arrive while its block walk is still open. A block of the own
@@ -74,6 +82,13 @@ module kntb_tracker_scope
   // ports answered by the next pass over the open chains
   assign open_start = walk_exit && walk_finish != '0;
 
+  // An own-port purge that left reads for want of room is not answered. It waits, off the walk,
+  // until one of the requesters it left has room or has been given up, and then takes a new
+  // pass from wherever the walk stands.
+  assign own_stays = purge_done_next && open_scope_q[PORT] && own_left;
+  assign own_again_mask = NUM_PORTS'(own_again && own_wait_q) << PORT;
+  assign own_join = (purge_take || walk_exit) && purge_pending_q[PORT];
+
   // scopes and walk position
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,11 +104,14 @@ module kntb_tracker_scope
       purge_source_q <= '0;
       purge_index_q <= '0;
       purge_done_q <= '0;
+      own_wait_q <= 1'b0;
     end else begin
       // purge requests wait for the engine to be idle or between two walk steps
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (purge_request[port]) begin
           pending_fence_q[port] <= purge_fence[port];
+        end else if (own_again_mask[port]) begin
+          pending_fence_q[port] <= purge_fence_q[port];
         end
         if ((purge_take || walk_exit) && purge_pending_q[port]) begin
           purge_fence_q[port] <= pending_fence_q[port];
@@ -102,10 +120,15 @@ module kntb_tracker_scope
         purge_owed_q[port] <= purge_owed_q[port] + 2'(purge_request[port]) - 2'(purge_done_q[port]);
       end
       if (purge_take || walk_exit) begin
-        purge_pending_q <= purge_request;
+        purge_pending_q <= purge_request | own_again_mask;
         walk_scope_q <= (walk_scope_q & ~walk_finish) | purge_pending_q;
       end else begin
-        purge_pending_q <= purge_pending_q | purge_request;
+        purge_pending_q <= purge_pending_q | purge_request | own_again_mask;
+      end
+      if (own_stays && !purge_request[PORT]) begin
+        own_wait_q <= 1'b1;
+      end else if (purge_request[PORT] || own_again_mask[PORT] || own_join) begin
+        own_wait_q <= 1'b0;
       end
       if (open_start) begin
         open_scope_q <= walk_finish;
@@ -119,13 +142,15 @@ module kntb_tracker_scope
       if (purge_source_advance) begin
         purge_source_q <= purge_source_q + 1'b1;
       end
-      purge_done_q <= (purge_done_next ? open_scope_q : '0) | purge_repeat;
+      purge_done_q <= (purge_done_next ? open_scope_q & ~(NUM_PORTS'(own_stays) << PORT) : '0) |
+          purge_repeat;
     end
   end
 
   // A pulse that arrives while a purge of its port is pending or in the walk joins that purge,
   // and its answer follows the first one once nothing of the port is left open.
-  assign purge_busy = purge_pending_q | walk_scope_q | open_scope_q | purge_request;
+  assign purge_busy = purge_pending_q | walk_scope_q | open_scope_q | purge_request |
+      (NUM_PORTS'(own_wait_q) << PORT);
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -135,7 +160,8 @@ module kntb_tracker_scope
 
   assign purge_done = purge_done_q;
   assign purge_frozen = ((walk_scope_q | open_scope_q) & purge_freeze) |
-      (purge_pending_q & pending_freeze);
+      (purge_pending_q & pending_freeze) |
+      (NUM_PORTS'(own_wait_q && purge_fence_q[PORT]) << PORT);
   assign block_walk_start = walk_start_q[PORT];
 
 endmodule

@@ -60,7 +60,7 @@ class kntb_model_regs;
   localparam int unsigned STATS_COUNTERS = 3;
   localparam int unsigned GLOBAL_STATUS = 'h3000;
   localparam int unsigned STATUS_BLOCK_BYTES = 'h40;
-  localparam int unsigned STATUS_BLOCK_END = 'h10;
+  localparam int unsigned STATUS_BLOCK_END = 'h14;
   localparam int unsigned GLOBAL_SPACE = 'h10000;
   localparam int unsigned MGMT_SPACE_END = 'h50000;
   localparam bit [31:0] IRQ_ENABLE_MASK = 32'h7F7F_7F7F;
@@ -507,7 +507,8 @@ class kntb_model_regs;
       return block_offset >= 4 && block_offset <= 4 * LAST_ERROR_CODE;
     end
 
-    // tracker counts, purge drops, bar0 drops and ecc injection, whose values the model does not keep
+    // tracker counts, purge drops, bar0 drops, ecc injection and unanswered reads, whose values the
+    // model does not keep
     if (offset >= GLOBAL_STATUS && offset < GLOBAL_STATUS + NUM_PORTS * STATUS_BLOCK_BYTES) begin
       return (offset - GLOBAL_STATUS) % STATUS_BLOCK_BYTES < STATUS_BLOCK_END;
     end

@@ -63,6 +63,7 @@ module kntb_regs_tb;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] cbuf_regs_cell_corrected;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_allocated;
   logic [NUM_PORTS-1:0][TRK_COUNT_W-1:0] trk_regs_quarantined;
+  logic [NUM_PORTS-1:0] trk_regs_unanswered = '0;
   logic [NUM_PORTS-1:0] local_regs_read_drop;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_read_drop;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] egr_regs_msix_drop;
@@ -128,6 +129,7 @@ module kntb_regs_tb;
     .cbuf_regs_cell_corrected(cbuf_regs_cell_corrected),
     .trk_regs_allocated    (trk_regs_allocated),
     .trk_regs_quarantined  (trk_regs_quarantined),
+    .trk_regs_unanswered   (trk_regs_unanswered),
     .local_regs_read_drop  (local_regs_read_drop),
     .egr_regs_read_drop    (egr_regs_read_drop),
     .egr_regs_msix_drop    (egr_regs_msix_drop),
@@ -643,7 +645,7 @@ module kntb_regs_tb;
       end else begin
         mapped = 0;
       end
-    end else if (off[15:8] == 8'h30 && off[5:2] <= 3) begin
+    end else if (off[15:8] == 8'h30 && off[5:2] <= 4) begin
       int p = off[7:6];
       case (off[5:2])
         0: rdata = {7'd0, 9'(trk_regs_quarantined[p]), 7'd0, 9'(trk_regs_allocated[p])};
@@ -658,10 +660,12 @@ module kntb_regs_tb;
           rdata = m_bar0_drops[p];
           if (write) m_bar0_drops[p] = 0;
         end
-        default: begin
+        3: begin
           rdata = m_inject[p];
           if (write && !m_inject[p][31]) m_inject[p] = merge(m_inject[p], data, be) & 32'hC3FF_03FF;
         end
+        // the tracker reports no unanswered read here
+        default: rdata = 0;
       endcase
     end else if (off[15:8] == 8'h10 && off[5:2] >= 1 && off[5:2] <= 13) begin
       rdata = m_count[off[7:6]][off[5:2]];

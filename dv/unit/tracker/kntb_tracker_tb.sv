@@ -40,6 +40,11 @@ module kntb_tracker_tb;
   logic [TRK_W-1:0] ing_trk_held_entry;
   kntb_desc_idx_t ing_trk_held_desc;
   logic ing_trk_lookup_idle;
+  logic [NUM_PORTS-1:0] ing_trk_synth_skip;
+  logic [NUM_PORTS:0] cbuf_trk_synth_release;
+  kntb_port_t [NUM_PORTS:0] cbuf_trk_synth_dest;
+  logic [NUM_PORTS-1:0] cbuf_trk_synth_discard;
+  logic trk_regs_unanswered;
   logic [NUM_PORTS-1:0] ctn_purge;
   logic [NUM_PORTS-1:0] ctn_purge_fence;
   logic [NUM_PORTS-1:0] trk_ctn_purge_done;
@@ -76,6 +81,10 @@ module kntb_tracker_tb;
       .ing_trk_held_entry         (ing_trk_held_entry),
       .ing_trk_held_desc          (ing_trk_held_desc),
       .ing_trk_lookup_idle        (ing_trk_lookup_idle),
+      .ing_trk_synth_skip         (ing_trk_synth_skip),
+      .cbuf_trk_synth_release     (cbuf_trk_synth_release),
+      .cbuf_trk_synth_dest        (cbuf_trk_synth_dest),
+      .cbuf_trk_synth_discard     (cbuf_trk_synth_discard),
       .ctn_purge                  (ctn_purge),
       .ctn_purge_fence            (ctn_purge_fence),
       .trk_ctn_purge_done         (trk_ctn_purge_done),
@@ -83,7 +92,8 @@ module kntb_tracker_tb;
       .trk_cbuf_split_return_cells(trk_cbuf_split_return_cells),
       .trk_regs_err               (trk_regs_err),
       .trk_regs_allocated         (trk_regs_allocated),
-      .trk_regs_quarantined       (trk_regs_quarantined)
+      .trk_regs_quarantined       (trk_regs_quarantined),
+      .trk_regs_unanswered        (trk_regs_unanswered)
   );
 
   initial begin
@@ -166,6 +176,20 @@ module kntb_tracker_tb;
   int held_return_entry[$];
   longint held_return_time[$];
   longint credit_return_time[$];
+
+  // The ingress takes the operations in order, and a built completion takes one of the buffer's
+  // descriptors kept for them until its requester has taken it. A requester that withholds its
+  // credits keeps them.
+  localparam int SYNTH_DESCS = kntb_tracker_pkg::TRK_SYNTH_DESCS;
+  bit stream_synth[$];
+  int stream_source[$];
+  int synth_used;
+  int synth_stalls;
+  bit stream_stalled;
+  longint synth_back[NUM_PORTS][$];
+  bit withhold[NUM_PORTS];
+  int withheld[NUM_PORTS];
+  int unanswered_seen;
   int pending_read[$];
   int pending_sub[$];
   longint pending_time[$];
@@ -852,7 +876,8 @@ module kntb_tracker_tb;
     int desc;
     int sub;
     kntb_tlp_hdr_t abort_hdr;
-    credit_return_time.push_back(now + $urandom_range(1, 8));
+    stream_synth.push_back(trk_ing_result.action == TRK_DO_SYNTH);
+    stream_source.push_back(int'(trk_ing_result.source));
     case (trk_ing_result.action)
       TRK_DO_LINK, TRK_DO_FREE: begin
         desc = int'(trk_ing_result.desc_idx);
@@ -987,6 +1012,7 @@ module kntb_tracker_tb;
         if (trk_ing_result.lookup) check_lookup_result();
         else check_operation();
       end
+      if (trk_regs_unanswered) unanswered_seen++;
       if (egr_trk_alloc_valid) record_alloc();
       // The egress registers head_next and grants one cycle ahead of its allocation, so the
       // next allocation follows the flag of the cycle before this one, less the sources of the
@@ -1031,7 +1057,50 @@ module kntb_tracker_tb;
     ing_trk_lookup_valid = 1'b0;
     ing_trk_op_credit = 1'b0;
     ing_trk_held_valid = 1'b0;
+    cbuf_trk_synth_release = '0;
     ctn_purge = '0;
+  endfunction
+
+  function automatic void give_back(int source);
+    if (withhold[source]) withheld[source]++;
+    else synth_back[source].push_back(now + $urandom_range(8, 40));
+  endfunction
+
+  function automatic void release_withheld(int source);
+    withhold[source] = 1'b0;
+    repeat (withheld[source]) synth_back[source].push_back(now + $urandom_range(8, 40));
+    withheld[source] = 0;
+  endfunction
+
+  // the head of the operation stream, and the descriptors its requesters have taken
+  function automatic void drive_stream();
+    if (stream_synth.size() != 0) begin
+      if (stream_synth[0] && synth_used >= SYNTH_DESCS) begin
+        if (!stream_stalled) begin
+          synth_stalls++;
+          error($sformatf("an error completion toward %0d waits for a built-completion descriptor",
+                          stream_source[0]));
+        end
+        stream_stalled = 1'b1;
+      end else begin
+        if (stream_synth[0]) begin
+          synth_used++;
+          give_back(stream_source[0]);
+        end
+        credit_return_time.push_back(now + $urandom_range(1, 8));
+        void'(stream_synth.pop_front());
+        void'(stream_source.pop_front());
+        stream_stalled = 1'b0;
+      end
+    end
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      if (synth_back[s].size() != 0 && synth_back[s][0] <= now) begin
+        void'(synth_back[s].pop_front());
+        cbuf_trk_synth_release[s] = 1'b1;
+        cbuf_trk_synth_dest[s] = kntb_port_t'(s);
+        synth_used--;
+      end
+    end
   endfunction
 
   // A wait outside cycle() must end the strobes of the last cycle(), or the tracker takes the
@@ -1060,6 +1129,7 @@ module kntb_tracker_tb;
       else if (answers_on) drive_answer();
       if (lookups_every_cycle && !ing_trk_lookup_valid) drive_unexpected();
     end
+    drive_stream();
     if (credit_return_time.size() != 0 && credit_return_time[0] <= now) begin
       void'(credit_return_time.pop_front());
       ing_trk_op_credit = 1'b1;
@@ -3172,6 +3242,127 @@ module kntb_tracker_tb;
     walk_piece_rounds++;
   endtask
 
+  // A fence of the own port with reads of two requesters, one of which takes none of its error
+  // completions. The other's are all emitted within the containment limit. The withholding
+  // requester holds its own share and the shared descriptors, the purge waits for it, and its
+  // other reads are answered once it takes its completions (variant 0) or given up without an
+  // answer after the hold time (variant 1).
+  localparam int WITHHELD_SOURCE = 2;
+  localparam int ANSWERED_SOURCE = 0;
+  localparam int WITHHELD_READS = 24;
+  localparam int ANSWERED_READS = 16;
+  localparam int WITHHELD_WAIT = 3000;
+  localparam int SYNTH_OWN = kntb_tracker_pkg::TRK_SYNTH_OWN;
+  localparam int SYNTH_SHARED = SYNTH_DESCS - (NUM_PORTS - 1) * SYNTH_OWN;
+  localparam int ROOM_HOLD = kntb_tracker_pkg::TRK_ROOM_HOLD;
+
+  int withheld_rounds;
+
+  task automatic withheld_room_phase(int variant);
+    read_c withheld_reads[$];
+    read_c answered_reads[$];
+    longint pulse_time;
+    longint release_time;
+    int last_answer;
+    int answered_early;
+    int given_up;
+    int unanswered_before;
+    int wait_cycles;
+    bit done_seen;
+    allocs_on  = 1'b0;
+    answers_on = 1'b0;
+    lookups_on = 1'b1;
+    quiet_source = -1;
+    idle_cycles(8);
+
+    for (int n = 0; n < WITHHELD_READS; n++) begin
+      issue_single(WITHHELD_SOURCE, 1'b0);
+      withheld_reads.push_back(reads[open_read[WITHHELD_SOURCE]]);
+    end
+    for (int n = 0; n < ANSWERED_READS; n++) begin
+      issue_single(ANSWERED_SOURCE, 1'b0);
+      answered_reads.push_back(reads[open_read[ANSWERED_SOURCE]]);
+    end
+    idle_cycles(8);
+    check_counts(WITHHELD_READS + ANSWERED_READS, 0, "before the withheld fence");
+
+    withhold[WITHHELD_SOURCE] = 1'b1;
+    unanswered_before = unanswered_seen;
+    @(posedge clk);
+    #0.5;
+    purge_finished = 1'b0;
+    contain_start(PORT);
+    pulse_time = now;
+    cycle();
+
+    // every error completion of the requester that takes them, within the limit
+    done_seen = 1'b0;
+    wait_cycles = 0;
+    while (wait_cycles < WITHHELD_WAIT) begin
+      cycle();
+      wait_cycles++;
+      if (trk_ctn_purge_done[PORT]) done_seen = 1'b1;
+    end
+    last_answer = 0;
+    foreach (answered_reads[i]) begin
+      if (!answered_reads[i].ended) begin
+        error($sformatf("withheld fence %0d: read %0d of source %0d has no CA %0d cycles after the fence",
+                        variant, answered_reads[i].id, ANSWERED_SOURCE, WITHHELD_WAIT));
+      end else if (int'(answered_reads[i].end_time - pulse_time) > last_answer) begin
+        last_answer = int'(answered_reads[i].end_time - pulse_time);
+      end
+    end
+    if (last_answer > CONTAIN_LIMIT) begin
+      error($sformatf("withheld fence %0d: last CA of source %0d %0d cycles after the fence",
+                      variant, ANSWERED_SOURCE, last_answer));
+    end
+    answered_early = 0;
+    foreach (withheld_reads[i]) answered_early += int'(withheld_reads[i].ended);
+    if (answered_early < SYNTH_OWN || answered_early > SYNTH_OWN + SYNTH_SHARED) begin
+      error($sformatf("withheld fence %0d: %0d CAs toward the withholding source, expected %0d to %0d",
+                      variant, answered_early, SYNTH_OWN, SYNTH_OWN + SYNTH_SHARED));
+    end
+    if (done_seen) error($sformatf("withheld fence %0d: purge done while CAs are owed", variant));
+    $display("withheld fence %0d: last CA of the answering source %0d cycles after the fence, %0d CAs toward the withholding source",
+             variant, last_answer, answered_early);
+
+    // the withholding requester takes its completions, or is given up after the hold time
+    if (variant == 0) release_withheld(WITHHELD_SOURCE);
+    release_time = now;
+    wait_cycles = 0;
+    while (!done_seen && wait_cycles < ROOM_HOLD + 8000) begin
+      cycle();
+      wait_cycles++;
+      if (trk_ctn_purge_done[PORT]) done_seen = 1'b1;
+    end
+    if (!done_seen) error($sformatf("withheld fence %0d: purge not done", variant));
+    given_up = 0;
+    foreach (withheld_reads[i]) begin
+      if (!withheld_reads[i].ended) begin
+        given_up++;
+        withheld_reads[i].abandoned = 1'b1;
+        live_reads--;
+      end
+    end
+    if (variant == 0 && (given_up != 0 || wait_cycles > CONTAIN_LIMIT)) begin
+      error($sformatf("withheld fence 0: %0d reads unanswered, purge done %0d cycles after the release",
+                      given_up, wait_cycles));
+    end
+    if (variant == 1 && (given_up != WITHHELD_READS - answered_early ||
+                         unanswered_seen - unanswered_before != given_up ||
+                         now - pulse_time < ROOM_HOLD || now - pulse_time > ROOM_HOLD + 6000)) begin
+      error($sformatf("withheld fence 1: %0d reads given up, %0d counted, purge done %0d cycles after the fence",
+                      given_up, unanswered_seen - unanswered_before, now - pulse_time));
+    end
+    $display("withheld fence %0d: purge done %0d cycles after the fence, %0d reads given up",
+             variant, now - pulse_time, given_up);
+    release_withheld(WITHHELD_SOURCE);
+    repeat (4) cycle();
+    contain_finish();
+    repeat (64) cycle();
+    withheld_rounds++;
+  endtask
+
   initial begin
     errors = 0;
     block_other_answers = 0;
@@ -3239,6 +3430,18 @@ module kntb_tracker_tb;
     ing_trk_held_entry = '0;
     ing_trk_held_desc = '0;
     ing_trk_lookup_idle = 1'b1;
+    ing_trk_synth_skip = '0;
+    cbuf_trk_synth_release = '0;
+    cbuf_trk_synth_dest = '0;
+    cbuf_trk_synth_discard = '0;
+    synth_used = 0;
+    synth_stalls = 0;
+    stream_stalled = 1'b0;
+    unanswered_seen = 0;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      withhold[s] = 1'b0;
+      withheld[s] = 0;
+    end
     for (int i = 0; i < ENTRIES; i++) begin
       entry_read[i] = -1;
       entry_generation[i] = 2'b11;
@@ -3586,6 +3789,10 @@ module kntb_tracker_tb;
     block_alloc_rounds = 0;
     for (int delay = 0; delay < ALLOC_DELAYS; delay++) block_alloc_phase(delay);
 
+    // a fence of the own port with one requester withholding its error completions
+    withheld_rounds = 0;
+    for (int variant = 0; variant < 2; variant++) withheld_room_phase(variant);
+
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
     check_counts(0, 0, "at the end");
@@ -3598,6 +3805,7 @@ module kntb_tracker_tb;
             ));
     end
     if (credit_return_time.size() != 0) error("operation credits still owed");
+    if (synth_used != 0) error($sformatf("%0d built-completion descriptors still in use", synth_used));
 
     $display("reads %0d, completed %0d, ended by error %0d, lookups %0d, unexpected %0d, late %0d",
              reads.size(), reads_done, error_ends, lookups_sent, unexpected_sent, late_sent);
@@ -3626,10 +3834,11 @@ module kntb_tracker_tb;
              block_silent_rounds, block_silent_cycles, block_silent_answered);
     $display("block rounds with a head finished behind the walk %0d", block_behind_rounds);
     $display("block rounds with an allocation at the walk's start %0d", block_alloc_rounds);
+    $display("withheld fence rounds %0d, reads given up %0d", withheld_rounds, unanswered_seen);
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 16 && overlap_purges == 11 &&
-        count_checks == 18 + ALLOC_DELAYS &&
+        count_checks == 22 + ALLOC_DELAYS && withheld_rounds == 2 && synth_stalls == 0 &&
         held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
