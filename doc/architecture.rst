@@ -148,8 +148,9 @@ while the buffer is ready.
 
 The tracker results arrive in one ordered stream with the tracker's own operations. An operation at the head of the
 stream takes the output register in place of stage 4 and becomes an ``ENQ_LINK``, ``ENQ_FREE`` or ``ENQ_SYNTH`` toward
-queue [source][CPL]. A tracker error completion is stamped like a completion toward its requester and waits for
-``cbuf_ing_synth_ready``. A completion with a hold result becomes an ``ENQ_HOLD``, and the descriptor index that the
+queue [source][CPL]. A tracker error completion is stamped like a completion toward its requester and is taken only
+while ``cbuf_ing_synth_ready`` is set, which the tracker's count of built completions keeps set for every one it
+emits (section "Built completions" of the tracker). A completion with a hold result becomes an ``ENQ_HOLD``, and the descriptor index that the
 buffer returns goes back to the tracker with the entry. The descriptor of a matched or built completion carries the
 tracker entry of the result in ``trk_entry`` (which indexes the tail store of the egress) and the entry of the first
 sub-request of its read in ``trk_first`` (which names the read in the egress marks).
@@ -392,7 +393,9 @@ operation entered has reached its bank, then writes the store, links the descrip
 A header end releases the arrival charge of the TLP, and the credits of a held completion come back as if it had been
 dropped. Sixteen descriptors (``SYNTH_DESCS``) are kept for built completions and are not offered as receive credits.
 ``cbuf_ing_synth_ready`` is set while fewer than sixteen are in use, counting one accepted in the same cycle. A built
-completion carries no data.
+completion carries no data. The tracker of the same port shares the sixteen out among the requesters and counts them
+itself, from ``cbuf_trk_synth_release`` and ``cbuf_trk_synth_dest`` (the registered release of each freed built
+completion and its destination) and ``cbuf_trk_synth_discard`` (one pulse per discarded ``ENQ_SYNTH``, from a flop).
 
 An ``ENQ_SYNTH`` toward a port whose bit of ``ctn_unavail`` (registered on entry) is set is accepted in any cycle,
 without waiting for the enqueue stages. It takes no descriptor and is discarded, because its requester will never take
@@ -1468,6 +1471,66 @@ writes only the ``state``, ``head``, ``age`` and ``held`` fields of an entry, ne
 That is the entry itself, except for the head that a stall block holds, which is shown with the ``remaining`` it had
 before its first late completion. A job starts two cycles after it is taken at the earliest.
 
+Built completions
+~~~~~~~~~~~~~~~~~
+
+Every CA that the engine builds (for a timeout, a fence or block walk, or the pass over the reads being issued) takes
+one of the sixteen descriptors that buffer ``x`` keeps for built completions until the egress of its requester has
+taken it. ``kntb_tracker_room`` counts these descriptors per requester. Each peer requester owns two of them
+(``TRK_SYNTH_OWN``) and the other ten are shared. A requester has room while it holds fewer than its own two, or
+while the three requesters together hold fewer than ten beyond their own. The count of requester ``r`` rises with
+every ``TRK_DO_SYNTH`` toward ``r`` and falls with every descriptor given back, reported from flops of the slice:
+
+=============================  ==============================================================================
+Signal                         Pulse
+=============================  ==============================================================================
+``cbuf_trk_synth_release[f]``  a built-completion descriptor is freed through free source ``f`` (each egress,
+                               and the buffer itself), toward ``cbuf_trk_synth_dest[f]``
+``cbuf_trk_synth_discard[r]``  an ``ENQ_SYNTH`` toward unavailable ``r`` is discarded at the enqueue port
+``ing_trk_synth_skip[r]``      the ingress skips a built completion toward unavailable ``r``
+=============================  ==============================================================================
+
+The release pulses come from the flops that release the charge of the freed descriptor, one cycle before the
+buffer lowers its own count, so the tracker never counts fewer descriptors in use than the buffer. The room flags
+(``room_q``) are registered from the counts of the next cycle. The engine emits a CA only with room for it, so
+``cbuf_ing_synth_ready`` is always set when a CA reaches the head of the operation stream of the ingress, and a
+requester that withholds completion credits can hold at most twelve descriptors while the others keep their own
+two. ``kntb_port_slice_checker`` asserts that a CA at the head of that stream never waits for
+``cbuf_ing_synth_ready``, and ``kntb_tracker_checker`` that a CA is emitted only with room and that the counts never
+exceed sixteen.
+
+The engine checks the room of a requester before it takes on a read. A walk checks it at the head of each read
+(``ENG_PURGE``), before it links any held completion, so a read is answered whole or left whole. A walk waits there
+for a requester without room until that requester has gone ``TRK_ROOM_WAIT`` (1,024) cycles in a row without room,
+and from then on leaves every read of it that finds no room, for the rest of the round of the own port's purge. The
+pass over the reads being issued checks the room at each source and never waits, and a sweep checks it before it
+times out a head. A read whose requester has no room is left as it is, and the engine goes on (see "Containment"
+for the walks). A timeout that is left is taken by a later sweep, since the head keeps its age. Lookups go on as
+usual.
+
+A requester that has had no room for 65,536 cycles (``TRK_ROOM_HOLD``, the limit of a held release) is given up
+until it has room again. A walk then ends each of its reads as after an error, without a CA, as it does for the reads
+of a purged source, and the pass over the reads being issued cancels its read without an answer. A timeout still
+raises its error event but emits no CA. Each read so ended pulses ``trk_regs_unanswered`` and counts in
+``TRK_UNANSWERED`` of the register manual.
+
+The shares and the wait were chosen from the round trip of a CA, from its emission to the release pulse, measured
+in the top-level tests with a monitor outside the repository.
+
+=======================================================  ========  =======  =========
+Test                                                     Minimum   Mean     Maximum
+=======================================================  ========  =======  =========
+``reset_containment`` (three events under random load)   15        23-25    82
+``contain_ca_order`` (CAs stamped behind 32 writes)      44        124      897
+=======================================================  ========  =======  =========
+
+A walk takes at least six cycles per read that gets a CA, so a requester that takes its CAs at once needs about
+four descriptors, and one whose CAs wait behind posted writes needs all that the buffer keeps. The twelve that one
+requester can hold keep the walk of ``contain_ca_order`` at its earlier pace (worst CA 1,842 cycles after the event
+before and after the change), and its longest stretch without room stays below the 1,024-cycle wait, so no read of a
+requester that takes its CAs is left. A requester that withholds its CAs costs the other requesters one wait of
+1,024 cycles per round, and their two own descriptors then carry their CAs at one per half round trip.
+
 Split-read pool
 ~~~~~~~~~~~~~~~
 
@@ -1605,6 +1668,16 @@ takes it a cycle later, so the walk can act on its start entry in the third cycl
 that allocation is written there. The engine therefore takes an entry as changed from the cycle it leaves the free
 FIFO and reads it again once it is written. The walk reaches every other entry later, so no read that the egress
 grants before it stops can lie behind the walk.
+
+A fence or block of the own port waits for room for a CA only as long as section "Built completions" allows. A read
+whose requester has no room after that is left whole, and so is a read being issued of that requester in the pass over the reads
+being issued, which also leaves its chain open. When the pass ends with any read left, the purge of the own port is
+not answered. It leaves the walk and waits, freezing lookups as before for a fence, until one of the requesters it
+left has room or has been given up. It then joins the walk again like a new pulse, with a new start index, and the
+next pass takes what it left. The requesters it did not leave have been answered by then. A pulse of the own port
+during the wait joins as usual. A requester that withholds its credits therefore delays the answers of the others
+by at most the 1,024-cycle wait of each round, and its own answers and the done pulse of the purge by at most the
+65,536 cycles after which it is given up and one more pass.
 
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later
@@ -1946,8 +2019,7 @@ first cycle in which the bit is low.
 A fence release is held in the same way while anything of the port is still on its way into its own buffer. The
 ingress stamps ``contain_epoch`` and ``behind_fence_drop`` as a TLP leaves lookup stage 4, and a tracker operation
 as it is taken, and the buffer links the TLP two stages after its enqueue port. A flagged completion, or the CA of
-the fence walk of tracker ``x``, can wait there behind an ``ENQ_FREE`` that yields to a purge walk or for a
-descriptor kept for built completions. Released past such a wait, it would take the epoch that the release starts,
+the fence walk of tracker ``x``, can wait there behind an ``ENQ_FREE`` that yields to a purge walk. Released past such a wait, it would take the epoch that the release starts,
 and across two releases the one-bit epoch would come round and the completion would be taken for one of the current
 epoch. ``ing_ctn_enq_busy`` (header queue, stages 2 to 4, tracker results and operations, enqueue port) and
 ``cbuf_ctn_enq_busy`` (enqueue port and both stages) come from flops of the slice and are registered and ORed on
@@ -1955,8 +2027,9 @@ entry. The release waits until both have been low for ``QUIET_CYCLES`` (8) cycle
 last link has reached every egress before ``ctn_unavail[x]`` falls there and the set of marks of that epoch cannot be
 disarmed with the completion still in the queue. Every completion of a containment is therefore queued before the
 release that ends it. It then holds the marks of its epoch armed until it has left, and those marks hold the next
-release. The wait ends with the walks and built completions that the path waits for, and ``HOLD_CYCLES`` does not
-end it. An event on the port clears a held release. A block is released at once, because
+release. The wait ends with the purge walks that the path yields to, and ``HOLD_CYCLES`` does not end it. A CA never
+waits in the path, because the tracker emits one only with a descriptor for it, so the path empties within a bounded
+time whatever a requester does. An event on the port clears a held release. A block is released at once, because
 its release does not change the epoch. A held release waits until the completions of the older epoch have left or
 have been dropped by a block or containment of their requester. A requester with ``STALL_THRESHOLD`` at ``0xFFFF``
 is never blocked, so the sequencer counts the cycles of a held release (``HOLD_CYCLES``, 65,536) and then sets

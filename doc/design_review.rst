@@ -25,7 +25,7 @@ by the tracker unit test while the walk that answers every read toward a blocked
 were found by one reviewer who had only the requirements and the changed sections of that walk, the release hold
 for TLPs on their way into a buffer, the transmit credits at a link reset, the pair counters, the stand-in CA
 queue, the completions and interrupt writes dropped at a block, the ingress flag of the fence walk and the
-priority of fenced drops at the cell release, and have no fix yet. Each row below is a fault shown
+priority of fenced drops at the cell release. Row 99 has since been fixed, and the others have no fix yet. Each row below is a fault shown
 with a concrete case, the fix taken into the architecture, and the test or run that covers it. A covering test
 marked "fails" exists and fails for the reason
 given. It stays in the suite and in the known-issues list of the README.
@@ -945,9 +945,16 @@ given. It stays in the suite and in the known-issues list of the README.
        requester is blocked (after about 4,100 cycles). With ``STALL_THRESHOLD`` at 0xFFFF it is never blocked, the
        other requesters' reads are never answered, and the release hold of row 89 never ends.
      - high
-     - No fix yet. The fix suggested is to reserve built-completion descriptors per requester, or to drop or stand
-       in for a CA whose requester has been held longer than a bound.
-     - No test yet
+     - The tracker counts the built-completion descriptors of its buffer per requester, two of its own each and ten
+       shared, and emits a CA only with room for it, so no CA stops the stream. A walk waits for a requester
+       without room until it has gone 1,024 cycles without room, then leaves its reads whole, and the purge of the
+       own port passes again once it has room. A requester without room for 65,536 cycles is given up, its reads
+       end without an answer and count in ``TRK_UNANSWERED``, so the purge and the release hold end. A timeout
+       toward a requester without room waits for a later sweep.
+     - ``tracker_unit`` (a fence with one requester withholding its CAs: the other's last CA 1,564 cycles after the
+       fence, and the purge done after the release or after 66,391 cycles with 12 reads given up. Before the fix the
+       CAs toward the withholding requester took all sixteen descriptors and the stream stopped),
+       ``contain_withheld_cas``, checker assertions ``a_synth_never_waits`` and ``a_synth_with_room``
    * - 100
      - A block walk of x is open when x is reset. Completions that x sent before the event finish heads whose
        successors hold completions, and six splice jobs fill the job queue, which jobs do not leave while a walk is

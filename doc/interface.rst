@@ -521,7 +521,9 @@ x. No other port stops. The containment sequence (fence, purge, error completion
 release) is given in the architecture section on containment, with the rules below:
 
 * every request that targets x and has not been answered gets exactly one completion with status CA, within 2,048
-  cycles while the requesters return completion credits;
+  cycles while the requesters return completion credits. A requester that withholds its completion credits delays
+  the CAs of its own requests and the report of contained (below), and every other requester still gets its CAs
+  within the 2,048 cycles;
 * a completion or internal interrupt write that host x had queued behind a posted write that the purge removed is
   not delivered as a success, also when it is still queued after x is released and when x is contained again
   while it is still queued. The same holds for a completion without relaxed ordering that x sent after a posted
@@ -584,8 +586,23 @@ far longer than the 2,048 cycles within which the containment before the previou
 answers to every requester that returned credits, so only completions that r kept waiting by withholding its
 credits are dropped. Requester r receives nothing more for the reads whose completions were dropped, and the
 part of each such read not yet delivered ends by r's own completion timeout. The wait for TLPs on their way into
-the buffer of x lasts while they yield to the purge walks of that buffer or wait for a descriptor kept for built
-completions, and the limit of 65,536 cycles does not end it.
+the buffer of x lasts while they yield to the purge walks of that buffer, and the limit of 65,536 cycles does not
+end it.
+
+The CAs that the bridge builds for the requests toward x wait in the buffer of x until their requester takes them.
+Each requester has two of the sixteen places for such CAs to itself and shares the other ten with the other
+requesters, so a requester that withholds its completion credits holds at most twelve and every other requester
+keeps at least two. A CA toward a requester whose places are all taken is built once that requester has taken one.
+The bridge waits for that at most until the requester has gone 1,024 cycles in a row without a free place, and
+then answers the requests of the other requesters first, so a requester that withholds its credits delays the CAs
+of the others by at most 1,024 cycles and port x still answers them within 2,048 cycles of the event. Port x
+reports contained only after every request toward it has been answered. A requester whose places have all been taken for 65,536 cycles in a row gets no
+further CA until it takes one: each of its requests toward x that is then still unanswered is ended without a
+completion and counts once in ``TRK_UNANSWERED`` of port x, and the part not yet delivered ends by the
+requester's own completion timeout. Port x therefore reports contained within 65,536 + 2,048 cycles of the event,
+whatever a requester does. The same holds for the CAs of completion timeouts (section Forwarded TLPs): a timeout
+toward a requester without a free place is answered at a later timeout tick, and one toward a requester that has
+been given up is logged as usual, gets no completion and counts in ``TRK_UNANSWERED``.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,

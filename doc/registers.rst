@@ -667,7 +667,14 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
      - 9:0 ``BIT_A``, 25:16 ``BIT_B``, 30 ``TWO``, 31 ``ARM``
      - 0
      - Error injection into the next cell written into cell buffer p
-   * - ``0x10``-``0x3F``
+   * - ``0x10``
+     - ``TRK_UNANSWERED``
+     - 15:0
+     - 0
+     - Reads sent to host p that tracker p ended without a completion because their requester had held every
+       place for CAs in buffer p open to it for 65,536 cycles, saturating at ``0xFFFF``. Any write clears it, also
+       one with no byte enable set.
+   * - ``0x14``-``0x3F``
      - unmapped
      -
      -
@@ -675,6 +682,10 @@ The block of port p starts at ``0x03000 + 0x40*p``. Hosts cannot reach it.
 
 ``TRK_COUNT`` follows tracker p with a delay of two cycles. The drop counters count the drops of the cycle in
 which they are cleared, so no drop is lost to a clear.
+
+``TRK_UNANSWERED`` counts a read once when tracker p ends it without a CA because its requester has been given up
+(interface specification, section Containment), whether a walk or a timeout ends it, and also when all its bytes
+had been queued by then.
 
 ``BAR0_DROPS`` counts the BAR0 requests of host p that are dropped unexecuted because port p is fenced, once each,
 and ``PURGE_DROPS.READ_CPL`` counts the register-read completions toward host p that are dropped, and during a

@@ -224,12 +224,9 @@ readmission.
     full cap of such writes and an interrupt write ahead of it, the CA can come later than 2,048 cycles after the
     event, against the requirements' figure. No test shows it, and the tests measure the figure with the reset values
     of the token buckets.
-16. Design review rows without a fix. The high ones are rows 98 to 101: the tracker's own fence walk waits behind
-    the walk of its buffer at the cell release (about 2,270 cycles with 85 writes of 256 bytes of the fenced host
-    in its buffer), a requester that withholds completion credits holds every built-completion descriptor so the
-    other requesters' CAs wait for its block and, with `STALL_THRESHOLD` at 0xFFFF, for ever, which also holds the
-    release of the fenced port for ever (the release hold for TLPs on their way into a buffer has no time limit),
-    a block walk open when the port is reset keeps the fence walk waiting for the ingress (over 2,500 cycles), and
+16. Design review rows without a fix. The high ones are rows 98, 100 and 101: the tracker's own fence walk waits
+    behind the walk of its buffer at the cell release (about 2,270 cycles with 85 writes of 256 bytes of the fenced
+    host in its buffer), a block walk open when the port is reset keeps the fence walk waiting for the ingress (over 2,500 cycles), and
     the block walk of row 101 (item 14). None of them has a test. The medium rows are 79 and 80 (item 10, and the
     cells of a contained port held by a requester that withholds credits, which the specification's condition
     that requesters return credits covers), 81 (a host that takes one write every 28 cycles is never blocked, so
@@ -242,3 +239,9 @@ readmission.
 17. The testbench's controller model still delivers to its host the TLPs that, by the interface, it discards at a
     link down or hot reset, and gives no credit back for them. Row 89 (a TLP of a fenced port on its way into its
     buffer across two releases) and the release hold that fixes it are driven by the unit tests only.
+18. A requester that takes one CA just before it has gone 1,024 cycles without a free place for built completions
+    keeps every walk waiting for it, read after read, so the CAs of the other requesters behind its reads in the
+    tracker can come later than 2,048 cycles after the event. A requester that withholds its credits outright
+    delays them by one wait of 1,024 cycles per pass. The top-level test of a withholding requester
+    (`contain_withheld_cas`) is not in the suite yet, so the fix of design review row 99 is driven by `tracker_unit`
+    only.
