@@ -146,8 +146,8 @@ one of the two simulators. Every output goes to `build/`.
 
 Each item gives the gap and its reason. Tests named here fail and are listed in `dv/tests/known_failures.txt`, so
 they run in every CI pass without failing it. This build is not a release: timing is not closed (item 1), and faults found by
-review and by reasoning (items 14 and 16) have no fix, among them four of high severity that miss the containment figure or hang a
-readmission.
+review and by reasoning (items 14, 15 and 16) have no fix, among them two that can take the containment figure past
+2,048 cycles.
 
 1. Timing is not closed. `make synth` on this build's RTL gives a worst slack of -262.0 ps before repair against
    the -174 ps limit, with 43 of the 220 listed endpoints beyond it, and a layout estimate that meets the clock by
@@ -216,14 +216,14 @@ readmission.
     single-entry reads about 2,070, against the 2,048 cycles within which the interface answers every read
     (design review row 101). The largest block walk run is 15 reads in 21 entries, answered within 598 cycles.
     While a block walk is open the tracker takes a completion lookup at most every other cycle.
-15. A CA that the bridge builds for a read toward a contained or blocked port follows only the posted writes of that
-    port and leaves ahead of earlier built completions that still wait for theirs. It does not pass an interrupt
-    write toward the requester queued before it, because a completion never passes a posted write of its source,
-    and that write follows the posted writes of every peer toward the requester. Those leave only as fast as the
-    requester returns posted credits and the token buckets of their sources allow, so with a low `SCHED_RATE`, a
-    full cap of such writes and an interrupt write ahead of it, the CA can come later than 2,048 cycles after the
-    event, against the requirements' figure. No test shows it, and the tests measure the figure with the reset values
-    of the token buckets.
+15. A walk of the tracker waits for a requester without a free place for built completions for up to 1,024
+    cycles before it leaves that requester's reads for a later pass, so a requester that withholds its completion
+    credits delays the CAs of the other requesters behind its reads by up to 1,024 cycles in each pass, and one
+    that takes one CA just before each wait ends can keep every walk waiting read after read, which can take the
+    other requesters' CAs past 2,048 cycles after the event. No test drives the second case. In
+    `contain_withheld_cas` the last CA of the requester that returns its credits comes 1,538 cycles after the
+    event. A requester that has had no place for 65,536 cycles is given up, and its reads end without a CA
+    (`TRK_UNANSWERED`), which no top-level test makes count.
 16. Design review rows without a fix. The high one is row 101, the block walk of item 14. After the fix of row 98 an
     `ENQ_FREE` still waits for a buffer walk of descriptors without cells, two cycles per descriptor: up to 136
     cycles for the fence walk of the own tracker at the budget's load, and up to 2 x 256 + 32 for a tracker walk of
@@ -241,9 +241,11 @@ readmission.
 17. The testbench's controller model still delivers to its host the TLPs that, by the interface, it discards at a
     link down or hot reset, and gives no credit back for them. Row 89 (a TLP of a fenced port on its way into its
     buffer across two releases) and the release hold that fixes it are driven by the unit tests only.
-18. A requester that takes one CA just before it has gone 1,024 cycles without a free place for built completions
-    keeps every walk waiting for it, read after read, so the CAs of the other requesters behind its reads in the
-    tracker can come later than 2,048 cycles after the event. A requester that withholds its credits outright
-    delays them by one wait of 1,024 cycles per pass. The top-level test of a withholding requester
-    (`contain_withheld_cas`) is not in the suite yet, so the fix of design review row 99 is driven by `tracker_unit`
-    only.
+18. The testbench measures a second port's containment by polling its `PURGE_DONE` only once the first port's
+    measurement has ended, about 2,060 cycles after the first event, and a wait for purges started before the
+    second port's event skips that port. A test that measures two ports one after the other can therefore report
+    the second port's figure late, or not check it. `contain_walk_release_other` polls both ports together. The
+    other tests of several ports were not checked for it.
+19. Weaknesses read in the RTL and not tested: an error completion queued as an end job before the own fence leaves
+    its chain in quarantine after the fence walk instead of releasing it, and a read given up for lack of room is
+    counted in `TRK_UNANSWERED` also when it needed no CA.
