@@ -596,10 +596,9 @@ Each requester has two of the sixteen places for such CAs to itself and shares t
 requesters, so a requester that withholds its completion credits holds at most twelve and every other requester
 keeps at least two. A CA toward a requester whose places are all taken is built once that requester has taken one.
 The bridge waits for that at most until the requester has gone 1,024 cycles in a row without a free place, and
-then answers the requests of the other requesters first, so a requester that withholds its credits delays the CAs
-of the others by at most 1,024 cycles and port x still answers them within 2,048 cycles of the event. Port x
-reports contained only after every request toward it has been answered. A requester whose places have all been taken for 65,536 cycles in a row gets no
-further CA until it takes one: each of its requests toward x that is then still unanswered is ended without a
+then answers the requests of the other requesters first and comes back to the requests it left in a later pass.
+Port x reports contained only after every request toward it has been answered or ended. A requester whose places
+have all been taken for 65,536 cycles in a row gets no further CA until it takes one: each of its requests toward x that is then still unanswered is ended without a
 completion and counts once in ``TRK_UNANSWERED`` of port x, and the part not yet delivered ends by the
 requester's own completion timeout. Port x therefore reports contained within 65,536 + 2,048 cycles of the event,
 whatever a requester does. The same holds for the CAs of completion timeouts (section Forwarded TLPs): a timeout
