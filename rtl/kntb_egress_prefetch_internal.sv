@@ -38,10 +38,9 @@ module kntb_egress_prefetch_internal
   assign prefetch_internal_tlp = sched_prefetch_grant[CLS_P] ? msix_egr_tlp : local_egr_tlp;
 
   // candidates
-  // a candidate is dropped for the cycle after its pop, so the scheduler compares registered
-  // fields only
-  logic msix_seen_q;
-  logic local_seen_q;
+  // The met bit of each head is registered from its valid and its pop, so it also drops the
+  // candidate for the cycle after a pop and serves as the valid. The scheduler compares
+  // registered fields only.
   logic [DATA_NEED_W-1:0] msix_data_need_q;
   logic [DATA_NEED_W-1:0] local_data_need_q;
   logic [COST_W-1:0] msix_cost_q;
@@ -52,15 +51,11 @@ module kntb_egress_prefetch_internal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      msix_seen_q <= 1'b0;
-      local_seen_q <= 1'b0;
       msix_data_need_q <= '0;
       local_data_need_q <= '0;
       msix_cost_q <= '0;
       local_cost_q <= '0;
     end else begin
-      msix_seen_q <= prefetch_msix_valid && !egr_msix_pop;
-      local_seen_q <= prefetch_local_valid && !egr_local_pop;
       msix_data_need_q <= DATA_NEED_W'(data_credits(msix_egr_tlp.hdr.length));
       msix_cost_q <= COST_W'({length_dws(msix_egr_tlp.hdr.length), 2'b00});
       local_data_need_q <= local_has_data ?
@@ -73,11 +68,11 @@ module kntb_egress_prefetch_internal
 
   always_comb begin
     prefetch_sched_cand = '0;
-    prefetch_sched_cand[CLS_P].valid = msix_seen_q;
+    prefetch_sched_cand[CLS_P].valid = order_prefetch_msix_met;
     prefetch_sched_cand[CLS_P].met = order_prefetch_msix_met;
     prefetch_sched_cand[CLS_P].data_need = msix_data_need_q;
     prefetch_sched_cand[CLS_P].cost = msix_cost_q;
-    prefetch_sched_cand[CLS_CPL].valid = local_seen_q;
+    prefetch_sched_cand[CLS_CPL].valid = order_prefetch_local_met;
     prefetch_sched_cand[CLS_CPL].met = order_prefetch_local_met;
     prefetch_sched_cand[CLS_CPL].data_need = local_data_need_q;
     prefetch_sched_cand[CLS_CPL].cost = local_cost_q;
