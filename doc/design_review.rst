@@ -960,7 +960,11 @@ given. It stays in the suite and in the known-issues list of the README.
      - ``tracker_unit`` (a fence with one requester withholding its CAs: the other's last CA 1,564 cycles after the
        fence, and the purge done after the release or after 66,391 cycles with 12 reads given up. Before the fix the
        CAs toward the withholding requester took all sixteen descriptors and the stream stopped),
-       ``contain_withheld_cas``, checker assertions ``a_synth_never_waits`` and ``a_synth_with_room``
+       ``contain_withheld_cas`` and its hot reset, function-level reset and reset-threshold variants (the last CA
+       of the requester that returns its credits 1,538 cycles after the event, against 6,226 before the fix),
+       ``withheld_timeout_cas`` (timeout CAs and ordinary completions of another requester while one withholds),
+       checker assertions ``a_synth_never_waits``, ``a_synth_with_room`` and ``a_own_again_with_room``. The wait of
+       1,024 cycles per pass is README known issue 15.
    * - 100
      - A block walk of x is open when x is reset. Completions that x sent before the event finish heads whose
        successors hold completions, and six splice jobs fill the job queue, which jobs do not leave while a walk is
