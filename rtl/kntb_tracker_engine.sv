@@ -141,6 +141,11 @@ module kntb_tracker_engine
   logic own_join;
   logic room_given_up;
   logic timeout_room;
+  logic timeout_head;
+  logic [NUM_PORTS-1:0] timeout_leave;
+  logic [NUM_PORTS-1:0] timeout_left_q;
+  logic timeout_again;
+  logic sweep_kick;
 
   assign engine_slot = !lookup_valid_l1;
   assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
@@ -219,6 +224,10 @@ module kntb_tracker_engine
       .trk_regs_err       (trk_regs_err)
   );
 
+  // a sweep also starts once a requester passed over for want of room has room again
+  assign timeout_again = (timeout_left_q & (room_q | stuck_q)) != '0;
+  assign sweep_kick = tick || timeout_again;
+
   always_comb begin
     engine_next = engine_q;
     engine_entry_next = engine_entry_q;
@@ -262,6 +271,9 @@ module kntb_tracker_engine
     unanswered = 1'b0;
     room_given_up = !room_q[engine_status.source] && stuck_q[engine_status.source];
     timeout_room = room_q[sweep_status.source] || stuck_q[sweep_status.source];
+    timeout_head = sweep_status.state == TRK_ACTIVE && sweep_status.head && !sweep_status.errored &&
+        sweep_status.remaining != '0 && sweep_status.held == '0 && sweep_status.age == AGE_LIMIT;
+    timeout_leave = '0;
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
@@ -361,13 +373,14 @@ module kntb_tracker_engine
         ENG_SWEEP: begin
           if (job_valid || purge_pending_q != '0) begin
             engine_next = ENG_IDLE;
-          end else if (sweep_status.state == TRK_ACTIVE && sweep_status.head &&
-                     !sweep_status.errored && sweep_status.remaining != '0 &&
-                     sweep_status.held == '0 &&
-                     sweep_status.age == AGE_LIMIT && timeout_room) begin
+          end else if (timeout_head && timeout_room) begin
             engine_entry_next = sweep_index_q;
             engine_next = ENG_TIMEOUT_READ;
             sweep_advance = 1'b1;
+          end else if (timeout_head && !slow_q[sweep_status.source]) begin
+            // A requester that takes its CAs has room again within a round trip, so the sweep
+            // waits for it. One that has gone TRK_ROOM_WAIT cycles without room is passed over,
+            // and a new sweep starts once it has room again.
           end else if (sweep_status.state == TRK_QUARANTINE && sweep_status.age == AGE_LIMIT) begin
             engine_wants_slot = 1'b1;
             if (engine_slot && !sweep_blocked) begin
@@ -379,6 +392,7 @@ module kntb_tracker_engine
             end
           end else if (!sweep_blocked) begin
             age_write = sweep_status.state != TRK_FREE && sweep_status.age != AGE_LIMIT;
+            timeout_leave[sweep_status.source] = timeout_head;
             sweep_advance = 1'b1;
           end
         end
@@ -612,6 +626,7 @@ module kntb_tracker_engine
       sweep_index_q <= '0;
       sweep_active_q <= 1'b0;
       sweep_again_q <= 1'b0;
+      timeout_left_q <= '0;
       job_fresh_q <= 1'b0;
       job_generation_q <= '0;
       walk_chain_check_q <= 1'b0;
@@ -640,14 +655,15 @@ module kntb_tracker_engine
         timeout_generation_q <= sweep_status.generation;
       end
       // a tick during a sweep starts the next sweep right after it
+      timeout_left_q <= timeout_again ? '0 : timeout_left_q | timeout_leave;
       if (sweep_advance) begin
         sweep_index_q  <= sweep_index_q + 1'b1;
-        sweep_active_q <= sweep_index_q != index_t'(ENTRIES - 1) || sweep_again_q || tick;
-        sweep_again_q  <= sweep_index_q != index_t'(ENTRIES - 1) && (sweep_again_q || tick);
+        sweep_active_q <= sweep_index_q != index_t'(ENTRIES - 1) || sweep_again_q || sweep_kick;
+        sweep_again_q  <= sweep_index_q != index_t'(ENTRIES - 1) && (sweep_again_q || sweep_kick);
         if (engine_next == ENG_SWEEP && sweep_index_q == index_t'(ENTRIES - 1)) begin
           engine_q <= ENG_IDLE;
         end
-      end else if (tick) begin
+      end else if (sweep_kick) begin
         sweep_active_q <= 1'b1;
         sweep_again_q  <= sweep_active_q;
       end
