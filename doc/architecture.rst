@@ -1523,10 +1523,11 @@ The engine checks the room of a requester before it takes on a read. A walk chec
 (``ENG_PURGE``), before it links any held completion, so a read is answered whole or left whole. A walk waits there
 for a requester without room until that requester has gone ``TRK_ROOM_WAIT`` (1,024) cycles in a row without room,
 and from then on leaves every read of it that finds no room, for the rest of the round of the own port's purge. The
-pass over the reads being issued checks the room at each source and never waits, and a sweep checks it before it
-times out a head. A read whose requester has no room is left as it is, and the engine goes on (see "Containment"
-for the walks). A timeout that is left is taken by a later sweep, since the head keeps its age. Lookups go on as
-usual.
+pass over the reads being issued checks the room at each source and never waits. A sweep checks it before it
+times out a head and waits for it in the same way as a walk, and passes over the head of a requester that has gone
+``TRK_ROOM_WAIT`` cycles without room. The head keeps its age, and a new sweep starts as soon as a requester passed
+over has room again or has been given up. A read whose requester has no room is left as it is, and the engine goes
+on (see "Containment" for the walks). Lookups go on as usual.
 
 A requester that has had no room for 65,536 cycles (``TRK_ROOM_HOLD``, the limit of a held release) is given up
 until it has room again. A walk then ends each of its reads as after an error, without a CA, as it does for the reads

@@ -956,7 +956,8 @@ given. It stays in the suite and in the known-issues list of the README.
        without room until it has gone 1,024 cycles without room, then leaves its reads whole, and the purge of the
        own port passes again once it has room. A requester without room for 65,536 cycles is given up, its reads
        end without an answer and count in ``TRK_UNANSWERED``, so the purge and the release hold end. A timeout
-       toward a requester without room waits for a later sweep.
+       toward a requester without room waits for room as a walk does, and is taken by a new sweep once a requester
+       passed over has room again.
      - ``tracker_unit`` (a fence with one requester withholding its CAs: the other's last CA 1,564 cycles after the
        fence, and the purge done after the release or after 66,391 cycles with 12 reads given up. Before the fix the
        CAs toward the withholding requester took all sixteen descriptors and the stream stopped),

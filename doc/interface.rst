@@ -602,8 +602,10 @@ have all been taken for 65,536 cycles in a row gets no further CA until it takes
 completion and counts once in ``TRK_UNANSWERED`` of port x, and the part not yet delivered ends by the
 requester's own completion timeout. Port x therefore reports contained within 65,536 + 2,048 cycles of the event,
 whatever a requester does. The same holds for the CAs of completion timeouts (section Forwarded TLPs): a timeout
-toward a requester without a free place is answered at a later timeout tick, and one toward a requester that has
-been given up is logged as usual, gets no completion and counts in ``TRK_UNANSWERED``.
+toward a requester without a free place waits in the same way, at most until that requester has gone 1,024 cycles
+without one, and is then answered within one pass over the tracker (256 cycles) after the requester has a free
+place again. A timeout toward a requester that has been given up is logged as usual, gets no completion and counts
+in ``TRK_UNANSWERED``.
 
 Containments of different ports are independent. The limits of 2,048 cycles in the rules above hold for
 every port x, measured from the event on x, whatever happens on the other ports meanwhile: events, stalls,
