@@ -603,7 +603,7 @@ completion and counts once in ``TRK_UNANSWERED`` of port x, and the part not yet
 requester's own completion timeout. Port x therefore reports contained within 65,536 + 2,048 cycles of the event,
 whatever a requester does. The same holds for the CAs of completion timeouts (section Forwarded TLPs): a timeout
 toward a requester without a free place waits in the same way, at most until that requester has gone 1,024 cycles
-without one, and is then answered within one pass over the tracker (256 cycles) after the requester has a free
+without one, and is then answered by a new pass over the tracker that starts as soon as the requester has a free
 place again. A timeout toward a requester that has been given up is logged as usual, gets no completion and counts
 in ``TRK_UNANSWERED``.
 
