@@ -61,7 +61,9 @@ test plan. The tools that run each step, with their versions, are listed in `too
   previous containment wait, for at most 65,536 cycles, and while TLPs of the port are still on their way into its
   buffer), also of several ports at once, transmit flow control started again at a link down or hot reset, and
   blocking of a host that withholds credits, with one CA for every read toward it and its own earlier reads,
-  built completions and stale interrupt writes dropped.
+  built completions and stale interrupt writes dropped. The places for built CAs in each buffer are counted per
+  requester, so a requester that withholds completion credits never stops the CAs and completions of the others,
+  and a CA that stands in for an unavailable host passes the interrupt writes toward its requester.
 - Register file with lock bits and staged 64-bit entries, doorbells, messages and scratchpads per host pair, MSI-X
   tables and pending bits per host, 48-bit pair counters, first-error capture with header log, and the management
   interrupt.
