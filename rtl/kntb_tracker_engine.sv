@@ -146,6 +146,19 @@ module kntb_tracker_engine
   logic [NUM_PORTS-1:0] timeout_left_q;
   logic timeout_again;
   logic sweep_kick;
+  logic [NUM_PORTS-1:0] list_ready;
+  logic list_take;
+  kntb_port_t list_pick;
+  logic list_append;
+  logic list_keep;
+  logic list_pop;
+  logic list_service_q;
+  kntb_port_t list_port_q;
+  logic own_walk;
+  logic fence_walk;
+  logic step_exit;
+  logic job_listed;
+  logic own_listed;
 
   assign engine_slot = !lookup_valid_l1;
   assign job_stale = job_fresh_q && status_fresh_q && !(engine_status.state == TRK_ACTIVE &&
@@ -186,11 +199,12 @@ module kntb_tracker_engine
       .purge_request       (purge_request),
       .purge_fence         (purge_fence),
       .purge_take          (purge_take),
-      .walk_exit           (purge_exit),
+      .walk_exit           (step_exit),
       .purge_source_advance(purge_source_advance),
       .purge_done_next     (purge_done_next),
       .own_left            ((left_q | leave_source) != '0),
       .own_again           ((left_q & (room_q | stuck_q)) != '0),
+      .own_listed          (own_listed),
       .purge_pending_q     (purge_pending_q),
       .walk_scope_q        (walk_scope_q),
       .open_scope_q        (open_scope_q),
@@ -206,6 +220,74 @@ module kntb_tracker_engine
       .purge_done          (purge_done),
       .purge_frozen        (purge_frozen)
   );
+
+  // lists of fenced reads waiting for room
+  // Only the fence walk of the own port puts reads on the lists, because the fenced ingress
+  // looks nothing up, so a listed head is changed by nothing but the engine. A block walk still
+  // waits for room, as do the pass over reads being issued and the timeout sweep.
+  index_t list_head_q[NUM_PORTS];
+  index_t list_tail_q[NUM_PORTS];
+  logic [INDEX_W:0] list_count_q[NUM_PORTS];
+  index_t list_next_q[ENTRIES];
+  logic [ENTRIES-1:0] listed_q;
+
+  always_comb begin
+    list_pick = '0;
+    for (int port = NUM_PORTS - 1; port >= 0; port--) begin
+      list_ready[port] = list_count_q[port] != '0 &&
+          (room_q[port] || stuck_q[port] || purged_source[port]);
+      if (list_ready[port]) begin
+        list_pick = kntb_port_t'(port);
+      end
+    end
+  end
+
+  assign list_pop = list_service_q && purge_exit && !list_keep;
+  assign step_exit = purge_exit && !list_service_q;
+  assign own_listed = listed_q != '0 || list_service_q;
+  assign own_walk = walk_scope_q[PORT] || list_service_q;
+  assign fence_walk = walk_fence || list_service_q;
+  assign job_listed = listed_q[job_head.entry[INDEX_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        list_head_q[port]  <= '0;
+        list_tail_q[port]  <= '0;
+        list_count_q[port] <= '0;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        list_next_q[entry] <= '0;
+      end
+      listed_q <= '0;
+      list_service_q <= 1'b0;
+      list_port_q <= '0;
+    end else begin
+      if (list_take) begin
+        list_service_q <= 1'b1;
+        list_port_q <= list_pick;
+      end else if (list_service_q && purge_exit) begin
+        list_service_q <= 1'b0;
+      end
+
+      if (list_append) begin
+        listed_q[engine_entry_q] <= 1'b1;
+        list_tail_q[engine_status.source] <= engine_entry_q;
+        list_count_q[engine_status.source] <= list_count_q[engine_status.source] + 1'b1;
+        if (list_count_q[engine_status.source] == '0) begin
+          list_head_q[engine_status.source] <= engine_entry_q;
+        end else begin
+          list_next_q[list_tail_q[engine_status.source]] <= engine_entry_q;
+        end
+      end
+
+      if (list_pop) begin
+        listed_q[list_head_q[list_port_q]] <= 1'b0;
+        list_head_q[list_port_q] <= list_next_q[list_head_q[list_port_q]];
+        list_count_q[list_port_q] <= list_count_q[list_port_q] - 1'b1;
+      end
+    end
+  end
 
   // timeout tick and error event
   logic tick;
@@ -272,8 +354,12 @@ module kntb_tracker_engine
     room_given_up = !room_q[engine_status.source] && stuck_q[engine_status.source];
     timeout_room = room_q[sweep_status.source] || stuck_q[sweep_status.source];
     timeout_head = sweep_status.state == TRK_ACTIVE && sweep_status.head && !sweep_status.errored &&
-        sweep_status.remaining != '0 && sweep_status.held == '0 && sweep_status.age == AGE_LIMIT;
+        sweep_status.remaining != '0 && sweep_status.held == '0 && sweep_status.age == AGE_LIMIT &&
+        !listed_q[sweep_index_q];
     timeout_leave = '0;
+    list_take = 1'b0;
+    list_append = 1'b0;
+    list_keep = 1'b0;
 
     release_valid = 1'b0;
     release_index = engine_entry_q;
@@ -306,10 +392,17 @@ module kntb_tracker_engine
             purge_take = 1'b1;
             engine_entry_next = purge_index_q;
             engine_next = ENG_PURGE;
+          end else if (list_ready != '0) begin
+            list_take = 1'b1;
+            engine_entry_next = list_head_q[list_pick];
+            engine_next = ENG_PURGE;
           end else if (job_valid) begin
+            // the list answers a listed read as the walk would, held completions included
             job_pop = 1'b1;
             engine_entry_next = job_head.entry[INDEX_W-1:0];
-            engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
+            if (!job_listed) begin
+              engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
+            end
           end else if (sweep_active_q) begin
             engine_next = ENG_SWEEP;
           end
@@ -358,11 +451,11 @@ module kntb_tracker_engine
             if (engine_slot) begin
               engine_next = ENG_IDLE;
               // the fence of the own port releases every entry, since nothing more is looked up
-              release_entry = engine_status.remaining == '0 || walk_fence;
+              release_entry = engine_status.remaining == '0 || fence_walk;
               if (engine_status.has_successor) begin
                 engine_entry_next = engine_status.successor[INDEX_W-1:0];
                 engine_next = ENG_END;
-              end else if (walk_scope_q != '0) begin
+              end else if (walk_scope_q != '0 || list_service_q) begin
                 purge_exit = 1'b1;
               end
             end
@@ -371,7 +464,7 @@ module kntb_tracker_engine
 
         // one entry per cycle: age it, time out a head, or return a quarantined entry
         ENG_SWEEP: begin
-          if (job_valid || purge_pending_q != '0) begin
+          if (job_valid || purge_pending_q != '0 || list_ready != '0) begin
             engine_next = ENG_IDLE;
           end else if (timeout_head && timeout_room) begin
             engine_entry_next = sweep_index_q;
@@ -425,28 +518,41 @@ module kntb_tracker_engine
         // the entries in a fence's or a requester's scope while it runs. A read whose source is
         // purged too gets no answer, even from the own port, because its queues are detached.
         ENG_PURGE: begin
-          if (walk_fence && engine_status.state == TRK_QUARANTINE) begin
+          if (!list_service_q && list_ready != '0) begin
+            // a list with room is answered between two steps of the walk
+            list_take = 1'b1;
+            engine_entry_next = list_head_q[list_pick];
+          end else if (!list_service_q && listed_q[engine_entry_q]) begin
+            purge_exit = 1'b1;
+          end else if (walk_fence && engine_status.state == TRK_QUARANTINE) begin
             engine_wants_slot = 1'b1;
             if (engine_slot) begin
               release_entry = 1'b1;
               purge_exit = 1'b1;
             end
           end else if (engine_status.state == TRK_ACTIVE && engine_status.head &&
-                       (walk_scope_q[PORT] || walk_scope_q[engine_status.source])) begin
-            if (purged_source[engine_status.source] || !walk_scope_q[PORT]) begin
+                       (own_walk || walk_scope_q[engine_status.source])) begin
+            if (purged_source[engine_status.source] || !own_walk) begin
               engine_next = ENG_END;
             end else if (room_given_up) begin
               unanswered = 1'b1;
               engine_next = ENG_END;
             end else if (!room_q[engine_status.source]) begin
-              // A requester that takes its CAs gets room again within a round trip, so the walk
-              // waits for it, but only until it has gone without room for TRK_ROOM_WAIT cycles.
+              // A fence lists the read of a requester without room and goes on at once. A block
+              // waits for room, because a requester that takes its CAs gets room again within a
+              // round trip, but only until it has gone without room for TRK_ROOM_WAIT cycles.
               // From then on in this pass its reads are left at once.
-              if (slow_q[engine_status.source] || left_q[engine_status.source]) begin
+              if (list_service_q) begin
+                list_keep = 1'b1;
+                purge_exit = 1'b1;
+              end else if (walk_fence) begin
+                list_append = 1'b1;
+                purge_exit = 1'b1;
+              end else if (slow_q[engine_status.source] || left_q[engine_status.source]) begin
                 leave_source[engine_status.source] = 1'b1;
                 purge_exit = 1'b1;
               end
-            end else if (walk_fence) begin
+            end else if (fence_walk) begin
               engine_next = ENG_PURGE_LINK;
             end else begin
               // A block still looks the head up, so it is taken in a cycle without a lookup
@@ -590,6 +696,12 @@ module kntb_tracker_engine
     if (purge_exit) begin
       engine_entry_next = purge_index_q + 1'b1;
       engine_next = (walk_last != '0) ? ENG_PURGE_OPEN : ENG_PURGE;
+    end
+
+    // a listed read returns the engine to the walk, or to idle
+    if (list_service_q && purge_exit) begin
+      engine_entry_next = purge_index_q;
+      engine_next = (walk_scope_q != '0) ? ENG_PURGE : ENG_IDLE;
     end
   end
 

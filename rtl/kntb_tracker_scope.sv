@@ -20,6 +20,9 @@ module kntb_tracker_scope
     input logic own_left,
     input logic own_again,
 
+    // reads of the own port's fence held on the lists of requesters without room
+    input logic own_listed,
+
     // scopes
     output logic [NUM_PORTS-1:0] purge_pending_q,
     output logic [NUM_PORTS-1:0] walk_scope_q,
@@ -55,6 +58,7 @@ module kntb_tracker_scope
   logic open_start;
   logic own_wait_q;
   logic own_stays;
+  logic own_settled;
   logic [NUM_PORTS-1:0] own_again_mask;
 
   // The fence of a pending purge is kept apart from that of the purge being worked on, because
@@ -84,8 +88,10 @@ module kntb_tracker_scope
 
   // An own-port purge that left reads for want of room is not answered. It waits, off the walk,
   // until one of the requesters it left has room or has been given up, and then takes a new
-  // pass from wherever the walk stands.
-  assign own_stays = purge_done_next && open_scope_q[PORT] && own_left;
+  // pass from wherever the walk stands. Reads that a fence put on the lists need no new pass,
+  // so the purge is answered once every list is empty and nothing was left.
+  assign own_stays = purge_done_next && open_scope_q[PORT] && (own_left || own_listed);
+  assign own_settled = own_wait_q && !own_left && !own_listed;
   assign own_again_mask = NUM_PORTS'(own_again && own_wait_q) << PORT;
   assign own_join = (purge_take || walk_exit) && purge_pending_q[PORT];
 
@@ -127,7 +133,7 @@ module kntb_tracker_scope
       end
       if (own_stays && !purge_request[PORT]) begin
         own_wait_q <= 1'b1;
-      end else if (purge_request[PORT] || own_again_mask[PORT] || own_join) begin
+      end else if (purge_request[PORT] || own_again_mask[PORT] || own_join || own_settled) begin
         own_wait_q <= 1'b0;
       end
       if (open_start) begin
@@ -143,14 +149,14 @@ module kntb_tracker_scope
         purge_source_q <= purge_source_q + 1'b1;
       end
       purge_done_q <= (purge_done_next ? open_scope_q & ~(NUM_PORTS'(own_stays) << PORT) : '0) |
-          purge_repeat;
+          (NUM_PORTS'(own_settled) << PORT) | purge_repeat;
     end
   end
 
   // A pulse that arrives while a purge of its port is pending or in the walk joins that purge,
   // and its answer follows the first one once nothing of the port is left open.
   assign purge_busy = purge_pending_q | walk_scope_q | open_scope_q | purge_request |
-      (NUM_PORTS'(own_wait_q) << PORT);
+      (NUM_PORTS'(own_wait_q || own_listed) << PORT);
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -161,7 +167,7 @@ module kntb_tracker_scope
   assign purge_done = purge_done_q;
   assign purge_frozen = ((walk_scope_q | open_scope_q) & purge_freeze) |
       (purge_pending_q & pending_freeze) |
-      (NUM_PORTS'(own_wait_q && purge_fence_q[PORT]) << PORT);
+      (NUM_PORTS'((own_wait_q && purge_fence_q[PORT]) || own_listed) << PORT);
   assign block_walk_start = walk_start_q[PORT];
 
 endmodule

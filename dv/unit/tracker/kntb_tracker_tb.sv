@@ -3418,7 +3418,8 @@ module kntb_tracker_tb;
   // completions. The other's are all emitted within the containment limit. The withholding
   // requester holds its own share and the shared descriptors, the purge waits for it, and its
   // other reads are answered once it takes its completions (variant 0) or given up without an
-  // answer after the hold time (variant 1).
+  // answer after the hold time (variant 1), or takes one completion every TRICKLE_GAP cycles until
+  // it takes them all (variant 2).
   localparam int WITHHELD_SOURCE = 2;
   localparam int ANSWERED_SOURCE = 0;
   localparam int WITHHELD_READS = 24;
@@ -3427,6 +3428,7 @@ module kntb_tracker_tb;
   localparam int SYNTH_OWN = kntb_tracker_pkg::TRK_SYNTH_OWN;
   localparam int SYNTH_SHARED = SYNTH_DESCS - (NUM_PORTS - 1) * SYNTH_OWN;
   localparam int ROOM_HOLD = kntb_tracker_pkg::TRK_ROOM_HOLD;
+  localparam int TRICKLE_GAP = 1000;
 
   int withheld_rounds;
 
@@ -3440,6 +3442,7 @@ module kntb_tracker_tb;
     int given_up;
     int unanswered_before;
     int wait_cycles;
+    int trickled;
     bit done_seen;
     allocs_on  = 1'b0;
     answers_on = 1'b0;
@@ -3470,10 +3473,16 @@ module kntb_tracker_tb;
     // every error completion of the requester that takes them, within the limit
     done_seen = 1'b0;
     wait_cycles = 0;
+    trickled = 0;
     while (wait_cycles < WITHHELD_WAIT) begin
       cycle();
       wait_cycles++;
       if (trk_ctn_purge_done[PORT]) done_seen = 1'b1;
+      if (variant == 2 && wait_cycles % TRICKLE_GAP == 0 && withheld[WITHHELD_SOURCE] != 0) begin
+        withheld[WITHHELD_SOURCE]--;
+        synth_back[WITHHELD_SOURCE].push_back(now + 1);
+        trickled++;
+      end
     end
     last_answer = 0;
     foreach (answered_reads[i]) begin
@@ -3490,16 +3499,16 @@ module kntb_tracker_tb;
     end
     answered_early = 0;
     foreach (withheld_reads[i]) answered_early += int'(withheld_reads[i].ended);
-    if (answered_early < SYNTH_OWN || answered_early > SYNTH_OWN + SYNTH_SHARED) begin
+    if (answered_early < SYNTH_OWN || answered_early > SYNTH_OWN + SYNTH_SHARED + trickled) begin
       error($sformatf("withheld fence %0d: %0d CAs toward the withholding source, expected %0d to %0d",
-                      variant, answered_early, SYNTH_OWN, SYNTH_OWN + SYNTH_SHARED));
+                      variant, answered_early, SYNTH_OWN, SYNTH_OWN + SYNTH_SHARED + trickled));
     end
     if (done_seen) error($sformatf("withheld fence %0d: purge done while CAs are owed", variant));
     $display("withheld fence %0d: last CA of the answering source %0d cycles after the fence, %0d CAs toward the withholding source",
              variant, last_answer, answered_early);
 
     // the withholding requester takes its completions, or is given up after the hold time
-    if (variant == 0) release_withheld(WITHHELD_SOURCE);
+    if (variant != 1) release_withheld(WITHHELD_SOURCE);
     release_time = now;
     wait_cycles = 0;
     while (!done_seen && wait_cycles < ROOM_HOLD + 8000) begin
@@ -3516,9 +3525,9 @@ module kntb_tracker_tb;
         live_reads--;
       end
     end
-    if (variant == 0 && (given_up != 0 || wait_cycles > CONTAIN_LIMIT)) begin
-      error($sformatf("withheld fence 0: %0d reads unanswered, purge done %0d cycles after the release",
-                      given_up, wait_cycles));
+    if (variant != 1 && (given_up != 0 || wait_cycles > CONTAIN_LIMIT)) begin
+      error($sformatf("withheld fence %0d: %0d reads unanswered, purge done %0d cycles after the release",
+                      variant, given_up, wait_cycles));
     end
     if (variant == 1 && (given_up != WITHHELD_READS - answered_early ||
                          unanswered_seen - unanswered_before != given_up ||
@@ -3966,7 +3975,7 @@ module kntb_tracker_tb;
     block_backlog_phase();
     // a fence of the own port with one requester withholding its error completions
     withheld_rounds = 0;
-    for (int variant = 0; variant < 2; variant++) withheld_room_phase(variant);
+    for (int variant = 0; variant < 3; variant++) withheld_room_phase(variant);
 
     if (held.size() != 0)
       error($sformatf("%0d held descriptors never linked or freed", held.size()));
@@ -4014,7 +4023,7 @@ module kntb_tracker_tb;
     if (errors == 0 && reads_done > 1000 && held_results > 500 && links > 300 && frees > 100 &&
         synths > 10 && error_ends > synths + 10 && cancels > 0 && unexpected_sent > 100 &&
         abandoned_reads > 5 && purges == 16 && overlap_purges == 11 &&
-        count_checks == 22 + ALLOC_DELAYS && withheld_rounds == 2 && synth_stalls == 0 &&
+        count_checks == 24 + ALLOC_DELAYS && withheld_rounds == 3 && synth_stalls == 0 &&
         held_logs > 5 && block_answers > 0 && block_chains > 0 &&
         block_other_answers == 1 && purge_counted_reads == 16 && quarantine_reserve_rounds == 1 &&
         block_subs > 0 && contained_reads > 2 && purge_answers > 2 && late_sent > 10 &&
