@@ -1520,10 +1520,19 @@ two. ``kntb_port_slice_checker`` asserts that a CA at the head of that stream ne
 exceed sixteen.
 
 The engine checks the room of a requester before it takes on a read. A walk checks it at the head of each read
-(``ENG_PURGE``), before it links any held completion, so a read is answered whole or left whole. A walk waits there
-for a requester without room until that requester has gone ``TRK_ROOM_WAIT`` (1,024) cycles in a row without room,
-and from then on leaves every read of it that finds no room, for the rest of the round of the own port's purge. The
-pass over the reads being issued checks the room at each source and never waits. A sweep checks it before it
+(``ENG_PURGE``), before it links any held completion, so a read is answered whole or left whole. The fence walk of
+the own port never waits for room. It appends a read whose requester has no room to a list of that requester and
+steps on at once. This is safe only under a fence, because the fenced ingress looks nothing up and no other unit
+changes a listed head. The lists are kept in flops as a next index per entry and a head, a tail and a count per
+requester. Whenever a requester with a listed read has room, has been given up or is purged, the engine takes the
+read at the head of its list between two walk steps or when idle, and answers it as the walk would. A list whose
+requester has no room holds up no other list. The walk steps over a listed entry, a job of a listed entry is dropped
+(the list links its held completions), and the sweep does not time out a listed head.
+
+A block walk, whose entries the lookups still change, waits instead for a requester without room until that
+requester has gone ``TRK_ROOM_WAIT`` (1,024) cycles in a row without room, and from then on leaves every read of it
+that finds no room, for the rest of the round of the own port's purge. The pass over the reads being issued checks
+the room at each source and never waits. A sweep checks it before it
 times out a head and waits for it in the same way as a walk, and passes over the head of a requester that has gone
 ``TRK_ROOM_WAIT`` cycles without room. The head keeps its age, and a new sweep starts as soon as a requester passed
 over has room again or has been given up. A read whose requester has no room is left as it is, and the engine goes
@@ -1548,9 +1557,9 @@ Test                                                     Minimum   Mean     Maxi
 A walk takes at least six cycles per read that gets a CA, so a requester that takes its CAs at once needs about
 four descriptors, and one whose CAs wait behind posted writes needs all that the buffer keeps. The twelve that one
 requester can hold keep the walk of ``contain_ca_order`` at its earlier pace (worst CA 1,842 cycles after the event
-before and after the change), and its longest stretch without room stays below the 1,024-cycle wait, so no read of a
-requester that takes its CAs is left. A requester that withholds its CAs costs the other requesters one wait of
-1,024 cycles per round, and their two own descriptors then carry their CAs at one per half round trip.
+before and after the change). Under a fence a requester that withholds its CAs costs the other requesters nothing
+but the steps over its listed reads, and their two own descriptors then carry their CAs at one per half round trip.
+Under a block it costs them one wait of 1,024 cycles per round.
 
 Split-read pool
 ~~~~~~~~~~~~~~~
@@ -1702,15 +1711,18 @@ that allocation is written there. The engine therefore takes an entry as changed
 FIFO and reads it again once it is written. The walk reaches every other entry later, so no read that the egress
 grants before it stops can lie behind the walk.
 
-A fence or block of the own port waits for room for a CA only as long as section "Built completions" allows. A read
-whose requester has no room after that is left whole, and so is a read being issued of that requester in the pass over the reads
-being issued, which also leaves its chain open. When the pass ends with any read left, the purge of the own port is
-not answered. It leaves the walk and waits, freezing lookups as before for a fence, until one of the requesters it
+A fence of the own port lists the reads of requesters without room (section "Built completions"). Its purge is
+answered once the pass is done, every list is empty and no read was left. Until then it waits off the walk with
+lookups frozen. A block of the own port waits for room for a CA only as long as section "Built completions" allows.
+A read whose requester has no room after that is left whole. Under a fence or a block, so is a read being issued of
+that requester in the pass over the reads being issued, which also leaves its chain open. When the pass ends with
+any read left, the purge of the own port is not answered. It leaves the walk and waits, freezing lookups as before for a fence, until one of the requesters it
 left has room or has been given up. It then joins the walk again like a new pulse, with a new start index, and the
 next pass takes what it left. The requesters it did not leave have been answered by then. A pulse of the own port
-during the wait joins as usual. A requester that withholds its credits therefore delays the answers of the others
-by at most the 1,024-cycle wait of each round, and its own answers and the done pulse of the purge by at most the
-65,536 cycles after which it is given up and one more pass.
+during the wait joins as usual. A requester that withholds its credits therefore delays only its own answers
+under a fence, and under a block delays the answers of the others by at most the 1,024-cycle wait of each round.
+Its own answers and the done pulse of the purge wait at most the 65,536 cycles after which it is given up, and one
+more pass for a read that was left.
 
 While a walk is open the lookup is accepted in at most every other cycle, and a sweep yields to a purge. Apart from
 waits for operation credits, a pass takes at most 3 cycles per entry outside the scope, 6 per head and 7 per later

@@ -952,20 +952,24 @@ given. It stays in the suite and in the known-issues list of the README.
        other requesters' reads are never answered, and the release hold of row 89 never ends.
      - high
      - The tracker counts the built-completion descriptors of its buffer per requester, two of its own each and ten
-       shared, and emits a CA only with room for it, so no CA stops the stream. A walk waits for a requester
-       without room until it has gone 1,024 cycles without room, then leaves its reads whole, and the purge of the
-       own port passes again once it has room. A requester without room for 65,536 cycles is given up, its reads
+       shared, and emits a CA only with room for it, so no CA stops the stream. A fence walk appends a read of a
+       requester without room to a list of that requester and steps on, and the list is answered once the
+       requester has room, so the other requesters never wait for it. A block walk waits for a requester without
+       room until it has gone 1,024 cycles without room, then leaves its reads whole, and the purge of the own port
+       passes again once it has room. A requester without room for 65,536 cycles is given up, its reads
        end without an answer and count in ``TRK_UNANSWERED``, so the purge and the release hold end. A timeout
        toward a requester without room waits for room as a walk does, and is taken by a new sweep once a requester
        passed over has room again.
-     - ``tracker_unit`` (a fence with one requester withholding its CAs: the other's last CA 1,564 cycles after the
-       fence, and the purge done after the release or after 66,391 cycles with 12 reads given up. Before the fix the
-       CAs toward the withholding requester took all sixteen descriptors and the stream stopped),
-       ``contain_withheld_cas`` and its hot reset, function-level reset and reset-threshold variants (the last CA
-       of the requester that returns its credits 1,538 cycles after the event, against 6,226 before the fix),
-       ``withheld_timeout_cas`` (timeout CAs and ordinary completions of another requester while one withholds),
-       checker assertions ``a_synth_never_waits``, ``a_synth_with_room`` and ``a_own_again_with_room``. The wait of
-       1,024 cycles per pass is README known issue 15.
+     - ``tracker_unit`` (a fence with one requester withholding its CAs: the other's last CA 559 cycles after the
+       fence, or 596 when the withholding requester takes one CA every 1,000 cycles, and the purge done after the
+       release or after 66,030 cycles with 12 reads given up. Before the fix the CAs toward the withholding
+       requester took all sixteen descriptors and the stream stopped, and with the wait for room the trickling
+       requester kept the other's CAs past 3,000 cycles), ``contain_withheld_cas`` and its hot reset,
+       function-level reset and reset-threshold variants (the last CA of the requester that returns its credits
+       538 cycles after the event, against 6,226 before the fix), ``withheld_timeout_cas`` (timeout CAs and ordinary
+       completions of another requester while one withholds), checker assertions ``a_synth_never_waits``,
+       ``a_synth_with_room``, ``a_own_again_with_room``, ``a_list_once``, ``a_list_fence_head``,
+       ``a_list_taken_head`` and ``a_lists_empty_at_done``. The wait of a block walk is README known issue 15.
    * - 100
      - A block walk of x is open when x is reset. Completions that x sent before the event finish heads whose
        successors hold completions, and six splice jobs fill the job queue, which jobs do not leave while a walk is

@@ -595,14 +595,14 @@ The CAs that the bridge builds for the requests toward x wait in the buffer of x
 Each requester has two of the sixteen places for such CAs to itself and shares the other ten with the other
 requesters, so a requester that withholds its completion credits holds at most twelve and every other requester
 keeps at least two. A CA toward a requester whose places are all taken is built once that requester has taken one.
-The bridge waits for that at most until the requester has gone 1,024 cycles in a row without a free place, and
-then answers the requests of the other requesters first and comes back to the requests it left in a later pass.
+The bridge sets such a request aside at once and answers it as soon as that requester has a free place, so the
+requests of the other requesters never wait for it.
 Port x reports contained only after every request toward it has been answered or ended. A requester whose places
 have all been taken for 65,536 cycles in a row gets no further CA until it takes one: each of its requests toward x that is then still unanswered is ended without a
 completion and counts once in ``TRK_UNANSWERED`` of port x, and the part not yet delivered ends by the
 requester's own completion timeout. Port x therefore reports contained within 65,536 + 2,048 cycles of the event,
 whatever a requester does. The same holds for the CAs of completion timeouts (section Forwarded TLPs): a timeout
-toward a requester without a free place waits in the same way, at most until that requester has gone 1,024 cycles
+toward a requester without a free place waits at most until that requester has gone 1,024 cycles in a row
 without one, and is then answered by a new pass over the tracker that starts as soon as the requester has a free
 place again. A timeout toward a requester that has been given up is logged as usual, gets no completion and counts
 in ``TRK_UNANSWERED``.

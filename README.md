@@ -216,13 +216,14 @@ review and by reasoning (items 14, 15 and 16) have no fix, among them two that c
     single-entry reads about 2,070, against the 2,048 cycles within which the interface answers every read
     (design review row 101). The largest block walk run is 15 reads in 21 entries, answered within 598 cycles.
     While a block walk is open the tracker takes a completion lookup at most every other cycle.
-15. A walk of the tracker waits for a requester without a free place for built completions for up to 1,024
-    cycles before it leaves that requester's reads for a later pass, so a requester that withholds its completion
-    credits delays the CAs of the other requesters behind its reads by up to 1,024 cycles in each pass, and one
-    that takes one CA just before each wait ends can keep every walk waiting read after read, which can take the
-    other requesters' CAs past 2,048 cycles after the event. No test drives the second case. In
-    `contain_withheld_cas` the last CA of the requester that returns its credits comes 1,538 cycles after the
-    event. A requester that has had no place for 65,536 cycles is given up, and its reads end without a CA
+15. A block walk of the tracker and the timeout sweep wait for a requester without a free place for built
+    completions for up to 1,024 cycles before they leave that requester's reads for a later pass, so a requester
+    that withholds its completion credits delays the CAs of the other requesters behind its reads by up to 1,024
+    cycles in each pass of a block, and one that takes one CA just before each wait ends can keep a block walk
+    waiting read after read, which can take the other requesters' CAs past 2,048 cycles after the block. No test
+    drives that case. A fence does not wait, because it lists such reads per requester: in `contain_withheld_cas`
+    the last CA of the requester that returns its credits comes 538 cycles after the event, and in `tracker_unit`
+    a requester that takes one CA every 1,000 cycles leaves the other's last CA at 596 cycles. A requester that has had no place for 65,536 cycles is given up, and its reads end without a CA
     (`TRK_UNANSWERED`), which no top-level test makes count.
 16. Design review rows without a fix. The high one is row 101, the block walk of item 14. After the fix of row 98 an
     `ENQ_FREE` still waits for a buffer walk of descriptors without cells, two cycles per descriptor: up to 136
