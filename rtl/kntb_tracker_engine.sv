@@ -399,8 +399,8 @@ module kntb_tracker_engine
           end else if (job_valid) begin
             // the list answers a listed read as the walk would, held completions included
             job_pop = 1'b1;
-            engine_entry_next = job_head.entry[INDEX_W-1:0];
             if (!job_listed) begin
+              engine_entry_next = job_head.entry[INDEX_W-1:0];
               engine_next = (job_head.kind == JOB_END) ? ENG_END : ENG_SPLICE;
             end
           end else if (sweep_active_q) begin
@@ -759,7 +759,7 @@ module kntb_tracker_engine
       end else if (purge_exit) begin
         walk_chain_q <= 1'b0;
       end
-      job_fresh_q  <= job_pop || (job_fresh_q && !status_fresh_q);
+      job_fresh_q  <= (job_pop && !job_listed) || (job_fresh_q && !status_fresh_q);
       if (job_pop) begin
         job_generation_q <= job_head.generation;
       end
