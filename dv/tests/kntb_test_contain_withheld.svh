@@ -117,6 +117,28 @@ class kntb_test_contain_withheld_cas extends kntb_test_block_base;
     return last;
   endfunction
 
+  virtual function string describe();
+    return $sformatf("%s of port %0d while host %0d withholds completion credits", kind.name(), COMPLETER,
+                     WITHHOLDER);
+  endfunction
+
+  virtual task send_all_reads(string what);
+    wait_until(WITHHOLDER_FIRST, what);
+    send_reads(WITHHOLDER, BAR_2, WITHHOLDER_OFFSET, WITHHOLDER_READS, WITHHOLDER_FIRST, WITHHOLDER_LAST,
+               withheld_reads);
+    wait_until(REQUESTER_FIRST, what);
+    send_reads(REQUESTER, BAR_4, REQUESTER_OFFSET, REQUESTER_READS, REQUESTER_FIRST, REQUESTER_LAST,
+               requester_reads);
+  endtask
+
+  virtual task withhold_credits();
+    env.controller[WITHHOLDER].withhold[CLS_CPL] = 1'b1;
+  endtask
+
+  virtual task return_credits();
+    env.controller[WITHHOLDER].withhold[CLS_CPL] = 1'b0;
+  endtask
+
   virtual task body();
     string what;
     longint event_cycle;
@@ -129,8 +151,7 @@ class kntb_test_contain_withheld_cas extends kntb_test_block_base;
     int unsigned withheld_after;
     int unsigned dropped;
 
-    what = $sformatf("%s of port %0d while host %0d withholds completion credits", kind.name(), COMPLETER,
-                     WITHHOLDER);
+    what = describe();
     if (reset_threshold) begin
       what = {what, " at the reset stall threshold"};
     end
@@ -145,16 +166,11 @@ class kntb_test_contain_withheld_cas extends kntb_test_block_base;
     end
 
     // short reads of hosts 2 and 3 toward host 1
-    wait_until(WITHHOLDER_FIRST, what);
-    send_reads(WITHHOLDER, BAR_2, WITHHOLDER_OFFSET, WITHHOLDER_READS, WITHHOLDER_FIRST, WITHHOLDER_LAST,
-               withheld_reads);
-    wait_until(REQUESTER_FIRST, what);
-    send_reads(REQUESTER, BAR_4, REQUESTER_OFFSET, REQUESTER_READS, REQUESTER_FIRST, REQUESTER_LAST,
-               requester_reads);
+    send_all_reads(what);
 
     // host 2 keeps its completion credits, then port 1 resets
     wait_until(WITHHOLD_AT, what);
-    env.controller[WITHHOLDER].withhold[CLS_CPL] = 1'b1;
+    withhold_credits();
     block_waited = 1'b0;
     if (reset_threshold) begin
       fork
@@ -203,7 +219,7 @@ class kntb_test_contain_withheld_cas extends kntb_test_block_base;
       end
       release_block(WITHHOLDER, what);
     end else begin
-      env.controller[WITHHOLDER].withhold[CLS_CPL] = 1'b0;
+      return_credits();
     end
     fork
       if (purge_at[COMPLETER] < 0) begin

@@ -17,6 +17,7 @@
 `include "kntb_test_walk_release.svh"
 `include "kntb_test_block_fence.svh"
 `include "kntb_test_contain_withheld.svh"
+`include "kntb_test_contain_trickle.svh"
 `include "kntb_test_withheld_timeout.svh"
 
 function automatic kntb_test create_fault_test(string name);
@@ -64,6 +65,8 @@ function automatic kntb_test create_fault_test(string name);
   kntb_test_contain_withheld_cas_hot contain_withheld_cas_hot_test;
   kntb_test_contain_withheld_cas_flr contain_withheld_cas_flr_test;
   kntb_test_contain_withheld_cas_threshold contain_withheld_cas_threshold_test;
+  kntb_test_contain_trickle_cas contain_trickle_cas_test;
+  kntb_test_contain_trickle_cas_flr contain_trickle_cas_flr_test;
   kntb_test_withheld_timeout_cas withheld_timeout_cas_test;
   case (name)
     "tracker_retained_reservation": begin
@@ -241,6 +244,14 @@ function automatic kntb_test create_fault_test(string name);
     "contain_withheld_cas_threshold": begin
       contain_withheld_cas_threshold_test = new();
       return contain_withheld_cas_threshold_test;
+    end
+    "contain_trickle_cas": begin
+      contain_trickle_cas_test = new();
+      return contain_trickle_cas_test;
+    end
+    "contain_trickle_cas_flr": begin
+      contain_trickle_cas_flr_test = new();
+      return contain_trickle_cas_flr_test;
     end
     "withheld_timeout_cas": begin
       withheld_timeout_cas_test = new();
