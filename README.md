@@ -224,8 +224,9 @@ review and by reasoning (items 14, 15 and 16) have no fix, among them two that c
     cycles in each pass of a block, and one that takes one CA just before each wait ends can keep a block walk
     waiting read after read, which can take the other requesters' CAs past 2,048 cycles after the block. No test
     drives that case. A fence does not wait, because it lists such reads per requester: in `contain_withheld_cas`
-    the last CA of the requester that returns its credits comes 538 cycles after the event, and in `tracker_unit`
-    a requester that takes one CA every 1,000 cycles leaves the other's last CA at 596 cycles. A requester that has had no place for 65,536 cycles is given up, and its reads end without a CA
+    the last CA of the requester that returns its credits comes 538 cycles after the event, and in
+    `contain_trickle_cas`, where the other requester returns one completion credit every 1,000 cycles, 392 cycles
+    after it. A requester that has had no place for 65,536 cycles is given up, and its reads end without a CA
     (`TRK_UNANSWERED`), which no top-level test makes count.
 16. Design review rows without a fix. The high one is row 101, the block walk of item 14. After the fix of row 98 an
     `ENQ_FREE` still waits for a buffer walk of descriptors without cells, two cycles per descriptor: up to 136
