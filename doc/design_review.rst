@@ -966,7 +966,8 @@ given. It stays in the suite and in the known-issues list of the README.
        requester took all sixteen descriptors and the stream stopped, and with the wait for room the trickling
        requester kept the other's CAs past 3,000 cycles), ``contain_withheld_cas`` and its hot reset,
        function-level reset and reset-threshold variants (the last CA of the requester that returns its credits
-       538 cycles after the event, against 6,226 before the fix), ``withheld_timeout_cas`` (timeout CAs and ordinary
+       538 cycles after the event, against 6,226 before the fix), ``contain_trickle_cas`` and its function-level
+       reset variant (one completion credit every 1,000 cycles, 392 cycles), ``withheld_timeout_cas`` (timeout CAs and ordinary
        completions of another requester while one withholds), checker assertions ``a_synth_never_waits``,
        ``a_synth_with_room``, ``a_own_again_with_room``, ``a_list_once``, ``a_list_fence_head``,
        ``a_list_taken_head`` and ``a_lists_empty_at_done``. The wait of a block walk is README known issue 15.
