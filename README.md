@@ -102,7 +102,7 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Reads toward a silent host blocked after all their sub-requests left | one CA each within 2,048 cycles of the block | last read ended 120 cycles after the block | `make test` (`block_silent_reads`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
 | Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.8% (4,632 of 4,688), branches 97.9% (7,551 of 7,712), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
-| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,515,065 cells, 520,353 registers, 460,891 um2, worst slack -262.0 ps before repair with 43 of the 220 listed endpoints beyond -174 ps, layout estimate meets the clock by 35 ps (known issue 1) | `make synth` |
+| Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,563,821 cells, 531,128 registers, 469,065 um2, worst slack -280.1 ps before repair with 42 of the 210 listed endpoints beyond -174 ps, layout estimate meets the clock by 46 ps (known issue 1) | `make synth` |
 | Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,914 cycles checked after reset, 5.4 GB, 126 s | `make gate` |
 | Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 198 s | `make formal` |
 | Mutation run, 132 rows | every row killed, proved equivalent or waived, at most two waivers | 124 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
@@ -151,14 +151,14 @@ they run in every CI pass without failing it. This build is not a release: timin
 review and by reasoning (items 14, 15 and 16) have no fix, among them two that can take the containment figure past
 2,048 cycles.
 
-1. Timing is not closed. `make synth` on this build's RTL gives a worst slack of -262.0 ps before repair against
-   the -174 ps limit, with 43 of the 220 listed endpoints beyond it, and a layout estimate that meets the clock by
-   35 ps. The worst endpoints are the ready and ECC flags of the egress data side, reached from the open-halves
-   count of the transmit stop (to -262.0 ps), and the piece registers and cost of the egress heads, reached from
-   the entries of the prefetch queues (to -217.1 ps). A synthesis of RTL that differed only in the tracker gave
-   -143.9 ps with no endpoint beyond the limit, its worst at the stand-in offer flag of the local unit, so the run
-   to run spread in unchanged logic is now over 100 ps and a single run's figure is rough. Every unit meets timing
-   in its own layout (item 2).
+1. Timing is not closed. `make synth` on this build's RTL gives a worst slack of -280.1 ps before repair against
+   the -174 ps limit, with 42 of the 210 listed endpoints beyond it, and a layout estimate that meets the clock by
+   46 ps. The worst endpoints are the open-read heads of the tracker's allocation in one port, reached from the
+   status copy of its entry table (to -280.1 ps), and the piece registers and cost of the egress heads, reached
+   from the entries of the prefetch queues (to -195.5 ps). Earlier syntheses of nearly equal RTL put the worst
+   group in other unchanged logic (the transmit stop's open-halves count, the stand-in offer flag of the local
+   unit) and differed by over 100 ps, so a single run's figure is rough. Every unit meets timing in its own
+   layout (item 2).
 2. The layouts leave gaps. The tracker is laid out at a quarter of its entries, and the units are not laid out
    together. A port load models the capacitance of a 530 um slice-to-slice route
    but not its resistance, so the assembled chip needs repeaters on such routes. None of the units but the
