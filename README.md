@@ -116,12 +116,12 @@ that this build does not change. Slack in ps at the slow (WC) and fast (BC) corn
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `kntb_contain` | 1,238 | 301 | 820.5 | 93.6 | 1,027.4 | 39.3 | 0, 0 | equivalent | pass, and its unit test passes on the netlist from unknown values |
 | `kntb_stats` | 9,162 | 1,997 | 430.1 | 81.0 | 906.0 | 38.6 | 0, 0 | equivalent | pass |
-| `kntb_local`, port 0 | 19,501 | 3,612 | 150.9 | 86.8 | 523.8 | 38.7 | 0, 0 | equivalent | pass |
-| `kntb_ingress`, port 0 | 26,621 | 7,146 | 127.3 | 77.8 | 461.5 | 34.2 | 0, 0 | equivalent | pass |
-| `kntb_tracker`, port 0, 64 entries | 64,472 | 10,556 | 35.5 | 74.7 | 649.1 | 33.8 | 0, 0 | equivalent | pass |
+| `kntb_local`, port 0 | 19,552 | 3,619 | 171.1 | 85.1 | 476.9 | 38.1 | 0, 0 | equivalent | pass |
+| `kntb_ingress`, port 0 | 26,792 | 7,143 | 181.8 | 65.8 | 464.4 | 31.5 | 0, 0 | equivalent | pass |
+| `kntb_tracker`, port 0, 64 entries | 67,929 | 11,168 | 121.2 | 76.9 | 682.7 | 28.1 | 0, 0 | equivalent | pass |
 | `kntb_regs` | 127,723 | 25,592 | 205.3 | 62.0 | 743.8 | 34.4 | 0, 0 | equivalent | pass |
 | `kntb_cellbuf`, port 0 | 161,657 | 41,405 | 162.5 | 59.0 | 447.3 | 27.9 | 0, 0 | equivalent | pass |
-| `kntb_egress`, port 0 | 233,381 | 43,959 | 122.4 | 65.8 | 684.6 | 26.6 | 0, 0 | equivalent | pass |
+| `kntb_egress`, port 0 | 233,952 | 43,939 | 162.2 | 40.2 | 694.4 | 24.2 | 0, 0 | equivalent | pass |
 
 ## Building and testing
 
