@@ -109,8 +109,11 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
-drive of the constraints). Every unit was laid out on this build's RTL, the statistics and register units on RTL
-that this build does not change. Slack in ps at the slow (WC) and fast (BC) corners, area in um2 of standard cells.
+drive of the constraints). The local unit, ingress, tracker and egress were laid out on this build's RTL, the
+containment and statistics units on RTL that this build does not change. The register unit and the cell buffer
+rows are of the previous build's RTL: this build adds one counter to the register unit and a list of its own for
+`ENQ_FREE` to the cell release, and neither was laid out again (known issue 2). Slack in ps at the slow (WC) and
+fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -157,9 +160,10 @@ review and by reasoning (items 14, 15 and 16) have no fix, among them two that c
    status copy of its entry table (to -280.1 ps), and the piece registers and cost of the egress heads, reached
    from the entries of the prefetch queues (to -195.5 ps). Earlier syntheses of nearly equal RTL put the worst
    group in other unchanged logic (the transmit stop's open-halves count, the stand-in offer flag of the local
-   unit) and differed by over 100 ps, so a single run's figure is rough. Every unit meets timing in its own
-   layout (item 2).
-2. The layouts leave gaps. The tracker is laid out at a quarter of its entries, and the units are not laid out
+   unit) and differed by over 100 ps, so a single run's figure is rough. Every unit that was laid out meets timing
+   in its own layout (item 2).
+2. The layouts leave gaps. The register unit and the cell buffer were not laid out again on this build's RTL. The
+   tracker is laid out at a quarter of its entries, and the units are not laid out
    together. A port load models the capacitance of a 530 um slice-to-slice route
    but not its resistance, so the assembled chip needs repeaters on such routes. None of the units but the
    containment unit has a gate-level test of its routed netlist.
