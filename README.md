@@ -87,32 +87,36 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Joined completion rate, 64-byte completions toward a 128-byte boundary, one unit | one a cycle | 128 completions in 128 cycles | `make test` (`reseg_unit`) |
 | Read throughput, 4 KB reads split at a Max Read Request Size of 512, split-read pool of 128 cells | at least 90% of the pool bound (0.1336 beats per cycle) | 0.1587 beats per cycle | `make test` (`read_throughput_split`) |
 | Read throughput as above, split-read pool at its largest value (172 cells) | at least 90% of the pool bound (0.1796) | 0.2080 beats per cycle | `make test` (`read_throughput_split_max`) |
-| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,288 and 1,264, hot reset 1,226 and 1,215, link down 1,125 and 1,124 | `make test` (`reset_containment`) |
+| Reset containment under four-port traffic, from the event to the last answer and to purge done (cells and tags free) | within 2,048 cycles | FLR 1,288 and 1,264, hot reset 1,226 and 1,215, link down 1,169 and 1,163 | `make test` (`reset_containment`) |
 | Reset containment, each event alone in mid-traffic | within 2,048 cycles | link down 1,205 and 1,191, hot reset 1,293 and 1,281, FLR 1,215 and 1,199 | `make test` (`contain_link_down`, `contain_hot_reset`, `contain_flr`) |
-| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,161, hot reset 1,192, FLR 1,175 | `make test` (`contain_two_ports`) |
-| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,250, hot reset 1,204, FLR 1,275 | `make test` (`contain_during_purge`) |
-| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,300, hot reset 1,252, FLR 1,334 | `make test` (`contain_random_1` to `contain_random_3`) |
+| Reset containment of two ports reset in one cycle, worst of four pairs per event type | within 2,048 cycles for each port | link down 1,161, hot reset 1,226, FLR 1,146 | `make test` (`contain_two_ports`) |
+| Reset containment of a port reset during the purge of another, worst of each event type | within 2,048 cycles for each port | link down 1,222, hot reset 1,204, FLR 1,199 | `make test` (`contain_during_purge`) |
+| Reset containment under random events on random ports, worst of three seeds per event type | within 2,048 cycles for each event | link down 1,162, hot reset 1,279, FLR 1,101 | `make test` (`contain_random_1` to `contain_random_3`) |
 | Reset containment of a blocked port reset just after its block purge, 204 one-cell writes in its buffer | within 2,048 cycles | 558 | `make test` (`purge_walk_full`) |
 | Reset containment of a port whose tracker is full, with a completion in most cycles | within 2,048 cycles | 1,321 | `make test` (`tracker_walk_full`) |
 | Reset containment of a requester while its completer answers 192 walked reads in 64-byte pieces in walk order | within 2,048 cycles | 1,314 | `make test` (`contain_walk_pieces`) |
 | Reset containment of a blocked port reset just after its block purge, with full trackers | within 2,048 cycles | 1,233 | `make test` (`contain_block_fence_trackers`) |
-| Reset containment with 256 reads of one host toward the reset port, under writes toward that host | within 2,048 cycles | last CA 1,842, purge done 1,838 | `make test` (`contain_ca_order`) |
+| Reset containment with 256 reads of one host toward the reset port, under writes toward that host | within 2,048 cycles | last CA 1,842, purge done 1,798 | `make test` (`contain_ca_order`) |
 | Reset containment of a host that keeps sending on its receive grant through its function-level reset, worst of three loads | within 2,048 cycles | 1,324 | `make test` (`contain_flr_sending`) |
-| Reads toward a host blocked under writes toward the requester, worst of three stall thresholds | one CA within 2,048 cycles of the block | 1,326 | `make test` (`block_ca_order`) |
+| Reads toward a host blocked under writes toward the requester, worst of three stall thresholds | one CA within 2,048 cycles of the block | 1,463 | `make test` (`block_ca_order`) |
+| Reset containment while one requester withholds its completion credits, last CA of the other requester | within 2,048 cycles | 538 | `make test` (`contain_withheld_cas`) |
+| Reset containment while one requester returns one completion credit every 1,000 cycles, last CA of the other requester | within 2,048 cycles | 392 | `make test` (`contain_trickle_cas`) |
+| Reset containment with reads held in the requester's buffer behind an interrupt write paced by a token bucket | within 2,048 cycles | 58 for the held reads, 199 for all | `make test` (`contain_standin_msix`) |
+| Reset containment of a port whose block walk is open at a link down | within 2,048 cycles | 1,475 | `make test` (`contain_block_then_fence`) |
 | Reads toward a silent host blocked after all their sub-requests left | one CA each within 2,048 cycles of the block | last read ended 120 cycles after the block | `make test` (`block_silent_reads`) |
 | Transmit stop toward a contained port | no TLP starts later than 8 cycles after the event | none later | `make test` (`contain_link_down`) |
-| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.8% (4,632 of 4,688), branches 97.9% (7,551 of 7,712), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
+| Line, branch and cover-point coverage over the test list in Verilator | at least 90% of lines and branches, every bin hit | lines 98.1% (4,728 of 4,820), branches 97.6% (7,719 of 7,908), 216 of 217 bins (known issue 5) | `make ci` (`make test COVERAGE=1`, then `make coverage`) |
 | Synthesis of the full design, slow corner, 575 MHz | every path meets 1,739 ps, none failing by more than 174 ps before repair | 2,563,821 cells, 531,128 registers, 469,065 um2, worst slack -280.1 ps before repair with 42 of the 210 listed endpoints beyond -174 ps, layout estimate meets the clock by 46 ps (known issue 1) | `make synth` |
-| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,914 cycles checked after reset, 5.4 GB, 126 s | `make gate` |
-| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 198 s | `make formal` |
-| Mutation run, 132 rows | every row killed, proved equivalent or waived, at most two waivers | 124 killed, 6 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`), 2 waived (`M24`, `M116`) | `make mutants` |
+| Synthesized full design from unknown values | every control output known after reset, `smoke` passes | passes, 1,914 cycles checked after reset, 5.4 GB, 50 s | `make gate` |
+| Formal proofs | every proof passes within 900 s | 14 of 14 proofs pass, side by side, the longest (the tracker with 2 entries) in 282 s | `make formal` |
+| Mutation run, 145 rows | every row killed, proved equivalent or waived, at most two waivers | 135 killed, 8 proved equivalent (`M19`, `M32`, `M37`, `M56`, `M64`, `M114`, `M153`, `M158`), 2 waived (`M24`, `M116`) | `make mutants` |
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
-drive of the constraints). The local unit, ingress, tracker and egress were laid out on this build's RTL, the
-containment and statistics units on RTL that this build does not change. The register unit and the cell buffer
-rows are of the previous build's RTL: this build adds one counter to the register unit and a list of its own for
-`ENQ_FREE` to the cell release, and neither was laid out again (known issue 2). Slack in ps at the slow (WC) and
+drive of the constraints). The local unit, ingress, tracker, egress and register unit were laid out on this
+build's RTL, the containment and statistics units on RTL that this build does not change. The cell buffer row is
+of the previous build's RTL: this build adds a list of its own for `ENQ_FREE` to its cell release, and the cell
+buffer was not laid out again (known issue 2). Slack in ps at the slow (WC) and
 fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
@@ -122,7 +126,7 @@ fast (BC) corners, area in um2 of standard cells.
 | `kntb_local`, port 0 | 19,552 | 3,619 | 171.1 | 85.1 | 476.9 | 38.1 | 0, 0 | equivalent | pass |
 | `kntb_ingress`, port 0 | 26,792 | 7,143 | 181.8 | 65.8 | 464.4 | 31.5 | 0, 0 | equivalent | pass |
 | `kntb_tracker`, port 0, 64 entries | 67,929 | 11,168 | 121.2 | 76.9 | 682.7 | 28.1 | 0, 0 | equivalent | pass |
-| `kntb_regs` | 127,723 | 25,592 | 205.3 | 62.0 | 743.8 | 34.4 | 0, 0 | equivalent | pass |
+| `kntb_regs` | 126,832 | 25,523 | 191.0 | 53.3 | 657.4 | 27.1 | 0, 0 | equivalent | pass |
 | `kntb_cellbuf`, port 0 | 161,657 | 41,405 | 162.5 | 59.0 | 447.3 | 27.9 | 0, 0 | equivalent | pass |
 | `kntb_egress`, port 0 | 233,952 | 43,939 | 162.2 | 40.2 | 694.4 | 24.2 | 0, 0 | equivalent | pass |
 
@@ -162,7 +166,7 @@ review and by reasoning (items 14, 15 and 16) have no fix, among them two that c
    group in other unchanged logic (the transmit stop's open-halves count, the stand-in offer flag of the local
    unit) and differed by over 100 ps, so a single run's figure is rough. Every unit that was laid out meets timing
    in its own layout (item 2).
-2. The layouts leave gaps. The register unit and the cell buffer were not laid out again on this build's RTL. The
+2. The layouts leave gaps. The cell buffer was not laid out again on this build's RTL. The
    tracker is laid out at a quarter of its entries, and the units are not laid out
    together. A port load models the capacitance of a 530 um slice-to-slice route
    but not its resistance, so the assembled chip needs repeaters on such routes. None of the units but the
@@ -208,8 +212,9 @@ review and by reasoning (items 14, 15 and 16) have no fix, among them two that c
     because one indexed form would rewrite lines that carry mutation rows (M02, M62, M74, M128, M131) on a
     timing-sensitive path.
 12. `.ci/run` is above the half-hour aim. In a clean-clone run of this build's tests with an empty home on this
-    machine, the whole run took 48 minutes, most of it in the 336 test runs, whose top-level runs in both
-    simulators share the eight processors. A round of a containment sweep that hangs ends at a step watchdog of
+    machine, the whole run took 85 minutes, most of it in the 362 test runs, whose top-level runs in both
+    simulators share the eight processors. Synthesis and layout runs shared the machine during that run. The run
+    of the previous build on an otherwise idle machine took 48 minutes. A round of a containment sweep that hangs ends at a step watchdog of
     20,000 cycles.
 13. The stimulus of the fenced read phase of `cellbuf_unit` is timed from internal signals (no expected value
     comes from them). The first simulator seeds the two random processes of the egress unit testbench in the
