@@ -113,10 +113,8 @@ Figures of the simulator are from the first simulator on this build, in the run 
 | Ordering models | every model passes, each planted fault found | 21 runs pass, 1,670 s in all on a machine loaded by other runs, none over 232 s | `make model` |
 
 Layout (`make pnr`, unit by unit from `syn/config.mk` and `syn/kntb.sdc`, every unit with the port loads and input
-drive of the constraints). The local unit, ingress, tracker, egress and register unit were laid out on this
-build's RTL, the containment and statistics units on RTL that this build does not change. The cell buffer row is
-of the previous build's RTL: this build adds a list of its own for `ENQ_FREE` to its cell release, and the cell
-buffer was not laid out again (known issue 2). Slack in ps at the slow (WC) and
+drive of the constraints). The local unit, ingress, tracker, egress, cell buffer and register unit were laid out
+on this build's RTL, the containment and statistics units on RTL that this build does not change. Slack in ps at the slow (WC) and
 fast (BC) corners, area in um2 of standard cells.
 
 | Unit | Cells | Area | WC setup | WC hold | BC setup | BC hold | Unrouted, router DRC | Routed netlist vs RTL | Result |
@@ -127,7 +125,7 @@ fast (BC) corners, area in um2 of standard cells.
 | `kntb_ingress`, port 0 | 26,792 | 7,143 | 181.8 | 65.8 | 464.4 | 31.5 | 0, 0 | equivalent | pass |
 | `kntb_tracker`, port 0, 64 entries | 67,929 | 11,168 | 121.2 | 76.9 | 682.7 | 28.1 | 0, 0 | equivalent | pass |
 | `kntb_regs` | 126,832 | 25,523 | 191.0 | 53.3 | 657.4 | 27.1 | 0, 0 | equivalent | pass |
-| `kntb_cellbuf`, port 0 | 161,657 | 41,405 | 162.5 | 59.0 | 447.3 | 27.9 | 0, 0 | equivalent | pass |
+| `kntb_cellbuf`, port 0 | 161,566 | 41,226 | 136.3 | 39.3 | 433.4 | 20.2 | 0, 0 | equivalent | pass |
 | `kntb_egress`, port 0 | 233,952 | 43,939 | 162.2 | 40.2 | 694.4 | 24.2 | 0, 0 | equivalent | pass |
 
 ## Building and testing
@@ -166,7 +164,7 @@ review and by reasoning (items 14, 15 and 16) have no fix, among them two that c
    group in other unchanged logic (the transmit stop's open-halves count, the stand-in offer flag of the local
    unit) and differed by over 100 ps, so a single run's figure is rough. Every unit that was laid out meets timing
    in its own layout (item 2).
-2. The layouts leave gaps. The cell buffer was not laid out again on this build's RTL. The
+2. The layouts leave gaps. The
    tracker is laid out at a quarter of its entries, and the units are not laid out
    together. A port load models the capacitance of a 530 um slice-to-slice route
    but not its resistance, so the assembled chip needs repeaters on such routes. None of the units but the
